@@ -1,0 +1,752 @@
+Butwal-GNN interface specification
+===================================
+
+Butwal-GNN runs graph neural network layers for eight hardware contexts. Software opens a context with register writes, places 64-byte layer descriptors on that context's ring in memory, and rings a doorbell. The block reads the graph in CSC form, aggregates neighbor feature rows, multiplies the aggregated rows by the layer's weight matrix, applies bias, requantization and activation, writes the output rows, writes a completion record and raises the context's interrupt line. This document gives everything that is seen at the ports and registers. It is the reference for the testbench and the reference model.
+
+Ports
+-----
+
+The block has one clock and one synchronous active-low reset. Every AXI signal follows the AXI4 and AXI4-Lite protocols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 425 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_axil_*``
+     - slave
+     - 16-bit address, 32-bit data
+     - AXI4-Lite register port (AW, W, B, AR, R channels, ``awprot`` and ``arprot`` ignored)
+   * - ``m_axi0_*``, ``m_axi1_*``
+     - master
+     - 48-bit address, 512-bit data, 5-bit ID
+     - AXI4 memory ports, INCR bursts only
+   * - ``m_axiN_awuser``, ``m_axiN_aruser``
+     - out
+     - 16
+     - StreamID of the requesting context
+   * - ``m_axiN_awqos``, ``m_axiN_arqos``
+     - out
+     - 4
+     - QoS of the requesting context
+   * - ``irq[7:0]``
+     - out
+     - 8
+     - Level interrupt, one per context
+
+Each memory port carries ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awcache``, ``awprot``, ``awqos``, ``awuser``, ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``, ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arcache``, ``arprot``, ``arqos``, ``aruser``, ``arvalid``, ``arready``, ``rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid`` and ``rready``. ``axsize`` is always 6 (64 bytes), ``axburst`` is INCR, ``axcache`` is 4'b0011 and ``axprot`` is 3'b000.
+
+Memory transactions
+~~~~~~~~~~~~~~~~~~~
+
+A read is one or two beats (``arlen`` 0 or 1). A two-beat read starts on a 128-byte boundary, so no read crosses a 128-byte boundary. A write burst is 1 to 16 beats, starts on a 64-byte boundary and never crosses a 1 KB boundary. Partial beats carry byte strobes. ``rready`` and ``bready`` are held high outside reset, because every requester accepts its beats at port rate.
+
+Each port has at most 128 reads outstanding, over 32 read IDs. Beats of different IDs may be interleaved. Read data of one ID must return in the order of its requests, as AXI requires. An ``rresp`` or ``bresp`` of SLVERR or DECERR faults the context that issued the transaction.
+
+The port of every request is the XOR reduction of ``addr[38:7] & PORT_MASK``. With the reset mask the ports interleave every 128 bytes. Both ports may serve any context.
+
+Reset
+~~~~~
+
+While ``rst_n`` is low, no port accepts or issues a transfer: every ``valid`` and ``ready`` output is low. A reset clears every context to closed, every register to its reset value, every count, fault and interrupt, and every buffer's valid and owner state. RAM contents are not cleared and are never read before they are written again.
+
+The first cycle after ``rst_n`` rises accepts a register access. The memory ports must be reset together with the interconnect and memory behind them, because an AXI transaction cannot be abandoned: a burst or read that was outstanding at reset would otherwise complete against a later transaction. Software that resets the block alone must first set ``QUIESCE`` and wait for ``QSTATUS.ALL_IDLE``.
+
+Contexts
+--------
+
+A context is closed after reset. Software writes its configuration registers and then sets ``CTRL.ENABLE``. Configuration registers (scheduling, StreamID, windows, token buckets, ring and completion queue) can be written only while the context is closed. A write to them while the context is open has no effect and returns SLVERR.
+
+An open context fetches descriptors from its ring between its head and tail, runs each layer in ring order, and for each completed layer writes a completion record, increments ``DONE_COUNT`` and sets ``IRQ.PENDING``.
+
+A context is killed by an abort (a write of 1 to ``CTRL.ABORT``), by a fault, or by ``QUIESCE``. A killed context fetches nothing, dispatches nothing, and every unit drops its work and frees its buffers. ``STATUS.QUIESCED`` is set when no unit holds work of the context and neither memory port has a transaction of it outstanding. This happens within 1,500 cycles of the kill, while other contexts keep running. A quiesced context is reopened by clearing ``CTRL.ENABLE`` and setting it again, which also clears its fault, its ring head and tail. Nothing a killed context left behind is readable by the context that is reopened in its place.
+
+Register map
+------------
+
+All registers are 32 bits wide at 4-byte aligned addresses. A read of an address that is not listed returns zero with OKAY. A write to a read-only register or to an unlisted address has no effect and returns OKAY. Byte strobes are ignored: every write writes the whole register.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x42570100
+     - Block identifier
+   * - 0x0004
+     - ``QUIESCE``
+     - RW
+     - 0
+     - [0] ``REQ``: while set, every context is killed and no context can be opened
+   * - 0x0008
+     - ``QSTATUS``
+     - RO
+     - 0x000000FF after reset
+     - [7:0] per-context quiesced or closed, [8] ``ALL_IDLE``: every context quiesced or closed
+   * - 0x000C
+     - ``QUANTUM``
+     - RW
+     - 1024
+     - [15:0] DRR quantum ``Q`` in engine cycles per unit of weight
+   * - 0x0010
+     - ``WU_CAP``
+     - RW
+     - 4096
+     - [12:0] edge terms per work unit; a write is clamped to 16..4096
+   * - 0x0014
+     - ``PORT_MASK``
+     - RW
+     - 0x00000001
+     - [31:0] address bits 38..7 that select the port
+   * - 0x0018
+     - ``BANK_MASK0``
+     - RW
+     - 0x00000002
+     - [31:0] address bits 38..7 that form bank bit 0
+   * - 0x001C
+     - ``BANK_MASK1``
+     - RW
+     - 0x00000004
+     - [31:0] address bits 38..7 that form bank bit 1
+   * - 0x0020
+     - ``AGING``
+     - RW
+     - 512
+     - [15:0] cycles after which a pending memory request goes ahead of its batch
+   * - 0x0024
+     - ``DEBT_FLOOR``
+     - RW
+     - 4096
+     - [15:0] debt in beats below which a context's memory requests are held
+   * - 0x0028
+     - ``IRQ_STATUS``
+     - RO
+     - 0
+     - [7:0] ``IRQ.PENDING`` of every context
+
+``WU_CAP``, ``QUANTUM``, the masks, ``AGING`` and ``DEBT_FLOOR`` may be written at any time. A new ``WU_CAP`` applies from the next layer that starts planning, the others from the next cycle.
+
+Context registers
+~~~~~~~~~~~~~~~~~
+
+Context ``c`` has its block at 0x1000 + 0x100 * c. Offsets below are within the block. Registers marked config are writable only while the context is closed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE`` (a 0 to 1 write opens the context), [1] ``ABORT`` (write 1 to kill; reads 0)
+   * - 0x04
+     - ``STATUS``
+     - RO
+     - 0x4
+     - [0] open, [1] killed, [2] quiesced or closed, [3] busy (a descriptor is fetched and not completed), [15:8] fault code
+   * - 0x08
+     - ``DONE_COUNT``
+     - RO
+     - 0
+     - [31:0] layers completed since the context was opened
+   * - 0x0C
+     - ``FAULT``
+     - RO
+     - 0
+     - [7:0] first fault code since the context was opened
+   * - 0x10
+     - ``FAULT_ADDR_LO``
+     - RO
+     - 0
+     - [31:0] fault address bits 31..0
+   * - 0x14
+     - ``FAULT_ADDR_HI``
+     - RO
+     - 0
+     - [15:0] fault address bits 47..32
+   * - 0x18
+     - ``SCHED``
+     - config
+     - 0x00000001
+     - [7:0] ``WEIGHT`` 1..255 (0 reads and acts as 1), [11:8] ``QOS``
+   * - 0x1C
+     - ``STREAM``
+     - config
+     - 0
+     - [15:0] StreamID driven on AxUSER
+   * - 0x20 + 0x10 * w
+     - ``WIN_BASE_LO``
+     - config
+     - 0
+     - [31:0] window ``w`` base in 64-byte granules, bits 31..0; bits [5:0] read as zero
+   * - 0x24 + 0x10 * w
+     - ``WIN_BASE_HI``
+     - config
+     - 0
+     - [9:0] window base in granules, bits 41..32
+   * - 0x28 + 0x10 * w
+     - ``WIN_LEN``
+     - config
+     - 0
+     - [31:0] window length in 64-byte granules
+   * - 0x60
+     - ``RD_TB``
+     - config
+     - 0x02000010
+     - [5:0] read rate in beats per 16 cycles (0 means unlimited), [31:16] depth in beats
+   * - 0x64
+     - ``WR_TB``
+     - config
+     - 0x02000010
+     - [5:0] write rate in beats per 16 cycles (0 means unlimited), [31:16] depth in beats
+   * - 0x68
+     - ``RING_BASE``
+     - config
+     - 0
+     - [31:0] byte offset of the ring in the graph window; bits [5:0] read as zero
+   * - 0x6C
+     - ``RING_SIZE``
+     - config
+     - 1
+     - [15:0] ring entries, 1..65535 (0 acts as 1)
+   * - 0x70
+     - ``RING_TAIL``
+     - RW
+     - 0
+     - [15:0] doorbell: index of the entry after the last posted descriptor
+   * - 0x74
+     - ``RING_HEAD``
+     - RO
+     - 0
+     - [15:0] index of the next descriptor to fetch
+   * - 0x78
+     - ``CQ_BASE``
+     - config
+     - 0
+     - [31:0] byte offset of the completion queue in the feat_out window; bits [5:0] read as zero
+   * - 0x7C
+     - ``CQ_SIZE``
+     - config
+     - 1
+     - [15:0] completion-queue entries of 64 bytes, 1..65535 (0 acts as 1)
+   * - 0x80
+     - ``IRQ``
+     - W1C
+     - 0
+     - [0] ``PENDING``: set by a completion or a fault, cleared by writing 1
+   * - 0x84
+     - ``IRQ_EN``
+     - RW
+     - 1
+     - [0] enables ``irq[c]``
+
+The windows are graph (w = 0), feat_in (1), weights (2) and feat_out (3). A window base is 4 KB aligned. ``irq[c]`` is ``IRQ.PENDING & IRQ_EN``.
+
+The doorbell
+~~~~~~~~~~~~
+
+A write of ``RING_TAIL`` while the context is open posts the descriptors from the current tail up to the new tail, modulo ``RING_SIZE``. A tail at or beyond ``RING_SIZE`` faults the context with ``RING_TAIL`` and the written value as the fault address. A write while the context is closed or killed is ignored. The head passes the tail only by fetching; software must not post more than ``RING_SIZE`` - 1 descriptors ahead of the head, and the head and tail are equal when the ring is empty.
+
+Windows
+~~~~~~~
+
+Every memory access is checked against one window of its context before it reaches a port. Descriptor pointers and ring and completion-queue bases are byte offsets into their window, and the bus address is the window base plus the offset. An access passes when every 64-byte beat it touches lies inside the window, that is when ``floor(offset / 64) + beats <= WIN_LEN``. A row that ends in the middle of the window's last beat therefore passes, and bytes of that beat past the row are read but unused. A failing access is not issued. It faults the context with ``WINDOW`` and the bus address of its first byte.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Window
+   * - descriptors, colptr, rowidx, coef, sidx, selfcoef
+     - graph
+   * - input feature rows
+     - feat_in
+   * - weights and bias
+     - weights
+   * - output rows, readout row, completion records
+     - feat_out (the only writable window)
+
+Descriptors
+-----------
+
+A descriptor is 64 bytes, little-endian, as sixteen 32-bit words at ring entry ``RING_BASE + 64 * index``. Fields marked reserved must be zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - [2:0]
+     - ``agg``
+     - 0 SUM, 1 SUM_COEF, 2 MEAN, 3 MAX, 4 MIN; 5 to 7 are illegal
+   * - 0
+     - [4]
+     - ``fmt``
+     - 0 INT8, 1 BF16
+   * - 0
+     - [3]
+     - reserved
+     -
+   * - 0
+     - [5]
+     - ``self_loop``
+     - add a self edge (v, v) to every destination
+   * - 0
+     - [6]
+     - ``mlp_next``
+     - this layer chains into the next ring entry
+   * - 0
+     - [7]
+     - ``sampled``
+     - edges come from ``sidx`` instead of colptr and rowidx
+   * - 0
+     - [9:8]
+     - ``readout``
+     - 0 none, 1 SUM, 2 MEAN, 3 MAX
+   * - 0
+     - [10]
+     - ``act``
+     - 0 none, 1 ReLU
+   * - 0
+     - [11]
+     - ``chained``
+     - set on the second descriptor of a chain, clear elsewhere
+   * - 0
+     - [23:16]
+     - ``samples``
+     - sample slots per vertex, 1..64 when ``sampled``, else 0
+   * - 1
+     - [23:0]
+     - ``nv``
+     - vertices, 1..16,777,215
+   * - 1
+     - [29:24]
+     - ``agg_shift``
+     - aggregation requantization shift, 0..47
+   * - 2
+     - [10:0]
+     - ``flen_in``
+     - input feature length, 1..1,024
+   * - 2
+     - [15:11]
+     - ``out_shift``
+     - output requantization shift, 0..31
+   * - 2
+     - [26:16]
+     - ``flen_out``
+     - output feature length, 1..1,024
+   * - 3
+     - [10:0]
+     - ``hidden``
+     - chained hidden width 1..1,024 when ``mlp_next``, else 0
+   * - 3
+     - [31:16]
+     - ``self_weight``
+     - self-edge weight under SUM: Q2.14 in INT8, BF16 in BF16
+   * - 4
+     - [15:0]
+     - ``agg_mult``
+     - aggregation requantization multiplier, unsigned
+   * - 4
+     - [31:16]
+     - ``out_mult``
+     - output requantization multiplier, unsigned
+   * - 5
+     - [23:0]
+     - ``ro_first``
+     - first vertex of the readout range
+   * - 6
+     - [23:0]
+     - ``ro_last``
+     - last vertex of the readout range
+   * - 7
+     - [31:0]
+     - ``colptr``
+     - graph offset of ``nv + 1`` uint32 column pointers
+   * - 8
+     - [31:0]
+     - ``rowidx``
+     - graph offset of uint32 source rows
+   * - 9
+     - [31:0]
+     - ``coef``
+     - graph offset of 16-bit edge coefficients (SUM_COEF), or of the uint32 ``sidx`` array (sampled)
+   * - 10
+     - [31:0]
+     - ``selfcoef``
+     - graph offset of 16-bit per-vertex self coefficients (SUM_COEF with ``self_loop``)
+   * - 11
+     - [31:0]
+     - ``x_in``
+     - feat_in offset of the input rows
+   * - 12
+     - [31:0]
+     - ``w``
+     - weights offset of the weight matrix
+   * - 13
+     - [31:0]
+     - ``bias``
+     - weights offset of the bias vector
+   * - 14
+     - [31:0]
+     - ``x_out``
+     - feat_out offset of the output rows
+   * - 15
+     - [31:0]
+     - ``ro_ptr``
+     - feat_out offset of the readout row
+
+Unlisted bits (word 0 [3], [15:12], [31:24]; word 1 [31:30]; word 3 [15:11]; words 5 and 6 [31:24]; word 2 [31:27]) are reserved.
+
+Memory layouts
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Element
+     - Address of element
+   * - colptr
+     - uint32, non-decreasing
+     - ``colptr + 4 * v`` for v in 0..nv
+   * - rowidx
+     - uint32, ascending within a column
+     - ``rowidx + 4 * e``; the in-edges of v are e in ``[colptr[v], colptr[v+1])``
+   * - coef
+     - Q1.15 (INT8) or BF16 (BF16)
+     - ``coef + 2 * e``
+   * - sidx
+     - uint32, 0xFFFFFFFF marks an empty slot
+     - ``coef + 4 * (samples * v + s)``
+   * - selfcoef
+     - Q1.15 or BF16
+     - ``selfcoef + 2 * v``
+   * - input rows
+     - INT8 or BF16, packed
+     - ``x_in + (flen_in * v + k) * esize``
+   * - weights
+     - INT8 or BF16, row-major by input
+     - ``w + (flen_out * k + j) * esize``
+   * - bias
+     - INT32 or FP32
+     - ``bias + 4 * j``
+   * - output rows
+     - INT8 or BF16, packed
+     - ``x_out + (flen_out * v + j) * esize``
+   * - readout row
+     - INT32 or FP32
+     - ``ro_ptr + 4 * j``
+
+``esize`` is 1 for INT8 and 2 for BF16. Input and output rows are packed, so a row need not start or end on a 64-byte boundary. Output bytes outside the layer's rows are never written.
+
+Validation
+~~~~~~~~~~
+
+When a descriptor is fetched, its static fields are checked in the order of this table. The first failing check faults the context with its code, and the fault address is the bus address of the descriptor. No work of that descriptor is dispatched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Code
+   * - every reserved bit is zero
+     - ``DESC_RSV``
+   * - ``agg`` is 0..4; under ``sampled``, ``agg`` is SUM, MEAN, MAX or MIN; ``chained`` is clear on a first descriptor
+     - ``DESC_CODE``
+   * - ``x_in``, ``x_out``, ``w`` and ``bias`` are multiples of 128; ``colptr``, ``rowidx``, ``coef`` (``sidx``), ``ro_ptr`` are multiples of 4; ``selfcoef`` is a multiple of 2
+     - ``DESC_ALIGN``
+   * - ``nv`` >= 1, ``flen_in`` and ``flen_out`` in 1..1,024, ``samples`` in 1..64 when ``sampled`` and 0 otherwise, ``hidden`` in 1..1,024 when ``mlp_next`` and 0 otherwise, ``ro_first`` <= ``ro_last`` < ``nv`` when ``readout`` is set, ``agg_shift`` <= 47
+     - ``DESC_RANGE``
+   * - for a chain: the next ring entry is posted, has ``chained`` set, ``mlp_next`` and ``readout`` clear, the same ``nv`` and ``fmt``, ``flen_in`` equal to the first's ``hidden``, and the first has ``readout`` clear
+     - ``DESC_CHAIN``
+
+The chained descriptor's ``w``, ``bias``, ``flen_out``, ``out_mult``, ``out_shift``, ``act`` and ``x_out`` apply to the second layer. The first descriptor's ``flen_out`` must equal its ``hidden``; its ``x_out`` is unused. A chain completes as one layer with one completion record.
+
+Colptr and rowidx are checked as they stream. A colptr entry below its predecessor faults with ``COLPTR`` and the address of that entry. A row index at or above ``nv`` faults with ``ROW_RANGE``, and a row index below its predecessor in the same column faults with ``ROW_ORDER``, each with the address of that index. Under ``sampled``, only ``ROW_RANGE`` applies and empty slots are skipped. Data read before a fault may already have been used by work that completes, but no layer that saw a fault completes.
+
+Work units and scheduling
+-------------------------
+
+A layer is planned into work units of consecutive whole destination vertices holding at most ``WU_CAP`` edge terms. Every in-edge is one term and a self edge is one term. A vertex with more terms than ``WU_CAP`` is a hub and is cut into pieces of ``WU_CAP - 1`` real edges each, so the self edge always fits in the piece that holds its row position. A work unit has at most 1,024 vertices.
+
+Contexts are served by weighted deficit round-robin. Each context has a signed deficit. Each round gives every backlogged context ``WEIGHT * QUANTUM`` cycles of credit. A context may dispatch a work unit while its deficit is positive, and the work unit's charge is subtracted at dispatch. The charge is the larger of the unit's aggregation estimate (edge terms times ``ceil(flen_in * esize / 256)`` cycles) and its combination estimate (``ceil(vertices / 32) * ceil(flen_out / 64) * flen_in`` cycles for INT8, four times that for BF16). When the unit retires, the difference between the measured aggregation cycles and the aggregation estimate is added back, if the aggregation estimate was the larger. A context whose read or write token bucket is in debt is skipped. A dispatch needs a free edge-buffer slot and, for the first unit of an interval, a free aggregation-buffer half.
+
+Share error and wait bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let ``C`` be the largest charge of one work unit (at most ``WU_CAP * 4`` aggregation cycles, or the combination estimate of 1,024 vertices), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``sum over j != c of (w_j * Q + C)`` charge. The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight. The fairness target is measured with ``QUANTUM`` small against ``T`` (the test uses 40,000 cycles and ``QUANTUM`` = 256).
+
+Layers of one context run in order. The first work unit of a layer is dispatched only after the previous layer of that context has completed (every output write acknowledged), so a layer may read the previous layer's output. Layers of different contexts overlap freely.
+
+Intervals
+~~~~~~~~~
+
+An interval is a run of consecutive work units of one context and layer whose aggregated rows fit one aggregation-buffer half, at most ``V_MAX = min(1024, floor(131072 / (pad16(flen_in) + pad16(hidden))))`` vertices. An interval closes when it is full, when the layer ends, or when its context's turn ends. Interval boundaries are invisible at the ports except through timing.
+
+Arithmetic
+----------
+
+Every operation below is exact to the bit. The reference model reproduces it with integer arithmetic in INT8 and with IEEE-754 binary32 in BF16.
+
+Rounding functions
+~~~~~~~~~~~~~~~~~~
+
+``sat(x, n)`` clamps ``x`` to the signed ``n``-bit range. ``rshift_away(x, s)`` is ``x / 2^s`` rounded to the nearest integer with ties away from zero, and is ``x`` when ``s`` is 0. ``recip(n)`` is ``floor(2^32 / n)`` for ``n`` >= 1, a 33-bit value.
+
+INT8 aggregation
+~~~~~~~~~~~~~~~~
+
+Accumulators are signed 32-bit with 15 fraction bits (Q16.15), except under MEAN. Every term updates the accumulator with saturation to 32 bits immediately.
+
+.. list-table::
+   :header-rows: 1
+
+   * - agg
+     - Real edge term (feature ``x``, INT8)
+     - Self edge term
+   * - SUM
+     - ``x * 2^15``
+     - ``x * self_weight * 2`` (Q2.14 weight)
+   * - SUM_COEF
+     - ``x * coef[e]`` (Q1.15)
+     - ``x * selfcoef[v]`` (Q1.15)
+   * - MEAN
+     - ``x`` (integer accumulator, no fraction bits)
+     - ``x``
+   * - MAX, MIN
+     - ``x * 2^15``, combined by max or min
+     - ``x * 2^15``
+
+A destination's value starts from its first term. A destination with no terms gives 0. MEAN keeps the count ``n`` of terms (self edge included).
+
+The aggregated value ``a`` (Q16.15) is then reduced to the INT8 activation ``h`` that enters the array:
+
+* SUM, SUM_COEF, MAX, MIN: ``a`` is the accumulator.
+* MEAN: ``a = rshift_away(acc * recip(n), 17)`` for ``n`` >= 1, else 0.
+* ``h = sat(rshift_away(a * agg_mult, agg_shift), 8)``.
+
+BF16 aggregation
+~~~~~~~~~~~~~~~~
+
+Products of two BF16 values are computed exactly in binary32. Sums are binary32 additions with round to nearest even. Subnormal inputs and results of every operation in the block are flushed to zero of the same sign. A NaN result is the canonical quiet NaN 0x7FC00000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - agg
+     - Real edge term
+     - Self edge term
+   * - SUM
+     - ``x``
+     - ``x * self_weight`` (BF16)
+   * - SUM_COEF
+     - ``x * coef[e]`` (BF16)
+     - ``x * selfcoef[v]`` (BF16)
+   * - MEAN
+     - ``x``
+     - ``x``
+   * - MAX, MIN
+     - ``x``
+     - ``x``
+
+MAX and MIN: if any term is NaN the result is the canonical NaN. Otherwise they compare with -0 ordered below +0, and infinities compare as usual. MEAN multiplies the binary32 sum by ``fp32(1/n)``, the reciprocal rounded to nearest even, with one rounding. The activation ``h`` is the aggregated binary32 value rounded to BF16 with round to nearest even (NaN stays the canonical NaN, as BF16 0x7FC0).
+
+Summation order
+~~~~~~~~~~~~~~~
+
+For each destination, terms are applied in ascending source row, with the self edge placed at row ``v`` ahead of any real edge from row ``v``. Edges from the same row (multi-edges) are applied in edge-index order. Under ``sampled``, the order is ascending source row over the non-empty slots, and a row that appears in several slots is applied once per slot. The order does not depend on work units, windows or scheduling.
+
+Combination
+~~~~~~~~~~~
+
+``y[v][j] = sum over k = 0 .. flen_in - 1 of h[v][k] * W[k][j]``, in ascending ``k``.
+
+* INT8: signed 8-bit by signed 8-bit products into a 32-bit accumulator, which cannot overflow at ``flen_in`` <= 1,024.
+* BF16: exact binary32 products, binary32 accumulation starting from the first product.
+
+Post processing
+~~~~~~~~~~~~~~~
+
+* INT8: ``z = sat(y + bias[j], 32)``, ``o = sat(rshift_away(z * out_mult, out_shift), 8)``, then ReLU (``max(o, 0)``) when ``act`` is ReLU.
+* BF16: ``z = y + bias[j]`` in binary32, ReLU when set (a NaN stays NaN, -0 becomes +0), then rounded to BF16 with round to nearest even.
+
+Under ``mlp_next`` the first layer's outputs ``o`` (INT8 or BF16) are the second layer's activations ``h``, and the second layer computes its own combination and post processing with the chained descriptor's fields. The second layer does not aggregate.
+
+Readout
+~~~~~~~
+
+When ``readout`` is set, the layer's final outputs ``o[v][j]`` for ``v`` from ``ro_first`` to ``ro_last`` are combined in ascending ``v`` into one row of ``flen_out`` 32-bit values, written at ``ro_ptr``.
+
+* INT8: SUM is ``sat`` to 32 bits after each vertex. MEAN is ``rshift_away(sum * recip(n), 32)`` with ``n = ro_last - ro_first + 1``. MAX is the maximum. Values are INT32.
+* BF16: SUM is binary32 addition in vertex order. MEAN multiplies the sum by ``fp32(1/n)``. MAX follows the NaN and signed-zero rules of aggregation. Values are FP32.
+
+Completion
+----------
+
+A layer is complete when every output and readout write of it has an OKAY response. The block then writes a completion record of 64 bytes to the feat_out window at ``CQ_BASE + 64 * (DONE_COUNT mod CQ_SIZE)``, and after the record's OKAY response increments ``DONE_COUNT`` and sets ``IRQ.PENDING``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Field
+   * - 0
+     - [2:0] context, [15:8] status (0 for success), [31:16] 0x4357
+   * - 1
+     - [15:0] ring index of the layer's (first) descriptor
+   * - 2
+     - ``DONE_COUNT`` after this completion
+   * - 3 to 15
+     - zero
+
+An error response to the record faults the context with ``CQ_ERR``.
+
+Faults
+------
+
+The first fault of an open context is kept in ``FAULT`` and ``FAULT_ADDR`` until the context is reopened. A fault kills the context and sets ``IRQ.PENDING``. Later faults of the same context are not recorded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+     - Fault address
+   * - 0x01
+     - ``DESC_RSV``
+     - reserved descriptor bit set
+     - descriptor bus address
+   * - 0x02
+     - ``DESC_CODE``
+     - illegal code or flag combination
+     - descriptor bus address
+   * - 0x03
+     - ``DESC_ALIGN``
+     - misaligned pointer
+     - descriptor bus address
+   * - 0x04
+     - ``DESC_RANGE``
+     - length, count or range out of range
+     - descriptor bus address
+   * - 0x05
+     - ``DESC_CHAIN``
+     - chained pair missing or inconsistent
+     - descriptor bus address of the first
+   * - 0x06
+     - ``RING_TAIL``
+     - doorbell tail at or beyond ``RING_SIZE``
+     - the written tail
+   * - 0x07
+     - ``COLPTR``
+     - colptr decreases
+     - bus address of the entry
+   * - 0x08
+     - ``ROW_RANGE``
+     - row index at or above ``nv``
+     - bus address of the index
+   * - 0x09
+     - ``ROW_ORDER``
+     - row index decreases within a column
+     - bus address of the index
+   * - 0x0A
+     - ``SLICE``
+     - colptr slice disagrees with the work unit
+     - bus address of the entry
+   * - 0x0B
+     - ``WINDOW``
+     - access outside its window
+     - bus address of the access
+   * - 0x0C
+     - ``RD_ERR``
+     - read response SLVERR or DECERR
+     - bus address of the read
+   * - 0x0D
+     - ``WR_ERR``
+     - write response SLVERR or DECERR
+     - bus address of the burst
+   * - 0x0E
+     - ``ABORT``
+     - ``CTRL.ABORT`` or ``QUIESCE``
+     - 0
+   * - 0x0F
+     - ``CQ_ERR``
+     - error response to a completion record
+     - bus address of the record
+
+Ordering
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - Output writes of two contexts to the same address
+     - Order is free. Windows of different contexts are expected not to overlap.
+   * - A layer's output writes and its completion record
+     - Every output write has its OKAY response before the record is issued.
+   * - A layer's reads and the previous layer's writes of the same context
+     - The previous layer's writes are all acknowledged before the next layer's first read of features.
+   * - Output writes within one layer
+     - Order is free. Each byte is written once.
+   * - Register write of a config register and a running context
+     - The write is refused with SLVERR while the context is open.
+   * - Doorbell and abort in the same context
+     - A doorbell write after an abort is ignored. A doorbell accepted before the abort is dropped with the rest of the context's work.
+   * - Abort and completion of the same layer
+     - If the completion record was issued before the kill, ``DONE_COUNT`` counts it when its response arrives; otherwise it is not written.
+   * - Two faults of one context in the same cycle
+     - The lowest code is recorded.
+   * - ``IRQ`` clear and a new completion in the same cycle
+     - ``PENDING`` stays set.
+
+Throughput and latency
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Throughput
+     - Latency
+   * - Memory ports
+     - one read or write request and one data beat per port per cycle
+     - two cycles from request to AR or AW
+   * - Aggregation
+     - 256 INT8 or 128 BF16 elements per cycle
+     - tens of cycles from feature beat to lane
+   * - Combination
+     - 2,048 INT8 or 512 BF16 MACs per cycle
+     - ``flen_in`` cycles per output tile plus the array depth
+   * - Abort or fault to quiesced
+     - at most 1,500 cycles
+     -

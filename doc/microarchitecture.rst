@@ -1,0 +1,151 @@
+Butwal-GNN microarchitecture
+============================
+
+This document describes the units of ``bw_gnn`` and the interfaces between them. The port lists in ``rtl/bw_*.v`` are authoritative for names and widths, and the codes and field positions come from ``rtl/bw_defs.vh``. Everything seen at the block's own ports is specified in the interface specification.
+
+Conventions
+-----------
+
+Every stream is a valid/ready handshake: a transfer happens in a cycle where both are high, ``valid`` never waits for ``ready``, and the payload is stable while ``valid`` is high and ``ready`` is low. Streams named "no backpressure" have no ready: the receiver must accept a beat in every cycle. Every unit resets its control state synchronously with ``rst_n`` low and drives every ``valid`` and ``ready`` output low in reset. Context ids are 3 bits.
+
+Kill and idle
+~~~~~~~~~~~~~
+
+``ctx_kill[c]`` is a level from ``bw_host``. It rises one cycle after the abort, fault or quiesce that causes it and stays high until software reopens the context. While it is high, every unit drops queued and in-flight work of context ``c`` (it may finish a beat already accepted), issues no new memory request for it, frees its buffers and clears their valid bits, and accepts and discards whatever still arrives for it. Every unit drives ``idle[c]`` high when it holds no state of context ``c``: nothing queued, nothing in flight, no buffer owned. ``idle`` is a registered level and may be high while the context runs between work units. ``bw_host`` shows the context quiesced when ``ctx_kill[c]`` and every unit's ``idle[c]`` are high.
+
+Work-unit info
+~~~~~~~~~~~~~~
+
+``bw_cmd`` describes each work unit with one info vector (``BW_WUI_*`` fields in ``bw_defs.vh``), which rides along with the work unit's items through ``bw_edge``, ``bw_gather``, ``bw_agg``, ``bw_pipe`` and ``bw_comb`` to ``bw_post``, so no unit keeps a per-context copy of the descriptor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``DESC``
+     - the layer's 64-byte descriptor, word 0 in bits 31..0
+   * - ``CTX``, ``RING_IDX``, ``LAYER_SEQ``
+     - context, ring index of the descriptor, per-context layer sequence (owner tag)
+   * - ``HALF``
+     - aggregation-buffer half of the work unit's interval
+   * - ``FIRST_VERTEX``, ``NUM_VERTEX``
+     - destination vertices ``FIRST_VERTEX`` .. ``FIRST_VERTEX + NUM_VERTEX - 1`` (1..1,024)
+   * - ``END_VERTEX``
+     - one past the last vertex whose row this work unit finishes; a hub piece other than the last has ``END_VERTEX`` = its vertex
+   * - ``IV_BASE``
+     - first vertex of the interval; a row's offset in the half is ``v - IV_BASE``
+   * - ``FIRST_EDGE``, ``NUM_EDGE``
+     - real edges ``FIRST_EDGE`` .. ``FIRST_EDGE + NUM_EDGE - 1`` of the layer's rowidx array (for a sampled layer, sample slots of the vertices)
+   * - ``HUB``, ``HUB_FIRST``, ``HUB_LAST``
+     - the work unit is a piece of one hub vertex, its first piece, its last piece
+   * - ``IV_FIRST``, ``IV_CLOSE``
+     - first work unit of its interval; the interval closes after this work unit
+   * - ``LAYER_LAST``
+     - last work unit of the layer (``IV_CLOSE`` is also set)
+   * - ``AGG_EST``, ``AGG_BOUND``
+     - the aggregation estimate charged at dispatch, and whether it was the larger estimate
+
+Units
+-----
+
+bw_host
+~~~~~~~
+
+Holds the register file of the interface specification and drives the configuration buses (``cfg_*``, context-major: context ``c``'s field is the slice ``c * W +: W``; windows are ``(c * 4 + w) * W +: W``). A doorbell write of a legal tail gives a one-cycle ``db_valid`` with the context and the new tail. It keeps the first fault of each context from the five fault ports (a fault port has no ready and may fire every cycle), raises ``ctx_kill``, and tracks quiesce. On ``done_valid`` from ``bw_post`` it writes the completion record through its write requester lane, and on its acknowledgement increments ``DONE_COUNT`` and sets ``IRQ.PENDING``.
+
+bw_cmd
+~~~~~~
+
+Fetches descriptors of each open context from its ring (reads of the graph window through requester lane ``BW_RD_RING``), validates them and keeps one current layer per context. The planner streams colptr through lane ``BW_RD_PLAN`` and fills a small work-unit queue per context. The scheduler dispatches work units on ``m_wu_*`` by weighted deficit round-robin, skipping contexts with ``rd_debt`` or ``wr_debt`` set, and only when ``bw_edge`` is ready (a free edge slot). The first work unit of an interval also needs a free half (``half_free``), and is accompanied in the same cycle by ``m_ivopen_valid`` with the half and info, which ``bw_pipe`` takes without backpressure. A layer's first work unit waits until ``done_valid`` for the previous layer of that context. ``s_retire_*`` from ``bw_agg`` reports each finished work unit's charge estimate and measured cycles, in dispatch order, and is taken without backpressure. Work of a killed context never retires.
+
+bw_edge
+~~~~~~~
+
+Takes a work unit into one of eight slots, fetches its colptr slice, rowidx, coef or sidx and selfcoef through lane ``BW_RD_EDGE``, checks them (faults ``SLICE``, ``ROW_RANGE``, ``ROW_ORDER`` on its fault port), and forms shard windows over source rows. Window height ``H`` is set by the input-buffer geometry (``N / 2`` slots, see ``bw_gather``). For each window it sends the distinct source rows on ``m_row_*`` (``m_row_win_last`` on the window's last row) and the window's edges on ``m_edge_*``, grouped by destination column in ascending column and, within a column, in ascending source row with the self edge placed at its row. Every work unit ends with exactly one marker item on the edge stream (``m_edge_marker`` high, other edge fields unused), also for a work unit that has no edge at all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge field
+     - Meaning
+   * - ``src``, ``dst``
+     - source row, destination offset in the interval (``v - IV_BASE``)
+   * - ``coef``, ``self``
+     - the edge's 16-bit coefficient (Q1.15 or BF16), or for the self edge (``self`` high) the ``selfcoef`` entry under SUM_COEF and ``self_weight`` under SUM; unused under MEAN, MAX, MIN and for real edges under SUM
+   * - ``run_first``, ``run_last``
+     - first and last edge of this destination's run in the current window
+   * - ``dst_first``, ``dst_last``
+     - first and last term of this destination in the work unit
+   * - ``win_last``
+     - last edge of the window; the window's input-buffer slots are released after it
+
+A row in ``m_row_*`` of a window is always sent before the first edge that uses it. The two streams are independent handshakes and ``bw_gather`` may hold either.
+
+bw_gather
+~~~~~~~~~
+
+Fetches each distinct row that misses in the input buffer through lane ``BW_RD_GATHER`` (reads of one or two beats at 128-byte alignment, feat_in window), and passes every edge with its feature row on ``m_feat_*``. A row of ``L = flen_in * esize`` bytes goes out as ``ceil(L / 256)`` chunks (``m_feat_chunk`` 0, 1, ...; ``m_feat_chunk_last`` on the last), chunk ``i`` holding bytes ``256 * i`` .. of the row realigned to bit 0, with bytes past the row's end zero. Markers pass through with ``m_feat_marker`` high and no data. Edges leave in the order they arrived. Tags and valid bits follow the architecture: a context only ever hits on rows it fetched itself within the current interval.
+
+bw_agg
+~~~~~~
+
+Applies each edge's chunk to the accumulators of its destination with the arithmetic of the interface specification. At ``run_first`` without ``dst_first`` it reads the partial row from ``bw_pipe`` (``m_pr_*``, 256 elements from element ``m_pr_first``, answer on ``s_pr_valid`` in request order, no backpressure). At ``run_last`` it writes the row back (``m_pw_*``, data lane ``i`` is element ``m_pw_first + i``, ``m_pw_mask`` bit ``g`` enables elements ``16g`` .. ``16g + 15`` of the lanes), with ``m_pw_final`` and the term count on the write that ends ``dst_last``. A hub piece that is not the last keeps its row in the context's carry slot instead of writing it, and the next piece starts from the carry slot. On each marker it reports ``m_wudone_*`` to ``bw_pipe`` (after the work unit's last row write is accepted) and ``m_retire_*`` to ``bw_cmd``. Elements are 32-bit: INT32 (Q16.15 or the MEAN integer sum) in INT8 layers, binary32 in BF16 layers.
+
+bw_pipe
+~~~~~~~
+
+Owns the two halves. ``s_ivopen`` marks a free half aggregating for the interval's owner (context and layer sequence) and clears its touched mask. Rows are stored padded to 16 elements, 32 bits each. A row not written since the interval opened reads as zero with a count of zero. On ``s_wudone`` with ``IV_CLOSE``, the half becomes ready, and ready halves go to ``bw_comb`` on ``m_iv_*`` in the order their intervals opened, with the info of the closing work unit (so ``END_VERTEX`` ends the interval). ``bw_comb`` reads 32 elements of one row per request (``s_cr_group`` selects elements ``32g`` .. ``32g + 31``) and gets the row's term count with it, in request order with no backpressure. ``s_release`` returns a half to free. Every access is checked against the half's owner and state. ``half_free[h]`` is high while half ``h`` is free.
+
+bw_comb
+~~~~~~~
+
+Takes a ready interval, fetches the layer's weights and bias through lane ``BW_RD_COMB`` (weights window) unless its weight-buffer half already holds them for that owner, reads rows through the input stage (MEAN scaling, aggregation requantization or BF16 rounding), multiplies them in the systolic array and sends one beat per vertex and 64-wide output tile on ``m_tile_*``: ``m_tile_col`` is the first output column, lane ``j`` of ``m_tile_data`` is column ``col + j`` (INT32 or binary32), ``m_tile_bias`` the bias of the same columns, and lanes at or past ``flen_out`` are zero. ``m_tile_iv_last`` marks the interval's last beat. Vertices of an interval go out in ascending order. It releases the half when it has read every row of it.
+
+bw_post
+~~~~~~~
+
+Applies bias, requantization, activation and BF16 rounding, coalesces output rows into write bursts through its write requester lane (feat_out window, bursts of at most 16 beats within 1 KB of the offset, byte strobes for partial beats), and counts the layer's outstanding writes. After the beat with ``m_tile_iv_last`` of an interval whose info has ``LAYER_LAST``, and once every write of the layer is acknowledged (``s_wb0_*`` or ``s_wb1_*``, no backpressure), it reports ``m_done_*`` for one cycle. Readout rows are written before the completion.
+
+bw_mpu
+~~~~~~
+
+Each requester lane is checked against the window it names: the bus address is ``base * 64 + offset``, and the access passes when ``offset / 64 + beats <= len``. A passing request goes on with its bus address, the context's QoS and StreamID. A failing one is consumed and dropped (for a write, its data beats too) and reported on the fault port with ``WINDOW``. Write lanes always use the feat_out window. Requests of a killed context are consumed and dropped without a fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Requester
+     - Class
+   * - read 0 (``BW_RD_RING``)
+     - descriptors
+     - 0
+   * - read 1 (``BW_RD_PLAN``)
+     - planner colptr
+     - 0
+   * - read 2 (``BW_RD_EDGE``)
+     - colptr, rowidx, coef, sidx, selfcoef
+     - 0
+   * - read 3 (``BW_RD_GATHER``)
+     - input features
+     - 1
+   * - read 4 (``BW_RD_COMB``)
+     - weights and bias
+     - 2
+   * - write 0 (``BW_WR_POST``)
+     - output and readout rows
+     - 3
+   * - write 1 (``BW_WR_HOST``)
+     - completion records
+     - 3
+
+bw_marb
+~~~~~~~
+
+Chooses each request's port by ``^(addr[38:7] & PORT_MASK)``, forms batches per port and issues at most one read or write request per port per cycle to the trackers, in class order within a batch, rotating banks within a class, with aging. The requester lane index is passed on as ``req``. Write data follows its burst to the same port, in the order the bursts were issued on that port. Token buckets count beats of both ports per context and drive ``rd_debt`` and ``wr_debt``.
+
+bw_rob
+~~~~~~
+
+One per port. Allocates a slot and an AXI ID per read, issues AR, and routes every returning beat to ``m_rsp_*`` with the lane, context, tag and beat index (0 or 1) of its read, with no backpressure. An error response is delivered with ``m_rsp_err`` and faults the slot's context with ``RD_ERR`` and the read's address. Beats of a killed context are discarded and their slots freed as they return. Writes: issues AW and W, routes each B response to ``m_wb_*`` with the lane, context and tag of the burst, faults ``WR_ERR`` on an error, and finishes a killed context's burst already issued with zero strobes. Read beats on ``m_rsp_*`` keep the port's arrival order.

@@ -1,0 +1,120 @@
+// Host register block
+`include "bw_defs.vh"
+
+module bw_host (
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+
+    // AXI4-Lite slave
+    input  wire [`BW_AXIL_ADDR_W-1:0]             s_axil_awaddr,
+    input  wire                                   s_axil_awvalid,
+    output wire                                   s_axil_awready,
+    input  wire [`BW_AXIL_DATA_W-1:0]             s_axil_wdata,
+    input  wire [`BW_AXIL_DATA_W/8-1:0]           s_axil_wstrb,
+    input  wire                                   s_axil_wvalid,
+    output wire                                   s_axil_wready,
+    output wire [1:0]                             s_axil_bresp,
+    output wire                                   s_axil_bvalid,
+    input  wire                                   s_axil_bready,
+    input  wire [`BW_AXIL_ADDR_W-1:0]             s_axil_araddr,
+    input  wire                                   s_axil_arvalid,
+    output wire                                   s_axil_arready,
+    output wire [`BW_AXIL_DATA_W-1:0]             s_axil_rdata,
+    output wire [1:0]                             s_axil_rresp,
+    output wire                                   s_axil_rvalid,
+    input  wire                                   s_axil_rready,
+
+    output wire [`BW_NCTX-1:0]                    irq,
+
+    // Context configuration
+    output wire [`BW_NCTX-1:0]                    cfg_open,
+    output wire [`BW_NCTX-1:0]                    ctx_kill,
+    output wire [`BW_NCTX*8-1:0]                  cfg_weight,
+    output wire [`BW_NCTX*`BW_QOS_W-1:0]          cfg_qos,
+    output wire [`BW_NCTX*`BW_USER_W-1:0]         cfg_stream,
+    output wire [`BW_NCTX*`BW_NWIN*`BW_GRAN_W-1:0] cfg_win_base,
+    output wire [`BW_NCTX*`BW_NWIN*`BW_WLEN_W-1:0] cfg_win_len,
+    output wire [`BW_NCTX*6-1:0]                  cfg_rd_rate,
+    output wire [`BW_NCTX*16-1:0]                 cfg_rd_depth,
+    output wire [`BW_NCTX*6-1:0]                  cfg_wr_rate,
+    output wire [`BW_NCTX*16-1:0]                 cfg_wr_depth,
+    output wire [`BW_NCTX*`BW_OFF_W-1:0]          cfg_ring_base,
+    output wire [`BW_NCTX*`BW_RING_W-1:0]         cfg_ring_size,
+    output wire [15:0]                            cfg_quantum,
+    output wire [`BW_WU_CAP_W-1:0]                cfg_wu_cap,
+    output wire [31:0]                            cfg_port_mask,
+    output wire [31:0]                            cfg_bank_mask0,
+    output wire [31:0]                            cfg_bank_mask1,
+    output wire [15:0]                            cfg_aging,
+    output wire [15:0]                            cfg_debt_floor,
+
+    // Doorbells and ring state
+    output wire                                   db_valid,
+    output wire [`BW_CTX_W-1:0]                   db_ctx,
+    output wire [`BW_RING_W-1:0]                  db_tail,
+    input  wire [`BW_NCTX*`BW_RING_W-1:0]         ring_head,
+    input  wire [`BW_NCTX-1:0]                    ctx_busy,
+
+    // Layer completions from bw_post
+    input  wire                                   done_valid,
+    input  wire [`BW_CTX_W-1:0]                   done_ctx,
+    input  wire [`BW_RING_W-1:0]                  done_ring_idx,
+
+    // Fault reports
+    input  wire                                   cmd_fault_valid,
+    input  wire [`BW_CTX_W-1:0]                   cmd_fault_ctx,
+    input  wire [`BW_FAULT_W-1:0]                 cmd_fault_code,
+    input  wire [`BW_ADDR_W-1:0]                  cmd_fault_addr,
+    input  wire                                   edge_fault_valid,
+    input  wire [`BW_CTX_W-1:0]                   edge_fault_ctx,
+    input  wire [`BW_FAULT_W-1:0]                 edge_fault_code,
+    input  wire [`BW_ADDR_W-1:0]                  edge_fault_addr,
+    input  wire                                   mpu_fault_valid,
+    input  wire [`BW_CTX_W-1:0]                   mpu_fault_ctx,
+    input  wire [`BW_FAULT_W-1:0]                 mpu_fault_code,
+    input  wire [`BW_ADDR_W-1:0]                  mpu_fault_addr,
+    input  wire                                   rob0_fault_valid,
+    input  wire [`BW_CTX_W-1:0]                   rob0_fault_ctx,
+    input  wire [`BW_FAULT_W-1:0]                 rob0_fault_code,
+    input  wire [`BW_ADDR_W-1:0]                  rob0_fault_addr,
+    input  wire                                   rob1_fault_valid,
+    input  wire [`BW_CTX_W-1:0]                   rob1_fault_ctx,
+    input  wire [`BW_FAULT_W-1:0]                 rob1_fault_code,
+    input  wire [`BW_ADDR_W-1:0]                  rob1_fault_addr,
+
+    // Per-context idle flags
+    input  wire [`BW_NCTX-1:0]                    cmd_idle,
+    input  wire [`BW_NCTX-1:0]                    edge_idle,
+    input  wire [`BW_NCTX-1:0]                    gather_idle,
+    input  wire [`BW_NCTX-1:0]                    agg_idle,
+    input  wire [`BW_NCTX-1:0]                    pipe_idle,
+    input  wire [`BW_NCTX-1:0]                    comb_idle,
+    input  wire [`BW_NCTX-1:0]                    post_idle,
+    input  wire [`BW_NCTX-1:0]                    mpu_idle,
+    input  wire [`BW_NCTX-1:0]                    marb_idle,
+    input  wire [`BW_NCTX-1:0]                    rob0_idle,
+    input  wire [`BW_NCTX-1:0]                    rob1_idle,
+
+    // Completion-record writes
+    output wire                                   m_wr_valid,
+    input  wire                                   m_wr_ready,
+    output wire [`BW_CTX_W-1:0]                   m_wr_ctx,
+    output wire [`BW_OFF_W-1:0]                   m_wr_offset,
+    output wire [`BW_WRLEN_W-1:0]                 m_wr_len,
+    output wire [`BW_TAG_W-1:0]                   m_wr_tag,
+    output wire                                   m_wd_valid,
+    input  wire                                   m_wd_ready,
+    output wire [`BW_DATA_W-1:0]                  m_wd_data,
+    output wire [`BW_STRB_W-1:0]                  m_wd_strb,
+    output wire                                   m_wd_last,
+    input  wire                                   s_wb0_valid,
+    input  wire [`BW_CTX_W-1:0]                   s_wb0_ctx,
+    input  wire [`BW_TAG_W-1:0]                   s_wb0_tag,
+    input  wire                                   s_wb0_err,
+    input  wire                                   s_wb1_valid,
+    input  wire [`BW_CTX_W-1:0]                   s_wb1_ctx,
+    input  wire [`BW_TAG_W-1:0]                   s_wb1_tag,
+    input  wire                                   s_wb1_err
+);
+
+endmodule
