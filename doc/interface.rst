@@ -60,7 +60,7 @@ Reset
 
 While ``rst_n`` is low, no port accepts or issues a transfer: every ``valid`` and ``ready`` output is low. A reset clears every context to closed, every register to its reset value, every count, fault and interrupt, and every buffer's valid and owner state. RAM contents are not cleared and are never read before they are written again.
 
-The first cycle after ``rst_n`` rises accepts a register access. The memory ports must be reset together with the interconnect and memory behind them, because an AXI transaction cannot be abandoned: a burst or read that was outstanding at reset would otherwise complete against a later transaction. Software that resets the block alone must first set ``QUIESCE`` and wait for ``QSTATUS.ALL_IDLE``.
+The first cycle after ``rst_n`` rises accepts a register access: a request presented while ``rst_n`` rises is accepted at the latest on the second rising edge of ``clk`` that samples ``rst_n`` high, because the ready outputs are registers held low in reset. The memory ports must be reset together with the interconnect and memory behind them, because an AXI transaction cannot be abandoned: a burst or read that was outstanding at reset would otherwise complete against a later transaction. Software that resets the block alone must first set ``QUIESCE`` and wait for ``QSTATUS.ALL_IDLE``.
 
 Contexts
 --------
@@ -69,12 +69,12 @@ A context is closed after reset. Software writes its configuration registers and
 
 An open context fetches descriptors from its ring between its head and tail, runs each layer in ring order, and for each completed layer writes a completion record, increments ``DONE_COUNT`` and sets ``IRQ.PENDING``.
 
-A context is killed by an abort (a write of 1 to ``CTRL.ABORT``), by a fault, or by ``QUIESCE``. A killed context fetches nothing, dispatches nothing, and every unit drops its work and frees its buffers. ``STATUS.QUIESCED`` is set when no unit holds work of the context and neither memory port has a transaction of it outstanding. This happens within 1,500 cycles of the kill, while other contexts keep running. A quiesced context is reopened by clearing ``CTRL.ENABLE`` and setting it again, which also clears its fault, its ring head and tail. Nothing a killed context left behind is readable by the context that is reopened in its place.
+A context is killed by an abort (a write of 1 to ``CTRL.ABORT`` while it is open), by a fault, by ``QUIESCE``, or by clearing ``CTRL.ENABLE`` while it is open (no fault code is recorded then). A killed context fetches nothing, dispatches nothing, and every unit drops its work and frees its buffers. ``STATUS.QUIESCED`` is set when no unit holds work of the context and neither memory port has a transaction of it outstanding. This happens within 1,500 cycles of the kill, while other contexts keep running. A quiesced context is reopened by clearing ``CTRL.ENABLE`` and setting it again, which also clears its fault, ``DONE_COUNT``, its ring head and tail. A 0-to-1 write of ``CTRL.ENABLE`` takes effect only when the context was never opened since reset or is quiesced, and never while ``QUIESCE.REQ`` is set; otherwise it has no effect and returns OKAY. ``STATUS`` bit 2 is set for a context that was never opened and for a killed context whose units have all been idle for two consecutive cycles. Nothing a killed context left behind is readable by the context that is reopened in its place.
 
 Register map
 ------------
 
-All registers are 32 bits wide at 4-byte aligned addresses. A read of an address that is not listed returns zero with OKAY. A write to a read-only register or to an unlisted address has no effect and returns OKAY. Byte strobes are ignored: every write writes the whole register.
+All registers are 32 bits wide at 4-byte aligned addresses, and address bits 1 and 0 are ignored. A read of an address that is not listed returns zero with OKAY. A write to a read-only register or to an unlisted address has no effect and returns OKAY. Byte strobes are ignored: every write writes the whole register.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -100,7 +100,7 @@ Global registers
    * - 0x0008
      - ``QSTATUS``
      - RO
-     - 0x000000FF after reset
+     - 0x000001FF
      - [7:0] per-context quiesced or closed, [8] ``ALL_IDLE``: every context quiesced or closed
    * - 0x000C
      - ``QUANTUM``
@@ -111,7 +111,7 @@ Global registers
      - ``WU_CAP``
      - RW
      - 4096
-     - [12:0] edge terms per work unit; a write is clamped to 16..4096
+     - [12:0] edge terms per work unit; the whole written value is clamped to 16..4096
    * - 0x0014
      - ``PORT_MASK``
      - RW
@@ -232,7 +232,7 @@ Context ``c`` has its block at 0x1000 + 0x100 * c. Offsets below are within the 
      - ``RING_SIZE``
      - config
      - 1
-     - [15:0] ring entries, 1..65535 (0 acts as 1)
+     - [15:0] ring entries, 1..65535 (0 reads back as 0 and acts as 1)
    * - 0x70
      - ``RING_TAIL``
      - RW
@@ -252,7 +252,7 @@ Context ``c`` has its block at 0x1000 + 0x100 * c. Offsets below are within the 
      - ``CQ_SIZE``
      - config
      - 1
-     - [15:0] completion-queue entries of 64 bytes, 1..65535 (0 acts as 1)
+     - [15:0] completion-queue entries of 64 bytes, 1..65535 (0 reads back as 0 and acts as 1)
    * - 0x80
      - ``IRQ``
      - W1C
@@ -269,12 +269,12 @@ The windows are graph (w = 0), feat_in (1), weights (2) and feat_out (3). A wind
 The doorbell
 ~~~~~~~~~~~~
 
-A write of ``RING_TAIL`` while the context is open posts the descriptors from the current tail up to the new tail, modulo ``RING_SIZE``. A tail at or beyond ``RING_SIZE`` faults the context with ``RING_TAIL`` and the written value as the fault address. A write while the context is closed or killed is ignored. The head passes the tail only by fetching; software must not post more than ``RING_SIZE`` - 1 descriptors ahead of the head, and the head and tail are equal when the ring is empty.
+A write of ``RING_TAIL`` while the context is open posts the descriptors from the current tail up to the new tail, modulo ``RING_SIZE``. A tail at or beyond ``RING_SIZE`` (the whole 32-bit written value is compared) faults the context with ``RING_TAIL`` and the written value as the fault address. A write while the context is closed or killed is ignored. The head passes the tail only by fetching; software must not post more than ``RING_SIZE`` - 1 descriptors ahead of the head, and the head and tail are equal when the ring is empty.
 
 Windows
 ~~~~~~~
 
-Every memory access is checked against one window of its context before it reaches a port. Descriptor pointers and ring and completion-queue bases are byte offsets into their window, and the bus address is the window base plus the offset. An access passes when every 64-byte beat it touches lies inside the window, that is when ``floor(offset / 64) + beats <= WIN_LEN``. A row that ends in the middle of the window's last beat therefore passes, and bytes of that beat past the row are read but unused. A failing access is not issued. It faults the context with ``WINDOW`` and the bus address of its first byte.
+Every memory access is checked against one window of its context before it reaches a port. Descriptor pointers and ring and completion-queue bases are byte offsets into their window, and the bus address is the window base plus the offset. An access passes when every 64-byte beat it touches lies inside the window, that is when ``floor(offset / 64) + beats <= WIN_LEN``. A row that ends in the middle of the window's last beat therefore passes, and bytes of that beat past the row are read but unused. A failing access is not issued. It faults the context with ``WINDOW`` and the bus address of its first byte. A row or array is read as several requests of one or two beats, and the address is that of the first request that failed. No read of the feat_out window is ever issued.
 
 .. list-table::
    :header-rows: 1
@@ -485,10 +485,10 @@ When a descriptor is fetched, its static fields are checked in the order of this
      - ``DESC_ALIGN``
    * - ``nv`` >= 1, ``flen_in`` and ``flen_out`` in 1..1,024, ``samples`` in 1..64 when ``sampled`` and 0 otherwise, ``hidden`` in 1..1,024 when ``mlp_next`` and 0 otherwise, ``ro_first`` <= ``ro_last`` < ``nv`` when ``readout`` is set, ``agg_shift`` <= 47
      - ``DESC_RANGE``
-   * - for a chain: the next ring entry is posted, has ``chained`` set, ``mlp_next`` and ``readout`` clear, the same ``nv`` and ``fmt``, ``flen_in`` equal to the first's ``hidden``, and the first has ``readout`` clear
+   * - for a chain: the next ring entry is posted, has ``chained`` set, ``mlp_next`` and ``readout`` clear, the same ``nv`` and ``fmt``, ``flen_in`` equal to the first's ``hidden``, and the first has ``readout`` clear and ``flen_out`` equal to its ``hidden``
      - ``DESC_CHAIN``
 
-The chained descriptor's ``w``, ``bias``, ``flen_out``, ``out_mult``, ``out_shift``, ``act`` and ``x_out`` apply to the second layer. The first descriptor's ``flen_out`` must equal its ``hidden``; its ``x_out`` is unused. A chain completes as one layer with one completion record.
+The chained descriptor gets the same checks for reserved bits, codes, alignment and ranges, and a fault there reports its own bus address. The chained descriptor's ``w``, ``bias``, ``flen_out``, ``out_mult``, ``out_shift``, ``act`` and ``x_out`` apply to the second layer. The first descriptor's ``flen_out`` must equal its ``hidden``; its ``x_out`` is unused. A chain completes as one layer with one completion record.
 
 Colptr and rowidx are checked as they stream. A colptr entry below its predecessor faults with ``COLPTR`` and the address of that entry. A row index at or above ``nv`` faults with ``ROW_RANGE``, and a row index below its predecessor in the same column faults with ``ROW_ORDER``, each with the address of that index. Under ``sampled``, only ``ROW_RANGE`` applies and empty slots are skipped. Data read before a fault may already have been used by work that completes, but no layer that saw a fault completes.
 
@@ -502,7 +502,7 @@ Contexts are served by weighted deficit round-robin. Each context has a signed d
 Share error and wait bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Let ``C`` be the largest charge of one work unit (at most ``WU_CAP * 4`` aggregation cycles, or the combination estimate of 1,024 vertices), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``sum over j != c of (w_j * Q + C)`` charge. The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight. The fairness target is measured with ``QUANTUM`` small against ``T`` (the test uses 40,000 cycles and ``QUANTUM`` = 256).
+Let ``C`` be the largest charge of one work unit (at most ``WU_CAP * 4`` aggregation cycles, or the combination estimate of 1,024 vertices), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight. The fairness target is measured with ``QUANTUM`` small against ``T`` (the test uses 40,000 cycles and ``QUANTUM`` = 256).
 
 Layers of one context run in order. The first work unit of a layer is dispatched only after the previous layer of that context has completed (every output write acknowledged), so a layer may read the previous layer's output. Layers of different contexts overlap freely.
 
@@ -514,7 +514,7 @@ An interval is a run of consecutive work units of one context and layer whose ag
 Arithmetic
 ----------
 
-Every operation below is exact to the bit. The reference model reproduces it with integer arithmetic in INT8 and with IEEE-754 binary32 in BF16.
+Every operation below is exact to the bit. Q1.15 coefficients, Q2.14 self weights, INT8 features and weights and INT32 biases are signed two's complement; ``agg_mult`` and ``out_mult`` are unsigned. The reference model reproduces it with integer arithmetic in INT8 and with IEEE-754 binary32 in BF16.
 
 Rounding functions
 ~~~~~~~~~~~~~~~~~~
@@ -545,7 +545,7 @@ Accumulators are signed 32-bit with 15 fraction bits (Q16.15), except under MEAN
      - ``x * 2^15``, combined by max or min
      - ``x * 2^15``
 
-A destination's value starts from its first term. A destination with no terms gives 0. MEAN keeps the count ``n`` of terms (self edge included).
+A destination's value starts from its first term. A destination with no terms gives 0 under every reduction (+0 in BF16). MEAN keeps the count ``n`` of terms (self edge included).
 
 The aggregated value ``a`` (Q16.15) is then reduced to the INT8 activation ``h`` that enters the array:
 
@@ -556,7 +556,7 @@ The aggregated value ``a`` (Q16.15) is then reduced to the INT8 activation ``h``
 BF16 aggregation
 ~~~~~~~~~~~~~~~~
 
-Products of two BF16 values are computed exactly in binary32. Sums are binary32 additions with round to nearest even. Subnormal inputs and results of every operation in the block are flushed to zero of the same sign. A NaN result is the canonical quiet NaN 0x7FC00000.
+Products of two BF16 values are computed exactly in binary32. Sums are binary32 additions with round to nearest even. Subnormal inputs of every operation in the block are treated as zero of the same sign, and a result that is subnormal after rounding is flushed to zero of the same sign. A NaN result is the canonical quiet NaN 0x7FC00000.
 
 .. list-table::
    :header-rows: 1

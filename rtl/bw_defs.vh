@@ -89,9 +89,9 @@
 `define BW_D_AGG_SHIFT     61:56
 `define BW_D_W1_RSV        63:62
 `define BW_D_FLEN_IN       74:64
-`define BW_D_W2_RSV_LO     79:75
+`define BW_D_OUT_SHIFT     79:75
 `define BW_D_FLEN_OUT      90:80
-`define BW_D_OUT_SHIFT     95:91
+`define BW_D_W2_RSV        95:91
 `define BW_D_HIDDEN        106:96
 `define BW_D_W3_RSV        111:107
 `define BW_D_SELF_WEIGHT   127:112
