@@ -1,0 +1,29 @@
+# Simulator, synthesis and layout bindings
+
+SIMULATOR := poppy
+SYNTHESIS := gatesyn
+ROUTER    := laypnr
+EQUIV     := eqcheck
+
+# Cap build threads on shared hosts
+SIM_THREADS := 2
+
+# cocotb reaches the simulator through its Icarus VPI library
+SIM_VPI = $(shell cocotb-config --lib-name-path vpi icarus)
+
+# One cocotb bench on the simulator
+# $(1) top, $(2) sources and file lists, $(3) parameters, $(4) defines,
+# $(5) plusargs, $(6) random start seed, $(7) module started at random
+sim_cocotb = $(SIMULATOR) sim $(2) --top $(1) \
+  $(addprefix -G ,$(3)) $(addprefix -D ,$(4)) $(5) \
+  --timescale 1ns/1ps --build-threads $(SIM_THREADS) -vpi $(SIM_VPI) \
+  $(if $(6),--two-state=random:$(6) --two-state-module $(7))
+
+# Synthesis lint of a whole design
+# Latches, loops, undriven and multiply driven nets are refused outside the clock gate
+# $(1) file list, $(2) top
+synth_lint = $(SYNTHESIS) lint --top $(2) --rules chip --no-latches \
+  --blackbox bw_clock_gate -f $(1)
+
+# Report missing tools as a failure
+tool_check = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) is not on PATH"; exit 1; }
