@@ -32,8 +32,9 @@ module bw_fifo #(
   reg [PTR_W-1:0] rd_ptr_reg;
   reg [PTR_W-1:0] rd_ptr_next;
 
-  // Full stalls the source whatever the sink does, so s_ready has no path from m_ready
-  assign s_ready = (level_reg != FULL);
+  // Full stalls the source whatever the sink does, so s_ready has no path from m_ready.
+  // Both handshakes stay low in reset, so no word is taken or shown while the state clears.
+  assign s_ready = rst_n && (level_reg != FULL);
   assign level   = level_reg;
 
   // Count entries
@@ -50,7 +51,7 @@ module bw_fifo #(
     if (WIDTH * DEPTH <= 4096) begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
 
-      assign m_valid = (level_reg != {LEVEL_W{1'b0}});
+      assign m_valid = rst_n && (level_reg != {LEVEL_W{1'b0}});
       assign m_data  = mem[rd_ptr_reg];
 
       // Advance pointers
@@ -97,7 +98,7 @@ module bw_fifo #(
       wire queue_in = inflight_reg || bypass;
       wire [WIDTH-1:0] queue_in_data = inflight_reg ? ram_rdata : s_data;
 
-      assign m_valid = (out_count_reg != 2'd0);
+      assign m_valid = rst_n && (out_count_reg != 2'd0);
       assign m_data  = out_head_reg;
 
       bw_ram_1r1w #(

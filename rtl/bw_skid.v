@@ -22,8 +22,9 @@ module bw_skid #(
   reg [WIDTH-1:0] skid_data_reg;
   reg [WIDTH-1:0] skid_data_next;
 
-  assign s_ready = !skid_valid_reg;
-  assign m_valid = main_valid_reg;
+  // Hold both handshakes low in reset
+  assign s_ready = rst_n && !skid_valid_reg;
+  assign m_valid = rst_n && main_valid_reg;
   assign m_data  = main_data_reg;
 
   // Advance output and skid entries

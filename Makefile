@@ -1,0 +1,129 @@
+# Butwal-GNN build and checks
+
+SHELL       := bash
+.SHELLFLAGS := -eu -o pipefail -c
+PYTHON      ?= python3
+BUILD       := build
+
+# Shipped builds as file-list:top, the second with the RAMs on PDK macros
+SHIPPED_BUILDS := rtl/bw_gnn.f:bw_gnn syn/bw_gnn_macros.f:bw_gnn
+ELAB_BUILDS    := rtl/bw_gnn.f:bw_gnn
+
+# Wall-clock limit of one bench, in seconds
+BENCH_TIMEOUT := 600
+
+include tools/tools.mk
+include dv/benches.mk
+
+VERILATOR_LINT := verilator --lint-only -Wall +incdir+rtl lint/verilator.vlt
+SLANG_LINT     := slang -f lint/slang.f +incdir+rtl
+
+COCOTB_MAKEFILES = $(shell cocotb-config --makefiles)
+GPI_USERS        = $(shell cocotb-config --libpython);$(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point)
+
+bench_sources   = +incdir+rtl $(foreach f,$(1),$(if $(filter %.f,$(f)),-f $(f),$(f)))
+bench_env       = COCOTB_TEST_MODULES=$($(1)_MODULE) COCOTB_TOPLEVEL=$($(1)_TOP) \
+                  COCOTB_RANDOM_SEED=1 PYTHONPATH=$(CURDIR)/$($(1)_DIR):$(CURDIR)/dv \
+                  COCOTB_RESULTS_FILE=$(CURDIR)/$(2)/results.xml
+known_failures  = $(foreach b,$(1),$(foreach t,$($(b)_KNOWN_FAIL),--known $(b)$(2).$(t)))
+
+.PHONY: all lint test elab model synth pnr clean FORCE
+
+all: lint test elab
+
+# Lint
+lint:
+	@$(call tool_check,verilator)
+	@$(call tool_check,slang)
+	@for build in $(SHIPPED_BUILDS); do \
+	  list=$${build%%:*}; top=$${build##*:}; \
+	  test -f $$list || { echo "lint: file list $$list is missing"; exit 1; }; \
+	  echo "lint: verilator -Wall on $$list, top $$top"; \
+	  $(VERILATOR_LINT) -f $$list --top-module $$top; \
+	  echo "lint: slang on $$list, top $$top"; \
+	  $(SLANG_LINT) -f $$list --top $$top; \
+	done
+	@echo "lint: passed"
+
+# Tests
+test: $(addprefix bench-,$(BENCHES)) $(addprefix verilator-,$(VERILATOR_BENCHES))
+	@$(PYTHON) dv/results.py \
+	  $(foreach b,$(BENCHES),$(b)=$(BUILD)/$(b)) \
+	  $(foreach b,$(VERILATOR_BENCHES),$(b)-verilator=$(BUILD)/$(b)-verilator) \
+	  $(call known_failures,$(BENCHES),) \
+	  $(call known_failures,$(VERILATOR_BENCHES),-verilator)
+
+# Run one bench on the simulator and keep its exit status in sim.rc
+bench-%: FORCE
+	@test -n "$($*_TOP)" || { echo "test: bench $* is not registered in dv/benches.mk"; exit 1; }
+	@rm -rf $(BUILD)/$* && mkdir -p $(BUILD)/$*
+	@echo "test: $* ($($*_TOP), $($*_MODULE)) on the simulator"
+	@echo '$(strip $(call sim_cocotb,$($*_TOP),$(call bench_sources,$($*_FILES)),$($*_PARAMS),$($*_DEFINES),$($*_PLUSARGS),$($*_RANDOM),$(or $($*_RANDOM_MODULE),$($*_TOP))))' > $(BUILD)/$*/sim.cmd
+	@rc=0; \
+	$(call bench_env,$*,$(BUILD)/$*) PYGPI_PYTHON_BIN=$$(command -v $(PYTHON)) GPI_USERS="$(GPI_USERS)" \
+	timeout $(or $($*_TIMEOUT),$(BENCH_TIMEOUT)) \
+	  $(call sim_cocotb,$($*_TOP),$(call bench_sources,$($*_FILES)),$($*_PARAMS),$($*_DEFINES),$($*_PLUSARGS),$($*_RANDOM),$(or $($*_RANDOM_MODULE),$($*_TOP))) \
+	  > $(BUILD)/$*/sim.log 2>&1 || rc=$$?; \
+	echo $$rc > $(BUILD)/$*/sim.rc; \
+	echo "test: $* finished with status $$rc, log in $(BUILD)/$*/sim.log"
+
+# Run one bench under Verilator with assertions and random initial values
+verilator-%: FORCE
+	@test -n "$($*_TOP)" || { echo "test: bench $* is not registered in dv/benches.mk"; exit 1; }
+	@rm -rf $(BUILD)/$*-verilator && mkdir -p $(BUILD)/$*-verilator
+	@echo "test: $* ($($*_TOP), $($*_MODULE)) under Verilator"
+	@rc=0; \
+	COMPILE_ARGS="+incdir+rtl $(CURDIR)/lint/verilator.vlt --assert -Wno-fatal --x-assign unique --x-initial unique \
+	  $(addprefix -G,$($*_PARAMS)) $(addprefix +define+,$($*_DEFINES)) \
+	  $(foreach f,$(filter %.f,$($*_FILES)),-f $(f))" \
+	$(call bench_env,$*,$(BUILD)/$*-verilator) \
+	timeout $(or $($*_TIMEOUT),$(BENCH_TIMEOUT)) \
+	$(MAKE) --no-print-directory -f $(COCOTB_MAKEFILES)/Makefile.sim SIM=verilator TOPLEVEL_LANG=verilog \
+	  SIM_BUILD=$(CURDIR)/$(BUILD)/$*-verilator/sim_build BUILD_ARGS=-j2 \
+	  VERILOG_SOURCES="$(filter-out %.f,$($*_FILES))" \
+	  PLUSARGS="$($*_PLUSARGS) +verilator+rand+reset+2 +verilator+seed+$(or $($*_RANDOM),1)" \
+	  > $(BUILD)/$*-verilator/sim.log 2>&1 || rc=$$?; \
+	echo $$rc > $(BUILD)/$*-verilator/sim.rc; \
+	echo "test: $* under Verilator finished with status $$rc, log in $(BUILD)/$*-verilator/sim.log"
+
+# Synthesis lint of the whole design
+elab:
+	@$(call tool_check,$(SYNTHESIS))
+	@mkdir -p $(BUILD)/elab
+	@for build in $(ELAB_BUILDS); do \
+	  list=$${build%%:*}; top=$${build##*:}; \
+	  test -f $$list || { echo "elab: file list $$list is missing"; exit 1; }; \
+	  echo "elab: synthesis lint of $$list, top $$top"; \
+	  if ! $(call synth_lint,$$list,$$top) > $(BUILD)/elab/$$top.log 2>&1; then \
+	    cat $(BUILD)/elab/$$top.log; echo "elab: $$top failed"; exit 1; \
+	  fi; \
+	done
+	@echo "elab: passed"
+
+# Protocol models, outside CI
+MODELS := $(wildcard model/*.m)
+
+model:
+	@$(call tool_check,rumur)
+	@test -n "$(MODELS)" || { echo "model: no models in model/"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@for source in $(MODELS); do \
+	  name=$$(basename $$source .m); \
+	  echo "model: $$name"; \
+	  rumur --threads 2 --output $(BUILD)/model/$$name.c $$source; \
+	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  status=0; timeout 300 $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1 || status=$$?; \
+	  grep -v -E '^\s+thread|further liveness' $(BUILD)/model/$$name.log | tail -n 8; \
+	  test $$status -eq 0 || { echo "model: $$name failed with status $$status"; exit 1; }; \
+	done
+
+synth:
+	@echo "synth: full-size synthesis is not set up yet (see tools/README.rst)"; exit 1
+
+pnr:
+	@echo "pnr: place and route is not set up yet (see tools/README.rst)"; exit 1
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

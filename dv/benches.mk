@@ -1,0 +1,103 @@
+# Testbench registry
+
+LEAF_FILES := rtl/bw_fifo.v rtl/bw_skid.v rtl/bw_ram_1r1w.v dv/checkers/bw_leaf_checker.sv
+
+# FIFO in flops, odd depth
+# Optional fields: _PARAMS, _DEFINES (NAME or NAME=VALUE), _PLUSARGS, _RANDOM (seed of a random
+# two-state start of _RANDOM_MODULE, the toplevel by default), _TIMEOUT (seconds), _KNOWN_FAIL
+# (failing tests listed as known issues). Paths are relative to the repository root.
+BENCHES += leaf_fifo
+leaf_fifo_TOP      := bw_fifo
+leaf_fifo_MODULE   := test_fifo
+leaf_fifo_DIR      := dv/units/leaf
+leaf_fifo_FILES    := $(LEAF_FILES)
+leaf_fifo_PARAMS   := WIDTH=8 DEPTH=5
+leaf_fifo_PLUSARGS := +width=8 +depth=5
+leaf_fifo_RANDOM   := 1
+
+# FIFO in RAM
+BENCHES += leaf_fifo_ram
+leaf_fifo_ram_TOP      := bw_fifo
+leaf_fifo_ram_MODULE   := test_fifo
+leaf_fifo_ram_DIR      := dv/units/leaf
+leaf_fifo_ram_FILES    := $(LEAF_FILES)
+leaf_fifo_ram_PARAMS   := WIDTH=72 DEPTH=67
+leaf_fifo_ram_PLUSARGS := +width=72 +depth=67
+leaf_fifo_ram_RANDOM   := 2
+
+# Skid buffer
+BENCHES += leaf_skid
+leaf_skid_TOP      := bw_skid
+leaf_skid_MODULE   := test_skid
+leaf_skid_DIR      := dv/units/leaf
+leaf_skid_FILES    := $(LEAF_FILES)
+leaf_skid_PARAMS   := WIDTH=16
+leaf_skid_PLUSARGS := +width=16
+leaf_skid_RANDOM   := 3
+
+# Also run under Verilator
+VERILATOR_BENCHES += leaf_fifo_ram
+
+MACRO_MODELS := syn/macros/fakeram7_256x256.v syn/macros/fakeram7_2048x39.v \
+                syn/macros/fakeram7_256x32.v syn/macros/fakeregfile_128x64.v
+
+# Single-port RAM, behavioral and on each macro kind
+BENCHES += leaf_ram_sp
+leaf_ram_sp_TOP      := bw_ram_sp
+leaf_ram_sp_MODULE   := test_ram_sp
+leaf_ram_sp_DIR      := dv/units/leaf
+leaf_ram_sp_FILES    := rtl/bw_ram_sp.v
+leaf_ram_sp_PARAMS   := WIDTH=40 DEPTH=300
+leaf_ram_sp_PLUSARGS := +width=40 +depth=300
+
+BENCHES += leaf_ram_sp_wide
+leaf_ram_sp_wide_TOP      := bw_ram_sp
+leaf_ram_sp_wide_MODULE   := test_ram_sp
+leaf_ram_sp_wide_DIR      := dv/units/leaf
+leaf_ram_sp_wide_FILES    := rtl/bw_ram_sp.v rtl/bw_macro_sp.v $(MACRO_MODELS)
+leaf_ram_sp_wide_DEFINES  := BW_MACROS
+leaf_ram_sp_wide_PARAMS   := WIDTH=300 DEPTH=600
+leaf_ram_sp_wide_PLUSARGS := +width=300 +depth=600
+
+BENCHES += leaf_ram_sp_deep
+leaf_ram_sp_deep_TOP      := bw_ram_sp
+leaf_ram_sp_deep_MODULE   := test_ram_sp
+leaf_ram_sp_deep_DIR      := dv/units/leaf
+leaf_ram_sp_deep_FILES    := rtl/bw_ram_sp.v rtl/bw_macro_sp.v $(MACRO_MODELS)
+leaf_ram_sp_deep_DEFINES  := BW_MACROS
+leaf_ram_sp_deep_PARAMS   := WIDTH=40 DEPTH=2500
+leaf_ram_sp_deep_PLUSARGS := +width=40 +depth=2500
+
+BENCHES += leaf_ram_sp_narrow
+leaf_ram_sp_narrow_TOP      := bw_ram_sp
+leaf_ram_sp_narrow_MODULE   := test_ram_sp
+leaf_ram_sp_narrow_DIR      := dv/units/leaf
+leaf_ram_sp_narrow_FILES    := rtl/bw_ram_sp.v rtl/bw_macro_sp.v $(MACRO_MODELS)
+leaf_ram_sp_narrow_DEFINES  := BW_MACROS
+leaf_ram_sp_narrow_PARAMS   := WIDTH=40 DEPTH=300
+leaf_ram_sp_narrow_PLUSARGS := +width=40 +depth=300
+
+# One-read one-write RAM, behavioral and on register-file macros
+BENCHES += leaf_ram_1r1w
+leaf_ram_1r1w_TOP      := bw_ram_1r1w
+leaf_ram_1r1w_MODULE   := test_ram_1r1w
+leaf_ram_1r1w_DIR      := dv/units/leaf
+leaf_ram_1r1w_FILES    := rtl/bw_ram_1r1w.v
+leaf_ram_1r1w_PARAMS   := WIDTH=72 DEPTH=300
+leaf_ram_1r1w_PLUSARGS := +width=72 +depth=300
+
+BENCHES += leaf_ram_1r1w_macro
+leaf_ram_1r1w_macro_TOP      := bw_ram_1r1w
+leaf_ram_1r1w_macro_MODULE   := test_ram_1r1w
+leaf_ram_1r1w_macro_DIR      := dv/units/leaf
+leaf_ram_1r1w_macro_FILES    := rtl/bw_ram_1r1w.v rtl/bw_macro_1r1w.v $(MACRO_MODELS)
+leaf_ram_1r1w_macro_DEFINES  := BW_MACROS
+leaf_ram_1r1w_macro_PARAMS   := WIDTH=72 DEPTH=300
+leaf_ram_1r1w_macro_PLUSARGS := +width=72 +depth=300
+
+# Clock gate
+BENCHES += leaf_clock_gate
+leaf_clock_gate_TOP    := bw_clock_gate
+leaf_clock_gate_MODULE := test_clock_gate
+leaf_clock_gate_DIR    := dv/units/leaf
+leaf_clock_gate_FILES  := rtl/bw_clock_gate.v
