@@ -1,7 +1,11 @@
 // Memory arbiter
 `include "bw_defs.vh"
 
-module bw_marb (
+module bw_marb #(
+    parameter RD_ENTRIES  = 4,
+    parameter WR_ENTRIES  = 4,
+    parameter ORDER_DEPTH = 8
+) (
     input  wire                                   clk,
     input  wire                                   rst_n,
 
@@ -97,5 +101,406 @@ module bw_marb (
 
     output wire [`BW_NCTX-1:0]                    idle
 );
+
+    // Levels are signed. A held context issues at most the requests already presented and the
+    // bursts of a killed context, so the level stays far above -2^18 with a 16-bit floor.
+    localparam LEVEL_W = 19;
+
+    // Select port and bank from address bits 38..7
+    function port_of;
+        input [31:0] bits;
+        input [31:0] mask;
+        begin
+            port_of = ^(bits & mask);
+        end
+    endfunction
+
+    reg [`BW_NRD-1:0]   rd_port;
+    reg [`BW_NRD*2-1:0] rd_bank;
+    reg [`BW_NWR-1:0]   wr_port;
+
+    always @* begin : map_reads
+        integer lane;
+
+        for (lane = 0; lane < `BW_NRD; lane = lane + 1) begin
+            rd_port[lane]          = port_of(s_rd_addr[lane * `BW_ADDR_W + 7 +: 32], cfg_port_mask);
+            rd_bank[lane * 2]      = port_of(s_rd_addr[lane * `BW_ADDR_W + 7 +: 32], cfg_bank_mask0);
+            rd_bank[lane * 2 + 1]  = port_of(s_rd_addr[lane * `BW_ADDR_W + 7 +: 32], cfg_bank_mask1);
+        end
+        for (lane = 0; lane < `BW_NWR; lane = lane + 1) begin
+            wr_port[lane] = port_of(s_wr_addr[lane * `BW_ADDR_W + 7 +: 32], cfg_port_mask);
+        end
+    end
+
+    // Accept reads when both ports have room for the lane, and drop those of a killed context
+    wire [`BW_NRD-1:0] rd_room0;
+    wire [`BW_NRD-1:0] rd_room1;
+    reg  [`BW_NRD-1:0] rd_kill;
+
+    always @* begin : find_killed_reads
+        integer lane;
+
+        for (lane = 0; lane < `BW_NRD; lane = lane + 1) begin
+            rd_kill[lane] = ctx_kill[s_rd_ctx[lane * `BW_CTX_W +: `BW_CTX_W]];
+        end
+    end
+
+    assign s_rd_ready = {`BW_NRD{rst_n}} & rd_room0 & rd_room1;
+
+    wire [`BW_NRD-1:0] rd_keep = s_rd_valid & ~rd_kill;
+    wire [`BW_NRD-1:0] rd_ins0 = rd_keep & ~rd_port;
+    wire [`BW_NRD-1:0] rd_ins1 = rd_keep & rd_port;
+
+    // Accept one burst per cycle, write lanes in turn
+    wire               wr_room0;
+    wire               wr_room1;
+    reg                wr_turn_reg;
+    wire [`BW_NWR-1:0] lane_order_room;
+    wire [1:0]         port_order_room;
+
+    wire wr_lane = (s_wr_valid[0] && s_wr_valid[1]) ? wr_turn_reg : s_wr_valid[1];
+    wire wr_dest = wr_port[wr_lane];
+    wire wr_fits = (wr_dest ? wr_room1 : wr_room0) && lane_order_room[wr_lane] && port_order_room[wr_dest];
+    wire wr_take = rst_n && s_wr_valid[wr_lane] && wr_fits;
+
+    assign s_wr_ready = wr_take ? ({{(`BW_NWR - 1){1'b0}}, 1'b1} << wr_lane) : {`BW_NWR{1'b0}};
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            wr_turn_reg <= 1'b0;
+        end else if (wr_take) begin
+            wr_turn_reg <= !wr_lane;
+        end
+    end
+
+    wire [`BW_CTX_W-1:0]   wr_ctx    = s_wr_ctx[wr_lane * `BW_CTX_W +: `BW_CTX_W];
+    wire [`BW_ADDR_W-1:0]  wr_addr   = s_wr_addr[wr_lane * `BW_ADDR_W +: `BW_ADDR_W];
+    wire [`BW_WRLEN_W-1:0] wr_len    = s_wr_len[wr_lane * `BW_WRLEN_W +: `BW_WRLEN_W];
+    wire [`BW_TAG_W-1:0]   wr_tag    = s_wr_tag[wr_lane * `BW_TAG_W +: `BW_TAG_W];
+    wire [`BW_QOS_W-1:0]   wr_qos    = s_wr_qos[wr_lane * `BW_QOS_W +: `BW_QOS_W];
+    wire [`BW_USER_W-1:0]  wr_stream = s_wr_stream[wr_lane * `BW_USER_W +: `BW_USER_W];
+    wire [`BW_REQ_W-1:0]   wr_req    = {{(`BW_REQ_W - 1){1'b0}}, wr_lane};
+
+    // Token buckets hold a context below its debt floor
+    reg [`BW_NCTX-1:0] rd_held_reg;
+    reg [`BW_NCTX-1:0] wr_held_reg;
+    reg [`BW_NCTX-1:0] rd_debt_reg;
+    reg [`BW_NCTX-1:0] wr_debt_reg;
+
+    wire [`BW_NCTX-1:0] busy0;
+    wire [`BW_NCTX-1:0] busy1;
+
+    bw_marb_port #(
+        .RD_ENTRIES (RD_ENTRIES),
+        .WR_ENTRIES (WR_ENTRIES)
+    ) u_port0 (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .ctx_kill    (ctx_kill),
+        .rd_held     (rd_held_reg),
+        .wr_held     (wr_held_reg),
+        .cfg_aging   (cfg_aging),
+        .s_rd_valid  (rd_ins0 & s_rd_ready),
+        .s_rd_room   (rd_room0),
+        .s_rd_ctx    (s_rd_ctx),
+        .s_rd_addr   (s_rd_addr),
+        .s_rd_two    (s_rd_two),
+        .s_rd_tag    (s_rd_tag),
+        .s_rd_qos    (s_rd_qos),
+        .s_rd_stream (s_rd_stream),
+        .s_rd_bank   (rd_bank),
+        .s_wr_valid  (wr_take && !wr_dest),
+        .s_wr_room   (wr_room0),
+        .s_wr_ctx    (wr_ctx),
+        .s_wr_addr   (wr_addr),
+        .s_wr_len    (wr_len),
+        .s_wr_req    (wr_req),
+        .s_wr_tag    (wr_tag),
+        .s_wr_qos    (wr_qos),
+        .s_wr_stream (wr_stream),
+        .m_ar_valid  (m_ar0_valid),
+        .m_ar_ready  (m_ar0_ready),
+        .m_ar_addr   (m_ar0_addr),
+        .m_ar_two    (m_ar0_two),
+        .m_ar_ctx    (m_ar0_ctx),
+        .m_ar_req    (m_ar0_req),
+        .m_ar_tag    (m_ar0_tag),
+        .m_ar_qos    (m_ar0_qos),
+        .m_ar_stream (m_ar0_stream),
+        .m_aw_valid  (m_aw0_valid),
+        .m_aw_ready  (m_aw0_ready),
+        .m_aw_addr   (m_aw0_addr),
+        .m_aw_len    (m_aw0_len),
+        .m_aw_ctx    (m_aw0_ctx),
+        .m_aw_req    (m_aw0_req),
+        .m_aw_tag    (m_aw0_tag),
+        .m_aw_qos    (m_aw0_qos),
+        .m_aw_stream (m_aw0_stream),
+        .ctx_busy    (busy0)
+    );
+
+    bw_marb_port #(
+        .RD_ENTRIES (RD_ENTRIES),
+        .WR_ENTRIES (WR_ENTRIES)
+    ) u_port1 (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .ctx_kill    (ctx_kill),
+        .rd_held     (rd_held_reg),
+        .wr_held     (wr_held_reg),
+        .cfg_aging   (cfg_aging),
+        .s_rd_valid  (rd_ins1 & s_rd_ready),
+        .s_rd_room   (rd_room1),
+        .s_rd_ctx    (s_rd_ctx),
+        .s_rd_addr   (s_rd_addr),
+        .s_rd_two    (s_rd_two),
+        .s_rd_tag    (s_rd_tag),
+        .s_rd_qos    (s_rd_qos),
+        .s_rd_stream (s_rd_stream),
+        .s_rd_bank   (rd_bank),
+        .s_wr_valid  (wr_take && wr_dest),
+        .s_wr_room   (wr_room1),
+        .s_wr_ctx    (wr_ctx),
+        .s_wr_addr   (wr_addr),
+        .s_wr_len    (wr_len),
+        .s_wr_req    (wr_req),
+        .s_wr_tag    (wr_tag),
+        .s_wr_qos    (wr_qos),
+        .s_wr_stream (wr_stream),
+        .m_ar_valid  (m_ar1_valid),
+        .m_ar_ready  (m_ar1_ready),
+        .m_ar_addr   (m_ar1_addr),
+        .m_ar_two    (m_ar1_two),
+        .m_ar_ctx    (m_ar1_ctx),
+        .m_ar_req    (m_ar1_req),
+        .m_ar_tag    (m_ar1_tag),
+        .m_ar_qos    (m_ar1_qos),
+        .m_ar_stream (m_ar1_stream),
+        .m_aw_valid  (m_aw1_valid),
+        .m_aw_ready  (m_aw1_ready),
+        .m_aw_addr   (m_aw1_addr),
+        .m_aw_len    (m_aw1_len),
+        .m_aw_ctx    (m_aw1_ctx),
+        .m_aw_req    (m_aw1_req),
+        .m_aw_tag    (m_aw1_tag),
+        .m_aw_qos    (m_aw1_qos),
+        .m_aw_stream (m_aw1_stream),
+        .ctx_busy    (busy1)
+    );
+
+    // Record where each burst's data goes: the port per write lane, the lane per port.
+    // Bursts issue on each port in acceptance order, so both orders agree with one total order and
+    // the oldest burst without data is always at the head of its lane and of its port.
+    wire [`BW_NWR-1:0] lane_order_valid;
+    wire [`BW_NWR-1:0] lane_order_port;
+    wire [1:0]         port_order_valid;
+    wire [1:0]         port_order_lane;
+    wire [`BW_NWR-1:0] lane_done;
+    wire [1:0]         port_done;
+
+    genvar g;
+    generate
+        for (g = 0; g < `BW_NWR; g = g + 1) begin : g_lane_order
+            wire [$clog2(ORDER_DEPTH+1)-1:0] level_unused;
+
+            bw_fifo #(
+                .WIDTH (1),
+                .DEPTH (ORDER_DEPTH)
+            ) u_lane_order (
+                .clk     (clk),
+                .rst_n   (rst_n),
+                .s_valid (wr_take && wr_lane == g),
+                .s_ready (lane_order_room[g]),
+                .s_data  (wr_dest),
+                .m_valid (lane_order_valid[g]),
+                .m_ready (lane_done[g]),
+                .m_data  (lane_order_port[g]),
+                .level   (level_unused)
+            );
+        end
+
+        for (g = 0; g < 2; g = g + 1) begin : g_port_order
+            wire [$clog2(ORDER_DEPTH+1)-1:0] level_unused;
+
+            bw_fifo #(
+                .WIDTH (1),
+                .DEPTH (ORDER_DEPTH)
+            ) u_port_order (
+                .clk     (clk),
+                .rst_n   (rst_n),
+                .s_valid (wr_take && wr_dest == g),
+                .s_ready (port_order_room[g]),
+                .s_data  (wr_lane),
+                .m_valid (port_order_valid[g]),
+                .m_ready (port_done[g]),
+                .m_data  (port_order_lane[g]),
+                .level   (level_unused)
+            );
+        end
+    endgenerate
+
+    // Pass data beats from the lane at the head of each port
+    wire lane_for0 = port_order_lane[0];
+    wire lane_for1 = port_order_lane[1];
+
+    wire flow0 = rst_n && port_order_valid[0] && lane_order_valid[lane_for0] && !lane_order_port[lane_for0];
+    wire flow1 = rst_n && port_order_valid[1] && lane_order_valid[lane_for1] && lane_order_port[lane_for1];
+
+    assign m_w0_valid = flow0 && s_wd_valid[lane_for0];
+    assign m_w1_valid = flow1 && s_wd_valid[lane_for1];
+    assign {m_w0_data, m_w0_strb, m_w0_last} = {s_wd_data[lane_for0 * `BW_DATA_W +: `BW_DATA_W],
+                                                s_wd_strb[lane_for0 * `BW_STRB_W +: `BW_STRB_W],
+                                                s_wd_last[lane_for0]};
+    assign {m_w1_data, m_w1_strb, m_w1_last} = {s_wd_data[lane_for1 * `BW_DATA_W +: `BW_DATA_W],
+                                                s_wd_strb[lane_for1 * `BW_STRB_W +: `BW_STRB_W],
+                                                s_wd_last[lane_for1]};
+
+    wire beat0 = m_w0_valid && m_w0_ready;
+    wire beat1 = m_w1_valid && m_w1_ready;
+
+    assign s_wd_ready = (flow0 ? ({{(`BW_NWR - 1){1'b0}}, m_w0_ready} << lane_for0) : {`BW_NWR{1'b0}}) |
+                        (flow1 ? ({{(`BW_NWR - 1){1'b0}}, m_w1_ready} << lane_for1) : {`BW_NWR{1'b0}});
+
+    assign port_done = {beat1 && m_w1_last, beat0 && m_w0_last};
+    assign lane_done = ((beat0 && m_w0_last) ? ({{(`BW_NWR - 1){1'b0}}, 1'b1} << lane_for0) : {`BW_NWR{1'b0}}) |
+                       ((beat1 && m_w1_last) ? ({{(`BW_NWR - 1){1'b0}}, 1'b1} << lane_for1) : {`BW_NWR{1'b0}});
+
+    // Register the requests issued on both ports and charge them one cycle later, which keeps the
+    // tracker's ready off the bucket adders
+    reg                   rd_fire0;
+    reg                   rd_fire1;
+    reg                   wr_fire0;
+    reg                   wr_fire1;
+    reg [`BW_CTX_W-1:0]   rd_ctx0;
+    reg [`BW_CTX_W-1:0]   rd_ctx1;
+    reg [`BW_CTX_W-1:0]   wr_ctx0;
+    reg [`BW_CTX_W-1:0]   wr_ctx1;
+    reg                   rd_two0;
+    reg                   rd_two1;
+    reg [`BW_WRLEN_W-1:0] wr_len0;
+    reg [`BW_WRLEN_W-1:0] wr_len1;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rd_fire0 <= 1'b0;
+            rd_fire1 <= 1'b0;
+            wr_fire0 <= 1'b0;
+            wr_fire1 <= 1'b0;
+        end else begin
+            rd_fire0 <= m_ar0_valid && m_ar0_ready;
+            rd_fire1 <= m_ar1_valid && m_ar1_ready;
+            wr_fire0 <= m_aw0_valid && m_aw0_ready;
+            wr_fire1 <= m_aw1_valid && m_aw1_ready;
+        end
+        rd_ctx0 <= m_ar0_ctx;
+        rd_ctx1 <= m_ar1_ctx;
+        wr_ctx0 <= m_aw0_ctx;
+        wr_ctx1 <= m_aw1_ctx;
+        rd_two0 <= m_ar0_two;
+        rd_two1 <= m_ar1_two;
+        wr_len0 <= m_aw0_len;
+        wr_len1 <= m_aw1_len;
+    end
+
+    // Refill every 16 cycles
+    reg [3:0] tick_count_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            tick_count_reg <= 4'd0;
+        end else begin
+            tick_count_reg <= tick_count_reg + 1'b1;
+        end
+    end
+
+    wire refill = (tick_count_reg == 4'hF);
+
+    reg [LEVEL_W-1:0] rd_level_reg [0:`BW_NCTX-1];
+    reg [LEVEL_W-1:0] wr_level_reg [0:`BW_NCTX-1];
+
+    wire [LEVEL_W-1:0] floor_level = -{{(LEVEL_W - 16){1'b0}}, cfg_debt_floor};
+
+    generate
+        for (g = 0; g < `BW_NCTX; g = g + 1) begin : g_bucket
+            wire [5:0]  rd_rate  = cfg_rd_rate[g * 6 +: 6];
+            wire [5:0]  wr_rate  = cfg_wr_rate[g * 6 +: 6];
+            wire [15:0] rd_depth = cfg_rd_depth[g * 16 +: 16];
+            wire [15:0] wr_depth = cfg_wr_depth[g * 16 +: 16];
+
+            wire [2:0] rd_spent = ((rd_fire0 && rd_ctx0 == g) ? (rd_two0 ? 3'd2 : 3'd1) : 3'd0) +
+                                  ((rd_fire1 && rd_ctx1 == g) ? (rd_two1 ? 3'd2 : 3'd1) : 3'd0);
+            wire [5:0] wr_spent = ((wr_fire0 && wr_ctx0 == g) ? {1'b0, wr_len0} + 6'd1 : 6'd0) +
+                                  ((wr_fire1 && wr_ctx1 == g) ? {1'b0, wr_len1} + 6'd1 : 6'd0);
+
+            wire [LEVEL_W-1:0] rd_cap = {{(LEVEL_W - 16){1'b0}}, rd_depth};
+            wire [LEVEL_W-1:0] wr_cap = {{(LEVEL_W - 16){1'b0}}, wr_depth};
+
+            wire [LEVEL_W-1:0] rd_sum = rd_level_reg[g] - {{(LEVEL_W - 3){1'b0}}, rd_spent} +
+                                        (refill ? {{(LEVEL_W - 6){1'b0}}, rd_rate} : {LEVEL_W{1'b0}});
+            wire [LEVEL_W-1:0] wr_sum = wr_level_reg[g] - {{(LEVEL_W - 6){1'b0}}, wr_spent} +
+                                        (refill ? {{(LEVEL_W - 6){1'b0}}, wr_rate} : {LEVEL_W{1'b0}});
+
+            // Keep a bucket at its depth when the rate is unlimited, and never above it
+            wire rd_over = !rd_sum[LEVEL_W-1] && (rd_sum > rd_cap);
+            wire wr_over = !wr_sum[LEVEL_W-1] && (wr_sum > wr_cap);
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    rd_level_reg[g] <= {LEVEL_W{1'b0}};
+                    wr_level_reg[g] <= {LEVEL_W{1'b0}};
+                    rd_debt_reg[g]  <= 1'b0;
+                    wr_debt_reg[g]  <= 1'b0;
+                    rd_held_reg[g]  <= 1'b0;
+                    wr_held_reg[g]  <= 1'b0;
+                end else begin
+                    if (rd_rate == 6'd0 || rd_over) begin
+                        rd_level_reg[g] <= rd_cap;
+                    end else begin
+                        rd_level_reg[g] <= rd_sum;
+                    end
+                    if (wr_rate == 6'd0 || wr_over) begin
+                        wr_level_reg[g] <= wr_cap;
+                    end else begin
+                        wr_level_reg[g] <= wr_sum;
+                    end
+                    rd_debt_reg[g] <= rd_level_reg[g][LEVEL_W-1];
+                    wr_debt_reg[g] <= wr_level_reg[g][LEVEL_W-1];
+                    rd_held_reg[g] <= $signed(rd_level_reg[g]) < $signed(floor_level);
+                    wr_held_reg[g] <= $signed(wr_level_reg[g]) < $signed(floor_level);
+                end
+            end
+        end
+    endgenerate
+
+    assign rd_debt = rd_debt_reg;
+    assign wr_debt = wr_debt_reg;
+
+    // Report contexts with nothing queued, counting the requests accepted in this cycle
+    reg [`BW_NCTX-1:0] idle_reg;
+    reg [`BW_NCTX-1:0] taking;
+
+    always @* begin : find_taken
+        integer lane;
+
+        taking = {`BW_NCTX{1'b0}};
+        for (lane = 0; lane < `BW_NRD; lane = lane + 1) begin
+            if (rd_keep[lane] && s_rd_ready[lane]) begin
+                taking[s_rd_ctx[lane * `BW_CTX_W +: `BW_CTX_W]] = 1'b1;
+            end
+        end
+        if (wr_take) begin
+            taking[wr_ctx] = 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            idle_reg <= {`BW_NCTX{1'b0}};
+        end else begin
+            idle_reg <= ~(busy0 | busy1 | taking);
+        end
+    end
+
+    assign idle = idle_reg;
 
 endmodule

@@ -1,7 +1,12 @@
-// Read tracker and write tracker of one memory port
+// Read and write tracker of one memory port
 `include "bw_defs.vh"
 
-module bw_rob (
+module bw_rob #(
+    parameter NUM_IDS      = `BW_ROB_IDS,
+    parameter SLOTS_PER_ID = `BW_ROB_SLOTS / `BW_ROB_IDS,
+    parameter WR_DEPTH     = 32,
+    parameter BURST_DEPTH  = 4
+) (
     input  wire                                   clk,
     input  wire                                   rst_n,
 
@@ -94,5 +99,531 @@ module bw_rob (
 
     output wire [`BW_NCTX-1:0]                    idle
 );
+
+    localparam SLOTS      = NUM_IDS * SLOTS_PER_ID;
+    localparam SLOT_W     = $clog2(SLOTS);
+    localparam IDX_W      = $clog2(NUM_IDS);
+    localparam PTR_W      = $clog2(SLOTS_PER_ID);
+    localparam CNT_W      = $clog2(SLOTS_PER_ID + 1);
+    localparam RDCNT_W    = $clog2(SLOTS + 1);
+    localparam WRCNT_W    = $clog2(WR_DEPTH + 1);
+    localparam ENTRY_W    = `BW_REQ_W + `BW_TAG_W + `BW_ADDR_W;
+    localparam AR_W       = IDX_W + `BW_ADDR_W + 1 + `BW_QOS_W + `BW_USER_W;
+    localparam AW_W       = `BW_ADDR_W + `BW_WRLEN_W + `BW_QOS_W + `BW_USER_W;
+    localparam W_W        = `BW_DATA_W + `BW_STRB_W + 1;
+    localparam TRACK_W    = `BW_REQ_W + `BW_CTX_W + `BW_TAG_W + `BW_ADDR_W;
+    localparam [31:0]      ID_DEPTH = SLOTS_PER_ID;
+    localparam [CNT_W-1:0] ID_FULL  = ID_DEPTH[CNT_W-1:0];
+    localparam [RDCNT_W-1:0] ONE_READ  = {{(RDCNT_W - 1){1'b0}}, 1'b1};
+    localparam [WRCNT_W-1:0] ONE_WRITE = {{(WRCNT_W - 1){1'b0}}, 1'b1};
+
+    // Take every beat and response outside reset, from the first cycle after it
+    assign m_axi_rready = rst_n;
+    assign m_axi_bready = rst_n;
+
+    // Per-ID ring state and per-slot state
+    reg [PTR_W-1:0]     id_wr_ptr_reg [0:NUM_IDS-1];
+    reg [PTR_W-1:0]     id_rd_ptr_reg [0:NUM_IDS-1];
+    reg [CNT_W-1:0]     id_count_reg  [0:NUM_IDS-1];
+    reg [NUM_IDS-1:0]   id_beat_reg;
+    reg [SLOTS-1:0]     slot_valid_reg;
+    reg [SLOTS-1:0]     slot_drop_reg;
+    reg [`BW_CTX_W-1:0] slot_ctx_reg [0:SLOTS-1];
+    reg [IDX_W-1:0]     id_rr_reg;
+    reg [RDCNT_W-1:0]   rd_out_reg [0:`BW_NCTX-1];
+    reg [WRCNT_W-1:0]   wr_out_reg [0:`BW_NCTX-1];
+
+    // Pick the next ID with a free slot, rotating from the last one used
+    reg [NUM_IDS-1:0] id_open;
+    reg [IDX_W-1:0]   id_pick;
+    reg [IDX_W-1:0]   id_probe;
+
+    always @* begin : pick_id
+        integer i;
+        integer k;
+
+        for (i = 0; i < NUM_IDS; i = i + 1) begin
+            id_open[i] = (id_count_reg[i] != ID_FULL);
+        end
+        id_pick = {IDX_W{1'b0}};
+        for (k = NUM_IDS - 1; k >= 0; k = k - 1) begin
+            id_probe = id_rr_reg + k[IDX_W-1:0];
+            if (id_open[id_probe]) begin
+                id_pick = id_probe;
+            end
+        end
+    end
+
+    // Accept reads
+    wire ar_skid_ready;
+    wire ar_take  = s_ar_valid && s_ar_ready;
+    wire ar_alloc = ar_take && !ctx_kill[s_ar_ctx];
+
+    wire [SLOT_W-1:0] alloc_slot = {id_pick, id_wr_ptr_reg[id_pick]};
+
+    // Count free slots, so the ready does not wait for the ID search. Each ID owns its slots, so a
+    // free slot means some ID has room.
+    localparam [RDCNT_W-1:0] ALL_SLOTS = SLOTS;
+
+    reg [RDCNT_W-1:0] free_count_reg;
+
+    assign s_ar_ready = rst_n && ar_skid_ready && (free_count_reg != {RDCNT_W{1'b0}});
+
+    wire [AR_W-1:0]   ar_out;
+    wire              ar_out_valid;
+    wire [IDX_W-1:0]  ar_out_id;
+    wire              ar_out_two;
+
+    bw_skid #(
+        .WIDTH (AR_W)
+    ) u_ar_skid (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_valid (ar_alloc),
+        .s_ready (ar_skid_ready),
+        .s_data  ({id_pick, s_ar_addr, s_ar_two, s_ar_qos, s_ar_stream}),
+        .m_valid (ar_out_valid),
+        .m_ready (m_axi_arready),
+        .m_data  (ar_out)
+    );
+
+    assign {ar_out_id, m_axi_araddr, ar_out_two, m_axi_arqos, m_axi_aruser} = ar_out;
+    // Hold every valid low from the first cycle of reset
+    assign m_axi_arvalid = ar_out_valid && rst_n;
+    assign m_axi_arid    = {{(`BW_ID_W - IDX_W){1'b0}}, ar_out_id};
+    assign m_axi_arlen   = {7'd0, ar_out_two};
+    assign m_axi_arsize  = 3'd6;
+    assign m_axi_arburst = 2'b01;
+    assign m_axi_arcache = 4'b0011;
+    assign m_axi_arprot  = 3'b000;
+
+    // Register returning beats
+    reg                  r0_valid_reg;
+    reg [IDX_W-1:0]      r0_id_reg;
+    reg                  r0_err_reg;
+    reg                  r0_last_reg;
+    reg [`BW_DATA_W-1:0] r0_data_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            r0_valid_reg <= 1'b0;
+        end else begin
+            r0_valid_reg <= m_axi_rvalid;
+        end
+        r0_id_reg   <= m_axi_rid[IDX_W-1:0];
+        r0_err_reg  <= m_axi_rresp[1];
+        r0_last_reg <= m_axi_rlast;
+        r0_data_reg <= m_axi_rdata;
+    end
+
+    // Look up the head slot of the beat's ID
+    wire [PTR_W-1:0]     r0_ptr    = id_rd_ptr_reg[r0_id_reg];
+    wire [SLOT_W-1:0]    r0_slot   = {r0_id_reg, r0_ptr};
+    wire                 r0_ok     = r0_valid_reg && (id_count_reg[r0_id_reg] != {CNT_W{1'b0}});
+    wire                 r0_free   = r0_ok && r0_last_reg;
+    wire [`BW_CTX_W-1:0] r0_ctx    = slot_ctx_reg[r0_slot];
+    wire                 r0_drop   = slot_drop_reg[r0_slot] || ctx_kill[r0_ctx];
+
+    reg                  r1_valid_reg;
+    reg                  r1_drop_reg;
+    reg [`BW_CTX_W-1:0]  r1_ctx_reg;
+    reg                  r1_beat_reg;
+    reg                  r1_err_reg;
+    reg [`BW_DATA_W-1:0] r1_data_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            r1_valid_reg <= 1'b0;
+        end else begin
+            r1_valid_reg <= r0_ok;
+        end
+        r1_drop_reg <= r0_drop;
+        r1_ctx_reg  <= r0_ctx;
+        r1_beat_reg <= id_beat_reg[r0_id_reg];
+        r1_err_reg  <= r0_err_reg;
+        r1_data_reg <= r0_data_reg;
+    end
+
+    // Slot table, written once per read and read on each of its beats
+    wire [ENTRY_W-1:0]   entry_rdata;
+    wire [`BW_REQ_W-1:0] r1_req;
+    wire [`BW_TAG_W-1:0] r1_tag;
+    wire [`BW_ADDR_W-1:0] r1_addr;
+
+    bw_ram_1r1w #(
+        .WIDTH (ENTRY_W),
+        .DEPTH (SLOTS)
+    ) u_slot_table (
+        .clk   (clk),
+        .re    (r0_ok),
+        .raddr (r0_slot),
+        .rdata (entry_rdata),
+        .we    (ar_alloc),
+        .waddr (alloc_slot),
+        .wdata ({s_ar_req, s_ar_tag, s_ar_addr})
+    );
+
+    assign {r1_req, r1_tag, r1_addr} = entry_rdata;
+
+    // Route the beat
+    assign m_rsp_valid = r1_valid_reg && !r1_drop_reg && rst_n;
+    assign m_rsp_req   = r1_req;
+    assign m_rsp_ctx   = r1_ctx_reg;
+    assign m_rsp_tag   = r1_tag;
+    assign m_rsp_beat  = r1_beat_reg;
+    assign m_rsp_err   = r1_err_reg;
+    assign m_rsp_data  = r1_data_reg;
+
+    // Count free slots
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            free_count_reg <= ALL_SLOTS;
+        end else if (ar_alloc && !r0_free) begin
+            free_count_reg <= free_count_reg - 1'b1;
+        end else if (!ar_alloc && r0_free) begin
+            free_count_reg <= free_count_reg + 1'b1;
+        end
+    end
+
+    // Update ID rings
+    wire [NUM_IDS-1:0] alloc_id_hot   = ar_alloc ? ({{(NUM_IDS - 1){1'b0}}, 1'b1} << id_pick) : {NUM_IDS{1'b0}};
+    wire [NUM_IDS-1:0] free_id_hot    = r0_free ? ({{(NUM_IDS - 1){1'b0}}, 1'b1} << r0_id_reg) : {NUM_IDS{1'b0}};
+    wire [SLOTS-1:0]   alloc_slot_hot = ar_alloc ? ({{(SLOTS - 1){1'b0}}, 1'b1} << alloc_slot) : {SLOTS{1'b0}};
+    wire [SLOTS-1:0]   free_slot_hot  = r0_free ? ({{(SLOTS - 1){1'b0}}, 1'b1} << r0_slot) : {SLOTS{1'b0}};
+
+    always @(posedge clk) begin : update_ids
+        integer i;
+
+        if (!rst_n) begin
+            id_rr_reg   <= {IDX_W{1'b0}};
+            id_beat_reg <= {NUM_IDS{1'b0}};
+            for (i = 0; i < NUM_IDS; i = i + 1) begin
+                id_wr_ptr_reg[i] <= {PTR_W{1'b0}};
+                id_rd_ptr_reg[i] <= {PTR_W{1'b0}};
+                id_count_reg[i]  <= {CNT_W{1'b0}};
+            end
+        end else begin
+            if (ar_alloc) begin
+                id_rr_reg                <= id_pick + 1'b1;
+                id_wr_ptr_reg[id_pick]   <= id_wr_ptr_reg[id_pick] + 1'b1;
+            end
+            if (r0_ok) begin
+                id_beat_reg[r0_id_reg] <= !r0_last_reg;
+            end
+            if (r0_free) begin
+                id_rd_ptr_reg[r0_id_reg] <= r0_ptr + 1'b1;
+            end
+            for (i = 0; i < NUM_IDS; i = i + 1) begin
+                if (alloc_id_hot[i] && !free_id_hot[i]) begin
+                    id_count_reg[i] <= id_count_reg[i] + 1'b1;
+                end else if (!alloc_id_hot[i] && free_id_hot[i]) begin
+                    id_count_reg[i] <= id_count_reg[i] - 1'b1;
+                end
+            end
+        end
+    end
+
+    // Update slots, marking those of a killed context to drop their beats
+    always @(posedge clk) begin : update_slots
+        integer i;
+
+        if (!rst_n) begin
+            slot_valid_reg <= {SLOTS{1'b0}};
+            slot_drop_reg  <= {SLOTS{1'b0}};
+        end else begin
+            for (i = 0; i < SLOTS; i = i + 1) begin
+                if (alloc_slot_hot[i]) begin
+                    slot_valid_reg[i] <= 1'b1;
+                    slot_drop_reg[i]  <= 1'b0;
+                end else if (free_slot_hot[i]) begin
+                    slot_valid_reg[i] <= 1'b0;
+                    slot_drop_reg[i]  <= 1'b0;
+                end else if (slot_valid_reg[i] && ctx_kill[slot_ctx_reg[i]]) begin
+                    slot_drop_reg[i] <= 1'b1;
+                end
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (ar_alloc) begin
+            slot_ctx_reg[alloc_slot] <= s_ar_ctx;
+        end
+    end
+
+    // Accept write bursts
+    wire aw_skid_ready;
+    wire track_ready;
+    wire burst_ready;
+    wire aw_take = s_aw_valid && s_aw_ready;
+
+    assign s_aw_ready = rst_n && aw_skid_ready && track_ready && burst_ready;
+
+    wire [AW_W-1:0] aw_out;
+    wire            aw_out_valid;
+
+    bw_skid #(
+        .WIDTH (AW_W)
+    ) u_aw_skid (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_valid (aw_take),
+        .s_ready (aw_skid_ready),
+        .s_data  ({s_aw_addr, s_aw_len, s_aw_qos, s_aw_stream}),
+        .m_valid (aw_out_valid),
+        .m_ready (m_axi_awready),
+        .m_data  (aw_out)
+    );
+
+    wire [`BW_WRLEN_W-1:0] aw_out_len;
+
+    assign {m_axi_awaddr, aw_out_len, m_axi_awqos, m_axi_awuser} = aw_out;
+    assign m_axi_awvalid = aw_out_valid && rst_n;
+    assign m_axi_awid    = {`BW_ID_W{1'b0}};
+    assign m_axi_awlen   = {{(8 - `BW_WRLEN_W){1'b0}}, aw_out_len};
+    assign m_axi_awsize  = 3'd6;
+    assign m_axi_awburst = 2'b01;
+    assign m_axi_awcache = 4'b0011;
+    assign m_axi_awprot  = 3'b000;
+
+    // Queue the context of each burst for its data beats
+    wire                 burst_valid;
+    wire [`BW_CTX_W-1:0] burst_ctx;
+    wire                 w_skid_ready;
+    wire                 w_take = s_w_valid && s_w_ready;
+
+    wire [$clog2(BURST_DEPTH+1)-1:0] burst_level;
+    wire [$clog2(WR_DEPTH+1)-1:0]    track_level;
+
+    bw_fifo #(
+        .WIDTH (`BW_CTX_W),
+        .DEPTH (BURST_DEPTH)
+    ) u_burst_fifo (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_valid (aw_take),
+        .s_ready (burst_ready),
+        .s_data  (s_aw_ctx),
+        .m_valid (burst_valid),
+        .m_ready (w_take && s_w_last),
+        .m_data  (burst_ctx),
+        .level   (burst_level)
+    );
+
+    assign s_w_ready = rst_n && w_skid_ready && burst_valid;
+
+    // Send data beats, with no strobes once the burst's context is killed
+    wire                  w_out_valid;
+    wire [`BW_STRB_W-1:0] w_strb = ctx_kill[burst_ctx] ? {`BW_STRB_W{1'b0}} : s_w_strb;
+
+    bw_skid #(
+        .WIDTH (W_W)
+    ) u_w_skid (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_valid (w_take),
+        .s_ready (w_skid_ready),
+        .s_data  ({s_w_data, w_strb, s_w_last}),
+        .m_valid (w_out_valid),
+        .m_ready (m_axi_wready),
+        .m_data  ({m_axi_wdata, m_axi_wstrb, m_axi_wlast})
+    );
+
+    assign m_axi_wvalid = w_out_valid && rst_n;
+
+    // Track bursts until their response, which comes back in order on the single write ID
+    wire                  track_valid;
+    wire [`BW_REQ_W-1:0]  track_req;
+    wire [`BW_CTX_W-1:0]  track_ctx;
+    wire [`BW_TAG_W-1:0]  track_tag;
+    wire [`BW_ADDR_W-1:0] track_addr;
+    wire                  b_ok = m_axi_bvalid && track_valid;
+
+    bw_fifo #(
+        .WIDTH (TRACK_W),
+        .DEPTH (WR_DEPTH)
+    ) u_track_fifo (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_valid (aw_take),
+        .s_ready (track_ready),
+        .s_data  ({s_aw_req, s_aw_ctx, s_aw_tag, s_aw_addr}),
+        .m_valid (track_valid),
+        .m_ready (b_ok),
+        .m_data  ({track_req, track_ctx, track_tag, track_addr}),
+        .level   (track_level)
+    );
+
+    // Route write responses
+    reg                 wb_valid_reg;
+    reg [`BW_REQ_W-1:0] wb_req_reg;
+    reg [`BW_CTX_W-1:0] wb_ctx_reg;
+    reg [`BW_TAG_W-1:0] wb_tag_reg;
+    reg                 wb_err_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            wb_valid_reg <= 1'b0;
+        end else begin
+            wb_valid_reg <= b_ok;
+        end
+        wb_req_reg <= track_req;
+        wb_ctx_reg <= track_ctx;
+        wb_tag_reg <= track_tag;
+        wb_err_reg <= m_axi_bresp[1];
+    end
+
+    assign m_wb_valid = wb_valid_reg && rst_n;
+    assign m_wb_req   = wb_req_reg;
+    assign m_wb_ctx   = wb_ctx_reg;
+    assign m_wb_tag   = wb_tag_reg;
+    assign m_wb_err   = wb_err_reg;
+
+    // Count outstanding reads and writes per context
+    wire [`BW_NCTX-1:0] rd_inc_hot = ar_alloc ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << s_ar_ctx) : {`BW_NCTX{1'b0}};
+    wire [`BW_NCTX-1:0] rd_dec_hot = r0_free ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << r0_ctx) : {`BW_NCTX{1'b0}};
+    wire [`BW_NCTX-1:0] wr_inc_hot = aw_take ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << s_aw_ctx) : {`BW_NCTX{1'b0}};
+    wire [`BW_NCTX-1:0] wr_dec_hot = b_ok ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << track_ctx) : {`BW_NCTX{1'b0}};
+
+    always @(posedge clk) begin : count_outstanding
+        integer i;
+
+        if (!rst_n) begin
+            for (i = 0; i < `BW_NCTX; i = i + 1) begin
+                rd_out_reg[i] <= {RDCNT_W{1'b0}};
+                wr_out_reg[i] <= {WRCNT_W{1'b0}};
+            end
+        end else begin
+            for (i = 0; i < `BW_NCTX; i = i + 1) begin
+                if (rd_inc_hot[i] && !rd_dec_hot[i]) begin
+                    rd_out_reg[i] <= rd_out_reg[i] + 1'b1;
+                end else if (!rd_inc_hot[i] && rd_dec_hot[i]) begin
+                    rd_out_reg[i] <= rd_out_reg[i] - 1'b1;
+                end
+                if (wr_inc_hot[i] && !wr_dec_hot[i]) begin
+                    wr_out_reg[i] <= wr_out_reg[i] + 1'b1;
+                end else if (!wr_inc_hot[i] && wr_dec_hot[i]) begin
+                    wr_out_reg[i] <= wr_out_reg[i] - 1'b1;
+                end
+            end
+        end
+    end
+
+    // Hold one fault per context until the fault port takes it
+    wire rd_fault = r1_valid_reg && !r1_drop_reg && r1_err_reg;
+    wire wr_fault = b_ok && m_axi_bresp[1] && !ctx_kill[track_ctx];
+
+    reg [`BW_NCTX-1:0]    fault_pend_reg;
+    reg [`BW_NCTX-1:0]    fault_write_reg;
+    reg [`BW_ADDR_W-1:0]  fault_addr_reg [0:`BW_NCTX-1];
+    reg                   fault_out_valid_reg;
+    reg [`BW_CTX_W-1:0]   fault_out_ctx_reg;
+    reg                   fault_out_write_reg;
+    reg [`BW_ADDR_W-1:0]  fault_out_addr_reg;
+
+    reg                   fault_any;
+    reg [`BW_CTX_W-1:0]   fault_pick;
+
+    // Take pending faults in turn, so a context with errors every cycle cannot starve another
+    reg [`BW_CTX_W-1:0] fault_rr_reg;
+    reg [`BW_CTX_W-1:0] fault_probe;
+
+    always @* begin : pick_fault
+        integer k;
+
+        fault_any   = 1'b0;
+        fault_pick  = {`BW_CTX_W{1'b0}};
+        fault_probe = {`BW_CTX_W{1'b0}};
+        for (k = `BW_NCTX - 1; k >= 0; k = k - 1) begin
+            fault_probe = fault_rr_reg + k[`BW_CTX_W-1:0];
+            if (fault_pend_reg[fault_probe]) begin
+                fault_any  = 1'b1;
+                fault_pick = fault_probe;
+            end
+        end
+    end
+
+    wire [`BW_NCTX-1:0] fault_take_hot = fault_any ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << fault_pick) : {`BW_NCTX{1'b0}};
+    wire [`BW_NCTX-1:0] rd_fault_hot   = rd_fault ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << r1_ctx_reg) : {`BW_NCTX{1'b0}};
+    wire [`BW_NCTX-1:0] wr_fault_hot   = wr_fault ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << track_ctx) : {`BW_NCTX{1'b0}};
+
+    always @(posedge clk) begin : hold_faults
+        integer i;
+
+        if (!rst_n) begin
+            fault_pend_reg      <= {`BW_NCTX{1'b0}};
+            fault_out_valid_reg <= 1'b0;
+            fault_rr_reg        <= {`BW_CTX_W{1'b0}};
+        end else begin
+            fault_out_valid_reg <= fault_any;
+            if (fault_any) begin
+                fault_rr_reg <= fault_pick + 1'b1;
+            end
+            for (i = 0; i < `BW_NCTX; i = i + 1) begin
+                if (fault_take_hot[i]) begin
+                    fault_pend_reg[i] <= 1'b0;
+                end
+                if (!fault_pend_reg[i] || fault_take_hot[i]) begin
+                    if (rd_fault_hot[i]) begin
+                        fault_pend_reg[i] <= 1'b1;
+                    end else if (wr_fault_hot[i]) begin
+                        fault_pend_reg[i] <= 1'b1;
+                    end
+                end
+            end
+        end
+    end
+
+    always @(posedge clk) begin : hold_fault_addr
+        integer i;
+
+        for (i = 0; i < `BW_NCTX; i = i + 1) begin
+            if (!fault_pend_reg[i] || fault_take_hot[i]) begin
+                if (rd_fault_hot[i]) begin
+                    fault_write_reg[i] <= 1'b0;
+                    fault_addr_reg[i]  <= r1_addr;
+                end else if (wr_fault_hot[i]) begin
+                    fault_write_reg[i] <= 1'b1;
+                    fault_addr_reg[i]  <= track_addr;
+                end
+            end
+        end
+        fault_out_ctx_reg   <= fault_pick;
+        fault_out_write_reg <= fault_write_reg[fault_pick];
+        fault_out_addr_reg  <= fault_addr_reg[fault_pick];
+    end
+
+    assign fault_valid = fault_out_valid_reg && rst_n;
+    assign fault_ctx   = fault_out_ctx_reg;
+    assign fault_code  = fault_out_write_reg ? `BW_FAULT_WR_ERR : `BW_FAULT_RD_ERR;
+    assign fault_addr  = fault_out_addr_reg;
+
+    // Report idle contexts from the counts after this cycle, so a read accepted now already counts.
+    // A beat between lookup and routing, and an error on its way to the fault register, count too.
+    reg [`BW_NCTX-1:0] idle_reg;
+
+    wire [`BW_NCTX-1:0] beat_hot = r0_ok ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << r0_ctx) : {`BW_NCTX{1'b0}};
+
+    always @(posedge clk) begin : report_idle
+        integer i;
+
+        if (!rst_n) begin
+            idle_reg <= {`BW_NCTX{1'b0}};
+        end else begin
+            for (i = 0; i < `BW_NCTX; i = i + 1) begin
+                idle_reg[i] <= !rd_inc_hot[i] && !wr_inc_hot[i] && !beat_hot[i] &&
+                               (rd_out_reg[i] == {RDCNT_W{1'b0}} ||
+                                (rd_out_reg[i] == ONE_READ && rd_dec_hot[i])) &&
+                               (wr_out_reg[i] == {WRCNT_W{1'b0}} ||
+                                (wr_out_reg[i] == ONE_WRITE && wr_dec_hot[i])) &&
+                               !fault_pend_reg[i] && !rd_fault_hot[i] && !wr_fault_hot[i];
+            end
+        end
+    end
+
+    assign idle = idle_reg;
+
+    // Writes use one ID, and only bit 1 of a response tells an error
+    wire unused_inputs = &{1'b0, m_axi_bid, m_axi_bresp[0], m_axi_rresp[0], burst_level, track_level};
 
 endmodule

@@ -1,0 +1,338 @@
+// Memory arbiter checkers
+`include "bw_defs.vh"
+
+module bw_marb_port_checker #(
+  parameter ENTRIES    = 20,
+  parameter WR_ENTRIES = 4,
+  parameter SEL_W      = 5
+) (
+  input logic                 clk,
+  input logic                 rst_n,
+  input logic [`BW_NCTX-1:0]  ctx_kill,
+  input logic [`BW_NCTX-1:0]  rd_held,
+  input logic [`BW_NCTX-1:0]  wr_held,
+  input logic [15:0]          cfg_aging,
+  input logic                 m_ar_valid,
+  input logic                 m_ar_ready,
+  input logic [`BW_ADDR_W-1:0] m_ar_addr,
+  input logic [`BW_CTX_W-1:0] m_ar_ctx,
+  input logic [`BW_TAG_W-1:0] m_ar_tag,
+  input logic                 m_aw_valid,
+  input logic                 m_aw_ready,
+  input logic [`BW_ADDR_W-1:0] m_aw_addr,
+  input logic [`BW_CTX_W-1:0] m_aw_ctx,
+  input logic [`BW_WRLEN_W-1:0] m_aw_len,
+  input logic [`BW_NCTX-1:0]  ctx_busy,
+  input logic                 lock,
+  input logic                 batch_live,
+  input logic [ENTRIES-1:0]   rd_cand,
+  input logic [ENTRIES-1:0]   rd_aged,
+  input logic                 wr_aged,
+  input logic [ENTRIES-1:0]   ent_valid,
+  input logic [ENTRIES-1:0]   ent_batch,
+  input logic [SEL_W-1:0]     sel_index,
+  input logic [`BW_NRD*2-1:0] lane_class
+);
+
+  int failures = 0;
+
+  logic [1:0] sel_class;
+  logic       lower_class_waiting;
+
+  always_comb begin
+    sel_class = lane_class[(sel_index / (ENTRIES / `BW_NRD)) * 2 +: 2];
+    lower_class_waiting = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (rd_cand[e] && lane_class[(e / (ENTRIES / `BW_NRD)) * 2 +: 2] < sel_class) lower_class_waiting = 1'b1;
+    end
+  end
+
+  // Reset and handshakes
+  quiet_in_reset: assert property (@(posedge clk)
+    !rst_n |-> !m_ar_valid && !m_aw_valid)
+  else begin
+    failures++;
+    $error("bw_marb: request presented in reset");
+  end
+
+  one_request: assert property (@(posedge clk) disable iff (!rst_n)
+    !(m_ar_valid && m_aw_valid))
+  else begin
+    failures++;
+    $error("bw_marb: read and write presented to one port in one cycle");
+  end
+
+  ar_held: assert property (@(posedge clk) disable iff (!rst_n)
+    m_ar_valid && !m_ar_ready |=> m_ar_valid && $stable(m_ar_addr) && $stable(m_ar_ctx) && $stable(m_ar_tag))
+  else begin
+    failures++;
+    $error("bw_marb: read request changed before it was taken");
+  end
+
+  aw_held: assert property (@(posedge clk) disable iff (!rst_n)
+    m_aw_valid && !m_aw_ready |=> m_aw_valid && $stable(m_aw_addr) && $stable(m_aw_ctx) && $stable(m_aw_len))
+  else begin
+    failures++;
+    $error("bw_marb: burst request changed before it was taken");
+  end
+
+  // A new choice never goes to a killed or held context
+  no_killed_read: assert property (@(posedge clk) disable iff (!rst_n)
+    m_ar_valid && !lock |-> !ctx_kill[m_ar_ctx] && !rd_held[m_ar_ctx])
+  else begin
+    failures++;
+    $error("bw_marb: read of killed or held context %0d chosen", m_ar_ctx);
+  end
+
+  no_held_burst: assert property (@(posedge clk) disable iff (!rst_n)
+    m_aw_valid && !lock |-> !wr_held[m_aw_ctx] || ctx_kill[m_aw_ctx])
+  else begin
+    failures++;
+    $error("bw_marb: burst of held context %0d chosen", m_aw_ctx);
+  end
+
+  // Batch and class order, unless an aged request goes first
+  batch_first: assert property (@(posedge clk) disable iff (!rst_n)
+    m_ar_valid && !lock && !(|rd_aged) && batch_live |-> ent_batch[sel_index])
+  else begin
+    failures++;
+    $error("bw_marb: read from outside the batch went ahead of it");
+  end
+
+  class_order: assert property (@(posedge clk) disable iff (!rst_n)
+    m_ar_valid && !lock && !(|rd_aged) |-> !lower_class_waiting)
+  else begin
+    failures++;
+    $error("bw_marb: read of class %0d went ahead of a higher class", sel_class);
+  end
+
+  writes_last: assert property (@(posedge clk) disable iff (!rst_n)
+    m_aw_valid && !lock && !wr_aged |-> rd_cand == '0)
+  else begin
+    failures++;
+    $error("bw_marb: burst went ahead of reads in its batch");
+  end
+
+  aged_first: assert property (@(posedge clk) disable iff (!rst_n)
+    m_ar_valid && !lock && (|rd_aged) |-> rd_aged[sel_index])
+  else begin
+    failures++;
+    $error("bw_marb: aged read passed over");
+  end
+
+  chosen_is_queued: assert property (@(posedge clk) disable iff (!rst_n)
+    m_ar_valid |-> ent_valid[sel_index])
+  else begin
+    failures++;
+    $error("bw_marb: presented read entry is empty");
+  end
+
+endmodule
+
+module bw_marb_checker #(
+  parameter ORDER_DEPTH = 8
+) (
+  input logic                    clk,
+  input logic                    rst_n,
+  input logic [31:0]             cfg_port_mask,
+  input logic [`BW_NRD-1:0]      s_rd_valid,
+  input logic [`BW_NRD-1:0]      s_rd_ready,
+  input logic [`BW_NWR-1:0]      s_wr_valid,
+  input logic [`BW_NWR-1:0]      s_wr_ready,
+  input logic [`BW_NWR-1:0]      s_wd_valid,
+  input logic [`BW_NWR-1:0]      s_wd_ready,
+  input logic                    m_ar0_valid,
+  input logic [`BW_ADDR_W-1:0]   m_ar0_addr,
+  input logic                    m_ar1_valid,
+  input logic [`BW_ADDR_W-1:0]   m_ar1_addr,
+  input logic                    m_aw0_valid,
+  input logic                    m_aw0_ready,
+  input logic [`BW_ADDR_W-1:0]   m_aw0_addr,
+  input logic [`BW_WRLEN_W-1:0]  m_aw0_len,
+  input logic                    m_aw1_valid,
+  input logic                    m_aw1_ready,
+  input logic [`BW_ADDR_W-1:0]   m_aw1_addr,
+  input logic [`BW_WRLEN_W-1:0]  m_aw1_len,
+  input logic                    m_w0_valid,
+  input logic                    m_w0_ready,
+  input logic                    m_w0_last,
+  input logic                    m_w1_valid,
+  input logic                    m_w1_ready,
+  input logic                    m_w1_last,
+  input logic [`BW_NCTX-1:0]     idle,
+  input logic [`BW_NCTX-1:0]     busy0,
+  input logic [`BW_NCTX-1:0]     busy1
+);
+
+  int failures = 0;
+
+  // Ports are checked only while the mask has not changed, because queued requests keep their port
+  logic mask_moved;
+  logic [31:0] mask_seen;
+
+  // Beats per burst in the order each port issued them
+  logic [4:0] len_q [2][ORDER_DEPTH * 2];
+  int         len_wp [2];
+  int         len_rp [2];
+  int         beats  [2];
+  logic       w_fire [2];
+  logic       w_last [2];
+  logic       aw_fire [2];
+  logic [4:0] aw_beats [2];
+
+  assign w_fire[0]   = m_w0_valid && m_w0_ready;
+  assign w_fire[1]   = m_w1_valid && m_w1_ready;
+  assign w_last[0]   = m_w0_last;
+  assign w_last[1]   = m_w1_last;
+  assign aw_fire[0]  = m_aw0_valid && m_aw0_ready;
+  assign aw_fire[1]  = m_aw1_valid && m_aw1_ready;
+  assign aw_beats[0] = m_aw0_len + 5'd1;
+  assign aw_beats[1] = m_aw1_len + 5'd1;
+
+  logic [1:0] last_ok;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      last_ok[p] = 1'b1;
+      if (w_fire[p]) begin
+        if (len_wp[p] == len_rp[p]) last_ok[p] = 1'b1;
+        else last_ok[p] = (w_last[p] == (beats[p] + 1 == len_q[p][len_rp[p] % (ORDER_DEPTH * 2)]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask_moved <= 1'b0;
+      mask_seen  <= cfg_port_mask;
+      for (int p = 0; p < 2; p++) begin
+        len_wp[p] <= 0;
+        len_rp[p] <= 0;
+        beats[p]  <= 0;
+      end
+    end else begin
+      if (cfg_port_mask != mask_seen) mask_moved <= 1'b1;
+      for (int p = 0; p < 2; p++) begin
+        if (aw_fire[p]) begin
+          len_q[p][len_wp[p] % (ORDER_DEPTH * 2)] <= aw_beats[p];
+          len_wp[p] <= len_wp[p] + 1;
+        end
+        if (w_fire[p]) begin
+          if (w_last[p]) begin
+            beats[p]  <= 0;
+            len_rp[p] <= len_rp[p] + 1;
+          end else begin
+            beats[p] <= beats[p] + 1;
+          end
+        end
+      end
+    end
+  end
+
+  quiet_in_reset: assert property (@(posedge clk)
+    !rst_n |-> s_rd_ready == '0 && s_wr_ready == '0 && !m_w0_valid && !m_w1_valid)
+  else begin
+    failures++;
+    $error("bw_marb: transfer possible in reset");
+  end
+
+  port_select: assert property (@(posedge clk) disable iff (!rst_n || mask_moved)
+    (m_ar0_valid |-> !(^(m_ar0_addr[38:7] & cfg_port_mask))) and
+    (m_ar1_valid |-> (^(m_ar1_addr[38:7] & cfg_port_mask))) and
+    (m_aw0_valid |-> !(^(m_aw0_addr[38:7] & cfg_port_mask))) and
+    (m_aw1_valid |-> (^(m_aw1_addr[38:7] & cfg_port_mask))))
+  else begin
+    failures++;
+    $error("bw_marb: request on the wrong port");
+  end
+
+  one_burst_accepted: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(s_wr_ready))
+  else begin
+    failures++;
+    $error("bw_marb: two bursts accepted in one cycle");
+  end
+
+  data_follows_burst: assert property (@(posedge clk) disable iff (!rst_n)
+    last_ok == 2'b11)
+  else begin
+    failures++;
+    $error("bw_marb: wlast does not end the burst issued on its port");
+  end
+
+  idle_when_empty: assert property (@(posedge clk) disable iff (!rst_n)
+    ##1 (idle & $past(busy0 | busy1)) == '0)
+  else begin
+    failures++;
+    $error("bw_marb: idle with a request queued");
+  end
+
+endmodule
+
+bind bw_marb_port bw_marb_port_checker #(
+  .ENTRIES    (ENTRIES),
+  .WR_ENTRIES (WR_ENTRIES),
+  .SEL_W      (SEL_W)
+) u_port_checker (
+  .clk        (clk),
+  .rst_n      (rst_n),
+  .ctx_kill   (ctx_kill),
+  .rd_held    (rd_held),
+  .wr_held    (wr_held),
+  .cfg_aging  (cfg_aging),
+  .m_ar_valid (m_ar_valid),
+  .m_ar_ready (m_ar_ready),
+  .m_ar_addr  (m_ar_addr),
+  .m_ar_ctx   (m_ar_ctx),
+  .m_ar_tag   (m_ar_tag),
+  .m_aw_valid (m_aw_valid),
+  .m_aw_ready (m_aw_ready),
+  .m_aw_addr  (m_aw_addr),
+  .m_aw_ctx   (m_aw_ctx),
+  .m_aw_len   (m_aw_len),
+  .ctx_busy   (ctx_busy),
+  .lock       (lock_reg),
+  .batch_live (batch_live),
+  .rd_cand    (rd_cand),
+  .rd_aged    (rd_aged),
+  .wr_aged    (wr_aged),
+  .ent_valid  (ent_valid_reg),
+  .ent_batch  (ent_batch_reg),
+  .sel_index  (sel_index),
+  .lane_class (LANE_CLASS)
+);
+
+bind bw_marb bw_marb_checker #(
+  .ORDER_DEPTH (ORDER_DEPTH)
+) u_marb_checker (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .cfg_port_mask (cfg_port_mask),
+  .s_rd_valid    (s_rd_valid),
+  .s_rd_ready    (s_rd_ready),
+  .s_wr_valid    (s_wr_valid),
+  .s_wr_ready    (s_wr_ready),
+  .s_wd_valid    (s_wd_valid),
+  .s_wd_ready    (s_wd_ready),
+  .m_ar0_valid   (m_ar0_valid),
+  .m_ar0_addr    (m_ar0_addr),
+  .m_ar1_valid   (m_ar1_valid),
+  .m_ar1_addr    (m_ar1_addr),
+  .m_aw0_valid   (m_aw0_valid),
+  .m_aw0_ready   (m_aw0_ready),
+  .m_aw0_addr    (m_aw0_addr),
+  .m_aw0_len     (m_aw0_len),
+  .m_aw1_valid   (m_aw1_valid),
+  .m_aw1_ready   (m_aw1_ready),
+  .m_aw1_addr    (m_aw1_addr),
+  .m_aw1_len     (m_aw1_len),
+  .m_w0_valid    (m_w0_valid),
+  .m_w0_ready    (m_w0_ready),
+  .m_w0_last     (m_w0_last),
+  .m_w1_valid    (m_w1_valid),
+  .m_w1_ready    (m_w1_ready),
+  .m_w1_last     (m_w1_last),
+  .idle          (idle),
+  .busy0         (busy0),
+  .busy1         (busy1)
+);
