@@ -2,64 +2,385 @@
 `include "bw_defs.vh"
 
 module bw_pipe (
-    input  wire                                   clk,
-    input  wire                                   rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire [`BW_NCTX-1:0]                    ctx_kill,
+    input wire [`BW_NCTX-1:0] ctx_kill,
 
     // Half allocation by bw_cmd
-    output wire [1:0]                             half_free,
-    input  wire                                   s_ivopen_valid,
-    input  wire                                   s_ivopen_half,
-    input  wire [`BW_WUI_W-1:0]                   s_ivopen_info,
+    output wire [          1:0] half_free,
+    input  wire                 s_ivopen_valid,
+    input  wire                 s_ivopen_half,
+    // Only the owner and the row length are kept from the info
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`BW_WUI_W-1:0] s_ivopen_info,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Row writes from bw_agg
-    input  wire                                   s_pw_valid,
-    output wire                                   s_pw_ready,
-    input  wire                                   s_pw_half,
-    input  wire [`BW_CTX_W-1:0]                   s_pw_ctx,
-    input  wire [`BW_VOFF_W-1:0]                  s_pw_vertex,
-    input  wire [`BW_VOFF_W-1:0]                  s_pw_first,
-    input  wire [15:0]                            s_pw_mask,
-    input  wire [`BW_LANES*`BW_ACC_W-1:0]         s_pw_data,
-    input  wire                                   s_pw_final,
-    input  wire [`BW_VTX_W-1:0]                   s_pw_count,
+    input  wire                           s_pw_valid,
+    output wire                           s_pw_ready,
+    input  wire                           s_pw_half,
+    input  wire [          `BW_CTX_W-1:0] s_pw_ctx,
+    input  wire [         `BW_VOFF_W-1:0] s_pw_vertex,
+    // Accesses start on a granule
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [         `BW_VOFF_W-1:0] s_pw_first,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                   15:0] s_pw_mask,
+    input  wire [`BW_LANES*`BW_ACC_W-1:0] s_pw_data,
+    input  wire                           s_pw_final,
+    input  wire [          `BW_VTX_W-1:0] s_pw_count,
 
     // Partial-row reads from bw_agg
-    input  wire                                   s_pr_valid,
-    output wire                                   s_pr_ready,
-    input  wire                                   s_pr_half,
-    input  wire [`BW_CTX_W-1:0]                   s_pr_ctx,
-    input  wire [`BW_VOFF_W-1:0]                  s_pr_vertex,
-    input  wire [`BW_VOFF_W-1:0]                  s_pr_first,
-    output wire                                   m_pr_valid,
-    output wire [`BW_LANES*`BW_ACC_W-1:0]         m_pr_data,
+    input  wire                           s_pr_valid,
+    output wire                           s_pr_ready,
+    input  wire                           s_pr_half,
+    input  wire [          `BW_CTX_W-1:0] s_pr_ctx,
+    input  wire [         `BW_VOFF_W-1:0] s_pr_vertex,
+    // Accesses start on a granule
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [         `BW_VOFF_W-1:0] s_pr_first,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                           m_pr_valid,
+    output wire [`BW_LANES*`BW_ACC_W-1:0] m_pr_data,
 
     // Work-unit completion from bw_agg
-    input  wire                                   s_wudone_valid,
-    input  wire [`BW_WUI_W-1:0]                   s_wudone_info,
+    input wire                 s_wudone_valid,
+    input wire [`BW_WUI_W-1:0] s_wudone_info,
 
     // Ready intervals to bw_comb
-    output wire                                   m_iv_valid,
-    input  wire                                   m_iv_ready,
-    output wire                                   m_iv_half,
-    output wire [`BW_WUI_W-1:0]                   m_iv_info,
+    output wire                 m_iv_valid,
+    input  wire                 m_iv_ready,
+    output wire                 m_iv_half,
+    output wire [`BW_WUI_W-1:0] m_iv_info,
 
     // Row reads from bw_comb
-    input  wire                                   s_cr_valid,
-    output wire                                   s_cr_ready,
-    input  wire                                   s_cr_half,
-    input  wire [`BW_VOFF_W-1:0]                  s_cr_vertex,
-    input  wire [4:0]                             s_cr_group,
-    output wire                                   m_cr_valid,
-    output wire [`BW_PIPE_ELEMS*`BW_ACC_W-1:0]    m_cr_data,
-    output wire [`BW_VTX_W-1:0]                   m_cr_count,
+    input  wire                                s_cr_valid,
+    output wire                                s_cr_ready,
+    input  wire                                s_cr_half,
+    input  wire [              `BW_VOFF_W-1:0] s_cr_vertex,
+    input  wire [                         4:0] s_cr_group,
+    output wire                                m_cr_valid,
+    output wire [`BW_PIPE_ELEMS*`BW_ACC_W-1:0] m_cr_data,
+    output wire [               `BW_VTX_W-1:0] m_cr_count,
 
     // Half release from bw_comb
-    input  wire                                   s_release_valid,
-    input  wire                                   s_release_half,
+    input wire s_release_valid,
+    input wire s_release_half,
 
-    output wire [`BW_NCTX-1:0]                    idle
+    output wire [`BW_NCTX-1:0] idle
 );
+
+  localparam GRANULE_W = 13;
+  localparam GRANULE_BITS = 16 * `BW_ACC_W;
+  localparam ROW_BITS = `BW_LANES * `BW_ACC_W;
+  localparam SEQ_W = 8;
+
+  localparam [1:0] STATE_FREE = 2'd0;
+  localparam [1:0] STATE_AGG = 2'd1;
+  localparam [1:0] STATE_READY = 2'd2;
+  localparam [1:0] STATE_COMB = 2'd3;
+
+  integer h;
+  integer c;
+  integer g;
+
+  // Half state
+  reg [1:0] state_reg[0:1];
+  reg [1:0] state_next[0:1];
+  reg [`BW_CTX_W-1:0] owner_ctx_reg[0:1];
+  reg [SEQ_W-1:0] owner_seq_reg[0:1];
+  reg [6:0] row_granules_reg[0:1];
+  reg [`BW_WUI_W-1:0] close_info_reg[0:1];
+  reg older_reg;
+  reg older_next;
+  reg [1:0] clear;
+  reg [1:0] close;
+
+  // Write pipeline
+  reg pw1_valid_reg;
+  reg pw1_half_reg;
+  reg [`BW_CTX_W-1:0] pw1_ctx_reg;
+  reg [GRANULE_W-1:0] pw1_granule_reg;
+  reg [15:0] pw1_mask_reg;
+  reg [ROW_BITS-1:0] pw1_data_reg;
+  reg [`BW_VOFF_W-1:0] pw1_vertex_reg;
+  reg pw1_final_reg;
+  reg [`BW_VTX_W-1:0] pw1_count_reg;
+
+  // Partial-read pipeline
+  reg pr1_valid_reg;
+  reg pr1_half_reg;
+  reg [`BW_CTX_W-1:0] pr1_ctx_reg;
+  reg [GRANULE_W-1:0] pr1_granule_reg;
+  reg [`BW_VOFF_W-1:0] pr1_vertex_reg;
+  reg [5:0] pr1_offset_reg;
+  reg pr2_valid_reg;
+  reg pr2_half_reg;
+  reg pr2_ok_reg;
+  reg [`BW_CTX_W-1:0] pr2_ctx_reg;
+  reg [15:0] pr2_keep_reg;
+  reg pr3_valid_reg;
+  reg [`BW_CTX_W-1:0] pr3_ctx_reg;
+  reg [ROW_BITS-1:0] pr3_data_reg;
+
+  // Combination-read pipeline
+  reg cr1_valid_reg;
+  reg cr1_half_reg;
+  reg [GRANULE_W-1:0] cr1_granule_reg;
+  reg [`BW_VOFF_W-1:0] cr1_vertex_reg;
+  reg [5:0] cr1_offset_reg;
+  reg cr2_valid_reg;
+  reg cr2_half_reg;
+  reg cr2_ok_reg;
+  reg [1:0] cr2_keep_reg;
+  reg cr3_valid_reg;
+  reg [2*GRANULE_BITS-1:0] cr3_data_reg;
+  reg [`BW_VTX_W-1:0] cr3_count_reg;
+
+  reg [`BW_NCTX-1:0] idle_reg;
+  reg [`BW_NCTX-1:0] held;
+
+  reg [15:0] pr_keep;
+  reg [1:0] cr_keep;
+  reg [ROW_BITS-1:0] pr_kept;
+  reg [2*GRANULE_BITS-1:0] cr_kept;
+
+  wire [ROW_BITS-1:0] half_rdata[0:1];
+  wire [`BW_VTX_W-1:0] half_rcount[0:1];
+
+  // Granule of the first element of an access, wrapping inside the half
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [16:0] pw_granule = s_pw_vertex * row_granules_reg[s_pw_half] + {11'd0, s_pw_first[9:4]};
+  wire [16:0] pr_granule = s_pr_vertex * row_granules_reg[s_pr_half] + {11'd0, s_pr_first[9:4]};
+  wire [16:0] cr_granule = s_cr_vertex * row_granules_reg[s_cr_half] + {11'd0, s_cr_group, 1'b0};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [`BW_CTX_W-1:0] open_ctx = s_ivopen_info[`BW_WUI_CTX];
+  wire [`BW_FLEN_W-1:0] open_flen = s_ivopen_info[`BW_D_FLEN_IN];
+  wire [`BW_CTX_W-1:0] done_ctx = s_wudone_info[`BW_WUI_CTX];
+  wire [SEQ_W-1:0] done_seq = s_wudone_info[`BW_WUI_LAYER_SEQ];
+  wire done_half = s_wudone_info[`BW_WUI_HALF];
+  wire done_close = s_wudone_info[`BW_WUI_IV_CLOSE];
+
+  // Open intervals leave for bw_comb oldest first
+  wire queued0 = state_reg[0] == STATE_AGG || state_reg[0] == STATE_READY;
+  wire queued1 = state_reg[1] == STATE_AGG || state_reg[1] == STATE_READY;
+  wire head = (queued0 && queued1) ? older_reg : !queued0;
+  wire iv_valid = (queued0 || queued1) && state_reg[head] == STATE_READY;
+  wire iv_take = iv_valid && m_iv_ready;
+
+  // Owner checks at stage 1
+  wire pw_ok = state_reg[pw1_half_reg] == STATE_AGG && owner_ctx_reg[pw1_half_reg] == pw1_ctx_reg &&
+               !ctx_kill[pw1_ctx_reg];
+  wire pr_ok = state_reg[pr1_half_reg] == STATE_AGG && owner_ctx_reg[pr1_half_reg] == pr1_ctx_reg &&
+               !ctx_kill[pr1_ctx_reg];
+  wire cr_conflict = pr1_valid_reg && cr1_valid_reg && (pr1_half_reg == cr1_half_reg);
+  wire cr_ok = state_reg[cr1_half_reg] == STATE_COMB && !cr_conflict;
+
+  // Zero granules past the row, which may hold another row or an earlier tenant's data
+  always @* begin
+    for (g = 0; g < 16; g = g + 1) begin
+      pr_keep[g] = ({1'b0, pr1_offset_reg} + g[6:0]) < row_granules_reg[pr1_half_reg];
+      pr_kept[g*GRANULE_BITS+:GRANULE_BITS] =
+          pr2_keep_reg[g] ? half_rdata[pr2_half_reg][g*GRANULE_BITS+:GRANULE_BITS] :
+                            {GRANULE_BITS{1'b0}};
+    end
+    for (g = 0; g < 2; g = g + 1) begin
+      cr_keep[g] = ({1'b0, cr1_offset_reg} + g[6:0]) < row_granules_reg[cr1_half_reg];
+      cr_kept[g*GRANULE_BITS+:GRANULE_BITS] =
+          cr2_keep_reg[g] ? half_rdata[cr2_half_reg][g*GRANULE_BITS+:GRANULE_BITS] :
+                            {GRANULE_BITS{1'b0}};
+    end
+  end
+
+  // Half state transitions
+  always @* begin
+    older_next = older_reg;
+    for (h = 0; h < 2; h = h + 1) begin
+      state_next[h] = state_reg[h];
+      clear[h]      = 1'b0;
+      close[h]      = 1'b0;
+
+      if (s_ivopen_valid && s_ivopen_half == h[0] && state_reg[h] == STATE_FREE &&
+          !ctx_kill[open_ctx]) begin
+        state_next[h] = STATE_AGG;
+        clear[h] = 1'b1;
+        older_next = (state_reg[1-h] == STATE_AGG || state_reg[1-h] == STATE_READY) ? !h[0] : h[0];
+      end
+
+      if (s_wudone_valid && done_close && done_half == h[0] && state_reg[h] == STATE_AGG &&
+          owner_ctx_reg[h] == done_ctx && owner_seq_reg[h] == done_seq) begin
+        state_next[h] = STATE_READY;
+        close[h]      = 1'b1;
+      end
+
+      if (iv_take && head == h[0]) begin
+        state_next[h] = STATE_COMB;
+      end
+
+      if (s_release_valid && s_release_half == h[0] && state_reg[h] == STATE_COMB) begin
+        state_next[h] = STATE_FREE;
+      end
+
+      // A killed owner frees its half at once, except while bw_comb holds it
+      if (ctx_kill[owner_ctx_reg[h]] && (state_reg[h] == STATE_AGG || state_reg[h] == STATE_READY)) begin
+        state_next[h] = STATE_FREE;
+        clear[h]      = 1'b0;
+        close[h]      = 1'b0;
+      end
+    end
+  end
+
+  // Contexts with a half or an access in flight
+  always @* begin
+    for (c = 0; c < `BW_NCTX; c = c + 1) begin
+      held[c] = (pw1_valid_reg && pw1_ctx_reg == c[`BW_CTX_W-1:0]) ||
+                (pr1_valid_reg && pr1_ctx_reg == c[`BW_CTX_W-1:0]) ||
+                (pr2_valid_reg && pr2_ctx_reg == c[`BW_CTX_W-1:0]) ||
+                (pr3_valid_reg && pr3_ctx_reg == c[`BW_CTX_W-1:0]);
+      for (h = 0; h < 2; h = h + 1) begin
+        if ((state_reg[h] != STATE_FREE && owner_ctx_reg[h] == c[`BW_CTX_W-1:0]) ||
+            (clear[h] && open_ctx == c[`BW_CTX_W-1:0])) begin
+          held[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (h = 0; h < 2; h = h + 1) begin
+      if (!rst_n) begin
+        state_reg[h] <= STATE_FREE;
+      end else begin
+        state_reg[h] <= state_next[h];
+      end
+      if (clear[h]) begin
+        owner_ctx_reg[h]    <= open_ctx;
+        owner_seq_reg[h]    <= s_ivopen_info[`BW_WUI_LAYER_SEQ];
+        row_granules_reg[h] <= open_flen[10:4] + {6'd0, |open_flen[3:0]};
+      end
+      if (close[h]) begin
+        close_info_reg[h] <= s_wudone_info;
+      end
+    end
+    if (!rst_n) begin
+      older_reg <= 1'b0;
+      idle_reg  <= {`BW_NCTX{1'b1}};
+    end else begin
+      older_reg <= older_next;
+      idle_reg  <= ~held;
+    end
+  end
+
+  // Access pipelines, stage 1
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pw1_valid_reg <= 1'b0;
+      pr1_valid_reg <= 1'b0;
+      cr1_valid_reg <= 1'b0;
+      pr2_valid_reg <= 1'b0;
+      cr2_valid_reg <= 1'b0;
+      pr3_valid_reg <= 1'b0;
+      cr3_valid_reg <= 1'b0;
+    end else begin
+      pw1_valid_reg <= s_pw_valid && !ctx_kill[s_pw_ctx];
+      pr1_valid_reg <= s_pr_valid;
+      cr1_valid_reg <= s_cr_valid;
+      pr2_valid_reg <= pr1_valid_reg;
+      cr2_valid_reg <= cr1_valid_reg;
+      pr3_valid_reg <= pr2_valid_reg;
+      cr3_valid_reg <= cr2_valid_reg;
+    end
+
+    if (s_pw_valid) begin
+      pw1_half_reg    <= s_pw_half;
+      pw1_ctx_reg     <= s_pw_ctx;
+      pw1_granule_reg <= pw_granule[GRANULE_W-1:0];
+      pw1_mask_reg    <= s_pw_mask;
+      pw1_data_reg    <= s_pw_data;
+      pw1_vertex_reg  <= s_pw_vertex;
+      pw1_final_reg   <= s_pw_final;
+      pw1_count_reg   <= s_pw_count;
+    end
+    if (s_pr_valid) begin
+      pr1_half_reg    <= s_pr_half;
+      pr1_ctx_reg     <= s_pr_ctx;
+      pr1_granule_reg <= pr_granule[GRANULE_W-1:0];
+      pr1_vertex_reg  <= s_pr_vertex;
+      pr1_offset_reg  <= s_pr_first[9:4];
+    end
+    if (s_cr_valid) begin
+      cr1_half_reg    <= s_cr_half;
+      cr1_granule_reg <= cr_granule[GRANULE_W-1:0];
+      cr1_vertex_reg  <= s_cr_vertex;
+      cr1_offset_reg  <= {s_cr_group, 1'b0};
+    end
+
+    // Stage 2, reads in the RAMs
+    pr2_half_reg <= pr1_half_reg;
+    pr2_ctx_reg <= pr1_ctx_reg;
+    pr2_ok_reg <= pr_ok;
+    pr2_keep_reg <= pr_keep;
+    cr2_half_reg <= cr1_half_reg;
+    cr2_ok_reg <= cr_ok;
+    cr2_keep_reg <= cr_keep;
+
+    // Stage 3, answers
+    pr3_ctx_reg <= pr2_ctx_reg;
+    pr3_data_reg <= pr2_ok_reg ? pr_kept : {ROW_BITS{1'b0}};
+    cr3_data_reg <= cr2_ok_reg ? cr_kept : {2 * GRANULE_BITS{1'b0}};
+    cr3_count_reg <= cr2_ok_reg ? half_rcount[cr2_half_reg] : {`BW_VTX_W{1'b0}};
+  end
+
+  // Halves
+  genvar index;
+  generate
+    for (index = 0; index < 2; index = index + 1) begin : g_half
+      wire read_partial = pr1_valid_reg && pr1_half_reg == index;
+      wire read_comb = cr1_valid_reg && cr1_half_reg == index;
+
+      bw_pipe_half #(
+          .GRANULE_BITS(GRANULE_BITS),
+          .GRANULE_W   (GRANULE_W)
+      ) u_half (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .clear   (clear[index]),
+          .we      (pw1_valid_reg && pw1_half_reg == index && pw_ok),
+          .wgranule(pw1_granule_reg),
+          .wmask   (pw1_mask_reg),
+          .wdata   (pw1_data_reg),
+          .wvertex (pw1_vertex_reg),
+          .wfinal  (pw1_final_reg),
+          .wcount  (pw1_count_reg),
+          .re      (read_partial || read_comb),
+          .rgranule(read_partial ? pr1_granule_reg : cr1_granule_reg),
+          .rvertex (read_partial ? pr1_vertex_reg : cr1_vertex_reg),
+          .rdata   (half_rdata[index]),
+          .rcount  (half_rcount[index])
+      );
+    end
+  endgenerate
+
+  assign half_free[0] = state_reg[0] == STATE_FREE;
+  assign half_free[1] = state_reg[1] == STATE_FREE;
+
+  assign s_pw_ready = rst_n;
+  assign s_pr_ready = rst_n;
+  assign s_cr_ready = rst_n;
+
+  assign m_pr_valid = rst_n && pr3_valid_reg;
+  assign m_pr_data = pr3_data_reg;
+
+  assign m_iv_valid = rst_n && iv_valid;
+  assign m_iv_half = head;
+  assign m_iv_info = close_info_reg[head];
+
+  assign m_cr_valid = rst_n && cr3_valid_reg;
+  assign m_cr_data = cr3_data_reg;
+  assign m_cr_count = cr3_count_reg;
+
+  assign idle = idle_reg;
 
 endmodule

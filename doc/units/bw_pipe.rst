@@ -1,0 +1,147 @@
+bw_pipe
+=======
+
+The hand-off buffer holds the two 512 KB halves of the aggregation buffer. ``bw_agg`` fills one half for the interval it is aggregating while ``bw_comb`` reads the other, so the two engines can serve different contexts at once. Every half carries an owner (context and layer sequence) and a state, and every access is checked against them.
+
+Storage
+-------
+
+A half holds 131,072 elements of 32 bits as 8,192 granules of 16 elements. Granule ``g`` is placed in bank ``g mod 16`` at word ``g / 16``, so any 16 consecutive granules touch each of the 16 banks once. Each bank of each half is one ``bw_ram_1r1w`` of 512 words of 512 bits. The write port serves ``bw_agg`` row writes, and the read port serves either ``bw_agg`` partial reads or ``bw_comb`` row reads, because one half is never aggregating and combining at once.
+
+Row ``v - IV_BASE`` of an interval starts at granule ``(v - IV_BASE) * pad16(flen_in) / 16``. The row length is taken from the info on ``s_ivopen`` and kept per half. An access address wraps inside the half, which matters only for a partial read that runs past the last row and whose extra elements are unused.
+
+Per half there are also:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Size
+     - Use
+   * - touched bits
+     - 1,024 flops
+     - set by any row write and cleared in one cycle when the interval opens, so an untouched row reads as zero data with count 0
+   * - term counts
+     - 1,024 x 24-bit RAM
+     - written by a row write with ``s_pw_final``, read with every ``s_cr`` group
+   * - owner and state
+     - registers
+     - context, layer sequence, row length, closing info, state
+
+Half states
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Event
+     - Next
+   * - free
+     - ``s_ivopen`` on this half
+     - aggregating, owner from the info, touched bits cleared
+   * - aggregating
+     - ``s_wudone`` for this half with ``IV_CLOSE``, owner and layer sequence matching
+     - ready, closing info kept
+   * - ready
+     - ``m_iv`` transfer, this half being the older open one
+     - combining
+   * - combining
+     - ``s_release`` of this half
+     - free
+   * - aggregating or ready
+     - ``ctx_kill`` of the owner
+     - free
+   * - combining
+     - ``ctx_kill`` of the owner
+     - stays combining until ``s_release``
+
+``half_free[h]`` is high exactly while half ``h`` is free. An ``s_ivopen`` to a half that is not free, or for a killed context, is ignored.
+
+A combining half of a killed context is freed only by ``s_release``. ``bw_comb`` may still have row reads in flight for it, and freeing it at once would let ``bw_cmd`` reopen the half for another tenant while those reads return. ``bw_comb`` releases every half it took, killed or not, after the answers to its accepted reads have arrived, and it never releases a half it did not take. A ready half that is being offered on ``m_iv`` when its owner is killed is withdrawn, so ``m_iv_valid`` can fall without a transfer in the cycle after the kill.
+
+Hand-off order
+--------------
+
+Halves go to ``bw_comb`` in the order their intervals opened. When both halves are aggregating or ready, the half opened first is the only one offered, so a younger ready half waits for an older one that is still aggregating. ``m_iv_info`` is the info of the work unit that closed the interval, so ``END_VERTEX`` ends it.
+
+Access pipelines
+----------------
+
+``s_pw_ready``, ``s_pr_ready`` and ``s_cr_ready`` are high outside reset. Every access computes its start granule in the cycle it is accepted, from a 10 x 7-bit product of the row offset and the half's granules per row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Cycle after acceptance
+     - Work
+   * - row write
+     - 1
+     - owner check, rotate the 16 granules to their banks, write the masked granules, set the touched bit, write the count if final
+   * - partial read, row read
+     - 1
+     - owner check, read the banks and the count, sample the touched bit
+   * - partial read, row read
+     - 2
+     - rotate the granules back to access order, zero an untouched row, a refused access and every granule past ``pad16(flen_in)``
+   * - partial read, row read
+     - 3
+     - answer on ``m_pr_*`` or ``m_cr_*``
+
+Granules past the padded row are zeroed because they belong to the next row, which may be untouched and still hold an earlier tenant's data. Within a touched row, ``bw_agg`` writes every granule of the padded row with the row's first write, so no element of an earlier tenant can be read. The term count of a touched row is defined once its final write has arrived.
+
+A partial read accepted in a later cycle than a row write to the same row returns the written data, and a read accepted in the same cycle returns the old data. ``bw_agg`` never sends a partial read while a write of that row is pending, so it relies on the first rule only.
+
+Ownership checks
+----------------
+
+A row write lands only if its half is aggregating, owned by the write's context, and the context is not killed. The check is made again in the cycle of the RAM write, so a write of a killed context can never land in a half that has been reopened meanwhile. Writes of a killed context are accepted and discarded. A partial read that fails the same check, and a row read of a half that is not combining, are answered with zeros and count 0. A row read that meets a partial read on the same half in the same cycle also answers zeros. Every accepted read is answered exactly once, in order, because both engines count their answers.
+
+``idle[c]`` is registered and is high while no half is owned by ``c`` in any state other than free and no access of ``c`` is in the pipelines.
+
+Not built
+---------
+
+* Hidden rows of chained layers (``bw_post`` writing into a half). There is no write port for them yet, and ``V_MAX`` with a hidden width is not reflected in the row stride.
+* Timing has not been measured by a make target. ``bw_pipe`` was synthesized by hand at the ASAP7 slow corner, outside the make targets, with its bank RAMs as macros, and met the 425 MHz clock. No Liberty model of the macros was read, so their pin timing was assumed. The critical path is the 16-way granule rotation from the write register to the RAM data pins.
+
+Verification
+------------
+
+``dv/units/pipe`` drives ``bw_pipe`` alone against a reference of the half contents, and ``dv/units/agg`` reaches it through ``bw_agg``. You run both with ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Test
+     - Case
+   * - ``pipe``
+     - ``test_rows_random``
+     - masked writes and partial reads at random rows and chunks of three row lengths, then every group through ``s_cr``
+   * - ``pipe``
+     - ``test_write_read_order``
+     - a partial read in the cycle of a write and one cycle later
+   * - ``pipe``
+     - ``test_handoff_order``
+     - a younger ready half waits for the older one
+   * - ``pipe``
+     - ``test_kill_states``
+     - kill of an aggregating and a combining half, reads answered until release
+   * - ``pipe``
+     - ``test_reset_in_use``
+     - reset with rows written, then an interval opened in the first cycle after reset whose new owner reads only zeros
+   * - ``pipe_refusal``
+     - ``test_foreign_accesses``
+     - writes and reads by a context that does not own the half, a write to a free half, a row read of an aggregating half
+   * - ``pipe_refusal``
+     - ``test_reopen_after_kill``
+     - a write offered after the kill is dropped and the next owner sees none of the old rows
+
+The refusal bench runs without the checker, because every access in it is one the checker reports.
+
+Checker
+-------
+
+``dv/checkers/bw_pipe_checker.sv`` is bound to every instance. It keeps its own copy of the half states from the ports and asserts that every ``s_ivopen``, row write, partial read, work-unit completion, row read and release finds its half in the right state and, where the access carries one, with the right owner. It also asserts that halves are offered in open order, that ``half_free`` agrees with the states, that every answer has a request, and that ``idle`` is low while a half is owned.

@@ -1,0 +1,318 @@
+// Aggregation engine checker
+`include "bw_defs.vh"
+
+module bw_agg_checker (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [  `BW_NCTX-1:0] ctx_kill,
+    input logic                  s_feat_valid,
+    input logic                  s_feat_ready,
+    input logic                  s_feat_marker,
+    input logic [ `BW_WUI_W-1:0] s_feat_info,
+    input logic                  m_pw_valid,
+    input logic                  m_pw_ready,
+    input logic                  m_pw_half,
+    input logic [ `BW_CTX_W-1:0] m_pw_ctx,
+    input logic [`BW_VOFF_W-1:0] m_pw_vertex,
+    input logic [`BW_VOFF_W-1:0] m_pw_first,
+    input logic [          15:0] m_pw_mask,
+    input logic                  m_pw_final,
+    input logic [ `BW_VTX_W-1:0] m_pw_count,
+    input logic                  m_pr_valid,
+    input logic                  m_pr_ready,
+    input logic                  m_pr_half,
+    input logic [ `BW_CTX_W-1:0] m_pr_ctx,
+    input logic [`BW_VOFF_W-1:0] m_pr_vertex,
+    input logic [`BW_VOFF_W-1:0] m_pr_first,
+    input logic                  s_pr_valid,
+    input logic                  m_wudone_valid,
+    input logic [ `BW_WUI_W-1:0] m_wudone_info,
+    input logic                  m_retire_valid,
+    input logic [ `BW_CTX_W-1:0] m_retire_ctx,
+    input logic [  `BW_NCTX-1:0] idle,
+    input logic                  float_mode,
+    input logic                  s1_valid,
+    input logic [           1:0] s1_kind,
+    input logic [           2:0] s1_chunk,
+    input logic                  s2_valid,
+    input logic [           2:0] s2_chunk,
+    input logic                  s3_valid,
+    input logic [           2:0] s3_chunk,
+    input logic                  accept_item,
+    input logic                  accept_marker,
+    input logic [ `BW_WUI_W-1:0] item_info
+);
+
+  int failures = 0;
+
+  logic [`BW_NCTX-1:0] kill_past;
+
+  always_ff @(posedge clk) begin
+    kill_past <= rst_n ? ctx_kill : '0;
+  end
+
+  logic                 unit_open;
+  logic [`BW_CTX_W-1:0] unit_ctx;
+  logic                 unit_half;
+  logic                 unit_hub;
+  int                   reads_outstanding;
+
+  wire                  unit_take = accept_item || accept_marker;
+  wire  [`BW_CTX_W-1:0] feat_ctx = s_feat_info[`BW_WUI_CTX];
+  wire  [`BW_CTX_W-1:0] item_ctx = item_info[`BW_WUI_CTX];
+  wire  [`BW_CTX_W-1:0] done_ctx = m_wudone_info[`BW_WUI_CTX];
+
+  // Track the work unit in the engine from the items it accepts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unit_open         <= 1'b0;
+      reads_outstanding <= 0;
+    end else begin
+      if (unit_open && ctx_kill[unit_ctx]) begin
+        unit_open <= 1'b0;
+      end
+      if (unit_take) begin
+        unit_open <= accept_item;
+        unit_ctx  <= item_ctx;
+        unit_half <= item_info[`BW_WUI_HALF];
+        unit_hub  <= item_info[`BW_WUI_HUB];
+      end
+      reads_outstanding <= reads_outstanding + int'(m_pr_valid && m_pr_ready) - int'(s_pr_valid);
+    end
+  end
+
+  // Handshakes hold until taken, except after a kill of their context
+  pw_held :
+  assert property (@(posedge clk) disable iff (!rst_n || ctx_kill[m_pw_ctx])
+    m_pw_valid && !m_pw_ready |=> m_pw_valid && $stable(
+      {m_pw_half, m_pw_ctx, m_pw_vertex, m_pw_first, m_pw_mask, m_pw_final, m_pw_count}
+  ))
+  else begin
+    failures++;
+    $error("bw_agg: row write changed before it was taken");
+  end
+
+  pr_held :
+  assert property (@(posedge clk) disable iff (!rst_n || ctx_kill[m_pr_ctx])
+    m_pr_valid && !m_pr_ready |=> m_pr_valid && $stable(
+      {m_pr_half, m_pr_ctx, m_pr_vertex, m_pr_first}
+  ))
+  else begin
+    failures++;
+    $error("bw_agg: partial read changed before it was taken");
+  end
+
+  // Owner tag of every half access
+  pw_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_pw_valid |-> unit_open && m_pw_ctx == unit_ctx && m_pw_half == unit_half)
+  else begin
+    failures++;
+    $error("bw_agg: row write for context %0d half %0d outside its work unit", m_pw_ctx, m_pw_half);
+  end
+
+  // A partial read runs ahead for the item entering the engine, within the running context
+  pr_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_pr_valid |-> s_feat_valid && m_pr_ctx == feat_ctx && m_pr_half == s_feat_info[`BW_WUI_HALF] &&
+                   (!unit_open || m_pr_ctx == unit_ctx))
+  else begin
+    failures++;
+    $error("bw_agg: partial read for context %0d half %0d outside its work unit", m_pr_ctx,
+           m_pr_half);
+  end
+
+  no_write_after_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) m_pw_valid |-> !kill_past[m_pw_ctx])
+  else begin
+    failures++;
+    $error("bw_agg: row write offered for a killed context");
+  end
+
+  no_read_after_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) m_pr_valid |-> !ctx_kill[m_pr_ctx])
+  else begin
+    failures++;
+    $error("bw_agg: partial read offered for a killed context");
+  end
+
+  // Accesses start on a granule
+  write_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_pw_valid |-> m_pw_first[3:0] == 4'd0 && m_pw_mask != 16'd0)
+  else begin
+    failures++;
+    $error("bw_agg: row write not on a granule or with an empty mask");
+  end
+
+  read_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) m_pr_valid |-> m_pr_first[3:0] == 4'd0)
+  else begin
+    failures++;
+    $error("bw_agg: partial read not on a granule");
+  end
+
+  // A hub writes only its finished row
+  hub_final_only :
+  assert property (@(posedge clk) disable iff (!rst_n) m_pw_valid && unit_hub |-> m_pw_final)
+  else begin
+    failures++;
+    $error("bw_agg: hub row written before its last piece");
+  end
+
+  // Answers follow requests
+  answers_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) s_pr_valid |-> reads_outstanding > 0)
+  else begin
+    failures++;
+    $error("bw_agg: partial row answered without a request");
+  end
+
+  // Completion comes after the last write and never for a killed context
+  done_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_wudone_valid |-> !m_pw_valid && !kill_past[done_ctx])
+  else begin
+    failures++;
+    $error("bw_agg: work-unit completion with a write pending or after a kill");
+  end
+
+  retire_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_retire_valid == m_wudone_valid && (!m_retire_valid || m_retire_ctx == done_ctx))
+  else begin
+    failures++;
+    $error("bw_agg: retire report without its completion");
+  end
+
+  // Idle only with nothing of the context held
+  idle_means_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    unit_open && !ctx_kill[unit_ctx] && !kill_past[unit_ctx] |-> !idle[unit_ctx])
+  else begin
+    failures++;
+    $error("bw_agg: idle[%0d] while its work unit runs", unit_ctx);
+  end
+
+  // A BF16 item that continues a chunk is three items behind the last term of that chunk
+  float_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    float_mode && s1_valid && s1_kind == 2'd3 |->
+      !(s2_valid && s2_chunk == s1_chunk) && !(s3_valid && s3_chunk == s1_chunk))
+  else begin
+    failures++;
+    $error("bw_agg: BF16 chunk %0d continued before its previous sum was ready", s1_chunk);
+  end
+
+  // A work unit keeps one context
+  one_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    unit_take && unit_open |-> item_ctx == unit_ctx)
+  else begin
+    failures++;
+    $error("bw_agg: item of context %0d inside a work unit of context %0d", item_ctx, unit_ctx);
+  end
+
+endmodule
+
+bind bw_agg bw_agg_checker u_agg_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctx_kill      (ctx_kill),
+    .s_feat_valid  (s_feat_valid),
+    .s_feat_ready  (s_feat_ready),
+    .s_feat_marker (s_feat_marker),
+    .s_feat_info   (s_feat_info),
+    .m_pw_valid    (m_pw_valid),
+    .m_pw_ready    (m_pw_ready),
+    .m_pw_half     (m_pw_half),
+    .m_pw_ctx      (m_pw_ctx),
+    .m_pw_vertex   (m_pw_vertex),
+    .m_pw_first    (m_pw_first),
+    .m_pw_mask     (m_pw_mask),
+    .m_pw_final    (m_pw_final),
+    .m_pw_count    (m_pw_count),
+    .m_pr_valid    (m_pr_valid),
+    .m_pr_ready    (m_pr_ready),
+    .m_pr_half     (m_pr_half),
+    .m_pr_ctx      (m_pr_ctx),
+    .m_pr_vertex   (m_pr_vertex),
+    .m_pr_first    (m_pr_first),
+    .s_pr_valid    (s_pr_valid),
+    .m_wudone_valid(m_wudone_valid),
+    .m_wudone_info (m_wudone_info),
+    .m_retire_valid(m_retire_valid),
+    .m_retire_ctx  (m_retire_ctx),
+    .idle          (idle),
+    .float_mode    (float_mode_reg),
+    .s1_valid      (s1_valid_reg),
+    .s1_kind       (s1_kind_reg),
+    .s1_chunk      (s1_chunk_reg),
+    .s2_valid      (s2_valid_reg),
+    .s2_chunk      (s2_chunk_reg),
+    .s3_valid      (s3_valid_reg),
+    .s3_chunk      (s3_chunk_reg),
+    .accept_item   (accept_item),
+    .accept_marker (accept_marker),
+    .item_info     (item_info)
+);
+
+module bw_agg_queue_checker #(
+    parameter DEPTH = 4
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             s_valid,
+    input logic             s_ready,
+    input logic             m_valid,
+    input logic             m_ready,
+    input logic [DEPTH-1:0] held
+);
+
+  int failures = 0;
+
+  // Occupancy follows pushes and pops
+  ready_when_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s_ready == ($countones(held) < DEPTH))
+  else begin
+    failures++;
+    $error("bw_agg_queue: s_ready disagrees with %0d held slots", $countones(held));
+  end
+
+  valid_when_held :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid == (held != '0))
+  else begin
+    failures++;
+    $error("bw_agg_queue: m_valid disagrees with the held slots");
+  end
+
+  count_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 $past(
+      rst_n
+  ) |-> $countones(
+      held
+  ) == $countones(
+      $past(held)
+  ) + int'($past(
+      s_valid && s_ready
+  )) - int'($past(
+      m_valid && m_ready
+  )))
+  else begin
+    failures++;
+    $error("bw_agg_queue: held slots do not follow pushes and pops");
+  end
+
+endmodule
+
+bind bw_agg_queue bw_agg_queue_checker #(
+    .DEPTH(DEPTH)
+) u_queue_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .held   (held)
+);

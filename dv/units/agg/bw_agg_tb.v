@@ -1,0 +1,176 @@
+// Aggregation engine and hand-off buffer testbench top
+`include "bw_defs.vh"
+
+module bw_agg_tb (
+    input wire                clk,
+    input wire                rst_n,
+    input wire [`BW_NCTX-1:0] ctx_kill,
+
+    // Holds row writes back to exercise the engine's stall
+    input wire pw_hold,
+
+    input  wire                        s_feat_valid,
+    output wire                        s_feat_ready,
+    input  wire                        s_feat_marker,
+    input  wire [`BW_FEAT_BYTES*8-1:0] s_feat_data,
+    input  wire [                 2:0] s_feat_chunk,
+    input  wire                        s_feat_chunk_last,
+    input  wire [       `BW_VTX_W-1:0] s_feat_src,
+    input  wire [      `BW_VOFF_W-1:0] s_feat_dst,
+    input  wire [                15:0] s_feat_coef,
+    input  wire                        s_feat_self,
+    input  wire                        s_feat_run_first,
+    input  wire                        s_feat_run_last,
+    input  wire                        s_feat_dst_first,
+    input  wire                        s_feat_dst_last,
+    input  wire [       `BW_WUI_W-1:0] s_feat_info,
+
+    output wire [          1:0] half_free,
+    input  wire                 s_ivopen_valid,
+    input  wire                 s_ivopen_half,
+    input  wire [`BW_WUI_W-1:0] s_ivopen_info,
+
+    output wire                 m_iv_valid,
+    input  wire                 m_iv_ready,
+    output wire                 m_iv_half,
+    output wire [`BW_WUI_W-1:0] m_iv_info,
+
+    input  wire                                s_cr_valid,
+    output wire                                s_cr_ready,
+    input  wire                                s_cr_half,
+    input  wire [              `BW_VOFF_W-1:0] s_cr_vertex,
+    input  wire [                         4:0] s_cr_group,
+    output wire                                m_cr_valid,
+    output wire [`BW_PIPE_ELEMS*`BW_ACC_W-1:0] m_cr_data,
+    output wire [               `BW_VTX_W-1:0] m_cr_count,
+
+    input wire s_release_valid,
+    input wire s_release_half,
+
+    output wire                    m_retire_valid,
+    output wire [   `BW_CTX_W-1:0] m_retire_ctx,
+    output wire [`BW_CHARGE_W-1:0] m_retire_est,
+    output wire                    m_retire_bound,
+    output wire [`BW_CHARGE_W-1:0] m_retire_cycles,
+
+    output wire [`BW_NCTX-1:0] agg_idle,
+    output wire [`BW_NCTX-1:0] pipe_idle
+);
+
+  wire                           pw_valid;
+  wire                           pw_ready;
+  wire                           pw_half;
+  wire [          `BW_CTX_W-1:0] pw_ctx;
+  wire [         `BW_VOFF_W-1:0] pw_vertex;
+  wire [         `BW_VOFF_W-1:0] pw_first;
+  wire [                   15:0] pw_mask;
+  wire [`BW_LANES*`BW_ACC_W-1:0] pw_data;
+  wire                           pw_final;
+  wire [          `BW_VTX_W-1:0] pw_count;
+  wire                           pr_valid;
+  wire                           pr_ready;
+  wire                           pr_half;
+  wire [          `BW_CTX_W-1:0] pr_ctx;
+  wire [         `BW_VOFF_W-1:0] pr_vertex;
+  wire [         `BW_VOFF_W-1:0] pr_first;
+  wire                           pr_rvalid;
+  wire [`BW_LANES*`BW_ACC_W-1:0] pr_rdata;
+  wire                           pipe_pw_ready;
+  wire                           wudone_valid;
+  wire [          `BW_WUI_W-1:0] wudone_info;
+
+  assign pw_ready = pipe_pw_ready && !pw_hold;
+
+  bw_agg u_agg (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctx_kill         (ctx_kill),
+      .s_feat_valid     (s_feat_valid),
+      .s_feat_ready     (s_feat_ready),
+      .s_feat_marker    (s_feat_marker),
+      .s_feat_data      (s_feat_data),
+      .s_feat_chunk     (s_feat_chunk),
+      .s_feat_chunk_last(s_feat_chunk_last),
+      .s_feat_src       (s_feat_src),
+      .s_feat_dst       (s_feat_dst),
+      .s_feat_coef      (s_feat_coef),
+      .s_feat_self      (s_feat_self),
+      .s_feat_run_first (s_feat_run_first),
+      .s_feat_run_last  (s_feat_run_last),
+      .s_feat_dst_first (s_feat_dst_first),
+      .s_feat_dst_last  (s_feat_dst_last),
+      .s_feat_info      (s_feat_info),
+      .m_pw_valid       (pw_valid),
+      .m_pw_ready       (pw_ready),
+      .m_pw_half        (pw_half),
+      .m_pw_ctx         (pw_ctx),
+      .m_pw_vertex      (pw_vertex),
+      .m_pw_first       (pw_first),
+      .m_pw_mask        (pw_mask),
+      .m_pw_data        (pw_data),
+      .m_pw_final       (pw_final),
+      .m_pw_count       (pw_count),
+      .m_pr_valid       (pr_valid),
+      .m_pr_ready       (pr_ready),
+      .m_pr_half        (pr_half),
+      .m_pr_ctx         (pr_ctx),
+      .m_pr_vertex      (pr_vertex),
+      .m_pr_first       (pr_first),
+      .s_pr_valid       (pr_rvalid),
+      .s_pr_data        (pr_rdata),
+      .m_wudone_valid   (wudone_valid),
+      .m_wudone_info    (wudone_info),
+      .m_retire_valid   (m_retire_valid),
+      .m_retire_ctx     (m_retire_ctx),
+      .m_retire_est     (m_retire_est),
+      .m_retire_bound   (m_retire_bound),
+      .m_retire_cycles  (m_retire_cycles),
+      .idle             (agg_idle)
+  );
+
+  bw_pipe u_pipe (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctx_kill       (ctx_kill),
+      .half_free      (half_free),
+      .s_ivopen_valid (s_ivopen_valid),
+      .s_ivopen_half  (s_ivopen_half),
+      .s_ivopen_info  (s_ivopen_info),
+      .s_pw_valid     (pw_valid && !pw_hold),
+      .s_pw_ready     (pipe_pw_ready),
+      .s_pw_half      (pw_half),
+      .s_pw_ctx       (pw_ctx),
+      .s_pw_vertex    (pw_vertex),
+      .s_pw_first     (pw_first),
+      .s_pw_mask      (pw_mask),
+      .s_pw_data      (pw_data),
+      .s_pw_final     (pw_final),
+      .s_pw_count     (pw_count),
+      .s_pr_valid     (pr_valid),
+      .s_pr_ready     (pr_ready),
+      .s_pr_half      (pr_half),
+      .s_pr_ctx       (pr_ctx),
+      .s_pr_vertex    (pr_vertex),
+      .s_pr_first     (pr_first),
+      .m_pr_valid     (pr_rvalid),
+      .m_pr_data      (pr_rdata),
+      .s_wudone_valid (wudone_valid),
+      .s_wudone_info  (wudone_info),
+      .m_iv_valid     (m_iv_valid),
+      .m_iv_ready     (m_iv_ready),
+      .m_iv_half      (m_iv_half),
+      .m_iv_info      (m_iv_info),
+      .s_cr_valid     (s_cr_valid),
+      .s_cr_ready     (s_cr_ready),
+      .s_cr_half      (s_cr_half),
+      .s_cr_vertex    (s_cr_vertex),
+      .s_cr_group     (s_cr_group),
+      .m_cr_valid     (m_cr_valid),
+      .m_cr_data      (m_cr_data),
+      .m_cr_count     (m_cr_count),
+      .s_release_valid(s_release_valid),
+      .s_release_half (s_release_half),
+      .idle           (pipe_idle)
+  );
+
+endmodule

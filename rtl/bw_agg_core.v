@@ -1,0 +1,180 @@
+// SIMD16 aggregation core
+
+module bw_agg_core #(
+    parameter LANES = 16
+) (
+    input wire clk,
+
+    // BF16 lanes in use, the result one lane per element in the low half
+    input wire float_mode,
+
+    // Stage 1 load and operands
+    input wire               load,
+    input wire [LANES*8-1:0] feature_in,
+    input wire               advance,
+    input wire [       15:0] multiplier,
+    input wire [        1:0] shift,
+
+    // Stage 1 reads, data seen in stage 2
+    input wire       acc_re,
+    input wire [2:0] acc_raddr,
+    input wire       partial_re,
+    input wire [1:0] partial_raddr,
+    input wire       carry_re,
+    input wire [4:0] carry_raddr,
+    input wire       carry_rupper,
+
+    // Stage 2 operand select
+    input wire [2:0] source,
+    input wire [1:0] op,
+
+    // Writes of the write-stage results
+    input wire       acc_we,
+    input wire [2:0] acc_waddr,
+    input wire [1:0] carry_we,
+    input wire [4:0] carry_waddr,
+
+    // Partial rows from the buffer
+    input wire                partial_we,
+    input wire [         1:0] partial_waddr,
+    input wire [LANES*32-1:0] partial_wdata,
+
+    output wire [LANES*32-1:0] sum
+);
+
+  localparam [2:0] SOURCE_START = 3'd0;
+  localparam [2:0] SOURCE_PARTIAL = 3'd1;
+  localparam [2:0] SOURCE_CARRY = 3'd2;
+  localparam [2:0] SOURCE_RESULT = 3'd3;
+  localparam [2:0] SOURCE_WRITTEN = 3'd4;
+
+  localparam FLOATS = LANES / 2;
+  localparam HALF_W = LANES * 16;
+
+  reg [LANES*8-1:0] feature_reg;
+  reg carry_upper_reg;
+  reg [LANES*32-1:0] written_reg;
+  reg [LANES*32-1:0] acc_in;
+
+  wire [LANES*32-1:0] acc_rdata;
+  wire [LANES*32-1:0] partial_rdata;
+  wire [HALF_W-1:0] carry_lower_rdata;
+  wire [HALF_W-1:0] carry_upper_rdata;
+  wire [LANES*32-1:0] integer_sum;
+  wire [HALF_W-1:0] float_sum;
+
+  // A BF16 chunk fills the low half of a word, so the carry halves are written apart
+  wire [LANES*32-1:0] carry_rdata = !float_mode ? {carry_upper_rdata, carry_lower_rdata} :
+                                    {{HALF_W{1'b0}}, carry_upper_reg ? carry_upper_rdata : carry_lower_rdata};
+
+  assign sum = float_mode ? {{HALF_W{1'b0}}, float_sum} : integer_sum;
+
+  // Accumulators of the current row, one word per chunk
+  bw_ram_1r1w #(
+      .WIDTH(LANES * 32),
+      .DEPTH(8)
+  ) u_acc (
+      .clk  (clk),
+      .re   (acc_re),
+      .raddr(acc_raddr),
+      .rdata(acc_rdata),
+      .we   (acc_we),
+      .waddr(acc_waddr),
+      .wdata(sum)
+  );
+
+  // Partial rows read back from the buffer
+  bw_ram_1r1w #(
+      .WIDTH(LANES * 32),
+      .DEPTH(4)
+  ) u_partial (
+      .clk  (clk),
+      .re   (partial_re),
+      .raddr(partial_raddr),
+      .rdata(partial_rdata),
+      .we   (partial_we),
+      .waddr(partial_waddr),
+      .wdata(partial_wdata)
+  );
+
+  // Hub carry rows, four words per context
+  bw_ram_1r1w #(
+      .WIDTH(HALF_W),
+      .DEPTH(32)
+  ) u_carry_lower (
+      .clk  (clk),
+      .re   (carry_re),
+      .raddr(carry_raddr),
+      .rdata(carry_lower_rdata),
+      .we   (carry_we[0]),
+      .waddr(carry_waddr),
+      .wdata(sum[HALF_W-1:0])
+  );
+
+  bw_ram_1r1w #(
+      .WIDTH(HALF_W),
+      .DEPTH(32)
+  ) u_carry_upper (
+      .clk  (clk),
+      .re   (carry_re),
+      .raddr(carry_raddr),
+      .rdata(carry_upper_rdata),
+      .we   (carry_we[1]),
+      .waddr(carry_waddr),
+      .wdata(float_mode ? sum[HALF_W-1:0] : sum[LANES*32-1:HALF_W])
+  );
+
+  // Select the running value
+  always @* begin
+    case (source)
+      SOURCE_PARTIAL: acc_in = partial_rdata;
+      SOURCE_CARRY:   acc_in = carry_rdata;
+      SOURCE_RESULT:  acc_in = sum;
+      SOURCE_WRITTEN: acc_in = written_reg;
+      default:        acc_in = acc_rdata;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      feature_reg <= feature_in;
+    end
+    if (advance) begin
+      written_reg <= sum;
+    end
+    if (carry_re) begin
+      carry_upper_reg <= carry_rupper;
+    end
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      bw_agg_lane u_lane (
+          .clk       (clk),
+          .advance   (advance),
+          .feature   (feature_reg[lane*8+:8]),
+          .multiplier(multiplier),
+          .shift     (shift),
+          .acc_in    (acc_in[lane*32+:32]),
+          .start     (source == SOURCE_START),
+          .op        (op),
+          .sum       (integer_sum[lane*32+:32])
+      );
+    end
+
+    for (lane = 0; lane < FLOATS; lane = lane + 1) begin : g_float
+      bw_agg_float u_float (
+          .clk       (clk),
+          .advance   (advance),
+          .feature   (feature_reg[lane*16+:16]),
+          .multiplier(multiplier),
+          .acc_in    (acc_in[lane*32+:32]),
+          .start     (source == SOURCE_START),
+          .op        (op),
+          .sum       (float_sum[lane*32+:32])
+      );
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,126 @@
+// Aggregation buffer half
+`include "bw_defs.vh"
+
+module bw_pipe_half #(
+    parameter BANKS        = 16,
+    parameter GRANULE_BITS = 16 * `BW_ACC_W,
+    parameter GRANULE_W    = 13
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Clear the touched rows at interval open
+    input wire clear,
+
+    // Granule-aligned write of up to sixteen granules
+    input wire                          we,
+    input wire [         GRANULE_W-1:0] wgranule,
+    input wire [             BANKS-1:0] wmask,
+    input wire [BANKS*GRANULE_BITS-1:0] wdata,
+    input wire [        `BW_VOFF_W-1:0] wvertex,
+    input wire                          wfinal,
+    input wire [         `BW_VTX_W-1:0] wcount,
+
+    // Read of sixteen granules, data one cycle later
+    input  wire                          re,
+    input  wire [         GRANULE_W-1:0] rgranule,
+    input  wire [        `BW_VOFF_W-1:0] rvertex,
+    output wire [BANKS*GRANULE_BITS-1:0] rdata,
+    output wire [         `BW_VTX_W-1:0] rcount
+);
+
+  localparam ROW_W = GRANULE_W - 4;
+  localparam BANK_DEPTH = 1 << ROW_W;
+
+  reg     [          `BW_VMAX-1:0] touched_reg;
+  reg                              read_touched_reg;
+  reg     [                   3:0] read_rotate_reg;
+
+  reg     [BANKS*GRANULE_BITS-1:0] bank_wdata;
+  reg     [             BANKS-1:0] bank_we;
+  reg     [       BANKS*ROW_W-1:0] bank_waddr;
+  reg     [       BANKS*ROW_W-1:0] bank_raddr;
+  reg     [BANKS*GRANULE_BITS-1:0] rotated;
+
+  wire    [BANKS*GRANULE_BITS-1:0] bank_rdata;
+  wire    [         `BW_VTX_W-1:0] count_rdata;
+
+  integer                          bank;
+  integer                          lane;
+  integer                          out_lane;
+  integer                          out_bank;
+
+  // Route granule g of an access to bank (start + g) mod 16
+  always @* begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      lane = (bank - {28'd0, wgranule[3:0]}) & (BANKS - 1);
+      bank_wdata[bank*GRANULE_BITS+:GRANULE_BITS] = wdata[lane*GRANULE_BITS+:GRANULE_BITS];
+      bank_we[bank] = we && wmask[lane];
+      bank_waddr[bank*ROW_W+:ROW_W] = wgranule[GRANULE_W-1:4] +
+                                      {{(ROW_W - 1){1'b0}}, (bank < wgranule[3:0])};
+      bank_raddr[bank*ROW_W+:ROW_W] = rgranule[GRANULE_W-1:4] +
+                                      {{(ROW_W - 1){1'b0}}, (bank < rgranule[3:0])};
+    end
+  end
+
+  genvar index;
+  generate
+    for (index = 0; index < BANKS; index = index + 1) begin : g_bank
+      bw_ram_1r1w #(
+          .WIDTH(GRANULE_BITS),
+          .DEPTH(BANK_DEPTH)
+      ) u_bank (
+          .clk  (clk),
+          .re   (re),
+          .raddr(bank_raddr[index*ROW_W+:ROW_W]),
+          .rdata(bank_rdata[index*GRANULE_BITS+:GRANULE_BITS]),
+          .we   (bank_we[index]),
+          .waddr(bank_waddr[index*ROW_W+:ROW_W]),
+          .wdata(bank_wdata[index*GRANULE_BITS+:GRANULE_BITS])
+      );
+    end
+  endgenerate
+
+  // Term counts, written with the final row write
+  bw_ram_1r1w #(
+      .WIDTH(`BW_VTX_W),
+      .DEPTH(`BW_VMAX)
+  ) u_count (
+      .clk  (clk),
+      .re   (re),
+      .raddr(rvertex),
+      .rdata(count_rdata),
+      .we   (we && wfinal),
+      .waddr(wvertex),
+      .wdata(wcount)
+  );
+
+  // Rotate read granules back to access order
+  always @* begin
+    for (out_lane = 0; out_lane < BANKS; out_lane = out_lane + 1) begin
+      out_bank = (out_lane + {28'd0, read_rotate_reg}) & (BANKS - 1);
+      rotated[out_lane*GRANULE_BITS+:GRANULE_BITS] =
+          bank_rdata[out_bank*GRANULE_BITS+:GRANULE_BITS];
+    end
+  end
+
+  assign rdata  = read_touched_reg ? rotated : {BANKS * GRANULE_BITS{1'b0}};
+  assign rcount = read_touched_reg ? count_rdata : {`BW_VTX_W{1'b0}};
+
+  // Track rows written since the interval opened
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      touched_reg <= {`BW_VMAX{1'b0}};
+    end else if (we) begin
+      touched_reg[wvertex] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (re) begin
+      read_touched_reg <= touched_reg[rvertex];
+      read_rotate_reg  <= rgranule[3:0];
+    end
+  end
+
+endmodule
