@@ -6,7 +6,7 @@ This document describes the units of ``bw_gnn`` and the interfaces between them.
 Conventions
 -----------
 
-Every stream is a valid/ready handshake: a transfer happens in a cycle where both are high, ``valid`` never waits for ``ready``, and the payload is stable while ``valid`` is high and ``ready`` is low. Streams named "no backpressure" have no ready: the receiver must accept a beat in every cycle. Every unit resets its control state synchronously with ``rst_n`` low and drives every ``valid`` and ``ready`` output low in reset. Context ids are 3 bits.
+Every stream is a valid/ready handshake: a transfer happens in a cycle where both are high, ``valid`` never waits for ``ready``, and the payload is stable while ``valid`` is high and ``ready`` is low. The one exception is an offer of a killed context, which may be withdrawn in the cycle after its ``ctx_kill`` rises. Streams named "no backpressure" have no ready: the receiver must accept a beat in every cycle. Every unit resets its control state synchronously with ``rst_n`` low and drives every ``valid`` and ``ready`` output low in reset. Context ids are 3 bits.
 
 Kill and idle
 ~~~~~~~~~~~~~
@@ -95,7 +95,7 @@ Applies each edge's chunk to the accumulators of its destination with the arithm
 bw_pipe
 ~~~~~~~
 
-Owns the two halves. ``s_ivopen`` marks a free half aggregating for the interval's owner (context and layer sequence) and clears its touched mask. Rows are stored padded to 16 elements, 32 bits each. A row not written since the interval opened reads as zero with a count of zero. On ``s_wudone`` with ``IV_CLOSE``, the half becomes ready, and ready halves go to ``bw_comb`` on ``m_iv_*`` in the order their intervals opened, with the info of the closing work unit (so ``END_VERTEX`` ends the interval). ``bw_comb`` reads 32 elements of one row per request (``s_cr_group`` selects elements ``32g`` .. ``32g + 31``) and gets the row's term count with it, in request order with no backpressure. ``s_release`` returns a half to free. Every access is checked against the half's owner and state. ``half_free[h]`` is high while half ``h`` is free.
+Owns the two halves. ``s_ivopen`` marks a free half aggregating for the interval's owner (context and layer sequence) and clears its touched mask. Rows are stored padded to 16 elements, 32 bits each. A row not written since the interval opened reads as zero with a count of zero. On ``s_wudone`` with ``IV_CLOSE``, the half becomes ready, and ready halves go to ``bw_comb`` on ``m_iv_*`` in the order their intervals opened, with the info of the closing work unit (so ``END_VERTEX`` ends the interval). ``bw_comb`` reads 32 elements of one row per request (``s_cr_group`` selects elements ``32g`` .. ``32g + 31``) and gets the row's term count with it, in request order with no backpressure. ``s_release`` returns a half to free. A half being combined is freed only by ``s_release``, also when its owner is killed, and ``bw_comb`` releases every half it took once its reads are answered. Aggregating and ready halves of a killed owner are freed by ``bw_pipe`` at once. A partial-row read sees every row write accepted in an earlier cycle. Every access is checked against the half's owner and state. ``half_free[h]`` is high while half ``h`` is free.
 
 bw_comb
 ~~~~~~~
