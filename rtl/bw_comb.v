@@ -61,4 +61,654 @@ module bw_comb (
     output wire [`BW_NCTX-1:0]                    idle
 );
 
+    localparam TILE_BITS   = `BW_TILE_OUT * `BW_ACC_W;
+    localparam JOB_W       = 24;
+    // Keep two tile ends of the array at least this far apart, so a row is read before the next tile overwrites it
+    localparam LAST_GAP    = 66;
+
+    integer index;
+    genvar  lane;
+
+    // Error responses fault the context in bw_rob, and the kill that follows cancels the load
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire unused_err = s_rsp0_err | s_rsp1_err;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Interval table, two entries used in arrival order
+    reg  [`BW_WUI_W-1:0] iv_info_reg [0:1];
+    reg  [1:0]           iv_pipe_half_reg;
+    reg  [1:0]           iv_killed_reg;
+    reg  [1:0]           in_ptr_reg;
+    reg  [1:0]           plan_ptr_reg;
+    reg  [1:0]           comp_ptr_reg;
+    wire [1:0]           iv_released;
+
+    wire [1:0] iv_held = in_ptr_reg - comp_ptr_reg;
+    wire       iv_take = s_iv_valid && s_iv_ready;
+
+    assign s_iv_ready = rst_n && (iv_held != 2'd2) && iv_released[in_ptr_reg[0]];
+
+    wire [`BW_CTX_W-1:0] iv_ctx [0:1];
+    wire [`BW_FLEN_W-1:0] iv_flen_in [0:1];
+    wire [`BW_FLEN_W-1:0] iv_vertices [0:1];
+
+    generate
+        for (lane = 0; lane < 2; lane = lane + 1) begin : g_iv
+            // An interval spans at most 1,024 vertices, and only some info fields are used here
+            /* verilator lint_off UNUSEDSIGNAL */
+            wire [`BW_WUI_W-1:0] info = iv_info_reg[lane];
+            wire [`BW_VTX_W-1:0] span = info[`BW_WUI_END_VERTEX] - info[`BW_WUI_IV_BASE];
+            /* verilator lint_on UNUSEDSIGNAL */
+
+            assign iv_ctx[lane]      = info[`BW_WUI_CTX];
+            assign iv_flen_in[lane]  = info[`BW_D_FLEN_IN];
+            assign iv_vertices[lane] = span[`BW_FLEN_W-1:0];
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            in_ptr_reg    <= 2'd0;
+            iv_killed_reg <= 2'b00;
+        end else begin
+            if (iv_take) begin
+                in_ptr_reg <= in_ptr_reg + 1'b1;
+            end
+            for (index = 0; index < 2; index = index + 1) begin
+                if (iv_take && (in_ptr_reg[0] == index[0])) begin
+                    iv_killed_reg[index] <= ctx_kill[s_iv_info[`BW_WUI_CTX]];
+                end else if (ctx_kill[iv_ctx[index]]) begin
+                    iv_killed_reg[index] <= 1'b1;
+                end
+            end
+        end
+        if (iv_take) begin
+            iv_info_reg[in_ptr_reg[0]]      <= s_iv_info;
+            iv_pipe_half_reg[in_ptr_reg[0]] <= s_iv_half;
+        end
+    end
+
+    // Hold every request low in reset
+    wire cr_valid;
+    wire release_valid;
+    wire rd_valid;
+
+    assign m_cr_valid      = rst_n && cr_valid;
+    assign m_release_valid = rst_n && release_valid;
+    assign m_rd_valid      = rst_n && rd_valid;
+
+    // Input stage
+    reg  [1:0]      slot_use_ptr_reg;
+    wire [1:0]      slot_ready;
+    wire            act_re;
+    wire [9:0]      act_k;
+    wire [32*8-1:0] act_data;
+
+    bw_comb_input u_input (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .iv_in_ptr       (in_ptr_reg),
+        .iv_killed       (iv_killed_reg),
+        .iv_pipe_half    (iv_pipe_half_reg),
+        .iv_vertices     ({iv_vertices[1], iv_vertices[0]}),
+        .iv_flen_in      ({iv_flen_in[1], iv_flen_in[0]}),
+        .iv_mean         ({iv_info_reg[1][`BW_D_AGG] == `BW_AGG_MEAN, iv_info_reg[0][`BW_D_AGG] == `BW_AGG_MEAN}),
+        .iv_mult         ({iv_info_reg[1][`BW_D_AGG_MULT], iv_info_reg[0][`BW_D_AGG_MULT]}),
+        .iv_shift        ({iv_info_reg[1][`BW_D_AGG_SHIFT], iv_info_reg[0][`BW_D_AGG_SHIFT]}),
+        .iv_released     (iv_released),
+        .m_cr_valid      (cr_valid),
+        .m_cr_ready      (m_cr_ready),
+        .m_cr_half       (m_cr_half),
+        .m_cr_vertex     (m_cr_vertex),
+        .m_cr_group      (m_cr_group),
+        .s_cr_valid      (s_cr_valid),
+        .s_cr_data       (s_cr_data),
+        .s_cr_count      (s_cr_count),
+        .m_release_valid (release_valid),
+        .m_release_half  (m_release_half),
+        .slot_ready      (slot_ready),
+        .slot_use_ptr    (slot_use_ptr_reg),
+        .act_re          (act_re),
+        .act_slot        (slot_use_ptr_reg[0]),
+        .act_k           (act_k),
+        .act_data        (act_data)
+    );
+
+    // Weight halves with owner tags
+    reg  [1:0]           tag_valid_reg;
+    reg  [`BW_CTX_W-1:0] tag_ctx_reg [0:1];
+    reg  [7:0]           tag_seq_reg [0:1];
+    reg  [3:0]           tag_pass_reg [0:1];
+    reg  [3:0]           half_users_reg [0:1];
+    reg                  last_half_reg;
+
+    // Plan jobs: a whole interval when the matrix fits a half, else one group and one pass
+    localparam PLAN_IDLE  = 3'd0;
+    localparam PLAN_JOB   = 3'd1;
+    localparam PLAN_WAIT  = 3'd2;
+    localparam PLAN_LOAD  = 3'd3;
+    localparam PLAN_PUSH  = 3'd4;
+
+    reg  [2:0]  plan_state_reg;
+    reg  [4:0]  plan_group_reg;
+    reg  [3:0]  plan_pass_reg;
+    reg         plan_half_reg;
+    reg         plan_holds_reg;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire                  plan_entry    = plan_ptr_reg[0];
+    wire [`BW_WUI_W-1:0]  plan_info     = iv_info_reg[plan_entry];
+    wire [`BW_CTX_W-1:0]  plan_ctx      = plan_info[`BW_WUI_CTX];
+    wire [7:0]            plan_seq      = plan_info[`BW_WUI_LAYER_SEQ];
+    wire [`BW_FLEN_W-1:0] plan_flen_in  = plan_info[`BW_D_FLEN_IN];
+    wire [`BW_FLEN_W-1:0] plan_flen_out = plan_info[`BW_D_FLEN_OUT];
+    wire [`BW_FLEN_W-1:0] plan_out_less = plan_flen_out - 1'b1;
+    wire [4:0]            plan_tiles_all = {1'b0, plan_out_less[9:6]} + 5'd1;
+    wire [4:0]            plan_per_pass = (plan_flen_in <= 11'd256) ? 5'd16 :
+                                          (plan_flen_in <= 11'd512) ? 5'd8 : 5'd4;
+    wire                  plan_fits     = (plan_tiles_all <= plan_per_pass);
+    wire [3:0]            plan_last_pass = (plan_per_pass == 5'd8) ? {3'd0, plan_out_less[9]} : {2'd0, plan_out_less[9:8]};
+    wire [`BW_FLEN_W-1:0] plan_vert_less = iv_vertices[plan_entry] - 1'b1;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [4:0]            plan_last_group = plan_vert_less[9:5];
+    // Passes of a streamed matrix hold four or eight tiles
+    wire [3:0]            plan_tile_first = plan_fits ? 4'd0 :
+                                            (plan_per_pass == 5'd8) ? {plan_pass_reg[0], 3'd0} : {plan_pass_reg[1:0], 2'd0};
+    wire [4:0]            plan_tiles_left = plan_tiles_all - {1'b0, plan_tile_first};
+    wire [4:0]            plan_tiles    = plan_fits ? plan_tiles_all :
+                                          (plan_tiles_left < plan_per_pass) ? plan_tiles_left : plan_per_pass;
+    wire [3:0]            plan_pass     = plan_fits ? 4'd0 : plan_pass_reg;
+    wire                  plan_killed   = iv_killed_reg[plan_entry];
+    wire                  plan_last_job = plan_fits || ((plan_group_reg == plan_last_group) && (plan_pass_reg == plan_last_pass));
+    wire                  plan_last_pass_now = plan_fits || (plan_pass_reg == plan_last_pass);
+
+    wire [1:0] tag_hit;
+
+    assign tag_hit[0] = tag_valid_reg[0] && (tag_ctx_reg[0] == plan_ctx) && (tag_seq_reg[0] == plan_seq) &&
+                        (tag_pass_reg[0] == plan_pass);
+    assign tag_hit[1] = tag_valid_reg[1] && (tag_ctx_reg[1] == plan_ctx) && (tag_seq_reg[1] == plan_seq) &&
+                        (tag_pass_reg[1] == plan_pass);
+
+    wire             job_ready;
+    wire             job_push  = (plan_state_reg == PLAN_PUSH) && job_ready;
+    wire [JOB_W-1:0] job_in    = {plan_entry,
+                                  plan_fits ? 5'd0 : plan_group_reg,
+                                  plan_fits ? plan_last_group : plan_group_reg,
+                                  plan_tile_first,
+                                  plan_tiles,
+                                  plan_half_reg,
+                                  plan_holds_reg,
+                                  plan_last_pass_now,
+                                  plan_last_job};
+
+    wire fetch_busy;
+    wire fetch_done;
+    wire fetch_start  = (plan_state_reg == PLAN_WAIT) && !plan_killed && (half_users_reg[plan_half_reg] == 4'd0);
+    wire fetch_cancel = fetch_busy && ctx_kill[tag_ctx_reg[plan_half_reg]];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            plan_state_reg <= PLAN_IDLE;
+            plan_ptr_reg   <= 2'd0;
+            last_half_reg  <= 1'b1;
+        end else begin
+            case (plan_state_reg)
+                PLAN_IDLE: begin
+                    if (plan_ptr_reg != in_ptr_reg) begin
+                        plan_state_reg <= PLAN_JOB;
+                    end
+                end
+                PLAN_JOB: begin
+                    if (plan_killed) begin
+                        plan_state_reg <= PLAN_PUSH;
+                    end else if (|tag_hit) begin
+                        last_half_reg  <= tag_hit[1];
+                        plan_state_reg <= PLAN_PUSH;
+                    end else begin
+                        last_half_reg  <= !last_half_reg;
+                        plan_state_reg <= PLAN_WAIT;
+                    end
+                end
+                PLAN_WAIT: begin
+                    if (plan_killed) begin
+                        plan_state_reg <= PLAN_PUSH;
+                    end else if (fetch_start) begin
+                        plan_state_reg <= PLAN_LOAD;
+                    end
+                end
+                PLAN_LOAD: begin
+                    if (fetch_done || fetch_cancel) begin
+                        plan_state_reg <= PLAN_PUSH;
+                    end
+                end
+                PLAN_PUSH: begin
+                    if (job_push) begin
+                        plan_state_reg <= PLAN_IDLE;
+                        if (plan_last_job) begin
+                            plan_ptr_reg <= plan_ptr_reg + 1'b1;
+                        end
+                    end
+                end
+                default: begin
+                    plan_state_reg <= PLAN_IDLE;
+                end
+            endcase
+        end
+    end
+
+    // Step through groups and passes of a streamed matrix
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            plan_group_reg <= 5'd0;
+            plan_pass_reg  <= 4'd0;
+        end else if (job_push) begin
+            if (plan_last_job) begin
+                plan_group_reg <= 5'd0;
+                plan_pass_reg  <= 4'd0;
+            end else if (plan_pass_reg == plan_last_pass) begin
+                plan_group_reg <= plan_group_reg + 1'b1;
+                plan_pass_reg  <= 4'd0;
+            end else begin
+                plan_pass_reg <= plan_pass_reg + 1'b1;
+            end
+        end
+    end
+
+    // Choose the half and whether the job holds it
+    always @(posedge clk) begin
+        if (plan_state_reg == PLAN_JOB) begin
+            plan_half_reg  <= (|tag_hit) ? tag_hit[1] : !last_half_reg;
+            plan_holds_reg <= !plan_killed;
+        end else if ((plan_state_reg == PLAN_WAIT) && plan_killed) begin
+            plan_holds_reg <= 1'b0;
+        end else if ((plan_state_reg == PLAN_LOAD) && fetch_cancel) begin
+            plan_holds_reg <= 1'b0;
+        end
+    end
+
+    // Jobs for the array
+    wire             job_valid;
+    wire [JOB_W-1:0] job_head;
+    wire             job_pop;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    bw_fifo #(
+        .WIDTH (JOB_W),
+        .DEPTH (4)
+    ) u_jobs (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_valid (job_push),
+        .s_ready (job_ready),
+        .s_data  (job_in),
+        .m_valid (job_valid),
+        .m_ready (job_pop),
+        .m_data  (job_head),
+        .level   ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    // Loader
+    wire                  wbuf_we;
+    wire                  wbuf_half;
+    wire [11:0]           wbuf_addr;
+    wire [`BW_DATA_W-1:0] wbuf_data;
+    wire                  bias_we;
+    wire [4:0]            bias_addr;
+    wire [1:0]            bias_quarter;
+    wire [`BW_DATA_W-1:0] bias_data;
+
+    bw_comb_fetch u_fetch (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .start          (fetch_start),
+        .cancel         (fetch_cancel),
+        .job_ctx        (plan_ctx),
+        .job_half       (plan_half_reg),
+        .job_w          (plan_info[`BW_D_W]),
+        .job_bias       (plan_info[`BW_D_BIAS]),
+        .job_flen_in    (plan_flen_in),
+        .job_flen_out   (plan_flen_out),
+        .job_tile_first (plan_tile_first),
+        .job_tiles      (plan_tiles),
+        .busy           (fetch_busy),
+        .done           (fetch_done),
+        .wbuf_we        (wbuf_we),
+        .wbuf_half      (wbuf_half),
+        .wbuf_addr      (wbuf_addr),
+        .wbuf_data      (wbuf_data),
+        .bias_we        (bias_we),
+        .bias_addr      (bias_addr),
+        .bias_quarter   (bias_quarter),
+        .bias_data      (bias_data),
+        .m_rd_valid     (rd_valid),
+        .m_rd_ready     (m_rd_ready),
+        .m_rd_ctx       (m_rd_ctx),
+        .m_rd_win       (m_rd_win),
+        .m_rd_offset    (m_rd_offset),
+        .m_rd_two       (m_rd_two),
+        .m_rd_tag       (m_rd_tag),
+        .s_rsp0_valid   (s_rsp0_valid),
+        .s_rsp0_ctx     (s_rsp0_ctx),
+        .s_rsp0_tag     (s_rsp0_tag),
+        .s_rsp0_beat    (s_rsp0_beat),
+        .s_rsp0_data    (s_rsp0_data),
+        .s_rsp1_valid   (s_rsp1_valid),
+        .s_rsp1_ctx     (s_rsp1_ctx),
+        .s_rsp1_tag     (s_rsp1_tag),
+        .s_rsp1_beat    (s_rsp1_beat),
+        .s_rsp1_data    (s_rsp1_data)
+    );
+
+    // Array sequencer
+    localparam COMP_IDLE  = 3'd0;
+    localparam COMP_GROUP = 3'd1;
+    localparam COMP_RUN   = 3'd2;
+    localparam COMP_NEXT  = 3'd3;
+    localparam COMP_END   = 3'd4;
+
+    reg  [2:0]            comp_state_reg;
+    // The first group of a job is taken from the queue head when the job starts
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg  [JOB_W-1:0]      comp_job_reg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg  [4:0]            comp_group_reg;
+    reg  [4:0]            comp_tile_reg;
+    reg  [9:0]            comp_k_reg;
+    reg  [6:0]            since_last_reg;
+
+    wire                  comp_entry      = comp_job_reg[23];
+    wire [4:0]            comp_group_last = comp_job_reg[17:13];
+    wire [3:0]            comp_tile_first = comp_job_reg[12:9];
+    wire [4:0]            comp_tiles      = comp_job_reg[8:4];
+    wire                  comp_half       = comp_job_reg[3];
+    wire                  comp_holds      = comp_job_reg[2];
+    wire                  comp_last_pass  = comp_job_reg[1];
+    wire                  comp_last_job   = comp_job_reg[0];
+    wire [`BW_WUI_W-1:0]  comp_info       = iv_info_reg[comp_entry];
+    wire [`BW_FLEN_W-1:0] comp_flen_in    = iv_flen_in[comp_entry];
+    wire [`BW_FLEN_W-1:0] comp_rows_left  = iv_vertices[comp_entry] - {1'b0, comp_group_reg, 5'd0};
+    reg  [5:0]            comp_rows_reg;
+    wire                  comp_killed     = iv_killed_reg[comp_entry];
+    wire [3:0]            comp_tile_abs   = comp_tile_first + comp_tile_reg[3:0];
+    wire                  comp_k_last     = ({1'b0, comp_k_reg} == comp_flen_in - 1'b1);
+    wire                  comp_tile_last  = (comp_tile_reg == comp_tiles - 1'b1);
+
+    wire                  tile_room;
+
+    wire comp_room  = (since_last_reg >= LAST_GAP) && tile_room;
+    wire comp_issue = (comp_state_reg == COMP_RUN) && !comp_killed && (!comp_k_last || comp_room);
+    wire comp_end_tile = comp_issue && comp_k_last;
+
+    assign job_pop = (comp_state_reg == COMP_IDLE) && job_valid;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            comp_state_reg   <= COMP_IDLE;
+            comp_ptr_reg     <= 2'd0;
+            slot_use_ptr_reg <= 2'd0;
+        end else begin
+            case (comp_state_reg)
+                COMP_IDLE: begin
+                    if (job_valid) begin
+                        comp_state_reg <= COMP_GROUP;
+                    end
+                end
+                COMP_GROUP: begin
+                    if (slot_ready[slot_use_ptr_reg[0]]) begin
+                        comp_state_reg <= comp_killed ? COMP_NEXT : COMP_RUN;
+                    end
+                end
+                COMP_RUN: begin
+                    if (comp_killed || (comp_end_tile && comp_tile_last)) begin
+                        comp_state_reg <= COMP_NEXT;
+                    end
+                end
+                COMP_NEXT: begin
+                    if (comp_last_pass) begin
+                        slot_use_ptr_reg <= slot_use_ptr_reg + 1'b1;
+                    end
+                    comp_state_reg <= (comp_group_reg == comp_group_last) ? COMP_END : COMP_GROUP;
+                end
+                COMP_END: begin
+                    if (comp_last_job) begin
+                        comp_ptr_reg <= comp_ptr_reg + 1'b1;
+                    end
+                    comp_state_reg <= COMP_IDLE;
+                end
+                default: begin
+                    comp_state_reg <= COMP_IDLE;
+                end
+            endcase
+        end
+    end
+
+    always @(posedge clk) begin
+        if (job_pop) begin
+            comp_job_reg   <= job_head;
+            comp_group_reg <= job_head[22:18];
+        end else if ((comp_state_reg == COMP_NEXT) && (comp_group_reg != comp_group_last)) begin
+            comp_group_reg <= comp_group_reg + 1'b1;
+        end
+        if (comp_state_reg == COMP_GROUP) begin
+            comp_tile_reg <= 5'd0;
+            comp_k_reg    <= 10'd0;
+            comp_rows_reg <= (comp_rows_left > 11'd32) ? 6'd32 : comp_rows_left[5:0];
+        end else if (comp_issue) begin
+            if (comp_k_last) begin
+                comp_k_reg    <= 10'd0;
+                comp_tile_reg <= comp_tile_reg + 1'b1;
+            end else begin
+                comp_k_reg <= comp_k_reg + 1'b1;
+            end
+        end
+    end
+
+    // Track users of each weight half and invalidate the tags of killed contexts
+    wire comp_release_half = (comp_state_reg == COMP_END) && comp_holds;
+    wire plan_claim_half   = job_push && plan_holds_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            tag_valid_reg     <= 2'b00;
+            half_users_reg[0] <= 4'd0;
+            half_users_reg[1] <= 4'd0;
+        end else begin
+            for (index = 0; index < 2; index = index + 1) begin
+                if ((plan_claim_half && (plan_half_reg == index[0])) &&
+                    !(comp_release_half && (comp_half == index[0]))) begin
+                    half_users_reg[index] <= half_users_reg[index] + 1'b1;
+                end else if (!(plan_claim_half && (plan_half_reg == index[0])) &&
+                             (comp_release_half && (comp_half == index[0]))) begin
+                    half_users_reg[index] <= half_users_reg[index] - 1'b1;
+                end
+                if (fetch_start && (plan_half_reg == index[0])) begin
+                    tag_valid_reg[index] <= 1'b0;
+                end else if (fetch_done && (plan_half_reg == index[0])) begin
+                    tag_valid_reg[index] <= 1'b1;
+                end else if (ctx_kill[tag_ctx_reg[index]] && !(fetch_busy && (plan_half_reg == index[0]))) begin
+                    tag_valid_reg[index] <= 1'b0;
+                end
+            end
+        end
+        if (fetch_start) begin
+            tag_ctx_reg[plan_half_reg]  <= plan_ctx;
+            tag_seq_reg[plan_half_reg]  <= plan_seq;
+            tag_pass_reg[plan_half_reg] <= plan_pass;
+        end
+    end
+
+    // Weight buffer halves
+    wire [`BW_DATA_W-1:0] wbuf_rdata [0:1];
+    wire [11:0]           comp_waddr;
+    reg  [11:0]           comp_word_base_reg;
+
+    assign comp_waddr = comp_word_base_reg + {2'd0, comp_k_reg};
+
+    always @(posedge clk) begin
+        if (comp_state_reg == COMP_GROUP) begin
+            comp_word_base_reg <= 12'd0;
+        end else if (comp_end_tile) begin
+            comp_word_base_reg <= comp_word_base_reg + {1'b0, comp_flen_in};
+        end
+    end
+
+    generate
+        for (lane = 0; lane < 2; lane = lane + 1) begin : g_wbuf
+            wire write = wbuf_we && (wbuf_half == lane);
+            wire read  = comp_issue && (comp_half == lane);
+
+            bw_ram_sp #(
+                .WIDTH (`BW_DATA_W),
+                .DEPTH (4096)
+            ) u_wbuf (
+                .clk   (clk),
+                .en    (write || read),
+                .we    (write),
+                .addr  (write ? wbuf_addr : comp_waddr),
+                .wdata (wbuf_data),
+                .rdata (wbuf_rdata[lane])
+            );
+        end
+    endgenerate
+
+    // Bias, one 512-bit quarter of a 64-column tile per RAM
+    wire [TILE_BITS-1:0] bias_rdata;
+
+    generate
+        for (lane = 0; lane < 4; lane = lane + 1) begin : g_bias
+            bw_ram_1r1w #(
+                .WIDTH (`BW_DATA_W),
+                .DEPTH (32)
+            ) u_bias (
+                .clk   (clk),
+                .re    (comp_end_tile),
+                .raddr ({comp_half, comp_tile_abs}),
+                .rdata (bias_rdata[`BW_DATA_W*lane +: `BW_DATA_W]),
+                .we    (bias_we && (bias_quarter == lane)),
+                .waddr (bias_addr),
+                .wdata (bias_data)
+            );
+        end
+    endgenerate
+
+    assign act_re = comp_issue;
+    assign act_k  = comp_k_reg;
+
+    // Line up operands for the array
+    reg                   feed_valid_reg [0:1];
+    reg                   feed_first_reg [0:1];
+    reg                   feed_last_reg  [0:1];
+    reg                   feed_half_reg;
+    reg  [`BW_DATA_W-1:0] feed_weight_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            feed_valid_reg[0] <= 1'b0;
+            feed_valid_reg[1] <= 1'b0;
+        end else begin
+            feed_valid_reg[0] <= comp_issue;
+            feed_valid_reg[1] <= feed_valid_reg[0];
+        end
+        feed_first_reg[0] <= (comp_k_reg == 10'd0);
+        feed_first_reg[1] <= feed_first_reg[0];
+        feed_last_reg[0]  <= comp_k_last;
+        feed_last_reg[1]  <= feed_last_reg[0];
+        feed_half_reg     <= comp_half;
+        feed_weight_reg   <= wbuf_rdata[feed_half_reg];
+    end
+
+    wire                 row_valid;
+    wire [TILE_BITS-1:0] row_data;
+    wire                 drain_valid;
+    wire [4:0]           drain_row;
+
+    bw_comb_array u_array (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .act         (act_data),
+        .act_valid   (feed_valid_reg[1]),
+        .act_first   (feed_first_reg[1]),
+        .act_last    (feed_last_reg[1]),
+        .weight      (feed_weight_reg),
+        .drain_valid (drain_valid),
+        .drain_row   (drain_row),
+        .row_valid   (row_valid),
+        .row_data    (row_data)
+    );
+
+    // Tile output
+    wire                 retire_valid;
+    wire [`BW_CTX_W-1:0] retire_ctx;
+
+    bw_comb_out u_out (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .ctx_kill       (ctx_kill),
+        .tile_end       (comp_end_tile),
+        .tile_info      (comp_info),
+        .tile_vertex    (comp_info[`BW_WUI_IV_BASE] + {14'd0, comp_group_reg, 5'd0}),
+        .tile_rows      (comp_rows_reg),
+        .tile_col       ({1'b0, comp_tile_abs, 6'd0}),
+        .tile_iv_last   (comp_last_job && (comp_group_reg == comp_group_last) && comp_last_pass && comp_tile_last),
+        .tile_bias      (bias_rdata),
+        .tile_room      (tile_room),
+        .drain_valid    (drain_valid),
+        .drain_row      (drain_row),
+        .row_valid      (row_valid),
+        .row_data       (row_data),
+        .m_tile_valid   (m_tile_valid),
+        .m_tile_ready   (m_tile_ready),
+        .m_tile_info    (m_tile_info),
+        .m_tile_vertex  (m_tile_vertex),
+        .m_tile_col     (m_tile_col),
+        .m_tile_data    (m_tile_data),
+        .m_tile_bias    (m_tile_bias),
+        .m_tile_iv_last (m_tile_iv_last),
+        .retire_valid   (retire_valid),
+        .retire_ctx     (retire_ctx)
+    );
+
+    // Space the ends of tiles in the array
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            since_last_reg <= LAST_GAP[6:0];
+        end else if (comp_end_tile) begin
+            since_last_reg <= 7'd1;
+        end else if (since_last_reg < LAST_GAP) begin
+            since_last_reg <= since_last_reg + 1'b1;
+        end
+    end
+
+    // Count tiles in flight per context for idle
+    reg [2:0]            tiles_reg [0:`BW_NCTX-1];
+    reg [`BW_NCTX-1:0]   idle_reg;
+    wire [`BW_CTX_W-1:0] comp_ctx = comp_info[`BW_WUI_CTX];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            for (index = 0; index < `BW_NCTX; index = index + 1) begin
+                tiles_reg[index] <= 3'd0;
+            end
+            idle_reg <= {`BW_NCTX{1'b1}};
+        end else begin
+            for (index = 0; index < `BW_NCTX; index = index + 1) begin
+                if ((comp_end_tile && (comp_ctx == index[2:0])) && !(retire_valid && (retire_ctx == index[2:0]))) begin
+                    tiles_reg[index] <= tiles_reg[index] + 1'b1;
+                end else if (!(comp_end_tile && (comp_ctx == index[2:0])) && (retire_valid && (retire_ctx == index[2:0]))) begin
+                    tiles_reg[index] <= tiles_reg[index] - 1'b1;
+                end
+                idle_reg[index] <= (tiles_reg[index] == 3'd0) &&
+                                   !((iv_held != 2'd0) && (iv_ctx[comp_ptr_reg[0]] == index[2:0])) &&
+                                   !((iv_held == 2'd2) && (iv_ctx[!comp_ptr_reg[0]] == index[2:0])) &&
+                                   !(tag_valid_reg[0] && (tag_ctx_reg[0] == index[2:0])) &&
+                                   !(tag_valid_reg[1] && (tag_ctx_reg[1] == index[2:0])) &&
+                                   !(fetch_busy && (plan_ctx == index[2:0])) &&
+                                   !(iv_take && (s_iv_info[`BW_WUI_CTX] == index[2:0]));
+            end
+        end
+    end
+
+    assign idle = idle_reg;
+
 endmodule

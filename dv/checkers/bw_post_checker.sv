@@ -1,0 +1,153 @@
+// Post-processing unit checker
+
+module bw_post_checker (
+  input logic        clk,
+  input logic        rst_n,
+  input logic [7:0]  ctx_kill,
+
+  input logic        s_tile_valid,
+  input logic        s_tile_ready,
+
+  input logic        m_wr_valid,
+  input logic        m_wr_ready,
+  input logic [2:0]  m_wr_ctx,
+  input logic [31:0] m_wr_offset,
+  input logic [3:0]  m_wr_len,
+  input logic        m_wd_valid,
+  input logic        m_wd_ready,
+  input logic [63:0] m_wd_strb,
+  input logic        m_wd_last,
+
+  input logic        m_done_valid,
+  input logic [2:0]  m_done_ctx,
+  input logic [5:0]  writes_of_done,
+
+  // Output-buffer ownership
+  input logic [10:0] ring_used,
+  input logic        start_head,
+  input logic        head_complete,
+  input logic        head_live
+);
+
+  int failures = 0;
+
+  // Handshakes hold until taken
+  wr_held: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && m_wr_valid && !m_wr_ready && !ctx_kill[m_wr_ctx] |=>
+      m_wr_valid && $stable({m_wr_ctx, m_wr_offset, m_wr_len}))
+  else begin
+    failures++;
+    $error("bw_post: write request changed before it was taken");
+  end
+
+  wd_held: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && m_wd_valid && !m_wd_ready |=> m_wd_valid && $stable({m_wd_strb, m_wd_last}))
+  else begin
+    failures++;
+    $error("bw_post: write data changed before it was taken");
+  end
+
+  no_ready_in_reset: assert property (@(posedge clk)
+    !rst_n |-> !s_tile_ready && !m_wr_valid && !m_wd_valid && !m_done_valid)
+  else begin
+    failures++;
+    $error("bw_post: handshake active in reset");
+  end
+
+  // Bursts are whole beats within 1 KB of the offset
+  burst_shape: assert property (@(posedge clk) disable iff (!rst_n)
+    m_wr_valid |-> m_wr_offset[5:0] == 6'd0 && ({1'b0, m_wr_offset[9:6]} + {1'b0, m_wr_len}) <= 5'd15)
+  else begin
+    failures++;
+    $error("bw_post: burst at %h of %0d beats crosses 1 KB", m_wr_offset, m_wr_len + 1);
+  end
+
+  // Data beats follow their request, with last on the final beat
+  int owed;
+  int beat;
+  int lengths [$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed <= 0;
+      beat <= 0;
+      lengths.delete();
+    end else begin
+      if (m_wr_valid && m_wr_ready) begin
+        lengths.push_back(m_wr_len + 1);
+      end
+      if (m_wd_valid && m_wd_ready) begin
+        if (lengths.size() == 0) begin
+          failures++;
+          $error("bw_post: write data before its request");
+        end else if (m_wd_last != (beat + 1 == lengths[0])) begin
+          failures++;
+          $error("bw_post: wlast %0d on beat %0d of %0d", m_wd_last, beat, lengths[0]);
+        end
+        if (m_wd_last) begin
+          beat <= 0;
+          if (lengths.size() != 0) begin
+            void'(lengths.pop_front());
+          end
+        end else begin
+          beat <= beat + 1;
+        end
+      end
+    end
+  end
+
+  no_empty_beat: assert property (@(posedge clk) disable iff (!rst_n)
+    m_wd_valid |-> m_wd_strb != 64'd0)
+  else begin
+    failures++;
+    $error("bw_post: write beat without strobes");
+  end
+
+  // Completion only once the layer's writes are acknowledged
+  done_after_writes: assert property (@(posedge clk) disable iff (!rst_n)
+    m_done_valid |-> $past(writes_of_done) == 6'd0 && !ctx_kill[m_done_ctx])
+  else begin
+    failures++;
+    $error("bw_post: completion of context %0d with writes outstanding", m_done_ctx);
+  end
+
+  // The buffer never holds more than its size, and a group leaves only when whole
+  ring_bounded: assert property (@(posedge clk) disable iff (!rst_n)
+    ring_used <= 11'd1024)
+  else begin
+    failures++;
+    $error("bw_post: %0d beats of buffer in use", ring_used);
+  end
+
+  flush_whole_group: assert property (@(posedge clk) disable iff (!rst_n)
+    start_head |-> head_complete && head_live)
+  else begin
+    failures++;
+    $error("bw_post: group flushed before its last beat was stored");
+  end
+
+endmodule
+
+bind bw_post bw_post_checker u_post_checker (
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .ctx_kill       (ctx_kill),
+  .s_tile_valid   (s_tile_valid),
+  .s_tile_ready   (s_tile_ready),
+  .m_wr_valid     (m_wr_valid),
+  .m_wr_ready     (m_wr_ready),
+  .m_wr_ctx       (m_wr_ctx),
+  .m_wr_offset    (m_wr_offset),
+  .m_wr_len       (m_wr_len),
+  .m_wd_valid     (m_wd_valid),
+  .m_wd_ready     (m_wd_ready),
+  .m_wd_strb      (m_wd_strb),
+  .m_wd_last      (m_wd_last),
+  .m_done_valid   (m_done_valid),
+  .m_done_ctx     (m_done_ctx),
+  .writes_of_done (u_done.writes_reg[u_done.done_pick]),
+  .ring_used      (ring_used_reg),
+  .start_head     (start_head),
+  .head_complete  (group_complete_reg[head]),
+  .head_live      (group_live_reg[head])
+);

@@ -1,0 +1,403 @@
+"""Bench models around bw_comb: bw_pipe, the weights window and bw_post"""
+
+import random
+import re
+from collections import deque
+from pathlib import Path
+
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from model import Descriptor, arith, regs
+
+DEFS = Path(__file__).resolve().parents[3] / "rtl" / "bw_defs.vh"
+
+
+def read_fields():
+    """Field positions of the info vector and descriptor from the shared definitions."""
+    fields = {}
+    for line in DEFS.read_text().splitlines():
+        match = re.match(r"`define\s+(BW_\w+)\s+(\d+)(?::(\d+))?\s*$", line.strip())
+        if match:
+            high = int(match.group(2))
+            low = int(match.group(3)) if match.group(3) else high
+            fields[match.group(1)] = (high, low)
+    return fields
+
+
+FIELDS = read_fields()
+
+
+def put(vector, name, value):
+    high, low = FIELDS[name]
+    width = high - low + 1
+    assert 0 <= value < (1 << width), f"{name} does not fit"
+    return vector | (value << low)
+
+
+def make_info(desc, ctx, seq, iv_base, end_vertex, ring_idx=0, layer_last=1, half=0):
+    info = int.from_bytes(desc.encode(), "little")
+    info = put(info, "BW_WUI_CTX", ctx)
+    info = put(info, "BW_WUI_HALF", half)
+    info = put(info, "BW_WUI_RING_IDX", ring_idx)
+    info = put(info, "BW_WUI_IV_BASE", iv_base)
+    info = put(info, "BW_WUI_END_VERTEX", end_vertex)
+    info = put(info, "BW_WUI_IV_CLOSE", 1)
+    info = put(info, "BW_WUI_LAYER_LAST", layer_last)
+    info = put(info, "BW_WUI_LAYER_SEQ", seq)
+    return info
+
+
+def pack(values, bits):
+    mask = (1 << bits) - 1
+    word = 0
+    for index, value in enumerate(values):
+        word |= (int(value) & mask) << (bits * index)
+    return word
+
+
+def unpack(word, bits, count, signed=True):
+    mask = (1 << bits) - 1
+    out = []
+    for index in range(count):
+        value = (word >> (bits * index)) & mask
+        if signed and value >> (bits - 1):
+            value -= 1 << bits
+        out.append(value)
+    return out
+
+
+class Interval:
+    """One interval: its aggregated rows, weights and the expected tile beats."""
+
+    def __init__(self, rng, ctx, seq, flen_in, flen_out, vertices, agg=regs.AGG_SUM,
+                 iv_base=0, w=0x1000, bias=0x200000, agg_mult=None, agg_shift=None,
+                 weights=None, bias_values=None, acc_range=1 << 20):
+        self.ctx = ctx
+        self.seq = seq
+        self.flen_in = flen_in
+        self.flen_out = flen_out
+        self.vertices = vertices
+        self.iv_base = iv_base
+        if agg_mult is None:
+            agg_mult = rng.randrange(1, 1 << 16)
+        if agg_shift is None:
+            agg_shift = rng.randrange(16, 40) if agg != regs.AGG_MEAN else rng.randrange(4, 20)
+        self.desc = Descriptor(agg=agg, nv=iv_base + vertices, flen_in=flen_in, flen_out=flen_out,
+                               agg_mult=agg_mult, agg_shift=agg_shift, w=w, bias=bias,
+                               x_in=0, x_out=0, act=regs.ACT_RELU, out_mult=1)
+        self.pad = 32 * ((flen_in + 31) // 32)
+        if agg == regs.AGG_MEAN:
+            self.counts = np.array([rng.choice([0, 1, 2, 3, 7, 25, 1000]) for _ in range(vertices)])
+            acc = np.zeros((vertices, self.pad), dtype=np.int64)
+            for vertex, count in enumerate(self.counts):
+                limit = 128 * int(count)
+                acc[vertex] = [rng.randint(-limit, max(limit - count, 0)) for _ in range(self.pad)]
+        else:
+            self.counts = np.array([rng.randrange(0, 50) for _ in range(vertices)])
+            acc = np.array([[rng.randint(-acc_range, acc_range) for _ in range(self.pad)]
+                            for _ in range(vertices)], dtype=np.int64)
+        # Elements past flen_in hold junk that the design must ignore
+        self.acc = acc
+        self.weights = weights if weights is not None else np.array(
+            [[rng.randint(-128, 127) for _ in range(flen_out)] for _ in range(flen_in)], dtype=np.int64)
+        self.bias_values = bias_values if bias_values is not None else np.array(
+            [rng.randint(-(1 << 31), (1 << 31) - 1) for _ in range(flen_out)], dtype=np.int64)
+        self.h = self.reduce()
+        self.y = self.h.astype(np.int64) @ self.weights.astype(np.int64)
+
+    def reduce(self):
+        acc = self.acc[:, :self.flen_in]
+        out = np.zeros_like(acc)
+        for vertex in range(self.vertices):
+            if self.desc.agg == regs.AGG_MEAN:
+                count = int(self.counts[vertex])
+                if count == 0:
+                    value = np.zeros(self.flen_in, dtype=np.int64)
+                else:
+                    value = arith.rshift_away(acc[vertex] * arith.recip(count), 17)
+            else:
+                value = acc[vertex]
+            out[vertex] = arith.sat(arith.rshift_away(value * self.desc.agg_mult, self.desc.agg_shift), 8)
+        return out
+
+    def info(self, half=0):
+        return make_info(self.desc, self.ctx, self.seq, self.iv_base, self.iv_base + self.vertices, half=half)
+
+    def expected_beats(self):
+        beats = []
+        tiles = (self.flen_out + 63) // 64
+        groups = (self.vertices + 31) // 32
+        for group in range(groups):
+            rows = range(32 * group, min(32 * group + 32, self.vertices))
+            for tile in range(tiles):
+                for row in rows:
+                    columns = range(64 * tile, min(64 * tile + 64, self.flen_out))
+                    data = [int(self.y[row][col]) for col in columns]
+                    bias = [int(self.bias_values[col]) for col in columns]
+                    last = group == groups - 1 and tile == tiles - 1 and row == rows[-1]
+                    beats.append((self.iv_base + row, 64 * tile, data, bias, last))
+        return beats
+
+    def write_memory(self, memory):
+        weight_bytes = (self.weights.astype(np.int8).reshape(-1)).tobytes()
+        memory.write(self.ctx, self.desc.w, weight_bytes)
+        memory.write(self.ctx, self.desc.bias, self.bias_values.astype("<i4").tobytes())
+
+
+class Memory:
+    """Weights window of each context, answering reads out of order on two ports."""
+
+    def __init__(self, rng, latency=(4, 40)):
+        self.rng = rng
+        self.latency = latency
+        self.data = {}
+        self.pending = []
+        self.reads = 0
+        self.beats_read = 0
+
+    def write(self, ctx, offset, payload):
+        space = self.data.setdefault(ctx, bytearray())
+        end = offset + len(payload)
+        if len(space) < end + 256:
+            space.extend(bytes(end + 256 - len(space)))
+        space[offset:end] = payload
+
+    def beat(self, ctx, beat):
+        space = self.data.get(ctx, bytearray())
+        start = beat * 64
+        chunk = bytes(space[start:start + 64])
+        chunk = chunk + bytes(64 - len(chunk))
+        return int.from_bytes(chunk, "little")
+
+    def request(self, cycle, ctx, offset, two, tag):
+        assert offset % 64 == 0, "read offset not beat aligned"
+        if two:
+            assert offset % 128 == 0, "two-beat read not 128-byte aligned"
+        self.reads += 1
+        port = self.rng.randrange(2)
+        due = cycle + self.rng.randint(*self.latency)
+        beats = deque((offset // 64 + index, index) for index in range(2 if two else 1))
+        self.pending.append([due, port, ctx, tag, beats])
+
+    def respond(self, cycle):
+        """Pick at most one due beat per port."""
+        out = [None, None]
+        self.rng.shuffle(self.pending)
+        for entry in self.pending:
+            due, port, ctx, tag, beats = entry
+            if due <= cycle and out[port] is None:
+                beat, index = beats.popleft()
+                out[port] = (ctx, tag, index, self.beat(ctx, beat))
+                self.beats_read += 1
+        self.pending = [entry for entry in self.pending if entry[4]]
+        return out
+
+
+class CombBench:
+    """Drives bw_comb cycle by cycle from the falling edge."""
+
+    def __init__(self, dut, seed, cr_ready=0.8, rd_ready=0.8, tile_ready=0.8):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.memory = Memory(self.rng)
+        self.cr_ready = cr_ready
+        self.rd_ready = rd_ready
+        self.tile_ready = tile_ready
+        self.cycle = 0
+        self.offers = deque()
+        self.halves = {}
+        self.pipe_answers = deque()
+        self.expected = {}
+        self.received = []
+        self.releases = []
+        self.errors = []
+        self.kill = 0
+        self.killed_drops = {}
+        self.reads_by_ctx = {}
+        self.first_read = {}
+        self.reset_cycles = 0
+        self.first_offer_cycle = None
+
+    async def start(self):
+        dut = self.dut
+        clock = Clock(dut.clk, 2, unit="ns")
+        clock.start()
+        dut.rst_n.value = 0
+        dut.ctx_kill.value = 0
+        dut.s_iv_valid.value = 0
+        dut.s_iv_half.value = 0
+        dut.s_iv_info.value = 0
+        dut.m_cr_ready.value = 0
+        dut.s_cr_valid.value = 0
+        dut.s_cr_data.value = 0
+        dut.s_cr_count.value = 0
+        dut.m_rd_ready.value = 0
+        for port in (0, 1):
+            getattr(dut, f"s_rsp{port}_valid").value = 0
+            getattr(dut, f"s_rsp{port}_ctx").value = 0
+            getattr(dut, f"s_rsp{port}_tag").value = 0
+            getattr(dut, f"s_rsp{port}_beat").value = 0
+            getattr(dut, f"s_rsp{port}_err").value = 0
+            getattr(dut, f"s_rsp{port}_data").value = 0
+        dut.m_tile_ready.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    def reset(self, cycles=3):
+        """Reset the design and the bench models together, as the memory ports require."""
+        self.reset_cycles = cycles
+        self.offers.clear()
+        self.halves.clear()
+        self.pipe_answers.clear()
+        self.memory.pending.clear()
+        self.expected.clear()
+
+    def offer(self, interval, half):
+        interval.write_memory(self.memory)
+        self.offers.append((interval, half))
+
+    async def step(self):
+        """Drive one cycle at the falling edge and record the handshakes of the coming rising edge."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        rng = self.rng
+
+        # Interval offer
+        if self.offers:
+            interval, half = self.offers[0]
+            dut.s_iv_valid.value = 1
+            dut.s_iv_half.value = half
+            dut.s_iv_info.value = interval.info(half)
+        else:
+            dut.s_iv_valid.value = 0
+
+        # Row answers from the pipe model
+        if self.pipe_answers and self.pipe_answers[0][0] <= self.cycle:
+            _, data, count = self.pipe_answers.popleft()
+            dut.s_cr_valid.value = 1
+            dut.s_cr_data.value = data
+            dut.s_cr_count.value = count
+        else:
+            dut.s_cr_valid.value = 0
+
+        # Weight beats
+        for port, answer in enumerate(self.memory.respond(self.cycle)):
+            valid = getattr(dut, f"s_rsp{port}_valid")
+            if answer is None:
+                valid.value = 0
+                continue
+            ctx, tag, index, data = answer
+            valid.value = 1
+            getattr(dut, f"s_rsp{port}_ctx").value = ctx
+            getattr(dut, f"s_rsp{port}_tag").value = tag
+            getattr(dut, f"s_rsp{port}_beat").value = index
+            getattr(dut, f"s_rsp{port}_data").value = data
+
+        dut.m_cr_ready.value = int(rng.random() < self.cr_ready)
+        dut.m_rd_ready.value = int(rng.random() < self.rd_ready)
+        dut.m_tile_ready.value = int(rng.random() < self.tile_ready)
+        dut.ctx_kill.value = self.kill
+        if self.reset_cycles:
+            self.reset_cycles -= 1
+            dut.rst_n.value = 0
+            await ReadOnly()
+            return
+        dut.rst_n.value = 1
+
+        await ReadOnly()
+        self.observe()
+
+    def observe(self):
+        dut = self.dut
+        if int(dut.s_iv_valid.value) and int(dut.s_iv_ready.value):
+            self.first_offer_cycle = self.first_offer_cycle or self.cycle
+            interval, half = self.offers.popleft()
+            self.halves[half] = interval
+            self.expected.setdefault(interval.ctx, deque()).extend(
+                (interval, beat) for beat in interval.expected_beats())
+
+        if int(dut.m_cr_valid.value) and int(dut.m_cr_ready.value):
+            half = int(dut.m_cr_half.value)
+            vertex = int(dut.m_cr_vertex.value)
+            group = int(dut.m_cr_group.value)
+            interval = self.halves.get(half)
+            if interval is None or vertex >= interval.vertices or 32 * group >= interval.flen_in:
+                self.errors.append(f"cycle {self.cycle}: row read half {half} vertex {vertex} group {group} out of range")
+                data, count = 0, 0
+            else:
+                data = pack(interval.acc[vertex][32 * group:32 * group + 32], 32)
+                count = int(interval.counts[vertex])
+            self.pipe_answers.append((self.cycle + 3, data, count))
+
+        if int(dut.m_release_valid.value):
+            self.releases.append((self.cycle, int(dut.m_release_half.value)))
+
+        if int(dut.m_rd_valid.value) and int(dut.m_rd_ready.value):
+            ctx = int(dut.m_rd_ctx.value)
+            if int(dut.m_rd_win.value) != 2:
+                self.errors.append(f"cycle {self.cycle}: weight read names window {int(dut.m_rd_win.value)}")
+            self.reads_by_ctx[ctx] = self.reads_by_ctx.get(ctx, 0) + 1
+            self.first_read.setdefault(ctx, self.cycle)
+            self.memory.request(self.cycle, ctx, int(dut.m_rd_offset.value), int(dut.m_rd_two.value),
+                                int(dut.m_rd_tag.value))
+
+        if int(dut.m_tile_valid.value) and int(dut.m_tile_ready.value):
+            self.check_beat()
+
+    def check_beat(self):
+        dut = self.dut
+        info = int(dut.m_tile_info.value)
+        high, low = FIELDS["BW_WUI_CTX"]
+        ctx = (info >> low) & ((1 << (high - low + 1)) - 1)
+        vertex = int(dut.m_tile_vertex.value)
+        col = int(dut.m_tile_col.value)
+        last = int(dut.m_tile_iv_last.value)
+        self.received.append((self.cycle, ctx, vertex, col, last))
+        if (self.kill >> ctx) & 1:
+            self.killed_drops[ctx] = self.killed_drops.get(ctx, 0) + 1
+            return
+        queue = self.expected.get(ctx)
+        if not queue:
+            self.errors.append(f"cycle {self.cycle}: unexpected beat ctx {ctx} vertex {vertex} col {col}")
+            return
+        interval, (e_vertex, e_col, e_data, e_bias, e_last) = queue.popleft()
+        data = unpack(int(dut.m_tile_data.value), 32, 64)
+        bias = unpack(int(dut.m_tile_bias.value), 32, 64)
+        where = f"ctx {ctx} vertex {vertex} col {col}"
+        if (vertex, col, last) != (e_vertex, e_col, e_last):
+            self.errors.append(f"cycle {self.cycle}: beat {where} last {last}, expected vertex {e_vertex} col {e_col} last {e_last}")
+            return
+        width = len(e_data)
+        if data[:width] != e_data:
+            bad = [index for index in range(width) if data[index] != e_data[index]]
+            self.errors.append(f"cycle {self.cycle}: {where} data differs in lanes {bad[:8]}: "
+                               f"got {[data[i] for i in bad[:4]]} expected {[e_data[i] for i in bad[:4]]}")
+        if any(data[width:]):
+            self.errors.append(f"cycle {self.cycle}: {where} lanes past flen_out not zero")
+        if bias[:width] != e_bias:
+            self.errors.append(f"cycle {self.cycle}: {where} bias differs")
+        if ((info >> FIELDS["BW_WUI_IV_BASE"][1]) & 0xFFFFFF) != interval.iv_base:
+            self.errors.append(f"cycle {self.cycle}: {where} carries the wrong info")
+
+    def outstanding(self):
+        return sum(len(queue) for ctx, queue in self.expected.items() if not (self.kill >> ctx) & 1)
+
+    async def run_until_done(self, limit, log=None):
+        """Run until every offered interval is drained; the cycle limit is the watchdog."""
+        start = self.cycle
+        while self.offers or self.outstanding():
+            await self.step()
+            if self.cycle - start > limit:
+                raise AssertionError(f"watchdog: {self.outstanding()} beats still expected after {limit} cycles")
+            if self.errors:
+                break
+            if log and (self.cycle - start) % 5000 == 0:
+                log.info("cycle %d, %d beats outstanding", self.cycle, self.outstanding())
+        for _ in range(30):
+            await self.step()
+        return self.cycle - start

@@ -1,0 +1,184 @@
+"""bw_comb unit tests against NumPy matrix products"""
+
+import cocotb
+
+from comb_env import CombBench, Interval
+from model import regs
+
+
+def checker_failures(dut):
+    return int(dut.u_comb_checker.failures.value)
+
+
+async def run_intervals(dut, seed, shapes, limit=200000, **knobs):
+    bench = CombBench(dut, seed, **knobs)
+    await bench.start()
+    for index, (flen_in, flen_out, vertices) in enumerate(shapes):
+        interval = Interval(bench.rng, ctx=index % 8, seq=index, flen_in=flen_in, flen_out=flen_out,
+                            vertices=vertices, iv_base=37 * index, w=0x1000 + 0x100000 * index,
+                            bias=0x80 * index)
+        bench.offer(interval, half=index % 2)
+        dut._log.info("interval %d: flen_in %d, flen_out %d, %d vertices", index, flen_in, flen_out, vertices)
+    cycles = await bench.run_until_done(limit, dut._log)
+    dut._log.info("all beats matched after %d cycles, %d weight reads", cycles, bench.memory.reads)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert checker_failures(dut) == 0, "checker assertions failed"
+    return bench
+
+
+@cocotb.test()
+async def test_smoke(dut):
+    """One small interval"""
+    await run_intervals(dut, 1, [(17, 63, 5)])
+
+
+@cocotb.test()
+async def test_sizes(dut):
+    """Odd input and output lengths, two groups with a partial second group"""
+    shapes = [(flen_in, flen_out, 33) for flen_in in (1, 17, 500, 602, 1024) for flen_out in (1, 63, 65, 128)]
+    await run_intervals(dut, 2, shapes, limit=400000)
+
+
+@cocotb.test()
+async def test_gcn_layer(dut):
+    """INT8 GCN shapes at full interval size"""
+    await run_intervals(dut, 3, [(128, 128, 1024), (500, 128, 250)], limit=400000)
+
+
+@cocotb.test()
+async def test_mean(dut):
+    """MEAN reduction with empty rows, one, few and many terms"""
+    bench = CombBench(dut, 4)
+    await bench.start()
+    interval = Interval(bench.rng, ctx=2, seq=1, flen_in=500, flen_out=65, vertices=40,
+                        agg=regs.AGG_MEAN, iv_base=1000)
+    bench.offer(interval, half=1)
+    cycles = await bench.run_until_done(100000, dut._log)
+    dut._log.info("MEAN interval matched after %d cycles", cycles)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert checker_failures(dut) == 0, "checker assertions failed"
+
+
+def reads_for_span(start, nbytes):
+    beat, last, reads = start // 64, (start + nbytes - 1) // 64, 0
+    while beat <= last:
+        beat += 2 if beat % 2 == 0 and beat != last else 1
+        reads += 1
+    return reads
+
+
+@cocotb.test()
+async def test_preload(dut):
+    """Weights of the next context load while the current one computes; a matching half is reused"""
+    bench = CombBench(dut, 5)
+    await bench.start()
+    rng = bench.rng
+    first = Interval(rng, ctx=1, seq=3, flen_in=500, flen_out=128, vertices=64, w=0x4000, bias=0x100)
+    other = Interval(rng, ctx=2, seq=7, flen_in=128, flen_out=128, vertices=64, w=0x8000, bias=0x200)
+    again = Interval(rng, ctx=1, seq=3, flen_in=500, flen_out=128, vertices=50, w=0x4000, bias=0x100,
+                     weights=first.weights, bias_values=first.bias_values)
+    for number, interval in enumerate((first, other, again)):
+        bench.offer(interval, half=number % 2)
+    cycles = await bench.run_until_done(200000, dut._log)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    one_load = reads_for_span(0x100, 4 * 128) + reads_for_span(0x4000, 500 * 128)
+    dut._log.info("ctx 1 issued %d reads, one load is %d; %d cycles", bench.reads_by_ctx.get(1, 0), one_load, cycles)
+    assert bench.reads_by_ctx.get(1, 0) == one_load, "the second interval of ctx 1 reloaded its weights"
+    ctx2_first_read = bench.first_read.get(2)
+    first_ctx1_beats = [cycle for cycle, ctx, vertex, col, last in bench.received if ctx == 1 and vertex < 64]
+    assert ctx2_first_read < max(first_ctx1_beats), "ctx 2 weights were not preloaded during ctx 1 compute"
+    assert checker_failures(dut) == 0, "checker assertions failed"
+    dut._log.info("ctx 2 load began at cycle %d, ctx 1 first interval ended at cycle %d",
+                  ctx2_first_read, max(first_ctx1_beats))
+
+
+@cocotb.test()
+async def test_streamed(dut):
+    """Matrices larger than a half stream pass by pass per group"""
+    await run_intervals(dut, 6, [(300, 600, 40), (700, 300, 33), (600, 520, 20)], limit=400000)
+
+
+@cocotb.test()
+async def test_kill(dut):
+    """A killed context is dropped and its half released while another context completes"""
+    bench = CombBench(dut, 7)
+    await bench.start()
+    rng = bench.rng
+    victim = Interval(rng, ctx=3, seq=1, flen_in=500, flen_out=128, vertices=200, w=0x4000, bias=0x100)
+    other = Interval(rng, ctx=5, seq=2, flen_in=64, flen_out=65, vertices=70, w=0x9000, bias=0x300)
+    bench.offer(victim, half=0)
+    bench.offer(other, half=1)
+    for _ in range(3000):
+        await bench.step()
+    beats_before = sum(1 for _, ctx, *_ in bench.received if ctx == 3)
+    dut._log.info("killing ctx 3 at cycle %d after %d of its beats", bench.cycle, beats_before)
+    kill_cycle = bench.cycle
+    bench.kill = 1 << 3
+    idle_cycle = None
+    while bench.outstanding() or idle_cycle is None:
+        await bench.step()
+        if idle_cycle is None and bench.cycle > kill_cycle + 2 and (int(dut.idle.value) >> 3) & 1:
+            idle_cycle = bench.cycle
+        assert bench.cycle - kill_cycle < 100000, "watchdog: ctx 5 did not finish after the kill"
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    late = [cycle for cycle, ctx, *_ in bench.received if ctx == 3 and cycle > kill_cycle + 1]
+    assert not late, f"ctx 3 beats offered after the kill at cycles {late[:4]}"
+    assert 0 in [half for _, half in bench.releases], "half of the killed interval was not released"
+    dut._log.info("ctx 3 idle %d cycles after the kill, releases %s", idle_cycle - kill_cycle, bench.releases)
+    assert idle_cycle - kill_cycle <= 1500, "killed context not idle within 1,500 cycles"
+    assert checker_failures(dut) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_reset(dut):
+    """Reset in mid-traffic, then an interval taken in the first cycle after reset"""
+    bench = CombBench(dut, 8)
+    await bench.start()
+    rng = bench.rng
+    bench.offer(Interval(rng, ctx=4, seq=1, flen_in=300, flen_out=128, vertices=100, w=0x4000, bias=0x100), half=0)
+    for _ in range(1500):
+        await bench.step()
+    dut._log.info("reset at cycle %d", bench.cycle)
+    bench.reset(3)
+    for _ in range(3):
+        await bench.step()
+    assert int(dut.s_iv_ready.value) == 0 and int(dut.m_rd_valid.value) == 0 and int(dut.m_tile_valid.value) == 0, \
+        "handshake active in reset"
+    release_cycle = bench.cycle
+    bench.first_offer_cycle = None
+    bench.offer(Interval(rng, ctx=6, seq=2, flen_in=100, flen_out=65, vertices=40, w=0x8000, bias=0x300), half=1)
+    cycles = await bench.run_until_done(100000, dut._log)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert bench.first_offer_cycle == release_cycle + 1, \
+        f"interval taken at cycle {bench.first_offer_cycle}, reset ended at {release_cycle}"
+    dut._log.info("interval after reset matched in %d cycles", cycles)
+    assert checker_failures(dut) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_random(dut):
+    """Random shapes, contexts, reductions and layer reuse on a fixed seed"""
+    bench = CombBench(dut, 9, cr_ready=0.6, rd_ready=0.6, tile_ready=0.5)
+    await bench.start()
+    rng = bench.rng
+    layers = {}
+    for index in range(8):
+        ctx = rng.randrange(8)
+        if ctx in layers and rng.random() < 0.5:
+            flen_in, flen_out, seq, w, bias, weights, bias_values = layers[ctx]
+        else:
+            flen_in, flen_out = rng.randint(1, 400), rng.randint(1, 300)
+            seq, w, bias = rng.randrange(256), 0x10000 * (index + 1), 0x80 * index
+            weights = bias_values = None
+        agg = rng.choice([regs.AGG_SUM, regs.AGG_SUM_COEF, regs.AGG_MEAN, regs.AGG_MAX])
+        interval = Interval(rng, ctx=ctx, seq=seq, flen_in=flen_in, flen_out=flen_out,
+                            vertices=rng.randint(1, 70), agg=agg, iv_base=rng.randrange(1 << 20),
+                            w=w, bias=bias, weights=weights, bias_values=bias_values)
+        layers[ctx] = (flen_in, flen_out, seq, w, bias, interval.weights, interval.bias_values)
+        bench.offer(interval, half=index % 2)
+        dut._log.info("interval %d: ctx %d, seq %d, %d x %d, %d vertices, agg %d", index, ctx, seq,
+                      flen_in, flen_out, interval.vertices, agg)
+    cycles = await bench.run_until_done(400000, dut._log)
+    dut._log.info("all beats matched after %d cycles, %d weight reads", cycles, bench.memory.reads)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert checker_failures(dut) == 0, "checker assertions failed"

@@ -1,0 +1,401 @@
+// Combination input stage
+`include "bw_defs.vh"
+
+module bw_comb_input (
+    input  wire                              clk,
+    input  wire                              rst_n,
+
+    // Interval table, two entries in arrival order
+    input  wire [1:0]                        iv_in_ptr,
+    input  wire [1:0]                        iv_killed,
+    input  wire [1:0]                        iv_pipe_half,
+    input  wire [2*`BW_FLEN_W-1:0]           iv_vertices,
+    input  wire [2*`BW_FLEN_W-1:0]           iv_flen_in,
+    input  wire [1:0]                        iv_mean,
+    input  wire [2*16-1:0]                   iv_mult,
+    input  wire [2*6-1:0]                    iv_shift,
+    output wire [1:0]                        iv_released,
+
+    // Row reads from bw_pipe
+    output wire                              m_cr_valid,
+    input  wire                              m_cr_ready,
+    output wire                              m_cr_half,
+    output wire [`BW_VOFF_W-1:0]             m_cr_vertex,
+    output wire [4:0]                        m_cr_group,
+    input  wire                              s_cr_valid,
+    input  wire [`BW_PIPE_ELEMS*`BW_ACC_W-1:0] s_cr_data,
+    input  wire [`BW_VTX_W-1:0]              s_cr_count,
+
+    output wire                              m_release_valid,
+    output wire                              m_release_half,
+
+    // Activation slots, one group of 32 vertices each
+    output wire [1:0]                        slot_ready,
+    input  wire [1:0]                        slot_use_ptr,
+    input  wire                              act_re,
+    input  wire                              act_slot,
+    input  wire [9:0]                        act_k,
+    output wire [32*8-1:0]                   act_data
+);
+
+    localparam OUTSTANDING = 32;
+    localparam DIV_LAT     = 33;
+    localparam LANE_LAT    = 9;
+    localparam META_W      = 12;
+
+    genvar lane;
+    integer entry;
+
+    // Reader state
+    localparam READ_IDLE  = 2'd0;
+    localparam READ_SLOT  = 2'd1;
+    localparam READ_ISSUE = 2'd2;
+
+    reg [1:0]             read_state_reg;
+    reg [1:0]             read_ptr_reg;
+    reg [1:0]             fill_ptr_reg;
+    reg [4:0]             group_reg;
+    reg [4:0]             block_reg;
+    reg [4:0]             row_reg;
+
+    wire                  read_entry   = read_ptr_reg[0];
+    wire [`BW_FLEN_W-1:0] vertices     = iv_vertices[`BW_FLEN_W*read_entry +: `BW_FLEN_W];
+    wire [`BW_FLEN_W-1:0] flen_in      = iv_flen_in[`BW_FLEN_W*read_entry +: `BW_FLEN_W];
+    wire [`BW_FLEN_W-1:0] group_base   = {1'b0, group_reg, 5'd0};
+    wire [`BW_FLEN_W-1:0] rows_left    = vertices - group_base;
+    wire [4:0]            last_row     = (rows_left > 11'd32) ? 5'd31 : rows_left[4:0] - 1'b1;
+    // Only the block and group numbers of the last element and vertex are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [`BW_FLEN_W-1:0] flen_in_less = flen_in - 1'b1;
+    wire [`BW_FLEN_W-1:0] vertices_less = vertices - 1'b1;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [4:0]            last_block   = flen_in_less[9:5];
+    wire                  last_group   = (group_reg == vertices_less[9:5]);
+    wire                  read_killed  = iv_killed[read_entry];
+    wire [1:0]            slots_held   = fill_ptr_reg - slot_use_ptr;
+    wire                  fill_slot    = fill_ptr_reg[0];
+
+    wire                  meta_ready;
+    wire                  request      = (read_state_reg == READ_ISSUE) && !read_killed && meta_ready;
+    wire                  request_fire = request && m_cr_ready;
+    wire                  group_done   = (read_state_reg == READ_ISSUE) &&
+                                         (read_killed || (request_fire && (row_reg == last_row) && (block_reg == last_block)));
+
+    assign m_cr_valid  = request;
+    assign m_cr_half   = iv_pipe_half[read_entry];
+    assign m_cr_vertex = {group_reg, row_reg};
+    assign m_cr_group  = block_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            read_state_reg <= READ_IDLE;
+            read_ptr_reg   <= 2'd0;
+            fill_ptr_reg   <= 2'd0;
+        end else begin
+            case (read_state_reg)
+                READ_IDLE: begin
+                    if (read_ptr_reg != iv_in_ptr) begin
+                        read_state_reg <= READ_SLOT;
+                    end
+                end
+                READ_SLOT: begin
+                    if (slots_held != 2'd2) begin
+                        read_state_reg <= READ_ISSUE;
+                    end
+                end
+                READ_ISSUE: begin
+                    if (group_done) begin
+                        fill_ptr_reg <= fill_ptr_reg + 1'b1;
+                        if (last_group) begin
+                            read_ptr_reg   <= read_ptr_reg + 1'b1;
+                            read_state_reg <= READ_IDLE;
+                        end else begin
+                            read_state_reg <= READ_SLOT;
+                        end
+                    end
+                end
+                default: begin
+                    read_state_reg <= READ_IDLE;
+                end
+            endcase
+        end
+    end
+
+    // Walk blocks, then vertices within a block
+    always @(posedge clk) begin
+        if (read_state_reg == READ_IDLE) begin
+            group_reg <= 5'd0;
+            block_reg <= 5'd0;
+            row_reg   <= 5'd0;
+        end else if (group_done) begin
+            group_reg <= group_reg + 1'b1;
+            block_reg <= 5'd0;
+            row_reg   <= 5'd0;
+        end else if (request_fire) begin
+            if (row_reg == last_row) begin
+                row_reg   <= 5'd0;
+                block_reg <= block_reg + 1'b1;
+            end else begin
+                row_reg <= row_reg + 1'b1;
+            end
+        end
+    end
+
+    // Requests waiting for their rows
+    wire              meta_valid;
+    wire [META_W-1:0] meta_head;
+    wire [META_W-1:0] meta_push = {read_entry, fill_slot, block_reg, row_reg};
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    bw_fifo #(
+        .WIDTH (META_W),
+        .DEPTH (OUTSTANDING)
+    ) u_meta (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_valid (request_fire),
+        .s_ready (meta_ready),
+        .s_data  (meta_push),
+        .m_valid (meta_valid),
+        .m_ready (s_cr_valid),
+        .m_data  (meta_head),
+        .level   ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    wire       answer       = s_cr_valid && meta_valid;
+    wire       answer_entry = meta_head[11];
+    wire       answer_slot  = meta_head[10];
+
+    // Track reads per interval and release a half once its last row has returned
+    reg [5:0]  iv_pending_reg [0:1];
+    reg [1:0]  iv_read_done_reg;
+    reg [1:0]  iv_released_reg;
+    reg        release_valid_reg;
+    reg        release_half_reg;
+    reg [1:0]  in_ptr_seen_reg;
+
+    wire [1:0] release_now;
+
+    assign release_now[0] = iv_read_done_reg[0] && !iv_released_reg[0] && (iv_pending_reg[0] == 6'd0);
+    assign release_now[1] = iv_read_done_reg[1] && !iv_released_reg[1] && (iv_pending_reg[1] == 6'd0) &&
+                            !release_now[0];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            for (entry = 0; entry < 2; entry = entry + 1) begin
+                iv_pending_reg[entry] <= 6'd0;
+            end
+            iv_read_done_reg  <= 2'b00;
+            iv_released_reg   <= 2'b11;
+            release_valid_reg <= 1'b0;
+            in_ptr_seen_reg   <= 2'd0;
+        end else begin
+            in_ptr_seen_reg <= iv_in_ptr;
+            if (in_ptr_seen_reg != iv_in_ptr) begin
+                iv_read_done_reg[in_ptr_seen_reg[0]] <= 1'b0;
+                iv_released_reg[in_ptr_seen_reg[0]]  <= 1'b0;
+            end
+            for (entry = 0; entry < 2; entry = entry + 1) begin
+                if ((request_fire && (read_entry == entry[0])) && !(answer && (answer_entry == entry[0]))) begin
+                    iv_pending_reg[entry] <= iv_pending_reg[entry] + 1'b1;
+                end else if (!(request_fire && (read_entry == entry[0])) && (answer && (answer_entry == entry[0]))) begin
+                    iv_pending_reg[entry] <= iv_pending_reg[entry] - 1'b1;
+                end
+                if (release_now[entry]) begin
+                    iv_released_reg[entry] <= 1'b1;
+                end
+            end
+            if (group_done && last_group) begin
+                iv_read_done_reg[read_entry] <= 1'b1;
+            end
+            release_valid_reg <= |release_now;
+        end
+        release_half_reg <= release_now[0] ? iv_pipe_half[0] : iv_pipe_half[1];
+    end
+
+    assign m_release_valid = release_valid_reg;
+    assign m_release_half  = release_half_reg;
+    assign iv_released     = iv_released_reg;
+
+    // Reciprocal of the count, in step with a delay line of the row data
+    wire [32:0] recip;
+
+    bw_comb_recip u_recip (
+        .clk   (clk),
+        .count (s_cr_count),
+        .recip (recip)
+    );
+
+    localparam DELAY_W = `BW_PIPE_ELEMS*`BW_ACC_W + 1 + 1 + 16 + 6 + 1 + 5 + 5;
+
+    reg  [5:0]         delay_ptr_reg;
+    reg  [DIV_LAT-1:0] delay_valid_reg;
+    wire [DELAY_W-1:0] delay_out;
+    wire [15:0]        answer_mult  = iv_mult[16*answer_entry +: 16];
+    wire [5:0]         answer_shift = iv_shift[6*answer_entry +: 6];
+    wire [DELAY_W-1:0] delay_in     = {s_cr_data, iv_mean[answer_entry], (s_cr_count == 24'd0),
+                                       answer_mult, answer_shift, answer_slot, meta_head[9:0]};
+
+    bw_ram_1r1w #(
+        .WIDTH (DELAY_W),
+        .DEPTH (64)
+    ) u_delay (
+        .clk   (clk),
+        .re    (1'b1),
+        .raddr (delay_ptr_reg - 6'd32),
+        .rdata (delay_out),
+        .we    (1'b1),
+        .waddr (delay_ptr_reg),
+        .wdata (delay_in)
+    );
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            delay_ptr_reg   <= 6'd0;
+            delay_valid_reg <= {DIV_LAT{1'b0}};
+        end else begin
+            delay_ptr_reg   <= delay_ptr_reg + 1'b1;
+            delay_valid_reg <= {delay_valid_reg[DIV_LAT-2:0], answer};
+        end
+    end
+
+    wire        lane_mean  = delay_out[34];
+    wire        lane_empty = delay_out[33];
+    wire [15:0] lane_mult  = delay_out[32:17];
+    wire [5:0]  lane_shift = delay_out[16:11];
+    wire [10:0] lane_meta  = delay_out[10:0];
+    wire [`BW_PIPE_ELEMS*8-1:0] h;
+
+    generate
+        for (lane = 0; lane < `BW_PIPE_ELEMS; lane = lane + 1) begin : g_lane
+            bw_comb_lane u_lane (
+                .clk   (clk),
+                .acc   (delay_out[DELAY_W-`BW_PIPE_ELEMS*`BW_ACC_W+`BW_ACC_W*lane +: `BW_ACC_W]),
+                .recip (recip),
+                .mean  (lane_mean),
+                .empty (lane_empty),
+                .mult  (lane_mult),
+                .shift (lane_shift),
+                .h     (h[8*lane +: 8])
+            );
+        end
+    endgenerate
+
+    // Carry slot, block and vertex alongside the lanes
+    reg [LANE_LAT-1:0] lane_valid_reg;
+    reg [10:0]         lane_meta_reg [0:LANE_LAT-1];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            lane_valid_reg <= {LANE_LAT{1'b0}};
+        end else begin
+            lane_valid_reg <= {lane_valid_reg[LANE_LAT-2:0], delay_valid_reg[DIV_LAT-1]};
+        end
+        lane_meta_reg[0] <= lane_meta;
+        for (entry = 1; entry < LANE_LAT; entry = entry + 1) begin
+            lane_meta_reg[entry] <= lane_meta_reg[entry-1];
+        end
+    end
+
+    wire       row_valid = lane_valid_reg[LANE_LAT-1];
+    wire [10:0] row_meta = lane_meta_reg[LANE_LAT-1];
+
+    // Store rows diagonally so that a row and a column each touch every bank once
+    wire       row_slot  = row_meta[10];
+    wire [4:0] row_block = row_meta[9:5];
+    wire [4:0] row_vertex = row_meta[4:0];
+
+    reg        bank_we_reg;
+    reg [10:0] bank_waddr_reg [0:31];
+    reg [7:0]  bank_wdata_reg [0:31];
+    reg        write_slot_reg;
+
+    generate
+        for (lane = 0; lane < 32; lane = lane + 1) begin : g_bank_in
+            wire [4:0] element = lane[4:0] - row_vertex;
+
+            always @(posedge clk) begin
+                bank_waddr_reg[lane] <= {row_slot, row_block, element};
+                bank_wdata_reg[lane] <= h[8*element +: 8];
+            end
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            bank_we_reg <= 1'b0;
+        end else begin
+            bank_we_reg <= row_valid;
+        end
+        write_slot_reg <= row_slot;
+    end
+
+    // Read one column of a block for the array
+    reg [4:0]      act_rot_reg;
+    wire [32*8-1:0] bank_rdata;
+    reg  [32*8-1:0] act_data_reg;
+
+    generate
+        for (lane = 0; lane < 32; lane = lane + 1) begin : g_bank
+            bw_ram_1r1w #(
+                .WIDTH (8),
+                .DEPTH (2048)
+            ) u_bank (
+                .clk   (clk),
+                .re    (act_re),
+                .raddr ({act_slot, act_k}),
+                .rdata (bank_rdata[8*lane +: 8]),
+                .we    (bank_we_reg),
+                .waddr (bank_waddr_reg[lane]),
+                .wdata (bank_wdata_reg[lane])
+            );
+
+            wire [4:0] bank = lane[4:0] + act_rot_reg;
+
+            always @(posedge clk) begin
+                act_data_reg[8*lane +: 8] <= bank_rdata[8*bank +: 8];
+            end
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        act_rot_reg <= act_k[4:0];
+    end
+
+    assign act_data = act_data_reg;
+
+    // Count rows still to be written per slot; a slot is ready once its reads are issued and written
+    reg [10:0] slot_pending_reg [0:1];
+    reg [1:0]  slot_issued_reg;
+    reg [1:0]  use_ptr_seen_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            slot_pending_reg[0] <= 11'd0;
+            slot_pending_reg[1] <= 11'd0;
+            slot_issued_reg     <= 2'b00;
+            use_ptr_seen_reg    <= 2'd0;
+        end else begin
+            use_ptr_seen_reg <= slot_use_ptr;
+            if (use_ptr_seen_reg != slot_use_ptr) begin
+                slot_issued_reg[use_ptr_seen_reg[0]] <= 1'b0;
+            end
+            if (group_done) begin
+                slot_issued_reg[fill_slot] <= 1'b1;
+            end
+            for (entry = 0; entry < 2; entry = entry + 1) begin
+                if ((request_fire && (fill_slot == entry[0])) && !(bank_we_reg && (write_slot_reg == entry[0]))) begin
+                    slot_pending_reg[entry] <= slot_pending_reg[entry] + 1'b1;
+                end else if (!(request_fire && (fill_slot == entry[0])) && (bank_we_reg && (write_slot_reg == entry[0]))) begin
+                    slot_pending_reg[entry] <= slot_pending_reg[entry] - 1'b1;
+                end
+            end
+        end
+    end
+
+    assign slot_ready[0] = slot_issued_reg[0] && (slot_pending_reg[0] == 11'd0);
+    assign slot_ready[1] = slot_issued_reg[1] && (slot_pending_reg[1] == 11'd0);
+
+
+endmodule

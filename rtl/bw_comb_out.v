@@ -1,0 +1,221 @@
+// Combination tile output
+`include "bw_defs.vh"
+
+module bw_comb_out (
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+
+    input  wire [`BW_NCTX-1:0]                    ctx_kill,
+
+    // Tile ends from the array sequencer
+    input  wire                                   tile_end,
+    input  wire [`BW_WUI_W-1:0]                   tile_info,
+    input  wire [`BW_VTX_W-1:0]                   tile_vertex,
+    input  wire [5:0]                             tile_rows,
+    input  wire [`BW_FLEN_W-1:0]                  tile_col,
+    input  wire                                   tile_iv_last,
+    input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      tile_bias,
+    output wire                                   tile_room,
+
+    // Row readout of the array
+    output wire                                   drain_valid,
+    output wire [4:0]                             drain_row,
+    input  wire                                   row_valid,
+    input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      row_data,
+
+    // Accumulator tiles to bw_post
+    output wire                                   m_tile_valid,
+    input  wire                                   m_tile_ready,
+    output wire [`BW_WUI_W-1:0]                   m_tile_info,
+    output wire [`BW_VTX_W-1:0]                   m_tile_vertex,
+    output wire [`BW_FLEN_W-1:0]                  m_tile_col,
+    output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      m_tile_data,
+    output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      m_tile_bias,
+    output wire                                   m_tile_iv_last,
+
+    // Tile fully sent or dropped
+    output wire                                   retire_valid,
+    output wire [`BW_CTX_W-1:0]                   retire_ctx
+);
+
+    localparam TILE_BITS   = `BW_TILE_OUT * `BW_ACC_W;
+    localparam META_W      = `BW_WUI_W + `BW_VTX_W + 6 + `BW_FLEN_W + 1 + TILE_BITS;
+    localparam META_DEPTH  = 4;
+    localparam DRAIN_DEPTH = 64;
+    // Cycles from the issue of a tile's last k to the readout of its row 0
+    localparam DRAIN_LAT   = 69;
+
+    integer index;
+    genvar  lane;
+
+    reg                  drain_active_reg;
+    reg  [4:0]           drain_row_reg;
+    reg  [5:0]           drain_rows_reg;
+    reg  [6:0]           drain_credit_reg;
+    reg                  meta_push_reg;
+    wire [$clog2(META_DEPTH+1)-1:0] meta_level;
+
+    assign drain_valid = drain_active_reg;
+    assign drain_row   = drain_row_reg;
+    assign tile_room   = (drain_credit_reg >= {1'b0, tile_rows}) && (meta_level < META_DEPTH - 1) && !meta_push_reg;
+
+
+    // Time the readout of each finished tile
+    reg [DRAIN_LAT-2:0] drain_delay_valid_reg;
+    reg [5:0]           drain_delay_rows_reg [0:DRAIN_LAT-2];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            drain_delay_valid_reg <= {(DRAIN_LAT-1){1'b0}};
+            drain_active_reg      <= 1'b0;
+        end else begin
+            drain_delay_valid_reg <= {drain_delay_valid_reg[DRAIN_LAT-3:0], tile_end};
+            if (drain_delay_valid_reg[DRAIN_LAT-2]) begin
+                drain_active_reg <= 1'b1;
+            end else if (drain_active_reg && ({1'b0, drain_row_reg} == drain_rows_reg - 1'b1)) begin
+                drain_active_reg <= 1'b0;
+            end
+        end
+        drain_delay_rows_reg[0] <= tile_rows;
+        for (index = 1; index < DRAIN_LAT - 1; index = index + 1) begin
+            drain_delay_rows_reg[index] <= drain_delay_rows_reg[index-1];
+        end
+        if (drain_delay_valid_reg[DRAIN_LAT-2]) begin
+            drain_row_reg  <= 5'd0;
+            drain_rows_reg <= drain_delay_rows_reg[DRAIN_LAT-2];
+        end else if (drain_active_reg) begin
+            drain_row_reg <= drain_row_reg + 1'b1;
+        end
+    end
+
+    // Finished rows and their tile descriptions
+    wire                 out_fire;
+    wire                 out_drop;
+    wire                 sums_valid;
+    wire [TILE_BITS-1:0] sums_head;
+    wire                 sums_pop = out_fire || out_drop;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    bw_fifo #(
+        .WIDTH (TILE_BITS),
+        .DEPTH (DRAIN_DEPTH)
+    ) u_sums (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_valid (row_valid),
+        .s_ready (),
+        .s_data  (row_data),
+        .m_valid (sums_valid),
+        .m_ready (sums_pop),
+        .m_data  (sums_head),
+        .level   ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    // Reserve room for a tile's rows when its last k is issued
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            drain_credit_reg <= DRAIN_DEPTH[6:0];
+        end else begin
+            drain_credit_reg <= drain_credit_reg - (tile_end ? {1'b0, tile_rows} : 7'd0) +
+                                {6'd0, sums_pop};
+        end
+    end
+
+    reg [`BW_WUI_W-1:0]  meta_info_reg;
+    reg [`BW_VTX_W-1:0]  meta_vertex_reg;
+    reg [5:0]            meta_rows_reg;
+    reg [`BW_FLEN_W-1:0] meta_col_reg;
+    reg                  meta_iv_last_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            meta_push_reg <= 1'b0;
+        end else begin
+            meta_push_reg <= tile_end;
+        end
+        meta_info_reg    <= tile_info;
+        meta_vertex_reg  <= tile_vertex;
+        meta_rows_reg    <= tile_rows;
+        meta_col_reg     <= tile_col;
+        meta_iv_last_reg <= tile_iv_last;
+    end
+
+    // Clear bias lanes past flen_out, which the loader never wrote
+    wire [`BW_FLEN_W-1:0] meta_flen_out = meta_info_reg[`BW_D_FLEN_OUT];
+    wire [`BW_FLEN_W-1:0] meta_columns  = meta_flen_out - meta_col_reg;
+    wire [TILE_BITS-1:0]  bias_masked;
+
+    generate
+        for (lane = 0; lane < `BW_TILE_OUT; lane = lane + 1) begin : g_bias_mask
+            assign bias_masked[`BW_ACC_W*lane +: `BW_ACC_W] =
+                (lane < meta_columns) ? tile_bias[`BW_ACC_W*lane +: `BW_ACC_W] : {`BW_ACC_W{1'b0}};
+        end
+    endgenerate
+
+    wire              meta_valid;
+    wire [META_W-1:0] meta_head;
+    wire              meta_pop;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    bw_fifo #(
+        .WIDTH (META_W),
+        .DEPTH (META_DEPTH)
+    ) u_meta (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_valid (meta_push_reg),
+        .s_ready (),
+        .s_data  ({meta_info_reg, meta_vertex_reg, meta_rows_reg, meta_col_reg, meta_iv_last_reg, bias_masked}),
+        .m_valid (meta_valid),
+        .m_ready (meta_pop),
+        .m_data  (meta_head),
+        .level   (meta_level)
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    // Send one beat per row, dropping rows of a killed context that are not yet offered
+    wire [`BW_WUI_W-1:0]  out_info    = meta_head[META_W-1 -: `BW_WUI_W];
+    wire [`BW_VTX_W-1:0]  out_base    = meta_head[TILE_BITS+1+`BW_FLEN_W+6 +: `BW_VTX_W];
+    wire [5:0]            out_rows    = meta_head[TILE_BITS+1+`BW_FLEN_W +: 6];
+    wire [`BW_FLEN_W-1:0] out_col     = meta_head[TILE_BITS+1 +: `BW_FLEN_W];
+    wire                  out_iv_last = meta_head[TILE_BITS];
+    wire [TILE_BITS-1:0]  out_bias    = meta_head[TILE_BITS-1:0];
+    wire [`BW_CTX_W-1:0]  out_ctx     = out_info[`BW_WUI_CTX];
+
+    reg  [4:0] out_row_reg;
+    reg        out_offered_reg;
+
+    wire out_ready_row = sums_valid && meta_valid;
+    wire out_row_last  = ({1'b0, out_row_reg} == out_rows - 1'b1);
+
+    assign out_drop = out_ready_row && ctx_kill[out_ctx] && !out_offered_reg;
+    assign out_fire = m_tile_valid && m_tile_ready;
+    assign meta_pop = (out_fire || out_drop) && out_row_last;
+
+    assign m_tile_valid   = rst_n && out_ready_row && !out_drop;
+    assign m_tile_info    = out_info;
+    assign m_tile_vertex  = out_base + {19'd0, out_row_reg};
+    assign m_tile_col     = out_col;
+    assign m_tile_data    = sums_head;
+    assign m_tile_bias    = out_bias;
+    assign m_tile_iv_last = out_iv_last && out_row_last;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            out_row_reg     <= 5'd0;
+            out_offered_reg <= 1'b0;
+        end else begin
+            if (meta_pop) begin
+                out_row_reg <= 5'd0;
+            end else if (out_fire || out_drop) begin
+                out_row_reg <= out_row_reg + 1'b1;
+            end
+            out_offered_reg <= m_tile_valid && !m_tile_ready;
+        end
+    end
+
+    assign retire_valid = meta_pop;
+    assign retire_ctx   = out_ctx;
+
+endmodule

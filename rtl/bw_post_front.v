@@ -1,0 +1,384 @@
+// Post unit input and group placement
+`include "bw_defs.vh"
+
+module bw_post_front (
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+
+    input  wire [`BW_NCTX-1:0]                    ctx_kill,
+
+    // Accumulator tiles from bw_comb
+    input  wire                                   s_tile_valid,
+    output wire                                   s_tile_ready,
+    input  wire [`BW_WUI_W-1:0]                   s_tile_info,
+    input  wire [`BW_VTX_W-1:0]                   s_tile_vertex,
+    input  wire [`BW_FLEN_W-1:0]                  s_tile_col,
+    input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      s_tile_data,
+    input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      s_tile_bias,
+    input  wire                                   s_tile_iv_last,
+
+    // Beat with its place in its group, taken by the caller
+    output wire                                   beat_valid,
+    input  wire                                   beat_take,
+    output wire                                   beat_killed,
+    output wire [`BW_CTX_W-1:0]                   beat_ctx,
+    output wire                                   beat_first,
+    output wire                                   beat_last,
+    output wire [10:0]                            beat_span,
+    output wire [5:0]                             beat_off,
+    output wire [5:0]                             beat_final,
+    output wire [15:0]                            beat_rel_byte,
+    output wire [6:0]                             beat_bytes,
+    output wire                                   beat_fold,
+    output wire                                   beat_init,
+    output wire                                   beat_max,
+    output wire [3:0]                             beat_tile,
+    output wire                                   beat_layer_end,
+    output wire [1:0]                             beat_ro_mode,
+    output wire [`BW_OFF_W-1:0]                   beat_ro_ptr,
+    output wire [`BW_VTX_W-1:0]                   beat_ro_count,
+    output wire [`BW_FLEN_W-1:0]                  beat_flen,
+    output wire [`BW_OFF_W-1:0]                   beat_x_out,
+    output wire [`BW_OFF_W-1:0]                   beat_product,
+    output wire [`BW_RING_W-1:0]                  beat_ring,
+    output wire [15:0]                            beat_mult,
+    output wire [4:0]                             beat_shift,
+    output wire                                   beat_relu,
+    output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      beat_data,
+    output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      beat_bias
+);
+
+    localparam TILE_BITS = `BW_TILE_OUT * `BW_ACC_W;
+    localparam DEPTH     = 8;
+    localparam C_W       = 327;
+
+    // Hold the wide data until its beat is taken
+    wire in_take = s_tile_valid && s_tile_ready;
+    wire data_ready;
+    wire data_valid;
+
+    assign s_tile_ready = rst_n && data_ready;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    bw_fifo #(
+        .WIDTH (2 * TILE_BITS),
+        .DEPTH (DEPTH)
+    ) u_data (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_valid (in_take),
+        .s_ready (data_ready),
+        .s_data  ({s_tile_data, s_tile_bias}),
+        .m_valid (data_valid),
+        .m_ready (beat_take),
+        .m_data  ({beat_data, beat_bias}),
+        .level   ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    // Register the control fields with the products of the raw fields
+    // Only some info fields are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [`BW_WUI_W-1:0]  info     = s_tile_info;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [`BW_FLEN_W-1:0] in_flen  = info[`BW_D_FLEN_OUT];
+
+    reg           in_valid_reg;
+    reg [C_W-1:0] in_word_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            in_valid_reg <= 1'b0;
+        end else begin
+            in_valid_reg <= in_take;
+        end
+        in_word_reg <= {info[`BW_WUI_CTX], s_tile_vertex, s_tile_col, info[`BW_WUI_IV_BASE],
+                        info[`BW_WUI_END_VERTEX], info[`BW_D_RO_FIRST], info[`BW_D_RO_LAST], in_flen,
+                        info[`BW_D_X_OUT], info[`BW_D_READOUT], info[`BW_D_RO_PTR], info[`BW_D_ACT],
+                        info[`BW_D_OUT_MULT], info[`BW_D_OUT_SHIFT], info[`BW_WUI_RING_IDX],
+                        s_tile_iv_last, info[`BW_WUI_LAYER_LAST],
+                        {11'd0, s_tile_vertex} * {24'd0, in_flen},
+                        {11'd0, info[`BW_WUI_END_VERTEX]} * {24'd0, in_flen},
+                        s_tile_vertex[5:0] * in_flen[5:0]};
+    end
+
+    wire           head_valid;
+    wire [C_W-1:0] head;
+    wire           p1_load;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    bw_fifo #(
+        .WIDTH (C_W),
+        .DEPTH (DEPTH)
+    ) u_control (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_valid (in_valid_reg),
+        .s_ready (),
+        .s_data  (in_word_reg),
+        .m_valid (head_valid),
+        .m_ready (p1_load && head_valid),
+        .m_data  (head),
+        .level   ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    wire [`BW_CTX_W-1:0]  h_ctx;
+    wire [`BW_VTX_W-1:0]  h_vertex;
+    wire [`BW_FLEN_W-1:0] h_col;
+    wire [`BW_VTX_W-1:0]  h_base;
+    wire [`BW_VTX_W-1:0]  h_end;
+    wire [`BW_VTX_W-1:0]  h_ro_first;
+    wire [`BW_VTX_W-1:0]  h_ro_last;
+    wire [`BW_FLEN_W-1:0] h_flen;
+    wire [`BW_OFF_W-1:0]  h_x_out;
+    wire [1:0]            h_ro_mode;
+    wire [`BW_OFF_W-1:0]  h_ro_ptr;
+    wire                  h_act;
+    wire [15:0]           h_mult;
+    wire [4:0]            h_shift;
+    wire [`BW_RING_W-1:0] h_ring;
+    wire                  h_iv_last;
+    wire                  h_layer_last;
+    wire [34:0]           h_bytes_at;
+    wire [34:0]           h_bytes_end;
+    wire [5:0]            h_low;
+
+    assign {h_ctx, h_vertex, h_col, h_base, h_end, h_ro_first, h_ro_last, h_flen, h_x_out, h_ro_mode,
+            h_ro_ptr, h_act, h_mult, h_shift, h_ring, h_iv_last, h_layer_last, h_bytes_at, h_bytes_end,
+            h_low} = head;
+
+    // Stage 1: differences and compares of single fields
+    reg  [34:0]           group_at_reg;
+    reg  [5:0]            group_off_reg;
+
+    // Only the low bits of the row offset within its interval are needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [`BW_VTX_W-1:0]  h_rel     = h_vertex - h_base;
+    wire [34:0]           h_rest    = h_bytes_end - h_bytes_at;
+    wire [34:0]           h_row_gap = h_bytes_at - group_at_reg;
+    wire [5:0]            h_off_sum = h_low + h_x_out[5:0];
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire                  h_first   = (h_col == 11'd0) && (h_rel[4:0] == 5'd0);
+    wire [16:0]           h_full    = {1'b0, h_flen, 5'd0};
+    wire [16:0]           h_bytes   = (h_rest < {18'd0, h_full}) ? h_rest[16:0] : h_full;
+    wire [`BW_FLEN_W:0]   h_col_end = {1'b0, h_col} + 12'd64;
+    wire [`BW_FLEN_W-1:0] h_left    = h_flen - h_col;
+
+    reg                   p1_valid_reg;
+    reg  [`BW_CTX_W-1:0]  p1_ctx_reg;
+    reg                   p1_first_reg;
+    reg                   p1_row_end_reg;
+    reg                   p1_col_end_reg;
+    reg  [16:0]           p1_bytes_reg;
+    reg  [5:0]            p1_off_reg;
+    reg  [15:0]           p1_row_gap_reg;
+    reg  [`BW_FLEN_W-1:0] p1_col_reg;
+    reg  [`BW_FLEN_W-1:0] p1_left_reg;
+    reg                   p1_fold_reg;
+    reg                   p1_init_reg;
+    reg  [1:0]            p1_ro_mode_reg;
+    reg  [`BW_OFF_W-1:0]  p1_ro_ptr_reg;
+    reg  [`BW_VTX_W-1:0]  p1_ro_count_reg;
+    reg  [`BW_FLEN_W-1:0] p1_flen_reg;
+    reg  [`BW_OFF_W-1:0]  p1_x_out_reg;
+    reg  [`BW_OFF_W-1:0]  p1_product_reg;
+    reg  [`BW_RING_W-1:0] p1_ring_reg;
+    reg  [15:0]           p1_mult_reg;
+    reg  [4:0]            p1_shift_reg;
+    reg                   p1_relu_reg;
+    reg                   p1_layer_end_reg;
+
+    wire p2_load;
+
+    assign p1_load = !p1_valid_reg || p2_load;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            p1_valid_reg <= 1'b0;
+        end else if (p1_load) begin
+            p1_valid_reg <= head_valid;
+        end
+        if (p1_load && head_valid) begin
+            if (h_first) begin
+                group_at_reg  <= h_bytes_at;
+                group_off_reg <= h_off_sum;
+            end
+            p1_ctx_reg       <= h_ctx;
+            p1_first_reg     <= h_first;
+            p1_row_end_reg   <= (h_rel[4:0] == 5'd31) || (h_vertex + 1'b1 == h_end);
+            p1_col_end_reg   <= (h_col_end >= {1'b0, h_flen});
+            p1_bytes_reg     <= h_bytes;
+            p1_off_reg       <= h_first ? h_off_sum : group_off_reg;
+            p1_row_gap_reg   <= h_first ? 16'd0 : h_row_gap[15:0];
+            p1_col_reg       <= h_col;
+            p1_left_reg      <= h_left;
+            p1_fold_reg      <= (h_ro_mode != `BW_RO_NONE) && (h_vertex >= h_ro_first) && (h_vertex <= h_ro_last);
+            p1_init_reg      <= (h_vertex == h_ro_first);
+            p1_ro_mode_reg   <= h_ro_mode;
+            p1_ro_ptr_reg    <= h_ro_ptr;
+            p1_ro_count_reg  <= h_ro_last - h_ro_first + 1'b1;
+            p1_flen_reg      <= h_flen;
+            p1_x_out_reg     <= h_x_out;
+            p1_product_reg   <= h_bytes_at[`BW_OFF_W-1:0];
+            p1_ring_reg      <= h_ring;
+            p1_mult_reg      <= h_mult;
+            p1_shift_reg     <= h_shift;
+            p1_relu_reg      <= (h_act == `BW_ACT_RELU);
+            p1_layer_end_reg <= h_iv_last && h_layer_last;
+        end
+    end
+
+    // Stage 2: sums that place the group and the beat
+    // Only whole beats and the low byte offset of the sums are needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [17:0] p1_reach = {12'd0, p1_off_reg} + {1'b0, p1_bytes_reg} + 18'd63;
+    wire [17:0] p1_final = {12'd0, p1_off_reg} + {1'b0, p1_bytes_reg} - 18'd1;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    reg                   p2_valid_reg;
+    reg  [`BW_CTX_W-1:0]  p2_ctx_reg;
+    reg                   p2_first_reg;
+    reg                   p2_last_reg;
+    reg  [10:0]           p2_span_reg;
+    reg  [5:0]            p2_off_reg;
+    reg  [5:0]            p2_final_reg;
+    reg  [15:0]           p2_rel_byte_reg;
+    reg  [6:0]            p2_bytes_reg;
+    reg                   p2_fold_reg;
+    reg                   p2_init_reg;
+    reg  [3:0]            p2_tile_reg;
+    reg  [1:0]            p2_ro_mode_reg;
+    reg  [`BW_OFF_W-1:0]  p2_ro_ptr_reg;
+    reg  [`BW_VTX_W-1:0]  p2_ro_count_reg;
+    reg  [`BW_FLEN_W-1:0] p2_flen_reg;
+    reg  [`BW_OFF_W-1:0]  p2_x_out_reg;
+    reg  [`BW_OFF_W-1:0]  p2_product_reg;
+    reg  [`BW_RING_W-1:0] p2_ring_reg;
+    reg  [15:0]           p2_mult_reg;
+    reg  [4:0]            p2_shift_reg;
+    reg                   p2_relu_reg;
+    reg                   p2_layer_end_reg;
+
+    wire p3_load;
+
+    assign p2_load = !p2_valid_reg || p3_load;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            p2_valid_reg <= 1'b0;
+        end else if (p2_load) begin
+            p2_valid_reg <= p1_valid_reg;
+        end
+        if (p2_load && p1_valid_reg) begin
+            p2_ctx_reg       <= p1_ctx_reg;
+            p2_first_reg     <= p1_first_reg;
+            p2_last_reg      <= p1_col_end_reg && p1_row_end_reg;
+            p2_span_reg      <= p1_reach[16:6];
+            p2_off_reg       <= p1_off_reg;
+            p2_final_reg     <= p1_final[5:0];
+            p2_rel_byte_reg  <= {10'd0, p1_off_reg} + p1_row_gap_reg + {5'd0, p1_col_reg};
+            p2_bytes_reg     <= (p1_left_reg > 11'd64) ? 7'd64 : p1_left_reg[6:0];
+            p2_fold_reg      <= p1_fold_reg;
+            p2_init_reg      <= p1_init_reg;
+            p2_tile_reg      <= p1_col_reg[9:6];
+            p2_ro_mode_reg   <= p1_ro_mode_reg;
+            p2_ro_ptr_reg    <= p1_ro_ptr_reg;
+            p2_ro_count_reg  <= p1_ro_count_reg;
+            p2_flen_reg      <= p1_flen_reg;
+            p2_x_out_reg     <= p1_x_out_reg;
+            p2_product_reg   <= p1_product_reg;
+            p2_ring_reg      <= p1_ring_reg;
+            p2_mult_reg      <= p1_mult_reg;
+            p2_shift_reg     <= p1_shift_reg;
+            p2_relu_reg      <= p1_relu_reg;
+            p2_layer_end_reg <= p1_layer_end_reg;
+        end
+    end
+
+    // Stage 3 waits for ring space and is taken by the caller
+    reg                   p3_valid_reg;
+    reg  [`BW_CTX_W-1:0]  p3_ctx_reg;
+    reg                   p3_first_reg;
+    reg                   p3_last_reg;
+    reg  [10:0]           p3_span_reg;
+    reg  [5:0]            p3_off_reg;
+    reg  [5:0]            p3_final_reg;
+    reg  [15:0]           p3_rel_byte_reg;
+    reg  [6:0]            p3_bytes_reg;
+    reg                   p3_fold_reg;
+    reg                   p3_init_reg;
+    reg  [3:0]            p3_tile_reg;
+    reg  [1:0]            p3_ro_mode_reg;
+    reg  [`BW_OFF_W-1:0]  p3_ro_ptr_reg;
+    reg  [`BW_VTX_W-1:0]  p3_ro_count_reg;
+    reg  [`BW_FLEN_W-1:0] p3_flen_reg;
+    reg  [`BW_OFF_W-1:0]  p3_x_out_reg;
+    reg  [`BW_OFF_W-1:0]  p3_product_reg;
+    reg  [`BW_RING_W-1:0] p3_ring_reg;
+    reg  [15:0]           p3_mult_reg;
+    reg  [4:0]            p3_shift_reg;
+    reg                   p3_relu_reg;
+    reg                   p3_layer_end_reg;
+
+    assign p3_load = !p3_valid_reg || beat_take;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            p3_valid_reg <= 1'b0;
+        end else if (p3_load) begin
+            p3_valid_reg <= p2_valid_reg;
+        end
+        if (p3_load && p2_valid_reg) begin
+            p3_ctx_reg       <= p2_ctx_reg;
+            p3_first_reg     <= p2_first_reg;
+            p3_last_reg      <= p2_last_reg;
+            p3_span_reg      <= p2_span_reg;
+            p3_off_reg       <= p2_off_reg;
+            p3_final_reg     <= p2_final_reg;
+            p3_rel_byte_reg  <= p2_rel_byte_reg;
+            p3_bytes_reg     <= p2_bytes_reg;
+            p3_fold_reg      <= p2_fold_reg;
+            p3_init_reg      <= p2_init_reg;
+            p3_tile_reg      <= p2_tile_reg;
+            p3_ro_mode_reg   <= p2_ro_mode_reg;
+            p3_ro_ptr_reg    <= p2_ro_ptr_reg;
+            p3_ro_count_reg  <= p2_ro_count_reg;
+            p3_flen_reg      <= p2_flen_reg;
+            p3_x_out_reg     <= p2_x_out_reg;
+            p3_product_reg   <= p2_product_reg;
+            p3_ring_reg      <= p2_ring_reg;
+            p3_mult_reg      <= p2_mult_reg;
+            p3_shift_reg     <= p2_shift_reg;
+            p3_relu_reg      <= p2_relu_reg;
+            p3_layer_end_reg <= p2_layer_end_reg;
+        end
+    end
+
+    assign beat_valid     = p3_valid_reg && data_valid;
+    assign beat_killed    = ctx_kill[p3_ctx_reg];
+    assign beat_ctx       = p3_ctx_reg;
+    assign beat_first     = p3_first_reg;
+    assign beat_last      = p3_last_reg;
+    assign beat_span      = p3_span_reg;
+    assign beat_off       = p3_off_reg;
+    assign beat_final     = p3_final_reg;
+    assign beat_rel_byte  = p3_rel_byte_reg;
+    assign beat_bytes     = p3_bytes_reg;
+    assign beat_fold      = p3_fold_reg;
+    assign beat_init      = p3_init_reg;
+    assign beat_max       = (p3_ro_mode_reg == `BW_RO_MAX);
+    assign beat_tile      = p3_tile_reg;
+    assign beat_layer_end = p3_layer_end_reg;
+    assign beat_ro_mode   = p3_ro_mode_reg;
+    assign beat_ro_ptr    = p3_ro_ptr_reg;
+    assign beat_ro_count  = p3_ro_count_reg;
+    assign beat_flen      = p3_flen_reg;
+    assign beat_x_out     = p3_x_out_reg;
+    assign beat_product   = p3_product_reg;
+    assign beat_ring      = p3_ring_reg;
+    assign beat_mult      = p3_mult_reg;
+    assign beat_shift     = p3_shift_reg;
+    assign beat_relu      = p3_relu_reg;
+
+endmodule
