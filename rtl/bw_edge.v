@@ -64,4 +64,513 @@ module bw_edge (
     output wire [`BW_NCTX-1:0]                    idle
 );
 
+  localparam NSLOT   = `BW_EDGE_SLOTS;
+  localparam SLOT_W  = 3;
+  localparam CREDITS = 64;
+  localparam CREDIT_W  = 7;
+  localparam BEAT_W  = 9;
+  localparam CNT_W   = 10;
+  localparam RSP_W   = `BW_DATA_W + `BW_TAG_W + 1 + `BW_CTX_W;
+
+  // Region size per slot in 64-byte beats
+  localparam COLPTR_BEATS = 72;
+  localparam ROWIDX_BEATS = 264;
+  localparam COEF_BEATS   = 136;
+  localparam SELF_BEATS   = 40;
+
+  localparam KIND_COLPTR = 2'd0;
+  localparam KIND_ROWIDX = 2'd1;
+  localparam KIND_COEF   = 2'd2;
+  localparam KIND_SELF   = 2'd3;
+
+  localparam ST_FREE  = 2'd0;
+  localparam ST_FETCH = 2'd1;
+  localparam ST_READY = 2'd2;
+  localparam ST_DEAD  = 2'd3;
+
+  genvar g;
+  integer i;
+
+  // Slot table
+  reg [1:0]           slot_state_reg [0:NSLOT-1];
+  reg [NSLOT*`BW_WUI_W-1:0] slot_info_reg;
+  reg                 slot_issued_all_reg [0:NSLOT-1];
+  reg [CNT_W-1:0]     slot_issued_reg [0:NSLOT-1];
+  reg [CNT_W-1:0]     slot_pushed_reg [0:NSLOT-1];
+  reg [CNT_W-1:0]     slot_written_reg [0:NSLOT-1];
+
+  wire [NSLOT-1:0] slot_free;
+  wire [NSLOT-1:0] slot_killed;
+  wire [`BW_CTX_W-1:0] slot_ctx [0:NSLOT-1];
+
+  generate
+    for (g = 0; g < NSLOT; g = g + 1) begin : g_slot_flags
+      assign slot_ctx[g]    = slot_info_reg[g * `BW_WUI_W + 512 +: `BW_CTX_W];
+      assign slot_free[g]   = (slot_state_reg[g] == ST_FREE);
+      assign slot_killed[g] = ((slot_state_reg[g] == ST_FETCH) || (slot_state_reg[g] == ST_READY)) &&
+                              ctx_kill[slot_ctx[g]];
+    end
+  endgenerate
+
+  // Pick lowest free slot
+  reg [SLOT_W-1:0] alloc_slot;
+  always @* begin
+    alloc_slot = {SLOT_W{1'b0}};
+    for (i = NSLOT - 1; i >= 0; i = i - 1) begin
+      if (slot_free[i]) begin
+        alloc_slot = i[SLOT_W-1:0];
+      end
+    end
+  end
+
+  // Dispatch-order queue with separate fetch and scan pointers
+  reg [SLOT_W-1:0] queue_reg [0:NSLOT-1];
+  reg [SLOT_W:0]   queue_wr_reg;
+  reg [SLOT_W:0]   queue_fetch_reg;
+  reg [SLOT_W:0]   queue_scan_reg;
+
+  wire queue_full = (queue_wr_reg[SLOT_W] != queue_scan_reg[SLOT_W]) &&
+                    (queue_wr_reg[SLOT_W-1:0] == queue_scan_reg[SLOT_W-1:0]);
+
+  assign s_wu_ready = rst_n && (|slot_free) && !queue_full;
+  wire wu_take = s_wu_valid && s_wu_ready;
+
+  // Fetch engine
+  // Fetch reads only some fields of the info and the low bits of offsets
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire             fetch_have  = (queue_fetch_reg != queue_wr_reg);
+  wire [SLOT_W-1:0] fetch_slot = queue_reg[queue_fetch_reg[SLOT_W-1:0]];
+  wire [`BW_WUI_W-1:0] fetch_info = slot_info_reg[fetch_slot * `BW_WUI_W +: `BW_WUI_W];
+  wire             fetch_live  = fetch_have && (slot_state_reg[fetch_slot] == ST_FETCH) &&
+                                 !ctx_kill[slot_ctx[fetch_slot]];
+
+  reg [1:0]        fetch_kind_reg;
+  reg              fetch_started_reg;
+  reg [25:0]       fetch_beat_reg;
+  reg [CREDIT_W:0]   credit_reg;
+
+  wire [`BW_D_AGG]  fetch_agg     = fetch_info[`BW_D_AGG];
+  wire              fetch_selfl   = fetch_info[`BW_D_SELF];
+  wire              fetch_hub     = fetch_info[`BW_WUI_HUB];
+  wire [10:0]       fetch_num     = fetch_hub ? 11'd1 : fetch_info[`BW_WUI_NUM_VERTEX];
+  wire [31:0]       fetch_first_v = {8'd0, fetch_info[`BW_WUI_FIRST_VERTEX]};
+  wire [31:0]       fetch_first_e = fetch_info[`BW_WUI_FIRST_EDGE];
+  wire [31:0]       fetch_num_e   = {19'd0, fetch_info[`BW_WUI_NUM_EDGE]};
+  wire              fetch_coef_on = (fetch_agg == `BW_AGG_SUM_COEF);
+  wire              fetch_sampled = fetch_info[`BW_D_SAMPLED];
+
+  // Byte range of the current kind
+  reg [31:0] range_start;
+  reg [31:0] range_bytes;
+  always @* begin
+    case (fetch_kind_reg)
+      KIND_COLPTR: begin
+        range_start = fetch_info[`BW_D_COLPTR] + {fetch_first_v[29:0], 2'b00};
+        range_bytes = {19'd0, fetch_num, 2'b00} + 32'd4;
+      end
+      KIND_ROWIDX: begin
+        range_start = (fetch_sampled ? fetch_info[`BW_D_COEF] : fetch_info[`BW_D_ROWIDX]) +
+                      {fetch_first_e[29:0], 2'b00};
+        range_bytes = {fetch_num_e[29:0], 2'b00};
+      end
+      KIND_COEF: begin
+        range_start = fetch_info[`BW_D_COEF] + {fetch_first_e[30:0], 1'b0};
+        range_bytes = fetch_coef_on ? {fetch_num_e[30:0], 1'b0} : 32'd0;
+      end
+      default: begin
+        range_start = fetch_info[`BW_D_SELFCOEF] + {fetch_first_v[30:0], 1'b0};
+        range_bytes = (fetch_coef_on && fetch_selfl) ? {20'd0, fetch_num, 1'b0} : 32'd0;
+      end
+    endcase
+  end
+
+  wire [25:0] range_first_beat = range_start[31:6];
+  wire [31:0] range_end_byte   = range_start + range_bytes - 32'd1;
+  wire [25:0] range_last_beat  = range_end_byte[31:6];
+  wire        range_empty      = (range_bytes == 32'd0) ||
+                                 (fetch_sampled && (fetch_kind_reg != KIND_ROWIDX));
+  wire [25:0] cur_beat         = fetch_started_reg ? fetch_beat_reg : range_first_beat;
+  wire        cur_two          = !cur_beat[0] && (cur_beat != range_last_beat);
+  wire [25:0] cur_rel          = cur_beat - range_first_beat;
+  wire        cur_last         = cur_two ? (cur_beat + 26'd1 == range_last_beat) :
+                                           (cur_beat == range_last_beat);
+  wire [CREDIT_W:0] cur_need     = cur_two ? 2 : 1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m_rd_valid  = rst_n && fetch_live && !range_empty && (credit_reg >= cur_need);
+  assign m_rd_ctx    = slot_ctx[fetch_slot];
+  assign m_rd_win    = `BW_WIN_GRAPH;
+  assign m_rd_offset = {cur_beat, 6'd0};
+  assign m_rd_two    = cur_two;
+  assign m_rd_tag    = {fetch_slot, fetch_kind_reg, cur_rel[10:0]};
+
+  wire rd_take    = m_rd_valid && m_rd_ready;
+  wire kind_done  = fetch_live && (range_empty || (rd_take && cur_last));
+  wire fetch_done = kind_done && (fetch_kind_reg == KIND_SELF);
+  wire fetch_skip = fetch_have && !fetch_live;
+
+  // Response queues, one per port
+  wire             rsp_push [0:1];
+  wire [RSP_W-1:0] rsp_in   [0:1];
+  wire             rsp_ready_unused [0:1];
+  wire             rsp_have [0:1];
+  wire [RSP_W-1:0] rsp_head [0:1];
+  wire             rsp_pop  [0:1];
+
+  // Drop error beats, so their slot waits for the kill that the error raises
+  assign rsp_push[0] = s_rsp0_valid && !s_rsp0_err && !ctx_kill[s_rsp0_ctx];
+  assign rsp_push[1] = s_rsp1_valid && !s_rsp1_err && !ctx_kill[s_rsp1_ctx];
+  assign rsp_in[0]   = {s_rsp0_ctx, s_rsp0_beat, s_rsp0_tag, s_rsp0_data};
+  assign rsp_in[1]   = {s_rsp1_ctx, s_rsp1_beat, s_rsp1_tag, s_rsp1_data};
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_rsp
+      wire [$clog2(CREDITS+1)-1:0] rsp_level_unused;
+      bw_fifo #(
+        .WIDTH (RSP_W),
+        .DEPTH (CREDITS)
+      ) u_rsp_fifo (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_valid (rsp_push[g]),
+        .s_ready (rsp_ready_unused[g]),
+        .s_data  (rsp_in[g]),
+        .m_valid (rsp_have[g]),
+        .m_ready (rsp_pop[g]),
+        .m_data  (rsp_head[g]),
+        .level   (rsp_level_unused)
+      );
+    end
+  endgenerate
+
+  // Split queue heads
+  wire [`BW_DATA_W-1:0] head_data [0:1];
+  wire [SLOT_W-1:0]     head_slot [0:1];
+  wire [1:0]            head_kind [0:1];
+  wire [BEAT_W-1:0]     head_beat [0:1];
+  wire [`BW_CTX_W-1:0]  head_ctx  [0:1];
+  wire                  head_keep [0:1];
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_head
+      // Tags above the region beat stay zero
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`BW_TAG_W-1:0] tag = rsp_head[g][`BW_DATA_W +: `BW_TAG_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign head_data[g] = rsp_head[g][`BW_DATA_W-1:0];
+      assign head_slot[g] = tag[15:13];
+      assign head_kind[g] = tag[12:11];
+      assign head_beat[g] = tag[BEAT_W-1:0] + {{(BEAT_W-1){1'b0}}, rsp_head[g][`BW_DATA_W + `BW_TAG_W]};
+      assign head_ctx[g]  = rsp_head[g][RSP_W-1 -: `BW_CTX_W];
+      assign head_keep[g] = (slot_state_reg[head_slot[g]] == ST_FETCH) &&
+                            (slot_ctx[head_slot[g]] == head_ctx[g]) && !ctx_kill[head_ctx[g]];
+    end
+  endgenerate
+
+  // Drain both heads when they write different regions
+  reg drain_turn_reg;
+  wire both_have  = rsp_have[0] && rsp_have[1];
+  wire same_kind  = (head_kind[0] == head_kind[1]);
+  assign rsp_pop[0] = rsp_have[0] && (!both_have || !same_kind || !drain_turn_reg);
+  assign rsp_pop[1] = rsp_have[1] && (!both_have || !same_kind || drain_turn_reg);
+
+  // Region writes
+  reg               region_we    [0:3];
+  reg [11:0]        region_waddr [0:3];
+  reg [`BW_DATA_W-1:0] region_wdata [0:3];
+
+  function [11:0] region_addr;
+    input [1:0]        kind;
+    input [SLOT_W-1:0] slot;
+    input [BEAT_W-1:0] beat;
+    begin
+      case (kind)
+        KIND_COLPTR: region_addr = slot * COLPTR_BEATS + {3'd0, beat};
+        KIND_ROWIDX: region_addr = slot * ROWIDX_BEATS + {3'd0, beat};
+        KIND_COEF:   region_addr = slot * COEF_BEATS + {3'd0, beat};
+        default:     region_addr = slot * SELF_BEATS + {3'd0, beat};
+      endcase
+    end
+  endfunction
+
+  always @* begin
+    for (i = 0; i < 4; i = i + 1) begin
+      region_we[i]    = 1'b0;
+      region_waddr[i] = 12'd0;
+      region_wdata[i] = head_data[0];
+    end
+    if (rsp_pop[0] && head_keep[0]) begin
+      region_we[head_kind[0]]    = 1'b1;
+      region_waddr[head_kind[0]] = region_addr(head_kind[0], head_slot[0], head_beat[0]);
+      region_wdata[head_kind[0]] = head_data[0];
+    end
+    if (rsp_pop[1] && head_keep[1]) begin
+      region_we[head_kind[1]]    = 1'b1;
+      region_waddr[head_kind[1]] = region_addr(head_kind[1], head_slot[1], head_beat[1]);
+      region_wdata[head_kind[1]] = head_data[1];
+    end
+  end
+
+  // Region RAMs, read by the scan
+  wire                  region_re    [0:3];
+  wire [11:0]           region_raddr [0:3];
+  wire [`BW_DATA_W-1:0] region_rdata [0:3];
+
+  bw_ram_1r1w #(
+    .WIDTH (`BW_DATA_W),
+    .DEPTH (NSLOT * COLPTR_BEATS)
+  ) u_colptr_ram (
+    .clk   (clk),
+    .re    (region_re[0]),
+    .raddr (region_raddr[0][9:0]),
+    .rdata (region_rdata[0]),
+    .we    (region_we[0]),
+    .waddr (region_waddr[0][9:0]),
+    .wdata (region_wdata[0])
+  );
+
+  bw_ram_1r1w #(
+    .WIDTH (`BW_DATA_W),
+    .DEPTH (NSLOT * ROWIDX_BEATS)
+  ) u_rowidx_ram (
+    .clk   (clk),
+    .re    (region_re[1]),
+    .raddr (region_raddr[1]),
+    .rdata (region_rdata[1]),
+    .we    (region_we[1]),
+    .waddr (region_waddr[1]),
+    .wdata (region_wdata[1])
+  );
+
+  bw_ram_1r1w #(
+    .WIDTH (`BW_DATA_W),
+    .DEPTH (NSLOT * COEF_BEATS)
+  ) u_coef_ram (
+    .clk   (clk),
+    .re    (region_re[2]),
+    .raddr (region_raddr[2][10:0]),
+    .rdata (region_rdata[2]),
+    .we    (region_we[2]),
+    .waddr (region_waddr[2][10:0]),
+    .wdata (region_wdata[2])
+  );
+
+  bw_ram_1r1w #(
+    .WIDTH (`BW_DATA_W),
+    .DEPTH (NSLOT * SELF_BEATS)
+  ) u_self_ram (
+    .clk   (clk),
+    .re    (region_re[3]),
+    .raddr (region_raddr[3][8:0]),
+    .rdata (region_rdata[3]),
+    .we    (region_we[3]),
+    .waddr (region_waddr[3][8:0]),
+    .wdata (region_wdata[3])
+  );
+
+  // Scan takes fetched slots in dispatch order
+  wire              scan_have  = (queue_scan_reg != queue_fetch_reg);
+  wire [SLOT_W-1:0] scan_slot  = queue_reg[queue_scan_reg[SLOT_W-1:0]];
+  wire              scan_dead  = scan_have && (slot_state_reg[scan_slot] == ST_DEAD);
+  wire              scan_valid = scan_have && (slot_state_reg[scan_slot] == ST_READY) &&
+                                 !ctx_kill[slot_ctx[scan_slot]];
+  wire              scan_ready;
+  wire              scan_done;
+  wire [SLOT_W-1:0] scan_done_slot;
+  wire [`BW_NCTX-1:0] scan_busy;
+
+  bw_edge_scan u_scan (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctx_kill         (ctx_kill),
+    .cfg_win_base     (cfg_win_base),
+    .s_start_valid    (scan_valid),
+    .s_start_ready    (scan_ready),
+    .s_start_slot     (scan_slot),
+    .s_start_info     (slot_info_reg[scan_slot * `BW_WUI_W +: `BW_WUI_W]),
+    .done             (scan_done),
+    .done_slot        (scan_done_slot),
+    .colptr_re        (region_re[0]),
+    .colptr_raddr     (region_raddr[0]),
+    .colptr_rdata     (region_rdata[0]),
+    .rowidx_re        (region_re[1]),
+    .rowidx_raddr     (region_raddr[1]),
+    .rowidx_rdata     (region_rdata[1]),
+    .coef_re          (region_re[2]),
+    .coef_raddr       (region_raddr[2]),
+    .coef_rdata       (region_rdata[2]),
+    .self_re          (region_re[3]),
+    .self_raddr       (region_raddr[3]),
+    .self_rdata       (region_rdata[3]),
+    .m_row_valid      (m_row_valid),
+    .m_row_ready      (m_row_ready),
+    .m_row_index      (m_row_index),
+    .m_row_win_last   (m_row_win_last),
+    .m_row_info       (m_row_info),
+    .m_edge_valid     (m_edge_valid),
+    .m_edge_ready     (m_edge_ready),
+    .m_edge_marker    (m_edge_marker),
+    .m_edge_src       (m_edge_src),
+    .m_edge_dst       (m_edge_dst),
+    .m_edge_coef      (m_edge_coef),
+    .m_edge_self      (m_edge_self),
+    .m_edge_run_first (m_edge_run_first),
+    .m_edge_run_last  (m_edge_run_last),
+    .m_edge_dst_first (m_edge_dst_first),
+    .m_edge_dst_last  (m_edge_dst_last),
+    .m_edge_win_last  (m_edge_win_last),
+    .m_edge_info      (m_edge_info),
+    .fault_valid      (fault_valid),
+    .fault_ctx        (fault_ctx),
+    .fault_code       (fault_code),
+    .fault_addr       (fault_addr),
+    .busy             (scan_busy)
+  );
+
+  wire scan_take = scan_valid && scan_ready;
+  wire scan_pop  = scan_take || scan_dead;
+
+  // Credits come back as beats leave the queues, and for beats a kill will never deliver
+  reg [CREDIT_W:0] credit_back;
+  always @* begin
+    credit_back = {{CREDIT_W{1'b0}}, rsp_pop[0]} + {{CREDIT_W{1'b0}}, rsp_pop[1]};
+    for (i = 0; i < NSLOT; i = i + 1) begin
+      if (slot_killed[i] && (slot_state_reg[i] == ST_FETCH)) begin
+        credit_back = credit_back + slot_issued_reg[i][CREDIT_W:0] - slot_pushed_reg[i][CREDIT_W:0];
+      end
+    end
+  end
+
+  // Per-slot beat counts
+  reg [CNT_W-1:0] pushed_inc [0:NSLOT-1];
+  reg [CNT_W-1:0] written_inc [0:NSLOT-1];
+  always @* begin
+    for (i = 0; i < NSLOT; i = i + 1) begin
+      pushed_inc[i]  = {CNT_W{1'b0}};
+      written_inc[i] = {CNT_W{1'b0}};
+      if (rsp_push[0] && (s_rsp0_tag[15:13] == i[SLOT_W-1:0])) begin
+        pushed_inc[i] = pushed_inc[i] + 1'b1;
+      end
+      if (rsp_push[1] && (s_rsp1_tag[15:13] == i[SLOT_W-1:0])) begin
+        pushed_inc[i] = pushed_inc[i] + 1'b1;
+      end
+      if (rsp_pop[0] && head_keep[0] && (head_slot[0] == i[SLOT_W-1:0])) begin
+        written_inc[i] = written_inc[i] + 1'b1;
+      end
+      if (rsp_pop[1] && head_keep[1] && (head_slot[1] == i[SLOT_W-1:0])) begin
+        written_inc[i] = written_inc[i] + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_wr_reg      <= {(SLOT_W+1){1'b0}};
+      queue_fetch_reg   <= {(SLOT_W+1){1'b0}};
+      queue_scan_reg    <= {(SLOT_W+1){1'b0}};
+      fetch_kind_reg    <= KIND_COLPTR;
+      fetch_started_reg <= 1'b0;
+      fetch_beat_reg    <= 26'd0;
+      credit_reg        <= CREDITS[CREDIT_W:0];
+      drain_turn_reg    <= 1'b0;
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        slot_state_reg[i]      <= ST_FREE;
+        slot_issued_all_reg[i] <= 1'b0;
+        slot_issued_reg[i]     <= {CNT_W{1'b0}};
+        slot_pushed_reg[i]     <= {CNT_W{1'b0}};
+        slot_written_reg[i]    <= {CNT_W{1'b0}};
+      end
+    end else begin
+      // Rotate drain priority on a conflict
+      if (both_have && same_kind) begin
+        drain_turn_reg <= !drain_turn_reg;
+      end
+
+      credit_reg <= credit_reg + credit_back - (rd_take ? cur_need : {(CREDIT_W+1){1'b0}});
+
+      // Walk kinds and beats of the fetch slot
+      if (fetch_skip || fetch_done) begin
+        queue_fetch_reg   <= queue_fetch_reg + 1'b1;
+        fetch_kind_reg    <= KIND_COLPTR;
+        fetch_started_reg <= 1'b0;
+      end else if (kind_done) begin
+        fetch_kind_reg    <= fetch_kind_reg + 1'b1;
+        fetch_started_reg <= 1'b0;
+      end else if (rd_take) begin
+        fetch_started_reg <= 1'b1;
+        fetch_beat_reg    <= cur_beat + (cur_two ? 26'd2 : 26'd1);
+      end
+
+      if (wu_take) begin
+        queue_wr_reg <= queue_wr_reg + 1'b1;
+      end
+      if (scan_pop) begin
+        queue_scan_reg <= queue_scan_reg + 1'b1;
+      end
+
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        slot_pushed_reg[i]  <= slot_pushed_reg[i] + pushed_inc[i];
+        slot_written_reg[i] <= slot_written_reg[i] + written_inc[i];
+        if (rd_take && (fetch_slot == i[SLOT_W-1:0])) begin
+          slot_issued_reg[i] <= slot_issued_reg[i] + {{(CNT_W-2){1'b0}}, (cur_two ? 2'd2 : 2'd1)};
+        end
+        if (fetch_done && (fetch_slot == i[SLOT_W-1:0])) begin
+          slot_issued_all_reg[i] <= 1'b1;
+        end
+
+        // Advance slot state
+        if (slot_killed[i]) begin
+          slot_state_reg[i] <= ST_DEAD;
+        end else if ((slot_state_reg[i] == ST_FETCH) && slot_issued_all_reg[i] &&
+                     (slot_written_reg[i] == slot_issued_reg[i])) begin
+          slot_state_reg[i] <= ST_READY;
+        end
+        if ((scan_dead && (scan_slot == i[SLOT_W-1:0])) ||
+            (scan_done && (scan_done_slot == i[SLOT_W-1:0]))) begin
+          slot_state_reg[i] <= ST_FREE;
+        end
+        if (wu_take && (alloc_slot == i[SLOT_W-1:0])) begin
+          slot_state_reg[i]      <= ST_FETCH;
+          slot_issued_all_reg[i] <= 1'b0;
+          slot_issued_reg[i]     <= {CNT_W{1'b0}};
+          slot_pushed_reg[i]     <= {CNT_W{1'b0}};
+          slot_written_reg[i]    <= {CNT_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // Store slot id and info at dispatch
+  always @(posedge clk) begin
+    if (wu_take) begin
+      queue_reg[queue_wr_reg[SLOT_W-1:0]] <= alloc_slot;
+      slot_info_reg[alloc_slot * `BW_WUI_W +: `BW_WUI_W] <= s_wu_info;
+    end
+  end
+
+  // Context idle when no slot, queue entry or scan holds it
+  reg [`BW_NCTX-1:0] idle_next;
+  reg [`BW_NCTX-1:0] idle_reg;
+  always @* begin
+    idle_next = ~scan_busy;
+    for (i = 0; i < NSLOT; i = i + 1) begin
+      if (!slot_free[i]) begin
+        idle_next[slot_ctx[i]] = 1'b0;
+      end
+    end
+    if (rsp_have[0] || rsp_have[1]) begin
+      idle_next = {`BW_NCTX{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_reg <= {`BW_NCTX{1'b1}};
+    end else begin
+      idle_reg <= idle_next;
+    end
+  end
+
+  assign idle = idle_reg;
+
 endmodule

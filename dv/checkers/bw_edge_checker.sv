@@ -1,0 +1,228 @@
+// Edge unit checker
+`include "bw_defs.vh"
+
+module bw_edge_checker (
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic                       s_wu_valid,
+  input logic                       s_wu_ready,
+  input logic [`BW_WUI_W-1:0]       s_wu_info,
+  input logic                       m_rd_valid,
+  input logic                       m_rd_ready,
+  input logic [1:0]                 m_rd_win,
+  input logic [`BW_OFF_W-1:0]       m_rd_offset,
+  input logic                       m_rd_two,
+  input logic [`BW_TAG_W-1:0]       m_rd_tag,
+  input logic                       m_row_valid,
+  input logic                       m_row_ready,
+  input logic [`BW_VTX_W-1:0]       m_row_index,
+  input logic                       m_row_win_last,
+  input logic [`BW_WUI_W-1:0]       m_row_info,
+  input logic                       m_edge_valid,
+  input logic                       m_edge_ready,
+  input logic                       m_edge_marker,
+  input logic [`BW_VTX_W-1:0]       m_edge_src,
+  input logic [`BW_VOFF_W-1:0]      m_edge_dst,
+  input logic [15:0]                m_edge_coef,
+  input logic                       m_edge_self,
+  input logic                       m_edge_run_first,
+  input logic                       m_edge_run_last,
+  input logic                       m_edge_dst_first,
+  input logic                       m_edge_dst_last,
+  input logic                       m_edge_win_last,
+  input logic [`BW_WUI_W-1:0]       m_edge_info,
+  input logic                       fault_valid,
+  input logic [`BW_FAULT_W-1:0]     fault_code,
+  input logic                       rsp0_push,
+  input logic                       rsp0_room,
+  input logic                       rsp1_push,
+  input logic                       rsp1_room
+);
+
+  int failures = 0;
+
+  logic row_take;
+  logic edge_take;
+  logic [`BW_VTX_W-1:0] vertex;
+
+  assign row_take  = m_row_valid && m_row_ready;
+  assign edge_take = m_edge_valid && m_edge_ready;
+  assign vertex    = m_edge_info[`BW_WUI_IV_BASE] + m_edge_dst;
+
+  // Handshakes
+  row_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && m_row_valid && !m_row_ready |=> m_row_valid &&
+      $stable({m_row_index, m_row_win_last, m_row_info}))
+  else begin
+    failures++;
+    $error("bw_edge: row changed before it was taken");
+  end
+
+  edge_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && m_edge_valid && !m_edge_ready |=> m_edge_valid &&
+      $stable({m_edge_marker, m_edge_src, m_edge_dst, m_edge_coef, m_edge_self, m_edge_run_first,
+               m_edge_run_last, m_edge_dst_first, m_edge_dst_last, m_edge_win_last, m_edge_info}))
+  else begin
+    failures++;
+    $error("bw_edge: edge changed before it was taken");
+  end
+
+  read_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable({m_rd_offset, m_rd_two, m_rd_tag}))
+  else begin
+    failures++;
+    $error("bw_edge: read request changed before it was taken");
+  end
+
+  // Reads of the graph window, never across 128 bytes
+  read_shape: assert property (@(posedge clk) disable iff (!rst_n)
+    m_rd_valid |-> m_rd_win == `BW_WIN_GRAPH && m_rd_offset[5:0] == 6'd0 &&
+      (!m_rd_two || m_rd_offset[6] == 1'b0))
+  else begin
+    failures++;
+    $error("bw_edge: read at offset %h two %0d", m_rd_offset, m_rd_two);
+  end
+
+  // Response queues never overflow
+  queue_room0: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && rsp0_push |-> rsp0_room)
+  else begin
+    failures++;
+    $error("bw_edge: response beat arrived at a full queue of port 0");
+  end
+
+  queue_room1: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && rsp1_push |-> rsp1_room)
+  else begin
+    failures++;
+    $error("bw_edge: response beat arrived at a full queue of port 1");
+  end
+
+  fault_codes: assert property (@(posedge clk) disable iff (!rst_n)
+    fault_valid |-> fault_code inside {`BW_FAULT_SLICE, `BW_FAULT_ROW_RANGE, `BW_FAULT_ROW_ORDER})
+  else begin
+    failures++;
+    $error("bw_edge: fault code %h", fault_code);
+  end
+
+  // The self edge sits at its own row
+  self_row: assert property (@(posedge clk) disable iff (!rst_n)
+    edge_take && !m_edge_marker && m_edge_self |-> m_edge_src == vertex)
+  else begin
+    failures++;
+    $error("bw_edge: self edge of vertex %0d from row %0d", vertex, m_edge_src);
+  end
+
+  // Window bookkeeping: rows first, each distinct, edges only from rows of their window
+  int unsigned row_windows;
+  int unsigned edge_windows;
+  int unsigned units_in;
+  int unsigned markers_out;
+  bit          window_rows [int unsigned][int unsigned];
+  bit          in_run;
+  logic [`BW_VTX_W-1:0] run_src;
+  logic [`BW_VOFF_W-1:0] run_dst;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_windows  <= 0;
+      edge_windows <= 0;
+      units_in     <= 0;
+      markers_out  <= 0;
+      in_run       <= 1'b0;
+      window_rows.delete();
+    end else begin
+      if (s_wu_valid && s_wu_ready) begin
+        units_in <= units_in + 1;
+      end
+      if (row_take) begin
+        if (window_rows.exists(row_windows) && window_rows[row_windows].exists(m_row_index)) begin
+          failures++;
+          $error("bw_edge: row %0d sent twice in window %0d", m_row_index, row_windows);
+        end
+        window_rows[row_windows][m_row_index] = 1'b1;
+        if (m_row_win_last) begin
+          row_windows <= row_windows + 1;
+        end
+      end
+      if (edge_take && m_edge_marker) begin
+        markers_out <= markers_out + 1;
+        if (markers_out >= units_in) begin
+          failures++;
+          $error("bw_edge: marker without a work unit");
+        end
+        if (in_run) begin
+          failures++;
+          $error("bw_edge: marker inside a run");
+        end
+      end
+      if (edge_take && !m_edge_marker) begin
+        if (row_windows <= edge_windows) begin
+          failures++;
+          $error("bw_edge: edge of window %0d before its rows", edge_windows);
+        end else if (!window_rows[edge_windows].exists(m_edge_src)) begin
+          failures++;
+          $error("bw_edge: edge from row %0d not sent in window %0d", m_edge_src, edge_windows);
+        end
+        if (m_edge_run_first == in_run) begin
+          failures++;
+          $error("bw_edge: run_first %0d where a run is %0s", m_edge_run_first, in_run ? "open" : "closed");
+        end
+        if (in_run && (m_edge_dst != run_dst || m_edge_src < run_src)) begin
+          failures++;
+          $error("bw_edge: run of destination %0d goes from row %0d to %0d", run_dst, run_src, m_edge_src);
+        end
+        if (m_edge_win_last && !m_edge_run_last) begin
+          failures++;
+          $error("bw_edge: window ends inside a run");
+        end
+        in_run  <= !m_edge_run_last;
+        run_src <= m_edge_src;
+        run_dst <= m_edge_dst;
+        if (m_edge_win_last) begin
+          window_rows.delete(edge_windows);
+          edge_windows <= edge_windows + 1;
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind bw_edge bw_edge_checker u_edge_checker (
+  .clk              (clk),
+  .rst_n            (rst_n),
+  .s_wu_valid       (s_wu_valid),
+  .s_wu_ready       (s_wu_ready),
+  .s_wu_info        (s_wu_info),
+  .m_rd_valid       (m_rd_valid),
+  .m_rd_ready       (m_rd_ready),
+  .m_rd_win         (m_rd_win),
+  .m_rd_offset      (m_rd_offset),
+  .m_rd_two         (m_rd_two),
+  .m_rd_tag         (m_rd_tag),
+  .m_row_valid      (m_row_valid),
+  .m_row_ready      (m_row_ready),
+  .m_row_index      (m_row_index),
+  .m_row_win_last   (m_row_win_last),
+  .m_row_info       (m_row_info),
+  .m_edge_valid     (m_edge_valid),
+  .m_edge_ready     (m_edge_ready),
+  .m_edge_marker    (m_edge_marker),
+  .m_edge_src       (m_edge_src),
+  .m_edge_dst       (m_edge_dst),
+  .m_edge_coef      (m_edge_coef),
+  .m_edge_self      (m_edge_self),
+  .m_edge_run_first (m_edge_run_first),
+  .m_edge_run_last  (m_edge_run_last),
+  .m_edge_dst_first (m_edge_dst_first),
+  .m_edge_dst_last  (m_edge_dst_last),
+  .m_edge_win_last  (m_edge_win_last),
+  .m_edge_info      (m_edge_info),
+  .fault_valid      (fault_valid),
+  .fault_code       (fault_code),
+  .rsp0_push        (rsp_push[0]),
+  .rsp0_room        (g_rsp[0].u_rsp_fifo.s_ready),
+  .rsp1_push        (rsp_push[1]),
+  .rsp1_room        (g_rsp[1].u_rsp_fifo.s_ready)
+);

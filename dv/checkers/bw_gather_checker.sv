@@ -1,0 +1,285 @@
+// Gather unit checker
+`include "bw_defs.vh"
+
+module bw_gather_checker (
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic [`BW_NCTX-1:0]        ctx_kill,
+  input logic                       s_edge_valid,
+  input logic                       s_edge_ready,
+  input logic                       s_edge_marker,
+  input logic [`BW_VTX_W-1:0]       s_edge_src,
+  input logic [`BW_VOFF_W-1:0]      s_edge_dst,
+  input logic [15:0]                s_edge_coef,
+  input logic [`BW_WUI_W-1:0]       s_edge_info,
+  input logic                       m_rd_valid,
+  input logic                       m_rd_ready,
+  input logic [1:0]                 m_rd_win,
+  input logic [`BW_OFF_W-1:0]       m_rd_offset,
+  input logic                       m_rd_two,
+  input logic [`BW_TAG_W-1:0]       m_rd_tag,
+  input logic                       m_feat_valid,
+  input logic                       m_feat_ready,
+  input logic                       m_feat_marker,
+  input logic [`BW_FEAT_BYTES*8-1:0] m_feat_data,
+  input logic [2:0]                 m_feat_chunk,
+  input logic                       m_feat_chunk_last,
+  input logic [`BW_VTX_W-1:0]       m_feat_src,
+  input logic [`BW_VOFF_W-1:0]      m_feat_dst,
+  input logic [15:0]                m_feat_coef,
+  input logic [`BW_WUI_W-1:0]       m_feat_info,
+  // Buffer events
+  input logic                       alloc,
+  input logic [11:0]                alloc_slot,
+  input logic [`BW_CTX_W-1:0]       alloc_ctx,
+  input logic                       alloc_half,
+  input logic [23:0]                alloc_row,
+  input logic [6:0]                 alloc_fill,
+  input logic                       write0,
+  input logic [12:0]                write0_addr,
+  input logic [6:0]                 write0_fill,
+  input logic                       write1,
+  input logic [12:0]                write1_addr,
+  input logic [6:0]                 write1_fill,
+  input logic                       clear_all,
+  input logic [1:0]                 clear_half,
+  input logic                       read_issue,
+  input logic [11:0]                read_slot,
+  input logic [12:0]                read_base,
+  input logic [2:0]                 read_chunk,
+  input logic [5:0]                 read_shift,
+  input logic [11:0]                read_bytes,
+  input logic [`BW_VTX_W-1:0]       read_row,
+  input logic [`BW_WUI_W-1:0]       read_info,
+  input logic                       rsp0_push,
+  input logic                       rsp0_room,
+  input logic                       rsp1_push,
+  input logic                       rsp1_room
+);
+
+  int failures = 0;
+
+  // Handshakes
+  feat_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && m_feat_valid && !m_feat_ready |=> m_feat_valid &&
+      $stable({m_feat_marker, m_feat_data, m_feat_chunk, m_feat_chunk_last, m_feat_src, m_feat_dst,
+               m_feat_coef, m_feat_info}))
+  else begin
+    failures++;
+    $error("bw_gather: feature beat changed before it was taken");
+  end
+
+  read_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable({m_rd_offset, m_rd_two, m_rd_tag}))
+  else begin
+    failures++;
+    $error("bw_gather: read request changed before it was taken");
+  end
+
+  read_shape: assert property (@(posedge clk) disable iff (!rst_n)
+    m_rd_valid |-> m_rd_win == `BW_WIN_FEAT_IN && m_rd_offset[5:0] == 6'd0 &&
+      (!m_rd_two || m_rd_offset[6] == 1'b0))
+  else begin
+    failures++;
+    $error("bw_gather: read at offset %h two %0d", m_rd_offset, m_rd_two);
+  end
+
+  queue_room0: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && rsp0_push |-> rsp0_room)
+  else begin
+    failures++;
+    $error("bw_gather: response beat arrived at a full queue of port 0");
+  end
+
+  queue_room1: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && rsp1_push |-> rsp1_room)
+  else begin
+    failures++;
+    $error("bw_gather: response beat arrived at a full queue of port 1");
+  end
+
+  marker_empty: assert property (@(posedge clk) disable iff (!rst_n)
+    m_feat_valid && m_feat_marker |-> m_feat_data == '0 && m_feat_chunk_last)
+  else begin
+    failures++;
+    $error("bw_gather: marker with data");
+  end
+
+  // Shadow of every slot and buffer beat, kept from allocations and writes
+  bit                  shadow_valid  [4096];
+  logic [`BW_CTX_W-1:0] shadow_ctx   [4096];
+  logic                shadow_half   [4096];
+  logic [23:0]         shadow_row    [4096];
+  int unsigned         shadow_serial [4096];
+  int unsigned         shadow_epoch  [4096];
+  int unsigned         beat_serial   [8192];
+  int unsigned         fill_serial   [128];
+  int unsigned         epoch [2];
+  int unsigned         serial;
+
+  // Isolation: a chunk reads only beats that its own context wrote for this row in the current interval
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch[0] = epoch[0] + 1;
+      epoch[1] = epoch[1] + 1;
+    end else begin
+      if (read_issue) begin
+        automatic int unsigned s        = read_slot;
+        automatic logic        half     = read_info[`BW_WUI_HALF];
+        automatic int          first    = 256 * read_chunk;
+        automatic int          last     = (first + 256 < read_bytes) ? first + 255 : read_bytes - 1;
+        if (!(shadow_valid[s] && shadow_ctx[s] == read_info[`BW_WUI_CTX] && shadow_half[s] == half &&
+              shadow_row[s] == read_row && shadow_epoch[s] == epoch[half])) begin
+          failures++;
+          $error("bw_gather: context %0d reads row %0d from slot %0d it does not own in this interval",
+                 read_info[`BW_WUI_CTX], read_row, s);
+        end else begin
+          for (int b = (read_shift + first) / 64; b <= (read_shift + last) / 64; b++) begin
+            if (beat_serial[(read_base + b) % 8192] != shadow_serial[s]) begin
+              failures++;
+              $error("bw_gather: row %0d reads buffer beat %0d written by another fill",
+                     read_row, (read_base + b) % 8192);
+            end
+          end
+        end
+      end
+      if (clear_all) begin
+        epoch[0] = epoch[0] + 1;
+        epoch[1] = epoch[1] + 1;
+      end
+      for (int h = 0; h < 2; h++) begin
+        if (clear_half[h]) begin
+          epoch[h] = epoch[h] + 1;
+        end
+      end
+      if (alloc) begin
+        serial = serial + 1;
+        shadow_valid[alloc_slot]  = 1'b1;
+        shadow_ctx[alloc_slot]    = alloc_ctx;
+        shadow_half[alloc_slot]   = alloc_half;
+        shadow_row[alloc_slot]    = alloc_row;
+        shadow_serial[alloc_slot] = serial;
+        shadow_epoch[alloc_slot]  = epoch[alloc_half];
+        fill_serial[alloc_fill]   = serial;
+      end
+      if (write0) begin
+        beat_serial[write0_addr] = fill_serial[write0_fill];
+      end
+      if (write1) begin
+        beat_serial[write1_addr] = fill_serial[write1_fill];
+      end
+    end
+  end
+
+  // Order: every edge leaves as its chunks, in arrival order, and markers pass through
+  typedef struct {
+    logic                  marker;
+    logic [`BW_VTX_W-1:0]  src;
+    logic [`BW_VOFF_W-1:0] dst;
+    logic [15:0]           coef;
+    logic [`BW_WUI_W-1:0]  info;
+    bit                    droppable;
+  } item_t;
+
+  item_t       pending [$];
+  int unsigned next_chunk;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending.delete();
+      next_chunk = 0;
+    end else begin
+      // Items of a context killed while they were inside may be dropped, whole or after some chunks
+      foreach (pending[i]) begin
+        if (ctx_kill[pending[i].info[`BW_WUI_CTX]]) begin
+          pending[i].droppable = 1'b1;
+        end
+      end
+      if (m_feat_valid && m_feat_ready) begin
+        while (pending.size() > 0 && pending[0].droppable &&
+               (pending[0].marker != m_feat_marker || pending[0].src != m_feat_src ||
+                pending[0].info != m_feat_info || (!m_feat_marker && m_feat_chunk != next_chunk))) begin
+          void'(pending.pop_front());
+          next_chunk = 0;
+        end
+        if (pending.size() == 0) begin
+          failures++;
+          $error("bw_gather: output beat with no edge taken");
+        end else if (pending[0].marker != m_feat_marker || pending[0].src != m_feat_src ||
+                     pending[0].dst != m_feat_dst || pending[0].coef != m_feat_coef ||
+                     pending[0].info != m_feat_info || (!m_feat_marker && m_feat_chunk != next_chunk)) begin
+          failures++;
+          $error("bw_gather: output beat out of order (row %0d chunk %0d)", m_feat_src, m_feat_chunk);
+        end else if (m_feat_marker || m_feat_chunk_last) begin
+          void'(pending.pop_front());
+          next_chunk = 0;
+        end else begin
+          next_chunk = next_chunk + 1;
+        end
+      end
+      if (s_edge_valid && s_edge_ready) begin
+        pending.push_back('{s_edge_marker, s_edge_src, s_edge_dst, s_edge_coef, s_edge_info,
+                            ctx_kill[s_edge_info[`BW_WUI_CTX]]});
+      end
+    end
+  end
+
+endmodule
+
+bind bw_gather bw_gather_checker u_gather_checker (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .ctx_kill          (ctx_kill),
+  .s_edge_valid      (s_edge_valid),
+  .s_edge_ready      (s_edge_ready),
+  .s_edge_marker     (s_edge_marker),
+  .s_edge_src        (s_edge_src),
+  .s_edge_dst        (s_edge_dst),
+  .s_edge_coef       (s_edge_coef),
+  .s_edge_info       (s_edge_info),
+  .m_rd_valid        (m_rd_valid),
+  .m_rd_ready        (m_rd_ready),
+  .m_rd_win          (m_rd_win),
+  .m_rd_offset       (m_rd_offset),
+  .m_rd_two          (m_rd_two),
+  .m_rd_tag          (m_rd_tag),
+  .m_feat_valid      (m_feat_valid),
+  .m_feat_ready      (m_feat_ready),
+  .m_feat_marker     (m_feat_marker),
+  .m_feat_data       (m_feat_data),
+  .m_feat_chunk      (m_feat_chunk),
+  .m_feat_chunk_last (m_feat_chunk_last),
+  .m_feat_src        (m_feat_src),
+  .m_feat_dst        (m_feat_dst),
+  .m_feat_coef       (m_feat_coef),
+  .m_feat_info       (m_feat_info),
+  .alloc             (r2_alloc),
+  .alloc_slot        (r2_slot_reg),
+  .alloc_ctx         (r2_ctx_reg),
+  .alloc_half        (r2_half_reg),
+  .alloc_row         (r2_row_reg),
+  .alloc_fill        (fill_free_index),
+  .write0            (write0),
+  .write0_addr       (head_addr[0]),
+  .write0_fill       (head_fill[0]),
+  .write1            (write1),
+  .write1_addr       (head_addr[1]),
+  .write1_fill       (head_fill[1]),
+  .clear_all         (geometry_change),
+  .clear_half        ({(half_used_reg[1] && ctx_kill[half_owner_reg[1]]) ||
+                       (read_retire_interval && read_retire_half),
+                       (half_used_reg[0] && ctx_kill[half_owner_reg[0]]) ||
+                       (read_retire_interval && !read_retire_half)}),
+  .read_issue        (u_read.edge_issue),
+  .read_slot         (read_slot),
+  .read_base         (u_read.e1_base_full[12:0]),
+  .read_chunk        (u_read.e1_chunk_reg),
+  .read_shift        (u_read.e1_shift),
+  .read_bytes        (u_read.e1_bytes),
+  .read_row          (u_read.e1_src),
+  .read_info         (u_read.e1_info_reg),
+  .rsp0_push         (rsp_push[0]),
+  .rsp0_room         (g_rsp[0].u_rsp_fifo.s_ready),
+  .rsp1_push         (rsp_push[1]),
+  .rsp1_room         (g_rsp[1].u_rsp_fifo.s_ready)
+);

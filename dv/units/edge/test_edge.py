@@ -1,0 +1,795 @@
+"""Edge unit tests: fetch, checks, shard windows and edge order"""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+from edgeorder import FIELDS, column_terms, expected_stream, put, window_height
+
+NCTX = 8
+GRAN_W = 42
+WIN_GRAPH = 0
+AGG_SUM, AGG_SUM_COEF, AGG_MEAN = 0, 1, 2
+FAULT_ROW_RANGE, FAULT_ROW_ORDER, FAULT_SLICE = 0x08, 0x09, 0x0A
+WATCHDOG = 400_000
+
+
+def graph_base(ctx):
+    return 0x4000 + ctx * 0x1000
+
+
+class Graph:
+    """CSC arrays laid out in one graph window"""
+
+    def __init__(self, nv, columns, coefs=None, selfcoefs=None):
+        self.nv = nv
+        self.columns = columns
+        self.colptr = [0]
+        self.rowidx = []
+        for column in columns:
+            self.rowidx.extend(column)
+            self.colptr.append(len(self.rowidx))
+        self.coef = coefs if coefs is not None else [(e * 37 + 11) & 0xFFFF for e in range(len(self.rowidx))]
+        self.selfcoef = selfcoefs if selfcoefs is not None else [(v * 53 + 7) & 0xFFFF for v in range(nv)]
+        self.memory = bytearray()
+        self.colptr_off = self.place([(p, 4) for p in self.colptr], 4)
+        self.rowidx_off = self.place([(r, 4) for r in self.rowidx], 4)
+        self.coef_off = self.place([(c, 2) for c in self.coef], 4)
+        self.selfcoef_off = self.place([(c, 2) for c in self.selfcoef], 2)
+
+    def place(self, elements, align):
+        # Leave a random gap so arrays start anywhere within a beat
+        pad = random.randrange(0, 64, align) + 64
+        self.memory.extend(bytes(pad))
+        offset = len(self.memory)
+        for value, size in elements:
+            self.memory.extend(value.to_bytes(size, "little"))
+        self.memory.extend(bytes(256))
+        return offset
+
+    def beat(self, offset):
+        data = self.memory[offset:offset + 64]
+        data = data + bytes(64 - len(data))
+        return int.from_bytes(data, "little")
+
+
+def make_info(graph, ctx, agg, self_loop, flen_in, first_v, num_v, first_e, num_e,
+              iv_base, hub=0, hub_first=0, hub_last=0, self_weight=0x4000, bf16=0, samples=0):
+    info = 0
+    if samples:
+        info = put(info, "D_SAMPLED", 1)
+        info = put(info, "D_SAMPLES", samples)
+    info = put(info, "D_AGG", agg)
+    info = put(info, "D_FMT", bf16)
+    info = put(info, "D_SELF", self_loop)
+    info = put(info, "D_NV", graph.nv)
+    info = put(info, "D_FLEN_IN", flen_in)
+    info = put(info, "D_FLEN_OUT", 16)
+    info = put(info, "D_SELF_WEIGHT", self_weight)
+    info = put(info, "D_COLPTR", graph.colptr_off)
+    info = put(info, "D_ROWIDX", graph.rowidx_off)
+    info = put(info, "D_COEF", graph.coef_off)
+    info = put(info, "D_SELFCOEF", graph.selfcoef_off)
+    info = put(info, "WUI_CTX", ctx)
+    info = put(info, "WUI_FIRST_VERTEX", first_v)
+    info = put(info, "WUI_NUM_VERTEX", num_v)
+    info = put(info, "WUI_END_VERTEX", first_v + num_v)
+    info = put(info, "WUI_IV_BASE", iv_base)
+    info = put(info, "WUI_FIRST_EDGE", first_e)
+    info = put(info, "WUI_NUM_EDGE", num_e)
+    info = put(info, "WUI_HUB", hub)
+    info = put(info, "WUI_HUB_FIRST", hub_first)
+    info = put(info, "WUI_HUB_LAST", hub_last)
+    return info
+
+
+def plan(graph, cap, self_loop):
+    """Work units of whole vertices, hubs cut into pieces of cap - 1 edges"""
+    units = []
+    v = 0
+    while v < graph.nv:
+        degree = len(graph.columns[v])
+        if degree + self_loop > cap:
+            first = graph.colptr[v]
+            pieces = -(-degree // (cap - 1))
+            for piece in range(pieces):
+                start = first + piece * (cap - 1)
+                count = min(cap - 1, graph.colptr[v + 1] - start)
+                units.append(dict(first_v=v, num_v=1, first_e=start, num_e=count, hub=1,
+                                  hub_first=int(piece == 0), hub_last=int(piece == pieces - 1)))
+            v += 1
+            continue
+        start_v = v
+        terms = 0
+        while v < graph.nv and v - start_v < 1024:
+            more = len(graph.columns[v]) + self_loop
+            if more + self_loop > cap or terms + more > cap:
+                break
+            terms += more
+            v += 1
+        units.append(dict(first_v=start_v, num_v=v - start_v, first_e=graph.colptr[start_v],
+                          num_e=graph.colptr[v] - graph.colptr[start_v], hub=0, hub_first=0, hub_last=0))
+    return units
+
+
+def expected_unit(graph, unit, agg, self_loop, height, iv_base, self_weight, hub_state):
+    columns = []
+    for col in range(unit["num_v"]):
+        v = unit["first_v"] + col
+        lo = max(graph.colptr[v], unit["first_e"])
+        hi = min(graph.colptr[v + 1], unit["first_e"] + unit["num_e"])
+        edges = [(e, graph.rowidx[e]) for e in range(lo, hi)]
+        with_self = bool(self_loop)
+        if unit["hub"]:
+            if unit["hub_first"]:
+                hub_state["done"] = False
+            last_row = edges[-1][1] if edges else None
+            with_self = bool(self_loop) and not hub_state["done"] and (
+                unit["hub_last"] or last_row is None or v <= last_row)
+            hub_state["done"] = hub_state["done"] or with_self
+        columns.append(column_terms(edges, v, with_self))
+    items, rows = expected_stream(columns, height, unit["first_v"] - iv_base)
+    for item in items:
+        if item["self"]:
+            item["coef"] = graph.selfcoef[item["index"]] if agg == AGG_SUM_COEF else (
+                self_weight if agg == AGG_SUM else 0)
+        else:
+            item["coef"] = graph.coef[item["index"]] if agg == AGG_SUM_COEF else 0
+    return items, rows
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.graphs = {}
+        self.pending = []
+        self.rows = []
+        self.edges = []
+        self.faults = []
+        self.cycle = 0
+        self.requests = 0
+        self.ready_rate = 0.8
+        self.rd_ready_rate = 0.9
+        self.latency = (20, 60)
+        self.kill = 0
+        self.error_ctx = None
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        base = 0
+        for ctx in range(NCTX):
+            for win in range(4):
+                base |= (graph_base(ctx) + win * 0x100000) << ((ctx * 4 + win) * GRAN_W)
+        dut.cfg_win_base.value = base
+        dut.ctx_kill.value = 0
+        dut.s_wu_valid.value = 0
+        dut.s_wu_info.value = 0
+        dut.m_rd_ready.value = 0
+        dut.m_row_ready.value = 0
+        dut.m_edge_ready.value = 0
+        for port in (0, 1):
+            getattr(dut, f"s_rsp{port}_valid").value = 0
+            getattr(dut, f"s_rsp{port}_err").value = 0
+        dut.rst_n.value = 0
+        for _ in range(5):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        """Memory, sinks and fault monitor, one pass per cycle"""
+        dut = self.dut
+        self.ports = [[], []]
+        while True:
+            await RisingEdge(dut.clk)
+            ports = self.ports
+            self.cycle += 1
+            assert self.cycle < WATCHDOG, "cycle watchdog expired"
+            # Drive this cycle's inputs
+            for port in (0, 1):
+                queue = ports[port]
+                pick = None
+                for index, entry in enumerate(queue):
+                    if entry[0] <= self.cycle:
+                        # Beats of one read stay in order
+                        if entry[3] == 1 and any(e[2] == entry[2] and e[3] == 0 and e[1] == entry[1]
+                                                 for e in queue[:index]):
+                            continue
+                        pick = index
+                        break
+                prefix = f"s_rsp{port}_"
+                if pick is None:
+                    getattr(dut, prefix + "valid").value = 0
+                    continue
+                _, ctx, tag, beat, offset = queue.pop(pick)
+                if (self.kill >> ctx) & 1:
+                    # The read tracker discards beats of a killed context
+                    getattr(dut, prefix + "valid").value = 0
+                    continue
+                getattr(dut, prefix + "valid").value = 1
+                getattr(dut, prefix + "ctx").value = ctx
+                getattr(dut, prefix + "tag").value = tag
+                getattr(dut, prefix + "beat").value = beat
+                getattr(dut, prefix + "err").value = int(ctx == self.error_ctx)
+                getattr(dut, prefix + "data").value = self.graphs[ctx].beat(offset)
+            dut.m_rd_ready.value = int(self.rng.random() < self.rd_ready_rate)
+            dut.m_row_ready.value = int(self.rng.random() < self.ready_rate)
+            dut.m_edge_ready.value = int(self.rng.random() < self.ready_rate)
+            await ReadOnly()
+            if dut.m_rd_valid.value and dut.m_rd_ready.value:
+                ctx = int(dut.m_rd_ctx.value)
+                offset = int(dut.m_rd_offset.value)
+                two = int(dut.m_rd_two.value)
+                tag = int(dut.m_rd_tag.value)
+                assert int(dut.m_rd_win.value) == WIN_GRAPH
+                assert offset % 64 == 0 and (not two or offset % 128 == 0), "misaligned read"
+                self.requests += 1
+                due = self.cycle + self.rng.randint(*self.latency)
+                port = self.rng.randrange(2)
+                for beat in range(2 if two else 1):
+                    ports[port].append((due + beat, ctx, tag, beat, offset + 64 * beat))
+            if dut.m_row_valid.value and dut.m_row_ready.value:
+                self.rows.append((int(dut.m_row_index.value), int(dut.m_row_win_last.value),
+                                  int(dut.m_row_info.value)))
+            if dut.m_edge_valid.value and dut.m_edge_ready.value:
+                self.edges.append(dict(
+                    marker=int(dut.m_edge_marker.value), src=int(dut.m_edge_src.value),
+                    dst=int(dut.m_edge_dst.value), coef=int(dut.m_edge_coef.value),
+                    self=bool(dut.m_edge_self.value), run_first=bool(dut.m_edge_run_first.value),
+                    run_last=bool(dut.m_edge_run_last.value), dst_first=bool(dut.m_edge_dst_first.value),
+                    dst_last=bool(dut.m_edge_dst_last.value), win_last=bool(dut.m_edge_win_last.value),
+                    info=int(dut.m_edge_info.value), rows_seen=len(self.rows)))
+            if dut.fault_valid.value:
+                self.faults.append((int(dut.fault_ctx.value), int(dut.fault_code.value),
+                                    int(dut.fault_addr.value)))
+
+    async def send(self, info):
+        dut = self.dut
+        dut.s_wu_valid.value = 1
+        dut.s_wu_info.value = info
+        while True:
+            await ReadOnly()
+            taken = bool(dut.s_wu_ready.value)
+            await RisingEdge(dut.clk)
+            if taken:
+                break
+        dut.s_wu_valid.value = 0
+
+    async def wait_markers(self, count, limit=20_000):
+        start = self.cycle
+        while sum(item["marker"] for item in self.edges) < count:
+            await RisingEdge(self.dut.clk)
+            if self.cycle - start >= limit:
+                dut = self.dut
+                cocotb.log.error(f"stuck: {self.requests} reads, {len(self.edges)} edges, {len(self.rows)} rows,"
+                                 f" scan state {int(dut.u_scan.state_reg.value)},"
+                                 f" slots {[int(dut.slot_state_reg[i].value) for i in range(8)]},"
+                                 f" credit {int(dut.credit_reg.value)}"
+                                 f" issued {[int(dut.slot_issued_reg[i].value) for i in range(2)]}"
+                                 f" written {[int(dut.slot_written_reg[i].value) for i in range(2)]}"
+                                 f" pushed {[int(dut.slot_pushed_reg[i].value) for i in range(2)]}"
+                                 f" all {[int(dut.slot_issued_all_reg[i].value) for i in range(2)]}"
+                                 f" fetchq {int(dut.queue_fetch_reg.value)} wr {int(dut.queue_wr_reg.value)}"
+                                 f" released {int(dut.u_scan.u_out.released_reg.value)}"
+                                 f" edge level {int(dut.u_scan.u_out.edge_level_unused.value)}"
+                                 f" win count {int(dut.u_scan.win_count_reg.value)}"
+                                 f" rows done {int(dut.u_scan.u_out.rows_done_reg.value)}"
+                                 f" release level {int(dut.u_scan.u_out.release_level_unused.value)}"
+                                 f" row level {int(dut.u_scan.u_out.row_level_unused.value)}"
+                                 f" cur {int(dut.u_scan.cursor_reg.value)} end {int(dut.u_scan.cursor_end_reg.value)}"
+                                 f" col {int(dut.u_scan.col_reg.value)}")
+            assert self.cycle - start < limit, "markers did not arrive"
+
+
+def split_units(edges, rows):
+    """Group the output streams by work unit"""
+    units = []
+    current = []
+    for item in edges:
+        if item["marker"]:
+            units.append((current, item))
+            current = []
+        else:
+            current.append(item)
+    windows = []
+    group = []
+    for row, last, info in rows:
+        group.append((row, info))
+        if last:
+            windows.append(group)
+            group = []
+    assert not group, "rows after the last window end"
+    return units, windows
+
+
+def check_units(bench, expected):
+    units, row_windows = split_units(bench.edges, bench.rows)
+    assert len(units) == len(expected), f"{len(units)} markers, {len(expected)} work units"
+    window_index = 0
+    for number, ((got, marker), (info, items, rows)) in enumerate(zip(units, expected)):
+        assert marker["info"] == info, f"unit {number}: marker info differs"
+        assert len(got) == len(items), f"unit {number}: {len(got)} edges, expected {len(items)}"
+        for position, (have, want) in enumerate(zip(got, items)):
+            for key in ("src", "dst", "coef", "self", "run_first", "run_last", "dst_first",
+                        "dst_last", "win_last"):
+                assert have[key] == want[key], (
+                    f"unit {number} edge {position}: {key} is {have[key]}, expected {want[key]}"
+                    f" (src {want['src']} dst {want['dst']})")
+            assert have["info"] == info
+        for window_rows in rows:
+            got_rows = row_windows[window_index]
+            window_index += 1
+            assert sorted(r for r, _ in got_rows) == sorted(window_rows), (
+                f"unit {number}: window rows differ")
+            assert all(i == info for _, i in got_rows)
+            assert len(got_rows) == len(window_rows), "a row repeats within a window"
+    assert window_index == len(row_windows), "extra row windows"
+    # Every edge leaves after the last row of its window
+    windows_done = 0
+    rows_done = 0
+    for item in bench.edges:
+        if item["marker"]:
+            continue
+        window_rows = row_windows[windows_done]
+        assert item["rows_seen"] >= rows_done + len(window_rows), "edge before its window's rows"
+        if item["win_last"]:
+            rows_done += len(window_rows)
+            windows_done += 1
+
+
+async def run_layer(bench, graph, ctx, agg, self_loop, flen_in, cap, units=None, bf16=0):
+    bench.graphs[ctx] = graph
+    height = window_height(flen_in, bf16)
+    units = units if units is not None else plan(graph, cap, self_loop)
+    hub_state = {"done": False}
+    expected = []
+    start = len([e for e in bench.edges if e["marker"]])
+    for unit in units:
+        iv_base = unit["first_v"] - min(unit["first_v"] % 512, 1024 - unit["num_v"])
+        info = make_info(graph, ctx, agg, self_loop, flen_in, unit["first_v"], unit["num_v"],
+                         unit["first_e"], unit["num_e"], iv_base, unit["hub"], unit["hub_first"],
+                         unit["hub_last"], bf16=bf16)
+        items, rows = expected_unit(graph, unit, agg, self_loop, height, iv_base, 0x4000, hub_state)
+        expected.append((info, items, rows))
+    cocotb.log.info(f"ctx {ctx}: {len(units)} work units, {sum(len(i) for _, i, _ in expected)} terms, "
+                    f"window height {height}")
+    for info, _, _ in expected:
+        await bench.send(info)
+    await bench.wait_markers(start + len(expected), limit=200_000)
+    return expected
+
+
+def random_graph(rng, nv, degree, spread, hubs=()):
+    columns = []
+    for v in range(nv):
+        count = rng.randint(0, 2 * degree)
+        if v in hubs:
+            count = hubs[v]
+        rows = sorted(rng.randrange(0, spread) for _ in range(count))
+        columns.append(rows)
+    return Graph(nv, columns)
+
+
+def checker_clean(dut):
+    failures = int(dut.u_edge_checker.failures.value)
+    cocotb.log.info(f"checker failures: {failures}")
+    assert failures == 0, f"{failures} checker failures"
+
+
+async def fresh(dut, seed):
+    bench = Bench(dut, seed)
+    random.seed(seed)
+    await bench.start()
+    return bench
+
+
+@cocotb.test()
+async def test_sliding_windows(dut):
+    """Clustered rows, so windows slide over empty rows and shrink"""
+    bench = await fresh(dut, 1)
+    rng = random.Random(1)
+    nv = 6000
+    columns = []
+    for v in range(64):
+        rows = sorted(rng.choice([rng.randrange(0, 40), rng.randrange(3000, 3050),
+                                  rng.randrange(5900, 6000)]) for _ in range(rng.randint(0, 12)))
+        columns.append(rows)
+    columns += [[] for _ in range(nv - 64)]
+    graph = Graph(nv, columns)
+    units = [dict(first_v=0, num_v=64, first_e=0, num_e=graph.colptr[64], hub=0, hub_first=0, hub_last=0)]
+    for flen in (128, 500, 1024):
+        await run_layer(bench, graph, 1, AGG_SUM_COEF, 1, flen, 4096, units)
+    cocotb.log.info(f"{len(bench.edges)} edge items, {len(bench.rows)} rows")
+    await check_all(bench, graph, [(units, 128), (units, 500), (units, 1024)], 1, AGG_SUM_COEF, 1)
+
+
+async def check_all(bench, graph, runs, ctx, agg, self_loop):
+    expected = []
+    for units, flen in runs:
+        hub_state = {"done": False}
+        for unit in units:
+            iv_base = unit["first_v"] - min(unit["first_v"] % 512, 1024 - unit["num_v"])
+            info = make_info(graph, ctx, agg, self_loop, flen, unit["first_v"], unit["num_v"],
+                             unit["first_e"], unit["num_e"], iv_base, unit["hub"], unit["hub_first"],
+                             unit["hub_last"])
+            items, rows = expected_unit(graph, unit, agg, self_loop, window_height(flen, 0), iv_base,
+                                        0x4000, hub_state)
+            expected.append((info, items, rows))
+    check_units(bench, expected)
+    assert not bench.faults, f"unexpected faults {bench.faults}"
+    checker_clean(bench.dut)
+
+@cocotb.test()
+async def test_gcn_layer(dut):
+    """Whole INT8 SUM_COEF layer with self loops, random graph, flen 128 and 500"""
+    bench = await fresh(dut, 2)
+    rng = random.Random(2)
+    graph = random_graph(rng, 1500, 4, 1500)
+    runs = []
+    for flen in (128, 500):
+        units = plan(graph, 512, 1)
+        runs.append((units, flen))
+        await run_layer(bench, graph, 3, AGG_SUM_COEF, 1, flen, 512, units)
+    cocotb.log.info(f"{len(bench.edges)} edge items, {len(bench.rows)} rows, {bench.requests} reads")
+    await check_all(bench, graph, runs, 3, AGG_SUM_COEF, 1)
+    checker_clean(dut)
+
+@cocotb.test()
+async def test_empty_and_dedup(dut):
+    """Vertices without edges, a shard with no edges, and rows shared by many columns"""
+    bench = await fresh(dut, 3)
+    nv = 300
+    columns = [[] for _ in range(nv)]
+    for v in range(100, 140):
+        columns[v] = sorted([5, 5, 17, 200, 201, v])
+    graph = Graph(nv, columns)
+    units = [
+        dict(first_v=0, num_v=50, first_e=0, num_e=0, hub=0, hub_first=0, hub_last=0),
+        dict(first_v=100, num_v=40, first_e=graph.colptr[100], num_e=graph.colptr[140] - graph.colptr[100],
+             hub=0, hub_first=0, hub_last=0),
+    ]
+    await run_layer(bench, graph, 0, AGG_SUM, 0, 64, 4096, units)
+    await run_layer(bench, graph, 0, AGG_MEAN, 1, 64, 4096, units)
+    bench_expected = []
+    for agg, self_loop in ((AGG_SUM, 0), (AGG_MEAN, 1)):
+        for unit in units:
+            iv_base = unit["first_v"] - min(unit["first_v"] % 512, 1024 - unit["num_v"])
+            info = make_info(graph, 0, agg, self_loop, 64, unit["first_v"], unit["num_v"], unit["first_e"],
+                             unit["num_e"], iv_base)
+            items, rows = expected_unit(graph, unit, agg, self_loop, window_height(64, 0), iv_base, 0x4000,
+                                        {"done": False})
+            bench_expected.append((info, items, rows))
+    assert len(bench_expected[0][1]) == 0, "the empty shard expects no edges"
+    check_units(bench, bench_expected)
+    assert not bench.faults
+    checker_clean(dut)
+
+@cocotb.test()
+async def test_hub_pieces(dut):
+    """A hub whose edges span several work units, self edge in the piece that reaches its row"""
+    bench = await fresh(dut, 4)
+    rng = random.Random(4)
+    nv = 3000
+    columns = [sorted(rng.randrange(0, nv) for _ in range(rng.randint(0, 3))) for _ in range(nv)]
+    columns[40] = sorted(rng.randrange(0, nv) for _ in range(700))
+    columns[41] = sorted([41] * 5 + [rng.randrange(0, nv) for _ in range(600)])
+    columns[42] = sorted(rng.randrange(0, 30) for _ in range(400))
+    graph = Graph(nv, columns)
+    units = plan(graph, 256, 1)
+    await run_layer(bench, graph, 5, AGG_SUM_COEF, 1, 200, 256, units)
+    cocotb.log.info(f"{sum(u['hub'] for u in units)} hub pieces")
+    await check_all(bench, graph, [(units, 200)], 5, AGG_SUM_COEF, 1)
+
+
+async def expect_fault(bench, graph, ctx, info, code, element_offset):
+    dut = bench.dut
+    bench.graphs[ctx] = graph
+    markers = sum(item["marker"] for item in bench.edges)
+    await bench.send(info)
+    start = bench.cycle
+    while not bench.faults:
+        await RisingEdge(dut.clk)
+        assert bench.cycle - start < 20_000, "no fault reported"
+    fault = bench.faults.pop(0)
+    want = (ctx, code, graph_base(ctx) * 64 + element_offset)
+    assert fault == want, f"fault {fault}, expected {want}"
+    # Kill the context and wait for the unit to drop the work unit
+    await Timer(1, unit="ps")
+    dut.ctx_kill.value = 1 << ctx
+    await bench.wait_markers(markers + 1)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert (int(dut.idle.value) >> ctx) & 1, "context not idle after the kill"
+    await Timer(1, unit="ps")
+    dut.ctx_kill.value = 0
+    assert not bench.faults, f"extra faults {bench.faults}"
+    checker_clean(dut)
+
+@cocotb.test()
+async def test_faults(dut):
+    """ROW_RANGE, ROW_ORDER and SLICE report the offending element and never hang"""
+    bench = await fresh(dut, 5)
+    nv = 200
+    columns = [[v % 50, (v * 3) % 199] if v % 2 else [] for v in range(nv)]
+    columns = [sorted(c) for c in columns]
+    columns[20] = [3, 250, 7]
+    graph = Graph(nv, columns)
+    info = make_info(graph, 2, AGG_SUM, 0, 64, 10, 20, graph.colptr[10], graph.colptr[30] - graph.colptr[10], 0)
+    await expect_fault(bench, graph, 2, info, FAULT_ROW_RANGE, graph.rowidx_off + 4 * (graph.colptr[20] + 1))
+    columns[20] = [3, 9, 7]
+    graph = Graph(nv, columns)
+    info = make_info(graph, 2, AGG_SUM, 0, 64, 10, 20, graph.colptr[10], graph.colptr[30] - graph.colptr[10], 0)
+    await expect_fault(bench, graph, 2, info, FAULT_ROW_ORDER, graph.rowidx_off + 4 * (graph.colptr[20] + 2))
+    info = make_info(graph, 6, AGG_SUM, 0, 64, 10, 20, graph.colptr[10] + 1,
+                     graph.colptr[30] - graph.colptr[10] - 1, 0)
+    await expect_fault(bench, graph, 6, info, FAULT_SLICE, graph.colptr_off + 4 * 10)
+    info = make_info(graph, 6, AGG_SUM, 0, 64, 10, 20, graph.colptr[10], graph.colptr[30] - graph.colptr[10] - 1, 0)
+    await expect_fault(bench, graph, 6, info, FAULT_SLICE, graph.colptr_off + 4 * 30)
+    # A later work unit of another context still runs
+    columns[20] = [3, 7, 9]
+    graph = Graph(nv, columns)
+    bench.edges.clear()
+    bench.rows.clear()
+    units = plan(graph, 4096, 1)
+    await run_layer(bench, graph, 1, AGG_SUM, 1, 64, 4096, units)
+    await check_all(bench, graph, [(units, 64)], 1, AGG_SUM, 1)
+    checker_clean(dut)
+
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """Cycles per term with ready sinks and a fixed 170-cycle memory, reported, not a target"""
+    bench = await fresh(dut, 6)
+    bench.ready_rate = 1.0
+    bench.rd_ready_rate = 1.0
+    bench.latency = (170, 170)
+    rng = random.Random(6)
+    graph = random_graph(rng, 2048, 4, 2048)
+    runs = []
+    for flen in (128, 500):
+        units = plan(graph, 4096, 1)
+        runs.append((units, flen))
+        start = bench.cycle
+        expected = await run_layer(bench, graph, 2, AGG_SUM_COEF, 1, flen, 4096, units)
+        terms = sum(len(items) for _, items, _ in expected)
+        cycles = bench.cycle - start
+        cocotb.log.info(f"flen {flen}: {terms} terms in {cycles} cycles, {cycles / terms:.2f} cycles per term")
+    await check_all(bench, graph, runs, 2, AGG_SUM_COEF, 1)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def test_sparse_wide(dut):
+    """1,024 columns of degree 4 over a wide row range, so nearly every term opens its own window"""
+    bench = await fresh(dut, 7)
+    bench.ready_rate = 1.0
+    bench.rd_ready_rate = 1.0
+    bench.latency = (170, 170)
+    rng = random.Random(7)
+    nv = 1 << 20
+    columns = [sorted(rng.randrange(0, nv) for _ in range(4)) for _ in range(1024)]
+    graph = Graph(1024, columns)
+    graph.nv = nv
+    units = [dict(first_v=0, num_v=1024, first_e=0, num_e=4096, hub=0, hub_first=0, hub_last=0)]
+    start = bench.cycle
+    expected = await run_layer(bench, graph, 4, AGG_SUM_COEF, 0, 1024, 4096, units, bf16=1)
+    cycles = bench.cycle - start
+    windows = sum(len(rows) for _, _, rows in expected)
+    cocotb.log.info(f"4096 terms in {windows} windows took {cycles} cycles, {cycles / 4096:.2f} cycles per term")
+    check_units(bench, expected)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset with reads and windows in flight, the memory reset with it, then a work unit in the first cycle"""
+    bench = await fresh(dut, 8)
+    rng = random.Random(8)
+    graph = random_graph(rng, 1500, 4, 1500)
+    bench.graphs[3] = graph
+    units = plan(graph, 512, 1)
+    sender = cocotb.start_soon(send_all(bench, graph, units))
+    while len(bench.edges) < 200:
+        await RisingEdge(dut.clk)
+    sender.cancel()
+    cocotb.log.info(f"reset after {len(bench.edges)} edge items and {bench.requests} reads")
+    dut.rst_n.value = 0
+    dut.s_wu_valid.value = 0
+    await RisingEdge(dut.clk)
+    bench.ports[0].clear()
+    bench.ports[1].clear()
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    bench.edges.clear()
+    bench.rows.clear()
+    bench.faults.clear()
+    unit = units[len(units) // 2]
+    iv_base = unit["first_v"] - min(unit["first_v"] % 512, 1024 - unit["num_v"])
+    info = make_info(graph, 3, AGG_SUM_COEF, 1, 128, unit["first_v"], unit["num_v"], unit["first_e"],
+                     unit["num_e"], iv_base)
+    dut.s_wu_valid.value = 1
+    dut.s_wu_info.value = info
+    dut.rst_n.value = 1
+    await ReadOnly()
+    assert int(dut.s_wu_ready.value) == 1, "work unit not taken in the first cycle after reset"
+    await RisingEdge(dut.clk)
+    dut.s_wu_valid.value = 0
+    await bench.wait_markers(1)
+    items, rows = expected_unit(graph, unit, AGG_SUM_COEF, 1, window_height(128, 0), iv_base, 0x4000,
+                                {"done": False})
+    check_units(bench, [(info, items, rows)])
+    assert not bench.faults
+    checker_clean(dut)
+
+
+async def send_all(bench, graph, units):
+    for unit in units:
+        iv_base = unit["first_v"] - min(unit["first_v"] % 512, 1024 - unit["num_v"])
+        await bench.send(make_info(graph, 3, AGG_SUM_COEF, 1, 128, unit["first_v"], unit["num_v"],
+                                   unit["first_e"], unit["num_e"], iv_base))
+
+
+class SampledGraph(Graph):
+    """A host-built sample index: samples slots per vertex, 0xFFFFFFFF for an empty slot"""
+
+    def __init__(self, nv, slots, samples):
+        self.nv = nv
+        self.samples = samples
+        self.slots = slots
+        self.memory = bytearray()
+        self.colptr_off = 0
+        self.rowidx_off = 0
+        self.selfcoef_off = 0
+        flat = [row for vertex in slots for row in vertex]
+        self.coef_off = self.place([(row, 4) for row in flat], 4)
+
+    def columns_for(self, first_v, num_v, self_loop):
+        columns = []
+        for v in range(first_v, first_v + num_v):
+            kept = sorted(((row, slot) for slot, row in enumerate(self.slots[v]) if row != 0xFFFF_FFFF))
+            columns.append(column_terms([(slot, row) for row, slot in kept], v, bool(self_loop)))
+        return columns
+
+
+def sampled_plan(graph, cap, self_loop):
+    units = []
+    v = 0
+    per_vertex = graph.samples + self_loop
+    while v < graph.nv:
+        count = max(1, min(1024, cap // per_vertex, graph.nv - v))
+        units.append(dict(first_v=v, num_v=count, first_e=v * graph.samples, num_e=count * graph.samples))
+        v += count
+    return units
+
+
+async def run_sampled(bench, graph, ctx, agg, self_loop, flen_in, cap):
+    bench.graphs[ctx] = graph
+    height = window_height(flen_in, 0)
+    expected = []
+    start = len([e for e in bench.edges if e["marker"]])
+    for unit in sampled_plan(graph, cap, self_loop):
+        iv_base = unit["first_v"] - min(unit["first_v"] % 512, 1024 - unit["num_v"])
+        info = make_info(graph, ctx, agg, self_loop, flen_in, unit["first_v"], unit["num_v"],
+                         unit["first_e"], unit["num_e"], iv_base, samples=graph.samples)
+        columns = graph.columns_for(unit["first_v"], unit["num_v"], self_loop)
+        items, rows = expected_stream(columns, height, unit["first_v"] - iv_base)
+        for item in items:
+            item["coef"] = 0x4000 if (item["self"] and agg == AGG_SUM) else 0
+        expected.append((info, items, rows))
+    for info, _, _ in expected:
+        await bench.send(info)
+    await bench.wait_markers(start + len(expected))
+    return expected
+
+
+@cocotb.test()
+async def test_sampled(dut):
+    """Sampled layers: empty slots skipped, slots sorted by row, repeated rows once per slot"""
+    bench = await fresh(dut, 9)
+    rng = random.Random(9)
+    nv = 300
+    slots = [[rng.randrange(0, nv) if rng.random() > 0.25 else 0xFFFF_FFFF for _ in range(8)]
+             for _ in range(nv)]
+    slots[0] = [0xFFFF_FFFF] * 8
+    graph = SampledGraph(nv, slots, 8)
+    expected = await run_sampled(bench, graph, 2, AGG_MEAN, 1, 64, 4096)
+    wide = [[rng.randrange(0, 40) if rng.random() > 0.1 else 0xFFFF_FFFF for _ in range(64)]
+            for _ in range(200)]
+    wide_graph = SampledGraph(200, wide, 64)
+    expected += await run_sampled(bench, wide_graph, 5, AGG_SUM, 0, 500, 700)
+    cocotb.log.info(f"{len(expected)} sampled work units, {sum(len(i) for _, i, _ in expected)} terms")
+    check_units(bench, expected)
+    assert not bench.faults, f"unexpected faults {bench.faults}"
+    # A filled slot at or above nv faults with its address
+    slots[7][3] = nv + 5
+    bad = SampledGraph(nv, slots, 8)
+    info = make_info(bad, 6, AGG_MEAN, 1, 64, 0, 20, 0, 160, 0, samples=8)
+    await expect_fault(bench, bad, 6, info, FAULT_ROW_RANGE, bad.coef_off + 4 * (7 * 8 + 3))
+    checker_clean(dut)
+
+
+def info_ctx(info):
+    return (info >> FIELDS["WUI_CTX"][1]) & 7
+
+
+@cocotb.test()
+async def test_kill_in_flight(dut):
+    """A kill with reads outstanding and an error response: the other context runs on and every credit returns"""
+    bench = await fresh(dut, 10)
+    bench.latency = (150, 250)
+    rng = random.Random(10)
+    graphs = {ctx: random_graph(rng, 800, 4, 800) for ctx in (1, 4, 6)}
+    bench.graphs.update(graphs)
+    plans = {ctx: plan(graphs[ctx], 512, 1) for ctx in (1, 4, 6)}
+    expected = []
+    infos = []
+    for number in range(3):
+        for ctx in (1, 4, 6):
+            unit = plans[ctx][number]
+            iv_base = unit["first_v"] - min(unit["first_v"] % 512, 1024 - unit["num_v"])
+            info = make_info(graphs[ctx], ctx, AGG_SUM_COEF, 1, 128, unit["first_v"], unit["num_v"],
+                             unit["first_e"], unit["num_e"], iv_base)
+            infos.append(info)
+            if ctx == 4:
+                items, rows = expected_unit(graphs[ctx], unit, AGG_SUM_COEF, 1, window_height(128, 0), iv_base,
+                                            0x4000, {"done": False})
+                expected.append((info, items, rows))
+    # Every beat of context 6 comes back with an error, as the read tracker reports a bad response
+    bench.error_ctx = 6
+    sender = cocotb.start_soon(send_infos(bench, infos))
+    for _ in range(100):
+        await RisingEdge(dut.clk)
+    await Timer(1, unit="ps")
+    bench.kill = (1 << 1) | (1 << 6)
+    dut.ctx_kill.value = bench.kill
+    cocotb.log.info(f"contexts 1 and 6 killed with {bench.requests} reads issued")
+    await sender
+    start = bench.cycle
+    while len([e for e in bench.edges if e["marker"] and info_ctx(e["info"]) == 4]) < 3:
+        await RisingEdge(dut.clk)
+        assert bench.cycle - start < 40_000, "context 4 stopped"
+    for _ in range(300):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.idle.value) == 0xFF, f"idle {int(dut.idle.value):02x} after the kill"
+    assert int(dut.credit_reg.value) == 64, f"{int(dut.credit_reg.value)} of 64 read credits back"
+    cocotb.log.info("every context idle and every credit back")
+    kept_edges = [e for e in bench.edges if info_ctx(e["info"]) == 4]
+    kept_rows = [r for r in bench.rows if info_ctx(r[2]) == 4]
+    edges, rows = bench.edges, bench.rows
+    bench.edges, bench.rows = kept_edges, kept_rows
+    for item in bench.edges:
+        item["rows_seen"] = len(bench.rows)
+    check_units(bench, expected)
+    bench.edges, bench.rows = edges, rows
+    assert not bench.faults
+    await Timer(1, unit="ps")
+    bench.kill = 0
+    bench.error_ctx = None
+    dut.ctx_kill.value = 0
+    # The reopened context runs a work unit cleanly
+    bench.edges.clear()
+    bench.rows.clear()
+    unit = plans[1][0]
+    iv_base = unit["first_v"] - min(unit["first_v"] % 512, 1024 - unit["num_v"])
+    info = make_info(graphs[1], 1, AGG_SUM_COEF, 1, 128, unit["first_v"], unit["num_v"], unit["first_e"],
+                     unit["num_e"], iv_base)
+    await bench.send(info)
+    await bench.wait_markers(1)
+    items, rows = expected_unit(graphs[1], unit, AGG_SUM_COEF, 1, window_height(128, 0), iv_base, 0x4000,
+                                {"done": False})
+    check_units(bench, [(info, items, rows)])
+    checker_clean(dut)
+
+
+async def send_infos(bench, infos):
+    for info in infos:
+        if (bench.kill >> info_ctx(info)) & 1:
+            continue
+        await bench.send(info)

@@ -1,0 +1,535 @@
+"""Gather unit tests: hits, pins, geometry change and isolation"""
+
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, ReadOnly, RisingEdge, Timer
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "edge"))
+from edgeorder import column_terms, expected_stream, put, window_height  # noqa: E402
+
+WIN_FEAT_IN = 1
+FIELD_CTX_LOW = 512
+WATCHDOG = 400_000
+
+
+class Layer:
+    """Input rows of one layer in a context's feat_in window"""
+
+    def __init__(self, rng, ctx, nv, flen_in, bf16=0):
+        self.ctx = ctx
+        self.nv = nv
+        self.flen_in = flen_in
+        self.bf16 = bf16
+        self.row_bytes = flen_in * (2 if bf16 else 1)
+        self.x_in = 128 * rng.randrange(0, 64)
+        self.data = bytes(rng.getrandbits(8) for _ in range(self.x_in + nv * self.row_bytes + 256))
+
+    def row(self, v):
+        assert v < self.nv, "test row outside the layer"
+        start = self.x_in + v * self.row_bytes
+        return self.data[start:start + self.row_bytes]
+
+
+def make_info(layer, half, iv_close, serial):
+    info = 0
+    info = put(info, "D_FMT", layer.bf16)
+    info = put(info, "D_FLEN_IN", layer.flen_in)
+    info = put(info, "D_NV", layer.nv)
+    info = put(info, "D_X_IN", layer.x_in)
+    info = put(info, "WUI_CTX", layer.ctx)
+    info = put(info, "WUI_HALF", half)
+    info = put(info, "WUI_IV_CLOSE", iv_close)
+    info = put(info, "WUI_RING_IDX", serial & 0xFFFF)
+    return info
+
+
+class Slots:
+    """Buffer contents as the specification defines hits, to count the fetches"""
+
+    def __init__(self):
+        self.geometry = None
+        self.slots = {}
+        self.fetches = 0
+
+    def row(self, layer, half, v):
+        beats = -(-layer.row_bytes // 64)
+        geometry = beats
+        if geometry != self.geometry:
+            self.geometry = geometry
+            self.slots = {}
+        count = window_height(layer.flen_in, layer.bf16) * 2
+        key = v % count
+        if self.slots.get(key) != (layer.ctx, half, v):
+            self.slots[key] = (layer.ctx, half, v)
+            self.fetches += 1
+
+    def retire(self, ctx, half):
+        self.slots = {k: s for k, s in self.slots.items() if s[:2] != (ctx, half)}
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.layers = {}
+        self.rows_in = []
+        self.edges_in = []
+        self.window_events = []
+        self.out = []
+        self.cycle = 0
+        self.fetches = 0
+        self.ready_rate = 0.9
+        self.latency = (20, 80)
+        self.kill = 0
+        self.eager = False
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        dut.ctx_kill.value = 0
+        dut.s_row_valid.value = 0
+        dut.s_edge_valid.value = 0
+        dut.m_rd_ready.value = 0
+        dut.m_feat_ready.value = 0
+        for port in (0, 1):
+            getattr(dut, f"s_rsp{port}_valid").value = 0
+            getattr(dut, f"s_rsp{port}_err").value = 0
+        dut.rst_n.value = 0
+        for _ in range(5):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.run())
+        cocotb.start_soon(self.drive_rows())
+        cocotb.start_soon(self.drive_edges())
+
+    async def run(self):
+        dut = self.dut
+        self.ports = [[], []]
+        while True:
+            ports = self.ports
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            assert self.cycle < WATCHDOG, "cycle watchdog expired"
+            for port in (0, 1):
+                queue = ports[port]
+                pick = None
+                for index, entry in enumerate(queue):
+                    if entry[0] <= self.cycle:
+                        if entry[3] == 1 and any(e[2] == entry[2] and e[3] == 0 for e in queue[:index]):
+                            continue
+                        pick = index
+                        break
+                prefix = f"s_rsp{port}_"
+                if pick is None:
+                    getattr(dut, prefix + "valid").value = 0
+                    continue
+                _, ctx, tag, beat, offset = queue.pop(pick)
+                if (self.kill >> ctx) & 1:
+                    # The read tracker discards beats of a killed context
+                    getattr(dut, prefix + "valid").value = 0
+                    continue
+                layer = self.layers[ctx]
+                data = layer.data[offset:offset + 64]
+                data = data + bytes(64 - len(data))
+                getattr(dut, prefix + "valid").value = 1
+                getattr(dut, prefix + "ctx").value = ctx
+                getattr(dut, prefix + "tag").value = tag
+                getattr(dut, prefix + "beat").value = beat
+                getattr(dut, prefix + "data").value = int.from_bytes(data, "little")
+            dut.m_rd_ready.value = int(self.rng.random() < 0.9)
+            dut.m_feat_ready.value = int(self.rng.random() < self.ready_rate)
+            await ReadOnly()
+            if dut.m_rd_valid.value and dut.m_rd_ready.value:
+                ctx = int(dut.m_rd_ctx.value)
+                offset = int(dut.m_rd_offset.value)
+                two = int(dut.m_rd_two.value)
+                tag = int(dut.m_rd_tag.value)
+                assert int(dut.m_rd_win.value) == WIN_FEAT_IN
+                assert offset % 64 == 0 and (not two or offset % 128 == 0), "misaligned read"
+                if tag & 0x3F == 0:
+                    self.fetches += 1
+                if not (self.kill >> ctx) & 1:
+                    due = self.cycle + self.rng.randint(*self.latency)
+                    port = self.rng.randrange(2)
+                    for beat in range(2 if two else 1):
+                        ports[port].append((due + beat, ctx, tag, beat, offset + 64 * beat))
+            if dut.m_feat_valid.value and dut.m_feat_ready.value:
+                self.out.append(dict(
+                    marker=int(dut.m_feat_marker.value), data=int(dut.m_feat_data.value),
+                    chunk=int(dut.m_feat_chunk.value), last=int(dut.m_feat_chunk_last.value),
+                    src=int(dut.m_feat_src.value), dst=int(dut.m_feat_dst.value),
+                    coef=int(dut.m_feat_coef.value), self=int(dut.m_feat_self.value),
+                    flags=(int(dut.m_feat_run_first.value), int(dut.m_feat_run_last.value),
+                           int(dut.m_feat_dst_first.value), int(dut.m_feat_dst_last.value)),
+                    info=int(dut.m_feat_info.value)))
+
+    async def drive_rows(self):
+        dut = self.dut
+        self.row_index = 0
+        while True:
+            await RisingEdge(dut.clk)
+            index = self.row_index
+            if index < len(self.rows_in) and (self.eager or self.rng.random() < 0.8):
+                row, last, info, event = self.rows_in[index]
+                dut.s_row_valid.value = 1
+                dut.s_row_index.value = row
+                dut.s_row_win_last.value = last
+                dut.s_row_info.value = info
+                await ReadOnly()
+                if dut.s_row_ready.value:
+                    self.row_index += 1
+                    if event is not None:
+                        event.set()
+                continue
+            dut.s_row_valid.value = 0
+
+    async def drive_edges(self):
+        dut = self.dut
+        self.edge_index = 0
+        while True:
+            await RisingEdge(dut.clk)
+            index = self.edge_index
+            if index < len(self.edges_in) and (self.eager or self.rng.random() < 0.8):
+                item, info, event = self.edges_in[index]
+                if event is not None and not event.is_set():
+                    dut.s_edge_valid.value = 0
+                    continue
+                dut.s_edge_valid.value = 1
+                dut.s_edge_marker.value = item["marker"]
+                dut.s_edge_src.value = item["src"]
+                dut.s_edge_dst.value = item["dst"]
+                dut.s_edge_coef.value = item["coef"]
+                dut.s_edge_self.value = item["self"]
+                dut.s_edge_run_first.value = item["run_first"]
+                dut.s_edge_run_last.value = item["run_last"]
+                dut.s_edge_dst_first.value = item["dst_first"]
+                dut.s_edge_dst_last.value = item["dst_last"]
+                dut.s_edge_win_last.value = item["win_last"]
+                dut.s_edge_info.value = info
+                await ReadOnly()
+                if dut.s_edge_ready.value:
+                    self.edge_index += 1
+                continue
+            dut.s_edge_valid.value = 0
+
+    def work_unit(self, layer, columns, half, iv_close, serial, model):
+        """Queue the rows and edges of one work unit as the edge unit sends them"""
+        info = make_info(layer, half, iv_close, serial)
+        items, windows = expected_stream(columns, window_height(layer.flen_in, layer.bf16), 0)
+        expected = []
+        position = 0
+        for rows in windows:
+            event = Event()
+            ordered = sorted(rows)
+            self.rng.shuffle(ordered)
+            for number, row in enumerate(ordered):
+                last = number == len(ordered) - 1
+                self.rows_in.append((row, int(last), info, event if last else None))
+                if model is not None:
+                    model.row(layer, half, row)
+            first = True
+            while True:
+                item = items[position]
+                position += 1
+                item = dict(item, marker=0, coef=(item["src"] * 7 + serial) & 0xFFFF, dst=item["dst"] & 0x3FF)
+                self.edges_in.append((item, info, event if first else None))
+                first = False
+                expected.append((item, info))
+                if item["win_last"]:
+                    break
+        marker = dict(marker=1, src=0, dst=0, coef=0, self=0, run_first=0, run_last=0, dst_first=0,
+                      dst_last=0, win_last=0)
+        self.edges_in.append((marker, info, None))
+        expected.append((marker, info))
+        if model is not None and iv_close:
+            model.retire(layer.ctx, half)
+        return expected
+
+    async def wait_output(self, count, limit=100_000):
+        start = self.cycle
+        while len([o for o in self.out if o["last"] or o["marker"]]) < count:
+            await RisingEdge(self.dut.clk)
+            if self.cycle - start >= limit:
+                dut = self.dut
+                cocotb.log.error(f"stuck at {len(self.out)} beats: row seq {int(dut.row_windows_reg.value)},"
+                                 f" ret seq {int(dut.retired_windows_reg.value)}, r1 {int(dut.r1_valid_reg.value)},"
+                                 f" r2 {int(dut.r2_valid_reg.value)}, e1 {int(dut.u_read.e1_valid_reg.value)},"
+                                 f" credit {int(dut.credit_reg.value)}")
+            assert self.cycle - start < limit, "output stopped"
+
+
+def check_output(bench, expected, layers_by_info, first_beat):
+    beats = bench.out[first_beat:]
+    position = 0
+    for number, (item, info) in enumerate(expected):
+        if item["marker"]:
+            got = beats[position]
+            position += 1
+            assert got["marker"] == 1, f"item {number}: expected a marker"
+            assert got["info"] == info and got["data"] == 0
+            continue
+        layer = layers_by_info[info]
+        row = layer.row(item["src"])
+        chunks = -(-len(row) // 256)
+        for chunk in range(chunks):
+            got = beats[position]
+            position += 1
+            assert not got["marker"], f"item {number}: marker where an edge was expected"
+            if got["src"] != item["src"] or got["info"] != info:
+                want_srcs = [i["src"] for i, _ in expected[max(0, number - 5):number + 5]]
+                got_srcs = [b["src"] for b in beats[max(0, position - 6):position + 5]]
+                cocotb.log.error(f"expected {want_srcs}, got {got_srcs}")
+            assert got["src"] == item["src"] and got["info"] == info, f"item {number}: edge order differs"
+            assert got["dst"] == item["dst"] and got["coef"] == item["coef"] and got["self"] == item["self"]
+            assert got["flags"] == (item["run_first"], item["run_last"], item["dst_first"], item["dst_last"])
+            assert got["chunk"] == chunk and got["last"] == int(chunk == chunks - 1), f"item {number}: chunk count"
+            want = int.from_bytes(row[256 * chunk:256 * chunk + 256], "little")
+            assert got["data"] == want, (f"item {number} row {item['src']} chunk {chunk}: data differs"
+                                         f" (ctx {layer.ctx}, flen {layer.flen_in})")
+    assert position == len(beats), f"{len(beats) - position} extra output beats"
+
+
+def random_columns(rng, count, degree, rows):
+    columns = []
+    for v in range(count):
+        edges = sorted(rng.randrange(0, rows) for _ in range(rng.randint(0, 2 * degree)))
+        columns.append(column_terms(list(enumerate(edges)), v, False))
+    return columns
+
+
+async def run_intervals(bench, plan, model):
+    """Send intervals in order on alternating halves; at most two are in flight, as with the edge unit"""
+    first_beat = len(bench.out)
+    done_before = len([o for o in bench.out if o["last"] or o["marker"]])
+    expected = []
+    layers_by_info = {}
+    queued = []
+    half = bench.half
+    for layer, units in plan:
+        bench.layers[layer.ctx] = layer
+        interval = []
+        for number, columns in enumerate(units):
+            close = int(number == len(units) - 1)
+            info = make_info(layer, half, close, bench.serial)
+            layers_by_info[info] = layer
+            interval += bench.work_unit(layer, columns, half, close, bench.serial, model)
+            bench.serial += 1
+        expected += interval
+        queued.append(len(expected))
+        if len(queued) >= 2:
+            await bench.wait_output(done_before + queued[-2])
+        half ^= 1
+    bench.half = half
+    await bench.wait_output(done_before + len(expected))
+    check_output(bench, expected, layers_by_info, first_beat)
+    return expected
+
+
+def checker_clean(dut):
+    failures = int(dut.u_gather_checker.failures.value)
+    cocotb.log.info(f"checker failures: {failures}")
+    assert failures == 0, f"{failures} checker failures"
+
+
+async def fresh(dut, seed):
+    bench = Bench(dut, seed)
+    bench.half = 0
+    bench.serial = 0
+    await bench.start()
+    return bench
+
+
+@cocotb.test()
+async def test_hits_within_interval(dut):
+    """Work units of one interval reuse rows, so later units fetch nothing new"""
+    bench = await fresh(dut, 11)
+    rng = random.Random(11)
+    layer = Layer(rng, 2, 400, 128)
+    shared = random_columns(rng, 30, 6, 400)
+    model = Slots()
+    await run_intervals(bench, [(layer, [shared, shared, shared])], model)
+    rows = len({row for column in shared for row, _, _ in column})
+    cocotb.log.info(f"{bench.fetches} row fetches, {model.fetches} by the hit rules, {rows} distinct rows")
+    assert bench.fetches == model.fetches, "row fetches differ from the hit rules"
+    assert bench.fetches == rows, "a repeated row was fetched again within the interval"
+    checker_clean(dut)
+
+@cocotb.test()
+async def test_pins_and_lengths(dut):
+    """Small windows over rows that share slots, slow output, row lengths across beats"""
+    bench = await fresh(dut, 12)
+    bench.ready_rate = 0.3
+    rng = random.Random(12)
+    model = Slots()
+    for flen in (500, 602, 1000, 64, 1, 1024):
+        layer = Layer(rng, 1, 3000, flen)
+        plan = [(layer, [random_columns(rng, 40, 5, 3000) for _ in range(2)]),
+                (layer, [random_columns(rng, 40, 5, 3000)])]
+        before = bench.fetches
+        await run_intervals(bench, plan, model)
+        cocotb.log.info(f"flen {flen}: {bench.fetches - before} row fetches")
+    assert bench.fetches == model.fetches, f"{bench.fetches} row fetches, {model.fetches} by the hit rules"
+    checker_clean(dut)
+
+@cocotb.test()
+async def test_geometry_and_isolation(dut):
+    """Contexts with the same rows, different data and lengths, interleaved by interval"""
+    bench = await fresh(dut, 13)
+    rng = random.Random(13)
+    first = Layer(rng, 3, 1000, 128)
+    second = Layer(rng, 6, 1000, 128)
+    third = Layer(rng, 4, 1000, 500, bf16=1)
+    plan = []
+    for _ in range(3):
+        plan.append((first, [random_columns(rng, 20, 4, 200) for _ in range(2)]))
+        plan.append((second, [random_columns(rng, 20, 4, 200) for _ in range(2)]))
+        plan.append((third, [random_columns(rng, 10, 4, 200)]))
+    model = Slots()
+    expected = await run_intervals(bench, plan, model)
+    cocotb.log.info(f"{len(expected)} items over {len(plan)} intervals, {bench.fetches} row fetches,"
+                    f" {model.fetches} by the hit rules")
+    assert bench.fetches == model.fetches
+    checker_clean(dut)
+
+@cocotb.test()
+async def test_interval_retire(dut):
+    """Rows are not reused across intervals: the third interval on a half fetches again"""
+    bench = await fresh(dut, 14)
+    rng = random.Random(14)
+    layer = Layer(rng, 0, 1200, 200)
+    shared = random_columns(rng, 25, 5, 500)
+    # Rows of the middle interval use other slots, so stale rows would still be there
+    other = [[(row + 600, kind, index) for row, kind, index in column] for column in shared]
+    model = Slots()
+    await run_intervals(bench, [(layer, [shared]), (layer, [other]), (layer, [shared, shared])], model)
+    rows = len({row for column in shared for row, _, _ in column})
+    cocotb.log.info(f"{bench.fetches} row fetches, {model.fetches} by the hit rules, {rows} distinct rows")
+    assert bench.fetches == model.fetches == 3 * rows
+    checker_clean(dut)
+
+
+
+@cocotb.test()
+async def test_kill(dut):
+    """A killed context is dropped mid-interval while another context runs on, then reopens"""
+    bench = await fresh(dut, 15)
+    rng = random.Random(15)
+    victim = Layer(rng, 2, 2000, 500)
+    other = Layer(rng, 5, 2000, 500)
+    bench.layers[2] = victim
+    bench.layers[5] = other
+    expected_other = []
+    for number in range(3):
+        bench.work_unit(victim, random_columns(rng, 40, 6, 2000), 0, int(number == 2), bench.serial, None)
+        bench.serial += 1
+    for number in range(2):
+        expected_other += bench.work_unit(other, random_columns(rng, 40, 6, 2000), 1, int(number == 1),
+                                          bench.serial, None)
+        bench.serial += 1
+    for _ in range(400):
+        await RisingEdge(dut.clk)
+    bench.kill = 1 << 2
+    dut.ctx_kill.value = bench.kill
+    cocotb.log.info(f"context 2 killed after {len(bench.out)} output beats")
+    start = bench.cycle
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        other_done = len([o for o in bench.out if (o["last"] or o["marker"]) and
+                          (o["info"] >> FIELD_CTX_LOW) & 7 == 5])
+        if other_done == len(expected_other) and (int(dut.idle.value) >> 2) & 1 and \
+                not int(dut.s_row_valid.value) and not int(dut.s_edge_valid.value):
+            break
+        assert bench.cycle - start < 50_000, "killed context did not go idle"
+    cocotb.log.info(f"context 2 idle and context 5 finished {bench.cycle - start} cycles after the kill")
+    assert int(dut.credit_reg.value) == 256, f"{int(dut.credit_reg.value)} of 256 read credits back"
+    assert int(dut.fill_valid_reg.value) == 0, "a fill entry is still held"
+    await Timer(1, unit="ps")
+    # The other context's beats are complete and in order
+    kept = bench.out
+    bench.out = [o for o in kept if (o["info"] >> FIELD_CTX_LOW) & 7 == 5]
+    layers = {info: other for _, info in expected_other}
+    check_output(bench, expected_other, layers, 0)
+    victim_beats = [o for o in kept if (o["info"] >> FIELD_CTX_LOW) & 7 == 2 and not o["marker"]]
+    for beat in victim_beats:
+        row = victim.row(beat["src"])
+        want = int.from_bytes(row[256 * beat["chunk"]:256 * beat["chunk"] + 256], "little")
+        assert beat["data"] == want, "a beat of the killed context carried wrong data"
+    bench.out = kept
+    await Timer(1, unit="ps")
+    bench.kill = 0
+    dut.ctx_kill.value = 0
+    # A reopened context starts clean
+    bench.half = 0
+    await run_intervals(bench, [(victim, [random_columns(rng, 20, 4, 2000)])], None)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset with rows, fills and edges in flight, the memory reset with it, then a row in the first cycle"""
+    bench = await fresh(dut, 16)
+    rng = random.Random(16)
+    layer = Layer(rng, 1, 2000, 500)
+    bench.layers[1] = layer
+    for number in range(3):
+        bench.work_unit(layer, random_columns(rng, 40, 6, 2000), 0, int(number == 2), bench.serial, None)
+        bench.serial += 1
+    for _ in range(300):
+        await RisingEdge(dut.clk)
+    cocotb.log.info(f"reset after {len(bench.out)} output beats and {bench.fetches} row fetches")
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    # The memory and both stream sources restart with the block
+    bench.rows_in = []
+    bench.edges_in = []
+    bench.row_index = 0
+    bench.edge_index = 0
+    bench.ports[0].clear()
+    bench.ports[1].clear()
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    bench.out.clear()
+    bench.half = 0
+    other = Layer(rng, 4, 2000, 128)
+    bench.layers[4] = other
+    expected = bench.work_unit(other, random_columns(rng, 30, 5, 2000), 0, 1, bench.serial, None)
+    layers = {info: other for _, info in expected}
+    bench.serial += 1
+    bench.eager = True
+    await ReadOnly()
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await ReadOnly()
+    assert int(dut.s_row_valid.value) and int(dut.s_row_ready.value), "no row taken in the first cycle after reset"
+    await RisingEdge(dut.clk)
+    bench.eager = False
+    await bench.wait_output(len(expected))
+    check_output(bench, expected, layers, 0)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """Output beats per cycle with a ready sink and a fixed 170-cycle memory, reported, not a target"""
+    bench = await fresh(dut, 17)
+    bench.ready_rate = 1.0
+    bench.latency = (170, 170)
+    bench.eager = True
+    rng = random.Random(17)
+    for flen, rows in ((128, 4000), (500, 4000)):
+        layer = Layer(rng, 3, rows, flen)
+        columns = [random_columns(rng, 64, 8, rows) for _ in range(4)]
+        fetches = bench.fetches
+        start = bench.cycle
+        first = len(bench.out)
+        await run_intervals(bench, [(layer, columns)], None)
+        cycles = bench.cycle - start
+        beats = len(bench.out) - first
+        cocotb.log.info(f"flen {flen}: {beats} output beats and {bench.fetches - fetches} row fetches in"
+                        f" {cycles} cycles, {beats / cycles:.2f} beats per cycle")
+    checker_clean(dut)

@@ -1,0 +1,107 @@
+// Edge column heads
+`include "bw_defs.vh"
+
+module bw_edge_heads (
+    input  wire        clk,
+
+    // Effective head of each column
+    input  wire        clear,
+    input  wire        head_we,
+    input  wire [9:0]  head_waddr,
+    input  wire [24:0] head_wdata,
+
+    // Smallest head, valid the cycle after min_step
+    input  wire        min_step,
+    output wire [24:0] min_value,
+
+    // Columns with a head inside the window, taken in ascending order
+    input  wire        mask,
+    input  wire [24:0] window_end,
+    input  wire        take,
+    output wire        next_any,
+    output wire [9:0]  next_col
+);
+
+  localparam [24:0] NONE = 25'h1FF_FFFF;
+
+  integer i;
+  integer k;
+
+  reg [1024*25-1:0] head_reg;
+  reg [24:0]   group_min_reg [0:31];
+  reg [1023:0] active_reg;
+
+  // Smallest head in two registered steps, each a five-level tree over 32 values
+  reg [24:0] group_min [0:31];
+  reg [24:0] group_tree [1:63];
+  reg [24:0] final_tree [1:63];
+  always @* begin
+    for (i = 0; i < 32; i = i + 1) begin
+      for (k = 0; k < 32; k = k + 1) begin
+        group_tree[32 + k] = head_reg[(i * 32 + k) * 25 +: 25];
+      end
+      for (k = 31; k >= 1; k = k - 1) begin
+        group_tree[k] = (group_tree[2 * k + 1] < group_tree[2 * k]) ? group_tree[2 * k + 1] : group_tree[2 * k];
+      end
+      group_min[i] = group_tree[1];
+    end
+    for (k = 0; k < 32; k = k + 1) begin
+      final_tree[32 + k] = group_min_reg[k];
+    end
+    for (k = 31; k >= 1; k = k - 1) begin
+      final_tree[k] = (final_tree[2 * k + 1] < final_tree[2 * k]) ? final_tree[2 * k + 1] : final_tree[2 * k];
+    end
+  end
+
+  assign min_value = final_tree[1];
+
+  // Next marked column, found in two steps of 32
+  reg [31:0] group_any;
+  reg [4:0]  group_first;
+  reg [31:0] group_bits;
+  reg [4:0]  bit_first;
+  always @* begin
+    for (i = 0; i < 32; i = i + 1) begin
+      group_any[i] = |active_reg[i * 32 +: 32];
+    end
+    group_first = 5'd0;
+    for (i = 31; i >= 0; i = i - 1) begin
+      if (group_any[i]) begin
+        group_first = i[4:0];
+      end
+    end
+    group_bits = active_reg[group_first * 32 +: 32];
+    bit_first  = 5'd0;
+    for (i = 31; i >= 0; i = i - 1) begin
+      if (group_bits[i]) begin
+        bit_first = i[4:0];
+      end
+    end
+  end
+
+  assign next_any = |group_any;
+  assign next_col = {group_first, bit_first};
+
+  // Heads, group minima and the window mask hold no control state, because the scan
+  // clears or recomputes each of them before it reads it
+  always @(posedge clk) begin
+    if (clear) begin
+      head_reg <= {1024{NONE}};
+    end else if (head_we) begin
+      head_reg[head_waddr * 25 +: 25] <= head_wdata;
+    end
+    if (min_step) begin
+      for (i = 0; i < 32; i = i + 1) begin
+        group_min_reg[i] <= group_min[i];
+      end
+    end
+    if (mask) begin
+      for (i = 0; i < 1024; i = i + 1) begin
+        active_reg[i] <= (head_reg[i * 25 +: 25] <= window_end);
+      end
+    end else if (take) begin
+      active_reg[next_col] <= 1'b0;
+    end
+  end
+
+endmodule

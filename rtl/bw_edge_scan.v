@@ -1,0 +1,820 @@
+// Edge window scan
+`include "bw_defs.vh"
+
+module bw_edge_scan (
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+
+    input  wire [`BW_NCTX-1:0]                    ctx_kill,
+    input  wire [`BW_NCTX*`BW_NWIN*`BW_GRAN_W-1:0] cfg_win_base,
+
+    // Fetched work unit
+    input  wire                                   s_start_valid,
+    output wire                                   s_start_ready,
+    input  wire [2:0]                             s_start_slot,
+    input  wire [`BW_WUI_W-1:0]                   s_start_info,
+    output wire                                   done,
+    output wire [2:0]                             done_slot,
+
+    // Slot region reads
+    output reg                                    colptr_re,
+    output reg  [11:0]                            colptr_raddr,
+    input  wire [`BW_DATA_W-1:0]                  colptr_rdata,
+    output reg                                    rowidx_re,
+    output reg  [11:0]                            rowidx_raddr,
+    input  wire [`BW_DATA_W-1:0]                  rowidx_rdata,
+    output reg                                    coef_re,
+    output reg  [11:0]                            coef_raddr,
+    input  wire [`BW_DATA_W-1:0]                  coef_rdata,
+    output reg                                    self_re,
+    output reg  [11:0]                            self_raddr,
+    input  wire [`BW_DATA_W-1:0]                  self_rdata,
+
+    output wire                                   m_row_valid,
+    input  wire                                   m_row_ready,
+    output wire [`BW_VTX_W-1:0]                   m_row_index,
+    output wire                                   m_row_win_last,
+    output wire [`BW_WUI_W-1:0]                   m_row_info,
+
+    output wire                                   m_edge_valid,
+    input  wire                                   m_edge_ready,
+    output wire                                   m_edge_marker,
+    output wire [`BW_VTX_W-1:0]                   m_edge_src,
+    output wire [`BW_VOFF_W-1:0]                  m_edge_dst,
+    output wire [15:0]                            m_edge_coef,
+    output wire                                   m_edge_self,
+    output wire                                   m_edge_run_first,
+    output wire                                   m_edge_run_last,
+    output wire                                   m_edge_dst_first,
+    output wire                                   m_edge_dst_last,
+    output wire                                   m_edge_win_last,
+    output wire [`BW_WUI_W-1:0]                   m_edge_info,
+
+    output wire                                   fault_valid,
+    output wire [`BW_CTX_W-1:0]                   fault_ctx,
+    output wire [`BW_FAULT_W-1:0]                 fault_code,
+    output wire [`BW_ADDR_W-1:0]                  fault_addr,
+
+    output wire [`BW_NCTX-1:0]                    busy
+);
+
+  localparam ROWIDX_BEATS = 264;
+  localparam COEF_BEATS   = 136;
+  localparam SELF_BEATS   = 40;
+
+  localparam ITEM_W     = 57;
+  localparam STATE_W    = 68;
+  localparam [24:0] NONE = 25'h1FF_FFFF;
+
+  localparam S_IDLE  = 5'd0;
+  localparam S_HUB   = 5'd1;
+  localparam S_HUB2  = 5'd2;
+  localparam S_INIT  = 5'd3;
+  localparam S_WIN   = 5'd4;
+  localparam S_COL   = 5'd5;
+  localparam S_EDGE  = 5'd6;
+  localparam S_WEND  = 5'd7;
+  localparam S_MARK  = 5'd8;
+  localparam S_FAULT = 5'd9;
+  localparam S_ABORT = 5'd10;
+  localparam S_MIN1  = 5'd11;
+  localparam S_MIN2  = 5'd12;
+  localparam S_MASK  = 5'd13;
+  localparam S_FIRST = 5'd14;
+  localparam S_SORT  = 5'd15;
+
+
+  reg [4:0]           state_reg;
+  reg [2:0]           slot_reg;
+  reg [`BW_WUI_W-1:0] info_reg;
+
+  // Work unit fields, of which only low offset bits address the regions
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`BW_CTX_W-1:0] ctx        = info_reg[`BW_WUI_CTX];
+  wire [2:0]           agg        = info_reg[`BW_D_AGG];
+  wire                 self_loop  = info_reg[`BW_D_SELF];
+  wire [23:0]          nv         = info_reg[`BW_D_NV];
+  wire                 hub        = info_reg[`BW_WUI_HUB];
+  wire [23:0]          first_v    = info_reg[`BW_WUI_FIRST_VERTEX];
+  wire [10:0]          num_v      = hub ? 11'd1 : info_reg[`BW_WUI_NUM_VERTEX];
+  wire [31:0]          first_e    = info_reg[`BW_WUI_FIRST_EDGE];
+  wire [12:0]          num_e      = info_reg[`BW_WUI_NUM_EDGE];
+  wire [31:0]          end_e      = first_e + {19'd0, num_e};
+  wire [23:0]          iv_base    = info_reg[`BW_WUI_IV_BASE];
+  wire [31:0]          colptr_off = info_reg[`BW_D_COLPTR] + {6'd0, first_v, 2'b00};
+  wire                 sampled    = info_reg[`BW_D_SAMPLED];
+  wire [7:0]           samples    = info_reg[`BW_D_SAMPLES];
+  wire [31:0]          rowidx_off = (sampled ? info_reg[`BW_D_COEF] : info_reg[`BW_D_ROWIDX]) +
+                                    {first_e[29:0], 2'b00};
+  wire [31:0]          coef_off   = info_reg[`BW_D_COEF] + {first_e[30:0], 1'b0};
+  wire [31:0]          self_off   = info_reg[`BW_D_SELFCOEF] + {7'd0, first_v, 1'b0};
+  wire                 coef_on    = (agg == `BW_AGG_SUM_COEF);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [`BW_GRAN_W-1:0] graph_base = cfg_win_base[(ctx * `BW_NWIN + 0) * `BW_GRAN_W +: `BW_GRAN_W];
+  wire [`BW_ADDR_W-1:0] graph_bus  = {graph_base, 6'd0};
+
+  // Window height from the input-buffer geometry
+  wire [11:0] row_bytes = info_reg[`BW_D_FMT] ? {info_reg[`BW_D_FLEN_IN], 1'b0} : {1'b0, info_reg[`BW_D_FLEN_IN]};
+  wire [6:0]  slot_beats = {1'b0, row_bytes[11:6]} + ((row_bytes[5:0] != 6'd0) ? 7'd2 : 7'd1);
+  reg  [11:0] height;
+  always @* begin
+    if (slot_beats <= 7'd2) begin
+      height = 12'd2048;
+    end else if (slot_beats <= 7'd4) begin
+      height = 12'd1024;
+    end else if (slot_beats <= 7'd8) begin
+      height = 12'd512;
+    end else if (slot_beats <= 7'd16) begin
+      height = 12'd256;
+    end else if (slot_beats <= 7'd32) begin
+      height = 12'd128;
+    end else begin
+      height = 12'd64;
+    end
+  end
+
+  // Element positions in the slot regions
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [11:0] rowidx_beat;
+    input [2:0]  slot;
+    input [5:0]  low;
+    input [12:0] index;
+    reg   [15:0] pos;
+    begin
+      pos         = {10'd0, low} + {1'b0, index, 2'b00};
+      rowidx_beat = slot * ROWIDX_BEATS + {2'd0, pos[15:6]};
+    end
+  endfunction
+
+  function [11:0] half_beat;
+    input [2:0]  slot;
+    input        is_self;
+    input [5:0]  low;
+    input [12:0] index;
+    reg   [14:0] pos;
+    begin
+      pos = {9'd0, low} + {1'b0, index, 1'b0};
+      if (is_self) begin
+        half_beat = slot * SELF_BEATS + {3'd0, pos[14:6]};
+      end else begin
+        half_beat = slot * COEF_BEATS + {3'd0, pos[14:6]};
+      end
+    end
+  endfunction
+
+
+  // Lanes of the last reads
+  reg [3:0]  rowidx_lane_reg;
+  reg [4:0]  coef_lane_reg;
+
+  wire [31:0] rowidx_word = rowidx_rdata[rowidx_lane_reg * 32 +: 32];
+  wire [15:0] coef_word   = coef_rdata[coef_lane_reg * 16 +: 16];
+
+  // Column state RAM
+  reg                col_we;
+  reg  [9:0]         col_waddr;
+  reg  [STATE_W-1:0] col_wdata;
+  reg                col_re;
+  reg  [9:0]         col_raddr;
+  wire [STATE_W-1:0] col_rdata;
+
+  bw_ram_1r1w #(
+    .WIDTH (STATE_W),
+    .DEPTH (1024)
+  ) u_column_ram (
+    .clk   (clk),
+    .re    (col_re),
+    .raddr (col_raddr),
+    .rdata (col_rdata),
+    .we    (col_we),
+    .waddr (col_waddr),
+    .wdata (col_wdata)
+  );
+
+  wire [12:0] column_cursor     = col_rdata[12:0];
+  wire [12:0] column_end     = col_rdata[25:13];
+  wire [23:0] column_head    = col_rdata[49:26];
+  wire        column_self    = col_rdata[50];
+  wire        column_started = col_rdata[51];
+  wire [15:0] column_selfcoef   = col_rdata[67:52];
+
+  // Sampled work units: slots sorted per column
+  wire        sort_rd_re;
+  wire [11:0] sort_rd_raddr;
+  wire        sort_col_we;
+  wire [9:0]  sort_col_waddr;
+  wire [67:0] sort_col_wdata;
+  wire        sort_head_we;
+  wire [9:0]  sort_head_waddr;
+  wire [24:0] sort_head_wdata;
+  wire        sort_fault;
+  wire [12:0] sort_fault_index;
+  wire        sort_done;
+  reg         sorted_re;
+  reg  [11:0] sorted_raddr;
+  wire [31:0] sorted_rdata;
+
+  bw_edge_sort u_sort (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (s_start_valid && s_start_ready),
+    .enable       (state_reg == S_SORT),
+    .slot         (slot_reg),
+    .sidx_low     (rowidx_off[5:0]),
+    .samples      (samples),
+    .last_col     (num_v[9:0] - 10'd1),
+    .first_v      (first_v),
+    .nv           (nv),
+    .self_loop    (self_loop),
+    .rd_re        (sort_rd_re),
+    .rd_raddr     (sort_rd_raddr),
+    .rd_data      (rowidx_rdata),
+    .col_we       (sort_col_we),
+    .col_waddr    (sort_col_waddr),
+    .col_wdata    (sort_col_wdata),
+    .head_we      (sort_head_we),
+    .head_waddr   (sort_head_waddr),
+    .head_wdata   (sort_head_wdata),
+    .fault        (sort_fault),
+    .fault_index  (sort_fault_index),
+    .done         (sort_done),
+    .sorted_re    (sorted_re),
+    .sorted_raddr (sorted_raddr),
+    .sorted_rdata (sorted_rdata)
+  );
+
+  // Scan registers
+  reg        hub_self_reg;
+  reg [`BW_NCTX-1:0] self_done_reg;
+
+  reg [24:0] min_reg;
+  // The dedup bitmap needs only the low bits of the window start
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [24:0] window_start_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [24:0] window_end_reg;
+  reg [9:0]  col_reg;
+  reg [9:0]  next_col_reg;
+  reg        next_valid_reg;
+  reg [12:0] cursor_reg;
+  reg [12:0] cursor_end_reg;
+  reg        self_pend_reg;
+  reg        started_reg;
+  reg [15:0] selfcoef_reg;
+  reg        run_first_reg;
+  reg        have_prev_reg;
+  reg [31:0] prev_row_reg;
+  reg [2047:0] seen_reg;
+
+  reg              held_edge_valid_reg;
+  reg [ITEM_W-1:0] held_edge_reg;
+  reg              held_row_valid_reg;
+  reg [23:0]       held_row_reg;
+  reg [12:0]       win_count_reg;
+
+  reg                   fault_valid_reg;
+  reg [`BW_FAULT_W-1:0] fault_code_reg;
+  reg [`BW_ADDR_W-1:0]  fault_addr_reg;
+
+  // Output queues
+  wire              edge_fifo_ready;
+  reg               edge_push;
+  reg  [ITEM_W-1:0] edge_push_item;
+  wire              row_fifo_ready;
+  reg               row_push;
+  reg  [24:0]       row_push_item;
+  wire              info_fifo_ready;
+  reg               release_push;
+  reg  [13:0]       release_push_item;
+  wire              release_fifo_ready;
+  wire [`BW_NCTX-1:0] out_busy;
+
+  wire out_ready = edge_fifo_ready && release_fifo_ready;
+
+  bw_edge_out u_out (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .info              (info_reg),
+    .start_push        (s_start_valid && s_start_ready),
+    .start_info        (s_start_info),
+    .start_ready       (info_fifo_ready),
+    .edge_push         (edge_push),
+    .edge_push_item    (edge_push_item),
+    .edge_ready        (edge_fifo_ready),
+    .row_push          (row_push),
+    .row_push_item     (row_push_item),
+    .row_ready         (row_fifo_ready),
+    .release_push      (release_push),
+    .release_push_item (release_push_item),
+    .release_ready     (release_fifo_ready),
+    .m_row_valid       (m_row_valid),
+    .m_row_ready       (m_row_ready),
+    .m_row_index       (m_row_index),
+    .m_row_win_last    (m_row_win_last),
+    .m_row_info        (m_row_info),
+    .m_edge_valid      (m_edge_valid),
+    .m_edge_ready      (m_edge_ready),
+    .m_edge_marker     (m_edge_marker),
+    .m_edge_src        (m_edge_src),
+    .m_edge_dst        (m_edge_dst),
+    .m_edge_coef       (m_edge_coef),
+    .m_edge_self       (m_edge_self),
+    .m_edge_run_first  (m_edge_run_first),
+    .m_edge_run_last   (m_edge_run_last),
+    .m_edge_dst_first  (m_edge_dst_first),
+    .m_edge_dst_last   (m_edge_dst_last),
+    .m_edge_win_last   (m_edge_win_last),
+    .m_edge_info       (m_edge_info),
+    .busy              (out_busy)
+  );
+
+  assign s_start_ready = rst_n && (state_reg == S_IDLE) && info_fifo_ready;
+  assign done          = (state_reg == S_MARK && out_ready) ||
+                         (state_reg == S_ABORT && out_ready && !held_edge_valid_reg);
+  assign done_slot     = slot_reg;
+
+  assign fault_valid = fault_valid_reg;
+  assign fault_ctx   = ctx;
+  assign fault_code  = fault_code_reg;
+  assign fault_addr  = fault_addr_reg;
+
+  // Current column and edge
+  wire [23:0] col_vertex   = first_v + {14'd0, col_reg};
+  wire [24:0] col_vertex25 = {1'b0, col_vertex};
+  wire        have_real    = (cursor_reg != cursor_end_reg);
+  wire [31:0] row_value    = sampled ? sorted_rdata : rowidx_word;
+  wire        row_in_range = (row_value < {8'd0, nv});
+  wire        real_ok      = have_real && (row_value <= {7'd0, window_end_reg});
+  wire        self_ok      = self_pend_reg && (col_vertex25 <= window_end_reg) &&
+                             (!real_ok || ({8'd0, col_vertex} <= row_value));
+  wire        order_bad    = have_prev_reg && (row_value < prev_row_reg);
+  wire        can_emit     = (!held_edge_valid_reg || edge_fifo_ready) && (!held_row_valid_reg || row_fifo_ready);
+  wire [12:0] cursor_next     = cursor_reg + 13'd1;
+
+  wire [23:0] emit_src  = self_ok ? col_vertex : row_value[23:0];
+  wire [10:0] seen_bit  = emit_src[10:0] - window_start_reg[10:0];
+  wire        seen_hit  = seen_reg[seen_bit];
+  wire [15:0] self_coef = coef_on ? selfcoef_reg :
+                          (agg == `BW_AGG_SUM) ? info_reg[`BW_D_SELF_WEIGHT] : 16'd0;
+  wire [15:0] emit_coef = self_ok ? self_coef : (coef_on ? coef_word : 16'd0);
+  wire [9:0]  emit_dst  = col_vertex[9:0] - iv_base[9:0];
+  wire [ITEM_W-1:0] emit_item = {1'b0, emit_src, emit_dst, emit_coef, self_ok, run_first_reg,
+                                 1'b0, !started_reg, 1'b0, 1'b0};
+
+  // Column pass of a work unit with colptr
+  wire init_self = self_loop && (!hub || hub_self_reg);
+
+  wire                   init_colptr_re;
+  wire [11:0]            init_colptr_raddr;
+  wire                   init_rowidx_re;
+  wire [11:0]            init_rowidx_raddr;
+  wire                   init_self_re;
+  wire [11:0]            init_self_raddr;
+  wire                   init_col_we;
+  wire [9:0]             init_col_waddr;
+  wire [67:0]            init_col_wdata;
+  wire                   init_head_we;
+  wire [9:0]             init_head_waddr;
+  wire [24:0]            init_head_wdata;
+  wire                   init_fault;
+  wire [`BW_FAULT_W-1:0] init_fault_code;
+  wire [31:0]            init_fault_offset;
+  wire                   init_done;
+
+  bw_edge_init u_init (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (s_start_valid && s_start_ready),
+    .enable       (state_reg == S_INIT),
+    .slot         (slot_reg),
+    .hub          (hub),
+    .colptr_off   (colptr_off),
+    .rowidx_off   (rowidx_off),
+    .self_low     (self_off[5:0]),
+    .first_e      (first_e),
+    .end_e        (end_e),
+    .num_v        (num_v),
+    .first_v      (first_v),
+    .nv           (nv),
+    .with_self    (init_self),
+    .colptr_re    (init_colptr_re),
+    .colptr_raddr (init_colptr_raddr),
+    .colptr_rdata (colptr_rdata),
+    .rowidx_re    (init_rowidx_re),
+    .rowidx_raddr (init_rowidx_raddr),
+    .rowidx_rdata (rowidx_rdata),
+    .self_re      (init_self_re),
+    .self_raddr   (init_self_raddr),
+    .self_rdata   (self_rdata),
+    .col_we       (init_col_we),
+    .col_waddr    (init_col_waddr),
+    .col_wdata    (init_col_wdata),
+    .head_we      (init_head_we),
+    .head_waddr   (init_head_waddr),
+    .head_wdata   (init_head_wdata),
+    .fault        (init_fault),
+    .fault_code   (init_fault_code),
+    .fault_offset (init_fault_offset),
+    .done         (init_done)
+  );
+
+  wire killed = ctx_kill[ctx];
+
+  // Effective head of every column: its next real row, or its vertex while the self edge waits
+  wire [24:0] edge_real = have_real ? {1'b0, row_value[23:0]} : NONE;
+  wire [24:0] edge_head = (self_pend_reg && (col_vertex25 < edge_real)) ? col_vertex25 : edge_real;
+
+  wire run_end = (state_reg == S_EDGE) && !self_ok && !real_ok && !(have_real && !row_in_range);
+
+  reg        head_we;
+  reg  [9:0] head_waddr;
+  reg [24:0] head_wdata;
+  always @* begin
+    head_we    = 1'b0;
+    head_waddr = col_reg;
+    head_wdata = edge_head;
+    if (state_reg == S_INIT) begin
+      head_we    = init_head_we;
+      head_waddr = init_head_waddr;
+      head_wdata = init_head_wdata;
+    end else if (state_reg == S_SORT) begin
+      head_we    = sort_head_we;
+      head_waddr = sort_head_waddr;
+      head_wdata = sort_head_wdata;
+    end else if (run_end) begin
+      head_we = 1'b1;
+    end
+  end
+
+  wire [24:0] all_min;
+  wire        next_any;
+  wire [9:0]  next_col;
+  wire        next_take = next_any && ((state_reg == S_FIRST) || (state_reg == S_COL) ||
+                                       (run_end && next_valid_reg));
+
+  bw_edge_heads u_heads (
+    .clk        (clk),
+    .clear      (s_start_valid && s_start_ready),
+    .head_we    (head_we),
+    .head_waddr (head_waddr),
+    .head_wdata (head_wdata),
+    .min_step   (state_reg == S_MIN1),
+    .min_value  (all_min),
+    .mask       (state_reg == S_MASK),
+    .window_end (window_end_reg),
+    .take       (next_take),
+    .next_any   (next_any),
+    .next_col   (next_col)
+  );
+
+  // Read ports and pushes
+  always @* begin
+    colptr_re     = 1'b0;
+    colptr_raddr  = init_colptr_raddr;
+    rowidx_re     = 1'b0;
+    rowidx_raddr  = rowidx_beat(slot_reg, rowidx_off[5:0], cursor_next);
+    coef_re       = 1'b0;
+    coef_raddr    = half_beat(slot_reg, 1'b0, coef_off[5:0], cursor_next);
+    self_re       = 1'b0;
+    self_raddr    = init_self_raddr;
+    col_re        = 1'b0;
+    col_raddr     = next_col;
+    col_we        = 1'b0;
+    col_waddr     = init_col_waddr;
+    col_wdata     = init_col_wdata;
+    edge_push      = 1'b0;
+    edge_push_item = held_edge_reg;
+    row_push       = 1'b0;
+    row_push_item  = {held_row_reg, 1'b0};
+    release_push      = 1'b0;
+    release_push_item = {1'b1, win_count_reg + 13'd1};
+    sorted_re         = 1'b0;
+    sorted_raddr      = cursor_next[11:0];
+
+    case (state_reg)
+      S_HUB: begin
+        rowidx_re    = 1'b1;
+        rowidx_raddr = rowidx_beat(slot_reg, rowidx_off[5:0], num_e - 13'd1);
+      end
+      S_INIT: begin
+        colptr_re    = init_colptr_re;
+        rowidx_re    = init_rowidx_re;
+        rowidx_raddr = init_rowidx_raddr;
+        self_re      = init_self_re;
+        col_we       = init_col_we;
+      end
+      S_FIRST: begin
+        col_re = next_any;
+      end
+      S_SORT: begin
+        rowidx_re    = sort_rd_re;
+        rowidx_raddr = sort_rd_raddr;
+        col_we       = sort_col_we;
+        col_waddr    = sort_col_waddr;
+        col_wdata    = sort_col_wdata;
+      end
+      S_COL: begin
+        sorted_re    = sampled && (column_cursor != column_end);
+        sorted_raddr = column_cursor[11:0];
+        rowidx_re    = (column_cursor != column_end);
+        rowidx_raddr = rowidx_beat(slot_reg, rowidx_off[5:0], column_cursor);
+        coef_re      = (column_cursor != column_end);
+        coef_raddr   = half_beat(slot_reg, 1'b0, coef_off[5:0], column_cursor);
+        col_re       = next_any;
+      end
+      S_EDGE: begin
+        if (!killed && can_emit && (self_ok || (real_ok && row_in_range && !order_bad))) begin
+          edge_push = held_edge_valid_reg;
+          if (!seen_hit) begin
+            row_push = held_row_valid_reg;
+          end
+          if (!self_ok && (cursor_next != cursor_end_reg)) begin
+            rowidx_re = 1'b1;
+            coef_re   = 1'b1;
+            sorted_re = sampled;
+          end
+        end else if (!killed && !self_ok && !real_ok && !(have_real && !row_in_range)) begin
+          col_we    = 1'b1;
+          col_waddr = col_reg;
+          col_wdata = {selfcoef_reg, !run_first_reg || started_reg, self_pend_reg, row_value[23:0], cursor_end_reg, cursor_reg};
+          if (next_valid_reg) begin
+            sorted_re    = sampled && (column_cursor != column_end);
+            sorted_raddr = column_cursor[11:0];
+            rowidx_re    = (column_cursor != column_end);
+            rowidx_raddr = rowidx_beat(slot_reg, rowidx_off[5:0], column_cursor);
+            coef_re      = (column_cursor != column_end);
+            coef_raddr   = half_beat(slot_reg, 1'b0, coef_off[5:0], column_cursor);
+            col_re       = next_any;
+          end
+        end
+      end
+      S_WEND: begin
+        edge_push      = out_ready && row_fifo_ready;
+        edge_push_item = {held_edge_reg[ITEM_W-1:1], 1'b1};
+        row_push       = out_ready && row_fifo_ready;
+        row_push_item  = {held_row_reg, 1'b1};
+        release_push   = out_ready && row_fifo_ready;
+      end
+      S_MARK: begin
+        edge_push         = out_ready;
+        edge_push_item    = {1'b1, {(ITEM_W-1){1'b0}}};
+        release_push      = out_ready;
+        release_push_item = {1'b0, 13'd1};
+      end
+      S_ABORT: begin
+        if (held_edge_valid_reg) begin
+          edge_push      = out_ready && row_fifo_ready;
+          edge_push_item = {held_edge_reg[ITEM_W-1:4], 1'b1, held_edge_reg[2:1], 1'b1};
+          row_push       = out_ready && row_fifo_ready;
+          row_push_item  = {held_row_reg, 1'b1};
+          release_push   = out_ready && row_fifo_ready;
+        end else begin
+          edge_push         = out_ready;
+          edge_push_item    = {1'b1, {(ITEM_W-1){1'b0}}};
+          release_push      = out_ready;
+          release_push_item = {1'b0, 13'd1};
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  wire edge_pushed = edge_push && edge_fifo_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg       <= S_IDLE;
+      held_edge_valid_reg  <= 1'b0;
+      held_row_valid_reg  <= 1'b0;
+      win_count_reg   <= 13'd0;
+      fault_valid_reg <= 1'b0;
+      self_done_reg   <= {`BW_NCTX{1'b0}};
+    end else begin
+      fault_valid_reg <= 1'b0;
+      self_done_reg   <= self_done_reg & ~ctx_kill;
+
+      if (edge_pushed && (state_reg != S_WEND) && (state_reg != S_MARK) && (state_reg != S_ABORT)) begin
+        win_count_reg <= win_count_reg + 13'd1;
+      end
+
+      case (state_reg)
+        S_IDLE: begin
+          if (s_start_valid && s_start_ready) begin
+            slot_reg  <= s_start_slot;
+            info_reg  <= s_start_info;
+            state_reg <= s_start_info[`BW_D_SAMPLED] ? S_SORT :
+                         s_start_info[`BW_WUI_HUB] ? S_HUB : S_INIT;
+            min_reg      <= NONE;
+            hub_self_reg <= 1'b0;
+          end
+        end
+
+        // Place the self edge of a hub in the first piece that reaches its row
+        S_HUB: begin
+          rowidx_lane_reg <= rowidx_off[5:2] + num_e[3:0] - 4'd1;
+          state_reg       <= S_HUB2;
+        end
+        S_HUB2: begin
+          hub_self_reg <= self_loop && (info_reg[`BW_WUI_HUB_FIRST] || !self_done_reg[ctx]) &&
+                          ((num_e == 13'd0) || info_reg[`BW_WUI_HUB_LAST] ||
+                           ({8'd0, first_v} <= rowidx_word));
+          self_done_reg[ctx] <= (self_done_reg[ctx] && !info_reg[`BW_WUI_HUB_FIRST]) ||
+                                (self_loop && ((num_e == 13'd0) || info_reg[`BW_WUI_HUB_LAST] ||
+                                               ({8'd0, first_v} <= rowidx_word)));
+          state_reg <= S_INIT;
+        end
+
+        S_INIT: begin
+          if (init_fault) begin
+            fault_valid_reg <= 1'b1;
+            fault_code_reg  <= init_fault_code;
+            fault_addr_reg  <= graph_bus + {16'd0, init_fault_offset};
+            state_reg       <= S_FAULT;
+          end else if (init_done) begin
+            state_reg <= S_MIN1;
+          end
+        end
+
+        // Report a filled slot at or above nv, else start the windows
+        S_SORT: begin
+          if (sort_fault) begin
+            fault_valid_reg <= 1'b1;
+            fault_code_reg  <= `BW_FAULT_ROW_RANGE;
+            fault_addr_reg  <= graph_bus + {16'd0, rowidx_off + {17'd0, sort_fault_index, 2'b00}};
+            state_reg       <= S_FAULT;
+          end else if (sort_done) begin
+            state_reg <= S_MIN1;
+          end
+        end
+
+        S_MIN1: begin
+          state_reg <= S_MIN2;
+        end
+        S_MIN2: begin
+          min_reg   <= all_min;
+          state_reg <= S_WIN;
+        end
+
+        // Start the next window at the smallest unconsumed row
+        S_WIN: begin
+          if (min_reg == NONE) begin
+            state_reg <= S_MARK;
+          end else begin
+            window_start_reg <= min_reg;
+            window_end_reg   <= min_reg + {13'd0, height} - 25'd1;
+            seen_reg   <= 2048'd0;
+            state_reg  <= S_MASK;
+          end
+        end
+
+        // Mark the columns with a term in the window
+        S_MASK: begin
+          state_reg <= S_FIRST;
+        end
+        S_FIRST: begin
+          if (next_any) begin
+            next_col_reg          <= next_col;
+            state_reg            <= S_COL;
+          end else begin
+            state_reg <= S_WEND;
+          end
+        end
+
+        // Enter the prefetched column and prefetch the one after it
+        S_COL: begin
+          col_reg         <= next_col_reg;
+          cursor_reg         <= column_cursor;
+          cursor_end_reg         <= column_end;
+          self_pend_reg   <= column_self;
+          started_reg     <= column_started;
+          selfcoef_reg       <= column_selfcoef;
+          run_first_reg   <= 1'b1;
+          have_prev_reg   <= 1'b0;
+          rowidx_lane_reg <= rowidx_off[5:2] + column_cursor[3:0];
+          coef_lane_reg   <= coef_off[5:1] + column_cursor[4:0];
+          next_valid_reg   <= next_any;
+          if (next_any) begin
+            next_col_reg          <= next_col;
+          end
+          state_reg <= S_EDGE;
+        end
+
+        S_EDGE: begin
+          if (have_real && !row_in_range && (real_ok || !self_ok)) begin
+            fault_valid_reg <= 1'b1;
+            fault_code_reg  <= `BW_FAULT_ROW_RANGE;
+            fault_addr_reg  <= graph_bus + {16'd0, rowidx_off + {17'd0, cursor_reg, 2'b00}};
+            state_reg       <= S_FAULT;
+          end else if (!self_ok && real_ok && order_bad) begin
+            fault_valid_reg <= 1'b1;
+            fault_code_reg  <= `BW_FAULT_ROW_ORDER;
+            fault_addr_reg  <= graph_bus + {16'd0, rowidx_off + {17'd0, cursor_reg, 2'b00}};
+            state_reg       <= S_FAULT;
+          end else if (self_ok || real_ok) begin
+            if (can_emit && !killed) begin
+              held_edge_valid_reg <= 1'b1;
+              held_edge_reg       <= emit_item;
+              run_first_reg  <= 1'b0;
+              started_reg    <= 1'b1;
+              if (!seen_hit) begin
+                seen_reg[seen_bit] <= 1'b1;
+                held_row_valid_reg     <= 1'b1;
+                held_row_reg           <= emit_src;
+              end
+              if (self_ok) begin
+                self_pend_reg <= 1'b0;
+              end else begin
+                cursor_reg         <= cursor_next;
+                have_prev_reg   <= 1'b1;
+                prev_row_reg    <= row_value;
+                rowidx_lane_reg <= rowidx_off[5:2] + cursor_next[3:0];
+                coef_lane_reg   <= coef_off[5:1] + cursor_next[4:0];
+              end
+            end
+          end else begin
+            if (!run_first_reg) begin
+              held_edge_reg[3] <= 1'b1;
+              held_edge_reg[1] <= !have_real && !self_pend_reg;
+            end
+            if (next_valid_reg) begin
+              col_reg         <= next_col_reg;
+              cursor_reg         <= column_cursor;
+              cursor_end_reg         <= column_end;
+              self_pend_reg   <= column_self;
+              started_reg     <= column_started;
+              selfcoef_reg       <= column_selfcoef;
+              run_first_reg   <= 1'b1;
+              have_prev_reg   <= 1'b0;
+              rowidx_lane_reg <= rowidx_off[5:2] + column_cursor[3:0];
+              coef_lane_reg   <= coef_off[5:1] + column_cursor[4:0];
+              next_valid_reg   <= next_any;
+              if (next_any) begin
+                next_col_reg          <= next_col;
+                  end
+            end else begin
+              state_reg <= S_WEND;
+            end
+          end
+        end
+
+        // Close the window and release its edges
+        S_WEND: begin
+          if (out_ready && row_fifo_ready) begin
+            held_edge_valid_reg <= 1'b0;
+            held_row_valid_reg <= 1'b0;
+            win_count_reg  <= 13'd0;
+            state_reg      <= S_MIN1;
+          end
+        end
+
+        S_MARK: begin
+          if (out_ready) begin
+            state_reg <= S_IDLE;
+          end
+        end
+
+        S_FAULT: begin
+          if (killed) begin
+            state_reg <= S_ABORT;
+          end
+        end
+
+        // Close the open window on both streams, then queue a marker for the info
+        S_ABORT: begin
+          if (held_edge_valid_reg) begin
+            if (out_ready && row_fifo_ready) begin
+              held_edge_valid_reg <= 1'b0;
+              held_row_valid_reg <= 1'b0;
+              win_count_reg  <= 13'd0;
+            end
+          end else if (out_ready) begin
+            state_reg <= S_IDLE;
+          end
+        end
+
+        default: begin
+          state_reg <= S_IDLE;
+        end
+      endcase
+
+      // Drop the work unit of a killed context wherever it stands
+      if (killed && (state_reg != S_IDLE) && (state_reg != S_MARK) && (state_reg != S_ABORT)) begin
+        state_reg <= S_ABORT;
+      end
+    end
+  end
+
+  // Contexts with work here or in the output queues
+  reg [`BW_NCTX-1:0] busy_next;
+  always @* begin
+    busy_next = out_busy;
+    if (state_reg != S_IDLE) begin
+      busy_next[ctx] = 1'b1;
+    end
+  end
+
+  assign busy = busy_next;
+
+endmodule

@@ -1,0 +1,173 @@
+// Edge sample sort
+`include "bw_defs.vh"
+
+module bw_edge_sort (
+    input  wire                  clk,
+    input  wire                  rst_n,
+
+    // Work unit
+    input  wire                  start,
+    input  wire                  enable,
+    input  wire [2:0]            slot,
+    input  wire [5:0]            sidx_low,
+    input  wire [7:0]            samples,
+    input  wire [9:0]            last_col,
+    input  wire [23:0]           first_v,
+    input  wire [23:0]           nv,
+    input  wire                  self_loop,
+
+    // Sample slots in the rowidx region
+    output wire                  rd_re,
+    output wire [11:0]           rd_raddr,
+    input  wire [`BW_DATA_W-1:0] rd_data,
+
+    // Column state and head of each sorted column
+    output wire                  col_we,
+    output wire [9:0]            col_waddr,
+    output wire [67:0]           col_wdata,
+    output wire                  head_we,
+    output wire [9:0]            head_waddr,
+    output wire [24:0]           head_wdata,
+
+    output wire                  fault,
+    output wire [12:0]           fault_index,
+    output wire                  done,
+
+    // Sorted rows for the window scan
+    input  wire                  sorted_re,
+    input  wire [11:0]           sorted_raddr,
+    output wire [31:0]           sorted_rdata
+);
+
+  localparam ROWIDX_BEATS = 264;
+  localparam [24:0] NONE = 25'h1FF_FFFF;
+
+  localparam P_LOAD  = 2'd0;
+  localparam P_RANK  = 2'd1;
+  localparam P_STATE = 2'd2;
+
+  integer i;
+  integer k;
+
+  reg [1:0]  phase_reg;
+  reg [9:0]  col_reg;
+  reg [6:0]  issue_reg;
+  reg        load_reg;
+  reg [6:0]  index_reg;
+  reg [6:0]  count_reg;
+  reg [23:0] head_reg;
+  reg [3:0]  lane_reg;
+  reg [31:0] values [0:63];
+
+  wire [12:0] base    = col_reg * samples[6:0];
+  wire [12:0] element = base + {6'd0, issue_reg};
+  // Beat of the slot; the byte bits go by lane
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] position = {10'd0, sidx_low} + {1'b0, element, 2'b00};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] value   = values[index_reg[5:0]];
+  wire        empty   = (value == `BW_SIDX_EMPTY);
+  wire [23:0] vertex  = first_v + {14'd0, col_reg};
+  wire        issuing = enable && (phase_reg == P_LOAD) && ({1'b0, issue_reg} < samples);
+  wire        bad     = !empty && (value >= {8'd0, nv});
+
+  // Rank of the current value: smaller values, and equal ones from earlier slots
+  reg [63:0] earlier;
+  reg [3:0]  group [0:7];
+  reg [6:0]  rank;
+  always @* begin
+    for (i = 0; i < 64; i = i + 1) begin
+      earlier[i] = (i < samples) && ((values[i] < value) || ((values[i] == value) && (i < index_reg)));
+    end
+    for (i = 0; i < 8; i = i + 1) begin
+      group[i] = 4'd0;
+      for (k = 0; k < 8; k = k + 1) begin
+        group[i] = group[i] + {3'd0, earlier[i * 8 + k]};
+      end
+    end
+    rank = 7'd0;
+    for (i = 0; i < 8; i = i + 1) begin
+      rank = rank + {3'd0, group[i]};
+    end
+  end
+
+  // Sorted rows of the work unit
+  bw_ram_1r1w #(
+    .WIDTH (32),
+    .DEPTH (4096)
+  ) u_sorted_ram (
+    .clk   (clk),
+    .re    (sorted_re),
+    .raddr (sorted_raddr),
+    .rdata (sorted_rdata),
+    .we    (enable && (phase_reg == P_RANK)),
+    .waddr (base[11:0] + {5'd0, rank}),
+    .wdata (value)
+  );
+
+  wire [24:0] real_head = (count_reg != 7'd0) ? {1'b0, head_reg} : NONE;
+
+  assign rd_re       = issuing;
+  assign rd_raddr    = slot * ROWIDX_BEATS + {2'd0, position[15:6]};
+  assign col_we      = enable && (phase_reg == P_STATE);
+  assign col_waddr   = col_reg;
+  assign col_wdata   = {16'd0, 1'b0, self_loop, head_reg, base + {6'd0, count_reg}, base};
+  assign head_we     = col_we;
+  assign head_waddr  = col_reg;
+  assign head_wdata  = (self_loop && ({1'b0, vertex} < real_head)) ? {1'b0, vertex} : real_head;
+  assign fault       = enable && (phase_reg == P_RANK) && bad;
+  assign fault_index = base + {6'd0, index_reg};
+  assign done        = col_we && (col_reg == last_col);
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      phase_reg <= P_LOAD;
+      col_reg   <= 10'd0;
+      issue_reg <= 7'd0;
+      load_reg  <= 1'b0;
+    end else if (enable) begin
+      case (phase_reg)
+        // Load the slots of one column, one per cycle
+        P_LOAD: begin
+          load_reg <= issuing;
+          if (issuing) begin
+            issue_reg <= issue_reg + 7'd1;
+            index_reg <= issue_reg;
+            lane_reg  <= sidx_low[5:2] + element[3:0];
+          end
+          if (load_reg) begin
+            values[index_reg[5:0]] <= rd_data[lane_reg * 32 +: 32];
+            if ({1'b0, index_reg} == samples - 8'd1) begin
+              index_reg <= 7'd0;
+              count_reg <= 7'd0;
+              phase_reg <= P_RANK;
+            end
+          end
+        end
+
+        // Write each slot at its rank, so empty slots sort last
+        P_RANK: begin
+          if (!empty) begin
+            count_reg <= count_reg + 7'd1;
+          end
+          if (rank == 7'd0) begin
+            head_reg <= value[23:0];
+          end
+          if ({1'b0, index_reg} == samples - 8'd1) begin
+            phase_reg <= P_STATE;
+          end else begin
+            index_reg <= index_reg + 7'd1;
+          end
+        end
+
+        default: begin
+          col_reg   <= col_reg + 10'd1;
+          issue_reg <= 7'd0;
+          load_reg  <= 1'b0;
+          phase_reg <= P_LOAD;
+        end
+      endcase
+    end
+  end
+
+endmodule
