@@ -101,3 +101,6 @@ leaf_clock_gate_TOP    := bw_clock_gate
 leaf_clock_gate_MODULE := test_clock_gate
 leaf_clock_gate_DIR    := dv/units/leaf
 leaf_clock_gate_FILES  := rtl/bw_clock_gate.v
+
+# Benches of the units and of the top
+include $(sort $(wildcard dv/units/*/bench.mk)) dv/top/bench.mk
