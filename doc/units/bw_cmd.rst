@@ -1,0 +1,194 @@
+bw_cmd
+======
+
+The command unit turns each open context's ring of descriptors into work units and decides which context's work unit goes to ``bw_edge`` next. It has three parts. The ring fetcher reads and validates descriptors and keeps one current layer per context. The planner streams the layer's colptr array and cuts the layer into work units, which wait in a small queue per context. The scheduler picks among the queues by weighted deficit round-robin, opens and closes intervals, and holds each context's next layer at the barrier until the previous layer completes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``bw_cmd.v``
+     - top, work-unit info assembly, fault reporting, busy and idle
+   * - ``bw_cmd_ring.v``
+     - ring heads and tails, descriptor reads, two check lanes, current descriptor per context
+   * - ``bw_cmd_check.v``
+     - the validation table as combinational checks
+   * - ``bw_cmd_plan.v``
+     - colptr prefetch and buffer, vertex stream, work-unit cutting, estimates, queues
+   * - ``bw_cmd_vmax.v``
+     - shift-subtract divider for ``V_MAX``
+   * - ``bw_cmd_sched.v``
+     - deficit round-robin, turns, intervals, layer barrier, dispatch register
+   * - ``bw_cmd_wu.vh``
+     - layout of a queue entry between planner and scheduler
+
+Ring fetch and validation
+-------------------------
+
+A context fetches while it is open, not killed, has no fault of its own, holds no current descriptor, and its head differs from its tail. The doorbell (``db_valid``) sets the tail. Each fetch is a one-beat read of the graph window at ``RING_BASE + 64 * index`` on the ring lane, tagged with the ring index. Requests of the eight contexts are picked round-robin into one request register, and every context has at most one descriptor read outstanding.
+
+Each response port has its own check lane: the beat is captured, checked in the next cycle and applied in the cycle after. The checks follow the order of the validation table of the interface specification, so the first failing check sets the code. A failing descriptor faults its context with the descriptor's bus address (``WIN_BASE * 64`` of the graph window plus the ring offset), and the context stops fetching until ``ctx_kill`` or a close clears it.
+
+A descriptor with ``mlp_next`` is checked as the first of a pair: the next ring entry must already be posted when the first is checked, and the first must have ``readout`` clear and ``flen_out`` equal to ``hidden``. The second entry is then fetched and checked with the same table, and its pair checks (``chained`` set, ``mlp_next`` and ``readout`` clear, same ``nv`` and ``fmt``, ``flen_in`` equal to the first's ``hidden``) fault ``DESC_CHAIN`` with the first descriptor's address. Its own reserved, code, alignment and range checks fault with its own address. When the pair passes, the head moves past both and the pair counts as one layer. Only the first descriptor travels in the work-unit info, so chained execution is not available yet (see `Not done`_).
+
+A passing descriptor becomes the context's current layer, with the ring index of its (first) descriptor and the context's layer sequence number. The sequence starts at 0 when the context opens and counts layers modulo 256. The current descriptor is released when the layer's last work unit is dispatched, and only then is the next descriptor fetched. Fetch, checks and planning of the next layer therefore overlap the tail of the current layer, which the barrier makes it wait for anyway.
+
+Planner
+-------
+
+The planner serves one context at a time. It picks a context round-robin among those that have a new layer to start, or room in their queue and data to work on, restores that context's saved state, runs until the queue is full or the data runs out, and saves the state again. A switch costs three cycles.
+
+Layer start
+~~~~~~~~~~~
+
+At layer start the planner latches ``WU_CAP`` (values below 2 act as 2), the aggregation estimate factor ``ceil(flen_in * esize / 256)``, the combination factor ``ceil(flen_out / 64) * flen_in`` (four times that for BF16) and ``V_MAX``. The divider computes ``V_MAX = min(1024, floor(8192 / g))`` with ``g = ceil(flen_in / 16) + ceil(hidden / 16)``, which equals the specification's formula because both row lengths are padded to 16 elements. It takes 14 cycles, one quotient bit per cycle, and is shared by all contexts.
+
+Colptr stream
+~~~~~~~~~~~~~
+
+Each context has four block slots of 128 bytes, filled by reads on the plan lane. A block read is two beats when both 64-byte halves overlap the colptr array and one beat otherwise, so a layer never reads outside ``colptr .. colptr + 4 * nv + 3`` rounded to 64 bytes. The slot data sits in two 64 x 512-bit RAMs, one per response port, because both ports can deliver a beat in the same cycle. Beats may return in any order. A slot is ready when all its beats have arrived.
+
+The planner takes one entry per cycle from the current beat, with two idle cycles at each new beat. An entry below its predecessor faults the context with ``COLPTR`` and the entry's bus address, and planning of that context stops. Under ``sampled`` no colptr is read: every vertex has ``samples`` slots, and ``FIRST_EDGE`` and ``NUM_EDGE`` count sample slots from ``samples * v``.
+
+Work units
+~~~~~~~~~~
+
+A vertex has ``terms = degree + self_loop`` (``samples + self_loop`` when sampled). Vertices are added in order to the open work unit. The open work unit is emitted before a vertex when one of these holds:
+
+* the vertex would take the work unit past ``WU_CAP`` terms,
+* the vertex is a hub (more than ``WU_CAP`` terms),
+* the vertex starts a new cell of ``V_MAX`` vertices.
+
+Cells are counted from vertex 0, so no work unit crosses a multiple of ``V_MAX``, and none has more than 1,024 vertices. The work unit that ends at the last vertex is emitted with ``LAYER_LAST``.
+
+A hub is emitted alone, as pieces of ``WU_CAP - 1`` real edges (the last piece takes the rest). Every piece has one vertex, ``HUB`` set, ``HUB_FIRST`` on the first and ``HUB_LAST`` on the last. ``END_VERTEX`` is the hub vertex on every piece but the last and the vertex plus one on the last, so the hub's row belongs to the interval of its last piece.
+
+Two pipeline stages after the cut compute the estimates. The aggregation estimate is ``terms`` times the layer's factor. The planner cannot tell which hub piece holds the self edge, so every piece of a hub with ``self_loop`` is estimated with one extra term. The combination estimate is ``ceil(vertices / 32)`` times the layer's combination factor. The charge is the larger of the two, and ``AGG_BOUND`` is set when the aggregation estimate is at least the combination estimate. The entry then enters the context's queue of four entries.
+
+Scheduler
+---------
+
+The scheduler gives one context at a time a turn. A turn starts in three pipelined cycles:
+
+1. A rotating priority pick over the eight contexts chooses the next eligible one after the previous turn. A context is eligible when its queue is not empty, it has no read or write debt, it is not cleared, and its queue head is not the first work unit of a layer while the previous layer is outstanding.
+2. The credit ``WEIGHT * QUANTUM`` is formed (a weight of 0 acts as 1), and the corrections collected for the context are taken.
+3. The credit and the corrections are added to the context's signed deficit, saturating at the 28-bit limits.
+
+During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, finds the context in debt, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier.
+
+When the deficit drops to zero or below and no other context is eligible, the next round would give the turn straight back to the same context. The scheduler then adds the context's credit at once, once per cycle until the deficit is positive, and the turn and its interval go on. A single tenant therefore fills whole ``V_MAX`` cells. Pending corrections still wait for the context's next regular turn start.
+
+While the layer still has work units to come, a turn waits for the planner when the queue is momentarily empty. This keeps the interval open and the turn's credit in use. You should note that the time the turn waits counts against the other contexts in cycles, though not in charge.
+
+Retire reports (``s_retire_*``) with ``AGG_BOUND`` add ``est - cycles`` to a per-context correction, which enters the deficit at the context's next turn start. Reports of a cleared context are dropped.
+
+Intervals and halves
+~~~~~~~~~~~~~~~~~~~~
+
+At most one interval is open, and it belongs to the context in its turn. The first load after a close is ``IV_FIRST`` and needs a free half. Half 0 is taken when it is free, otherwise half 1. ``IV_BASE`` is the first vertex of that work unit. A load carries ``IV_CLOSE`` when it ends the turn or ends a ``V_MAX`` cell, and therefore always when it carries ``LAYER_LAST``. An interval's rows lie in one cell and start at or after ``IV_BASE``, so every row offset is below ``V_MAX``.
+
+``m_ivopen_*`` is driven in the cycle the ``IV_FIRST`` work unit is taken. The half is then not used for three cycles, so ``half_free`` may take up to three cycles to fall, and a half held by the dispatch register is never given to a second interval.
+
+Dispatch register
+~~~~~~~~~~~~~~~~~
+
+``m_wu_*`` comes from a one-entry register. The descriptor, ring index and layer sequence are copied into it at the load, so the current descriptor may be replaced while a work unit waits. A waiting work unit of a context that is killed or closed is withdrawn without a handshake, so a killed context never waits for a free edge slot.
+
+Barrier
+~~~~~~~
+
+A context's layer is outstanding from the dispatch of its ``LAYER_LAST`` work unit until ``done_valid`` for the context. While it is outstanding, the first work unit of the next layer is not eligible.
+
+Wait bound and share error
+--------------------------
+
+Let ``w_c`` be the weights, ``W`` their sum over the backlogged contexts, ``Q`` the quantum, ``C`` the largest charge and ``D`` = 8 the edge slots. A context ends each dispatch with a deficit above ``-C``, so it needs ``R_c = ceil(C / (w_c * Q))`` turns of credit before it can dispatch again, and ``R_c`` is 1 when ``w_c * Q >= C``. In each round every other context ``j`` dispatches at most ``w_j * Q + C`` of charge. Between two dispatches of a backlogged context ``c``, with no debt and no retire corrections, the other contexts therefore dispatch at most ``R_c`` times the sum over ``j != c`` of ``(w_j * Q + C)`` of charge. The wait in cycles adds ``D * C`` for the work units already in flight, the three-cycle start of each turn, and any time a turn waits for the planner.
+
+Over ``T`` cycles the charge a backlogged context dispatches differs from its share ``w_c / W`` by at most one turn (``w_c * Q + C``), so its relative share error is at most ``W * Q / T + W * C / (w_c * T)``. The fairness test uses weights 1,1,1,1,2,2,4,4 (``W`` = 16), ``Q`` = 256, ``T`` = 40,000 and ``WU_CAP`` = 64 with 16-element INT8 rows (``C`` = 64). Its bounds are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Weight 1
+     - Weight 2
+     - Weight 4
+   * - wait bound, cycles
+     - 4,800
+     - 4,544
+     - 4,032
+   * - longest wait measured, cycles
+     - 4,289
+     - 3,930
+     - 3,232
+   * - share error bound
+     - 12.8%
+     - 11.5%
+     - 10.9%
+   * - worst share error measured
+     - 8.4%
+     - 8.0%
+     - 3.2%
+
+The measured rows come from ``make bench-unit_cmd`` (test ``test_fairness``), whose engine model runs each work unit for its aggregation estimate with eight slots. The requirement's target of 5% is not met. The term ``W * Q / T`` alone is 10.2% at these settings, because a round of 4,096 cycles of charge is a tenth of the window and a weight-1 context receives its whole round's credit in one turn. A 5% guarantee needs ``Q * W`` below about 4% of ``T``, for example ``Q`` of 64 at 40,000 cycles.
+
+Faults, kill and idle
+---------------------
+
+The unit reports ``DESC_RSV``, ``DESC_CODE``, ``DESC_ALIGN``, ``DESC_RANGE``, ``DESC_CHAIN`` and ``COLPTR``. The first fault of a context is kept until it is reported and then the context stops. Faults of several contexts are reported one per cycle, lowest context first. A read response with an error is dropped, and ``bw_rob`` reports it.
+
+A context is cleared while ``ctx_kill`` is high or ``cfg_open`` is low. Clearing resets its head, tail, layer sequence, current descriptor, planner state, colptr slots, queue, deficit, corrections and barrier flag, and withdraws its work unit from the dispatch register. Responses that still arrive for it are ignored. ``idle[c]`` is registered and is high when the context has no fetch, no current descriptor, no planner state, no queued or waiting work unit, no turn, no outstanding layer and no unreported fault. ``ctx_busy[c]`` is high from the descriptor fetch until the layer's completion.
+
+Verification
+------------
+
+The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors and colptr through fake read responses with random latency on both ports, models the edge slots, the halves, retire reports and completions, and compares against a model written from the interface specification (``cmd_model.py``). The bound checker ``dv/checkers/bw_cmd_checker.sv`` is compiled in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``test_reset_state``
+     - idle after reset, a doorbell in the first cycle after reset
+   * - ``test_validation``
+     - 18 illegal descriptors, each code and fault address, no dispatch, idle after the kill
+   * - ``test_validation_word2``
+     - reserved word 2 bits and the ``out_shift`` position
+   * - ``test_chain``
+     - a good pair as one layer, a missing second, four inconsistent pairs, an illegal second
+   * - ``test_work_units``
+     - twelve random layers on three contexts (hubs, empty vertices, sampled, BF16, ``flen_in`` 16 to 1,024) against the model, intervals, barrier
+   * - ``test_colptr_fault``
+     - ``COLPTR`` code and entry address, nothing dispatched past the entry
+   * - ``test_kill``
+     - kill in mid-layer, idle within 50 cycles, the other context exact, reopen
+   * - ``test_fairness``
+     - shares and longest waits with eight backlogged contexts
+   * - ``test_retire_correction``
+     - a context whose work units take twice their estimate gets about half the edges
+   * - ``test_debt_skip``
+     - no turn while in debt, resume after
+   * - ``test_reset_mid_traffic``
+     - reset with two contexts running, outputs low in reset, a doorbell in the first cycle after it
+   * - ``test_ring_wrap``
+     - a ring of three entries wraps, ring indices of the layers
+   * - ``test_kill_random``
+     - 40 kills at random points of fetch, planning and dispatch, idle within 50 cycles, reopen
+   * - ``test_solo_intervals``
+     - a context alone closes intervals only at ``V_MAX`` cells and at the layer end
+
+The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge and no correction or debt has occurred).
+
+``formal/bw_cmd_sched.sby`` proves the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2 and charges of 1 or 2. Queue heads are free inputs that hold until popped, and ``half_free`` and the dispatch ready are free. The ``prove`` task (PDR) passed unbounded in about 2.5 minutes, and the ``bmc`` task passed to depth 16. With the round-robin pointer held at 0 (a deliberate test bug, applied to a copy), the ``prove`` task finds a starving context. Debt, corrections, kills and layer ends are not in the proof.
+
+Not done
+--------
+
+* Chained execution: the second descriptor of a pair is validated and skipped, but not carried to ``bw_comb`` and ``bw_post``, which need it for the second layer.
+* The fairness target of 5% is not met (see above).
+* Synthesis and timing of the unit were not run, so the 425 MHz pipelining is by construction only.
+* Line coverage was measured once by hand under Verilator (no make target yet): 643 of 652 annotated lines (98%) of ``bw_cmd`` and its leaf modules. A kill of the planner's active context in its load cycle is not reached.
+* The bench starts from a random two-state initial state of ``bw_cmd`` only. Reset is tested with the memory and engine models reset at the same time, as the interface specification requires.
+* The planner takes at most one colptr entry per cycle, with two idle cycles per 64-byte beat and four 128-byte blocks of prefetch per context. Layers with very small rows and low degree can outrun it.

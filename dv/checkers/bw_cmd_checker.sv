@@ -1,0 +1,389 @@
+// Command unit checker
+`include "bw_defs.vh"
+`include "bw_cmd_wu.vh"
+
+module bw_cmd_checker (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [  `BW_NCTX-1:0] ctx_kill,
+    input logic [  `BW_NCTX-1:0] cfg_open,
+    input logic [`BW_NCTX*8-1:0] cfg_weight,
+    input logic [          15:0] cfg_quantum,
+
+    input logic                 m_ring_rd_valid,
+    input logic                 m_ring_rd_ready,
+    input logic [`BW_CTX_W-1:0] m_ring_rd_ctx,
+    input logic [`BW_OFF_W-1:0] m_ring_rd_offset,
+    input logic                 m_plan_rd_valid,
+    input logic                 m_plan_rd_ready,
+    input logic [`BW_CTX_W-1:0] m_plan_rd_ctx,
+    input logic [`BW_OFF_W-1:0] m_plan_rd_offset,
+    input logic                 m_plan_rd_two,
+
+    input logic                 m_wu_valid,
+    input logic                 m_wu_ready,
+    input logic [`BW_WUI_W-1:0] m_wu_info,
+    input logic [          1:0] half_free,
+    input logic                 m_ivopen_valid,
+    input logic                 m_ivopen_half,
+
+    input logic                   fault_valid,
+    input logic [`BW_FAULT_W-1:0] fault_code,
+
+    // Scheduler internals
+    input logic                           out_load,
+    input logic [          `BW_CTX_W-1:0] turn_ctx,
+    input logic [           `BW_NCTX-1:0] q_valid,
+    input logic [`BW_NCTX*`BW_CMDQ_W-1:0] q_data,
+    input logic [           `BW_NCTX-1:0] rd_debt,
+    input logic [           `BW_NCTX-1:0] wr_debt,
+    input logic [           `BW_NCTX-1:0] layer_out,
+    input logic                           s_retire_valid,
+    input logic                           s_retire_bound,
+    input logic [       `BW_CHARGE_W-1:0] s_retire_est,
+    input logic [       `BW_CHARGE_W-1:0] s_retire_cycles,
+    input logic                           done_valid,
+    input logic [          `BW_CTX_W-1:0] done_ctx
+);
+
+  localparam int NCTX = `BW_NCTX;
+
+  int                   failures = 0;
+
+  logic [`BW_CTX_W-1:0] wu_ctx;
+  logic [         10:0] wu_num_vertex;
+  logic [         23:0] wu_first_vertex;
+  logic [         23:0] wu_end_vertex;
+  logic [         23:0] wu_iv_base;
+  assign wu_ctx          = m_wu_info[`BW_WUI_CTX];
+  assign wu_num_vertex   = m_wu_info[`BW_WUI_NUM_VERTEX];
+  assign wu_first_vertex = m_wu_info[`BW_WUI_FIRST_VERTEX];
+  assign wu_end_vertex   = m_wu_info[`BW_WUI_END_VERTEX];
+  assign wu_iv_base      = m_wu_info[`BW_WUI_IV_BASE];
+
+  logic [NCTX-1:0] clear;
+  assign clear = ctx_kill | ~cfg_open;
+
+  // Handshakes
+  wu_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_wu_valid && !m_wu_ready && !clear[wu_ctx] |=> m_wu_valid && $stable(
+      m_wu_info
+  ))
+  else begin
+    failures++;
+    $error("bw_cmd: work unit changed or withdrawn before it was taken");
+  end
+
+  ring_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_ring_rd_valid && !m_ring_rd_ready |=>
+            m_ring_rd_valid && $stable(
+      m_ring_rd_offset
+  ) && $stable(
+      m_ring_rd_ctx
+  ))
+  else begin
+    failures++;
+    $error("bw_cmd: descriptor read changed before it was taken");
+  end
+
+  plan_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_plan_rd_valid && !m_plan_rd_ready |=>
+            m_plan_rd_valid && $stable(
+      m_plan_rd_offset
+  ) && $stable(
+      m_plan_rd_two
+  ) && $stable(
+      m_plan_rd_ctx
+  ))
+  else begin
+    failures++;
+    $error("bw_cmd: colptr read changed before it was taken");
+  end
+
+  // Read alignment
+  ring_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_ring_rd_valid |-> m_ring_rd_offset[5:0] == 6'd0)
+  else begin
+    failures++;
+    $error("bw_cmd: descriptor read at %h is not 64-byte aligned", m_ring_rd_offset);
+  end
+
+  plan_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_plan_rd_valid |-> (m_plan_rd_offset[5:0] == 6'd0) &&
+                            (!m_plan_rd_two || (m_plan_rd_offset[6] == 1'b0)))
+  else begin
+    failures++;
+    $error("bw_cmd: colptr read at %h crosses a 128-byte boundary", m_plan_rd_offset);
+  end
+
+  // Interval opening
+  ivopen_with_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_ivopen_valid |-> m_wu_valid && m_wu_ready && m_wu_info[`BW_WUI_IV_FIRST])
+  else begin
+    failures++;
+    $error("bw_cmd: interval opened without its first work unit");
+  end
+
+  ivopen_free_half :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ivopen_valid |-> half_free[m_ivopen_half])
+  else begin
+    failures++;
+    $error("bw_cmd: interval opened on busy half %0d", m_ivopen_half);
+  end
+
+  ivopen_all_firsts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_wu_valid && m_wu_ready && m_wu_info[`BW_WUI_IV_FIRST] && !clear[wu_ctx] |-> m_ivopen_valid)
+  else begin
+    failures++;
+    $error("bw_cmd: first work unit of an interval without its opening");
+  end
+
+  // Work-unit shape
+  wu_vertices :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_wu_valid |-> (wu_num_vertex >= 11'd1) && (wu_num_vertex <= 11'd1024))
+  else begin
+    failures++;
+    $error("bw_cmd: work unit with %0d vertices", wu_num_vertex);
+  end
+
+  wu_in_interval :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_wu_valid |-> (wu_first_vertex >= wu_iv_base) &&
+                       (wu_end_vertex - wu_iv_base <= 24'd1024))
+  else begin
+    failures++;
+    $error("bw_cmd: work unit %0d..%0d outside interval at %0d", wu_first_vertex, wu_end_vertex,
+           wu_iv_base);
+  end
+
+  hub_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_wu_valid && m_wu_info[`BW_WUI_HUB] |-> wu_num_vertex == 11'd1)
+  else begin
+    failures++;
+    $error("bw_cmd: hub piece with %0d vertices", wu_num_vertex);
+  end
+
+  last_closes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_wu_valid && m_wu_info[`BW_WUI_LAYER_LAST] |-> m_wu_info[`BW_WUI_IV_CLOSE])
+  else begin
+    failures++;
+    $error("bw_cmd: layer ends inside an open interval");
+  end
+
+  fault_coded :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_valid |-> fault_code != `BW_FAULT_NONE)
+  else begin
+    failures++;
+    $error("bw_cmd: fault reported without a code");
+  end
+
+  // Layer barrier and hub pieces, tracked per context
+  logic [NCTX-1:0] outstanding;
+  logic [NCTX-1:0] seen;
+  logic [     7:0] last_seq    [NCTX];
+  logic [NCTX-1:0] hub_open;
+  logic [    23:0] hub_vertex  [NCTX];
+  logic            wu_take;
+  logic [     7:0] wu_seq;
+  assign wu_take = m_wu_valid && m_wu_ready;
+  assign wu_seq  = m_wu_info[`BW_WUI_LAYER_SEQ];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      seen        <= '0;
+      hub_open    <= '0;
+    end else begin
+      if (wu_take) begin
+        seen[wu_ctx]       <= 1'b1;
+        last_seq[wu_ctx]   <= wu_seq;
+        hub_open[wu_ctx]   <= m_wu_info[`BW_WUI_HUB] && !m_wu_info[`BW_WUI_HUB_LAST];
+        hub_vertex[wu_ctx] <= wu_first_vertex;
+        if (m_wu_info[`BW_WUI_LAYER_LAST]) begin
+          outstanding[wu_ctx] <= 1'b1;
+        end
+      end
+      if (done_valid) begin
+        outstanding[done_ctx] <= 1'b0;
+      end
+      for (int c = 0; c < NCTX; c++) begin
+        if (clear[c]) begin
+          outstanding[c] <= 1'b0;
+          seen[c]        <= 1'b0;
+          hub_open[c]    <= 1'b0;
+        end
+      end
+    end
+  end
+
+  layer_barrier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wu_take && !clear[wu_ctx] && seen[wu_ctx] && (wu_seq != last_seq[wu_ctx]) |->
+      !outstanding[wu_ctx])
+  else begin
+    failures++;
+    $error("bw_cmd: context %0d started layer %0d before the previous layer completed", wu_ctx,
+           wu_seq);
+  end
+
+  hub_pieces_follow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wu_take && !clear[wu_ctx] && hub_open[wu_ctx] |->
+      m_wu_info[`BW_WUI_HUB] && !m_wu_info[`BW_WUI_HUB_FIRST] &&
+      (wu_first_vertex == hub_vertex[wu_ctx]) && (wu_seq == last_seq[wu_ctx]))
+  else begin
+    failures++;
+    $error("bw_cmd: context %0d broke off hub %0d", wu_ctx, hub_vertex[wu_ctx]);
+  end
+
+  // Intervals never interleave: after a work unit without IV_CLOSE the next is of the same context
+  logic                 iv_open;
+  logic [`BW_CTX_W-1:0] iv_ctx;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      iv_open <= 1'b0;
+    end else begin
+      if (m_wu_valid && m_wu_ready) begin
+        iv_open <= !m_wu_info[`BW_WUI_IV_CLOSE];
+        iv_ctx  <= wu_ctx;
+      end
+      if (iv_open && clear[iv_ctx]) begin
+        iv_open <= 1'b0;
+      end
+    end
+  end
+
+  interval_continues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_wu_valid && m_wu_ready && iv_open && !clear[iv_ctx] |->
+            (wu_ctx == iv_ctx) && !m_wu_info[`BW_WUI_IV_FIRST])
+  else begin
+    failures++;
+    $error("bw_cmd: context %0d dispatched into the open interval of context %0d", wu_ctx, iv_ctx);
+  end
+
+  // Wait bound: charge others dispatch while a backlogged context waits
+  logic [          31:0] charge_max;
+  logic [          31:0] credit_sum;
+  logic                  corrected;
+  logic                  bound_applies;
+  logic [          31:0] others        [NCTX];
+  logic [      NCTX-1:0] backlogged;
+  logic [          31:0] load_charge;
+
+  logic [`BW_CMDQ_W-1:0] head          [NCTX];
+  for (genvar h = 0; h < NCTX; h++) begin : g_head
+    assign head[h] = q_data[h*`BW_CMDQ_W+:`BW_CMDQ_W];
+  end
+  assign load_charge = 32'(head[turn_ctx][`BW_CMDQ_CHARGE]);
+
+  always_comb begin
+    credit_sum    = 0;
+    bound_applies = !corrected && (charge_max != 0);
+    for (int c = 0; c < NCTX; c++) begin
+      logic [7:0] weight;
+      weight = (cfg_weight[c*8+:8] == 8'd0) ? 8'd1 : cfg_weight[c*8+:8];
+      credit_sum += weight * cfg_quantum;
+      if (weight * cfg_quantum < charge_max) begin
+        bound_applies = 1'b0;
+      end
+      backlogged[c] = q_valid[c] && !clear[c] && !rd_debt[c] && !wr_debt[c] &&
+                            !(head[c][`BW_CMDQ_LAYER_FIRST] && layer_out[c]);
+    end
+    if ((rd_debt | wr_debt) != '0) begin
+      bound_applies = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charge_max <= 0;
+      corrected  <= 1'b0;
+      for (int c = 0; c < NCTX; c++) begin
+        others[c] <= 0;
+      end
+    end else begin
+      if (out_load && (load_charge > charge_max)) begin
+        charge_max <= load_charge;
+      end
+      if (s_retire_valid && s_retire_bound && (s_retire_est != s_retire_cycles)) begin
+        corrected <= 1'b1;
+      end
+      for (int c = 0; c < NCTX; c++) begin
+        if (!backlogged[c] || (out_load && (int'(turn_ctx) == c))) begin
+          others[c] <= 0;
+        end else if (out_load) begin
+          others[c] <= others[c] + load_charge;
+        end
+      end
+    end
+  end
+
+  generate
+    for (genvar c = 0; c < NCTX; c++) begin : g_wait
+      logic [31:0] own_credit;
+      logic [31:0] limit;
+      assign own_credit = ((cfg_weight[c*8 +: 8] == 8'd0) ? 32'd1 : 32'(cfg_weight[c*8 +: 8])) *
+                                32'(cfg_quantum);
+      assign limit = credit_sum - own_credit + (NCTX - 1) * charge_max;
+
+      wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) bound_applies |-> others[c] <= limit)
+      else begin
+        failures++;
+        $error("bw_cmd: context %0d waited through %0d cycles of charge, bound %0d", c, others[c],
+               limit);
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind bw_cmd bw_cmd_checker u_cmd_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ctx_kill        (ctx_kill),
+    .cfg_open        (cfg_open),
+    .cfg_weight      (cfg_weight),
+    .cfg_quantum     (cfg_quantum),
+    .m_ring_rd_valid (m_ring_rd_valid),
+    .m_ring_rd_ready (m_ring_rd_ready),
+    .m_ring_rd_ctx   (m_ring_rd_ctx),
+    .m_ring_rd_offset(m_ring_rd_offset),
+    .m_plan_rd_valid (m_plan_rd_valid),
+    .m_plan_rd_ready (m_plan_rd_ready),
+    .m_plan_rd_ctx   (m_plan_rd_ctx),
+    .m_plan_rd_offset(m_plan_rd_offset),
+    .m_plan_rd_two   (m_plan_rd_two),
+    .m_wu_valid      (m_wu_valid),
+    .m_wu_ready      (m_wu_ready),
+    .m_wu_info       (m_wu_info),
+    .half_free       (half_free),
+    .m_ivopen_valid  (m_ivopen_valid),
+    .m_ivopen_half   (m_ivopen_half),
+    .fault_valid     (fault_valid),
+    .fault_code      (fault_code),
+    .out_load        (out_load),
+    .turn_ctx        (turn_ctx),
+    .q_valid         (q_valid),
+    .q_data          (q_data),
+    .rd_debt         (rd_debt),
+    .wr_debt         (wr_debt),
+    .layer_out       (layer_out),
+    .s_retire_valid  (s_retire_valid),
+    .s_retire_bound  (s_retire_bound),
+    .s_retire_est    (s_retire_est),
+    .s_retire_cycles (s_retire_cycles),
+    .done_valid      (done_valid),
+    .done_ctx        (done_ctx)
+);

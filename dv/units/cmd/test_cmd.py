@@ -1,0 +1,624 @@
+"""Command unit tests: validation, work units, scheduling"""
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+import cmd_model as model
+from cmd_env import Env, random_colptr
+
+COLPTR_BASE = 0x200000
+LAYER_STRIDE = 0x8000
+CHECKER = "u_cmd_checker"
+
+UNIT_KEYS = ("first_vertex", "num_vertex", "end_vertex", "first_edge", "num_edge", "hub",
+             "hub_first", "hub_last", "layer_last", "agg_est", "agg_bound")
+
+
+def colptr_offset(ctx, layer):
+    return COLPTR_BASE + (ctx * 8 + layer) * LAYER_STRIDE
+
+
+async def post_layers(env, ctx, layers, start=0):
+    """Write descriptors and colptr arrays, then ring the doorbell once."""
+    index = start
+    for desc, colptr in layers:
+        env.write_desc(ctx, index, desc)
+        if colptr is not None:
+            env.write_words(model.field(desc, "colptr"), colptr)
+        index = (index + 1) % env.ring_size[ctx]
+    await env.doorbell(ctx, index)
+    return index
+
+
+def check_checker(dut):
+    failures = int(getattr(dut, CHECKER).failures.value)
+    assert failures == 0, f"bound checker reported {failures} failures"
+
+
+def units_of(env, ctx):
+    return [u for u in env.units if u["ctx"] == ctx]
+
+
+def compare_units(log, got, expected, desc, what):
+    """Compare dispatched work units with the model, field by field."""
+    for number, (unit, want) in enumerate(zip(got, expected)):
+        if any(unit[key] != want[key] for key in UNIT_KEYS):
+            log.error("%s: unit %d differs: got %s, model %s", what, number,
+                      {k: unit[k] for k in UNIT_KEYS}, {k: want[k] for k in UNIT_KEYS})
+            break
+    assert len(got) == len(expected), f"{what}: {len(got)} work units, model has {len(expected)}"
+    for number, (unit, want) in enumerate(zip(got, expected)):
+        for key in UNIT_KEYS:
+            assert unit[key] == want[key], \
+                f"{what}: unit {number} {key} = {unit[key]}, model {want[key]} ({unit} vs {want})"
+        assert unit["desc"] == desc, f"{what}: unit {number} carries another descriptor"
+        if want["grid_end"] or want["layer_last"]:
+            assert unit["iv_close"], f"{what}: unit {number} ends an interval without IV_CLOSE"
+    log.info("%s: %d work units match the model", what, len(got))
+
+
+def check_intervals(env, vmax_of_seq):
+    """Intervals are runs of one context, one half, one base, within V_MAX rows."""
+    open_unit = None
+    for unit in env.units:
+        if open_unit is None:
+            assert unit["iv_first"], f"unit without IV_FIRST outside an interval: {unit}"
+            open_unit = unit
+        else:
+            assert not unit["iv_first"], "IV_FIRST inside an open interval"
+            assert unit["ctx"] == open_unit["ctx"], "intervals of two contexts interleave"
+            assert unit["half"] == open_unit["half"], "half changed inside an interval"
+        assert unit["iv_base"] == open_unit["first_vertex"], "IV_BASE is not the interval's first vertex"
+        vmax = vmax_of_seq(unit["ctx"], unit["layer_seq"])
+        assert unit["end_vertex"] - unit["iv_base"] <= vmax, \
+            f"interval from {unit['iv_base']} reaches {unit['end_vertex']}, V_MAX {vmax}"
+        if unit["iv_close"]:
+            open_unit = None
+
+
+@cocotb.test()
+async def test_reset_state(dut):
+    """Idle after reset, and a doorbell in the first cycle after reset is taken."""
+    env = Env(dut, seed=11)
+    await env.start()
+    dut.db_valid.value = 1
+    dut.db_ctx.value = 0
+    dut.db_tail.value = 1
+    env.open = 1
+    env.drive_config()
+    await RisingEdge(dut.clk)
+    dut.db_valid.value = 0
+    assert int(dut.m_wu_valid.value) == 0 and int(dut.fault_valid.value) == 0
+    desc = model.make_desc(nv=4, colptr=colptr_offset(0, 0))
+    env.write_desc(0, 0, desc)
+    env.write_words(colptr_offset(0, 0), [0, 1, 2, 3, 4])
+    await env.wait_for(lambda: len(env.units) == 1, 2000, "the work unit of the first doorbell")
+    assert int(dut.ring_head.value) & 0xFFFF == 1, "ring head did not advance"
+    dut._log.info("doorbell in the first cycle after reset ran its layer")
+    check_checker(dut)
+
+
+BAD_DESCRIPTORS = [
+    ("reserved bit in word 0", dict(rsv=[(0, 3, 1)]), model.DESC_RSV),
+    ("reserved bits in word 6", dict(rsv=[(6, 24, 8)]), model.DESC_RSV),
+    ("aggregation code 5", dict(agg=5), model.DESC_CODE),
+    ("SUM_COEF under sampled", dict(agg=1, sampled=1, samples=4), model.DESC_CODE),
+    ("chained on a first descriptor", dict(chained=1), model.DESC_CODE),
+    ("x_in not 128-aligned", dict(x_in=0x40), model.DESC_ALIGN),
+    ("colptr not 4-aligned", dict(colptr=0x1002), model.DESC_ALIGN),
+    ("selfcoef odd", dict(selfcoef=0xA001), model.DESC_ALIGN),
+    ("nv zero", dict(nv=0), model.DESC_RANGE),
+    ("flen_in 1025", dict(flen_in=1025), model.DESC_RANGE),
+    ("flen_out zero", dict(flen_out=0), model.DESC_RANGE),
+    ("samples 65", dict(sampled=1, samples=65), model.DESC_RANGE),
+    ("samples without sampled", dict(samples=3), model.DESC_RANGE),
+    ("hidden without mlp_next", dict(hidden=16), model.DESC_RANGE),
+    ("readout last at nv", dict(readout=1, ro_first=0, ro_last=16), model.DESC_RANGE),
+    ("agg_shift 48", dict(agg_shift=48), model.DESC_RANGE),
+    ("reserved beats code", dict(rsv=[(0, 12, 1)], agg=6), model.DESC_RSV),
+    ("misaligned beats range", dict(x_out=0x20, nv=0), model.DESC_ALIGN),
+]
+
+
+@cocotb.test()
+async def test_validation(dut):
+    """Each illegal descriptor faults its context with the first failing code and its address."""
+    env = Env(dut, seed=12)
+    await env.start()
+    for batch in range(0, len(BAD_DESCRIPTORS), 4):
+        cases = BAD_DESCRIPTORS[batch:batch + 4]
+        env.faults.clear()
+        env.units.clear()
+        for slot, (name, fields, code) in enumerate(cases):
+            ctx = 2 * slot
+            assert model.check_desc(model.make_desc(**fields)) == code, f"model disagrees on {name}"
+            await env.open_ctx(ctx)
+            # A good layer first, then the bad one, so the fault address is of ring entry 1
+            good = model.make_desc(nv=8, colptr=colptr_offset(ctx, 0))
+            bad = model.make_desc(**fields)
+            await post_layers(env, ctx, [(good, list(range(9))), (bad, None)])
+        await env.wait_for(lambda: len(env.faults) == len(cases), 3000, "validation faults")
+        for slot, (name, fields, code) in enumerate(cases):
+            ctx = 2 * slot
+            fault = [f for f in env.faults if f["ctx"] == ctx]
+            assert len(fault) == 1, f"{name}: {len(fault)} faults"
+            want_addr = env.bus_address(env.ring_base[ctx] + 64)
+            assert fault[0]["code"] == code, f"{name}: code {fault[0]['code']:#x}, expected {code:#x}"
+            assert fault[0]["addr"] == want_addr, f"{name}: address {fault[0]['addr']:#x}, expected {want_addr:#x}"
+            dut._log.info("%s: fault %#x at %#x", name, code, want_addr)
+        await env.cycles(200)
+        for slot, (name, fields, code) in enumerate(cases):
+            ctx = 2 * slot
+            layers = {u["layer_seq"] for u in units_of(env, ctx)}
+            assert layers == {0}, f"{name}: work of the faulting descriptor was dispatched ({layers})"
+            await env.kill_ctx(ctx)
+        await env.wait_for(lambda: all(env.idle(2 * s) for s in range(len(cases))), 100, "idle after kill")
+        for slot in range(len(cases)):
+            await env.close_ctx(2 * slot)
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_validation_word2(dut):
+    """Word 2 bits 31..27 are reserved and bits 15..11 hold out_shift, as the specification's table gives them."""
+    env = Env(dut, seed=18)
+    await env.start()
+    await env.open_ctx(0)
+    await env.open_ctx(1)
+    reserved = model.make_desc(rsv=[(2, 27, 5)])
+    shifted = model.make_desc(nv=8, out_shift=31, colptr=colptr_offset(1, 0))
+    await post_layers(env, 0, [(reserved, None)])
+    await post_layers(env, 1, [(shifted, list(range(9)))])
+    await env.cycles(3000)
+    faults = {f["ctx"]: f["code"] for f in env.faults}
+    assert faults.get(0) == model.DESC_RSV, f"word 2 bits 31..27 set gave faults {faults}"
+    assert 1 not in faults, f"out_shift 31 in word 2 bits 15..11 faulted context 1 ({faults[1]:#x})"
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_chain(dut):
+    """A chained pair runs as one layer; a missing or inconsistent second faults with the first's address."""
+    env = Env(dut, seed=13)
+    await env.start()
+    first = model.make_desc(nv=20, mlp_next=1, hidden=32, flen_out=32, colptr=colptr_offset(0, 0))
+    second = model.make_desc(nv=20, chained=1, flen_in=32, colptr=colptr_offset(0, 0))
+    third = model.make_desc(nv=6, colptr=colptr_offset(0, 1))
+    await env.open_ctx(0)
+    colptr = list(range(21))
+    await post_layers(env, 0, [(first, colptr), (second, None), (third, list(range(7)))])
+    await env.wait_for(lambda: any(u["layer_last"] and u["layer_seq"] == 1 for u in env.units), 5000,
+                       "both layers")
+    got = units_of(env, 0)
+    assert {u["ring_idx"] for u in got if u["layer_seq"] == 0} == {0}
+    assert {u["ring_idx"] for u in got if u["layer_seq"] == 1} == {2}, "layer after the chain is not ring entry 2"
+    assert int(dut.ring_head.value) & 0xFFFF == 3
+    assert not env.faults, f"unexpected faults {env.faults}"
+    dut._log.info("chained pair ran as one layer, next layer is ring entry 2")
+
+    # Second entry not posted
+    await env.open_ctx(1)
+    first1 = model.make_desc(nv=20, mlp_next=1, hidden=32, flen_out=32, colptr=colptr_offset(1, 0))
+    await post_layers(env, 1, [(first1, colptr)])
+    # Second with another nv
+    await env.open_ctx(2)
+    first2 = model.make_desc(nv=20, mlp_next=1, hidden=32, flen_out=32, colptr=colptr_offset(2, 0))
+    second2 = model.make_desc(nv=21, chained=1, flen_in=32)
+    await post_layers(env, 2, [(first2, colptr), (second2, None)])
+    # Second with mlp_next set
+    await env.open_ctx(3)
+    second3 = model.make_desc(nv=20, chained=1, flen_in=32, mlp_next=1, hidden=8)
+    await post_layers(env, 3, [(first2, colptr), (second3, None)])
+    # Second not marked chained
+    await env.open_ctx(4)
+    second4 = model.make_desc(nv=20, flen_in=32)
+    await post_layers(env, 4, [(first2, colptr), (second4, None)])
+    # First with flen_out other than hidden
+    await env.open_ctx(5)
+    first5 = model.make_desc(nv=20, mlp_next=1, hidden=32, flen_out=16, colptr=colptr_offset(5, 0))
+    await post_layers(env, 5, [(first5, colptr), (second, None)])
+    await env.wait_for(lambda: len(env.faults) == 5, 3000, "chain faults")
+    for ctx in (1, 2, 3, 4, 5):
+        fault = [f for f in env.faults if f["ctx"] == ctx][0]
+        assert fault["code"] == model.DESC_CHAIN, f"context {ctx}: code {fault['code']:#x}"
+        assert fault["addr"] == env.bus_address(env.ring_base[ctx]), f"context {ctx}: address {fault['addr']:#x}"
+        assert not units_of(env, ctx), f"context {ctx} dispatched work of a bad chain"
+    dut._log.info("missing and inconsistent chains fault DESC_CHAIN at the first descriptor")
+
+    # The second descriptor's own checks fault at its own address
+    await env.open_ctx(6)
+    second6 = model.make_desc(nv=20, chained=1, flen_in=32, agg=7)
+    await post_layers(env, 6, [(first2, colptr), (second6, None)])
+    await env.wait_for(lambda: any(f["ctx"] == 6 for f in env.faults), 3000, "the second's own fault")
+    fault = [f for f in env.faults if f["ctx"] == 6][0]
+    want = env.bus_address(env.ring_base[6] + 64)
+    assert fault["code"] == model.DESC_CODE and fault["addr"] == want, \
+        f"second descriptor fault {fault['code']:#x} at {fault['addr']:#x}, expected DESC_CODE at {want:#x}"
+    dut._log.info("an illegal second descriptor faults DESC_CODE at its own address")
+    check_checker(dut)
+
+
+def layer_set(rng, ctx, count):
+    """Random layers of one context, with hubs, empty vertices and a sampled layer."""
+    layers = []
+    for layer in range(count):
+        nv = rng.randint(30, 400)
+        kind = layer % 3
+        hubs = {rng.randrange(nv): rng.randint(100, 300) for _ in range(2)} if kind == 0 else {}
+        flen_in = rng.choice([16, 128, 500, 602, 1024])
+        if kind == 2:
+            desc = model.make_desc(nv=nv, sampled=1, samples=rng.randint(1, 30), agg=model.AGG_MEAN,
+                                   self_loop=1, flen_in=flen_in, colptr=colptr_offset(ctx, layer),
+                                   fmt=rng.randrange(2))
+            colptr = None
+        else:
+            colptr = random_colptr(rng, nv, rng.randint(1, 20), hubs, start=rng.randint(0, 1000))
+            desc = model.make_desc(nv=nv, self_loop=rng.randrange(2), flen_in=flen_in,
+                                   flen_out=rng.choice([16, 64, 200]), colptr=colptr_offset(ctx, layer)
+                                   + 4 * rng.randrange(32), fmt=rng.randrange(2))
+        layers.append((desc, colptr))
+    return layers
+
+
+@cocotb.test()
+async def test_work_units(dut):
+    """Random layers on three contexts: work units, intervals and the layer barrier against the model."""
+    env = Env(dut, seed=14, latency=(5, 80), ready_rate=0.7)
+    env.slots = 3
+    env.wu_cap = 64
+    env.quantum = 128
+    await env.start()
+    rng = random.Random(14)
+    plans = {}
+    for ctx, weight in ((1, 1), (4, 2), (6, 3)):
+        layers = layer_set(rng, ctx, 4)
+        plans[ctx] = layers
+        await env.open_ctx(ctx, weight)
+        await post_layers(env, ctx, layers)
+    expected_total = 0
+    expected = {}
+    for ctx, layers in plans.items():
+        for seq, (desc, colptr) in enumerate(layers):
+            units = model.plan_layer(desc, colptr, env.wu_cap)
+            expected[(ctx, seq)] = units
+            expected_total += len(units)
+    dut._log.info("waiting for %d work units on three contexts", expected_total)
+    for _ in range(400):
+        if len(env.units) == expected_total and len(env.dones) == 12:
+            break
+        await env.cycles(1000)
+    dut._log.info("%d of %d work units and %d of 12 completions after %d cycles", len(env.units),
+                  expected_total, len(env.dones), env.cycle)
+    for ctx, layers in plans.items():
+        for seq, (desc, colptr) in enumerate(layers):
+            got = [u for u in units_of(env, ctx) if u["layer_seq"] == seq]
+            compare_units(dut._log, got, expected[(ctx, seq)], desc, f"context {ctx} layer {seq}")
+            assert {u["ring_idx"] for u in got} == {seq}
+            if seq:
+                done = [c for x, c in env.dones if x == ctx][seq - 1]
+                assert got[0]["cycle"] > done, f"context {ctx} layer {seq} passed the barrier"
+
+    def vmax(ctx, seq):
+        desc = plans[ctx][seq][0]
+        hidden = model.field(desc, "hidden") if model.field(desc, "mlp_next") else 0
+        return model.vmax_of(model.field(desc, "flen_in"), hidden)
+
+    check_intervals(env, vmax)
+    assert not env.faults, f"unexpected faults {env.faults}"
+    dut._log.info("work units, intervals and barriers match on %d units", len(env.units))
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_colptr_fault(dut):
+    """A decreasing colptr entry faults COLPTR with its bus address and the context goes idle after the kill."""
+    env = Env(dut, seed=15)
+    await env.start()
+    rng = random.Random(15)
+    colptr = random_colptr(rng, 300, 4)
+    bad = 217
+    colptr[bad] = colptr[bad - 1] - 1
+    offset = colptr_offset(3, 0) + 8
+    desc = model.make_desc(nv=300, colptr=offset)
+    await env.open_ctx(3)
+    await post_layers(env, 3, [(desc, colptr)])
+    await env.wait_for(lambda: env.faults, 5000, "the colptr fault")
+    fault = env.faults[0]
+    want = env.bus_address(offset + 4 * bad)
+    assert fault["code"] == model.COLPTR and fault["addr"] == want, \
+        f"fault {fault['code']:#x} at {fault['addr']:#x}, expected COLPTR at {want:#x}"
+    dut._log.info("COLPTR fault at %#x", want)
+    await env.kill_ctx(3)
+    await env.wait_for(lambda: env.idle(3), 100, "idle after the kill")
+    units = units_of(env, 3)
+    assert all(u["first_vertex"] + u["num_vertex"] <= bad for u in units), "a unit past the bad entry was dispatched"
+    assert not any(u["layer_last"] for u in units)
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_kill(dut):
+    """A kill in mid-layer drops the context within a few cycles while another runs to the end."""
+    env = Env(dut, seed=16)
+    env.wu_cap = 64
+    await env.start()
+    rng = random.Random(16)
+    layers = {}
+    for ctx in (0, 5):
+        colptr = random_colptr(rng, 1500, 6)
+        desc = model.make_desc(nv=1500, self_loop=1, colptr=colptr_offset(ctx, 0))
+        layers[ctx] = (desc, colptr)
+        await env.open_ctx(ctx, 2)
+        await post_layers(env, ctx, [layers[ctx]])
+    await env.wait_for(lambda: len(units_of(env, 5)) > 40, 20000, "context 5 under way")
+    await env.kill_ctx(5)
+    kill_cycle = env.cycle
+    await env.wait_for(lambda: env.idle(5), 50, "idle after the kill")
+    dut._log.info("context 5 idle %d cycles after the kill", env.cycle - kill_cycle)
+    assert all(u["cycle"] <= kill_cycle + 1 for u in units_of(env, 5)), "work dispatched after the kill"
+    expected = model.plan_layer(layers[0][0], layers[0][1], env.wu_cap)
+    await env.wait_for(lambda: len(units_of(env, 0)) == len(expected), 100000, "context 0 to finish")
+    compare_units(dut._log, units_of(env, 0), expected, layers[0][0], "context 0 beside the kill")
+
+    # Reopen the killed context and run a fresh layer on it
+    await env.close_ctx(5)
+    env.units.clear()
+    colptr = random_colptr(rng, 200, 3)
+    desc = model.make_desc(nv=200, colptr=colptr_offset(5, 1))
+    await env.open_ctx(5, 1)
+    await post_layers(env, 5, [(desc, colptr)])
+    expected = model.plan_layer(desc, colptr, env.wu_cap)
+    await env.wait_for(lambda: len(units_of(env, 5)) == len(expected), 50000, "reopened context")
+    compare_units(dut._log, units_of(env, 5), expected, desc, "reopened context 5")
+    assert {u["layer_seq"] for u in units_of(env, 5)} == {0}, "layer sequence did not restart"
+    check_checker(dut)
+
+
+WEIGHTS = [1, 1, 1, 1, 2, 2, 4, 4]
+FAIR_QUANTUM = 256
+FAIR_CYCLES = 40000
+FAIR_WARMUP = 2000
+FAIR_TARGET = 0.05
+
+
+@cocotb.test()
+async def test_fairness(dut):
+    """Eight backlogged contexts weighted 1,1,1,1,2,2,4,4: edge shares over 40,000 cycles and the wait bound."""
+    env = Env(dut, seed=17, latency=(20, 60))
+    env.quantum = FAIR_QUANTUM
+    env.wu_cap = 64
+    await env.start()
+    rng = random.Random(17)
+    for ctx, weight in enumerate(WEIGHTS):
+        colptr = random_colptr(rng, 3000, 7, empty_rate=0.0)
+        desc = model.make_desc(nv=3000, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(ctx, 0))
+        await env.open_ctx(ctx, weight)
+        await post_layers(env, ctx, [(desc, colptr)])
+    await env.cycles(FAIR_WARMUP)
+    start = env.cycle
+    await env.cycles(FAIR_CYCLES)
+    stop = env.cycle
+    window = [u for u in env.units if start <= u["cycle"] < stop]
+    assert not any(u["layer_last"] for u in env.units), "a layer ended inside the window, so a context was not backlogged"
+    edges = [sum(u["num_edge"] for u in window if u["ctx"] == c) for c in range(8)]
+    total = sum(edges)
+    worst = 0.0
+    for ctx, weight in enumerate(WEIGHTS):
+        share = edges[ctx] / total
+        target = weight / sum(WEIGHTS)
+        error = share / target - 1
+        worst = max(worst, abs(error))
+        dut._log.info("context %d weight %d: %d edges, share %.4f, target %.4f, error %+.2f%%",
+                      ctx, weight, edges[ctx], share, target, 100 * error)
+
+    # Wait bound of the specification, with C the largest charge dispatched
+    charge = max(max(u["agg_est"] for u in env.units), 1)
+    slots = 8
+    worst_wait = {}
+    for ctx in range(8):
+        cycles = [u["cycle"] for u in env.units if u["ctx"] == ctx and u["cycle"] >= FAIR_WARMUP // 2]
+        gaps = [b - a for a, b in zip(cycles, cycles[1:])]
+        worst_wait[ctx] = max(gaps)
+        bound = sum(w * FAIR_QUANTUM + charge for j, w in enumerate(WEIGHTS) if j != ctx) + slots * charge
+        dut._log.info("context %d: longest wait %d cycles, bound %d", ctx, worst_wait[ctx], bound)
+        assert worst_wait[ctx] <= bound, f"context {ctx} waited {worst_wait[ctx]} cycles, bound {bound}"
+    runs = []
+    for unit in window:
+        if runs and runs[-1][0] == unit["ctx"]:
+            runs[-1][1] += 1
+        else:
+            runs.append([unit["ctx"], 1])
+    for ctx in range(8):
+        lengths = [n for c, n in runs if c == ctx]
+        dut._log.info("context %d: %d turns, %.1f work units per turn", ctx, len(lengths),
+                      sum(lengths) / max(1, len(lengths)))
+    dut._log.info("%d edges dispatched in %d cycles, worst share error %.2f%% (target %.0f%%)",
+                  total, FAIR_CYCLES, 100 * worst, 100 * FAIR_TARGET)
+    check_checker(dut)
+    assert worst <= FAIR_TARGET, f"share error {100 * worst:.2f}% above {100 * FAIR_TARGET:.0f}%"
+
+
+@cocotb.test()
+async def test_retire_correction(dut):
+    """Work units that take twice their estimate are charged their measured cycles at retire."""
+    env = Env(dut, seed=19)
+    env.quantum = 256
+    env.wu_cap = 64
+    env.cost = {2: 2.0}
+    await env.start()
+    rng = random.Random(19)
+    for ctx in (2, 3):
+        colptr = random_colptr(rng, 3000, 7, empty_rate=0.0)
+        desc = model.make_desc(nv=3000, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(ctx, 0))
+        await env.open_ctx(ctx, 1)
+        await post_layers(env, ctx, [(desc, colptr)])
+    await env.cycles(2000)
+    start = env.cycle
+    await env.cycles(20000)
+    window = [u for u in env.units if u["cycle"] >= start]
+    edges = {ctx: sum(u["num_edge"] for u in window if u["ctx"] == ctx) for ctx in (2, 3)}
+    ratio = edges[2] / edges[3]
+    dut._log.info("edges: slow context %d, normal context %d, ratio %.3f (engine-time share gives 0.5)",
+                  edges[2], edges[3], ratio)
+    assert 0.4 <= ratio <= 0.6, f"ratio {ratio:.3f} is not near 0.5, so the retire correction is not applied"
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_debt_skip(dut):
+    """A context in read debt gets no new turn, and resumes when the debt clears."""
+    env = Env(dut, seed=20)
+    env.quantum = 128
+    env.wu_cap = 64
+    await env.start()
+    rng = random.Random(20)
+    for ctx in (0, 1):
+        colptr = random_colptr(rng, 2000, 7, empty_rate=0.0)
+        desc = model.make_desc(nv=2000, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(ctx, 0))
+        await env.open_ctx(ctx, 1)
+        await post_layers(env, ctx, [(desc, colptr)])
+    await env.cycles(1500)
+    env.debt = 1 << 1
+    debt_cycle = env.cycle
+    await env.cycles(3000)
+    late = [u for u in units_of(env, 1) if u["cycle"] > debt_cycle + 2]
+    earlier = [u for u in units_of(env, 1) if u["cycle"] <= debt_cycle + 2]
+    # The dispatch in flight when the debt rose may still go, then the turn ends
+    assert len(late) <= 1, f"context 1 dispatched {len(late)} work units in debt"
+    assert units_of(env, 0)[-1]["cycle"] > debt_cycle + 2000, "context 0 stopped while context 1 was in debt"
+    env.debt = 0
+    clear_cycle = env.cycle
+    await env.wait_for(lambda: units_of(env, 1)[-1]["cycle"] > clear_cycle, 3000, "context 1 to resume")
+    dut._log.info("context 1: %d units before the debt, %d during, resumed after the debt cleared",
+                  len(earlier), len(late))
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset with work in flight: outputs quiet in reset, then a fresh layer from the first cycle after."""
+    env = Env(dut, seed=21)
+    env.wu_cap = 64
+    await env.start()
+    rng = random.Random(21)
+    for ctx in (0, 1):
+        colptr = random_colptr(rng, 2000, 6)
+        desc = model.make_desc(nv=2000, self_loop=1, colptr=colptr_offset(ctx, 0))
+        await env.open_ctx(ctx, 1)
+        await post_layers(env, ctx, [(desc, colptr)])
+    await env.cycles(3000)
+    assert env.units, "no work before the reset"
+    dut._log.info("reset after %d work units", len(env.units))
+
+    # The memory and engines are reset with the unit, as the specification requires
+    dut.rst_n.value = 0
+    env.reset_models()
+    # Outputs are low from the first clock edge in reset
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        for name in ("m_wu_valid", "m_ring_rd_valid", "m_plan_rd_valid", "fault_valid", "m_ivopen_valid"):
+            assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    # Open context 2 and ring its doorbell in the first cycle after reset
+    colptr = random_colptr(rng, 300, 5)
+    desc = model.make_desc(nv=300, self_loop=1, colptr=colptr_offset(2, 0))
+    env.write_desc(2, 0, desc)
+    env.write_words(colptr_offset(2, 0), colptr)
+    env.open = 1 << 2
+    env.drive_config()
+    dut.db_valid.value = 1
+    dut.db_ctx.value = 2
+    dut.db_tail.value = 1
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.db_valid.value = 0
+    expected = model.plan_layer(desc, colptr, env.wu_cap)
+    await env.wait_for(lambda: len(env.units) == len(expected), 20000, "the layer after reset")
+    compare_units(dut._log, env.units, expected, desc, "context 2 after reset")
+    assert all(u["layer_seq"] == 0 for u in env.units)
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_ring_wrap(dut):
+    """A ring of three entries wraps, and each layer carries its ring index."""
+    env = Env(dut, seed=22)
+    env.ring_size = [3] * 8
+    env.wu_cap = 32
+    await env.start()
+    rng = random.Random(22)
+    await env.open_ctx(1, 1)
+    layers = []
+    for layer in range(4):
+        colptr = random_colptr(rng, 60, 4)
+        layers.append((model.make_desc(nv=60, colptr=colptr_offset(1, layer)), colptr))
+    tail = await post_layers(env, 1, layers[:2], start=0)
+    await env.wait_for(lambda: len(env.dones) == 2, 20000, "the first two layers")
+    tail = await post_layers(env, 1, layers[2:], start=tail)
+    await env.wait_for(lambda: len(env.dones) == 4, 20000, "the wrapped layers")
+    for seq, (desc, colptr) in enumerate(layers):
+        got = [u for u in env.units if u["layer_seq"] == seq]
+        compare_units(dut._log, got, model.plan_layer(desc, colptr, env.wu_cap), desc, f"layer {seq}")
+        assert {u["ring_idx"] for u in got} == {seq % 3}, f"layer {seq} has ring index {got[0]['ring_idx']}"
+    assert int(dut.ring_head.value) >> 16 & 0xFFFF == tail == 1
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_kill_random(dut):
+    """Kills at random points of fetch, planning and dispatch: idle within 50 cycles every time."""
+    env = Env(dut, seed=23, latency=(2, 30))
+    env.wu_cap = 48
+    await env.start()
+    rng = random.Random(23)
+    contexts = (1, 2, 3)
+    layer = {ctx: 0 for ctx in contexts}
+
+    async def start(ctx):
+        colptr = random_colptr(rng, rng.randint(20, 600), rng.randint(1, 12), {5: 200})
+        desc = model.make_desc(nv=len(colptr) - 1, self_loop=1, flen_in=rng.choice([16, 700]),
+                               colptr=colptr_offset(ctx, layer[ctx] % 8))
+        layer[ctx] += 1
+        await env.open_ctx(ctx, rng.randint(1, 4))
+        await post_layers(env, ctx, [(desc, colptr)])
+
+    for ctx in contexts:
+        await start(ctx)
+    for round_number in range(40):
+        await env.cycles(rng.randint(1, 400))
+        ctx = rng.choice(contexts)
+        await env.kill_ctx(ctx)
+        kill_cycle = env.cycle
+        await env.wait_for(lambda: env.idle(ctx), 50, f"idle of context {ctx} after kill {round_number}")
+        late = [u for u in units_of(env, ctx) if u["cycle"] > kill_cycle + 1]
+        assert not late, f"context {ctx} dispatched after kill {round_number}"
+        await env.close_ctx(ctx)
+        await start(ctx)
+    dut._log.info("40 kills at random points, each context idle within 50 cycles")
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_solo_intervals(dut):
+    """A context running alone keeps its interval open across turns, so intervals fill V_MAX cells."""
+    env = Env(dut, seed=24)
+    await env.start()
+    rng = random.Random(24)
+    colptr = random_colptr(rng, 2048, 8, empty_rate=0.0)
+    desc = model.make_desc(nv=2048, self_loop=1, flen_in=128, flen_out=64, colptr=colptr_offset(0, 0))
+    await env.open_ctx(0, 1)
+    await post_layers(env, 0, [(desc, colptr)])
+    expected = model.plan_layer(desc, colptr, env.wu_cap)
+    await env.wait_for(lambda: len(env.units) == len(expected), 100000, "the layer")
+    compare_units(dut._log, env.units, expected, desc, "solo layer")
+    closes = [n for n, u in enumerate(env.units) if u["iv_close"]]
+    cells = [n for n, want in enumerate(expected) if want["grid_end"] or want["layer_last"]]
+    dut._log.info("%d work units, intervals close after units %s (V_MAX cells end after %s)",
+                  len(env.units), closes, cells)
+    assert closes == cells, "an interval closed early although no other context was waiting"
+    check_checker(dut)

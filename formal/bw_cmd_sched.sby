@@ -1,0 +1,22 @@
+[tasks]
+bmc
+prove
+
+[options]
+bmc: mode bmc
+bmc: depth 16
+prove: mode prove
+
+[engines]
+bmc: smtbmc yices
+prove: abc pdr
+
+[script]
+read_slang -I . --top bw_cmd_sched_formal bw_cmd_sched.v bw_cmd_sched_formal.sv
+prep -top bw_cmd_sched_formal
+
+[files]
+../rtl/bw_defs.vh
+../rtl/bw_cmd_wu.vh
+../rtl/bw_cmd_sched.v
+bw_cmd_sched_formal.sv

@@ -1,0 +1,155 @@
+// Scheduler wait-bound proof harness
+`include "bw_defs.vh"
+`include "bw_cmd_wu.vh"
+
+module bw_cmd_sched_formal (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] q_valid,
+    input logic [7:0] q_charge,
+    input logic [3:0] q_grid_end,
+    input logic       out_ready,
+    input logic [1:0] half_free
+);
+
+  localparam int NCTX = 4;
+  localparam int CW = 2;
+  localparam int QW = `BW_CMDQ_W;
+  localparam int QUANTUM = 2;
+  localparam int CMAX = 2;
+  localparam logic [7:0] WEIGHT0 = 8'd1;
+  localparam logic [7:0] WEIGHT1 = 8'd2;
+  localparam logic [7:0] WEIGHT2 = 8'd1;
+  localparam logic [7:0] WEIGHT3 = 8'd1;
+  localparam int CREDIT_SUM = (WEIGHT0 + WEIGHT1 + WEIGHT2 + WEIGHT3) * QUANTUM;
+
+  logic [     NCTX-1:0] q_pop;
+  logic [  NCTX*QW-1:0] q_data;
+  logic                 out_valid;
+  logic                 out_load;
+  logic [       CW-1:0] out_ctx;
+  logic [       QW-1:0] out_entry;
+  logic                 out_iv_first;
+  logic                 out_iv_close;
+  logic                 out_half;
+  logic [`BW_VTX_W-1:0] out_iv_base;
+  logic [     NCTX-1:0] release_desc;
+  logic [     NCTX-1:0] layer_out;
+  logic [     NCTX-1:0] turn_hold;
+  logic                 turn_active;
+  logic [       CW-1:0] turn_ctx;
+  logic [  NCTX*28-1:0] deficit_flat;
+
+  bw_cmd_sched #(
+      .NCTX (NCTX),
+      .CTX_W(CW)
+  ) u_sched (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctx_clear      (4'b0000),
+      .cfg_weight     ({WEIGHT3, WEIGHT2, WEIGHT1, WEIGHT0}),
+      .cfg_quantum    (16'(QUANTUM)),
+      .q_valid        (q_valid),
+      .q_data         (q_data),
+      .q_pop          (q_pop),
+      .out_valid      (out_valid),
+      .out_ready      (out_ready),
+      .out_load       (out_load),
+      .out_ctx        (out_ctx),
+      .out_entry      (out_entry),
+      .out_iv_first   (out_iv_first),
+      .out_iv_close   (out_iv_close),
+      .out_half       (out_half),
+      .out_iv_base    (out_iv_base),
+      .half_free      (half_free),
+      .s_retire_valid (1'b0),
+      .s_retire_ctx   (2'd0),
+      .s_retire_est   ('0),
+      .s_retire_bound (1'b0),
+      .s_retire_cycles('0),
+      .done_valid     (1'b0),
+      .done_ctx       (2'd0),
+      .rd_debt        (4'b0000),
+      .wr_debt        (4'b0000),
+      .release_desc   (release_desc),
+      .layer_out      (layer_out),
+      .turn_hold      (turn_hold),
+      .turn_active    (turn_active),
+      .turn_ctx       (turn_ctx),
+      .deficit_flat   (deficit_flat)
+  );
+
+  // Start in reset, then stay out of it
+  logic started = 1'b0;
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
+  end
+
+  // Queue heads hold until popped, with charges of 1 to CMAX and no layer ends
+  logic [NCTX-1:0] held_valid;
+  logic [     7:0] held_charge;
+  logic [     3:0] held_grid_end;
+  logic [NCTX-1:0] held_pop;
+  always_ff @(posedge clk) begin
+    held_valid    <= q_valid;
+    held_charge   <= q_charge;
+    held_grid_end <= q_grid_end;
+    held_pop      <= q_pop;
+  end
+
+  for (genvar c = 0; c < NCTX; c++) begin : g_env
+    logic [QW-1:0] head;
+    always_comb begin
+      head                    = '0;
+      head[`BW_CMDQ_CHARGE]   = `BW_CMDQ_CHARGE_W'(q_charge[2*c+:2]);
+      head[`BW_CMDQ_GRID_END] = q_grid_end[c];
+    end
+    assign q_data[c*QW+:QW] = head;
+    always_comb begin
+      assume (q_charge[2*c+:2] >= 1 && q_charge[2*c+:2] <= CMAX);
+      if (started && rst_n && held_valid[c] && !held_pop[c]) begin
+        assume (q_valid[c] && (q_charge[2*c +: 2] == held_charge[2*c +: 2]) &&
+                (q_grid_end[c] == held_grid_end[c]));
+      end
+    end
+  end
+
+  // Charge the other contexts dispatch while a backlogged context waits
+  logic [7:0] others[NCTX];
+  logic [7:0] load_charge;
+  assign load_charge = 8'(u_sched.head[`BW_CMDQ_CHARGE]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NCTX; c++) begin
+        others[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NCTX; c++) begin
+        if (!q_valid[c] || (out_load && (int'(turn_ctx) == c))) begin
+          others[c] <= '0;
+        end else if (out_load && (others[c] != 8'hFF)) begin
+          others[c] <= others[c] + load_charge;
+        end
+      end
+    end
+  end
+
+  // Wait bound: sum over the others of weight * quantum + largest charge
+  always_comb begin
+    if (started && rst_n) begin
+      assert (others[0] <= 8'(CREDIT_SUM - WEIGHT0 * QUANTUM + 3 * CMAX));
+      assert (others[1] <= 8'(CREDIT_SUM - WEIGHT1 * QUANTUM + 3 * CMAX));
+      assert (others[2] <= 8'(CREDIT_SUM - WEIGHT2 * QUANTUM + 3 * CMAX));
+      assert (others[3] <= 8'(CREDIT_SUM - WEIGHT3 * QUANTUM + 3 * CMAX));
+    end
+  end
+
+endmodule

@@ -1,0 +1,721 @@
+// Work-unit planner
+`include "bw_defs.vh"
+`include "bw_cmd_wu.vh"
+
+module bw_cmd_plan (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [    `BW_NCTX-1:0] ctx_clear,
+    input wire [    `BW_NCTX-1:0] ctx_stop,
+    input wire [`BW_WU_CAP_W-1:0] cfg_wu_cap,
+
+    input  wire [           `BW_NCTX-1:0] desc_valid,
+    input  wire [`BW_NCTX*`BW_DESC_W-1:0] desc_flat,
+    output wire [           `BW_NCTX-1:0] plan_busy,
+
+    // Colptr reads
+    output wire                    m_rd_valid,
+    input  wire                    m_rd_ready,
+    output wire [   `BW_CTX_W-1:0] m_rd_ctx,
+    output wire [   `BW_OFF_W-1:0] m_rd_offset,
+    output wire                    m_rd_two,
+    output wire [   `BW_TAG_W-1:0] m_rd_tag,
+    input  wire [             1:0] s_rsp_valid,
+    input  wire [ 2*`BW_CTX_W-1:0] s_rsp_ctx,
+    input  wire [             5:0] s_rsp_tag,
+    input  wire [             1:0] s_rsp_beat,
+    input  wire [             1:0] s_rsp_err,
+    input  wire [2*`BW_DATA_W-1:0] s_rsp_data,
+
+    // Work-unit queues
+    input  wire [           `BW_NCTX-1:0] q_pop,
+    output wire [           `BW_NCTX-1:0] q_valid,
+    output wire [`BW_NCTX*`BW_CMDQ_W-1:0] q_data,
+
+    output wire                 fault_valid,
+    output wire [`BW_CTX_W-1:0] fault_ctx,
+    output wire [`BW_OFF_W-1:0] fault_offset
+);
+
+  localparam NCTX = `BW_NCTX;
+  localparam CW = `BW_CTX_W;
+  localparam CAPW = `BW_WU_CAP_W;
+  localparam SLOTS = 4;
+  localparam BYTE_W = 33;
+  localparam QW = `BW_CMDQ_W;
+  localparam LW = `BW_CMDQ_LEVEL_W;
+
+  localparam [1:0] LS_NONE = 2'd0;
+  localparam [1:0] LS_PLAN = 2'd1;
+  localparam [1:0] LS_DONE = 2'd2;
+
+  localparam [1:0] E_IDLE = 2'd0;
+  localparam [1:0] E_DIV = 2'd1;
+  localparam [1:0] E_LOAD = 2'd2;
+  localparam [1:0] E_RUN = 2'd3;
+
+  integer c;
+  integer lane;
+  integer k;
+  genvar g;
+
+  // Saved planning state of a context
+  //   cons, last_x, have0, ent_left, head_slot,
+  //   x_valid, x, t, v, eprev, wu_nv, wu_edges, wu_terms, wu_fv, wu_fe,
+  //   cell_left, layer_first, end_pending, hub, hub_left, hub_e, hub_first
+  localparam SW = 33 + 32 + 1 + 25 + 2 + 1 + 32 + 33 + 24 + 32 + 11 + 13 + 13 + 24 + 32 +
+                    11 + 1 + 1 + 1 + 32 + 32 + 1;
+  localparam P_HUB = 65;
+  localparam P_END = 66;
+  localparam P_XVALID = 293;
+  localparam P_HEAD = 294;
+  localparam P_ENT = 296;
+  localparam P_HAVE0 = 321;
+  // Layer constants: cap, vmax, agg_k, comb_k, self_loop, sampled, samples, nv
+  localparam KW = 13 + 11 + 4 + 17 + 1 + 1 + 8 + 24;
+  localparam K_SAMPLED = 32;
+  localparam K_VMAX = 55;
+
+  reg [1:0] lstate_reg[0:NCTX-1];
+  reg [SW-1:0] saved_reg[0:NCTX-1];
+  reg [KW-1:0] const_reg[0:NCTX-1];
+
+  // Colptr block slots, 128 bytes each
+  reg [SLOTS-1:0] slot_busy_reg[0:NCTX-1];
+  reg [SLOTS-1:0] slot_two_reg[0:NCTX-1];
+  reg [SLOTS-1:0] slot_port_reg[0:NCTX-1];
+  reg [2*SLOTS-1:0] slot_arrived_reg[0:NCTX-1];
+  reg [1:0] tail_slot_reg[0:NCTX-1];
+  reg [BYTE_W-1:0] fetch_byte_reg[0:NCTX-1];
+  reg [BYTE_W-1:0] fetch_end_reg[0:NCTX-1];
+
+  reg [1:0] engine_reg;
+  reg [CW-1:0] act_reg;
+  reg [CW-1:0] pointer_reg;
+
+  // Working state of the active context
+  reg [BYTE_W-1:0] w_cons;
+  reg [31:0] w_last_x;
+  reg w_have0;
+  reg [24:0] w_ent_left;
+  reg [1:0] w_head_slot;
+  reg w_x_valid;
+  reg [31:0] w_x;
+  reg [32:0] w_t;
+  reg [23:0] w_v;
+  reg [31:0] w_eprev;
+  reg [10:0] w_wu_nv;
+  reg [12:0] w_wu_edges;
+  reg [12:0] w_wu_terms;
+  reg [23:0] w_wu_fv;
+  reg [31:0] w_wu_fe;
+  reg [10:0] w_cell_left;
+  reg w_layer_first;
+  reg w_end_pending;
+  reg w_hub;
+  reg [31:0] w_hub_left;
+  reg [31:0] w_hub_e;
+  reg w_hub_first;
+
+  reg [CAPW-1:0] k_cap;
+  reg [10:0] k_vmax;
+  reg [3:0] k_agg;
+  reg [16:0] k_comb;
+  reg k_self;
+  reg k_sampled;
+  reg [7:0] k_samples;
+  reg [23:0] k_nv;
+
+  reg div_first_reg;
+  reg beat_valid_reg;
+  reg beat_pending_reg;
+  reg beat_port_reg;
+
+  wire [SW-1:0] w_pack = {
+    w_cons,
+    w_last_x,
+    w_have0,
+    w_ent_left,
+    w_head_slot,
+    w_x_valid,
+    w_x,
+    w_t,
+    w_v,
+    w_eprev,
+    w_wu_nv,
+    w_wu_edges,
+    w_wu_terms,
+    w_wu_fv,
+    w_wu_fe,
+    w_cell_left,
+    w_layer_first,
+    w_end_pending,
+    w_hub,
+    w_hub_left,
+    w_hub_e,
+    w_hub_first
+  };
+
+  // Queue inputs from the estimate stage
+  reg est_valid_reg;
+  reg [CW-1:0] est_ctx_reg;
+  reg [QW-1:0] est_entry_reg;
+
+  reg push_valid_reg;
+  reg [CW-1:0] push_ctx_reg;
+  reg [QW-1:0] push_entry_reg;
+
+  wire [LW-1:0] level_of[0:NCTX-1];
+  wire [QW-1:0] q_in;
+
+  // Queue room, counting the entry in the estimate stage
+  wire [NCTX-1:0] room;
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_room
+      wire [LW:0] used = {1'b0, level_of[g]} +
+                               {{LW{1'b0}}, est_valid_reg && (est_ctx_reg == g)} +
+                               {{LW{1'b0}}, push_valid_reg && (push_ctx_reg == g)};
+      assign room[g] = (used < `BW_CMDQ_DEPTH);
+    end
+  endgenerate
+
+  // Saved fields seen by the context pick
+  wire [NCTX-1:0] has_work;
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_saved
+      wire [SW-1:0] st = saved_reg[g];
+      wire [1:0] head = st[P_HEAD+:2];
+      wire sampled = const_reg[g][K_SAMPLED];
+      wire          head_ready = slot_busy_reg[g][head] &&
+                                       (slot_arrived_reg[g][2*head +: 2] ==
+                                        (slot_two_reg[g][head] ? 2'd2 : 2'd1));
+      wire entries = (st[P_ENT+:25] != 25'd0) || !st[P_HAVE0];
+      assign has_work[g] = st[P_XVALID] || st[P_END] || st[P_HUB] ||
+                                 (entries && (sampled || head_ready));
+    end
+  endgenerate
+
+  // Pick a context to start or continue, rotating
+  reg [  NCTX-1:0] want;
+  reg [2*NCTX-1:0] want_twice;
+  reg              pick_any;
+  reg [    CW-1:0] pick_ctx;
+  always @* begin
+    for (c = 0; c < NCTX; c = c + 1) begin
+      want[c] = !ctx_clear[c] && !ctx_stop[c] &&
+                      (((lstate_reg[c] == LS_NONE) && desc_valid[c]) ||
+                       ((lstate_reg[c] == LS_PLAN) && room[c] && has_work[c]));
+    end
+    want_twice = {want, want};
+    pick_any   = |want;
+    pick_ctx   = pointer_reg;
+    for (k = NCTX - 1; k >= 0; k = k - 1) begin
+      if (want_twice[{1'b0, pointer_reg}+k[CW:0]]) begin
+        pick_ctx = pointer_reg + k[CW-1:0];
+      end
+    end
+  end
+
+  // Layer constants from the descriptor
+  // Only some fields of the descriptor set the plan
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`BW_DESC_W-1:0] act_desc = desc_flat[act_reg*`BW_DESC_W+:`BW_DESC_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                  d_fmt = act_desc[`BW_D_FMT];
+  wire                  d_mlp = act_desc[`BW_D_MLP_NEXT];
+  wire [          10:0] d_flen_in = act_desc[`BW_D_FLEN_IN];
+  wire [          10:0] d_flen_out = act_desc[`BW_D_FLEN_OUT];
+  wire [          10:0] d_hidden = d_mlp ? act_desc[`BW_D_HIDDEN] : 11'd0;
+  wire [          11:0] d_bytes = d_fmt ? {d_flen_in, 1'b0} : {1'b0, d_flen_in};
+  wire [           3:0] d_agg_k = d_bytes[11:8] + {3'd0, |d_bytes[7:0]};
+  wire [           4:0] d_tiles = d_flen_out[10:6] + {4'd0, |d_flen_out[5:0]};
+  wire [          15:0] d_tile_k = d_tiles * d_flen_in;
+  wire [          16:0] d_comb_k = d_fmt ? {d_tile_k[14:0], 2'b00} : {1'b0, d_tile_k};
+  wire [      CAPW-1:0] d_cap = (cfg_wu_cap < 13'd2) ? 13'd2 : cfg_wu_cap;
+  wire [    BYTE_W-1:0] d_start = {1'b0, act_desc[`BW_D_COLPTR]};
+  wire [    BYTE_W-1:0] d_end = d_start + {7'd0, act_desc[`BW_D_NV] + 24'd0, 2'b00} + 33'd4;
+
+  wire                  div_done;
+  wire [          10:0] div_vmax;
+
+  bw_cmd_vmax u_vmax (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  ((engine_reg == E_DIV) && div_first_reg),
+      .flen_in(d_flen_in),
+      .hidden (d_hidden),
+      .done   (div_done),
+      .vmax   (div_vmax)
+  );
+
+  // Colptr buffer, one RAM per response port
+  wire [           5:0] ram_raddr = {act_reg, w_head_slot, w_cons[6]};
+  wire                  ram_re;
+  wire [`BW_DATA_W-1:0] ram_rdata                                     [0:1];
+  reg  [           1:0] ram_we;
+  reg  [           5:0] ram_waddr                                     [0:1];
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_ram
+      wire [   2:0] tag = s_rsp_tag[g*3+:3];
+      wire [CW-1:0] ctx = s_rsp_ctx[g*CW+:CW];
+      always @* begin
+        ram_we[g]    = s_rsp_valid[g] && !s_rsp_err[g] && !ctx_clear[ctx] &&
+                               (lstate_reg[ctx] == LS_PLAN);
+        ram_waddr[g] = {ctx, tag[1:0], tag[2] | s_rsp_beat[g]};
+      end
+      bw_ram_1r1w #(
+          .WIDTH(`BW_DATA_W),
+          .DEPTH(64)
+      ) u_ram (
+          .clk  (clk),
+          .re   (ram_re),
+          .raddr(ram_raddr),
+          .rdata(ram_rdata[g]),
+          .we   (ram_we[g]),
+          .waddr(ram_waddr[g]),
+          .wdata(s_rsp_data[g*`BW_DATA_W+:`BW_DATA_W])
+      );
+    end
+  endgenerate
+
+  wire [`BW_DATA_W-1:0] beat = beat_port_reg ? ram_rdata[1] : ram_rdata[0];
+  wire [31:0] entry = beat[w_cons[5:2]*32+:32];
+
+  // Stage 2: cut the vertex stream
+  wire running = (engine_reg == E_RUN) && !ctx_clear[act_reg] && !ctx_stop[act_reg];
+  wire is_hub_v = (w_t > {20'd0, k_cap});
+  wire [13:0] terms_sum = {1'b0, w_wu_terms} + w_t[13:0];
+  wire over_cap = (w_t[32:13] != 20'd0) || (terms_sum > {1'b0, k_cap});
+  wire act_end = w_end_pending;
+  wire act_hub = !act_end && w_hub;
+  wire act_vtx = !act_end && !w_hub && w_x_valid;
+  wire cut = act_vtx && (w_wu_nv != 11'd0) && (is_hub_v || over_cap || (w_cell_left == 11'd0));
+  wire emit_want = act_end || act_hub || cut;
+  wire take_x = act_vtx && !cut;
+  wire emit_room = room[act_reg];
+  wire emit = running && emit_want && emit_room;
+
+  // Hub pieces of cap - 1 real edges
+  wire [CAPW-1:0] piece_max = k_cap - 13'd1;
+  wire piece_last = (w_hub_left <= {19'd0, piece_max});
+  wire [12:0] piece_n = piece_last ? w_hub_left[12:0] : piece_max;
+  wire [10:0] cell_open = (w_cell_left == 11'd0) ? k_vmax : w_cell_left;
+  wire [10:0] cell_after = cell_open - 11'd1;
+
+  // Stage 1: take the next colptr entry or sample count
+  wire slot_ready = slot_busy_reg[act_reg][w_head_slot] &&
+                      (slot_arrived_reg[act_reg][2*w_head_slot +: 2] ==
+                       (slot_two_reg[act_reg][w_head_slot] ? 2'd2 : 2'd1));
+  wire need_entry = (w_ent_left != 25'd0) || !w_have0;
+  wire x_free = !w_x_valid || take_x;
+  wire emit_block = emit_want && !emit_room;
+  wire s1_take = running && need_entry && x_free && !emit_block && (k_sampled || beat_valid_reg);
+  assign ram_re   = running && !k_sampled && need_entry && !beat_valid_reg &&
+                      !beat_pending_reg && slot_ready;
+  wire [31:0] next_x_sampled = w_last_x + {24'd0, k_samples};
+  wire [31:0] s1_x = k_sampled ? next_x_sampled : entry;
+  wire [32:0] s1_deg = {1'b0, s1_x} - {1'b0, w_last_x};
+  wire s1_bad = !k_sampled && w_have0 && (s1_x < w_last_x);
+  wire s1_block_end = (w_cons[5:2] == 4'd15);
+  wire s1_slot_end = (w_cons[6:2] == 5'd31);
+
+  wire data_coming = beat_valid_reg || beat_pending_reg || slot_ready || k_sampled;
+  wire leave = running && ((emit_want && !emit_room) ||
+                             (!emit_want && !take_x && !(need_entry && data_coming)));
+
+  // Fault on a decreasing entry
+  reg fault_valid_reg;
+  reg [CW-1:0] fault_ctx_reg;
+  reg [31:0] fault_off_reg;
+  assign fault_valid  = fault_valid_reg;
+  assign fault_ctx    = fault_ctx_reg;
+  assign fault_offset = fault_off_reg;
+
+  // Emitted work unit
+  reg [QW-1:0] emit_entry;
+  reg [  12:0] emit_terms;
+  always @* begin
+    emit_entry = {QW{1'b0}};
+    emit_terms = 13'd0;
+    if (act_end || cut) begin
+      emit_entry[`BW_CMDQ_FIRST_VERTEX] = w_wu_fv;
+      emit_entry[`BW_CMDQ_NUM_VERTEX]   = w_wu_nv;
+      emit_entry[`BW_CMDQ_END_VERTEX]   = w_wu_fv + {13'd0, w_wu_nv};
+      emit_entry[`BW_CMDQ_FIRST_EDGE]   = w_wu_fe;
+      emit_entry[`BW_CMDQ_NUM_EDGE]     = w_wu_edges;
+      emit_entry[`BW_CMDQ_LAYER_LAST]   = act_end;
+      emit_entry[`BW_CMDQ_GRID_END]     = (w_cell_left == 11'd0);
+      emit_terms                        = w_wu_terms;
+    end else begin
+      emit_entry[`BW_CMDQ_FIRST_VERTEX] = w_v;
+      emit_entry[`BW_CMDQ_NUM_VERTEX]   = 11'd1;
+      emit_entry[`BW_CMDQ_END_VERTEX]   = piece_last ? (w_v + 24'd1) : w_v;
+      emit_entry[`BW_CMDQ_FIRST_EDGE]   = w_hub_e;
+      emit_entry[`BW_CMDQ_NUM_EDGE]     = piece_n;
+      emit_entry[`BW_CMDQ_HUB]          = 1'b1;
+      emit_entry[`BW_CMDQ_HUB_FIRST]    = w_hub_first;
+      emit_entry[`BW_CMDQ_HUB_LAST]     = piece_last;
+      emit_entry[`BW_CMDQ_LAYER_LAST]   = piece_last && (w_v == k_nv - 24'd1);
+      emit_entry[`BW_CMDQ_GRID_END]     = piece_last && (cell_after == 11'd0);
+      // The piece holding row v also holds the self edge, which is unknown here
+      emit_terms                        = piece_n + {12'd0, k_self};
+    end
+    emit_entry[`BW_CMDQ_LAYER_FIRST] = w_layer_first;
+  end
+
+  // Estimate stage
+  reg  [12:0] est_terms_reg;
+  reg  [ 3:0] est_k_reg;
+  reg  [16:0] est_comb_k_reg;
+  wire [16:0] est_agg_full = est_terms_reg * est_k_reg;
+  wire [10:0] est_vertices = est_entry_reg[`BW_CMDQ_NUM_VERTEX];
+  wire [ 5:0] est_groups = est_vertices[10:5] + {5'd0, |est_vertices[4:0]};
+  wire [22:0] est_comb_full = est_groups * est_comb_k_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      est_valid_reg <= 1'b0;
+    end else begin
+      est_valid_reg <= emit;
+    end
+    if (emit) begin
+      est_ctx_reg    <= act_reg;
+      est_entry_reg  <= emit_entry;
+      est_terms_reg  <= emit_terms;
+      est_k_reg      <= k_agg;
+      est_comb_k_reg <= k_comb;
+    end
+  end
+
+  // Queue push carries the larger estimate as the charge
+  wire est_bound = ({6'd0, est_agg_full} >= est_comb_full);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_valid_reg <= 1'b0;
+    end else begin
+      push_valid_reg <= est_valid_reg && !ctx_clear[est_ctx_reg];
+    end
+    push_ctx_reg                       <= est_ctx_reg;
+    push_entry_reg                     <= est_entry_reg;
+    push_entry_reg[`BW_CMDQ_AGG_EST]   <= {3'd0, est_agg_full};
+    push_entry_reg[`BW_CMDQ_AGG_BOUND] <= est_bound;
+    push_entry_reg[`BW_CMDQ_CHARGE]    <= est_bound ? {6'd0, est_agg_full} : est_comb_full;
+  end
+  assign q_in = push_entry_reg;
+
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_queue
+      wire pushed_here = push_valid_reg && (push_ctx_reg == g) && !ctx_clear[g];
+      // Room is checked before the emit, so the ready is only watched by the checker
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire in_ready;
+      /* verilator lint_on UNUSEDSIGNAL */
+      bw_fifo #(
+          .WIDTH(QW),
+          .DEPTH(`BW_CMDQ_DEPTH)
+      ) u_queue (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(pushed_here),
+          .s_ready(in_ready),
+          .s_data (q_in),
+          .m_valid(q_valid[g]),
+          .m_ready(q_pop[g] || ctx_clear[g]),
+          .m_data (q_data[g*QW+:QW]),
+          .level  (level_of[g])
+      );
+      assign plan_busy[g] = (lstate_reg[g] != LS_NONE) || (slot_busy_reg[g] != {SLOTS{1'b0}}) ||
+                                  q_valid[g] || (est_valid_reg && (est_ctx_reg == g)) ||
+                                  (push_valid_reg && (push_ctx_reg == g));
+    end
+  endgenerate
+
+  // Pick a context with a colptr block to fetch, rotating
+  reg [  NCTX-1:0] fetch_want;
+  reg [  NCTX-1:0] fetch_two;
+  reg [2*NCTX-1:0] fetch_twice;
+  reg              fetch_any;
+  reg [    CW-1:0] fetch_ctx;
+  reg [    CW-1:0] fetch_pointer_reg;
+  reg [BYTE_W-1:0] fetch_after;
+  always @* begin
+    for (c = 0; c < NCTX; c = c + 1) begin
+      fetch_want[c] = !ctx_clear[c] && !ctx_stop[c] && (lstate_reg[c] == LS_PLAN) &&
+                            !const_reg[c][K_SAMPLED] &&
+                            (fetch_byte_reg[c] < fetch_end_reg[c]) &&
+                            !slot_busy_reg[c][tail_slot_reg[c]];
+      fetch_after = fetch_byte_reg[c] + 33'd64;
+      fetch_two[c] = !fetch_byte_reg[c][6] && (fetch_after < fetch_end_reg[c]);
+    end
+    fetch_twice = {fetch_want, fetch_want};
+    fetch_any   = |fetch_want;
+    fetch_ctx   = fetch_pointer_reg;
+    for (k = NCTX - 1; k >= 0; k = k - 1) begin
+      if (fetch_twice[{1'b0, fetch_pointer_reg}+k[CW:0]]) begin
+        fetch_ctx = fetch_pointer_reg + k[CW-1:0];
+      end
+    end
+  end
+
+  reg           rd_valid_reg;
+  reg  [CW-1:0] rd_ctx_reg;
+  reg  [  31:0] rd_off_reg;
+  reg           rd_two_reg;
+  reg  [   2:0] rd_tag_reg;
+  wire          rd_load = fetch_any && (!rd_valid_reg || m_rd_ready);
+
+  assign m_rd_valid  = rd_valid_reg;
+  assign m_rd_ctx    = rd_ctx_reg;
+  assign m_rd_offset = rd_off_reg;
+  assign m_rd_two    = rd_two_reg;
+  assign m_rd_tag    = {{(`BW_TAG_W-3){1'b0}}, rd_tag_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      engine_reg        <= E_IDLE;
+      act_reg           <= {CW{1'b0}};
+      pointer_reg       <= {CW{1'b0}};
+      fetch_pointer_reg <= {CW{1'b0}};
+      rd_valid_reg      <= 1'b0;
+      beat_valid_reg    <= 1'b0;
+      beat_pending_reg  <= 1'b0;
+      fault_valid_reg   <= 1'b0;
+      div_first_reg     <= 1'b0;
+      for (c = 0; c < NCTX; c = c + 1) begin
+        lstate_reg[c]       <= LS_NONE;
+        slot_busy_reg[c]    <= {SLOTS{1'b0}};
+        slot_arrived_reg[c] <= {2 * SLOTS{1'b0}};
+        tail_slot_reg[c]    <= 2'd0;
+      end
+    end else begin
+      fault_valid_reg <= 1'b0;
+      div_first_reg   <= 1'b0;
+
+      // Issue colptr reads
+      if (rd_valid_reg && m_rd_ready) begin
+        rd_valid_reg <= 1'b0;
+      end
+      if (rd_load) begin
+        rd_valid_reg <= 1'b1;
+        rd_ctx_reg <= fetch_ctx;
+        rd_off_reg <= fetch_byte_reg[fetch_ctx][31:0];
+        rd_two_reg <= fetch_two[fetch_ctx];
+        rd_tag_reg <= {fetch_byte_reg[fetch_ctx][6], tail_slot_reg[fetch_ctx]};
+        fetch_pointer_reg <= fetch_ctx + 1'b1;
+        slot_busy_reg[fetch_ctx][tail_slot_reg[fetch_ctx]] <= 1'b1;
+        slot_two_reg[fetch_ctx][tail_slot_reg[fetch_ctx]] <= fetch_two[fetch_ctx];
+        slot_arrived_reg[fetch_ctx][2*tail_slot_reg[fetch_ctx]+:2] <= 2'd0;
+        tail_slot_reg[fetch_ctx] <= tail_slot_reg[fetch_ctx] + 2'd1;
+        fetch_byte_reg[fetch_ctx] <= fetch_byte_reg[fetch_ctx] +
+                                             (fetch_two[fetch_ctx] ? 33'd128 : 33'd64);
+      end
+
+      // Count arriving beats
+      for (lane = 0; lane < 2; lane = lane + 1) begin
+        if (ram_we[lane]) begin
+          slot_arrived_reg[ram_waddr[lane][5:3]][2*ram_waddr[lane][2:1] +: 2] <=
+                        slot_arrived_reg[ram_waddr[lane][5:3]][2*ram_waddr[lane][2:1] +: 2] + 2'd1;
+          slot_port_reg[ram_waddr[lane][5:3]][ram_waddr[lane][2:1]] <= lane[0];
+        end
+      end
+
+      // Step the engine
+      case (engine_reg)
+        E_IDLE: begin
+          if (pick_any) begin
+            act_reg     <= pick_ctx;
+            pointer_reg <= pick_ctx + 1'b1;
+            if (lstate_reg[pick_ctx] == LS_NONE) begin
+              engine_reg    <= E_DIV;
+              div_first_reg <= 1'b1;
+            end else begin
+              engine_reg <= E_LOAD;
+            end
+          end
+        end
+
+        E_DIV: begin
+          if (div_first_reg) begin
+            const_reg[act_reg] <= {
+              d_cap,
+              11'd0,
+              d_agg_k,
+              d_comb_k,
+              act_desc[`BW_D_SELF],
+              act_desc[`BW_D_SAMPLED],
+              act_desc[`BW_D_SAMPLES],
+              act_desc[`BW_D_NV]
+            };
+            saved_reg[act_reg] <= {
+              d_start,
+              32'd0,
+              act_desc[`BW_D_SAMPLED],
+              {1'b0, act_desc[`BW_D_NV]},
+              2'd0,
+              1'b0,
+              32'd0,
+              33'd0,
+              24'd0,
+              32'd0,
+              11'd0,
+              13'd0,
+              13'd0,
+              24'd0,
+              32'd0,
+              11'd0,
+              1'b1,
+              1'b0,
+              1'b0,
+              32'd0,
+              32'd0,
+              1'b0
+            };
+            fetch_byte_reg[act_reg] <= {d_start[BYTE_W-1:6], 6'd0};
+            fetch_end_reg[act_reg] <= d_end;
+            slot_busy_reg[act_reg] <= {SLOTS{1'b0}};
+            slot_arrived_reg[act_reg] <= {2 * SLOTS{1'b0}};
+            tail_slot_reg[act_reg] <= 2'd0;
+          end
+          if (ctx_clear[act_reg] || ctx_stop[act_reg]) begin
+            engine_reg <= E_IDLE;
+          end else if (div_done && !div_first_reg) begin
+            const_reg[act_reg][K_VMAX+:11] <= div_vmax;
+            lstate_reg[act_reg]            <= LS_PLAN;
+            engine_reg                     <= E_IDLE;
+          end
+        end
+
+        E_LOAD: begin
+          {w_cons, w_last_x, w_have0, w_ent_left, w_head_slot,
+                     w_x_valid, w_x, w_t, w_v, w_eprev, w_wu_nv, w_wu_edges,
+                     w_wu_terms, w_wu_fv, w_wu_fe, w_cell_left, w_layer_first,
+                     w_end_pending, w_hub, w_hub_left, w_hub_e, w_hub_first} <= saved_reg[act_reg];
+          {k_cap, k_vmax, k_agg, k_comb, k_self, k_sampled, k_samples, k_nv} <= const_reg[act_reg];
+          beat_valid_reg <= 1'b0;
+          beat_pending_reg <= 1'b0;
+          engine_reg <= E_RUN;
+          if (ctx_clear[act_reg] || ctx_stop[act_reg]) begin
+            engine_reg <= E_IDLE;
+          end
+        end
+
+        default: begin
+          if (!running) begin
+            engine_reg <= E_IDLE;
+          end else if (leave) begin
+            saved_reg[act_reg] <= w_pack;
+            engine_reg         <= E_IDLE;
+          end else begin
+            // Emit a work unit or a hub piece
+            if (emit) begin
+              w_layer_first <= 1'b0;
+              if (act_end) begin
+                w_end_pending <= 1'b0;
+              end else if (act_hub) begin
+                w_hub_left  <= w_hub_left - {19'd0, piece_n};
+                w_hub_e     <= w_hub_e + {19'd0, piece_n};
+                w_hub_first <= 1'b0;
+                if (piece_last) begin
+                  w_hub       <= 1'b0;
+                  w_eprev     <= w_hub_e + {19'd0, piece_n};
+                  w_v         <= w_v + 24'd1;
+                  w_cell_left <= cell_after;
+                end
+              end else begin
+                w_wu_nv <= 11'd0;
+              end
+              if (emit_entry[`BW_CMDQ_LAYER_LAST]) begin
+                lstate_reg[act_reg]    <= LS_DONE;
+                slot_busy_reg[act_reg] <= {SLOTS{1'b0}};
+                engine_reg             <= E_IDLE;
+              end
+            end
+
+            // Take the vertex into the open work unit or start a hub
+            if (take_x) begin
+              if (is_hub_v) begin
+                w_hub       <= 1'b1;
+                w_hub_left  <= w_t[31:0] - {31'd0, k_self};
+                w_hub_e     <= w_eprev;
+                w_hub_first <= 1'b1;
+              end else begin
+                if (w_wu_nv == 11'd0) begin
+                  w_wu_fv    <= w_v;
+                  w_wu_fe    <= w_eprev;
+                  w_wu_nv    <= 11'd1;
+                  w_wu_terms <= w_t[12:0];
+                  w_wu_edges <= w_t[12:0] - {12'd0, k_self};
+                end else begin
+                  w_wu_nv    <= w_wu_nv + 11'd1;
+                  w_wu_terms <= w_wu_terms + w_t[12:0];
+                  w_wu_edges <= w_wu_edges + w_t[12:0] - {12'd0, k_self};
+                end
+                w_eprev     <= w_x;
+                w_v         <= w_v + 24'd1;
+                w_cell_left <= cell_after;
+                if (w_v == k_nv - 24'd1) begin
+                  w_end_pending <= 1'b1;
+                end
+              end
+              w_x_valid <= 1'b0;
+            end
+
+            // Read the next colptr beat
+            beat_pending_reg <= ram_re;
+            if (ram_re) begin
+              beat_port_reg <= slot_port_reg[act_reg][w_head_slot];
+            end
+            if (beat_pending_reg) begin
+              beat_valid_reg <= 1'b1;
+            end
+
+            // Take the next entry
+            if (s1_take) begin
+              if (!k_sampled) begin
+                w_cons <= w_cons + 33'd4;
+                if (s1_block_end) begin
+                  beat_valid_reg <= 1'b0;
+                end
+                if (s1_slot_end) begin
+                  slot_busy_reg[act_reg][w_head_slot] <= 1'b0;
+                  w_head_slot <= w_head_slot + 2'd1;
+                end
+              end
+              w_last_x <= s1_x;
+              if (!w_have0) begin
+                w_have0 <= 1'b1;
+                w_eprev <= s1_x;
+              end else if (s1_bad) begin
+                fault_valid_reg     <= 1'b1;
+                fault_ctx_reg       <= act_reg;
+                fault_off_reg       <= w_cons[31:0];
+                lstate_reg[act_reg] <= LS_DONE;
+                engine_reg          <= E_IDLE;
+              end else begin
+                w_x_valid  <= 1'b1;
+                w_x        <= s1_x;
+                w_t        <= s1_deg + {32'd0, k_self};
+                w_ent_left <= w_ent_left - 25'd1;
+              end
+            end
+          end
+        end
+      endcase
+
+      // Clear contexts and finished layers
+      for (c = 0; c < NCTX; c = c + 1) begin
+        if (ctx_clear[c] || ctx_stop[c]) begin
+          lstate_reg[c]       <= LS_NONE;
+          slot_busy_reg[c]    <= {SLOTS{1'b0}};
+          slot_arrived_reg[c] <= {2 * SLOTS{1'b0}};
+          tail_slot_reg[c]    <= 2'd0;
+        end else if ((lstate_reg[c] == LS_DONE) && !desc_valid[c]) begin
+          lstate_reg[c] <= LS_NONE;
+        end
+      end
+    end
+  end
+
+endmodule

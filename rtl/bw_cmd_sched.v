@@ -1,0 +1,321 @@
+// Deficit round-robin scheduler
+`include "bw_defs.vh"
+`include "bw_cmd_wu.vh"
+
+module bw_cmd_sched #(
+    parameter NCTX   = `BW_NCTX,
+    parameter CTX_W  = `BW_CTX_W,
+    parameter DEF_W  = 28,
+    parameter CORR_W = 26,
+    parameter QW     = `BW_CMDQ_W,
+    parameter HOLD   = 3
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [  NCTX-1:0] ctx_clear,
+    input wire [NCTX*8-1:0] cfg_weight,
+    input wire [      15:0] cfg_quantum,
+
+    // Queue heads from the planner
+    input  wire [   NCTX-1:0] q_valid,
+    input  wire [NCTX*QW-1:0] q_data,
+    output reg  [   NCTX-1:0] q_pop,
+
+    // Dispatch register
+    output wire                 out_valid,
+    input  wire                 out_ready,
+    output wire                 out_load,
+    output wire [    CTX_W-1:0] out_ctx,
+    output wire [       QW-1:0] out_entry,
+    output wire                 out_iv_first,
+    output wire                 out_iv_close,
+    output wire                 out_half,
+    output wire [`BW_VTX_W-1:0] out_iv_base,
+
+    input wire [1:0] half_free,
+
+    input wire                    s_retire_valid,
+    input wire [       CTX_W-1:0] s_retire_ctx,
+    input wire [`BW_CHARGE_W-1:0] s_retire_est,
+    input wire                    s_retire_bound,
+    input wire [`BW_CHARGE_W-1:0] s_retire_cycles,
+
+    input wire             done_valid,
+    input wire [CTX_W-1:0] done_ctx,
+
+    input wire [NCTX-1:0] rd_debt,
+    input wire [NCTX-1:0] wr_debt,
+
+    output reg  [NCTX-1:0] release_desc,
+    output wire [NCTX-1:0] layer_out,
+    output wire [NCTX-1:0] turn_hold,
+
+    // Scheduler state seen by the checker and the proof
+    output wire                  turn_active,
+    output wire [     CTX_W-1:0] turn_ctx,
+    output wire [NCTX*DEF_W-1:0] deficit_flat
+);
+
+  localparam [1:0] S_PICK = 2'd0;
+  localparam [1:0] S_CREDIT = 2'd1;
+  localparam [1:0] S_START = 2'd2;
+  localparam [1:0] S_TURN = 2'd3;
+
+  localparam CHW = `BW_CMDQ_CHARGE_W;
+
+  integer c;
+  integer k;
+  genvar g;
+
+  reg signed [    DEF_W-1:0] deficit_reg      [0:NCTX-1];
+  reg signed [   CORR_W-1:0] pend_reg         [0:NCTX-1];
+  reg        [     NCTX-1:0] layer_out_reg;
+
+  reg        [          1:0] state_reg;
+  reg        [    CTX_W-1:0] turn_reg;
+  reg        [    CTX_W-1:0] pointer_reg;
+  reg        [         23:0] credit_reg;
+  reg signed [   CORR_W-1:0] snap_reg;
+
+  reg                        iv_open_reg;
+  reg                        iv_half_reg;
+  reg        [`BW_VTX_W-1:0] iv_base_reg;
+  reg        [          1:0] hold_reg         [     0:1];
+
+  reg                        out_valid_reg;
+  reg        [    CTX_W-1:0] out_ctx_reg;
+  reg        [       QW-1:0] out_entry_reg;
+  reg                        out_iv_first_reg;
+  reg                        out_iv_close_reg;
+  reg                        out_half_reg;
+  reg        [`BW_VTX_W-1:0] out_iv_base_reg;
+
+  // Queue heads
+  wire       [       QW-1:0] head_of          [0:NCTX-1];
+  wire       [     NCTX-1:0] eligible;
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_head
+      assign head_of[g] = q_data[g*QW+:QW];
+      assign eligible[g] = q_valid[g] && !ctx_clear[g] && !rd_debt[g] && !wr_debt[g] &&
+                                 !(head_of[g][`BW_CMDQ_LAYER_FIRST] && layer_out_reg[g]);
+      assign deficit_flat[g*DEF_W+:DEF_W] = deficit_reg[g];
+      assign turn_hold[g] = (turn_reg == g) && (state_reg != S_PICK);
+    end
+  endgenerate
+
+  assign layer_out   = layer_out_reg;
+  assign turn_active = (state_reg == S_TURN);
+  assign turn_ctx    = turn_reg;
+
+  // Pick the next eligible context after the last turn
+  reg [2*NCTX-1:0] eligible_twice;
+  reg              pick_any;
+  reg [ CTX_W-1:0] pick_ctx;
+  reg [   CTX_W:0] pick_index;
+  always @* begin
+    eligible_twice = {eligible, eligible};
+    pick_any       = |eligible;
+    pick_ctx       = pointer_reg;
+    for (k = NCTX - 1; k >= 0; k = k - 1) begin
+      pick_index = {1'b0, pointer_reg} + k[CTX_W:0];
+      if (eligible_twice[pick_index]) begin
+        pick_ctx = (pick_index >= NCTX) ? pick_index[CTX_W-1:0] - NCTX[CTX_W-1:0] :
+                                                  pick_index[CTX_W-1:0];
+      end
+    end
+  end
+
+  // Credit of the picked context, weight 0 acting as 1
+  wire [7:0] weight_raw = cfg_weight[turn_reg*8+:8];
+  wire [7:0] weight = (weight_raw == 8'd0) ? 8'd1 : weight_raw;
+  wire [23:0] credit = weight * cfg_quantum;
+
+  // Retire correction, charged when the aggregation estimate set the charge
+  wire signed [CORR_W-1:0] retire_corr = $signed(
+      {{(CORR_W - `BW_CHARGE_W) {1'b0}}, s_retire_est}
+  ) - $signed(
+      {{(CORR_W - `BW_CHARGE_W) {1'b0}}, s_retire_cycles}
+  );
+  wire retire_take = s_retire_valid && s_retire_bound && !ctx_clear[s_retire_ctx];
+
+  // Turn context and its head
+  wire [QW-1:0] head = head_of[turn_reg];
+  wire signed [DEF_W-1:0] deficit = deficit_reg[turn_reg];
+  wire [CHW-1:0] charge = head[`BW_CMDQ_CHARGE];
+  wire signed [DEF_W-1:0] def_after = deficit - $signed({{(DEF_W - CHW) {1'b0}}, charge});
+  wire positive = (deficit > 0);
+  wire after_positive = (def_after > 0);
+  wire in_debt = rd_debt[turn_reg] || wr_debt[turn_reg];
+  wire barrier = head[`BW_CMDQ_LAYER_FIRST] && layer_out_reg[turn_reg];
+
+  // Free halves, minus one claimed by the dispatch register or just opened
+  wire [1:0] claimed;
+  assign claimed[0] = out_valid_reg && out_iv_first_reg && !out_half_reg;
+  assign claimed[1] = out_valid_reg && out_iv_first_reg && out_half_reg;
+  wire [1:0] half_ok = half_free & ~claimed & {(hold_reg[1] == 2'd0), (hold_reg[0] == 2'd0)};
+  wire half_pick = !half_ok[0];
+
+  wire in_turn = (state_reg == S_TURN) && !ctx_clear[turn_reg];
+  wire can_go   = in_turn && q_valid[turn_reg] && positive && !barrier &&
+                    (!out_valid_reg || out_ready) && (iv_open_reg || (half_ok != 2'b00));
+  // The turn waits for the planner while the layer has work units left, so an interval and
+  // the credit of a turn are not lost to a queue that is momentarily empty
+  wire [NCTX-1:0] turn_onehot = {{(NCTX - 1) {1'b0}}, 1'b1} << turn_reg;
+  wire others_waiting = |(eligible & ~turn_onehot);
+  wire end_turn = (!after_positive && others_waiting) || in_debt || head[`BW_CMDQ_LAYER_LAST];
+
+  // A context alone keeps its interval open and takes the next round's credit at once, so a
+  // single tenant fills whole halves; the credit is added again until the deficit is positive
+  wire refill_now = !after_positive && !end_turn;
+  wire refill_wait = in_turn && !positive && iv_open_reg;
+  wire idle_end = in_turn && ((!positive && !iv_open_reg) || barrier);
+  wire signed [DEF_W-1:0] credit_signed = $signed({{(DEF_W - 24) {1'b0}}, credit_reg});
+
+  assign out_valid    = out_valid_reg;
+  assign out_load     = can_go;
+  assign out_ctx      = out_ctx_reg;
+  assign out_entry    = out_entry_reg;
+  assign out_iv_first = out_iv_first_reg;
+  assign out_iv_close = out_iv_close_reg;
+  assign out_half     = out_half_reg;
+  assign out_iv_base  = out_iv_base_reg;
+
+  always @* begin
+    q_pop        = {NCTX{1'b0}};
+    release_desc = {NCTX{1'b0}};
+    if (can_go) begin
+      q_pop[turn_reg]        = 1'b1;
+      release_desc[turn_reg] = head[`BW_CMDQ_LAYER_LAST];
+    end
+  end
+
+  wire opened = out_valid_reg && out_ready && out_iv_first_reg;
+
+  // Turn start sum, saturated so a long run of credit cannot wrap
+  wire signed [DEF_W:0] start_sum = {deficit[DEF_W-1], deficit} + $signed(
+      {{(DEF_W - 23) {1'b0}}, credit_reg}
+  ) + {{(DEF_W - CORR_W + 1) {snap_reg[CORR_W-1]}}, snap_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg     <= S_PICK;
+      turn_reg      <= {CTX_W{1'b0}};
+      pointer_reg   <= {CTX_W{1'b0}};
+      credit_reg    <= 24'd0;
+      snap_reg      <= {CORR_W{1'b0}};
+      iv_open_reg   <= 1'b0;
+      iv_half_reg   <= 1'b0;
+      iv_base_reg   <= {`BW_VTX_W{1'b0}};
+      out_valid_reg <= 1'b0;
+      layer_out_reg <= {NCTX{1'b0}};
+      hold_reg[0]   <= 2'd0;
+      hold_reg[1]   <= 2'd0;
+      for (c = 0; c < NCTX; c = c + 1) begin
+        deficit_reg[c] <= {DEF_W{1'b0}};
+        pend_reg[c]    <= {CORR_W{1'b0}};
+      end
+    end else begin
+      // Hold a half just opened until the pipe shows it taken
+      for (k = 0; k < 2; k = k + 1) begin
+        if (opened && (out_half_reg == k[0])) begin
+          hold_reg[k] <= HOLD[1:0];
+        end else if (hold_reg[k] != 2'd0) begin
+          hold_reg[k] <= hold_reg[k] - 2'd1;
+        end
+      end
+
+      // Collect retire corrections
+      if (retire_take) begin
+        pend_reg[s_retire_ctx] <= pend_reg[s_retire_ctx] + retire_corr;
+      end
+
+      // Layer barrier
+      if (done_valid) begin
+        layer_out_reg[done_ctx] <= 1'b0;
+      end
+
+      if (out_valid_reg && out_ready) begin
+        out_valid_reg <= 1'b0;
+      end
+
+      case (state_reg)
+        S_PICK: begin
+          if (pick_any) begin
+            turn_reg  <= pick_ctx;
+            state_reg <= S_CREDIT;
+          end
+        end
+
+        S_CREDIT: begin
+          credit_reg <= credit;
+          snap_reg <= pend_reg[turn_reg];
+          pend_reg[turn_reg] <= (retire_take && (s_retire_ctx == turn_reg)) ?
+                                          retire_corr : {CORR_W{1'b0}};
+          state_reg <= S_START;
+        end
+
+        S_START: begin
+          deficit_reg[turn_reg] <= start_sum[DEF_W] ^ start_sum[DEF_W-1] ?
+                                             {start_sum[DEF_W], {(DEF_W-1){!start_sum[DEF_W]}}} :
+                                             start_sum[DEF_W-1:0];
+          pointer_reg <= (turn_reg == NCTX[CTX_W-1:0] - 1'b1) ? {CTX_W{1'b0}} : turn_reg + 1'b1;
+          state_reg <= S_TURN;
+        end
+
+        default: begin
+          if (can_go) begin
+            out_valid_reg    <= 1'b1;
+            out_ctx_reg      <= turn_reg;
+            out_entry_reg    <= head;
+            out_iv_first_reg <= !iv_open_reg;
+            out_iv_close_reg <= end_turn || head[`BW_CMDQ_GRID_END];
+            out_half_reg     <= iv_open_reg ? iv_half_reg : half_pick;
+            out_iv_base_reg  <= iv_open_reg ? iv_base_reg : head[`BW_CMDQ_FIRST_VERTEX];
+            if (!iv_open_reg) begin
+              iv_half_reg <= half_pick;
+              iv_base_reg <= head[`BW_CMDQ_FIRST_VERTEX];
+            end
+            iv_open_reg <= !(end_turn || head[`BW_CMDQ_GRID_END]);
+            if (head[`BW_CMDQ_LAYER_LAST] && after_positive) begin
+              deficit_reg[turn_reg] <= {DEF_W{1'b0}};
+            end else if (refill_now) begin
+              deficit_reg[turn_reg] <= deficit + credit_signed -
+                  $signed({{(DEF_W - CHW) {1'b0}}, charge});
+            end else begin
+              deficit_reg[turn_reg] <= def_after;
+            end
+            if (head[`BW_CMDQ_LAYER_LAST]) begin
+              layer_out_reg[turn_reg] <= 1'b1;
+            end
+            if (end_turn) begin
+              state_reg <= S_PICK;
+            end
+          end else if (refill_wait) begin
+            deficit_reg[turn_reg] <= deficit + credit_signed;
+          end else if (idle_end) begin
+            iv_open_reg <= 1'b0;
+            state_reg   <= S_PICK;
+          end
+        end
+      endcase
+
+      // Drop a killed or closed context
+      for (c = 0; c < NCTX; c = c + 1) begin
+        if (ctx_clear[c]) begin
+          deficit_reg[c]   <= {DEF_W{1'b0}};
+          pend_reg[c]      <= {CORR_W{1'b0}};
+          layer_out_reg[c] <= 1'b0;
+          if (out_valid_reg && (out_ctx_reg == c[CTX_W-1:0]) && !can_go) begin
+            out_valid_reg <= 1'b0;
+          end
+          if ((turn_reg == c[CTX_W-1:0]) && (state_reg != S_PICK)) begin
+            state_reg   <= S_PICK;
+            iv_open_reg <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
