@@ -502,7 +502,7 @@ Contexts are served by weighted deficit round-robin. Each context has a signed d
 Share error and wait bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Let ``C`` be the largest charge of one work unit (at most ``WU_CAP * 4`` aggregation cycles, or the combination estimate of 1,024 vertices), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight. The fairness target is measured with ``QUANTUM`` small against ``T`` (the test uses 40,000 cycles and ``QUANTUM`` = 256).
+Let ``C`` be the largest charge of one work unit (at most ``WU_CAP * 4`` aggregation cycles, or the combination estimate of 1,024 vertices), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64.
 
 Layers of one context run in order. The first work unit of a layer is dispatched only after the previous layer of that context has completed (every output write acknowledged), so a layer may read the previous layer's output. Layers of different contexts overlap freely.
 

@@ -377,7 +377,7 @@ async def test_kill(dut):
 
 
 WEIGHTS = [1, 1, 1, 1, 2, 2, 4, 4]
-FAIR_QUANTUM = 256
+FAIR_QUANTUM = 64
 FAIR_CYCLES = 40000
 FAIR_WARMUP = 2000
 FAIR_TARGET = 0.05
@@ -421,7 +421,8 @@ async def test_fairness(dut):
         cycles = [u["cycle"] for u in env.units if u["ctx"] == ctx and u["cycle"] >= FAIR_WARMUP // 2]
         gaps = [b - a for a, b in zip(cycles, cycles[1:])]
         worst_wait[ctx] = max(gaps)
-        bound = sum(w * FAIR_QUANTUM + charge for j, w in enumerate(WEIGHTS) if j != ctx) + slots * charge
+        rounds = -(-charge // (WEIGHTS[ctx] * FAIR_QUANTUM))
+        bound = rounds * sum(w * FAIR_QUANTUM + charge for j, w in enumerate(WEIGHTS) if j != ctx) + slots * charge
         dut._log.info("context %d: longest wait %d cycles, bound %d", ctx, worst_wait[ctx], bound)
         assert worst_wait[ctx] <= bound, f"context {ctx} waited {worst_wait[ctx]} cycles, bound {bound}"
     runs = []
