@@ -1,0 +1,98 @@
+bw_host
+=======
+
+The host block holds the register file of the interface specification, turns register writes into doorbells, context state and configuration buses, keeps the first fault of every context, tracks quiesce, and writes completion records. It is split into three files: ``bw_host.v`` (register port, registers, context state), ``bw_host_fault.v`` (lowest fault code of eight reports) and ``bw_host_cq.v`` (completion queue writer).
+
+Register port
+-------------
+
+The AXI4-Lite port takes one write and one read at a time. AW and W are captured in either order. The write takes effect in the cycle after both are held, and B is raised in the next cycle. A read address is captured, the read data is registered one cycle later, and R is raised with it. Every ready and valid output is held low while ``rst_n`` is low, and the port accepts AW, W and AR in the first cycle after reset. Address bits [1:0] and the byte strobes are ignored.
+
+A write to a configuration register of an open context returns SLVERR and changes nothing. Every other write, including writes to read-only or unlisted addresses, returns OKAY. Reads always return OKAY, and unlisted addresses read zero.
+
+Context state
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Set by
+     - Cleared by
+   * - ``enable`` (``cfg_open``)
+     - a write of ``CTRL.ENABLE`` = 1 to a closed context that was never opened or is quiesced, while ``QUIESCE.REQ`` is clear
+     - a write of ``CTRL.ENABLE`` = 0, or reset
+   * - ``kill`` (``ctx_kill``)
+     - the first fault of an open context, an abort, ``QUIESCE.REQ``, or closing an open context
+     - reopening, or reset
+   * - fault code and address
+     - the first fault while open and no fault is held
+     - reopening, or reset
+   * - quiesced
+     - ``kill`` and every unit idle for the context in this and the previous cycle
+     - reopening, or any unit not idle
+   * - ``IRQ.PENDING``
+     - a recorded fault or an acknowledged completion record
+     - a write of 1 to ``IRQ``, unless it is set in the same cycle
+   * - ``RING_TAIL``
+     - a doorbell write with a tail below ``RING_SIZE`` to an open, live context
+     - reopening, or reset
+
+``ctx_kill`` rises in the cycle after its cause. Closing an open context that is not killed also raises ``ctx_kill``, so its work drains before you can reopen it. A reopen is only accepted once ``STATUS[2]`` is set. ``STATUS[2]`` and ``QSTATUS[7:0]`` are 1 for a context that is closed and was never opened since reset, and for a killed context whose units all report idle. The quiesce input includes the completion writer itself, which is busy while a record of the context is queued or being sent.
+
+Faults
+------
+
+Each context compares eight reports in one cycle: the five fault ports (``bw_cmd``, ``bw_edge``, ``bw_mpu`` and both ``bw_rob``) and the host's own ``RING_TAIL``, ``ABORT`` and ``CQ_ERR``. The lowest code wins and is recorded when the context is open and holds no fault. ``ABORT`` is raised by a write of ``CTRL.ABORT`` to an open context, by the write that sets ``QUIESCE.REQ``, and in every cycle while ``REQ`` stays set. ``RING_TAIL`` is raised by a doorbell whose whole 32-bit written value is at or above the effective ``RING_SIZE``, and that value is the fault address.
+
+Completion records
+------------------
+
+A ``done_valid`` pulse of an open, live context puts its ring index into a four-entry queue of that context. A queued completion of a killed context is dropped. The writer serves contexts round-robin and keeps at most one record per context in flight. It sends the request (one beat, ``m_wr_len`` = 0, tag = context) and the data beat (all strobes, ``m_wd_last`` high) as two independent handshakes. The record goes to offset ``CQ_BASE + 64 * (DONE_COUNT mod CQ_SIZE)`` of the feat_out window, and word 2 holds ``DONE_COUNT + 1``.
+
+An OKAY acknowledgement on ``s_wb0`` or ``s_wb1`` whose tag names a context with a record in flight increments ``DONE_COUNT``, advances the queue slot and sets ``IRQ.PENDING``. An error acknowledgement records ``CQ_ERR`` with the bus address of the record. A record that was already handed to ``bw_mpu`` when its context was killed is counted if its acknowledgement arrives. A reopen clears the in-flight mark, because a record dropped by ``bw_mpu`` is never acknowledged.
+
+Testbench
+---------
+
+The unit bench is ``dv/units/host`` (``make bench-unit_host`` with ``dv/units/host/bench.mk`` included). It drives the register port with the cocotbext-axi AXI4-Lite master and checks against a register model written from the register map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_reset_values``
+     - reset value of every global and context register, unlisted addresses, configuration outputs
+   * - ``test_first_cycle_after_reset``
+     - no handshake in reset, a write and a read in the first cycle after power-on reset, after a reset with a killed context, and after a reset while a completion record waits for the lane
+   * - ``test_global_registers``
+     - global writes, the ``WU_CAP`` clamp, writes to read-only registers
+   * - ``test_config_random``
+     - 400 random configuration writes and reads against the model, SLVERR while open, configuration buses
+   * - ``test_doorbell``
+     - ``db_valid`` pulses, ignored doorbells, ``RING_TAIL`` fault, ``RING_HEAD``
+   * - ``test_fault_priority``
+     - lowest code in one cycle, first fault kept, ``ctx_kill`` one cycle after the fault, no leak to other contexts
+   * - ``test_fault_random``
+     - three rounds of 60 cycles of random reports on all five ports against the model of the first cycle's lowest code
+   * - ``test_abort_quiesce_reopen``
+     - abort, drain unit by unit, reopen, ``QUIESCE`` and ``ALL_IDLE``
+   * - ``test_irq_set_wins``
+     - W1C, ``IRQ_EN``, and an acknowledgement in the cycle of the clear keeping ``PENDING`` set
+   * - ``test_completion_records``
+     - records of three contexts under backpressure, record words, slot wrap, ``DONE_COUNT``, interrupts
+   * - ``test_completion_error_and_kill``
+     - ``CQ_ERR`` with the record's bus address, dropped records of killed contexts, ``DONE_COUNT`` cleared by a reopen
+   * - ``test_zero_sizes``
+     - ``RING_SIZE`` and ``CQ_SIZE`` of 0 read back 0 and act as 1
+   * - ``test_zz_checkers_quiet``
+     - no bound checker assertion failed in the tests before it
+
+The bound checker ``dv/checkers/bw_host_checker.sv`` holds the handshake, kill, doorbell and completion-queue properties.
+
+Known limits
+------------
+
+* A fifth completion of one context queued behind a record in flight is lost. A context completes at most one layer per memory round trip, so the queue does not fill in operation, and the checker flags it.
+* A synthesis of ``bw_host`` alone for ASAP7 at the slow corner, with 400 ps input and output delays, met the 425 MHz clock by the synthesis estimate (the latest path runs from the completion-queue slot through the record address into the fault address). No layout was run.

@@ -1,0 +1,118 @@
+bw_mpu
+======
+
+The memory protection unit checks every request of every requester lane against one window of its context before the request reaches ``bw_marb``. It adds the bus address, the context's QoS and its StreamID, drops the requests of killed contexts, and reports window violations on its fault port. The unit is ``bw_mpu.v`` with one ``bw_mpu_lane.v`` per lane: five read lanes and two write lanes.
+
+Check stage
+-----------
+
+Each lane has one registered check stage with a skid entry, so it takes one request per cycle and its ``s_*_ready`` is a register output. In the cycle a request is accepted, the lane selects the window by context and window number (write lanes always use feat_out), and computes
+
+* the bus address, ``base * 64 + offset``, truncated to 48 bits;
+* the pass bit, ``offset / 64 + beats <= len``, where ``beats`` is 1 or 2 for a read and ``len + 1`` for a write burst;
+* the context's QoS and StreamID.
+
+These are stored with the request. The entry at the head of the stage then leaves in exactly one of three ways.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Head entry
+     - Context killed
+     - Action
+   * - passes
+     - no
+     - shown on ``m_*`` until taken
+   * - passes
+     - yes, before it was shown
+     - dropped, no fault
+   * - passes
+     - yes, after it was shown
+     - stays shown until taken, because ``bw_marb`` drops it
+   * - fails
+     - no
+     - waits for the fault port, then consumed
+   * - fails
+     - yes
+     - dropped, no fault
+
+A request of a killed context is never newly shown on ``m_*``. The write lanes show a request only while their data queue has room, because every burst that leaves needs a decision for its data.
+
+Faults
+------
+
+Several lanes may hold a failing head in one cycle. A round-robin arbiter grants one per cycle, and the granted entry is consumed and reported in the next cycle on ``fault_*`` with ``WINDOW``, the context and the bus address. The others keep their entries until granted, so no fault is lost. A failing entry whose context is killed while it waits is dropped without a report, which is correct because ``bw_host`` keeps only the first fault of a context.
+
+Write data
+----------
+
+Each write lane has a four-entry decision queue. A burst that leaves the stage pushes its decision (pass or drop) and context. Data beats follow the head decision: a passed burst's beats go to ``m_wd_*`` with their handshake, a dropped burst's beats are taken and discarded, and the decision is popped on the beat with ``s_wd_last``. Beats wait while the queue is empty. The data path has no register, so ``m_wd_ready`` reaches ``s_wd_ready`` through one gate.
+
+Idle
+----
+
+``idle[c]`` is low while any lane holds a request of context ``c`` in its stage, or a write lane owes data beats of a burst of ``c``. It is formed from registers only.
+
+State
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Per
+     - Content
+   * - output and skid entries
+     - lane
+     - pass bit, QoS, StreamID, context, bus address, tag, beats or length
+   * - shown flag
+     - lane
+     - the head entry was shown and not taken
+   * - decision queue
+     - write lane
+     - four entries of pass bit and context
+   * - burst counts
+     - write lane and context
+     - bursts with data still owed
+   * - fault register
+     - unit
+     - valid, context, bus address
+   * - arbiter pointer
+     - unit
+     - next lane to grant
+
+Verification
+------------
+
+The unit bench is ``dv/units/mpu`` (``make bench-unit_mpu`` with ``dv/units/mpu/bench.mk`` included). A scoreboard written from the rule above classifies every accepted request as passed, reported or dropped, and allows a drop only when the context was killed after the request was accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_all_pass``
+     - address, QoS, StreamID, tag and length of requests inside their windows, order per lane
+   * - ``test_window_faults``
+     - failing requests consumed and reported, contexts killed a cycle after their fault and reopened later
+   * - ``test_faults_without_kill``
+     - every failing request reported when no kill follows, with all seven lanes failing together
+   * - ``test_kill_drops``
+     - requests and write data of killed contexts dropped, others unaffected
+   * - ``test_full_rate``
+     - one request per cycle on every read lane
+   * - ``test_full_rate_writes``
+     - one one-beat burst and its data beat per cycle on every write lane
+   * - ``test_reset_in_traffic``
+     - no handshake in reset, acceptance in the first cycle after, clean traffic after a reset in mid-traffic
+
+The bound checker ``dv/checkers/bw_mpu_checker.sv`` holds the properties as concurrent SVA: no address outside a window of its context reaches ``m_*``, QoS and StreamID belong to the context, no new request of a killed context is shown, requests are held until taken, data never precedes its burst, faults carry ``WINDOW`` and belong to live contexts, and nothing is shown or accepted in reset.
+
+The same properties are written for SymbiYosys in ``formal/bw_mpu_lane_formal.sv`` (one lane: window, kill, hold, nothing created, at most two held, QoS and StreamID) and ``formal/bw_mpu_formal.sv`` (whole unit: fault code, live-context faults, kill, hold, data after burst, reset), run by ``formal/bw_mpu.sby`` with the tasks ``lane`` and ``unit``. Both are bounded proofs. The lane task runs to a depth of 10 cycles and the unit task to 8, with window bases and lengths below 256 granules and offsets below 64 KB, and configuration fixed over the trace. Both tasks pass. The lane task takes about 21 minutes and the unit task about one minute with one solver thread. As a check of the harnesses, a deliberate fault applied to a copy of the RTL (one granule too many allowed) fails the lane task at step 3, and another (data beats not held back by their decision) fails the unit task at step 2.
+
+Known limits
+------------
+
+* The formal runs are bounded model checks only, at the depths and sizes given above. No induction proof was attempted.
+* The window mux, the 48-bit address add and the pass compare sit in one cycle. A synthesis of ``bw_mpu`` alone for ASAP7 at the slow corner, with 400 ps input and output delays, met the 425 MHz clock by the synthesis estimate (the latest path runs from ``s_rd_ctx`` into the check stage). No layout was run.
+* A window whose base plus length passes the top of the 48-bit bus address space wraps, and the check does not catch it. The bus address is truncated to 48 bits.

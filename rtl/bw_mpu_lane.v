@@ -1,0 +1,160 @@
+// Window check stage of one requester lane
+`include "bw_defs.vh"
+
+module bw_mpu_lane #(
+    parameter PAYLOAD_W = 17
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [                    `BW_NCTX-1:0] ctx_kill,
+    input wire [          `BW_NCTX*`BW_QOS_W-1:0] cfg_qos,
+    input wire [         `BW_NCTX*`BW_USER_W-1:0] cfg_stream,
+    input wire [`BW_NCTX*`BW_NWIN*`BW_GRAN_W-1:0] cfg_win_base,
+    input wire [`BW_NCTX*`BW_NWIN*`BW_WLEN_W-1:0] cfg_win_len,
+
+    input  wire                 s_valid,
+    output wire                 s_ready,
+    input  wire [`BW_CTX_W-1:0] s_ctx,
+    input  wire [          1:0] s_win,
+    input  wire [`BW_OFF_W-1:0] s_offset,
+    input  wire [          4:0] s_beats,
+    input  wire [PAYLOAD_W-1:0] s_payload,
+
+    input wire hold,
+
+    output wire                  m_valid,
+    input  wire                  m_ready,
+    output wire [ `BW_CTX_W-1:0] m_ctx,
+    output wire [`BW_ADDR_W-1:0] m_addr,
+    output wire [ PAYLOAD_W-1:0] m_payload,
+    output wire [ `BW_QOS_W-1:0] m_qos,
+    output wire [`BW_USER_W-1:0] m_stream,
+
+    output wire fault_request,
+    input  wire fault_grant,
+
+    output wire                leave,
+    output wire                leave_pass,
+    output wire [`BW_NCTX-1:0] held
+);
+
+  localparam NCTX = `BW_NCTX;
+  localparam CTX_W = `BW_CTX_W;
+  localparam ADDR_W = `BW_ADDR_W;
+  localparam GRAN_W = `BW_GRAN_W;
+  localparam WLEN_W = `BW_WLEN_W;
+  localparam OFF_W = `BW_OFF_W;
+  localparam QOS_W = `BW_QOS_W;
+  localparam USER_W = `BW_USER_W;
+  localparam ENTRY_W = 1 + QOS_W + USER_W + CTX_W + ADDR_W + PAYLOAD_W;
+
+  // Select the window and context fields with a flat mux
+  wire    [ CTX_W+1:0] win_index = {s_ctx, s_win};
+  reg     [GRAN_W-1:0] win_base;
+  reg     [WLEN_W-1:0] win_len;
+  reg     [ QOS_W-1:0] qos;
+  reg     [USER_W-1:0] stream;
+  integer              index;
+
+  always @* begin
+    win_base = {GRAN_W{1'b0}};
+    win_len  = {WLEN_W{1'b0}};
+    qos      = {QOS_W{1'b0}};
+    stream   = {USER_W{1'b0}};
+    for (index = 0; index < NCTX * `BW_NWIN; index = index + 1) begin
+      if (win_index == index[CTX_W+1:0]) begin
+        win_base = cfg_win_base[index*GRAN_W+:GRAN_W];
+        win_len  = cfg_win_len[index*WLEN_W+:WLEN_W];
+      end
+    end
+    for (index = 0; index < NCTX; index = index + 1) begin
+      if (s_ctx == index[CTX_W-1:0]) begin
+        qos    = cfg_qos[index*QOS_W +: QOS_W];
+        stream = cfg_stream[index*USER_W +: USER_W];
+      end
+    end
+  end
+
+  // Check the request against its window
+
+  wire [ ADDR_W-1:0] bus_addr = {win_base, 6'b000000} + {{(ADDR_W - OFF_W) {1'b0}}, s_offset};
+  wire [   WLEN_W:0] need = {7'd0, s_offset[OFF_W-1:6]} + {{(WLEN_W - 4) {1'b0}}, s_beats};
+  wire               pass = (need <= {1'b0, win_len});
+
+  wire [ENTRY_W-1:0] entry_in = {pass, qos, stream, s_ctx, bus_addr, s_payload};
+
+  // Output entry and skid entry
+  reg                main_valid_reg;
+  reg  [ENTRY_W-1:0] main_reg;
+  reg                skid_valid_reg;
+  reg  [ENTRY_W-1:0] skid_reg;
+  reg                presented_reg;
+
+  wire               main_pass = main_reg[ENTRY_W-1];
+  wire [  CTX_W-1:0] main_ctx = main_reg[ADDR_W+PAYLOAD_W+:CTX_W];
+  wire [  CTX_W-1:0] skid_ctx = skid_reg[ADDR_W+PAYLOAD_W+:CTX_W];
+  wire               killed = ctx_kill[main_ctx];
+
+  // A request already shown downstream stays there until taken, even once killed
+  wire               present = main_valid_reg && main_pass && (presented_reg || (!killed && !hold));
+  wire               refuse = main_valid_reg && !main_pass && !killed && !hold;
+  wire               drop = main_valid_reg && !presented_reg && killed && !hold;
+
+  wire               take = present && m_ready;
+  wire               accept = s_valid && s_ready;
+
+  assign leave         = take || (refuse && fault_grant) || drop;
+  assign leave_pass    = take;
+  assign fault_request = refuse;
+
+  assign s_ready       = rst_n && !skid_valid_reg;
+  assign m_valid       = rst_n && present;
+  assign m_payload     = main_reg[0+:PAYLOAD_W];
+  assign m_addr        = main_reg[PAYLOAD_W+:ADDR_W];
+  assign m_ctx         = main_ctx;
+  assign m_stream      = main_reg[ADDR_W+PAYLOAD_W+CTX_W+:USER_W];
+  assign m_qos         = main_reg[ADDR_W+PAYLOAD_W+CTX_W+USER_W+:QOS_W];
+
+  // Advance the entries
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      main_valid_reg <= 1'b0;
+      skid_valid_reg <= 1'b0;
+      presented_reg  <= 1'b0;
+    end else begin
+      presented_reg <= present && !m_ready;
+      if (skid_valid_reg) begin
+        if (leave) begin
+          main_valid_reg <= 1'b1;
+          skid_valid_reg <= 1'b0;
+        end
+      end else if (!main_valid_reg || leave) begin
+        main_valid_reg <= accept;
+      end else if (accept) begin
+        skid_valid_reg <= 1'b1;
+      end
+    end
+
+    if (skid_valid_reg) begin
+      if (leave) begin
+        main_reg <= skid_reg;
+      end
+    end else if (!main_valid_reg || leave) begin
+      if (accept) begin
+        main_reg <= entry_in;
+      end
+    end else if (accept) begin
+      skid_reg <= entry_in;
+    end
+  end
+
+  // Contexts with a request in this lane
+  genvar c;
+  generate
+    for (c = 0; c < NCTX; c = c + 1) begin : g_held
+      assign held[c] = (main_valid_reg && (main_ctx == c)) || (skid_valid_reg && (skid_ctx == c));
+    end
+  endgenerate
+
+endmodule
