@@ -5,14 +5,46 @@ rtl/bw_ram_sp.v
 rtl/bw_ram_1r1w.v
 rtl/bw_clock_gate.v
 rtl/bw_host.v
+rtl/bw_host_fault.v
+rtl/bw_host_cq.v
 rtl/bw_mpu.v
+rtl/bw_mpu_lane.v
+rtl/bw_marb_port.v
 rtl/bw_marb.v
 rtl/bw_rob.v
+rtl/bw_cmd_check.v
+rtl/bw_cmd_vmax.v
+rtl/bw_cmd_ring.v
+rtl/bw_cmd_plan.v
+rtl/bw_cmd_sched.v
 rtl/bw_cmd.v
 rtl/bw_edge.v
+rtl/bw_edge_out.v
+rtl/bw_edge_heads.v
+rtl/bw_edge_init.v
+rtl/bw_edge_sort.v
+rtl/bw_edge_scan.v
+rtl/bw_gather_read.v
 rtl/bw_gather.v
+rtl/bw_agg_lane.v
+rtl/bw_agg_float.v
+rtl/bw_agg_core.v
+rtl/bw_agg_queue.v
 rtl/bw_agg.v
+rtl/bw_pipe_half.v
 rtl/bw_pipe.v
+rtl/bw_comb_pe.v
+rtl/bw_comb_module.v
+rtl/bw_comb_array.v
+rtl/bw_comb_recip.v
+rtl/bw_comb_lane.v
+rtl/bw_comb_input.v
+rtl/bw_comb_fetch.v
+rtl/bw_comb_out.v
 rtl/bw_comb.v
+rtl/bw_post_lane.v
+rtl/bw_post_front.v
+rtl/bw_post_readout.v
+rtl/bw_post_done.v
 rtl/bw_post.v
 rtl/bw_gnn.v

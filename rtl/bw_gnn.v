@@ -400,6 +400,10 @@ module bw_gnn (
     wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      tile_bias;
     wire                                   tile_iv_last;
 
+    // Sink unused protection bits
+    wire unused_axil_prot;
+    assign unused_axil_prot = ^{s_axil_awprot, s_axil_arprot};
+
     // Route read beats and write acknowledgements by requester
     genvar requester;
     generate
