@@ -1,7 +1,7 @@
 bw_comb
 =======
 
-The combination engine multiplies the aggregated rows of an interval by the layer's weight matrix. It takes a ready interval from ``bw_pipe``, loads the weights and bias into one half of its weight buffer, reduces each aggregated row to INT8 activations in the input stage, runs the activations through a 32 x 64 output-stationary systolic array and sends one accumulator beat per vertex and 64-wide output tile to ``bw_post``. Only INT8 layers and the joined array are built. BF16 and split mode are not built (see `Not built`_).
+The combination engine multiplies the aggregated rows of an interval by the layer's weight matrix. It takes a ready interval from ``bw_pipe``, loads the weights and bias into one half of its weight buffer, reduces each aggregated row to INT8 activations in the input stage, runs the activations through a 32 x 64 output-stationary systolic array and sends one accumulator beat per vertex and 64-wide output tile to ``bw_post``. Only INT8 layers and the joined array run through the unit. The BF16 arithmetic (count reciprocal, input lane and array of clusters) is built and tested as separate modules but is not yet connected, so a BF16 layer still runs through the INT8 path. Split mode is not built (see `Not built`_).
 
 .. list-table::
    :header-rows: 1
@@ -26,6 +26,16 @@ The combination engine multiplies the aggregated rows of an interval by the laye
      - one 16 x 32 module of processing elements
    * - ``bw_comb_pe.v``
      - one processing element
+   * - ``bw_comb_frecip.v``
+     - pipelined binary32 reciprocal ``fp32(1/n)`` for BF16 MEAN
+   * - ``bw_comb_fmul.v``
+     - binary32 multiplier with round to nearest even
+   * - ``bw_comb_flane.v``
+     - BF16 reduction of one element (MEAN scaling, rounding to BF16)
+   * - ``bw_comb_farray.v``
+     - BF16 array of 16 x 32 clusters, skew registers, row readout
+   * - ``bw_comb_cluster.v``
+     - one cluster of 2 x 2 BF16 accumulators sharing one binary32 adder
 
 Intervals and jobs
 ------------------
@@ -123,6 +133,35 @@ For each group, the sequencer streams ``k = 0 .. flen_in - 1`` for each tile of 
 
 A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile overlaps the next tile. ``ceil(vertices / 32) * ceil(flen_out / 64) * max(flen_in, 66)`` cycles is the array time of an interval.
 
+BF16 arithmetic
+---------------
+
+The BF16 modules follow the interface specification exactly, including the flush of subnormal inputs and results and the canonical NaN. They are not yet instantiated in ``bw_comb`` (see `Not built`_).
+
+The reduction lane ``bw_comb_flane`` has the same nine-cycle latency as the INT8 lane, so it can share the delay RAM and the row metadata pipeline. ``bw_comb_frecip`` delivers ``fp32(1/n)`` 33 cycles after the count, as the integer divider does. It normalizes the count, finds 25 quotient bits of ``2^49`` over the normalized count with one bit per stage, rounds to nearest even and returns +0 for a count of 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - two 24 x 12 partial products of ``acc * fp32(1/n)``
+   * - 2
+     - sum of the partial products (48 bits)
+   * - 3
+     - normalize, round to nearest even, flush or saturate
+   * - 4
+     - MEAN: the product, +0 when ``n`` is 0; otherwise ``acc``
+   * - 5
+     - round to BF16 (nearest even, canonical NaN 0x7FC0, subnormal flushed)
+   * - 6 to 9
+     - delay to the INT8 latency
+
+The BF16 array contains 16 x 32 clusters. A cluster holds the four accumulators of rows ``2r`` and ``2r + 1`` and columns ``2c`` and ``2c + 1``, and receives the two activations and two weights of one ``k`` as 32-bit pairs. In the four cycles after the operands arrive it sends one product per cycle into its ``bw_agg_float`` instance, in the order (row 0, col 0), (row 0, col 1), (row 1, col 0), (row 1, col 1). Each product is exact in binary32, and the add uses the accumulator written four cycles earlier, so every accumulator takes one term every four cycles in ascending ``k``. The first flag makes the adder pass the product, so the accumulation starts from the first product and not from +0. The product and the add are in separate stages.
+
+Operands of a new ``k`` can enter at most once every four cycles. Cluster ``(r, c)`` takes them ``r + c + 1`` cycles after they reach the array edge, and its last result is written eight cycles later. Row ``v`` of a tile is therefore complete ``40 + v / 2`` cycles after the tile's last ``k`` reaches the edge (rounded down), well before the readout reads it. The next tile overwrites the first result of cluster row ``r`` ``r + 6`` cycles after its own last ``k`` reaches the edge, while row ``2r + 1`` of the current tile is read ``68 + 2r`` cycles after the current last ``k`` did. The last ``k`` of two BF16 tiles must therefore be issued at least 78 cycles apart, which the sequencer must round to 80 because BF16 ``k`` come every four cycles (66 for INT8). The rule limits only tiles with ``flen_in`` below 20. The unit test ``test_tiles`` of bench ``comb_farray`` runs back-to-back tiles of 20 and fails when tiles of 19 follow each other.
+
 Tile output
 -----------
 
@@ -162,12 +201,32 @@ The unit bench ``dv/units/comb`` (bench ``comb_unit``, run by ``make test``) dri
    * - ``test_random``
      - eight intervals of random shape, context and reduction on a fixed seed, with a repeated layer and heavy backpressure
 
+The BF16 modules have benches of their own, each run by ``make test`` on the simulator. Expected values come from the binary32 and BF16 functions of the reference model (``dv/model``). The bound checker ``dv/checkers/bw_comb_farray_checker.sv`` checks that operands enter the array and every cluster at most once every four cycles (a faster feed would mix the phases of two ``k``), that every row read returns a row two cycles later, and that no row is valid in reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench and test
+     - What it covers
+   * - ``comb_frecip`` ``test_recip``
+     - ``fp32(1/n)`` for 3,000 counts from 1 to ``2^24 - 1``, powers of two included
+   * - ``comb_fmul`` ``test_products``
+     - 8,000 random, special, halfway and range-edge binary32 products
+   * - ``comb_flane`` ``test_lane``
+     - 6,000 elements with and without MEAN, counts of 0, NaN, infinities, subnormals and BF16 ties
+   * - ``comb_farray`` ``test_tiles``
+     - back-to-back tiles of ``flen_in`` 20, 33, 128 and 20, read at the INT8 readout times
+   * - ``comb_farray`` ``test_gaps_specials``
+     - gaps between ``k``, NaN, infinities, signed zeros and subnormal operands
+   * - ``comb_farray`` ``test_reset``
+     - reset in the middle of a tile and a new tile in the first cycle after reset, from a random initial state
+
 Not built
 ---------
 
 The following parts of the architecture are not built in this version, and no test covers them:
 
-* BF16 layers. The loader, buffers and tile path carry 64-byte words and 32-bit lanes, but the input stage has no BF16 rounding and the processing elements have no shared FP32 adder.
+* BF16 layers. The arithmetic modules above are built and tested alone, but ``bw_comb`` does not use them, so a BF16 layer gives wrong results (the top-level tests ``test_bf16_gcn`` and ``test_bf16_max_specials`` stay known failures). To connect them, the input stage needs 16-bit activation banks and a lane select by format, the loader must slice BF16 rows as ``2 * flen_out`` bytes while still reading ``4 * flen_out`` bytes of bias, the sequencer must read two weight words per ``k`` (word ``2t * flen_in + k`` and word ``(2t + 1) * flen_in + k`` for tile ``t``), issue one ``k`` every four cycles and keep the 80-cycle rule, and the readout must select the BF16 array.
 * Split mode. The four modules are always joined, so two contexts never use the array in the same cycle, although the tiles of the next interval follow the current ones without a gap.
 * Chained layers (``mlp_next``). The work-unit info does not carry the chained descriptor, and no path returns the hidden rows from ``bw_post``, so the second layer cannot run. A chain runs as one plain layer and gives wrong results.
 
@@ -177,4 +236,7 @@ Known weaknesses:
 * A matrix of three or more passes is reloaded for every group of 32 vertices, which costs ``flen_in * flen_out`` bytes of reads per group.
 * The loader keeps at most 64 beats in flight. A load of 500 x 128 is 1,008 beats, so at a 170-cycle round trip it needs about 2,700 cycles by count (not measured). It is hidden only when the previous interval computes at least that long.
 * The tile output sends one beat per cycle at most and keeps the 66-cycle rule per tile, so ``flen_in`` between 32 and 66 is limited by the array, not by ``bw_post``.
+* The BF16 clusters are a second array beside the INT8 processing elements, with their own 16-bit operand links and multipliers, instead of a mode of the INT8 elements. This costs area that has not been measured.
+* The cluster schedule relies on the four-cycle latency of ``bw_agg_float``, the BF16 lane of ``bw_agg``. If that latency changes, the accumulator write no longer meets the next term of the same accumulator, and bench ``comb_farray`` fails.
+* The binary32 multiplier decides the flush after rounding with an unbounded exponent. The reference model rounds on the subnormal grid first, so the two can differ for an exact product within half a subnormal step below ``2^-126``. No test reaches that case.
 * Timing at 425 MHz has not been checked by synthesis. The widest single-stage operations are the 65-bit adds of the input stage and the 1,024-bit byte shifter of the row slicer.

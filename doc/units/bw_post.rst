@@ -1,7 +1,7 @@
 bw_post
 =======
 
-The post unit turns the accumulator beats of ``bw_comb`` into INT8 output rows, writes them to memory through a 64 KB output buffer that coalesces them into bursts, folds the rows of the readout range into a readout row, and reports a layer complete once all of its writes are acknowledged. Only INT8 layers are built. BF16 output is not built (see `Not built`_).
+The post unit turns the accumulator beats of ``bw_comb`` into INT8 output rows, writes them to memory through a 64 KB output buffer that coalesces them into bursts, folds the rows of the readout range into a readout row, and reports a layer complete once all of its writes are acknowledged. Only INT8 layers run through the unit. The BF16 output lane is built and tested as a separate module but is not yet connected, so BF16 output and readout are not built (see `Not built`_).
 
 .. list-table::
    :header-rows: 1
@@ -18,6 +18,10 @@ The post unit turns the accumulator beats of ``bw_comb`` into INT8 output rows, 
      - readout rows of the eight contexts, MEAN scaling of a finished row
    * - ``bw_post_done.v``
      - outstanding bursts per context and completions
+   * - ``bw_post_flane.v``
+     - BF16 bias, ReLU and rounding of one element
+   * - ``bw_post_fadd.v``
+     - binary32 adder with round to nearest even
 
 Input
 -----
@@ -44,6 +48,26 @@ Each beat passes 64 lanes of five registered stages, which apply the post proces
      - add the rounding step of ``out_shift``
    * - 5
      - arithmetic shift, saturation to 8 bits, ReLU when ``act`` is set
+
+The BF16 lane ``bw_post_flane`` has the same five-cycle latency and applies the BF16 post processing of the interface specification. It is not yet instantiated in ``bw_post``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - ``z = y + bias`` in binary32: specials, order by magnitude, align with a sticky bit
+   * - 2
+     - add or subtract the magnitudes, count leading zeros
+   * - 3
+     - normalize, round to nearest even, flush a result below the normal range, saturate to infinity
+   * - 4
+     - ReLU when set: a negative ``z`` and -0 become +0, a NaN stays NaN
+   * - 5
+     - round to BF16 (nearest even, canonical NaN 0x7FC0)
+
+Subnormal values of ``y`` and of the bias are treated as zero of the same sign, so a sum of +0 and a negative subnormal bias is +0.
 
 Groups and the output buffer
 ----------------------------
@@ -98,13 +122,25 @@ The unit bench ``dv/units/post`` (bench ``post_unit``, run by ``make test``, als
    * - ``test_kill_timing``
      - 40 kills at spread times, including one on the cycle a request of the killed context is taken: data beats stay matched to their requests and the other context completes exactly
 
+The BF16 lane and its adder have benches of their own (``post_flane`` and ``post_fadd``, run by ``make test``), with expected values from the binary32 and BF16 functions of the reference model. Subnormal operands are flushed before the model's add, as the interface specification requires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench and test
+     - What it covers
+   * - ``post_fadd`` ``test_sums``
+     - 8,000 random, special, cancelling and halfway binary32 sums
+   * - ``post_flane`` ``test_lane``
+     - 8,000 elements with and without ReLU, NaN, infinities, signed zeros, subnormals and cancelling pairs
+
 Not built
 ---------
 
 The following parts of the architecture are not built in this version, and no test covers them:
 
-* BF16 output (``z = y + bias`` in binary32, ReLU, rounding to BF16). BF16 rows of 2 KB would need groups of 16 vertices to fit the ring.
-* BF16 readout (binary32 sums and maxima).
+* BF16 output. The lane above is built but not used. The placement must write two bytes per element (a 64-column beat is 128 bytes and can touch three ring beats), and BF16 rows of 2 KB would need groups of 16 vertices to fit the ring.
+* BF16 readout (binary32 sums in vertex order, MEAN times ``fp32(1/n)``, MAX with the NaN and signed-zero rules, FP32 values). ``bw_comb_frecip`` and ``bw_comb_fmul`` give the MEAN scaling and ``bw_agg_float`` with a multiplier of 1.0 gives the sum and maximum, but none is connected to the readout rows.
 * Hidden rows of a chained layer (``mlp_next``) written back into ``bw_pipe``. No port exists for them, so a chain writes the first layer's rows at its ``x_out`` and completes as one plain layer.
 
 Known weaknesses:

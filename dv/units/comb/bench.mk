@@ -12,3 +12,33 @@ comb_unit_RANDOM  := 31
 comb_unit_TIMEOUT := 900
 
 VERILATOR_BENCHES += comb_unit
+
+# Binary32 reciprocal and BF16 reduction lane of the input stage
+BENCHES += comb_frecip
+comb_frecip_TOP    := bw_comb_frecip
+comb_frecip_MODULE := test_frecip
+comb_frecip_DIR    := dv/units/comb
+comb_frecip_FILES  := rtl/bw_comb_frecip.v
+
+BENCHES += comb_flane
+comb_flane_TOP    := bw_comb_flane
+comb_flane_MODULE := test_flane
+comb_flane_DIR    := dv/units/comb
+comb_flane_FILES  := rtl/bw_comb_fmul.v rtl/bw_comb_flane.v
+
+# BF16 array of clusters
+BENCHES += comb_farray
+comb_farray_TOP     := bw_comb_farray
+comb_farray_MODULE  := test_farray
+comb_farray_DIR     := dv/units/comb
+comb_farray_FILES   := rtl/bw_agg_float.v rtl/bw_comb_cluster.v rtl/bw_comb_farray.v \
+  dv/checkers/bw_comb_farray_checker.sv
+comb_farray_RANDOM  := 33
+comb_farray_TIMEOUT := 900
+
+# Binary32 multiplier of the MEAN scaling
+BENCHES += comb_fmul
+comb_fmul_TOP    := bw_comb_fmul
+comb_fmul_MODULE := test_fmul
+comb_fmul_DIR    := dv/units/comb
+comb_fmul_FILES  := rtl/bw_comb_fmul.v

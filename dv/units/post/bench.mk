@@ -10,3 +10,17 @@ post_unit_FILES   := $(POST_FILES)
 post_unit_RANDOM  := 32
 
 VERILATOR_BENCHES += post_unit
+
+# BF16 output lane
+BENCHES += post_flane
+post_flane_TOP    := bw_post_flane
+post_flane_MODULE := test_flane
+post_flane_DIR    := dv/units/post
+post_flane_FILES  := rtl/bw_post_fadd.v rtl/bw_post_flane.v
+
+# Binary32 bias adder
+BENCHES += post_fadd
+post_fadd_TOP    := bw_post_fadd
+post_fadd_MODULE := test_fadd
+post_fadd_DIR    := dv/units/post
+post_fadd_FILES  := rtl/bw_post_fadd.v

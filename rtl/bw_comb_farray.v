@@ -1,0 +1,178 @@
+// BF16 array of 16 by 32 clusters
+`include "bw_defs.vh"
+
+module bw_comb_farray (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+
+    // Unskewed operands of one k, at most one k every four cycles
+    input  wire [32*16-1:0]                     act,
+    input  wire                                 act_valid,
+    input  wire                                 act_first,
+    input  wire                                 act_last,
+    input  wire [`BW_TILE_OUT*16-1:0]           weight,
+
+    // Row readout
+    input  wire                                 drain_valid,
+    input  wire [4:0]                           drain_row,
+    output wire                                 row_valid,
+    output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]    row_data
+);
+
+    localparam ROWS     = 16;
+    localparam COLS     = `BW_TILE_OUT / 2;
+    localparam ROW_BITS = `BW_TILE_OUT * `BW_ACC_W;
+
+    genvar row;
+    genvar col;
+    genvar stage;
+
+    // Skew operand pairs by cluster row and column
+    wire [ROWS*32-1:0] skew_act;
+    wire [ROWS-1:0]    skew_valid;
+    wire [ROWS-1:0]    skew_first;
+    wire [ROWS-1:0]    skew_last;
+    wire [COLS*32-1:0] skew_weight;
+
+    assign skew_act[31:0] = act[31:0];
+    assign skew_valid[0]  = act_valid;
+    assign skew_first[0]  = act_first;
+    assign skew_last[0]   = act_last;
+
+    generate
+        for (row = 1; row < ROWS; row = row + 1) begin : g_act_skew
+            reg [31:0]    data_reg [0:row-1];
+            reg [row-1:0] valid_reg;
+            reg [row-1:0] first_reg;
+            reg [row-1:0] last_reg;
+            integer       depth;
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    valid_reg <= {row{1'b0}};
+                end else begin
+                    valid_reg[0] <= act_valid;
+                    for (depth = 1; depth < row; depth = depth + 1) begin
+                        valid_reg[depth] <= valid_reg[depth-1];
+                    end
+                end
+                data_reg[0]  <= act[32*row +: 32];
+                first_reg[0] <= act_first;
+                last_reg[0]  <= act_last;
+                for (depth = 1; depth < row; depth = depth + 1) begin
+                    data_reg[depth]  <= data_reg[depth-1];
+                    first_reg[depth] <= first_reg[depth-1];
+                    last_reg[depth]  <= last_reg[depth-1];
+                end
+            end
+
+            assign skew_act[32*row +: 32] = data_reg[row-1];
+            assign skew_valid[row]        = valid_reg[row-1];
+            assign skew_first[row]        = first_reg[row-1];
+            assign skew_last[row]         = last_reg[row-1];
+        end
+
+        assign skew_weight[31:0] = weight[31:0];
+
+        for (col = 1; col < COLS; col = col + 1) begin : g_weight_skew
+            reg [31:0] data_reg [0:col-1];
+            integer    depth;
+
+            always @(posedge clk) begin
+                data_reg[0] <= weight[32*col +: 32];
+                for (depth = 1; depth < col; depth = depth + 1) begin
+                    data_reg[depth] <= data_reg[depth-1];
+                end
+            end
+
+            assign skew_weight[32*col +: 32] = data_reg[col-1];
+        end
+    endgenerate
+
+    // Clusters: activations pass right, weights pass down
+    // The links past the right and bottom edges are left unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [32*ROWS*(COLS+1)-1:0] a_link;
+    wire [ROWS*(COLS+1)-1:0]    valid_link;
+    wire [ROWS*(COLS+1)-1:0]    first_link;
+    wire [ROWS*(COLS+1)-1:0]    last_link;
+    wire [32*(ROWS+1)*COLS-1:0] w_link;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [128*ROWS*COLS-1:0]    results;
+
+    generate
+        for (row = 0; row < ROWS; row = row + 1) begin : g_row_edge
+            assign a_link[32*(row*(COLS+1)) +: 32] = skew_act[32*row +: 32];
+            assign valid_link[row*(COLS+1)]        = skew_valid[row];
+            assign first_link[row*(COLS+1)]        = skew_first[row];
+            assign last_link[row*(COLS+1)]         = skew_last[row];
+        end
+
+        for (col = 0; col < COLS; col = col + 1) begin : g_col_edge
+            assign w_link[32*col +: 32] = skew_weight[32*col +: 32];
+        end
+
+        for (row = 0; row < ROWS; row = row + 1) begin : g_row
+            for (col = 0; col < COLS; col = col + 1) begin : g_col
+                bw_comb_cluster u_cluster (
+                    .clk       (clk),
+                    .rst_n     (rst_n),
+                    .a_in      (a_link[32*(row*(COLS+1)+col) +: 32]),
+                    .valid_in  (valid_link[row*(COLS+1)+col]),
+                    .first_in  (first_link[row*(COLS+1)+col]),
+                    .last_in   (last_link[row*(COLS+1)+col]),
+                    .w_in      (w_link[32*(row*COLS+col) +: 32]),
+                    .a_out     (a_link[32*(row*(COLS+1)+col+1) +: 32]),
+                    .valid_out (valid_link[row*(COLS+1)+col+1]),
+                    .first_out (first_link[row*(COLS+1)+col+1]),
+                    .last_out  (last_link[row*(COLS+1)+col+1]),
+                    .w_out     (w_link[32*((row+1)*COLS+col) +: 32]),
+                    .result    (results[128*(row*COLS+col) +: 128])
+                );
+            end
+        end
+    endgenerate
+
+    // Gather each output row as one vector of 64 sums
+    wire [32*ROW_BITS-1:0] rows;
+
+    generate
+        for (row = 0; row < ROWS; row = row + 1) begin : g_rows
+            for (col = 0; col < COLS; col = col + 1) begin : g_pair
+                assign rows[ROW_BITS*(2*row) + 64*col +: 64]   = results[128*(row*COLS+col) +: 64];
+                assign rows[ROW_BITS*(2*row+1) + 64*col +: 64] = results[128*(row*COLS+col) + 64 +: 64];
+            end
+        end
+    endgenerate
+
+    // Select a row in two registered steps
+    reg [4*ROW_BITS-1:0] pick_reg;
+    reg [1:0]            pick_set_reg;
+    reg                  pick_valid_reg;
+    reg [ROW_BITS-1:0]   row_data_reg;
+    reg                  row_valid_reg;
+
+    generate
+        for (stage = 0; stage < 4; stage = stage + 1) begin : g_pick
+            always @(posedge clk) begin
+                pick_reg[ROW_BITS*stage +: ROW_BITS] <= rows[ROW_BITS*(8*stage + {29'd0, drain_row[2:0]}) +: ROW_BITS];
+            end
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            pick_valid_reg <= 1'b0;
+            row_valid_reg  <= 1'b0;
+        end else begin
+            pick_valid_reg <= drain_valid;
+            row_valid_reg  <= pick_valid_reg;
+        end
+        pick_set_reg <= drain_row[4:3];
+        row_data_reg <= pick_reg[ROW_BITS*pick_set_reg +: ROW_BITS];
+    end
+
+    assign row_valid = row_valid_reg;
+    assign row_data  = row_data_reg;
+
+endmodule
