@@ -1,0 +1,53 @@
+# Top-level benches of bw_gnn
+
+TOP_FILES := rtl/bw_gnn.f dv/checkers/checkers.f
+
+# Register map, layers, faults and aborts
+BENCHES += top
+top_TOP     := bw_gnn
+top_MODULE  := test_top
+top_DIR     := dv/top
+top_FILES   := $(TOP_FILES)
+top_TIMEOUT := 900
+
+# One layer from a random two-state start
+BENCHES += top_random
+top_random_TOP     := bw_gnn
+top_random_MODULE  := test_random_start
+top_random_DIR     := dv/top
+top_random_FILES   := $(TOP_FILES)
+top_random_RANDOM  := 7
+top_random_TIMEOUT := 300
+
+# Random mixes, ring wrap, reopen, quiesce and port masks
+BENCHES += top_stress
+top_stress_TOP     := bw_gnn
+top_stress_MODULE  := test_stress
+top_stress_DIR     := dv/top
+top_stress_FILES   := $(TOP_FILES)
+top_stress_TIMEOUT := 600
+
+# BF16, sampling, GIN chains and readout
+BENCHES += top_features
+top_features_TOP        := bw_gnn
+top_features_MODULE     := test_features
+top_features_DIR        := dv/top
+top_features_FILES      := $(TOP_FILES)
+top_features_TIMEOUT    := 600
+top_features_KNOWN_FAIL := test_bf16_gcn test_bf16_max_specials test_gin_chain
+
+# Fairness, port utilization and victim slowdown targets
+BENCHES += top_targets
+top_targets_TOP        := bw_gnn
+top_targets_MODULE     := test_targets
+top_targets_DIR        := dv/top
+top_targets_FILES      := $(TOP_FILES)
+top_targets_TIMEOUT    := 900
+top_targets_KNOWN_FAIL := test_fairness_share test_port_utilization
+
+# Full-size citation graph and more random mixes, run with make bench-top_long
+top_long_TOP     := bw_gnn
+top_long_MODULE  := test_long
+top_long_DIR     := dv/top
+top_long_FILES   := $(TOP_FILES)
+top_long_TIMEOUT := 3600

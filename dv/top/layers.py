@@ -1,0 +1,141 @@
+# Layer recipes for the top-level tests
+
+import ml_dtypes
+import numpy as np
+
+from graphs import batch_of_small, citation_like, power_law
+from model import regs
+from model.desc import Descriptor
+from model.layer import Graph, aggregate_int8
+
+
+def gcn_coefficients(colptr, rowidx, nv):
+    """Symmetric GCN normalization 1 / sqrt(d_i d_j) in Q1.15, self loop included."""
+    degree = np.diff(colptr.astype(np.int64)) + 1
+    destinations = np.repeat(np.arange(nv), np.diff(colptr.astype(np.int64)))
+    scale = 1.0 / np.sqrt(degree[rowidx.astype(np.int64)] * degree[destinations])
+    coef = np.round(scale * 32767).astype(np.int16)
+    selfcoef = np.round(32767.0 / degree).astype(np.int16)
+    return coef.view(np.uint16), selfcoef.view(np.uint16)
+
+
+def out_scale(h, weights, target=40.0):
+    """Multiplier and shift that bring the layer's outputs to about +-target."""
+    y = h.astype(np.int64) @ weights.astype(np.int64)
+    spread = max(float(np.std(y)), 1.0)
+    shift = 20
+    mult = int(round(target / spread * (1 << shift)))
+    while mult >= 1 << 16:
+        shift -= 1
+        mult = int(round(target / spread * (1 << shift)))
+    return max(mult, 1), shift
+
+
+def gcn_int8(env, context, nv, flen_in, flen_out, seed, graph=None, agg=regs.AGG_SUM_COEF,
+             self_loop=1, act=regs.ACT_RELU, readout=regs.RO_NONE, graph_align=None,
+             negative=False):
+    """Place one INT8 GCN layer on a citation-like graph and return its descriptor."""
+    rng = np.random.default_rng(seed)
+    colptr, rowidx = citation_like(nv, 4.0, seed) if graph is None else graph
+    coef, selfcoef = gcn_coefficients(colptr, rowidx, nv)
+    low, high = (-128, 0) if negative else (-128, 128)
+    features = rng.integers(low, high, size=(nv, flen_in)).astype(np.int8)
+    weights = rng.integers(-128, 128, size=(flen_in, flen_out)).astype(np.int8)
+    bias = rng.integers(-20000, 20000, size=flen_out).astype(np.int32)
+    desc = Descriptor(agg=agg, self_loop=self_loop, nv=nv, flen_in=flen_in, flen_out=flen_out,
+                      agg_mult=3, agg_shift=16, act=act, readout=readout,
+                      ro_first=0 if readout else 0, ro_last=nv - 1 if readout else 0,
+                      self_weight=int(1.0 * (1 << 14)))
+    graph_obj = Graph(nv, colptr, rowidx, coef=coef, selfcoef=selfcoef)
+    h = aggregate_int8(desc, graph_obj, features)
+    desc.out_mult, desc.out_shift = out_scale(h, weights)
+    if agg != regs.AGG_SUM_COEF:
+        coef = None
+    if not (agg == regs.AGG_SUM_COEF and self_loop):
+        selfcoef = None
+    return env.layer(context, desc, colptr=colptr, rowidx=rowidx, coef=coef,
+                     selfcoef=selfcoef, features=features, weights=weights,
+                     bias=bias.astype("<i4"), graph_align=graph_align)
+
+
+def powerlaw_int8(env, context, nv, flen_in, flen_out, seed, hubs=2, hub_degree=3000):
+    colptr, rowidx, _ = power_law(nv, 6.0, hubs=hubs, hub_degree=hub_degree, seed=seed)
+    return gcn_int8(env, context, nv, flen_in, flen_out, seed, graph=(colptr, rowidx))
+
+
+def _bf16(values):
+    return np.asarray(values, dtype=np.float32).astype(ml_dtypes.bfloat16).view(np.uint16)
+
+
+def bf16_layer(env, context, nv, flen_in, flen_out, seed, agg=regs.AGG_SUM_COEF, specials=False):
+    """Place one BF16 layer; with specials, some features are NaN, infinite or negative zero."""
+    rng = np.random.default_rng(seed)
+    colptr, rowidx = citation_like(nv, 4.0, seed)
+    coef, selfcoef = gcn_coefficients(colptr, rowidx, nv)
+    coef = _bf16(coef.view(np.int16) / 32768.0)
+    selfcoef = _bf16(selfcoef.view(np.int16) / 32768.0)
+    features = rng.standard_normal((nv, flen_in)).astype(np.float32)
+    if specials:
+        features[rng.integers(0, nv, 6), rng.integers(0, flen_in, 6)] = np.nan
+        features[rng.integers(0, nv, 6), rng.integers(0, flen_in, 6)] = np.inf
+        features[rng.integers(0, nv, 6), rng.integers(0, flen_in, 6)] = -np.inf
+        features[rng.integers(0, nv, 20), rng.integers(0, flen_in, 20)] = -0.0
+        features[:, 0] = -np.abs(features[:, 0]) - 1.0
+    weights = (rng.standard_normal((flen_in, flen_out)) / np.sqrt(flen_in)).astype(np.float32)
+    bias = rng.standard_normal(flen_out).astype(np.float32) * 0.1
+    desc = Descriptor(agg=agg, fmt=regs.FMT_BF16, self_loop=1, nv=nv, flen_in=flen_in,
+                      flen_out=flen_out, act=regs.ACT_RELU,
+                      self_weight=int(_bf16([1.0])[0]))
+    return env.layer(context, desc, colptr=colptr, rowidx=rowidx,
+                     coef=coef if agg == regs.AGG_SUM_COEF else None,
+                     selfcoef=selfcoef if agg == regs.AGG_SUM_COEF else None,
+                     features=_bf16(features), weights=_bf16(weights), bias=bias.view(np.uint32))
+
+
+def gin_chain_int8(env, context, nv, flen_in, hidden, flen_out, seed, eps=0.1):
+    """Place a GIN pair: SUM with a (1 + eps) self weight, chained into a second MLP layer."""
+    rng = np.random.default_rng(seed)
+    colptr, rowidx = citation_like(nv, 4.0, seed)
+    features = rng.integers(-128, 128, size=(nv, flen_in)).astype(np.int8)
+    weights = rng.integers(-128, 128, size=(flen_in, hidden)).astype(np.int8)
+    bias = rng.integers(-20000, 20000, size=hidden).astype("<i4")
+    weights2 = rng.integers(-128, 128, size=(hidden, flen_out)).astype(np.int8)
+    bias2 = rng.integers(-2000, 2000, size=flen_out).astype("<i4")
+    first = Descriptor(agg=regs.AGG_SUM, self_loop=1, self_weight=int(round((1 + eps) * (1 << 14))),
+                       nv=nv, flen_in=flen_in, flen_out=hidden, hidden=hidden, mlp_next=1,
+                       agg_mult=1, agg_shift=18, act=regs.ACT_RELU)
+    h = aggregate_int8(first, Graph(nv, colptr, rowidx), features)
+    first.out_mult, first.out_shift = out_scale(h, weights)
+    first = env.layer(context, first, colptr=colptr, rowidx=rowidx, features=features,
+                      weights=weights, bias=bias)
+    second = Descriptor(chained=1, nv=nv, flen_in=hidden, flen_out=flen_out, act=regs.ACT_NONE,
+                        out_mult=1, out_shift=12)
+    second = env.layer(context, second, weights=weights2, bias=bias2)
+    return [first, second]
+
+
+def readout_int8(env, context, seed, mode=regs.RO_SUM):
+    """Place a layer over a batch of small graphs with a readout over one graph's vertices."""
+    colptr, rowidx, ranges = batch_of_small(12, seed=seed)
+    nv = len(colptr) - 1
+    desc = gcn_int8(env, context, nv, 64, 32, seed, graph=(colptr, rowidx), agg=regs.AGG_SUM,
+                    readout=mode)
+    first, last = ranges[len(ranges) // 2]
+    return desc.copy(ro_first=first, ro_last=last)
+
+
+def sampled_mean_int8(env, context, nv, samples, flen_in, flen_out, seed):
+    """Place a GraphSage layer: MEAN over sampled neighbors, with empty slots."""
+    rng = np.random.default_rng(seed)
+    sidx = rng.integers(0, nv, size=nv * samples).astype(np.uint32)
+    sidx[rng.random(nv * samples) < 0.25] = regs.SIDX_EMPTY
+    sidx[:samples] = regs.SIDX_EMPTY
+    features = rng.integers(-128, 128, size=(nv, flen_in)).astype(np.int8)
+    weights = rng.integers(-128, 128, size=(flen_in, flen_out)).astype(np.int8)
+    bias = rng.integers(-20000, 20000, size=flen_out).astype("<i4")
+    desc = Descriptor(agg=regs.AGG_MEAN, sampled=1, samples=samples, self_loop=1, nv=nv,
+                      flen_in=flen_in, flen_out=flen_out, agg_mult=1, agg_shift=15,
+                      act=regs.ACT_RELU)
+    h = aggregate_int8(desc, Graph(nv, None, None, sidx=sidx), features)
+    desc.out_mult, desc.out_shift = out_scale(h, weights)
+    return env.layer(context, desc, sidx=sidx, features=features, weights=weights, bias=bias)

@@ -1,0 +1,22 @@
+# Long top-level runs, outside CI
+
+import cocotb
+
+from env import cycles_ns
+from test_stress import LAYER_CYCLES, random_mix
+from test_top import _single_layer
+
+LONG_CYCLES = 2_000_000
+
+
+@cocotb.test(timeout_time=cycles_ns(LONG_CYCLES + 50_000), timeout_unit="ns")
+async def test_gcn_int8_citation_full(dut):
+    """INT8 GCN layer, flen 500 to 128, on a citation-like graph of 2,708 vertices."""
+    await _single_layer(dut, 121, [(500, 128)], nv=2708, cycles=LONG_CYCLES)
+
+
+@cocotb.test(timeout_time=cycles_ns(3 * LAYER_CYCLES + 20_000), timeout_unit="ns")
+@cocotb.parametrize(seed=list(range(402, 410)))
+async def test_random_mix_seeds(dut, seed):
+    """More random mixes of four contexts, one test per seed."""
+    await random_mix(dut, seed)
