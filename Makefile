@@ -27,7 +27,7 @@ bench_env       = COCOTB_TEST_MODULES=$($(1)_MODULE) COCOTB_TOPLEVEL=$($(1)_TOP)
                   COCOTB_RESULTS_FILE=$(CURDIR)/$(2)/results.xml
 known_failures  = $(foreach b,$(1),$(foreach t,$($(b)_KNOWN_FAIL),--known $(b)$(2).$(t)))
 
-.PHONY: all lint test elab model synth pnr clean FORCE
+.PHONY: all lint test elab model coverage formal mutants synth pnr clean FORCE
 
 all: lint test elab
 
@@ -67,21 +67,29 @@ bench-%: FORCE
 	echo $$rc > $(BUILD)/$*/sim.rc; \
 	echo "test: $* finished with status $$rc, log in $(BUILD)/$*/sim.log"
 
-# Run one bench under Verilator with assertions and random initial values
+# Run one bench under Verilator with assertions and random initial values. cocotb's own
+# results check is replaced by a check that the file exists, so the status reports only a
+# build or run fault and dv/results.py counts the tests, as on the simulator.
+VERILATOR_JOBS     := 2
+VERILATOR_COVERAGE :=
+
 verilator-%: FORCE
 	@test -n "$($*_TOP)" || { echo "test: bench $* is not registered in dv/benches.mk"; exit 1; }
 	@rm -rf $(BUILD)/$*-verilator && mkdir -p $(BUILD)/$*-verilator
 	@echo "test: $* ($($*_TOP), $($*_MODULE)) under Verilator"
 	@rc=0; \
 	COMPILE_ARGS="+incdir+rtl $(CURDIR)/lint/verilator.vlt --assert -Wno-fatal --x-assign unique --x-initial unique \
+	  $(VERILATOR_COVERAGE) \
 	  $(addprefix -G,$($*_PARAMS)) $(addprefix +define+,$($*_DEFINES)) \
 	  $(foreach f,$(filter %.f,$($*_FILES)),-f $(f))" \
 	$(call bench_env,$*,$(BUILD)/$*-verilator) \
 	timeout $(or $($*_TIMEOUT),$(BENCH_TIMEOUT)) \
 	$(MAKE) --no-print-directory -f $(COCOTB_MAKEFILES)/Makefile.sim SIM=verilator TOPLEVEL_LANG=verilog \
-	  SIM_BUILD=$(CURDIR)/$(BUILD)/$*-verilator/sim_build BUILD_ARGS=-j2 \
+	  check_results='@test -f $$(COCOTB_RESULTS_FILE)' \
+	  SIM_BUILD=$(CURDIR)/$(BUILD)/$*-verilator/sim_build BUILD_ARGS=-j$(VERILATOR_JOBS) \
 	  VERILOG_SOURCES="$(filter-out %.f,$($*_FILES))" \
-	  PLUSARGS="$($*_PLUSARGS) +verilator+rand+reset+2 +verilator+seed+$(or $($*_RANDOM),1)" \
+	  PLUSARGS="$($*_PLUSARGS) +verilator+rand+reset+2 +verilator+seed+$(or $($*_RANDOM),1) \
+	    $(if $(VERILATOR_COVERAGE),+verilator+coverage+file+$(CURDIR)/$(BUILD)/$*-verilator/coverage.dat)" \
 	  > $(BUILD)/$*-verilator/sim.log 2>&1 || rc=$$?; \
 	echo $$rc > $(BUILD)/$*-verilator/sim.rc; \
 	echo "test: $* under Verilator finished with status $$rc, log in $(BUILD)/$*-verilator/sim.log"
@@ -99,6 +107,76 @@ elab:
 	  fi; \
 	done
 	@echo "elab: passed"
+
+# Line and branch coverage of the benches under Verilator, merged and summed per unit
+COVERAGE_BENCHES := unit_host unit_mpu unit_marb unit_rob unit_cmd unit_edge unit_gather \
+                    agg pipe comb_unit post_unit
+COVERAGE_TARGET  := 90
+COVERAGE_STRICT  :=
+
+coverage:
+	@$(call tool_check,verilator_coverage)
+	@rm -rf $(BUILD)/coverage && mkdir -p $(BUILD)/coverage
+	@echo "coverage: $(COVERAGE_BENCHES) under Verilator, three at a time"
+	@$(MAKE) --no-print-directory -k -j3 BUILD=$(BUILD)/coverage VERILATOR_JOBS=1 \
+	  VERILATOR_COVERAGE="--coverage-line" $(addprefix verilator-,$(COVERAGE_BENCHES)) || true
+	@$(PYTHON) dv/results.py $(foreach b,$(COVERAGE_BENCHES),$(b)=$(BUILD)/coverage/$(b)-verilator) \
+	  $(call known_failures,$(COVERAGE_BENCHES),) || echo "coverage: some benches failed, see above"
+	@for b in $(COVERAGE_BENCHES); do \
+	  test -s $(BUILD)/coverage/$$b-verilator/coverage.dat || { echo "coverage: no data from $$b"; exit 1; }; \
+	done
+	@verilator_coverage --write $(BUILD)/coverage/merged.dat \
+	  $(foreach b,$(COVERAGE_BENCHES),$(BUILD)/coverage/$(b)-verilator/coverage.dat)
+	@verilator_coverage --annotate-min 1 --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat
+	@$(PYTHON) dv/coverage.py $(BUILD)/coverage/merged.dat --target $(COVERAGE_TARGET) \
+	  $(if $(COVERAGE_STRICT),--strict) | tee $(BUILD)/coverage/report.txt
+
+# Proofs, three tasks at a time. A task that fails, is undecided or times out fails the target.
+FORMAL_FILES   := $(wildcard formal/*.sby)
+FORMAL_TIMEOUT := 1800
+FORMAL_JOBS    := 3
+
+formal:
+	@$(call tool_check,sby)
+	@test -n "$(FORMAL_FILES)" || { echo "formal: no .sby files in formal/"; exit 1; }
+	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
+	@tasks=""; for file in $(FORMAL_FILES); do \
+	  name=$$(basename $$file .sby); \
+	  list=$$(cd formal && sby --dumptasks $$name.sby) || { echo "formal: $$file is unreadable"; exit 1; }; \
+	  for task in $${list:-default}; do tasks="$$tasks proof-$$name.$$task"; done; \
+	done; \
+	echo "formal:$$tasks"; \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $$tasks || true; \
+	failed=0; for target in $$tasks; do \
+	  job=$${target#proof-}; dir=$(BUILD)/formal/$$job; \
+	  status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null || echo ERROR); \
+	  test -f $$dir.timeout && status=TIMEOUT; \
+	  mode=$$(sed -n 's/^mode //p' $$dir/config.sby 2>/dev/null); \
+	  depth=$$(sed -n 's/^depth //p' $$dir/config.sby 2>/dev/null); \
+	  case "$$mode:$$depth" in \
+	    prove:) bound="unbounded proof";; \
+	    prove:*) bound="induction of depth $$depth";; \
+	    *) bound="$$mode bounded at depth $${depth:-20}";; \
+	  esac; \
+	  echo "formal: $$job, $$bound, $$status"; \
+	  test "$$status" = PASS || failed=1; \
+	done; \
+	test $$failed -eq 0 || { echo "formal: failed"; exit 1; }; \
+	echo "formal: passed"
+
+proof-%: FORCE
+	@name=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); \
+	test "$$task" = default && task=; \
+	rc=0; cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$(BUILD)/formal/$* $$name.sby $$task \
+	  > $(CURDIR)/$(BUILD)/formal/$*.log 2>&1 || rc=$$?; \
+	test $$rc -ne 124 || touch $(CURDIR)/$(BUILD)/formal/$*.timeout; \
+	echo "formal: $* finished with status $$rc"
+
+# Mutants of dv/mutants/mutants.tsv, three at a time, on the units in UNITS or on all
+UNITS :=
+
+mutants:
+	@$(PYTHON) dv/mutants/run.py --jobs 3 $(if $(UNITS),--units $(UNITS))
 
 # Protocol models, outside CI
 MODELS := $(wildcard model/*.m)

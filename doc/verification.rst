@@ -1,0 +1,302 @@
+Butwal-GNN verification
+=======================
+
+The design is checked at three levels. Each hard unit has a cocotb testbench of its own in ``dv/units``, the whole block has top-level benches in ``dv/top``, and the bound SystemVerilog checkers in ``dv/checkers`` run in every bench that compiles them. Expected values come from the transaction-level model in ``dv/model`` or from an independent computation in the test, never from the RTL. On top of the tests, ``make coverage`` measures line and branch coverage, ``make formal`` runs the SymbiYosys proofs in ``formal/``, and ``make mutants`` plants one-line faults in copies of the RTL to check that the tests catch them.
+
+Running the checks
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+     - Pass rule
+   * - ``make test``
+     - every bench of ``dv/benches.mk`` on the simulator, and the benches in ``VERILATOR_BENCHES`` under Verilator
+     - every test passes, except those in a bench's ``_KNOWN_FAIL``
+   * - ``make coverage``
+     - the unit benches in ``COVERAGE_BENCHES`` under Verilator with ``--coverage-line``, merged with ``verilator_coverage``
+     - every bench writes coverage data, and a unit below 90% is reported but fails the target only with ``COVERAGE_STRICT=1``
+   * - ``make formal``
+     - every task of every ``formal/*.sby``, three at a time, each within ``FORMAL_TIMEOUT`` (1,800 s)
+     - every task ends in PASS
+   * - ``make mutants``
+     - the rows of ``dv/mutants/mutants.tsv``, three at a time, or those of the units in ``UNITS``
+     - every mutant is killed, shown equivalent or waived, with at most two waivers
+
+You run one bench with ``make bench-NAME`` or ``make verilator-NAME``. A unit's share of the mutants runs with, for example, ``make mutants UNITS="agg pipe"``.
+
+Results and known failures
+--------------------------
+
+``dv/results.py`` reads the ``results.xml`` and the exit status of every bench. A cocotb test that fails leaves the simulator with status 0, so the results file decides, and a bench with no results or no tests fails. The simulator exits with status 1 when a bound assertion fires. Each assertion report is charged to the test that was running at its time, and that test fails even if its own checks passed. Status 1 is accepted only when every report falls inside a test. A known failure therefore never hides a second fault of the same bench: an assertion in any other test fails that test, and any other non-zero status fails the bench.
+
+A test listed in ``_KNOWN_FAIL`` that passes fails the run with ``listed as a known issue but passed: BENCH.TEST; remove it from _KNOWN_FAIL``. A listed test that did not run fails the run too. Under Verilator, cocotb's own results check is replaced by a check that the results file exists, so the status reports only a build or run fault and the tests are counted the same way on both simulators.
+
+Unit benches
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bench
+     - Top
+     - What it checks
+   * - ``unit_host``
+     - ``bw_host``
+     - Reset values, the first cycle after reset, global registers and the work-unit cap clamp, random configuration traffic against a register model, doorbells and the ring-tail fault, fault priority and random fault storms, abort, quiesce and reopen, W1C interrupts, completion records, a completion error and a killed context's completion, zero ring and queue sizes, and a final test that no bound assertion fired
+   * - ``unit_mpu``
+     - ``bw_mpu``
+     - Requests inside their windows pass with address, QoS and StreamID, failing requests are consumed and reported, requests of killed contexts are dropped, full rate of reads and of writes on every lane, and reset in traffic
+   * - ``unit_marb``
+     - ``bw_marb``
+     - Random reads on five lanes and bursts on two, port masks, the aging bound under a saturated port, the read token bucket, kills, and reset in traffic
+   * - ``unit_rob``
+     - ``bw_rob``
+     - Random ID interleaving with latency and backpressure, SLVERR and DECERR faults, fault storms, kills of reads and bursts, idle across a kill, a full slot table, full R-channel rate with a fixed 170-cycle memory, one-beat read rate, and reset in traffic
+   * - ``unit_cmd``
+     - ``bw_cmd``
+     - Reset state, descriptor validation with the first failing code and its address, reserved word 2 bits, chained pairs, work units and intervals of random layers against the model, the colptr fault, kills, the weighted share and wait bound of eight backlogged contexts, charge correction at retire, and read debt
+   * - ``unit_edge``
+     - ``bw_edge``
+     - Window sliding and shrinking, a whole INT8 layer at flen 128 and 500, vertices and shards without edges, deduplication, hub pieces, the ROW_RANGE, ROW_ORDER and SLICE faults, kills in flight, a wide sparse graph, reset in traffic, sampled layers, and cycles per term (reported)
+   * - ``unit_gather``
+     - ``bw_gather``
+     - Row reuse within an interval, slot pins and row lengths across beats, isolation of contexts with the same rows, no reuse across intervals, kills, reset in traffic, and output rate (reported)
+   * - ``agg``
+     - ``bw_agg`` and ``bw_pipe``
+     - INT8 SUM_COEF at flen 128, 500 and 602, SUM with a self weight, MEAN with term counts, MAX and MIN, saturation after every term, hub pieces in the carry slot, kills and reset in traffic, both halves in order, BF16 sums, MEAN and MAX with special values, aggregation rate, and random layers
+   * - ``agg_float``
+     - ``bw_agg_float``
+     - BF16 products, sums, MAX and MIN of random and special operands, one per cycle
+   * - ``pipe``
+     - ``bw_pipe``
+     - Masked writes and partial reads at every granule alignment, write-to-read order, hand-off order of the two halves, kills in every half state, and reset with both halves in use
+   * - ``pipe_refusal``
+     - ``bw_pipe``
+     - Reads and writes by a context that does not own the half, and rows of a killed owner seen by the next owner (without the checker, which would flag these accesses)
+   * - ``comb_unit``
+     - ``bw_comb``
+     - One small interval, odd input and output lengths, full-size GCN shapes, MEAN, weight preload and reuse, matrices streamed pass by pass, kills, reset in traffic, and random shapes against NumPy products
+   * - ``post_unit``
+     - ``bw_post``
+     - Packed rows of odd lengths, rows of 1,023 and 1,024 bytes, kills at every cycle of a burst, reset in traffic, SUM, MEAN and MAX readout, and random layers
+   * - ``leaf_*``
+     - wrappers
+     - FIFOs in flops and in RAM, the skid buffer, the single-port and 1R1W RAMs on behavioral arrays and on the macro models, and the clock gate
+
+Top-level tests
+---------------
+
+Every top-level test compares the whole feat_out window of each context byte for byte with the model, checks every port request against the windows of the context whose StreamID it carries, checks the AXI rules seen at the ports, and compares the status registers with the model at the end. The tests are described in ``dv/README.rst``. The table below gives the bench of each group and what the group must show.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bench
+     - Tests and what they must show
+   * - ``top``
+     - ``test_registers``, ``test_gcn_int8``, ``test_two_contexts``, ``test_random_latency``, ``test_dependent_layers``, ``test_mean_empty_vertex``, ``test_hub_small_wu_cap``, ``test_flen_1_and_1024``, ``test_reset_mid_traffic``, ``test_abort`` and one test per fault code. Layers are bit-exact, a fault or abort touches only its own context, and a faulted or aborted context quiesces within 1,500 cycles.
+   * - ``top_random``
+     - ``test_gcn_int8_random_start``: one layer is bit-exact after a random two-state start.
+   * - ``top_targets``
+     - ``test_fairness_share``, ``test_port_utilization`` and ``test_victim_slowdown`` measure the three throughput targets of the requirements.
+   * - ``top_features``
+     - ``test_bf16_gcn``, ``test_bf16_max_specials``, ``test_gin_chain``, ``test_readout_sum``, ``test_readout_mean_max`` and ``test_sampled_mean``.
+   * - ``top_stress``
+     - ``test_random_mix``, ``test_ring_wrap``, ``test_reopen_new_rows``, ``test_quiesce_then_reset`` and ``test_port_and_bank_masks``.
+   * - ``top_long``
+     - A full-size citation graph, run by hand with ``make bench-top_long`` and not part of ``make test``.
+
+Cover points
+------------
+
+The cover points are the corner cases that the requirements name. Each is reached by a directed test, and the test's own checks decide whether it was handled correctly. No SystemVerilog cover property is counted in simulation yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Test that reaches it
+   * - A vertex with no in-edges under MEAN
+     - ``agg.test_mean_counts``, ``comb_unit.test_mean``, ``top.test_mean_empty_vertex``
+   * - A shard whose window shrinks to empty and issues no reads
+     - ``unit_edge.test_sliding_windows``, ``unit_edge.test_empty_and_dedup``
+   * - A hub whose edges span many work units
+     - ``unit_edge.test_hub_pieces``, ``agg.test_hub_pieces``, ``top.test_hub_small_wu_cap``
+   * - A fault on the last gather of an interval while another context is in combination
+     - no directed test yet
+   * - Feature lengths of 500 and 602
+     - ``agg.test_sum_coef_500``, ``agg.test_flen_602``, ``unit_edge.test_gcn_layer``, ``top.test_gcn_int8``, ``top_features.test_gin_chain``
+   * - BF16 NaN and infinity under MAX
+     - ``agg.test_bf16_max_special``, ``agg_float.test_lane_random``, ``top_features.test_bf16_max_specials``
+   * - Every read slot in use
+     - ``unit_rob.test_full_table``
+   * - A read accepted in the cycle before its context is killed
+     - ``unit_rob.test_idle_before_kill``
+   * - A reset in mid-traffic and an access in the first cycle after it
+     - the ``test_reset*`` tests of every unit bench, ``top.test_reset_mid_traffic``
+
+Code coverage
+-------------
+
+``make coverage`` runs the unit benches under Verilator with ``--coverage-line``, merges the data with ``verilator_coverage --write`` and writes annotated sources to ``build/coverage/annotated``. ``dv/coverage.py`` then sums the points of each unit's files (``rtl/bw_UNIT*.v``) over every instance of their modules. A line counts as covered when every Verilator point attached to it was hit at least once. A branch is one arm of an ``if``, a ``case`` item or a ``?:`` select. Note that Verilator puts line points on procedural statements only, so a continuous assignment is counted only through the arms of its ``?:`` selects. Exclusions go in ``dv/coverage_exclusions.tsv``, one line range per row with its reason, and there are none.
+
+The figures below were measured by ``make coverage`` over the 11 unit benches. The target is 90% of lines and of branches for every unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Line coverage
+     - Branches
+     - Branch coverage
+   * - ``bw_host``
+     - 277 of 278
+     - 99.6%
+     - 91 of 92
+     - 98.9%
+   * - ``bw_mpu``
+     - 74 of 74
+     - 100%
+     - 28 of 28
+     - 100%
+   * - ``bw_marb``
+     - 246 of 246
+     - 100%
+     - 78 of 78
+     - 100%
+   * - ``bw_rob``
+     - 164 of 164
+     - 100%
+     - 78 of 78
+     - 100%
+   * - ``bw_cmd``
+     - 594 of 606
+     - 98.0%
+     - 179 of 188
+     - 95.2%
+   * - ``bw_edge``
+     - 601 of 615
+     - 97.7%
+     - 211 of 218
+     - 96.8%
+   * - ``bw_gather``
+     - 213 of 215
+     - 99.1%
+     - 86 of 86
+     - 100%
+   * - ``bw_agg``
+     - 405 of 407
+     - 99.5%
+     - 166 of 168
+     - 98.8%
+   * - ``bw_pipe``
+     - 134 of 134
+     - 100%
+     - 50 of 50
+     - 100%
+   * - ``bw_comb``
+     - 589 of 607
+     - 97.0%
+     - 224 of 226
+     - 99.1%
+   * - ``bw_post``
+     - 457 of 470
+     - 97.2%
+     - 153 of 156
+     - 98.1%
+
+Every unit meets the target on this measure. It is weaker than it looks for four reasons. The top-level benches are not in ``COVERAGE_BENCHES``, so the figures come from unit benches alone. Continuous assignments carry no line points. A combinational ``always`` block counts as hit when it is evaluated, whatever its result. A file that no unit bench compiles, such as a module not yet connected, has no points and does not appear in the figures. All 106 tests of the 11 benches passed under Verilator in that run.
+
+Formal proofs
+-------------
+
+``make formal`` runs every task of every ``formal/*.sby`` from ``formal/``. Yosys reads the RTL and the harnesses through ``read_slang``, and the properties are immediate assertions or a clocked ``assert property`` of one expression. The results below were measured by ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 20 16 30
+
+   * - Task
+     - Engine
+     - Kind
+     - Result
+     - What it shows
+   * - ``bw_cmd_sched`` ``bmc``
+     - smtbmc yices
+     - bounded, 16 steps
+     - pass (3 min)
+     - the scheduler's wait bound in charge, four contexts at small sizes
+   * - ``bw_cmd_sched`` ``prove``
+     - abc pdr
+     - unbounded
+     - pass (6 min)
+     - the same properties for every trace
+   * - ``bw_mpu`` ``lane``
+     - smtbmc bitwuzla
+     - bounded, 10 steps
+     - pass (17 min)
+     - one lane: window check, kill, hold, nothing created, QoS and StreamID
+   * - ``bw_mpu`` ``unit``
+     - smtbmc bitwuzla
+     - bounded, 8 steps
+     - pass (1 min)
+     - whole unit: fault code, live-context faults, kill, hold, data after burst, reset
+   * - ``bw_rob`` ``table``
+     - smtbmc yices
+     - induction of depth 8
+     - pass (2 s)
+     - slot table and count invariants for any memory behavior, 2 IDs of 2 slots
+   * - ``bw_rob`` ``route``
+     - abc bmc3
+     - bounded, 15 steps
+     - pass (1 min)
+     - routing of every beat, port rules, write responses and faults
+   * - ``bw_rob`` ``reach``
+     - smtbmc yices
+     - cover, 12 steps
+     - pass (3 s)
+     - a reused slot routes a second beat, a killed beat is dropped, a read error faults
+
+The bounded tasks say nothing beyond their depth. The proofs run at the reduced sizes that their harnesses state, and the unit documents give what each harness leaves out.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, 15 in control logic and 15 in the datapath, drawn by ``dv/mutants/draw.py`` with ``shuf`` and the committed random source ``dv/mutants/random.bin``. The script lists every statement line of the units' RTL to which an operator of its fixed list applies, classes a line as control when it is an ``if`` condition or drives a valid, ready, state, count, pointer, kill, fault or similar flag, and picks each line's operator from its name and text. It leaves out reset branches and conditions on the reset alone, and takes at most three lines per unit. The table was committed before any run. A row leaves it only if it does not build or its line is gone, and a later draw only adds rows. The test column was set by hand to the test expected to catch each row.
+
+``dv/mutants/run.py`` copies ``rtl/`` once, runs each bench of the selected rows on a clean copy, then plants each row in its own copy under ``build/mutants/ID`` and runs the whole bench there, three at a time. A mutant is killed when a test that passed on the clean copy fails, by its own check, by the cycle watchdog or by a bound assertion. A build error, a run without results and a wall-clock time-out are not kills. ``dv/mutants/waivers.tsv`` lists the survivors shown equivalent and the waived ones, at most two, each with its reason. ``make mutants`` fails on any survivor that is not listed there and on any row that could not be judged.
+
+The first full run, with ``dv/mutants/run.py --record`` (the same runner as ``make mutants``), gave the results in the table's last column:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rows
+   * - killed
+     - 24 (m01 to m11, m13 to m16, m18 to m20, m22 to m26, m28)
+   * - survived, shown equivalent
+     - m21 (``emit_terms`` default in ``bw_cmd_plan``), proved equal to the RTL by eqy with ``dv/mutants/m21.eqy``
+   * - survived, open
+     - m12 (``bw_post``), m17 and m30 (``bw_marb``), m29 (``bw_cmd_plan``)
+   * - not judged
+     - m27 (``bw_host``): the bench reached its wall-clock limit, which is not a kill
+
+So ``make mutants`` fails today. m30 shows that no test regulates writes, m17 that no test uses an aging bound near the end of the age counter, and m12 that no readout test keeps the lanes busy past the emit wait. m29 is a reset of the fetch tail slot that every layer start repeats, so it is probably equivalent in every reachable state, which eqy cannot show because it matches registers structurally. m27 shows that the host bench waits on the register handshake without a cycle bound. The owning designers have been told about each row.
+
+In five killed rows the expected test was not among the failing ones (m04, m11, m13, m16 and m26). The result column names the tests that did fail.
+
+Known gaps
+----------
+
+* The cover point "a fault on the last gather of an interval while another context is in combination" has no directed test.
+* The top-level benches are not part of ``make coverage``, and no SystemVerilog cover property is counted.
+* The properties proved in ``formal/`` are not all also run as concurrent SVA in the simulator. The bound checkers hold their own versions, and whether each proof property has a simulated twin was not checked here.
+* ``make mutants`` fails on m12, m17, m27, m29 and m30 until they get tests, an equivalence proof or a waiver.
