@@ -13,6 +13,7 @@ module bw_edge_init (
     input  wire [31:0]           colptr_off,
     input  wire [31:0]           rowidx_off,
     input  wire [5:0]            self_low,
+    input  wire [5:0]            coef_low,
     input  wire [31:0]           first_e,
     input  wire [31:0]           end_e,
     input  wire [10:0]           num_v,
@@ -30,11 +31,14 @@ module bw_edge_init (
     output wire                  self_re,
     output wire [11:0]           self_raddr,
     input  wire [`BW_DATA_W-1:0] self_rdata,
+    output wire                  coef_re,
+    output wire [11:0]           coef_raddr,
+    input  wire [`BW_DATA_W-1:0] coef_rdata,
 
     // Column state and head of each column
     output wire                  col_we,
     output wire [9:0]            col_waddr,
-    output wire [67:0]           col_wdata,
+    output wire [83:0]           col_wdata,
     output wire                  head_we,
     output wire [9:0]            head_waddr,
     output wire [24:0]           head_wdata,
@@ -48,6 +52,7 @@ module bw_edge_init (
   localparam COLPTR_BEATS = 72;
   localparam ROWIDX_BEATS = 264;
   localparam SELF_BEATS   = 40;
+  localparam COEF_BEATS   = 136;
   localparam [24:0] NONE = 25'h1FF_FFFF;
 
   // Entry counter and two pipeline registers
@@ -62,10 +67,12 @@ module bw_edge_init (
   reg [3:0]  colptr_lane_reg;
   reg [3:0]  rowidx_lane_reg;
   reg [4:0]  self_lane_reg;
+  reg [4:0]  coef_lane_reg;
 
   wire [31:0] pointer  = colptr_rdata[colptr_lane_reg * 32 +: 32];
   wire [31:0] head_row = rowidx_rdata[rowidx_lane_reg * 32 +: 32];
   wire [15:0] selfcoef = self_rdata[self_lane_reg * 16 +: 16];
+  wire [15:0] head_coef = coef_rdata[coef_lane_reg * 16 +: 16];
 
   // Clamp the column's edge range to the work unit
   wire [31:0] low_edge  = (previous_reg > first_e) ? ((previous_reg < end_e) ? previous_reg : end_e) : first_e;
@@ -78,6 +85,7 @@ module bw_edge_init (
   wire [13:0] colptr_pos    = {8'd0, colptr_off[5:0]} + {1'b0, entry_reg, 2'b00};
   wire [15:0] rowidx_pos    = {10'd0, rowidx_off[5:0]} + {1'b0, low_relative[12:0], 2'b00};
   wire [14:0] self_pos      = {9'd0, self_low} + {3'd0, stage1_entry_reg[9:0] - 10'd1, 1'b0};
+  wire [14:0] coef_pos      = {9'd0, coef_low} + {1'b0, low_relative[12:0], 1'b0};
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire slice_first = hub ? (pointer > first_e) : (pointer != first_e);
@@ -95,10 +103,12 @@ module bw_edge_init (
   assign rowidx_raddr = slot * ROWIDX_BEATS + {2'd0, rowidx_pos[15:6]};
   assign self_re      = rowidx_re;
   assign self_raddr   = slot * SELF_BEATS + {3'd0, self_pos[14:6]};
+  assign coef_re      = rowidx_re;
+  assign coef_raddr   = slot * COEF_BEATS + {3'd0, coef_pos[14:6]};
 
   assign col_we     = enable && stage2_valid_reg;
   assign col_waddr  = stage2_column_reg;
-  assign col_wdata  = {selfcoef, 1'b0, with_self, head_row[23:0], stage2_end_reg, stage2_start_reg};
+  assign col_wdata  = {head_coef, selfcoef, 1'b0, with_self, head_row[23:0], stage2_end_reg, stage2_start_reg};
   assign head_we    = col_we;
   assign head_waddr = stage2_column_reg;
   assign head_wdata = (with_self && ({1'b0, vertex} < real_head)) ? {1'b0, vertex} : real_head;
@@ -130,6 +140,7 @@ module bw_edge_init (
           stage2_end_reg    <= high_relative[12:0];
           rowidx_lane_reg   <= rowidx_off[5:2] + low_relative[3:0];
           self_lane_reg     <= self_pos[5:1];
+          coef_lane_reg     <= coef_pos[5:1];
         end
         if (((stage1_entry_reg == 11'd0) && slice_first) || ((stage1_entry_reg == num_v) && slice_last)) begin
           fault        <= 1'b1;

@@ -63,7 +63,7 @@ module bw_edge_scan (
   localparam SELF_BEATS   = 40;
 
   localparam ITEM_W     = 57;
-  localparam STATE_W    = 68;
+  localparam STATE_W    = 84;
   localparam [24:0] NONE = 25'h1FF_FFFF;
 
   localparam S_IDLE  = 5'd0;
@@ -198,13 +198,14 @@ module bw_edge_scan (
   wire        column_self    = col_rdata[50];
   wire        column_started = col_rdata[51];
   wire [15:0] column_selfcoef   = col_rdata[67:52];
+  wire [15:0] column_coef    = col_rdata[83:68];
 
   // Sampled work units: slots sorted per column
   wire        sort_rd_re;
   wire [11:0] sort_rd_raddr;
   wire        sort_col_we;
   wire [9:0]  sort_col_waddr;
-  wire [67:0] sort_col_wdata;
+  wire [83:0] sort_col_wdata;
   wire        sort_head_we;
   wire [9:0]  sort_head_waddr;
   wire [24:0] sort_head_wdata;
@@ -371,9 +372,11 @@ module bw_edge_scan (
   wire [11:0]            init_rowidx_raddr;
   wire                   init_self_re;
   wire [11:0]            init_self_raddr;
+  wire                   init_coef_re;
+  wire [11:0]            init_coef_raddr;
   wire                   init_col_we;
   wire [9:0]             init_col_waddr;
-  wire [67:0]            init_col_wdata;
+  wire [83:0]            init_col_wdata;
   wire                   init_head_we;
   wire [9:0]             init_head_waddr;
   wire [24:0]            init_head_wdata;
@@ -392,6 +395,7 @@ module bw_edge_scan (
     .colptr_off   (colptr_off),
     .rowidx_off   (rowidx_off),
     .self_low     (self_off[5:0]),
+    .coef_low     (coef_off[5:0]),
     .first_e      (first_e),
     .end_e        (end_e),
     .num_v        (num_v),
@@ -407,6 +411,9 @@ module bw_edge_scan (
     .self_re      (init_self_re),
     .self_raddr   (init_self_raddr),
     .self_rdata   (self_rdata),
+    .coef_re      (init_coef_re),
+    .coef_raddr   (init_coef_raddr),
+    .coef_rdata   (coef_rdata),
     .col_we       (init_col_we),
     .col_waddr    (init_col_waddr),
     .col_wdata    (init_col_wdata),
@@ -426,6 +433,33 @@ module bw_edge_scan (
   wire [24:0] edge_head = (self_pend_reg && (col_vertex25 < edge_real)) ? col_vertex25 : edge_real;
 
   wire run_end = (state_reg == S_EDGE) && !self_ok && !real_ok && !(have_real && !row_in_range);
+
+  // First term of the prefetched column, sent in the cycle the current run ends
+  wire [23:0] next_vertex    = first_v + {14'd0, next_col_reg};
+  wire [24:0] next_vertex25  = {1'b0, next_vertex};
+  wire        next_have_real = (column_cursor != column_end);
+  wire        next_real_ok   = next_have_real && ({1'b0, column_head} <= window_end_reg);
+  wire        next_self_ok   = column_self && (next_vertex25 <= window_end_reg) &&
+                               (!next_real_ok || (next_vertex <= column_head));
+  wire [23:0] next_src       = next_self_ok ? next_vertex : column_head;
+  wire [10:0] next_seen_bit  = next_src[10:0] - window_start_reg[10:0];
+  wire        next_seen_hit  = seen_reg[next_seen_bit];
+  wire [15:0] next_self_coef = coef_on ? column_selfcoef :
+                               (agg == `BW_AGG_SUM) ? info_reg[`BW_D_SELF_WEIGHT] : 16'd0;
+  wire [15:0] next_coef      = next_self_ok ? next_self_coef : (coef_on ? column_coef : 16'd0);
+  wire [9:0]  next_dst       = next_vertex[9:0] - iv_base[9:0];
+  wire [12:0] next_cursor    = next_self_ok ? column_cursor : column_cursor + 13'd1;
+  wire [ITEM_W-1:0] next_item = {1'b0, next_src, next_dst, next_coef, next_self_ok, 1'b1,
+                                 1'b0, !column_started, 1'b0, 1'b0};
+
+  // Keep the bubble on sampled columns, whose rows come from the sorted RAM
+  wire run_switch = run_end && !killed && next_valid_reg && !sampled && can_emit &&
+                    (next_self_ok || next_real_ok);
+
+  // Held edge with the flags of the run that ends
+  wire [ITEM_W-1:0] closed_edge = run_first_reg ? held_edge_reg :
+                                  {held_edge_reg[ITEM_W-1:4], 1'b1, held_edge_reg[2],
+                                   !have_real && !self_pend_reg, held_edge_reg[0]};
 
   reg        head_we;
   reg  [9:0] head_waddr;
@@ -503,6 +537,8 @@ module bw_edge_scan (
         rowidx_raddr = init_rowidx_raddr;
         self_re      = init_self_re;
         col_we       = init_col_we;
+        coef_re      = init_coef_re;
+        coef_raddr   = init_coef_raddr;
       end
       S_FIRST: begin
         col_re = next_any;
@@ -537,8 +573,19 @@ module bw_edge_scan (
         end else if (!killed && !self_ok && !real_ok && !(have_real && !row_in_range)) begin
           col_we    = 1'b1;
           col_waddr = col_reg;
-          col_wdata = {selfcoef_reg, !run_first_reg || started_reg, self_pend_reg, row_value[23:0], cursor_end_reg, cursor_reg};
-          if (next_valid_reg) begin
+          col_wdata = {coef_word, selfcoef_reg, !run_first_reg || started_reg, self_pend_reg, row_value[23:0], cursor_end_reg, cursor_reg};
+          if (run_switch) begin
+            edge_push      = held_edge_valid_reg;
+            edge_push_item = closed_edge;
+            if (!next_seen_hit) begin
+              row_push = held_row_valid_reg;
+            end
+            rowidx_re    = (next_cursor != column_end);
+            rowidx_raddr = rowidx_beat(slot_reg, rowidx_off[5:0], next_cursor);
+            coef_re      = (next_cursor != column_end);
+            coef_raddr   = half_beat(slot_reg, 1'b0, coef_off[5:0], next_cursor);
+            col_re       = next_any;
+          end else if (next_valid_reg) begin
             sorted_re    = sampled && (column_cursor != column_end);
             sorted_raddr = column_cursor[11:0];
             rowidx_re    = (column_cursor != column_end);
@@ -738,7 +785,30 @@ module bw_edge_scan (
               held_edge_reg[3] <= 1'b1;
               held_edge_reg[1] <= !have_real && !self_pend_reg;
             end
-            if (next_valid_reg) begin
+            if (run_switch) begin
+              held_edge_valid_reg <= 1'b1;
+              held_edge_reg       <= next_item;
+              if (!next_seen_hit) begin
+                seen_reg[next_seen_bit] <= 1'b1;
+                held_row_valid_reg      <= 1'b1;
+                held_row_reg            <= next_src;
+              end
+              col_reg         <= next_col_reg;
+              cursor_reg      <= next_cursor;
+              cursor_end_reg  <= column_end;
+              self_pend_reg   <= column_self && !next_self_ok;
+              started_reg     <= 1'b1;
+              selfcoef_reg    <= column_selfcoef;
+              run_first_reg   <= 1'b0;
+              have_prev_reg   <= !next_self_ok;
+              prev_row_reg    <= {8'd0, column_head};
+              rowidx_lane_reg <= rowidx_off[5:2] + next_cursor[3:0];
+              coef_lane_reg   <= coef_off[5:1] + next_cursor[4:0];
+              next_valid_reg  <= next_any;
+              if (next_any) begin
+                next_col_reg <= next_col;
+              end
+            end else if (next_valid_reg) begin
               col_reg         <= next_col_reg;
               cursor_reg         <= column_cursor;
               cursor_end_reg         <= column_end;

@@ -24,7 +24,7 @@ module bw_edge_sort (
     // Column state and head of each sorted column
     output wire                  col_we,
     output wire [9:0]            col_waddr,
-    output wire [67:0]           col_wdata,
+    output wire [83:0]           col_wdata,
     output wire                  head_we,
     output wire [9:0]            head_waddr,
     output wire [24:0]           head_wdata,
@@ -111,7 +111,7 @@ module bw_edge_sort (
   assign rd_raddr    = slot * ROWIDX_BEATS + {2'd0, position[15:6]};
   assign col_we      = enable && (phase_reg == P_STATE);
   assign col_waddr   = col_reg;
-  assign col_wdata   = {16'd0, 1'b0, self_loop, head_reg, base + {6'd0, count_reg}, base};
+  assign col_wdata   = {32'd0, 1'b0, self_loop, head_reg, base + {6'd0, count_reg}, base};
   assign head_we     = col_we;
   assign head_waddr  = col_reg;
   assign head_wdata  = (self_loop && ({1'b0, vertex} < real_head)) ? {1'b0, vertex} : real_head;

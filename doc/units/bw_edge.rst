@@ -91,13 +91,13 @@ The window height ``H`` follows the input-buffer geometry of ``bw_gather``: ``R 
      - 128
      - 64
 
-The scan first passes over the work unit's columns once. For each column it reads the column's edge range from colptr and its first row, and writes the column's cursor, end, self-edge flag and self coefficient into a 1,024-entry state RAM. It also keeps, in flops, the column's effective head: the row of its next real edge, or its own vertex while the self edge is still to come and lies below that row.
+The scan first passes over the work unit's columns once. For each column it reads the column's edge range from colptr and the row and coefficient of its first edge, and writes the column's cursor, end, head row, head coefficient, self-edge flag and self coefficient into a 1,024-entry state RAM. It also keeps, in flops, the column's effective head: the row of its next real edge, or its own vertex while the self edge is still to come and lies below that row.
 
 Each window then runs these steps:
 
 1. The smallest effective head over all columns is found in two registered steps of 32. This is the window start, so empty rows are skipped (sliding). If no column has a term left, the work unit ends.
 2. The window covers ``start`` to ``start + H - 1``. Every column whose effective head lies in the window is marked in a 1,024-bit mask. Pulling the end back to the last row with an edge (shrinking) does not change which terms fall inside, so the unit does not compute it.
-3. The marked columns are taken in ascending order through a two-level priority encoder. While a column's run streams, the state of the next marked column is read, so a run costs its terms plus one cycle.
+3. The marked columns are taken in ascending order through a two-level priority encoder. While a column's run streams, the state of the next marked column is read. The state holds the row and coefficient of the column's next edge, so the first term of the next column is sent in the cycle the current run ends, and a run costs only its terms. A sampled column keeps one extra cycle per run, because its rows come from the sorted RAM.
 4. A run emits the column's terms from the cursor while the row is inside the window. The self edge goes out at its own row, ahead of real edges from the same row. A new row is tested against an ``H``-bit bitmap of the window and, if new, is queued for ``m_row_*``.
 5. At the end of the window the last row carries ``m_row_win_last`` and the last edge ``m_edge_win_last``.
 
@@ -164,7 +164,7 @@ Scan states
 Throughput
 ----------
 
-The figures come from ``make bench-unit_edge`` (tests ``test_throughput`` and ``test_sparse_wide``) with ready sinks and a fixed 170-cycle memory. They are measurements, not targets.
+The unit figures come from ``make bench-unit_edge`` (tests ``test_throughput`` and ``test_sparse_wide``) with ready sinks and a fixed 170-cycle memory. They are measurements, not targets.
 
 .. list-table::
    :header-rows: 1
@@ -172,13 +172,15 @@ The figures come from ``make bench-unit_edge`` (tests ``test_throughput`` and ``
    * - Case
      - Cycles per term
    * - 2,048 vertices, 0 to 8 in-edges each, self loops, INT8 flen_in 128 (``H`` = 1,024)
-     - 1.81
+     - 1.52
    * - the same at flen_in 500 (``H`` = 256)
-     - 2.12
+     - 1.39
    * - 1,024 columns of degree 4 over 2^20 rows, BF16 flen_in 1,024 (``H`` = 64, 3,278 windows)
-     - 8.19
+     - 7.99
 
-A scan that visits every column in every window would take about 3.3 million cycles for the last case. The remaining cost per work unit is the column pass (one cycle per column), six cycles per window and one cycle per run, on top of one cycle per term. The aggregation engine takes one cycle per term for rows of up to 256 bytes, so the edge unit is slower than aggregation by about a factor of two on the first case.
+A scan that visits every column in every window would take about 3.3 million cycles for the last case. The remaining cost per work unit is the column pass (one cycle per column) and about six cycles per window, on top of one cycle per term. A run also costs one more cycle when it ends while an output queue is full, and on sampled layers.
+
+The requirements' port-utilization target (2,048 vertices of in-degree 8, INT8 flen 128, a fixed 170-cycle memory) is measured by ``make bench-top_targets`` (test ``test_port_utilization``). It reads 0.210 against the target of 0.85, which is a known failure. The layer reads 9,525 beats over 22,698 aggregation cycles. The feature rows are reused across each interval, so 9,525 beats is about what the layer needs. The layer has 18,432 terms and ``bw_gather`` sends at most one edge per cycle, so even a scan without overhead would leave the figure near 0.26.
 
 Tests
 -----
@@ -216,6 +218,7 @@ Not done
 
 * A hub piece of a sampled layer (possible only when ``WU_CAP`` is below ``samples + 1``) is sorted within the piece alone, so terms are not in row order across pieces.
 * The rank of a sampled slot is computed in one cycle from 64 comparisons and a two-level count, likely the longest path of the unit. Neither unit has been timed by the project flow.
-* The column pass of the next work unit does not overlap the windows of the current one.
+* The first term of the next column is decided from the column state RAM output, through the window compare and the ``H``-bit bitmap lookup, in one cycle. This path is longer than the one of a term inside a run and has not been timed either.
+* The column pass of the next work unit does not overlap the windows of the current one. The column pass reads the rowidx and coef RAMs, which the windows read in nearly every cycle, so an overlap needs a second read port on both RAMs as well as a second column state RAM and a second set of head registers. In the port-utilization case the column passes take about one cycle in ten of the aggregation span, estimated from one cycle per column.
 * The fetch of a slot starts only when the previous slot has issued all its reads, and at most 64 beats are outstanding, which covers about 0.37 beats per cycle at a 170-cycle round trip.
 * The slot RAMs have depths that are not powers of two. Synthesis lint warns that a read could pass their end, which the addressing never does.

@@ -99,6 +99,8 @@ The figures below come from ``make bench-unit_gather`` (test ``test_throughput``
 
 Most rows miss in these cases, so the round trip dominates. A miss waits while its slot is pinned by an older window. A window spans up to ``H`` rows and the buffer has ``N = 2H`` slots, so the rows of a window usually collide with those of the window two before it, which keeps the misses in flight to about two windows.
 
+The requirements' port-utilization target is measured at the top level by ``make bench-top_targets`` (test ``test_port_utilization``), and its figure is given on the edge unit page. In that case every source row fits in its own slot (``N`` = 2,048), so a row is fetched about once per interval, and the edge stream sets the pace rather than misses. The gather unit was not changed for it.
+
 Tests
 -----
 
