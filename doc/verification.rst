@@ -273,7 +273,7 @@ Mutants
 
 ``dv/mutants/run.py`` copies ``rtl/`` once, runs each bench of the selected rows on a clean copy, then plants each row in its own copy under ``build/mutants/ID`` and runs the whole bench there, three at a time. A mutant is killed when a test that passed on the clean copy fails, by its own check, by the cycle watchdog or by a bound assertion. A build error, a run without results and a wall-clock time-out are not kills. ``dv/mutants/waivers.tsv`` lists the survivors shown equivalent and the waived ones, at most two, each with its reason. ``make mutants`` fails on any survivor that is not listed there and on any row that could not be judged.
 
-The first full run, with ``dv/mutants/run.py --record`` (the same runner as ``make mutants``), gave the results in the table's last column:
+The results in the table's last column were recorded by ``dv/mutants/run.py --record`` (the same runner as ``make mutants``). The rows m12, m17, m27, m29 and m30 were run again after the tests below were added.
 
 .. list-table::
    :header-rows: 1
@@ -281,15 +281,15 @@ The first full run, with ``dv/mutants/run.py --record`` (the same runner as ``ma
    * - Outcome
      - Rows
    * - killed
-     - 24 (m01 to m11, m13 to m16, m18 to m20, m22 to m26, m28)
+     - 27 (m01 to m11, m13 to m20, m22 to m28, m30)
    * - survived, shown equivalent
      - m21 (``emit_terms`` default in ``bw_cmd_plan``), proved equal to the RTL by eqy with ``dv/mutants/m21.eqy``
-   * - survived, open
-     - m12 (``bw_post``), m17 and m30 (``bw_marb``), m29 (``bw_cmd_plan``)
-   * - not judged
-     - m27 (``bw_host``): the bench reached its wall-clock limit, which is not a kill
+   * - survived, believed equivalent
+     - m12 (``bw_post``), m29 (``bw_cmd_plan``)
 
-So ``make mutants`` fails today. m30 shows that no test regulates writes, m17 that no test uses an aging bound near the end of the age counter, and m12 that no readout test keeps the lanes busy past the emit wait. m29 is a reset of the fetch tail slot that every layer start repeats, so it is probably equivalent in every reachable state, which eqy cannot show because it matches registers structurally. m27 shows that the host bench waits on the register handshake without a cycle bound. The owning designers have been told about each row.
+Every host test now fails if it runs past 20,000 cycles, so m27 is killed by that watchdog instead of reaching the wall-clock limit. ``test_write_bucket`` measures the write rate and depth of a throttled context at the ports and kills m30, which charges every burst of port 1 to context 0. m17 stops the write age at 65,534, which matters only under an ``AGING`` of 65,535. ``test_aging_limit`` holds a burst for more than 65,535 cycles with its bucket below the floor and checks that it goes ahead of the reads of its batch when the hold ends.
+
+m12 and m29 survive, and both are believed equivalent. In m12 the fold flag is never high when it is read. No beat enters the lanes while the readout writer is armed, and the six lane stages and three fold stages are empty long before its 40-cycle wait ends. In m29 the tail slot of a cleared context is read only while the context plans, and the first divider cycle of its next layer sets it to zero before it can plan. Neither argument is a proof. Both rows are waived in ``dv/mutants/waivers.tsv`` with these reasons, which uses the two waivers the requirements allow.
 
 In five killed rows the expected test was not among the failing ones (m04, m11, m13, m16 and m26). The result column names the tests that did fail.
 
@@ -299,4 +299,4 @@ Known gaps
 * The cover point "a fault on the last gather of an interval while another context is in combination" has no directed test.
 * The top-level benches are not part of ``make coverage``, and no SystemVerilog cover property is counted.
 * The properties proved in ``formal/`` are not all also run as concurrent SVA in the simulator. The bound checkers hold their own versions, and whether each proof property has a simulated twin was not checked here.
-* ``make mutants`` fails on m12, m17, m27, m29 and m30 until they get tests, an equivalence proof or a waiver.
+* m12 and m29 are waived in ``dv/mutants/waivers.tsv`` as believed equivalent, with the argument for each, but no proof. They are the two waivers the requirements allow.

@@ -14,6 +14,9 @@ from host_bench import (ABORT, AGING, BANK_MASK0, BANK_MASK1, CONFIG_MASKS, CONF
 ADDR_W = 48
 RECORD_MAGIC = 0x4357
 
+# Fail any test that runs past 20,000 cycles of 10 ns
+WATCHDOG_NS = 20_000 * 10
+
 
 def bit(vector, index):
     return (int(vector.value) >> index) & 1
@@ -57,7 +60,7 @@ def check_config_outputs(bench, ctx):
     assert field(dut.cfg_ring_size, ctx, 16) == model.ring_size(), "cfg_ring_size"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_reset_values(dut):
     """Every register reads its reset value, unlisted addresses read zero."""
     bench = await fresh(dut)
@@ -136,7 +139,7 @@ async def raw_write_at_reset_exit(dut, addr, value):
     assert got_b and got_r, "no response to the first access after reset"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_first_cycle_after_reset(dut):
     """No transfer in reset, a write and a read in the first cycle after it."""
     bench = await fresh(dut)
@@ -179,7 +182,7 @@ async def test_first_cycle_after_reset(dut):
     await bench.expect(QUANTUM, 5)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_global_registers(dut):
     """Global register writes, the work-unit cap clamp and read-only registers."""
     bench = await fresh(dut)
@@ -202,7 +205,7 @@ async def test_global_registers(dut):
     await bench.expect(IRQ_STATUS, 0)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_config_random(dut):
     """Random configuration traffic against the model, refused while open."""
     bench = await fresh(dut, seed=7)
@@ -237,7 +240,7 @@ async def test_config_random(dut):
         assert bit(dut.cfg_open, ctx) == int(bench.model.ctx[ctx].open)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_doorbell(dut):
     """A legal tail rings the doorbell, a tail at or past RING_SIZE faults."""
     bench = await fresh(dut)
@@ -291,7 +294,7 @@ async def test_doorbell(dut):
     await bench.expect(creg(3, RING_TAIL), 5)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_fault_priority(dut):
     """The lowest code of one cycle is kept, later faults are not, kill follows in one cycle."""
     bench = await fresh(dut)
@@ -332,7 +335,7 @@ async def test_fault_priority(dut):
     await bench.expect(creg(6, FAULT_ADDR_LO), 5)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_fault_random(dut):
     """Random fault storms on every port; each context keeps the lowest code of its first cycle."""
     bench = await fresh(dut, seed=11)
@@ -373,7 +376,7 @@ async def test_fault_random(dut):
                 assert code == 0 and bit(dut.ctx_kill, ctx) == 0, f"context {ctx} faulted"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_abort_quiesce_reopen(dut):
     """Abort, drain, reopen, and the global quiesce."""
     bench = await fresh(dut)
@@ -438,7 +441,7 @@ async def test_abort_quiesce_reopen(dut):
     assert bit(dut.cfg_open, 0) == 1
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_irq_set_wins(dut):
     """W1C clears PENDING, a completion in the clear's cycle keeps it set."""
     bench = await fresh(dut)
@@ -491,7 +494,7 @@ async def test_irq_set_wins(dut):
         await bench.write(creg(1, IRQ), 1)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_completion_records(dut):
     """Queued completions of several contexts become records, counts and interrupts."""
     bench = await fresh(dut, seed=3)
@@ -539,7 +542,7 @@ async def test_completion_records(dut):
     assert int(dut.irq.value) == sum(1 << ctx for ctx in cq_sizes)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_completion_error_and_kill(dut):
     """An error response faults CQ_ERR, a killed context's completion writes nothing."""
     bench = await fresh(dut, seed=5)
@@ -591,7 +594,7 @@ async def test_completion_error_and_kill(dut):
     await bench.expect(creg(4, DONE_COUNT), 0)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_zero_sizes(dut):
     """RING_SIZE and CQ_SIZE of 0 read back 0 and act as 1."""
     bench = await fresh(dut)
@@ -611,7 +614,7 @@ async def test_zero_sizes(dut):
     await bench.expect(creg(6, FAULT), RING_TAIL_FAULT)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_zz_checkers_quiet(dut):
     """The bound checkers saw no failure in any earlier test."""
     bench = await fresh(dut)

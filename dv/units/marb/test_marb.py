@@ -56,6 +56,8 @@ class Bench:
         self.bursts_open = [deque(), deque()]
         self.beats_expected = [deque(), deque()]
         self.issued_beats = [0] * NCTX
+        self.written_beats = [0] * NCTX
+        self.read_issues = []
         self.waits = []
         self.stats = {"reads": 0, "read_issued": 0, "bursts": 0, "burst_issued": 0, "beats": 0, "dropped": 0}
 
@@ -157,6 +159,7 @@ class Bench:
                 want = (req["port"], req["ctx"], req["two"], req["qos"], req["stream"])
                 assert got == want, f"read {req['serial']}: issued {got}, expected {want}"
                 self.waits.append(n - req["accept"])
+                self.read_issues.append((n, port))
                 self.issued_beats[req["ctx"]] += 1 + req["two"]
                 self.stats["read_issued"] += 1
             if int(getattr(dut, f"m_aw{port}_valid").value) and int(getattr(dut, f"m_aw{port}_ready").value):
@@ -167,6 +170,8 @@ class Bench:
                        int(getattr(dut, f"m_aw{port}_tag").value))
                 want = (burst["addr"], burst["len"], burst["ctx"], burst["lane"], burst["tag"])
                 assert got == want, f"port {port}: burst {got}, expected {want} in acceptance order"
+                burst["issue"] = n
+                self.written_beats[burst["ctx"]] += burst["len"] + 1
                 self.bursts_open[port].append(burst)
                 self.beats_expected[port].extend(burst["beats"])
                 self.stats["burst_issued"] += 1
@@ -192,11 +197,11 @@ class Bench:
                 or any(self.wd) or any(b is not None for b in self.wd_beat))
 
 
-def set_config(dut, rate=0, depth=512, aging=512, floor=4096, port_mask=1):
+def set_config(dut, rate=0, depth=512, aging=512, floor=4096, port_mask=1, wr_rates=None, wr_depths=None):
     dut.cfg_rd_rate.value = pack([rate] * NCTX, 6)
-    dut.cfg_wr_rate.value = pack([rate] * NCTX, 6)
+    dut.cfg_wr_rate.value = pack(wr_rates or [rate] * NCTX, 6)
     dut.cfg_rd_depth.value = pack([depth] * NCTX, 16)
-    dut.cfg_wr_depth.value = pack([depth] * NCTX, 16)
+    dut.cfg_wr_depth.value = pack(wr_depths or [depth] * NCTX, 16)
     dut.cfg_port_mask.value = port_mask
     dut.cfg_bank_mask0.value = 2
     dut.cfg_bank_mask1.value = 4
@@ -238,6 +243,17 @@ async def run(bench, cycles):
         bench.drive()
         await ReadOnly()
         bench.sample()
+
+
+async def run_with_floor(bench, floor):
+    """Run one cycle in which DEBT_FLOOR takes a new value and return its number."""
+    await RisingEdge(bench.dut.clk)
+    bench.drive()
+    bench.dut.cfg_debt_floor.value = floor
+    await ReadOnly()
+    cycle = bench.cycle
+    bench.sample()
+    return cycle
 
 
 async def finish(bench, limit=3000):
@@ -341,4 +357,103 @@ async def test_reset_in_traffic(dut):
     assert int(dut.s_rd_ready.value) == 0x1F, "reads refused in the first cycle after reset"
     bench.sample()
     await run(bench, 500)
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_write_bucket(dut):
+    """A write rate of 8 beats per 16 cycles and a depth of 64 with no debt allowed hold context 5."""
+    rate, depth, ctx = 8, 64, 5
+    rates = [rate if c == ctx else 0 for c in range(NCTX)]
+    depths = [depth if c == ctx else 512 for c in range(NCTX)]
+    rng = await start(dut, 19, floor=0, wr_rates=rates, wr_depths=depths)
+    bench = Bench(dut, rng, read_rate=0.0, write_rate=1.0, ready_rate=1.0, ctxs=[ctx])
+
+    # Fill the bucket to its depth
+    bench.traffic = False
+    await run(bench, 200)
+    assert int(dut.wr_debt.value) == 0, "a write bucket in debt before any write"
+
+    # Spend the depth in one rush
+    # A burst issued in the cycle the level crosses zero and those of the next two cycles on both
+    # ports still go, because the charge and the hold each take a register stage.
+    slack = 3 * NWR * 16
+    bench.traffic = True
+    await run(bench, 48)
+    rush = bench.written_beats[ctx]
+    refill = rate * 3
+    dut._log.info("context %d wrote %d beats in its first 48 cycles", ctx, rush)
+    assert depth <= rush <= depth + refill + slack, f"{rush} beats in 48 cycles from a full bucket"
+
+    # Measure the steady rate
+    window = 3200
+    before = bench.written_beats[ctx]
+    debt_cycles = 0
+    for _ in range(window):
+        await run(bench, 1)
+        debt = int(dut.wr_debt.value)
+        assert debt & ~(1 << ctx) == 0, f"wr_debt {debt:#04x} for an unlimited context"
+        debt_cycles += (debt >> ctx) & 1
+    written = bench.written_beats[ctx] - before
+    expected = rate * window // 16
+    dut._log.info("context %d wrote %.2f beats per 16 cycles, in debt %d cycles", ctx,
+                  written / window * 16, debt_cycles)
+    assert abs(written - expected) <= depth + slack + 16, f"{written} beats in {window} cycles, expected {expected}"
+    assert debt_cycles > 0
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_aging_limit(dut):
+    """A burst held past 65,535 cycles counts as aged under the largest AGING and passes its batch."""
+    ctx, reader, floor = 6, 1, 5000
+    rates = [1 if c == ctx else 0 for c in range(NCTX)]
+    rng = await start(dut, 23, aging=0xFFFF, floor=floor, wr_rates=rates, wr_depths=[16] * NCTX)
+    bench = Bench(dut, rng, read_rate=0.0, write_rate=1.0, ready_rate=1.0, ctxs=[ctx])
+
+    # Run the write bucket deep into debt
+    last_issue = 0
+    while bench.cycle - last_issue < 100:
+        assert bench.cycle < 10000, "context 6 never reached its debt floor"
+        written = bench.written_beats[ctx]
+        await run(bench, 1)
+        if bench.written_beats[ctx] != written:
+            last_issue = bench.cycle
+    dut._log.info("context %d wrote %d beats and is held at cycle %d", ctx, bench.written_beats[ctx], bench.cycle)
+
+    # Hold its bursts from now on
+    bench.traffic = False
+    await run_with_floor(bench, 0)
+    await run(bench, 100)
+    heads = {port: bench.bursts_expected[port][0] for port in range(2) if bench.bursts_expected[port]}
+    assert heads, "no held burst at the head of a write queue"
+
+    # Wait until every held head has aged past 65,535 cycles
+    ready = max(burst["accept"] for burst in heads.values()) + 65536 + 20
+    dut._log.info("waiting until cycle %d with bursts held on ports %s", ready, sorted(heads))
+    await run(bench, ready - 100 - bench.cycle)
+    bench.ctxs = [reader]
+    bench.read_rate = 1.0
+    bench.write_rate = 0.0
+    bench.traffic = True
+    await run(bench, ready - bench.cycle)
+    assert all("issue" not in burst for burst in heads.values()), "a held burst issued"
+    assert (int(dut.wr_debt.value) >> ctx) & 1, "context 6 left debt before the release"
+
+    # Release the hold with reads queued on both ports
+    pending = [sum(r["port"] == port for r in bench.reads_expected.values()) for port in range(2)]
+    assert all(pending[port] >= 4 for port in heads), f"reads pending per port {pending}"
+    release = await run_with_floor(bench, 0xFFFF)
+    for _ in range(200):
+        if all("issue" in burst for burst in heads.values()):
+            break
+        await run(bench, 1)
+    for port, burst in heads.items():
+        assert "issue" in burst, f"port {port}: aged burst not issued after the release"
+        reads = sum(1 for cycle, p in bench.read_issues if p == port and release < cycle < burst["issue"])
+        dut._log.info("port %d: burst aged %d cycles issued %d cycles after the release, %d reads before it",
+                      port, release - burst["accept"], burst["issue"] - release, reads)
+        # Allow one cycle for the hold flag, which is registered
+        assert burst["issue"] - release <= 2 and reads <= 1, \
+            f"port {port}: aged burst waited behind {reads} reads of its batch"
     await finish(bench)
