@@ -497,12 +497,12 @@ Work units and scheduling
 
 A layer is planned into work units of consecutive whole destination vertices holding at most ``WU_CAP`` edge terms. Every in-edge is one term and a self edge is one term. A vertex with more terms than ``WU_CAP`` is a hub and is cut into pieces of ``WU_CAP - 1`` real edges each, so the self edge always fits in the piece that holds its row position. A work unit has at most 1,024 vertices.
 
-Contexts are served by weighted deficit round-robin. Each context has a signed deficit. Each round gives every backlogged context ``WEIGHT * QUANTUM`` cycles of credit. A context may dispatch a work unit while its deficit is positive, and the work unit's charge is subtracted at dispatch. The charge is the larger of the unit's aggregation estimate (edge terms times ``ceil(flen_in * esize / 256)`` cycles) and its combination estimate (``ceil(vertices / 32) * ceil(flen_out / 64) * flen_in`` cycles for INT8, four times that for BF16). When the unit retires, the difference between the measured aggregation cycles and the aggregation estimate is added back, if the aggregation estimate was the larger. A context whose read or write token bucket is in debt is skipped. A dispatch needs a free edge-buffer slot and, for the first unit of an interval, a free aggregation-buffer half.
+Contexts are served by weighted deficit round-robin. Each context has a signed deficit. Each round gives every backlogged context ``WEIGHT * QUANTUM`` cycles of credit. A context may dispatch a work unit while its deficit is positive, and the work unit's charge is subtracted at dispatch. The charge is the larger of the unit's aggregation estimate (edge terms times ``ceil(flen_in * esize / 256)`` cycles) and its combination estimate (``ceil(vertices / 32) * ceil(flen_out / 64) * flen_in`` cycles for INT8, four times that for BF16). When the unit retires, the difference between the measured aggregation cycles and the aggregation estimate is added back, if the aggregation estimate was the larger. A context whose read or write token bucket is in debt is skipped. A context is also skipped while it has two or more work units in flight whose aggregation estimates add up to at least ``max(WEIGHT * QUANTUM, 4096)`` cycles. A work unit is in flight from its dispatch until its retire report. A context in its turn that reaches this limit keeps the turn while no other context can be served, and otherwise ends its turn with one more work unit, which closes its interval. A turn that starts while the context still has credit left adds no new credit, so a turn never starts with more than ``WEIGHT * QUANTUM`` of credit. The limit exists because aggregation runs in dispatch order, so every dispatched work unit is engine time committed ahead of every later context. A dispatch needs a free edge-buffer slot and, for the first unit of an interval, a free aggregation-buffer half.
 
 Share error and wait bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Let ``C`` be the largest charge of one work unit (at most ``WU_CAP * 4`` aggregation cycles, or the combination estimate of 1,024 vertices), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64.
+Let ``C`` be the largest charge of one work unit (at most ``WU_CAP * 4`` aggregation cycles, or the combination estimate of 1,024 vertices), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight. A context held by its own in-flight limit is not backlogged for this bound, and the work already in flight ahead of a newly backlogged context is at most the sum over the other contexts of their limit plus two charges, or ``D * C``, whichever is smaller. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64, and each context's share must lie within 5% of its weight share (relative, so a weight-1 context of eight weighted 1,1,1,1,2,2,4,4 must get 5.94% to 6.56% of the edges).
 
 Layers of one context run in order. The first work unit of a layer is dispatched only after the previous layer of that context has completed (every output write acknowledged), so a layer may read the previous layer's output. Layers of different contexts overlap freely.
 

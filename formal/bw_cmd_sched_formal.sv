@@ -9,7 +9,10 @@ module bw_cmd_sched_formal (
     input logic [7:0] q_charge,
     input logic [3:0] q_grid_end,
     input logic       out_ready,
-    input logic [1:0] half_free
+    input logic [1:0] half_free,
+    input logic       retire_valid,
+    input logic [1:0] retire_ctx,
+    input logic [1:0] retire_est
 );
 
   localparam int NCTX = 4;
@@ -17,6 +20,7 @@ module bw_cmd_sched_formal (
   localparam int QW = `BW_CMDQ_W;
   localparam int QUANTUM = 2;
   localparam int CMAX = 2;
+  localparam int LOOKAHEAD = 3;
   localparam logic [7:0] WEIGHT0 = 8'd1;
   localparam logic [7:0] WEIGHT1 = 8'd2;
   localparam logic [7:0] WEIGHT2 = 8'd1;
@@ -41,8 +45,9 @@ module bw_cmd_sched_formal (
   logic [  NCTX*28-1:0] deficit_flat;
 
   bw_cmd_sched #(
-      .NCTX (NCTX),
-      .CTX_W(CW)
+      .NCTX     (NCTX),
+      .CTX_W    (CW),
+      .LOOKAHEAD(LOOKAHEAD)
   ) u_sched (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -62,9 +67,9 @@ module bw_cmd_sched_formal (
       .out_half       (out_half),
       .out_iv_base    (out_iv_base),
       .half_free      (half_free),
-      .s_retire_valid (1'b0),
-      .s_retire_ctx   (2'd0),
-      .s_retire_est   ('0),
+      .s_retire_valid (retire_valid),
+      .s_retire_ctx   (retire_ctx),
+      .s_retire_est   (`BW_CHARGE_W'(retire_est)),
       .s_retire_bound (1'b0),
       .s_retire_cycles('0),
       .done_valid     (1'b0),
@@ -109,6 +114,7 @@ module bw_cmd_sched_formal (
     always_comb begin
       head                    = '0;
       head[`BW_CMDQ_CHARGE]   = `BW_CMDQ_CHARGE_W'(q_charge[2*c+:2]);
+      head[`BW_CMDQ_AGG_EST]  = 20'(q_charge[2*c+:2]);
       head[`BW_CMDQ_GRID_END] = q_grid_end[c];
     end
     assign q_data[c*QW+:QW] = head;
@@ -121,7 +127,25 @@ module bw_cmd_sched_formal (
     end
   end
 
-  // Charge the other contexts dispatch while a backlogged context waits
+  // Retire one work unit in flight of 1 to CMAX, leaving 1 to CMAX for each one left
+  logic [23:0] retire_flight;
+  logic [ 7:0] retire_count;
+  assign retire_flight = u_sched.flight_reg[retire_ctx];
+  assign retire_count  = u_sched.count_reg[retire_ctx];
+  always_comb begin
+    if (retire_valid) begin
+      assume (retire_count != 0);
+      assume (retire_est >= 1 && retire_est <= CMAX);
+      assume (24'(retire_est) + 24'(retire_count) - 24'd1 <= retire_flight);
+      assume (retire_flight - 24'(retire_est) <= 24'(CMAX) * (24'(retire_count) - 24'd1));
+      if (retire_count == 1) begin
+        assume (24'(retire_est) == retire_flight);
+      end
+    end
+  end
+
+  // Charge the other contexts dispatch while a backlogged context waits. A context held by
+  // its own work in flight is not backlogged.
   logic [7:0] others[NCTX];
   logic [7:0] load_charge;
   assign load_charge = 8'(u_sched.head[`BW_CMDQ_CHARGE]);
@@ -133,12 +157,40 @@ module bw_cmd_sched_formal (
       end
     end else begin
       for (int c = 0; c < NCTX; c++) begin
-        if (!q_valid[c] || (out_load && (int'(turn_ctx) == c))) begin
+        if (!q_valid[c] || u_sched.held[c] || (out_load && (int'(turn_ctx) == c))) begin
           others[c] <= '0;
         end else if (out_load && (others[c] != 8'hFF)) begin
           others[c] <= others[c] + load_charge;
         end
       end
+    end
+  end
+
+  // In flight per context: at most the limit plus two work units, each of 1 to CMAX
+  localparam int FLIGHT_MAX1 = ((WEIGHT1 * QUANTUM > LOOKAHEAD) ? WEIGHT1 * QUANTUM : LOOKAHEAD) +
+      2 * CMAX - 1;
+  localparam int FLIGHT_MAX = LOOKAHEAD + 2 * CMAX - 1;
+  always_comb begin
+    if (started && rst_n) begin
+      for (int c = 0; c < NCTX; c++) begin
+        assert (u_sched.flight_reg[c] <= 24'((c == 1) ? FLIGHT_MAX1 : FLIGHT_MAX));
+        assert (24'(u_sched.count_reg[c]) <= u_sched.flight_reg[c]);
+        assert ((u_sched.count_reg[c] == 0) == (u_sched.flight_reg[c] == 0));
+      end
+    end
+  end
+
+  // Deficits never exceed one turn's credit
+  always_comb begin
+    if (started && rst_n) begin
+      assert ($signed(u_sched.deficit_reg[0]) <= $signed(28'(WEIGHT0 * QUANTUM)));
+      assert ($signed(u_sched.deficit_reg[1]) <= $signed(28'(WEIGHT1 * QUANTUM)));
+      assert ($signed(u_sched.deficit_reg[2]) <= $signed(28'(WEIGHT2 * QUANTUM)));
+      assert ($signed(u_sched.deficit_reg[3]) <= $signed(28'(WEIGHT3 * QUANTUM)));
+      assert ($signed(u_sched.deficit_reg[0]) > -$signed(28'(CMAX)) - 28'sd1);
+      assert ($signed(u_sched.deficit_reg[1]) > -$signed(28'(CMAX)) - 28'sd1);
+      assert ($signed(u_sched.deficit_reg[2]) > -$signed(28'(CMAX)) - 28'sd1);
+      assert ($signed(u_sched.deficit_reg[3]) > -$signed(28'(CMAX)) - 28'sd1);
     end
   end
 

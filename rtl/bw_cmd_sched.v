@@ -3,12 +3,14 @@
 `include "bw_cmd_wu.vh"
 
 module bw_cmd_sched #(
-    parameter NCTX   = `BW_NCTX,
-    parameter CTX_W  = `BW_CTX_W,
-    parameter DEF_W  = 28,
-    parameter CORR_W = 26,
-    parameter QW     = `BW_CMDQ_W,
-    parameter HOLD   = 3
+    parameter NCTX      = `BW_NCTX,
+    parameter CTX_W     = `BW_CTX_W,
+    parameter DEF_W     = 28,
+    parameter CORR_W    = 26,
+    parameter QW        = `BW_CMDQ_W,
+    parameter HOLD      = 3,
+    parameter COUNT_W   = 8,
+    parameter LOOKAHEAD = 4096
 ) (
     input wire clk,
     input wire rst_n,
@@ -63,6 +65,7 @@ module bw_cmd_sched #(
   localparam [1:0] S_TURN = 2'd3;
 
   localparam CHW = `BW_CMDQ_CHARGE_W;
+  localparam FLIGHT_W = 24;
 
   integer c;
   integer k;
@@ -70,6 +73,9 @@ module bw_cmd_sched #(
 
   reg signed [    DEF_W-1:0] deficit_reg      [0:NCTX-1];
   reg signed [   CORR_W-1:0] pend_reg         [0:NCTX-1];
+  reg        [ FLIGHT_W-1:0] flight_reg       [0:NCTX-1];
+  reg        [  COUNT_W-1:0] count_reg        [0:NCTX-1];
+  reg        [         23:0] credit_of_reg    [0:NCTX-1];
   reg        [     NCTX-1:0] layer_out_reg;
 
   reg        [          1:0] state_reg;
@@ -91,13 +97,34 @@ module bw_cmd_sched #(
   reg                        out_half_reg;
   reg        [`BW_VTX_W-1:0] out_iv_base_reg;
 
+  // Credit and in-flight limit of every context, weight 0 acting as 1
+  wire       [         23:0] limit_of         [0:NCTX-1];
+  wire       [     NCTX-1:0] held;
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_limit
+      wire [7:0] weight_raw = cfg_weight[g*8+:8];
+      wire [7:0] weight_one = (weight_raw == 8'd0) ? 8'd1 : weight_raw;
+      always @(posedge clk) begin
+        credit_of_reg[g] <= weight_one * cfg_quantum;
+      end
+
+      // A context holding two or more work units and a turn's credit of aggregation
+      // estimate in flight waits for them, so its dispatches stay close to the engine. The
+      // floor keeps enough work ahead of the engine to cover the edge and feature fetch.
+      assign limit_of[g] = (credit_of_reg[g] < LOOKAHEAD) ? LOOKAHEAD : credit_of_reg[g];
+      assign held[g] = (count_reg[g] > {{(COUNT_W - 2) {1'b0}}, 2'd1}) &&
+                       (flight_reg[g] >= limit_of[g]);
+    end
+  endgenerate
+
   // Queue heads
-  wire       [       QW-1:0] head_of          [0:NCTX-1];
-  wire       [     NCTX-1:0] eligible;
+  wire [  QW-1:0] head_of  [0:NCTX-1];
+  wire [NCTX-1:0] eligible;
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_head
       assign head_of[g] = q_data[g*QW+:QW];
       assign eligible[g] = q_valid[g] && !ctx_clear[g] && !rd_debt[g] && !wr_debt[g] &&
+                                 !held[g] &&
                                  !(head_of[g][`BW_CMDQ_LAYER_FIRST] && layer_out_reg[g]);
       assign deficit_flat[g*DEF_W+:DEF_W] = deficit_reg[g];
       assign turn_hold[g] = (turn_reg == g) && (state_reg != S_PICK);
@@ -126,11 +153,6 @@ module bw_cmd_sched #(
     end
   end
 
-  // Credit of the picked context, weight 0 acting as 1
-  wire [7:0] weight_raw = cfg_weight[turn_reg*8+:8];
-  wire [7:0] weight = (weight_raw == 8'd0) ? 8'd1 : weight_raw;
-  wire [23:0] credit = weight * cfg_quantum;
-
   // Retire correction, charged when the aggregation estimate set the charge
   wire signed [CORR_W-1:0] retire_corr = $signed(
       {{(CORR_W - `BW_CHARGE_W) {1'b0}}, s_retire_est}
@@ -149,6 +171,13 @@ module bw_cmd_sched #(
   wire in_debt = rd_debt[turn_reg] || wr_debt[turn_reg];
   wire barrier = head[`BW_CMDQ_LAYER_FIRST] && layer_out_reg[turn_reg];
 
+  // In-flight limit reached by this load
+  wire [FLIGHT_W-1:0] agg_est = {4'd0, head[`BW_CMDQ_AGG_EST]};
+  wire [FLIGHT_W:0] flight_after = {1'b0, flight_reg[turn_reg]} + {1'b0, agg_est};
+  wire held_now = held[turn_reg];
+  wire held_after = (count_reg[turn_reg] != {COUNT_W{1'b0}}) &&
+                    (flight_after >= {1'b0, limit_of[turn_reg]});
+
   // Free halves, minus one claimed by the dispatch register or just opened
   wire [1:0] claimed;
   assign claimed[0] = out_valid_reg && out_iv_first_reg && !out_half_reg;
@@ -157,19 +186,24 @@ module bw_cmd_sched #(
   wire half_pick = !half_ok[0];
 
   wire in_turn = (state_reg == S_TURN) && !ctx_clear[turn_reg];
-  wire can_go   = in_turn && q_valid[turn_reg] && positive && !barrier &&
-                    (!out_valid_reg || out_ready) && (iv_open_reg || (half_ok != 2'b00));
   // The turn waits for the planner while the layer has work units left, so an interval and
   // the credit of a turn are not lost to a queue that is momentarily empty
   wire [NCTX-1:0] turn_onehot = {{(NCTX - 1) {1'b0}}, 1'b1} << turn_reg;
   wire others_waiting = |(eligible & ~turn_onehot);
-  wire end_turn = (!after_positive && others_waiting) || in_debt || head[`BW_CMDQ_LAYER_LAST];
+
+  // A held turn with an open interval can end only with a load that closes the interval, so
+  // it takes one more work unit once another context waits
+  wire held_stop = held_now && !(iv_open_reg && others_waiting);
+  wire can_go   = in_turn && q_valid[turn_reg] && positive && !barrier && !held_stop &&
+                    (!out_valid_reg || out_ready) && (iv_open_reg || (half_ok != 2'b00));
+  wire end_turn = ((!after_positive || held_after) && others_waiting) || in_debt ||
+                  head[`BW_CMDQ_LAYER_LAST];
 
   // A context alone keeps its interval open and takes the next round's credit at once, so a
   // single tenant fills whole halves; the credit is added again until the deficit is positive
   wire refill_now = !after_positive && !end_turn;
   wire refill_wait = in_turn && !positive && iv_open_reg;
-  wire idle_end = in_turn && ((!positive && !iv_open_reg) || barrier);
+  wire idle_end = in_turn && (((!positive || held_now) && !iv_open_reg) || barrier);
   wire signed [DEF_W-1:0] credit_signed = $signed({{(DEF_W - 24) {1'b0}}, credit_reg});
 
   assign out_valid    = out_valid_reg;
@@ -192,10 +226,19 @@ module bw_cmd_sched #(
 
   wire opened = out_valid_reg && out_ready && out_iv_first_reg;
 
-  // Turn start sum, saturated so a long run of credit cannot wrap
+  // Turn start sum, saturated so a long run of credit cannot wrap. A turn that ended with
+  // credit left (debt or the in-flight limit) gets no new credit, so no turn starts with
+  // more than one turn's credit.
+  wire [23:0] credit_add = positive ? 24'd0 : credit_reg;
   wire signed [DEF_W:0] start_sum = {deficit[DEF_W-1], deficit} + $signed(
-      {{(DEF_W - 23) {1'b0}}, credit_reg}
+      {{(DEF_W - 23) {1'b0}}, credit_add}
   ) + {{(DEF_W - CORR_W + 1) {snap_reg[CORR_W-1]}}, snap_reg};
+
+  // Work units in flight from load to retire
+  wire retire_live = s_retire_valid && !ctx_clear[s_retire_ctx];
+  wire [FLIGHT_W-1:0] retire_est_flight = {4'd0, s_retire_est};
+  wire [NCTX-1:0] load_of = {NCTX{can_go}} & turn_onehot;
+  wire [NCTX-1:0] retire_of = {NCTX{retire_live}} & ({{(NCTX - 1) {1'b0}}, 1'b1} << s_retire_ctx);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -214,8 +257,23 @@ module bw_cmd_sched #(
       for (c = 0; c < NCTX; c = c + 1) begin
         deficit_reg[c] <= {DEF_W{1'b0}};
         pend_reg[c]    <= {CORR_W{1'b0}};
+        flight_reg[c]  <= {FLIGHT_W{1'b0}};
+        count_reg[c]   <= {COUNT_W{1'b0}};
       end
     end else begin
+      // Count the estimate in flight per context
+      for (c = 0; c < NCTX; c = c + 1) begin
+        if (load_of[c] && !retire_of[c]) begin
+          flight_reg[c] <= flight_reg[c] + agg_est;
+          count_reg[c]  <= count_reg[c] + 1'b1;
+        end else if (load_of[c]) begin
+          flight_reg[c] <= flight_reg[c] + agg_est - retire_est_flight;
+        end else if (retire_of[c]) begin
+          flight_reg[c] <= flight_reg[c] - retire_est_flight;
+          count_reg[c]  <= count_reg[c] - 1'b1;
+        end
+      end
+
       // Hold a half just opened until the pipe shows it taken
       for (k = 0; k < 2; k = k + 1) begin
         if (opened && (out_half_reg == k[0])) begin
@@ -248,7 +306,7 @@ module bw_cmd_sched #(
         end
 
         S_CREDIT: begin
-          credit_reg <= credit;
+          credit_reg <= credit_of_reg[turn_reg];
           snap_reg <= pend_reg[turn_reg];
           pend_reg[turn_reg] <= (retire_take && (s_retire_ctx == turn_reg)) ?
                                           retire_corr : {CORR_W{1'b0}};
@@ -305,6 +363,8 @@ module bw_cmd_sched #(
         if (ctx_clear[c]) begin
           deficit_reg[c]   <= {DEF_W{1'b0}};
           pend_reg[c]      <= {CORR_W{1'b0}};
+          flight_reg[c]    <= {FLIGHT_W{1'b0}};
+          count_reg[c]     <= {COUNT_W{1'b0}};
           layer_out_reg[c] <= 1'b0;
           if (out_valid_reg && (out_ctx_reg == c[CTX_W-1:0]) && !can_go) begin
             out_valid_reg <= 1'b0;

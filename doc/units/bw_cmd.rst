@@ -71,17 +71,56 @@ Scheduler
 
 The scheduler gives one context at a time a turn. A turn starts in three pipelined cycles:
 
-1. A rotating priority pick over the eight contexts chooses the next eligible one after the previous turn. A context is eligible when its queue is not empty, it has no read or write debt, it is not cleared, and its queue head is not the first work unit of a layer while the previous layer is outstanding.
-2. The credit ``WEIGHT * QUANTUM`` is formed (a weight of 0 acts as 1), and the corrections collected for the context are taken.
-3. The credit and the corrections are added to the context's signed deficit, saturating at the 28-bit limits.
+1. A rotating priority pick over the eight contexts chooses the next eligible one after the previous turn. A context is eligible when its queue is not empty, it has no read or write debt, it is not cleared, it is not held by its in-flight limit, and its queue head is not the first work unit of a layer while the previous layer is outstanding.
+2. The context's credit ``WEIGHT * QUANTUM`` is taken (a weight of 0 acts as 1), together with the corrections collected for the context. Every context's credit is kept in a register that follows the weight and quantum registers one cycle later.
+3. The corrections, and the credit if the deficit is at or below zero, are added to the context's signed deficit, saturating at the 28-bit limits. A turn that ended with credit left (debt or the in-flight limit) therefore gets no new credit, and no turn starts with more than one turn's credit.
 
-During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, finds the context in debt, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier.
+During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive, the context is not held by its in-flight limit, and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, reaches the in-flight limit while another context is eligible, finds the context in debt, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier.
 
 When the deficit drops to zero or below and no other context is eligible, the next round would give the turn straight back to the same context. The scheduler then adds the context's credit at once, once per cycle until the deficit is positive, and the turn and its interval go on. A single tenant therefore fills whole ``V_MAX`` cells. Pending corrections still wait for the context's next regular turn start.
 
 While the layer still has work units to come, a turn waits for the planner when the queue is momentarily empty. This keeps the interval open and the turn's credit in use. You should note that the time the turn waits counts against the other contexts in cycles, though not in charge.
 
 Retire reports (``s_retire_*``) with ``AGG_BOUND`` add ``est - cycles`` to a per-context correction, which enters the deficit at the context's next turn start. Reports of a cleared context are dropped.
+
+In-flight limit
+~~~~~~~~~~~~~~~
+
+Aggregation runs in dispatch order, so every dispatched work unit is engine time that a later context must wait for. The scheduler therefore counts, per context, the work units in flight and the sum of their aggregation estimates. A work unit is in flight from its load into the dispatch register until its retire report, and both counts are cleared with the context. A context is held while it has two or more work units in flight and their estimates add up to at least its limit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - in-flight limit
+     - ``max(WEIGHT * QUANTUM, 4096)`` cycles of aggregation estimate
+   * - work units always allowed in flight
+     - 2
+   * - most estimate in flight per context
+     - limit plus two work units
+
+A held context is not eligible. A held context in its turn keeps the turn and its open interval while no other context is eligible, so a tenant running alone still fills whole ``V_MAX`` cells. Once another context is eligible, the held turn loads one more work unit, which closes the interval and ends the turn, because an interval can only be closed by a work unit. The floor of 4,096 cycles (parameter ``LOOKAHEAD``) keeps enough work ahead of the engine to cover the edge and feature fetch of the next work unit when ``QUANTUM`` is small. Two work units are always allowed, so hub pieces of ``WU_CAP`` terms still overlap their fetch with the engine.
+
+Before the limit, a context running alone received its credit again at every load and filled all eight edge slots. In a probe of the victim test (dispatch and retire times per context), the aggressor's hub pieces put about 25,000 cycles of aggregation ahead of the victim's single work unit, and the victim's turn also waited for an edge slot and for the dispatch register. Both rows below were run on the same sources except for the scheduler, with ``make bench-top_targets`` (test ``test_victim_slowdown``, victim of 400 vertices and aggressor with four hubs of 6,000 in-edges, both of weight 4, ``QUANTUM`` 1,024 and ``WU_CAP`` 4,096).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scheduler
+     - Victim alone, cycles
+     - Victim with aggressor, cycles
+     - Ratio (limit 2.2)
+   * - without the in-flight limit
+     - 7,916
+     - 34,332
+     - 4.34
+   * - with the in-flight limit
+     - 7,916
+     - 16,028
+     - 2.02
+
+A probe that repeats the test with the limit (dispatch and retire times per context) showed the victim's work unit dispatched about 670 cycles after the victim was posted, behind 6,713 cycles of aggressor estimate: one hub piece of 4,096, the last piece of that hub and one small work unit.
 
 Intervals and halves
 ~~~~~~~~~~~~~~~~~~~~
@@ -103,9 +142,9 @@ A context's layer is outstanding from the dispatch of its ``LAYER_LAST`` work un
 Wait bound and share error
 --------------------------
 
-Let ``w_c`` be the weights, ``W`` their sum over the backlogged contexts, ``Q`` the quantum, ``C`` the largest charge and ``D`` = 8 the edge slots. A context ends each dispatch with a deficit above ``-C``, so it needs ``R_c = ceil(C / (w_c * Q))`` turns of credit before it can dispatch again, and ``R_c`` is 1 when ``w_c * Q >= C``. In each round every other context ``j`` dispatches at most ``w_j * Q + C`` of charge. Between two dispatches of a backlogged context ``c``, with no debt and no retire corrections, the other contexts therefore dispatch at most ``R_c`` times the sum over ``j != c`` of ``(w_j * Q + C)`` of charge. The wait in cycles adds ``D * C`` for the work units already in flight, the three-cycle start of each turn, and any time a turn waits for the planner.
+Let ``w_c`` be the weights, ``W`` their sum over the backlogged contexts, ``Q`` the quantum, ``C`` the largest charge and ``D`` = 8 the edge slots. A context ends each dispatch with a deficit above ``-C``, so it needs ``R_c = ceil(C / (w_c * Q))`` turns of credit before it can dispatch again, and ``R_c`` is 1 when ``w_c * Q >= C``. No turn starts with more than ``w_j * Q`` of credit, so in each round every other context ``j`` dispatches at most ``w_j * Q + C`` of charge. Between two dispatches of a backlogged context ``c``, with no debt and no retire corrections, the other contexts therefore dispatch at most ``R_c`` times the sum over ``j != c`` of ``(w_j * Q + C)`` of charge. A context held by its in-flight limit waits for its own work and is not backlogged for this bound. The wait in cycles adds ``D * C`` for the work units already in flight, the three-cycle start of each turn, and any time a turn waits for the planner.
 
-Over ``T`` cycles the charge a backlogged context dispatches differs from its share ``w_c / W`` by at most one turn (``w_c * Q + C``), so its relative share error is at most ``W * Q / T + W * C / (w_c * T)``. The fairness test uses weights 1,1,1,1,2,2,4,4 (``W`` = 16), ``Q`` = 256, ``T`` = 40,000 and ``WU_CAP`` = 64 with 16-element INT8 rows (``C`` = 64). Its bounds are:
+Over ``T`` cycles the charge a backlogged context dispatches differs from its share ``w_c / W`` by at most one turn (``w_c * Q + C``), so its relative share error is at most ``W * Q / T + W * C / (w_c * T)``. The unit fairness test uses weights 1,1,1,1,2,2,4,4 (``W`` = 16), ``Q`` = 64, ``T`` = 40,000 and ``WU_CAP`` = 64 with 16-element INT8 rows (``C`` = 64). Its bounds are:
 
 .. list-table::
    :header-rows: 1
@@ -115,23 +154,25 @@ Over ``T`` cycles the charge a backlogged context dispatches differs from its sh
      - Weight 2
      - Weight 4
    * - wait bound, cycles
-     - 4,800
-     - 4,544
-     - 4,032
+     - 1,920
+     - 1,856
+     - 1,728
    * - longest wait measured, cycles
-     - 4,289
-     - 3,930
-     - 3,232
+     - 1,158
+     - 1,246
+     - 1,232
    * - share error bound
-     - 12.8%
-     - 11.5%
-     - 10.9%
-   * - worst share error measured
-     - 8.4%
-     - 8.0%
+     - 5.1%
+     - 3.8%
      - 3.2%
+   * - worst share error measured
+     - 2.6%
+     - 0.4%
+     - 0.4%
 
-The measured rows come from ``make bench-unit_cmd`` (test ``test_fairness``), whose engine model runs each work unit for its aggregation estimate with eight slots. The requirement's target of 5% is not met. The term ``W * Q / T`` alone is 10.2% at these settings, because a round of 4,096 cycles of charge is a tenth of the window and a weight-1 context receives its whole round's credit in one turn. A 5% guarantee needs ``Q * W`` below about 4% of ``T``, for example ``Q`` of 64 at 40,000 cycles.
+The measured rows come from ``make bench-unit_cmd`` (test ``test_fairness``), whose engine model runs each work unit for its aggregation estimate with eight slots. The in-flight limit does not bind in this test, because eight slots of 64-cycle work units stay far below 4,096 cycles.
+
+At the top level, ``make bench-top_targets`` (test ``test_fairness_share``, same weights, ``QUANTUM`` 64, ``WU_CAP`` 64) still misses the 5% target. Its worst share error is 7.5% of the weight share, for a weight-1 context, with and without the in-flight limit (the edge counts are the same). A probe that repeats this test with the same seed, and fetched the same edges, counted the edges at ``m_wu_*``: the dispatched shares are off by at most 7.4% (context 0, 21 work units where its share is 22.5), and every other context is within 5.8%. Every work unit of that test holds 56 edges, and the engine takes about 1.6 times its estimate for all eight contexts alike, so a weight-1 context receives only about 22 work units in the 40,000-cycle window. One work unit more or less at the window's ends is 4.4% of its share, and the specification's own bound at these settings, ``(W * Q + 8 * C) / T`` of the total, is 61% of a weight-1 share. The scheduler dispatches within about one work unit of each weight, so the target can be met only with more work units in the window (a faster engine or smaller work units), not by the scheduler alone.
 
 Faults, kill and idle
 ---------------------
@@ -178,16 +219,23 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
      - 40 kills at random points of fetch, planning and dispatch, idle within 50 cycles, reopen
    * - ``test_solo_intervals``
      - a context alone closes intervals only at ``V_MAX`` cells and at the layer end
+   * - ``test_flight_limit``
+     - a context alone with work units of 1,024 cycles keeps at most its limit plus two work units in flight, also ahead of a context posted later
 
-The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge and no correction or debt has occurred).
+The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge and no correction or debt has occurred). It also keeps its own count of the estimate in flight per context, flags a retire report for a context with nothing in flight, and asserts that no context has more than its limit plus two of the largest estimates in flight.
 
-``formal/bw_cmd_sched.sby`` proves the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2 and charges of 1 or 2. Queue heads are free inputs that hold until popped, and ``half_free`` and the dispatch ready are free. The ``prove`` task (PDR) passed unbounded in about 2.5 minutes, and the ``bmc`` task passed to depth 16. With the round-robin pointer held at 0 (a deliberate test bug, applied to a copy), the ``prove`` task finds a starving context. Debt, corrections, kills and layer ends are not in the proof.
+``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, and ``half_free`` and the dispatch ready are free. Retire reports are free as well: each one takes 1 or 2 cycles of estimate from a context with work in flight and leaves 1 or 2 for every work unit still in flight. A context held by its in-flight limit is not counted as waiting. The harness also asserts that no context has more than its limit plus two work units in flight, that the two in-flight counts agree, and that every deficit stays between ``-CMAX`` and one turn's credit, which helps the solver. The ``prove`` task (PDR) proved all of these and the wait bound of every context unbounded in about 5 minutes (``make proof-bw_cmd_sched.prove``). The ``bmc`` task of this harness checked steps 0 to 14 without a failure, and step 15 was still undecided after 20 minutes, so depth 16 is not claimed for it. An earlier version of the harness (looser retire reports, without the invariant assertions) passed ``bmc`` to depth 16. The earlier proof with the round-robin pointer held at 0 (a deliberate test bug, applied to a copy) was not repeated with this harness. Debt, corrections, kills and layer ends are not in the proof.
 
 Not done
 --------
 
 * Chained execution: the second descriptor of a pair is validated and skipped, but not carried to ``bw_comb`` and ``bw_post``, which need it for the second layer.
-* The fairness target of 5% is not met (see above).
+* The top-level fairness target of 5% is not met (7.5%, see above). The unit bench meets it at 2.6%.
+* The in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination (wide layers) is not limited by it and can still fill the edge slots.
+* The in-flight floor of 4,096 cycles is a constant of the RTL, not a register, and is not in the interface specification yet.
+* The in-flight limit was checked by the unit bench, the checker and the proof with retire reports of free timing. It was not run against a read-throttled or write-throttled aggressor.
+* After each large aggressor work unit the engine sat idle for up to about 3,000 cycles in the victim run, while the next work unit's edges and features were fetched, although that work unit had been dispatched long before. This lies after ``bw_cmd`` and was not investigated here.
+* Under the aggressor's memory traffic the victim's first work unit reached its queue 663 cycles after the victim was posted in the probe with the limit and 2,196 cycles in the probe without it, against 542 alone. The planner keeps four 128-byte colptr blocks per context, so a layer's planning waits for memory round trips when the ports are busy.
 * Synthesis and timing of the unit were not run, so the 425 MHz pipelining is by construction only.
 * Line coverage was measured once by hand under Verilator (no make target yet): 643 of 652 annotated lines (98%) of ``bw_cmd`` and its leaf modules. A kill of the planner's active context in its load cycle is not reached.
 * The bench starts from a random two-state initial state of ``bw_cmd`` only. Reset is tested with the memory and engine models reset at the same time, as the interface specification requires.

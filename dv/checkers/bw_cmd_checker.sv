@@ -39,6 +39,7 @@ module bw_cmd_checker (
     input logic [           `BW_NCTX-1:0] wr_debt,
     input logic [           `BW_NCTX-1:0] layer_out,
     input logic                           s_retire_valid,
+    input logic [          `BW_CTX_W-1:0] s_retire_ctx,
     input logic                           s_retire_bound,
     input logic [       `BW_CHARGE_W-1:0] s_retire_est,
     input logic [       `BW_CHARGE_W-1:0] s_retire_cycles,
@@ -287,6 +288,75 @@ module bw_cmd_checker (
   end
   assign load_charge = 32'(head[turn_ctx][`BW_CMDQ_CHARGE]);
 
+  // Aggregation estimate in flight per context, from load to retire
+  localparam int LOOKAHEAD = 4096;
+  logic [    31:0] flight      [NCTX];
+  logic [    31:0] flight_units[NCTX];
+  logic [    31:0] est_max;
+  logic [NCTX-1:0] flight_held;
+  logic [    31:0] load_est;
+  assign load_est = 32'(head[turn_ctx][`BW_CMDQ_AGG_EST]);
+
+  always_comb begin
+    for (int c = 0; c < NCTX; c++) begin
+      logic [31:0] credit;
+      credit = ((cfg_weight[c*8+:8] == 8'd0) ? 32'd1 : 32'(cfg_weight[c*8+:8])) * 32'(cfg_quantum);
+      flight_held[c] = (flight_units[c] >= 2) && (flight[c] >= ((credit < LOOKAHEAD) ? LOOKAHEAD : credit));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      est_max <= 0;
+      for (int c = 0; c < NCTX; c++) begin
+        flight[c]       <= 0;
+        flight_units[c] <= 0;
+      end
+    end else begin
+      if (out_load && (load_est > est_max)) begin
+        est_max <= load_est;
+      end
+      for (int c = 0; c < NCTX; c++) begin
+        logic [31:0] amount;
+        logic [31:0] count;
+        amount = flight[c];
+        count  = flight_units[c];
+        if (out_load && (int'(turn_ctx) == c)) begin
+          amount += load_est;
+          count++;
+        end
+        if (s_retire_valid && (int'(s_retire_ctx) == c) && !clear[c]) begin
+          if ((flight_units[c] == 0) || (32'(s_retire_est) > flight[c])) begin
+            failures++;
+            $error("bw_cmd: retire of %0d cycles for context %0d, which has %0d in flight",
+                   s_retire_est, c, flight[c]);
+          end
+          amount -= 32'(s_retire_est);
+          count--;
+        end
+        flight[c]       <= clear[c] ? 0 : amount;
+        flight_units[c] <= clear[c] ? 0 : count;
+      end
+    end
+  end
+
+  // A load may pass the in-flight limit by one work unit, and one more to close an interval
+  generate
+    for (genvar c = 0; c < NCTX; c++) begin : g_flight
+      logic [31:0] credit;
+      assign credit = ((cfg_weight[c*8 +: 8] == 8'd0) ? 32'd1 : 32'(cfg_weight[c*8 +: 8])) *
+                      32'(cfg_quantum);
+      flight_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          flight[c] <= ((credit < LOOKAHEAD) ? LOOKAHEAD : credit) + 2 * est_max)
+      else begin
+        failures++;
+        $error("bw_cmd: context %0d has %0d cycles of estimate in flight", c, flight[c]);
+      end
+    end
+  endgenerate
+
+
   always_comb begin
     credit_sum    = 0;
     bound_applies = !corrected && (charge_max != 0);
@@ -297,7 +367,7 @@ module bw_cmd_checker (
       if (weight * cfg_quantum < charge_max) begin
         bound_applies = 1'b0;
       end
-      backlogged[c] = q_valid[c] && !clear[c] && !rd_debt[c] && !wr_debt[c] &&
+      backlogged[c] = q_valid[c] && !clear[c] && !rd_debt[c] && !wr_debt[c] && !flight_held[c] &&
                             !(head[c][`BW_CMDQ_LAYER_FIRST] && layer_out[c]);
     end
     if ((rd_debt | wr_debt) != '0) begin
@@ -381,6 +451,7 @@ bind bw_cmd bw_cmd_checker u_cmd_checker (
     .wr_debt         (wr_debt),
     .layer_out       (layer_out),
     .s_retire_valid  (s_retire_valid),
+    .s_retire_ctx    (s_retire_ctx),
     .s_retire_bound  (s_retire_bound),
     .s_retire_est    (s_retire_est),
     .s_retire_cycles (s_retire_cycles),

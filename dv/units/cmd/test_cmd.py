@@ -623,3 +623,48 @@ async def test_solo_intervals(dut):
                   len(env.units), closes, cells)
     assert closes == cells, "an interval closed early although no other context was waiting"
     check_checker(dut)
+
+
+FLIGHT_LOOKAHEAD = 4096
+
+
+def estimate_in_flight(units, ctx, cycle):
+    return sum(u["agg_est"] for u in units
+               if u["ctx"] == ctx and u["cycle"] <= cycle < u.get("retired", 1 << 40))
+
+
+@cocotb.test()
+async def test_flight_limit(dut):
+    """A context alone keeps at most its in-flight limit ahead of the engine, so a newcomer waits little."""
+    env = Env(dut, seed=25)
+    env.quantum = 256
+    env.wu_cap = 1024
+    await env.start()
+    rng = random.Random(25)
+    layers = {}
+    for ctx in (0, 1):
+        colptr = random_colptr(rng, 3000, 7, empty_rate=0.0)
+        layers[ctx] = (model.make_desc(nv=3000, self_loop=1, flen_in=16, flen_out=16,
+                                       colptr=colptr_offset(ctx, 0)), colptr)
+        await env.open_ctx(ctx, 1)
+
+    # Run the first context alone, then post the second
+    await post_layers(env, 0, [layers[0]])
+    await env.cycles(6000)
+    await post_layers(env, 1, [layers[1]])
+    await env.wait_for(lambda: any(u["ctx"] == 1 for u in env.units), 20000,
+                       "the second context's first work unit")
+    await env.cycles(3000)
+
+    charge = max(u["agg_est"] for u in env.units)
+    limit = max(FLIGHT_LOOKAHEAD, env.quantum) + 2 * charge
+    alone = [u for u in env.units if u["ctx"] == 0]
+    worst = max(estimate_in_flight(env.units, 0, u["cycle"]) for u in alone)
+    first = next(u for u in env.units if u["ctx"] == 1)
+    ahead = estimate_in_flight(env.units, 0, first["cycle"])
+    dut._log.info("largest estimate %d, in flight of the first context at most %d, %d ahead of "
+                  "the second context's first work unit, limit %d (eight slots hold %d)",
+                  charge, worst, ahead, limit, 8 * charge)
+    assert worst <= limit, f"{worst} cycles of estimate in flight, limit {limit}"
+    assert ahead <= limit, f"{ahead} cycles of estimate ahead of the newcomer, limit {limit}"
+    check_checker(dut)
