@@ -230,8 +230,8 @@ Formal proofs
      - What it shows
    * - ``bw_cmd_sched`` ``bmc``
      - smtbmc yices
-     - bounded, 16 steps
-     - pass (3 min)
+     - bounded, 10 steps
+     - pass (1 min, after the in-flight limit was added to the harness)
      - the scheduler's wait bound in charge, four contexts at small sizes
    * - ``bw_cmd_sched`` ``prove``
      - abc pdr

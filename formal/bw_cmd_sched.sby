@@ -4,7 +4,7 @@ prove
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 10
 prove: mode prove
 
 [engines]

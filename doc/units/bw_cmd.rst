@@ -224,7 +224,7 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
 
 The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge and no correction or debt has occurred). It also keeps its own count of the estimate in flight per context, flags a retire report for a context with nothing in flight, and asserts that no context has more than its limit plus two of the largest estimates in flight.
 
-``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, and ``half_free`` and the dispatch ready are free. Retire reports are free as well: each one takes 1 or 2 cycles of estimate from a context with work in flight and leaves 1 or 2 for every work unit still in flight. A context held by its in-flight limit is not counted as waiting. The harness also asserts that no context has more than its limit plus two work units in flight, that the two in-flight counts agree, and that every deficit stays between ``-CMAX`` and one turn's credit, which helps the solver. The ``prove`` task (PDR) proved all of these and the wait bound of every context unbounded in about 5 minutes (``make proof-bw_cmd_sched.prove``). The ``bmc`` task of this harness checked steps 0 to 14 without a failure, and step 15 was still undecided after 20 minutes, so depth 16 is not claimed for it. An earlier version of the harness (looser retire reports, without the invariant assertions) passed ``bmc`` to depth 16. The earlier proof with the round-robin pointer held at 0 (a deliberate test bug, applied to a copy) was not repeated with this harness. Debt, corrections, kills and layer ends are not in the proof.
+``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, and ``half_free`` and the dispatch ready are free. Retire reports are free as well: each one takes 1 or 2 cycles of estimate from a context with work in flight and leaves 1 or 2 for every work unit still in flight. A context held by its in-flight limit is not counted as waiting. The harness also asserts that no context has more than its limit plus two work units in flight, that the two in-flight counts agree, and that every deficit stays between ``-CMAX`` and one turn's credit, which helps the solver. The ``prove`` task (PDR) proved all of these and the wait bound of every context unbounded in about 5 minutes (``make proof-bw_cmd_sched.prove``). The ``bmc`` task of this harness runs to depth 10 (about a minute, ``make proof-bw_cmd_sched.bmc``). A run to depth 16 checked steps 0 to 14 without a failure, and step 15 was still undecided after 20 minutes. The earlier proof with the round-robin pointer held at 0 (a deliberate test bug, applied to a copy) was not repeated with this harness. Debt, corrections, kills and layer ends are not in the proof.
 
 Not done
 --------
