@@ -19,13 +19,19 @@ Butwal-GNN is a multi-tenant graph neural network inference engine. One instance
 
 | Feature | State |
 | --- | --- |
-| AXI4-Lite register map for eight contexts, doorbells, status, irq | see the known issues |
-| Descriptor validation, work-unit planner, weighted DRR scheduler | see the known issues |
-| Window checks, StreamID and QoS on every request | see the known issues |
-| Priority batching, token buckets, port and bank selection | see the known issues |
-| 128 reads in flight per port over 32 IDs, error faults, kill drain | see the known issues |
-| INT8 GCN layer end to end (SUM_COEF, self loop, bias, requantization, ReLU) | see the known issues |
-| BF16, sampling, GIN chaining, readout | not built yet |
+| AXI4-Lite register map for eight contexts, doorbells, status, quiesce, interrupt lines, completion records | built |
+| Descriptor validation, work-unit planner with hub pieces, weighted DRR scheduler with an in-flight limit, layer barrier | built |
+| Window checks in 64-byte granules, StreamID and QoS on every request | built |
+| Priority batching with aging, token buckets with debt, port and bank selection | built |
+| 128 reads in flight per port over 32 IDs, error faults, drain on kill | built |
+| CSC windows with sliding and shrinking, source-row dedup, input buffer with tags and pins | built |
+| INT8 aggregation (SUM, SUM_COEF, MEAN, MAX, MIN), BF16 aggregation | built |
+| INT8 combination in the joined 32x64 array, bias, requantization, ReLU, readout | built |
+| Sampled layers (GraphSage) | built |
+| BF16 combination and post processing | modules built and unit-tested, not connected |
+| Chained layers (GIN MLP), split array mode | not built |
+
+The known issues are listed in `doc/known_issues.rst`.
 
 ## Documents
 
@@ -44,19 +50,23 @@ Butwal-GNN is a multi-tenant graph neural network inference engine. One instance
 The test command is:
 
 ```
-make lint test elab
+make -j4 lint test elab
 ```
 
 `make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`). `make test` runs every unit and top-level cocotb bench on the simulator and one bench under Verilator, and fails on any failed test or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). The tools behind each target are listed in `tools/README.rst`.
 
-`.ci/run` installs the Python packages and runs the test command.
+`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage of the unit benches under Verilator, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and checks that their tests catch them. `.ci/run` installs the Python packages, runs the test command, then `make formal coverage` and the mutants of every unit whose rows are all caught or shown equivalent.
 
 ## Measured results
 
-| Target | Required | Measured | Make target |
+| Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% | not measured yet | |
-| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features | at least 85% | not measured yet | |
-| Victim with half the weight against a power-law aggressor | within 2.2 times solo | not measured yet | |
-| Abort or fault to quiesced, others running | within 1,500 cycles | not measured yet | |
-| Clock on ASAP7 | 425 MHz | not measured yet | |
+| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 7.5% worst at the ports (not met); 2.63% on dispatched edges in the unit bench | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
+| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 21.0% (not met) | `make test`: `top_targets.test_port_utilization` |
+| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 2.02 times | `make test`: `top_targets.test_victim_slowdown` |
+| Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test | `make test`: `top.test_abort`, `top_stress.test_quiesce_then_reset` |
+| Line and branch coverage of each unit | 90% | 95.2% or more on the unit benches | `make coverage` |
+| Mutants caught | all but two waived | 27 killed, 1 shown equivalent, 2 waived | `make mutants` |
+| Clock on ASAP7 | 425 MHz | not measured | `make synth` is not set up |
+
+The tools behind each target are listed in `tools/README.rst`.
