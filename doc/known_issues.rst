@@ -54,7 +54,7 @@ Weaknesses
 * The scheduler's in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination is not limited, and the victim test passes with a margin of 8% (2.02 against 2.2).
 * The column pass of bw_edge does not overlap the previous work unit, and bw_edge takes about 1.5 cycles per term.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
-* The wait-bound proof of the scheduler leaves out debt, retire corrections, kills and layer ends. The window proof of bw_mpu is bounded at depth 10 for one lane and 8 for the unit.
+* The wait-bound proof of the scheduler leaves out debt, retire corrections, kills and layer ends. The window proof of bw_mpu is bounded at depth 8, for one lane and for the unit.
 * Mutants m12 and m29 are waived as believed equivalent without a proof.
 * Timing of the whole block at 425 MHz has not been measured. Units were synthesized alone while they were designed, which is no sign-off figure.
 * The memory ports use AXI ID 0 for every write burst, so write responses return in issue order.

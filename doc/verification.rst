@@ -240,8 +240,8 @@ Formal proofs
      - the same properties for every trace
    * - ``bw_mpu`` ``lane``
      - smtbmc bitwuzla
-     - bounded, 10 steps
-     - pass (17 min)
+     - bounded, 8 steps (10 steps passed in 17 min outside CI)
+     - pass (about 7 min)
      - one lane: window check, kill, hold, nothing created, QoS and StreamID
    * - ``bw_mpu`` ``unit``
      - smtbmc bitwuzla

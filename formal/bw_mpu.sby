@@ -4,7 +4,7 @@ unit
 
 [options]
 lane: mode bmc
-lane: depth 10
+lane: depth 8
 unit: mode bmc
 unit: depth 8
 
