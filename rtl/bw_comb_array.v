@@ -26,70 +26,50 @@ module bw_comb_array (
     localparam ROW_BITS  = COLS * `BW_ACC_W;
 
     genvar row;
-    genvar col;
     genvar stage;
 
     // Skew activations by row and weights by column
     wire [ROWS*8-1:0] skew_act;
-    wire [ROWS-1:0]   skew_valid;
-    wire [ROWS-1:0]   skew_first;
-    wire [ROWS-1:0]   skew_last;
+    wire [ROWS-1:0]    skew_valid;
+    wire [ROWS-1:0]    skew_first;
+    wire [ROWS-1:0]    skew_last;
     wire [COLS*8-1:0] skew_weight;
 
-    assign skew_act[7:0] = act[7:0];
-    assign skew_valid[0] = act_valid;
-    assign skew_first[0] = act_first;
-    assign skew_last[0]  = act_last;
+    /* verilator lint_off PINCONNECTEMPTY */
+    bw_comb_skew #(
+        .LANES (ROWS),
+        .WIDTH (8),
+        .FLAGS (1)
+    ) u_act_skew (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .data_in   (act[ROWS*8-1:0]),
+        .valid_in  (act_valid),
+        .first_in  (act_first),
+        .last_in   (act_last),
+        .data_out  (skew_act),
+        .valid_out (skew_valid),
+        .first_out (skew_first),
+        .last_out  (skew_last)
+    );
 
-    generate
-        for (row = 1; row < ROWS; row = row + 1) begin : g_act_skew
-            reg [7:0]     data_reg [0:row-1];
-            reg [row-1:0] valid_reg;
-            reg [row-1:0] first_reg;
-            reg [row-1:0] last_reg;
-            integer       depth;
-
-            always @(posedge clk) begin
-                if (!rst_n) begin
-                    valid_reg <= {row{1'b0}};
-                end else begin
-                    valid_reg[0] <= act_valid;
-                    for (depth = 1; depth < row; depth = depth + 1) begin
-                        valid_reg[depth] <= valid_reg[depth-1];
-                    end
-                end
-                data_reg[0]  <= act[8*row +: 8];
-                first_reg[0] <= act_first;
-                last_reg[0]  <= act_last;
-                for (depth = 1; depth < row; depth = depth + 1) begin
-                    data_reg[depth]  <= data_reg[depth-1];
-                    first_reg[depth] <= first_reg[depth-1];
-                    last_reg[depth]  <= last_reg[depth-1];
-                end
-            end
-
-            assign skew_act[8*row +: 8] = data_reg[row-1];
-            assign skew_valid[row]      = valid_reg[row-1];
-            assign skew_first[row]      = first_reg[row-1];
-            assign skew_last[row]       = last_reg[row-1];
-        end
-
-        assign skew_weight[7:0] = weight[7:0];
-
-        for (col = 1; col < COLS; col = col + 1) begin : g_weight_skew
-            reg [7:0] data_reg [0:col-1];
-            integer   depth;
-
-            always @(posedge clk) begin
-                data_reg[0] <= weight[8*col +: 8];
-                for (depth = 1; depth < col; depth = depth + 1) begin
-                    data_reg[depth] <= data_reg[depth-1];
-                end
-            end
-
-            assign skew_weight[8*col +: 8] = data_reg[col-1];
-        end
-    endgenerate
+    bw_comb_skew #(
+        .LANES (COLS),
+        .WIDTH (8),
+        .FLAGS (0)
+    ) u_weight_skew (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .data_in   (weight[COLS*8-1:0]),
+        .valid_in  (1'b0),
+        .first_in  (1'b0),
+        .last_in   (1'b0),
+        .data_out  (skew_weight),
+        .valid_out (),
+        .first_out (),
+        .last_out  ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
 
     // Join four modules: activations pass right, weights pass down
     wire [MOD_ROWS*8-1:0]                  top_a_link;

@@ -34,6 +34,7 @@ rtl/bw_agg.v
 rtl/bw_pipe_half.v
 rtl/bw_pipe.v
 rtl/bw_comb_pe.v
+rtl/bw_comb_skew.v
 rtl/bw_comb_module.v
 rtl/bw_comb_array.v
 rtl/bw_comb_recip.v
