@@ -547,6 +547,8 @@ Accumulators are signed 32-bit with 15 fraction bits (Q16.15), except under MEAN
 
 A destination's value starts from its first term. A destination with no terms gives 0 under every reduction (+0 in BF16). MEAN keeps the count ``n`` of terms (self edge included).
 
+The result is defined by this term-by-term saturation in the summation order below. The block may apply several terms of one destination in the same cycle, and the result is then still exactly the term-by-term value, so it does not depend on how many terms the hardware takes per cycle.
+
 The aggregated value ``a`` (Q16.15) is then reduced to the INT8 activation ``h`` that enters the array:
 
 * SUM, SUM_COEF, MAX, MIN: ``a`` is the accumulator.
@@ -742,7 +744,7 @@ Throughput and latency
      - one read or write request and one data beat per port per cycle
      - two cycles from request to AR or AW
    * - Aggregation
-     - 256 INT8 or 128 BF16 elements per cycle
+     - 512 INT8 or 128 BF16 elements per cycle; a row of 128 INT8 elements or fewer retires four terms per cycle, of 256 two
      - tens of cycles from feature beat to lane
    * - Combination
      - 2,048 INT8 or 512 BF16 MACs per cycle
@@ -750,3 +752,5 @@ Throughput and latency
    * - Abort or fault to quiesced
      - at most 1,500 cycles
      -
+
+Read-port utilization is measured at the two memory ports over a layer's aggregation cycles, which run from the first to the last read beat of its input features. It is the number of read beats of any kind in that span divided by twice the span's length in cycles.

@@ -80,6 +80,8 @@ Takes a work unit into one of eight slots, fetches its colptr slice, rowidx, coe
    * - ``win_last``
      - last edge of the window; the window's input-buffer slots are released after it
 
+The edge stream moves up to four edges per transfer (``BW_EDGE_LANES``). ``m_edge_count`` gives the number of edges in the transfer (1 to 4, or 0 for a marker), lane ``i`` of every per-edge field is the slice ``i * W +: W``, and lanes 0 .. ``count - 1`` are consecutive edges of the order above. A transfer never holds edges of two windows or two work units, so ``m_edge_win_last`` and ``m_edge_info`` are one per transfer, and ``win_last`` refers to the transfer's last edge. A transfer may hold edges of several destinations. ``bw_edge`` sustains four edges per cycle within a window, on dense and on sparse work units, and the column pass of a work unit overlaps the windows of the previous one.
+
 A row in ``m_row_*`` of a window is always sent before the first edge that uses it. The two streams are independent handshakes and ``bw_gather`` may hold either.
 
 bw_gather
