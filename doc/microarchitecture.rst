@@ -45,6 +45,8 @@ Work-unit info
      - last work unit of the layer (``IV_CLOSE`` is also set)
    * - ``AGG_EST``, ``AGG_BOUND``
      - the aggregation estimate charged at dispatch, and whether it was the larger estimate
+   * - ``DESC2``
+     - the chained descriptor when ``DESC`` has ``mlp_next``, otherwise zero
 
 Units
 -----
@@ -108,6 +110,11 @@ bw_post
 ~~~~~~~
 
 Applies bias, requantization, activation and BF16 rounding, coalesces output rows into write bursts through its write requester lane (feat_out window, bursts of at most 16 beats within 1 KB of the offset, byte strobes for partial beats), and counts the layer's outstanding writes. After the beat with ``m_tile_iv_last`` of an interval whose info has ``LAYER_LAST``, and once every write of the layer is acknowledged (``s_wb0_*`` or ``s_wb1_*``, no backpressure), it reports ``m_done_*`` for one cycle. Readout rows are written before the completion.
+
+Chained layers
+~~~~~~~~~~~~~~
+
+A layer whose ``DESC`` has ``mlp_next`` is combined twice per interval. In the first pass ``bw_comb`` uses the weights and bias of ``DESC`` and sends its tile beats with ``m_tile_pass`` low. ``bw_post`` applies the post processing of ``DESC`` and, instead of writing memory, writes each hidden row into the interval's own half on ``m_hw_*`` (element ``m_hw_first + i`` in lane ``i``, ``m_hw_mask`` bit ``g`` enabling lanes ``16g`` .. ``16g + 15``, INT8 values sign-extended to 32 bits, BF16 values as binary32 with the low 16 bits zero). When the last hidden write of the interval has been accepted, it pulses ``m_hdone_valid`` with the half. ``bw_comb`` then runs the second pass over the hidden rows (``s_cr_hidden`` high on its row reads) with the weights and bias of ``DESC2`` and ``m_tile_pass`` high, and ``bw_post`` applies the post processing, readout and output window fields of ``DESC2``. ``bw_pipe`` keeps the hidden rows of a half apart from its aggregated rows, and a half holds both because ``V_MAX`` counts ``pad16(hidden)``. A kill of the owner ends the wait for ``m_hdone_valid``.
 
 bw_mpu
 ~~~~~~

@@ -225,6 +225,7 @@
 `define BW_WUI_AGG_EST        685:666
 `define BW_WUI_AGG_BOUND      686
 `define BW_WUI_LAYER_SEQ      694:687
-`define BW_WUI_W           695
+`define BW_WUI_DESC2          1206:695
+`define BW_WUI_W           1207
 
 `endif
