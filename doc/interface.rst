@@ -264,7 +264,7 @@ Context ``c`` has its block at 0x1000 + 0x100 * c. Offsets below are within the 
      - 1
      - [0] enables ``irq[c]``
 
-The windows are graph (w = 0), feat_in (1), weights (2) and feat_out (3). A window base is 4 KB aligned. ``irq[c]`` is ``IRQ.PENDING & IRQ_EN``.
+The windows are graph (w = 0), feat_in (1), weights (2) and feat_out (3). A window base is 4 KB aligned. A window must end at or below the top of the 48-bit address space (``WIN_BASE + WIN_LEN <= 2^42`` granules). A ``CTRL.ENABLE`` write that would open a context with a window past the top is answered with SLVERR and the context stays closed, so no access of such a window reaches a port. ``irq[c]`` is ``IRQ.PENDING & IRQ_EN``.
 
 The doorbell
 ~~~~~~~~~~~~
@@ -630,6 +630,8 @@ A layer is complete when every output and readout write of it has an OKAY respon
      - zero
 
 An error response to the record faults the context with ``CQ_ERR``.
+
+Records of one context are written in completion order, one at a time. Up to four completions wait behind the record in flight, and a context whose queue holds three or more does not start its next layer until the queue drains, so its work waits and no completion is ever dropped. Other contexts are not affected.
 
 Faults
 ------

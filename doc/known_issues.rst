@@ -60,6 +60,4 @@ Weaknesses
 * The memory ports use AXI ID 0 for every write burst, so write responses return in issue order.
 * A read accepted just before its context is killed still goes out on the port, and only its beats are dropped.
 * After a kill, a requester must still send every data beat of a burst that was already accepted.
-* bw_host keeps one completion record in flight per context with four more queued; a fifth queued completion of one context would be lost.
-* No window that wraps past the top of the 48-bit address space is detected.
 * The protocol models of bw_rob leave out writes, addresses, data, reset and R backpressure, and the pipeline model uses two tags.

@@ -54,12 +54,12 @@ Units
 bw_host
 ~~~~~~~
 
-Holds the register file of the interface specification and drives the configuration buses (``cfg_*``, context-major: context ``c``'s field is the slice ``c * W +: W``; windows are ``(c * 4 + w) * W +: W``). A doorbell write of a legal tail gives a one-cycle ``db_valid`` with the context and the new tail. It keeps the first fault of each context from the five fault ports (a fault port has no ready and may fire every cycle), raises ``ctx_kill``, and tracks quiesce. On ``done_valid`` from ``bw_post`` it writes the completion record through its write requester lane, and on its acknowledgement increments ``DONE_COUNT`` and sets ``IRQ.PENDING``.
+Holds the register file of the interface specification and drives the configuration buses (``cfg_*``, context-major: context ``c``'s field is the slice ``c * W +: W``; windows are ``(c * 4 + w) * W +: W``). A doorbell write of a legal tail gives a one-cycle ``db_valid`` with the context and the new tail. It keeps the first fault of each context from the five fault ports (a fault port has no ready and may fire every cycle), raises ``ctx_kill``, and tracks quiesce. On ``done_valid`` from ``bw_post`` it writes the completion record through its write requester lane, and on its acknowledgement increments ``DONE_COUNT`` and sets ``IRQ.PENDING``. ``cq_room[c]`` is high while context ``c`` has at most two completions queued. ``bw_cmd`` starts a layer's first work unit only while it is high, and because a layer starts only after the previous layer's done, at most two more completions can reach the four-entry queue after ``cq_room`` falls, so a completion is never dropped.
 
 bw_cmd
 ~~~~~~
 
-Fetches descriptors of each open context from its ring (reads of the graph window through requester lane ``BW_RD_RING``), validates them and keeps one current layer per context. The planner streams colptr through lane ``BW_RD_PLAN`` and fills a small work-unit queue per context. The scheduler dispatches work units on ``m_wu_*`` by weighted deficit round-robin, skipping contexts with ``rd_debt`` or ``wr_debt`` set, and only when ``bw_edge`` is ready (a free edge slot). The first work unit of an interval also needs a free half (``half_free``), and is accompanied in the same cycle by ``m_ivopen_valid`` with the half and info, which ``bw_pipe`` takes without backpressure. A layer's first work unit waits until ``done_valid`` for the previous layer of that context. ``s_retire_*`` from ``bw_agg`` reports each finished work unit's charge estimate and measured cycles, in dispatch order, and is taken without backpressure. Work of a killed context never retires.
+Fetches descriptors of each open context from its ring (reads of the graph window through requester lane ``BW_RD_RING``), validates them and keeps one current layer per context. The planner streams colptr through lane ``BW_RD_PLAN`` and fills a small work-unit queue per context. The scheduler dispatches work units on ``m_wu_*`` by weighted deficit round-robin, skipping contexts with ``rd_debt`` or ``wr_debt`` set, and only when ``bw_edge`` is ready (a free edge slot). The first work unit of an interval also needs a free half (``half_free``), and is accompanied in the same cycle by ``m_ivopen_valid`` with the half and info, which ``bw_pipe`` takes without backpressure. A layer's first work unit waits until ``done_valid`` for the previous layer of that context, and while ``cq_room`` of the context is low. ``s_retire_*`` from ``bw_agg`` reports each finished work unit's charge estimate and measured cycles, in dispatch order, and is taken without backpressure. Work of a killed context never retires.
 
 bw_edge
 ~~~~~~~

@@ -74,6 +74,7 @@ module bw_cmd_sched_formal (
       .s_retire_cycles('0),
       .done_valid     (1'b0),
       .done_ctx       (2'd0),
+      .cq_room        ({NCTX{1'b1}}),
       .rd_debt        (4'b0000),
       .wr_debt        (4'b0000),
       .release_desc   (release_desc),

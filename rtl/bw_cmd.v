@@ -85,6 +85,7 @@ module bw_cmd (
     // Layer completions from bw_post
     input wire                 done_valid,
     input wire [`BW_CTX_W-1:0] done_ctx,
+    input wire [ `BW_NCTX-1:0] cq_room,
 
     // Token debt from bw_marb
     input wire [`BW_NCTX-1:0] rd_debt,
@@ -237,6 +238,7 @@ module bw_cmd (
       .s_retire_cycles(s_retire_cycles),
       .done_valid     (done_valid),
       .done_ctx       (done_ctx),
+      .cq_room        (cq_room),
       .rd_debt        (rd_debt),
       .wr_debt        (wr_debt),
       .release_desc   (release_desc),

@@ -45,6 +45,7 @@ module bw_cmd_sched #(
 
     input wire             done_valid,
     input wire [CTX_W-1:0] done_ctx,
+    input wire [ NCTX-1:0] cq_room,
 
     input wire [NCTX-1:0] rd_debt,
     input wire [NCTX-1:0] wr_debt,
@@ -120,12 +121,15 @@ module bw_cmd_sched #(
   // Queue heads
   wire [  QW-1:0] head_of  [0:NCTX-1];
   wire [NCTX-1:0] eligible;
+
+  // A layer starts after the previous one is done and while its completion has room
+  wire [NCTX-1:0] layer_wait = layer_out_reg | ~cq_room;
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_head
       assign head_of[g] = q_data[g*QW+:QW];
       assign eligible[g] = q_valid[g] && !ctx_clear[g] && !rd_debt[g] && !wr_debt[g] &&
                                  !held[g] &&
-                                 !(head_of[g][`BW_CMDQ_LAYER_FIRST] && layer_out_reg[g]);
+                                 !(head_of[g][`BW_CMDQ_LAYER_FIRST] && layer_wait[g]);
       assign deficit_flat[g*DEF_W+:DEF_W] = deficit_reg[g];
       assign turn_hold[g] = (turn_reg == g) && (state_reg != S_PICK);
     end
@@ -169,7 +173,7 @@ module bw_cmd_sched #(
   wire positive = (deficit > 0);
   wire after_positive = (def_after > 0);
   wire in_debt = rd_debt[turn_reg] || wr_debt[turn_reg];
-  wire barrier = head[`BW_CMDQ_LAYER_FIRST] && layer_out_reg[turn_reg];
+  wire barrier = head[`BW_CMDQ_LAYER_FIRST] && layer_wait[turn_reg];
 
   // In-flight limit reached by this load
   wire [FLIGHT_W-1:0] agg_est = {4'd0, head[`BW_CMDQ_AGG_EST]};

@@ -136,6 +136,7 @@ module bw_gnn (
     wire [`BW_NCTX*`BW_RING_W-1:0]         ring_head;
     wire [`BW_NCTX-1:0]                    ctx_busy;
     wire                                   done_valid;
+    wire [`BW_NCTX-1:0]                    cq_room;
     wire [`BW_CTX_W-1:0]                   done_ctx;
     wire [`BW_RING_W-1:0]                  done_ring_idx;
     wire [`BW_NCTX-1:0]                    rd_debt;
@@ -465,6 +466,7 @@ module bw_gnn (
         .ctx_busy         (ctx_busy),
         .done_valid       (done_valid),
         .done_ctx         (done_ctx),
+        .cq_room          (cq_room),
         .done_ring_idx    (done_ring_idx),
         .cmd_fault_valid  (cmd_fault_valid),
         .cmd_fault_ctx    (cmd_fault_ctx),
@@ -586,6 +588,7 @@ module bw_gnn (
         .s_retire_cycles   (retire_cycles),
         .done_valid        (done_valid),
         .done_ctx          (done_ctx),
+        .cq_room           (cq_room),
         .rd_debt           (rd_debt),
         .wr_debt           (wr_debt),
         .fault_valid       (cmd_fault_valid),

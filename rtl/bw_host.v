@@ -59,6 +59,7 @@ module bw_host (
     input wire                  done_valid,
     input wire [ `BW_CTX_W-1:0] done_ctx,
     input wire [`BW_RING_W-1:0] done_ring_idx,
+    output wire [  `BW_NCTX-1:0] cq_room,
 
     // Fault reports
     input wire                   cmd_fault_valid,
@@ -169,6 +170,7 @@ module bw_host (
   wire [        NCTX-1:0] quiet;
   wire [        NCTX-1:0] pending;
   wire [        NCTX-1:0] open_event;
+  wire [        NCTX-1:0] open_refused;
   wire [        NCTX-1:0] tail_ok;
   wire [     NCTX*32-1:0] ctx_rdata;
   wire [  NCTX*OFF_W-1:0] cq_base;
@@ -272,7 +274,8 @@ module bw_host (
       ar_addr_reg <= s_axil_araddr;
     end
     if (write_go) begin
-      b_resp_reg <= (wr_in_ctx && wr_is_config && enable[wr_ctx]) ? RESP_SLVERR : RESP_OKAY;
+      b_resp_reg <= ((wr_in_ctx && wr_is_config && enable[wr_ctx]) || |open_refused) ?
+                    RESP_SLVERR : RESP_OKAY;
     end
   end
 
@@ -335,6 +338,7 @@ module bw_host (
       reg [OFF_W-1:6] cq_base_reg;
       reg [RING_W-1:0] cq_size_reg;
       reg [31:0] rdata;
+      reg win_wrap_reg;
 
       wire ctx_write = write_go && wr_in_ctx && (wr_ctx == c);
       wire cfg_write = ctx_write && !enable_reg;
@@ -345,8 +349,11 @@ module bw_host (
       wire [RING_W-1:0] cq_size_eff = (cq_size_reg == {RING_W{1'b0}}) ? 16'd1 : cq_size_reg;
 
       // Open only a closed context that has drained, and never under quiesce
-      wire open_now  = ctrl_write && w_data_reg[0] && !enable_reg && !quiesce_reg &&
+      wire open_try  = ctrl_write && w_data_reg[0] && !enable_reg && !quiesce_reg &&
                        (!kill_reg || quiesced_reg);
+      wire open_now  = open_try && !win_wrap_reg;
+
+      assign open_refused[c] = open_try && win_wrap_reg;
       wire close_now = ctrl_write && !w_data_reg[0] && enable_reg;
       wire abort_now = enable_reg && ((ctrl_write && w_data_reg[1]) || quiesce_set || quiesce_reg);
 
@@ -491,6 +498,26 @@ module bw_host (
             default: begin
             end
           endcase
+        end
+      end
+
+      // Flag a window that passes the top of the address space. Config registers change only
+      // while the context is closed and an open is a later write, so the registered flag is current.
+      reg [NWIN-1:0] win_wrap;
+      integer        win;
+      always @* begin
+        for (win = 0; win < NWIN; win = win + 1) begin
+          win_wrap[win] = ({1'b0, win_base_reg[win*GRAN_W+:GRAN_W]} +
+                           {{(GRAN_W - WLEN_W + 1) {1'b0}}, win_len_reg[win*WLEN_W+:WLEN_W]}) >
+                          {1'b1, {GRAN_W{1'b0}}};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          win_wrap_reg <= 1'b0;
+        end else begin
+          win_wrap_reg <= |win_wrap;
         end
       end
 
@@ -645,7 +672,8 @@ module bw_host (
       .done_inc     (done_inc),
       .cq_err       (cq_err),
       .cq_err_addr  (cq_err_addr),
-      .busy         (cq_busy)
+      .busy         (cq_busy),
+      .room         (cq_room)
   );
 
   // Read data of the global block

@@ -37,7 +37,8 @@ module bw_host_cq (
     output wire [           `BW_NCTX-1:0] done_inc,
     output wire [           `BW_NCTX-1:0] cq_err,
     output wire [`BW_NCTX*`BW_ADDR_W-1:0] cq_err_addr,
-    output wire [           `BW_NCTX-1:0] busy
+    output wire [           `BW_NCTX-1:0] busy,
+    output wire [           `BW_NCTX-1:0] room
 );
 
   localparam NCTX = `BW_NCTX;
@@ -73,11 +74,10 @@ module bw_host_cq (
 
   wire    [        NCTX-1:0] queue_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Read only by the bound checker, because a context completes at most one layer per
-  // memory round trip and the queue does not fill
+  // Read only by the bound checker, because room holds a layer's first work unit back
   wire    [        NCTX-1:0] queue_ready;
-  wire    [NCTX*LEVEL_W-1:0] queue_level;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire    [NCTX*LEVEL_W-1:0] queue_level;
   wire    [        NCTX-1:0] queue_pop;
   wire    [ NCTX*RING_W-1:0] queue_ring_idx;
   wire    [  NCTX*OFF_W-1:0] record_offset;
@@ -152,6 +152,9 @@ module bw_host_cq (
           {cfg_out_base[c*GRAN_W +: GRAN_W], 6'b000000} +
           {{(ADDR_W-OFF_W){1'b0}}, record_offset[c*OFF_W +: OFF_W]};
       assign busy[c] = queue_valid[c] || (send_busy_reg && (send_ctx_reg == c));
+
+      // Leave room for the done of a layer dispatched now and one arriving in the same cycle
+      assign room[c] = queue_level[c*LEVEL_W+:LEVEL_W] <= QUEUE_DEPTH - 2;
 
       // Count acknowledged records and advance the queue slot
       always @(posedge clk) begin

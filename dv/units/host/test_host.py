@@ -9,7 +9,7 @@ from host_bench import (ABORT, AGING, BANK_MASK0, BANK_MASK1, CONFIG_MASKS, CONF
                         FAULT_ADDR_LO, GLOBAL_RESET, ID, IDLE_PORTS, IRQ, IRQ_EN, IRQ_STATUS,
                         NCTX, NWIN, PORT_MASK, QSTATUS, QUANTUM, QUIESCE, RD_ERR, RING_HEAD,
                         RING_SIZE, RING_TAIL, RING_TAIL_FAULT, SCHED, STATUS, WINDOW, WR_ERR,
-                        WU_CAP, HostBench, creg, win_len)
+                        WU_CAP, HostBench, creg, win_base_hi, win_base_lo, win_len)
 
 ADDR_W = 48
 RECORD_MAGIC = 0x4357
@@ -612,6 +612,81 @@ async def test_zero_sizes(dut):
     await bench.expect(creg(6, FAULT), 0)
     await bench.write(creg(6, RING_TAIL), 1)
     await bench.expect(creg(6, FAULT), RING_TAIL_FAULT)
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS * 2, timeout_unit="ns")
+async def test_completion_room(dut):
+    """Twelve completions of one context behind slow records all land while another completes."""
+    bench = await fresh(dut, seed=11)
+    bench.sink_ready_rate = 0.08
+    await bench.open_context(1, cq_base=0x800, cq_size=8)
+    await bench.open_context(5, cq_base=0x100, cq_size=2)
+    room_low_seen = False
+    sent = {1: 0, 5: 0}
+    goal = {1: 12, 5: 4}
+
+    dut._log.info("layers of context 1 start only while its queue has room, as bw_cmd does")
+    while sent[1] < goal[1] or sent[5] < goal[5]:
+        await ReadOnly()
+        room = int(dut.cq_room.value)
+        await RisingEdge(dut.clk)
+        if not (room >> 1) & 1:
+            room_low_seen = True
+        ready = [ctx for ctx in (1, 5) if sent[ctx] < goal[ctx] and (room >> ctx) & 1]
+        if ready and bench.rng.random() < 0.5:
+            ctx = bench.rng.choice(ready)
+            sent[ctx] += 1
+            await bench.pulse_done(ctx, sent[ctx])
+    assert room_low_seen, "the queue of context 1 never filled, so room was not exercised"
+
+    dut._log.info("draining the records")
+    bench.sink_ready_rate = 1.0
+    await bench.cycles(400)
+    for ctx, size, base in ((1, 8, 0x800), (5, 2, 0x100)):
+        got = [r for r in bench.records if r["ctx"] == ctx]
+        assert len(got) == goal[ctx], f"context {ctx}: {len(got)} records for {goal[ctx]}"
+        for number, record in enumerate(got):
+            words = [(record["data"] >> (32 * i)) & 0xFFFFFFFF for i in range(3)]
+            assert words[1] == number + 1, f"context {ctx} record {number}: ring index {words[1]}"
+            assert words[2] == number + 1, f"context {ctx} record {number}: count {words[2]}"
+            assert record["offset"] == base + 64 * (number % size)
+        await bench.expect(creg(ctx, DONE_COUNT), goal[ctx], f"DONE_COUNT of {ctx}")
+    no_checker_failures(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_window_wrap_refused(dut):
+    """Opening a context whose window passes the top of the address space is refused."""
+    bench = await fresh(dut, seed=12)
+    top = 1 << 42
+    windows = [((0x100 + 0x10 * w) << 6, 0x1000) for w in range(NWIN)]
+
+    dut._log.info("feat_out window one granule past the top")
+    windows[3] = (top - 0x40, 0x41)
+    for w, (base, length) in enumerate(windows):
+        await bench.write(creg(3, win_base_lo(w)), base & 0xFFFFFFFF)
+        await bench.write(creg(3, win_base_hi(w)), base >> 32)
+        await bench.write(creg(3, win_len(w)), length)
+    resp = await bench.write(creg(3, CTRL), 1)
+    assert resp == AxiResp.SLVERR, f"open of a wrapping window answered {resp}"
+    assert bit(dut.cfg_open, 3) == 0, "context opened with a wrapping window"
+    await bench.expect(creg(3, STATUS), 0x4, "STATUS of the refused context")
+
+    dut._log.info("the same window ending exactly at the top opens")
+    await bench.write(creg(3, win_len(3)), 0x40)
+    resp = await bench.write(creg(3, CTRL), 1)
+    assert resp == AxiResp.OKAY, f"open of a window ending at the top answered {resp}"
+    assert bit(dut.cfg_open, 3) == 1
+
+    dut._log.info("a long graph window with a high base on another context")
+    for w, (base, length) in enumerate([(top - (1 << 31), 0xFFFFFFFF)] + windows[1:3] +
+                                       [((0x900 << 6), 0x10)]):
+        await bench.write(creg(6, win_base_lo(w)), base & 0xFFFFFFFF)
+        await bench.write(creg(6, win_base_hi(w)), base >> 32)
+        await bench.write(creg(6, win_len(w)), length)
+    resp = await bench.write(creg(6, CTRL), 1)
+    assert resp == AxiResp.SLVERR and bit(dut.cfg_open, 6) == 0
+    no_checker_failures(bench)
 
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
