@@ -96,6 +96,7 @@ class Env:
         dut.s_retire_bound.value = 0
         dut.s_retire_cycles.value = 0
         dut.done_ctx.value = 0
+        dut.cq_room.value = (1 << NCTX) - 1
         dut.half_free.value = 3
         for _ in range(4):
             await RisingEdge(dut.clk)
