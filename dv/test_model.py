@@ -466,3 +466,168 @@ def test_chain_is_two_dense_layers():
                 -(1 << 31), (1 << 31) - 1).astype(np.int64)
     assert readout is None
     assert np.array_equal(outputs, _independent_h(z, 5, 10))
+
+
+# BF16 post processing, chains, sampling and readout
+
+def test_bf16_post_flushes_subnormal_bias_and_keeps_specials():
+    # A subnormal bias is an operand of zero, so it leaves the smallest normal sum unchanged
+    h = bf16([[1.0], [np.inf], [np.nan], [-1.0], [0.0]])
+    weights = np.array([[0x0080, 0x3F80, 0x0000]], np.uint16)
+    bias = np.array([0x00400000, 0x80000000, 0x80000000], np.uint32)
+    result = combine_post_bf16(h, weights, bias, regs.ACT_NONE)
+    assert result[0].tolist() == [0x0080, 0x3F80, 0x0000]
+    # inf * 0 is NaN, and every NaN is the canonical one
+    assert result[1].tolist() == [0x7F80, 0x7F80, 0x7FC0]
+    assert result[2].tolist() == [0x7FC0] * 3
+    # -1 * 0 + -0 stays -0 without ReLU and becomes +0 with it
+    assert result[3][2] == 0x8000
+    relu = combine_post_bf16(h, weights, bias, regs.ACT_RELU)
+    assert relu[3].tolist() == [0, 0, 0]
+    assert relu[2].tolist() == [0x7FC0] * 3
+
+
+def _exact_bf16_chain(seed):
+    nv, flen_in, hidden, flen_out = 40, 12, 8, 6
+    colptr, rowidx = citation_like(nv, 3.0, seed)
+    rng = np.random.default_rng(seed)
+    x = rng.integers(-2, 3, size=(nv, flen_in)).astype(np.float32)
+    weights = rng.integers(-1, 2, size=(flen_in, hidden)).astype(np.float32)
+    weights2 = rng.integers(-1, 2, size=(hidden, flen_out)).astype(np.float32)
+    bias = rng.integers(-8, 9, size=hidden).astype(np.float32)
+    bias2 = rng.integers(-8, 9, size=flen_out).astype(np.float32)
+    return nv, colptr, rowidx, x, weights, weights2, bias, bias2
+
+
+def test_bf16_gin_chain_matches_float64():
+    # Small integers and a self weight of 2 keep every step exact in BF16 and binary32
+    nv, colptr, rowidx, x, weights, weights2, bias, bias2 = _exact_bf16_chain(80)
+    first = Descriptor(agg=regs.AGG_SUM, fmt=regs.FMT_BF16, self_loop=1,
+                       self_weight=int(bf16([2.0])[0]), nv=nv, flen_in=12, flen_out=8,
+                       hidden=8, mlp_next=1, act=regs.ACT_RELU)
+    second = Descriptor(chained=1, fmt=regs.FMT_BF16, nv=nv, flen_in=8, flen_out=6)
+    assert validate(first, second) == regs.FAULT_NONE
+    graph = Graph(nv, colptr, rowidx)
+    outputs, readout = compute_layer(first, graph, bf16(x), bf16(weights), bias.view(np.uint32),
+                                     second, bf16(weights2), bias2.view(np.uint32))
+    ones = sp.csc_matrix((np.ones(len(rowidx)), rowidx, colptr), shape=(nv, nv))
+    aggregated = ones.T @ x.astype(np.float64) + 2.0 * x
+    hidden_rows = np.maximum(aggregated @ weights + bias, 0.0)
+    expected = hidden_rows @ weights2 + bias2
+    for stage in (aggregated, hidden_rows, expected):
+        assert np.abs(stage).max() < 256
+    assert readout is None
+    assert np.array_equal(outputs, bf16(expected.astype(np.float32)))
+
+
+def test_bf16_chain_rounds_hidden_rows_to_bf16():
+    # 1 + 2^-9 is not a BF16 value, so the hidden row rounds to 1.0 before the second layer
+    graph = Graph(1, np.array([0, 0], np.uint32), np.array([], np.uint32))
+    first = Descriptor(agg=regs.AGG_SUM, fmt=regs.FMT_BF16, self_loop=1,
+                       self_weight=int(bf16([1.0])[0]), nv=1, flen_in=1, flen_out=1, hidden=1,
+                       mlp_next=1)
+    second = Descriptor(chained=1, fmt=regs.FMT_BF16, nv=1, flen_in=1, flen_out=1)
+    bias = np.array([np.float32(2.0 ** -9)]).view(np.uint32)
+    outputs, _ = compute_layer(first, graph, bf16([[1.0]]), bf16([[1.0]]), bias, second,
+                               bf16([[256.0]]), np.zeros(1, np.uint32))
+    assert outputs[0, 0] == bf16([256.0])[0]
+
+
+def _sampled_matrix(sidx, nv, samples, self_loop):
+    rows = [slot // samples for slot, row in enumerate(sidx) if row != regs.SIDX_EMPTY]
+    cols = [int(row) for row in sidx if row != regs.SIDX_EMPTY]
+    matrix = sp.csr_matrix((np.ones(len(rows)), (rows, cols)), shape=(nv, nv))
+    if self_loop:
+        matrix = matrix + sp.identity(nv, format="csr")
+    return matrix
+
+
+def test_bf16_sampled_mean_matches_scipy():
+    # Sums of small integers are exact, so only the one rounding of the mean remains
+    nv, samples, flen = 50, 6, 5
+    rng = np.random.default_rng(90)
+    sidx = rng.integers(0, nv, size=nv * samples).astype(np.uint32)
+    sidx[rng.random(nv * samples) < 0.3] = regs.SIDX_EMPTY
+    sidx[samples:2 * samples] = regs.SIDX_EMPTY
+    x = rng.integers(-20, 21, size=(nv, flen)).astype(np.float32)
+    graph = Graph(nv, None, None, sidx=sidx)
+    for self_loop in (0, 1):
+        desc = Descriptor(agg=regs.AGG_MEAN, fmt=regs.FMT_BF16, sampled=1, samples=samples,
+                          self_loop=self_loop, nv=nv, flen_in=flen)
+        matrix = _sampled_matrix(sidx, nv, samples, self_loop)
+        sums = matrix @ x.astype(np.float64)
+        counts = np.asarray(matrix.sum(axis=1)).ravel().astype(int)
+        expected = np.zeros((nv, flen), np.float32)
+        for vertex in range(nv):
+            if counts[vertex]:
+                # A product of two binary32 values is exact in float64
+                scale = float(arith.fp32_recip(int(counts[vertex])))
+                expected[vertex] = (sums[vertex] * scale).astype(np.float32)
+        result = aggregate_bf16(desc, graph, bf16(x))
+        assert np.array_equal(result, bf16(expected))
+        if not self_loop:
+            assert not result[1].any()
+
+
+def test_int8_sampled_sum_with_self_weight_matches_scipy():
+    nv, samples, flen = 70, 4, 6
+    rng = np.random.default_rng(91)
+    sidx = rng.integers(0, nv, size=nv * samples).astype(np.uint32)
+    sidx[rng.random(nv * samples) < 0.4] = regs.SIDX_EMPTY
+    x = rng.integers(-128, 128, size=(nv, flen)).astype(np.int8)
+    weight = int(round(1.1 * (1 << 14)))
+    desc = Descriptor(agg=regs.AGG_SUM, sampled=1, samples=samples, self_loop=1,
+                      self_weight=weight, nv=nv, flen_in=flen, agg_mult=1, agg_shift=15)
+    matrix = _sampled_matrix(sidx, nv, samples, 0).astype(np.int64)
+    acc = (matrix @ x.astype(np.int64)) * (1 << 15) + x.astype(np.int64) * weight * 2
+    graph = Graph(nv, None, None, sidx=sidx)
+    assert np.array_equal(aggregate_int8(desc, graph, x), _independent_h(acc, 1, 15))
+
+
+def test_int8_mean_hub_of_2048_terms():
+    # 2,048 terms of 100 must average to exactly 100, far past where Q16.15 sums would saturate
+    nv = 2049
+    for self_loop, count in ((0, 2048), (1, 2049)):
+        colptr = np.zeros(nv + 1, np.uint32)
+        colptr[nv] = 2048
+        graph = Graph(nv, colptr, np.arange(2048, dtype=np.uint32))
+        x = np.full((nv, 2), 100, np.int8)
+        x[:, 1] = 127
+        desc = Descriptor(agg=regs.AGG_MEAN, self_loop=self_loop, nv=nv, flen_in=2,
+                          agg_mult=1, agg_shift=15)
+        h = aggregate_int8(desc, graph, x)
+        assert h[nv - 1].tolist() == [100, 127], count
+        assert h[0].tolist() == ([100, 127] if self_loop else [0, 0])
+
+
+def test_readouts_match_numpy():
+    rng = np.random.default_rng(92)
+    o = rng.integers(-128, 128, size=(40, 7)).astype(np.int8)
+    rows = o[5:31].astype(np.int64)
+    assert np.array_equal(readout_int8(o, regs.RO_SUM, 5, 30), rows.sum(axis=0))
+    assert np.array_equal(readout_int8(o, regs.RO_MAX, 5, 30), rows.max(axis=0))
+    mean = readout_int8(o, regs.RO_MEAN, 5, 30)
+    for column, value in enumerate(mean):
+        exact = Fraction(int(rows[:, column].sum()) * arith.recip(26), 1 << 32)
+        assert abs(Fraction(int(value)) - exact) <= Fraction(1, 2)
+
+    # BF16 readout of small integers is exact except for the mean's one rounding
+    values = rng.integers(-50, 51, size=(40, 7)).astype(np.float32)
+    raw = bf16(values)
+    chosen = values[5:31].astype(np.float64)
+    assert np.array_equal(readout_bf16(raw, regs.RO_SUM, 5, 30),
+                          chosen.sum(axis=0).astype(np.float32).view(np.uint32))
+    assert np.array_equal(readout_bf16(raw, regs.RO_MAX, 5, 30),
+                          chosen.max(axis=0).astype(np.float32).view(np.uint32))
+    expected_mean = (chosen.sum(axis=0) * float(arith.fp32_recip(26))).astype(np.float32)
+    assert np.array_equal(readout_bf16(raw, regs.RO_MEAN, 5, 30), expected_mean.view(np.uint32))
+
+
+def test_bf16_readout_max_specials():
+    raw = bf16([[1.0, -0.0, -np.inf, 3.0], [np.inf, 0.0, -np.inf, np.nan], [2.0, -0.0, -5.0, 4.0]])
+    assert readout_bf16(raw, regs.RO_MAX, 0, 2).tolist() == [0x7F800000, 0, 0xC0A00000,
+                                                              arith.FP32_CANON_NAN]
+    assert readout_bf16(raw, regs.RO_SUM, 0, 0).tolist() == [0x3F800000, 0x80000000,
+                                                              0xFF800000, 0x40400000]
+    assert readout_bf16(raw, regs.RO_SUM, 0, 1)[2] == 0xFF800000
+    assert readout_bf16(raw, regs.RO_SUM, 0, 1)[3] == arith.FP32_CANON_NAN

@@ -79,14 +79,15 @@ def f32_to_bf16(values):
     return rounded.astype(np.uint16).reshape(shape)
 
 
+# Operands are flushed as well as results, because a raw FP32 bias can be subnormal
 def fmul(a, b):
     with np.errstate(all="ignore"):
-        return canon(np.asarray(a, np.float32) * np.asarray(b, np.float32))
+        return canon(canon(a) * canon(b))
 
 
 def fadd(a, b):
     with np.errstate(all="ignore"):
-        return canon(np.asarray(a, np.float32) + np.asarray(b, np.float32))
+        return canon(canon(a) + canon(b))
 
 
 def fp32_recip(n):
