@@ -14,8 +14,20 @@ Failing tests and missed targets
      - Reason
    * - ``top_features.test_gin_chain``
      - Chained layers (``mlp_next``) are not built. The pair is validated and the ring head passes both entries, but the second layer does not run, so the pair runs as one plain layer and its outputs are wrong. A hidden-row path from bw_post into the aggregation buffer and the chained descriptor in the work-unit info are needed.
+   * - ``top_features.test_gin_chain_bf16``
+     - Chained layers are not built, as for ``test_gin_chain``. The write trace shows the hidden rows written to memory at the first descriptor's ``x_out``.
    * - ``top_features.test_bf16_gcn``, ``top_features.test_bf16_max_specials``
      - BF16 layers are not connected through combination and post processing. The aggregation engine produces BF16 rows that match the model, and the BF16 reciprocal, multiplier, input lane, clustered array and post lane exist with unit tests of their own, but bw_comb and bw_post still run every layer through the INT8 path.
+   * - ``top_features.test_readout_bf16``, ``top_features.test_sampled_bf16``, ``top_corners.test_flen_500_602_bf16``, ``top_corners.test_bf16_nan_inf_max``
+     - BF16 layers run through the INT8 combination and post path, as above, so the output rows and the FP32 readout rows differ from the model.
+   * - ``top_corners.test_mean_no_in_edges``
+     - The BF16 context runs through the INT8 path, as above. The INT8 context of the same test matches the model.
+   * - ``top_features.test_sampled_over_cap``
+     - A sampled layer with 40 slots under ``WU_CAP`` 16 faults ``ROW_RANGE`` although every slot holds a row below ``nv`` or 0xFFFFFFFF. A vertex whose ``samples + 1`` terms exceed ``WU_CAP`` is cut into pieces that bw_edge does not handle (a sampled layer's work-unit cap of ``max(WU_CAP, samples + 1)`` is the planned fix).
+   * - ``top_features.test_split_two_contexts``, ``top_features.test_split_join_switch``
+     - Split mode is not built. The tile beats of the two contexts follow each other and never interleave. In the switch test the second context's interval also waits until the first context's three intervals have been combined.
+   * - ``top_features.test_random_feature_mix``
+     - The mix contains BF16 layers and chains, which fail as above. The contexts that only fault or abort are checked too, and the test reports every context that differs.
    * - ``top_targets.test_port_utilization``
      - The target is 85% of aggregation cycles and the measured figure is 21.0%. Rows are reused within an interval, so the layer needs only about 9,525 beats, and the gather unit passes at most one edge per cycle, so the ports idle while the lanes work. The second review estimates a ceiling near 78% with one INT8 element per lane per cycle.
    * - ``top_targets.test_fairness_share``
@@ -50,6 +62,7 @@ Features not built
 Weaknesses
 ----------
 
+* The interface specification does not say whether a BF16 readout SUM starts from +0 or from the first row. The model starts from the first row, so a readout of rows that are all -0 gives -0.
 * bw_agg holds about 181,000 flip-flops, mostly the row accumulators.
 * The scheduler's in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination is not limited, and the victim test passes with a margin of 8% (2.02 against 2.2).
 * The column pass of bw_edge does not overlap the previous work unit, and bw_edge takes about 1.5 cycles per term.

@@ -105,7 +105,9 @@ Every top-level test compares the whole feat_out window of each context byte for
    * - ``top_targets``
      - ``test_fairness_share``, ``test_port_utilization`` and ``test_victim_slowdown`` measure the three throughput targets of the requirements.
    * - ``top_features``
-     - ``test_bf16_gcn``, ``test_bf16_max_specials``, ``test_gin_chain``, ``test_readout_sum``, ``test_readout_mean_max`` and ``test_sampled_mean``.
+     - BF16 layers (``test_bf16_gcn``, ``test_bf16_max_specials``), GIN chains in both formats (``test_gin_chain``, ``test_gin_chain_bf16``), readout SUM, MEAN and MAX in both formats over a batch of small graphs (``test_readout_sum``, ``test_readout_mean_max``, ``test_readout_bf16``), sampled layers in both formats with empty slots (``test_sampled_mean``, ``test_sampled_bf16``) and one whose ``samples + 1`` exceeds ``WU_CAP`` (``test_sampled_over_cap``), split combination (``test_split_two_contexts``, ``test_split_join_switch``) and ``test_random_feature_mix``. The chain and BF16 readout tests also trace every write beat at the ports, and each expected output byte must be written exactly once and no other byte at all, so a hidden row that reaches memory fails them. The split tests watch the tile beats of ``u_comb`` and must see intervals of two contexts interleaved.
+   * - ``top_corners``
+     - One test per corner case of the requirements: ``test_mean_no_in_edges`` (INT8 and BF16), ``test_window_shrinks_to_empty`` (no feature read of a row without an edge, checked on the port trace), ``test_hub_10000_edges`` (default ``WU_CAP``), ``test_fault_last_gather_in_combination`` (the error beat must return while the other context has tile beats in flight), ``test_flen_500_602_int8`` and ``_bf16``, ``test_bf16_nan_inf_max`` (values passed straight to the outputs, with a MAX readout) and ``test_int8_mean_2048_in_edges`` (the second review's case 2).
    * - ``top_stress``
      - ``test_random_mix``, ``test_ring_wrap``, ``test_reopen_new_rows``, ``test_quiesce_then_reset`` and ``test_port_and_bank_masks``.
    * - ``top_long``
@@ -123,17 +125,21 @@ The cover points are the corner cases that the requirements name. Each is reache
    * - Cover point
      - Test that reaches it
    * - A vertex with no in-edges under MEAN
-     - ``agg.test_mean_counts``, ``comb_unit.test_mean``, ``top.test_mean_empty_vertex``
+     - ``agg.test_mean_counts``, ``comb_unit.test_mean``, ``top.test_mean_empty_vertex``, ``top_corners.test_mean_no_in_edges``
    * - A shard whose window shrinks to empty and issues no reads
-     - ``unit_edge.test_sliding_windows``, ``unit_edge.test_empty_and_dedup``
+     - ``unit_edge.test_sliding_windows``, ``unit_edge.test_empty_and_dedup``, ``top_corners.test_window_shrinks_to_empty``
    * - A hub whose edges span many work units
-     - ``unit_edge.test_hub_pieces``, ``agg.test_hub_pieces``, ``top.test_hub_small_wu_cap``
+     - ``unit_edge.test_hub_pieces``, ``agg.test_hub_pieces``, ``top.test_hub_small_wu_cap``, ``top_corners.test_hub_10000_edges``
    * - A fault on the last gather of an interval while another context is in combination
-     - no directed test yet
+     - ``top_corners.test_fault_last_gather_in_combination``
    * - Feature lengths of 500 and 602
-     - ``agg.test_sum_coef_500``, ``agg.test_flen_602``, ``unit_edge.test_gcn_layer``, ``top.test_gcn_int8``, ``top_features.test_gin_chain``
+     - ``agg.test_sum_coef_500``, ``agg.test_flen_602``, ``unit_edge.test_gcn_layer``, ``top.test_gcn_int8``, ``top_features.test_gin_chain``, ``top_corners.test_flen_500_602_int8`` and ``_bf16``
    * - BF16 NaN and infinity under MAX
-     - ``agg.test_bf16_max_special``, ``agg_float.test_lane_random``, ``top_features.test_bf16_max_specials``
+     - ``agg.test_bf16_max_special``, ``agg_float.test_lane_random``, ``top_features.test_bf16_max_specials``, ``top_corners.test_bf16_nan_inf_max``
+   * - INT8 MEAN over 2,048 in-edges of value 100
+     - ``top_corners.test_int8_mean_2048_in_edges``
+   * - Two contexts in combination at once, and a switch between joined and split
+     - ``top_features.test_split_two_contexts``, ``top_features.test_split_join_switch``
    * - Every read slot in use
      - ``unit_rob.test_full_table``
    * - A read accepted in the cycle before its context is killed
@@ -296,7 +302,9 @@ In five killed rows the expected test was not among the failing ones (m04, m11, 
 Known gaps
 ----------
 
-* The cover point "a fault on the last gather of an interval while another context is in combination" has no directed test.
+* ``top_corners.test_fault_last_gather_in_combination`` puts the error on the highest source row of the victim's only interval, which is gathered in its last window. That it is the very last gather is argued from the window order, not observed at the ports.
+* ``top_corners.test_window_shrinks_to_empty`` shows at the ports that no row without an edge is read. Whether a shard window was formed and shrunk to nothing inside ``bw_edge`` is not observed.
+* The split tests see split mode only through interleaved tile beats on ``u_comb``. A joined array that interleaved two intervals would pass them too.
 * The top-level benches are not part of ``make coverage``, and no SystemVerilog cover property is counted.
 * The properties proved in ``formal/`` are not all also run as concurrent SVA in the simulator. The bound checkers hold their own versions, and whether each proof property has a simulated twin was not checked here.
 * m12 and m29 are waived in ``dv/mutants/waivers.tsv`` as believed equivalent, with the argument for each, but no proof. They are the two waivers the requirements allow.

@@ -33,8 +33,19 @@ top_features_TOP        := bw_gnn
 top_features_MODULE     := test_features
 top_features_DIR        := dv/top
 top_features_FILES      := $(TOP_FILES)
-top_features_TIMEOUT    := 600
-top_features_KNOWN_FAIL := test_bf16_gcn test_bf16_max_specials test_gin_chain
+top_features_TIMEOUT    := 900
+top_features_KNOWN_FAIL := test_bf16_gcn test_bf16_max_specials test_gin_chain test_gin_chain_bf16 \
+                           test_readout_bf16 test_sampled_bf16 test_sampled_over_cap \
+                           test_split_two_contexts test_split_join_switch test_random_feature_mix
+
+# Corner cases of the requirements
+BENCHES += top_corners
+top_corners_TOP        := bw_gnn
+top_corners_MODULE     := test_corners
+top_corners_DIR        := dv/top
+top_corners_FILES      := $(TOP_FILES)
+top_corners_TIMEOUT    := 900
+top_corners_KNOWN_FAIL := test_mean_no_in_edges test_flen_500_602_bf16 test_bf16_nan_inf_max
 
 # Fairness, port utilization and victim slowdown targets
 BENCHES += top_targets

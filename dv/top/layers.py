@@ -67,10 +67,11 @@ def _bf16(values):
     return np.asarray(values, dtype=np.float32).astype(ml_dtypes.bfloat16).view(np.uint16)
 
 
-def bf16_layer(env, context, nv, flen_in, flen_out, seed, agg=regs.AGG_SUM_COEF, specials=False):
+def bf16_layer(env, context, nv, flen_in, flen_out, seed, agg=regs.AGG_SUM_COEF, specials=False,
+               graph=None, self_loop=1, act=regs.ACT_RELU, readout=regs.RO_NONE):
     """Place one BF16 layer; with specials, some features are NaN, infinite or negative zero."""
     rng = np.random.default_rng(seed)
-    colptr, rowidx = citation_like(nv, 4.0, seed)
+    colptr, rowidx = citation_like(nv, 4.0, seed) if graph is None else graph
     coef, selfcoef = gcn_coefficients(colptr, rowidx, nv)
     coef = _bf16(coef.view(np.int16) / 32768.0)
     selfcoef = _bf16(selfcoef.view(np.int16) / 32768.0)
@@ -83,12 +84,13 @@ def bf16_layer(env, context, nv, flen_in, flen_out, seed, agg=regs.AGG_SUM_COEF,
         features[:, 0] = -np.abs(features[:, 0]) - 1.0
     weights = (rng.standard_normal((flen_in, flen_out)) / np.sqrt(flen_in)).astype(np.float32)
     bias = rng.standard_normal(flen_out).astype(np.float32) * 0.1
-    desc = Descriptor(agg=agg, fmt=regs.FMT_BF16, self_loop=1, nv=nv, flen_in=flen_in,
-                      flen_out=flen_out, act=regs.ACT_RELU,
-                      self_weight=int(_bf16([1.0])[0]))
+    desc = Descriptor(agg=agg, fmt=regs.FMT_BF16, self_loop=self_loop, nv=nv, flen_in=flen_in,
+                      flen_out=flen_out, act=act, readout=readout,
+                      ro_last=nv - 1 if readout else 0, self_weight=int(_bf16([1.0])[0]))
+    with_coef = agg == regs.AGG_SUM_COEF
     return env.layer(context, desc, colptr=colptr, rowidx=rowidx,
-                     coef=coef if agg == regs.AGG_SUM_COEF else None,
-                     selfcoef=selfcoef if agg == regs.AGG_SUM_COEF else None,
+                     coef=coef if with_coef else None,
+                     selfcoef=selfcoef if with_coef and self_loop else None,
                      features=_bf16(features), weights=_bf16(weights), bias=bias.view(np.uint32))
 
 
@@ -114,6 +116,41 @@ def gin_chain_int8(env, context, nv, flen_in, hidden, flen_out, seed, eps=0.1):
     return [first, second]
 
 
+def gin_chain_bf16(env, context, nv, flen_in, hidden, flen_out, seed, eps=0.1):
+    """Place a BF16 GIN pair with a (1 + eps) self weight rounded to BF16."""
+    rng = np.random.default_rng(seed)
+    colptr, rowidx = citation_like(nv, 4.0, seed)
+    features = rng.standard_normal((nv, flen_in)).astype(np.float32)
+    weights = (rng.standard_normal((flen_in, hidden)) / np.sqrt(flen_in)).astype(np.float32)
+    bias = (rng.standard_normal(hidden) * 0.1).astype(np.float32)
+    weights2 = (rng.standard_normal((hidden, flen_out)) / np.sqrt(hidden)).astype(np.float32)
+    bias2 = (rng.standard_normal(flen_out) * 0.1).astype(np.float32)
+    first = Descriptor(agg=regs.AGG_SUM, fmt=regs.FMT_BF16, self_loop=1,
+                       self_weight=int(_bf16([1.0 + eps])[0]), nv=nv, flen_in=flen_in,
+                       flen_out=hidden, hidden=hidden, mlp_next=1, act=regs.ACT_RELU)
+    first = env.layer(context, first, colptr=colptr, rowidx=rowidx, features=_bf16(features),
+                      weights=_bf16(weights), bias=bias.view(np.uint32))
+    second = Descriptor(chained=1, fmt=regs.FMT_BF16, nv=nv, flen_in=hidden, flen_out=flen_out,
+                        act=regs.ACT_NONE)
+    second = env.layer(context, second, weights=_bf16(weights2), bias=bias2.view(np.uint32))
+    return [first, second]
+
+
+def gin_chain(env, context, nv, flen_in, hidden, flen_out, seed, fmt=regs.FMT_INT8, eps=0.1):
+    build = gin_chain_bf16 if fmt == regs.FMT_BF16 else gin_chain_int8
+    return build(env, context, nv, flen_in, hidden, flen_out, seed, eps)
+
+
+def readout_bf16(env, context, seed, mode=regs.RO_SUM, graph_index=None):
+    """Place a BF16 layer over a batch of small graphs with a readout over one graph."""
+    colptr, rowidx, ranges = batch_of_small(12, seed=seed)
+    nv = len(colptr) - 1
+    desc = bf16_layer(env, context, nv, 64, 32, seed, graph=(colptr, rowidx), agg=regs.AGG_SUM,
+                      act=regs.ACT_NONE, readout=mode)
+    first, last = ranges[len(ranges) // 2 if graph_index is None else graph_index]
+    return desc.copy(ro_first=first, ro_last=last)
+
+
 def readout_int8(env, context, seed, mode=regs.RO_SUM):
     """Place a layer over a batch of small graphs with a readout over one graph's vertices."""
     colptr, rowidx, ranges = batch_of_small(12, seed=seed)
@@ -124,18 +161,46 @@ def readout_int8(env, context, seed, mode=regs.RO_SUM):
     return desc.copy(ro_first=first, ro_last=last)
 
 
-def sampled_mean_int8(env, context, nv, samples, flen_in, flen_out, seed):
-    """Place a GraphSage layer: MEAN over sampled neighbors, with empty slots."""
-    rng = np.random.default_rng(seed)
+def sample_index(rng, nv, samples):
+    """Sample slots with about a quarter empty, vertex 0 with none and vertex 1 with all."""
     sidx = rng.integers(0, nv, size=nv * samples).astype(np.uint32)
     sidx[rng.random(nv * samples) < 0.25] = regs.SIDX_EMPTY
     sidx[:samples] = regs.SIDX_EMPTY
+    sidx[samples:2 * samples] = rng.integers(0, nv, size=samples)
+    return sidx
+
+
+def sampled_bf16(env, context, nv, samples, flen_in, flen_out, seed, agg=regs.AGG_MEAN):
+    """Place a BF16 GraphSage layer over sampled neighbors, with empty slots."""
+    rng = np.random.default_rng(seed)
+    sidx = sample_index(rng, nv, samples)
+    features = rng.standard_normal((nv, flen_in)).astype(np.float32)
+    weights = (rng.standard_normal((flen_in, flen_out)) / np.sqrt(flen_in)).astype(np.float32)
+    bias = (rng.standard_normal(flen_out) * 0.1).astype(np.float32)
+    desc = Descriptor(agg=agg, fmt=regs.FMT_BF16, sampled=1, samples=samples, self_loop=1,
+                      nv=nv, flen_in=flen_in, flen_out=flen_out, act=regs.ACT_RELU,
+                      self_weight=int(_bf16([1.0])[0]))
+    return env.layer(context, desc, sidx=sidx, features=_bf16(features), weights=_bf16(weights),
+                     bias=bias.view(np.uint32))
+
+
+def sampled_layer(env, context, nv, samples, flen_in, flen_out, seed, fmt=regs.FMT_INT8,
+                  agg=regs.AGG_MEAN):
+    if fmt == regs.FMT_BF16:
+        return sampled_bf16(env, context, nv, samples, flen_in, flen_out, seed, agg)
+    return sampled_mean_int8(env, context, nv, samples, flen_in, flen_out, seed, agg)
+
+
+def sampled_mean_int8(env, context, nv, samples, flen_in, flen_out, seed, agg=regs.AGG_MEAN):
+    """Place a GraphSage layer: MEAN over sampled neighbors, with empty slots."""
+    rng = np.random.default_rng(seed)
+    sidx = sample_index(rng, nv, samples)
     features = rng.integers(-128, 128, size=(nv, flen_in)).astype(np.int8)
     weights = rng.integers(-128, 128, size=(flen_in, flen_out)).astype(np.int8)
     bias = rng.integers(-20000, 20000, size=flen_out).astype("<i4")
-    desc = Descriptor(agg=regs.AGG_MEAN, sampled=1, samples=samples, self_loop=1, nv=nv,
+    desc = Descriptor(agg=agg, sampled=1, samples=samples, self_loop=1, nv=nv,
                       flen_in=flen_in, flen_out=flen_out, agg_mult=1, agg_shift=15,
-                      act=regs.ACT_RELU)
+                      act=regs.ACT_RELU, self_weight=1 << 14 if agg == regs.AGG_SUM else 0)
     h = aggregate_int8(desc, Graph(nv, None, None, sidx=sidx), features)
     desc.out_mult, desc.out_shift = out_scale(h, weights)
     return env.layer(context, desc, sidx=sidx, features=features, weights=weights, bias=bias)

@@ -3,6 +3,7 @@
 import cocotb
 
 from env import cycles_ns
+from test_features import LAYER_CYCLES as FEATURE_CYCLES, random_feature_mix
 from test_stress import LAYER_CYCLES, random_mix
 from test_top import _single_layer
 
@@ -20,3 +21,10 @@ async def test_gcn_int8_citation_full(dut):
 async def test_random_mix_seeds(dut, seed):
     """More random mixes of four contexts, one test per seed."""
     await random_mix(dut, seed)
+
+
+@cocotb.test(timeout_time=cycles_ns(4 * FEATURE_CYCLES), timeout_unit="ns")
+@cocotb.parametrize(seed=list(range(502, 506)))
+async def test_random_feature_mix_seeds(dut, seed):
+    """More random mixes of every layer kind and format, with a fault and an abort."""
+    await random_feature_mix(dut, seed)
