@@ -25,7 +25,7 @@ Failing tests and missed targets
    * - ``top_features.test_sampled_over_cap``
      - A sampled layer with 40 slots under ``WU_CAP`` 16 faults ``ROW_RANGE`` although every slot holds a row below ``nv`` or 0xFFFFFFFF. A vertex whose ``samples + 1`` terms exceed ``WU_CAP`` is cut into pieces that bw_edge does not handle (a sampled layer's work-unit cap of ``max(WU_CAP, samples + 1)`` is the planned fix).
    * - ``top_features.test_split_two_contexts``, ``top_features.test_split_join_switch``
-     - Split mode is not built. The tile beats of the two contexts follow each other and never interleave. In the switch test the second context's interval also waits until the first context's three intervals have been combined.
+     - Split mode is not built. The requirements ask for a splittable array and the microarchitecture has two contexts combined at once, although the interface specification does not show it at the ports. The tile beats of the two contexts follow each other and never interleave.
    * - ``top_features.test_random_feature_mix``
      - The mix contains BF16 layers and chains, which fail as above. The contexts that only fault or abort are checked too, and the test reports every context that differs.
    * - ``top_targets.test_port_utilization``

@@ -105,9 +105,9 @@ Every top-level test compares the whole feat_out window of each context byte for
    * - ``top_targets``
      - ``test_fairness_share``, ``test_port_utilization`` and ``test_victim_slowdown`` measure the three throughput targets of the requirements.
    * - ``top_features``
-     - BF16 layers (``test_bf16_gcn``, ``test_bf16_max_specials``), GIN chains in both formats (``test_gin_chain``, ``test_gin_chain_bf16``), readout SUM, MEAN and MAX in both formats over a batch of small graphs (``test_readout_sum``, ``test_readout_mean_max``, ``test_readout_bf16``), sampled layers in both formats with empty slots (``test_sampled_mean``, ``test_sampled_bf16``) and one whose ``samples + 1`` exceeds ``WU_CAP`` (``test_sampled_over_cap``), split combination (``test_split_two_contexts``, ``test_split_join_switch``) and ``test_random_feature_mix``. The chain and BF16 readout tests also trace every write beat at the ports, and each expected output byte must be written exactly once and no other byte at all, so a hidden row that reaches memory fails them. The split tests watch the tile beats of ``u_comb`` and must see intervals of two contexts interleaved.
+     - BF16 layers (``test_bf16_gcn``, ``test_bf16_max_specials``), GIN chains in both formats (``test_gin_chain``, ``test_gin_chain_bf16``), readout SUM, MEAN and MAX in both formats over a batch of small graphs (``test_readout_sum``, ``test_readout_mean_max``, ``test_readout_bf16``), sampled layers in both formats with empty slots (``test_sampled_mean``, ``test_sampled_bf16``) and one whose ``samples + 1`` exceeds ``WU_CAP`` (``test_sampled_over_cap``), split combination (``test_split_two_contexts``, ``test_split_join_switch``) and ``test_random_feature_mix``. Every test that runs one context also traces every write beat at the ports, and each expected output byte must be written exactly once and no other byte at all, so a hidden row of a chain that reaches memory fails the test. The split tests watch the tile beats of ``u_comb`` and must see intervals of two contexts interleaved.
    * - ``top_corners``
-     - One test per corner case of the requirements: ``test_mean_no_in_edges`` (INT8 and BF16), ``test_window_shrinks_to_empty`` (no feature read of a row without an edge, checked on the port trace), ``test_hub_10000_edges`` (default ``WU_CAP``), ``test_fault_last_gather_in_combination`` (the error beat must return while the other context has tile beats in flight), ``test_flen_500_602_int8`` and ``_bf16``, ``test_bf16_nan_inf_max`` (values passed straight to the outputs, with a MAX readout) and ``test_int8_mean_2048_in_edges`` (the second review's case 2).
+     - One test per corner case of the requirements, each with the write trace on every context that completes: ``test_mean_no_in_edges`` (INT8 and BF16), ``test_window_shrinks_to_empty`` (no feature read of a row without an edge, checked on the port trace), ``test_hub_10000_edges`` (default ``WU_CAP``), ``test_fault_last_gather_in_combination`` (the error beat must return while the other context has tile beats in flight), ``test_flen_500_602_int8`` and ``_bf16``, ``test_bf16_nan_inf_max`` (values passed straight to the outputs, with a MAX readout) and ``test_int8_mean_2048_in_edges`` (the second review's case 2).
    * - ``top_stress``
      - ``test_random_mix``, ``test_ring_wrap``, ``test_reopen_new_rows``, ``test_quiesce_then_reset`` and ``test_port_and_bank_masks``.
    * - ``top_long``

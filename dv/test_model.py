@@ -631,3 +631,21 @@ def test_bf16_readout_max_specials():
                                                               0xFF800000, 0x40400000]
     assert readout_bf16(raw, regs.RO_SUM, 0, 1)[2] == 0xFF800000
     assert readout_bf16(raw, regs.RO_SUM, 0, 1)[3] == arith.FP32_CANON_NAN
+
+
+def test_bf16_combination_matches_plain_binary32_loop():
+    # Normal values only, so plain binary32 arithmetic and ml-dtypes rounding are an independent check
+    rng = np.random.default_rng(93)
+    h = bf16(rng.standard_normal((24, 70)))
+    weights = bf16(rng.standard_normal((70, 40)) / 8.0)
+    bias = (rng.standard_normal(40) * 0.1).astype(np.float32)
+    h32 = (h.astype(np.uint32) << 16).view(np.float32)
+    w32 = (weights.astype(np.uint32) << 16).view(np.float32)
+    acc = h32[:, 0:1] * w32[0][None, :]
+    for k in range(1, 70):
+        acc = (acc + h32[:, k:k + 1] * w32[k][None, :]).astype(np.float32)
+    z = (acc + bias[None, :]).astype(np.float32)
+    for act in (regs.ACT_NONE, regs.ACT_RELU):
+        expected = np.maximum(z, np.float32(0.0)) if act == regs.ACT_RELU else z
+        expected = expected.astype(ml_dtypes.bfloat16).view(np.uint16)
+        assert np.array_equal(combine_post_bf16(h, weights, bias.view(np.uint32), act), expected)

@@ -26,6 +26,23 @@ class Span:
     beats: int = 0
 
 
+def expected_spans(context, descs):
+    """Feat_out spans (offset, length) that the completed layers of descs write."""
+    spans = []
+    done = 0
+    index = 0
+    while index < len(descs):
+        desc = descs[index]
+        final = descs[index + 1] if desc.mlp_next else desc
+        spans.append((final.x_out, final.nv * final.flen_out * final.esize))
+        if desc.readout:
+            spans.append((desc.ro_ptr, 4 * desc.flen_out))
+        spans.append((context.cq_base + 64 * (done % context.cq_size), 64))
+        done += 1
+        index += 2 if desc.mlp_next else 1
+    return spans
+
+
 class WriteTrace:
     """Every write burst and W beat at both memory ports, matched in AW order per port."""
 

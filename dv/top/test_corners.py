@@ -10,16 +10,38 @@ from model.desc import Descriptor
 
 from env import Env, cycles_ns
 from layers import _bf16, bf16_layer, gcn_int8
-from port_trace import TileTrace
+from axi_port import Timing
+from port_trace import TileTrace, WriteTrace, expected_spans
 
 LAYER_CYCLES = 60_000
 
 
-async def _finish_contexts(env, contexts, cycles=LAYER_CYCLES):
+SLOW_PORTS = Timing(read_latency=(20, 150), write_latency=(10, 100), ar_stall=0.2, aw_stall=0.2,
+                    w_stall=0.2, r_gap=0.2, b_gap=0.2)
+
+
+async def _start(dut, seed, timing=None):
+    env = Env(dut, seed=seed)
+    await env.start()
+    if timing is not None:
+        for port in env.ports:
+            port.set_timing(timing)
+    return env, WriteTrace(env)
+
+
+async def _finish_contexts(env, writes, contexts, cycles=LAYER_CYCLES):
+    """Wait for every context, then check write bytes, registers and outputs of each."""
     for context in contexts:
         await env.wait_done(context, cycles)
+    await ClockCycles(env.dut.clk, 4)
+    problems = []
+    for context in contexts:
+        for problem in writes.check_bytes(context, expected_spans(context, context.posted)):
+            env.log.error("write trace of context %d: %s", context.ctx, problem)
+            problems.append(f"context {context.ctx}: {problem}")
     for context in contexts:
         await env.check_context(context)
+    assert not problems, "; ".join(problems)
     env.finish()
 
 
@@ -34,8 +56,7 @@ def _sparse_graph(nv, degrees, sources, seed):
 @cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES + 20_000), timeout_unit="ns")
 async def test_mean_no_in_edges(dut):
     """MEAN without a self edge over vertices with no in-edges gives zero, INT8 and BF16 at once."""
-    env = Env(dut, seed=601)
-    await env.start()
+    env, writes = await _start(dut, 601)
     int8_context = env.context(0, stream=0xB00, qos=0, weight=1)
     bf16_context = env.context(6, stream=0xB06, qos=0, weight=1)
     nv = 150
@@ -52,7 +73,7 @@ async def test_mean_no_in_edges(dut):
     await env.open(bf16_context)
     await env.post(int8_context, [int8_layer])
     await env.post(bf16_context, [bf16_layer_desc])
-    await _finish_contexts(env, [int8_context, bf16_context])
+    await _finish_contexts(env, writes, [int8_context, bf16_context])
 
 
 @cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES + 20_000), timeout_unit="ns")
@@ -102,8 +123,7 @@ async def test_window_shrinks_to_empty(dut):
 @cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES + 20_000), timeout_unit="ns")
 async def test_hub_10000_edges(dut):
     """A hub of 10,000 in-edges at the default WU_CAP of 4,096, cut into three pieces."""
-    env = Env(dut, seed=621)
-    await env.start()
+    env, writes = await _start(dut, 621, SLOW_PORTS)
     context = env.context(2, stream=0xB02, qos=0, weight=1)
     nv = 400
     degrees = np.random.default_rng(621).integers(1, 6, size=nv)
@@ -114,7 +134,7 @@ async def test_hub_10000_edges(dut):
     layer = gcn_int8(env, context, nv, 64, 32, 621, graph=graph)
     await env.open(context)
     await env.post(context, [layer])
-    await _finish_contexts(env, [context])
+    await _finish_contexts(env, writes, [context])
 
 
 @cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES + 20_000), timeout_unit="ns")
@@ -163,8 +183,7 @@ async def test_fault_last_gather_in_combination(dut):
 
 
 async def _flen_500_602(dut, seed, fmt):
-    env = Env(dut, seed=seed)
-    await env.start()
+    env, writes = await _start(dut, seed, SLOW_PORTS)
     context = env.context(3, stream=0xB03, qos=0, weight=1, sizes=(1 << 20, 1 << 21, 1 << 21, 1 << 20))
     if fmt == regs.FMT_BF16:
         layers = [bf16_layer(env, context, 80, 500, 64, seed),
@@ -175,7 +194,7 @@ async def _flen_500_602(dut, seed, fmt):
     env.shrink(context, regs.WIN_FEAT_IN)
     await env.open(context)
     await env.post(context, layers)
-    await _finish_contexts(env, [context], 2 * LAYER_CYCLES)
+    await _finish_contexts(env, writes, [context], 2 * LAYER_CYCLES)
 
 
 @cocotb.test(timeout_time=cycles_ns(2 * LAYER_CYCLES + 20_000), timeout_unit="ns")
@@ -198,8 +217,7 @@ SPECIAL_DESTINATIONS = [[0, 8], [0, 5, 1], [2, 1], [3, 4], [3], [5, 6], [0, 2], 
 @cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES + 20_000), timeout_unit="ns")
 async def test_bf16_nan_inf_max(dut):
     """BF16 MAX of NaN, infinities and signed zeros passed straight through, with a MAX readout."""
-    env = Env(dut, seed=651)
-    await env.start()
+    env, writes = await _start(dut, 651)
     context = env.context(4, stream=0xB04, qos=0, weight=1)
     first = len(SPECIAL_ROWS)
     nv = first + len(SPECIAL_DESTINATIONS)
@@ -222,14 +240,13 @@ async def test_bf16_nan_inf_max(dut):
     outputs = np.frombuffer(bytes(context.mirror[regs.WIN_FEAT_OUT][
         desc.x_out + 4 * first:desc.x_out + 4 * nv]), dtype="<u2").reshape(-1, 2)
     env.log.info("expected outputs: %s", " ".join(f"{row[0]:04x}/{row[1]:04x}" for row in outputs))
-    await _finish_contexts(env, [context])
+    await _finish_contexts(env, writes, [context])
 
 
 @cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES + 20_000), timeout_unit="ns")
 async def test_int8_mean_2048_in_edges(dut):
     """INT8 MEAN over two hubs of 2,048 in-edges of 100 and 127 gives exactly 100 and 127."""
-    env = Env(dut, seed=661)
-    await env.start()
+    env, writes = await _start(dut, 661)
     context = env.context(5, stream=0xB05, qos=0, weight=1)
     nv = 2100
     rng = np.random.default_rng(661)
@@ -253,4 +270,4 @@ async def test_int8_mean_2048_in_edges(dut):
     hub_rows = np.frombuffer(bytes(context.mirror[regs.WIN_FEAT_OUT][
         desc.x_out + 16 * (nv - 2):desc.x_out + 16 * nv]), dtype=np.int8)
     assert hub_rows.tolist() == ([100] * 8 + [127] * 8) * 2, f"model gives {hub_rows.tolist()}"
-    await _finish_contexts(env, [context])
+    await _finish_contexts(env, writes, [context])

@@ -10,29 +10,12 @@ from model import regs
 from axi_port import Timing
 from env import FEAT_OUT_FILL, Env, cycles_ns
 from layers import (bf16_layer, gcn_int8, gin_chain, readout_bf16, readout_int8, sampled_layer)
-from port_trace import TileTrace, WriteTrace
+from port_trace import TileTrace, WriteTrace, expected_spans
 
 LAYER_CYCLES = 60_000
 
 
-def expected_spans(context, descs):
-    """Feat_out spans (offset, length) that the completed layers of descs write."""
-    spans = []
-    done = 0
-    index = 0
-    while index < len(descs):
-        desc = descs[index]
-        final = descs[index + 1] if desc.mlp_next else desc
-        spans.append((final.x_out, final.nv * final.flen_out * final.esize))
-        if desc.readout:
-            spans.append((desc.ro_ptr, 4 * desc.flen_out))
-        spans.append((context.cq_base + 64 * (done % context.cq_size), 64))
-        done += 1
-        index += 2 if desc.mlp_next else 1
-    return spans
-
-
-async def _run(dut, seed, build, ctx=2, cycles=LAYER_CYCLES, trace=False, timing=None):
+async def _run(dut, seed, build, ctx=2, cycles=LAYER_CYCLES, trace=True, timing=None):
     env = Env(dut, seed=seed)
     await env.start()
     if timing is not None:
@@ -82,7 +65,7 @@ async def test_bf16_max_specials(dut):
 @cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES + 20_000), timeout_unit="ns")
 async def test_gin_chain(dut):
     """INT8 GIN pair: SUM with a 1.1 self weight over flen 602 into a 128 to 64 MLP, no hidden write."""
-    await _run(dut, 303, lambda env, ctx: gin_chain(env, ctx, 150, 602, 128, 64, 303), trace=True)
+    await _run(dut, 303, lambda env, ctx: gin_chain(env, ctx, 150, 602, 128, 64, 303))
 
 
 @cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES + 20_000), timeout_unit="ns")
@@ -90,7 +73,7 @@ async def test_gin_chain_bf16(dut):
     """BF16 GIN pair with random port timing; only the second layer's rows reach the port."""
     await _run(dut, 309, lambda env, ctx: gin_chain(env, ctx, 120, 100, 64, 48, 309,
                                                     fmt=regs.FMT_BF16),
-               trace=True, timing=SLOW_PORTS)
+               timing=SLOW_PORTS)
 
 
 # Readout
@@ -115,7 +98,7 @@ async def test_readout_bf16(dut):
     def build(env, ctx):
         return [readout_bf16(env, ctx, 310, mode, graph_index=index)
                 for index, mode in enumerate((regs.RO_SUM, regs.RO_MEAN, regs.RO_MAX))]
-    await _run(dut, 310, build, cycles=2 * LAYER_CYCLES, trace=True)
+    await _run(dut, 310, build, cycles=2 * LAYER_CYCLES, timing=SLOW_PORTS)
 
 
 # Sampled layers
@@ -132,7 +115,7 @@ async def test_sampled_bf16(dut):
     def build(env, ctx):
         return [sampled_layer(env, ctx, 160, 10, 64, 32, 311, fmt=regs.FMT_BF16),
                 sampled_layer(env, ctx, 120, 6, 40, 16, 312, fmt=regs.FMT_BF16, agg=regs.AGG_MAX)]
-    await _run(dut, 311, build)
+    await _run(dut, 311, build, timing=SLOW_PORTS)
 
 
 async def _sampled_over_cap(dut, seed, fmt):
@@ -191,11 +174,15 @@ async def test_split_two_contexts(dut):
 async def test_split_join_switch(dut):
     """A lone context runs joined, a second one arrives and both run split, then joined again."""
     env, tiles, first, second = await _two_context_env(dut, 322)
-    long_layer = gcn_int8(env, first, 1500, 256, 128, 322)
-    short_layer = gcn_int8(env, second, 200, 256, 128, 323)
+
+    # Give the first context two layers of three intervals each (V_MAX is 128 at flen 1,024), so
+    # it still has intervals to combine once the short layer of the second context is done
+    second.weight = 4
+    long_layers = [gcn_int8(env, first, 384, 1024, 64, 322 + index) for index in (0, 1)]
+    short_layer = gcn_int8(env, second, 64, 1024, 64, 324)
     await env.open(first)
     await env.open(second)
-    await env.post(first, [long_layer])
+    await env.post(first, long_layers)
 
     # Post the second layer once the first context has tile beats
     deadline = env.cycle + 30_000
