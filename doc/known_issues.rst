@@ -27,7 +27,7 @@ Failing tests and missed targets
    * - ``top_features.test_split_two_contexts``, ``top_features.test_split_join_switch``
      - Split mode is not built. The requirements ask for a splittable array and the microarchitecture has two contexts combined at once, although the interface specification does not show it at the ports. The tile beats of the two contexts follow each other and never interleave.
    * - ``top_features.test_random_feature_mix``
-     - The mix contains BF16 layers and chains, which fail as above. The contexts that only fault or abort are checked too, and the test reports every context that differs.
+     - The mix contains BF16 layers and chains, which fail as above. The contexts that only fault or abort are checked too, and the test reports every context that differs. The four seeds of ``top_long.test_random_feature_mix_seeds`` (outside ``make test``) fail the same way, and in each of them the faulted and the aborted context match the model.
    * - ``top_targets.test_port_utilization``
      - The target is 85% of aggregation cycles and the measured figure is 21.0%. Rows are reused within an interval, so the layer needs only about 9,525 beats, and the gather unit passes at most one edge per cycle, so the ports idle while the lanes work. The second review estimates a ceiling near 78% with one INT8 element per lane per cycle.
    * - ``top_targets.test_fairness_share``

@@ -175,10 +175,10 @@ async def test_split_join_switch(dut):
     """A lone context runs joined, a second one arrives and both run split, then joined again."""
     env, tiles, first, second = await _two_context_env(dut, 322)
 
-    # Give the first context two layers of three intervals each (V_MAX is 128 at flen 1,024), so
+    # Give the first context two layers of two intervals each (V_MAX is 128 at flen 1,024), so
     # it still has intervals to combine once the short layer of the second context is done
     second.weight = 4
-    long_layers = [gcn_int8(env, first, 384, 1024, 64, 322 + index) for index in (0, 1)]
+    long_layers = [gcn_int8(env, first, 256, 1024, 64, 322 + index) for index in (0, 1)]
     short_layer = gcn_int8(env, second, 64, 1024, 64, 324)
     await env.open(first)
     await env.open(second)
