@@ -305,6 +305,8 @@ Known gaps
 * ``top_corners.test_fault_last_gather_in_combination`` puts the error on the highest source row of the victim's only interval, which is gathered in its last window. That it is the very last gather is argued from the window order, not observed at the ports.
 * ``top_corners.test_window_shrinks_to_empty`` shows at the ports that no row without an edge is read. Whether a shard window was formed and shrunk to nothing inside ``bw_edge`` is not observed.
 * The split tests see split mode only through interleaved tile beats on ``u_comb``. A joined array that interleaved two intervals would pass them too.
+* ``test_split_join_switch`` relies on the scheduler giving the newcomer a half while the first context still has intervals to combine. With today's joined array the newcomer's interval is combined between the first context's two layers, and that it would overlap one of them in split mode is expected from the hand-off order, not shown.
+* ``test_random_feature_mix`` runs one seed in ``make test`` and four more in ``top_long``. A sampled layer whose ``samples + 1`` exceeds ``WU_CAP`` is run only by ``test_sampled_over_cap``, in INT8.
 * The top-level benches are not part of ``make coverage``, and no SystemVerilog cover property is counted.
 * The properties proved in ``formal/`` are not all also run as concurrent SVA in the simulator. The bound checkers hold their own versions, and whether each proof property has a simulated twin was not checked here.
 * m12 and m29 are waived in ``dv/mutants/waivers.tsv`` as believed equivalent, with the argument for each, but no proof. They are the two waivers the requirements allow.

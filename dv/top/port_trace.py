@@ -1,6 +1,6 @@
 # Port and combination traces
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 import numpy as np
 import cocotb
