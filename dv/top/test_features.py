@@ -218,10 +218,11 @@ async def test_split_join_switch(dut):
 KINDS = ("gcn", "sum", "mean", "max", "min", "sampled", "gin", "readout")
 
 
-def _random_layers(env, context, rng, seed, kinds, count=2, self_loop=None):
+def _random_layers(env, context, rng, seed, kinds, count=2, self_loop=None, dealt=None):
+    """Random layers of the given kinds, or exactly the kinds in dealt when it is given."""
     descs = []
-    for index in range(count):
-        kind = rng.choice(kinds)
+    for index in range(count if dealt is None else len(dealt)):
+        kind = rng.choice(kinds) if dealt is None else dealt[index]
         fmt = rng.choice((regs.FMT_INT8, regs.FMT_BF16))
         nv = rng.randint(40, 120)
         flen_in = rng.choice((16, 37, 64, 100, 128, 200))
@@ -275,9 +276,12 @@ async def random_feature_mix(dut, seed):
                             weight=rng.choice((1, 2, 4))) for ctx in chosen]
     plain, other, faulty, aborted = contexts
 
-    # Two random layers on two contexts, a faulting first layer and one large aborted layer
-    plans = {plain.ctx: _random_layers(env, plain, rng, seed, KINDS),
-             other.ctx: _random_layers(env, other, rng, seed + 100, KINDS)}
+    # Four layers on each of two contexts, a faulting first layer and one large aborted layer
+    # Deal every layer kind once over the two contexts that complete
+    kinds = list(KINDS)
+    rng.shuffle(kinds)
+    plans = {plain.ctx: _random_layers(env, plain, rng, seed, KINDS, dealt=kinds[:4]),
+             other.ctx: _random_layers(env, other, rng, seed + 100, KINDS, dealt=kinds[4:])}
     bad = _random_layers(env, faulty, rng, seed + 200, ("gcn", "sum", "mean", "max", "gin"),
                          count=1, self_loop=1)
     plans[faulty.ctx] = bad + _random_layers(env, faulty, rng, seed + 300, KINDS, count=1)
