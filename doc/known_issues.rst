@@ -19,7 +19,17 @@ Failing tests and missed targets
    * - ``top_targets.test_port_utilization``
      - The target is 85% of aggregation cycles and the measured figure is 21.0%. Rows are reused within an interval, so the layer needs only about 9,525 beats, and the gather unit passes at most one edge per cycle, so the ports idle while the lanes work. The second review estimates a ceiling near 78% with one INT8 element per lane per cycle.
    * - ``top_targets.test_fairness_share``
-     - The target is 5% of each weight share over 40,000 cycles and the worst measured error is 7.5%, for a weight-1 context. At ``WU_CAP`` 64 a weight-1 context gets about 22 work units in the window, so one work unit is 4.4% of its share. The unit bench's ``unit_cmd.test_fairness``, which counts dispatched edges directly, measures 2.63%.
+     - The target is 5% of each weight share over 40,000 cycles, counted in edges on the dispatch handshake of bw_cmd. The worst measured error is 7.4%, for a weight-1 context (0.0579 against 0.0625), and another weight-1 context is 5.8% off. At ``WU_CAP`` 64 a weight-1 context gets about 22 work units in the window, so one work unit is 4.4% of its share. The edges fetched at the ports give 7.5%.
+   * - ``top_isolation.test_victim_wide_aggressor``
+     - The victim (10,905 cycles alone) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor of one in-edge per vertex. Work units are still charged and limited by their aggregation estimate alone, so the aggressor's combination-bound intervals hold both aggregation-buffer halves.
+   * - ``top_isolation.test_victim_read_throttled``
+     - The aggressor at 8 beats per 16 cycles and depth 512 reads 4,106 beats above depth plus rate times ``T`` / 16 within one span of 4,549 cycles, which is the debt floor of 4,096 beats, and the victim is not done after 3.0 times its solo time. Reads are not yet reserved from the bucket at dispatch.
+   * - ``top_isolation.test_victim_write_throttled``
+     - The victim is not done after 3.0 times its solo time next to an aggressor writing at 1 beat per 16 cycles. The output buffer drains in arrival order, so the throttled rows hold every context's writes (DR-03).
+   * - ``top_isolation.test_back_to_back_slow_records``
+     - Of twelve single-unit layers whose completion records take 6,000 cycles to be acknowledged, only five complete, and ``DONE_COUNT`` stays at 5. bw_host keeps one record in flight and four queued per context and does not stall the context when that queue is full.
+   * - ``top_isolation.test_window_wraps_top``
+     - A graph window whose base plus length passes the top of the 48-bit space is accepted, the context opens, and its ring read wraps to bus address 0 and reaches a port.
 
 Features not built
 ------------------
@@ -37,9 +47,9 @@ Features not built
    * - Split mode of the systolic array
      - Not built. The four modules always run joined, so two contexts never combine at once.
    * - Independent output-buffer regions
-     - The output buffer drains groups in arrival order, so a context whose writes are throttled holds up the others (DR-03).
+     - The output buffer drains groups in arrival order, so a context whose writes are throttled holds up the others (DR-03, ``top_isolation.test_victim_write_throttled``).
    * - Token reservation at dispatch
-     - The second review's case 4 is open: a debt floor either stalls every tenant behind one unit or lets a context read above its rate.
+     - The second review's case 4 is open: a debt floor either stalls every tenant behind one unit or lets a context read above its rate (``top_isolation.test_victim_read_throttled``).
    * - Two INT8 elements per lane per cycle
      - The second review's case 6 is open.
    * - Sampled hub pieces
@@ -60,6 +70,10 @@ Weaknesses
 * The memory ports use AXI ID 0 for every write burst, so write responses return in issue order.
 * A read accepted just before its context is killed still goes out on the port, and only its beats are dropped.
 * After a kill, a requester must still send every data beat of a burst that was already accepted.
-* bw_host keeps one completion record in flight per context with four more queued; a fifth queued completion of one context would be lost.
-* No window that wraps past the top of the 48-bit address space is detected.
+* bw_host keeps one completion record in flight per context with four more queued; a fifth queued completion of one context is lost (``top_isolation.test_back_to_back_slow_records``).
+* No window that wraps past the top of the 48-bit address space is detected (``top_isolation.test_window_wraps_top``).
+* ``top_targets.test_fairness_share`` takes the charge bound ``C`` of the wait bound at ``WU_CAP`` times four cycles (256). With ``C`` at the estimate of its own work units (64 cycles) the bound for a weight-1 context is 1,920 cycles, and the longest wait measured is 4,101 cycles, because the engine takes about 1.6 times its estimate and the retire correction adds the rest. The specification does not say whether ``C`` includes that correction.
+* The victim tests of ``top_isolation`` give the shared run 3.0 times the solo time. A slower victim is reported as above 3.0 times, not measured.
+* ``top_isolation.test_back_to_back_slow_records`` sends the records to port 0 with ``PORT_MASK``. Every write burst uses ID 0, so the other context's writes on port 0 are acknowledged after the slow records in AXI order, and its run time is logged but not checked.
+* A token bucket's debt survives an abort and reopen. Reopened with the same write bucket of 1 beat per 16 cycles, a context that was aborted while throttled did not complete a 40-vertex layer within 40,000 cycles, and it completed in 1,052 cycles when reopened without the throttle. ``top_isolation.test_abort_holding_output_buffer`` therefore reopens without it. The specification does not state a bucket's level after a kill or a reopen.
 * The protocol models of bw_rob leave out writes, addresses, data, reset and R backpressure, and the pipeline model uses two tags.

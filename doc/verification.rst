@@ -103,13 +103,15 @@ Every top-level test compares the whole feat_out window of each context byte for
    * - ``top_random``
      - ``test_gcn_int8_random_start``: one layer is bit-exact after a random two-state start.
    * - ``top_targets``
-     - ``test_fairness_share``, ``test_port_utilization`` and ``test_victim_slowdown`` measure the three throughput targets of the requirements.
+     - ``test_fairness_share``, ``test_port_utilization`` and ``test_victim_slowdown`` measure the three throughput targets of the requirements. The fairness test counts dispatched edges on the dispatch handshake of bw_cmd (``m_wu_valid``, ``m_wu_ready``, ``NUM_EDGE`` and ``CTX`` of ``m_wu_info``) and checks every context's longest wait between two dispatches against the specification's wait bound. ``test_port_utilization_flen_16`` takes the same measure at 16 features and only reports it, with the layer checked against the model.
+   * - ``top_isolation``
+     - ``test_victim_wide_aggressor``, ``test_victim_read_throttled`` and ``test_victim_write_throttled`` time a victim of equal weight (400 vertices of degree 8, 128 to 64) alone and next to an aggressor, within 2.2 times its solo time. The read-throttled test also checks that the aggressor's read beats in every span of ``T`` cycles stay within depth plus rate times ``T`` / 16. ``test_back_to_back_slow_records`` runs twelve single-unit layers on one context whose completion records are slowed by 6,000 cycles while another context runs. ``test_abort_waiting_on_bucket`` and ``test_abort_holding_output_buffer`` abort a throttled context, check that it quiesces within 1,500 cycles, that the other context completes, and that the reopened context runs a layer. ``test_window_wraps_top`` checks that a window passing the top of the 48-bit space is refused and never reaches a port, and ``test_window_ends_at_top`` runs a layer in a window that ends exactly there.
    * - ``top_features``
      - ``test_bf16_gcn``, ``test_bf16_max_specials``, ``test_gin_chain``, ``test_readout_sum``, ``test_readout_mean_max`` and ``test_sampled_mean``.
    * - ``top_stress``
      - ``test_random_mix``, ``test_ring_wrap``, ``test_reopen_new_rows``, ``test_quiesce_then_reset`` and ``test_port_and_bank_masks``.
    * - ``top_long``
-     - A full-size citation graph, run by hand with ``make bench-top_long`` and not part of ``make test``.
+     - A full-size citation graph, more random mixes and ``test_port_utilization_flen_500`` (the utilization measure at 500 features, reported), run by hand with ``make bench-top_long`` and not part of ``make test``.
 
 Cover points
 ------------

@@ -237,7 +237,8 @@ class MemoryPort:
                 for start, end in _strobe_runs(strobe):
                     if burst.resp == OKAY:
                         env.memory.write(base + start, data[start:end])
-            burst.ready = max(env.cycle + self._latency(self.timing.write_latency),
+            burst.ready = max(env.cycle + self._latency(self.timing.write_latency)
+                              + env.write_delay(address, beats * BEAT),
                               self.last_write_ready.get(awid, 0))
             self.last_write_ready[awid] = burst.ready
             self.writes.append(burst)

@@ -42,8 +42,19 @@ top_targets_TOP        := bw_gnn
 top_targets_MODULE     := test_targets
 top_targets_DIR        := dv/top
 top_targets_FILES      := $(TOP_FILES)
-top_targets_TIMEOUT    := 900
+top_targets_TIMEOUT    := 1500
 top_targets_KNOWN_FAIL := test_fairness_share test_port_utilization
+
+# Victims next to wide and throttled aggressors, slow completion records, aborts and windows
+BENCHES += top_isolation
+top_isolation_TOP        := bw_gnn
+top_isolation_MODULE     := test_isolation
+top_isolation_DIR        := dv/top
+top_isolation_FILES      := $(TOP_FILES)
+top_isolation_TIMEOUT    := 1500
+top_isolation_KNOWN_FAIL := test_victim_wide_aggressor test_victim_read_throttled \
+                            test_victim_write_throttled test_back_to_back_slow_records \
+                            test_window_wraps_top
 
 # Full-size citation graph and more random mixes, run with make bench-top_long
 top_long_TOP     := bw_gnn

@@ -111,6 +111,7 @@ class Env:
         self.stall_watcher = None
         self.beats = []
         self.requests = []
+        self.slow_writes = []
 
     @property
     def cycle(self):
@@ -339,6 +340,11 @@ class Env:
         assert resp == 0, f"register write of {value:#x} to {address:#06x} answered {resp}"
 
     # Port checks
+
+    def write_delay(self, address, length):
+        """Extra response latency of a write burst, from the (start, end, cycles) ranges in slow_writes."""
+        return max((cycles for start, end, cycles in self.slow_writes
+                    if address < end and start < address + length), default=0)
 
     def injects_error(self, address, length):
         return any(address < end and start < address + length for start, end in self.error_ranges)

@@ -4,6 +4,7 @@ import cocotb
 
 from env import cycles_ns
 from test_stress import LAYER_CYCLES, random_mix
+from test_targets import measure_utilization
 from test_top import _single_layer
 
 LONG_CYCLES = 2_000_000
@@ -20,3 +21,10 @@ async def test_gcn_int8_citation_full(dut):
 async def test_random_mix_seeds(dut, seed):
     """More random mixes of four contexts, one test per seed."""
     await random_mix(dut, seed)
+
+
+@cocotb.test(timeout_time=cycles_ns(600_000), timeout_unit="ns")
+async def test_port_utilization_flen_500(dut):
+    """The read-port utilization measure at 500 INT8 features, reported without a limit."""
+    utilization = await measure_utilization(dut, 212, 500, 550_000)
+    dut._log.info("read port utilization at flen_in 500: %.3f (reported, no limit)", utilization)
