@@ -76,4 +76,7 @@ Weaknesses
 * The victim tests of ``top_isolation`` give the shared run 3.0 times the solo time. A slower victim is reported as above 3.0 times, not measured.
 * ``top_isolation.test_back_to_back_slow_records`` sends the records to port 0 with ``PORT_MASK``. Every write burst uses ID 0, so the other context's writes on port 0 are acknowledged after the slow records in AXI order, and its run time is logged but not checked.
 * A token bucket's debt survives an abort and reopen. Reopened with the same write bucket of 1 beat per 16 cycles, a context that was aborted while throttled did not complete a 40-vertex layer within 40,000 cycles, and it completed in 1,052 cycles when reopened without the throttle. ``top_isolation.test_abort_holding_output_buffer`` therefore reopens without it. The specification does not state a bucket's level after a kill or a reopen.
+* The interface specification does not yet state the rule that ``top_isolation.test_window_wraps_top`` checks. The test accepts a refusal when the window is written (SLVERR and no effect) or when the context is opened (it stays closed), and in both cases requires that no request of the context reaches a port.
+* When several completion records of one context are in flight, the record address ``CQ_BASE + 64 * (DONE_COUNT mod CQ_SIZE)`` is read with ``DONE_COUNT`` not yet counting the earlier records. The model places each record by its own completion number.
+* If reads are reserved from the bucket at dispatch, a work unit at ``WU_CAP`` 4,096 and 500 INT8 features can need about 8 beats per term, far more than a depth of 512 beats, so it could never be dispatched unless units are also cut to the bucket depth.
 * The protocol models of bw_rob leave out writes, addresses, data, reset and R backpressure, and the pipeline model uses two tags.
