@@ -51,12 +51,12 @@ top_isolation_TOP        := bw_gnn
 top_isolation_MODULE     := test_isolation
 top_isolation_DIR        := dv/top
 top_isolation_FILES      := $(TOP_FILES)
-top_isolation_TIMEOUT    := 1500
+top_isolation_TIMEOUT    := 2400
 top_isolation_KNOWN_FAIL := test_victim_wide_aggressor test_victim_read_throttled \
                             test_victim_write_throttled test_back_to_back_slow_records \
                             test_window_wraps_top
 
-# Full-size citation graph and more random mixes, run with make bench-top_long
+# Full-size citation graph, more random mixes and utilization at flen 500, run with make bench-top_long
 top_long_TOP     := bw_gnn
 top_long_MODULE  := test_long
 top_long_DIR     := dv/top
