@@ -38,10 +38,6 @@ Failing tests and missed targets
      - The aggressor at 8 beats per 16 cycles and depth 512 reads 4,106 beats above depth plus rate times ``T`` / 16 within one span of 4,549 cycles, which is the debt floor of 4,096 beats, and the victim is not done after 3.0 times its solo time. Reads are not yet reserved from the bucket at dispatch.
    * - ``top_isolation.test_victim_write_throttled``
      - The victim is not done after 3.0 times its solo time next to an aggressor writing at 1 beat per 16 cycles. The output buffer drains in arrival order, so the throttled rows hold every context's writes (DR-03).
-   * - ``top_isolation.test_back_to_back_slow_records``
-     - Of twelve single-unit layers whose completion records take 6,000 cycles to be acknowledged, only five complete. ``RING_HEAD`` reaches 12, ``DONE_COUNT`` stays at 5, only records 1 to 5 are written, and the bw_host checker reports a completion lost to a full queue seven times. bw_host keeps one record in flight and four queued per context and does not stall the context when that queue is full.
-   * - ``top_isolation.test_window_wraps_top``
-     - A graph window whose base plus length passes the top of the 48-bit space is accepted, the context opens, and its ring read wraps to bus address 0 and reaches a port.
 
 Features not built
 ------------------

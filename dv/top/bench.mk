@@ -64,8 +64,7 @@ top_isolation_DIR        := dv/top
 top_isolation_FILES      := $(TOP_FILES)
 top_isolation_TIMEOUT    := 2400
 top_isolation_KNOWN_FAIL := test_victim_wide_aggressor test_victim_read_throttled \
-                            test_victim_write_throttled test_back_to_back_slow_records \
-                            test_window_wraps_top
+                            test_victim_write_throttled
 
 # Full-size citation graph, more random mixes and utilization at flen 500, run with make bench-top_long
 top_long_TOP     := bw_gnn

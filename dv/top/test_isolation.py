@@ -202,8 +202,9 @@ async def test_back_to_back_slow_records(dut):
     env.log.info("posted 12 layers with completion records slowed by 6,000 cycles")
     await env.wait_done(other, LAYER_CYCLES * 2)
     env.log.info("other context done after %d cycles", env.cycle - start)
+    # Records of one context are written one at a time, so twelve take twelve slow round trips
     try:
-        await env.wait_done(busy, 30_000)
+        await env.wait_done(busy, 12 * 6_000 + 30_000)
     except AssertionError as error:
         await describe_records(env, busy)
         raise error
