@@ -43,6 +43,10 @@ rtl/bw_comb_input.v
 rtl/bw_comb_fetch.v
 rtl/bw_comb_out.v
 rtl/bw_comb.v
+rtl/bw_comb_frecip.v
+rtl/bw_comb_fmul.v
+rtl/bw_post_fadd.v
+rtl/bw_post_flane.v
 rtl/bw_post_lane.v
 rtl/bw_post_front.v
 rtl/bw_post_readout.v

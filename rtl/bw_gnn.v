@@ -846,10 +846,28 @@ module bw_gnn (
         .idle            (comb_idle)
     );
 
+    // Tie off the chained-layer paths until bw_comb and bw_pipe carry them
+    wire                             tile_pass = 1'b0;
+    wire                             hw_ready  = 1'b1;
+    wire                             hw_valid;
+    wire                             hw_half;
+    wire [`BW_CTX_W-1:0]             hw_ctx;
+    wire [`BW_VOFF_W-1:0]            hw_vertex;
+    wire [`BW_VOFF_W-1:0]            hw_first;
+    wire [3:0]                       hw_mask;
+    wire [`BW_TILE_OUT*`BW_ACC_W-1:0] hw_data;
+    wire                             hdone_valid;
+    wire                             hdone_half;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire unused_hidden = ^{hw_valid, hw_half, hw_ctx, hw_vertex, hw_first, hw_mask, hw_data, hdone_valid, hdone_half};
+    /* verilator lint_on UNUSEDSIGNAL */
+
     bw_post u_post (
         .clk             (clk),
         .rst_n           (rst_n),
         .ctx_kill        (ctx_kill),
+        .wr_debt         (wr_debt),
         .s_tile_valid    (tile_valid),
         .s_tile_ready    (tile_ready),
         .s_tile_info     (tile_info),
@@ -858,6 +876,7 @@ module bw_gnn (
         .s_tile_data     (tile_data),
         .s_tile_bias     (tile_bias),
         .s_tile_iv_last  (tile_iv_last),
+        .s_tile_pass     (tile_pass),
         .m_wr_valid      (req_wr_valid[`BW_WR_POST]),
         .m_wr_ready      (req_wr_ready[`BW_WR_POST]),
         .m_wr_ctx        (req_wr_ctx[`BW_WR_POST*`BW_CTX_W +: `BW_CTX_W]),
@@ -877,6 +896,16 @@ module bw_gnn (
         .s_wb1_ctx       (wb1_ctx),
         .s_wb1_tag       (wb1_tag),
         .s_wb1_err       (wb1_err),
+        .m_hw_valid      (hw_valid),
+        .m_hw_ready      (hw_ready),
+        .m_hw_half       (hw_half),
+        .m_hw_ctx        (hw_ctx),
+        .m_hw_vertex     (hw_vertex),
+        .m_hw_first      (hw_first),
+        .m_hw_mask       (hw_mask),
+        .m_hw_data       (hw_data),
+        .m_hdone_valid   (hdone_valid),
+        .m_hdone_half    (hdone_half),
         .m_done_valid    (done_valid),
         .m_done_ctx      (done_ctx),
         .m_done_ring_idx (done_ring_idx),

@@ -6,6 +6,7 @@ module bw_post (
     input  wire                                   rst_n,
 
     input  wire [`BW_NCTX-1:0]                    ctx_kill,
+    input  wire [`BW_NCTX-1:0]                    wr_debt,
 
     // Accumulator tiles from bw_comb
     input  wire                                   s_tile_valid,
@@ -16,6 +17,7 @@ module bw_post (
     input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      s_tile_data,
     input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      s_tile_bias,
     input  wire                                   s_tile_iv_last,
+    input  wire                                   s_tile_pass,
 
     // Output writes
     output wire                                   m_wr_valid,
@@ -38,6 +40,18 @@ module bw_post (
     input  wire [`BW_TAG_W-1:0]                   s_wb1_tag,
     input  wire                                   s_wb1_err,
 
+    // Hidden rows of a chained layer to bw_pipe
+    output wire                                   m_hw_valid,
+    input  wire                                   m_hw_ready,
+    output wire                                   m_hw_half,
+    output wire [`BW_CTX_W-1:0]                   m_hw_ctx,
+    output wire [`BW_VOFF_W-1:0]                  m_hw_vertex,
+    output wire [`BW_VOFF_W-1:0]                  m_hw_first,
+    output wire [3:0]                             m_hw_mask,
+    output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      m_hw_data,
+    output wire                                   m_hdone_valid,
+    output wire                                   m_hdone_half,
+
     // Layer completions to bw_host and bw_cmd
     output wire                                   m_done_valid,
     output wire [`BW_CTX_W-1:0]                   m_done_ctx,
@@ -47,15 +61,21 @@ module bw_post (
 );
 
     localparam LANES     = `BW_TILE_OUT;
-    localparam RING      = 1024;
+    localparam FLANES    = `BW_TILE_OUT / 2;
     localparam RING_W    = 10;
-    localparam GROUPS    = 8;
-    localparam GROUP_W   = 3;
+    localparam REGION    = 512;
+    localparam REGION_W  = 9;
+    localparam GROUPS    = 16;
+    localparam GROUP_W   = 4;
+    localparam RECORD_W  = 3;
     localparam LANE_LAT  = 5;
     localparam STAGES    = LANE_LAT + 1;
+    localparam HW_DEPTH  = 8;
+    localparam HW_W      = 1 + `BW_CTX_W + 2 * `BW_VOFF_W + 4 + 1 + 1 + LANES * 8;
 
     integer index;
     genvar  lane;
+    genvar  region;
 
     // Tags and error responses are not needed here; bw_rob faults the context on an error
     /* verilator lint_off UNUSEDSIGNAL */
@@ -91,6 +111,14 @@ module bw_post (
     wire                  beat_relu;
     wire [LANES*`BW_ACC_W-1:0] beat_data;
     wire [LANES*`BW_ACC_W-1:0] beat_bias;
+    wire                  beat_float;
+    wire                  beat_sub;
+    wire                  beat_hidden;
+    wire                  beat_half;
+    wire [`BW_VOFF_W-1:0] beat_voff;
+    wire [`BW_VOFF_W-1:0] beat_col;
+    wire [3:0]            beat_mask;
+    wire                  beat_iv_last;
 
     bw_post_front u_front (
         .clk            (clk),
@@ -104,6 +132,7 @@ module bw_post (
         .s_tile_data    (s_tile_data),
         .s_tile_bias    (s_tile_bias),
         .s_tile_iv_last (s_tile_iv_last),
+        .s_tile_pass    (s_tile_pass),
         .beat_valid     (beat_valid),
         .beat_take      (beat_take),
         .beat_killed    (beat_killed),
@@ -131,7 +160,15 @@ module bw_post (
         .beat_shift     (beat_shift),
         .beat_relu      (beat_relu),
         .beat_data      (beat_data),
-        .beat_bias      (beat_bias)
+        .beat_bias      (beat_bias),
+        .beat_float     (beat_float),
+        .beat_sub       (beat_sub),
+        .beat_hidden    (beat_hidden),
+        .beat_half      (beat_half),
+        .beat_voff      (beat_voff),
+        .beat_col       (beat_col),
+        .beat_mask      (beat_mask),
+        .beat_iv_last   (beat_iv_last)
     );
 
     // Readout job of the layer that has just ended
@@ -141,6 +178,7 @@ module bw_post (
     reg                   ro_armed_reg;
     reg  [`BW_CTX_W-1:0]  ro_ctx_reg;
     reg                   ro_mean_reg;
+    reg                   ro_float_reg;
     reg  [`BW_OFF_W-1:0]  ro_ptr_reg;
     reg  [`BW_FLEN_W-1:0] ro_flen_reg;
     reg  [`BW_VTX_W-1:0]  ro_count_reg;
@@ -155,38 +193,123 @@ module bw_post (
     assign em_span  = {3'd0, ro_reach[13:6]};
     assign ro_armed = ro_armed_reg;
 
-    // Ring space and group records
-    reg  [RING_W-1:0]     alloc_ptr_reg;
-    reg  [RING_W:0]       ring_used_reg;
-    reg  [GROUP_W:0]      group_tail_reg;
-    reg  [GROUP_W:0]      group_head_reg;
-    reg  [RING_W-1:0]     cur_start_reg;
-    reg  [GROUP_W-1:0]    cur_slot_reg;
+    // Region rings, group record queues and owners
+    reg  [REGION_W-1:0]   alloc_ptr_reg [0:1];
+    reg  [RING_W:0]       used_reg      [0:1];
+    reg  [RECORD_W:0]     tail_reg      [0:1];
+    reg  [RECORD_W:0]     head_reg      [0:1];
+    reg  [`BW_CTX_W-1:0]  owner_reg     [0:1];
+    reg                   big_reg;
 
-    wire [RING_W:0]       ring_free   = RING[RING_W:0] - ring_used_reg;
-    wire                  groups_full = (group_tail_reg - group_head_reg) == GROUPS[GROUP_W:0];
-    wire                  alloc_block = beat_first && !beat_killed && ((ring_free < beat_span) || groups_full);
-    wire                  in_keep     = beat_take && !beat_killed;
-    wire                  alloc       = in_keep && beat_first;
-    wire                  alloc_any   = alloc || em_alloc;
-    wire [RING_W:0]       alloc_span  = em_alloc ? em_span : beat_span;
+    // Group of each half that still waits for beats
+    reg  [1:0]            open_reg;
+    reg  [1:0]            open_region_reg;
+    reg  [`BW_CTX_W-1:0]  open_ctx_reg  [0:1];
 
-    // Beats wait while a readout row is being written, so the row sees every beat of its layer
-    assign beat_take = beat_valid && !alloc_block && !ro_armed;
+    wire [1:0]            region_empty;
+    wire [1:0]            region_full;
+    wire [RING_W:0]       region_free   [0:1];
+    wire [1:0]            open_other;
+    wire [1:0]            open_any;
 
-    // Position of the beat within its group
-    wire [RING_W-1:0]     beat_start  = alloc ? alloc_ptr_reg : cur_start_reg;
-    wire [GROUP_W-1:0]    beat_slot   = alloc ? group_tail_reg[GROUP_W-1:0] : cur_slot_reg;
+    generate
+        for (region = 0; region < 2; region = region + 1) begin : g_region_state
+            wire [RECORD_W:0] held_records = tail_reg[region] - head_reg[region];
 
-    always @(posedge clk) begin
-        if (alloc) begin
-            cur_start_reg <= alloc_ptr_reg;
-            cur_slot_reg  <= group_tail_reg[GROUP_W-1:0];
+            assign region_empty[region] = (held_records == {(RECORD_W+1){1'b0}}) && !(region == 1 && big_reg);
+            assign region_full[region]  = held_records[RECORD_W];
+            assign region_free[region]  = REGION[RING_W:0] - used_reg[region];
+            assign open_other[region]   = open_reg[!beat_half] && (open_region_reg[!beat_half] == region[0]);
+            assign open_any[region]     = (open_reg[0] && (open_region_reg[0] == region[0])) ||
+                                          (open_reg[1] && (open_region_reg[1] == region[0]));
+        end
+    endgenerate
+
+    // Choose a region: the one the context already holds, else an empty one
+    wire [1:0] beat_own = {!region_empty[1] && (owner_reg[1] == beat_ctx) && !open_other[1],
+                           !region_empty[0] && (owner_reg[0] == beat_ctx) && !open_other[0]};
+    wire [1:0] em_own   = {!region_empty[1] && (owner_reg[1] == ro_ctx_reg) && !open_any[1],
+                           !region_empty[0] && (owner_reg[0] == ro_ctx_reg) && !open_any[0]};
+
+    reg        beat_has_region;
+    reg        beat_region;
+    reg        em_has_region;
+    reg        em_region;
+
+    always @* begin
+        beat_has_region = 1'b1;
+        beat_region     = beat_half;
+        if (beat_own[beat_half]) begin
+            beat_region = beat_half;
+        end else if (beat_own[!beat_half]) begin
+            beat_region = !beat_half;
+        end else if (region_empty[beat_half]) begin
+            beat_region = beat_half;
+        end else if (region_empty[!beat_half]) begin
+            beat_region = !beat_half;
+        end else begin
+            beat_has_region = 1'b0;
+        end
+        em_has_region = 1'b1;
+        em_region     = 1'b0;
+        if (em_own[0]) begin
+            em_region = 1'b0;
+        end else if (em_own[1]) begin
+            em_region = 1'b1;
+        end else if (region_empty[0]) begin
+            em_region = 1'b0;
+        end else if (region_empty[1]) begin
+            em_region = 1'b1;
+        end else begin
+            em_has_region = 1'b0;
         end
     end
 
-    // Requantize all lanes
-    wire [LANES*8-1:0] lane_out;
+    // A group over one region takes both, once both are empty
+    wire beat_big  = beat_span > REGION[RING_W:0];
+    wire beat_fits = !big_reg && (beat_big ? (region_empty == 2'b11) :
+                                  (beat_has_region && !region_full[beat_region] &&
+                                   (region_free[beat_region] >= beat_span)));
+    wire em_fits   = !big_reg && em_has_region && !region_full[em_region] && (region_free[em_region] >= em_span);
+
+    // Hidden rows wait for room in their queue, and BF16 readout folds run one at a time
+    wire       hw_room;
+    wire       fold_stall;
+    wire       alloc_block = beat_first && !beat_hidden && !beat_killed && !beat_fits;
+
+    assign beat_take = beat_valid && !alloc_block && !ro_armed && !(beat_hidden && !hw_room) && !fold_stall;
+
+    wire                  in_keep      = beat_take && !beat_killed;
+    wire                  alloc        = in_keep && beat_first && !beat_hidden;
+    wire                  alloc_any    = alloc || em_alloc;
+    wire                  alloc_region = em_alloc ? em_region : (!beat_big && beat_region);
+    wire                  alloc_big    = !em_alloc && beat_big;
+    wire [RING_W:0]       alloc_span   = em_alloc ? em_span : beat_span;
+    wire [GROUP_W-1:0]    alloc_slot   = {alloc_region, tail_reg[alloc_region][RECORD_W-1:0]};
+    wire [RING_W-1:0]     alloc_start  = alloc_big ? {RING_W{1'b0}} : {alloc_region, alloc_ptr_reg[alloc_region]};
+
+    // Position of the beat within its group, kept per half because two intervals may interleave
+    reg  [RING_W-1:0]     cur_start_reg [0:1];
+    reg  [GROUP_W-1:0]    cur_slot_reg  [0:1];
+    reg  [1:0]            cur_big_reg;
+
+    wire [RING_W-1:0]     beat_start   = alloc ? alloc_start : cur_start_reg[beat_half];
+    wire [GROUP_W-1:0]    beat_slot    = alloc ? alloc_slot : cur_slot_reg[beat_half];
+    wire                  beat_in_big  = alloc ? alloc_big : cur_big_reg[beat_half];
+    wire [RING_W-1:0]     beat_pos     = beat_in_big ? (beat_start + beat_rel_byte[15:6]) :
+                                         {beat_start[RING_W-1], beat_start[REGION_W-1:0] + beat_rel_byte[14:6]};
+
+    always @(posedge clk) begin
+        if (alloc) begin
+            cur_start_reg[beat_half] <= alloc_start;
+            cur_slot_reg[beat_half]  <= alloc_slot;
+            cur_big_reg[beat_half]   <= alloc_big;
+        end
+    end
+
+    // Requantize all lanes, or apply the BF16 post processing to half a beat
+    wire [LANES*8-1:0]  int_out;
+    wire [FLANES*16-1:0] float_out;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
@@ -197,24 +320,43 @@ module bw_post (
                 .mult  (beat_mult),
                 .shift (beat_shift),
                 .relu  (beat_relu),
-                .out   (lane_out[8*lane +: 8])
+                .out   (int_out[8*lane +: 8])
+            );
+        end
+
+        for (lane = 0; lane < FLANES; lane = lane + 1) begin : g_flane
+            bw_post_flane u_flane (
+                .clk  (clk),
+                .sum  (beat_data[`BW_ACC_W*(lane + FLANES*beat_sub) +: `BW_ACC_W]),
+                .bias (beat_bias[`BW_ACC_W*(lane + FLANES*beat_sub) +: `BW_ACC_W]),
+                .relu (beat_relu),
+                .out  (float_out[16*lane +: 16])
             );
         end
     endgenerate
 
     // Carry the placement of each beat beside the lanes
-    reg                   pipe_valid_reg [0:STAGES-1];
-    reg [`BW_CTX_W-1:0]   pipe_ctx_reg   [0:STAGES-1];
-    reg [RING_W-1:0]      pipe_pos_reg   [0:STAGES-1];
-    reg [5:0]             pipe_rot_reg   [0:STAGES-1];
-    reg [6:0]             pipe_bytes_reg [0:STAGES-1];
-    reg [GROUP_W-1:0]     pipe_slot_reg  [0:STAGES-1];
-    reg                   pipe_last_reg  [0:STAGES-1];
-    reg                   pipe_done_reg  [0:STAGES-1];
-    reg                   pipe_fold_reg  [0:STAGES-1];
-    reg                   pipe_init_reg  [0:STAGES-1];
-    reg                   pipe_max_reg   [0:STAGES-1];
-    reg [3:0]             pipe_tile_reg  [0:STAGES-1];
+    reg                   pipe_valid_reg  [0:STAGES-1];
+    reg [`BW_CTX_W-1:0]   pipe_ctx_reg    [0:STAGES-1];
+    reg [RING_W-1:0]      pipe_pos_reg    [0:STAGES-1];
+    reg                   pipe_big_reg    [0:STAGES-1];
+    reg [5:0]             pipe_rot_reg    [0:STAGES-1];
+    reg [6:0]             pipe_bytes_reg  [0:STAGES-1];
+    reg [GROUP_W-1:0]     pipe_slot_reg   [0:STAGES-1];
+    reg                   pipe_last_reg   [0:STAGES-1];
+    reg                   pipe_done_reg   [0:STAGES-1];
+    reg                   pipe_fold_reg   [0:STAGES-1];
+    reg                   pipe_init_reg   [0:STAGES-1];
+    reg                   pipe_max_reg    [0:STAGES-1];
+    reg [3:0]             pipe_tile_reg   [0:STAGES-1];
+    reg                   pipe_float_reg  [0:STAGES-1];
+    reg                   pipe_sub_reg    [0:STAGES-1];
+    reg                   pipe_hidden_reg [0:STAGES-1];
+    reg                   pipe_half_reg   [0:STAGES-1];
+    reg [`BW_VOFF_W-1:0]  pipe_voff_reg   [0:STAGES-1];
+    reg [`BW_VOFF_W-1:0]  pipe_col_reg    [0:STAGES-1];
+    reg [3:0]             pipe_mask_reg   [0:STAGES-1];
+    reg                   pipe_ivl_reg    [0:STAGES-1];
 
     // Readout beats join the placement pipeline at the rotate stage
     wire                  em_inject;
@@ -236,45 +378,73 @@ module bw_post (
             for (index = 1; index < STAGES; index = index + 1) begin
                 pipe_valid_reg[index] <= pipe_valid_reg[index-1];
             end
-            pipe_valid_reg[LANE_LAT] <= pipe_valid_reg[LANE_LAT-1] || em_inject;
+            pipe_valid_reg[LANE_LAT] <= (pipe_valid_reg[LANE_LAT-1] && !pipe_hidden_reg[LANE_LAT-1]) || em_inject;
         end
-        pipe_ctx_reg[0]   <= beat_ctx;
-        pipe_pos_reg[0]   <= beat_start + beat_rel_byte[15:6];
-        pipe_rot_reg[0]   <= beat_rel_byte[5:0];
-        pipe_bytes_reg[0] <= beat_bytes;
-        pipe_slot_reg[0]  <= beat_slot;
-        pipe_last_reg[0]  <= beat_last;
-        pipe_done_reg[0]  <= beat_layer_end && (beat_ro_mode == `BW_RO_NONE);
-        pipe_fold_reg[0]  <= beat_fold;
-        pipe_init_reg[0]  <= beat_init;
-        pipe_max_reg[0]   <= beat_max;
-        pipe_tile_reg[0]  <= beat_tile;
+        pipe_ctx_reg[0]    <= beat_ctx;
+        pipe_pos_reg[0]    <= beat_pos;
+        pipe_big_reg[0]    <= beat_in_big;
+        pipe_rot_reg[0]    <= beat_rel_byte[5:0];
+        pipe_bytes_reg[0]  <= beat_bytes;
+        pipe_slot_reg[0]   <= beat_slot;
+        pipe_last_reg[0]   <= beat_last;
+        pipe_done_reg[0]   <= beat_layer_end && (beat_ro_mode == `BW_RO_NONE);
+        pipe_fold_reg[0]   <= beat_fold;
+        pipe_init_reg[0]   <= beat_init;
+        pipe_max_reg[0]    <= beat_max;
+        pipe_tile_reg[0]   <= beat_tile;
+        pipe_float_reg[0]  <= beat_float;
+        pipe_sub_reg[0]    <= beat_sub;
+        pipe_hidden_reg[0] <= beat_hidden;
+        pipe_half_reg[0]   <= beat_half;
+        pipe_voff_reg[0]   <= beat_voff;
+        pipe_col_reg[0]    <= beat_col;
+        pipe_mask_reg[0]   <= beat_mask;
+        pipe_ivl_reg[0]    <= beat_iv_last;
         for (index = 1; index < STAGES; index = index + 1) begin
-            pipe_ctx_reg[index]   <= pipe_ctx_reg[index-1];
-            pipe_pos_reg[index]   <= pipe_pos_reg[index-1];
-            pipe_rot_reg[index]   <= pipe_rot_reg[index-1];
-            pipe_bytes_reg[index] <= pipe_bytes_reg[index-1];
-            pipe_slot_reg[index]  <= pipe_slot_reg[index-1];
-            pipe_last_reg[index]  <= pipe_last_reg[index-1];
-            pipe_done_reg[index]  <= pipe_done_reg[index-1];
-            pipe_fold_reg[index]  <= pipe_fold_reg[index-1];
-            pipe_init_reg[index]  <= pipe_init_reg[index-1];
-            pipe_max_reg[index]   <= pipe_max_reg[index-1];
-            pipe_tile_reg[index]  <= pipe_tile_reg[index-1];
+            pipe_ctx_reg[index]    <= pipe_ctx_reg[index-1];
+            pipe_pos_reg[index]    <= pipe_pos_reg[index-1];
+            pipe_big_reg[index]    <= pipe_big_reg[index-1];
+            pipe_rot_reg[index]    <= pipe_rot_reg[index-1];
+            pipe_bytes_reg[index]  <= pipe_bytes_reg[index-1];
+            pipe_slot_reg[index]   <= pipe_slot_reg[index-1];
+            pipe_last_reg[index]   <= pipe_last_reg[index-1];
+            pipe_done_reg[index]   <= pipe_done_reg[index-1];
+            pipe_fold_reg[index]   <= pipe_fold_reg[index-1];
+            pipe_init_reg[index]   <= pipe_init_reg[index-1];
+            pipe_max_reg[index]    <= pipe_max_reg[index-1];
+            pipe_tile_reg[index]   <= pipe_tile_reg[index-1];
+            pipe_float_reg[index]  <= pipe_float_reg[index-1];
+            pipe_sub_reg[index]    <= pipe_sub_reg[index-1];
+            pipe_hidden_reg[index] <= pipe_hidden_reg[index-1];
+            pipe_half_reg[index]   <= pipe_half_reg[index-1];
+            pipe_voff_reg[index]   <= pipe_voff_reg[index-1];
+            pipe_col_reg[index]    <= pipe_col_reg[index-1];
+            pipe_mask_reg[index]   <= pipe_mask_reg[index-1];
+            pipe_ivl_reg[index]    <= pipe_ivl_reg[index-1];
         end
         if (em_inject) begin
-            pipe_ctx_reg[LANE_LAT]  <= em_ctx;
-            pipe_slot_reg[LANE_LAT] <= em_slot;
-            pipe_last_reg[LANE_LAT] <= em_last;
-            pipe_done_reg[LANE_LAT] <= em_last;
+            pipe_ctx_reg[LANE_LAT]    <= em_ctx;
+            pipe_slot_reg[LANE_LAT]   <= em_slot;
+            pipe_last_reg[LANE_LAT]   <= em_last;
+            pipe_done_reg[LANE_LAT]   <= em_last;
+            pipe_hidden_reg[LANE_LAT] <= 1'b0;
         end
     end
 
+    // Pick the finished bytes of each beat
+    wire                 out_float = pipe_float_reg[LANE_LAT-1];
+    wire [LANES*8-1:0]   lane_out  = out_float ? float_out : int_out;
+
     // Rotate finished bytes onto their byte lanes; the stage before the RAM
+    wire                 out_hidden = pipe_valid_reg[LANE_LAT-1] && pipe_hidden_reg[LANE_LAT-1];
     wire [`BW_CTX_W-1:0] rot_ctx   = em_inject ? em_ctx : pipe_ctx_reg[LANE_LAT-1];
-    wire                 rot_valid = (pipe_valid_reg[LANE_LAT-1] || em_inject) && !ctx_kill[rot_ctx];
+    wire                 rot_valid = ((pipe_valid_reg[LANE_LAT-1] && !pipe_hidden_reg[LANE_LAT-1]) || em_inject) &&
+                                     !ctx_kill[rot_ctx];
     wire [5:0]           rot       = em_inject ? em_rot : pipe_rot_reg[LANE_LAT-1];
     wire [RING_W-1:0]    rot_pos   = em_inject ? em_pos : pipe_pos_reg[LANE_LAT-1];
+    wire                 rot_big   = !em_inject && pipe_big_reg[LANE_LAT-1];
+    wire [RING_W-1:0]    rot_next  = rot_big ? rot_pos + 1'b1 :
+                                     {rot_pos[RING_W-1], rot_pos[REGION_W-1:0] + 1'b1};
     wire [6:0]           rot_bytes = em_inject ? em_bytes : pipe_bytes_reg[LANE_LAT-1];
     wire [LANES*8-1:0]   rot_data  = em_inject ? em_data : lane_out;
 
@@ -294,7 +464,7 @@ module bw_post (
                 end
                 // The top lane never wraps into the next beat
                 /* verilator lint_off CMPCONST */
-                bank_addr_reg[lane] <= rot_pos + {9'd0, (lane[5:0] < rot)};
+                bank_addr_reg[lane] <= (lane[5:0] < rot) ? rot_next : rot_pos;
                 /* verilator lint_on CMPCONST */
                 bank_data_reg[lane] <= rot_data[8*element +: 8];
             end
@@ -321,6 +491,7 @@ module bw_post (
     reg  [6:0]          em_bytes_reg [0:EM_LAT-1];
     reg  [EM_LAT-1:0]   em_last_reg;
     wire [32:0]         ro_recip;
+    wire [31:0]         ro_frecip;
     reg                 lanes_busy;
     wire                fold_busy;
     wire                emit_out_valid;
@@ -329,7 +500,7 @@ module bw_post (
     wire em_issue  = (em_state_reg == EM_EMIT) && !em_killed;
     wire em_final  = em_left_reg <= 13'd64;
 
-    assign em_alloc  = (em_state_reg == EM_ALLOC) && !em_killed && (ring_free >= em_span) && !groups_full;
+    assign em_alloc  = (em_state_reg == EM_ALLOC) && !em_killed && em_fits;
     assign em_inject = emit_out_valid;
     assign em_ctx    = ro_ctx_reg;
     assign em_pos    = em_pos_reg[EM_LAT-1];
@@ -337,6 +508,26 @@ module bw_post (
     assign em_bytes  = em_bytes_reg[EM_LAT-1];
     assign em_slot   = em_slot_reg;
     assign em_last   = em_last_reg[EM_LAT-1];
+
+    // Hold back readout beats that would overlap a BF16 fold
+    reg fold_in_pipe;
+    reg float_in_pipe;
+
+    always @* begin
+        fold_in_pipe  = 1'b0;
+        float_in_pipe = 1'b0;
+        for (index = 0; index < LANE_LAT; index = index + 1) begin
+            if (pipe_valid_reg[index] && pipe_fold_reg[index]) begin
+                fold_in_pipe = 1'b1;
+                if (pipe_float_reg[index]) begin
+                    float_in_pipe = 1'b1;
+                end
+            end
+        end
+    end
+
+    assign fold_stall = beat_fold && !beat_killed &&
+                        (float_in_pipe || (fold_busy && beat_float) || (fold_in_pipe && beat_float));
 
     // Fold outputs into the readout rows
     bw_post_readout u_readout (
@@ -348,6 +539,8 @@ module bw_post (
         .fold_tile      (pipe_tile_reg[LANE_LAT-1]),
         .fold_init      (pipe_init_reg[LANE_LAT-1]),
         .fold_max       (pipe_max_reg[LANE_LAT-1]),
+        .fold_float     (out_float),
+        .fold_sub       (pipe_sub_reg[LANE_LAT-1]),
         .fold_data      (lane_out),
         .fold_busy      (fold_busy),
         .emit_valid     (em_issue),
@@ -355,7 +548,9 @@ module bw_post (
         .emit_tile      (em_tile_reg),
         .emit_quarter   (em_quarter_reg),
         .emit_mean      (ro_mean_reg),
+        .emit_float     (ro_float_reg),
         .emit_recip     (ro_recip),
+        .emit_frecip    (ro_frecip),
         .emit_out_valid (emit_out_valid),
         .emit_out_data  (em_data)
     );
@@ -364,6 +559,12 @@ module bw_post (
         .clk   (clk),
         .count (ro_count_reg),
         .recip (ro_recip)
+    );
+
+    bw_comb_frecip u_frecip (
+        .clk   (clk),
+        .count (ro_count_reg),
+        .recip (ro_frecip)
     );
 
     always @* begin
@@ -423,6 +624,7 @@ module bw_post (
         if ((em_state_reg == EM_IDLE) && in_keep && beat_layer_end) begin
             ro_ctx_reg   <= beat_ctx;
             ro_mean_reg  <= (beat_ro_mode == `BW_RO_MEAN);
+            ro_float_reg <= beat_float;
             ro_ptr_reg   <= beat_ro_ptr;
             ro_flen_reg  <= beat_flen;
             ro_count_reg <= beat_ro_count;
@@ -434,8 +636,8 @@ module bw_post (
             em_wait_reg <= 6'd0;
         end
         if (em_alloc) begin
-            em_start_reg   <= alloc_ptr_reg;
-            em_slot_reg    <= group_tail_reg[GROUP_W-1:0];
+            em_start_reg   <= alloc_start;
+            em_slot_reg    <= alloc_slot;
             em_tile_reg    <= 4'd0;
             em_quarter_reg <= 2'd0;
             em_left_reg    <= {ro_flen_reg, 2'b00};
@@ -455,7 +657,7 @@ module bw_post (
         end else begin
             em_valid_reg <= {em_valid_reg[EM_LAT-2:0], em_issue};
         end
-        em_pos_reg[0]   <= em_start_reg + {4'd0, em_tile_reg, em_quarter_reg};
+        em_pos_reg[0]   <= {em_start_reg[RING_W-1], em_start_reg[REGION_W-1:0] + {3'd0, em_tile_reg, em_quarter_reg}};
         em_bytes_reg[0] <= em_final ? em_left_reg[6:0] : 7'd64;
         em_last_reg     <= {em_last_reg[EM_LAT-2:0], em_final};
         for (index = 1; index < EM_LAT; index = index + 1) begin
@@ -474,6 +676,7 @@ module bw_post (
     reg  [`BW_OFF_W-7:0]  group_beat_reg  [0:GROUPS-1];
     reg  [RING_W:0]       group_span_reg  [0:GROUPS-1];
     reg  [RING_W-1:0]     group_start_reg [0:GROUPS-1];
+    reg                   group_big_reg   [0:GROUPS-1];
     reg  [5:0]            group_off_reg   [0:GROUPS-1];
     reg  [5:0]            group_end_reg   [0:GROUPS-1];
     reg                   group_done_reg  [0:GROUPS-1];
@@ -488,6 +691,7 @@ module bw_post (
     reg  [`BW_OFF_W-1:0]  rec_x_out_reg;
     reg  [RING_W:0]       rec_span_reg;
     reg  [RING_W-1:0]     rec_start_reg;
+    reg                   rec_big_reg;
     reg  [5:0]            rec_off_reg;
     reg  [5:0]            rec_end_reg;
     reg  [`BW_RING_W-1:0] rec_ring_reg;
@@ -503,9 +707,10 @@ module bw_post (
         end else begin
             rec_valid_reg <= alloc_any;
         end
-        rec_slot_reg    <= group_tail_reg[GROUP_W-1:0];
-        rec_start_reg   <= alloc_ptr_reg;
-        rec_span_reg    <= alloc_span;
+        rec_slot_reg  <= alloc_slot;
+        rec_start_reg <= alloc_start;
+        rec_big_reg   <= alloc_big;
+        rec_span_reg  <= alloc_span;
         if (em_alloc) begin
             rec_ctx_reg     <= ro_ctx_reg;
             rec_product_reg <= {`BW_OFF_W{1'b0}};
@@ -529,6 +734,7 @@ module bw_post (
             group_beat_reg[rec_slot_reg]  <= rec_base[`BW_OFF_W-1:6];
             group_span_reg[rec_slot_reg]  <= rec_span_reg;
             group_start_reg[rec_slot_reg] <= rec_start_reg;
+            group_big_reg[rec_slot_reg]   <= rec_big_reg;
             group_off_reg[rec_slot_reg]   <= rec_off_reg;
             group_end_reg[rec_slot_reg]   <= rec_end_reg;
             group_ring_reg[rec_slot_reg]  <= rec_ring_reg;
@@ -539,60 +745,90 @@ module bw_post (
         end
     end
 
-    // Flush the oldest group in bursts
+    // Flush complete groups in bursts, each region from its own cursor
     localparam FLUSH_IDLE  = 2'd0;
     localparam FLUSH_ADDR  = 2'd1;
     localparam FLUSH_DATA  = 2'd2;
 
     reg  [1:0]            flush_state_reg;
-    reg  [`BW_OFF_W-7:0]  flush_beat_reg;
-    reg  [RING_W:0]       flush_left_reg;
-    reg  [RING_W-1:0]     flush_pos_reg;
-    reg                   flush_first_reg;
+    reg                   flush_region_reg;
+    reg                   flush_turn_reg;
+    reg  [1:0]            cursor_live_reg;
+    reg  [`BW_OFF_W-7:0]  cursor_beat_reg  [0:1];
+    reg  [RING_W:0]       cursor_left_reg  [0:1];
+    reg  [RING_W-1:0]     cursor_pos_reg   [0:1];
+    reg  [1:0]            cursor_first_reg;
     reg  [4:0]            burst_left_reg;
 
-    wire [GROUP_W-1:0]    head        = group_head_reg[GROUP_W-1:0];
-    wire                  rec_pending = rec_valid_reg && (rec_slot_reg == head);
-    wire                  head_valid  = (group_head_reg != group_tail_reg) && !rec_pending;
-    wire [`BW_CTX_W-1:0]  head_ctx    = group_ctx_reg[head];
-    wire                  head_killed = ctx_kill[head_ctx];
-    wire [4:0]            to_boundary = 5'd16 - {1'b0, flush_beat_reg[3:0]};
-    wire [4:0]            burst_beats = (flush_left_reg < {6'd0, to_boundary}) ? flush_left_reg[4:0] : to_boundary;
+    wire [GROUP_W-1:0]    head_slot   [0:1];
+    wire [`BW_CTX_W-1:0]  head_ctx    [0:1];
+    wire [1:0]            head_drop;
+    wire [1:0]            head_ready;
+
+    generate
+        for (region = 0; region < 2; region = region + 1) begin : g_region_head
+            wire rec_pending = rec_valid_reg && (rec_slot_reg == head_slot[region]);
+            wire valid       = (head_reg[region] != tail_reg[region]) && !rec_pending;
+
+            assign head_slot[region]  = {region[0], head_reg[region][RECORD_W-1:0]};
+            assign head_ctx[region]   = group_ctx_reg[head_slot[region]];
+            assign head_drop[region]  = valid && ctx_kill[head_ctx[region]];
+            assign head_ready[region] = valid && !ctx_kill[head_ctx[region]] &&
+                                        group_complete_reg[head_slot[region]] && !wr_debt[head_ctx[region]];
+        end
+    endgenerate
+
+    // Drop a killed head first, then take turns between ready regions
+    wire                  idle_state  = flush_state_reg == FLUSH_IDLE;
+    wire                  drop_any    = idle_state && (head_drop != 2'b00);
+    wire                  drop_region = !head_drop[0];
+    wire                  start_any   = idle_state && !drop_any && (head_ready != 2'b00);
+    wire                  start_region = head_ready[!flush_turn_reg] ? !flush_turn_reg : flush_turn_reg;
+
+    wire                  sel         = flush_region_reg;
+    wire [GROUP_W-1:0]    sel_slot    = head_slot[sel];
+    wire [`BW_CTX_W-1:0]  sel_ctx     = head_ctx[sel];
+    wire                  sel_killed  = ctx_kill[sel_ctx];
+    wire [`BW_OFF_W-7:0]  sel_beat    = cursor_beat_reg[sel];
+    wire [RING_W:0]       sel_left    = cursor_left_reg[sel];
+    wire [4:0]            to_boundary = 5'd16 - {1'b0, sel_beat[3:0]};
+    wire [4:0]            burst_beats = (sel_left < {6'd0, to_boundary}) ? sel_left[4:0] : to_boundary;
 
     wire                  wd_space;
     wire                  data_read   = (flush_state_reg == FLUSH_DATA) && wd_space;
-    wire                  group_end   = data_read && (flush_left_reg == 11'd1);
-    wire                  drop_head   = (flush_state_reg == FLUSH_IDLE) && head_valid && head_killed;
-    wire                  start_head  = (flush_state_reg == FLUSH_IDLE) && head_valid && !head_killed &&
-                                        group_complete_reg[head];
+    wire                  group_end   = data_read && (sel_left == 11'd1);
 
     assign m_wr_valid  = rst_n && (flush_state_reg == FLUSH_ADDR);
-    assign m_wr_ctx    = head_ctx;
-    assign m_wr_offset = {flush_beat_reg, 6'd0};
+    assign m_wr_ctx    = sel_ctx;
+    assign m_wr_offset = {sel_beat, 6'd0};
     assign m_wr_len    = burst_beats[3:0] - 4'd1;
-    assign m_wr_tag    = {{(`BW_TAG_W - `BW_CTX_W){1'b0}}, head_ctx};
+    assign m_wr_tag    = {{(`BW_TAG_W - `BW_CTX_W){1'b0}}, sel_ctx};
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            flush_state_reg <= FLUSH_IDLE;
+            flush_state_reg  <= FLUSH_IDLE;
+            flush_region_reg <= 1'b0;
+            flush_turn_reg   <= 1'b0;
         end else begin
             case (flush_state_reg)
                 FLUSH_IDLE: begin
-                    if (start_head) begin
-                        flush_state_reg <= FLUSH_ADDR;
+                    if (start_any) begin
+                        flush_state_reg  <= FLUSH_ADDR;
+                        flush_region_reg <= start_region;
+                        flush_turn_reg   <= start_region;
                     end
                 end
                 // A request taken in the cycle of a kill still owes its data beats
                 FLUSH_ADDR: begin
                     if (m_wr_ready) begin
                         flush_state_reg <= FLUSH_DATA;
-                    end else if (head_killed) begin
+                    end else if (sel_killed) begin
                         flush_state_reg <= FLUSH_IDLE;
                     end
                 end
                 FLUSH_DATA: begin
                     if (data_read && (burst_left_reg == 5'd1)) begin
-                        flush_state_reg <= group_end ? FLUSH_IDLE : FLUSH_ADDR;
+                        flush_state_reg <= FLUSH_IDLE;
                     end
                 end
                 default: begin
@@ -602,17 +838,33 @@ module bw_post (
         end
     end
 
+    // Release ring space and group records
+    wire               retire        = group_end || drop_any;
+    wire               retire_region = group_end ? sel : drop_region;
+    wire [GROUP_W-1:0] retire_slot   = head_slot[retire_region];
+
     always @(posedge clk) begin
-        if (start_head) begin
-            flush_beat_reg  <= group_beat_reg[head];
-            flush_left_reg  <= group_span_reg[head];
-            flush_pos_reg   <= group_start_reg[head];
-            flush_first_reg <= 1'b1;
+        if (!rst_n) begin
+            cursor_live_reg <= 2'b00;
+        end else begin
+            if (start_any && !cursor_live_reg[start_region]) begin
+                cursor_live_reg[start_region] <= 1'b1;
+            end
+            if (retire) begin
+                cursor_live_reg[retire_region] <= 1'b0;
+            end
+        end
+        if (start_any && !cursor_live_reg[start_region]) begin
+            cursor_beat_reg[start_region]  <= group_beat_reg[head_slot[start_region]];
+            cursor_left_reg[start_region]  <= group_span_reg[head_slot[start_region]];
+            cursor_pos_reg[start_region]   <= group_start_reg[head_slot[start_region]];
+            cursor_first_reg[start_region] <= 1'b1;
         end else if (data_read) begin
-            flush_beat_reg  <= flush_beat_reg + 1'b1;
-            flush_left_reg  <= flush_left_reg - 1'b1;
-            flush_pos_reg   <= flush_pos_reg + 1'b1;
-            flush_first_reg <= 1'b0;
+            cursor_beat_reg[sel]  <= sel_beat + 1'b1;
+            cursor_left_reg[sel]  <= sel_left - 1'b1;
+            cursor_pos_reg[sel]   <= group_big_reg[sel_slot] ? cursor_pos_reg[sel] + 1'b1 :
+                                     {cursor_pos_reg[sel][RING_W-1], cursor_pos_reg[sel][REGION_W-1:0] + 1'b1};
+            cursor_first_reg[sel] <= 1'b0;
         end
         if ((flush_state_reg == FLUSH_ADDR) && m_wr_ready) begin
             burst_left_reg <= burst_beats;
@@ -621,35 +873,64 @@ module bw_post (
         end
     end
 
-    // Release ring space and group records
-    wire abandon = (flush_state_reg == FLUSH_ADDR) && head_killed && !m_wr_ready;
-    wire retire  = group_end || drop_head || abandon;
+    // Allocate and free ring space, records and the open group of each half
+    integer r;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            alloc_ptr_reg      <= {RING_W{1'b0}};
-            ring_used_reg      <= {(RING_W+1){1'b0}};
-            group_tail_reg     <= {(GROUP_W+1){1'b0}};
-            group_head_reg     <= {(GROUP_W+1){1'b0}};
+            for (r = 0; r < 2; r = r + 1) begin
+                alloc_ptr_reg[r] <= {REGION_W{1'b0}};
+                used_reg[r]      <= {(RING_W+1){1'b0}};
+                tail_reg[r]      <= {(RECORD_W+1){1'b0}};
+                head_reg[r]      <= {(RECORD_W+1){1'b0}};
+            end
+            big_reg            <= 1'b0;
+            open_reg           <= 2'b00;
             group_complete_reg <= {GROUPS{1'b0}};
             group_live_reg     <= {GROUPS{1'b0}};
         end else begin
+            for (r = 0; r < 2; r = r + 1) begin
+                used_reg[r] <= used_reg[r] +
+                               ((alloc_any && (alloc_region == r[0])) ? alloc_span : {(RING_W+1){1'b0}}) -
+                               ((retire && (retire_region == r[0])) ? group_span_reg[retire_slot] : {(RING_W+1){1'b0}});
+                if (retire && (retire_region == r[0])) begin
+                    head_reg[r] <= head_reg[r] + 1'b1;
+                end
+                if (ctx_kill[open_ctx_reg[r]]) begin
+                    open_reg[r] <= 1'b0;
+                end
+            end
             if (retire) begin
-                group_live_reg[head] <= 1'b0;
+                group_live_reg[retire_slot] <= 1'b0;
+                if (group_big_reg[retire_slot]) begin
+                    big_reg <= 1'b0;
+                end
             end
             if (alloc_any) begin
-                alloc_ptr_reg  <= alloc_ptr_reg + alloc_span[RING_W-1:0];
-                group_tail_reg <= group_tail_reg + 1'b1;
-                group_complete_reg[group_tail_reg[GROUP_W-1:0]] <= 1'b0;
-                group_live_reg[group_tail_reg[GROUP_W-1:0]]     <= 1'b1;
+                alloc_ptr_reg[alloc_region] <= alloc_ptr_reg[alloc_region] + alloc_span[REGION_W-1:0];
+                tail_reg[alloc_region]      <= tail_reg[alloc_region] + 1'b1;
+                group_complete_reg[alloc_slot] <= 1'b0;
+                group_live_reg[alloc_slot]     <= 1'b1;
+                if (alloc_big) begin
+                    big_reg <= 1'b1;
+                end
+            end
+            if (alloc) begin
+                open_reg[beat_half] <= 1'b1;
+            end
+            if (in_keep && !beat_hidden && beat_last) begin
+                open_reg[beat_half] <= 1'b0;
             end
             if (store_last) begin
                 group_complete_reg[store_slot] <= 1'b1;
             end
-            ring_used_reg <= ring_used_reg + (alloc_any ? alloc_span : 11'd0) - (retire ? group_span_reg[head] : 11'd0);
-            if (retire) begin
-                group_head_reg <= group_head_reg + 1'b1;
-            end
+        end
+        if (alloc_any) begin
+            owner_reg[alloc_region] <= em_alloc ? ro_ctx_reg : beat_ctx;
+        end
+        if (alloc) begin
+            open_region_reg[beat_half] <= alloc_region;
+            open_ctx_reg[beat_half]    <= beat_ctx;
         end
     end
 
@@ -660,11 +941,11 @@ module bw_post (
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_bank
             bw_ram_1r1w #(
                 .WIDTH (8),
-                .DEPTH (RING)
+                .DEPTH (1 << RING_W)
             ) u_bank (
                 .clk   (clk),
                 .re    (data_read),
-                .raddr (flush_pos_reg),
+                .raddr (cursor_pos_reg[sel]),
                 .rdata (ring_data[8*lane +: 8]),
                 .we    (bank_we_reg[lane]),
                 .waddr (bank_addr_reg[lane]),
@@ -673,10 +954,10 @@ module bw_post (
         end
     endgenerate
 
-    wire [`BW_STRB_W-1:0] strobe_from = {`BW_STRB_W{1'b1}} << group_off_reg[head];
-    wire [`BW_STRB_W-1:0] strobe_upto = {`BW_STRB_W{1'b1}} >> (6'd63 - group_end_reg[head]);
-    wire [`BW_STRB_W-1:0] strobe      = (flush_first_reg ? strobe_from : {`BW_STRB_W{1'b1}}) &
-                                        ((flush_left_reg == 11'd1) ? strobe_upto : {`BW_STRB_W{1'b1}});
+    wire [`BW_STRB_W-1:0] strobe_from = {`BW_STRB_W{1'b1}} << group_off_reg[sel_slot];
+    wire [`BW_STRB_W-1:0] strobe_upto = {`BW_STRB_W{1'b1}} >> (6'd63 - group_end_reg[sel_slot]);
+    wire [`BW_STRB_W-1:0] strobe      = (cursor_first_reg[sel] ? strobe_from : {`BW_STRB_W{1'b1}}) &
+                                        ((sel_left == 11'd1) ? strobe_upto : {`BW_STRB_W{1'b1}});
 
     reg                   read_valid_reg;
     reg [`BW_STRB_W-1:0]  read_strobe_reg;
@@ -723,19 +1004,110 @@ module bw_post (
         .rst_n           (rst_n),
         .ctx_kill        (ctx_kill),
         .wr_fire         (m_wr_valid && m_wr_ready),
-        .wr_ctx          (head_ctx),
+        .wr_ctx          (sel_ctx),
         .s_wb0_valid     (s_wb0_valid),
         .s_wb0_ctx       (s_wb0_ctx),
         .s_wb1_valid     (s_wb1_valid),
         .s_wb1_ctx       (s_wb1_ctx),
-        .layer_flushed   (group_end && group_done_reg[head]),
-        .layer_ctx       (head_ctx),
-        .layer_ring      (group_ring_reg[head]),
+        .layer_flushed   (group_end && group_done_reg[sel_slot]),
+        .layer_ctx       (sel_ctx),
+        .layer_ring      (group_ring_reg[sel_slot]),
         .m_done_valid    (m_done_valid),
         .m_done_ctx      (m_done_ctx),
         .m_done_ring_idx (m_done_ring_idx),
         .quiet           (quiet)
     );
+
+    // Queue hidden rows for bw_pipe
+    reg  [2:0]                 hidden_in_pipe;
+    wire [$clog2(HW_DEPTH+1)-1:0] hw_level;
+    wire                       hw_push = out_hidden && !ctx_kill[pipe_ctx_reg[LANE_LAT-1]];
+    wire                       hw_head_valid;
+    wire [HW_W-1:0]            hw_head;
+    wire                       hw_half;
+    wire [`BW_CTX_W-1:0]       hw_ctx;
+    wire                       hw_last;
+    wire                       hw_float;
+    wire [LANES*8-1:0]         hw_bytes;
+
+    always @* begin
+        hidden_in_pipe = 3'd0;
+        for (index = 0; index < LANE_LAT; index = index + 1) begin
+            hidden_in_pipe = hidden_in_pipe + {2'd0, pipe_valid_reg[index] && pipe_hidden_reg[index]};
+        end
+    end
+
+    assign hw_room = ({1'b0, hw_level} + {2'd0, hidden_in_pipe}) < HW_DEPTH;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    bw_fifo #(
+        .WIDTH (HW_W),
+        .DEPTH (HW_DEPTH)
+    ) u_hw (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_valid (hw_push),
+        .s_ready (),
+        .s_data  ({pipe_half_reg[LANE_LAT-1], pipe_ctx_reg[LANE_LAT-1], pipe_voff_reg[LANE_LAT-1],
+                   pipe_col_reg[LANE_LAT-1], pipe_mask_reg[LANE_LAT-1], pipe_ivl_reg[LANE_LAT-1],
+                   out_float, lane_out}),
+        .m_valid (hw_head_valid),
+        .m_ready (hw_head_valid && (m_hw_ready || ctx_kill[hw_ctx])),
+        .m_data  (hw_head),
+        .level   (hw_level)
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign {hw_half, hw_ctx, m_hw_vertex, m_hw_first, m_hw_mask, hw_last, hw_float, hw_bytes} = hw_head;
+
+    // Widen INT8 values by sign and BF16 values to binary32
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_widen
+            wire [7:0]  byte_value  = hw_bytes[8*lane +: 8];
+            // Both halves of a BF16 beat carry the same values; the mask keeps one
+            wire [15:0] float_value = hw_bytes[16*(lane % FLANES) +: 16];
+
+            assign m_hw_data[`BW_ACC_W*lane +: `BW_ACC_W] = hw_float ? {float_value, 16'd0} :
+                                                             {{24{byte_value[7]}}, byte_value};
+        end
+    endgenerate
+
+    assign m_hw_valid = hw_head_valid && !ctx_kill[hw_ctx];
+    assign m_hw_half  = hw_half;
+    assign m_hw_ctx   = hw_ctx;
+
+    reg hdone_valid_reg;
+    reg hdone_half_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            hdone_valid_reg <= 1'b0;
+        end else begin
+            hdone_valid_reg <= m_hw_valid && m_hw_ready && hw_last;
+        end
+        hdone_half_reg <= hw_half;
+    end
+
+    assign m_hdone_valid = rst_n && hdone_valid_reg;
+    assign m_hdone_half  = hdone_half_reg;
+
+    // Count queued hidden rows per context
+    reg [3:0] hw_count_reg [0:`BW_NCTX-1];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            for (index = 0; index < `BW_NCTX; index = index + 1) begin
+                hw_count_reg[index] <= 4'd0;
+            end
+        end else begin
+            for (index = 0; index < `BW_NCTX; index = index + 1) begin
+                hw_count_reg[index] <= hw_count_reg[index]
+                                       + {3'd0, hw_push && (pipe_ctx_reg[LANE_LAT-1] == index[`BW_CTX_W-1:0])}
+                                       - {3'd0, hw_head_valid && (m_hw_ready || ctx_kill[hw_ctx]) &&
+                                                (hw_ctx == index[`BW_CTX_W-1:0])};
+            end
+        end
+    end
 
     // Idle when nothing of a context is queued, stored, in flight or waiting
     reg [`BW_NCTX-1:0] idle_reg;
@@ -753,6 +1125,11 @@ module bw_post (
                 held[group_ctx_reg[index]] = 1'b1;
             end
         end
+        for (index = 0; index < `BW_NCTX; index = index + 1) begin
+            if (hw_count_reg[index] != 4'd0) begin
+                held[index] = 1'b1;
+            end
+        end
         if (rec_valid_reg) begin
             held[rec_ctx_reg] = 1'b1;
         end
@@ -760,7 +1137,7 @@ module bw_post (
             held[ro_ctx_reg] = 1'b1;
         end
         if (flush_state_reg != FLUSH_IDLE) begin
-            held[head_ctx] = 1'b1;
+            held[sel_ctx] = 1'b1;
         end
     end
 

@@ -16,6 +16,7 @@ module bw_post_front (
     input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      s_tile_data,
     input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      s_tile_bias,
     input  wire                                   s_tile_iv_last,
+    input  wire                                   s_tile_pass,
 
     // Beat with its place in its group, taken by the caller
     output wire                                   beat_valid,
@@ -45,17 +46,25 @@ module bw_post_front (
     output wire [4:0]                             beat_shift,
     output wire                                   beat_relu,
     output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      beat_data,
-    output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      beat_bias
+    output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      beat_bias,
+    output wire                                   beat_float,
+    output wire                                   beat_sub,
+    output wire                                   beat_hidden,
+    output wire                                   beat_half,
+    output wire [`BW_VOFF_W-1:0]                  beat_voff,
+    output wire [`BW_VOFF_W-1:0]                  beat_col,
+    output wire [3:0]                             beat_mask,
+    output wire                                   beat_iv_last
 );
 
     localparam TILE_BITS = `BW_TILE_OUT * `BW_ACC_W;
     localparam DEPTH     = 8;
-    localparam C_W       = 327;
 
     // Hold the wide data until its beat is taken
     wire in_take = s_tile_valid && s_tile_ready;
     wire data_ready;
     wire data_valid;
+    wire data_pop;
 
     assign s_tile_ready = rst_n && data_ready;
 
@@ -70,18 +79,30 @@ module bw_post_front (
         .s_ready (data_ready),
         .s_data  ({s_tile_data, s_tile_bias}),
         .m_valid (data_valid),
-        .m_ready (beat_take),
+        .m_ready (data_pop),
         .m_data  ({beat_data, beat_bias}),
         .level   ()
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    // Register the control fields with the products of the raw fields
+    // Take the fields of the chained descriptor in the second pass
     // Only some info fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [`BW_WUI_W-1:0]  info     = s_tile_info;
+    wire [`BW_WUI_W-1:0]  info      = s_tile_info;
+    wire [`BW_DESC_W-1:0] first     = info[`BW_WUI_DESC];
+    wire [`BW_DESC_W-1:0] second    = info[`BW_WUI_DESC2];
+    wire                  in_chain  = first[`BW_D_MLP_NEXT];
+    wire                  in_hidden = in_chain && !s_tile_pass;
+    wire [`BW_DESC_W-1:0] desc      = (in_chain && s_tile_pass) ? second : first;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [`BW_FLEN_W-1:0] in_flen  = info[`BW_D_FLEN_OUT];
+    wire                  in_float  = first[`BW_D_FMT] == `BW_FMT_BF16;
+    wire [`BW_FLEN_W-1:0] in_flen   = desc[`BW_D_FLEN_OUT];
+    wire [`BW_FLEN_W:0]   in_row    = in_float ? {in_flen, 1'b0} : {1'b0, in_flen};
+    wire [1:0]            in_ro     = in_hidden ? `BW_RO_NONE : desc[`BW_D_READOUT];
+
+    // Register the control fields with the products of the raw fields
+    localparam C_W = `BW_CTX_W + 1 + 5 * `BW_VTX_W + 3 * `BW_FLEN_W + 1 + 2 * `BW_OFF_W + 2 + 1 + 16 + 5 +
+                     `BW_RING_W + 4 + 2 * 36 + 6;
 
     reg           in_valid_reg;
     reg [C_W-1:0] in_word_reg;
@@ -92,19 +113,20 @@ module bw_post_front (
         end else begin
             in_valid_reg <= in_take;
         end
-        in_word_reg <= {info[`BW_WUI_CTX], s_tile_vertex, s_tile_col, info[`BW_WUI_IV_BASE],
-                        info[`BW_WUI_END_VERTEX], info[`BW_D_RO_FIRST], info[`BW_D_RO_LAST], in_flen,
-                        info[`BW_D_X_OUT], info[`BW_D_READOUT], info[`BW_D_RO_PTR], info[`BW_D_ACT],
-                        info[`BW_D_OUT_MULT], info[`BW_D_OUT_SHIFT], info[`BW_WUI_RING_IDX],
-                        s_tile_iv_last, info[`BW_WUI_LAYER_LAST],
-                        {11'd0, s_tile_vertex} * {24'd0, in_flen},
-                        {11'd0, info[`BW_WUI_END_VERTEX]} * {24'd0, in_flen},
-                        s_tile_vertex[5:0] * in_flen[5:0]};
+        in_word_reg <= {info[`BW_WUI_CTX], info[`BW_WUI_HALF], s_tile_vertex, s_tile_col, info[`BW_WUI_IV_BASE],
+                        info[`BW_WUI_END_VERTEX], desc[`BW_D_RO_FIRST], desc[`BW_D_RO_LAST], in_flen, in_row,
+                        desc[`BW_D_X_OUT], in_ro, desc[`BW_D_RO_PTR], desc[`BW_D_ACT],
+                        desc[`BW_D_OUT_MULT], desc[`BW_D_OUT_SHIFT], info[`BW_WUI_RING_IDX],
+                        s_tile_iv_last, info[`BW_WUI_LAYER_LAST] && !in_hidden, in_float, in_hidden,
+                        {12'd0, s_tile_vertex} * {24'd0, in_row},
+                        {12'd0, info[`BW_WUI_END_VERTEX]} * {24'd0, in_row},
+                        s_tile_vertex[5:0] * in_row[5:0]};
     end
 
     wire           head_valid;
     wire [C_W-1:0] head;
     wire           p1_load;
+    wire           head_done;
 
     /* verilator lint_off PINCONNECTEMPTY */
     bw_fifo #(
@@ -117,20 +139,22 @@ module bw_post_front (
         .s_ready (),
         .s_data  (in_word_reg),
         .m_valid (head_valid),
-        .m_ready (p1_load && head_valid),
+        .m_ready (p1_load && head_valid && head_done),
         .m_data  (head),
         .level   ()
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
     wire [`BW_CTX_W-1:0]  h_ctx;
+    wire                  h_half;
     wire [`BW_VTX_W-1:0]  h_vertex;
-    wire [`BW_FLEN_W-1:0] h_col;
+    wire [`BW_FLEN_W-1:0] h_column;
     wire [`BW_VTX_W-1:0]  h_base;
     wire [`BW_VTX_W-1:0]  h_end;
     wire [`BW_VTX_W-1:0]  h_ro_first;
     wire [`BW_VTX_W-1:0]  h_ro_last;
-    wire [`BW_FLEN_W-1:0] h_flen;
+    wire [`BW_FLEN_W-1:0] h_elements;
+    wire [`BW_FLEN_W:0]   h_flen;
     wire [`BW_OFF_W-1:0]  h_x_out;
     wire [1:0]            h_ro_mode;
     wire [`BW_OFF_W-1:0]  h_ro_ptr;
@@ -140,30 +164,60 @@ module bw_post_front (
     wire [`BW_RING_W-1:0] h_ring;
     wire                  h_iv_last;
     wire                  h_layer_last;
-    wire [34:0]           h_bytes_at;
-    wire [34:0]           h_bytes_end;
+    wire                  h_float;
+    wire                  h_hidden;
+    wire [35:0]           h_bytes_at;
+    wire [35:0]           h_bytes_end;
     wire [5:0]            h_low;
 
-    assign {h_ctx, h_vertex, h_col, h_base, h_end, h_ro_first, h_ro_last, h_flen, h_x_out, h_ro_mode,
-            h_ro_ptr, h_act, h_mult, h_shift, h_ring, h_iv_last, h_layer_last, h_bytes_at, h_bytes_end,
-            h_low} = head;
+    assign {h_ctx, h_half, h_vertex, h_column, h_base, h_end, h_ro_first, h_ro_last, h_elements, h_flen, h_x_out,
+            h_ro_mode, h_ro_ptr, h_act, h_mult, h_shift, h_ring, h_iv_last, h_layer_last, h_float, h_hidden,
+            h_bytes_at, h_bytes_end, h_low} = head;
+
+    // Split a BF16 beat into two beats of 64 bytes
+    reg                   sub_reg;
+
+    wire [`BW_FLEN_W-1:0] h_remain = h_elements - h_column;
+    wire                  h_two    = h_float && (h_remain > 11'd32);
+
+    assign head_done = !h_two || sub_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            sub_reg <= 1'b0;
+        end else if (p1_load && head_valid) begin
+            sub_reg <= !head_done;
+        end
+    end
+
+    wire [`BW_FLEN_W:0]   h_col = h_float ? ({h_column, 1'b0} + {5'd0, sub_reg, 6'd0}) : {1'b0, h_column};
+
+    // Enable the lane groups of a hidden row that lie inside the row
+    reg  [3:0]            h_mask;
+
+    always @* begin
+        h_mask[0] = !(h_float && sub_reg);
+        h_mask[1] = !(h_float && sub_reg) && (h_remain > 11'd16);
+        h_mask[2] = !(h_float && !sub_reg) && (h_remain > 11'd32);
+        h_mask[3] = !(h_float && !sub_reg) && (h_remain > 11'd48);
+    end
 
     // Stage 1: differences and compares of single fields
-    reg  [34:0]           group_at_reg;
-    reg  [5:0]            group_off_reg;
+    reg  [35:0]           group_at_reg  [0:1];
+    reg  [5:0]            group_off_reg [0:1];
 
     // Only the low bits of the row offset within its interval are needed
     /* verilator lint_off UNUSEDSIGNAL */
     wire [`BW_VTX_W-1:0]  h_rel     = h_vertex - h_base;
-    wire [34:0]           h_rest    = h_bytes_end - h_bytes_at;
-    wire [34:0]           h_row_gap = h_bytes_at - group_at_reg;
+    wire [35:0]           h_rest    = h_bytes_end - h_bytes_at;
+    wire [35:0]           h_row_gap = h_bytes_at - group_at_reg[h_half];
     wire [5:0]            h_off_sum = h_low + h_x_out[5:0];
     /* verilator lint_on UNUSEDSIGNAL */
-    wire                  h_first   = (h_col == 11'd0) && (h_rel[4:0] == 5'd0);
-    wire [16:0]           h_full    = {1'b0, h_flen, 5'd0};
-    wire [16:0]           h_bytes   = (h_rest < {18'd0, h_full}) ? h_rest[16:0] : h_full;
-    wire [`BW_FLEN_W:0]   h_col_end = {1'b0, h_col} + 12'd64;
-    wire [`BW_FLEN_W-1:0] h_left    = h_flen - h_col;
+    wire                  h_first   = (h_col == 12'd0) && (h_rel[4:0] == 5'd0) && !h_hidden;
+    wire [16:0]           h_full    = {h_flen, 5'd0};
+    wire [16:0]           h_bytes   = (h_rest < {19'd0, h_full}) ? h_rest[16:0] : h_full;
+    wire [`BW_FLEN_W+1:0] h_col_end = {1'b0, h_col} + 13'd64;
+    wire [`BW_FLEN_W:0]   h_left    = h_flen - h_col;
 
     reg                   p1_valid_reg;
     reg  [`BW_CTX_W-1:0]  p1_ctx_reg;
@@ -173,10 +227,11 @@ module bw_post_front (
     reg  [16:0]           p1_bytes_reg;
     reg  [5:0]            p1_off_reg;
     reg  [15:0]           p1_row_gap_reg;
-    reg  [`BW_FLEN_W-1:0] p1_col_reg;
-    reg  [`BW_FLEN_W-1:0] p1_left_reg;
+    reg  [`BW_FLEN_W:0]   p1_col_reg;
+    reg  [`BW_FLEN_W:0]   p1_left_reg;
     reg                   p1_fold_reg;
     reg                   p1_init_reg;
+    reg  [3:0]            p1_tile_reg;
     reg  [1:0]            p1_ro_mode_reg;
     reg  [`BW_OFF_W-1:0]  p1_ro_ptr_reg;
     reg  [`BW_VTX_W-1:0]  p1_ro_count_reg;
@@ -188,6 +243,15 @@ module bw_post_front (
     reg  [4:0]            p1_shift_reg;
     reg                   p1_relu_reg;
     reg                   p1_layer_end_reg;
+    reg                   p1_float_reg;
+    reg                   p1_sub_reg;
+    reg                   p1_sub_last_reg;
+    reg                   p1_hidden_reg;
+    reg                   p1_half_reg;
+    reg  [`BW_VOFF_W-1:0] p1_voff_reg;
+    reg  [`BW_VOFF_W-1:0] p1_column_reg;
+    reg  [3:0]            p1_mask_reg;
+    reg                   p1_iv_last_reg;
 
     wire p2_load;
 
@@ -201,31 +265,41 @@ module bw_post_front (
         end
         if (p1_load && head_valid) begin
             if (h_first) begin
-                group_at_reg  <= h_bytes_at;
-                group_off_reg <= h_off_sum;
+                group_at_reg[h_half]  <= h_bytes_at;
+                group_off_reg[h_half] <= h_off_sum;
             end
             p1_ctx_reg       <= h_ctx;
             p1_first_reg     <= h_first;
             p1_row_end_reg   <= (h_rel[4:0] == 5'd31) || (h_vertex + 1'b1 == h_end);
             p1_col_end_reg   <= (h_col_end >= {1'b0, h_flen});
             p1_bytes_reg     <= h_bytes;
-            p1_off_reg       <= h_first ? h_off_sum : group_off_reg;
+            p1_off_reg       <= h_first ? h_off_sum : group_off_reg[h_half];
             p1_row_gap_reg   <= h_first ? 16'd0 : h_row_gap[15:0];
             p1_col_reg       <= h_col;
             p1_left_reg      <= h_left;
             p1_fold_reg      <= (h_ro_mode != `BW_RO_NONE) && (h_vertex >= h_ro_first) && (h_vertex <= h_ro_last);
             p1_init_reg      <= (h_vertex == h_ro_first);
+            p1_tile_reg      <= h_column[9:6];
             p1_ro_mode_reg   <= h_ro_mode;
             p1_ro_ptr_reg    <= h_ro_ptr;
             p1_ro_count_reg  <= h_ro_last - h_ro_first + 1'b1;
-            p1_flen_reg      <= h_flen;
+            p1_flen_reg      <= h_elements;
             p1_x_out_reg     <= h_x_out;
             p1_product_reg   <= h_bytes_at[`BW_OFF_W-1:0];
             p1_ring_reg      <= h_ring;
             p1_mult_reg      <= h_mult;
             p1_shift_reg     <= h_shift;
             p1_relu_reg      <= (h_act == `BW_ACT_RELU);
-            p1_layer_end_reg <= h_iv_last && h_layer_last;
+            p1_layer_end_reg <= h_iv_last && h_layer_last && head_done;
+            p1_float_reg     <= h_float;
+            p1_sub_reg       <= sub_reg;
+            p1_sub_last_reg  <= head_done;
+            p1_hidden_reg    <= h_hidden;
+            p1_half_reg      <= h_half;
+            p1_voff_reg      <= h_rel[`BW_VOFF_W-1:0];
+            p1_column_reg    <= h_column[`BW_VOFF_W-1:0];
+            p1_mask_reg      <= h_mask;
+            p1_iv_last_reg   <= h_iv_last && head_done;
         end
     end
 
@@ -236,29 +310,20 @@ module bw_post_front (
     wire [17:0] p1_final = {12'd0, p1_off_reg} + {1'b0, p1_bytes_reg} - 18'd1;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    reg                   p2_valid_reg;
-    reg  [`BW_CTX_W-1:0]  p2_ctx_reg;
-    reg                   p2_first_reg;
-    reg                   p2_last_reg;
-    reg  [10:0]           p2_span_reg;
-    reg  [5:0]            p2_off_reg;
-    reg  [5:0]            p2_final_reg;
-    reg  [15:0]           p2_rel_byte_reg;
-    reg  [6:0]            p2_bytes_reg;
-    reg                   p2_fold_reg;
-    reg                   p2_init_reg;
-    reg  [3:0]            p2_tile_reg;
-    reg  [1:0]            p2_ro_mode_reg;
-    reg  [`BW_OFF_W-1:0]  p2_ro_ptr_reg;
-    reg  [`BW_VTX_W-1:0]  p2_ro_count_reg;
-    reg  [`BW_FLEN_W-1:0] p2_flen_reg;
-    reg  [`BW_OFF_W-1:0]  p2_x_out_reg;
-    reg  [`BW_OFF_W-1:0]  p2_product_reg;
-    reg  [`BW_RING_W-1:0] p2_ring_reg;
-    reg  [15:0]           p2_mult_reg;
-    reg  [4:0]            p2_shift_reg;
-    reg                   p2_relu_reg;
-    reg                   p2_layer_end_reg;
+    localparam P_W = `BW_CTX_W + 2 + 11 + 6 + 6 + 16 + 7 + 2 + 4 + 2 + `BW_OFF_W + `BW_VTX_W + `BW_FLEN_W +
+                     2 * `BW_OFF_W + `BW_RING_W + 16 + 5 + 2 + 3 + 2 + 2 * `BW_VOFF_W + 4 + 1;
+
+    wire [P_W-1:0] p2_word = {p1_ctx_reg, p1_first_reg, p1_col_end_reg && p1_row_end_reg, p1_reach[16:6],
+                              p1_off_reg, p1_final[5:0],
+                              {10'd0, p1_off_reg} + p1_row_gap_reg + {4'd0, p1_col_reg},
+                              (p1_left_reg > 12'd64) ? 7'd64 : p1_left_reg[6:0],
+                              p1_fold_reg, p1_init_reg, p1_tile_reg, p1_ro_mode_reg, p1_ro_ptr_reg,
+                              p1_ro_count_reg, p1_flen_reg, p1_x_out_reg, p1_product_reg, p1_ring_reg, p1_mult_reg,
+                              p1_shift_reg, p1_relu_reg, p1_layer_end_reg, p1_float_reg, p1_sub_reg, p1_sub_last_reg,
+                              p1_hidden_reg, p1_half_reg, p1_voff_reg, p1_column_reg, p1_mask_reg, p1_iv_last_reg};
+
+    reg            p2_valid_reg;
+    reg [P_W-1:0]  p2_word_reg;
 
     wire p3_load;
 
@@ -271,55 +336,13 @@ module bw_post_front (
             p2_valid_reg <= p1_valid_reg;
         end
         if (p2_load && p1_valid_reg) begin
-            p2_ctx_reg       <= p1_ctx_reg;
-            p2_first_reg     <= p1_first_reg;
-            p2_last_reg      <= p1_col_end_reg && p1_row_end_reg;
-            p2_span_reg      <= p1_reach[16:6];
-            p2_off_reg       <= p1_off_reg;
-            p2_final_reg     <= p1_final[5:0];
-            p2_rel_byte_reg  <= {10'd0, p1_off_reg} + p1_row_gap_reg + {5'd0, p1_col_reg};
-            p2_bytes_reg     <= (p1_left_reg > 11'd64) ? 7'd64 : p1_left_reg[6:0];
-            p2_fold_reg      <= p1_fold_reg;
-            p2_init_reg      <= p1_init_reg;
-            p2_tile_reg      <= p1_col_reg[9:6];
-            p2_ro_mode_reg   <= p1_ro_mode_reg;
-            p2_ro_ptr_reg    <= p1_ro_ptr_reg;
-            p2_ro_count_reg  <= p1_ro_count_reg;
-            p2_flen_reg      <= p1_flen_reg;
-            p2_x_out_reg     <= p1_x_out_reg;
-            p2_product_reg   <= p1_product_reg;
-            p2_ring_reg      <= p1_ring_reg;
-            p2_mult_reg      <= p1_mult_reg;
-            p2_shift_reg     <= p1_shift_reg;
-            p2_relu_reg      <= p1_relu_reg;
-            p2_layer_end_reg <= p1_layer_end_reg;
+            p2_word_reg <= p2_word;
         end
     end
 
     // Stage 3 waits for ring space and is taken by the caller
-    reg                   p3_valid_reg;
-    reg  [`BW_CTX_W-1:0]  p3_ctx_reg;
-    reg                   p3_first_reg;
-    reg                   p3_last_reg;
-    reg  [10:0]           p3_span_reg;
-    reg  [5:0]            p3_off_reg;
-    reg  [5:0]            p3_final_reg;
-    reg  [15:0]           p3_rel_byte_reg;
-    reg  [6:0]            p3_bytes_reg;
-    reg                   p3_fold_reg;
-    reg                   p3_init_reg;
-    reg  [3:0]            p3_tile_reg;
-    reg  [1:0]            p3_ro_mode_reg;
-    reg  [`BW_OFF_W-1:0]  p3_ro_ptr_reg;
-    reg  [`BW_VTX_W-1:0]  p3_ro_count_reg;
-    reg  [`BW_FLEN_W-1:0] p3_flen_reg;
-    reg  [`BW_OFF_W-1:0]  p3_x_out_reg;
-    reg  [`BW_OFF_W-1:0]  p3_product_reg;
-    reg  [`BW_RING_W-1:0] p3_ring_reg;
-    reg  [15:0]           p3_mult_reg;
-    reg  [4:0]            p3_shift_reg;
-    reg                   p3_relu_reg;
-    reg                   p3_layer_end_reg;
+    reg            p3_valid_reg;
+    reg [P_W-1:0]  p3_word_reg;
 
     assign p3_load = !p3_valid_reg || beat_take;
 
@@ -330,55 +353,22 @@ module bw_post_front (
             p3_valid_reg <= p2_valid_reg;
         end
         if (p3_load && p2_valid_reg) begin
-            p3_ctx_reg       <= p2_ctx_reg;
-            p3_first_reg     <= p2_first_reg;
-            p3_last_reg      <= p2_last_reg;
-            p3_span_reg      <= p2_span_reg;
-            p3_off_reg       <= p2_off_reg;
-            p3_final_reg     <= p2_final_reg;
-            p3_rel_byte_reg  <= p2_rel_byte_reg;
-            p3_bytes_reg     <= p2_bytes_reg;
-            p3_fold_reg      <= p2_fold_reg;
-            p3_init_reg      <= p2_init_reg;
-            p3_tile_reg      <= p2_tile_reg;
-            p3_ro_mode_reg   <= p2_ro_mode_reg;
-            p3_ro_ptr_reg    <= p2_ro_ptr_reg;
-            p3_ro_count_reg  <= p2_ro_count_reg;
-            p3_flen_reg      <= p2_flen_reg;
-            p3_x_out_reg     <= p2_x_out_reg;
-            p3_product_reg   <= p2_product_reg;
-            p3_ring_reg      <= p2_ring_reg;
-            p3_mult_reg      <= p2_mult_reg;
-            p3_shift_reg     <= p2_shift_reg;
-            p3_relu_reg      <= p2_relu_reg;
-            p3_layer_end_reg <= p2_layer_end_reg;
+            p3_word_reg <= p2_word_reg;
         end
     end
 
+    wire [1:0]           p3_ro_mode;
+    wire                 p3_sub_last;
+
+    assign {beat_ctx, beat_first, beat_last, beat_span, beat_off, beat_final, beat_rel_byte, beat_bytes, beat_fold,
+            beat_init, beat_tile, p3_ro_mode, beat_ro_ptr, beat_ro_count, beat_flen, beat_x_out,
+            beat_product, beat_ring, beat_mult, beat_shift, beat_relu, beat_layer_end, beat_float, beat_sub,
+            p3_sub_last, beat_hidden, beat_half, beat_voff, beat_col, beat_mask, beat_iv_last} = p3_word_reg;
+
+    assign data_pop       = beat_take && p3_sub_last;
     assign beat_valid     = p3_valid_reg && data_valid;
-    assign beat_killed    = ctx_kill[p3_ctx_reg];
-    assign beat_ctx       = p3_ctx_reg;
-    assign beat_first     = p3_first_reg;
-    assign beat_last      = p3_last_reg;
-    assign beat_span      = p3_span_reg;
-    assign beat_off       = p3_off_reg;
-    assign beat_final     = p3_final_reg;
-    assign beat_rel_byte  = p3_rel_byte_reg;
-    assign beat_bytes     = p3_bytes_reg;
-    assign beat_fold      = p3_fold_reg;
-    assign beat_init      = p3_init_reg;
-    assign beat_max       = (p3_ro_mode_reg == `BW_RO_MAX);
-    assign beat_tile      = p3_tile_reg;
-    assign beat_layer_end = p3_layer_end_reg;
-    assign beat_ro_mode   = p3_ro_mode_reg;
-    assign beat_ro_ptr    = p3_ro_ptr_reg;
-    assign beat_ro_count  = p3_ro_count_reg;
-    assign beat_flen      = p3_flen_reg;
-    assign beat_x_out     = p3_x_out_reg;
-    assign beat_product   = p3_product_reg;
-    assign beat_ring      = p3_ring_reg;
-    assign beat_mult      = p3_mult_reg;
-    assign beat_shift     = p3_shift_reg;
-    assign beat_relu      = p3_relu_reg;
+    assign beat_killed    = ctx_kill[beat_ctx];
+    assign beat_max       = (p3_ro_mode == `BW_RO_MAX);
+    assign beat_ro_mode   = p3_ro_mode;
 
 endmodule

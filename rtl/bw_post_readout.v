@@ -11,6 +11,8 @@ module bw_post_readout (
     input  wire [3:0]                         fold_tile,
     input  wire                               fold_init,
     input  wire                               fold_max,
+    input  wire                               fold_float,
+    input  wire                               fold_sub,
     input  wire [`BW_TILE_OUT*8-1:0]          fold_data,
     output wire                               fold_busy,
 
@@ -20,7 +22,9 @@ module bw_post_readout (
     input  wire [3:0]                         emit_tile,
     input  wire [1:0]                         emit_quarter,
     input  wire                               emit_mean,
+    input  wire                               emit_float,
     input  wire [32:0]                        emit_recip,
+    input  wire [31:0]                        emit_frecip,
     output wire                               emit_out_valid,
     output wire [`BW_DATA_W-1:0]              emit_out_data
 );
@@ -28,6 +32,9 @@ module bw_post_readout (
     localparam LANES     = `BW_TILE_OUT;
     localparam ROW_BITS  = LANES * `BW_ACC_W;
     localparam QUARTER   = 16;
+    localparam HALF      = LANES / 2;
+    localparam HALF_BITS = HALF * `BW_ACC_W;
+    localparam FLOAT_LAT = 3;
 
     integer lane;
     genvar  part;
@@ -57,6 +64,7 @@ module bw_post_readout (
     assign row_raddr = emit_valid ? {emit_ctx, emit_tile} : {fold_ctx, fold_tile};
 
     // Read stage of the fold
+    reg  [FLOAT_LAT:0]    float_valid_reg;
     reg                   merge_valid_reg;
     reg  [6:0]            merge_addr_reg;
     reg                   merge_init_reg;
@@ -72,8 +80,8 @@ module bw_post_readout (
             write_valid_reg <= 1'b0;
             last_valid_reg  <= 1'b0;
         end else begin
-            merge_valid_reg <= fold_valid && !emit_valid;
-            write_valid_reg <= merge_valid_reg;
+            merge_valid_reg <= fold_valid && !emit_valid && !fold_float;
+            write_valid_reg <= merge_valid_reg || float_valid_reg[FLOAT_LAT];
             last_valid_reg  <= write_valid_reg;
         end
         merge_addr_reg <= {fold_ctx, fold_tile};
@@ -112,16 +120,106 @@ module bw_post_readout (
         end
     end
 
+    // Fold BF16 outputs as binary32 into half a row; the adder needs three cycles, so one fold runs at a time
+    reg  [6:0]            float_addr_reg  [0:FLOAT_LAT];
+    reg  [FLOAT_LAT:0]    float_init_reg;
+    reg  [FLOAT_LAT:0]    float_max_reg;
+    reg  [FLOAT_LAT:0]    float_sub_reg;
+    reg  [HALF*16-1:0]    float_data_reg;
+    reg  [HALF_BITS-1:0]  float_value_reg [1:FLOAT_LAT];
+    reg  [HALF_BITS-1:0]  float_keep_reg  [1:FLOAT_LAT];
+    reg  [HALF_BITS-1:0]  float_larger_reg [1:FLOAT_LAT];
+    wire [HALF_BITS-1:0]  float_sum;
+    wire [HALF_BITS-1:0]  float_old   = float_sub_reg[0] ? row_rdata[HALF_BITS +: HALF_BITS] : row_rdata[0 +: HALF_BITS];
+    wire [HALF_BITS-1:0]  float_other = float_sub_reg[0] ? row_rdata[0 +: HALF_BITS] : row_rdata[HALF_BITS +: HALF_BITS];
+    reg  [HALF_BITS-1:0]  float_new;
+    reg  [HALF_BITS-1:0]  float_larger;
+
+    integer stage;
+
     always @(posedge clk) begin
-        write_addr_reg <= merge_addr_reg;
-        write_data_reg <= merged;
+        if (!rst_n) begin
+            float_valid_reg <= {(FLOAT_LAT+1){1'b0}};
+        end else begin
+            float_valid_reg <= {float_valid_reg[FLOAT_LAT-1:0], fold_valid && fold_float && !emit_valid};
+        end
+        float_addr_reg[0] <= {fold_ctx, fold_tile};
+        float_init_reg    <= {float_init_reg[FLOAT_LAT-1:0], fold_init};
+        float_max_reg     <= {float_max_reg[FLOAT_LAT-1:0], fold_max};
+        float_sub_reg     <= {float_sub_reg[FLOAT_LAT-1:0], fold_sub};
+        float_data_reg    <= fold_data;
+        float_value_reg[1]  <= float_new;
+        float_keep_reg[1]   <= float_other;
+        float_larger_reg[1] <= float_larger;
+        for (stage = 1; stage <= FLOAT_LAT; stage = stage + 1) begin
+            float_addr_reg[stage] <= float_addr_reg[stage-1];
+        end
+        for (stage = 2; stage <= FLOAT_LAT; stage = stage + 1) begin
+            float_value_reg[stage]  <= float_value_reg[stage-1];
+            float_keep_reg[stage]   <= float_keep_reg[stage-1];
+            float_larger_reg[stage] <= float_larger_reg[stage-1];
+        end
     end
 
-    assign fold_busy = merge_valid_reg || write_valid_reg || last_valid_reg;
+    // Widen to binary32 and keep the larger value, NaN first and -0 below +0
+    reg [31:0] old_value;
+    reg [31:0] new_value;
+    reg        old_nan;
+    reg        new_nan;
+    reg        new_above;
+
+    always @* begin
+        for (lane = 0; lane < HALF; lane = lane + 1) begin
+            old_value = float_old[`BW_ACC_W*lane +: `BW_ACC_W];
+            new_value = {float_data_reg[16*lane +: 16], 16'd0};
+            old_nan   = (old_value[30:23] == 8'hFF) && (old_value[22:0] != 23'd0);
+            new_nan   = (new_value[30:23] == 8'hFF) && (new_value[22:0] != 23'd0);
+            if (old_value[31] != new_value[31]) begin
+                new_above = !new_value[31];
+            end else if (new_value[31]) begin
+                new_above = new_value[30:0] < old_value[30:0];
+            end else begin
+                new_above = new_value[30:0] > old_value[30:0];
+            end
+            float_new[`BW_ACC_W*lane +: `BW_ACC_W] = new_value;
+            if (old_nan || new_nan) begin
+                float_larger[`BW_ACC_W*lane +: `BW_ACC_W] = 32'h7FC0_0000;
+            end else begin
+                float_larger[`BW_ACC_W*lane +: `BW_ACC_W] = new_above ? new_value : old_value;
+            end
+        end
+    end
+
+    genvar adder;
+
+    generate
+        for (adder = 0; adder < HALF; adder = adder + 1) begin : g_fadd
+            bw_post_fadd u_add (
+                .clk (clk),
+                .a   (float_old[`BW_ACC_W*adder +: `BW_ACC_W]),
+                .b   (float_new[`BW_ACC_W*adder +: `BW_ACC_W]),
+                .sum (float_sum[`BW_ACC_W*adder +: `BW_ACC_W])
+            );
+        end
+    endgenerate
+
+    wire [HALF_BITS-1:0] float_result = float_init_reg[FLOAT_LAT] ? float_value_reg[FLOAT_LAT] :
+                                        float_max_reg[FLOAT_LAT] ? float_larger_reg[FLOAT_LAT] : float_sum;
+    wire [ROW_BITS-1:0]  float_row    = float_sub_reg[FLOAT_LAT] ? {float_result, float_keep_reg[FLOAT_LAT]} :
+                                                                   {float_keep_reg[FLOAT_LAT], float_result};
+
+    always @(posedge clk) begin
+        write_addr_reg <= float_valid_reg[FLOAT_LAT] ? float_addr_reg[FLOAT_LAT] : merge_addr_reg;
+        write_data_reg <= float_valid_reg[FLOAT_LAT] ? float_row : merged;
+    end
+
+    assign fold_busy = merge_valid_reg || write_valid_reg || last_valid_reg || (float_valid_reg != {(FLOAT_LAT+1){1'b0}});
 
     // Emit a quarter row, scaled by 1/n under MEAN
     reg                  pick_valid_reg;
     reg                  pick_mean_reg;
+    reg                  pick_float_reg;
+    reg [31:0]           pick_frecip_reg;
     reg [1:0]            pick_quarter_reg;
     reg [32:0]           pick_recip_reg;
 
@@ -132,6 +230,8 @@ module bw_post_readout (
             pick_valid_reg <= emit_valid;
         end
         pick_mean_reg    <= emit_mean;
+        pick_float_reg   <= emit_float;
+        pick_frecip_reg  <= emit_frecip;
         pick_quarter_reg <= emit_quarter;
         pick_recip_reg   <= emit_recip;
     end
@@ -140,6 +240,7 @@ module bw_post_readout (
 
     reg [3:0] stage_valid_reg;
     reg [2:0] stage_mean_reg;
+    reg [2:0] stage_float_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -147,7 +248,8 @@ module bw_post_readout (
         end else begin
             stage_valid_reg <= {stage_valid_reg[2:0], pick_valid_reg};
         end
-        stage_mean_reg <= {stage_mean_reg[1:0], pick_mean_reg};
+        stage_mean_reg  <= {stage_mean_reg[1:0], pick_mean_reg};
+        stage_float_reg <= {stage_float_reg[1:0], pick_float_reg};
     end
 
     generate
@@ -191,10 +293,26 @@ module bw_post_readout (
             wire signed [64:0] rounded = product_reg + 65'sh8000_0000 - {64'd0, product_reg[64]};
             /* verilator lint_on UNUSEDSIGNAL */
 
+            // Scale a binary32 sum by fp32(1/n)
+            wire [31:0] float_mean;
+
+            bw_comb_fmul u_scale (
+                .clk     (clk),
+                .a       (total),
+                .b       (pick_frecip_reg),
+                .product (float_mean)
+            );
+
             reg [31:0] out_reg;
 
             always @(posedge clk) begin
-                out_reg <= stage_mean_reg[2] ? rounded[63:32] : plain3_reg;
+                if (!stage_mean_reg[2]) begin
+                    out_reg <= plain3_reg;
+                end else if (stage_float_reg[2]) begin
+                    out_reg <= float_mean;
+                end else begin
+                    out_reg <= rounded[63:32];
+                end
             end
 
             assign emit_out_data[`BW_ACC_W*part +: `BW_ACC_W] = out_reg;

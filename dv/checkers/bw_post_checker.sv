@@ -18,12 +18,22 @@ module bw_post_checker (
   input logic [63:0] m_wd_strb,
   input logic        m_wd_last,
 
+  input logic        m_hw_valid,
+  input logic        m_hw_ready,
+  input logic [2:0]  m_hw_ctx,
+  input logic [9:0]  m_hw_vertex,
+  input logic [9:0]  m_hw_first,
+  input logic [3:0]  m_hw_mask,
+  input logic        m_hdone_valid,
+
   input logic        m_done_valid,
   input logic [2:0]  m_done_ctx,
   input logic [5:0]  writes_of_done,
 
   // Output-buffer ownership
-  input logic [10:0] ring_used,
+  input logic [10:0] region0_used,
+  input logic [10:0] region1_used,
+  input logic        big,
   input logic        start_head,
   input logic        head_complete,
   input logic        head_live
@@ -47,8 +57,23 @@ module bw_post_checker (
     $error("bw_post: write data changed before it was taken");
   end
 
+  hw_held: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && m_hw_valid && !m_hw_ready && !ctx_kill[m_hw_ctx] |=>
+      m_hw_valid && $stable({m_hw_ctx, m_hw_vertex, m_hw_first, m_hw_mask}))
+  else begin
+    failures++;
+    $error("bw_post: hidden row write changed before it was taken");
+  end
+
+  hw_not_empty: assert property (@(posedge clk) disable iff (!rst_n)
+    m_hw_valid |-> m_hw_mask != 4'd0 && m_hw_first[5:0] == 6'd0)
+  else begin
+    failures++;
+    $error("bw_post: hidden row write without lanes or not on 64 elements");
+  end
+
   no_ready_in_reset: assert property (@(posedge clk)
-    !rst_n |-> !s_tile_ready && !m_wr_valid && !m_wd_valid && !m_done_valid)
+    !rst_n |-> !s_tile_ready && !m_wr_valid && !m_wd_valid && !m_done_valid && !m_hw_valid && !m_hdone_valid)
   else begin
     failures++;
     $error("bw_post: handshake active in reset");
@@ -113,10 +138,11 @@ module bw_post_checker (
 
   // The buffer never holds more than its size, and a group leaves only when whole
   ring_bounded: assert property (@(posedge clk) disable iff (!rst_n)
-    ring_used <= 11'd1024)
+    big ? (region0_used <= 11'd1024 && region1_used == 11'd0) :
+          (region0_used <= 11'd512 && region1_used <= 11'd512))
   else begin
     failures++;
-    $error("bw_post: %0d beats of buffer in use", ring_used);
+    $error("bw_post: %0d and %0d beats of the regions in use", region0_used, region1_used);
   end
 
   flush_whole_group: assert property (@(posedge clk) disable iff (!rst_n)
@@ -143,11 +169,20 @@ bind bw_post bw_post_checker u_post_checker (
   .m_wd_ready     (m_wd_ready),
   .m_wd_strb      (m_wd_strb),
   .m_wd_last      (m_wd_last),
+  .m_hw_valid     (m_hw_valid),
+  .m_hw_ready     (m_hw_ready),
+  .m_hw_ctx       (m_hw_ctx),
+  .m_hw_vertex    (m_hw_vertex),
+  .m_hw_first     (m_hw_first),
+  .m_hw_mask      (m_hw_mask),
+  .m_hdone_valid  (m_hdone_valid),
   .m_done_valid   (m_done_valid),
   .m_done_ctx     (m_done_ctx),
   .writes_of_done (u_done.writes_reg[u_done.done_pick]),
-  .ring_used      (ring_used_reg),
-  .start_head     (start_head),
-  .head_complete  (group_complete_reg[head]),
-  .head_live      (group_live_reg[head])
+  .region0_used   (used_reg[0]),
+  .region1_used   (used_reg[1]),
+  .big            (big_reg),
+  .start_head     (start_any),
+  .head_complete  (group_complete_reg[head_slot[start_region]]),
+  .head_live      (group_live_reg[head_slot[start_region]])
 );

@@ -97,6 +97,9 @@ class PostBench:
         dut.s_tile_data.value = 0
         dut.s_tile_bias.value = 0
         dut.s_tile_iv_last.value = 0
+        dut.s_tile_pass.value = 0
+        dut.wr_debt.value = 0
+        dut.m_hw_ready.value = 0
         dut.m_wr_ready.value = 0
         dut.m_wd_ready.value = 0
         for port in (0, 1):
