@@ -1019,6 +1019,7 @@ module bw_post (
     );
 
     // Queue hidden rows for bw_pipe
+    reg  [`BW_NCTX-1:0]        kill_seen_reg;
     reg  [2:0]                 hidden_in_pipe;
     wire [$clog2(HW_DEPTH+1)-1:0] hw_level;
     wire                       hw_push = out_hidden && !ctx_kill[pipe_ctx_reg[LANE_LAT-1]];
@@ -1039,6 +1040,18 @@ module bw_post (
 
     assign hw_room = ({1'b0, hw_level} + {2'd0, hidden_in_pipe}) < HW_DEPTH;
 
+    // Withdraw an offer of a killed context one cycle after the kill, as every stream may
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            kill_seen_reg <= {`BW_NCTX{1'b0}};
+        end else begin
+            kill_seen_reg <= ctx_kill;
+        end
+    end
+
+    wire hw_drop = kill_seen_reg[hw_ctx];
+    wire hw_pop  = hw_head_valid && (m_hw_ready || hw_drop);
+
     /* verilator lint_off PINCONNECTEMPTY */
     bw_fifo #(
         .WIDTH (HW_W),
@@ -1052,7 +1065,7 @@ module bw_post (
                    pipe_col_reg[LANE_LAT-1], pipe_mask_reg[LANE_LAT-1], pipe_ivl_reg[LANE_LAT-1],
                    out_float, lane_out}),
         .m_valid (hw_head_valid),
-        .m_ready (hw_head_valid && (m_hw_ready || ctx_kill[hw_ctx])),
+        .m_ready (hw_pop),
         .m_data  (hw_head),
         .level   (hw_level)
     );
@@ -1072,7 +1085,7 @@ module bw_post (
         end
     endgenerate
 
-    assign m_hw_valid = hw_head_valid && !ctx_kill[hw_ctx];
+    assign m_hw_valid = hw_head_valid && !hw_drop;
     assign m_hw_half  = hw_half;
     assign m_hw_ctx   = hw_ctx;
 
@@ -1103,8 +1116,7 @@ module bw_post (
             for (index = 0; index < `BW_NCTX; index = index + 1) begin
                 hw_count_reg[index] <= hw_count_reg[index]
                                        + {3'd0, hw_push && (pipe_ctx_reg[LANE_LAT-1] == index[`BW_CTX_W-1:0])}
-                                       - {3'd0, hw_head_valid && (m_hw_ready || ctx_kill[hw_ctx]) &&
-                                                (hw_ctx == index[`BW_CTX_W-1:0])};
+                                       - {3'd0, hw_pop && (hw_ctx == index[`BW_CTX_W-1:0])};
             end
         end
     end

@@ -8,70 +8,171 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from units.comb.comb_env import FIELDS, make_info, pack
+from units.comb.comb_env import make_info, pack, put
 from model import Descriptor, arith, regs
-from model.layer import readout_int8
+from model.layer import readout_bf16, readout_int8
+
+
+def float_patterns(rng, count):
+    """Binary32 patterns weighted towards specials, subnormals, BF16 ties and cancellations."""
+    pool = [0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0xFFC00001, 0x00800000,
+            0x80800000, 0x7F7FFFFF, 0xFF7FFFFF, 0x00000005, 0x807FFFFF, 0x3F7FFF80, 0x3F808000,
+            0x3F818000, 0x3F808001]
+    values = []
+    for _ in range(count):
+        pick = rng.random()
+        if pick < 0.15:
+            values.append(rng.choice(pool))
+        elif pick < 0.85:
+            values.append(rng.getrandbits(1) << 31 | rng.randint(118, 132) << 23 | rng.getrandbits(23))
+        else:
+            values.append(rng.getrandbits(32))
+    return values
+
+
+def post_bf16(y_bits, bias_bits, relu):
+    """Bias in binary32 with subnormal operands as zero, ReLU, then BF16 rounding."""
+    y = arith.canon(arith.bits_f32(np.asarray(y_bits, dtype=np.uint32)))
+    bias = arith.canon(arith.bits_f32(np.asarray(bias_bits, dtype=np.uint32)))
+    z = arith.fadd(y, bias[None, :])
+    if relu:
+        negative = ~np.isnan(z) & ((z < 0) | ((z == 0) & np.signbit(z)))
+        z = np.where(negative, np.float32(0.0), z).astype(np.float32)
+    return arith.f32_to_bf16(z)
+
+
+def post_int8(y, bias, desc):
+    z = arith.sat(y + bias[None, :], 32)
+    o = arith.sat(arith.rshift_away(z * desc.out_mult, desc.out_shift), 8)
+    if desc.act == regs.ACT_RELU:
+        o = np.maximum(o, 0)
+    return o.astype(np.int8)
+
+
+class Stage:
+    """Accumulator sums of one combination pass and the outputs they must produce."""
+
+    def __init__(self, rng, desc, vertices):
+        flen = desc.flen_out
+        self.float = desc.fmt == regs.FMT_BF16
+        if self.float:
+            self.y = np.array(float_patterns(rng, vertices * flen), dtype=np.uint32).reshape(vertices, flen)
+            # Let some sums cancel their bias exactly or nearly
+            self.bias = np.array(float_patterns(rng, flen), dtype=np.uint32)
+            for vertex in range(0, vertices, 3):
+                column = rng.randrange(flen)
+                self.y[vertex][column] = self.bias[column] ^ 0x80000000 ^ rng.randrange(3)
+            self.out = post_bf16(self.y, self.bias, desc.act == regs.ACT_RELU)
+        else:
+            self.y = np.array([[rng.randint(-(1 << 31), (1 << 31) - 1) if rng.random() < 0.05
+                                else rng.randint(-(1 << 22), 1 << 22) for _ in range(flen)]
+                               for _ in range(vertices)], dtype=np.int64)
+            self.bias = np.array([rng.randint(-(1 << 20), 1 << 20) for _ in range(flen)], dtype=np.int64)
+            self.out = post_int8(self.y, self.bias, desc)
+
+    def beat(self, row, col):
+        width = min(64, self.y.shape[1] - col)
+        return (pack(list(self.y[row][col:col + width]), 32), pack(list(self.bias[col:col + width]), 32))
 
 
 class Layer:
-    """Accumulator tiles of one layer and the output rows they must produce."""
+    """Tile beats of one layer, or of a chained pair, and the bytes and hidden rows they must produce."""
 
     def __init__(self, rng, ctx, flen_out, vertices, iv_size, x_out, ring_idx, act=regs.ACT_RELU,
-                 readout=regs.RO_NONE, ro_first=0, ro_last=0, ro_ptr=0):
+                 readout=regs.RO_NONE, ro_first=0, ro_last=0, ro_ptr=0, fmt=regs.FMT_INT8, half=0,
+                 hidden=0, hidden_act=regs.ACT_RELU):
         self.ctx = ctx
         self.flen_out = flen_out
         self.vertices = vertices
         self.x_out = x_out
         self.ring_idx = ring_idx
-        self.desc = Descriptor(nv=vertices, flen_in=1, flen_out=flen_out, out_mult=rng.randrange(1, 1 << 16),
-                               out_shift=rng.randrange(8, 28), act=act, x_out=x_out,
-                               readout=readout, ro_first=ro_first, ro_last=ro_last, ro_ptr=ro_ptr)
-        self.y = np.array([[rng.randint(-(1 << 31), (1 << 31) - 1) if rng.random() < 0.05 else rng.randint(-(1 << 22), 1 << 22)
-                            for _ in range(flen_out)] for _ in range(vertices)], dtype=np.int64)
-        self.bias = np.array([rng.randint(-(1 << 20), 1 << 20) for _ in range(flen_out)], dtype=np.int64)
-        z = arith.sat(self.y + self.bias[None, :], 32)
-        o = arith.sat(arith.rshift_away(z * self.desc.out_mult, self.desc.out_shift), 8)
-        if act == regs.ACT_RELU:
-            o = np.maximum(o, 0)
-        self.out = o.astype(np.int8)
+        self.fmt = fmt
+        self.half = half
+        self.esize = 2 if fmt == regs.FMT_BF16 else 1
+        self.desc = Descriptor(fmt=fmt, nv=vertices, flen_in=1, flen_out=flen_out,
+                               out_mult=rng.randrange(1, 1 << 16), out_shift=rng.randrange(8, 28), act=act,
+                               x_out=x_out, readout=readout, ro_first=ro_first, ro_last=ro_last, ro_ptr=ro_ptr)
+        self.first = None
+        if hidden:
+            # The first descriptor writes hidden rows; the chained one carries the output fields
+            self.first = Descriptor(fmt=fmt, mlp_next=1, hidden=hidden, nv=vertices, flen_in=1, flen_out=hidden,
+                                    out_mult=rng.randrange(1, 1 << 16), out_shift=rng.randrange(8, 28),
+                                    act=hidden_act, x_out=0x7FFF0000)
+            self.hidden_stage = Stage(rng, self.first, vertices)
+        self.stage = Stage(rng, self.desc, vertices)
+        self.out = self.stage.out
         self.readout_row = None
         if readout != regs.RO_NONE:
-            self.readout_row = readout_int8(self.out, readout, ro_first, ro_last)
+            if fmt == regs.FMT_BF16:
+                self.readout_row = readout_bf16(self.out, readout, ro_first, ro_last)
+            else:
+                self.readout_row = readout_int8(self.out, readout, ro_first, ro_last)
+        self.hidden_intervals = deque()
         self.beats = deque()
         bases = list(range(0, vertices, iv_size))
         for number, base in enumerate(bases):
             end = min(base + iv_size, vertices)
-            info = make_info(self.desc, ctx, 0, base, end, ring_idx=ring_idx,
-                             layer_last=int(number == len(bases) - 1))
-            for group in range(base, end, 32):
-                rows = range(group, min(group + 32, end))
-                for col in range(0, flen_out, 64):
-                    for row in rows:
-                        width = min(64, flen_out - col)
-                        data = pack(list(self.y[row][col:col + width]), 32)
-                        bias = pack(list(self.bias[col:col + width]), 32)
-                        last = int(group + 32 >= end and col + 64 >= flen_out and row == rows[-1])
-                        self.beats.append((info, row, col, data, bias, last))
+            if hidden:
+                info = make_info(self.first, ctx, 0, base, end, ring_idx=ring_idx,
+                                 layer_last=int(number == len(bases) - 1), half=half)
+                info = put(info, "BW_WUI_DESC2", int.from_bytes(self.desc.encode(), "little"))
+                self.add_pass(info, self.hidden_stage, base, end, 0)
+                self.beats.append(("hdone", half))
+                # Lanes are enabled in groups of 16, so the padding of a row gets the output of zero sums
+                if fmt == regs.FMT_BF16:
+                    pad = int(post_bf16(np.zeros((1, 1), np.uint32), np.zeros(1, np.uint32),
+                                        hidden_act == regs.ACT_RELU)[0][0]) << 16
+                else:
+                    pad = int(post_int8(np.zeros((1, 1), np.int64), np.zeros(1, np.int64), self.first)[0][0]) & 0xFF
+                expected = {}
+                for vertex in range(base, end):
+                    for column in range(-(-hidden // 16) * 16):
+                        if column >= hidden:
+                            word = pad
+                        elif fmt == regs.FMT_BF16:
+                            word = int(self.hidden_stage.out[vertex][column]) << 16
+                        else:
+                            word = int(self.hidden_stage.out[vertex][column]) & 0xFFFFFFFF
+                        expected[(vertex - base, column)] = word
+                self.hidden_intervals.append((half, expected))
+            else:
+                info = make_info(self.desc, ctx, 0, base, end, ring_idx=ring_idx,
+                                 layer_last=int(number == len(bases) - 1), half=half)
+            self.add_pass(info, self.stage, base, end, 1)
+
+    def add_pass(self, info, stage, base, end, number):
+        flen = stage.y.shape[1]
+        for group in range(base, end, 32):
+            rows = range(group, min(group + 32, end))
+            for col in range(0, flen, 64):
+                for row in rows:
+                    data, bias = stage.beat(row, col)
+                    last = int(group + 32 >= end and col + 64 >= flen and row == rows[-1])
+                    self.beats.append((info, row, col, data, bias, last, number))
 
     def expected_bytes(self):
         out = {}
         for vertex in range(self.vertices):
             for col in range(self.flen_out):
-                out[self.x_out + self.flen_out * vertex + col] = int(self.out[vertex][col]) & 0xFF
+                value = int(self.out[vertex][col]) & (0xFFFF if self.esize == 2 else 0xFF)
+                for byte in range(self.esize):
+                    out[self.x_out + self.esize * (self.flen_out * vertex + col) + byte] = (value >> (8 * byte)) & 0xFF
         if self.readout_row is not None:
             for col, value in enumerate(self.readout_row):
-                for byte, part in enumerate(int(value).to_bytes(4, "little", signed=True)):
+                for byte, part in enumerate((int(value) & 0xFFFFFFFF).to_bytes(4, "little")):
                     out[self.desc.ro_ptr + 4 * col + byte] = part
         return out
 
 
 class PostBench:
-    def __init__(self, dut, seed, tile_valid=0.8, wr_ready=0.7, wd_ready=0.7):
+    def __init__(self, dut, seed, tile_valid=0.8, wr_ready=0.7, wd_ready=0.7, hw_ready=0.7, interleave=False):
         self.dut = dut
         self.rng = random.Random(seed)
         self.tile_valid = tile_valid
         self.wr_ready = wr_ready
         self.wd_ready = wd_ready
+        self.hw_ready = hw_ready
+        self.interleave = interleave
         self.layers = deque()
         self.cycle = 0
         self.memory = {}
@@ -81,9 +182,17 @@ class PostBench:
         self.dones = []
         self.errors = []
         self.kill = 0
+        self.debt = 0
+        self.slow = {}
         self.bursts_seen = 0
         self.reset_cycles = 0
         self.requests = []
+        self.hidden = {0: {}, 1: {}}
+        self.hidden_writes = []
+        self.hdones = []
+        self.hdone_count = [0, 0]
+        self.hdone_used = [0, 0]
+        self.offered = None
 
     async def start(self):
         dut = self.dut
@@ -112,11 +221,37 @@ class PostBench:
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
 
-    def queue(self):
+    def ready_layers(self):
+        """Layers whose next beat may go out: a pass-1 beat waits for the hdone of its half."""
+        ready = []
         for layer in self.layers:
+            while layer.beats and layer.beats[0][0] == "hdone":
+                # A kill ends the wait for hdone, as it does in bw_comb
+                if (self.kill >> layer.ctx) & 1:
+                    layer.beats.popleft()
+                elif self.hdone_count[layer.beats[0][1]] > self.hdone_used[layer.beats[0][1]]:
+                    self.hdone_used[layer.beats[0][1]] += 1
+                    layer.beats.popleft()
+                else:
+                    break
             if layer.beats:
-                return layer
-        return None
+                ready.append(layer)
+        return ready
+
+    def queue(self):
+        if self.offered is not None:
+            return self.offered
+        ready = self.ready_layers()
+        # Interleave the first layer of each half, as the two intervals of a split array
+        if self.interleave:
+            ready = [next(layer for layer in ready if layer.half == half)
+                     for half in (0, 1) if any(layer.half == half for layer in ready)]
+        else:
+            ready = ready[:1]
+        ready = [layer for layer in ready if layer.beats[0][0] != "hdone"]
+        if not ready:
+            return None
+        return self.rng.choice(ready)
 
     async def step(self):
         dut = self.dut
@@ -124,9 +259,9 @@ class PostBench:
         self.cycle += 1
         rng = self.rng
         layer = self.queue()
-        offered = int(dut.s_tile_valid.value) and not self.taken_last
-        if layer and (offered or rng.random() < self.tile_valid):
-            info, row, col, data, bias, last = layer.beats[0]
+        if layer and (self.offered is not None or rng.random() < self.tile_valid):
+            info, row, col, data, bias, last, number = layer.beats[0]
+            self.offered = layer
             dut.s_tile_valid.value = 1
             dut.s_tile_info.value = info
             dut.s_tile_vertex.value = row
@@ -134,10 +269,13 @@ class PostBench:
             dut.s_tile_data.value = data
             dut.s_tile_bias.value = bias
             dut.s_tile_iv_last.value = last
+            dut.s_tile_pass.value = number
         else:
             dut.s_tile_valid.value = 0
         dut.m_wr_ready.value = int(rng.random() < self.wr_ready)
         dut.m_wd_ready.value = int(rng.random() < self.wd_ready)
+        dut.m_hw_ready.value = int(rng.random() < self.hw_ready)
+        dut.wr_debt.value = self.debt
         due = [ack for ack in self.acks if ack[0] <= self.cycle][:2]
         for port in (0, 1):
             valid = getattr(dut, f"s_wb{port}_valid")
@@ -165,15 +303,23 @@ class PostBench:
         self.acks.clear()
         self.memory.clear()
         self.dones.clear()
-
-    taken_last = False
+        self.offered = None
+        self.hidden = {0: {}, 1: {}}
+        self.hdone_count = [0, 0]
+        self.hdone_used = [0, 0]
 
     def observe(self):
         dut = self.dut
-        self.taken_last = False
         if int(dut.s_tile_valid.value) and int(dut.s_tile_ready.value):
-            self.queue().beats.popleft()
-            self.taken_last = True
+            self.offered.beats.popleft()
+            self.offered = None
+        if int(dut.m_hw_valid.value) and int(dut.m_hw_ready.value):
+            self.observe_hidden()
+        if int(dut.m_hdone_valid.value):
+            half = int(dut.m_hdone_half.value)
+            self.hdone_count[half] += 1
+            self.hdones.append((self.cycle, half))
+            self.check_interval(half)
         if int(dut.m_wr_valid.value) and int(dut.m_wr_ready.value):
             ctx = int(dut.m_wr_ctx.value)
             offset = int(dut.m_wr_offset.value)
@@ -210,13 +356,83 @@ class PostBench:
                 self.errors.append(f"wlast wrong in burst at {offset:#x}")
             if burst[3] == beats:
                 self.bursts.popleft()
-                self.acks.append((self.cycle + self.rng.randint(3, 30), ctx))
+                low, high = self.slow.get(ctx, (3, 30))
+                self.acks.append((self.cycle + self.rng.randint(low, high), ctx))
         if int(dut.m_done_valid.value):
             ctx = int(dut.m_done_ctx.value)
             ring = int(dut.m_done_ring_idx.value)
             if any(ack[1] == ctx for ack in self.acks) or any(b[0] == ctx for b in self.bursts):
                 self.errors.append(f"done of ctx {ctx} before its writes were acknowledged")
             self.dones.append((self.cycle, ctx, ring))
+
+    def observe_hidden(self):
+        dut = self.dut
+        ctx = int(dut.m_hw_ctx.value)
+        half = int(dut.m_hw_half.value)
+        vertex = int(dut.m_hw_vertex.value)
+        first = int(dut.m_hw_first.value)
+        mask = int(dut.m_hw_mask.value)
+        data = int(dut.m_hw_data.value)
+        self.hidden_writes.append((self.cycle, ctx, half))
+        for lane in range(64):
+            if (mask >> (lane // 16)) & 1:
+                key = (ctx, vertex, first + lane)
+                if key in self.hidden[half]:
+                    self.errors.append(f"hidden element {key} of half {half} written twice")
+                self.hidden[half][key] = (data >> (32 * lane)) & 0xFFFFFFFF
+
+    def check_interval(self, half):
+        """Compare the hidden rows written to a half with its interval once hdone arrives."""
+        # Rows a killed context wrote before its kill are left behind in the half and never checked
+        written = {key: value for key, value in self.hidden[half].items() if not (self.kill >> key[0]) & 1}
+        self.hidden[half] = {}
+        contexts = {key[0] for key in written}
+        if len(contexts) != 1:
+            self.errors.append(f"hdone of half {half} after hidden writes of contexts {sorted(contexts)}")
+            return
+        ctx = contexts.pop()
+        layer = next((layer for layer in self.layers if layer.ctx == ctx and layer.hidden_intervals), None)
+        if layer is None:
+            self.errors.append(f"hdone of half {half} for ctx {ctx}, which has no interval waiting")
+            return
+        expected_half, expected = layer.hidden_intervals.popleft()
+        if expected_half != half:
+            self.errors.append(f"ctx {ctx}: hdone on half {half}, expected half {expected_half}")
+        seen = {(vertex, element): value for (_, vertex, element), value in written.items()}
+        extra = sorted(set(seen) - set(expected))
+        missing = sorted(set(expected) - set(seen))
+        wrong = [key for key in expected if key in seen and seen[key] != expected[key]]
+        if extra:
+            self.errors.append(f"ctx {ctx}: {len(extra)} hidden elements outside the rows, first {extra[0]}")
+        if missing:
+            self.errors.append(f"ctx {ctx}: {len(missing)} hidden elements not written, first {missing[0]}")
+        if wrong:
+            key = wrong[0]
+            self.errors.append(f"ctx {ctx}: {len(wrong)} hidden elements differ, first {key}: "
+                               f"expected {expected[key]:#x}, seen {seen[key]:#x}")
+
+    def check_hidden(self, layer):
+        if layer.hidden_intervals:
+            self.errors.append(f"ctx {layer.ctx}: {len(layer.hidden_intervals)} intervals without hdone")
+
+    def report_stall(self):
+        """Log what each layer and the input stage wait for."""
+        dut = self.dut
+        for layer in self.layers:
+            head = layer.beats[0][:2] if layer.beats and layer.beats[0][0] == "hdone" else \
+                (layer.beats[0][1:3] if layer.beats else None)
+            self.dut._log.info("ctx %d: %d beats left, next %s", layer.ctx, len(layer.beats), head)
+        for name in ("beat_valid", "alloc_block", "ro_armed_reg", "hw_room", "fold_stall", "big_reg", "open_reg",
+                     "region_empty", "beat_region", "beat_has_region", "beat_half", "beat_ctx", "beat_span",
+                     "em_state_reg", "flush_state_reg", "head_ready", "head_drop"):
+            self.dut._log.info("%s = %s", name, getattr(dut, name).value)
+        for region in (0, 1):
+            self.dut._log.info("region %d: head %s tail %s used %s owner %s", region, dut.head_reg[region].value,
+                               dut.tail_reg[region].value, dut.used_reg[region].value, dut.owner_reg[region].value)
+        self.dut._log.info("complete %s live %s", dut.group_complete_reg.value, dut.group_live_reg.value)
+        for slot in range(16):
+            self.dut._log.info("slot %d: ctx %s span %s done %s", slot, dut.group_ctx_reg[slot].value,
+                               dut.group_span_reg[slot].value, dut.group_done_reg[slot].value)
 
     def check_memory(self, layer):
         # Layers of one context share its window, so check their bytes together
@@ -238,8 +454,8 @@ class PostBench:
             self.errors.append(f"ctx {layer.ctx}: {len(wrong)} bytes differ, first {wrong[0]:#x}")
 
 
-async def run_layers(dut, seed, specs, limit=100000):
-    bench = PostBench(dut, seed)
+async def run_layers(dut, seed, specs, limit=100000, **options):
+    bench = PostBench(dut, seed, **options)
     await bench.start()
     for spec in specs:
         layer = Layer(bench.rng, **spec)
@@ -250,6 +466,7 @@ async def run_layers(dut, seed, specs, limit=100000):
     while len(bench.dones) < len(specs):
         await bench.step()
         if bench.cycle - start > limit:
+            bench.report_stall()
             raise AssertionError(f"watchdog: {len(bench.dones)} of {len(specs)} layers done after {limit} cycles")
         if bench.errors:
             break
@@ -257,7 +474,10 @@ async def run_layers(dut, seed, specs, limit=100000):
         await bench.step()
     for layer in bench.layers:
         bench.check_memory(layer)
-    dut._log.info("%d bursts, %d completions after %d cycles", bench.bursts_seen, len(bench.dones), bench.cycle - start)
+        if layer.first is not None:
+            bench.check_hidden(layer)
+    dut._log.info("%d bursts, %d hidden writes, %d completions after %d cycles", bench.bursts_seen,
+                  len(bench.hidden_writes), len(bench.dones), bench.cycle - start)
     assert not bench.errors, "\n".join(bench.errors[:10])
     expected = sorted((layer.ctx, layer.ring_idx) for layer in bench.layers)
     assert sorted((ctx, ring) for _, ctx, ring in bench.dones) == expected, f"completions {bench.dones}"
@@ -407,3 +627,182 @@ async def test_random(dut):
                         ro_last=rng.randint(first, vertices - 1), ro_ptr=0x40000 * (index + 1) + 0x30000 + 4 * rng.randrange(64))
         specs.append(spec)
     await run_layers(dut, 8, specs, limit=200000)
+
+
+@cocotb.test()
+async def test_bf16_rows(dut):
+    """BF16 bias, ReLU and rounding with specials, rows of odd lengths and wide groups"""
+    await run_layers(dut, 11, [
+        dict(ctx=1, flen_out=64, vertices=40, iv_size=40, x_out=0x10000, ring_idx=1, fmt=regs.FMT_BF16),
+        dict(ctx=2, flen_out=33, vertices=70, iv_size=35, x_out=0x20080, ring_idx=2, fmt=regs.FMT_BF16,
+             act=regs.ACT_NONE),
+        dict(ctx=3, flen_out=1, vertices=50, iv_size=50, x_out=0x30000, ring_idx=3, fmt=regs.FMT_BF16),
+        dict(ctx=4, flen_out=100, vertices=45, iv_size=45, x_out=0x40000, ring_idx=4, fmt=regs.FMT_BF16),
+        dict(ctx=5, flen_out=511, vertices=33, iv_size=33, x_out=0x80000, ring_idx=5, fmt=regs.FMT_BF16),
+        dict(ctx=6, flen_out=1023, vertices=40, iv_size=40, x_out=0x100000, ring_idx=6, fmt=regs.FMT_BF16),
+        dict(ctx=7, flen_out=1024, vertices=33, iv_size=33, x_out=0x200000, ring_idx=7, fmt=regs.FMT_BF16,
+             act=regs.ACT_NONE),
+    ], limit=200000)
+
+
+@cocotb.test()
+async def test_bf16_readout(dut):
+    """BF16 readout rows: binary32 SUM and MEAN in vertex order, MAX with NaN and signed zeros"""
+    await run_layers(dut, 12, [
+        dict(ctx=1, flen_out=100, vertices=70, iv_size=40, x_out=0x10000, ring_idx=3, fmt=regs.FMT_BF16,
+             readout=regs.RO_SUM, ro_first=5, ro_last=66, ro_ptr=0x18004, act=regs.ACT_NONE),
+        dict(ctx=2, flen_out=63, vertices=40, iv_size=40, x_out=0x20000, ring_idx=4, fmt=regs.FMT_BF16,
+             readout=regs.RO_MEAN, ro_first=0, ro_last=38, ro_ptr=0x2803C, act=regs.ACT_NONE),
+        dict(ctx=3, flen_out=130, vertices=36, iv_size=36, x_out=0x30000, ring_idx=5, fmt=regs.FMT_BF16,
+             readout=regs.RO_MAX, ro_first=1, ro_last=34, ro_ptr=0x40000, act=regs.ACT_NONE),
+        dict(ctx=4, flen_out=1024, vertices=3, iv_size=3, x_out=0x50000, ring_idx=6, fmt=regs.FMT_BF16,
+             readout=regs.RO_MAX, ro_first=1, ro_last=1, ro_ptr=0x58010),
+        dict(ctx=5, flen_out=70, vertices=33, iv_size=33, x_out=0x60000, ring_idx=7, fmt=regs.FMT_BF16,
+             readout=regs.RO_MEAN, ro_first=2, ro_last=32, ro_ptr=0x68010),
+    ], limit=200000)
+
+
+@cocotb.test()
+async def test_hidden_rows(dut):
+    """Chained layers: pass-0 rows go to the hidden port with hdone, pass 1 writes memory and completes"""
+    bench = await run_layers(dut, 13, [
+        dict(ctx=1, flen_out=100, vertices=70, iv_size=40, x_out=0x10000, ring_idx=3, hidden=128),
+        dict(ctx=2, flen_out=64, vertices=40, iv_size=20, x_out=0x20000, ring_idx=4, hidden=70,
+             fmt=regs.FMT_BF16, hidden_act=regs.ACT_NONE),
+        dict(ctx=3, flen_out=17, vertices=33, iv_size=33, x_out=0x30000, ring_idx=5, hidden=1,
+             readout=regs.RO_SUM, ro_first=0, ro_last=32, ro_ptr=0x38000),
+        dict(ctx=4, flen_out=40, vertices=35, iv_size=35, x_out=0x40000, ring_idx=6, hidden=33,
+             fmt=regs.FMT_BF16, readout=regs.RO_MAX, ro_first=3, ro_last=30, ro_ptr=0x48000),
+    ], limit=200000, hw_ready=0.5)
+    intervals = 2 + 2 + 1 + 1
+    assert len(bench.hdones) == intervals, f"{len(bench.hdones)} hdone pulses for {intervals} intervals"
+
+
+@cocotb.test()
+async def test_interleaved(dut):
+    """Beats of two intervals of two contexts arrive interleaved, one per half"""
+    await run_layers(dut, 14, [
+        dict(ctx=1, flen_out=100, vertices=90, iv_size=45, x_out=0x10000, ring_idx=3, half=0,
+             readout=regs.RO_SUM, ro_first=3, ro_last=80, ro_ptr=0x1F000),
+        dict(ctx=2, flen_out=63, vertices=80, iv_size=40, x_out=0x20040, ring_idx=4, half=1, fmt=regs.FMT_BF16),
+        dict(ctx=3, flen_out=200, vertices=40, iv_size=40, x_out=0x30000, ring_idx=5, half=0, hidden=64),
+        dict(ctx=4, flen_out=65, vertices=50, iv_size=25, x_out=0x40000, ring_idx=6, half=1, fmt=regs.FMT_BF16,
+             hidden=100, readout=regs.RO_MEAN, ro_first=0, ro_last=49, ro_ptr=0x4F000),
+    ], limit=200000, interleave=True)
+
+
+async def fresh(bench, **options):
+    """Reset the design and the port models, then set the bench options of the next case."""
+    bench.reset(3)
+    for _ in range(3):
+        await bench.step()
+    bench.kill = 0
+    bench.debt = 0
+    bench.slow = {}
+    bench.requests = []
+    bench.hidden_writes = []
+    bench.hdones = []
+    bench.errors = []
+    for name, value in options.items():
+        setattr(bench, name, value)
+
+
+async def throttled(dut, bench, interleave):
+    """Context 1 is in write debt with slow responses while context 2 drains and completes"""
+    await fresh(bench, interleave=interleave)
+    held = Layer(bench.rng, ctx=1, flen_out=128, vertices=96, iv_size=96, x_out=0x10000, ring_idx=1, half=0)
+    other = Layer(bench.rng, ctx=2, flen_out=200, vertices=160, iv_size=40, x_out=0x40000, ring_idx=2, half=1)
+    bench.layers.extend([held, other])
+    bench.debt = 1 << 1
+    bench.slow[1] = (200, 400)
+    while not bench.dones:
+        await bench.step()
+        assert bench.cycle < 50000, "watchdog: context 2 did not complete while context 1 was held"
+        assert not bench.errors, "\n".join(bench.errors[:10])
+    assert [ctx for _, ctx, _ in bench.dones] == [2], f"completions {bench.dones}"
+    early = [cycle for cycle, ctx in bench.requests if ctx == 1]
+    assert not early, f"bursts of context 1 requested in debt at cycles {early[:4]}"
+    dut._log.info("context 2 completed at cycle %d with context 1 held", bench.dones[0][0])
+    release = bench.cycle + 200
+    while bench.cycle < release:
+        await bench.step()
+    bench.debt = 0
+    while len(bench.dones) < 2:
+        await bench.step()
+        assert bench.cycle < 80000, "watchdog: context 1 did not complete after its debt cleared"
+    for _ in range(50):
+        await bench.step()
+    bench.check_memory(held)
+    bench.check_memory(other)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert int(dut.idle.value) == 0xFF, "post not idle after the layers"
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
+    return bench
+
+
+@cocotb.test()
+async def test_throttled_region(dut):
+    """A context in write debt holds only its own region while another context's groups drain"""
+    bench = PostBench(dut, 15)
+    await bench.start()
+    await throttled(dut, bench, interleave=False)
+    await throttled(dut, bench, interleave=True)
+
+
+async def kill_case(dut, bench, specs, victim, after, interleave=False, debt=0, hw_ready=0.7):
+    await fresh(bench, interleave=interleave, hw_ready=hw_ready)
+    layers = [Layer(bench.rng, **spec) for spec in specs]
+    bench.layers.extend(layers)
+    bench.debt = debt
+    for _ in range(after):
+        await bench.step()
+    kill_cycle = bench.cycle
+    dut._log.info("killing ctx %d at cycle %d", victim, kill_cycle)
+    bench.kill = 1 << victim
+    bench.debt = 0
+    idle_cycle = None
+    survivors = [layer for layer in layers if layer.ctx != victim]
+    while len(bench.dones) < len(survivors) or idle_cycle is None:
+        await bench.step()
+        if idle_cycle is None and (int(dut.idle.value) >> victim) & 1 and bench.cycle > kill_cycle + 2:
+            idle_cycle = bench.cycle
+        assert bench.cycle - kill_cycle < 50000, "watchdog: survivors did not complete after the kill"
+        assert not bench.errors, "\n".join(bench.errors[:10])
+    for _ in range(50):
+        await bench.step()
+    for layer in survivors:
+        bench.check_memory(layer)
+        if layer.first is not None:
+            bench.check_hidden(layer)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    late = [cycle for cycle, ctx in bench.requests if ctx == victim and cycle > kill_cycle + 1]
+    assert not late, f"bursts of ctx {victim} requested after the kill at cycles {late[:4]}"
+    late = [cycle for cycle, ctx, _ in bench.hidden_writes if ctx == victim and cycle > kill_cycle + 1]
+    assert not late, f"hidden writes of ctx {victim} after the kill at cycles {late[:4]}"
+    assert victim not in [ctx for _, ctx, _ in bench.dones], f"completions {bench.dones}"
+    assert idle_cycle - kill_cycle <= 1500, "killed context not idle within 1,500 cycles"
+    dut._log.info("ctx %d idle %d cycles after the kill", victim, idle_cycle - kill_cycle)
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_kill_features(dut):
+    """Kills during hidden writes, interleaved intervals, a held region and a BF16 readout"""
+    bench = PostBench(dut, 21)
+    await bench.start()
+    await kill_case(dut, bench, [dict(ctx=1, flen_out=64, vertices=90, iv_size=30, x_out=0x10000, ring_idx=1, hidden=128),
+                              dict(ctx=2, flen_out=70, vertices=40, iv_size=40, x_out=0x20000, ring_idx=2, hidden=40,
+                                   fmt=regs.FMT_BF16)],
+                    victim=1, after=300, hw_ready=0.2)
+    await kill_case(dut, bench, [dict(ctx=3, flen_out=100, vertices=90, iv_size=45, x_out=0x30000, ring_idx=1, half=0,
+                                   fmt=regs.FMT_BF16),
+                              dict(ctx=4, flen_out=63, vertices=80, iv_size=40, x_out=0x40000, ring_idx=2, half=1)],
+                    victim=3, after=250, interleave=True)
+    await kill_case(dut, bench, [dict(ctx=5, flen_out=128, vertices=96, iv_size=96, x_out=0x50000, ring_idx=1, half=0),
+                              dict(ctx=6, flen_out=200, vertices=100, iv_size=50, x_out=0x60000, ring_idx=2, half=1)],
+                    victim=5, after=600, interleave=True, debt=1 << 5)
+    await kill_case(dut, bench, [dict(ctx=7, flen_out=300, vertices=60, iv_size=60, x_out=0x70000, ring_idx=1,
+                                   fmt=regs.FMT_BF16, readout=regs.RO_SUM, ro_first=0, ro_last=59, ro_ptr=0x7F000),
+                              dict(ctx=0, flen_out=90, vertices=50, iv_size=50, x_out=0x80000, ring_idx=2,
+                                   fmt=regs.FMT_BF16, readout=regs.RO_MEAN, ro_first=1, ro_last=48, ro_ptr=0x8F000)],
+                    victim=7, after=400)
