@@ -71,7 +71,6 @@ module bw_post (
     localparam LANE_LAT  = 5;
     localparam STAGES    = LANE_LAT + 1;
     localparam HW_DEPTH  = 8;
-    localparam HW_W      = 1 + `BW_CTX_W + 2 * `BW_VOFF_W + 4 + 1 + 1 + LANES * 8;
 
     integer index;
     genvar  lane;
@@ -1019,17 +1018,8 @@ module bw_post (
     );
 
     // Queue hidden rows for bw_pipe
-    reg  [`BW_NCTX-1:0]        kill_seen_reg;
-    reg  [2:0]                 hidden_in_pipe;
-    wire [$clog2(HW_DEPTH+1)-1:0] hw_level;
-    wire                       hw_push = out_hidden && !ctx_kill[pipe_ctx_reg[LANE_LAT-1]];
-    wire                       hw_head_valid;
-    wire [HW_W-1:0]            hw_head;
-    wire                       hw_half;
-    wire [`BW_CTX_W-1:0]       hw_ctx;
-    wire                       hw_last;
-    wire                       hw_float;
-    wire [LANES*8-1:0]         hw_bytes;
+    reg  [2:0]          hidden_in_pipe;
+    wire [`BW_NCTX-1:0] hidden_held;
 
     always @* begin
         hidden_in_pipe = 3'd0;
@@ -1038,88 +1028,35 @@ module bw_post (
         end
     end
 
-    assign hw_room = ({1'b0, hw_level} + {2'd0, hidden_in_pipe}) < HW_DEPTH;
-
-    // Withdraw an offer of a killed context one cycle after the kill, as every stream may
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            kill_seen_reg <= {`BW_NCTX{1'b0}};
-        end else begin
-            kill_seen_reg <= ctx_kill;
-        end
-    end
-
-    wire hw_drop = kill_seen_reg[hw_ctx];
-    wire hw_pop  = hw_head_valid && (m_hw_ready || hw_drop);
-
-    /* verilator lint_off PINCONNECTEMPTY */
-    bw_fifo #(
-        .WIDTH (HW_W),
+    bw_post_hidden #(
         .DEPTH (HW_DEPTH)
-    ) u_hw (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .s_valid (hw_push),
-        .s_ready (),
-        .s_data  ({pipe_half_reg[LANE_LAT-1], pipe_ctx_reg[LANE_LAT-1], pipe_voff_reg[LANE_LAT-1],
-                   pipe_col_reg[LANE_LAT-1], pipe_mask_reg[LANE_LAT-1], pipe_ivl_reg[LANE_LAT-1],
-                   out_float, lane_out}),
-        .m_valid (hw_head_valid),
-        .m_ready (hw_pop),
-        .m_data  (hw_head),
-        .level   (hw_level)
+    ) u_hidden (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .ctx_kill      (ctx_kill),
+        .in_lanes      (hidden_in_pipe),
+        .room          (hw_room),
+        .push          (out_hidden && !ctx_kill[pipe_ctx_reg[LANE_LAT-1]]),
+        .push_half     (pipe_half_reg[LANE_LAT-1]),
+        .push_ctx      (pipe_ctx_reg[LANE_LAT-1]),
+        .push_vertex   (pipe_voff_reg[LANE_LAT-1]),
+        .push_first    (pipe_col_reg[LANE_LAT-1]),
+        .push_mask     (pipe_mask_reg[LANE_LAT-1]),
+        .push_last     (pipe_ivl_reg[LANE_LAT-1]),
+        .push_float    (out_float),
+        .push_bytes    (lane_out),
+        .m_hw_valid    (m_hw_valid),
+        .m_hw_ready    (m_hw_ready),
+        .m_hw_half     (m_hw_half),
+        .m_hw_ctx      (m_hw_ctx),
+        .m_hw_vertex   (m_hw_vertex),
+        .m_hw_first    (m_hw_first),
+        .m_hw_mask     (m_hw_mask),
+        .m_hw_data     (m_hw_data),
+        .m_hdone_valid (m_hdone_valid),
+        .m_hdone_half  (m_hdone_half),
+        .held          (hidden_held)
     );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-    assign {hw_half, hw_ctx, m_hw_vertex, m_hw_first, m_hw_mask, hw_last, hw_float, hw_bytes} = hw_head;
-
-    // Widen INT8 values by sign and BF16 values to binary32
-    generate
-        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_widen
-            wire [7:0]  byte_value  = hw_bytes[8*lane +: 8];
-            // Both halves of a BF16 beat carry the same values; the mask keeps one
-            wire [15:0] float_value = hw_bytes[16*(lane % FLANES) +: 16];
-
-            assign m_hw_data[`BW_ACC_W*lane +: `BW_ACC_W] = hw_float ? {float_value, 16'd0} :
-                                                             {{24{byte_value[7]}}, byte_value};
-        end
-    endgenerate
-
-    assign m_hw_valid = hw_head_valid && !hw_drop;
-    assign m_hw_half  = hw_half;
-    assign m_hw_ctx   = hw_ctx;
-
-    reg hdone_valid_reg;
-    reg hdone_half_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            hdone_valid_reg <= 1'b0;
-        end else begin
-            hdone_valid_reg <= m_hw_valid && m_hw_ready && hw_last;
-        end
-        hdone_half_reg <= hw_half;
-    end
-
-    assign m_hdone_valid = rst_n && hdone_valid_reg;
-    assign m_hdone_half  = hdone_half_reg;
-
-    // Count queued hidden rows per context
-    reg [3:0] hw_count_reg [0:`BW_NCTX-1];
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            for (index = 0; index < `BW_NCTX; index = index + 1) begin
-                hw_count_reg[index] <= 4'd0;
-            end
-        end else begin
-            for (index = 0; index < `BW_NCTX; index = index + 1) begin
-                hw_count_reg[index] <= hw_count_reg[index]
-                                       + {3'd0, hw_push && (pipe_ctx_reg[LANE_LAT-1] == index[`BW_CTX_W-1:0])}
-                                       - {3'd0, hw_pop && (hw_ctx == index[`BW_CTX_W-1:0])};
-            end
-        end
-    end
 
     // Idle when nothing of a context is queued, stored, in flight or waiting
     reg [`BW_NCTX-1:0] idle_reg;
@@ -1137,11 +1074,7 @@ module bw_post (
                 held[group_ctx_reg[index]] = 1'b1;
             end
         end
-        for (index = 0; index < `BW_NCTX; index = index + 1) begin
-            if (hw_count_reg[index] != 4'd0) begin
-                held[index] = 1'b1;
-            end
-        end
+        held = held | hidden_held;
         if (rec_valid_reg) begin
             held[rec_ctx_reg] = 1'b1;
         end
