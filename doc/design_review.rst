@@ -29,7 +29,7 @@ First review
      - A throttled context holds the in-order aggregation path or the single output buffer for thousands of cycles and slows every other context.
      - high
      - Token buckets may go into debt and are enforced at dispatch; requests are held only below a debt floor; the output buffer has two regions. The second review (case 4 below) shows the floor is still not right.
-     - ``unit_marb.test_read_bucket`` and ``unit_cmd.test_debt_skip`` cover debt at dispatch. Not yet: the victim test with a read-throttled and a write-throttled aggressor. The output buffer's two regions do not drain independently yet (known issue).
+     - ``unit_marb.test_read_bucket`` and ``unit_cmd.test_debt_skip`` cover debt at dispatch. The output buffer's two regions drain independently and a context in write debt holds only its own: ``post_unit.test_throttled_region`` and ``post_unit.test_kill_features``. Not yet: the victim test with a read-throttled and a write-throttled aggressor at the top level.
    * - DR-04
      - A reset with bursts and reads outstanding leaves the interconnect completing them against later transactions.
      - high

@@ -111,6 +111,8 @@ bw_post
 
 Applies bias, requantization, activation and BF16 rounding, coalesces output rows into write bursts through its write requester lane (feat_out window, bursts of at most 16 beats within 1 KB of the offset, byte strobes for partial beats), and counts the layer's outstanding writes. After the beat with ``m_tile_iv_last`` of an interval whose info has ``LAYER_LAST``, and once every write of the layer is acknowledged (``s_wb0_*`` or ``s_wb1_*``, no backpressure), it reports ``m_done_*`` for one cycle. Readout rows are written before the completion.
 
+The 64 KB output buffer has two regions of 32 KB that drain independently. A group goes into a region its context already holds, otherwise into an empty one, and no burst of a context is started while ``wr_debt`` of that context is high, so a context whose writes are throttled holds only its own region and the other context's groups drain past it. The beats of one tile stream may belong to two intervals of two halves, and every per-interval state is kept per ``HALF``. The hidden-row port ``m_hw_*`` and ``m_hdone_*`` serve chained layers (below).
+
 Chained layers
 ~~~~~~~~~~~~~~
 

@@ -82,7 +82,7 @@ Unit benches
      - One small interval, odd input and output lengths, full-size GCN shapes, MEAN, weight preload and reuse, matrices streamed pass by pass, kills, reset in traffic, and random shapes against NumPy products
    * - ``post_unit``
      - ``bw_post``
-     - Packed rows of odd lengths, rows of 1,023 and 1,024 bytes, kills at every cycle of a burst, reset in traffic, SUM, MEAN and MAX readout, and random layers
+     - Packed INT8 and BF16 rows of odd lengths, rows of 1,023 and 1,024 bytes, BF16 specials, kills at every cycle of a burst and during hidden writes, interleaving and debt, reset in traffic, SUM, MEAN and MAX readout in both formats, hidden rows of chained layers, interleaved intervals, a context in write debt, and random layers
    * - ``leaf_*``
      - wrappers
      - FIFOs in flops and in RAM, the skid buffer, the single-port and 1R1W RAMs on behavioral arrays and on the macro models, and the clock gate

@@ -1,7 +1,7 @@
 bw_post
 =======
 
-The post unit turns the accumulator beats of ``bw_comb`` into INT8 output rows, writes them to memory through a 64 KB output buffer that coalesces them into bursts, folds the rows of the readout range into a readout row, and reports a layer complete once all of its writes are acknowledged. Only INT8 layers run through the unit. The BF16 output lane is built and tested as a separate module but is not yet connected, so BF16 output and readout are not built (see `Not built`_).
+The post unit turns the accumulator beats of ``bw_comb`` into output rows. It applies the bias, the INT8 requantization or the BF16 rounding and the activation, collects the rows of each group of 32 vertices in a 64 KB output buffer, writes them to memory in bursts, folds the readout range into a readout row, and reports a layer complete once all of its writes are acknowledged. For the first pass of a chained layer it writes the hidden rows back to ``bw_pipe`` instead of memory.
 
 .. list-table::
    :header-rows: 1
@@ -9,98 +9,143 @@ The post unit turns the accumulator beats of ``bw_comb`` into INT8 output rows, 
    * - File
      - Contents
    * - ``bw_post.v``
-     - group placement, output buffer, burst flusher, write counts, completion, idle
+     - lanes, region choice, group placement, output buffer, burst writer, readout row writer, idle
    * - ``bw_post_front.v``
-     - input queues and the three stages that place a beat in its group
+     - input queues, descriptor selection by pass, BF16 beat split and the three placement stages
    * - ``bw_post_lane.v``
-     - bias, requantization, saturation and ReLU of one element
-   * - ``bw_post_readout.v``
-     - readout rows of the eight contexts, MEAN scaling of a finished row
-   * - ``bw_post_done.v``
-     - outstanding bursts per context and completions
+     - bias, requantization, saturation and ReLU of one INT8 element
    * - ``bw_post_flane.v``
-     - BF16 bias, ReLU and rounding of one element
+     - bias, ReLU and rounding of one BF16 element
    * - ``bw_post_fadd.v``
      - binary32 adder with round to nearest even
+   * - ``bw_post_readout.v``
+     - readout rows of the eight contexts, INT32 and binary32 folds, MEAN scaling
+   * - ``bw_post_hidden.v``
+     - hidden-row queue, widening to 32 bits, ``m_hdone_*``
+   * - ``bw_post_done.v``
+     - outstanding bursts per context and completions
+
+Ports
+-----
+
+Besides the ports described in the microarchitecture document, the unit has these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``wr_debt[7:0]``
+     - in
+     - write token bucket of the context in debt (from ``bw_marb``); no burst of such a context is started
+   * - ``s_tile_pass``
+     - in
+     - pass of a chained layer: 0 writes hidden rows, 1 uses ``DESC2``
+   * - ``m_hw_*``
+     - out
+     - hidden rows to ``bw_pipe`` (valid/ready)
+   * - ``m_hdone_valid``, ``m_hdone_half``
+     - out
+     - one-cycle pulse after the last hidden row of an interval was taken
 
 Input
 -----
 
-A beat taken on ``s_tile_*`` enters an eight-entry data queue (sums and bias) and, one cycle later, an eight-entry control queue together with the products ``vertex * flen_out``, ``END_VERTEX * flen_out`` and the low six bits of ``(vertex mod 64) * (flen_out mod 64)``. ``s_tile_ready`` is high while the data queue has room, so it does not depend on the buffer state. Three registered stages then place the beat: the first forms differences and compares of single fields (offset of the vertex in its interval, bytes left in the interval, offset of the row in its group), the second forms the sums (ring span of the group, byte of the beat within the group), and the third holds the beat until it can be taken. No stage contains a multiply and an add.
+A beat taken on ``s_tile_*`` enters an eight-entry data queue and, one cycle later, an eight-entry control queue. The control word is built from the descriptor that applies to the beat: ``DESC`` for a plain layer, ``DESC2`` for the second pass (``s_tile_pass`` high) of a layer whose ``DESC`` has ``mlp_next``. A first-pass beat of such a layer is a hidden beat and takes ``DESC``'s ``flen_out``, ``out_mult``, ``out_shift`` and ``act``, with no readout and no layer end.
+
+The placement works in bytes. A row is ``flen_out * esize`` bytes, and the control word carries ``vertex * row`` and ``END_VERTEX * row``. A BF16 beat of 64 elements is 128 bytes, so the control queue sends it to the next stage as two beats of 32 elements (``beat_sub`` 0 and 1), the second only when the row has more than 32 elements left. The data queue is popped with the last of the two. Three registered stages then place the beat: the first forms differences of single fields, the second the sums that give the group span and the byte of the beat within its group, and the third holds the beat until it can be taken. The byte offset of a group in memory and its first product are kept per half (``HALF`` of the beat's info), so beats of two intervals can arrive interleaved.
 
 Lanes
 -----
 
-Each beat passes 64 lanes of five registered stages, which apply the post processing of the interface specification exactly.
+Each beat passes 64 INT8 lanes and 32 BF16 lanes of five registered stages, and the format of the layer picks which bytes go on. A BF16 lane takes the 32 elements of the half of the beat in ``beat_sub``.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Work
+     - INT8 lane
+     - BF16 lane
    * - 1
      - ``z = sat(y + bias, 32)``
-   * - 2
-     - two 16 x 16 partial products of ``z * out_mult``
-   * - 3
-     - sum of the partial products (49 bits)
-   * - 4
-     - add the rounding step of ``out_shift``
-   * - 5
-     - arithmetic shift, saturation to 8 bits, ReLU when ``act`` is set
-
-The BF16 lane ``bw_post_flane`` has the same five-cycle latency and applies the BF16 post processing of the interface specification. It is not yet instantiated in ``bw_post``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Work
-   * - 1
      - ``z = y + bias`` in binary32: specials, order by magnitude, align with a sticky bit
    * - 2
+     - two 16 x 16 partial products of ``z * out_mult``
      - add or subtract the magnitudes, count leading zeros
    * - 3
+     - sum of the partial products (49 bits)
      - normalize, round to nearest even, flush a result below the normal range, saturate to infinity
    * - 4
+     - add the rounding step of ``out_shift``
      - ReLU when set: a negative ``z`` and -0 become +0, a NaN stays NaN
    * - 5
+     - arithmetic shift, saturation to 8 bits, ReLU when set
      - round to BF16 (nearest even, canonical NaN 0x7FC0)
 
-Subnormal values of ``y`` and of the bias are treated as zero of the same sign, so a sum of +0 and a negative subnormal bias is +0.
+Subnormal values of ``y`` and of the bias are treated as zero of the same sign.
 
-Groups and the output buffer
-----------------------------
+Output buffer and regions
+-------------------------
 
-``bw_comb`` sends the beats of an interval in groups of up to 32 vertices that start at ``IV_BASE + 32 g``, tile by tile. The rows of a group are contiguous in memory, from ``x_out + flen_out * v0`` for ``flen_out * rows`` bytes, so each group is collected whole in the output buffer and written as one run of beats.
+``bw_comb`` sends the beats of an interval in groups of up to 32 vertices that start at ``IV_BASE + 32 g``, tile by tile. The rows of a group are contiguous in memory, so each group is collected whole in the buffer and written as one run of beats.
 
-The buffer is 1,024 beats of 64 bytes in 64 byte-wide banks (``bw_ram_1r1w``, 1,024 x 8 bits each). It is used as a ring. On the first beat of a group (column 0 of the group's first vertex), the group takes ``span = ceil((off + rows * flen_out) / 64)`` beats of the ring, where ``off`` is the offset of the group's first byte within its beat, and gets one of eight group records. The first beat of a group waits in the third input stage while the ring or the records are full. An INT8 group spans at most 513 beats, so a group always fits once the groups ahead of it have been written.
+The buffer is 1,024 beats of 64 bytes in 64 byte-wide banks (``bw_ram_1r1w``, 1,024 x 8 bits each). It has two regions of 512 beats (32 KB). Each region is a ring with its own allocation pointer, its own queue of eight group records and its own write cursor. On the first beat of a group, the group takes ``span = ceil((off + rows * row) / 64)`` beats of one region, where ``off`` is the offset of its first byte within its beat. A region belongs to the context of the groups it holds, and a group of context ``c`` from half ``h`` is placed by this rule:
 
-A lane's byte ``j`` of the beat for vertex ``v`` and column ``col`` lies at byte ``off + flen_out * (v - v0) + col + j`` of the group. The byte is rotated onto its byte lane and written into the beat of the ring that holds it, with its own bank address, so one beat writes up to two ring beats in one cycle. Bytes past ``flen_out`` are not written. The group is complete when its last beat is stored.
+1. in a region that ``c`` already holds, region ``h`` first, unless the region holds the group of the other half that is still waiting for beats;
+2. otherwise in an empty region, region ``h`` first;
+3. otherwise the beat waits in the third input stage.
+
+A context therefore holds at most one region while the other region has work of another context, and a context whose writes are held cannot take the second region from the others. A group that needs more than 512 beats (INT8 rows close to 1,024 bytes with an unaligned start, or BF16 rows over 512 elements) takes both regions as one ring of 1,024 beats and waits until both are empty. Such a group spans at most 1,024 beats, because ``x_out`` is 128-byte aligned. A readout row is placed by the same rule without a half.
+
+A lane's byte ``j`` of a beat lies at byte ``off + row * (v - v0) + col * esize + j`` of its group. The byte is rotated onto its byte lane and written into the ring beat that holds it, wrapping within its region, so one beat writes up to two ring beats in one cycle. Bytes past the row are not written. The group is complete when its last beat is stored.
 
 Writes
 ------
 
-The flusher takes complete groups in order. It cuts each group into bursts of at most 16 beats that never cross a 1 KB offset boundary, issues each burst on ``m_wr_*`` (``m_wr_len`` is the beat count minus one) and then its data beats on ``m_wd_*`` through a four-beat queue. The first beat of a group has strobes from byte ``off`` on and the last beat up to the group's last byte. Every other beat is full. A beat that is shared with the neighboring group, or with rows outside the layer, is therefore written by each group with its own strobes, and no byte is written twice or outside the rows.
+The writer takes one burst at a time from the head group of either region. A head group may start a burst when it is complete, its context is not killed and ``wr_debt`` of its context is low. When both regions have such a head, they take turns burst by burst. Each region keeps its own cursor, so a group is finished in several turns and never waits for the other region. Bursts are at most 16 beats and never cross a 1 KB offset boundary. The first beat of a group has strobes from byte ``off`` on and the last beat up to the group's last byte, so no byte is written twice or outside the rows. A burst request, once offered, is held until it is taken.
 
-Each context has a count of bursts without a write response, raised by each ``m_wr_*`` handshake and lowered by each ``s_wb0_*`` and ``s_wb1_*`` response of that context (both may arrive in one cycle). When the flusher has issued the last group of an interval whose info has ``LAYER_LAST``, the context waits for its count to reach zero and then ``m_done_*`` is pulsed for one cycle with the context and ``RING_IDX``. When several contexts are ready in the same cycle, the lowest is reported first.
+Each context has a count of bursts without a write response. When the writer has sent the last group of a layer (the last beat of an interval whose info has ``LAYER_LAST``, or the readout row), the context waits for its count to reach zero, and ``m_done_*`` is then pulsed for one cycle with the context and ``RING_IDX``. When several contexts are ready in the same cycle, the lowest is reported first.
 
 Readout
 -------
 
-When ``readout`` is set, every output beat of a vertex from ``ro_first`` to ``ro_last`` is folded into its context's readout row, which holds 16 tiles of 64 INT32 values (one 128 x 2,048-bit ``bw_ram_1r1w`` for all contexts). The beat of ``ro_first`` loads the values, and later beats add with saturation to 32 bits (SUM and MEAN) or keep the maximum (MAX). A fold reads the row in one cycle, combines in the next and writes in the third, and the two writes before it are forwarded because they may not be in the RAM yet. Beats of one column arrive in ascending vertex order, so the fold order is the one the interface specification gives.
+When the readout field of the applicable descriptor is set, every output beat of a vertex from ``ro_first`` to ``ro_last`` is folded into its context's readout row, which holds 16 tiles of 64 values (one 128 x 2,048-bit ``bw_ram_1r1w`` for all contexts). The beat of ``ro_first`` loads the values and later beats combine with them in ascending vertex order.
 
-The last beat of a layer with ``readout`` arms the row writer, and no further beat is taken from the input stages until the row has been placed. The writer waits 40 cycles for ``recip(n)`` from a pipelined divider (``n = ro_last - ro_first + 1``) and for the lanes and folds to drain. It then takes ring space for ``4 * flen_out`` bytes at ``ro_ptr`` as one more group and places the row 16 values per cycle through the same rotate stage as the output beats, MEAN values scaled by ``rshift_away(sum * recip(n), 32)``. The layer's completion is attached to this group instead of the last row group, so ``m_done_*`` follows the readout row's write responses.
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - SUM
+     - MEAN
+     - MAX
+   * - INT8
+     - add with saturation to 32 bits
+     - as SUM, then ``rshift_away(sum * recip(n), 32)``
+     - signed maximum
+   * - BF16
+     - binary32 addition with round to nearest even
+     - as SUM, then times ``fp32(1/n)`` with one rounding
+     - canonical NaN if either value is NaN, otherwise the larger with -0 below +0
+
+An INT8 fold reads the row in one cycle, combines in the next and writes in the third, with the two writes before it forwarded. A BF16 fold needs the three-cycle adder, so a readout beat of a BF16 layer is taken only when no other readout beat is in the lanes or the fold. By its stage count a BF16 readout beat then takes about 11 cycles per 32 elements; this was not measured.
+
+The last beat of a layer with readout arms the row writer, and no further beat is taken until the row has been placed. The writer waits 40 cycles for ``recip(n)`` and ``fp32(1/n)`` from pipelined dividers and for the lanes and folds to drain, takes a region for ``4 * flen_out`` bytes at ``ro_ptr``, and places the row 16 values per cycle through the rotate stage. The layer's completion is attached to this group.
+
+Hidden rows
+-----------
+
+A hidden beat takes no buffer space. After the lanes it enters an eight-entry queue, and it is taken from the input only while the queue has room for it and every hidden beat already in the lanes. The queue drives ``m_hw_*``: ``m_hw_vertex`` is ``v - IV_BASE``, ``m_hw_first`` the beat's first column, ``m_hw_mask`` bit ``g`` is set when element ``first + 16 g`` is inside the row and, in BF16, lies in the half of the beat that the entry carries. INT8 values are sign-extended and BF16 values are placed in the upper 16 bits of a binary32 word. Elements between the hidden width and the next multiple of 16 are written with the output of zero sums, which is zero. ``m_hdone_valid`` is pulsed with the half one cycle after the entry of the interval's last beat is taken.
 
 Kill
 ----
 
-When ``ctx_kill[c]`` is high, beats of context ``c`` are accepted and dropped on ``s_tile_*``, and beats already in the lanes are not stored. A group record of ``c`` at the head of the ring is dropped, complete or not, and its ring space is freed. A burst whose request has been taken on ``m_wr_*``, also in the cycle of the kill, is finished with all its data beats, because the write lane expects them. A pending readout row of ``c`` is abandoned. The write count of ``c`` is held at zero and its pending completion is cleared, so no completion is reported for a killed layer. ``idle[c]`` is high when no beat of ``c`` is in the lanes, no group record of ``c`` is held, no burst of ``c`` is being sent, its count is zero and no completion is pending.
+When ``ctx_kill[c]`` is high, beats of context ``c`` are accepted and dropped on ``s_tile_*``, and beats already in the lanes are not stored or queued. A group record of ``c`` at the head of a region is dropped, complete or not, and its space is freed. A burst whose request has been taken on ``m_wr_*``, also in the cycle of the kill, is finished with all its data beats. A pending readout row of ``c`` is abandoned. A hidden row of ``c`` is withdrawn from ``m_hw_*`` one cycle after the kill and dropped, and no ``m_hdone_valid`` follows for it. The write count of ``c`` is held at zero and its pending completion is cleared. ``idle[c]`` is high when no beat of ``c`` is in the lanes, no group record or hidden row of ``c`` is held, no burst of ``c`` is being sent, its count is zero and no completion is pending.
 
 Verification
 ------------
 
-The unit bench ``dv/units/post`` (bench ``post_unit``, run by ``make test``, also under Verilator) drives ``bw_post`` with beats in the order ``bw_comb`` sends them, random valid gaps, random backpressure on both write channels and write responses with random latency on both ports. Expected bytes come from the reference model's rounding functions. The bench keeps a byte map of memory and fails on a byte written twice, a byte outside the layer's rows, a missing or wrong byte, a strobed byte with unknown data, a burst crossing 1 KB and a completion before the layer's writes are acknowledged. The bound checker ``dv/checkers/bw_post_checker.sv`` checks the handshakes, outputs in reset, burst shape and ``m_wd_last``, completion only after acknowledgement, the ring bound and that a group leaves the buffer only when whole.
+The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator) drives ``bw_post`` with beats in the order ``bw_comb`` sends them, random valid gaps, random backpressure on both write channels and on ``m_hw_*``, and write responses with random latency on both ports. Expected values come from the rounding and binary32 functions of the reference model (``dv/model/arith.py``) and its readout functions, never from the design. The bench keeps a byte map of memory and fails on a byte written twice, a byte outside the layer's rows, a missing or wrong byte, a strobed byte with unknown data, a burst crossing 1 KB and a completion before the layer's writes are acknowledged. Hidden rows are compared element by element with the expected interval when its ``m_hdone_valid`` arrives. The bound checker ``dv/checkers/bw_post_checker.sv`` checks the handshakes (including ``m_hw_*``), outputs in reset, burst shape and ``m_wd_last``, completion only after acknowledgement, the region bounds and that a group leaves the buffer only when whole.
 
 .. list-table::
    :header-rows: 1
@@ -108,45 +153,42 @@ The unit bench ``dv/units/post`` (bench ``post_unit``, run by ``make test``, als
    * - Test
      - What it covers
    * - ``test_rows``
-     - ``flen_out`` 128, 63, 1 and 65, intervals not aligned to groups, rows not aligned to beats
+     - INT8 ``flen_out`` 128, 63, 1 and 65, intervals not aligned to groups, rows not aligned to beats
    * - ``test_wide_rows``
-     - rows of 1,023 and 1,024 bytes, groups of up to 513 beats
+     - INT8 rows of 1,023 and 1,024 bytes, groups of up to 513 beats
    * - ``test_kill``
      - kill in mid-layer: no burst of the context after the kill, no completion for it, idle within 1,500 cycles, and the next context's layer exact
    * - ``test_reset``
      - reset in mid-traffic and a beat taken in the first cycle after reset
    * - ``test_readout``
-     - SUM, MEAN and MAX rows with ``ro_ptr`` not aligned to a beat, ranges over one, 31 and 62 vertices, ``flen_out`` 63 to 1,024
-   * - ``test_random``
-     - ten layers of random ``flen_out``, interval size, output offset, activation and readout on a fixed seed
+     - INT8 SUM, MEAN and MAX rows with ``ro_ptr`` not aligned to a beat, ranges over one, 31 and 62 vertices, ``flen_out`` 63 to 1,024
    * - ``test_kill_timing``
-     - 40 kills at spread times, including one on the cycle a request of the killed context is taken: data beats stay matched to their requests and the other context completes exactly
+     - 40 kills at spread times, including one on the cycle a request of the killed context is taken
+   * - ``test_random``
+     - ten INT8 layers of random ``flen_out``, interval size, output offset, activation and readout
+   * - ``test_bf16_rows``
+     - BF16 bias, ReLU and rounding with NaN, infinities, signed zeros, subnormals, halfway and cancelling sums, ``flen_out`` 1 to 1,024 (groups of both regions)
+   * - ``test_bf16_readout``
+     - BF16 SUM, MEAN and MAX rows, ranges of one to 62 vertices, ``flen_out`` up to 1,024
+   * - ``test_hidden_rows``
+     - chained INT8 and BF16 layers with hidden widths 128, 70, 1 and 33: hidden rows, masks, one ``m_hdone_valid`` per interval, then the second pass with ``DESC2`` output and readout
+   * - ``test_interleaved``
+     - beats of two intervals of two contexts interleaved beat by beat, one per half, with INT8 and BF16, readout and chained layers
+   * - ``test_throttled_region``
+     - one context in write debt with responses 200 to 400 cycles late: the other context completes while no burst of the held context is issued, in sequence and interleaved, then the held context completes
+   * - ``test_kill_features``
+     - kills during hidden writes with ``m_hw_ready`` mostly low, during interleaved intervals, of a context held in debt, and during a BF16 readout layer: the other context exact, no write of the killed context after the kill, idle within 1,500 cycles
 
-The BF16 lane and its adder have benches of their own (``post_flane`` and ``post_fadd``, run by ``make test``), with expected values from the binary32 and BF16 functions of the reference model. Subnormal operands are flushed before the model's add, as the interface specification requires.
+The BF16 lane and its adder also have benches of their own (``post_flane`` and ``post_fadd``), with 8,000 random and special elements each.
 
-.. list-table::
-   :header-rows: 1
+Limits and weaknesses
+---------------------
 
-   * - Bench and test
-     - What it covers
-   * - ``post_fadd`` ``test_sums``
-     - 8,000 random, special, cancelling and halfway binary32 sums
-   * - ``post_flane`` ``test_lane``
-     - 8,000 elements with and without ReLU, NaN, infinities, signed zeros, subnormals and cancelling pairs
-
-Not built
----------
-
-The following parts of the architecture are not built in this version, and no test covers them:
-
-* BF16 output. The lane above is built but not used. The placement must write two bytes per element (a 64-column beat is 128 bytes and can touch three ring beats), and BF16 rows of 2 KB would need groups of 16 vertices to fit the ring.
-* BF16 readout (binary32 sums in vertex order, MEAN times ``fp32(1/n)``, MAX with the NaN and signed-zero rules, FP32 values). ``bw_comb_frecip`` and ``bw_comb_fmul`` give the MEAN scaling and ``bw_agg_float`` with a multiplier of 1.0 gives the sum and maximum, but none is connected to the readout rows.
-* Hidden rows of a chained layer (``mlp_next``) written back into ``bw_pipe``. No port exists for them, so a chain writes the first layer's rows at its ``x_out`` and completes as one plain layer.
-
-Known weaknesses:
-
-* A readout row costs about ``60 + flen_out / 16`` cycles at the end of its layer, during which no beat of any context is taken.
-
-* One group is flushed at a time and a burst's data follows its request, so the write lane loses one cycle per burst.
-* Groups leave the ring in arrival order through one flusher. A context whose writes are held by its write token bucket therefore holds the groups of every other context behind it, and with them ``bw_comb``. The architecture's fix for this case (two regions that drain independently) is not built.
-* Timing at 425 MHz has not been checked by synthesis.
+* The tile stream is shared. When a held context's own region is full, its next group waits in the third input stage and every beat behind it waits too, including beats of the other interval in split mode, and with them ``bw_comb``. The region rule keeps the other context's groups that are already in the buffer draining, but not its later beats.
+* A group over 512 beats waits until both regions are empty. If the other half has a group still waiting for beats behind it on the tile stream, this deadlocks, so ``bw_comb`` must not interleave a layer with such rows with another interval. No test covers this case.
+* A burst is offered only while its context is out of debt, but ``bw_marb`` may still hold an offered burst when a completion record of the same context pushes the bucket below its floor. The writer then waits for the bucket to refill.
+* The readout rows keep the fold order only when the beats of one context arrive in ascending vertex order, so two intervals of the same context must not be interleaved.
+* A readout row costs about ``60 + flen_out / 16`` cycles at the end of its layer, during which no beat of any context is taken. Each BF16 readout beat takes about 11 cycles per 32 elements.
+* The writer returns to its idle state after every burst, so the write lane loses two cycles per burst.
+* ``bw_post.v`` holds about 1,100 lines and should be split further.
+* Timing at 425 MHz has not been checked by synthesis. The BF16 lanes, the 32 binary32 readout adders and the 16 MEAN multipliers add area that has not been measured.

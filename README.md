@@ -28,7 +28,8 @@ Butwal-GNN is a multi-tenant graph neural network inference engine. One instance
 | INT8 aggregation (SUM, SUM_COEF, MEAN, MAX, MIN), BF16 aggregation | built |
 | INT8 combination in the joined 32x64 array, bias, requantization, ReLU, readout | built |
 | Sampled layers (GraphSage) | built |
-| BF16 combination and post processing | modules built and unit-tested, not connected |
+| BF16 post processing and readout | built |
+| BF16 combination | modules built and unit-tested, not connected |
 | Chained layers (GIN MLP), split array mode | not built |
 
 The known issues are listed in `doc/known_issues.rst`.
