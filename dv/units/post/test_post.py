@@ -715,11 +715,17 @@ async def throttled(dut, bench, interleave):
     bench.layers.extend([held, other])
     bench.debt = 1 << 1
     bench.slow[1] = (200, 400)
+    both = 0
     while not bench.dones:
         await bench.step()
+        # The held context must never hold both regions
+        empty = int(dut.region_empty.value)
+        if empty == 0 and int(dut.owner_reg[0].value) == 1 and int(dut.owner_reg[1].value) == 1:
+            both += 1
         assert bench.cycle < 50000, "watchdog: context 2 did not complete while context 1 was held"
         assert not bench.errors, "\n".join(bench.errors[:10])
     assert [ctx for _, ctx, _ in bench.dones] == [2], f"completions {bench.dones}"
+    assert both == 0, f"context 1 held both regions for {both} cycles while in debt"
     early = [cycle for cycle, ctx in bench.requests if ctx == 1]
     assert not early, f"bursts of context 1 requested in debt at cycles {early[:4]}"
     dut._log.info("context 2 completed at cycle %d with context 1 held", bench.dones[0][0])
