@@ -715,7 +715,7 @@ Ordering
    * - Output writes of two contexts to the same address
      - Order is free. Windows of different contexts are expected not to overlap.
    * - Output writes of a context whose write token bucket is in debt, and output writes of another context
-     - No new output burst of the context in debt is issued until its bucket leaves debt, and output bursts of other contexts go on meanwhile. The context in debt keeps its unwritten rows in at most one of the two 32 KB halves of the output buffer. When that half is full, its next rows wait, and so do the rows of any context that reach the output buffer after them.
+     - No new output burst of the context in debt is issued until its bucket leaves debt, and output bursts of other contexts go on meanwhile. The context in debt keeps its unwritten rows in at most one of the two 32 KB halves of the output buffer, except a group of 32 rows larger than a half, which waits for both halves to be empty and then takes both. When that half is full, its next rows wait, and so do the rows of any context that reach the output buffer after them.
    * - A layer's output writes and its completion record
      - Every output write has its OKAY response before the record is issued.
    * - A layer's reads and the previous layer's writes of the same context
