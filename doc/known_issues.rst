@@ -58,7 +58,6 @@ Weaknesses
 * In bw_post, a context in write debt whose output-buffer region is full holds the shared tile stream, and with it the other interval in split mode, until its bucket refills. A group of more than 512 buffer beats waits for both regions to drain and would deadlock behind an interleaved interval of the other half. Two intervals of one context must not be interleaved, or the readout fold order breaks. None of these cases has a test.
 * bw_post starts no burst of a context in write debt, but bw_marb may still hold an offered burst below its debt floor when a completion record of the same context pushes the bucket down, and the writer then waits for the refill.
 * A BF16 readout beat takes about 11 cycles per 32 elements in bw_post (estimated from its stages, not measured), and a readout row stops the tile stream for about ``60 + flen_out / 16`` cycles at its layer's end.
-* ``bw_post.v`` has about 1,100 lines and has not been split below the house limit of about 600 lines of logic.
 * The memory ports use AXI ID 0 for every write burst, so write responses return in issue order.
 * A read accepted just before its context is killed still goes out on the port, and only its beats are dropped.
 * After a kill, a requester must still send every data beat of a burst that was already accepted.

@@ -52,5 +52,6 @@ rtl/bw_post_front.v
 rtl/bw_post_readout.v
 rtl/bw_post_done.v
 rtl/bw_post_hidden.v
+rtl/bw_post_buffer.v
 rtl/bw_post.v
 rtl/bw_gnn.v

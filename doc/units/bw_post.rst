@@ -9,7 +9,9 @@ The post unit turns the accumulator beats of ``bw_comb`` into output rows. It ap
    * - File
      - Contents
    * - ``bw_post.v``
-     - lanes, region choice, group placement, output buffer, burst writer, readout row writer, idle
+     - lanes, placement of each beat in its group, readout row writer, stalls, idle
+   * - ``bw_post_buffer.v``
+     - regions, region choice, group records, rotate stage, output buffer RAM, burst writer
    * - ``bw_post_front.v``
      - input queues, descriptor selection by pass, BF16 beat split and the three placement stages
    * - ``bw_post_lane.v``
@@ -190,5 +192,4 @@ Limits and weaknesses
 * The readout rows keep the fold order only when the beats of one context arrive in ascending vertex order, so two intervals of the same context must not be interleaved.
 * A readout row costs about ``60 + flen_out / 16`` cycles at the end of its layer, during which no beat of any context is taken. Each BF16 readout beat takes about 11 cycles per 32 elements.
 * The writer returns to its idle state after every burst, so the write lane loses two cycles per burst.
-* ``bw_post.v`` holds about 1,100 lines and should be split further.
 * Timing at 425 MHz has not been checked by synthesis. The BF16 lanes, the 32 binary32 readout adders and the 16 MEAN multipliers add area that has not been measured.

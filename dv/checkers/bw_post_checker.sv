@@ -178,11 +178,11 @@ bind bw_post bw_post_checker u_post_checker (
   .m_hdone_valid  (m_hdone_valid),
   .m_done_valid   (m_done_valid),
   .m_done_ctx     (m_done_ctx),
-  .writes_of_done (u_done.writes_reg[u_done.done_pick]),
-  .region0_used   (used_reg[0]),
-  .region1_used   (used_reg[1]),
-  .big            (big_reg),
-  .start_head     (start_any),
-  .head_complete  (group_complete_reg[head_slot[start_region]]),
-  .head_live      (group_live_reg[head_slot[start_region]])
+  .writes_of_done (u_buffer.u_done.writes_reg[u_buffer.u_done.done_pick]),
+  .region0_used   (u_buffer.used_reg[0]),
+  .region1_used   (u_buffer.used_reg[1]),
+  .big            (u_buffer.big_reg),
+  .start_head     (u_buffer.start_any),
+  .head_complete  (u_buffer.group_complete_reg[u_buffer.head_slot[u_buffer.start_region]]),
+  .head_live      (u_buffer.group_live_reg[u_buffer.head_slot[u_buffer.start_region]])
 );

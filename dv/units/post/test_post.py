@@ -422,17 +422,21 @@ class PostBench:
             head = layer.beats[0][:2] if layer.beats and layer.beats[0][0] == "hdone" else \
                 (layer.beats[0][1:3] if layer.beats else None)
             self.dut._log.info("ctx %d: %d beats left, next %s", layer.ctx, len(layer.beats), head)
-        for name in ("beat_valid", "alloc_block", "ro_armed_reg", "hw_room", "fold_stall", "big_reg", "open_reg",
-                     "region_empty", "beat_region", "beat_has_region", "beat_half", "beat_ctx", "beat_span",
-                     "em_state_reg", "flush_state_reg", "head_ready", "head_drop"):
+        buffer = dut.u_buffer
+        for name in ("beat_valid", "alloc_block", "ro_armed_reg", "hw_room", "fold_stall", "beat_half", "beat_ctx",
+                     "beat_span", "em_state_reg"):
             self.dut._log.info("%s = %s", name, getattr(dut, name).value)
+        for name in ("big_reg", "open_reg", "region_empty", "beat_region", "beat_has_region", "flush_state_reg",
+                     "head_ready", "head_drop"):
+            self.dut._log.info("%s = %s", name, getattr(buffer, name).value)
         for region in (0, 1):
-            self.dut._log.info("region %d: head %s tail %s used %s owner %s", region, dut.head_reg[region].value,
-                               dut.tail_reg[region].value, dut.used_reg[region].value, dut.owner_reg[region].value)
-        self.dut._log.info("complete %s live %s", dut.group_complete_reg.value, dut.group_live_reg.value)
+            self.dut._log.info("region %d: head %s tail %s used %s owner %s", region, buffer.head_reg[region].value,
+                               buffer.tail_reg[region].value, buffer.used_reg[region].value,
+                               buffer.owner_reg[region].value)
+        self.dut._log.info("complete %s live %s", buffer.group_complete_reg.value, buffer.group_live_reg.value)
         for slot in range(16):
-            self.dut._log.info("slot %d: ctx %s span %s done %s", slot, dut.group_ctx_reg[slot].value,
-                               dut.group_span_reg[slot].value, dut.group_done_reg[slot].value)
+            self.dut._log.info("slot %d: ctx %s span %s done %s", slot, buffer.group_ctx_reg[slot].value,
+                               buffer.group_span_reg[slot].value, buffer.group_done_reg[slot].value)
 
     def check_memory(self, layer):
         # Layers of one context share its window, so check their bytes together
@@ -719,8 +723,8 @@ async def throttled(dut, bench, interleave):
     while not bench.dones:
         await bench.step()
         # The held context must never hold both regions
-        empty = int(dut.region_empty.value)
-        if empty == 0 and int(dut.owner_reg[0].value) == 1 and int(dut.owner_reg[1].value) == 1:
+        empty = int(dut.u_buffer.region_empty.value)
+        if empty == 0 and int(dut.u_buffer.owner_reg[0].value) == 1 and int(dut.u_buffer.owner_reg[1].value) == 1:
             both += 1
         assert bench.cycle < 50000, "watchdog: context 2 did not complete while context 1 was held"
         assert not bench.errors, "\n".join(bench.errors[:10])
