@@ -119,7 +119,9 @@ module bw_post_buffer (
         end
     endgenerate
 
-    // Choose a region: the one the context already holds, else an empty one
+    // Choose a region: the one the context already holds, else an empty one.
+    // A region holding the other half's unfinished group is skipped for a new group, because the new
+    // group could wait for space that only beats queued behind it would free.
     wire [1:0] beat_own = {!region_empty[1] && (owner_reg[1] == beat_ctx) && !open_other[1],
                            !region_empty[0] && (owner_reg[0] == beat_ctx) && !open_other[0]};
     wire [1:0] em_own   = {!region_empty[1] && (owner_reg[1] == em_ctx) && !open_any[1],
@@ -166,6 +168,7 @@ module bw_post_buffer (
                                    (region_free[beat_region] >= beat_span)));
     assign em_fits   = !big_reg && em_has_region && !region_full[em_region] && (region_free[em_region] >= em_span);
 
+    // Place the granted group
     wire                  alloc_any    = beat_alloc || em_alloc;
     wire                  alloc_region = em_alloc ? em_region : (!beat_big && beat_region);
     wire [RING_W:0]       alloc_span   = em_alloc ? em_span : beat_span;
@@ -177,7 +180,6 @@ module bw_post_buffer (
     // Rotate finished bytes onto their byte lanes; the stage before the RAM
     wire [RING_W-1:0]    rot_next  = rot_big ? rot_pos + 1'b1 :
                                      {rot_pos[RING_W-1], rot_pos[REGION_W-1:0] + 1'b1};
-
 
     reg  [LANES-1:0]     bank_we_reg;
     reg  [RING_W-1:0]    bank_addr_reg [0:LANES-1];
@@ -201,6 +203,7 @@ module bw_post_buffer (
             end
         end
     endgenerate
+
     // Group records, written in the cycle after allocation once the base address is known
     reg  [`BW_CTX_W-1:0]  group_ctx_reg   [0:GROUPS-1];
     reg  [`BW_OFF_W-7:0]  group_beat_reg  [0:GROUPS-1];
