@@ -359,9 +359,14 @@ module bw_post_buffer (
                         flush_state_reg <= FLUSH_IDLE;
                     end
                 end
+                // Go on with the same group unless the other region waits for its turn
                 FLUSH_DATA: begin
                     if (data_read && (burst_left_reg == 5'd1)) begin
-                        flush_state_reg <= FLUSH_IDLE;
+                        if (!group_end && head_ready[sel] && !head_ready[!sel]) begin
+                            flush_state_reg <= FLUSH_ADDR;
+                        end else begin
+                            flush_state_reg <= FLUSH_IDLE;
+                        end
                     end
                 end
                 default: begin

@@ -105,7 +105,7 @@ A lane's byte ``j`` of a beat lies at byte ``off + row * (v - v0) + col * esize 
 Writes
 ------
 
-The writer takes one burst at a time from the head group of either region. A head group may start a burst when it is complete, its context is not killed and ``wr_debt`` of its context is low. When both regions have such a head, they take turns burst by burst. Each region keeps its own cursor, so a group is finished in several turns and never waits for the other region. Bursts are at most 16 beats and never cross a 1 KB offset boundary. The first beat of a group has strobes from byte ``off`` on and the last beat up to the group's last byte, so no byte is written twice or outside the rows. A burst request, once offered, is held until it is taken.
+The writer takes one burst at a time from the head group of either region. A head group may start a burst when it is complete, its context is not killed and ``wr_debt`` of its context is low. When both regions have such a head, they take turns burst by burst. Otherwise the next burst of the same group follows at once. Each region keeps its own cursor, so a group is finished in several turns and never waits for the other region. Bursts are at most 16 beats and never cross a 1 KB offset boundary. The first beat of a group has strobes from byte ``off`` on and the last beat up to the group's last byte, so no byte is written twice or outside the rows. A burst request, once offered, is held until it is taken.
 
 Each context has a count of bursts without a write response. When the writer has sent the last group of a layer (the last beat of an interval whose info has ``LAYER_LAST``, or the readout row), the context waits for its count to reach zero, and ``m_done_*`` is then pulsed for one cycle with the context and ``RING_IDX``. When several contexts are ready in the same cycle, the lowest is reported first.
 
@@ -165,7 +165,7 @@ The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator)
    * - ``test_readout``
      - INT8 SUM, MEAN and MAX rows with ``ro_ptr`` not aligned to a beat, ranges over one, 31 and 62 vertices, ``flen_out`` 63 to 1,024
    * - ``test_kill_timing``
-     - 40 kills at spread times, including one on the cycle a request of the killed context is taken
+     - kills on 40 consecutive cycles, some on the cycle a request of the killed context is taken (4 of 40 in the last run)
    * - ``test_random``
      - ten INT8 layers of random ``flen_out``, interval size, output offset, activation and readout
    * - ``test_bf16_rows``
@@ -191,5 +191,5 @@ Limits and weaknesses
 * A burst is offered only while its context is out of debt, but ``bw_marb`` may still hold an offered burst when a completion record of the same context pushes the bucket below its floor. The writer then waits for the bucket to refill.
 * The readout rows keep the fold order only when the beats of one context arrive in ascending vertex order, so two intervals of the same context must not be interleaved.
 * A readout row costs about ``60 + flen_out / 16`` cycles at the end of its layer, during which no beat of any context is taken. Each BF16 readout beat takes about 11 cycles per 32 elements.
-* The writer returns to its idle state after every burst, so the write lane loses two cycles per burst.
+* The write lane loses one cycle per burst, and two when the writer turns to the other region.
 * Timing at 425 MHz has not been checked by synthesis. The BF16 lanes, the 32 binary32 readout adders and the 16 MEAN multipliers add area that has not been measured.
