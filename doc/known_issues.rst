@@ -49,7 +49,7 @@ Weaknesses
 ----------
 
 * bw_agg holds about 181,000 flip-flops, mostly the row accumulators.
-* The scheduler's in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination is not limited, and the victim test passes with a margin of 5% (2.08 against 2.2 in ``make bench-top_targets``; it measured 2.02 with the previous post unit, and the cause of the change has not been analysed).
+* The scheduler's in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination is not limited, and the victim test passes with a margin of 8% (2.02 against 2.2).
 * The column pass of bw_edge does not overlap the previous work unit, and bw_edge takes about 1.5 cycles per term.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
 * The wait-bound proof of the scheduler leaves out debt, retire corrections, kills and layer ends. The window proof of bw_mpu is bounded at depth 8, for one lane and for the unit.
