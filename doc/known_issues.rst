@@ -49,13 +49,11 @@ Features not built
    * - Feature
      - State
    * - Chained layers (GIN MLP)
-     - Not built, see above.
-   * - BF16 combination and post processing
-     - Built and unit-tested as separate modules, not yet connected, see above.
+     - bw_post's side is built and unit-tested. The second pass in bw_comb and the hidden rows in bw_pipe are not connected, see above.
+   * - BF16 combination
+     - Built and unit-tested as separate modules, not yet connected in bw_comb, see above. BF16 post processing and readout are connected in bw_post.
    * - Split mode of the systolic array
      - Not built. The four modules always run joined, so two contexts never combine at once.
-   * - Independent output-buffer regions
-     - The output buffer drains groups in arrival order, so a context whose writes are throttled holds up the others (DR-03, ``top_isolation.test_victim_write_throttled``).
    * - Token reservation at dispatch
      - The second review's case 4 is open: a debt floor either stalls every tenant behind one unit or lets a context read above its rate (``top_isolation.test_victim_read_throttled``).
    * - Two INT8 elements per lane per cycle
@@ -76,6 +74,9 @@ Weaknesses
 * The wait-bound proof of the scheduler leaves out debt, retire corrections, kills and layer ends. The window proof of bw_mpu is bounded at depth 8, for one lane and for the unit.
 * Mutants m12 and m29 are waived as believed equivalent without a proof.
 * Timing of the whole block at 425 MHz has not been measured. Units were synthesized alone while they were designed, which is no sign-off figure.
+* In bw_post, a context in write debt whose output-buffer region is full holds the shared tile stream, and with it the other interval in split mode, until its bucket refills. A group of more than 512 buffer beats waits for both regions to drain and would deadlock behind an interleaved interval of the other half. Two intervals of one context must not be interleaved, or the readout fold order breaks. None of these cases has a test.
+* bw_post starts no burst of a context in write debt, but bw_marb may still hold an offered burst below its debt floor when a completion record of the same context pushes the bucket down, and the writer then waits for the refill.
+* A BF16 readout beat takes about 11 cycles per 32 elements in bw_post (estimated from its stages, not measured), and a readout row stops the tile stream for about ``60 + flen_out / 16`` cycles at its layer's end.
 * The memory ports use AXI ID 0 for every write burst, so write responses return in issue order.
 * A read accepted just before its context is killed still goes out on the port, and only its beats are dropped.
 * After a kill, a requester must still send every data beat of a burst that was already accepted.
