@@ -17,6 +17,7 @@ module bw_comb (
     output wire                                   m_cr_valid,
     input  wire                                   m_cr_ready,
     output wire                                   m_cr_half,
+    output wire                                   m_cr_hidden,
     output wire [`BW_VOFF_W-1:0]                  m_cr_vertex,
     output wire [4:0]                             m_cr_group,
     input  wire                                   s_cr_valid,
@@ -26,6 +27,10 @@ module bw_comb (
     // Half release to bw_pipe
     output wire                                   m_release_valid,
     output wire                                   m_release_half,
+
+    // Hidden rows of a chained layer written back by bw_post
+    input  wire                                   s_hdone_valid,
+    input  wire                                   s_hdone_half,
 
     // Weight and bias reads
     output wire                                   m_rd_valid,
@@ -57,14 +62,27 @@ module bw_comb (
     output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      m_tile_data,
     output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      m_tile_bias,
     output wire                                   m_tile_iv_last,
+    output wire                                   m_tile_pass,
 
     output wire [`BW_NCTX-1:0]                    idle
 );
 
     localparam TILE_BITS   = `BW_TILE_OUT * `BW_ACC_W;
-    localparam JOB_W       = 24;
-    // Keep two tile ends of the array at least this far apart, so a row is read before the next tile overwrites it
-    localparam LAST_GAP    = 66;
+    // Keep two tile ends at least this far apart, so a row is read before the next tile overwrites it
+    localparam LAST_GAP      = 66;
+    localparam LAST_GAP_BF16 = 80;
+
+    // Job fields
+    localparam JOB_LAST_JOB    = 0;
+    localparam JOB_LAST_PASS   = 1;
+    localparam JOB_HOLDS       = 2;
+    localparam JOB_HALF        = 3;
+    localparam JOB_TILES       = 4;
+    localparam JOB_TILE_FIRST  = 9;
+    localparam JOB_GROUP_LAST  = 14;
+    localparam JOB_GROUP_FIRST = 19;
+    localparam JOB_ENTRY       = 24;
+    localparam JOB_W           = 25;
 
     integer index;
     genvar  lane;
@@ -78,19 +96,37 @@ module bw_comb (
     reg  [`BW_WUI_W-1:0] iv_info_reg [0:1];
     reg  [1:0]           iv_pipe_half_reg;
     reg  [1:0]           iv_killed_reg;
+    reg  [1:0]           iv_pass_reg;
     reg  [1:0]           in_ptr_reg;
     reg  [1:0]           plan_ptr_reg;
     reg  [1:0]           comp_ptr_reg;
     wire [1:0]           iv_released;
 
+    // Halves kept between the two passes of a chained layer
+    reg  [1:0]           chain_hold_reg;
+    reg  [1:0]           chain_hdone_reg;
+    reg  [`BW_WUI_W-1:0] chain_info_reg [0:1];
+    wire                 keep_valid;
+    wire                 keep_half;
+
     wire [1:0] iv_held = in_ptr_reg - comp_ptr_reg;
-    wire       iv_take = s_iv_valid && s_iv_ready;
+    wire       iv_room = (iv_held != 2'd2) && iv_released[in_ptr_reg[0]];
 
-    assign s_iv_ready = rst_n && (iv_held != 2'd2) && iv_released[in_ptr_reg[0]];
+    // Enter the second pass of a chained interval ahead of any new interval
+    wire [1:0] chain_ready = chain_hold_reg & chain_hdone_reg;
+    wire       chain_half  = !chain_ready[0];
+    wire       chain_enter = rst_n && (|chain_ready) && iv_room;
+    wire       iv_take     = s_iv_valid && s_iv_ready;
+    wire       iv_fill     = iv_take || chain_enter;
+    wire [`BW_WUI_W-1:0] fill_info = chain_enter ? chain_info_reg[chain_half] : s_iv_info;
 
-    wire [`BW_CTX_W-1:0] iv_ctx [0:1];
+    assign s_iv_ready = rst_n && iv_room && !(|chain_ready);
+
+    wire [`BW_CTX_W-1:0]  iv_ctx [0:1];
     wire [`BW_FLEN_W-1:0] iv_flen_in [0:1];
     wire [`BW_FLEN_W-1:0] iv_vertices [0:1];
+    wire [511:0]          iv_desc [0:1];
+    wire [1:0]            iv_keep;
 
     generate
         for (lane = 0; lane < 2; lane = lane + 1) begin : g_iv
@@ -100,9 +136,12 @@ module bw_comb (
             wire [`BW_VTX_W-1:0] span = info[`BW_WUI_END_VERTEX] - info[`BW_WUI_IV_BASE];
             /* verilator lint_on UNUSEDSIGNAL */
 
+            // The second pass takes its fields from the chained descriptor
+            assign iv_desc[lane]     = iv_pass_reg[lane] ? info[`BW_WUI_DESC2] : info[`BW_WUI_DESC];
             assign iv_ctx[lane]      = info[`BW_WUI_CTX];
-            assign iv_flen_in[lane]  = info[`BW_D_FLEN_IN];
+            assign iv_flen_in[lane]  = iv_desc[lane][`BW_D_FLEN_IN];
             assign iv_vertices[lane] = span[`BW_FLEN_W-1:0];
+            assign iv_keep[lane]     = info[`BW_D_MLP_NEXT] && !iv_pass_reg[lane] && !iv_killed_reg[lane];
         end
     endgenerate
 
@@ -111,38 +150,105 @@ module bw_comb (
             in_ptr_reg    <= 2'd0;
             iv_killed_reg <= 2'b00;
         end else begin
-            if (iv_take) begin
+            if (iv_fill) begin
                 in_ptr_reg <= in_ptr_reg + 1'b1;
             end
             for (index = 0; index < 2; index = index + 1) begin
-                if (iv_take && (in_ptr_reg[0] == index[0])) begin
-                    iv_killed_reg[index] <= ctx_kill[s_iv_info[`BW_WUI_CTX]];
+                if (iv_fill && (in_ptr_reg[0] == index[0])) begin
+                    iv_killed_reg[index] <= ctx_kill[fill_info[`BW_WUI_CTX]];
                 end else if (ctx_kill[iv_ctx[index]]) begin
                     iv_killed_reg[index] <= 1'b1;
                 end
             end
         end
-        if (iv_take) begin
-            iv_info_reg[in_ptr_reg[0]]      <= s_iv_info;
-            iv_pipe_half_reg[in_ptr_reg[0]] <= s_iv_half;
+        if (iv_fill) begin
+            iv_info_reg[in_ptr_reg[0]]      <= fill_info;
+            iv_pipe_half_reg[in_ptr_reg[0]] <= chain_enter ? chain_half : s_iv_half;
+            iv_pass_reg[in_ptr_reg[0]]      <= chain_enter;
         end
     end
 
+    wire release_valid;
+    wire release_half;
+
+    // Keep the half of a finished first pass until bw_post has written its hidden rows
+    wire [1:0] chain_killed;
+    reg        chain_release_reg;
+    reg        chain_release_half_reg;
+    wire       input_release_valid;
+    wire       input_release_half;
+
+    assign chain_killed[0] = chain_hold_reg[0] && ctx_kill[chain_info_reg[0][`BW_WUI_CTX]];
+    assign chain_killed[1] = chain_hold_reg[1] && ctx_kill[chain_info_reg[1][`BW_WUI_CTX]];
+
+    wire chain_drop      = (|chain_killed) && !chain_release_reg;
+    wire chain_drop_half = !chain_killed[0];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            chain_hold_reg    <= 2'b00;
+            chain_hdone_reg   <= 2'b00;
+            chain_release_reg <= 1'b0;
+        end else begin
+            for (index = 0; index < 2; index = index + 1) begin
+                if (keep_valid && (keep_half == index[0])) begin
+                    chain_hold_reg[index] <= 1'b1;
+                end else if ((chain_enter && (chain_half == index[0])) ||
+                             (chain_drop && (chain_drop_half == index[0]))) begin
+                    chain_hold_reg[index] <= 1'b0;
+                end
+                if (s_hdone_valid && (s_hdone_half == index[0]) && chain_hold_reg[index]) begin
+                    chain_hdone_reg[index] <= 1'b1;
+                end else if (!chain_hold_reg[index]) begin
+                    chain_hdone_reg[index] <= 1'b0;
+                end
+            end
+            // A release of a killed held half waits for a cycle without a release from the input stage
+            if (chain_drop) begin
+                chain_release_reg <= 1'b1;
+            end else if (!input_release_valid) begin
+                chain_release_reg <= 1'b0;
+            end
+        end
+        if (chain_drop) begin
+            chain_release_half_reg <= chain_drop_half;
+        end
+        if (iv_take) begin
+            chain_info_reg[s_iv_half] <= s_iv_info;
+        end
+    end
+
+    assign release_valid = input_release_valid || chain_release_reg;
+    assign release_half  = input_release_valid ? input_release_half : chain_release_half_reg;
+
     // Hold every request low in reset
     wire cr_valid;
-    wire release_valid;
     wire rd_valid;
 
     assign m_cr_valid      = rst_n && cr_valid;
     assign m_release_valid = rst_n && release_valid;
+    assign m_release_half  = release_half;
     assign m_rd_valid      = rst_n && rd_valid;
+
+    // Hidden rows of the second pass enter the array as they are
+    wire [1:0]  iv_mean;
+    wire [15:0] iv_mult [0:1];
+    wire [5:0]  iv_shift [0:1];
+
+    generate
+        for (lane = 0; lane < 2; lane = lane + 1) begin : g_iv_reduce
+            assign iv_mean[lane]  = !iv_pass_reg[lane] && (iv_desc[lane][`BW_D_AGG] == `BW_AGG_MEAN);
+            assign iv_mult[lane]  = iv_pass_reg[lane] ? 16'd1 : iv_desc[lane][`BW_D_AGG_MULT];
+            assign iv_shift[lane] = iv_pass_reg[lane] ? 6'd0 : iv_desc[lane][`BW_D_AGG_SHIFT];
+        end
+    endgenerate
 
     // Input stage
     reg  [1:0]      slot_use_ptr_reg;
     wire [1:0]      slot_ready;
     wire            act_re;
     wire [9:0]      act_k;
-    wire [32*8-1:0] act_data;
+    wire [32*16-1:0] act_data;
 
     bw_comb_input u_input (
         .clk             (clk),
@@ -152,20 +258,26 @@ module bw_comb (
         .iv_pipe_half    (iv_pipe_half_reg),
         .iv_vertices     ({iv_vertices[1], iv_vertices[0]}),
         .iv_flen_in      ({iv_flen_in[1], iv_flen_in[0]}),
-        .iv_mean         ({iv_info_reg[1][`BW_D_AGG] == `BW_AGG_MEAN, iv_info_reg[0][`BW_D_AGG] == `BW_AGG_MEAN}),
-        .iv_mult         ({iv_info_reg[1][`BW_D_AGG_MULT], iv_info_reg[0][`BW_D_AGG_MULT]}),
-        .iv_shift        ({iv_info_reg[1][`BW_D_AGG_SHIFT], iv_info_reg[0][`BW_D_AGG_SHIFT]}),
+        .iv_mean         (iv_mean),
+        .iv_bf16         ({iv_desc[1][`BW_D_FMT], iv_desc[0][`BW_D_FMT]}),
+        .iv_mult         ({iv_mult[1], iv_mult[0]}),
+        .iv_shift        ({iv_shift[1], iv_shift[0]}),
+        .iv_hidden       (iv_pass_reg),
+        .iv_keep         (iv_keep),
         .iv_released     (iv_released),
         .m_cr_valid      (cr_valid),
         .m_cr_ready      (m_cr_ready),
         .m_cr_half       (m_cr_half),
+        .m_cr_hidden     (m_cr_hidden),
         .m_cr_vertex     (m_cr_vertex),
         .m_cr_group      (m_cr_group),
         .s_cr_valid      (s_cr_valid),
         .s_cr_data       (s_cr_data),
         .s_cr_count      (s_cr_count),
-        .m_release_valid (release_valid),
-        .m_release_half  (m_release_half),
+        .m_release_valid (input_release_valid),
+        .m_release_half  (input_release_half),
+        .keep_valid      (keep_valid),
+        .keep_half       (keep_half),
         .slot_ready      (slot_ready),
         .slot_use_ptr    (slot_use_ptr_reg),
         .act_re          (act_re),
@@ -179,6 +291,7 @@ module bw_comb (
     reg  [`BW_CTX_W-1:0] tag_ctx_reg [0:1];
     reg  [7:0]           tag_seq_reg [0:1];
     reg  [3:0]           tag_pass_reg [0:1];
+    reg  [1:0]           tag_second_reg;
     reg  [3:0]           half_users_reg [0:1];
     reg                  last_half_reg;
 
@@ -200,23 +313,32 @@ module bw_comb (
     wire [`BW_WUI_W-1:0]  plan_info     = iv_info_reg[plan_entry];
     wire [`BW_CTX_W-1:0]  plan_ctx      = plan_info[`BW_WUI_CTX];
     wire [7:0]            plan_seq      = plan_info[`BW_WUI_LAYER_SEQ];
-    wire [`BW_FLEN_W-1:0] plan_flen_in  = plan_info[`BW_D_FLEN_IN];
-    wire [`BW_FLEN_W-1:0] plan_flen_out = plan_info[`BW_D_FLEN_OUT];
-    wire [`BW_FLEN_W-1:0] plan_out_less = plan_flen_out - 1'b1;
-    wire [4:0]            plan_tiles_all = {1'b0, plan_out_less[9:6]} + 5'd1;
-    wire [4:0]            plan_per_pass = (plan_flen_in <= 11'd256) ? 5'd16 :
-                                          (plan_flen_in <= 11'd512) ? 5'd8 : 5'd4;
+    wire                  plan_pass2    = iv_pass_reg[plan_entry];
+    wire [511:0]          plan_desc     = iv_desc[plan_entry];
+    wire [`BW_FLEN_W-1:0] plan_flen_in  = plan_desc[`BW_D_FLEN_IN];
+    wire [`BW_FLEN_W-1:0] plan_flen_out = plan_desc[`BW_D_FLEN_OUT];
+    wire                  plan_bf16     = plan_desc[`BW_D_FMT];
+    // Plan in words of 64 bytes, so a BF16 tile of 64 columns is two words per k
+    wire [11:0]           plan_row_bytes = plan_bf16 ? {plan_flen_out, 1'b0} : {1'b0, plan_flen_out};
+    wire [11:0]           plan_bytes_less = plan_row_bytes - 1'b1;
+    wire [5:0]            plan_tiles_all = plan_bytes_less[11:6] + 6'd1;
+    wire [5:0]            plan_per_pass = (plan_flen_in <= 11'd256) ? 6'd16 :
+                                          (plan_flen_in <= 11'd512) ? 6'd8 : 6'd4;
     wire                  plan_fits     = (plan_tiles_all <= plan_per_pass);
-    wire [3:0]            plan_last_pass = (plan_per_pass == 5'd8) ? {3'd0, plan_out_less[9]} : {2'd0, plan_out_less[9:8]};
+    wire [3:0]            plan_last_pass = (plan_per_pass == 6'd16) ? {2'd0, plan_bytes_less[11:10]} :
+                                           (plan_per_pass == 6'd8)  ? {1'd0, plan_bytes_less[11:9]} :
+                                                                      {1'd0, plan_bytes_less[10:8]};
     wire [`BW_FLEN_W-1:0] plan_vert_less = iv_vertices[plan_entry] - 1'b1;
     /* verilator lint_on UNUSEDSIGNAL */
     wire [4:0]            plan_last_group = plan_vert_less[9:5];
-    // Passes of a streamed matrix hold four or eight tiles
-    wire [3:0]            plan_tile_first = plan_fits ? 4'd0 :
-                                            (plan_per_pass == 5'd8) ? {plan_pass_reg[0], 3'd0} : {plan_pass_reg[1:0], 2'd0};
-    wire [4:0]            plan_tiles_left = plan_tiles_all - {1'b0, plan_tile_first};
-    wire [4:0]            plan_tiles    = plan_fits ? plan_tiles_all :
-                                          (plan_tiles_left < plan_per_pass) ? plan_tiles_left : plan_per_pass;
+    // Passes of a streamed matrix hold four, eight or sixteen words per k
+    wire [4:0]            plan_tile_first = plan_fits ? 5'd0 :
+                                            (plan_per_pass == 6'd16) ? {plan_pass_reg[0], 4'd0} :
+                                            (plan_per_pass == 6'd8)  ? {plan_pass_reg[1:0], 3'd0} :
+                                                                       {plan_pass_reg[2:0], 2'd0};
+    wire [5:0]            plan_tiles_left = plan_tiles_all - {1'b0, plan_tile_first};
+    wire [4:0]            plan_tiles    = plan_fits ? plan_tiles_all[4:0] :
+                                          (plan_tiles_left < plan_per_pass) ? plan_tiles_left[4:0] : plan_per_pass[4:0];
     wire [3:0]            plan_pass     = plan_fits ? 4'd0 : plan_pass_reg;
     wire                  plan_killed   = iv_killed_reg[plan_entry];
     wire                  plan_last_job = plan_fits || ((plan_group_reg == plan_last_group) && (plan_pass_reg == plan_last_pass));
@@ -225,9 +347,9 @@ module bw_comb (
     wire [1:0] tag_hit;
 
     assign tag_hit[0] = tag_valid_reg[0] && (tag_ctx_reg[0] == plan_ctx) && (tag_seq_reg[0] == plan_seq) &&
-                        (tag_pass_reg[0] == plan_pass);
+                        (tag_pass_reg[0] == plan_pass) && (tag_second_reg[0] == plan_pass2);
     assign tag_hit[1] = tag_valid_reg[1] && (tag_ctx_reg[1] == plan_ctx) && (tag_seq_reg[1] == plan_seq) &&
-                        (tag_pass_reg[1] == plan_pass);
+                        (tag_pass_reg[1] == plan_pass) && (tag_second_reg[1] == plan_pass2);
 
     wire             job_ready;
     wire             job_push  = (plan_state_reg == PLAN_PUSH) && job_ready;
@@ -365,10 +487,11 @@ module bw_comb (
         .cancel         (fetch_cancel),
         .job_ctx        (plan_ctx),
         .job_half       (plan_half_reg),
-        .job_w          (plan_info[`BW_D_W]),
-        .job_bias       (plan_info[`BW_D_BIAS]),
+        .job_w          (plan_desc[`BW_D_W]),
+        .job_bias       (plan_desc[`BW_D_BIAS]),
         .job_flen_in    (plan_flen_in),
         .job_flen_out   (plan_flen_out),
+        .job_row_bytes  (plan_row_bytes),
         .job_tile_first (plan_tile_first),
         .job_tiles      (plan_tiles),
         .busy           (fetch_busy),
@@ -417,28 +540,42 @@ module bw_comb (
     reg  [9:0]            comp_k_reg;
     reg  [6:0]            since_last_reg;
 
-    wire                  comp_entry      = comp_job_reg[23];
-    wire [4:0]            comp_group_last = comp_job_reg[17:13];
-    wire [3:0]            comp_tile_first = comp_job_reg[12:9];
-    wire [4:0]            comp_tiles      = comp_job_reg[8:4];
-    wire                  comp_half       = comp_job_reg[3];
-    wire                  comp_holds      = comp_job_reg[2];
-    wire                  comp_last_pass  = comp_job_reg[1];
-    wire                  comp_last_job   = comp_job_reg[0];
+    reg  [1:0]            comp_phase_reg;
+
+    wire                  comp_entry      = comp_job_reg[JOB_ENTRY];
+    wire [4:0]            comp_group_last = comp_job_reg[JOB_GROUP_LAST +: 5];
+    wire [4:0]            comp_word_first = comp_job_reg[JOB_TILE_FIRST +: 5];
+    wire [4:0]            comp_words      = comp_job_reg[JOB_TILES +: 5];
+    wire                  comp_half       = comp_job_reg[JOB_HALF];
+    wire                  comp_holds      = comp_job_reg[JOB_HOLDS];
+    wire                  comp_last_pass  = comp_job_reg[JOB_LAST_PASS];
+    wire                  comp_last_job   = comp_job_reg[JOB_LAST_JOB];
     wire [`BW_WUI_W-1:0]  comp_info       = iv_info_reg[comp_entry];
+    wire                  comp_pass2      = iv_pass_reg[comp_entry];
+    // Only the format and the output length are taken from the descriptor here
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [511:0]          comp_desc       = iv_desc[comp_entry];
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire                  comp_bf16       = comp_desc[`BW_D_FMT];
     wire [`BW_FLEN_W-1:0] comp_flen_in    = iv_flen_in[comp_entry];
     wire [`BW_FLEN_W-1:0] comp_rows_left  = iv_vertices[comp_entry] - {1'b0, comp_group_reg, 5'd0};
     reg  [5:0]            comp_rows_reg;
     wire                  comp_killed     = iv_killed_reg[comp_entry];
+    // A BF16 tile uses words 2t and 2t + 1 of the pass, and a pass of BF16 always starts on an even word
+    wire [4:0]            comp_tiles      = comp_bf16 ? ({1'b0, comp_words[4:1]} + {4'd0, comp_words[0]}) : comp_words;
+    wire [3:0]            comp_tile_first = comp_bf16 ? comp_word_first[4:1] : comp_word_first[3:0];
     wire [3:0]            comp_tile_abs   = comp_tile_first + comp_tile_reg[3:0];
     wire                  comp_k_last     = ({1'b0, comp_k_reg} == comp_flen_in - 1'b1);
     wire                  comp_tile_last  = (comp_tile_reg == comp_tiles - 1'b1);
 
     wire                  tile_room;
 
-    wire comp_room  = (since_last_reg >= LAST_GAP) && tile_room;
-    wire comp_issue = (comp_state_reg == COMP_RUN) && !comp_killed && (!comp_k_last || comp_room);
+    // BF16 operands enter every fourth cycle, and the second weight word is read in the cycle after the issue
+    wire comp_room  = (since_last_reg >= (comp_bf16 ? LAST_GAP_BF16 : LAST_GAP)) && tile_room;
+    wire comp_issue = (comp_state_reg == COMP_RUN) && !comp_killed && (comp_phase_reg == 2'd0) &&
+                      (!comp_k_last || comp_room);
     wire comp_end_tile = comp_issue && comp_k_last;
+    wire comp_high_read = (comp_phase_reg == 2'd1);
 
     assign job_pop = (comp_state_reg == COMP_IDLE) && job_valid;
 
@@ -486,7 +623,7 @@ module bw_comb (
     always @(posedge clk) begin
         if (job_pop) begin
             comp_job_reg   <= job_head;
-            comp_group_reg <= job_head[22:18];
+            comp_group_reg <= job_head[JOB_GROUP_FIRST +: 5];
         end else if ((comp_state_reg == COMP_NEXT) && (comp_group_reg != comp_group_last)) begin
             comp_group_reg <= comp_group_reg + 1'b1;
         end
@@ -501,6 +638,17 @@ module bw_comb (
             end else begin
                 comp_k_reg <= comp_k_reg + 1'b1;
             end
+        end
+    end
+
+    // Count the four cycles of a BF16 k
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            comp_phase_reg <= 2'd0;
+        end else if (comp_issue && comp_bf16) begin
+            comp_phase_reg <= 2'd1;
+        end else if (comp_phase_reg != 2'd0) begin
+            comp_phase_reg <= comp_phase_reg + 1'b1;
         end
     end
 
@@ -535,6 +683,7 @@ module bw_comb (
             tag_ctx_reg[plan_half_reg]  <= plan_ctx;
             tag_seq_reg[plan_half_reg]  <= plan_seq;
             tag_pass_reg[plan_half_reg] <= plan_pass;
+            tag_second_reg[plan_half_reg] <= plan_pass2;
         end
     end
 
@@ -542,6 +691,8 @@ module bw_comb (
     wire [`BW_DATA_W-1:0] wbuf_rdata [0:1];
     wire [11:0]           comp_waddr;
     reg  [11:0]           comp_word_base_reg;
+    reg  [11:0]           comp_high_addr_reg;
+    wire                  comp_weight_read = comp_issue || comp_high_read;
 
     assign comp_waddr = comp_word_base_reg + {2'd0, comp_k_reg};
 
@@ -549,14 +700,15 @@ module bw_comb (
         if (comp_state_reg == COMP_GROUP) begin
             comp_word_base_reg <= 12'd0;
         end else if (comp_end_tile) begin
-            comp_word_base_reg <= comp_word_base_reg + {1'b0, comp_flen_in};
+            comp_word_base_reg <= comp_word_base_reg + (comp_bf16 ? {comp_flen_in, 1'b0} : {1'b0, comp_flen_in});
         end
+        comp_high_addr_reg <= comp_waddr + {1'b0, comp_flen_in};
     end
 
     generate
         for (lane = 0; lane < 2; lane = lane + 1) begin : g_wbuf
             wire write = wbuf_we && (wbuf_half == lane);
-            wire read  = comp_issue && (comp_half == lane);
+            wire read  = comp_weight_read && (comp_half == lane);
 
             bw_ram_sp #(
                 .WIDTH (`BW_DATA_W),
@@ -565,7 +717,7 @@ module bw_comb (
                 .clk   (clk),
                 .en    (write || read),
                 .we    (write),
-                .addr  (write ? wbuf_addr : comp_waddr),
+                .addr  (write ? wbuf_addr : (comp_high_read ? comp_high_addr_reg : comp_waddr)),
                 .wdata (wbuf_data),
                 .rdata (wbuf_rdata[lane])
             );
@@ -595,8 +747,9 @@ module bw_comb (
     assign act_re = comp_issue;
     assign act_k  = comp_k_reg;
 
-    // Line up operands for the array
+    // Line up operands for the arrays
     reg                   feed_valid_reg [0:1];
+    reg                   feed_bf16_reg  [0:1];
     reg                   feed_first_reg [0:1];
     reg                   feed_last_reg  [0:1];
     reg                   feed_half_reg;
@@ -610,6 +763,8 @@ module bw_comb (
             feed_valid_reg[0] <= comp_issue;
             feed_valid_reg[1] <= feed_valid_reg[0];
         end
+        feed_bf16_reg[0]  <= comp_bf16;
+        feed_bf16_reg[1]  <= feed_bf16_reg[0];
         feed_first_reg[0] <= (comp_k_reg == 10'd0);
         feed_first_reg[1] <= feed_first_reg[0];
         feed_last_reg[0]  <= comp_k_last;
@@ -618,24 +773,72 @@ module bw_comb (
         feed_weight_reg   <= wbuf_rdata[feed_half_reg];
     end
 
-    wire                 row_valid;
-    wire [TILE_BITS-1:0] row_data;
+    // Pick the INT8 activations from the low byte of each lane
+    wire [32*8-1:0] act_int;
+
+    generate
+        for (lane = 0; lane < 32; lane = lane + 1) begin : g_act_int
+            assign act_int[8*lane +: 8] = act_data[16*lane +: 8];
+        end
+    endgenerate
+
+    // Hold the first weight word and the activations one more cycle for the BF16 array
+    reg                   ffeed_valid_reg;
+    reg                   ffeed_first_reg;
+    reg                   ffeed_last_reg;
+    reg  [32*16-1:0]      ffeed_act_reg;
+    reg  [`BW_DATA_W-1:0] ffeed_low_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ffeed_valid_reg <= 1'b0;
+        end else begin
+            ffeed_valid_reg <= feed_valid_reg[1] && feed_bf16_reg[1];
+        end
+        ffeed_first_reg <= feed_first_reg[1];
+        ffeed_last_reg  <= feed_last_reg[1];
+        ffeed_act_reg   <= act_data;
+        ffeed_low_reg   <= feed_weight_reg;
+    end
+
     wire                 drain_valid;
     wire [4:0]           drain_row;
+    wire                 drain_bf16;
+    wire                 int_row_valid;
+    wire [TILE_BITS-1:0] int_row_data;
+    wire                 float_row_valid;
+    wire [TILE_BITS-1:0] float_row_data;
 
     bw_comb_array u_array (
         .clk         (clk),
         .rst_n       (rst_n),
-        .act         (act_data),
-        .act_valid   (feed_valid_reg[1]),
+        .act         (act_int),
+        .act_valid   (feed_valid_reg[1] && !feed_bf16_reg[1]),
         .act_first   (feed_first_reg[1]),
         .act_last    (feed_last_reg[1]),
         .weight      (feed_weight_reg),
-        .drain_valid (drain_valid),
+        .drain_valid (drain_valid && !drain_bf16),
         .drain_row   (drain_row),
-        .row_valid   (row_valid),
-        .row_data    (row_data)
+        .row_valid   (int_row_valid),
+        .row_data    (int_row_data)
     );
+
+    bw_comb_farray u_farray (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .act         (ffeed_act_reg),
+        .act_valid   (ffeed_valid_reg),
+        .act_first   (ffeed_first_reg),
+        .act_last    (ffeed_last_reg),
+        .weight      ({feed_weight_reg, ffeed_low_reg}),
+        .drain_valid (drain_valid && drain_bf16),
+        .drain_row   (drain_row),
+        .row_valid   (float_row_valid),
+        .row_data    (float_row_data)
+    );
+
+    wire                 row_valid = int_row_valid || float_row_valid;
+    wire [TILE_BITS-1:0] row_data  = float_row_valid ? float_row_data : int_row_data;
 
     // Tile output
     wire                 retire_valid;
@@ -646,6 +849,9 @@ module bw_comb (
         .rst_n          (rst_n),
         .ctx_kill       (ctx_kill),
         .tile_end       (comp_end_tile),
+        .tile_bf16      (comp_bf16),
+        .tile_second    (comp_pass2),
+        .tile_flen_out  (comp_desc[`BW_D_FLEN_OUT]),
         .tile_info      (comp_info),
         .tile_vertex    (comp_info[`BW_WUI_IV_BASE] + {14'd0, comp_group_reg, 5'd0}),
         .tile_rows      (comp_rows_reg),
@@ -655,6 +861,7 @@ module bw_comb (
         .tile_room      (tile_room),
         .drain_valid    (drain_valid),
         .drain_row      (drain_row),
+        .drain_bf16     (drain_bf16),
         .row_valid      (row_valid),
         .row_data       (row_data),
         .m_tile_valid   (m_tile_valid),
@@ -665,6 +872,7 @@ module bw_comb (
         .m_tile_data    (m_tile_data),
         .m_tile_bias    (m_tile_bias),
         .m_tile_iv_last (m_tile_iv_last),
+        .m_tile_pass    (m_tile_pass),
         .retire_valid   (retire_valid),
         .retire_ctx     (retire_ctx)
     );
@@ -672,10 +880,10 @@ module bw_comb (
     // Space the ends of tiles in the array
     always @(posedge clk) begin
         if (!rst_n) begin
-            since_last_reg <= LAST_GAP[6:0];
+            since_last_reg <= LAST_GAP_BF16[6:0];
         end else if (comp_end_tile) begin
             since_last_reg <= 7'd1;
-        end else if (since_last_reg < LAST_GAP) begin
+        end else if (since_last_reg < LAST_GAP_BF16) begin
             since_last_reg <= since_last_reg + 1'b1;
         end
     end
@@ -704,6 +912,9 @@ module bw_comb (
                                    !(tag_valid_reg[0] && (tag_ctx_reg[0] == index[2:0])) &&
                                    !(tag_valid_reg[1] && (tag_ctx_reg[1] == index[2:0])) &&
                                    !(fetch_busy && (plan_ctx == index[2:0])) &&
+                                   !(chain_hold_reg[0] && (chain_info_reg[0][`BW_WUI_CTX] == index[2:0])) &&
+                                   !(chain_hold_reg[1] && (chain_info_reg[1][`BW_WUI_CTX] == index[2:0])) &&
+                                   !(chain_release_reg && (chain_info_reg[chain_release_half_reg][`BW_WUI_CTX] == index[2:0])) &&
                                    !(iv_take && (s_iv_info[`BW_WUI_CTX] == index[2:0]));
             end
         end

@@ -14,7 +14,8 @@ module bw_comb_fetch (
     input  wire [`BW_OFF_W-1:0]          job_bias,
     input  wire [`BW_FLEN_W-1:0]         job_flen_in,
     input  wire [`BW_FLEN_W-1:0]         job_flen_out,
-    input  wire [3:0]                    job_tile_first,
+    input  wire [11:0]                   job_row_bytes,
+    input  wire [4:0]                    job_tile_first,
     input  wire [4:0]                    job_tiles,
     output wire                          busy,
     output wire                          done,
@@ -60,18 +61,18 @@ module bw_comb_fetch (
     reg [`BW_CTX_W-1:0]   ctx_reg;
     reg                   half_reg;
     reg [`BW_FLEN_W-1:0]  flen_in_reg;
-    reg [`BW_FLEN_W-1:0]  flen_out_reg;
-    reg [3:0]             tile_first_reg;
+    reg [11:0]            row_bytes_reg;
+    reg [4:0]             tile_first_reg;
     reg [4:0]             tiles_reg;
     reg                   contig_reg;
     reg [`BW_OFF_W-1:0]   w_reg;
     reg [GEN_W-1:0]       gen_reg;
 
-    // Bytes of the matrix, or of one row slice when the pass holds only some tiles
-    wire [`BW_OFF_W-1:0] matrix_bytes = job_flen_in * job_flen_out;
+    // Bytes of the matrix, or of one row slice when the pass holds only some 64-byte tiles
+    wire [`BW_OFF_W-1:0] matrix_bytes = job_flen_in * job_row_bytes;
     wire [11:0]          pass_span    = {1'b0, job_tiles, 6'd0};
-    wire [11:0]          pass_left    = {1'b0, job_flen_out} - {2'b00, job_tile_first, 6'd0};
-    wire                 job_contig   = (job_tile_first == 4'd0) && (pass_span >= {1'b0, job_flen_out});
+    wire [11:0]          pass_left    = job_row_bytes - {1'b0, job_tile_first, 6'd0};
+    wire                 job_contig   = (job_tile_first == 5'd0) && (pass_span >= job_row_bytes);
     /* verilator lint_off UNUSEDSIGNAL */
     wire [`BW_OFF_W-1:0] bias_end     = job_bias + {19'd0, job_flen_out, 2'b00} - 1'b1;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -107,7 +108,7 @@ module bw_comb_fetch (
     assign m_rd_tag    = {{(`BW_TAG_W - GEN_W - SLOT_W){1'b0}}, gen_reg, alloc_ptr_reg[SLOT_W-1:0]};
 
     // Start of the next weight span
-    wire [`BW_OFF_W-1:0] next_row_start = issue_row_start_reg + {21'd0, flen_out_reg};
+    wire [`BW_OFF_W-1:0] next_row_start = issue_row_start_reg + {20'd0, row_bytes_reg};
     // Byte offsets within a beat are dropped from the span ends
     /* verilator lint_off UNUSEDSIGNAL */
     wire [`BW_OFF_W-1:0] first_span_end = contig_reg ? w_reg + matrix_bytes_reg - 1'b1
@@ -143,7 +144,7 @@ module bw_comb_fetch (
         if (start) begin
             issue_beat_reg      <= job_bias[`BW_OFF_W-1:6];
             issue_last_reg      <= bias_end[`BW_OFF_W-1:6];
-            issue_row_start_reg <= job_w + {22'd0, job_tile_first, 6'd0};
+            issue_row_start_reg <= job_w + {21'd0, job_tile_first, 6'd0};
             issue_rows_left_reg <= job_flen_in;
         end else if (span_end) begin
             if (issue_state_reg == ISSUE_BIAS) begin
@@ -175,13 +176,13 @@ module bw_comb_fetch (
             ctx_reg          <= job_ctx;
             half_reg         <= job_half;
             flen_in_reg      <= job_flen_in;
-            flen_out_reg     <= job_flen_out;
+            row_bytes_reg    <= job_row_bytes;
             tile_first_reg   <= job_tile_first;
             tiles_reg        <= job_tiles;
             contig_reg       <= job_contig;
             w_reg            <= job_w;
             matrix_bytes_reg <= matrix_bytes;
-            slice_bytes_reg  <= job_contig ? {1'b0, job_flen_out} :
+            slice_bytes_reg  <= job_contig ? job_row_bytes :
                                 (pass_span < pass_left) ? pass_span : pass_left;
         end
     end
@@ -340,7 +341,7 @@ module bw_comb_fetch (
     reg [5:0]             row_ptr_reg;
 
     // Byte offset of the next row slice in its first beat
-    wire [5:0]            row_next_ptr = row_ptr_reg + flen_out_reg[5:0];
+    wire [5:0]            row_next_ptr = row_ptr_reg + row_bytes_reg[5:0];
     reg                   words_done_reg;
 
     wire [6:0]            word_len   = (col_left_reg > 12'd64) ? 7'd64 : col_left_reg[6:0];
@@ -396,7 +397,7 @@ module bw_comb_fetch (
                 tile_reg      <= 5'd0;
                 row_reg       <= row_reg + 1'b1;
                 word_addr_reg <= {1'b0, row_reg + 1'b1};
-                col_left_reg  <= {1'b0, flen_out_reg} - {2'b00, tile_first_reg, 6'd0};
+                col_left_reg  <= row_bytes_reg - {1'b0, tile_first_reg, 6'd0};
                 byte_ptr_reg  <= contig_reg ? word_end[5:0] : row_next_ptr;
             end else begin
                 tile_reg      <= tile_reg + 1'b1;

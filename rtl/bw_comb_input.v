@@ -12,14 +12,18 @@ module bw_comb_input (
     input  wire [2*`BW_FLEN_W-1:0]           iv_vertices,
     input  wire [2*`BW_FLEN_W-1:0]           iv_flen_in,
     input  wire [1:0]                        iv_mean,
+    input  wire [1:0]                        iv_bf16,
     input  wire [2*16-1:0]                   iv_mult,
     input  wire [2*6-1:0]                    iv_shift,
+    input  wire [1:0]                        iv_hidden,
+    input  wire [1:0]                        iv_keep,
     output wire [1:0]                        iv_released,
 
     // Row reads from bw_pipe
     output wire                              m_cr_valid,
     input  wire                              m_cr_ready,
     output wire                              m_cr_half,
+    output wire                              m_cr_hidden,
     output wire [`BW_VOFF_W-1:0]             m_cr_vertex,
     output wire [4:0]                        m_cr_group,
     input  wire                              s_cr_valid,
@@ -29,13 +33,17 @@ module bw_comb_input (
     output wire                              m_release_valid,
     output wire                              m_release_half,
 
+    // Half of a first pass that stays held for the second
+    output wire                              keep_valid,
+    output wire                              keep_half,
+
     // Activation slots, one group of 32 vertices each
     output wire [1:0]                        slot_ready,
     input  wire [1:0]                        slot_use_ptr,
     input  wire                              act_re,
     input  wire                              act_slot,
     input  wire [9:0]                        act_k,
-    output wire [32*8-1:0]                   act_data
+    output wire [32*16-1:0]                  act_data
 );
 
     localparam OUTSTANDING = 32;
@@ -83,6 +91,7 @@ module bw_comb_input (
 
     assign m_cr_valid  = request;
     assign m_cr_half   = iv_pipe_half[read_entry];
+    assign m_cr_hidden = iv_hidden[read_entry];
     assign m_cr_vertex = {group_reg, row_reg};
     assign m_cr_group  = block_reg;
 
@@ -173,6 +182,7 @@ module bw_comb_input (
     reg [1:0]  iv_released_reg;
     reg        release_valid_reg;
     reg        release_half_reg;
+    reg        keep_valid_reg;
     reg [1:0]  in_ptr_seen_reg;
 
     wire [1:0] release_now;
@@ -189,6 +199,7 @@ module bw_comb_input (
             iv_read_done_reg  <= 2'b00;
             iv_released_reg   <= 2'b11;
             release_valid_reg <= 1'b0;
+            keep_valid_reg    <= 1'b0;
             in_ptr_seen_reg   <= 2'd0;
         end else begin
             in_ptr_seen_reg <= iv_in_ptr;
@@ -209,13 +220,16 @@ module bw_comb_input (
             if (group_done && last_group) begin
                 iv_read_done_reg[read_entry] <= 1'b1;
             end
-            release_valid_reg <= |release_now;
+            release_valid_reg <= (release_now[0] && !iv_keep[0]) || (release_now[1] && !iv_keep[1]);
+            keep_valid_reg    <= (release_now[0] && iv_keep[0]) || (release_now[1] && iv_keep[1]);
         end
         release_half_reg <= release_now[0] ? iv_pipe_half[0] : iv_pipe_half[1];
     end
 
     assign m_release_valid = release_valid_reg;
     assign m_release_half  = release_half_reg;
+    assign keep_valid      = keep_valid_reg;
+    assign keep_half       = release_half_reg;
     assign iv_released     = iv_released_reg;
 
     // Reciprocal of the count, in step with a delay line of the row data
@@ -227,14 +241,22 @@ module bw_comb_input (
         .recip (recip)
     );
 
-    localparam DELAY_W = `BW_PIPE_ELEMS*`BW_ACC_W + 1 + 1 + 16 + 6 + 1 + 5 + 5;
+    wire [31:0] recip_f32;
+
+    bw_comb_frecip u_frecip (
+        .clk   (clk),
+        .count (s_cr_count),
+        .recip (recip_f32)
+    );
+
+    localparam DELAY_W = `BW_PIPE_ELEMS*`BW_ACC_W + 1 + 1 + 1 + 16 + 6 + 1 + 5 + 5;
 
     reg  [5:0]         delay_ptr_reg;
     reg  [DIV_LAT-1:0] delay_valid_reg;
     wire [DELAY_W-1:0] delay_out;
     wire [15:0]        answer_mult  = iv_mult[16*answer_entry +: 16];
     wire [5:0]         answer_shift = iv_shift[6*answer_entry +: 6];
-    wire [DELAY_W-1:0] delay_in     = {s_cr_data, iv_mean[answer_entry], (s_cr_count == 24'd0),
+    wire [DELAY_W-1:0] delay_in     = {s_cr_data, iv_bf16[answer_entry], iv_mean[answer_entry], (s_cr_count == 24'd0),
                                        answer_mult, answer_shift, answer_slot, meta_head[9:0]};
 
     bw_ram_1r1w #(
@@ -260,12 +282,16 @@ module bw_comb_input (
         end
     end
 
+    wire        lane_bf16  = delay_out[35];
     wire        lane_mean  = delay_out[34];
     wire        lane_empty = delay_out[33];
     wire [15:0] lane_mult  = delay_out[32:17];
     wire [5:0]  lane_shift = delay_out[16:11];
     wire [10:0] lane_meta  = delay_out[10:0];
-    wire [`BW_PIPE_ELEMS*8-1:0] h;
+    wire [`BW_PIPE_ELEMS*8-1:0]  h_int;
+    wire [`BW_PIPE_ELEMS*16-1:0] h_float;
+    wire [`BW_PIPE_ELEMS*16-1:0] h;
+    reg  [LANE_LAT-1:0]          lane_bf16_reg;
 
     generate
         for (lane = 0; lane < `BW_PIPE_ELEMS; lane = lane + 1) begin : g_lane
@@ -277,8 +303,21 @@ module bw_comb_input (
                 .empty (lane_empty),
                 .mult  (lane_mult),
                 .shift (lane_shift),
-                .h     (h[8*lane +: 8])
+                .h     (h_int[8*lane +: 8])
             );
+
+            bw_comb_flane u_flane (
+                .clk   (clk),
+                .acc   (delay_out[DELAY_W-`BW_PIPE_ELEMS*`BW_ACC_W+`BW_ACC_W*lane +: `BW_ACC_W]),
+                .recip (recip_f32),
+                .mean  (lane_mean),
+                .empty (lane_empty),
+                .h     (h_float[16*lane +: 16])
+            );
+
+            // Keep INT8 activations in the low byte of a bank
+            assign h[16*lane +: 16] = lane_bf16_reg[LANE_LAT-1] ? h_float[16*lane +: 16] :
+                                      {{8{h_int[8*lane+7]}}, h_int[8*lane +: 8]};
         end
     endgenerate
 
@@ -293,6 +332,7 @@ module bw_comb_input (
             lane_valid_reg <= {lane_valid_reg[LANE_LAT-2:0], delay_valid_reg[DIV_LAT-1]};
         end
         lane_meta_reg[0] <= lane_meta;
+        lane_bf16_reg    <= {lane_bf16_reg[LANE_LAT-2:0], lane_bf16};
         for (entry = 1; entry < LANE_LAT; entry = entry + 1) begin
             lane_meta_reg[entry] <= lane_meta_reg[entry-1];
         end
@@ -308,7 +348,7 @@ module bw_comb_input (
 
     reg        bank_we_reg;
     reg [10:0] bank_waddr_reg [0:31];
-    reg [7:0]  bank_wdata_reg [0:31];
+    reg [15:0] bank_wdata_reg [0:31];
     reg        write_slot_reg;
 
     generate
@@ -317,7 +357,7 @@ module bw_comb_input (
 
             always @(posedge clk) begin
                 bank_waddr_reg[lane] <= {row_slot, row_block, element};
-                bank_wdata_reg[lane] <= h[8*element +: 8];
+                bank_wdata_reg[lane] <= h[16*element +: 16];
             end
         end
     endgenerate
@@ -333,19 +373,19 @@ module bw_comb_input (
 
     // Read one column of a block for the array
     reg [4:0]      act_rot_reg;
-    wire [32*8-1:0] bank_rdata;
-    reg  [32*8-1:0] act_data_reg;
+    wire [32*16-1:0] bank_rdata;
+    reg  [32*16-1:0] act_data_reg;
 
     generate
         for (lane = 0; lane < 32; lane = lane + 1) begin : g_bank
             bw_ram_1r1w #(
-                .WIDTH (8),
+                .WIDTH (16),
                 .DEPTH (2048)
             ) u_bank (
                 .clk   (clk),
                 .re    (act_re),
                 .raddr ({act_slot, act_k}),
-                .rdata (bank_rdata[8*lane +: 8]),
+                .rdata (bank_rdata[16*lane +: 16]),
                 .we    (bank_we_reg),
                 .waddr (bank_waddr_reg[lane]),
                 .wdata (bank_wdata_reg[lane])
@@ -354,7 +394,7 @@ module bw_comb_input (
             wire [4:0] bank = lane[4:0] + act_rot_reg;
 
             always @(posedge clk) begin
-                act_data_reg[8*lane +: 8] <= bank_rdata[8*bank +: 8];
+                act_data_reg[16*lane +: 16] <= bank_rdata[16*bank +: 16];
             end
         end
     endgenerate

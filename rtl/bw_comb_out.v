@@ -9,6 +9,9 @@ module bw_comb_out (
 
     // Tile ends from the array sequencer
     input  wire                                   tile_end,
+    input  wire                                   tile_bf16,
+    input  wire                                   tile_second,
+    input  wire [`BW_FLEN_W-1:0]                  tile_flen_out,
     input  wire [`BW_WUI_W-1:0]                   tile_info,
     input  wire [`BW_VTX_W-1:0]                   tile_vertex,
     input  wire [5:0]                             tile_rows,
@@ -20,6 +23,7 @@ module bw_comb_out (
     // Row readout of the array
     output wire                                   drain_valid,
     output wire [4:0]                             drain_row,
+    output wire                                   drain_bf16,
     input  wire                                   row_valid,
     input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      row_data,
 
@@ -32,6 +36,7 @@ module bw_comb_out (
     output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      m_tile_data,
     output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      m_tile_bias,
     output wire                                   m_tile_iv_last,
+    output wire                                   m_tile_pass,
 
     // Tile fully sent or dropped
     output wire                                   retire_valid,
@@ -39,7 +44,7 @@ module bw_comb_out (
 );
 
     localparam TILE_BITS   = `BW_TILE_OUT * `BW_ACC_W;
-    localparam META_W      = `BW_WUI_W + `BW_VTX_W + 6 + `BW_FLEN_W + 1 + TILE_BITS;
+    localparam META_W      = `BW_WUI_W + 1 + `BW_FLEN_W + `BW_VTX_W + 6 + `BW_FLEN_W + 1 + TILE_BITS;
     localparam META_DEPTH  = 4;
     localparam DRAIN_DEPTH = 64;
     // Cycles from the issue of a tile's last k to the readout of its row 0
@@ -50,6 +55,7 @@ module bw_comb_out (
 
     reg                  drain_active_reg;
     reg  [4:0]           drain_row_reg;
+    reg                  drain_bf16_reg;
     reg  [5:0]           drain_rows_reg;
     reg  [6:0]           drain_credit_reg;
     reg                  meta_push_reg;
@@ -57,12 +63,14 @@ module bw_comb_out (
 
     assign drain_valid = drain_active_reg;
     assign drain_row   = drain_row_reg;
+    assign drain_bf16  = drain_bf16_reg;
     assign tile_room   = (drain_credit_reg >= {1'b0, tile_rows}) && (meta_level < META_DEPTH - 1) && !meta_push_reg;
 
 
     // Time the readout of each finished tile
     reg [DRAIN_LAT-2:0] drain_delay_valid_reg;
     reg [5:0]           drain_delay_rows_reg [0:DRAIN_LAT-2];
+    reg [DRAIN_LAT-2:0] drain_delay_bf16_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -77,12 +85,14 @@ module bw_comb_out (
             end
         end
         drain_delay_rows_reg[0] <= tile_rows;
+        drain_delay_bf16_reg    <= {drain_delay_bf16_reg[DRAIN_LAT-3:0], tile_bf16};
         for (index = 1; index < DRAIN_LAT - 1; index = index + 1) begin
             drain_delay_rows_reg[index] <= drain_delay_rows_reg[index-1];
         end
         if (drain_delay_valid_reg[DRAIN_LAT-2]) begin
             drain_row_reg  <= 5'd0;
             drain_rows_reg <= drain_delay_rows_reg[DRAIN_LAT-2];
+            drain_bf16_reg <= drain_delay_bf16_reg[DRAIN_LAT-2];
         end else if (drain_active_reg) begin
             drain_row_reg <= drain_row_reg + 1'b1;
         end
@@ -123,6 +133,8 @@ module bw_comb_out (
     end
 
     reg [`BW_WUI_W-1:0]  meta_info_reg;
+    reg                  meta_second_reg;
+    reg [`BW_FLEN_W-1:0] meta_flen_out_reg;
     reg [`BW_VTX_W-1:0]  meta_vertex_reg;
     reg [5:0]            meta_rows_reg;
     reg [`BW_FLEN_W-1:0] meta_col_reg;
@@ -135,6 +147,8 @@ module bw_comb_out (
             meta_push_reg <= tile_end;
         end
         meta_info_reg    <= tile_info;
+        meta_second_reg  <= tile_second;
+        meta_flen_out_reg <= tile_flen_out;
         meta_vertex_reg  <= tile_vertex;
         meta_rows_reg    <= tile_rows;
         meta_col_reg     <= tile_col;
@@ -142,8 +156,7 @@ module bw_comb_out (
     end
 
     // Clear bias lanes past flen_out, which the loader never wrote
-    wire [`BW_FLEN_W-1:0] meta_flen_out = meta_info_reg[`BW_D_FLEN_OUT];
-    wire [`BW_FLEN_W-1:0] meta_columns  = meta_flen_out - meta_col_reg;
+    wire [`BW_FLEN_W-1:0] meta_columns  = meta_flen_out_reg - meta_col_reg;
     wire [TILE_BITS-1:0]  bias_masked;
 
     generate
@@ -166,7 +179,8 @@ module bw_comb_out (
         .rst_n   (rst_n),
         .s_valid (meta_push_reg),
         .s_ready (),
-        .s_data  ({meta_info_reg, meta_vertex_reg, meta_rows_reg, meta_col_reg, meta_iv_last_reg, bias_masked}),
+        .s_data  ({meta_info_reg, meta_second_reg, meta_flen_out_reg, meta_vertex_reg, meta_rows_reg, meta_col_reg,
+                   meta_iv_last_reg, bias_masked}),
         .m_valid (meta_valid),
         .m_ready (meta_pop),
         .m_data  (meta_head),
@@ -176,6 +190,8 @@ module bw_comb_out (
 
     // Send one beat per row, dropping rows of a killed context that are not yet offered
     wire [`BW_WUI_W-1:0]  out_info    = meta_head[META_W-1 -: `BW_WUI_W];
+    wire                  out_second  = meta_head[TILE_BITS+1+`BW_FLEN_W+6+`BW_VTX_W+`BW_FLEN_W];
+    wire [`BW_FLEN_W-1:0] out_flen_out = meta_head[TILE_BITS+1+`BW_FLEN_W+6+`BW_VTX_W +: `BW_FLEN_W];
     wire [`BW_VTX_W-1:0]  out_base    = meta_head[TILE_BITS+1+`BW_FLEN_W+6 +: `BW_VTX_W];
     wire [5:0]            out_rows    = meta_head[TILE_BITS+1+`BW_FLEN_W +: 6];
     wire [`BW_FLEN_W-1:0] out_col     = meta_head[TILE_BITS+1 +: `BW_FLEN_W];
@@ -185,6 +201,17 @@ module bw_comb_out (
 
     reg  [4:0] out_row_reg;
     reg        out_offered_reg;
+
+    // Clear sum lanes past flen_out, where a BF16 product of a zero weight can be NaN
+    wire [`BW_FLEN_W-1:0] out_columns = out_flen_out - out_col;
+    wire [TILE_BITS-1:0]  sums_masked;
+
+    generate
+        for (lane = 0; lane < `BW_TILE_OUT; lane = lane + 1) begin : g_sums_mask
+            assign sums_masked[`BW_ACC_W*lane +: `BW_ACC_W] =
+                (lane < out_columns) ? sums_head[`BW_ACC_W*lane +: `BW_ACC_W] : {`BW_ACC_W{1'b0}};
+        end
+    endgenerate
 
     wire out_ready_row = sums_valid && meta_valid;
     wire out_row_last  = ({1'b0, out_row_reg} == out_rows - 1'b1);
@@ -197,9 +224,10 @@ module bw_comb_out (
     assign m_tile_info    = out_info;
     assign m_tile_vertex  = out_base + {19'd0, out_row_reg};
     assign m_tile_col     = out_col;
-    assign m_tile_data    = sums_head;
+    assign m_tile_data    = sums_masked;
     assign m_tile_bias    = out_bias;
     assign m_tile_iv_last = out_iv_last && out_row_last;
+    assign m_tile_pass    = out_second;
 
     always @(posedge clk) begin
         if (!rst_n) begin

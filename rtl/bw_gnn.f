@@ -39,6 +39,11 @@ rtl/bw_comb_module.v
 rtl/bw_comb_array.v
 rtl/bw_comb_recip.v
 rtl/bw_comb_lane.v
+rtl/bw_comb_frecip.v
+rtl/bw_comb_fmul.v
+rtl/bw_comb_flane.v
+rtl/bw_comb_cluster.v
+rtl/bw_comb_farray.v
 rtl/bw_comb_input.v
 rtl/bw_comb_fetch.v
 rtl/bw_comb_out.v

@@ -753,6 +753,22 @@ module bw_gnn (
         .idle              (agg_idle)
     );
 
+    // Hidden rows of chained layers: bw_post does not drive them yet
+    wire                              cr_hidden;
+    wire                              hw_valid = 1'b0;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire                              hw_ready;
+    wire                              tile_pass;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire                              hw_half = 1'b0;
+    wire [`BW_CTX_W-1:0]              hw_ctx = {`BW_CTX_W{1'b0}};
+    wire [`BW_VOFF_W-1:0]             hw_vertex = {`BW_VOFF_W{1'b0}};
+    wire [`BW_VOFF_W-1:0]             hw_first = {`BW_VOFF_W{1'b0}};
+    wire [3:0]                        hw_mask = 4'd0;
+    wire [`BW_TILE_OUT*`BW_ACC_W-1:0] hw_data = {(`BW_TILE_OUT*`BW_ACC_W){1'b0}};
+    wire                              hdone_valid = 1'b0;
+    wire                              hdone_half = 1'b0;
+
     bw_pipe u_pipe (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -790,11 +806,20 @@ module bw_gnn (
         .s_cr_half       (cr_half),
         .s_cr_vertex     (cr_vertex),
         .s_cr_group      (cr_group),
+        .s_cr_hidden     (cr_hidden),
         .m_cr_valid      (cr_rvalid),
         .m_cr_data       (cr_rdata),
         .m_cr_count      (cr_count),
         .s_release_valid (release_valid),
         .s_release_half  (release_half),
+        .s_hw_valid      (hw_valid),
+        .s_hw_ready      (hw_ready),
+        .s_hw_half       (hw_half),
+        .s_hw_ctx        (hw_ctx),
+        .s_hw_vertex     (hw_vertex),
+        .s_hw_first      (hw_first),
+        .s_hw_mask       (hw_mask),
+        .s_hw_data       (hw_data),
         .idle            (pipe_idle)
     );
 
@@ -811,11 +836,14 @@ module bw_gnn (
         .m_cr_half       (cr_half),
         .m_cr_vertex     (cr_vertex),
         .m_cr_group      (cr_group),
+        .m_cr_hidden     (cr_hidden),
         .s_cr_valid      (cr_rvalid),
         .s_cr_data       (cr_rdata),
         .s_cr_count      (cr_count),
         .m_release_valid (release_valid),
         .m_release_half  (release_half),
+        .s_hdone_valid   (hdone_valid),
+        .s_hdone_half    (hdone_half),
         .m_rd_valid      (req_rd_valid[`BW_RD_COMB]),
         .m_rd_ready      (req_rd_ready[`BW_RD_COMB]),
         .m_rd_ctx        (req_rd_ctx[`BW_RD_COMB*`BW_CTX_W +: `BW_CTX_W]),
@@ -843,6 +871,7 @@ module bw_gnn (
         .m_tile_data     (tile_data),
         .m_tile_bias     (tile_bias),
         .m_tile_iv_last  (tile_iv_last),
+        .m_tile_pass     (tile_pass),
         .idle            (comb_idle)
     );
 

@@ -60,6 +60,7 @@ module bw_pipe (
     input  wire                                s_cr_half,
     input  wire [              `BW_VOFF_W-1:0] s_cr_vertex,
     input  wire [                         4:0] s_cr_group,
+    input  wire                                s_cr_hidden,
     output wire                                m_cr_valid,
     output wire [`BW_PIPE_ELEMS*`BW_ACC_W-1:0] m_cr_data,
     output wire [               `BW_VTX_W-1:0] m_cr_count,
@@ -67,6 +68,19 @@ module bw_pipe (
     // Half release from bw_comb
     input wire s_release_valid,
     input wire s_release_half,
+
+    // Hidden rows of a chained layer from bw_post
+    input  wire                             s_hw_valid,
+    output wire                             s_hw_ready,
+    input  wire                             s_hw_half,
+    input  wire [            `BW_CTX_W-1:0] s_hw_ctx,
+    input  wire [           `BW_VOFF_W-1:0] s_hw_vertex,
+    // Hidden writes start on 64 elements
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [           `BW_VOFF_W-1:0] s_hw_first,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                      3:0] s_hw_mask,
+    input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0] s_hw_data,
 
     output wire [`BW_NCTX-1:0] idle
 );
@@ -91,6 +105,7 @@ module bw_pipe (
   reg [`BW_CTX_W-1:0] owner_ctx_reg[0:1];
   reg [SEQ_W-1:0] owner_seq_reg[0:1];
   reg [6:0] row_granules_reg[0:1];
+  reg [6:0] hidden_granules_reg[0:1];
   reg [`BW_WUI_W-1:0] close_info_reg[0:1];
   reg older_reg;
   reg older_next;
@@ -124,9 +139,19 @@ module bw_pipe (
   reg [`BW_CTX_W-1:0] pr3_ctx_reg;
   reg [ROW_BITS-1:0] pr3_data_reg;
 
+  // Hidden-write pipeline
+  reg hw1_valid_reg;
+  reg hw1_half_reg;
+  reg [`BW_CTX_W-1:0] hw1_ctx_reg;
+  reg [GRANULE_W-1:0] hw1_granule_reg;
+  reg [3:0] hw1_mask_reg;
+  reg [`BW_TILE_OUT*`BW_ACC_W-1:0] hw1_data_reg;
+  reg [`BW_VOFF_W-1:0] hw1_vertex_reg;
+
   // Combination-read pipeline
   reg cr1_valid_reg;
   reg cr1_half_reg;
+  reg cr1_hidden_reg;
   reg [GRANULE_W-1:0] cr1_granule_reg;
   reg [`BW_VOFF_W-1:0] cr1_vertex_reg;
   reg [5:0] cr1_offset_reg;
@@ -154,10 +179,16 @@ module bw_pipe (
   wire [16:0] pw_granule = s_pw_vertex * row_granules_reg[s_pw_half] + {11'd0, s_pw_first[9:4]};
   wire [16:0] pr_granule = s_pr_vertex * row_granules_reg[s_pr_half] + {11'd0, s_pr_first[9:4]};
   wire [16:0] cr_granule = s_cr_vertex * row_granules_reg[s_cr_half] + {11'd0, s_cr_group, 1'b0};
+  // Hidden row r ends where hidden row r - 1 starts, counting down from the top of the half
+  wire [16:0] hw_stride = ({7'd0, s_hw_vertex} + 17'd1) * hidden_granules_reg[s_hw_half];
+  wire [16:0] hr_stride = ({7'd0, s_cr_vertex} + 17'd1) * hidden_granules_reg[s_cr_half];
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [GRANULE_W-1:0] hw_granule = {7'd0, s_hw_first[9:6], 2'd0} - hw_stride[GRANULE_W-1:0];
+  wire [GRANULE_W-1:0] hr_granule = {7'd0, s_cr_group, 1'b0} - hr_stride[GRANULE_W-1:0];
 
   wire [`BW_CTX_W-1:0] open_ctx = s_ivopen_info[`BW_WUI_CTX];
   wire [`BW_FLEN_W-1:0] open_flen = s_ivopen_info[`BW_D_FLEN_IN];
+  wire [`BW_FLEN_W-1:0] open_hidden = s_ivopen_info[`BW_D_MLP_NEXT] ? s_ivopen_info[`BW_D_HIDDEN] : {`BW_FLEN_W{1'b0}};
   wire [`BW_CTX_W-1:0] done_ctx = s_wudone_info[`BW_WUI_CTX];
   wire [SEQ_W-1:0] done_seq = s_wudone_info[`BW_WUI_LAYER_SEQ];
   wire done_half = s_wudone_info[`BW_WUI_HALF];
@@ -177,6 +208,8 @@ module bw_pipe (
                !ctx_kill[pr1_ctx_reg];
   wire cr_conflict = pr1_valid_reg && cr1_valid_reg && (pr1_half_reg == cr1_half_reg);
   wire cr_ok = state_reg[cr1_half_reg] == STATE_COMB && !cr_conflict;
+  wire hw_ok = state_reg[hw1_half_reg] == STATE_COMB && owner_ctx_reg[hw1_half_reg] == hw1_ctx_reg &&
+               !ctx_kill[hw1_ctx_reg];
 
   // Zero granules past the row, which may hold another row or an earlier tenant's data
   always @* begin
@@ -187,7 +220,8 @@ module bw_pipe (
                             {GRANULE_BITS{1'b0}};
     end
     for (g = 0; g < 2; g = g + 1) begin
-      cr_keep[g] = ({1'b0, cr1_offset_reg} + g[6:0]) < row_granules_reg[cr1_half_reg];
+      cr_keep[g] = ({1'b0, cr1_offset_reg} + g[6:0]) <
+                   (cr1_hidden_reg ? hidden_granules_reg[cr1_half_reg] : row_granules_reg[cr1_half_reg]);
       cr_kept[g*GRANULE_BITS+:GRANULE_BITS] =
           cr2_keep_reg[g] ? half_rdata[cr2_half_reg][g*GRANULE_BITS+:GRANULE_BITS] :
                             {GRANULE_BITS{1'b0}};
@@ -238,7 +272,8 @@ module bw_pipe (
       held[c] = (pw1_valid_reg && pw1_ctx_reg == c[`BW_CTX_W-1:0]) ||
                 (pr1_valid_reg && pr1_ctx_reg == c[`BW_CTX_W-1:0]) ||
                 (pr2_valid_reg && pr2_ctx_reg == c[`BW_CTX_W-1:0]) ||
-                (pr3_valid_reg && pr3_ctx_reg == c[`BW_CTX_W-1:0]);
+                (pr3_valid_reg && pr3_ctx_reg == c[`BW_CTX_W-1:0]) ||
+                (hw1_valid_reg && hw1_ctx_reg == c[`BW_CTX_W-1:0]);
       for (h = 0; h < 2; h = h + 1) begin
         if ((state_reg[h] != STATE_FREE && owner_ctx_reg[h] == c[`BW_CTX_W-1:0]) ||
             (clear[h] && open_ctx == c[`BW_CTX_W-1:0])) begin
@@ -259,6 +294,7 @@ module bw_pipe (
         owner_ctx_reg[h]    <= open_ctx;
         owner_seq_reg[h]    <= s_ivopen_info[`BW_WUI_LAYER_SEQ];
         row_granules_reg[h] <= open_flen[10:4] + {6'd0, |open_flen[3:0]};
+        hidden_granules_reg[h] <= open_hidden[10:4] + {6'd0, |open_hidden[3:0]};
       end
       if (close[h]) begin
         close_info_reg[h] <= s_wudone_info;
@@ -279,6 +315,7 @@ module bw_pipe (
       pw1_valid_reg <= 1'b0;
       pr1_valid_reg <= 1'b0;
       cr1_valid_reg <= 1'b0;
+      hw1_valid_reg <= 1'b0;
       pr2_valid_reg <= 1'b0;
       cr2_valid_reg <= 1'b0;
       pr3_valid_reg <= 1'b0;
@@ -287,6 +324,7 @@ module bw_pipe (
       pw1_valid_reg <= s_pw_valid && !ctx_kill[s_pw_ctx];
       pr1_valid_reg <= s_pr_valid;
       cr1_valid_reg <= s_cr_valid;
+      hw1_valid_reg <= s_hw_valid && !ctx_kill[s_hw_ctx];
       pr2_valid_reg <= pr1_valid_reg;
       cr2_valid_reg <= cr1_valid_reg;
       pr3_valid_reg <= pr2_valid_reg;
@@ -312,9 +350,18 @@ module bw_pipe (
     end
     if (s_cr_valid) begin
       cr1_half_reg    <= s_cr_half;
-      cr1_granule_reg <= cr_granule[GRANULE_W-1:0];
+      cr1_hidden_reg  <= s_cr_hidden;
+      cr1_granule_reg <= s_cr_hidden ? hr_granule : cr_granule[GRANULE_W-1:0];
       cr1_vertex_reg  <= s_cr_vertex;
       cr1_offset_reg  <= {s_cr_group, 1'b0};
+    end
+    if (s_hw_valid) begin
+      hw1_half_reg    <= s_hw_half;
+      hw1_ctx_reg     <= s_hw_ctx;
+      hw1_granule_reg <= hw_granule;
+      hw1_mask_reg    <= s_hw_mask;
+      hw1_data_reg    <= s_hw_data;
+      hw1_vertex_reg  <= s_hw_vertex;
     end
 
     // Stage 2, reads in the RAMs
@@ -339,6 +386,9 @@ module bw_pipe (
     for (index = 0; index < 2; index = index + 1) begin : g_half
       wire read_partial = pr1_valid_reg && pr1_half_reg == index;
       wire read_comb = cr1_valid_reg && cr1_half_reg == index;
+      // A half takes hidden rows only while combining and aggregated rows only while aggregating
+      wire write_hidden = hw1_valid_reg && hw1_half_reg == index && hw_ok;
+      wire write_row = pw1_valid_reg && pw1_half_reg == index && pw_ok;
 
       bw_pipe_half #(
           .GRANULE_BITS(GRANULE_BITS),
@@ -347,14 +397,16 @@ module bw_pipe (
           .clk     (clk),
           .rst_n   (rst_n),
           .clear   (clear[index]),
-          .we      (pw1_valid_reg && pw1_half_reg == index && pw_ok),
-          .wgranule(pw1_granule_reg),
-          .wmask   (pw1_mask_reg),
-          .wdata   (pw1_data_reg),
-          .wvertex (pw1_vertex_reg),
+          .we      (write_row || write_hidden),
+          .whidden (write_hidden),
+          .wgranule(write_hidden ? hw1_granule_reg : pw1_granule_reg),
+          .wmask   (write_hidden ? {12'd0, hw1_mask_reg} : pw1_mask_reg),
+          .wdata   (write_hidden ? {{(ROW_BITS - `BW_TILE_OUT * `BW_ACC_W) {1'b0}}, hw1_data_reg} : pw1_data_reg),
+          .wvertex (write_hidden ? hw1_vertex_reg : pw1_vertex_reg),
           .wfinal  (pw1_final_reg),
           .wcount  (pw1_count_reg),
           .re      (read_partial || read_comb),
+          .rhidden (!read_partial && cr1_hidden_reg),
           .rgranule(read_partial ? pr1_granule_reg : cr1_granule_reg),
           .rvertex (read_partial ? pr1_vertex_reg : cr1_vertex_reg),
           .rdata   (half_rdata[index]),
@@ -369,6 +421,7 @@ module bw_pipe (
   assign s_pw_ready = rst_n;
   assign s_pr_ready = rst_n;
   assign s_cr_ready = rst_n;
+  assign s_hw_ready = rst_n;
 
   assign m_pr_valid = rst_n && pr3_valid_reg;
   assign m_pr_data = pr3_data_reg;

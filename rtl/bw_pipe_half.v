@@ -14,6 +14,7 @@ module bw_pipe_half #(
 
     // Granule-aligned write of up to sixteen granules
     input wire                          we,
+    input wire                          whidden,
     input wire [         GRANULE_W-1:0] wgranule,
     input wire [             BANKS-1:0] wmask,
     input wire [BANKS*GRANULE_BITS-1:0] wdata,
@@ -23,6 +24,7 @@ module bw_pipe_half #(
 
     // Read of sixteen granules, data one cycle later
     input  wire                          re,
+    input  wire                          rhidden,
     input  wire [         GRANULE_W-1:0] rgranule,
     input  wire [        `BW_VOFF_W-1:0] rvertex,
     output wire [BANKS*GRANULE_BITS-1:0] rdata,
@@ -33,7 +35,9 @@ module bw_pipe_half #(
   localparam BANK_DEPTH = 1 << ROW_W;
 
   reg     [          `BW_VMAX-1:0] touched_reg;
+  reg     [          `BW_VMAX-1:0] hidden_touched_reg;
   reg                              read_touched_reg;
+  reg                              read_hidden_reg;
   reg     [                   3:0] read_rotate_reg;
 
   reg     [BANKS*GRANULE_BITS-1:0] bank_wdata;
@@ -90,7 +94,7 @@ module bw_pipe_half #(
       .re   (re),
       .raddr(rvertex),
       .rdata(count_rdata),
-      .we   (we && wfinal),
+      .we   (we && !whidden && wfinal),
       .waddr(wvertex),
       .wdata(wcount)
   );
@@ -105,12 +109,15 @@ module bw_pipe_half #(
   end
 
   assign rdata  = read_touched_reg ? rotated : {BANKS * GRANULE_BITS{1'b0}};
-  assign rcount = read_touched_reg ? count_rdata : {`BW_VTX_W{1'b0}};
+  assign rcount = (read_touched_reg && !read_hidden_reg) ? count_rdata : {`BW_VTX_W{1'b0}};
 
   // Track rows written since the interval opened
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      touched_reg <= {`BW_VMAX{1'b0}};
+      touched_reg        <= {`BW_VMAX{1'b0}};
+      hidden_touched_reg <= {`BW_VMAX{1'b0}};
+    end else if (we && whidden) begin
+      hidden_touched_reg[wvertex] <= 1'b1;
     end else if (we) begin
       touched_reg[wvertex] <= 1'b1;
     end
@@ -118,7 +125,8 @@ module bw_pipe_half #(
 
   always @(posedge clk) begin
     if (re) begin
-      read_touched_reg <= touched_reg[rvertex];
+      read_touched_reg <= rhidden ? hidden_touched_reg[rvertex] : touched_reg[rvertex];
+      read_hidden_reg  <= rhidden;
       read_rotate_reg  <= rgranule[3:0];
     end
   end

@@ -36,6 +36,7 @@ module bw_comb_checker (
   input logic                      m_tile_iv_last,
   input logic [2:0]                m_tile_ctx,
   input logic [`BW_WUI_W-1:0]      m_tile_info,
+  input logic                      m_tile_pass,
 
   // Weight-buffer ownership
   input logic [1:0]                tag_valid,
@@ -198,10 +199,12 @@ module bw_comb_checker (
   logic [23:0] tile_base;
   logic [23:0] tile_end;
   logic [10:0] tile_flen_out;
+  logic [511:0] tile_desc2;
 
   assign tile_base     = m_tile_info[`BW_WUI_IV_BASE];
   assign tile_end      = m_tile_info[`BW_WUI_END_VERTEX];
-  assign tile_flen_out = m_tile_info[`BW_D_FLEN_OUT];
+  assign tile_desc2    = m_tile_info[`BW_WUI_DESC2];
+  assign tile_flen_out = m_tile_pass ? tile_desc2[`BW_D_FLEN_OUT] : m_tile_info[`BW_D_FLEN_OUT];
 
   tile_in_interval: assert property (@(posedge clk) disable iff (!rst_n)
     m_tile_valid |-> m_tile_vertex >= tile_base && m_tile_vertex < tile_end &&
@@ -258,6 +261,7 @@ bind bw_comb bw_comb_checker u_comb_checker (
   .m_tile_iv_last  (m_tile_iv_last),
   .m_tile_ctx      (m_tile_info[514:512]),
   .m_tile_info     (m_tile_info),
+  .m_tile_pass     (m_tile_pass),
   .tag_valid       (tag_valid_reg),
   .tag_ctx0        (tag_ctx_reg[0]),
   .tag_ctx1        (tag_ctx_reg[1]),
@@ -265,7 +269,7 @@ bind bw_comb bw_comb_checker u_comb_checker (
   .half_users1     (half_users_reg[1]),
   .wbuf_we         (wbuf_we),
   .wbuf_half       (wbuf_half),
-  .comp_issue      (comp_issue),
+  .comp_issue      (comp_weight_read),
   .comp_half       (comp_half),
   .comp_ctx        (comp_ctx),
   .fetch_busy      (fetch_busy),

@@ -165,11 +165,20 @@ module bw_agg_tb (
       .s_cr_half      (s_cr_half),
       .s_cr_vertex    (s_cr_vertex),
       .s_cr_group     (s_cr_group),
+      .s_cr_hidden    (1'b0),
       .m_cr_valid     (m_cr_valid),
       .m_cr_data      (m_cr_data),
       .m_cr_count     (m_cr_count),
       .s_release_valid(s_release_valid),
       .s_release_half (s_release_half),
+      .s_hw_valid     (1'b0),
+      .s_hw_ready     (),
+      .s_hw_half      (1'b0),
+      .s_hw_ctx       ({`BW_CTX_W{1'b0}}),
+      .s_hw_vertex    ({`BW_VOFF_W{1'b0}}),
+      .s_hw_first     ({`BW_VOFF_W{1'b0}}),
+      .s_hw_mask      (4'd0),
+      .s_hw_data      ({(`BW_TILE_OUT*`BW_ACC_W){1'b0}}),
       .idle           (pipe_idle)
   );
 

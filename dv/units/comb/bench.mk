@@ -1,6 +1,7 @@
 # Combination engine against NumPy matrix products
 COMB_FILES := rtl/bw_fifo.v rtl/bw_ram_sp.v rtl/bw_ram_1r1w.v rtl/bw_comb_pe.v rtl/bw_comb_module.v rtl/bw_comb_skew.v \
   rtl/bw_comb_array.v rtl/bw_comb_recip.v rtl/bw_comb_lane.v rtl/bw_comb_input.v rtl/bw_comb_fetch.v \
+  rtl/bw_agg_float.v rtl/bw_comb_cluster.v rtl/bw_comb_farray.v rtl/bw_comb_frecip.v rtl/bw_comb_fmul.v rtl/bw_comb_flane.v \
   rtl/bw_comb_out.v rtl/bw_comb.v dv/checkers/bw_comb_checker.sv
 
 BENCHES += comb_unit
@@ -42,3 +43,21 @@ comb_fmul_TOP    := bw_comb_fmul
 comb_fmul_MODULE := test_fmul
 comb_fmul_DIR    := dv/units/comb
 comb_fmul_FILES  := rtl/bw_comb_fmul.v
+
+# BF16 layers, mixed formats and the combination rates
+BENCHES += comb_bf16
+comb_bf16_TOP     := bw_comb
+comb_bf16_MODULE  := test_comb_bf16
+comb_bf16_DIR     := dv/units/comb
+comb_bf16_FILES   := $(COMB_FILES) dv/checkers/bw_comb_farray_checker.sv
+comb_bf16_RANDOM  := 35
+comb_bf16_TIMEOUT := 1800
+
+# Chained layers
+BENCHES += comb_chain
+comb_chain_TOP     := bw_comb
+comb_chain_MODULE  := test_comb_chain
+comb_chain_DIR     := dv/units/comb
+comb_chain_FILES   := $(COMB_FILES)
+comb_chain_RANDOM  := 37
+comb_chain_TIMEOUT := 900

@@ -125,6 +125,9 @@ class Interval:
     def info(self, half=0):
         return make_info(self.desc, self.ctx, self.seq, self.iv_base, self.iv_base + self.vertices, half=half)
 
+    def passes(self):
+        return [self.expected_beats()]
+
     def expected_beats(self):
         beats = []
         tiles = (self.flen_out + 63) // 64
@@ -219,6 +222,11 @@ class CombBench:
         self.first_read = {}
         self.reset_cycles = 0
         self.first_offer_cycle = None
+        self.hdone_due = deque()
+        self.hdone_delay = 20
+        self.hidden_reads = 0
+        self.hdone_sent = []
+        self.held = set()
 
     async def start(self):
         dut = self.dut
@@ -242,6 +250,8 @@ class CombBench:
             getattr(dut, f"s_rsp{port}_err").value = 0
             getattr(dut, f"s_rsp{port}_data").value = 0
         dut.m_tile_ready.value = 0
+        dut.s_hdone_valid.value = 0
+        dut.s_hdone_half.value = 0
         for _ in range(4):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
@@ -255,6 +265,8 @@ class CombBench:
         self.pipe_answers.clear()
         self.memory.pending.clear()
         self.expected.clear()
+        self.hdone_due.clear()
+        self.held.clear()
 
     def offer(self, interval, half):
         interval.write_memory(self.memory)
@@ -267,8 +279,8 @@ class CombBench:
         self.cycle += 1
         rng = self.rng
 
-        # Interval offer
-        if self.offers:
+        # Interval offer, as bw_pipe makes it: only for a half that bw_comb does not hold
+        if self.offers and self.offers[0][1] not in self.held:
             interval, half = self.offers[0]
             dut.s_iv_valid.value = 1
             dut.s_iv_half.value = half
@@ -298,6 +310,15 @@ class CombBench:
             getattr(dut, f"s_rsp{port}_beat").value = index
             getattr(dut, f"s_rsp{port}_data").value = data
 
+        # Hidden rows written back, as bw_post reports them
+        if self.hdone_due and self.hdone_due[0][0] <= self.cycle:
+            _, half, ctx = self.hdone_due.popleft()
+            dut.s_hdone_valid.value = 1
+            dut.s_hdone_half.value = half
+            self.hdone_sent.append((self.cycle, half, ctx))
+        else:
+            dut.s_hdone_valid.value = 0
+
         dut.m_cr_ready.value = int(rng.random() < self.cr_ready)
         dut.m_rd_ready.value = int(rng.random() < self.rd_ready)
         dut.m_tile_ready.value = int(rng.random() < self.tile_ready)
@@ -318,17 +339,27 @@ class CombBench:
             self.first_offer_cycle = self.first_offer_cycle or self.cycle
             interval, half = self.offers.popleft()
             self.halves[half] = interval
-            self.expected.setdefault(interval.ctx, deque()).extend(
-                (interval, beat) for beat in interval.expected_beats())
+            self.held.add(half)
+            interval.half = half
+            for number, beats in enumerate(interval.passes()):
+                self.expected.setdefault((interval.ctx, number), deque()).extend(
+                    (interval, beat) for beat in beats)
 
         if int(dut.m_cr_valid.value) and int(dut.m_cr_ready.value):
             half = int(dut.m_cr_half.value)
             vertex = int(dut.m_cr_vertex.value)
             group = int(dut.m_cr_group.value)
+            hidden = int(dut.m_cr_hidden.value)
             interval = self.halves.get(half)
-            if interval is None or vertex >= interval.vertices or 32 * group >= interval.flen_in:
-                self.errors.append(f"cycle {self.cycle}: row read half {half} vertex {vertex} group {group} out of range")
+            width = getattr(interval, "hidden", 0) if hidden else getattr(interval, "flen_in", 0)
+            if interval is None or vertex >= interval.vertices or 32 * group >= width:
+                self.errors.append(f"cycle {self.cycle}: row read half {half} vertex {vertex} group {group} "
+                                   f"hidden {hidden} out of range")
                 data, count = 0, 0
+            elif hidden:
+                self.hidden_reads += 1
+                data = pack(interval.hidden_words[vertex][32 * group:32 * group + 32], 32)
+                count = 0
             else:
                 data = pack(interval.acc[vertex][32 * group:32 * group + 32], 32)
                 count = int(interval.counts[vertex])
@@ -336,6 +367,7 @@ class CombBench:
 
         if int(dut.m_release_valid.value):
             self.releases.append((self.cycle, int(dut.m_release_half.value)))
+            self.held.discard(int(dut.m_release_half.value))
 
         if int(dut.m_rd_valid.value) and int(dut.m_rd_ready.value):
             ctx = int(dut.m_rd_ctx.value)
@@ -357,15 +389,18 @@ class CombBench:
         vertex = int(dut.m_tile_vertex.value)
         col = int(dut.m_tile_col.value)
         last = int(dut.m_tile_iv_last.value)
+        second = int(dut.m_tile_pass.value)
         self.received.append((self.cycle, ctx, vertex, col, last))
         if (self.kill >> ctx) & 1:
             self.killed_drops[ctx] = self.killed_drops.get(ctx, 0) + 1
             return
-        queue = self.expected.get(ctx)
+        queue = self.expected.get((ctx, second))
         if not queue:
-            self.errors.append(f"cycle {self.cycle}: unexpected beat ctx {ctx} vertex {vertex} col {col}")
+            self.errors.append(f"cycle {self.cycle}: unexpected beat ctx {ctx} pass {second} vertex {vertex} col {col}")
             return
         interval, (e_vertex, e_col, e_data, e_bias, e_last) = queue.popleft()
+        if second == 0 and e_last and getattr(interval, "hidden", 0):
+            self.hdone_due.append((self.cycle + self.hdone_delay, interval.half, ctx))
         data = unpack(int(dut.m_tile_data.value), 32, 64)
         bias = unpack(int(dut.m_tile_bias.value), 32, 64)
         where = f"ctx {ctx} vertex {vertex} col {col}"
@@ -385,7 +420,7 @@ class CombBench:
             self.errors.append(f"cycle {self.cycle}: {where} carries the wrong info")
 
     def outstanding(self):
-        return sum(len(queue) for ctx, queue in self.expected.items() if not (self.kill >> ctx) & 1)
+        return sum(len(queue) for (ctx, _), queue in self.expected.items() if not (self.kill >> ctx) & 1)
 
     async def run_until_done(self, limit, log=None):
         """Run until every offered interval is drained; the cycle limit is the watchdog."""
@@ -401,3 +436,137 @@ class CombBench:
         for _ in range(30):
             await self.step()
         return self.cycle - start
+
+
+def f32_specials(rng, shape, rate):
+    """Binary32 sums near one, with NaN, infinities, signed zeros and subnormals at the given rate."""
+    values = arith.f32_bits(np.array([[rng.gauss(0, 4) for _ in range(shape[1])] for _ in range(shape[0])],
+                                     dtype=np.float32))
+    pool = [0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0xFFC00001, 0x00000005,
+            0x807FFFFF, 0x3F808000, 0x7F7FFFFF]
+    for row in range(shape[0]):
+        for col in range(shape[1]):
+            if rng.random() < rate:
+                values[row][col] = pool[rng.randrange(len(pool))]
+    return values.astype(np.uint32)
+
+
+def bf16_specials(rng, shape, rate):
+    """BF16 weights near one, with NaN, infinities, signed zeros and subnormals at the given rate."""
+    values = arith.f32_to_bf16(np.array([[rng.gauss(0, 1) for _ in range(shape[1])] for _ in range(shape[0])],
+                                        dtype=np.float32))
+    pool = [0x0000, 0x8000, 0x7F80, 0xFF80, 0x7FC0, 0x0001, 0x807F, 0x7F7F, 0x0080]
+    for row in range(shape[0]):
+        for col in range(shape[1]):
+            if rng.random() < rate:
+                values[row][col] = pool[rng.randrange(len(pool))]
+    return values.astype(np.uint16)
+
+
+def bf16_combination(h, weights):
+    """y[v][j] from the first product on, one binary32 rounding per product and per sum, ascending k."""
+    h32 = arith.bf16_to_f32(h)
+    w32 = arith.bf16_to_f32(weights)
+    y = arith.fmul(h32[:, 0:1], w32[0][None, :])
+    for k in range(1, h.shape[1]):
+        y = arith.fadd(y, arith.fmul(h32[:, k:k + 1], w32[k][None, :]))
+    return arith.f32_bits(y).astype(np.int64)
+
+
+class FloatInterval(Interval):
+    """A BF16 interval: binary32 aggregated rows, BF16 weights, binary32 bias and sums."""
+
+    def __init__(self, rng, ctx, seq, flen_in, flen_out, vertices, agg=regs.AGG_SUM,
+                 iv_base=0, w=0x1000, bias=0x200000, weights=None, bias_values=None, specials=0.0):
+        self.ctx = ctx
+        self.seq = seq
+        self.flen_in = flen_in
+        self.flen_out = flen_out
+        self.vertices = vertices
+        self.iv_base = iv_base
+        self.desc = Descriptor(agg=agg, fmt=regs.FMT_BF16, nv=iv_base + vertices, flen_in=flen_in,
+                               flen_out=flen_out, w=w, bias=bias, x_in=0, x_out=0, act=regs.ACT_RELU)
+        self.pad = 32 * ((flen_in + 31) // 32)
+        self.counts = np.array([rng.choice([0, 1, 2, 3, 7, 25, 1000, 12345]) if agg == regs.AGG_MEAN
+                                else rng.randrange(0, 50) for _ in range(vertices)])
+        self.acc = f32_specials(rng, (vertices, self.pad), specials).astype(np.int64)
+        self.weights = weights if weights is not None else bf16_specials(rng, (flen_in, flen_out), specials)
+        self.bias_values = bias_values if bias_values is not None else np.array(
+            [rng.randint(-(1 << 31), (1 << 31) - 1) for _ in range(flen_out)], dtype=np.int64)
+        self.h = self.reduce()
+        bits = bf16_combination(self.h, self.weights)
+        self.y = np.where(bits >= 1 << 31, bits - (1 << 32), bits)
+
+    def reduce(self):
+        values = arith.bits_f32(self.acc[:, :self.flen_in].astype(np.uint32))
+        if self.desc.agg == regs.AGG_MEAN:
+            for vertex in range(self.vertices):
+                count = int(self.counts[vertex])
+                if count == 0:
+                    values[vertex] = np.float32(0.0)
+                else:
+                    values[vertex] = arith.fmul(values[vertex], arith.fp32_recip(count))
+        return arith.f32_to_bf16(values)
+
+    def write_memory(self, memory):
+        memory.write(self.ctx, self.desc.w, self.weights.astype("<u2").reshape(-1).tobytes())
+        memory.write(self.ctx, self.desc.bias, self.bias_values.astype("<i4").tobytes())
+
+
+class ChainedInterval:
+    """A chained interval: the first pass of base, then its hidden rows times a second matrix."""
+
+    def __init__(self, rng, base, flen_out2, w2, bias2, weights2=None, bias2_values=None):
+        self.base = base
+        self.rng = rng
+        self.ctx = base.ctx
+        self.seq = base.seq
+        self.vertices = base.vertices
+        self.iv_base = base.iv_base
+        self.flen_in = base.flen_in
+        self.acc = base.acc
+        self.counts = base.counts
+        self.hidden = base.flen_out
+        self.half = 0
+        bf16 = base.desc.fmt == regs.FMT_BF16
+        base.desc.mlp_next = 1
+        base.desc.hidden = self.hidden
+        self.desc2 = Descriptor(agg=base.desc.agg, fmt=base.desc.fmt, chained=1, nv=base.desc.nv,
+                                flen_in=self.hidden, flen_out=flen_out2, w=w2, bias=bias2, x_in=0, x_out=0,
+                                act=regs.ACT_RELU, out_mult=1)
+        pad = 32 * ((self.hidden + 31) // 32)
+        # Hidden rows as bw_post writes them: INT8 sign-extended, BF16 in the high half; junk past the row
+        second = Interval.__new__(Interval)
+        second.ctx, second.seq, second.iv_base, second.vertices = self.ctx, self.seq, self.iv_base, self.vertices
+        second.flen_in, second.flen_out, second.desc = self.hidden, flen_out2, self.desc2
+        if bf16:
+            values = bf16_specials(rng, (self.vertices, pad), 0.01)
+            self.hidden_words = values.astype(np.int64) << 16
+            second.weights = weights2 if weights2 is not None else bf16_specials(rng, (self.hidden, flen_out2), 0.01)
+            bits = bf16_combination(values[:, :self.hidden], second.weights)
+            second.y = np.where(bits >= 1 << 31, bits - (1 << 32), bits)
+        else:
+            values = np.array([[rng.randint(-128, 127) for _ in range(pad)] for _ in range(self.vertices)],
+                              dtype=np.int64)
+            self.hidden_words = values
+            second.weights = weights2 if weights2 is not None else np.array(
+                [[rng.randint(-128, 127) for _ in range(flen_out2)] for _ in range(self.hidden)], dtype=np.int64)
+            second.y = values[:, :self.hidden] @ second.weights
+        second.bias_values = bias2_values if bias2_values is not None else np.array(
+            [rng.randint(-(1 << 31), (1 << 31) - 1) for _ in range(flen_out2)], dtype=np.int64)
+        self.second = second
+
+    def info(self, half=0):
+        info = self.base.info(half)
+        return put(info, "BW_WUI_DESC2", int.from_bytes(self.desc2.encode(), "little"))
+
+    def passes(self):
+        return [self.base.expected_beats(), self.second.expected_beats()]
+
+    def write_memory(self, memory):
+        self.base.write_memory(memory)
+        if self.desc2.fmt == regs.FMT_BF16:
+            memory.write(self.ctx, self.desc2.w, self.second.weights.astype("<u2").reshape(-1).tobytes())
+        else:
+            memory.write(self.ctx, self.desc2.w, self.second.weights.astype(np.int8).reshape(-1).tobytes())
+        memory.write(self.ctx, self.desc2.bias, self.second.bias_values.astype("<i4").tobytes())

@@ -103,7 +103,8 @@ class Bench:
                      "s_pw_ctx", "s_pw_vertex", "s_pw_first", "s_pw_mask", "s_pw_data", "s_pw_final",
                      "s_pw_count", "s_pr_valid", "s_pr_half", "s_pr_ctx", "s_pr_vertex", "s_pr_first",
                      "s_wudone_valid", "s_wudone_info", "m_iv_ready", "s_cr_valid", "s_cr_half",
-                     "s_cr_vertex", "s_cr_group", "s_release_valid", "s_release_half"):
+                     "s_cr_vertex", "s_cr_group", "s_cr_hidden", "s_release_valid", "s_release_half",
+                     "s_hw_valid", "s_hw_half", "s_hw_ctx", "s_hw_vertex", "s_hw_first", "s_hw_mask", "s_hw_data"):
             getattr(dut, name).value = 0
 
     async def reset(self):
@@ -365,4 +366,81 @@ async def test_reset_in_use(dut):
     await bench.take(0)
     await bench.read_rows(0, fresh, list(range(8)))
     await bench.release(0)
+    assert int(dut.u_pipe_checker.failures.value) == 0
+
+
+@cocotb.test()
+async def test_hidden_rows(dut):
+    """Hidden rows of a chained layer fill a half beside its aggregated rows, and neither overwrites the other."""
+    bench = await start(dut)
+    rng = np.random.default_rng(4)
+    flen, hidden = 500, 128
+    rows = HALF_ELEMENTS // (pad16(flen) + pad16(hidden))
+    model = Half(ctx=2, flen=flen, layer_seq=7)
+    dut._log.info("flen %d, hidden %d: %d rows fill the half", flen, hidden, rows)
+
+    # Open with the chain fields, fill every aggregated row, then hand the half over
+    vector = put(info(model.ctx, 1, flen, model.layer_seq), "BW_D_MLP_NEXT", 1)
+    dut.s_ivopen_valid.value = 1
+    dut.s_ivopen_half.value = 1
+    dut.s_ivopen_info.value = put(vector, "BW_D_HIDDEN", hidden)
+    await bench.cycle()
+    for vertex in range(rows):
+        for first in range(0, model.stride, 256):
+            values = random_values(rng)
+            bench.drive_write(1, model, vertex, first, 0xFFFF, values, first + 256 >= model.stride, vertex)
+            model.write(vertex, first, 0xFFFF, values, first + 256 >= model.stride, vertex)
+            await bench.cycle()
+    await bench.close(1, model)
+    await bench.take(1)
+
+    # Write the hidden rows as bw_post does, 64 elements per write, and one write of another context
+    hidden_rows = np.array([[int(v) for v in rng.integers(-128, 128, size=pad16(hidden))] for _ in range(rows)])
+    for vertex in range(rows):
+        if vertex == 5:
+            continue
+        for first in range(0, pad16(hidden), 64):
+            dut.s_hw_valid.value = 1
+            dut.s_hw_half.value = 1
+            dut.s_hw_ctx.value = model.ctx
+            dut.s_hw_vertex.value = vertex
+            dut.s_hw_first.value = first
+            dut.s_hw_mask.value = 0xF
+            dut.s_hw_data.value = pack(hidden_rows[vertex][first:first + 64])
+            await bench.cycle()
+    dut.s_hw_valid.value = 1
+    dut.s_hw_half.value = 1
+    dut.s_hw_ctx.value = 3
+    dut.s_hw_vertex.value = 6
+    dut.s_hw_first.value = 0
+    dut.s_hw_mask.value = 0xF
+    dut.s_hw_data.value = pack([77] * 64)
+    await bench.cycle()
+    await bench.cycle()
+
+    # Every aggregated row is intact
+    dut._log.info("reading back %d aggregated rows", rows)
+    await bench.read_rows(1, model, list(range(rows)))
+
+    # Hidden rows read back with count 0; the unwritten one reads as zero
+    dut._log.info("reading back %d hidden rows", rows)
+    bench.comb_answers.clear()
+    requests = []
+    for vertex in range(rows):
+        for group in range(hidden // 32):
+            dut.s_cr_valid.value = 1
+            dut.s_cr_half.value = 1
+            dut.s_cr_vertex.value = vertex
+            dut.s_cr_group.value = group
+            dut.s_cr_hidden.value = 1
+            requests.append((vertex, group))
+            await bench.cycle()
+    for _ in range(6):
+        await bench.cycle()
+    assert len(bench.comb_answers) == len(requests)
+    for (vertex, group), (data, count) in zip(requests, bench.comb_answers):
+        want = np.zeros(32, dtype=np.int64) if vertex == 5 else hidden_rows[vertex][32 * group:32 * group + 32]
+        assert np.array_equal(unpack(data, 32), want), f"hidden row {vertex} group {group} differs"
+        assert count == 0, f"hidden row {vertex} answered count {count}"
+    await bench.release(1)
     assert int(dut.u_pipe_checker.failures.value) == 0

@@ -1,0 +1,158 @@
+"""bw_comb BF16 layers, mixed formats and the combination rates"""
+
+import cocotb
+
+from comb_env import CombBench, FloatInterval, Interval
+from model import regs
+
+
+def checker_failures(dut):
+    return int(dut.u_comb_checker.failures.value)
+
+
+def finish(dut, bench):
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert checker_failures(dut) == 0, "checker assertions failed"
+
+
+async def run_float(dut, seed, shapes, limit=400000, specials=0.0, agg=regs.AGG_SUM, **knobs):
+    bench = CombBench(dut, seed, **knobs)
+    await bench.start()
+    for index, (flen_in, flen_out, vertices) in enumerate(shapes):
+        interval = FloatInterval(bench.rng, ctx=index % 8, seq=index, flen_in=flen_in, flen_out=flen_out,
+                                 vertices=vertices, iv_base=41 * index, w=0x1000 + 0x100000 * index,
+                                 bias=0x80 * index, specials=specials, agg=agg)
+        bench.offer(interval, half=index % 2)
+        dut._log.info("BF16 interval %d: flen_in %d, flen_out %d, %d vertices", index, flen_in, flen_out, vertices)
+    cycles = await bench.run_until_done(limit, dut._log)
+    dut._log.info("all beats matched after %d cycles, %d weight reads", cycles, bench.memory.reads)
+    finish(dut, bench)
+    return bench
+
+
+@cocotb.test()
+async def test_bf16_smoke(dut):
+    """One small BF16 interval"""
+    await run_float(dut, 11, [(17, 63, 5)])
+
+
+@cocotb.test()
+async def test_bf16_sizes(dut):
+    """BF16 input lengths 1 to 500 and output lengths that end inside a word, a tile and a pass"""
+    shapes = [(1, 1, 3), (19, 32, 33), (20, 33, 33), (33, 65, 40), (128, 128, 33), (500, 100, 9), (64, 250, 12)]
+    await run_float(dut, 12, shapes)
+
+
+@cocotb.test()
+async def test_bf16_streamed(dut):
+    """BF16 matrices that stream pass by pass: eight, four and sixteen words per k"""
+    await run_float(dut, 13, [(300, 600, 20), (700, 130, 9), (200, 1024, 5)], limit=600000)
+
+
+@cocotb.test()
+async def test_bf16_mean_specials(dut):
+    """MEAN by the binary32 reciprocal, NaN, infinities, signed zeros and subnormals in rows and weights"""
+    await run_float(dut, 14, [(40, 70, 40), (96, 64, 33)], specials=0.02, agg=regs.AGG_MEAN)
+    dut._log.info("MEAN with specials matched")
+
+
+@cocotb.test()
+async def test_mixed_formats(dut):
+    """INT8 and BF16 intervals of several contexts in turn, with repeated layers and backpressure"""
+    bench = CombBench(dut, 15, cr_ready=0.6, rd_ready=0.6, tile_ready=0.5)
+    await bench.start()
+    rng = bench.rng
+    layers = {}
+    for index in range(8):
+        ctx = rng.randrange(4)
+        bf16 = index % 2 == 0
+        key = (ctx, bf16)
+        if key in layers and rng.random() < 0.5:
+            flen_in, flen_out, seq, w, bias, weights, bias_values = layers[key]
+        else:
+            flen_in, flen_out = rng.randint(1, 200), rng.randint(1, 200)
+            seq, w, bias = rng.randrange(256), 0x100000 * (index + 1), 0x1000 * index
+            weights = bias_values = None
+        kind = FloatInterval if bf16 else Interval
+        interval = kind(rng, ctx=ctx, seq=seq, flen_in=flen_in, flen_out=flen_out, vertices=rng.randint(1, 40),
+                        iv_base=rng.randrange(1 << 20), w=w, bias=bias, weights=weights, bias_values=bias_values)
+        layers[key] = (flen_in, flen_out, seq, w, bias, interval.weights, interval.bias_values)
+        bench.offer(interval, half=index % 2)
+        dut._log.info("interval %d: %s ctx %d, seq %d, %d x %d, %d vertices", index, "BF16" if bf16 else "INT8",
+                      ctx, seq, flen_in, flen_out, interval.vertices)
+    cycles = await bench.run_until_done(400000, dut._log)
+    dut._log.info("all beats matched after %d cycles", cycles)
+    finish(dut, bench)
+
+
+@cocotb.test()
+async def test_bf16_kill(dut):
+    """Kill of a BF16 context in mid-interval while an INT8 context completes"""
+    bench = CombBench(dut, 16)
+    await bench.start()
+    rng = bench.rng
+    victim = FloatInterval(rng, ctx=3, seq=1, flen_in=128, flen_out=128, vertices=96, w=0x4000, bias=0x100)
+    other = Interval(rng, ctx=5, seq=2, flen_in=64, flen_out=65, vertices=70, w=0x9000, bias=0x300)
+    bench.offer(victim, half=0)
+    bench.offer(other, half=1)
+    for _ in range(4000):
+        await bench.step()
+    beats_before = sum(1 for _, ctx, *_ in bench.received if ctx == 3)
+    assert beats_before, "no BF16 beat before the kill"
+    dut._log.info("killing ctx 3 at cycle %d after %d of its beats", bench.cycle, beats_before)
+    kill_cycle = bench.cycle
+    bench.kill = 1 << 3
+    idle_cycle = None
+    while bench.outstanding() or idle_cycle is None:
+        await bench.step()
+        if idle_cycle is None and bench.cycle > kill_cycle + 2 and (int(dut.idle.value) >> 3) & 1:
+            idle_cycle = bench.cycle
+        assert bench.cycle - kill_cycle < 100000, "watchdog: ctx 5 did not finish after the kill"
+    late = [cycle for cycle, ctx, *_ in bench.received if ctx == 3 and cycle > kill_cycle + 1]
+    assert not late, f"ctx 3 beats offered after the kill at cycles {late[:4]}"
+    dut._log.info("ctx 3 idle %d cycles after the kill", idle_cycle - kill_cycle)
+    assert idle_cycle - kill_cycle <= 1500, "killed context not idle within 1,500 cycles"
+    finish(dut, bench)
+
+
+async def measure_rate(dut, seed, kind, flen_in, flen_out, vertices):
+    """Run one layer twice without backpressure and time the second interval, whose weights are loaded."""
+    bench = CombBench(dut, seed, cr_ready=1.0, rd_ready=1.0, tile_ready=1.0)
+    await bench.start()
+    rng = bench.rng
+    first = kind(rng, ctx=1, seq=1, flen_in=flen_in, flen_out=flen_out, vertices=vertices, w=0x4000, bias=0x100)
+    second = kind(rng, ctx=1, seq=1, flen_in=flen_in, flen_out=flen_out, vertices=vertices, w=0x4000,
+                  bias=0x100, iv_base=vertices, weights=first.weights, bias_values=first.bias_values)
+    bench.offer(first, half=0)
+    bench.offer(second, half=1)
+    await bench.run_until_done(800000, dut._log)
+    finish(dut, bench)
+    ends = [cycle for cycle, ctx, vertex, col, last in bench.received if last]
+    assert len(ends) == 2, f"expected two interval ends, saw {len(ends)}"
+    cycles = ends[1] - ends[0]
+    macs = vertices * flen_in * flen_out / cycles
+    dut._log.info("%s %d x %d: %d vertices in %d cycles, %.2f cycles per vertex, %.0f MACs per cycle",
+                  kind.__name__, flen_in, flen_out, vertices, cycles, cycles / vertices, macs)
+    return cycles / vertices, macs
+
+
+@cocotb.test()
+async def test_rate_int8(dut):
+    """Steady-state INT8 rate at 500 x 128: 2 x 500 cycles per group of 32 vertices is 31.25 per vertex"""
+    per_vertex, _ = await measure_rate(dut, 17, Interval, 500, 128, 256)
+    # Each group adds the sequencer's four state cycles
+    assert per_vertex <= 31.25 + 4 / 32 + 0.1, f"INT8 500 x 128 took {per_vertex:.2f} cycles per vertex"
+
+
+@cocotb.test()
+async def test_rate_int8_short(dut):
+    """INT8 128 x 128, where the input stage reads four blocks per vertex in eight array cycles"""
+    per_vertex, _ = await measure_rate(dut, 18, Interval, 128, 128, 256)
+    assert per_vertex <= 8 + 4 / 32 + 0.1, f"INT8 128 x 128 took {per_vertex:.2f} cycles per vertex"
+
+
+@cocotb.test()
+async def test_rate_bf16(dut):
+    """BF16 at a quarter of the INT8 rate: 128 x 128 takes 32 cycles per vertex"""
+    per_vertex, _ = await measure_rate(dut, 19, FloatInterval, 128, 128, 128)
+    assert per_vertex <= 32 + 4 / 32 + 0.1, f"BF16 128 x 128 took {per_vertex:.2f} cycles per vertex"
