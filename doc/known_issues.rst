@@ -13,9 +13,9 @@ Failing tests and missed targets
    * - Test or target
      - Reason
    * - ``top_features.test_gin_chain``
-     - Chained layers (``mlp_next``) are not built. The pair is validated and the ring head passes both entries, but the second layer does not run, so the pair runs as one plain layer and its outputs are wrong. A hidden-row path from bw_post into the aggregation buffer and the chained descriptor in the work-unit info are needed.
+     - bw_comb runs the second pass of a chained layer over the hidden rows, and bw_pipe stores and reads them (unit benches ``comb_chain`` and ``pipe``), but bw_post neither writes hidden rows nor reports ``m_hdone_valid``, so bw_gnn ties those inputs low. A chained interval therefore keeps its half and waits for the report until the test's time limit.
    * - ``top_features.test_bf16_gcn``, ``top_features.test_bf16_max_specials``
-     - BF16 layers are not connected through combination and post processing. The aggregation engine produces BF16 rows that match the model, and the BF16 reciprocal, multiplier, input lane, clustered array and post lane exist with unit tests of their own, but bw_comb and bw_post still run every layer through the INT8 path.
+     - bw_comb runs BF16 layers bit-exact against the model (unit bench ``comb_bf16``) and sends binary32 sums, but bw_post still applies the INT8 post processing to them.
    * - ``top_targets.test_port_utilization``
      - The target is 85% of aggregation cycles and the measured figure is 21.0%. Rows are reused within an interval, so the layer needs only about 9,525 beats, and the gather unit passes at most one edge per cycle, so the ports idle while the lanes work. The second review estimates a ceiling near 78% with one INT8 element per lane per cycle.
    * - ``top_targets.test_fairness_share``
@@ -32,10 +32,10 @@ Features not built
      - State
    * - Chained layers (GIN MLP)
      - Not built, see above.
-   * - BF16 combination and post processing
-     - Built and unit-tested as separate modules, not yet connected, see above.
+   * - BF16 post processing
+     - Not connected in bw_post, see above. BF16 combination is connected.
    * - Split mode of the systolic array
-     - Not built. The four modules always run joined, so two contexts never combine at once.
+     - Not built. The four modules always run joined, so two contexts never combine at once, bw_pipe has one row-read path, and the tile beats of two intervals never interleave on ``m_tile_*``.
    * - Independent output-buffer regions
      - The output buffer drains groups in arrival order, so a context whose writes are throttled holds up the others (DR-03).
    * - Token reservation at dispatch
@@ -51,6 +51,10 @@ Weaknesses
 ----------
 
 * bw_agg holds about 181,000 flip-flops, mostly the row accumulators.
+* bw_comb keeps the BF16 cluster array, 32 BF16 input lanes and 16-bit activation banks beside the INT8 path instead of sharing it. The area has not been measured.
+* A chained interval waits for the hidden-row report without a time limit, and only a kill of its owner ends the wait. While it waits with the other half also held, no new interval can be aggregated.
+* bw_pipe relies on bw_post to write every granule of ``pad16(hidden)`` of each hidden row. A granule that is never written shows the half's earlier contents.
+* No mutant rows cover the BF16 and chained-layer logic of bw_comb and bw_pipe, because no draw has been made since it was added.
 * The scheduler's in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination is not limited, and the victim test passes with a margin of 8% (2.02 against 2.2).
 * The column pass of bw_edge does not overlap the previous work unit, and bw_edge takes about 1.5 cycles per term.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.

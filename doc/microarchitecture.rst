@@ -99,12 +99,12 @@ Applies each edge's chunk to the accumulators of its destination with the arithm
 bw_pipe
 ~~~~~~~
 
-Owns the two halves. ``s_ivopen`` marks a free half aggregating for the interval's owner (context and layer sequence) and clears its touched mask. Rows are stored padded to 16 elements, 32 bits each. A row not written since the interval opened reads as zero with a count of zero. On ``s_wudone`` with ``IV_CLOSE``, the half becomes ready, and ready halves go to ``bw_comb`` on ``m_iv_*`` in the order their intervals opened, with the info of the closing work unit (so ``END_VERTEX`` ends the interval). ``bw_comb`` reads 32 elements of one row per request (``s_cr_group`` selects elements ``32g`` .. ``32g + 31``) and gets the row's term count with it, in request order with no backpressure. ``s_release`` returns a half to free. A half being combined is freed only by ``s_release``, also when its owner is killed, and ``bw_comb`` releases every half it took once its reads are answered. Aggregating and ready halves of a killed owner are freed by ``bw_pipe`` at once. A partial-row read sees every row write accepted in an earlier cycle. Every access is checked against the half's owner and state. ``half_free[h]`` is high while half ``h`` is free.
+Owns the two halves. ``s_ivopen`` marks a free half aggregating for the interval's owner (context and layer sequence) and clears its touched mask. Rows are stored padded to 16 elements, 32 bits each. A row not written since the interval opened reads as zero with a count of zero. On ``s_wudone`` with ``IV_CLOSE``, the half becomes ready, and ready halves go to ``bw_comb`` on ``m_iv_*`` in the order their intervals opened, with the info of the closing work unit (so ``END_VERTEX`` ends the interval). ``bw_comb`` reads 32 elements of one row per request (``s_cr_group`` selects elements ``32g`` .. ``32g + 31``, ``s_cr_hidden`` selects the hidden row of a chained layer) and gets the row's term count with it (0 for a hidden row), in request order with no backpressure. ``bw_post`` writes hidden rows on ``s_hw_*`` into a combining half owned by the writer's context, apart from the aggregated rows. ``s_release`` returns a half to free. A half being combined is freed only by ``s_release``, also when its owner is killed, and ``bw_comb`` releases every half it took once its reads are answered. Aggregating and ready halves of a killed owner are freed by ``bw_pipe`` at once. A partial-row read sees every row write accepted in an earlier cycle. Every access is checked against the half's owner and state. ``half_free[h]`` is high while half ``h`` is free.
 
 bw_comb
 ~~~~~~~
 
-Takes a ready interval, fetches the layer's weights and bias through lane ``BW_RD_COMB`` (weights window) unless its weight-buffer half already holds them for that owner, reads rows through the input stage (MEAN scaling, aggregation requantization or BF16 rounding), multiplies them in the systolic array and sends one beat per vertex and 64-wide output tile on ``m_tile_*``: ``m_tile_col`` is the first output column, lane ``j`` of ``m_tile_data`` is column ``col + j`` (INT32 or binary32), ``m_tile_bias`` the bias of the same columns, and lanes at or past ``flen_out`` are zero. ``m_tile_iv_last`` marks the interval's last beat. Vertices of an interval go out in ascending order. It releases the half when it has read every row of it.
+Takes a ready interval, fetches the layer's weights and bias through lane ``BW_RD_COMB`` (weights window) unless its weight-buffer half already holds them for that owner, reads rows through the input stage (MEAN scaling, aggregation requantization or BF16 rounding), multiplies them in the systolic array and sends one beat per vertex and 64-wide output tile on ``m_tile_*``: ``m_tile_col`` is the first output column, lane ``j`` of ``m_tile_data`` is column ``col + j`` (INT32 or binary32), ``m_tile_bias`` the bias of the same columns, and lanes at or past ``flen_out`` are zero. ``m_tile_iv_last`` marks the last beat of the interval (of each pass of a chained layer), and ``m_tile_pass`` is high in the second pass. Vertices of an interval go out in ascending order within a pass. It releases the half when it has read every row of it, except between the passes of a chained layer.
 
 bw_post
 ~~~~~~~
@@ -114,7 +114,7 @@ Applies bias, requantization, activation and BF16 rounding, coalesces output row
 Chained layers
 ~~~~~~~~~~~~~~
 
-A layer whose ``DESC`` has ``mlp_next`` is combined twice per interval. In the first pass ``bw_comb`` uses the weights and bias of ``DESC`` and sends its tile beats with ``m_tile_pass`` low. ``bw_post`` applies the post processing of ``DESC`` and, instead of writing memory, writes each hidden row into the interval's own half on ``m_hw_*`` (element ``m_hw_first + i`` in lane ``i``, ``m_hw_mask`` bit ``g`` enabling lanes ``16g`` .. ``16g + 15``, INT8 values sign-extended to 32 bits, BF16 values as binary32 with the low 16 bits zero). When the last hidden write of the interval has been accepted, it pulses ``m_hdone_valid`` with the half. ``bw_comb`` then runs the second pass over the hidden rows (``s_cr_hidden`` high on its row reads) with the weights and bias of ``DESC2`` and ``m_tile_pass`` high, and ``bw_post`` applies the post processing, readout and output window fields of ``DESC2``. ``bw_pipe`` keeps the hidden rows of a half apart from its aggregated rows, and a half holds both because ``V_MAX`` counts ``pad16(hidden)``. A kill of the owner ends the wait for ``m_hdone_valid``.
+A layer whose ``DESC`` has ``mlp_next`` is combined twice per interval. In the first pass ``bw_comb`` uses the weights and bias of ``DESC`` and sends its tile beats with ``m_tile_pass`` low. ``bw_post`` applies the post processing of ``DESC`` and, instead of writing memory, writes each hidden row into the interval's own half on ``m_hw_*`` (element ``m_hw_first + i`` in lane ``i``, ``m_hw_mask`` bit ``g`` enabling lanes ``16g`` .. ``16g + 15``, INT8 values sign-extended to 32 bits, BF16 values as binary32 with the low 16 bits zero). When the last hidden write of the interval has been accepted, it pulses ``m_hdone_valid`` with the half (``s_hdone_valid`` and ``s_hdone_half`` at ``bw_comb``). ``bw_comb`` then runs the second pass over the hidden rows (``s_cr_hidden`` high on its row reads) with the weights and bias of ``DESC2`` and ``m_tile_pass`` high, and ``bw_post`` applies the post processing, readout and output window fields of ``DESC2``. ``bw_pipe`` keeps the hidden rows of a half apart from its aggregated rows, and a half holds both because ``V_MAX`` counts ``pad16(hidden)``. A kill of the owner ends the wait for ``m_hdone_valid``.
 
 bw_mpu
 ~~~~~~

@@ -73,13 +73,19 @@ Unit benches
      - BF16 products, sums, MAX and MIN of random and special operands, one per cycle
    * - ``pipe``
      - ``bw_pipe``
-     - Masked writes and partial reads at every granule alignment, write-to-read order, hand-off order of the two halves, kills in every half state, and reset with both halves in use
+     - Masked writes and partial reads at every granule alignment, write-to-read order, hand-off order of the two halves, kills in every half state, reset with both halves in use, and hidden rows of a chained layer beside a full half of aggregated rows
    * - ``pipe_refusal``
      - ``bw_pipe``
      - Reads and writes by a context that does not own the half, and rows of a killed owner seen by the next owner (without the checker, which would flag these accesses)
    * - ``comb_unit``
      - ``bw_comb``
      - One small interval, odd input and output lengths, full-size GCN shapes, MEAN, weight preload and reuse, matrices streamed pass by pass, kills, reset in traffic, and random shapes against NumPy products
+   * - ``comb_bf16``
+     - ``bw_comb``
+     - BF16 layers of many shapes, streamed BF16 matrices, BF16 MEAN with NaN, infinities, signed zeros and subnormals, INT8 and BF16 intervals in turn, a BF16 kill, and the INT8 and BF16 combination rates, against the model's binary32 functions
+   * - ``comb_chain``
+     - ``bw_comb``
+     - Chained layers in INT8 and BF16: the second pass over the hidden rows with the chained descriptor, weight reuse for both descriptors, a late hidden-row report, and kills while waiting and during the second pass
    * - ``post_unit``
      - ``bw_post``
      - Packed rows of odd lengths, rows of 1,023 and 1,024 bytes, kills at every cycle of a burst, reset in traffic, SUM, MEAN and MAX readout, and random layers
@@ -212,7 +218,7 @@ The figures below were measured by ``make coverage`` over the 11 unit benches. T
      - 153 of 156
      - 98.1%
 
-Every unit meets the target on this measure. It is weaker than it looks for four reasons. The top-level benches are not in ``COVERAGE_BENCHES``, so the figures come from unit benches alone. Continuous assignments carry no line points. A combinational ``always`` block counts as hit when it is evaluated, whatever its result. A file that no unit bench compiles, such as a module not yet connected, has no points and does not appear in the figures. All 106 tests of the 11 benches passed under Verilator in that run.
+The figures of ``bw_pipe`` and ``bw_comb`` were measured before the BF16 path, the clock gate of the BF16 array and the chained-layer logic were added to them, and have not been measured again. Every unit met the target on this measure. It is weaker than it looks for four reasons. The top-level benches are not in ``COVERAGE_BENCHES``, so the figures come from unit benches alone. Continuous assignments carry no line points. A combinational ``always`` block counts as hit when it is evaluated, whatever its result. A file that no unit bench compiles, such as a module not yet connected, has no points and does not appear in the figures. All 106 tests of the 11 benches passed under Verilator in that run.
 
 Formal proofs
 -------------

@@ -823,8 +823,30 @@ module bw_comb (
         .row_data    (int_row_data)
     );
 
+    // Stop the BF16 array's clock while no BF16 tile is in it or in its readout
+    reg  [6:0] float_busy_reg;
+    wire       float_clk;
+    wire       float_use = feed_valid_reg[0] || ffeed_valid_reg || (drain_valid && drain_bf16);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            float_busy_reg <= 7'd0;
+        end else if (float_use) begin
+            float_busy_reg <= 7'd127;
+        end else if (float_busy_reg != 7'd0) begin
+            float_busy_reg <= float_busy_reg - 1'b1;
+        end
+    end
+
+    bw_clock_gate u_float_gate (
+        .clk     (clk),
+        .en      (!rst_n || float_use || (float_busy_reg != 7'd0)),
+        .test_en (1'b0),
+        .gclk    (float_clk)
+    );
+
     bw_comb_farray u_farray (
-        .clk         (clk),
+        .clk         (float_clk),
         .rst_n       (rst_n),
         .act         (ffeed_act_reg),
         .act_valid   (ffeed_valid_reg),

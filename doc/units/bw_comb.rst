@@ -1,7 +1,7 @@
 bw_comb
 =======
 
-The combination engine multiplies the aggregated rows of an interval by the layer's weight matrix. It takes a ready interval from ``bw_pipe``, loads the weights and bias into one half of its weight buffer, reduces each aggregated row to INT8 activations in the input stage, runs the activations through a 32 x 64 output-stationary systolic array and sends one accumulator beat per vertex and 64-wide output tile to ``bw_post``. Only INT8 layers and the joined array run through the unit. The BF16 arithmetic (count reciprocal, input lane and array of clusters) is built and tested as separate modules but is not yet connected, so a BF16 layer still runs through the INT8 path. Split mode is not built (see `Not built`_).
+The combination engine multiplies the aggregated rows of an interval by the layer's weight matrix. It takes a ready interval from ``bw_pipe``, loads the weights and bias into one half of its weight buffer, reduces each aggregated row to INT8 or BF16 activations in the input stage, runs the activations through an output-stationary systolic array and sends one accumulator beat per vertex and 64-wide output tile to ``bw_post``. INT8 layers run on the 32 x 64 array of processing elements at 2,048 MACs per cycle. BF16 layers run on a separate array of 16 x 32 clusters at 512 MACs per cycle, with binary32 products and sums, and their tile beats carry binary32. A chained layer is combined twice per interval, the second time over the hidden rows that ``bw_post`` writes back into the half. The array always runs joined. Split mode is not built (see `Not built`_).
 
 .. list-table::
    :header-rows: 1
@@ -15,7 +15,7 @@ The combination engine multiplies the aggregated rows of an interval by the laye
    * - ``bw_comb_fetch.v``
      - weight and bias loader: reads, reorder staging, row slicer
    * - ``bw_comb_input.v``
-     - row reads from ``bw_pipe``, reduction to INT8, transposing activation buffer
+     - row reads from ``bw_pipe``, reduction to INT8 or BF16, transposing activation buffer
    * - ``bw_comb_recip.v``
      - pipelined reciprocal ``floor(2^32 / n)`` for MEAN
    * - ``bw_comb_lane.v``
@@ -40,34 +40,38 @@ The combination engine multiplies the aggregated rows of an interval by the laye
 Intervals and jobs
 ------------------
 
-``bw_comb`` holds at most two intervals, one per ``bw_pipe`` half, in a table that is walked in arrival order by three independent pointers: the job planner, the input stage and the array sequencer. An entry is freed when the array has finished it and its half has been released.
+``bw_comb`` holds at most two intervals, one per ``bw_pipe`` half, in a table that is walked in arrival order by three independent pointers: the job planner, the input stage and the array sequencer. An entry is freed when the array has finished it and its half has been released (or kept for the second pass of a chained layer, see `Chained layers`_). Every entry takes its fields from ``DESC``, or from ``DESC2`` in a second pass.
 
-The planner cuts each interval into jobs. A weight half holds 4,096 words of 64 bytes, one word per input row and tile, and the planner gives each pass a power-of-two number of tiles that fits (table below). When all ``ceil(flen_out / 64)`` tiles fit one pass, an interval is one job covering every group of 32 vertices and every tile. Otherwise the output tiles are split into passes and every group becomes one job per pass. Because the budget is a power of two, some matrices that would fit a half are streamed (for example 300 x 600, which needs 3,000 words).
+The planner cuts each interval into jobs. A weight half holds 4,096 words of 64 bytes, one word per input row and 64 bytes of a weight row, and the planner gives each pass a power-of-two number of words per ``k`` that fits (table below). A 64-wide output tile is one word per ``k`` in INT8 and two in BF16 (``2 * flen_out`` bytes per row). When the whole row fits one pass, an interval is one job covering every group of 32 vertices and every tile. Otherwise the tiles are split into passes and every group becomes one job per pass. Because the budget is a power of two, some matrices that would fit a half are streamed (for example INT8 300 x 600, which needs 3,000 words).
 
 .. list-table::
    :header-rows: 1
 
    * - ``flen_in``
-     - Tiles per pass
-     - Passes for ``flen_out`` = 1,024
+     - Words per ``k`` and pass
+     - INT8 passes for ``flen_out`` = 1,024
+     - BF16 passes for ``flen_out`` = 1,024
    * - 1 to 256
      - 16
      - 1
+     - 2
    * - 257 to 512
      - 8
      - 2
+     - 4
    * - 513 to 1,024
      - 4
      - 4
+     - 8
 
-Each weight half has a tag (valid, context, ``LAYER_SEQ``, pass) and a count of queued jobs that use it. A job whose tag matches a half uses that half without loading. Otherwise the half not chosen by the previous job is loaded once no queued job uses it. Because of that rule, the next interval's weights are loaded into the other half while the current interval computes, a later interval of the same layer reuses its half, and a matrix of exactly two passes keeps one pass in each half. A matrix of three or more passes is reloaded for every group of 32 vertices.
+Each weight half has a tag (valid, context, ``LAYER_SEQ``, pass, first or second descriptor) and a count of queued jobs that use it. A job whose tag matches a half uses that half without loading. Otherwise the half not chosen by the previous job is loaded once no queued job uses it. Because of that rule, the next interval's weights are loaded into the other half while the current interval computes, a later interval of the same layer reuses its half, and a matrix of exactly two passes keeps one pass in each half. A matrix of three or more passes is reloaded for every group of 32 vertices.
 
 Weight loading
 --------------
 
-The loader first reads the bias (``4 * flen_out`` bytes at ``bias``), then the weights. A whole matrix is one contiguous span of ``flen_in * flen_out`` bytes at ``w``. A pass of a larger matrix is one span per input row ``k``, from ``w + flen_out * k + 64 * first_tile``. Every span is read in beats of 64 bytes, with two-beat reads on 128-byte boundaries and one-beat reads elsewhere, through lane ``BW_RD_COMB`` in the weights window.
+The loader first reads the bias (``4 * flen_out`` bytes at ``bias``, INT32 or binary32), then the weights. It works in bytes of a weight row, ``flen_out`` in INT8 and ``2 * flen_out`` in BF16. A whole matrix is one contiguous span of ``flen_in`` rows at ``w``. A pass of a larger matrix is one span per input row ``k``, from ``w + row_bytes * k + 64 * first_word``. Every span is read in beats of 64 bytes, with two-beat reads on 128-byte boundaries and one-beat reads elsewhere, through lane ``BW_RD_COMB`` in the weights window.
 
-A read tag holds a 6-bit staging slot and a 4-bit generation. Beats land out of order in 64 slots, one slot RAM per port, and are drained in order. The generation changes when a load ends or is cancelled, so that a late beat of an older load is ignored. The bias beats are written straight into the bias RAMs. The weight beats pass a four-beat queue into the row slicer, which cuts 64-byte words of one input row and one tile (``W[k][64t .. 64t + 63]``, lanes past ``flen_out`` zero) out of a two-beat window with a byte shifter. Word ``t * flen_in + k`` of the half receives tile ``t`` of row ``k``.
+A read tag holds a 6-bit staging slot and a 4-bit generation. Beats land out of order in 64 slots, one slot RAM per port, and are drained in order. The generation changes when a load ends or is cancelled, so that a late beat of an older load is ignored. The bias beats are written straight into the bias RAMs. The weight beats pass a four-beat queue into the row slicer, which cuts 64-byte words of one input row out of a two-beat window with a byte shifter (bytes past the row zero). Word ``t * flen_in + k`` of the half receives bytes ``64t .. 64t + 63`` of row ``k`` of the pass. A BF16 tile ``t`` therefore lies in words ``2t * flen_in + k`` (columns ``64t .. 64t + 31``) and ``(2t + 1) * flen_in + k``.
 
 .. list-table::
    :header-rows: 1
@@ -88,7 +92,7 @@ A read tag holds a 6-bit staging slot and a 4-bit generation. Beats land out of 
 Input stage
 -----------
 
-For each group of up to 32 vertices the input stage reads 32 elements of one row per request (``m_cr_group`` is the block of 32 elements), block by block and vertex by vertex within a block, with at most 32 requests outstanding. An answer enters a 33-stage reciprocal divider with its count, while its data waits in a 64-entry delay RAM for the reciprocal. The 32 lanes then apply the interface specification exactly.
+For each group of up to 32 vertices the input stage reads 32 elements of one row per request (``m_cr_group`` is the block of 32 elements, ``m_cr_hidden`` selects the hidden rows in a second pass), block by block and vertex by vertex within a block, with at most 32 requests outstanding. An answer enters the 33-stage integer and binary32 reciprocal dividers with its count, while its data waits in a 64-entry delay RAM for the reciprocals. The 32 INT8 lanes and the 32 BF16 lanes then apply the interface specification exactly, and the interval's format selects the result. The INT8 lane works as follows (the BF16 lane is described under `BF16 arithmetic`_).
 
 .. list-table::
    :header-rows: 1
@@ -110,7 +114,9 @@ For each group of up to 32 vertices the input stage reads 32 elements of one row
    * - 9
      - arithmetic shift and saturation to 8 bits
 
-The activation buffer holds two groups (slots) of 32 vertices by 1,024 elements in 32 byte-wide banks. Element ``(v, k)`` of a slot is placed in bank ``(v + k) mod 32`` at address ``k``, so that the write of one row block and the read of one column ``k`` both touch every bank once. The write rotates the row by ``v`` and the read rotates the column back by ``k``. A slot becomes ready when every request of its group has been issued and written. The half is released on ``m_release_*`` after the answer to the interval's last read has arrived.
+In a second pass the lanes get ``agg_mult`` 1, ``agg_shift`` 0 and no MEAN, so a hidden INT8 value or a hidden BF16 value (binary32 with the low 16 bits zero) passes unchanged.
+
+The activation buffer holds two groups (slots) of 32 vertices by 1,024 elements in 32 banks of 16 bits (INT8 activations use the low byte). Element ``(v, k)`` of a slot is placed in bank ``(v + k) mod 32`` at address ``k``, so that the write of one row block and the read of one column ``k`` both touch every bank once. The write rotates the row by ``v`` and the read rotates the column back by ``k``. A slot becomes ready when every request of its group has been issued and written. The half is released on ``m_release_*`` after the answer to the interval's last read has arrived, except after the first pass of a chained layer.
 
 Array
 -----
@@ -131,12 +137,30 @@ For each group, the sequencer streams ``k = 0 .. flen_in - 1`` for each tile of 
    * - the last ``k`` of a tile waits for room in the four-entry tile FIFO
      - each tile's info and bias must be queued when its rows arrive
 
-A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile overlaps the next tile. ``ceil(vertices / 32) * ceil(flen_out / 64) * max(flen_in, 66)`` cycles is the array time of an interval.
+A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile overlaps the next tile. ``ceil(vertices / 32) * ceil(flen_out / 64) * max(flen_in, 66)`` cycles, plus four cycles of the sequencer per job and group, is the array time of an INT8 interval. In BF16 a ``k`` is issued every four cycles and the second weight word is read in the cycle after the issue, so a tile takes ``max(4 * flen_in, 80)`` cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate (bench ``comb_bf16``, ``make bench-comb_bf16``)
+     - Required
+     - Measured
+   * - INT8 500 x 128, 256 vertices, weights loaded (``test_rate_int8``)
+     - 31.25 cycles per vertex (2,048 MACs per cycle)
+     - 31.32 cycles per vertex (2,043 MACs per cycle)
+   * - INT8 128 x 128, 256 vertices (``test_rate_int8_short``)
+     - 8 cycles per vertex
+     - see below
+   * - BF16 128 x 128, 128 vertices (``test_rate_bf16``)
+     - 32 cycles per vertex (512 MACs per cycle)
+     - see below
+
+The difference to the peak is the sequencer's four state cycles per group of 32 vertices and the drain of the last tile. The input stage reads one block of 32 elements per cycle, so a 128-element row takes four cycles against eight array cycles per vertex, and a 500-element row takes 16 against 31.25. The input stage therefore keeps up with the array, which bounds the rate at every row length.
 
 BF16 arithmetic
 ---------------
 
-The BF16 modules follow the interface specification exactly, including the flush of subnormal inputs and results and the canonical NaN. They are not yet instantiated in ``bw_comb`` (see `Not built`_).
+The BF16 modules follow the interface specification exactly, including the flush of subnormal inputs and results and the canonical NaN.
 
 The reduction lane ``bw_comb_flane`` has the same nine-cycle latency as the INT8 lane, so it can share the delay RAM and the row metadata pipeline. ``bw_comb_frecip`` delivers ``fp32(1/n)`` 33 cycles after the count, as the integer divider does. It normalizes the count, finds 25 quotient bits of ``2^49`` over the normalized count with one bit per stage, rounds to nearest even and returns +0 for a count of 0.
 
@@ -160,22 +184,33 @@ The reduction lane ``bw_comb_flane`` has the same nine-cycle latency as the INT8
 
 The BF16 array contains 16 x 32 clusters. A cluster holds the four accumulators of rows ``2r`` and ``2r + 1`` and columns ``2c`` and ``2c + 1``, and receives the two activations and two weights of one ``k`` as 32-bit pairs. In the four cycles after the operands arrive it sends one product per cycle into its ``bw_agg_float`` instance, in the order (row 0, col 0), (row 0, col 1), (row 1, col 0), (row 1, col 1). Each product is exact in binary32, and the add uses the accumulator written four cycles earlier, so every accumulator takes one term every four cycles in ascending ``k``. The first flag makes the adder pass the product, so the accumulation starts from the first product and not from +0. The product and the add are in separate stages.
 
-Operands of a new ``k`` can enter at most once every four cycles. Cluster ``(r, c)`` takes them ``r + c + 1`` cycles after they reach the array edge, and its last result is written eight cycles later. Row ``v`` of a tile is therefore complete ``40 + v / 2`` cycles after the tile's last ``k`` reaches the edge (rounded down), well before the readout reads it. The next tile overwrites the first result of cluster row ``r`` ``r + 6`` cycles after its own last ``k`` reaches the edge, while row ``2r + 1`` of the current tile is read ``68 + 2r`` cycles after the current last ``k`` did. The last ``k`` of two BF16 tiles must therefore be issued at least 78 cycles apart, which the sequencer must round to 80 because BF16 ``k`` come every four cycles (66 for INT8). The rule limits only tiles with ``flen_in`` below 20. The unit test ``test_tiles`` of bench ``comb_farray`` runs back-to-back tiles of 20 and fails when tiles of 19 follow each other.
+Operands of a new ``k`` can enter at most once every four cycles. They reach the array edge three cycles after the issue, one cycle later than INT8 operands, because the two weight words are read in consecutive cycles from the single-port weight half. The readout uses the INT8 times, so row ``v`` is read ``66 + v`` cycles after the last ``k`` reaches the edge. Cluster ``(r, c)`` takes the operands ``r + c + 1`` cycles after they reach the edge, and its last result is written eight cycles later. Row ``v`` of a tile is therefore complete ``40 + v / 2`` cycles after the tile's last ``k`` reaches the edge (rounded down), well before the readout reads it. The next tile overwrites the first result of cluster row ``r`` ``r + 6`` cycles after its own last ``k`` reaches the edge, while row ``2r + 1`` of the current tile is read ``67 + 2r`` cycles after the current last ``k`` did. The last ``k`` of two BF16 tiles must therefore be issued at least 77 cycles apart, and the sequencer keeps 80 (66 for INT8). The rule limits only tiles with ``flen_in`` below 20. The unit test ``test_tiles`` of bench ``comb_farray`` runs back-to-back tiles of 20 and fails when tiles of 19 follow each other, and ``test_bf16_sizes`` of bench ``comb_bf16`` runs groups of ``flen_in`` 19 back to back through the whole unit.
+
+The readout is shared: the format of each tile travels with its drain timing and selects which array is read. Sum lanes at or past ``flen_out`` are cleared before a beat leaves, because a BF16 product of a zero weight and an infinite or NaN activation is NaN.
 
 Tile output
 -----------
 
-Each beat on ``m_tile_*`` carries the interval's info, the vertex, the first column of the tile, 64 INT32 sums (lanes past ``flen_out`` zero) and the bias of those columns (lanes past ``flen_out`` zero). Beats leave per group of 32 vertices (starting at ``IV_BASE``), tile by tile, and by ascending vertex within a tile. ``m_tile_iv_last`` marks the last beat of the interval. ``bw_post`` relies on that order to find groups.
+Each beat on ``m_tile_*`` carries the interval's info (unchanged in both passes of a chain), the vertex, the first column of the tile, 64 sums (INT32 in INT8 layers, binary32 in BF16 layers, lanes past ``flen_out`` zero), the bias of those columns (lanes past ``flen_out`` zero) and ``m_tile_pass`` (0, or 1 in the second pass of a chain, where ``flen_out`` and the bias are those of ``DESC2``). Beats leave per group of 32 vertices (starting at ``IV_BASE``), tile by tile, and by ascending vertex within a tile. ``m_tile_iv_last`` marks the last beat of each pass of the interval. ``bw_post`` relies on that order to find groups.
+
+Chained layers
+--------------
+
+An interval whose ``DESC`` has ``mlp_next`` runs its first pass like any other interval, with the weights and bias of ``DESC``. When the input stage has read all of its rows, it does not release the half. The half is kept instead, with the interval's info, until ``s_hdone_valid`` names that half. The interval then re-enters the table as its second pass, ahead of any new interval on ``s_iv``, and is planned, read and combined with the fields of ``DESC2``: ``flen_in`` is the hidden width, the input stage reads the hidden rows and the beats have ``m_tile_pass`` high. The second pass releases the half as usual. ``s_hdone_valid`` for a half that is not kept is ignored.
+
+The weight tags tell the two descriptors apart, so a layer that runs several chained intervals keeps the first matrix in one weight half and the second in the other and loads each once, when both fit a half. The next context's weights are then loaded only when one of its halves is free of queued jobs.
+
+If the owner of a kept half is killed before the second pass has entered the table, ``bw_comb`` releases the half itself. The release waits for a cycle in which the input stage releases nothing. A kill during the second pass is handled like any other kill.
 
 Kill
 ----
 
-When ``ctx_kill`` of an interval's context is high, the entry is marked killed. The input stage stops issuing reads for it, waits for the answers already requested and then releases the half, because ``bw_pipe`` frees a combining half only on release. The loader cancels a load of that context and drops its beats by generation. The sequencer skips the jobs of the interval without issuing, one group per cycle. Tags of the context are invalidated, so that a reopened context never hits on weights of the old tenant. Beats of the context that were not yet offered on ``m_tile_*`` are dropped. A beat already offered is kept until taken. ``idle[c]`` is high when no interval entry, load, tag or tile in flight belongs to context ``c``.
+When ``ctx_kill`` of an interval's context is high, the entry is marked killed. The input stage stops issuing reads for it, waits for the answers already requested and then releases the half, because ``bw_pipe`` frees a combining half only on release. The loader cancels a load of that context and drops its beats by generation. The sequencer skips the jobs of the interval without issuing, one group per cycle. Tags of the context are invalidated, so that a reopened context never hits on weights of the old tenant. Beats of the context that were not yet offered on ``m_tile_*`` are dropped. A beat already offered is kept until taken. ``idle[c]`` is high when no interval entry, kept half, load, tag or tile in flight belongs to context ``c``.
 
 Verification
 ------------
 
-The unit bench ``dv/units/comb`` (bench ``comb_unit``, run by ``make test``) drives ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request), a weights window that answers reads out of order on both ports with random latency, and random backpressure on every ready. Expected beats come from the reference model's rounding functions and a NumPy matrix product. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes, the read rules, half ownership (taken free, read and released only while held) and weight-buffer ownership (the array reads only a half tagged for its own context, never in the same cycle as a load, and a load never targets a half in use).
+Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, and random backpressure on every ready. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes, the read rules, half ownership (taken free, read and released only while held) and weight-buffer ownership (the array reads only a half tagged for its own context, never in the same cycle as a load, and a load never targets a half in use).
 
 .. list-table::
    :header-rows: 1
@@ -200,6 +235,26 @@ The unit bench ``dv/units/comb`` (bench ``comb_unit``, run by ``make test``) dri
      - reset in mid-traffic and an interval offered in the first cycle after reset
    * - ``test_random``
      - eight intervals of random shape, context and reduction on a fixed seed, with a repeated layer and heavy backpressure
+   * - ``comb_bf16`` ``test_bf16_smoke``, ``test_bf16_sizes``
+     - BF16 ``flen_in`` 1 to 500 and ``flen_out`` 1 to 250, including back-to-back tiles of ``flen_in`` 19 under the 80-cycle rule
+   * - ``comb_bf16`` ``test_bf16_streamed``
+     - BF16 300 x 600, 700 x 130 and 200 x 1,024, streamed in passes of 8, 4 and 16 words per ``k``
+   * - ``comb_bf16`` ``test_bf16_mean_specials``
+     - BF16 MEAN with counts 0 to 12,345, and NaN, infinities, signed zeros and subnormals in rows and weights
+   * - ``comb_bf16`` ``test_mixed_formats``
+     - INT8 and BF16 intervals of four contexts in turn, with repeated layers and heavy backpressure
+   * - ``comb_bf16`` ``test_bf16_kill``
+     - kill of a BF16 context in mid-interval while an INT8 context completes
+   * - ``comb_bf16`` ``test_rate_int8``, ``test_rate_int8_short``, ``test_rate_bf16``
+     - the steady-state rates in the table under `Array`_, without backpressure
+   * - ``comb_chain`` ``test_chain_int8``
+     - two chained INT8 intervals of one layer around a plain interval of another context: every hidden row read once, weights of both descriptors reused
+   * - ``comb_chain`` ``test_chain_bf16``
+     - chained BF16 intervals 500 to 128 to 40 and 40 to 300 to 65
+   * - ``comb_chain`` ``test_chain_late_hdone``
+     - a late hidden-row report: the other half serves another context meanwhile, and the kept half is released once, after the second pass
+   * - ``comb_chain`` ``test_chain_kill_waiting``, ``test_chain_kill_second``
+     - kill while the half waits for the hidden rows, and during the second pass: the half is released once, the context is idle within 1,500 cycles, the other context's results are exact
 
 The BF16 modules have benches of their own, each run by ``make test`` on the simulator. Expected values come from the binary32 and BF16 functions of the reference model (``dv/model``). The bound checker ``dv/checkers/bw_comb_farray_checker.sv`` checks that operands enter the array and every cluster at most once every four cycles (a faster feed would mix the phases of two ``k``), that every row read returns a row two cycles later, and that no row is valid in reset.
 
@@ -226,17 +281,18 @@ Not built
 
 The following parts of the architecture are not built in this version, and no test covers them:
 
-* BF16 layers. The arithmetic modules above are built and tested alone, but ``bw_comb`` does not use them, so a BF16 layer gives wrong results (the top-level tests ``test_bf16_gcn`` and ``test_bf16_max_specials`` stay known failures). To connect them, the input stage needs 16-bit activation banks and a lane select by format, the loader must slice BF16 rows as ``2 * flen_out`` bytes while still reading ``4 * flen_out`` bytes of bias, the sequencer must read two weight words per ``k`` (word ``2t * flen_in + k`` and word ``(2t + 1) * flen_in + k`` for tile ``t``), issue one ``k`` every four cycles and keep the 80-cycle rule, and the readout must select the BF16 array.
-* Split mode. The four modules are always joined, so two contexts never use the array in the same cycle, although the tiles of the next interval follow the current ones without a gap.
-* Chained layers (``mlp_next``). The work-unit info does not carry the chained descriptor, and no path returns the hidden rows from ``bw_post``, so the second layer cannot run. A chain runs as one plain layer and gives wrong results.
+* Split mode. The four modules always run joined, so two contexts never use the array in the same cycle, although the tiles of the next interval follow the current ones without a gap. ``bw_pipe`` has one row-read path, so the two halves cannot be read at once, and ``m_tile_*`` carries the intervals one after the other.
+* Bench ``comb_chain`` stands in for ``bw_post``. In this version ``bw_post`` neither writes hidden rows nor reports ``m_hdone_valid``, so ``bw_gnn`` ties ``s_hdone_valid`` and the ``s_hw_*`` inputs of ``bw_pipe`` low, and a chained layer at the top level waits for a report that never comes until its context is aborted (``top_features.test_gin_chain`` stays a known failure).
 
 Known weaknesses:
 
-* An interval's array time has a floor of 66 cycles per tile, so layers with ``flen_in`` below 66 run below peak.
+* An interval's array time has a floor of 66 cycles per tile (80 in BF16), so layers with ``flen_in`` below 66 (20 in BF16) run below peak.
+* While a chained layer keeps one half between its passes and the other half holds a second interval, ``bw_pipe`` cannot offer a third, so aggregation of the next interval waits for the hidden-row report. A layer whose two matrices each fill a weight half leaves no half for another context's preload until the layer ends.
+* A chained interval waits for ``s_hdone_valid`` without a time limit. Only a kill of its owner ends the wait, so a missing report from ``bw_post`` holds a half until software aborts the context.
 * A matrix of three or more passes is reloaded for every group of 32 vertices, which costs ``flen_in * flen_out`` bytes of reads per group.
 * The loader keeps at most 64 beats in flight. A load of 500 x 128 is 1,008 beats, so at a 170-cycle round trip it needs about 2,700 cycles by count (not measured). It is hidden only when the previous interval computes at least that long.
 * The tile output sends one beat per cycle at most and keeps the 66-cycle rule per tile, so ``flen_in`` between 32 and 66 is limited by the array, not by ``bw_post``.
-* The BF16 clusters are a second array beside the INT8 processing elements, with their own 16-bit operand links and multipliers, instead of a mode of the INT8 elements. This costs area that has not been measured.
+* The BF16 clusters are a second array beside the INT8 processing elements, with their own 16-bit operand links and multipliers, instead of a mode of the INT8 elements. The input stage also keeps 32 BF16 lanes beside the 32 INT8 lanes, and the activation banks are 16 bits wide for both formats. This costs area that has not been measured.
 * The cluster schedule relies on the four-cycle latency of ``bw_agg_float``, the BF16 lane of ``bw_agg``. If that latency changes, the accumulator write no longer meets the next term of the same accumulator, and bench ``comb_farray`` fails.
 * The binary32 multiplier decides the flush after rounding with an unbounded exponent. The reference model rounds on the subnormal grid first, so the two can differ for an exact product within half a subnormal step below ``2^-126``. No test reaches that case.
 * Timing at 425 MHz has not been checked by synthesis. The widest single-stage operations are the 65-bit adds of the input stage and the 1,024-bit byte shifter of the row slicer.

@@ -10,6 +10,8 @@ A half holds 131,072 elements of 32 bits as 8,192 granules of 16 elements. Granu
 
 Row ``v - IV_BASE`` of an interval starts at granule ``(v - IV_BASE) * pad16(flen_in) / 16``. The row length is taken from the info on ``s_ivopen`` and kept per half. An access address wraps inside the half, which matters only for a partial read that runs past the last row and whose extra elements are unused.
 
+A chained layer (``mlp_next`` in ``DESC``) also keeps one hidden row per vertex in the half. Hidden rows are placed from the top of the half downward: hidden row ``r`` starts at granule ``8192 - (r + 1) * pad16(hidden) / 16``, with ``hidden`` taken from ``DESC`` on ``s_ivopen``. Because an interval holds at most ``V_MAX`` vertices and ``V_MAX * (pad16(flen_in) + pad16(hidden))`` is at most 131,072 elements, the aggregated rows (from granule 0 upward) and the hidden rows never overlap.
+
 Per half there are also:
 
 .. list-table::
@@ -21,6 +23,9 @@ Per half there are also:
    * - touched bits
      - 1,024 flops
      - set by any row write and cleared in one cycle when the interval opens, so an untouched row reads as zero data with count 0
+   * - hidden touched bits
+     - 1,024 flops
+     - the same for hidden rows, set by hidden writes only
    * - term counts
      - 1,024 x 24-bit RAM
      - written by a row write with ``s_pw_final``, read with every ``s_cr`` group
@@ -68,7 +73,7 @@ Halves go to ``bw_comb`` in the order their intervals opened. When both halves a
 Access pipelines
 ----------------
 
-``s_pw_ready``, ``s_pr_ready`` and ``s_cr_ready`` are high outside reset. Every access computes its start granule in the cycle it is accepted, from a 10 x 7-bit product of the row offset and the half's granules per row.
+``s_pw_ready``, ``s_pr_ready``, ``s_cr_ready`` and ``s_hw_ready`` are high outside reset. Every access computes its start granule in the cycle it is accepted, from a 10 x 7-bit product of the row offset and the half's granules per row.
 
 .. list-table::
    :header-rows: 1
@@ -79,6 +84,9 @@ Access pipelines
    * - row write
      - 1
      - owner check, rotate the 16 granules to their banks, write the masked granules, set the touched bit, write the count if final
+   * - hidden write
+     - 1
+     - owner check, rotate the four granules to their banks, write the masked granules, set the hidden touched bit
    * - partial read, row read
      - 1
      - owner check, read the banks and the count, sample the touched bit
@@ -89,21 +97,23 @@ Access pipelines
      - 3
      - answer on ``m_pr_*`` or ``m_cr_*``
 
-Granules past the padded row are zeroed because they belong to the next row, which may be untouched and still hold an earlier tenant's data. Within a touched row, ``bw_agg`` writes every granule of the padded row with the row's first write, so no element of an earlier tenant can be read. The term count of a touched row is defined once its final write has arrived.
+A row read with ``s_cr_hidden`` high reads a hidden row instead, with the hidden row length for the zeroing below and count 0. Granules past the padded row are zeroed because they belong to the next row, which may be untouched and still hold an earlier tenant's data. Within a touched row, ``bw_agg`` writes every granule of the padded row with the row's first write, so no element of an earlier tenant can be read. The term count of a touched row is defined once its final write has arrived.
 
 A partial read accepted in a later cycle than a row write to the same row returns the written data, and a read accepted in the same cycle returns the old data. ``bw_agg`` never sends a partial read while a write of that row is pending, so it relies on the first rule only.
 
 Ownership checks
 ----------------
 
-A row write lands only if its half is aggregating, owned by the write's context, and the context is not killed. The check is made again in the cycle of the RAM write, so a write of a killed context can never land in a half that has been reopened meanwhile. Writes of a killed context are accepted and discarded. A partial read that fails the same check, and a row read of a half that is not combining, are answered with zeros and count 0. A row read that meets a partial read on the same half in the same cycle also answers zeros. Every accepted read is answered exactly once, in order, because both engines count their answers.
+A row write lands only if its half is aggregating, owned by the write's context, and the context is not killed. The check is made again in the cycle of the RAM write, so a write of a killed context can never land in a half that has been reopened meanwhile. Writes of a killed context are accepted and discarded. A hidden write (``s_hw_*``, from ``bw_post``) lands only if its half is combining, owned by the write's context, and the context is not killed, and it is checked again in the cycle of the RAM write. Because a half is never aggregating and combining at once, a row write and a hidden write never use the write port of one half in the same cycle. A partial read that fails the same check as a row write, and a row read of a half that is not combining, are answered with zeros and count 0. A row read that meets a partial read on the same half in the same cycle also answers zeros. Every accepted read is answered exactly once, in order, because both engines count their answers.
 
 ``idle[c]`` is registered and is high while no half is owned by ``c`` in any state other than free and no access of ``c`` is in the pipelines.
 
 Not built
 ---------
 
-* Hidden rows of chained layers (``bw_post`` writing into a half). There is no write port for them yet, and ``V_MAX`` with a hidden width is not reflected in the row stride.
+* A second row-read path for split mode of ``bw_comb``, which is not built.
+* ``bw_post`` does not drive ``s_hw_*`` in this version, so ``bw_gnn`` ties them low.
+* Every granule of ``pad16(hidden)`` of a hidden row must be written by ``bw_post``. A hidden row that is written only in part shows the earlier contents of the other granules, which may be another tenant's data.
 * Timing has not been measured by a make target. ``bw_pipe`` was synthesized by hand at the ASAP7 slow corner, outside the make targets, with its bank RAMs as macros, and met the 425 MHz clock. No Liberty model of the macros was read, so their pin timing was assumed. The critical path is the 16-way granule rotation from the write register to the RAM data pins.
 
 Verification
@@ -132,6 +142,9 @@ Verification
    * - ``pipe``
      - ``test_reset_in_use``
      - reset with rows written, then an interval opened in the first cycle after reset whose new owner reads only zeros
+   * - ``pipe``
+     - ``test_hidden_rows``
+     - 500-element rows and 128-element hidden rows filling a half (204 vertices): both read back intact, an unwritten hidden row reads as zero, and a hidden write of another context is dropped
    * - ``pipe_refusal``
      - ``test_foreign_accesses``
      - writes and reads by a context that does not own the half, a write to a free half, a row read of an aggregating half

@@ -28,8 +28,10 @@ Butwal-GNN is a multi-tenant graph neural network inference engine. One instance
 | INT8 aggregation (SUM, SUM_COEF, MEAN, MAX, MIN), BF16 aggregation | built |
 | INT8 combination in the joined 32x64 array, bias, requantization, ReLU, readout | built |
 | Sampled layers (GraphSage) | built |
-| BF16 combination and post processing | modules built and unit-tested, not connected |
-| Chained layers (GIN MLP), split array mode | not built |
+| BF16 combination at a quarter of the INT8 rate, binary32 tile beats | built |
+| BF16 post processing | modules built and unit-tested, not connected |
+| Chained layers (GIN MLP): second combination pass over hidden rows kept in the aggregation buffer | built in the combination engine and the hand-off buffer; the post unit does not write hidden rows yet |
+| Split array mode | not built |
 
 The known issues are listed in `doc/known_issues.rst`.
 
