@@ -149,13 +149,13 @@ A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile over
      - 31.25 cycles per vertex (2,048 MACs per cycle)
      - 31.32 cycles per vertex (2,043 MACs per cycle)
    * - INT8 128 x 128, 256 vertices (``test_rate_int8_short``)
-     - 8 cycles per vertex
-     - see below
+     - 8 cycles per vertex (2,048 MACs per cycle)
+     - 8.07 cycles per vertex (2,030 MACs per cycle)
    * - BF16 128 x 128, 128 vertices (``test_rate_bf16``)
      - 32 cycles per vertex (512 MACs per cycle)
-     - see below
+     - 32.01 cycles per vertex (512 MACs per cycle)
 
-The difference to the peak is the sequencer's four state cycles per group of 32 vertices and the drain of the last tile. The input stage reads one block of 32 elements per cycle, so a 128-element row takes four cycles against eight array cycles per vertex, and a 500-element row takes 16 against 31.25. The input stage therefore keeps up with the array, which bounds the rate at every row length.
+Each figure is the time between the last beats of two intervals of one layer, the second with its weights already loaded, without backpressure. The difference to the peak is the sequencer's four state cycles per group of 32 vertices. The tests fail above the peak plus those cycles and a margin of 0.1 cycles per vertex. The input stage reads one block of 32 elements per cycle, so a 128-element row takes four cycles against eight array cycles per vertex, and a 500-element row takes 16 against 31.25. The input stage therefore keeps up with the array, which bounds the rate at every row length.
 
 BF16 arithmetic
 ---------------

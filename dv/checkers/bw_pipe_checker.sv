@@ -30,6 +30,10 @@ module bw_pipe_checker (
     input logic                 m_cr_valid,
     input logic                 s_release_valid,
     input logic                 s_release_half,
+    input logic                 s_hw_valid,
+    input logic                 s_hw_ready,
+    input logic                 s_hw_half,
+    input logic [`BW_CTX_W-1:0] s_hw_ctx,
     input logic [ `BW_NCTX-1:0] idle
 );
 
@@ -146,6 +150,16 @@ module bw_pipe_checker (
            done_ctx, done_half, state[done_half], owner_ctx[done_half]);
   end
 
+  hidden_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_hw_valid && s_hw_ready && !ctx_kill[s_hw_ctx] |->
+      state[s_hw_half] == COMBINING && owner_ctx[s_hw_half] == s_hw_ctx)
+  else begin
+    failures++;
+    $error("bw_pipe: hidden write by context %0d to half %0d in state %0d owned by %0d", s_hw_ctx,
+           s_hw_half, state[s_hw_half], owner_ctx[s_hw_half]);
+  end
+
   comb_read_state :
   assert property (@(posedge clk) disable iff (!rst_n)
     s_cr_valid && s_cr_ready |-> state[s_cr_half] == COMBINING)
@@ -253,5 +267,9 @@ bind bw_pipe bw_pipe_checker u_pipe_checker (
     .m_cr_valid     (m_cr_valid),
     .s_release_valid(s_release_valid),
     .s_release_half (s_release_half),
+    .s_hw_valid     (s_hw_valid),
+    .s_hw_ready     (s_hw_ready),
+    .s_hw_half      (s_hw_half),
+    .s_hw_ctx       (s_hw_ctx),
     .idle           (idle)
 );

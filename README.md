@@ -67,7 +67,9 @@ make -j4 lint test elab
 | Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 21.0% (not met) | `make test`: `top_targets.test_port_utilization` |
 | Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 2.02 times | `make test`: `top_targets.test_victim_slowdown` |
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test | `make test`: `top.test_abort`, `top_stress.test_quiesce_then_reset` |
-| Line and branch coverage of each unit | 90% | 95.2% or more on the unit benches | `make coverage` |
+| Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,043 and 2,030 (31.32 and 8.07 cycles per vertex) | `make bench-comb_bf16`: `test_rate_int8`, `test_rate_int8_short` |
+| Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex) | 512 (32.01 cycles per vertex) | `make bench-comb_bf16`: `test_rate_bf16` |
+| Line and branch coverage of each unit | 90% | 95.2% or more on the unit benches, measured before the BF16 and chained-layer logic of bw_comb and bw_pipe | `make coverage` |
 | Mutants caught | all but two waived | 27 killed, 1 shown equivalent, 2 waived | `make mutants` |
 | Clock on ASAP7 | 425 MHz | not measured | `make synth` is not set up |
 
