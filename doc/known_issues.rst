@@ -13,7 +13,7 @@ Failing tests and missed targets
    * - Test or target
      - Reason
    * - ``top_features.test_gin_chain``
-     - bw_comb runs the second pass of a chained layer over the hidden rows, and bw_pipe stores and reads them (unit benches ``comb_chain`` and ``pipe``), but bw_post neither writes hidden rows nor reports ``m_hdone_valid``, so bw_gnn ties those inputs low. A chained interval therefore keeps its half and waits for the report until the test's time limit.
+     - bw_comb runs the second pass of a chained layer over the hidden rows, and bw_pipe stores and reads them (unit benches ``comb_chain`` and ``pipe``), but bw_post neither writes hidden rows nor reports ``m_hdone_valid``, so bw_gnn ties those inputs low. bw_post takes the first pass for the whole layer, writes the hidden values to ``x_out`` and completes the layer, so the outputs are wrong, and bw_comb keeps the interval's half, waiting for the report, until the context is aborted or the block is reset.
    * - ``top_features.test_bf16_gcn``, ``top_features.test_bf16_max_specials``
      - bw_comb runs BF16 layers bit-exact against the model (unit bench ``comb_bf16``) and sends binary32 sums, but bw_post still applies the INT8 post processing to them.
    * - ``top_targets.test_port_utilization``
@@ -30,8 +30,8 @@ Features not built
 
    * - Feature
      - State
-   * - Chained layers (GIN MLP)
-     - Not built, see above.
+   * - Chained layers (GIN MLP) in bw_post
+     - bw_post does not write hidden rows or report them, see above. The combination engine and the hand-off buffer are built.
    * - BF16 post processing
      - Not connected in bw_post, see above. BF16 combination is connected.
    * - Split mode of the systolic array

@@ -110,6 +110,7 @@ async def test_foreign_hidden_writes(dut):
     await bench.cycle()
     drive_hidden(dut, 0, 1, 2, [33] * 64)
     await bench.cycle()
+    await bench.cycle()
 
     dut._log.info("hidden write after the owner is killed")
     dut.ctx_kill.value = 1 << 1
