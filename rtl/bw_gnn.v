@@ -753,7 +753,7 @@ module bw_gnn (
         .idle              (agg_idle)
     );
 
-    // Hidden rows of chained layers: bw_post does not drive them yet
+    // Tie off the hidden-row path, which bw_post does not drive yet
     wire                              cr_hidden;
     wire                              hw_valid = 1'b0;
     /* verilator lint_off UNUSEDSIGNAL */

@@ -186,7 +186,7 @@ The BF16 array contains 16 x 32 clusters. A cluster holds the four accumulators 
 
 Operands of a new ``k`` can enter at most once every four cycles. They reach the array edge three cycles after the issue, one cycle later than INT8 operands, because the two weight words are read in consecutive cycles from the single-port weight half. The readout uses the INT8 times, so row ``v`` is read ``66 + v`` cycles after the last ``k`` reaches the edge. Cluster ``(r, c)`` takes the operands ``r + c + 1`` cycles after they reach the edge, and its last result is written eight cycles later. Row ``v`` of a tile is therefore complete ``40 + v / 2`` cycles after the tile's last ``k`` reaches the edge (rounded down), well before the readout reads it. The next tile overwrites the first result of cluster row ``r`` ``r + 6`` cycles after its own last ``k`` reaches the edge, while row ``2r + 1`` of the current tile is read ``67 + 2r`` cycles after the current last ``k`` did. The last ``k`` of two BF16 tiles must therefore be issued at least 77 cycles apart, and the sequencer keeps 80 (66 for INT8). The rule limits only tiles with ``flen_in`` below 20. The unit test ``test_tiles`` of bench ``comb_farray`` runs back-to-back tiles of 20 and fails when tiles of 19 follow each other, and ``test_bf16_sizes`` of bench ``comb_bf16`` runs groups of ``flen_in`` 19 back to back through the whole unit.
 
-The readout is shared: the format of each tile travels with its drain timing and selects which array is read. Sum lanes at or past ``flen_out`` are cleared before a beat leaves, because a BF16 product of a zero weight and an infinite or NaN activation is NaN.
+The BF16 array runs on a clock from ``bw_clock_gate``, which is enabled in reset and from the cycle after a BF16 issue until 127 cycles after the last BF16 operand or row read, so the array stops while INT8 layers run. The readout is shared. The format of each tile travels with its drain timing and selects which array is read. Sum lanes at or past ``flen_out`` are cleared before a beat leaves, because a BF16 product of a zero weight and an infinite or NaN activation is NaN.
 
 Tile output
 -----------
