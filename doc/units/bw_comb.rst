@@ -198,7 +198,7 @@ Chained layers
 
 An interval whose ``DESC`` has ``mlp_next`` runs its first pass like any other interval, with the weights and bias of ``DESC``. When the input stage has read all of its rows, it does not release the half. The half is kept instead, with the interval's info, until ``s_hdone_valid`` names that half. The interval then re-enters the table as its second pass, ahead of any new interval on ``s_iv``, and is planned, read and combined with the fields of ``DESC2``: ``flen_in`` is the hidden width, the input stage reads the hidden rows and the beats have ``m_tile_pass`` high. The second pass releases the half as usual. ``s_hdone_valid`` for a half that is not kept is ignored.
 
-The weight tags tell the two descriptors apart, so a layer that runs several chained intervals keeps the first matrix in one weight half and the second in the other and loads each once, when both fit a half. The next context's weights are then loaded only when one of its halves is free of queued jobs.
+The weight tags tell the two descriptors apart, so a layer that runs several chained intervals in a row keeps the first matrix in one weight half and the second in the other and loads each once, when both fit a half. An interval of another context between them evicts one of the two. The next context's weights are then loaded only when one of its halves is free of queued jobs.
 
 If the owner of a kept half is killed before the second pass has entered the table, ``bw_comb`` releases the half itself. The release waits for a cycle in which the input stage releases nothing. A kill during the second pass is handled like any other kill.
 
@@ -243,12 +243,16 @@ Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chai
      - BF16 MEAN with counts 0 to 12,345, and NaN, infinities, signed zeros and subnormals in rows and weights
    * - ``comb_bf16`` ``test_mixed_formats``
      - INT8 and BF16 intervals of four contexts in turn, with repeated layers and heavy backpressure
+   * - ``comb_bf16`` ``test_bf16_preload``
+     - BF16 weights of a second context load while the first computes, and a third interval of the first layer loads nothing
    * - ``comb_bf16`` ``test_bf16_kill``
      - kill of a BF16 context in mid-interval while an INT8 context completes
    * - ``comb_bf16`` ``test_rate_int8``, ``test_rate_int8_short``, ``test_rate_bf16``
      - the steady-state rates in the table under `Array`_, without backpressure
    * - ``comb_chain`` ``test_chain_int8``
-     - two chained INT8 intervals of one layer around a plain interval of another context: every hidden row read once, weights of both descriptors reused
+     - two chained INT8 intervals of one layer around a plain interval of another context, every hidden row read once
+   * - ``comb_chain`` ``test_chain_reuse``
+     - three chained intervals of one layer load each of the two matrices once
    * - ``comb_chain`` ``test_chain_bf16``
      - chained BF16 intervals 500 to 128 to 40 and 40 to 300 to 65
    * - ``comb_chain`` ``test_chain_late_hdone``

@@ -85,6 +85,35 @@ async def test_mixed_formats(dut):
     finish(dut, bench)
 
 
+def reads_for_span(start, nbytes):
+    beat, last, reads = start // 64, (start + nbytes - 1) // 64, 0
+    while beat <= last:
+        beat += 2 if beat % 2 == 0 and beat != last else 1
+        reads += 1
+    return reads
+
+
+@cocotb.test()
+async def test_bf16_preload(dut):
+    """BF16 weights of the next context load while the current one computes; a matching half is reused"""
+    bench = CombBench(dut, 20)
+    await bench.start()
+    rng = bench.rng
+    first = FloatInterval(rng, ctx=1, seq=3, flen_in=500, flen_out=128, vertices=64, w=0x4000, bias=0x100)
+    other = FloatInterval(rng, ctx=2, seq=7, flen_in=128, flen_out=128, vertices=64, w=0x8000, bias=0x200)
+    again = FloatInterval(rng, ctx=1, seq=3, flen_in=500, flen_out=128, vertices=50, w=0x4000, bias=0x100,
+                          weights=first.weights, bias_values=first.bias_values)
+    for number, interval in enumerate((first, other, again)):
+        bench.offer(interval, half=number % 2)
+    cycles = await bench.run_until_done(400000, dut._log)
+    finish(dut, bench)
+    one_load = reads_for_span(0x100, 4 * 128) + reads_for_span(0x4000, 500 * 256)
+    dut._log.info("ctx 1 issued %d reads, one load is %d; %d cycles", bench.reads_by_ctx.get(1, 0), one_load, cycles)
+    assert bench.reads_by_ctx.get(1, 0) == one_load, "the second interval of ctx 1 reloaded its weights"
+    first_ctx1_beats = [cycle for cycle, ctx, vertex, col, last in bench.received if ctx == 1 and vertex < 64]
+    assert bench.first_read.get(2) < max(first_ctx1_beats), "ctx 2 weights were not preloaded during ctx 1 compute"
+
+
 @cocotb.test()
 async def test_bf16_kill(dut):
     """Kill of a BF16 context in mid-interval while an INT8 context completes"""

@@ -29,7 +29,7 @@ def chained(rng, kind, ctx, seq, flen_in, hidden, flen_out2, vertices, iv_base, 
 
 @cocotb.test()
 async def test_chain_int8(dut):
-    """Two chained INT8 intervals of one layer around a plain interval of another context"""
+    """Two chained INT8 intervals of one layer around a plain interval of another context, every hidden row read once"""
     bench = CombBench(dut, 21)
     await bench.start()
     rng = bench.rng
@@ -44,6 +44,33 @@ async def test_chain_int8(dut):
     finish(dut, bench)
     assert bench.hidden_reads == (70 + 50) * 4, f"{bench.hidden_reads} hidden row reads"
     assert len(bench.hdone_sent) == 2
+
+
+def reads_for_span(start, nbytes):
+    beat, last, reads = start // 64, (start + nbytes - 1) // 64, 0
+    while beat <= last:
+        beat += 2 if beat % 2 == 0 and beat != last else 1
+        reads += 1
+    return reads
+
+
+@cocotb.test()
+async def test_chain_reuse(dut):
+    """Three chained intervals of one layer load each matrix once, one per weight half"""
+    bench = CombBench(dut, 26)
+    await bench.start()
+    rng = bench.rng
+    first = chained(rng, Interval, 6, 4, 200, 96, 70, 40, 0, 0x10000)
+    bench.offer(first, half=0)
+    bench.offer(chained(rng, Interval, 6, 4, 200, 96, 70, 40, 40, 0x10000, reuse=first), half=1)
+    bench.offer(chained(rng, Interval, 6, 4, 200, 96, 70, 30, 80, 0x10000, reuse=first), half=0)
+    cycles = await bench.run_until_done(200000, dut._log)
+    finish(dut, bench)
+    one_each = (reads_for_span(0x90000, 4 * 96) + reads_for_span(0x10000, 200 * 96) +
+                reads_for_span(0xA0000, 4 * 70) + reads_for_span(0x50000, 96 * 70))
+    dut._log.info("matched after %d cycles, %d weight reads, one load of each matrix is %d",
+                  cycles, bench.reads_by_ctx.get(6, 0), one_each)
+    assert bench.reads_by_ctx.get(6, 0) == one_each, "a matrix of the chain was loaded more than once"
 
 
 @cocotb.test()
