@@ -113,7 +113,8 @@ module bw_comb (
     wire       iv_room = (iv_held != 2'd2) && iv_released[in_ptr_reg[0]];
 
     // Enter the second pass of a chained interval ahead of any new interval
-    wire [1:0] chain_ready = chain_hold_reg & chain_hdone_reg;
+    wire [1:0] chain_killed;
+    wire [1:0] chain_ready = chain_hold_reg & chain_hdone_reg & ~chain_killed;
     wire       chain_half  = !chain_ready[0];
     wire       chain_enter = rst_n && (|chain_ready) && iv_room;
     wire       iv_take     = s_iv_valid && s_iv_ready;
@@ -172,7 +173,6 @@ module bw_comb (
     wire release_half;
 
     // Keep the half of a finished first pass until bw_post has written its hidden rows
-    wire [1:0] chain_killed;
     reg        chain_release_reg;
     reg        chain_release_half_reg;
     wire       input_release_valid;

@@ -159,3 +159,10 @@ async def test_chain_kill_second(dut):
     """Kill during the second pass"""
     bench = await kill_chain(dut, 25, delay=10, kill_when=second_pass_started)
     assert bench.hidden_reads, "the kill came before the second pass"
+
+
+@cocotb.test()
+async def test_chain_kill_at_hdone(dut):
+    """Kill in the cycle after the hidden-row report, when the second pass would enter"""
+    bench = await kill_chain(dut, 27, delay=10, kill_when=lambda bench: bool(bench.hdone_sent))
+    assert not bench.hidden_reads, "the second pass read hidden rows after the kill"
