@@ -196,7 +196,7 @@ Each beat on ``m_tile_*`` carries the interval's info (unchanged in both passes 
 Chained layers
 --------------
 
-An interval whose ``DESC`` has ``mlp_next`` runs its first pass like any other interval, with the weights and bias of ``DESC``. When the input stage has read all of its rows, it does not release the half. The half is kept instead, with the interval's info, until ``s_hdone_valid`` names that half. The interval then re-enters the table as its second pass, ahead of any new interval on ``s_iv``, and is planned, read and combined with the fields of ``DESC2``: ``flen_in`` is the hidden width, the input stage reads the hidden rows and the beats have ``m_tile_pass`` high. The second pass releases the half as usual. ``s_hdone_valid`` for a half that is not kept is ignored.
+An interval whose ``DESC`` has ``mlp_next`` runs its first pass like any other interval, with the weights and bias of ``DESC``. When the input stage has read all of its rows, it does not release the half. The half is kept instead, with the interval's info, until ``s_hdone_valid`` names that half. The interval then re-enters the table as its second pass, ahead of any new interval on ``s_iv``, and is planned, read and combined with the fields of ``DESC2``: ``flen_in`` is the hidden width, the input stage reads the hidden rows and the beats have ``m_tile_pass`` high. The second pass releases the half as usual. ``s_hdone_valid`` for a half that is not kept is ignored. It cannot come too early, because the half is kept as soon as the answers to the interval's last row reads have arrived, and the last beat of the first pass leaves at least the lane latency, one tile and the readout delay (more than 140 cycles) later.
 
 The weight tags tell the two descriptors apart, so a layer that runs several chained intervals in a row keeps the first matrix in one weight half and the second in the other and loads each once, when both fit a half. An interval of another context between them evicts one of the two. The next context's weights are then loaded only when one of its halves is free of queued jobs.
 
