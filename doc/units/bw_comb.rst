@@ -257,6 +257,8 @@ Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chai
      - chained BF16 intervals 500 to 128 to 40 and 40 to 300 to 65
    * - ``comb_chain`` ``test_chain_late_hdone``
      - a late hidden-row report: the other half serves another context meanwhile, and the kept half is released once, after the second pass
+   * - ``comb_chain`` ``test_chain_reset``
+     - reset while a BF16 half waits for its hidden rows, then an interval on that half taken in the first cycle after reset
    * - ``comb_chain`` ``test_chain_kill_waiting``, ``test_chain_kill_at_hdone``, ``test_chain_kill_second``
      - kill while the half waits for the hidden rows, in the cycle after the report, and during the second pass: the half is released once, the context is idle within 1,500 cycles, the other context's results are exact
 

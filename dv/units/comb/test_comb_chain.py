@@ -166,3 +166,32 @@ async def test_chain_kill_at_hdone(dut):
     """Kill in the cycle after the hidden-row report, when the second pass would enter"""
     bench = await kill_chain(dut, 27, delay=10, kill_when=lambda bench: bool(bench.hdone_sent))
     assert not bench.hidden_reads, "the second pass read hidden rows after the kill"
+
+
+@cocotb.test()
+async def test_chain_reset(dut):
+    """Reset while a chained BF16 half waits for its hidden rows, then an interval in the first cycle after reset"""
+    bench = CombBench(dut, 28)
+    bench.hdone_delay = 100000
+    await bench.start()
+    rng = bench.rng
+    bench.offer(chained(rng, FloatInterval, 2, 1, 40, 64, 33, 40, 0, 0x10000), half=0)
+    while not any(ctx == 2 and last for _, ctx, _, _, last in bench.received):
+        await bench.step()
+        assert bench.cycle < 20000, "watchdog: the first pass did not end"
+    for _ in range(20):
+        await bench.step()
+    dut._log.info("reset at cycle %d with half 0 kept", bench.cycle)
+    bench.reset(3)
+    for _ in range(3):
+        await bench.step()
+    assert int(dut.s_iv_ready.value) == 0 and int(dut.m_release_valid.value) == 0, "handshake active in reset"
+    release_cycle = bench.cycle
+    bench.first_offer_cycle = None
+    bench.offer(Interval(rng, ctx=6, seq=2, flen_in=100, flen_out=65, vertices=40, w=0x8000, bias=0x300), half=0)
+    cycles = await bench.run_until_done(100000, dut._log)
+    finish(dut, bench)
+    assert bench.first_offer_cycle == release_cycle + 1, \
+        f"interval taken at cycle {bench.first_offer_cycle}, reset ended at {release_cycle}"
+    assert (int(dut.idle.value) >> 2) & 1, "context 2 not idle after the reset"
+    dut._log.info("interval after reset matched in %d cycles", cycles)
