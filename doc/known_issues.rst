@@ -68,6 +68,10 @@ Weaknesses
 
 * The interface specification does not say whether a BF16 readout SUM starts from +0 or from the first row. The model starts from the first row, so a readout of rows that are all -0 gives -0.
 * bw_agg holds about 181,000 flip-flops, mostly the row accumulators.
+* bw_comb keeps the BF16 cluster array, 32 BF16 input lanes and 16-bit activation banks beside the INT8 path instead of sharing it. The area has not been measured.
+* A chained interval waits for the hidden-row report without a time limit, and only a kill of its owner ends the wait. While it waits with the other half also held, no new interval can be aggregated.
+* bw_pipe relies on bw_post to write every granule of ``pad16(hidden)`` of each hidden row. A granule that is never written shows the half's earlier contents.
+* No mutant rows cover the BF16 and chained-layer logic of bw_comb and bw_pipe, because no draw has been made since it was added.
 * The scheduler's in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination is not limited, and the victim test passes with a margin of 8% (2.02 against 2.2).
 * The column pass of bw_edge does not overlap the previous work unit, and bw_edge takes about 1.5 cycles per term.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.

@@ -756,6 +756,20 @@ module bw_gnn (
         .idle              (agg_idle)
     );
 
+    // Chained layers: hidden rows from bw_post into the half, then the second pass
+    wire                              cr_hidden;
+    wire                              tile_pass;
+    wire                              hw_valid;
+    wire                              hw_ready;
+    wire                              hw_half;
+    wire [`BW_CTX_W-1:0]              hw_ctx;
+    wire [`BW_VOFF_W-1:0]             hw_vertex;
+    wire [`BW_VOFF_W-1:0]             hw_first;
+    wire [3:0]                        hw_mask;
+    wire [`BW_TILE_OUT*`BW_ACC_W-1:0] hw_data;
+    wire                              hdone_valid;
+    wire                              hdone_half;
+
     bw_pipe u_pipe (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -793,11 +807,20 @@ module bw_gnn (
         .s_cr_half       (cr_half),
         .s_cr_vertex     (cr_vertex),
         .s_cr_group      (cr_group),
+        .s_cr_hidden     (cr_hidden),
         .m_cr_valid      (cr_rvalid),
         .m_cr_data       (cr_rdata),
         .m_cr_count      (cr_count),
         .s_release_valid (release_valid),
         .s_release_half  (release_half),
+        .s_hw_valid      (hw_valid),
+        .s_hw_ready      (hw_ready),
+        .s_hw_half       (hw_half),
+        .s_hw_ctx        (hw_ctx),
+        .s_hw_vertex     (hw_vertex),
+        .s_hw_first      (hw_first),
+        .s_hw_mask       (hw_mask),
+        .s_hw_data       (hw_data),
         .idle            (pipe_idle)
     );
 
@@ -814,11 +837,14 @@ module bw_gnn (
         .m_cr_half       (cr_half),
         .m_cr_vertex     (cr_vertex),
         .m_cr_group      (cr_group),
+        .m_cr_hidden     (cr_hidden),
         .s_cr_valid      (cr_rvalid),
         .s_cr_data       (cr_rdata),
         .s_cr_count      (cr_count),
         .m_release_valid (release_valid),
         .m_release_half  (release_half),
+        .s_hdone_valid   (hdone_valid),
+        .s_hdone_half    (hdone_half),
         .m_rd_valid      (req_rd_valid[`BW_RD_COMB]),
         .m_rd_ready      (req_rd_ready[`BW_RD_COMB]),
         .m_rd_ctx        (req_rd_ctx[`BW_RD_COMB*`BW_CTX_W +: `BW_CTX_W]),
@@ -846,25 +872,10 @@ module bw_gnn (
         .m_tile_data     (tile_data),
         .m_tile_bias     (tile_bias),
         .m_tile_iv_last  (tile_iv_last),
+        .m_tile_pass     (tile_pass),
         .idle            (comb_idle)
     );
 
-    // Tie off the chained-layer paths until bw_comb and bw_pipe carry them
-    wire                             tile_pass = 1'b0;
-    wire                             hw_ready  = 1'b1;
-    wire                             hw_valid;
-    wire                             hw_half;
-    wire [`BW_CTX_W-1:0]             hw_ctx;
-    wire [`BW_VOFF_W-1:0]            hw_vertex;
-    wire [`BW_VOFF_W-1:0]            hw_first;
-    wire [3:0]                       hw_mask;
-    wire [`BW_TILE_OUT*`BW_ACC_W-1:0] hw_data;
-    wire                             hdone_valid;
-    wire                             hdone_half;
-
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire unused_hidden = ^{hw_valid, hw_half, hw_ctx, hw_vertex, hw_first, hw_mask, hw_data, hdone_valid, hdone_half};
-    /* verilator lint_on UNUSEDSIGNAL */
 
     bw_post u_post (
         .clk             (clk),
