@@ -128,6 +128,10 @@ class MemoryPort:
         for task in self.tasks:
             task.cancel()
         self.tasks = []
+        # Drop transfers the channel models still queue, or a beat queued before the reset
+        # would be driven after it
+        for channel in (self.ar, self.r, self.aw, self.w, self.b):
+            channel.clear()
         self.reads.clear()
         self.writes.clear()
         self.last_read_ready.clear()
