@@ -8,6 +8,16 @@ module bw_cmd_sched_formal (
     input logic [3:0] q_valid,
     input logic [7:0] q_charge,
     input logic [3:0] q_grid_end,
+    input logic [3:0] q_first,
+    input logic [3:0] q_last,
+    input logic [7:0] q_beats,
+    input logic [7:0] q_need,
+    input logic [7:0] q_keep,
+    input logic [3:0] clear,
+    input logic [3:0] limited,
+    input logic [11:0] avail,
+    input logic       done_valid,
+    input logic [1:0] done_ctx,
     input logic       out_ready,
     input logic [1:0] half_free,
     input logic       retire_valid,
@@ -44,6 +54,12 @@ module bw_cmd_sched_formal (
   logic [       CW-1:0] turn_ctx;
   logic [  NCTX*28-1:0] deficit_flat;
 
+  // Free beats of each context, three bits sign-extended
+  logic [NCTX*20-1:0] avail_wide;
+  for (genvar c = 0; c < NCTX; c++) begin : g_avail
+    assign avail_wide[c*20+:20] = 20'(signed'(avail[c*3+:3]));
+  end
+
   bw_cmd_sched #(
       .NCTX     (NCTX),
       .CTX_W    (CW),
@@ -51,7 +67,7 @@ module bw_cmd_sched_formal (
   ) u_sched (
       .clk            (clk),
       .rst_n          (rst_n),
-      .ctx_clear      (4'b0000),
+      .ctx_clear      (clear),
       .cfg_weight     ({WEIGHT3, WEIGHT2, WEIGHT1, WEIGHT0}),
       .cfg_quantum    (16'(QUANTUM)),
       .q_valid        (q_valid),
@@ -72,10 +88,19 @@ module bw_cmd_sched_formal (
       .s_retire_est   (`BW_CHARGE_W'(retire_est)),
       .s_retire_bound (1'b0),
       .s_retire_cycles('0),
-      .done_valid     (1'b0),
-      .done_ctx       (2'd0),
-      .rd_debt        (4'b0000),
+      .s_retire_charge(`BW_CHARGE_W'(retire_est)),
+      .s_retire_beats ('0),
+      .done_valid     (done_valid),
+      .done_ctx       (done_ctx),
       .wr_debt        (4'b0000),
+      .rd_limited     (limited),
+      .rd_avail       (avail_wide),
+      .m_resv_valid   (),
+      .m_resv_ctx     (),
+      .m_resv_beats   (),
+      .m_refund_valid (),
+      .m_refund_ctx   (),
+      .m_refund_left  (),
       .release_desc   (release_desc),
       .layer_out      (layer_out),
       .turn_hold      (turn_hold),
@@ -97,16 +122,43 @@ module bw_cmd_sched_formal (
     end
   end
 
-  // Queue heads hold until popped, with charges of 1 to CMAX and no layer ends
+  // Queue heads hold until popped, with charges of 1 to CMAX, layer ends and read bounds
   logic [NCTX-1:0] held_valid;
   logic [     7:0] held_charge;
   logic [     3:0] held_grid_end;
+  logic [     3:0] held_first;
+  logic [     3:0] held_last;
+  logic [     7:0] held_beats;
+  logic [     7:0] held_need;
+  logic [     7:0] held_keep;
   logic [NCTX-1:0] held_pop;
+  logic [NCTX-1:0] held_clear;
   always_ff @(posedge clk) begin
     held_valid    <= q_valid;
     held_charge   <= q_charge;
     held_grid_end <= q_grid_end;
+    held_first    <= q_first;
+    held_last     <= q_last;
+    held_beats    <= q_beats;
+    held_need     <= q_need;
+    held_keep     <= q_keep;
     held_pop      <= q_pop;
+    held_clear    <= clear;
+  end
+
+  // A context's read rate is configuration and holds while it is open
+  logic [NCTX-1:0] held_limited;
+  always_ff @(posedge clk) begin
+    held_limited <= limited;
+  end
+  always_comb begin
+    if (started && rst_n) begin
+      for (int c = 0; c < NCTX; c++) begin
+        if (!held_clear[c] && !clear[c]) begin
+          assume (limited[c] == held_limited[c]);
+        end
+      end
+    end
   end
 
   for (genvar c = 0; c < NCTX; c++) begin : g_env
@@ -116,13 +168,20 @@ module bw_cmd_sched_formal (
       head[`BW_CMDQ_CHARGE]   = `BW_CMDQ_CHARGE_W'(q_charge[2*c+:2]);
       head[`BW_CMDQ_AGG_EST]  = 20'(q_charge[2*c+:2]);
       head[`BW_CMDQ_GRID_END] = q_grid_end[c];
+      head[`BW_CMDQ_LAYER_FIRST] = q_first[c];
+      head[`BW_CMDQ_LAYER_LAST] = q_last[c];
+      head[`BW_CMDQ_RD_BEATS] = `BW_CMDQ_BEATS_W'(q_beats[2*c+:2]);
+      head[`BW_CMDQ_RD_NEED] = `BW_CMDQ_BEATS_W'(q_need[2*c+:2]);
+      head[`BW_CMDQ_RD_KEEP] = `BW_CMDQ_BEATS_W'(q_keep[2*c+:2]);
     end
     assign q_data[c*QW+:QW] = head;
     always_comb begin
       assume (q_charge[2*c+:2] >= 1 && q_charge[2*c+:2] <= CMAX);
-      if (started && rst_n && held_valid[c] && !held_pop[c]) begin
+      if (started && rst_n && held_valid[c] && !held_pop[c] && !held_clear[c]) begin
         assume (q_valid[c] && (q_charge[2*c +: 2] == held_charge[2*c +: 2]) &&
-                (q_grid_end[c] == held_grid_end[c]));
+                (q_grid_end[c] == held_grid_end[c]) && (q_first[c] == held_first[c]) &&
+                (q_last[c] == held_last[c]) && (q_beats[2*c +: 2] == held_beats[2*c +: 2]) &&
+                (q_need[2*c +: 2] == held_need[2*c +: 2]) && (q_keep[2*c +: 2] == held_keep[2*c +: 2]));
       end
     end
   end
@@ -145,7 +204,8 @@ module bw_cmd_sched_formal (
   end
 
   // Charge the other contexts dispatch while a backlogged context waits. A context held by
-  // its own work in flight is not backlogged.
+  // its own work in flight, waiting for its read bucket, at the layer barrier or cleared is not
+  // backlogged, which is the scheduler's eligibility.
   logic [7:0] others[NCTX];
   logic [7:0] load_charge;
   assign load_charge = 8'(u_sched.head[`BW_CMDQ_CHARGE]);
@@ -157,7 +217,7 @@ module bw_cmd_sched_formal (
       end
     end else begin
       for (int c = 0; c < NCTX; c++) begin
-        if (!q_valid[c] || u_sched.held[c] || (out_load && (int'(turn_ctx) == c))) begin
+        if (!u_sched.eligible[c] || (out_load && (int'(turn_ctx) == c))) begin
           others[c] <= '0;
         end else if (out_load && (others[c] != 8'hFF)) begin
           others[c] <= others[c] + load_charge;

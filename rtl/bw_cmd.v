@@ -14,6 +14,8 @@ module bw_cmd (
     input wire [`BW_NCTX*`BW_NWIN*`BW_GRAN_W-1:0] cfg_win_base,
     input wire [                            15:0] cfg_quantum,
     input wire [                `BW_WU_CAP_W-1:0] cfg_wu_cap,
+    input wire [                  `BW_NCTX*6-1:0] cfg_rd_rate,
+    input wire [                 `BW_NCTX*16-1:0] cfg_rd_depth,
 
     // Doorbells and ring state
     input  wire                           db_valid,
@@ -81,14 +83,22 @@ module bw_cmd (
     input wire [`BW_CHARGE_W-1:0] s_retire_est,
     input wire                    s_retire_bound,
     input wire [`BW_CHARGE_W-1:0] s_retire_cycles,
+    input wire [`BW_CHARGE_W-1:0] s_retire_charge,
+    input wire [`BW_CHARGE_W-1:0] s_retire_beats,
 
     // Layer completions from bw_post
     input wire                 done_valid,
     input wire [`BW_CTX_W-1:0] done_ctx,
 
-    // Token debt from bw_marb
-    input wire [`BW_NCTX-1:0] rd_debt,
-    input wire [`BW_NCTX-1:0] wr_debt,
+    // Token buckets in bw_marb
+    input  wire [          `BW_NCTX-1:0] wr_debt,
+    input  wire [       `BW_NCTX*20-1:0] rd_avail,
+    output wire                          m_resv_valid,
+    output wire [         `BW_CTX_W-1:0] m_resv_ctx,
+    output wire [      `BW_CHARGE_W-1:0] m_resv_beats,
+    output wire                          m_refund_valid,
+    output wire [         `BW_CTX_W-1:0] m_refund_ctx,
+    output wire [      `BW_CHARGE_W-1:0] m_refund_left,
 
     output wire                   fault_valid,
     output wire [  `BW_CTX_W-1:0] fault_ctx,
@@ -112,6 +122,7 @@ module bw_cmd (
 
   wire    [           NCTX-1:0] desc_valid;
   wire    [NCTX*`BW_DESC_W-1:0] desc_flat;
+  wire    [NCTX*`BW_DESC_W-1:0] desc2_flat;
   wire    [NCTX*`BW_RING_W-1:0] desc_index;
   wire    [         NCTX*8-1:0] desc_seq;
   wire    [           NCTX-1:0] fetch_busy;
@@ -136,6 +147,7 @@ module bw_cmd (
       .release_desc (release_desc),
       .desc_valid   (desc_valid),
       .desc_flat    (desc_flat),
+      .desc2_flat   (desc2_flat),
       .desc_index   (desc_index),
       .desc_seq     (desc_seq),
       .fetch_busy   (fetch_busy),
@@ -172,6 +184,8 @@ module bw_cmd (
       .ctx_clear   (ctx_clear),
       .ctx_stop    (ctx_stop),
       .cfg_wu_cap  (cfg_wu_cap),
+      .cfg_rd_rate (cfg_rd_rate),
+      .cfg_rd_depth(cfg_rd_depth),
       .desc_valid  (desc_valid),
       .desc_flat   (desc_flat),
       .plan_busy   (plan_busy),
@@ -211,6 +225,15 @@ module bw_cmd (
   wire [       CW-1:0] turn_ctx;
   wire [  NCTX*28-1:0] deficit_flat;
 
+  // A read rate of 0 leaves the read bucket unlimited
+  wire [NCTX-1:0] rd_limited;
+  genvar g;
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_limited
+      assign rd_limited[g] = (cfg_rd_rate[g*6+:6] != 6'd0);
+    end
+  endgenerate
+
   bw_cmd_sched u_sched (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -235,10 +258,19 @@ module bw_cmd (
       .s_retire_est   (s_retire_est),
       .s_retire_bound (s_retire_bound),
       .s_retire_cycles(s_retire_cycles),
+      .s_retire_charge(s_retire_charge),
+      .s_retire_beats (s_retire_beats),
       .done_valid     (done_valid),
       .done_ctx       (done_ctx),
-      .rd_debt        (rd_debt),
       .wr_debt        (wr_debt),
+      .rd_limited     (rd_limited),
+      .rd_avail       (rd_avail),
+      .m_resv_valid   (m_resv_valid),
+      .m_resv_ctx     (m_resv_ctx),
+      .m_resv_beats   (m_resv_beats),
+      .m_refund_valid (m_refund_valid),
+      .m_refund_ctx   (m_refund_ctx),
+      .m_refund_left  (m_refund_left),
       .release_desc   (release_desc),
       .layer_out      (layer_out),
       .turn_hold      (turn_hold),
@@ -249,11 +281,13 @@ module bw_cmd (
 
   // Take the layer fields with the dispatched work unit
   reg [`BW_DESC_W-1:0] wu_desc_reg;
+  reg [`BW_DESC_W-1:0] wu_desc2_reg;
   reg [`BW_RING_W-1:0] wu_index_reg;
   reg [           7:0] wu_seq_reg;
   always @(posedge clk) begin
     if (out_load) begin
       wu_desc_reg  <= desc_flat[turn_ctx*`BW_DESC_W+:`BW_DESC_W];
+      wu_desc2_reg <= desc2_flat[turn_ctx*`BW_DESC_W+:`BW_DESC_W];
       wu_index_reg <= desc_index[turn_ctx*`BW_RING_W+:`BW_RING_W];
       wu_seq_reg   <= desc_seq[turn_ctx*8+:8];
     end
@@ -282,6 +316,9 @@ module bw_cmd (
     info[`BW_WUI_AGG_EST]      = out_entry[`BW_CMDQ_AGG_EST];
     info[`BW_WUI_AGG_BOUND]    = out_entry[`BW_CMDQ_AGG_BOUND];
     info[`BW_WUI_LAYER_SEQ]    = wu_seq_reg;
+    info[`BW_WUI_DESC2]        = wu_desc2_reg;
+    info[`BW_WUI_CHARGE]       = out_entry[`BW_CMDQ_CHARGE];
+    info[`BW_WUI_RD_BEATS]     = out_entry[`BW_CMDQ_RD_BEATS];
   end
 
   assign m_wu_valid     = out_valid;
@@ -379,7 +416,7 @@ module bw_cmd (
   wire unused_inputs = &{1'b0, s_ring_rsp0_beat, s_ring_rsp1_beat,
                            s_plan_rsp0_tag[`BW_TAG_W-1:3], s_plan_rsp1_tag[`BW_TAG_W-1:3],
                            turn_active, deficit_flat, cfg_win_base,
-                           out_entry[`BW_CMDQ_CHARGE], out_entry[`BW_CMDQ_GRID_END],
-                           out_entry[`BW_CMDQ_LAYER_FIRST]};
+                           out_entry[`BW_CMDQ_GRID_END], out_entry[`BW_CMDQ_LAYER_FIRST],
+                           out_entry[`BW_CMDQ_RD_KEEP], out_entry[`BW_CMDQ_RD_NEED]};
 
 endmodule

@@ -9,6 +9,8 @@ module bw_cmd_plan (
     input wire [    `BW_NCTX-1:0] ctx_clear,
     input wire [    `BW_NCTX-1:0] ctx_stop,
     input wire [`BW_WU_CAP_W-1:0] cfg_wu_cap,
+    input wire [  `BW_NCTX*6-1:0] cfg_rd_rate,
+    input wire [ `BW_NCTX*16-1:0] cfg_rd_depth,
 
     input  wire [           `BW_NCTX-1:0] desc_valid,
     input  wire [`BW_NCTX*`BW_DESC_W-1:0] desc_flat,
@@ -45,6 +47,10 @@ module bw_cmd_plan (
   localparam BYTE_W = 33;
   localparam QW = `BW_CMDQ_W;
   localparam LW = `BW_CMDQ_LEVEL_W;
+  localparam BW = `BW_CMDQ_BEATS_W;
+
+  // Vertices of a work unit of a read-limited context
+  localparam [10:0] LIMITED_VERTICES = 11'd64;
 
   localparam [1:0] LS_NONE = 2'd0;
   localparam [1:0] LS_PLAN = 2'd1;
@@ -58,13 +64,14 @@ module bw_cmd_plan (
   integer c;
   integer lane;
   integer k;
+  integer range_index;
   genvar g;
 
   // Saved planning state of a context
-  //   cons, last_x, have0, ent_left, head_slot,
+  //   wu_comb, cons, last_x, have0, ent_left, head_slot,
   //   x_valid, x, t, v, eprev, wu_nv, wu_edges, wu_terms, wu_fv, wu_fe,
   //   cell_left, layer_first, end_pending, hub, hub_left, hub_e, hub_first
-  localparam SW = 33 + 32 + 1 + 25 + 2 + 1 + 32 + 33 + 24 + 32 + 11 + 13 + 13 + 24 + 32 +
+  localparam SW = 18 + 33 + 32 + 1 + 25 + 2 + 1 + 32 + 33 + 24 + 32 + 11 + 13 + 13 + 24 + 32 +
                     11 + 1 + 1 + 1 + 32 + 32 + 1;
   localparam P_HUB = 65;
   localparam P_END = 66;
@@ -76,10 +83,19 @@ module bw_cmd_plan (
   localparam KW = 13 + 11 + 4 + 17 + 1 + 1 + 8 + 24;
   localparam K_SAMPLED = 32;
   localparam K_VMAX = 55;
+  localparam K_CAP = 66;
+  // Read and combination constants: int8, slot beats, limited, comb limit, keep
+  localparam XW = 1 + 6 + 1 + 18 + BW;
+
+  localparam [2:0] SET_DIV = 3'd0;
+  localparam [2:0] SET_CAP = 3'd1;
+  localparam [2:0] SET_PRODUCT = 3'd2;
+  localparam [2:0] SET_LIMITS = 3'd3;
 
   reg [1:0] lstate_reg[0:NCTX-1];
   reg [SW-1:0] saved_reg[0:NCTX-1];
   reg [KW-1:0] const_reg[0:NCTX-1];
+  reg [XW-1:0] extra_reg[0:NCTX-1];
 
   // Colptr block slots, 128 bytes each
   reg [SLOTS-1:0] slot_busy_reg[0:NCTX-1];
@@ -95,6 +111,7 @@ module bw_cmd_plan (
   reg [CW-1:0] pointer_reg;
 
   // Working state of the active context
+  reg [17:0] w_wu_comb;
   reg [BYTE_W-1:0] w_cons;
   reg [31:0] w_last_x;
   reg w_have0;
@@ -126,6 +143,18 @@ module bw_cmd_plan (
   reg k_sampled;
   reg [7:0] k_samples;
   reg [23:0] k_nv;
+  reg k_int8;
+  reg [5:0] k_slot;
+  reg k_limited;
+  reg [17:0] k_comb_limit;
+  reg [BW-1:0] k_keep;
+
+  // Layer set-up steps
+  reg [2:0] setup_reg;
+  reg vmax_seen_reg;
+  reg rdiv_seen_reg;
+  reg [24:0] need_product_reg;
+  reg [16:0] agg_product_reg;
 
   reg div_first_reg;
   reg beat_valid_reg;
@@ -133,6 +162,7 @@ module bw_cmd_plan (
   reg beat_port_reg;
 
   wire [SW-1:0] w_pack = {
+    w_wu_comb,
     w_cons,
     w_last_x,
     w_have0,
@@ -162,6 +192,9 @@ module bw_cmd_plan (
   reg [CW-1:0] est_ctx_reg;
   reg [QW-1:0] est_entry_reg;
 
+  reg span_valid_reg;
+  reg [CW-1:0] span_ctx_reg;
+
   reg push_valid_reg;
   reg [CW-1:0] push_ctx_reg;
   reg [QW-1:0] push_entry_reg;
@@ -173,9 +206,10 @@ module bw_cmd_plan (
   wire [NCTX-1:0] room;
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_room
-      wire [LW:0] used = {1'b0, level_of[g]} +
-                               {{LW{1'b0}}, est_valid_reg && (est_ctx_reg == g)} +
-                               {{LW{1'b0}}, push_valid_reg && (push_ctx_reg == g)};
+      wire [LW+1:0] used = {2'b0, level_of[g]} +
+                               {{(LW + 1) {1'b0}}, est_valid_reg && (est_ctx_reg == g)} +
+                               {{(LW + 1) {1'b0}}, span_valid_reg && (span_ctx_reg == g)} +
+                               {{(LW + 1) {1'b0}}, push_valid_reg && (push_ctx_reg == g)};
       assign room[g] = (used < `BW_CMDQ_DEPTH);
     end
   endgenerate
@@ -228,11 +262,24 @@ module bw_cmd_plan (
   wire [          10:0] d_flen_out = act_desc[`BW_D_FLEN_OUT];
   wire [          10:0] d_hidden = d_mlp ? act_desc[`BW_D_HIDDEN] : 11'd0;
   wire [          11:0] d_bytes = d_fmt ? {d_flen_in, 1'b0} : {1'b0, d_flen_in};
-  wire [           3:0] d_agg_k = d_bytes[11:8] + {3'd0, |d_bytes[7:0]};
+  wire [           3:0] d_agg_k = d_fmt ? d_bytes[11:8] + {3'd0, |d_bytes[7:0]} :
+                                          d_bytes[10:7] + {3'd0, |d_bytes[6:0]};
   wire [           4:0] d_tiles = d_flen_out[10:6] + {4'd0, |d_flen_out[5:0]};
   wire [          15:0] d_tile_k = d_tiles * d_flen_in;
   wire [          16:0] d_comb_k = d_fmt ? {d_tile_k[14:0], 2'b00} : {1'b0, d_tile_k};
   wire [      CAPW-1:0] d_cap = (cfg_wu_cap < 13'd2) ? 13'd2 : cfg_wu_cap;
+
+  // Input-buffer slot stride in beats, and the bound's bytes per term
+  wire [           5:0] d_row_beats = d_bytes[11:6] + {5'd0, |d_bytes[5:0]};
+  wire [           5:0] d_slot = d_row_beats + {5'd0, |d_bytes[5:0]};
+  wire [          11:0] d_unit = {d_slot, 6'd0} + 12'd6;
+  wire [           5:0] d_rate = cfg_rd_rate[act_reg*6+:6];
+  wire [          15:0] d_depth = cfg_rd_depth[act_reg*16+:16];
+
+  // Terms that fit the read bucket, from 64 * depth - 1349 bytes of bound; a negative
+  // dividend leaves no terms, so the cap falls back to two below
+  wire [          22:0] d_rd_bytes = {1'b0, d_depth, 6'd0} - 23'd1349;
+  wire [          21:0] d_rd_num = d_rd_bytes[22] ? 22'd0 : d_rd_bytes[21:0];
   wire [    BYTE_W-1:0] d_start = {1'b0, act_desc[`BW_D_COLPTR]};
   wire [    BYTE_W-1:0] d_end = d_start + {7'd0, act_desc[`BW_D_NV] + 24'd0, 2'b00} + 33'd4;
 
@@ -248,6 +295,49 @@ module bw_cmd_plan (
       .done   (div_done),
       .vmax   (div_vmax)
   );
+
+  wire        rdiv_done;
+  wire [21:0] rdiv_terms;
+
+  bw_cmd_div #(
+      .NUM_W(22),
+      .DEN_W(12)
+  ) u_rdiv (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      ((engine_reg == E_DIV) && div_first_reg),
+      .numerator  (d_rd_num),
+      .denominator(d_unit),
+      .done       (rdiv_done),
+      .quotient   (rdiv_terms)
+  );
+
+  // Effective cap: the read bucket limits a read-limited layer down to two terms, and a
+  // sampled vertex always fits whole
+  wire [CAPW-1:0] set_cap_now = const_reg[act_reg][K_CAP+:CAPW];
+  wire [CAPW-1:0] rd_terms = (rdiv_terms > {9'd0, set_cap_now}) ? set_cap_now : rdiv_terms[CAPW-1:0];
+  wire [CAPW-1:0] rd_cap = (rd_terms < 13'd2) ? 13'd2 : rd_terms;
+  wire [CAPW-1:0] limited_cap = extra_reg[act_reg][BW+18] ? rd_cap : set_cap_now;
+  wire [8:0] sample_terms = {1'b0, const_reg[act_reg][24+:8]} + 9'd1;
+  wire [CAPW-1:0] sampled_cap = ({4'd0, sample_terms} > limited_cap) ? {4'd0, sample_terms} :
+                                                                        limited_cap;
+  wire [CAPW-1:0] final_cap = const_reg[act_reg][K_SAMPLED] ? sampled_cap : limited_cap;
+
+  // Bound of the largest work unit, and the combination limit as the aggregation estimate
+  // of a full work unit
+  wire [5:0] set_slot = extra_reg[act_reg][BW+19+:6];
+  wire [11:0] set_unit = {set_slot, 6'd0} + 12'd6;
+  wire [3:0] set_agg_k = const_reg[act_reg][51+:4];
+  wire set_int8 = extra_reg[act_reg][BW+25];
+  // Only whole beats of the bound count
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [25:0] bound_bytes = {1'b0, need_product_reg} + 26'd388;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [20:0] bound_max = {1'b0, bound_bytes[25:6]} + 21'd16;
+  wire [15:0] set_depth = cfg_rd_depth[act_reg*16+:16];
+  wire [BW-1:0] keep_max = (bound_max > {5'd0, set_depth}) ? {4'd0, set_depth} : bound_max[BW-1:0];
+  wire [17:0] comb_limit = set_int8 ? {3'd0, agg_product_reg[16:2]} + {17'd0, |agg_product_reg[1:0]} :
+                                      {1'b0, agg_product_reg};
 
   // Colptr buffer, one RAM per response port
   wire [           5:0] ram_raddr = {act_reg, w_head_slot, w_cons[6]};
@@ -291,7 +381,11 @@ module bw_cmd_plan (
   wire act_end = w_end_pending;
   wire act_hub = !act_end && w_hub;
   wire act_vtx = !act_end && !w_hub && w_x_valid;
-  wire cut = act_vtx && (w_wu_nv != 11'd0) && (is_hub_v || over_cap || (w_cell_left == 11'd0));
+  wire [18:0] comb_after = {1'b0, w_wu_comb} + {2'd0, k_comb};
+  wire over_comb = (w_wu_nv[4:0] == 5'd0) && (comb_after > {1'b0, k_comb_limit});
+  wire over_vertices = k_limited && (w_wu_nv == LIMITED_VERTICES);
+  wire cut = act_vtx && (w_wu_nv != 11'd0) &&
+             (is_hub_v || over_cap || over_comb || over_vertices || (w_cell_left == 11'd0));
   wire emit_want = act_end || act_hub || cut;
   wire take_x = act_vtx && !cut;
   wire emit_room = room[act_reg];
@@ -365,14 +459,51 @@ module bw_cmd_plan (
     emit_entry[`BW_CMDQ_LAYER_FIRST] = w_layer_first;
   end
 
+  // Read ranges of the emitted work unit, as bw_edge fetches them
+  wire [23:0] emit_vfirst = act_hub ? w_v : w_wu_fv;
+  wire [10:0] emit_vcount = act_hub ? 11'd1 : w_wu_nv;
+  wire [30:0] emit_efirst = act_hub ? w_hub_e[30:0] : w_wu_fe[30:0];
+  wire [12:0] emit_ecount = act_hub ? piece_n : w_wu_edges;
+  wire [23:0] emit_vend = emit_vfirst + {13'd0, emit_vcount};
+  wire [23:0] emit_vlast = emit_vfirst + {13'd0, emit_vcount} - 24'd1;
+  wire [30:0] emit_elast = emit_efirst + {18'd0, emit_ecount} - 31'd1;
+  wire        emit_coef_on = (act_desc[`BW_D_AGG] == `BW_AGG_SUM_COEF) && !k_sampled;
+
   // Estimate stage
   reg  [12:0] est_terms_reg;
   reg  [ 3:0] est_k_reg;
+  reg         est_int8_reg;
   reg  [16:0] est_comb_k_reg;
-  wire [16:0] est_agg_full = est_terms_reg * est_k_reg;
+  reg  [ 5:0] est_slot_reg;
+  reg  [BW-1:0] est_keep_reg;
+  reg  [23:0] est_vfirst_reg;
+  reg  [23:0] est_vlast_reg;
+  reg  [23:0] est_vend_reg;
+  reg  [30:0] est_efirst_reg;
+  reg  [30:0] est_elast_reg;
+  reg  [31:0] est_colptr_reg;
+  reg  [31:0] est_rowidx_reg;
+  reg  [31:0] est_coef_reg;
+  reg  [31:0] est_self_reg;
+  reg  [ 3:0] est_on_reg;
+  wire [16:0] est_agg_product = est_terms_reg * est_k_reg;
+  wire [16:0] est_agg_full = est_int8_reg ?
+      {2'd0, est_agg_product[16:2]} + {16'd0, |est_agg_product[1:0]} : est_agg_product;
   wire [10:0] est_vertices = est_entry_reg[`BW_CMDQ_NUM_VERTEX];
   wire [ 5:0] est_groups = est_vertices[10:5] + {5'd0, |est_vertices[4:0]};
   wire [22:0] est_comb_full = est_groups * est_comb_k_reg;
+
+  // Start and last byte of colptr, rowidx or sidx, coef and selfcoef
+  wire [31:0] est_start [0:3];
+  wire [31:0] est_last  [0:3];
+  assign est_start[0] = est_colptr_reg + {6'd0, est_vfirst_reg, 2'b00};
+  assign est_last[0]  = est_colptr_reg + {6'd0, est_vend_reg, 2'b11};
+  assign est_start[1] = est_rowidx_reg + {est_efirst_reg[29:0], 2'b00};
+  assign est_last[1]  = est_rowidx_reg + {est_elast_reg[29:0], 2'b11};
+  assign est_start[2] = est_coef_reg + {est_efirst_reg[30:0], 1'b0};
+  assign est_last[2]  = est_coef_reg + {est_elast_reg[30:0], 1'b1};
+  assign est_start[3] = est_self_reg + {7'd0, est_vfirst_reg, 1'b0};
+  assign est_last[3]  = est_self_reg + {7'd0, est_vlast_reg, 1'b1};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -385,23 +516,74 @@ module bw_cmd_plan (
       est_entry_reg  <= emit_entry;
       est_terms_reg  <= emit_terms;
       est_k_reg      <= k_agg;
+      est_int8_reg   <= k_int8;
       est_comb_k_reg <= k_comb;
+      est_slot_reg   <= k_slot;
+      est_keep_reg   <= k_keep;
+      est_vfirst_reg <= emit_vfirst;
+      est_vlast_reg  <= emit_vlast;
+      est_vend_reg   <= emit_vend;
+      est_efirst_reg <= emit_efirst;
+      est_elast_reg  <= emit_elast;
+      est_colptr_reg <= act_desc[`BW_D_COLPTR];
+      est_rowidx_reg <= k_sampled ? act_desc[`BW_D_COEF] : act_desc[`BW_D_ROWIDX];
+      est_coef_reg   <= act_desc[`BW_D_COEF];
+      est_self_reg   <= act_desc[`BW_D_SELFCOEF];
+      est_on_reg     <= {emit_coef_on && k_self, emit_coef_on && (emit_ecount != 13'd0),
+                         emit_ecount != 13'd0, !k_sampled};
     end
   end
 
-  // Queue push carries the larger estimate as the charge
-  wire est_bound = ({6'd0, est_agg_full} >= est_comb_full);
+  // Span stage: beats of each range and feature beats of every term
+  reg  [25:0] span_beats_reg [0:3];
+  reg  [ 3:0] span_on_reg;
+  reg  [18:0] span_feat_reg;
+  reg  [16:0] span_agg_reg;
+  reg  [22:0] span_comb_reg;
+  reg  [QW-1:0] span_entry_reg;
+  reg  [BW-1:0] span_keep_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      span_valid_reg <= 1'b0;
+    end else begin
+      span_valid_reg <= est_valid_reg && !ctx_clear[est_ctx_reg];
+    end
+    span_ctx_reg   <= est_ctx_reg;
+    span_entry_reg <= est_entry_reg;
+    span_on_reg    <= est_on_reg;
+    span_feat_reg  <= est_terms_reg * est_slot_reg;
+    span_agg_reg   <= est_agg_full;
+    span_comb_reg  <= est_comb_full;
+    span_keep_reg  <= est_keep_reg;
+    for (range_index = 0; range_index < 4; range_index = range_index + 1) begin
+      span_beats_reg[range_index] <= est_last[range_index][31:6] - est_start[range_index][31:6];
+    end
+  end
+
+  // Queue push carries the larger estimate as the charge and the bound of read beats
+  wire [BW-1:0] span_sum = (span_on_reg[0] ? span_beats_reg[0][BW-1:0] + 20'd1 : {BW{1'b0}}) +
+                           (span_on_reg[1] ? span_beats_reg[1][BW-1:0] + 20'd1 : {BW{1'b0}}) +
+                           (span_on_reg[2] ? span_beats_reg[2][BW-1:0] + 20'd1 : {BW{1'b0}}) +
+                           (span_on_reg[3] ? span_beats_reg[3][BW-1:0] + 20'd1 : {BW{1'b0}});
+  wire span_bound = ({6'd0, span_agg_reg} >= span_comb_reg);
+  wire [BW-1:0] span_total = span_sum + {1'b0, span_feat_reg};
+  wire [BW-1:0] span_need = span_total + 20'd8;
+  wire [15:0] span_depth = cfg_rd_depth[span_ctx_reg*16+:16];
   always @(posedge clk) begin
     if (!rst_n) begin
       push_valid_reg <= 1'b0;
     end else begin
-      push_valid_reg <= est_valid_reg && !ctx_clear[est_ctx_reg];
+      push_valid_reg <= span_valid_reg && !ctx_clear[span_ctx_reg];
     end
-    push_ctx_reg                       <= est_ctx_reg;
-    push_entry_reg                     <= est_entry_reg;
-    push_entry_reg[`BW_CMDQ_AGG_EST]   <= {3'd0, est_agg_full};
-    push_entry_reg[`BW_CMDQ_AGG_BOUND] <= est_bound;
-    push_entry_reg[`BW_CMDQ_CHARGE]    <= est_bound ? {6'd0, est_agg_full} : est_comb_full;
+    push_ctx_reg                       <= span_ctx_reg;
+    push_entry_reg                     <= span_entry_reg;
+    push_entry_reg[`BW_CMDQ_AGG_EST]   <= {3'd0, span_agg_reg};
+    push_entry_reg[`BW_CMDQ_AGG_BOUND] <= span_bound;
+    push_entry_reg[`BW_CMDQ_CHARGE]    <= span_bound ? {3'd0, span_agg_reg} : span_comb_reg[19:0];
+    push_entry_reg[`BW_CMDQ_RD_BEATS]  <= span_total;
+    push_entry_reg[`BW_CMDQ_RD_KEEP]   <= span_keep_reg;
+    push_entry_reg[`BW_CMDQ_RD_NEED]   <= (span_need > {4'd0, span_depth}) ? {4'd0, span_depth} : span_need;
   end
   assign q_in = push_entry_reg;
 
@@ -428,6 +610,7 @@ module bw_cmd_plan (
       );
       assign plan_busy[g] = (lstate_reg[g] != LS_NONE) || (slot_busy_reg[g] != {SLOTS{1'b0}}) ||
                                   q_valid[g] || (est_valid_reg && (est_ctx_reg == g)) ||
+                                  (span_valid_reg && (span_ctx_reg == g)) ||
                                   (push_valid_reg && (push_ctx_reg == g));
     end
   endgenerate
@@ -483,6 +666,9 @@ module bw_cmd_plan (
       beat_pending_reg  <= 1'b0;
       fault_valid_reg   <= 1'b0;
       div_first_reg     <= 1'b0;
+      setup_reg         <= SET_DIV;
+      vmax_seen_reg     <= 1'b0;
+      rdiv_seen_reg     <= 1'b0;
       for (c = 0; c < NCTX; c = c + 1) begin
         lstate_reg[c]       <= LS_NONE;
         slot_busy_reg[c]    <= {SLOTS{1'b0}};
@@ -548,7 +734,12 @@ module bw_cmd_plan (
               act_desc[`BW_D_SAMPLES],
               act_desc[`BW_D_NV]
             };
+            extra_reg[act_reg] <= {!d_fmt, d_slot, d_rate != 6'd0, 18'd0, {BW{1'b0}}};
+            setup_reg <= SET_DIV;
+            vmax_seen_reg <= 1'b0;
+            rdiv_seen_reg <= 1'b0;
             saved_reg[act_reg] <= {
+              18'd0,
               d_start,
               32'd0,
               act_desc[`BW_D_SAMPLED],
@@ -578,21 +769,50 @@ module bw_cmd_plan (
             slot_arrived_reg[act_reg] <= {2 * SLOTS{1'b0}};
             tail_slot_reg[act_reg] <= 2'd0;
           end
+          if (div_done && !div_first_reg) begin
+            const_reg[act_reg][K_VMAX+:11] <= div_vmax;
+            vmax_seen_reg <= 1'b1;
+          end
+          if (rdiv_done && !div_first_reg) begin
+            rdiv_seen_reg <= 1'b1;
+          end
+          // Step through the set-up once both dividers are running
+          if (!div_first_reg) begin
+          case (setup_reg)
+            SET_DIV: begin
+              if (rdiv_seen_reg && vmax_seen_reg) begin
+                setup_reg <= SET_CAP;
+              end
+            end
+            SET_CAP: begin
+              const_reg[act_reg][K_CAP+:CAPW] <= final_cap;
+              setup_reg <= SET_PRODUCT;
+            end
+            SET_PRODUCT: begin
+              need_product_reg <= set_unit * set_cap_now;
+              agg_product_reg <= set_agg_k * set_cap_now;
+              setup_reg <= SET_LIMITS;
+            end
+            default: begin
+              extra_reg[act_reg][BW+:18] <= comb_limit;
+              extra_reg[act_reg][0+:BW] <= keep_max;
+              lstate_reg[act_reg] <= LS_PLAN;
+              engine_reg <= E_IDLE;
+            end
+          endcase
+          end
           if (ctx_clear[act_reg] || ctx_stop[act_reg]) begin
             engine_reg <= E_IDLE;
-          end else if (div_done && !div_first_reg) begin
-            const_reg[act_reg][K_VMAX+:11] <= div_vmax;
-            lstate_reg[act_reg]            <= LS_PLAN;
-            engine_reg                     <= E_IDLE;
           end
         end
 
         E_LOAD: begin
-          {w_cons, w_last_x, w_have0, w_ent_left, w_head_slot,
+          {w_wu_comb, w_cons, w_last_x, w_have0, w_ent_left, w_head_slot,
                      w_x_valid, w_x, w_t, w_v, w_eprev, w_wu_nv, w_wu_edges,
                      w_wu_terms, w_wu_fv, w_wu_fe, w_cell_left, w_layer_first,
                      w_end_pending, w_hub, w_hub_left, w_hub_e, w_hub_first} <= saved_reg[act_reg];
           {k_cap, k_vmax, k_agg, k_comb, k_self, k_sampled, k_samples, k_nv} <= const_reg[act_reg];
+          {k_int8, k_slot, k_limited, k_comb_limit, k_keep} <= extra_reg[act_reg];
           beat_valid_reg <= 1'b0;
           beat_pending_reg <= 1'b0;
           engine_reg <= E_RUN;
@@ -642,12 +862,16 @@ module bw_cmd_plan (
                 w_hub_first <= 1'b1;
               end else begin
                 if (w_wu_nv == 11'd0) begin
+                  w_wu_comb  <= {1'b0, k_comb};
                   w_wu_fv    <= w_v;
                   w_wu_fe    <= w_eprev;
                   w_wu_nv    <= 11'd1;
                   w_wu_terms <= w_t[12:0];
                   w_wu_edges <= w_t[12:0] - {12'd0, k_self};
                 end else begin
+                  if (w_wu_nv[4:0] == 5'd0) begin
+                    w_wu_comb <= comb_after[17:0];
+                  end
                   w_wu_nv    <= w_wu_nv + 11'd1;
                   w_wu_terms <= w_wu_terms + w_t[12:0];
                   w_wu_edges <= w_wu_edges + w_t[12:0] - {12'd0, k_self};

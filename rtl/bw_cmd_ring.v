@@ -19,6 +19,7 @@ module bw_cmd_ring (
     input  wire [           `BW_NCTX-1:0] release_desc,
     output wire [           `BW_NCTX-1:0] desc_valid,
     output wire [`BW_NCTX*`BW_DESC_W-1:0] desc_flat,
+    output wire [`BW_NCTX*`BW_DESC_W-1:0] desc2_flat,
     output wire [`BW_NCTX*`BW_RING_W-1:0] desc_index,
     output wire [         `BW_NCTX*8-1:0] desc_seq,
     output wire [           `BW_NCTX-1:0] fetch_busy,
@@ -62,6 +63,7 @@ module bw_cmd_ring (
   reg     [  `BW_OFF_W-1:0] req_off_reg    [0:NCTX-1];
   reg     [  `BW_OFF_W-1:0] first_off_reg  [0:NCTX-1];
   reg     [ `BW_DESC_W-1:0] desc_reg       [0:NCTX-1];
+  reg     [ `BW_DESC_W-1:0] desc2_reg      [0:NCTX-1];
   reg     [         RW-1:0] index_reg      [0:NCTX-1];
   reg     [            7:0] seq_reg        [0:NCTX-1];
   reg     [            7:0] next_seq_reg   [0:NCTX-1];
@@ -112,6 +114,7 @@ module bw_cmd_ring (
       assign ring_head[g*RW+:RW] = head_reg[g];
       assign desc_valid[g] = (state_reg[g] == ST_HELD);
       assign desc_flat[g*`BW_DESC_W+:`BW_DESC_W] = desc_reg[g];
+      assign desc2_flat[g*`BW_DESC_W+:`BW_DESC_W] = desc2_reg[g];
       assign desc_index[g*RW+:RW] = index_reg[g];
       assign desc_seq[g*8+:8] = seq_reg[g];
       assign fetch_busy[g] = (state_reg[g] != ST_IDLE) && (state_reg[g] != ST_STOP);
@@ -219,8 +222,13 @@ module bw_cmd_ring (
         chk_second_reg[lane] <= check_second[lane];
         chk_mlp_reg[lane] <= cap_data_reg[lane][`BW_D_MLP_NEXT];
         chk_code_reg[lane] <= check_code[lane];
+        // Keep the chained descriptor, or zero for a layer without one
         if (cap_valid_reg[lane] && check_match[lane] && !check_second[lane]) begin
-          desc_reg[cap_ctx_reg[lane]] <= cap_data_reg[lane];
+          desc_reg[cap_ctx_reg[lane]]  <= cap_data_reg[lane];
+          desc2_reg[cap_ctx_reg[lane]] <= {`BW_DESC_W{1'b0}};
+        end
+        if (cap_valid_reg[lane] && check_match[lane] && check_second[lane]) begin
+          desc2_reg[cap_ctx_reg[lane]] <= cap_data_reg[lane];
         end
       end
 

@@ -10,7 +10,8 @@ module bw_cmd_sched #(
     parameter QW        = `BW_CMDQ_W,
     parameter HOLD      = 3,
     parameter COUNT_W   = 8,
-    parameter LOOKAHEAD = 4096
+    parameter LOOKAHEAD = 4096,
+    parameter AVAIL_W   = 20
 ) (
     input wire clk,
     input wire rst_n,
@@ -42,12 +43,23 @@ module bw_cmd_sched #(
     input wire [`BW_CHARGE_W-1:0] s_retire_est,
     input wire                    s_retire_bound,
     input wire [`BW_CHARGE_W-1:0] s_retire_cycles,
+    input wire [`BW_CHARGE_W-1:0] s_retire_charge,
+    input wire [`BW_CHARGE_W-1:0] s_retire_beats,
 
     input wire             done_valid,
     input wire [CTX_W-1:0] done_ctx,
 
-    input wire [NCTX-1:0] rd_debt,
-    input wire [NCTX-1:0] wr_debt,
+    input wire [        NCTX-1:0] wr_debt,
+    input wire [        NCTX-1:0] rd_limited,
+    input wire [NCTX*AVAIL_W-1:0] rd_avail,
+
+    // Read reservations and refunds to the token buckets
+    output wire                    m_resv_valid,
+    output wire [       CTX_W-1:0] m_resv_ctx,
+    output wire [`BW_CHARGE_W-1:0] m_resv_beats,
+    output wire                    m_refund_valid,
+    output wire [       CTX_W-1:0] m_refund_ctx,
+    output wire [`BW_CHARGE_W-1:0] m_refund_left,
 
     output reg  [NCTX-1:0] release_desc,
     output wire [NCTX-1:0] layer_out,
@@ -66,15 +78,25 @@ module bw_cmd_sched #(
 
   localparam CHW = `BW_CMDQ_CHARGE_W;
   localparam FLIGHT_W = 24;
+  localparam BEATS_W = `BW_CMDQ_BEATS_W;
+  localparam RESV_W = 28;
 
   integer c;
   integer k;
+  integer r;
   genvar g;
 
   reg signed [    DEF_W-1:0] deficit_reg      [0:NCTX-1];
   reg signed [   CORR_W-1:0] pend_reg         [0:NCTX-1];
   reg        [ FLIGHT_W-1:0] flight_reg       [0:NCTX-1];
   reg        [  COUNT_W-1:0] count_reg        [0:NCTX-1];
+  reg        [   RESV_W-1:0] resv_flight_reg  [0:NCTX-1];
+  reg                        resv_valid_reg;
+  reg        [    CTX_W-1:0] resv_ctx_reg;
+  reg        [  BEATS_W-1:0] resv_beats_reg;
+  reg                        refund_valid_reg;
+  reg        [    CTX_W-1:0] refund_ctx_reg;
+  reg        [  BEATS_W-1:0] refund_left_reg;
   reg        [         23:0] credit_of_reg    [0:NCTX-1];
   reg        [     NCTX-1:0] layer_out_reg;
 
@@ -108,22 +130,31 @@ module bw_cmd_sched #(
         credit_of_reg[g] <= weight_one * cfg_quantum;
       end
 
-      // A context holding two or more work units and a turn's credit of aggregation
-      // estimate in flight waits for them, so its dispatches stay close to the engine. The
-      // floor keeps enough work ahead of the engine to cover the edge and feature fetch.
+      // A context holding two or more work units and a turn's credit of charge in flight
+      // waits for them, so its dispatches stay close to the engine. The floor keeps enough
+      // work ahead of the engine to cover the edge and feature fetch.
       assign limit_of[g] = (credit_of_reg[g] < LOOKAHEAD) ? LOOKAHEAD : credit_of_reg[g];
       assign held[g] = (count_reg[g] > {{(COUNT_W - 2) {1'b0}}, 2'd1}) &&
                        (flight_reg[g] >= limit_of[g]);
     end
   endgenerate
 
-  // Queue heads
-  wire [  QW-1:0] head_of  [0:NCTX-1];
-  wire [NCTX-1:0] eligible;
+  // Queue heads, and read beats available once the reservation of the last load is counted
+  wire [       QW-1:0] head_of  [0:NCTX-1];
+  wire signed [AVAIL_W:0] avail_of [0:NCTX-1];
+  wire [     NCTX-1:0] resv_ok;
+  wire [     NCTX-1:0] eligible;
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_head
-      assign head_of[g] = q_data[g*QW+:QW];
-      assign eligible[g] = q_valid[g] && !ctx_clear[g] && !rd_debt[g] && !wr_debt[g] &&
+      wire [BEATS_W-1:0] pend = (resv_valid_reg && (resv_ctx_reg == g)) ? resv_beats_reg :
+                                                                           {BEATS_W{1'b0}};
+      wire [QW-1:0] head_here = q_data[g*QW+:QW];
+      wire [BEATS_W-1:0] need = head_here[`BW_CMDQ_RD_NEED];
+      assign head_of[g] = head_here;
+      assign avail_of[g] = $signed({rd_avail[g*AVAIL_W+AVAIL_W-1], rd_avail[g*AVAIL_W+:AVAIL_W]}) -
+                           $signed({1'b0, pend});
+      assign resv_ok[g] = !rd_limited[g] || (avail_of[g] >= $signed({1'b0, need}));
+      assign eligible[g] = q_valid[g] && !ctx_clear[g] && resv_ok[g] && !wr_debt[g] &&
                                  !held[g] &&
                                  !(head_of[g][`BW_CMDQ_LAYER_FIRST] && layer_out_reg[g]);
       assign deficit_flat[g*DEF_W+:DEF_W] = deficit_reg[g];
@@ -168,12 +199,21 @@ module bw_cmd_sched #(
   wire signed [DEF_W-1:0] def_after = deficit - $signed({{(DEF_W - CHW) {1'b0}}, charge});
   wire positive = (deficit > 0);
   wire after_positive = (def_after > 0);
-  wire in_debt = rd_debt[turn_reg] || wr_debt[turn_reg];
+  wire in_debt = wr_debt[turn_reg];
+
+  // A read-limited load that leaves less than the layer's largest need closes the interval,
+  // because a later work unit could not be dispatched to close it
+  wire [BEATS_W-1:0] beats = head[`BW_CMDQ_RD_BEATS];
+  wire [BEATS_W-1:0] keep = head[`BW_CMDQ_RD_KEEP];
+  wire signed [AVAIL_W:0] avail_turn = avail_of[turn_reg];
+  wire signed [AVAIL_W+1:0] avail_after = {avail_turn[AVAIL_W], avail_turn} - $signed({2'b0, beats});
+  wire resv_short = rd_limited[turn_reg] && (avail_after < $signed({2'b0, keep}));
+  wire resv_turn = resv_ok[turn_reg];
   wire barrier = head[`BW_CMDQ_LAYER_FIRST] && layer_out_reg[turn_reg];
 
   // In-flight limit reached by this load
-  wire [FLIGHT_W-1:0] agg_est = {4'd0, head[`BW_CMDQ_AGG_EST]};
-  wire [FLIGHT_W:0] flight_after = {1'b0, flight_reg[turn_reg]} + {1'b0, agg_est};
+  wire [FLIGHT_W-1:0] load_charge = {4'd0, head[`BW_CMDQ_CHARGE]};
+  wire [FLIGHT_W:0] flight_after = {1'b0, flight_reg[turn_reg]} + {1'b0, load_charge};
   wire held_now = held[turn_reg];
   wire held_after = (count_reg[turn_reg] != {COUNT_W{1'b0}}) &&
                     (flight_after >= {1'b0, limit_of[turn_reg]});
@@ -195,15 +235,18 @@ module bw_cmd_sched #(
   // it takes one more work unit once another context waits
   wire held_stop = held_now && !(iv_open_reg && others_waiting);
   wire can_go   = in_turn && q_valid[turn_reg] && positive && !barrier && !held_stop &&
-                    (!out_valid_reg || out_ready) && (iv_open_reg || (half_ok != 2'b00));
+                    resv_turn && (!out_valid_reg || out_ready) &&
+                    (iv_open_reg || (half_ok != 2'b00));
   wire end_turn = ((!after_positive || held_after) && others_waiting) || in_debt ||
-                  head[`BW_CMDQ_LAYER_LAST];
+                  resv_short || head[`BW_CMDQ_LAYER_LAST];
 
   // A context alone keeps its interval open and takes the next round's credit at once, so a
   // single tenant fills whole halves; the credit is added again until the deficit is positive
   wire refill_now = !after_positive && !end_turn;
   wire refill_wait = in_turn && !positive && iv_open_reg;
-  wire idle_end = in_turn && (((!positive || held_now) && !iv_open_reg) || barrier);
+  wire idle_end = in_turn &&
+                  (((!positive || held_now || (q_valid[turn_reg] && !resv_turn)) && !iv_open_reg) ||
+                   barrier);
   wire signed [DEF_W-1:0] credit_signed = $signed({{(DEF_W - 24) {1'b0}}, credit_reg});
 
   assign out_valid    = out_valid_reg;
@@ -236,9 +279,29 @@ module bw_cmd_sched #(
 
   // Work units in flight from load to retire
   wire retire_live = s_retire_valid && !ctx_clear[s_retire_ctx];
-  wire [FLIGHT_W-1:0] retire_est_flight = {4'd0, s_retire_est};
+  wire [FLIGHT_W-1:0] retire_charge = {4'd0, s_retire_charge};
+  wire [RESV_W-1:0] retire_beats = {{(RESV_W - `BW_CHARGE_W) {1'b0}}, s_retire_beats};
+  wire [RESV_W-1:0] load_beats = {{(RESV_W - BEATS_W) {1'b0}}, beats};
+
   wire [NCTX-1:0] load_of = {NCTX{can_go}} & turn_onehot;
   wire [NCTX-1:0] retire_of = {NCTX{retire_live}} & ({{(NCTX - 1) {1'b0}}, 1'b1} << s_retire_ctx);
+
+  // Reservation of every load, and what stays reserved for a context after each retire
+  reg [RESV_W-1:0] resv_next [0:NCTX-1];
+  always @* begin
+    for (r = 0; r < NCTX; r = r + 1) begin
+      resv_next[r] = resv_flight_reg[r] + (load_of[r] ? load_beats : {RESV_W{1'b0}}) -
+                     (retire_of[r] ? retire_beats : {RESV_W{1'b0}});
+    end
+  end
+  wire [RESV_W-1:0] left_now = resv_next[s_retire_ctx];
+
+  assign m_resv_valid   = resv_valid_reg;
+  assign m_resv_ctx     = resv_ctx_reg;
+  assign m_resv_beats   = resv_beats_reg;
+  assign m_refund_valid = refund_valid_reg;
+  assign m_refund_ctx   = refund_ctx_reg;
+  assign m_refund_left  = refund_left_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -259,20 +322,33 @@ module bw_cmd_sched #(
         pend_reg[c]    <= {CORR_W{1'b0}};
         flight_reg[c]  <= {FLIGHT_W{1'b0}};
         count_reg[c]   <= {COUNT_W{1'b0}};
+        resv_flight_reg[c] <= {RESV_W{1'b0}};
       end
+      resv_valid_reg   <= 1'b0;
+      refund_valid_reg <= 1'b0;
     end else begin
       // Count the estimate in flight per context
       for (c = 0; c < NCTX; c = c + 1) begin
         if (load_of[c] && !retire_of[c]) begin
-          flight_reg[c] <= flight_reg[c] + agg_est;
+          flight_reg[c] <= flight_reg[c] + load_charge;
           count_reg[c]  <= count_reg[c] + 1'b1;
         end else if (load_of[c]) begin
-          flight_reg[c] <= flight_reg[c] + agg_est - retire_est_flight;
+          flight_reg[c] <= flight_reg[c] + load_charge - retire_charge;
         end else if (retire_of[c]) begin
-          flight_reg[c] <= flight_reg[c] - retire_est_flight;
+          flight_reg[c] <= flight_reg[c] - retire_charge;
           count_reg[c]  <= count_reg[c] - 1'b1;
         end
+        resv_flight_reg[c] <= resv_next[c];
       end
+
+      // Report reservations and refunds one cycle after the load and the retire
+      resv_valid_reg   <= can_go;
+      resv_ctx_reg     <= turn_reg;
+      resv_beats_reg   <= beats;
+      refund_valid_reg <= retire_live;
+      refund_ctx_reg   <= s_retire_ctx;
+      refund_left_reg  <= (left_now[RESV_W-1:BEATS_W] != {(RESV_W - BEATS_W) {1'b0}}) ?
+                          {BEATS_W{1'b1}} : left_now[BEATS_W-1:0];
 
       // Hold a half just opened until the pipe shows it taken
       for (k = 0; k < 2; k = k + 1) begin
@@ -365,6 +441,7 @@ module bw_cmd_sched #(
           pend_reg[c]      <= {CORR_W{1'b0}};
           flight_reg[c]    <= {FLIGHT_W{1'b0}};
           count_reg[c]     <= {COUNT_W{1'b0}};
+          resv_flight_reg[c] <= {RESV_W{1'b0}};
           layer_out_reg[c] <= 1'b0;
           if (out_valid_reg && (out_ctx_reg == c[CTX_W-1:0]) && !can_go) begin
             out_valid_reg <= 1'b0;

@@ -15,9 +15,13 @@
 `define BW_CMDQ_GRID_END      109
 `define BW_CMDQ_AGG_EST       129:110
 `define BW_CMDQ_AGG_BOUND     130
-`define BW_CMDQ_CHARGE        153:131
-`define BW_CMDQ_W             154
-`define BW_CMDQ_CHARGE_W      23
+`define BW_CMDQ_CHARGE        150:131
+`define BW_CMDQ_RD_BEATS      170:151
+`define BW_CMDQ_RD_KEEP       190:171
+`define BW_CMDQ_RD_NEED       210:191
+`define BW_CMDQ_W             211
+`define BW_CMDQ_CHARGE_W      20
+`define BW_CMDQ_BEATS_W       20
 `define BW_CMDQ_DEPTH         4
 `define BW_CMDQ_LEVEL_W       3
 

@@ -165,7 +165,6 @@
 `define BW_REG_BANK_MASK0  16'h0018
 `define BW_REG_BANK_MASK1  16'h001C
 `define BW_REG_AGING       16'h0020
-`define BW_REG_DEBT_FLOOR  16'h0024
 `define BW_REG_IRQ_STATUS  16'h0028
 `define BW_ID_VALUE        32'h4257_0100
 
@@ -202,7 +201,6 @@
 `define BW_BANK_MASK0_RESET 32'h0000_0002
 `define BW_BANK_MASK1_RESET 32'h0000_0004
 `define BW_AGING_RESET     16'd512
-`define BW_DEBT_FLOOR_RESET 16'd4096
 
 
 // Work-unit info vector, carried from bw_cmd to bw_post
@@ -226,6 +224,8 @@
 `define BW_WUI_AGG_BOUND      686
 `define BW_WUI_LAYER_SEQ      694:687
 `define BW_WUI_DESC2          1206:695
-`define BW_WUI_W           1207
+`define BW_WUI_CHARGE         1226:1207
+`define BW_WUI_RD_BEATS       1246:1227
+`define BW_WUI_W           1247
 
 `endif

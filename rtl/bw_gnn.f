@@ -14,6 +14,7 @@ rtl/bw_marb.v
 rtl/bw_rob.v
 rtl/bw_cmd_check.v
 rtl/bw_cmd_vmax.v
+rtl/bw_cmd_div.v
 rtl/bw_cmd_ring.v
 rtl/bw_cmd_plan.v
 rtl/bw_cmd_sched.v

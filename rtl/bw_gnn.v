@@ -127,9 +127,8 @@ module bw_gnn (
     wire [31:0]                            cfg_bank_mask0;
     wire [31:0]                            cfg_bank_mask1;
     wire [15:0]                            cfg_aging;
-    wire [15:0]                            cfg_debt_floor;
 
-    // Doorbells, completions, debt
+    // Doorbells, completions, token buckets
     wire                                   db_valid;
     wire [`BW_CTX_W-1:0]                   db_ctx;
     wire [`BW_RING_W-1:0]                  db_tail;
@@ -138,8 +137,14 @@ module bw_gnn (
     wire                                   done_valid;
     wire [`BW_CTX_W-1:0]                   done_ctx;
     wire [`BW_RING_W-1:0]                  done_ring_idx;
-    wire [`BW_NCTX-1:0]                    rd_debt;
     wire [`BW_NCTX-1:0]                    wr_debt;
+    wire [`BW_NCTX*`BW_CHARGE_W-1:0]       rd_avail;
+    wire                                   resv_valid;
+    wire [`BW_CTX_W-1:0]                   resv_ctx;
+    wire [`BW_CHARGE_W-1:0]                resv_beats;
+    wire                                   refund_valid;
+    wire [`BW_CTX_W-1:0]                   refund_ctx;
+    wire [`BW_CHARGE_W-1:0]                refund_left;
 
     // Faults
     wire                                   cmd_fault_valid;
@@ -457,7 +462,6 @@ module bw_gnn (
         .cfg_bank_mask0   (cfg_bank_mask0),
         .cfg_bank_mask1   (cfg_bank_mask1),
         .cfg_aging        (cfg_aging),
-        .cfg_debt_floor   (cfg_debt_floor),
         .db_valid         (db_valid),
         .db_ctx           (db_ctx),
         .db_tail          (db_tail),
@@ -529,6 +533,8 @@ module bw_gnn (
         .cfg_win_base      (cfg_win_base),
         .cfg_quantum       (cfg_quantum),
         .cfg_wu_cap        (cfg_wu_cap),
+        .cfg_rd_rate       (cfg_rd_rate),
+        .cfg_rd_depth      (cfg_rd_depth),
         .db_valid          (db_valid),
         .db_ctx            (db_ctx),
         .db_tail           (db_tail),
@@ -584,10 +590,18 @@ module bw_gnn (
         .s_retire_est      (retire_est),
         .s_retire_bound    (retire_bound),
         .s_retire_cycles   (retire_cycles),
+        .s_retire_charge   (wudone_info[`BW_WUI_CHARGE]),
+        .s_retire_beats    (wudone_info[`BW_WUI_RD_BEATS]),
         .done_valid        (done_valid),
         .done_ctx          (done_ctx),
-        .rd_debt           (rd_debt),
         .wr_debt           (wr_debt),
+        .rd_avail          (rd_avail),
+        .m_resv_valid      (resv_valid),
+        .m_resv_ctx        (resv_ctx),
+        .m_resv_beats      (resv_beats),
+        .m_refund_valid    (refund_valid),
+        .m_refund_ctx      (refund_ctx),
+        .m_refund_left     (refund_left),
         .fault_valid       (cmd_fault_valid),
         .fault_ctx         (cmd_fault_ctx),
         .fault_code        (cmd_fault_code),
@@ -949,7 +963,12 @@ module bw_gnn (
         .cfg_bank_mask0 (cfg_bank_mask0),
         .cfg_bank_mask1 (cfg_bank_mask1),
         .cfg_aging      (cfg_aging),
-        .cfg_debt_floor (cfg_debt_floor),
+        .s_resv_valid   (resv_valid),
+        .s_resv_ctx     (resv_ctx),
+        .s_resv_beats   (resv_beats),
+        .s_refund_valid (refund_valid),
+        .s_refund_ctx   (refund_ctx),
+        .s_refund_left  (refund_left),
         .s_rd_valid     (chk_rd_valid),
         .s_rd_ready     (chk_rd_ready),
         .s_rd_ctx       (chk_rd_ctx),
@@ -1017,7 +1036,7 @@ module bw_gnn (
         .m_w1_data      (w1_data),
         .m_w1_strb      (w1_strb),
         .m_w1_last      (w1_last),
-        .rd_debt        (rd_debt),
+        .rd_avail       (rd_avail),
         .wr_debt        (wr_debt),
         .idle           (marb_idle)
     );

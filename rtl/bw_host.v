@@ -46,7 +46,6 @@ module bw_host (
     output wire [                            31:0] cfg_bank_mask0,
     output wire [                            31:0] cfg_bank_mask1,
     output wire [                            15:0] cfg_aging,
-    output wire [                            15:0] cfg_debt_floor,
 
     // Doorbells and ring state
     output wire                           db_valid,
@@ -156,7 +155,6 @@ module bw_host (
   reg  [            31:0] bank_mask0_reg;
   reg  [            31:0] bank_mask1_reg;
   reg  [            15:0] aging_reg;
-  reg  [            15:0] debt_floor_reg;
 
   // Doorbell pulse
   reg                     db_valid_reg;
@@ -286,7 +284,6 @@ module bw_host (
       bank_mask0_reg <= `BW_BANK_MASK0_RESET;
       bank_mask1_reg <= `BW_BANK_MASK1_RESET;
       aging_reg      <= `BW_AGING_RESET;
-      debt_floor_reg <= `BW_DEBT_FLOOR_RESET;
     end else if (wr_gwrite) begin
       case (wr_word)
         `BW_REG_QUIESCE:    quiesce_reg <= w_data_reg[0];
@@ -296,7 +293,6 @@ module bw_host (
         `BW_REG_BANK_MASK0: bank_mask0_reg <= w_data_reg;
         `BW_REG_BANK_MASK1: bank_mask1_reg <= w_data_reg;
         `BW_REG_AGING:      aging_reg <= w_data_reg[15:0];
-        `BW_REG_DEBT_FLOOR: debt_floor_reg <= w_data_reg[15:0];
         default: begin
         end
       endcase
@@ -663,7 +659,6 @@ module bw_host (
       `BW_REG_BANK_MASK0: global_rdata = bank_mask0_reg;
       `BW_REG_BANK_MASK1: global_rdata = bank_mask1_reg;
       `BW_REG_AGING:      global_rdata = {16'd0, aging_reg};
-      `BW_REG_DEBT_FLOOR: global_rdata = {16'd0, debt_floor_reg};
       `BW_REG_IRQ_STATUS: global_rdata = {24'd0, pending};
       default:            global_rdata = 32'd0;
     endcase
@@ -687,7 +682,6 @@ module bw_host (
   assign cfg_bank_mask0 = bank_mask0_reg;
   assign cfg_bank_mask1 = bank_mask1_reg;
   assign cfg_aging      = aging_reg;
-  assign cfg_debt_floor = debt_floor_reg;
 
   // Byte strobes and address bits [1:0] are ignored, and acknowledgements carry their context in the tag
   wire unused_inputs = &{1'b0, s_axil_wstrb, aw_addr_reg[1:0], ar_addr_reg[1:0],

@@ -18,7 +18,14 @@ module bw_marb #(
     input  wire [31:0]                            cfg_bank_mask0,
     input  wire [31:0]                            cfg_bank_mask1,
     input  wire [15:0]                            cfg_aging,
-    input  wire [15:0]                            cfg_debt_floor,
+
+    // Read reservations at dispatch and what stays reserved after each retire, from bw_cmd
+    input  wire                                   s_resv_valid,
+    input  wire [`BW_CTX_W-1:0]                   s_resv_ctx,
+    input  wire [`BW_CHARGE_W-1:0]                s_resv_beats,
+    input  wire                                   s_refund_valid,
+    input  wire [`BW_CTX_W-1:0]                   s_refund_ctx,
+    input  wire [`BW_CHARGE_W-1:0]                s_refund_left,
 
     // Checked reads from bw_mpu, lane index is the requester
     input  wire [`BW_NRD-1:0]                     s_rd_valid,
@@ -95,16 +102,21 @@ module bw_marb #(
     output wire [`BW_STRB_W-1:0]                  m_w1_strb,
     output wire                                   m_w1_last,
 
-    // Token debt flags to bw_cmd
-    output wire [`BW_NCTX-1:0]                    rd_debt,
+    // Read beats free to reserve and write debt, to bw_cmd
+    output wire [`BW_NCTX*`BW_CHARGE_W-1:0]       rd_avail,
     output wire [`BW_NCTX-1:0]                    wr_debt,
 
     output wire [`BW_NCTX-1:0]                    idle
 );
 
-    // Levels are signed. A held context issues at most the requests already presented and the
-    // bursts of a killed context, so the level stays far above -2^18 with a 16-bit floor.
+    // Levels are signed. Writes are never held, so a write level can fall by whole bursts
+    // below zero before bw_cmd stops dispatching; 19 bits leave room for far more than that.
     localparam LEVEL_W = 19;
+    localparam AVAIL_W = `BW_CHARGE_W;
+
+    // Beats kept free for descriptor, colptr and weight reads chosen before the level showed
+    // the previous ones: two cycles of two-beat reads on both ports
+    localparam [AVAIL_W-1:0] SLACK = 20'd8;
 
     // Select port and bank from address bits 38..7
     function port_of;
@@ -181,11 +193,9 @@ module bw_marb #(
     wire [`BW_USER_W-1:0]  wr_stream = s_wr_stream[wr_lane * `BW_USER_W +: `BW_USER_W];
     wire [`BW_REQ_W-1:0]   wr_req    = {{(`BW_REQ_W - 1){1'b0}}, wr_lane};
 
-    // Token buckets hold a context below its debt floor
-    reg [`BW_NCTX-1:0] rd_held_reg;
-    reg [`BW_NCTX-1:0] wr_held_reg;
-    reg [`BW_NCTX-1:0] rd_debt_reg;
-    reg [`BW_NCTX-1:0] wr_debt_reg;
+    // Read buckets hold descriptor, colptr and weight reads when nothing is free
+    wire [`BW_NCTX-1:0] rd_held;
+    reg  [`BW_NCTX-1:0] wr_debt_reg;
 
     wire [`BW_NCTX-1:0] busy0;
     wire [`BW_NCTX-1:0] busy1;
@@ -197,8 +207,7 @@ module bw_marb #(
         .clk         (clk),
         .rst_n       (rst_n),
         .ctx_kill    (ctx_kill),
-        .rd_held     (rd_held_reg),
-        .wr_held     (wr_held_reg),
+        .rd_held     (rd_held),
         .cfg_aging   (cfg_aging),
         .s_rd_valid  (rd_ins0 & s_rd_ready),
         .s_rd_room   (rd_room0),
@@ -246,8 +255,7 @@ module bw_marb #(
         .clk         (clk),
         .rst_n       (rst_n),
         .ctx_kill    (ctx_kill),
-        .rd_held     (rd_held_reg),
-        .wr_held     (wr_held_reg),
+        .rd_held     (rd_held),
         .cfg_aging   (cfg_aging),
         .s_rd_valid  (rd_ins1 & s_rd_ready),
         .s_rd_room   (rd_room1),
@@ -377,8 +385,14 @@ module bw_marb #(
     reg [`BW_CTX_W-1:0]   wr_ctx1;
     reg                   rd_two0;
     reg                   rd_two1;
+    reg                   rd_resv0;
+    reg                   rd_resv1;
     reg [`BW_WRLEN_W-1:0] wr_len0;
     reg [`BW_WRLEN_W-1:0] wr_len1;
+
+    // Edge and gather reads spend beats reserved at dispatch
+    wire issue_resv0 = (m_ar0_req == `BW_RD_EDGE) || (m_ar0_req == `BW_RD_GATHER);
+    wire issue_resv1 = (m_ar1_req == `BW_RD_EDGE) || (m_ar1_req == `BW_RD_GATHER);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -392,14 +406,16 @@ module bw_marb #(
             wr_fire0 <= m_aw0_valid && m_aw0_ready;
             wr_fire1 <= m_aw1_valid && m_aw1_ready;
         end
-        rd_ctx0 <= m_ar0_ctx;
-        rd_ctx1 <= m_ar1_ctx;
-        wr_ctx0 <= m_aw0_ctx;
-        wr_ctx1 <= m_aw1_ctx;
-        rd_two0 <= m_ar0_two;
-        rd_two1 <= m_ar1_two;
-        wr_len0 <= m_aw0_len;
-        wr_len1 <= m_aw1_len;
+        rd_ctx0  <= m_ar0_ctx;
+        rd_ctx1  <= m_ar1_ctx;
+        wr_ctx0  <= m_aw0_ctx;
+        wr_ctx1  <= m_aw1_ctx;
+        rd_two0  <= m_ar0_two;
+        rd_two1  <= m_ar1_two;
+        rd_resv0 <= issue_resv0;
+        rd_resv1 <= issue_resv1;
+        wr_len0  <= m_aw0_len;
+        wr_len1  <= m_aw1_len;
     end
 
     // Refill every 16 cycles
@@ -417,8 +433,8 @@ module bw_marb #(
 
     reg [LEVEL_W-1:0] rd_level_reg [0:`BW_NCTX-1];
     reg [LEVEL_W-1:0] wr_level_reg [0:`BW_NCTX-1];
-
-    wire [LEVEL_W-1:0] floor_level = -{{(LEVEL_W - 16){1'b0}}, cfg_debt_floor};
+    reg [AVAIL_W-1:0] rd_resv_reg  [0:`BW_NCTX-1];
+    reg [AVAIL_W-1:0] rd_avail_reg [0:`BW_NCTX-1];
 
     generate
         for (g = 0; g < `BW_NCTX; g = g + 1) begin : g_bucket
@@ -427,8 +443,13 @@ module bw_marb #(
             wire [15:0] rd_depth = cfg_rd_depth[g * 16 +: 16];
             wire [15:0] wr_depth = cfg_wr_depth[g * 16 +: 16];
 
-            wire [2:0] rd_spent = ((rd_fire0 && rd_ctx0 == g) ? (rd_two0 ? 3'd2 : 3'd1) : 3'd0) +
-                                  ((rd_fire1 && rd_ctx1 == g) ? (rd_two1 ? 3'd2 : 3'd1) : 3'd0);
+            wire [1:0] beats0 = rd_two0 ? 2'd2 : 2'd1;
+            wire [1:0] beats1 = rd_two1 ? 2'd2 : 2'd1;
+            wire       mine0  = rd_fire0 && (rd_ctx0 == g);
+            wire       mine1  = rd_fire1 && (rd_ctx1 == g);
+            wire [2:0] rd_spent = (mine0 ? {1'b0, beats0} : 3'd0) + (mine1 ? {1'b0, beats1} : 3'd0);
+            wire [2:0] rd_resv_spent = ((mine0 && rd_resv0) ? {1'b0, beats0} : 3'd0) +
+                                       ((mine1 && rd_resv1) ? {1'b0, beats1} : 3'd0);
             wire [5:0] wr_spent = ((wr_fire0 && wr_ctx0 == g) ? {1'b0, wr_len0} + 6'd1 : 6'd0) +
                                   ((wr_fire1 && wr_ctx1 == g) ? {1'b0, wr_len1} + 6'd1 : 6'd0);
 
@@ -443,36 +464,64 @@ module bw_marb #(
             // Keep a bucket at its depth when the rate is unlimited, and never above it
             wire rd_over = !rd_sum[LEVEL_W-1] && (rd_sum > rd_cap);
             wire wr_over = !wr_sum[LEVEL_W-1] && (wr_sum > wr_cap);
+            wire rd_free = (rd_rate == 6'd0);
+            wire [LEVEL_W-1:0] rd_level_next = (rd_free || rd_over) ? rd_cap : rd_sum;
+
+            // Reserved beats fall with every edge or gather beat, are cut to what the work
+            // units still in flight reserved at each retire, and rise with each reservation
+            wire resv_here   = s_resv_valid && (s_resv_ctx == g);
+            wire refund_here = s_refund_valid && (s_refund_ctx == g);
+            wire [AVAIL_W-1:0] resv_spent = {{(AVAIL_W - 3){1'b0}}, rd_resv_spent};
+            wire [AVAIL_W-1:0] resv_used = (rd_resv_reg[g] > resv_spent) ?
+                                           rd_resv_reg[g] - resv_spent : {AVAIL_W{1'b0}};
+            wire [AVAIL_W-1:0] resv_cut = (refund_here && (s_refund_left < resv_used)) ?
+                                          s_refund_left : resv_used;
+            wire [AVAIL_W-1:0] resv_next = resv_cut + (resv_here ? s_resv_beats : {AVAIL_W{1'b0}});
+
+            // Free beats are the level less the reserved beats, saturated to the output width
+            wire signed [AVAIL_W+1:0] avail_wide = $signed({{(AVAIL_W + 2 - LEVEL_W){rd_level_next[LEVEL_W-1]}},
+                                                             rd_level_next}) -
+                                                   $signed({2'b00, resv_next});
+            wire avail_low  = avail_wide < -$signed({3'b001, {(AVAIL_W - 1){1'b0}}});
+            wire avail_high = avail_wide > $signed({3'b000, {(AVAIL_W - 1){1'b1}}});
+            wire [AVAIL_W-1:0] avail_next = rd_free ? {1'b0, {(AVAIL_W - 1){1'b1}}} :
+                                            avail_low ? {1'b1, {(AVAIL_W - 1){1'b0}}} :
+                                            avail_high ? {1'b0, {(AVAIL_W - 1){1'b1}}} :
+                                            avail_wide[AVAIL_W-1:0];
+
+            // Hold the other reads while the free beats, less a reservation arriving now, are
+            // below the slack
+            wire signed [AVAIL_W+1:0] avail_now = $signed({{2{rd_avail_reg[g][AVAIL_W-1]}}, rd_avail_reg[g]}) -
+                                                  $signed({2'b00, resv_here ? s_resv_beats : {AVAIL_W{1'b0}}});
+            assign rd_held[g] = !rd_free && (avail_now < $signed({2'b00, SLACK}));
+            assign rd_avail[g * AVAIL_W +: AVAIL_W] = rd_avail_reg[g];
 
             always @(posedge clk) begin
                 if (!rst_n) begin
                     rd_level_reg[g] <= {LEVEL_W{1'b0}};
                     wr_level_reg[g] <= {LEVEL_W{1'b0}};
-                    rd_debt_reg[g]  <= 1'b0;
+                    rd_resv_reg[g]  <= {AVAIL_W{1'b0}};
+                    rd_avail_reg[g] <= {AVAIL_W{1'b0}};
                     wr_debt_reg[g]  <= 1'b0;
-                    rd_held_reg[g]  <= 1'b0;
-                    wr_held_reg[g]  <= 1'b0;
                 end else begin
-                    if (rd_rate == 6'd0 || rd_over) begin
-                        rd_level_reg[g] <= rd_cap;
-                    end else begin
-                        rd_level_reg[g] <= rd_sum;
-                    end
+                    rd_level_reg[g] <= rd_level_next;
                     if (wr_rate == 6'd0 || wr_over) begin
                         wr_level_reg[g] <= wr_cap;
                     end else begin
                         wr_level_reg[g] <= wr_sum;
                     end
-                    rd_debt_reg[g] <= rd_level_reg[g][LEVEL_W-1];
-                    wr_debt_reg[g] <= wr_level_reg[g][LEVEL_W-1];
-                    rd_held_reg[g] <= $signed(rd_level_reg[g]) < $signed(floor_level);
-                    wr_held_reg[g] <= $signed(wr_level_reg[g]) < $signed(floor_level);
+                    if (ctx_kill[g] || rd_free) begin
+                        rd_resv_reg[g]  <= {AVAIL_W{1'b0}};
+                    end else begin
+                        rd_resv_reg[g]  <= resv_next;
+                    end
+                    rd_avail_reg[g] <= avail_next;
+                    wr_debt_reg[g]  <= wr_level_reg[g][LEVEL_W-1];
                 end
             end
         end
     endgenerate
 
-    assign rd_debt = rd_debt_reg;
     assign wr_debt = wr_debt_reg;
 
     // Report contexts with nothing queued, counting the requests accepted in this cycle

@@ -10,7 +10,6 @@ module bw_marb_port #(
 
     input  wire [`BW_NCTX-1:0]                    ctx_kill,
     input  wire [`BW_NCTX-1:0]                    rd_held,
-    input  wire [`BW_NCTX-1:0]                    wr_held,
     input  wire [15:0]                            cfg_aging,
 
     // Reads of this port, one lane per requester
@@ -72,6 +71,9 @@ module bw_marb_port #(
     localparam [`BW_NRD*2-1:0] LANE_CLASS = {`BW_CLASS_WEIGHT, `BW_CLASS_FEAT, `BW_CLASS_EDGE,
                                              `BW_CLASS_EDGE, `BW_CLASS_EDGE};
 
+    // Lanes whose beats were reserved when their work unit was dispatched
+    localparam [`BW_NRD-1:0] RESERVED = (`BW_NRD'd1 << `BW_RD_EDGE) | (`BW_NRD'd1 << `BW_RD_GATHER);
+
     // Read entries, RD_ENTRIES per lane
     reg [ENTRIES-1:0]   ent_valid_reg;
     reg [ENTRIES-1:0]   ent_batch_reg;
@@ -120,7 +122,6 @@ module bw_marb_port #(
     assign s_wr_room = (wq_count_reg != WQ_FULL);
 
     // Mark requests that may go now
-    wire [`BW_CTX_W-1:0] wq_head_ctx = wq_ctx_reg[wq_rd_ptr_reg];
     wire                 wq_any      = (wq_count_reg != {WCNT_W{1'b0}});
 
     reg [ENTRIES-1:0] rd_ok;
@@ -135,12 +136,12 @@ module bw_marb_port #(
         integer e;
 
         for (e = 0; e < ENTRIES; e = e + 1) begin
-            rd_ok[e]   = ent_valid_reg[e] && !rd_held[ent_ctx_reg[e]] && !ctx_kill[ent_ctx_reg[e]];
+            rd_ok[e]   = ent_valid_reg[e] && !ctx_kill[ent_ctx_reg[e]] &&
+                         !(rd_held[ent_ctx_reg[e]] && !RESERVED[e / RD_ENTRIES]);
             rd_aged[e] = rd_ok[e] && (ent_age_reg[e] >= cfg_aging);
         end
 
-        // A killed context's bursts are never held, so their data can drain
-        wr_ok   = wq_any && !(wr_held[wq_head_ctx] && !ctx_kill[wq_head_ctx]);
+        wr_ok   = wq_any;
         wr_aged = wr_ok && (wq_age_reg[wq_rd_ptr_reg] >= cfg_aging);
 
         // A held request does not keep the batch open

@@ -18,7 +18,6 @@
 #define BW_REG_BANK_MASK0       0x0018u
 #define BW_REG_BANK_MASK1       0x001Cu
 #define BW_REG_AGING            0x0020u
-#define BW_REG_DEBT_FLOOR       0x0024u
 #define BW_REG_IRQ_STATUS       0x0028u
 
 #define BW_QUIESCE_REQ          (1u << 0)
@@ -30,7 +29,6 @@
 #define BW_WU_CAP_MIN           16u
 #define BW_WU_CAP_MAX           4096u
 #define BW_AGING_MASK           0x0000FFFFu
-#define BW_DEBT_FLOOR_MASK      0x0000FFFFu
 #define BW_IRQ_STATUS_MASK      0x000000FFu
 
 /* Reset values */
@@ -40,7 +38,6 @@
 #define BW_BANK_MASK0_RESET     0x00000002u
 #define BW_BANK_MASK1_RESET     0x00000004u
 #define BW_AGING_RESET          512u
-#define BW_DEBT_FLOOR_RESET     4096u
 
 /* Context register blocks */
 #define BW_CTX_BASE             0x1000u

@@ -35,14 +35,20 @@ module bw_cmd_checker (
     input logic [          `BW_CTX_W-1:0] turn_ctx,
     input logic [           `BW_NCTX-1:0] q_valid,
     input logic [`BW_NCTX*`BW_CMDQ_W-1:0] q_data,
-    input logic [           `BW_NCTX-1:0] rd_debt,
     input logic [           `BW_NCTX-1:0] wr_debt,
+    input logic [         `BW_NCTX*6-1:0] cfg_rd_rate,
+    input logic [        `BW_NCTX*16-1:0] cfg_rd_depth,
+    input logic [        `BW_NCTX*20-1:0] rd_avail,
+    input logic                           m_resv_valid,
+    input logic [          `BW_CTX_W-1:0] m_resv_ctx,
+    input logic [       `BW_CHARGE_W-1:0] m_resv_beats,
     input logic [           `BW_NCTX-1:0] layer_out,
     input logic                           s_retire_valid,
     input logic [          `BW_CTX_W-1:0] s_retire_ctx,
     input logic                           s_retire_bound,
     input logic [       `BW_CHARGE_W-1:0] s_retire_est,
     input logic [       `BW_CHARGE_W-1:0] s_retire_cycles,
+    input logic [       `BW_CHARGE_W-1:0] s_retire_charge,
     input logic                           done_valid,
     input logic [          `BW_CTX_W-1:0] done_ctx
 );
@@ -288,14 +294,20 @@ module bw_cmd_checker (
   end
   assign load_charge = 32'(head[turn_ctx][`BW_CMDQ_CHARGE]);
 
-  // Aggregation estimate in flight per context, from load to retire
+  // Contexts with a read rate
+  logic [NCTX-1:0] limited;
+  for (genvar c = 0; c < NCTX; c++) begin : g_limited
+    assign limited[c] = (cfg_rd_rate[c*6+:6] != 6'd0);
+  end
+
+  // Charge in flight per context, from load to retire
   localparam int LOOKAHEAD = 4096;
   logic [    31:0] flight      [NCTX];
   logic [    31:0] flight_units[NCTX];
   logic [    31:0] est_max;
   logic [NCTX-1:0] flight_held;
   logic [    31:0] load_est;
-  assign load_est = 32'(head[turn_ctx][`BW_CMDQ_AGG_EST]);
+  assign load_est = 32'(head[turn_ctx][`BW_CMDQ_CHARGE]);
 
   always_comb begin
     for (int c = 0; c < NCTX; c++) begin
@@ -326,12 +338,12 @@ module bw_cmd_checker (
           count++;
         end
         if (s_retire_valid && (int'(s_retire_ctx) == c) && !clear[c]) begin
-          if ((flight_units[c] == 0) || (32'(s_retire_est) > flight[c])) begin
+          if ((flight_units[c] == 0) || (32'(s_retire_charge) > flight[c])) begin
             failures++;
             $error("bw_cmd: retire of %0d cycles for context %0d, which has %0d in flight",
-                   s_retire_est, c, flight[c]);
+                   s_retire_charge, c, flight[c]);
           end
-          amount -= 32'(s_retire_est);
+          amount -= 32'(s_retire_charge);
           count--;
         end
         flight[c]       <= clear[c] ? 0 : amount;
@@ -340,7 +352,8 @@ module bw_cmd_checker (
     end
   end
 
-  // A load may pass the in-flight limit by one work unit, and one more to close an interval
+  // A load may pass the in-flight limit by one work unit, two work units are always allowed, and
+  // one more may close an interval
   generate
     for (genvar c = 0; c < NCTX; c++) begin : g_flight
       logic [31:0] credit;
@@ -348,10 +361,12 @@ module bw_cmd_checker (
                       32'(cfg_quantum);
       flight_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-          flight[c] <= ((credit < LOOKAHEAD) ? LOOKAHEAD : credit) + 2 * est_max)
+          flight[c] <= ((((credit < LOOKAHEAD) ? LOOKAHEAD : credit) > est_max) ?
+                        ((credit < LOOKAHEAD) ? LOOKAHEAD : credit) + 2 * est_max : 3 * est_max))
       else begin
         failures++;
-        $error("bw_cmd: context %0d has %0d cycles of estimate in flight", c, flight[c]);
+        $error("bw_cmd: context %0d has %0d cycles of charge in flight in %0d units, largest charge %0d", c,
+               flight[c], flight_units[c], est_max);
       end
     end
   endgenerate
@@ -367,10 +382,10 @@ module bw_cmd_checker (
       if (weight * cfg_quantum < charge_max) begin
         bound_applies = 1'b0;
       end
-      backlogged[c] = q_valid[c] && !clear[c] && !rd_debt[c] && !wr_debt[c] && !flight_held[c] &&
+      backlogged[c] = q_valid[c] && !clear[c] && !limited[c] && !wr_debt[c] && !flight_held[c] &&
                             !(head[c][`BW_CMDQ_LAYER_FIRST] && layer_out[c]);
     end
-    if ((rd_debt | wr_debt) != '0) begin
+    if ((limited | wr_debt) != '0) begin
       bound_applies = 1'b0;
     end
   end
@@ -397,6 +412,46 @@ module bw_cmd_checker (
         end
       end
     end
+  end
+
+  // A read-limited context is dispatched only when its bucket, less the reservation of the
+  // previous load, holds the unit's need, and the need is the bound plus eight, at most the depth
+
+  logic signed [31:0] avail_seen;
+  logic        [31:0] need_expected;
+  always_comb begin
+    avail_seen = 32'(signed'(rd_avail[turn_ctx*20+:20]));
+    if (m_resv_valid && (m_resv_ctx == turn_ctx)) avail_seen -= 32'(m_resv_beats);
+    need_expected = 32'(head[turn_ctx][`BW_CMDQ_RD_BEATS]) + 8;
+    if (need_expected > 32'(cfg_rd_depth[turn_ctx*16+:16])) begin
+      need_expected = 32'(cfg_rd_depth[turn_ctx*16+:16]);
+    end
+  end
+
+  reserve_first: assert property (@(posedge clk) disable iff (!rst_n)
+      out_load && limited[turn_ctx] |-> avail_seen >= signed'(need_expected))
+  else begin
+    failures++;
+    $error("bw_cmd: context %0d dispatched with %0d beats free, need %0d", turn_ctx, avail_seen,
+           need_expected);
+  end
+
+  need_rule: assert property (@(posedge clk) disable iff (!rst_n)
+      out_load |-> 32'(head[turn_ctx][`BW_CMDQ_RD_NEED]) == need_expected)
+  else begin
+    failures++;
+    $error("bw_cmd: context %0d work unit needs %0d beats, expected %0d", turn_ctx,
+           head[turn_ctx][`BW_CMDQ_RD_NEED], need_expected);
+  end
+
+  logic [`BW_CMDQ_BEATS_W-1:0] load_beats;
+  assign load_beats = head[turn_ctx][`BW_CMDQ_RD_BEATS];
+
+  reserve_report: assert property (@(posedge clk) disable iff (!rst_n)
+      out_load |=> m_resv_valid && (m_resv_beats == $past(load_beats)))
+  else begin
+    failures++;
+    $error("bw_cmd: reservation of a load not reported");
   end
 
   generate
@@ -447,14 +502,20 @@ bind bw_cmd bw_cmd_checker u_cmd_checker (
     .turn_ctx        (turn_ctx),
     .q_valid         (q_valid),
     .q_data          (q_data),
-    .rd_debt         (rd_debt),
     .wr_debt         (wr_debt),
+    .cfg_rd_rate     (cfg_rd_rate),
+    .cfg_rd_depth    (cfg_rd_depth),
+    .rd_avail        (rd_avail),
+    .m_resv_valid    (m_resv_valid),
+    .m_resv_ctx      (m_resv_ctx),
+    .m_resv_beats    (m_resv_beats),
     .layer_out       (layer_out),
     .s_retire_valid  (s_retire_valid),
     .s_retire_ctx    (s_retire_ctx),
     .s_retire_bound  (s_retire_bound),
     .s_retire_est    (s_retire_est),
     .s_retire_cycles (s_retire_cycles),
+    .s_retire_charge (s_retire_charge),
     .done_valid      (done_valid),
     .done_ctx        (done_ctx)
 );

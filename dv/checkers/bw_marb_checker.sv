@@ -10,12 +10,12 @@ module bw_marb_port_checker #(
   input logic                 rst_n,
   input logic [`BW_NCTX-1:0]  ctx_kill,
   input logic [`BW_NCTX-1:0]  rd_held,
-  input logic [`BW_NCTX-1:0]  wr_held,
   input logic [15:0]          cfg_aging,
   input logic                 m_ar_valid,
   input logic                 m_ar_ready,
   input logic [`BW_ADDR_W-1:0] m_ar_addr,
   input logic [`BW_CTX_W-1:0] m_ar_ctx,
+  input logic [`BW_REQ_W-1:0] m_ar_req,
   input logic [`BW_TAG_W-1:0] m_ar_tag,
   input logic                 m_aw_valid,
   input logic                 m_aw_ready,
@@ -76,19 +76,15 @@ module bw_marb_port_checker #(
     $error("bw_marb: burst request changed before it was taken");
   end
 
-  // A new choice never goes to a killed or held context
+  // A new choice never goes to a killed context, nor to a held one outside the reserved lanes
+  logic reserved_lane;
+  assign reserved_lane = (m_ar_req == `BW_RD_EDGE) || (m_ar_req == `BW_RD_GATHER);
+
   no_killed_read: assert property (@(posedge clk) disable iff (!rst_n)
-    m_ar_valid && !lock |-> !ctx_kill[m_ar_ctx] && !rd_held[m_ar_ctx])
+    m_ar_valid && !lock |-> !ctx_kill[m_ar_ctx] && (reserved_lane || !rd_held[m_ar_ctx]))
   else begin
     failures++;
     $error("bw_marb: read of killed or held context %0d chosen", m_ar_ctx);
-  end
-
-  no_held_burst: assert property (@(posedge clk) disable iff (!rst_n)
-    m_aw_valid && !lock |-> !wr_held[m_aw_ctx] || ctx_kill[m_aw_ctx])
-  else begin
-    failures++;
-    $error("bw_marb: burst of held context %0d chosen", m_aw_ctx);
   end
 
   // Batch and class order, unless an aged request goes first
@@ -161,10 +157,60 @@ module bw_marb_checker #(
   input logic                    m_w1_last,
   input logic [`BW_NCTX-1:0]     idle,
   input logic [`BW_NCTX-1:0]     busy0,
-  input logic [`BW_NCTX-1:0]     busy1
+  input logic [`BW_NCTX-1:0]     busy1,
+  input logic [`BW_NCTX-1:0]     ctx_kill,
+  input logic [`BW_NCTX*6-1:0]   cfg_rd_rate,
+  input logic                    m_ar0_ready,
+  input logic [`BW_CTX_W-1:0]    m_ar0_ctx,
+  input logic [`BW_REQ_W-1:0]    m_ar0_req,
+  input logic                    m_ar0_two,
+  input logic                    m_ar1_ready,
+  input logic [`BW_CTX_W-1:0]    m_ar1_ctx,
+  input logic [`BW_REQ_W-1:0]    m_ar1_req,
+  input logic                    m_ar1_two,
+  input logic                    s_resv_valid,
+  input logic [`BW_CTX_W-1:0]    s_resv_ctx,
+  input logic [`BW_CHARGE_W-1:0] s_resv_beats,
+  input logic                    s_refund_valid,
+  input logic [`BW_CTX_W-1:0]    s_refund_ctx,
+  input logic [`BW_CHARGE_W-1:0] s_refund_left
 );
 
   int failures = 0;
+
+  // Edge and gather beats of a read-limited context must stay within its reservations. The
+  // checker keeps its own count: reservations add, refunds cut to what stays in flight, and
+  // every reserved-lane beat issued takes one.
+  int reserved [`BW_NCTX];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < `BW_NCTX; c++) reserved[c] <= 0;
+    end else begin
+      for (int c = 0; c < `BW_NCTX; c++) begin
+        int amount;
+        amount = reserved[c];
+        if (s_refund_valid && (int'(s_refund_ctx) == c) && (int'(s_refund_left) < amount)) begin
+          amount = int'(s_refund_left);
+        end
+        if (s_resv_valid && (int'(s_resv_ctx) == c)) amount += int'(s_resv_beats);
+        if (m_ar0_valid && m_ar0_ready && (int'(m_ar0_ctx) == c) &&
+            ((m_ar0_req == `BW_RD_EDGE) || (m_ar0_req == `BW_RD_GATHER))) begin
+          amount -= m_ar0_two ? 2 : 1;
+        end
+        if (m_ar1_valid && m_ar1_ready && (int'(m_ar1_ctx) == c) &&
+            ((m_ar1_req == `BW_RD_EDGE) || (m_ar1_req == `BW_RD_GATHER))) begin
+          amount -= m_ar1_two ? 2 : 1;
+        end
+        if ((amount < 0) && (cfg_rd_rate[c*6+:6] != 6'd0) && !ctx_kill[c]) begin
+          failures++;
+          $error("bw_marb: context %0d read %0d edge or gather beats beyond its reservations",
+                 c, -amount);
+        end
+        reserved[c] <= (ctx_kill[c] || (cfg_rd_rate[c*6+:6] == 6'd0) || (amount < 0)) ? 0 : amount;
+      end
+    end
+  end
 
   // Ports are checked only while the mask has not changed, because queued requests keep their port
   logic mask_moved;
@@ -278,12 +324,12 @@ bind bw_marb_port bw_marb_port_checker #(
   .rst_n      (rst_n),
   .ctx_kill   (ctx_kill),
   .rd_held    (rd_held),
-  .wr_held    (wr_held),
   .cfg_aging  (cfg_aging),
   .m_ar_valid (m_ar_valid),
   .m_ar_ready (m_ar_ready),
   .m_ar_addr  (m_ar_addr),
   .m_ar_ctx   (m_ar_ctx),
+  .m_ar_req   (m_ar_req),
   .m_ar_tag   (m_ar_tag),
   .m_aw_valid (m_aw_valid),
   .m_aw_ready (m_aw_ready),
@@ -334,5 +380,21 @@ bind bw_marb bw_marb_checker #(
   .m_w1_last     (m_w1_last),
   .idle          (idle),
   .busy0         (busy0),
-  .busy1         (busy1)
+  .busy1         (busy1),
+  .ctx_kill      (ctx_kill),
+  .cfg_rd_rate   (cfg_rd_rate),
+  .m_ar0_ready   (m_ar0_ready),
+  .m_ar0_ctx     (m_ar0_ctx),
+  .m_ar0_req     (m_ar0_req),
+  .m_ar0_two     (m_ar0_two),
+  .m_ar1_ready   (m_ar1_ready),
+  .m_ar1_ctx     (m_ar1_ctx),
+  .m_ar1_req     (m_ar1_req),
+  .m_ar1_two     (m_ar1_two),
+  .s_resv_valid  (s_resv_valid),
+  .s_resv_ctx    (s_resv_ctx),
+  .s_resv_beats  (s_resv_beats),
+  .s_refund_valid(s_refund_valid),
+  .s_refund_ctx  (s_refund_ctx),
+  .s_refund_left (s_refund_left)
 );

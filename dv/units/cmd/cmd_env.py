@@ -12,7 +12,9 @@ import cmd_model as model
 NCTX = 8
 NWIN = 4
 GRAN_W = 42
-WUI_W = 695
+WUI_W = 1247
+AVAIL_W = 20
+AVAIL_MAX = (1 << (AVAIL_W - 1)) - 1
 
 # Work-unit info fields as (low bit, width)
 WUI = {
@@ -34,6 +36,9 @@ WUI = {
     "agg_est": (666, 20),
     "agg_bound": (686, 1),
     "layer_seq": (687, 8),
+    "desc2": (695, 512),
+    "charge": (1207, 20),
+    "rd_beats": (1227, 20),
 }
 
 GRAPH_BASE = 0x1000
@@ -75,7 +80,17 @@ class Env:
         self.cost = {}
         self.retired = []
         self.dones = []
-        self.debt = 0
+        self.wr_debt = 0
+        # Read buckets as the arbiter keeps them: level, reserved beats and modelled reads
+        self.rd_rate = [0] * NCTX
+        self.rd_depth = [0x200] * NCTX
+        self.rd_level = [0x200] * NCTX
+        self.rd_reserved = [0] * NCTX
+        self.read_fraction = 1.0
+        self.pending_reads = [deque() for _ in range(NCTX)]
+        self.read_log = [[] for _ in range(NCTX)]
+        self.reservations = []
+        self.refunds = []
 
     # Set-up
     async def start(self):
@@ -85,7 +100,7 @@ class Env:
         self.drive_config()
         for name in ("db_valid", "db_ctx", "db_tail", "s_ring_rsp0_valid", "s_ring_rsp1_valid",
                      "s_plan_rsp0_valid", "s_plan_rsp1_valid", "s_retire_valid", "done_valid",
-                     "rd_debt", "wr_debt", "m_wu_ready", "m_ring_rd_ready", "m_plan_rd_ready"):
+                     "wr_debt", "m_wu_ready", "m_ring_rd_ready", "m_plan_rd_ready"):
             getattr(dut, name).value = 0
         for port in (0, 1):
             for kind in ("ring", "plan"):
@@ -95,6 +110,9 @@ class Env:
         dut.s_retire_est.value = 0
         dut.s_retire_bound.value = 0
         dut.s_retire_cycles.value = 0
+        dut.s_retire_charge.value = 0
+        dut.s_retire_beats.value = 0
+        dut.rd_avail.value = 0
         dut.done_ctx.value = 0
         dut.half_free.value = 3
         for _ in range(4):
@@ -112,6 +130,8 @@ class Env:
         dut.cfg_win_base.value = sum(GRAPH_BASE << (GRAN_W * (c * NWIN)) for c in range(NCTX))
         dut.cfg_quantum.value = self.quantum
         dut.cfg_wu_cap.value = self.wu_cap
+        dut.cfg_rd_rate.value = sum((r & 0x3F) << (6 * c) for c, r in enumerate(self.rd_rate))
+        dut.cfg_rd_depth.value = sum((d & 0xFFFF) << (16 * c) for c, d in enumerate(self.rd_depth))
 
     # Memory
     def write_words(self, offset, words):
@@ -145,8 +165,31 @@ class Env:
         self.drive_config()
         await RisingEdge(self.dut.clk)
 
+    def set_read_bucket(self, ctx, rate, depth):
+        self.rd_rate[ctx] = rate
+        self.rd_depth[ctx] = depth
+        self.rd_level[ctx] = depth
+        self.drive_config()
+
+    def max_reads(self, ctx, span):
+        """Most read beats of a context in any span cycles, starting on a refill tick."""
+        log = self.read_log[ctx]
+        if not log:
+            return 0
+        per_cycle = {}
+        for cycle, beats in log:
+            per_cycle[cycle] = per_cycle.get(cycle, 0) + beats
+        first = min(per_cycle)
+        last = max(per_cycle)
+        prefix = [0]
+        for cycle in range(first, last + 1):
+            prefix.append(prefix[-1] + per_cycle.get(cycle, 0))
+        return max(prefix[min(i + span, len(prefix) - 1)] - prefix[i] for i in range(len(prefix)))
+
     async def kill_ctx(self, ctx):
         self.kill |= 1 << ctx
+        self.pending_reads[ctx].clear()
+        self.rd_reserved[ctx] = 0
         # The read trackers discard beats of a killed context
         for port in (0, 1):
             self.port_queue[port] = [item for item in self.port_queue[port] if item[2] != ctx]
@@ -191,8 +234,21 @@ class Env:
         if wu_take:
             unit = decode_info(int(dut.m_wu_info.value))
             unit["cycle"] = self.cycle
+            unit["reads"] = int(unit["rd_beats"] * self.read_fraction)
             self.units.append(unit)
             self.inflight.append(unit)
+            self.pending_reads[unit["ctx"]].append(unit)
+        if int(dut.m_resv_valid.value):
+            ctx = int(dut.m_resv_ctx.value)
+            beats = int(dut.m_resv_beats.value)
+            self.reservations.append((self.cycle, ctx, beats))
+            if self.rd_rate[ctx] and not (self.kill >> ctx) & 1:
+                self.rd_reserved[ctx] += beats
+        if int(dut.m_refund_valid.value):
+            ctx = int(dut.m_refund_ctx.value)
+            left = int(dut.m_refund_left.value)
+            self.refunds.append((self.cycle, ctx, left))
+            self.rd_reserved[ctx] = min(self.rd_reserved[ctx], left)
         if ivopen:
             half = int(dut.m_ivopen_half.value)
             assert not self.half_busy[half], f"interval opened on busy half {half}"
@@ -228,12 +284,43 @@ class Env:
         dut.m_ring_rd_ready.value = int(rng.random() < self.ready_rate)
         dut.m_plan_rd_ready.value = int(rng.random() < self.ready_rate)
 
-        # Engine: work units run in order, each for its aggregation estimate
+        # Read buckets: refill every 16 cycles, then the reads of dispatched work units, two beats
+        # per context and cycle, taken from the level and from the reserved beats
+        for ctx in range(NCTX):
+            if self.rd_rate[ctx] == 0:
+                self.rd_level[ctx] = self.rd_depth[ctx]
+                self.rd_reserved[ctx] = 0
+            elif self.cycle % 16 == 0:
+                self.rd_level[ctx] = min(self.rd_depth[ctx], self.rd_level[ctx] + self.rd_rate[ctx])
+            budget = 2
+            queue = self.pending_reads[ctx]
+            while queue and budget:
+                unit = queue[0]
+                if self.cycle < unit["cycle"] + 4:
+                    break
+                take = min(budget, unit["reads"])
+                unit["reads"] -= take
+                budget -= take
+                if take:
+                    self.read_log[ctx].append((self.cycle, take))
+                    self.rd_level[ctx] -= take
+                    if self.rd_rate[ctx]:
+                        assert self.rd_reserved[ctx] >= take, \
+                            f"context {ctx} read beyond its reservations at cycle {self.cycle}"
+                        self.rd_reserved[ctx] -= take
+                if unit["reads"] == 0:
+                    queue.popleft()
+        avail = [AVAIL_MAX if self.rd_rate[c] == 0 else
+                 max(-AVAIL_MAX - 1, min(AVAIL_MAX, self.rd_level[c] - self.rd_reserved[c]))
+                 for c in range(NCTX)]
+        dut.rd_avail.value = sum((a & ((1 << AVAIL_W) - 1)) << (AVAIL_W * c) for c, a in enumerate(avail))
+
+        # Engine: work units run in order, each for its aggregation estimate once its reads are done
         dut.s_retire_valid.value = 0
         for unit in list(self.inflight):
             if (self.kill >> unit["ctx"]) & 1:
                 self.inflight.remove(unit)
-        if self.inflight:
+        if self.inflight and (self.inflight[0]["reads"] == 0 or not self.rd_rate[self.inflight[0]["ctx"]]):
             head = self.inflight[0]
             if "left" not in head:
                 head["measured"] = max(1, int(head["agg_est"] * self.cost.get(head["ctx"], 1.0)))
@@ -248,6 +335,8 @@ class Env:
                 dut.s_retire_est.value = head["agg_est"]
                 dut.s_retire_bound.value = head["agg_bound"]
                 dut.s_retire_cycles.value = head["measured"]
+                dut.s_retire_charge.value = head["charge"]
+                dut.s_retire_beats.value = head["rd_beats"]
                 if head["iv_close"]:
                     self.half_release.append((self.cycle + 8, head["half"]))
                 if head["layer_last"]:
@@ -270,13 +359,15 @@ class Env:
                 dut.done_ctx.value = ctx
                 self.dones.append((ctx, self.cycle))
 
-        dut.rd_debt.value = self.debt
-        dut.wr_debt.value = 0
+        dut.wr_debt.value = self.wr_debt
 
     def reset_models(self):
         """Drop everything in flight, as a reset of the memory and engines would."""
         self.port_queue = [[], []]
         self.inflight.clear()
+        for queue in self.pending_reads:
+            queue.clear()
+        self.rd_reserved = [0] * NCTX
         self.half_busy = [False, False]
         self.half_release = []
         self.done_queue.clear()

@@ -122,36 +122,105 @@ def vmax_of(flen_in, hidden):
     return min(1024, 131072 // (pad16(flen_in) + pad16(hidden)))
 
 
+def row_bytes(desc):
+    return field(desc, "flen_in") * (2 if field(desc, "fmt") else 1)
+
+
+def slot_beats(desc):
+    """Input-buffer slot stride S in beats: R, or R + 1 when rows are not whole beats."""
+    length = row_bytes(desc)
+    beats = -(-length // 64)
+    return beats if length % 64 == 0 else beats + 1
+
+
 def estimates(desc, terms, vertices):
     """Aggregation and combination estimates of one work unit."""
-    esize = 2 if field(desc, "fmt") else 1
-    agg = terms * -(-field(desc, "flen_in") * esize // 256)
+    length = row_bytes(desc)
+    if field(desc, "fmt"):
+        agg = terms * -(-length // 256)
+    else:
+        agg = -(-terms * -(-length // 128) // 4)
     comb = -(-vertices // 32) * -(-field(desc, "flen_out") // 64) * field(desc, "flen_in")
     if field(desc, "fmt"):
         comb *= 4
     return agg, comb
 
 
-def plan_layer(desc, colptr, cap):
+def layer_cap(desc, wu_cap, rate=0, depth=0x200):
+    """Terms per work unit: WU_CAP, cut to the read bucket, never below a sampled vertex."""
+    cap = max(2, wu_cap)
+    if rate:
+        unit = 64 * slot_beats(desc) + 6
+        fits = max(0, 64 * depth - 1349) // unit
+        cap = max(2, min(cap, fits))
+    if field(desc, "sampled"):
+        cap = max(cap, field(desc, "samples") + 1)
+    return cap
+
+
+def comb_limit(desc, cap):
+    """The combination limit is the aggregation estimate of a full work unit."""
+    return estimates(desc, cap, 1)[0]
+
+
+def span(start, count):
+    """64-byte beats touched by count bytes from start."""
+    if count == 0:
+        return 0
+    start &= 0xFFFFFFFF
+    last = (start + count - 1) & 0xFFFFFFFF
+    return (last >> 6) - (start >> 6) + 1
+
+
+def read_bound(desc, first_vertex, num_vertex, first_edge, num_edge, terms):
+    """Worst-case read beats of a work unit: its graph ranges and a slot per term."""
+    sampled = field(desc, "sampled")
+    coef_on = field(desc, "agg") == AGG_SUM_COEF and not sampled
+    beats = terms * slot_beats(desc)
+    if not sampled:
+        beats += span(field(desc, "colptr") + 4 * first_vertex, 4 * num_vertex + 4)
+    rows = field(desc, "coef") if sampled else field(desc, "rowidx")
+    beats += span(rows + 4 * first_edge, 4 * num_edge)
+    if coef_on:
+        beats += span(field(desc, "coef") + 2 * first_edge, 2 * num_edge)
+        if field(desc, "self_loop"):
+            beats += span(field(desc, "selfcoef") + 2 * first_vertex, 2 * num_vertex)
+    return beats
+
+
+def keep_of(desc, cap, depth):
+    """Free beats a read-limited load must leave for its interval to stay open."""
+    unit = 64 * slot_beats(desc) + 6
+    return min(depth, (388 + unit * cap) // 64 + 16)
+
+
+def plan_layer(desc, colptr, wu_cap, rate=0, depth=0x200):
     """Cut a layer into work units.
 
-    Work units hold whole consecutive vertices, at most cap terms, and never cross a
-    multiple of V_MAX. A vertex over the cap is a hub, cut into pieces of cap - 1 real edges.
+    Work units hold whole consecutive vertices, at most cap terms, never cross a multiple of
+    V_MAX and keep their combination estimate to the limit, down to one group of 32 vertices.
+    A read-limited context's units hold at most 64 vertices. A vertex over the cap is a hub,
+    cut into pieces of cap - 1 real edges.
     """
+    cap = layer_cap(desc, wu_cap, rate, depth)
     nv = field(desc, "nv")
     self_loop = field(desc, "self_loop")
     sampled = field(desc, "sampled")
     samples = field(desc, "samples")
     hidden = field(desc, "hidden") if field(desc, "mlp_next") else 0
     vmax = vmax_of(field(desc, "flen_in"), hidden)
+    group_cost = estimates(desc, 0, 1)[1]
+    limit = comb_limit(desc, cap)
     units = []
 
     def add(first_vertex, num_vertex, end_vertex, first_edge, num_edge, terms, hub=(0, 0, 0), grid_end=0):
         agg, comb = estimates(desc, terms, num_vertex)
+        bound = read_bound(desc, first_vertex, num_vertex, first_edge, num_edge, terms)
         units.append(dict(first_vertex=first_vertex, num_vertex=num_vertex, end_vertex=end_vertex,
                           first_edge=first_edge, num_edge=num_edge, hub=hub[0], hub_first=hub[1],
                           hub_last=hub[2], layer_last=0, grid_end=grid_end, agg_est=agg,
-                          agg_bound=int(agg >= comb), charge=max(agg, comb)))
+                          agg_bound=int(agg >= comb), charge=max(agg, comb), rd_beats=bound,
+                          rd_need=min(bound + 8, depth)))
 
     def start_edge(v):
         return samples * v if sampled else colptr[v]
@@ -162,7 +231,11 @@ def plan_layer(desc, colptr, cap):
         degree = samples if sampled else colptr[v + 1] - colptr[v]
         terms = degree + self_loop
         cell_start = v % vmax == 0
-        if open_first is not None and (terms > cap or open_terms + terms > cap or cell_start):
+        open_count = 0 if open_first is None else v - open_first
+        over_comb = open_count % 32 == 0 and (open_count // 32 + 1) * group_cost > limit
+        over_vertices = rate != 0 and open_count == 64
+        if open_first is not None and (terms > cap or open_terms + terms > cap or cell_start
+                                       or over_comb or over_vertices):
             add(open_first, v - open_first, v, start_edge(open_first), start_edge(v) - start_edge(open_first),
                 open_terms, grid_end=int(cell_start))
             open_first = None

@@ -13,7 +13,7 @@ LAYER_STRIDE = 0x8000
 CHECKER = "u_cmd_checker"
 
 UNIT_KEYS = ("first_vertex", "num_vertex", "end_vertex", "first_edge", "num_edge", "hub",
-             "hub_first", "hub_last", "layer_last", "agg_est", "agg_bound")
+             "hub_first", "hub_last", "layer_last", "agg_est", "agg_bound", "charge", "rd_beats")
 
 
 def colptr_offset(ctx, layer):
@@ -196,7 +196,11 @@ async def test_chain(dut):
     assert {u["ring_idx"] for u in got if u["layer_seq"] == 1} == {2}, "layer after the chain is not ring entry 2"
     assert int(dut.ring_head.value) & 0xFFFF == 3
     assert not env.faults, f"unexpected faults {env.faults}"
-    dut._log.info("chained pair ran as one layer, next layer is ring entry 2")
+    for unit in got:
+        want = second if unit["layer_seq"] == 0 else 0
+        assert unit["desc2"] == want, f"layer {unit['layer_seq']}: DESC2 is not the chained descriptor or zero"
+    dut._log.info("chained pair ran as one layer with its second descriptor in DESC2, next layer is ring "
+                  "entry 2 with DESC2 zero")
 
     # Second entry not posted
     await env.open_ctx(1)
@@ -257,7 +261,10 @@ def layer_set(rng, ctx, count):
             colptr = random_colptr(rng, nv, rng.randint(1, 20), hubs, start=rng.randint(0, 1000))
             desc = model.make_desc(nv=nv, self_loop=rng.randrange(2), flen_in=flen_in,
                                    flen_out=rng.choice([16, 64, 200]), colptr=colptr_offset(ctx, layer)
-                                   + 4 * rng.randrange(32), fmt=rng.randrange(2))
+                                   + 4 * rng.randrange(32), fmt=rng.randrange(2),
+                                   agg=rng.choice([model.AGG_SUM, model.AGG_SUM_COEF, model.AGG_MAX]),
+                                   rowidx=0x8000 + 4 * rng.randrange(64), coef=0x9000 + 2 * rng.randrange(64),
+                                   selfcoef=0xA000 + 2 * rng.randrange(64))
         layers.append((desc, colptr))
     return layers
 
@@ -392,8 +399,10 @@ async def test_fairness(dut):
     await env.start()
     rng = random.Random(17)
     for ctx, weight in enumerate(WEIGHTS):
-        colptr = random_colptr(rng, 3000, 7, empty_rate=0.0)
-        desc = model.make_desc(nv=3000, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(ctx, 0))
+        # Size each layer to outlast the window at its weight's share of the engine
+        nv = 2000 + 2500 * weight
+        colptr = random_colptr(rng, nv, 7, empty_rate=0.0)
+        desc = model.make_desc(nv=nv, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(ctx, 0))
         await env.open_ctx(ctx, weight)
         await post_layers(env, ctx, [(desc, colptr)])
     await env.cycles(FAIR_WARMUP)
@@ -414,7 +423,7 @@ async def test_fairness(dut):
                       ctx, weight, edges[ctx], share, target, 100 * error)
 
     # Wait bound of the specification, with C the largest charge dispatched
-    charge = max(max(u["agg_est"] for u in env.units), 1)
+    charge = max(max(u["charge"] for u in env.units), 1)
     slots = 8
     worst_wait = {}
     for ctx in range(8):
@@ -446,12 +455,13 @@ async def test_retire_correction(dut):
     """Work units that take twice their estimate are charged their measured cycles at retire."""
     env = Env(dut, seed=19)
     env.quantum = 256
-    env.wu_cap = 64
+    env.wu_cap = 256
     env.cost = {2: 2.0}
     await env.start()
     rng = random.Random(19)
+    # Degrees near 60 make every work unit bound by its aggregation estimate
     for ctx in (2, 3):
-        colptr = random_colptr(rng, 3000, 7, empty_rate=0.0)
+        colptr = random_colptr(rng, 3000, 60, empty_rate=0.0)
         desc = model.make_desc(nv=3000, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(ctx, 0))
         await env.open_ctx(ctx, 1)
         await post_layers(env, ctx, [(desc, colptr)])
@@ -468,8 +478,8 @@ async def test_retire_correction(dut):
 
 
 @cocotb.test()
-async def test_debt_skip(dut):
-    """A context in read debt gets no new turn, and resumes when the debt clears."""
+async def test_write_debt_skip(dut):
+    """A context in write debt gets no new turn, and resumes when the debt clears."""
     env = Env(dut, seed=20)
     env.quantum = 128
     env.wu_cap = 64
@@ -481,7 +491,7 @@ async def test_debt_skip(dut):
         await env.open_ctx(ctx, 1)
         await post_layers(env, ctx, [(desc, colptr)])
     await env.cycles(1500)
-    env.debt = 1 << 1
+    env.wr_debt = 1 << 1
     debt_cycle = env.cycle
     await env.cycles(3000)
     late = [u for u in units_of(env, 1) if u["cycle"] > debt_cycle + 2]
@@ -489,7 +499,7 @@ async def test_debt_skip(dut):
     # The dispatch in flight when the debt rose may still go, then the turn ends
     assert len(late) <= 1, f"context 1 dispatched {len(late)} work units in debt"
     assert units_of(env, 0)[-1]["cycle"] > debt_cycle + 2000, "context 0 stopped while context 1 was in debt"
-    env.debt = 0
+    env.wr_debt = 0
     clear_cycle = env.cycle
     await env.wait_for(lambda: units_of(env, 1)[-1]["cycle"] > clear_cycle, 3000, "context 1 to resume")
     dut._log.info("context 1: %d units before the debt, %d during, resumed after the debt cleared",
@@ -629,7 +639,7 @@ FLIGHT_LOOKAHEAD = 4096
 
 
 def estimate_in_flight(units, ctx, cycle):
-    return sum(u["agg_est"] for u in units
+    return sum(u["charge"] for u in units
                if u["ctx"] == ctx and u["cycle"] <= cycle < u.get("retired", 1 << 40))
 
 
@@ -644,7 +654,7 @@ async def test_flight_limit(dut):
     layers = {}
     for ctx in (0, 1):
         colptr = random_colptr(rng, 3000, 7, empty_rate=0.0)
-        layers[ctx] = (model.make_desc(nv=3000, self_loop=1, flen_in=16, flen_out=16,
+        layers[ctx] = (model.make_desc(nv=3000, self_loop=1, flen_in=1024, flen_out=16,
                                        colptr=colptr_offset(ctx, 0)), colptr)
         await env.open_ctx(ctx, 1)
 
@@ -656,7 +666,7 @@ async def test_flight_limit(dut):
                        "the second context's first work unit")
     await env.cycles(3000)
 
-    charge = max(u["agg_est"] for u in env.units)
+    charge = max(u["charge"] for u in env.units)
     limit = max(FLIGHT_LOOKAHEAD, env.quantum) + 2 * charge
     alone = [u for u in env.units if u["ctx"] == 0]
     worst = max(estimate_in_flight(env.units, 0, u["cycle"]) for u in alone)
@@ -667,4 +677,192 @@ async def test_flight_limit(dut):
                   charge, worst, ahead, limit, 8 * charge)
     assert worst <= limit, f"{worst} cycles of estimate in flight, limit {limit}"
     assert ahead <= limit, f"{ahead} cycles of estimate ahead of the newcomer, limit {limit}"
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_comb_limit(dut):
+    """A wide INT8 layer of 1,024 to 1,024 with one in-edge per vertex is cut to one 32-vertex group per unit."""
+    env = Env(dut, seed=26)
+    await env.start()
+    colptr = list(range(301))
+    desc = model.make_desc(nv=300, flen_in=1024, flen_out=1024, colptr=colptr_offset(0, 0))
+    await env.open_ctx(0, 1)
+    await post_layers(env, 0, [(desc, colptr)])
+    expected = model.plan_layer(desc, colptr, env.wu_cap)
+    await env.wait_for(lambda: len(env.units) == len(expected), 50000, "the wide layer")
+    compare_units(dut._log, env.units, expected, desc, "wide layer")
+    group = model.estimates(desc, 0, 1)[1]
+    for unit in env.units:
+        assert unit["num_vertex"] <= 32, f"unit of {unit['num_vertex']} vertices in a wide layer"
+        assert unit["charge"] == group, f"charge {unit['charge']}, one group costs {group}"
+    dut._log.info("%d work units of at most 32 vertices, each charged one group of %d cycles",
+                  len(env.units), group)
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_sampled_cap(dut):
+    """A sampled vertex is never cut into hub pieces, whatever WU_CAP is."""
+    env = Env(dut, seed=27)
+    env.wu_cap = 16
+    await env.start()
+    layers = [model.make_desc(nv=90, sampled=1, samples=40, agg=model.AGG_MEAN, self_loop=1,
+                              flen_in=64, colptr=colptr_offset(3, 0), coef=0x9000),
+              model.make_desc(nv=70, sampled=1, samples=64, agg=model.AGG_MAX, self_loop=0,
+                              flen_in=500, colptr=colptr_offset(3, 1), coef=0x10000, fmt=1)]
+    await env.open_ctx(3, 1)
+    await post_layers(env, 3, [(desc, None) for desc in layers])
+    await env.wait_for(lambda: len(env.dones) == 2, 50000, "both sampled layers")
+    for seq, desc in enumerate(layers):
+        got = [u for u in env.units if u["layer_seq"] == seq]
+        expected = model.plan_layer(desc, None, env.wu_cap)
+        compare_units(dut._log, got, expected, desc, f"sampled layer {seq}")
+        assert not any(u["hub"] for u in got), "a sampled vertex was cut into hub pieces"
+        samples = model.field(desc, "samples")
+        assert all(u["num_edge"] % samples == 0 for u in got), "a unit holds part of a vertex's samples"
+    dut._log.info("sampled layers of 40 and 64 samples under WU_CAP 16 hold whole vertices")
+    check_checker(dut)
+
+
+def check_read_rate(env, ctx, spans=(16, 64, 256, 1024, 4096), depth=None):
+    """Modelled read beats of a read-limited context stay within depth plus rate times T / 16."""
+    depth = env.rd_depth[ctx] if depth is None else depth
+    for span in spans:
+        most = env.max_reads(ctx, span)
+        bound = depth + env.rd_rate[ctx] * span // 16
+        env.dut._log.info("context %d: at most %d read beats in %d cycles, bound %d", ctx, most, span, bound)
+        assert most <= bound, f"context {ctx}: {most} read beats in {span} cycles, bound {bound}"
+
+
+def check_refunds(env, ctx):
+    """Each retire reports what the context's units still in flight reserved, from the bench's own count."""
+    checked = 0
+    for cycle, refund_ctx, left in env.refunds:
+        if refund_ctx != ctx:
+            continue
+        live = [u for u in env.units if u["ctx"] == ctx and u["cycle"] < cycle
+                and u.get("retired", 1 << 40) >= cycle]
+        in_flight = sum(u["rd_beats"] for u in live)
+        largest = max([u["rd_beats"] for u in env.units if u["ctx"] == ctx] or [0])
+        # A unit loaded into the dispatch register is in flight before the bench takes it
+        assert in_flight <= left <= in_flight + largest, \
+            f"context {ctx}: refund at cycle {cycle} leaves {left} reserved, units in flight hold {in_flight}"
+        checked += 1
+    return checked
+
+
+@cocotb.test()
+async def test_read_reservation(dut):
+    """A read-limited context beside an unlimited one: units cut to the bucket, reservation, refunds, rate."""
+    env = Env(dut, seed=28)
+    env.read_fraction = 0.6
+    await env.start()
+    rng = random.Random(28)
+    env.set_read_bucket(1, 8, 512)
+    layers = {}
+    for ctx in (1, 2):
+        colptr = random_colptr(rng, 1500, 12, {40: 900}, empty_rate=0.05)
+        desc = model.make_desc(nv=1500, self_loop=1, agg=model.AGG_SUM_COEF, flen_in=128, flen_out=64,
+                               colptr=colptr_offset(ctx, 0))
+        layers[ctx] = (desc, colptr)
+        await env.open_ctx(ctx, 1)
+        await post_layers(env, ctx, [layers[ctx]])
+    await env.wait_for(lambda: len(env.dones) == 2, 400000, "both layers")
+    for ctx in (1, 2):
+        desc, colptr = layers[ctx]
+        expected = model.plan_layer(desc, colptr, env.wu_cap, env.rd_rate[ctx], env.rd_depth[ctx])
+        compare_units(dut._log, units_of(env, ctx), expected, desc, f"context {ctx}")
+    limited = units_of(env, 1)
+    assert max(u["rd_beats"] for u in limited) <= 512 - 8, "a unit of the limited context exceeds the depth"
+    check_read_rate(env, 1)
+    refunds = check_refunds(env, 1)
+    done = {ctx: cycle for ctx, cycle in env.dones}
+    gaps = [b["cycle"] - a["cycle"] for a, b in zip(units_of(env, 2), units_of(env, 2)[1:])]
+    dut._log.info("limited context: %d units, %d refunds checked, done at %d; unlimited context: %d units, "
+                  "done at %d, longest gap %d cycles", len(limited), refunds, done[1], len(units_of(env, 2)),
+                  done[2], max(gaps))
+    assert done[2] < done[1], "the unlimited context finished after the limited one"
+    assert max(gaps) <= 2000, f"the unlimited context waited {max(gaps)} cycles between units"
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_reservation_random(dut):
+    """Random read buckets, formats and lengths on three contexts, with an oversized sampled unit."""
+    env = Env(dut, seed=29, latency=(5, 60))
+    env.read_fraction = 0.8
+    env.wu_cap = 256
+    await env.start()
+    rng = random.Random(29)
+    plans = {}
+    for ctx, (rate, depth) in zip((2, 5, 7), [(8, 400), (16, 700), (12, 1024)]):
+        env.set_read_bucket(ctx, rate, depth)
+        layers = []
+        for layer in range(3):
+            fmt = rng.randrange(2)
+            if layer == 2:
+                # Sampled vertices of 500-element rows can exceed the smallest depth
+                nv = rng.randint(20, 40)
+                desc = model.make_desc(nv=nv, sampled=1, samples=rng.randint(20, 64), agg=model.AGG_MEAN,
+                                       self_loop=1, flen_in=rng.choice([100, 500]), fmt=fmt,
+                                       colptr=colptr_offset(ctx, layer), coef=0x8000 + 4 * rng.randrange(64))
+                colptr = None
+            else:
+                nv = rng.randint(60, 200)
+                colptr = random_colptr(rng, nv, rng.randint(2, 12), {rng.randrange(nv): 300})
+                desc = model.make_desc(nv=nv, self_loop=rng.randrange(2), flen_in=rng.choice([16, 100, 128, 500]),
+                                       fmt=fmt, agg=rng.choice([model.AGG_SUM, model.AGG_SUM_COEF]),
+                                       flen_out=rng.choice([16, 256]), colptr=colptr_offset(ctx, layer))
+            layers.append((desc, colptr))
+        plans[ctx] = layers
+        await env.open_ctx(ctx, rng.randint(1, 4))
+        await post_layers(env, ctx, layers)
+    await env.wait_for(lambda: len(env.dones) == 9, 2000000, "nine layers")
+    for ctx, layers in plans.items():
+        largest = 0
+        for seq, (desc, colptr) in enumerate(layers):
+            got = [u for u in units_of(env, ctx) if u["layer_seq"] == seq]
+            expected = model.plan_layer(desc, colptr, env.wu_cap, env.rd_rate[ctx], env.rd_depth[ctx])
+            compare_units(dut._log, got, expected, desc, f"context {ctx} layer {seq}")
+            largest = max([largest] + [u["rd_beats"] for u in got])
+        # A unit over the depth is dispatched with a full bucket, so it sets the bound's depth
+        check_read_rate(env, ctx, depth=max(env.rd_depth[ctx], largest))
+        check_refunds(env, ctx)
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_kill_in_reservation(dut):
+    """A read-limited context killed with reservations in flight starts from a clean bucket when reopened."""
+    env = Env(dut, seed=30)
+    env.read_fraction = 0.5
+    await env.start()
+    rng = random.Random(30)
+    env.set_read_bucket(4, 4, 300)
+    colptr = random_colptr(rng, 800, 10)
+    desc = model.make_desc(nv=800, self_loop=1, flen_in=256, colptr=colptr_offset(4, 0))
+    await env.open_ctx(4, 2)
+    await post_layers(env, 4, [(desc, colptr)])
+    await env.wait_for(lambda: len(units_of(env, 4)) >= 6, 50000, "units of the limited context")
+    await env.cycles(rng.randint(1, 50))
+    await env.kill_ctx(4)
+    kill_cycle = env.cycle
+    await env.wait_for(lambda: env.idle(4), 50, "idle after the kill")
+    await env.cycles(20)
+    late = [c for c, ctx, _ in env.reservations + env.refunds if ctx == 4 and c > kill_cycle + 2]
+    assert not late, "reservations or refunds of the killed context"
+    await env.close_ctx(4)
+    env.units = []
+    env.refunds = []
+    colptr2 = random_colptr(rng, 300, 10)
+    desc2 = model.make_desc(nv=300, self_loop=1, flen_in=256, colptr=colptr_offset(4, 1))
+    await env.open_ctx(4, 2)
+    await post_layers(env, 4, [(desc2, colptr2)])
+    await env.wait_for(lambda: len(env.dones) == 1, 200000, "the layer after reopening")
+    compare_units(dut._log, units_of(env, 4), model.plan_layer(desc2, colptr2, env.wu_cap, 4, 300), desc2,
+                  "after reopening")
+    checked = check_refunds(env, 4)
+    dut._log.info("killed with reservations in flight; after reopening %d refunds match the new units only",
+                  checked)
     check_checker(dut)

@@ -21,7 +21,7 @@ PORT_MASK = 0x0014
 BANK_MASK0 = 0x0018
 BANK_MASK1 = 0x001C
 AGING = 0x0020
-DEBT_FLOOR = 0x0024
+OLD_DEBT_FLOOR = 0x0024
 IRQ_STATUS = 0x0028
 
 # Context registers, offsets in the block
@@ -94,7 +94,7 @@ CONFIG_RESET.update({SCHED: 0x1, RD_TB: 0x02000010, WR_TB: 0x02000010, RING_SIZE
                      CQ_SIZE: 1})
 
 GLOBAL_RESET = {QUIESCE: 0, QUANTUM: 1024, WU_CAP: 4096, PORT_MASK: 1, BANK_MASK0: 2,
-                BANK_MASK1: 4, AGING: 512, DEBT_FLOOR: 4096}
+                BANK_MASK1: 4, AGING: 512}
 
 
 class ContextModel:

@@ -5,11 +5,11 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiResp
 
 from host_bench import (ABORT, AGING, BANK_MASK0, BANK_MASK1, CONFIG_MASKS, CONFIG_RESET,
-                        CQ_ERR, CQ_SIZE, CTRL, DEBT_FLOOR, DONE_COUNT, FAULT, FAULT_ADDR_HI,
+                        CQ_ERR, CQ_SIZE, CTRL, DONE_COUNT, FAULT, FAULT_ADDR_HI,
                         FAULT_ADDR_LO, GLOBAL_RESET, ID, IDLE_PORTS, IRQ, IRQ_EN, IRQ_STATUS,
                         NCTX, NWIN, PORT_MASK, QSTATUS, QUANTUM, QUIESCE, RD_ERR, RING_HEAD,
                         RING_SIZE, RING_TAIL, RING_TAIL_FAULT, SCHED, STATUS, WINDOW, WR_ERR,
-                        WU_CAP, HostBench, creg, win_len)
+                        WU_CAP, OLD_DEBT_FLOOR, HostBench, creg, win_len)
 
 ADDR_W = 48
 RECORD_MAGIC = 0x4357
@@ -93,7 +93,6 @@ async def test_reset_values(dut):
     assert int(dut.cfg_bank_mask0.value) == 2
     assert int(dut.cfg_bank_mask1.value) == 4
     assert int(dut.cfg_aging.value) == 512
-    assert int(dut.cfg_debt_floor.value) == 4096
 
 
 async def raw_write_at_reset_exit(dut, addr, value):
@@ -187,10 +186,13 @@ async def test_global_registers(dut):
     """Global register writes, the work-unit cap clamp and read-only registers."""
     bench = await fresh(dut)
     for addr, mask in ((QUANTUM, 0xFFFF), (PORT_MASK, 0xFFFFFFFF), (BANK_MASK0, 0xFFFFFFFF),
-                       (BANK_MASK1, 0xFFFFFFFF), (AGING, 0xFFFF), (DEBT_FLOOR, 0xFFFF)):
+                       (BANK_MASK1, 0xFFFFFFFF), (AGING, 0xFFFF)):
         for value in (0xA5A5A5A5, 0x5A5A5A5A, 0):
             assert await bench.write(addr, value) == AxiResp.OKAY
             await bench.expect(addr, value & mask)
+    dut._log.info("checking that the removed debt-floor offset is unlisted")
+    assert await bench.write(OLD_DEBT_FLOOR, 0xFFFF) == AxiResp.OKAY
+    await bench.expect(OLD_DEBT_FLOOR, 0)
     await bench.write(AGING, 300)
     assert int(dut.cfg_aging.value) == 300
     for value, expected in ((0, 16), (15, 16), (16, 16), (1000, 1000), (4096, 4096),

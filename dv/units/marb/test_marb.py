@@ -5,7 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 NCTX = 8
 NRD = 5
@@ -58,6 +58,9 @@ class Bench:
         self.issued_beats = [0] * NCTX
         self.written_beats = [0] * NCTX
         self.read_issues = []
+        self.read_log = [[] for _ in range(NCTX)]
+        self.issued_reads = []
+        self.lane_ctxs = {}
         self.waits = []
         self.stats = {"reads": 0, "read_issued": 0, "bursts": 0, "burst_issued": 0, "beats": 0, "dropped": 0}
 
@@ -71,10 +74,13 @@ class Bench:
         # Read lanes
         for lane in range(NRD):
             if self.rd[lane] is None and self.traffic and rng.random() < self.read_rate:
-                self.serial += 1
-                self.rd[lane] = dict(serial=self.serial, lane=lane, ctx=rng.choice(self.ctxs), addr=self.address(),
-                                     two=rng.getrandbits(1), tag=rng.getrandbits(16), qos=rng.getrandbits(4),
-                                     stream=rng.getrandbits(16))
+                choice = self.pick(lane)
+                if choice is not None:
+                    ctx, two = choice
+                    self.serial += 1
+                    self.rd[lane] = dict(serial=self.serial, lane=lane, ctx=ctx, addr=self.address(),
+                                         two=two, tag=rng.getrandbits(16), qos=rng.getrandbits(4),
+                                         stream=rng.getrandbits(16))
         reqs = self.rd
         dut.s_rd_valid.value = pack([int(r is not None) for r in reqs], 1)
         dut.s_rd_ctx.value = pack([r["ctx"] if r else 0 for r in reqs], 3)
@@ -115,6 +121,22 @@ class Bench:
             getattr(dut, f"m_ar{port}_ready").value = int(rng.random() < self.ready_rate)
             getattr(dut, f"m_aw{port}_ready").value = int(rng.random() < self.ready_rate)
             getattr(dut, f"m_w{port}_ready").value = int(bool(self.bursts_open[port]) and rng.random() < self.ready_rate)
+
+    def pick(self, lane):
+        """Context and length of a new read on a lane, or None for no read."""
+        return self.rng.choice(self.lane_ctxs.get(lane, self.ctxs)), self.rng.getrandbits(1)
+
+    def max_reads(self, ctx, span):
+        """Most read beats a context issued in any span cycles."""
+        per_cycle = {}
+        for cycle, beats in self.read_log[ctx]:
+            per_cycle[cycle] = per_cycle.get(cycle, 0) + beats
+        if not per_cycle:
+            return 0
+        prefix = [0]
+        for cycle in range(min(per_cycle), max(per_cycle) + 1):
+            prefix.append(prefix[-1] + per_cycle.get(cycle, 0))
+        return max(prefix[min(i + span, len(prefix) - 1)] - prefix[i] for i in range(len(prefix)))
 
     def sample(self):
         dut = self.dut
@@ -161,6 +183,10 @@ class Bench:
                 self.waits.append(n - req["accept"])
                 self.read_issues.append((n, port))
                 self.issued_beats[req["ctx"]] += 1 + req["two"]
+                self.read_log[req["ctx"]].append((n, 1 + req["two"]))
+                req["issue"] = n
+                self.issued_reads.append(req)
+                self.issued(req)
                 self.stats["read_issued"] += 1
             if int(getattr(dut, f"m_aw{port}_valid").value) and int(getattr(dut, f"m_aw{port}_ready").value):
                 assert self.bursts_expected[port], f"port {port}: burst never accepted"
@@ -191,14 +217,17 @@ class Bench:
                 self.wd_beat[lane] = None
         self.cycle += 1
 
+    def issued(self, req):
+        pass
+
     def pending(self):
         return (self.reads_expected or any(self.bursts_expected) or any(self.beats_expected)
                 or any(r is not None for r in self.rd) or any(b is not None for b in self.wr)
                 or any(self.wd) or any(b is not None for b in self.wd_beat))
 
 
-def set_config(dut, rate=0, depth=512, aging=512, floor=4096, port_mask=1, wr_rates=None, wr_depths=None):
-    dut.cfg_rd_rate.value = pack([rate] * NCTX, 6)
+def set_config(dut, rate=0, depth=512, aging=512, port_mask=1, wr_rates=None, wr_depths=None, rd_rates=None):
+    dut.cfg_rd_rate.value = pack(rd_rates or [rate] * NCTX, 6)
     dut.cfg_wr_rate.value = pack(wr_rates or [rate] * NCTX, 6)
     dut.cfg_rd_depth.value = pack([depth] * NCTX, 16)
     dut.cfg_wr_depth.value = pack(wr_depths or [depth] * NCTX, 16)
@@ -206,13 +235,13 @@ def set_config(dut, rate=0, depth=512, aging=512, floor=4096, port_mask=1, wr_ra
     dut.cfg_bank_mask0.value = 2
     dut.cfg_bank_mask1.value = 4
     dut.cfg_aging.value = aging
-    dut.cfg_debt_floor.value = floor
 
 
 def quiet(dut):
     dut.ctx_kill.value = 0
     for name in ("s_rd_valid", "s_wr_valid", "s_wd_valid", "m_ar0_ready", "m_ar1_ready", "m_aw0_ready",
-                 "m_aw1_ready", "m_w0_ready", "m_w1_ready"):
+                 "m_aw1_ready", "m_w0_ready", "m_w1_ready", "s_resv_valid", "s_resv_ctx", "s_resv_beats",
+                 "s_refund_valid", "s_refund_ctx", "s_refund_left"):
         getattr(dut, name).value = 0
 
 
@@ -243,17 +272,6 @@ async def run(bench, cycles):
         bench.drive()
         await ReadOnly()
         bench.sample()
-
-
-async def run_with_floor(bench, floor):
-    """Run one cycle in which DEBT_FLOOR takes a new value and return its number."""
-    await RisingEdge(bench.dut.clk)
-    bench.drive()
-    bench.dut.cfg_debt_floor.value = floor
-    await ReadOnly()
-    cycle = bench.cycle
-    bench.sample()
-    return cycle
 
 
 async def finish(bench, limit=3000):
@@ -300,21 +318,158 @@ async def test_aging(dut):
     dut._log.info("longest read wait %d cycles", max(bench.waits))
 
 
+class ReserveBench(Bench):
+    """Acts as the command unit for one read-limited context. It reserves each work unit's
+    beats when the bucket holds them, reads a fraction of them on the edge and gather lanes,
+    and reports what stays reserved when each work unit retires."""
+
+    def __init__(self, dut, rng, ctx, depth, fraction=1.0, unit_beats=(8, 40), **kwargs):
+        super().__init__(dut, rng, **kwargs)
+        self.limited = ctx
+        self.depth = depth
+        self.fraction = fraction
+        self.unit_beats = unit_beats
+        self.units = deque()
+        self.next_beats = None
+        self.driven = 0
+        self.picked = {}
+        self.reserved_units = 0
+        self.reservations = []
+        self.refunds = 0
+        self.reserved_lanes_for = {}
+        self.unreserved_share = None
+
+    def pick(self, lane):
+        if lane in (RD_EDGE, RD_GATHER):
+            for unit in self.units:
+                if unit["left"] > 0 and unit["start"] <= self.cycle:
+                    two = int(unit["left"] >= 2 and self.rng.getrandbits(1))
+                    unit["left"] -= 1 + two
+                    unit["outstanding"] += 1
+                    self.picked[lane] = unit
+                    return self.limited, two
+            others = self.reserved_lanes_for.get(lane, [])
+            return (self.rng.choice(others), self.rng.getrandbits(1)) if others else None
+        if self.unreserved_share is not None:
+            if self.rng.random() < self.unreserved_share:
+                return self.limited, self.rng.getrandbits(1)
+            others = [c for c in self.ctxs if c != self.limited]
+            return (self.rng.choice(others), self.rng.getrandbits(1)) if others else None
+        return super().pick(lane)
+
+    def issued(self, req):
+        unit = req.get("unit")
+        if unit is not None:
+            unit["outstanding"] -= 1
+            if unit["left"] == 0 and unit["outstanding"] == 0:
+                unit["done"] = self.cycle
+
+    def drive(self):
+        dut = self.dut
+        # Reservation decided in the previous cycle, as the command unit sends it
+        dut.s_resv_valid.value = int(self.next_beats is not None)
+        dut.s_resv_ctx.value = self.limited
+        dut.s_resv_beats.value = self.next_beats or 0
+        self.driven = self.next_beats or 0
+        if self.next_beats is not None:
+            reads = int(self.next_beats * self.fraction)
+            self.units.append(dict(reserved=self.next_beats, left=reads, outstanding=0, start=self.cycle + 2,
+                                   done=None if reads else self.cycle))
+            self.reserved_units += 1
+            self.reservations.append(self.next_beats)
+            self.next_beats = None
+        # Retire the oldest work unit some cycles after its last read, reporting what stays reserved
+        dut.s_refund_valid.value = 0
+        if self.units and self.units[0]["done"] is not None and self.cycle >= self.units[0]["done"] + 10:
+            self.units.popleft()
+            dut.s_refund_valid.value = 1
+            dut.s_refund_ctx.value = self.limited
+            dut.s_refund_left.value = sum(u["reserved"] for u in self.units)
+            self.refunds += 1
+        super().drive()
+        for lane, unit in list(self.picked.items()):
+            if self.rd[lane] is not None and "unit" not in self.rd[lane]:
+                self.rd[lane]["unit"] = unit
+            del self.picked[lane]
+
+    def sample(self):
+        super().sample()
+        # Reserve the next work unit when the free beats, less the reservation sent now, hold it
+        avail = int(self.dut.rd_avail.value) >> (20 * self.limited) & 0xFFFFF
+        avail -= (avail & 0x80000) << 1
+        if self.traffic and self.next_beats is None and len(self.units) < 6:
+            beats = self.rng.randint(*self.unit_beats)
+            if avail - self.driven >= min(beats + 8, self.depth):
+                self.next_beats = beats
+
+
+RD_EDGE = 2
+RD_GATHER = 3
+
+
 @cocotb.test()
-async def test_read_bucket(dut):
-    """A rate of 4 beats per 16 cycles with no debt allowed holds a context near that rate."""
-    rng = await start(dut, 9, rate=4, depth=64, floor=0)
-    bench = Bench(dut, rng, read_rate=1.0, write_rate=0.0, ready_rate=1.0, ctxs=[2])
-    await run(bench, 400)
-    before = bench.issued_beats[2]
-    debt_cycles = 0
-    for _ in range(3200):
-        await run(bench, 1)
-        debt_cycles += (int(dut.rd_debt.value) >> 2) & 1
-    rate = (bench.issued_beats[2] - before) / 3200 * 16
-    dut._log.info("context 2 read %.2f beats per 16 cycles, in debt %d cycles", rate, debt_cycles)
-    assert 3.5 <= rate <= 4.5, f"rate {rate:.2f} beats per 16 cycles"
-    assert debt_cycles > 0
+async def test_read_reservation(dut):
+    """Reserved work units of a limited context, refunds, held reads and the rate bound at the ports."""
+    ctx, other, rate, depth = 2, 6, 4, 128
+    rates = [rate if c == ctx else 0 for c in range(NCTX)]
+    rng = await start(dut, 9, rd_rates=rates, depth=depth)
+    bench = ReserveBench(dut, rng, ctx, depth, fraction=0.5, read_rate=0.6, write_rate=0.0, ready_rate=0.9,
+                         ctxs=[ctx, other])
+    bench.reserved_lanes_for = {RD_EDGE: [other], RD_GATHER: [other]}
+    bench.unreserved_share = 0.03
+    await run(bench, 6000)
+    beats = bench.issued_beats[ctx]
+    steady = beats / 6000 * 16
+    reserved_beats = sum(1 + r["two"] for r in bench.issued_reads
+                         if r["ctx"] == ctx and r["lane"] in (RD_EDGE, RD_GATHER))
+    dut._log.info("context %d: %d units reserved, %d refunds, %.2f beats per 16 cycles at rate %d, "
+                  "%d of %d beats on the reserved lanes", ctx, bench.reserved_units, bench.refunds, steady,
+                  rate, reserved_beats, beats)
+    assert bench.reserved_units > 20 and bench.refunds > 20, "too few work units reserved and retired"
+    # Half of every reservation is read, so without refunds the reservations could not pass the rate
+    reserved_total = sum(bench.reservations)
+    allowed = depth + rate * 6000 // 16
+    dut._log.info("%d beats reserved in 6000 cycles, %d without refunds at most", reserved_total, allowed)
+    assert reserved_total > 1.3 * allowed, "reservations did not pass the rate, so refunds were not returned"
+    for span in (16, 64, 256, 1024, 4096):
+        most = bench.max_reads(ctx, span)
+        bound = depth + rate * span // 16
+        dut._log.info("context %d: at most %d read beats in %d cycles, bound %d", ctx, most, span, bound)
+        assert most <= bound, f"{most} read beats in {span} cycles, bound {bound}"
+    assert steady >= 0.8 * rate, f"rate {steady:.2f} beats per 16 cycles, so refunds are not returned"
+    other_waits = [r["issue"] - r["accept"] for r in bench.issued_reads if r["ctx"] == other]
+    dut._log.info("unlimited context %d: %d reads, longest wait %d cycles", other, len(other_waits),
+                  max(other_waits))
+    assert max(other_waits) <= 64, f"the unlimited context waited {max(other_waits)} cycles for a read"
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_read_hold(dut):
+    """With nothing free, descriptor, colptr and weight reads wait while edge and gather reads go."""
+    ctx, rate, depth = 4, 2, 64
+    rates = [rate if c == ctx else 0 for c in range(NCTX)]
+    rng = await start(dut, 10, rd_rates=rates, depth=depth)
+    bench = ReserveBench(dut, rng, ctx, depth, unit_beats=(40, 50), read_rate=0.0, write_rate=0.0,
+                         ready_rate=1.0, ctxs=[ctx])
+
+    # Let the bucket fill, then reserve one unit and spend the rest with other reads
+    bench.traffic = False
+    await run(bench, depth * 16 // rate + 32)
+    assert int(dut.rd_avail.value) >> (20 * ctx) & 0xFFFFF == depth, "bucket not full after the refill"
+    bench.traffic = True
+    bench.read_rate = 1.0
+    await run(bench, 200)
+    held_reads = [r for r in bench.issued_reads if r["lane"] not in (RD_EDGE, RD_GATHER)]
+    reserved_reads = [r for r in bench.issued_reads if r["lane"] in (RD_EDGE, RD_GATHER)]
+    dut._log.info("%d reserved reads, %d other reads in 200 cycles", len(reserved_reads), len(held_reads))
+    assert reserved_reads, "edge and gather reads of a reserved unit did not go"
+    most = bench.max_reads(ctx, 208)
+    assert most <= depth + rate * 13, f"{most} beats in 208 cycles from a bucket of {depth}"
+    # The unreserved reads go only while something is free, so their waits grow with the level
+    longest = max(r["issue"] - r["accept"] for r in held_reads)
+    dut._log.info("longest wait of an unreserved read %d cycles", longest)
+    assert longest > 16, "unreserved reads were never held"
     await finish(bench)
 
 
@@ -361,12 +516,12 @@ async def test_reset_in_traffic(dut):
 
 
 @cocotb.test()
-async def test_write_bucket(dut):
-    """A write rate of 8 beats per 16 cycles and a depth of 64 with no debt allowed hold context 5."""
+async def test_write_debt(dut):
+    """Bursts of a write-limited context are never held; its write debt rises and clears at the rate."""
     rate, depth, ctx = 8, 64, 5
     rates = [rate if c == ctx else 0 for c in range(NCTX)]
     depths = [depth if c == ctx else 512 for c in range(NCTX)]
-    rng = await start(dut, 19, floor=0, wr_rates=rates, wr_depths=depths)
+    rng = await start(dut, 19, wr_rates=rates, wr_depths=depths)
     bench = Bench(dut, rng, read_rate=0.0, write_rate=1.0, ready_rate=1.0, ctxs=[ctx])
 
     # Fill the bucket to its depth
@@ -374,86 +529,100 @@ async def test_write_bucket(dut):
     await run(bench, 200)
     assert int(dut.wr_debt.value) == 0, "a write bucket in debt before any write"
 
-    # Spend the depth in one rush
-    # A burst issued in the cycle the level crosses zero and those of the next two cycles on both
-    # ports still go, because the charge and the hold each take a register stage.
-    slack = 3 * NWR * 16
+    # Write far past the depth: nothing is held, only the debt flag rises
     bench.traffic = True
-    await run(bench, 48)
-    rush = bench.written_beats[ctx]
-    refill = rate * 3
-    dut._log.info("context %d wrote %d beats in its first 48 cycles", ctx, rush)
-    assert depth <= rush <= depth + refill + slack, f"{rush} beats in 48 cycles from a full bucket"
-
-    # Measure the steady rate
-    window = 3200
-    before = bench.written_beats[ctx]
     debt_cycles = 0
-    for _ in range(window):
+    for _ in range(400):
         await run(bench, 1)
         debt = int(dut.wr_debt.value)
         assert debt & ~(1 << ctx) == 0, f"wr_debt {debt:#04x} for an unlimited context"
         debt_cycles += (debt >> ctx) & 1
-    written = bench.written_beats[ctx] - before
-    expected = rate * window // 16
-    dut._log.info("context %d wrote %.2f beats per 16 cycles, in debt %d cycles", ctx,
-                  written / window * 16, debt_cycles)
-    assert abs(written - expected) <= depth + slack + 16, f"{written} beats in {window} cycles, expected {expected}"
-    assert debt_cycles > 0
+    written = bench.written_beats[ctx]
+    dut._log.info("context %d wrote %d beats in 400 cycles, in debt %d cycles", ctx, written, debt_cycles)
+    assert written > depth + rate * 25 + 200, f"only {written} beats in 400 cycles, so bursts were held"
+    assert debt_cycles > 200
+
+    # Stop and wait for the refill to pay the debt back
     await finish(bench)
+    owed = written - depth - rate * 26
+    await run(bench, owed * 16 // rate + 64)
+    assert int(dut.wr_debt.value) >> ctx & 1 == 0, "write debt did not clear at the rate"
+    dut._log.info("write debt of about %d beats cleared at %d beats per 16 cycles", owed, rate)
 
 
 @cocotb.test()
 async def test_aging_limit(dut):
-    """A burst held past 65,535 cycles counts as aged under the largest AGING and passes its batch."""
-    ctx, reader, floor = 6, 1, 5000
-    rates = [1 if c == ctx else 0 for c in range(NCTX)]
-    rng = await start(dut, 23, aging=0xFFFF, floor=floor, wr_rates=rates, wr_depths=[16] * NCTX)
-    bench = Bench(dut, rng, read_rate=0.0, write_rate=1.0, ready_rate=1.0, ctxs=[ctx])
+    """A burst waiting more than 65,535 cycles counts as aged under the largest AGING and passes fresh reads."""
+    await start(dut, 23, aging=0xFFFF)
+    base = 0x40_0000_0000
 
-    # Run the write bucket deep into debt
-    last_issue = 0
-    while bench.cycle - last_issue < 100:
-        assert bench.cycle < 10000, "context 6 never reached its debt floor"
-        written = bench.written_beats[ctx]
-        await run(bench, 1)
-        if bench.written_beats[ctx] != written:
-            last_issue = bench.cycle
-    dut._log.info("context %d wrote %d beats and is held at cycle %d", ctx, bench.written_beats[ctx], bench.cycle)
+    async def cycle():
+        await RisingEdge(dut.clk)
+        await ReadOnly()
 
-    # Hold its bursts from now on
-    bench.traffic = False
-    await run_with_floor(bench, 0)
-    await run(bench, 100)
-    heads = {port: bench.bursts_expected[port][0] for port in range(2) if bench.bursts_expected[port]}
-    assert heads, "no held burst at the head of a write queue"
+    async def write_burst(address, tag):
+        """Offer a one-beat burst and its data on write lane 0 until the arbiter takes the burst."""
+        await RisingEdge(dut.clk)
+        dut.s_wr_valid.value = 1
+        dut.s_wr_ctx.value = 1
+        dut.s_wr_addr.value = address
+        dut.s_wr_len.value = 0
+        dut.s_wr_tag.value = tag
+        dut.s_wd_valid.value = 1
+        dut.s_wd_data.value = tag
+        dut.s_wd_strb.value = (1 << 64) - 1
+        dut.s_wd_last.value = 1
+        for _ in range(20):
+            await ReadOnly()
+            if int(dut.s_wr_ready.value) & 1:
+                await RisingEdge(dut.clk)
+                dut.s_wr_valid.value = 0
+                return
+            await RisingEdge(dut.clk)
+        raise AssertionError("burst not accepted")
 
-    # Wait until every held head has aged past 65,535 cycles
-    ready = max(burst["accept"] for burst in heads.values()) + 65536 + 20
-    dut._log.info("waiting until cycle %d with bursts held on ports %s", ready, sorted(heads))
-    await run(bench, ready - 100 - bench.cycle)
-    bench.ctxs = [reader]
-    bench.read_rate = 1.0
-    bench.write_rate = 0.0
-    bench.traffic = True
-    await run(bench, ready - bench.cycle)
-    assert all("issue" not in burst for burst in heads.values()), "a held burst issued"
-    assert (int(dut.wr_debt.value) >> ctx) & 1, "context 6 left debt before the release"
+    # The first burst is presented to a stalled port 0 and locks it, the second waits behind it
+    await write_burst(base, 0x11)
+    for _ in range(4):
+        await cycle()
+    assert int(dut.m_aw0_valid.value) == 1, "first burst not presented"
+    await write_burst(base + 256, 0x22)
+    dut._log.info("two bursts queued on port 0, the first presented and stalled")
+    await ClockCycles(dut.clk, 65540)
 
-    # Release the hold with reads queued on both ports
-    pending = [sum(r["port"] == port for r in bench.reads_expected.values()) for port in range(2)]
-    assert all(pending[port] >= 4 for port in heads), f"reads pending per port {pending}"
-    release = await run_with_floor(bench, 0xFFFF)
-    for _ in range(200):
-        if all("issue" in burst for burst in heads.values()):
+    # Fresh reads join the queue of port 0 just before the stall ends
+    await RisingEdge(dut.clk)
+    dut.s_rd_valid.value = 0b00100
+    dut.s_rd_ctx.value = pack([0, 0, 3, 0, 0], 3)
+    dut.s_rd_addr.value = pack([0, 0, base + 512, 0, 0], ADDR_W)
+    dut.s_rd_two.value = 0
+    dut.s_rd_tag.value = pack([0, 0, 0x33, 0, 0], 16)
+    await RisingEdge(dut.clk)
+    dut.s_rd_addr.value = pack([0, 0, base + 1024, 0, 0], ADDR_W)
+    dut.s_rd_tag.value = pack([0, 0, 0x44, 0, 0], 16)
+    await RisingEdge(dut.clk)
+    dut.s_rd_valid.value = 0
+
+    # Release the port and record the order of what it issues
+    dut.m_aw0_ready.value = 1
+    dut.m_ar0_ready.value = 1
+    dut.m_w0_ready.value = 1
+    order = []
+    for _ in range(40):
+        await ReadOnly()
+        if int(dut.m_aw0_valid.value):
+            order.append(("burst", int(dut.m_aw0_tag.value)))
+        if int(dut.m_ar0_valid.value):
+            order.append(("read", int(dut.m_ar0_tag.value)))
+        if int(dut.s_wd_ready.value) & 1 and int(dut.m_w0_valid.value):
+            await RisingEdge(dut.clk)
+            dut.s_wd_data.value = 0x22
+        else:
+            await RisingEdge(dut.clk)
+        if len(order) == 4:
             break
-        await run(bench, 1)
-    for port, burst in heads.items():
-        assert "issue" in burst, f"port {port}: aged burst not issued after the release"
-        reads = sum(1 for cycle, p in bench.read_issues if p == port and release < cycle < burst["issue"])
-        dut._log.info("port %d: burst aged %d cycles issued %d cycles after the release, %d reads before it",
-                      port, release - burst["accept"], burst["issue"] - release, reads)
-        # Allow one cycle for the hold flag, which is registered
-        assert burst["issue"] - release <= 2 and reads <= 1, \
-            f"port {port}: aged burst waited behind {reads} reads of its batch"
-    await finish(bench)
+    dut.s_wd_valid.value = 0
+    dut._log.info("port 0 issued %s after the stall", order)
+    assert order[:2] == [("burst", 0x11), ("burst", 0x22)], \
+        f"the aged burst did not go ahead of the fresh reads: {order}"
+    assert checker_failures(dut) == FAILURES_AT_START[0], "bound checker reported failures"
