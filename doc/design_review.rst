@@ -28,8 +28,8 @@ First review
    * - DR-03
      - A throttled context holds the in-order aggregation path or the single output buffer for thousands of cycles and slows every other context.
      - high
-     - Token buckets may go into debt and are enforced at dispatch; requests are held only below a debt floor; the output buffer has two regions. The second review (case 4 below) shows the floor is still not right.
-     - ``unit_marb.test_read_bucket`` and ``unit_cmd.test_debt_skip`` cover debt at dispatch. Not yet: the victim test with a read-throttled and a write-throttled aggressor. The output buffer's two regions do not drain independently yet (known issue).
+     - Read beats are reserved per work unit at dispatch and edge and gather reads are never held; writes are never held and write debt is enforced at dispatch; the output buffer has two regions. The debt floor is removed (second review, case 4).
+     - ``unit_cmd.test_read_reservation``, ``unit_cmd.test_write_debt_skip``, ``unit_marb.test_read_reservation``, ``unit_marb.test_read_hold`` and ``unit_marb.test_write_debt``. Not yet: a top-level victim test with a read-throttled and a write-throttled aggressor.
    * - DR-04
      - A reset with bursts and reads outstanding leaves the interconnect completing them against later transactions.
      - high
@@ -96,8 +96,8 @@ Second review
    * - 1
      - A wide layer (1,024 to 1,024, one edge per vertex) costs 128 times more combination than aggregation cycles, so charging aggregation cycles alone lets it hold both halves and slows a victim about 100 times.
      - high
-     - A work unit is charged the larger of its aggregation and combination estimates (interface specification, Work units and scheduling). Limiting work units by combination cycles is not adopted yet.
-     - Not yet: a victim test against a wide-layer aggressor. The charge itself is exercised by ``unit_cmd.test_work_units``.
+     - A work unit is charged the larger of its aggregation and combination estimates, the planner closes a work unit before a group of 32 vertices that would take its combination estimate past the aggregation estimate of a full work unit, and the in-flight limit counts the charge (interface specification, Work units and scheduling).
+     - ``unit_cmd.test_comb_limit`` (1,024 to 1,024, one in-edge per vertex, every unit one group), ``unit_cmd.test_work_units`` and ``unit_cmd.test_flight_limit``. Not yet: a top-level victim test against a wide-layer aggressor.
    * - 2
      - INT8 MEAN with 15 fraction bits saturates after 517 terms of 127, so a hub's mean is wrong and the model agrees because it follows the same rule.
      - high
@@ -111,8 +111,8 @@ Second review
    * - 4
      - With the driver's token settings, a debt floor either stalls every tenant behind one unit or lets a context read far above its rate.
      - high
-     - None yet. The specification still has the floor; a reservation of a unit's worst-case beats at dispatch is the candidate fix.
-     - Not yet: a read-throttled aggressor test. Listed in the known issues.
+     - A work unit is dispatched only when its context's read bucket holds its worst-case read beats, which are reserved and refunded at retire; the planner cuts units to fit the depth; other reads wait while fewer than eight beats are free; the floor and its register are removed (interface specification, Read reservation).
+     - ``unit_cmd.test_read_reservation``, ``unit_cmd.test_reservation_random``, ``unit_cmd.test_kill_in_reservation``, ``unit_marb.test_read_reservation`` and ``unit_marb.test_read_hold`` (read-rate bound over spans of 16 to 4,096 cycles). Not yet: a top-level read-throttled aggressor test, so the bound is checked against the bench models of the edge and gather reads only.
    * - 5
      - A hub's self edge can be inserted by two pieces or by none when a piece boundary falls near row ``v``.
      - medium

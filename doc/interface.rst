@@ -132,18 +132,13 @@ Global registers
      - RW
      - 512
      - [15:0] cycles after which a pending memory request goes ahead of its batch
-   * - 0x0024
-     - ``DEBT_FLOOR``
-     - RW
-     - 4096
-     - [15:0] debt in beats below which a context's memory requests are held
    * - 0x0028
      - ``IRQ_STATUS``
      - RO
      - 0
      - [7:0] ``IRQ.PENDING`` of every context
 
-``WU_CAP``, ``QUANTUM``, the masks, ``AGING`` and ``DEBT_FLOOR`` may be written at any time. A new ``WU_CAP`` applies from the next layer that starts planning, the others from the next cycle.
+``WU_CAP``, ``QUANTUM``, the masks and ``AGING`` may be written at any time. Offset 0x0024 is unlisted. A new ``WU_CAP`` applies from the next layer that starts planning, the others from the next cycle.
 
 Context registers
 ~~~~~~~~~~~~~~~~~
@@ -495,14 +490,48 @@ Colptr and rowidx are checked as they stream. A colptr entry below its predecess
 Work units and scheduling
 -------------------------
 
-A layer is planned into work units of consecutive whole destination vertices holding at most ``WU_CAP`` edge terms. Every in-edge is one term and a self edge is one term. A vertex with more terms than ``WU_CAP`` is a hub and is cut into pieces of ``WU_CAP - 1`` real edges each, so the self edge always fits in the piece that holds its row position. A work unit has at most 1,024 vertices.
+A layer is planned into work units of consecutive whole destination vertices. Every in-edge is one term and a self edge is one term. A work unit holds at most ``cap`` terms and at most 1,024 vertices, and never crosses a multiple of ``V_MAX`` (see `Intervals`_). The cap is ``WU_CAP`` for a layer that is not sampled and ``max(WU_CAP, samples + 1)`` for a sampled layer, lowered for a read-limited context as given under `Read reservation`_. A vertex with more terms than the cap is a hub and is cut into pieces of ``cap - 1`` real edges each, so the self edge always fits in the piece that holds its row position. A sampled vertex therefore never becomes a hub.
 
-Contexts are served by weighted deficit round-robin. Each context has a signed deficit. Each round gives every backlogged context ``WEIGHT * QUANTUM`` cycles of credit. A context may dispatch a work unit while its deficit is positive, and the work unit's charge is subtracted at dispatch. The charge is the larger of the unit's aggregation estimate (edge terms times ``ceil(flen_in * esize / 256)`` cycles) and its combination estimate (``ceil(vertices / 32) * ceil(flen_out / 64) * flen_in`` cycles for INT8, four times that for BF16). When the unit retires, the difference between the measured aggregation cycles and the aggregation estimate is added back, if the aggregation estimate was the larger. A context whose read or write token bucket is in debt is skipped. A context is also skipped while it has two or more work units in flight whose aggregation estimates add up to at least ``max(WEIGHT * QUANTUM, 4096)`` cycles. A work unit is in flight from its dispatch until its retire report. A context in its turn that reaches this limit keeps the turn while no other context can be served, and otherwise ends its turn with one more work unit, which closes its interval. A turn that starts while the context still has credit left adds no new credit, so a turn never starts with more than ``WEIGHT * QUANTUM`` of credit. The limit exists because aggregation runs in dispatch order, so every dispatched work unit is engine time committed ahead of every later context. A dispatch needs a free edge-buffer slot and, for the first unit of an interval, a free aggregation-buffer half.
+Each work unit has two estimates in engine cycles, where ``L = flen_in * esize`` is the input row in bytes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Estimate
+     - INT8
+     - BF16
+   * - aggregation
+     - ``ceil(terms * ceil(L / 128) / 4)``
+     - ``terms * ceil(L / 256)``
+   * - combination
+     - ``ceil(vertices / 32) * ceil(flen_out / 64) * flen_in``
+     - four times the INT8 value
+
+Every piece of a hub with ``self_loop`` counts one more term than its real edges, because the planner cannot tell which piece holds the self edge. The planner also limits the combination estimate. Before a vertex that starts a new group of 32 vertices, the open work unit is closed if its combination estimate would then exceed the aggregation estimate of ``cap`` terms. A work unit always takes its first group, so a layer whose single group costs more than that limit is cut into work units of 32 vertices. A read-limited context's work units also hold at most 64 vertices. The unit is closed before the vertex in each case, and a vertex is never split by these rules.
+
+Contexts are served by weighted deficit round-robin. Each context has a signed deficit. Each round gives every backlogged context ``WEIGHT * QUANTUM`` cycles of credit. A context may dispatch a work unit while its deficit is positive, and the work unit's charge, the larger of its two estimates, is subtracted at dispatch. When the unit retires, the difference between the measured aggregation cycles and the aggregation estimate is added back, if the aggregation estimate was the larger. The measured cycles run from the engine's first term of the unit to its end. A dispatch that waits for a free aggregation-buffer half waits before the charge is taken, and the engine never waits for a half inside a unit, so time spent waiting for a half is never charged. A turn that starts while the context still has credit left adds no new credit, so a turn never starts with more than ``WEIGHT * QUANTUM`` of credit.
+
+A context is skipped while it has two or more work units in flight whose charges add up to at least ``max(WEIGHT * QUANTUM, 4096)`` cycles. A work unit is in flight from its dispatch until its retire report. A context in its turn that reaches this limit keeps the turn while no other context can be served, and otherwise ends its turn with one more work unit, which closes its interval. A context therefore never has more than its limit plus two charges, or three charges if that is more, in flight. The limit exists because aggregation runs in dispatch order, so every dispatched work unit is engine time committed ahead of every later context. A dispatch needs a free edge-buffer slot and, for the first unit of an interval, a free aggregation-buffer half.
+
+Read reservation
+~~~~~~~~~~~~~~~~
+
+A context with a read rate (``RD_TB`` bits 5..0 not zero) reserves read beats for each work unit at dispatch. Its read bucket has a level that rises by the rate every 16 cycles up to the depth, and falls by every read beat issued for the context on either port. The beats reserved for work units in flight are counted apart, and the free beats are the level less the reserved beats. The reserved beats fall with every edge or gather beat of the context that is issued.
+
+A work unit's bound ``B`` is the number of 64-byte beats that each of its graph ranges touches (colptr entries ``first_vertex`` to ``first_vertex + vertices``, then rowidx and coef under SUM_COEF, or sidx under ``sampled``, for its edges, and selfcoef under SUM_COEF with ``self_loop`` for its vertices), plus ``S`` beats for every term, counted as for the aggregation estimate. ``S`` is the slot stride of the input buffer: ``S = R`` when ``L`` is a multiple of 64 and ``R + 1`` otherwise, with ``R = ceil(L / 64)``. A range of zero bytes counts no beats. The work unit is dispatched only when the free beats are at least ``min(B + 8, depth)``, and ``B`` beats are then reserved. The eight beats cover descriptor, colptr and weight reads that were chosen before the level showed the ones ahead of them.
+
+The planner cuts a read-limited layer so that every work unit fits the bucket. The cap is lowered to ``max(2, min(cap, floor((64 * depth - 1349) / (64 * S + 6))))`` terms, taken as 0 when the dividend is negative, and a work unit holds at most 64 vertices, so ``B`` stays at or below ``depth - 8``. A sampled vertex, or a hub piece of two terms, can still need more than the depth. Such a work unit is dispatched when the free beats equal the depth, and its reads take the level below zero.
+
+When a work unit retires, the reserved beats are cut to the sum of ``B`` over the context's work units still in flight, so the beats it did not use return to the free beats. Descriptor, colptr, weight and bias reads are not reserved. They take their beats from the level when they issue, and wait while fewer than eight beats are free. Edge and gather reads never wait for the bucket. A kill clears the context's reserved beats.
+
+In every span of ``T`` cycles, a read-limited context's read beats at the ports never exceed ``depth + rate * T / 16`` (``T`` a multiple of 16), with ``depth`` replaced by the largest ``B`` when a work unit exceeds the depth. A work unit of a read-limited context ends its turn and closes its interval when the free beats left after it are fewer than ``min(depth, floor((388 + (64 * S + 6) * cap) / 64) + 16)``, the need of the largest work unit its layer can have, because a later work unit that could not be dispatched could not close the interval. The free beats of a context whose read rate is 0 are unlimited, and its work units reserve nothing.
+
+A context whose write bucket level is below zero is skipped. Its bursts are never held, so the write rate is kept between work units.
 
 Share error and wait bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Let ``C`` be the largest charge of one work unit (at most ``WU_CAP * 4`` aggregation cycles, or the combination estimate of 1,024 vertices), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight. A context held by its own in-flight limit is not backlogged for this bound, and the work already in flight ahead of a newly backlogged context is at most the sum over the other contexts of their limit plus two charges, or ``D * C``, whichever is smaller. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64, and each context's share must lie within 5% of its weight share (relative, so a weight-1 context of eight weighted 1,1,1,1,2,2,4,4 must get 5.94% to 6.56% of the edges).
+Let ``C`` be the largest charge of one work unit (the aggregation estimate of ``cap`` terms, or the combination estimate of one group of 32 vertices if that is larger), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight. A context held by its in-flight limit, or waiting for its read bucket, is not backlogged for this bound, and the work already in flight ahead of a newly backlogged context is at most the sum over the other contexts of their in-flight bound, or ``D * C``, whichever is smaller. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64, and each context's share must lie within 5% of its weight share (relative, so a weight-1 context of eight weighted 1,1,1,1,2,2,4,4 must get 5.94% to 6.56% of the edges).
 
 Layers of one context run in order. The first work unit of a layer is dispatched only after the previous layer of that context has completed (every output write acknowledged), so a layer may read the previous layer's output. Layers of different contexts overlap freely.
 

@@ -59,7 +59,7 @@ Holds the register file of the interface specification and drives the configurat
 bw_cmd
 ~~~~~~
 
-Fetches descriptors of each open context from its ring (reads of the graph window through requester lane ``BW_RD_RING``), validates them and keeps one current layer per context. The planner streams colptr through lane ``BW_RD_PLAN`` and fills a small work-unit queue per context. The scheduler dispatches work units on ``m_wu_*`` by weighted deficit round-robin, skipping contexts with ``rd_debt`` or ``wr_debt`` set, and only when ``bw_edge`` is ready (a free edge slot). The first work unit of an interval also needs a free half (``half_free``), and is accompanied in the same cycle by ``m_ivopen_valid`` with the half and info, which ``bw_pipe`` takes without backpressure. A layer's first work unit waits until ``done_valid`` for the previous layer of that context. ``s_retire_*`` from ``bw_agg`` reports each finished work unit's charge estimate and measured cycles, in dispatch order, and is taken without backpressure. Work of a killed context never retires.
+Fetches descriptors of each open context from its ring (reads of the graph window through requester lane ``BW_RD_RING``), validates them and keeps one current layer per context. The planner streams colptr through lane ``BW_RD_PLAN`` and fills a small work-unit queue per context. The scheduler dispatches work units on ``m_wu_*`` by weighted deficit round-robin, skipping contexts with ``wr_debt`` set and read-limited contexts whose free beats (``rd_avail`` from ``bw_marb``) do not cover the head's need, and only when ``bw_edge`` is ready (a free edge slot). Each load of a work unit sends its read bound on ``m_resv_*`` one cycle later, and each retire report is followed one cycle later by ``m_refund_*``, the bound still reserved by the context's work units in flight. The first work unit of an interval also needs a free half (``half_free``), and is accompanied in the same cycle by ``m_ivopen_valid`` with the half and info, which ``bw_pipe`` takes without backpressure. A layer's first work unit waits until ``done_valid`` for the previous layer of that context. ``s_retire_*`` from ``bw_agg`` reports each finished work unit's aggregation estimate and measured cycles, in dispatch order, and is taken without backpressure. The charge and read bound of the retired unit are taken from ``BW_WUI_CHARGE`` and ``BW_WUI_RD_BEATS`` of the ``m_wudone_info`` that ``bw_agg`` drives in the same cycle. ``BW_WUI_DESC2`` carries the chained descriptor of a layer with ``mlp_next``, and zero otherwise. Work of a killed context never retires.
 
 bw_edge
 ~~~~~~~
@@ -152,7 +152,7 @@ Each requester lane is checked against the window it names: the bus address is `
 bw_marb
 ~~~~~~~
 
-Chooses each request's port by ``^(addr[38:7] & PORT_MASK)``, forms batches per port and issues at most one read or write request per port per cycle to the trackers, in class order within a batch, rotating banks within a class, with aging. The requester lane index is passed on as ``req``. Write data follows its burst to the same port, in the order the bursts were issued on that port. Token buckets count beats of both ports per context and drive ``rd_debt`` and ``wr_debt``.
+Chooses each request's port by ``^(addr[38:7] & PORT_MASK)``, forms batches per port and issues at most one read or write request per port per cycle to the trackers, in class order within a batch, rotating banks within a class, with aging. The requester lane index is passed on as ``req``. Write data follows its burst to the same port, in the order the bursts were issued on that port. Token buckets count beats of both ports per context. The read bucket also counts the beats reserved through ``s_resv_*`` and cut back through ``s_refund_*``, reports the free beats on ``rd_avail`` and holds ring, plan and weight reads while fewer than eight are free. Edge and gather reads and all writes are never held. The write bucket drives ``wr_debt``.
 
 bw_rob
 ~~~~~~

@@ -52,13 +52,13 @@ Unit benches
      - Requests inside their windows pass with address, QoS and StreamID, failing requests are consumed and reported, requests of killed contexts are dropped, full rate of reads and of writes on every lane, and reset in traffic
    * - ``unit_marb``
      - ``bw_marb``
-     - Random reads on five lanes and bursts on two, port masks, the aging bound under a saturated port, the read token bucket, kills, and reset in traffic
+     - Random reads on five lanes and bursts on two, port masks, the aging bound under a saturated port, read reservations with refunds and the read-rate bound at the ports, held unreserved reads, write debt without held bursts, the write age past 65,535 cycles, kills, and reset in traffic
    * - ``unit_rob``
      - ``bw_rob``
      - Random ID interleaving with latency and backpressure, SLVERR and DECERR faults, fault storms, kills of reads and bursts, idle across a kill, a full slot table, full R-channel rate with a fixed 170-cycle memory, one-beat read rate, and reset in traffic
    * - ``unit_cmd``
      - ``bw_cmd``
-     - Reset state, descriptor validation with the first failing code and its address, reserved word 2 bits, chained pairs, work units and intervals of random layers against the model, the colptr fault, kills, the weighted share and wait bound of eight backlogged contexts, charge correction at retire, and read debt
+     - Reset state, descriptor validation with the first failing code and its address, reserved word 2 bits, chained pairs, work units and intervals of random layers against the model, the colptr fault, kills, the weighted share and wait bound of eight backlogged contexts, charge correction at retire, write debt, the combination limit, the sampled cap, the chained descriptor, read reservation with refunds and the read-rate bound on the bench's bucket model, and kills with reservations in flight
    * - ``unit_edge``
      - ``bw_edge``
      - Window sliding and shrinking, a whole INT8 layer at flen 128 and 500, vertices and shards without edges, deduplication, hub pieces, the ROW_RANGE, ROW_ORDER and SLICE faults, kills in flight, a wide sparse graph, reset in traffic, sampled layers, and cycles per term (reported)
@@ -287,7 +287,7 @@ The results in the table's last column were recorded by ``dv/mutants/run.py --re
    * - survived, believed equivalent
      - m12 (``bw_post``), m29 (``bw_cmd_plan``)
 
-Every host test now fails if it runs past 20,000 cycles, so m27 is killed by that watchdog instead of reaching the wall-clock limit. ``test_write_bucket`` measures the write rate and depth of a throttled context at the ports and kills m30, which charges every burst of port 1 to context 0. m17 stops the write age at 65,534, which matters only under an ``AGING`` of 65,535. ``test_aging_limit`` holds a burst for more than 65,535 cycles with its bucket below the floor and checks that it goes ahead of the reads of its batch when the hold ends.
+Every host test now fails if it runs past 20,000 cycles, so m27 is killed by that watchdog instead of reaching the wall-clock limit. ``test_write_debt`` checks that only the written context shows write debt, which m30 breaks by charging every burst of port 1 to context 0. m17 stops the write age at 65,534, which matters only under an ``AGING`` of 65,535. Bursts are no longer held by their bucket, so ``test_aging_limit`` stalls port 0 with a presented burst for more than 65,535 cycles and checks that the burst queued behind it goes ahead of fresh reads when the stall ends. m17 and m30 were not run again against these two tests.
 
 m12 and m29 survive, and both are believed equivalent. In m12 the fold flag is never high when it is read. No beat enters the lanes while the readout writer is armed, and the six lane stages and three fold stages are empty long before its 40-cycle wait ends. In m29 the tail slot of a cleared context is read only while the context plans, and the first divider cycle of its next layer sets it to zero before it can plan. Neither argument is a proof. Both rows are waived in ``dv/mutants/waivers.tsv`` with these reasons, which uses the two waivers the requirements allow.
 

@@ -18,6 +18,8 @@ The command unit turns each open context's ring of descriptors into work units a
      - colptr prefetch and buffer, vertex stream, work-unit cutting, estimates, queues
    * - ``bw_cmd_vmax.v``
      - shift-subtract divider for ``V_MAX``
+   * - ``bw_cmd_div.v``
+     - restoring divider for the terms that fit the read bucket
    * - ``bw_cmd_sched.v``
      - deficit round-robin, turns, intervals, layer barrier, dispatch register
    * - ``bw_cmd_wu.vh``
@@ -30,7 +32,7 @@ A context fetches while it is open, not killed, has no fault of its own, holds n
 
 Each response port has its own check lane: the beat is captured, checked in the next cycle and applied in the cycle after. The checks follow the order of the validation table of the interface specification, so the first failing check sets the code. A failing descriptor faults its context with the descriptor's bus address (``WIN_BASE * 64`` of the graph window plus the ring offset), and the context stops fetching until ``ctx_kill`` or a close clears it.
 
-A descriptor with ``mlp_next`` is checked as the first of a pair: the next ring entry must already be posted when the first is checked, and the first must have ``readout`` clear and ``flen_out`` equal to ``hidden``. The second entry is then fetched and checked with the same table, and its pair checks (``chained`` set, ``mlp_next`` and ``readout`` clear, same ``nv`` and ``fmt``, ``flen_in`` equal to the first's ``hidden``) fault ``DESC_CHAIN`` with the first descriptor's address. Its own reserved, code, alignment and range checks fault with its own address. When the pair passes, the head moves past both and the pair counts as one layer. Only the first descriptor travels in the work-unit info, so chained execution is not available yet (see `Not done`_).
+A descriptor with ``mlp_next`` is checked as the first of a pair: the next ring entry must already be posted when the first is checked, and the first must have ``readout`` clear and ``flen_out`` equal to ``hidden``. The second entry is then fetched and checked with the same table, and its pair checks (``chained`` set, ``mlp_next`` and ``readout`` clear, same ``nv`` and ``fmt``, ``flen_in`` equal to the first's ``hidden``) fault ``DESC_CHAIN`` with the first descriptor's address. Its own reserved, code, alignment and range checks fault with its own address. When the pair passes, the head moves past both and the pair counts as one layer. The second descriptor is kept beside the first and travels in ``BW_WUI_DESC2`` of every work unit of the layer. A layer without ``mlp_next`` carries zero there.
 
 A passing descriptor becomes the context's current layer, with the ring index of its (first) descriptor and the context's layer sequence number. The sequence starts at 0 when the context opens and counts layers modulo 256. The current descriptor is released when the layer's last work unit is dispatched, and only then is the next descriptor fetched. Fetch, checks and planning of the next layer therefore overlap the tail of the current layer, which the barrier makes it wait for anyway.
 
@@ -42,7 +44,7 @@ The planner serves one context at a time. It picks a context round-robin among t
 Layer start
 ~~~~~~~~~~~
 
-At layer start the planner latches ``WU_CAP`` (values below 2 act as 2), the aggregation estimate factor ``ceil(flen_in * esize / 256)``, the combination factor ``ceil(flen_out / 64) * flen_in`` (four times that for BF16) and ``V_MAX``. The divider computes ``V_MAX = min(1024, floor(8192 / g))`` with ``g = ceil(flen_in / 16) + ceil(hidden / 16)``, which equals the specification's formula because both row lengths are padded to 16 elements. It takes 14 cycles, one quotient bit per cycle, and is shared by all contexts.
+At layer start the planner latches ``WU_CAP`` (values below 2 act as 2), the aggregation factor (``ceil(L / 128)`` for INT8, ``ceil(L / 256)`` for BF16, with ``L = flen_in * esize``), the combination factor ``ceil(flen_out / 64) * flen_in`` (four times that for BF16), the slot stride ``S`` and ``V_MAX``. Two dividers run at once and are shared by all contexts. The first computes ``V_MAX = min(1024, floor(8192 / g))`` with ``g = ceil(flen_in / 16) + ceil(hidden / 16)`` in 14 cycles, which equals the specification's formula because both row lengths are padded to 16 elements. The second computes the terms that fit the read bucket, ``floor((64 * depth - 1349) / (64 * S + 6))``, in 22 cycles. Three more steps then set the layer's cap (the read-bucket limit for a read-limited context, never below 2, and never below ``samples + 1`` for a sampled layer), multiply out the combination limit (the aggregation estimate of ``cap`` terms) and the keep threshold of the scheduler (see `Read reservation`_), one multiply per step, so a layer starts about 26 cycles after its descriptor.
 
 Colptr stream
 ~~~~~~~~~~~~~
@@ -56,26 +58,30 @@ Work units
 
 A vertex has ``terms = degree + self_loop`` (``samples + self_loop`` when sampled). Vertices are added in order to the open work unit. The open work unit is emitted before a vertex when one of these holds:
 
-* the vertex would take the work unit past ``WU_CAP`` terms,
-* the vertex is a hub (more than ``WU_CAP`` terms),
+* the vertex would take the work unit past the cap,
+* the vertex is a hub (more than the cap),
+* the vertex starts a new group of 32 vertices and the unit's combination estimate with that group would pass the combination limit,
+* the context is read-limited and the unit already holds 64 vertices,
 * the vertex starts a new cell of ``V_MAX`` vertices.
+
+The combination test adds the layer's combination factor to a running sum at every 32nd vertex, so no multiply sits in the vertex loop. The 64-vertex limit of a read-limited context bounds the colptr and selfcoef bytes, so the cap alone keeps the read bound within the bucket.
 
 Cells are counted from vertex 0, so no work unit crosses a multiple of ``V_MAX``, and none has more than 1,024 vertices. The work unit that ends at the last vertex is emitted with ``LAYER_LAST``.
 
-A hub is emitted alone, as pieces of ``WU_CAP - 1`` real edges (the last piece takes the rest). Every piece has one vertex, ``HUB`` set, ``HUB_FIRST`` on the first and ``HUB_LAST`` on the last. ``END_VERTEX`` is the hub vertex on every piece but the last and the vertex plus one on the last, so the hub's row belongs to the interval of its last piece.
+A hub is emitted alone, as pieces of ``cap - 1`` real edges (the last piece takes the rest). Every piece has one vertex, ``HUB`` set, ``HUB_FIRST`` on the first and ``HUB_LAST`` on the last. ``END_VERTEX`` is the hub vertex on every piece but the last and the vertex plus one on the last, so the hub's row belongs to the interval of its last piece.
 
-Two pipeline stages after the cut compute the estimates. The aggregation estimate is ``terms`` times the layer's factor. The planner cannot tell which hub piece holds the self edge, so every piece of a hub with ``self_loop`` is estimated with one extra term. The combination estimate is ``ceil(vertices / 32)`` times the layer's combination factor. The charge is the larger of the two, and ``AGG_BOUND`` is set when the aggregation estimate is at least the combination estimate. The entry then enters the context's queue of four entries.
+Three pipeline stages after the cut compute the estimates and the read bound. The aggregation estimate is ``terms`` times the layer's factor, divided by 4 and rounded up for INT8. The planner cannot tell which hub piece holds the self edge, so every piece of a hub with ``self_loop`` is estimated with one extra term. The combination estimate is ``ceil(vertices / 32)`` times the layer's combination factor. The charge is the larger of the two, and ``AGG_BOUND`` is set when the aggregation estimate is at least the combination estimate. The first stage also forms the first and last byte of the colptr, rowidx (sidx), coef and selfcoef ranges that ``bw_edge`` will fetch, the second turns them into beat counts and multiplies ``terms * S``, and the third adds them into the bound ``RD_BEATS`` and its need ``min(RD_BEATS + 8, depth)``. The entry then enters the context's queue of four entries.
 
 Scheduler
 ---------
 
 The scheduler gives one context at a time a turn. A turn starts in three pipelined cycles:
 
-1. A rotating priority pick over the eight contexts chooses the next eligible one after the previous turn. A context is eligible when its queue is not empty, it has no read or write debt, it is not cleared, it is not held by its in-flight limit, and its queue head is not the first work unit of a layer while the previous layer is outstanding.
+1. A rotating priority pick over the eight contexts chooses the next eligible one after the previous turn. A context is eligible when its queue is not empty, its read bucket holds its queue head's need (or it has no read rate), it has no write debt, it is not cleared, it is not held by its in-flight limit, and its queue head is not the first work unit of a layer while the previous layer is outstanding.
 2. The context's credit ``WEIGHT * QUANTUM`` is taken (a weight of 0 acts as 1), together with the corrections collected for the context. Every context's credit is kept in a register that follows the weight and quantum registers one cycle later.
 3. The corrections, and the credit if the deficit is at or below zero, are added to the context's signed deficit, saturating at the 28-bit limits. A turn that ended with credit left (debt or the in-flight limit) therefore gets no new credit, and no turn starts with more than one turn's credit.
 
-During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive, the context is not held by its in-flight limit, and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, reaches the in-flight limit while another context is eligible, finds the context in debt, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier.
+During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive, the context is not held by its in-flight limit, its read bucket holds the head's need, and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, reaches the in-flight limit while another context is eligible, finds the context in write debt, leaves a read-limited context short of its keep threshold, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero, or whose head cannot be reserved while no interval is open, ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier.
 
 When the deficit drops to zero or below and no other context is eligible, the next round would give the turn straight back to the same context. The scheduler then adds the context's credit at once, once per cycle until the deficit is positive, and the turn and its interval go on. A single tenant therefore fills whole ``V_MAX`` cells. Pending corrections still wait for the context's next regular turn start.
 
@@ -86,7 +92,7 @@ Retire reports (``s_retire_*``) with ``AGG_BOUND`` add ``est - cycles`` to a per
 In-flight limit
 ~~~~~~~~~~~~~~~
 
-Aggregation runs in dispatch order, so every dispatched work unit is engine time that a later context must wait for. The scheduler therefore counts, per context, the work units in flight and the sum of their aggregation estimates. A work unit is in flight from its load into the dispatch register until its retire report, and both counts are cleared with the context. A context is held while it has two or more work units in flight and their estimates add up to at least its limit:
+Aggregation runs in dispatch order, so every dispatched work unit is engine time that a later context must wait for. The scheduler therefore counts, per context, the work units in flight and the sum of their charges, which come back with the retire report (``BW_WUI_CHARGE`` of the retired unit's info). A work unit is in flight from its load into the dispatch register until its retire report, and both counts are cleared with the context. A context is held while it has two or more work units in flight and their estimates add up to at least its limit:
 
 .. list-table::
    :header-rows: 1
@@ -94,11 +100,11 @@ Aggregation runs in dispatch order, so every dispatched work unit is engine time
    * - Figure
      - Value
    * - in-flight limit
-     - ``max(WEIGHT * QUANTUM, 4096)`` cycles of aggregation estimate
+     - ``max(WEIGHT * QUANTUM, 4096)`` cycles of charge
    * - work units always allowed in flight
      - 2
-   * - most estimate in flight per context
-     - limit plus two work units
+   * - most charge in flight per context
+     - limit plus two work units, or three work units if that is more
 
 A held context is not eligible. A held context in its turn keeps the turn and its open interval while no other context is eligible, so a tenant running alone still fills whole ``V_MAX`` cells. Once another context is eligible, the held turn loads one more work unit, which closes the interval and ends the turn, because an interval can only be closed by a work unit. The floor of 4,096 cycles (parameter ``LOOKAHEAD``) keeps enough work ahead of the engine to cover the edge and feature fetch of the next work unit when ``QUANTUM`` is small. Two work units are always allowed, so hub pieces of ``WU_CAP`` terms still overlap their fetch with the engine.
 
@@ -122,6 +128,15 @@ Before the limit, a context running alone received its credit again at every loa
 
 A probe that repeats the test with the limit (dispatch and retire times per context) showed the victim's work unit dispatched about 670 cycles after the victim was posted, behind 6,713 cycles of aggressor estimate: one hub piece of 4,096, the last piece of that hub and one small work unit.
 
+Read reservation
+~~~~~~~~~~~~~~~~
+
+``bw_marb`` reports the free beats of every context's read bucket (``rd_avail``, 20 bits signed, registered). A load of a context with a read rate needs ``rd_avail`` less the reservation of the load in the previous cycle to be at least the head's need. The previous load's reservation is subtracted because ``rd_avail`` shows a reservation two cycles after its load. The load sends ``RD_BEATS`` on ``m_resv_*`` in the next cycle.
+
+The scheduler also keeps, per context, the sum of ``RD_BEATS`` over the work units in flight, with the retired unit's bound taken from ``BW_WUI_RD_BEATS``. At each retire report it sends that sum on ``m_refund_*`` in the next cycle, saturated to 20 bits, and ``bw_marb`` cuts the context's reserved beats to it. The sum is cleared with the context.
+
+A load of a read-limited context that leaves fewer free beats than the layer's keep threshold carries ``IV_CLOSE`` and ends the turn. The threshold is the need of the largest work unit the layer can have, so the next work unit of an open interval can always be reserved, unless descriptor, colptr or weight reads of the same context took the beats in between. The turn then waits for the refill with the interval open (see `Not done`_).
+
 Intervals and halves
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -142,9 +157,9 @@ A context's layer is outstanding from the dispatch of its ``LAYER_LAST`` work un
 Wait bound and share error
 --------------------------
 
-Let ``w_c`` be the weights, ``W`` their sum over the backlogged contexts, ``Q`` the quantum, ``C`` the largest charge and ``D`` = 8 the edge slots. A context ends each dispatch with a deficit above ``-C``, so it needs ``R_c = ceil(C / (w_c * Q))`` turns of credit before it can dispatch again, and ``R_c`` is 1 when ``w_c * Q >= C``. No turn starts with more than ``w_j * Q`` of credit, so in each round every other context ``j`` dispatches at most ``w_j * Q + C`` of charge. Between two dispatches of a backlogged context ``c``, with no debt and no retire corrections, the other contexts therefore dispatch at most ``R_c`` times the sum over ``j != c`` of ``(w_j * Q + C)`` of charge. A context held by its in-flight limit waits for its own work and is not backlogged for this bound. The wait in cycles adds ``D * C`` for the work units already in flight, the three-cycle start of each turn, and any time a turn waits for the planner.
+Let ``w_c`` be the weights, ``W`` their sum over the backlogged contexts, ``Q`` the quantum, ``C`` the largest charge and ``D`` = 8 the edge slots. A context ends each dispatch with a deficit above ``-C``, so it needs ``R_c = ceil(C / (w_c * Q))`` turns of credit before it can dispatch again, and ``R_c`` is 1 when ``w_c * Q >= C``. No turn starts with more than ``w_j * Q`` of credit, so in each round every other context ``j`` dispatches at most ``w_j * Q + C`` of charge. Between two dispatches of a backlogged context ``c``, with no retire corrections, the other contexts therefore dispatch at most ``R_c`` times the sum over ``j != c`` of ``(w_j * Q + C)`` of charge. A context held by its in-flight limit, at its layer barrier, in write debt or waiting for its read bucket waits for its own work and is not backlogged for this bound. The wait in cycles adds ``D * C`` for the work units already in flight, the three-cycle start of each turn, any time a turn waits for the planner, and any time a read-limited turn waits for its refill with an interval open.
 
-Over ``T`` cycles the charge a backlogged context dispatches differs from its share ``w_c / W`` by at most one turn (``w_c * Q + C``), so its relative share error is at most ``W * Q / T + W * C / (w_c * T)``. The unit fairness test uses weights 1,1,1,1,2,2,4,4 (``W`` = 16), ``Q`` = 64, ``T`` = 40,000 and ``WU_CAP`` = 64 with 16-element INT8 rows (``C`` = 64). Its bounds are:
+Over ``T`` cycles the charge a backlogged context dispatches differs from its share ``w_c / W`` by at most one turn (``w_c * Q + C``), so its relative share error is at most ``W * Q / T + W * C / (w_c * T)``. The unit fairness test uses weights 1,1,1,1,2,2,4,4 (``W`` = 16), ``Q`` = 64, ``T`` = 40,000 and ``WU_CAP`` = 64 with 16-element INT8 rows. Under the aggregation estimate of four terms per cycle its largest charge is ``C`` = 16. Its bounds are:
 
 .. list-table::
    :header-rows: 1
@@ -154,32 +169,32 @@ Over ``T`` cycles the charge a backlogged context dispatches differs from its sh
      - Weight 2
      - Weight 4
    * - wait bound, cycles
-     - 1,920
-     - 1,856
-     - 1,728
+     - 1,200
+     - 1,136
+     - 1,008
    * - longest wait measured, cycles
-     - 1,158
-     - 1,246
-     - 1,232
+     - 1,017
+     - 935
+     - 788
    * - share error bound
-     - 5.1%
-     - 3.8%
      - 3.2%
+     - 2.9%
+     - 2.7%
    * - worst share error measured
-     - 2.6%
-     - 0.4%
-     - 0.4%
+     - 1.2%
+     - 1.2%
+     - 0.6%
 
-The measured rows come from ``make bench-unit_cmd`` (test ``test_fairness``), whose engine model runs each work unit for its aggregation estimate with eight slots. The in-flight limit does not bind in this test, because eight slots of 64-cycle work units stay far below 4,096 cycles.
+The measured rows come from ``make bench-unit_cmd`` (test ``test_fairness``), whose engine model runs each work unit for its aggregation estimate with eight slots. The in-flight limit does not bind in this test, because eight slots of 16-cycle work units stay far below 4,096 cycles.
 
-At the top level, ``make bench-top_targets`` (test ``test_fairness_share``, same weights, ``QUANTUM`` 64, ``WU_CAP`` 64) still misses the 5% target. Its worst share error is 7.5% of the weight share, for a weight-1 context, with and without the in-flight limit (the edge counts are the same). A probe that repeats this test with the same seed, and fetched the same edges, counted the edges at ``m_wu_*``: the dispatched shares are off by at most 7.4% (context 0, 21 work units where its share is 22.5), and every other context is within 5.8%. Every work unit of that test holds 56 edges, and the engine takes about 1.6 times its estimate for all eight contexts alike, so a weight-1 context receives only about 22 work units in the 40,000-cycle window. One work unit more or less at the window's ends is 4.4% of its share, and the specification's own bound at these settings, ``(W * Q + 8 * C) / T`` of the total, is 61% of a weight-1 share. The scheduler dispatches within about one work unit of each weight, so the target can be met only with more work units in the window (a faster engine or smaller work units), not by the scheduler alone.
+At the top level, ``make bench-top_targets`` (test ``test_fairness_share``, same weights, ``QUANTUM`` 64, ``WU_CAP`` 64) misses the 5% target. Its worst share error was 7.5% of the weight share under the former estimate of one term per cycle, and is 36.9% with the estimate of four terms per cycle. The aggregation engine of this branch still runs at about one term per cycle, so a unit bound by its aggregation estimate is charged about four times its estimate at retire, while a unit bound by its combination estimate keeps its estimate. Units of that test sit on the border between the two (about 60 terms and 8 vertices each), so the charge per edge differs from unit to unit. The measurement has to be repeated once the faster aggregation engine is merged.
 
 Faults, kill and idle
 ---------------------
 
 The unit reports ``DESC_RSV``, ``DESC_CODE``, ``DESC_ALIGN``, ``DESC_RANGE``, ``DESC_CHAIN`` and ``COLPTR``. The first fault of a context is kept until it is reported and then the context stops. Faults of several contexts are reported one per cycle, lowest context first. A read response with an error is dropped, and ``bw_rob`` reports it.
 
-A context is cleared while ``ctx_kill`` is high or ``cfg_open`` is low. Clearing resets its head, tail, layer sequence, current descriptor, planner state, colptr slots, queue, deficit, corrections and barrier flag, and withdraws its work unit from the dispatch register. Responses that still arrive for it are ignored. ``idle[c]`` is registered and is high when the context has no fetch, no current descriptor, no planner state, no queued or waiting work unit, no turn, no outstanding layer and no unreported fault. ``ctx_busy[c]`` is high from the descriptor fetch until the layer's completion.
+A context is cleared while ``ctx_kill`` is high or ``cfg_open`` is low. Clearing resets its head, tail, layer sequence, current descriptor, planner state, colptr slots, queue, deficit, corrections, charge and bound in flight, and barrier flag, and withdraws its work unit from the dispatch register. ``bw_marb`` clears the context's reserved beats on the same kill. Responses that still arrive for it are ignored. ``idle[c]`` is registered and is high when the context has no fetch, no current descriptor, no planner state, no queued or waiting work unit, no turn, no outstanding layer and no unreported fault. ``ctx_busy[c]`` is high from the descriptor fetch until the layer's completion.
 
 Verification
 ------------
@@ -198,9 +213,9 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
    * - ``test_validation_word2``
      - reserved word 2 bits and the ``out_shift`` position
    * - ``test_chain``
-     - a good pair as one layer, a missing second, four inconsistent pairs, an illegal second
+     - a good pair as one layer with the second in ``DESC2`` and zero there for the next layer, a missing second, four inconsistent pairs, an illegal second
    * - ``test_work_units``
-     - twelve random layers on three contexts (hubs, empty vertices, sampled, BF16, ``flen_in`` 16 to 1,024) against the model, intervals, barrier
+     - twelve random layers on three contexts (hubs, empty vertices, sampled, BF16, ``SUM_COEF``, unaligned graph arrays, ``flen_in`` 16 to 1,024) against the model, including charge and read bound, intervals, barrier
    * - ``test_colptr_fault``
      - ``COLPTR`` code and entry address, nothing dispatched past the entry
    * - ``test_kill``
@@ -209,8 +224,8 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
      - shares and longest waits with eight backlogged contexts
    * - ``test_retire_correction``
      - a context whose work units take twice their estimate gets about half the edges
-   * - ``test_debt_skip``
-     - no turn while in debt, resume after
+   * - ``test_write_debt_skip``
+     - no turn while in write debt, resume after
    * - ``test_reset_mid_traffic``
      - reset with two contexts running, outputs low in reset, a doorbell in the first cycle after it
    * - ``test_ring_wrap``
@@ -220,23 +235,34 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
    * - ``test_solo_intervals``
      - a context alone closes intervals only at ``V_MAX`` cells and at the layer end
    * - ``test_flight_limit``
-     - a context alone with work units of 1,024 cycles keeps at most its limit plus two work units in flight, also ahead of a context posted later
+     - a context alone with 1,024-element rows keeps at most its limit plus two work units of charge in flight, also ahead of a context posted later
+   * - ``test_comb_limit``
+     - INT8 1,024 to 1,024 with one in-edge per vertex: every unit is one group of 32 vertices charged its combination estimate
+   * - ``test_sampled_cap``
+     - sampled layers of 40 and 64 samples under ``WU_CAP`` 16 hold whole vertices, no hub pieces
+   * - ``test_read_reservation``
+     - a read-limited context (rate 8, depth 512) beside an unlimited one: units against the model, read beats of the bucket model within ``depth + rate * T / 16``, every refund against the bench's own count, the unlimited context not held
+   * - ``test_reservation_random``
+     - three read-limited contexts with random formats, lengths, hubs, ``SUM_COEF`` and sampled layers, some sampled units over the depth
+   * - ``test_kill_in_reservation``
+     - a read-limited context killed with reservations in flight sends nothing more, and after reopening its refunds count only the new units
 
-The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge and no correction or debt has occurred). It also keeps its own count of the estimate in flight per context, flags a retire report for a context with nothing in flight, and asserts that no context has more than its limit plus two of the largest estimates in flight.
+The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight per context, flags a retire report for a context with nothing in flight, and asserts that no context has more than its limit plus two of the largest charges, or three if that is more, in flight. For reservation it asserts that every load of a read-limited context sees ``rd_avail``, less the previous load's reservation, at or above the need, that the need is ``min(RD_BEATS + 8, depth)``, and that every load is reported on ``m_resv_*`` with its bound.
 
-``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, and ``half_free`` and the dispatch ready are free. Retire reports are free as well: each one takes 1 or 2 cycles of estimate from a context with work in flight and leaves 1 or 2 for every work unit still in flight. A context held by its in-flight limit is not counted as waiting. The harness also asserts that no context has more than its limit plus two work units in flight, that the two in-flight counts agree, and that every deficit stays between ``-CMAX`` and one turn's credit, which helps the solver. The ``prove`` task (PDR) proved all of these and the wait bound of every context unbounded in about 5 minutes (``make proof-bw_cmd_sched.prove``). The ``bmc`` task of this harness runs to depth 10 (about a minute, ``make proof-bw_cmd_sched.bmc``). A run to depth 16 checked steps 0 to 14 without a failure, and step 15 was still undecided after 20 minutes. The earlier proof with the round-robin pointer held at 0 (a deliberate test bug, applied to a copy) was not repeated with this harness. Debt, corrections, kills and layer ends are not in the proof.
+``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context has more than its limit plus two work units in flight, that the two in-flight counts agree, and that every deficit stays between ``-CMAX`` and one turn's credit. The ``bmc`` task runs to depth 10 (``make proof-bw_cmd_sched.bmc``), and the ``prove`` task (PDR) proves the same properties unbounded (``make proof-bw_cmd_sched.prove``); the run times are given under ``make formal`` in the verification document. Retire corrections are not in the proof: a positive correction returns charge the engine did not use, so a context may then dispatch more than one turn's credit in a round, and the bound holds in engine cycles rather than in charge, which the harness does not model.
 
 Not done
 --------
 
-* Chained execution: the second descriptor of a pair is validated and skipped, but not carried to ``bw_comb`` and ``bw_post``, which need it for the second layer.
-* The top-level fairness target of 5% is not met (7.5%, see above). The unit bench meets it at 2.6%.
-* The in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination (wide layers) is not limited by it and can still fill the edge slots.
-* The in-flight floor of 4,096 cycles is a constant of the RTL, not a register, and is not in the interface specification yet.
-* The in-flight limit was checked by the unit bench, the checker and the proof with retire reports of free timing. It was not run against a read-throttled or write-throttled aggressor.
+* The top-level fairness target of 5% is not met (36.9% with the new estimate on the engine of this branch, see above). The unit bench meets it at 1.2%.
+* A read-limited turn whose next work unit cannot be reserved while its interval is open waits for the refill. This happens only when descriptor, colptr or weight reads of the same context took the beats after the previous load, and it holds the other contexts for up to ``16 * need / rate`` cycles. The charge-based wait bound still holds, but the proof's bound is in charge, not cycles.
+* The reservation can be starved by the same context's own weight and colptr reads, which take every beat as it refills while the work unit waits for its whole need. Only that context is slowed.
+* Because the keep threshold is the need of the layer's largest work unit, a read-limited context whose units are cut by the bucket closes its interval with nearly every work unit, so its intervals hold one work unit each.
+* The in-flight floor of 4,096 cycles is a constant of the RTL, not a register.
+* The in-flight limit and the reservation were checked by the unit bench, the checker and the proof with retire reports of free timing. No top-level test runs a read-limited context, so the bound of edge and gather reads against ``RD_BEATS`` was checked against the bench models only, not against ``bw_edge`` and ``bw_gather``.
 * After each large aggressor work unit the engine sat idle for up to about 3,000 cycles in the victim run, while the next work unit's edges and features were fetched, although that work unit had been dispatched long before. This lies after ``bw_cmd`` and was not investigated here.
 * Under the aggressor's memory traffic the victim's first work unit reached its queue 663 cycles after the victim was posted in the probe with the limit and 2,196 cycles in the probe without it, against 542 alone. The planner keeps four 128-byte colptr blocks per context, so a layer's planning waits for memory round trips when the ports are busy.
-* Synthesis and timing of the unit were not run, so the 425 MHz pipelining is by construction only.
-* Line coverage was measured once by hand under Verilator (no make target yet): 643 of 652 annotated lines (98%) of ``bw_cmd`` and its leaf modules. A kill of the planner's active context in its load cycle is not reached.
+* Synthesis and timing of the unit were not run, so the 425 MHz pipelining is by construction only. The read bound's last stage adds five terms and compares with the depth in one cycle.
+* Line coverage was measured once by hand under Verilator before the reservation was added: 643 of 652 annotated lines (98%) of ``bw_cmd`` and its leaf modules. It was not measured again.
 * The bench starts from a random two-state initial state of ``bw_cmd`` only. Reset is tested with the memory and engine models reset at the same time, as the interface specification requires.
 * The planner takes at most one colptr entry per cycle, with two idle cycles per 64-byte beat and four 128-byte blocks of prefetch per context. Layers with very small rows and low degree can outrun it.

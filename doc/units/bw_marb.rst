@@ -1,7 +1,7 @@
 bw_marb
 =======
 
-The memory arbiter takes the checked requests of the five read lanes and two write lanes from ``bw_mpu``, sends each to one of the two ports, and issues at most one request per port per cycle to that port's ``bw_rob``. Each port has its own queues and arbiter (``bw_marb_port``). The token buckets, the write data routing and the debt flags are shared by both ports and live in ``bw_marb``.
+The memory arbiter takes the checked requests of the five read lanes and two write lanes from ``bw_mpu``, sends each to one of the two ports, and issues at most one request per port per cycle to that port's ``bw_rob``. Each port has its own queues and arbiter (``bw_marb_port``). The token buckets with the read reservations, the write data routing and the write debt flags are shared by both ports and live in ``bw_marb``.
 
 Port and bank
 -------------
@@ -44,7 +44,7 @@ A batch is every request of the port that is pending when the previous batch has
 
 An ``AGING`` of 0 makes every request aged, so requests then go lowest entry first, without batches or classes.
 
-A request is eligible when it is queued and its context is neither killed (reads) nor held by its token bucket. A held request keeps its batch bit and cannot keep a batch open, because only eligible requests count. It therefore rolls into the next batch.
+A request is eligible when it is queued, its context is not killed (reads), and it is not a read of a held context on the ring, plan or weight lane. Edge and gather reads are never held, because their beats were reserved when their work unit was dispatched. A held request keeps its batch bit and cannot keep a batch open, because only eligible requests count. It therefore rolls into the next batch.
 
 Write data
 ----------
@@ -58,17 +58,23 @@ Token buckets
 
 Each context has a read bucket and a write bucket with a signed 19-bit level in beats. Every 16 cycles the level rises by the rate (``RD_TB`` or ``WR_TB`` bits 5..0), up to the depth (bits 31..16). Every request issued on either port takes its beats, one or two for a read and ``len + 1`` for a burst, one cycle after it is issued. The extra cycle keeps the tracker's ready out of the bucket adders. A rate of 0 keeps the level at the depth. The level starts at 0 after reset.
 
+The read bucket also counts the beats reserved by the context's work units in flight (20 bits). ``bw_cmd`` adds each work unit's bound on ``s_resv_*`` one cycle after it dispatches it, and each edge or gather beat issued for the context takes one reserved beat. On ``s_refund_*`` the reserved beats are cut to the bound of the work units still in flight. A kill, or a rate of 0, clears them. The free beats, the level less the reserved beats, are registered and sent to ``bw_cmd`` as ``rd_avail`` (saturated to 20 bits signed, and the largest value for a rate of 0).
+
 .. list-table::
    :header-rows: 1
 
-   * - Output
-     - High while
-   * - ``rd_debt[c]``, ``wr_debt[c]``
-     - the bucket's level is below zero
+   * - Signal
+     - Meaning
+   * - ``rd_avail[c]``
+     - free read beats, registered from this cycle's level, reservations and refunds
    * - held (internal)
-     - the bucket's level is below ``-DEBT_FLOOR``
+     - ``rd_avail[c]``, less a reservation arriving in this cycle, is below 8
+   * - ``wr_debt[c]``
+     - the write bucket's level is below zero, registered from the level of the previous cycle
 
-Both are registered from the level of the previous cycle. ``bw_cmd`` stops dispatching a context in debt, so the rate is enforced between work units, and ``bw_marb`` holds a context's requests only below the floor. A write bucket of a killed context never holds its bursts, so their data can drain.
+A held context's ring, plan and weight reads wait. Its edge and gather reads go, and a context's writes are never held, so no request of a throttled context stops a queue that other contexts share. ``bw_cmd`` stops dispatching a context in write debt, so the write rate is kept between work units.
+
+The eight beats of slack cover the reads chosen before the free beats show them: a read issued in a cycle reaches ``rd_avail`` two cycles later, so up to two cycles of two-beat reads on both ports are not yet counted. ``bw_cmd`` asks for the same eight beats above each work unit's bound. The level therefore never falls below the reserved beats, and a context's read beats at the ports never exceed ``depth + rate * T / 16`` in ``T`` cycles, except after a work unit larger than the depth.
 
 ``idle[c]`` is registered and high when no read entry and no queued burst of ``c`` is left on either port and none is accepted in the current cycle.
 
@@ -80,7 +86,7 @@ Reset empties every queue, clears the batch bits, ages, buckets and flags, and d
 Verification
 ------------
 
-The bound checker ``dv/checkers/bw_marb_checker.sv`` checks, per port, that a read and a write are never presented together, that a presented request is held until taken, that no new choice goes to a killed or held context, that a request outside the batch never passes an eligible batch member, class order, that writes come after all reads of their batch, that an aged read is chosen first, and, for the whole arbiter, the port of each request, one burst accepted per cycle, that ``wlast`` ends each burst issued on its port, and ``idle``.
+The bound checker ``dv/checkers/bw_marb_checker.sv`` checks, per port, that a read and a write are never presented together, that a presented request is held until taken, that no new choice goes to a killed context or to a held context outside the edge and gather lanes, that a request outside the batch never passes an eligible batch member, class order, that writes come after all reads of their batch, that an aged read is chosen first, and, for the whole arbiter, the port of each request, one burst accepted per cycle, that ``wlast`` ends each burst issued on its port, and ``idle``. It also keeps its own count of every read-limited context's reserved beats from ``s_resv_*``, ``s_refund_*`` and the edge and gather reads issued, and flags a read that would take it below zero.
 
 The unit testbench in ``dv/units/marb`` drives the lanes and two tracker models with random backpressure and checks that every accepted read reaches its port once with its fields, that bursts reach each port in acceptance order, and that every data beat reaches the port of its burst in order.
 
@@ -95,17 +101,23 @@ The unit testbench in ``dv/units/marb`` drives the lanes and two tracker models 
      - another ``PORT_MASK`` spreads requests by other address bits
    * - ``test_aging``
      - ``AGING`` of 40 with a saturated port
-   * - ``test_read_bucket``
-     - a rate of 4 beats per 16 cycles with a floor of 0 gives 4.02 beats per 16 cycles
+   * - ``test_read_reservation``
+     - the bench reserves work units like ``bw_cmd`` for a context of rate 4 and depth 128 that reads half of each reservation, beside an unlimited context: 3.93 beats per 16 cycles, reservations 1.3 times above what the rate allows without refunds, at most ``depth + rate * T / 16`` beats in every span of 16 to 4,096 cycles, the unlimited context's reads wait at most 38 cycles
+   * - ``test_read_hold``
+     - with nothing free, ring, plan and weight reads of a context wait while its reserved edge and gather reads go
    * - ``test_kill``
      - reads of killed contexts dropped, their bursts and data drained
    * - ``test_reset_in_traffic``
      - reset in mid-traffic, quiet in reset, requests accepted in the first cycle after
+   * - ``test_write_debt``
+     - bursts of a context of write rate 8 and depth 64 are never held, its write debt rises and clears at the rate
 
 Not done
 --------
 
-* A held burst at the head of a port's write queue also stops the bursts behind it on that port, and its lane's data stops every later burst of that lane on both ports, because a lane sends its data in one stream. Holding writes is meant for the rare case below the debt floor.
+* Held reads of a throttled context occupy entries of the ring, plan and weight lanes. Four held reads of one lane on one port, for example ring reads of four throttled contexts, stop that lane for every context until the buckets refill.
+* The write rate is kept only between work units, so a work unit's writes may run the write level far below zero.
+* No test holds a write burst for more than 65,535 cycles now that bursts are never held, so the saturation of the write age (mutant m17) is no longer reached by a test.
 * Aged requests are taken lowest entry first, not oldest first, and no bound on the wait of an aged request under continuous backpressure is checked.
 * The bucket counts beats when a request leaves for ``bw_rob``, not when it reaches the port.
 * Timing was estimated only by a synthesis run outside the make targets at the slow corner, register to register with the ports unconstrained. The choice drives ``m_ar*`` and ``m_aw*`` without a register, so the path into the allocation in ``bw_rob`` crosses both units and was not timed.
