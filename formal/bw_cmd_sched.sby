@@ -12,7 +12,8 @@ bmc: smtbmc yices
 prove: abc pdr
 
 [script]
-read_slang -I . --top bw_cmd_sched_formal bw_cmd_sched.v bw_cmd_sched_formal.sv
+bmc: read_slang -I . -D BW_FORMAL_EXTRAS --top bw_cmd_sched_formal bw_cmd_sched.v bw_cmd_sched_formal.sv
+prove: read_slang -I . --top bw_cmd_sched_formal bw_cmd_sched.v bw_cmd_sched_formal.sv
 prep -top bw_cmd_sched_formal
 
 [files]

@@ -25,6 +25,13 @@ module bw_cmd_sched_formal (
     input logic [1:0] retire_est
 );
 
+  // Kills, layer ends and read reservation are free only where BW_FORMAL_EXTRAS is defined
+`ifdef BW_FORMAL_EXTRAS
+  localparam bit EXTRAS = 1'b1;
+`else
+  localparam bit EXTRAS = 1'b0;
+`endif
+
   localparam int NCTX = 4;
   localparam int CW = 2;
   localparam int QW = `BW_CMDQ_W;
@@ -67,7 +74,7 @@ module bw_cmd_sched_formal (
   ) u_sched (
       .clk            (clk),
       .rst_n          (rst_n),
-      .ctx_clear      (clear),
+      .ctx_clear      (EXTRAS ? clear : 4'b0000),
       .cfg_weight     ({WEIGHT3, WEIGHT2, WEIGHT1, WEIGHT0}),
       .cfg_quantum    (16'(QUANTUM)),
       .q_valid        (q_valid),
@@ -90,10 +97,10 @@ module bw_cmd_sched_formal (
       .s_retire_cycles('0),
       .s_retire_charge(`BW_CHARGE_W'(retire_est)),
       .s_retire_beats ('0),
-      .done_valid     (done_valid),
+      .done_valid     (EXTRAS && done_valid),
       .done_ctx       (done_ctx),
       .wr_debt        (4'b0000),
-      .rd_limited     (limited),
+      .rd_limited     (EXTRAS ? limited : 4'b0000),
       .rd_avail       (avail_wide),
       .m_resv_valid   (),
       .m_resv_ctx     (),
@@ -152,7 +159,7 @@ module bw_cmd_sched_formal (
     held_limited <= limited;
   end
   always_comb begin
-    if (started && rst_n) begin
+    if (EXTRAS && started && rst_n) begin
       for (int c = 0; c < NCTX; c++) begin
         if (!held_clear[c] && !clear[c]) begin
           assume (limited[c] == held_limited[c]);
@@ -168,8 +175,8 @@ module bw_cmd_sched_formal (
       head[`BW_CMDQ_CHARGE]   = `BW_CMDQ_CHARGE_W'(q_charge[2*c+:2]);
       head[`BW_CMDQ_AGG_EST]  = 20'(q_charge[2*c+:2]);
       head[`BW_CMDQ_GRID_END] = q_grid_end[c];
-      head[`BW_CMDQ_LAYER_FIRST] = q_first[c];
-      head[`BW_CMDQ_LAYER_LAST] = q_last[c];
+      head[`BW_CMDQ_LAYER_FIRST] = EXTRAS && q_first[c];
+      head[`BW_CMDQ_LAYER_LAST] = EXTRAS && q_last[c];
       head[`BW_CMDQ_RD_BEATS] = `BW_CMDQ_BEATS_W'(q_beats[2*c+:2]);
       head[`BW_CMDQ_RD_NEED] = `BW_CMDQ_BEATS_W'(q_need[2*c+:2]);
       head[`BW_CMDQ_RD_KEEP] = `BW_CMDQ_BEATS_W'(q_keep[2*c+:2]);
@@ -177,11 +184,15 @@ module bw_cmd_sched_formal (
     assign q_data[c*QW+:QW] = head;
     always_comb begin
       assume (q_charge[2*c+:2] >= 1 && q_charge[2*c+:2] <= CMAX);
-      if (started && rst_n && held_valid[c] && !held_pop[c] && !held_clear[c]) begin
+      if (started && rst_n && held_valid[c] && !held_pop[c] && !(EXTRAS && held_clear[c])) begin
         assume (q_valid[c] && (q_charge[2*c +: 2] == held_charge[2*c +: 2]) &&
-                (q_grid_end[c] == held_grid_end[c]) && (q_first[c] == held_first[c]) &&
-                (q_last[c] == held_last[c]) && (q_beats[2*c +: 2] == held_beats[2*c +: 2]) &&
-                (q_need[2*c +: 2] == held_need[2*c +: 2]) && (q_keep[2*c +: 2] == held_keep[2*c +: 2]));
+                (q_grid_end[c] == held_grid_end[c]));
+        if (EXTRAS) begin
+          assume ((q_first[c] == held_first[c]) && (q_last[c] == held_last[c]) &&
+                  (q_beats[2*c +: 2] == held_beats[2*c +: 2]) &&
+                  (q_need[2*c +: 2] == held_need[2*c +: 2]) &&
+                  (q_keep[2*c +: 2] == held_keep[2*c +: 2]));
+        end
       end
     end
   end

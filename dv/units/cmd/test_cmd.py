@@ -263,7 +263,7 @@ def layer_set(rng, ctx, count):
                                    flen_out=rng.choice([16, 64, 200]), colptr=colptr_offset(ctx, layer)
                                    + 4 * rng.randrange(32), fmt=rng.randrange(2),
                                    agg=rng.choice([model.AGG_SUM, model.AGG_SUM_COEF, model.AGG_MAX]),
-                                   rowidx=0x8000 + 4 * rng.randrange(64), coef=0x9000 + 2 * rng.randrange(64),
+                                   rowidx=0x8000 + 4 * rng.randrange(64), coef=0x9000 + 4 * rng.randrange(64),
                                    selfcoef=0xA000 + 2 * rng.randrange(64))
         layers.append((desc, colptr))
     return layers
@@ -298,6 +298,12 @@ async def test_work_units(dut):
         await env.cycles(1000)
     dut._log.info("%d of %d work units and %d of 12 completions after %d cycles", len(env.units),
                   expected_total, len(env.dones), env.cycle)
+    if len(env.units) != expected_total:
+        plan, sched = dut.u_plan, dut.u_sched
+        dut._log.error("planner engine %d on context %d, setup step %d; turn of context %d in state %d; "
+                       "queues valid %#x; faults %s", int(plan.engine_reg.value), int(plan.act_reg.value),
+                       int(plan.setup_reg.value), int(sched.turn_reg.value), int(sched.state_reg.value),
+                       int(dut.u_sched.q_valid.value), env.faults)
     for ctx, layers in plans.items():
         for seq, (desc, colptr) in enumerate(layers):
             got = [u for u in units_of(env, ctx) if u["layer_seq"] == seq]
