@@ -231,13 +231,13 @@ Formal proofs
    * - ``bw_cmd_sched`` ``bmc``
      - smtbmc yices
      - bounded, 10 steps
-     - pass (1 min, after the in-flight limit was added to the harness)
-     - the scheduler's wait bound in charge, four contexts at small sizes
+     - pass (5 min on a loaded machine)
+     - the scheduler's wait bound in charge, four contexts at small sizes, with kills, layer ends and barriers, read-limited contexts and free read reservation inputs
    * - ``bw_cmd_sched`` ``prove``
      - abc pdr
      - unbounded
-     - pass (6 min)
-     - the same properties for every trace
+     - pass (23 min on a loaded machine, where the harness before reservation took 9 min)
+     - the same properties for every trace, without kills, layer ends and reservation
    * - ``bw_mpu`` ``lane``
      - smtbmc bitwuzla
      - bounded, 8 steps (10 steps passed in 17 min outside CI)
