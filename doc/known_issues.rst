@@ -53,6 +53,7 @@ Weaknesses
 * A read-limited turn whose next work unit cannot be reserved while its interval is open waits for the refill and holds the other contexts, because only a work unit can close an interval. It happens only when the same context's descriptor, colptr or weight reads took the free beats after its previous load.
 * Held ring, plan and weight reads of throttled contexts occupy lane entries in bw_marb. Four of them on one lane and port stop that lane for every context until the buckets refill.
 * A read-limited context's own weight and colptr reads can take every refilled beat while its next work unit waits for its whole need, which slows only that context.
+* Weight reads of a read-limited context wait for its bucket. bw_comb takes intervals in order, so while it waits for those weights the intervals of other contexts queue behind it and the array idles. This was found by reasoning and was not measured.
 * The bound of a work unit's read beats (``RD_BEATS``) was checked against the bench models of the edge and gather reads, not against bw_edge and bw_gather, because no top-level test runs a read-limited context.
 * The write rate is kept only between work units: writes are never held, so a work unit's writes may take the write level far below zero.
 * The column pass of bw_edge does not overlap the previous work unit, and bw_edge takes about 1.5 cycles per term.
