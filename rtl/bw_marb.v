@@ -406,16 +406,16 @@ module bw_marb #(
             wr_fire0 <= m_aw0_valid && m_aw0_ready;
             wr_fire1 <= m_aw1_valid && m_aw1_ready;
         end
-        rd_ctx0  <= m_ar0_ctx;
-        rd_ctx1  <= m_ar1_ctx;
-        wr_ctx0  <= m_aw0_ctx;
-        wr_ctx1  <= m_aw1_ctx;
-        rd_two0  <= m_ar0_two;
-        rd_two1  <= m_ar1_two;
+        rd_ctx0 <= m_ar0_ctx;
+        rd_ctx1 <= m_ar1_ctx;
+        wr_ctx0 <= m_aw0_ctx;
+        wr_ctx1 <= m_aw1_ctx;
+        rd_two0 <= m_ar0_two;
+        rd_two1 <= m_ar1_two;
+        wr_len0 <= m_aw0_len;
+        wr_len1 <= m_aw1_len;
         rd_resv0 <= issue_resv0;
         rd_resv1 <= issue_resv1;
-        wr_len0  <= m_aw0_len;
-        wr_len1  <= m_aw1_len;
     end
 
     // Refill every 16 cycles
