@@ -22,7 +22,7 @@ Butwal-GNN is a multi-tenant graph neural network inference engine. One instance
 | AXI4-Lite register map for eight contexts, doorbells, status, quiesce, interrupt lines, completion records | built |
 | Descriptor validation, work-unit planner with hub pieces, weighted DRR scheduler with an in-flight limit, layer barrier | built |
 | Window checks in 64-byte granules, StreamID and QoS on every request | built |
-| Priority batching with aging, token buckets with debt, port and bank selection | built |
+| Priority batching with aging, read token buckets with reservation per work unit at dispatch, write buckets enforced at dispatch, port and bank selection | built |
 | 128 reads in flight per port over 32 IDs, error faults, drain on kill | built |
 | CSC windows with sliding and shrinking, source-row dedup, input buffer with tags and pins | built |
 | INT8 aggregation (SUM, SUM_COEF, MEAN, MAX, MIN), BF16 aggregation | built |
@@ -61,9 +61,9 @@ make -j4 lint test elab
 
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 7.5% worst at the ports (not met); 2.63% on dispatched edges in the unit bench | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
+| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 36.9% worst at the ports (not met, the aggregation engine runs slower than its estimate); 1.2% on dispatched edges in the unit bench | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
 | Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 21.0% (not met) | `make test`: `top_targets.test_port_utilization` |
-| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 2.02 times | `make test`: `top_targets.test_victim_slowdown` |
+| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 4.01 times (not met, the aggregation engine runs slower than its estimate) | `make test`: `top_targets.test_victim_slowdown` |
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test | `make test`: `top.test_abort`, `top_stress.test_quiesce_then_reset` |
 | Line and branch coverage of each unit | 90% | 95.2% or more on the unit benches | `make coverage` |
 | Mutants caught | all but two waived | 27 killed, 1 shown equivalent, 2 waived | `make mutants` |
