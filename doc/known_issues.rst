@@ -58,7 +58,7 @@ Weaknesses
 * The write rate is kept only between work units: writes are never held, so a work unit's writes may take the write level far below zero.
 * The column pass of bw_edge does not overlap the previous work unit, and bw_edge takes about 1.5 cycles per term.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
-* The wait-bound proof of the scheduler covers kills, layer ends and read reservation only to depth 10; the unbounded proof ties them off because it did not finish with them in 27 minutes, and it takes about 23 minutes on a loaded machine, close to the half hour that CI aims at for all proofs. Both leave out retire corrections: a positive correction returns charge the engine did not use, so a context may dispatch more than one turn's credit in a round and the bound holds in engine cycles, not in charge. It proves the bound in charge only, so a read-limited turn that waits for its refill is not covered in cycles. The window proof of bw_mpu is bounded at depth 8, for one lane and for the unit.
+* The wait-bound proof of the scheduler covers kills, layer ends and read reservation only to depth 10; the unbounded proof ties them off because it did not finish with them in 27 minutes. The unbounded proof took 7 minutes under ``make formal`` (all proofs 7.5 minutes) but 23 minutes in another run on a busier machine, so its run time varies widely. Both leave out retire corrections: a positive correction returns charge the engine did not use, so a context may dispatch more than one turn's credit in a round and the bound holds in engine cycles, not in charge. It proves the bound in charge only, so a read-limited turn that waits for its refill is not covered in cycles. The window proof of bw_mpu is bounded at depth 8, for one lane and for the unit.
 * Mutants m12 and m29 are waived as believed equivalent without a proof.
 * Timing of the whole block at 425 MHz has not been measured. Units were synthesized alone while they were designed, which is no sign-off figure.
 * The memory ports use AXI ID 0 for every write burst, so write responses return in issue order.

@@ -231,12 +231,12 @@ Formal proofs
    * - ``bw_cmd_sched`` ``bmc``
      - smtbmc yices
      - bounded, 10 steps
-     - pass (5 min on a loaded machine)
+     - pass (3 min)
      - the scheduler's wait bound in charge, four contexts at small sizes, with kills, layer ends and barriers, read-limited contexts and free read reservation inputs
    * - ``bw_cmd_sched`` ``prove``
      - abc pdr
      - unbounded
-     - pass (23 min on a loaded machine, where the harness before reservation took 9 min)
+     - pass (7 min; 23 min in a run outside ``make formal`` on a busier machine)
      - the same properties for every trace, without kills, layer ends and reservation
    * - ``bw_mpu`` ``lane``
      - smtbmc bitwuzla

@@ -519,9 +519,8 @@ async def test_reset_in_traffic(dut):
 async def test_write_debt(dut):
     """Bursts of a write-limited context are never held; its write debt rises and clears at the rate."""
     rate, depth, ctx = 8, 64, 5
-    rates = [rate if c == ctx else 0 for c in range(NCTX)]
-    depths = [depth if c == ctx else 512 for c in range(NCTX)]
-    rng = await start(dut, 19, wr_rates=rates, wr_depths=depths)
+    # Every context has the same write bucket, so a burst charged to another context shows
+    rng = await start(dut, 19, wr_rates=[rate] * NCTX, wr_depths=[depth] * NCTX)
     bench = Bench(dut, rng, read_rate=0.0, write_rate=1.0, ready_rate=1.0, ctxs=[ctx])
 
     # Fill the bucket to its depth
@@ -535,7 +534,7 @@ async def test_write_debt(dut):
     for _ in range(400):
         await run(bench, 1)
         debt = int(dut.wr_debt.value)
-        assert debt & ~(1 << ctx) == 0, f"wr_debt {debt:#04x} for an unlimited context"
+        assert debt & ~(1 << ctx) == 0, f"wr_debt {debt:#04x} for a context that wrote nothing"
         debt_cycles += (debt >> ctx) & 1
     written = bench.written_beats[ctx]
     dut._log.info("context %d wrote %d beats in 400 cycles, in debt %d cycles", ctx, written, debt_cycles)
