@@ -54,7 +54,7 @@ Weaknesses
 * Held ring, plan and weight reads of throttled contexts occupy lane entries in bw_marb. Four of them on one lane and port stop that lane for every context until the buckets refill.
 * A read-limited context's own weight and colptr reads can take every refilled beat while its next work unit waits for its whole need, which slows only that context.
 * Weight reads of a read-limited context wait for its bucket. bw_comb takes intervals in order, so while it waits for those weights the intervals of other contexts queue behind it and the array idles. This was found by reasoning and was not measured.
-* The bound of a work unit's read beats (``RD_BEATS``) was checked against the bench models of the edge and gather reads, not against bw_edge and bw_gather, because no top-level test runs a read-limited context.
+* No top-level test of the project runs a read-limited context, so the bound of a work unit's read beats (``RD_BEATS``) is checked against bw_edge and bw_gather only by one probe run outside the project: a context of rate 8 and depth 512 ran a 300-vertex INT8 layer (128 to 64) beside an unlimited context, both outputs matched the model, the arbiter's checker saw no edge or gather beat beyond the reservations, and the context read at most 704 beats in any 1,024 cycles (bound 1,024) and 1,897 in any 4,096 (bound 2,560).
 * The write rate is kept only between work units: writes are never held, so a work unit's writes may take the write level far below zero.
 * The column pass of bw_edge does not overlap the previous work unit, and bw_edge takes about 1.5 cycles per term.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.

@@ -259,7 +259,7 @@ Not done
 * The reservation can be starved by the same context's own weight and colptr reads, which take every beat as it refills while the work unit waits for its whole need. Only that context is slowed.
 * Because the keep threshold is the need of the layer's largest work unit, a read-limited context whose units are cut by the bucket closes its interval with nearly every work unit, so its intervals hold one work unit each.
 * The in-flight floor of 4,096 cycles is a constant of the RTL, not a register.
-* The in-flight limit and the reservation were checked by the unit bench, the checker and the proof with retire reports of free timing. No top-level test runs a read-limited context, so the bound of edge and gather reads against ``RD_BEATS`` was checked against the bench models only, not against ``bw_edge`` and ``bw_gather``.
+* The in-flight limit and the reservation were checked by the unit bench, the checker and the proof with retire reports of free timing. No top-level test of the project runs a read-limited context. One probe run outside the project (rate 8, depth 512, a 300-vertex INT8 layer beside an unlimited context) matched the model's outputs and stayed within the reservations and the read-rate bound, which is the only check of ``RD_BEATS`` against ``bw_edge`` and ``bw_gather`` (see the known issues).
 * After each large aggressor work unit the engine sat idle for up to about 3,000 cycles in the victim run, while the next work unit's edges and features were fetched, although that work unit had been dispatched long before. This lies after ``bw_cmd`` and was not investigated here.
 * Under the aggressor's memory traffic the victim's first work unit reached its queue 663 cycles after the victim was posted in the probe with the limit and 2,196 cycles in the probe without it, against 542 alone. The planner keeps four 128-byte colptr blocks per context, so a layer's planning waits for memory round trips when the ports are busy.
 * Synthesis and timing of the unit were not run, so the 425 MHz pipelining is by construction only. The read bound's last stage adds five terms and compares with the depth in one cycle.
