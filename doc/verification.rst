@@ -287,7 +287,7 @@ The results in the table's last column were recorded by ``dv/mutants/run.py --re
    * - survived, believed equivalent
      - m12 (``bw_post``), m29 (``bw_cmd_plan``)
 
-Every host test now fails if it runs past 20,000 cycles, so m27 is killed by that watchdog instead of reaching the wall-clock limit. ``test_write_debt`` checks that only the written context shows write debt, which m30 breaks by charging every burst of port 1 to context 0. m17 stops the write age at 65,534, which matters only under an ``AGING`` of 65,535. Bursts are no longer held by their bucket, so ``test_aging_limit`` stalls port 0 with a presented burst for more than 65,535 cycles and checks that the burst queued behind it goes ahead of fresh reads when the stall ends. m17 and m30 were not run again against these two tests.
+Every host test now fails if it runs past 20,000 cycles, so m27 is killed by that watchdog instead of reaching the wall-clock limit. ``test_write_debt`` checks that only the written context shows write debt, which m30 breaks by charging every burst of port 1 to context 0. m17 stops the write age at 65,534, which matters only under an ``AGING`` of 65,535. Bursts are no longer held by their bucket, so ``test_aging_limit`` stalls port 0 with a presented burst for more than 65,535 cycles and checks that the burst queued behind it goes ahead of fresh reads when the stall ends. ``dv/mutants/run.py --ids m17 m30`` ran both rows again against these tests, and both were killed.
 
 m12 and m29 survive, and both are believed equivalent. In m12 the fold flag is never high when it is read. No beat enters the lanes while the readout writer is armed, and the six lane stages and three fold stages are empty long before its 40-cycle wait ends. In m29 the tail slot of a cleared context is read only while the context plans, and the first divider cycle of its next layer sets it to zero before it can plan. Neither argument is a proof. Both rows are waived in ``dv/mutants/waivers.tsv`` with these reasons, which uses the two waivers the requirements allow.
 
