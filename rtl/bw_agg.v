@@ -11,16 +11,17 @@ module bw_agg (
     input  wire                        s_feat_valid,
     output wire                        s_feat_ready,
     input  wire                        s_feat_marker,
-    input  wire [`BW_FEAT_BYTES*8-1:0] s_feat_data,
+    input  wire [`BW_BEAT_BYTES*8-1:0] s_feat_data,
+    input  wire [                 2:0] s_feat_terms,
     input  wire [                 2:0] s_feat_chunk,
     input  wire                        s_feat_chunk_last,
-    // The source row only orders edges upstream
+    // Source rows only order edges upstream
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [       `BW_VTX_W-1:0] s_feat_src,
+    input  wire [`BW_BEAT_TERMS*`BW_VTX_W-1:0] s_feat_src,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [      `BW_VOFF_W-1:0] s_feat_dst,
-    input  wire [                15:0] s_feat_coef,
-    input  wire                        s_feat_self,
+    input  wire [`BW_BEAT_TERMS*16-1:0] s_feat_coef,
+    input  wire [  `BW_BEAT_TERMS-1:0] s_feat_self,
     input  wire                        s_feat_run_first,
     input  wire                        s_feat_run_last,
     input  wire                        s_feat_dst_first,
@@ -96,14 +97,16 @@ module bw_agg (
   // Input queue of whole items, with the count base of a partial run
   localparam QUEUE_DEPTH = 4;
   localparam POS_COEF = 5;
-  localparam POS_DST = 21;
+  localparam POS_DST = POS_COEF + `BW_BEAT_TERMS * 16;
   localparam POS_CHUNK_LAST = POS_DST + `BW_VOFF_W;
   localparam POS_CHUNK = POS_CHUNK_LAST + 1;
   localparam POS_DATA = POS_CHUNK + 3;
-  localparam POS_MARKER = POS_DATA + `BW_FEAT_BYTES * 8;
+  localparam POS_MARKER = POS_DATA + `BW_BEAT_BYTES * 8;
   localparam POS_INFO = POS_MARKER + 1;
   localparam POS_BASE = POS_INFO + `BW_WUI_W;
-  localparam ITEM_W = POS_BASE + COUNT_W;
+  localparam POS_TERMS = POS_BASE + COUNT_W;
+  localparam POS_SELF = POS_TERMS + 3;
+  localparam ITEM_W = POS_SELF + `BW_BEAT_TERMS;
 
   localparam [`BW_CHARGE_W-1:0] CYCLES_MAX = {`BW_CHARGE_W{1'b1}};
 
@@ -142,6 +145,32 @@ module bw_agg (
   reg [1:0] partial_rptr_reg;
   reg [1:0] partial_rptr_next;
 
+  // Fold stages ahead of stage 1, INT8 only
+  reg f1_valid_reg;
+  reg [`BW_CTX_W-1:0] f1_ctx_reg;
+  reg f1_half_reg;
+  reg [`BW_VOFF_W-1:0] f1_dst_reg;
+  reg [2:0] f1_chunk_reg;
+  reg [1:0] f1_kind_reg;
+  reg [1:0] f1_op_reg;
+  reg f1_write_reg;
+  reg f1_final_reg;
+  reg f1_carry_write_reg;
+  reg [15:0] f1_mask_reg;
+  reg [`BW_VTX_W-1:0] f1_count_reg;
+  reg f2_valid_reg;
+  reg [`BW_CTX_W-1:0] f2_ctx_reg;
+  reg f2_half_reg;
+  reg [`BW_VOFF_W-1:0] f2_dst_reg;
+  reg [2:0] f2_chunk_reg;
+  reg [1:0] f2_kind_reg;
+  reg [1:0] f2_op_reg;
+  reg f2_write_reg;
+  reg f2_final_reg;
+  reg f2_carry_write_reg;
+  reg [15:0] f2_mask_reg;
+  reg [`BW_VTX_W-1:0] f2_count_reg;
+
   // Stage 1
   reg s1_valid_reg;
   reg [`BW_CTX_W-1:0] s1_ctx_reg;
@@ -151,7 +180,6 @@ module bw_agg (
   reg [1:0] s1_kind_reg;
   reg [1:0] s1_op_reg;
   reg [15:0] s1_multiplier_reg;
-  reg [1:0] s1_shift_reg;
   reg s1_write_reg;
   reg s1_final_reg;
   reg s1_carry_write_reg;
@@ -220,6 +248,7 @@ module bw_agg (
 
   wire [COUNT_W-1:0] count_rdata;
   wire [`BW_LANES*32-1:0] sum;
+  wire [`BW_LANES*`BW_FOLD_W-1:0] operand;
   reg [`BW_LANES*32-1:0] float_sum;
   reg [`BW_LANES*32-1:0] float_partial;
 
@@ -262,6 +291,8 @@ module bw_agg (
   wire item_ready;
 
   assign queue_in = {
+    s_feat_self,
+    s_feat_terms,
     count_rdata,
     s_feat_info,
     s_feat_marker,
@@ -270,7 +301,7 @@ module bw_agg (
     s_feat_chunk_last,
     s_feat_dst,
     s_feat_coef,
-    s_feat_self,
+    s_feat_self[0],
     s_feat_run_first,
     s_feat_run_last,
     s_feat_dst_first,
@@ -296,11 +327,14 @@ module bw_agg (
   wire    [         COUNT_W-1:0] item_base = queue_out[POS_BASE+:COUNT_W];
   wire    [       `BW_WUI_W-1:0] item_info = queue_out[POS_INFO+:`BW_WUI_W];
   wire                           item_marker = queue_out[POS_MARKER];
-  wire    [`BW_FEAT_BYTES*8-1:0] item_data = queue_out[POS_DATA+:`BW_FEAT_BYTES*8];
+  wire    [`BW_BEAT_BYTES*8-1:0] item_data = queue_out[POS_DATA+:`BW_BEAT_BYTES*8];
+  wire    [                 2:0] item_terms = queue_out[POS_TERMS+:3];
+  wire    [  `BW_BEAT_TERMS-1:0] item_selves = queue_out[POS_SELF+:`BW_BEAT_TERMS];
+  wire    [`BW_BEAT_TERMS*16-1:0] item_coefs = queue_out[POS_COEF+:`BW_BEAT_TERMS*16];
   wire    [                 2:0] item_chunk = queue_out[POS_CHUNK+:3];
   wire                           item_chunk_last = queue_out[POS_CHUNK_LAST];
   wire    [      `BW_VOFF_W-1:0] item_dst = queue_out[POS_DST+:`BW_VOFF_W];
-  wire    [                15:0] item_coef = queue_out[POS_COEF+:16];
+  wire    [                15:0] item_coef = item_coefs[15:0];
   wire                           item_self = queue_out[4];
   wire                           item_run_first = queue_out[3];
   wire                           item_run_last = queue_out[2];
@@ -348,7 +382,7 @@ module bw_agg (
   // Stall only on a refused row write
   wire advance = !(write_valid && write_row && !m_pw_ready);
 
-  wire stages_empty = !s1_valid_reg && !s2_valid_reg && !s3_valid_reg &&
+  wire stages_empty = !f1_valid_reg && !f2_valid_reg && !s1_valid_reg && !s2_valid_reg && !s3_valid_reg &&
                       !s4_valid_reg && !s5_valid_reg;
 
   // Start kind of the head item
@@ -383,41 +417,67 @@ module bw_agg (
   wire [15:0] head_mask = ({2'd0, chunk_limit} <= chunk_granules) ? (head_float ? 16'h00FF : 16'hFFFF) :
                           ((16'd1 << chunk_granules[3:0]) - 16'd1);
 
-  // Multiplier and shift of the term
+  // BF16 multiplier and operation of the item
   reg [15:0] head_multiplier;
-  reg [1:0] head_shift;
   reg [1:0] head_op;
   always @* begin
-    head_multiplier = head_float ? BF16_ONE : 16'd1;
-    head_shift      = SHIFT_NONE;
+    head_multiplier = BF16_ONE;
     head_op         = OP_ADD;
     case (head_agg)
       `BW_AGG_SUM: begin
         if (item_self) begin
           head_multiplier = item_coef;
-          head_shift      = SHIFT_ONE;
-        end else begin
-          head_shift = SHIFT_Q15;
         end
       end
       `BW_AGG_SUM_COEF: begin
         head_multiplier = item_coef;
       end
       `BW_AGG_MAX: begin
-        head_shift = SHIFT_Q15;
-        head_op    = OP_MAX;
+        head_op = OP_MAX;
       end
       `BW_AGG_MIN: begin
-        head_shift = SHIFT_Q15;
-        head_op    = OP_MIN;
+        head_op = OP_MIN;
       end
       default: begin
       end
     endcase
   end
 
+  // INT8 multiplier and shift of each term
+  reg [`BW_BEAT_TERMS*16-1:0] term_multiplier;
+  reg [`BW_BEAT_TERMS*2-1:0] term_shift;
+  integer term;
+  always @* begin
+    for (term = 0; term < `BW_BEAT_TERMS; term = term + 1) begin
+      term_multiplier[term*16+:16] = 16'd1;
+      term_shift[term*2+:2]        = SHIFT_Q15;
+      case (head_agg)
+        `BW_AGG_SUM: begin
+          if (item_selves[term]) begin
+            term_multiplier[term*16+:16] = item_coefs[term*16+:16];
+            term_shift[term*2+:2]        = SHIFT_ONE;
+          end
+        end
+        `BW_AGG_SUM_COEF: begin
+          term_multiplier[term*16+:16] = item_coefs[term*16+:16];
+          term_shift[term*2+:2]        = SHIFT_NONE;
+        end
+        `BW_AGG_MEAN: begin
+          term_shift[term*2+:2] = SHIFT_NONE;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Rows of 128 elements or fewer fold four terms per element, longer rows two or one
+  wire head_quad = (head_flen <= 11'd128);
+
   // Writes of the input item's destination still ahead of the buffer
   wire write_pending =
+      (f1_valid_reg && f1_write_reg && (f1_dst_reg == s_feat_dst)) ||
+      (f2_valid_reg && f2_write_reg && (f2_dst_reg == s_feat_dst)) ||
       (s1_valid_reg && s1_write_reg && (s1_dst_reg == s_feat_dst)) ||
       (s2_valid_reg && s2_write_reg && (s2_dst_reg == s_feat_dst)) ||
       (s3_valid_reg && s3_write_reg && (s3_dst_reg == s_feat_dst)) ||
@@ -435,10 +495,12 @@ module bw_agg (
   wire partial_send = partial_request && m_pr_ready;
 
   // Partial rows held for items not yet in stage 2
-  wire partial_reserved = s1_valid_reg && (s1_kind_reg == KIND_PARTIAL);
+  wire [2:0] partial_reserved = {2'd0, f1_valid_reg && (f1_kind_reg == KIND_PARTIAL)} +
+                                {2'd0, f2_valid_reg && (f2_kind_reg == KIND_PARTIAL)} +
+                                {2'd0, s1_valid_reg && (s1_kind_reg == KIND_PARTIAL)};
   // An answer arriving now is written before the item's stage 1 read
   wire partial_arriving = s_pr_valid && !flush;
-  wire partial_ready = (partial_level_reg + {2'd0, partial_arriving}) > {2'd0, partial_reserved};
+  wire partial_ready = (partial_level_reg + {2'd0, partial_arriving}) > partial_reserved;
 
   // Accept, discard or hold the head item
   wire marker_ok = stages_empty && (partial_outstanding_reg == 3'd0) && !flush;
@@ -446,7 +508,10 @@ module bw_agg (
   wire float_hazard = head_float && head_kind == KIND_ACC &&
                       ((s1_valid_reg && s1_chunk_reg == item_chunk) ||
                        (s2_valid_reg && s2_chunk_reg == item_chunk));
-  wire item_ok = advance && !flush && !float_hazard && (head_kind != KIND_PARTIAL || partial_ready);
+  // A BF16 item enters stage 1 directly, so it waits for the fold stages to drain
+  wire fold_busy = head_float && (f1_valid_reg || f2_valid_reg);
+  wire item_ok = advance && !flush && !float_hazard && !fold_busy &&
+                 (head_kind != KIND_PARTIAL || partial_ready);
   wire head_take = !head_killed && (item_marker ? marker_ok : item_ok);
   assign item_ready = head_killed || head_take;
 
@@ -459,7 +524,7 @@ module bw_agg (
       (head_kind == KIND_PARTIAL) ? {{(`BW_VTX_W - COUNT_W){1'b0}}, item_base} : count_reg;
   wire [`BW_VTX_W-1:0] head_count =
       (item_chunk != 3'd0) ? count_reg :
-      (item_run_first ? run_base : count_reg) + 1'b1;
+      (item_run_first ? run_base : count_reg) + {{(`BW_VTX_W - 3) {1'b0}}, item_terms};
 
   // Per-destination term counts of the work unit
   bw_ram_1r1w #(
@@ -512,6 +577,22 @@ module bw_agg (
     end
   end
 
+  // INT8 terms fold ahead of stage 2
+  bw_agg_fold #(
+      .LANES(`BW_LANES)
+  ) u_fold (
+      .clk       (clk),
+      .load      (accept_item && !head_float),
+      .data_in   (item_data),
+      .terms     (item_terms),
+      .quad      (head_quad),
+      .multiplier(term_multiplier),
+      .shift     (term_shift),
+      .op        (head_op),
+      .advance   (advance),
+      .operand   (operand)
+  );
+
   // Lanes
   genvar core;
   generate
@@ -521,11 +602,11 @@ module bw_agg (
       ) u_core (
           .clk(clk),
           .float_mode(float_mode_reg),
-          .load(accept_item),
+          .load(accept_item && head_float),
           .feature_in(item_data[core*CORE_LANES*8+:CORE_LANES*8]),
           .advance(advance),
           .multiplier(s1_multiplier_reg),
-          .shift(s1_shift_reg),
+          .operand(operand[core*CORE_LANES*`BW_FOLD_W+:CORE_LANES*`BW_FOLD_W]),
           .acc_re(advance && s1_valid_reg),
           .acc_raddr(s1_chunk_reg),
           .partial_re(partial_read),
@@ -682,13 +763,17 @@ module bw_agg (
   // Pipeline valids
   always @(posedge clk) begin
     if (!rst_n || flush) begin
+      f1_valid_reg <= 1'b0;
+      f2_valid_reg <= 1'b0;
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
       s3_valid_reg <= 1'b0;
       s4_valid_reg <= 1'b0;
       s5_valid_reg <= 1'b0;
     end else if (advance) begin
-      s1_valid_reg <= accept_item;
+      f1_valid_reg <= accept_item && !head_float;
+      f2_valid_reg <= f1_valid_reg;
+      s1_valid_reg <= (accept_item && head_float) || f2_valid_reg;
       s2_valid_reg <= s1_valid_reg;
       s3_valid_reg <= s2_valid_reg;
       s4_valid_reg <= s3_valid_reg && float_mode_reg;
@@ -704,6 +789,32 @@ module bw_agg (
   // Pipeline payload
   always @(posedge clk) begin
     if (accept_item) begin
+      f1_ctx_reg         <= head_ctx;
+      f1_half_reg        <= head_half;
+      f1_dst_reg         <= item_dst;
+      f1_chunk_reg       <= item_chunk;
+      f1_kind_reg        <= head_kind;
+      f1_op_reg          <= head_op;
+      f1_write_reg       <= head_write;
+      f1_final_reg       <= head_final;
+      f1_carry_write_reg <= head_carry_write;
+      f1_mask_reg        <= head_mask;
+      f1_count_reg       <= head_count;
+    end
+    if (advance) begin
+      f2_ctx_reg         <= f1_ctx_reg;
+      f2_half_reg        <= f1_half_reg;
+      f2_dst_reg         <= f1_dst_reg;
+      f2_chunk_reg       <= f1_chunk_reg;
+      f2_kind_reg        <= f1_kind_reg;
+      f2_op_reg          <= f1_op_reg;
+      f2_write_reg       <= f1_write_reg;
+      f2_final_reg       <= f1_final_reg;
+      f2_carry_write_reg <= f1_carry_write_reg;
+      f2_mask_reg        <= f1_mask_reg;
+      f2_count_reg       <= f1_count_reg;
+    end
+    if (accept_item && head_float) begin
       s1_ctx_reg         <= head_ctx;
       s1_half_reg        <= head_half;
       s1_dst_reg         <= item_dst;
@@ -711,12 +822,23 @@ module bw_agg (
       s1_kind_reg        <= head_kind;
       s1_op_reg          <= head_op;
       s1_multiplier_reg  <= head_multiplier;
-      s1_shift_reg       <= head_shift;
       s1_write_reg       <= head_write;
       s1_final_reg       <= head_final;
       s1_carry_write_reg <= head_carry_write;
       s1_mask_reg        <= head_mask;
       s1_count_reg       <= head_count;
+    end else if (advance && f2_valid_reg) begin
+      s1_ctx_reg         <= f2_ctx_reg;
+      s1_half_reg        <= f2_half_reg;
+      s1_dst_reg         <= f2_dst_reg;
+      s1_chunk_reg       <= f2_chunk_reg;
+      s1_kind_reg        <= f2_kind_reg;
+      s1_op_reg          <= f2_op_reg;
+      s1_write_reg       <= f2_write_reg;
+      s1_final_reg       <= f2_final_reg;
+      s1_carry_write_reg <= f2_carry_write_reg;
+      s1_mask_reg        <= f2_mask_reg;
+      s1_count_reg       <= f2_count_reg;
     end
     if (advance) begin
       s2_ctx_reg         <= s1_ctx_reg;

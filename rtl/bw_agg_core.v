@@ -1,4 +1,5 @@
 // SIMD16 aggregation core
+`include "bw_defs.vh"
 
 module bw_agg_core #(
     parameter LANES = 16
@@ -8,12 +9,14 @@ module bw_agg_core #(
     // BF16 lanes in use, the result one lane per element in the low half
     input wire float_mode,
 
-    // Stage 1 load and operands
+    // Stage 1 load and BF16 operands
     input wire               load,
     input wire [LANES*8-1:0] feature_in,
     input wire               advance,
     input wire [       15:0] multiplier,
-    input wire [        1:0] shift,
+
+    // Folded INT8 terms, seen in stage 2
+    input wire [LANES*`BW_FOLD_W-1:0] operand,
 
     // Stage 1 reads, data seen in stage 2
     input wire       acc_re,
@@ -153,9 +156,7 @@ module bw_agg_core #(
       bw_agg_lane u_lane (
           .clk       (clk),
           .advance   (advance),
-          .feature   (feature_reg[lane*8+:8]),
-          .multiplier(multiplier),
-          .shift     (shift),
+          .operand   (operand[lane*`BW_FOLD_W+:`BW_FOLD_W]),
           .acc_in    (acc_in[lane*32+:32]),
           .start     (source == SOURCE_START),
           .op        (op),

@@ -1,13 +1,12 @@
 // Aggregation lane
+`include "bw_defs.vh"
 
 module bw_agg_lane (
     input wire clk,
     input wire advance,
 
-    // Stage 1 operands
-    input wire [ 7:0] feature,
-    input wire [15:0] multiplier,
-    input wire [ 1:0] shift,
+    // Folded terms of the element
+    input wire [`BW_FOLD_W-1:0] operand,
 
     // Stage 2 operands
     input wire [31:0] acc_in,
@@ -17,58 +16,48 @@ module bw_agg_lane (
     output wire [31:0] sum
 );
 
-  localparam [1:0] SHIFT_NONE = 2'd0;
-  localparam [1:0] SHIFT_ONE = 2'd1;
-
   localparam [1:0] OP_ADD = 2'd0;
   localparam [1:0] OP_MAX = 2'd1;
 
   localparam [31:0] SAT_MAX = 32'h7FFF_FFFF;
   localparam [31:0] SAT_MIN = 32'h8000_0000;
 
-  reg         [24:0] term_reg;
-  reg         [24:0] term_next;
-  reg         [31:0] sum_reg;
-  reg         [31:0] sum_next;
+  reg [31:0] sum_reg;
+  reg [31:0] sum_next;
 
-  wire signed [23:0] product = $signed(feature) * $signed(multiplier);
+  wire [26:0] total = operand[`BW_FOLD_W-1-:27];
+  wire [31:0] low = operand[98+:32];
+  wire [31:0] high = operand[66+:32];
+  wire [32:0] low_gap = operand[33+:33];
+  wire [32:0] high_gap = operand[32:0];
 
-  wire        [31:0] term_wide = {{7{term_reg[24]}}, term_reg};
-  wire        [32:0] total = {acc_in[31], acc_in} + {term_wide[31], term_wide};
-  wire               term_gt = $signed(term_wide) > $signed(acc_in);
+  // A first term starts from the identity of the operation
+  wire [31:0] base = !start ? acc_in : (op == OP_ADD) ? 32'd0 : (op == OP_MAX) ? SAT_MIN : SAT_MAX;
+
+  // Add with the folded bounds, or compare. The sum is used only between the bounds, where it fits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [32:0] moved = {base[31], base} + {{6{total[26]}}, total};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire under = $signed({base[31], base}) < $signed(low_gap);
+  wire over = $signed({base[31], base}) > $signed(high_gap);
+  wire [31:0] extreme = {{5{total[26]}}, total};
+  wire extreme_gt = $signed(extreme) > $signed(base);
 
   assign sum = sum_reg;
 
-  // Scale the product
   always @* begin
-    case (shift)
-      SHIFT_NONE: term_next = {product[23], product};
-      SHIFT_ONE:  term_next = {product, 1'b0};
-      default:    term_next = {{2{feature[7]}}, feature, 15'd0};
-    endcase
-  end
-
-  // Accumulate with saturation, or compare
-  always @* begin
-    if (start) begin
-      sum_next = term_wide;
-    end else if (op == OP_ADD) begin
-      if (total[32] != total[31]) begin
-        sum_next = total[32] ? SAT_MIN : SAT_MAX;
-      end else begin
-        sum_next = total[31:0];
-      end
+    if (op == OP_ADD) begin
+      sum_next = under ? low : over ? high : moved[31:0];
     end else if (op == OP_MAX) begin
-      sum_next = term_gt ? term_wide : acc_in;
+      sum_next = extreme_gt ? extreme : base;
     end else begin
-      sum_next = (term_gt || term_wide == acc_in) ? acc_in : term_wide;
+      sum_next = (extreme_gt || extreme == base) ? base : extreme;
     end
   end
 
   always @(posedge clk) begin
     if (advance) begin
-      term_reg <= term_next;
-      sum_reg  <= sum_next;
+      sum_reg <= sum_next;
     end
   end
 

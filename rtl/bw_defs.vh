@@ -70,6 +70,9 @@
 `define BW_LANES           256
 `define BW_ACC_W           32
 `define BW_FEAT_BYTES      256
+`define BW_BEAT_BYTES      512
+`define BW_BEAT_TERMS      4
+`define BW_FOLD_W          157
 `define BW_PIPE_ELEMS      32
 `define BW_TILE_OUT        64
 

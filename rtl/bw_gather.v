@@ -14,18 +14,19 @@ module bw_gather (
     input  wire                                   s_row_win_last,
     input  wire [`BW_WUI_W-1:0]                   s_row_info,
 
-    // Ordered edge stream from bw_edge
+    // Ordered edge stream from bw_edge, up to four edges per transfer
     input  wire                                   s_edge_valid,
     output wire                                   s_edge_ready,
     input  wire                                   s_edge_marker,
-    input  wire [`BW_VTX_W-1:0]                   s_edge_src,
-    input  wire [`BW_VOFF_W-1:0]                  s_edge_dst,
-    input  wire [15:0]                            s_edge_coef,
-    input  wire                                   s_edge_self,
-    input  wire                                   s_edge_run_first,
-    input  wire                                   s_edge_run_last,
-    input  wire                                   s_edge_dst_first,
-    input  wire                                   s_edge_dst_last,
+    input  wire [2:0]                             s_edge_count,
+    input  wire [`BW_EDGE_LANES*`BW_VTX_W-1:0]    s_edge_src,
+    input  wire [`BW_EDGE_LANES*`BW_VOFF_W-1:0]   s_edge_dst,
+    input  wire [`BW_EDGE_LANES*16-1:0]           s_edge_coef,
+    input  wire [`BW_EDGE_LANES-1:0]              s_edge_self,
+    input  wire [`BW_EDGE_LANES-1:0]              s_edge_run_first,
+    input  wire [`BW_EDGE_LANES-1:0]              s_edge_run_last,
+    input  wire [`BW_EDGE_LANES-1:0]              s_edge_dst_first,
+    input  wire [`BW_EDGE_LANES-1:0]              s_edge_dst_last,
     input  wire                                   s_edge_win_last,
     input  wire [`BW_WUI_W-1:0]                   s_edge_info,
 
@@ -54,13 +55,14 @@ module bw_gather (
     output wire                                   m_feat_valid,
     input  wire                                   m_feat_ready,
     output wire                                   m_feat_marker,
-    output wire [`BW_FEAT_BYTES*8-1:0]            m_feat_data,
+    output wire [`BW_BEAT_BYTES*8-1:0]            m_feat_data,
+    output wire [2:0]                             m_feat_terms,
     output wire [2:0]                             m_feat_chunk,
     output wire                                   m_feat_chunk_last,
-    output wire [`BW_VTX_W-1:0]                   m_feat_src,
+    output wire [`BW_BEAT_TERMS*`BW_VTX_W-1:0]    m_feat_src,
     output wire [`BW_VOFF_W-1:0]                  m_feat_dst,
-    output wire [15:0]                            m_feat_coef,
-    output wire                                   m_feat_self,
+    output wire [`BW_BEAT_TERMS*16-1:0]           m_feat_coef,
+    output wire [`BW_BEAT_TERMS-1:0]              m_feat_self,
     output wire                                   m_feat_run_first,
     output wire                                   m_feat_run_last,
     output wire                                   m_feat_dst_first,
@@ -116,7 +118,7 @@ module bw_gather (
     reg   [11:0] mask;
     begin
       row_bytes = info[`BW_D_FMT] ? {info[`BW_D_FLEN_IN], 1'b0} : {1'b0, info[`BW_D_FLEN_IN]};
-      stride    = row_bytes[11:6] + ((row_bytes[5:0] != 6'd0) ? 6'd2 : 6'd1);
+      stride    = row_bytes[11:6] + ((row_bytes[5:0] != 6'd0) ? 6'd2 : 6'd0);
       if (stride <= 6'd2) begin
         mask = 12'd4095;
       end else if (stride <= 6'd4) begin
@@ -145,7 +147,10 @@ module bw_gather (
   wire                 r1_killed = ctx_kill[r1_ctx];
   wire [17:0]          r1_geometry    = geometry(r1_info_reg);
   wire                 r1_geometry_ok = geometry_valid_reg && (r1_geometry == {geometry_stride_reg, geometry_mask_reg});
-  wire [11:0]          r1_slot   = r1_row_reg[11:0] & geometry_mask_reg;
+  // Rows of the second half start half the buffer further on, so the two intervals in flight
+  // meet in a slot only when their windows are misaligned
+  wire [11:0]          half_offset = r1_info_reg[`BW_WUI_HALF] ? {1'b0, geometry_mask_reg[11:1]} + 12'd1 : 12'd0;
+  wire [11:0]          r1_slot   = (r1_row_reg[11:0] + half_offset) & geometry_mask_reg;
   wire [11:0]          r1_bytes  = r1_info_reg[`BW_D_FMT] ? {r1_info_reg[`BW_D_FLEN_IN], 1'b0} :
                                                             {1'b0, r1_info_reg[`BW_D_FLEN_IN]};
   // Offsets wrap at 32 bits, and beat numbers drop the byte bits
@@ -336,7 +341,7 @@ module bw_gather (
   // Drain both heads unless they hit one bank
   reg  drain_turn_reg;
   wire both_have = rsp_have[0] && rsp_have[1];
-  wire same_bank = (head_addr[0][2:0] == head_addr[1][2:0]);
+  wire same_bank = (head_addr[0][3:0] == head_addr[1][3:0]);
   assign rsp_pop[0] = rsp_have[0] && (!both_have || !same_bank || !drain_turn_reg);
   assign rsp_pop[1] = rsp_have[1] && (!both_have || !same_bank || drain_turn_reg);
 
@@ -356,10 +361,14 @@ module bw_gather (
   wire                 read_retire_window;
   wire                 read_retire_interval;
   wire                 read_retire_half;
-  wire [11:0]          read_slot;
-  wire                 read_slot_ok;
+  wire [`BW_EDGE_LANES*12-1:0] read_slots;
+  reg  [`BW_EDGE_LANES-1:0]    read_slots_ok;
 
-  assign read_slot_ok = slot_valid_reg[read_slot] && !slot_filling_reg[read_slot];
+  always @* begin
+    for (i = 0; i < `BW_EDGE_LANES; i = i + 1) begin
+      read_slots_ok[i] = slot_valid_reg[read_slots[i*12 +: 12]] && !slot_filling_reg[read_slots[i*12 +: 12]];
+    end
+  end
 
   bw_gather_read u_read (
     .clk               (clk),
@@ -368,14 +377,15 @@ module bw_gather (
     .geometry_stride        (geometry_stride_reg),
     .geometry_mask          (geometry_mask_reg),
     .window_ready      (row_windows_reg != retired_windows_reg),
-    .slot              (read_slot),
-    .slot_ok           (read_slot_ok),
+    .slots             (read_slots),
+    .slots_ok          (read_slots_ok),
     .retire_window     (read_retire_window),
     .retire_interval   (read_retire_interval),
     .retire_half       (read_retire_half),
     .s_edge_valid      (s_edge_valid),
     .s_edge_ready      (s_edge_ready),
     .s_edge_marker     (s_edge_marker),
+    .s_edge_count      (s_edge_count),
     .s_edge_src        (s_edge_src),
     .s_edge_dst        (s_edge_dst),
     .s_edge_coef       (s_edge_coef),
@@ -396,6 +406,7 @@ module bw_gather (
     .m_feat_ready      (m_feat_ready),
     .m_feat_marker     (m_feat_marker),
     .m_feat_data       (m_feat_data),
+    .m_feat_terms      (m_feat_terms),
     .m_feat_chunk      (m_feat_chunk),
     .m_feat_chunk_last (m_feat_chunk_last),
     .m_feat_src        (m_feat_src),

@@ -26,6 +26,7 @@ rtl/bw_edge_sort.v
 rtl/bw_edge_scan.v
 rtl/bw_gather_read.v
 rtl/bw_gather.v
+rtl/bw_agg_fold.v
 rtl/bw_agg_lane.v
 rtl/bw_agg_float.v
 rtl/bw_agg_core.v

@@ -335,17 +335,30 @@ module bw_gnn (
     wire                                   edge_win_last;
     wire [`BW_WUI_W-1:0]                   edge_info;
 
+    // Four-lane transfer to the gather unit, lane 0 only while bw_edge sends one edge at a time
+    localparam EDGE_SPARE = `BW_EDGE_LANES - 1;
+    wire [2:0]                             gather_edge_count     = edge_marker ? 3'd0 : 3'd1;
+    wire [`BW_EDGE_LANES*`BW_VTX_W-1:0]    gather_edge_src       = {{(EDGE_SPARE*`BW_VTX_W){1'b0}}, edge_src};
+    wire [`BW_EDGE_LANES*`BW_VOFF_W-1:0]   gather_edge_dst       = {{(EDGE_SPARE*`BW_VOFF_W){1'b0}}, edge_dst};
+    wire [`BW_EDGE_LANES*16-1:0]           gather_edge_coef      = {{(EDGE_SPARE*16){1'b0}}, edge_coef};
+    wire [`BW_EDGE_LANES-1:0]              gather_edge_self      = {{EDGE_SPARE{1'b0}}, edge_self};
+    wire [`BW_EDGE_LANES-1:0]              gather_edge_run_first = {{EDGE_SPARE{1'b0}}, edge_run_first};
+    wire [`BW_EDGE_LANES-1:0]              gather_edge_run_last  = {{EDGE_SPARE{1'b0}}, edge_run_last};
+    wire [`BW_EDGE_LANES-1:0]              gather_edge_dst_first = {{EDGE_SPARE{1'b0}}, edge_dst_first};
+    wire [`BW_EDGE_LANES-1:0]              gather_edge_dst_last  = {{EDGE_SPARE{1'b0}}, edge_dst_last};
+
     // Gather unit to aggregation engine
     wire                                   feat_valid;
     wire                                   feat_ready;
     wire                                   feat_marker;
-    wire [`BW_FEAT_BYTES*8-1:0]            feat_data;
+    wire [`BW_BEAT_BYTES*8-1:0]            feat_data;
+    wire [2:0]                             feat_terms;
     wire [2:0]                             feat_chunk;
     wire                                   feat_chunk_last;
-    wire [`BW_VTX_W-1:0]                   feat_src;
+    wire [`BW_BEAT_TERMS*`BW_VTX_W-1:0]    feat_src;
     wire [`BW_VOFF_W-1:0]                  feat_dst;
-    wire [15:0]                            feat_coef;
-    wire                                   feat_self;
+    wire [`BW_BEAT_TERMS*16-1:0]           feat_coef;
+    wire [`BW_BEAT_TERMS-1:0]              feat_self;
     wire                                   feat_run_first;
     wire                                   feat_run_last;
     wire                                   feat_dst_first;
@@ -659,14 +672,15 @@ module bw_gnn (
         .s_edge_valid      (edge_valid),
         .s_edge_ready      (edge_ready),
         .s_edge_marker     (edge_marker),
-        .s_edge_src        (edge_src),
-        .s_edge_dst        (edge_dst),
-        .s_edge_coef       (edge_coef),
-        .s_edge_self       (edge_self),
-        .s_edge_run_first  (edge_run_first),
-        .s_edge_run_last   (edge_run_last),
-        .s_edge_dst_first  (edge_dst_first),
-        .s_edge_dst_last   (edge_dst_last),
+        .s_edge_count      (gather_edge_count),
+        .s_edge_src        (gather_edge_src),
+        .s_edge_dst        (gather_edge_dst),
+        .s_edge_coef       (gather_edge_coef),
+        .s_edge_self       (gather_edge_self),
+        .s_edge_run_first  (gather_edge_run_first),
+        .s_edge_run_last   (gather_edge_run_last),
+        .s_edge_dst_first  (gather_edge_dst_first),
+        .s_edge_dst_last   (gather_edge_dst_last),
         .s_edge_win_last   (edge_win_last),
         .s_edge_info       (edge_info),
         .m_rd_valid        (req_rd_valid[`BW_RD_GATHER]),
@@ -692,6 +706,7 @@ module bw_gnn (
         .m_feat_ready      (feat_ready),
         .m_feat_marker     (feat_marker),
         .m_feat_data       (feat_data),
+        .m_feat_terms      (feat_terms),
         .m_feat_chunk      (feat_chunk),
         .m_feat_chunk_last (feat_chunk_last),
         .m_feat_src        (feat_src),
@@ -714,6 +729,7 @@ module bw_gnn (
         .s_feat_ready      (feat_ready),
         .s_feat_marker     (feat_marker),
         .s_feat_data       (feat_data),
+        .s_feat_terms      (feat_terms),
         .s_feat_chunk      (feat_chunk),
         .s_feat_chunk_last (feat_chunk_last),
         .s_feat_src        (feat_src),

@@ -8,6 +8,7 @@ module bw_agg_checker (
     input logic                  s_feat_valid,
     input logic                  s_feat_ready,
     input logic                  s_feat_marker,
+    input logic [           2:0] s_feat_terms,
     input logic [ `BW_WUI_W-1:0] s_feat_info,
     input logic                  m_pw_valid,
     input logic                  m_pw_ready,
@@ -204,6 +205,18 @@ module bw_agg_checker (
     $error("bw_agg: BF16 chunk %0d continued before its previous sum was ready", s1_chunk);
   end
 
+  // Beat shape: four terms for INT8 rows up to 128 elements, two up to 256, else one
+  wire [`BW_FLEN_W-1:0] feat_flen = s_feat_info[`BW_D_FLEN_IN];
+  wire [2:0] terms_limit = s_feat_info[`BW_D_FMT] || feat_flen > 11'd256 ? 3'd1 :
+                           feat_flen > 11'd128 ? 3'd2 : 3'd4;
+  beat_terms :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_feat_valid && !s_feat_marker |-> s_feat_terms >= 3'd1 && s_feat_terms <= terms_limit)
+  else begin
+    failures++;
+    $error("bw_agg: beat of %0d terms for flen %0d", s_feat_terms, feat_flen);
+  end
+
   // A work unit keeps one context
   one_context :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -222,6 +235,7 @@ bind bw_agg bw_agg_checker u_agg_checker (
     .s_feat_valid  (s_feat_valid),
     .s_feat_ready  (s_feat_ready),
     .s_feat_marker (s_feat_marker),
+    .s_feat_terms  (s_feat_terms),
     .s_feat_info   (s_feat_info),
     .m_pw_valid    (m_pw_valid),
     .m_pw_ready    (m_pw_ready),

@@ -8,9 +8,11 @@ module bw_gather_checker (
   input logic                       s_edge_valid,
   input logic                       s_edge_ready,
   input logic                       s_edge_marker,
-  input logic [`BW_VTX_W-1:0]       s_edge_src,
-  input logic [`BW_VOFF_W-1:0]      s_edge_dst,
-  input logic [15:0]                s_edge_coef,
+  input logic [2:0]                 s_edge_count,
+  input logic [`BW_EDGE_LANES*`BW_VTX_W-1:0]  s_edge_src,
+  input logic [`BW_EDGE_LANES*`BW_VOFF_W-1:0] s_edge_dst,
+  input logic [`BW_EDGE_LANES*16-1:0]         s_edge_coef,
+  input logic                       s_edge_win_last,
   input logic [`BW_WUI_W-1:0]       s_edge_info,
   input logic                       m_rd_valid,
   input logic                       m_rd_ready,
@@ -21,12 +23,13 @@ module bw_gather_checker (
   input logic                       m_feat_valid,
   input logic                       m_feat_ready,
   input logic                       m_feat_marker,
-  input logic [`BW_FEAT_BYTES*8-1:0] m_feat_data,
+  input logic [`BW_BEAT_BYTES*8-1:0] m_feat_data,
+  input logic [2:0]                 m_feat_terms,
   input logic [2:0]                 m_feat_chunk,
   input logic                       m_feat_chunk_last,
-  input logic [`BW_VTX_W-1:0]       m_feat_src,
+  input logic [`BW_BEAT_TERMS*`BW_VTX_W-1:0] m_feat_src,
   input logic [`BW_VOFF_W-1:0]      m_feat_dst,
-  input logic [15:0]                m_feat_coef,
+  input logic [`BW_BEAT_TERMS*16-1:0] m_feat_coef,
   input logic [`BW_WUI_W-1:0]       m_feat_info,
   // Buffer events
   input logic                       alloc,
@@ -43,13 +46,13 @@ module bw_gather_checker (
   input logic [6:0]                 write1_fill,
   input logic                       clear_all,
   input logic [1:0]                 clear_half,
-  input logic                       read_issue,
-  input logic [11:0]                read_slot,
-  input logic [12:0]                read_base,
+  input logic [`BW_EDGE_LANES-1:0]  read_issue,
+  input logic [`BW_EDGE_LANES*12-1:0] read_slot,
+  input logic [`BW_EDGE_LANES*13-1:0] read_base,
   input logic [2:0]                 read_chunk,
-  input logic [5:0]                 read_shift,
+  input logic [`BW_EDGE_LANES*6-1:0] read_shift,
   input logic [11:0]                read_bytes,
-  input logic [`BW_VTX_W-1:0]       read_row,
+  input logic [`BW_EDGE_LANES*`BW_VTX_W-1:0] read_row,
   input logic [`BW_WUI_W-1:0]       read_info,
   input logic                       rsp0_push,
   input logic                       rsp0_room,
@@ -62,7 +65,7 @@ module bw_gather_checker (
   // Handshakes
   feat_hold: assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && m_feat_valid && !m_feat_ready |=> m_feat_valid &&
-      $stable({m_feat_marker, m_feat_data, m_feat_chunk, m_feat_chunk_last, m_feat_src, m_feat_dst,
+      $stable({m_feat_marker, m_feat_data, m_feat_terms, m_feat_chunk, m_feat_chunk_last, m_feat_src, m_feat_dst,
                m_feat_coef, m_feat_info}))
   else begin
     failures++;
@@ -98,8 +101,16 @@ module bw_gather_checker (
     $error("bw_gather: response beat arrived at a full queue of port 1");
   end
 
+  edge_count: assert property (@(posedge clk) disable iff (!rst_n)
+    s_edge_valid |-> (s_edge_marker ? s_edge_count == 3'd0 && !s_edge_win_last :
+                                      s_edge_count >= 3'd1 && s_edge_count <= `BW_EDGE_LANES))
+  else begin
+    failures++;
+    $error("bw_gather: edge transfer with count %0d, marker %0d", s_edge_count, s_edge_marker);
+  end
+
   marker_empty: assert property (@(posedge clk) disable iff (!rst_n)
-    m_feat_valid && m_feat_marker |-> m_feat_data == '0 && m_feat_chunk_last)
+    m_feat_valid && m_feat_marker |-> m_feat_data == '0 && m_feat_chunk_last && m_feat_terms == 3'd0)
   else begin
     failures++;
     $error("bw_gather: marker with data");
@@ -123,22 +134,27 @@ module bw_gather_checker (
       epoch[0] = epoch[0] + 1;
       epoch[1] = epoch[1] + 1;
     end else begin
-      if (read_issue) begin
-        automatic int unsigned s        = read_slot;
-        automatic logic        half     = read_info[`BW_WUI_HALF];
-        automatic int          first    = 256 * read_chunk;
-        automatic int          last     = (first + 256 < read_bytes) ? first + 255 : read_bytes - 1;
-        if (!(shadow_valid[s] && shadow_ctx[s] == read_info[`BW_WUI_CTX] && shadow_half[s] == half &&
-              shadow_row[s] == read_row && shadow_epoch[s] == epoch[half])) begin
-          failures++;
-          $error("bw_gather: context %0d reads row %0d from slot %0d it does not own in this interval",
-                 read_info[`BW_WUI_CTX], read_row, s);
-        end else begin
-          for (int b = (read_shift + first) / 64; b <= (read_shift + last) / 64; b++) begin
-            if (beat_serial[(read_base + b) % 8192] != shadow_serial[s]) begin
-              failures++;
-              $error("bw_gather: row %0d reads buffer beat %0d written by another fill",
-                     read_row, (read_base + b) % 8192);
+      for (int lane = 0; lane < `BW_EDGE_LANES; lane++) begin
+        if (read_issue[lane]) begin
+          automatic int unsigned s        = read_slot[lane*12 +: 12];
+          automatic logic        half     = read_info[`BW_WUI_HALF];
+          automatic int          first    = 256 * read_chunk;
+          automatic int          last     = (first + 256 < read_bytes) ? first + 255 : read_bytes - 1;
+          automatic int          shift    = read_shift[lane*6 +: 6];
+          automatic int          base     = read_base[lane*13 +: 13];
+          automatic logic [23:0] row      = read_row[lane*`BW_VTX_W +: 24];
+          if (!(shadow_valid[s] && shadow_ctx[s] == read_info[`BW_WUI_CTX] && shadow_half[s] == half &&
+                shadow_row[s] == row && shadow_epoch[s] == epoch[half])) begin
+            failures++;
+            $error("bw_gather: context %0d reads row %0d from slot %0d it does not own in this interval",
+                   read_info[`BW_WUI_CTX], row, s);
+          end else begin
+            for (int b = (shift + first) / 64; b <= (shift + last) / 64; b++) begin
+              if (beat_serial[(base + b) % 8192] != shadow_serial[s]) begin
+                failures++;
+                $error("bw_gather: row %0d reads buffer beat %0d written by another fill",
+                       row, (base + b) % 8192);
+              end
             end
           end
         end
@@ -196,30 +212,38 @@ module bw_gather_checker (
         end
       end
       if (m_feat_valid && m_feat_ready) begin
-        while (pending.size() > 0 && pending[0].droppable &&
-               (pending[0].marker != m_feat_marker || pending[0].src != m_feat_src ||
-                pending[0].info != m_feat_info || (!m_feat_marker && m_feat_chunk != next_chunk))) begin
-          void'(pending.pop_front());
-          next_chunk = 0;
-        end
-        if (pending.size() == 0) begin
-          failures++;
-          $error("bw_gather: output beat with no edge taken");
-        end else if (pending[0].marker != m_feat_marker || pending[0].src != m_feat_src ||
-                     pending[0].dst != m_feat_dst || pending[0].coef != m_feat_coef ||
-                     pending[0].info != m_feat_info || (!m_feat_marker && m_feat_chunk != next_chunk)) begin
-          failures++;
-          $error("bw_gather: output beat out of order (row %0d chunk %0d)", m_feat_src, m_feat_chunk);
-        end else if (m_feat_marker || m_feat_chunk_last) begin
-          void'(pending.pop_front());
-          next_chunk = 0;
-        end else begin
-          next_chunk = next_chunk + 1;
+        for (int term = 0; term < (m_feat_marker ? 1 : m_feat_terms); term++) begin
+          automatic logic [`BW_VTX_W-1:0] src  = m_feat_src[term*`BW_VTX_W +: `BW_VTX_W];
+          automatic logic [15:0]          coef = m_feat_coef[term*16 +: 16];
+          while (pending.size() > 0 && pending[0].droppable &&
+                 (pending[0].marker != m_feat_marker || pending[0].src != src ||
+                  pending[0].info != m_feat_info || (!m_feat_marker && m_feat_chunk != next_chunk))) begin
+            void'(pending.pop_front());
+            next_chunk = 0;
+          end
+          if (pending.size() == 0) begin
+            failures++;
+            $error("bw_gather: output beat with no edge taken");
+          end else if (pending[0].marker != m_feat_marker || pending[0].src != src ||
+                       pending[0].dst != m_feat_dst || pending[0].coef != coef ||
+                       pending[0].info != m_feat_info || (!m_feat_marker && m_feat_chunk != next_chunk)) begin
+            failures++;
+            $error("bw_gather: output beat out of order (row %0d chunk %0d)", src, m_feat_chunk);
+          end else if (m_feat_marker || m_feat_chunk_last) begin
+            void'(pending.pop_front());
+            next_chunk = 0;
+          end else begin
+            next_chunk = next_chunk + 1;
+          end
         end
       end
-      if (s_edge_valid && s_edge_ready) begin
-        pending.push_back('{s_edge_marker, s_edge_src, s_edge_dst, s_edge_coef, s_edge_info,
-                            ctx_kill[s_edge_info[`BW_WUI_CTX]]});
+      if (s_edge_valid && s_edge_ready && s_edge_marker) begin
+        pending.push_back('{1'b1, '0, '0, '0, s_edge_info, ctx_kill[s_edge_info[`BW_WUI_CTX]]});
+      end else if (s_edge_valid && s_edge_ready) begin
+        for (int lane = 0; lane < s_edge_count; lane++) begin
+          pending.push_back('{1'b0, s_edge_src[lane*`BW_VTX_W +: `BW_VTX_W], s_edge_dst[lane*`BW_VOFF_W +: `BW_VOFF_W],
+                              s_edge_coef[lane*16 +: 16], s_edge_info, ctx_kill[s_edge_info[`BW_WUI_CTX]]});
+        end
       end
     end
   end
@@ -233,9 +257,11 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .s_edge_valid      (s_edge_valid),
   .s_edge_ready      (s_edge_ready),
   .s_edge_marker     (s_edge_marker),
+  .s_edge_count      (s_edge_count),
   .s_edge_src        (s_edge_src),
   .s_edge_dst        (s_edge_dst),
   .s_edge_coef       (s_edge_coef),
+  .s_edge_win_last   (s_edge_win_last),
   .s_edge_info       (s_edge_info),
   .m_rd_valid        (m_rd_valid),
   .m_rd_ready        (m_rd_ready),
@@ -247,6 +273,7 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .m_feat_ready      (m_feat_ready),
   .m_feat_marker     (m_feat_marker),
   .m_feat_data       (m_feat_data),
+  .m_feat_terms      (m_feat_terms),
   .m_feat_chunk      (m_feat_chunk),
   .m_feat_chunk_last (m_feat_chunk_last),
   .m_feat_src        (m_feat_src),
@@ -270,13 +297,13 @@ bind bw_gather bw_gather_checker u_gather_checker (
                        (read_retire_interval && read_retire_half),
                        (half_used_reg[0] && ctx_kill[half_owner_reg[0]]) ||
                        (read_retire_interval && !read_retire_half)}),
-  .read_issue        (u_read.edge_issue),
-  .read_slot         (read_slot),
-  .read_base         (u_read.e1_base_full[12:0]),
-  .read_chunk        (u_read.e1_chunk_reg),
-  .read_shift        (u_read.e1_shift),
+  .read_issue        (u_read.take & {`BW_EDGE_LANES{u_read.edge_issue}}),
+  .read_slot         (read_slots),
+  .read_base         ({u_read.lane_base[3], u_read.lane_base[2], u_read.lane_base[1], u_read.lane_base[0]}),
+  .read_chunk        ((u_read.e1_quad || u_read.e1_pair) ? 3'd0 : u_read.e1_chunk_reg),
+  .read_shift        ({u_read.lane_shift[3], u_read.lane_shift[2], u_read.lane_shift[1], u_read.lane_shift[0]}),
   .read_bytes        (u_read.e1_bytes),
-  .read_row          (u_read.e1_src),
+  .read_row          ({u_read.lane_src[3], u_read.lane_src[2], u_read.lane_src[1], u_read.lane_src[0]}),
   .read_info         (u_read.e1_info_reg),
   .rsp0_push         (rsp_push[0]),
   .rsp0_room         (g_rsp[0].u_rsp_fifo.s_ready),

@@ -350,3 +350,48 @@ def random_bf16_layer(rng, agg, flen, num_vertex, degree, sources, specials=0.0,
     layer.selfcoef = {v: bf16_coef() for v in layer.selfcoef}
     layer.self_weight = bf16_coef()
     return layer
+
+
+BEAT_TERMS = 4
+
+
+def terms_per_beat(layer):
+    """Terms that share one beat: INT8 rows of 128 bytes or fewer take four, up to 256 bytes two."""
+    if layer.fmt or layer.flen > 256:
+        return 1
+    return 4 if layer.flen <= 128 else 2
+
+
+def pack_beats(layer, items, rng=None):
+    """Beats as bw_gather sends them: consecutive terms of one destination run share a beat.
+
+    Terms of a beat sit at a stride of 128 bytes (four per beat) or 256 bytes (two per beat).
+    With rng, each beat takes a random number of terms up to the limit, as bank conflicts split them.
+    """
+    limit = terms_per_beat(layer)
+    stride = 1024 if limit == 4 else 2048
+    beats = []
+    index = 0
+    while index < len(items):
+        first = items[index]
+        group = [first]
+        if not first["marker"] and limit > 1:
+            size = limit if rng is None else rng.randint(1, limit)
+            while len(group) < size and index + len(group) < len(items):
+                following = items[index + len(group)]
+                if following["marker"] or following["run_first"] or following["dst"] != first["dst"] or \
+                        group[-1]["run_last"]:
+                    break
+                group.append(following)
+        index += len(group)
+        beat = dict(first)
+        beat["terms"] = 0 if first["marker"] else len(group)
+        beat["data"] = sum(term["data"] << (stride * lane) for lane, term in enumerate(group)) \
+            if len(group) > 1 else first["data"]
+        beat["src"] = sum(term["src"] << (24 * lane) for lane, term in enumerate(group))
+        beat["coef"] = sum(term["coef"] << (16 * lane) for lane, term in enumerate(group))
+        beat["self"] = sum(term["self"] << lane for lane, term in enumerate(group))
+        beat["run_last"] = group[-1]["run_last"]
+        beat["dst_last"] = group[-1]["dst_last"]
+        beats.append(beat)
+    return beats

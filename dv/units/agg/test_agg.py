@@ -7,13 +7,13 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from aggmodel import (AGG_NAMES, MAX, MEAN, MIN, SUM, SUM_COEF, edge_items, get, info_vector,
+from aggmodel import (AGG_NAMES, MAX, MEAN, MIN, SUM, SUM_COEF, edge_items, get, info_vector, pack_beats,
                       plan, random_bf16_layer, random_layer, reference_row)
 
 # Cycles without progress before a test gives up
 WATCHDOG = 20000
 
-FEAT_SIGNALS = ("marker", "data", "chunk", "chunk_last", "src", "dst", "coef", "self",
+FEAT_SIGNALS = ("marker", "data", "terms", "chunk", "chunk_last", "src", "dst", "coef", "self",
                 "run_first", "run_last", "dst_first", "dst_last", "info")
 
 
@@ -189,13 +189,15 @@ class Bench:
                 int(self.dut.u_pipe.u_pipe_checker.failures.value))
 
 
-def layer_items(layer, half, cap, window_height):
+def layer_items(layer, half, cap, window_height, split=True):
+    """Beats of a layer; with split, beats take a random share of the terms they could hold."""
     units = plan(layer, cap)
     items = []
+    rng = random.Random(layer.layer_seq * 31 + layer.ctx + layer.flen) if split else None
     for index, unit in enumerate(units):
         info = info_vector(layer, unit, half, index == 0, index == len(units) - 1,
                            layer_last=index == len(units) - 1, est=len(items) % 1000, bound=index & 1)
-        items += edge_items(layer, unit, info, window_height)
+        items += pack_beats(layer, edge_items(layer, unit, info, window_height), rng)
     return units, items
 
 
@@ -313,6 +315,22 @@ async def test_saturation(dut):
     reference, _ = reference_row(layer, 1)
     assert reference[0] != sum(int(layer.features[s, 0]) << 15 for s in range(700)), \
         "the case does not reach saturation"
+    assert bench.checker_failures() == 0
+
+
+@cocotb.test()
+async def test_fold_saturation(dut):
+    """Beats of four and two terms that cross both saturation bounds inside one beat."""
+    bench = await start(dut)
+    rng = np.random.default_rng(33)
+    for number, (flen, agg) in enumerate(((128, SUM_COEF), (200, SUM_COEF), (100, SUM), (77, MEAN))):
+        layer = random_layer(rng, agg, flen, 6, 1, 400, ctx=number, layer_seq=number, self_loop=bool(number & 1))
+        layer.features = rng.choice(np.array([-128, -127, 127, 126, 0, 1], dtype=np.int8), size=(400, flen))
+        for v in range(6):
+            sources = sorted(int(x) for x in rng.choice(400, size=int(rng.integers(100, 400)), replace=False))
+            layer.columns[v] = [(src, int(rng.choice([0x7FFF, 0x8000, 0x8001, 0x4000, 0xC000]))) for src in sources]
+        bench.hold_rate = 0.2
+        await run_layer(bench, layer, number % 2, 1000, int(rng.choice([64, 4096])), random.Random(40 + number))
     assert bench.checker_failures() == 0
 
 
@@ -524,23 +542,38 @@ async def test_flen_602(dut):
     assert bench.checker_failures() == 0
 
 
+# Terms per cycle that each case must reach, as stated on the unit page
+RATE_FLOORS = {"dense": 2.6, "two windows": 1.8, "sparse": 0.9}
+
+
 @cocotb.test()
 async def test_gcn_rate(dut):
-    """A GCN work unit of degree 8 over two windows, reporting items taken per cycle."""
+    """GCN work units of degree 8 at flen 128, dense and sparse, with row-write backpressure: terms per cycle."""
     bench = await start(dut)
     rng = np.random.default_rng(27)
-    layer = random_layer(rng, SUM_COEF, 128, 400, 8, 2048, ctx=2)
-    units, items = layer_items(layer, 0, 4096, 1024)
-    partial = sum(1 for item in items if item["run_first"] and not item["dst_first"] and not item["marker"])
-    await bench.open_interval(layer, 0)
-    start_cycle = bench.cycle
-    await bench.send(items, random.Random(30))
-    cycles = bench.cycle - start_cycle
-    dut._log.info("%d items, %d runs from a partial row, %d cycles: %.2f items per cycle",
-                  len(items), partial, cycles, len(items) / cycles)
-    rows = await bench.take_interval(layer, 0)
-    bench.check_rows(layer, rows)
-    assert len(bench.retires) == len(units)
+    failures = []
+    cases = (("dense", 2048, 2048), ("two windows", 2048, 1024), ("sparse", 16384, 2048))
+    for number, (name, sources, height) in enumerate(cases):
+        layer = random_layer(rng, SUM_COEF, 128, 400, 8, sources, ctx=2, layer_seq=number)
+        units, items = layer_items(layer, number % 2, 4096, height, split=False)
+        terms = sum(item["terms"] for item in items)
+        partial = sum(1 for item in items if item["run_first"] and not item["dst_first"] and not item["marker"])
+        bench.hold_rate = 0.1
+        retired = len(bench.retires)
+        await bench.open_interval(layer, number % 2)
+        start_cycle = bench.cycle
+        await bench.send(items, random.Random(30))
+        cycles = bench.cycle - start_cycle
+        rate = terms / cycles
+        dut._log.info("%s: %d terms in %d beats, %d runs from a partial row, %d cycles: %.2f terms per cycle"
+                      " (floor %.2f)", name, terms, len(items), partial, cycles, rate, RATE_FLOORS[name])
+        if rate < RATE_FLOORS[name]:
+            failures.append(name)
+        bench.hold_rate = 0.0
+        rows = await bench.take_interval(layer, number % 2)
+        bench.check_rows(layer, rows)
+        assert len(bench.retires) - retired == len(units)
+    assert not failures, f"below the stated rate: {failures}"
     assert bench.checker_failures() == 0
 
 

@@ -12,6 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "edge"))
 from edgeorder import column_terms, expected_stream, put, window_height  # noqa: E402
 
 WIN_FEAT_IN = 1
+LANES = 4
 FIELD_CTX_LOW = 512
 WATCHDOG = 400_000
 
@@ -47,6 +48,40 @@ def make_info(layer, half, iv_close, serial):
     return info
 
 
+def slot_geometry(row_bytes):
+    """Slot stride in beats and slot count of the input buffer for rows of this many bytes"""
+    beats = -(-row_bytes // 64)
+    stride = beats if row_bytes % 64 == 0 else beats + 1
+    slots = 4096
+    while slots * stride > 8192:
+        slots //= 2
+    return stride, slots
+
+
+def terms_per_beat(row_bytes, bf16):
+    """Rows that share a beat: four INT8 rows of up to 128 bytes, two of up to 256, else one chunk"""
+    if bf16 or row_bytes > 256:
+        return 1
+    return 4 if row_bytes <= 128 else 2
+
+
+def split_beat(beat):
+    """One record per term of an output beat, with the term's own data and run flags"""
+    if beat["marker"]:
+        return [dict(beat, term=0, terms=0)]
+    assert 1 <= beat["terms"] <= LANES, f"beat of {beat['terms']} terms"
+    first, run_last, dst_first, dst_last = beat["flags"]
+    records = []
+    for term in range(beat["terms"]):
+        last = term == beat["terms"] - 1
+        records.append(dict(
+            beat, term=term, src=(beat["src"] >> (24 * term)) & 0xFFFFFF,
+            coef=(beat["coef"] >> (16 * term)) & 0xFFFF, self=(beat["self"] >> term) & 1,
+            flags=(first if term == 0 else 0, run_last if last else 0,
+                   dst_first if term == 0 else 0, dst_last if last else 0)))
+    return records
+
+
 class Slots:
     """Buffer contents as the specification defines hits, to count the fetches"""
 
@@ -56,13 +91,12 @@ class Slots:
         self.fetches = 0
 
     def row(self, layer, half, v):
-        beats = -(-layer.row_bytes // 64)
-        geometry = beats
+        geometry = slot_geometry(layer.row_bytes)
         if geometry != self.geometry:
             self.geometry = geometry
             self.slots = {}
-        count = window_height(layer.flen_in, layer.bf16) * 2
-        key = v % count
+        count = geometry[1]
+        key = (v + half * count // 2) % count
         if self.slots.get(key) != (layer.ctx, half, v):
             self.slots[key] = (layer.ctx, half, v)
             self.fetches += 1
@@ -86,6 +120,8 @@ class Bench:
         self.latency = (20, 80)
         self.kill = 0
         self.eager = False
+        self.group = None
+        self.beats = 0
 
     async def start(self):
         dut = self.dut
@@ -158,14 +194,16 @@ class Bench:
                     for beat in range(2 if two else 1):
                         ports[port].append((due + beat, ctx, tag, beat, offset + 64 * beat))
             if dut.m_feat_valid.value and dut.m_feat_ready.value:
-                self.out.append(dict(
+                self.out += split_beat(dict(
                     marker=int(dut.m_feat_marker.value), data=int(dut.m_feat_data.value),
+                    terms=int(dut.m_feat_terms.value),
                     chunk=int(dut.m_feat_chunk.value), last=int(dut.m_feat_chunk_last.value),
                     src=int(dut.m_feat_src.value), dst=int(dut.m_feat_dst.value),
                     coef=int(dut.m_feat_coef.value), self=int(dut.m_feat_self.value),
                     flags=(int(dut.m_feat_run_first.value), int(dut.m_feat_run_last.value),
                            int(dut.m_feat_dst_first.value), int(dut.m_feat_dst_last.value)),
                     info=int(dut.m_feat_info.value)))
+                self.beats += 1
 
     async def drive_rows(self):
         dut = self.dut
@@ -187,32 +225,48 @@ class Bench:
                 continue
             dut.s_row_valid.value = 0
 
+    def transfer(self, index):
+        """Edges from index on that may share one transfer: up to four, within one window"""
+        size = self.rng.randint(1, LANES) if self.group is None else self.group
+        items = []
+        for item, _, event in self.edges_in[index:index + size]:
+            if item["marker"] or (items and event is not None):
+                break
+            items.append(item)
+            if item["win_last"]:
+                break
+        return items
+
     async def drive_edges(self):
         dut = self.dut
         self.edge_index = 0
+        self.held = None
         while True:
             await RisingEdge(dut.clk)
             index = self.edge_index
-            if index < len(self.edges_in) and (self.eager or self.rng.random() < 0.8):
+            if index < len(self.edges_in) and (self.eager or self.held is not None or self.rng.random() < 0.8):
                 item, info, event = self.edges_in[index]
                 if event is not None and not event.is_set():
                     dut.s_edge_valid.value = 0
                     continue
+                lanes = [item] if item["marker"] else (self.held or self.transfer(index))
+                self.held = lanes
                 dut.s_edge_valid.value = 1
                 dut.s_edge_marker.value = item["marker"]
-                dut.s_edge_src.value = item["src"]
-                dut.s_edge_dst.value = item["dst"]
-                dut.s_edge_coef.value = item["coef"]
-                dut.s_edge_self.value = item["self"]
-                dut.s_edge_run_first.value = item["run_first"]
-                dut.s_edge_run_last.value = item["run_last"]
-                dut.s_edge_dst_first.value = item["dst_first"]
-                dut.s_edge_dst_last.value = item["dst_last"]
-                dut.s_edge_win_last.value = item["win_last"]
+                dut.s_edge_count.value = 0 if item["marker"] else len(lanes)
+                for name, width in (("src", 24), ("dst", 10), ("coef", 16), ("self", 1), ("run_first", 1),
+                                    ("run_last", 1), ("dst_first", 1), ("dst_last", 1)):
+                    packed = 0
+                    if not item["marker"]:
+                        for lane, edge in enumerate(lanes):
+                            packed |= edge[name] << (lane * width)
+                    getattr(dut, "s_edge_" + name).value = packed
+                dut.s_edge_win_last.value = int(lanes[-1]["win_last"])
                 dut.s_edge_info.value = info
                 await ReadOnly()
                 if dut.s_edge_ready.value:
-                    self.edge_index += 1
+                    self.edge_index += len(lanes)
+                    self.held = None
                 continue
             dut.s_edge_valid.value = 0
 
@@ -275,6 +329,8 @@ def check_output(bench, expected, layers_by_info, first_beat):
         layer = layers_by_info[info]
         row = layer.row(item["src"])
         chunks = -(-len(row) // 256)
+        limit = terms_per_beat(len(row), layer.bf16)
+        stride = 128 if limit == 4 else 256
         for chunk in range(chunks):
             got = beats[position]
             position += 1
@@ -287,9 +343,20 @@ def check_output(bench, expected, layers_by_info, first_beat):
             assert got["dst"] == item["dst"] and got["coef"] == item["coef"] and got["self"] == item["self"]
             assert got["flags"] == (item["run_first"], item["run_last"], item["dst_first"], item["dst_last"])
             assert got["chunk"] == chunk and got["last"] == int(chunk == chunks - 1), f"item {number}: chunk count"
-            want = int.from_bytes(row[256 * chunk:256 * chunk + 256], "little")
-            assert got["data"] == want, (f"item {number} row {item['src']} chunk {chunk}: data differs"
-                                         f" (ctx {layer.ctx}, flen {layer.flen_in})")
+            assert got["terms"] <= limit, f"item {number}: {got['terms']} terms in a beat"
+            if limit == 1:
+                want = int.from_bytes(row[256 * chunk:256 * chunk + 256], "little")
+                data = got["data"]
+            else:
+                want = int.from_bytes(row, "little")
+                data = (got["data"] >> (8 * stride * got["term"])) & ((1 << (8 * stride)) - 1)
+            assert data == want, (f"item {number} row {item['src']} chunk {chunk}: data differs"
+                                  f" (ctx {layer.ctx}, flen {layer.flen_in})")
+            if limit == 1:
+                assert got["data"] >> 2048 == 0, f"item {number}: data in the upper half of a one-term beat"
+        if limit > 1 and got["term"] == got["terms"] - 1:
+            unused = got["data"] >> (8 * stride * got["terms"])
+            assert unused == 0, f"item {number}: data past the last term of a beat"
     assert position == len(beats), f"{len(beats) - position} extra output beats"
 
 
@@ -489,6 +556,7 @@ async def test_reset_mid_traffic(dut):
     bench.edges_in = []
     bench.row_index = 0
     bench.edge_index = 0
+    bench.held = None
     bench.ports[0].clear()
     bench.ports[1].clear()
     for _ in range(3):
@@ -529,7 +597,57 @@ async def test_throughput(dut):
         first = len(bench.out)
         await run_intervals(bench, [(layer, columns)], None)
         cycles = bench.cycle - start
-        beats = len(bench.out) - first
-        cocotb.log.info(f"flen {flen}: {beats} output beats and {bench.fetches - fetches} row fetches in"
-                        f" {cycles} cycles, {beats / cycles:.2f} beats per cycle")
+        terms = len(bench.out) - first
+        cocotb.log.info(f"flen {flen}: {terms} terms and chunks and {bench.fetches - fetches} row fetches in"
+                        f" {cycles} cycles, {terms / cycles:.2f} per cycle")
+    checker_clean(dut)
+
+
+# Terms per cycle the read path must sustain on resident rows, as stated on the unit page
+READ_RATE_FLOORS = {"dense": 2.0, "sparse": 1.0}
+
+
+@cocotb.test()
+async def test_read_rate(dut):
+    """Terms per cycle from resident rows of 128 bytes, four-edge transfers, output ready 90%"""
+    bench = await fresh(dut, 18)
+    bench.ready_rate = 0.9
+    bench.eager = True
+    bench.group = LANES
+    rng = random.Random(18)
+    layer = Layer(rng, 5, 4096, 128)
+    failures = []
+    # Dense: 64 destinations of degree 16 over 128 rows; sparse: degree 8 over all 2,048 rows of a window
+    for name, columns, degree, rows in (("dense", 64, 16, 128), ("sparse", 64, 8, 2048)):
+        # The first work unit fetches the rows, the three after it hit and are measured
+        warm = random_columns(rng, columns, degree, rows)
+        units = [warm] + [random.Random(number).sample(warm, len(warm)) for number in range(3)]
+        bench.layers[layer.ctx] = layer
+        first_beat = len(bench.out)
+        done_before = len([o for o in bench.out if o["last"] or o["marker"]])
+        expected = []
+        layers_by_info = {}
+        for number, columns_of_unit in enumerate(units):
+            close = int(number == len(units) - 1)
+            info = make_info(layer, bench.half, close, bench.serial)
+            layers_by_info[info] = layer
+            expected += bench.work_unit(layer, columns_of_unit, bench.half, close, bench.serial, None)
+            bench.serial += 1
+            if number == 0:
+                warm_items = len(expected)
+        bench.half ^= 1
+        await bench.wait_output(done_before + warm_items)
+        start = bench.cycle
+        terms_before = len([o for o in bench.out if not o["marker"]])
+        beats_before = bench.beats
+        await bench.wait_output(done_before + len(expected))
+        check_output(bench, expected, layers_by_info, first_beat)
+        cycles = bench.cycle - start
+        terms = len([o for o in bench.out if not o["marker"]]) - terms_before
+        rate = terms / cycles
+        cocotb.log.info(f"{name}: {terms} terms in {bench.beats - beats_before} beats and {cycles} cycles,"
+                        f" {rate:.2f} terms per cycle (floor {READ_RATE_FLOORS[name]})")
+        if rate < READ_RATE_FLOORS[name]:
+            failures.append(name)
+    assert not failures, f"below the stated rate: {failures}"
     checker_clean(dut)
