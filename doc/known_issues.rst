@@ -17,9 +17,7 @@ Failing tests and missed targets
    * - ``top_features.test_bf16_gcn``, ``top_features.test_bf16_max_specials``
      - BF16 layers are not connected through combination and post processing. The aggregation engine produces BF16 rows that match the model, and the BF16 reciprocal, multiplier, input lane, clustered array and post lane exist with unit tests of their own, but bw_comb and bw_post still run every layer through the INT8 path.
    * - ``top_targets.test_port_utilization``
-     - The target is 85% of aggregation cycles and the measured figure is 21.0%. Rows are reused within an interval, so the layer needs only about 9,525 beats, and the gather unit passes at most one edge per cycle, so the ports idle while the lanes work. The second review estimates a ceiling near 78% with one INT8 element per lane per cycle.
-   * - ``top_targets.test_fairness_share``
-     - The target is 5% of each weight share over 40,000 cycles and the worst measured error is 7.5%, for a weight-1 context. At ``WU_CAP`` 64 a weight-1 context gets about 22 work units in the window, so one work unit is 4.4% of its share. The unit bench's ``unit_cmd.test_fairness``, which counts dispatched edges directly, measures 2.63%.
+     - The target is 85% of aggregation cycles and the measured figure is 21.0% (9,525 beats over 22,701 cycles). In the top level ``bw_edge`` still sends one edge per transfer at about 1.5 cycles per term, which sets the pace. Measured alone, ``bw_agg`` applies 3.32 terms per cycle on a dense work unit (``agg.test_gcn_rate``) and ``bw_gather`` sends 2.05 terms per cycle from resident rows (``unit_gather.test_read_rate``), against about 3.3 that the layer needs. The row stream of one row per cycle bounds the layer near 2.3 terms per cycle, see the weaknesses below.
 
 Features not built
 ------------------
@@ -40,8 +38,10 @@ Features not built
      - The output buffer drains groups in arrival order, so a context whose writes are throttled holds up the others (DR-03).
    * - Token reservation at dispatch
      - The second review's case 4 is open: a debt floor either stalls every tenant behind one unit or lets a context read above its rate.
-   * - Two INT8 elements per lane per cycle
-     - The second review's case 6 is open.
+   * - Two INT8 elements per lane on long rows
+     - INT8 rows of up to 256 elements take 512 elements per cycle through the fold. Longer INT8 rows still take one 256-element chunk per cycle.
+   * - Beats of several destinations
+     - A beat of ``bw_gather`` holds terms of one destination run only, so short runs leave INT8 lanes idle.
    * - Sampled hub pieces
      - A sampled layer whose ``samples + 1`` exceeds ``WU_CAP`` is cut into pieces that bw_edge does not handle.
    * - Synthesis, timing and layout of the whole block
@@ -50,7 +50,12 @@ Features not built
 Weaknesses
 ----------
 
-* bw_agg holds about 181,000 flip-flops, mostly the row accumulators.
+* bw_agg holds about 280,000 flip-flops by a count of its register declarations: about 97,000 in the fold stages and most of the rest in the row accumulators, partial-row words and the input queue.
+* bw_gather forms a beat only from the edges of one transfer, so a transfer split by a bank conflict or a run boundary leaves the rest of its edges to a beat of their own. On resident rows of 128 bytes it sends 2.05 terms per cycle (``unit_gather.test_read_rate``, dense case), below the 3.3 terms per cycle that the port-utilization target needs.
+* The row stage of bw_gather, like the row stream of bw_edge, takes one row per cycle. The target graph of the port-utilization test has about 1,770 distinct rows per work unit of 4,096 terms (an estimate for random sources), so the rows alone take about 8,000 cycles of the layer, against the 5,600 cycles that 85% needs.
+* bw_agg runs sparse work units near one term per cycle (0.97 in ``agg.test_gcn_rate``), because every run of about one term reads its partial row and writes it back, and bw_pipe takes one partial read and one row write per cycle.
+* The INT8 fold and the new aggregation lane have not been synthesized, so their timing at 425 MHz is unmeasured.
+* In the top level, bw_edge still sends one edge per transfer, on lane 0 of the gather unit's four-lane input, so every beat holds one term there.
 * The scheduler's in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination is not limited, and the victim test passes with a margin of 8% (2.02 against 2.2).
 * The column pass of bw_edge does not overlap the previous work unit, and bw_edge takes about 1.5 cycles per term.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.

@@ -89,12 +89,34 @@ A row in ``m_row_*`` of a window is always sent before the first edge that uses 
 bw_gather
 ~~~~~~~~~
 
-Fetches each distinct row that misses in the input buffer through lane ``BW_RD_GATHER`` (reads of one or two beats at 128-byte alignment, feat_in window), and passes every edge with its feature row on ``m_feat_*``. A row of ``L = flen_in * esize`` bytes goes out as ``ceil(L / 256)`` chunks (``m_feat_chunk`` 0, 1, ...; ``m_feat_chunk_last`` on the last), chunk ``i`` holding bytes ``256 * i`` .. of the row realigned to bit 0, with bytes past the row's end zero. Markers pass through with ``m_feat_marker`` high and no data. Edges leave in the order they arrived. Tags and valid bits follow the architecture: a context only ever hits on rows it fetched itself within the current interval.
+Fetches each distinct row that misses in the input buffer through lane ``BW_RD_GATHER`` (reads of one or two beats at 128-byte alignment, feat_in window), and passes every edge with its feature row to ``bw_agg`` on ``m_feat_*``. Tags and valid bits follow the architecture, so a context only ever hits on rows it fetched itself within the current interval. The buffer geometry is buffer-wide and is given on the unit page.
+
+The feature stream carries beats of up to 512 bytes. A beat holds either several whole rows of consecutive edges or one 256-byte chunk of one row. Which form a layer uses depends only on its format and row length ``L = flen_in * esize``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layer
+     - Terms per beat
+     - Term ``t`` of the beat
+   * - INT8, ``L <= 128``
+     - 1 to 4
+     - bytes ``128 * t`` .. ``128 * t + 127`` of ``m_feat_data``
+   * - INT8, ``128 < L <= 256``
+     - 1 or 2
+     - bytes ``256 * t`` .. ``256 * t + 255``
+   * - INT8 with ``L > 256``, and every BF16 layer
+     - 1
+     - chunk ``m_feat_chunk`` of the row, bytes ``256 * chunk`` .. of the row in bytes 0 .. 255
+
+``m_feat_terms`` gives the number of terms (0 for a marker). Every row is realigned to the start of its place, and bytes past the row's end and places past the last term are zero. A chunked row goes out as ``ceil(L / 256)`` beats (``m_feat_chunk`` 0, 1, ...; ``m_feat_chunk_last`` on the last). A beat of several terms has chunk 0 and ``m_feat_chunk_last`` high.
+
+The terms of one beat are consecutive edges of one destination run: no term but the first has ``run_first`` and no term but the last has ``run_last``. ``m_feat_dst``, ``m_feat_run_first`` and ``m_feat_dst_first`` belong to the first term, ``m_feat_run_last`` and ``m_feat_dst_last`` to the last. ``m_feat_src``, ``m_feat_coef`` and ``m_feat_self`` are per term, term ``t`` at ``t * W +: W``. How many terms a beat holds is left to ``bw_gather`` and carries no meaning, because ``bw_agg`` gives the same result for any split. Markers pass through with ``m_feat_marker`` high and no data. Edges leave in the order they arrived.
 
 bw_agg
 ~~~~~~
 
-Applies each edge's chunk to the accumulators of its destination with the arithmetic of the interface specification. At ``run_first`` without ``dst_first`` it reads the partial row from ``bw_pipe`` (``m_pr_*``, 256 elements from element ``m_pr_first``, answer on ``s_pr_valid`` in request order, no backpressure). At ``run_last`` it writes the row back (``m_pw_*``, data lane ``i`` is element ``m_pw_first + i``, ``m_pw_mask`` bit ``g`` enables elements ``16g`` .. ``16g + 15`` of the lanes), with ``m_pw_final`` and the term count on the write that ends ``dst_last``. A hub piece that is not the last keeps its row in the context's carry slot instead of writing it, and the next piece starts from the carry slot. On each marker it reports ``m_wudone_*`` to ``bw_pipe`` (after the work unit's last row write is accepted) and ``m_retire_*`` to ``bw_cmd``. Elements are 32-bit: INT32 (Q16.15 or the MEAN integer sum) in INT8 layers, binary32 in BF16 layers.
+Applies each beat's terms to the accumulators of their destination with the arithmetic of the interface specification, in summation order. At ``run_first`` without ``dst_first`` it reads the partial row from ``bw_pipe`` (``m_pr_*``, 256 elements from element ``m_pr_first``, answer on ``s_pr_valid`` in request order, no backpressure). At ``run_last`` it writes the row back (``m_pw_*``, data lane ``i`` is element ``m_pw_first + i``, ``m_pw_mask`` bit ``g`` enables elements ``16g`` .. ``16g + 15`` of the lanes), with ``m_pw_final`` and the term count on the write that ends ``dst_last``. A hub piece that is not the last keeps its row in the context's carry slot instead of writing it, and the next piece starts from the carry slot. On each marker it reports ``m_wudone_*`` to ``bw_pipe`` (after the work unit's last row write is accepted) and ``m_retire_*`` to ``bw_cmd``. Elements are 32-bit: INT32 (Q16.15 or the MEAN integer sum) in INT8 layers, binary32 in BF16 layers.
 
 bw_pipe
 ~~~~~~~

@@ -64,10 +64,10 @@ Unit benches
      - Window sliding and shrinking, a whole INT8 layer at flen 128 and 500, vertices and shards without edges, deduplication, hub pieces, the ROW_RANGE, ROW_ORDER and SLICE faults, kills in flight, a wide sparse graph, reset in traffic, sampled layers, and cycles per term (reported)
    * - ``unit_gather``
      - ``bw_gather``
-     - Row reuse within an interval, slot pins and row lengths across beats, isolation of contexts with the same rows, no reuse across intervals, kills, reset in traffic, and output rate (reported)
+     - Row reuse within an interval, slot pins and row lengths across beats, isolation of contexts with the same rows, no reuse across intervals, kills, reset in traffic, four-edge transfers and beats of up to four rows, output rate (reported) and the read rate on resident rows against its stated floor
    * - ``agg``
      - ``bw_agg`` and ``bw_pipe``
-     - INT8 SUM_COEF at flen 128, 500 and 602, SUM with a self weight, MEAN with term counts, MAX and MIN, saturation after every term, hub pieces in the carry slot, kills and reset in traffic, both halves in order, BF16 sums, MEAN and MAX with special values, aggregation rate, and random layers
+     - INT8 SUM_COEF at flen 128, 500 and 602, SUM with a self weight, MEAN with term counts, MAX and MIN, saturation after every term, beats of four and two folded terms across both saturation bounds, hub pieces in the carry slot, kills and reset in traffic, both halves in order, BF16 sums, MEAN and MAX with special values, terms per cycle on dense and sparse work units against stated floors, and random layers
    * - ``agg_float``
      - ``bw_agg_float``
      - BF16 products, sums, MAX and MIN of random and special operands, one per cycle

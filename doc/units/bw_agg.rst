@@ -1,9 +1,11 @@
 bw_agg
 ======
 
-The aggregation engine applies each edge item from ``bw_gather`` to the accumulators of its destination and writes finished rows into the aggregation buffer in ``bw_pipe``. It contains sixteen SIMD16 cores (``bw_agg_core``). Each core has sixteen INT8 lanes (``bw_agg_lane``) and eight BF16 lanes (``bw_agg_float``), so one 256-byte chunk is applied in every cycle, as 256 INT8 or 128 BF16 elements. All lanes take the same edge, each on its own element of the chunk (vertex-disperse mode). A row longer than one chunk arrives as consecutive chunk items of the same edge.
+The aggregation engine applies each beat from ``bw_gather`` to the accumulators of its destination and writes finished rows into the aggregation buffer in ``bw_pipe``. It contains sixteen SIMD16 cores (``bw_agg_core``) and the INT8 fold (``bw_agg_fold``). Each core has sixteen INT8 lanes (``bw_agg_lane``) and eight BF16 lanes (``bw_agg_float``). All lanes work on the same destination, each on its own element of the row (vertex-disperse mode).
 
-Element ``i`` of INT8 chunk ``c`` is row element ``256c + i`` and sits in lane ``i mod 16`` of core ``i / 16``. Element ``i`` of BF16 chunk ``c`` is row element ``128c + i`` and sits in BF16 lane ``i mod 8`` of core ``i / 8``, which is where its two bytes arrive. Every accumulator word holds one chunk, so BF16 uses the low half of each word.
+A beat is one item of the engine. An INT8 beat of a row of 128 elements or fewer holds up to four terms of one destination run, and a row of up to 256 elements up to two, so the engine takes 512 INT8 elements in every cycle. The fold turns the terms of each element into one operand that the lane applies with a single add (see INT8 fold below). Longer INT8 rows and every BF16 row arrive as 256-byte chunks of one term, so a BF16 beat is 128 elements, as before.
+
+Element ``i`` of INT8 chunk ``c`` is row element ``256c + i`` and sits in lane ``i mod 16`` of core ``i / 16``. Element ``i`` of BF16 chunk ``c`` is row element ``128c + i`` and sits in BF16 lane ``i mod 8`` of core ``i / 8``, which is where its two bytes arrive. Every accumulator word holds one chunk, so BF16 uses the low half of each word. A beat of several terms is chunk 0.
 
 Each core holds three small RAMs, all behind ``bw_ram_1r1w``:
 
@@ -25,12 +27,12 @@ Each core holds three small RAMs, all behind ``bw_ram_1r1w``:
 
 A BF16 chunk fills half a carry word, so the carry RAM is split into a lower and an upper half that are written apart. BF16 chunk ``c`` goes to word ``c / 2`` and half ``c mod 2``.
 
-Items enter through a four-item queue (``bw_agg_queue``) whose entries are visible to the control logic. The head of the queue is the item the engine accepts. A 1,024 x 13-bit RAM in ``bw_agg`` keeps the term count of every destination of the current work unit, and eight 24-bit registers keep the term count of each context's carried hub row.
+Beats enter through a four-item queue (``bw_agg_queue``) whose entries are visible to the control logic. The head of the queue is the item the engine accepts. A 1,024 x 13-bit RAM in ``bw_agg`` keeps the term count of every destination of the current work unit, and eight 24-bit registers keep the term count of each context's carried hub row.
 
 Pipeline
 --------
 
-An item is accepted from the head of the queue in cycle 0 and passes registered stages. The multiply and the add never share a stage. INT8 items write in stage 3. BF16 items take three stages for the binary32 add and write in stage 5. A work unit has one format and the engine is empty between work units, so the two depths never mix.
+An item is accepted from the head of the queue in cycle 0 and passes registered stages. The multiply and the add never share a stage. INT8 items pass two fold stages ahead of stage 1 and write in stage 3. BF16 items enter stage 1 directly, take three stages for the binary32 add and write in stage 5. A work unit has one format and the engine is empty between work units, so the two depths never mix, and a BF16 item also waits at the head while a fold stage is busy.
 
 .. list-table::
    :header-rows: 1
@@ -39,13 +41,19 @@ An item is accepted from the head of the queue in cycle 0 and passes registered 
      - INT8
      - BF16
    * - accept
-     - start source, multiplier, shift, write mask, running term count
-     - the same
+     - start source, multiplier and shift of each term, write mask, running term count
+     - start source, multiplier, write mask, running term count
+   * - fold 1
+     - two 8 x 16 signed products per lane and their scaling
+     -
+   * - fold 2
+     - the two terms of each lane as one operand
+     -
    * - 1
-     - 8 x 16 signed product and its scaling, reads of the accumulator, partial-row and carry RAMs
+     - the operands of lanes ``e`` and ``e + 128`` joined in quad beats, reads of the accumulator, partial-row and carry RAMs
      - exact 8 x 8 significand product with flush and canonical NaN, the same reads
    * - 2
-     - add with saturation, or compare
+     - one add and two compares against the folded bounds, or compare
      - order the operands, align with sticky bit, compare for MAX and MIN
    * - 3
      - write the accumulator and carry words, offer the row write
@@ -57,7 +65,7 @@ An item is accepted from the head of the queue in cycle 0 and passes registered 
      -
      - write the accumulator and carry words, offer the row write
 
-The term of an item follows the interface specification. Every BF16 term is a product, so SUM real edges, MEAN, MAX and MIN multiply by 1.0 (0x3F80), which also flushes and canonicalizes the input.
+The term of each edge follows the interface specification. Every BF16 term is a product, so SUM real edges, MEAN, MAX and MIN multiply by 1.0 (0x3F80), which also flushes and canonicalizes the input.
 
 .. list-table::
    :header-rows: 1
@@ -93,7 +101,36 @@ The term of an item follows the interface specification. Every BF16 term is a pr
      - ``x * 1.0``
      - compare
 
-On a self edge the ``coef`` field carries the self coefficient under SUM_COEF and ``self_weight`` under SUM. INT8 adds saturate to 32 bits after every term. BF16 MAX and MIN give the canonical NaN once any term is NaN and order -0 below +0.
+On a self edge the ``coef`` field carries the self coefficient under SUM_COEF and ``self_weight`` under SUM. INT8 adds saturate to 32 bits after every term, also inside a beat. BF16 MAX and MIN give the canonical NaN once any term is NaN and order -0 below +0.
+
+INT8 fold
+~~~~~~~~~
+
+Adding a term ``t`` and saturating is the function ``x -> clamp(x + t, MIN, MAX)``. Such functions compose in closed form: applying ``(s1, l1, h1)`` and then ``(s2, l2, h2)``, where ``(s, l, h)`` stands for ``x -> clamp(x + s, l, h)``, equals ``(s1 + s2, clamp(l1 + s2, l2, h2), clamp(h1 + s2, l2, h2))``. The fold uses this to turn the terms of one element in a beat into one triple in summation order, and the lane applies the triple to the running value with one add. The result is the same as one saturating add per term, whatever the split of a run into beats.
+
+Each lane takes two terms of its element, so 256 lanes hold 512 terms:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Lane ``e`` (``e < 128``)
+     - Lane ``e + 128``
+   * - four terms, row of 128 elements or fewer
+     - terms 0 and 1 of element ``e``
+     - terms 2 and 3 of element ``e``
+   * - two terms, row of up to 256 elements
+     - terms 0 and 1 of element ``e``
+     - terms 0 and 1 of element ``e + 128``
+   * - one term
+     - term 0 of element ``e``
+     - term 0 of element ``e + 128``
+
+A term that the beat does not hold is 0 under SUM, SUM_COEF and MEAN, which leaves the sum alone, and lies below (MAX) or above (MIN) every real term. Fold 2 forms the pair's triple. In a four-term beat, stage 1 joins the pair of lane ``e + 128`` behind the pair of lane ``e``. MAX and MIN fold to the larger or smaller term.
+
+To keep one add per stage, every triple carries ``l - s`` and ``h - s`` as well. The compare ``l1 + s2 < l2`` is then ``l1 < l2 - s2``, which needs no add first, and the lane compares the running value ``a`` with ``l - s`` and ``h - s`` while it forms ``a + s``. The operand of a lane is 157 bits: ``s`` (27 bits, four terms of 25 bits), ``l`` and ``h`` (32 bits), ``l - s`` and ``h - s`` (33 bits).
+
+A run's first term starts from the identity of the operation: 0 for the sums, the most negative value for MAX and the most positive for MIN, so MAX of all-negative terms gives the largest term. The term count of a beat is its number of terms.
 
 The pipeline stalls only when a row write in the write stage is refused (``m_pw_ready`` low). Then every stage holds, and so do the RAM read registers, because every RAM read and write is qualified by the same advance signal.
 
@@ -124,14 +161,14 @@ The accumulator word of a chunk is read in stage 1 and written in the write stag
 * If the item in the write stage has the same chunk, the word written in that advance is taken, because the RAM read in the same edge does not see it.
 * Otherwise the RAM is read.
 
-In INT8 back-to-back edges of the same destination with a row of 256 elements or fewer (one chunk) add one term per cycle through the first bypass. In BF16 the adder needs three cycles, so an item that continues a chunk is held at the head of the queue while an item of the same chunk is in stage 1 or 2. A BF16 row of one chunk (128 elements or fewer) therefore runs at a third of the rate and a row of two chunks at two thirds. The chunk index is enough because a new run never reads the accumulator before its first edge has written every chunk.
+In INT8 back-to-back beats of the same destination with a row of 256 elements or fewer (one chunk) are applied one beat per cycle through the first bypass, which is up to four terms per cycle. In BF16 the adder needs three cycles, so an item that continues a chunk is held at the head of the queue while an item of the same chunk is in stage 1 or 2. A BF16 row of one chunk (128 elements or fewer) therefore runs at a third of the rate and a row of two chunks at two thirds. The chunk index is enough because a new run never reads the accumulator before its first edge has written every chunk.
 
 Partial rows
 ~~~~~~~~~~~~
 
 The partial row of a run is requested when the run's first edge enters the queue, so the read overlaps the items ahead of it. Whether a run needs a partial row is decided in stream order at the queue input with the same rule as at the head. Each chunk item of the first edge sends one ``m_pr`` request (``m_pr_first`` is 256 times the chunk in INT8 and 128 times the chunk in BF16) and enters the queue in the next cycle. At the head the item is held until its answer has arrived. An answer that arrives in the cycle of acceptance is enough, because it is written before the item reads it in stage 1.
 
-The first request of a run waits while an item of the queue or of any stage still holds a write of the same destination. ``bw_pipe`` orders a read after every write it accepted in an earlier cycle, so the read returns the written row. The count RAM is read with the first request, and the count rides in the queue with the item. Because the destination's previous run belongs to the same work unit and has already left the queue, every read outstanding belongs to the work unit in the engine, and a kill of its context accounts for all of them. At most four answers are outstanding or waiting.
+A beat whose first term starts a run is the run's first item. The first request of a run waits while an item of the queue or of any stage still holds a write of the same destination. ``bw_pipe`` orders a read after every write it accepted in an earlier cycle, so the read returns the written row. The count RAM is read with the first request, and the count rides in the queue with the item. Because the destination's previous run belongs to the same work unit and has already left the queue, every read outstanding belongs to the work unit in the engine, and a kill of its context accounts for all of them. At most four answers are outstanding or waiting.
 
 Row writes and counts
 ~~~~~~~~~~~~~~~~~~~~~
@@ -173,18 +210,47 @@ While the context of the running work unit is killed, ``bw_agg`` flushes. Stage 
 
 ``idle[c]`` is registered and is high while no item of ``c`` is queued, no work unit of ``c`` is in the engine and the carry slot of ``c`` is empty.
 
+Throughput and size
+-------------------
+
+The engine takes one beat per cycle while no partial row is awaited and no row write is refused. With rows of 128 INT8 elements a run of ``n`` terms takes ``ceil(n / 4)`` beats when ``bw_gather`` fills every beat, so the rate follows the run length. The figures below are from ``make bench-agg`` (test ``test_gcn_rate``): 400 destinations of in-degree 0 to 16 with self loops, flen 128, SUM_COEF, every beat as full as its run allows, row writes refused in 10% of cycles. The test fails below the stated rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Runs from a partial row
+     - Stated rate (terms per cycle)
+     - Measured
+   * - dense: 2,048 sources, one window
+     - 0
+     - 2.6
+     - 3.32
+   * - two windows of 1,024 rows
+     - 355 of 1,199 beats
+     - 1.8
+     - 2.21
+   * - sparse: 16,384 sources, windows of 2,048 rows
+     - 1,642 of 2,085 beats
+     - 0.9
+     - 0.97
+
+A run that starts from a partial row costs one extra cycle at the queue input, and ``bw_pipe`` answers one partial read and takes one row write per cycle. A sparse work unit has runs of about one term, so it runs near one term per cycle, and the partial-read and row-write ports of ``bw_pipe`` bound it there even if beats held several destinations.
+
+The unit holds about 280,000 flip-flops, counted from the register declarations, not from a synthesis report. About 97,000 are the fold (the beat register, two 25-bit terms, a 156-bit pair and a 157-bit operand per lane), because each stage of the fold must hold all 512 terms or 256 operands. The rest is as before: the accumulator and partial-row words, which are under the wrapper's macro threshold of 4,096 bits per RAM, the queue of four 512-byte beats and the pipeline registers. Putting the accumulator and partial-row words into macros would need wider RAMs per core, which the engine does not use yet.
+
 Not built
 ---------
 
-* Destination interleaving. Rows of 128 elements or fewer use the lanes of one chunk and the other cores idle, and BF16 does not interleave up to four destinations to keep its adders busy, so every BF16 destination with a short row runs at the reduced rate given above, not only hub pieces.
-* A run that starts from a partial row costs one extra cycle at the queue input, and its answer arrives three cycles after the request. With fewer than about three items ahead of it in the queue, the head waits for the rest.
-* The engine takes at most one edge item per cycle. On a work unit of 400 destinations of degree 8 with 128 INT8 features over two windows, where one run in ten starts from a partial row, it took 0.91 items per cycle (``make test``, bench ``agg``, ``test_gcn_rate``). It has not been measured against the read-port utilization target, which is a top-level figure.
-* Timing has not been measured by a make target. The whole unit was synthesized by hand at the ASAP7 slow corner, outside the make targets, with the RAMs over 4,096 bits as macros, and met the 425 MHz clock. No Liberty model of the macros was read, so their pin timing was assumed, and the critical path runs from the carry RAM through the running-value select into the INT8 adder. Most of the unit's area is flip-flops: the accumulator and partial-row words, which fall under the wrapper's macro threshold, the input queue and the pipeline registers.
+* Beats of several destinations. A beat holds terms of one destination run only, so runs of one or two terms (sparse work units, windows that cut a column into short runs) use a quarter or half of the INT8 lanes.
+* Destination interleaving in BF16. Every BF16 destination with a row of one chunk runs at a third of the rate, because its adder needs three cycles, and a row of two chunks at two thirds.
+* Two elements per lane on rows longer than 256 INT8 elements. Such rows still take one 256-element chunk per cycle.
+* Timing has not been measured by a make target. Before the fold was added, the unit was synthesized by hand at the ASAP7 slow corner, outside the make targets, and met the 425 MHz clock. The fold and the new lane have not been synthesized. Each fold stage has one add or compare in depth, and stage 2 of the lane adds the running value to ``s`` and compares it with ``l - s`` and ``h - s`` in parallel, behind the running-value select and the start mux.
 
 Verification
 ------------
 
-The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top ``bw_agg_tb``) with both bound checkers, against an independent NumPy computation of the interface specification's arithmetic (integer arithmetic for INT8, binary32 with flushing for BF16). The bench plays ``bw_edge``, ``bw_gather`` and ``bw_comb``. It cuts intervals into work units and hub pieces, forms windows of source rows, holds row writes back at random to stall the engine, and reads every row back through ``s_cr``. You run it with ``make test``, which runs it as bench ``agg`` on the simulator and under Verilator, and the BF16 lane alone as bench ``agg_float``. If you change the stage count of either lane, the bypass selection and the BF16 hold must change with it.
+The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top ``bw_agg_tb``) with both bound checkers, against an independent NumPy computation of the interface specification's arithmetic (integer arithmetic for INT8, binary32 with flushing for BF16). The bench plays ``bw_edge``, ``bw_gather`` and ``bw_comb``. It cuts intervals into work units and hub pieces, forms windows of source rows, packs the terms of each run into beats of a random size up to the limit, holds row writes back at random to stall the engine, and reads every row back through ``s_cr``. You run it with ``make test``, which runs it as bench ``agg`` on the simulator and under Verilator, and the BF16 lane alone as bench ``agg_float``. If you change the stage count of either lane, the bypass selection and the BF16 hold must change with it.
 
 .. list-table::
    :header-rows: 1
@@ -203,6 +269,8 @@ The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top `
      - MAX of all-negative terms over several windows, then MIN
    * - ``test_saturation``
      - SUM that saturates and then falls
+   * - ``test_fold_saturation``
+     - SUM_COEF, SUM and MEAN on beats of four and two terms whose sums cross both saturation bounds inside a beat
    * - ``test_hub_pieces``
      - two hubs cut into pieces through the carry slot
    * - ``test_kill_mid_unit``
@@ -224,7 +292,7 @@ The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top `
    * - ``test_flen_602``
      - rows of 602 elements, three INT8 chunks and five BF16 chunks
    * - ``test_gcn_rate``
-     - a 3,663-item GCN work unit over two windows, checked, with its item rate logged
+     - the rates above, every row checked
    * - ``test_random_layers``
      - eight layers of random format, reduction, row length (1 to 1,024), window height, work-unit cap, hubs, gaps and stalls; the seed is the plusarg ``agg_seed`` (31 by default)
    * - ``test_lane_random`` (``agg_float``)

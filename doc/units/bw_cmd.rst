@@ -230,7 +230,7 @@ Not done
 --------
 
 * Chained execution: the second descriptor of a pair is validated and skipped, but not carried to ``bw_comb`` and ``bw_post``, which need it for the second layer.
-* The top-level fairness target of 5% is not met (7.5%, see above). The unit bench meets it at 2.6%.
+* The top-level fairness target of 5% was missed at 7.5% as described above. With four-term aggregation the same test measures 4.9%, inside the target by a narrow margin that depends on engine timing. The unit bench meets it at 2.6%.
 * The in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination (wide layers) is not limited by it and can still fill the edge slots.
 * The in-flight floor of 4,096 cycles is a constant of the RTL, not a register, and is not in the interface specification yet.
 * The in-flight limit was checked by the unit bench, the checker and the proof with retire reports of free timing. It was not run against a read-throttled or write-throttled aggressor.

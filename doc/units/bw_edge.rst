@@ -71,13 +71,13 @@ Under ``sampled`` only ``ROW_RANGE`` applies, to filled slots. A row index is ch
 Windows
 -------
 
-The window height ``H`` follows the input-buffer geometry of ``bw_gather``: ``R = ceil(flen_in * esize / 64)``, ``N`` is the largest power of two with ``N * (R + 1) <= 8192``, and ``H = N / 2``.
+The window height ``H`` follows the input-buffer geometry of ``bw_gather``: a row is ``L = flen_in * esize`` bytes and ``R = ceil(L / 64)`` beats, the slot stride ``S`` is ``R`` when ``L`` is a multiple of 64 and ``R + 1`` otherwise, ``N`` is the largest power of two with ``N * S <= 8192``, at most 4,096, and ``H = N / 2``.
 
 .. list-table::
    :header-rows: 1
 
-   * - ``R + 1``
-     - 2
+   * - ``S``
+     - 1 or 2
      - 3 to 4
      - 5 to 8
      - 9 to 16
@@ -180,7 +180,7 @@ The unit figures come from ``make bench-unit_edge`` (tests ``test_throughput`` a
 
 A scan that visits every column in every window would take about 3.3 million cycles for the last case. The remaining cost per work unit is the column pass (one cycle per column) and about six cycles per window, on top of one cycle per term. A run also costs one more cycle when it ends while an output queue is full, and on sampled layers.
 
-The requirements' port-utilization target (2,048 vertices of in-degree 8, INT8 flen 128, a fixed 170-cycle memory) is measured by ``make bench-top_targets`` (test ``test_port_utilization``). It reads 0.210 against the target of 0.85, which is a known failure. The layer reads 9,525 beats over 22,698 aggregation cycles. The feature rows are reused across each interval, so 9,525 beats is about what the layer needs. The layer has 18,432 terms and ``bw_gather`` sends at most one edge per cycle, so even a scan without overhead would leave the figure near 0.26.
+The requirements' port-utilization target (2,048 vertices of in-degree 8, INT8 flen 128, a fixed 170-cycle memory) is measured by ``make bench-top_targets`` (test ``test_port_utilization``). It reads 0.210 against the target of 0.85, which is a known failure. The layer reads 9,525 beats over 22,701 aggregation cycles. The feature rows are reused across each interval, so 9,525 beats is about what the layer needs. The layer has 18,432 terms and the edge stream carries one edge per transfer, so even a scan without overhead would leave the figure near 0.26.
 
 Tests
 -----

@@ -1,14 +1,43 @@
 bw_gather
 =========
 
-The gather unit keeps source feature rows in the 512 KB input buffer and sends every edge from ``bw_edge`` on to ``bw_agg`` together with its row. Rows that the current interval already fetched are reused. Other rows are read from the feat_in window through lane ``BW_RD_GATHER``. The unit is built from ``bw_gather`` (geometry, slot state, tags, fills, reads and response path) and ``bw_gather_read`` (buffer banks, edge stage and byte rotator).
+The gather unit keeps source feature rows in the 512 KB input buffer and sends every edge from ``bw_edge`` on to ``bw_agg`` together with its row, up to four rows in one 512-byte beat. Rows that the current interval already fetched are reused. Other rows are read from the feat_in window through lane ``BW_RD_GATHER``. The unit is built from ``bw_gather`` (geometry, slot state, tags, fills, reads and response path) and ``bw_gather_read`` (buffer banks, edge stage and byte rotators).
 
 Buffer geometry
 ---------------
 
-The buffer holds 8,192 beats of 64 bytes. It is divided into ``N`` slots of ``R + 1`` beats, where ``R = ceil(flen_in * esize / 64)`` and ``N`` is the largest power of two with ``N * (R + 1) <= 8192``. Row ``r`` is kept in slot ``r mod N``, starting at beat ``slot * (R + 1)``, exactly as it lies in memory, so a row that starts inside a beat takes up to ``R + 1`` beats. ``bw_edge`` uses windows of ``H = N / 2`` rows, so the rows of one window never share a slot.
+The buffer holds 8,192 beats of 64 bytes. A row is ``L = flen_in * esize`` bytes and ``R = ceil(L / 64)`` beats. The buffer is divided into ``N`` slots of ``S`` beats. ``S`` is ``R`` when ``L`` is a multiple of 64, because ``x_in`` is 128-byte aligned and such a row starts on a beat, and ``R + 1`` otherwise, because the row can start inside a beat. ``N`` is the largest power of two with ``N * S <= 8192``, at most 4,096. Row ``r`` of an interval in half ``h`` (the work unit's ``HALF``) is kept in slot ``(r + h * N / 2) mod N``, starting at beat ``slot * S``, exactly as it lies in memory. ``bw_edge`` uses windows of ``H = N / 2`` rows, so the rows of one window never share a slot.
 
-The geometry is the same for the whole buffer. A row whose layer has another ``R`` waits at the head of the row stage until every window in flight has retired and no fill is outstanding. Then the geometry changes and every valid bit clears in the same cycle.
+.. list-table::
+   :header-rows: 1
+
+   * - ``S``
+     - 1 or 2
+     - 3 to 4
+     - 5 to 8
+     - 9 to 16
+     - 17 to 32
+     - 33
+   * - ``N``
+     - 4,096
+     - 2,048
+     - 1,024
+     - 512
+     - 256
+     - 128
+   * - ``H``
+     - 2,048
+     - 1,024
+     - 512
+     - 256
+     - 128
+     - 64
+
+For example, rows of 128 INT8 elements take 4,096 slots of 2 beats, and rows of 100 take 2,048 slots of 3 beats.
+
+The offset of half 1 lets the next interval fetch its rows while the current one aggregates. Work units usually start their windows at low rows, so without it the first window of the next interval would find every slot pinned by the last window of the current one, and its reads would wait until that window retires.
+
+The geometry is the same for the whole buffer. A row whose layer has another stride ``S`` waits at the head of the row stage until every window in flight has retired and no fill is outstanding. Then the geometry changes and every valid bit clears in the same cycle.
 
 Slot state
 ----------
@@ -65,46 +94,54 @@ The fetch job reads the row's beats in reads of one or two beats, two only from 
 Edge stage
 ----------
 
-Edges and markers leave in the order they arrive. An edge waits until the row stage has finished the edge's window and the slot of its row is valid and no longer filling, so a row still being filled stalls the edge stream until its beats arrive. Then it sends ``ceil(flen_in * esize / 256)`` chunks, one per cycle. For chunk ``i`` the five beats that hold row bytes ``256 * i`` to ``256 * i + 255`` are read from eight banks of 1,024 beats (bank = buffer beat modulo 8, so five consecutive beats are always in different banks). The beats are rotated by the row's offset within its first beat and bytes past the end of the row are zeroed. The result is registered before ``m_feat_*``.
+The edge stage takes one four-lane transfer from ``m_edge_*`` at a time and sends its edges as beats. A transfer waits until the row stage has finished the transfer's window. The rows of a layer decide the beat form, as the feature stream requires:
 
-The window's slots are released when the last chunk of its ``win_last`` edge has been read. A marker goes out with zero data. A marker with ``IV_CLOSE`` retires its interval as it leaves the edge stage.
+* INT8 rows of 128 bytes or fewer go up to four to a beat, and rows of up to 256 bytes up to two.
+* Longer INT8 rows and every BF16 row go out as ``ceil(L / 256)`` chunks of 256 bytes, one beat each.
 
-Items of a killed context are dropped instead of sent, its fill entries are freed, its fetch jobs are skipped and the credits of beats that will not arrive are returned. Its ``win_last`` edges still advance the window count, after the row stage has reached that window. ``idle[c]`` is low while context ``c`` has an item in either stage, a fetch job or fill entry, or a half, and while either response queue holds any beat.
+A beat starts at the transfer's next edge once that edge's slot is valid and no longer filling. Each following edge of the transfer joins the beat while all of these hold: the beat is below its limit, the edge before it did not end its destination run, the edge's slot is ready, and the edge's beats fall in banks that no earlier edge of the beat uses. The first edge that fails ends the beat, so edges stay in order, and a row still being filled stalls the stream until its beats arrive.
+
+The buffer has sixteen banks of 512 beats (bank = buffer beat modulo 16). A row of ``L`` bytes at offset ``o`` in its first beat spans ``ceil((o + L) / 64)`` consecutive beats, which are always in different banks. A chunk reads the five beats from beat ``4 * chunk`` of its slot. Each bank is read by at most one edge per cycle, chosen from fixed masks, so no search is needed. Each term's beats are rotated by the row's offset, bytes past the end of the row are zeroed, and the term is placed at its 128-byte or 256-byte stride. The result is registered before ``m_feat_*``.
+
+The window's slots are released when the last beat of its ``win_last`` transfer has been read. A marker goes out with zero data and no terms. A marker with ``IV_CLOSE`` retires its interval as it leaves the edge stage.
+
+Items of a killed context are dropped instead of sent, its fill entries are freed, its fetch jobs are skipped and the credits of beats that will not arrive are returned. Its ``win_last`` transfers still advance the window count, after the row stage has reached that window. ``idle[c]`` is low while context ``c`` has an item in either stage, a fetch job or fill entry, or a half, and while either response queue holds any beat.
 
 Throughput
 ----------
 
-The edge stage sends one 256-byte chunk per cycle while rows hit or have arrived. The read path keeps at most 256 beats outstanding, which carries about 1.5 beats per cycle at a 170-cycle round trip, less than the 2 beats per cycle of both ports.
+The edge stage sends one beat per cycle while rows hit or have arrived. A beat takes edges from one transfer only. With four edges of one run in a transfer, the beat holds all four when their rows fall in distinct banks. Rows of 128 bytes take an aligned pair of banks each, one of eight pairs, so four random rows find free banks with a probability of 0.41. An edge that does not fit ends the beat, and the rest of the transfer goes in the next beat, so a transfer of four edges of one run averages about 1.7 beats. A run boundary inside a transfer also splits it.
 
-The figures below come from ``make bench-unit_gather`` (test ``test_throughput``) with inputs offered every cycle, a ready sink and a fixed 170-cycle memory. Each case is one interval of four work units of 64 destinations with 0 to 16 in-edges each, over 4,000 source rows. They are measurements, not targets.
+The row stage takes one row per cycle. A window's edges wait for its rows, and the rows of the next window pass while the current one's edges go out, so a stream with few terms per distinct row is bound by its rows.
+
+The figures below come from ``make bench-unit_gather`` (test ``test_read_rate``). Each case is one interval of four work units of 64 destinations on the same rows of 128 INT8 bytes, sent as four-edge transfers with the output ready in 90% of cycles. The first work unit fetches the rows, and the three after it hit and are measured. The test fails below the stated rate.
 
 .. list-table::
    :header-rows: 1
 
-   * - flen_in (INT8)
-     - Output beats
-     - Row fetches
-     - Cycles
-     - Output beats per cycle
-   * - 128
-     - 2,031
-     - 1,646
-     - 3,794
-     - 0.54
-   * - 500
-     - 4,110
-     - 1,812
-     - 13,495
-     - 0.30
+   * - Case
+     - Terms per distinct row of a work unit
+     - Stated rate (terms per cycle)
+     - Measured
+   * - dense: in-degree 0 to 32 over 128 rows
+     - about 8
+     - 2.0, set by transfers split at bank conflicts and run ends
+     - 2.05
+   * - sparse: in-degree 0 to 16 over 2,048 rows
+     - about 1.1
+     - 1.0, set by the row stage
+     - 1.19
 
-Most rows miss in these cases, so the round trip dominates. A miss waits while its slot is pinned by an older window. A window spans up to ``H`` rows and the buffer has ``N = 2H`` slots, so the rows of a window usually collide with those of the window two before it, which keeps the misses in flight to about two windows.
+Neither case reaches the 3.3 terms per cycle that the port-utilization target needs. The known issues say why.
 
-The requirements' port-utilization target is measured at the top level by ``make bench-top_targets`` (test ``test_port_utilization``), and its figure is given on the edge unit page. In that case every source row fits in its own slot (``N`` = 2,048), so a row is fetched about once per interval, and the edge stream sets the pace rather than misses. The gather unit was not changed for it.
+The read path keeps at most 256 beats outstanding, which carries about 1.5 beats per cycle at a 170-cycle round trip, less than the 2 beats per cycle of both ports. Test ``test_throughput`` reports, without a target, the rate of one interval of four work units over 4,000 rows with a fixed 170-cycle memory, where most rows miss and the round trip dominates.
+
+The requirements' port-utilization target is measured at the top level by ``make bench-top_targets`` (test ``test_port_utilization``), and its figure is given on the edge unit page.
 
 Tests
 -----
 
-``make bench-unit_gather`` runs the unit bench with ``dv/checkers/bw_gather_checker.sv`` bound. The checker keeps its own record of which fill wrote each buffer beat, and fails any chunk read of a slot that its context did not fetch in its current interval, or of a beat that another fill wrote. It also checks that every edge leaves as its chunks in arrival order.
+``make bench-unit_gather`` runs the unit bench with ``dv/checkers/bw_gather_checker.sv`` bound. The checker keeps its own record of which fill wrote each buffer beat, and fails any chunk read of a slot that its context did not fetch in its current interval, or of a beat that another fill wrote. It also checks that every edge leaves as its chunks or as one term of a beat, in arrival order.
 
 .. list-table::
    :header-rows: 1
@@ -124,9 +161,11 @@ Tests
    * - ``test_reset_mid_traffic``
      - reset with fills and edges in flight, the memory reset with it, a row taken in the first cycle after reset
    * - ``test_throughput``
-     - the figures above
+     - rows of 128 and 500 bytes that mostly miss, with a fixed 170-cycle memory, rate reported
+   * - ``test_read_rate``
+     - the stated rates above, every beat checked
 
-Every test checks the data of every chunk. The first four also compare the number of row fetches with a model of the hit rules written from this page.
+The bench sends edges as transfers of one to four edges, never across a window, and checks the data of every term of every beat. The first four also compare the number of row fetches with a model of the hit rules written from this page.
 
 Not done
 --------

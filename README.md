@@ -26,6 +26,7 @@ Butwal-GNN is a multi-tenant graph neural network inference engine. One instance
 | 128 reads in flight per port over 32 IDs, error faults, drain on kill | built |
 | CSC windows with sliding and shrinking, source-row dedup, input buffer with tags and pins | built |
 | INT8 aggregation (SUM, SUM_COEF, MEAN, MAX, MIN), BF16 aggregation | built |
+| Up to four INT8 terms of one destination run per cycle on rows of up to 128 elements (two up to 256), from beats of up to four rows of a 16-bank input buffer | built; beats of several destinations not built |
 | INT8 combination in the joined 32x64 array, bias, requantization, ReLU, readout | built |
 | Sampled layers (GraphSage) | built |
 | BF16 combination and post processing | modules built and unit-tested, not connected |
@@ -61,7 +62,7 @@ make -j4 lint test elab
 
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 7.5% worst at the ports (not met); 2.63% on dispatched edges in the unit bench | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
+| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 4.9% worst at the ports; 2.63% on dispatched edges in the unit bench | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
 | Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 21.0% (not met) | `make test`: `top_targets.test_port_utilization` |
 | Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 2.02 times | `make test`: `top_targets.test_victim_slowdown` |
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test | `make test`: `top.test_abort`, `top_stress.test_quiesce_then_reset` |
