@@ -50,13 +50,13 @@ Features not built
 Weaknesses
 ----------
 
-* bw_agg holds about 280,000 flip-flops by a count of its register declarations: about 97,000 in the fold stages and most of the rest in the row accumulators, partial-row words and the input queue.
+* bw_agg holds about 280,000 flip-flops, the earlier 181,000 and about 99,000 that the fold added (a count of register declarations, not a synthesis report). Most of the rest are the row accumulators, partial-row words and the input queue.
 * bw_gather forms a beat only from the edges of one transfer, so a transfer split by a bank conflict or a run boundary leaves the rest of its edges to a beat of their own. On resident rows of 128 bytes it sends 2.05 terms per cycle (``unit_gather.test_read_rate``, dense case), below the 3.3 terms per cycle that the port-utilization target needs.
 * The row stage of bw_gather, like the row stream of bw_edge, takes one row per cycle. The target graph of the port-utilization test has about 1,770 distinct rows per work unit of 4,096 terms (an estimate for random sources), so the rows alone take about 8,000 cycles of the layer, against the 5,600 cycles that 85% needs.
 * bw_agg runs sparse work units near one term per cycle (0.97 in ``agg.test_gcn_rate``), because every run of about one term reads its partial row and writes it back, and bw_pipe takes one partial read and one row write per cycle.
 * The INT8 fold and the new aggregation lane have not been synthesized, so their timing at 425 MHz is unmeasured.
 * In the top level, bw_edge still sends one edge per transfer, on lane 0 of the gather unit's four-lane input, so every beat holds one term there.
-* The scheduler's in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination is not limited, and the victim test passes with a margin of 8% (2.02 against 2.2).
+* The scheduler's in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination is not limited, and the victim test passes with a margin of 14% (1.89 against 2.2).
 * The column pass of bw_edge does not overlap the previous work unit, and bw_edge takes about 1.5 cycles per term.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
 * The wait-bound proof of the scheduler leaves out debt, retire corrections, kills and layer ends. The window proof of bw_mpu is bounded at depth 8, for one lane and for the unit.

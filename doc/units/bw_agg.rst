@@ -237,7 +237,7 @@ The engine takes one beat per cycle while no partial row is awaited and no row w
 
 A run that starts from a partial row costs one extra cycle at the queue input, and ``bw_pipe`` answers one partial read and takes one row write per cycle. A sparse work unit has runs of about one term, so it runs near one term per cycle, and the partial-read and row-write ports of ``bw_pipe`` bound it there even if beats held several destinations.
 
-The unit holds about 280,000 flip-flops, counted from the register declarations, not from a synthesis report. About 97,000 are the fold (the beat register, two 25-bit terms, a 156-bit pair and a 157-bit operand per lane), because each stage of the fold must hold all 512 terms or 256 operands. The rest is as before: the accumulator and partial-row words, which are under the wrapper's macro threshold of 4,096 bits per RAM, the queue of four 512-byte beats and the pipeline registers. Putting the accumulator and partial-row words into macros would need wider RAMs per core, which the engine does not use yet.
+The unit holds about 280,000 flip-flops. This is the earlier figure of about 181,000 plus about 99,000 counted from the register declarations that the fold added, not a synthesis report. About 97,000 are the fold itself (the beat register, two 25-bit terms, a 156-bit pair and a 157-bit operand per lane), because each stage of the fold must hold all 512 terms or 256 operands, and the queue grew by 8,400 bits for the wider beats. The rest is as before: the accumulator and partial-row words, which are under the wrapper's macro threshold of 4,096 bits per RAM, the queue of four 512-byte beats and the pipeline registers. Putting the accumulator and partial-row words into macros would need wider RAMs per core, which the engine does not use yet.
 
 Not built
 ---------

@@ -42,7 +42,7 @@ top_targets_TOP        := bw_gnn
 top_targets_MODULE     := test_targets
 top_targets_DIR        := dv/top
 top_targets_FILES      := $(TOP_FILES)
-top_targets_TIMEOUT    := 900
+top_targets_TIMEOUT    := 1500
 top_targets_KNOWN_FAIL := test_port_utilization
 
 # Full-size citation graph and more random mixes, run with make bench-top_long

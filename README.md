@@ -64,7 +64,7 @@ make -j4 lint test elab
 | --- | --- | --- | --- |
 | DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 4.9% worst at the ports; 2.63% on dispatched edges in the unit bench | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
 | Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 21.0% (not met) | `make test`: `top_targets.test_port_utilization` |
-| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 2.02 times | `make test`: `top_targets.test_victim_slowdown` |
+| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.89 times | `make test`: `top_targets.test_victim_slowdown` |
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test | `make test`: `top.test_abort`, `top_stress.test_quiesce_then_reset` |
 | Line and branch coverage of each unit | 90% | 95.2% or more on the unit benches | `make coverage` |
 | Mutants caught | all but two waived | 27 killed, 1 shown equivalent, 2 waived | `make mutants` |
