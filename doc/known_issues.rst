@@ -55,7 +55,7 @@ Weaknesses
 * The row stage of bw_gather, like the row stream of bw_edge, takes one row per cycle. The target graph of the port-utilization test has about 1,770 distinct rows per work unit of 4,096 terms (an estimate for random sources), so the rows alone take about 8,000 cycles of the layer, against the 5,600 cycles that 85% needs.
 * bw_agg runs sparse work units near one term per cycle (0.97 in ``agg.test_gcn_rate``), because every run of about one term reads its partial row and writes it back, and bw_pipe takes one partial read and one row write per cycle.
 * The INT8 fold and the new aggregation lane have not been synthesized, so their timing at 425 MHz is unmeasured.
-* With line coverage on, the Verilator build of the ``agg`` bench ran past the bench's 900-second limit on a loaded machine (``make coverage`` uses one build job), so the coverage of bw_agg with the fold has not been measured. ``make verilator-agg`` without coverage builds and passes within the limit. The gather unit's bench alone covers 99.3% of its lines and 100% of its branches.
+* With line coverage on, the Verilator build and run of the ``agg`` bench took 18 minutes with two build jobs on a loaded machine, past the earlier 900-second limit, so ``agg_TIMEOUT`` is now 2,400 seconds. The bench then covers 98.9% of the lines and 98.3% of the branches of bw_agg, and ``unit_gather`` covers 99.3% and 100% of bw_gather, each measured on its own bench. The whole ``make coverage`` target was not run.
 * In the top level, bw_edge still sends one edge per transfer, on lane 0 of the gather unit's four-lane input, so every beat holds one term there.
 * The scheduler's in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination is not limited, and the victim test passes with a margin of 14% (1.89 against 2.2).
 * The column pass of bw_edge does not overlap the previous work unit, and bw_edge takes about 1.5 cycles per term.

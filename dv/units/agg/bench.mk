@@ -9,7 +9,7 @@ agg_MODULE  := test_agg
 agg_DIR     := dv/units/agg
 agg_FILES   := $(AGG_FILES)
 agg_RANDOM  := 21
-agg_TIMEOUT := 900
+agg_TIMEOUT := 2400
 
 VERILATOR_BENCHES += agg
 

@@ -66,7 +66,7 @@ make -j4 lint test elab
 | Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 21.0% (not met) | `make test`: `top_targets.test_port_utilization` |
 | Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.89 times | `make test`: `top_targets.test_victim_slowdown` |
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test | `make test`: `top.test_abort`, `top_stress.test_quiesce_then_reset` |
-| Line and branch coverage of each unit | 90% | 95.2% or more on the unit benches, before the INT8 fold; bw_agg not measured since (see known issues) | `make coverage` |
+| Line and branch coverage of each unit | 90% | 95.2% or more on the unit benches; bw_agg 98.9% and bw_gather 99.3% of lines after the fold, each on its own bench | `make coverage` |
 | Mutants caught | all but two waived | 27 killed, 1 shown equivalent, 2 waived | `make mutants` |
 | Clock on ASAP7 | 425 MHz | not measured | `make synth` is not set up |
 
