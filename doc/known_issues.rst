@@ -42,6 +42,7 @@ Failing tests and missed targets
      - The target is 5% of each weight share over 40,000 cycles and the worst measured error is 36.9%, for a weight-1 context (7.5% before the aggregation estimate moved to four terms per cycle). The aggregation engine of this branch still runs at about one term per cycle, so units bound by their aggregation estimate are charged about four times their estimate at retire while units bound by their combination estimate are not, and the units of this test sit on the border between the two. At ``WU_CAP`` 64 a weight-1 context also gets only about 22 work units in the window, so one work unit is 4.4% of its share. The unit bench's ``unit_cmd.test_fairness``, which counts dispatched edges directly, measures 1.2%.
    * - ``top_targets.test_victim_slowdown``
      - The target is 2.2 times the solo time and the measured ratio is 4.01 (6,738 cycles alone, 27,052 with the aggressor), against 2.02 before the estimate moved to four terms per cycle. The in-flight limit of 4,096 cycles of charge now admits four of the aggressor's hub pieces of 4,096 terms (1,024 cycles of estimate each) before the victim arrives, and the engine of this branch takes about 4,096 cycles for each, so about 16,000 cycles of aggressor work sit ahead of the victim. The test is expected to pass again once the aggregation engine runs at four terms per cycle; it was not run with that engine.
+     - The target is 85% of aggregation cycles and the measured figure is 21.0% (9,525 beats over 22,701 cycles). In the top level ``bw_edge`` still sends one edge per transfer at about 1.5 cycles per term, which sets the pace. Measured alone, ``bw_agg`` applies 3.32 terms per cycle on a dense work unit (``agg.test_gcn_rate``) and ``bw_gather`` sends 2.05 terms per cycle from resident rows (``unit_gather.test_read_rate``), against about 3.3 that the layer needs. The row stream of one row per cycle bounds the layer near 2.3 terms per cycle, see the weaknesses below.
 
 Features not built
 ------------------
@@ -64,6 +65,14 @@ Features not built
      - The output buffer drains groups in arrival order, so a context whose writes are throttled holds up the others (DR-03).
    * - Two INT8 elements per lane per cycle
      - The second review's case 6 is open.
+   * - Token reservation at dispatch
+     - The second review's case 4 is open: a debt floor either stalls every tenant behind one unit or lets a context read above its rate.
+   * - Two INT8 elements per lane on long rows
+     - INT8 rows of up to 256 elements take 512 elements per cycle through the fold. Longer INT8 rows still take one 256-element chunk per cycle.
+   * - Beats of several destinations
+     - A beat of ``bw_gather`` holds terms of one destination run only, so short runs leave INT8 lanes idle.
+   * - Sampled hub pieces
+     - A sampled layer whose ``samples + 1`` exceeds ``WU_CAP`` is cut into pieces that bw_edge does not handle.
    * - Synthesis, timing and layout of the whole block
      - ``make synth`` and ``make pnr`` are not set up and fail with a message that says so.
 
@@ -84,6 +93,14 @@ Weaknesses
 * Weight reads of a read-limited context wait for its bucket. bw_comb takes intervals in order, so while it waits for those weights the intervals of other contexts queue behind it and the array idles. This was found by reasoning and was not measured.
 * No top-level test of the project runs a read-limited context, so the bound of a work unit's read beats (``RD_BEATS``) is checked against bw_edge and bw_gather only by one probe run outside the project: a context of rate 8 and depth 512 ran a 300-vertex INT8 layer (128 to 64) beside an unlimited context, both outputs matched the model, the arbiter's checker saw no edge or gather beat beyond the reservations, and the context read at most 704 beats in any 1,024 cycles (bound 1,024) and 1,897 in any 4,096 (bound 2,560).
 * The write rate is kept only between work units: writes are never held, so a work unit's writes may take the write level far below zero.
+* bw_agg holds about 280,000 flip-flops, the earlier 181,000 and about 99,000 that the fold added (a count of register declarations, not a synthesis report). Most of the rest are the row accumulators, partial-row words and the input queue.
+* bw_gather forms a beat only from the edges of one transfer, so a transfer split by a bank conflict or a run boundary leaves the rest of its edges to a beat of their own. On resident rows of 128 bytes it sends 2.05 terms per cycle (``unit_gather.test_read_rate``, dense case), below the 3.3 terms per cycle that the port-utilization target needs.
+* The row stage of bw_gather, like the row stream of bw_edge, takes one row per cycle. The target graph of the port-utilization test has about 1,770 distinct rows per work unit of 4,096 terms (an estimate for random sources), so the rows alone take about 8,000 cycles of the layer, against the 5,600 cycles that 85% needs.
+* bw_agg runs sparse work units near one term per cycle (0.97 in ``agg.test_gcn_rate``), because every run of about one term reads its partial row and writes it back, and bw_pipe takes one partial read and one row write per cycle.
+* The INT8 fold and the new aggregation lane have not been synthesized, so their timing at 425 MHz is unmeasured.
+* With line coverage on, the Verilator build and run of the ``agg`` bench took 18 minutes with two build jobs on a loaded machine, past the earlier 900-second limit, so ``agg_TIMEOUT`` is now 2,400 seconds. The bench then covers 98.9% of the lines and 98.3% of the branches of bw_agg, and ``unit_gather`` covers 99.3% and 100% of bw_gather, each measured on its own bench. The whole ``make coverage`` target was not run.
+* In the top level, bw_edge still sends one edge per transfer, on lane 0 of the gather unit's four-lane input, so every beat holds one term there.
+* The scheduler's in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination is not limited, and the victim test passes with a margin of 14% (1.89 against 2.2).
 * The column pass of bw_edge does not overlap the previous work unit, and bw_edge takes about 1.5 cycles per term.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
 * The wait-bound proof of the scheduler covers kills, layer ends and read reservation only to depth 10; the unbounded proof ties them off because it did not finish with them in 27 minutes. The unbounded proof took 7 minutes under ``make formal`` (all proofs 7.5 minutes) but 23 minutes in another run on a busier machine, so its run time varies widely. Both leave out retire corrections: a positive correction returns charge the engine did not use, so a context may dispatch more than one turn's credit in a round and the bound holds in engine cycles, not in charge. It proves the bound in charge only, so a read-limited turn that waits for its refill is not covered in cycles. The window proof of bw_mpu is bounded at depth 8, for one lane and for the unit.

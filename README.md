@@ -26,6 +26,7 @@ Butwal-GNN is a multi-tenant graph neural network inference engine. One instance
 | 128 reads in flight per port over 32 IDs, error faults, drain on kill | built |
 | CSC windows with sliding and shrinking, source-row dedup, input buffer with tags and pins | built |
 | INT8 aggregation (SUM, SUM_COEF, MEAN, MAX, MIN), BF16 aggregation | built |
+| Up to four INT8 terms of one destination run per cycle on rows of up to 128 elements (two up to 256), from beats of up to four rows of a 16-bank input buffer | built; beats of several destinations not built |
 | INT8 combination in the joined 32x64 array, bias, requantization, ReLU, readout | built |
 | Sampled layers (GraphSage) | built |
 | BF16 combination at a quarter of the INT8 rate, BF16 post processing and readout | built |
