@@ -39,14 +39,15 @@ module bw_edge_scan (
     output wire                                   m_edge_valid,
     input  wire                                   m_edge_ready,
     output wire                                   m_edge_marker,
-    output wire [`BW_VTX_W-1:0]                   m_edge_src,
-    output wire [`BW_VOFF_W-1:0]                  m_edge_dst,
-    output wire [15:0]                            m_edge_coef,
-    output wire                                   m_edge_self,
-    output wire                                   m_edge_run_first,
-    output wire                                   m_edge_run_last,
-    output wire                                   m_edge_dst_first,
-    output wire                                   m_edge_dst_last,
+    output wire [2:0]                             m_edge_count,
+    output wire [`BW_EDGE_LANES*`BW_VTX_W-1:0]    m_edge_src,
+    output wire [`BW_EDGE_LANES*`BW_VOFF_W-1:0]   m_edge_dst,
+    output wire [`BW_EDGE_LANES*16-1:0]           m_edge_coef,
+    output wire [`BW_EDGE_LANES-1:0]              m_edge_self,
+    output wire [`BW_EDGE_LANES-1:0]              m_edge_run_first,
+    output wire [`BW_EDGE_LANES-1:0]              m_edge_run_last,
+    output wire [`BW_EDGE_LANES-1:0]              m_edge_dst_first,
+    output wire [`BW_EDGE_LANES-1:0]              m_edge_dst_last,
     output wire                                   m_edge_win_last,
     output wire [`BW_WUI_W-1:0]                   m_edge_info,
 
@@ -86,7 +87,10 @@ module bw_edge_scan (
 
   reg [4:0]           state_reg;
   reg [2:0]           slot_reg;
+  // The scan reads only some fields of the info
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [`BW_WUI_W-1:0] info_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Work unit fields, of which only low offset bits address the regions
   /* verilator lint_off UNUSEDSIGNAL */
@@ -116,7 +120,7 @@ module bw_edge_scan (
 
   // Window height from the input-buffer geometry
   wire [11:0] row_bytes = info_reg[`BW_D_FMT] ? {info_reg[`BW_D_FLEN_IN], 1'b0} : {1'b0, info_reg[`BW_D_FLEN_IN]};
-  wire [6:0]  slot_beats = {1'b0, row_bytes[11:6]} + ((row_bytes[5:0] != 6'd0) ? 7'd2 : 7'd1);
+  wire [6:0]  slot_beats = {1'b0, row_bytes[11:6]} + ((row_bytes[5:0] != 6'd0) ? 7'd2 : 7'd0);
   reg  [11:0] height;
   always @* begin
     if (slot_beats <= 7'd2) begin
@@ -280,32 +284,40 @@ module bw_edge_scan (
 
   // Output queues
   wire              edge_fifo_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0]        edge_room;
+  wire [2:0]        row_room;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg               edge_push;
   reg  [ITEM_W-1:0] edge_push_item;
   wire              row_fifo_ready;
   reg               row_push;
-  reg  [24:0]       row_push_item;
+  reg  [25:0]       row_push_item;
   wire              info_fifo_ready;
   reg               release_push;
   reg  [13:0]       release_push_item;
   wire              release_fifo_ready;
   wire [`BW_NCTX-1:0] out_busy;
 
-  wire out_ready = edge_fifo_ready && release_fifo_ready;
+  wire out_ready = edge_fifo_ready && release_fifo_ready && row_fifo_ready;
 
   bw_edge_out u_out (
     .clk               (clk),
     .rst_n             (rst_n),
-    .info              (info_reg),
+    .ctx               (ctx),
     .start_push        (s_start_valid && s_start_ready),
     .start_info        (s_start_info),
     .start_ready       (info_fifo_ready),
     .edge_push         (edge_push),
-    .edge_push_item    (edge_push_item),
+    .edge_push_count   (3'd1),
+    .edge_push_items   ({{(3*ITEM_W){1'b0}}, edge_push_item}),
     .edge_ready        (edge_fifo_ready),
+    .edge_room         (edge_room),
     .row_push          (row_push),
-    .row_push_item     (row_push_item),
+    .row_push_count    (3'd1),
+    .row_push_items    ({78'd0, row_push_item}),
     .row_ready         (row_fifo_ready),
+    .row_room          (row_room),
     .release_push      (release_push),
     .release_push_item (release_push_item),
     .release_ready     (release_fifo_ready),
@@ -317,6 +329,7 @@ module bw_edge_scan (
     .m_edge_valid      (m_edge_valid),
     .m_edge_ready      (m_edge_ready),
     .m_edge_marker     (m_edge_marker),
+    .m_edge_count      (m_edge_count),
     .m_edge_src        (m_edge_src),
     .m_edge_dst        (m_edge_dst),
     .m_edge_coef       (m_edge_coef),
@@ -520,7 +533,7 @@ module bw_edge_scan (
     edge_push      = 1'b0;
     edge_push_item = held_edge_reg;
     row_push       = 1'b0;
-    row_push_item  = {held_row_reg, 1'b0};
+    row_push_item  = {1'b0, held_row_reg, 1'b0};
     release_push      = 1'b0;
     release_push_item = {1'b1, win_count_reg + 13'd1};
     sorted_re         = 1'b0;
@@ -600,12 +613,14 @@ module bw_edge_scan (
         edge_push      = out_ready && row_fifo_ready;
         edge_push_item = {held_edge_reg[ITEM_W-1:1], 1'b1};
         row_push       = out_ready && row_fifo_ready;
-        row_push_item  = {held_row_reg, 1'b1};
+        row_push_item  = {1'b0, held_row_reg, 1'b1};
         release_push   = out_ready && row_fifo_ready;
       end
       S_MARK: begin
         edge_push         = out_ready;
         edge_push_item    = {1'b1, {(ITEM_W-1){1'b0}}};
+        row_push          = out_ready;
+        row_push_item     = {1'b1, 25'd0};
         release_push      = out_ready;
         release_push_item = {1'b0, 13'd1};
       end
@@ -614,11 +629,13 @@ module bw_edge_scan (
           edge_push      = out_ready && row_fifo_ready;
           edge_push_item = {held_edge_reg[ITEM_W-1:4], 1'b1, held_edge_reg[2:1], 1'b1};
           row_push       = out_ready && row_fifo_ready;
-          row_push_item  = {held_row_reg, 1'b1};
+          row_push_item  = {1'b0, held_row_reg, 1'b1};
           release_push   = out_ready && row_fifo_ready;
         end else begin
           edge_push         = out_ready;
           edge_push_item    = {1'b1, {(ITEM_W-1){1'b0}}};
+          row_push          = out_ready;
+          row_push_item     = {1'b1, 25'd0};
           release_push      = out_ready;
           release_push_item = {1'b0, 13'd1};
         end

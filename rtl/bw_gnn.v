@@ -324,16 +324,29 @@ module bw_gnn (
     wire                                   edge_valid;
     wire                                   edge_ready;
     wire                                   edge_marker;
-    wire [`BW_VTX_W-1:0]                   edge_src;
-    wire [`BW_VOFF_W-1:0]                  edge_dst;
-    wire [15:0]                            edge_coef;
-    wire                                   edge_self;
-    wire                                   edge_run_first;
-    wire                                   edge_run_last;
-    wire                                   edge_dst_first;
-    wire                                   edge_dst_last;
+    wire [2:0]                             edge_count;
+    wire [`BW_EDGE_LANES*`BW_VTX_W-1:0]    edge_src;
+    wire [`BW_EDGE_LANES*`BW_VOFF_W-1:0]   edge_dst;
+    wire [`BW_EDGE_LANES*16-1:0]           edge_coef;
+    wire [`BW_EDGE_LANES-1:0]              edge_self;
+    wire [`BW_EDGE_LANES-1:0]              edge_run_first;
+    wire [`BW_EDGE_LANES-1:0]              edge_run_last;
+    wire [`BW_EDGE_LANES-1:0]              edge_dst_first;
+    wire [`BW_EDGE_LANES-1:0]              edge_dst_last;
     wire                                   edge_win_last;
     wire [`BW_WUI_W-1:0]                   edge_info;
+
+    // One edge at a time into the gather unit
+    wire                                   serial_ready;
+    wire [`BW_VTX_W-1:0]                   serial_src;
+    wire [`BW_VOFF_W-1:0]                  serial_dst;
+    wire [15:0]                            serial_coef;
+    wire                                   serial_self;
+    wire                                   serial_run_first;
+    wire                                   serial_run_last;
+    wire                                   serial_dst_first;
+    wire                                   serial_dst_last;
+    wire                                   serial_win_last;
 
     // Gather unit to aggregation engine
     wire                                   feat_valid;
@@ -630,6 +643,7 @@ module bw_gnn (
         .m_edge_valid     (edge_valid),
         .m_edge_ready     (edge_ready),
         .m_edge_marker    (edge_marker),
+        .m_edge_count     (edge_count),
         .m_edge_src       (edge_src),
         .m_edge_dst       (edge_dst),
         .m_edge_coef      (edge_coef),
@@ -647,6 +661,29 @@ module bw_gnn (
         .idle             (edge_idle)
     );
 
+    // Split each transfer into its edges for the one-edge gather input
+    reg  [1:0] serial_lane_reg;
+    wire       serial_last = edge_marker || ({1'b0, serial_lane_reg} == edge_count - 3'd1);
+
+    assign edge_ready       = serial_ready && serial_last;
+    assign serial_src       = edge_src[serial_lane_reg * `BW_VTX_W +: `BW_VTX_W];
+    assign serial_dst       = edge_dst[serial_lane_reg * `BW_VOFF_W +: `BW_VOFF_W];
+    assign serial_coef      = edge_coef[serial_lane_reg * 16 +: 16];
+    assign serial_self      = edge_self[serial_lane_reg];
+    assign serial_run_first = edge_run_first[serial_lane_reg];
+    assign serial_run_last  = edge_run_last[serial_lane_reg];
+    assign serial_dst_first = edge_dst_first[serial_lane_reg];
+    assign serial_dst_last  = edge_dst_last[serial_lane_reg];
+    assign serial_win_last  = edge_win_last && serial_last;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            serial_lane_reg <= 2'd0;
+        end else if (edge_valid && serial_ready) begin
+            serial_lane_reg <= serial_last ? 2'd0 : serial_lane_reg + 2'd1;
+        end
+    end
+
     bw_gather u_gather (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -657,17 +694,17 @@ module bw_gnn (
         .s_row_win_last    (row_win_last),
         .s_row_info        (row_info),
         .s_edge_valid      (edge_valid),
-        .s_edge_ready      (edge_ready),
+        .s_edge_ready      (serial_ready),
         .s_edge_marker     (edge_marker),
-        .s_edge_src        (edge_src),
-        .s_edge_dst        (edge_dst),
-        .s_edge_coef       (edge_coef),
-        .s_edge_self       (edge_self),
-        .s_edge_run_first  (edge_run_first),
-        .s_edge_run_last   (edge_run_last),
-        .s_edge_dst_first  (edge_dst_first),
-        .s_edge_dst_last   (edge_dst_last),
-        .s_edge_win_last   (edge_win_last),
+        .s_edge_src        (serial_src),
+        .s_edge_dst        (serial_dst),
+        .s_edge_coef       (serial_coef),
+        .s_edge_self       (serial_self),
+        .s_edge_run_first  (serial_run_first),
+        .s_edge_run_last   (serial_run_last),
+        .s_edge_dst_first  (serial_dst_first),
+        .s_edge_dst_last   (serial_dst_last),
+        .s_edge_win_last   (serial_win_last),
         .s_edge_info       (edge_info),
         .m_rd_valid        (req_rd_valid[`BW_RD_GATHER]),
         .m_rd_ready        (req_rd_ready[`BW_RD_GATHER]),

@@ -21,14 +21,15 @@ module bw_edge_checker (
   input logic                       m_edge_valid,
   input logic                       m_edge_ready,
   input logic                       m_edge_marker,
-  input logic [`BW_VTX_W-1:0]       m_edge_src,
-  input logic [`BW_VOFF_W-1:0]      m_edge_dst,
-  input logic [15:0]                m_edge_coef,
-  input logic                       m_edge_self,
-  input logic                       m_edge_run_first,
-  input logic                       m_edge_run_last,
-  input logic                       m_edge_dst_first,
-  input logic                       m_edge_dst_last,
+  input logic [2:0]                 m_edge_count,
+  input logic [`BW_EDGE_LANES*`BW_VTX_W-1:0]  m_edge_src,
+  input logic [`BW_EDGE_LANES*`BW_VOFF_W-1:0] m_edge_dst,
+  input logic [`BW_EDGE_LANES*16-1:0]         m_edge_coef,
+  input logic [`BW_EDGE_LANES-1:0]  m_edge_self,
+  input logic [`BW_EDGE_LANES-1:0]  m_edge_run_first,
+  input logic [`BW_EDGE_LANES-1:0]  m_edge_run_last,
+  input logic [`BW_EDGE_LANES-1:0]  m_edge_dst_first,
+  input logic [`BW_EDGE_LANES-1:0]  m_edge_dst_last,
   input logic                       m_edge_win_last,
   input logic [`BW_WUI_W-1:0]       m_edge_info,
   input logic                       fault_valid,
@@ -43,11 +44,19 @@ module bw_edge_checker (
 
   logic row_take;
   logic edge_take;
-  logic [`BW_VTX_W-1:0] vertex;
+  logic [`BW_EDGE_LANES-1:0] self_away;
 
   assign row_take  = m_row_valid && m_row_ready;
   assign edge_take = m_edge_valid && m_edge_ready;
-  assign vertex    = m_edge_info[`BW_WUI_IV_BASE] + m_edge_dst;
+
+  // Self edges away from their own row
+  always_comb begin
+    for (int lane = 0; lane < `BW_EDGE_LANES; lane++) begin
+      self_away[lane] = (lane < m_edge_count) && m_edge_self[lane] &&
+                        (m_edge_src[lane*`BW_VTX_W +: `BW_VTX_W] !=
+                         `BW_VTX_W'(m_edge_info[`BW_WUI_IV_BASE] + m_edge_dst[lane*`BW_VOFF_W +: `BW_VOFF_W]));
+    end
+  end
 
   // Handshakes
   row_hold: assert property (@(posedge clk) disable iff (!rst_n)
@@ -60,7 +69,7 @@ module bw_edge_checker (
 
   edge_hold: assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && m_edge_valid && !m_edge_ready |=> m_edge_valid &&
-      $stable({m_edge_marker, m_edge_src, m_edge_dst, m_edge_coef, m_edge_self, m_edge_run_first,
+      $stable({m_edge_marker, m_edge_count, m_edge_src, m_edge_dst, m_edge_coef, m_edge_self, m_edge_run_first,
                m_edge_run_last, m_edge_dst_first, m_edge_dst_last, m_edge_win_last, m_edge_info}))
   else begin
     failures++;
@@ -107,10 +116,19 @@ module bw_edge_checker (
 
   // The self edge sits at its own row
   self_row: assert property (@(posedge clk) disable iff (!rst_n)
-    edge_take && !m_edge_marker && m_edge_self |-> m_edge_src == vertex)
+    edge_take && !m_edge_marker |-> self_away == '0)
   else begin
     failures++;
-    $error("bw_edge: self edge of vertex %0d from row %0d", vertex, m_edge_src);
+    $error("bw_edge: self edge away from its row, lanes %b", self_away);
+  end
+
+  // A marker carries no edge, any other transfer one to four
+  edge_count_range: assert property (@(posedge clk) disable iff (!rst_n)
+    m_edge_valid |-> (m_edge_marker ? m_edge_count == 3'd0 :
+                      (m_edge_count != 3'd0 && m_edge_count <= `BW_EDGE_LANES)))
+  else begin
+    failures++;
+    $error("bw_edge: transfer of %0d edges, marker %0d", m_edge_count, m_edge_marker);
   end
 
   // Window bookkeeping: rows first, each distinct, edges only from rows of their window
@@ -157,28 +175,41 @@ module bw_edge_checker (
         end
       end
       if (edge_take && !m_edge_marker) begin
-        if (row_windows <= edge_windows) begin
-          failures++;
-          $error("bw_edge: edge of window %0d before its rows", edge_windows);
-        end else if (!window_rows[edge_windows].exists(m_edge_src)) begin
-          failures++;
-          $error("bw_edge: edge from row %0d not sent in window %0d", m_edge_src, edge_windows);
+        // Walk the lanes in order, with the run state carried from lane to lane
+        bit          lane_in_run;
+        logic [`BW_VTX_W-1:0]  lane_src;
+        logic [`BW_VOFF_W-1:0] lane_dst;
+        lane_in_run = in_run;
+        for (int lane = 0; lane < `BW_EDGE_LANES; lane++) begin
+          if (lane < m_edge_count) begin
+            lane_src = m_edge_src[lane*`BW_VTX_W +: `BW_VTX_W];
+            lane_dst = m_edge_dst[lane*`BW_VOFF_W +: `BW_VOFF_W];
+            if (row_windows <= edge_windows) begin
+              failures++;
+              $error("bw_edge: edge of window %0d before its rows", edge_windows);
+            end else if (!window_rows[edge_windows].exists(lane_src)) begin
+              failures++;
+              $error("bw_edge: edge from row %0d not sent in window %0d", lane_src, edge_windows);
+            end
+            if (m_edge_run_first[lane] == lane_in_run) begin
+              failures++;
+              $error("bw_edge: run_first %0d where a run is %0s", m_edge_run_first[lane],
+                     lane_in_run ? "open" : "closed");
+            end
+            if (lane_in_run && (lane_dst != run_dst || lane_src < run_src)) begin
+              failures++;
+              $error("bw_edge: run of destination %0d goes from row %0d to %0d", run_dst, run_src, lane_src);
+            end
+            lane_in_run = !m_edge_run_last[lane];
+            run_src     = lane_src;
+            run_dst     = lane_dst;
+          end
         end
-        if (m_edge_run_first == in_run) begin
-          failures++;
-          $error("bw_edge: run_first %0d where a run is %0s", m_edge_run_first, in_run ? "open" : "closed");
-        end
-        if (in_run && (m_edge_dst != run_dst || m_edge_src < run_src)) begin
-          failures++;
-          $error("bw_edge: run of destination %0d goes from row %0d to %0d", run_dst, run_src, m_edge_src);
-        end
-        if (m_edge_win_last && !m_edge_run_last) begin
+        if (m_edge_win_last && lane_in_run) begin
           failures++;
           $error("bw_edge: window ends inside a run");
         end
-        in_run  <= !m_edge_run_last;
-        run_src <= m_edge_src;
-        run_dst <= m_edge_dst;
+        in_run <= lane_in_run;
         if (m_edge_win_last) begin
           window_rows.delete(edge_windows);
           edge_windows <= edge_windows + 1;
@@ -209,6 +240,7 @@ bind bw_edge bw_edge_checker u_edge_checker (
   .m_edge_valid     (m_edge_valid),
   .m_edge_ready     (m_edge_ready),
   .m_edge_marker    (m_edge_marker),
+  .m_edge_count     (m_edge_count),
   .m_edge_src       (m_edge_src),
   .m_edge_dst       (m_edge_dst),
   .m_edge_coef      (m_edge_coef),

@@ -31,8 +31,9 @@ def window_height(flen_in, bf16):
     """Half the input-buffer slots for rows of this length"""
     row_bytes = flen_in * (2 if bf16 else 1)
     beats = -(-row_bytes // 64)
+    stride = beats if row_bytes % 64 == 0 else beats + 1
     slots = 4096
-    while slots * (beats + 1) > 8192:
+    while slots * stride > 8192:
         slots //= 2
     return slots // 2
 

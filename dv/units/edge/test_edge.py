@@ -14,6 +14,7 @@ WIN_GRAPH = 0
 AGG_SUM, AGG_SUM_COEF, AGG_MEAN = 0, 1, 2
 FAULT_ROW_RANGE, FAULT_ROW_ORDER, FAULT_SLICE = 0x08, 0x09, 0x0A
 WATCHDOG = 400_000
+LANES = 4
 
 
 def graph_base(ctx):
@@ -156,6 +157,7 @@ class Bench:
         self.latency = (20, 60)
         self.kill = 0
         self.error_ctx = None
+        self.transfers = []
 
     async def start(self):
         dut = self.dut
@@ -236,16 +238,36 @@ class Bench:
                 self.rows.append((int(dut.m_row_index.value), int(dut.m_row_win_last.value),
                                   int(dut.m_row_info.value)))
             if dut.m_edge_valid.value and dut.m_edge_ready.value:
-                self.edges.append(dict(
-                    marker=int(dut.m_edge_marker.value), src=int(dut.m_edge_src.value),
-                    dst=int(dut.m_edge_dst.value), coef=int(dut.m_edge_coef.value),
-                    self=bool(dut.m_edge_self.value), run_first=bool(dut.m_edge_run_first.value),
-                    run_last=bool(dut.m_edge_run_last.value), dst_first=bool(dut.m_edge_dst_first.value),
-                    dst_last=bool(dut.m_edge_dst_last.value), win_last=bool(dut.m_edge_win_last.value),
-                    info=int(dut.m_edge_info.value), rows_seen=len(self.rows)))
+                self.take_transfer()
             if dut.fault_valid.value:
                 self.faults.append((int(dut.fault_ctx.value), int(dut.fault_code.value),
                                     int(dut.fault_addr.value)))
+
+    def take_transfer(self):
+        """Split a transfer into its edges and check the transfer rules"""
+        dut = self.dut
+        marker = int(dut.m_edge_marker.value)
+        count = int(dut.m_edge_count.value)
+        info = int(dut.m_edge_info.value)
+        win_last = bool(dut.m_edge_win_last.value)
+        self.transfers.append((self.cycle, count, marker))
+        if marker:
+            assert count == 0, f"marker with count {count}"
+            self.edges.append(dict(marker=1, info=info, rows_seen=len(self.rows)))
+            return
+        assert 1 <= count <= LANES, f"transfer of {count} edges"
+        fields = {}
+        for name, width in (("src", 24), ("dst", 10), ("coef", 16), ("self", 1), ("run_first", 1),
+                            ("run_last", 1), ("dst_first", 1), ("dst_last", 1)):
+            packed = int(getattr(dut, "m_edge_" + name).value)
+            fields[name] = [(packed >> (lane * width)) & ((1 << width) - 1) for lane in range(LANES)]
+        for lane in range(count):
+            self.edges.append(dict(
+                marker=0, src=fields["src"][lane], dst=fields["dst"][lane], coef=fields["coef"][lane],
+                self=bool(fields["self"][lane]), run_first=bool(fields["run_first"][lane]),
+                run_last=bool(fields["run_last"][lane]), dst_first=bool(fields["dst_first"][lane]),
+                dst_last=bool(fields["dst_last"][lane]), win_last=win_last and lane == count - 1,
+                info=info, rows_seen=len(self.rows)))
 
     async def send(self, info):
         dut = self.dut
@@ -275,11 +297,8 @@ class Bench:
                                  f" all {[int(dut.slot_issued_all_reg[i].value) for i in range(2)]}"
                                  f" fetchq {int(dut.queue_fetch_reg.value)} wr {int(dut.queue_wr_reg.value)}"
                                  f" released {int(dut.u_scan.u_out.released_reg.value)}"
-                                 f" edge level {int(dut.u_scan.u_out.edge_level_unused.value)}"
                                  f" win count {int(dut.u_scan.win_count_reg.value)}"
                                  f" rows done {int(dut.u_scan.u_out.rows_done_reg.value)}"
-                                 f" release level {int(dut.u_scan.u_out.release_level_unused.value)}"
-                                 f" row level {int(dut.u_scan.u_out.row_level_unused.value)}"
                                  f" cur {int(dut.u_scan.cursor_reg.value)} end {int(dut.u_scan.cursor_end_reg.value)}"
                                  f" col {int(dut.u_scan.col_reg.value)}")
             assert self.cycle - start < limit, "markers did not arrive"
