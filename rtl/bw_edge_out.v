@@ -54,7 +54,7 @@ module bw_edge_out (
   localparam ITEM_W     = 57;
   localparam ROW_W      = 26;
   localparam EDGE_DEPTH = 1024;
-  localparam ROW_DEPTH  = 8;
+  localparam ROW_DEPTH  = 512;
   localparam INFO_DEPTH = 4;
 
   genvar g;
@@ -359,7 +359,7 @@ module bw_edge_out (
 
   // Items of each context in the queues
   reg  [12:0] edge_count_reg [0:`BW_NCTX-1];
-  reg  [5:0]  row_count_reg [0:`BW_NCTX-1];
+  reg  [11:0] row_count_reg [0:`BW_NCTX-1];
   reg  [`BW_NCTX-1:0] busy_next;
   wire [`BW_CTX_W-1:0] push_ctx     = ctx;
   wire [`BW_CTX_W-1:0] edge_pop_ctx = info_fifo_head[`BW_WUI_CTX];
@@ -370,7 +370,7 @@ module bw_edge_out (
 
   always @* begin
     for (i = 0; i < `BW_NCTX; i = i + 1) begin
-      busy_next[i] = (edge_count_reg[i] != 13'd0) || (row_count_reg[i] != 6'd0);
+      busy_next[i] = (edge_count_reg[i] != 13'd0) || (row_count_reg[i] != 12'd0);
     end
   end
 
@@ -384,7 +384,7 @@ module bw_edge_out (
       released_reg     <= 13'd0;
       for (i = 0; i < `BW_NCTX; i = i + 1) begin
         edge_count_reg[i] <= 13'd0;
-        row_count_reg[i]  <= 6'd0;
+        row_count_reg[i]  <= 12'd0;
       end
     end else begin
       if (edge_taken) begin
@@ -410,8 +410,8 @@ module bw_edge_out (
                              ((edge_taken && (push_ctx == i[`BW_CTX_W-1:0])) ? {10'd0, edge_push_count} : 13'd0) -
                              ((edge_pop && (edge_pop_ctx == i[`BW_CTX_W-1:0])) ? {10'd0, edge_pop_items} : 13'd0);
         row_count_reg[i]  <= row_count_reg[i] +
-                             ((row_taken && (push_ctx == i[`BW_CTX_W-1:0])) ? {3'd0, row_push_count} : 6'd0) -
-                             ((row_pop && (row_pop_ctx == i[`BW_CTX_W-1:0])) ? 6'd1 : 6'd0);
+                             ((row_taken && (push_ctx == i[`BW_CTX_W-1:0])) ? {9'd0, row_push_count} : 12'd0) -
+                             ((row_pop && (row_pop_ctx == i[`BW_CTX_W-1:0])) ? 12'd1 : 12'd0);
       end
     end
   end

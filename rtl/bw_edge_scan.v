@@ -64,6 +64,7 @@ module bw_edge_scan (
   localparam SELF_BEATS   = 40;
 
   localparam ITEM_W     = 57;
+  localparam LANES      = `BW_EDGE_LANES;
   localparam STATE_W    = 84;
   localparam [24:0] NONE = 25'h1FF_FFFF;
 
@@ -272,8 +273,9 @@ module bw_edge_scan (
   reg [31:0] prev_row_reg;
   reg [2047:0] seen_reg;
 
-  reg              held_edge_valid_reg;
-  reg [ITEM_W-1:0] held_edge_reg;
+  reg                    held_edge_valid_reg;
+  reg [LANES*ITEM_W-1:0] held_edges_reg;
+  reg [2:0]              held_count_reg;
   reg              held_row_valid_reg;
   reg [23:0]       held_row_reg;
   reg [12:0]       win_count_reg;
@@ -284,22 +286,23 @@ module bw_edge_scan (
 
   // Output queues
   wire              edge_fifo_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [2:0]        edge_room;
   wire [2:0]        row_room;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg               edge_push;
-  reg  [ITEM_W-1:0] edge_push_item;
+  reg  [2:0]        edge_push_count;
+  reg  [LANES*ITEM_W-1:0] edge_push_items;
   wire              row_fifo_ready;
   reg               row_push;
-  reg  [25:0]       row_push_item;
+  reg  [2:0]        row_push_count;
+  reg  [LANES*26-1:0] row_push_items;
   wire              info_fifo_ready;
   reg               release_push;
   reg  [13:0]       release_push_item;
   wire              release_fifo_ready;
   wire [`BW_NCTX-1:0] out_busy;
 
-  wire out_ready = edge_fifo_ready && release_fifo_ready && row_fifo_ready;
+  wire out_ready   = edge_fifo_ready && release_fifo_ready && row_fifo_ready;
+  wire group_ready = (edge_room >= held_count_reg) && release_fifo_ready && row_fifo_ready;
 
   bw_edge_out u_out (
     .clk               (clk),
@@ -309,13 +312,13 @@ module bw_edge_scan (
     .start_info        (s_start_info),
     .start_ready       (info_fifo_ready),
     .edge_push         (edge_push),
-    .edge_push_count   (3'd1),
-    .edge_push_items   ({{(3*ITEM_W){1'b0}}, edge_push_item}),
+    .edge_push_count   (edge_push_count),
+    .edge_push_items   (edge_push_items),
     .edge_ready        (edge_fifo_ready),
     .edge_room         (edge_room),
     .row_push          (row_push),
-    .row_push_count    (3'd1),
-    .row_push_items    ({78'd0, row_push_item}),
+    .row_push_count    (row_push_count),
+    .row_push_items    (row_push_items),
     .row_ready         (row_fifo_ready),
     .row_room          (row_room),
     .release_push      (release_push),
@@ -346,12 +349,15 @@ module bw_edge_scan (
   assign s_start_ready = rst_n && (state_reg == S_IDLE) && info_fifo_ready;
   assign done          = (state_reg == S_MARK && out_ready) ||
                          (state_reg == S_ABORT && out_ready && !held_edge_valid_reg);
+  wire [1:0] held_last = held_count_reg[1:0] - 2'd1;
   assign done_slot     = slot_reg;
 
   assign fault_valid = fault_valid_reg;
   assign fault_ctx   = ctx;
   assign fault_code  = fault_code_reg;
   assign fault_addr  = fault_addr_reg;
+
+  wire killed = ctx_kill[ctx];
 
   // Current column and edge
   wire [23:0] col_vertex   = first_v + {14'd0, col_reg};
@@ -363,8 +369,7 @@ module bw_edge_scan (
   wire        self_ok      = self_pend_reg && (col_vertex25 <= window_end_reg) &&
                              (!real_ok || ({8'd0, col_vertex} <= row_value));
   wire        order_bad    = have_prev_reg && (row_value < prev_row_reg);
-  wire        can_emit     = (!held_edge_valid_reg || edge_fifo_ready) && (!held_row_valid_reg || row_fifo_ready);
-  wire [12:0] cursor_next     = cursor_reg + 13'd1;
+  wire        can_emit     = (!held_edge_valid_reg || (edge_room >= held_count_reg)) && (row_room == 3'd4);
 
   wire [23:0] emit_src  = self_ok ? col_vertex : row_value[23:0];
   wire [10:0] seen_bit  = emit_src[10:0] - window_start_reg[10:0];
@@ -375,6 +380,77 @@ module bw_edge_scan (
   wire [9:0]  emit_dst  = col_vertex[9:0] - iv_base[9:0];
   wire [ITEM_W-1:0] emit_item = {1'b0, emit_src, emit_dst, emit_coef, self_ok, run_first_reg,
                                  1'b0, !started_reg, 1'b0, 1'b0};
+  wire        emit_any  = (state_reg == S_EDGE) && !killed && can_emit &&
+                          (self_ok || (real_ok && row_in_range && !order_bad));
+
+  // Take up to three more edges of the run from the same beats
+  wire [12:0] run_left = cursor_end_reg - cursor_reg;
+  reg  [31:0] lane_row   [0:LANES-1];
+  reg  [15:0] lane_coef  [0:LANES-1];
+  reg  [10:0] lane_bit   [0:LANES-1];
+  reg  [LANES-1:0] lane_take;
+  reg  [LANES-1:0] lane_new;
+  reg  [4:0]  row_lane;
+  reg  [5:0]  coef_lane;
+  reg  [2:0]  emit_count;
+  reg  [31:0] emit_last_row;
+  reg  [LANES*ITEM_W-1:0] emit_group;
+  reg  [LANES*26-1:0] emit_rows;
+  reg  [2:0]  emit_row_count;
+  reg         emit_row_any;
+  reg  [23:0] emit_row_last;
+  integer     j;
+  always @* begin
+    lane_row[0]  = row_value;
+    lane_coef[0] = emit_coef;
+    lane_bit[0]  = seen_bit;
+    lane_take[0] = emit_any;
+    lane_new[0]  = !seen_hit;
+    for (j = 1; j < LANES; j = j + 1) begin
+      row_lane     = {1'b0, rowidx_lane_reg} + j[4:0];
+      coef_lane    = {1'b0, coef_lane_reg} + j[5:0];
+      lane_row[j]  = rowidx_rdata[row_lane[3:0] * 32 +: 32];
+      lane_coef[j] = coef_on ? coef_rdata[coef_lane[4:0] * 16 +: 16] : 16'd0;
+      lane_bit[j]  = lane_row[j][10:0] - window_start_reg[10:0];
+      lane_take[j] = lane_take[j-1] && !self_ok && !sampled && !row_lane[4] && (!coef_on || !coef_lane[5]) &&
+                     (run_left > {10'd0, j[2:0]}) && (lane_row[j] <= {7'd0, window_end_reg}) &&
+                     (lane_row[j] < {8'd0, nv}) && (lane_row[j] >= lane_row[j-1]) &&
+                     !(self_pend_reg && ({8'd0, col_vertex} <= lane_row[j]));
+      lane_new[j]  = !seen_reg[lane_bit[j]] && (lane_row[j] != lane_row[j-1]);
+    end
+
+    emit_count    = 3'd0;
+    emit_last_row = row_value;
+    emit_group    = {LANES*ITEM_W{1'b0}};
+    emit_group[0 +: ITEM_W] = emit_item;
+    for (j = 0; j < LANES; j = j + 1) begin
+      if (lane_take[j]) begin
+        emit_count    = emit_count + 3'd1;
+        emit_last_row = lane_row[j];
+        if (j != 0) begin
+          emit_group[j * ITEM_W +: ITEM_W] = {1'b0, lane_row[j][23:0], emit_dst, lane_coef[j], 6'd0};
+        end
+      end
+    end
+
+    // Queue every new row but the last, which waits for the window flag
+    emit_rows      = {LANES*26{1'b0}};
+    emit_row_count = 3'd0;
+    emit_row_any   = 1'b0;
+    emit_row_last  = held_row_reg;
+    for (j = 0; j < LANES; j = j + 1) begin
+      if (lane_take[j] && lane_new[j]) begin
+        if (emit_row_any || held_row_valid_reg) begin
+          emit_rows[emit_row_count[1:0] * 26 +: 26] = {1'b0, emit_row_last, 1'b0};
+          emit_row_count = emit_row_count + 3'd1;
+        end
+        emit_row_any  = 1'b1;
+        emit_row_last = (j == 0) ? emit_src : lane_row[j][23:0];
+      end
+    end
+  end
+
+  wire [12:0] cursor_next = cursor_reg + {10'd0, emit_count};
 
   // Column pass of a work unit with colptr
   wire init_self = self_loop && (!hub || hub_self_reg);
@@ -439,7 +515,6 @@ module bw_edge_scan (
     .done         (init_done)
   );
 
-  wire killed = ctx_kill[ctx];
 
   // Effective head of every column: its next real row, or its vertex while the self edge waits
   wire [24:0] edge_real = have_real ? {1'b0, row_value[23:0]} : NONE;
@@ -469,10 +544,15 @@ module bw_edge_scan (
   wire run_switch = run_end && !killed && next_valid_reg && !sampled && can_emit &&
                     (next_self_ok || next_real_ok);
 
-  // Held edge with the flags of the run that ends
-  wire [ITEM_W-1:0] closed_edge = run_first_reg ? held_edge_reg :
-                                  {held_edge_reg[ITEM_W-1:4], 1'b1, held_edge_reg[2],
-                                   !have_real && !self_pend_reg, held_edge_reg[0]};
+  // Held edges with the flags of the run that ends on the last one
+  reg [LANES*ITEM_W-1:0] closed_edges;
+  always @* begin
+    closed_edges = held_edges_reg;
+    if (!run_first_reg) begin
+      closed_edges[held_last * ITEM_W + 3] = 1'b1;
+      closed_edges[held_last * ITEM_W + 1] = !have_real && !self_pend_reg;
+    end
+  end
 
   reg        head_we;
   reg  [9:0] head_waddr;
@@ -530,12 +610,14 @@ module bw_edge_scan (
     col_we        = 1'b0;
     col_waddr     = init_col_waddr;
     col_wdata     = init_col_wdata;
-    edge_push      = 1'b0;
-    edge_push_item = held_edge_reg;
-    row_push       = 1'b0;
-    row_push_item  = {1'b0, held_row_reg, 1'b0};
+    edge_push       = 1'b0;
+    edge_push_count = held_count_reg;
+    edge_push_items = held_edges_reg;
+    row_push        = 1'b0;
+    row_push_count  = 3'd1;
+    row_push_items  = {{((LANES-1)*26){1'b0}}, 1'b0, held_row_reg, 1'b0};
     release_push      = 1'b0;
-    release_push_item = {1'b1, win_count_reg + 13'd1};
+    release_push_item = {1'b1, win_count_reg + {10'd0, held_count_reg}};
     sorted_re         = 1'b0;
     sorted_raddr      = cursor_next[11:0];
 
@@ -573,11 +655,11 @@ module bw_edge_scan (
         col_re       = next_any;
       end
       S_EDGE: begin
-        if (!killed && can_emit && (self_ok || (real_ok && row_in_range && !order_bad))) begin
-          edge_push = held_edge_valid_reg;
-          if (!seen_hit) begin
-            row_push = held_row_valid_reg;
-          end
+        if (emit_any) begin
+          edge_push      = held_edge_valid_reg;
+          row_push       = (emit_row_count != 3'd0);
+          row_push_count = emit_row_count;
+          row_push_items = emit_rows;
           if (!self_ok && (cursor_next != cursor_end_reg)) begin
             rowidx_re = 1'b1;
             coef_re   = 1'b1;
@@ -588,8 +670,8 @@ module bw_edge_scan (
           col_waddr = col_reg;
           col_wdata = {coef_word, selfcoef_reg, !run_first_reg || started_reg, self_pend_reg, row_value[23:0], cursor_end_reg, cursor_reg};
           if (run_switch) begin
-            edge_push      = held_edge_valid_reg;
-            edge_push_item = closed_edge;
+            edge_push       = held_edge_valid_reg;
+            edge_push_items = closed_edges;
             if (!next_seen_hit) begin
               row_push = held_row_valid_reg;
             end
@@ -610,32 +692,35 @@ module bw_edge_scan (
         end
       end
       S_WEND: begin
-        edge_push      = out_ready && row_fifo_ready;
-        edge_push_item = {held_edge_reg[ITEM_W-1:1], 1'b1};
-        row_push       = out_ready && row_fifo_ready;
-        row_push_item  = {1'b0, held_row_reg, 1'b1};
-        release_push   = out_ready && row_fifo_ready;
+        edge_push      = group_ready;
+        edge_push_items[held_last * ITEM_W] = 1'b1;
+        row_push       = group_ready;
+        row_push_items[0] = 1'b1;
+        release_push   = group_ready;
       end
       S_MARK: begin
         edge_push         = out_ready;
-        edge_push_item    = {1'b1, {(ITEM_W-1){1'b0}}};
+        edge_push_count   = 3'd1;
+        edge_push_items   = {{((LANES-1)*ITEM_W){1'b0}}, 1'b1, {(ITEM_W-1){1'b0}}};
         row_push          = out_ready;
-        row_push_item     = {1'b1, 25'd0};
+        row_push_items    = {{((LANES-1)*26){1'b0}}, 1'b1, 25'd0};
         release_push      = out_ready;
         release_push_item = {1'b0, 13'd1};
       end
       S_ABORT: begin
         if (held_edge_valid_reg) begin
-          edge_push      = out_ready && row_fifo_ready;
-          edge_push_item = {held_edge_reg[ITEM_W-1:4], 1'b1, held_edge_reg[2:1], 1'b1};
-          row_push       = out_ready && row_fifo_ready;
-          row_push_item  = {1'b0, held_row_reg, 1'b1};
-          release_push   = out_ready && row_fifo_ready;
+          edge_push      = group_ready;
+          edge_push_items[held_last * ITEM_W + 3] = 1'b1;
+          edge_push_items[held_last * ITEM_W]     = 1'b1;
+          row_push       = group_ready;
+          row_push_items[0] = 1'b1;
+          release_push   = group_ready;
         end else begin
           edge_push         = out_ready;
-          edge_push_item    = {1'b1, {(ITEM_W-1){1'b0}}};
+          edge_push_count   = 3'd1;
+          edge_push_items   = {{((LANES-1)*ITEM_W){1'b0}}, 1'b1, {(ITEM_W-1){1'b0}}};
           row_push          = out_ready;
-          row_push_item     = {1'b1, 25'd0};
+          row_push_items    = {{((LANES-1)*26){1'b0}}, 1'b1, 25'd0};
           release_push      = out_ready;
           release_push_item = {1'b0, 13'd1};
         end
@@ -645,7 +730,7 @@ module bw_edge_scan (
     endcase
   end
 
-  wire edge_pushed = edge_push && edge_fifo_ready;
+  wire edge_pushed = edge_push && (edge_room >= edge_push_count);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -660,7 +745,7 @@ module bw_edge_scan (
       self_done_reg   <= self_done_reg & ~ctx_kill;
 
       if (edge_pushed && (state_reg != S_WEND) && (state_reg != S_MARK) && (state_reg != S_ABORT)) begin
-        win_count_reg <= win_count_reg + 13'd1;
+        win_count_reg <= win_count_reg + {10'd0, edge_push_count};
       end
 
       case (state_reg)
@@ -779,32 +864,38 @@ module bw_edge_scan (
           end else if (self_ok || real_ok) begin
             if (can_emit && !killed) begin
               held_edge_valid_reg <= 1'b1;
-              held_edge_reg       <= emit_item;
+              held_edges_reg      <= emit_group;
+              held_count_reg      <= emit_count;
               run_first_reg  <= 1'b0;
               started_reg    <= 1'b1;
-              if (!seen_hit) begin
-                seen_reg[seen_bit] <= 1'b1;
-                held_row_valid_reg     <= 1'b1;
-                held_row_reg           <= emit_src;
+              for (j = 0; j < LANES; j = j + 1) begin
+                if (lane_take[j] && lane_new[j]) begin
+                  seen_reg[lane_bit[j]] <= 1'b1;
+                end
+              end
+              if (emit_row_any) begin
+                held_row_valid_reg <= 1'b1;
+                held_row_reg       <= emit_row_last;
               end
               if (self_ok) begin
                 self_pend_reg <= 1'b0;
               end else begin
                 cursor_reg         <= cursor_next;
                 have_prev_reg   <= 1'b1;
-                prev_row_reg    <= row_value;
+                prev_row_reg    <= emit_last_row;
                 rowidx_lane_reg <= rowidx_off[5:2] + cursor_next[3:0];
                 coef_lane_reg   <= coef_off[5:1] + cursor_next[4:0];
               end
             end
           end else begin
             if (!run_first_reg) begin
-              held_edge_reg[3] <= 1'b1;
-              held_edge_reg[1] <= !have_real && !self_pend_reg;
+              held_edges_reg[held_last * ITEM_W + 3] <= 1'b1;
+              held_edges_reg[held_last * ITEM_W + 1] <= !have_real && !self_pend_reg;
             end
             if (run_switch) begin
               held_edge_valid_reg <= 1'b1;
-              held_edge_reg       <= next_item;
+              held_edges_reg      <= {{((LANES-1)*ITEM_W){1'b0}}, next_item};
+              held_count_reg      <= 3'd1;
               if (!next_seen_hit) begin
                 seen_reg[next_seen_bit] <= 1'b1;
                 held_row_valid_reg      <= 1'b1;

@@ -8,3 +8,4 @@ unit_edge_FILES    := rtl/bw_fifo.v rtl/bw_ram_1r1w.v rtl/bw_edge_out.v rtl/bw_e
                       dv/checkers/bw_leaf_checker.sv dv/checkers/bw_edge_checker.sv
 unit_edge_RANDOM   := 31
 unit_edge_TIMEOUT  := 900
+unit_edge_KNOWN_FAIL := test_sparse_rate

@@ -15,6 +15,9 @@ AGG_SUM, AGG_SUM_COEF, AGG_MEAN = 0, 1, 2
 FAULT_ROW_RANGE, FAULT_ROW_ORDER, FAULT_SLICE = 0x08, 0x09, 0x0A
 WATCHDOG = 400_000
 LANES = 4
+# Rates stated in the unit document
+DENSE_CYCLES_PER_TERM = 0.75
+SPARSE_STREAM_CYCLES = 4096 // LANES + 4096 // (LANES * 10)
 
 
 def graph_base(ctx):
@@ -250,7 +253,7 @@ class Bench:
         count = int(dut.m_edge_count.value)
         info = int(dut.m_edge_info.value)
         win_last = bool(dut.m_edge_win_last.value)
-        self.transfers.append((self.cycle, count, marker))
+        self.transfers.append((self.cycle, count, marker, win_last))
         if marker:
             assert count == 0, f"marker with count {count}"
             self.edges.append(dict(marker=1, info=info, rows_seen=len(self.rows)))
@@ -561,6 +564,84 @@ async def test_faults(dut):
 
 
 
+def window_spans(transfers):
+    """Terms, transfers and cycle span of every window on the edge port"""
+    spans = []
+    first = None
+    terms = 0
+    moves = 0
+    for cycle, count, marker, win_last in transfers:
+        if marker:
+            continue
+        if first is None:
+            first = cycle
+        terms += count
+        moves += 1
+        if win_last:
+            spans.append((terms, moves, cycle - first + 1))
+            first = None
+            terms = 0
+            moves = 0
+    return spans
+
+
+SCAN_STATES = {0: "idle", 1: "hub", 2: "hub", 3: "column pass", 4: "window", 5: "runs", 6: "runs", 7: "window",
+               8: "marker", 9: "fault", 10: "abort", 11: "window", 12: "window", 13: "window", 14: "window",
+               15: "sample sort"}
+
+
+async def count_scan_states(dut, counts):
+    """Cycles the scan spends in each group of states, for the report"""
+    while True:
+        await RisingEdge(dut.clk)
+        name = SCAN_STATES.get(int(dut.u_scan.state_reg.value), "other")
+        counts[name] = counts.get(name, 0) + 1
+
+
+def marker_cycles(transfers):
+    return [cycle for cycle, _, marker, _ in transfers if marker]
+
+
+@cocotb.test()
+async def test_window_rate(dut):
+    """Dense layer of 2,048 vertices of in-degree 8, INT8 flen 128: four terms per cycle inside every window,
+    with and without backpressure on both output streams"""
+    bench = await fresh(dut, 11)
+    bench.latency = (170, 170)
+    bench.rd_ready_rate = 1.0
+    rng = random.Random(11)
+    graph = random_graph(rng, 2048, 8, 2048)
+    runs = []
+    for ready in (1.0, 0.8):
+        bench.ready_rate = ready
+        bench.transfers.clear()
+        units = plan(graph, 4096, 1)
+        runs.append((units, 128))
+        start = bench.cycle
+        states = {}
+        counter = cocotb.start_soon(count_scan_states(dut, states))
+        expected = await run_layer(bench, graph, 6, AGG_SUM_COEF, 1, 128, 4096, units)
+        counter.cancel()
+        cocotb.log.info(f"scan cycles by state: {states}")
+        terms = sum(len(items) for _, items, _ in expected)
+        rows = sum(len(r) for _, _, window_rows in expected for r in window_rows)
+        cycles = bench.cycle - start
+        markers = marker_cycles(bench.transfers)
+        steady = (markers[-1] - markers[0]) / sum(len(items) for _, items, _ in expected[1:])
+        spans = window_spans(bench.transfers)
+        inside = sum(t for t, _, _ in spans) / sum(c for _, _, c in spans)
+        cocotb.log.info(f"ready {ready}: {terms} terms, {rows} window rows, {len(units)} work units in {cycles} cycles;"
+                        f" {inside:.2f} terms per cycle inside windows, {steady:.2f} cycles per term"
+                        f" between the first and last marker")
+        if ready == 1.0:
+            for window_terms, moves, span in spans:
+                assert moves == -(-window_terms // LANES), f"window of {window_terms} terms in {moves} transfers"
+                assert span == moves, f"window of {window_terms} terms took {span} cycles"
+            assert steady <= DENSE_CYCLES_PER_TERM, f"{steady:.2f} cycles per term, limit {DENSE_CYCLES_PER_TERM}"
+    await check_all(bench, graph, runs, 6, AGG_SUM_COEF, 1)
+    checker_clean(dut)
+
+
 @cocotb.test()
 async def test_throughput(dut):
     """Cycles per term with ready sinks and a fixed 170-cycle memory, reported, not a target"""
@@ -603,6 +684,29 @@ async def test_sparse_wide(dut):
     cocotb.log.info(f"4096 terms in {windows} windows took {cycles} cycles, {cycles / 4096:.2f} cycles per term")
     check_units(bench, expected)
     checker_clean(dut)
+
+
+@cocotb.test()
+async def test_sparse_rate(dut):
+    """The sparse work unit of test_sparse_wide streams its 4,096 terms at four per cycle after the first edge"""
+    bench = await fresh(dut, 7)
+    bench.ready_rate = 1.0
+    bench.rd_ready_rate = 1.0
+    bench.latency = (170, 170)
+    rng = random.Random(7)
+    nv = 1 << 20
+    columns = [sorted(rng.randrange(0, nv) for _ in range(4)) for _ in range(1024)]
+    graph = Graph(1024, columns)
+    graph.nv = nv
+    units = [dict(first_v=0, num_v=1024, first_e=0, num_e=4096, hub=0, hub_first=0, hub_last=0)]
+    start = bench.cycle
+    expected = await run_layer(bench, graph, 4, AGG_SUM_COEF, 0, 1024, 4096, units, bf16=1)
+    check_units(bench, expected)
+    first_edge = next(cycle for cycle, _, marker, _ in bench.transfers if not marker)
+    stream = marker_cycles(bench.transfers)[-1] - first_edge
+    cocotb.log.info(f"first edge after {first_edge - start} cycles, then {stream} cycles to the marker,"
+                    f" limit {SPARSE_STREAM_CYCLES}")
+    assert stream <= SPARSE_STREAM_CYCLES, f"{stream} cycles from the first edge to the marker"
 
 
 @cocotb.test()
