@@ -316,6 +316,8 @@ module bw_edge (
   wire                  region_re    [0:3];
   wire [11:0]           region_raddr [0:3];
   wire [`BW_DATA_W-1:0] region_rdata [0:3];
+  wire [`BW_DATA_W-1:0] rowidx_next_rdata;
+  wire [`BW_DATA_W-1:0] coef_next_rdata;
 
   bw_ram_1r1w #(
     .WIDTH (`BW_DATA_W),
@@ -330,30 +332,32 @@ module bw_edge (
     .wdata (region_wdata[0])
   );
 
-  bw_ram_1r1w #(
+  bw_edge_pair #(
     .WIDTH (`BW_DATA_W),
     .DEPTH (NSLOT * ROWIDX_BEATS)
   ) u_rowidx_ram (
-    .clk   (clk),
-    .re    (region_re[1]),
-    .raddr (region_raddr[1]),
-    .rdata (region_rdata[1]),
-    .we    (region_we[1]),
-    .waddr (region_waddr[1]),
-    .wdata (region_wdata[1])
+    .clk        (clk),
+    .re         (region_re[1]),
+    .raddr      (region_raddr[1]),
+    .rdata      (region_rdata[1]),
+    .rdata_next (rowidx_next_rdata),
+    .we         (region_we[1]),
+    .waddr      (region_waddr[1]),
+    .wdata      (region_wdata[1])
   );
 
-  bw_ram_1r1w #(
+  bw_edge_pair #(
     .WIDTH (`BW_DATA_W),
     .DEPTH (NSLOT * COEF_BEATS)
   ) u_coef_ram (
-    .clk   (clk),
-    .re    (region_re[2]),
-    .raddr (region_raddr[2][10:0]),
-    .rdata (region_rdata[2]),
-    .we    (region_we[2]),
-    .waddr (region_waddr[2][10:0]),
-    .wdata (region_wdata[2])
+    .clk        (clk),
+    .re         (region_re[2]),
+    .raddr      (region_raddr[2][10:0]),
+    .rdata      (region_rdata[2]),
+    .rdata_next (coef_next_rdata),
+    .we         (region_we[2]),
+    .waddr      (region_waddr[2][10:0]),
+    .wdata      (region_wdata[2])
   );
 
   bw_ram_1r1w #(
@@ -397,9 +401,11 @@ module bw_edge (
     .rowidx_re        (region_re[1]),
     .rowidx_raddr     (region_raddr[1]),
     .rowidx_rdata     (region_rdata[1]),
+    .rowidx_next_rdata (rowidx_next_rdata),
     .coef_re          (region_re[2]),
     .coef_raddr       (region_raddr[2]),
     .coef_rdata       (region_rdata[2]),
+    .coef_next_rdata  (coef_next_rdata),
     .self_re          (region_re[3]),
     .self_raddr       (region_raddr[3]),
     .self_rdata       (region_rdata[3]),

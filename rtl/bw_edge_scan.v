@@ -23,9 +23,11 @@ module bw_edge_scan (
     output reg                                    rowidx_re,
     output reg  [11:0]                            rowidx_raddr,
     input  wire [`BW_DATA_W-1:0]                  rowidx_rdata,
+    input  wire [`BW_DATA_W-1:0]                  rowidx_next_rdata,
     output reg                                    coef_re,
     output reg  [11:0]                            coef_raddr,
     input  wire [`BW_DATA_W-1:0]                  coef_rdata,
+    input  wire [`BW_DATA_W-1:0]                  coef_next_rdata,
     output reg                                    self_re,
     output reg  [11:0]                            self_raddr,
     input  wire [`BW_DATA_W-1:0]                  self_rdata,
@@ -371,65 +373,100 @@ module bw_edge_scan (
   wire        order_bad    = have_prev_reg && (row_value < prev_row_reg);
   wire        can_emit     = (!held_edge_valid_reg || (edge_room >= held_count_reg)) && (row_room == 3'd4);
 
-  wire [23:0] emit_src  = self_ok ? col_vertex : row_value[23:0];
-  wire [10:0] seen_bit  = emit_src[10:0] - window_start_reg[10:0];
-  wire        seen_hit  = seen_reg[seen_bit];
   wire [15:0] self_coef = coef_on ? selfcoef_reg :
                           (agg == `BW_AGG_SUM) ? info_reg[`BW_D_SELF_WEIGHT] : 16'd0;
-  wire [15:0] emit_coef = self_ok ? self_coef : (coef_on ? coef_word : 16'd0);
   wire [9:0]  emit_dst  = col_vertex[9:0] - iv_base[9:0];
-  wire [ITEM_W-1:0] emit_item = {1'b0, emit_src, emit_dst, emit_coef, self_ok, run_first_reg,
-                                 1'b0, !started_reg, 1'b0, 1'b0};
-  wire        emit_any  = (state_reg == S_EDGE) && !killed && can_emit &&
-                          (self_ok || (real_ok && row_in_range && !order_bad));
+  wire        real_ok_first = real_ok && row_in_range && !order_bad;
+  wire        emit_any  = (state_reg == S_EDGE) && !killed && can_emit && (self_ok || real_ok_first);
 
-  // Take up to three more edges of the run from the same beats
+  // Candidate edges of the run: the next four rows, from this beat and the one after
   wire [12:0] run_left = cursor_end_reg - cursor_reg;
-  reg  [31:0] lane_row   [0:LANES-1];
-  reg  [15:0] lane_coef  [0:LANES-1];
-  reg  [10:0] lane_bit   [0:LANES-1];
-  reg  [LANES-1:0] lane_take;
-  reg  [LANES-1:0] lane_new;
+  reg  [31:0] cand_row  [0:LANES-1];
+  reg  [15:0] cand_coef [0:LANES-1];
+  reg  [LANES-1:0] cand_ok;
   reg  [4:0]  row_lane;
   reg  [5:0]  coef_lane;
+  reg  [2:0]  self_at;
+  integer     j;
+  always @* begin
+    cand_row[0]  = row_value;
+    cand_coef[0] = coef_on ? coef_word : 16'd0;
+    cand_ok[0]   = real_ok_first;
+    for (j = 1; j < LANES; j = j + 1) begin
+      row_lane     = {1'b0, rowidx_lane_reg} + j[4:0];
+      coef_lane    = {1'b0, coef_lane_reg} + j[5:0];
+      cand_row[j]  = row_lane[4] ? rowidx_next_rdata[row_lane[3:0] * 32 +: 32] :
+                                   rowidx_rdata[row_lane[3:0] * 32 +: 32];
+      cand_coef[j] = !coef_on ? 16'd0 :
+                     coef_lane[5] ? coef_next_rdata[coef_lane[4:0] * 16 +: 16] :
+                                    coef_rdata[coef_lane[4:0] * 16 +: 16];
+      cand_ok[j]   = cand_ok[j-1] && !sampled && (run_left > {10'd0, j[2:0]}) &&
+                     (cand_row[j] <= {7'd0, window_end_reg}) && (cand_row[j] < {8'd0, nv}) &&
+                     (cand_row[j] >= cand_row[j-1]);
+    end
+
+    // The self edge goes in front of the first real row at or above its own, or after the run
+    self_at = 3'd4;
+    for (j = LANES - 1; j >= 0; j = j - 1) begin
+      if (((j == 0) || !sampled) &&
+          ((run_left <= {10'd0, j[2:0]}) || ({8'd0, col_vertex} <= cand_row[j]))) begin
+        self_at = j[2:0];
+      end
+    end
+  end
+
+  // Lanes of this cycle, with the self edge placed among the real edges
+  wire        self_here = self_pend_reg && (col_vertex25 <= window_end_reg);
+  reg  [31:0] lane_row  [0:LANES-1];
+  reg  [15:0] lane_coef [0:LANES-1];
+  reg  [LANES-1:0] lane_self;
+  reg  [10:0] lane_bit  [0:LANES-1];
+  reg  [LANES-1:0] lane_take;
+  reg  [LANES-1:0] lane_new;
   reg  [2:0]  emit_count;
+  reg  [2:0]  real_count;
   reg  [31:0] emit_last_row;
   reg  [LANES*ITEM_W-1:0] emit_group;
   reg  [LANES*26-1:0] emit_rows;
   reg  [2:0]  emit_row_count;
   reg         emit_row_any;
   reg  [23:0] emit_row_last;
-  integer     j;
   always @* begin
-    lane_row[0]  = row_value;
-    lane_coef[0] = emit_coef;
-    lane_bit[0]  = seen_bit;
-    lane_take[0] = emit_any;
-    lane_new[0]  = !seen_hit;
-    for (j = 1; j < LANES; j = j + 1) begin
-      row_lane     = {1'b0, rowidx_lane_reg} + j[4:0];
-      coef_lane    = {1'b0, coef_lane_reg} + j[5:0];
-      lane_row[j]  = rowidx_rdata[row_lane[3:0] * 32 +: 32];
-      lane_coef[j] = coef_on ? coef_rdata[coef_lane[4:0] * 16 +: 16] : 16'd0;
-      lane_bit[j]  = lane_row[j][10:0] - window_start_reg[10:0];
-      lane_take[j] = lane_take[j-1] && !self_ok && !sampled && !row_lane[4] && (!coef_on || !coef_lane[5]) &&
-                     (run_left > {10'd0, j[2:0]}) && (lane_row[j] <= {7'd0, window_end_reg}) &&
-                     (lane_row[j] < {8'd0, nv}) && (lane_row[j] >= lane_row[j-1]) &&
-                     !(self_pend_reg && ({8'd0, col_vertex} <= lane_row[j]));
-      lane_new[j]  = !seen_reg[lane_bit[j]] && (lane_row[j] != lane_row[j-1]);
+    for (j = 0; j < LANES; j = j + 1) begin
+      if (self_here && (j[2:0] == self_at)) begin
+        lane_row[j]  = {8'd0, col_vertex};
+        lane_coef[j] = self_coef;
+        lane_self[j] = 1'b1;
+        lane_take[j] = (j == 0) ? emit_any : lane_take[j-1];
+      end else if (self_here && (j[2:0] > self_at)) begin
+        lane_row[j]  = cand_row[j-1];
+        lane_coef[j] = cand_coef[j-1];
+        lane_self[j] = 1'b0;
+        lane_take[j] = lane_take[j-1] && cand_ok[j-1];
+      end else begin
+        lane_row[j]  = cand_row[j];
+        lane_coef[j] = cand_coef[j];
+        lane_self[j] = 1'b0;
+        lane_take[j] = (j == 0) ? emit_any : (lane_take[j-1] && cand_ok[j]);
+      end
+      lane_bit[j] = lane_row[j][10:0] - window_start_reg[10:0];
+      lane_new[j] = !seen_reg[lane_bit[j]] && ((j == 0) || (lane_row[j] != lane_row[j-1]));
     end
 
     emit_count    = 3'd0;
-    emit_last_row = row_value;
+    real_count    = 3'd0;
+    emit_last_row = prev_row_reg;
     emit_group    = {LANES*ITEM_W{1'b0}};
-    emit_group[0 +: ITEM_W] = emit_item;
     for (j = 0; j < LANES; j = j + 1) begin
       if (lane_take[j]) begin
-        emit_count    = emit_count + 3'd1;
-        emit_last_row = lane_row[j];
-        if (j != 0) begin
-          emit_group[j * ITEM_W +: ITEM_W] = {1'b0, lane_row[j][23:0], emit_dst, lane_coef[j], 6'd0};
+        emit_count = emit_count + 3'd1;
+        if (!lane_self[j]) begin
+          real_count    = real_count + 3'd1;
+          emit_last_row = lane_row[j];
         end
+        emit_group[j * ITEM_W +: ITEM_W] = {1'b0, lane_row[j][23:0], emit_dst, lane_coef[j], lane_self[j],
+                                            (j == 0) && run_first_reg, 1'b0, (j == 0) && !started_reg,
+                                            2'b00};
       end
     end
 
@@ -445,12 +482,13 @@ module bw_edge_scan (
           emit_row_count = emit_row_count + 3'd1;
         end
         emit_row_any  = 1'b1;
-        emit_row_last = (j == 0) ? emit_src : lane_row[j][23:0];
+        emit_row_last = lane_row[j][23:0];
       end
     end
   end
 
-  wire [12:0] cursor_next = cursor_reg + {10'd0, emit_count};
+  wire        self_taken  = |(lane_take & lane_self);
+  wire [12:0] cursor_next = cursor_reg + {10'd0, real_count};
 
   // Column pass of a work unit with colptr
   wire init_self = self_loop && (!hub || hub_self_reg);
@@ -660,7 +698,7 @@ module bw_edge_scan (
           row_push       = (emit_row_count != 3'd0);
           row_push_count = emit_row_count;
           row_push_items = emit_rows;
-          if (!self_ok && (cursor_next != cursor_end_reg)) begin
+          if ((real_count != 3'd0) && (cursor_next != cursor_end_reg)) begin
             rowidx_re = 1'b1;
             coef_re   = 1'b1;
             sorted_re = sampled;
@@ -877,9 +915,10 @@ module bw_edge_scan (
                 held_row_valid_reg <= 1'b1;
                 held_row_reg       <= emit_row_last;
               end
-              if (self_ok) begin
+              if (self_taken) begin
                 self_pend_reg <= 1'b0;
-              end else begin
+              end
+              if (real_count != 3'd0) begin
                 cursor_reg         <= cursor_next;
                 have_prev_reg   <= 1'b1;
                 prev_row_reg    <= emit_last_row;

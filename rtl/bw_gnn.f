@@ -24,6 +24,7 @@ rtl/bw_edge_heads.v
 rtl/bw_edge_init.v
 rtl/bw_edge_sort.v
 rtl/bw_edge_scan.v
+rtl/bw_edge_pair.v
 rtl/bw_gather_read.v
 rtl/bw_gather.v
 rtl/bw_agg_lane.v
