@@ -74,7 +74,6 @@ module bw_edge_scan (
   localparam S_HUB   = 5'd1;
   localparam S_HUB2  = 5'd2;
   localparam S_INIT  = 5'd3;
-  localparam S_WIN   = 5'd4;
   localparam S_COL   = 5'd5;
   localparam S_EDGE  = 5'd6;
   localparam S_WEND  = 5'd7;
@@ -256,7 +255,6 @@ module bw_edge_scan (
   reg        hub_self_reg;
   reg [`BW_NCTX-1:0] self_done_reg;
 
-  reg [24:0] min_reg;
   // The dedup bitmap needs only the low bits of the window start
   /* verilator lint_off UNUSEDSIGNAL */
   reg [24:0] window_start_reg;
@@ -624,7 +622,7 @@ module bw_edge_scan (
     .head_we    (head_we),
     .head_waddr (head_waddr),
     .head_wdata (head_wdata),
-    .min_step   (state_reg == S_MIN1),
+    .min_step   ((state_reg == S_MIN1) || (state_reg == S_WEND)),
     .min_value  (all_min),
     .mask       (state_reg == S_MASK),
     .window_end (window_end_reg),
@@ -793,7 +791,6 @@ module bw_edge_scan (
             info_reg  <= s_start_info;
             state_reg <= s_start_info[`BW_D_SAMPLED] ? S_SORT :
                          s_start_info[`BW_WUI_HUB] ? S_HUB : S_INIT;
-            min_reg      <= NONE;
             hub_self_reg <= 1'b0;
           end
         end
@@ -839,20 +836,15 @@ module bw_edge_scan (
         S_MIN1: begin
           state_reg <= S_MIN2;
         end
-        S_MIN2: begin
-          min_reg   <= all_min;
-          state_reg <= S_WIN;
-        end
-
         // Start the next window at the smallest unconsumed row
-        S_WIN: begin
-          if (min_reg == NONE) begin
+        S_MIN2: begin
+          if (all_min == NONE) begin
             state_reg <= S_MARK;
           end else begin
-            window_start_reg <= min_reg;
-            window_end_reg   <= min_reg + {13'd0, height} - 25'd1;
-            seen_reg   <= 2048'd0;
-            state_reg  <= S_MASK;
+            window_start_reg <= all_min;
+            window_end_reg   <= all_min + {13'd0, height} - 25'd1;
+            seen_reg         <= 2048'd0;
+            state_reg        <= S_MASK;
           end
         end
 
@@ -978,11 +970,11 @@ module bw_edge_scan (
 
         // Close the window and release its edges
         S_WEND: begin
-          if (out_ready && row_fifo_ready) begin
+          if (group_ready) begin
             held_edge_valid_reg <= 1'b0;
             held_row_valid_reg <= 1'b0;
             win_count_reg  <= 13'd0;
-            state_reg      <= S_MIN1;
+            state_reg      <= S_MIN2;
           end
         end
 
@@ -1001,7 +993,7 @@ module bw_edge_scan (
         // Close the open window on both streams, then queue a marker for the info
         S_ABORT: begin
           if (held_edge_valid_reg) begin
-            if (out_ready && row_fifo_ready) begin
+            if (group_ready) begin
               held_edge_valid_reg <= 1'b0;
               held_row_valid_reg <= 1'b0;
               win_count_reg  <= 13'd0;

@@ -1,7 +1,7 @@
 bw_edge
 =======
 
-The edge unit takes work units from ``bw_cmd``, reads their part of the CSC arrays into one of eight slots, checks it, and turns it into shard windows. For every window it sends the distinct source rows to ``bw_gather`` on ``m_row_*`` and the window's edges on ``m_edge_*``, in the summation order of the interface specification. The unit is built from ``bw_edge`` (slots, reads, response path and slot RAMs) and ``bw_edge_scan`` (checks and windows), which contains ``bw_edge_init`` (column pass), ``bw_edge_sort`` (sampled columns), ``bw_edge_heads`` (column heads, smallest head and next column) and ``bw_edge_out`` (output queues).
+The edge unit takes work units from ``bw_cmd``, reads their part of the CSC arrays into one of eight slots, checks it, and turns it into shard windows. For every window it sends the distinct source rows to ``bw_gather`` on ``m_row_*`` and the window's edges on ``m_edge_*``, in the summation order of the interface specification. The unit is built from ``bw_edge`` (slots, reads, response path and slot RAMs) and ``bw_edge_scan`` (checks and windows), which contains ``bw_edge_init`` (column pass), ``bw_edge_sort`` (sampled columns), ``bw_edge_heads`` (column heads, smallest head and next column) and ``bw_edge_out`` (output queues and transfer packing). The rowidx and coef slot RAMs are ``bw_edge_pair`` wrappers, which keep even and odd beats in two banks so that a beat and the one after it are read in the same cycle.
 
 Slots and reads
 ---------------
@@ -38,7 +38,7 @@ For each slot the unit reads four ranges of the graph window through lane ``BW_R
      - ``sampled``, in place of all the others
      - 264 (the rowidx RAM)
 
-The read tag holds the slot (bits 15..13), the range (bits 12..11) and the beat within the range (bits 10..0). Beats of both ports go into one queue per port, and the queue heads are written into four 512-bit RAMs, one per range, two beats per cycle when the heads belong to different ranges. The eight slots take 512 beats each, which is the 256 KB edge buffer. At most 64 beats may be requested and not yet written, so neither queue can overflow although the responses have no backpressure. A slot is ready for the scan when every requested beat is written.
+The read tag holds the slot (bits 15..13), the range (bits 12..11) and the beat within the range (bits 10..0). Beats of both ports go into one queue per port, and the queue heads are written into four 512-bit RAMs, one per range, two beats per cycle when the heads belong to different ranges. A range never takes two beats in one cycle, so the even and odd banks of the rowidx and coef RAMs need one write port each. The eight slots take 512 beats each, which is the 256 KB edge buffer. At most 64 beats may be requested and not yet written, so neither queue can overflow although the responses have no backpressure. A slot is ready for the scan when every requested beat is written.
 
 An error response is not written. The read tracker faults the context, and the slot waits for the kill.
 
@@ -71,13 +71,13 @@ Under ``sampled`` only ``ROW_RANGE`` applies, to filled slots. A row index is ch
 Windows
 -------
 
-The window height ``H`` follows the input-buffer geometry of ``bw_gather``: ``R = ceil(flen_in * esize / 64)``, ``N`` is the largest power of two with ``N * (R + 1) <= 8192``, and ``H = N / 2``.
+The window height ``H`` follows the input-buffer geometry shared with ``bw_gather``. A row has ``L = flen_in * esize`` bytes and covers ``R = ceil(L / 64)`` beats. The slot stride ``S`` is ``R`` when ``L`` is a multiple of 64, because ``x_in`` is 128-byte aligned and such a row never straddles an extra beat, and ``R + 1`` otherwise. ``N`` is the largest power of two with ``N * S <= 8192``, at most 4,096, and ``H = N / 2``.
 
 .. list-table::
    :header-rows: 1
 
-   * - ``R + 1``
-     - 2
+   * - ``S``
+     - 1 to 2
      - 3 to 4
      - 5 to 8
      - 9 to 16
@@ -91,31 +91,36 @@ The window height ``H`` follows the input-buffer geometry of ``bw_gather``: ``R 
      - 128
      - 64
 
+For example, 128 INT8 elements give ``S`` = 2 and ``H`` = 2,048, 500 give ``S`` = 9 and ``H`` = 256, and 1,024 BF16 elements give ``S`` = 32 and ``H`` = 128.
+
 The scan first passes over the work unit's columns once. For each column it reads the column's edge range from colptr and the row and coefficient of its first edge, and writes the column's cursor, end, head row, head coefficient, self-edge flag and self coefficient into a 1,024-entry state RAM. It also keeps, in flops, the column's effective head: the row of its next real edge, or its own vertex while the self edge is still to come and lies below that row.
 
 Each window then runs these steps:
 
 1. The smallest effective head over all columns is found in two registered steps of 32. This is the window start, so empty rows are skipped (sliding). If no column has a term left, the work unit ends.
 2. The window covers ``start`` to ``start + H - 1``. Every column whose effective head lies in the window is marked in a 1,024-bit mask. Pulling the end back to the last row with an edge (shrinking) does not change which terms fall inside, so the unit does not compute it.
-3. The marked columns are taken in ascending order through a two-level priority encoder. While a column's run streams, the state of the next marked column is read. The state holds the row and coefficient of the column's next edge, so the first term of the next column is sent in the cycle the current run ends, and a run costs only its terms. A sampled column keeps one extra cycle per run, because its rows come from the sorted RAM.
-4. A run emits the column's terms from the cursor while the row is inside the window. The self edge goes out at its own row, ahead of real edges from the same row. A new row is tested against an ``H``-bit bitmap of the window and, if new, is queued for ``m_row_*``.
-5. At the end of the window the last row carries ``m_row_win_last`` and the last edge ``m_edge_win_last``.
+3. The marked columns are taken in ascending order through a two-level priority encoder. While a column's run streams, the state of the next marked column is read. The state holds the row and coefficient of the column's next edge, so the first term of the next column is sent in the cycle the current run ends.
+4. After that first term, a run takes up to four terms per cycle. The rowidx and coef RAMs return the beat that holds the cursor and the beat after it, so the next four edges of the column are always at hand. A lane is taken while its edge lies in the column's range and the window, its row is below ``nv`` and not below the row of the lane before it. The self edge goes in front of the first real edge whose row is at or above its own vertex, and the real edges behind it move up one lane. A lane whose row fails a check stops the group, and the next cycle reports the fault on that edge as lane 0, so every edge ahead of the bad one is sent and none behind it.
+5. A row is new when its bit in an ``H``-bit bitmap of the window is clear and it differs from the row of the lane before it. Rows of one column are sorted, so a row repeated inside a group always sits in neighbouring lanes. Up to four new rows per cycle are queued for ``m_row_*``.
+6. At the end of the window the last row carries ``m_row_win_last`` and the last edge ``m_edge_win_last``.
 
 Columns with no term in the window are not visited, so the cost of a window follows its terms and not the width of the work unit.
 
-A sampled work unit has no colptr. Its column ``j`` owns slots ``j * samples`` to ``j * samples + samples - 1`` of the sidx block, which are in no particular order. In place of the column pass, the scan loads a column's slots into 64 registers, one per cycle, and then writes each slot into a 4,096-entry sorted RAM at its rank: the number of smaller values plus the number of equal values in earlier slots. An empty slot (0xFFFFFFFF) ranks after every row, so the column's range ends after its filled slots, and a row repeated in several slots stays once per slot. The windows then read rows from the sorted RAM. This costs ``2 * samples + 2`` cycles per column.
+A sampled work unit has no colptr. Its column ``j`` owns slots ``j * samples`` to ``j * samples + samples - 1`` of the sidx block, which are in no particular order. In place of the column pass, the scan loads a column's slots into 64 registers, one per cycle, and then writes each slot into a 4,096-entry sorted RAM at its rank: the number of smaller values plus the number of equal values in earlier slots. An empty slot (0xFFFFFFFF) ranks after every row, so the column's range ends after its filled slots, and a row repeated in several slots stays once per slot. The windows then read one row per cycle from the sorted RAM, so a sampled run takes one real edge per cycle (plus the self edge in the same cycle). The sort costs ``2 * samples + 2`` cycles per column.
 
 The self edge of a hub uses a per-context flag, cleared by the first piece. A piece inserts the self edge when the flag is clear and either the vertex is at or below the row of the piece's last real edge or the piece is the last one, and then sets the flag.
 
 Output streams
 --------------
 
-Rows go out with the info of their work unit from an 8-entry queue. Edges wait in a 4,096-entry queue and are released a window at a time, once the last row of that window has been taken on ``m_row_*``. This keeps every row ahead of the edges that use it, and a window of up to ``WU_CAP`` terms always fits. A marker follows the last window of every work unit, also when the work unit has no terms, and the edge info comes from a 4-entry queue that advances with the marker.
+The scan hands over up to four edges and up to four rows per cycle. Item ``k`` of each stream is kept in lane ``k mod 4`` of four queues, so four neighbouring items can be written and read in one cycle. The edge queues hold 1,024 items each and the row queues 512 each. Rows go out one per transfer on ``m_row_*``. The rows of a work unit end with an internal end item, which is dropped at the queue head and moves the row info to the next work unit, so that the info is kept once per work unit and not once per row.
+
+Edges are released a window at a time, once the last row of that window has been taken on ``m_row_*``. This keeps every row ahead of the edges that use it, and a window of up to ``WU_CAP`` terms always fits. A transfer is formed from the released queue heads into a transfer register, which is loaded only while it is empty or taken, so a transfer on ``m_edge_*`` never changes while it waits. A transfer holds up to four consecutive edges and stops after an edge with ``win_last``, so it never spans two windows or two work units. A marker follows the last window of every work unit, also when the work unit has no terms, and goes out alone with ``m_edge_count`` 0. The edge info comes from a 4-entry queue that advances with the marker.
 
 .. list-table::
    :header-rows: 1
 
-   * - Field
+   * - Field (lane ``i``)
      - Value
    * - ``dst``
      - ``v - IV_BASE``
@@ -125,8 +130,8 @@ Rows go out with the info of their work unit from an 8-entry queue. Edges wait i
      - first and last term of the column in this window
    * - ``dst_first``, ``dst_last``
      - first and last term of the column in the work unit
-   * - ``win_last``
-     - last term of the window
+   * - ``win_last`` (one per transfer)
+     - the transfer's last edge is the last term of the window
 
 When a context is killed, the scan closes the open window on both streams (its last edge carries ``run_last`` and ``win_last``) and sends the marker, so that ``bw_gather`` keeps its window count. Downstream units drop these items as belonging to a killed context. Slots of the context are freed, and the credits of beats that will not arrive are returned. ``idle[c]`` is low while a slot, the scan or an output queue holds work of context ``c``, and while either response queue holds any beat.
 
@@ -142,14 +147,14 @@ Scan states
      - take the oldest ready slot
    * - ``S_HUB``, ``S_HUB2``
      - hub piece: read the last row and decide the self edge
-   * - ``S_SLOAD``, ``S_SRANK``, ``S_SSTAT``
+   * - ``S_SORT``
      - sampled: load a column's slots, write them at their ranks, write its state
    * - ``S_INIT``
      - one pass over the columns, one column per cycle
    * - ``S_MIN1``, ``S_MIN2``
-     - smallest effective head
-   * - ``S_WIN``, ``S_MASK``, ``S_FIRST``
-     - open the window, mark its columns, read the first column state
+     - find the smallest effective head and open the window there (only ``S_MIN2`` after a window, because ``S_WEND`` takes the first step)
+   * - ``S_MASK``, ``S_FIRST``
+     - mark the window's columns, read the first column state
    * - ``S_COL``, ``S_EDGE``
      - stream the runs of the marked columns
    * - ``S_WEND``
@@ -164,28 +169,52 @@ Scan states
 Throughput
 ----------
 
-The unit figures come from ``make bench-unit_edge`` (tests ``test_throughput`` and ``test_sparse_wide``) with ready sinks and a fixed 170-cycle memory. They are measurements, not targets.
+Every figure below comes from ``make bench-unit_edge`` with a fixed 170-cycle memory.
+
+Within a window, edges leave at four per cycle: every transfer but the last of a window carries four edges, and transfers follow each other without a gap. ``test_window_rate`` fails if a window without backpressure takes more transfers than ``ceil(terms / 4)`` or more cycles than transfers.
+
+Over a work unit, the cost is set by these parts:
 
 .. list-table::
    :header-rows: 1
 
-   * - Case
-     - Cycles per term
-   * - 2,048 vertices, 0 to 8 in-edges each, self loops, INT8 flen_in 128 (``H`` = 1,024)
-     - 1.52
-   * - the same at flen_in 500 (``H`` = 256)
-     - 1.39
-   * - 1,024 columns of degree 4 over 2^20 rows, BF16 flen_in 1,024 (``H`` = 64, 3,278 windows)
-     - 7.99
+   * - Part
+     - Cost
+   * - start of a work unit
+     - the column pass, one cycle per column plus a few, which does not overlap the previous work unit
+   * - start of a window
+     - about eight cycles (smallest head, mask, first column, close), measured on the sparse case
+   * - run of a column
+     - one cycle for its first term, then one cycle per four terms
+   * - rows
+     - one per cycle on ``m_row_*``, and a window's edges wait for its last row
 
-A scan that visits every column in every window would take about 3.3 million cycles for the last case. The remaining cost per work unit is the column pass (one cycle per column) and about six cycles per window, on top of one cycle per term. A run also costs one more cycle when it ends while an output queue is full, and on sampled layers.
+On dense work units the rows are the bound, because ``m_row_*`` takes one row per transfer and the edges of a window follow its last row. On sparse work units the window starts are the bound.
 
-The requirements' port-utilization target (2,048 vertices of in-degree 8, INT8 flen 128, a fixed 170-cycle memory) is measured by ``make bench-top_targets`` (test ``test_port_utilization``). It reads 0.210 against the target of 0.85, which is a known failure. The layer reads 9,525 beats over 22,698 aggregation cycles. The feature rows are reused across each interval, so 9,525 beats is about what the layer needs. The layer has 18,432 terms and ``bw_gather`` sends at most one edge per cycle, so even a scan without overhead would leave the figure near 0.26.
+.. list-table::
+   :header-rows: 1
+
+   * - Case (test)
+     - Result
+   * - 2,048 vertices, 0 to 16 in-edges each, self loops, INT8 flen_in 128, ``H`` = 2,048, five work units (``test_window_rate``, ready sinks)
+     - 18,123 terms and 8,294 window rows in 11,627 cycles, 4.00 terms per cycle inside windows, 0.51 cycles per term from the first to the last marker
+   * - the same with both output streams ready 80% of cycles
+     - 13,506 cycles, 3.21 terms per cycle inside windows, 0.59 cycles per term between markers
+   * - 2,048 vertices, 0 to 8 in-edges each, flen_in 128 (``test_throughput``)
+     - 10,093 terms in 8,826 cycles, 0.87 cycles per term
+   * - the same at flen_in 500, ``H`` = 256
+     - 13,131 cycles, 1.30 cycles per term
+   * - 1,024 columns of degree 4 over 2^20 rows, BF16 flen_in 1,024, ``H`` = 128, 2,758 windows (``test_sparse_wide``)
+     - 28,580 cycles, 6.98 cycles per term
+   * - the same, from the first edge to the marker (``test_sparse_rate``)
+     - 26,152 cycles against a limit of 1,126, a known failure
+
+``test_window_rate`` fails above 0.75 cycles per term between the markers without backpressure. The dense case has 0.46 rows per term, so the row stream alone allows no better than 0.46 cycles per term. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 23, because each window costs about eight cycles and this case has 2,758 windows of one or two terms.
 
 Tests
 -----
 
-``make bench-unit_edge`` runs the unit bench from a random initial state, with ``dv/checkers/bw_edge_checker.sv`` bound. Expected streams come from ``dv/units/edge/edgeorder.py``, an implementation of the window and ordering rules written from the interface specification, and are compared edge by edge, flag by flag and window by window.
+``make bench-unit_edge`` runs the unit bench from a random initial state, with ``dv/checkers/bw_edge_checker.sv`` bound. Expected streams come from ``dv/units/edge/edgeorder.py``, an implementation of the window and ordering rules written from the interface specification. The bench splits every transfer into its edges, checks that a transfer carries one to four edges (a marker none), and compares the edges with the model edge by edge, flag by flag and window by window. An edge that ends a window inside a transfer shows up as a missing ``win_last``.
 
 .. list-table::
    :header-rows: 1
@@ -202,8 +231,12 @@ Tests
      - three hubs cut into pieces, one with five edges from its own row
    * - ``test_faults``
      - ``ROW_RANGE``, ``ROW_ORDER`` and both ``SLICE`` ends with their addresses, the kill that follows, then another context
+   * - ``test_window_rate``
+     - four terms per cycle inside windows and the dense rate, with and without backpressure on both output streams
    * - ``test_throughput``, ``test_sparse_wide``
-     - the figures above
+     - the figures above, with every edge and row checked
+   * - ``test_sparse_rate``
+     - the sparse stream rate, a known failure
    * - ``test_reset_mid_traffic``
      - reset with reads and windows in flight, the memory reset with it, a work unit taken in the first cycle after reset
    * - ``test_kill_in_flight``
@@ -211,14 +244,16 @@ Tests
    * - ``test_sampled``
      - sampled MEAN with self loops over 8 slots, a quarter of them empty and one vertex with none filled, then 64 slots over 40 rows so that rows repeat, then a filled slot at ``nv``
 
-The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row not sent in its window, a run that is out of row order or ends inside a window, a self edge away from its own row, a marker without a work unit, a read across 128 bytes and a response queue overflow.
+The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row not sent in its window, a run that is out of row order or ends inside a window, a self edge away from its own row, a transfer of no edge or more than four (a marker of any), a transfer that changes while it waits, a marker without a work unit, a read across 128 bytes and a response queue overflow. It walks the lanes of a transfer in order.
 
 Not done
 --------
 
-* A hub piece of a sampled layer (possible only when ``WU_CAP`` is below ``samples + 1``) is sorted within the piece alone, so terms are not in row order across pieces.
-* The rank of a sampled slot is computed in one cycle from 64 comparisons and a two-level count, likely the longest path of the unit. Neither unit has been timed by the project flow.
-* The first term of the next column is decided from the column state RAM output, through the window compare and the ``H``-bit bitmap lookup, in one cycle. This path is longer than the one of a term inside a run and has not been timed either.
-* The column pass of the next work unit does not overlap the windows of the current one. The column pass reads the rowidx and coef RAMs, which the windows read in nearly every cycle, so an overlap needs a second read port on both RAMs as well as a second column state RAM and a second set of head registers. In the port-utilization case the column passes take about one cycle in ten of the aggregation span, estimated from one cycle per column.
+* The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the smallest column head, at about eight cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would remove the per-window cost. It is not built.
+* The column pass of the next work unit does not overlap the windows of the current one. It reads the rowidx and coef RAMs, which the runs read in nearly every cycle, so an overlap needs another read port on both RAMs, a second column state RAM and a second set of head registers. On the dense case the column passes take 2,063 of 11,627 cycles.
+* The first term of each column run goes out alone, because only the column state of the next column is read ahead. A run of nine terms therefore takes three cycles.
+* ``m_row_*`` carries one row per transfer. On the requirements' port-utilization graph each work unit is one window of about 1,660 distinct rows and 3,600 terms, so no edge unit can feed more than about 2.2 terms per cycle to ``bw_gather``.
+* A hub piece of a sampled layer (possible only when ``WU_CAP`` is below ``samples + 1``) is sorted within the piece alone, so terms are not in row order across pieces. ``bw_cmd`` raises the cap of a sampled layer to ``samples + 1``.
+* The rank of a sampled slot is computed in one cycle from 64 comparisons and a two-level count. The choice of the four lanes goes from the rowidx RAM output through four comparisons, the self-edge placement and the bitmap lookups to the next read address in one cycle. Neither path has been timed by the project flow.
 * The fetch of a slot starts only when the previous slot has issued all its reads, and at most 64 beats are outstanding, which covers about 0.37 beats per cycle at a 170-cycle round trip.
 * The slot RAMs have depths that are not powers of two. Synthesis lint warns that a read could pass their end, which the addressing never does.

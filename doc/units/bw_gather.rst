@@ -6,7 +6,32 @@ The gather unit keeps source feature rows in the 512 KB input buffer and sends e
 Buffer geometry
 ---------------
 
-The buffer holds 8,192 beats of 64 bytes. It is divided into ``N`` slots of ``R + 1`` beats, where ``R = ceil(flen_in * esize / 64)`` and ``N`` is the largest power of two with ``N * (R + 1) <= 8192``. Row ``r`` is kept in slot ``r mod N``, starting at beat ``slot * (R + 1)``, exactly as it lies in memory, so a row that starts inside a beat takes up to ``R + 1`` beats. ``bw_edge`` uses windows of ``H = N / 2`` rows, so the rows of one window never share a slot.
+The buffer holds 8,192 beats of 64 bytes. A row of ``L = flen_in * esize`` bytes covers ``R = ceil(L / 64)`` beats. The buffer is divided into ``N`` slots of ``S`` beats, where ``S`` is ``R`` when ``L`` is a multiple of 64 and ``R + 1`` otherwise, and ``N`` is the largest power of two with ``N * S <= 8192``, at most 4,096. Row ``r`` is kept in slot ``r mod N``, starting at beat ``slot * S``, exactly as it lies in memory. A row whose length is a multiple of 64 bytes starts on a beat, because ``x_in`` is 128-byte aligned, and any other row can start inside a beat and take ``R + 1`` beats. ``bw_edge`` uses windows of ``H = N / 2`` rows, so the rows of one window never share a slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``S``
+     - 1 to 2
+     - 3 to 4
+     - 5 to 8
+     - 9 to 16
+     - 17 to 32
+     - 33
+   * - ``N``
+     - 4,096
+     - 2,048
+     - 1,024
+     - 512
+     - 256
+     - 128
+   * - ``H``
+     - 2,048
+     - 1,024
+     - 512
+     - 256
+     - 128
+     - 64
 
 The geometry is the same for the whole buffer. A row whose layer has another ``R`` waits at the head of the row stage until every window in flight has retired and no fill is outstanding. Then the geometry changes and every valid bit clears in the same cycle.
 

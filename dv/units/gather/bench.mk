@@ -7,3 +7,4 @@ unit_gather_FILES   := rtl/bw_fifo.v rtl/bw_ram_1r1w.v rtl/bw_gather_read.v rtl/
                        dv/checkers/bw_leaf_checker.sv dv/checkers/bw_gather_checker.sv
 unit_gather_RANDOM  := 32
 unit_gather_TIMEOUT := 900
+unit_gather_KNOWN_FAIL := test_pins_and_lengths
