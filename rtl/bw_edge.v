@@ -67,7 +67,7 @@ module bw_edge (
 
   localparam NSLOT   = `BW_EDGE_SLOTS;
   localparam SLOT_W  = 3;
-  localparam CREDITS = 64;
+  localparam CREDITS = 128;
   localparam CREDIT_W  = 7;
   localparam BEAT_W  = 9;
   localparam CNT_W   = 10;

@@ -15,6 +15,7 @@ AGG_SUM, AGG_SUM_COEF, AGG_MEAN = 0, 1, 2
 FAULT_ROW_RANGE, FAULT_ROW_ORDER, FAULT_SLICE = 0x08, 0x09, 0x0A
 WATCHDOG = 400_000
 LANES = 4
+CREDITS = 128
 # Rates stated in the unit document
 DENSE_CYCLES_PER_TERM = 0.75
 SPARSE_STREAM_CYCLES = 4096 // LANES + 4096 // (LANES * 10)
@@ -881,7 +882,7 @@ async def test_kill_in_flight(dut):
         await RisingEdge(dut.clk)
     await ReadOnly()
     assert int(dut.idle.value) == 0xFF, f"idle {int(dut.idle.value):02x} after the kill"
-    assert int(dut.credit_reg.value) == 64, f"{int(dut.credit_reg.value)} of 64 read credits back"
+    assert int(dut.credit_reg.value) == CREDITS, f"{int(dut.credit_reg.value)} of {CREDITS} read credits back"
     cocotb.log.info("every context idle and every credit back")
     kept_edges = [e for e in bench.edges if info_ctx(e["info"]) == 4]
     kept_rows = [r for r in bench.rows if info_ctx(r[2]) == 4]
