@@ -301,8 +301,13 @@ module bw_edge_scan (
   wire              release_fifo_ready;
   wire [`BW_NCTX-1:0] out_busy;
 
-  wire out_ready   = edge_fifo_ready && release_fifo_ready && row_fifo_ready;
-  wire group_ready = (edge_room >= held_count_reg) && release_fifo_ready && row_fifo_ready;
+  // A marker that found the queues full waits here, so the next work unit can start its column pass
+  reg                  marker_pending_reg;
+  reg [`BW_CTX_W-1:0]  marker_ctx_reg;
+
+  wire marker_ready = edge_fifo_ready && release_fifo_ready && row_fifo_ready;
+  wire out_ready    = marker_ready && !marker_pending_reg;
+  wire group_ready  = (edge_room >= held_count_reg) && release_fifo_ready && row_fifo_ready && !marker_pending_reg;
 
   bw_edge_out u_out (
     .clk               (clk),
@@ -347,7 +352,7 @@ module bw_edge_scan (
   );
 
   assign s_start_ready = rst_n && (state_reg == S_IDLE) && info_fifo_ready;
-  assign done          = (state_reg == S_MARK && out_ready) ||
+  assign done          = (state_reg == S_MARK && (out_ready || !marker_pending_reg)) ||
                          (state_reg == S_ABORT && out_ready && !held_edge_valid_reg);
   wire [1:0] held_last = held_count_reg[1:0] - 2'd1;
   assign done_slot     = slot_reg;
@@ -369,7 +374,8 @@ module bw_edge_scan (
   wire        self_ok      = self_pend_reg && (col_vertex25 <= window_end_reg) &&
                              (!real_ok || ({8'd0, col_vertex} <= row_value));
   wire        order_bad    = have_prev_reg && (row_value < prev_row_reg);
-  wire        can_emit     = (!held_edge_valid_reg || (edge_room >= held_count_reg)) && (row_room == 3'd4);
+  wire        can_emit     = (!held_edge_valid_reg || (edge_room >= held_count_reg)) && (row_room == 3'd4) &&
+                             !marker_pending_reg;
 
   wire [15:0] self_coef = coef_on ? selfcoef_reg :
                           (agg == `BW_AGG_SUM) ? info_reg[`BW_D_SELF_WEIGHT] : 16'd0;
@@ -487,6 +493,27 @@ module bw_edge_scan (
 
   wire        self_taken  = |(lane_take & lane_self);
   wire [12:0] cursor_next = cursor_reg + {10'd0, real_count};
+
+  // A run whose end shows inside this group closes now, so the next column starts next cycle
+  wire        self_left = self_pend_reg && !self_taken;
+  wire [31:0] stop_row  = cand_row[real_count[1:0]];
+  wire [15:0] stop_coef = cand_coef[real_count[1:0]];
+  wire        run_spent = (run_left <= {10'd0, real_count});
+  wire        run_done  = emit_any && !sampled && !(self_left && (col_vertex25 <= window_end_reg)) &&
+                          (run_spent || (!real_count[2] && (stop_row > {7'd0, window_end_reg}) &&
+                                         (stop_row < {8'd0, nv})));
+  wire [24:0] done_real = run_spent ? NONE : {1'b0, stop_row[23:0]};
+  wire [24:0] done_head = (self_left && (col_vertex25 < done_real)) ? col_vertex25 : done_real;
+  wire [1:0]  emit_last = emit_count[1:0] - 2'd1;
+
+  reg [LANES*ITEM_W-1:0] emit_closed;
+  always @* begin
+    emit_closed = emit_group;
+    if (run_done) begin
+      emit_closed[emit_last * ITEM_W + 3] = 1'b1;
+      emit_closed[emit_last * ITEM_W + 1] = run_spent && !self_left;
+    end
+  end
 
   // Column pass of a work unit with colptr
   wire init_self = self_loop && (!hub || hub_self_reg);
@@ -607,6 +634,9 @@ module bw_edge_scan (
       head_wdata = sort_head_wdata;
     end else if (run_end) begin
       head_we = 1'b1;
+    end else if (run_done) begin
+      head_we    = 1'b1;
+      head_wdata = done_head;
     end
   end
 
@@ -614,7 +644,7 @@ module bw_edge_scan (
   wire        next_any;
   wire [9:0]  next_col;
   wire        next_take = next_any && ((state_reg == S_FIRST) || (state_reg == S_COL) ||
-                                       (run_end && next_valid_reg));
+                                       ((run_end || run_done) && next_valid_reg));
 
   bw_edge_heads u_heads (
     .clk        (clk),
@@ -701,6 +731,16 @@ module bw_edge_scan (
             coef_re   = 1'b1;
             sorted_re = sampled;
           end
+          if (run_done) begin
+            col_we       = 1'b1;
+            col_waddr    = col_reg;
+            col_wdata    = {stop_coef, selfcoef_reg, 1'b1, self_left, stop_row[23:0], cursor_end_reg, cursor_next};
+            rowidx_re    = next_valid_reg && (column_cursor != column_end);
+            rowidx_raddr = rowidx_beat(slot_reg, rowidx_off[5:0], column_cursor);
+            coef_re      = next_valid_reg && (column_cursor != column_end);
+            coef_raddr   = half_beat(slot_reg, 1'b0, coef_off[5:0], column_cursor);
+            col_re       = next_valid_reg && next_any;
+          end
         end else if (!killed && !self_ok && !real_ok && !(have_real && !row_in_range)) begin
           col_we    = 1'b1;
           col_waddr = col_reg;
@@ -764,6 +804,18 @@ module bw_edge_scan (
       default: begin
       end
     endcase
+
+    // Send a waiting marker ahead of anything of the next work unit
+    if (marker_pending_reg) begin
+      edge_push         = marker_ready;
+      edge_push_count   = 3'd1;
+      edge_push_items   = {{((LANES-1)*ITEM_W){1'b0}}, 1'b1, {(ITEM_W-1){1'b0}}};
+      row_push          = marker_ready;
+      row_push_count    = 3'd1;
+      row_push_items    = {{((LANES-1)*26){1'b0}}, 1'b1, 25'd0};
+      release_push      = marker_ready;
+      release_push_item = {1'b0, 13'd1};
+    end
   end
 
   wire edge_pushed = edge_push && (edge_room >= edge_push_count);
@@ -776,11 +828,17 @@ module bw_edge_scan (
       win_count_reg   <= 13'd0;
       fault_valid_reg <= 1'b0;
       self_done_reg   <= {`BW_NCTX{1'b0}};
+      marker_pending_reg <= 1'b0;
     end else begin
       fault_valid_reg <= 1'b0;
       self_done_reg   <= self_done_reg & ~ctx_kill;
 
-      if (edge_pushed && (state_reg != S_WEND) && (state_reg != S_MARK) && (state_reg != S_ABORT)) begin
+      if (marker_pending_reg && marker_ready) begin
+        marker_pending_reg <= 1'b0;
+      end
+
+      if (edge_pushed && !marker_pending_reg && (state_reg != S_WEND) && (state_reg != S_MARK) &&
+          (state_reg != S_ABORT)) begin
         win_count_reg <= win_count_reg + {10'd0, edge_push_count};
       end
 
@@ -894,7 +952,7 @@ module bw_edge_scan (
           end else if (self_ok || real_ok) begin
             if (can_emit && !killed) begin
               held_edge_valid_reg <= 1'b1;
-              held_edges_reg      <= emit_group;
+              held_edges_reg      <= emit_closed;
               held_count_reg      <= emit_count;
               run_first_reg  <= 1'b0;
               started_reg    <= 1'b1;
@@ -916,6 +974,26 @@ module bw_edge_scan (
                 prev_row_reg    <= emit_last_row;
                 rowidx_lane_reg <= rowidx_off[5:2] + cursor_next[3:0];
                 coef_lane_reg   <= coef_off[5:1] + cursor_next[4:0];
+              end
+
+              // Enter the prefetched column, or close the window
+              if (run_done && next_valid_reg) begin
+                col_reg         <= next_col_reg;
+                cursor_reg      <= column_cursor;
+                cursor_end_reg  <= column_end;
+                self_pend_reg   <= column_self;
+                started_reg     <= column_started;
+                selfcoef_reg    <= column_selfcoef;
+                run_first_reg   <= 1'b1;
+                have_prev_reg   <= 1'b0;
+                rowidx_lane_reg <= rowidx_off[5:2] + column_cursor[3:0];
+                coef_lane_reg   <= coef_off[5:1] + column_cursor[4:0];
+                next_valid_reg  <= next_any;
+                if (next_any) begin
+                  next_col_reg <= next_col;
+                end
+              end else if (run_done) begin
+                state_reg <= S_WEND;
               end
             end
           end else begin
@@ -981,6 +1059,10 @@ module bw_edge_scan (
         S_MARK: begin
           if (out_ready) begin
             state_reg <= S_IDLE;
+          end else if (!marker_pending_reg) begin
+            marker_pending_reg <= 1'b1;
+            marker_ctx_reg     <= ctx;
+            state_reg          <= S_IDLE;
           end
         end
 
@@ -1021,6 +1103,9 @@ module bw_edge_scan (
     busy_next = out_busy;
     if (state_reg != S_IDLE) begin
       busy_next[ctx] = 1'b1;
+    end
+    if (marker_pending_reg) begin
+      busy_next[marker_ctx_reg] = 1'b1;
     end
   end
 
