@@ -10,8 +10,9 @@ module bw_edge_heads (
     input  wire [9:0]  head_waddr,
     input  wire [24:0] head_wdata,
 
-    // Smallest head, valid the cycle after min_step
+    // Smallest head, valid the cycle after min_step, of the heads above window_end when min_above
     input  wire        min_step,
+    input  wire        min_above,
     output wire [24:0] min_value,
 
     // Columns with a head inside the window, taken in ascending order
@@ -31,6 +32,14 @@ module bw_edge_heads (
   reg [24:0]   group_min_reg [0:31];
   reg [1023:0] active_reg;
 
+  // Heads at or below the window end leave the search while the window is marked
+  reg [1023:0] below;
+  always @* begin
+    for (i = 0; i < 1024; i = i + 1) begin
+      below[i] = (head_reg[i * 25 +: 25] <= window_end);
+    end
+  end
+
   // Smallest head in two registered steps, each a five-level tree over 32 values
   reg [24:0] group_min [0:31];
   reg [24:0] group_tree [1:63];
@@ -38,7 +47,7 @@ module bw_edge_heads (
   always @* begin
     for (i = 0; i < 32; i = i + 1) begin
       for (k = 0; k < 32; k = k + 1) begin
-        group_tree[32 + k] = head_reg[(i * 32 + k) * 25 +: 25];
+        group_tree[32 + k] = (min_above && below[i * 32 + k]) ? NONE : head_reg[(i * 32 + k) * 25 +: 25];
       end
       for (k = 31; k >= 1; k = k - 1) begin
         group_tree[k] = (group_tree[2 * k + 1] < group_tree[2 * k]) ? group_tree[2 * k + 1] : group_tree[2 * k];
@@ -97,7 +106,7 @@ module bw_edge_heads (
     end
     if (mask) begin
       for (i = 0; i < 1024; i = i + 1) begin
-        active_reg[i] <= (head_reg[i * 25 +: 25] <= window_end);
+        active_reg[i] <= below[i];
       end
     end else if (take) begin
       active_reg[next_col] <= 1'b0;

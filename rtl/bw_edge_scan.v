@@ -260,6 +260,8 @@ module bw_edge_scan (
   reg [24:0] window_start_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [24:0] window_end_reg;
+  reg [24:0] above_min_reg;
+  reg [24:0] window_min_reg;
   reg [9:0]  col_reg;
   reg [9:0]  next_col_reg;
   reg        next_valid_reg;
@@ -641,6 +643,7 @@ module bw_edge_scan (
   end
 
   wire [24:0] all_min;
+  wire [24:0] next_start = (window_min_reg < above_min_reg) ? window_min_reg : above_min_reg;
   wire        next_any;
   wire [9:0]  next_col;
   wire        next_take = next_any && ((state_reg == S_FIRST) || (state_reg == S_COL) ||
@@ -652,7 +655,8 @@ module bw_edge_scan (
     .head_we    (head_we),
     .head_waddr (head_waddr),
     .head_wdata (head_wdata),
-    .min_step   ((state_reg == S_MIN1) || (state_reg == S_WEND)),
+    .min_step   ((state_reg == S_MIN1) || (state_reg == S_MASK)),
+    .min_above  (state_reg == S_MASK),
     .min_value  (all_min),
     .mask       (state_reg == S_MASK),
     .window_end (window_end_reg),
@@ -837,6 +841,11 @@ module bw_edge_scan (
         marker_pending_reg <= 1'b0;
       end
 
+      // Track the smallest new head of the window's columns
+      if (head_we && (state_reg == S_EDGE) && (head_wdata < window_min_reg)) begin
+        window_min_reg <= head_wdata;
+      end
+
       if (edge_pushed && !marker_pending_reg && (state_reg != S_WEND) && (state_reg != S_MARK) &&
           (state_reg != S_ABORT)) begin
         win_count_reg <= win_count_reg + {10'd0, edge_push_count};
@@ -908,9 +917,11 @@ module bw_edge_scan (
 
         // Mark the columns with a term in the window
         S_MASK: begin
-          state_reg <= S_FIRST;
+          window_min_reg <= NONE;
+          state_reg      <= S_FIRST;
         end
         S_FIRST: begin
+          above_min_reg <= all_min;
           if (next_any) begin
             next_col_reg          <= next_col;
             state_reg            <= S_COL;
@@ -1047,12 +1058,20 @@ module bw_edge_scan (
         end
 
         // Close the window and release its edges
+        // Close the window and open the next one at the smaller of the two minima
         S_WEND: begin
           if (group_ready) begin
             held_edge_valid_reg <= 1'b0;
             held_row_valid_reg <= 1'b0;
             win_count_reg  <= 13'd0;
-            state_reg      <= S_MIN2;
+            if (next_start == NONE) begin
+              state_reg <= S_MARK;
+            end else begin
+              window_start_reg <= next_start;
+              window_end_reg   <= next_start + {13'd0, height} - 25'd1;
+              seen_reg         <= 2048'd0;
+              state_reg        <= S_MASK;
+            end
           end
         end
 
