@@ -19,7 +19,7 @@ Failing tests and missed targets
    * - ``top_targets.test_port_utilization``
      - The target is 85% of aggregation cycles and the measured figure is 21.0%. Rows are reused within an interval, so the layer needs only about 9,525 beats, and the gather unit passes at most one edge per cycle, so the ports idle while the lanes work. The second review estimates a ceiling near 78% with one INT8 element per lane per cycle.
    * - ``unit_edge.test_sparse_rate``
-     - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 26,152 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at about eight cycles each and this work unit has 2,758 windows. The sort of each work unit's edges by source row that would remove the per-window cost is not built.
+     - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 15,121 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at about five cycles each and this work unit has 2,758 windows. The sort of each work unit's edges by source row that would remove the per-window cost is not built.
    * - ``unit_gather.test_pins_and_lengths``
      - The bench takes its slot count from the window height of ``dv/units/edge/edgeorder.py``, which follows the new input-buffer geometry (a slot stride of ``R`` beats for rows whose length is a multiple of 64 bytes). bw_gather still uses ``R + 1`` beats for every row, so for such rows it has half the slots that the bench expects and fetches more rows (3,433 against 3,428).
    * - ``top_targets.test_fairness_share``
@@ -56,9 +56,8 @@ Weaknesses
 
 * bw_agg holds about 181,000 flip-flops, mostly the row accumulators.
 * The scheduler's in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination is not limited, and the victim test passes with a margin of 8% (2.02 against 2.2).
-* The column pass of bw_edge does not overlap the previous work unit. On the dense case of ``unit_edge.test_window_rate`` the column passes take 2,063 of 11,627 cycles.
-* bw_edge sends the first term of each column run alone, then four terms per cycle, so a run of nine terms takes three cycles.
-* ``m_row_*`` carries one row per transfer and a window's edges follow its last row. On the requirements' port-utilization graph a work unit holds about 2.2 terms per distinct row, so the row stream limits bw_edge to about 2.2 terms per cycle there. ``unit_edge.test_window_rate`` measures 0.51 cycles per term against a row bound of 0.46.
+* The column pass of bw_edge does not overlap the previous work unit. On the dense case of ``unit_edge.test_window_rate`` the column passes take 2,063 of 9,916 cycles.
+* ``m_row_*`` carries one row per transfer and a window's edges follow its last row. On the requirements' port-utilization graph a work unit holds about 2.2 terms per distinct row, so the row stream limits bw_edge to about 2.2 terms per cycle there. In ``unit_edge.test_window_rate`` the 8,294 window rows take 8,294 of the layer's 9,916 cycles.
 * The path that picks the four lanes of a bw_edge run, from the rowidx RAM output through the row compares, the self-edge placement and the dedup bitmap to the next read address, has not been timed.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
 * The wait-bound proof of the scheduler leaves out debt, retire corrections, kills and layer ends. The window proof of bw_mpu is bounded at depth 8, for one lane and for the unit.

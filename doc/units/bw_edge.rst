@@ -38,7 +38,7 @@ For each slot the unit reads four ranges of the graph window through lane ``BW_R
      - ``sampled``, in place of all the others
      - 264 (the rowidx RAM)
 
-The read tag holds the slot (bits 15..13), the range (bits 12..11) and the beat within the range (bits 10..0). Beats of both ports go into one queue per port, and the queue heads are written into four 512-bit RAMs, one per range, two beats per cycle when the heads belong to different ranges. A range never takes two beats in one cycle, so the even and odd banks of the rowidx and coef RAMs need one write port each. The eight slots take 512 beats each, which is the 256 KB edge buffer. At most 64 beats may be requested and not yet written, so neither queue can overflow although the responses have no backpressure. A slot is ready for the scan when every requested beat is written.
+The read tag holds the slot (bits 15..13), the range (bits 12..11) and the beat within the range (bits 10..0). Beats of both ports go into one queue per port, and the queue heads are written into four 512-bit RAMs, one per range, two beats per cycle when the heads belong to different ranges. A range never takes two beats in one cycle, so the even and odd banks of the rowidx and coef RAMs need one write port each. The eight slots take 512 beats each, which is the 256 KB edge buffer. At most 128 beats may be requested and not yet written, so neither 128-beat queue can overflow although the responses have no backpressure. A slot is ready for the scan when every requested beat is written.
 
 An error response is not written. The read tracker faults the context, and the slot waits for the kill.
 
@@ -97,10 +97,10 @@ The scan first passes over the work unit's columns once. For each column it read
 
 Each window then runs these steps:
 
-1. The smallest effective head over all columns is found in two registered steps of 32. This is the window start, so empty rows are skipped (sliding). If no column has a term left, the work unit ends.
+1. The window starts at the smallest effective head over all columns, so empty rows are skipped (sliding). For the first window of a work unit it is found in two registered steps of 32. For every later window it is the smaller of two values kept during the window before: the smallest head above that window's end, taken from the same tree while the window's columns are marked, and the smallest new head written by a column of that window when its run closed. If no column has a term left, the work unit ends.
 2. The window covers ``start`` to ``start + H - 1``. Every column whose effective head lies in the window is marked in a 1,024-bit mask. Pulling the end back to the last row with an edge (shrinking) does not change which terms fall inside, so the unit does not compute it.
-3. The marked columns are taken in ascending order through a two-level priority encoder. While a column's run streams, the state of the next marked column is read. The state holds the row and coefficient of the column's next edge, so the first term of the next column is sent in the cycle the current run ends.
-4. After that first term, a run takes up to four terms per cycle. The rowidx and coef RAMs return the beat that holds the cursor and the beat after it, so the next four edges of the column are always at hand. A lane is taken while its edge lies in the column's range and the window, its row is below ``nv`` and not below the row of the lane before it. The self edge goes in front of the first real edge whose row is at or above its own vertex, and the real edges behind it move up one lane. A lane whose row fails a check stops the group, and the next cycle reports the fault on that edge as lane 0, so every edge ahead of the bad one is sent and none behind it.
+3. The marked columns are taken in ascending order through a two-level priority encoder. While a column's run streams, the state of the next marked column is read. The state holds the row and coefficient of the column's next edge.
+4. A run takes up to four terms per cycle. The rowidx and coef RAMs return the beat that holds the cursor and the beat after it, so the next four edges of the column are always at hand. A lane is taken while its edge lies in the column's range and the window, its row is below ``nv`` and not below the row of the lane before it. The self edge goes in front of the first real edge whose row is at or above its own vertex, and the real edges behind it move up one lane. A lane whose row fails a check stops the group, and the next cycle reports the fault on that edge as lane 0, so every edge ahead of the bad one is sent and none behind it. When the edge after the group lies past the window or the column has no edge left, and the self edge is not still due in the window, the run closes in the same cycle: the last lane gets ``run_last``, the column state and head are written back, and the next marked column starts in the next cycle with reads at its own cursor. Otherwise the run closes in the next cycle, which also sends the first term of the next column from its state.
 5. A row is new when its bit in an ``H``-bit bitmap of the window is clear and it differs from the row of the lane before it. Rows of one column are sorted, so a row repeated inside a group always sits in neighbouring lanes. Up to four new rows per cycle are queued for ``m_row_*``.
 6. At the end of the window the last row carries ``m_row_win_last`` and the last edge ``m_edge_win_last``.
 
@@ -115,7 +115,7 @@ Output streams
 
 The scan hands over up to four edges and up to four rows per cycle. Item ``k`` of each stream is kept in lane ``k mod 4`` of four queues, so four neighbouring items can be written and read in one cycle. The edge queues hold 1,024 items each and the row queues 512 each. Rows go out one per transfer on ``m_row_*``. The rows of a work unit end with an internal end item, which is dropped at the queue head and moves the row info to the next work unit, so that the info is kept once per work unit and not once per row.
 
-Edges are released a window at a time, once the last row of that window has been taken on ``m_row_*``. This keeps every row ahead of the edges that use it, and a window of up to ``WU_CAP`` terms always fits. A transfer is formed from the released queue heads into a transfer register, which is loaded only while it is empty or taken, so a transfer on ``m_edge_*`` never changes while it waits. A transfer holds up to four consecutive edges and stops after an edge with ``win_last``, so it never spans two windows or two work units. A marker follows the last window of every work unit, also when the work unit has no terms, and goes out alone with ``m_edge_count`` 0. The edge info comes from a 4-entry queue that advances with the marker.
+Edges are released a window at a time, once the last row of that window has been taken on ``m_row_*``. This keeps every row ahead of the edges that use it, and a window of up to ``WU_CAP`` terms always fits. A transfer is formed from the released queue heads into a transfer register, which is loaded only while it is empty or taken, so a transfer on ``m_edge_*`` never changes while it waits. A transfer holds up to four consecutive edges and stops after an edge with ``win_last``, so it never spans two windows or two work units. A marker follows the last window of every work unit, also when the work unit has no terms, and goes out alone with ``m_edge_count`` 0. A marker that finds the queues full is held in the scan, which then frees the slot and starts the next work unit's column pass. The held marker goes into the queues before any item of the next work unit. The edge info comes from a 4-entry queue that advances with the marker.
 
 .. list-table::
    :header-rows: 1
@@ -152,15 +152,15 @@ Scan states
    * - ``S_INIT``
      - one pass over the columns, one column per cycle
    * - ``S_MIN1``, ``S_MIN2``
-     - find the smallest effective head and open the window there (only ``S_MIN2`` after a window, because ``S_WEND`` takes the first step)
+     - find the smallest effective head and open the first window of the work unit there
    * - ``S_MASK``, ``S_FIRST``
      - mark the window's columns, read the first column state
    * - ``S_COL``, ``S_EDGE``
      - stream the runs of the marked columns
    * - ``S_WEND``
-     - close the window and release its edges
+     - close the window, release its edges and open the next window
    * - ``S_MARK``
-     - send the marker and free the slot
+     - send the marker, or hold it when the queues are full, and free the slot
    * - ``S_FAULT``
      - wait for the kill after a fault
    * - ``S_ABORT``
@@ -169,7 +169,7 @@ Scan states
 Throughput
 ----------
 
-Every figure below comes from ``make bench-unit_edge`` with a fixed 170-cycle memory.
+Every figure below comes from ``make bench-unit_edge`` with a fixed 170-cycle memory and at most 128 graph beats in flight.
 
 Within a window, edges leave at four per cycle: every transfer but the last of a window carries four edges, and transfers follow each other without a gap. ``test_window_rate`` fails if a window without backpressure takes more transfers than ``ceil(terms / 4)`` or more cycles than transfers.
 
@@ -181,11 +181,11 @@ Over a work unit, the cost is set by these parts:
    * - Part
      - Cost
    * - start of a work unit
-     - the column pass, one cycle per column plus a few, which does not overlap the previous work unit
+     - the column pass, one cycle per column plus a few, which does not overlap the previous work unit, and two cycles for the first smallest head
    * - start of a window
-     - about eight cycles (smallest head, mask, first column, close), measured on the sparse case
+     - four cycles (close, mask, first column, its state) before the first term
    * - run of a column
-     - one cycle for its first term, then one cycle per four terms
+     - one cycle per four terms, and one more when its end is not visible in its last group
    * - rows
      - one per cycle on ``m_row_*``, and a window's edges wait for its last row
 
@@ -197,19 +197,19 @@ On dense work units the rows are the bound, because ``m_row_*`` takes one row pe
    * - Case (test)
      - Result
    * - 2,048 vertices, 0 to 16 in-edges each, self loops, INT8 flen_in 128, ``H`` = 2,048, five work units (``test_window_rate``, ready sinks)
-     - 18,123 terms and 8,294 window rows in 11,627 cycles, 4.00 terms per cycle inside windows, 0.51 cycles per term from the first to the last marker
+     - 18,123 terms and 8,294 window rows in 9,916 cycles, 4.00 terms per cycle inside windows, 0.42 cycles per term from the first to the last marker, 2,063 cycles of column passes
    * - the same with both output streams ready 80% of cycles
-     - 13,506 cycles, 3.21 terms per cycle inside windows, 0.59 cycles per term between markers
+     - 12,031 cycles, 3.22 terms per cycle inside windows, 0.53 cycles per term between markers
    * - 2,048 vertices, 0 to 8 in-edges each, flen_in 128 (``test_throughput``)
-     - 10,093 terms in 8,826 cycles, 0.87 cycles per term
+     - 10,093 terms in 7,263 cycles, 0.72 cycles per term
    * - the same at flen_in 500, ``H`` = 256
-     - 13,131 cycles, 1.30 cycles per term
+     - 10,396 cycles, 1.03 cycles per term
    * - 1,024 columns of degree 4 over 2^20 rows, BF16 flen_in 1,024, ``H`` = 128, 2,758 windows (``test_sparse_wide``)
-     - 28,580 cycles, 6.98 cycles per term
+     - 16,919 cycles, 4.13 cycles per term
    * - the same, from the first edge to the marker (``test_sparse_rate``)
-     - 26,152 cycles against a limit of 1,126, a known failure
+     - 1,798 cycles to the first edge, then 15,121 cycles against a limit of 1,126, a known failure
 
-``test_window_rate`` fails above 0.75 cycles per term between the markers without backpressure. The dense case has 0.46 rows per term, so the row stream alone allows no better than 0.46 cycles per term. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 23, because each window costs about eight cycles and this case has 2,758 windows of one or two terms.
+``test_window_rate`` fails above 0.5 cycles per term between the markers without backpressure. Its layer has 8,294 window rows, so the row stream alone needs 8,294 of its 9,916 cycles. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 13, because each window costs about five cycles and this case has 2,758 windows of one or two terms.
 
 Tests
 -----
@@ -240,7 +240,7 @@ Tests
    * - ``test_reset_mid_traffic``
      - reset with reads and windows in flight, the memory reset with it, a work unit taken in the first cycle after reset
    * - ``test_kill_in_flight``
-     - two contexts killed with reads outstanding, one of them after error responses, while a third runs on, then every context idle with all 64 read credits back and the killed context reopened
+     - two contexts killed with reads outstanding, one of them after error responses, while a third runs on, then every context idle with all 128 read credits back and the killed context reopened
    * - ``test_sampled``
      - sampled MEAN with self loops over 8 slots, a quarter of them empty and one vertex with none filled, then 64 slots over 40 rows so that rows repeat, then a filled slot at ``nv``
 
@@ -249,11 +249,11 @@ The checker fails a row sent twice in a window, an edge ahead of its window's ro
 Not done
 --------
 
-* The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the smallest column head, at about eight cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would remove the per-window cost. It is not built.
-* The column pass of the next work unit does not overlap the windows of the current one. It reads the rowidx and coef RAMs, which the runs read in nearly every cycle, so an overlap needs another read port on both RAMs, a second column state RAM and a second set of head registers. On the dense case the column passes take 2,063 of 11,627 cycles.
-* The first term of each column run goes out alone, because only the column state of the next column is read ahead. A run of nine terms therefore takes three cycles.
+* The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at about five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would remove the per-window cost. It is not built.
+* The column pass of the next work unit does not overlap the windows of the current one. It reads the rowidx and coef RAMs, which the runs read in nearly every cycle, so an overlap needs another read port on both RAMs, a second column state RAM and a second set of head registers. On the dense case the column passes take 2,063 of 9,916 cycles.
+* A run whose end is not visible in its last group (its last edge on lane 3) costs one more cycle, which carries only the first term of the next column.
 * ``m_row_*`` carries one row per transfer. On the requirements' port-utilization graph each work unit is one window of about 1,660 distinct rows and 3,600 terms, so no edge unit can feed more than about 2.2 terms per cycle to ``bw_gather``.
 * A hub piece of a sampled layer (possible only when ``WU_CAP`` is below ``samples + 1``) is sorted within the piece alone, so terms are not in row order across pieces. ``bw_cmd`` raises the cap of a sampled layer to ``samples + 1``.
 * The rank of a sampled slot is computed in one cycle from 64 comparisons and a two-level count. The choice of the four lanes goes from the rowidx RAM output through four comparisons, the self-edge placement and the bitmap lookups to the next read address in one cycle. Neither path has been timed by the project flow.
-* The fetch of a slot starts only when the previous slot has issued all its reads, and at most 64 beats are outstanding, which covers about 0.37 beats per cycle at a 170-cycle round trip.
+* The fetch of a slot starts only when the previous slot has issued all its reads, and at most 128 beats are outstanding, which covers about 0.75 beats per cycle at a 170-cycle round trip. The response queues are 128 beats deep to match.
 * The slot RAMs have depths that are not powers of two. Synthesis lint warns that a read could pass their end, which the addressing never does.
