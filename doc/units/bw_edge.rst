@@ -214,7 +214,7 @@ On dense work units the rows are the bound, because ``m_row_*`` takes one row pe
 Tests
 -----
 
-``make bench-unit_edge`` runs the unit bench from a random initial state, with ``dv/checkers/bw_edge_checker.sv`` bound. Expected streams come from ``dv/units/edge/edgeorder.py``, an implementation of the window and ordering rules written from the interface specification. The bench splits every transfer into its edges, checks that a transfer carries one to four edges (a marker none), and compares the edges with the model edge by edge, flag by flag and window by window. An edge that ends a window inside a transfer shows up as a missing ``win_last``.
+``make bench-unit_edge`` runs the unit bench from a random initial state, with ``dv/checkers/bw_edge_checker.sv`` bound. Expected streams come from ``dv/units/edge/edgeorder.py``, an implementation of the window and ordering rules written from the interface specification. The bench splits every transfer into its edges, checks that a transfer carries one to four edges (a marker carries none), and compares the edges with the model edge by edge, flag by flag and window by window. An edge that ends a window inside a transfer shows up as a missing ``win_last``.
 
 .. list-table::
    :header-rows: 1
@@ -222,7 +222,7 @@ Tests
    * - Test
      - What it covers
    * - ``test_sliding_windows``
-     - rows in three clusters, so windows slide over empty rows, at ``H`` of 1,024, 256 and 128
+     - rows in three clusters, so windows slide over empty rows, at flen_in 128, 500 and 1,024 (``H`` of 2,048, 256 and 256)
    * - ``test_gcn_layer``
      - a SUM_COEF layer with self loops on 1,500 vertices at flen_in 128 and 500
    * - ``test_empty_and_dedup``
@@ -244,16 +244,16 @@ Tests
    * - ``test_sampled``
      - sampled MEAN with self loops over 8 slots, a quarter of them empty and one vertex with none filled, then 64 slots over 40 rows so that rows repeat, then a filled slot at ``nv``
 
-The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row not sent in its window, a run that is out of row order or ends inside a window, a self edge away from its own row, a transfer of no edge or more than four (a marker of any), a transfer that changes while it waits, a marker without a work unit, a read across 128 bytes and a response queue overflow. It walks the lanes of a transfer in order.
+The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row not sent in its window, a run that is out of row order or ends inside a window, a self edge away from its own row, a transfer of no edge or of more than four, a marker that carries edges, a transfer that changes while it waits, a marker without a work unit, a read across 128 bytes and a response queue overflow. It walks the lanes of a transfer in order.
 
 Not done
 --------
 
 * The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at about five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would remove the per-window cost. It is not built.
 * The column pass of the next work unit does not overlap the windows of the current one. It reads the rowidx and coef RAMs, which the runs read in nearly every cycle, so an overlap needs another read port on both RAMs, a second column state RAM and a second set of head registers. On the dense case the column passes take 2,063 of 9,916 cycles.
-* A run whose end is not visible in its last group (its last edge on lane 3) costs one more cycle, which carries only the first term of the next column.
+* A run whose last group fills all four lanes cannot see its end, so it costs one more cycle, which carries only the first term of the next column.
 * ``m_row_*`` carries one row per transfer. On the requirements' port-utilization graph each work unit is one window of about 1,660 distinct rows and 3,600 terms, so no edge unit can feed more than about 2.2 terms per cycle to ``bw_gather``.
 * A hub piece of a sampled layer (possible only when ``WU_CAP`` is below ``samples + 1``) is sorted within the piece alone, so terms are not in row order across pieces. ``bw_cmd`` raises the cap of a sampled layer to ``samples + 1``.
-* The rank of a sampled slot is computed in one cycle from 64 comparisons and a two-level count. The choice of the four lanes goes from the rowidx RAM output through four comparisons, the self-edge placement and the bitmap lookups to the next read address in one cycle. Neither path has been timed by the project flow.
+* The rank of a sampled slot is computed in one cycle from 64 comparisons and a two-level count. The choice of the four lanes goes from the rowidx RAM output through four comparisons, the self-edge placement and the bitmap lookups to the next read address in one cycle. While a window is marked, each head is compared with the window end in front of the five-level minimum tree. None of these paths has been timed by the project flow.
 * The fetch of a slot starts only when the previous slot has issued all its reads, and at most 128 beats are outstanding, which covers about 0.75 beats per cycle at a 170-cycle round trip. The response queues are 128 beats deep to match.
 * The slot RAMs have depths that are not powers of two. Synthesis lint warns that a read could pass their end, which the addressing never does.
