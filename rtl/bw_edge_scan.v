@@ -644,6 +644,20 @@ module bw_edge_scan (
 
   wire [24:0] all_min;
   wire [24:0] next_start = (window_min_reg < above_min_reg) ? window_min_reg : above_min_reg;
+
+  // A window whose only group closes its last run goes out whole in that cycle
+  wire        fast_close  = run_done && !next_valid_reg && !held_edge_valid_reg && !held_row_valid_reg &&
+                            emit_row_any && (edge_room >= emit_count) && release_fifo_ready;
+  wire [24:0] close_start = (done_head < next_start) ? done_head : next_start;
+
+  reg [LANES*ITEM_W-1:0] emit_final;
+  reg [LANES*26-1:0]     emit_rows_final;
+  always @* begin
+    emit_final = emit_closed;
+    emit_final[emit_last * ITEM_W] = 1'b1;
+    emit_rows_final = emit_rows;
+    emit_rows_final[emit_row_count[1:0] * 26 +: 26] = {1'b0, emit_row_last, 1'b1};
+  end
   wire        next_any;
   wire [9:0]  next_col;
   wire        next_take = next_any && ((state_reg == S_FIRST) || (state_reg == S_COL) ||
@@ -744,6 +758,16 @@ module bw_edge_scan (
             coef_re      = next_valid_reg && (column_cursor != column_end);
             coef_raddr   = half_beat(slot_reg, 1'b0, coef_off[5:0], column_cursor);
             col_re       = next_valid_reg && next_any;
+          end
+          if (fast_close) begin
+            edge_push         = 1'b1;
+            edge_push_count   = emit_count;
+            edge_push_items   = emit_final;
+            row_push          = 1'b1;
+            row_push_count    = emit_row_count + 3'd1;
+            row_push_items    = emit_rows_final;
+            release_push      = 1'b1;
+            release_push_item = {1'b1, win_count_reg + {10'd0, emit_count}};
           end
         end else if (!killed && !self_ok && !real_ok && !(have_real && !row_in_range)) begin
           col_we    = 1'b1;
@@ -1005,6 +1029,21 @@ module bw_edge_scan (
                 end
               end else if (run_done) begin
                 state_reg <= S_WEND;
+              end
+
+              // Close a window of one group at once and open the next
+              if (fast_close) begin
+                held_edge_valid_reg <= 1'b0;
+                held_row_valid_reg  <= 1'b0;
+                win_count_reg       <= 13'd0;
+                if (close_start == NONE) begin
+                  state_reg <= S_MARK;
+                end else begin
+                  window_start_reg <= close_start;
+                  window_end_reg   <= close_start + {13'd0, height} - 25'd1;
+                  seen_reg         <= 2048'd0;
+                  state_reg        <= S_MASK;
+                end
               end
             end
           end else begin
