@@ -19,7 +19,7 @@ Failing tests and missed targets
    * - ``top_targets.test_port_utilization``
      - The target is 85% of aggregation cycles and the measured figure is 21.0%. Rows are reused within an interval, so the layer needs only about 9,525 beats, and the gather unit passes at most one edge per cycle, so the ports idle while the lanes work. The second review estimates a ceiling near 78% with one INT8 element per lane per cycle.
    * - ``unit_edge.test_sparse_rate``
-     - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 15,121 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at about five cycles each and this work unit has 2,758 windows. The sort of each work unit's edges by source row that would remove the per-window cost is not built.
+     - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each and this work unit has 2,758 windows. The sort of each work unit's edges by source row that would remove the per-window cost is not built.
    * - ``unit_gather.test_pins_and_lengths``
      - The bench takes its slot count from the window height of ``dv/units/edge/edgeorder.py``, which follows the new input-buffer geometry (a slot stride of ``R`` beats for rows whose length is a multiple of 64 bytes). bw_gather still uses ``R + 1`` beats for every row, so for such rows it has half the slots that the bench expects and fetches more rows (3,433 against 3,428).
    * - ``top_targets.test_fairness_share``

@@ -100,7 +100,7 @@ Each window then runs these steps:
 1. The window starts at the smallest effective head over all columns, so empty rows are skipped (sliding). For the first window of a work unit it is found in two registered steps of 32. For every later window it is the smaller of two values kept during the window before: the smallest head above that window's end, taken from the same tree while the window's columns are marked, and the smallest new head written by a column of that window when its run closed. If no column has a term left, the work unit ends.
 2. The window covers ``start`` to ``start + H - 1``. Every column whose effective head lies in the window is marked in a 1,024-bit mask. Pulling the end back to the last row with an edge (shrinking) does not change which terms fall inside, so the unit does not compute it.
 3. The marked columns are taken in ascending order through a two-level priority encoder. While a column's run streams, the state of the next marked column is read. The state holds the row and coefficient of the column's next edge.
-4. A run takes up to four terms per cycle. The rowidx and coef RAMs return the beat that holds the cursor and the beat after it, so the next four edges of the column are always at hand. A lane is taken while its edge lies in the column's range and the window, its row is below ``nv`` and not below the row of the lane before it. The self edge goes in front of the first real edge whose row is at or above its own vertex, and the real edges behind it move up one lane. A lane whose row fails a check stops the group, and the next cycle reports the fault on that edge as lane 0, so every edge ahead of the bad one is sent and none behind it. When the edge after the group lies past the window or the column has no edge left, and the self edge is not still due in the window, the run closes in the same cycle: the last lane gets ``run_last``, the column state and head are written back, and the next marked column starts in the next cycle with reads at its own cursor. Otherwise the run closes in the next cycle, which also sends the first term of the next column from its state.
+4. A run takes up to four terms per cycle. The rowidx and coef RAMs return the beat that holds the cursor and the beat after it, so the next four edges of the column are always at hand. A lane is taken while its edge lies in the column's range and the window, its row is below ``nv`` and not below the row of the lane before it. The self edge goes in front of the first real edge whose row is at or above its own vertex, and the real edges behind it move up one lane. A lane whose row fails a check stops the group, and the next cycle reports the fault on that edge as lane 0, so every edge ahead of the bad one is sent and none behind it. When the edge after the group lies past the window or the column has no edge left, and the self edge is not still due in the window, the run closes in the same cycle: the last lane gets ``run_last``, the column state and head are written back, and the next marked column starts in the next cycle with reads at its own cursor. If that group is the whole window, the window closes in the same cycle too and the next one opens. Otherwise the run closes in the next cycle, which also sends the first term of the next column from its state.
 5. A row is new when its bit in an ``H``-bit bitmap of the window is clear and it differs from the row of the lane before it. Rows of one column are sorted, so a row repeated inside a group always sits in neighbouring lanes. Up to four new rows per cycle are queued for ``m_row_*``.
 6. At the end of the window the last row carries ``m_row_win_last`` and the last edge ``m_edge_win_last``.
 
@@ -183,7 +183,7 @@ Over a work unit, the cost is set by these parts:
    * - start of a work unit
      - the column pass, one cycle per column plus a few, which does not overlap the previous work unit, and two cycles for the first smallest head
    * - start of a window
-     - four cycles (close, mask, first column, its state) before the first term
+     - three cycles (mask, first column, its state) before the first term, and one more to close the window unless its only group closes it
    * - run of a column
      - one cycle per four terms, and one more when its end is not visible in its last group
    * - rows
@@ -205,11 +205,11 @@ On dense work units the rows are the bound, because ``m_row_*`` takes one row pe
    * - the same at flen_in 500, ``H`` = 256
      - 10,396 cycles, 1.03 cycles per term
    * - 1,024 columns of degree 4 over 2^20 rows, BF16 flen_in 1,024, ``H`` = 128, 2,758 windows (``test_sparse_wide``)
-     - 16,919 cycles, 4.13 cycles per term
+     - 15,236 cycles, 3.72 cycles per term
    * - the same, from the first edge to the marker (``test_sparse_rate``)
-     - 1,798 cycles to the first edge, then 15,121 cycles against a limit of 1,126, a known failure
+     - 1,798 cycles to the first edge, then 13,438 cycles against a limit of 1,126, a known failure
 
-``test_window_rate`` fails above 0.5 cycles per term between the markers without backpressure. Its layer has 8,294 window rows, so the row stream alone needs 8,294 of its 9,916 cycles. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 13, because each window costs about five cycles and this case has 2,758 windows of one or two terms.
+``test_window_rate`` fails above 0.5 cycles per term between the markers without backpressure. Its layer has 8,294 window rows, so the row stream alone needs 8,294 of its 9,916 cycles. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 12, because each window costs four to five cycles and this case has 2,758 windows of one or two terms.
 
 Tests
 -----
@@ -249,7 +249,7 @@ The checker fails a row sent twice in a window, an edge ahead of its window's ro
 Not done
 --------
 
-* The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at about five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would remove the per-window cost. It is not built.
+* The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at four to five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would remove the per-window cost. It is not built.
 * The column pass of the next work unit does not overlap the windows of the current one. It reads the rowidx and coef RAMs, which the runs read in nearly every cycle, so an overlap needs another read port on both RAMs, a second column state RAM and a second set of head registers. On the dense case the column passes take 2,063 of 9,916 cycles.
 * A run whose last group fills all four lanes cannot see its end, so it costs one more cycle, which carries only the first term of the next column.
 * ``m_row_*`` carries one row per transfer. On the requirements' port-utilization graph each work unit is one window of about 1,660 distinct rows and 3,600 terms, so no edge unit can feed more than about 2.2 terms per cycle to ``bw_gather``.
