@@ -31,6 +31,8 @@ Failing tests and missed targets
      - The mix contains BF16 layers and chains, which fail as above. The contexts that only fault or abort are checked too, and the test reports every context that differs. The four seeds of ``top_long.test_random_feature_mix_seeds`` (outside ``make test``) fail the same way, and in each of them the faulted and the aborted context match the model.
    * - ``top_targets.test_port_utilization``
      - The target is 85% of aggregation cycles and the measured figure is 21.0%. Rows are reused within an interval, so the layer needs only about 9,525 beats, and the gather unit passes at most one edge per cycle, so the ports idle while the lanes work. The second review estimates a ceiling near 78% with one INT8 element per lane per cycle.
+   * - ``unit_edge.test_sparse_rate``
+     - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each and this work unit has 2,758 windows. The sort of each work unit's edges by source row that would remove the per-window cost is not built.
    * - ``top_targets.test_fairness_share``
      - The target is 5% of each weight share over 40,000 cycles, counted in edges on the dispatch handshake of bw_cmd. The worst measured error is 7.4%, for a weight-1 context (0.0579 against 0.0625), and another weight-1 context is 5.8% off. At ``WU_CAP`` 64 a weight-1 context gets about 22 work units in the window, so one work unit is 4.4% of its share. The edges fetched at the ports give 7.5%.
    * - ``top_isolation.test_victim_wide_aggressor``
@@ -102,6 +104,9 @@ Weaknesses
 * In the top level, bw_edge still sends one edge per transfer, on lane 0 of the gather unit's four-lane input, so every beat holds one term there.
 * The scheduler's in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination is not limited, and the victim test passes with a margin of 14% (1.89 against 2.2).
 * The column pass of bw_edge does not overlap the previous work unit, and bw_edge takes about 1.5 cycles per term.
+* The column pass of bw_edge does not overlap the previous work unit. On the dense case of ``unit_edge.test_window_rate`` the column passes take 2,063 of 9,916 cycles.
+* ``m_row_*`` carries one row per transfer and a window's edges follow its last row. On the requirements' port-utilization graph a work unit holds about 2.2 terms per distinct row, so the row stream limits bw_edge to about 2.2 terms per cycle there. In ``unit_edge.test_window_rate`` the 8,294 window rows take 8,294 of the layer's 9,916 cycles.
+* The path that picks the four lanes of a bw_edge run, from the rowidx RAM output through the row compares, the self-edge placement and the dedup bitmap to the next read address, has not been timed.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
 * The wait-bound proof of the scheduler covers kills, layer ends and read reservation only to depth 10; the unbounded proof ties them off because it did not finish with them in 27 minutes. The unbounded proof took 7 minutes under ``make formal`` (all proofs 7.5 minutes) but 23 minutes in another run on a busier machine, so its run time varies widely. Both leave out retire corrections: a positive correction returns charge the engine did not use, so a context may dispatch more than one turn's credit in a round and the bound holds in engine cycles, not in charge. It proves the bound in charge only, so a read-limited turn that waits for its refill is not covered in cycles. The window proof of bw_mpu is bounded at depth 8, for one lane and for the unit.
 * Mutants m12 and m29 are waived as believed equivalent without a proof.

@@ -45,14 +45,15 @@ module bw_edge (
     output wire                                   m_edge_valid,
     input  wire                                   m_edge_ready,
     output wire                                   m_edge_marker,
-    output wire [`BW_VTX_W-1:0]                   m_edge_src,
-    output wire [`BW_VOFF_W-1:0]                  m_edge_dst,
-    output wire [15:0]                            m_edge_coef,
-    output wire                                   m_edge_self,
-    output wire                                   m_edge_run_first,
-    output wire                                   m_edge_run_last,
-    output wire                                   m_edge_dst_first,
-    output wire                                   m_edge_dst_last,
+    output wire [2:0]                             m_edge_count,
+    output wire [`BW_EDGE_LANES*`BW_VTX_W-1:0]    m_edge_src,
+    output wire [`BW_EDGE_LANES*`BW_VOFF_W-1:0]   m_edge_dst,
+    output wire [`BW_EDGE_LANES*16-1:0]           m_edge_coef,
+    output wire [`BW_EDGE_LANES-1:0]              m_edge_self,
+    output wire [`BW_EDGE_LANES-1:0]              m_edge_run_first,
+    output wire [`BW_EDGE_LANES-1:0]              m_edge_run_last,
+    output wire [`BW_EDGE_LANES-1:0]              m_edge_dst_first,
+    output wire [`BW_EDGE_LANES-1:0]              m_edge_dst_last,
     output wire                                   m_edge_win_last,
     output wire [`BW_WUI_W-1:0]                   m_edge_info,
 
@@ -66,7 +67,7 @@ module bw_edge (
 
   localparam NSLOT   = `BW_EDGE_SLOTS;
   localparam SLOT_W  = 3;
-  localparam CREDITS = 64;
+  localparam CREDITS = 128;
   localparam CREDIT_W  = 7;
   localparam BEAT_W  = 9;
   localparam CNT_W   = 10;
@@ -315,6 +316,8 @@ module bw_edge (
   wire                  region_re    [0:3];
   wire [11:0]           region_raddr [0:3];
   wire [`BW_DATA_W-1:0] region_rdata [0:3];
+  wire [`BW_DATA_W-1:0] rowidx_next_rdata;
+  wire [`BW_DATA_W-1:0] coef_next_rdata;
 
   bw_ram_1r1w #(
     .WIDTH (`BW_DATA_W),
@@ -329,30 +332,32 @@ module bw_edge (
     .wdata (region_wdata[0])
   );
 
-  bw_ram_1r1w #(
+  bw_edge_pair #(
     .WIDTH (`BW_DATA_W),
     .DEPTH (NSLOT * ROWIDX_BEATS)
   ) u_rowidx_ram (
-    .clk   (clk),
-    .re    (region_re[1]),
-    .raddr (region_raddr[1]),
-    .rdata (region_rdata[1]),
-    .we    (region_we[1]),
-    .waddr (region_waddr[1]),
-    .wdata (region_wdata[1])
+    .clk        (clk),
+    .re         (region_re[1]),
+    .raddr      (region_raddr[1]),
+    .rdata      (region_rdata[1]),
+    .rdata_next (rowidx_next_rdata),
+    .we         (region_we[1]),
+    .waddr      (region_waddr[1]),
+    .wdata      (region_wdata[1])
   );
 
-  bw_ram_1r1w #(
+  bw_edge_pair #(
     .WIDTH (`BW_DATA_W),
     .DEPTH (NSLOT * COEF_BEATS)
   ) u_coef_ram (
-    .clk   (clk),
-    .re    (region_re[2]),
-    .raddr (region_raddr[2][10:0]),
-    .rdata (region_rdata[2]),
-    .we    (region_we[2]),
-    .waddr (region_waddr[2][10:0]),
-    .wdata (region_wdata[2])
+    .clk        (clk),
+    .re         (region_re[2]),
+    .raddr      (region_raddr[2][10:0]),
+    .rdata      (region_rdata[2]),
+    .rdata_next (coef_next_rdata),
+    .we         (region_we[2]),
+    .waddr      (region_waddr[2][10:0]),
+    .wdata      (region_wdata[2])
   );
 
   bw_ram_1r1w #(
@@ -396,9 +401,11 @@ module bw_edge (
     .rowidx_re        (region_re[1]),
     .rowidx_raddr     (region_raddr[1]),
     .rowidx_rdata     (region_rdata[1]),
+    .rowidx_next_rdata (rowidx_next_rdata),
     .coef_re          (region_re[2]),
     .coef_raddr       (region_raddr[2]),
     .coef_rdata       (region_rdata[2]),
+    .coef_next_rdata  (coef_next_rdata),
     .self_re          (region_re[3]),
     .self_raddr       (region_raddr[3]),
     .self_rdata       (region_rdata[3]),
@@ -410,6 +417,7 @@ module bw_edge (
     .m_edge_valid     (m_edge_valid),
     .m_edge_ready     (m_edge_ready),
     .m_edge_marker    (m_edge_marker),
+    .m_edge_count     (m_edge_count),
     .m_edge_src       (m_edge_src),
     .m_edge_dst       (m_edge_dst),
     .m_edge_coef      (m_edge_coef),

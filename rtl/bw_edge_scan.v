@@ -23,9 +23,11 @@ module bw_edge_scan (
     output reg                                    rowidx_re,
     output reg  [11:0]                            rowidx_raddr,
     input  wire [`BW_DATA_W-1:0]                  rowidx_rdata,
+    input  wire [`BW_DATA_W-1:0]                  rowidx_next_rdata,
     output reg                                    coef_re,
     output reg  [11:0]                            coef_raddr,
     input  wire [`BW_DATA_W-1:0]                  coef_rdata,
+    input  wire [`BW_DATA_W-1:0]                  coef_next_rdata,
     output reg                                    self_re,
     output reg  [11:0]                            self_raddr,
     input  wire [`BW_DATA_W-1:0]                  self_rdata,
@@ -39,14 +41,15 @@ module bw_edge_scan (
     output wire                                   m_edge_valid,
     input  wire                                   m_edge_ready,
     output wire                                   m_edge_marker,
-    output wire [`BW_VTX_W-1:0]                   m_edge_src,
-    output wire [`BW_VOFF_W-1:0]                  m_edge_dst,
-    output wire [15:0]                            m_edge_coef,
-    output wire                                   m_edge_self,
-    output wire                                   m_edge_run_first,
-    output wire                                   m_edge_run_last,
-    output wire                                   m_edge_dst_first,
-    output wire                                   m_edge_dst_last,
+    output wire [2:0]                             m_edge_count,
+    output wire [`BW_EDGE_LANES*`BW_VTX_W-1:0]    m_edge_src,
+    output wire [`BW_EDGE_LANES*`BW_VOFF_W-1:0]   m_edge_dst,
+    output wire [`BW_EDGE_LANES*16-1:0]           m_edge_coef,
+    output wire [`BW_EDGE_LANES-1:0]              m_edge_self,
+    output wire [`BW_EDGE_LANES-1:0]              m_edge_run_first,
+    output wire [`BW_EDGE_LANES-1:0]              m_edge_run_last,
+    output wire [`BW_EDGE_LANES-1:0]              m_edge_dst_first,
+    output wire [`BW_EDGE_LANES-1:0]              m_edge_dst_last,
     output wire                                   m_edge_win_last,
     output wire [`BW_WUI_W-1:0]                   m_edge_info,
 
@@ -63,6 +66,7 @@ module bw_edge_scan (
   localparam SELF_BEATS   = 40;
 
   localparam ITEM_W     = 57;
+  localparam LANES      = `BW_EDGE_LANES;
   localparam STATE_W    = 84;
   localparam [24:0] NONE = 25'h1FF_FFFF;
 
@@ -70,7 +74,6 @@ module bw_edge_scan (
   localparam S_HUB   = 5'd1;
   localparam S_HUB2  = 5'd2;
   localparam S_INIT  = 5'd3;
-  localparam S_WIN   = 5'd4;
   localparam S_COL   = 5'd5;
   localparam S_EDGE  = 5'd6;
   localparam S_WEND  = 5'd7;
@@ -86,7 +89,10 @@ module bw_edge_scan (
 
   reg [4:0]           state_reg;
   reg [2:0]           slot_reg;
+  // The scan reads only some fields of the info
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [`BW_WUI_W-1:0] info_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Work unit fields, of which only low offset bits address the regions
   /* verilator lint_off UNUSEDSIGNAL */
@@ -116,7 +122,7 @@ module bw_edge_scan (
 
   // Window height from the input-buffer geometry
   wire [11:0] row_bytes = info_reg[`BW_D_FMT] ? {info_reg[`BW_D_FLEN_IN], 1'b0} : {1'b0, info_reg[`BW_D_FLEN_IN]};
-  wire [6:0]  slot_beats = {1'b0, row_bytes[11:6]} + ((row_bytes[5:0] != 6'd0) ? 7'd2 : 7'd1);
+  wire [6:0]  slot_beats = {1'b0, row_bytes[11:6]} + ((row_bytes[5:0] != 6'd0) ? 7'd2 : 7'd0);
   reg  [11:0] height;
   always @* begin
     if (slot_beats <= 7'd2) begin
@@ -249,12 +255,13 @@ module bw_edge_scan (
   reg        hub_self_reg;
   reg [`BW_NCTX-1:0] self_done_reg;
 
-  reg [24:0] min_reg;
   // The dedup bitmap needs only the low bits of the window start
   /* verilator lint_off UNUSEDSIGNAL */
   reg [24:0] window_start_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [24:0] window_end_reg;
+  reg [24:0] above_min_reg;
+  reg [24:0] window_min_reg;
   reg [9:0]  col_reg;
   reg [9:0]  next_col_reg;
   reg        next_valid_reg;
@@ -268,8 +275,9 @@ module bw_edge_scan (
   reg [31:0] prev_row_reg;
   reg [2047:0] seen_reg;
 
-  reg              held_edge_valid_reg;
-  reg [ITEM_W-1:0] held_edge_reg;
+  reg                    held_edge_valid_reg;
+  reg [LANES*ITEM_W-1:0] held_edges_reg;
+  reg [2:0]              held_count_reg;
   reg              held_row_valid_reg;
   reg [23:0]       held_row_reg;
   reg [12:0]       win_count_reg;
@@ -280,32 +288,46 @@ module bw_edge_scan (
 
   // Output queues
   wire              edge_fifo_ready;
+  wire [2:0]        edge_room;
+  wire [2:0]        row_room;
   reg               edge_push;
-  reg  [ITEM_W-1:0] edge_push_item;
+  reg  [2:0]        edge_push_count;
+  reg  [LANES*ITEM_W-1:0] edge_push_items;
   wire              row_fifo_ready;
   reg               row_push;
-  reg  [24:0]       row_push_item;
+  reg  [2:0]        row_push_count;
+  reg  [LANES*26-1:0] row_push_items;
   wire              info_fifo_ready;
   reg               release_push;
   reg  [13:0]       release_push_item;
   wire              release_fifo_ready;
   wire [`BW_NCTX-1:0] out_busy;
 
-  wire out_ready = edge_fifo_ready && release_fifo_ready;
+  // A marker that found the queues full waits here, so the next work unit can start its column pass
+  reg                  marker_pending_reg;
+  reg [`BW_CTX_W-1:0]  marker_ctx_reg;
+
+  wire marker_ready = edge_fifo_ready && release_fifo_ready && row_fifo_ready;
+  wire out_ready    = marker_ready && !marker_pending_reg;
+  wire group_ready  = (edge_room >= held_count_reg) && release_fifo_ready && row_fifo_ready && !marker_pending_reg;
 
   bw_edge_out u_out (
     .clk               (clk),
     .rst_n             (rst_n),
-    .info              (info_reg),
+    .ctx               (ctx),
     .start_push        (s_start_valid && s_start_ready),
     .start_info        (s_start_info),
     .start_ready       (info_fifo_ready),
     .edge_push         (edge_push),
-    .edge_push_item    (edge_push_item),
+    .edge_push_count   (edge_push_count),
+    .edge_push_items   (edge_push_items),
     .edge_ready        (edge_fifo_ready),
+    .edge_room         (edge_room),
     .row_push          (row_push),
-    .row_push_item     (row_push_item),
+    .row_push_count    (row_push_count),
+    .row_push_items    (row_push_items),
     .row_ready         (row_fifo_ready),
+    .row_room          (row_room),
     .release_push      (release_push),
     .release_push_item (release_push_item),
     .release_ready     (release_fifo_ready),
@@ -317,6 +339,7 @@ module bw_edge_scan (
     .m_edge_valid      (m_edge_valid),
     .m_edge_ready      (m_edge_ready),
     .m_edge_marker     (m_edge_marker),
+    .m_edge_count      (m_edge_count),
     .m_edge_src        (m_edge_src),
     .m_edge_dst        (m_edge_dst),
     .m_edge_coef       (m_edge_coef),
@@ -331,14 +354,17 @@ module bw_edge_scan (
   );
 
   assign s_start_ready = rst_n && (state_reg == S_IDLE) && info_fifo_ready;
-  assign done          = (state_reg == S_MARK && out_ready) ||
+  assign done          = (state_reg == S_MARK && (out_ready || !marker_pending_reg)) ||
                          (state_reg == S_ABORT && out_ready && !held_edge_valid_reg);
+  wire [1:0] held_last = held_count_reg[1:0] - 2'd1;
   assign done_slot     = slot_reg;
 
   assign fault_valid = fault_valid_reg;
   assign fault_ctx   = ctx;
   assign fault_code  = fault_code_reg;
   assign fault_addr  = fault_addr_reg;
+
+  wire killed = ctx_kill[ctx];
 
   // Current column and edge
   wire [23:0] col_vertex   = first_v + {14'd0, col_reg};
@@ -350,18 +376,146 @@ module bw_edge_scan (
   wire        self_ok      = self_pend_reg && (col_vertex25 <= window_end_reg) &&
                              (!real_ok || ({8'd0, col_vertex} <= row_value));
   wire        order_bad    = have_prev_reg && (row_value < prev_row_reg);
-  wire        can_emit     = (!held_edge_valid_reg || edge_fifo_ready) && (!held_row_valid_reg || row_fifo_ready);
-  wire [12:0] cursor_next     = cursor_reg + 13'd1;
+  wire        can_emit     = (!held_edge_valid_reg || (edge_room >= held_count_reg)) && (row_room == 3'd4) &&
+                             !marker_pending_reg;
 
-  wire [23:0] emit_src  = self_ok ? col_vertex : row_value[23:0];
-  wire [10:0] seen_bit  = emit_src[10:0] - window_start_reg[10:0];
-  wire        seen_hit  = seen_reg[seen_bit];
   wire [15:0] self_coef = coef_on ? selfcoef_reg :
                           (agg == `BW_AGG_SUM) ? info_reg[`BW_D_SELF_WEIGHT] : 16'd0;
-  wire [15:0] emit_coef = self_ok ? self_coef : (coef_on ? coef_word : 16'd0);
   wire [9:0]  emit_dst  = col_vertex[9:0] - iv_base[9:0];
-  wire [ITEM_W-1:0] emit_item = {1'b0, emit_src, emit_dst, emit_coef, self_ok, run_first_reg,
-                                 1'b0, !started_reg, 1'b0, 1'b0};
+  wire        real_ok_first = real_ok && row_in_range && !order_bad;
+  wire        emit_any  = (state_reg == S_EDGE) && !killed && can_emit && (self_ok || real_ok_first);
+
+  // Candidate edges of the run: the next four rows, from this beat and the one after
+  wire [12:0] run_left = cursor_end_reg - cursor_reg;
+  reg  [31:0] cand_row  [0:LANES-1];
+  reg  [15:0] cand_coef [0:LANES-1];
+  reg  [LANES-1:0] cand_ok;
+  reg  [4:0]  row_lane;
+  reg  [5:0]  coef_lane;
+  reg  [2:0]  self_at;
+  integer     j;
+  always @* begin
+    cand_row[0]  = row_value;
+    cand_coef[0] = coef_on ? coef_word : 16'd0;
+    cand_ok[0]   = real_ok_first;
+    for (j = 1; j < LANES; j = j + 1) begin
+      row_lane     = {1'b0, rowidx_lane_reg} + j[4:0];
+      coef_lane    = {1'b0, coef_lane_reg} + j[5:0];
+      cand_row[j]  = row_lane[4] ? rowidx_next_rdata[row_lane[3:0] * 32 +: 32] :
+                                   rowidx_rdata[row_lane[3:0] * 32 +: 32];
+      cand_coef[j] = !coef_on ? 16'd0 :
+                     coef_lane[5] ? coef_next_rdata[coef_lane[4:0] * 16 +: 16] :
+                                    coef_rdata[coef_lane[4:0] * 16 +: 16];
+      cand_ok[j]   = cand_ok[j-1] && !sampled && (run_left > {10'd0, j[2:0]}) &&
+                     (cand_row[j] <= {7'd0, window_end_reg}) && (cand_row[j] < {8'd0, nv}) &&
+                     (cand_row[j] >= cand_row[j-1]);
+    end
+
+    // The self edge goes in front of the first real row at or above its own, or after the run
+    self_at = 3'd4;
+    for (j = LANES - 1; j >= 0; j = j - 1) begin
+      if (((j == 0) || !sampled) &&
+          ((run_left <= {10'd0, j[2:0]}) || ({8'd0, col_vertex} <= cand_row[j]))) begin
+        self_at = j[2:0];
+      end
+    end
+  end
+
+  // Lanes of this cycle, with the self edge placed among the real edges
+  wire        self_here = self_pend_reg && (col_vertex25 <= window_end_reg);
+  reg  [31:0] lane_row  [0:LANES-1];
+  reg  [15:0] lane_coef [0:LANES-1];
+  reg  [LANES-1:0] lane_self;
+  reg  [10:0] lane_bit  [0:LANES-1];
+  reg  [LANES-1:0] lane_take;
+  reg  [LANES-1:0] lane_new;
+  reg  [2:0]  emit_count;
+  reg  [2:0]  real_count;
+  reg  [31:0] emit_last_row;
+  reg  [LANES*ITEM_W-1:0] emit_group;
+  reg  [LANES*26-1:0] emit_rows;
+  reg  [2:0]  emit_row_count;
+  reg         emit_row_any;
+  reg  [23:0] emit_row_last;
+  always @* begin
+    for (j = 0; j < LANES; j = j + 1) begin
+      if (self_here && (j[2:0] == self_at)) begin
+        lane_row[j]  = {8'd0, col_vertex};
+        lane_coef[j] = self_coef;
+        lane_self[j] = 1'b1;
+        lane_take[j] = (j == 0) ? emit_any : lane_take[j-1];
+      end else if (self_here && (j[2:0] > self_at)) begin
+        lane_row[j]  = cand_row[j-1];
+        lane_coef[j] = cand_coef[j-1];
+        lane_self[j] = 1'b0;
+        lane_take[j] = lane_take[j-1] && cand_ok[j-1];
+      end else begin
+        lane_row[j]  = cand_row[j];
+        lane_coef[j] = cand_coef[j];
+        lane_self[j] = 1'b0;
+        lane_take[j] = (j == 0) ? emit_any : (lane_take[j-1] && cand_ok[j]);
+      end
+      lane_bit[j] = lane_row[j][10:0] - window_start_reg[10:0];
+      lane_new[j] = !seen_reg[lane_bit[j]] && ((j == 0) || (lane_row[j] != lane_row[j-1]));
+    end
+
+    emit_count    = 3'd0;
+    real_count    = 3'd0;
+    emit_last_row = prev_row_reg;
+    emit_group    = {LANES*ITEM_W{1'b0}};
+    for (j = 0; j < LANES; j = j + 1) begin
+      if (lane_take[j]) begin
+        emit_count = emit_count + 3'd1;
+        if (!lane_self[j]) begin
+          real_count    = real_count + 3'd1;
+          emit_last_row = lane_row[j];
+        end
+        emit_group[j * ITEM_W +: ITEM_W] = {1'b0, lane_row[j][23:0], emit_dst, lane_coef[j], lane_self[j],
+                                            (j == 0) && run_first_reg, 1'b0, (j == 0) && !started_reg,
+                                            2'b00};
+      end
+    end
+
+    // Queue every new row but the last, which waits for the window flag
+    emit_rows      = {LANES*26{1'b0}};
+    emit_row_count = 3'd0;
+    emit_row_any   = 1'b0;
+    emit_row_last  = held_row_reg;
+    for (j = 0; j < LANES; j = j + 1) begin
+      if (lane_take[j] && lane_new[j]) begin
+        if (emit_row_any || held_row_valid_reg) begin
+          emit_rows[emit_row_count[1:0] * 26 +: 26] = {1'b0, emit_row_last, 1'b0};
+          emit_row_count = emit_row_count + 3'd1;
+        end
+        emit_row_any  = 1'b1;
+        emit_row_last = lane_row[j][23:0];
+      end
+    end
+  end
+
+  wire        self_taken  = |(lane_take & lane_self);
+  wire [12:0] cursor_next = cursor_reg + {10'd0, real_count};
+
+  // A run whose end shows inside this group closes now, so the next column starts next cycle
+  wire        self_left = self_pend_reg && !self_taken;
+  wire [31:0] stop_row  = cand_row[real_count[1:0]];
+  wire [15:0] stop_coef = cand_coef[real_count[1:0]];
+  wire        run_spent = (run_left <= {10'd0, real_count});
+  wire        run_done  = emit_any && !sampled && !(self_left && (col_vertex25 <= window_end_reg)) &&
+                          (run_spent || (!real_count[2] && (stop_row > {7'd0, window_end_reg}) &&
+                                         (stop_row < {8'd0, nv})));
+  wire [24:0] done_real = run_spent ? NONE : {1'b0, stop_row[23:0]};
+  wire [24:0] done_head = (self_left && (col_vertex25 < done_real)) ? col_vertex25 : done_real;
+  wire [1:0]  emit_last = emit_count[1:0] - 2'd1;
+
+  reg [LANES*ITEM_W-1:0] emit_closed;
+  always @* begin
+    emit_closed = emit_group;
+    if (run_done) begin
+      emit_closed[emit_last * ITEM_W + 3] = 1'b1;
+      emit_closed[emit_last * ITEM_W + 1] = run_spent && !self_left;
+    end
+  end
 
   // Column pass of a work unit with colptr
   wire init_self = self_loop && (!hub || hub_self_reg);
@@ -426,7 +580,6 @@ module bw_edge_scan (
     .done         (init_done)
   );
 
-  wire killed = ctx_kill[ctx];
 
   // Effective head of every column: its next real row, or its vertex while the self edge waits
   wire [24:0] edge_real = have_real ? {1'b0, row_value[23:0]} : NONE;
@@ -456,10 +609,15 @@ module bw_edge_scan (
   wire run_switch = run_end && !killed && next_valid_reg && !sampled && can_emit &&
                     (next_self_ok || next_real_ok);
 
-  // Held edge with the flags of the run that ends
-  wire [ITEM_W-1:0] closed_edge = run_first_reg ? held_edge_reg :
-                                  {held_edge_reg[ITEM_W-1:4], 1'b1, held_edge_reg[2],
-                                   !have_real && !self_pend_reg, held_edge_reg[0]};
+  // Held edges with the flags of the run that ends on the last one
+  reg [LANES*ITEM_W-1:0] closed_edges;
+  always @* begin
+    closed_edges = held_edges_reg;
+    if (!run_first_reg) begin
+      closed_edges[held_last * ITEM_W + 3] = 1'b1;
+      closed_edges[held_last * ITEM_W + 1] = !have_real && !self_pend_reg;
+    end
+  end
 
   reg        head_we;
   reg  [9:0] head_waddr;
@@ -478,14 +636,32 @@ module bw_edge_scan (
       head_wdata = sort_head_wdata;
     end else if (run_end) begin
       head_we = 1'b1;
+    end else if (run_done) begin
+      head_we    = 1'b1;
+      head_wdata = done_head;
     end
   end
 
   wire [24:0] all_min;
+  wire [24:0] next_start = (window_min_reg < above_min_reg) ? window_min_reg : above_min_reg;
+
+  // A window whose only group closes its last run goes out whole in that cycle
+  wire        fast_close  = run_done && !next_valid_reg && !held_edge_valid_reg && !held_row_valid_reg &&
+                            emit_row_any && (edge_room >= emit_count) && release_fifo_ready;
+  wire [24:0] close_start = (done_head < next_start) ? done_head : next_start;
+
+  reg [LANES*ITEM_W-1:0] emit_final;
+  reg [LANES*26-1:0]     emit_rows_final;
+  always @* begin
+    emit_final = emit_closed;
+    emit_final[emit_last * ITEM_W] = 1'b1;
+    emit_rows_final = emit_rows;
+    emit_rows_final[emit_row_count[1:0] * 26 +: 26] = {1'b0, emit_row_last, 1'b1};
+  end
   wire        next_any;
   wire [9:0]  next_col;
   wire        next_take = next_any && ((state_reg == S_FIRST) || (state_reg == S_COL) ||
-                                       (run_end && next_valid_reg));
+                                       ((run_end || run_done) && next_valid_reg));
 
   bw_edge_heads u_heads (
     .clk        (clk),
@@ -493,7 +669,8 @@ module bw_edge_scan (
     .head_we    (head_we),
     .head_waddr (head_waddr),
     .head_wdata (head_wdata),
-    .min_step   (state_reg == S_MIN1),
+    .min_step   ((state_reg == S_MIN1) || (state_reg == S_MASK)),
+    .min_above  (state_reg == S_MASK),
     .min_value  (all_min),
     .mask       (state_reg == S_MASK),
     .window_end (window_end_reg),
@@ -517,12 +694,14 @@ module bw_edge_scan (
     col_we        = 1'b0;
     col_waddr     = init_col_waddr;
     col_wdata     = init_col_wdata;
-    edge_push      = 1'b0;
-    edge_push_item = held_edge_reg;
-    row_push       = 1'b0;
-    row_push_item  = {held_row_reg, 1'b0};
+    edge_push       = 1'b0;
+    edge_push_count = held_count_reg;
+    edge_push_items = held_edges_reg;
+    row_push        = 1'b0;
+    row_push_count  = 3'd1;
+    row_push_items  = {{((LANES-1)*26){1'b0}}, 1'b0, held_row_reg, 1'b0};
     release_push      = 1'b0;
-    release_push_item = {1'b1, win_count_reg + 13'd1};
+    release_push_item = {1'b1, win_count_reg + {10'd0, held_count_reg}};
     sorted_re         = 1'b0;
     sorted_raddr      = cursor_next[11:0];
 
@@ -560,23 +739,43 @@ module bw_edge_scan (
         col_re       = next_any;
       end
       S_EDGE: begin
-        if (!killed && can_emit && (self_ok || (real_ok && row_in_range && !order_bad))) begin
-          edge_push = held_edge_valid_reg;
-          if (!seen_hit) begin
-            row_push = held_row_valid_reg;
-          end
-          if (!self_ok && (cursor_next != cursor_end_reg)) begin
+        if (emit_any) begin
+          edge_push      = held_edge_valid_reg;
+          row_push       = (emit_row_count != 3'd0);
+          row_push_count = emit_row_count;
+          row_push_items = emit_rows;
+          if ((real_count != 3'd0) && (cursor_next != cursor_end_reg)) begin
             rowidx_re = 1'b1;
             coef_re   = 1'b1;
             sorted_re = sampled;
+          end
+          if (run_done) begin
+            col_we       = 1'b1;
+            col_waddr    = col_reg;
+            col_wdata    = {stop_coef, selfcoef_reg, 1'b1, self_left, stop_row[23:0], cursor_end_reg, cursor_next};
+            rowidx_re    = next_valid_reg && (column_cursor != column_end);
+            rowidx_raddr = rowidx_beat(slot_reg, rowidx_off[5:0], column_cursor);
+            coef_re      = next_valid_reg && (column_cursor != column_end);
+            coef_raddr   = half_beat(slot_reg, 1'b0, coef_off[5:0], column_cursor);
+            col_re       = next_valid_reg && next_any;
+          end
+          if (fast_close) begin
+            edge_push         = 1'b1;
+            edge_push_count   = emit_count;
+            edge_push_items   = emit_final;
+            row_push          = 1'b1;
+            row_push_count    = emit_row_count + 3'd1;
+            row_push_items    = emit_rows_final;
+            release_push      = 1'b1;
+            release_push_item = {1'b1, win_count_reg + {10'd0, emit_count}};
           end
         end else if (!killed && !self_ok && !real_ok && !(have_real && !row_in_range)) begin
           col_we    = 1'b1;
           col_waddr = col_reg;
           col_wdata = {coef_word, selfcoef_reg, !run_first_reg || started_reg, self_pend_reg, row_value[23:0], cursor_end_reg, cursor_reg};
           if (run_switch) begin
-            edge_push      = held_edge_valid_reg;
-            edge_push_item = closed_edge;
+            edge_push       = held_edge_valid_reg;
+            edge_push_items = closed_edges;
             if (!next_seen_hit) begin
               row_push = held_row_valid_reg;
             end
@@ -597,28 +796,35 @@ module bw_edge_scan (
         end
       end
       S_WEND: begin
-        edge_push      = out_ready && row_fifo_ready;
-        edge_push_item = {held_edge_reg[ITEM_W-1:1], 1'b1};
-        row_push       = out_ready && row_fifo_ready;
-        row_push_item  = {held_row_reg, 1'b1};
-        release_push   = out_ready && row_fifo_ready;
+        edge_push      = group_ready;
+        edge_push_items[held_last * ITEM_W] = 1'b1;
+        row_push       = group_ready;
+        row_push_items[0] = 1'b1;
+        release_push   = group_ready;
       end
       S_MARK: begin
         edge_push         = out_ready;
-        edge_push_item    = {1'b1, {(ITEM_W-1){1'b0}}};
+        edge_push_count   = 3'd1;
+        edge_push_items   = {{((LANES-1)*ITEM_W){1'b0}}, 1'b1, {(ITEM_W-1){1'b0}}};
+        row_push          = out_ready;
+        row_push_items    = {{((LANES-1)*26){1'b0}}, 1'b1, 25'd0};
         release_push      = out_ready;
         release_push_item = {1'b0, 13'd1};
       end
       S_ABORT: begin
         if (held_edge_valid_reg) begin
-          edge_push      = out_ready && row_fifo_ready;
-          edge_push_item = {held_edge_reg[ITEM_W-1:4], 1'b1, held_edge_reg[2:1], 1'b1};
-          row_push       = out_ready && row_fifo_ready;
-          row_push_item  = {held_row_reg, 1'b1};
-          release_push   = out_ready && row_fifo_ready;
+          edge_push      = group_ready;
+          edge_push_items[held_last * ITEM_W + 3] = 1'b1;
+          edge_push_items[held_last * ITEM_W]     = 1'b1;
+          row_push       = group_ready;
+          row_push_items[0] = 1'b1;
+          release_push   = group_ready;
         end else begin
           edge_push         = out_ready;
-          edge_push_item    = {1'b1, {(ITEM_W-1){1'b0}}};
+          edge_push_count   = 3'd1;
+          edge_push_items   = {{((LANES-1)*ITEM_W){1'b0}}, 1'b1, {(ITEM_W-1){1'b0}}};
+          row_push          = out_ready;
+          row_push_items    = {{((LANES-1)*26){1'b0}}, 1'b1, 25'd0};
           release_push      = out_ready;
           release_push_item = {1'b0, 13'd1};
         end
@@ -626,9 +832,21 @@ module bw_edge_scan (
       default: begin
       end
     endcase
+
+    // Send a waiting marker ahead of anything of the next work unit
+    if (marker_pending_reg) begin
+      edge_push         = marker_ready;
+      edge_push_count   = 3'd1;
+      edge_push_items   = {{((LANES-1)*ITEM_W){1'b0}}, 1'b1, {(ITEM_W-1){1'b0}}};
+      row_push          = marker_ready;
+      row_push_count    = 3'd1;
+      row_push_items    = {{((LANES-1)*26){1'b0}}, 1'b1, 25'd0};
+      release_push      = marker_ready;
+      release_push_item = {1'b0, 13'd1};
+    end
   end
 
-  wire edge_pushed = edge_push && edge_fifo_ready;
+  wire edge_pushed = edge_push && (edge_room >= edge_push_count);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -638,12 +856,23 @@ module bw_edge_scan (
       win_count_reg   <= 13'd0;
       fault_valid_reg <= 1'b0;
       self_done_reg   <= {`BW_NCTX{1'b0}};
+      marker_pending_reg <= 1'b0;
     end else begin
       fault_valid_reg <= 1'b0;
       self_done_reg   <= self_done_reg & ~ctx_kill;
 
-      if (edge_pushed && (state_reg != S_WEND) && (state_reg != S_MARK) && (state_reg != S_ABORT)) begin
-        win_count_reg <= win_count_reg + 13'd1;
+      if (marker_pending_reg && marker_ready) begin
+        marker_pending_reg <= 1'b0;
+      end
+
+      // Track the smallest new head of the window's columns
+      if (head_we && (state_reg == S_EDGE) && (head_wdata < window_min_reg)) begin
+        window_min_reg <= head_wdata;
+      end
+
+      if (edge_pushed && !marker_pending_reg && (state_reg != S_WEND) && (state_reg != S_MARK) &&
+          (state_reg != S_ABORT)) begin
+        win_count_reg <= win_count_reg + {10'd0, edge_push_count};
       end
 
       case (state_reg)
@@ -653,7 +882,6 @@ module bw_edge_scan (
             info_reg  <= s_start_info;
             state_reg <= s_start_info[`BW_D_SAMPLED] ? S_SORT :
                          s_start_info[`BW_WUI_HUB] ? S_HUB : S_INIT;
-            min_reg      <= NONE;
             hub_self_reg <= 1'b0;
           end
         end
@@ -699,28 +927,25 @@ module bw_edge_scan (
         S_MIN1: begin
           state_reg <= S_MIN2;
         end
-        S_MIN2: begin
-          min_reg   <= all_min;
-          state_reg <= S_WIN;
-        end
-
         // Start the next window at the smallest unconsumed row
-        S_WIN: begin
-          if (min_reg == NONE) begin
+        S_MIN2: begin
+          if (all_min == NONE) begin
             state_reg <= S_MARK;
           end else begin
-            window_start_reg <= min_reg;
-            window_end_reg   <= min_reg + {13'd0, height} - 25'd1;
-            seen_reg   <= 2048'd0;
-            state_reg  <= S_MASK;
+            window_start_reg <= all_min;
+            window_end_reg   <= all_min + {13'd0, height} - 25'd1;
+            seen_reg         <= 2048'd0;
+            state_reg        <= S_MASK;
           end
         end
 
         // Mark the columns with a term in the window
         S_MASK: begin
-          state_reg <= S_FIRST;
+          window_min_reg <= NONE;
+          state_reg      <= S_FIRST;
         end
         S_FIRST: begin
+          above_min_reg <= all_min;
           if (next_any) begin
             next_col_reg          <= next_col;
             state_reg            <= S_COL;
@@ -762,32 +987,74 @@ module bw_edge_scan (
           end else if (self_ok || real_ok) begin
             if (can_emit && !killed) begin
               held_edge_valid_reg <= 1'b1;
-              held_edge_reg       <= emit_item;
+              held_edges_reg      <= emit_closed;
+              held_count_reg      <= emit_count;
               run_first_reg  <= 1'b0;
               started_reg    <= 1'b1;
-              if (!seen_hit) begin
-                seen_reg[seen_bit] <= 1'b1;
-                held_row_valid_reg     <= 1'b1;
-                held_row_reg           <= emit_src;
+              for (j = 0; j < LANES; j = j + 1) begin
+                if (lane_take[j] && lane_new[j]) begin
+                  seen_reg[lane_bit[j]] <= 1'b1;
+                end
               end
-              if (self_ok) begin
+              if (emit_row_any) begin
+                held_row_valid_reg <= 1'b1;
+                held_row_reg       <= emit_row_last;
+              end
+              if (self_taken) begin
                 self_pend_reg <= 1'b0;
-              end else begin
+              end
+              if (real_count != 3'd0) begin
                 cursor_reg         <= cursor_next;
                 have_prev_reg   <= 1'b1;
-                prev_row_reg    <= row_value;
+                prev_row_reg    <= emit_last_row;
                 rowidx_lane_reg <= rowidx_off[5:2] + cursor_next[3:0];
                 coef_lane_reg   <= coef_off[5:1] + cursor_next[4:0];
+              end
+
+              // Enter the prefetched column, or close the window
+              if (run_done && next_valid_reg) begin
+                col_reg         <= next_col_reg;
+                cursor_reg      <= column_cursor;
+                cursor_end_reg  <= column_end;
+                self_pend_reg   <= column_self;
+                started_reg     <= column_started;
+                selfcoef_reg    <= column_selfcoef;
+                run_first_reg   <= 1'b1;
+                have_prev_reg   <= 1'b0;
+                rowidx_lane_reg <= rowidx_off[5:2] + column_cursor[3:0];
+                coef_lane_reg   <= coef_off[5:1] + column_cursor[4:0];
+                next_valid_reg  <= next_any;
+                if (next_any) begin
+                  next_col_reg <= next_col;
+                end
+              end else if (run_done) begin
+                state_reg <= S_WEND;
+              end
+
+              // Close a window of one group at once and open the next
+              if (fast_close) begin
+                held_edge_valid_reg <= 1'b0;
+                held_row_valid_reg  <= 1'b0;
+                win_count_reg       <= 13'd0;
+                if (close_start == NONE) begin
+                  state_reg <= S_MARK;
+                end else begin
+                  window_start_reg <= close_start;
+                  window_end_reg   <= close_start + {13'd0, height} - 25'd1;
+                  seen_reg         <= 2048'd0;
+                  state_reg        <= S_MASK;
+                end
               end
             end
           end else begin
             if (!run_first_reg) begin
-              held_edge_reg[3] <= 1'b1;
-              held_edge_reg[1] <= !have_real && !self_pend_reg;
+              held_edges_reg[held_last * ITEM_W + 3] <= 1'b1;
+              held_edges_reg[held_last * ITEM_W + 1] <= !have_real && !self_pend_reg;
             end
             if (run_switch) begin
               held_edge_valid_reg <= 1'b1;
-              held_edge_reg       <= next_item;
+              held_edges_reg      <= {{((LANES-1)*ITEM_W){1'b0}}, next_item};
+              held_count_reg      <= 3'd1;
               if (!next_seen_hit) begin
                 seen_reg[next_seen_bit] <= 1'b1;
                 held_row_valid_reg      <= 1'b1;
@@ -830,18 +1097,30 @@ module bw_edge_scan (
         end
 
         // Close the window and release its edges
+        // Close the window and open the next one at the smaller of the two minima
         S_WEND: begin
-          if (out_ready && row_fifo_ready) begin
+          if (group_ready) begin
             held_edge_valid_reg <= 1'b0;
             held_row_valid_reg <= 1'b0;
             win_count_reg  <= 13'd0;
-            state_reg      <= S_MIN1;
+            if (next_start == NONE) begin
+              state_reg <= S_MARK;
+            end else begin
+              window_start_reg <= next_start;
+              window_end_reg   <= next_start + {13'd0, height} - 25'd1;
+              seen_reg         <= 2048'd0;
+              state_reg        <= S_MASK;
+            end
           end
         end
 
         S_MARK: begin
           if (out_ready) begin
             state_reg <= S_IDLE;
+          end else if (!marker_pending_reg) begin
+            marker_pending_reg <= 1'b1;
+            marker_ctx_reg     <= ctx;
+            state_reg          <= S_IDLE;
           end
         end
 
@@ -854,7 +1133,7 @@ module bw_edge_scan (
         // Close the open window on both streams, then queue a marker for the info
         S_ABORT: begin
           if (held_edge_valid_reg) begin
-            if (out_ready && row_fifo_ready) begin
+            if (group_ready) begin
               held_edge_valid_reg <= 1'b0;
               held_row_valid_reg <= 1'b0;
               win_count_reg  <= 13'd0;
@@ -882,6 +1161,9 @@ module bw_edge_scan (
     busy_next = out_busy;
     if (state_reg != S_IDLE) begin
       busy_next[ctx] = 1'b1;
+    end
+    if (marker_pending_reg) begin
+      busy_next[marker_ctx_reg] = 1'b1;
     end
   end
 

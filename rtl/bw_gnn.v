@@ -330,28 +330,18 @@ module bw_gnn (
     wire                                   edge_valid;
     wire                                   edge_ready;
     wire                                   edge_marker;
-    wire [`BW_VTX_W-1:0]                   edge_src;
-    wire [`BW_VOFF_W-1:0]                  edge_dst;
-    wire [15:0]                            edge_coef;
-    wire                                   edge_self;
-    wire                                   edge_run_first;
-    wire                                   edge_run_last;
-    wire                                   edge_dst_first;
-    wire                                   edge_dst_last;
+    wire [2:0]                             edge_count;
+    wire [`BW_EDGE_LANES*`BW_VTX_W-1:0]    edge_src;
+    wire [`BW_EDGE_LANES*`BW_VOFF_W-1:0]   edge_dst;
+    wire [`BW_EDGE_LANES*16-1:0]           edge_coef;
+    wire [`BW_EDGE_LANES-1:0]              edge_self;
+    wire [`BW_EDGE_LANES-1:0]              edge_run_first;
+    wire [`BW_EDGE_LANES-1:0]              edge_run_last;
+    wire [`BW_EDGE_LANES-1:0]              edge_dst_first;
+    wire [`BW_EDGE_LANES-1:0]              edge_dst_last;
     wire                                   edge_win_last;
     wire [`BW_WUI_W-1:0]                   edge_info;
 
-    // Four-lane transfer to the gather unit, lane 0 only while bw_edge sends one edge at a time
-    localparam EDGE_SPARE = `BW_EDGE_LANES - 1;
-    wire [2:0]                             gather_edge_count     = edge_marker ? 3'd0 : 3'd1;
-    wire [`BW_EDGE_LANES*`BW_VTX_W-1:0]    gather_edge_src       = {{(EDGE_SPARE*`BW_VTX_W){1'b0}}, edge_src};
-    wire [`BW_EDGE_LANES*`BW_VOFF_W-1:0]   gather_edge_dst       = {{(EDGE_SPARE*`BW_VOFF_W){1'b0}}, edge_dst};
-    wire [`BW_EDGE_LANES*16-1:0]           gather_edge_coef      = {{(EDGE_SPARE*16){1'b0}}, edge_coef};
-    wire [`BW_EDGE_LANES-1:0]              gather_edge_self      = {{EDGE_SPARE{1'b0}}, edge_self};
-    wire [`BW_EDGE_LANES-1:0]              gather_edge_run_first = {{EDGE_SPARE{1'b0}}, edge_run_first};
-    wire [`BW_EDGE_LANES-1:0]              gather_edge_run_last  = {{EDGE_SPARE{1'b0}}, edge_run_last};
-    wire [`BW_EDGE_LANES-1:0]              gather_edge_dst_first = {{EDGE_SPARE{1'b0}}, edge_dst_first};
-    wire [`BW_EDGE_LANES-1:0]              gather_edge_dst_last  = {{EDGE_SPARE{1'b0}}, edge_dst_last};
 
     // Gather unit to aggregation engine
     wire                                   feat_valid;
@@ -660,6 +650,7 @@ module bw_gnn (
         .m_edge_valid     (edge_valid),
         .m_edge_ready     (edge_ready),
         .m_edge_marker    (edge_marker),
+        .m_edge_count     (edge_count),
         .m_edge_src       (edge_src),
         .m_edge_dst       (edge_dst),
         .m_edge_coef      (edge_coef),
@@ -689,15 +680,15 @@ module bw_gnn (
         .s_edge_valid      (edge_valid),
         .s_edge_ready      (edge_ready),
         .s_edge_marker     (edge_marker),
-        .s_edge_count      (gather_edge_count),
-        .s_edge_src        (gather_edge_src),
-        .s_edge_dst        (gather_edge_dst),
-        .s_edge_coef       (gather_edge_coef),
-        .s_edge_self       (gather_edge_self),
-        .s_edge_run_first  (gather_edge_run_first),
-        .s_edge_run_last   (gather_edge_run_last),
-        .s_edge_dst_first  (gather_edge_dst_first),
-        .s_edge_dst_last   (gather_edge_dst_last),
+        .s_edge_count      (edge_count),
+        .s_edge_src        (edge_src),
+        .s_edge_dst        (edge_dst),
+        .s_edge_coef       (edge_coef),
+        .s_edge_self       (edge_self),
+        .s_edge_run_first  (edge_run_first),
+        .s_edge_run_last   (edge_run_last),
+        .s_edge_dst_first  (edge_dst_first),
+        .s_edge_dst_last   (edge_dst_last),
         .s_edge_win_last   (edge_win_last),
         .s_edge_info       (edge_info),
         .m_rd_valid        (req_rd_valid[`BW_RD_GATHER]),
