@@ -69,30 +69,38 @@ bench-%: FORCE
 
 # Run one bench under Verilator with assertions and random initial values. cocotb's own
 # results check is replaced by a check that the file exists, so the status reports only a
-# build or run fault and dv/results.py counts the tests, as on the simulator.
+# build or run fault and dv/results.py counts the tests, as on the simulator. Benches with
+# the same _VERILATOR_BUILD share one model, which the first of them builds; run those
+# one after another.
 VERILATOR_JOBS     := 2
 VERILATOR_COVERAGE :=
 
+VERILATOR_DEPS     = $(wildcard rtl/*.v rtl/*.vh rtl/*.f dv/checkers/*.sv dv/checkers/*.f syn/macros/*.v) \
+                     lint/verilator.vlt
+
+verilator_model = $(if $($(1)_VERILATOR_BUILD),$(BUILD)/model-$($(1)_VERILATOR_BUILD),$(BUILD)/$(1)-verilator/sim_build)
+
 verilator-%: FORCE
 	@test -n "$($*_TOP)" || { echo "test: bench $* is not registered in dv/benches.mk"; exit 1; }
-	@rm -rf $(BUILD)/$*-verilator && mkdir -p $(BUILD)/$*-verilator
-	@echo "test: $* ($($*_TOP), $($*_MODULE)) under Verilator"
-	@rc=0; \
+	@rm -rf $(BUILD)/$*-verilator && mkdir -p $(BUILD)/$*-verilator $(call verilator_model,$*)
+	@echo "test: $* ($($*_TOP), $($*_MODULE)) under Verilator, model in $(call verilator_model,$*)"
+	@start=$$(date +%s); rc=0; \
 	COMPILE_ARGS="+incdir+rtl $(CURDIR)/lint/verilator.vlt --assert -Wno-fatal --x-assign unique --x-initial unique \
 	  $(VERILATOR_COVERAGE) \
 	  $(addprefix -G,$($*_PARAMS)) $(addprefix +define+,$($*_DEFINES)) \
 	  $(foreach f,$(filter %.f,$($*_FILES)),-f $(f))" \
 	$(call bench_env,$*,$(BUILD)/$*-verilator) \
-	timeout $(or $($*_TIMEOUT),$(BENCH_TIMEOUT)) \
+	timeout $(or $($*_VERILATOR_TIMEOUT),$($*_TIMEOUT),$(BENCH_TIMEOUT)) \
 	$(MAKE) --no-print-directory -f $(COCOTB_MAKEFILES)/Makefile.sim SIM=verilator TOPLEVEL_LANG=verilog \
 	  check_results='@test -f $$(COCOTB_RESULTS_FILE)' \
-	  SIM_BUILD=$(CURDIR)/$(BUILD)/$*-verilator/sim_build BUILD_ARGS=-j$(VERILATOR_JOBS) \
+	  SIM_BUILD=$(CURDIR)/$(call verilator_model,$*) BUILD_ARGS=-j$(VERILATOR_JOBS) \
+	  CUSTOM_COMPILE_DEPS="$(VERILATOR_DEPS)" \
 	  VERILOG_SOURCES="$(filter-out %.f,$($*_FILES))" \
 	  PLUSARGS="$($*_PLUSARGS) +verilator+rand+reset+2 +verilator+seed+$(or $($*_RANDOM),1) \
 	    $(if $(VERILATOR_COVERAGE),+verilator+coverage+file+$(CURDIR)/$(BUILD)/$*-verilator/coverage.dat)" \
 	  > $(BUILD)/$*-verilator/sim.log 2>&1 || rc=$$?; \
 	echo $$rc > $(BUILD)/$*-verilator/sim.rc; \
-	echo "test: $* under Verilator finished with status $$rc, log in $(BUILD)/$*-verilator/sim.log"
+	echo "test: $* under Verilator finished with status $$rc in $$(( $$(date +%s) - start )) s, log in $(BUILD)/$*-verilator/sim.log"
 
 # Synthesis lint of the whole design
 elab:
@@ -108,18 +116,26 @@ elab:
 	done
 	@echo "elab: passed"
 
-# Line and branch coverage of the benches under Verilator, merged and summed per unit
-COVERAGE_BENCHES := unit_host unit_mpu unit_marb unit_rob unit_cmd unit_edge unit_gather \
-                    agg pipe comb_unit post_unit
-COVERAGE_TARGET  := 90
-COVERAGE_STRICT  :=
+# Line and branch coverage under Verilator, merged and summed per unit. The unit benches run
+# two at a time beside the top-level benches, which run one after another on one model.
+COVERAGE_UNIT_BENCHES := unit_host unit_mpu unit_marb unit_rob unit_cmd unit_edge unit_gather \
+                         agg pipe comb_unit post_unit
+COVERAGE_TOP_BENCHES  := top_random top top_stress top_features top_targets
+COVERAGE_BENCHES      := $(COVERAGE_UNIT_BENCHES) $(COVERAGE_TOP_BENCHES)
+COVERAGE_TARGET       := 90
+COVERAGE_STRICT       :=
+COVERAGE_MAKE          = $(MAKE) --no-print-directory -k BUILD=$(BUILD)/coverage \
+                         VERILATOR_COVERAGE="--coverage-line"
 
 coverage:
 	@$(call tool_check,verilator_coverage)
 	@rm -rf $(BUILD)/coverage && mkdir -p $(BUILD)/coverage
-	@echo "coverage: $(COVERAGE_BENCHES) under Verilator, three at a time"
-	@$(MAKE) --no-print-directory -k -j3 BUILD=$(BUILD)/coverage VERILATOR_JOBS=1 \
-	  VERILATOR_COVERAGE="--coverage-line" $(addprefix verilator-,$(COVERAGE_BENCHES)) || true
+	@echo "coverage: $(COVERAGE_UNIT_BENCHES) two at a time, beside $(COVERAGE_TOP_BENCHES) in turn"
+	@start=$$(date +%s); \
+	{ $(COVERAGE_MAKE) -j1 VERILATOR_JOBS=2 $(addprefix verilator-,$(COVERAGE_TOP_BENCHES)) || true; } & \
+	$(COVERAGE_MAKE) -j2 VERILATOR_JOBS=1 $(addprefix verilator-,$(COVERAGE_UNIT_BENCHES)) || true; \
+	wait || true; \
+	echo "coverage: benches done in $$(( $$(date +%s) - start )) s"
 	@$(PYTHON) dv/results.py $(foreach b,$(COVERAGE_BENCHES),$(b)=$(BUILD)/coverage/$(b)-verilator) \
 	  $(call known_failures,$(COVERAGE_BENCHES),) || echo "coverage: some benches failed, see above"
 	@for b in $(COVERAGE_BENCHES); do \
@@ -128,8 +144,14 @@ coverage:
 	@verilator_coverage --write $(BUILD)/coverage/merged.dat \
 	  $(foreach b,$(COVERAGE_BENCHES),$(BUILD)/coverage/$(b)-verilator/coverage.dat)
 	@verilator_coverage --annotate-min 1 --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat
+	@echo "coverage: unit and top-level benches together"
 	@$(PYTHON) dv/coverage.py $(BUILD)/coverage/merged.dat --target $(COVERAGE_TARGET) \
 	  $(if $(COVERAGE_STRICT),--strict) | tee $(BUILD)/coverage/report.txt
+	@echo "coverage: top-level benches alone"
+	@verilator_coverage --write $(BUILD)/coverage/top.dat \
+	  $(foreach b,$(COVERAGE_TOP_BENCHES),$(BUILD)/coverage/$(b)-verilator/coverage.dat)
+	@$(PYTHON) dv/coverage.py $(BUILD)/coverage/top.dat --target $(COVERAGE_TARGET) \
+	  | tee $(BUILD)/coverage/report_top.txt || true
 
 # Proofs, three tasks at a time. A task that fails, is undecided or times out fails the target.
 FORMAL_FILES   := $(wildcard formal/*.sby)
@@ -195,8 +217,19 @@ model:
 	  test $$status -eq 0 || { echo "model: $$name failed with status $$status"; exit 1; }; \
 	done
 
+# Full-size synthesis on the PDK macros, timed at the slow corner
+SYNTH_LIST := syn/bw_gnn_macros.f
+SYNTH_SDC  := syn/bw_gnn.sdc
+
 synth:
-	@echo "synth: full-size synthesis is not set up yet (see tools/README.rst)"; exit 1
+	@$(call tool_check,$(SYNTHESIS))
+	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME does not name the flow scripts"; exit 1; }
+	@rm -rf $(BUILD)/synth && mkdir -p $(BUILD)/synth
+	@echo "synth: bw_gnn from $(SYNTH_LIST) with $(SYNTH_SDC), log in $(BUILD)/synth/synth.log"
+	@if ! $(call synth_run,bw_gnn,$(SYNTH_LIST),$(SYNTH_SDC),$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1; then \
+	  tail -n 20 $(BUILD)/synth/synth.log; echo "synth: synthesis failed"; exit 1; \
+	fi
+	@$(call synth_check,$(BUILD)/synth,$(SYNTH_SDC)) | tee $(BUILD)/synth/summary.txt
 
 pnr:
 	@echo "pnr: place and route is not set up yet (see tools/README.rst)"; exit 1
