@@ -90,10 +90,10 @@ verilator-%: FORCE
 	  $(addprefix -G,$($*_PARAMS)) $(addprefix +define+,$($*_DEFINES)) \
 	  $(foreach f,$(filter %.f,$($*_FILES)),-f $(f))" \
 	$(call bench_env,$*,$(BUILD)/$*-verilator) \
-	timeout $(or $($*_VERILATOR_TIMEOUT),$($*_TIMEOUT),$(BENCH_TIMEOUT)) \
+	timeout $(or $($*_VERILATOR_TIMEOUT),$(VERILATOR_TIMEOUT),$($*_TIMEOUT),$(BENCH_TIMEOUT)) \
 	$(MAKE) --no-print-directory -f $(COCOTB_MAKEFILES)/Makefile.sim SIM=verilator TOPLEVEL_LANG=verilog \
 	  check_results='@test -f $$(COCOTB_RESULTS_FILE)' \
-	  SIM_BUILD=$(CURDIR)/$(call verilator_model,$*) BUILD_ARGS=-j$(VERILATOR_JOBS) \
+	  SIM_BUILD=$(CURDIR)/$(call verilator_model,$*) BUILD_ARGS=-j$(or $($*_VERILATOR_JOBS),$(VERILATOR_JOBS)) \
 	  CUSTOM_COMPILE_DEPS="$(VERILATOR_DEPS)" \
 	  VERILOG_SOURCES="$(filter-out %.f,$($*_FILES))" \
 	  PLUSARGS="$($*_PLUSARGS) +verilator+rand+reset+2 +verilator+seed+$(or $($*_RANDOM),1) \
@@ -124,15 +124,16 @@ COVERAGE_TOP_BENCHES  := top_random top top_stress top_features top_targets
 COVERAGE_BENCHES      := $(COVERAGE_UNIT_BENCHES) $(COVERAGE_TOP_BENCHES)
 COVERAGE_TARGET       := 90
 COVERAGE_STRICT       :=
+COVERAGE_TIMEOUT      := 1800
 COVERAGE_MAKE          = $(MAKE) --no-print-directory -k BUILD=$(BUILD)/coverage \
-                         VERILATOR_COVERAGE="--coverage-line"
+                         VERILATOR_TIMEOUT=$(COVERAGE_TIMEOUT) VERILATOR_COVERAGE="--coverage-line"
 
 coverage:
 	@$(call tool_check,verilator_coverage)
-	@rm -rf $(BUILD)/coverage && mkdir -p $(BUILD)/coverage
+	@mkdir -p $(BUILD)/coverage && find $(BUILD)/coverage -mindepth 1 -maxdepth 1 ! -name 'model-*' -exec rm -rf {} +
 	@echo "coverage: $(COVERAGE_UNIT_BENCHES) two at a time, beside $(COVERAGE_TOP_BENCHES) in turn"
 	@start=$$(date +%s); \
-	{ $(COVERAGE_MAKE) -j1 VERILATOR_JOBS=2 $(addprefix verilator-,$(COVERAGE_TOP_BENCHES)) || true; } & \
+	{ $(COVERAGE_MAKE) -j1 $(addprefix verilator-,$(COVERAGE_TOP_BENCHES)) || true; } & \
 	$(COVERAGE_MAKE) -j2 VERILATOR_JOBS=1 $(addprefix verilator-,$(COVERAGE_UNIT_BENCHES)) || true; \
 	wait || true; \
 	echo "coverage: benches done in $$(( $$(date +%s) - start )) s"

@@ -51,3 +51,10 @@ top_long_MODULE  := test_long
 top_long_DIR     := dv/top
 top_long_FILES   := $(TOP_FILES)
 top_long_TIMEOUT := 3600
+
+# Top-level benches under Verilator share one model, and the build is counted in the time-out
+TOP_VERILATOR_BENCHES := top top_random top_stress top_features top_targets
+$(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_BUILD := top))
+$(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_TIMEOUT := 3600))
+$(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_JOBS := 4))
+VERILATOR_BENCHES += top_random

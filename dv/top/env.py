@@ -130,7 +130,7 @@ class Env:
     # Clock and reset
 
     async def start(self, first_access=False, reset_cycles=8):
-        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps").start())
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
         self._idle_inputs()
         self.dut.rst_n.value = 0
         await self.hold_reset(reset_cycles)
