@@ -55,6 +55,10 @@ foreach macro {fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$cell_libs {*}$macro_libs
 set_thread_count $threads
 
+# Buffer nets that reach many register and macro pins, such as the address of a tiled RAM,
+# because the timing reports take wires by fan-out alone and leave such nets unbuffered
+set_layout_estimate -figures {pin_trees 8}
+
 # Name the design and keep one module per unit
 set rtl_options [list -top $top]
 foreach dir $includes { lappend rtl_options -include $dir }
@@ -78,6 +82,7 @@ report_checks -path_count 20 > $out_dir/paths.rpt
 report_checks -group_count 1000000 -slack_max 0 -format end > $out_dir/violations.rpt
 foreach instance {u_host u_mpu u_marb u_rob0 u_rob1 u_cmd u_edge u_gather u_agg u_pipe u_comb u_post} {
   report_checks -to [get_cells $instance/*] -format end > $out_dir/worst_$instance.rpt
+  report_checks -to [get_cells $instance/*] > $out_dir/path_$instance.rpt
 }
 report_checks -to [all_outputs] -format end > $out_dir/worst_ports.rpt
 report_cell_usage > $out_dir/cells.rpt

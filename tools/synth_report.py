@@ -178,8 +178,8 @@ def parse_endpoints(folder):
     return worst, failing
 
 
-def parse_paths(folder):
-    path = folder / "paths.rpt"
+def parse_paths(folder, name="paths.rpt"):
+    path = folder / name
     paths = []
     for number, line in enumerate(read(path), 1):
         text = line.strip()
@@ -206,10 +206,10 @@ def parse_paths(folder):
             continue
         unparsed(path, number, line)
     if not paths:
-        raise ReportError("paths.rpt holds no path")
+        raise ReportError(f"{name} holds no path")
     for item in paths:
         if item["start"] is None:
-            raise ReportError(f"paths.rpt: path to {item['end']} has no start point")
+            raise ReportError(f"{name}: path to {item['end']} has no start point")
     return paths
 
 
@@ -242,6 +242,8 @@ def main():
         cells = parse_cells(args.folder)
         worst_by_unit, failing = parse_endpoints(args.folder)
         paths = parse_paths(args.folder)
+        for instance in INSTANCE_NAMES:
+            parse_paths(args.folder, f"path_{instance}.rpt")
         worst = parse_worst(args.folder)
     except ReportError as error:
         print(f"synth: {error}")
