@@ -21,6 +21,106 @@ Failing tests and missed targets
    * - ``top_targets.test_fairness_share``
      - The target is 5% of each weight share over 40,000 cycles and the worst measured error is 7.5%, for a weight-1 context. At ``WU_CAP`` 64 a weight-1 context gets about 22 work units in the window, so one work unit is 4.4% of its share. The unit bench's ``unit_cmd.test_fairness``, which counts dispatched edges directly, measures 2.63%.
 
+   * - Clock of 425 MHz at the slow corner (``make synth``)
+     - The worst setup slack is -351 ps at 2,353 ps, so the logic as synthesized closes at about 370 MHz, and 13,939 endpoints fail. The figure is the synthesis tool's timing before layout, with ideal clocks and wire loads by fan-out. Its own estimate of the layout, which counts the buffers and sizing that placement adds, calls the clock met by 2 ps. The failing paths are listed below with the change proposed for each.
+
+Failing paths at 425 MHz
+------------------------
+
+``make synth`` on the build with the RAMs on macros gives these groups of failing paths. Slacks are at the slow corner before layout, and each group names the worst path from its start register to its end register. No timing exception is set beyond the untimed reset, and the clock is not relaxed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 35 35
+
+   * - Unit
+     - Slack (ps)
+     - Endpoints
+     - Path
+     - Proposed fix
+   * - bw_cmd
+     - -351
+     - 224
+     - ``u_sched.turn_reg`` to ``u_sched.deficit_reg``: the deficit of the context in turn is read through an 8-way multiplexer, added to the credit, less the charge, saturated and written back by index.
+     - Hold the deficit of the context in turn in a working register loaded when the turn starts, do the arithmetic on it, and write it back when the turn ends.
+   * - bw_cmd
+     - -139
+     - 64
+     - ``u_plan.act_reg`` to ``u_plan.fetch_end_reg``: the active entry selects the operands of the end-address sum in the same cycle.
+     - Register the selected operands one cycle ahead of the sum.
+   * - bw_edge
+     - -238
+     - 793
+     - ``u_scan.u_heads.head_reg`` to ``u_scan.u_heads.group_min_reg``: the minimum over all heads is one comparator tree.
+     - Split the tree in two stages, with the group minima registered between them.
+   * - bw_edge
+     - -209 to -251
+     - 2,061
+     - ``u_rowidx_ram`` read row select (``read_row_reg``) to ``u_scan.seen_reg`` and the row FIFO pointers: the read data of the tiled macros is selected and compared for deduplication in one cycle.
+     - Register the row index read from the macros before the deduplication compare.
+   * - bw_agg
+     - -217
+     - 2,543
+     - ``g_float[].u_float.stage_b_leading_reg`` to ``sum_reg``: the normalizing shift and the rounding of the FP32 adder share its last stage.
+     - Move the normalizing shift into the second stage with a leading-zero anticipator, so the last stage only rounds.
+   * - bw_agg
+     - -173
+     - 3,858
+     - ``float_mode_reg`` to every INT8 lane ``sum_reg``: one register selects the mode of 256 lanes.
+     - Give each core its own copy of the mode register.
+   * - bw_post
+     - -189
+     - 125
+     - ``u_readout.pick_recip_reg`` and ``pick_quarter_reg`` to the partial products of ``g_mean[]`` (``hh_reg`` to ``ll_reg``): the quarter row is selected and multiplied 16 by 16 in one cycle.
+     - Register the selected quarter row, and split each product over two stages.
+   * - bw_post
+     - -136
+     - 498
+     - ``u_readout.write_addr_reg`` to ``write_data_reg``: the address compare of the read-modify-write bypass selects a whole readout row.
+     - Register the compare result one cycle early, from the merge address of the stage before.
+   * - bw_comb
+     - -182
+     - 121
+     - ``u_input.g_lane[].u_lane.shift7_reg`` to ``rounded_reg``: the last shift and the rounding add of the input scaling.
+     - Split the shift and the rounding add into two stages.
+   * - bw_comb
+     - -121 to -151
+     - 251
+     - ``u_input.g_lane[].u_lane`` multiplier stages (``mult4_reg``, ``scale_outer_reg``, ``scale_middle_reg``) to ``scale_high_reg`` and ``scaled_reg``: partial-product sums of the scaling multiply.
+     - Add one stage to the scaling multiply.
+   * - bw_comb
+     - -135
+     - 138
+     - ``u_input.u_recip.quot_reg`` to the lane products ``mean_hh_reg`` and ``mean_lh_reg``: the reciprocal reaches every lane unregistered.
+     - Register the reciprocal once per lane group before the products.
+   * - bw_rob
+     - -178
+     - 668
+     - ``u_rob0.id_rr_reg`` to ``slot_drop_reg``, ``slot_valid_reg``, ``slot_ctx_reg`` and ``id_wr_ptr_reg``: the round-robin pick over 32 IDs decodes into the slot updates in the same cycle.
+     - Compute the next pick one cycle ahead and register it.
+   * - bw_rob
+     - -124
+     - 70
+     - ``u_marb.u_port0.wq_rd_ptr_reg`` and ``u_marb.rd_held_reg`` to ``u_rob0`` and ``u_rob1`` slot state: the request path crosses from the arbiter into the slot allocation unregistered.
+     - Register the request at the input of bw_rob.
+   * - bw_gather
+     - -64
+     - 2
+     - ``r1_info_reg`` to ``r2_start_reg``: the row times the row length, plus the feature base, in one cycle.
+     - Compute the product one stage earlier.
+   * - bw_mpu
+     - -37
+     - 47
+     - ``u_edge.queue_fetch_reg`` to the window lanes ``g_rd[].u_lane``: the edge unit's request reaches the window compare without a register.
+     - Register the request at the output of bw_edge or the input of bw_mpu.
+   * - bw_host
+     - -15
+     - 2
+     - ``u_cq.g_ctx[].index_reg`` to ``g_ctx[].fault_addr_reg``: the completion index selects the fault address.
+     - Register the selected index.
+
+bw_marb and bw_pipe have no failing endpoint.
+
 Features not built
 ------------------
 
@@ -44,8 +144,8 @@ Features not built
      - The second review's case 6 is open.
    * - Sampled hub pieces
      - A sampled layer whose ``samples + 1`` exceeds ``WU_CAP`` is cut into pieces that bw_edge does not handle.
-   * - Synthesis, timing and layout of the whole block
-     - ``make synth`` and ``make pnr`` are not set up and fail with a message that says so.
+   * - Layout of the whole block
+     - ``make pnr`` is not set up and fails with a message that says so. ``make synth`` synthesizes and times the whole block, and it fails on the negative slack listed above.
 
 Weaknesses
 ----------
@@ -56,7 +156,7 @@ Weaknesses
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
 * The wait-bound proof of the scheduler leaves out debt, retire corrections, kills and layer ends. The window proof of bw_mpu is bounded at depth 8, for one lane and for the unit.
 * Mutants m12 and m29 are waived as believed equivalent without a proof.
-* Timing of the whole block at 425 MHz has not been measured. Units were synthesized alone while they were designed, which is no sign-off figure.
+* The timing of ``make synth`` is taken before layout. Hold is not timed there, so the minimum input and output delays of ``syn/bw_gnn.sdc`` are not yet checked, and the reset is left untimed until a buffer tree is built for it.
 * The memory ports use AXI ID 0 for every write burst, so write responses return in issue order.
 * A read accepted just before its context is killed still goes out on the port, and only its beats are dropped.
 * After a kill, a requester must still send every data beat of a burst that was already accepted.

@@ -16,7 +16,7 @@ Running the checks
      - every bench of ``dv/benches.mk`` on the simulator, and the benches in ``VERILATOR_BENCHES`` under Verilator
      - every test passes, except those in a bench's ``_KNOWN_FAIL``
    * - ``make coverage``
-     - the unit benches in ``COVERAGE_BENCHES`` under Verilator with ``--coverage-line``, merged with ``verilator_coverage``
+     - the unit benches in ``COVERAGE_UNIT_BENCHES`` and the top-level benches in ``COVERAGE_TOP_BENCHES`` under Verilator with ``--coverage-line``, merged with ``verilator_coverage``
      - every bench writes coverage data, and a unit below 90% is reported but fails the target only with ``COVERAGE_STRICT=1``
    * - ``make formal``
      - every task of every ``formal/*.sby``, three at a time, each within ``FORMAL_TIMEOUT`` (1,800 s)
@@ -144,7 +144,7 @@ The cover points are the corner cases that the requirements name. Each is reache
 Code coverage
 -------------
 
-``make coverage`` runs the unit benches under Verilator with ``--coverage-line``, merges the data with ``verilator_coverage --write`` and writes annotated sources to ``build/coverage/annotated``. ``dv/coverage.py`` then sums the points of each unit's files (``rtl/bw_UNIT*.v``) over every instance of their modules. A line counts as covered when every Verilator point attached to it was hit at least once. A branch is one arm of an ``if``, a ``case`` item or a ``?:`` select. Note that Verilator puts line points on procedural statements only, so a continuous assignment is counted only through the arms of its ``?:`` selects. Exclusions go in ``dv/coverage_exclusions.tsv``, one line range per row with its reason, and there are none.
+``make coverage`` runs the unit benches and the top-level benches under Verilator with ``--coverage-line``, merges the data with ``verilator_coverage --write`` and writes annotated sources to ``build/coverage/annotated``. ``dv/coverage.py`` then sums the points of each unit's files (``rtl/bw_UNIT*.v``) over every instance of their modules. A line counts as covered when every Verilator point attached to it was hit at least once. A branch is one arm of an ``if``, a ``case`` item or a ``?:`` select. Note that Verilator puts line points on procedural statements only, so a continuous assignment is counted only through the arms of its ``?:`` selects. Exclusions go in ``dv/coverage_exclusions.tsv``, one line range per row with its reason, and there are none.
 
 The figures below were measured by ``make coverage`` over the 11 unit benches. The target is 90% of lines and of branches for every unit.
 

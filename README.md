@@ -53,9 +53,11 @@ The test command is:
 make -j4 lint test elab
 ```
 
-`make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`). `make test` runs every unit and top-level cocotb bench on the simulator and one bench under Verilator, and fails on any failed test or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). The tools behind each target are listed in `tools/README.rst`.
+`make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`). `make test` runs every unit and top-level cocotb bench on the simulator, and the benches in `VERILATOR_BENCHES` (among them `top_random`) under Verilator with assertions on and random initial values. It fails on any failed test or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). The tools behind each target are listed in `tools/README.rst`.
 
-`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage of the unit benches under Verilator, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and checks that their tests catch them. `.ci/run` installs the Python packages, runs the test command, then `make formal coverage` and the mutants of every unit.
+`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and the five top-level benches together, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and checks that their tests catch them. `.ci/run` installs the Python packages, runs the test command, then `make formal coverage` and the mutants of every unit, and prints the time of each step. In CI, coverage takes only `top_random` and `top` of the top-level benches, because a Verilator model of the whole block takes many minutes to build. You run the full measure with `make coverage` outside CI.
+
+`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, takes about 30 minutes and 11 GB, and runs outside CI. `make pnr` is not set up.
 
 ## Measured results
 
@@ -67,6 +69,6 @@ make -j4 lint test elab
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test | `make test`: `top.test_abort`, `top_stress.test_quiesce_then_reset` |
 | Line and branch coverage of each unit | 90% | 95.2% or more on the unit benches | `make coverage` |
 | Mutants caught | all but two waived | 27 killed, 1 shown equivalent, 2 waived | `make mutants` |
-| Clock on ASAP7 | 425 MHz | not measured | `make synth` is not set up |
+| Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | worst setup slack -351 ps, so about 370 MHz (not met); the synthesis tool's own layout estimate calls the clock met by 2 ps | `make synth` |
 
 The tools behind each target are listed in `tools/README.rst`.
