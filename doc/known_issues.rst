@@ -150,7 +150,9 @@ Features not built
 Weaknesses
 ----------
 
-* bw_agg holds about 181,000 flip-flops, mostly the row accumulators.
+* ``make synth`` counts 632,755 flip-flops in the block, 180,785 of them in bw_agg and 277,677 in bw_comb. In bw_agg, 98,304 are the row arrays ``u_acc`` (16 copies of 8 by 512 bits) and ``u_partial`` (16 copies of 4 by 512 bits), which the RAM wrapper keeps in flip-flops because none exceeds 4,096 bits. They take about 28,700 um² of flip-flops before their multiplexers. On the platform's 128 by 64 register files they would fit in 12 macros (3,300 um²) only if the 16 cores shared deeper arrays, which the one read and one write port of a macro rules out while every core reaches its rows each cycle. As 8-row and 4-row arrays they would need 256 macros (70,400 um²), more than the flip-flops. In bw_comb, 131,072 are the accumulators and results of the processing elements, which are not RAM.
+* Verilator builds a model of the whole block in about 22 minutes on the shared 8-core host, so the longer top-level benches are left out of CI coverage.
+* Verilator reports a combinational loop (UNOPTFLAT) through ``release_now`` in ``bw_comb_input``, because its second bit reads the first. It only slows the model. Two separate wires for the two bits would remove it.
 * The scheduler's in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination is not limited, and the victim test passes with a margin of 8% (2.02 against 2.2).
 * The column pass of bw_edge does not overlap the previous work unit, and bw_edge takes about 1.5 cycles per term.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
