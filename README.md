@@ -57,7 +57,7 @@ make -j4 lint test elab
 
 `make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and the five top-level benches together, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and checks that their tests catch them. `.ci/run` installs the Python packages, runs the test command, then `make formal coverage` and the mutants of every unit, and prints the time of each step. In CI, coverage takes only `top_random` and `top` of the top-level benches, because a Verilator model of the whole block takes many minutes to build. You run the full measure with `make coverage` outside CI.
 
-`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, takes about 30 minutes and 11 GB, and runs outside CI. `make pnr` is not set up.
+`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. It took 49 minutes and 11 GB on the shared 8-core host, a third of that for the reports. `make pnr` is not set up.
 
 ## Measured results
 
