@@ -146,7 +146,7 @@ Code coverage
 
 ``make coverage`` runs the unit benches and the top-level benches under Verilator with ``--coverage-line``, merges the data with ``verilator_coverage --write`` and writes annotated sources to ``build/coverage/annotated``. ``dv/coverage.py`` then sums the points of each unit's files (``rtl/bw_UNIT*.v``) over every instance of their modules. A line counts as covered when every Verilator point attached to it was hit at least once. A branch is one arm of an ``if``, a ``case`` item or a ``?:`` select. Note that Verilator puts line points on procedural statements only, so a continuous assignment is counted only through the arms of its ``?:`` selects. Exclusions go in ``dv/coverage_exclusions.tsv``, one line range per row with its reason, and there are none.
 
-The figures below were measured by ``make coverage`` over the 11 unit benches. The target is 90% of lines and of branches for every unit.
+The figures below were measured by ``make coverage`` over the 11 unit benches and the five top-level benches together (``top_random``, ``top``, ``top_stress``, ``top_features`` and ``top_targets``). The target is 90% of lines and of branches for every unit.
 
 .. list-table::
    :header-rows: 1
@@ -157,10 +157,10 @@ The figures below were measured by ``make coverage`` over the 11 unit benches. T
      - Branches
      - Branch coverage
    * - ``bw_host``
-     - 277 of 278
-     - 99.6%
-     - 91 of 92
-     - 98.9%
+     - 278 of 278
+     - 100%
+     - 92 of 92
+     - 100%
    * - ``bw_mpu``
      - 74 of 74
      - 100%
@@ -202,7 +202,7 @@ The figures below were measured by ``make coverage`` over the 11 unit benches. T
      - 50 of 50
      - 100%
    * - ``bw_comb``
-     - 589 of 607
+     - 586 of 604
      - 97.0%
      - 224 of 226
      - 99.1%
@@ -212,7 +212,7 @@ The figures below were measured by ``make coverage`` over the 11 unit benches. T
      - 153 of 156
      - 98.1%
 
-Every unit meets the target on this measure. It is weaker than it looks for four reasons. The top-level benches are not in ``COVERAGE_BENCHES``, so the figures come from unit benches alone. Continuous assignments carry no line points. A combinational ``always`` block counts as hit when it is evaluated, whatever its result. A file that no unit bench compiles, such as a module not yet connected, has no points and does not appear in the figures. All 106 tests of the 11 benches passed under Verilator in that run.
+Every unit meets the target on this measure. The top-level benches alone also reach 90% in every unit, from 93.5% of the branches of bw_agg and 94.1% of those of bw_cmd upward, and they add only the last line and branch of bw_host to what the unit benches reach. The measure is weaker than it looks for three reasons. Continuous assignments carry no line points. A combinational ``always`` block counts as hit when it is evaluated, whatever its result. A file that no bench compiles, such as a module not yet connected, has no points and does not appear in the figures. All 142 tests of the 16 benches that ran passed under Verilator in that run, besides the five known failures of ``top_features`` and ``top_targets``. The unit benches run two at a time while the top-level benches run one after another on one shared model, and the whole run took 44 minutes on the shared 8-core host, 29 of them for the build of the shared model and ``top_random`` on it.
 
 Formal proofs
 -------------

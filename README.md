@@ -67,7 +67,7 @@ make -j4 lint test elab
 | Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 21.0% (not met) | `make test`: `top_targets.test_port_utilization` |
 | Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 2.02 times | `make test`: `top_targets.test_victim_slowdown` |
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test | `make test`: `top.test_abort`, `top_stress.test_quiesce_then_reset` |
-| Line and branch coverage of each unit | 90% | 95.2% or more on the unit benches | `make coverage` |
+| Line and branch coverage of each unit | 90% | 95.2% or more over the unit and top-level benches together (top-level benches alone: 93.5% or more) | `make coverage` |
 | Mutants caught | all but two waived | 27 killed, 1 shown equivalent, 2 waived | `make mutants` |
 | Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | worst setup slack -351 ps, so about 370 MHz (not met); the synthesis tool's own layout estimate calls the clock met by 2 ps | `make synth` |
 
