@@ -1,6 +1,4 @@
-# Synthesis of the full design at the slow corner
-#
-# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS
+# Full-size synthesis at the slow corner
 
 lassign $argv top file_list sdc_file out_dir threads
 
