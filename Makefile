@@ -70,7 +70,7 @@ bench-%: FORCE
 # Run one bench under Verilator with assertions and random initial values. cocotb's own
 # results check is replaced by a check that the file exists, so the status reports only a
 # build or run fault and dv/results.py counts the tests, as on the simulator. Benches with
-# the same _VERILATOR_BUILD share one model, which the first of them builds; run those
+# the same _VERILATOR_BUILD share one model, which the first of them builds, so run those
 # one after another.
 VERILATOR_JOBS     := 2
 VERILATOR_COVERAGE :=
