@@ -24,6 +24,9 @@ Failing tests and missed targets
    * - Clock of 425 MHz at the slow corner (``make synth``)
      - The worst setup slack is -351 ps at 2,353 ps, so the logic as synthesized closes at about 370 MHz, and 13,939 endpoints fail. The figure is the synthesis tool's timing before layout, with ideal clocks and wire loads by fan-out. Its own estimate of the layout, which counts the buffers and sizing that placement adds, calls the clock met by 2 ps. The failing paths are listed below with the change proposed for each.
 
+   * - CI within half an hour (``.ci/run``)
+     - Not shown. Each step was run once on the shared 8-core host, under a load of 3 to 20 from other work: the model tests 14 s, ``make lint`` 150 s, ``make elab`` 11 s, ``make test`` 932 s at ``-j2`` (CI gives ``-j4``), ``make formal`` 565 s and the full ``make coverage`` 2,645 s. The mutants were not timed. The steps measured sum to over 70 minutes, so CI coverage now takes only ``top_random`` and ``top`` of the top-level benches.
+
 Failing paths at 425 MHz
 ------------------------
 
@@ -151,7 +154,7 @@ Weaknesses
 ----------
 
 * ``make synth`` counts 632,755 flip-flops in the block, 180,785 of them in bw_agg and 277,677 in bw_comb. In bw_agg, 98,304 are the row arrays ``u_acc`` (16 copies of 8 by 512 bits) and ``u_partial`` (16 copies of 4 by 512 bits), which the RAM wrapper keeps in flip-flops because none exceeds 4,096 bits. They take about 28,700 um² of flip-flops before their multiplexers. On the platform's 128 by 64 register files they would fit in 12 macros (3,300 um²) only if the 16 cores shared deeper arrays, which the one read and one write port of a macro rules out while every core reaches its rows each cycle. As 8-row and 4-row arrays they would need 256 macros (70,400 um²), more than the flip-flops. In bw_comb, 131,072 are the accumulators and results of the processing elements, which are not RAM.
-* Verilator builds a model of the whole block in about 22 minutes on the shared 8-core host, so the longer top-level benches are left out of CI coverage.
+* A Verilator model of the whole block took 22 minutes to build while the shared 8-core host ran at a load of about 18, and under 4 minutes at a load of about 3. CI coverage leaves out ``top_stress``, ``top_features`` and ``top_targets`` for that reason, and ``make coverage`` runs them.
 * Verilator reports a combinational loop (UNOPTFLAT) through ``release_now`` in ``bw_comb_input``, because its second bit reads the first. It only slows the model. Two separate wires for the two bits would remove it.
 * The scheduler's in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination is not limited, and the victim test passes with a margin of 8% (2.02 against 2.2).
 * The column pass of bw_edge does not overlap the previous work unit, and bw_edge takes about 1.5 cycles per term.
