@@ -25,7 +25,7 @@ Failing tests and missed targets
      - The worst setup slack is -351 ps at 2,353 ps, so the logic as synthesized closes at about 370 MHz, and 13,939 endpoints fail. The figure is the synthesis tool's timing before layout, with ideal clocks and wire loads by fan-out. Its own estimate of the layout, which counts the buffers and sizing that placement adds, calls the clock met by 2 ps. The failing paths are listed below with the change proposed for each.
 
    * - CI within half an hour (``.ci/run``)
-     - Not shown. Each step was run once on the shared 8-core host, under a load of 3 to 20 from other work: the model tests 14 s, ``make lint`` 150 s, ``make elab`` 11 s, ``make test`` 932 s at ``-j2`` (CI gives ``-j4``), ``make formal`` 565 s and the full ``make coverage`` 2,645 s. The mutants were not timed. The steps measured sum to over 70 minutes, so CI coverage now takes only ``top_random`` and ``top`` of the top-level benches.
+     - Not shown. Each step was run once on the shared 8-core host, under a load of 3 to 20 from other work: the model tests 14 s, ``make lint`` 150 s, ``make elab`` 11 s, ``make test`` 932 s at ``-j2`` (CI gives ``-j4``), ``make formal`` 565 s and the full ``make coverage`` 2,645 s. The mutants were not timed. The steps measured sum to over 70 minutes, so CI coverage now takes only ``top_random`` and ``top`` of the top-level benches. That coverage run took 630 s at a load of about 3 and gave the same figures per unit as the full one. With formal and coverage side by side, CI still needs about half an hour before the mutants.
 
 Failing paths at 425 MHz
 ------------------------
