@@ -46,6 +46,109 @@ Failing tests and missed targets
      - The target is 2.2 times the solo time and the measured ratio is 4.01 (6,738 cycles alone, 27,052 with the aggressor), against 2.02 before the estimate moved to four terms per cycle. The in-flight limit of 4,096 cycles of charge now admits four of the aggressor's hub pieces of 4,096 terms (1,024 cycles of estimate each) before the victim arrives, and the engine of this branch takes about 4,096 cycles for each, so about 16,000 cycles of aggressor work sit ahead of the victim. The test is expected to pass again once the aggregation engine runs at four terms per cycle; it was not run with that engine.
      - The target is 85% of aggregation cycles and the measured figure is 21.0% (9,525 beats over 22,701 cycles). In the top level ``bw_edge`` still sends one edge per transfer at about 1.5 cycles per term, which sets the pace. Measured alone, ``bw_agg`` applies 3.32 terms per cycle on a dense work unit (``agg.test_gcn_rate``) and ``bw_gather`` sends 2.05 terms per cycle from resident rows (``unit_gather.test_read_rate``), against about 3.3 that the layer needs. The row stream of one row per cycle bounds the layer near 2.3 terms per cycle, see the weaknesses below.
 
+   * - Clock of 425 MHz at the slow corner (``make synth``)
+     - The worst setup slack is -351 ps at 2,353 ps, so the logic as synthesized closes at about 370 MHz, and 13,939 endpoints fail. The figure is the synthesis tool's timing before layout, with ideal clocks and wire loads by fan-out. Its own estimate of the layout, which counts the buffers and sizing that placement adds, calls the clock met by 2 ps. The failing paths are listed below with the change proposed for each.
+
+   * - CI within half an hour (``.ci/run``)
+     - Not shown. Each step was run once on the shared 8-core host, under a load of 3 to 20 from other work: the model tests 14 s, ``make lint`` 150 s, ``make elab`` 11 s, ``make test`` 932 s at ``-j2`` (CI gives ``-j4``), ``make formal`` 565 s and the full ``make coverage`` 2,645 s. The mutants were not timed. The steps measured sum to over 70 minutes, so CI coverage now takes only ``top_random`` and ``top`` of the top-level benches. That coverage run took 630 s at a load of about 3 and gave the same figures per unit as the full one. With formal and coverage side by side, CI still needs about half an hour before the mutants.
+
+Failing paths at 425 MHz
+------------------------
+
+``make synth`` on the build with the RAMs on macros gives these groups of failing paths. Slacks are at the slow corner before layout, and each group names the worst path from its start register to its end register. No timing exception is set beyond the untimed reset, and the clock is not relaxed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 35 35
+
+   * - Unit
+     - Slack (ps)
+     - Endpoints
+     - Path
+     - Proposed fix
+   * - bw_cmd
+     - -351
+     - 224
+     - ``u_sched.turn_reg`` to ``u_sched.deficit_reg``: the deficit of the context in turn is read through an 8-way multiplexer, added to the credit, less the charge, saturated and written back by index.
+     - Hold the deficit of the context in turn in a working register loaded when the turn starts, do the arithmetic on it, and write it back when the turn ends.
+   * - bw_cmd
+     - -139
+     - 64
+     - ``u_plan.act_reg`` to ``u_plan.fetch_end_reg``: the active entry selects the operands of the end-address sum in the same cycle.
+     - Register the selected operands one cycle ahead of the sum.
+   * - bw_edge
+     - -238
+     - 793
+     - ``u_scan.u_heads.head_reg`` to ``u_scan.u_heads.group_min_reg``: the minimum over all heads is one comparator tree.
+     - Split the tree in two stages, with the group minima registered between them.
+   * - bw_edge
+     - -209 to -251
+     - 2,061
+     - ``u_rowidx_ram`` read row select (``read_row_reg``) to ``u_scan.seen_reg`` and the row FIFO pointers: the read data of the tiled macros is selected and compared for deduplication in one cycle.
+     - Register the row index read from the macros before the deduplication compare.
+   * - bw_agg
+     - -217
+     - 2,543
+     - ``g_float[].u_float.stage_b_leading_reg`` to ``sum_reg``: the normalizing shift and the rounding of the FP32 adder share its last stage.
+     - Move the normalizing shift into the second stage with a leading-zero anticipator, so the last stage only rounds.
+   * - bw_agg
+     - -173
+     - 3,858
+     - ``float_mode_reg`` to every INT8 lane ``sum_reg``: one register selects the mode of 256 lanes.
+     - Give each core its own copy of the mode register.
+   * - bw_post
+     - -189
+     - 125
+     - ``u_readout.pick_recip_reg`` and ``pick_quarter_reg`` to the partial products of ``g_mean[]`` (``hh_reg`` to ``ll_reg``): the quarter row is selected and multiplied 16 by 16 in one cycle.
+     - Register the selected quarter row, and split each product over two stages.
+   * - bw_post
+     - -136
+     - 498
+     - ``u_readout.write_addr_reg`` to ``write_data_reg``: the address compare of the read-modify-write bypass selects a whole readout row.
+     - Register the compare result one cycle early, from the merge address of the stage before.
+   * - bw_comb
+     - -182
+     - 121
+     - ``u_input.g_lane[].u_lane.shift7_reg`` to ``rounded_reg``: the last shift and the rounding add of the input scaling.
+     - Split the shift and the rounding add into two stages.
+   * - bw_comb
+     - -121 to -151
+     - 251
+     - ``u_input.g_lane[].u_lane`` multiplier stages (``mult4_reg``, ``scale_outer_reg``, ``scale_middle_reg``) to ``scale_high_reg`` and ``scaled_reg``: partial-product sums of the scaling multiply.
+     - Add one stage to the scaling multiply.
+   * - bw_comb
+     - -135
+     - 138
+     - ``u_input.u_recip.quot_reg`` to the lane products ``mean_hh_reg`` and ``mean_lh_reg``: the reciprocal reaches every lane unregistered.
+     - Register the reciprocal once per lane group before the products.
+   * - bw_rob
+     - -178
+     - 668
+     - ``u_rob0.id_rr_reg`` to ``slot_drop_reg``, ``slot_valid_reg``, ``slot_ctx_reg`` and ``id_wr_ptr_reg``: the round-robin pick over 32 IDs decodes into the slot updates in the same cycle.
+     - Compute the next pick one cycle ahead and register it.
+   * - bw_rob
+     - -124
+     - 70
+     - ``u_marb.u_port0.wq_rd_ptr_reg`` and ``u_marb.rd_held_reg`` to ``u_rob0`` and ``u_rob1`` slot state: the request path crosses from the arbiter into the slot allocation unregistered.
+     - Register the request at the input of bw_rob.
+   * - bw_gather
+     - -64
+     - 2
+     - ``r1_info_reg`` to ``r2_start_reg``: the row times the row length, plus the feature base, in one cycle.
+     - Compute the product one stage earlier.
+   * - bw_mpu
+     - -37
+     - 47
+     - ``u_edge.queue_fetch_reg`` to the window lanes ``g_rd[].u_lane``: the edge unit's request reaches the window compare without a register.
+     - Register the request at the output of bw_edge or the input of bw_mpu.
+   * - bw_host
+     - -15
+     - 2
+     - ``u_cq.g_ctx[].index_reg`` to ``g_ctx[].fault_addr_reg``: the completion index selects the fault address.
+     - Register the selected index.
+
+bw_marb and bw_pipe have no failing endpoint.
+
 Features not built
 ------------------
 
@@ -75,8 +178,8 @@ Features not built
      - A beat of ``bw_gather`` holds terms of one destination run only, so short runs leave INT8 lanes idle.
    * - Sampled hub pieces
      - A sampled layer whose ``samples + 1`` exceeds ``WU_CAP`` is cut into pieces that bw_edge does not handle.
-   * - Synthesis, timing and layout of the whole block
-     - ``make synth`` and ``make pnr`` are not set up and fail with a message that says so.
+   * - Layout of the whole block
+     - ``make pnr`` is not set up and fails with a message that says so. ``make synth`` synthesizes and times the whole block, and it fails on the negative slack listed above.
 
 Weaknesses
 ----------
@@ -87,6 +190,9 @@ Weaknesses
 * A chained interval waits for the hidden-row report without a time limit, and only a kill of its owner ends the wait. While it waits with the other half also held, no new interval can be aggregated.
 * bw_pipe relies on bw_post to write every granule of ``pad16(hidden)`` of each hidden row. A granule that is never written shows the half's earlier contents.
 * No mutant rows cover the BF16 and chained-layer logic of bw_comb and bw_pipe, because no draw has been made since it was added.
+* ``make synth`` counts 632,755 flip-flops in the block, 180,785 of them in bw_agg and 277,677 in bw_comb. In bw_agg, 98,304 are the row arrays ``u_acc`` (16 copies of 8 by 512 bits) and ``u_partial`` (16 copies of 4 by 512 bits), which the RAM wrapper keeps in flip-flops because none exceeds 4,096 bits. They take about 28,700 um² of flip-flops before their multiplexers. On the platform's 128 by 64 register files they would fit in 12 macros (3,300 um²) only if the 16 cores shared deeper arrays, which the one read and one write port of a macro rules out while every core reaches its rows each cycle. As 8-row and 4-row arrays they would need 256 macros (70,400 um²), more than the flip-flops. In bw_comb, 131,072 are the accumulators and results of the processing elements, which are not RAM.
+* A Verilator model of the whole block took 22 minutes to build while the shared 8-core host ran at a load of about 18, and under 4 minutes at a load of about 3. CI coverage leaves out ``top_stress``, ``top_features`` and ``top_targets`` for that reason, and ``make coverage`` runs them.
+* Verilator reports a combinational loop (UNOPTFLAT) through ``release_now`` in ``bw_comb_input``, because its second bit reads the first. It only slows the model. Two separate wires for the two bits would remove it.
 * The scheduler's in-flight limit counts aggregation estimates only, so an aggressor whose work units are bound by combination is not limited, and the victim test passes with a margin of 8% (2.02 against 2.2).
 * The scheduler's in-flight limit counts charge, which is an estimate, so an engine slower than its estimate puts more real engine time ahead of a newcomer than the limit (see ``top_targets.test_victim_slowdown`` above).
 * A read-limited turn whose next work unit cannot be reserved while its interval is open waits for the refill and holds the other contexts, because only a work unit can close an interval. It happens only when the same context's descriptor, colptr or weight reads took the free beats after its previous load.
@@ -114,6 +220,7 @@ Weaknesses
 * In bw_post, a context in write debt whose output-buffer region is full holds the shared tile stream, and with it the other interval in split mode, until its bucket refills. A group of more than 512 buffer beats waits for both regions to drain and would deadlock behind an interleaved interval of the other half. Two intervals of one context must not be interleaved, or the readout fold order breaks. None of these cases has a test.
 * bw_post starts no burst of a context in write debt, but bw_marb may still hold an offered burst below its debt floor when a completion record of the same context pushes the bucket down, and the writer then waits for the refill.
 * A BF16 readout beat takes about 11 cycles per 32 elements in bw_post (estimated from its stages, not measured), and a readout row stops the tile stream for about ``60 + flen_out / 16`` cycles at its layer's end.
+* The timing of ``make synth`` is taken before layout. Hold is not timed there, so the minimum input and output delays of ``syn/bw_gnn.sdc`` are not yet checked, and the reset is left untimed until a buffer tree is built for it.
 * The memory ports use AXI ID 0 for every write burst, so write responses return in issue order.
 * A read accepted just before its context is killed still goes out on the port, and only its beats are dropped.
 * After a kill, a requester must still send every data beat of a burst that was already accepted.

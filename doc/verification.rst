@@ -16,7 +16,7 @@ Running the checks
      - every bench of ``dv/benches.mk`` on the simulator, and the benches in ``VERILATOR_BENCHES`` under Verilator
      - every test passes, except those in a bench's ``_KNOWN_FAIL``
    * - ``make coverage``
-     - the unit benches in ``COVERAGE_BENCHES`` under Verilator with ``--coverage-line``, merged with ``verilator_coverage``
+     - the unit benches in ``COVERAGE_UNIT_BENCHES`` and the top-level benches in ``COVERAGE_TOP_BENCHES`` under Verilator with ``--coverage-line``, merged with ``verilator_coverage``
      - every bench writes coverage data, and a unit below 90% is reported but fails the target only with ``COVERAGE_STRICT=1``
    * - ``make formal``
      - every task of every ``formal/*.sby``, three at a time, each within ``FORMAL_TIMEOUT`` (1,800 s)
@@ -158,9 +158,9 @@ The cover points are the corner cases that the requirements name. Each is reache
 Code coverage
 -------------
 
-``make coverage`` runs the unit benches under Verilator with ``--coverage-line``, merges the data with ``verilator_coverage --write`` and writes annotated sources to ``build/coverage/annotated``. ``dv/coverage.py`` then sums the points of each unit's files (``rtl/bw_UNIT*.v``) over every instance of their modules. A line counts as covered when every Verilator point attached to it was hit at least once. A branch is one arm of an ``if``, a ``case`` item or a ``?:`` select. Note that Verilator puts line points on procedural statements only, so a continuous assignment is counted only through the arms of its ``?:`` selects. Exclusions go in ``dv/coverage_exclusions.tsv``, one line range per row with its reason, and there are none.
+``make coverage`` runs the unit benches and the top-level benches under Verilator with ``--coverage-line``, merges the data with ``verilator_coverage --write`` and writes annotated sources to ``build/coverage/annotated``. ``dv/coverage.py`` then sums the points of each unit's files (``rtl/bw_UNIT*.v``) over every instance of their modules. A line counts as covered when every Verilator point attached to it was hit at least once. A branch is one arm of an ``if``, a ``case`` item or a ``?:`` select. Note that Verilator puts line points on procedural statements only, so a continuous assignment is counted only through the arms of its ``?:`` selects. Exclusions go in ``dv/coverage_exclusions.tsv``, one line range per row with its reason, and there are none.
 
-The figures below were measured by ``make coverage`` over the 11 unit benches. The target is 90% of lines and of branches for every unit.
+The figures below were measured by ``make coverage`` over the 11 unit benches and the five top-level benches together (``top_random``, ``top``, ``top_stress``, ``top_features`` and ``top_targets``). The target is 90% of lines and of branches for every unit.
 
 .. list-table::
    :header-rows: 1
@@ -171,10 +171,10 @@ The figures below were measured by ``make coverage`` over the 11 unit benches. T
      - Branches
      - Branch coverage
    * - ``bw_host``
-     - 277 of 278
-     - 99.6%
-     - 91 of 92
-     - 98.9%
+     - 278 of 278
+     - 100%
+     - 92 of 92
+     - 100%
    * - ``bw_mpu``
      - 74 of 74
      - 100%
@@ -216,7 +216,7 @@ The figures below were measured by ``make coverage`` over the 11 unit benches. T
      - 50 of 50
      - 100%
    * - ``bw_comb``
-     - 589 of 607
+     - 586 of 604
      - 97.0%
      - 224 of 226
      - 99.1%
@@ -226,7 +226,7 @@ The figures below were measured by ``make coverage`` over the 11 unit benches. T
      - 153 of 156
      - 98.1%
 
-The figures of ``bw_pipe`` and ``bw_comb`` were measured before the BF16 path, the clock gate of the BF16 array and the chained-layer logic were added to them, and have not been measured again. Every unit met the target on this measure. It is weaker than it looks for four reasons. The top-level benches are not in ``COVERAGE_BENCHES``, so the figures come from unit benches alone. Continuous assignments carry no line points. A combinational ``always`` block counts as hit when it is evaluated, whatever its result. A file that no unit bench compiles, such as a module not yet connected, has no points and does not appear in the figures. All 106 tests of the 11 benches passed under Verilator in that run.
+Every unit meets the target on this measure. The top-level benches alone also reach 90% in every unit, from 93.5% of the branches of bw_agg and 94.1% of those of bw_cmd upward, and they add only the last line and branch of bw_host to what the unit benches reach. The measure is weaker than it looks for three reasons. Continuous assignments carry no line points. A combinational ``always`` block counts as hit when it is evaluated, whatever its result. A file that no bench compiles, such as a module not yet connected, has no points and does not appear in the figures. All 142 tests of the 16 benches that ran passed under Verilator in that run, besides the five known failures of ``top_features`` and ``top_targets``. The unit benches run two at a time while the top-level benches run one after another on one shared model, and the whole run took 44 minutes on the shared 8-core host, 29 of them for the build of the shared model and ``top_random`` on it.
 
 Formal proofs
 -------------
@@ -310,11 +310,7 @@ In five killed rows the expected test was not among the failing ones (m04, m11, 
 Known gaps
 ----------
 
-* ``top_corners.test_fault_last_gather_in_combination`` puts the error on the highest source row of the victim's only interval, which is gathered in its last window. That it is the very last gather is argued from the window order, not observed at the ports.
-* ``top_corners.test_window_shrinks_to_empty`` shows at the ports that no row without an edge is read. Whether a shard window was formed and shrunk to nothing inside ``bw_edge`` is not observed.
-* The split tests see split mode only through interleaved tile beats on ``u_comb``. A joined array that interleaved two intervals would pass them too.
-* ``test_split_join_switch`` relies on the scheduler giving the newcomer a half while the first context still has intervals to combine. With today's joined array the newcomer's interval is combined between the first context's two layers, and that it would overlap one of them in split mode is expected from the hand-off order, not shown.
-* ``test_random_feature_mix`` runs one seed in ``make test`` and four more in ``top_long``. A sampled layer whose ``samples + 1`` exceeds ``WU_CAP`` is run only by ``test_sampled_over_cap``, in INT8.
-* The top-level benches are not part of ``make coverage``, and no SystemVerilog cover property is counted.
+* The cover point "a fault on the last gather of an interval while another context is in combination" has no directed test.
+* CI runs coverage with ``top_random`` and ``top`` alone of the top-level benches, and no SystemVerilog cover property is counted.
 * The properties proved in ``formal/`` are not all also run as concurrent SVA in the simulator. The bound checkers hold their own versions, and whether each proof property has a simulated twin was not checked here.
 * m12 and m29 are waived in ``dv/mutants/waivers.tsv`` as believed equivalent, with the argument for each, but no proof. They are the two waivers the requirements allow.
