@@ -501,11 +501,13 @@ Each work unit has two estimates in engine cycles, where ``L = flen_in * esize``
      - INT8
      - BF16
    * - aggregation
-     - ``ceil(terms * ceil(L / 128) / 4)``
+     - ``terms * ceil(L / 256)``
      - ``terms * ceil(L / 256)``
    * - combination
      - ``ceil(vertices / 32) * ceil(flen_out / 64) * flen_in``
      - four times the INT8 value
+
+The aggregation estimate is one cycle per term and 256 bytes of row in both formats. The engine applies up to four INT8 terms per cycle on rows already in the input buffer, but a work unit whose rows miss runs at the rate of the memory ports, so the estimate follows what such a unit sustains and the retire correction returns the difference.
 
 Every piece of a hub with ``self_loop`` counts one more term than its real edges, because the planner cannot tell which piece holds the self edge. The planner also limits the combination estimate. Before a vertex that starts a new group of 32 vertices, the open work unit is closed if its combination estimate would then exceed the aggregation estimate of ``cap`` terms. A work unit always takes its first group, so a layer whose single group costs more than that limit is cut into work units of 32 vertices. A read-limited context's work units also hold at most 64 vertices. The unit is closed before the vertex in each case, and a vertex is never split by these rules.
 

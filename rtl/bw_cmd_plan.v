@@ -85,7 +85,7 @@ module bw_cmd_plan (
   localparam K_VMAX = 55;
   localparam K_CAP = 66;
   // Read and combination constants: int8, slot beats, limited, comb limit, keep
-  localparam XW = 1 + 6 + 1 + 18 + BW;
+  localparam XW = 6 + 1 + 18 + BW;
 
   localparam [2:0] SET_DIV = 3'd0;
   localparam [2:0] SET_CAP = 3'd1;
@@ -143,7 +143,6 @@ module bw_cmd_plan (
   reg k_sampled;
   reg [7:0] k_samples;
   reg [23:0] k_nv;
-  reg k_int8;
   reg [5:0] k_slot;
   reg k_limited;
   reg [17:0] k_comb_limit;
@@ -262,8 +261,9 @@ module bw_cmd_plan (
   wire [          10:0] d_flen_out = act_desc[`BW_D_FLEN_OUT];
   wire [          10:0] d_hidden = d_mlp ? act_desc[`BW_D_HIDDEN] : 11'd0;
   wire [          11:0] d_bytes = d_fmt ? {d_flen_in, 1'b0} : {1'b0, d_flen_in};
-  wire [           3:0] d_agg_k = d_fmt ? d_bytes[11:8] + {3'd0, |d_bytes[7:0]} :
-                                          d_bytes[10:7] + {3'd0, |d_bytes[6:0]};
+  // One cycle per term and 256 bytes of row in either format, because the engine reaches
+  // four INT8 terms per cycle only on resident rows and a unit of misses runs at port rate
+  wire [           3:0] d_agg_k = d_bytes[11:8] + {3'd0, |d_bytes[7:0]};
   wire [           4:0] d_tiles = d_flen_out[10:6] + {4'd0, |d_flen_out[5:0]};
   wire [          15:0] d_tile_k = d_tiles * d_flen_in;
   wire [          16:0] d_comb_k = d_fmt ? {d_tile_k[14:0], 2'b00} : {1'b0, d_tile_k};
@@ -328,7 +328,6 @@ module bw_cmd_plan (
   wire [5:0] set_slot = extra_reg[act_reg][BW+19+:6];
   wire [11:0] set_unit = {set_slot, 6'd0} + 12'd6;
   wire [3:0] set_agg_k = const_reg[act_reg][51+:4];
-  wire set_int8 = extra_reg[act_reg][BW+25];
   // Only whole beats of the bound count
   /* verilator lint_off UNUSEDSIGNAL */
   wire [25:0] bound_bytes = {1'b0, need_product_reg} + 26'd388;
@@ -336,8 +335,7 @@ module bw_cmd_plan (
   wire [20:0] bound_max = {1'b0, bound_bytes[25:6]} + 21'd16;
   wire [15:0] set_depth = cfg_rd_depth[act_reg*16+:16];
   wire [BW-1:0] keep_max = (bound_max > {5'd0, set_depth}) ? {4'd0, set_depth} : bound_max[BW-1:0];
-  wire [17:0] comb_limit = set_int8 ? {3'd0, agg_product_reg[16:2]} + {17'd0, |agg_product_reg[1:0]} :
-                                      {1'b0, agg_product_reg};
+  wire [17:0] comb_limit = {1'b0, agg_product_reg};
 
   // Colptr buffer, one RAM per response port
   wire [           5:0] ram_raddr = {act_reg, w_head_slot, w_cons[6]};
@@ -472,7 +470,6 @@ module bw_cmd_plan (
   // Estimate stage
   reg  [12:0] est_terms_reg;
   reg  [ 3:0] est_k_reg;
-  reg         est_int8_reg;
   reg  [16:0] est_comb_k_reg;
   reg  [ 5:0] est_slot_reg;
   reg  [BW-1:0] est_keep_reg;
@@ -487,8 +484,7 @@ module bw_cmd_plan (
   reg  [31:0] est_self_reg;
   reg  [ 3:0] est_on_reg;
   wire [16:0] est_agg_product = est_terms_reg * est_k_reg;
-  wire [16:0] est_agg_full = est_int8_reg ?
-      {2'd0, est_agg_product[16:2]} + {16'd0, |est_agg_product[1:0]} : est_agg_product;
+  wire [16:0] est_agg_full = est_agg_product;
   wire [10:0] est_vertices = est_entry_reg[`BW_CMDQ_NUM_VERTEX];
   wire [ 5:0] est_groups = est_vertices[10:5] + {5'd0, |est_vertices[4:0]};
   wire [22:0] est_comb_full = est_groups * est_comb_k_reg;
@@ -516,7 +512,6 @@ module bw_cmd_plan (
       est_entry_reg  <= emit_entry;
       est_terms_reg  <= emit_terms;
       est_k_reg      <= k_agg;
-      est_int8_reg   <= k_int8;
       est_comb_k_reg <= k_comb;
       est_slot_reg   <= k_slot;
       est_keep_reg   <= k_keep;
@@ -734,7 +729,7 @@ module bw_cmd_plan (
               act_desc[`BW_D_SAMPLES],
               act_desc[`BW_D_NV]
             };
-            extra_reg[act_reg] <= {!d_fmt, d_slot, d_rate != 6'd0, 18'd0, {BW{1'b0}}};
+            extra_reg[act_reg] <= {d_slot, d_rate != 6'd0, 18'd0, {BW{1'b0}}};
             setup_reg <= SET_DIV;
             vmax_seen_reg <= 1'b0;
             rdiv_seen_reg <= 1'b0;
@@ -812,7 +807,7 @@ module bw_cmd_plan (
                      w_wu_terms, w_wu_fv, w_wu_fe, w_cell_left, w_layer_first,
                      w_end_pending, w_hub, w_hub_left, w_hub_e, w_hub_first} <= saved_reg[act_reg];
           {k_cap, k_vmax, k_agg, k_comb, k_self, k_sampled, k_samples, k_nv} <= const_reg[act_reg];
-          {k_int8, k_slot, k_limited, k_comb_limit, k_keep} <= extra_reg[act_reg];
+          {k_slot, k_limited, k_comb_limit, k_keep} <= extra_reg[act_reg];
           beat_valid_reg <= 1'b0;
           beat_pending_reg <= 1'b0;
           engine_reg <= E_RUN;

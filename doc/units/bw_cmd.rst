@@ -44,7 +44,7 @@ The planner serves one context at a time. It picks a context round-robin among t
 Layer start
 ~~~~~~~~~~~
 
-At layer start the planner latches ``WU_CAP`` (values below 2 act as 2), the aggregation factor (``ceil(L / 128)`` for INT8, ``ceil(L / 256)`` for BF16, with ``L = flen_in * esize``), the combination factor ``ceil(flen_out / 64) * flen_in`` (four times that for BF16), the slot stride ``S`` and ``V_MAX``. Two dividers run at once and are shared by all contexts. The first computes ``V_MAX = min(1024, floor(8192 / g))`` with ``g = ceil(flen_in / 16) + ceil(hidden / 16)`` in 14 cycles, which equals the specification's formula because both row lengths are padded to 16 elements. The second computes the terms that fit the read bucket, ``floor((64 * depth - 1349) / (64 * S + 6))``, in 22 cycles. Three more steps then set the layer's cap (the read-bucket limit for a read-limited context, never below 2, and never below ``samples + 1`` for a sampled layer), multiply out the combination limit (the aggregation estimate of ``cap`` terms) and the keep threshold of the scheduler (see `Read reservation`_), one multiply per step, so a layer starts about 26 cycles after its descriptor.
+At layer start the planner latches ``WU_CAP`` (values below 2 act as 2), the aggregation factor ``ceil(L / 256)`` with ``L = flen_in * esize``, the combination factor ``ceil(flen_out / 64) * flen_in`` (four times that for BF16), the slot stride ``S`` and ``V_MAX``. Two dividers run at once and are shared by all contexts. The first computes ``V_MAX = min(1024, floor(8192 / g))`` with ``g = ceil(flen_in / 16) + ceil(hidden / 16)`` in 14 cycles, which equals the specification's formula because both row lengths are padded to 16 elements. The second computes the terms that fit the read bucket, ``floor((64 * depth - 1349) / (64 * S + 6))``, in 22 cycles. Three more steps then set the layer's cap (the read-bucket limit for a read-limited context, never below 2, and never below ``samples + 1`` for a sampled layer), multiply out the combination limit (the aggregation estimate of ``cap`` terms) and the keep threshold of the scheduler (see `Read reservation`_), one multiply per step, so a layer starts about 26 cycles after its descriptor.
 
 Colptr stream
 ~~~~~~~~~~~~~

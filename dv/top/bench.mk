@@ -34,9 +34,7 @@ top_features_MODULE     := test_features
 top_features_DIR        := dv/top
 top_features_FILES      := $(TOP_FILES)
 top_features_TIMEOUT    := 900
-top_features_KNOWN_FAIL := test_bf16_gcn test_bf16_max_specials test_gin_chain test_gin_chain_bf16 \
-                           test_readout_bf16 test_sampled_bf16 test_sampled_over_cap \
-                           test_split_two_contexts test_split_join_switch test_random_feature_mix
+top_features_KNOWN_FAIL := test_split_two_contexts test_split_join_switch
 
 # Corner cases of the requirements
 BENCHES += top_corners
@@ -45,7 +43,6 @@ top_corners_MODULE     := test_corners
 top_corners_DIR        := dv/top
 top_corners_FILES      := $(TOP_FILES)
 top_corners_TIMEOUT    := 900
-top_corners_KNOWN_FAIL := test_mean_no_in_edges test_flen_500_602_bf16 test_bf16_nan_inf_max
 
 # Fairness, port utilization and victim slowdown targets
 BENCHES += top_targets
@@ -54,7 +51,7 @@ top_targets_MODULE     := test_targets
 top_targets_DIR        := dv/top
 top_targets_FILES      := $(TOP_FILES)
 top_targets_TIMEOUT    := 1500
-top_targets_KNOWN_FAIL := test_fairness_share test_port_utilization test_victim_slowdown
+top_targets_KNOWN_FAIL := test_fairness_share test_port_utilization
 
 # Victims next to wide and throttled aggressors, slow completion records, aborts and windows
 BENCHES += top_isolation
@@ -63,8 +60,7 @@ top_isolation_MODULE     := test_isolation
 top_isolation_DIR        := dv/top
 top_isolation_FILES      := $(TOP_FILES)
 top_isolation_TIMEOUT    := 2400
-top_isolation_KNOWN_FAIL := test_victim_wide_aggressor test_victim_read_throttled \
-                            test_victim_write_throttled
+top_isolation_KNOWN_FAIL := test_victim_wide_aggressor test_victim_write_throttled
 
 # Full-size citation graph, more random mixes and utilization at flen 500, run with make bench-top_long
 top_long_TOP     := bw_gnn

@@ -136,10 +136,7 @@ def slot_beats(desc):
 def estimates(desc, terms, vertices):
     """Aggregation and combination estimates of one work unit."""
     length = row_bytes(desc)
-    if field(desc, "fmt"):
-        agg = terms * -(-length // 256)
-    else:
-        agg = -(-terms * -(-length // 128) // 4)
+    agg = terms * -(-length // 256)
     comb = -(-vertices // 32) * -(-field(desc, "flen_out") // 64) * field(desc, "flen_in")
     if field(desc, "fmt"):
         comb *= 4
