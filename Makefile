@@ -198,8 +198,10 @@ proof-%: FORCE
 # Mutants of dv/mutants/mutants.tsv, three at a time, on the units in UNITS or on all
 UNITS :=
 
+MUTANT_JOBS := 3
+
 mutants:
-	@$(PYTHON) dv/mutants/run.py --jobs 3 $(if $(UNITS),--units $(UNITS))
+	@$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) $(if $(UNITS),--units $(UNITS))
 
 # Protocol models, outside CI
 MODELS := $(wildcard model/*.m)

@@ -59,7 +59,7 @@ First review
      - GIN with eps = 0.1 needs a self weight above 1.0 and the chain flag on the first descriptor to size the interval.
      - medium
      - Self weight field (Q2.14 or BF16); ``mlp_next`` and ``hidden`` on the first descriptor; the pair is checked together.
-     - ``top.test_fault_desc_chain`` and ``unit_cmd.test_chain`` cover the pair check. Chained execution is not built, so ``top_features.test_gin_chain`` fails (known issue).
+     - ``top.test_fault_desc_chain`` and ``unit_cmd.test_chain`` cover the pair check. Chained execution runs in ``top_features.test_gin_chain`` (eps of 0.1 over flen_in 602) and ``top_features.test_gin_chain_bf16``.
    * - DR-10
      - Fixed intervals of 256 vertices used a quarter of a half, so aggregation ran only one interval ahead.
      - high
@@ -69,12 +69,12 @@ First review
      - Rows padded to whole RAM words overflow a half at flen 602.
      - medium
      - ``V_MAX`` uses rows padded to 16 elements.
-     - ``agg.test_flen_602`` and ``comb_unit.test_sizes`` (flen_in 602). Not yet: a top-level layer of 500 with a hidden width of 128 filling a half, which needs chaining.
+     - ``agg.test_flen_602`` and ``comb_unit.test_sizes`` (flen_in 602). ``top_corners.test_flen_500_602_int8`` and ``top_corners.test_flen_500_602_bf16`` at the top level. Not yet: a layer of 500 with a hidden width of 128 filling a half.
    * - DR-12
      - One-beat reads hold a slot for a whole round trip, so 128 slots carry at most 73% of a port.
      - medium
      - Feature, output, weight and bias pointers must be 128-byte aligned; rows of 64 bytes or less are a stated limit.
-     - ``top.test_fault_desc_align``. Not yet: utilization measured at flen 16.
+     - ``top.test_fault_desc_align``, and ``top_targets.test_port_utilization_flen_16``, which reports 20.0%.
    * - DR-13
      - MAX over all-negative terms read a zero from an untouched partial row; a single BF16 destination with a short row cannot keep a three-stage adder busy.
      - medium
@@ -97,22 +97,22 @@ Second review
      - A wide layer (1,024 to 1,024, one edge per vertex) costs 128 times more combination than aggregation cycles, so charging aggregation cycles alone lets it hold both halves and slows a victim about 100 times.
      - high
      - A work unit is charged the larger of its aggregation and combination estimates, the planner closes a work unit before a group of 32 vertices that would take its combination estimate past the aggregation estimate of a full work unit, and the in-flight limit counts the charge (interface specification, Work units and scheduling).
-     - ``unit_cmd.test_comb_limit`` (1,024 to 1,024, one in-edge per vertex, every unit one group), ``unit_cmd.test_work_units`` and ``unit_cmd.test_flight_limit``. Not yet: a top-level victim test against a wide-layer aggressor.
+     - ``unit_cmd.test_comb_limit`` (1,024 to 1,024, one in-edge per vertex, every unit one group), ``unit_cmd.test_work_units``, ``unit_cmd.test_flight_limit`` and ``top_isolation.test_victim_wide_aggressor``, which still fails (known issue).
    * - 2
      - INT8 MEAN with 15 fraction bits saturates after 517 terms of 127, so a hub's mean is wrong and the model agrees because it follows the same rule.
      - high
      - MEAN accumulates integers without fraction bits and the input stage scales by ``recip(n)`` into Q16.15 (interface specification, INT8 aggregation).
-     - ``agg.test_mean_counts`` and ``top.test_mean_empty_vertex``. Not yet: MEAN on a hub of 2,048 in-edges of value 100.
+     - ``agg.test_mean_counts``, ``top.test_mean_empty_vertex`` and ``top_corners.test_int8_mean_2048_in_edges``.
    * - 3
      - Window forming that scans every column cursor per window costs about a million visits for a work unit of 4,096 edges on a large sparse graph.
      - high
-     - Each column's next row is kept in flops and each window visits only the columns that have a term in it, through a two-level priority encoder, so a window costs about one cycle per term and run (bw_edge unit page).
-     - ``unit_edge.test_sparse_wide``: 1,024 columns over a row range of 2^20 take 32,740 cycles, where a scan of every column per window would take about 3.3 million.
+     - Each column's next row is kept in flops and each window visits only the columns that have a term in it, through a two-level priority encoder, and the next window starts from minima kept during the current one (bw_edge unit page). A window still costs four to five cycles, and the sort by source row that would make the cost follow the edge count is not built.
+     - ``unit_edge.test_sparse_wide``: 1,024 columns over a row range of 2^20 take 15,236 cycles, where a scan of every column per window would take about 3.3 million. ``unit_edge.test_sparse_rate`` asks for about one cycle per four terms and fails (known issue).
    * - 4
      - With the driver's token settings, a debt floor either stalls every tenant behind one unit or lets a context read far above its rate.
      - high
      - A work unit is dispatched only when its context's read bucket holds its worst-case read beats, which are reserved and refunded at retire; the planner cuts units to fit the depth; other reads wait while fewer than eight beats are free; the floor and its register are removed (interface specification, Read reservation).
-     - ``unit_cmd.test_read_reservation``, ``unit_cmd.test_reservation_random``, ``unit_cmd.test_kill_in_reservation``, ``unit_marb.test_read_reservation`` and ``unit_marb.test_read_hold`` (read-rate bound over spans of 16 to 4,096 cycles). Not yet: a top-level read-throttled aggressor test, so the bound is checked against the bench models of the edge and gather reads only.
+     - ``unit_cmd.test_read_reservation``, ``unit_cmd.test_reservation_random``, ``unit_cmd.test_kill_in_reservation``, ``unit_marb.test_read_reservation`` and ``unit_marb.test_read_hold`` (read-rate bound over spans of 16 to 4,096 cycles). At the top level ``top_isolation.test_victim_read_throttled`` checks the bound on the port trace.
    * - 5
      - A hub's self edge can be inserted by two pieces or by none when a piece boundary falls near row ``v``.
      - medium
@@ -121,5 +121,70 @@ Second review
    * - 6
      - With one INT8 element per lane per cycle, aggregation of the target graph takes at least 9,216 cycles, so the ports can be busy at most about 78% of the time.
      - high
-     - None yet. Two INT8 elements per lane per cycle with a matching gather width is the candidate fix.
-     - ``top_targets.test_port_utilization``. Listed in the known issues.
+     - Each lane takes two INT8 elements per cycle through a fold of up to four terms, the edge stream carries four edges per transfer and the input buffer has 16 banks (review of the faster aggregation path, below). The target is still missed.
+     - ``top_targets.test_port_utilization``, 35.9% against 85%, listed in the known issues.
+
+Review of the faster aggregation path
+-------------------------------------
+
+The revision that widened the edge stream to four edges per transfer, doubled the INT8 lanes and changed the input-buffer slot stride was reviewed on the revised specification by a reviewer who had no part in it, while the RTL was being written. The reviewer read the documents and no RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 6 30 28
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - With one distinct row per row-stream transfer, the target graph sends about 8,700 row transfers for 4,053 misses, so the feature-read span is at least about 7,900 cycles and the ports are busy at most about 60% of it.
+     - high
+     - Not fixed. The row streams of bw_edge and bw_gather still carry one row per cycle, which the unit pages state as a limit.
+     - ``top_targets.test_port_utilization``, a listed known failure.
+   * - A2
+     - Row ``r`` uses slot ``r mod N`` in every interval, so the next interval's first misses wait on slots pinned by the current interval's windows and the ports idle through most of its aggregation (at most about 79%).
+     - high
+     - Rows of an interval in half 1 sit ``N / 2`` slots further on, so the next interval's fills do not wait on the current interval's pinned slots when their windows line up (bw_gather unit page).
+     - ``unit_gather.test_geometry_and_isolation`` and ``top_targets.test_port_utilization``.
+   * - A3
+     - The aggregation estimate kept the old rate, so only two work units of the target graph are in flight, and a correction at retire below the combination estimate lets an aggressor take about 3.7 array cycles per victim cycle.
+     - high
+     - The aggregation estimate follows the new rates and the charge, the in-flight limit and the planner's cut use the larger of the two estimates (interface specification, Work units and scheduling). A retire correction can still take a charge below the unit's combination estimate, which stays open.
+     - ``unit_cmd.test_work_units``, ``unit_cmd.test_retire_correction`` and ``top_isolation.test_victim_wide_aggressor``.
+   * - A4
+     - 128 fill entries of 256 beats over a 175-cycle round trip cap feature reads at 1.46 beats per cycle, so the target can reach at most about 83.5%.
+     - high
+     - Not fixed. The gather unit keeps 128 fill entries and 256 outstanding beats, stated on its unit page as a limit below port rate.
+     - ``unit_gather.test_throughput`` reports the rate.
+   * - A5
+     - Four random 128-byte rows from eight single-port banks (bank pair ``s mod 4``) avoid each other in 9.4% of cycles and average 2.2 rows per cycle in order.
+     - high
+     - Partly fixed. The buffer has 16 banks and a beat takes rows of one transfer up to the first bank conflict, which gives 2.05 terms per cycle on resident 128-byte rows, below the 3.3 the target needs.
+     - ``unit_gather.test_read_rate``.
+   * - A6
+     - A 512-byte chunk that starts inside a beat spans nine beats, and beats ``b`` and ``b + 8`` share a bank, so INT8 rows of 500 elements take about 1.75 cycles per term.
+     - medium
+     - Partly fixed by the 16 banks. INT8 rows over 256 elements still run at 256 elements per cycle.
+     - ``unit_gather.test_pins_and_lengths`` and ``top_corners.test_flen_500_602_int8`` for correctness only.
+   * - A7
+     - ``bw_pipe`` takes one row write and one partial read per cycle, so short runs (sparse graphs, ``H`` of 256) limit the rate to about 1.6 terms per cycle or less.
+     - medium
+     - Not fixed. The rate per run start is stated on the bw_agg unit page (about one term per cycle on sparse work units).
+     - ``agg.test_gcn_rate`` (sparse case).
+   * - A8
+     - A geometry change is detected on ``R``, so INT8 rows of 128 then 100 elements (``R`` = 2, strides 2 and 3) share the buffer and the second context's three-beat rows overwrite the first's pinned rows.
+     - high
+     - A geometry change is detected on the stride ``S``, so rows of 128 and 100 bytes no longer share the buffer geometry.
+     - ``unit_gather.test_geometry_and_isolation``.
+   * - A9
+     - A folded term applied as an add followed by a clamp to arbitrary bounds puts a compare in series with the 32-bit add in the accumulator loop.
+     - low
+     - The lane compares the accumulator with the folded bounds less the folded sum in parallel with the add.
+     - ``agg.test_fold_saturation``; timing of the new lane is not yet measured by ``make synth``.
+   * - A10
+     - With 64 edge beats outstanding over a 175-cycle round trip, SUM_COEF work units fetch at most about 3.9 terms per cycle.
+     - low
+     - bw_edge keeps 128 graph beats in flight.
+     - ``unit_edge.test_throughput``.

@@ -31,7 +31,8 @@ Butwal-GNN is a multi-tenant graph neural network inference engine. One instance
 | Sampled layers (GraphSage) | built |
 | BF16 combination at a quarter of the INT8 rate, BF16 post processing and readout | built |
 | Chained layers (GIN MLP): second combination pass over hidden rows kept in the aggregation buffer | built |
-| Split array mode | not built |
+| Split array mode (two contexts combined at once) | not built |
+| Completion queue that stalls its own context when full, windows past the top of the address space refused at open | built |
 
 The known issues are listed in `doc/known_issues.rst`.
 
@@ -55,7 +56,7 @@ The test command is:
 make -j4 lint test elab
 ```
 
-`make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`). `make test` runs every unit and top-level cocotb bench on the simulator, and the benches in `VERILATOR_BENCHES` (among them `top_random`) under Verilator with assertions on and random initial values. It fails on any failed test or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). The tools behind each target are listed in `tools/README.rst`.
+`make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`). `make test` runs every unit and top-level cocotb bench on the simulator, and the benches in `VERILATOR_BENCHES` (among them `top_random`) under Verilator with assertions on and random initial values. It fails on any failed test or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). `make bench-top_long` runs the long top-level benches outside CI: a 2,708-vertex citation-like layer, more random mixes of every layer kind and the utilization measure at flen_in 500. The tools behind each target are listed in `tools/README.rst`.
 
 `make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and the five top-level benches together, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and checks that their tests catch them. `.ci/run` installs the Python packages, runs the test command, then `make formal coverage` and the mutants of every unit, and prints the time of each step. In CI, coverage takes only `top_random` and `top` of the top-level benches, because a Verilator model of the whole block takes many minutes to build. You run the full measure with `make coverage` outside CI.
 
@@ -65,12 +66,16 @@ make -j4 lint test elab
 
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 36.9% worst at the ports (not met, the aggregation engine runs slower than its estimate); 1.2% on dispatched edges in the unit bench | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
-| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 21.0% (not met) | `make test`: `top_targets.test_port_utilization` |
-| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 4.01 times (not met, the aggregation engine runs slower than its estimate) | `make test`: `top_targets.test_victim_slowdown` |
-| Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test | `make test`: `top.test_abort`, `top_stress.test_quiesce_then_reset` |
-| Line and branch coverage of each unit | 90% | 95.2% or more over the unit and top-level benches together (top-level benches alone: 93.5% or more) | `make coverage` |
+| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 8.8% worst on dispatched edges (not met), every wait within the specification's bound; 1.2% in the unit bench, which retires units at their estimates | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
+| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 35.9% (not met, second attempt; 21.0% before); 20.0% at flen_in 16 | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16` |
+| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.89 times | `make test`: `top_targets.test_victim_slowdown` |
+| Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512) | within 2.2 times solo, read beats within depth plus rate | 1.01 times, read beats within the bound on the port trace | `make test`: `top_isolation.test_victim_read_throttled` |
+| Victim against a wide-layer or a write-throttled aggressor | within 2.2 times solo | above 3.0 times for both (not met) | `make test`: `top_isolation.test_victim_wide_aggressor`, `test_victim_write_throttled` |
+| Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test | `make test`: `top.test_abort`, `top_stress.test_quiesce_then_reset`, `top_isolation.test_abort_waiting_on_bucket` |
+| Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,043 and 2,030 (31.32 and 8.07 cycles per vertex) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short` |
+| Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex) | 512 (32.01 cycles per vertex) | `make test`: `comb_bf16` |
+| Line and branch coverage of each unit | 90% | 95.2% or more over the unit and top-level benches together, measured before the faster aggregation path, BF16 combination and chained layers were merged; CI reruns it | `make coverage` |
 | Mutants caught | all but two waived | 27 killed, 1 shown equivalent, 2 waived | `make mutants` |
-| Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | worst setup slack -351 ps, so about 370 MHz (not met); the synthesis tool's own layout estimate calls the clock met by 2 ps | `make synth` |
+| Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | worst setup slack -351 ps, so about 370 MHz (not met, first attempt, on the design before the merge of the faster aggregation path); the synthesis tool's own layout estimate calls the clock met by 2 ps | `make synth` |
 
 The tools behind each target are listed in `tools/README.rst`.
