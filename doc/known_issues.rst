@@ -13,7 +13,7 @@ Failing tests and missed targets
    * - Test or target
      - Reason
    * - Read-port utilization, ``top_targets.test_port_utilization``
-     - The target is 85% of aggregation cycles and the best figure is 35.9% (``make test``), after a second attempt that widened the edge stream to four edges per transfer, folded up to four INT8 terms per element in bw_agg and banked the input buffer 16 ways. The first build measured 21.0%. The remaining limits are the row streams of bw_edge and bw_gather, which take one distinct row per cycle while the target graph needs about 2.2 terms per row at 3.3 terms per cycle, the gather beats, which take rows of one transfer up to the first bank conflict (2.05 terms per cycle on resident rows in ``unit_gather.test_read_rate``), and the 256 outstanding feature beats of bw_gather, which carry about 1.46 beats per cycle over a 175-cycle round trip. The same measure reads 20.0% at flen_in 16 (``top_targets.test_port_utilization_flen_16``). At flen_in 500 it read 63.7% (``make bench-top_long``) before the faster aggregation path was merged, and it has not been rerun since.
+     - The target is 85% of aggregation cycles and the best figure is 35.9% (``make test``), after a second attempt that widened the edge stream to four edges per transfer, folded up to four INT8 terms per element in bw_agg and banked the input buffer 16 ways. The first build measured 21.0%. The remaining limits are the row streams of bw_edge and bw_gather, which take one distinct row per cycle while the target graph needs about 2.2 terms per row at 3.3 terms per cycle, the gather beats, which take rows of one transfer up to the first bank conflict (2.05 terms per cycle on resident rows in ``unit_gather.test_read_rate``), and the 256 outstanding feature beats of bw_gather, which carry about 1.46 beats per cycle over a 175-cycle round trip. The same measure reads 20.0% at flen_in 16 (``top_targets.test_port_utilization_flen_16``). At flen_in 500 it reads 61.2% (``make bench-top_long``, test ``test_port_utilization_flen_500``).
    * - Fairness, ``top_targets.test_fairness_share``
      - The target is 5% of each weight share over 40,000 cycles, counted in edges on the dispatch handshake of bw_cmd. The worst measured error is 8.8%, for a weight-1 context, and every wait stays within the bound of the specification. The charge of a work unit is its estimate, corrected by the measured cycles only at the context's next turn, and with ``WU_CAP`` 64 a weight-1 context gets few enough work units that one unit's correction is several percent of its share. ``unit_cmd.test_fairness``, which retires work units at their estimates, measures 1.2%.
    * - ``top_isolation.test_victim_wide_aggressor``
@@ -29,7 +29,7 @@ Failing tests and missed targets
    * - Clock of 425 MHz at the slow corner (``make synth``)
      - The worst setup slack is -351 ps at 2,353 ps, so the logic as synthesized closes at about 370 MHz, and 13,939 endpoints fail (table below). The figure is the synthesis tool's timing before layout, with ideal clocks, on the design before the faster aggregation path, BF16 combination, chained layers and the read reservation were merged. The merged design has not been synthesized. This was the first attempt at the clock.
    * - CI within half an hour (``.ci/run``)
-     - CI_TIME_PENDING
+     - Missed. On a clean clone with an empty HOME on this 8-core machine, ``.ci/run`` took 1,539 s for ``make -j4 lint test elab`` alone, then about 10 minutes for the proofs, and CI coverage took more than 20 minutes (``comb_unit`` alone 1,077 s with line coverage under Verilator) before the mutants. The run stays within the two-hour limit of CI. Moving more top-level benches out of ``make test`` would shorten it, but each of them covers a requirement target or corner case.
 
 Failing paths at 425 MHz
 ------------------------

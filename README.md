@@ -67,7 +67,7 @@ make -j4 lint test elab
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
 | DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 8.8% worst on dispatched edges (not met), every wait within the specification's bound; 1.2% in the unit bench, which retires units at their estimates | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
-| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 35.9% (not met, second attempt; 21.0% before); 20.0% at flen_in 16 | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16` |
+| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 35.9% (not met, second attempt; 21.0% before); 20.0% at flen_in 16; 61.2% at flen_in 500 (`make bench-top_long`) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16` |
 | Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.89 times | `make test`: `top_targets.test_victim_slowdown` |
 | Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512) | within 2.2 times solo, read beats within depth plus rate | 1.01 times, read beats within the bound on the port trace | `make test`: `top_isolation.test_victim_read_throttled` |
 | Victim against a wide-layer or a write-throttled aggressor | within 2.2 times solo | above 3.0 times for both (not met) | `make test`: `top_isolation.test_victim_wide_aggressor`, `test_victim_write_throttled` |
