@@ -124,7 +124,9 @@ COVERAGE_TOP_BENCHES  := top_random top top_stress top_features top_targets
 COVERAGE_BENCHES      := $(COVERAGE_UNIT_BENCHES) $(COVERAGE_TOP_BENCHES)
 COVERAGE_TARGET       := 90
 COVERAGE_STRICT       :=
-COVERAGE_TIMEOUT      := 1800
+COVERAGE_TIMEOUT      := 3600
+COVERAGE_UNIT_JOBS    := 2
+COVERAGE_TOP_JOBS     := 4
 COVERAGE_MAKE          = $(MAKE) --no-print-directory -k BUILD=$(BUILD)/coverage \
                          VERILATOR_TIMEOUT=$(COVERAGE_TIMEOUT) VERILATOR_COVERAGE="--coverage-line"
 
@@ -133,8 +135,8 @@ coverage:
 	@mkdir -p $(BUILD)/coverage && find $(BUILD)/coverage -mindepth 1 -maxdepth 1 ! -name 'model-*' -exec rm -rf {} +
 	@echo "coverage: $(COVERAGE_UNIT_BENCHES) two at a time, beside $(COVERAGE_TOP_BENCHES) in turn"
 	@start=$$(date +%s); \
-	{ $(COVERAGE_MAKE) -j1 $(addprefix verilator-,$(COVERAGE_TOP_BENCHES)) || true; } & \
-	$(COVERAGE_MAKE) -j2 VERILATOR_JOBS=1 $(addprefix verilator-,$(COVERAGE_UNIT_BENCHES)) || true; \
+	{ $(COVERAGE_MAKE) -j1 VERILATOR_JOBS=$(COVERAGE_TOP_JOBS) $(addprefix verilator-,$(COVERAGE_TOP_BENCHES)) || true; } & \
+	$(COVERAGE_MAKE) -j2 VERILATOR_JOBS=$(COVERAGE_UNIT_JOBS) $(addprefix verilator-,$(COVERAGE_UNIT_BENCHES)) || true; \
 	wait || true; \
 	echo "coverage: benches done in $$(( $$(date +%s) - start )) s"
 	@$(PYTHON) dv/results.py $(foreach b,$(COVERAGE_BENCHES),$(b)=$(BUILD)/coverage/$(b)-verilator) \

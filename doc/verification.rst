@@ -311,6 +311,6 @@ Known gaps
 ----------
 
 * The cover point "a fault on the last gather of an interval while another context is in combination" has no directed test.
-* CI runs coverage with ``top_random`` and ``top`` alone of the top-level benches, and no SystemVerilog cover property is counted.
+* CI runs coverage with ``top_random`` alone of the top-level benches, and no SystemVerilog cover property is counted.
 * The properties proved in ``formal/`` are not all also run as concurrent SVA in the simulator. The bound checkers hold their own versions, and whether each proof property has a simulated twin was not checked here.
 * m12 and m29 are waived in ``dv/mutants/waivers.tsv`` as believed equivalent, with the argument for each, but no proof. They are the two waivers the requirements allow.
