@@ -29,7 +29,7 @@ Failing tests and missed targets
    * - Clock of 425 MHz at the slow corner (``make synth``)
      - The worst setup slack is -351 ps at 2,353 ps, so the logic as synthesized closes at about 370 MHz, and 13,939 endpoints fail (table below). The figure is the synthesis tool's timing before layout, with ideal clocks, on the design before the faster aggregation path, BF16 combination, chained layers and the read reservation were merged. The merged design has not been synthesized. This was the first attempt at the clock.
    * - CI within half an hour (``.ci/run``)
-     - Missed. On a clean clone with an empty HOME on this 8-core machine, ``.ci/run`` took 1,539 s for ``make -j4 lint test elab`` alone, then about 10 minutes for the proofs, and CI coverage took more than 20 minutes (``comb_unit`` alone 1,077 s with line coverage under Verilator) before the mutants. The run stays within the two-hour limit of CI. Moving more top-level benches out of ``make test`` would shorten it, but each of them covers a requirement target or corner case.
+     - Missed. On a clean clone with an empty HOME on this 8-core machine, ``.ci/run`` took 1,539 s for ``make -j4 lint test elab`` alone, then about 10 minutes for the proofs beside CI coverage, which took about 24 minutes when it reused a built model of the whole block and is longer from scratch (``agg`` alone 1,083 s with line coverage under Verilator), and the mutants took about 15 minutes with four at a time. The run stays within the two-hour limit of CI. Moving more top-level benches out of ``make test`` would shorten it, but each of them covers a requirement target or corner case.
 
 Failing paths at 425 MHz
 ------------------------

@@ -74,8 +74,8 @@ make -j4 lint test elab
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test | `make test`: `top.test_abort`, `top_stress.test_quiesce_then_reset`, `top_isolation.test_abort_waiting_on_bucket` |
 | Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,043 and 2,030 (31.32 and 8.07 cycles per vertex) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short` |
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex) | 512 (32.01 cycles per vertex) | `make test`: `comb_bf16` |
-| Line and branch coverage of each unit | 90% | 95.2% or more over the unit and top-level benches together, measured before the faster aggregation path, BF16 combination and chained layers were merged; CI reruns it | `make coverage` |
-| Mutants caught | all but two waived | 27 killed, 1 shown equivalent, 2 waived | `make mutants` |
+| Line and branch coverage of each unit | 90% | 94.7% or more (bw_comb lines) over the unit benches and `top_random` together, as CI runs it on the merged design | `make coverage` |
+| Mutants caught | all but two waived | 27 killed, 3 survivors: m21 shown equivalent, m12 and m29 waived | `make mutants` |
 | Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | worst setup slack -351 ps, so about 370 MHz (not met, first attempt, on the design before the merge of the faster aggregation path); the synthesis tool's own layout estimate calls the clock met by 2 ps | `make synth` |
 
 The tools behind each target are listed in `tools/README.rst`.
