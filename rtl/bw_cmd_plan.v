@@ -84,7 +84,7 @@ module bw_cmd_plan (
   localparam K_SAMPLED = 32;
   localparam K_VMAX = 55;
   localparam K_CAP = 66;
-  // Read and combination constants: int8, slot beats, limited, comb limit, keep
+  // Read and combination constants: slot beats, limited, comb limit, keep
   localparam XW = 6 + 1 + 18 + BW;
 
   localparam [2:0] SET_DIV = 3'd0;
@@ -483,8 +483,7 @@ module bw_cmd_plan (
   reg  [31:0] est_coef_reg;
   reg  [31:0] est_self_reg;
   reg  [ 3:0] est_on_reg;
-  wire [16:0] est_agg_product = est_terms_reg * est_k_reg;
-  wire [16:0] est_agg_full = est_agg_product;
+  wire [16:0] est_agg_full = est_terms_reg * est_k_reg;
   wire [10:0] est_vertices = est_entry_reg[`BW_CMDQ_NUM_VERTEX];
   wire [ 5:0] est_groups = est_vertices[10:5] + {5'd0, |est_vertices[4:0]};
   wire [22:0] est_comb_full = est_groups * est_comb_k_reg;

@@ -342,7 +342,6 @@ module bw_gnn (
     wire                                   edge_win_last;
     wire [`BW_WUI_W-1:0]                   edge_info;
 
-
     // Gather unit to aggregation engine
     wire                                   feat_valid;
     wire                                   feat_ready;
@@ -896,7 +895,6 @@ module bw_gnn (
         .m_tile_pass     (tile_pass),
         .idle            (comb_idle)
     );
-
 
     bw_post u_post (
         .clk             (clk),
