@@ -118,6 +118,8 @@ Every top-level test compares the whole feat_out window of each context byte for
      - One test per corner case of the requirements, each with the write trace on every context that completes: ``test_mean_no_in_edges`` (INT8 and BF16), ``test_window_shrinks_to_empty`` (no feature read of a row without an edge, checked on the port trace), ``test_hub_10000_edges`` (default ``WU_CAP``), ``test_fault_last_gather_in_combination`` (the error beat must return while the other context has tile beats in flight), ``test_flen_500_602_int8`` and ``_bf16``, ``test_bf16_nan_inf_max`` (values passed straight to the outputs, with a MAX readout) and ``test_int8_mean_2048_in_edges`` (the second review's case 2).
    * - ``top_stress``
      - ``test_random_mix``, ``test_ring_wrap``, ``test_reopen_new_rows``, ``test_quiesce_then_reset`` and ``test_port_and_bank_masks``.
+   * - ``top_split``
+     - Two contexts in combination at once, each posted once the other has tile beats. ``test_split_two_shapes`` (128 to 64 beside 500 to 128) and ``test_split_int8_bf16`` check both outputs against the model, and the first must see the two contexts' tile beats interleaved. The BF16 test only reports the overlap, because the interface specification does not say whether a BF16 interval shares the array. ``test_split_abort_one`` aborts one context while both have tile beats, requires the quiesce within 1,500 cycles, the other context's outputs and completion records, and a correct layer on the reopened context. ``test_split_abort_waiting_interval`` aborts a context whose aggregated interval waits while another context's long interval is in combination, with the same checks. ``test_split_fault_row_range`` and ``test_split_fault_slverr`` fault a context in the layer after one that was combined beside the other context, while that context is still in combination. ``test_split_reset`` resets the block and the memory with both in combination, reads ``ID`` in the first cycle after reset, checks every reset value and runs a layer on each context. ``test_split_gin_beside_gcn`` and ``_bf16`` run a GIN chain beside a plain layer. ``test_split_random_mix`` staggers random layers on two to four contexts with an abort and requires at least two switches between intervals combined alone and beside another context's. ``test_victim_two_aggressors`` times a victim with half the weight next to a wide and a write-throttled aggressor at once, within 2.2 times its solo time.
    * - ``top_long``
      - A full-size citation graph, more random mixes and ``test_port_utilization_flen_500`` (the utilization measure at 500 features, reported), run by hand with ``make bench-top_long`` and not part of ``make test``.
 
@@ -147,7 +149,7 @@ The cover points are the corner cases that the requirements name. Each is reache
    * - INT8 MEAN over 2,048 in-edges of value 100
      - ``top_corners.test_int8_mean_2048_in_edges``
    * - Two contexts in combination at once, and a switch between joined and split
-     - ``top_features.test_split_two_contexts``, ``top_features.test_split_join_switch``
+     - ``top_features.test_split_two_contexts``, ``top_features.test_split_join_switch``, every test of ``top_split`` but ``test_victim_two_aggressors``
    * - Every read slot in use
      - ``unit_rob.test_full_table``
    * - A read accepted in the cycle before its context is killed

@@ -62,6 +62,18 @@ top_isolation_FILES      := $(TOP_FILES)
 top_isolation_TIMEOUT    := 2400
 top_isolation_KNOWN_FAIL := test_victim_wide_aggressor test_victim_write_throttled
 
+# Split combination: two contexts in combination at once, aborts, faults and reset among them
+BENCHES += top_split
+top_split_TOP        := bw_gnn
+top_split_MODULE     := test_split
+top_split_DIR        := dv/top
+top_split_FILES      := $(TOP_FILES)
+top_split_TIMEOUT    := 1500
+top_split_KNOWN_FAIL := test_split_two_shapes test_split_abort_one test_split_abort_waiting_interval \
+                        test_split_fault_row_range test_split_fault_slverr test_split_reset \
+                        test_split_gin_beside_gcn test_split_gin_beside_gcn_bf16 \
+                        test_split_random_mix test_victim_two_aggressors
+
 # Full-size citation graph, more random mixes and utilization at flen 500, run with make bench-top_long
 top_long_TOP     := bw_gnn
 top_long_MODULE  := test_long
