@@ -22,7 +22,7 @@ Failing tests and missed targets
      - The victim is not done after 3.0 times its solo time next to an aggressor writing at 1 beat per 16 cycles with a depth of 64. The output buffer gives each context its own region, but a context in write debt whose region is full holds the one tile stream from bw_comb, and with it every interval behind it, until its bucket refills.
    * - ``top_features.test_split_two_contexts``, ``top_features.test_split_join_switch``
      - Split mode of the systolic array is not built, so the tile beats of two contexts follow each other and never interleave.
-   * - ``top_split.test_split_two_shapes``, ``test_split_abort_one``, ``test_split_fault_row_range``, ``test_split_fault_slverr``, ``test_split_reset``, ``test_split_gin_beside_gcn``, ``test_split_gin_beside_gcn_bf16``, ``test_split_random_mix``
+   * - ``top_split.test_split_two_shapes``, ``test_split_abort_one``, ``test_split_fault_row_range``, ``test_split_fault_slverr``, ``test_split_reset``, ``test_split_gin_beside_gcn``, ``test_split_random_mix``
      - Split mode is not built in this build, so the tile beats of two contexts never interleave and each of these tests fails its check that the two contexts were in combination at once (the random mix sees no switch between intervals combined alone and beside another context's). Their other checks passed in ``make bench-top_split``: outputs, completion records, fault codes and addresses, quiesce times, reset values and the reopened layers.
    * - ``top_split.test_split_abort_waiting_interval``
      - The aborted context showed quiesced 2,164 cycles after its abort, against the limit of 1,500. Its interval of 100 vertices (128 to 256) was aggregated and waiting while another context's interval of 128 vertices (128 to 512) was in combination. The likely cause, from the unit documents, is that bw_comb takes intervals in order and releases the half of a killed interval only when it reaches it.
@@ -189,7 +189,7 @@ Weaknesses
 * The timing of ``make synth`` is taken before layout. Hold is not timed there, so the minimum input and output delays of ``syn/bw_gnn.sdc`` are not yet checked, and the reset is untimed until a buffer tree is built.
 * The protocol models of bw_rob leave out writes, addresses, data, reset and R backpressure, and the pipeline model uses two tags.
 * The overlap checks of ``top_split`` read the tile handshake of bw_comb, an internal interface, and have only run on the joined array. The stimuli post the second context once the first has tile beats, so that a ready interval of the second waits for a long interval of the first, but that a split design then meets each check was reasoned, not run.
-* ``top_split.test_split_int8_bf16`` reports the overlap of its INT8 and BF16 intervals without requiring it, because the interface specification does not say whether BF16 splits.
+* ``top_split.test_split_int8_bf16`` and ``test_split_gin_beside_gcn_bf16`` report the overlap of their intervals without requiring it, because the interface specification does not say whether BF16 splits.
 * The fault tests of ``top_split`` fault a context in the layer after the one that was combined beside the other context. A fault inside the same layer would need a third aggregation-buffer half while both halves are in combination.
 * The tile trace of the top-level benches keeps an interval of a killed context open, so the beats of the same context and half after a reopen join that interval. The split checks count only intervals that started before the kill.
 * Several unit files exceed the 600-line guide (bw_edge_scan, bw_cmd_plan, bw_post, bw_comb).

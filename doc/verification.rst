@@ -119,7 +119,7 @@ Every top-level test compares the whole feat_out window of each context byte for
    * - ``top_stress``
      - ``test_random_mix``, ``test_ring_wrap``, ``test_reopen_new_rows``, ``test_quiesce_then_reset`` and ``test_port_and_bank_masks``.
    * - ``top_split``
-     - Two contexts in combination at once, each posted once the other has tile beats. ``test_split_two_shapes`` (128 to 64 beside 500 to 128) and ``test_split_int8_bf16`` check both outputs against the model, and the first must see the two contexts' tile beats interleaved. The BF16 test only reports the overlap, because the interface specification does not say whether a BF16 interval shares the array. ``test_split_abort_one`` aborts one context while both have tile beats, requires the quiesce within 1,500 cycles, the other context's outputs and completion records, and a correct layer on the reopened context. ``test_split_abort_waiting_interval`` aborts a context whose aggregated interval waits while another context's long interval is in combination, with the same checks. ``test_split_fault_row_range`` and ``test_split_fault_slverr`` fault a context in the layer after one that was combined beside the other context, while that context is still in combination. ``test_split_reset`` resets the block and the memory with both in combination, reads ``ID`` in the first cycle after reset, checks every reset value and runs a layer on each context. ``test_split_gin_beside_gcn`` and ``_bf16`` run a GIN chain beside a plain layer. ``test_split_random_mix`` staggers random layers on two to four contexts with an abort and requires at least two switches between intervals combined alone and beside another context's. ``test_victim_two_aggressors`` times a victim with half the weight next to a wide and a write-throttled aggressor at once, within 2.2 times its solo time.
+     - Two contexts in combination at once, each posted once the other has tile beats. ``test_split_two_shapes`` (128 to 64 beside 500 to 128) and ``test_split_int8_bf16`` check both outputs against the model, and the first must see the two contexts' tile beats interleaved. The BF16 test only reports the overlap, because the interface specification does not say whether a BF16 interval shares the array. ``test_split_abort_one`` aborts one context while both have tile beats, requires the quiesce within 1,500 cycles, the other context's outputs and completion records, and a correct layer on the reopened context. ``test_split_abort_waiting_interval`` aborts a context whose aggregated interval waits while another context's long interval is in combination, with the same checks. ``test_split_fault_row_range`` and ``test_split_fault_slverr`` fault a context in the layer after one that was combined beside the other context, while that context is still in combination. ``test_split_reset`` resets the block and the memory with both in combination, reads ``ID`` in the first cycle after reset, checks every reset value and runs a layer on each context. ``test_split_gin_beside_gcn`` and ``_bf16`` run a GIN chain beside a plain layer, and only the INT8 test requires the overlap. ``test_split_random_mix`` staggers random layers on two to four contexts with an abort and requires at least two switches between intervals combined alone and beside another context's. ``test_victim_two_aggressors`` times a victim with half the weight next to a wide and a write-throttled aggressor at once, within 2.2 times its solo time.
    * - ``top_long``
      - A full-size citation graph, more random mixes and ``test_port_utilization_flen_500`` (the utilization measure at 500 features, reported), run by hand with ``make bench-top_long`` and not part of ``make test``.
 

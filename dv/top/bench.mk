@@ -71,7 +71,7 @@ top_split_FILES      := $(TOP_FILES)
 top_split_TIMEOUT    := 1500
 top_split_KNOWN_FAIL := test_split_two_shapes test_split_abort_one test_split_abort_waiting_interval \
                         test_split_fault_row_range test_split_fault_slverr test_split_reset \
-                        test_split_gin_beside_gcn test_split_gin_beside_gcn_bf16 \
+                        test_split_gin_beside_gcn \
                         test_split_random_mix test_victim_two_aggressors
 
 # Full-size citation graph, more random mixes and utilization at flen 500, run with make bench-top_long

@@ -94,8 +94,22 @@ def _shared(tiles, first, second):
     return [pair for pair in tiles.overlaps() if {pair[0].ctx, pair[1].ctx} == wanted]
 
 
+def _beats_of(tiles, ctx):
+    return sum(span.beats for span in tiles.spans if span.ctx == ctx)
+
+
 def _beats(tiles, context):
-    return sum(span.beats for span in tiles.spans if span.ctx == context.ctx)
+    return _beats_of(tiles, context.ctx)
+
+
+async def _wait_beats(env, tiles, counts, cycles=30_000):
+    """Wait until some context of counts has at least its count of tile beats."""
+    deadline = env.cycle + cycles
+    while env.cycle < deadline:
+        if any(_beats_of(tiles, ctx) >= count for ctx, count in counts.items()):
+            return
+        await ClockCycles(env.dut.clk, 8)
+    raise AssertionError(f"watchdog: no tile beat counts of {counts} after {cycles} cycles")
 
 
 def _active(tiles, ctx, now):
@@ -221,10 +235,8 @@ async def test_split_abort_one(dut):
     await env.post(aborted, [stale])
     await _post_in_combination(env, tiles, aborted, survivor, steady)
 
-    # Abort halfway through the large interval, 96 of its 192 vertices
-    deadline = env.cycle + 30_000
-    while env.cycle < deadline and _beats(tiles, aborted) < 96 * 8:
-        await ClockCycles(dut.clk, 8)
+    # Abort at the survivor's first tile beat, or halfway through the large interval
+    await _wait_beats(env, tiles, {survivor.ctx: 1, aborted.ctx: 96 * 8})
     kill = env.cycle
     env.log.info("context %d has %d tile beats, context %d has %d", aborted.ctx,
                  _beats(tiles, aborted), survivor.ctx, _beats(tiles, survivor))
@@ -384,10 +396,9 @@ async def test_split_reset(dut):
     await env.post(second, [cut[second.ctx]])
     await _post_in_combination(env, tiles, second, first, [cut[first.ctx]])
 
-    # Reset the block and the memory halfway through the large interval, 80 of its 160 vertices
-    deadline = env.cycle + 30_000
-    while env.cycle < deadline and _beats(tiles, second) < 80 * 8:
-        await ClockCycles(dut.clk, 8)
+    # Reset the block and the memory at the first tile beat of the short layer, or halfway
+    # through the long interval
+    await _wait_beats(env, tiles, {first.ctx: 1, second.ctx: 80 * 8})
     reset_at = env.cycle
     env.log.info("reset at cycle %d: context %d has %d tile beats, context %d has %d", reset_at,
                  second.ctx, _beats(tiles, second), first.ctx, _beats(tiles, first))
@@ -448,7 +459,9 @@ async def _gin_beside_gcn(dut, seed, fmt):
     shared = _shared(tiles, chain_context, plain)
     env.log.info("tile spans: %s", tiles.summary())
     env.log.info("%d pairs of intervals of the chain and the plain layer combined at once", len(shared))
-    if not shared:
+
+    # The specification does not say whether BF16 splits, so BF16 overlap is only reported
+    if not shared and fmt == regs.FMT_INT8:
         problems.append("the chain and the plain layer were never in combination at once")
     assert not problems, "; ".join(problems)
     env.finish()
