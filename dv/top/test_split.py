@@ -88,6 +88,13 @@ async def _post_in_combination(env, tiles, running, context, descs, cycles=30_00
     await env.post(context, descs)
 
 
+def _finish(env, problems):
+    """Fail on the test's own problems and on every port check error, listed together."""
+    if env.errors:
+        problems = problems + [f"{len(env.errors)} port check errors, first: {env.errors[0]}"]
+    assert not problems, "; ".join(problems[:6])
+
+
 def _shared(tiles, first, second):
     """Pairs of intervals of the two contexts whose tile beats interleave."""
     wanted = {first.ctx, second.ctx}
@@ -191,8 +198,7 @@ async def test_split_two_shapes(dut):
     env.log.info("%d of %d intervals overlap another context's", len(shared), len(tiles.spans))
     if not shared:
         problems.append("the two contexts were never in combination at once")
-    assert not problems, "; ".join(problems)
-    env.finish()
+    _finish(env, problems)
 
 
 @cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES + 20_000), timeout_unit="ns")
@@ -215,8 +221,7 @@ async def test_split_int8_bf16(dut):
     shared = _shared(tiles, int8_context, bf16_context)
     env.log.info("tile spans: %s", tiles.summary())
     env.log.info("%d pairs of INT8 and BF16 intervals combined at once", len(shared))
-    assert not problems, "; ".join(problems)
-    env.finish()
+    _finish(env, problems)
 
 
 # Abort, faults and reset in split combination
@@ -260,8 +265,7 @@ async def test_split_abort_one(dut):
     problem = _split_before(tiles, survivor, aborted, kill)
     if problem:
         problems.append(problem)
-    assert not problems, "; ".join(problems)
-    env.finish()
+    _finish(env, problems)
 
 
 @cocotb.test(timeout_time=cycles_ns(2 * LAYER_CYCLES + 20_000), timeout_unit="ns")
@@ -308,8 +312,7 @@ async def test_split_abort_waiting_interval(dut):
     await env.wait_done(aborted, LAYER_CYCLES)
     await env.wait_done(survivor, LAYER_CYCLES)
     problems += await _check_all(env, writes, [survivor, aborted], traced=[survivor])
-    assert not problems, "; ".join(problems)
-    env.finish()
+    _finish(env, problems)
 
 
 async def _fault_in_split(dut, seed, inject):
@@ -350,8 +353,7 @@ async def _fault_in_split(dut, seed, inject):
     problem = _split_before(tiles, survivor, faulty, killed)
     if problem:
         problems.append(problem)
-    assert not problems, "; ".join(problems)
-    env.finish()
+    _finish(env, problems)
 
 
 def _row_out_of_range(env, context, desc):
@@ -433,8 +435,7 @@ async def test_split_reset(dut):
     problems += await _check_all(env, writes, [first, second], traced=[])
     env.log.info("%d pairs of intervals combined at once after the reset",
                  len(_shared(tiles, first, second)) - len(_shared_before(tiles, first, second, reset_at)))
-    assert not problems, "; ".join(problems[:6])
-    env.finish()
+    _finish(env, problems)
 
 
 # Chained layers beside a plain layer
@@ -463,8 +464,7 @@ async def _gin_beside_gcn(dut, seed, fmt):
     # The specification does not say whether BF16 splits, so BF16 overlap is only reported
     if not shared and fmt == regs.FMT_INT8:
         problems.append("the chain and the plain layer were never in combination at once")
-    assert not problems, "; ".join(problems)
-    env.finish()
+    _finish(env, problems)
 
 
 @cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES + 20_000), timeout_unit="ns")
@@ -572,8 +572,7 @@ async def random_split_mix(dut, seed):
     if switches < 2:
         problems.append(f"{switches} switches between joined and split combination, expected "
                         f"at least 2 ({shared} intervals shared, {alone} alone)")
-    assert not problems, "; ".join(problems[:6])
-    env.finish()
+    _finish(env, problems)
 
 
 @cocotb.test(timeout_time=cycles_ns(4 * LAYER_CYCLES), timeout_unit="ns")
