@@ -62,6 +62,14 @@ top_isolation_FILES      := $(TOP_FILES)
 top_isolation_TIMEOUT    := 2400
 top_isolation_KNOWN_FAIL := test_victim_wide_aggressor test_victim_write_throttled
 
+# Class order after port stalls, port and bank masks, token buckets, wide outputs
+BENCHES += top_ports
+top_ports_TOP     := bw_gnn
+top_ports_MODULE  := test_ports
+top_ports_DIR     := dv/top
+top_ports_FILES   := $(TOP_FILES)
+top_ports_TIMEOUT := 900
+
 # Full-size citation graph, more random mixes and utilization at flen 500, run with make bench-top_long
 top_long_TOP     := bw_gnn
 top_long_MODULE  := test_long

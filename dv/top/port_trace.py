@@ -176,3 +176,96 @@ class TileTrace:
     def summary(self):
         return ", ".join(f"ctx {span.ctx} {span.first}..{span.last} ({span.beats})"
                          for span in self.spans[:12])
+
+
+@dataclass
+class Request:
+    cycle: int
+    port: int
+    write: bool
+    user: int
+    address: int
+    beats: int
+
+
+class RequestTrace:
+    """Every AR and AW handshake at both memory ports, with the ports' stall windows."""
+
+    def __init__(self, env):
+        self.env = env
+        self.requests = []
+        self.presented = []
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.env.dut
+        channels = []
+        for index in (0, 1):
+            for write, kind in ((False, "ar"), (True, "aw")):
+                prefix = f"m_axi{index}_{kind}"
+                channels.append((index, write) + tuple(
+                    getattr(dut, prefix + name) for name in ("valid", "ready", "user", "addr",
+                                                             "len")))
+        while True:
+            await RisingEdge(dut.clk)
+            if not _bit(dut.rst_n):
+                continue
+            cycle = self.env.cycle
+            for index, write, valid, ready, user, address, length in channels:
+                if not _bit(valid):
+                    continue
+                request = Request(cycle, index, write, int(user.value), int(address.value),
+                                  int(length.value) + 1)
+                if _bit(ready):
+                    self.requests.append(request)
+                else:
+                    self.presented.append(request)
+
+    def on_port(self, port, start=0, end=None):
+        return [request for request in self.requests if request.port == port
+                and request.cycle >= start and (end is None or request.cycle < end)]
+
+    def waiting_at(self, port, cycle):
+        """Requests offered on a port and not taken in the cycle before cycle."""
+        return [request for request in self.presented
+                if request.port == port and request.cycle == cycle - 1]
+
+
+def request_class(context, request):
+    """Priority class of a request, told apart by its window: 0 graph, 1 feat_in, 2 weights, 3 writes."""
+    if context is None:
+        return None
+    if request.write:
+        return 3
+    for window in (regs.WIN_GRAPH, regs.WIN_FEAT_IN, regs.WIN_WEIGHTS):
+        area = context.windows[window]
+        if area.base <= request.address < area.end():
+            return window
+    return None
+
+
+def request_bank(address, masks):
+    """Bank of an address: bit i is the XOR of address bits 38..7 under masks[i]."""
+    bits = (address >> 7) & 0xFFFFFFFF
+    return sum((bin(bits & mask).count("1") & 1) << index for index, mask in enumerate(masks))
+
+
+def rate_excess(events, rate, depth):
+    """Largest excess of beats in one span over depth + rate * T / 16, T the span rounded up to 16.
+
+    events holds (cycle, beats) in cycle order. The span from cycle a to cycle b is
+    counted as b - a + 16 cycles, which is never less than the span rounded up to a
+    multiple of 16. Returns (excess, first cycle, last cycle) of the worst span.
+    """
+    worst = (float("-inf"), 0, 0)
+    lowest = None
+    total = 0
+    for cycle, beats in events:
+        start = total - rate * cycle / 16
+        if lowest is None or start < lowest[0]:
+            lowest = (start, cycle)
+        total += beats
+        excess = total - rate * cycle / 16 - lowest[0] - depth - rate
+        if excess > worst[0]:
+            worst = (excess, lowest[1], cycle)
+    return worst
