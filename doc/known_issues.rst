@@ -28,6 +28,8 @@ Failing tests and missed targets
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,067. A read-limited turn whose next work unit cannot be reserved while its interval is open waits for its bucket to refill and holds the other contexts, because only a work unit can close an interval. The wait grew when the aggregation estimate went back to one cycle per term, which makes each turn hold more work units.
    * - Clock of 425 MHz at the slow corner (``make synth``)
      - The worst setup slack is -351 ps at 2,353 ps, so the logic as synthesized closes at about 370 MHz, and 13,939 endpoints fail (table below). The figure is the synthesis tool's timing before layout, with ideal clocks, on the design before the faster aggregation path, BF16 combination, chained layers and the read reservation were merged. The merged design has not been synthesized. This was the first attempt at the clock.
+   * - ``top_ports.test_class_order_after_stall``
+     - Port 0 is stalled on AR and AW for 300 cycles fourteen times with ``AGING`` at 65,535. After the release at cycle 8,057 the port took a weights read, a feat_in read, a write and then feat_in reads (classes 2, 1, 3, 1, 1, 1 on cycles 3 to 8 after the release), which steps down in class twice among the first six. Under the batch rule this needs the batch formed at the release to hold only one feat_in read and the write, although feat_in reads then followed every cycle. The ports do not show which requests were pending, and the specification states no queue depth, so the case is either a class-order fault or fewer pending requests than the check assumes. The bound checker of bw_marb reported nothing in that run.
    * - CI within half an hour (``.ci/run``)
      - Missed. On a clean clone with an empty HOME on this 8-core machine, ``.ci/run`` took 1,539 s for ``make -j4 lint test elab`` alone, then about 10 minutes for the proofs beside CI coverage, which took about 24 minutes when it reused a built model of the whole block and is longer from scratch (``agg`` alone 1,083 s with line coverage under Verilator), and the mutants took about 15 minutes with four at a time. The run stays within the two-hour limit of CI. Moving more top-level benches out of ``make test`` would shorten it, but each of them covers a requirement target or corner case.
 
@@ -183,3 +185,7 @@ Weaknesses
 * The timing of ``make synth`` is taken before layout. Hold is not timed there, so the minimum input and output delays of ``syn/bw_gnn.sdc`` are not yet checked, and the reset is untimed until a buffer tree is built.
 * The protocol models of bw_rob leave out writes, addresses, data, reset and R backpressure, and the pipeline model uses two tags.
 * Several unit files exceed the 600-line guide (bw_edge_scan, bw_cmd_plan, bw_post, bw_comb).
+* The interface specification defines the priority classes, batches, bank rotation and aging of the memory ports only through the ``AGING`` and mask registers. The rule itself (a batch is every request pending when the previous one empties, issued in class order and rotating banks within a class, an aged request first) is stated only in the architecture. Pendency is not visible at the ports, and the specification does not say how many requests a port can hold pending, so ``top_ports.test_class_order_after_stall`` checks class order only after long stalls of a port, where the first six requests past those offered in the stall may step down in class at most once. The check is weak. With the class order reversed in the testbench it passed in both runs where this was tried, because most releases carry one or two classes, and a window of twelve saw two steps down, which the rule allows when fewer than twelve requests were pending (one release read 2, 2, then 0, 0, 0, 0, 2, 2, 2, 3, then 0, 0, 0, 2, 2, which fits batches of about eight). The aging bound, the order among aged requests and the bank rotation are not checked at the ports.
+* The specification gives no figure for how close a backlogged context must come to its read or write rate, so ``top_ports`` reports the achieved rates without a limit.
+* Writes of a write-limited context are never held, and the specification gives no bound on write beats in a span of ``T`` cycles. ``top_ports.test_write_bucket`` checks a bound derived from the dispatch rule (depth plus rate times ``T`` / 16 plus the rows of the in-flight limit, of both aggregation-buffer halves and of one output-buffer region), which an unthrottled context would exceed only over long spans.
+* The specification says that a new ``PORT_MASK`` applies from the next cycle, but not whether a request accepted before the write and issued after it takes the old or the new port. ``top_ports.test_port_and_bank_remap`` accepts either for two cycles after the write's response and the new one after that.

@@ -118,6 +118,8 @@ Every top-level test compares the whole feat_out window of each context byte for
      - One test per corner case of the requirements, each with the write trace on every context that completes: ``test_mean_no_in_edges`` (INT8 and BF16), ``test_window_shrinks_to_empty`` (no feature read of a row without an edge, checked on the port trace), ``test_hub_10000_edges`` (default ``WU_CAP``), ``test_fault_last_gather_in_combination`` (the error beat must return while the other context has tile beats in flight), ``test_flen_500_602_int8`` and ``_bf16``, ``test_bf16_nan_inf_max`` (values passed straight to the outputs, with a MAX readout) and ``test_int8_mean_2048_in_edges`` (the second review's case 2).
    * - ``top_stress``
      - ``test_random_mix``, ``test_ring_wrap``, ``test_reopen_new_rows``, ``test_quiesce_then_reset`` and ``test_port_and_bank_masks``.
+   * - ``top_ports``
+     - ``test_class_order_after_stall`` stalls one memory port with ``AGING`` out of reach and checks that the requests it held leave in class order, batch by batch. ``test_port_and_bank_remap`` checks the port of every request under changed masks and a mask written in mid-layer. ``test_read_bucket`` and ``test_write_bucket`` measure token-bucket rates at the ports against the bucket. ``test_flen_out_1000`` and ``test_flen_500_then_128`` run rows of 1,000 output bytes with the write trace and a context whose dependent layers change the input-buffer geometry.
    * - ``top_long``
      - A full-size citation graph, more random mixes and ``test_port_utilization_flen_500`` (the utilization measure at 500 features, reported), run by hand with ``make bench-top_long`` and not part of ``make test``.
 

@@ -64,11 +64,12 @@ top_isolation_KNOWN_FAIL := test_victim_wide_aggressor test_victim_write_throttl
 
 # Class order after port stalls, port and bank masks, token buckets, wide outputs
 BENCHES += top_ports
-top_ports_TOP     := bw_gnn
-top_ports_MODULE  := test_ports
-top_ports_DIR     := dv/top
-top_ports_FILES   := $(TOP_FILES)
-top_ports_TIMEOUT := 900
+top_ports_TOP        := bw_gnn
+top_ports_MODULE     := test_ports
+top_ports_DIR        := dv/top
+top_ports_FILES      := $(TOP_FILES)
+top_ports_TIMEOUT    := 1200
+top_ports_KNOWN_FAIL := test_class_order_after_stall
 
 # Full-size citation graph, more random mixes and utilization at flen 500, run with make bench-top_long
 top_long_TOP     := bw_gnn

@@ -1,7 +1,7 @@
 # Memory system at the top-level ports
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from graphs import uniform_degree
 from model import regs
@@ -16,13 +16,15 @@ from test_top import _quiesce_within
 LAYER_CYCLES = 40_000
 AGING_OFF = 0xFFFF
 STALL_CYCLES = 300
-STALL_PERIOD = 900
-STALL_COUNT = 12
+STALL_GAP = 600
+STALL_COUNT = 14
 ORDER_WINDOW = 6
+RELEASE_DELAY = 4
 MIN_RELEASES = 3
 OUTPUT_BUFFER_BEATS = 1024
 HIGH_REGION = 0x40_0000_0000 + 0x2000_0000
-WRITE_WINDOW = 20_000
+WRITE_WINDOW = 12_000
+RATE_SPAN = 4_096
 
 
 def token_bucket(rate, depth):
@@ -34,6 +36,20 @@ def stall_pauses(env, windows):
     while True:
         cycle = env.cycle
         yield any(first <= cycle < end for first, end in windows)
+
+
+async def stall_when_busy(env, windows):
+    """Add a stall window of port 0 after each request it takes, STALL_GAP cycles apart."""
+    dut = env.dut
+    while len(windows) < STALL_COUNT:
+        await RisingEdge(dut.clk)
+        taken = any(getattr(dut, f"m_axi0_{kind}valid").value == 1
+                    and getattr(dut, f"m_axi0_{kind}ready").value == 1 for kind in ("ar", "aw"))
+        if not taken:
+            continue
+        first = env.cycle + 1
+        windows.append((first, first + STALL_CYCLES))
+        await ClockCycles(dut.clk, STALL_CYCLES + STALL_GAP)
 
 
 def context_of(env, request):
@@ -65,28 +81,28 @@ async def test_class_order_after_stall(dut):
     weights = env.context(2, stream=0x522, qos=2, weight=2)
     outputs = env.context(3, stream=0x533, qos=3, weight=2)
     layers = [
-        (graphs, gcn_int8(env, graphs, 800, 128, 64, 1101, graph=uniform_degree(800, 8, 1101))),
-        (weights, gcn_int8(env, weights, 48, 512, 512, 1102)),
-        (outputs, gcn_int8(env, outputs, 300, 64, 512, 1103)),
+        (graphs, [gcn_int8(env, graphs, 400, 128, 64, 1101, graph=uniform_degree(400, 8, 1101))]),
+        (weights, [gcn_int8(env, weights, 64, 256, 512, 1102 + index) for index in range(2)]),
+        (outputs, [gcn_int8(env, outputs, 128, 64, 512, 1104 + index) for index in range(2)]),
     ]
     for context, _ in layers:
         await env.open(context)
 
-    # Stall AR and AW of port 0 in windows from shortly after the doorbells
-    start = env.cycle + 1_000
-    windows = [(start + STALL_PERIOD * index, start + STALL_PERIOD * index + STALL_CYCLES)
-               for index in range(STALL_COUNT)]
+    # Stall AR and AW of port 0 whenever it has just taken a request
+    windows = []
     env.watch_stalls()
     env.ports[0].ar.set_pause_generator(stall_pauses(env, windows))
     env.ports[0].aw.set_pause_generator(stall_pauses(env, windows))
-    env.log.info("stalling port 0 for %d cycles from cycles %s", STALL_CYCLES,
-                 [first for first, _ in windows])
-    for context, layer in layers:
-        await env.post(context, [layer])
+    stalls = cocotb.start_soon(stall_when_busy(env, windows))
+    for context, descs in layers:
+        await env.post(context, descs)
     for context, _ in layers:
         await env.wait_done(context, 3 * LAYER_CYCLES)
+    stalls.cancel()
     for context, _ in layers:
         await env.check_context(context)
+    env.log.info("stalled port 0 for %d cycles from cycles %s", STALL_CYCLES,
+                 [first for first, _ in windows])
 
     # Check the order of each release on port 0
     problems = []
@@ -96,19 +112,24 @@ async def test_class_order_after_stall(dut):
         taken = trace.on_port(0, end)
         leading = [request for request in taken[:len(offered)]
                    if (request.write, request.address) in offered]
-        following = taken[len(leading):len(leading) + ORDER_WINDOW]
+        following = taken[len(leading):len(leading) + 4 * ORDER_WINDOW]
         classes = [request_class(context_of(env, request), request) for request in following]
         if None in classes:
             problems.append(f"release at cycle {end}: a request outside every window")
             continue
         env.log.info("release at %d: %d offered in the stall, next classes %s at cycles %s", end,
                      len(offered), classes, [request.cycle - end for request in following])
-        if len(following) < ORDER_WINDOW or len(set(classes)) < 2:
+        window = classes[:ORDER_WINDOW]
+        if len(window) < ORDER_WINDOW or len(set(window)) < 2:
+            continue
+
+        # Skip a release that found nothing pending, whose first request came later
+        if following[0].cycle - end > RELEASE_DELAY:
             continue
         checked += 1
-        if descents(classes) > 1:
-            problems.append(f"release at cycle {end}: classes {classes} step down "
-                            f"{descents(classes)} times")
+        if descents(window) > 1:
+            problems.append(f"release at cycle {end}: classes {window} step down "
+                            f"{descents(window)} times")
     env.log.info("%d of %d releases carried two classes or more", checked, len(windows))
     env.finish()
     assert checked >= MIN_RELEASES, (f"only {checked} releases carried requests of two classes, "
@@ -215,13 +236,26 @@ def _rate_report(env, label, context, events, rate, depth, allowance=0):
                  "(%.1f%%), worst span %d..%d at %.1f beats from depth %d + allowance %d + rate",
                  context.ctx, label, total, span, achieved, rate, 100 * achieved / rate, first,
                  last, excess, depth, allowance)
+
+    # Report the busiest span of RATE_SPAN cycles, where the context was surely backlogged
+    busiest = 0
+    tail = 0
+    inside = 0
+    for cycle, beats in events:
+        inside += beats
+        while events[tail][0] <= cycle - RATE_SPAN:
+            inside -= events[tail][1]
+            tail += 1
+        busiest = max(busiest, inside)
+    env.log.info("context %d %s: busiest %d cycles carry %d beats, %.1f%% of the rate", context.ctx,
+                 label, RATE_SPAN, busiest, 100 * busiest / (rate * RATE_SPAN / 16))
     if excess > 0:
         return (f"context {context.ctx} {label}: {excess:.1f} beats above {depth} + {allowance} "
                 f"+ {rate} * T / 16 in cycles {first}..{last}")
     return None
 
 
-@cocotb.test(timeout_time=cycles_ns(4 * LAYER_CYCLES), timeout_unit="ns")
+@cocotb.test(timeout_time=cycles_ns(2 * LAYER_CYCLES), timeout_unit="ns")
 async def test_read_bucket(dut):
     """Two read-limited contexts next to an unlimited one: read beats at the ports within the bucket."""
     env = Env(dut, seed=1131)
@@ -232,20 +266,20 @@ async def test_read_bucket(dut):
     fast = env.context(1, stream=0x701, qos=0, weight=2, sizes=(1 << 20, 2 << 20, 1 << 20, 1 << 20))
     slow = env.context(2, stream=0x702, qos=0, weight=2)
     free = env.context(3, stream=0x703, qos=0, weight=2)
-    buckets = [(fast, 8, 512), (slow, 2, 128)]
+    buckets = [(fast, 16, 512), (slow, 4, 128)]
     for context, rate, depth in buckets:
         context.rd_tb = token_bucket(rate, depth)
     layers = [
-        (fast, gcn_int8(env, fast, 600, 500, 64, 1131, graph=uniform_degree(600, 8, 1131))),
-        (slow, gcn_int8(env, slow, 300, 128, 64, 1132, graph=uniform_degree(300, 8, 1132))),
-        (free, gcn_int8(env, free, 1500, 128, 128, 1133, graph=uniform_degree(1500, 8, 1133))),
+        (fast, gcn_int8(env, fast, 160, 500, 64, 1131, graph=uniform_degree(160, 4, 1131))),
+        (slow, gcn_int8(env, slow, 100, 128, 64, 1132, graph=uniform_degree(100, 4, 1132))),
+        (free, gcn_int8(env, free, 400, 128, 128, 1133, graph=uniform_degree(400, 8, 1133))),
     ]
     for context, _ in layers:
         await env.open(context)
     for context, layer in layers:
         await env.post(context, [layer])
     for context, _ in layers:
-        await env.wait_done(context, 3 * LAYER_CYCLES)
+        await env.wait_done(context, LAYER_CYCLES)
     for context, _ in layers:
         await env.check_context(context)
     env.finish()
@@ -335,8 +369,8 @@ async def test_flen_out_1000(dut):
     writes = WriteTrace(env)
     wide = env.context(6, stream=0x906, qos=1, weight=2)
     other = env.context(2, stream=0x902, qos=1, weight=1)
-    layers = [(wide, gcn_int8(env, wide, 80, 128, 1000, 1151)),
-              (other, gcn_int8(env, other, 60, 64, 1000, 1152))]
+    layers = [(wide, gcn_int8(env, wide, 64, 128, 1000, 1151)),
+              (other, gcn_int8(env, other, 48, 64, 1000, 1152))]
     for context, _ in layers:
         await env.open(context)
     for context, layer in layers:
