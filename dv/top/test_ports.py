@@ -200,6 +200,8 @@ async def test_port_and_bank_remap(dut):
     for context, layer in more:
         await env.post(context, [layer])
     await ClockCycles(dut.clk, 600)
+
+    # Replace the environment's port check, which knows one mask, by the check of both below
     env.port_mask = None
     env._check_port = lambda port, address, kind: None
     written = env.cycle
