@@ -33,3 +33,18 @@ tool_check = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) is not on PA
 SYNTH_THREADS ?= 4
 synth_run = $(SYNTHESIS) tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS)
 synth_check = $(PYTHON) tools/synth_report.py $(1) --sdc $(2)
+
+# Gate netlists run on the cell models without their timing
+SIM_NETLIST_OPTIONS := -nospecify
+
+# Unit synthesis, layout and equivalence for make pnr
+# $(1) unit, $(2) file list or folder, $(3) SDC or netlist, $(4) output folder
+PNR_CORES  ?= 2
+ROUTER_EXE  = $(shell command -v $(ROUTER))
+pnr_synth   = $(SYNTHESIS) tools/unit_synth.tcl $(1) $(2) $(3) $(4) $(PNR_CORES)
+pnr_make    = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+  UNIT=$(1) PNR_BUILD=$(CURDIR)/$(BUILD)/pnr PNR_HOME=$(CURDIR)/pnr WORK_HOME=$(CURDIR)/$(2) \
+  OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES)
+pnr_flow    = $(call pnr_make,$(1),$(2)) finish
+pnr_signoff = $(call pnr_make,$(1),$(2)) run RUN_SCRIPT=$(CURDIR)/pnr/signoff.tcl RUN_LOG_NAME_STEM=signoff
+pnr_equiv   = tools/pnr_equiv.sh $(1) $(2) $(3) $(4)
