@@ -14,6 +14,7 @@ BENCH_TIMEOUT := 600
 
 include tools/tools.mk
 include dv/benches.mk
+include dv/netlist/netlist.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+rtl lint/verilator.vlt
 SLANG_LINT     := slang -f lint/slang.f +incdir+rtl
@@ -236,8 +237,36 @@ synth:
 	fi
 	@$(call synth_check,$(BUILD)/synth,$(SYNTH_SDC)) | tee $(BUILD)/synth/summary.txt
 
+# Unit layout at the slow and fast corners, outside CI
+PNR_UNITS := bw_mpu bw_rob bw_host bw_marb
+PNR_LIST  := syn/bw_gnn_macros.f
+PNR_SDC   := pnr/unit.sdc
+
 pnr:
-	@echo "pnr: place and route is not set up yet (see tools/README.rst)"; exit 1
+	@$(call tool_check,$(SYNTHESIS))
+	@$(call tool_check,$(ROUTER))
+	@$(call tool_check,$(EQUIV))
+	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME does not name the flow scripts"; exit 1; }
+	@for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  dir=$(BUILD)/pnr/$$unit; \
+	  rm -rf $$dir && mkdir -p $$dir/synth $$dir/flow; \
+	  echo "pnr: $$unit synthesis, log in $$dir/synth/synth.log"; \
+	  if ! $(call pnr_synth,$$unit,$(PNR_LIST),$(PNR_SDC),$$dir/synth) > $$dir/synth/synth.log 2>&1; then \
+	    echo "pnr: $$unit synthesis failed"; continue; \
+	  fi; \
+	  $(MAKE) --no-print-directory bench-netlist_$$unit; \
+	  echo "pnr: $$unit layout, log in $$dir/flow/flow.log"; \
+	  if ! $(call pnr_flow,$$unit,$$dir/flow) > $$dir/flow/flow.log 2>&1; then \
+	    tail -n 5 $$dir/flow/flow.log; echo "pnr: $$unit layout failed"; continue; \
+	  fi; \
+	  echo "pnr: $$unit timing and routing figures"; \
+	  $(call pnr_signoff,$$unit,$$dir/flow) > $$dir/flow/signoff.log 2>&1 || echo "pnr: $$unit figures failed"; \
+	  $(call pnr_equiv,$$unit,$$dir/synth,$$dir/flow/results/asap7/$$unit/base/6_final.v,$$dir/equiv) || true; \
+	done
+	@status=0; \
+	$(PYTHON) pnr/check.py $(BUILD)/pnr $(or $(UNIT),$(PNR_UNITS)) || status=1; \
+	$(PYTHON) dv/results.py $(foreach u,$(or $(UNIT),$(PNR_UNITS)),netlist_$(u)=$(BUILD)/netlist_$(u)) || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,33 @@
+# Unit layout settings
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(UNIT)
+export DESIGN_NICKNAME  = $(UNIT)
+
+# Take the unit netlist from synthesis and the shared unit constraints
+export SYNTH_NETLIST_FILES = $(PNR_BUILD)/$(UNIT)/synth/$(UNIT).v
+export SDC_FILE            = $(PNR_HOME)/unit.sdc
+
+# Time setup and hold at the slow and fast corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Add the register file macro, the only one the laid-out units hold
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# Size the core from the cell area, low enough that every port finds a pin track
+export CORE_UTILIZATION  = 35
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+# Place pins on every track because the units have thousands of ports
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+
+export HOLD_SLACK_MARGIN  = 10
+export SETUP_SLACK_MARGIN = 0
