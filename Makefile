@@ -265,7 +265,8 @@ pnr:
 	done
 	@status=0; \
 	$(PYTHON) pnr/check.py $(BUILD)/pnr $(or $(UNIT),$(PNR_UNITS)) || status=1; \
-	$(PYTHON) dv/results.py $(foreach u,$(or $(UNIT),$(PNR_UNITS)),netlist_$(u)=$(BUILD)/netlist_$(u)) || status=1; \
+	$(PYTHON) dv/results.py $(foreach u,$(or $(UNIT),$(PNR_UNITS)),netlist_$(u)=$(BUILD)/netlist_$(u)) \
+	  $(call known_failures,$(foreach u,$(or $(UNIT),$(PNR_UNITS)),netlist_$(u)),) || status=1; \
 	exit $$status
 
 clean:

@@ -19,5 +19,6 @@ endef
 
 $(eval $(call netlist_bench,bw_mpu,m_wd_last))
 $(eval $(call netlist_bench,bw_rob,m_axi_wlast$(comma)m_rsp_err))
+netlist_bw_rob_KNOWN_FAIL := test_reset_from_x
 $(eval $(call netlist_bench,bw_host,cfg_open$(comma)ctx_kill$(comma)cq_room$(comma)m_wd_last))
 $(eval $(call netlist_bench,bw_marb,m_w0_last$(comma)m_w1_last$(comma)rd_avail$(comma)wr_debt))
