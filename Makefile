@@ -242,6 +242,9 @@ PNR_UNITS := bw_mpu bw_rob bw_host bw_marb
 PNR_LIST  := syn/bw_gnn_macros.f
 PNR_SDC   := pnr/unit.sdc
 
+# Run the netlist check through a variable so that make -n pnr only prints the loop
+PNR_BENCH  = $(MAKE) --no-print-directory
+
 pnr:
 	@$(call tool_check,$(SYNTHESIS))
 	@$(call tool_check,$(ROUTER))
@@ -254,7 +257,7 @@ pnr:
 	  if ! $(call pnr_synth,$$unit,$(PNR_LIST),$(PNR_SDC),$$dir/synth) > $$dir/synth/synth.log 2>&1; then \
 	    echo "pnr: $$unit synthesis failed"; continue; \
 	  fi; \
-	  $(MAKE) --no-print-directory bench-netlist_$$unit; \
+	  $(PNR_BENCH) bench-netlist_$$unit; \
 	  echo "pnr: $$unit layout, log in $$dir/flow/flow.log"; \
 	  if ! $(call pnr_flow,$$unit,$$dir/flow) > $$dir/flow/flow.log 2>&1; then \
 	    tail -n 5 $$dir/flow/flow.log; echo "pnr: $$unit layout failed"; continue; \
