@@ -18,9 +18,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO = 2 2
-
-# Take a unit's own macro placement where it has one
-export MACRO_PLACEMENT_TCL = $(wildcard $(PNR_HOME)/$(UNIT)_macros.tcl)
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Size the core from the cell area, low enough that every port finds a pin track
