@@ -150,7 +150,7 @@ Features not built
    * - INT8 rows over 256 elements at 512 elements per cycle
      - Not built. Longer INT8 rows take one 256-element chunk per cycle.
    * - Layout of the whole block
-     - ``make pnr`` is not set up and fails with a message that says so.
+     - ``make pnr`` lays out four units alone, and the rest are not laid out (see Layout below).
 
 Weaknesses
 ----------
@@ -183,3 +183,39 @@ Weaknesses
 * The timing of ``make synth`` is taken before layout. Hold is not timed there, so the minimum input and output delays of ``syn/bw_gnn.sdc`` are not yet checked, and the reset is untimed until a buffer tree is built.
 * The protocol models of bw_rob leave out writes, addresses, data, reset and R backpressure, and the pipeline model uses two tags.
 * Several unit files exceed the 600-line guide (bw_edge_scan, bw_cmd_plan, bw_post, bw_comb).
+
+Layout
+------
+
+``make pnr`` lays out bw_mpu, bw_rob, bw_host and bw_marb, each alone with the constraints of ``pnr/unit.sdc`` (see the layout guide, ``doc/layout.rst``). The rows below are its misses and the checks it leaves out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Check or unit
+     - Reason
+   * - bw_marb setup at both corners (``make pnr UNIT=bw_marb``)
+     - The worst setup slack is -947.7 ps at WC and -259.4 ps at BC, on the outputs ``m_ar0_addr`` and ``m_ar0_tag``. The path runs from the input ``s_resv_beats`` through about 60 gates to the port request outputs with no register, and the unit constraints give such a path only the 20% of the period that the 40% input and 40% output budgets leave. The unit must register its request outputs, or the reservation inputs, to close. Synthesis alone estimated the same path at 942 ps short. Hold, routing, DRC and the equivalence proof pass.
+   * - bw_rob write-last output after reset (``make bench-netlist_bw_rob``)
+     - ``m_axi_wlast`` is still unknown after reset on the synthesized netlist. It is a field of the data word of the write skid buffer, which has no reset, so it is unknown while ``m_axi_wvalid`` is low. AXI reads it only with valid, but the check counts it as a control output. The test is listed in ``netlist_bw_rob_KNOWN_FAIL`` of ``dv/netlist/netlist.mk``.
+   * - bw_rob router DRC (``make pnr UNIT=bw_rob``)
+     - The router leaves 301 violations (metal, corner and end-of-line spacing on M4), all along the pin edge of one of the two ``fakeregfile_128x64`` macros, at x = 27.7 um. Setup and hold are met at both corners on that layout and the routed netlist is proved equal to its RTL. Four other placements of the macros were tried by hand (one mirrored and three turned, at x = 12.0 and 16.24 um and with the two macros swapped) and left 306 to 472 violations, shorts among them, always along the pin edge of the macro nearer the left side of the die and never along the other one. The cause is not found, and the placements by hand were dropped.
+   * - bw_cmd, bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post
+     - Not laid out. Unit synthesis (the first step of ``make pnr UNIT=name``) gives 113,614, 392,101, 316,996, 1,402,083, 279,545, 2,909,739 and 387,553 cells, so every one is past the 40,000 cells up to which a block is taken whole and must be laid out at reduced sizes. No reduced-size parameter set was made for them in the time, and bw_cmd (16 register file macros) was not tried whole either. Their timing after layout, their routed equivalence and their reset from unknown values are unchecked.
+   * - Whole block and top-level test of the synthesized netlist
+     - Not done. The block is not laid out at any size, and no top-level test runs on a synthesized netlist.
+   * - Hold repair on the unit ports
+     - ``pnr/unit.sdc`` puts the chip-port budgets of ``syn/bw_gnn.sdc`` on the unit ports. With the 5% minimum input delay, every input bit that lands on a register misses hold by the clock tree latency, and the flow adds thousands of hold buffers (16,127 in the repair of ``pnr/cts_hold.tcl`` on bw_rob). Between units on one clock tree both ends see the same latency, so these buffers are mostly not needed in the block.
+   * - Hold at the BC corner through XOR and XNOR cells
+     - The router warns (STA-1122 in every unit's figures) that the fast-corner libraries lack some arcs of the XOR and XNOR cells and passes those arcs by, so hold paths through them are not timed at BC.
+   * - Register file timing at BC
+     - ``fakeregfile_128x64`` has a single Liberty file, which is read at both corners, so its own timing does not change with the corner.
+   * - Routed-net check
+     - ``pnr/signoff.tcl`` counts nets with no wire at all. A net that is wired but open is left to the router's own report, which ``pnr/check.py`` reads as the DRC count.
+   * - Equivalence proof strength
+     - The proof runs in replace mode with registers free (not paired one to one), the golden design powering up in whatever state serves and coarse cells, as the checker's verdict line states. The reference is written by the synthesis tool from its own reading of the RTL, not by an independent reader.
+   * - Netlist reset check
+     - It runs on the synthesized netlist, not the routed one, with every input held low rather than unknown. Control outputs are picked by name and by the lists of ``dv/netlist/netlist.mk``, and data outputs may stay unknown.
+   * - Layout sign-off beyond the router
+     - No DRC or LVS deck is run on the GDS. The asap7 platform has no sign-off deck beyond the flow's own checks.

@@ -1,0 +1,166 @@
+Butwal-GNN layout
+=================
+
+The block is far past the 40,000 cells up to which a block is laid out whole,
+so it is laid out on ASAP7 one unit at a time. Each unit is synthesized alone, placed and routed by the router under the stock
+OpenROAD flow scripts, timed at the slow (WC) and fast (BC) corners, and its
+routed netlist is proved equal to its RTL by the equivalence checker. Its
+synthesized netlist is also started from unknown values in the simulator to
+check that reset leaves every control output known. The tools behind each step
+are listed in ``tools/README.rst``.
+
+Running the layout
+------------------
+
+You run every unit of ``PNR_UNITS`` with ``make pnr``, or one unit with, for
+example, ``make pnr UNIT=bw_mpu``. ``FLOW_HOME`` must name the flow scripts.
+The target runs outside CI. It prints one line per unit and fails unless
+every unit passes the rules below. Each unit's synthesis, layout, figures and
+proof are kept in ``build/pnr/UNIT``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - How it is read
+   * - Every net routed
+     - ``pnr/signoff.tcl`` counts the signal nets of ``6_final.odb`` with pins on two or more cells or ports and no wire, which must be none.
+   * - No router DRC violation
+     - Both the violations listed in ``5_route_drc.rpt`` and the flow's count after detailed routing must be 0.
+   * - No negative setup or hold slack at WC and BC
+     - The worst endpoint of each check at each corner, timed on the extracted parasitics of the final layout.
+   * - Routed netlist equal to its RTL
+     - The equivalence checker ends with exit status 0.
+   * - Control outputs known after reset
+     - ``dv/netlist/test_netlist_reset.py`` (below).
+
+``pnr/check.py`` reads the reports and fails a unit on a missing report, a
+line it cannot parse, a report without exactly one endpoint, or a proof that
+did not run.
+
+Constraints and settings
+------------------------
+
+``pnr/unit.sdc`` holds the clock, uncertainty and port delays of
+``syn/bw_gnn.sdc`` for any unit top: a 2,353 ps clock (425 MHz) with 50 ps of
+uncertainty, maximum input and output delays of 40% of the period and minimum
+delays of 5%, inputs driven by ``BUFx2_ASAP7_75t_R`` and outputs loaded with
+2.0 fF. Unlike the full-size constraints, the reset is timed, because the flow
+builds its buffer tree before the figures are taken.
+
+``pnr/config.mk`` is the one flow configuration for every unit. These settings
+differ from the flow's defaults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``CORE_UTILIZATION``
+     - 35
+     - The units have up to 6,000 port bits, and the pins need the perimeter.
+   * - ``PLACE_PINS_ARGS``
+     - ``-min_distance 1 -min_distance_in_tracks``
+     - At the default of every second track, bw_mpu's 5,952 pins did not fit.
+   * - ``POST_CTS_TCL``
+     - ``pnr/cts_hold.tcl``
+     - Every input bit that lands on a register misses hold by the clock tree latency less the 5% minimum input delay. The flow's hold repair stops at 20% added buffers, which left bw_rob 142.9 ps short, so the hook repairs hold again with up to 80%.
+   * - ``HOLD_SLACK_MARGIN``
+     - 10 ps
+     - Leaves room for the difference between the parasitics of global and detailed routing.
+
+The register file macro ``fakeregfile_128x64`` has one Liberty file, which
+the flow reads at both corners.
+
+Netlist reset check
+-------------------
+
+``dv/netlist/test_netlist_reset.py`` runs on a unit's synthesized netlist with
+the platform's cell models and their timing switched off, so every register
+starts unknown. It drives every input but the clock low, holds reset for 16
+cycles, releases it and checks every control output at the last reset cycle
+and for 16 cycles after. Control outputs are those whose names end in
+``valid``, ``ready``, ``idle`` or ``irq``, and the further outputs named for
+each unit in ``dv/netlist/netlist.mk``, such as the ``last`` flags. The test
+logs the data outputs that stay unknown, which is allowed. You run one check
+with ``make bench-netlist_bw_mpu`` after ``make pnr`` has synthesized that
+unit.
+
+Results
+-------
+
+``make pnr`` gives these figures. Cells are counted after layout, without
+fill and tap cells, and the area is the standard-cell area. Slacks are the
+worst endpoint of each check in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (synthesis)
+     - Cells (layout)
+     - Area (um2)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Equivalence
+     - Reset check
+     - Result
+   * - bw_mpu
+     - 15,134
+     - 20,963
+     - 2,487
+     - 83.3
+     - 37.1
+     - 273.7
+     - 5.6
+     - passed
+     - passed
+     - passed
+   * - bw_rob
+     - 22,356
+     - 48,223
+     - 5,651
+     - 76.7
+     - 23.0
+     - 252.4
+     - 9.2
+     - passed
+     - fails (``m_axi_wlast``)
+     - fails DRC (301) and reset check
+   * - bw_host
+     - 28,190
+     - 37,775
+     - 4,588
+     - 143.6
+     - 35.5
+     - 312.6
+     - 8.0
+     - passed
+     - passed
+     - passed
+   * - bw_marb
+     - 32,868
+     - 51,344
+     - 6,025
+     - -947.7
+     - 37.6
+     - -259.4
+     - 5.6
+     - passed
+     - passed
+     - fails setup
+
+Every laid-out unit has every net routed. bw_mpu and bw_host pass every
+rule. The failures of bw_rob and bw_marb are listed in ``doc/known_issues.rst``
+under Layout. The cell count grows in layout mostly by the hold buffers on the
+input ports (see ``POST_CTS_TCL`` above), 16,127 of them after the clock tree
+in bw_rob.
+
+bw_cmd, bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post are not laid
+out. Unit synthesis gives them 113,614 to 2,909,739 cells, so each would have
+to be taken at reduced sizes, and no reduced-size parameter set has been made
+for them. Their synthesis alone took up to 18 minutes and 10 GB (bw_agg) at two
+threads.
