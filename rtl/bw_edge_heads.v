@@ -10,7 +10,7 @@ module bw_edge_heads (
     input  wire [9:0]  head_waddr,
     input  wire [24:0] head_wdata,
 
-    // Smallest head, valid the cycle after min_step, of the heads above window_end when min_above
+    // Smallest head, valid three cycles after min_step, of the heads above window_end when min_above
     input  wire        min_step,
     input  wire        min_above,
     output wire [24:0] min_value,
@@ -29,7 +29,6 @@ module bw_edge_heads (
   integer k;
 
   reg [1024*25-1:0] head_reg;
-  reg [24:0]   group_min_reg [0:31];
   reg [1023:0] active_reg;
 
   // Heads at or below the window end leave the search while the window is marked
@@ -40,20 +39,38 @@ module bw_edge_heads (
     end
   end
 
-  // Smallest head in two registered steps, each a five-level tree over 32 values
-  reg [24:0] group_min [0:31];
-  reg [24:0] group_tree [1:63];
+  // Smallest head in three registered steps: minima of 4 heads, of 32 heads and of all.
+  // min_value follows min_step by three cycles and holds until the next min_step.
+  reg [24:0] part_min_reg  [0:255];
+  reg [24:0] group_min_reg [0:31];
+  reg [24:0] min_reg;
+
+  reg [24:0] part_min   [0:255];
+  reg [24:0] part_tree  [1:7];
+  reg [24:0] group_min  [0:31];
+  reg [24:0] group_tree [1:15];
   reg [24:0] final_tree [1:63];
   always @* begin
-    for (i = 0; i < 32; i = i + 1) begin
-      for (k = 0; k < 32; k = k + 1) begin
-        group_tree[32 + k] = (min_above && below[i * 32 + k]) ? NONE : head_reg[(i * 32 + k) * 25 +: 25];
+    for (i = 0; i < 256; i = i + 1) begin
+      for (k = 0; k < 4; k = k + 1) begin
+        part_tree[4 + k] = (min_above && below[i * 4 + k]) ? NONE : head_reg[(i * 4 + k) * 25 +: 25];
       end
-      for (k = 31; k >= 1; k = k - 1) begin
+      for (k = 3; k >= 1; k = k - 1) begin
+        part_tree[k] = (part_tree[2 * k + 1] < part_tree[2 * k]) ? part_tree[2 * k + 1] : part_tree[2 * k];
+      end
+      part_min[i] = part_tree[1];
+    end
+
+    for (i = 0; i < 32; i = i + 1) begin
+      for (k = 0; k < 8; k = k + 1) begin
+        group_tree[8 + k] = part_min_reg[i * 8 + k];
+      end
+      for (k = 7; k >= 1; k = k - 1) begin
         group_tree[k] = (group_tree[2 * k + 1] < group_tree[2 * k]) ? group_tree[2 * k + 1] : group_tree[2 * k];
       end
       group_min[i] = group_tree[1];
     end
+
     for (k = 0; k < 32; k = k + 1) begin
       final_tree[32 + k] = group_min_reg[k];
     end
@@ -62,7 +79,7 @@ module bw_edge_heads (
     end
   end
 
-  assign min_value = final_tree[1];
+  assign min_value = min_reg;
 
   // Next marked column, found in two steps of 32
   reg [31:0] group_any;
@@ -91,7 +108,7 @@ module bw_edge_heads (
   assign next_any = |group_any;
   assign next_col = {group_first, bit_first};
 
-  // Heads, group minima and the window mask hold no control state, because the scan
+  // Heads, minima and the window mask hold no control state, because the scan
   // clears or recomputes each of them before it reads it
   always @(posedge clk) begin
     if (clear) begin
@@ -100,10 +117,14 @@ module bw_edge_heads (
       head_reg[head_waddr * 25 +: 25] <= head_wdata;
     end
     if (min_step) begin
-      for (i = 0; i < 32; i = i + 1) begin
-        group_min_reg[i] <= group_min[i];
+      for (i = 0; i < 256; i = i + 1) begin
+        part_min_reg[i] <= part_min[i];
       end
     end
+    for (i = 0; i < 32; i = i + 1) begin
+      group_min_reg[i] <= group_min[i];
+    end
+    min_reg <= final_tree[1];
     if (mask) begin
       for (i = 0; i < 1024; i = i + 1) begin
         active_reg[i] <= below[i];

@@ -20,8 +20,8 @@ module bw_edge_out (
     input  wire                                   row_push,
     input  wire [2:0]                             row_push_count,
     input  wire [`BW_EDGE_LANES*26-1:0]           row_push_items,
-    output wire                                   row_ready,
-    output reg  [2:0]                             row_room,
+    input  wire [`BW_CTX_W-1:0]                   row_ctx,
+    output wire                                   row_space,
     input  wire                                   release_push,
     input  wire [13:0]                            release_push_item,
     output wire                                   release_ready,
@@ -278,18 +278,17 @@ module bw_edge_out (
   reg  [ROW_W-1:0] row_lane_data [0:LANES-1];
   wire [LANES-1:0] row_lane_pop;
 
+  wire [$clog2(ROW_DEPTH+1)-1:0] row_lane_level [0:LANES-1];
+
+  // Room for three groups of rows, because the deduplication stage pushes two cycles after the scan checks
+  reg [LANES-1:0] row_lane_room;
   always @* begin
-    row_room = 3'd0;
-    for (i = LANES - 1; i >= 0; i = i - 1) begin
-      if (row_lane_ready[lane_at(row_wr_lane_reg, i[1:0])]) begin
-        row_room = row_room + 3'd1;
-      end else begin
-        row_room = 3'd0;
-      end
+    for (i = 0; i < LANES; i = i + 1) begin
+      row_lane_room[i] = (row_lane_level[i] <= ROW_DEPTH - 3);
     end
   end
 
-  assign row_ready = row_lane_ready[row_wr_lane_reg];
+  assign row_space = &row_lane_room;
 
   always @* begin
     for (i = 0; i < LANES; i = i + 1) begin
@@ -306,7 +305,6 @@ module bw_edge_out (
 
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_row_lane
-      wire [$clog2(ROW_DEPTH+1)-1:0] level_unused;
       bw_fifo #(
         .WIDTH (ROW_W),
         .DEPTH (ROW_DEPTH)
@@ -319,7 +317,7 @@ module bw_edge_out (
         .m_valid (row_lane_valid[g]),
         .m_ready (row_lane_pop[g]),
         .m_data  (row_lane_head[g]),
-        .level   (level_unused)
+        .level   (row_lane_level[g])
       );
     end
   endgenerate
@@ -366,7 +364,7 @@ module bw_edge_out (
   wire [`BW_CTX_W-1:0] row_pop_ctx  = row_info_head[`BW_WUI_CTX];
   wire edge_taken = edge_push && edge_ready;
   wire [2:0] edge_pop_items = out_marker_reg ? 3'd1 : out_count_reg;
-  wire row_taken  = row_push && row_ready;
+  wire row_taken  = row_push && row_lane_ready[row_wr_lane_reg];
 
   always @* begin
     for (i = 0; i < `BW_NCTX; i = i + 1) begin
@@ -410,7 +408,7 @@ module bw_edge_out (
                              ((edge_taken && (push_ctx == i[`BW_CTX_W-1:0])) ? {10'd0, edge_push_count} : 13'd0) -
                              ((edge_pop && (edge_pop_ctx == i[`BW_CTX_W-1:0])) ? {10'd0, edge_pop_items} : 13'd0);
         row_count_reg[i]  <= row_count_reg[i] +
-                             ((row_taken && (push_ctx == i[`BW_CTX_W-1:0])) ? {9'd0, row_push_count} : 12'd0) -
+                             ((row_taken && (row_ctx == i[`BW_CTX_W-1:0])) ? {9'd0, row_push_count} : 12'd0) -
                              ((row_pop && (row_pop_ctx == i[`BW_CTX_W-1:0])) ? 12'd1 : 12'd0);
       end
     end

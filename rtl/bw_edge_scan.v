@@ -67,7 +67,6 @@ module bw_edge_scan (
 
   localparam ITEM_W     = 57;
   localparam LANES      = `BW_EDGE_LANES;
-  localparam STATE_W    = 84;
   localparam [24:0] NONE = 25'h1FF_FFFF;
 
   localparam S_IDLE  = 5'd0;
@@ -82,6 +81,8 @@ module bw_edge_scan (
   localparam S_ABORT = 5'd10;
   localparam S_MIN1  = 5'd11;
   localparam S_MIN2  = 5'd12;
+  localparam S_MIN3  = 5'd4;
+  localparam S_MIN4  = 5'd16;
   localparam S_MASK  = 5'd13;
   localparam S_FIRST = 5'd14;
   localparam S_SORT  = 5'd15;
@@ -178,33 +179,11 @@ module bw_edge_scan (
   wire [15:0] coef_word   = coef_rdata[coef_lane_reg * 16 +: 16];
 
   // Column state RAM
-  reg                col_we;
-  reg  [9:0]         col_waddr;
-  reg  [STATE_W-1:0] col_wdata;
-  reg                col_re;
-  reg  [9:0]         col_raddr;
-  wire [STATE_W-1:0] col_rdata;
-
-  bw_ram_1r1w #(
-    .WIDTH (STATE_W),
-    .DEPTH (1024)
-  ) u_column_ram (
-    .clk   (clk),
-    .re    (col_re),
-    .raddr (col_raddr),
-    .rdata (col_rdata),
-    .we    (col_we),
-    .waddr (col_waddr),
-    .wdata (col_wdata)
-  );
-
-  wire [12:0] column_cursor     = col_rdata[12:0];
-  wire [12:0] column_end     = col_rdata[25:13];
-  wire [23:0] column_head    = col_rdata[49:26];
-  wire        column_self    = col_rdata[50];
-  wire        column_started = col_rdata[51];
-  wire [15:0] column_selfcoef   = col_rdata[67:52];
-  wire [15:0] column_coef    = col_rdata[83:68];
+  reg         col_we;
+  reg  [9:0]  col_waddr;
+  reg  [83:0] col_wdata;
+  reg         col_re;
+  reg  [9:0]  col_raddr;
 
   // Sampled work units: slots sorted per column
   wire        sort_rd_re;
@@ -260,7 +239,6 @@ module bw_edge_scan (
   reg [24:0] window_start_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [24:0] window_end_reg;
-  reg [24:0] above_min_reg;
   reg [24:0] window_min_reg;
   reg [9:0]  col_reg;
   reg [9:0]  next_col_reg;
@@ -273,14 +251,12 @@ module bw_edge_scan (
   reg        run_first_reg;
   reg        have_prev_reg;
   reg [31:0] prev_row_reg;
-  reg [2047:0] seen_reg;
+  reg [1:0]  mask_pipe_reg;
 
   reg                    held_edge_valid_reg;
   reg [LANES*ITEM_W-1:0] held_edges_reg;
   reg [2:0]              held_count_reg;
-  reg              held_row_valid_reg;
-  reg [23:0]       held_row_reg;
-  reg [12:0]       win_count_reg;
+  reg [12:0]             win_count_reg;
 
   reg                   fault_valid_reg;
   reg [`BW_FAULT_W-1:0] fault_code_reg;
@@ -289,14 +265,20 @@ module bw_edge_scan (
   // Output queues
   wire              edge_fifo_ready;
   wire [2:0]        edge_room;
-  wire [2:0]        row_room;
   reg               edge_push;
   reg  [2:0]        edge_push_count;
   reg  [LANES*ITEM_W-1:0] edge_push_items;
-  wire              row_fifo_ready;
-  reg               row_push;
-  reg  [2:0]        row_push_count;
-  reg  [LANES*26-1:0] row_push_items;
+  wire              row_space;
+  wire              row_push;
+  wire [2:0]        row_push_count;
+  wire [LANES*26-1:0] row_push_items;
+  wire [`BW_CTX_W-1:0] row_push_ctx;
+  reg               dedup_valid;
+  reg  [2:0]        dedup_count;
+  reg  [LANES*24-1:0] dedup_rows;
+  reg               dedup_close;
+  reg               dedup_marker;
+  wire [`BW_NCTX-1:0] dedup_busy;
   wire              info_fifo_ready;
   reg               release_push;
   reg  [13:0]       release_push_item;
@@ -307,9 +289,29 @@ module bw_edge_scan (
   reg                  marker_pending_reg;
   reg [`BW_CTX_W-1:0]  marker_ctx_reg;
 
-  wire marker_ready = edge_fifo_ready && release_fifo_ready && row_fifo_ready;
+  wire marker_ready = edge_fifo_ready && release_fifo_ready && row_space;
   wire out_ready    = marker_ready && !marker_pending_reg;
-  wire group_ready  = (edge_room >= held_count_reg) && release_fifo_ready && row_fifo_ready && !marker_pending_reg;
+  wire group_ready  = (edge_room >= held_count_reg) && release_fifo_ready && row_space && !marker_pending_reg;
+
+  // The minimum above a window is ready three cycles after its mask
+  wire wend_ready   = group_ready && !mask_pipe_reg[1];
+
+  bw_edge_dedup u_dedup (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .s_valid  (dedup_valid),
+    .s_count  (dedup_count),
+    .s_rows   (dedup_rows),
+    .s_base   (window_start_reg[10:0]),
+    .s_close  (dedup_close),
+    .s_marker (dedup_marker),
+    .s_ctx    (marker_pending_reg ? marker_ctx_reg : ctx),
+    .m_push   (row_push),
+    .m_count  (row_push_count),
+    .m_items  (row_push_items),
+    .m_ctx    (row_push_ctx),
+    .busy     (dedup_busy)
+  );
 
   bw_edge_out u_out (
     .clk               (clk),
@@ -326,8 +328,8 @@ module bw_edge_scan (
     .row_push          (row_push),
     .row_push_count    (row_push_count),
     .row_push_items    (row_push_items),
-    .row_ready         (row_fifo_ready),
-    .row_room          (row_room),
+    .row_ctx           (row_push_ctx),
+    .row_space         (row_space),
     .release_push      (release_push),
     .release_push_item (release_push_item),
     .release_ready     (release_fifo_ready),
@@ -376,146 +378,71 @@ module bw_edge_scan (
   wire        self_ok      = self_pend_reg && (col_vertex25 <= window_end_reg) &&
                              (!real_ok || ({8'd0, col_vertex} <= row_value));
   wire        order_bad    = have_prev_reg && (row_value < prev_row_reg);
-  wire        can_emit     = (!held_edge_valid_reg || (edge_room >= held_count_reg)) && (row_room == 3'd4) &&
+  wire        can_emit     = (!held_edge_valid_reg || (edge_room >= held_count_reg)) && row_space &&
                              !marker_pending_reg;
 
-  wire [15:0] self_coef = coef_on ? selfcoef_reg :
-                          (agg == `BW_AGG_SUM) ? info_reg[`BW_D_SELF_WEIGHT] : 16'd0;
+  wire [15:0] fixed_self_coef = (agg == `BW_AGG_SUM) ? info_reg[`BW_D_SELF_WEIGHT] : 16'd0;
+  wire [15:0] self_coef       = coef_on ? selfcoef_reg : fixed_self_coef;
   wire [9:0]  emit_dst  = col_vertex[9:0] - iv_base[9:0];
   wire        real_ok_first = real_ok && row_in_range && !order_bad;
-  wire        emit_any  = (state_reg == S_EDGE) && !killed && can_emit && (self_ok || real_ok_first);
+  wire        emit_fault = (have_real && !row_in_range && (real_ok || !self_ok)) ||
+                           (!self_ok && real_ok && order_bad);
+  wire        emit_any  = (state_reg == S_EDGE) && !killed && can_emit && !emit_fault &&
+                          (self_ok || real_ok_first);
 
-  // Candidate edges of the run: the next four rows, from this beat and the one after
-  wire [12:0] run_left = cursor_end_reg - cursor_reg;
-  reg  [31:0] cand_row  [0:LANES-1];
-  reg  [15:0] cand_coef [0:LANES-1];
-  reg  [LANES-1:0] cand_ok;
-  reg  [4:0]  row_lane;
-  reg  [5:0]  coef_lane;
-  reg  [2:0]  self_at;
-  integer     j;
-  always @* begin
-    cand_row[0]  = row_value;
-    cand_coef[0] = coef_on ? coef_word : 16'd0;
-    cand_ok[0]   = real_ok_first;
-    for (j = 1; j < LANES; j = j + 1) begin
-      row_lane     = {1'b0, rowidx_lane_reg} + j[4:0];
-      coef_lane    = {1'b0, coef_lane_reg} + j[5:0];
-      cand_row[j]  = row_lane[4] ? rowidx_next_rdata[row_lane[3:0] * 32 +: 32] :
-                                   rowidx_rdata[row_lane[3:0] * 32 +: 32];
-      cand_coef[j] = !coef_on ? 16'd0 :
-                     coef_lane[5] ? coef_next_rdata[coef_lane[4:0] * 16 +: 16] :
-                                    coef_rdata[coef_lane[4:0] * 16 +: 16];
-      cand_ok[j]   = cand_ok[j-1] && !sampled && (run_left > {10'd0, j[2:0]}) &&
-                     (cand_row[j] <= {7'd0, window_end_reg}) && (cand_row[j] < {8'd0, nv}) &&
-                     (cand_row[j] >= cand_row[j-1]);
-    end
+  // Lanes of this cycle from the run and its self edge
+  wire [2:0]              emit_count;
+  wire [2:0]              real_count;
+  wire [31:0]             emit_last_row;
+  wire [LANES*ITEM_W-1:0] emit_closed;
+  wire [LANES*ITEM_W-1:0] emit_final;
+  wire [LANES*24-1:0]     emit_rows;
+  wire                    self_taken;
+  wire                    self_left;
+  wire                    run_done;
+  wire [23:0]             stop_row;
+  wire [15:0]             stop_coef;
+  wire [24:0]             done_head;
+  wire [12:0]             cursor_next;
 
-    // The self edge goes in front of the first real row at or above its own, or after the run
-    self_at = 3'd4;
-    for (j = LANES - 1; j >= 0; j = j - 1) begin
-      if (((j == 0) || !sampled) &&
-          ((run_left <= {10'd0, j[2:0]}) || ({8'd0, col_vertex} <= cand_row[j]))) begin
-        self_at = j[2:0];
-      end
-    end
-  end
-
-  // Lanes of this cycle, with the self edge placed among the real edges
-  wire        self_here = self_pend_reg && (col_vertex25 <= window_end_reg);
-  reg  [31:0] lane_row  [0:LANES-1];
-  reg  [15:0] lane_coef [0:LANES-1];
-  reg  [LANES-1:0] lane_self;
-  reg  [10:0] lane_bit  [0:LANES-1];
-  reg  [LANES-1:0] lane_take;
-  reg  [LANES-1:0] lane_new;
-  reg  [2:0]  emit_count;
-  reg  [2:0]  real_count;
-  reg  [31:0] emit_last_row;
-  reg  [LANES*ITEM_W-1:0] emit_group;
-  reg  [LANES*26-1:0] emit_rows;
-  reg  [2:0]  emit_row_count;
-  reg         emit_row_any;
-  reg  [23:0] emit_row_last;
-  always @* begin
-    for (j = 0; j < LANES; j = j + 1) begin
-      if (self_here && (j[2:0] == self_at)) begin
-        lane_row[j]  = {8'd0, col_vertex};
-        lane_coef[j] = self_coef;
-        lane_self[j] = 1'b1;
-        lane_take[j] = (j == 0) ? emit_any : lane_take[j-1];
-      end else if (self_here && (j[2:0] > self_at)) begin
-        lane_row[j]  = cand_row[j-1];
-        lane_coef[j] = cand_coef[j-1];
-        lane_self[j] = 1'b0;
-        lane_take[j] = lane_take[j-1] && cand_ok[j-1];
-      end else begin
-        lane_row[j]  = cand_row[j];
-        lane_coef[j] = cand_coef[j];
-        lane_self[j] = 1'b0;
-        lane_take[j] = (j == 0) ? emit_any : (lane_take[j-1] && cand_ok[j]);
-      end
-      lane_bit[j] = lane_row[j][10:0] - window_start_reg[10:0];
-      lane_new[j] = !seen_reg[lane_bit[j]] && ((j == 0) || (lane_row[j] != lane_row[j-1]));
-    end
-
-    emit_count    = 3'd0;
-    real_count    = 3'd0;
-    emit_last_row = prev_row_reg;
-    emit_group    = {LANES*ITEM_W{1'b0}};
-    for (j = 0; j < LANES; j = j + 1) begin
-      if (lane_take[j]) begin
-        emit_count = emit_count + 3'd1;
-        if (!lane_self[j]) begin
-          real_count    = real_count + 3'd1;
-          emit_last_row = lane_row[j];
-        end
-        emit_group[j * ITEM_W +: ITEM_W] = {1'b0, lane_row[j][23:0], emit_dst, lane_coef[j], lane_self[j],
-                                            (j == 0) && run_first_reg, 1'b0, (j == 0) && !started_reg,
-                                            2'b00};
-      end
-    end
-
-    // Queue every new row but the last, which waits for the window flag
-    emit_rows      = {LANES*26{1'b0}};
-    emit_row_count = 3'd0;
-    emit_row_any   = 1'b0;
-    emit_row_last  = held_row_reg;
-    for (j = 0; j < LANES; j = j + 1) begin
-      if (lane_take[j] && lane_new[j]) begin
-        if (emit_row_any || held_row_valid_reg) begin
-          emit_rows[emit_row_count[1:0] * 26 +: 26] = {1'b0, emit_row_last, 1'b0};
-          emit_row_count = emit_row_count + 3'd1;
-        end
-        emit_row_any  = 1'b1;
-        emit_row_last = lane_row[j][23:0];
-      end
-    end
-  end
-
-  wire        self_taken  = |(lane_take & lane_self);
-  wire [12:0] cursor_next = cursor_reg + {10'd0, real_count};
-
-  // A run whose end shows inside this group closes now, so the next column starts next cycle
-  wire        self_left = self_pend_reg && !self_taken;
-  wire [31:0] stop_row  = cand_row[real_count[1:0]];
-  wire [15:0] stop_coef = cand_coef[real_count[1:0]];
-  wire        run_spent = (run_left <= {10'd0, real_count});
-  wire        run_done  = emit_any && !sampled && !(self_left && (col_vertex25 <= window_end_reg)) &&
-                          (run_spent || (!real_count[2] && (stop_row > {7'd0, window_end_reg}) &&
-                                         (stop_row < {8'd0, nv})));
-  wire [24:0] done_real = run_spent ? NONE : {1'b0, stop_row[23:0]};
-  wire [24:0] done_head = (self_left && (col_vertex25 < done_real)) ? col_vertex25 : done_real;
-  wire [1:0]  emit_last = emit_count[1:0] - 2'd1;
-
-  reg [LANES*ITEM_W-1:0] emit_closed;
-  always @* begin
-    emit_closed = emit_group;
-    if (run_done) begin
-      emit_closed[emit_last * ITEM_W + 3] = 1'b1;
-      emit_closed[emit_last * ITEM_W + 1] = run_spent && !self_left;
-    end
-  end
+  bw_edge_pick u_pick (
+    .rowidx_rdata      (rowidx_rdata),
+    .rowidx_next_rdata (rowidx_next_rdata),
+    .coef_rdata        (coef_rdata),
+    .coef_next_rdata   (coef_next_rdata),
+    .rowidx_base       (rowidx_lane_reg),
+    .coef_base         (coef_lane_reg),
+    .first_row         (row_value),
+    .first_coef        (coef_word),
+    .first_ok          (real_ok_first),
+    .take              (emit_any),
+    .sampled           (sampled),
+    .coef_on           (coef_on),
+    .nv                (nv),
+    .window_end        (window_end_reg),
+    .vertex            (col_vertex),
+    .dst               (emit_dst),
+    .self_pend         (self_pend_reg),
+    .self_coef         (self_coef),
+    .cursor            (cursor_reg),
+    .cursor_end        (cursor_end_reg),
+    .run_first         (run_first_reg),
+    .started           (started_reg),
+    .prev_row          (prev_row_reg),
+    .emit_count        (emit_count),
+    .real_count        (real_count),
+    .emit_last_row     (emit_last_row),
+    .emit_closed       (emit_closed),
+    .emit_final        (emit_final),
+    .emit_rows         (emit_rows),
+    .self_taken        (self_taken),
+    .self_left         (self_left),
+    .run_done          (run_done),
+    .stop_row          (stop_row),
+    .stop_coef         (stop_coef),
+    .done_head         (done_head),
+    .cursor_next       (cursor_next)
+  );
 
   // Column pass of a work unit with colptr
   wire init_self = self_loop && (!hub || hub_self_reg);
@@ -587,27 +514,52 @@ module bw_edge_scan (
 
   wire run_end = (state_reg == S_EDGE) && !self_ok && !real_ok && !(have_real && !row_in_range);
 
-  // First term of the prefetched column, sent in the cycle the current run ends
-  wire [23:0] next_vertex    = first_v + {14'd0, next_col_reg};
-  wire [24:0] next_vertex25  = {1'b0, next_vertex};
-  wire        next_have_real = (column_cursor != column_end);
-  wire        next_real_ok   = next_have_real && ({1'b0, column_head} <= window_end_reg);
-  wire        next_self_ok   = column_self && (next_vertex25 <= window_end_reg) &&
-                               (!next_real_ok || (next_vertex <= column_head));
-  wire [23:0] next_src       = next_self_ok ? next_vertex : column_head;
-  wire [10:0] next_seen_bit  = next_src[10:0] - window_start_reg[10:0];
-  wire        next_seen_hit  = seen_reg[next_seen_bit];
-  wire [15:0] next_self_coef = coef_on ? column_selfcoef :
-                               (agg == `BW_AGG_SUM) ? info_reg[`BW_D_SELF_WEIGHT] : 16'd0;
-  wire [15:0] next_coef      = next_self_ok ? next_self_coef : (coef_on ? column_coef : 16'd0);
-  wire [9:0]  next_dst       = next_vertex[9:0] - iv_base[9:0];
-  wire [12:0] next_cursor    = next_self_ok ? column_cursor : column_cursor + 13'd1;
-  wire [ITEM_W-1:0] next_item = {1'b0, next_src, next_dst, next_coef, next_self_ok, 1'b1,
-                                 1'b0, !column_started, 1'b0, 1'b0};
+  // State of the prefetched column, and its first term, sent in the cycle the current run ends
+  wire [12:0]       column_cursor;
+  wire [12:0]       column_end;
+  wire [23:0]       column_head;
+  wire              column_self;
+  wire              column_started;
+  wire [15:0]       column_selfcoef;
+  wire              next_real_ok;
+  wire              next_self_ok;
+  wire [23:0]       next_src;
+  wire [12:0]       next_cursor;
+  wire [ITEM_W-1:0] next_item;
+
+  bw_edge_column u_column (
+    .clk             (clk),
+    .col_re          (col_re),
+    .col_raddr       (col_raddr),
+    .col_we          (col_we),
+    .col_waddr       (col_waddr),
+    .col_wdata       (col_wdata),
+    .column_cursor   (column_cursor),
+    .column_end      (column_end),
+    .column_head     (column_head),
+    .column_self     (column_self),
+    .column_started  (column_started),
+    .column_selfcoef (column_selfcoef),
+    .column          (next_col_reg),
+    .first_v         (first_v),
+    .iv_base         (iv_base[9:0]),
+    .window_end      (window_end_reg),
+    .coef_on         (coef_on),
+    .fixed_self_coef (fixed_self_coef),
+    .first_real_ok   (next_real_ok),
+    .first_self_ok   (next_self_ok),
+    .first_src       (next_src),
+    .first_cursor    (next_cursor),
+    .first_item      (next_item)
+  );
 
   // Keep the bubble on sampled columns, whose rows come from the sorted RAM
   wire run_switch = run_end && !killed && next_valid_reg && !sampled && can_emit &&
                     (next_self_ok || next_real_ok);
+
+  // Column entries from the column state, apart from the switch that also sends a first term
+  wire enter_column = (state_reg == S_COL) || (emit_any && run_done && next_valid_reg) ||
+                      (run_end && !run_switch && next_valid_reg);
 
   // Held edges with the flags of the run that ends on the last one
   reg [LANES*ITEM_W-1:0] closed_edges;
@@ -643,21 +595,13 @@ module bw_edge_scan (
   end
 
   wire [24:0] all_min;
-  wire [24:0] next_start = (window_min_reg < above_min_reg) ? window_min_reg : above_min_reg;
+  wire [24:0] next_start = (window_min_reg < all_min) ? window_min_reg : all_min;
 
   // A window whose only group closes its last run goes out whole in that cycle
-  wire        fast_close  = run_done && !next_valid_reg && !held_edge_valid_reg && !held_row_valid_reg &&
-                            emit_row_any && (edge_room >= emit_count) && release_fifo_ready;
+  wire        fast_close  = run_done && !next_valid_reg && !held_edge_valid_reg &&
+                            (edge_room >= emit_count) && release_fifo_ready;
   wire [24:0] close_start = (done_head < next_start) ? done_head : next_start;
 
-  reg [LANES*ITEM_W-1:0] emit_final;
-  reg [LANES*26-1:0]     emit_rows_final;
-  always @* begin
-    emit_final = emit_closed;
-    emit_final[emit_last * ITEM_W] = 1'b1;
-    emit_rows_final = emit_rows;
-    emit_rows_final[emit_row_count[1:0] * 26 +: 26] = {1'b0, emit_row_last, 1'b1};
-  end
   wire        next_any;
   wire [9:0]  next_col;
   wire        next_take = next_any && ((state_reg == S_FIRST) || (state_reg == S_COL) ||
@@ -697,9 +641,11 @@ module bw_edge_scan (
     edge_push       = 1'b0;
     edge_push_count = held_count_reg;
     edge_push_items = held_edges_reg;
-    row_push        = 1'b0;
-    row_push_count  = 3'd1;
-    row_push_items  = {{((LANES-1)*26){1'b0}}, 1'b0, held_row_reg, 1'b0};
+    dedup_valid     = 1'b0;
+    dedup_count     = emit_count;
+    dedup_rows      = emit_rows;
+    dedup_close     = 1'b0;
+    dedup_marker    = 1'b0;
     release_push      = 1'b0;
     release_push_item = {1'b1, win_count_reg + {10'd0, held_count_reg}};
     sorted_re         = 1'b0;
@@ -741,9 +687,7 @@ module bw_edge_scan (
       S_EDGE: begin
         if (emit_any) begin
           edge_push      = held_edge_valid_reg;
-          row_push       = (emit_row_count != 3'd0);
-          row_push_count = emit_row_count;
-          row_push_items = emit_rows;
+          dedup_valid    = 1'b1;
           if ((real_count != 3'd0) && (cursor_next != cursor_end_reg)) begin
             rowidx_re = 1'b1;
             coef_re   = 1'b1;
@@ -752,7 +696,7 @@ module bw_edge_scan (
           if (run_done) begin
             col_we       = 1'b1;
             col_waddr    = col_reg;
-            col_wdata    = {stop_coef, selfcoef_reg, 1'b1, self_left, stop_row[23:0], cursor_end_reg, cursor_next};
+            col_wdata    = {stop_coef, selfcoef_reg, 1'b1, self_left, stop_row, cursor_end_reg, cursor_next};
             rowidx_re    = next_valid_reg && (column_cursor != column_end);
             rowidx_raddr = rowidx_beat(slot_reg, rowidx_off[5:0], column_cursor);
             coef_re      = next_valid_reg && (column_cursor != column_end);
@@ -763,9 +707,7 @@ module bw_edge_scan (
             edge_push         = 1'b1;
             edge_push_count   = emit_count;
             edge_push_items   = emit_final;
-            row_push          = 1'b1;
-            row_push_count    = emit_row_count + 3'd1;
-            row_push_items    = emit_rows_final;
+            dedup_close       = 1'b1;
             release_push      = 1'b1;
             release_push_item = {1'b1, win_count_reg + {10'd0, emit_count}};
           end
@@ -776,9 +718,9 @@ module bw_edge_scan (
           if (run_switch) begin
             edge_push       = held_edge_valid_reg;
             edge_push_items = closed_edges;
-            if (!next_seen_hit) begin
-              row_push = held_row_valid_reg;
-            end
+            dedup_valid  = 1'b1;
+            dedup_count  = 3'd1;
+            dedup_rows   = {{((LANES-1)*24){1'b0}}, next_src};
             rowidx_re    = (next_cursor != column_end);
             rowidx_raddr = rowidx_beat(slot_reg, rowidx_off[5:0], next_cursor);
             coef_re      = (next_cursor != column_end);
@@ -796,18 +738,20 @@ module bw_edge_scan (
         end
       end
       S_WEND: begin
-        edge_push      = group_ready;
+        edge_push      = wend_ready;
         edge_push_items[held_last * ITEM_W] = 1'b1;
-        row_push       = group_ready;
-        row_push_items[0] = 1'b1;
-        release_push   = group_ready;
+        dedup_valid    = wend_ready;
+        dedup_count    = 3'd0;
+        dedup_close    = 1'b1;
+        release_push   = wend_ready;
       end
       S_MARK: begin
         edge_push         = out_ready;
         edge_push_count   = 3'd1;
         edge_push_items   = {{((LANES-1)*ITEM_W){1'b0}}, 1'b1, {(ITEM_W-1){1'b0}}};
-        row_push          = out_ready;
-        row_push_items    = {{((LANES-1)*26){1'b0}}, 1'b1, 25'd0};
+        dedup_valid       = out_ready;
+        dedup_count       = 3'd0;
+        dedup_marker      = 1'b1;
         release_push      = out_ready;
         release_push_item = {1'b0, 13'd1};
       end
@@ -816,15 +760,17 @@ module bw_edge_scan (
           edge_push      = group_ready;
           edge_push_items[held_last * ITEM_W + 3] = 1'b1;
           edge_push_items[held_last * ITEM_W]     = 1'b1;
-          row_push       = group_ready;
-          row_push_items[0] = 1'b1;
+          dedup_valid    = group_ready;
+          dedup_count    = 3'd0;
+          dedup_close    = 1'b1;
           release_push   = group_ready;
         end else begin
           edge_push         = out_ready;
           edge_push_count   = 3'd1;
           edge_push_items   = {{((LANES-1)*ITEM_W){1'b0}}, 1'b1, {(ITEM_W-1){1'b0}}};
-          row_push          = out_ready;
-          row_push_items    = {{((LANES-1)*26){1'b0}}, 1'b1, 25'd0};
+          dedup_valid       = out_ready;
+          dedup_count       = 3'd0;
+          dedup_marker      = 1'b1;
           release_push      = out_ready;
           release_push_item = {1'b0, 13'd1};
         end
@@ -838,9 +784,10 @@ module bw_edge_scan (
       edge_push         = marker_ready;
       edge_push_count   = 3'd1;
       edge_push_items   = {{((LANES-1)*ITEM_W){1'b0}}, 1'b1, {(ITEM_W-1){1'b0}}};
-      row_push          = marker_ready;
-      row_push_count    = 3'd1;
-      row_push_items    = {{((LANES-1)*26){1'b0}}, 1'b1, 25'd0};
+      dedup_valid       = marker_ready;
+      dedup_count       = 3'd0;
+      dedup_close       = 1'b0;
+      dedup_marker      = 1'b1;
       release_push      = marker_ready;
       release_push_item = {1'b0, 13'd1};
     end
@@ -852,7 +799,7 @@ module bw_edge_scan (
     if (!rst_n) begin
       state_reg       <= S_IDLE;
       held_edge_valid_reg  <= 1'b0;
-      held_row_valid_reg  <= 1'b0;
+      mask_pipe_reg   <= 2'b00;
       win_count_reg   <= 13'd0;
       fault_valid_reg <= 1'b0;
       self_done_reg   <= {`BW_NCTX{1'b0}};
@@ -864,6 +811,8 @@ module bw_edge_scan (
       if (marker_pending_reg && marker_ready) begin
         marker_pending_reg <= 1'b0;
       end
+
+      mask_pipe_reg <= {mask_pipe_reg[0], state_reg == S_MASK};
 
       // Track the smallest new head of the window's columns
       if (head_we && (state_reg == S_EDGE) && (head_wdata < window_min_reg)) begin
@@ -927,14 +876,20 @@ module bw_edge_scan (
         S_MIN1: begin
           state_reg <= S_MIN2;
         end
-        // Start the next window at the smallest unconsumed row
         S_MIN2: begin
+          state_reg <= S_MIN3;
+        end
+        S_MIN3: begin
+          state_reg <= S_MIN4;
+        end
+
+        // Start the next window at the smallest unconsumed row
+        S_MIN4: begin
           if (all_min == NONE) begin
             state_reg <= S_MARK;
           end else begin
             window_start_reg <= all_min;
             window_end_reg   <= all_min + {13'd0, height} - 25'd1;
-            seen_reg         <= 2048'd0;
             state_reg        <= S_MASK;
           end
         end
@@ -945,7 +900,6 @@ module bw_edge_scan (
           state_reg      <= S_FIRST;
         end
         S_FIRST: begin
-          above_min_reg <= all_min;
           if (next_any) begin
             next_col_reg          <= next_col;
             state_reg            <= S_COL;
@@ -954,22 +908,7 @@ module bw_edge_scan (
           end
         end
 
-        // Enter the prefetched column and prefetch the one after it
         S_COL: begin
-          col_reg         <= next_col_reg;
-          cursor_reg         <= column_cursor;
-          cursor_end_reg         <= column_end;
-          self_pend_reg   <= column_self;
-          started_reg     <= column_started;
-          selfcoef_reg       <= column_selfcoef;
-          run_first_reg   <= 1'b1;
-          have_prev_reg   <= 1'b0;
-          rowidx_lane_reg <= rowidx_off[5:2] + column_cursor[3:0];
-          coef_lane_reg   <= coef_off[5:1] + column_cursor[4:0];
-          next_valid_reg   <= next_any;
-          if (next_any) begin
-            next_col_reg          <= next_col;
-          end
           state_reg <= S_EDGE;
         end
 
@@ -991,15 +930,6 @@ module bw_edge_scan (
               held_count_reg      <= emit_count;
               run_first_reg  <= 1'b0;
               started_reg    <= 1'b1;
-              for (j = 0; j < LANES; j = j + 1) begin
-                if (lane_take[j] && lane_new[j]) begin
-                  seen_reg[lane_bit[j]] <= 1'b1;
-                end
-              end
-              if (emit_row_any) begin
-                held_row_valid_reg <= 1'b1;
-                held_row_reg       <= emit_row_last;
-              end
               if (self_taken) begin
                 self_pend_reg <= 1'b0;
               end
@@ -1011,37 +941,20 @@ module bw_edge_scan (
                 coef_lane_reg   <= coef_off[5:1] + cursor_next[4:0];
               end
 
-              // Enter the prefetched column, or close the window
-              if (run_done && next_valid_reg) begin
-                col_reg         <= next_col_reg;
-                cursor_reg      <= column_cursor;
-                cursor_end_reg  <= column_end;
-                self_pend_reg   <= column_self;
-                started_reg     <= column_started;
-                selfcoef_reg    <= column_selfcoef;
-                run_first_reg   <= 1'b1;
-                have_prev_reg   <= 1'b0;
-                rowidx_lane_reg <= rowidx_off[5:2] + column_cursor[3:0];
-                coef_lane_reg   <= coef_off[5:1] + column_cursor[4:0];
-                next_valid_reg  <= next_any;
-                if (next_any) begin
-                  next_col_reg <= next_col;
-                end
-              end else if (run_done) begin
+              // Close the window after the last marked column
+              if (run_done && !next_valid_reg) begin
                 state_reg <= S_WEND;
               end
 
               // Close a window of one group at once and open the next
               if (fast_close) begin
                 held_edge_valid_reg <= 1'b0;
-                held_row_valid_reg  <= 1'b0;
                 win_count_reg       <= 13'd0;
                 if (close_start == NONE) begin
                   state_reg <= S_MARK;
                 end else begin
                   window_start_reg <= close_start;
                   window_end_reg   <= close_start + {13'd0, height} - 25'd1;
-                  seen_reg         <= 2048'd0;
                   state_reg        <= S_MASK;
                 end
               end
@@ -1055,11 +968,6 @@ module bw_edge_scan (
               held_edge_valid_reg <= 1'b1;
               held_edges_reg      <= {{((LANES-1)*ITEM_W){1'b0}}, next_item};
               held_count_reg      <= 3'd1;
-              if (!next_seen_hit) begin
-                seen_reg[next_seen_bit] <= 1'b1;
-                held_row_valid_reg      <= 1'b1;
-                held_row_reg            <= next_src;
-              end
               col_reg         <= next_col_reg;
               cursor_reg      <= next_cursor;
               cursor_end_reg  <= column_end;
@@ -1075,40 +983,22 @@ module bw_edge_scan (
               if (next_any) begin
                 next_col_reg <= next_col;
               end
-            end else if (next_valid_reg) begin
-              col_reg         <= next_col_reg;
-              cursor_reg         <= column_cursor;
-              cursor_end_reg         <= column_end;
-              self_pend_reg   <= column_self;
-              started_reg     <= column_started;
-              selfcoef_reg       <= column_selfcoef;
-              run_first_reg   <= 1'b1;
-              have_prev_reg   <= 1'b0;
-              rowidx_lane_reg <= rowidx_off[5:2] + column_cursor[3:0];
-              coef_lane_reg   <= coef_off[5:1] + column_cursor[4:0];
-              next_valid_reg   <= next_any;
-              if (next_any) begin
-                next_col_reg          <= next_col;
-                  end
-            end else begin
+            end else if (!next_valid_reg) begin
               state_reg <= S_WEND;
             end
           end
         end
 
-        // Close the window and release its edges
         // Close the window and open the next one at the smaller of the two minima
         S_WEND: begin
-          if (group_ready) begin
+          if (wend_ready) begin
             held_edge_valid_reg <= 1'b0;
-            held_row_valid_reg <= 1'b0;
             win_count_reg  <= 13'd0;
             if (next_start == NONE) begin
               state_reg <= S_MARK;
             end else begin
               window_start_reg <= next_start;
               window_end_reg   <= next_start + {13'd0, height} - 25'd1;
-              seen_reg         <= 2048'd0;
               state_reg        <= S_MASK;
             end
           end
@@ -1135,7 +1025,6 @@ module bw_edge_scan (
           if (held_edge_valid_reg) begin
             if (group_ready) begin
               held_edge_valid_reg <= 1'b0;
-              held_row_valid_reg <= 1'b0;
               win_count_reg  <= 13'd0;
             end
           end else if (out_ready) begin
@@ -1147,6 +1036,24 @@ module bw_edge_scan (
           state_reg <= S_IDLE;
         end
       endcase
+
+      // Enter the prefetched column from its state and prefetch the one after it
+      if (enter_column) begin
+        col_reg         <= next_col_reg;
+        cursor_reg      <= column_cursor;
+        cursor_end_reg  <= column_end;
+        self_pend_reg   <= column_self;
+        started_reg     <= column_started;
+        selfcoef_reg    <= column_selfcoef;
+        run_first_reg   <= 1'b1;
+        have_prev_reg   <= 1'b0;
+        rowidx_lane_reg <= rowidx_off[5:2] + column_cursor[3:0];
+        coef_lane_reg   <= coef_off[5:1] + column_cursor[4:0];
+        next_valid_reg  <= next_any;
+        if (next_any) begin
+          next_col_reg <= next_col;
+        end
+      end
 
       // Drop the work unit of a killed context wherever it stands
       if (killed && (state_reg != S_IDLE) && (state_reg != S_MARK) && (state_reg != S_ABORT)) begin
@@ -1165,6 +1072,7 @@ module bw_edge_scan (
     if (marker_pending_reg) begin
       busy_next[marker_ctx_reg] = 1'b1;
     end
+    busy_next = busy_next | dedup_busy;
   end
 
   assign busy = busy_next;

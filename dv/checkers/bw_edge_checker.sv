@@ -37,7 +37,9 @@ module bw_edge_checker (
   input logic                       rsp0_push,
   input logic                       rsp0_room,
   input logic                       rsp1_push,
-  input logic                       rsp1_room
+  input logic                       rsp1_room,
+  input logic [`BW_EDGE_LANES-1:0]  row_lane_push,
+  input logic [`BW_EDGE_LANES-1:0]  row_lane_room
 );
 
   int failures = 0;
@@ -105,6 +107,14 @@ module bw_edge_checker (
   else begin
     failures++;
     $error("bw_edge: response beat arrived at a full queue of port 1");
+  end
+
+  // The scan keeps room for every row still in the deduplication stage
+  row_queue_room: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n |-> (row_lane_push & ~row_lane_room) == '0)
+  else begin
+    failures++;
+    $error("bw_edge: row pushed into a full row queue lane, lanes %b", row_lane_push);
   end
 
   fault_codes: assert property (@(posedge clk) disable iff (!rst_n)
@@ -256,5 +266,7 @@ bind bw_edge bw_edge_checker u_edge_checker (
   .rsp0_push        (rsp_push[0]),
   .rsp0_room        (g_rsp[0].u_rsp_fifo.s_ready),
   .rsp1_push        (rsp_push[1]),
-  .rsp1_room        (g_rsp[1].u_rsp_fifo.s_ready)
+  .rsp1_room        (g_rsp[1].u_rsp_fifo.s_ready),
+  .row_lane_push    (u_scan.u_out.row_lane_push),
+  .row_lane_room    (u_scan.u_out.row_lane_ready)
 );
