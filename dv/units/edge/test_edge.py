@@ -588,7 +588,7 @@ def window_spans(transfers):
 
 SCAN_STATES = {0: "idle", 1: "hub", 2: "hub", 3: "column pass", 4: "window", 5: "runs", 6: "runs", 7: "window",
                8: "marker", 9: "fault", 10: "abort", 11: "window", 12: "window", 13: "window", 14: "window",
-               15: "sample sort"}
+               15: "sample sort", 16: "window"}
 
 
 async def count_scan_states(dut, counts):
@@ -708,6 +708,38 @@ async def test_sparse_rate(dut):
     cocotb.log.info(f"first edge after {first_edge - start} cycles, then {stream} cycles to the marker,"
                     f" limit {SPARSE_STREAM_CYCLES}")
     assert stream <= SPARSE_STREAM_CYCLES, f"{stream} cycles from the first edge to the marker"
+
+
+@cocotb.test()
+async def test_sparse_windows(dut):
+    """Sparse work units over a wide row range with self edges, hub pieces and empty shards"""
+    bench = await fresh(dut, 12)
+    bench.ready_rate = 0.9
+    rng = random.Random(12)
+    count = 600
+    columns = [sorted(rng.randrange(0, 1 << 20) for _ in range(rng.choice((0, 0, 1, 2, 3))))
+               for _ in range(count)]
+    columns[77] = sorted(rng.randrange(0, 1 << 20) for _ in range(300))
+    columns[78] = sorted([78, 78] + [rng.randrange(0, 1 << 20) for _ in range(200)])
+    for v in range(200, 260):
+        columns[v] = []
+    graph = Graph(count, columns)
+    with_self = plan(graph, 128, 1)
+    without_self = plan(graph, 128, 0)
+    empty = dict(first_v=200, num_v=60, first_e=graph.colptr[200], num_e=0, hub=0, hub_first=0, hub_last=0)
+    without_self.insert(0, empty)
+    graph.nv = 1 << 20
+    expected = await run_layer(bench, graph, 4, AGG_SUM_COEF, 1, 1024, 128, with_self, bf16=1)
+    expected += await run_layer(bench, graph, 4, AGG_SUM, 0, 500, 128, without_self)
+    windows = sum(len(rows) for _, _, rows in expected)
+    terms = sum(len(items) for _, items, _ in expected)
+    self_terms = sum(item["self"] for _, items, _ in expected for item in items)
+    pieces = sum(unit["hub"] for unit in with_self + without_self)
+    cocotb.log.info(f"{terms} terms, {self_terms} self edges, {windows} windows, {pieces} hub pieces")
+    assert pieces >= 4 and self_terms > 0 and not expected[len(with_self)][1], "the input lost a case it covers"
+    check_units(bench, expected)
+    assert not bench.faults, f"unexpected faults {bench.faults}"
+    checker_clean(dut)
 
 
 @cocotb.test()
