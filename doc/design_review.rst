@@ -107,7 +107,7 @@ Second review
      - Window forming that scans every column cursor per window costs about a million visits for a work unit of 4,096 edges on a large sparse graph.
      - high
      - Each column's next row is kept in flops and each window visits only the columns that have a term in it, through a two-level priority encoder, and the next window starts from minima kept during the current one (bw_edge unit page). A window still costs four to five cycles, and the sort by source row that would make the cost follow the edge count is not built.
-     - ``unit_edge.test_sparse_wide``: 1,024 columns over a row range of 2^20 take 15,236 cycles, where a scan of every column per window would take about 3.3 million. ``unit_edge.test_sparse_rate`` asks for about one cycle per four terms and fails (known issue).
+     - ``unit_edge.test_sparse_wide``: 1,024 columns over a row range of 2^20 take 15,240 cycles, where a scan of every column per window would take about 3.3 million. ``unit_edge.test_sparse_rate`` asks for about one cycle per four terms and fails (known issue).
    * - 4
      - With the driver's token settings, a debt floor either stalls every tenant behind one unit or lets a context read far above its rate.
      - high

@@ -23,7 +23,7 @@ Failing tests and missed targets
    * - ``top_features.test_split_two_contexts``, ``top_features.test_split_join_switch``
      - Split mode of the systolic array is not built, so the tile beats of two contexts follow each other and never interleave.
    * - ``unit_edge.test_sparse_rate``
-     - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built.
+     - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built. The sort alone would not meet the limit either. The work unit has 4,088 window rows, ``m_row_*`` carries one row per transfer and a window's edges wait for its last row, so the limit also needs close to four rows per transfer on the row stream to bw_gather.
    * - ``unit_cmd.test_read_reservation``
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,067. A read-limited turn whose next work unit cannot be reserved while its interval is open waits for its bucket to refill and holds the other contexts, because only a work unit can close an interval. The wait grew when the aggregation estimate went back to one cycle per term, which makes each turn hold more work units.
    * - Clock of 425 MHz at the slow corner (``make synth``)
@@ -59,12 +59,12 @@ Failing paths at 425 MHz
      - -238
      - 793
      - ``u_scan.u_heads.head_reg`` to ``u_scan.u_heads.group_min_reg``: the minimum over all heads is one comparator tree.
-     - Split the tree in two stages, with the group minima registered between them.
+     - Changed: the minimum is taken in three registered steps (groups of 4 heads, groups of 32, all 1,024), and a window opens from the registered result. The full-size figure is not re-measured yet.
    * - bw_edge
      - -209 to -251
      - 2,061
      - ``u_rowidx_ram`` read row select (``read_row_reg``) to ``u_scan.seen_reg`` and the row FIFO pointers: the read data of the tiled macros is selected and compared for deduplication in one cycle.
-     - Register the row index read from the macros before the deduplication compare.
+     - Changed: the rows of the lanes taken in a cycle are registered in ``u_scan.u_dedup``, which looks up the bitmap in the next cycle and writes the row queues from an output register. The full-size figure is not re-measured yet.
    * - bw_agg
      - -217
      - 2,543
@@ -142,7 +142,7 @@ Features not built
    * - Sort by source row in bw_edge
      - Not built, so a sparse work unit costs four to five cycles per window (see ``unit_edge.test_sparse_rate``).
    * - Overlap of a work unit's column pass with the previous work unit in bw_edge
-     - Not built. On the dense case of ``unit_edge.test_window_rate`` the column passes take 2,063 of 9,916 cycles.
+     - Not built. On the dense case of ``unit_edge.test_window_rate`` the column passes take 2,063 of 9,925 cycles.
    * - More than one distinct row per cycle on the row streams of bw_edge and bw_gather
      - Not built (first limit of the utilization target above).
    * - Gather beats of several destinations, or of edges from two transfers
@@ -183,3 +183,4 @@ Weaknesses
 * The timing of ``make synth`` is taken before layout. Hold is not timed there, so the minimum input and output delays of ``syn/bw_gnn.sdc`` are not yet checked, and the reset is untimed until a buffer tree is built.
 * The protocol models of bw_rob leave out writes, addresses, data, reset and R backpressure, and the pipeline model uses two tags.
 * Several unit files exceed the 600-line guide (bw_edge_scan, bw_cmd_plan, bw_post, bw_comb).
+* A synthesis of bw_edge alone at 425 MHz with the port delays of the top level, which is not a make target, still fails on the rank write address of the sampled sort (``u_scan.u_sort.index_reg`` to the sorted RAM) and on paths from ``ctx_kill`` and ``cfg_win_base``. Those two ports carry the top level's input delay there, while in the block they come straight from registers of bw_host, so only the full-size run can tell whether these paths fail.

@@ -1,7 +1,7 @@
 bw_edge
 =======
 
-The edge unit takes work units from ``bw_cmd``, reads their part of the CSC arrays into one of eight slots, checks it, and turns it into shard windows. For every window it sends the distinct source rows to ``bw_gather`` on ``m_row_*`` and the window's edges on ``m_edge_*``, in the summation order of the interface specification. The unit is built from ``bw_edge`` (slots, reads, response path and slot RAMs) and ``bw_edge_scan`` (checks and windows), which contains ``bw_edge_init`` (column pass), ``bw_edge_sort`` (sampled columns), ``bw_edge_heads`` (column heads, smallest head and next column) and ``bw_edge_out`` (output queues and transfer packing). The rowidx and coef slot RAMs are ``bw_edge_pair`` wrappers, which keep even and odd beats in two banks so that a beat and the one after it are read in the same cycle.
+The edge unit takes work units from ``bw_cmd``, reads their part of the CSC arrays into one of eight slots, checks it, and turns it into shard windows. For every window it sends the distinct source rows to ``bw_gather`` on ``m_row_*`` and the window's edges on ``m_edge_*``, in the summation order of the interface specification. The unit is built from ``bw_edge`` (slots, reads, response path and slot RAMs) and ``bw_edge_scan`` (checks and windows), which contains ``bw_edge_init`` (column pass), ``bw_edge_sort`` (sampled columns), ``bw_edge_heads`` (column heads, smallest head and next column), ``bw_edge_column`` (column state RAM and the first term of the next column), ``bw_edge_pick`` (the lanes of a run), ``bw_edge_dedup`` (distinct rows of a window) and ``bw_edge_out`` (output queues and transfer packing). The rowidx and coef slot RAMs are ``bw_edge_pair`` wrappers, which keep even and odd beats in two banks so that a beat and the one after it are read in the same cycle.
 
 Slots and reads
 ---------------
@@ -97,11 +97,11 @@ The scan first passes over the work unit's columns once. For each column it read
 
 Each window then runs these steps:
 
-1. The window starts at the smallest effective head over all columns, so empty rows are skipped (sliding). For the first window of a work unit it is found in two registered steps of 32. For every later window it is the smaller of two values kept during the window before: the smallest head above that window's end, taken from the same tree while the window's columns are marked, and the smallest new head written by a column of that window when its run closed. If no column has a term left, the work unit ends.
+1. The window starts at the smallest effective head over all columns, so empty rows are skipped (sliding). The minimum is taken in three registered steps: over groups of 4 heads, over groups of 32 heads, and over all of them, so it is ready three cycles after the step starts. This is how the first window of a work unit is found. For every later window it is the smaller of two values kept during the window before: the smallest head above that window's end, taken from the same tree while the window's columns are marked and ready three cycles later, and the smallest new head written by a column of that window when its run closed. If no column has a term left, the work unit ends.
 2. The window covers ``start`` to ``start + H - 1``. Every column whose effective head lies in the window is marked in a 1,024-bit mask. Pulling the end back to the last row with an edge (shrinking) does not change which terms fall inside, so the unit does not compute it.
 3. The marked columns are taken in ascending order through a two-level priority encoder. While a column's run streams, the state of the next marked column is read. The state holds the row and coefficient of the column's next edge.
 4. A run takes up to four terms per cycle. The rowidx and coef RAMs return the beat that holds the cursor and the beat after it, so the next four edges of the column are always at hand. A lane is taken while its edge lies in the column's range and the window, its row is below ``nv`` and not below the row of the lane before it. The self edge goes in front of the first real edge whose row is at or above its own vertex, and the real edges behind it move up one lane. A lane whose row fails a check stops the group, and the next cycle reports the fault on that edge as lane 0, so every edge ahead of the bad one is sent and none behind it. When the edge after the group lies past the window or the column has no edge left, and the self edge is not still due in the window, the run closes in the same cycle: the last lane gets ``run_last``, the column state and head are written back, and the next marked column starts in the next cycle with reads at its own cursor. If that group is the whole window, the window closes in the same cycle too and the next one opens. Otherwise the run closes in the next cycle, which also sends the first term of the next column from its state.
-5. A row is new when its bit in an ``H``-bit bitmap of the window is clear and it differs from the row of the lane before it. Rows of one column are sorted, so a row repeated inside a group always sits in neighbouring lanes. Up to four new rows per cycle are queued for ``m_row_*``.
+5. The rows of the lanes taken in a cycle are registered and deduplicated in the next cycle by ``bw_edge_dedup``. A row is new when its bit in an ``H``-bit bitmap of the window is clear and it differs from the row of the lane before it. Rows of one column are sorted, so a row repeated inside a group always sits in neighbouring lanes. Up to four new rows per cycle are queued for ``m_row_*``. The stage keeps the newest row back until it knows whether the window ends with it, and clears the bitmap when the window closes. The stage writes the row queues from an output register, two cycles after the scan checks them, so the scan takes a group only while every row lane has room for three more rows.
 6. At the end of the window the last row carries ``m_row_win_last`` and the last edge ``m_edge_win_last``.
 
 Columns with no term in the window are not visited, so the cost of a window follows its terms and not the width of the work unit.
@@ -151,14 +151,14 @@ Scan states
      - sampled: load a column's slots, write them at their ranks, write its state
    * - ``S_INIT``
      - one pass over the columns, one column per cycle
-   * - ``S_MIN1``, ``S_MIN2``
+   * - ``S_MIN1`` to ``S_MIN4``
      - find the smallest effective head and open the first window of the work unit there
    * - ``S_MASK``, ``S_FIRST``
      - mark the window's columns, read the first column state
    * - ``S_COL``, ``S_EDGE``
      - stream the runs of the marked columns
    * - ``S_WEND``
-     - close the window, release its edges and open the next window
+     - close the window, release its edges and open the next window (not earlier than three cycles after the mask, when the minimum above the window is ready)
    * - ``S_MARK``
      - send the marker, or hold it when the queues are full, and free the slot
    * - ``S_FAULT``
@@ -181,7 +181,7 @@ Over a work unit, the cost is set by these parts:
    * - Part
      - Cost
    * - start of a work unit
-     - the column pass, one cycle per column plus a few, which does not overlap the previous work unit, and two cycles for the first smallest head
+     - the column pass, one cycle per column plus a few, which does not overlap the previous work unit, and four cycles for the first smallest head
    * - start of a window
      - three cycles (mask, first column, its state) before the first term, and one more to close the window unless its only group closes it
    * - run of a column
@@ -197,19 +197,19 @@ On dense work units the rows are the bound, because ``m_row_*`` takes one row pe
    * - Case (test)
      - Result
    * - 2,048 vertices, 0 to 16 in-edges each, self loops, INT8 flen_in 128, ``H`` = 2,048, five work units (``test_window_rate``, ready sinks)
-     - 18,123 terms and 8,294 window rows in 9,916 cycles, 4.00 terms per cycle inside windows, 0.42 cycles per term from the first to the last marker, 2,063 cycles of column passes
+     - 18,123 terms and 8,294 window rows in 9,925 cycles, 4.00 terms per cycle inside windows, 0.42 cycles per term from the first to the last marker, 2,063 cycles of column passes
    * - the same with both output streams ready 80% of cycles
      - 12,031 cycles, 3.22 terms per cycle inside windows, 0.53 cycles per term between markers
    * - 2,048 vertices, 0 to 8 in-edges each, flen_in 128 (``test_throughput``)
-     - 10,093 terms in 7,263 cycles, 0.72 cycles per term
+     - 10,093 terms in 7,270 cycles, 0.72 cycles per term
    * - the same at flen_in 500, ``H`` = 256
-     - 10,396 cycles, 1.03 cycles per term
+     - 10,404 cycles, 1.03 cycles per term
    * - 1,024 columns of degree 4 over 2^20 rows, BF16 flen_in 1,024, ``H`` = 128, 2,758 windows (``test_sparse_wide``)
-     - 15,236 cycles, 3.72 cycles per term
+     - 15,240 cycles, 3.72 cycles per term
    * - the same, from the first edge to the marker (``test_sparse_rate``)
-     - 1,798 cycles to the first edge, then 13,438 cycles against a limit of 1,126, a known failure
+     - 1,802 cycles to the first edge, then 13,438 cycles against a limit of 1,126, a known failure
 
-``test_window_rate`` fails above 0.5 cycles per term between the markers without backpressure. Its layer has 8,294 window rows, so the row stream alone needs 8,294 of its 9,916 cycles. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 12, because each window costs four to five cycles and this case has 2,758 windows of one or two terms.
+``test_window_rate`` fails above 0.5 cycles per term between the markers without backpressure. Its layer has 8,294 window rows, so the row stream alone needs 8,294 of its 9,925 cycles. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 12, because each window costs four to five cycles and this case has 2,758 windows of one or two terms.
 
 Tests
 -----
@@ -241,19 +241,21 @@ Tests
      - reset with reads and windows in flight, the memory reset with it, a work unit taken in the first cycle after reset
    * - ``test_kill_in_flight``
      - two contexts killed with reads outstanding, one of them after error responses, while a third runs on, then every context idle with all 128 read credits back and the killed context reopened
+   * - ``test_sparse_windows``
+     - 600 columns over 2^20 rows at flen_in 1,024 BF16 (``H`` = 128) with self loops, then at flen_in 500 without, two hubs cut into 10 pieces in all, one with two edges from its own row, and a work unit of 60 columns with no edges: 2,922 terms in 2,274 windows
    * - ``test_sampled``
      - sampled MEAN with self loops over 8 slots, a quarter of them empty and one vertex with none filled, then 64 slots over 40 rows so that rows repeat, then a filled slot at ``nv``
 
-The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row not sent in its window, a run that is out of row order or ends inside a window, a self edge away from its own row, a transfer of no edge or of more than four, a marker that carries edges, a transfer that changes while it waits, a marker without a work unit, a read across 128 bytes and a response queue overflow. It walks the lanes of a transfer in order.
+The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row not sent in its window, a run that is out of row order or ends inside a window, a self edge away from its own row, a transfer of no edge or of more than four, a marker that carries edges, a transfer that changes while it waits, a marker without a work unit, a read across 128 bytes, a response queue overflow and a row pushed into a full row queue lane. It walks the lanes of a transfer in order.
 
 Not done
 --------
 
-* The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at four to five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would remove the per-window cost. It is not built.
-* The column pass of the next work unit does not overlap the windows of the current one. It reads the rowidx and coef RAMs, which the runs read in nearly every cycle, so an overlap needs another read port on both RAMs, a second column state RAM and a second set of head registers. On the dense case the column passes take 2,063 of 9,916 cycles.
+* The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at four to five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would remove the per-window cost. It is not built. Note that the sort alone cannot meet the limit. The work unit of the test has 4,088 window rows, and ``m_row_*`` takes one row per transfer while the edges of a window wait for its last row, so the marker cannot leave sooner than about 4,088 cycles after the first edge, against the limit of 1,126. The limit needs close to four rows per transfer on ``m_row_*``, which changes the boundary with ``bw_gather``.
+* The column pass of the next work unit does not overlap the windows of the current one. It reads the rowidx and coef RAMs, which the runs read in nearly every cycle, so an overlap needs another read port on both RAMs, a second column state RAM and a second set of head registers. On the dense case the column passes take 2,063 of 9,925 cycles.
 * A run whose last group fills all four lanes cannot see its end, so it costs one more cycle, which carries only the first term of the next column.
 * ``m_row_*`` carries one row per transfer. On the requirements' port-utilization graph each work unit is one window of about 1,660 distinct rows and 3,600 terms, so no edge unit can feed more than about 2.2 terms per cycle to ``bw_gather``.
 * A hub piece of a sampled layer (possible only when ``WU_CAP`` is below ``samples + 1``) is sorted within the piece alone, so terms are not in row order across pieces. ``bw_cmd`` raises the cap of a sampled layer to ``samples + 1``.
-* The rank of a sampled slot is computed in one cycle from 64 comparisons and a two-level count. The choice of the four lanes goes from the rowidx RAM output through four comparisons, the self-edge placement and the bitmap lookups to the next read address in one cycle. While a window is marked, each head is compared with the window end in front of the five-level minimum tree. None of these paths has been timed by the project flow.
+* The rank of a sampled slot is computed in one cycle from 64 comparisons and a two-level count. The choice of the four lanes goes from the rowidx RAM output through four comparisons and the self-edge placement to the next read address in one cycle. A synthesis of ``bw_edge`` alone at 425 MHz, which is not a make target, still fails on the rank write address of ``bw_edge_sort`` and on paths from ``ctx_kill`` and ``cfg_win_base`` timed with the input delays of the top level. The lane choice did not fail there. ``make synth`` has not been run on these changes.
 * The fetch of a slot starts only when the previous slot has issued all its reads, and at most 128 beats are outstanding, which covers about 0.75 beats per cycle at a 170-cycle round trip. The response queues are 128 beats deep to match.
 * The slot RAMs have depths that are not powers of two. Synthesis lint warns that a read could pass their end, which the addressing never does.
