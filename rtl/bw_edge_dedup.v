@@ -27,7 +27,7 @@ module bw_edge_dedup (
 
   integer j;
 
-  // Input stage, so that the rows leave the RAM read data before the bitmap lookup
+  // Register the rows first, so the RAM read data never reaches the bitmap lookup
   reg                     valid_reg;
   reg [2:0]               count_reg;
   reg [LANES*24-1:0]      rows_reg;
@@ -89,7 +89,7 @@ module bw_edge_dedup (
     end
   end
 
-  // Output register, so that the queue pointers start from flops
+  // Register the queue writes, so the queue pointers start from flops
   always @(posedge clk) begin
     if (!rst_n) begin
       m_push <= 1'b0;
