@@ -59,7 +59,7 @@ Failing paths at 425 MHz
      - -238
      - 793
      - ``u_scan.u_heads.head_reg`` to ``u_scan.u_heads.group_min_reg``: the minimum over all heads is one comparator tree.
-     - Changed: the minimum is taken in three registered steps (groups of 4 heads, groups of 32, all 1,024), and a window opens from the registered result. The full-size figure is not re-measured yet.
+     - Changed: the minimum is taken in three registered steps (groups of 4 heads, groups of 32, all 1,024), and a window opens from the registered result. The full-size figure is not re-measured yet. A synthesis of bw_edge_heads alone, which is not a make target, still misses the clock on the second and third steps (three and five comparator levels), so this row may stay open.
    * - bw_edge
      - -209 to -251
      - 2,061
