@@ -148,9 +148,21 @@ module bw_host_cq (
       assign done_count[c*32+:32] = count_reg;
       assign done_inc[c] = ack_hit[c] && !ack_err[c];
       assign cq_err[c] = ack_hit[c] && ack_err[c];
-      assign cq_err_addr[c*ADDR_W +: ADDR_W] =
-          {cfg_out_base[c*GRAN_W +: GRAN_W], 6'b000000} +
-          {{(ADDR_W-OFF_W){1'b0}}, record_offset[c*OFF_W +: OFF_W]};
+
+      // Register the address of the record in flight for a fault
+      // One record per context is in flight and its slot only moves on its acknowledgement,
+      // so the address settles long before an error response can return. The window and
+      // queue bases change only while the context is closed, so their sum is registered too.
+      reg [ADDR_W-1:0] err_base_reg;
+      reg [ADDR_W-1:0] err_addr_reg;
+
+      always @(posedge clk) begin
+        err_base_reg <= {cfg_out_base[c*GRAN_W +: GRAN_W], 6'b000000} +
+                        {{(ADDR_W-OFF_W){1'b0}}, cfg_cq_base[c*OFF_W +: OFF_W]};
+        err_addr_reg <= err_base_reg + {{(ADDR_W-RING_W-6){1'b0}}, index_reg, 6'b000000};
+      end
+
+      assign cq_err_addr[c*ADDR_W +: ADDR_W] = err_addr_reg;
       assign busy[c] = queue_valid[c] || (send_busy_reg && (send_ctx_reg == c));
 
       // Leave room for the done of a layer dispatched now and one arriving in the same cycle

@@ -698,3 +698,30 @@ async def test_zz_checkers_quiet(dut):
     bench = await fresh(dut)
     await bench.cycles(2)
     no_checker_failures(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_completion_error_after_advance(dut):
+    """An error on a record right after an acknowledged one reports the advanced slot's address."""
+    bench = await fresh(dut, seed=9)
+    windows = [(0x40000 << 6, 0x100)] * 3 + [(0x2_0000_0400 << 6, 0x100)]
+    await bench.open_context(3, windows=windows, cq_base=0x80, cq_size=4)
+    bench.manual_ack = True
+
+    dut._log.info("first record acknowledged, second answered with an error at once")
+    await bench.pulse_done(3, 0)
+    while len(bench.records) < 1:
+        await bench.cycles(1)
+    await bench.pulse_done(3, 1)
+    await bench.ack(0, bench.records[0])
+    while len(bench.records) < 2:
+        await bench.cycles(1)
+    bench.ack_error.add(3)
+    await bench.ack(1, bench.records[1])
+    await bench.cycles(10)
+
+    await bench.expect(creg(3, FAULT), CQ_ERR)
+    address = ((0x2_0000_0400 << 12) + 0x80 + 0x40) & ((1 << ADDR_W) - 1)
+    await bench.expect(creg(3, FAULT_ADDR_LO), address & 0xFFFFFFFF)
+    await bench.expect(creg(3, FAULT_ADDR_HI), address >> 32)
+    await bench.expect(creg(3, DONE_COUNT), 1)
