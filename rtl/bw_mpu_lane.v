@@ -49,8 +49,38 @@ module bw_mpu_lane #(
   localparam USER_W = `BW_USER_W;
   localparam ENTRY_W = 1 + QOS_W + USER_W + CTX_W + ADDR_W + PAYLOAD_W;
 
+  localparam IN_W = CTX_W + 2 + OFF_W + 5 + PAYLOAD_W;
+
+  // Register the request before the window check
+  // Requesters drive their requests from logic, so the check starts from a register. The
+  // slot empties whenever the skid entry is free, so a request can enter every cycle.
+  reg                in_valid_reg;
+  reg  [   IN_W-1:0] in_reg;
+  wire               skid_free;
+
+  wire [  CTX_W-1:0] in_ctx = in_reg[2+OFF_W+5+PAYLOAD_W+:CTX_W];
+  wire [        1:0] in_win = in_reg[OFF_W+5+PAYLOAD_W+:2];
+  wire [  OFF_W-1:0] in_offset = in_reg[5+PAYLOAD_W+:OFF_W];
+  wire [        4:0] in_beats = in_reg[PAYLOAD_W+:5];
+  wire [PAYLOAD_W-1:0] in_payload = in_reg[0+:PAYLOAD_W];
+
+  wire               in_take = in_valid_reg && skid_free;
+
+  assign s_ready = rst_n && (!in_valid_reg || skid_free);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg <= 1'b0;
+    end else if (s_ready) begin
+      in_valid_reg <= s_valid;
+    end
+    if (s_valid && s_ready) begin
+      in_reg <= {s_ctx, s_win, s_offset, s_beats, s_payload};
+    end
+  end
+
   // Select the window and context fields with a flat mux
-  wire    [ CTX_W+1:0] win_index = {s_ctx, s_win};
+  wire    [ CTX_W+1:0] win_index = {in_ctx, in_win};
   reg     [GRAN_W-1:0] win_base;
   reg     [WLEN_W-1:0] win_len;
   reg     [ QOS_W-1:0] qos;
@@ -69,7 +99,7 @@ module bw_mpu_lane #(
       end
     end
     for (index = 0; index < NCTX; index = index + 1) begin
-      if (s_ctx == index[CTX_W-1:0]) begin
+      if (in_ctx == index[CTX_W-1:0]) begin
         qos    = cfg_qos[index*QOS_W +: QOS_W];
         stream = cfg_stream[index*USER_W +: USER_W];
       end
@@ -78,11 +108,11 @@ module bw_mpu_lane #(
 
   // Check the request against its window
 
-  wire [ ADDR_W-1:0] bus_addr = {win_base, 6'b000000} + {{(ADDR_W - OFF_W) {1'b0}}, s_offset};
-  wire [   WLEN_W:0] need = {7'd0, s_offset[OFF_W-1:6]} + {{(WLEN_W - 4) {1'b0}}, s_beats};
+  wire [ ADDR_W-1:0] bus_addr = {win_base, 6'b000000} + {{(ADDR_W - OFF_W) {1'b0}}, in_offset};
+  wire [   WLEN_W:0] need = {7'd0, in_offset[OFF_W-1:6]} + {{(WLEN_W - 4) {1'b0}}, in_beats};
   wire               pass = (need <= {1'b0, win_len});
 
-  wire [ENTRY_W-1:0] entry_in = {pass, qos, stream, s_ctx, bus_addr, s_payload};
+  wire [ENTRY_W-1:0] entry_in = {pass, qos, stream, in_ctx, bus_addr, in_payload};
 
   // Output entry and skid entry
   reg                main_valid_reg;
@@ -102,13 +132,13 @@ module bw_mpu_lane #(
   wire               drop = main_valid_reg && !presented_reg && killed && !hold;
 
   wire               take = present && m_ready;
-  wire               accept = s_valid && s_ready;
+  wire               accept = in_take;
 
   assign leave         = take || (refuse && fault_grant) || drop;
   assign leave_pass    = take;
   assign fault_request = refuse;
 
-  assign s_ready       = rst_n && !skid_valid_reg;
+  assign skid_free     = !skid_valid_reg;
   assign m_valid       = rst_n && present;
   assign m_payload     = main_reg[0+:PAYLOAD_W];
   assign m_addr        = main_reg[PAYLOAD_W+:ADDR_W];
@@ -153,7 +183,8 @@ module bw_mpu_lane #(
   genvar c;
   generate
     for (c = 0; c < NCTX; c = c + 1) begin : g_held
-      assign held[c] = (main_valid_reg && (main_ctx == c)) || (skid_valid_reg && (skid_ctx == c));
+      assign held[c] = (main_valid_reg && (main_ctx == c)) || (skid_valid_reg && (skid_ctx == c)) ||
+                       (in_valid_reg && (in_ctx == c));
     end
   endgenerate
 

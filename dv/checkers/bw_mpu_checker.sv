@@ -290,11 +290,11 @@ module bw_mpu_lane_checker (
     $error("bw_mpu_lane: more requests left than came in");
   end
 
-  at_most_two_held: assert property (@(posedge clk) disable iff (!rst_n)
-    count_in - count_left <= 2)
+  at_most_three_held: assert property (@(posedge clk) disable iff (!rst_n)
+    count_in - count_left <= 3)
   else begin
     failures++;
-    $error("bw_mpu_lane: more than two requests held");
+    $error("bw_mpu_lane: more than three requests held");
   end
 
 endmodule

@@ -561,3 +561,42 @@ async def test_reset_in_traffic(dut):
         await RisingEdge(dut.clk)
     await bench.drain()
     assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+@cocotb.test()
+async def test_input_stage_stall(dut):
+    """Back-to-back reads fill the input register and both entries behind it, wait, and resume."""
+    bench = MpuBench(dut, 11)
+    bench.fail_bias = 0.0
+    bench.request_rate = 1.0
+    bench.ready_rate = 1.0
+    await bench.start()
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+
+    dut._log.info("hold the reads downstream for 12 cycles")
+    bench.ready_rate = 0.0
+    before = bench.counts["accepted"]
+    for _ in range(12):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    ready = int(dut.s_rd_ready.value)
+    held = bench.counts["accepted"] - before
+    dut._log.info("s_rd_ready %#x, %d requests accepted into stalled lanes", ready, held)
+    assert ready == 0, f"read lanes still ready under a full stall: {ready:#x}"
+    assert int(dut.idle.value) != 0xFF, "held requests not shown as busy"
+
+    dut._log.info("release and check the rate")
+    await RisingEdge(dut.clk)
+    bench.ready_rate = 1.0
+    for _ in range(10):
+        await RisingEdge(dut.clk)
+    start = bench.counts["passed"]
+    cycles = 200
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+    moved = bench.counts["passed"] - start
+    dut._log.info("%d requests in %d cycles after the stall", moved, cycles)
+    assert moved >= NRD * (cycles - 4), f"only {moved} requests in {cycles} cycles after the stall"
+    await bench.drain()
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
