@@ -13,19 +13,34 @@ module bw_comb_flane (
 );
 
     localparam LATENCY = 9;
-    localparam PAD     = LATENCY - 4;
+    localparam PAD     = LATENCY - 5;
 
     localparam [15:0] CANONICAL_NAN = 16'h7FC0;
 
     integer depth;
+
+    // Register the inputs
+    // The reciprocal reaches all 32 lanes from one divider, so each lane takes its own copy
+    // before the multiplier to keep that fan-out off the multiplier paths.
+    reg [31:0] acc0_reg;
+    reg [31:0] recip0_reg;
+    reg        mean0_reg;
+    reg        empty0_reg;
+
+    always @(posedge clk) begin
+        acc0_reg   <= acc;
+        recip0_reg <= recip;
+        mean0_reg  <= mean;
+        empty0_reg <= empty;
+    end
 
     // Scale by fp32(1/n) with one rounding
     wire [31:0] scaled;
 
     bw_comb_fmul u_scale (
         .clk     (clk),
-        .a       (acc),
-        .b       (recip),
+        .a       (acc0_reg),
+        .b       (recip0_reg),
         .product (scaled)
     );
 
@@ -34,9 +49,9 @@ module bw_comb_flane (
     reg        empty_delay_reg [0:2];
 
     always @(posedge clk) begin
-        acc_delay_reg[0]   <= acc;
-        mean_delay_reg[0]  <= mean;
-        empty_delay_reg[0] <= empty;
+        acc_delay_reg[0]   <= acc0_reg;
+        mean_delay_reg[0]  <= mean0_reg;
+        empty_delay_reg[0] <= empty0_reg;
         for (depth = 1; depth < 3; depth = depth + 1) begin
             acc_delay_reg[depth]   <= acc_delay_reg[depth-1];
             mean_delay_reg[depth]  <= mean_delay_reg[depth-1];

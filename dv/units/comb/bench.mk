@@ -14,6 +14,13 @@ comb_unit_TIMEOUT := 900
 
 VERILATOR_BENCHES += comb_unit
 
+# INT8 reduction lane of the input stage
+BENCHES += comb_lane
+comb_lane_TOP    := bw_comb_lane
+comb_lane_MODULE := test_lane
+comb_lane_DIR    := dv/units/comb
+comb_lane_FILES  := rtl/bw_comb_lane.v
+
 # Binary32 reciprocal and BF16 reduction lane of the input stage
 BENCHES += comb_frecip
 comb_frecip_TOP    := bw_comb_frecip
