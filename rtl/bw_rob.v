@@ -129,14 +129,97 @@ module bw_rob #(
     reg [SLOTS-1:0]     slot_valid_reg;
     reg [SLOTS-1:0]     slot_drop_reg;
     reg [`BW_CTX_W-1:0] slot_ctx_reg [0:SLOTS-1];
-    reg [IDX_W-1:0]     id_rr_reg;
+    reg [IDX_W-1:0]     id_pick_reg;
+    reg                 id_pick_open_reg;
     reg [RDCNT_W-1:0]   rd_out_reg [0:`BW_NCTX-1];
     reg [WRCNT_W-1:0]   wr_out_reg [0:`BW_NCTX-1];
 
-    // Pick the next ID with a free slot, rotating from the last one used
-    reg [NUM_IDS-1:0] id_open;
-    reg [IDX_W-1:0]   id_pick;
-    reg [IDX_W-1:0]   id_probe;
+    // Register the read at the input
+    // bw_marb drives its requests from its batch logic, so slot allocation starts from a
+    // register. A read of a context killed as it arrives is dropped here, as before, and one
+    // killed while it waits here still takes its slot, which then drops its beats.
+    reg                   in_valid_reg;
+    reg [`BW_ADDR_W-1:0]  in_addr_reg;
+    reg                   in_two_reg;
+    reg [`BW_CTX_W-1:0]   in_ctx_reg;
+    reg [`BW_REQ_W-1:0]   in_req_reg;
+    reg [`BW_TAG_W-1:0]   in_tag_reg;
+    reg [`BW_QOS_W-1:0]   in_qos_reg;
+    reg [`BW_USER_W-1:0]  in_stream_reg;
+    reg                   in_drop_reg;
+
+    wire ar_skid_ready;
+    wire in_go    = ar_skid_ready && id_pick_open_reg;
+    wire ar_alloc = in_valid_reg && in_go;
+
+    // Count slots not yet promised to a read, so that a read waiting here always has one
+    localparam [RDCNT_W-1:0] ALL_SLOTS = SLOTS;
+
+    reg [RDCNT_W-1:0] free_count_reg;
+
+    wire in_room = !in_valid_reg || in_go;
+
+    assign s_ar_ready = rst_n && in_room && (free_count_reg != {RDCNT_W{1'b0}});
+
+    wire ar_take  = s_ar_valid && s_ar_ready;
+    wire ar_enter = ar_take && !ctx_kill[s_ar_ctx];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            in_valid_reg <= 1'b0;
+        end else if (in_room) begin
+            in_valid_reg <= ar_enter;
+        end
+        if (ar_take) begin
+            in_drop_reg <= 1'b0;
+        end else if (ctx_kill[in_ctx_reg]) begin
+            in_drop_reg <= 1'b1;
+        end
+        if (ar_take) begin
+            in_addr_reg   <= s_ar_addr;
+            in_two_reg    <= s_ar_two;
+            in_ctx_reg    <= s_ar_ctx;
+            in_req_reg    <= s_ar_req;
+            in_tag_reg    <= s_ar_tag;
+            in_qos_reg    <= s_ar_qos;
+            in_stream_reg <= s_ar_stream;
+        end
+    end
+
+    wire [SLOT_W-1:0] alloc_slot = {id_pick_reg, id_wr_ptr_reg[id_pick_reg]};
+    wire              r0_free;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            free_count_reg <= ALL_SLOTS;
+        end else if (ar_enter && !r0_free) begin
+            free_count_reg <= free_count_reg - 1'b1;
+        end else if (!ar_enter && r0_free) begin
+            free_count_reg <= free_count_reg + 1'b1;
+        end
+    end
+
+    wire [NUM_IDS-1:0] alloc_id_hot = ar_alloc ? ({{(NUM_IDS - 1){1'b0}}, 1'b1} << id_pick_reg) : {NUM_IDS{1'b0}};
+
+    // Pick the ID of the next read one cycle ahead, rotating from the one in use
+    // The other IDs are searched by their room before this cycle, rotated to start after the
+    // ID in use, which stays picked while it is not used. The ID in use comes last and counts
+    // this cycle's read. Slots freed in this cycle are left out, which only delays the pick by
+    // a cycle when every ID is full.
+    localparam [CNT_W-1:0] ID_LAST = ID_DEPTH[CNT_W-1:0] - 1'b1;
+
+    reg  [NUM_IDS-1:0]   id_open;
+    reg  [IDX_W-1:0]     id_step;
+    reg                  id_found;
+    reg  [IDX_W-1:0]     id_next;
+    reg                  id_next_open;
+
+    // Only one copy of the rotated vector is used, and its first bit is the ID in use
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [2*NUM_IDS-1:0] id_rotated  = {id_open, id_open} >> id_pick_reg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [CNT_W-1:0]     pick_count  = id_count_reg[id_pick_reg];
+    wire                 pick_room   = (pick_count != ID_FULL) && !(ar_alloc && (pick_count == ID_LAST));
 
     always @* begin : pick_id
         integer i;
@@ -145,29 +228,25 @@ module bw_rob #(
         for (i = 0; i < NUM_IDS; i = i + 1) begin
             id_open[i] = (id_count_reg[i] != ID_FULL);
         end
-        id_pick = {IDX_W{1'b0}};
-        for (k = NUM_IDS - 1; k >= 0; k = k - 1) begin
-            id_probe = id_rr_reg + k[IDX_W-1:0];
-            if (id_open[id_probe]) begin
-                id_pick = id_probe;
+        id_step  = {IDX_W{1'b0}};
+        id_found = 1'b0;
+        for (k = NUM_IDS - 1; k >= 1; k = k - 1) begin
+            if (id_rotated[k]) begin
+                id_step  = k[IDX_W-1:0];
+                id_found = 1'b1;
             end
         end
+        if (!ar_alloc && id_pick_open_reg) begin
+            id_next      = id_pick_reg;
+            id_next_open = 1'b1;
+        end else if (id_found) begin
+            id_next      = id_pick_reg + id_step;
+            id_next_open = 1'b1;
+        end else begin
+            id_next      = id_pick_reg;
+            id_next_open = pick_room;
+        end
     end
-
-    // Accept reads
-    wire ar_skid_ready;
-    wire ar_take  = s_ar_valid && s_ar_ready;
-    wire ar_alloc = ar_take && !ctx_kill[s_ar_ctx];
-
-    wire [SLOT_W-1:0] alloc_slot = {id_pick, id_wr_ptr_reg[id_pick]};
-
-    // Count free slots, so the ready does not wait for the ID search. Each ID owns its slots, so a
-    // free slot means some ID has room.
-    localparam [RDCNT_W-1:0] ALL_SLOTS = SLOTS;
-
-    reg [RDCNT_W-1:0] free_count_reg;
-
-    assign s_ar_ready = rst_n && ar_skid_ready && (free_count_reg != {RDCNT_W{1'b0}});
 
     wire [AR_W-1:0]   ar_out;
     wire              ar_out_valid;
@@ -181,7 +260,7 @@ module bw_rob #(
         .rst_n   (rst_n),
         .s_valid (ar_alloc),
         .s_ready (ar_skid_ready),
-        .s_data  ({id_pick, s_ar_addr, s_ar_two, s_ar_qos, s_ar_stream}),
+        .s_data  ({id_pick_reg, in_addr_reg, in_two_reg, in_qos_reg, in_stream_reg}),
         .m_valid (ar_out_valid),
         .m_ready (m_axi_arready),
         .m_data  (ar_out)
@@ -220,7 +299,7 @@ module bw_rob #(
     wire [PTR_W-1:0]     r0_ptr    = id_rd_ptr_reg[r0_id_reg];
     wire [SLOT_W-1:0]    r0_slot   = {r0_id_reg, r0_ptr};
     wire                 r0_ok     = r0_valid_reg && (id_count_reg[r0_id_reg] != {CNT_W{1'b0}});
-    wire                 r0_free   = r0_ok && r0_last_reg;
+    assign               r0_free   = r0_ok && r0_last_reg;
     wire [`BW_CTX_W-1:0] r0_ctx    = slot_ctx_reg[r0_slot];
     wire                 r0_drop   = slot_drop_reg[r0_slot] || ctx_kill[r0_ctx];
 
@@ -260,7 +339,7 @@ module bw_rob #(
         .rdata (entry_rdata),
         .we    (ar_alloc),
         .waddr (alloc_slot),
-        .wdata ({s_ar_req, s_ar_tag, s_ar_addr})
+        .wdata ({in_req_reg, in_tag_reg, in_addr_reg})
     );
 
     assign {r1_req, r1_tag, r1_addr} = entry_rdata;
@@ -274,20 +353,9 @@ module bw_rob #(
     assign m_rsp_err   = r1_err_reg;
     assign m_rsp_data  = r1_data_reg;
 
-    // Count free slots
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            free_count_reg <= ALL_SLOTS;
-        end else if (ar_alloc && !r0_free) begin
-            free_count_reg <= free_count_reg - 1'b1;
-        end else if (!ar_alloc && r0_free) begin
-            free_count_reg <= free_count_reg + 1'b1;
-        end
-    end
-
     // Update ID rings
-    wire [NUM_IDS-1:0] alloc_id_hot   = ar_alloc ? ({{(NUM_IDS - 1){1'b0}}, 1'b1} << id_pick) : {NUM_IDS{1'b0}};
     wire [NUM_IDS-1:0] free_id_hot    = r0_free ? ({{(NUM_IDS - 1){1'b0}}, 1'b1} << r0_id_reg) : {NUM_IDS{1'b0}};
+    wire               alloc_drop     = in_drop_reg || ctx_kill[in_ctx_reg];
     wire [SLOTS-1:0]   alloc_slot_hot = ar_alloc ? ({{(SLOTS - 1){1'b0}}, 1'b1} << alloc_slot) : {SLOTS{1'b0}};
     wire [SLOTS-1:0]   free_slot_hot  = r0_free ? ({{(SLOTS - 1){1'b0}}, 1'b1} << r0_slot) : {SLOTS{1'b0}};
 
@@ -295,17 +363,19 @@ module bw_rob #(
         integer i;
 
         if (!rst_n) begin
-            id_rr_reg   <= {IDX_W{1'b0}};
-            id_beat_reg <= {NUM_IDS{1'b0}};
+            id_pick_reg      <= {IDX_W{1'b0}};
+            id_pick_open_reg <= 1'b1;
+            id_beat_reg      <= {NUM_IDS{1'b0}};
             for (i = 0; i < NUM_IDS; i = i + 1) begin
                 id_wr_ptr_reg[i] <= {PTR_W{1'b0}};
                 id_rd_ptr_reg[i] <= {PTR_W{1'b0}};
                 id_count_reg[i]  <= {CNT_W{1'b0}};
             end
         end else begin
+            id_pick_reg      <= id_next;
+            id_pick_open_reg <= id_next_open;
             if (ar_alloc) begin
-                id_rr_reg                <= id_pick + 1'b1;
-                id_wr_ptr_reg[id_pick]   <= id_wr_ptr_reg[id_pick] + 1'b1;
+                id_wr_ptr_reg[id_pick_reg] <= id_wr_ptr_reg[id_pick_reg] + 1'b1;
             end
             if (r0_ok) begin
                 id_beat_reg[r0_id_reg] <= !r0_last_reg;
@@ -334,7 +404,7 @@ module bw_rob #(
             for (i = 0; i < SLOTS; i = i + 1) begin
                 if (alloc_slot_hot[i]) begin
                     slot_valid_reg[i] <= 1'b1;
-                    slot_drop_reg[i]  <= 1'b0;
+                    slot_drop_reg[i]  <= alloc_drop;
                 end else if (free_slot_hot[i]) begin
                     slot_valid_reg[i] <= 1'b0;
                     slot_drop_reg[i]  <= 1'b0;
@@ -347,7 +417,7 @@ module bw_rob #(
 
     always @(posedge clk) begin
         if (ar_alloc) begin
-            slot_ctx_reg[alloc_slot] <= s_ar_ctx;
+            slot_ctx_reg[alloc_slot] <= in_ctx_reg;
         end
     end
 
@@ -480,7 +550,7 @@ module bw_rob #(
     assign m_wb_err   = wb_err_reg;
 
     // Count outstanding reads and writes per context
-    wire [`BW_NCTX-1:0] rd_inc_hot = ar_alloc ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << s_ar_ctx) : {`BW_NCTX{1'b0}};
+    wire [`BW_NCTX-1:0] rd_inc_hot = ar_alloc ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << in_ctx_reg) : {`BW_NCTX{1'b0}};
     wire [`BW_NCTX-1:0] rd_dec_hot = r0_free ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << r0_ctx) : {`BW_NCTX{1'b0}};
     wire [`BW_NCTX-1:0] wr_inc_hot = aw_take ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << s_aw_ctx) : {`BW_NCTX{1'b0}};
     wire [`BW_NCTX-1:0] wr_dec_hot = b_ok ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << track_ctx) : {`BW_NCTX{1'b0}};
@@ -599,10 +669,13 @@ module bw_rob #(
     assign fault_addr  = fault_out_addr_reg;
 
     // Report idle contexts from the counts after this cycle, so a read accepted now already counts.
-    // A beat between lookup and routing, and an error on its way to the fault register, count too.
+    // A read in the input register, a beat between lookup and routing, and an error on its way
+    // to the fault register count too.
     reg [`BW_NCTX-1:0] idle_reg;
 
-    wire [`BW_NCTX-1:0] beat_hot = r0_ok ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << r0_ctx) : {`BW_NCTX{1'b0}};
+    wire [`BW_NCTX-1:0] beat_hot  = r0_ok ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << r0_ctx) : {`BW_NCTX{1'b0}};
+    wire [`BW_NCTX-1:0] enter_hot = ar_enter ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << s_ar_ctx) : {`BW_NCTX{1'b0}};
+    wire [`BW_NCTX-1:0] wait_hot  = in_valid_reg ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << in_ctx_reg) : {`BW_NCTX{1'b0}};
 
     always @(posedge clk) begin : report_idle
         integer i;
@@ -611,7 +684,7 @@ module bw_rob #(
             idle_reg <= {`BW_NCTX{1'b0}};
         end else begin
             for (i = 0; i < `BW_NCTX; i = i + 1) begin
-                idle_reg[i] <= !rd_inc_hot[i] && !wr_inc_hot[i] && !beat_hot[i] &&
+                idle_reg[i] <= !rd_inc_hot[i] && !wr_inc_hot[i] && !beat_hot[i] && !enter_hot[i] && !wait_hot[i] &&
                                (rd_out_reg[i] == {RDCNT_W{1'b0}} ||
                                 (rd_out_reg[i] == ONE_READ && rd_dec_hot[i])) &&
                                (wr_out_reg[i] == {WRCNT_W{1'b0}} ||

@@ -80,6 +80,9 @@ module bw_rob_checker #(
   input logic [PTR_W-1:0]       id_wr_ptr [0:NUM_IDS-1],
   input logic [SLOTS-1:0]       slot_valid,
   input logic [RDCNT_W-1:0]     free_count,
+  input logic                   in_valid,
+  input logic [IDX_W-1:0]       id_pick,
+  input logic                   id_pick_open,
   input logic [`BW_CTX_W-1:0]   slot_ctx [0:SLOTS-1],
   input logic [RDCNT_W-1:0]     rd_out [0:`BW_NCTX-1]
 );
@@ -316,7 +319,10 @@ module bw_rob_checker #(
   logic [RDCNT_W-1:0] ctx_slots [0:`BW_NCTX-1];
 
   always_comb begin
-    ring_ok = ($countones(slot_valid) + free_count == SLOTS);
+    // A read in the input register holds a promised slot, and the ID picked ahead for the
+    // next read has room whenever it is marked open
+    ring_ok = ($countones(slot_valid) + free_count + in_valid == SLOTS) &&
+              (!id_pick_open || (id_count[id_pick] < SLOTS_PER_ID));
     for (int i = 0; i < NUM_IDS; i++) begin
       ring_count[i] = '0;
       for (int p = 0; p < SLOTS_PER_ID; p++) begin
@@ -521,7 +527,7 @@ module bw_rob_checker #(
     ring_ok)
   else begin
     failures++;
-    $error("bw_rob: slot valid bits disagree with the ID rings");
+    $error("bw_rob: slot valid bits disagree with the ID rings, or the picked ID is full");
   end
 
   context_counts: assert property (@(posedge clk) disable iff (!rst_n)
@@ -647,6 +653,9 @@ bind bw_rob bw_rob_checker #(
   .id_wr_ptr     (id_wr_ptr_reg),
   .slot_valid    (slot_valid_reg),
   .free_count    (free_count_reg),
+  .in_valid      (in_valid_reg),
+  .id_pick       (id_pick_reg),
+  .id_pick_open  (id_pick_open_reg),
   .slot_ctx      (slot_ctx_reg),
   .rd_out        (rd_out_reg)
 );

@@ -664,3 +664,57 @@ async def test_reset_in_traffic(dut):
     bench.sample()
     await run(bench, 600)
     await finish(bench)
+
+
+@cocotb.test()
+async def test_input_register_stall(dut):
+    """Back-to-back reads fill the input register and the AR slice under a stalled port, then resume in order."""
+    rng = await start(dut, 71)
+    mem = Memory(rng, latency=(20, 40), ready_rate=1.0)
+    bench = Bench(dut, rng, mem, read_rate=1.0, write_rate=0.0)
+    await run(bench, 100)
+
+    dut._log.info("stall AR for 20 cycles")
+    mem.ready_rate = 0.0
+    accepted = bench.stats["reads"]
+    await run(bench, 20)
+    held = bench.stats["reads"] - accepted
+    dut._log.info("%d reads accepted while AR was stalled", held)
+    assert held <= 3, f"{held} reads accepted with AR stalled, only the input register and AR slice can hold them"
+    assert not int(dut.s_ar_ready.value), "read still accepted after the stall filled the input"
+
+    dut._log.info("release AR")
+    mem.ready_rate = 1.0
+    issued = bench.stats["ar"]
+    await run(bench, 300)
+    rate = (bench.stats["ar"] - issued) / 300
+    dut._log.info("AR per cycle after the stall: %.3f", rate)
+    assert rate >= 0.45, f"AR channel carried {rate:.3f} requests per cycle after the stall"
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_kill_in_input_register(dut):
+    """A read killed while it waits in the input register still takes a slot, keeps idle low and has its beats dropped."""
+    rng = await start(dut, 73)
+    mem = Memory(rng, latency=(30, 30), ready_rate=0.0)
+    bench = Bench(dut, rng, mem, read_rate=0.0, write_rate=0.0, ctx_mask=1 << 5)
+    bench.ar = bench.new_read()
+    bench.ar.two = True
+    while bench.ar is not None:
+        await run(bench, 1)
+    await run(bench, 1)
+    dut._log.info("kill context 5 with its read held before the port")
+    bench.kill = 1 << 5
+    await run(bench, 5)
+    assert not (int(dut.idle.value) >> 5) & 1, "idle[5] high with a read waiting for the port"
+    mem.ready_rate = 1.0
+    read = bench.live_reads[0]
+    while read.done is None:
+        await run(bench, 1)
+        assert not (int(dut.idle.value) >> 5) & 1, "idle[5] high with the read outstanding"
+    await run(bench, 4)
+    assert (int(dut.idle.value) >> 5) & 1, "idle[5] low after the killed read returned"
+    assert bench.stats["killed_beats"] == 2, "beats of the killed read were routed"
+    bench.kill = 0
+    await finish(bench)
