@@ -65,6 +65,7 @@ module bw_post_readout (
 
     // Read stage of the fold
     reg  [FLOAT_LAT:0]    float_valid_reg;
+    reg  [6:0]            float_addr_reg  [0:FLOAT_LAT];
     reg                   merge_valid_reg;
     reg  [6:0]            merge_addr_reg;
     reg                   merge_init_reg;
@@ -73,6 +74,19 @@ module bw_post_readout (
     reg                   last_valid_reg;
     reg  [6:0]            last_addr_reg;
     reg  [ROW_BITS-1:0]   last_data_reg;
+    // One copy of the selects per lane keeps their fan-out off the loop
+    (* keep *) reg [LANES-1:0] take_write_reg;
+    (* keep *) reg [LANES-1:0] take_last_reg;
+    (* keep *) reg [LANES-1:0] take_ram_reg;
+
+    // Compare the next merge address with the next two writes one cycle ahead
+    // The compare then selects the whole row from a register, which keeps it off the
+    // read-modify-write loop through the saturating adds.
+    wire [6:0]            fold_addr       = {fold_ctx, fold_tile};
+    wire                  write_valid_next = merge_valid_reg || float_valid_reg[FLOAT_LAT];
+    wire [6:0]            write_addr_next = float_valid_reg[FLOAT_LAT] ? float_addr_reg[FLOAT_LAT] : merge_addr_reg;
+    wire                  hit_write_next  = write_valid_next && (write_addr_next == fold_addr);
+    wire                  hit_last_next   = write_valid_reg && (write_addr_reg == fold_addr);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -84,7 +98,10 @@ module bw_post_readout (
             write_valid_reg <= merge_valid_reg || float_valid_reg[FLOAT_LAT];
             last_valid_reg  <= write_valid_reg;
         end
-        merge_addr_reg <= {fold_ctx, fold_tile};
+        merge_addr_reg <= fold_addr;
+        take_write_reg <= {LANES{hit_write_next}};
+        take_last_reg  <= {LANES{!hit_write_next && hit_last_next}};
+        take_ram_reg   <= {LANES{!hit_write_next && !hit_last_next}};
         merge_init_reg <= fold_init;
         merge_max_reg  <= fold_max;
         merge_data_reg <= fold_data;
@@ -93,9 +110,16 @@ module bw_post_readout (
     end
 
     // Take the newest copy of the row, since the two folds before may not be in the RAM yet
-    wire [ROW_BITS-1:0] current = (write_valid_reg && (write_addr_reg == merge_addr_reg)) ? write_data_reg :
-                                  (last_valid_reg && (last_addr_reg == merge_addr_reg)) ? last_data_reg :
-                                  row_rdata;
+    reg  [ROW_BITS-1:0] current;
+
+    always @* begin
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+            current[`BW_ACC_W*lane +: `BW_ACC_W] =
+                ({`BW_ACC_W{take_write_reg[lane]}} & write_data_reg[`BW_ACC_W*lane +: `BW_ACC_W]) |
+                ({`BW_ACC_W{take_last_reg[lane]}} & last_data_reg[`BW_ACC_W*lane +: `BW_ACC_W]) |
+                ({`BW_ACC_W{take_ram_reg[lane]}} & row_rdata[`BW_ACC_W*lane +: `BW_ACC_W]);
+        end
+    end
 
     reg [ROW_BITS-1:0] merged;
     reg [32:0]         sum;
@@ -121,7 +145,6 @@ module bw_post_readout (
     end
 
     // Fold BF16 outputs as binary32 into half a row; the adder needs three cycles, so one fold runs at a time
-    reg  [6:0]            float_addr_reg  [0:FLOAT_LAT];
     reg  [FLOAT_LAT:0]    float_init_reg;
     reg  [FLOAT_LAT:0]    float_max_reg;
     reg  [FLOAT_LAT:0]    float_sub_reg;
