@@ -1003,6 +1003,7 @@ module bw_gnn (
         .clk            (clk),
         .rst_n          (rst_n),
         .ctx_kill       (ctx_kill),
+        .cfg_open       (cfg_open),
         .cfg_rd_rate    (cfg_rd_rate),
         .cfg_rd_depth   (cfg_rd_depth),
         .cfg_wr_rate    (cfg_wr_rate),

@@ -10,6 +10,7 @@ module bw_marb #(
     input  wire                                   rst_n,
 
     input  wire [`BW_NCTX-1:0]                    ctx_kill,
+    input  wire [`BW_NCTX-1:0]                    cfg_open,
     input  wire [`BW_NCTX*6-1:0]                  cfg_rd_rate,
     input  wire [`BW_NCTX*16-1:0]                 cfg_rd_depth,
     input  wire [`BW_NCTX*6-1:0]                  cfg_wr_rate,
@@ -461,11 +462,13 @@ module bw_marb #(
             wire [LEVEL_W-1:0] wr_sum = wr_level_reg[g] - {{(LEVEL_W - 6){1'b0}}, wr_spent} +
                                         (refill ? {{(LEVEL_W - 6){1'b0}}, wr_rate} : {LEVEL_W{1'b0}});
 
-            // Keep a bucket at its depth when the rate is unlimited, and never above it
+            // Keep a bucket at its depth when the rate is unlimited or the context is closed, and
+            // never above it, so a reopened context starts with full buckets
+            wire closed  = !cfg_open[g];
             wire rd_over = !rd_sum[LEVEL_W-1] && (rd_sum > rd_cap);
             wire wr_over = !wr_sum[LEVEL_W-1] && (wr_sum > wr_cap);
             wire rd_free = (rd_rate == 6'd0);
-            wire [LEVEL_W-1:0] rd_level_next = (rd_free || rd_over) ? rd_cap : rd_sum;
+            wire [LEVEL_W-1:0] rd_level_next = (rd_free || rd_over || closed) ? rd_cap : rd_sum;
 
             // Reserved beats fall with every edge or gather beat, are cut to what the work
             // units still in flight reserved at each retire, and rise with each reservation
@@ -505,12 +508,12 @@ module bw_marb #(
                     wr_debt_reg[g]  <= 1'b0;
                 end else begin
                     rd_level_reg[g] <= rd_level_next;
-                    if (wr_rate == 6'd0 || wr_over) begin
+                    if (wr_rate == 6'd0 || wr_over || closed) begin
                         wr_level_reg[g] <= wr_cap;
                     end else begin
                         wr_level_reg[g] <= wr_sum;
                     end
-                    if (ctx_kill[g] || rd_free) begin
+                    if (ctx_kill[g] || rd_free || closed) begin
                         rd_resv_reg[g]  <= {AVAIL_W{1'b0}};
                     end else begin
                         rd_resv_reg[g]  <= resv_next;

@@ -239,6 +239,7 @@ def set_config(dut, rate=0, depth=512, aging=512, port_mask=1, wr_rates=None, wr
 
 def quiet(dut):
     dut.ctx_kill.value = 0
+    dut.cfg_open.value = (1 << NCTX) - 1
     for name in ("s_rd_valid", "s_wr_valid", "s_wd_valid", "m_ar0_ready", "m_ar1_ready", "m_aw0_ready",
                  "m_aw1_ready", "m_w0_ready", "m_w1_ready", "s_resv_valid", "s_resv_ctx", "s_resv_beats",
                  "s_refund_valid", "s_refund_ctx", "s_refund_left"):
@@ -272,6 +273,15 @@ async def run(bench, cycles):
         bench.drive()
         await ReadOnly()
         bench.sample()
+
+
+async def run_setting(bench, name, value):
+    """Run one cycle with an input changed along with the bench's own drive."""
+    await RisingEdge(bench.dut.clk)
+    getattr(bench.dut, name).value = value
+    bench.drive()
+    await ReadOnly()
+    bench.sample()
 
 
 async def finish(bench, limit=3000):
@@ -625,3 +635,69 @@ async def test_aging_limit(dut):
     assert order[:2] == [("burst", 0x11), ("burst", 0x22)], \
         f"the aged burst did not go ahead of the fresh reads: {order}"
     assert checker_failures(dut) == FAILURES_AT_START[0], "bound checker reported failures"
+
+
+@cocotb.test()
+async def test_reopen_full_buckets(dut):
+    """A context closed with its read bucket in debt and its write bucket spent reopens with both at their depths."""
+    ctx, rate, depth = 3, 4, 64
+    rates = [rate if c == ctx else 0 for c in range(NCTX)]
+    rng = await start(dut, 29, rd_rates=rates, wr_rates=rates, depth=depth)
+    # Work units larger than the depth go when the bucket is full and take it below zero
+    bench = ReserveBench(dut, rng, ctx, depth, unit_beats=(90, 100), read_rate=0.0, write_rate=0.0,
+                         ready_rate=1.0, ctxs=[ctx])
+
+    bench.unreserved_share = 0.0
+    bench.traffic = False
+    await run(bench, depth * 16 // rate + 32)
+
+    dut._log.info("take the read bucket below zero with edge and gather reads, and spend the write bucket")
+    bench.traffic = True
+    bench.read_rate = 1.0
+    bench.write_rate = 1.0
+    level = 0
+    for _ in range(2000):
+        await run(bench, 1)
+        avail = int(dut.rd_avail.value) >> (20 * ctx) & 0xFFFFF
+        level = avail - (1 << 20) if avail >> 19 else avail
+        if level < -8 and (int(dut.wr_debt.value) >> ctx) & 1:
+            break
+    bench.traffic = False
+    debt = (int(dut.wr_debt.value) >> ctx) & 1
+    dut._log.info("before the close: %d free read beats, write debt %d", level, debt)
+    assert level < -8, f"read bucket not in debt before the close ({level} free beats)"
+    assert debt, "write bucket not in debt before the close"
+
+    dut._log.info("kill and close for 8 cycles, then reopen")
+    bench.kill = 1 << ctx
+    await run(bench, 1)
+    for key in [k for k, r in bench.reads_expected.items() if r["ctx"] == ctx]:
+        bench.reads_optional[key] = bench.reads_expected.pop(key)
+    await run(bench, 3)
+    await run_setting(bench, "cfg_open", ((1 << NCTX) - 1) & ~(1 << ctx))
+    await run(bench, 8)
+    # The command unit drops the killed context's work units
+    bench.units.clear()
+    bench.next_beats = None
+    bench.kill = 0
+    await run_setting(bench, "cfg_open", (1 << NCTX) - 1)
+    await run(bench, 2)
+    avail = int(dut.rd_avail.value) >> (20 * ctx) & 0xFFFFF
+    debt = (int(dut.wr_debt.value) >> ctx) & 1
+    dut._log.info("after the reopen: %d free read beats, write debt %d", avail, debt)
+    assert avail == depth, f"{avail} free read beats after the reopen, depth {depth}"
+    assert not debt, "write debt survived the reopen"
+
+    dut._log.info("read the depth at once")
+    start_cycle = bench.cycle
+    bench.issued_reads.clear()
+    bench.unit_beats = (20, 30)
+    bench.traffic = True
+    bench.read_rate = 1.0
+    bench.write_rate = 0.0
+    await run(bench, 120)
+    early = sum(1 + r["two"] for r in bench.issued_reads if r["ctx"] == ctx and r["issue"] < start_cycle + 120)
+    dut._log.info("%d read beats in the first 120 cycles after the reopen", early)
+    assert early >= depth - 16, f"only {early} read beats in 120 cycles from a full bucket of {depth}"
+    assert early <= depth + rate * 120 // 16, f"{early} read beats in 120 cycles from a bucket of {depth}"
+    await finish(bench)
