@@ -530,6 +530,8 @@ In every span of ``T`` cycles, a read-limited context's read beats at the ports 
 
 A context whose write bucket level is below zero is skipped. Its bursts are never held, so the write rate is kept between work units.
 
+While a context is closed, its read and write bucket levels are held at their depths and it has no reserved beats. A context is therefore opened, and reopened after an abort or a fault, with both buckets full, whatever debt it had when it was killed.
+
 Share error and wait bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

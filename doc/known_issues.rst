@@ -84,32 +84,32 @@ Failing paths at 425 MHz
      - -136
      - 498
      - ``u_readout.write_addr_reg`` to ``write_data_reg``: the address compare of the read-modify-write bypass selects a whole readout row.
-     - Register the compare result one cycle early, from the merge address of the stage before.
+     - Changed: the compare is made one cycle early from the address of the next fold, and each of the 64 values has its own registered copy of the three selects. In a synthesis of bw_post_readout alone the selects reach ``write_data_reg`` with +10 ps, against -157 ps from ``write_valid_reg`` before. The paths from the row RAM and from ``merge_data_reg`` through the saturating add still fail there (-216 ps and -141 ps). The full-size slack has not been measured again since.
    * - bw_comb
      - -182
      - 121
      - ``u_input.g_lane[].u_lane.shift7_reg`` to ``rounded_reg``: the last shift and the rounding add of the input scaling.
-     - Split the shift and the rounding add into two stages.
+     - Changed: the lane shifts twice the scaled value by ``agg_shift`` and rounds with a 10-bit add in the last stage, so no add is wider than 34 bits, within the nine-cycle latency. The full-size slack has not been measured again since.
    * - bw_comb
      - -121 to -151
      - 251
      - ``u_input.g_lane[].u_lane`` multiplier stages (``mult4_reg``, ``scale_outer_reg``, ``scale_middle_reg``) to ``scale_high_reg`` and ``scaled_reg``: partial-product sums of the scaling multiply.
-     - Add one stage to the scaling multiply.
+     - Changed: both multiplies of the lane are split into 16 x 8 partial products, joined in the next stage, and the idle stage of the old lane took the extra step, so the latency stays nine cycles. The full-size slack has not been measured again since.
    * - bw_comb
      - -135
      - 138
      - ``u_input.u_recip.quot_reg`` to the lane products ``mean_hh_reg`` and ``mean_lh_reg``: the reciprocal reaches every lane unregistered.
-     - Register the reciprocal once per lane group before the products.
+     - Changed: the eight 16 x 8 products of each lane take the reciprocal straight from the divider, which leaves room for its fan-out, and each BF16 lane registers ``fp32(1/n)`` before its multiplier. In a synthesis of 32 INT8 lanes fed from one reciprocal register the worst path has +173 ps, against -136 ps before. The full-size slack has not been measured again since.
    * - bw_rob
      - -178
      - 668
      - ``u_rob0.id_rr_reg`` to ``slot_drop_reg``, ``slot_valid_reg``, ``slot_ctx_reg`` and ``id_wr_ptr_reg``: the round-robin pick over 32 IDs decodes into the slot updates in the same cycle.
-     - Compute the next pick one cycle ahead and register it.
+     - Changed: the next read ID is picked one cycle ahead by a rotated search and registered. In a synthesis of bw_rob alone its worst path has +129 ps (a count update, not the pick), against -225 ps from ``id_rr_reg`` before. The full-size slack has not been measured again since.
    * - bw_rob
      - -124
      - 70
      - ``u_marb.u_port0.wq_rd_ptr_reg`` and ``u_marb.rd_held_reg`` to ``u_rob0`` and ``u_rob1`` slot state: the request path crosses from the arbiter into the slot allocation unregistered.
-     - Register the request at the input of bw_rob.
+     - Changed: bw_rob holds each read for one cycle in an input register before it allocates a slot, and ``s_ar_ready`` comes from registers only. The rate tests of ``unit_rob`` still carry 1.000 beats or reads per cycle. The full-size slack has not been measured again since.
    * - bw_gather
      - -64
      - 2
@@ -119,12 +119,12 @@ Failing paths at 425 MHz
      - -37
      - 47
      - ``u_edge.queue_fetch_reg`` to the window lanes ``g_rd[].u_lane``: the edge unit's request reaches the window compare without a register.
-     - Register the request at the output of bw_edge or the input of bw_mpu.
+     - Changed: each bw_mpu lane holds a request for one cycle in an input register before the window check, at one request per cycle. In a synthesis of bw_mpu alone the check from that register has +57 ps. The full-size slack has not been measured again since.
    * - bw_host
      - -15
      - 2
      - ``u_cq.g_ctx[].index_reg`` to ``g_ctx[].fault_addr_reg``: the completion index selects the fault address.
-     - Register the selected index.
+     - Changed: the record address for a fault is registered per context, with the sum of the two bases registered a cycle before, so the slot index only meets one add. In a synthesis of bw_host alone that path has +260 ps, against +40 ps before. The full-size slack has not been measured again since.
 
 bw_marb and bw_pipe have no failing endpoint.
 
@@ -166,7 +166,10 @@ Weaknesses
 * Held ring, plan and weight reads of throttled contexts occupy lane entries in bw_marb. Four of them on one lane and port stop that lane for every context until the buckets refill.
 * Weight reads of a read-limited context wait for its bucket. bw_comb takes intervals in order, so while it waits for those weights the intervals of other contexts queue behind it (found by reasoning, not measured).
 * The write rate is kept only between work units. Writes are never held, so a work unit's writes may take the write level far below zero.
-* A token bucket's level survives an abort and reopen. Reopened with the same write bucket of 1 beat per 16 cycles, a context aborted while throttled did not complete a 40-vertex layer within 40,000 cycles, and it completed in 1,052 cycles when reopened without the throttle.
+* The quarter-row select and MEAN products of the readout in bw_post (``pick_quarter_reg`` to ``hh_reg``) still fail. A register after the select needs a sixth cycle on the emit path, whose latency bw_post counts in its own constant, so it was not added.
+* The binary32 multiplier ``bw_comb_fmul`` fails in a synthesis of 32 BF16 lanes alone: its 24 x 12 products by -125 ps and its rounding stage by -49 ps. The same multiplier scales the BF16 readout MEAN in bw_post. The full-size run did not list these paths.
+* Synthesis of one unit alone gives slacks that move by 100 ps or more between runs of nearly the same design, because the synthesis spreads its effort over the whole unit. The figures in the table above are from single runs.
+* The pipeline model of bw_rob in ``model/`` allocates a slot in the cycle a read is accepted. It does not have the input register or the ID picked a cycle ahead, and it was not run again after they were added.
 * In bw_post, a context in write debt whose output-buffer region is full holds the shared tile stream until its bucket refills. A group of more than 512 buffer beats waits for both regions to empty.
 * bw_agg runs sparse work units near one term per cycle (0.97 in ``agg.test_gcn_rate``), because every run of about one term reads its partial row and writes it back, and bw_pipe takes one partial read and one row write per cycle.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.

@@ -100,19 +100,25 @@ For each group of up to 32 vertices the input stage reads 32 elements of one row
    * - Stage
      - Work
    * - 1
-     - four 16 x 17 partial products of ``acc * recip(n)``
-   * - 2, 3
-     - sum of the partial products (65 bits)
+     - eight 16 x 8 (or 9) partial products of ``acc * recip(n)``
+   * - 2
+     - four 16 x 16 (or 17) partial products
+   * - 3
+     - sum from bit 32 up (34 bits) and sum of bits 16 to 31 with the rounding step (18 bits)
    * - 4
-     - MEAN: round away from zero by 17 bits, zero when ``n`` is 0; otherwise ``a = acc``
+     - MEAN: carry of the low sum into the high one, zero when ``n`` is 0; otherwise ``a = acc``
    * - 5
-     - three 16 x 16 partial products of ``a * agg_mult``
-   * - 6, 7
-     - sum of the partial products (65 bits)
+     - six 16 x 8 partial products of ``a * agg_mult``
+   * - 6
+     - three 16 x 16 partial products
+   * - 7
+     - sum of the low and middle products (33 bits)
    * - 8
-     - add the rounding step of ``agg_shift``
+     - sum with the high product (65-bit result)
    * - 9
-     - arithmetic shift and saturation to 8 bits
+     - shift of twice the value by ``agg_shift``, rounding step (10 bits) and saturation to 8 bits
+
+No add in the lane is wider than 34 bits and no product wider than 16 x 9 bits, because a 16 x 16 product and its carry chain fill a whole cycle at the slow corner. The rounding of MEAN needs only the carry into bit 16: adding ``2^16`` and taking one off a negative product borrows out of the low 16 bits only when they are all zero. The last stage shifts ``2 * x`` right by ``agg_shift`` and keeps the bit below the result, so rounding half away from zero is that bit plus one, less one for a negative ``x`` whose shifted-out bits are zero.
 
 In a second pass the lanes get ``agg_mult`` 1, ``agg_shift`` 0 and no MEAN, so a hidden INT8 value or a hidden BF16 value (binary32 with the low 16 bits zero) passes unchanged.
 
@@ -170,16 +176,18 @@ The reduction lane ``bw_comb_flane`` has the same nine-cycle latency as the INT8
    * - Stage
      - Work
    * - 1
-     - two 24 x 12 partial products of ``acc * fp32(1/n)``
+     - register of the inputs, with the lane's own copy of ``fp32(1/n)``
    * - 2
-     - sum of the partial products (48 bits)
+     - two 24 x 12 partial products of ``acc * fp32(1/n)``
    * - 3
-     - normalize, round to nearest even, flush or saturate
+     - sum of the partial products (48 bits)
    * - 4
-     - MEAN: the product, +0 when ``n`` is 0; otherwise ``acc``
+     - normalize, round to nearest even, flush or saturate
    * - 5
+     - MEAN: the product, +0 when ``n`` is 0; otherwise ``acc``
+   * - 6
      - round to BF16 (nearest even, canonical NaN 0x7FC0, subnormal flushed)
-   * - 6 to 9
+   * - 7 to 9
      - delay to the INT8 latency
 
 The BF16 array contains 16 x 32 clusters. A cluster holds the four accumulators of rows ``2r`` and ``2r + 1`` and columns ``2c`` and ``2c + 1``, and receives the two activations and two weights of one ``k`` as 32-bit pairs. In the four cycles after the operands arrive it sends one product per cycle into its ``bw_agg_float`` instance, in the order (row 0, col 0), (row 0, col 1), (row 1, col 0), (row 1, col 1). Each product is exact in binary32, and the add uses the accumulator written four cycles earlier, so every accumulator takes one term every four cycles in ascending ``k``. The first flag makes the adder pass the product, so the accumulation starts from the first product and not from +0. The product and the add are in separate stages.
@@ -262,7 +270,7 @@ Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chai
    * - ``comb_chain`` ``test_chain_kill_waiting``, ``test_chain_kill_at_hdone``, ``test_chain_kill_second``
      - kill while the half waits for the hidden rows, in the cycle after the report, and during the second pass: the half is released once, the context is idle within 1,500 cycles, the other context's results are exact
 
-The BF16 modules have benches of their own, each run by ``make test`` on the simulator. Expected values come from the binary32 and BF16 functions of the reference model (``dv/model``). The bound checker ``dv/checkers/bw_comb_farray_checker.sv`` checks that operands enter the array and every cluster at most once every four cycles (a faster feed would mix the phases of two ``k``), that every row read returns a row two cycles later, and that no row is valid in reset.
+The INT8 lane and the BF16 modules have benches of their own, each run by ``make test`` on the simulator. Expected values come from the integer, binary32 and BF16 functions of the reference model (``dv/model``). The bound checker ``dv/checkers/bw_comb_farray_checker.sv`` checks that operands enter the array and every cluster at most once every four cycles (a faster feed would mix the phases of two ``k``), that every row read returns a row two cycles later, and that no row is valid in reset.
 
 .. list-table::
    :header-rows: 1
@@ -273,6 +281,8 @@ The BF16 modules have benches of their own, each run by ``make test`` on the sim
      - ``fp32(1/n)`` for 3,000 counts from 1 to ``2^24 - 1``, powers of two included
    * - ``comb_fmul`` ``test_products``
      - 8,000 random, special, halfway and range-edge binary32 products
+   * - ``comb_lane`` ``test_lane``
+     - 6,000 INT8 elements at one per cycle with and without MEAN, counts of 0, sums at the INT32 limits, random and edge ``agg_mult`` and ``agg_shift`` (two thirds of the shifts chosen to leave the result inside the INT8 range)
    * - ``comb_flane`` ``test_lane``
      - 6,000 elements with and without MEAN, counts of 0, NaN, infinities, subnormals and BF16 ties
    * - ``comb_farray`` ``test_tiles``

@@ -50,7 +50,7 @@ Completion records
 
 A ``done_valid`` pulse of an open, live context puts its ring index into a four-entry queue of that context. A queued completion of a killed context is dropped. The writer serves contexts round-robin and keeps at most one record per context in flight. It sends the request (one beat, ``m_wr_len`` = 0, tag = context) and the data beat (all strobes, ``m_wd_last`` high) as two independent handshakes. The record goes to offset ``CQ_BASE + 64 * (DONE_COUNT mod CQ_SIZE)`` of the feat_out window, and word 2 holds ``DONE_COUNT + 1``.
 
-An OKAY acknowledgement on ``s_wb0`` or ``s_wb1`` whose tag names a context with a record in flight increments ``DONE_COUNT``, advances the queue slot and sets ``IRQ.PENDING``. An error acknowledgement records ``CQ_ERR`` with the bus address of the record. A record that was already handed to ``bw_mpu`` when its context was killed is counted if its acknowledgement arrives. A reopen clears the in-flight mark, because a record dropped by ``bw_mpu`` is never acknowledged.
+An OKAY acknowledgement on ``s_wb0`` or ``s_wb1`` whose tag names a context with a record in flight increments ``DONE_COUNT``, advances the queue slot and sets ``IRQ.PENDING``. An error acknowledgement records ``CQ_ERR`` with the bus address of the record. That address is kept in a register per context, two cycles behind the queue slot: the sum of the feat_out base and ``CQ_BASE`` is registered first, because both change only while the context is closed, and the slot offset is added in the next cycle. This keeps the slot count off the path to the fault register. The address is always settled when an error can arrive, because a context has one record in flight and its slot moves only on that record's acknowledgement. A record that was already handed to ``bw_mpu`` when its context was killed is counted if its acknowledgement arrives. A reopen clears the in-flight mark, because a record dropped by ``bw_mpu`` is never acknowledged.
 
 Testbench
 ---------
@@ -84,6 +84,8 @@ The unit bench is ``dv/units/host`` (``make bench-unit_host`` with ``dv/units/ho
      - records of three contexts under backpressure, record words, slot wrap, ``DONE_COUNT``, interrupts
    * - ``test_completion_error_and_kill``
      - ``CQ_ERR`` with the record's bus address, dropped records of killed contexts, ``DONE_COUNT`` cleared by a reopen
+   * - ``test_completion_error_after_advance``
+     - an error acknowledgement of the second record, sent as soon as the first is acknowledged, reports the address of the second slot
    * - ``test_zero_sizes``
      - ``RING_SIZE`` and ``CQ_SIZE`` of 0 read back 0 and act as 1
    * - ``test_zz_checkers_quiet``

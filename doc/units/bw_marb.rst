@@ -56,7 +56,7 @@ Writes of a killed context are not dropped. Their requester may already have sen
 Token buckets
 -------------
 
-Each context has a read bucket and a write bucket with a signed 19-bit level in beats. Every 16 cycles the level rises by the rate (``RD_TB`` or ``WR_TB`` bits 5..0), up to the depth (bits 31..16). Every request issued on either port takes its beats, one or two for a read and ``len + 1`` for a burst, one cycle after it is issued. The extra cycle keeps the tracker's ready out of the bucket adders. A rate of 0 keeps the level at the depth. The level starts at 0 after reset.
+Each context has a read bucket and a write bucket with a signed 19-bit level in beats. Every 16 cycles the level rises by the rate (``RD_TB`` or ``WR_TB`` bits 5..0), up to the depth (bits 31..16). Every request issued on either port takes its beats, one or two for a read and ``len + 1`` for a burst, one cycle after it is issued. The extra cycle keeps the tracker's ready out of the bucket adders. A rate of 0 keeps the level at the depth. The level starts at 0 after reset. While a context is closed (``cfg_open`` low), both its levels are held at their depths and its reserved beats at zero, so a context opens, or reopens after an abort or a fault, with full buckets whatever it owed when it was closed.
 
 The read bucket also counts the beats reserved by the context's work units in flight (20 bits). ``bw_cmd`` adds each work unit's bound on ``s_resv_*`` one cycle after it dispatches it, and each edge or gather beat issued for the context takes one reserved beat. On ``s_refund_*`` the reserved beats are cut to the bound of the work units still in flight. A kill, or a rate of 0, clears them. The free beats, the level less the reserved beats, are registered and sent to ``bw_cmd`` as ``rd_avail`` (saturated to 20 bits signed, and the largest value for a rate of 0).
 
@@ -109,6 +109,8 @@ The unit testbench in ``dv/units/marb`` drives the lanes and two tracker models 
      - reads of killed contexts dropped, their bursts and data drained
    * - ``test_reset_in_traffic``
      - reset in mid-traffic, quiet in reset, requests accepted in the first cycle after
+   * - ``test_reopen_full_buckets``
+     - a context of rate 4 and depth 64 whose read bucket is 24 beats below zero and whose write bucket is in debt is killed and closed for 8 cycles: after the reopen it has 64 free read beats and no write debt, and reads 83 beats in the next 120 cycles, within ``depth + rate * T / 16``
    * - ``test_write_debt``
      - bursts of a context of write rate 8 and depth 64 are never held, its write debt rises and clears at the rate
 

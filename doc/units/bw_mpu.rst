@@ -6,7 +6,7 @@ The memory protection unit checks every request of every requester lane against 
 Check stage
 -----------
 
-Each lane has one registered check stage with a skid entry, so it takes one request per cycle and its ``s_*_ready`` is a register output. In the cycle a request is accepted, the lane selects the window by context and window number (write lanes always use feat_out), and computes
+Each lane first holds an accepted request for one cycle in an input register, so the window check starts from a register and not from the requester's logic. Behind it is one registered check stage with a skid entry. The input register empties whenever the skid entry is free, so a lane takes one request per cycle, and its ``s_*_ready`` is formed from registers only (input register empty or skid entry free). A lane holds at most three requests. In the cycle a request leaves the input register, the lane selects the window by context and window number (write lanes always use feat_out), and computes
 
 * the bus address, ``base * 64 + offset``, truncated to 48 bits;
 * the pass bit, ``offset / 64 + beats <= len``, where ``beats`` is 1 or 2 for a read and ``len + 1`` for a write burst;
@@ -51,7 +51,7 @@ Each write lane has a four-entry decision queue. A burst that leaves the stage p
 Idle
 ----
 
-``idle[c]`` is low while any lane holds a request of context ``c`` in its stage, or a write lane owes data beats of a burst of ``c``. It is formed from registers only.
+``idle[c]`` is low while any lane holds a request of context ``c`` in its input register or its stage, or a write lane owes data beats of a burst of ``c``. It is formed from registers only.
 
 State
 -----
@@ -62,6 +62,9 @@ State
    * - State
      - Per
      - Content
+   * - input register
+     - lane
+     - context, window number, offset, beats or length, tag
    * - output and skid entries
      - lane
      - pass bit, QoS, StreamID, context, bus address, tag, beats or length
@@ -105,10 +108,12 @@ The unit bench is ``dv/units/mpu`` (``make bench-unit_mpu`` with ``dv/units/mpu/
      - one one-beat burst and its data beat per cycle on every write lane
    * - ``test_reset_in_traffic``
      - no handshake in reset, acceptance in the first cycle after, clean traffic after a reset in mid-traffic
+   * - ``test_input_stage_stall``
+     - back-to-back reads held downstream for 12 cycles fill the input register and both entries behind it, ``s_rd_ready`` falls, the held requests keep their contexts busy, and one request per cycle per read lane follows the release
 
 The bound checker ``dv/checkers/bw_mpu_checker.sv`` holds the properties as concurrent SVA: no address outside a window of its context reaches ``m_*``, QoS and StreamID belong to the context, no new request of a killed context is shown, requests are held until taken, data never precedes its burst, faults carry ``WINDOW`` and belong to live contexts, and nothing is shown or accepted in reset.
 
-The same properties are written for SymbiYosys in ``formal/bw_mpu_lane_formal.sv`` (one lane: window, kill, hold, nothing created, at most two held, QoS and StreamID) and ``formal/bw_mpu_formal.sv`` (whole unit: fault code, live-context faults, kill, hold, data after burst, reset), run by ``formal/bw_mpu.sby`` with the tasks ``lane`` and ``unit``. Both are bounded proofs. The lane task runs to a depth of 8 cycles in ``make formal`` and the unit task to 8, with window bases and lengths below 256 granules and offsets below 64 KB, and configuration fixed over the trace. Both tasks pass. The lane task passed to a depth of 10 in about 21 minutes, which is too long for CI, so ``make formal`` runs it to 8 (about 7 minutes). The unit task takes about one minute with one solver thread. As a check of the harnesses, a deliberate fault applied to a copy of the RTL (one granule too many allowed) fails the lane task at step 3, and another (data beats not held back by their decision) fails the unit task at step 2.
+The same properties are written for SymbiYosys in ``formal/bw_mpu_lane_formal.sv`` (one lane: window, kill, hold, nothing created, at most three held, QoS and StreamID) and ``formal/bw_mpu_formal.sv`` (whole unit: fault code, live-context faults, kill, hold, data after burst, reset), run by ``formal/bw_mpu.sby`` with the tasks ``lane`` and ``unit``. Both are bounded proofs. The lane task runs to a depth of 8 cycles in ``make formal`` and the unit task to 8, with window bases and lengths below 256 granules and offsets below 64 KB, and configuration fixed over the trace. Both tasks pass. The lane task passed to a depth of 10 in about 21 minutes, which is too long for CI, so ``make formal`` runs it to 8 (about 7 minutes). The unit task takes about one minute with one solver thread. As a check of the harnesses, a deliberate fault applied to a copy of the RTL (one granule too many allowed) fails the lane task at step 3, and another (data beats not held back by their decision) fails the unit task at step 2.
 
 Known limits
 ------------

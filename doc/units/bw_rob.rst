@@ -8,7 +8,9 @@ Reads
 
 Each of the 32 read IDs owns four slots, so there are 128 slots. Slot ``s`` is ``{id, ptr}``: the upper five bits are the ID and the lower two bits a position in that ID's ring. An ID's four slots are used in ring order, so the per-ID queue of slot numbers is held entirely in a write pointer, a read pointer and a count per ID. AXI returns reads of one ID in order, so the beat of ID ``i`` always belongs to slot ``{i, rd_ptr[i]}`` and no search is needed.
 
-A new read takes the first ID whose count is below four, searching from the ID after the one used last. Successive reads therefore spread over all IDs, and beats of different IDs can be interleaved by the memory. ``s_ar_ready`` is low only when all 128 slots are in use. It comes from a count of free slots rather than from the ID search, which keeps the search off the path from ``bw_marb``. Because every ID owns its slots, a free slot always means some ID has room. A read whose context has ``ctx_kill`` high when it reaches the tracker is accepted and dropped: it takes no slot and issues no AR.
+An accepted read first waits one cycle in an input register, so slot allocation starts from a register and not from the arbiter logic of ``bw_marb``. It is allocated from there in the next cycle unless the AR register slice is full. The ID of the next read is picked one cycle ahead and registered: the first ID with a free slot, searching from the ID after the one in use, which stays picked while no read uses it. The search uses the ID counts before the current cycle, rotated to start after the ID in use, and that ID itself comes last with the current cycle's read counted. A slot freed in the current cycle is seen one cycle later, which delays a read by one cycle only when every ID was full. Successive reads therefore spread over all IDs, and beats of different IDs can be interleaved by the memory.
+
+``s_ar_ready`` is high when the input register is empty or its read is allocated in this cycle, the picked ID has room, and fewer than 128 slots are in use or promised to the read in the input register. It comes from registers only. A read whose context has ``ctx_kill`` high when it reaches the tracker is accepted and dropped: it takes no slot and issues no AR. A read killed while it waits in the input register still takes its slot and issues its AR, with the slot marked drop, so its beats are discarded as they return.
 
 .. list-table:: Read state
    :header-rows: 1
@@ -37,10 +39,18 @@ A new read takes the first ID whose count is below four, searching from the ID a
      - 8 x 8 bits
      - flops
      - at allocation and on the last beat
-   * - free slots
+   * - free slots, less the read in the input register
      - 8 bits
      - flops
-     - at allocation and on the last beat
+     - at acceptance and on the last beat
+   * - input register: read fields, valid, drop
+     - 1 read
+     - flops
+     - at acceptance, and drop on a kill
+   * - picked ID and whether it has room
+     - 5 + 1 bits
+     - flops
+     - every cycle
 
 AR leaves through a ``bw_skid`` register, with ``arlen`` 0 or 1, ``arsize`` 6, INCR, ``arcache`` 4'b0011, ``arprot`` 0, and ``arqos`` and ``aruser`` from the request.
 
@@ -63,7 +73,7 @@ Beat pipeline
 
 The slot table is written once per read, at allocation, and only read afterwards. All state that a beat changes (ring pointers, beat index, valid and drop) is held in flops and is read and written in the same cycle t + 1, so the next beat of the same ID, one cycle later, already sees the update. No bypass is needed for it. The two remaining orderings are safe by construction:
 
-* A slot's entry is written in the cycle its read is accepted. The AR leaves one cycle later at the earliest, so the first beat reaches the lookup at least three cycles after the write.
+* A slot's entry is written in the cycle its read is allocated. The AR leaves one cycle later at the earliest, so the first beat reaches the lookup at least three cycles after the write.
 * A slot freed at t + 1 can be allocated again at t + 2. The table read for the last beat was issued at t + 1, and the ``bw_ram_1r1w`` read happens before the write of the same address in a later cycle, so the freed entry is never overwritten before it is read.
 
 Beats keep the order in which they arrived on the port. A beat with an ID that has no read outstanding breaks the AXI protocol. It is ignored and flagged by the bound checker.
@@ -93,7 +103,7 @@ A read beat with SLVERR or DECERR that is not dropped faults its context with ``
      - Cycles
    * - ``s_ar`` handshake
      - ``m_axi_arvalid``
-     - 1
+     - 2
    * - ``s_aw`` handshake
      - ``m_axi_awvalid``
      - 1
@@ -115,7 +125,7 @@ Kills and idle
 
 While ``ctx_kill[c]`` is high, every valid slot of ``c`` is marked drop. The mark is set in the cycle after the kill is seen and stays until the slot frees, even if the kill falls again. A beat of a dropped slot, or of a slot whose context is killed in the lookup cycle, is discarded, and the slot frees on its last beat as usual. A kill therefore retires a context's reads as fast as the memory returns them.
 
-``idle[c]`` is registered from the state after the current cycle. It is high when ``c`` has no slot in use, no burst between acceptance and response and no held fault, and no read or burst of ``c`` is accepted, no beat of ``c`` is in its lookup cycle and no error of ``c`` is on its way to the fault register in the current cycle. A read accepted in the cycle before a kill therefore keeps ``idle[c]`` low from the first cycle of the kill.
+``idle[c]`` is registered from the state after the current cycle. It is high when ``c`` has no slot in use, no read in the input register, no burst between acceptance and response and no held fault, and no read or burst of ``c`` is accepted, no beat of ``c`` is in its lookup cycle and no error of ``c`` is on its way to the fault register in the current cycle. A read accepted in the cycle before a kill therefore keeps ``idle[c]`` low from the first cycle of the kill.
 
 Reset
 -----
@@ -125,7 +135,7 @@ Reset clears the rings, slot valid bits, counts, write tracker, data queue and h
 Verification
 ------------
 
-The unit testbench in ``dv/units/rob`` drives ``bw_rob`` directly. Its memory model returns reads of one ID in order and picks the ID of every beat at random, so two-beat reads are split by beats of other IDs. It gives each read and write a random latency, stalls every channel, and injects SLVERR and DECERR. The scoreboard predicts every routed beat, dropped beat, write beat with its strobes, write response and fault from the accepted requests and the kill history. The bound checker ``dv/checkers/bw_rob_checker.sv`` keeps its own per-ID queues and checks that every beat is routed to the requester, context, tag and beat index of its read exactly once unless its context was killed, that the slot valid bits match the ID rings, that the per-context counts match the slots, and the reset and handshake rules.
+The unit testbench in ``dv/units/rob`` drives ``bw_rob`` directly. Its memory model returns reads of one ID in order and picks the ID of every beat at random, so two-beat reads are split by beats of other IDs. It gives each read and write a random latency, stalls every channel, and injects SLVERR and DECERR. The scoreboard predicts every routed beat, dropped beat, write beat with its strobes, write response and fault from the accepted requests and the kill history. The bound checker ``dv/checkers/bw_rob_checker.sv`` keeps its own per-ID queues and checks that every beat is routed to the requester, context, tag and beat index of its read exactly once unless its context was killed, that the slot valid bits match the ID rings, that the free count plus the slots in use and the read in the input register make 128, that the ID picked ahead has room, that the per-context counts match the slots, and the reset and handshake rules.
 
 .. list-table:: Results of ``make bench-unit_rob``
    :header-rows: 1
@@ -150,6 +160,10 @@ The unit testbench in ``dv/units/rob`` drives ``bw_rob`` directly. Its memory mo
      - a fixed 110-cycle memory with one-beat reads takes 1.000 reads per cycle
    * - ``test_reset_in_traffic``
      - reset with reads and bursts in flight, quiet ports in reset, a read in the first cycle after
+   * - ``test_input_register_stall``
+     - back-to-back reads under a stalled AR channel fill the input register and the AR slice (at most three reads accepted), then resume in order
+   * - ``test_kill_in_input_register``
+     - a read killed while it waits in the input register keeps ``idle`` low, issues its AR and has both beats dropped
 
 The cases that the read tracker models in ``model/`` turned up are covered as follows.
 
