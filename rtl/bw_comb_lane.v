@@ -77,7 +77,10 @@ module bw_comb_lane (
     wire              mean_borrow = acc1_reg[31] && (mean_ll_reg[15:0] == 16'd0);
 
     reg signed [33:0] mean_top_reg;
+    // Bit 0 of the low sum is shifted out with the rounding
+    /* verilator lint_off UNUSEDSIGNAL */
     reg        [17:0] mean_low_reg;
+    /* verilator lint_on UNUSEDSIGNAL */
     reg        [`BW_ACC_W-1:0] acc2_reg;
     reg               mean2_reg;
     reg               empty2_reg;

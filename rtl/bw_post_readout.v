@@ -72,7 +72,6 @@ module bw_post_readout (
     reg                   merge_max_reg;
     reg  [LANES*8-1:0]    merge_data_reg;
     reg                   last_valid_reg;
-    reg  [6:0]            last_addr_reg;
     reg  [ROW_BITS-1:0]   last_data_reg;
     // One copy of the selects per lane keeps their fan-out off the loop
     (* keep *) reg [LANES-1:0] take_write_reg;
@@ -105,7 +104,6 @@ module bw_post_readout (
         merge_init_reg <= fold_init;
         merge_max_reg  <= fold_max;
         merge_data_reg <= fold_data;
-        last_addr_reg  <= write_addr_reg;
         last_data_reg  <= write_data_reg;
     end
 
