@@ -150,7 +150,7 @@ module bw_rob #(
 
     wire ar_skid_ready;
     wire in_go    = ar_skid_ready && id_pick_open_reg;
-    wire ar_alloc = in_valid_reg && in_go;
+    wire slot_alloc = in_valid_reg && in_go;
 
     // Count slots not yet promised to a read, so that a read waiting here always has one
     localparam [RDCNT_W-1:0] ALL_SLOTS = SLOTS;
@@ -162,13 +162,13 @@ module bw_rob #(
     assign s_ar_ready = rst_n && in_room && (free_count_reg != {RDCNT_W{1'b0}});
 
     wire ar_take  = s_ar_valid && s_ar_ready;
-    wire ar_enter = ar_take && !ctx_kill[s_ar_ctx];
+    wire ar_alloc = ar_take && !ctx_kill[s_ar_ctx];
 
     always @(posedge clk) begin
         if (!rst_n) begin
             in_valid_reg <= 1'b0;
         end else if (in_room) begin
-            in_valid_reg <= ar_enter;
+            in_valid_reg <= ar_alloc;
         end
         if (ar_take) begin
             in_drop_reg <= 1'b0;
@@ -192,14 +192,14 @@ module bw_rob #(
     always @(posedge clk) begin
         if (!rst_n) begin
             free_count_reg <= ALL_SLOTS;
-        end else if (ar_enter && !r0_free) begin
+        end else if (ar_alloc && !r0_free) begin
             free_count_reg <= free_count_reg - 1'b1;
-        end else if (!ar_enter && r0_free) begin
+        end else if (!ar_alloc && r0_free) begin
             free_count_reg <= free_count_reg + 1'b1;
         end
     end
 
-    wire [NUM_IDS-1:0] alloc_id_hot = ar_alloc ? ({{(NUM_IDS - 1){1'b0}}, 1'b1} << id_pick_reg) : {NUM_IDS{1'b0}};
+    wire [NUM_IDS-1:0] alloc_id_hot = slot_alloc ? ({{(NUM_IDS - 1){1'b0}}, 1'b1} << id_pick_reg) : {NUM_IDS{1'b0}};
 
     // Pick the ID of the next read one cycle ahead, rotating from the one in use
     // The other IDs are searched by their room before this cycle, rotated to start after the
@@ -219,7 +219,7 @@ module bw_rob #(
     wire [2*NUM_IDS-1:0] id_rotated  = {id_open, id_open} >> id_pick_reg;
     /* verilator lint_on UNUSEDSIGNAL */
     wire [CNT_W-1:0]     pick_count  = id_count_reg[id_pick_reg];
-    wire                 pick_room   = (pick_count != ID_FULL) && !(ar_alloc && (pick_count == ID_LAST));
+    wire                 pick_room   = (pick_count != ID_FULL) && !(slot_alloc && (pick_count == ID_LAST));
 
     always @* begin : pick_id
         integer i;
@@ -236,7 +236,7 @@ module bw_rob #(
                 id_found = 1'b1;
             end
         end
-        if (!ar_alloc && id_pick_open_reg) begin
+        if (!slot_alloc && id_pick_open_reg) begin
             id_next      = id_pick_reg;
             id_next_open = 1'b1;
         end else if (id_found) begin
@@ -258,7 +258,7 @@ module bw_rob #(
     ) u_ar_skid (
         .clk     (clk),
         .rst_n   (rst_n),
-        .s_valid (ar_alloc),
+        .s_valid (slot_alloc),
         .s_ready (ar_skid_ready),
         .s_data  ({id_pick_reg, in_addr_reg, in_two_reg, in_qos_reg, in_stream_reg}),
         .m_valid (ar_out_valid),
@@ -337,7 +337,7 @@ module bw_rob #(
         .re    (r0_ok),
         .raddr (r0_slot),
         .rdata (entry_rdata),
-        .we    (ar_alloc),
+        .we    (slot_alloc),
         .waddr (alloc_slot),
         .wdata ({in_req_reg, in_tag_reg, in_addr_reg})
     );
@@ -356,7 +356,7 @@ module bw_rob #(
     // Update ID rings
     wire [NUM_IDS-1:0] free_id_hot    = r0_free ? ({{(NUM_IDS - 1){1'b0}}, 1'b1} << r0_id_reg) : {NUM_IDS{1'b0}};
     wire               alloc_drop     = in_drop_reg || ctx_kill[in_ctx_reg];
-    wire [SLOTS-1:0]   alloc_slot_hot = ar_alloc ? ({{(SLOTS - 1){1'b0}}, 1'b1} << alloc_slot) : {SLOTS{1'b0}};
+    wire [SLOTS-1:0]   alloc_slot_hot = slot_alloc ? ({{(SLOTS - 1){1'b0}}, 1'b1} << alloc_slot) : {SLOTS{1'b0}};
     wire [SLOTS-1:0]   free_slot_hot  = r0_free ? ({{(SLOTS - 1){1'b0}}, 1'b1} << r0_slot) : {SLOTS{1'b0}};
 
     always @(posedge clk) begin : update_ids
@@ -374,7 +374,7 @@ module bw_rob #(
         end else begin
             id_pick_reg      <= id_next;
             id_pick_open_reg <= id_next_open;
-            if (ar_alloc) begin
+            if (slot_alloc) begin
                 id_wr_ptr_reg[id_pick_reg] <= id_wr_ptr_reg[id_pick_reg] + 1'b1;
             end
             if (r0_ok) begin
@@ -416,7 +416,7 @@ module bw_rob #(
     end
 
     always @(posedge clk) begin
-        if (ar_alloc) begin
+        if (slot_alloc) begin
             slot_ctx_reg[alloc_slot] <= in_ctx_reg;
         end
     end
@@ -550,7 +550,7 @@ module bw_rob #(
     assign m_wb_err   = wb_err_reg;
 
     // Count outstanding reads and writes per context
-    wire [`BW_NCTX-1:0] rd_inc_hot = ar_alloc ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << in_ctx_reg) : {`BW_NCTX{1'b0}};
+    wire [`BW_NCTX-1:0] rd_inc_hot = slot_alloc ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << in_ctx_reg) : {`BW_NCTX{1'b0}};
     wire [`BW_NCTX-1:0] rd_dec_hot = r0_free ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << r0_ctx) : {`BW_NCTX{1'b0}};
     wire [`BW_NCTX-1:0] wr_inc_hot = aw_take ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << s_aw_ctx) : {`BW_NCTX{1'b0}};
     wire [`BW_NCTX-1:0] wr_dec_hot = b_ok ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << track_ctx) : {`BW_NCTX{1'b0}};
@@ -674,7 +674,7 @@ module bw_rob #(
     reg [`BW_NCTX-1:0] idle_reg;
 
     wire [`BW_NCTX-1:0] beat_hot  = r0_ok ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << r0_ctx) : {`BW_NCTX{1'b0}};
-    wire [`BW_NCTX-1:0] enter_hot = ar_enter ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << s_ar_ctx) : {`BW_NCTX{1'b0}};
+    wire [`BW_NCTX-1:0] enter_hot = ar_alloc ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << s_ar_ctx) : {`BW_NCTX{1'b0}};
     wire [`BW_NCTX-1:0] wait_hot  = in_valid_reg ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << in_ctx_reg) : {`BW_NCTX{1'b0}};
 
     always @(posedge clk) begin : report_idle
