@@ -435,3 +435,70 @@ async def test_window_ends_at_top(dut):
     await env.wait_done(context, LAYER_CYCLES)
     await env.check_context(context)
     env.finish()
+
+
+@cocotb.test(timeout_time=cycles_ns(80_000), timeout_unit="ns")
+async def test_reopen_full_read_bucket(dut):
+    """A context aborted after spending its read bucket reopens with the bucket full and reads its depth at once.
+
+    The reopened context must issue at least three quarters of its depth in read beats within
+    2,000 cycles of its first read, which an empty bucket refilled at 1 beat per 16 cycles
+    since the abort could not give, and must still keep depth + rate * T / 16.
+    """
+    rate, depth, window = 1, 512, 2_000
+    env = Env(dut, seed=361)
+    await env.start()
+    throttled = env.context(1, stream=0x971, qos=0, weight=4)
+    throttled.rd_tb = token_bucket(rate, depth)
+    stale = gcn_int8(env, throttled, 600, 128, 64, 361)
+    # The fresh layer reads about 800 beats, more than the depth
+    fresh = gcn_int8(env, throttled, 120, 128, 64, 362)
+    await env.open(throttled)
+    env.recording = True
+    await env.post(throttled, [stale])
+
+    # Wait until the context has spent its depth and reads at its rate
+    deadline = env.cycle + 20_000
+    while env.cycle < deadline:
+        beats = sum(beats for _, _, user, _, beats in env.requests if user == throttled.stream)
+        if beats >= depth:
+            break
+        await ClockCycles(dut.clk, 16)
+    await ClockCycles(dut.clk, 400)
+    beats = sum(beats for _, _, user, _, beats in env.requests if user == throttled.stream)
+    env.log.info("throttled context read %d beats before the abort", beats)
+    assert beats >= depth, f"throttled context read only {beats} beats in 20,000 cycles"
+
+    # Abort, quiesce, close and reopen at once
+    base = regs.ctx_reg(throttled.ctx, 0)
+    await env.write_ok(base + regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_ABORT)
+    aborted = env.cycle
+    await _quiesce_within(env, throttled)
+    throttled.expect_kill(regs.FAULT_ABORT, (0, 1), [(stale.x_out, stale.nv * stale.flen_out)])
+    await env.check_context(throttled)
+    await env.write_ok(base + regs.CTRL, 0)
+    await env.open(throttled)
+    env.log.info("reopened %d cycles after the abort", env.cycle - aborted)
+    env.requests.clear()
+    await env.post(throttled, [fresh])
+
+    # Count the read beats of the first window after the first read
+    deadline = env.cycle + 2_000
+    while env.cycle < deadline and not any(user == throttled.stream for _, _, user, _, _ in env.requests):
+        await ClockCycles(dut.clk, 4)
+    first = min((cycle for cycle, _, user, _, _ in env.requests if user == throttled.stream), default=None)
+    assert first is not None, "the reopened context issued no read in 2,000 cycles"
+    await ClockCycles(dut.clk, window)
+    early = sum(beats for cycle, _, user, _, beats in env.requests
+                if user == throttled.stream and cycle < first + window)
+    env.log.info("reopened context read %d beats in the %d cycles after its first read", early, window)
+    await env.wait_done(throttled, REOPEN_CYCLES)
+    env.recording = False
+    await env.check_context(throttled)
+
+    reads = sorted((cycle, beats) for cycle, _, user, _, beats in env.requests if user == throttled.stream)
+    excess, span_first, span_last = bucket_excess(reads, rate, depth)
+    env.log.info("reopened context: %d reads, worst excess over its bucket %.1f beats", len(reads), excess)
+    env.finish()
+    assert early >= depth * 3 // 4, f"only {early} read beats in {window} cycles from a full bucket of {depth}"
+    assert excess <= 0, f"reopened context read {excess:.1f} beats above its bucket ({span_first}..{span_last})"
