@@ -89,12 +89,12 @@ Failing paths at 425 MHz
      - -182
      - 121
      - ``u_input.g_lane[].u_lane.shift7_reg`` to ``rounded_reg``: the last shift and the rounding add of the input scaling.
-     - Changed: the lane shifts twice the scaled value by ``agg_shift`` and rounds with a 10-bit add in the last stage, so no add is wider than 34 bits, within the nine-cycle latency. The full-size slack has not been measured again since.
+     - Changed: the lane shifts twice the scaled value by ``agg_shift`` and rounds with a 10-bit add in the last stage, so no add is wider than 34 bits, within the nine-cycle latency. In a synthesis of 32 lanes alone this stage had -94 ps before and all lane paths have at least +173 ps after. The full-size slack has not been measured again since.
    * - bw_comb
      - -121 to -151
      - 251
      - ``u_input.g_lane[].u_lane`` multiplier stages (``mult4_reg``, ``scale_outer_reg``, ``scale_middle_reg``) to ``scale_high_reg`` and ``scaled_reg``: partial-product sums of the scaling multiply.
-     - Changed: both multiplies of the lane are split into 16 x 8 partial products, joined in the next stage, and the idle stage of the old lane took the extra step, so the latency stays nine cycles. The full-size slack has not been measured again since.
+     - Changed: both multiplies of the lane are split into 16 x 8 partial products, joined in the next stage, and the idle stage of the old lane took the extra step, so the latency stays nine cycles. In a synthesis of 32 lanes alone the sums had -118 ps and the products -67 ps before, and all lane paths have at least +173 ps after. The full-size slack has not been measured again since.
    * - bw_comb
      - -135
      - 138
@@ -104,7 +104,7 @@ Failing paths at 425 MHz
      - -178
      - 668
      - ``u_rob0.id_rr_reg`` to ``slot_drop_reg``, ``slot_valid_reg``, ``slot_ctx_reg`` and ``id_wr_ptr_reg``: the round-robin pick over 32 IDs decodes into the slot updates in the same cycle.
-     - Changed: the next read ID is picked one cycle ahead by a rotated search and registered. In a synthesis of bw_rob alone its worst path has +129 ps (a count update, not the pick), against -225 ps from ``id_rr_reg`` before. The full-size slack has not been measured again since.
+     - Changed: the next read ID is picked one cycle ahead by a rotated search and registered. In a synthesis of bw_rob alone the pick has +572 ps and the slot updates +495 ps, against -225 ps from ``id_rr_reg`` before. The full-size slack has not been measured again since.
    * - bw_rob
      - -124
      - 70
