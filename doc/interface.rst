@@ -55,6 +55,19 @@ Each port has at most 128 reads outstanding, over 32 read IDs. Beats of differen
 
 The port of every request is the XOR reduction of ``addr[38:7] & PORT_MASK``. With the reset mask the ports interleave every 128 bytes. Both ports may serve any context.
 
+Order of requests at a port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every request belongs to a class, by the window it addresses and the unit that issues it: edge reads (ring, colptr, rowidx and coefficients, class 0), feature reads (class 1), weight and bias reads (class 2) and output writes, completion records included (class 3). The port and the bank (``{^(addr[38:7] & BANK_MASK1), ^(addr[38:7] & BANK_MASK0)}``) of a request are fixed when the block accepts it from its requester, so a mask written later applies only to requests accepted after the write.
+
+Each port holds up to 20 reads (4 from each of its five read requesters) and 4 write bursts, and issues one request per cycle in this order:
+
+1. A request already presented on AR or AW and not yet taken stays there until it is taken.
+2. Any request pending for ``AGING`` cycles or more, reads before writes.
+3. Otherwise the current batch in class order (0, 1, 2, 3). Within a class the port rotates over the banks, so consecutive reads of one class go to different banks when they can.
+
+A batch is every request that is pending at the port when the previous batch has nothing left to issue. Requests that arrive during a batch wait for the next one. An ``AGING`` of 0 removes classes and batches. Writes of one port are issued in the order they were accepted. Because the pending requests are not visible at the ports, a test can check the rule only where it knows what was pending, for example after holding ``arready`` and ``awready`` low for long enough that every requester has filled its share of the queue. The order then seen on the port, up to 24 requests after the one that was waiting, falls in class order apart from requests that arrive during the batch.
+
 Reset
 ~~~~~
 

@@ -198,7 +198,7 @@ Weaknesses
 * The fault tests of ``top_split`` fault a context in the layer after the one that was combined beside the other context. A fault inside the same layer would need a third aggregation-buffer half while both halves are in combination.
 * The tile trace of the top-level benches keeps an interval of a killed context open, so the beats of the same context and half after a reopen join that interval. The split checks count only intervals that started before the kill.
 * Several unit files exceed the 600-line guide (bw_edge_scan, bw_cmd_plan, bw_post, bw_comb).
-* The interface specification defines the priority classes, batches, bank rotation and aging of the memory ports only through the ``AGING`` and mask registers. The rule itself (a batch is every request pending when the previous one empties, issued in class order and rotating banks within a class, an aged request first) is stated only in the architecture. Pendency is not visible at the ports, and the specification does not say how many requests a port can hold pending, so ``top_ports.test_class_order_after_stall`` checks class order only after long stalls of a port, where the first six requests past those offered in the stall may step down in class at most once. The check is weak. With the class order reversed in the testbench it passed in both runs where this was tried, because most releases carry one or two classes, and a window of twelve saw two steps down, which the rule allows when fewer than twelve requests were pending (one release read 2, 2, then 0, 0, 0, 0, 2, 2, 2, 3, then 0, 0, 0, 2, 2, which fits batches of about eight). The aging bound, the order among aged requests and the bank rotation are not checked at the ports.
+* The order of requests at a port is stated in the interface specification ("Order of requests at a port"), but the pending requests are not visible at the ports, so ``top_ports.test_class_order_after_stall`` checks class order only after long stalls of a port, where the first six requests past those offered in the stall may step down in class at most once. The check is weak. With the class order reversed in the testbench it passed in both runs where this was tried, because most releases carry one or two classes. Its one failing release (classes 2, 1, 3, 1, 1, 1) is not explained: either a batch held fewer requests than the stall should have queued, or the arbiter breaks the rule, and this was not traced. The aging bound, the order among aged requests and the bank rotation are not checked at the ports.
 * The specification gives no figure for how close a backlogged context must come to its read or write rate, so ``top_ports`` reports the achieved rates without a limit.
 * Writes of a write-limited context are never held, and the specification gives no bound on write beats in a span of ``T`` cycles. ``top_ports.test_write_bucket`` checks a bound derived from the dispatch rule (depth plus rate times ``T`` / 16 plus the rows of the in-flight limit, of both aggregation-buffer halves and of one output-buffer region), which an unthrottled context would exceed only over long spans.
 * The specification says that a new ``PORT_MASK`` applies from the next cycle, but not whether a request accepted before the write and issued after it takes the old or the new port. ``top_ports.test_port_and_bank_remap`` accepts either for two cycles after the write's response and the new one after that.
