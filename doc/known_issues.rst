@@ -49,12 +49,12 @@ Failing paths at 425 MHz
      - -351
      - 224
      - ``u_sched.turn_reg`` to ``u_sched.deficit_reg``: the deficit of the context in turn is read through an 8-way multiplexer, added to the credit, less the charge, saturated and written back by index.
-     - Hold the deficit of the context in turn in a working register loaded when the turn starts, do the arithmetic on it, and write it back when the turn ends.
+     - Fixed in the RTL, not yet measured at full size. The deficit of the context in turn is held in a working register from the turn start and written back, saturated, after the turn ends. The credit to add and the charge of the turn's queue head are registered, so a context loads at most every second cycle. Synthesized alone (bw_cmd as top, same script and port delays), the path measured -130 ps before and the working register's worst path +124 ps after.
    * - bw_cmd
      - -139
      - 64
      - ``u_plan.act_reg`` to ``u_plan.fetch_end_reg``: the active entry selects the operands of the end-address sum in the same cycle.
-     - Register the selected operands one cycle ahead of the sum.
+     - Fixed in the RTL, not yet measured at full size. The colptr start and vertex count are registered and the end is summed in the next cycle. The products of the layer set-up now also take registered operands. Synthesized alone, the path had +120 ps before and the new sum has +374 ps after.
    * - bw_edge
      - -238
      - 793

@@ -154,6 +154,9 @@ module bw_cmd_plan (
   reg rdiv_seen_reg;
   reg [24:0] need_product_reg;
   reg [16:0] agg_product_reg;
+  reg [CAPW-1:0] set_cap_reg;
+  reg [11:0] set_unit_reg;
+  reg [3:0] set_agg_k_reg;
 
   reg div_first_reg;
   reg beat_valid_reg;
@@ -281,7 +284,15 @@ module bw_cmd_plan (
   wire [          22:0] d_rd_bytes = {1'b0, d_depth, 6'd0} - 23'd1349;
   wire [          21:0] d_rd_num = d_rd_bytes[22] ? 22'd0 : d_rd_bytes[21:0];
   wire [    BYTE_W-1:0] d_start = {1'b0, act_desc[`BW_D_COLPTR]};
-  wire [    BYTE_W-1:0] d_end = d_start + {7'd0, act_desc[`BW_D_NV] + 24'd0, 2'b00} + 33'd4;
+
+  // The end of the colptr array is summed one cycle after the descriptor is selected, so the
+  // descriptor multiplexer and the adder sit in different cycles. The layer is not in LS_PLAN
+  // before the set-up ends, so no fetch reads the end in between.
+  reg                   end_pending_reg;
+  reg  [        CW-1:0] end_ctx_reg;
+  reg  [          31:0] end_start_reg;
+  reg  [          23:0] end_nv_reg;
+  wire [    BYTE_W-1:0] end_sum = {1'b0, end_start_reg} + {7'd0, end_nv_reg, 2'b00} + 33'd4;
 
   wire                  div_done;
   wire [          10:0] div_vmax;
@@ -660,6 +671,7 @@ module bw_cmd_plan (
       beat_pending_reg  <= 1'b0;
       fault_valid_reg   <= 1'b0;
       div_first_reg     <= 1'b0;
+      end_pending_reg   <= 1'b0;
       setup_reg         <= SET_DIV;
       vmax_seen_reg     <= 1'b0;
       rdiv_seen_reg     <= 1'b0;
@@ -672,6 +684,12 @@ module bw_cmd_plan (
     end else begin
       fault_valid_reg <= 1'b0;
       div_first_reg   <= 1'b0;
+      end_pending_reg <= 1'b0;
+
+      // Set the colptr end of a layer just started
+      if (end_pending_reg) begin
+        fetch_end_reg[end_ctx_reg] <= end_sum;
+      end
 
       // Issue colptr reads
       if (rd_valid_reg && m_rd_ready) begin
@@ -758,7 +776,10 @@ module bw_cmd_plan (
               1'b0
             };
             fetch_byte_reg[act_reg] <= {d_start[BYTE_W-1:6], 6'd0};
-            fetch_end_reg[act_reg] <= d_end;
+            end_pending_reg <= 1'b1;
+            end_ctx_reg <= act_reg;
+            end_start_reg <= act_desc[`BW_D_COLPTR];
+            end_nv_reg <= act_desc[`BW_D_NV];
             slot_busy_reg[act_reg] <= {SLOTS{1'b0}};
             slot_arrived_reg[act_reg] <= {2 * SLOTS{1'b0}};
             tail_slot_reg[act_reg] <= 2'd0;
@@ -780,11 +801,15 @@ module bw_cmd_plan (
             end
             SET_CAP: begin
               const_reg[act_reg][K_CAP+:CAPW] <= final_cap;
+              // Keep the operands, so the products do not follow the context multiplexer
+              set_cap_reg <= final_cap;
+              set_unit_reg <= set_unit;
+              set_agg_k_reg <= set_agg_k;
               setup_reg <= SET_PRODUCT;
             end
             SET_PRODUCT: begin
-              need_product_reg <= set_unit * set_cap_now;
-              agg_product_reg <= set_agg_k * set_cap_now;
+              need_product_reg <= set_unit_reg * set_cap_reg;
+              agg_product_reg <= set_agg_k_reg * set_cap_reg;
               setup_reg <= SET_LIMITS;
             end
             default: begin

@@ -81,6 +81,7 @@ module bw_cmd_sched #(
   localparam FLIGHT_W = 24;
   localparam BEATS_W = `BW_CMDQ_BEATS_W;
   localparam RESV_W = 28;
+  localparam WORK_W = DEF_W + 1;
 
   integer c;
   integer k;
@@ -105,7 +106,12 @@ module bw_cmd_sched #(
   reg        [    CTX_W-1:0] turn_reg;
   reg        [    CTX_W-1:0] pointer_reg;
   reg        [         23:0] credit_reg;
+  reg        [         23:0] start_credit_reg;
   reg signed [   CORR_W-1:0] snap_reg;
+  reg signed [   WORK_W-1:0] work_reg;
+  reg                        work_live_reg;
+  reg        [      CHW-1:0] turn_charge_reg;
+  reg                        turn_fresh_reg;
 
   reg                        iv_open_reg;
   reg                        iv_half_reg;
@@ -119,6 +125,12 @@ module bw_cmd_sched #(
   reg                        out_iv_close_reg;
   reg                        out_half_reg;
   reg        [`BW_VTX_W-1:0] out_iv_base_reg;
+
+  // The working deficit has one bit more than the saved one and saturates only at the write
+  // back, to keep the saturation out of the turn start sum
+  wire signed [DEF_W-1:0] work_sat = (work_reg[WORK_W-1] ^ work_reg[DEF_W-1]) ?
+                                     {work_reg[WORK_W-1], {(DEF_W - 1) {!work_reg[WORK_W-1]}}} :
+                                     work_reg[DEF_W-1:0];
 
   // Credit and in-flight limit of every context, weight 0 acting as 1
   wire       [         23:0] limit_of         [0:NCTX-1];
@@ -161,7 +173,8 @@ module bw_cmd_sched #(
       assign eligible[g] = q_valid[g] && !ctx_clear[g] && resv_ok[g] && !wr_debt[g] &&
                                  !held[g] &&
                                  !(head_of[g][`BW_CMDQ_LAYER_FIRST] && layer_wait[g]);
-      assign deficit_flat[g*DEF_W+:DEF_W] = deficit_reg[g];
+      assign deficit_flat[g*DEF_W+:DEF_W] = (work_live_reg && (turn_reg == g)) ? work_sat :
+                                                                                 deficit_reg[g];
       assign turn_hold[g] = (turn_reg == g) && (state_reg != S_PICK);
     end
   endgenerate
@@ -198,9 +211,9 @@ module bw_cmd_sched #(
 
   // Turn context and its head
   wire [QW-1:0] head = head_of[turn_reg];
-  wire signed [DEF_W-1:0] deficit = deficit_reg[turn_reg];
-  wire [CHW-1:0] charge = head[`BW_CMDQ_CHARGE];
-  wire signed [DEF_W-1:0] def_after = deficit - $signed({{(DEF_W - CHW) {1'b0}}, charge});
+  wire signed [WORK_W-1:0] deficit = work_reg;
+  wire [CHW-1:0] charge = turn_charge_reg;
+  wire signed [WORK_W-1:0] def_after = deficit - $signed({{(WORK_W - CHW) {1'b0}}, charge});
   wire positive = (deficit > 0);
   wire after_positive = (def_after > 0);
   wire in_debt = wr_debt[turn_reg];
@@ -216,7 +229,7 @@ module bw_cmd_sched #(
   wire barrier = head[`BW_CMDQ_LAYER_FIRST] && layer_wait[turn_reg];
 
   // In-flight limit reached by this load
-  wire [FLIGHT_W-1:0] load_charge = {4'd0, head[`BW_CMDQ_CHARGE]};
+  wire [FLIGHT_W-1:0] load_charge = {4'd0, turn_charge_reg};
   wire [FLIGHT_W:0] flight_after = {1'b0, flight_reg[turn_reg]} + {1'b0, load_charge};
   wire held_now = held[turn_reg];
   wire held_after = (count_reg[turn_reg] != {COUNT_W{1'b0}}) &&
@@ -238,7 +251,8 @@ module bw_cmd_sched #(
   // A held turn with an open interval can end only with a load that closes the interval, so
   // it takes one more work unit once another context waits
   wire held_stop = held_now && !(iv_open_reg && others_waiting);
-  wire can_go   = in_turn && q_valid[turn_reg] && positive && !barrier && !held_stop &&
+  wire can_go   = in_turn && q_valid[turn_reg] && turn_fresh_reg && positive && !barrier &&
+                    !held_stop &&
                     resv_turn && (!out_valid_reg || out_ready) &&
                     (iv_open_reg || (half_ok != 2'b00));
   wire end_turn = ((!after_positive || held_after) && others_waiting) || in_debt ||
@@ -251,7 +265,7 @@ module bw_cmd_sched #(
   wire idle_end = in_turn &&
                   (((!positive || held_now || (q_valid[turn_reg] && !resv_turn)) && !iv_open_reg) ||
                    barrier);
-  wire signed [DEF_W-1:0] credit_signed = $signed({{(DEF_W - 24) {1'b0}}, credit_reg});
+  wire signed [WORK_W-1:0] credit_signed = $signed({{(WORK_W - 24) {1'b0}}, credit_reg});
 
   assign out_valid    = out_valid_reg;
   assign out_load     = can_go;
@@ -273,13 +287,12 @@ module bw_cmd_sched #(
 
   wire opened = out_valid_reg && out_ready && out_iv_first_reg;
 
-  // Turn start sum, saturated so a long run of credit cannot wrap. A turn that ended with
-  // credit left (debt or the in-flight limit) gets no new credit, so no turn starts with
-  // more than one turn's credit.
-  wire [23:0] credit_add = positive ? 24'd0 : credit_reg;
-  wire signed [DEF_W:0] start_sum = {deficit[DEF_W-1], deficit} + $signed(
-      {{(DEF_W - 23) {1'b0}}, credit_add}
-  ) + {{(DEF_W - CORR_W + 1) {snap_reg[CORR_W-1]}}, snap_reg};
+  // Turn start sum. A turn that ended with credit left (debt or the in-flight limit) gets no
+  // new credit, so no turn starts with more than one turn's credit.
+  wire signed [DEF_W-1:0] deficit_saved = deficit_reg[turn_reg];
+  wire signed [WORK_W-1:0] start_sum = deficit + $signed(
+      {{(WORK_W - 24) {1'b0}}, start_credit_reg}
+  ) + {{(WORK_W - CORR_W) {snap_reg[CORR_W-1]}}, snap_reg};
 
   // Work units in flight from load to retire
   wire retire_live = s_retire_valid && !ctx_clear[s_retire_ctx];
@@ -317,6 +330,9 @@ module bw_cmd_sched #(
       iv_open_reg   <= 1'b0;
       iv_half_reg   <= 1'b0;
       iv_base_reg   <= {`BW_VTX_W{1'b0}};
+      work_reg      <= {WORK_W{1'b0}};
+      work_live_reg <= 1'b0;
+      turn_fresh_reg <= 1'b0;
       out_valid_reg <= 1'b0;
       layer_out_reg <= {NCTX{1'b0}};
       hold_reg[0]   <= 2'd0;
@@ -345,7 +361,12 @@ module bw_cmd_sched #(
         resv_flight_reg[c] <= resv_next[c];
       end
 
-      // Report reservations and refunds one cycle after the load and the retire
+      // Register the charge of the turn's queue head. The head after a load is new, so the
+      // next load of the turn waits one cycle for its charge, which keeps the queue's read
+      // multiplexer out of the deficit arithmetic.
+      turn_charge_reg <= head[`BW_CMDQ_CHARGE];
+      turn_fresh_reg  <= q_valid[turn_reg] && !can_go;
+
       resv_valid_reg   <= can_go;
       resv_ctx_reg     <= turn_reg;
       resv_beats_reg   <= beats;
@@ -379,6 +400,11 @@ module bw_cmd_sched #(
 
       case (state_reg)
         S_PICK: begin
+          // Write back the deficit of the turn just ended
+          if (work_live_reg) begin
+            deficit_reg[turn_reg] <= work_sat;
+            work_live_reg <= 1'b0;
+          end
           if (pick_any) begin
             turn_reg  <= pick_ctx;
             state_reg <= S_CREDIT;
@@ -386,7 +412,10 @@ module bw_cmd_sched #(
         end
 
         S_CREDIT: begin
+          work_reg <= {deficit_saved[DEF_W-1], deficit_saved};
+          work_live_reg <= 1'b1;
           credit_reg <= credit_of_reg[turn_reg];
+          start_credit_reg <= (deficit_saved > 0) ? 24'd0 : credit_of_reg[turn_reg];
           snap_reg <= pend_reg[turn_reg];
           pend_reg[turn_reg] <= (retire_take && (s_retire_ctx == turn_reg)) ?
                                           retire_corr : {CORR_W{1'b0}};
@@ -394,9 +423,7 @@ module bw_cmd_sched #(
         end
 
         S_START: begin
-          deficit_reg[turn_reg] <= start_sum[DEF_W] ^ start_sum[DEF_W-1] ?
-                                             {start_sum[DEF_W], {(DEF_W-1){!start_sum[DEF_W]}}} :
-                                             start_sum[DEF_W-1:0];
+          work_reg <= start_sum;
           pointer_reg <= (turn_reg == NCTX[CTX_W-1:0] - 1'b1) ? {CTX_W{1'b0}} : turn_reg + 1'b1;
           state_reg <= S_TURN;
         end
@@ -416,12 +443,11 @@ module bw_cmd_sched #(
             end
             iv_open_reg <= !(end_turn || head[`BW_CMDQ_GRID_END]);
             if (head[`BW_CMDQ_LAYER_LAST] && after_positive) begin
-              deficit_reg[turn_reg] <= {DEF_W{1'b0}};
+              work_reg <= {WORK_W{1'b0}};
             end else if (refill_now) begin
-              deficit_reg[turn_reg] <= deficit + credit_signed -
-                  $signed({{(DEF_W - CHW) {1'b0}}, charge});
+              work_reg <= def_after + credit_signed;
             end else begin
-              deficit_reg[turn_reg] <= def_after;
+              work_reg <= def_after;
             end
             if (head[`BW_CMDQ_LAYER_LAST]) begin
               layer_out_reg[turn_reg] <= 1'b1;
@@ -430,7 +456,7 @@ module bw_cmd_sched #(
               state_reg <= S_PICK;
             end
           end else if (refill_wait) begin
-            deficit_reg[turn_reg] <= deficit + credit_signed;
+            work_reg <= deficit + credit_signed;
           end else if (idle_end) begin
             iv_open_reg <= 1'b0;
             state_reg   <= S_PICK;
@@ -449,6 +475,9 @@ module bw_cmd_sched #(
           layer_out_reg[c] <= 1'b0;
           if (out_valid_reg && (out_ctx_reg == c[CTX_W-1:0]) && !can_go) begin
             out_valid_reg <= 1'b0;
+          end
+          if (turn_reg == c[CTX_W-1:0]) begin
+            work_live_reg <= 1'b0;
           end
           if ((turn_reg == c[CTX_W-1:0]) && (state_reg != S_PICK)) begin
             state_reg   <= S_PICK;

@@ -44,7 +44,7 @@ The planner serves one context at a time. It picks a context round-robin among t
 Layer start
 ~~~~~~~~~~~
 
-At layer start the planner latches ``WU_CAP`` (values below 2 act as 2), the aggregation factor ``ceil(L / 256)`` with ``L = flen_in * esize``, the combination factor ``ceil(flen_out / 64) * flen_in`` (four times that for BF16), the slot stride ``S`` and ``V_MAX``. Two dividers run at once and are shared by all contexts. The first computes ``V_MAX = min(1024, floor(8192 / g))`` with ``g = ceil(flen_in / 16) + ceil(hidden / 16)`` in 14 cycles, which equals the specification's formula because both row lengths are padded to 16 elements. The second computes the terms that fit the read bucket, ``floor((64 * depth - 1349) / (64 * S + 6))``, in 22 cycles. Three more steps then set the layer's cap (the read-bucket limit for a read-limited context, never below 2, and never below ``samples + 1`` for a sampled layer), multiply out the combination limit (the aggregation estimate of ``cap`` terms) and the keep threshold of the scheduler (see `Read reservation`_), one multiply per step, so a layer starts about 26 cycles after its descriptor.
+At layer start the planner latches ``WU_CAP`` (values below 2 act as 2), the aggregation factor ``ceil(L / 256)`` with ``L = flen_in * esize``, the combination factor ``ceil(flen_out / 64) * flen_in`` (four times that for BF16), the slot stride ``S`` and ``V_MAX``. Two dividers run at once and are shared by all contexts. The first computes ``V_MAX = min(1024, floor(8192 / g))`` with ``g = ceil(flen_in / 16) + ceil(hidden / 16)`` in 14 cycles, which equals the specification's formula because both row lengths are padded to 16 elements. The second computes the terms that fit the read bucket, ``floor((64 * depth - 1349) / (64 * S + 6))``, in 22 cycles. The end of the colptr array is summed in the cycle after the descriptor is selected. Three more steps then set the layer's cap (the read-bucket limit for a read-limited context, never below 2, and never below ``samples + 1`` for a sampled layer), multiply out the combination limit (the aggregation estimate of ``cap`` terms) and the keep threshold of the scheduler (see `Read reservation`_) from operands registered in the step before, one multiply per step, so a layer starts about 26 cycles after its descriptor.
 
 Colptr stream
 ~~~~~~~~~~~~~
@@ -78,8 +78,10 @@ Scheduler
 The scheduler gives one context at a time a turn. A turn starts in three pipelined cycles:
 
 1. A rotating priority pick over the eight contexts chooses the next eligible one after the previous turn. A context is eligible when its queue is not empty, its read bucket holds its queue head's need (or it has no read rate), it has no write debt, it is not cleared, it is not held by its in-flight limit, and its queue head is not the first work unit of a layer while the previous layer is outstanding.
-2. The context's credit ``WEIGHT * QUANTUM`` is taken (a weight of 0 acts as 1), together with the corrections collected for the context. Every context's credit is kept in a register that follows the weight and quantum registers one cycle later.
-3. The corrections, and the credit if the deficit is at or below zero, are added to the context's signed deficit, saturating at the 28-bit limits. A turn that ended with credit left (debt or the in-flight limit) therefore gets no new credit, and no turn starts with more than one turn's credit.
+2. The context's deficit is copied into a working register, and its credit ``WEIGHT * QUANTUM`` is taken (a weight of 0 acts as 1), together with the corrections collected for the context. The credit to add is zero when the deficit is positive. Every context's credit is kept in a register that follows the weight and quantum registers one cycle later.
+3. The corrections and the credit are added in the working register. A turn that ended with credit left (debt or the in-flight limit) therefore gets no new credit, and no turn starts with more than one turn's credit.
+
+During the turn the deficit lives in the working register, which is one bit wider than a saved deficit, and it is written back, saturated at the 28-bit limits, in the cycle after the turn ends. The charge of the turn's queue head is also registered. A load therefore uses the charge of the head seen in the previous cycle, and the same context cannot load again in the cycle after a load, so a context dispatches at most one work unit every two cycles. Both registers keep the queue and context multiplexers out of the deficit arithmetic at 425 MHz.
 
 During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive, the context is not held by its in-flight limit, its read bucket holds the head's need, and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, reaches the in-flight limit while another context is eligible, finds the context in write debt, leaves a read-limited context short of its keep threshold, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero, or whose head cannot be reserved while no interval is open, ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier.
 
@@ -262,7 +264,7 @@ Not done
 * The in-flight limit and the reservation were checked by the unit bench, the checker and the proof with retire reports of free timing. No top-level test of the project runs a read-limited context. One probe run outside the project (rate 8, depth 512, a 300-vertex INT8 layer beside an unlimited context) matched the model's outputs and stayed within the reservations and the read-rate bound, which is the only check of ``RD_BEATS`` against ``bw_edge`` and ``bw_gather`` (see the known issues).
 * After each large aggressor work unit the engine sat idle for up to about 3,000 cycles in the victim run, while the next work unit's edges and features were fetched, although that work unit had been dispatched long before. This lies after ``bw_cmd`` and was not investigated here.
 * Under the aggressor's memory traffic the victim's first work unit reached its queue 663 cycles after the victim was posted in the probe with the limit and 2,196 cycles in the probe without it, against 542 alone. The planner keeps four 128-byte colptr blocks per context, so a layer's planning waits for memory round trips when the ports are busy.
-* Synthesis and timing of the unit were not run, so the 425 MHz pipelining is by construction only. The read bound's last stage adds five terms and compares with the depth in one cycle.
+* The unit was synthesized alone with the project's synthesis script at the slow corner, with the port delays of the top-level constraints (see the known issues for the figures). Every path from a register of the unit to a register of the unit meets 425 MHz there. Paths that start at an input port fail in that run, because the constraints give every port 40% of the period; at the top level those inputs come from registers of other units, and the full-size synthesis has not been repeated. The read bound's last stage adds five terms and compares with the depth in one cycle.
 * Line coverage was measured once by hand under Verilator before the reservation was added: 643 of 652 annotated lines (98%) of ``bw_cmd`` and its leaf modules. It was not measured again.
 * The bench starts from a random two-state initial state of ``bw_cmd`` only. Reset is tested with the memory and engine models reset at the same time, as the interface specification requires.
 * The planner takes at most one colptr entry per cycle, with two idle cycles per 64-byte beat and four 128-byte blocks of prefetch per context. Layers with very small rows and low degree can outrun it.
