@@ -507,11 +507,11 @@ Each work unit has two estimates in engine cycles, where ``L = flen_in * esize``
      - ``ceil(vertices / 32) * ceil(flen_out / 64) * flen_in``
      - four times the INT8 value
 
-The aggregation estimate is one cycle per term and 256 bytes of row in both formats. The engine applies up to four INT8 terms per cycle on rows already in the input buffer, but a work unit whose rows miss runs at the rate of the memory ports, so the estimate follows what such a unit sustains and the retire correction returns the difference.
+The aggregation estimate is one cycle per term and 256 bytes of row in both formats. The engine applies up to four INT8 terms per cycle on rows already in the input buffer, but a work unit whose rows miss runs at the rate of the memory ports, so the estimate follows what such a unit sustains. A unit that runs faster is not credited the difference.
 
 Every piece of a hub with ``self_loop`` counts one more term than its real edges, because the planner cannot tell which piece holds the self edge. The planner also limits the combination estimate. Before a vertex that starts a new group of 32 vertices, the open work unit is closed if its combination estimate would then exceed the aggregation estimate of ``cap`` terms. A work unit always takes its first group, so a layer whose single group costs more than that limit is cut into work units of 32 vertices. A read-limited context's work units also hold at most 64 vertices. The unit is closed before the vertex in each case, and a vertex is never split by these rules.
 
-Contexts are served by weighted deficit round-robin. Each context has a signed deficit. Each round gives every backlogged context ``WEIGHT * QUANTUM`` cycles of credit. A context may dispatch a work unit while its deficit is positive, and the work unit's charge, the larger of its two estimates, is subtracted at dispatch. When the unit retires, the difference between the measured aggregation cycles and the aggregation estimate is added back, if the aggregation estimate was the larger. The measured cycles run from the engine's first term of the unit to its end. A dispatch that waits for a free aggregation-buffer half waits before the charge is taken, and the engine never waits for a half inside a unit, so time spent waiting for a half is never charged. A turn that starts while the context still has credit left adds no new credit, so a turn never starts with more than ``WEIGHT * QUANTUM`` of credit.
+Contexts are served by weighted deficit round-robin. Each context has a signed deficit. Each round gives every backlogged context ``WEIGHT * QUANTUM`` cycles of credit. A context may dispatch a work unit while its deficit is positive, and the work unit's charge, the larger of its two estimates, is subtracted at dispatch. When a unit whose aggregation estimate was the larger retires after at least twice that estimate, the measured aggregation cycles less the estimate are subtracted from the deficit as well. A unit that retires sooner keeps its estimate as its charge. Memory latency and the reads of other contexts routinely stretch a unit by part of its estimate, and they stretch the units of short turns more than those of long turns, whose reads overlap the aggregation of the turn's earlier units. Charging that stretch would move share from light contexts to heavy ones, so the charge follows the terms dispatched unless a unit is much slower than its estimate. The measured cycles run from the engine's first term of the unit to its end. A dispatch that waits for a free aggregation-buffer half waits before the charge is taken, and the engine never waits for a half inside a unit, so time spent waiting for a half is never charged. A turn that starts while the context still has credit left adds no new credit, so a turn never starts with more than ``WEIGHT * QUANTUM`` of credit.
 
 A context is skipped while it has two or more work units in flight whose charges add up to at least ``max(WEIGHT * QUANTUM, 4096)`` cycles. A work unit is in flight from its dispatch until its retire report. A context in its turn that reaches this limit keeps the turn while no other context can be served, and otherwise ends its turn with one more work unit, which closes its interval. A context therefore never has more than its limit plus two charges, or three charges if that is more, in flight. The limit exists because aggregation runs in dispatch order, so every dispatched work unit is engine time committed ahead of every later context. A dispatch needs a free edge-buffer slot and, for the first unit of an interval, a free aggregation-buffer half.
 
@@ -533,7 +533,7 @@ A context whose write bucket level is below zero is skipped. Its bursts are neve
 Share error and wait bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Let ``C`` be the largest charge of one work unit (the aggregation estimate of ``cap`` terms, or the combination estimate of one group of 32 vertices if that is larger), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight. A context held by its in-flight limit, or waiting for its read bucket, is not backlogged for this bound, and the work already in flight ahead of a newly backlogged context is at most the sum over the other contexts of their in-flight bound, or ``D * C``, whichever is smaller. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64, and each context's share must lie within 5% of its weight share (relative, so a weight-1 context of eight weighted 1,1,1,1,2,2,4,4 must get 5.94% to 6.56% of the edges).
+Let ``C`` be the largest charge of one work unit (the aggregation estimate of ``cap`` terms, or the combination estimate of one group of 32 vertices if that is larger), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). A retire correction lowers a context's deficit after the dispatch, so ``k`` grows by the corrections of context ``c`` that arrive before it dispatches again, divided by ``w_c * Q``. The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight. A context held by its in-flight limit, or waiting for its read bucket, is not backlogged for this bound, and the work already in flight ahead of a newly backlogged context is at most the sum over the other contexts of their in-flight bound, or ``D * C``, whichever is smaller. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64, and each context's share must lie within 5% of its weight share (relative, so a weight-1 context of eight weighted 1,1,1,1,2,2,4,4 must get 5.94% to 6.56% of the edges).
 
 Layers of one context run in order. The first work unit of a layer is dispatched only after the previous layer of that context has completed (every output write acknowledged), so a layer may read the previous layer's output. Layers of different contexts overlap freely.
 

@@ -14,8 +14,6 @@ Failing tests and missed targets
      - Reason
    * - Read-port utilization, ``top_targets.test_port_utilization``
      - The target is 85% of aggregation cycles and the best figure is 35.9% (``make test``), after a second attempt that widened the edge stream to four edges per transfer, folded up to four INT8 terms per element in bw_agg and banked the input buffer 16 ways. The first build measured 21.0%. The remaining limits are the row streams of bw_edge and bw_gather, which take one distinct row per cycle while the target graph needs about 2.2 terms per row at 3.3 terms per cycle, the gather beats, which take rows of one transfer up to the first bank conflict (2.05 terms per cycle on resident rows in ``unit_gather.test_read_rate``), and the 256 outstanding feature beats of bw_gather, which carry about 1.46 beats per cycle over a 175-cycle round trip. The same measure reads 20.0% at flen_in 16 (``top_targets.test_port_utilization_flen_16``). At flen_in 500 it reads 61.2% (``make bench-top_long``, test ``test_port_utilization_flen_500``).
-   * - Fairness, ``top_targets.test_fairness_share``
-     - The target is 5% of each weight share over 40,000 cycles, counted in edges on the dispatch handshake of bw_cmd. The worst measured error is 8.8%, for a weight-1 context, and every wait stays within the bound of the specification. The charge of a work unit is its estimate, corrected by the measured cycles only at the context's next turn, and with ``WU_CAP`` 64 a weight-1 context gets few enough work units that one unit's correction is several percent of its share. ``unit_cmd.test_fairness``, which retires work units at their estimates, measures 1.2%.
    * - ``top_isolation.test_victim_wide_aggressor``
      - The victim (6,603 cycles alone, 400 vertices of degree 8, 128 to 64) is not done after 3.0 times its solo time next to an equal-weight INT8 1,024 to 1,024 layer of one in-edge per vertex. The planner cuts the aggressor into one group of 32 vertices per work unit and charges each unit its combination estimate of 16,384 cycles, but the combination engine takes intervals in order and a whole interval at a time, so the victim's interval waits behind an aggressor interval for up to that long. Split mode, which would combine the two intervals at once, is not built.
    * - ``top_isolation.test_victim_write_throttled``
@@ -25,7 +23,7 @@ Failing tests and missed targets
    * - ``unit_edge.test_sparse_rate``
      - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built.
    * - ``unit_cmd.test_read_reservation``
-     - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,067. A read-limited turn whose next work unit cannot be reserved while its interval is open waits for its bucket to refill and holds the other contexts, because only a work unit can close an interval. The wait grew when the aggregation estimate went back to one cycle per term, which makes each turn hold more work units.
+     - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,066. A probe of the scheduler's state during that wait found no read-limited turn waiting for its bucket: the keep threshold of this layer equals the depth, so every load of the limited context closes its interval. The unlimited context's work units are charged about 4,090 cycles each (``WU_CAP`` 4,096 at one cycle per term), so each of its turns ends after one unit and closes its interval, and its next unit needs a free aggregation-buffer half. Both halves are held by intervals that sit behind its own earlier units in the bench's engine, so the wait is the engine time of those units. The limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
    * - Clock of 425 MHz at the slow corner (``make synth``)
      - The worst setup slack is -351 ps at 2,353 ps, so the logic as synthesized closes at about 370 MHz, and 13,939 endpoints fail (table below). The figure is the synthesis tool's timing before layout, with ideal clocks, on the design before the faster aggregation path, BF16 combination, chained layers and the read reservation were merged. The merged design has not been synthesized. This was the first attempt at the clock.
    * - CI within half an hour (``.ci/run``)
@@ -170,14 +168,16 @@ Weaknesses
 * In bw_post, a context in write debt whose output-buffer region is full holds the shared tile stream until its bucket refills. A group of more than 512 buffer beats waits for both regions to empty.
 * bw_agg runs sparse work units near one term per cycle (0.97 in ``agg.test_gcn_rate``), because every run of about one term reads its partial row and writes it back, and bw_pipe takes one partial read and one row write per cycle.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
-* The wait-bound proof of the scheduler covers kills, layer ends and read reservation only to depth 10. The unbounded proof ties them off, because it did not finish with them in 27 minutes, and retire corrections are in neither. The window proof of bw_mpu is bounded at depth 8.
+* The wait-bound proof of the scheduler covers kills, layer ends and read reservation only to depth 10. The unbounded proof ties them off, because it did not finish with them in 27 minutes. The window proof of bw_mpu is bounded at depth 8.
 * Mutants m12 and m29 are waived as believed equivalent without a proof.
 * The memory ports use AXI ID 0 for every write burst, so write responses return in issue order, and one context's slow writes on a port delay the acknowledgements of the others.
 * A read accepted just before its context is killed still goes out on the port, and only its beats are dropped.
 * After a kill, a requester must still send every data beat of a burst that was already accepted.
 * The interface specification does not say whether a BF16 readout SUM starts from +0 or from the first row. The model starts from the first row, so a readout of rows that are all -0 gives -0.
 * The victim tests of ``top_isolation`` give the shared run 3.0 times the solo time. A slower victim is reported as above 3.0 times, not measured.
-* ``top_targets.test_fairness_share`` takes the charge bound ``C`` of the wait bound at ``WU_CAP`` times four cycles. The specification does not say whether ``C`` includes the retire correction.
+* ``top_targets.test_fairness_share`` takes the charge bound ``C`` of the wait bound at ``WU_CAP`` times four cycles, which covers a unit charged up to four times its estimate at retire.
+* The scheduler charges a retire correction only for a unit that took at least twice its aggregation estimate. A context whose units take between one and two times their estimate can therefore use up to twice its weight share of aggregation time, while its share of dispatched terms stays its weight share.
+* A read-limited turn whose next work unit cannot be reserved while its interval is open waits for the refill and holds the other contexts, because only a work unit can close an interval. It needs descriptor, colptr or weight reads of the same context to take the free beats after the previous load. The unit bench does not model those reads, and no test provokes the wait.
 * The fairness test reads bw_cmd's dispatch handshake, the one internal signal that a top-level test reads.
 * Verilator reports a combinational loop (UNOPTFLAT) through ``release_now`` in ``bw_comb_input``, because its second bit reads the first. It only slows the model.
 * The timing of ``make synth`` is taken before layout. Hold is not timed there, so the minimum input and output delays of ``syn/bw_gnn.sdc`` are not yet checked, and the reset is untimed until a buffer tree is built.

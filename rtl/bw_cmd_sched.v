@@ -201,13 +201,16 @@ module bw_cmd_sched #(
     end
   end
 
-  // Retire correction, charged when the aggregation estimate set the charge
+  // Retire correction, charged when the aggregation estimate set the charge and the unit took
+  // at least twice its estimate. A unit stretched by memory latency or by other contexts' reads
+  // keeps its estimate as its charge, so the charge follows the terms dispatched.
   wire signed [CORR_W-1:0] retire_corr = $signed(
       {{(CORR_W - `BW_CHARGE_W) {1'b0}}, s_retire_est}
   ) - $signed(
       {{(CORR_W - `BW_CHARGE_W) {1'b0}}, s_retire_cycles}
   );
-  wire retire_take = s_retire_valid && s_retire_bound && !ctx_clear[s_retire_ctx];
+  wire retire_slow = ({1'b0, s_retire_cycles} >= {s_retire_est, 1'b0});
+  wire retire_take = s_retire_valid && s_retire_bound && retire_slow && !ctx_clear[s_retire_ctx];
 
   // Turn context and its head
   wire [QW-1:0] head = head_of[turn_reg];
@@ -367,6 +370,7 @@ module bw_cmd_sched #(
       turn_charge_reg <= head[`BW_CMDQ_CHARGE];
       turn_fresh_reg  <= q_valid[turn_reg] && !can_go;
 
+      // Report reservations and refunds one cycle after the load and the retire
       resv_valid_reg   <= can_go;
       resv_ctx_reg     <= turn_reg;
       resv_beats_reg   <= beats;

@@ -89,7 +89,7 @@ When the deficit drops to zero or below and no other context is eligible, the ne
 
 While the layer still has work units to come, a turn waits for the planner when the queue is momentarily empty. This keeps the interval open and the turn's credit in use. You should note that the time the turn waits counts against the other contexts in cycles, though not in charge.
 
-Retire reports (``s_retire_*``) with ``AGG_BOUND`` add ``est - cycles`` to a per-context correction, which enters the deficit at the context's next turn start. Reports of a cleared context are dropped.
+Retire reports (``s_retire_*``) with ``AGG_BOUND`` and ``cycles`` at least twice ``est`` add ``est - cycles`` to a per-context correction, which enters the deficit at the context's next turn start. Other reports leave the charge at the estimate, and reports of a cleared context are dropped. In the fairness run of ``make bench-top_targets`` the aggregation took 8% to 33% longer than the estimate on average, depending on the context, and no unit took twice its estimate. Contexts of weight 1 were stretched most, because each of their turns opens an interval of one work unit whose reads start at its dispatch, while a weight-4 context's reads overlap the aggregation of its earlier units in the same turn. When every stretch was charged, the weight-1 contexts lost up to 7.6% of their share (see the table in `Wait bound and share error`_).
 
 In-flight limit
 ~~~~~~~~~~~~~~~
@@ -189,7 +189,25 @@ Over ``T`` cycles the charge a backlogged context dispatches differs from its sh
 
 The measured rows come from ``make bench-unit_cmd`` (test ``test_fairness``), whose engine model runs each work unit for its aggregation estimate with eight slots. The in-flight limit does not bind in this test, because eight slots of 16-cycle work units stay far below 4,096 cycles.
 
-At the top level, ``make bench-top_targets`` (test ``test_fairness_share``, same weights, ``QUANTUM`` 64, ``WU_CAP`` 64) misses the 5% target. Its worst share error was 7.5% of the weight share under the former estimate of one term per cycle, and is 36.9% with the estimate of four terms per cycle. The aggregation engine of this branch still runs at about one term per cycle, so a unit bound by its aggregation estimate is charged about four times its estimate at retire, while a unit bound by its combination estimate keeps its estimate. Units of that test sit on the border between the two (about 60 terms and 8 vertices each), so the charge per edge differs from unit to unit. The measurement has to be repeated once the faster aggregation engine is merged.
+At the top level, ``make bench-top_targets`` (test ``test_fairness_share``, same weights, ``QUANTUM`` 64, ``WU_CAP`` 64, units of about 56 edges and 63 cycles of estimate) measures the share of each context in dispatched edges. The rows below differ in which retire reports the scheduler charges, and the first row was also run before the deficit moved into a working register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Retire reports charged
+     - Work units per context (weights 1,1,1,1,2,2,4,4)
+     - Worst share error (target 5%)
+   * - every report, ``est - cycles`` either way
+     - 32, 30, 30, 29, 63, 60, 131, 134
+     - 8.8%
+   * - only reports over the estimate
+     - 31, 29, 30, 29, 60, 59, 130, 134
+     - 7.6%
+   * - only reports of at least twice the estimate (this design)
+     - 32, 32, 32, 32, 65, 65, 126, 126
+     - 2.0%
+
+No unit of that run took twice its estimate, so the last row equals the charge by estimate alone. Its longest waits were 1,394 to 1,537 cycles against bounds of 4,608 to 13,056 with ``C`` at ``WU_CAP`` times four cycles.
 
 Faults, kill and idle
 ---------------------
@@ -251,12 +269,12 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
 
 The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight per context, flags a retire report for a context with nothing in flight, and asserts that no context has more than its limit plus two of the largest charges, or three if that is more, in flight. For reservation it asserts that every load of a read-limited context sees ``rd_avail``, less the previous load's reservation, at or above the need, that the need is ``min(RD_BEATS + 8, depth)``, and that every load is reported on ``m_resv_*`` with its bound.
 
-``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context has more than its limit plus two work units in flight, that the two in-flight counts agree, and that every deficit stays between ``-CMAX`` and one turn's credit. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends and reservation inputs tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes. The run times are given in the verification document. Retire corrections are not in the proof: a positive correction returns charge the engine did not use, so a context may then dispatch more than one turn's credit in a round, and the bound holds in engine cycles rather than in charge, which the harness does not model.
+``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus one, so some reports are charged as corrections. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context has more than its limit plus two work units in flight, that the two in-flight counts agree, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends and reservation inputs tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes. The run times are given in the verification document. Retire corrections are free in both tasks. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
 
 Not done
 --------
 
-* The top-level fairness target of 5% is not met (36.9% with the new estimate on the engine of this branch, see above). The unit bench meets it at 1.2%.
+* A context whose units run between one and two times their estimate is charged the estimate only, so it can take up to twice its weight share of aggregation time. Its share of dispatched terms is still its weight share.
 * A read-limited turn whose next work unit cannot be reserved while its interval is open waits for the refill. This happens only when descriptor, colptr or weight reads of the same context took the beats after the previous load, and it holds the other contexts for up to ``16 * need / rate`` cycles. The charge-based wait bound still holds, but the proof's bound is in charge, not cycles.
 * The reservation can be starved by the same context's own weight and colptr reads, which take every beat as it refills while the work unit waits for its whole need. Only that context is slowed.
 * Because the keep threshold is the need of the layer's largest work unit, a read-limited context whose units are cut by the bucket closes its interval with nearly every work unit, so its intervals hold one work unit each.

@@ -51,7 +51,7 @@ top_targets_MODULE     := test_targets
 top_targets_DIR        := dv/top
 top_targets_FILES      := $(TOP_FILES)
 top_targets_TIMEOUT    := 1500
-top_targets_KNOWN_FAIL := test_fairness_share test_port_utilization
+top_targets_KNOWN_FAIL := test_port_utilization
 
 # Victims next to wide and throttled aggressors, slow completion records, aborts and windows
 BENCHES += top_isolation
