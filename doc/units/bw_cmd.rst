@@ -244,6 +244,8 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
      - shares and longest waits with eight backlogged contexts
    * - ``test_retire_correction``
      - a context whose work units take twice their estimate gets about half the edges
+   * - ``test_retire_stretch``
+     - a context whose work units take one and a half times their estimate is charged the estimate and gets as many edges as its neighbour
    * - ``test_write_debt_skip``
      - no turn while in write debt, resume after
    * - ``test_reset_mid_traffic``

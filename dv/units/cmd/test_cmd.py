@@ -484,6 +484,32 @@ async def test_retire_correction(dut):
 
 
 @cocotb.test()
+async def test_retire_stretch(dut):
+    """Work units that take one and a half times their estimate are charged their estimate only."""
+    env = Env(dut, seed=21)
+    env.quantum = 256
+    env.wu_cap = 256
+    env.cost = {2: 1.5}
+    await env.start()
+    rng = random.Random(21)
+    for ctx in (2, 3):
+        colptr = random_colptr(rng, 3000, 60, empty_rate=0.0)
+        desc = model.make_desc(nv=3000, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(ctx, 0))
+        await env.open_ctx(ctx, 1)
+        await post_layers(env, ctx, [(desc, colptr)])
+    await env.cycles(2000)
+    start = env.cycle
+    await env.cycles(20000)
+    window = [u for u in env.units if u["cycle"] >= start]
+    edges = {ctx: sum(u["num_edge"] for u in window if u["ctx"] == ctx) for ctx in (2, 3)}
+    ratio = edges[2] / edges[3]
+    dut._log.info("edges: stretched context %d, normal context %d, ratio %.3f (charge by estimate gives 1.0)",
+                  edges[2], edges[3], ratio)
+    assert 0.9 <= ratio <= 1.1, f"ratio {ratio:.3f} is not near 1.0, so a stretch below twice the estimate was charged"
+    check_checker(dut)
+
+
+@cocotb.test()
 async def test_write_debt_skip(dut):
     """A context in write debt gets no new turn, and resumes when the debt clears."""
     env = Env(dut, seed=20)
