@@ -168,7 +168,7 @@ Weaknesses
 * In bw_post, a context in write debt whose output-buffer region is full holds the shared tile stream until its bucket refills. A group of more than 512 buffer beats waits for both regions to empty.
 * bw_agg runs sparse work units near one term per cycle (0.97 in ``agg.test_gcn_rate``), because every run of about one term reads its partial row and writes it back, and bw_pipe takes one partial read and one row write per cycle.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
-* The wait-bound proof of the scheduler covers kills, layer ends and read reservation only to depth 10. The unbounded proof ties them off, because it did not finish with them in 27 minutes. The window proof of bw_mpu is bounded at depth 8.
+* The wait-bound proof of the scheduler covers kills, layer ends, read reservation and retire corrections only to depth 10. The unbounded proof ties them off, because it did not finish with the first three free in 27 minutes, nor with retire corrections free in 30 minutes. With corrections the harness asserts the bound per round, not the number of rounds. The window proof of bw_mpu is bounded at depth 8.
 * Mutants m12 and m29 are waived as believed equivalent without a proof.
 * The memory ports use AXI ID 0 for every write burst, so write responses return in issue order, and one context's slow writes on a port delay the acknowledgements of the others.
 * A read accepted just before its context is killed still goes out on the port, and only its beats are dropped.

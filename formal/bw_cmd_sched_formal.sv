@@ -22,7 +22,9 @@ module bw_cmd_sched_formal (
     input logic [1:0] half_free,
     input logic       retire_valid,
     input logic [1:0] retire_ctx,
-    input logic [1:0] retire_est
+    input logic [1:0] retire_est,
+    input logic       retire_bound,
+    input logic [2:0] retire_cycles
 );
 
   // Kills, layer ends and read reservation are free only where BW_FORMAL_EXTRAS is defined
@@ -30,6 +32,13 @@ module bw_cmd_sched_formal (
   localparam bit EXTRAS = 1'b1;
 `else
   localparam bit EXTRAS = 1'b0;
+`endif
+
+  // Retire corrections are free only where BW_FORMAL_CORRECTIONS is defined
+`ifdef BW_FORMAL_CORRECTIONS
+  localparam bit CORRECTIONS = 1'b1;
+`else
+  localparam bit CORRECTIONS = 1'b0;
 `endif
 
   localparam int NCTX = 4;
@@ -93,8 +102,8 @@ module bw_cmd_sched_formal (
       .s_retire_valid (retire_valid),
       .s_retire_ctx   (retire_ctx),
       .s_retire_est   (`BW_CHARGE_W'(retire_est)),
-      .s_retire_bound (1'b0),
-      .s_retire_cycles('0),
+      .s_retire_bound (CORRECTIONS && retire_bound),
+      .s_retire_cycles(`BW_CHARGE_W'(retire_cycles)),
       .s_retire_charge(`BW_CHARGE_W'(retire_est)),
       .s_retire_beats ('0),
       .done_valid     (EXTRAS && done_valid),
@@ -212,27 +221,52 @@ module bw_cmd_sched_formal (
       if (retire_count == 1) begin
         assume (24'(retire_est) == retire_flight);
       end
+      assume (retire_cycles <= 3'(retire_est) * 3'd2 + 3'd1);
     end
   end
 
   // Charge the other contexts dispatch while a backlogged context waits. A context held by
   // its own work in flight, waiting for its read bucket, at the layer barrier or cleared is not
   // backlogged, which is the scheduler's eligibility.
+  // A round is a turn start of the waiting context that ends without a dispatch. A context is
+  // marked overrun from a retire that charged it more than its estimate until it dispatches
+  // with no correction pending. Retires take 0 to twice their estimate plus one cycle, and
+  // those of at least twice the estimate are charged.
   logic [7:0] others[NCTX];
+  logic [2:0] rounds[NCTX];
+  logic [NCTX-1:0] overrun;
   logic [7:0] load_charge;
   assign load_charge = 8'(u_sched.head[`BW_CMDQ_CHARGE]);
+  logic retire_over;
+  assign retire_over = CORRECTIONS && retire_valid && retire_bound &&
+                       (retire_cycles >= 3'(retire_est) * 3'd2);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < NCTX; c++) begin
         others[c] <= '0;
+        rounds[c] <= '0;
       end
+      overrun <= '0;
     end else begin
       for (int c = 0; c < NCTX; c++) begin
         if (!u_sched.eligible[c] || (out_load && (int'(turn_ctx) == c))) begin
           others[c] <= '0;
-        end else if (out_load && (others[c] != 8'hFF)) begin
-          others[c] <= others[c] + load_charge;
+          rounds[c] <= '0;
+        end else begin
+          if (out_load && (others[c] != 8'hFF)) begin
+            others[c] <= others[c] + load_charge;
+          end
+          if ((u_sched.state_reg == 2'd2) && (int'(turn_ctx) == c) && (rounds[c] != 3'd7)) begin
+            rounds[c] <= rounds[c] + 3'd1;
+          end
+        end
+        if (EXTRAS && clear[c]) begin
+          overrun[c] <= 1'b0;
+        end else if (retire_over && (int'(retire_ctx) == c)) begin
+          overrun[c] <= 1'b1;
+        end else if (out_load && (int'(turn_ctx) == c) && (u_sched.pend_reg[c] == '0)) begin
+          overrun[c] <= 1'b0;
         end
       end
     end
@@ -252,27 +286,36 @@ module bw_cmd_sched_formal (
     end
   end
 
-  // Deficits never exceed one turn's credit
+  // Deficits never exceed one turn's credit, corrections only ever charge more, and without an
+  // overrun no deficit falls to the largest charge
+  logic signed [27:0] deficit[NCTX];
+  for (genvar c = 0; c < NCTX; c++) begin : g_deficit
+    assign deficit[c] = signed'(deficit_flat[c*28+:28]);
+  end
+  localparam logic [7:0] WEIGHTS[NCTX] = '{WEIGHT0, WEIGHT1, WEIGHT2, WEIGHT3};
   always_comb begin
     if (started && rst_n) begin
-      assert ($signed(u_sched.deficit_reg[0]) <= $signed(28'(WEIGHT0 * QUANTUM)));
-      assert ($signed(u_sched.deficit_reg[1]) <= $signed(28'(WEIGHT1 * QUANTUM)));
-      assert ($signed(u_sched.deficit_reg[2]) <= $signed(28'(WEIGHT2 * QUANTUM)));
-      assert ($signed(u_sched.deficit_reg[3]) <= $signed(28'(WEIGHT3 * QUANTUM)));
-      assert ($signed(u_sched.deficit_reg[0]) > -$signed(28'(CMAX)) - 28'sd1);
-      assert ($signed(u_sched.deficit_reg[1]) > -$signed(28'(CMAX)) - 28'sd1);
-      assert ($signed(u_sched.deficit_reg[2]) > -$signed(28'(CMAX)) - 28'sd1);
-      assert ($signed(u_sched.deficit_reg[3]) > -$signed(28'(CMAX)) - 28'sd1);
+      for (int c = 0; c < NCTX; c++) begin
+        assert (deficit[c] <= $signed(28'(WEIGHTS[c] * QUANTUM)));
+        assert (!u_sched.pend_reg[c][25] || overrun[c]);
+        assert ($signed(u_sched.pend_reg[c]) <= 26'sd0);
+        if (!overrun[c]) begin
+          assert (deficit[c] > -$signed(28'(CMAX)) - 28'sd1);
+        end
+      end
     end
   end
 
-  // Wait bound: sum over the others of weight * quantum + largest charge
+  // Wait bound: each round, the others dispatch at most the sum over them of weight * quantum
+  // plus the largest charge. Without an overrun, one round is enough.
   always_comb begin
     if (started && rst_n) begin
-      assert (others[0] <= 8'(CREDIT_SUM - WEIGHT0 * QUANTUM + 3 * CMAX));
-      assert (others[1] <= 8'(CREDIT_SUM - WEIGHT1 * QUANTUM + 3 * CMAX));
-      assert (others[2] <= 8'(CREDIT_SUM - WEIGHT2 * QUANTUM + 3 * CMAX));
-      assert (others[3] <= 8'(CREDIT_SUM - WEIGHT3 * QUANTUM + 3 * CMAX));
+      for (int c = 0; c < NCTX; c++) begin
+        assert (others[c] <= 8'((CREDIT_SUM - WEIGHTS[c] * QUANTUM + 3 * CMAX) * (rounds[c] + 1)));
+        if (!overrun[c]) begin
+          assert (others[c] <= 8'(CREDIT_SUM - WEIGHTS[c] * QUANTUM + 3 * CMAX));
+        end
+      end
     end
   end
 
