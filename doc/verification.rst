@@ -245,8 +245,8 @@ Formal proofs
    * - ``bw_cmd_sched`` ``bmc``
      - smtbmc yices
      - bounded, 10 steps
-     - pass (3 min)
-     - the scheduler's wait bound in charge, four contexts at small sizes, with kills, layer ends and barriers, read-limited contexts and free read reservation inputs
+     - pass (3 min of solver time, 5 min on a loaded machine)
+     - the scheduler's wait bound in charge, four contexts at small sizes, with kills, layer ends and barriers, read-limited contexts, free read reservation inputs and retire corrections
    * - ``bw_cmd_sched`` ``prove``
      - abc pdr
      - unbounded

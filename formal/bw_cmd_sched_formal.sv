@@ -297,8 +297,10 @@ module bw_cmd_sched_formal (
     if (started && rst_n) begin
       for (int c = 0; c < NCTX; c++) begin
         assert (deficit[c] <= $signed(28'(WEIGHTS[c] * QUANTUM)));
-        assert (!u_sched.pend_reg[c][25] || overrun[c]);
-        assert ($signed(u_sched.pend_reg[c]) <= 26'sd0);
+        if (CORRECTIONS) begin
+          assert (!u_sched.pend_reg[c][25] || overrun[c]);
+          assert ($signed(u_sched.pend_reg[c]) <= 26'sd0);
+        end
         if (!overrun[c]) begin
           assert (deficit[c] > -$signed(28'(CMAX)) - 28'sd1);
         end
@@ -311,7 +313,9 @@ module bw_cmd_sched_formal (
   always_comb begin
     if (started && rst_n) begin
       for (int c = 0; c < NCTX; c++) begin
-        assert (others[c] <= 8'((CREDIT_SUM - WEIGHTS[c] * QUANTUM + 3 * CMAX) * (rounds[c] + 1)));
+        if (CORRECTIONS) begin
+          assert (others[c] <= 8'((CREDIT_SUM - WEIGHTS[c] * QUANTUM + 3 * CMAX) * (rounds[c] + 1)));
+        end
         if (!overrun[c]) begin
           assert (others[c] <= 8'(CREDIT_SUM - WEIGHTS[c] * QUANTUM + 3 * CMAX));
         end
