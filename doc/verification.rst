@@ -250,8 +250,8 @@ Formal proofs
    * - ``bw_cmd_sched`` ``prove``
      - abc pdr
      - unbounded
-     - pass (7 min; 23 min in a run outside ``make formal`` on a busier machine)
-     - the same properties for every trace, without kills, layer ends and reservation
+     - pass (13 min on a loaded machine, run as ``make proof-bw_cmd_sched.prove``)
+     - the same properties for every trace, without kills, layer ends, reservation and retire corrections
    * - ``bw_mpu`` ``lane``
      - smtbmc bitwuzla
      - bounded, 8 steps (10 steps passed in 17 min outside CI)
