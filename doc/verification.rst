@@ -249,13 +249,13 @@ Formal proofs
    * - ``bw_cmd_sched`` ``bmc``
      - smtbmc yices
      - bounded, 10 steps
-     - pass (3 min)
-     - the scheduler's wait bound in charge, four contexts at small sizes, with kills, layer ends and barriers, read-limited contexts and free read reservation inputs
+     - pass (3 min of solver time, 5 min on a loaded machine)
+     - the scheduler's wait bound in charge, four contexts at small sizes, with kills, layer ends and barriers, read-limited contexts, free read reservation inputs and retire corrections
    * - ``bw_cmd_sched`` ``prove``
      - abc pdr
      - unbounded
-     - pass (7 min; 23 min in a run outside ``make formal`` on a busier machine)
-     - the same properties for every trace, without kills, layer ends and reservation
+     - pass (13 min on a loaded machine, run as ``make proof-bw_cmd_sched.prove``)
+     - the same properties for every trace, without kills, layer ends, reservation and retire corrections
    * - ``bw_mpu`` ``lane``
      - smtbmc bitwuzla
      - bounded, 8 steps (10 steps passed in 17 min outside CI)
