@@ -157,43 +157,69 @@ module bw_agg_float (
   reg [ 4:0] stage_b_leading_reg;
 
   // Add stage C: normalize, round to nearest even, flush tiny results
-  // The sticky bit sits in bit 0 of the aligned operand, which keeps rounding exact for subtraction
-  reg [26:0] normal;
-  reg [ 9:0] normal_exp;
-  reg [24:0] rounded;
-  reg [ 9:0] result_exp;
-  reg [31:0] result_next;
-  reg        round_up;
+  // A result with two or more leading zeros comes from a subtraction of operands at most one
+  // exponent apart, which is exact, so its long normalizing shift is kept apart from the
+  // rounding add to shorten the stage. The sticky bit sits in bit 0 of the aligned operand,
+  // which keeps rounding exact for subtraction.
+  wire [27:0] magnitude_b = stage_b_magnitude_reg;
+  wire        carry_out = magnitude_b[27];
+  wire        shift_one = !magnitude_b[27] && !magnitude_b[26] && magnitude_b[25];
+  wire        exact = !magnitude_b[27] && !magnitude_b[26] && !magnitude_b[25];
 
+  // Round path: carry out, or one place of cancellation
+  reg  [26:0] round_normal;
+  reg  [ 9:0] round_exp;
   always @* begin
-    if (stage_b_magnitude_reg[27]) begin
-      normal = {stage_b_magnitude_reg[27:2], stage_b_magnitude_reg[1] | stage_b_magnitude_reg[0]};
-      normal_exp = {2'b00, stage_b_exp_reg} + 10'd1;
+    if (carry_out) begin
+      round_normal = {magnitude_b[27:2], magnitude_b[1] | magnitude_b[0]};
+      round_exp    = {2'b00, stage_b_exp_reg} + 10'd1;
+    end else if (shift_one) begin
+      round_normal = {magnitude_b[25:0], 1'b0};
+      round_exp    = {2'b00, stage_b_exp_reg} - 10'd1;
     end else begin
-      normal     = stage_b_magnitude_reg[26:0] << stage_b_leading_reg;
-      normal_exp = {2'b00, stage_b_exp_reg} - {5'd0, stage_b_leading_reg};
+      round_normal = magnitude_b[26:0];
+      round_exp    = {2'b00, stage_b_exp_reg};
     end
+  end
 
-    round_up = normal[2] && (normal[1] || normal[0] || normal[3]);
-    rounded = {1'b0, normal[26:3]} + {24'd0, round_up};
-    result_exp = rounded[24] ? normal_exp + 10'd1 : normal_exp;
+  wire        round_up = round_normal[2] && (round_normal[1] || round_normal[0] || round_normal[3]);
+  wire [24:0] rounded = {1'b0, round_normal[26:3]} + {24'd0, round_up};
+  wire [ 9:0] round_exp_up = round_exp + 10'd1;
 
+  // Judge both exponents while the rounding add runs
+  wire        round_tiny = rounded[24] ? (round_exp_up[9] || round_exp_up == 10'd0) :
+                                         (round_exp[9] || round_exp == 10'd0);
+  wire        round_huge = rounded[24] ? (!round_exp_up[9] && round_exp_up >= 10'd255) :
+                                         (!round_exp[9] && round_exp >= 10'd255);
+  wire [ 7:0] round_field = rounded[24] ? round_exp_up[7:0] : round_exp[7:0];
+  wire [22:0] round_frac = rounded[24] ? rounded[23:1] : rounded[22:0];
+
+  // Exact path: long shift, no rounding
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [26:0] exact_normal = magnitude_b[26:0] << stage_b_leading_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 9:0] exact_exp = {2'b00, stage_b_exp_reg} - {5'd0, stage_b_leading_reg};
+  wire        exact_tiny = exact_exp[9] || exact_exp == 10'd0;
+
+  reg  [31:0] result_next;
+  always @* begin
     if (stage_b_pass_reg) begin
       result_next = stage_b_value_reg;
     end else if (stage_b_nan_reg) begin
       result_next = CANONICAL_NAN;
     end else if (stage_b_inf_reg) begin
       result_next = {stage_b_sign_reg, 8'hFF, 23'd0};
-    end else if (stage_b_magnitude_reg == 28'd0) begin
+    end else if (magnitude_b == 28'd0) begin
       result_next = {stage_b_zero_sign_reg, 31'd0};
-    end else if (result_exp[9] || result_exp == 10'd0) begin
+    end else if (exact) begin
+      result_next = exact_tiny ? {stage_b_sign_reg, 31'd0} :
+                                 {stage_b_sign_reg, exact_exp[7:0], exact_normal[25:3]};
+    end else if (round_tiny) begin
       result_next = {stage_b_sign_reg, 31'd0};
-    end else if (result_exp >= 10'd255) begin
+    end else if (round_huge) begin
       result_next = {stage_b_sign_reg, 8'hFF, 23'd0};
     end else begin
-      result_next = {
-        stage_b_sign_reg, result_exp[7:0], rounded[24] ? rounded[23:1] : rounded[22:0]
-      };
+      result_next = {stage_b_sign_reg, round_field, round_frac};
     end
   end
 

@@ -39,18 +39,9 @@ def f32_patterns(rng, count):
     return values
 
 
-@cocotb.test()
-async def test_lane_random(dut):
-    """Products, sums, MAX and MIN of random and special operands, one per cycle."""
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    rng = np.random.default_rng(31)
-    count = 6000
-    features = bf16_patterns(rng, count)
-    multipliers = bf16_patterns(rng, count)
-    accumulators = f32_patterns(rng, count)
-    ops = [int(v) for v in rng.integers(0, 3, size=count)]
-    starts = [int(v) for v in rng.random(count) < 0.1]
-
+async def run_cases(dut, features, multipliers, accumulators, ops, starts):
+    """Drive one case per cycle and compare each sum with the binary32 model."""
+    count = len(features)
     expected = []
     for x, m, acc, op, start in zip(features, multipliers, accumulators, ops, starts):
         term = bf16_product(x, m)
@@ -91,3 +82,47 @@ async def test_lane_random(dut):
     dut._log.info("%d cases, %d mismatches", len(expected), mismatches)
     assert len(results) >= count
     assert mismatches == 0
+
+
+@cocotb.test()
+async def test_lane_random(dut):
+    """Products, sums, MAX and MIN of random and special operands, one per cycle."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    rng = np.random.default_rng(31)
+    count = 6000
+    features = bf16_patterns(rng, count)
+    multipliers = bf16_patterns(rng, count)
+    accumulators = f32_patterns(rng, count)
+    ops = [int(v) for v in rng.integers(0, 3, size=count)]
+    starts = [int(v) for v in rng.random(count) < 0.1]
+    await run_cases(dut, features, multipliers, accumulators, ops, starts)
+
+
+@cocotb.test()
+async def test_lane_cancellation(dut):
+    """Sums whose operands nearly cancel, at equal and adjacent exponents, and rounding ties."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    rng = np.random.default_rng(47)
+    count = 4000
+    features = bf16_patterns(rng, count)
+    multipliers = bf16_patterns(rng, count)
+    accumulators = []
+    for x, m in zip(features, multipliers):
+        term = bf16_product(x, m)
+        pick = rng.random()
+        if pick < 0.4:
+            # Opposite sign, same exponent, a few low bits apart
+            value = (term ^ 0x80000000) + int(rng.integers(-64, 65))
+        elif pick < 0.7:
+            # Opposite sign, one exponent apart
+            value = (term ^ 0x80000000) + (int(rng.choice([-1, 1])) << 23) + int(rng.integers(-(1 << 22), 1 << 22))
+        elif pick < 0.85:
+            # Same sign, low bits that tie when aligned
+            value = term + (int(rng.integers(1, 4)) << 23) + int(rng.integers(0, 8))
+        else:
+            # Exponents near the bottom of the range
+            value = (int(rng.integers(0, 2)) << 31) | (int(rng.integers(1, 4)) << 23) | int(rng.integers(0, 1 << 23))
+        accumulators.append(value & 0xFFFFFFFF)
+    ops = [OP_ADD] * count
+    starts = [0] * count
+    await run_cases(dut, features, multipliers, accumulators, ops, starts)
