@@ -135,12 +135,21 @@ module bw_agg_float (
                           ({1'b0, stage_a_greater_reg} - {1'b0, stage_a_lesser_reg}) :
                           ({1'b0, stage_a_greater_reg} + {1'b0, stage_a_lesser_reg});
 
+  // Anticipate the leading one of a difference from the operands, beside the subtraction.
+  // Digit i of greater minus lesser is +1, 0 or -1, and the leading one of the difference sits
+  // at the highest digit that is not 0 and is not followed by -1, or one place below it. Stage C
+  // makes that last shift. The count matters only for a cancelling subtraction, where the
+  // greater operand is the larger one.
+  wire [26:0] digit_differs = stage_a_greater_reg ^ stage_a_lesser_reg;
+  wire [26:0] digit_borrows = ~stage_a_greater_reg & stage_a_lesser_reg;
+  wire [26:0] leading_marks = digit_differs & ~{digit_borrows[25:0], 1'b0};
+
   reg [4:0] leading;
   integer zero_index;
   always @* begin
     leading = 5'd27;
     for (zero_index = 0; zero_index < 27; zero_index = zero_index + 1) begin
-      if (magnitude[zero_index]) begin
+      if (leading_marks[zero_index]) begin
         leading = 5'd26 - zero_index[4:0];
       end
     end
@@ -194,12 +203,17 @@ module bw_agg_float (
   wire [ 7:0] round_field = rounded[24] ? round_exp_up[7:0] : round_exp[7:0];
   wire [22:0] round_frac = rounded[24] ? rounded[23:1] : rounded[22:0];
 
-  // Exact path: long shift, no rounding
+  // Exact path: long shift by the anticipated count, one place more if it fell short, no rounding
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [26:0] exact_normal = magnitude_b[26:0] << stage_b_leading_reg;
+  wire [26:0] exact_shifted = magnitude_b[26:0] << stage_b_leading_reg;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire        exact_short = !exact_shifted[26];
+  wire [22:0] exact_frac = exact_short ? exact_shifted[24:2] : exact_shifted[25:3];
   wire [ 9:0] exact_exp = {2'b00, stage_b_exp_reg} - {5'd0, stage_b_leading_reg};
-  wire        exact_tiny = exact_exp[9] || exact_exp == 10'd0;
+  wire [ 9:0] exact_exp_down = exact_exp - 10'd1;
+  wire        exact_tiny = exact_short ? (exact_exp_down[9] || exact_exp_down == 10'd0) :
+                                         (exact_exp[9] || exact_exp == 10'd0);
+  wire [ 7:0] exact_field = exact_short ? exact_exp_down[7:0] : exact_exp[7:0];
 
   reg  [31:0] result_next;
   always @* begin
@@ -213,7 +227,7 @@ module bw_agg_float (
       result_next = {stage_b_zero_sign_reg, 31'd0};
     end else if (exact) begin
       result_next = exact_tiny ? {stage_b_sign_reg, 31'd0} :
-                                 {stage_b_sign_reg, exact_exp[7:0], exact_normal[25:3]};
+                                 {stage_b_sign_reg, exact_field, exact_frac};
     end else if (round_tiny) begin
       result_next = {stage_b_sign_reg, 31'd0};
     end else if (round_huge) begin
