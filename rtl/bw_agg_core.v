@@ -58,6 +58,7 @@ module bw_agg_core #(
   reg carry_upper_reg;
   reg [LANES*32-1:0] written_reg;
   reg [LANES*32-1:0] acc_in;
+  reg [HALF_W-1:0] float_acc_in;
 
   wire [LANES*32-1:0] acc_rdata;
   wire [LANES*32-1:0] partial_rdata;
@@ -65,10 +66,6 @@ module bw_agg_core #(
   wire [HALF_W-1:0] carry_upper_rdata;
   wire [LANES*32-1:0] integer_sum;
   wire [HALF_W-1:0] float_sum;
-
-  // A BF16 chunk fills the low half of a word, so the carry halves are written apart
-  wire [LANES*32-1:0] carry_rdata = !float_mode ? {carry_upper_rdata, carry_lower_rdata} :
-                                    {{HALF_W{1'b0}}, carry_upper_reg ? carry_upper_rdata : carry_lower_rdata};
 
   assign sum = float_mode ? {{HALF_W{1'b0}}, float_sum} : integer_sum;
 
@@ -127,14 +124,25 @@ module bw_agg_core #(
       .wdata(float_mode ? sum[HALF_W-1:0] : sum[LANES*32-1:HALF_W])
   );
 
-  // Select the running value
+  // Select the running value of each lane kind
+  // The mode select stays out of these paths, because the mode register would otherwise reach
+  // every lane input in the stage that adds. A BF16 chunk fills the low half of a carry word,
+  // so the carry halves are written apart.
   always @* begin
     case (source)
       SOURCE_PARTIAL: acc_in = partial_rdata;
-      SOURCE_CARRY:   acc_in = carry_rdata;
-      SOURCE_RESULT:  acc_in = sum;
+      SOURCE_CARRY:   acc_in = {carry_upper_rdata, carry_lower_rdata};
+      SOURCE_RESULT:  acc_in = integer_sum;
       SOURCE_WRITTEN: acc_in = written_reg;
       default:        acc_in = acc_rdata;
+    endcase
+
+    case (source)
+      SOURCE_PARTIAL: float_acc_in = partial_rdata[HALF_W-1:0];
+      SOURCE_CARRY:   float_acc_in = carry_upper_reg ? carry_upper_rdata : carry_lower_rdata;
+      SOURCE_RESULT:  float_acc_in = float_sum;
+      SOURCE_WRITTEN: float_acc_in = written_reg[HALF_W-1:0];
+      default:        float_acc_in = acc_rdata[HALF_W-1:0];
     endcase
   end
 
@@ -170,7 +178,7 @@ module bw_agg_core #(
           .advance   (advance),
           .feature   (feature_reg[lane*16+:16]),
           .multiplier(multiplier),
-          .acc_in    (acc_in[lane*32+:32]),
+          .acc_in    (float_acc_in[lane*32+:32]),
           .start     (source == SOURCE_START),
           .op        (op),
           .sum       (float_sum[lane*32+:32])

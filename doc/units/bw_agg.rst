@@ -57,13 +57,17 @@ An item is accepted from the head of the queue in cycle 0 and passes registered 
      - order the operands, align with sticky bit, compare for MAX and MIN
    * - 3
      - write the accumulator and carry words, offer the row write
-     - add or subtract, count leading zeros
+     - add or subtract, anticipate the leading one from the operands
    * - 4
      -
      - normalize, round to nearest even, flush tiny results, infinities and NaN
    * - 5
      -
      - write the accumulator and carry words, offer the row write
+
+Stages 3 and 4 of the BF16 adder are arranged for the 425 MHz clock. Stage 3 finds the leading one of a difference from the two operands, beside the subtraction, and may place it one bit too high. Stage 4 has two paths. A sum, or a difference that cancels at most one bit, is shifted by at most one place and rounded. A difference that cancels two or more bits comes from operands at most one exponent apart and is exact, so it takes the long shift by the anticipated count, one more place where that count fell short, and no rounding. The results are the same as with a shift and a rounding in series.
+
+The mode register does not select the running value of a lane. INT8 and BF16 lanes each take their own running-value select, so the mode reaches only the written words and the row write.
 
 The term of each edge follows the interface specification. Every BF16 term is a product, so SUM real edges, MEAN, MAX and MIN multiply by 1.0 (0x3F80), which also flushes and canonicalizes the input.
 
@@ -297,3 +301,5 @@ The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top `
      - eight layers of random format, reduction, row length (1 to 1,024), window height, work-unit cap, hubs, gaps and stalls; the seed is the plusarg ``agg_seed`` (31 by default)
    * - ``test_lane_random`` (``agg_float``)
      - 6,000 random and special products, sums, MAX and MIN through one BF16 lane
+   * - ``test_lane_cancellation`` (``agg_float``)
+     - 4,000 sums whose operands nearly cancel at equal and adjacent exponents, ties and tiny results, through one BF16 lane
