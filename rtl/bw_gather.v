@@ -154,10 +154,16 @@ module bw_gather (
   wire [11:0]          r1_bytes  = r1_info_reg[`BW_D_FMT] ? {r1_info_reg[`BW_D_FLEN_IN], 1'b0} :
                                                             {1'b0, r1_info_reg[`BW_D_FLEN_IN]};
   // Offsets wrap at 32 bits, and beat numbers drop the byte bits
+  // Only the product is formed here and the base is added in the decision stage, because the
+  // product and the sum together miss the clock. The beat count needs only the low six bits.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [35:0]          r1_product = r1_row_reg * r1_bytes;
+  wire [31:0]          r1_x_in    = r1_info_reg[`BW_D_X_IN];
+  wire [11:0]          r1_low     = r1_row_reg[5:0] * r1_bytes[5:0];
+  wire [5:0]           r1_offset  = r1_x_in[5:0] + r1_low[5:0];
+  wire [12:0]          r1_reach   = {7'd0, r1_offset} + {1'b0, r1_bytes} - 13'd1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [31:0]          r1_start   = r1_info_reg[`BW_D_X_IN] + r1_product[31:0];
+  wire [5:0]           r1_beats   = r1_reach[11:6] + 6'd1;
 
   // Row stage, decision register
   reg                  r2_valid_reg;
@@ -166,10 +172,9 @@ module bw_gather (
   reg [`BW_CTX_W-1:0]  r2_ctx_reg;
   reg                  r2_half_reg;
   reg [11:0]           r2_slot_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [31:0]           r2_start_reg;
-  reg [31:0]           r2_end_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg [31:0]           r2_product_reg;
+  reg [31:0]           r2_base_reg;
+  reg [5:0]            r2_beats_reg;
   reg                  r2_forward_reg;
   reg [TAG_RAM_W-1:0]  r2_forward_data_reg;
 
@@ -229,11 +234,12 @@ module bw_gather (
   );
 
   // Fetch jobs
-  wire [25:0] r2_first_beat = r2_start_reg[31:6];
-  wire [25:0] r2_last_beat  = r2_end_reg[31:6];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [25:0] r2_beat_span  = r2_last_beat - r2_first_beat;
-  wire [5:0]  r2_beats      = r2_beat_span[5:0] + 6'd1;
+  wire [31:0] r2_start      = r2_base_reg + r2_product_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [25:0] r2_first_beat = r2_start[31:6];
+  wire [5:0]  r2_beats      = r2_beats_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [17:0] r2_base_full  = r2_slot_reg * geometry_stride_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [12:0] r2_base       = r2_base_full[12:0];
@@ -508,8 +514,9 @@ module bw_gather (
         r2_ctx_reg      <= r1_ctx;
         r2_half_reg     <= r1_info_reg[`BW_WUI_HALF];
         r2_slot_reg     <= r1_slot;
-        r2_start_reg    <= r1_start;
-        r2_end_reg      <= r1_start + {20'd0, r1_bytes} - 32'd1;
+        r2_product_reg  <= r1_product[31:0];
+        r2_base_reg     <= r1_x_in;
+        r2_beats_reg    <= r1_beats;
         r2_forward_reg      <= tag_we && (r2_slot_reg == r1_slot);
         r2_forward_data_reg <= tag_wdata;
       end else if (r2_done) begin
