@@ -141,7 +141,7 @@ module bw_agg_float (
   // makes that last shift. The count matters only for a cancelling subtraction, where the
   // greater operand is the larger one.
   wire [26:0] digit_differs = stage_a_greater_reg ^ stage_a_lesser_reg;
-  wire [26:0] digit_borrows = ~stage_a_greater_reg & stage_a_lesser_reg;
+  wire [25:0] digit_borrows = ~stage_a_greater_reg[25:0] & stage_a_lesser_reg[25:0];
   wire [26:0] leading_marks = digit_differs & ~{digit_borrows[25:0], 1'b0};
 
   reg [4:0] leading;
