@@ -142,6 +142,7 @@ module bw_gather (
   reg [23:0]          r1_row_reg;
   reg                 r1_last_reg;
   reg [`BW_WUI_W-1:0] r1_info_reg;
+  reg [11:0]          r1_bytes_reg;
 
   wire [`BW_CTX_W-1:0] r1_ctx    = r1_info_reg[`BW_WUI_CTX];
   wire                 r1_killed = ctx_kill[r1_ctx];
@@ -151,8 +152,7 @@ module bw_gather (
   // meet in a slot only when their windows are misaligned
   wire [11:0]          half_offset = r1_info_reg[`BW_WUI_HALF] ? {1'b0, geometry_mask_reg[11:1]} + 12'd1 : 12'd0;
   wire [11:0]          r1_slot   = (r1_row_reg[11:0] + half_offset) & geometry_mask_reg;
-  wire [11:0]          r1_bytes  = r1_info_reg[`BW_D_FMT] ? {r1_info_reg[`BW_D_FLEN_IN], 1'b0} :
-                                                            {1'b0, r1_info_reg[`BW_D_FLEN_IN]};
+  wire [11:0]          r1_bytes  = r1_bytes_reg;
   // Offsets wrap at 32 bits, and beat numbers drop the byte bits
   // Only the product is formed here and the base is added in the decision stage, because the
   // product and the sum together miss the clock. The beat count needs only the low six bits.
@@ -504,6 +504,8 @@ module bw_gather (
         r1_row_reg   <= s_row_index;
         r1_last_reg  <= s_row_win_last;
         r1_info_reg  <= s_row_info;
+        r1_bytes_reg <= s_row_info[`BW_D_FMT] ? {s_row_info[`BW_D_FLEN_IN], 1'b0} :
+                                                {1'b0, s_row_info[`BW_D_FLEN_IN]};
       end else if (r1_move) begin
         r1_valid_reg <= 1'b0;
       end
