@@ -192,7 +192,7 @@ module bw_agg (
   reg s2_half_reg;
   reg [`BW_VOFF_W-1:0] s2_dst_reg;
   reg [2:0] s2_chunk_reg;
-  reg [2:0] s2_source_reg;
+  reg [5:0] s2_select_reg;
   reg [1:0] s2_op_reg;
   reg s2_write_reg;
   reg s2_final_reg;
@@ -559,6 +559,16 @@ module bw_agg (
     endcase
   end
 
+  // Hand the source to the cores one-hot, because each select bit reaches every lane
+  wire [5:0] s1_select = {
+    s1_source == SOURCE_ACC,
+    s1_source == SOURCE_WRITTEN,
+    s1_source == SOURCE_RESULT,
+    s1_source == SOURCE_CARRY,
+    s1_source == SOURCE_PARTIAL,
+    s1_source == SOURCE_START
+  };
+
   wire partial_read = advance && s1_valid_reg && (s1_kind_reg == KIND_PARTIAL);
 
   // Carry halves written by a BF16 chunk
@@ -614,7 +624,7 @@ module bw_agg (
           .carry_re(advance && s1_valid_reg && (s1_kind_reg == KIND_CARRY)),
           .carry_raddr({s1_ctx_reg, float_mode_reg ? s1_chunk_reg[2:1] : s1_chunk_reg[1:0]}),
           .carry_rupper(s1_chunk_reg[0]),
-          .source(s2_source_reg),
+          .select(s2_select_reg),
           .op(s2_op_reg),
           .acc_we(advance && write_valid),
           .acc_waddr(write_chunk),
@@ -845,7 +855,7 @@ module bw_agg (
       s2_half_reg        <= s1_half_reg;
       s2_dst_reg         <= s1_dst_reg;
       s2_chunk_reg       <= s1_chunk_reg;
-      s2_source_reg      <= s1_source;
+      s2_select_reg      <= s1_select;
       s2_op_reg          <= s1_op_reg;
       s2_write_reg       <= s1_write_reg;
       s2_final_reg       <= s1_final_reg;

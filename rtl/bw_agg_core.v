@@ -28,7 +28,7 @@ module bw_agg_core #(
     input wire       carry_rupper,
 
     // Stage 2 operand select
-    input wire [2:0] source,
+    input wire [5:0] select,
     input wire [1:0] op,
 
     // Writes of the write-stage results
@@ -45,11 +45,13 @@ module bw_agg_core #(
     output wire [LANES*32-1:0] sum
 );
 
-  localparam [2:0] SOURCE_START = 3'd0;
-  localparam [2:0] SOURCE_PARTIAL = 3'd1;
-  localparam [2:0] SOURCE_CARRY = 3'd2;
-  localparam [2:0] SOURCE_RESULT = 3'd3;
-  localparam [2:0] SOURCE_WRITTEN = 3'd4;
+  // One-hot source select
+  localparam START = 0;
+  localparam PARTIAL = 1;
+  localparam CARRY = 2;
+  localparam RESULT = 3;
+  localparam WRITTEN = 4;
+  localparam ACC = 5;
 
   localparam FLOATS = LANES / 2;
   localparam HALF_W = LANES * 16;
@@ -129,21 +131,17 @@ module bw_agg_core #(
   // every lane input in the stage that adds. A BF16 chunk fills the low half of a carry word,
   // so the carry halves are written apart.
   always @* begin
-    case (source)
-      SOURCE_PARTIAL: acc_in = partial_rdata;
-      SOURCE_CARRY:   acc_in = {carry_upper_rdata, carry_lower_rdata};
-      SOURCE_RESULT:  acc_in = integer_sum;
-      SOURCE_WRITTEN: acc_in = written_reg;
-      default:        acc_in = acc_rdata;
-    endcase
+    acc_in = ({(LANES * 32) {select[PARTIAL]}} & partial_rdata) |
+             ({(LANES * 32) {select[CARRY]}} & {carry_upper_rdata, carry_lower_rdata}) |
+             ({(LANES * 32) {select[RESULT]}} & integer_sum) |
+             ({(LANES * 32) {select[WRITTEN]}} & written_reg) |
+             ({(LANES * 32) {select[ACC]}} & acc_rdata);
 
-    case (source)
-      SOURCE_PARTIAL: float_acc_in = partial_rdata[HALF_W-1:0];
-      SOURCE_CARRY:   float_acc_in = carry_upper_reg ? carry_upper_rdata : carry_lower_rdata;
-      SOURCE_RESULT:  float_acc_in = float_sum;
-      SOURCE_WRITTEN: float_acc_in = written_reg[HALF_W-1:0];
-      default:        float_acc_in = acc_rdata[HALF_W-1:0];
-    endcase
+    float_acc_in = ({HALF_W{select[PARTIAL]}} & partial_rdata[HALF_W-1:0]) |
+                   ({HALF_W{select[CARRY]}} & (carry_upper_reg ? carry_upper_rdata : carry_lower_rdata)) |
+                   ({HALF_W{select[RESULT]}} & float_sum) |
+                   ({HALF_W{select[WRITTEN]}} & written_reg[HALF_W-1:0]) |
+                   ({HALF_W{select[ACC]}} & acc_rdata[HALF_W-1:0]);
   end
 
   always @(posedge clk) begin
@@ -166,7 +164,7 @@ module bw_agg_core #(
           .advance   (advance),
           .operand   (operand[lane*`BW_FOLD_W+:`BW_FOLD_W]),
           .acc_in    (acc_in[lane*32+:32]),
-          .start     (source == SOURCE_START),
+          .start     (select[START]),
           .op        (op),
           .sum       (integer_sum[lane*32+:32])
       );
@@ -179,7 +177,7 @@ module bw_agg_core #(
           .feature   (feature_reg[lane*16+:16]),
           .multiplier(multiplier),
           .acc_in    (float_acc_in[lane*32+:32]),
-          .start     (source == SOURCE_START),
+          .start     (select[START]),
           .op        (op),
           .sum       (float_sum[lane*32+:32])
       );
