@@ -246,10 +246,10 @@ The unit holds about 280,000 flip-flops. This is the earlier figure of about 181
 Not built
 ---------
 
-* Beats of several destinations. A beat holds terms of one destination run only, so runs of one or two terms (sparse work units, windows that cut a column into short runs) use a quarter or half of the INT8 lanes.
+* Beats of several destinations. A beat holds terms of one destination run only, so runs of one or two terms (sparse work units, windows that cut a column into short runs) use a quarter or half of the INT8 lanes. The 256 lanes hold 256 accumulators, so a beat could serve four destinations only with rows of 64 elements or fewer, and two with rows of 128. Each destination that ends in a beat also needs its own row write, and ``bw_pipe`` takes one row write and answers one partial read per cycle, so such beats would stall the write stage unless ``bw_pipe`` took several rows per cycle.
 * Destination interleaving in BF16. Every BF16 destination with a row of one chunk runs at a third of the rate, because its adder needs three cycles, and a row of two chunks at two thirds.
 * Two elements per lane on rows longer than 256 INT8 elements. Such rows still take one 256-element chunk per cycle.
-* Timing has not been measured by a make target. Before the fold was added, the unit was synthesized by hand at the ASAP7 slow corner, outside the make targets, and met the 425 MHz clock. The fold and the new lane have not been synthesized. Each fold stage has one add or compare in depth, and stage 2 of the lane adds the running value to ``s`` and compares it with ``l - s`` and ``h - s`` in parallel, behind the running-value select and the start mux.
+* Timing of the unit alone is not measured by a make target. The full-size synthesis (``make synth``) found the two failing paths of this unit that the known issues list, and both were restructured as described above without adding a stage. A synthesis of ``bw_agg`` alone, run by hand with the top's port budgets, still misses the clock on three groups: the running-value select into the compare and alignment of the BF16 adder's first stage, the rounding stage of the BF16 adder, and fold 1 to fold 2 of the INT8 fold. The known issues give the figures.
 
 Verification
 ------------
