@@ -76,9 +76,12 @@ module bw_agg_float (
 
   wire           a_greater = a[30:0] >= b[30:0];
   wire    [31:0] greater = a_greater ? a : b;
-  wire    [30:0] lesser = a_greater ? b[30:0] : a[30:0];
+  wire    [22:0] lesser = a_greater ? b[22:0] : a[22:0];
   wire           lesser_zero = a_greater ? b_zero : a_zero;
-  wire    [ 7:0] exp_diff = greater[30:23] - lesser[30:23];
+  // Form both exponent differences beside the compare, so only a select follows it
+  wire    [ 7:0] exp_a_over_b = a[30:23] - b[30:23];
+  wire    [ 7:0] exp_b_over_a = b[30:23] - a[30:23];
+  wire    [ 7:0] exp_diff = a_greater ? exp_a_over_b : exp_b_over_a;
 
   wire    [26:0] greater_sig = (a_greater ? a_zero : b_zero) ? 27'd0 : {1'b1, greater[22:0], 3'd0};
   wire    [26:0] lesser_sig = lesser_zero ? 27'd0 : {1'b1, lesser[22:0], 3'd0};
