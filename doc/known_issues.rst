@@ -69,12 +69,12 @@ Failing paths at 425 MHz
      - -217
      - 2,543
      - ``g_float[].u_float.stage_b_leading_reg`` to ``sum_reg``: the normalizing shift and the rounding of the FP32 adder share its last stage.
-     - Move the normalizing shift into the second stage with a leading-zero anticipator, so the last stage only rounds.
+     - Changed, full-size figure not re-measured yet. The second stage anticipates the leading one from the operands beside the subtraction. The last stage rounds only sums and differences that cancel at most one bit, after a shift of at most one place, and sends a larger cancellation, which is exact, through the long shift without rounding. In a synthesis of bw_agg alone at the slow corner with the top's port budgets, run by hand outside the make targets, this path went from -128 to -43 ps and the second stage from -104 to -10 ps, so both still miss there.
    * - bw_agg
      - -173
      - 3,858
      - ``float_mode_reg`` to every INT8 lane ``sum_reg``: one register selects the mode of 256 lanes.
-     - Give each core its own copy of the mode register.
+     - Changed, full-size figure not re-measured yet. The INT8 and BF16 lanes each have their own running-value select, and the select reaches the cores one-hot, so the mode register reaches only the written words and the row write. No copy per core was made, because synthesis merges equal registers. In the synthesis of bw_agg alone this path went from -22 to +708 ps, but the select now reaches the first stage of the BF16 adder at -209 ps (see the weaknesses).
    * - bw_post
      - -189
      - 125
@@ -114,7 +114,7 @@ Failing paths at 425 MHz
      - -64
      - 2
      - ``r1_info_reg`` to ``r2_start_reg``: the row times the row length, plus the feature base, in one cycle.
-     - Compute the product one stage earlier.
+     - Changed, full-size figure not re-measured yet. The first row register forms only the product, from a row length in bytes that is registered with the row, and the second adds ``x_in``. The beat count comes from the low six bits, beside the product. In a synthesis of bw_gather alone, run by hand with port delays of 5% of the period, the path went from -320 to -132 ps, so it still misses there. The top's port budgets could not be used, because with them the unit's own port paths miss by about 500 ps and synthesis then relaxes every path. Splitting the product into two halves that the second stage adds would shorten it further.
    * - bw_mpu
      - -37
      - 47
@@ -146,7 +146,7 @@ Features not built
    * - More than one distinct row per cycle on the row streams of bw_edge and bw_gather
      - Not built (first limit of the utilization target above).
    * - Gather beats of several destinations, or of edges from two transfers
-     - Not built, so short runs and bank conflicts leave INT8 lanes idle.
+     - Not built, so short runs and bank conflicts leave INT8 lanes idle. Several destinations per beat would need a row write for each destination that ends in the beat, while bw_pipe takes one row write per cycle, and the 256 lanes hold four destinations only for rows of 64 elements or fewer.
    * - INT8 rows over 256 elements at 512 elements per cycle
      - Not built. Longer INT8 rows take one 256-element chunk per cycle.
    * - Layout of the whole block
@@ -157,6 +157,7 @@ Weaknesses
 
 * ``make synth`` counts 632,755 flip-flops in the block before the merge, 180,785 of them in bw_agg and 277,677 in bw_comb. In bw_agg, 98,304 are the row arrays ``u_acc`` (16 copies of 8 by 512 bits) and ``u_partial`` (16 copies of 4 by 512 bits), which stay in flip-flops because each is under the 4,096-bit threshold of the RAM wrapper and as register-file macros they would take about 70,400 um2 against about 28,700 um2 of flip-flops. The fold added about 99,000 more flip-flops (a count of register declarations, not a synthesis report). In bw_comb, 131,072 are the accumulators and results of the processing elements.
 * The INT8 fold of bw_agg, the four-lane pick of bw_edge, the gather edge stage, the BF16 path of bw_comb and the regions of bw_post have not been synthesized, so their timing at 425 MHz is unmeasured.
+* A synthesis of bw_agg alone at the slow corner with the top's port budgets, run by hand outside the make targets on the final RTL of the changes to the failing paths above, misses the clock on three groups: the running-value select (``s2_select_reg``) into the compare, exponent difference and alignment of the first BF16 adder stage at -209 ps on 286 endpoints, which met before the lanes got their own selects, fold 1 to fold 2 of the INT8 fold (``u_fold.term_reg`` to ``pair_reg``) at -83 ps on 284 endpoints, which was -96 ps before the changes, and the two BF16 adder stages given in the table above. The worst slack of these runs moved by up to 40 ps between runs of similar RTL, and synthesis's own estimate of the miss (152 ps before the changes, 22 ps after) does not agree with its path report. A synthesis of bw_gather alone showed several thousand failing endpoints that the full-size run did not report, at slacks that changed from run to run, so unit runs of bw_gather are not a guide for that unit.
 * bw_comb keeps the BF16 cluster array, 32 BF16 input lanes and 16-bit activation banks beside the INT8 path instead of sharing it.
 * A chained interval waits for the hidden-row report without a time limit, and only a kill of its owner ends the wait. While it waits with the other half also held, no new interval can be aggregated.
 * bw_pipe relies on bw_post to write every granule of ``pad16(hidden)`` of each hidden row. A granule that is never written shows the half's earlier contents.
