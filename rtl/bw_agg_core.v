@@ -28,7 +28,7 @@ module bw_agg_core #(
     input wire       carry_rupper,
 
     // Stage 2 operand select
-    input wire [2:0] source,
+    input wire [5:0] select,
     input wire [1:0] op,
 
     // Writes of the write-stage results
@@ -45,11 +45,13 @@ module bw_agg_core #(
     output wire [LANES*32-1:0] sum
 );
 
-  localparam [2:0] SOURCE_START = 3'd0;
-  localparam [2:0] SOURCE_PARTIAL = 3'd1;
-  localparam [2:0] SOURCE_CARRY = 3'd2;
-  localparam [2:0] SOURCE_RESULT = 3'd3;
-  localparam [2:0] SOURCE_WRITTEN = 3'd4;
+  // One-hot source select
+  localparam START = 0;
+  localparam PARTIAL = 1;
+  localparam CARRY = 2;
+  localparam RESULT = 3;
+  localparam WRITTEN = 4;
+  localparam ACC = 5;
 
   localparam FLOATS = LANES / 2;
   localparam HALF_W = LANES * 16;
@@ -58,6 +60,7 @@ module bw_agg_core #(
   reg carry_upper_reg;
   reg [LANES*32-1:0] written_reg;
   reg [LANES*32-1:0] acc_in;
+  reg [HALF_W-1:0] float_acc_in;
 
   wire [LANES*32-1:0] acc_rdata;
   wire [LANES*32-1:0] partial_rdata;
@@ -65,10 +68,6 @@ module bw_agg_core #(
   wire [HALF_W-1:0] carry_upper_rdata;
   wire [LANES*32-1:0] integer_sum;
   wire [HALF_W-1:0] float_sum;
-
-  // A BF16 chunk fills the low half of a word, so the carry halves are written apart
-  wire [LANES*32-1:0] carry_rdata = !float_mode ? {carry_upper_rdata, carry_lower_rdata} :
-                                    {{HALF_W{1'b0}}, carry_upper_reg ? carry_upper_rdata : carry_lower_rdata};
 
   assign sum = float_mode ? {{HALF_W{1'b0}}, float_sum} : integer_sum;
 
@@ -127,15 +126,22 @@ module bw_agg_core #(
       .wdata(float_mode ? sum[HALF_W-1:0] : sum[LANES*32-1:HALF_W])
   );
 
-  // Select the running value
+  // Select the running value of each lane kind
+  // The mode select stays out of these paths, because the mode register would otherwise reach
+  // every lane input in the stage that adds. A BF16 chunk fills the low half of a carry word,
+  // so the carry halves are written apart.
   always @* begin
-    case (source)
-      SOURCE_PARTIAL: acc_in = partial_rdata;
-      SOURCE_CARRY:   acc_in = carry_rdata;
-      SOURCE_RESULT:  acc_in = sum;
-      SOURCE_WRITTEN: acc_in = written_reg;
-      default:        acc_in = acc_rdata;
-    endcase
+    acc_in = ({(LANES * 32) {select[PARTIAL]}} & partial_rdata) |
+             ({(LANES * 32) {select[CARRY]}} & {carry_upper_rdata, carry_lower_rdata}) |
+             ({(LANES * 32) {select[RESULT]}} & integer_sum) |
+             ({(LANES * 32) {select[WRITTEN]}} & written_reg) |
+             ({(LANES * 32) {select[ACC]}} & acc_rdata);
+
+    float_acc_in = ({HALF_W{select[PARTIAL]}} & partial_rdata[HALF_W-1:0]) |
+                   ({HALF_W{select[CARRY]}} & (carry_upper_reg ? carry_upper_rdata : carry_lower_rdata)) |
+                   ({HALF_W{select[RESULT]}} & float_sum) |
+                   ({HALF_W{select[WRITTEN]}} & written_reg[HALF_W-1:0]) |
+                   ({HALF_W{select[ACC]}} & acc_rdata[HALF_W-1:0]);
   end
 
   always @(posedge clk) begin
@@ -158,7 +164,7 @@ module bw_agg_core #(
           .advance   (advance),
           .operand   (operand[lane*`BW_FOLD_W+:`BW_FOLD_W]),
           .acc_in    (acc_in[lane*32+:32]),
-          .start     (source == SOURCE_START),
+          .start     (select[START]),
           .op        (op),
           .sum       (integer_sum[lane*32+:32])
       );
@@ -170,8 +176,8 @@ module bw_agg_core #(
           .advance   (advance),
           .feature   (feature_reg[lane*16+:16]),
           .multiplier(multiplier),
-          .acc_in    (acc_in[lane*32+:32]),
-          .start     (source == SOURCE_START),
+          .acc_in    (float_acc_in[lane*32+:32]),
+          .start     (select[START]),
           .op        (op),
           .sum       (float_sum[lane*32+:32])
       );

@@ -76,9 +76,12 @@ module bw_agg_float (
 
   wire           a_greater = a[30:0] >= b[30:0];
   wire    [31:0] greater = a_greater ? a : b;
-  wire    [30:0] lesser = a_greater ? b[30:0] : a[30:0];
+  wire    [22:0] lesser = a_greater ? b[22:0] : a[22:0];
   wire           lesser_zero = a_greater ? b_zero : a_zero;
-  wire    [ 7:0] exp_diff = greater[30:23] - lesser[30:23];
+  // Form both exponent differences beside the compare, so only a select follows it
+  wire    [ 7:0] exp_a_over_b = a[30:23] - b[30:23];
+  wire    [ 7:0] exp_b_over_a = b[30:23] - a[30:23];
+  wire    [ 7:0] exp_diff = a_greater ? exp_a_over_b : exp_b_over_a;
 
   wire    [26:0] greater_sig = (a_greater ? a_zero : b_zero) ? 27'd0 : {1'b1, greater[22:0], 3'd0};
   wire    [26:0] lesser_sig = lesser_zero ? 27'd0 : {1'b1, lesser[22:0], 3'd0};
@@ -135,12 +138,21 @@ module bw_agg_float (
                           ({1'b0, stage_a_greater_reg} - {1'b0, stage_a_lesser_reg}) :
                           ({1'b0, stage_a_greater_reg} + {1'b0, stage_a_lesser_reg});
 
+  // Anticipate the leading one of a difference from the operands, beside the subtraction.
+  // Digit i of greater minus lesser is +1, 0 or -1, and the leading one of the difference sits
+  // at the highest digit that is not 0 and is not followed by -1, or one place below it. Stage C
+  // makes that last shift. The count matters only for a cancelling subtraction, where the
+  // greater operand is the larger one.
+  wire [26:0] digit_differs = stage_a_greater_reg ^ stage_a_lesser_reg;
+  wire [25:0] digit_borrows = ~stage_a_greater_reg[25:0] & stage_a_lesser_reg[25:0];
+  wire [26:0] leading_marks = digit_differs & ~{digit_borrows[25:0], 1'b0};
+
   reg [4:0] leading;
   integer zero_index;
   always @* begin
     leading = 5'd27;
     for (zero_index = 0; zero_index < 27; zero_index = zero_index + 1) begin
-      if (magnitude[zero_index]) begin
+      if (leading_marks[zero_index]) begin
         leading = 5'd26 - zero_index[4:0];
       end
     end
@@ -157,43 +169,74 @@ module bw_agg_float (
   reg [ 4:0] stage_b_leading_reg;
 
   // Add stage C: normalize, round to nearest even, flush tiny results
-  // The sticky bit sits in bit 0 of the aligned operand, which keeps rounding exact for subtraction
-  reg [26:0] normal;
-  reg [ 9:0] normal_exp;
-  reg [24:0] rounded;
-  reg [ 9:0] result_exp;
-  reg [31:0] result_next;
-  reg        round_up;
+  // A result with two or more leading zeros comes from a subtraction of operands at most one
+  // exponent apart, which is exact, so its long normalizing shift is kept apart from the
+  // rounding add to shorten the stage. The sticky bit sits in bit 0 of the aligned operand,
+  // which keeps rounding exact for subtraction.
+  wire [27:0] magnitude_b = stage_b_magnitude_reg;
+  wire        carry_out = magnitude_b[27];
+  wire        shift_one = !magnitude_b[27] && !magnitude_b[26] && magnitude_b[25];
+  wire        exact = !magnitude_b[27] && !magnitude_b[26] && !magnitude_b[25];
 
+  // Round path: carry out, or one place of cancellation
+  reg  [26:0] round_normal;
+  reg  [ 9:0] round_exp;
   always @* begin
-    if (stage_b_magnitude_reg[27]) begin
-      normal = {stage_b_magnitude_reg[27:2], stage_b_magnitude_reg[1] | stage_b_magnitude_reg[0]};
-      normal_exp = {2'b00, stage_b_exp_reg} + 10'd1;
+    if (carry_out) begin
+      round_normal = {magnitude_b[27:2], magnitude_b[1] | magnitude_b[0]};
+      round_exp    = {2'b00, stage_b_exp_reg} + 10'd1;
+    end else if (shift_one) begin
+      round_normal = {magnitude_b[25:0], 1'b0};
+      round_exp    = {2'b00, stage_b_exp_reg} - 10'd1;
     end else begin
-      normal     = stage_b_magnitude_reg[26:0] << stage_b_leading_reg;
-      normal_exp = {2'b00, stage_b_exp_reg} - {5'd0, stage_b_leading_reg};
+      round_normal = magnitude_b[26:0];
+      round_exp    = {2'b00, stage_b_exp_reg};
     end
+  end
 
-    round_up = normal[2] && (normal[1] || normal[0] || normal[3]);
-    rounded = {1'b0, normal[26:3]} + {24'd0, round_up};
-    result_exp = rounded[24] ? normal_exp + 10'd1 : normal_exp;
+  wire        round_up = round_normal[2] && (round_normal[1] || round_normal[0] || round_normal[3]);
+  wire [24:0] rounded = {1'b0, round_normal[26:3]} + {24'd0, round_up};
+  wire [ 9:0] round_exp_up = round_exp + 10'd1;
 
+  // Judge both exponents while the rounding add runs
+  wire        round_tiny = rounded[24] ? (round_exp_up[9] || round_exp_up == 10'd0) :
+                                         (round_exp[9] || round_exp == 10'd0);
+  wire        round_huge = rounded[24] ? (!round_exp_up[9] && round_exp_up >= 10'd255) :
+                                         (!round_exp[9] && round_exp >= 10'd255);
+  wire [ 7:0] round_field = rounded[24] ? round_exp_up[7:0] : round_exp[7:0];
+  wire [22:0] round_frac = rounded[24] ? rounded[23:1] : rounded[22:0];
+
+  // Exact path: long shift by the anticipated count, one place more if it fell short, no rounding
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [26:0] exact_shifted = magnitude_b[26:0] << stage_b_leading_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        exact_short = !exact_shifted[26];
+  wire [22:0] exact_frac = exact_short ? exact_shifted[24:2] : exact_shifted[25:3];
+  wire [ 9:0] exact_exp = {2'b00, stage_b_exp_reg} - {5'd0, stage_b_leading_reg};
+  wire [ 9:0] exact_exp_down = exact_exp - 10'd1;
+  wire        exact_tiny = exact_short ? (exact_exp_down[9] || exact_exp_down == 10'd0) :
+                                         (exact_exp[9] || exact_exp == 10'd0);
+  wire [ 7:0] exact_field = exact_short ? exact_exp_down[7:0] : exact_exp[7:0];
+
+  reg  [31:0] result_next;
+  always @* begin
     if (stage_b_pass_reg) begin
       result_next = stage_b_value_reg;
     end else if (stage_b_nan_reg) begin
       result_next = CANONICAL_NAN;
     end else if (stage_b_inf_reg) begin
       result_next = {stage_b_sign_reg, 8'hFF, 23'd0};
-    end else if (stage_b_magnitude_reg == 28'd0) begin
+    end else if (magnitude_b == 28'd0) begin
       result_next = {stage_b_zero_sign_reg, 31'd0};
-    end else if (result_exp[9] || result_exp == 10'd0) begin
+    end else if (exact) begin
+      result_next = exact_tiny ? {stage_b_sign_reg, 31'd0} :
+                                 {stage_b_sign_reg, exact_field, exact_frac};
+    end else if (round_tiny) begin
       result_next = {stage_b_sign_reg, 31'd0};
-    end else if (result_exp >= 10'd255) begin
+    end else if (round_huge) begin
       result_next = {stage_b_sign_reg, 8'hFF, 23'd0};
     end else begin
-      result_next = {
-        stage_b_sign_reg, result_exp[7:0], rounded[24] ? rounded[23:1] : rounded[22:0]
-      };
+      result_next = {stage_b_sign_reg, round_field, round_frac};
     end
   end
 

@@ -57,13 +57,17 @@ An item is accepted from the head of the queue in cycle 0 and passes registered 
      - order the operands, align with sticky bit, compare for MAX and MIN
    * - 3
      - write the accumulator and carry words, offer the row write
-     - add or subtract, count leading zeros
+     - add or subtract, anticipate the leading one from the operands
    * - 4
      -
      - normalize, round to nearest even, flush tiny results, infinities and NaN
    * - 5
      -
      - write the accumulator and carry words, offer the row write
+
+Stages 3 and 4 of the BF16 adder are arranged for the 425 MHz clock. Stage 3 finds the leading one of a difference from the two operands, beside the subtraction, and may place it one bit too high. Stage 4 has two paths. A sum, or a difference that cancels at most one bit, is shifted by at most one place and rounded. A difference that cancels two or more bits comes from operands at most one exponent apart and is exact, so it takes the long shift by the anticipated count, one more place where that count fell short, and no rounding. The results are the same as with a shift and a rounding in series.
+
+The mode register does not select the running value of a lane. INT8 and BF16 lanes each take their own running-value select, so the mode reaches only the written words and the row write.
 
 The term of each edge follows the interface specification. Every BF16 term is a product, so SUM real edges, MEAN, MAX and MIN multiply by 1.0 (0x3F80), which also flushes and canonicalizes the input.
 
@@ -242,10 +246,10 @@ The unit holds about 280,000 flip-flops. This is the earlier figure of about 181
 Not built
 ---------
 
-* Beats of several destinations. A beat holds terms of one destination run only, so runs of one or two terms (sparse work units, windows that cut a column into short runs) use a quarter or half of the INT8 lanes.
+* Beats of several destinations. A beat holds terms of one destination run only, so runs of one or two terms (sparse work units, windows that cut a column into short runs) use a quarter or half of the INT8 lanes. The 256 lanes hold 256 accumulators, so a beat could serve four destinations only with rows of 64 elements or fewer, and two with rows of 128. Each destination that ends in a beat also needs its own row write, and ``bw_pipe`` takes one row write and answers one partial read per cycle, so such beats would stall the write stage unless ``bw_pipe`` took several rows per cycle.
 * Destination interleaving in BF16. Every BF16 destination with a row of one chunk runs at a third of the rate, because its adder needs three cycles, and a row of two chunks at two thirds.
 * Two elements per lane on rows longer than 256 INT8 elements. Such rows still take one 256-element chunk per cycle.
-* Timing has not been measured by a make target. Before the fold was added, the unit was synthesized by hand at the ASAP7 slow corner, outside the make targets, and met the 425 MHz clock. The fold and the new lane have not been synthesized. Each fold stage has one add or compare in depth, and stage 2 of the lane adds the running value to ``s`` and compares it with ``l - s`` and ``h - s`` in parallel, behind the running-value select and the start mux.
+* Timing of the unit alone is not measured by a make target. The full-size synthesis (``make synth``) found the two failing paths of this unit that the known issues list, and both were restructured as described above without adding a stage. A synthesis of ``bw_agg`` alone, run by hand with the top's port budgets, still misses the clock on three groups: the running-value select into the compare and alignment of the BF16 adder's first stage, the rounding stage of the BF16 adder, and fold 1 to fold 2 of the INT8 fold. The known issues give the figures.
 
 Verification
 ------------
@@ -297,3 +301,5 @@ The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top `
      - eight layers of random format, reduction, row length (1 to 1,024), window height, work-unit cap, hubs, gaps and stalls; the seed is the plusarg ``agg_seed`` (31 by default)
    * - ``test_lane_random`` (``agg_float``)
      - 6,000 random and special products, sums, MAX and MIN through one BF16 lane
+   * - ``test_lane_cancellation`` (``agg_float``)
+     - 4,000 sums whose operands nearly cancel at equal and adjacent exponents, ties and tiny results, through one BF16 lane
