@@ -13,16 +13,16 @@ module bw_comb (
     input  wire                                   s_iv_half,
     input  wire [`BW_WUI_W-1:0]                   s_iv_info,
 
-    // Row reads from bw_pipe
-    output wire                                   m_cr_valid,
-    input  wire                                   m_cr_ready,
-    output wire                                   m_cr_half,
-    output wire                                   m_cr_hidden,
-    output wire [`BW_VOFF_W-1:0]                  m_cr_vertex,
-    output wire [4:0]                             m_cr_group,
-    input  wire                                   s_cr_valid,
-    input  wire [`BW_PIPE_ELEMS*`BW_ACC_W-1:0]    s_cr_data,
-    input  wire [`BW_VTX_W-1:0]                   s_cr_count,
+    // Row reads from bw_pipe, one lane per half
+    output wire [1:0]                             m_cr_valid,
+    input  wire [1:0]                             m_cr_ready,
+    output wire [1:0]                             m_cr_half,
+    output wire [1:0]                             m_cr_hidden,
+    output wire [2*`BW_VOFF_W-1:0]                m_cr_vertex,
+    output wire [2*5-1:0]                         m_cr_group,
+    input  wire [1:0]                             s_cr_valid,
+    input  wire [2*`BW_PIPE_ELEMS*`BW_ACC_W-1:0]  s_cr_data,
+    input  wire [2*`BW_VTX_W-1:0]                 s_cr_count,
 
     // Half release to bw_pipe
     output wire                                   m_release_valid,
@@ -53,238 +53,263 @@ module bw_comb (
     input  wire                                   s_rsp1_err,
     input  wire [`BW_DATA_W-1:0]                  s_rsp1_data,
 
-    // Accumulator tiles to bw_post
-    output wire                                   m_tile_valid,
-    input  wire                                   m_tile_ready,
-    output wire [`BW_WUI_W-1:0]                   m_tile_info,
-    output wire [`BW_VTX_W-1:0]                   m_tile_vertex,
-    output wire [`BW_FLEN_W-1:0]                  m_tile_col,
-    output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      m_tile_data,
-    output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      m_tile_bias,
-    output wire                                   m_tile_iv_last,
-    output wire                                   m_tile_pass,
+    // Accumulator tiles to bw_post, one stream per half
+    output wire [1:0]                             m_tile_valid,
+    input  wire [1:0]                             m_tile_ready,
+    output wire [2*`BW_WUI_W-1:0]                 m_tile_info,
+    output wire [2*`BW_VTX_W-1:0]                 m_tile_vertex,
+    output wire [2*`BW_FLEN_W-1:0]                m_tile_col,
+    output wire [2*`BW_TILE_OUT*`BW_ACC_W-1:0]    m_tile_data,
+    output wire [2*`BW_TILE_OUT*`BW_ACC_W-1:0]    m_tile_bias,
+    output wire [1:0]                             m_tile_iv_last,
+    output wire [1:0]                             m_tile_pass,
 
     output wire [`BW_NCTX-1:0]                    idle
 );
 
-    localparam TILE_BITS   = `BW_TILE_OUT * `BW_ACC_W;
-    // Keep two tile ends at least this far apart, so a row is read before the next tile overwrites it
+    localparam TILE_BITS = `BW_TILE_OUT * `BW_ACC_W;
+    // Keep two tile ends on one pair at least this far apart, so a row is read before the next tile overwrites it
     localparam LAST_GAP      = 66;
     localparam LAST_GAP_BF16 = 80;
-
-    // Job fields
-    localparam JOB_LAST_JOB    = 0;
-    localparam JOB_LAST_PASS   = 1;
-    localparam JOB_HOLDS       = 2;
-    localparam JOB_HALF        = 3;
-    localparam JOB_TILES       = 4;
-    localparam JOB_TILE_FIRST  = 9;
-    localparam JOB_GROUP_LAST  = 14;
-    localparam JOB_GROUP_FIRST = 19;
-    localparam JOB_ENTRY       = 24;
-    localparam JOB_W           = 25;
+    // Change the mode only after this many cycles without an issue, when no operand or readout is left in the array
+    localparam QUIET         = 128;
 
     integer index;
-    genvar  lane;
+    genvar  side;
 
     // Error responses fault the context in bw_rob, and the kill that follows cancels the load
     /* verilator lint_off UNUSEDSIGNAL */
     wire unused_err = s_rsp0_err | s_rsp1_err;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Interval table, two entries used in arrival order
-    reg  [`BW_WUI_W-1:0] iv_info_reg [0:1];
-    reg  [1:0]           iv_pipe_half_reg;
-    reg  [1:0]           iv_killed_reg;
-    reg  [1:0]           iv_pass_reg;
-    reg  [1:0]           in_ptr_reg;
-    reg  [1:0]           plan_ptr_reg;
-    reg  [1:0]           comp_ptr_reg;
-    wire [1:0]           iv_released;
+    // Side signals
+    wire [1:0]                  side_iv_ready;
+    wire [1:0]                  side_fill;
+    wire [2:0]                  plan_state [0:1];
+    wire [`BW_CTX_W-1:0]        plan_ctx [0:1];
+    wire [7:0]                  plan_seq [0:1];
+    wire [3:0]                  plan_pass [0:1];
+    wire [1:0]                  plan_pass2;
+    wire [1:0]                  plan_half;
+    wire [1:0]                  plan_holds;
+    wire [1:0]                  plan_killed;
+    wire [`BW_OFF_W-1:0]        plan_w [0:1];
+    wire [`BW_OFF_W-1:0]        plan_bias [0:1];
+    wire [`BW_FLEN_W-1:0]       plan_flen_in [0:1];
+    wire [`BW_FLEN_W-1:0]       plan_flen_out [0:1];
+    wire [11:0]                 plan_row_bytes [0:1];
+    wire [4:0]                  plan_tile_first [0:1];
+    wire [4:0]                  plan_tiles [0:1];
+    wire [1:0]                  plan_go;
+    wire [1:0]                  tag_hit [0:1];
+    wire [1:0]                  miss_half;
+    wire [1:0]                  rechoose;
+    wire [1:0]                  side_fetch_start;
+    wire [1:0]                  side_fetch_done;
+    wire [1:0]                  side_fetch_cancel;
+    wire [1:0]                  claim_valid;
+    wire [1:0]                  claim_half;
+    wire [1:0]                  free_valid;
+    wire [1:0]                  free_half;
+    wire [1:0]                  wread;
+    wire [1:0]                  wread_half;
+    wire [11:0]                 wread_addr [0:1];
+    wire [1:0]                  tile_want;
+    wire [1:0]                  tile_bf16;
+    wire [1:0]                  room_joined;
+    wire [1:0]                  room_split;
+    wire [1:0]                  in_tile;
+    wire [1:0]                  engaged;
+    wire [1:0]                  cur_split;
+    wire [`BW_CTX_W-1:0]        cur_ctx [0:1];
+    wire [2:0]                  cur_seq [0:1];
+    wire [1:0]                  ent_open [0:1];
+    wire [2*`BW_CTX_W-1:0]      ent_ctx [0:1];
+    wire [5:0]                  ent_seq [0:1];
+    wire [1:0]                  grant_joined;
+    wire [1:0]                  grant_split;
+    wire [1:0]                  gap_ok;
+    wire [1:0]                  behind;
+    wire [1:0]                  side_issue;
+    wire [1:0]                  side_tile_end;
+    wire [1:0]                  feed_valid;
+    // Side 0 always feeds the top input, and its readout always uses the top port
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [1:0]                  feed_split;
+    wire [1:0]                  drain_split;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [32*8-1:0]             feed_act [0:1];
+    wire [1:0]                  feed_first;
+    wire [1:0]                  feed_last;
+    wire [`BW_DATA_W-1:0]       feed_weight [0:1];
+    wire [1:0]                  ffeed_valid;
+    wire [1:0]                  ffeed_first;
+    wire [1:0]                  ffeed_last;
+    wire [32*16-1:0]            ffeed_act [0:1];
+    wire [`BW_DATA_W-1:0]       ffeed_low [0:1];
+    wire [1:0]                  float_use;
+    wire [1:0]                  drain_valid;
+    wire [4:0]                  drain_row [0:1];
+    wire [1:0]                  drain_bf16;
+    wire [1:0]                  side_row_valid;
+    wire [TILE_BITS-1:0]        side_row_data [0:1];
+    wire [`BW_NCTX-1:0]         tiles_held [0:1];
+    wire [`BW_NCTX-1:0]         side_busy [0:1];
+    wire [1:0]                  side_release_valid;
+    wire [1:0]                  side_release_half;
 
-    // Halves kept between the two passes of a chained layer
-    reg  [1:0]           chain_hold_reg;
-    reg  [1:0]           chain_hdone_reg;
-    reg  [`BW_WUI_W-1:0] chain_info_reg [0:1];
-    wire                 keep_valid;
-    wire                 keep_half;
+    // Route each interval to the side of its half
+    assign s_iv_ready = side_iv_ready[s_iv_half];
 
-    wire [1:0] iv_held = in_ptr_reg - comp_ptr_reg;
-    wire       iv_room = (iv_held != 2'd2) && iv_released[in_ptr_reg[0]];
-
-    // Enter the second pass of a chained interval ahead of any new interval
-    wire [1:0] chain_killed;
-    wire [1:0] chain_ready = chain_hold_reg & chain_hdone_reg & ~chain_killed;
-    wire       chain_half  = !chain_ready[0];
-    wire       chain_enter = rst_n && (|chain_ready) && iv_room;
-    wire       iv_take     = s_iv_valid && s_iv_ready;
-    wire       iv_fill     = iv_take || chain_enter;
-    wire [`BW_WUI_W-1:0] fill_info = chain_enter ? chain_info_reg[chain_half] : s_iv_info;
-
-    assign s_iv_ready = rst_n && iv_room && !(|chain_ready);
-
-    wire [`BW_CTX_W-1:0]  iv_ctx [0:1];
-    wire [`BW_FLEN_W-1:0] iv_flen_in [0:1];
-    wire [`BW_FLEN_W-1:0] iv_vertices [0:1];
-    wire [511:0]          iv_desc [0:1];
-    wire [1:0]            iv_keep;
-
-    generate
-        for (lane = 0; lane < 2; lane = lane + 1) begin : g_iv
-            // An interval spans at most 1,024 vertices, and only some info fields are used here
-            /* verilator lint_off UNUSEDSIGNAL */
-            wire [`BW_WUI_W-1:0] info = iv_info_reg[lane];
-            wire [`BW_VTX_W-1:0] span = info[`BW_WUI_END_VERTEX] - info[`BW_WUI_IV_BASE];
-            /* verilator lint_on UNUSEDSIGNAL */
-
-            // The second pass takes its fields from the chained descriptor
-            assign iv_desc[lane]     = iv_pass_reg[lane] ? info[`BW_WUI_DESC2] : info[`BW_WUI_DESC];
-            assign iv_ctx[lane]      = info[`BW_WUI_CTX];
-            assign iv_flen_in[lane]  = iv_desc[lane][`BW_D_FLEN_IN];
-            assign iv_vertices[lane] = span[`BW_FLEN_W-1:0];
-            assign iv_keep[lane]     = info[`BW_D_MLP_NEXT] && !iv_pass_reg[lane] && !iv_killed_reg[lane];
-        end
-    endgenerate
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            in_ptr_reg    <= 2'd0;
-            iv_killed_reg <= 2'b00;
-        end else begin
-            if (iv_fill) begin
-                in_ptr_reg <= in_ptr_reg + 1'b1;
-            end
-            for (index = 0; index < 2; index = index + 1) begin
-                if (iv_fill && (in_ptr_reg[0] == index[0])) begin
-                    iv_killed_reg[index] <= ctx_kill[fill_info[`BW_WUI_CTX]];
-                end else if (ctx_kill[iv_ctx[index]]) begin
-                    iv_killed_reg[index] <= 1'b1;
-                end
-            end
-        end
-        if (iv_fill) begin
-            iv_info_reg[in_ptr_reg[0]]      <= fill_info;
-            iv_pipe_half_reg[in_ptr_reg[0]] <= chain_enter ? chain_half : s_iv_half;
-            iv_pass_reg[in_ptr_reg[0]]      <= chain_enter;
-        end
-    end
-
-    wire release_valid;
-    wire release_half;
-
-    // Keep the half of a finished first pass until bw_post has written its hidden rows
-    reg        chain_release_reg;
-    reg        chain_release_half_reg;
-    wire       input_release_valid;
-    wire       input_release_half;
-
-    assign chain_killed[0] = chain_hold_reg[0] && ctx_kill[chain_info_reg[0][`BW_WUI_CTX]];
-    assign chain_killed[1] = chain_hold_reg[1] && ctx_kill[chain_info_reg[1][`BW_WUI_CTX]];
-
-    wire chain_drop      = (|chain_killed) && !chain_release_reg;
-    wire chain_drop_half = !chain_killed[0];
+    // Number intervals in arrival order across both sides
+    reg  [2:0] fill_seq_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            chain_hold_reg    <= 2'b00;
-            chain_hdone_reg   <= 2'b00;
-            chain_release_reg <= 1'b0;
+            fill_seq_reg <= 3'd0;
         end else begin
-            for (index = 0; index < 2; index = index + 1) begin
-                if (keep_valid && (keep_half == index[0])) begin
-                    chain_hold_reg[index] <= 1'b1;
-                end else if ((chain_enter && (chain_half == index[0])) ||
-                             (chain_drop && (chain_drop_half == index[0]))) begin
-                    chain_hold_reg[index] <= 1'b0;
-                end
-                if (s_hdone_valid && (s_hdone_half == index[0]) && chain_hold_reg[index]) begin
-                    chain_hdone_reg[index] <= 1'b1;
-                end else if (!chain_hold_reg[index]) begin
-                    chain_hdone_reg[index] <= 1'b0;
-                end
-            end
-            // A release of a killed held half waits for a cycle without a release from the input stage
-            if (chain_drop) begin
-                chain_release_reg <= 1'b1;
-            end else if (!input_release_valid) begin
-                chain_release_reg <= 1'b0;
-            end
-        end
-        if (chain_drop) begin
-            chain_release_half_reg <= chain_drop_half;
-        end
-        if (iv_take) begin
-            chain_info_reg[s_iv_half] <= s_iv_info;
+            fill_seq_reg <= fill_seq_reg + {2'd0, side_fill[0]} + {2'd0, side_fill[1]};
         end
     end
 
-    assign release_valid = input_release_valid || chain_release_reg;
-    assign release_half  = input_release_valid ? input_release_half : chain_release_half_reg;
-
-    // Hold every request low in reset
-    wire cr_valid;
-    wire rd_valid;
-
-    assign m_cr_valid      = rst_n && cr_valid;
-    assign m_release_valid = rst_n && release_valid;
-    assign m_release_half  = release_half;
-    assign m_rd_valid      = rst_n && rd_valid;
-
-    // Hidden rows of the second pass enter the array as they are
-    wire [1:0]  iv_mean;
-    wire [15:0] iv_mult [0:1];
-    wire [5:0]  iv_shift [0:1];
+    // Shared loader state
+    wire                  wbuf_we;
+    wire                  wbuf_half;
+    wire [11:0]           wbuf_addr;
+    wire [`BW_DATA_W-1:0] wbuf_data;
+    wire                  bias_we;
+    wire [4:0]            bias_addr;
+    wire [1:0]            bias_quarter;
+    wire [`BW_DATA_W-1:0] bias_data;
+    wire [2*`BW_DATA_W-1:0] wbuf_rdata;
 
     generate
-        for (lane = 0; lane < 2; lane = lane + 1) begin : g_iv_reduce
-            assign iv_mean[lane]  = !iv_pass_reg[lane] && (iv_desc[lane][`BW_D_AGG] == `BW_AGG_MEAN);
-            assign iv_mult[lane]  = iv_pass_reg[lane] ? 16'd1 : iv_desc[lane][`BW_D_AGG_MULT];
-            assign iv_shift[lane] = iv_pass_reg[lane] ? 6'd0 : iv_desc[lane][`BW_D_AGG_SHIFT];
+        for (side = 0; side < 2; side = side + 1) begin : g_side
+            bw_comb_side u_side (
+                .clk              (clk),
+                .rst_n            (rst_n),
+                .ctx_kill         (ctx_kill),
+                .s_iv_valid       (s_iv_valid && (s_iv_half == side)),
+                .s_iv_ready       (side_iv_ready[side]),
+                .s_iv_half        (s_iv_half),
+                .s_iv_info        (s_iv_info),
+                .iv_fill          (side_fill[side]),
+                .iv_fill_seq      (fill_seq_reg + ((side == 1) ? {2'd0, side_fill[0]} : 3'd0)),
+                .m_cr_valid       (m_cr_valid[side]),
+                .m_cr_ready       (m_cr_ready[side]),
+                .m_cr_half        (m_cr_half[side]),
+                .m_cr_hidden      (m_cr_hidden[side]),
+                .m_cr_vertex      (m_cr_vertex[`BW_VOFF_W*side +: `BW_VOFF_W]),
+                .m_cr_group       (m_cr_group[5*side +: 5]),
+                .s_cr_valid       (s_cr_valid[side]),
+                .s_cr_data        (s_cr_data[`BW_PIPE_ELEMS*`BW_ACC_W*side +: `BW_PIPE_ELEMS*`BW_ACC_W]),
+                .s_cr_count       (s_cr_count[`BW_VTX_W*side +: `BW_VTX_W]),
+                .m_release_valid  (side_release_valid[side]),
+                .m_release_half   (side_release_half[side]),
+                .s_hdone_valid    (s_hdone_valid && (s_hdone_half == side)),
+                .s_hdone_half     (s_hdone_half),
+                .plan_state       (plan_state[side]),
+                .plan_ctx         (plan_ctx[side]),
+                .plan_seq         (plan_seq[side]),
+                .plan_pass        (plan_pass[side]),
+                .plan_pass2       (plan_pass2[side]),
+                .plan_half        (plan_half[side]),
+                .plan_holds       (plan_holds[side]),
+                .plan_killed      (plan_killed[side]),
+                .plan_w           (plan_w[side]),
+                .plan_bias        (plan_bias[side]),
+                .plan_flen_in     (plan_flen_in[side]),
+                .plan_flen_out    (plan_flen_out[side]),
+                .plan_row_bytes   (plan_row_bytes[side]),
+                .plan_tile_first  (plan_tile_first[side]),
+                .plan_tiles       (plan_tiles[side]),
+                .plan_go          (plan_go[side]),
+                .tag_hit          (tag_hit[side]),
+                .miss_half        (miss_half[side]),
+                .rechoose         (rechoose[side]),
+                .fetch_start      (side_fetch_start[side]),
+                .fetch_done       (side_fetch_done[side]),
+                .fetch_cancel     (side_fetch_cancel[side]),
+                .claim_valid      (claim_valid[side]),
+                .claim_half       (claim_half[side]),
+                .free_valid       (free_valid[side]),
+                .free_half        (free_half[side]),
+                .bias_we          (bias_we),
+                .bias_addr        (bias_addr),
+                .bias_quarter     (bias_quarter),
+                .bias_data        (bias_data),
+                .wread            (wread[side]),
+                .wread_half       (wread_half[side]),
+                .wread_addr       (wread_addr[side]),
+                .wbuf_rdata       (wbuf_rdata),
+                .tile_want        (tile_want[side]),
+                .tile_bf16        (tile_bf16[side]),
+                .room_joined      (room_joined[side]),
+                .room_split       (room_split[side]),
+                .in_tile          (in_tile[side]),
+                .engaged          (engaged[side]),
+                .cur_split        (cur_split[side]),
+                .cur_ctx          (cur_ctx[side]),
+                .cur_seq          (cur_seq[side]),
+                .ent_open         (ent_open[side]),
+                .ent_ctx          (ent_ctx[side]),
+                .ent_seq          (ent_seq[side]),
+                .grant_joined     (grant_joined[side]),
+                .grant_split      (grant_split[side]),
+                .gap_ok           (gap_ok[side]),
+                .behind           (behind[side]),
+                .issue            (side_issue[side]),
+                .tile_end         (side_tile_end[side]),
+                .feed_valid       (feed_valid[side]),
+                .feed_split       (feed_split[side]),
+                .feed_act         (feed_act[side]),
+                .feed_first       (feed_first[side]),
+                .feed_last        (feed_last[side]),
+                .feed_weight      (feed_weight[side]),
+                .ffeed_valid      (ffeed_valid[side]),
+                .ffeed_first      (ffeed_first[side]),
+                .ffeed_last       (ffeed_last[side]),
+                .ffeed_act        (ffeed_act[side]),
+                .ffeed_low        (ffeed_low[side]),
+                .float_use        (float_use[side]),
+                .drain_valid      (drain_valid[side]),
+                .drain_row        (drain_row[side]),
+                .drain_bf16       (drain_bf16[side]),
+                .drain_split      (drain_split[side]),
+                .row_valid        (side_row_valid[side]),
+                .row_data         (side_row_data[side]),
+                .m_tile_valid     (m_tile_valid[side]),
+                .m_tile_ready     (m_tile_ready[side]),
+                .m_tile_info      (m_tile_info[`BW_WUI_W*side +: `BW_WUI_W]),
+                .m_tile_vertex    (m_tile_vertex[`BW_VTX_W*side +: `BW_VTX_W]),
+                .m_tile_col       (m_tile_col[`BW_FLEN_W*side +: `BW_FLEN_W]),
+                .m_tile_data      (m_tile_data[TILE_BITS*side +: TILE_BITS]),
+                .m_tile_bias      (m_tile_bias[TILE_BITS*side +: TILE_BITS]),
+                .m_tile_iv_last   (m_tile_iv_last[side]),
+                .m_tile_pass      (m_tile_pass[side]),
+                .tiles_held       (tiles_held[side]),
+                .busy             (side_busy[side])
+            );
         end
     endgenerate
 
-    // Input stage
-    reg  [1:0]      slot_use_ptr_reg;
-    wire [1:0]      slot_ready;
-    wire            act_re;
-    wire [9:0]      act_k;
-    wire [32*16-1:0] act_data;
+    // Merge the releases of both sides, holding one for a cycle when both come together
+    reg  release_wait_reg;
+    reg  release_wait_half_reg;
+    wire release_both = side_release_valid[0] && side_release_valid[1];
 
-    bw_comb_input u_input (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .iv_in_ptr       (in_ptr_reg),
-        .iv_killed       (iv_killed_reg),
-        .iv_pipe_half    (iv_pipe_half_reg),
-        .iv_vertices     ({iv_vertices[1], iv_vertices[0]}),
-        .iv_flen_in      ({iv_flen_in[1], iv_flen_in[0]}),
-        .iv_mean         (iv_mean),
-        .iv_bf16         ({iv_desc[1][`BW_D_FMT], iv_desc[0][`BW_D_FMT]}),
-        .iv_mult         ({iv_mult[1], iv_mult[0]}),
-        .iv_shift        ({iv_shift[1], iv_shift[0]}),
-        .iv_hidden       (iv_pass_reg),
-        .iv_keep         (iv_keep),
-        .iv_released     (iv_released),
-        .m_cr_valid      (cr_valid),
-        .m_cr_ready      (m_cr_ready),
-        .m_cr_half       (m_cr_half),
-        .m_cr_hidden     (m_cr_hidden),
-        .m_cr_vertex     (m_cr_vertex),
-        .m_cr_group      (m_cr_group),
-        .s_cr_valid      (s_cr_valid),
-        .s_cr_data       (s_cr_data),
-        .s_cr_count      (s_cr_count),
-        .m_release_valid (input_release_valid),
-        .m_release_half  (input_release_half),
-        .keep_valid      (keep_valid),
-        .keep_half       (keep_half),
-        .slot_ready      (slot_ready),
-        .slot_use_ptr    (slot_use_ptr_reg),
-        .act_re          (act_re),
-        .act_slot        (slot_use_ptr_reg[0]),
-        .act_k           (act_k),
-        .act_data        (act_data)
-    );
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            release_wait_reg <= 1'b0;
+        end else begin
+            release_wait_reg <= release_both;
+        end
+        release_wait_half_reg <= side_release_half[1];
+    end
+
+    assign m_release_valid = rst_n && ((|side_release_valid) || release_wait_reg);
+    assign m_release_half  = side_release_valid[0] ? side_release_half[0] :
+                             side_release_valid[1] ? side_release_half[1] : release_wait_half_reg;
 
     // Weight halves with owner tags
     reg  [1:0]           tag_valid_reg;
@@ -294,206 +319,151 @@ module bw_comb (
     reg  [1:0]           tag_second_reg;
     reg  [3:0]           half_users_reg [0:1];
     reg                  last_half_reg;
+    reg                  fetch_side_reg;
+    reg                  fetch_half_reg;
+    wire                 fetch_busy;
+    wire                 fetch_done;
 
-    // Plan jobs: a whole interval when the matrix fits a half, else one group and one pass
-    localparam PLAN_IDLE  = 3'd0;
-    localparam PLAN_JOB   = 3'd1;
-    localparam PLAN_WAIT  = 3'd2;
-    localparam PLAN_LOAD  = 3'd3;
-    localparam PLAN_PUSH  = 3'd4;
+    localparam PLAN_JOB  = 3'd1;
+    localparam PLAN_WAIT = 3'd2;
+    localparam PLAN_LOAD = 3'd3;
+    localparam PLAN_PUSH = 3'd4;
 
-    reg  [2:0]  plan_state_reg;
-    reg  [4:0]  plan_group_reg;
-    reg  [3:0]  plan_pass_reg;
-    reg         plan_half_reg;
-    reg         plan_holds_reg;
+    genvar half;
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire                  plan_entry    = plan_ptr_reg[0];
-    wire [`BW_WUI_W-1:0]  plan_info     = iv_info_reg[plan_entry];
-    wire [`BW_CTX_W-1:0]  plan_ctx      = plan_info[`BW_WUI_CTX];
-    wire [7:0]            plan_seq      = plan_info[`BW_WUI_LAYER_SEQ];
-    wire                  plan_pass2    = iv_pass_reg[plan_entry];
-    wire [511:0]          plan_desc     = iv_desc[plan_entry];
-    wire [`BW_FLEN_W-1:0] plan_flen_in  = plan_desc[`BW_D_FLEN_IN];
-    wire [`BW_FLEN_W-1:0] plan_flen_out = plan_desc[`BW_D_FLEN_OUT];
-    wire                  plan_bf16     = plan_desc[`BW_D_FMT];
-    // Plan in words of 64 bytes, so a BF16 tile of 64 columns is two words per k
-    wire [11:0]           plan_row_bytes = plan_bf16 ? {plan_flen_out, 1'b0} : {1'b0, plan_flen_out};
-    wire [11:0]           plan_bytes_less = plan_row_bytes - 1'b1;
-    wire [5:0]            plan_tiles_all = plan_bytes_less[11:6] + 6'd1;
-    wire [5:0]            plan_per_pass = (plan_flen_in <= 11'd256) ? 6'd16 :
-                                          (plan_flen_in <= 11'd512) ? 6'd8 : 6'd4;
-    wire                  plan_fits     = (plan_tiles_all <= plan_per_pass);
-    wire [3:0]            plan_last_pass = (plan_per_pass == 6'd16) ? {2'd0, plan_bytes_less[11:10]} :
-                                           (plan_per_pass == 6'd8)  ? {1'd0, plan_bytes_less[11:9]} :
-                                                                      {1'd0, plan_bytes_less[10:8]};
-    wire [`BW_FLEN_W-1:0] plan_vert_less = iv_vertices[plan_entry] - 1'b1;
-    /* verilator lint_on UNUSEDSIGNAL */
-    wire [4:0]            plan_last_group = plan_vert_less[9:5];
-    // Passes of a streamed matrix hold four, eight or sixteen words per k
-    wire [4:0]            plan_tile_first = plan_fits ? 5'd0 :
-                                            (plan_per_pass == 6'd16) ? {plan_pass_reg[0], 4'd0} :
-                                            (plan_per_pass == 6'd8)  ? {plan_pass_reg[1:0], 3'd0} :
-                                                                       {plan_pass_reg[2:0], 2'd0};
-    wire [5:0]            plan_tiles_left = plan_tiles_all - {1'b0, plan_tile_first};
-    wire [4:0]            plan_tiles    = plan_fits ? plan_tiles_all[4:0] :
-                                          (plan_tiles_left < plan_per_pass) ? plan_tiles_left[4:0] : plan_per_pass[4:0];
-    wire [3:0]            plan_pass     = plan_fits ? 4'd0 : plan_pass_reg;
-    wire                  plan_killed   = iv_killed_reg[plan_entry];
-    wire                  plan_last_job = plan_fits || ((plan_group_reg == plan_last_group) && (plan_pass_reg == plan_last_pass));
-    wire                  plan_last_pass_now = plan_fits || (plan_pass_reg == plan_last_pass);
-
-    wire [1:0] tag_hit;
-
-    assign tag_hit[0] = tag_valid_reg[0] && (tag_ctx_reg[0] == plan_ctx) && (tag_seq_reg[0] == plan_seq) &&
-                        (tag_pass_reg[0] == plan_pass) && (tag_second_reg[0] == plan_pass2);
-    assign tag_hit[1] = tag_valid_reg[1] && (tag_ctx_reg[1] == plan_ctx) && (tag_seq_reg[1] == plan_seq) &&
-                        (tag_pass_reg[1] == plan_pass) && (tag_second_reg[1] == plan_pass2);
-
-    wire             job_ready;
-    wire             job_push  = (plan_state_reg == PLAN_PUSH) && job_ready;
-    wire [JOB_W-1:0] job_in    = {plan_entry,
-                                  plan_fits ? 5'd0 : plan_group_reg,
-                                  plan_fits ? plan_last_group : plan_group_reg,
-                                  plan_tile_first,
-                                  plan_tiles,
-                                  plan_half_reg,
-                                  plan_holds_reg,
-                                  plan_last_pass_now,
-                                  plan_last_job};
-
-    wire fetch_busy;
-    wire fetch_done;
-    wire fetch_start  = (plan_state_reg == PLAN_WAIT) && !plan_killed && (half_users_reg[plan_half_reg] == 4'd0);
-    wire fetch_cancel = fetch_busy && ctx_kill[tag_ctx_reg[plan_half_reg]];
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            plan_state_reg <= PLAN_IDLE;
-            plan_ptr_reg   <= 2'd0;
-            last_half_reg  <= 1'b1;
-        end else begin
-            case (plan_state_reg)
-                PLAN_IDLE: begin
-                    if (plan_ptr_reg != in_ptr_reg) begin
-                        plan_state_reg <= PLAN_JOB;
-                    end
-                end
-                PLAN_JOB: begin
-                    if (plan_killed) begin
-                        plan_state_reg <= PLAN_PUSH;
-                    end else if (|tag_hit) begin
-                        last_half_reg  <= tag_hit[1];
-                        plan_state_reg <= PLAN_PUSH;
-                    end else begin
-                        last_half_reg  <= !last_half_reg;
-                        plan_state_reg <= PLAN_WAIT;
-                    end
-                end
-                PLAN_WAIT: begin
-                    if (plan_killed) begin
-                        plan_state_reg <= PLAN_PUSH;
-                    end else if (fetch_start) begin
-                        plan_state_reg <= PLAN_LOAD;
-                    end
-                end
-                PLAN_LOAD: begin
-                    if (fetch_done || fetch_cancel) begin
-                        plan_state_reg <= PLAN_PUSH;
-                    end
-                end
-                PLAN_PUSH: begin
-                    if (job_push) begin
-                        plan_state_reg <= PLAN_IDLE;
-                        if (plan_last_job) begin
-                            plan_ptr_reg <= plan_ptr_reg + 1'b1;
-                        end
-                    end
-                end
-                default: begin
-                    plan_state_reg <= PLAN_IDLE;
-                end
-            endcase
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_tag
+            for (half = 0; half < 2; half = half + 1) begin : g_half
+                assign tag_hit[side][half] = tag_valid_reg[half] && (tag_ctx_reg[half] == plan_ctx[side]) &&
+                                             (tag_seq_reg[half] == plan_seq[side]) &&
+                                             (tag_pass_reg[half] == plan_pass[side]) &&
+                                             (tag_second_reg[half] == plan_pass2[side]);
+            end
         end
-    end
+    endgenerate
 
-    // Step through groups and passes of a streamed matrix
+    // A half is reserved while a job uses it or a planner holds it for a job or a load
+    wire [1:0] reserved;
+    wire [1:0] side_holds_half [0:1];
+
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_reserve
+            for (half = 0; half < 2; half = half + 1) begin : g_half
+                assign side_holds_half[side][half] = plan_holds[side] && (plan_half[side] == half) &&
+                                                     ((plan_state[side] == PLAN_WAIT) || (plan_state[side] == PLAN_LOAD) ||
+                                                      (plan_state[side] == PLAN_PUSH));
+            end
+        end
+        for (half = 0; half < 2; half = half + 1) begin : g_reserved
+            assign reserved[half] = (half_users_reg[half] != 4'd0) || side_holds_half[0][half] || side_holds_half[1][half];
+        end
+    endgenerate
+
+    // Decide one planner at a time, side 0 first, and load into a half no one else holds
+    assign plan_go[0] = 1'b1;
+    assign plan_go[1] = (plan_state[0] != PLAN_JOB);
+
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_miss
+            assign miss_half[side] = (!reserved[0] && reserved[1]) ? 1'b0 :
+                                     (!reserved[1] && reserved[0]) ? 1'b1 : !last_half_reg;
+
+            wire other_holds = side_holds_half[1-side][plan_half[side]] || (half_users_reg[plan_half[side]] != 4'd0);
+            wire other_free  = !reserved[!plan_half[side]] && !(fetch_busy && (fetch_half_reg == !plan_half[side]));
+
+            assign rechoose[side] = (plan_state[side] == PLAN_WAIT) && other_holds && other_free && !plan_killed[side];
+        end
+    endgenerate
+
+    wire [1:0] fetch_want;
+
+    assign fetch_want[0] = (plan_state[0] == PLAN_WAIT) && !plan_killed[0] && !rechoose[0] &&
+                           (half_users_reg[plan_half[0]] == 4'd0) && !side_holds_half[1][plan_half[0]] &&
+                           (plan_state[1] != PLAN_JOB);
+    assign fetch_want[1] = (plan_state[1] == PLAN_WAIT) && !plan_killed[1] && !rechoose[1] &&
+                           (half_users_reg[plan_half[1]] == 4'd0) && !side_holds_half[0][plan_half[1]] &&
+                           (plan_state[0] != PLAN_JOB);
+
+    assign side_fetch_start[0] = fetch_want[0] && !fetch_busy;
+    assign side_fetch_start[1] = fetch_want[1] && !fetch_want[0] && !fetch_busy;
+
+    wire fetch_start  = |side_fetch_start;
+    wire fetch_side   = side_fetch_start[1];
+    wire load_side    = fetch_start ? fetch_side : fetch_side_reg;
+    wire fetch_cancel = fetch_busy && ctx_kill[tag_ctx_reg[fetch_half_reg]];
+
+    assign side_fetch_done[0]   = fetch_done && (fetch_side_reg == 1'b0);
+    assign side_fetch_done[1]   = fetch_done && (fetch_side_reg == 1'b1);
+    assign side_fetch_cancel[0] = fetch_cancel && (fetch_side_reg == 1'b0);
+    assign side_fetch_cancel[1] = fetch_cancel && (fetch_side_reg == 1'b1);
+
     always @(posedge clk) begin
         if (!rst_n) begin
-            plan_group_reg <= 5'd0;
-            plan_pass_reg  <= 4'd0;
-        end else if (job_push) begin
-            if (plan_last_job) begin
-                plan_group_reg <= 5'd0;
-                plan_pass_reg  <= 4'd0;
-            end else if (plan_pass_reg == plan_last_pass) begin
-                plan_group_reg <= plan_group_reg + 1'b1;
-                plan_pass_reg  <= 4'd0;
-            end else begin
-                plan_pass_reg <= plan_pass_reg + 1'b1;
+            last_half_reg  <= 1'b1;
+            fetch_side_reg <= 1'b0;
+            fetch_half_reg <= 1'b0;
+        end else begin
+            if (fetch_start) begin
+                fetch_side_reg <= fetch_side;
+                fetch_half_reg <= plan_half[fetch_side];
+            end
+            if ((plan_state[0] == PLAN_JOB) && !plan_killed[0]) begin
+                last_half_reg <= (|tag_hit[0]) ? tag_hit[0][1] : miss_half[0];
+            end else if ((plan_state[1] == PLAN_JOB) && plan_go[1] && !plan_killed[1]) begin
+                last_half_reg <= (|tag_hit[1]) ? tag_hit[1][1] : miss_half[1];
             end
         end
     end
 
-    // Choose the half and whether the job holds it
+    // Track users of each weight half and invalidate the tags of killed contexts
     always @(posedge clk) begin
-        if (plan_state_reg == PLAN_JOB) begin
-            plan_half_reg  <= (|tag_hit) ? tag_hit[1] : !last_half_reg;
-            plan_holds_reg <= !plan_killed;
-        end else if ((plan_state_reg == PLAN_WAIT) && plan_killed) begin
-            plan_holds_reg <= 1'b0;
-        end else if ((plan_state_reg == PLAN_LOAD) && fetch_cancel) begin
-            plan_holds_reg <= 1'b0;
+        if (!rst_n) begin
+            tag_valid_reg     <= 2'b00;
+            half_users_reg[0] <= 4'd0;
+            half_users_reg[1] <= 4'd0;
+        end else begin
+            for (index = 0; index < 2; index = index + 1) begin
+                half_users_reg[index] <= half_users_reg[index] +
+                                         {3'd0, claim_valid[0] && (claim_half[0] == index[0])} +
+                                         {3'd0, claim_valid[1] && (claim_half[1] == index[0])} -
+                                         {3'd0, free_valid[0] && (free_half[0] == index[0])} -
+                                         {3'd0, free_valid[1] && (free_half[1] == index[0])};
+                if (fetch_start && (plan_half[fetch_side] == index[0])) begin
+                    tag_valid_reg[index] <= 1'b0;
+                end else if (fetch_done && (fetch_half_reg == index[0])) begin
+                    tag_valid_reg[index] <= 1'b1;
+                end else if (ctx_kill[tag_ctx_reg[index]] && !(fetch_busy && (fetch_half_reg == index[0]))) begin
+                    tag_valid_reg[index] <= 1'b0;
+                end
+            end
+        end
+        if (fetch_start) begin
+            tag_ctx_reg[plan_half[fetch_side]]    <= plan_ctx[fetch_side];
+            tag_seq_reg[plan_half[fetch_side]]    <= plan_seq[fetch_side];
+            tag_pass_reg[plan_half[fetch_side]]   <= plan_pass[fetch_side];
+            tag_second_reg[plan_half[fetch_side]] <= plan_pass2[fetch_side];
         end
     end
 
-    // Jobs for the array
-    wire             job_valid;
-    wire [JOB_W-1:0] job_head;
-    wire             job_pop;
-
-    /* verilator lint_off PINCONNECTEMPTY */
-    bw_fifo #(
-        .WIDTH (JOB_W),
-        .DEPTH (4)
-    ) u_jobs (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .s_valid (job_push),
-        .s_ready (job_ready),
-        .s_data  (job_in),
-        .m_valid (job_valid),
-        .m_ready (job_pop),
-        .m_data  (job_head),
-        .level   ()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
     // Loader
-    wire                  wbuf_we;
-    wire                  wbuf_half;
-    wire [11:0]           wbuf_addr;
-    wire [`BW_DATA_W-1:0] wbuf_data;
-    wire                  bias_we;
-    wire [4:0]            bias_addr;
-    wire [1:0]            bias_quarter;
-    wire [`BW_DATA_W-1:0] bias_data;
+    wire rd_valid;
+
+    assign m_rd_valid = rst_n && rd_valid;
 
     bw_comb_fetch u_fetch (
         .clk            (clk),
         .rst_n          (rst_n),
         .start          (fetch_start),
         .cancel         (fetch_cancel),
-        .job_ctx        (plan_ctx),
-        .job_half       (plan_half_reg),
-        .job_w          (plan_desc[`BW_D_W]),
-        .job_bias       (plan_desc[`BW_D_BIAS]),
-        .job_flen_in    (plan_flen_in),
-        .job_flen_out   (plan_flen_out),
-        .job_row_bytes  (plan_row_bytes),
-        .job_tile_first (plan_tile_first),
-        .job_tiles      (plan_tiles),
+        .job_ctx        (plan_ctx[load_side]),
+        .job_half       (plan_half[load_side]),
+        .job_w          (plan_w[load_side]),
+        .job_bias       (plan_bias[load_side]),
+        .job_flen_in    (plan_flen_in[load_side]),
+        .job_flen_out   (plan_flen_out[load_side]),
+        .job_row_bytes  (plan_row_bytes[load_side]),
+        .job_tile_first (plan_tile_first[load_side]),
+        .job_tiles      (plan_tiles[load_side]),
         .busy           (fetch_busy),
         .done           (fetch_done),
         .wbuf_we        (wbuf_we),
@@ -523,315 +493,185 @@ module bw_comb (
         .s_rsp1_data    (s_rsp1_data)
     );
 
-    // Array sequencer
-    localparam COMP_IDLE  = 3'd0;
-    localparam COMP_GROUP = 3'd1;
-    localparam COMP_RUN   = 3'd2;
-    localparam COMP_NEXT  = 3'd3;
-    localparam COMP_END   = 3'd4;
-
-    reg  [2:0]            comp_state_reg;
-    // The first group of a job is taken from the queue head when the job starts
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg  [JOB_W-1:0]      comp_job_reg;
-    /* verilator lint_on UNUSEDSIGNAL */
-    reg  [4:0]            comp_group_reg;
-    reg  [4:0]            comp_tile_reg;
-    reg  [9:0]            comp_k_reg;
-    reg  [6:0]            since_last_reg;
-
-    reg  [1:0]            comp_phase_reg;
-
-    wire                  comp_entry      = comp_job_reg[JOB_ENTRY];
-    wire [4:0]            comp_group_last = comp_job_reg[JOB_GROUP_LAST +: 5];
-    wire [4:0]            comp_word_first = comp_job_reg[JOB_TILE_FIRST +: 5];
-    wire [4:0]            comp_words      = comp_job_reg[JOB_TILES +: 5];
-    wire                  comp_half       = comp_job_reg[JOB_HALF];
-    wire                  comp_holds      = comp_job_reg[JOB_HOLDS];
-    wire                  comp_last_pass  = comp_job_reg[JOB_LAST_PASS];
-    wire                  comp_last_job   = comp_job_reg[JOB_LAST_JOB];
-    wire [`BW_WUI_W-1:0]  comp_info       = iv_info_reg[comp_entry];
-    wire                  comp_pass2      = iv_pass_reg[comp_entry];
-    // Only the format and the output length are taken from the descriptor here
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [511:0]          comp_desc       = iv_desc[comp_entry];
-    /* verilator lint_on UNUSEDSIGNAL */
-    wire                  comp_bf16       = comp_desc[`BW_D_FMT];
-    wire [`BW_FLEN_W-1:0] comp_flen_in    = iv_flen_in[comp_entry];
-    wire [`BW_FLEN_W-1:0] comp_rows_left  = iv_vertices[comp_entry] - {1'b0, comp_group_reg, 5'd0};
-    reg  [5:0]            comp_rows_reg;
-    wire                  comp_killed     = iv_killed_reg[comp_entry];
-    // A BF16 tile uses words 2t and 2t + 1 of the pass, and a pass of BF16 always starts on an even word
-    wire [4:0]            comp_tiles      = comp_bf16 ? ({1'b0, comp_words[4:1]} + {4'd0, comp_words[0]}) : comp_words;
-    wire [3:0]            comp_tile_first = comp_bf16 ? comp_word_first[4:1] : comp_word_first[3:0];
-    wire [3:0]            comp_tile_abs   = comp_tile_first + comp_tile_reg[3:0];
-    wire                  comp_k_last     = ({1'b0, comp_k_reg} == comp_flen_in - 1'b1);
-    wire                  comp_tile_last  = (comp_tile_reg == comp_tiles - 1'b1);
-
-    wire                  tile_room;
-
-    // BF16 operands enter every fourth cycle, and the second weight word is read in the cycle after the issue
-    wire comp_room  = (since_last_reg >= (comp_bf16 ? LAST_GAP_BF16 : LAST_GAP)) && tile_room;
-    wire comp_issue = (comp_state_reg == COMP_RUN) && !comp_killed && (comp_phase_reg == 2'd0) &&
-                      (!comp_k_last || comp_room);
-    wire comp_end_tile = comp_issue && comp_k_last;
-    wire comp_high_read = (comp_phase_reg == 2'd1);
-
-    assign job_pop = (comp_state_reg == COMP_IDLE) && job_valid;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            comp_state_reg   <= COMP_IDLE;
-            comp_ptr_reg     <= 2'd0;
-            slot_use_ptr_reg <= 2'd0;
-        end else begin
-            case (comp_state_reg)
-                COMP_IDLE: begin
-                    if (job_valid) begin
-                        comp_state_reg <= COMP_GROUP;
-                    end
-                end
-                COMP_GROUP: begin
-                    if (slot_ready[slot_use_ptr_reg[0]]) begin
-                        comp_state_reg <= comp_killed ? COMP_NEXT : COMP_RUN;
-                    end
-                end
-                COMP_RUN: begin
-                    if (comp_killed || (comp_end_tile && comp_tile_last)) begin
-                        comp_state_reg <= COMP_NEXT;
-                    end
-                end
-                COMP_NEXT: begin
-                    if (comp_last_pass) begin
-                        slot_use_ptr_reg <= slot_use_ptr_reg + 1'b1;
-                    end
-                    comp_state_reg <= (comp_group_reg == comp_group_last) ? COMP_END : COMP_GROUP;
-                end
-                COMP_END: begin
-                    if (comp_last_job) begin
-                        comp_ptr_reg <= comp_ptr_reg + 1'b1;
-                    end
-                    comp_state_reg <= COMP_IDLE;
-                end
-                default: begin
-                    comp_state_reg <= COMP_IDLE;
-                end
-            endcase
-        end
-    end
-
-    always @(posedge clk) begin
-        if (job_pop) begin
-            comp_job_reg   <= job_head;
-            comp_group_reg <= job_head[JOB_GROUP_FIRST +: 5];
-        end else if ((comp_state_reg == COMP_NEXT) && (comp_group_reg != comp_group_last)) begin
-            comp_group_reg <= comp_group_reg + 1'b1;
-        end
-        if (comp_state_reg == COMP_GROUP) begin
-            comp_tile_reg <= 5'd0;
-            comp_k_reg    <= 10'd0;
-            comp_rows_reg <= (comp_rows_left > 11'd32) ? 6'd32 : comp_rows_left[5:0];
-        end else if (comp_issue) begin
-            if (comp_k_last) begin
-                comp_k_reg    <= 10'd0;
-                comp_tile_reg <= comp_tile_reg + 1'b1;
-            end else begin
-                comp_k_reg <= comp_k_reg + 1'b1;
-            end
-        end
-    end
-
-    // Count the four cycles of a BF16 k
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            comp_phase_reg <= 2'd0;
-        end else if (comp_issue && comp_bf16) begin
-            comp_phase_reg <= 2'd1;
-        end else if (comp_phase_reg != 2'd0) begin
-            comp_phase_reg <= comp_phase_reg + 1'b1;
-        end
-    end
-
-    // Track users of each weight half and invalidate the tags of killed contexts
-    wire comp_release_half = (comp_state_reg == COMP_END) && comp_holds;
-    wire plan_claim_half   = job_push && plan_holds_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            tag_valid_reg     <= 2'b00;
-            half_users_reg[0] <= 4'd0;
-            half_users_reg[1] <= 4'd0;
-        end else begin
-            for (index = 0; index < 2; index = index + 1) begin
-                if ((plan_claim_half && (plan_half_reg == index[0])) &&
-                    !(comp_release_half && (comp_half == index[0]))) begin
-                    half_users_reg[index] <= half_users_reg[index] + 1'b1;
-                end else if (!(plan_claim_half && (plan_half_reg == index[0])) &&
-                             (comp_release_half && (comp_half == index[0]))) begin
-                    half_users_reg[index] <= half_users_reg[index] - 1'b1;
-                end
-                if (fetch_start && (plan_half_reg == index[0])) begin
-                    tag_valid_reg[index] <= 1'b0;
-                end else if (fetch_done && (plan_half_reg == index[0])) begin
-                    tag_valid_reg[index] <= 1'b1;
-                end else if (ctx_kill[tag_ctx_reg[index]] && !(fetch_busy && (plan_half_reg == index[0]))) begin
-                    tag_valid_reg[index] <= 1'b0;
-                end
-            end
-        end
-        if (fetch_start) begin
-            tag_ctx_reg[plan_half_reg]  <= plan_ctx;
-            tag_seq_reg[plan_half_reg]  <= plan_seq;
-            tag_pass_reg[plan_half_reg] <= plan_pass;
-            tag_second_reg[plan_half_reg] <= plan_pass2;
-        end
-    end
-
-    // Weight buffer halves
-    wire [`BW_DATA_W-1:0] wbuf_rdata [0:1];
-    wire [11:0]           comp_waddr;
-    reg  [11:0]           comp_word_base_reg;
-    reg  [11:0]           comp_high_addr_reg;
-    wire                  comp_weight_read = comp_issue || comp_high_read;
-
-    assign comp_waddr = comp_word_base_reg + {2'd0, comp_k_reg};
-
-    always @(posedge clk) begin
-        if (comp_state_reg == COMP_GROUP) begin
-            comp_word_base_reg <= 12'd0;
-        end else if (comp_end_tile) begin
-            comp_word_base_reg <= comp_word_base_reg + (comp_bf16 ? {comp_flen_in, 1'b0} : {1'b0, comp_flen_in});
-        end
-        comp_high_addr_reg <= comp_waddr + {1'b0, comp_flen_in};
-    end
-
+    // Weight buffer halves, each read by the side whose job holds it
     generate
-        for (lane = 0; lane < 2; lane = lane + 1) begin : g_wbuf
-            wire write = wbuf_we && (wbuf_half == lane);
-            wire read  = comp_weight_read && (comp_half == lane);
+        for (half = 0; half < 2; half = half + 1) begin : g_wbuf
+            wire        write     = wbuf_we && (wbuf_half == half);
+            wire        read_by_0 = wread[0] && (wread_half[0] == half);
+            wire        read_by_1 = wread[1] && (wread_half[1] == half);
+            wire [11:0] read_addr = read_by_0 ? wread_addr[0] : wread_addr[1];
 
             bw_ram_sp #(
                 .WIDTH (`BW_DATA_W),
                 .DEPTH (4096)
             ) u_wbuf (
                 .clk   (clk),
-                .en    (write || read),
+                .en    (write || read_by_0 || read_by_1),
                 .we    (write),
-                .addr  (write ? wbuf_addr : (comp_high_read ? comp_high_addr_reg : comp_waddr)),
+                .addr  (write ? wbuf_addr : read_addr),
                 .wdata (wbuf_data),
-                .rdata (wbuf_rdata[lane])
+                .rdata (wbuf_rdata[`BW_DATA_W*half +: `BW_DATA_W])
             );
         end
     endgenerate
 
-    // Bias, one 512-bit quarter of a 64-column tile per RAM
-    wire [TILE_BITS-1:0] bias_rdata;
+    // Array mode: joined under one side, or split with one pair per side
+    reg        split_reg;
+    reg        owner_reg;
+    reg  [7:0] quiet_reg;
+    reg  [6:0] since_last_reg [0:1];
+
+    wire       quiet = (quiet_reg >= QUIET);
+    wire [1:0] blocked;
+
+    // An interval waits while the other side has an older unfinished interval of its context
+    function older;
+        input [2:0] first;
+        input [2:0] second;
+        reg   [2:0] distance;
+        begin
+            distance = second - first;
+            older    = (distance != 3'd0) && !distance[2];
+        end
+    endfunction
 
     generate
-        for (lane = 0; lane < 4; lane = lane + 1) begin : g_bias
-            bw_ram_1r1w #(
-                .WIDTH (`BW_DATA_W),
-                .DEPTH (32)
-            ) u_bias (
-                .clk   (clk),
-                .re    (comp_end_tile),
-                .raddr ({comp_half, comp_tile_abs}),
-                .rdata (bias_rdata[`BW_DATA_W*lane +: `BW_DATA_W]),
-                .we    (bias_we && (bias_quarter == lane)),
-                .waddr (bias_addr),
-                .wdata (bias_data)
-            );
+        for (side = 0; side < 2; side = side + 1) begin : g_order
+            wire [1:0] same;
+
+            assign same[0] = ent_open[1-side][0] && (ent_ctx[1-side][`BW_CTX_W-1:0] == cur_ctx[side]) &&
+                             older(ent_seq[1-side][2:0], cur_seq[side]);
+            assign same[1] = ent_open[1-side][1] && (ent_ctx[1-side][2*`BW_CTX_W-1:`BW_CTX_W] == cur_ctx[side]) &&
+                             older(ent_seq[1-side][5:3], cur_seq[side]);
+            assign blocked[side] = |same;
+
+            // Beats of an older interval of the context leave the other stream first
+            assign behind[side] = tiles_held[1-side][cur_ctx[side]];
         end
     endgenerate
 
-    assign act_re = comp_issue;
-    assign act_k  = comp_k_reg;
+    // Split while both sides run INT8 work of different contexts, else join under the older ready side
+    wire [1:0] runnable  = engaged & ~blocked;
+    wire       split_fit = (&runnable) && !(|tile_bf16);
+    wire [1:0] ready_joined = tile_want & ~blocked & room_joined;
+    wire       pick_joined  = (ready_joined == 2'b11) ? older(cur_seq[1], cur_seq[0]) : ready_joined[1];
+    wire       no_tile      = !(|in_tile);
 
-    // Line up operands for the arrays
-    reg                   feed_valid_reg [0:1];
-    reg                   feed_bf16_reg  [0:1];
-    reg                   feed_first_reg [0:1];
-    reg                   feed_last_reg  [0:1];
-    reg                   feed_half_reg;
-    reg  [`BW_DATA_W-1:0] feed_weight_reg;
+    assign grant_split[0]  = split_reg && split_fit && tile_want[0] && room_split[0];
+    assign grant_split[1]  = split_reg && split_fit && tile_want[1] && room_split[1];
+    assign grant_joined[0] = !split_reg && !split_fit && (owner_reg == 1'b0) && ready_joined[0] &&
+                             !(ready_joined[1] && pick_joined);
+    assign grant_joined[1] = !split_reg && !split_fit && (owner_reg == 1'b1) && ready_joined[1] &&
+                             !(ready_joined[0] && !pick_joined);
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            feed_valid_reg[0] <= 1'b0;
-            feed_valid_reg[1] <= 1'b0;
-        end else begin
-            feed_valid_reg[0] <= comp_issue;
-            feed_valid_reg[1] <= feed_valid_reg[0];
+            split_reg <= 1'b0;
+            owner_reg <= 1'b0;
+        end else if (split_reg) begin
+            if (!split_fit && no_tile && quiet) begin
+                split_reg <= 1'b0;
+                owner_reg <= pick_joined;
+            end
+        end else if (split_fit) begin
+            if (no_tile && quiet) begin
+                split_reg <= 1'b1;
+            end
+        end else if ((|ready_joined) && (pick_joined != owner_reg) && !in_tile[owner_reg]) begin
+            owner_reg <= pick_joined;
         end
-        feed_bf16_reg[0]  <= comp_bf16;
-        feed_bf16_reg[1]  <= feed_bf16_reg[0];
-        feed_first_reg[0] <= (comp_k_reg == 10'd0);
-        feed_first_reg[1] <= feed_first_reg[0];
-        feed_last_reg[0]  <= comp_k_last;
-        feed_last_reg[1]  <= feed_last_reg[0];
-        feed_half_reg     <= comp_half;
-        feed_weight_reg   <= wbuf_rdata[feed_half_reg];
     end
 
-    // Pick the INT8 activations from the low byte of each lane
-    wire [32*8-1:0] act_int;
+    // Count cycles since the last issue and since the last tile end of each pair
+    wire [1:0] pair_end;
+
+    assign pair_end[0] = side_tile_end[0] || (side_tile_end[1] && !cur_split[1]);
+    assign pair_end[1] = (side_tile_end[0] && !cur_split[0]) || side_tile_end[1];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            quiet_reg         <= QUIET[7:0];
+            since_last_reg[0] <= LAST_GAP_BF16[6:0];
+            since_last_reg[1] <= LAST_GAP_BF16[6:0];
+        end else begin
+            if (|side_issue) begin
+                quiet_reg <= 8'd0;
+            end else if (!quiet) begin
+                quiet_reg <= quiet_reg + 1'b1;
+            end
+            for (index = 0; index < 2; index = index + 1) begin
+                if (pair_end[index]) begin
+                    since_last_reg[index] <= 7'd1;
+                end else if (since_last_reg[index] < LAST_GAP_BF16) begin
+                    since_last_reg[index] <= since_last_reg[index] + 1'b1;
+                end
+            end
+        end
+    end
 
     generate
-        for (lane = 0; lane < 32; lane = lane + 1) begin : g_act_int
-            assign act_int[8*lane +: 8] = act_data[16*lane +: 8];
+        for (side = 0; side < 2; side = side + 1) begin : g_gap
+            wire [6:0] gap = tile_bf16[side] ? LAST_GAP_BF16[6:0] : LAST_GAP[6:0];
+
+            assign gap_ok[side] = cur_split[side] ? (since_last_reg[side] >= gap) :
+                                  ((since_last_reg[0] >= gap) && (since_last_reg[1] >= gap));
         end
     endgenerate
 
-    // Hold the first weight word and the activations one more cycle for the BF16 array
-    reg                   ffeed_valid_reg;
-    reg                   ffeed_first_reg;
-    reg                   ffeed_last_reg;
-    reg  [32*16-1:0]      ffeed_act_reg;
-    reg  [`BW_DATA_W-1:0] ffeed_low_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            ffeed_valid_reg <= 1'b0;
-        end else begin
-            ffeed_valid_reg <= feed_valid_reg[1] && feed_bf16_reg[1];
-        end
-        ffeed_first_reg <= feed_first_reg[1];
-        ffeed_last_reg  <= feed_last_reg[1];
-        ffeed_act_reg   <= act_data;
-        ffeed_low_reg   <= feed_weight_reg;
-    end
-
-    wire                 drain_valid;
-    wire [4:0]           drain_row;
-    wire                 drain_bf16;
-    wire                 int_row_valid;
+    // Feed the arrays: the top input from side 0 or the joined owner, the bottom pair from side 1 when split
+    wire       main_from_1 = feed_valid[1] && !feed_split[1];
+    wire       ffeed_from_1 = ffeed_valid[1];
+    wire       int_row_valid;
     wire [TILE_BITS-1:0] int_row_data;
-    wire                 float_row_valid;
+    wire       bottom_row_valid;
+    wire [TILE_BITS-1:0] bottom_row_data;
+    wire       float_row_valid;
     wire [TILE_BITS-1:0] float_row_data;
 
+    // Route each readout to the top port, the bottom port or the BF16 array
+    wire [1:0] drain_top;
+    wire [1:0] drain_float;
+
+    assign drain_top[0]   = drain_valid[0] && !drain_bf16[0];
+    assign drain_top[1]   = drain_valid[1] && !drain_bf16[1] && !drain_split[1];
+    assign drain_float[0] = drain_valid[0] && drain_bf16[0];
+    assign drain_float[1] = drain_valid[1] && drain_bf16[1];
+
+    wire drain_bottom = drain_valid[1] && !drain_bf16[1] && drain_split[1];
+
     bw_comb_array u_array (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .act         (act_int),
-        .act_valid   (feed_valid_reg[1] && !feed_bf16_reg[1]),
-        .act_first   (feed_first_reg[1]),
-        .act_last    (feed_last_reg[1]),
-        .weight      (feed_weight_reg),
-        .drain_valid (drain_valid && !drain_bf16),
-        .drain_row   (drain_row),
-        .row_valid   (int_row_valid),
-        .row_data    (int_row_data)
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .act           (main_from_1 ? feed_act[1] : feed_act[0]),
+        .act_valid     (feed_valid[0] || main_from_1),
+        .act_first     (main_from_1 ? feed_first[1] : feed_first[0]),
+        .act_last      (main_from_1 ? feed_last[1] : feed_last[0]),
+        .weight        (main_from_1 ? feed_weight[1] : feed_weight[0]),
+        .split         (split_reg),
+        .act_b         (feed_act[1][16*8-1:0]),
+        .act_b_valid   (feed_valid[1] && feed_split[1]),
+        .act_b_first   (feed_first[1]),
+        .act_b_last    (feed_last[1]),
+        .weight_b      (feed_weight[1]),
+        .drain_valid   (|drain_top),
+        .drain_row     (drain_top[1] ? drain_row[1] : drain_row[0]),
+        .row_valid     (int_row_valid),
+        .row_data      (int_row_data),
+        .drain_b_valid (drain_bottom),
+        .drain_b_row   (drain_row[1][3:0]),
+        .row_b_valid   (bottom_row_valid),
+        .row_b_data    (bottom_row_data)
     );
 
     // Stop the BF16 array's clock while no BF16 tile is in it or in its readout
     reg  [6:0] float_busy_reg;
     wire       float_clk;
-    wire       float_use = feed_valid_reg[0] || ffeed_valid_reg || (drain_valid && drain_bf16);
+    wire       float_any = |float_use;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             float_busy_reg <= 7'd0;
-        end else if (float_use) begin
+        end else if (float_any) begin
             float_busy_reg <= 7'd127;
         end else if (float_busy_reg != 7'd0) begin
             float_busy_reg <= float_busy_reg - 1'b1;
@@ -840,7 +680,7 @@ module bw_comb (
 
     bw_clock_gate u_float_gate (
         .clk     (clk),
-        .en      (!rst_n || float_use || (float_busy_reg != 7'd0)),
+        .en      (!rst_n || float_any || (float_busy_reg != 7'd0)),
         .test_en (1'b0),
         .gclk    (float_clk)
     );
@@ -848,96 +688,44 @@ module bw_comb (
     bw_comb_farray u_farray (
         .clk         (float_clk),
         .rst_n       (rst_n),
-        .act         (ffeed_act_reg),
-        .act_valid   (ffeed_valid_reg),
-        .act_first   (ffeed_first_reg),
-        .act_last    (ffeed_last_reg),
-        .weight      ({feed_weight_reg, ffeed_low_reg}),
-        .drain_valid (drain_valid && drain_bf16),
-        .drain_row   (drain_row),
+        .act         (ffeed_from_1 ? ffeed_act[1] : ffeed_act[0]),
+        .act_valid   (|ffeed_valid),
+        .act_first   (ffeed_from_1 ? ffeed_first[1] : ffeed_first[0]),
+        .act_last    (ffeed_from_1 ? ffeed_last[1] : ffeed_last[0]),
+        .weight      (ffeed_from_1 ? {feed_weight[1], ffeed_low[1]} : {feed_weight[0], ffeed_low[0]}),
+        .drain_valid (|drain_float),
+        .drain_row   (drain_float[1] ? drain_row[1] : drain_row[0]),
         .row_valid   (float_row_valid),
         .row_data    (float_row_data)
     );
 
-    wire                 row_valid = int_row_valid || float_row_valid;
-    wire [TILE_BITS-1:0] row_data  = float_row_valid ? float_row_data : int_row_data;
+    // Return each row to the side that read it, two cycles after the read
+    reg [1:0] top_side_reg;
+    reg [1:0] float_side_reg;
 
-    // Tile output
-    wire                 retire_valid;
-    wire [`BW_CTX_W-1:0] retire_ctx;
-
-    bw_comb_out u_out (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .ctx_kill       (ctx_kill),
-        .tile_end       (comp_end_tile),
-        .tile_bf16      (comp_bf16),
-        .tile_second    (comp_pass2),
-        .tile_flen_out  (comp_desc[`BW_D_FLEN_OUT]),
-        .tile_info      (comp_info),
-        .tile_vertex    (comp_info[`BW_WUI_IV_BASE] + {14'd0, comp_group_reg, 5'd0}),
-        .tile_rows      (comp_rows_reg),
-        .tile_col       ({1'b0, comp_tile_abs, 6'd0}),
-        .tile_iv_last   (comp_last_job && (comp_group_reg == comp_group_last) && comp_last_pass && comp_tile_last),
-        .tile_bias      (bias_rdata),
-        .tile_room      (tile_room),
-        .drain_valid    (drain_valid),
-        .drain_row      (drain_row),
-        .drain_bf16     (drain_bf16),
-        .row_valid      (row_valid),
-        .row_data       (row_data),
-        .m_tile_valid   (m_tile_valid),
-        .m_tile_ready   (m_tile_ready),
-        .m_tile_info    (m_tile_info),
-        .m_tile_vertex  (m_tile_vertex),
-        .m_tile_col     (m_tile_col),
-        .m_tile_data    (m_tile_data),
-        .m_tile_bias    (m_tile_bias),
-        .m_tile_iv_last (m_tile_iv_last),
-        .m_tile_pass    (m_tile_pass),
-        .retire_valid   (retire_valid),
-        .retire_ctx     (retire_ctx)
-    );
-
-    // Space the ends of tiles in the array
     always @(posedge clk) begin
-        if (!rst_n) begin
-            since_last_reg <= LAST_GAP_BF16[6:0];
-        end else if (comp_end_tile) begin
-            since_last_reg <= 7'd1;
-        end else if (since_last_reg < LAST_GAP_BF16) begin
-            since_last_reg <= since_last_reg + 1'b1;
-        end
+        top_side_reg   <= {top_side_reg[0], drain_top[1]};
+        float_side_reg <= {float_side_reg[0], drain_float[1]};
     end
 
-    // Count tiles in flight per context for idle
-    reg [2:0]            tiles_reg [0:`BW_NCTX-1];
-    reg [`BW_NCTX-1:0]   idle_reg;
-    wire [`BW_CTX_W-1:0] comp_ctx = comp_info[`BW_WUI_CTX];
+    assign side_row_valid[0] = (int_row_valid && !top_side_reg[1]) || (float_row_valid && !float_side_reg[1]);
+    assign side_row_valid[1] = (int_row_valid && top_side_reg[1]) || (float_row_valid && float_side_reg[1]) ||
+                               bottom_row_valid;
+    assign side_row_data[0]  = float_row_valid ? float_row_data : int_row_data;
+    assign side_row_data[1]  = bottom_row_valid ? bottom_row_data : float_row_valid ? float_row_data : int_row_data;
+
+    // Report idle contexts
+    reg [`BW_NCTX-1:0] idle_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            for (index = 0; index < `BW_NCTX; index = index + 1) begin
-                tiles_reg[index] <= 3'd0;
-            end
             idle_reg <= {`BW_NCTX{1'b1}};
         end else begin
             for (index = 0; index < `BW_NCTX; index = index + 1) begin
-                if ((comp_end_tile && (comp_ctx == index[2:0])) && !(retire_valid && (retire_ctx == index[2:0]))) begin
-                    tiles_reg[index] <= tiles_reg[index] + 1'b1;
-                end else if (!(comp_end_tile && (comp_ctx == index[2:0])) && (retire_valid && (retire_ctx == index[2:0]))) begin
-                    tiles_reg[index] <= tiles_reg[index] - 1'b1;
-                end
-                idle_reg[index] <= (tiles_reg[index] == 3'd0) &&
-                                   !((iv_held != 2'd0) && (iv_ctx[comp_ptr_reg[0]] == index[2:0])) &&
-                                   !((iv_held == 2'd2) && (iv_ctx[!comp_ptr_reg[0]] == index[2:0])) &&
+                idle_reg[index] <= !side_busy[0][index] && !side_busy[1][index] &&
                                    !(tag_valid_reg[0] && (tag_ctx_reg[0] == index[2:0])) &&
                                    !(tag_valid_reg[1] && (tag_ctx_reg[1] == index[2:0])) &&
-                                   !(fetch_busy && (plan_ctx == index[2:0])) &&
-                                   !(chain_hold_reg[0] && (chain_info_reg[0][`BW_WUI_CTX] == index[2:0])) &&
-                                   !(chain_hold_reg[1] && (chain_info_reg[1][`BW_WUI_CTX] == index[2:0])) &&
-                                   !(chain_release_reg && (chain_info_reg[chain_release_half_reg][`BW_WUI_CTX] == index[2:0])) &&
-                                   !(iv_take && (s_iv_info[`BW_WUI_CTX] == index[2:0]));
+                                   !(fetch_busy && (plan_ctx[fetch_side_reg] == index[2:0]));
             end
         end
     end

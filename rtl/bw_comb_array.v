@@ -1,4 +1,4 @@
-// Joined 32 by 64 systolic array
+// Systolic array of four modules, joined or split in two pairs
 `include "bw_defs.vh"
 
 module bw_comb_array (
@@ -12,11 +12,25 @@ module bw_comb_array (
     input  wire                                 act_last,
     input  wire [`BW_TILE_OUT*8-1:0]            weight,
 
+    // Bottom pair runs on its own operands in split mode
+    input  wire                                 split,
+    input  wire [16*8-1:0]                      act_b,
+    input  wire                                 act_b_valid,
+    input  wire                                 act_b_first,
+    input  wire                                 act_b_last,
+    input  wire [`BW_TILE_OUT*8-1:0]            weight_b,
+
     // Row readout
     input  wire                                 drain_valid,
     input  wire [4:0]                           drain_row,
     output wire                                 row_valid,
-    output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]    row_data
+    output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]    row_data,
+
+    // Row readout of the bottom pair in split mode
+    input  wire                                 drain_b_valid,
+    input  wire [3:0]                           drain_b_row,
+    output wire                                 row_b_valid,
+    output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]    row_b_data
 );
 
     localparam ROWS      = 32;
@@ -69,7 +83,56 @@ module bw_comb_array (
         .first_out (),
         .last_out  ()
     );
+
+    // Skew the bottom pair's own operands as the top pair's, so both pairs keep the joined timing of rows 0 to 15
+    wire [MOD_ROWS*8-1:0] skew_b_act;
+    wire [MOD_ROWS-1:0]   skew_b_valid;
+    wire [MOD_ROWS-1:0]   skew_b_first;
+    wire [MOD_ROWS-1:0]   skew_b_last;
+    wire [COLS*8-1:0]     skew_b_weight;
+
+    bw_comb_skew #(
+        .LANES (MOD_ROWS),
+        .WIDTH (8),
+        .FLAGS (1)
+    ) u_act_b_skew (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .data_in   (act_b),
+        .valid_in  (act_b_valid),
+        .first_in  (act_b_first),
+        .last_in   (act_b_last),
+        .data_out  (skew_b_act),
+        .valid_out (skew_b_valid),
+        .first_out (skew_b_first),
+        .last_out  (skew_b_last)
+    );
+
+    bw_comb_skew #(
+        .LANES (COLS),
+        .WIDTH (8),
+        .FLAGS (0)
+    ) u_weight_b_skew (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .data_in   (weight_b),
+        .valid_in  (1'b0),
+        .first_in  (1'b0),
+        .last_in   (1'b0),
+        .data_out  (skew_b_weight),
+        .valid_out (),
+        .first_out (),
+        .last_out  ()
+    );
     /* verilator lint_on PINCONNECTEMPTY */
+
+    // Select the bottom pair's operands by mode
+    wire [MOD_ROWS*8-1:0] bottom_act   = split ? skew_b_act   : skew_act[ROWS*8-1:MOD_ROWS*8];
+    wire [MOD_ROWS-1:0]   bottom_valid = split ? skew_b_valid : skew_valid[ROWS-1:MOD_ROWS];
+    wire [MOD_ROWS-1:0]   bottom_first = split ? skew_b_first : skew_first[ROWS-1:MOD_ROWS];
+    wire [MOD_ROWS-1:0]   bottom_last  = split ? skew_b_last  : skew_last[ROWS-1:MOD_ROWS];
+    wire [MOD_COLS*8-1:0] bottom_left_w;
+    wire [MOD_COLS*8-1:0] bottom_right_w;
 
     // Join four modules: activations pass right, weights pass down
     wire [MOD_ROWS*8-1:0]                  top_a_link;
@@ -86,6 +149,9 @@ module bw_comb_array (
     wire [MOD_ROWS*MOD_COLS*`BW_ACC_W-1:0] result_top_right;
     wire [MOD_ROWS*MOD_COLS*`BW_ACC_W-1:0] result_bottom_left;
     wire [MOD_ROWS*MOD_COLS*`BW_ACC_W-1:0] result_bottom_right;
+
+    assign bottom_left_w  = split ? skew_b_weight[MOD_COLS*8-1:0]      : left_w_link;
+    assign bottom_right_w = split ? skew_b_weight[COLS*8-1:MOD_COLS*8] : right_w_link;
 
     /* verilator lint_off PINCONNECTEMPTY */
     bw_comb_module #(
@@ -132,11 +198,11 @@ module bw_comb_array (
     ) u_bottom_left (
         .clk       (clk),
         .rst_n     (rst_n),
-        .a_in      (skew_act[ROWS*8-1:MOD_ROWS*8]),
-        .valid_in  (skew_valid[ROWS-1:MOD_ROWS]),
-        .first_in  (skew_first[ROWS-1:MOD_ROWS]),
-        .last_in   (skew_last[ROWS-1:MOD_ROWS]),
-        .w_in      (left_w_link),
+        .a_in      (bottom_act),
+        .valid_in  (bottom_valid),
+        .first_in  (bottom_first),
+        .last_in   (bottom_last),
+        .w_in      (bottom_left_w),
         .a_out     (bottom_a_link),
         .valid_out (bottom_valid_link),
         .first_out (bottom_first_link),
@@ -155,7 +221,7 @@ module bw_comb_array (
         .valid_in  (bottom_valid_link),
         .first_in  (bottom_first_link),
         .last_in   (bottom_last_link),
-        .w_in      (right_w_link),
+        .w_in      (bottom_right_w),
         .a_out     (),
         .valid_out (),
         .first_out (),
@@ -208,5 +274,36 @@ module bw_comb_array (
 
     assign row_valid = row_valid_reg;
     assign row_data  = row_data_reg;
+
+    // Select a bottom row in two registered steps
+    reg [4*ROW_BITS-1:0] pick_b_reg;
+    reg [1:0]            pick_b_set_reg;
+    reg                  pick_b_valid_reg;
+    reg [ROW_BITS-1:0]   row_b_data_reg;
+    reg                  row_b_valid_reg;
+
+    generate
+        for (stage = 0; stage < 4; stage = stage + 1) begin : g_pick_b
+            always @(posedge clk) begin
+                pick_b_reg[ROW_BITS*stage +: ROW_BITS] <=
+                    rows[ROW_BITS*(MOD_ROWS + 4*stage + {30'd0, drain_b_row[1:0]}) +: ROW_BITS];
+            end
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            pick_b_valid_reg <= 1'b0;
+            row_b_valid_reg  <= 1'b0;
+        end else begin
+            pick_b_valid_reg <= drain_b_valid;
+            row_b_valid_reg  <= pick_b_valid_reg;
+        end
+        pick_b_set_reg <= drain_b_row[3:2];
+        row_b_data_reg <= pick_b_reg[ROW_BITS*pick_b_set_reg +: ROW_BITS];
+    end
+
+    assign row_b_valid = row_b_valid_reg;
+    assign row_b_data  = row_b_data_reg;
 
 endmodule

@@ -10,6 +10,7 @@ module bw_comb_out (
     // Tile ends from the array sequencer
     input  wire                                   tile_end,
     input  wire                                   tile_bf16,
+    input  wire                                   tile_split,
     input  wire                                   tile_second,
     input  wire [`BW_FLEN_W-1:0]                  tile_flen_out,
     input  wire [`BW_WUI_W-1:0]                   tile_info,
@@ -19,11 +20,14 @@ module bw_comb_out (
     input  wire                                   tile_iv_last,
     input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      tile_bias,
     output wire                                   tile_room,
+    output wire                                   start_room,
+    output wire                                   start_room_split,
 
     // Row readout of the array
     output wire                                   drain_valid,
     output wire [4:0]                             drain_row,
     output wire                                   drain_bf16,
+    output wire                                   drain_split,
     input  wire                                   row_valid,
     input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      row_data,
 
@@ -56,6 +60,7 @@ module bw_comb_out (
     reg                  drain_active_reg;
     reg  [4:0]           drain_row_reg;
     reg                  drain_bf16_reg;
+    reg                  drain_split_reg;
     reg  [5:0]           drain_rows_reg;
     reg  [6:0]           drain_credit_reg;
     reg                  meta_push_reg;
@@ -64,13 +69,21 @@ module bw_comb_out (
     assign drain_valid = drain_active_reg;
     assign drain_row   = drain_row_reg;
     assign drain_bf16  = drain_bf16_reg;
+    assign drain_split = drain_split_reg;
     assign tile_room   = (drain_credit_reg >= {1'b0, tile_rows}) && (meta_level < META_DEPTH - 1) && !meta_push_reg;
+
+    // Start a tile only with room for its rows, and a split tile with room for both of its halves
+    wire [$clog2(META_DEPTH+1):0] meta_taken = {1'b0, meta_level} + {{$clog2(META_DEPTH+1){1'b0}}, meta_push_reg};
+
+    assign start_room       = (drain_credit_reg >= 7'd32) && (meta_taken < META_DEPTH - 1);
+    assign start_room_split = (drain_credit_reg >= 7'd32) && (meta_taken < META_DEPTH - 2);
 
 
     // Time the readout of each finished tile
     reg [DRAIN_LAT-2:0] drain_delay_valid_reg;
     reg [5:0]           drain_delay_rows_reg [0:DRAIN_LAT-2];
     reg [DRAIN_LAT-2:0] drain_delay_bf16_reg;
+    reg [DRAIN_LAT-2:0] drain_delay_split_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -86,6 +99,7 @@ module bw_comb_out (
         end
         drain_delay_rows_reg[0] <= tile_rows;
         drain_delay_bf16_reg    <= {drain_delay_bf16_reg[DRAIN_LAT-3:0], tile_bf16};
+        drain_delay_split_reg   <= {drain_delay_split_reg[DRAIN_LAT-3:0], tile_split};
         for (index = 1; index < DRAIN_LAT - 1; index = index + 1) begin
             drain_delay_rows_reg[index] <= drain_delay_rows_reg[index-1];
         end
@@ -93,6 +107,7 @@ module bw_comb_out (
             drain_row_reg  <= 5'd0;
             drain_rows_reg <= drain_delay_rows_reg[DRAIN_LAT-2];
             drain_bf16_reg <= drain_delay_bf16_reg[DRAIN_LAT-2];
+            drain_split_reg <= drain_delay_split_reg[DRAIN_LAT-2];
         end else if (drain_active_reg) begin
             drain_row_reg <= drain_row_reg + 1'b1;
         end

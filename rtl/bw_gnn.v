@@ -387,26 +387,26 @@ module bw_gnn (
     wire                                   iv_ready;
     wire                                   iv_half;
     wire [`BW_WUI_W-1:0]                   iv_info;
-    wire                                   cr_valid;
-    wire                                   cr_ready;
-    wire                                   cr_half;
-    wire [`BW_VOFF_W-1:0]                  cr_vertex;
-    wire [4:0]                             cr_group;
-    wire                                   cr_rvalid;
-    wire [`BW_PIPE_ELEMS*`BW_ACC_W-1:0]    cr_rdata;
-    wire [`BW_VTX_W-1:0]                   cr_count;
+    wire [1:0]                             cr_valid;
+    wire [1:0]                             cr_ready;
+    wire [1:0]                             cr_half;
+    wire [2*`BW_VOFF_W-1:0]                cr_vertex;
+    wire [2*5-1:0]                         cr_group;
+    wire [1:0]                             cr_rvalid;
+    wire [2*`BW_PIPE_ELEMS*`BW_ACC_W-1:0]  cr_rdata;
+    wire [2*`BW_VTX_W-1:0]                 cr_count;
     wire                                   release_valid;
     wire                                   release_half;
 
     // Combination engine to post unit
-    wire                                   tile_valid;
-    wire                                   tile_ready;
-    wire [`BW_WUI_W-1:0]                   tile_info;
-    wire [`BW_VTX_W-1:0]                   tile_vertex;
-    wire [`BW_FLEN_W-1:0]                  tile_col;
-    wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      tile_data;
-    wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      tile_bias;
-    wire                                   tile_iv_last;
+    wire [1:0]                             tile_valid;
+    wire [1:0]                             tile_ready;
+    wire [2*`BW_WUI_W-1:0]                 tile_info;
+    wire [2*`BW_VTX_W-1:0]                 tile_vertex;
+    wire [2*`BW_FLEN_W-1:0]                tile_col;
+    wire [2*`BW_TILE_OUT*`BW_ACC_W-1:0]    tile_data;
+    wire [2*`BW_TILE_OUT*`BW_ACC_W-1:0]    tile_bias;
+    wire [1:0]                             tile_iv_last;
 
     // Sink unused protection bits
     wire unused_axil_prot;
@@ -777,8 +777,8 @@ module bw_gnn (
     );
 
     // Chained layers: hidden rows from bw_post into the half, then the second pass
-    wire                              cr_hidden;
-    wire                              tile_pass;
+    wire [1:0]                        cr_hidden;
+    wire [1:0]                        tile_pass;
     wire                              hw_valid;
     wire                              hw_ready;
     wire                              hw_half;

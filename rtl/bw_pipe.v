@@ -54,16 +54,16 @@ module bw_pipe (
     output wire                 m_iv_half,
     output wire [`BW_WUI_W-1:0] m_iv_info,
 
-    // Row reads from bw_comb
-    input  wire                                s_cr_valid,
-    output wire                                s_cr_ready,
-    input  wire                                s_cr_half,
-    input  wire [              `BW_VOFF_W-1:0] s_cr_vertex,
-    input  wire [                         4:0] s_cr_group,
-    input  wire                                s_cr_hidden,
-    output wire                                m_cr_valid,
-    output wire [`BW_PIPE_ELEMS*`BW_ACC_W-1:0] m_cr_data,
-    output wire [               `BW_VTX_W-1:0] m_cr_count,
+    // Row reads from bw_comb, one lane per side of the array
+    input  wire [                           1:0] s_cr_valid,
+    output wire [                           1:0] s_cr_ready,
+    input  wire [                           1:0] s_cr_half,
+    input  wire [            2*`BW_VOFF_W-1:0] s_cr_vertex,
+    input  wire [                         2*5-1:0] s_cr_group,
+    input  wire [                           1:0] s_cr_hidden,
+    output wire [                           1:0] m_cr_valid,
+    output wire [2*`BW_PIPE_ELEMS*`BW_ACC_W-1:0] m_cr_data,
+    output wire [             2*`BW_VTX_W-1:0] m_cr_count,
 
     // Half release from bw_comb
     input wire s_release_valid,
@@ -98,6 +98,7 @@ module bw_pipe (
   integer h;
   integer c;
   integer g;
+  integer l;
 
   // Half state
   reg [1:0] state_reg[0:1];
@@ -148,28 +149,28 @@ module bw_pipe (
   reg [`BW_TILE_OUT*`BW_ACC_W-1:0] hw1_data_reg;
   reg [`BW_VOFF_W-1:0] hw1_vertex_reg;
 
-  // Combination-read pipeline
-  reg cr1_valid_reg;
-  reg cr1_half_reg;
-  reg cr1_hidden_reg;
-  reg [GRANULE_W-1:0] cr1_granule_reg;
-  reg [`BW_VOFF_W-1:0] cr1_vertex_reg;
-  reg [5:0] cr1_offset_reg;
-  reg cr2_valid_reg;
-  reg cr2_half_reg;
-  reg cr2_ok_reg;
-  reg [1:0] cr2_keep_reg;
-  reg cr3_valid_reg;
-  reg [2*GRANULE_BITS-1:0] cr3_data_reg;
-  reg [`BW_VTX_W-1:0] cr3_count_reg;
+  // Combination-read pipelines, one per lane
+  reg [1:0] cr1_valid_reg;
+  reg [1:0] cr1_half_reg;
+  reg [1:0] cr1_hidden_reg;
+  reg [GRANULE_W-1:0] cr1_granule_reg[0:1];
+  reg [`BW_VOFF_W-1:0] cr1_vertex_reg[0:1];
+  reg [5:0] cr1_offset_reg[0:1];
+  reg [1:0] cr2_valid_reg;
+  reg [1:0] cr2_half_reg;
+  reg [1:0] cr2_ok_reg;
+  reg [1:0] cr2_keep_reg[0:1];
+  reg [1:0] cr3_valid_reg;
+  reg [2*GRANULE_BITS-1:0] cr3_data_reg[0:1];
+  reg [`BW_VTX_W-1:0] cr3_count_reg[0:1];
 
   reg [`BW_NCTX-1:0] idle_reg;
   reg [`BW_NCTX-1:0] held;
 
   reg [15:0] pr_keep;
-  reg [1:0] cr_keep;
+  reg [1:0] cr_keep[0:1];
   reg [ROW_BITS-1:0] pr_kept;
-  reg [2*GRANULE_BITS-1:0] cr_kept;
+  reg [2*GRANULE_BITS-1:0] cr_kept[0:1];
 
   wire [ROW_BITS-1:0] half_rdata[0:1];
   wire [`BW_VTX_W-1:0] half_rcount[0:1];
@@ -178,13 +179,25 @@ module bw_pipe (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [16:0] pw_granule = s_pw_vertex * row_granules_reg[s_pw_half] + {11'd0, s_pw_first[9:4]};
   wire [16:0] pr_granule = s_pr_vertex * row_granules_reg[s_pr_half] + {11'd0, s_pr_first[9:4]};
-  wire [16:0] cr_granule = s_cr_vertex * row_granules_reg[s_cr_half] + {11'd0, s_cr_group, 1'b0};
+  wire [16:0] cr_granule[0:1];
+  wire [16:0] hr_stride[0:1];
   // Hidden row r ends where hidden row r - 1 starts, counting down from the top of the half
   wire [16:0] hw_stride = ({7'd0, s_hw_vertex} + 17'd1) * hidden_granules_reg[s_hw_half];
-  wire [16:0] hr_stride = ({7'd0, s_cr_vertex} + 17'd1) * hidden_granules_reg[s_cr_half];
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [GRANULE_W-1:0] hr_granule[0:1];
   wire [GRANULE_W-1:0] hw_granule = {7'd0, s_hw_first[9:6], 2'd0} - hw_stride[GRANULE_W-1:0];
-  wire [GRANULE_W-1:0] hr_granule = {7'd0, s_cr_group, 1'b0} - hr_stride[GRANULE_W-1:0];
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_cr_addr
+      wire [`BW_VOFF_W-1:0] vertex = s_cr_vertex[`BW_VOFF_W*lane+:`BW_VOFF_W];
+      wire [4:0] group = s_cr_group[5*lane+:5];
+
+      assign cr_granule[lane] = vertex * row_granules_reg[s_cr_half[lane]] + {11'd0, group, 1'b0};
+      assign hr_stride[lane] = ({7'd0, vertex} + 17'd1) * hidden_granules_reg[s_cr_half[lane]];
+      assign hr_granule[lane] = {7'd0, group, 1'b0} - hr_stride[lane][GRANULE_W-1:0];
+    end
+  endgenerate
 
   wire [`BW_CTX_W-1:0] open_ctx = s_ivopen_info[`BW_WUI_CTX];
   wire [`BW_FLEN_W-1:0] open_flen = s_ivopen_info[`BW_D_FLEN_IN];
@@ -206,8 +219,13 @@ module bw_pipe (
                !ctx_kill[pw1_ctx_reg];
   wire pr_ok = state_reg[pr1_half_reg] == STATE_AGG && owner_ctx_reg[pr1_half_reg] == pr1_ctx_reg &&
                !ctx_kill[pr1_ctx_reg];
-  wire cr_conflict = pr1_valid_reg && cr1_valid_reg && (pr1_half_reg == cr1_half_reg);
-  wire cr_ok = state_reg[cr1_half_reg] == STATE_COMB && !cr_conflict;
+  // A lane meeting a partial read, or lane 0, on the same half is answered with zeros
+  wire [1:0] cr_ok;
+  assign cr_ok[0] = state_reg[cr1_half_reg[0]] == STATE_COMB &&
+                    !(pr1_valid_reg && cr1_valid_reg[0] && pr1_half_reg == cr1_half_reg[0]);
+  assign cr_ok[1] = state_reg[cr1_half_reg[1]] == STATE_COMB &&
+                    !(pr1_valid_reg && cr1_valid_reg[1] && pr1_half_reg == cr1_half_reg[1]) &&
+                    !(cr1_valid_reg[0] && cr1_valid_reg[1] && cr1_half_reg[0] == cr1_half_reg[1]);
   wire hw_ok = state_reg[hw1_half_reg] == STATE_COMB && owner_ctx_reg[hw1_half_reg] == hw1_ctx_reg &&
                !ctx_kill[hw1_ctx_reg];
 
@@ -219,12 +237,15 @@ module bw_pipe (
           pr2_keep_reg[g] ? half_rdata[pr2_half_reg][g*GRANULE_BITS+:GRANULE_BITS] :
                             {GRANULE_BITS{1'b0}};
     end
-    for (g = 0; g < 2; g = g + 1) begin
-      cr_keep[g] = ({1'b0, cr1_offset_reg} + g[6:0]) <
-                   (cr1_hidden_reg ? hidden_granules_reg[cr1_half_reg] : row_granules_reg[cr1_half_reg]);
-      cr_kept[g*GRANULE_BITS+:GRANULE_BITS] =
-          cr2_keep_reg[g] ? half_rdata[cr2_half_reg][g*GRANULE_BITS+:GRANULE_BITS] :
-                            {GRANULE_BITS{1'b0}};
+    for (l = 0; l < 2; l = l + 1) begin
+      for (g = 0; g < 2; g = g + 1) begin
+        cr_keep[l][g] = ({1'b0, cr1_offset_reg[l]} + g[6:0]) <
+                        (cr1_hidden_reg[l] ? hidden_granules_reg[cr1_half_reg[l]] :
+                                             row_granules_reg[cr1_half_reg[l]]);
+        cr_kept[l][g*GRANULE_BITS+:GRANULE_BITS] =
+            cr2_keep_reg[l][g] ? half_rdata[cr2_half_reg[l]][g*GRANULE_BITS+:GRANULE_BITS] :
+                                 {GRANULE_BITS{1'b0}};
+      end
     end
   end
 
@@ -314,12 +335,12 @@ module bw_pipe (
     if (!rst_n) begin
       pw1_valid_reg <= 1'b0;
       pr1_valid_reg <= 1'b0;
-      cr1_valid_reg <= 1'b0;
+      cr1_valid_reg <= 2'b00;
       hw1_valid_reg <= 1'b0;
       pr2_valid_reg <= 1'b0;
-      cr2_valid_reg <= 1'b0;
+      cr2_valid_reg <= 2'b00;
       pr3_valid_reg <= 1'b0;
-      cr3_valid_reg <= 1'b0;
+      cr3_valid_reg <= 2'b00;
     end else begin
       pw1_valid_reg <= s_pw_valid && !ctx_kill[s_pw_ctx];
       pr1_valid_reg <= s_pr_valid;
@@ -348,12 +369,14 @@ module bw_pipe (
       pr1_vertex_reg  <= s_pr_vertex;
       pr1_offset_reg  <= s_pr_first[9:4];
     end
-    if (s_cr_valid) begin
-      cr1_half_reg    <= s_cr_half;
-      cr1_hidden_reg  <= s_cr_hidden;
-      cr1_granule_reg <= s_cr_hidden ? hr_granule : cr_granule[GRANULE_W-1:0];
-      cr1_vertex_reg  <= s_cr_vertex;
-      cr1_offset_reg  <= {s_cr_group, 1'b0};
+    for (l = 0; l < 2; l = l + 1) begin
+      if (s_cr_valid[l]) begin
+        cr1_half_reg[l]    <= s_cr_half[l];
+        cr1_hidden_reg[l]  <= s_cr_hidden[l];
+        cr1_granule_reg[l] <= s_cr_hidden[l] ? hr_granule[l] : cr_granule[l][GRANULE_W-1:0];
+        cr1_vertex_reg[l]  <= s_cr_vertex[`BW_VOFF_W*l+:`BW_VOFF_W];
+        cr1_offset_reg[l]  <= {s_cr_group[5*l+:5], 1'b0};
+      end
     end
     if (s_hw_valid) begin
       hw1_half_reg    <= s_hw_half;
@@ -371,13 +394,17 @@ module bw_pipe (
     pr2_keep_reg <= pr_keep;
     cr2_half_reg <= cr1_half_reg;
     cr2_ok_reg <= cr_ok;
-    cr2_keep_reg <= cr_keep;
+    for (l = 0; l < 2; l = l + 1) begin
+      cr2_keep_reg[l] <= cr_keep[l];
+    end
 
     // Stage 3, answers
     pr3_ctx_reg <= pr2_ctx_reg;
     pr3_data_reg <= pr2_ok_reg ? pr_kept : {ROW_BITS{1'b0}};
-    cr3_data_reg <= cr2_ok_reg ? cr_kept : {2 * GRANULE_BITS{1'b0}};
-    cr3_count_reg <= cr2_ok_reg ? half_rcount[cr2_half_reg] : {`BW_VTX_W{1'b0}};
+    for (l = 0; l < 2; l = l + 1) begin
+      cr3_data_reg[l]  <= cr2_ok_reg[l] ? cr_kept[l] : {2 * GRANULE_BITS{1'b0}};
+      cr3_count_reg[l] <= cr2_ok_reg[l] ? half_rcount[cr2_half_reg[l]] : {`BW_VTX_W{1'b0}};
+    end
   end
 
   // Halves
@@ -385,7 +412,10 @@ module bw_pipe (
   generate
     for (index = 0; index < 2; index = index + 1) begin : g_half
       wire read_partial = pr1_valid_reg && pr1_half_reg == index;
-      wire read_comb = cr1_valid_reg && cr1_half_reg == index;
+      wire read_comb0 = cr1_valid_reg[0] && cr1_half_reg[0] == index;
+      wire read_comb1 = cr1_valid_reg[1] && cr1_half_reg[1] == index;
+      wire read_comb = read_comb0 || read_comb1;
+      wire comb_lane = !read_comb0;
       // A half takes hidden rows only while combining and aggregated rows only while aggregating
       wire write_hidden = hw1_valid_reg && hw1_half_reg == index && hw_ok;
       wire write_row = pw1_valid_reg && pw1_half_reg == index && pw_ok;
@@ -406,9 +436,9 @@ module bw_pipe (
           .wfinal  (pw1_final_reg),
           .wcount  (pw1_count_reg),
           .re      (read_partial || read_comb),
-          .rhidden (!read_partial && cr1_hidden_reg),
-          .rgranule(read_partial ? pr1_granule_reg : cr1_granule_reg),
-          .rvertex (read_partial ? pr1_vertex_reg : cr1_vertex_reg),
+          .rhidden (!read_partial && cr1_hidden_reg[comb_lane]),
+          .rgranule(read_partial ? pr1_granule_reg : cr1_granule_reg[comb_lane]),
+          .rvertex (read_partial ? pr1_vertex_reg : cr1_vertex_reg[comb_lane]),
           .rdata   (half_rdata[index]),
           .rcount  (half_rcount[index])
       );
@@ -420,7 +450,7 @@ module bw_pipe (
 
   assign s_pw_ready = rst_n;
   assign s_pr_ready = rst_n;
-  assign s_cr_ready = rst_n;
+  assign s_cr_ready = {2{rst_n}};
   assign s_hw_ready = rst_n;
 
   assign m_pr_valid = rst_n && pr3_valid_reg;
@@ -430,9 +460,9 @@ module bw_pipe (
   assign m_iv_half = head;
   assign m_iv_info = close_info_reg[head];
 
-  assign m_cr_valid = rst_n && cr3_valid_reg;
-  assign m_cr_data = cr3_data_reg;
-  assign m_cr_count = cr3_count_reg;
+  assign m_cr_valid = {2{rst_n}} & cr3_valid_reg;
+  assign m_cr_data = {cr3_data_reg[1], cr3_data_reg[0]};
+  assign m_cr_count = {cr3_count_reg[1], cr3_count_reg[0]};
 
   assign idle = idle_reg;
 

@@ -49,6 +49,7 @@ module bw_post_front (
     output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      beat_bias,
     output wire                                   beat_float,
     output wire                                   beat_sub,
+    output wire                                   beat_sub_last,
     output wire                                   beat_hidden,
     output wire                                   beat_half,
     output wire [`BW_VOFF_W-1:0]                  beat_voff,
@@ -366,6 +367,7 @@ module bw_post_front (
             p3_sub_last, beat_hidden, beat_half, beat_voff, beat_col, beat_mask, beat_iv_last} = p3_word_reg;
 
     assign data_pop       = beat_take && p3_sub_last;
+    assign beat_sub_last  = p3_sub_last;
     assign beat_valid     = p3_valid_reg && data_valid;
     assign beat_killed    = ctx_kill[beat_ctx];
     assign beat_max       = (p3_ro_mode == `BW_RO_MAX);

@@ -11,12 +11,12 @@ module bw_comb_checker (
   input logic                      s_iv_half,
   input logic [2:0]                s_iv_ctx,
 
-  input logic                      m_cr_valid,
-  input logic                      m_cr_ready,
-  input logic                      m_cr_half,
-  input logic [9:0]                m_cr_vertex,
-  input logic [4:0]                m_cr_group,
-  input logic                      s_cr_valid,
+  input logic [1:0]                m_cr_valid,
+  input logic [1:0]                m_cr_ready,
+  input logic [1:0]                m_cr_half,
+  input logic [19:0]               m_cr_vertex,
+  input logic [9:0]                m_cr_group,
+  input logic [1:0]                s_cr_valid,
 
   input logic                      m_release_valid,
   input logic                      m_release_half,
@@ -29,14 +29,13 @@ module bw_comb_checker (
   input logic                      m_rd_two,
   input logic [15:0]               m_rd_tag,
 
-  input logic                      m_tile_valid,
-  input logic                      m_tile_ready,
-  input logic [23:0]               m_tile_vertex,
-  input logic [10:0]               m_tile_col,
-  input logic                      m_tile_iv_last,
-  input logic [2:0]                m_tile_ctx,
-  input logic [`BW_WUI_W-1:0]      m_tile_info,
-  input logic                      m_tile_pass,
+  input logic [1:0]                m_tile_valid,
+  input logic [1:0]                m_tile_ready,
+  input logic [47:0]               m_tile_vertex,
+  input logic [21:0]               m_tile_col,
+  input logic [1:0]                m_tile_iv_last,
+  input logic [2*`BW_WUI_W-1:0]    m_tile_info,
+  input logic [1:0]                m_tile_pass,
 
   // Weight-buffer ownership
   input logic [1:0]                tag_valid,
@@ -46,11 +45,20 @@ module bw_comb_checker (
   input logic [3:0]                half_users1,
   input logic                      wbuf_we,
   input logic                      wbuf_half,
-  input logic                      comp_issue,
-  input logic                      comp_half,
-  input logic [2:0]                comp_ctx,
+  input logic [1:0]                wread,
+  input logic [1:0]                wread_half,
+  input logic [2:0]                wread_ctx0,
+  input logic [2:0]                wread_ctx1,
   input logic                      fetch_busy,
-  input logic                      plan_half
+  input logic                      fetch_half,
+
+  // Array mode
+  input logic                      split,
+  input logic [1:0]                in_tile,
+  input logic                      quiet,
+  input logic [1:0]                issue,
+  input logic [1:0]                issue_bf16,
+  input logic [1:0]                issue_split
 );
 
   int failures = 0;
@@ -72,13 +80,6 @@ module bw_comb_checker (
     $error("bw_comb: interval offer withdrawn");
   end
 
-  cr_held: assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && m_cr_valid && !m_cr_ready |=> m_cr_valid && $stable({m_cr_half, m_cr_vertex, m_cr_group}))
-  else begin
-    failures++;
-    $error("bw_comb: row read changed before it was taken");
-  end
-
   rd_held: assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && m_rd_valid && !m_rd_ready && !ctx_kill[m_rd_ctx] |=>
       m_rd_valid && $stable({m_rd_ctx, m_rd_win, m_rd_offset, m_rd_two, m_rd_tag}))
@@ -87,16 +88,8 @@ module bw_comb_checker (
     $error("bw_comb: weight read changed before it was taken");
   end
 
-  tile_held: assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && m_tile_valid && !m_tile_ready |=>
-      m_tile_valid && $stable({m_tile_vertex, m_tile_col, m_tile_iv_last, m_tile_ctx}))
-  else begin
-    failures++;
-    $error("bw_comb: tile beat changed before it was taken");
-  end
-
   no_handshake_in_reset: assert property (@(posedge clk)
-    !rst_n |-> !s_iv_ready && !m_cr_valid && !m_release_valid && !m_rd_valid && !m_tile_valid)
+    !rst_n |-> !s_iv_ready && m_cr_valid == 2'b00 && !m_release_valid && !m_rd_valid && m_tile_valid == 2'b00)
   else begin
     failures++;
     $error("bw_comb: handshake active in reset");
@@ -108,24 +101,6 @@ module bw_comb_checker (
   else begin
     failures++;
     $error("bw_comb: weight read at %h (two %0d) breaks the read rules", m_rd_offset, m_rd_two);
-  end
-
-  // Every answer from bw_pipe matches an accepted request
-  int rows_waiting;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rows_waiting <= 0;
-    end else begin
-      rows_waiting <= rows_waiting + (m_cr_valid && m_cr_ready) - s_cr_valid;
-    end
-  end
-
-  answer_expected: assert property (@(posedge clk) disable iff (!rst_n)
-    s_cr_valid |-> rows_waiting > 0)
-  else begin
-    failures++;
-    $error("bw_comb: row answer without a request");
   end
 
   // A half is read and released only while this unit holds it, and released once
@@ -151,13 +126,6 @@ module bw_comb_checker (
     $error("bw_comb: took half %0d while still holding it", s_iv_half);
   end
 
-  read_held_half: assert property (@(posedge clk) disable iff (!rst_n)
-    m_cr_valid |-> held[m_cr_half])
-  else begin
-    failures++;
-    $error("bw_comb: row read of half %0d that is not held", m_cr_half);
-  end
-
   release_held_half: assert property (@(posedge clk) disable iff (!rst_n)
     m_release_valid |-> held[m_release_half])
   else begin
@@ -174,53 +142,161 @@ module bw_comb_checker (
   assign users[0]   = half_users0;
   assign users[1]   = half_users1;
 
-  read_own_weights: assert property (@(posedge clk) disable iff (!rst_n)
-    comp_issue |-> tag_valid[comp_half] && tag_ctx[comp_half] == comp_ctx && users[comp_half] != 0)
-  else begin
-    failures++;
-    $error("bw_comb: array read weight half %0d not owned by context %0d", comp_half, comp_ctx);
-  end
+  logic [2:0] wread_ctx [0:1];
 
-  no_shared_port: assert property (@(posedge clk) disable iff (!rst_n)
-    comp_issue && wbuf_we |-> comp_half != wbuf_half)
-  else begin
-    failures++;
-    $error("bw_comb: load and array use weight half %0d in the same cycle", comp_half);
-  end
+  assign wread_ctx[0] = wread_ctx0;
+  assign wread_ctx[1] = wread_ctx1;
 
   load_unused_half: assert property (@(posedge clk) disable iff (!rst_n)
-    fetch_busy |-> users[plan_half] == 0 && !tag_valid[plan_half])
+    fetch_busy |-> users[fetch_half] == 0 && !tag_valid[fetch_half])
   else begin
     failures++;
-    $error("bw_comb: loading weight half %0d while it is in use", plan_half);
+    $error("bw_comb: loading weight half %0d while it is in use", fetch_half);
   end
 
-  // Beats stay inside their interval and tiles start on 64 columns
-  logic [23:0] tile_base;
-  logic [23:0] tile_end;
-  logic [10:0] tile_flen_out;
-  logic [511:0] tile_desc2;
-
-  assign tile_base     = m_tile_info[`BW_WUI_IV_BASE];
-  assign tile_end      = m_tile_info[`BW_WUI_END_VERTEX];
-  assign tile_desc2    = m_tile_info[`BW_WUI_DESC2];
-  assign tile_flen_out = m_tile_pass ? tile_desc2[`BW_D_FLEN_OUT] : m_tile_info[`BW_D_FLEN_OUT];
-
-  tile_in_interval: assert property (@(posedge clk) disable iff (!rst_n)
-    m_tile_valid |-> m_tile_vertex >= tile_base && m_tile_vertex < tile_end &&
-                     m_tile_col[5:0] == 6'd0 && m_tile_col < tile_flen_out)
+  one_reader_per_half: assert property (@(posedge clk) disable iff (!rst_n)
+    wread[0] && wread[1] |-> wread_half[0] != wread_half[1])
   else begin
     failures++;
-    $error("bw_comb: tile beat of vertex %0d, column %0d outside its interval", m_tile_vertex, m_tile_col);
+    $error("bw_comb: both sides read weight half %0d in one cycle", wread_half[0]);
   end
 
-  // Nothing leaves for a killed context once the kill is seen
-  no_killed_tile: assert property (@(posedge clk) disable iff (!rst_n)
-    m_tile_valid && ctx_kill[m_tile_ctx] |-> $past(m_tile_valid && !m_tile_ready))
+  // The mode changes only while no tile is half issued and the array has drained
+  mode_change_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && $past(rst_n) && split != $past(split) |-> $past(in_tile == 2'b00 && quiet))
   else begin
     failures++;
-    $error("bw_comb: new tile beat of killed context %0d", m_tile_ctx);
+    $error("bw_comb: array mode changed while a tile was in the array");
   end
+
+  // Split tiles are INT8 and issued only in split mode, joined tiles only in joined mode
+  split_issue_mode: assert property (@(posedge clk) disable iff (!rst_n)
+    (issue[0] && issue_split[0]) || (issue[1] && issue_split[1]) |-> split)
+  else begin
+    failures++;
+    $error("bw_comb: split tile issued in joined mode");
+  end
+
+  joined_issue_mode: assert property (@(posedge clk) disable iff (!rst_n)
+    (issue[0] && !issue_split[0]) || (issue[1] && !issue_split[1]) |-> !split && !(issue[0] && issue[1]))
+  else begin
+    failures++;
+    $error("bw_comb: joined tile issued beside another issue or in split mode");
+  end
+
+  no_split_bf16: assert property (@(posedge clk) disable iff (!rst_n)
+    (issue[0] && issue_bf16[0]) || (issue[1] && issue_bf16[1]) |-> !split)
+  else begin
+    failures++;
+    $error("bw_comb: BF16 issue in split mode");
+  end
+
+  // A context never has beats offered on both streams at once
+  logic [2:0] tile_ctx [0:1];
+
+  assign tile_ctx[0] = m_tile_info[514:512];
+  assign tile_ctx[1] = m_tile_info[`BW_WUI_W + 514:`BW_WUI_W + 512];
+
+  one_stream_per_context: assert property (@(posedge clk) disable iff (!rst_n)
+    m_tile_valid == 2'b11 |-> tile_ctx[0] != tile_ctx[1])
+  else begin
+    failures++;
+    $error("bw_comb: context %0d offered on both tile streams", tile_ctx[0]);
+  end
+
+  generate
+    for (genvar side = 0; side < 2; side++) begin : g_side
+      // Handshakes hold until taken
+      cr_held: assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && m_cr_valid[side] && !m_cr_ready[side] |=>
+          m_cr_valid[side] && $stable({m_cr_half[side], m_cr_vertex[10*side +: 10], m_cr_group[5*side +: 5]}))
+      else begin
+        failures++;
+        $error("bw_comb: row read of side %0d changed before it was taken", side);
+      end
+
+      tile_held: assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && m_tile_valid[side] && !m_tile_ready[side] |=>
+          m_tile_valid[side] && $stable({m_tile_vertex[24*side +: 24], m_tile_col[11*side +: 11],
+                                         m_tile_iv_last[side], tile_ctx[side]}))
+      else begin
+        failures++;
+        $error("bw_comb: tile beat of stream %0d changed before it was taken", side);
+      end
+
+      // Every answer from bw_pipe matches an accepted request of its lane
+      int rows_waiting;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          rows_waiting <= 0;
+        end else begin
+          rows_waiting <= rows_waiting + (m_cr_valid[side] && m_cr_ready[side]) - s_cr_valid[side];
+        end
+      end
+
+      answer_expected: assert property (@(posedge clk) disable iff (!rst_n)
+        s_cr_valid[side] |-> rows_waiting > 0)
+      else begin
+        failures++;
+        $error("bw_comb: row answer on lane %0d without a request", side);
+      end
+
+      // Each side reads only its own half, and only while the unit holds it
+      read_own_half: assert property (@(posedge clk) disable iff (!rst_n)
+        m_cr_valid[side] |-> m_cr_half[side] == side && held[side])
+      else begin
+        failures++;
+        $error("bw_comb: side %0d read half %0d", side, m_cr_half[side]);
+      end
+
+      // A side reads a weight half only while it holds valid weights of its own context
+      read_own_weights: assert property (@(posedge clk) disable iff (!rst_n)
+        wread[side] |-> tag_valid[wread_half[side]] && tag_ctx[wread_half[side]] == wread_ctx[side] &&
+                        users[wread_half[side]] != 0)
+      else begin
+        failures++;
+        $error("bw_comb: side %0d read weight half %0d not owned by context %0d", side, wread_half[side],
+               wread_ctx[side]);
+      end
+
+      no_shared_port: assert property (@(posedge clk) disable iff (!rst_n)
+        wread[side] && wbuf_we |-> wread_half[side] != wbuf_half)
+      else begin
+        failures++;
+        $error("bw_comb: load and side %0d use weight half %0d in the same cycle", side, wbuf_half);
+      end
+
+      // Beats stay inside their interval and tiles start on 64 columns
+      logic [`BW_WUI_W-1:0] info;
+      logic [511:0] desc2;
+      logic [10:0] flen_out;
+      logic [23:0] vertex;
+      logic [10:0] column;
+
+      assign info     = m_tile_info[`BW_WUI_W*side +: `BW_WUI_W];
+      assign desc2    = info[`BW_WUI_DESC2];
+      assign flen_out = m_tile_pass[side] ? desc2[`BW_D_FLEN_OUT] : info[`BW_D_FLEN_OUT];
+      assign vertex   = m_tile_vertex[24*side +: 24];
+      assign column   = m_tile_col[11*side +: 11];
+
+      tile_in_interval: assert property (@(posedge clk) disable iff (!rst_n)
+        m_tile_valid[side] |-> vertex >= info[`BW_WUI_IV_BASE] && vertex < info[`BW_WUI_END_VERTEX] &&
+                               column[5:0] == 6'd0 && column < flen_out)
+      else begin
+        failures++;
+        $error("bw_comb: tile beat of vertex %0d, column %0d outside its interval", vertex, column);
+      end
+
+      // Nothing leaves for a killed context once the kill is seen
+      no_killed_tile: assert property (@(posedge clk) disable iff (!rst_n)
+        m_tile_valid[side] && ctx_kill[tile_ctx[side]] |-> $past(m_tile_valid[side] && !m_tile_ready[side]))
+      else begin
+        failures++;
+        $error("bw_comb: new tile beat of killed context %0d", tile_ctx[side]);
+      end
+    end
+  endgenerate
 
   no_killed_read: assert property (@(posedge clk) disable iff (!rst_n)
     m_rd_valid && m_rd_ready |-> !(ctx_kill[m_rd_ctx] && kill_seen[m_rd_ctx]))
@@ -259,7 +335,6 @@ bind bw_comb bw_comb_checker u_comb_checker (
   .m_tile_vertex   (m_tile_vertex),
   .m_tile_col      (m_tile_col),
   .m_tile_iv_last  (m_tile_iv_last),
-  .m_tile_ctx      (m_tile_info[514:512]),
   .m_tile_info     (m_tile_info),
   .m_tile_pass     (m_tile_pass),
   .tag_valid       (tag_valid_reg),
@@ -269,9 +344,16 @@ bind bw_comb bw_comb_checker u_comb_checker (
   .half_users1     (half_users_reg[1]),
   .wbuf_we         (wbuf_we),
   .wbuf_half       (wbuf_half),
-  .comp_issue      (comp_weight_read),
-  .comp_half       (comp_half),
-  .comp_ctx        (comp_ctx),
+  .wread           (wread),
+  .wread_half      (wread_half),
+  .wread_ctx0      (cur_ctx[0]),
+  .wread_ctx1      (cur_ctx[1]),
   .fetch_busy      (fetch_busy),
-  .plan_half       (plan_half_reg)
+  .fetch_half      (fetch_half_reg),
+  .split           (split_reg),
+  .in_tile         (in_tile),
+  .quiet           (quiet),
+  .issue           (side_issue),
+  .issue_bf16      (tile_bf16),
+  .issue_split     (cur_split)
 );

@@ -24,10 +24,10 @@ module bw_pipe_checker (
     input logic                 m_iv_ready,
     input logic                 m_iv_half,
     input logic [`BW_WUI_W-1:0] m_iv_info,
-    input logic                 s_cr_valid,
-    input logic                 s_cr_ready,
-    input logic                 s_cr_half,
-    input logic                 m_cr_valid,
+    input logic [1:0]           s_cr_valid,
+    input logic [1:0]           s_cr_ready,
+    input logic [1:0]           s_cr_half,
+    input logic [1:0]           m_cr_valid,
     input logic                 s_release_valid,
     input logic                 s_release_half,
     input logic                 s_hw_valid,
@@ -58,7 +58,7 @@ module bw_pipe_checker (
   int unsigned                 opened                                                      [2];
   int unsigned                 open_count;
   int                          partial_pending;
-  int                          comb_pending;
+  int                          comb_pending [2];
 
   wire         [`BW_CTX_W-1:0] open_ctx = s_ivopen_info[`BW_WUI_CTX];
   wire         [`BW_CTX_W-1:0] done_ctx = s_wudone_info[`BW_WUI_CTX];
@@ -78,7 +78,8 @@ module bw_pipe_checker (
       state[1]        <= FREE;
       open_count      <= 0;
       partial_pending <= 0;
-      comb_pending    <= 0;
+      comb_pending[0] <= 0;
+      comb_pending[1] <= 0;
     end else begin
       for (int h = 0; h < 2; h++) begin
         if (s_ivopen_valid && s_ivopen_half == h && state[h] == FREE && !ctx_kill[open_ctx]) begin
@@ -105,7 +106,10 @@ module bw_pipe_checker (
         open_count <= open_count + 1;
       end
       partial_pending <= partial_pending + int'(s_pr_valid && s_pr_ready) - int'(m_pr_valid);
-      comb_pending    <= comb_pending + int'(s_cr_valid && s_cr_ready) - int'(m_cr_valid);
+      for (int lane = 0; lane < 2; lane++) begin
+        comb_pending[lane] <= comb_pending[lane] + int'(s_cr_valid[lane] && s_cr_ready[lane]) -
+                              int'(m_cr_valid[lane]);
+      end
     end
   end
 
@@ -160,12 +164,30 @@ module bw_pipe_checker (
            s_hw_half, state[s_hw_half], owner_ctx[s_hw_half]);
   end
 
-  comb_read_state :
+  for (genvar lane = 0; lane < 2; lane++) begin : g_comb_read
+    comb_read_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      s_cr_valid[lane] && s_cr_ready[lane] |-> state[s_cr_half[lane]] == COMBINING)
+    else begin
+      failures++;
+      $error("bw_pipe: combination read of half %0d in state %0d", s_cr_half[lane], state[s_cr_half[lane]]);
+    end
+
+    comb_answered :
+    assert property (@(posedge clk) disable iff (!rst_n) m_cr_valid[lane] |-> comb_pending[lane] > 0)
+    else begin
+      failures++;
+      $error("bw_pipe: combination row answered without a request on lane %0d", lane);
+    end
+  end
+
+  // The two lanes never read one half in the same cycle
+  comb_lanes_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_cr_valid && s_cr_ready |-> state[s_cr_half] == COMBINING)
+    s_cr_valid == 2'b11 |-> s_cr_half[0] != s_cr_half[1])
   else begin
     failures++;
-    $error("bw_pipe: combination read of half %0d in state %0d", s_cr_half, state[s_cr_half]);
+    $error("bw_pipe: both combination lanes read half %0d", s_cr_half[0]);
   end
 
   release_state :
@@ -212,12 +234,6 @@ module bw_pipe_checker (
     $error("bw_pipe: partial row answered without a request");
   end
 
-  comb_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cr_valid |-> comb_pending > 0)
-  else begin
-    failures++;
-    $error("bw_pipe: combination row answered without a request");
-  end
 
   // Idle only with no half of the context
   idle_means_free0 :

@@ -1,12 +1,18 @@
 // Post-processing unit checker
+`include "bw_defs.vh"
 
 module bw_post_checker (
   input logic        clk,
   input logic        rst_n,
   input logic [7:0]  ctx_kill,
 
-  input logic        s_tile_valid,
-  input logic        s_tile_ready,
+  input logic [1:0]  s_tile_valid,
+  input logic [1:0]  s_tile_ready,
+  input logic [2:0]  s_tile_ctx0,
+  input logic [2:0]  s_tile_ctx1,
+  input logic [1:0]  front_out,
+  input logic [2:0]  front_ctx0,
+  input logic [2:0]  front_ctx1,
 
   input logic        m_wr_valid,
   input logic        m_wr_ready,
@@ -73,7 +79,7 @@ module bw_post_checker (
   end
 
   no_ready_in_reset: assert property (@(posedge clk)
-    !rst_n |-> !s_tile_ready && !m_wr_valid && !m_wd_valid && !m_done_valid && !m_hw_valid && !m_hdone_valid)
+    !rst_n |-> s_tile_ready == 2'b00 && !m_wr_valid && !m_wd_valid && !m_done_valid && !m_hw_valid && !m_hdone_valid)
   else begin
     failures++;
     $error("bw_post: handshake active in reset");
@@ -152,6 +158,41 @@ module bw_post_checker (
     $error("bw_post: group flushed before its last beat was stored");
   end
 
+  // Beats of one context leave the two fronts in the order they arrived on the two streams
+  int unsigned arrivals [8][$];
+  logic [2:0] in_ctx [2];
+  logic [2:0] out_ctx [2];
+
+  assign in_ctx[0]  = s_tile_ctx0;
+  assign in_ctx[1]  = s_tile_ctx1;
+  assign out_ctx[0] = front_ctx0;
+  assign out_ctx[1] = front_ctx1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int ctx_index = 0; ctx_index < 8; ctx_index++) begin
+        arrivals[ctx_index].delete();
+      end
+    end else begin
+      for (int stream = 0; stream < 2; stream++) begin
+        if (front_out[stream]) begin
+          if (arrivals[out_ctx[stream]].size() == 0 || arrivals[out_ctx[stream]][0] != stream) begin
+            failures++;
+            $error("bw_post: beat of context %0d left front %0d ahead of an older beat", out_ctx[stream], stream);
+          end
+          if (arrivals[out_ctx[stream]].size() != 0) begin
+            void'(arrivals[out_ctx[stream]].pop_front());
+          end
+        end
+      end
+      for (int stream = 0; stream < 2; stream++) begin
+        if (s_tile_valid[stream] && s_tile_ready[stream]) begin
+          arrivals[in_ctx[stream]].push_back(stream);
+        end
+      end
+    end
+  end
+
 endmodule
 
 bind bw_post bw_post_checker u_post_checker (
@@ -160,6 +201,11 @@ bind bw_post bw_post_checker u_post_checker (
   .ctx_kill       (ctx_kill),
   .s_tile_valid   (s_tile_valid),
   .s_tile_ready   (s_tile_ready),
+  .s_tile_ctx0    (s_tile_info[514:512]),
+  .s_tile_ctx1    (s_tile_info[`BW_WUI_W + 514:`BW_WUI_W + 512]),
+  .front_out      (front_out),
+  .front_ctx0     (front_ctx[0]),
+  .front_ctx1     (front_ctx[1]),
   .m_wr_valid     (m_wr_valid),
   .m_wr_ready     (m_wr_ready),
   .m_wr_ctx       (m_wr_ctx),

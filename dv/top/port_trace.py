@@ -18,6 +18,13 @@ def _bit(signal):
     return int(value) if value.is_resolvable else 0
 
 
+def _field(value, lsb, width):
+    """Bits lsb .. lsb + width - 1 of a vector, or None when any of them is unknown."""
+    text = str(value)
+    bits = text[len(text) - lsb - width:len(text) - lsb]
+    return int(bits, 2) if set(bits) <= {"0", "1"} else None
+
+
 @dataclass
 class Span:
     ctx: int
@@ -120,7 +127,7 @@ class WriteTrace:
 
 
 class TileTrace:
-    """Tile beats of bw_comb with their context, grouped into intervals."""
+    """Tile beats of bw_comb on both streams with their context, grouped into intervals."""
 
     def __init__(self, env):
         self.env = env
@@ -129,11 +136,13 @@ class TileTrace:
         comb = env.dut.u_comb
         self.signals = (comb.m_tile_valid, comb.m_tile_ready, comb.m_tile_info,
                         comb.m_tile_iv_last, comb.s_iv_valid, comb.s_iv_ready, comb.s_iv_info)
+        self.info_width = len(comb.m_tile_info) // 2
         self.task = cocotb.start_soon(self._watch())
 
     async def _watch(self):
         dut = self.env.dut
         tile_valid, tile_ready, tile_info, iv_last, iv_valid, iv_ready, iv_info = self.signals
+        width = self.info_width
         open_spans = {}
         while True:
             await RisingEdge(dut.clk)
@@ -143,19 +152,27 @@ class TileTrace:
             cycle = self.env.cycle
             if _bit(iv_valid) and _bit(iv_ready):
                 self.intervals_taken.append((cycle, int(iv_info.value) >> INFO_CTX_LSB & 7))
-            if not (_bit(tile_valid) and _bit(tile_ready)):
+            if not (tile_valid.value.is_resolvable and tile_ready.value.is_resolvable):
                 continue
-            # Key intervals by context and half, since two halves of one context may interleave
-            key = int(tile_info.value) >> INFO_CTX_LSB & 0xF
-            span = open_spans.get(key)
-            if span is None:
-                span = Span(key & 7, cycle)
-                open_spans[key] = span
-                self.spans.append(span)
-            span.beats += 1
-            span.last = cycle
-            if _bit(iv_last):
-                del open_spans[key]
+            fired = int(tile_valid.value) & int(tile_ready.value)
+            if not fired:
+                continue
+            for stream in (0, 1):
+                if not (fired >> stream) & 1:
+                    continue
+                # Key intervals by context and half, since two halves of one context may interleave
+                key = _field(tile_info.value, width * stream + INFO_CTX_LSB, 4)
+                last = _field(iv_last.value, stream, 1)
+                assert key is not None and last is not None, f"unknown info on tile stream {stream}"
+                span = open_spans.get(key)
+                if span is None:
+                    span = Span(key & 7, cycle)
+                    open_spans[key] = span
+                    self.spans.append(span)
+                span.beats += 1
+                span.last = cycle
+                if last:
+                    del open_spans[key]
 
     def overlaps(self):
         """Pairs of intervals of different contexts whose tile beats interleave."""

@@ -130,6 +130,17 @@ module bw_agg_tb (
       .idle             (agg_idle)
   );
 
+  // The bench reads through the first combination lane only
+  wire [1:0]                            cr_ready;
+  wire [1:0]                            cr_valid;
+  wire [2*`BW_PIPE_ELEMS*`BW_ACC_W-1:0] cr_data;
+  wire [2*`BW_VTX_W-1:0]                cr_count;
+
+  assign s_cr_ready = cr_ready[0];
+  assign m_cr_valid = cr_valid[0];
+  assign m_cr_data  = cr_data[`BW_PIPE_ELEMS*`BW_ACC_W-1:0];
+  assign m_cr_count = cr_count[`BW_VTX_W-1:0];
+
   bw_pipe u_pipe (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -162,15 +173,15 @@ module bw_agg_tb (
       .m_iv_ready     (m_iv_ready),
       .m_iv_half      (m_iv_half),
       .m_iv_info      (m_iv_info),
-      .s_cr_valid     (s_cr_valid),
-      .s_cr_ready     (s_cr_ready),
-      .s_cr_half      (s_cr_half),
-      .s_cr_vertex    (s_cr_vertex),
-      .s_cr_group     (s_cr_group),
-      .s_cr_hidden    (1'b0),
-      .m_cr_valid     (m_cr_valid),
-      .m_cr_data      (m_cr_data),
-      .m_cr_count     (m_cr_count),
+      .s_cr_valid     ({1'b0, s_cr_valid}),
+      .s_cr_ready     (cr_ready),
+      .s_cr_half      ({1'b0, s_cr_half}),
+      .s_cr_vertex    ({{`BW_VOFF_W{1'b0}}, s_cr_vertex}),
+      .s_cr_group     ({5'd0, s_cr_group}),
+      .s_cr_hidden    (2'b00),
+      .m_cr_valid     (cr_valid),
+      .m_cr_data      (cr_data),
+      .m_cr_count     (cr_count),
       .s_release_valid(s_release_valid),
       .s_release_half (s_release_half),
       .s_hw_valid     (1'b0),

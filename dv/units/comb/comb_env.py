@@ -27,6 +27,7 @@ def read_fields():
 
 
 FIELDS = read_fields()
+INFO_W = FIELDS["BW_WUI_W"][0]
 
 
 def put(vector, name, value):
@@ -211,7 +212,7 @@ class CombBench:
         self.cycle = 0
         self.offers = deque()
         self.halves = {}
-        self.pipe_answers = deque()
+        self.pipe_answers = [deque(), deque()]
         self.expected = {}
         self.received = []
         self.releases = []
@@ -262,7 +263,8 @@ class CombBench:
         self.reset_cycles = cycles
         self.offers.clear()
         self.halves.clear()
-        self.pipe_answers.clear()
+        for answers in self.pipe_answers:
+            answers.clear()
         self.memory.pending.clear()
         self.expected.clear()
         self.hdone_due.clear()
@@ -288,14 +290,17 @@ class CombBench:
         else:
             dut.s_iv_valid.value = 0
 
-        # Row answers from the pipe model
-        if self.pipe_answers and self.pipe_answers[0][0] <= self.cycle:
-            _, data, count = self.pipe_answers.popleft()
-            dut.s_cr_valid.value = 1
-            dut.s_cr_data.value = data
-            dut.s_cr_count.value = count
-        else:
-            dut.s_cr_valid.value = 0
+        # Row answers from the pipe model, one lane per side
+        valid, data_word, count_word = 0, 0, 0
+        for lane, answers in enumerate(self.pipe_answers):
+            if answers and answers[0][0] <= self.cycle:
+                _, data, count = answers.popleft()
+                valid |= 1 << lane
+                data_word |= data << (1024 * lane)
+                count_word |= count << (24 * lane)
+        dut.s_cr_valid.value = valid
+        dut.s_cr_data.value = data_word
+        dut.s_cr_count.value = count_word
 
         # Weight beats
         for port, answer in enumerate(self.memory.respond(self.cycle)):
@@ -319,9 +324,9 @@ class CombBench:
         else:
             dut.s_hdone_valid.value = 0
 
-        dut.m_cr_ready.value = int(rng.random() < self.cr_ready)
+        dut.m_cr_ready.value = sum(int(rng.random() < self.cr_ready) << lane for lane in (0, 1))
         dut.m_rd_ready.value = int(rng.random() < self.rd_ready)
-        dut.m_tile_ready.value = int(rng.random() < self.tile_ready)
+        dut.m_tile_ready.value = sum(int(rng.random() < self.tile_ready) << lane for lane in (0, 1))
         dut.ctx_kill.value = self.kill
         if self.reset_cycles:
             self.reset_cycles -= 1
@@ -345,25 +350,10 @@ class CombBench:
                 self.expected.setdefault((interval.ctx, number), deque()).extend(
                     (interval, beat) for beat in beats)
 
-        if int(dut.m_cr_valid.value) and int(dut.m_cr_ready.value):
-            half = int(dut.m_cr_half.value)
-            vertex = int(dut.m_cr_vertex.value)
-            group = int(dut.m_cr_group.value)
-            hidden = int(dut.m_cr_hidden.value)
-            interval = self.halves.get(half)
-            width = getattr(interval, "hidden", 0) if hidden else getattr(interval, "flen_in", 0)
-            if interval is None or vertex >= interval.vertices or 32 * group >= width:
-                self.errors.append(f"cycle {self.cycle}: row read half {half} vertex {vertex} group {group} "
-                                   f"hidden {hidden} out of range")
-                data, count = 0, 0
-            elif hidden:
-                self.hidden_reads += 1
-                data = pack(interval.hidden_words[vertex][32 * group:32 * group + 32], 32)
-                count = 0
-            else:
-                data = pack(interval.acc[vertex][32 * group:32 * group + 32], 32)
-                count = int(interval.counts[vertex])
-            self.pipe_answers.append((self.cycle + 3, data, count))
+        cr_fire = int(dut.m_cr_valid.value) & int(dut.m_cr_ready.value)
+        for lane in (0, 1):
+            if (cr_fire >> lane) & 1:
+                self.row_read(lane)
 
         if int(dut.m_release_valid.value):
             self.releases.append((self.cycle, int(dut.m_release_half.value)))
@@ -378,19 +368,45 @@ class CombBench:
             self.memory.request(self.cycle, ctx, int(dut.m_rd_offset.value), int(dut.m_rd_two.value),
                                 int(dut.m_rd_tag.value))
 
-        if int(dut.m_tile_valid.value) and int(dut.m_tile_ready.value):
-            self.check_beat()
+        tile_fire = int(dut.m_tile_valid.value) & int(dut.m_tile_ready.value)
+        for lane in (0, 1):
+            if (tile_fire >> lane) & 1:
+                self.check_beat(lane)
 
-    def check_beat(self):
+    def row_read(self, lane):
         dut = self.dut
-        info = int(dut.m_tile_info.value)
+        if True:
+            half = (int(dut.m_cr_half.value) >> lane) & 1
+            vertex = (int(dut.m_cr_vertex.value) >> (10 * lane)) & 0x3FF
+            group = (int(dut.m_cr_group.value) >> (5 * lane)) & 0x1F
+            hidden = (int(dut.m_cr_hidden.value) >> lane) & 1
+            if half != lane:
+                self.errors.append(f"cycle {self.cycle}: side {lane} read half {half}")
+            interval = self.halves.get(half)
+            width = getattr(interval, "hidden", 0) if hidden else getattr(interval, "flen_in", 0)
+            if interval is None or vertex >= interval.vertices or 32 * group >= width:
+                self.errors.append(f"cycle {self.cycle}: row read half {half} vertex {vertex} group {group} "
+                                   f"hidden {hidden} out of range")
+                data, count = 0, 0
+            elif hidden:
+                self.hidden_reads += 1
+                data = pack(interval.hidden_words[vertex][32 * group:32 * group + 32], 32)
+                count = 0
+            else:
+                data = pack(interval.acc[vertex][32 * group:32 * group + 32], 32)
+                count = int(interval.counts[vertex])
+            self.pipe_answers[lane].append((self.cycle + 3, data, count))
+
+    def check_beat(self, lane):
+        dut = self.dut
+        info = (int(dut.m_tile_info.value) >> (INFO_W * lane)) & ((1 << INFO_W) - 1)
         high, low = FIELDS["BW_WUI_CTX"]
         ctx = (info >> low) & ((1 << (high - low + 1)) - 1)
-        vertex = int(dut.m_tile_vertex.value)
-        col = int(dut.m_tile_col.value)
-        last = int(dut.m_tile_iv_last.value)
-        second = int(dut.m_tile_pass.value)
-        self.received.append((self.cycle, ctx, vertex, col, last))
+        vertex = (int(dut.m_tile_vertex.value) >> (24 * lane)) & 0xFFFFFF
+        col = (int(dut.m_tile_col.value) >> (11 * lane)) & 0x7FF
+        last = (int(dut.m_tile_iv_last.value) >> lane) & 1
+        second = (int(dut.m_tile_pass.value) >> lane) & 1
+        self.received.append((self.cycle, ctx, vertex, col, last, lane))
         if (self.kill >> ctx) & 1:
             self.killed_drops[ctx] = self.killed_drops.get(ctx, 0) + 1
             return
@@ -401,8 +417,8 @@ class CombBench:
         interval, (e_vertex, e_col, e_data, e_bias, e_last) = queue.popleft()
         if second == 0 and e_last and getattr(interval, "hidden", 0):
             self.hdone_due.append((self.cycle + self.hdone_delay, interval.half, ctx))
-        data = unpack(int(dut.m_tile_data.value), 32, 64)
-        bias = unpack(int(dut.m_tile_bias.value), 32, 64)
+        data = unpack(int(dut.m_tile_data.value) >> (2048 * lane), 32, 64)
+        bias = unpack(int(dut.m_tile_bias.value) >> (2048 * lane), 32, 64)
         where = f"ctx {ctx} vertex {vertex} col {col}"
         if (vertex, col, last) != (e_vertex, e_col, e_last):
             self.errors.append(f"cycle {self.cycle}: beat {where} last {last}, expected vertex {e_vertex} col {e_col} last {e_last}")

@@ -85,7 +85,7 @@ async def test_preload(dut):
     dut._log.info("ctx 1 issued %d reads, one load is %d; %d cycles", bench.reads_by_ctx.get(1, 0), one_load, cycles)
     assert bench.reads_by_ctx.get(1, 0) == one_load, "the second interval of ctx 1 reloaded its weights"
     ctx2_first_read = bench.first_read.get(2)
-    first_ctx1_beats = [cycle for cycle, ctx, vertex, col, last in bench.received if ctx == 1 and vertex < 64]
+    first_ctx1_beats = [cycle for cycle, ctx, vertex, col, last, _ in bench.received if ctx == 1 and vertex < 64]
     assert ctx2_first_read < max(first_ctx1_beats), "ctx 2 weights were not preloaded during ctx 1 compute"
     assert checker_failures(dut) == 0, "checker assertions failed"
     dut._log.info("ctx 2 load began at cycle %d, ctx 1 first interval ended at cycle %d",
@@ -182,3 +182,4 @@ async def test_random(dut):
     dut._log.info("all beats matched after %d cycles, %d weight reads", cycles, bench.memory.reads)
     assert not bench.errors, "\n".join(bench.errors[:10])
     assert checker_failures(dut) == 0, "checker assertions failed"
+

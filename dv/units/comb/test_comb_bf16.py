@@ -110,7 +110,7 @@ async def test_bf16_preload(dut):
     one_load = reads_for_span(0x100, 4 * 128) + reads_for_span(0x4000, 500 * 256)
     dut._log.info("ctx 1 issued %d reads, one load is %d; %d cycles", bench.reads_by_ctx.get(1, 0), one_load, cycles)
     assert bench.reads_by_ctx.get(1, 0) == one_load, "the second interval of ctx 1 reloaded its weights"
-    first_ctx1_beats = [cycle for cycle, ctx, vertex, col, last in bench.received if ctx == 1 and vertex < 64]
+    first_ctx1_beats = [cycle for cycle, ctx, vertex, col, last, _ in bench.received if ctx == 1 and vertex < 64]
     assert bench.first_read.get(2) < max(first_ctx1_beats), "ctx 2 weights were not preloaded during ctx 1 compute"
 
 
@@ -156,7 +156,7 @@ async def measure_rate(dut, seed, kind, flen_in, flen_out, vertices):
     bench.offer(second, half=1)
     await bench.run_until_done(800000, dut._log)
     finish(dut, bench)
-    ends = [cycle for cycle, ctx, vertex, col, last in bench.received if last]
+    ends = [cycle for cycle, ctx, vertex, col, last, _ in bench.received if last]
     assert len(ends) == 2, f"expected two interval ends, saw {len(ends)}"
     cycles = ends[1] - ends[0]
     macs = vertices * flen_in * flen_out / cycles

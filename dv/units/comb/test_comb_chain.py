@@ -149,7 +149,7 @@ def second_pass_started(bench):
 async def test_chain_kill_waiting(dut):
     """Kill while the first pass is done and the half waits for the hidden rows"""
     bench = await kill_chain(dut, 24, delay=100000, kill_when=lambda bench: bench.cycle == 3000)
-    assert any(ctx == 3 and last for _, ctx, _, _, last in bench.received), "the first pass had not ended"
+    assert any(ctx == 3 and last for _, ctx, _, _, last, _ in bench.received), "the first pass had not ended"
     assert not bench.hdone_sent
     assert [half for _, half in bench.releases][-1] == 0, "the held half was not released after the kill"
 
@@ -176,7 +176,7 @@ async def test_chain_reset(dut):
     await bench.start()
     rng = bench.rng
     bench.offer(chained(rng, FloatInterval, 2, 1, 40, 64, 33, 40, 0, 0x10000), half=0)
-    while not any(ctx == 2 and last for _, ctx, _, _, last in bench.received):
+    while not any(ctx == 2 and last for _, ctx, _, _, last, _ in bench.received):
         await bench.step()
         assert bench.cycle < 20000, "watchdog: the first pass did not end"
     for _ in range(20):

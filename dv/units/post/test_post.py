@@ -8,7 +8,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from units.comb.comb_env import make_info, pack, put
+from units.comb.comb_env import INFO_W, make_info, pack, put
 from model import Descriptor, arith, regs
 from model.layer import readout_bf16, readout_int8
 
@@ -192,7 +192,7 @@ class PostBench:
         self.hdones = []
         self.hdone_count = [0, 0]
         self.hdone_used = [0, 0]
-        self.offered = None
+        self.offered = [None, None]
 
     async def start(self):
         dut = self.dut
@@ -238,40 +238,41 @@ class PostBench:
                 ready.append(layer)
         return ready
 
-    def queue(self):
-        if self.offered is not None:
-            return self.offered
+    def queue(self, stream):
+        """Layer whose next beat goes on the stream of its half."""
+        if self.offered[stream] is not None:
+            return self.offered[stream]
         ready = self.ready_layers()
-        # Interleave the first layer of each half, as the two intervals of a split array
+        # Run the first layer of each half on its own stream, as the two sides of a split array do
         if self.interleave:
-            ready = [next(layer for layer in ready if layer.half == half)
-                     for half in (0, 1) if any(layer.half == half for layer in ready)]
+            ready = [layer for layer in ready if layer.half == stream][:1]
         else:
-            ready = ready[:1]
+            ready = [layer for layer in ready[:1] if layer.half == stream]
         ready = [layer for layer in ready if layer.beats[0][0] != "hdone"]
-        if not ready:
-            return None
-        return self.rng.choice(ready)
+        return self.rng.choice(ready) if ready else None
 
     async def step(self):
         dut = self.dut
         await FallingEdge(dut.clk)
         self.cycle += 1
         rng = self.rng
-        layer = self.queue()
-        if layer and (self.offered is not None or rng.random() < self.tile_valid):
+        words = {"valid": 0, "info": 0, "vertex": 0, "col": 0, "data": 0, "bias": 0, "iv_last": 0, "pass": 0}
+        for stream in (0, 1):
+            layer = self.queue(stream)
+            if not layer or (self.offered[stream] is None and rng.random() >= self.tile_valid):
+                continue
             info, row, col, data, bias, last, number = layer.beats[0]
-            self.offered = layer
-            dut.s_tile_valid.value = 1
-            dut.s_tile_info.value = info
-            dut.s_tile_vertex.value = row
-            dut.s_tile_col.value = col
-            dut.s_tile_data.value = data
-            dut.s_tile_bias.value = bias
-            dut.s_tile_iv_last.value = last
-            dut.s_tile_pass.value = number
-        else:
-            dut.s_tile_valid.value = 0
+            self.offered[stream] = layer
+            words["valid"] |= 1 << stream
+            words["info"] |= info << (INFO_W * stream)
+            words["vertex"] |= row << (24 * stream)
+            words["col"] |= col << (11 * stream)
+            words["data"] |= data << (2048 * stream)
+            words["bias"] |= bias << (2048 * stream)
+            words["iv_last"] |= last << stream
+            words["pass"] |= number << stream
+        for name, value in words.items():
+            getattr(dut, f"s_tile_{name}").value = value
         dut.m_wr_ready.value = int(rng.random() < self.wr_ready)
         dut.m_wd_ready.value = int(rng.random() < self.wd_ready)
         dut.m_hw_ready.value = int(rng.random() < self.hw_ready)
@@ -303,16 +304,18 @@ class PostBench:
         self.acks.clear()
         self.memory.clear()
         self.dones.clear()
-        self.offered = None
+        self.offered = [None, None]
         self.hidden = {0: {}, 1: {}}
         self.hdone_count = [0, 0]
         self.hdone_used = [0, 0]
 
     def observe(self):
         dut = self.dut
-        if int(dut.s_tile_valid.value) and int(dut.s_tile_ready.value):
-            self.offered.beats.popleft()
-            self.offered = None
+        fired = int(dut.s_tile_valid.value) & int(dut.s_tile_ready.value)
+        for stream in (0, 1):
+            if (fired >> stream) & 1:
+                self.offered[stream].beats.popleft()
+                self.offered[stream] = None
         if int(dut.m_hw_valid.value) and int(dut.m_hw_ready.value):
             self.observe_hidden()
         if int(dut.m_hdone_valid.value):

@@ -1,0 +1,185 @@
+"""bw_comb unit tests of split mode against NumPy matrix products"""
+
+import cocotb
+
+from comb_env import CombBench, Interval
+
+
+def checker_failures(dut):
+    return int(dut.u_comb_checker.failures.value)
+
+
+class ModeTrace:
+    """Cycles spent in split mode and the mode changes, read from the array mode register."""
+
+    def __init__(self, dut, bench):
+        self.dut = dut
+        self.bench = bench
+        self.split_cycles = 0
+        self.changes = []
+        self.last = 0
+
+    def sample(self):
+        value = int(self.dut.split_reg.value)
+        self.split_cycles += value
+        if value != self.last:
+            self.changes.append((self.bench.cycle, value))
+            self.last = value
+
+
+async def run_traced(bench, trace, limit, log):
+    """Run until every offered interval is drained, sampling the mode each cycle."""
+    start = bench.cycle
+    while bench.offers or bench.outstanding():
+        await bench.step()
+        trace.sample()
+        if bench.cycle - start > limit:
+            raise AssertionError(f"watchdog: {bench.outstanding()} beats still expected after {limit} cycles")
+        if bench.errors:
+            break
+    for _ in range(30):
+        await bench.step()
+        trace.sample()
+    log.info("split for %d cycles, mode changes %s", trace.split_cycles, trace.changes[:8])
+
+
+def span_of(bench, ctx):
+    cycles = [cycle for cycle, beat_ctx, *_ in bench.received if beat_ctx == ctx]
+    return min(cycles), max(cycles)
+
+
+@cocotb.test()
+async def test_split_two_contexts(dut):
+    """Two contexts ready together combine at once on the two pairs, each exact"""
+    bench = CombBench(dut, 21)
+    trace = ModeTrace(dut, bench)
+    await bench.start()
+    rng = bench.rng
+    first = Interval(rng, ctx=1, seq=4, flen_in=500, flen_out=128, vertices=70, w=0x4000, bias=0x100)
+    second = Interval(rng, ctx=2, seq=9, flen_in=300, flen_out=65, vertices=90, w=0x80000, bias=0x200,
+                      iv_base=5000)
+    bench.offer(first, half=0)
+    bench.offer(second, half=1)
+    await run_traced(bench, trace, 200000, dut._log)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    first_span, second_span = span_of(bench, 1), span_of(bench, 2)
+    dut._log.info("ctx 1 beats %s, ctx 2 beats %s", first_span, second_span)
+    assert first_span[0] < second_span[1] and second_span[0] < first_span[1], "the two contexts did not overlap"
+    streams = {(ctx, lane) for _, ctx, _, _, _, lane in bench.received}
+    assert streams == {(1, 0), (2, 1)}, f"beats left on the wrong streams: {sorted(streams)}"
+    assert trace.split_cycles > 0, "the array never split"
+    assert checker_failures(dut) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_split_join_switch(dut):
+    """A lone context runs joined, a second one splits the array, and the first joins again"""
+    bench = CombBench(dut, 22)
+    trace = ModeTrace(dut, bench)
+    await bench.start()
+    rng = bench.rng
+    long = Interval(rng, ctx=3, seq=1, flen_in=500, flen_out=128, vertices=256, w=0x4000, bias=0x100)
+    # The second context runs longer than two split tiles of the first, so their beats interleave
+    short = Interval(rng, ctx=6, seq=2, flen_in=128, flen_out=64, vertices=200, w=0x90000, bias=0x300,
+                     iv_base=9000)
+    bench.offer(long, half=0)
+    while not any(ctx == 3 for _, ctx, *_ in bench.received):
+        await bench.step()
+        trace.sample()
+        assert bench.cycle < 50000, "watchdog: ctx 3 never reached the array"
+    for _ in range(1500):
+        await bench.step()
+        trace.sample()
+    dut._log.info("offering ctx 6 at cycle %d", bench.cycle)
+    bench.offer(short, half=1)
+    await run_traced(bench, trace, 200000, dut._log)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    short_span = span_of(bench, 6)
+    long_cycles = [cycle for cycle, ctx, *_ in bench.received if ctx == 3]
+    before = [cycle for cycle in long_cycles if cycle < short_span[0]]
+    after = [cycle for cycle in long_cycles if cycle > short_span[1]]
+    during = [cycle for cycle in long_cycles if short_span[0] <= cycle <= short_span[1]]
+    dut._log.info("ctx 3 beats before ctx 6: %d, during: %d, after: %d", len(before), len(during), len(after))
+    assert before and during and after, "ctx 3 did not run alone, beside ctx 6 and alone again"
+    assert [value for _, value in trace.changes] == [1, 0], f"mode changes {trace.changes}"
+    assert checker_failures(dut) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_split_streamed(dut):
+    """A matrix too big for a weight half streams on one pair while another context runs on the other"""
+    bench = CombBench(dut, 23)
+    trace = ModeTrace(dut, bench)
+    await bench.start()
+    rng = bench.rng
+    big = Interval(rng, ctx=4, seq=1, flen_in=600, flen_out=520, vertices=40, w=0x4000, bias=0x100)
+    small = Interval(rng, ctx=5, seq=2, flen_in=200, flen_out=100, vertices=100, w=0x200000, bias=0x300,
+                     iv_base=777)
+    bench.offer(big, half=0)
+    bench.offer(small, half=1)
+    await run_traced(bench, trace, 600000, dut._log)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert checker_failures(dut) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_split_preload(dut):
+    """A third context's weights wait for a free weight half while both pairs run, then load"""
+    bench = CombBench(dut, 24, cr_ready=1.0, rd_ready=1.0, tile_ready=1.0)
+    trace = ModeTrace(dut, bench)
+    await bench.start()
+    rng = bench.rng
+    first = Interval(rng, ctx=1, seq=1, flen_in=256, flen_out=128, vertices=96, w=0x4000, bias=0x100)
+    second = Interval(rng, ctx=2, seq=2, flen_in=256, flen_out=128, vertices=192, w=0x40000, bias=0x200,
+                      iv_base=400)
+    third = Interval(rng, ctx=7, seq=3, flen_in=100, flen_out=64, vertices=50, w=0x80000, bias=0x300,
+                     iv_base=800)
+    bench.offer(first, half=0)
+    bench.offer(second, half=1)
+    bench.offer(third, half=0)
+    await run_traced(bench, trace, 300000, dut._log)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    first_end = span_of(bench, 1)[1]
+    second_start = span_of(bench, 2)[0]
+    third_read = bench.first_read[7]
+    dut._log.info("ctx 2 first beat %d, ctx 7 weights from %d, ctx 1 last beat %d", second_start, third_read,
+                  first_end)
+    assert third_read > second_start, "ctx 7 weights loaded before both pairs held a weight half"
+    assert trace.split_cycles > 0, "the array never split"
+    assert checker_failures(dut) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_split_rate(dut):
+    """Two pairs at 1,024 MACs per cycle each: 500 x 128 takes 62.5 cycles per vertex on each side"""
+    bench = CombBench(dut, 25, cr_ready=1.0, rd_ready=1.0, tile_ready=1.0)
+    trace = ModeTrace(dut, bench)
+    await bench.start()
+    rng = bench.rng
+    vertices = 256
+    shapes = {}
+    for ctx, w in ((1, 0x4000), (2, 0x100000)):
+        first = Interval(rng, ctx=ctx, seq=ctx, flen_in=500, flen_out=128, vertices=vertices, w=w,
+                         bias=0x100 * ctx, iv_base=10000 * ctx)
+        shapes[ctx] = first
+    bench.offer(shapes[1], half=0)
+    bench.offer(shapes[2], half=1)
+    for ctx in (1, 2):
+        again = Interval(rng, ctx=ctx, seq=ctx, flen_in=500, flen_out=128, vertices=vertices, w=shapes[ctx].w,
+                         bias=0x100 * ctx, iv_base=10000 * ctx + vertices, weights=shapes[ctx].weights,
+                         bias_values=shapes[ctx].bias_values)
+        bench.offer(again, half=ctx - 1)
+    await run_traced(bench, trace, 800000, dut._log)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    rates = []
+    for ctx in (1, 2):
+        ends = [cycle for cycle, beat_ctx, _, _, last, _ in bench.received if last and beat_ctx == ctx]
+        assert len(ends) == 2, f"ctx {ctx}: expected two interval ends, saw {len(ends)}"
+        per_vertex = (ends[1] - ends[0]) / vertices
+        rates.append(per_vertex)
+        dut._log.info("ctx %d: %.2f cycles per vertex, %.0f MACs per cycle on its pair", ctx, per_vertex,
+                      500 * 128 / per_vertex)
+    assert checker_failures(dut) == 0, "checker assertions failed"
+    # Each group adds the sequencer's four state cycles
+    for ctx, per_vertex in zip((1, 2), rates):
+        assert per_vertex <= 62.5 + 4 / 32 + 0.2, f"ctx {ctx} took {per_vertex:.2f} cycles per vertex split"
