@@ -47,7 +47,9 @@ module bw_comb_input (
 );
 
     localparam OUTSTANDING = 32;
-    localparam DIV_LAT     = 33;
+    // The dividers take 33 cycles and their results are registered once more per lane group
+    localparam DIV_LAT     = 34;
+    localparam GROUPS      = 4;
     localparam LANE_LAT    = 9;
     localparam META_W      = 12;
 
@@ -265,7 +267,7 @@ module bw_comb_input (
     ) u_delay (
         .clk   (clk),
         .re    (1'b1),
-        .raddr (delay_ptr_reg - 6'd32),
+        .raddr (delay_ptr_reg - 6'd33),
         .rdata (delay_out),
         .we    (1'b1),
         .waddr (delay_ptr_reg),
@@ -293,12 +295,23 @@ module bw_comb_input (
     wire [`BW_PIPE_ELEMS*16-1:0] h;
     reg  [LANE_LAT-1:0]          lane_bf16_reg;
 
+    // Register the reciprocals once per group of eight lanes to cut their fan-out to the lane products
+    reg  [32:0] recip_reg     [0:GROUPS-1];
+    reg  [31:0] recip_f32_reg [0:GROUPS-1];
+
+    always @(posedge clk) begin
+        for (entry = 0; entry < GROUPS; entry = entry + 1) begin
+            recip_reg[entry]     <= recip;
+            recip_f32_reg[entry] <= recip_f32;
+        end
+    end
+
     generate
         for (lane = 0; lane < `BW_PIPE_ELEMS; lane = lane + 1) begin : g_lane
             bw_comb_lane u_lane (
                 .clk   (clk),
                 .acc   (delay_out[DELAY_W-`BW_PIPE_ELEMS*`BW_ACC_W+`BW_ACC_W*lane +: `BW_ACC_W]),
-                .recip (recip),
+                .recip (recip_reg[lane/(`BW_PIPE_ELEMS/GROUPS)]),
                 .mean  (lane_mean),
                 .empty (lane_empty),
                 .mult  (lane_mult),
@@ -309,7 +322,7 @@ module bw_comb_input (
             bw_comb_flane u_flane (
                 .clk   (clk),
                 .acc   (delay_out[DELAY_W-`BW_PIPE_ELEMS*`BW_ACC_W+`BW_ACC_W*lane +: `BW_ACC_W]),
-                .recip (recip_f32),
+                .recip (recip_f32_reg[lane/(`BW_PIPE_ELEMS/GROUPS)]),
                 .mean  (lane_mean),
                 .empty (lane_empty),
                 .h     (h_float[16*lane +: 16])
