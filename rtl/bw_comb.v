@@ -172,16 +172,21 @@ module bw_comb (
         end
     end
 
-    // Shared loader state
-    wire                  wbuf_we;
-    wire                  wbuf_half;
-    wire [11:0]           wbuf_addr;
-    wire [`BW_DATA_W-1:0] wbuf_data;
-    wire                  bias_we;
-    wire [4:0]            bias_addr;
-    wire [1:0]            bias_quarter;
-    wire [`BW_DATA_W-1:0] bias_data;
+    // Loader outputs, one loader per side
+    wire [1:0]              wbuf_we;
+    wire [1:0]              wbuf_half;
+    wire [11:0]             wbuf_addr [0:1];
+    wire [`BW_DATA_W-1:0]   wbuf_data [0:1];
+    wire [1:0]              bias_we;
+    wire [4:0]              bias_addr [0:1];
+    wire [1:0]              bias_quarter [0:1];
+    wire [`BW_DATA_W-1:0]   bias_data [0:1];
     wire [2*`BW_DATA_W-1:0] wbuf_rdata;
+    wire [1:0]              bias_re;
+    wire [1:0]              bias_half;
+    wire [3:0]              bias_tile [0:1];
+    wire [TILE_BITS-1:0]    bias_rdata [0:1];
+    wire [TILE_BITS-1:0]    bias_rdata_half [0:1];
 
     generate
         for (side = 0; side < 2; side = side + 1) begin : g_side
@@ -234,10 +239,10 @@ module bw_comb (
                 .claim_half       (claim_half[side]),
                 .free_valid       (free_valid[side]),
                 .free_half        (free_half[side]),
-                .bias_we          (bias_we),
-                .bias_addr        (bias_addr),
-                .bias_quarter     (bias_quarter),
-                .bias_data        (bias_data),
+                .bias_re          (bias_re[side]),
+                .bias_half        (bias_half[side]),
+                .bias_tile        (bias_tile[side]),
+                .bias_rdata       (bias_rdata[side]),
                 .wread            (wread[side]),
                 .wread_half       (wread_half[side]),
                 .wread_addr       (wread_addr[side]),
@@ -319,10 +324,9 @@ module bw_comb (
     reg  [1:0]           tag_second_reg;
     reg  [3:0]           half_users_reg [0:1];
     reg                  last_half_reg;
-    reg                  fetch_side_reg;
-    reg                  fetch_half_reg;
-    wire                 fetch_busy;
-    wire                 fetch_done;
+    reg  [1:0]           fetch_half_reg;
+    wire [1:0]           fetch_busy;
+    wire [1:0]           fetch_done;
 
     localparam PLAN_JOB  = 3'd1;
     localparam PLAN_WAIT = 3'd2;
@@ -363,49 +367,38 @@ module bw_comb (
     assign plan_go[0] = 1'b1;
     assign plan_go[1] = (plan_state[0] != PLAN_JOB);
 
+    wire [1:0] fetch_cancel;
+
     generate
         for (side = 0; side < 2; side = side + 1) begin : g_miss
             assign miss_half[side] = (!reserved[0] && reserved[1]) ? 1'b0 :
                                      (!reserved[1] && reserved[0]) ? 1'b1 : !last_half_reg;
 
             wire other_holds = side_holds_half[1-side][plan_half[side]] || (half_users_reg[plan_half[side]] != 4'd0);
-            wire other_free  = !reserved[!plan_half[side]] && !(fetch_busy && (fetch_half_reg == !plan_half[side]));
+            wire other_free  = !reserved[!plan_half[side]];
 
             assign rechoose[side] = (plan_state[side] == PLAN_WAIT) && other_holds && other_free && !plan_killed[side];
+
+            // Each side loads through its own loader into a half that no job uses and the other side does not hold
+            assign side_fetch_start[side] = (plan_state[side] == PLAN_WAIT) && !plan_killed[side] && !rechoose[side] &&
+                                            (half_users_reg[plan_half[side]] == 4'd0) &&
+                                            !side_holds_half[1-side][plan_half[side]] &&
+                                            (plan_state[1-side] != PLAN_JOB) && !fetch_busy[side];
+            assign side_fetch_done[side]   = fetch_done[side];
+            assign fetch_cancel[side]      = fetch_busy[side] && ctx_kill[tag_ctx_reg[fetch_half_reg[side]]];
+            assign side_fetch_cancel[side] = fetch_cancel[side];
         end
     endgenerate
-
-    wire [1:0] fetch_want;
-
-    assign fetch_want[0] = (plan_state[0] == PLAN_WAIT) && !plan_killed[0] && !rechoose[0] &&
-                           (half_users_reg[plan_half[0]] == 4'd0) && !side_holds_half[1][plan_half[0]] &&
-                           (plan_state[1] != PLAN_JOB);
-    assign fetch_want[1] = (plan_state[1] == PLAN_WAIT) && !plan_killed[1] && !rechoose[1] &&
-                           (half_users_reg[plan_half[1]] == 4'd0) && !side_holds_half[0][plan_half[1]] &&
-                           (plan_state[0] != PLAN_JOB);
-
-    assign side_fetch_start[0] = fetch_want[0] && !fetch_busy;
-    assign side_fetch_start[1] = fetch_want[1] && !fetch_want[0] && !fetch_busy;
-
-    wire fetch_start  = |side_fetch_start;
-    wire fetch_side   = side_fetch_start[1];
-    wire load_side    = fetch_start ? fetch_side : fetch_side_reg;
-    wire fetch_cancel = fetch_busy && ctx_kill[tag_ctx_reg[fetch_half_reg]];
-
-    assign side_fetch_done[0]   = fetch_done && (fetch_side_reg == 1'b0);
-    assign side_fetch_done[1]   = fetch_done && (fetch_side_reg == 1'b1);
-    assign side_fetch_cancel[0] = fetch_cancel && (fetch_side_reg == 1'b0);
-    assign side_fetch_cancel[1] = fetch_cancel && (fetch_side_reg == 1'b1);
 
     always @(posedge clk) begin
         if (!rst_n) begin
             last_half_reg  <= 1'b1;
-            fetch_side_reg <= 1'b0;
-            fetch_half_reg <= 1'b0;
+            fetch_half_reg <= 2'b00;
         end else begin
-            if (fetch_start) begin
-                fetch_side_reg <= fetch_side;
-                fetch_half_reg <= plan_half[fetch_side];
+            for (index = 0; index < 2; index = index + 1) begin
+                if (side_fetch_start[index]) begin
+                    fetch_half_reg[index] <= plan_half[index];
+                end
             end
             if ((plan_state[0] == PLAN_JOB) && !plan_killed[0]) begin
                 last_half_reg <= (|tag_hit[0]) ? tag_hit[0][1] : miss_half[0];
@@ -416,6 +409,21 @@ module bw_comb (
     end
 
     // Track users of each weight half and invalidate the tags of killed contexts
+    wire [1:0] start_half;
+    wire [1:0] done_half;
+    wire [1:0] busy_half;
+
+    generate
+        for (half = 0; half < 2; half = half + 1) begin : g_load_half
+            assign start_half[half] = (side_fetch_start[0] && (plan_half[0] == half)) ||
+                                      (side_fetch_start[1] && (plan_half[1] == half));
+            assign done_half[half]  = (fetch_done[0] && (fetch_half_reg[0] == half)) ||
+                                      (fetch_done[1] && (fetch_half_reg[1] == half));
+            assign busy_half[half]  = (fetch_busy[0] && (fetch_half_reg[0] == half)) ||
+                                      (fetch_busy[1] && (fetch_half_reg[1] == half));
+        end
+    endgenerate
+
     always @(posedge clk) begin
         if (!rst_n) begin
             tag_valid_reg     <= 2'b00;
@@ -428,75 +436,150 @@ module bw_comb (
                                          {3'd0, claim_valid[1] && (claim_half[1] == index[0])} -
                                          {3'd0, free_valid[0] && (free_half[0] == index[0])} -
                                          {3'd0, free_valid[1] && (free_half[1] == index[0])};
-                if (fetch_start && (plan_half[fetch_side] == index[0])) begin
+                if (start_half[index]) begin
                     tag_valid_reg[index] <= 1'b0;
-                end else if (fetch_done && (fetch_half_reg == index[0])) begin
+                end else if (done_half[index]) begin
                     tag_valid_reg[index] <= 1'b1;
-                end else if (ctx_kill[tag_ctx_reg[index]] && !(fetch_busy && (fetch_half_reg == index[0]))) begin
+                end else if (ctx_kill[tag_ctx_reg[index]] && !busy_half[index]) begin
                     tag_valid_reg[index] <= 1'b0;
                 end
             end
         end
-        if (fetch_start) begin
-            tag_ctx_reg[plan_half[fetch_side]]    <= plan_ctx[fetch_side];
-            tag_seq_reg[plan_half[fetch_side]]    <= plan_seq[fetch_side];
-            tag_pass_reg[plan_half[fetch_side]]   <= plan_pass[fetch_side];
-            tag_second_reg[plan_half[fetch_side]] <= plan_pass2[fetch_side];
+        for (index = 0; index < 2; index = index + 1) begin
+            if (side_fetch_start[index]) begin
+                tag_ctx_reg[plan_half[index]]    <= plan_ctx[index];
+                tag_seq_reg[plan_half[index]]    <= plan_seq[index];
+                tag_pass_reg[plan_half[index]]   <= plan_pass[index];
+                tag_second_reg[plan_half[index]] <= plan_pass2[index];
+            end
         end
     end
 
-    // Loader
-    wire rd_valid;
+    // Loaders, sharing the read port in turn and holding a request until it is taken
+    wire [1:0]           rd_valid;
+    wire [`BW_CTX_W-1:0] rd_ctx [0:1];
+    wire [1:0]           rd_win [0:1];
+    wire [`BW_OFF_W-1:0] rd_offset [0:1];
+    wire [1:0]           rd_two;
+    wire [`BW_TAG_W-1:0] rd_tag [0:1];
+    reg                  rd_pick_reg;
+    reg                  rd_hold_reg;
 
-    assign m_rd_valid = rst_n && rd_valid;
+    wire rd_pick = rd_hold_reg ? rd_pick_reg :
+                   (rd_valid == 2'b11) ? !rd_pick_reg : rd_valid[1];
 
-    bw_comb_fetch u_fetch (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .start          (fetch_start),
-        .cancel         (fetch_cancel),
-        .job_ctx        (plan_ctx[load_side]),
-        .job_half       (plan_half[load_side]),
-        .job_w          (plan_w[load_side]),
-        .job_bias       (plan_bias[load_side]),
-        .job_flen_in    (plan_flen_in[load_side]),
-        .job_flen_out   (plan_flen_out[load_side]),
-        .job_row_bytes  (plan_row_bytes[load_side]),
-        .job_tile_first (plan_tile_first[load_side]),
-        .job_tiles      (plan_tiles[load_side]),
-        .busy           (fetch_busy),
-        .done           (fetch_done),
-        .wbuf_we        (wbuf_we),
-        .wbuf_half      (wbuf_half),
-        .wbuf_addr      (wbuf_addr),
-        .wbuf_data      (wbuf_data),
-        .bias_we        (bias_we),
-        .bias_addr      (bias_addr),
-        .bias_quarter   (bias_quarter),
-        .bias_data      (bias_data),
-        .m_rd_valid     (rd_valid),
-        .m_rd_ready     (m_rd_ready),
-        .m_rd_ctx       (m_rd_ctx),
-        .m_rd_win       (m_rd_win),
-        .m_rd_offset    (m_rd_offset),
-        .m_rd_two       (m_rd_two),
-        .m_rd_tag       (m_rd_tag),
-        .s_rsp0_valid   (s_rsp0_valid),
-        .s_rsp0_ctx     (s_rsp0_ctx),
-        .s_rsp0_tag     (s_rsp0_tag),
-        .s_rsp0_beat    (s_rsp0_beat),
-        .s_rsp0_data    (s_rsp0_data),
-        .s_rsp1_valid   (s_rsp1_valid),
-        .s_rsp1_ctx     (s_rsp1_ctx),
-        .s_rsp1_tag     (s_rsp1_tag),
-        .s_rsp1_beat    (s_rsp1_beat),
-        .s_rsp1_data    (s_rsp1_data)
-    );
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rd_pick_reg <= 1'b0;
+            rd_hold_reg <= 1'b0;
+        end else begin
+            rd_pick_reg <= rd_pick;
+            rd_hold_reg <= rd_valid[rd_pick] && !m_rd_ready && !ctx_kill[rd_ctx[rd_pick]];
+        end
+    end
 
-    // Weight buffer halves, each read by the side whose job holds it
+    assign m_rd_valid  = rst_n && rd_valid[rd_pick];
+    assign m_rd_ctx    = rd_ctx[rd_pick];
+    assign m_rd_win    = rd_win[rd_pick];
+    assign m_rd_offset = rd_offset[rd_pick];
+    assign m_rd_two    = rd_two[rd_pick];
+    assign m_rd_tag    = rd_tag[rd_pick];
+
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_fetch
+            bw_comb_fetch #(
+                .LOADER (side)
+            ) u_fetch (
+                .clk            (clk),
+                .rst_n          (rst_n),
+                .start          (side_fetch_start[side]),
+                .cancel         (fetch_cancel[side]),
+                .job_ctx        (plan_ctx[side]),
+                .job_half       (plan_half[side]),
+                .job_w          (plan_w[side]),
+                .job_bias       (plan_bias[side]),
+                .job_flen_in    (plan_flen_in[side]),
+                .job_flen_out   (plan_flen_out[side]),
+                .job_row_bytes  (plan_row_bytes[side]),
+                .job_tile_first (plan_tile_first[side]),
+                .job_tiles      (plan_tiles[side]),
+                .busy           (fetch_busy[side]),
+                .done           (fetch_done[side]),
+                .wbuf_we        (wbuf_we[side]),
+                .wbuf_half      (wbuf_half[side]),
+                .wbuf_addr      (wbuf_addr[side]),
+                .wbuf_data      (wbuf_data[side]),
+                .bias_we        (bias_we[side]),
+                .bias_addr      (bias_addr[side]),
+                .bias_quarter   (bias_quarter[side]),
+                .bias_data      (bias_data[side]),
+                .m_rd_valid     (rd_valid[side]),
+                .m_rd_ready     (m_rd_ready && (rd_pick == side)),
+                .m_rd_ctx       (rd_ctx[side]),
+                .m_rd_win       (rd_win[side]),
+                .m_rd_offset    (rd_offset[side]),
+                .m_rd_two       (rd_two[side]),
+                .m_rd_tag       (rd_tag[side]),
+                .s_rsp0_valid   (s_rsp0_valid),
+                .s_rsp0_ctx     (s_rsp0_ctx),
+                .s_rsp0_tag     (s_rsp0_tag),
+                .s_rsp0_beat    (s_rsp0_beat),
+                .s_rsp0_data    (s_rsp0_data),
+                .s_rsp1_valid   (s_rsp1_valid),
+                .s_rsp1_ctx     (s_rsp1_ctx),
+                .s_rsp1_tag     (s_rsp1_tag),
+                .s_rsp1_beat    (s_rsp1_beat),
+                .s_rsp1_data    (s_rsp1_data)
+            );
+        end
+    endgenerate
+
+    // Bias of each weight half, one 512-bit quarter of a 64-column tile per RAM
+    reg [1:0] bias_pick_reg;
+
+    generate
+        for (half = 0; half < 2; half = half + 1) begin : g_bias
+            wire       write_by_1 = bias_we[1] && (bias_addr[1][4] == half);
+            wire       write      = (bias_we[0] && (bias_addr[0][4] == half)) || write_by_1;
+            wire       read_by_1  = bias_re[1] && (bias_half[1] == half);
+            wire       read       = (bias_re[0] && (bias_half[0] == half)) || read_by_1;
+            wire [3:0] read_tile  = read_by_1 ? bias_tile[1] : bias_tile[0];
+            wire [TILE_BITS-1:0] rdata;
+            genvar quarter;
+
+            for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_quarter
+                wire [1:0] write_quarter = write_by_1 ? bias_quarter[1] : bias_quarter[0];
+
+                bw_ram_1r1w #(
+                    .WIDTH (`BW_DATA_W),
+                    .DEPTH (16)
+                ) u_bias (
+                    .clk   (clk),
+                    .re    (read),
+                    .raddr (read_tile),
+                    .rdata (rdata[`BW_DATA_W*quarter +: `BW_DATA_W]),
+                    .we    (write && (write_quarter == quarter)),
+                    .waddr (write_by_1 ? bias_addr[1][3:0] : bias_addr[0][3:0]),
+                    .wdata (write_by_1 ? bias_data[1] : bias_data[0])
+                );
+            end
+
+            assign bias_rdata_half[half] = rdata;
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        bias_pick_reg <= bias_half;
+    end
+
+    assign bias_rdata[0] = bias_rdata_half[bias_pick_reg[0]];
+    assign bias_rdata[1] = bias_rdata_half[bias_pick_reg[1]];
+
+    // Weight buffer halves, each written by the loader that holds it and read by the side whose job holds it
     generate
         for (half = 0; half < 2; half = half + 1) begin : g_wbuf
-            wire        write     = wbuf_we && (wbuf_half == half);
+            wire        write_by_1 = wbuf_we[1] && (wbuf_half[1] == half);
+            wire        write     = (wbuf_we[0] && (wbuf_half[0] == half)) || write_by_1;
             wire        read_by_0 = wread[0] && (wread_half[0] == half);
             wire        read_by_1 = wread[1] && (wread_half[1] == half);
             wire [11:0] read_addr = read_by_0 ? wread_addr[0] : wread_addr[1];
@@ -508,8 +591,8 @@ module bw_comb (
                 .clk   (clk),
                 .en    (write || read_by_0 || read_by_1),
                 .we    (write),
-                .addr  (write ? wbuf_addr : read_addr),
-                .wdata (wbuf_data),
+                .addr  (write ? (write_by_1 ? wbuf_addr[1] : wbuf_addr[0]) : read_addr),
+                .wdata (write_by_1 ? wbuf_data[1] : wbuf_data[0]),
                 .rdata (wbuf_rdata[`BW_DATA_W*half +: `BW_DATA_W])
             );
         end
@@ -725,7 +808,8 @@ module bw_comb (
                 idle_reg[index] <= !side_busy[0][index] && !side_busy[1][index] &&
                                    !(tag_valid_reg[0] && (tag_ctx_reg[0] == index[2:0])) &&
                                    !(tag_valid_reg[1] && (tag_ctx_reg[1] == index[2:0])) &&
-                                   !(fetch_busy && (plan_ctx[fetch_side_reg] == index[2:0]));
+                                   !(fetch_busy[0] && (plan_ctx[0] == index[2:0])) &&
+                                   !(fetch_busy[1] && (plan_ctx[1] == index[2:0]));
             end
         end
     end

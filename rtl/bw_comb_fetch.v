@@ -1,7 +1,10 @@
 // Weight and bias loader
 `include "bw_defs.vh"
 
-module bw_comb_fetch (
+module bw_comb_fetch #(
+    // Loader number carried in the upper bits of every read tag
+    parameter LOADER = 0
+) (
     input  wire                          clk,
     input  wire                          rst_n,
 
@@ -55,6 +58,7 @@ module bw_comb_fetch (
     localparam GEN_W      = 4;
     localparam BEAT_W     = `BW_OFF_W - 6;
     localparam QUEUE_DEPTH = 4;
+    localparam [`BW_TAG_W-GEN_W-SLOT_W-1:0] LOADER_TAG = LOADER;
 
     // Job registers
     reg                   active_reg;
@@ -105,7 +109,7 @@ module bw_comb_fetch (
     assign m_rd_win    = `BW_WIN_WEIGHTS;
     assign m_rd_offset = {issue_beat_reg, 6'd0};
     assign m_rd_two    = issue_two;
-    assign m_rd_tag    = {{(`BW_TAG_W - GEN_W - SLOT_W){1'b0}}, gen_reg, alloc_ptr_reg[SLOT_W-1:0]};
+    assign m_rd_tag    = {LOADER_TAG, gen_reg, alloc_ptr_reg[SLOT_W-1:0]};
 
     // Start of the next weight span
     wire [`BW_OFF_W-1:0] next_row_start = issue_row_start_reg + {20'd0, row_bytes_reg};
@@ -193,8 +197,8 @@ module bw_comb_fetch (
 
     wire [GEN_W-1:0]  gen0  = s_rsp0_tag[GEN_W+SLOT_W-1:SLOT_W];
     wire [GEN_W-1:0]  gen1  = s_rsp1_tag[GEN_W+SLOT_W-1:SLOT_W];
-    wire              ours0 = (s_rsp0_ctx == ctx_reg) && (gen0 == gen_reg) && (s_rsp0_tag[`BW_TAG_W-1:GEN_W+SLOT_W] == 6'd0);
-    wire              ours1 = (s_rsp1_ctx == ctx_reg) && (gen1 == gen_reg) && (s_rsp1_tag[`BW_TAG_W-1:GEN_W+SLOT_W] == 6'd0);
+    wire              ours0 = (s_rsp0_ctx == ctx_reg) && (gen0 == gen_reg) && (s_rsp0_tag[`BW_TAG_W-1:GEN_W+SLOT_W] == LOADER_TAG);
+    wire              ours1 = (s_rsp1_ctx == ctx_reg) && (gen1 == gen_reg) && (s_rsp1_tag[`BW_TAG_W-1:GEN_W+SLOT_W] == LOADER_TAG);
     wire              take0 = active_reg && !cancel && s_rsp0_valid && ours0;
     wire              take1 = active_reg && !cancel && s_rsp1_valid && ours1;
     wire [SLOT_W-1:0] slot0 = s_rsp0_tag[SLOT_W-1:0] + {{(SLOT_W-1){1'b0}}, s_rsp0_beat};

@@ -60,11 +60,11 @@ module bw_comb_side (
     output wire                                   free_valid,
     output wire                                   free_half,
 
-    // Bias writes of the loader
-    input  wire                                   bias_we,
-    input  wire [4:0]                             bias_addr,
-    input  wire [1:0]                             bias_quarter,
-    input  wire [`BW_DATA_W-1:0]                  bias_data,
+    // Bias reads at each tile end
+    output wire                                   bias_re,
+    output wire                                   bias_half,
+    output wire [3:0]                             bias_tile,
+    input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      bias_rdata,
 
     // Weight reads
     output wire                                   wread,
@@ -128,8 +128,6 @@ module bw_comb_side (
     output wire [`BW_NCTX-1:0]                    tiles_held,
     output wire [`BW_NCTX-1:0]                    busy
 );
-
-    localparam TILE_BITS   = `BW_TILE_OUT * `BW_ACC_W;
 
     // Job fields
     localparam JOB_LAST_JOB    = 0;
@@ -698,25 +696,9 @@ module bw_comb_side (
     assign wread_half = comp_half;
     assign wread_addr = comp_high_read ? comp_high_addr_reg : comp_waddr;
 
-    // Bias, one 512-bit quarter of a 64-column tile per RAM
-    wire [TILE_BITS-1:0] bias_rdata;
-
-    generate
-        for (lane = 0; lane < 4; lane = lane + 1) begin : g_bias
-            bw_ram_1r1w #(
-                .WIDTH (`BW_DATA_W),
-                .DEPTH (32)
-            ) u_bias (
-                .clk   (clk),
-                .re    (comp_end_tile),
-                .raddr ({comp_half, comp_tile_abs}),
-                .rdata (bias_rdata[`BW_DATA_W*lane +: `BW_DATA_W]),
-                .we    (bias_we && (bias_quarter == lane)),
-                .waddr (bias_addr),
-                .wdata (bias_data)
-            );
-        end
-    endgenerate
+    assign bias_re   = comp_end_tile;
+    assign bias_half = comp_half;
+    assign bias_tile = comp_tile_abs;
 
     assign act_re = comp_issue;
     assign act_k  = comp_k_reg;

@@ -43,14 +43,14 @@ module bw_comb_checker (
   input logic [2:0]                tag_ctx1,
   input logic [3:0]                half_users0,
   input logic [3:0]                half_users1,
-  input logic                      wbuf_we,
-  input logic                      wbuf_half,
+  input logic [1:0]                wbuf_we,
+  input logic [1:0]                wbuf_half,
   input logic [1:0]                wread,
   input logic [1:0]                wread_half,
   input logic [2:0]                wread_ctx0,
   input logic [2:0]                wread_ctx1,
-  input logic                      fetch_busy,
-  input logic                      fetch_half,
+  input logic [1:0]                fetch_busy,
+  input logic [1:0]                fetch_half,
 
   // Array mode
   input logic                      split,
@@ -147,11 +147,11 @@ module bw_comb_checker (
   assign wread_ctx[0] = wread_ctx0;
   assign wread_ctx[1] = wread_ctx1;
 
-  load_unused_half: assert property (@(posedge clk) disable iff (!rst_n)
-    fetch_busy |-> users[fetch_half] == 0 && !tag_valid[fetch_half])
+  two_loaders_apart: assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_busy == 2'b11 |-> fetch_half[0] != fetch_half[1])
   else begin
     failures++;
-    $error("bw_comb: loading weight half %0d while it is in use", fetch_half);
+    $error("bw_comb: both loaders load weight half %0d", fetch_half[0]);
   end
 
   one_reader_per_half: assert property (@(posedge clk) disable iff (!rst_n)
@@ -261,10 +261,25 @@ module bw_comb_checker (
       end
 
       no_shared_port: assert property (@(posedge clk) disable iff (!rst_n)
-        wread[side] && wbuf_we |-> wread_half[side] != wbuf_half)
+        wread[side] && wbuf_we[0] |-> wread_half[side] != wbuf_half[0])
       else begin
         failures++;
-        $error("bw_comb: load and side %0d use weight half %0d in the same cycle", side, wbuf_half);
+        $error("bw_comb: load and side %0d use weight half %0d in the same cycle", side, wbuf_half[0]);
+      end
+
+      no_shared_port_1: assert property (@(posedge clk) disable iff (!rst_n)
+        wread[side] && wbuf_we[1] |-> wread_half[side] != wbuf_half[1])
+      else begin
+        failures++;
+        $error("bw_comb: load and side %0d use weight half %0d in the same cycle", side, wbuf_half[1]);
+      end
+
+      // Each loader fills only a half that no job uses
+      load_unused_half: assert property (@(posedge clk) disable iff (!rst_n)
+        fetch_busy[side] |-> users[fetch_half[side]] == 0 && !tag_valid[fetch_half[side]])
+      else begin
+        failures++;
+        $error("bw_comb: loader %0d fills weight half %0d while it is in use", side, fetch_half[side]);
       end
 
       // Beats stay inside their interval and tiles start on 64 columns

@@ -158,14 +158,15 @@ async def test_split_rate(dut):
     rng = bench.rng
     vertices = 256
     shapes = {}
-    for ctx, w in ((1, 0x4000), (2, 0x100000)):
+    bases = {1: 0x4000, 2: 0x100000}
+    for ctx, w in bases.items():
         first = Interval(rng, ctx=ctx, seq=ctx, flen_in=500, flen_out=128, vertices=vertices, w=w,
                          bias=0x100 * ctx, iv_base=10000 * ctx)
         shapes[ctx] = first
     bench.offer(shapes[1], half=0)
     bench.offer(shapes[2], half=1)
     for ctx in (1, 2):
-        again = Interval(rng, ctx=ctx, seq=ctx, flen_in=500, flen_out=128, vertices=vertices, w=shapes[ctx].w,
+        again = Interval(rng, ctx=ctx, seq=ctx, flen_in=500, flen_out=128, vertices=vertices, w=bases[ctx],
                          bias=0x100 * ctx, iv_base=10000 * ctx + vertices, weights=shapes[ctx].weights,
                          bias_values=shapes[ctx].bias_values)
         bench.offer(again, half=ctx - 1)
