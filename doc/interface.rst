@@ -542,6 +542,8 @@ Intervals
 
 An interval is a run of consecutive work units of one context and layer whose aggregated rows fit one aggregation-buffer half, at most ``V_MAX = min(1024, floor(131072 / (pad16(flen_in) + pad16(hidden))))`` vertices. An interval closes when it is full, when the layer ends, or when its context's turn ends. Interval boundaries are invisible at the ports except through timing.
 
+The block holds at most two intervals between aggregation and output, one per aggregation-buffer half. When both belong to different contexts, they are combined and written in overlapping cycles, so the output writes of two contexts may interleave. The intervals of one context are always combined and written in order, one after the other. A BF16 interval never shares the combination engine: when one of the two intervals is BF16, the one that became ready first goes first, and the other one takes each tile only when the first one has none ready.
+
 Arithmetic
 ----------
 
@@ -748,13 +750,15 @@ Ordering
    * - Output writes of two contexts to the same address
      - Order is free. Windows of different contexts are expected not to overlap.
    * - Output writes of a context whose write token bucket is in debt, and output writes of another context
-     - No new output burst of the context in debt is issued until its bucket leaves debt, and output bursts of other contexts go on meanwhile. The context in debt keeps its unwritten rows in at most one of the two 32 KB halves of the output buffer, except a group of 32 rows larger than a half, which waits for both halves to be empty and then takes both. When that half is full, its next rows wait, and so do the rows of any context that reach the output buffer after them.
+     - No new output burst of the context in debt is issued until its bucket leaves debt, and output bursts of other contexts go on meanwhile. The context in debt keeps its unwritten rows in at most one of the two 32 KB halves of the output buffer, except a group of 32 rows larger than a half, which waits for both halves to be empty and then takes both. When that half is full, its next rows wait, and so do later rows of other contexts whose intervals used the same aggregation-buffer half after it. Rows of the interval in the other aggregation-buffer half go on.
    * - A layer's output writes and its completion record
      - Every output write has its OKAY response before the record is issued.
    * - A layer's reads and the previous layer's writes of the same context
      - The previous layer's writes are all acknowledged before the next layer's first read of features.
    * - Output writes within one layer
      - Order is free. Each byte is written once.
+   * - Output writes and completions of two contexts whose intervals are combined at once
+     - Order is free between the two contexts. The writes of each context keep the order of its own intervals, and each completion follows its own layer's writes.
    * - Register write of a config register and a running context
      - The write is refused with SLVERR while the context is open.
    * - Doorbell and abort in the same context

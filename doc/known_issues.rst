@@ -16,12 +16,6 @@ Failing tests and missed targets
      - The target is 85% of aggregation cycles and the best figure is 35.9% (``make test``), after a second attempt that widened the edge stream to four edges per transfer, folded up to four INT8 terms per element in bw_agg and banked the input buffer 16 ways. The first build measured 21.0%. The remaining limits are the row streams of bw_edge and bw_gather, which take one distinct row per cycle while the target graph needs about 2.2 terms per row at 3.3 terms per cycle, the gather beats, which take rows of one transfer up to the first bank conflict (2.05 terms per cycle on resident rows in ``unit_gather.test_read_rate``), and the 256 outstanding feature beats of bw_gather, which carry about 1.46 beats per cycle over a 175-cycle round trip. The same measure reads 20.0% at flen_in 16 (``top_targets.test_port_utilization_flen_16``). At flen_in 500 it reads 61.2% (``make bench-top_long``, test ``test_port_utilization_flen_500``).
    * - Fairness, ``top_targets.test_fairness_share``
      - The target is 5% of each weight share over 40,000 cycles, counted in edges on the dispatch handshake of bw_cmd. The worst measured error is 8.8%, for a weight-1 context, and every wait stays within the bound of the specification. The charge of a work unit is its estimate, corrected by the measured cycles only at the context's next turn, and with ``WU_CAP`` 64 a weight-1 context gets few enough work units that one unit's correction is several percent of its share. ``unit_cmd.test_fairness``, which retires work units at their estimates, measures 1.2%.
-   * - ``top_isolation.test_victim_wide_aggressor``
-     - The victim (6,603 cycles alone, 400 vertices of degree 8, 128 to 64) is not done after 3.0 times its solo time next to an equal-weight INT8 1,024 to 1,024 layer of one in-edge per vertex. The planner cuts the aggressor into one group of 32 vertices per work unit and charges each unit its combination estimate of 16,384 cycles, but the combination engine takes intervals in order and a whole interval at a time, so the victim's interval waits behind an aggressor interval for up to that long. Split mode, which would combine the two intervals at once, is not built.
-   * - ``top_isolation.test_victim_write_throttled``
-     - The victim is not done after 3.0 times its solo time next to an aggressor writing at 1 beat per 16 cycles with a depth of 64. The output buffer gives each context its own region, but a context in write debt whose region is full holds the one tile stream from bw_comb, and with it every interval behind it, until its bucket refills.
-   * - ``top_features.test_split_two_contexts``, ``top_features.test_split_join_switch``
-     - Split mode of the systolic array is not built, so the tile beats of two contexts follow each other and never interleave.
    * - ``unit_edge.test_sparse_rate``
      - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built.
    * - ``unit_cmd.test_read_reservation``
@@ -99,7 +93,7 @@ Failing paths at 425 MHz
      - -135
      - 138
      - ``u_input.u_recip.quot_reg`` to the lane products ``mean_hh_reg`` and ``mean_lh_reg``: the reciprocal reaches every lane unregistered.
-     - Register the reciprocal once per lane group before the products.
+     - Changed: both reciprocals are registered in ``bw_comb_input``, one copy per group of eight lanes, and the row data waits one cycle longer in the delay RAM. Checked by reasoning on logic depth only (the path now starts at a register beside the lanes). The full-size figure is not re-measured yet.
    * - bw_rob
      - -178
      - 668
@@ -137,8 +131,8 @@ Features not built
 
    * - Feature
      - State
-   * - Split mode of the systolic array
-     - Not built. The four modules always run joined, so two contexts never combine at once, and the weight buffer preloads the next context's weights in joined mode only.
+   * - Split mode of the BF16 array
+     - Not built. BF16 intervals run joined on the BF16 array under one side of ``bw_comb``, and never beside another interval. INT8 intervals of two contexts split the INT8 array.
    * - Sort by source row in bw_edge
      - Not built, so a sparse work unit costs four to five cycles per window (see ``unit_edge.test_sparse_rate``).
    * - Overlap of a work unit's column pass with the previous work unit in bw_edge
@@ -164,10 +158,14 @@ Weaknesses
 * The aggregation estimate is one cycle per term and 256 bytes of row, which is four times the rate of resident 128-byte INT8 rows, so fewer work units are in flight than the engine could take when rows hit.
 * The in-flight limit counts charge, which is an estimate, so an engine slower than its estimate puts more real engine time ahead of a newcomer than the limit.
 * Held ring, plan and weight reads of throttled contexts occupy lane entries in bw_marb. Four of them on one lane and port stop that lane for every context until the buckets refill.
-* Weight reads of a read-limited context wait for its bucket. bw_comb takes intervals in order, so while it waits for those weights the intervals of other contexts queue behind it (found by reasoning, not measured).
+* Weight reads of a read-limited context wait for its bucket. Each side of bw_comb has its own weight loader, but the two share one read lane in bw_marb, so the held reads of a throttled context can still delay the other side's weights (found by reasoning, not measured).
 * The write rate is kept only between work units. Writes are never held, so a work unit's writes may take the write level far below zero.
 * A token bucket's level survives an abort and reopen. Reopened with the same write bucket of 1 beat per 16 cycles, a context aborted while throttled did not complete a 40-vertex layer within 40,000 cycles, and it completed in 1,052 cycles when reopened without the throttle.
-* In bw_post, a context in write debt whose output-buffer region is full holds the shared tile stream until its bucket refills. A group of more than 512 buffer beats waits for both regions to empty.
+* In bw_post, a context in write debt whose output-buffer region is full holds its own tile stream, and the later intervals of its aggregation-buffer half, until its bucket refills. A group of more than 512 buffer beats waits for both regions to empty, and in split mode it can wait until the other context's interval ends.
+* bw_comb keeps an input stage and a tile output per side, so their lanes, dividers, activation banks and sum FIFOs are there twice. Their area has not been measured.
+* A change between joined and split mode waits for 128 cycles without an issue. The mode follows which side has a tile ready, so a side that often waits for its input slot or its stream can make the array change mode often.
+* The array mode of bw_comb is decided in the cycle of a tile's first issue: the grant depends on both sides' states, the room of both tile outputs and the order of their intervals, and it enables the activation and weight reads in the same cycle. This path has not been synthesized, and it may need the grant registered one cycle ahead (found by reasoning).
+* A tile starts only with room for 32 rows in its side's tile output. Back-to-back INT8 tiles of ``flen_in`` from 66 to about 100 therefore wait for the previous tile's rows to leave, which costs rate that no test measures.
 * bw_agg runs sparse work units near one term per cycle (0.97 in ``agg.test_gcn_rate``), because every run of about one term reads its partial row and writes it back, and bw_pipe takes one partial read and one row write per cycle.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
 * The wait-bound proof of the scheduler covers kills, layer ends and read reservation only to depth 10. The unbounded proof ties them off, because it did not finish with them in 27 minutes, and retire corrections are in neither. The window proof of bw_mpu is bounded at depth 8.

@@ -121,19 +121,21 @@ Applies each beat's terms to the accumulators of their destination with the arit
 bw_pipe
 ~~~~~~~
 
-Owns the two halves. ``s_ivopen`` marks a free half aggregating for the interval's owner (context and layer sequence) and clears its touched mask. Rows are stored padded to 16 elements, 32 bits each. A row not written since the interval opened reads as zero with a count of zero. On ``s_wudone`` with ``IV_CLOSE``, the half becomes ready, and ready halves go to ``bw_comb`` on ``m_iv_*`` in the order their intervals opened, with the info of the closing work unit (so ``END_VERTEX`` ends the interval). ``bw_comb`` reads 32 elements of one row per request (``s_cr_group`` selects elements ``32g`` .. ``32g + 31``, ``s_cr_hidden`` selects the hidden row of a chained layer) and gets the row's term count with it (0 for a hidden row), in request order with no backpressure. ``bw_post`` writes hidden rows on ``s_hw_*`` into a combining half owned by the writer's context, apart from the aggregated rows. ``s_release`` returns a half to free. A half being combined is freed only by ``s_release``, also when its owner is killed, and ``bw_comb`` releases every half it took once its reads are answered. Aggregating and ready halves of a killed owner are freed by ``bw_pipe`` at once. A partial-row read sees every row write accepted in an earlier cycle. Every access is checked against the half's owner and state. ``half_free[h]`` is high while half ``h`` is free.
+Owns the two halves. ``s_ivopen`` marks a free half aggregating for the interval's owner (context and layer sequence) and clears its touched mask. Rows are stored padded to 16 elements, 32 bits each. A row not written since the interval opened reads as zero with a count of zero. On ``s_wudone`` with ``IV_CLOSE``, the half becomes ready, and ready halves go to ``bw_comb`` on ``m_iv_*`` in the order their intervals opened, with the info of the closing work unit (so ``END_VERTEX`` ends the interval). ``bw_comb`` reads 32 elements of one row per request (``s_cr_group`` selects elements ``32g`` .. ``32g + 31``, ``s_cr_hidden`` selects the hidden row of a chained layer) and gets the row's term count with it (0 for a hidden row), in request order with no backpressure. Every ``s_cr_*`` and ``m_cr_*`` port has two lanes, one per side of ``bw_comb``, and lane ``h`` reads only half ``h``, so both halves can be read in the same cycle. Each lane answers its own requests in order. ``bw_post`` writes hidden rows on ``s_hw_*`` into a combining half owned by the writer's context, apart from the aggregated rows. ``s_release`` returns a half to free. A half being combined is freed only by ``s_release``, also when its owner is killed, and ``bw_comb`` releases every half it took once its reads are answered. Aggregating and ready halves of a killed owner are freed by ``bw_pipe`` at once. A partial-row read sees every row write accepted in an earlier cycle. Every access is checked against the half's owner and state. ``half_free[h]`` is high while half ``h`` is free.
 
 bw_comb
 ~~~~~~~
 
 Takes a ready interval, fetches the layer's weights and bias through lane ``BW_RD_COMB`` (weights window) unless its weight-buffer half already holds them for that owner, reads rows through the input stage (MEAN scaling, aggregation requantization or BF16 rounding), multiplies them in the systolic array and sends one beat per vertex and 64-wide output tile on ``m_tile_*``: ``m_tile_col`` is the first output column, lane ``j`` of ``m_tile_data`` is column ``col + j`` (INT32 or binary32), ``m_tile_bias`` the bias of the same columns, and lanes at or past ``flen_out`` are zero. ``m_tile_iv_last`` marks the last beat of the interval (of each pass of a chained layer), and ``m_tile_pass`` is high in the second pass. Vertices of an interval go out in ascending order within a pass. It releases the half when it has read every row of it, except between the passes of a chained layer.
 
+Every ``m_tile_*`` port has two lanes, one per ``bw_pipe`` half, each a stream with its own valid and ready, and the beats of an interval leave on the lane of its half. The systolic array runs joined under one side or split into one pair per side, so the two streams carry beats of two contexts at once. Two intervals of one context never overlap: the younger one's first beat is offered only after the older one's last beat has been taken, on whichever lane it was. ``m_release_*`` stays one port, and a release of each side in the same cycle is sent one cycle apart.
+
 bw_post
 ~~~~~~~
 
 Applies bias, requantization, activation and BF16 rounding, coalesces output rows into write bursts through its write requester lane (feat_out window, bursts of at most 16 beats within 1 KB of the offset, byte strobes for partial beats), and counts the layer's outstanding writes. After the beat with ``m_tile_iv_last`` of an interval whose info has ``LAYER_LAST``, and once every write of the layer is acknowledged (``s_wb0_*`` or ``s_wb1_*``, no backpressure), it reports ``m_done_*`` for one cycle. Readout rows are written before the completion.
 
-The 64 KB output buffer has two regions of 32 KB that drain independently. A group goes into a region its context already holds, otherwise into an empty one, and no burst of a context is started while ``wr_debt`` of that context is high, so a context whose writes are throttled holds only its own region and the other context's groups drain past it. The beats of one tile stream may belong to two intervals of two halves, and every per-interval state is kept per ``HALF``. The hidden-row port ``m_hw_*`` and ``m_hdone_*`` serve chained layers (below).
+The 64 KB output buffer has two regions of 32 KB that drain independently. A group goes into a region its context already holds, otherwise into an empty one, and no burst of a context is started while ``wr_debt`` of that context is high, so a context whose writes are throttled holds only its own region and the other context's groups drain past it. Each tile stream has an input front of its own, and the lanes take the beats of the two fronts in turn, so a stream that cannot go on (for example a context in write debt whose region is full) stops only itself. Beats of one context leave the fronts in the order they arrived, and every per-interval state is kept per ``HALF``. The hidden-row port ``m_hw_*`` and ``m_hdone_*`` serve chained layers (below).
 
 Chained layers
 ~~~~~~~~~~~~~~

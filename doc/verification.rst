@@ -80,6 +80,9 @@ Unit benches
    * - ``comb_unit``
      - ``bw_comb``
      - One small interval, odd input and output lengths, full-size GCN shapes, MEAN, weight preload and reuse, matrices streamed pass by pass, kills, reset in traffic, and random shapes against NumPy products
+   * - ``comb_split``
+     - ``bw_comb``
+     - Split mode: two contexts on the two pairs at once, a change from joined to split and back, a streamed matrix beside another context, weight preload while both pairs run, and the rate of each pair, against NumPy products
    * - ``comb_bf16``
      - ``bw_comb``
      - BF16 layers of many shapes, streamed BF16 matrices, BF16 MEAN with NaN, infinities, signed zeros and subnormals, INT8 and BF16 intervals in turn, a BF16 kill, and the INT8 and BF16 combination rates, against the model's binary32 functions
@@ -147,7 +150,7 @@ The cover points are the corner cases that the requirements name. Each is reache
    * - INT8 MEAN over 2,048 in-edges of value 100
      - ``top_corners.test_int8_mean_2048_in_edges``
    * - Two contexts in combination at once, and a switch between joined and split
-     - ``top_features.test_split_two_contexts``, ``top_features.test_split_join_switch``
+     - ``top_features.test_split_two_contexts``, ``top_features.test_split_join_switch``, ``comb_split.test_split_two_contexts``, ``comb_split.test_split_join_switch``
    * - Every read slot in use
      - ``unit_rob.test_full_table``
    * - A read accepted in the cycle before its context is killed

@@ -1,7 +1,9 @@
 bw_comb
 =======
 
-The combination engine multiplies the aggregated rows of an interval by the layer's weight matrix. It takes a ready interval from ``bw_pipe``, loads the weights and bias into one half of its weight buffer, reduces each aggregated row to INT8 or BF16 activations in the input stage, runs the activations through an output-stationary systolic array and sends one accumulator beat per vertex and 64-wide output tile to ``bw_post``. INT8 layers run on the 32 x 64 array of processing elements at 2,048 MACs per cycle. BF16 layers run on a separate array of 16 x 32 clusters at 512 MACs per cycle, with binary32 products and sums, and their tile beats carry binary32. A chained layer is combined twice per interval, the second time over the hidden rows that ``bw_post`` writes back into the half. The array always runs joined. Split mode is not built (see `Not built`_).
+The combination engine multiplies the aggregated rows of an interval by the layer's weight matrix. It takes a ready interval from ``bw_pipe``, loads the weights and bias into one half of its weight buffer, reduces each aggregated row to INT8 or BF16 activations in the input stage, runs the activations through an output-stationary systolic array and sends one accumulator beat per vertex and 64-wide output tile to ``bw_post``. INT8 layers run on the 32 x 64 array of processing elements at 2,048 MACs per cycle. BF16 layers run on a separate array of 16 x 32 clusters at 512 MACs per cycle, with binary32 products and sums, and their tile beats carry binary32. A chained layer is combined twice per interval, the second time over the hidden rows that ``bw_post`` writes back into the half.
+
+The engine has two sides, one per ``bw_pipe`` half. Each side has its own interval table, job planner, input stage with its own row-read lane, array sequencer and tile stream. Each side also has its own weight loader. The weight buffer and the arrays are shared. The INT8 array runs joined, as one 32 x 64 array under one side, or split into two pairs of 16 x 64, one per side, so that two contexts combine in the same cycles (see `Split mode`_).
 
 .. list-table::
    :header-rows: 1
@@ -9,7 +11,9 @@ The combination engine multiplies the aggregated rows of an interval by the laye
    * - File
      - Contents
    * - ``bw_comb.v``
-     - interval table, job planner, weight halves and tags, array sequencer
+     - two sides, two loaders, weight halves, bias and tags, array mode, operand and readout routing
+   * - ``bw_comb_side.v``
+     - one side: interval table, job planner, input stage, array sequencer, tile output
    * - ``bw_comb_out.v``
      - readout timing of the array, sum and tile FIFOs, tile output
    * - ``bw_comb_fetch.v``
@@ -21,7 +25,7 @@ The combination engine multiplies the aggregated rows of an interval by the laye
    * - ``bw_comb_lane.v``
      - reduction of one element (MEAN scaling and aggregation requantization)
    * - ``bw_comb_array.v``
-     - skew registers, four joined modules, row readout
+     - skew registers, four modules joined or split in pairs, row readout of both pairs
    * - ``bw_comb_module.v``
      - one 16 x 32 module of processing elements
    * - ``bw_comb_pe.v``
@@ -40,7 +44,7 @@ The combination engine multiplies the aggregated rows of an interval by the laye
 Intervals and jobs
 ------------------
 
-``bw_comb`` holds at most two intervals, one per ``bw_pipe`` half, in a table that is walked in arrival order by three independent pointers: the job planner, the input stage and the array sequencer. An entry is freed when the array has finished it and its half has been released (or kept for the second pass of a chained layer, see `Chained layers`_). Every entry takes its fields from ``DESC``, or from ``DESC2`` in a second pass.
+Side ``h`` takes the intervals of ``bw_pipe`` half ``h`` and reads only that half. It holds at most two intervals in a table that is walked in arrival order by three independent pointers: the job planner, the input stage and the array sequencer. The second entry is used when the half is released and reopened while the side still combines the interval that was in it. An entry is freed when the array has finished it and its half has been released (or kept for the second pass of a chained layer, see `Chained layers`_). Every entry takes its fields from ``DESC``, or from ``DESC2`` in a second pass.
 
 The planner cuts each interval into jobs. A weight half holds 4,096 words of 64 bytes, one word per input row and 64 bytes of a weight row, and the planner gives each pass a power-of-two number of words per ``k`` that fits (table below). A 64-wide output tile is one word per ``k`` in INT8 and two in BF16 (``2 * flen_out`` bytes per row). When the whole row fits one pass, an interval is one job covering every group of 32 vertices and every tile. Otherwise the tiles are split into passes and every group becomes one job per pass. Because the budget is a power of two, some matrices that would fit a half are streamed (for example INT8 300 x 600, which needs 3,000 words).
 
@@ -64,12 +68,12 @@ The planner cuts each interval into jobs. A weight half holds 4,096 words of 64 
      - 4
      - 8
 
-Each weight half has a tag (valid, context, ``LAYER_SEQ``, pass, first or second descriptor) and a count of queued jobs that use it. A job whose tag matches a half uses that half without loading. Otherwise the half not chosen by the previous job is loaded once no queued job uses it. Because of that rule, the next interval's weights are loaded into the other half while the current interval computes, a later interval of the same layer reuses its half, and a matrix of exactly two passes keeps one pass in each half. A matrix of three or more passes is reloaded for every group of 32 vertices.
+Each weight half has a tag (valid, context, ``LAYER_SEQ``, pass, first or second descriptor) and a count of queued jobs that use it. A job whose tag matches a half uses that half without loading. Otherwise a half that no job uses and no planner holds is loaded, and when both or neither are held, the half not chosen by the previous job. A planner waiting for a half that the other side holds turns to the other half when that one is free. The two planners decide one at a time, side 0 first, and each side loads through a loader of its own, so that a short matrix of one side does not wait behind the passes of a long one on the other. Because of that rule, the next interval's weights are loaded into the other half while the current interval computes, a later interval of the same layer reuses its half, and a matrix of exactly two passes keeps one pass in each half. A matrix of three or more passes is reloaded for every group of 32 vertices.
 
 Weight loading
 --------------
 
-The loader first reads the bias (``4 * flen_out`` bytes at ``bias``, INT32 or binary32), then the weights. It works in bytes of a weight row, ``flen_out`` in INT8 and ``2 * flen_out`` in BF16. A whole matrix is one contiguous span of ``flen_in`` rows at ``w``. A pass of a larger matrix is one span per input row ``k``, from ``w + row_bytes * k + 64 * first_word``. Every span is read in beats of 64 bytes, with two-beat reads on 128-byte boundaries and one-beat reads elsewhere, through lane ``BW_RD_COMB`` in the weights window.
+Each side has a loader (``g_fetch[s].u_fetch``) that fills only the half its planner holds, so the two loaders never fill the same half. They share the read port of the unit, take turns when both have a request, and hold a request that is not yet taken. A loader tells its own beats apart by the loader number in the upper bits of the read tag. The loader first reads the bias (``4 * flen_out`` bytes at ``bias``, INT32 or binary32), then the weights. It works in bytes of a weight row, ``flen_out`` in INT8 and ``2 * flen_out`` in BF16. A whole matrix is one contiguous span of ``flen_in`` rows at ``w``. A pass of a larger matrix is one span per input row ``k``, from ``w + row_bytes * k + 64 * first_word``. Every span is read in beats of 64 bytes, with two-beat reads on 128-byte boundaries and one-beat reads elsewhere, through lane ``BW_RD_COMB`` in the weights window.
 
 A read tag holds a 6-bit staging slot and a 4-bit generation. Beats land out of order in 64 slots, one slot RAM per port, and are drained in order. The generation changes when a load ends or is cancelled, so that a late beat of an older load is ignored. The bias beats are written straight into the bias RAMs. The weight beats pass a four-beat queue into the row slicer, which cuts 64-byte words of one input row out of a two-beat window with a byte shifter (bytes past the row zero). Word ``t * flen_in + k`` of the half receives bytes ``64t .. 64t + 63`` of row ``k`` of the pass. A BF16 tile ``t`` therefore lies in words ``2t * flen_in + k`` (columns ``64t .. 64t + 31``) and ``(2t + 1) * flen_in + k``.
 
@@ -83,16 +87,16 @@ A read tag holds a 6-bit staging slot and a 4-bit generation. Beats land out of 
      - 2 x 4,096 words x 512 bits (2 x 256 KB)
      - ``bw_ram_sp``
    * - bias
-     - 4 x 32 words x 512 bits (16 tiles per half)
+     - 2 halves x 4 x 16 words x 512 bits (16 tiles per half)
      - ``bw_ram_1r1w``
    * - reorder staging
-     - 2 x 64 beats x 512 bits
+     - 2 loaders x 2 x 64 beats x 512 bits
      - ``bw_ram_1r1w``
 
 Input stage
 -----------
 
-For each group of up to 32 vertices the input stage reads 32 elements of one row per request (``m_cr_group`` is the block of 32 elements, ``m_cr_hidden`` selects the hidden rows in a second pass), block by block and vertex by vertex within a block, with at most 32 requests outstanding. An answer enters the 33-stage integer and binary32 reciprocal dividers with its count, while its data waits in a 64-entry delay RAM for the reciprocals. The 32 INT8 lanes and the 32 BF16 lanes then apply the interface specification exactly, and the interval's format selects the result. The INT8 lane works as follows (the BF16 lane is described under `BF16 arithmetic`_).
+For each group of up to 32 vertices the input stage reads 32 elements of one row per request (``m_cr_group`` is the block of 32 elements, ``m_cr_hidden`` selects the hidden rows in a second pass), block by block and vertex by vertex within a block, with at most 32 requests outstanding. An answer enters the 33-stage integer and binary32 reciprocal dividers with its count, while its data waits in a 64-entry delay RAM for the reciprocals. The reciprocals are registered once more, in four copies that each feed eight lanes, to cut their fan-out to the lane products, so the data waits 34 cycles. The 32 INT8 lanes and the 32 BF16 lanes then apply the interface specification exactly, and the interval's format selects the result. The INT8 lane works as follows (the BF16 lane is described under `BF16 arithmetic`_).
 
 .. list-table::
    :header-rows: 1
@@ -157,6 +161,41 @@ A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile over
 
 Each figure is the time between the last beats of two intervals of one layer, the second with its weights already loaded, without backpressure. The difference to the peak is the sequencer's four state cycles per group of 32 vertices. The tests fail above the peak plus those cycles and a margin of 0.1 cycles per vertex. The input stage reads one block of 32 elements per cycle, so a 128-element row takes four cycles against eight array cycles per vertex, and a 500-element row takes 16 against 31.25. The input stage therefore keeps up with the array, which bounds the rate at every row length.
 
+Split mode
+----------
+
+In split mode the top pair (rows 0 to 15, modules top left and top right) belongs to side 0 and the bottom pair (rows 16 to 31) to side 1. The bottom pair then takes its activations and weights from side 1 through skew registers of its own, delayed by row and column as the top pair's, instead of from the top pair. Each pair is 16 vertices by 64 outputs at 1,024 MACs per cycle, and its results are read through a readout port of its own (rows 0 to 15 through the joined port, rows 16 to 31 through the bottom port). A side in split mode runs each 64-wide tile of a group of 32 vertices twice: rows 0 to 15, then rows 16 to 31, each over all of ``k`` and each with the timing of rows 0 to 15 of a joined tile. The beats of a group therefore leave in the same order as in joined mode, and every sum is the same sum in the same ``k`` order, so the results are bit-identical.
+
+Each pair reads only its own side's weight half, and the two halves are single-port RAMs, so both pairs read in the same cycle. Two sides never run the same context at once (see below), and a half holds the weights of one context, so the two pairs always read different halves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - When
+   * - split
+     - both sides have a group in the array (state run), neither waits for an older interval of its context on the other side, and both are INT8
+   * - joined under side ``s``
+     - otherwise, when side ``s`` is ready to start a tile, and the side whose interval arrived first when both are ready
+
+The mode is chosen per tile. A side asks at the start of each tile (before ``k = 0``, and before both halves of a split tile). A tile in the array is never cut: the mode changes only when no side is between the first and last ``k`` of a tile and no operand has been issued for 128 cycles, which covers the skew, the products and the readout of the last tile. A joined array passes from one side to the other without that wait, because both use the same skew registers, and the 66-cycle rule between tile ends is then kept over both pairs. BF16 intervals always run joined, on the BF16 array under one side, and an INT8 interval of the other side waits for them.
+
+A side starts a tile only when its tile output has room for 32 rows (two tile entries for a split tile), so a side whose tile stream is stalled by ``bw_post`` stops at a tile boundary and does not hold the array. The other side then takes the array joined, or stays split and runs on its own pair.
+
+Two intervals of one context never overlap. Every interval gets a sequence number on arrival, and a side does not start a tile while the other side holds an older unfinished interval of the same context. The first tile end of the younger interval also waits until every beat of the older one has left on the other stream, so the beats of one context reach ``bw_post`` in interval order on the two streams.
+
+While both pairs run, both weight halves are held by queued jobs, so no weights are preloaded. The next context's weights load as soon as one side's last job that uses a half has ended. In joined mode the preload works as before: the next interval's weights load into the half that the current job does not use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate (bench ``comb_unit``, test ``test_split_rate``)
+     - Required
+     - Measured
+   * - INT8 500 x 128, 256 vertices on each side, weights loaded, both sides split
+     - 62.5 cycles per vertex on each side (1,024 MACs per cycle per pair)
+     - see the report of ``make bench-comb_unit``
+
 BF16 arithmetic
 ---------------
 
@@ -191,7 +230,7 @@ The BF16 array runs on a clock from ``bw_clock_gate``, which is enabled in reset
 Tile output
 -----------
 
-Each beat on ``m_tile_*`` carries the interval's info (unchanged in both passes of a chain), the vertex, the first column of the tile, 64 sums (INT32 in INT8 layers, binary32 in BF16 layers, lanes past ``flen_out`` zero), the bias of those columns (lanes past ``flen_out`` zero) and ``m_tile_pass`` (0, or 1 in the second pass of a chain, where ``flen_out`` and the bias are those of ``DESC2``). Beats leave per group of 32 vertices (starting at ``IV_BASE``), tile by tile, and by ascending vertex within a tile. ``m_tile_iv_last`` marks the last beat of each pass of the interval. ``bw_post`` relies on that order to find groups.
+Each side sends its beats on its own lane of ``m_tile_*`` (lane ``h`` for ``bw_pipe`` half ``h``), with its own valid and ready. Each beat carries the interval's info (unchanged in both passes of a chain), the vertex, the first column of the tile, 64 sums (INT32 in INT8 layers, binary32 in BF16 layers, lanes past ``flen_out`` zero), the bias of those columns (lanes past ``flen_out`` zero) and ``m_tile_pass`` (0, or 1 in the second pass of a chain, where ``flen_out`` and the bias are those of ``DESC2``). Beats leave per group of 32 vertices (starting at ``IV_BASE``), tile by tile, and by ascending vertex within a tile. ``m_tile_iv_last`` marks the last beat of each pass of the interval. ``bw_post`` relies on that order to find groups.
 
 Chained layers
 --------------
@@ -205,12 +244,12 @@ If the owner of a kept half is killed before the second pass has entered the tab
 Kill
 ----
 
-When ``ctx_kill`` of an interval's context is high, the entry is marked killed. The input stage stops issuing reads for it, waits for the answers already requested and then releases the half, because ``bw_pipe`` frees a combining half only on release. The loader cancels a load of that context and drops its beats by generation. The sequencer skips the jobs of the interval without issuing, one group per cycle. Tags of the context are invalidated, so that a reopened context never hits on weights of the old tenant. Beats of the context that were not yet offered on ``m_tile_*`` are dropped. A beat already offered is kept until taken. ``idle[c]`` is high when no interval entry, kept half, load, tag or tile in flight belongs to context ``c``.
+When ``ctx_kill`` of an interval's context is high, the entry is marked killed. The input stage stops issuing reads for it, waits for the answers already requested and then releases the half, because ``bw_pipe`` frees a combining half only on release. A loader cancels a load of that context and drops its beats by generation. The sequencer skips the jobs of the interval without issuing, one group per cycle. Tags of the context are invalidated, so that a reopened context never hits on weights of the old tenant. Beats of the context that were not yet offered on ``m_tile_*`` are dropped. A beat already offered is kept until taken. ``idle[c]`` is high when no interval entry, kept half, load, tag or tile in flight belongs to context ``c``.
 
 Verification
 ------------
 
-Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, and random backpressure on every ready. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes, the read rules, half ownership (taken free, read and released only while held) and weight-buffer ownership (the array reads only a half tagged for its own context, never in the same cycle as a load, and a load never targets a half in use).
+Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that BF16 never issues in split mode, and that no context has beats offered on both streams at once.
 
 .. list-table::
    :header-rows: 1
@@ -235,6 +274,16 @@ Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chai
      - reset in mid-traffic and an interval offered in the first cycle after reset
    * - ``test_random``
      - eight intervals of random shape, context and reduction on a fixed seed, with a repeated layer and heavy backpressure
+   * - ``test_split_two_contexts``
+     - two contexts (500 x 128 and 300 x 65) ready together: their beats overlap in time, each leaves on its own stream, the array splits, both exact
+   * - ``test_split_join_switch``
+     - a lone 500 x 128 interval runs joined, a second context arrives and the array splits, then the first runs joined again (mode changes exactly joined, split, joined)
+   * - ``test_split_streamed``
+     - a 600 x 520 matrix streamed in passes on one side beside a 200 x 100 interval of another context on the other
+   * - ``test_split_preload``
+     - a third context's weights load only after both pairs hold a weight half, and all three are exact
+   * - ``test_split_rate``
+     - two contexts of 500 x 128 with 256 vertices, two intervals each, without backpressure: the rate of each pair in split mode
    * - ``comb_bf16`` ``test_bf16_smoke``, ``test_bf16_sizes``
      - BF16 ``flen_in`` 1 to 500 and ``flen_out`` 1 to 250, including back-to-back tiles of ``flen_in`` 19 under the 80-cycle rule
    * - ``comb_bf16`` ``test_bf16_streamed``
@@ -287,16 +336,20 @@ Not built
 
 The following parts of the architecture are not built in this version, and no test covers them:
 
-* Split mode. The four modules always run joined, so two contexts never use the array in the same cycle, although the tiles of the next interval follow the current ones without a gap. ``bw_pipe`` has one row-read path, so the two halves cannot be read at once, and ``m_tile_*`` carries the intervals one after the other.
+* Split mode of the BF16 array. BF16 intervals always run joined, and an INT8 interval of another context waits while a BF16 interval holds the arrays.
 * Bench ``comb_chain`` stands in for ``bw_post``. In this version ``bw_post`` neither writes hidden rows nor reports ``m_hdone_valid``, so ``bw_gnn`` ties ``s_hdone_valid`` and the ``s_hw_*`` inputs of ``bw_pipe`` low, and a chained layer at the top level waits for a report that never comes until its context is aborted (``top_features.test_gin_chain`` stays a known failure).
 
 Known weaknesses:
 
+* Each side has its own input stage, so the 32 INT8 and 32 BF16 lanes, the two dividers, the delay RAM and the activation banks (2 x 32 x 2,048 x 16 bits) are there twice. The sum FIFO of the tile output (64 rows of 2,048 bits) is also there twice. The area has not been measured.
+* A change of mode costs at least 128 cycles without issue. A side that waits long for its input slot, or whose stream stalls, can make the array change mode often, each time at that cost.
+* A tile starts only with room for 32 rows in its tile output. Back-to-back joined tiles shorter than about 100 cycles (``flen_in`` from 66 to about 100) therefore wait for the previous tile's rows to leave, which the older rule did not. No rate test covers these lengths.
+* A side waiting in split mode for its input slot still holds its pair, so the other side runs at half rate until the mode changes.
 * An interval's array time has a floor of 66 cycles per tile (80 in BF16), so layers with ``flen_in`` below 66 (20 in BF16) run below peak.
 * While a chained layer keeps one half between its passes and the other half holds a second interval, ``bw_pipe`` cannot offer a third, so aggregation of the next interval waits for the hidden-row report. A layer whose two matrices each fill a weight half leaves no half for another context's preload until the layer ends.
 * A chained interval waits for ``s_hdone_valid`` without a time limit. Only a kill of its owner ends the wait, so a missing report from ``bw_post`` holds a half until software aborts the context.
 * A matrix of three or more passes is reloaded for every group of 32 vertices, which costs ``flen_in * flen_out`` bytes of reads per group.
-* The loader keeps at most 64 beats in flight. A load of 500 x 128 is 1,008 beats, so at a 170-cycle round trip it needs about 2,700 cycles by count (not measured). It is hidden only when the previous interval computes at least that long.
+* Each loader keeps at most 64 beats in flight. A load of 500 x 128 is 1,008 beats, so at a 170-cycle round trip it needs about 2,700 cycles by count (not measured). It is hidden only when the previous interval computes at least that long.
 * The tile output sends one beat per cycle at most and keeps the 66-cycle rule per tile, so ``flen_in`` between 32 and 66 is limited by the array, not by ``bw_post``.
 * The BF16 clusters are a second array beside the INT8 processing elements, with their own 16-bit operand links and multipliers, instead of a mode of the INT8 elements. The input stage also keeps 32 BF16 lanes beside the 32 INT8 lanes, and the activation banks are 16 bits wide for both formats. This costs area that has not been measured.
 * The cluster schedule relies on the four-cycle latency of ``bw_agg_float``, the BF16 lane of ``bw_agg``. If that latency changes, the accumulator write no longer meets the next term of the same accumulator, and bench ``comb_farray`` fails.

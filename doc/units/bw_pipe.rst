@@ -6,7 +6,7 @@ The hand-off buffer holds the two 512 KB halves of the aggregation buffer. ``bw_
 Storage
 -------
 
-A half holds 131,072 elements of 32 bits as 8,192 granules of 16 elements. Granule ``g`` is placed in bank ``g mod 16`` at word ``g / 16``, so any 16 consecutive granules touch each of the 16 banks once. Each bank of each half is one ``bw_ram_1r1w`` of 512 words of 512 bits. The write port serves ``bw_agg`` row writes, and the read port serves either ``bw_agg`` partial reads or ``bw_comb`` row reads, because one half is never aggregating and combining at once.
+A half holds 131,072 elements of 32 bits as 8,192 granules of 16 elements. Granule ``g`` is placed in bank ``g mod 16`` at word ``g / 16``, so any 16 consecutive granules touch each of the 16 banks once. Each bank of each half is one ``bw_ram_1r1w`` of 512 words of 512 bits. The write port serves ``bw_agg`` row writes, and the read port serves either ``bw_agg`` partial reads or ``bw_comb`` row reads, because one half is never aggregating and combining at once. ``bw_comb`` has two row-read lanes, one per side of its array, and side ``h`` reads only half ``h``, so in split mode both halves are read in the same cycle, each through its own read port.
 
 Row ``v - IV_BASE`` of an interval starts at granule ``(v - IV_BASE) * pad16(flen_in) / 16``. The row length is taken from the info on ``s_ivopen`` and kept per half. An access address wraps inside the half, which matters only for a partial read that runs past the last row and whose extra elements are unused.
 
@@ -95,7 +95,7 @@ Access pipelines
      - rotate the granules back to access order, zero an untouched row, a refused access and every granule past ``pad16(flen_in)``
    * - partial read, row read
      - 3
-     - answer on ``m_pr_*`` or ``m_cr_*``
+     - answer on ``m_pr_*`` or on the ``m_cr_*`` lane of the request
 
 A row read with ``s_cr_hidden`` high reads a hidden row instead, with the hidden row length for the zeroing below and count 0. Granules past the padded row are zeroed because they belong to the next row, which may be untouched and still hold an earlier tenant's data. Within a touched row, ``bw_agg`` writes every granule of the padded row with the row's first write, so no element of an earlier tenant can be read. The term count of a touched row is defined once its final write has arrived.
 
@@ -104,14 +104,14 @@ A partial read accepted in a later cycle than a row write to the same row return
 Ownership checks
 ----------------
 
-A row write lands only if its half is aggregating, owned by the write's context, and the context is not killed. The check is made again in the cycle of the RAM write, so a write of a killed context can never land in a half that has been reopened meanwhile. Writes of a killed context are accepted and discarded. A hidden write (``s_hw_*``, from ``bw_post``) lands only if its half is combining, owned by the write's context, and the context is not killed, and it is checked again in the cycle of the RAM write. Because a half is never aggregating and combining at once, a row write and a hidden write never use the write port of one half in the same cycle. A partial read that fails the same check as a row write, and a row read of a half that is not combining, are answered with zeros and count 0. A row read that meets a partial read on the same half in the same cycle also answers zeros. Every accepted read is answered exactly once, in order, because both engines count their answers.
+A row write lands only if its half is aggregating, owned by the write's context, and the context is not killed. The check is made again in the cycle of the RAM write, so a write of a killed context can never land in a half that has been reopened meanwhile. Writes of a killed context are accepted and discarded. A hidden write (``s_hw_*``, from ``bw_post``) lands only if its half is combining, owned by the write's context, and the context is not killed, and it is checked again in the cycle of the RAM write. Because a half is never aggregating and combining at once, a row write and a hidden write never use the write port of one half in the same cycle. A partial read that fails the same check as a row write, and a row read of a half that is not combining, are answered with zeros and count 0. A row read that meets a partial read on the same half in the same cycle also answers zeros, and so does a read on lane 1 that meets a read on lane 0 of the same half. Neither happens in normal operation, because a half is read by one side only and never while it aggregates. Every accepted read is answered exactly once, in order, because both engines count their answers.
 
 ``idle[c]`` is registered and is high while no half is owned by ``c`` in any state other than free and no access of ``c`` is in the pipelines.
 
 Not built
 ---------
 
-* A second row-read path for split mode of ``bw_comb``, which is not built.
+* The unit benches ``pipe`` and ``pipe_refusal`` drive row reads on lane 0 only. Lane 1 is exercised through ``bw_comb`` at the top level, not by a unit test.
 * ``bw_post`` does not drive ``s_hw_*`` in this version, so ``bw_gnn`` ties them low.
 * Every granule of ``pad16(hidden)`` of a hidden row must be written by ``bw_post``. A hidden row that is written only in part shows the earlier contents of the other granules, which may be another tenant's data.
 * Timing has not been measured by a make target. ``bw_pipe`` was synthesized by hand at the ASAP7 slow corner, outside the make targets, with its bank RAMs as macros, and met the 425 MHz clock. No Liberty model of the macros was read, so their pin timing was assumed. The critical path is the 16-way granule rotation from the write register to the RAM data pins.
@@ -157,4 +157,4 @@ The refusal bench runs without the checker, because every access in it is one th
 Checker
 -------
 
-``dv/checkers/bw_pipe_checker.sv`` is bound to every instance. It keeps its own copy of the half states from the ports and asserts that every ``s_ivopen``, row write, partial read, work-unit completion, row read and release finds its half in the right state and, where the access carries one, with the right owner. It also asserts that halves are offered in open order, that ``half_free`` agrees with the states, that every answer has a request, and that ``idle`` is low while a half is owned.
+``dv/checkers/bw_pipe_checker.sv`` is bound to every instance. It keeps its own copy of the half states from the ports and asserts that every ``s_ivopen``, row write, partial read, work-unit completion, row read and release finds its half in the right state and, where the access carries one, with the right owner. It also asserts that halves are offered in open order, that the two row-read lanes never read one half in the same cycle, that ``half_free`` agrees with the states, that every answer has a request, and that ``idle`` is low while a half is owned.

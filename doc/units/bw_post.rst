@@ -13,7 +13,7 @@ The post unit turns the accumulator beats of ``bw_comb`` into output rows. It ap
    * - ``bw_post_buffer.v``
      - regions, region choice, group records, rotate stage, output buffer RAM, burst writer
    * - ``bw_post_front.v``
-     - input queues, descriptor selection by pass, BF16 beat split and the three placement stages
+     - input queues of one tile stream, descriptor selection by pass, BF16 beat split and the three placement stages
    * - ``bw_post_lane.v``
      - bias, requantization, saturation and ReLU of one INT8 element
    * - ``bw_post_flane.v``
@@ -54,9 +54,13 @@ Besides the ports described in the microarchitecture document, the unit has thes
 Input
 -----
 
-A beat taken on ``s_tile_*`` enters an eight-entry data queue and, one cycle later, an eight-entry control queue. The control word is built from the descriptor that applies to the beat: ``DESC`` for a plain layer, ``DESC2`` for the second pass (``s_tile_pass`` high) of a layer whose ``DESC`` has ``mlp_next``. A first-pass beat of such a layer is a hidden beat and takes ``DESC``'s ``flen_out``, ``out_mult``, ``out_shift`` and ``act``, with no readout and no layer end.
+``bw_comb`` sends two tile streams, one per ``bw_pipe`` half (lane ``h`` of every ``s_tile_*`` port), and each stream has a front of its own (``g_front[h]``). A beat taken on a stream enters an eight-entry data queue and, one cycle later, an eight-entry control queue. The control word is built from the descriptor that applies to the beat: ``DESC`` for a plain layer, ``DESC2`` for the second pass (``s_tile_pass`` high) of a layer whose ``DESC`` has ``mlp_next``. A first-pass beat of such a layer is a hidden beat and takes ``DESC``'s ``flen_out``, ``out_mult``, ``out_shift`` and ``act``, with no readout and no layer end.
 
-The placement works in bytes. A row is ``flen_out * esize`` bytes, and the control word carries ``vertex * row`` and ``END_VERTEX * row``. A BF16 beat of 64 elements is 128 bytes, so the control queue sends it to the next stage as two beats of 32 elements (``beat_sub`` 0 and 1), the second only when the row has more than 32 elements left. The data queue is popped with the last of the two. Three registered stages then place the beat: the first forms differences of single fields, the second the sums that give the group span and the byte of the beat within its group, and the third holds the beat until it can be taken. The byte offset of a group in memory and its first product are kept per half (``HALF`` of the beat's info), so beats of two intervals can arrive interleaved.
+The placement works in bytes. A row is ``flen_out * esize`` bytes, and the control word carries ``vertex * row`` and ``END_VERTEX * row``. A BF16 beat of 64 elements is 128 bytes, so the control queue sends it to the next stage as two beats of 32 elements (``beat_sub`` 0 and 1), the second only when the row has more than 32 elements left. The data queue is popped with the last of the two. Three registered stages then place the beat: the first forms differences of single fields, the second the sums that give the group span and the byte of the beat within its group, and the third holds the beat until it can be taken.
+
+The lanes take one beat per cycle from one of the two fronts. The front in turn keeps it while its beat is taken, and the turn passes to the other front after a whole beat (both 64-byte halves of a BF16 beat) or in any cycle in which the beat in turn is not taken, for example because its region is full. A front whose context cannot go on therefore stalls only its own stream, and with it only the side of ``bw_comb`` that feeds it.
+
+Beats of one context leave the fronts in the order they arrived. Each front counts its beats per context, and a beat waits while the other front holds beats of its context that arrived first. ``bw_comb`` never offers two intervals of one context at once, so the older beats of a context are all in one front when the younger ones start to arrive in the other. The byte offset of a group in memory and its first product are kept per half (``HALF`` of the beat's info), so beats of two intervals can arrive interleaved.
 
 Lanes
 -----
@@ -147,7 +151,7 @@ When ``ctx_kill[c]`` is high, beats of context ``c`` are accepted and dropped on
 Verification
 ------------
 
-The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator) drives ``bw_post`` with beats in the order ``bw_comb`` sends them, random valid gaps, random backpressure on both write channels and on ``m_hw_*``, and write responses with random latency on both ports. Expected values come from the rounding and binary32 functions of the reference model (``dv/model/arith.py``) and its readout functions, never from the design. The bench keeps a byte map of memory and fails on a byte written twice, a byte outside the layer's rows, a missing or wrong byte, a strobed byte with unknown data, a burst crossing 1 KB and a completion before the layer's writes are acknowledged. Hidden rows are compared element by element with the expected interval when its ``m_hdone_valid`` arrives. The bound checker ``dv/checkers/bw_post_checker.sv`` checks the handshakes (including ``m_hw_*``), outputs in reset, burst shape and ``m_wd_last``, completion only after acknowledgement, the region bounds and that a group leaves the buffer only when whole.
+The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator) drives ``bw_post`` with beats in the order ``bw_comb`` sends them, random valid gaps, random backpressure on both write channels and on ``m_hw_*``, and write responses with random latency on both ports. Expected values come from the rounding and binary32 functions of the reference model (``dv/model/arith.py``) and its readout functions, never from the design. The bench keeps a byte map of memory and fails on a byte written twice, a byte outside the layer's rows, a missing or wrong byte, a strobed byte with unknown data, a burst crossing 1 KB and a completion before the layer's writes are acknowledged. Hidden rows are compared element by element with the expected interval when its ``m_hdone_valid`` arrives. The bound checker ``dv/checkers/bw_post_checker.sv`` checks the handshakes (including ``m_hw_*``), that the beats of each context leave the two fronts in their order of arrival, outputs in reset, burst shape and ``m_wd_last``, completion only after acknowledgement, the region bounds and that a group leaves the buffer only when whole.
 
 .. list-table::
    :header-rows: 1
@@ -175,7 +179,7 @@ The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator)
    * - ``test_hidden_rows``
      - chained INT8 and BF16 layers with hidden widths 128, 70, 1 and 33: hidden rows, masks, one ``m_hdone_valid`` per interval, then the second pass with ``DESC2`` output and readout
    * - ``test_interleaved``
-     - beats of two intervals of two contexts interleaved beat by beat, one per half, with INT8 and BF16, readout and chained layers
+     - two intervals of two contexts, one per half on its own stream at the same time, with INT8 and BF16, readout and chained layers
    * - ``test_throttled_region``
      - one context in write debt with responses 200 to 400 cycles late: the other context completes while no burst of the held context is issued, in sequence and interleaved, then the held context completes
    * - ``test_kill_features``
@@ -186,10 +190,11 @@ The BF16 lane and its adder also have benches of their own (``post_flane`` and `
 Limits and weaknesses
 ---------------------
 
-* The tile stream is shared. When a held context's own region is full, its next group waits in the third input stage and every beat behind it waits too, including beats of the other interval in split mode, and with them ``bw_comb``. The region rule keeps the other context's groups that are already in the buffer draining, but not its later beats.
-* A group over 512 beats waits until both regions are empty. If the other half has a group still waiting for beats behind it on the tile stream, this deadlocks, so ``bw_comb`` must not interleave a layer with such rows with another interval. No test covers this case.
+* Each tile stream is shared by the intervals of its half. When a held context's own region is full, its next group waits in the third input stage of its front and the later beats of that stream wait too, but the other stream goes on.
+* While one front's beat waits, the turn passes to the other front every cycle, so the lanes take at most one beat every two cycles from a front that shares them with a waiting one.
+* A group over 512 beats waits until both regions are empty. The other stream goes on meanwhile, so a group of it that waits for its later beats completes and drains, but the other context can take a region again with its next group, and the large group may wait until the other context's interval ends. No test covers this case.
 * A burst is offered only while its context is out of debt, but ``bw_marb`` may still hold an offered burst when a completion record of the same context pushes the bucket below its floor. The writer then waits for the bucket to refill.
-* The readout rows keep the fold order only when the beats of one context arrive in ascending vertex order, so two intervals of the same context must not be interleaved.
+* The readout rows keep the fold order only when the beats of one context arrive in ascending vertex order. The order rule between the fronts keeps it, as long as ``bw_comb`` never offers two intervals of one context at once.
 * A readout row costs about ``60 + flen_out / 16`` cycles at the end of its layer, during which no beat of any context is taken. Each BF16 readout beat takes about 11 cycles per 32 elements.
 * The write lane loses one cycle per burst, and two when the writer turns to the other region.
 * Timing at 425 MHz has not been checked by synthesis. The BF16 lanes, the 32 binary32 readout adders and the 16 MEAN multipliers add area that has not been measured.

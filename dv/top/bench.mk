@@ -34,7 +34,6 @@ top_features_MODULE     := test_features
 top_features_DIR        := dv/top
 top_features_FILES      := $(TOP_FILES)
 top_features_TIMEOUT    := 900
-top_features_KNOWN_FAIL := test_split_two_contexts test_split_join_switch
 
 # Corner cases of the requirements
 BENCHES += top_corners
@@ -60,7 +59,6 @@ top_isolation_MODULE     := test_isolation
 top_isolation_DIR        := dv/top
 top_isolation_FILES      := $(TOP_FILES)
 top_isolation_TIMEOUT    := 2400
-top_isolation_KNOWN_FAIL := test_victim_wide_aggressor test_victim_write_throttled
 
 # Full-size citation graph, more random mixes and utilization at flen 500, run with make bench-top_long
 top_long_TOP     := bw_gnn
