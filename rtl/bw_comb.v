@@ -159,7 +159,7 @@ module bw_comb (
     wire [1:0]                  side_release_half;
 
     // Route each interval to the side of its half
-    assign s_iv_ready = side_iv_ready[s_iv_half];
+    assign s_iv_ready = rst_n && side_iv_ready[s_iv_half];
 
     // Number intervals in arrival order across both sides
     reg  [2:0] fill_seq_reg;
