@@ -692,7 +692,8 @@ module bw_comb_side (
         comp_high_addr_reg <= comp_waddr + {1'b0, comp_flen_in};
     end
 
-    assign wread      = comp_issue || comp_high_read;
+    // Skip the second BF16 word of a k issued in the cycle of a kill, because the kill also drops the half's tag
+    assign wread      = comp_issue || (comp_high_read && !comp_killed);
     assign wread_half = comp_half;
     assign wread_addr = comp_high_read ? comp_high_addr_reg : comp_waddr;
 
