@@ -151,10 +151,10 @@ A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile over
      - Measured
    * - INT8 500 x 128, 256 vertices, weights loaded (``test_rate_int8``)
      - 31.25 cycles per vertex (2,048 MACs per cycle)
-     - 31.32 cycles per vertex (2,043 MACs per cycle)
+     - 31.32 cycles per vertex (2,044 MACs per cycle)
    * - INT8 128 x 128, 256 vertices (``test_rate_int8_short``)
      - 8 cycles per vertex (2,048 MACs per cycle)
-     - 8.07 cycles per vertex (2,030 MACs per cycle)
+     - 8.07 cycles per vertex (2,031 MACs per cycle)
    * - BF16 128 x 128, 128 vertices (``test_rate_bf16``)
      - 32 cycles per vertex (512 MACs per cycle)
      - 32.01 cycles per vertex (512 MACs per cycle)
@@ -189,12 +189,17 @@ While both pairs run, both weight halves are held by queued jobs, so no weights 
 .. list-table::
    :header-rows: 1
 
-   * - Rate (bench ``comb_unit``, test ``test_split_rate``)
+   * - Rate (bench ``comb_split``, test ``test_split_rate``)
      - Required
      - Measured
-   * - INT8 500 x 128, 256 vertices on each side, weights loaded, both sides split
-     - 62.5 cycles per vertex on each side (1,024 MACs per cycle per pair)
-     - see the report of ``make bench-comb_unit``
+   * - INT8 500 x 128, 256 vertices on each side, weights loaded, side 0 split throughout
+     - 62.5 cycles per vertex (1,024 MACs per cycle on its pair)
+     - 62.64 cycles per vertex (1,022 MACs per cycle)
+   * - the same on side 1, which runs joined for its last tiles once side 0 is done
+     - 62.5 cycles per vertex or less
+     - 61.24 cycles per vertex (1,045 MACs per cycle)
+
+Each figure is the time between the last beats of a side's two intervals, without backpressure. The test fails above the peak plus four cycles per group of 32 vertices and a margin of 0.2 cycles per vertex.
 
 BF16 arithmetic
 ---------------
