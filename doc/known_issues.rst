@@ -16,6 +16,8 @@ Failing tests and missed targets
      - The target is 85% of aggregation cycles and the best figure is 35.9% (``make test``), after a second attempt that widened the edge stream to four edges per transfer, folded up to four INT8 terms per element in bw_agg and banked the input buffer 16 ways. The first build measured 21.0%. The remaining limits are the row streams of bw_edge and bw_gather, which take one distinct row per cycle while the target graph needs about 2.2 terms per row at 3.3 terms per cycle, the gather beats, which take rows of one transfer up to the first bank conflict (2.05 terms per cycle on resident rows in ``unit_gather.test_read_rate``), and the 256 outstanding feature beats of bw_gather, which carry about 1.46 beats per cycle over a 175-cycle round trip. The same measure reads 20.0% at flen_in 16 (``top_targets.test_port_utilization_flen_16``). At flen_in 500 it reads 61.2% (``make bench-top_long``, test ``test_port_utilization_flen_500``).
    * - Fairness, ``top_targets.test_fairness_share``
      - The target is 5% of each weight share over 40,000 cycles, counted in edges on the dispatch handshake of bw_cmd. The worst measured error is 8.8%, for a weight-1 context, and every wait stays within the bound of the specification. The charge of a work unit is its estimate, corrected by the measured cycles only at the context's next turn, and with ``WU_CAP`` 64 a weight-1 context gets few enough work units that one unit's correction is several percent of its share. ``unit_cmd.test_fairness``, which retires work units at their estimates, measures 1.2%.
+   * - ``comb_chain.test_chain_reuse``
+     - Three chained intervals of one layer must load each of the two matrices once, and the bench counts 362 weight reads against 209. The results are exact. Since the two sides of bw_comb plan and load on their own, the intervals of one layer alternate between the sides and the first matrix is loaded a second time. Waiting for a load of the same matrix in progress on the other side was tried and did not change the count. The cause has not been found.
    * - ``unit_edge.test_sparse_rate``
      - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built.
    * - ``unit_cmd.test_read_reservation``
