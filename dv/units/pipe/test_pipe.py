@@ -94,8 +94,10 @@ class Bench:
                 continue
             if int(dut.m_pr_valid.value):
                 self.partial_answers.append(int(dut.m_pr_data.value))
-            if int(dut.m_cr_valid.value):
-                self.comb_answers.append((int(dut.m_cr_data.value), int(dut.m_cr_count.value)))
+            # The bench reads through combination lane 0 only
+            if int(dut.m_cr_valid.value) & 1:
+                self.comb_answers.append((int(dut.m_cr_data.value) & ((1 << 1024) - 1),
+                                          int(dut.m_cr_count.value) & 0xFFFFFF))
 
     def quiet(self):
         dut = self.dut
