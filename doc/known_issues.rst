@@ -14,18 +14,14 @@ Failing tests and missed targets
      - Reason
    * - Read-port utilization, ``top_targets.test_port_utilization``
      - The target is 85% of aggregation cycles and the best figure is 35.9% (``make test``), after a second attempt that widened the edge stream to four edges per transfer, folded up to four INT8 terms per element in bw_agg and banked the input buffer 16 ways. The first build measured 21.0%. The remaining limits are the row streams of bw_edge and bw_gather, which take one distinct row per cycle while the target graph needs about 2.2 terms per row at 3.3 terms per cycle, the gather beats, which take rows of one transfer up to the first bank conflict (2.05 terms per cycle on resident rows in ``unit_gather.test_read_rate``), and the 256 outstanding feature beats of bw_gather, which carry about 1.46 beats per cycle over a 175-cycle round trip. The same measure reads 20.0% at flen_in 16 (``top_targets.test_port_utilization_flen_16``). At flen_in 500 it reads 61.2% (``make bench-top_long``, test ``test_port_utilization_flen_500``).
-   * - ``top_isolation.test_victim_wide_aggressor``
-     - The victim (6,603 cycles alone, 400 vertices of degree 8, 128 to 64) is not done after 3.0 times its solo time next to an equal-weight INT8 1,024 to 1,024 layer of one in-edge per vertex. The planner cuts the aggressor into one group of 32 vertices per work unit and charges each unit its combination estimate of 16,384 cycles, but the combination engine takes intervals in order and a whole interval at a time, so the victim's interval waits behind an aggressor interval for up to that long. Split mode, which would combine the two intervals at once, is not built.
-   * - ``top_isolation.test_victim_write_throttled``
-     - The victim is not done after 3.0 times its solo time next to an aggressor writing at 1 beat per 16 cycles with a depth of 64. The output buffer gives each context its own region, but a context in write debt whose region is full holds the one tile stream from bw_comb, and with it every interval behind it, until its bucket refills.
-   * - ``top_features.test_split_two_contexts``, ``top_features.test_split_join_switch``
-     - Split mode of the systolic array is not built, so the tile beats of two contexts follow each other and never interleave.
    * - ``top_split.test_split_two_shapes``, ``test_split_abort_one``, ``test_split_fault_row_range``, ``test_split_fault_slverr``, ``test_split_reset``, ``test_split_gin_beside_gcn``, ``test_split_random_mix``
      - Split mode is not built in this build, so the tile beats of two contexts never interleave and each of these tests fails its check that the two contexts were in combination at once (the random mix sees no switch between intervals combined alone and beside another context's). Their other checks passed in ``make bench-top_split``: outputs, completion records, fault codes and addresses, quiesce times, reset values and the reopened layers.
    * - ``top_split.test_split_abort_waiting_interval``
      - The aborted context showed quiesced 2,164 cycles after its abort, against the limit of 1,500. Its interval of 100 vertices (128 to 256) was aggregated and waiting while another context's interval of 128 vertices (128 to 512) was in combination. The likely cause, from the unit documents, is that bw_comb takes intervals in order and releases the half of a killed interval only when it reaches it.
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,604 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. The causes are those of ``test_victim_wide_aggressor`` and ``test_victim_write_throttled`` above.
+   * - ``comb_chain.test_chain_reuse``
+     - Three chained intervals of one layer must load each of the two matrices once, and the bench counts 362 weight reads against 209. The results are exact. Since the two sides of bw_comb plan and load on their own, the intervals of one layer alternate between the sides and the first matrix is loaded a second time. Waiting for a load of the same matrix in progress on the other side was tried and did not change the count. The cause has not been found.
    * - ``unit_edge.test_sparse_rate``
      - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built. The sort alone would not meet the limit either. The work unit has 4,088 window rows, ``m_row_*`` carries one row per transfer and a window's edges wait for its last row, so the limit also needs close to four rows per transfer on the row stream to bw_gather.
    * - ``unit_cmd.test_read_reservation``
@@ -105,7 +101,7 @@ Failing paths at 425 MHz
      - -135
      - 138
      - ``u_input.u_recip.quot_reg`` to the lane products ``mean_hh_reg`` and ``mean_lh_reg``: the reciprocal reaches every lane unregistered.
-     - Changed: the eight 16 x 8 products of each lane take the reciprocal straight from the divider, which leaves room for its fan-out, and each BF16 lane registers ``fp32(1/n)`` before its multiplier. In a synthesis of 32 INT8 lanes fed from one reciprocal register the worst path has +173 ps, against -136 ps before. The full-size slack has not been measured again since.
+     - Changed: both reciprocals are registered in ``bw_comb_input``, one copy per group of eight lanes, and the row data waits one cycle longer in the delay RAM. Each INT8 lane also splits its products into eight 16 x 8 parts, and each BF16 lane registers ``fp32(1/n)`` before its multiplier. Checked by reasoning on logic depth only (the path now starts at a register beside the lanes). The full-size figure is not re-measured yet.
    * - bw_rob
      - -178
      - 668
@@ -143,8 +139,8 @@ Features not built
 
    * - Feature
      - State
-   * - Split mode of the systolic array
-     - Not built. The four modules always run joined, so two contexts never combine at once, and the weight buffer preloads the next context's weights in joined mode only.
+   * - Split mode of the BF16 array
+     - Not built. BF16 intervals run joined on the BF16 array under one side of ``bw_comb``, and never beside another interval. INT8 intervals of two contexts split the INT8 array.
    * - Sort by source row in bw_edge
      - Not built, so a sparse work unit costs four to five cycles per window (see ``unit_edge.test_sparse_rate``).
    * - Overlap of a work unit's column pass with the previous work unit in bw_edge
@@ -171,13 +167,17 @@ Weaknesses
 * The aggregation estimate is one cycle per term and 256 bytes of row, which is four times the rate of resident 128-byte INT8 rows, so fewer work units are in flight than the engine could take when rows hit.
 * The in-flight limit counts charge, which is an estimate, so an engine slower than its estimate puts more real engine time ahead of a newcomer than the limit.
 * Held ring, plan and weight reads of throttled contexts occupy lane entries in bw_marb. Four of them on one lane and port stop that lane for every context until the buckets refill.
-* Weight reads of a read-limited context wait for its bucket. bw_comb takes intervals in order, so while it waits for those weights the intervals of other contexts queue behind it (found by reasoning, not measured).
+* Weight reads of a read-limited context wait for its bucket. Each side of bw_comb has its own weight loader, but the two share one read lane in bw_marb, so the held reads of a throttled context can still delay the other side's weights (found by reasoning, not measured).
 * The write rate is kept only between work units. Writes are never held, so a work unit's writes may take the write level far below zero.
 * The quarter-row select and MEAN products of the readout in bw_post (``pick_quarter_reg`` to ``hh_reg``) still fail. A register after the select needs a sixth cycle on the emit path, whose latency bw_post counts in its own constant, so it was not added.
 * The binary32 multiplier ``bw_comb_fmul`` fails in a synthesis of 32 BF16 lanes alone: its 24 x 12 products by -125 ps and its rounding stage by -49 ps. The same multiplier scales the BF16 readout MEAN in bw_post. The full-size run did not list these paths.
 * Synthesis of one unit alone gives slacks that move by 100 ps or more between runs of nearly the same design, because the synthesis spreads its effort over the whole unit. The figures in the table above are from single runs.
 * The pipeline model of bw_rob in ``model/`` allocates a slot in the cycle a read is accepted. It does not have the input register or the ID picked a cycle ahead, and it was not run again after they were added.
-* In bw_post, a context in write debt whose output-buffer region is full holds the shared tile stream until its bucket refills. A group of more than 512 buffer beats waits for both regions to empty.
+* In bw_post, a context in write debt whose output-buffer region is full holds its own tile stream, and the later intervals of its aggregation-buffer half, until its bucket refills. A group of more than 512 buffer beats waits for both regions to empty, and in split mode it can wait until the other context's interval ends.
+* bw_comb keeps an input stage and a tile output per side, so their lanes, dividers, activation banks and sum FIFOs are there twice. Their area has not been measured.
+* A change between joined and split mode waits for 128 cycles without an issue. The mode follows which side has a tile ready, so a side that often waits for its input slot or its stream can make the array change mode often.
+* The array mode of bw_comb is decided in the cycle of a tile's first issue: the grant depends on both sides' states, the room of both tile outputs and the order of their intervals, and it enables the activation and weight reads in the same cycle. This path has not been synthesized, and it may need the grant registered one cycle ahead (found by reasoning).
+* A tile starts only with room for 32 rows in its side's tile output. Back-to-back INT8 tiles of ``flen_in`` from 66 to about 100 therefore wait for the previous tile's rows to leave, which costs rate that no test measures.
 * bw_agg runs sparse work units near one term per cycle (0.97 in ``agg.test_gcn_rate``), because every run of about one term reads its partial row and writes it back, and bw_pipe takes one partial read and one row write per cycle.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
 * The wait-bound proof of the scheduler covers kills, layer ends, read reservation and retire corrections only to depth 10. The unbounded proof ties them off, because it did not finish with the first three free in 27 minutes, nor with retire corrections free in 30 minutes. With corrections the harness asserts the bound per round, not the number of rounds. The window proof of bw_mpu is bounded at depth 8.
