@@ -9,8 +9,11 @@ BUILD       := build
 SHIPPED_BUILDS := rtl/bw_gnn.f:bw_gnn syn/bw_gnn_macros.f:bw_gnn
 ELAB_BUILDS    := rtl/bw_gnn.f:bw_gnn
 
-# Wall-clock limit of one bench, in seconds
+# Wall-clock limit of one bench, in seconds, times a scale that leaves room for a loaded
+# machine. The limit only guards against a hung simulator; tests stop on their own cycle
+# watchdogs.
 BENCH_TIMEOUT := 600
+TIMEOUT_SCALE := 3
 
 include tools/tools.mk
 include dv/benches.mk
@@ -62,7 +65,7 @@ bench-%: FORCE
 	@echo '$(strip $(call sim_cocotb,$($*_TOP),$(call bench_sources,$($*_FILES)),$($*_PARAMS),$($*_DEFINES),$($*_PLUSARGS),$($*_RANDOM),$(or $($*_RANDOM_MODULE),$($*_TOP))))' > $(BUILD)/$*/sim.cmd
 	@rc=0; \
 	$(call bench_env,$*,$(BUILD)/$*) PYGPI_PYTHON_BIN=$$(command -v $(PYTHON)) GPI_USERS="$(GPI_USERS)" \
-	timeout $(or $($*_TIMEOUT),$(BENCH_TIMEOUT)) \
+	timeout $$(( $(or $($*_TIMEOUT),$(BENCH_TIMEOUT)) * $(TIMEOUT_SCALE) )) \
 	  $(call sim_cocotb,$($*_TOP),$(call bench_sources,$($*_FILES)),$($*_PARAMS),$($*_DEFINES),$($*_PLUSARGS),$($*_RANDOM),$(or $($*_RANDOM_MODULE),$($*_TOP))) \
 	  > $(BUILD)/$*/sim.log 2>&1 || rc=$$?; \
 	echo $$rc > $(BUILD)/$*/sim.rc; \
@@ -91,7 +94,7 @@ verilator-%: FORCE
 	  $(addprefix -G,$($*_PARAMS)) $(addprefix +define+,$($*_DEFINES)) \
 	  $(foreach f,$(filter %.f,$($*_FILES)),-f $(f))" \
 	$(call bench_env,$*,$(BUILD)/$*-verilator) \
-	timeout $(or $($*_VERILATOR_TIMEOUT),$(VERILATOR_TIMEOUT),$($*_TIMEOUT),$(BENCH_TIMEOUT)) \
+	timeout $$(( $(or $($*_VERILATOR_TIMEOUT),$(VERILATOR_TIMEOUT),$($*_TIMEOUT),$(BENCH_TIMEOUT)) * $(TIMEOUT_SCALE) )) \
 	$(MAKE) --no-print-directory -f $(COCOTB_MAKEFILES)/Makefile.sim SIM=verilator TOPLEVEL_LANG=verilog \
 	  check_results='@test -f $$(COCOTB_RESULTS_FILE)' \
 	  SIM_BUILD=$(CURDIR)/$(call verilator_model,$*) BUILD_ARGS=-j$(or $($*_VERILATOR_JOBS),$(VERILATOR_JOBS)) \

@@ -188,3 +188,63 @@ The revision that widened the edge stream to four edges per transfer, doubled th
      - low
      - bw_edge keeps 128 graph beats in flight.
      - ``unit_edge.test_throughput``.
+
+Review of split mode and the scheduler charge
+---------------------------------------------
+
+Split mode of the array, the charge rule for retire corrections, full buckets on reopen and the input registers added to bw_rob, bw_mpu, bw_edge and the scheduler for timing were reviewed on the revised documents by a reviewer who had no part in them, after the RTL was written. The reviewer read the documents and no RTL, and did not work through reset in mid-split, BF16 beside INT8 tiles, or the bw_gather, bw_agg and bw_host pages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 6 30 28
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A killed interval queued in bw_comb behind another context's interval is freed only when the sequencer reaches it in arrival order, after up to two groups of the other interval: 2,164 cycles for 128 to 512, and up to 32,768 (INT8 1,024 to 1,024 joined), 65,536 (split) or 131,072 (BF16) against the quiesce limit of 1,500.
+     - high
+     - A killed entry is marked read at once, so its half is released as soon as its outstanding read answers are back, and a killed, released entry leaves the busy report of its side and the ordering check against the other side (bw_comb page, Kill). The entry itself stays in the table until the sequencer passes it.
+     - ``comb_unit.test_kill_behind`` (idle 5 cycles after the kill, 1,558 before the fix) and ``top_split.test_split_abort_waiting_interval``.
+   * - S2
+     - A write-throttled context is checked for write debt only at dispatch, so it can open a second interval in the other half while the first still has thousands of rows to write. At 1 beat per 16 cycles an interval of 1,024 rows of 512 bytes holds the victim out of both halves for about 112,000 cycles, about 17 times the victim's solo time.
+     - high
+     - Not fixed. The dispatch rule does not count rows already queued for writing (listed in the known issues).
+     - Not yet. ``top_isolation.test_victim_write_throttled`` uses a layer whose rows fit the bucket and passes.
+   * - S3
+     - The held weight reads of a read-limited context fill the four entries of the weight lane on both ports, so the other side's weight loader gets one request in per read the held context issues (about 16,100 cycles for a 500 to 128 load that takes about 2,700 alone). Ring reads of held contexts block descriptor fetches the same way.
+     - high
+     - Not fixed (listed in the known issues).
+     - Not yet.
+   * - S4
+     - A retire correction is charged only when a work unit took at least twice its estimate, so work units that run up to 1.99 times their estimate are charged the estimate. The wait bound, stated in cycles, then grows to about 26,000 cycles at weight 1 (13,056 as stated), and an aggressor whose units run slowly takes more than its share of the aggregation engine (a victim at about 2.25 times solo against a hub aggressor at 1.37 times its estimate, by reasoning).
+     - medium
+     - Not fixed. The rule was chosen because the stretch of the fairness measurement (1.08 to 1.33 times, from memory latency and other contexts' reads) otherwise moves share from light to heavy contexts (8.8% share error). The known issues list the weakness.
+     - ``top_targets.test_fairness_share`` (2.0%) and ``top_targets.test_victim_slowdown``; no test runs a slow aggressor.
+   * - S5
+     - Each change between joined and split mode waits 128 cycles with no issue, while split gives no more MACs than joined. A context of one short interval per 1,000 cycles beside a 500 to 128 layer idles the array 256 cycles per episode (74% use, against 100% for joined time sharing).
+     - medium
+     - Not fixed (listed in the known issues).
+     - Not yet. ``comb_split`` measures the rate of each pair alone.
+   * - S6
+     - In split mode a matrix of two passes has one weight half, so it is reloaded for every group and the load does not overlap compute (INT8 300 to 600 takes about 14,000 cycles per group against 3,000 joined, and reads 96,000 beats instead of 3,000 for 1,024 vertices).
+     - medium
+     - Not fixed (listed in the known issues).
+     - Not yet. ``comb_split.test_split_streamed`` runs a matrix of three passes.
+   * - S7
+     - A context aborted after reading its burst and reopened with full buckets can read ``2 * depth`` beats in a span where the bound allows ``depth + rate * T / 16`` (128 against 116 at rate 4, depth 64).
+     - low
+     - The interface specification states that the read bound holds within one open period of a context.
+     - ``unit_marb.test_reopen_full_buckets`` and ``top_isolation.test_reopen_full_read_bucket`` check the full bucket.
+   * - S8
+     - The known issues, the bw_comb and bw_pipe pages disagreed on whether split mode and hidden rows are built.
+     - low
+     - The documents were brought in line.
+     - Not applicable (documents).
+   * - S9
+     - The scheduler uses the charge of the head seen in the previous cycle, so a load in the first cycle of a new head could use a stale charge.
+     - low
+     - Not checked against the RTL. Listed in the known issues for a directed test.
+     - Not yet.

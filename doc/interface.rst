@@ -539,7 +539,7 @@ The planner cuts a read-limited layer so that every work unit fits the bucket. I
 
 When a work unit retires, the reserved beats are cut to the sum of ``B`` over the context's work units still in flight, so the beats it did not use return to the free beats. Descriptor, colptr, weight and bias reads are not reserved. They take their beats from the level when they issue, and wait while fewer than eight beats are free. Edge and gather reads never wait for the bucket. A kill clears the context's reserved beats.
 
-In every span of ``T`` cycles, a read-limited context's read beats at the ports never exceed ``depth + rate * T / 16`` (``T`` a multiple of 16), with ``depth`` replaced by the largest ``B`` when a work unit exceeds the depth. A work unit of a read-limited context ends its turn and closes its interval when the free beats left after it are fewer than ``min(depth, floor((388 + (64 * S + 6) * cap) / 64) + 16)``, the need of the largest work unit its layer can have, because a later work unit that could not be dispatched could not close the interval. The free beats of a context whose read rate is 0 are unlimited, and its work units reserve nothing.
+In every span of ``T`` cycles, a read-limited context's read beats at the ports never exceed ``depth + rate * T / 16`` (``T`` a multiple of 16, within one open period of the context), with ``depth`` replaced by the largest ``B`` when a work unit exceeds the depth. A context that is closed and opened again starts with full buckets, so a span that holds the close may carry up to one more ``depth``. A work unit of a read-limited context ends its turn and closes its interval when the free beats left after it are fewer than ``min(depth, floor((388 + (64 * S + 6) * cap) / 64) + 16)``, the need of the largest work unit its layer can have, because a later work unit that could not be dispatched could not close the interval. The free beats of a context whose read rate is 0 are unlimited, and its work units reserve nothing.
 
 A context whose write bucket level is below zero is skipped. Its bursts are never held, so the write rate is kept between work units.
 

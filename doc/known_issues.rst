@@ -204,6 +204,10 @@ Weaknesses
 * Writes of a write-limited context are never held, and the specification gives no bound on write beats in a span of ``T`` cycles. ``top_ports.test_write_bucket`` checks a bound derived from the dispatch rule (depth plus rate times ``T`` / 16 plus the rows of the in-flight limit, of both aggregation-buffer halves and of one output-buffer region), which an unthrottled context would exceed only over long spans.
 * The specification says that a new ``PORT_MASK`` applies from the next cycle, but not whether a request accepted before the write and issued after it takes the old or the new port. ``top_ports.test_port_and_bank_remap`` accepts either for two cycles after the write's response and the new one after that.
 * A synthesis of bw_edge alone at 425 MHz with the port delays of the top level, which is not a make target, still fails on the rank write address of the sampled sort (``u_scan.u_sort.index_reg`` to the sorted RAM) and on paths from ``ctx_kill`` and ``cfg_win_base``. Those two ports carry the top level's input delay there, while in the block they come straight from registers of bw_host, so only the full-size run can tell whether these paths fail.
+* A write-throttled context is checked for write debt only at dispatch, so it can open an interval in the other aggregation-buffer half while its previous interval still has thousands of rows to write, and hold both halves (about 112,000 cycles for 1,024 rows of 512 bytes at 1 beat per 16 cycles, by reasoning). No test runs an interval larger than the bucket (design review, case S2).
+* The held weight and ring reads of a read-limited context fill the entries of their lane in bw_marb on both ports, so the weight loader of the other side of bw_comb, and the descriptor fetches of other contexts, get one request in per read that the held context issues (design review, case S3). No test covers it.
+* In split mode a side has one weight half, so a matrix of two passes is reloaded for every group of 32 vertices and the load does not overlap compute (design review, case S6). No test measures it.
+* The scheduler loads with the charge of the head seen in the previous cycle, and no directed test checks a load in the first cycle of a new head (design review, case S9).
 
 Layout
 ------

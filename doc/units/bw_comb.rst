@@ -349,10 +349,9 @@ The INT8 lane and the BF16 modules have benches of their own, each run by ``make
 Not built
 ---------
 
-The following parts of the architecture are not built in this version, and no test covers them:
+The following part of the architecture is not built in this version:
 
 * Split mode of the BF16 array. BF16 intervals always run joined, and an INT8 interval of another context waits while a BF16 interval holds the arrays.
-* Bench ``comb_chain`` stands in for ``bw_post``. In this version ``bw_post`` neither writes hidden rows nor reports ``m_hdone_valid``, so ``bw_gnn`` ties ``s_hdone_valid`` and the ``s_hw_*`` inputs of ``bw_pipe`` low, and a chained layer at the top level waits for a report that never comes until its context is aborted (``top_features.test_gin_chain`` stays a known failure).
 
 Known weaknesses:
 
