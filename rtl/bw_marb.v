@@ -119,6 +119,11 @@ module bw_marb #(
     // the previous ones: two cycles of two-beat reads on both ports
     localparam [AVAIL_W-1:0] SLACK = 20'd8;
 
+    // The hold is registered, so it misses a reservation arriving in the same cycle and one
+    // cycle of two-beat reads on both ports can go against it. The free beats sent to bw_cmd
+    // are that much lower, so its slack above each bound still covers them.
+    localparam [AVAIL_W-1:0] BLIND = 20'd4;
+
     // Select port and bank from address bits 38..7
     function port_of;
         input [31:0] bits;
@@ -197,6 +202,7 @@ module bw_marb #(
     // Read buckets hold descriptor, colptr and weight reads when nothing is free
     wire [`BW_NCTX-1:0] rd_held;
     reg  [`BW_NCTX-1:0] wr_debt_reg;
+    reg  [`BW_NCTX-1:0] rd_held_reg;
 
     wire [`BW_NCTX-1:0] busy0;
     wire [`BW_NCTX-1:0] busy1;
@@ -481,22 +487,27 @@ module bw_marb #(
                                           s_refund_left : resv_used;
             wire [AVAIL_W-1:0] resv_next = resv_cut + (resv_here ? s_resv_beats : {AVAIL_W{1'b0}});
 
-            // Free beats are the level less the reserved beats, saturated to the output width
+            // Free beats are the level less the reserved beats
             wire signed [AVAIL_W+1:0] avail_wide = $signed({{(AVAIL_W + 2 - LEVEL_W){rd_level_next[LEVEL_W-1]}},
                                                              rd_level_next}) -
                                                    $signed({2'b00, resv_next});
-            wire avail_low  = avail_wide < -$signed({3'b001, {(AVAIL_W - 1){1'b0}}});
-            wire avail_high = avail_wide > $signed({3'b000, {(AVAIL_W - 1){1'b1}}});
-            wire [AVAIL_W-1:0] avail_next = rd_free ? {1'b0, {(AVAIL_W - 1){1'b1}}} :
-                                            avail_low ? {1'b1, {(AVAIL_W - 1){1'b0}}} :
-                                            avail_high ? {1'b0, {(AVAIL_W - 1){1'b1}}} :
-                                            avail_wide[AVAIL_W-1:0];
 
-            // Hold the other reads while the free beats, less a reservation arriving now, are
-            // below the slack
-            wire signed [AVAIL_W+1:0] avail_now = $signed({{2{rd_avail_reg[g][AVAIL_W-1]}}, rd_avail_reg[g]}) -
-                                                  $signed({2'b00, resv_here ? s_resv_beats : {AVAIL_W{1'b0}}});
-            assign rd_held[g] = !rd_free && (avail_now < $signed({2'b00, SLACK}));
+            // Report a full bucket as it is, so a work unit as large as the depth can still go
+            wire avail_full = (rd_level_next == rd_cap) && (resv_next == {AVAIL_W{1'b0}});
+            wire signed [AVAIL_W+1:0] report_wide = avail_full ? avail_wide :
+                                                    avail_wide - $signed({2'b00, BLIND});
+
+            // Saturate to the output width
+            wire report_low  = report_wide < -$signed({3'b001, {(AVAIL_W - 1){1'b0}}});
+            wire report_high = report_wide > $signed({3'b000, {(AVAIL_W - 1){1'b1}}});
+            wire [AVAIL_W-1:0] avail_next = rd_free ? {1'b0, {(AVAIL_W - 1){1'b1}}} :
+                                            report_low ? {1'b1, {(AVAIL_W - 1){1'b0}}} :
+                                            report_high ? {1'b0, {(AVAIL_W - 1){1'b1}}} :
+                                            report_wide[AVAIL_W-1:0];
+
+            // Hold the other reads from the next cycle while the free beats are below the slack
+            wire held_next = !rd_free && (avail_wide < $signed({2'b00, SLACK}));
+            assign rd_held[g] = rd_held_reg[g];
             assign rd_avail[g * AVAIL_W +: AVAIL_W] = rd_avail_reg[g];
 
             always @(posedge clk) begin
@@ -505,6 +516,7 @@ module bw_marb #(
                     wr_level_reg[g] <= {LEVEL_W{1'b0}};
                     rd_resv_reg[g]  <= {AVAIL_W{1'b0}};
                     rd_avail_reg[g] <= {AVAIL_W{1'b0}};
+                    rd_held_reg[g]  <= 1'b1;
                     wr_debt_reg[g]  <= 1'b0;
                 end else begin
                     rd_level_reg[g] <= rd_level_next;
@@ -519,6 +531,7 @@ module bw_marb #(
                         rd_resv_reg[g]  <= resv_next;
                     end
                     rd_avail_reg[g] <= avail_next;
+                    rd_held_reg[g]  <= held_next;
                     wr_debt_reg[g]  <= wr_level_reg[g][LEVEL_W-1];
                 end
             end

@@ -58,7 +58,7 @@ Token buckets
 
 Each context has a read bucket and a write bucket with a signed 19-bit level in beats. Every 16 cycles the level rises by the rate (``RD_TB`` or ``WR_TB`` bits 5..0), up to the depth (bits 31..16). Every request issued on either port takes its beats, one or two for a read and ``len + 1`` for a burst, one cycle after it is issued. The extra cycle keeps the tracker's ready out of the bucket adders. A rate of 0 keeps the level at the depth. The level starts at 0 after reset. While a context is closed (``cfg_open`` low), both its levels are held at their depths and its reserved beats at zero, so a context opens, or reopens after an abort or a fault, with full buckets whatever it owed when it was closed.
 
-The read bucket also counts the beats reserved by the context's work units in flight (20 bits). ``bw_cmd`` adds each work unit's bound on ``s_resv_*`` one cycle after it dispatches it, and each edge or gather beat issued for the context takes one reserved beat. On ``s_refund_*`` the reserved beats are cut to the bound of the work units still in flight. A kill, or a rate of 0, clears them. The free beats, the level less the reserved beats, are registered and sent to ``bw_cmd`` as ``rd_avail`` (saturated to 20 bits signed, and the largest value for a rate of 0).
+The read bucket also counts the beats reserved by the context's work units in flight (20 bits). ``bw_cmd`` adds each work unit's bound on ``s_resv_*`` one cycle after it dispatches it, and each edge or gather beat issued for the context takes one reserved beat. On ``s_refund_*`` the reserved beats are cut to the bound of the work units still in flight. A kill, or a rate of 0, clears them. The free beats are the level less the reserved beats. They are registered and sent to ``bw_cmd`` as ``rd_avail``, less four beats unless the bucket is full with nothing reserved (saturated to 20 bits signed, and the largest value for a rate of 0).
 
 .. list-table::
    :header-rows: 1
@@ -66,15 +66,15 @@ The read bucket also counts the beats reserved by the context's work units in fl
    * - Signal
      - Meaning
    * - ``rd_avail[c]``
-     - free read beats, registered from this cycle's level, reservations and refunds
+     - free read beats less 4, registered from this cycle's level, reservations and refunds
    * - held (internal)
-     - ``rd_avail[c]``, less a reservation arriving in this cycle, is below 8
+     - registered, high while the free beats of the previous cycle are below 8
    * - ``wr_debt[c]``
      - the write bucket's level is below zero, registered from the level of the previous cycle
 
 A held context's ring, plan and weight reads wait. Its edge and gather reads go, and a context's writes are never held, so no request of a throttled context stops a queue that other contexts share. ``bw_cmd`` stops dispatching a context in write debt, so the write rate is kept between work units.
 
-The eight beats of slack cover the reads chosen before the free beats show them: a read issued in a cycle reaches ``rd_avail`` two cycles later, so up to two cycles of two-beat reads on both ports are not yet counted. ``bw_cmd`` asks for the same eight beats above each work unit's bound. The level therefore never falls below the reserved beats, and a context's read beats at the ports never exceed ``depth + rate * T / 16`` in ``T`` cycles, except after a work unit larger than the depth.
+The eight beats of slack cover the reads chosen before the free beats show them: a read issued in a cycle reaches the free beats two cycles later, so up to two cycles of two-beat reads on both ports are not yet counted. ``bw_cmd`` asks for the same eight beats above each work unit's bound. The hold comes from a register, so it does not see a reservation in the cycle it arrives, and one more cycle of two-beat reads on both ports can go against it. The four beats taken off ``rd_avail`` cover those reads, because ``bw_cmd`` dispatches only when ``rd_avail`` holds the bound and the slack. The level therefore never falls below the reserved beats, and a context's read beats at the ports never exceed ``depth + rate * T / 16`` in ``T`` cycles, except after a work unit whose bound is more than ``depth - 12``. Such a work unit is dispatched only on a full bucket, where ``rd_avail`` is not lowered.
 
 ``idle[c]`` is registered and high when no read entry and no queued burst of ``c`` is left on either port and none is accepted in the current cycle.
 
