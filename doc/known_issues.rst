@@ -81,7 +81,7 @@ Failing paths at 425 MHz
      - -189
      - 125
      - ``u_readout.pick_recip_reg`` and ``pick_quarter_reg`` to the partial products of ``g_mean[]`` (``hh_reg`` to ``ll_reg``): the quarter row is selected and multiplied 16 by 16 in one cycle.
-     - Register the selected quarter row, and split each product over two stages.
+     - Changed, full-size figure not re-measured yet. The selected quarter row and both reciprocals are registered before the 16 by 16 products, which adds a sixth cycle to the emit path (``EM_LAT`` in bw_post). The products were not split further, and no synthesis of the readout was run after the change.
    * - bw_post
      - -136
      - 498
@@ -169,7 +169,6 @@ Weaknesses
 * Held ring, plan and weight reads of throttled contexts occupy lane entries in bw_marb. Four of them on one lane and port stop that lane for every context until the buckets refill.
 * Weight reads of a read-limited context wait for its bucket. Each side of bw_comb has its own weight loader, but the two share one read lane in bw_marb, so the held reads of a throttled context can still delay the other side's weights (found by reasoning, not measured).
 * The write rate is kept only between work units. Writes are never held, so a work unit's writes may take the write level far below zero.
-* The quarter-row select and MEAN products of the readout in bw_post (``pick_quarter_reg`` to ``hh_reg``) still fail. A register after the select needs a sixth cycle on the emit path, whose latency bw_post counts in its own constant, so it was not added.
 * The binary32 multiplier ``bw_comb_fmul`` fails in a synthesis of 32 BF16 lanes alone: its 24 x 12 products by -125 ps and its rounding stage by -49 ps. The same multiplier scales the BF16 readout MEAN in bw_post. The full-size run did not list these paths.
 * Synthesis of one unit alone gives slacks that move by 100 ps or more between runs of nearly the same design, because the synthesis spreads its effort over the whole unit. The figures in the table above are from single runs.
 * The pipeline model of bw_rob in ``model/`` allocates a slot in the cycle a read is accepted. It does not have the input register or the ID picked a cycle ahead, and it was not run again after they were added.

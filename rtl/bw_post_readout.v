@@ -257,25 +257,34 @@ module bw_post_readout (
         pick_recip_reg   <= emit_recip;
     end
 
-    wire [`BW_DATA_W-1:0] quarter_data = row_rdata[`BW_DATA_W*pick_quarter_reg +: `BW_DATA_W];
+    // Register the selected quarter before the MEAN products
+    reg [`BW_DATA_W-1:0] quarter_reg;
+    reg [31:0]           scale_frecip_reg;
+    reg [32:0]           scale_recip_reg;
 
-    reg [3:0] stage_valid_reg;
-    reg [2:0] stage_mean_reg;
-    reg [2:0] stage_float_reg;
+    always @(posedge clk) begin
+        quarter_reg     <= row_rdata[`BW_DATA_W*pick_quarter_reg +: `BW_DATA_W];
+        scale_frecip_reg <= pick_frecip_reg;
+        scale_recip_reg  <= pick_recip_reg;
+    end
+
+    reg [4:0] stage_valid_reg;
+    reg [3:0] stage_mean_reg;
+    reg [3:0] stage_float_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            stage_valid_reg <= 4'd0;
+            stage_valid_reg <= 5'd0;
         end else begin
-            stage_valid_reg <= {stage_valid_reg[2:0], pick_valid_reg};
+            stage_valid_reg <= {stage_valid_reg[3:0], pick_valid_reg};
         end
-        stage_mean_reg  <= {stage_mean_reg[1:0], pick_mean_reg};
-        stage_float_reg <= {stage_float_reg[1:0], pick_float_reg};
+        stage_mean_reg  <= {stage_mean_reg[2:0], pick_mean_reg};
+        stage_float_reg <= {stage_float_reg[2:0], pick_float_reg};
     end
 
     generate
         for (part = 0; part < QUARTER; part = part + 1) begin : g_mean
-            wire [31:0] total = quarter_data[`BW_ACC_W*part +: `BW_ACC_W];
+            wire [31:0] total = quarter_reg[`BW_ACC_W*part +: `BW_ACC_W];
 
             reg signed [32:0] hh_reg;
             reg signed [32:0] hl_reg;
@@ -284,10 +293,10 @@ module bw_post_readout (
             reg        [31:0] plain1_reg;
 
             always @(posedge clk) begin
-                hh_reg     <= $signed(total[31:16]) * $signed({1'b0, pick_recip_reg[32:16]});
-                hl_reg     <= $signed(total[31:16]) * $signed({1'b0, pick_recip_reg[15:0]});
-                lh_reg     <= total[15:0] * pick_recip_reg[32:16];
-                ll_reg     <= total[15:0] * pick_recip_reg[15:0];
+                hh_reg     <= $signed(total[31:16]) * $signed({1'b0, scale_recip_reg[32:16]});
+                hl_reg     <= $signed(total[31:16]) * $signed({1'b0, scale_recip_reg[15:0]});
+                lh_reg     <= total[15:0] * scale_recip_reg[32:16];
+                ll_reg     <= total[15:0] * scale_recip_reg[15:0];
                 plain1_reg <= total;
             end
 
@@ -320,16 +329,16 @@ module bw_post_readout (
             bw_comb_fmul u_scale (
                 .clk     (clk),
                 .a       (total),
-                .b       (pick_frecip_reg),
+                .b       (scale_frecip_reg),
                 .product (float_mean)
             );
 
             reg [31:0] out_reg;
 
             always @(posedge clk) begin
-                if (!stage_mean_reg[2]) begin
+                if (!stage_mean_reg[3]) begin
                     out_reg <= plain3_reg;
-                end else if (stage_float_reg[2]) begin
+                end else if (stage_float_reg[3]) begin
                     out_reg <= float_mean;
                 end else begin
                     out_reg <= rounded[63:32];
@@ -340,6 +349,6 @@ module bw_post_readout (
         end
     endgenerate
 
-    assign emit_out_valid = stage_valid_reg[3];
+    assign emit_out_valid = stage_valid_reg[4];
 
 endmodule
