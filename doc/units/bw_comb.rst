@@ -222,7 +222,7 @@ The reduction lane ``bw_comb_flane`` has the same nine-cycle latency as the INT8
    * - 1
      - register of the inputs, with the lane's own copy of ``fp32(1/n)``
    * - 2
-     - two 24 x 12 partial products of ``acc * fp32(1/n)``
+     - eight 12 x 6 partial products of ``acc * fp32(1/n)``, and the exponent range checks for each normalization step
    * - 3
      - sum of the partial products (48 bits)
    * - 4
