@@ -116,7 +116,7 @@ Failing paths at 425 MHz
      - -64
      - 2
      - ``r1_info_reg`` to ``r2_start_reg``: the row times the row length, plus the feature base, in one cycle.
-     - Changed, full-size figure not re-measured yet. The first row register forms only the product, from a row length in bytes that is registered with the row, and the second adds ``x_in``. The beat count comes from the low six bits, beside the product. In a synthesis of bw_gather alone, run by hand with port delays of 5% of the period, the path went from -320 to -132 ps, so it still misses there. The top's port budgets could not be used, because with them the unit's own port paths miss by about 500 ps and synthesis then relaxes every path. Splitting the product into two halves that the second stage adds would shorten it further.
+     - Changed, full-size figure not re-measured yet. The first row register forms only the product, from a row length in bytes that is registered with the row, and the second adds ``x_in``. The beat count comes from the low six bits, beside the product. In a synthesis of bw_gather alone, run by hand with port delays of 5% of the period, the path went from -320 to -132 ps, so it still misses there. The top's port budgets could not be used, because with them the unit's own port paths miss by about 500 ps and synthesis then relaxes every path. The product has since been split into two halves, the upper and lower 12 bits of the row times the row length, which the second stage adds to ``x_in``. That change was checked by the unit bench only, with no synthesis run.
    * - bw_mpu
      - -37
      - 47

@@ -154,10 +154,11 @@ module bw_gather (
   wire [11:0]          r1_slot   = (r1_row_reg[11:0] + half_offset) & geometry_mask_reg;
   wire [11:0]          r1_bytes  = r1_bytes_reg;
   // Offsets wrap at 32 bits, and beat numbers drop the byte bits
-  // Only the product is formed here and the base is added in the decision stage, because the
-  // product and the sum together miss the clock. The beat count needs only the low six bits.
+  // Only the two halves of the product are formed here, and the decision stage adds them to
+  // the base, because a whole product misses the clock. The beat count needs only the low six bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [35:0]          r1_product = r1_row_reg * r1_bytes;
+  wire [23:0]          r1_high     = r1_row_reg[23:12] * r1_bytes;
+  wire [23:0]          r1_low_half = r1_row_reg[11:0] * r1_bytes;
   wire [31:0]          r1_x_in    = r1_info_reg[`BW_D_X_IN];
   wire [11:0]          r1_low     = r1_row_reg[5:0] * r1_bytes[5:0];
   wire [5:0]           r1_offset  = r1_x_in[5:0] + r1_low[5:0];
@@ -172,7 +173,8 @@ module bw_gather (
   reg [`BW_CTX_W-1:0]  r2_ctx_reg;
   reg                  r2_half_reg;
   reg [11:0]           r2_slot_reg;
-  reg [31:0]           r2_product_reg;
+  reg [19:0]           r2_high_reg;
+  reg [23:0]           r2_low_reg;
   reg [31:0]           r2_base_reg;
   reg [5:0]            r2_beats_reg;
   reg                  r2_forward_reg;
@@ -235,7 +237,7 @@ module bw_gather (
 
   // Fetch jobs
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] r2_start      = r2_base_reg + r2_product_reg;
+  wire [31:0] r2_start      = r2_base_reg + {r2_high_reg, 12'd0} + {8'd0, r2_low_reg};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [25:0] r2_first_beat = r2_start[31:6];
   wire [5:0]  r2_beats      = r2_beats_reg;
@@ -516,7 +518,8 @@ module bw_gather (
         r2_ctx_reg      <= r1_ctx;
         r2_half_reg     <= r1_info_reg[`BW_WUI_HALF];
         r2_slot_reg     <= r1_slot;
-        r2_product_reg  <= r1_product[31:0];
+        r2_high_reg     <= r1_high[19:0];
+        r2_low_reg      <= r1_low_half;
         r2_base_reg     <= r1_x_in;
         r2_beats_reg    <= r1_beats;
         r2_forward_reg      <= tag_we && (r2_slot_reg == r1_slot);

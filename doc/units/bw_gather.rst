@@ -87,7 +87,7 @@ A context therefore only hits on rows it fetched itself within its current inter
 Row stage
 ---------
 
-A row from ``m_row_*`` passes two registers. The first computes the slot, the product ``row * flen_in * esize`` and the number of beats the row spans, and reads the tag RAM. The second adds ``x_in`` to the product, which gives the byte offset of the row, and decides hit, pinned miss or miss. The product and the sum are kept in different stages to meet the clock, and the beat count needs only the low six bits of the offset, which are formed beside the product. A tag written by the second register in the cycle the next row reads the same slot is forwarded. A miss writes the tag, marks the slot valid and filling, takes one of 128 fill entries and queues a fetch job. ``m_row_win_last`` advances the row stage's window count.
+A row from ``m_row_*`` passes two registers. The first computes the slot, the product ``row * flen_in * esize`` as two halves (the upper and lower 12 bits of ``row``, each times the row length in bytes) and the number of beats the row spans, and reads the tag RAM. The second adds ``x_in`` and the two halves, which gives the byte offset of the row, and decides hit, pinned miss or miss. The product and the sum are kept in different stages to meet the clock, and the beat count needs only the low six bits of the offset, which are formed beside the product. A tag written by the second register in the cycle the next row reads the same slot is forwarded. A miss writes the tag, marks the slot valid and filling, takes one of 128 fill entries and queues a fetch job. ``m_row_win_last`` advances the row stage's window count.
 
 The fetch job reads the row's beats in reads of one or two beats, two only from an even beat, so no read crosses a 128-byte boundary. The tag holds the fill entry (bits 12..6) and the beat within the row (bits 5..0). Beats go into one queue per port, and the queue heads are written into the buffer, both in one cycle unless they fall in the same bank. A fill entry counts its beats, and the last beat clears the slot's filling bit. At most 256 beats may be requested and not yet written, which is also the reach of the two read trackers, so the queues cannot overflow.
 
