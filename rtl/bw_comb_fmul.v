@@ -64,7 +64,7 @@ module bw_comb_fmul (
     endgenerate
 
     reg [47:0] full_reg;
-    reg [9:0]  exp2_reg;
+    reg [7:0]  exp2_reg;
     reg [2:0]  under2_reg;
     reg [2:0]  over2_reg;
     reg        sign2_reg;
@@ -77,7 +77,7 @@ module bw_comb_fmul (
 
     always @(posedge clk) begin
         full_reg   <= term[0] + term[1] + term[2] + term[3] + term[4] + term[5] + term[6] + term[7];
-        exp2_reg   <= exp1_reg;
+        exp2_reg   <= exp1_reg[7:0];
         under2_reg <= {exp_two[9] || (exp_two == 10'd0), exp_one[9] || (exp_one == 10'd0),
                        exp1_reg[9] || (exp1_reg == 10'd0)};
         over2_reg  <= {exp_two >= 10'd255, exp_one >= 10'd255, exp1_reg >= 10'd255};
@@ -98,7 +98,7 @@ module bw_comb_fmul (
     // Pick the exponent and its range checks, made a stage early for each of the three steps
     wire        carry     = round_up && (kept == 24'hFF_FFFF);
     wire [1:0]  step      = {1'b0, full_reg[47]} + {1'b0, carry};
-    wire [9:0]  exp_norm  = exp2_reg + {8'd0, step};
+    wire [7:0]  exp_norm  = exp2_reg + {6'd0, step};
     wire        under     = under2_reg[step];
     wire        over      = over2_reg[step];
 
@@ -115,7 +115,7 @@ module bw_comb_fmul (
         end else if (over) begin
             product_reg <= {sign2_reg, 8'hFF, 23'd0};
         end else begin
-            product_reg <= {sign2_reg, exp_norm[7:0], fraction};
+            product_reg <= {sign2_reg, exp_norm, fraction};
         end
     end
 
