@@ -81,7 +81,7 @@ Failing paths at 425 MHz
      - -189
      - 125
      - ``u_readout.pick_recip_reg`` and ``pick_quarter_reg`` to the partial products of ``g_mean[]`` (``hh_reg`` to ``ll_reg``): the quarter row is selected and multiplied 16 by 16 in one cycle.
-     - Register the selected quarter row, and split each product over two stages.
+     - Changed, full-size figure not re-measured yet. The selected quarter row and both reciprocals are registered before the 16 by 16 products, which adds a sixth cycle to the emit path (``EM_LAT`` in bw_post). The products were not split further, and no synthesis of the readout was run after the change.
    * - bw_post
      - -136
      - 498
@@ -116,7 +116,7 @@ Failing paths at 425 MHz
      - -64
      - 2
      - ``r1_info_reg`` to ``r2_start_reg``: the row times the row length, plus the feature base, in one cycle.
-     - Changed, full-size figure not re-measured yet. The first row register forms only the product, from a row length in bytes that is registered with the row, and the second adds ``x_in``. The beat count comes from the low six bits, beside the product. In a synthesis of bw_gather alone, run by hand with port delays of 5% of the period, the path went from -320 to -132 ps, so it still misses there. The top's port budgets could not be used, because with them the unit's own port paths miss by about 500 ps and synthesis then relaxes every path. Splitting the product into two halves that the second stage adds would shorten it further.
+     - Changed, full-size figure not re-measured yet. The first row register forms only the product, from a row length in bytes that is registered with the row, and the second adds ``x_in``. The beat count comes from the low six bits, beside the product. In a synthesis of bw_gather alone, run by hand with port delays of 5% of the period, the path went from -320 to -132 ps, so it still misses there. The top's port budgets could not be used, because with them the unit's own port paths miss by about 500 ps and synthesis then relaxes every path. The product has since been split into two halves, the upper and lower 12 bits of the row times the row length, which the second stage adds to ``x_in``. That change was checked by the unit bench only, with no synthesis run.
    * - bw_mpu
      - -37
      - 47
@@ -169,8 +169,7 @@ Weaknesses
 * Held ring, plan and weight reads of throttled contexts occupy lane entries in bw_marb. Four of them on one lane and port stop that lane for every context until the buckets refill.
 * Weight reads of a read-limited context wait for its bucket. Each side of bw_comb has its own weight loader, but the two share one read lane in bw_marb, so the held reads of a throttled context can still delay the other side's weights (found by reasoning, not measured).
 * The write rate is kept only between work units. Writes are never held, so a work unit's writes may take the write level far below zero.
-* The quarter-row select and MEAN products of the readout in bw_post (``pick_quarter_reg`` to ``hh_reg``) still fail. A register after the select needs a sixth cycle on the emit path, whose latency bw_post counts in its own constant, so it was not added.
-* The binary32 multiplier ``bw_comb_fmul`` fails in a synthesis of 32 BF16 lanes alone: its 24 x 12 products by -125 ps and its rounding stage by -49 ps. The same multiplier scales the BF16 readout MEAN in bw_post. The full-size run did not list these paths.
+* The binary32 multiplier ``bw_comb_fmul`` failed in a synthesis of 32 BF16 lanes alone, its 24 x 12 products by -125 ps and its rounding stage by -49 ps. It now forms eight 12 x 6 products, and the exponent range checks for the three normalization steps are made in the sum stage, with the latency unchanged at three cycles. A synthesis of one ``bw_comb_flane`` alone at the slow corner, run by hand with the top's port budgets, went from -66.5 ps (the products) to +71.8 ps (the sum stage now the worst), and the lane area grew from 305 to 349 square microns. The 32-lane run was not repeated, and the full-size figure is not re-measured yet.
 * Synthesis of one unit alone gives slacks that move by 100 ps or more between runs of nearly the same design, because the synthesis spreads its effort over the whole unit. The figures in the table above are from single runs.
 * The pipeline model of bw_rob in ``model/`` allocates a slot in the cycle a read is accepted. It does not have the input register or the ID picked a cycle ahead, and it was not run again after they were added.
 * In bw_post, a context in write debt whose output-buffer region is full holds its own tile stream, and the later intervals of its aggregation-buffer half, until its bucket refills. A group of more than 512 buffer beats waits for both regions to empty, and in split mode it can wait until the other context's interval ends.
@@ -221,7 +220,7 @@ Layout
    * - Check or unit
      - Reason
    * - bw_marb setup at both corners (``make pnr UNIT=bw_marb``)
-     - The worst setup slack is -947.7 ps at WC and -259.4 ps at BC, on the outputs ``m_ar0_addr`` and ``m_ar0_tag``. The path runs from the input ``s_resv_beats`` through about 60 gates to the port request outputs with no register, and the unit constraints give such a path only the 20% of the period that the 40% input and 40% output budgets leave. The unit must register its request outputs, or the reservation inputs, to close. Synthesis alone estimated the same path at 942 ps short. Hold, routing, DRC and the equivalence proof pass.
+     - The worst setup slack is -947.7 ps at WC and -259.4 ps at BC, on the outputs ``m_ar0_addr`` and ``m_ar0_tag``. The path runs from the input ``s_resv_beats`` through about 60 gates to the port request outputs with no register, and the unit constraints give such a path only the 20% of the period that the 40% input and 40% output budgets leave. Synthesis alone estimated the same path at 942 ps short. Hold, routing, DRC and the equivalence proof pass. Changed since: the hold of each context is now a register, so ``s_resv_*`` reaches only the bucket registers, and ``rd_avail`` is reported four beats lower to cover the cycle in which the hold does not yet see a new reservation. The layout has not been run again, so its slack is not re-measured. A synthesis of bw_marb alone with the same port budgets, run by hand after the change, has no failing path from ``s_resv_*``, but it still misses by 1,102 ps from ``cfg_rd_rate`` into ``rd_avail_reg`` (the bucket adders) and by 1,071 ps from ``ctx_kill`` to ``m_ar0_addr``. In the block both inputs come from registers of bw_host, so the unit must also register them, or take them with a smaller budget, before its layout can close.
    * - bw_rob write-last output after reset (``make bench-netlist_bw_rob``)
      - ``m_axi_wlast`` is still unknown after reset on the synthesized netlist. It is a field of the data word of the write skid buffer, which has no reset, so it is unknown while ``m_axi_wvalid`` is low. AXI reads it only with valid, but the check counts it as a control output. The test is listed in ``netlist_bw_rob_KNOWN_FAIL`` of ``dv/netlist/netlist.mk``.
    * - bw_rob router DRC (``make pnr UNIT=bw_rob``)
