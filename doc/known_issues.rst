@@ -20,8 +20,6 @@ Failing tests and missed targets
      - The aborted context showed quiesced 2,164 cycles after its abort, against the limit of 1,500. Its interval of 100 vertices (128 to 256) was aggregated and waiting while another context's interval of 128 vertices (128 to 512) was in combination. The likely cause, from the unit documents, is that bw_comb takes intervals in order and releases the half of a killed interval only when it reaches it.
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,604 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. The causes are those of ``test_victim_wide_aggressor`` and ``test_victim_write_throttled`` above.
-   * - ``comb_chain.test_chain_reuse``
-     - Three chained intervals of one layer must load each of the two matrices once, and the bench counts 362 weight reads against 209. The results are exact. Since the two sides of bw_comb plan and load on their own, the intervals of one layer alternate between the sides and the first matrix is loaded a second time. Waiting for a load of the same matrix in progress on the other side was tried and did not change the count. The cause has not been found.
    * - ``unit_edge.test_sparse_rate``
      - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built. The sort alone would not meet the limit either. The work unit has 4,088 window rows, ``m_row_*`` carries one row per transfer and a window's edges wait for its last row, so the limit also needs close to four rows per transfer on the row stream to bw_gather.
    * - ``unit_cmd.test_read_reservation``

@@ -104,6 +104,7 @@ module bw_comb (
     wire [1:0]                  tag_hit [0:1];
     wire [1:0]                  miss_half;
     wire [1:0]                  rechoose;
+    wire [1:0]                  tag_follow;
     wire [1:0]                  side_fetch_start;
     wire [1:0]                  side_fetch_done;
     wire [1:0]                  side_fetch_cancel;
@@ -232,6 +233,7 @@ module bw_comb (
                 .tag_hit          (tag_hit[side]),
                 .miss_half        (miss_half[side]),
                 .rechoose         (rechoose[side]),
+                .tag_follow       (tag_follow[side]),
                 .fetch_start      (side_fetch_start[side]),
                 .fetch_done       (side_fetch_done[side]),
                 .fetch_cancel     (side_fetch_cancel[side]),
@@ -346,6 +348,16 @@ module bw_comb (
         end
     endgenerate
 
+    // Wait for the other side's load of the same matrix instead of loading a second copy
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_follow
+            assign tag_follow[side] = plan_holds[1-side] && !plan_killed[1-side] &&
+                                      ((plan_state[1-side] == PLAN_WAIT) || (plan_state[1-side] == PLAN_LOAD)) &&
+                                      (plan_ctx[1-side] == plan_ctx[side]) && (plan_seq[1-side] == plan_seq[side]) &&
+                                      (plan_pass[1-side] == plan_pass[side]) && (plan_pass2[1-side] == plan_pass2[side]);
+        end
+    endgenerate
+
     // A half is reserved while a job uses it or a planner holds it for a job or a load
     wire [1:0] reserved;
     wire [1:0] side_holds_half [0:1];
@@ -365,7 +377,7 @@ module bw_comb (
 
     // Decide one planner at a time, side 0 first, and load into a half no one else holds
     assign plan_go[0] = 1'b1;
-    assign plan_go[1] = (plan_state[0] != PLAN_JOB);
+    assign plan_go[1] = (plan_state[0] != PLAN_JOB) || tag_follow[0];
 
     wire [1:0] fetch_cancel;
 
@@ -383,7 +395,7 @@ module bw_comb (
             assign side_fetch_start[side] = (plan_state[side] == PLAN_WAIT) && !plan_killed[side] && !rechoose[side] &&
                                             (half_users_reg[plan_half[side]] == 4'd0) &&
                                             !side_holds_half[1-side][plan_half[side]] &&
-                                            (plan_state[1-side] != PLAN_JOB) && !fetch_busy[side];
+                                            ((plan_state[1-side] != PLAN_JOB) || tag_follow[1-side]) && !fetch_busy[side];
             assign side_fetch_done[side]   = fetch_done[side];
             assign fetch_cancel[side]      = fetch_busy[side] && ctx_kill[tag_ctx_reg[fetch_half_reg[side]]];
             assign side_fetch_cancel[side] = fetch_cancel[side];
@@ -400,9 +412,9 @@ module bw_comb (
                     fetch_half_reg[index] <= plan_half[index];
                 end
             end
-            if ((plan_state[0] == PLAN_JOB) && !plan_killed[0]) begin
+            if ((plan_state[0] == PLAN_JOB) && !plan_killed[0] && !tag_follow[0]) begin
                 last_half_reg <= (|tag_hit[0]) ? tag_hit[0][1] : miss_half[0];
-            end else if ((plan_state[1] == PLAN_JOB) && plan_go[1] && !plan_killed[1]) begin
+            end else if ((plan_state[1] == PLAN_JOB) && plan_go[1] && !plan_killed[1] && !tag_follow[1]) begin
                 last_half_reg <= (|tag_hit[1]) ? tag_hit[1][1] : miss_half[1];
             end
         end

@@ -52,6 +52,7 @@ module bw_comb_side (
     input  wire [1:0]                             tag_hit,
     input  wire                                   miss_half,
     input  wire                                   rechoose,
+    input  wire                                   tag_follow,
     input  wire                                   fetch_start,
     input  wire                                   fetch_done,
     input  wire                                   fetch_cancel,
@@ -425,7 +426,7 @@ module bw_comb_side (
                 PLAN_JOB: begin
                     if (plan_killed) begin
                         plan_state_reg <= PLAN_PUSH;
-                    end else if (plan_go) begin
+                    end else if (plan_go && !tag_follow) begin
                         plan_state_reg <= (|tag_hit) ? PLAN_PUSH : PLAN_WAIT;
                     end
                 end

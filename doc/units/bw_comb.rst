@@ -68,7 +68,7 @@ The planner cuts each interval into jobs. A weight half holds 4,096 words of 64 
      - 4
      - 8
 
-Each weight half has a tag (valid, context, ``LAYER_SEQ``, pass, first or second descriptor) and a count of queued jobs that use it. A job whose tag matches a half uses that half without loading. Otherwise a half that no job uses and no planner holds is loaded, and when both or neither are held, the half not chosen by the previous job. A planner waiting for a half that the other side holds turns to the other half when that one is free. The two planners decide one at a time, side 0 first, and each side loads through a loader of its own, so that a short matrix of one side does not wait behind the passes of a long one on the other. Because of that rule, the next interval's weights are loaded into the other half while the current interval computes, a later interval of the same layer reuses its half, and a matrix of exactly two passes keeps one pass in each half. A matrix of three or more passes is reloaded for every group of 32 vertices.
+Each weight half has a tag (valid, context, ``LAYER_SEQ``, pass, first or second descriptor) and a count of queued jobs that use it. A job whose tag matches a half uses that half without loading. Otherwise a half that no job uses and no planner holds is loaded, and when both or neither are held, the half not chosen by the previous job. A planner waiting for a half that the other side holds turns to the other half when that one is free. A planner whose matrix the other side is about to load, or is loading, waits for that load and then uses the same half, because two sides never run the same context at once. The two planners decide one at a time, side 0 first, and each side loads through a loader of its own, so that a short matrix of one side does not wait behind the passes of a long one on the other. Because of that rule, the next interval's weights are loaded into the other half while the current interval computes, a later interval of the same layer reuses its half, and a matrix of exactly two passes keeps one pass in each half. A matrix of three or more passes is reloaded for every group of 32 vertices.
 
 Weight loading
 --------------

@@ -77,4 +77,3 @@ comb_chain_DIR     := dv/units/comb
 comb_chain_FILES   := $(COMB_FILES)
 comb_chain_RANDOM  := 37
 comb_chain_TIMEOUT := 900
-comb_chain_KNOWN_FAIL := test_chain_reuse
