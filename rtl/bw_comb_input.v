@@ -205,6 +205,14 @@ module bw_comb_input (
             in_ptr_seen_reg   <= 2'd0;
         end else begin
             in_ptr_seen_reg <= iv_in_ptr;
+
+            // Mark a killed entry read at once, so its half is released without waiting for the slots ahead of it
+            for (entry = 0; entry < 2; entry = entry + 1) begin
+                if (iv_killed[entry]) begin
+                    iv_read_done_reg[entry] <= 1'b1;
+                end
+            end
+
             if (in_ptr_seen_reg != iv_in_ptr) begin
                 iv_read_done_reg[in_ptr_seen_reg[0]] <= 1'b0;
                 iv_released_reg[in_ptr_seen_reg[0]]  <= 1'b0;

@@ -847,13 +847,28 @@ module bw_comb_side (
         end
     end
 
+    // Drop a killed entry from the busy report once its half is released, so a kill does not wait for the interval ahead of it
+    reg  [1:0] in_ptr_last_reg;
+    wire [1:0] iv_gone;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            in_ptr_last_reg <= 2'd0;
+        end else begin
+            in_ptr_last_reg <= in_ptr_reg;
+        end
+    end
+
+    // The released flag of a new entry is cleared one cycle after the fill is seen
+    assign iv_gone = iv_killed_reg & iv_released & {2{in_ptr_last_reg == in_ptr_reg}};
+
     // Report every context with work in this side
     always @* begin
         for (index = 0; index < `BW_NCTX; index = index + 1) begin
             held_now[index] = (tiles_reg[index] != 3'd0);
             busy_now[index] = (tiles_reg[index] != 3'd0) ||
                               ((iv_held != 2'd0) && (iv_ctx[comp_ptr_reg[0]] == index[2:0])) ||
-                              ((iv_held == 2'd2) && (iv_ctx[!comp_ptr_reg[0]] == index[2:0])) ||
+                              ((iv_held == 2'd2) && !iv_gone[!comp_ptr_reg[0]] && (iv_ctx[!comp_ptr_reg[0]] == index[2:0])) ||
                               (chain_hold_reg[0] && (chain_info_reg[0][`BW_WUI_CTX] == index[2:0])) ||
                               (chain_hold_reg[1] && (chain_info_reg[1][`BW_WUI_CTX] == index[2:0])) ||
                               (chain_release_reg && (chain_info_reg[chain_release_half_reg][`BW_WUI_CTX] == index[2:0])) ||
@@ -865,8 +880,8 @@ module bw_comb_side (
     assign busy       = busy_now;
 
     // Entries not yet finished by the array, for ordering against the other side
-    assign ent_open[0] = ((iv_held != 2'd0) && (comp_ptr_reg[0] == 1'b0)) || (iv_held == 2'd2);
-    assign ent_open[1] = ((iv_held != 2'd0) && (comp_ptr_reg[0] == 1'b1)) || (iv_held == 2'd2);
+    assign ent_open[0] = (((iv_held != 2'd0) && (comp_ptr_reg[0] == 1'b0)) || (iv_held == 2'd2)) && !iv_gone[0];
+    assign ent_open[1] = (((iv_held != 2'd0) && (comp_ptr_reg[0] == 1'b1)) || (iv_held == 2'd2)) && !iv_gone[1];
     assign ent_ctx     = {iv_ctx[1], iv_ctx[0]};
     assign ent_seq     = {iv_seq_reg[1], iv_seq_reg[0]};
 

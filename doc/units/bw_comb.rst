@@ -257,7 +257,7 @@ If the owner of a kept half is killed before the second pass has entered the tab
 Kill
 ----
 
-When ``ctx_kill`` of an interval's context is high, the entry is marked killed. The input stage stops issuing reads for it, waits for the answers already requested and then releases the half, because ``bw_pipe`` frees a combining half only on release. A loader cancels a load of that context and drops its beats by generation. The sequencer skips the jobs of the interval without issuing, one group per cycle. Tags of the context are invalidated, so that a reopened context never hits on weights of the old tenant. Beats of the context that were not yet offered on ``m_tile_*`` are dropped. A beat already offered is kept until taken. ``idle[c]`` is high when no interval entry, kept half, load, tag or tile in flight belongs to context ``c``.
+When ``ctx_kill`` of an interval's context is high, the entry is marked killed. The input stage stops issuing reads for it, waits for the answers already requested and then releases the half, because ``bw_pipe`` frees a combining half only on release. A loader cancels a load of that context and drops its beats by generation. The sequencer skips the jobs of the interval without issuing, one group per cycle. Tags of the context are invalidated, so that a reopened context never hits on weights of the old tenant. Beats of the context that were not yet offered on ``m_tile_*`` are dropped. A beat already offered is kept until taken. ``idle[c]`` is high when no interval entry, kept half, load, tag or tile in flight belongs to context ``c``. A killed entry that waits behind another interval on its side stops counting once its half is released, so the kill does not wait for the array to finish the interval ahead of it. The entry itself stays in the table until the sequencer skips it, and a new interval of the reopened context on the other side is not held back by it.
 
 Verification
 ------------
@@ -283,6 +283,8 @@ Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chai
      - 300 x 600 (two passes), 700 x 300 (two passes), 600 x 520 (three passes)
    * - ``test_kill``
      - kill in mid-interval: no new beat of the context, its half is released, it is idle within 1,500 cycles, and the other context's results are exact
+   * - ``test_kill_behind``
+     - kill of an interval that waits on the same side behind a long interval of another context: it is idle within 1,500 cycles, and the other context's results are exact
    * - ``test_reset``
      - reset in mid-traffic and an interval offered in the first cycle after reset
    * - ``test_random``

@@ -130,6 +130,44 @@ async def test_kill(dut):
 
 
 @cocotb.test()
+async def test_kill_behind(dut):
+    """A killed interval waiting behind another context's long interval on the same side is idle at once"""
+    bench = CombBench(dut, 27)
+    await bench.start()
+    rng = bench.rng
+    long = Interval(rng, ctx=5, seq=1, flen_in=500, flen_out=128, vertices=200, w=0x4000, bias=0x100)
+    waiting = Interval(rng, ctx=3, seq=2, flen_in=128, flen_out=256, vertices=100, w=0x9000, bias=0x300)
+    bench.offer(long, half=0)
+    bench.offer(waiting, half=0)
+
+    # Kill once the waiting interval has been taken behind the long one
+    while not bench.releases:
+        await bench.step()
+        assert bench.cycle < 50000, "watchdog: the long interval never released its half"
+    for _ in range(300):
+        await bench.step()
+    assert not bench.offers, "the waiting interval was not taken by bw_comb"
+    beats_before = sum(1 for _, ctx, *_ in bench.received if ctx == 3)
+    dut._log.info("killing ctx 3 at cycle %d with %d of its beats, %d beats of ctx 5 left",
+                  bench.cycle, beats_before, bench.outstanding())
+    kill_cycle = bench.cycle
+    bench.kill = 1 << 3
+    idle_cycle = None
+    while bench.outstanding() or idle_cycle is None:
+        await bench.step()
+        if idle_cycle is None and bench.cycle > kill_cycle + 2 and (int(dut.idle.value) >> 3) & 1:
+            idle_cycle = bench.cycle
+        assert bench.cycle - kill_cycle < 100000, "watchdog: ctx 5 did not finish after the kill"
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    late = [cycle for cycle, ctx, *_ in bench.received if ctx == 3 and cycle > kill_cycle + 1]
+    assert not late, f"ctx 3 beats offered after the kill at cycles {late[:4]}"
+    dut._log.info("ctx 3 idle %d cycles after the kill, ctx 5 done at cycle %d, releases %s",
+                  idle_cycle - kill_cycle, bench.cycle, bench.releases)
+    assert idle_cycle - kill_cycle <= 1500, "killed context not idle within 1,500 cycles"
+    assert checker_failures(dut) == 0, "checker assertions failed"
+
+
+@cocotb.test()
 async def test_reset(dut):
     """Reset in mid-traffic, then an interval taken in the first cycle after reset"""
     bench = CombBench(dut, 8)
