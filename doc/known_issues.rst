@@ -14,12 +14,12 @@ Failing tests and missed targets
      - Reason
    * - Read-port utilization, ``top_targets.test_port_utilization``
      - The target is 85% of aggregation cycles and the best figure is 35.9% (``make test``), after a second attempt that widened the edge stream to four edges per transfer, folded up to four INT8 terms per element in bw_agg and banked the input buffer 16 ways. The first build measured 21.0%. The remaining limits are the row streams of bw_edge and bw_gather, which take one distinct row per cycle while the target graph needs about 2.2 terms per row at 3.3 terms per cycle, the gather beats, which take rows of one transfer up to the first bank conflict (2.05 terms per cycle on resident rows in ``unit_gather.test_read_rate``), and the 256 outstanding feature beats of bw_gather, which carry about 1.46 beats per cycle over a 175-cycle round trip. The same measure reads 20.0% at flen_in 16 (``top_targets.test_port_utilization_flen_16``). At flen_in 500 it reads 61.2% (``make bench-top_long``, test ``test_port_utilization_flen_500``).
-   * - ``top_split.test_split_two_shapes``, ``test_split_abort_one``, ``test_split_fault_row_range``, ``test_split_fault_slverr``, ``test_split_reset``, ``test_split_gin_beside_gcn``, ``test_split_random_mix``
-     - Split mode is not built in this build, so the tile beats of two contexts never interleave and each of these tests fails its check that the two contexts were in combination at once (the random mix sees no switch between intervals combined alone and beside another context's). Their other checks passed in ``make bench-top_split``: outputs, completion records, fault codes and addresses, quiesce times, reset values and the reopened layers.
-   * - ``top_split.test_split_abort_waiting_interval``
-     - The aborted context showed quiesced 2,164 cycles after its abort, against the limit of 1,500. Its interval of 100 vertices (128 to 256) was aggregated and waiting while another context's interval of 128 vertices (128 to 512) was in combination. The likely cause, from the unit documents, is that bw_comb takes intervals in order and releases the half of a killed interval only when it reaches it.
+   * - ``top_split.test_split_reset``
+     - The check that both contexts were in combination before the reset counts only intervals whose first beat came strictly before the reset cycle, while the stimulus resets in the cycle of the short context's first beat, so it cannot pass. In ``make bench-top_split`` the long context had 353 beats over cycles 53,947 to 55,486 and the short one its first beat in cycle 55,486, and every other check passed.
+   * - ``top_split.test_split_random_mix``
+     - No interval of its random layers was combined beside another context's interval (5 alone, 0 switches between joined and split, at least 2 required). The outputs, completion records and the abort passed. Why these staggered layers never meet in combination has not been found.
    * - ``top_split.test_victim_two_aggressors``
-     - The victim (6,604 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. The causes are those of ``test_victim_wide_aggressor`` and ``test_victim_write_throttled`` above.
+     - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. The causes are those of ``test_victim_wide_aggressor`` and ``test_victim_write_throttled`` above.
    * - ``unit_edge.test_sparse_rate``
      - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built. The sort alone would not meet the limit either. The work unit has 4,088 window rows, ``m_row_*`` carries one row per transfer and a window's edges wait for its last row, so the limit also needs close to four rows per transfer on the row stream to bw_gather.
    * - ``unit_cmd.test_read_reservation``
@@ -192,7 +192,7 @@ Weaknesses
 * Verilator reports a combinational loop (UNOPTFLAT) through ``release_now`` in ``bw_comb_input``, because its second bit reads the first. It only slows the model.
 * The timing of ``make synth`` is taken before layout. Hold is not timed there, so the minimum input and output delays of ``syn/bw_gnn.sdc`` are not yet checked, and the reset is untimed until a buffer tree is built.
 * The protocol models of bw_rob leave out writes, addresses, data, reset and R backpressure, and the pipeline model uses two tags.
-* The overlap checks of ``top_split`` read the tile handshake of bw_comb, an internal interface, and have only run on the joined array. The stimuli post the second context once the first has tile beats, so that a ready interval of the second waits for a long interval of the first, but that a split design then meets each check was reasoned, not run.
+* The overlap checks of ``top_split`` read the tile handshake of bw_comb, an internal interface. The stimuli post the second context once the first has tile beats. In ``test_split_abort_waiting_interval`` the aborted context had no tile beat at the abort, but the test does not check where its interval was, so whether it waited in bw_comb behind the other context was not observed at the top level. ``comb_unit.test_kill_behind`` covers that case in the unit.
 * ``top_split.test_split_int8_bf16`` and ``test_split_gin_beside_gcn_bf16`` report the overlap of their intervals without requiring it, because the interface specification does not say whether BF16 splits.
 * The fault tests of ``top_split`` fault a context in the layer after the one that was combined beside the other context. A fault inside the same layer would need a third aggregation-buffer half while both halves are in combination.
 * The tile trace of the top-level benches keeps an interval of a killed context open, so the beats of the same context and half after a reopen join that interval. The split checks count only intervals that started before the kill.

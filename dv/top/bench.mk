@@ -67,10 +67,7 @@ top_split_MODULE     := test_split
 top_split_DIR        := dv/top
 top_split_FILES      := $(TOP_FILES)
 top_split_TIMEOUT    := 1500
-top_split_KNOWN_FAIL := test_split_two_shapes test_split_abort_one test_split_abort_waiting_interval \
-                        test_split_fault_row_range test_split_fault_slverr test_split_reset \
-                        test_split_gin_beside_gcn \
-                        test_split_random_mix test_victim_two_aggressors
+top_split_KNOWN_FAIL := test_split_reset test_split_random_mix test_victim_two_aggressors
 
 # Class order after port stalls, port and bank masks, token buckets, wide outputs
 BENCHES += top_ports
