@@ -19,7 +19,7 @@ Failing tests and missed targets
    * - ``top_split.test_split_random_mix``
      - No interval of its random layers was combined beside another context's interval (5 alone, 0 switches between joined and split, at least 2 required). The outputs, completion records and the abort passed. Why these staggered layers never meet in combination has not been found.
    * - ``top_split.test_victim_two_aggressors``
-     - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. The causes are those of ``test_victim_wide_aggressor`` and ``test_victim_write_throttled`` above.
+     - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. Each aggressor alone now leaves the victim within the limit (``top_isolation``), so the cause lies in the two together. It was not traced. By reasoning, the write-throttled aggressor can hold both aggregation-buffer halves (design review, case S2) while the wide one holds the array.
    * - ``unit_edge.test_sparse_rate``
      - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built. The sort alone would not meet the limit either. The work unit has 4,088 window rows, ``m_row_*`` carries one row per transfer and a window's edges wait for its last row, so the limit also needs close to four rows per transfer on the row stream to bw_gather.
    * - ``unit_cmd.test_read_reservation``
