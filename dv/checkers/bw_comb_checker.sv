@@ -192,7 +192,7 @@ module bw_comb_checker (
   end
 
   // A context never has beats offered on both streams at once
-  logic [2:0] tile_ctx [0:1];
+  logic [1:0][2:0] tile_ctx;
 
   assign tile_ctx[0] = m_tile_info[514:512];
   assign tile_ctx[1] = m_tile_info[`BW_WUI_W + 514:`BW_WUI_W + 512];

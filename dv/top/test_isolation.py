@@ -23,7 +23,7 @@ def token_bucket(rate, depth):
 
 
 def bucket_excess(requests, rate, depth):
-    """Largest amount by which read beats in one span of T cycles exceed depth + rate * T / 16.
+    """Largest amount by which read beats in one span of T cycles exceed depth + rate * ceil(T / 16).
 
     requests holds (cycle, beats) in cycle order. Returns (excess, first cycle, last cycle)
     of the worst span, with an excess of zero or less when every span is within the bound.
@@ -37,7 +37,9 @@ def bucket_excess(requests, rate, depth):
         if lowest is None or start < lowest[0]:
             lowest = (start, cycle)
         total += beats
-        excess = (total - rate * cycle / 16) - lowest[0] - depth - rate / 16
+        # Allow the refills of a whole number of 16-cycle steps, because the bound holds for
+        # spans of a multiple of 16 cycles and a shorter span lies inside one of those
+        excess = (total - rate * cycle / 16) - lowest[0] - depth - rate
         if excess > worst[0]:
             worst = (excess, lowest[1], cycle)
     return worst
