@@ -66,16 +66,16 @@ make -j4 lint test elab
 
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 8.8% worst on dispatched edges (not met), every wait within the specification's bound; 1.2% in the unit bench, which retires units at their estimates | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
-| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 35.9% (not met, second attempt; 21.0% before); 20.0% at flen_in 16; 61.2% at flen_in 500 (`make bench-top_long`) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16` |
-| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.89 times | `make test`: `top_targets.test_victim_slowdown` |
-| Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512) | within 2.2 times solo, read beats within depth plus rate | 1.01 times, read beats within the bound on the port trace | `make test`: `top_isolation.test_victim_read_throttled` |
-| Victim against a wide-layer or a write-throttled aggressor | within 2.2 times solo | above 3.0 times for both (not met) | `make test`: `top_isolation.test_victim_wide_aggressor`, `test_victim_write_throttled` |
+| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 1.2% worst on dispatched edges, every wait within the specification's bound (2.0% in another run); 6.9% on rowidx fetches at the ports, reported | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
+| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 35.7% (not met, second attempt; 21.0% in the first build); 19.9% at flen_in 16; 61.2% at flen_in 500 (`make bench-top_long`, before this round) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16` |
+| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.88 times | `make test`: `top_targets.test_victim_slowdown` |
+| Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512) | within 2.2 times solo, read beats within depth plus rate | 1.45 times, read beats within the bound on the port trace | `make test`: `top_isolation.test_victim_read_throttled` |
+| Victim against a wide-layer (INT8 1,024 to 1,024) or a write-throttled aggressor (1 beat per 16 cycles) | within 2.2 times solo | 1.07 and 1.13 times; not done within 3.0 times next to both aggressors at once (not met) | `make test`: `top_isolation.test_victim_wide_aggressor`, `test_victim_write_throttled`, `top_split.test_victim_two_aggressors` |
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test | `make test`: `top.test_abort`, `top_stress.test_quiesce_then_reset`, `top_isolation.test_abort_waiting_on_bucket` |
-| Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,043 and 2,030 (31.32 and 8.07 cycles per vertex) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short` |
+| Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,044 and 2,031 (31.32 and 8.07 cycles per vertex) joined; 1,022 and 1,045 on each pair in split mode (62.64 and 61.24 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split` |
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex) | 512 (32.01 cycles per vertex) | `make test`: `comb_bf16` |
 | Line and branch coverage of each unit | 90% | 94.7% or more (bw_comb lines) over the unit benches and `top_random` together, as CI runs it on the merged design | `make coverage` |
-| Mutants caught | all but two waived | 27 killed, 3 survivors: m21 shown equivalent, m12 and m29 waived | `make mutants` |
+| Mutants caught | all but two waived | 27 killed, 2 waived (m12, m29), m21 shown equivalent; m19 left the table with its line and m31 was drawn in its place | `make mutants` |
 | Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | worst setup slack -351 ps, so about 370 MHz (not met, first attempt, on the design before the merge of the faster aggregation path); the synthesis tool's own layout estimate calls the clock met by 2 ps | `make synth` |
 
 The tools behind each target are listed in `tools/README.rst`.
