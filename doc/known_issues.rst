@@ -25,7 +25,7 @@ Failing tests and missed targets
    * - ``unit_cmd.test_read_reservation``
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,066. A probe of the scheduler's state during that wait found no read-limited turn waiting for its bucket: the keep threshold of this layer equals the depth, so every load of the limited context closes its interval. The unlimited context's work units are charged about 4,090 cycles each (``WU_CAP`` 4,096 at one cycle per term), so each of its turns ends after one unit and closes its interval, and its next unit needs a free aggregation-buffer half. Both halves are held by intervals that sit behind its own earlier units in the bench's engine, so the wait is the engine time of those units. The limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
    * - Clock of 425 MHz at the slow corner (``make synth``)
-     - The worst setup slack is -351 ps at 2,353 ps, so the logic as synthesized closes at about 370 MHz, and 13,939 endpoints fail (table below). The figure is the synthesis tool's timing before layout, with ideal clocks, on the design before the faster aggregation path, BF16 combination, chained layers and the read reservation were merged. The merged design has not been synthesized. This was the first attempt at the clock.
+     - Missed after two attempts. The first attempt, on the design before the faster aggregation path was merged, gave a worst setup slack of -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints), the best figure so far. The second attempt fixed the paths of that run in the RTL (table below, "Changed" rows) and synthesized the merged design with split mode, where the worst slack is -815.2 ps (about 316 MHz) and 92,482 endpoints fail. The worst path is new: the sampled-sort rank of bw_edge (``u_scan.u_sort.index_reg`` to the write address of every tiled macro of ``u_sorted_ram``). Because that path misses by more than 15% of the period, the synthesis tool stops sizing for the clock and the other figures of that run are pessimistic (see the tools guide). The second run did not yet hold the last changes to bw_marb, the bw_post readout, the binary32 multiplier and the gather product. Both figures are the synthesis tool's timing before layout, with ideal clocks.
    * - ``top_ports.test_class_order_after_stall``
      - Port 0 is stalled on AR and AW for 300 cycles fourteen times with ``AGING`` at 65,535. After the release at cycle 8,057 the port took a weights read, a feat_in read, a write and then feat_in reads (classes 2, 1, 3, 1, 1, 1 on cycles 3 to 8 after the release), which steps down in class twice among the first six. Under the batch rule this needs the batch formed at the release to hold only one feat_in read and the write, although feat_in reads then followed every cycle. The ports do not show which requests were pending, and the specification states no queue depth, so the case is either a class-order fault or fewer pending requests than the check assumes. The bound checker of bw_marb reported nothing in that run.
    * - CI within half an hour (``.ci/run``)
@@ -34,7 +34,7 @@ Failing tests and missed targets
 Failing paths at 425 MHz
 ------------------------
 
-``make synth`` on the build with the RAMs on macros gives these groups of failing paths. Slacks are at the slow corner before layout, and each group names the worst path from its start register to its end register. No timing exception is set beyond the untimed reset, and the clock is not relaxed.
+The first attempt of ``make synth`` on the build with the RAMs on macros gave these groups of failing paths, and each row says what was changed for the second. Slacks are at the slow corner before layout, and each group names the worst path from its start register to its end register. No timing exception is set beyond the untimed reset, and the clock is not relaxed.
 
 .. list-table::
    :header-rows: 1
@@ -127,6 +127,61 @@ Failing paths at 425 MHz
      - Changed: the record address for a fault is registered per context, with the sum of the two bases registered a cycle before, so the slot index only meets one add. In a synthesis of bw_host alone that path has +260 ps, against +40 ps before. The full-size slack has not been measured again since.
 
 bw_marb and bw_pipe have no failing endpoint.
+
+The second attempt (``make synth`` on the merged design with split mode) gives these worst paths per unit. Each row names the start and end register of the unit's worst endpoint.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 70
+
+   * - Unit
+     - Slack (ps)
+     - Endpoints
+     - Worst path
+   * - bw_edge
+     - -815.2
+     - 40,530
+     - ``u_scan.u_sort.index_reg`` to the write address of the macros of ``u_sorted_ram``. The rank write address reaches every tiled macro unregistered.
+   * - bw_comb
+     - -537.6
+     - 27,431
+     - ``u_farray`` cluster ``done_select_reg`` to ``u_adder.stage_a_lesser_reg``: the cluster's operand select into the first stage of the shared binary32 adder, which this round's change to that adder lengthened.
+   * - bw_post
+     - -534.7
+     - 7,611
+     - ``u_readout.pick_quarter_reg`` to ``g_mean[].hh_reg``. Changed after this run: the selected quarter row is registered before the products.
+   * - bw_gather
+     - -493.9
+     - 10,374
+     - ``r2_slot_reg`` to ``fill_valid_reg``: the slot of the row stage decoded into the fill valid bits.
+   * - bw_mpu
+     - -462.4
+     - 48
+     - ``u_edge.queue_fetch_reg`` to the input register of a read lane: the edge request still crosses into bw_mpu through the lane select before its register.
+   * - bw_agg
+     - -415.6
+     - 5,506
+     - ``s2_select_reg`` to ``g_float[].u_float.stage_a_lesser_reg``: the running-value select into the first adder stage.
+   * - bw_rob
+     - -372.4
+     - 204
+     - ``u_cmd.u_sched.resv_valid_reg`` to ``free_count_reg`` (port 0, -332 ps) and similar paths from the reservation into the slot count.
+   * - bw_marb
+     - -352.6
+     - 183
+     - ``tick_count_reg`` to ``rd_avail_reg``: the refill, the level and the reserved beats summed in one cycle. Changed after this run: the read hold is registered.
+   * - bw_cmd
+     - -324.1
+     - 581
+     - ``u_sched.resv_ctx_reg`` to ``u_sched.refund_left_reg``.
+   * - bw_host
+     - -147.3
+     - 10
+     - ``u_cq.rr_reg`` to ``u_cq.send_offset_reg``.
+   * - bw_pipe
+     - -140.3
+     - 4
+     - ``u_comb`` side 1 ``u_input.read_ptr_reg`` to ``cr1_granule_reg``: the second row-read lane enters bw_pipe unregistered.
 
 Features not built
 ------------------

@@ -76,6 +76,6 @@ make -j4 lint test elab
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex) | 512 (32.01 cycles per vertex) | `make test`: `comb_bf16` |
 | Line and branch coverage of each unit | 90% | 94.7% or more (bw_comb lines) over the unit benches and `top_random` together, as CI runs it on the merged design | `make coverage` |
 | Mutants caught | all but two waived | 27 killed, 2 waived (m12, m29), m21 shown equivalent; m19 left the table with its line and m31 was drawn in its place | `make mutants` |
-| Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | worst setup slack -351 ps, so about 370 MHz (not met, first attempt, on the design before the merge of the faster aggregation path); the synthesis tool's own layout estimate calls the clock met by 2 ps | `make synth` |
+| Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | not met after two attempts: -815.2 ps (about 316 MHz) on the merged design with split mode, worst path in the sampled-sort rank of bw_edge; best figure -351 ps (about 370 MHz) on the design before the faster aggregation path | `make synth` |
 
 The tools behind each target are listed in `tools/README.rst`.
