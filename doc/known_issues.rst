@@ -260,6 +260,7 @@ Weaknesses
 * The held weight and ring reads of a read-limited context fill the entries of their lane in bw_marb on both ports, so the weight loader of the other side of bw_comb, and the descriptor fetches of other contexts, get one request in per read that the held context issues (design review, case S3). No test covers it.
 * In split mode a side has one weight half, so a matrix of two passes is reloaded for every group of 32 vertices and the load does not overlap compute (design review, case S6). No test measures it.
 * The scheduler loads with the charge of the head seen in the previous cycle, and no directed test checks a load in the first cycle of a new head (design review, case S9).
+* bw_comb holds 714,148 flip-flops after this round (``make synth``), and only about 164,000 of them are accounted for on its unit page. The rest has not been broken down, so the flip-flop budget of bw_comb is open.
 
 Layout
 ------

@@ -348,6 +348,11 @@ The INT8 lane and the BF16 modules have benches of their own, each run by ``make
    * - ``comb_farray`` ``test_reset``
      - reset in the middle of a tile and a new tile in the first cycle after reset, from a random initial state
 
+Flip-flops
+----------
+
+``make synth`` counts 714,148 flip-flops in bw_comb, 208,270 um2 of its 1,017,712 um2 (the macros take 537,718 um2). The accumulators of the INT8 processing elements (2,048 x 32 bits), the binary32 accumulators of the BF16 clusters (2,048 x 32 bits) and the activation and weight registers passed between processing elements (2,048 x 16 bits) account for about 164,000 of them. They stay in flip-flops because every one is read or written in every cycle of a tile. The rest, among them the skew registers, the row selectors of the readout and the duplicated input stages of the two sides, has not been broken down from the report, so it is not known how much of it a RAM behind the wrappers could hold.
+
 Not built
 ---------
 
