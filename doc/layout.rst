@@ -159,6 +159,10 @@ under Layout. The cell count grows in layout mostly by the hold buffers on the
 input ports (see ``POST_CTS_TCL`` above), 16,127 of them after the clock tree
 in bw_rob.
 
+The figures above were measured before three later changes to these units: the
+input register of bw_rob, the lane input registers of bw_mpu and the registered
+read hold of bw_marb. ``make pnr`` was not run again after them.
+
 bw_cmd, bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post are not laid
 out. Unit synthesis gives them 113,614 to 2,909,739 cells, so each would have
 to be taken at reduced sizes, and no reduced-size parameter set has been made
