@@ -97,7 +97,7 @@ verilator-%: FORCE
 	timeout $$(( $(or $($*_VERILATOR_TIMEOUT),$(VERILATOR_TIMEOUT),$($*_TIMEOUT),$(BENCH_TIMEOUT)) * $(TIMEOUT_SCALE) )) \
 	$(MAKE) --no-print-directory -f $(COCOTB_MAKEFILES)/Makefile.sim SIM=verilator TOPLEVEL_LANG=verilog \
 	  check_results='@test -f $$(COCOTB_RESULTS_FILE)' \
-	  SIM_BUILD=$(CURDIR)/$(call verilator_model,$*) BUILD_ARGS=-j$(or $($*_VERILATOR_JOBS),$(VERILATOR_JOBS)) \
+	  SIM_BUILD=$(CURDIR)/$(call verilator_model,$*) BUILD_ARGS="-j$(or $($*_VERILATOR_JOBS),$(VERILATOR_JOBS)) $($*_VERILATOR_MAKE_ARGS)" \
 	  CUSTOM_COMPILE_DEPS="$(VERILATOR_DEPS)" \
 	  VERILOG_SOURCES="$(filter-out %.f,$($*_FILES))" \
 	  PLUSARGS="$($*_PLUSARGS) +verilator+rand+reset+2 +verilator+seed+$(or $($*_RANDOM),1) \

@@ -90,4 +90,9 @@ TOP_VERILATOR_BENCHES := top top_random top_stress top_features top_targets
 $(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_BUILD := top))
 $(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_TIMEOUT := 3600))
 $(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_JOBS := 4))
+
+# Compile the whole-block model without optimization: one of its generated functions takes
+# gcc over twenty minutes at -Os, and the benches that share the model run one layer each
+$(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0))
+
 VERILATOR_BENCHES += top_random
