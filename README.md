@@ -58,7 +58,7 @@ make -j4 lint test elab
 
 `make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`). `make test` runs every unit and top-level cocotb bench on the simulator, and the benches in `VERILATOR_BENCHES` (among them `top_random`) under Verilator with assertions on and random initial values. It fails on any failed test or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). `make bench-top_long` runs the long top-level benches outside CI: a 2,708-vertex citation-like layer, more random mixes of every layer kind and the utilization measure at flen_in 500. The tools behind each target are listed in `tools/README.rst`.
 
-`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and the five top-level benches together, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and checks that their tests catch them. `.ci/run` installs the Python packages, runs the test command with the proofs beside it, then coverage with the mutants of every unit beside it, and prints the time of each step. In CI, coverage takes only `top_random` of the top-level benches, because a Verilator build of the whole block with line coverage takes over half an hour. You run the full measure with `make coverage` outside CI.
+`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and the five top-level benches together, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and checks that their tests catch them. `.ci/run` installs the Python packages, runs the test command with the proofs beside it, then coverage with the mutants of every unit beside it, and prints the time of each step. In CI, coverage takes only `top_random` of the top-level benches, because the other four run for a long time under Verilator with line coverage. You run the full measure with `make coverage` outside CI.
 
 `make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. It took 49 minutes and 11 GB on the shared 8-core host, a third of that for the reports. `make pnr` lays out bw_mpu, bw_host, bw_rob and bw_marb one unit at a time at both corners, proves each routed netlist equal to its RTL and checks that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit). The other units are past the size at which a unit is laid out whole and are not laid out. The layout guide, `doc/layout.rst`, gives the figures, and it runs outside CI.
 
