@@ -29,7 +29,7 @@ Failing tests and missed targets
    * - ``top_ports.test_class_order_after_stall``
      - Port 0 is stalled on AR and AW for 300 cycles fourteen times with ``AGING`` at 65,535. After the release at cycle 8,057 the port took a weights read, a feat_in read, a write and then feat_in reads (classes 2, 1, 3, 1, 1, 1 on cycles 3 to 8 after the release), which steps down in class twice among the first six. Under the batch rule this needs the batch formed at the release to hold only one feat_in read and the write, although feat_in reads then followed every cycle. The ports do not show which requests were pending, and the specification states no queue depth, so the case is either a class-order fault or fewer pending requests than the check assumes. The bound checker of bw_marb reported nothing in that run.
    * - CI within half an hour (``.ci/run``)
-     - Missed. On a clean clone with an empty HOME on this 8-core machine, ``.ci/run`` took 1,539 s for ``make -j4 lint test elab`` alone, then about 10 minutes for the proofs beside CI coverage, which took about 24 minutes when it reused a built model of the whole block and is longer from scratch (``agg`` alone 1,083 s with line coverage under Verilator), and the mutants took about 15 minutes with four at a time. The run stays within the two-hour limit of CI. Moving more top-level benches out of ``make test`` would shorten it, but each of them covers a requirement target or corner case.
+     - Missed. On a clean clone with an empty HOME on this 8-core machine, ``.ci/run`` took 5,882 s: 2,909 s for ``make -j6 lint test elab`` with the proofs beside it, then 2,971 s for coverage with the mutants beside it. In both steps a Verilator build of the whole block took over twenty minutes, one generated function alone taking gcc that long at ``-Os``. The whole-block model is now compiled at ``-O0`` (``top_random`` under Verilator then built and ran in 409 s), which was measured on its own and not in a whole CI run. The top-level benches on the simulator are the rest of the time, and each of them covers a requirement target or corner case.
 
 Failing paths at 425 MHz
 ------------------------
