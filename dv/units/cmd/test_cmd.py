@@ -456,15 +456,15 @@ async def test_fairness(dut):
     assert worst <= FAIR_TARGET, f"share error {100 * worst:.2f}% above {100 * FAIR_TARGET:.0f}%"
 
 
-@cocotb.test()
-async def test_retire_correction(dut):
-    """Work units that take twice their estimate are charged their measured cycles at retire."""
-    env = Env(dut, seed=19)
+async def slow_context_ratio(dut, seed, cost):
+    """Run two equal contexts, context 2 taking cost times its estimate, and return the ratio
+    of their dispatched edges over 20,000 cycles."""
+    env = Env(dut, seed=seed)
     env.quantum = 256
     env.wu_cap = 256
-    env.cost = {2: 2.0}
+    env.cost = {2: cost}
     await env.start()
-    rng = random.Random(19)
+    rng = random.Random(seed)
     # Degrees near 60 make every work unit bound by its aggregation estimate
     for ctx in (2, 3):
         colptr = random_colptr(rng, 3000, 60, empty_rate=0.0)
@@ -476,9 +476,15 @@ async def test_retire_correction(dut):
     await env.cycles(20000)
     window = [u for u in env.units if u["cycle"] >= start]
     edges = {ctx: sum(u["num_edge"] for u in window if u["ctx"] == ctx) for ctx in (2, 3)}
-    ratio = edges[2] / edges[3]
-    dut._log.info("edges: slow context %d, normal context %d, ratio %.3f (engine-time share gives 0.5)",
-                  edges[2], edges[3], ratio)
+    dut._log.info("edges: slow context %d, normal context %d", edges[2], edges[3])
+    return edges[2] / edges[3]
+
+
+@cocotb.test()
+async def test_retire_correction(dut):
+    """Work units that take twice their estimate are charged their measured cycles at retire."""
+    ratio = await slow_context_ratio(dut, 19, 2.0)
+    dut._log.info("ratio %.3f (engine-time share gives 0.5)", ratio)
     assert 0.4 <= ratio <= 0.6, f"ratio {ratio:.3f} is not near 0.5, so the retire correction is not applied"
     check_checker(dut)
 
@@ -486,25 +492,8 @@ async def test_retire_correction(dut):
 @cocotb.test()
 async def test_retire_stretch(dut):
     """Work units that take one and a half times their estimate are charged their estimate only."""
-    env = Env(dut, seed=21)
-    env.quantum = 256
-    env.wu_cap = 256
-    env.cost = {2: 1.5}
-    await env.start()
-    rng = random.Random(21)
-    for ctx in (2, 3):
-        colptr = random_colptr(rng, 3000, 60, empty_rate=0.0)
-        desc = model.make_desc(nv=3000, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(ctx, 0))
-        await env.open_ctx(ctx, 1)
-        await post_layers(env, ctx, [(desc, colptr)])
-    await env.cycles(2000)
-    start = env.cycle
-    await env.cycles(20000)
-    window = [u for u in env.units if u["cycle"] >= start]
-    edges = {ctx: sum(u["num_edge"] for u in window if u["ctx"] == ctx) for ctx in (2, 3)}
-    ratio = edges[2] / edges[3]
-    dut._log.info("edges: stretched context %d, normal context %d, ratio %.3f (charge by estimate gives 1.0)",
-                  edges[2], edges[3], ratio)
+    ratio = await slow_context_ratio(dut, 21, 1.5)
+    dut._log.info("ratio %.3f (charge by estimate gives 1.0)", ratio)
     assert 0.9 <= ratio <= 1.1, f"ratio {ratio:.3f} is not near 1.0, so a stretch below twice the estimate was charged"
     check_checker(dut)
 
