@@ -64,7 +64,7 @@ Fetches descriptors of each open context from its ring (reads of the graph windo
 bw_edge
 ~~~~~~~
 
-Takes a work unit into one of eight slots, fetches its colptr slice, rowidx, coef or sidx and selfcoef through lane ``BW_RD_EDGE``, checks them (faults ``SLICE``, ``ROW_RANGE``, ``ROW_ORDER`` on its fault port), and forms shard windows over source rows. Window height ``H`` is set by the input-buffer geometry (``N / 2`` slots, see ``bw_gather``). For each window it sends the distinct source rows on ``m_row_*`` (``m_row_win_last`` on the window's last row) and the window's edges on ``m_edge_*``, grouped by destination column in ascending column and, within a column, in ascending source row with the self edge placed at its row. Every work unit ends with exactly one marker item on the edge stream (``m_edge_marker`` high, other edge fields unused), also for a work unit that has no edge at all.
+Takes a work unit into one of eight slots, fetches its colptr slice, rowidx, coef or sidx and selfcoef through lane ``BW_RD_EDGE``, checks them (faults ``SLICE``, ``ROW_RANGE``, ``ROW_ORDER`` on its fault port), and forms shard windows over source rows. Window height ``H`` is set by the input-buffer geometry (``N / 2`` slots, see ``bw_gather``). For each window it sends the distinct source rows on ``m_row_*`` (``m_row_win_last`` on the transfer that holds the window's last row) and the window's edges on ``m_edge_*``, grouped by destination column in ascending column and, within a column, in ascending source row with the self edge placed at its row. Every work unit ends with exactly one marker item on the edge stream (``m_edge_marker`` high, other edge fields unused), also for a work unit that has no edge at all.
 
 .. list-table::
    :header-rows: 1
@@ -83,6 +83,8 @@ Takes a work unit into one of eight slots, fetches its colptr slice, rowidx, coe
      - last edge of the window; the window's input-buffer slots are released after it
 
 The edge stream moves up to four edges per transfer (``BW_EDGE_LANES``). ``m_edge_count`` gives the number of edges in the transfer (1 to 4, or 0 for a marker), lane ``i`` of every per-edge field is the slice ``i * W +: W``, and lanes 0 .. ``count - 1`` are consecutive edges of the order above. A transfer never holds edges of two windows or two work units, so ``m_edge_win_last`` and ``m_edge_info`` are one per transfer, and ``win_last`` refers to the transfer's last edge. A transfer may hold edges of several destinations. ``bw_edge`` sustains four edges per cycle within a window, on dense and on sparse work units, and the column pass of a work unit overlaps the windows of the previous one.
+
+The row stream moves up to four rows per transfer (``BW_ROW_LANES``). ``m_row_count`` gives the number of rows (1 to 4), row ``i`` of ``m_row_index`` is the slice ``i * BW_VTX_W +: BW_VTX_W``, and rows 0 .. ``count - 1`` are distinct rows of one window in ascending order. A transfer never holds rows of two windows or two work units, so ``m_row_win_last`` (the window's last row is the transfer's last row) and ``m_row_info`` are one per transfer. ``bw_gather`` takes a transfer whole, and how many rows it looks up per cycle is its own choice.
 
 A row in ``m_row_*`` of a window is always sent before the first edge that uses it. The two streams are independent handshakes and ``bw_gather`` may hold either.
 

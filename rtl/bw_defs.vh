@@ -55,6 +55,7 @@
 `define BW_ROB_IDS         32
 `define BW_EDGE_SLOTS      8
 `define BW_EDGE_LANES      4
+`define BW_ROW_LANES       4
 `define BW_WU_CAP_MAX      4096
 `define BW_WU_CAP_W        13
 `define BW_VMAX            1024
