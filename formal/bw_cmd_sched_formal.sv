@@ -15,6 +15,7 @@ module bw_cmd_sched_formal (
     input logic [7:0] q_keep,
     input logic [3:0] clear,
     input logic [3:0] limited,
+    input logic [3:0] wr_limited,
     input logic [11:0] avail,
     input logic       done_valid,
     input logic [1:0] done_ctx,
@@ -110,6 +111,7 @@ module bw_cmd_sched_formal (
       .done_ctx       (done_ctx),
       .cq_room        ({NCTX{1'b1}}),
       .wr_debt        (4'b0000),
+      .wr_limited     (EXTRAS ? wr_limited : 4'b0000),
       .rd_limited     (EXTRAS ? limited : 4'b0000),
       .rd_avail       (avail_wide),
       .m_resv_valid   (),
@@ -163,16 +165,19 @@ module bw_cmd_sched_formal (
     held_clear    <= clear;
   end
 
-  // A context's read rate is configuration and holds while it is open
+  // A context's read and write rates are configuration and hold while it is open
   logic [NCTX-1:0] held_limited;
+  logic [NCTX-1:0] held_wr_limited;
   always_ff @(posedge clk) begin
     held_limited <= limited;
+    held_wr_limited <= wr_limited;
   end
   always_comb begin
     if (EXTRAS && started && rst_n) begin
       for (int c = 0; c < NCTX; c++) begin
         if (!held_clear[c] && !clear[c]) begin
           assume (limited[c] == held_limited[c]);
+          assume (wr_limited[c] == held_wr_limited[c]);
         end
       end
     end
@@ -226,7 +231,8 @@ module bw_cmd_sched_formal (
   end
 
   // Charge the other contexts dispatch while a backlogged context waits. A context held by
-  // its own work in flight, waiting for its read bucket, at the layer barrier or cleared is not
+  // its own work in flight, waiting for its read bucket or its own half, at the layer barrier or
+  // cleared is not
   // backlogged, which is the scheduler's eligibility.
   // A round is a turn start of the waiting context that ends without a dispatch. A context is
   // marked overrun from a retire that charged it more than its estimate until it dispatches

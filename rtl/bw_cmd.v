@@ -16,6 +16,7 @@ module bw_cmd (
     input wire [                `BW_WU_CAP_W-1:0] cfg_wu_cap,
     input wire [                  `BW_NCTX*6-1:0] cfg_rd_rate,
     input wire [                 `BW_NCTX*16-1:0] cfg_rd_depth,
+    input wire [                  `BW_NCTX*6-1:0] cfg_wr_rate,
 
     // Doorbells and ring state
     input  wire                           db_valid,
@@ -226,12 +227,14 @@ module bw_cmd (
   wire [       CW-1:0] turn_ctx;
   wire [  NCTX*28-1:0] deficit_flat;
 
-  // A read rate of 0 leaves the read bucket unlimited
+  // A rate of 0 leaves its bucket unlimited
   wire [NCTX-1:0] rd_limited;
+  wire [NCTX-1:0] wr_limited;
   genvar g;
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_limited
       assign rd_limited[g] = (cfg_rd_rate[g*6+:6] != 6'd0);
+      assign wr_limited[g] = (cfg_wr_rate[g*6+:6] != 6'd0);
     end
   endgenerate
 
@@ -265,6 +268,7 @@ module bw_cmd (
       .done_ctx       (done_ctx),
       .cq_room        (cq_room),
       .wr_debt        (wr_debt),
+      .wr_limited     (wr_limited),
       .rd_limited     (rd_limited),
       .rd_avail       (rd_avail),
       .m_resv_valid   (m_resv_valid),

@@ -51,6 +51,7 @@ module bw_cmd_sched #(
     input wire [ NCTX-1:0] cq_room,
 
     input wire [        NCTX-1:0] wr_debt,
+    input wire [        NCTX-1:0] wr_limited,
     input wire [        NCTX-1:0] rd_limited,
     input wire [NCTX*AVAIL_W-1:0] rd_avail,
 
@@ -95,6 +96,7 @@ module bw_cmd_sched #(
   reg        [   RESV_W-1:0] resv_flight_reg  [0:NCTX-1];
   reg                        resv_valid_reg;
   reg        [    CTX_W-1:0] resv_ctx_reg;
+  reg        [     NCTX-1:0] resv_of_reg;
   reg        [  BEATS_W-1:0] resv_beats_reg;
   reg                        refund_valid_reg;
   reg        [    CTX_W-1:0] refund_ctx_reg;
@@ -117,6 +119,7 @@ module bw_cmd_sched #(
   reg                        iv_half_reg;
   reg        [`BW_VTX_W-1:0] iv_base_reg;
   reg        [          1:0] hold_reg         [     0:1];
+  reg        [    CTX_W-1:0] half_owner_reg   [     0:1];
 
   reg                        out_valid_reg;
   reg        [    CTX_W-1:0] out_ctx_reg;
@@ -157,21 +160,46 @@ module bw_cmd_sched #(
   wire signed [AVAIL_W:0] avail_of [0:NCTX-1];
   wire [     NCTX-1:0] resv_ok;
   wire [     NCTX-1:0] eligible;
+  wire [     NCTX-1:0] wr_wait;
+
+  // Free halves, minus one claimed by the dispatch register or just opened
+  wire [1:0] claimed;
+  assign claimed[0] = out_valid_reg && out_iv_first_reg && !out_half_reg;
+  assign claimed[1] = out_valid_reg && out_iv_first_reg && out_half_reg;
+  wire [1:0] half_ok = half_free & ~claimed & {(hold_reg[1] == 2'd0), (hold_reg[0] == 2'd0)};
+  wire half_pick = !half_ok[0];
 
   // A layer starts after the previous one is done and while its completion has room
   wire [NCTX-1:0] layer_wait = layer_out_reg | ~cq_room;
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_head
-      wire [BEATS_W-1:0] pend = (resv_valid_reg && (resv_ctx_reg == g)) ? resv_beats_reg :
-                                                                           {BEATS_W{1'b0}};
       wire [QW-1:0] head_here = q_data[g*QW+:QW];
       wire [BEATS_W-1:0] need = head_here[`BW_CMDQ_RD_NEED];
+      wire signed [AVAIL_W:0] avail_raw = $signed(
+          {rd_avail[g*AVAIL_W+AVAIL_W-1], rd_avail[g*AVAIL_W+:AVAIL_W]}
+      );
+      wire signed [AVAIL_W:0] avail_less = avail_raw - $signed({1'b0, resv_beats_reg});
+      wire pend_here = resv_of_reg[g];
+
+      // Compare with and without the last load's reservation, then select, so the context of
+      // that load stays off the subtractor. Each margin is one three-input sum whose sign is
+      // the comparison.
+      wire signed [AVAIL_W+2:0] avail_ext = {{2{avail_raw[AVAIL_W]}}, avail_raw};
+      wire signed [AVAIL_W+2:0] margin_raw = avail_ext - $signed({3'b0, need});
+      wire signed [AVAIL_W+2:0] margin_less = avail_ext - $signed({3'b0, resv_beats_reg}) -
+                                              $signed({3'b0, need});
+      wire fits_raw = !margin_raw[AVAIL_W+2];
+      wire fits_less = !margin_less[AVAIL_W+2];
       assign head_of[g] = head_here;
-      assign avail_of[g] = $signed({rd_avail[g*AVAIL_W+AVAIL_W-1], rd_avail[g*AVAIL_W+:AVAIL_W]}) -
-                           $signed({1'b0, pend});
-      assign resv_ok[g] = !rd_limited[g] || (avail_of[g] >= $signed({1'b0, need}));
+      assign avail_of[g] = pend_here ? avail_less : avail_raw;
+      assign resv_ok[g] = !rd_limited[g] || (pend_here ? fits_less : fits_raw);
+
+      // A write-limited context holding a half waits for it before it opens another interval
+      wire owns_half = ((half_owner_reg[0] == g) && !half_ok[0]) ||
+                       ((half_owner_reg[1] == g) && !half_ok[1]);
+      assign wr_wait[g] = wr_limited[g] && owns_half;
       assign eligible[g] = q_valid[g] && !ctx_clear[g] && resv_ok[g] && !wr_debt[g] &&
-                                 !held[g] &&
+                                 !held[g] && !wr_wait[g] &&
                                  !(head_of[g][`BW_CMDQ_LAYER_FIRST] && layer_wait[g]);
       assign deficit_flat[g*DEF_W+:DEF_W] = (work_live_reg && (turn_reg == g)) ? work_sat :
                                                                                  deficit_reg[g];
@@ -238,13 +266,6 @@ module bw_cmd_sched #(
   wire held_after = (count_reg[turn_reg] != {COUNT_W{1'b0}}) &&
                     (flight_after >= {1'b0, limit_of[turn_reg]});
 
-  // Free halves, minus one claimed by the dispatch register or just opened
-  wire [1:0] claimed;
-  assign claimed[0] = out_valid_reg && out_iv_first_reg && !out_half_reg;
-  assign claimed[1] = out_valid_reg && out_iv_first_reg && out_half_reg;
-  wire [1:0] half_ok = half_free & ~claimed & {(hold_reg[1] == 2'd0), (hold_reg[0] == 2'd0)};
-  wire half_pick = !half_ok[0];
-
   wire in_turn = (state_reg == S_TURN) && !ctx_clear[turn_reg];
   // The turn waits for the planner while the layer has work units left, so an interval and
   // the credit of a turn are not lost to a queue that is momentarily empty
@@ -257,7 +278,7 @@ module bw_cmd_sched #(
   wire can_go   = in_turn && q_valid[turn_reg] && turn_fresh_reg && positive && !barrier &&
                     !held_stop &&
                     resv_turn && (!out_valid_reg || out_ready) &&
-                    (iv_open_reg || (half_ok != 2'b00));
+                    (iv_open_reg || ((half_ok != 2'b00) && !wr_wait[turn_reg]));
   wire end_turn = ((!after_positive || held_after) && others_waiting) || in_debt ||
                   resv_short || head[`BW_CMDQ_LAYER_LAST];
 
@@ -266,8 +287,8 @@ module bw_cmd_sched #(
   wire refill_now = !after_positive && !end_turn;
   wire refill_wait = in_turn && !positive && iv_open_reg;
   wire idle_end = in_turn &&
-                  (((!positive || held_now || (q_valid[turn_reg] && !resv_turn)) && !iv_open_reg) ||
-                   barrier);
+                  (((!positive || held_now || wr_wait[turn_reg] || (q_valid[turn_reg] && !resv_turn)) &&
+                    !iv_open_reg) || barrier);
   wire signed [WORK_W-1:0] credit_signed = $signed({{(WORK_W - 24) {1'b0}}, credit_reg});
 
   assign out_valid    = out_valid_reg;
@@ -301,20 +322,35 @@ module bw_cmd_sched #(
   wire retire_live = s_retire_valid && !ctx_clear[s_retire_ctx];
   wire [FLIGHT_W-1:0] retire_charge = {4'd0, s_retire_charge};
   wire [RESV_W-1:0] retire_beats = {{(RESV_W - `BW_CHARGE_W) {1'b0}}, s_retire_beats};
-  wire [RESV_W-1:0] load_beats = {{(RESV_W - BEATS_W) {1'b0}}, beats};
 
   wire [NCTX-1:0] load_of = {NCTX{can_go}} & turn_onehot;
   wire [NCTX-1:0] retire_of = {NCTX{retire_live}} & ({{(NCTX - 1) {1'b0}}, 1'b1} << s_retire_ctx);
 
-  // Reservation of every load, and what stays reserved for a context after each retire
+  // Sum the charge in flight with and without the load, then select by the load, so the
+  // dispatch decision meets only a multiplexer
+  reg [FLIGHT_W-1:0] flight_kept[0:NCTX-1];
+  reg [FLIGHT_W-1:0] flight_more[0:NCTX-1];
+  always @* begin
+    for (r = 0; r < NCTX; r = r + 1) begin
+      flight_kept[r] = flight_reg[r] - (retire_of[r] ? retire_charge : {FLIGHT_W{1'b0}});
+      flight_more[r] = flight_kept[r] + load_charge;
+    end
+  end
+
+  // Reserved beats in flight take each load from its report register, one cycle after the load.
+  // The refund then leaves out a load of the retire cycle, whose reservation bw_marb adds after
+  // the cut, and the dispatch decision stays off the refund sum.
+  wire [RESV_W-1:0] resv_added = {{(RESV_W - BEATS_W) {1'b0}}, resv_beats_reg};
   reg [RESV_W-1:0] resv_next [0:NCTX-1];
   always @* begin
     for (r = 0; r < NCTX; r = r + 1) begin
-      resv_next[r] = resv_flight_reg[r] + (load_of[r] ? load_beats : {RESV_W{1'b0}}) -
+      resv_next[r] = resv_flight_reg[r] + (resv_of_reg[r] ? resv_added : {RESV_W{1'b0}}) -
                      (retire_of[r] ? retire_beats : {RESV_W{1'b0}});
     end
   end
-  wire [RESV_W-1:0] left_now = resv_next[s_retire_ctx];
+  wire [RESV_W-1:0] left_now = resv_flight_reg[s_retire_ctx] +
+                               (resv_of_reg[s_retire_ctx] ? resv_added : {RESV_W{1'b0}}) -
+                               retire_beats;
 
   assign m_resv_valid   = resv_valid_reg;
   assign m_resv_ctx     = resv_ctx_reg;
@@ -340,6 +376,8 @@ module bw_cmd_sched #(
       layer_out_reg <= {NCTX{1'b0}};
       hold_reg[0]   <= 2'd0;
       hold_reg[1]   <= 2'd0;
+      half_owner_reg[0] <= {CTX_W{1'b0}};
+      half_owner_reg[1] <= {CTX_W{1'b0}};
       for (c = 0; c < NCTX; c = c + 1) begin
         deficit_reg[c] <= {DEF_W{1'b0}};
         pend_reg[c]    <= {CORR_W{1'b0}};
@@ -348,18 +386,16 @@ module bw_cmd_sched #(
         resv_flight_reg[c] <= {RESV_W{1'b0}};
       end
       resv_valid_reg   <= 1'b0;
+      resv_of_reg      <= {NCTX{1'b0}};
       refund_valid_reg <= 1'b0;
     end else begin
       // Count the estimate in flight per context
       for (c = 0; c < NCTX; c = c + 1) begin
+        flight_reg[c] <= load_of[c] ? flight_more[c] : flight_kept[c];
         if (load_of[c] && !retire_of[c]) begin
-          flight_reg[c] <= flight_reg[c] + load_charge;
-          count_reg[c]  <= count_reg[c] + 1'b1;
-        end else if (load_of[c]) begin
-          flight_reg[c] <= flight_reg[c] + load_charge - retire_charge;
-        end else if (retire_of[c]) begin
-          flight_reg[c] <= flight_reg[c] - retire_charge;
-          count_reg[c]  <= count_reg[c] - 1'b1;
+          count_reg[c] <= count_reg[c] + 1'b1;
+        end else if (retire_of[c] && !load_of[c]) begin
+          count_reg[c] <= count_reg[c] - 1'b1;
         end
         resv_flight_reg[c] <= resv_next[c];
       end
@@ -373,6 +409,7 @@ module bw_cmd_sched #(
       // Report reservations and refunds one cycle after the load and the retire
       resv_valid_reg   <= can_go;
       resv_ctx_reg     <= turn_reg;
+      resv_of_reg      <= load_of;
       resv_beats_reg   <= beats;
       refund_valid_reg <= retire_live;
       refund_ctx_reg   <= s_retire_ctx;
@@ -444,6 +481,7 @@ module bw_cmd_sched #(
             if (!iv_open_reg) begin
               iv_half_reg <= half_pick;
               iv_base_reg <= head[`BW_CMDQ_FIRST_VERTEX];
+              half_owner_reg[half_pick] <= turn_reg;
             end
             iv_open_reg <= !(end_turn || head[`BW_CMDQ_GRID_END]);
             if (head[`BW_CMDQ_LAYER_LAST] && after_positive) begin

@@ -539,6 +539,7 @@ module bw_gnn (
         .cfg_wu_cap        (cfg_wu_cap),
         .cfg_rd_rate       (cfg_rd_rate),
         .cfg_rd_depth      (cfg_rd_depth),
+        .cfg_wr_rate       (cfg_wr_rate),
         .db_valid          (db_valid),
         .db_ctx            (db_ctx),
         .db_tail           (db_tail),
