@@ -74,13 +74,19 @@ class Env:
         self.engine_busy = 0
         self.slots = 8
         self.half_busy = [False, False]
+        self.half_owner = [None, None]
         self.half_release = []
+        # Extra cycles a context's half stays busy after its interval retires, as output rows
+        # held by a write rate would keep it
+        self.half_hold = {}
+        self.opens = []
         self.done_queue = deque()
         self.done_delay = 30
         self.cost = {}
         self.retired = []
         self.dones = []
         self.wr_debt = 0
+        self.wr_rate = [0] * NCTX
         # Read buckets as the arbiter keeps them: level, reserved beats and modelled reads
         self.rd_rate = [0] * NCTX
         self.rd_depth = [0x200] * NCTX
@@ -133,6 +139,7 @@ class Env:
         dut.cfg_wu_cap.value = self.wu_cap
         dut.cfg_rd_rate.value = sum((r & 0x3F) << (6 * c) for c, r in enumerate(self.rd_rate))
         dut.cfg_rd_depth.value = sum((d & 0xFFFF) << (16 * c) for c, d in enumerate(self.rd_depth))
+        dut.cfg_wr_rate.value = sum((r & 0x3F) << (6 * c) for c, r in enumerate(self.wr_rate))
 
     # Memory
     def write_words(self, offset, words):
@@ -252,8 +259,13 @@ class Env:
             self.rd_reserved[ctx] = min(self.rd_reserved[ctx], left)
         if ivopen:
             half = int(dut.m_ivopen_half.value)
+            ctx = decode_info(int(dut.m_ivopen_info.value))["ctx"]
             assert not self.half_busy[half], f"interval opened on busy half {half}"
+            other = 1 - half
+            self.opens.append(dict(cycle=self.cycle, ctx=ctx, half=half,
+                                   other_own=self.half_busy[other] and self.half_owner[other] == ctx))
             self.half_busy[half] = True
+            self.half_owner[half] = ctx
         if int(dut.fault_valid.value):
             self.faults.append(dict(ctx=int(dut.fault_ctx.value), code=int(dut.fault_code.value),
                                     addr=int(dut.fault_addr.value), cycle=self.cycle))
@@ -339,7 +351,8 @@ class Env:
                 dut.s_retire_charge.value = head["charge"]
                 dut.s_retire_beats.value = head["rd_beats"]
                 if head["iv_close"]:
-                    self.half_release.append((self.cycle + 8, head["half"]))
+                    hold = self.half_hold.get(head["ctx"], 0)
+                    self.half_release.append((self.cycle + 8 + hold, head["half"]))
                 if head["layer_last"]:
                     self.done_queue.append((self.cycle + self.done_delay, head["ctx"]))
         dut.m_wu_ready.value = int(len(self.inflight) < self.slots)
@@ -370,7 +383,9 @@ class Env:
             queue.clear()
         self.rd_reserved = [0] * NCTX
         self.half_busy = [False, False]
+        self.half_owner = [None, None]
         self.half_release = []
+        self.opens = []
         self.done_queue.clear()
         self.units = []
         self.faults = []

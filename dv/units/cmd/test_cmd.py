@@ -887,3 +887,110 @@ async def test_kill_in_reservation(dut):
     dut._log.info("killed with reservations in flight; after reopening %d refunds match the new units only",
                   checked)
     check_checker(dut)
+
+
+@cocotb.test()
+async def test_write_limited_one_half(dut):
+    """A write-limited context never holds both halves, while an unlimited one does."""
+    env = Env(dut, seed=41)
+    env.wu_cap = 64
+    await env.start()
+    rng = random.Random(41)
+
+    # Keep every half busy long after its interval retires, as slow output writes would
+    for ctx in (1, 2):
+        env.half_hold[ctx] = 600
+    env.wr_rate[1] = 1
+    env.drive_config()
+
+    # Run each context alone on a layer of three V_MAX cells of 128 rows
+    for ctx in (2, 1):
+        colptr = random_colptr(rng, 300, 6, empty_rate=0.0)
+        desc = model.make_desc(nv=300, self_loop=1, flen_in=1024, flen_out=16, colptr=colptr_offset(ctx, 0))
+        await env.open_ctx(ctx, 1)
+        await post_layers(env, ctx, [(desc, colptr)])
+        await env.wait_for(lambda: len(env.dones) == (1 if ctx == 2 else 2), 200000, f"context {ctx}")
+        compare_units(dut._log, units_of(env, ctx), model.plan_layer(desc, colptr, env.wu_cap), desc,
+                      f"context {ctx}")
+
+    # Count intervals opened while the context's earlier interval still held the other half
+    for ctx in (1, 2):
+        opens = [item for item in env.opens if item["ctx"] == ctx]
+        both = [item["cycle"] for item in opens if item["other_own"]]
+        dut._log.info("context %d (write rate %d): %d intervals, %d opened while it held the other half",
+                      ctx, env.wr_rate[ctx], len(opens), len(both))
+    limited_both = [item["cycle"] for item in env.opens if item["ctx"] == 1 and item["other_own"]]
+    assert not limited_both, f"write-limited context took the second half at cycles {limited_both}"
+    unlimited_both = [item for item in env.opens if item["ctx"] == 2 and item["other_own"]]
+    assert unlimited_both, "the unlimited context never held both halves, so the case was not exercised"
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_charge_new_head(dut):
+    """Every load subtracts the charge of the unit it loads, also in the first cycle it can."""
+    env = Env(dut, seed=42)
+    env.quantum = 64
+    env.wu_cap = 64
+    await env.start()
+    rng = random.Random(42)
+    sched = dut.u_sched
+    colptr = random_colptr(rng, 600, 20, hubs={100: 300, 101: 2, 400: 150}, empty_rate=0.2)
+    desc = model.make_desc(nv=600, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(0, 0))
+    expected = model.plan_layer(desc, colptr, env.wu_cap)
+    credit = env.quantum * 2
+
+    # Retire every unit in a cycle or two, so loads follow each other as fast as the queue allows
+    env.cost[0] = 0.01
+
+    # Sample the deficit around each load, where the queue head changed shortly before
+    loads = []
+    async def watch():
+        pops = []
+        valid_history = [1, 1]
+        load_before = None
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            work = sched.work_reg.value.to_signed()
+            if load_before is not None:
+                load_before["after"] = work
+                loads.append(load_before)
+                load_before = None
+            valid_now = int(sched.q_valid.value) & 1
+            if int(sched.out_load.value) and int(sched.turn_ctx.value) == 0:
+                load_before = dict(before=work, cycle=env.cycle,
+                                   after_pop=bool(pops) and pops[-1] == env.cycle - 2,
+                                   after_empty=not valid_history[0])
+            if int(sched.q_pop.value) & 1:
+                pops.append(env.cycle)
+            valid_history = [valid_history[1], valid_now]
+    watcher = cocotb.start_soon(watch())
+
+    await env.open_ctx(0, 2)
+    await post_layers(env, 0, [(desc, colptr)])
+    await env.wait_for(lambda: len(env.dones) == 1, 100000, "the layer")
+    watcher.cancel()
+    compare_units(dut._log, env.units, expected, desc, "layer")
+    assert len(loads) == len(expected), f"{len(loads)} loads seen, {len(expected)} work units"
+
+    # Work the deficit after each load out from the specification
+    for number, (load, unit) in enumerate(zip(loads, expected)):
+        after = load["before"] - unit["charge"]
+        if unit["layer_last"]:
+            want = 0 if after > 0 else after
+        elif after <= 0:
+            want = after + credit
+        else:
+            want = after
+        assert load["after"] == want, \
+            f"load {number} at cycle {load['cycle']}: deficit {load['before']} became {load['after']}, " \
+            f"charge {unit['charge']} gives {want}"
+    charges = {unit["charge"] for unit in expected}
+    quick = sum(load["after_pop"] for load in loads)
+    fresh = sum(load["after_empty"] for load in loads)
+    dut._log.info("%d loads with %d distinct charges, %d two cycles after the previous pop, %d in the "
+                  "first cycle after the queue was empty, each charged its own unit",
+                  len(loads), len(charges), quick, fresh)
+    assert len(charges) > 4 and quick > 4, "the loads did not meet new heads with new charges"
+    check_checker(dut)
