@@ -37,6 +37,7 @@ module bw_cmd_checker (
     input logic [`BW_NCTX*`BW_CMDQ_W-1:0] q_data,
     input logic [           `BW_NCTX-1:0] wr_debt,
     input logic [         `BW_NCTX*6-1:0] cfg_rd_rate,
+    input logic [         `BW_NCTX*6-1:0] cfg_wr_rate,
     input logic [        `BW_NCTX*16-1:0] cfg_rd_depth,
     input logic [        `BW_NCTX*20-1:0] rd_avail,
     input logic                           m_resv_valid,
@@ -142,6 +143,37 @@ module bw_cmd_checker (
   else begin
     failures++;
     $error("bw_cmd: interval opened on busy half %0d", m_ivopen_half);
+  end
+
+  // Track each half from its opening until half_free shows it released. The pipe may take
+  // three cycles to show a half taken, so a half still free four cycles on counts as released.
+  logic [           1:0] half_held;
+  logic [`BW_CTX_W-1:0] half_ctx  [2];
+  logic [           2:0] half_age  [2];
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < 2; h++) begin
+      if (!rst_n) begin
+        half_held[h] <= 1'b0;
+        half_age[h]  <= '0;
+      end else if (m_ivopen_valid && (m_ivopen_half == h[0])) begin
+        half_held[h] <= 1'b1;
+        half_ctx[h]  <= wu_ctx;
+        half_age[h]  <= '0;
+      end else if (half_held[h]) begin
+        if (half_age[h] != 3'd7) half_age[h] <= half_age[h] + 3'd1;
+        if ((half_free[h] && (half_age[h] >= 3'd3)) || clear[half_ctx[h]]) half_held[h] <= 1'b0;
+      end
+    end
+  end
+
+  ivopen_write_limited_one_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_ivopen_valid && (cfg_wr_rate[wu_ctx*6+:6] != 6'd0) |->
+        !(half_held[!m_ivopen_half] && (half_ctx[!m_ivopen_half] == wu_ctx)))
+  else begin
+    failures++;
+    $error("bw_cmd: write-limited context %0d opened half %0d while it holds the other", wu_ctx,
+           m_ivopen_half);
   end
 
   ivopen_all_firsts :
@@ -504,6 +536,7 @@ bind bw_cmd bw_cmd_checker u_cmd_checker (
     .q_data          (q_data),
     .wr_debt         (wr_debt),
     .cfg_rd_rate     (cfg_rd_rate),
+    .cfg_wr_rate     (cfg_wr_rate),
     .cfg_rd_depth    (cfg_rd_depth),
     .rd_avail        (rd_avail),
     .m_resv_valid    (m_resv_valid),
