@@ -211,8 +211,8 @@ Split mode of the array, the charge rule for retire corrections, full buckets on
    * - S2
      - A write-throttled context is checked for write debt only at dispatch, so it can open a second interval in the other half while the first still has thousands of rows to write. At 1 beat per 16 cycles an interval of 1,024 rows of 512 bytes holds the victim out of both halves for about 112,000 cycles, about 17 times the victim's solo time.
      - high
-     - Not fixed. The dispatch rule does not count rows already queued for writing (listed in the known issues).
-     - Not yet. ``top_isolation.test_victim_write_throttled`` uses a layer whose rows fit the bucket and passes.
+     - A context with a write rate opens an interval only while neither half holds an earlier interval of its own, so it holds at most one half (interface specification, Read reservation). It still holds that half until combination has taken every row, which waits for its writes.
+     - ``unit_cmd.test_write_limited_one_half``. ``top_isolation.test_victim_write_throttled`` uses a layer whose rows fit the bucket and passes. ``top_split.test_victim_two_aggressors`` still fails, for a cause traced in the known issues.
    * - S3
      - The held weight reads of a read-limited context fill the four entries of the weight lane on both ports, so the other side's weight loader gets one request in per read the held context issues (about 16,100 cycles for a 500 to 128 load that takes about 2,700 alone). Ring reads of held contexts block descriptor fetches the same way.
      - high
@@ -246,5 +246,5 @@ Split mode of the array, the charge rule for retire corrections, full buckets on
    * - S9
      - The scheduler uses the charge of the head seen in the previous cycle, so a load in the first cycle of a new head could use a stale charge.
      - low
-     - Not checked against the RTL. Listed in the known issues for a directed test.
-     - Not yet.
+     - No fault. A load needs the queue to have shown its head and not popped it in the previous cycle, and a queue changes its head only at a pop or a clear, so the registered charge is always the loaded head's.
+     - ``unit_cmd.test_charge_new_head`` (214 loads, 36 of them two cycles after a pop and 177 in the first cycle after an empty queue).

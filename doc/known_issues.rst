@@ -19,7 +19,7 @@ Failing tests and missed targets
    * - ``top_split.test_split_random_mix``
      - No interval of its random layers was combined beside another context's interval (5 alone, 0 switches between joined and split, at least 2 required). The outputs, completion records and the abort passed. Why these staggered layers never meet in combination has not been found.
    * - ``top_split.test_victim_two_aggressors``
-     - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. Each aggressor alone now leaves the victim within the limit (``top_isolation``), so the cause lies in the two together. It was not traced. By reasoning, the write-throttled aggressor can hold both aggregation-buffer halves (design review, case S2) while the wide one holds the array.
+     - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. A trace of the dispatches and half states shows why. Before the victim's first work unit is planned, the wide aggressor opens half 0 with three work units of 32 vertices, each charged 16,384 cycles of combination, and the throttled aggressor opens half 1 with three work units of 64 vertices and 1,024-byte output rows. In each case two units were loaded while no other context was eligible, and the third closed the held interval. Neither half was free again within the 19,869 cycles the test waits, because one interval needs about 49,000 cycles of combination and the other about 49,000 cycles of writes at its rate. Each aggressor holds one half only, so the rule that keeps a write-limited context to one half (design review, case S2) does not change this run, and the test fails the same way with it. By reasoning, one work unit of either aggressor holds a half for longer than the 7,900 cycles the victim can wait, so no dispatch rule that keeps work units whole meets the limit in this test.
    * - ``unit_edge.test_sparse_rate``
      - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built. The sort alone would not meet the limit either. The work unit has 4,088 window rows, ``m_row_*`` carries one row per transfer and a window's edges wait for its last row, so the limit also needs close to four rows per transfer on the row stream to bw_gather.
    * - ``unit_cmd.test_read_reservation``
@@ -173,7 +173,7 @@ The second attempt (``make synth`` on the merged design with split mode) gives t
    * - bw_cmd
      - -324.1
      - 581
-     - ``u_sched.resv_ctx_reg`` to ``u_sched.refund_left_reg``.
+     - ``u_sched.resv_ctx_reg`` to ``u_sched.refund_left_reg``: the read-bucket test of every context, the dispatch decision, the sum of reserved beats in flight and the refund's context select in one cycle. Changed after this run: the reserved-beat sum takes each load from its report register a cycle later, so the refund no longer waits for the dispatch decision, the charge in flight is summed with and without the load and then selected, and the bucket test compares with and without the last reservation before it selects. In a synthesis of bw_cmd alone (the first step of ``make pnr UNIT=bw_cmd``), the worst path from a register into ``refund_left_reg`` went from +447 ps to +778 ps, into the reserved-beat sums from +37 ps to +131 ps, and from the report registers into the dispatch register of ``bw_cmd`` from +299 ps to +274 ps. The full-size figure is not re-measured yet.
    * - bw_host
      - -147.3
      - 10
@@ -256,10 +256,9 @@ Weaknesses
 * Writes of a write-limited context are never held, and the specification gives no bound on write beats in a span of ``T`` cycles. ``top_ports.test_write_bucket`` checks a bound derived from the dispatch rule (depth plus rate times ``T`` / 16 plus the rows of the in-flight limit, of both aggregation-buffer halves and of one output-buffer region), which an unthrottled context would exceed only over long spans.
 * The specification says that a new ``PORT_MASK`` applies from the next cycle, but not whether a request accepted before the write and issued after it takes the old or the new port. ``top_ports.test_port_and_bank_remap`` accepts either for two cycles after the write's response and the new one after that.
 * A synthesis of bw_edge alone at 425 MHz with the port delays of the top level, which is not a make target, still fails on the rank write address of the sampled sort (``u_scan.u_sort.index_reg`` to the sorted RAM) and on paths from ``ctx_kill`` and ``cfg_win_base``. Those two ports carry the top level's input delay there, while in the block they come straight from registers of bw_host, so only the full-size run can tell whether these paths fail.
-* A write-throttled context is checked for write debt only at dispatch, so it can open an interval in the other aggregation-buffer half while its previous interval still has thousands of rows to write, and hold both halves (about 112,000 cycles for 1,024 rows of 512 bytes at 1 beat per 16 cycles, by reasoning). No test runs an interval larger than the bucket (design review, case S2).
+* A write-limited context no longer takes the second aggregation-buffer half (design review, case S2), but it keeps its one half until combination has taken every row, which waits for its writes. An interval of 1,024 rows of 512 bytes at 1 beat per 16 cycles holds that half for about 112,000 cycles (by reasoning), and during that time every other context shares the remaining half.
 * The held weight and ring reads of a read-limited context fill the entries of their lane in bw_marb on both ports, so the weight loader of the other side of bw_comb, and the descriptor fetches of other contexts, get one request in per read that the held context issues (design review, case S3). No test covers it.
 * In split mode a side has one weight half, so a matrix of two passes is reloaded for every group of 32 vertices and the load does not overlap compute (design review, case S6). No test measures it.
-* The scheduler loads with the charge of the head seen in the previous cycle, and no directed test checks a load in the first cycle of a new head (design review, case S9).
 * bw_comb holds 714,148 flip-flops after this round (``make synth``), and only about 164,000 of them are accounted for on its unit page. The rest has not been broken down, so the flip-flop budget of bw_comb is open.
 
 Layout

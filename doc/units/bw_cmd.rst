@@ -77,13 +77,13 @@ Scheduler
 
 The scheduler gives one context at a time a turn. A turn starts in three pipelined cycles:
 
-1. A rotating priority pick over the eight contexts chooses the next eligible one after the previous turn. A context is eligible when its queue is not empty, its read bucket holds its queue head's need (or it has no read rate), it has no write debt, it is not cleared, it is not held by its in-flight limit, and its queue head is not the first work unit of a layer while the previous layer is outstanding.
+1. A rotating priority pick over the eight contexts chooses the next eligible one after the previous turn. A context is eligible when its queue is not empty, its read bucket holds its queue head's need (or it has no read rate), it has no write debt, it is not cleared, it is not held by its in-flight limit, it does not wait for a half of its own (see `Intervals and halves`_), and its queue head is not the first work unit of a layer while the previous layer is outstanding.
 2. The context's deficit is copied into a working register, and its credit ``WEIGHT * QUANTUM`` is taken (a weight of 0 acts as 1), together with the corrections collected for the context. The credit to add is zero when the deficit is positive. Every context's credit is kept in a register that follows the weight and quantum registers one cycle later.
 3. The corrections and the credit are added in the working register. A turn that ended with credit left (debt or the in-flight limit) therefore gets no new credit, and no turn starts with more than one turn's credit.
 
-During the turn the deficit lives in the working register, which is one bit wider than a saved deficit, and it is written back, saturated at the 28-bit limits, in the cycle after the turn ends. The charge of the turn's queue head is also registered. A load therefore uses the charge of the head seen in the previous cycle, and the same context cannot load again in the cycle after a load, so a context dispatches at most one work unit every two cycles. Both registers keep the queue and context multiplexers out of the deficit arithmetic at 425 MHz.
+During the turn the deficit lives in the working register, which is one bit wider than a saved deficit, and it is written back, saturated at the 28-bit limits, in the cycle after the turn ends. The charge of the turn's queue head is also registered. A load therefore uses the charge of the head seen in the previous cycle, and the same context cannot load again in the cycle after a load, so a context dispatches at most one work unit every two cycles. The head seen in the previous cycle is always the head that is loaded, because a load needs the queue to have shown a head and not popped it in the previous cycle, and a queue changes its head only when it is popped or cleared. Both registers keep the queue and context multiplexers out of the deficit arithmetic at 425 MHz.
 
-During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive, the context is not held by its in-flight limit, its read bucket holds the head's need, and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, reaches the in-flight limit while another context is eligible, finds the context in write debt, leaves a read-limited context short of its keep threshold, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero, or whose head cannot be reserved while no interval is open, ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier.
+During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive, the context is not held by its in-flight limit, its read bucket holds the head's need, and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, reaches the in-flight limit while another context is eligible, finds the context in write debt, leaves a read-limited context short of its keep threshold, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero, whose head cannot be reserved while no interval is open, or whose context waits for a half of its own, ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier.
 
 When the deficit drops to zero or below and no other context is eligible, the next round would give the turn straight back to the same context. The scheduler then adds the context's credit at once, once per cycle until the deficit is positive, and the turn and its interval go on. A single tenant therefore fills whole ``V_MAX`` cells. Pending corrections still wait for the context's next regular turn start.
 
@@ -135,7 +135,7 @@ Read reservation
 
 ``bw_marb`` reports the free beats of every context's read bucket (``rd_avail``, 20 bits signed, registered). A load of a context with a read rate needs ``rd_avail`` less the reservation of the load in the previous cycle to be at least the head's need. The previous load's reservation is subtracted because ``rd_avail`` shows a reservation two cycles after its load. The load sends ``RD_BEATS`` on ``m_resv_*`` in the next cycle.
 
-The scheduler also keeps, per context, the sum of ``RD_BEATS`` over the work units in flight, with the retired unit's bound taken from ``BW_WUI_RD_BEATS``. At each retire report it sends that sum on ``m_refund_*`` in the next cycle, saturated to 20 bits, and ``bw_marb`` cuts the context's reserved beats to it. The sum is cleared with the context.
+The scheduler also keeps, per context, the sum of ``RD_BEATS`` over the work units in flight, with the retired unit's bound taken from ``BW_WUI_RD_BEATS``. At each retire report it sends that sum on ``m_refund_*`` in the next cycle, saturated to 20 bits, and ``bw_marb`` cuts the context's reserved beats to it. The sum is cleared with the context. A load enters the sum one cycle after the load, from the register that reports it on ``m_resv_*``, to keep the dispatch decision out of the sum. The refund of a retire in the cycle of a load therefore leaves that load out, and ``bw_marb`` adds its reservation after the cut in the same cycle, so the reserved beats come out the same.
 
 A load of a read-limited context that leaves fewer free beats than the layer's keep threshold carries ``IV_CLOSE`` and ends the turn. The threshold is the need of the largest work unit the layer can have, so the next work unit of an open interval can always be reserved, unless descriptor, colptr or weight reads of the same context took the beats in between. The turn then waits for the refill with the interval open (see `Not done`_).
 
@@ -143,6 +143,8 @@ Intervals and halves
 ~~~~~~~~~~~~~~~~~~~~
 
 At most one interval is open, and it belongs to the context in its turn. The first load after a close is ``IV_FIRST`` and needs a free half. Half 0 is taken when it is free, otherwise half 1. ``IV_BASE`` is the first vertex of that work unit. A load carries ``IV_CLOSE`` when it ends the turn or ends a ``V_MAX`` cell, and therefore always when it carries ``LAYER_LAST``. An interval's rows lie in one cell and start at or after ``IV_BASE``, so every row offset is below ``V_MAX``.
+
+The scheduler records the context that opened each half. A context with a write rate (``cfg_wr_rate`` not zero) waits for a half of its own while a half it opened is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves while its output writes drain at its write rate. It is not backlogged while it waits, as for the read bucket. A context without a write rate may hold both halves, so a tenant alone still overlaps the aggregation of one interval with the combination of the previous one.
 
 ``m_ivopen_*`` is driven in the cycle the ``IV_FIRST`` work unit is taken. The half is then not used for three cycles, so ``half_free`` may take up to three cycles to fall, and a half held by the dispatch register is never given to a second interval.
 
@@ -268,23 +270,28 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
      - three read-limited contexts with random formats, lengths, hubs, ``SUM_COEF`` and sampled layers, some sampled units over the depth
    * - ``test_kill_in_reservation``
      - a read-limited context killed with reservations in flight sends nothing more, and after reopening its refunds count only the new units
+   * - ``test_write_limited_one_half``
+     - with halves held 600 cycles past their last retire, an unlimited context alone opens intervals while it holds the other half, and a write-limited one never does
+   * - ``test_charge_new_head``
+     - a context alone with fast retires and 37 different charges: after every load the deficit equals the one before less the model's charge of that unit (with the refill and layer-end rules), including loads two cycles after a pop and in the first cycle after an empty queue
 
 The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight per context, flags a retire report for a context with nothing in flight, and asserts that no context has more than its limit plus two of the largest charges, or three if that is more, in flight. For reservation it asserts that every load of a read-limited context sees ``rd_avail``, less the previous load's reservation, at or above the need, that the need is ``min(RD_BEATS + 8, depth)``, and that every load is reported on ``m_resv_*`` with its bound.
 
-``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus one, so some reports are charged as corrections. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context has more than its limit plus two work units in flight, that the two in-flight counts agree, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends and reservation inputs tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
+``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited and write-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus one, so some reports are charged as corrections. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context has more than its limit plus two work units in flight, that the two in-flight counts agree, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends and reservation inputs tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
 
 Not done
 --------
 
 * A context whose units run between one and two times their estimate is charged the estimate only, so it can take up to twice its weight share of aggregation time. Its share of dispatched terms is still its weight share.
 * A read-limited turn whose next work unit cannot be reserved while its interval is open waits for the refill. This happens only when descriptor, colptr or weight reads of the same context took the beats after the previous load, and it holds the other contexts for up to ``16 * need / rate`` cycles. The charge-based wait bound still holds, but the proof's bound is in charge, not cycles.
+* A context with a write rate still holds one half for as long as combination of its interval waits for its output writes. In ``top_split.test_victim_two_aggressors`` that half and the other one, held by a context whose interval takes about 49,000 cycles of combination, kept the victim out of both halves for the whole of its limit (see the known issues).
 * The reservation can be starved by the same context's own weight and colptr reads, which take every beat as it refills while the work unit waits for its whole need. Only that context is slowed.
 * Because the keep threshold is the need of the layer's largest work unit, a read-limited context whose units are cut by the bucket closes its interval with nearly every work unit, so its intervals hold one work unit each.
 * The in-flight floor of 4,096 cycles is a constant of the RTL, not a register.
 * The in-flight limit and the reservation were checked by the unit bench, the checker and the proof with retire reports of free timing. No top-level test of the project runs a read-limited context. One probe run outside the project (rate 8, depth 512, a 300-vertex INT8 layer beside an unlimited context) matched the model's outputs and stayed within the reservations and the read-rate bound, which is the only check of ``RD_BEATS`` against ``bw_edge`` and ``bw_gather`` (see the known issues).
 * After each large aggressor work unit the engine sat idle for up to about 3,000 cycles in the victim run, while the next work unit's edges and features were fetched, although that work unit had been dispatched long before. This lies after ``bw_cmd`` and was not investigated here.
 * Under the aggressor's memory traffic the victim's first work unit reached its queue 663 cycles after the victim was posted in the probe with the limit and 2,196 cycles in the probe without it, against 542 alone. The planner keeps four 128-byte colptr blocks per context, so a layer's planning waits for memory round trips when the ports are busy.
-* The unit was synthesized alone with the project's synthesis script at the slow corner, with the port delays of the top-level constraints (see the known issues for the figures). Every path from a register of the unit to a register of the unit meets 425 MHz there. Paths that start at an input port fail in that run, because the constraints give every port 40% of the period; at the top level those inputs come from registers of other units, and the full-size synthesis has not been repeated. The read bound's last stage adds five terms and compares with the depth in one cycle.
+* The unit was synthesized alone with the unit synthesis script of ``make pnr`` at the slow corner, with the port delays of the unit constraints (see the known issues for the figures). In four such runs, one before and three after the last changes to the reservation sums, the worst path from a register of the unit to a register of the unit lay between -51 ps and +32 ps. It started at ``u_ring.req_idx_reg`` or ``fault_pend_reg`` and ended at ``u_ring.req_off_reg`` or ``fault_addr_reg``, and it moved between runs of nearly the same logic. Those two paths were not changed. Paths that start at an input port fail in that run, because the constraints give every port 40% of the period; at the top level those inputs come from registers of other units, and the full-size synthesis has not been repeated. The read bound's last stage adds five terms and compares with the depth in one cycle.
 * Line coverage was measured once by hand under Verilator before the reservation was added: 643 of 652 annotated lines (98%) of ``bw_cmd`` and its leaf modules. It was not measured again.
 * The bench starts from a random two-state initial state of ``bw_cmd`` only. Reset is tested with the memory and engine models reset at the same time, as the interface specification requires.
 * The planner takes at most one colptr entry per cycle, with two idle cycles per 64-byte beat and four 128-byte blocks of prefetch per context. Layers with very small rows and low degree can outrun it.
