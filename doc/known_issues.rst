@@ -173,7 +173,7 @@ The second attempt (``make synth`` on the merged design with split mode) gives t
    * - bw_cmd
      - -324.1
      - 581
-     - ``u_sched.resv_ctx_reg`` to ``u_sched.refund_left_reg``: the read-bucket test of every context, the dispatch decision, the sum of reserved beats in flight and the refund's context select in one cycle. Changed after this run: the reserved-beat sum takes each load from its report register a cycle later, so the refund no longer waits for the dispatch decision, the charge in flight is summed with and without the load and then selected, and the bucket test compares with and without the last reservation before it selects. In a synthesis of bw_cmd alone (the first step of ``make pnr UNIT=bw_cmd``), the worst path from a register into ``refund_left_reg`` went from +447 ps to +778 ps, into the reserved-beat sums from +37 ps to +131 ps, and from the report registers into the dispatch register of ``bw_cmd`` from +299 ps to +274 ps. The full-size figure is not re-measured yet.
+     - ``u_sched.resv_ctx_reg`` to ``u_sched.refund_left_reg``: the read-bucket test of every context, the dispatch decision, the sum of reserved beats in flight and the refund's context select in one cycle. Changed after this run: the reserved-beat sum takes each load from its report register a cycle later, so the refund no longer waits for the dispatch decision, the charge in flight is summed with and without the load and then selected, and the bucket test compares with and without the last reservation before it selects. In a synthesis of bw_cmd alone (the first step of ``make pnr UNIT=bw_cmd``), the worst path from a register into ``refund_left_reg`` went from +447 ps to +778 ps, into the reserved-beat sums from +37 ps to +131 ps, and from the report registers into the dispatch register of ``bw_cmd`` from +299 ps to +274 ps. The path from the input port ``s_retire_ctx`` into ``refund_left_reg`` still fails in that run (-218 ps before, -209 ps after), because the unit constraints give the port 40% of the period. The full-size figure is not re-measured yet.
    * - bw_host
      - -147.3
      - 10
