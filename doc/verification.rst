@@ -254,7 +254,7 @@ Formal proofs
      - smtbmc yices
      - bounded, 10 steps
      - pass (3 min of solver time, 5 min on a loaded machine)
-     - the scheduler's wait bound in charge, four contexts at small sizes, with kills, layer ends and barriers, read-limited contexts, free read reservation inputs and retire corrections
+     - the scheduler's wait bound in charge, four contexts at small sizes, with kills, layer ends and barriers, read-limited and write-limited contexts, free read reservation inputs and retire corrections
    * - ``bw_cmd_sched`` ``prove``
      - abc pdr
      - unbounded
