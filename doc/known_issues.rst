@@ -28,6 +28,8 @@ Failing tests and missed targets
      - Missed after two attempts. The first attempt, on the design before the faster aggregation path was merged, gave a worst setup slack of -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints), the best figure so far. The second attempt fixed the paths of that run in the RTL (table below, "Changed" rows) and synthesized the merged design with split mode, where the worst slack is -815.2 ps (about 316 MHz) and 92,482 endpoints fail. The worst path is new: the sampled-sort rank of bw_edge (``u_scan.u_sort.index_reg`` to the write address of every tiled macro of ``u_sorted_ram``). Because that path misses by more than 15% of the period, the synthesis tool stops sizing for the clock and the other figures of that run are pessimistic (see the tools guide). The second run did not yet hold the last changes to bw_marb, the bw_post readout, the binary32 multiplier and the gather product. Both figures are the synthesis tool's timing before layout, with ideal clocks.
    * - ``top_ports.test_class_order_after_stall``
      - Port 0 is stalled on AR and AW for 300 cycles fourteen times with ``AGING`` at 65,535. After the release at cycle 8,057 the port took a weights read, a feat_in read, a write and then feat_in reads (classes 2, 1, 3, 1, 1, 1 on cycles 3 to 8 after the release), which steps down in class twice among the first six. Under the batch rule this needs the batch formed at the release to hold only one feat_in read and the write, although feat_in reads then followed every cycle. The ports do not show which requests were pending, and the specification states no queue depth, so the case is either a class-order fault or fewer pending requests than the check assumes. The bound checker of bw_marb reported nothing in that run.
+   * - ``top_ports.test_aging_reads_before_writes``
+     - Port 0 is stalled on AR and AW for 400 cycles and then opened for one cycle in every 17, with ``AGING`` at 8 in every second stall, while one context reads edges and features and another writes 256-byte rows. After the release at cycle 4,268 the port took a write (at 0x100830cc00) in the same cycle as a feature read at cycle 4,559, and another at cycle 4,695, with feature reads taken at the pulse before and at the two after each of them. Every request that waits over a pulse gap is aged at ``AGING`` 8, and aged reads go before aged writes, so no write should leave while feature reads are pending. The design offers the write on AW while a read waits on AR. The interface specification does not say whether a read held on AR lets a later write go out on AW, so this is either an ordering fault or a gap in the specification.
    * - CI within half an hour (``.ci/run``)
      - Missed. On a clean clone with an empty HOME on this 8-core machine, ``.ci/run`` took 5,882 s: 2,909 s for ``make -j6 lint test elab`` with the proofs beside it, then 2,971 s for coverage with the mutants beside it. In both steps a Verilator build of the whole block took over twenty minutes, one generated function alone taking gcc that long at ``-Os``. The whole-block model is now compiled at ``-O0`` (``top_random`` under Verilator then built and ran in 409 s), which was measured on its own and not in a whole CI run. The top-level benches on the simulator are the rest of the time, and each of them covers a requirement target or corner case.
 
@@ -251,7 +253,11 @@ Weaknesses
 * The fault tests of ``top_split`` fault a context in the layer after the one that was combined beside the other context. A fault inside the same layer would need a third aggregation-buffer half while both halves are in combination.
 * The tile trace of the top-level benches keeps an interval of a killed context open, so the beats of the same context and half after a reopen join that interval. The split checks count only intervals that started before the kill.
 * Several unit files exceed the 600-line guide (bw_edge_scan, bw_cmd_plan, bw_post, bw_comb).
-* The order of requests at a port is stated in the interface specification ("Order of requests at a port"), but the pending requests are not visible at the ports, so ``top_ports.test_class_order_after_stall`` checks class order only after long stalls of a port, where the first six requests past those offered in the stall may step down in class at most once. The check is weak. With the class order reversed in the testbench it passed in both runs where this was tried, because most releases carry one or two classes. Its one failing release (classes 2, 1, 3, 1, 1, 1) is not explained: either a batch held fewer requests than the stall should have queued, or the arbiter breaks the rule, and this was not traced. The aging bound, the order among aged requests and the bank rotation are not checked at the ports.
+* The order of requests at a port is stated in the interface specification ("Order of requests at a port"), but the pending requests are not visible at the ports. ``top_ports.test_class_order_after_stall`` checks it only after long stalls, where the first six requests past those offered may step down in class at most once, and it passed with the class order reversed in the testbench. ``top_ports.test_class_order_full_queue`` releases a stalled port one request at a time and takes a read class as pending at a release when it was read at least twice in the 400 cycles before the stall and in the pulses after it. Its contexts are laid out so that edges arrive on port 1 while port 0 is stalled. A requester whose next reads depend on data from port 0 can still have nothing queued after a long stall, so a failure of this check can come from the stimulus. To check the batch rule exactly, the specification would need to state which requests a requester queues while its port is stalled, or a register would need to show the pending requests per class.
+* The interface specification does not say whether a batch has "nothing left to issue" once its last request has been issued inside the port but not yet offered on AR. ``top_ports.test_class_order_full_queue`` sets one such read aside behind the one offered in a stall, because a port takes two cycles from request to AR. The runs seen at the ports fit a design that forms the next batch at that point, in the stall, from the few requests then pending (for example the offered read, one read issued behind it, a batch of six, then a batch of twelve that arrived in the stall). The failing release of ``top_ports.test_class_order_after_stall`` fits the same explanation, by reasoning only.
+* A release can pass the order check with the class order reversed when it shows only the rest of the batch in progress and one more batch, so ``top_ports.test_class_order_full_queue`` relies on several releases with three read classes pending. Write requests are left out of that check, because the specification does not say whether a read held on AR stops a write from being offered on AW.
+* The interface specification does not say whether the rotation over banks continues from one batch to the next. The bank check of ``top_ports.test_class_order_full_queue`` therefore leaves out the first two runs after a release, and two batches of one class that join into one run could still give a false failure.
+* The interface specification gives no order among aged reads and no bound at the ports on the wait of an aged request, because the age of a request is not visible there. Aged reads go before aged writes, so while a port is held often and its reads keep ageing, a write has no bound on its wait (by reasoning). ``top_ports.test_aging_reads_before_writes`` checks only that reads go first.
 * The specification gives no figure for how close a backlogged context must come to its read or write rate, so ``top_ports`` reports the achieved rates without a limit.
 * Writes of a write-limited context are never held, and the specification gives no bound on write beats in a span of ``T`` cycles. ``top_ports.test_write_bucket`` checks a bound derived from the dispatch rule (depth plus rate times ``T`` / 16 plus the rows of the in-flight limit, of both aggregation-buffer halves and of one output-buffer region), which an unthrottled context would exceed only over long spans.
 * The specification says that a new ``PORT_MASK`` applies from the next cycle, but not whether a request accepted before the write and issued after it takes the old or the new port. ``top_ports.test_port_and_bank_remap`` accepts either for two cycles after the write's response and the new one after that.

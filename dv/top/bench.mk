@@ -69,14 +69,15 @@ top_split_FILES      := $(TOP_FILES)
 top_split_TIMEOUT    := 1500
 top_split_KNOWN_FAIL := test_split_reset test_split_random_mix test_victim_two_aggressors
 
-# Class order after port stalls, port and bank masks, token buckets, wide outputs
+# Class order, aging and banks after port stalls, port and bank masks, token buckets, wide
+# outputs, a throttled context beside an unlimited one, reset under traffic
 BENCHES += top_ports
 top_ports_TOP        := bw_gnn
 top_ports_MODULE     := test_ports
 top_ports_DIR        := dv/top
 top_ports_FILES      := $(TOP_FILES)
 top_ports_TIMEOUT    := 1200
-top_ports_KNOWN_FAIL := test_class_order_after_stall
+top_ports_KNOWN_FAIL := test_class_order_after_stall test_aging_reads_before_writes
 
 # Full-size citation graph, more random mixes and utilization at flen 500, run with make bench-top_long
 top_long_TOP     := bw_gnn

@@ -1,7 +1,9 @@
 # Memory system at the top-level ports
 
+from dataclasses import dataclass
+
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from graphs import uniform_degree
 from model import regs
@@ -411,3 +413,551 @@ async def test_flen_500_then_128(dut):
     await env.check_context(context)
     await env.check_context(other)
     env.finish()
+
+
+# Batches after a full queue
+
+EPISODE_STALL = 400
+PULSE_COUNT = 32
+PULSE_GAP = 16
+EPISODE_WATCH = 400
+EPISODE_REST = 500
+EPISODE_COUNT = 6
+EPISODE_CYCLES = 40_000
+READ_CLASSES = {0, 1, 2}
+CLASS_RANK = (0, 1, 2, 3)
+STEADY = 2
+ISSUED_AHEAD = 1
+AGING_SHORT = 8
+BANK_MASKS = (1 << 5, 1 << 6)
+SPLIT_PORT_MASK = 1 << 13
+
+
+@dataclass
+class Episode:
+    stall: int
+    release: int
+    end: int
+    aging: int = AGING_OFF
+
+
+class PortGate:
+    """Pause pattern of AR and AW of port 0: a long stall, then one open cycle per pulse."""
+
+    def __init__(self, env):
+        self.env = env
+        self.episodes = []
+
+    def paused(self, cycle):
+        for episode in self.episodes[-2:]:
+            if episode.stall <= cycle < episode.release:
+                return True
+            if episode.release <= cycle < episode.end:
+                return (cycle - episode.release) % (PULSE_GAP + 1) != 0
+        return False
+
+    def pauses(self):
+        while True:
+            yield self.paused(self.env.cycle)
+
+    def attach(self, port):
+        self.env.watch_stalls()
+        port.ar.set_pause_generator(self.pauses())
+        port.aw.set_pause_generator(self.pauses())
+
+
+def classes_seen(env, trace, port, first, end, writes=True):
+    return [request_class(context_of(env, request), request)
+            for request in trace.on_port(port, first, end) if writes or not request.write]
+
+
+def episode_takes(env, trace, episode):
+    """Port 0 requests taken from the release to the end of the pulses, with class and offered flag."""
+    taken = trace.on_port(0, episode.release, episode.end)
+    offered = {(request.write, request.address) for request in trace.waiting_at(0, episode.release)}
+    return [(request, request_class(context_of(env, request), request),
+             (request.write, request.address) in offered and request.cycle <= episode.release + 2)
+            for request in taken]
+
+
+def describe_takes(takes, release, masks):
+    """Class, bank and cycle after the release of each take; o marks a request offered in the stall."""
+    return " ".join(f"{'o' if offered else ''}{'w' if request.write else ''}{cls}"
+                    f"b{request_bank(request.address, masks)}@{request.cycle - release}"
+                    for request, cls, offered in takes)
+
+
+async def run_episodes(env, trace, gate, count, wanted, masks, aging_of=None):
+    """Stall port 0 whenever its recent reads carried wanted classes, then release it in pulses.
+
+    aging_of maps an episode index to the AGING value written before its stall.
+    """
+    while len(gate.episodes) < count:
+        await ClockCycles(env.dut.clk, 32)
+        now = env.cycle
+        recent = classes_seen(env, trace, 0, now - EPISODE_WATCH, now)
+        if len(wanted & set(recent)) < len(wanted):
+            continue
+        aging = AGING_OFF if aging_of is None else aging_of(len(gate.episodes))
+        if aging_of is not None:
+            await env.write_ok(regs.AGING, aging)
+        now = env.cycle
+        stall = now + 2
+        release = stall + EPISODE_STALL
+        episode = Episode(stall, release, release + PULSE_COUNT * (PULSE_GAP + 1), aging)
+        gate.episodes.append(episode)
+        await ClockCycles(env.dut.clk, episode.end - now + 2)
+        before = classes_seen(env, trace, 0, stall - EPISODE_WATCH, stall, writes=False)
+        env.log.info("episode %d, AGING %d: stalled port 0 at cycle %d, released at %d, reads "
+                     "of each class before the stall %s: %s", len(gate.episodes), aging, stall,
+                     release, [before.count(cls) for cls in sorted(READ_CLASSES)],
+                     describe_takes(episode_takes(env, trace, episode), release, masks))
+        await ClockCycles(env.dut.clk, EPISODE_REST)
+
+
+def rank_runs(classes, rank):
+    """Split classes into maximal runs whose rank never falls."""
+    runs = []
+    for cls in classes:
+        if runs and rank[cls] >= rank[runs[-1][-1]]:
+            runs[-1].append(cls)
+        else:
+            runs.append([cls])
+    return runs
+
+
+def class_order_problems(env, trace, episode, rank=CLASS_RANK):
+    """Check the reads of one episode against the batch rule; return (problems, classes pending).
+
+    Every read class seen at least STEADY times both in the EPISODE_WATCH cycles before the
+    stall and in the pulses after it had a read pending at the release. A port with two
+    cycles from request to AR can hold ISSUED_AHEAD issued reads behind the one offered,
+    so those are set aside with it. The reads pending at the release lie in at most two
+    batches, each in class order, so they lie in the first two runs of the reads that
+    follow (runs split where the class falls). Every pending class must appear in the
+    reads set aside or in those two runs. A stall of EPISODE_STALL cycles lets every
+    requester queue at least as much as a pulse gap does, so the reads set aside and the
+    two runs must number at least as many as the smallest later run followed by another.
+    """
+    takes = [(request, cls, offered) for request, cls, offered in episode_takes(env, trace, episode)
+             if not request.write]
+    offered = [cls for _, cls, was_offered in takes if was_offered]
+    classes = [cls for _, cls, was_offered in takes if not was_offered]
+    ahead = offered + classes[:ISSUED_AHEAD]
+    classes = classes[ISSUED_AHEAD:]
+    before = classes_seen(env, trace, 0, episode.stall - EPISODE_WATCH, episode.stall, writes=False)
+    pending = {cls for cls in READ_CLASSES
+               if before.count(cls) >= STEADY and (ahead + classes).count(cls) >= STEADY}
+    runs = rank_runs(classes, rank)
+    problems = []
+    early = set(ahead) | {cls for run in runs[:2] for cls in run}
+    if pending - early:
+        problems.append(f"classes {sorted(pending - early)} pending at the release at cycle "
+                        f"{episode.release} first appear after two runs: {ahead} then {runs}")
+    later = [len(run) for run in runs[2:-1]]
+    held = len(ahead) + sum(len(run) for run in runs[:2])
+    if later and held < min(later):
+        problems.append(f"the release at cycle {episode.release} issued {held} reads before its "
+                        f"third run, fewer than the {min(later)} of every later batch: {ahead} "
+                        f"then {runs}")
+    return problems, pending
+
+
+def bank_problems(env, trace, episode, masks):
+    """Consecutive reads of one class in one run go to one bank only when no other bank follows.
+
+    The check stays inside each run of reads in class order, because a run is made of
+    whole batches and every read of a class in a batch was pending when the batch formed.
+    The first two runs after the release are left out: they often join a batch of one or
+    two reads formed in the stall to the full batch after it, and the specification does
+    not say whether the rotation continues from one batch to the next. Returns (problems,
+    pairs checked, pairs that rotate in strict bank order).
+    """
+    takes = [(request, cls) for request, cls, offered in episode_takes(env, trace, episode)
+             if not request.write and not offered]
+    problems = []
+    checked = 0
+    strict = 0
+    runs = []
+    for request, cls in takes:
+        if runs and CLASS_RANK[cls] >= CLASS_RANK[runs[-1][-1][1]]:
+            runs[-1].append((request, cls))
+        else:
+            runs.append([(request, cls)])
+    for run in runs[2:]:
+        for index in range(len(run) - 1):
+            (first, cls), (second, after) = run[index], run[index + 1]
+            if cls != after:
+                continue
+            banks = [request_bank(request.address, masks) for request, other in run[index + 1:]
+                     if other == cls]
+            bank = request_bank(first.address, masks)
+            checked += 1
+            later = sorted(set(banks) - {bank})
+            if banks[0] == bank and later:
+                problems.append(f"class {cls} reads at {first.address:#x} and {second.address:#x} "
+                                f"(cycles {first.cycle} and {second.cycle}) both go to bank "
+                                f"{bank} while banks {later} follow in the same batch")
+            if not later or banks[0] == min(later, key=lambda other: (other - bank) % 4):
+                strict += 1
+    return problems, checked, strict
+
+
+async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split=False):
+    """A feature-heavy layer beside a writer layer, with port 0 stalled in episodes.
+
+    writer(env, context, seed) places the second context's layer. With split, PORT_MASK
+    selects the port by address bit 20 alone. The feature-heavy context is laid out so
+    that its rowidx and coefficients go to port 1 and its ring, colptr, self coefficients
+    and input rows to port 0, and the weights of the other context lie wholly on port 0.
+    Edges then keep arriving while port 0 is stalled, so row reads can fill their share
+    of port 0, and the weight stream does not depend on any read of port 0.
+    """
+    env = Env(dut, seed=seed)
+    await env.start()
+    await env.write_ok(regs.AGING, AGING_OFF)
+    await env.write_ok(regs.WU_CAP, 64)
+    await env.write_ok(regs.BANK_MASK0, masks[0])
+    await env.write_ok(regs.BANK_MASK1, masks[1])
+    if split:
+        await env.write_ok(regs.PORT_MASK, SPLIT_PORT_MASK)
+        env.port_mask = SPLIT_PORT_MASK
+    trace = RequestTrace(env)
+
+    # Align the graph arrays to 512 KB and put the input rows at 0x224000, below bit 20
+    sizes = (0x220000, 1 << 20, 1 << 20, 1 << 20) if split else (1 << 20,) * 4
+    gather = env.context(1, stream=0x571, qos=1, weight=2, sizes=sizes)
+    other = env.context(2, stream=0x572, qos=2, weight=2)
+    nv = 1000 if split else 1200
+    layers = [
+        (gather, gcn_int8(env, gather, nv, 128, 64, seed, graph=uniform_degree(nv, 8, seed),
+                          graph_align=0x80000 if split else None)),
+        (other, writer(env, other, seed + 1)),
+    ]
+    for context, _ in layers:
+        await env.open(context)
+    gate = PortGate(env)
+    gate.attach(env.ports[0])
+    episodes = cocotb.start_soon(run_episodes(env, trace, gate, EPISODE_COUNT, wanted, masks,
+                                              aging_of))
+    for context, layer in layers:
+        await env.post(context, [layer])
+    deadline = env.cycle + EPISODE_CYCLES
+    while not episodes.done():
+        assert env.cycle < deadline, (f"watchdog: {len(gate.episodes)} of {EPISODE_COUNT} "
+                                      f"episodes after {EPISODE_CYCLES} cycles")
+        await ClockCycles(dut.clk, 256)
+
+    # Abort both layers, which are sized to outlast the episodes
+    for context, layer in layers:
+        done = await env.read_ok(regs.ctx_reg(context.ctx, regs.DONE_COUNT))
+        assert done == 0, f"context {context.ctx} completed its layer before the last episode"
+        await env.write_ok(regs.ctx_reg(context.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
+        await _quiesce_within(env, context)
+        context.expect_kill(regs.FAULT_ABORT, (0, 1),
+                            [(layer.x_out, layer.nv * layer.flen_out * layer.esize)])
+        await env.check_context(context)
+    env.finish()
+    return env, trace, gate
+
+
+def streamed_weights(env, context, seed):
+    """300 to 1,024: 300 KB of weights, more than a weight-buffer half, read again for every group."""
+    return gcn_int8(env, context, 256, 300, 1024, seed)
+
+
+def steady_writes(env, context, seed):
+    """64 to 256 on 2,048 vertices: every group of 32 rows writes 128 beats after 256 cycles."""
+    return gcn_int8(env, context, 2048, 64, 256, seed)
+
+
+@cocotb.test(timeout_time=cycles_ns(3 * EPISODE_CYCLES), timeout_unit="ns")
+async def test_class_order_full_queue(dut):
+    """Edge, feature and weight reads pending together at port 0 leave batch by batch in class order.
+
+    Port 0 is stalled for EPISODE_STALL cycles whenever its recent reads carried all three
+    read classes, then opened for one cycle every PULSE_GAP + 1 cycles. Banks are taken
+    from address bits 12 and 13, so a sequential stream stays in one bank for 4 KB and
+    the bank check sees reads of one class arrive in clumps.
+    """
+    env, trace, gate = await _full_queue_run(dut, 1171, BANK_MASKS, READ_CLASSES,
+                                              streamed_weights, split=True)
+    problems = []
+    full = 0
+    pairs = 0
+    rotating = 0
+    for episode in gate.episodes:
+        order, pending = class_order_problems(env, trace, episode)
+        banks, checked, strict = bank_problems(env, trace, episode, BANK_MASKS)
+        problems += order + banks
+        full += pending == READ_CLASSES
+        pairs += checked
+        rotating += strict
+    env.log.info("%d episodes, %d with all three read classes pending; %d same-class pairs "
+                 "checked for banks, %d in strict rotation", len(gate.episodes), full, pairs, rotating)
+    for problem in problems:
+        env.log.info("order: %s", problem)
+    assert full >= 3, f"only {full} episodes had all three read classes pending, 3 needed"
+    assert pairs >= 20, f"only {pairs} same-class pairs in the pulses, 20 needed"
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+@cocotb.test(timeout_time=cycles_ns(3 * EPISODE_CYCLES), timeout_unit="ns")
+async def test_aging_reads_before_writes(dut):
+    """With AGING below the pulse gap, no write leaves port 0 while aged reads remain.
+
+    After a stall longer than AGING every pending request is aged, and during the pulses
+    every read that a requester adds ages before the next pulse. Aged reads go before
+    aged writes, so no write may be taken at a pulse that lies between reads taken at
+    the pulse before it and at the two after it, which shows that reads were pending.
+    Episodes alternate between AGING_SHORT and AGING off, and the episodes with AGING
+    off must take writes in their pulses, which shows that writes were pending.
+    """
+    env, trace, gate = await _full_queue_run(
+        dut, 1201, (2, 4), {1, 3}, steady_writes,
+        aging_of=lambda index: AGING_SHORT if index % 2 else AGING_OFF)
+    problems = []
+    batch_writes = 0
+    short = 0
+    for episode in gate.episodes:
+        takes = [(request, offered) for request, _, offered in episode_takes(env, trace, episode)]
+        reads = [request.cycle for request, _ in takes if not request.write]
+        writes = [request for request, offered in takes if request.write and not offered]
+        if episode.aging == AGING_OFF:
+            batch_writes += len(writes)
+            continue
+        short += 1
+        pulses = sorted({request.cycle for request, _ in takes})
+        read_pulses = set(reads)
+        for write in writes:
+            position = pulses.index(write.cycle)
+            around = pulses[max(0, position - 1):position + 3]
+            steady = len(around) == 4 and around[-1] - around[0] <= 3 * (PULSE_GAP + 1) + 2
+            if steady and all(cycle in read_pulses for cycle in around if cycle != write.cycle):
+                problems.append(f"write at {write.address:#x} taken at cycle {write.cycle}, "
+                                f"{write.cycle - episode.release} after the release with AGING "
+                                f"{episode.aging}, among reads taken at cycles {around}")
+    env.log.info("%d episodes with AGING %d; writes taken in the pulses of episodes with AGING "
+                 "off: %d", short, AGING_SHORT, batch_writes)
+    for problem in problems:
+        env.log.info("aging: %s", problem)
+    assert short >= 2, f"only {short} episodes with AGING {AGING_SHORT}"
+    assert batch_writes, "no write was taken in the pulses with AGING off, so none was pending"
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+# Reset under port traffic
+
+RESET_SCHED = 3 | 5 << 8
+
+
+async def first_cycle_write(env, address, value):
+    """Release reset with a register write already offered; return (edge taken, bresp).
+
+    Edge 1 is the first rising edge that samples rst_n high. The address and data must
+    both be taken by edge 2, as for a read.
+    """
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut.s_axil_awaddr.value = address
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wdata.value = value
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_wvalid.value = 1
+    dut.s_axil_bready.value = 1
+    taken = {"aw": None, "w": None}
+    response = None
+    for edge in range(1, 40):
+        await ReadOnly()
+        ready = {kind: int(getattr(dut, f"s_axil_{kind}ready").value) == 1 for kind in taken}
+        if int(dut.s_axil_bvalid.value):
+            response = int(dut.s_axil_bresp.value)
+        await RisingEdge(dut.clk)
+        for kind in taken:
+            if taken[kind] is None and ready[kind]:
+                taken[kind] = edge
+        await FallingEdge(dut.clk)
+        for kind in taken:
+            if taken[kind] is not None:
+                getattr(dut, f"s_axil_{kind}valid").value = 0
+        if response is not None:
+            break
+    dut.s_axil_awvalid.value = 0
+    dut.s_axil_wvalid.value = 0
+    dut.s_axil_bready.value = 0
+
+    # Drop the response that the register master's own B sink also took
+    await RisingEdge(dut.clk)
+    env.axil.write_if.b_channel.clear()
+    return taken, response
+
+
+@cocotb.test(timeout_time=cycles_ns(3 * LAYER_CYCLES), timeout_unit="ns")
+async def test_reset_then_first_cycle_write(dut):
+    """Reset of block and memory with reads and write bursts in flight, a register write offered
+    as reset ends, then a layer at once on another context."""
+    env = Env(dut, seed=1181)
+    await env.start()
+    trace = RequestTrace(env)
+    busy = env.context(3, stream=0x583, qos=2, weight=2)
+    writer = env.context(4, stream=0x584, qos=1, weight=2)
+    fresh = env.context(5, stream=0x585, qos=5, weight=3)
+    for port in env.ports:
+        port.set_timing(Timing(read_latency=(150, 250), write_latency=(150, 250)))
+    for context in (busy, writer):
+        await env.open(context)
+    await env.post(busy, [gcn_int8(env, busy, 1200, 128, 64, 1181,
+                                   graph=uniform_degree(1200, 8, 1181))])
+    await env.post(writer, [steady_writes(env, writer, 1182)])
+
+    # Wait for reads and write bursts outstanding at the ports
+    deadline = env.cycle + LAYER_CYCLES
+    while env.cycle < deadline:
+        await ClockCycles(dut.clk, 4)
+        reads = sum(len(port.reads) for port in env.ports)
+        writes = sum(len(port.writes) for port in env.ports)
+        if reads >= 8 and writes >= 2:
+            break
+    reads = sum(len(port.reads) for port in env.ports)
+    writes = sum(len(port.writes) for port in env.ports)
+    env.log.info("resetting at cycle %d with %d reads and %d write bursts outstanding", env.cycle,
+                 reads, writes)
+    assert reads >= 8 and writes >= 2, (f"only {reads} reads and {writes} write bursts outstanding "
+                                        f"when the reset was due")
+
+    # Reset block and memory, then offer a write of a config register as rst_n rises
+    await FallingEdge(dut.clk)
+    env.dut.rst_n.value = 0
+    await env.hold_reset(8)
+    reset_end = env.cycle
+    address = regs.ctx_reg(fresh.ctx, regs.SCHED)
+    taken, response = await first_cycle_write(env, address, RESET_SCHED)
+    env.log.info("first-cycle write taken at edges %s, response %s", taken, response)
+    for port in env.ports:
+        port.start(cocotb.start_soon)
+    for port in env.ports:
+        port.set_timing(Timing())
+    for context in (busy, writer, fresh):
+        context.tail = 0
+        context.expected_done = 0
+        context.expected_fault = regs.FAULT_NONE
+    problems = []
+    late = [kind for kind, edge in taken.items() if edge is None or edge > 2]
+    if late:
+        problems.append(f"first-cycle write: {' and '.join(late)} taken at edges {taken}, "
+                        f"not by edge 2")
+    if response != 0:
+        problems.append(f"first-cycle write answered {response}, expected OKAY")
+    value = await env.read_ok(address)
+    if value != RESET_SCHED:
+        problems.append(f"SCHED of context {fresh.ctx} reads {value:#x} after the first-cycle "
+                        f"write of {RESET_SCHED:#x}")
+
+    # Run a layer on the other context at once, and check the killed one stays silent
+    layer = gcn_int8(env, fresh, 200, 128, 64, 1182)
+    await env.open(fresh)
+    await env.post(fresh, [layer])
+    await env.wait_done(fresh, LAYER_CYCLES)
+    await env.check_context(fresh)
+    stale = [request for request in trace.requests
+             if request.cycle >= reset_end and request.user in (busy.stream, writer.stream)]
+    if stale:
+        problems.append(f"{len(stale)} requests of the contexts reset in mid-layer, first "
+                        f"{'write' if stale[0].write else 'read'} at {stale[0].address:#x} in "
+                        f"cycle {stale[0].cycle}")
+    for context in (busy, writer):
+        status = await env.read_ok(regs.ctx_reg(context.ctx, regs.STATUS))
+        if status != regs.CONTEXT_REGS[regs.STATUS][1]:
+            problems.append(f"STATUS of context {context.ctx}, reset in mid-layer, reads {status:#x}")
+    env.finish()
+    assert not problems, "; ".join(problems)
+
+
+# A read-throttled context beside an unlimited one
+
+THROTTLE_RATE = 1
+THROTTLE_DEPTH = 128
+SLOWDOWN_LIMIT = 2.2
+SHARED_WAIT = 3.0
+SOLO_LIMIT = 60_000
+
+
+async def _timed_layers(env, context, descs, limit):
+    """Post descs on context and return the cycles until all of them complete, or None."""
+    start = env.cycle
+    await env.post(context, descs)
+    try:
+        await env.wait_done(context, limit)
+    except AssertionError as error:
+        env.log.info("context %d not done after %d cycles: %s", context.ctx, limit, error)
+        return None
+    return env.cycle - start
+
+
+@cocotb.test(timeout_time=cycles_ns(6 * SOLO_LIMIT), timeout_unit="ns")
+async def test_throttled_reads_beside_unlimited(dut):
+    """An unlimited context's two 500 to 128 layers within 2.2 times their solo time while a
+    context read-limited to 1 beat per 16 cycles loads its own 500 to 128 weights.
+
+    The specification bounds no context's layer time beside another, so the limit is the
+    victim target of the requirements. Two layers make the unlimited context fetch two
+    descriptors and two weight matrices, the reads that the limited context's held ring
+    and weight reads could block.
+    """
+    env = Env(dut, seed=1191)
+    await env.start()
+    trace = RequestTrace(env)
+    victim = env.context(1, stream=0x591, qos=0, weight=2, sizes=(1 << 20, 1 << 20, 1 << 20, 1 << 20))
+    throttled = env.context(2, stream=0x592, qos=0, weight=2,
+                            sizes=(1 << 20, 2 << 20, 1 << 20, 1 << 20))
+    throttled.rd_tb = token_bucket(THROTTLE_RATE, THROTTLE_DEPTH)
+    graph = uniform_degree(96, 8, 1191)
+    solo = [gcn_int8(env, victim, 96, 500, 128, 1191 + index, graph=graph) for index in range(2)]
+    again = [gcn_int8(env, victim, 96, 500, 128, 1193 + index, graph=graph) for index in range(2)]
+    large = gcn_int8(env, throttled, 2000, 500, 128, 1195, graph=uniform_degree(2000, 8, 1195))
+    await env.open(victim)
+    await env.open(throttled)
+
+    # Time the unlimited context alone
+    solo_cycles = await _timed_layers(env, victim, solo, SOLO_LIMIT)
+    assert solo_cycles is not None, f"the unlimited context alone took over {SOLO_LIMIT} cycles"
+    env.log.info("unlimited context alone: %d cycles for two layers", solo_cycles)
+
+    # Start the throttled layer and wait for its first weight read at a port
+    first = env.cycle
+    await env.post(throttled, [large])
+    weights = throttled.windows[regs.WIN_WEIGHTS]
+    deadline = env.cycle + SOLO_LIMIT
+    while env.cycle < deadline:
+        await ClockCycles(dut.clk, 64)
+        if any(request.user == throttled.stream and weights.base <= request.address < weights.end()
+               for request in trace.requests if request.cycle >= first):
+            break
+    env.log.info("throttled context's first weight read by cycle %d, %d cycles after its doorbell",
+                 env.cycle, env.cycle - first)
+
+    # Time the unlimited context again beside it
+    limit = int(SHARED_WAIT * solo_cycles)
+    shared_cycles = await _timed_layers(env, victim, again, limit)
+    held = [request for request in trace.requests
+            if request.user == throttled.stream and request.cycle >= first]
+    env.log.info("throttled context issued %d reads, %d of them weight reads, by cycle %d",
+                 len(held), sum(1 for request in held
+                                if weights.base <= request.address < weights.end()), env.cycle)
+    if shared_cycles is not None:
+        env.log.info("unlimited context beside the throttled one: %d cycles, %.2f times solo "
+                     "(limit %.1f)", shared_cycles, shared_cycles / solo_cycles, SLOWDOWN_LIMIT)
+        await env.check_context(victim)
+
+    # Abort the throttled layer, which would take far longer at its rate
+    await env.write_ok(regs.ctx_reg(throttled.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
+    await _quiesce_within(env, throttled)
+    throttled.expect_kill(regs.FAULT_ABORT, (0, 1), [(large.x_out, large.nv * large.flen_out)])
+    await env.check_context(throttled)
+    env.finish()
+    assert shared_cycles is not None, (f"unlimited context not done within {SHARED_WAIT} times "
+                                       f"its solo time of {solo_cycles} cycles")
+    ratio = shared_cycles / solo_cycles
+    assert ratio <= SLOWDOWN_LIMIT, (f"unlimited context slowed {ratio:.2f} times, limit "
+                                     f"{SLOWDOWN_LIMIT}")
