@@ -124,7 +124,7 @@ Every top-level test compares the whole feat_out window of each context byte for
    * - ``top_split``
      - Two contexts in combination at once, each posted once the other has tile beats. ``test_split_two_shapes`` (128 to 64 beside 500 to 128) and ``test_split_int8_bf16`` check both outputs against the model, and the first must see the two contexts' tile beats interleaved. The BF16 test only reports the overlap, because the interface specification does not say whether a BF16 interval shares the array. ``test_split_abort_one`` aborts one context while both have tile beats, requires the quiesce within 1,500 cycles, the other context's outputs and completion records, and a correct layer on the reopened context. ``test_split_abort_waiting_interval`` aborts a context whose aggregated interval waits while another context's long interval is in combination, with the same checks. ``test_split_fault_row_range`` and ``test_split_fault_slverr`` fault a context in the layer after one that was combined beside the other context, while that context is still in combination. ``test_split_reset`` resets the block and the memory with both in combination, reads ``ID`` in the first cycle after reset, checks every reset value and runs a layer on each context. ``test_split_gin_beside_gcn`` and ``_bf16`` run a GIN chain beside a plain layer, and only the INT8 test requires the overlap. ``test_split_random_mix`` staggers random layers on two to four contexts with an abort and requires at least two switches between intervals combined alone and beside another context's. ``test_victim_two_aggressors`` times a victim with half the weight next to a wide and a write-throttled aggressor at once, within 2.2 times its solo time.
    * - ``top_ports``
-     - ``test_class_order_after_stall`` stalls one memory port with ``AGING`` out of reach and checks that the requests it held leave in class order, batch by batch. ``test_port_and_bank_remap`` checks the port of every request under changed masks and a mask written in mid-layer. ``test_read_bucket`` and ``test_write_bucket`` measure token-bucket rates at the ports against the bucket. ``test_flen_out_1000`` and ``test_flen_500_then_128`` run rows of 1,000 output bytes with the write trace and a context whose dependent layers change the input-buffer geometry. ``test_class_order_full_queue`` stalls port 0 for 400 cycles whenever its recent reads carried edge, feature and weight reads, then opens it for one cycle in every 17, and checks that the reads pending at each release leave within two batches in class order and that consecutive reads of one class rotate over the banks. ``test_aging_reads_before_writes`` does the same with ``AGING`` at 8 in every second stall, where no write may be taken between reads. ``test_throttled_reads_beside_unlimited`` times an unlimited context's two layers beside a context read-limited to 1 beat per 16 cycles (design review, case S3) against 2.2 times their solo time. ``test_reset_then_first_cycle_write`` resets block and memory with reads and write bursts outstanding, offers a register write as reset ends and runs a layer at once.
+     - ``test_class_order_after_stall`` stalls one memory port with ``AGING`` out of reach and checks that the requests it held leave in class order, batch by batch. ``test_port_and_bank_remap`` checks the port of every request under changed masks and a mask written in mid-layer. ``test_read_bucket`` and ``test_write_bucket`` measure token-bucket rates at the ports against the bucket. ``test_flen_out_1000`` and ``test_flen_500_then_128`` run rows of 1,000 output bytes with the write trace and a context whose dependent layers change the input-buffer geometry. ``test_class_order_full_queue`` stalls port 0 for 400 cycles whenever its recent reads carried edge, feature and weight reads, then opens it for one cycle in every 17, and checks that the reads pending at each release leave within two batches in class order and that consecutive reads of one class rotate over the banks. ``test_aging_reads_before_writes`` does the same with ``AGING`` at 8 in every second stall, where no write may be taken between reads. ``test_throttled_reads_beside_unlimited`` times an unlimited context's layer beside a context read-limited to 1 beat per 16 cycles (design review, case S3) against 2.2 times its solo time. ``test_reset_then_first_cycle_write`` resets block and memory with reads and write bursts outstanding, offers a register write as reset ends and runs a layer at once.
    * - ``top_long``
      - A full-size citation graph, more random mixes and ``test_port_utilization_flen_500`` (the utilization measure at 500 features, reported), run by hand with ``make bench-top_long`` and not part of ``make test``.
 

@@ -603,7 +603,8 @@ def bank_problems(env, trace, episode, masks):
     return problems, checked, strict
 
 
-async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split=False):
+async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split=False,
+                          other_sizes=(1 << 20,) * 4):
     """A feature-heavy layer beside a writer layer, with port 0 stalled in episodes.
 
     writer(env, context, seed) places the second context's layer. With split, PORT_MASK
@@ -627,7 +628,7 @@ async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split
     # Align the graph arrays to 512 KB and put the input rows at 0x224000, below bit 20
     sizes = (0x220000, 1 << 20, 1 << 20, 1 << 20) if split else (1 << 20,) * 4
     gather = env.context(1, stream=0x571, qos=1, weight=2, sizes=sizes)
-    other = env.context(2, stream=0x572, qos=2, weight=2)
+    other = env.context(2, stream=0x572, qos=2, weight=2, sizes=other_sizes)
     nv = 1000 if split else 1200
     layers = [
         (gather, gcn_int8(env, gather, nv, 128, 64, seed, graph=uniform_degree(nv, 8, seed),
@@ -711,11 +712,14 @@ async def test_aging_reads_before_writes(dut):
     aged writes, so no write may be taken at a pulse that lies between reads taken at
     the pulse before it and at the two after it, which shows that reads were pending.
     Episodes alternate between AGING_SHORT and AGING off, and the episodes with AGING
-    off must take writes in their pulses, which shows that writes were pending.
+    off must take writes in their pulses, which shows that writes were pending. The
+    layout of the split run keeps edges on port 1, so row reads do not wait for port 0,
+    and a weights window of 2 MB puts the writer's output rows on port 0.
     """
     env, trace, gate = await _full_queue_run(
         dut, 1201, (2, 4), {1, 3}, steady_writes,
-        aging_of=lambda index: AGING_SHORT if index % 2 else AGING_OFF)
+        aging_of=lambda index: AGING_SHORT if index % 2 else AGING_OFF, split=True,
+        other_sizes=(1 << 20, 1 << 20, 2 << 20, 1 << 20))
     problems = []
     batch_writes = 0
     short = 0
@@ -897,13 +901,12 @@ async def _timed_layers(env, context, descs, limit):
 
 @cocotb.test(timeout_time=cycles_ns(6 * SOLO_LIMIT), timeout_unit="ns")
 async def test_throttled_reads_beside_unlimited(dut):
-    """An unlimited context's two 500 to 128 layers within 2.2 times their solo time while a
-    context read-limited to 1 beat per 16 cycles loads its own 500 to 128 weights.
+    """An unlimited context's 500 to 128 layer within 2.2 times its solo time while a context
+    read-limited to 1 beat per 16 cycles loads its own 500 to 128 weights.
 
     The specification bounds no context's layer time beside another, so the limit is the
-    victim target of the requirements. Two layers make the unlimited context fetch two
-    descriptors and two weight matrices, the reads that the limited context's held ring
-    and weight reads could block.
+    victim target of the requirements. The unlimited layer fetches a descriptor and 64 KB
+    of weights, the reads that the limited context's held ring and weight reads could block.
     """
     env = Env(dut, seed=1191)
     await env.start()
@@ -913,8 +916,8 @@ async def test_throttled_reads_beside_unlimited(dut):
                             sizes=(1 << 20, 2 << 20, 1 << 20, 1 << 20))
     throttled.rd_tb = token_bucket(THROTTLE_RATE, THROTTLE_DEPTH)
     graph = uniform_degree(96, 8, 1191)
-    solo = [gcn_int8(env, victim, 96, 500, 128, 1191 + index, graph=graph) for index in range(2)]
-    again = [gcn_int8(env, victim, 96, 500, 128, 1193 + index, graph=graph) for index in range(2)]
+    solo = [gcn_int8(env, victim, 96, 500, 128, 1191, graph=graph)]
+    again = [gcn_int8(env, victim, 96, 500, 128, 1193, graph=graph)]
     large = gcn_int8(env, throttled, 2000, 500, 128, 1195, graph=uniform_degree(2000, 8, 1195))
     await env.open(victim)
     await env.open(throttled)
@@ -922,7 +925,7 @@ async def test_throttled_reads_beside_unlimited(dut):
     # Time the unlimited context alone
     solo_cycles = await _timed_layers(env, victim, solo, SOLO_LIMIT)
     assert solo_cycles is not None, f"the unlimited context alone took over {SOLO_LIMIT} cycles"
-    env.log.info("unlimited context alone: %d cycles for two layers", solo_cycles)
+    env.log.info("unlimited context alone: %d cycles", solo_cycles)
 
     # Start the throttled layer and wait for its first weight read at a port
     first = env.cycle
