@@ -27,9 +27,11 @@ Failing tests and missed targets
    * - Clock of 425 MHz at the slow corner (``make synth``)
      - Missed after two attempts. The first attempt, on the design before the faster aggregation path was merged, gave a worst setup slack of -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints), the best figure so far. The second attempt fixed the paths of that run in the RTL (table below, "Changed" rows) and synthesized the merged design with split mode, where the worst slack is -815.2 ps (about 316 MHz) and 92,482 endpoints fail. The worst path is new: the sampled-sort rank of bw_edge (``u_scan.u_sort.index_reg`` to the write address of every tiled macro of ``u_sorted_ram``). Because that path misses by more than 15% of the period, the synthesis tool stops sizing for the clock and the other figures of that run are pessimistic (see the tools guide). The second run did not yet hold the last changes to bw_marb, the bw_post readout, the binary32 multiplier and the gather product. Both figures are the synthesis tool's timing before layout, with ideal clocks.
    * - ``top_ports.test_class_order_after_stall``
-     - Port 0 is stalled on AR and AW for 300 cycles fourteen times with ``AGING`` at 65,535. After the release at cycle 8,057 the port took a weights read, a feat_in read, a write and then feat_in reads (classes 2, 1, 3, 1, 1, 1 on cycles 3 to 8 after the release), which steps down in class twice among the first six. Under the batch rule this needs the batch formed at the release to hold only one feat_in read and the write, although feat_in reads then followed every cycle. The ports do not show which requests were pending, and the specification states no queue depth, so the case is either a class-order fault or fewer pending requests than the check assumes. The bound checker of bw_marb reported nothing in that run.
+     - Port 0 is stalled on AR and AW for 300 cycles fourteen times with ``AGING`` at 65,535. In ``make bench-top_ports`` only 2 of the 14 releases carried two classes or more among their first six requests, and the test needs three, so the order itself found no step down too many. An earlier build failed on the release at cycle 8,057 (classes 2, 1, 3, 1, 1, 1), which this build no longer shows. The ports do not show which requests were pending (see the weaknesses below), and ``test_class_order_full_queue`` now checks the rule on releases that carry three read classes.
    * - ``top_ports.test_aging_reads_before_writes``
      - The bound checker of bw_pipe reported "release of half 1 in state 0" (a release of an aggregation-buffer half that was free) in the cycle after context 1 was aborted at cycle 13,282. Context 1 ran 1,000 vertices of degree 8, 128 to 64, under ``WU_CAP`` 64, and context 2 ran 2,048 vertices, 64 to 256, and both were aborted after six stalls of port 0. Both contexts then quiesced within 200 cycles and showed the expected registers, and the order checks of the test passed: in the three stalls with ``AGING`` at 8 no write was taken between reads, and the three with ``AGING`` at 65,535 took nine writes in their pulses. The abort that trips the checker was not traced further, and ``test_class_order_full_queue`` aborts the same feature-heavy context without it.
+   * - ``top_ports.test_throttled_reads_beside_unlimited``
+     - Context 1, unlimited, runs one INT8 layer of 96 vertices of degree 8, 500 to 128, in 8,124 cycles alone. Context 2, limited to 1 read beat per 16 cycles with depth 128, is given a layer of 2,000 vertices, 500 to 128, and context 1 posts the same shape of layer again 324 cycles later, when context 2 has issued its first weight read. Both contexts have weight 2. Context 1 then took 22,684 cycles, 2.79 times its solo time, against 2.2 times (17,873 cycles). This is the case S3 of the design review: the held descriptor and weight reads of the limited context delay the other context's reads from the same requesters.
    * - CI within half an hour (``.ci/run``)
      - Missed. On a clean clone with an empty HOME on this 8-core machine, ``.ci/run`` took 5,882 s: 2,909 s for ``make -j6 lint test elab`` with the proofs beside it, then 2,971 s for coverage with the mutants beside it. In both steps a Verilator build of the whole block took over twenty minutes, one generated function alone taking gcc that long at ``-Os``. The whole-block model is now compiled at ``-O0`` (``top_random`` under Verilator then built and ran in 409 s), which was measured on its own and not in a whole CI run. The top-level benches on the simulator are the rest of the time, and each of them covers a requirement target or corner case.
 
@@ -259,13 +261,13 @@ Weaknesses
 * The interface specification does not say whether the rotation over banks continues from one batch to the next. The bank check of ``top_ports.test_class_order_full_queue`` therefore leaves out the first two runs after a release, and two batches of one class that join into one run could still give a false failure.
 * The interface specification gives no order among aged reads and no bound at the ports on the wait of an aged request, because the age of a request is not visible there. Aged reads go before aged writes, so while a port is held often and its reads keep ageing, a write has no bound on its wait (by reasoning). ``top_ports.test_aging_reads_before_writes`` checks only that reads go first.
 * ``top_ports.test_aging_reads_before_writes`` takes reads at the pulse before a write and at the two after it as proof that aged reads were pending. A read that arrives less than ``AGING`` cycles before a pulse is not aged, and a write may then go first. With the default port mask, where row reads wait for edges read through the stalled port, the check flagged two writes taken with reads around them, which this can explain. The test therefore keeps edges on the other port.
-* The interface specification does not say where a descriptor, colptr or weight read of a read-limited context waits while fewer than eight beats are free, nor whether such a read may delay the reads of other contexts from the same requester (design review, case S3). The specification bounds no context's layer time beside another, so ``top_ports.test_throttled_reads_beside_unlimited`` uses the 2.2 times solo of the requirements. It measured 2.07 times solo for two layers of 96 vertices and 1.83 times for two layers of 160 vertices, before the test was cut to one layer. The case of the design review, about 16,100 cycles for a 500 to 128 weight load that takes about 2,700 alone, was not reproduced, and nothing at the ports shows whether the limited context's held reads filled the weight lane.
+* The interface specification does not say where a descriptor, colptr or weight read of a read-limited context waits while fewer than eight beats are free, nor whether such a read may delay the reads of other contexts from the same requester (design review, case S3). The specification bounds no context's layer time beside another, so ``top_ports.test_throttled_reads_beside_unlimited`` uses the 2.2 times solo of the requirements. With one layer of 96 vertices it fails at 2.79 times (listed above). Earlier versions of the test with two layers measured 2.07 times for 96 vertices and 1.83 times for 160 vertices, because the weight loads are then a smaller part of the time. Nothing at the ports shows whether the limited context's held reads filled the weight lane, so the cause is taken from the design review and was not traced.
 * The specification gives no figure for how close a backlogged context must come to its read or write rate, so ``top_ports`` reports the achieved rates without a limit.
 * Writes of a write-limited context are never held, and the specification gives no bound on write beats in a span of ``T`` cycles. ``top_ports.test_write_bucket`` checks a bound derived from the dispatch rule (depth plus rate times ``T`` / 16 plus the rows of the in-flight limit, of both aggregation-buffer halves and of one output-buffer region), which an unthrottled context would exceed only over long spans.
 * The specification says that a new ``PORT_MASK`` applies from the next cycle, but not whether a request accepted before the write and issued after it takes the old or the new port. ``top_ports.test_port_and_bank_remap`` accepts either for two cycles after the write's response and the new one after that.
 * A synthesis of bw_edge alone at 425 MHz with the port delays of the top level, which is not a make target, still fails on the rank write address of the sampled sort (``u_scan.u_sort.index_reg`` to the sorted RAM) and on paths from ``ctx_kill`` and ``cfg_win_base``. Those two ports carry the top level's input delay there, while in the block they come straight from registers of bw_host, so only the full-size run can tell whether these paths fail.
 * A write-throttled context is checked for write debt only at dispatch, so it can open an interval in the other aggregation-buffer half while its previous interval still has thousands of rows to write, and hold both halves (about 112,000 cycles for 1,024 rows of 512 bytes at 1 beat per 16 cycles, by reasoning). No test runs an interval larger than the bucket (design review, case S2).
-* The held weight and ring reads of a read-limited context fill the entries of their lane in bw_marb on both ports, so the weight loader of the other side of bw_comb, and the descriptor fetches of other contexts, get one request in per read that the held context issues (design review, case S3). No test covers it.
+* The held weight and ring reads of a read-limited context fill the entries of their lane in bw_marb on both ports, so the weight loader of the other side of bw_comb, and the descriptor fetches of other contexts, get one request in per read that the held context issues (design review, case S3). ``top_ports.test_throttled_reads_beside_unlimited`` covers it at the top level and fails (listed above).
 * In split mode a side has one weight half, so a matrix of two passes is reloaded for every group of 32 vertices and the load does not overlap compute (design review, case S6). No test measures it.
 * The scheduler loads with the charge of the head seen in the previous cycle, and no directed test checks a load in the first cycle of a new head (design review, case S9).
 * bw_comb holds 714,148 flip-flops after this round (``make synth``), and only about 164,000 of them are accounted for on its unit page. The rest has not been broken down, so the flip-flop budget of bw_comb is open.
