@@ -154,8 +154,7 @@ The cover points are the corner cases that the requirements name. Each is reache
    * - INT8 MEAN over 2,048 in-edges of value 100
      - ``top_corners.test_int8_mean_2048_in_edges``
    * - Two contexts in combination at once, and a switch between joined and split
-     - ``top_features.test_split_two_contexts``, ``top_features.test_split_join_switch``, every test of ``top_split`` but ``test_victim_two_aggressors``
-     - ``top_features.test_split_two_contexts``, ``top_features.test_split_join_switch``, ``comb_split.test_split_two_contexts``, ``comb_split.test_split_join_switch``
+     - ``top_features.test_split_two_contexts``, ``top_features.test_split_join_switch``, ``comb_split.test_split_two_contexts``, ``comb_split.test_split_join_switch``, every test of ``top_split`` but ``test_victim_two_aggressors``
    * - Every read slot in use
      - ``unit_rob.test_full_table``
    * - A read accepted in the cycle before its context is killed
