@@ -37,7 +37,8 @@ module bw_edge (
     // Distinct source rows to bw_gather
     output wire                                   m_row_valid,
     input  wire                                   m_row_ready,
-    output wire [`BW_VTX_W-1:0]                   m_row_index,
+    output wire [2:0]                             m_row_count,
+    output wire [`BW_ROW_LANES*`BW_VTX_W-1:0]     m_row_index,
     output wire                                   m_row_win_last,
     output wire [`BW_WUI_W-1:0]                   m_row_info,
 
@@ -411,6 +412,7 @@ module bw_edge (
     .self_rdata       (region_rdata[3]),
     .m_row_valid      (m_row_valid),
     .m_row_ready      (m_row_ready),
+    .m_row_count      (m_row_count),
     .m_row_index      (m_row_index),
     .m_row_win_last   (m_row_win_last),
     .m_row_info       (m_row_info),

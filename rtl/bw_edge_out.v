@@ -28,7 +28,8 @@ module bw_edge_out (
 
     output wire                                   m_row_valid,
     input  wire                                   m_row_ready,
-    output wire [`BW_VTX_W-1:0]                   m_row_index,
+    output wire [2:0]                             m_row_count,
+    output wire [`BW_ROW_LANES*`BW_VTX_W-1:0]     m_row_index,
     output wire                                   m_row_win_last,
     output wire [`BW_WUI_W-1:0]                   m_row_info,
 
@@ -342,18 +343,94 @@ module bw_edge_out (
     .level   (row_info_level_unused)
   );
 
-  wire             row_have  = row_lane_valid[row_rd_lane_reg] && row_info_valid;
-  wire [ROW_W-1:0] row_head  = row_lane_head[row_rd_lane_reg];
-  wire             row_end   = row_head[25];
-  wire             row_pop   = row_have && (row_end || m_row_ready);
+  // Gather distinct ascending rows of one window into a transfer
+  reg [ROW_W-1:0] row_item [0:LANES-1];
+  reg [LANES-1:0] row_have;
+  reg [LANES-1:0] row_take;
+  reg [2:0]       row_take_count;
+  always @* begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      row_item[i] = row_lane_head[lane_at(row_rd_lane_reg, i[1:0])];
+      row_have[i] = row_lane_valid[lane_at(row_rd_lane_reg, i[1:0])];
+    end
+    row_take[0] = row_have[0] && row_info_valid && !row_item[0][25];
+    for (i = 1; i < LANES; i = i + 1) begin
+      row_take[i] = row_take[i-1] && row_have[i] && !row_item[i][25] && !row_item[i-1][0] &&
+                    (row_item[i][24:1] > row_item[i-1][24:1]);
+    end
+    row_take_count = 3'd0;
+    for (i = 0; i < LANES; i = i + 1) begin
+      row_take_count = row_take_count + {2'd0, row_take[i]};
+    end
+  end
 
-  assign row_end_pop  = row_have && row_end;
-  assign row_lane_pop = row_pop ? (4'b0001 << row_rd_lane_reg) : 4'b0000;
+  // Row transfer register, loaded whole like the edge transfer
+  reg                        row_out_valid_reg;
+  reg [2:0]                  row_out_count_reg;
+  reg [LANES*`BW_VTX_W-1:0]  row_out_index_reg;
+  reg                        row_out_last_reg;
+  reg [`BW_WUI_W-1:0]        row_out_info_reg;
 
-  assign m_row_valid    = row_have && !row_end;
-  assign m_row_index    = row_head[24:1];
-  assign m_row_win_last = row_head[0];
-  assign m_row_info     = row_info_head;
+  wire row_out_pop = row_out_valid_reg && m_row_ready;
+  wire row_load    = row_take[0] && (!row_out_valid_reg || row_out_pop);
+  wire row_end     = row_have[0] && row_info_valid && row_item[0][25];
+
+  // Keep the window flag of the last row taken
+  reg row_last_win;
+  always @* begin
+    row_last_win = row_item[0][0];
+    for (i = 1; i < LANES; i = i + 1) begin
+      if (row_take[i]) begin
+        row_last_win = row_item[i][0];
+      end
+    end
+  end
+
+  assign row_end_pop = row_end;
+
+  reg [LANES-1:0] row_pop_lanes;
+  always @* begin
+    row_pop_lanes = {LANES{1'b0}};
+    if (row_end) begin
+      row_pop_lanes[row_rd_lane_reg] = 1'b1;
+    end
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (row_load && row_take[i]) begin
+        row_pop_lanes[lane_at(row_rd_lane_reg, i[1:0])] = 1'b1;
+      end
+    end
+  end
+
+  assign row_lane_pop = row_pop_lanes;
+
+  wire [2:0] row_pop_count = row_end ? 3'd1 : (row_load ? row_take_count : 3'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_out_valid_reg <= 1'b0;
+    end else if (row_load) begin
+      row_out_valid_reg <= 1'b1;
+    end else if (row_out_pop) begin
+      row_out_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (row_load) begin
+      row_out_count_reg <= row_take_count;
+      row_out_last_reg  <= row_last_win;
+      row_out_info_reg  <= row_info_head;
+      for (i = 0; i < LANES; i = i + 1) begin
+        row_out_index_reg[i * `BW_VTX_W +: `BW_VTX_W] <= row_take[i] ? row_item[i][24:1] : {`BW_VTX_W{1'b0}};
+      end
+    end
+  end
+
+  assign m_row_valid    = row_out_valid_reg;
+  assign m_row_count    = row_out_count_reg;
+  assign m_row_index    = row_out_index_reg;
+  assign m_row_win_last = row_out_last_reg;
+  assign m_row_info     = row_out_info_reg;
 
   // Items of each context in the queues
   reg  [12:0] edge_count_reg [0:`BW_NCTX-1];
@@ -362,13 +439,15 @@ module bw_edge_out (
   wire [`BW_CTX_W-1:0] push_ctx     = ctx;
   wire [`BW_CTX_W-1:0] edge_pop_ctx = info_fifo_head[`BW_WUI_CTX];
   wire [`BW_CTX_W-1:0] row_pop_ctx  = row_info_head[`BW_WUI_CTX];
+  wire [`BW_CTX_W-1:0] row_out_ctx  = row_out_info_reg[`BW_WUI_CTX];
   wire edge_taken = edge_push && edge_ready;
   wire [2:0] edge_pop_items = out_marker_reg ? 3'd1 : out_count_reg;
   wire row_taken  = row_push && row_lane_ready[row_wr_lane_reg];
 
   always @* begin
     for (i = 0; i < `BW_NCTX; i = i + 1) begin
-      busy_next[i] = (edge_count_reg[i] != 13'd0) || (row_count_reg[i] != 12'd0);
+      busy_next[i] = (edge_count_reg[i] != 13'd0) || (row_count_reg[i] != 12'd0) ||
+                     (row_out_valid_reg && (row_out_ctx == i[`BW_CTX_W-1:0]));
     end
   end
 
@@ -394,9 +473,7 @@ module bw_edge_out (
       if (row_taken) begin
         row_wr_lane_reg <= row_wr_lane_reg + row_push_count[1:0];
       end
-      if (row_pop) begin
-        row_rd_lane_reg <= row_rd_lane_reg + 2'd1;
-      end
+      row_rd_lane_reg <= row_rd_lane_reg + row_pop_count[1:0];
 
       rows_done_reg <= rows_done_reg + (row_win_pop ? 4'd1 : 4'd0) -
                        ((release_pop && release_head[13]) ? 4'd1 : 4'd0);
@@ -409,7 +486,7 @@ module bw_edge_out (
                              ((edge_pop && (edge_pop_ctx == i[`BW_CTX_W-1:0])) ? {10'd0, edge_pop_items} : 13'd0);
         row_count_reg[i]  <= row_count_reg[i] +
                              ((row_taken && (row_ctx == i[`BW_CTX_W-1:0])) ? {9'd0, row_push_count} : 12'd0) -
-                             ((row_pop && (row_pop_ctx == i[`BW_CTX_W-1:0])) ? 12'd1 : 12'd0);
+                             ((row_pop_ctx == i[`BW_CTX_W-1:0]) ? {9'd0, row_pop_count} : 12'd0);
       end
     end
   end

@@ -34,7 +34,8 @@ module bw_edge_scan (
 
     output wire                                   m_row_valid,
     input  wire                                   m_row_ready,
-    output wire [`BW_VTX_W-1:0]                   m_row_index,
+    output wire [2:0]                             m_row_count,
+    output wire [`BW_ROW_LANES*`BW_VTX_W-1:0]     m_row_index,
     output wire                                   m_row_win_last,
     output wire [`BW_WUI_W-1:0]                   m_row_info,
 
@@ -335,6 +336,7 @@ module bw_edge_scan (
     .release_ready     (release_fifo_ready),
     .m_row_valid       (m_row_valid),
     .m_row_ready       (m_row_ready),
+    .m_row_count       (m_row_count),
     .m_row_index       (m_row_index),
     .m_row_win_last    (m_row_win_last),
     .m_row_info        (m_row_info),

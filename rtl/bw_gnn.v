@@ -324,7 +324,8 @@ module bw_gnn (
     // Edge unit to gather unit
     wire                                   row_valid;
     wire                                   row_ready;
-    wire [`BW_VTX_W-1:0]                   row_index;
+    wire [2:0]                             row_count;
+    wire [`BW_ROW_LANES*`BW_VTX_W-1:0]     row_index;
     wire                                   row_win_last;
     wire [`BW_WUI_W-1:0]                   row_info;
     wire                                   edge_valid;
@@ -643,6 +644,7 @@ module bw_gnn (
         .s_rsp1_data      (rsp1_data),
         .m_row_valid      (row_valid),
         .m_row_ready      (row_ready),
+        .m_row_count      (row_count),
         .m_row_index      (row_index),
         .m_row_win_last   (row_win_last),
         .m_row_info       (row_info),

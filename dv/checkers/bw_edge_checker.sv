@@ -15,7 +15,8 @@ module bw_edge_checker (
   input logic [`BW_TAG_W-1:0]       m_rd_tag,
   input logic                       m_row_valid,
   input logic                       m_row_ready,
-  input logic [`BW_VTX_W-1:0]       m_row_index,
+  input logic [2:0]                 m_row_count,
+  input logic [`BW_ROW_LANES*`BW_VTX_W-1:0] m_row_index,
   input logic                       m_row_win_last,
   input logic [`BW_WUI_W-1:0]       m_row_info,
   input logic                       m_edge_valid,
@@ -63,7 +64,7 @@ module bw_edge_checker (
   // Handshakes
   row_hold: assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && m_row_valid && !m_row_ready |=> m_row_valid &&
-      $stable({m_row_index, m_row_win_last, m_row_info}))
+      $stable({m_row_count, m_row_index, m_row_win_last, m_row_info}))
   else begin
     failures++;
     $error("bw_edge: row changed before it was taken");
@@ -164,11 +165,25 @@ module bw_edge_checker (
         units_in <= units_in + 1;
       end
       if (row_take) begin
-        if (window_rows.exists(row_windows) && window_rows[row_windows].exists(m_row_index)) begin
+        logic [`BW_VTX_W-1:0] lane_row;
+        if (m_row_count == 3'd0 || m_row_count > 3'(`BW_ROW_LANES)) begin
           failures++;
-          $error("bw_edge: row %0d sent twice in window %0d", m_row_index, row_windows);
+          $error("bw_edge: row transfer of %0d rows", m_row_count);
         end
-        window_rows[row_windows][m_row_index] = 1'b1;
+        for (int lane = 0; lane < `BW_ROW_LANES; lane++) begin
+          if (lane < m_row_count) begin
+            lane_row = m_row_index[lane*`BW_VTX_W +: `BW_VTX_W];
+            if (lane > 0 && lane_row <= m_row_index[(lane-1)*`BW_VTX_W +: `BW_VTX_W]) begin
+              failures++;
+              $error("bw_edge: rows of a transfer not ascending at lane %0d", lane);
+            end
+            if (window_rows.exists(row_windows) && window_rows[row_windows].exists(lane_row)) begin
+              failures++;
+              $error("bw_edge: row %0d sent twice in window %0d", lane_row, row_windows);
+            end
+            window_rows[row_windows][lane_row] = 1'b1;
+          end
+        end
         if (m_row_win_last) begin
           row_windows <= row_windows + 1;
         end
@@ -244,6 +259,7 @@ bind bw_edge bw_edge_checker u_edge_checker (
   .m_rd_tag         (m_rd_tag),
   .m_row_valid      (m_row_valid),
   .m_row_ready      (m_row_ready),
+  .m_row_count      (m_row_count),
   .m_row_index      (m_row_index),
   .m_row_win_last   (m_row_win_last),
   .m_row_info       (m_row_info),

@@ -162,6 +162,7 @@ class Bench:
         self.kill = 0
         self.error_ctx = None
         self.transfers = []
+        self.row_transfers = 0
 
     async def start(self):
         dut = self.dut
@@ -239,13 +240,26 @@ class Bench:
                 for beat in range(2 if two else 1):
                     ports[port].append((due + beat, ctx, tag, beat, offset + 64 * beat))
             if dut.m_row_valid.value and dut.m_row_ready.value:
-                self.rows.append((int(dut.m_row_index.value), int(dut.m_row_win_last.value),
-                                  int(dut.m_row_info.value)))
+                self.take_rows()
             if dut.m_edge_valid.value and dut.m_edge_ready.value:
                 self.take_transfer()
             if dut.fault_valid.value:
                 self.faults.append((int(dut.fault_ctx.value), int(dut.fault_code.value),
                                     int(dut.fault_addr.value)))
+
+    def take_rows(self):
+        """Split a row transfer into its rows and check the transfer rules"""
+        dut = self.dut
+        count = int(dut.m_row_count.value)
+        packed = int(dut.m_row_index.value)
+        last = int(dut.m_row_win_last.value)
+        info = int(dut.m_row_info.value)
+        assert 1 <= count <= LANES, f"row transfer of {count} rows"
+        rows = [(packed >> (lane * 24)) & 0xFFFFFF for lane in range(count)]
+        assert all(a < b for a, b in zip(rows, rows[1:])), f"rows of a transfer not ascending: {rows}"
+        self.row_transfers += 1
+        for lane, row in enumerate(rows):
+            self.rows.append((row, last if lane == count - 1 else 0, info, self.row_transfers))
 
     def take_transfer(self):
         """Split a transfer into its edges and check the transfer rules"""
@@ -320,7 +334,10 @@ def split_units(edges, rows):
             current.append(item)
     windows = []
     group = []
-    for row, last, info in rows:
+    transfer = None
+    for row, last, info, number in rows:
+        assert group or number != transfer, "a row transfer spans two windows"
+        transfer = number
         group.append((row, info))
         if last:
             windows.append(group)
@@ -354,12 +371,17 @@ def check_units(bench, expected):
     # Every edge leaves after the last row of its window
     windows_done = 0
     rows_done = 0
+    sources = set()
     for item in bench.edges:
         if item["marker"]:
             continue
         window_rows = row_windows[windows_done]
         assert item["rows_seen"] >= rows_done + len(window_rows), "edge before its window's rows"
+        sources.add(item["src"])
         if item["win_last"]:
+            assert sources == {r for r, _ in window_rows}, (
+                f"window {windows_done}: rows are not the distinct sources of its edges")
+            sources = set()
             rows_done += len(window_rows)
             windows_done += 1
 
@@ -619,6 +641,7 @@ async def test_window_rate(dut):
         units = plan(graph, 4096, 1)
         runs.append((units, 128))
         start = bench.cycle
+        row_start = bench.row_transfers
         states = {}
         counter = cocotb.start_soon(count_scan_states(dut, states))
         expected = await run_layer(bench, graph, 6, AGG_SUM_COEF, 1, 128, 4096, units)
@@ -633,7 +656,8 @@ async def test_window_rate(dut):
         inside = sum(t for t, _, _ in spans) / sum(c for _, _, c in spans)
         cocotb.log.info(f"ready {ready}: {terms} terms, {rows} window rows, {len(units)} work units in {cycles} cycles;"
                         f" {inside:.2f} terms per cycle inside windows, {steady:.2f} cycles per term"
-                        f" between the first and last marker")
+                        f" between the first and last marker, {rows / (bench.row_transfers - row_start):.2f}"
+                        f" rows per row transfer")
         if ready == 1.0:
             for window_terms, moves, span in spans:
                 assert moves == -(-window_terms // LANES), f"window of {window_terms} terms in {moves} transfers"
