@@ -45,6 +45,7 @@ module bw_edge_sort (
   localparam P_LOAD  = 2'd0;
   localparam P_RANK  = 2'd1;
   localparam P_STATE = 2'd2;
+  localparam P_DRAIN = 2'd3;
 
   integer i;
   integer k;
@@ -65,19 +66,40 @@ module bw_edge_sort (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [15:0] position = {10'd0, sidx_low} + {1'b0, element, 2'b00};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [31:0] value   = values[index_reg[5:0]];
-  wire        empty   = (value == `BW_SIDX_EMPTY);
   wire [23:0] vertex  = first_v + {14'd0, col_reg};
   wire        issuing = enable && (phase_reg == P_LOAD) && ({1'b0, issue_reg} < samples);
-  wire        bad     = !empty && (value >= {8'd0, nv});
+  wire        ranking = enable && (phase_reg == P_RANK);
 
-  // Rank of the current value: smaller values, and equal ones from earlier slots
+  // Pick the slot to rank
+  reg        pick_valid_reg;
+  reg [31:0] pick_value_reg;
+  reg [6:0]  pick_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      pick_valid_reg <= 1'b0;
+    end else if (enable) begin
+      pick_valid_reg <= ranking;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ranking) begin
+      pick_value_reg <= values[index_reg[5:0]];
+      pick_index_reg <= index_reg;
+    end
+  end
+
+  wire pick_empty = (pick_value_reg == `BW_SIDX_EMPTY);
+  wire pick_bad   = !pick_empty && (pick_value_reg >= {8'd0, nv});
+
+  // Count smaller values, and equal ones from earlier slots, in groups of eight
   reg [63:0] earlier;
   reg [3:0]  group [0:7];
-  reg [6:0]  rank;
   always @* begin
     for (i = 0; i < 64; i = i + 1) begin
-      earlier[i] = (i < samples) && ((values[i] < value) || ((values[i] == value) && (i < index_reg)));
+      earlier[i] = (i < samples) && ((values[i] < pick_value_reg) ||
+                   ((values[i] == pick_value_reg) && (i < pick_index_reg)));
     end
     for (i = 0; i < 8; i = i + 1) begin
       group[i] = 4'd0;
@@ -85,9 +107,59 @@ module bw_edge_sort (
         group[i] = group[i] + {3'd0, earlier[i * 8 + k]};
       end
     end
+  end
+
+  reg        count_valid_reg;
+  reg [31:0] count_value_reg;
+  reg        count_empty_reg;
+  reg [3:0]  count_group_reg [0:7];
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      count_valid_reg <= 1'b0;
+    end else if (enable) begin
+      count_valid_reg <= pick_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enable && pick_valid_reg) begin
+      count_value_reg <= pick_value_reg;
+      count_empty_reg <= pick_empty;
+      for (i = 0; i < 8; i = i + 1) begin
+        count_group_reg[i] <= group[i];
+      end
+    end
+  end
+
+  // Sum the groups into the rank
+  reg [6:0] rank;
+  always @* begin
     rank = 7'd0;
     for (i = 0; i < 8; i = i + 1) begin
-      rank = rank + {3'd0, group[i]};
+      rank = rank + {3'd0, count_group_reg[i]};
+    end
+  end
+
+  // Register the write before the RAM, whose address fans out to every macro
+  reg        write_valid_reg;
+  reg [11:0] write_addr_reg;
+  reg [31:0] write_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      write_valid_reg <= 1'b0;
+    end else if (enable) begin
+      write_valid_reg <= count_valid_reg;
+    end else begin
+      write_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enable && count_valid_reg) begin
+      write_addr_reg <= base[11:0] + {5'd0, rank};
+      write_data_reg <= count_value_reg;
     end
   end
 
@@ -100,9 +172,9 @@ module bw_edge_sort (
     .re    (sorted_re),
     .raddr (sorted_raddr),
     .rdata (sorted_rdata),
-    .we    (enable && (phase_reg == P_RANK)),
-    .waddr (base[11:0] + {5'd0, rank}),
-    .wdata (value)
+    .we    (write_valid_reg),
+    .waddr (write_addr_reg),
+    .wdata (write_data_reg)
   );
 
   wire [24:0] real_head = (count_reg != 7'd0) ? {1'b0, head_reg} : NONE;
@@ -115,8 +187,8 @@ module bw_edge_sort (
   assign head_we     = col_we;
   assign head_waddr  = col_reg;
   assign head_wdata  = (self_loop && ({1'b0, vertex} < real_head)) ? {1'b0, vertex} : real_head;
-  assign fault       = enable && (phase_reg == P_RANK) && bad;
-  assign fault_index = base + {6'd0, index_reg};
+  assign fault       = enable && pick_valid_reg && pick_bad;
+  assign fault_index = base + {6'd0, pick_index_reg};
   assign done        = col_we && (col_reg == last_col);
 
   always @(posedge clk) begin
@@ -126,6 +198,13 @@ module bw_edge_sort (
       issue_reg <= 7'd0;
       load_reg  <= 1'b0;
     end else if (enable) begin
+      if (count_valid_reg && !count_empty_reg) begin
+        count_reg <= count_reg + 7'd1;
+      end
+      if (count_valid_reg && (rank == 7'd0)) begin
+        head_reg <= count_value_reg[23:0];
+      end
+
       case (phase_reg)
         // Load the slots of one column, one per cycle
         P_LOAD: begin
@@ -145,18 +224,19 @@ module bw_edge_sort (
           end
         end
 
-        // Write each slot at its rank, so empty slots sort last
+        // Rank each slot, so empty slots sort last
         P_RANK: begin
-          if (!empty) begin
-            count_reg <= count_reg + 7'd1;
-          end
-          if (rank == 7'd0) begin
-            head_reg <= value[23:0];
-          end
           if ({1'b0, index_reg} == samples - 8'd1) begin
-            phase_reg <= P_STATE;
+            phase_reg <= P_DRAIN;
           end else begin
             index_reg <= index_reg + 7'd1;
+          end
+        end
+
+        // Wait for the last rank, which sets the head and the count
+        P_DRAIN: begin
+          if (!pick_valid_reg && !count_valid_reg) begin
+            phase_reg <= P_STATE;
           end
         end
 
