@@ -13,8 +13,9 @@ module bw_edge_dedup (
     input  wire                              s_close,
     input  wire                              s_marker,
     input  wire [`BW_CTX_W-1:0]              s_ctx,
+    output wire                              close_ready,
 
-    // Distinct rows to the row queues, which the scan keeps room for
+    // Groups of distinct rows to the row queues, which the scan keeps room for
     output reg                               m_push,
     output reg  [2:0]                        m_count,
     output reg  [`BW_EDGE_LANES*26-1:0]      m_items,
@@ -25,7 +26,9 @@ module bw_edge_dedup (
 
   localparam LANES = `BW_EDGE_LANES;
 
+  integer i;
   integer j;
+  integer k;
 
   // Register the rows first, so the RAM read data never reaches the bitmap lookup
   reg                     valid_reg;
@@ -36,53 +39,148 @@ module bw_edge_dedup (
   reg                     marker_reg;
   reg [`BW_CTX_W-1:0]     ctx_reg;
 
-  // Rows seen in the open window, and its newest row, which waits for the window flag
+  // Rows seen in the open window
   reg [2047:0]            seen_reg;
-  reg                     held_valid_reg;
-  reg [23:0]              held_row_reg;
 
-  reg  [23:0] lane_row [0:LANES-1];
-  reg  [10:0] lane_bit [0:LANES-1];
+  // New rows not yet in a group. At least one stays behind until the window closes, so the
+  // close always has a row to flag.
+  reg [23:0]              pend_reg [0:LANES-1];
+  reg [2:0]               pend_count_reg;
+  reg                     flush_reg;
+
+  // The cycle after a close may still owe the window's last group
+  assign close_ready = !flush_reg && !(valid_reg && (close_reg || marker_reg));
+
+  // Find the new rows of this cycle
+  reg  [23:0]      lane_row [0:LANES-1];
+  reg  [10:0]      lane_bit [0:LANES-1];
   reg  [LANES-1:0] lane_new;
-  reg  [LANES*26-1:0] out_items;
-  reg  [2:0]  out_count;
-  reg         any_new;
-  reg  [23:0] last_row;
+  reg  [23:0]      new_row [0:LANES-1];
+  reg  [2:0]       new_count;
   always @* begin
     for (j = 0; j < LANES; j = j + 1) begin
       lane_row[j] = rows_reg[j * 24 +: 24];
       lane_bit[j] = lane_row[j][10:0] - base_reg;
-      lane_new[j] = (j[2:0] < count_reg) && !seen_reg[lane_bit[j]] &&
+      lane_new[j] = valid_reg && !marker_reg && (j[2:0] < count_reg) && !seen_reg[lane_bit[j]] &&
                     ((j == 0) || (lane_row[j] != lane_row[j-1]));
     end
 
-    // Queue every new row but the newest, which is held
-    out_items = {LANES*26{1'b0}};
-    out_count = 3'd0;
-    any_new   = 1'b0;
-    last_row  = held_row_reg;
+    // Pack them to the front
+    new_count = 3'd0;
+    for (j = 0; j < LANES; j = j + 1) begin
+      new_row[j] = 24'd0;
+    end
     for (j = 0; j < LANES; j = j + 1) begin
       if (lane_new[j]) begin
-        if (any_new || held_valid_reg) begin
-          out_items[out_count[1:0] * 26 +: 26] = {1'b0, last_row, 1'b0};
-          out_count = out_count + 3'd1;
-        end
-        any_new  = 1'b1;
-        last_row = lane_row[j];
+        new_row[new_count[1:0]] = lane_row[j];
+        new_count = new_count + 3'd1;
       end
     end
+  end
 
-    // Flag the newest row when the window closes
-    if (close_reg) begin
-      out_items[out_count[1:0] * 26 +: 26] = {1'b0, last_row, 1'b1};
-      out_count = out_count + 3'd1;
+  // Append them to the waiting rows
+  reg [23:0] all_row [0:2*LANES-1];
+  reg [3:0]  all_count;
+  always @* begin
+    for (k = 0; k < 2 * LANES; k = k + 1) begin
+      all_row[k] = 24'd0;
+      if (k < LANES) begin
+        if (k[2:0] < pend_count_reg) begin
+          all_row[k] = pend_reg[k];
+        end
+      end
+      for (i = 0; i < LANES; i = i + 1) begin
+        if ((i[2:0] < new_count) && (k == {29'd0, pend_count_reg} + i)) begin
+          all_row[k] = new_row[i];
+        end
+      end
+    end
+    all_count = {1'b0, pend_count_reg} + {1'b0, new_count};
+  end
+
+  // Form a group of four, or the window's last group when it closes
+  wire rows_in   = valid_reg && !marker_reg;
+  wire closing   = rows_in && close_reg;
+  wire group_out = flush_reg || (closing && (all_count != 4'd0)) || (rows_in && (all_count > 4'd4));
+  wire group_end = flush_reg || (closing && (all_count <= 4'd4));
+
+  reg [2:0]  group_count;
+  reg [23:0] group_row [0:LANES-1];
+  always @* begin
+    for (j = 0; j < LANES; j = j + 1) begin
+      group_row[j] = flush_reg ? pend_reg[j] : all_row[j];
+    end
+    if (flush_reg) begin
+      group_count = pend_count_reg;
+    end else if (all_count > 4'd4) begin
+      group_count = 3'd4;
+    end else begin
+      group_count = all_count[2:0];
+    end
+  end
+
+  // Group stage
+  reg                 group_valid_reg;
+  reg                 group_marker_reg;
+  reg                 group_last_reg;
+  reg [2:0]           group_count_reg;
+  reg [24:0]          group_key_reg [0:LANES-1];
+  reg [`BW_CTX_W-1:0] group_ctx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      group_valid_reg <= 1'b0;
+    end else begin
+      group_valid_reg <= group_out || (valid_reg && marker_reg);
+    end
+  end
+
+  // Unused lanes sort last
+  always @(posedge clk) begin
+    group_marker_reg <= !group_out;
+    group_last_reg   <= group_end;
+    group_count_reg  <= group_count;
+    group_ctx_reg    <= ctx_reg;
+    for (j = 0; j < LANES; j = j + 1) begin
+      group_key_reg[j] <= {(j[2:0] >= group_count), group_row[j]};
+    end
+  end
+
+  // Sort the group in three compare-exchange layers
+  reg [24:0] key_a [0:LANES-1];
+  reg [24:0] key_b [0:LANES-1];
+  reg [24:0] key_c [0:LANES-1];
+  always @* begin
+    key_a[0] = (group_key_reg[0] < group_key_reg[1]) ? group_key_reg[0] : group_key_reg[1];
+    key_a[1] = (group_key_reg[0] < group_key_reg[1]) ? group_key_reg[1] : group_key_reg[0];
+    key_a[2] = (group_key_reg[2] < group_key_reg[3]) ? group_key_reg[2] : group_key_reg[3];
+    key_a[3] = (group_key_reg[2] < group_key_reg[3]) ? group_key_reg[3] : group_key_reg[2];
+    key_b[0] = (key_a[0] < key_a[2]) ? key_a[0] : key_a[2];
+    key_b[2] = (key_a[0] < key_a[2]) ? key_a[2] : key_a[0];
+    key_b[1] = (key_a[1] < key_a[3]) ? key_a[1] : key_a[3];
+    key_b[3] = (key_a[1] < key_a[3]) ? key_a[3] : key_a[1];
+    key_c[0] = key_b[0];
+    key_c[1] = (key_b[1] < key_b[2]) ? key_b[1] : key_b[2];
+    key_c[2] = (key_b[1] < key_b[2]) ? key_b[2] : key_b[1];
+    key_c[3] = key_b[3];
+  end
+
+  // Flag the largest row of the window's last group
+  reg [LANES*26-1:0] out_items;
+  always @* begin
+    for (j = 0; j < LANES; j = j + 1) begin
+      out_items[j * 26 +: 26] = {1'b0, key_c[j][23:0],
+                                 group_last_reg && (j[2:0] == group_count_reg - 3'd1)};
     end
   end
 
   always @* begin
     busy = {`BW_NCTX{1'b0}};
-    if (valid_reg) begin
+    if (valid_reg || (pend_count_reg != 3'd0) || flush_reg) begin
       busy[ctx_reg] = 1'b1;
+    end
+    if (group_valid_reg) begin
+      busy[group_ctx_reg] = 1'b1;
     end
     if (m_push) begin
       busy[m_ctx] = 1'b1;
@@ -94,37 +192,54 @@ module bw_edge_dedup (
     if (!rst_n) begin
       m_push <= 1'b0;
     end else begin
-      m_push <= valid_reg && (marker_reg || (out_count != 3'd0));
+      m_push <= group_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    m_count <= marker_reg ? 3'd1 : out_count;
-    m_items <= marker_reg ? {{((LANES-1)*26){1'b0}}, 1'b1, 25'd0} : out_items;
-    m_ctx   <= ctx_reg;
+    m_count <= group_marker_reg ? 3'd1 : group_count_reg;
+    m_items <= group_marker_reg ? {{((LANES-1)*26){1'b0}}, 1'b1, 25'd0} : out_items;
+    m_ctx   <= group_ctx_reg;
   end
 
+  // Keep the rows left over, and clear the bitmap when the window closes
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg      <= 1'b0;
-      held_valid_reg <= 1'b0;
+      pend_count_reg <= 3'd0;
+      flush_reg      <= 1'b0;
       seen_reg       <= 2048'd0;
     end else begin
       valid_reg <= s_valid;
+      flush_reg <= 1'b0;
+
+      if (flush_reg) begin
+        pend_count_reg <= 3'd0;
+      end else if (rows_in) begin
+        if (all_count > 4'd4) begin
+          pend_count_reg <= all_count[2:0] - 3'd4;
+          for (j = 0; j < LANES; j = j + 1) begin
+            pend_reg[j] <= all_row[j + LANES];
+          end
+          flush_reg <= close_reg;
+        end else if (close_reg) begin
+          pend_count_reg <= 3'd0;
+        end else begin
+          pend_count_reg <= all_count[2:0];
+          for (j = 0; j < LANES; j = j + 1) begin
+            pend_reg[j] <= all_row[j];
+          end
+        end
+      end
 
       if (valid_reg) begin
         if (close_reg || marker_reg) begin
-          seen_reg       <= 2048'd0;
-          held_valid_reg <= 1'b0;
+          seen_reg <= 2048'd0;
         end else begin
           for (j = 0; j < LANES; j = j + 1) begin
             if (lane_new[j]) begin
               seen_reg[lane_bit[j]] <= 1'b1;
             end
-          end
-          if (any_new) begin
-            held_valid_reg <= 1'b1;
-            held_row_reg   <= last_row;
           end
         end
       end

@@ -281,11 +281,11 @@ module bw_edge_out (
 
   wire [$clog2(ROW_DEPTH+1)-1:0] row_lane_level [0:LANES-1];
 
-  // Keep room for three groups of rows, because the deduplication stage writes two cycles after the scan checks
+  // Keep room for six groups of rows, because the deduplication stage writes up to four cycles after the scan checks
   reg [LANES-1:0] row_lane_room;
   always @* begin
     for (i = 0; i < LANES; i = i + 1) begin
-      row_lane_room[i] = (row_lane_level[i] <= ROW_DEPTH - 3);
+      row_lane_room[i] = (row_lane_level[i] <= ROW_DEPTH - 6);
     end
   end
 

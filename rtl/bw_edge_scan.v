@@ -280,6 +280,7 @@ module bw_edge_scan (
   reg               dedup_close;
   reg               dedup_marker;
   wire [`BW_NCTX-1:0] dedup_busy;
+  wire              close_ready;
   wire              info_fifo_ready;
   reg               release_push;
   reg  [13:0]       release_push_item;
@@ -290,9 +291,10 @@ module bw_edge_scan (
   reg                  marker_pending_reg;
   reg [`BW_CTX_W-1:0]  marker_ctx_reg;
 
-  wire marker_ready = edge_fifo_ready && release_fifo_ready && row_space;
+  wire marker_ready = edge_fifo_ready && release_fifo_ready && row_space && close_ready;
   wire out_ready    = marker_ready && !marker_pending_reg;
-  wire group_ready  = (edge_room >= held_count_reg) && release_fifo_ready && row_space && !marker_pending_reg;
+  wire group_ready  = (edge_room >= held_count_reg) && release_fifo_ready && row_space && !marker_pending_reg &&
+                      close_ready;
 
   // The minimum above a window is ready three cycles after its mask
   wire wend_ready   = group_ready && !mask_pipe_reg[1];
@@ -307,6 +309,7 @@ module bw_edge_scan (
     .s_close  (dedup_close),
     .s_marker (dedup_marker),
     .s_ctx    (marker_pending_reg ? marker_ctx_reg : ctx),
+    .close_ready (close_ready),
     .m_push   (row_push),
     .m_count  (row_push_count),
     .m_items  (row_push_items),
@@ -381,7 +384,7 @@ module bw_edge_scan (
                              (!real_ok || ({8'd0, col_vertex} <= row_value));
   wire        order_bad    = have_prev_reg && (row_value < prev_row_reg);
   wire        can_emit     = (!held_edge_valid_reg || (edge_room >= held_count_reg)) && row_space &&
-                             !marker_pending_reg;
+                             !marker_pending_reg && close_ready;
 
   wire [15:0] fixed_self_coef = (agg == `BW_AGG_SUM) ? info_reg[`BW_D_SELF_WEIGHT] : 16'd0;
   wire [15:0] self_coef       = coef_on ? selfcoef_reg : fixed_self_coef;
@@ -601,7 +604,7 @@ module bw_edge_scan (
 
   // A window whose only group closes its last run goes out whole in that cycle
   wire        fast_close  = run_done && !next_valid_reg && !held_edge_valid_reg &&
-                            (edge_room >= emit_count) && release_fifo_ready;
+                            (edge_room >= emit_count) && release_fifo_ready && close_ready;
   wire [24:0] close_start = (done_head < next_start) ? done_head : next_start;
 
   wire        next_any;
