@@ -21,7 +21,7 @@ Failing tests and missed targets
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. Each aggressor alone now leaves the victim within the limit (``top_isolation``), so the cause lies in the two together. It was not traced. By reasoning, the write-throttled aggressor can hold both aggregation-buffer halves (design review, case S2) while the wide one holds the array.
    * - ``unit_edge.test_sparse_rate``
-     - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built. The sort alone would not meet the limit either. The work unit has 4,088 window rows, ``m_row_*`` carries one row per transfer and a window's edges wait for its last row, so the limit also needs close to four rows per transfer on the row stream to bw_gather.
+     - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built. No design can meet this limit under the interface specification: at ``H`` = 128 the work unit has 2,758 windows, and a transfer on either stream never holds two windows, so the stream needs at least 2,758 cycles. The row stream now carries up to four rows per transfer and is no longer a bound.
    * - ``unit_cmd.test_read_reservation``
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,066. A probe of the scheduler's state during that wait found no read-limited turn waiting for its bucket: the keep threshold of this layer equals the depth, so every load of the limited context closes its interval. The unlimited context's work units are charged about 4,090 cycles each (``WU_CAP`` 4,096 at one cycle per term), so each of its turns ends after one unit and closes its interval, and its next unit needs a free aggregation-buffer half. Both halves are held by intervals that sit behind its own earlier units in the bench's engine, so the wait is the engine time of those units. The limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
    * - Clock of 425 MHz at the slow corner (``make synth``)
@@ -141,7 +141,7 @@ The second attempt (``make synth`` on the merged design with split mode) gives t
    * - bw_edge
      - -815.2
      - 40,530
-     - ``u_scan.u_sort.index_reg`` to the write address of the macros of ``u_sorted_ram``. The rank write address reaches every tiled macro unregistered.
+     - ``u_scan.u_sort.index_reg`` to the write address of the macros of ``u_sorted_ram``. The rank write address reaches every tiled macro unregistered. Changed: the rank is taken in three registered steps (the slot, eight group counts, and the write address and data), so the RAM is written from flops. In a synthesis of bw_edge_sort alone with the unit constraints of the layout flow, the path measured -303 ps before, and after the change the worst path between registers has +183 ps (group counts) and the RAM pins +1,023 ps. The full-size figure is not re-measured yet.
    * - bw_comb
      - -537.6
      - 27,431
@@ -197,7 +197,7 @@ Features not built
    * - Sort by source row in bw_edge
      - Not built, so a sparse work unit costs four to five cycles per window (see ``unit_edge.test_sparse_rate``).
    * - Overlap of a work unit's column pass with the previous work unit in bw_edge
-     - Not built. On the dense case of ``unit_edge.test_window_rate`` the column passes take 2,063 of 9,925 cycles.
+     - Not built. On the dense case of ``unit_edge.test_window_rate`` the column passes take 2,063 of 8,891 cycles.
    * - More than one distinct row per cycle on the row streams of bw_edge and bw_gather
      - Not built (first limit of the utilization target above).
    * - Gather beats of several destinations, or of edges from two transfers

@@ -101,19 +101,19 @@ Each window then runs these steps:
 2. The window covers ``start`` to ``start + H - 1``. Every column whose effective head lies in the window is marked in a 1,024-bit mask. Pulling the end back to the last row with an edge (shrinking) does not change which terms fall inside, so the unit does not compute it.
 3. The marked columns are taken in ascending order through a two-level priority encoder. While a column's run streams, the state of the next marked column is read. The state holds the row and coefficient of the column's next edge.
 4. A run takes up to four terms per cycle. The rowidx and coef RAMs return the beat that holds the cursor and the beat after it, so the next four edges of the column are always at hand. A lane is taken while its edge lies in the column's range and the window, its row is below ``nv`` and not below the row of the lane before it. The self edge goes in front of the first real edge whose row is at or above its own vertex, and the real edges behind it move up one lane. A lane whose row fails a check stops the group, and the next cycle reports the fault on that edge as lane 0, so every edge ahead of the bad one is sent and none behind it. When the edge after the group lies past the window or the column has no edge left, and the self edge is not still due in the window, the run closes in the same cycle: the last lane gets ``run_last``, the column state and head are written back, and the next marked column starts in the next cycle with reads at its own cursor. If that group is the whole window, the window closes in the same cycle too and the next one opens. Otherwise the run closes in the next cycle, which also sends the first term of the next column from its state.
-5. The rows of the lanes taken in a cycle are registered and deduplicated in the next cycle by ``bw_edge_dedup``. A row is new when its bit in an ``H``-bit bitmap of the window is clear and it differs from the row of the lane before it. Rows of one column are sorted, so a row repeated inside a group always sits in neighbouring lanes. Up to four new rows per cycle are queued for ``m_row_*``. The stage keeps the newest row back until it knows whether the window ends with it, and clears the bitmap when the window closes. The stage writes the row queues from an output register, two cycles after the scan checks them, so the scan takes a group only while every row lane has room for three more rows.
-6. At the end of the window the last row carries ``m_row_win_last`` and the last edge ``m_edge_win_last``.
+5. The rows of the lanes taken in a cycle are registered and deduplicated in the next cycle by ``bw_edge_dedup``. A row is new when its bit in an ``H``-bit bitmap of the window is clear and it differs from the row of the lane before it. Rows of one column are sorted, so a row repeated inside a group always sits in neighbouring lanes. New rows collect in a buffer of up to four, and whenever more than four are at hand the first four form a group. At least one row stays in the buffer until the window closes, and the close sends the rest as the window's last group, in two groups when more than four are left, so the last row of every window can carry the flag. A group is sorted in three compare-exchange layers and written to the row queues as four consecutive items, so every row transfer but the last of a window carries four ascending rows. The bitmap is cleared when the window closes. The queues are written up to four cycles after the scan checks them, so the scan takes a group only while every row lane has room for six more rows, and it holds its next group or close in the cycle in which the stage still owes the last group of a window.
+6. At the end of the window the row transfer that holds the last row carries ``m_row_win_last``, and the last edge carries ``m_edge_win_last``.
 
 Columns with no term in the window are not visited, so the cost of a window follows its terms and not the width of the work unit.
 
-A sampled work unit has no colptr. Its column ``j`` owns slots ``j * samples`` to ``j * samples + samples - 1`` of the sidx block, which are in no particular order. In place of the column pass, the scan loads a column's slots into 64 registers, one per cycle, and then writes each slot into a 4,096-entry sorted RAM at its rank: the number of smaller values plus the number of equal values in earlier slots. An empty slot (0xFFFFFFFF) ranks after every row, so the column's range ends after its filled slots, and a row repeated in several slots stays once per slot. The windows then read one row per cycle from the sorted RAM, so a sampled run takes one real edge per cycle (plus the self edge in the same cycle). The sort costs ``2 * samples + 2`` cycles per column.
+A sampled work unit has no colptr. Its column ``j`` owns slots ``j * samples`` to ``j * samples + samples - 1`` of the sidx block, which are in no particular order. In place of the column pass, the scan loads a column's slots into 64 registers, one per cycle, and then writes each slot into a 4,096-entry sorted RAM at its rank: the number of smaller values plus the number of equal values in earlier slots. The rank is a pipeline of three registers (the slot, eight group counts of eight comparisons each, and the write address and data), so the RAM takes its write address from flops. An empty slot (0xFFFFFFFF) ranks after every row, so the column's range ends after its filled slots, and a row repeated in several slots stays once per slot. The windows then read one row per cycle from the sorted RAM, so a sampled run takes one real edge per cycle (plus the self edge in the same cycle). The sort costs ``2 * samples + 5`` cycles per column.
 
 The self edge of a hub uses a per-context flag, cleared by the first piece. A piece inserts the self edge when the flag is clear and either the vertex is at or below the row of the piece's last real edge or the piece is the last one, and then sets the flag.
 
 Output streams
 --------------
 
-The scan hands over up to four edges and up to four rows per cycle. Item ``k`` of each stream is kept in lane ``k mod 4`` of four queues, so four neighbouring items can be written and read in one cycle. The edge queues hold 1,024 items each and the row queues 512 each. Rows go out one per transfer on ``m_row_*``. The rows of a work unit end with an internal end item, which is dropped at the queue head and moves the row info to the next work unit, so that the info is kept once per work unit and not once per row.
+The scan hands over up to four edges and up to four rows per cycle. Item ``k`` of each stream is kept in lane ``k mod 4`` of four queues, so four neighbouring items can be written and read in one cycle. The edge queues hold 1,024 items each and the row queues 512 each. A row transfer is formed from up to four queue heads into a transfer register, in the same way as an edge transfer, and carries ``m_row_count`` rows. It stops after a row with ``win_last`` and before a row that is not above the row ahead of it, so the rows of a transfer are distinct and ascending and belong to one window. The deduplication stage queues the rows in sorted groups of four, so a transfer holds four rows except at the end of a window. The rows of a work unit end with an internal end item, which is dropped when it reaches lane 0 of the queue heads and moves the row info to the next work unit, so that the info is kept once per work unit and not once per row.
 
 Edges are released a window at a time, once the last row of that window has been taken on ``m_row_*``. This keeps every row ahead of the edges that use it, and a window of up to ``WU_CAP`` terms always fits. A transfer is formed from the released queue heads into a transfer register, which is loaded only while it is empty or taken, so a transfer on ``m_edge_*`` never changes while it waits. A transfer holds up to four consecutive edges and stops after an edge with ``win_last``, so it never spans two windows or two work units. A marker follows the last window of every work unit, also when the work unit has no terms, and goes out alone with ``m_edge_count`` 0. A marker that finds the queues full is held in the scan, which then frees the slot and starts the next work unit's column pass. The held marker goes into the queues before any item of the next work unit. The edge info comes from a 4-entry queue that advances with the marker.
 
@@ -187,9 +187,9 @@ Over a work unit, the cost is set by these parts:
    * - run of a column
      - one cycle per four terms, and one more when its end is not visible in its last group
    * - rows
-     - one per cycle on ``m_row_*``, and a window's edges wait for its last row
+     - one transfer of up to four rows per cycle on ``m_row_*``, and a window's edges wait for its last row
 
-On dense work units the rows are the bound, because ``m_row_*`` takes one row per transfer and the edges of a window follow its last row. On sparse work units the window starts are the bound.
+On dense work units the column passes and the runs are the bound. On sparse work units the window starts are the bound.
 
 .. list-table::
    :header-rows: 1
@@ -197,24 +197,24 @@ On dense work units the rows are the bound, because ``m_row_*`` takes one row pe
    * - Case (test)
      - Result
    * - 2,048 vertices, 0 to 16 in-edges each, self loops, INT8 flen_in 128, ``H`` = 2,048, five work units (``test_window_rate``, ready sinks)
-     - 18,123 terms and 8,294 window rows in 9,925 cycles, 4.00 terms per cycle inside windows, 0.42 cycles per term from the first to the last marker, 2,063 cycles of column passes
+     - 18,123 terms and 8,294 window rows in 8,891 cycles, 4.00 terms per cycle inside windows, 0.39 cycles per term from the first to the last marker, 2,063 cycles of column passes, 4.00 rows per row transfer
    * - the same with both output streams ready 80% of cycles
-     - 12,031 cycles, 3.22 terms per cycle inside windows, 0.53 cycles per term between markers
+     - 9,270 cycles, 3.21 terms per cycle inside windows, 0.40 cycles per term between markers, 4.00 rows per row transfer
    * - 2,048 vertices, 0 to 8 in-edges each, flen_in 128 (``test_throughput``)
-     - 10,093 terms in 7,270 cycles, 0.72 cycles per term
+     - 10,093 terms in 6,635 cycles, 0.66 cycles per term
    * - the same at flen_in 500, ``H`` = 256
-     - 10,404 cycles, 1.03 cycles per term
+     - 10,406 cycles, 1.03 cycles per term
    * - 1,024 columns of degree 4 over 2^20 rows, BF16 flen_in 1,024, ``H`` = 128, 2,758 windows (``test_sparse_wide``)
-     - 15,240 cycles, 3.72 cycles per term
+     - 15,242 cycles, 3.72 cycles per term
    * - the same, from the first edge to the marker (``test_sparse_rate``)
-     - 1,802 cycles to the first edge, then 13,438 cycles against a limit of 1,126, a known failure
+     - 1,804 cycles to the first edge, then 13,438 cycles against a limit of 1,126, a known failure
 
-``test_window_rate`` fails above 0.5 cycles per term between the markers without backpressure. Its layer has 8,294 window rows, so the row stream alone needs 8,294 of its 9,925 cycles. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 12, because each window costs four to five cycles and this case has 2,758 windows of one or two terms.
+``test_window_rate`` fails above 0.5 cycles per term between the markers without backpressure. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 12, because each window costs four to five cycles and this case has 2,758 windows of one or two terms. Note that no design can meet this limit under the interface specification: a transfer on either stream never holds two windows, so 2,758 windows need at least 2,758 edge transfers and as many cycles.
 
 Tests
 -----
 
-``make bench-unit_edge`` runs the unit bench from a random initial state, with ``dv/checkers/bw_edge_checker.sv`` bound. Expected streams come from ``dv/units/edge/edgeorder.py``, an implementation of the window and ordering rules written from the interface specification. The bench splits every transfer into its edges, checks that a transfer carries one to four edges (a marker carries none), and compares the edges with the model edge by edge, flag by flag and window by window. An edge that ends a window inside a transfer shows up as a missing ``win_last``.
+``make bench-unit_edge`` runs the unit bench from a random initial state, with ``dv/checkers/bw_edge_checker.sv`` bound. Expected streams come from ``dv/units/edge/edgeorder.py``, an implementation of the window and ordering rules written from the interface specification. The bench splits every transfer into its edges or rows, checks that an edge transfer carries one to four edges (a marker carries none) and that a row transfer carries one to four ascending rows of one window, checks that the rows of every window are exactly the distinct source rows of its edges, and compares the edges with the model edge by edge, flag by flag and window by window. An edge that ends a window inside a transfer shows up as a missing ``win_last``.
 
 .. list-table::
    :header-rows: 1
@@ -246,16 +246,15 @@ Tests
    * - ``test_sampled``
      - sampled MEAN with self loops over 8 slots, a quarter of them empty and one vertex with none filled, then 64 slots over 40 rows so that rows repeat, then a filled slot at ``nv``
 
-The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row not sent in its window, a run that is out of row order or ends inside a window, a self edge away from its own row, a transfer of no edge or of more than four, a marker that carries edges, a transfer that changes while it waits, a marker without a work unit, a read across 128 bytes, a response queue overflow and a row pushed into a full row queue lane. It walks the lanes of a transfer in order.
+The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row not sent in its window, a run that is out of row order or ends inside a window, a self edge away from its own row, a transfer of no edge or of more than four, a marker that carries edges, a row transfer of no row or of more than four, rows of a transfer that do not ascend, a transfer that changes while it waits, a marker without a work unit, a read across 128 bytes, a response queue overflow and a row pushed into a full row queue lane. It walks the lanes of a transfer in order.
 
 Not done
 --------
 
-* The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at four to five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would remove the per-window cost. It is not built. Note that the sort alone cannot meet the limit. The work unit of the test has 4,088 window rows, and ``m_row_*`` takes one row per transfer while the edges of a window wait for its last row, so the marker cannot leave sooner than about 4,088 cycles after the first edge, against the limit of 1,126. The limit needs close to four rows per transfer on ``m_row_*``, which changes the boundary with ``bw_gather``.
+* The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at four to five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would bring the cost down to about one cycle per window. It is not built. The limit of 1,126 cycles cannot be met even then, because the work unit has 2,758 windows and a transfer on either stream never holds two windows.
 * The column pass of the next work unit does not overlap the windows of the current one. It reads the rowidx and coef RAMs, which the runs read in nearly every cycle, so an overlap needs another read port on both RAMs, a second column state RAM and a second set of head registers. On the dense case the column passes take 2,063 of 9,925 cycles.
 * A run whose last group fills all four lanes cannot see its end, so it costs one more cycle, which carries only the first term of the next column.
-* ``m_row_*`` carries one row per transfer. On the requirements' port-utilization graph each work unit is one window of about 1,660 distinct rows and 3,600 terms, so no edge unit can feed more than about 2.2 terms per cycle to ``bw_gather``.
 * A hub piece of a sampled layer (possible only when ``WU_CAP`` is below ``samples + 1``) is sorted within the piece alone, so terms are not in row order across pieces. ``bw_cmd`` raises the cap of a sampled layer to ``samples + 1``.
-* The rank of a sampled slot is computed in one cycle from 64 comparisons and a two-level count. The choice of the four lanes goes from the rowidx RAM output through four comparisons and the self-edge placement to the next read address in one cycle. A synthesis of ``bw_edge`` alone at 425 MHz, which is not a make target, still fails on the rank write address of ``bw_edge_sort`` and on paths from ``ctx_kill`` and ``cfg_win_base`` timed with the input delays of the top level. The lane choice did not fail there. ``make synth`` has not been run on these changes.
+* The choice of the four lanes goes from the rowidx RAM output through four comparisons and the self-edge placement to the next read address in one cycle. A synthesis of ``bw_edge`` alone at 425 MHz, which is not a make target, failed on the rank write address of ``bw_edge_sort``, which is now pipelined, and on paths from ``ctx_kill`` and ``cfg_win_base`` timed with the input delays of the top level. The lane choice did not fail there. ``make synth`` has not been run on these changes.
 * The fetch of a slot starts only when the previous slot has issued all its reads, and at most 128 beats are outstanding, which covers about 0.75 beats per cycle at a 170-cycle round trip. The response queues are 128 beats deep to match.
 * The slot RAMs have depths that are not powers of two. Synthesis lint warns that a read could pass their end, which the addressing never does.
