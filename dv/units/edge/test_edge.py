@@ -663,6 +663,17 @@ async def test_window_rate(dut):
                 assert moves == -(-window_terms // LANES), f"window of {window_terms} terms in {moves} transfers"
                 assert span == moves, f"window of {window_terms} terms took {span} cycles"
             assert steady <= DENSE_CYCLES_PER_TERM, f"{steady:.2f} cycles per term, limit {DENSE_CYCLES_PER_TERM}"
+            # Every row transfer but the last of a window carries four rows
+            window_rows = 0
+            window_transfers = set()
+            for _, last, _, number in (r for r in bench.rows if r[3] > row_start):
+                window_rows += 1
+                window_transfers.add(number)
+                if last:
+                    assert len(window_transfers) == -(-window_rows // LANES), (
+                        f"window of {window_rows} rows in {len(window_transfers)} row transfers")
+                    window_rows = 0
+                    window_transfers = set()
     await check_all(bench, graph, runs, 6, AGG_SUM_COEF, 1)
     checker_clean(dut)
 
