@@ -18,7 +18,7 @@ module bw_edge_dedup (
     // Groups of distinct rows to the row queues, which the scan keeps room for
     output reg                               m_push,
     output reg  [2:0]                        m_count,
-    output reg  [`BW_EDGE_LANES*26-1:0]      m_items,
+    output reg  [`BW_EDGE_LANES*27-1:0]      m_items,
     output reg  [`BW_CTX_W-1:0]              m_ctx,
 
     output reg  [`BW_NCTX-1:0]               busy
@@ -146,10 +146,9 @@ module bw_edge_dedup (
     end
   end
 
-  // Sort the group in three compare-exchange layers
+  // Sort the group in three compare-exchange layers, registered after the second
   reg [24:0] key_a [0:LANES-1];
   reg [24:0] key_b [0:LANES-1];
-  reg [24:0] key_c [0:LANES-1];
   always @* begin
     key_a[0] = (group_key_reg[0] < group_key_reg[1]) ? group_key_reg[0] : group_key_reg[1];
     key_a[1] = (group_key_reg[0] < group_key_reg[1]) ? group_key_reg[1] : group_key_reg[0];
@@ -159,18 +158,47 @@ module bw_edge_dedup (
     key_b[2] = (key_a[0] < key_a[2]) ? key_a[2] : key_a[0];
     key_b[1] = (key_a[1] < key_a[3]) ? key_a[1] : key_a[3];
     key_b[3] = (key_a[1] < key_a[3]) ? key_a[3] : key_a[1];
-    key_c[0] = key_b[0];
-    key_c[1] = (key_b[1] < key_b[2]) ? key_b[1] : key_b[2];
-    key_c[2] = (key_b[1] < key_b[2]) ? key_b[2] : key_b[1];
-    key_c[3] = key_b[3];
   end
 
-  // Flag the largest row of the window's last group
-  reg [LANES*26-1:0] out_items;
+  reg                 sort_valid_reg;
+  reg                 sort_marker_reg;
+  reg                 sort_last_reg;
+  reg [2:0]           sort_count_reg;
+  reg [24:0]          sort_key_reg [0:LANES-1];
+  reg [`BW_CTX_W-1:0] sort_ctx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sort_valid_reg <= 1'b0;
+    end else begin
+      sort_valid_reg <= group_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    sort_marker_reg <= group_marker_reg;
+    sort_last_reg   <= group_last_reg;
+    sort_count_reg  <= group_count_reg;
+    sort_ctx_reg    <= group_ctx_reg;
+    for (j = 0; j < LANES; j = j + 1) begin
+      sort_key_reg[j] <= key_b[j];
+    end
+  end
+
+  reg [24:0] key_c [0:LANES-1];
+  always @* begin
+    key_c[0] = sort_key_reg[0];
+    key_c[1] = (sort_key_reg[1] < sort_key_reg[2]) ? sort_key_reg[1] : sort_key_reg[2];
+    key_c[2] = (sort_key_reg[1] < sort_key_reg[2]) ? sort_key_reg[2] : sort_key_reg[1];
+    key_c[3] = sort_key_reg[3];
+  end
+
+  // Flag the first row of every group, and the largest row of the window's last group
+  reg [LANES*27-1:0] out_items;
   always @* begin
     for (j = 0; j < LANES; j = j + 1) begin
-      out_items[j * 26 +: 26] = {1'b0, key_c[j][23:0],
-                                 group_last_reg && (j[2:0] == group_count_reg - 3'd1)};
+      out_items[j * 27 +: 27] = {(j == 0), 1'b0, key_c[j][23:0],
+                                 sort_last_reg && (j[2:0] == sort_count_reg - 3'd1)};
     end
   end
 
@@ -182,6 +210,9 @@ module bw_edge_dedup (
     if (group_valid_reg) begin
       busy[group_ctx_reg] = 1'b1;
     end
+    if (sort_valid_reg) begin
+      busy[sort_ctx_reg] = 1'b1;
+    end
     if (m_push) begin
       busy[m_ctx] = 1'b1;
     end
@@ -192,14 +223,14 @@ module bw_edge_dedup (
     if (!rst_n) begin
       m_push <= 1'b0;
     end else begin
-      m_push <= group_valid_reg;
+      m_push <= sort_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    m_count <= group_marker_reg ? 3'd1 : group_count_reg;
-    m_items <= group_marker_reg ? {{((LANES-1)*26){1'b0}}, 1'b1, 25'd0} : out_items;
-    m_ctx   <= group_ctx_reg;
+    m_count <= sort_marker_reg ? 3'd1 : sort_count_reg;
+    m_items <= sort_marker_reg ? {{((LANES-1)*27){1'b0}}, 2'b11, 25'd0} : out_items;
+    m_ctx   <= sort_ctx_reg;
   end
 
   // Keep the rows left over, and clear the bitmap when the window closes

@@ -19,7 +19,7 @@ module bw_edge_out (
     output reg  [2:0]                             edge_room,
     input  wire                                   row_push,
     input  wire [2:0]                             row_push_count,
-    input  wire [`BW_EDGE_LANES*26-1:0]           row_push_items,
+    input  wire [`BW_EDGE_LANES*27-1:0]           row_push_items,
     input  wire [`BW_CTX_W-1:0]                   row_ctx,
     output wire                                   row_space,
     input  wire                                   release_push,
@@ -53,7 +53,7 @@ module bw_edge_out (
 
   localparam LANES      = `BW_EDGE_LANES;
   localparam ITEM_W     = 57;
-  localparam ROW_W      = 26;
+  localparam ROW_W      = 27;
   localparam EDGE_DEPTH = 1024;
   localparam ROW_DEPTH  = 512;
   localparam INFO_DEPTH = 4;
@@ -281,11 +281,11 @@ module bw_edge_out (
 
   wire [$clog2(ROW_DEPTH+1)-1:0] row_lane_level [0:LANES-1];
 
-  // Keep room for six groups of rows, because the deduplication stage writes up to four cycles after the scan checks
+  // Keep room for seven groups of rows, because the deduplication stage writes up to five cycles after the scan checks
   reg [LANES-1:0] row_lane_room;
   always @* begin
     for (i = 0; i < LANES; i = i + 1) begin
-      row_lane_room[i] = (row_lane_level[i] <= ROW_DEPTH - 6);
+      row_lane_room[i] = (row_lane_level[i] <= ROW_DEPTH - 7);
     end
   end
 
@@ -343,7 +343,8 @@ module bw_edge_out (
     .level   (row_info_level_unused)
   );
 
-  // Gather distinct ascending rows of one window into a transfer
+  // Gather the rows of one queued group into a transfer. Each group arrives sorted from the
+  // deduplication stage, so a transfer that stops at the next group's first row is ascending.
   reg [ROW_W-1:0] row_item [0:LANES-1];
   reg [LANES-1:0] row_have;
   reg [LANES-1:0] row_take;
@@ -355,8 +356,7 @@ module bw_edge_out (
     end
     row_take[0] = row_have[0] && row_info_valid && !row_item[0][25];
     for (i = 1; i < LANES; i = i + 1) begin
-      row_take[i] = row_take[i-1] && row_have[i] && !row_item[i][25] && !row_item[i-1][0] &&
-                    (row_item[i][24:1] > row_item[i-1][24:1]);
+      row_take[i] = row_take[i-1] && row_have[i] && !row_item[i][26] && !row_item[i][25] && !row_item[i-1][0];
     end
     row_take_count = 3'd0;
     for (i = 0; i < LANES; i = i + 1) begin

@@ -272,7 +272,7 @@ module bw_edge_scan (
   wire              row_space;
   wire              row_push;
   wire [2:0]        row_push_count;
-  wire [LANES*26-1:0] row_push_items;
+  wire [LANES*27-1:0] row_push_items;
   wire [`BW_CTX_W-1:0] row_push_ctx;
   reg               dedup_valid;
   reg  [2:0]        dedup_count;
