@@ -97,11 +97,11 @@ The scan first passes over the work unit's columns once. For each column it read
 
 Each window then runs these steps:
 
-1. The window starts at the smallest effective head over all columns, so empty rows are skipped (sliding). The minimum is taken in three registered steps: over groups of 4 heads, over groups of 32 heads, and over all of them, so it is ready three cycles after the step starts. This is how the first window of a work unit is found. For every later window it is the smaller of two values kept during the window before: the smallest head above that window's end, taken from the same tree while the window's columns are marked and ready three cycles later, and the smallest new head written by a column of that window when its run closed. If no column has a term left, the work unit ends.
+1. The window starts at the smallest effective head over all columns, so empty rows are skipped (sliding). The minimum is taken in three registered steps: over groups of 4 heads, over groups of 32 heads, and over all of them, so it is ready three cycles after the step starts. The second and third steps compare every pair of their inputs (8 and 32) at once and select the value that no other undercuts, which costs one comparator in depth. This is how the first window of a work unit is found. For every later window it is the smaller of two values kept during the window before: the smallest head above that window's end, taken from the same tree while the window's columns are marked and ready three cycles later, and the smallest new head written by a column of that window when its run closed. If no column has a term left, the work unit ends.
 2. The window covers ``start`` to ``start + H - 1``. Every column whose effective head lies in the window is marked in a 1,024-bit mask. Pulling the end back to the last row with an edge (shrinking) does not change which terms fall inside, so the unit does not compute it.
 3. The marked columns are taken in ascending order through a two-level priority encoder. While a column's run streams, the state of the next marked column is read. The state holds the row and coefficient of the column's next edge.
 4. A run takes up to four terms per cycle. The rowidx and coef RAMs return the beat that holds the cursor and the beat after it, so the next four edges of the column are always at hand. A lane is taken while its edge lies in the column's range and the window, its row is below ``nv`` and not below the row of the lane before it. The self edge goes in front of the first real edge whose row is at or above its own vertex, and the real edges behind it move up one lane. A lane whose row fails a check stops the group, and the next cycle reports the fault on that edge as lane 0, so every edge ahead of the bad one is sent and none behind it. When the edge after the group lies past the window or the column has no edge left, and the self edge is not still due in the window, the run closes in the same cycle: the last lane gets ``run_last``, the column state and head are written back, and the next marked column starts in the next cycle with reads at its own cursor. If that group is the whole window, the window closes in the same cycle too and the next one opens. Otherwise the run closes in the next cycle, which also sends the first term of the next column from its state.
-5. The rows of the lanes taken in a cycle are registered and deduplicated in the next cycle by ``bw_edge_dedup``. A row is new when its bit in an ``H``-bit bitmap of the window is clear and it differs from the row of the lane before it. Rows of one column are sorted, so a row repeated inside a group always sits in neighbouring lanes. New rows collect in a buffer of up to four, and whenever more than four are at hand the first four form a group. At least one row stays in the buffer until the window closes, and the close sends the rest as the window's last group, in two groups when more than four are left, so the last row of every window can carry the flag. A group is sorted in three compare-exchange layers and written to the row queues as four consecutive items, so every row transfer but the last of a window carries four ascending rows. The bitmap is cleared when the window closes. The queues are written up to four cycles after the scan checks them, so the scan takes a group only while every row lane has room for six more rows, and it holds its next group or close in the cycle in which the stage still owes the last group of a window.
+5. The rows of the lanes taken in a cycle are registered and deduplicated in the next cycle by ``bw_edge_dedup``. A row is new when its bit in an ``H``-bit bitmap of the window is clear and it differs from the row of the lane before it. Rows of one column are sorted, so a row repeated within the lanes of one cycle always sits in neighbouring lanes. New rows collect in a buffer of up to four, and whenever more than four are at hand the first four form a group. At least one row stays in the buffer until the window closes, and the close sends the rest as the window's last group, in two groups when more than four are left, so the last row of every window can carry the flag. A group is sorted in three compare-exchange layers, registered after the second, and written to the row queues as consecutive items, the first of which is marked as the start of a group. Every row transfer but the last of a window carries four ascending rows. The bitmap is cleared when the window closes. The queues are written up to five cycles after the scan checks them, so the scan takes a group only while every row lane has room for seven more rows, and it holds its next group or close in the cycle in which the stage still owes the last group of a window.
 6. At the end of the window the row transfer that holds the last row carries ``m_row_win_last``, and the last edge carries ``m_edge_win_last``.
 
 Columns with no term in the window are not visited, so the cost of a window follows its terms and not the width of the work unit.
@@ -113,7 +113,7 @@ The self edge of a hub uses a per-context flag, cleared by the first piece. A pi
 Output streams
 --------------
 
-The scan hands over up to four edges and up to four rows per cycle. Item ``k`` of each stream is kept in lane ``k mod 4`` of four queues, so four neighbouring items can be written and read in one cycle. The edge queues hold 1,024 items each and the row queues 512 each. A row transfer is formed from up to four queue heads into a transfer register, in the same way as an edge transfer, and carries ``m_row_count`` rows. It stops after a row with ``win_last`` and before a row that is not above the row ahead of it, so the rows of a transfer are distinct and ascending and belong to one window. The deduplication stage queues the rows in sorted groups of four, so a transfer holds four rows except at the end of a window. The rows of a work unit end with an internal end item, which is dropped when it reaches lane 0 of the queue heads and moves the row info to the next work unit, so that the info is kept once per work unit and not once per row.
+The scan hands over up to four edges and up to four rows per cycle. Item ``k`` of each stream is kept in lane ``k mod 4`` of four queues, so four neighbouring items can be written and read in one cycle. The edge queues hold 1,024 items each and the row queues 512 each. A row transfer is formed from up to four queue heads into a transfer register, in the same way as an edge transfer, and carries ``m_row_count`` rows. It stops after a row with ``win_last`` and before the first row of the next group. Each group is sorted, so the rows of a transfer are distinct and ascending and belong to one window, and a transfer holds four rows except at the end of a window. The rows of a work unit end with an internal end item, which is dropped when it reaches lane 0 of the queue heads and moves the row info to the next work unit, so that the info is kept once per work unit and not once per row.
 
 Edges are released a window at a time, once the last row of that window has been taken on ``m_row_*``. This keeps every row ahead of the edges that use it, and a window of up to ``WU_CAP`` terms always fits. A transfer is formed from the released queue heads into a transfer register, which is loaded only while it is empty or taken, so a transfer on ``m_edge_*`` never changes while it waits. A transfer holds up to four consecutive edges and stops after an edge with ``win_last``, so it never spans two windows or two work units. A marker follows the last window of every work unit, also when the work unit has no terms, and goes out alone with ``m_edge_count`` 0. A marker that finds the queues full is held in the scan, which then frees the slot and starts the next work unit's column pass. The held marker goes into the queues before any item of the next work unit. The edge info comes from a 4-entry queue that advances with the marker.
 
@@ -255,6 +255,6 @@ Not done
 * The column pass of the next work unit does not overlap the windows of the current one. It reads the rowidx and coef RAMs, which the runs read in nearly every cycle, so an overlap needs another read port on both RAMs, a second column state RAM and a second set of head registers. On the dense case the column passes take 2,063 of 9,925 cycles.
 * A run whose last group fills all four lanes cannot see its end, so it costs one more cycle, which carries only the first term of the next column.
 * A hub piece of a sampled layer (possible only when ``WU_CAP`` is below ``samples + 1``) is sorted within the piece alone, so terms are not in row order across pieces. ``bw_cmd`` raises the cap of a sampled layer to ``samples + 1``.
-* The choice of the four lanes goes from the rowidx RAM output through four comparisons and the self-edge placement to the next read address in one cycle. A synthesis of ``bw_edge`` alone at 425 MHz, which is not a make target, failed on the rank write address of ``bw_edge_sort``, which is now pipelined, and on paths from ``ctx_kill`` and ``cfg_win_base`` timed with the input delays of the top level. The lane choice did not fail there. ``make synth`` has not been run on these changes.
+* The choice of the four lanes goes from the rowidx RAM output through four comparisons and the self-edge placement to the next read address in one cycle. A synthesis of ``bw_edge`` alone at 425 MHz, which is not a make target, failed on the rank write address of ``bw_edge_sort``, which is now pipelined, and on paths from ``ctx_kill`` and ``cfg_win_base`` timed with the input delays of the top level. The lane choice did not fail there. The row grouping of ``bw_edge_dedup`` and the row transfers of ``bw_edge_out`` were synthesized alone in the same way, and their worst paths between registers have +8 ps (two compare-exchange layers of the group sort) and +345 ps. ``make synth`` has not been run on these changes.
 * The fetch of a slot starts only when the previous slot has issued all its reads, and at most 128 beats are outstanding, which covers about 0.75 beats per cycle at a 170-cycle round trip. The response queues are 128 beats deep to match.
 * The slot RAMs have depths that are not powers of two. Synthesis lint warns that a read could pass their end, which the addressing never does.
