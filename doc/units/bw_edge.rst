@@ -197,19 +197,19 @@ On dense work units the column passes and the runs are the bound. On sparse work
    * - Case (test)
      - Result
    * - 2,048 vertices, 0 to 16 in-edges each, self loops, INT8 flen_in 128, ``H`` = 2,048, five work units (``test_window_rate``, ready sinks)
-     - 18,123 terms and 8,294 window rows in 8,891 cycles, 4.00 terms per cycle inside windows, 0.39 cycles per term from the first to the last marker, 2,063 cycles of column passes, 4.00 rows per row transfer
+     - 18,123 terms and 8,294 window rows in 8,892 cycles, 4.00 terms per cycle inside windows, 0.39 cycles per term from the first to the last marker, 2,063 cycles of column passes, 4.00 rows per row transfer
    * - the same with both output streams ready 80% of cycles
      - 9,270 cycles, 3.21 terms per cycle inside windows, 0.40 cycles per term between markers, 4.00 rows per row transfer
    * - 2,048 vertices, 0 to 8 in-edges each, flen_in 128 (``test_throughput``)
-     - 10,093 terms in 6,635 cycles, 0.66 cycles per term
+     - 10,093 terms in 6,636 cycles, 0.66 cycles per term
    * - the same at flen_in 500, ``H`` = 256
-     - 10,406 cycles, 1.03 cycles per term
+     - 10,407 cycles, 1.03 cycles per term
    * - 1,024 columns of degree 4 over 2^20 rows, BF16 flen_in 1,024, ``H`` = 128, 2,758 windows (``test_sparse_wide``)
-     - 15,242 cycles, 3.72 cycles per term
+     - 15,243 cycles, 3.72 cycles per term
    * - the same, from the first edge to the marker (``test_sparse_rate``)
-     - 1,804 cycles to the first edge, then 13,438 cycles against a limit of 1,126, a known failure
+     - 1,805 cycles to the first edge, then 13,438 cycles against a limit of 1,126, a known failure
 
-``test_window_rate`` fails above 0.5 cycles per term between the markers without backpressure. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 12, because each window costs four to five cycles and this case has 2,758 windows of one or two terms. Note that no design can meet this limit under the interface specification: a transfer on either stream never holds two windows, so 2,758 windows need at least 2,758 edge transfers and as many cycles.
+``test_window_rate`` fails above 0.5 cycles per term between the markers without backpressure, and when a window without backpressure takes more row transfers than ``ceil(rows / 4)``. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 12, because each window costs four to five cycles and this case has 2,758 windows of one or two terms. Note that no design can meet this limit under the interface specification: a transfer on either stream never holds two windows, so 2,758 windows need at least 2,758 edge transfers and as many cycles.
 
 Tests
 -----
