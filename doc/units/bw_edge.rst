@@ -205,7 +205,7 @@ On dense work units the column passes and the runs are the bound. On sparse work
    * - the same at flen_in 500, ``H`` = 256
      - 10,407 cycles, 1.03 cycles per term
    * - 1,024 columns of degree 4 over 2^20 rows, BF16 flen_in 1,024, ``H`` = 128, 2,758 windows (``test_sparse_wide``)
-     - 15,243 cycles, 3.72 cycles per term
+     - 15,243 cycles, 3.72 cycles per term, of which the scan spends 1,027 in the column pass, 6,595 in opening and closing windows and 6,852 in runs
    * - the same, from the first edge to the marker (``test_sparse_rate``)
      - 1,805 cycles to the first edge, then 13,438 cycles against a limit of 1,126, a known failure
 

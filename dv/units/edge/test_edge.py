@@ -714,10 +714,14 @@ async def test_sparse_wide(dut):
     graph.nv = nv
     units = [dict(first_v=0, num_v=1024, first_e=0, num_e=4096, hub=0, hub_first=0, hub_last=0)]
     start = bench.cycle
+    states = {}
+    counter = cocotb.start_soon(count_scan_states(dut, states))
     expected = await run_layer(bench, graph, 4, AGG_SUM_COEF, 0, 1024, 4096, units, bf16=1)
+    counter.cancel()
     cycles = bench.cycle - start
     windows = sum(len(rows) for _, _, rows in expected)
-    cocotb.log.info(f"4096 terms in {windows} windows took {cycles} cycles, {cycles / 4096:.2f} cycles per term")
+    cocotb.log.info(f"4096 terms in {windows} windows took {cycles} cycles, {cycles / 4096:.2f} cycles per term;"
+                    f" scan cycles by state: {states}")
     check_units(bench, expected)
     checker_clean(dut)
 
