@@ -59,7 +59,7 @@ The first attempt of ``make synth`` on the build with the RAMs on macros gave th
      - -238
      - 793
      - ``u_scan.u_heads.head_reg`` to ``u_scan.u_heads.group_min_reg``: the minimum over all heads is one comparator tree.
-     - Changed: the minimum is taken in three registered steps (groups of 4 heads, groups of 32, all 1,024), and a window opens from the registered result. The second and third steps now select their minimum from all pairwise comparisons of their 8 and 32 inputs, one comparator deep. In a synthesis of bw_edge_heads alone with the unit constraints of the layout flow, which is not a make target, the worst path between registers went from -139.5 ps (second step) to +248.2 ps (third step), and the unit grew from 223,376 to 258,107 cells. Paths through the unit's ports still miss there (worst -294.5 ps, from ``active_reg`` to the output ``next_col``), with the layout flow's port budget of 40% of the period at each end. Inside bw_edge ``next_col`` feeds the column state read address, and that path has not been timed. The full-size figure is not re-measured yet.
+     - Changed: the minimum is taken in three registered steps (groups of 4 heads, groups of 32, all 1,024), and a window opens from the registered result. The full-size figure is not re-measured yet. A synthesis of bw_edge_heads alone with the unit constraints of the layout flow, which is not a make target, still misses the clock on the second step (-139.5 ps between registers), so this row stays open. A version that took the second and third steps from all pairwise comparisons of their inputs met the clock there (+248.2 ps), but in a synthesis of bw_edge alone it moved the worst path to the rowidx RAM through the lane choice into the release queue and head registers (-475.1 ps, against better than -162 ps without it), so it was not kept.
    * - bw_edge
      - -209 to -251
      - 2,061

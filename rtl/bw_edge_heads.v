@@ -45,56 +45,11 @@ module bw_edge_heads (
   reg [24:0] group_min_reg [0:31];
   reg [24:0] min_reg;
 
-  // Smallest of eight or 32 values from all their pairwise comparisons at once, so the depth is one
-  // comparator and a one-hot select. Equal winners carry equal values, so their OR is the minimum.
-  function [24:0] min_of_eight;
-    input [8*25-1:0] values;
-    reg   [7:0]      winner;
-    integer a;
-    integer b;
-    begin
-      for (a = 0; a < 8; a = a + 1) begin
-        winner[a] = 1'b1;
-        for (b = 0; b < 8; b = b + 1) begin
-          if ((a != b) && (values[b * 25 +: 25] < values[a * 25 +: 25])) begin
-            winner[a] = 1'b0;
-          end
-        end
-      end
-      min_of_eight = 25'd0;
-      for (a = 0; a < 8; a = a + 1) begin
-        min_of_eight = min_of_eight | ({25{winner[a]}} & values[a * 25 +: 25]);
-      end
-    end
-  endfunction
-
-  function [24:0] min_of_32;
-    input [32*25-1:0] values;
-    reg   [31:0]      winner;
-    integer a;
-    integer b;
-    begin
-      for (a = 0; a < 32; a = a + 1) begin
-        winner[a] = 1'b1;
-        for (b = 0; b < 32; b = b + 1) begin
-          if ((a != b) && (values[b * 25 +: 25] < values[a * 25 +: 25])) begin
-            winner[a] = 1'b0;
-          end
-        end
-      end
-      min_of_32 = 25'd0;
-      for (a = 0; a < 32; a = a + 1) begin
-        min_of_32 = min_of_32 | ({25{winner[a]}} & values[a * 25 +: 25]);
-      end
-    end
-  endfunction
-
-  reg [24:0]    part_min   [0:255];
-  reg [24:0]    part_tree  [1:7];
-  reg [24:0]    group_min  [0:31];
-  reg [8*25-1:0] group_values;
-  reg [32*25-1:0] all_values;
-  reg [24:0]    final_min;
+  reg [24:0] part_min   [0:255];
+  reg [24:0] part_tree  [1:7];
+  reg [24:0] group_min  [0:31];
+  reg [24:0] group_tree [1:15];
+  reg [24:0] final_tree [1:63];
   always @* begin
     for (i = 0; i < 256; i = i + 1) begin
       for (k = 0; k < 4; k = k + 1) begin
@@ -108,15 +63,20 @@ module bw_edge_heads (
 
     for (i = 0; i < 32; i = i + 1) begin
       for (k = 0; k < 8; k = k + 1) begin
-        group_values[k * 25 +: 25] = part_min_reg[i * 8 + k];
+        group_tree[8 + k] = part_min_reg[i * 8 + k];
       end
-      group_min[i] = min_of_eight(group_values);
+      for (k = 7; k >= 1; k = k - 1) begin
+        group_tree[k] = (group_tree[2 * k + 1] < group_tree[2 * k]) ? group_tree[2 * k + 1] : group_tree[2 * k];
+      end
+      group_min[i] = group_tree[1];
     end
 
     for (k = 0; k < 32; k = k + 1) begin
-      all_values[k * 25 +: 25] = group_min_reg[k];
+      final_tree[32 + k] = group_min_reg[k];
     end
-    final_min = min_of_32(all_values);
+    for (k = 31; k >= 1; k = k - 1) begin
+      final_tree[k] = (final_tree[2 * k + 1] < final_tree[2 * k]) ? final_tree[2 * k + 1] : final_tree[2 * k];
+    end
   end
 
   assign min_value = min_reg;
@@ -164,7 +124,7 @@ module bw_edge_heads (
     for (i = 0; i < 32; i = i + 1) begin
       group_min_reg[i] <= group_min[i];
     end
-    min_reg <= final_min;
+    min_reg <= final_tree[1];
     if (mask) begin
       for (i = 0; i < 1024; i = i + 1) begin
         active_reg[i] <= below[i];
