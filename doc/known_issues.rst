@@ -141,7 +141,7 @@ The second attempt (``make synth`` on the merged design with split mode) gives t
    * - bw_edge
      - -815.2
      - 40,530
-     - ``u_scan.u_sort.index_reg`` to the write address of the macros of ``u_sorted_ram``. The rank write address reaches every tiled macro unregistered. Changed: the rank is taken in three registered steps (the slot, eight group counts, and the write address and data), so the RAM is written from flops. In a synthesis of bw_edge_sort alone with the unit constraints of the layout flow, the path measured -303 ps before, and after the change the worst path between registers has +183 ps (group counts) and the RAM pins +1,023 ps. The full-size figure is not re-measured yet.
+     - ``u_scan.u_sort.index_reg`` to the write address of the macros of ``u_sorted_ram``. The rank write address reaches every tiled macro unregistered. Changed: the rank is taken in three registered steps (the slot, eight group counts, and the write address and data), so the RAM is written from flops. In a synthesis of bw_edge_sort alone with the unit constraints of the layout flow, the path measured -303 ps before, and after the change the worst path between registers has +183 ps (group counts) and the RAM pins +1,023 ps. In a synthesis of bw_edge alone in the same way, the worst path into the sorted RAM went from -324.4 ps (the rank write address) to -32.9 ps (its read address, from the lane choice). The full-size figure is not re-measured yet.
    * - bw_comb
      - -537.6
      - 27,431

@@ -146,18 +146,46 @@ module bw_edge_dedup (
     end
   end
 
-  // Sort the group in three compare-exchange layers, registered after the second
+  // Sort the group in three compare-exchange layers, each followed by a register
   reg [24:0] key_a [0:LANES-1];
-  reg [24:0] key_b [0:LANES-1];
   always @* begin
     key_a[0] = (group_key_reg[0] < group_key_reg[1]) ? group_key_reg[0] : group_key_reg[1];
     key_a[1] = (group_key_reg[0] < group_key_reg[1]) ? group_key_reg[1] : group_key_reg[0];
     key_a[2] = (group_key_reg[2] < group_key_reg[3]) ? group_key_reg[2] : group_key_reg[3];
     key_a[3] = (group_key_reg[2] < group_key_reg[3]) ? group_key_reg[3] : group_key_reg[2];
-    key_b[0] = (key_a[0] < key_a[2]) ? key_a[0] : key_a[2];
-    key_b[2] = (key_a[0] < key_a[2]) ? key_a[2] : key_a[0];
-    key_b[1] = (key_a[1] < key_a[3]) ? key_a[1] : key_a[3];
-    key_b[3] = (key_a[1] < key_a[3]) ? key_a[3] : key_a[1];
+  end
+
+  reg                 pair_valid_reg;
+  reg                 pair_marker_reg;
+  reg                 pair_last_reg;
+  reg [2:0]           pair_count_reg;
+  reg [24:0]          pair_key_reg [0:LANES-1];
+  reg [`BW_CTX_W-1:0] pair_ctx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pair_valid_reg <= 1'b0;
+    end else begin
+      pair_valid_reg <= group_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    pair_marker_reg <= group_marker_reg;
+    pair_last_reg   <= group_last_reg;
+    pair_count_reg  <= group_count_reg;
+    pair_ctx_reg    <= group_ctx_reg;
+    for (j = 0; j < LANES; j = j + 1) begin
+      pair_key_reg[j] <= key_a[j];
+    end
+  end
+
+  reg [24:0] key_b [0:LANES-1];
+  always @* begin
+    key_b[0] = (pair_key_reg[0] < pair_key_reg[2]) ? pair_key_reg[0] : pair_key_reg[2];
+    key_b[2] = (pair_key_reg[0] < pair_key_reg[2]) ? pair_key_reg[2] : pair_key_reg[0];
+    key_b[1] = (pair_key_reg[1] < pair_key_reg[3]) ? pair_key_reg[1] : pair_key_reg[3];
+    key_b[3] = (pair_key_reg[1] < pair_key_reg[3]) ? pair_key_reg[3] : pair_key_reg[1];
   end
 
   reg                 sort_valid_reg;
@@ -171,15 +199,15 @@ module bw_edge_dedup (
     if (!rst_n) begin
       sort_valid_reg <= 1'b0;
     end else begin
-      sort_valid_reg <= group_valid_reg;
+      sort_valid_reg <= pair_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    sort_marker_reg <= group_marker_reg;
-    sort_last_reg   <= group_last_reg;
-    sort_count_reg  <= group_count_reg;
-    sort_ctx_reg    <= group_ctx_reg;
+    sort_marker_reg <= pair_marker_reg;
+    sort_last_reg   <= pair_last_reg;
+    sort_count_reg  <= pair_count_reg;
+    sort_ctx_reg    <= pair_ctx_reg;
     for (j = 0; j < LANES; j = j + 1) begin
       sort_key_reg[j] <= key_b[j];
     end
@@ -209,6 +237,9 @@ module bw_edge_dedup (
     end
     if (group_valid_reg) begin
       busy[group_ctx_reg] = 1'b1;
+    end
+    if (pair_valid_reg) begin
+      busy[pair_ctx_reg] = 1'b1;
     end
     if (sort_valid_reg) begin
       busy[sort_ctx_reg] = 1'b1;

@@ -281,11 +281,11 @@ module bw_edge_out (
 
   wire [$clog2(ROW_DEPTH+1)-1:0] row_lane_level [0:LANES-1];
 
-  // Keep room for seven groups of rows, because the deduplication stage writes up to five cycles after the scan checks
+  // Keep room for eight groups of rows, because the deduplication stage writes up to six cycles after the scan checks
   reg [LANES-1:0] row_lane_room;
   always @* begin
     for (i = 0; i < LANES; i = i + 1) begin
-      row_lane_room[i] = (row_lane_level[i] <= ROW_DEPTH - 7);
+      row_lane_room[i] = (row_lane_level[i] <= ROW_DEPTH - 8);
     end
   end
 

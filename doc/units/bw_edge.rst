@@ -101,7 +101,7 @@ Each window then runs these steps:
 2. The window covers ``start`` to ``start + H - 1``. Every column whose effective head lies in the window is marked in a 1,024-bit mask. Pulling the end back to the last row with an edge (shrinking) does not change which terms fall inside, so the unit does not compute it.
 3. The marked columns are taken in ascending order through a two-level priority encoder. While a column's run streams, the state of the next marked column is read. The state holds the row and coefficient of the column's next edge.
 4. A run takes up to four terms per cycle. The rowidx and coef RAMs return the beat that holds the cursor and the beat after it, so the next four edges of the column are always at hand. A lane is taken while its edge lies in the column's range and the window, its row is below ``nv`` and not below the row of the lane before it. The self edge goes in front of the first real edge whose row is at or above its own vertex, and the real edges behind it move up one lane. A lane whose row fails a check stops the group, and the next cycle reports the fault on that edge as lane 0, so every edge ahead of the bad one is sent and none behind it. When the edge after the group lies past the window or the column has no edge left, and the self edge is not still due in the window, the run closes in the same cycle: the last lane gets ``run_last``, the column state and head are written back, and the next marked column starts in the next cycle with reads at its own cursor. If that group is the whole window, the window closes in the same cycle too and the next one opens. Otherwise the run closes in the next cycle, which also sends the first term of the next column from its state.
-5. The rows of the lanes taken in a cycle are registered and deduplicated in the next cycle by ``bw_edge_dedup``. A row is new when its bit in an ``H``-bit bitmap of the window is clear and it differs from the row of the lane before it. Rows of one column are sorted, so a row repeated within the lanes of one cycle always sits in neighbouring lanes. New rows collect in a buffer of up to four, and whenever more than four are at hand the first four form a group. At least one row stays in the buffer until the window closes, and the close sends the rest as the window's last group, in two groups when more than four are left, so the last row of every window can carry the flag. A group is sorted in three compare-exchange layers, registered after the second, and written to the row queues as consecutive items, the first of which is marked as the start of a group. Every row transfer but the last of a window carries four ascending rows. The bitmap is cleared when the window closes. The queues are written up to five cycles after the scan checks them, so the scan takes a group only while every row lane has room for seven more rows, and it holds its next group or close in the cycle in which the stage still owes the last group of a window.
+5. The rows of the lanes taken in a cycle are registered and deduplicated in the next cycle by ``bw_edge_dedup``. A row is new when its bit in an ``H``-bit bitmap of the window is clear and it differs from the row of the lane before it. Rows of one column are sorted, so a row repeated within the lanes of one cycle always sits in neighbouring lanes. New rows collect in a buffer of up to four, and whenever more than four are at hand the first four form a group. At least one row stays in the buffer until the window closes, and the close sends the rest as the window's last group, in two groups when more than four are left, so the last row of every window can carry the flag. A group is sorted in three compare-exchange layers, each followed by a register, and written to the row queues as consecutive items, the first of which is marked as the start of a group. Every row transfer but the last of a window carries four ascending rows. The bitmap is cleared when the window closes. The queues are written up to six cycles after the scan checks them, so the scan takes a group only while every row lane has room for eight more rows, and it holds its next group or close in the cycle in which the stage still owes the last group of a window.
 6. At the end of the window the row transfer that holds the last row carries ``m_row_win_last``, and the last edge carries ``m_edge_win_last``.
 
 Columns with no term in the window are not visited, so the cost of a window follows its terms and not the width of the work unit.
@@ -255,7 +255,7 @@ Not done
 * The column pass of the next work unit does not overlap the windows of the current one. It reads the rowidx and coef RAMs, which the runs read in nearly every cycle, so an overlap needs another read port on both RAMs, a second column state RAM and a second set of head registers. On the dense case the column passes take 2,063 of 8,892 cycles.
 * A run whose last group fills all four lanes cannot see its end, so it costs one more cycle, which carries only the first term of the next column.
 * A hub piece of a sampled layer (possible only when ``WU_CAP`` is below ``samples + 1``) is sorted within the piece alone, so terms are not in row order across pieces. ``bw_cmd`` raises the cap of a sampled layer to ``samples + 1``.
-* The choice of the four lanes goes from the rowidx RAM output through four comparisons and the self-edge placement to the next read address in one cycle. A synthesis of ``bw_edge`` alone at 425 MHz, which is not a make target, failed on the rank write address of ``bw_edge_sort``, which is now pipelined, and on paths from ``ctx_kill`` and ``cfg_win_base`` timed with the input delays of the top level. The lane choice did not fail there. The row grouping of ``bw_edge_dedup`` and the row transfers of ``bw_edge_out`` were synthesized alone in the same way, and their worst paths between registers have +8 ps (two compare-exchange layers of the group sort) and +345 ps. ``make synth`` has not been run on these changes.
+* The choice of the four lanes goes from the rowidx RAM output through four comparisons and the self-edge placement to the next read address in one cycle. A synthesis of ``bw_edge`` alone at 425 MHz, which is not a make target, failed on the rank write address of ``bw_edge_sort``, which is now pipelined, and on paths from ``ctx_kill`` and ``cfg_win_base`` timed with the input delays of the top level. The lane choice did not fail there. The row grouping of ``bw_edge_dedup`` and the row transfers of ``bw_edge_out`` were synthesized alone in the same way, and their worst paths between registers have +22.6 ps (the bitmap lookup and the packing of new rows into a group) and +345 ps. A synthesis of the whole ``bw_edge`` alone in the same way gives a worst slack of -412.5 ps (the lane choice from the rowidx RAM to the window end), against -410.1 ps before the row grouping and the pipelined rank (the second step of the smallest head), and the synthesis tool's estimate of the miss after layout went from 436 to 273 ps. ``make synth`` has not been run on these changes.
 * The next marked column goes from ``active_reg`` of ``bw_edge_heads`` through the two-level priority encoder to the read address of the column state RAM in one cycle. A synthesis of ``bw_edge_heads`` alone misses by 297.5 ps on that path with the layout flow's port budget at its output, and the path inside ``bw_edge`` has not been timed.
 * The fetch of a slot starts only when the previous slot has issued all its reads, and at most 128 beats are outstanding, which covers about 0.75 beats per cycle at a 170-cycle round trip. The response queues are 128 beats deep to match.
 * The slot RAMs have depths that are not powers of two. Synthesis lint warns that a read could pass their end, which the addressing never does.
