@@ -197,7 +197,7 @@ Features not built
    * - Sort by source row in bw_edge
      - Not built, so a sparse work unit costs four to five cycles per window (see ``unit_edge.test_sparse_rate``).
    * - Overlap of a work unit's column pass with the previous work unit in bw_edge
-     - Not built. On the dense case of ``unit_edge.test_window_rate`` the column passes take 2,063 of 8,892 cycles.
+     - Not built. On the dense case of ``unit_edge.test_window_rate`` the column passes take 2,063 of 8,893 cycles.
    * - More than one distinct row per cycle on the row streams of bw_edge and bw_gather
      - Not built (first limit of the utilization target above).
    * - Gather beats of several destinations, or of edges from two transfers

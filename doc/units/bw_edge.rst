@@ -197,17 +197,17 @@ On dense work units the column passes and the runs are the bound. On sparse work
    * - Case (test)
      - Result
    * - 2,048 vertices, 0 to 16 in-edges each, self loops, INT8 flen_in 128, ``H`` = 2,048, five work units (``test_window_rate``, ready sinks)
-     - 18,123 terms and 8,294 window rows in 8,892 cycles, 4.00 terms per cycle inside windows, 0.39 cycles per term from the first to the last marker, 2,063 cycles of column passes, 4.00 rows per row transfer
+     - 18,123 terms and 8,294 window rows in 8,893 cycles, 4.00 terms per cycle inside windows, 0.39 cycles per term from the first to the last marker, 2,063 cycles of column passes, 4.00 rows per row transfer
    * - the same with both output streams ready 80% of cycles
      - 9,270 cycles, 3.21 terms per cycle inside windows, 0.40 cycles per term between markers, 4.00 rows per row transfer
    * - 2,048 vertices, 0 to 8 in-edges each, flen_in 128 (``test_throughput``)
-     - 10,093 terms in 6,636 cycles, 0.66 cycles per term
+     - 10,093 terms in 6,637 cycles, 0.66 cycles per term
    * - the same at flen_in 500, ``H`` = 256
-     - 10,407 cycles, 1.03 cycles per term
+     - 10,408 cycles, 1.03 cycles per term
    * - 1,024 columns of degree 4 over 2^20 rows, BF16 flen_in 1,024, ``H`` = 128, 2,758 windows (``test_sparse_wide``)
-     - 15,243 cycles, 3.72 cycles per term, of which the scan spends 1,027 in the column pass, 6,595 in opening and closing windows and 6,852 in runs
+     - 15,244 cycles, 3.72 cycles per term, of which the scan spends 1,027 in the column pass, 6,595 in opening and closing windows and 6,852 in runs
    * - the same, from the first edge to the marker (``test_sparse_rate``)
-     - 1,805 cycles to the first edge, then 13,438 cycles against a limit of 1,126, a known failure
+     - 1,806 cycles to the first edge, then 13,438 cycles against a limit of 1,126, a known failure
 
 ``test_window_rate`` fails above 0.5 cycles per term between the markers without backpressure, and when a window without backpressure takes more row transfers than ``ceil(rows / 4)``. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 12, because each window costs four to five cycles and this case has 2,758 windows of one or two terms. Note that no design can meet this limit under the interface specification: a transfer on either stream never holds two windows, so 2,758 windows need at least 2,758 edge transfers and as many cycles.
 
@@ -252,7 +252,7 @@ Not done
 --------
 
 * The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at four to five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would bring the cost down to about one cycle per window. It is not built. The limit of 1,126 cycles cannot be met even then, because the work unit has 2,758 windows and a transfer on either stream never holds two windows.
-* The column pass of the next work unit does not overlap the windows of the current one. It reads the rowidx and coef RAMs, which the runs read in nearly every cycle, so an overlap needs another read port on both RAMs, a second column state RAM and a second set of head registers. On the dense case the column passes take 2,063 of 8,892 cycles.
+* The column pass of the next work unit does not overlap the windows of the current one. It reads the rowidx and coef RAMs, which the runs read in nearly every cycle, so an overlap needs another read port on both RAMs, a second column state RAM and a second set of head registers. On the dense case the column passes take 2,063 of 8,893 cycles.
 * A run whose last group fills all four lanes cannot see its end, so it costs one more cycle, which carries only the first term of the next column.
 * A hub piece of a sampled layer (possible only when ``WU_CAP`` is below ``samples + 1``) is sorted within the piece alone, so terms are not in row order across pieces. ``bw_cmd`` raises the cap of a sampled layer to ``samples + 1``.
 * The choice of the four lanes goes from the rowidx RAM output through four comparisons and the self-edge placement to the next read address in one cycle. A synthesis of ``bw_edge`` alone at 425 MHz, which is not a make target, failed on the rank write address of ``bw_edge_sort``, which is now pipelined, and on paths from ``ctx_kill`` and ``cfg_win_base`` timed with the input delays of the top level. The lane choice did not fail there. The row grouping of ``bw_edge_dedup`` and the row transfers of ``bw_edge_out`` were synthesized alone in the same way, and their worst paths between registers have +22.6 ps (the bitmap lookup and the packing of new rows into a group) and +345 ps. A synthesis of the whole ``bw_edge`` alone in the same way gives a worst slack of -412.5 ps (the lane choice from the rowidx RAM to the window end), against -410.1 ps before the row grouping and the pipelined rank (the second step of the smallest head), and the synthesis tool's estimate of the miss after layout went from 436 to 273 ps. ``make synth`` has not been run on these changes.
