@@ -96,3 +96,11 @@ $(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_JOBS := 4))
 $(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0))
 
 VERILATOR_BENCHES += top_random
+
+# Aggregation path: short runs, sparse work units, a write-throttled interval and mode changes
+BENCHES += top_aggpath
+top_aggpath_TOP     := bw_gnn
+top_aggpath_MODULE  := test_aggpath
+top_aggpath_DIR     := dv/top
+top_aggpath_FILES   := $(TOP_FILES)
+top_aggpath_TIMEOUT := 1200
