@@ -14,10 +14,6 @@ Failing tests and missed targets
      - Reason
    * - Read-port utilization, ``top_targets.test_port_utilization``
      - The target is 85% of aggregation cycles and the best figure is 35.9% (``make test``), after a second attempt that widened the edge stream to four edges per transfer, folded up to four INT8 terms per element in bw_agg and banked the input buffer 16 ways. The first build measured 21.0%. The remaining limits are the row streams of bw_edge and bw_gather, which take one distinct row per cycle while the target graph needs about 2.2 terms per row at 3.3 terms per cycle, the gather beats, which take rows of one transfer up to the first bank conflict (2.05 terms per cycle on resident rows in ``unit_gather.test_read_rate``), and the 256 outstanding feature beats of bw_gather, which carry about 1.46 beats per cycle over a 175-cycle round trip. The same measure reads 20.0% at flen_in 16 (``top_targets.test_port_utilization_flen_16``). At flen_in 500 it reads 61.2% (``make bench-top_long``, test ``test_port_utilization_flen_500``).
-   * - ``top_split.test_split_reset``
-     - The check that both contexts were in combination before the reset counts only intervals whose first beat came strictly before the reset cycle, while the stimulus resets in the cycle of the short context's first beat, so it cannot pass. In ``make bench-top_split`` the long context had 353 beats over cycles 53,947 to 55,486 and the short one its first beat in cycle 55,486, and every other check passed.
-   * - ``top_split.test_split_random_mix``
-     - No interval of its random layers was combined beside another context's interval (5 alone, 0 switches between joined and split, at least 2 required). The outputs, completion records and the abort passed. Why these staggered layers never meet in combination has not been found.
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. Each aggressor alone now leaves the victim within the limit (``top_isolation``), so the cause lies in the two together. It was not traced. By reasoning, the write-throttled aggressor can hold both aggregation-buffer halves (design review, case S2) while the wide one holds the array.
    * - ``unit_edge.test_sparse_rate``

@@ -67,7 +67,7 @@ top_split_MODULE     := test_split
 top_split_DIR        := dv/top
 top_split_FILES      := $(TOP_FILES)
 top_split_TIMEOUT    := 1500
-top_split_KNOWN_FAIL := test_split_reset test_split_random_mix test_victim_two_aggressors
+top_split_KNOWN_FAIL := test_victim_two_aggressors
 
 # Class order after port stalls, port and bank masks, token buckets, wide outputs
 BENCHES += top_ports

@@ -119,6 +119,17 @@ async def _wait_beats(env, tiles, counts, cycles=30_000):
     raise AssertionError(f"watchdog: no tile beat counts of {counts} after {cycles} cycles")
 
 
+async def _wait_shared(env, tiles, short, long, beats, cycles=30_000):
+    """Wait until intervals of the two contexts have been combined at once, or long has beats."""
+    deadline = env.cycle + cycles
+    while env.cycle < deadline:
+        if _shared_before(tiles, short, long, env.cycle) or _beats(tiles, long) >= beats:
+            return
+        await ClockCycles(env.dut.clk, 8)
+    raise AssertionError(f"watchdog: contexts {short.ctx} and {long.ctx} not in combination "
+                         f"together after {cycles} cycles")
+
+
 def _active(tiles, ctx, now):
     return any(span.ctx == ctx and span.last is not None and now - span.last <= RECENT
                for span in tiles.spans[-12:])
@@ -398,9 +409,10 @@ async def test_split_reset(dut):
     await env.post(second, [cut[second.ctx]])
     await _post_in_combination(env, tiles, second, first, [cut[first.ctx]])
 
-    # Reset the block and the memory at the first tile beat of the short layer, or halfway
-    # through the long interval
-    await _wait_beats(env, tiles, {first.ctx: 1, second.ctx: 80 * 8})
+    # Reset the block and the memory once the short layer's tile beats interleave with the
+    # long interval's, or halfway through the long interval. A single beat of the short layer
+    # does not yet overlap, because an overlap needs both intervals to span cycles.
+    await _wait_shared(env, tiles, first, second, 80 * 8)
     reset_at = env.cycle
     env.log.info("reset at cycle %d: context %d has %d tile beats, context %d has %d", reset_at,
                  second.ctx, _beats(tiles, second), first.ctx, _beats(tiles, first))
@@ -487,10 +499,10 @@ INT8_SHAPES = ((64, 32), (128, 64), (200, 64), (128, 256), (100, 128))
 BF16_SHAPES = ((64, 32), (128, 64), (100, 48))
 
 
-def _random_layer(env, context, rng, seed):
+def _random_layer(env, context, rng, seed, int8_only=False):
     nv = rng.randint(40, 120)
     loop = rng.randint(0, 1)
-    if rng.random() < 0.3:
+    if not int8_only and rng.random() < 0.3:
         flen_in, flen_out = rng.choice(BF16_SHAPES)
         agg = rng.choice((regs.AGG_SUM_COEF, regs.AGG_MEAN, regs.AGG_MAX))
         env.log.info("context %d: BF16 agg %d nv %d flen %d to %d self %d", context.ctx, agg, nv,
@@ -531,23 +543,35 @@ async def random_split_mix(dut, seed):
     live = contexts[:-1]
     env.log.info("%d contexts %s, context %d aborted", total, chosen, doomed.ctx)
 
-    # Stagger the live contexts' layers so intervals run alone and side by side
-    feeds = []
-    for index, context in enumerate(live):
-        count = 2
-        layers = [_random_layer(env, context, rng, seed + 31 * index + 7 * layer)
-                  for layer in range(count)]
-        delays = [0 if index == 0 else rng.randint(500, 4000)] + \
-                 [rng.randint(0, 5000) for _ in range(count - 1)]
-        await env.open(context)
-        feeds.append(cocotb.start_soon(_feed(env, context, layers, delays)))
+    # Give the first live context a layer to run alone, an INT8 layer to run beside the large
+    # one, and a last layer to run alone again; the others get two layers each
+    lead = live[0]
+    opening = _random_layer(env, lead, rng, seed + 1)
+    beside = _random_layer(env, lead, rng, seed + 2, int8_only=True)
+    closing = _random_layer(env, lead, rng, seed + 3)
+    plans = [[_random_layer(env, context, rng, seed + 31 * index + 7 * layer)
+              for layer in range(2)] for index, context in enumerate(live[1:], 1)]
     stale = gcn_int8(env, doomed, 160, 128, 512, seed + 500)
-    await env.open(doomed)
-    await ClockCycles(dut.clk, rng.randint(0, 2000))
-    await env.post(doomed, [stale])
+    for context in contexts:
+        await env.open(context)
 
-    # Abort the large layer once it is in combination
-    await _wait_in_combination(env, tiles, [doomed], 30_000)
+    # Run the opening layer alone
+    await env.post(lead, [opening])
+    await env.wait_done(lead, LAYER_CYCLES)
+
+    # Post the other layers once the large layer is in combination, the others staggered
+    await env.post(doomed, [stale])
+    assert await _wait_in_combination(env, tiles, [doomed], 30_000) is not None, \
+        f"watchdog: context {doomed.ctx} had no tile beat in 30,000 cycles"
+    await env.post(lead, [beside])
+    feeds = [cocotb.start_soon(_feed(env, context, layers,
+                                     [rng.randint(0, 3000) for _ in layers]))
+             for context, layers in zip(live[1:], plans)]
+
+    # Abort the large layer once the lead's INT8 layer has been combined beside it
+    deadline = env.cycle + 30_000
+    while env.cycle < deadline and not _shared(tiles, lead, doomed):
+        await ClockCycles(dut.clk, 8)
     kill = env.cycle
     await env.write_ok(regs.ctx_reg(doomed.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
     env.log.info("aborted context %d at cycle %d", doomed.ctx, kill)
@@ -559,14 +583,18 @@ async def random_split_mix(dut, seed):
     assert done == 0, "the aborted layer completed before the abort; make it larger"
     doomed.expect_kill(regs.FAULT_ABORT, (0, 1), [(stale.x_out, stale.nv * stale.flen_out)])
 
+    # Run the closing layer alone once every other layer is done
     for feed in feeds:
         await feed
     for context in live:
         await env.wait_done(context, 3 * LAYER_CYCLES)
+    await env.post(lead, [closing])
+    await env.wait_done(lead, LAYER_CYCLES)
     problems += await _check_all(env, writes, contexts, traced=live)
 
     # Check that intervals ran both alone and beside another context's, more than once
     switches, shared, alone = mode_switches(tiles)
+    env.log.info("tile spans: %s", tiles.summary())
     env.log.info("%d intervals beside another context's, %d alone, %d switches", shared, alone,
                  switches)
     if switches < 2:
