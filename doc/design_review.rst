@@ -212,7 +212,7 @@ Split mode of the array, the charge rule for retire corrections, full buckets on
      - A write-throttled context is checked for write debt only at dispatch, so it can open a second interval in the other half while the first still has thousands of rows to write. At 1 beat per 16 cycles an interval of 1,024 rows of 512 bytes holds the victim out of both halves for about 112,000 cycles, about 17 times the victim's solo time.
      - high
      - Not fixed. The dispatch rule does not count rows already queued for writing (listed in the known issues).
-     - Not yet. ``top_isolation.test_victim_write_throttled`` uses a layer whose rows fit the bucket and passes.
+     - ``top_aggpath.test_write_throttled_interval`` (two intervals of 1,024 output beats at 2 beats per 16 cycles, depth 64) fails with the victim at 3.5 times its solo time, a listed known failure. ``top_isolation.test_victim_write_throttled`` uses a layer whose rows fit the bucket and passes.
    * - S3
      - The held weight reads of a read-limited context fill the four entries of the weight lane on both ports, so the other side's weight loader gets one request in per read the held context issues (about 16,100 cycles for a 500 to 128 load that takes about 2,700 alone). Ring reads of held contexts block descriptor fetches the same way.
      - high
@@ -227,12 +227,12 @@ Split mode of the array, the charge rule for retire corrections, full buckets on
      - Each change between joined and split mode waits 128 cycles with no issue, while split gives no more MACs than joined. A context of one short interval per 1,000 cycles beside a 500 to 128 layer idles the array 256 cycles per episode (74% use, against 100% for joined time sharing).
      - medium
      - Not fixed (listed in the known issues).
-     - Not yet. ``comb_split`` measures the rate of each pair alone.
+     - ``top_aggpath.test_mode_change_cost`` reports 43.7 cycles per vertex for 500 to 128 beside seven short intervals of another context (31.25 at the specified rate), about 340 cycles per short interval. No limit is specified. ``comb_split`` measures the rate of each pair alone.
    * - S6
      - In split mode a matrix of two passes has one weight half, so it is reloaded for every group and the load does not overlap compute (INT8 300 to 600 takes about 14,000 cycles per group against 3,000 joined, and reads 96,000 beats instead of 3,000 for 1,024 vertices).
      - medium
      - Not fixed (listed in the known issues).
-     - Not yet. ``comb_split.test_split_streamed`` runs a matrix of three passes.
+     - ``top_aggpath.test_split_two_pass_matrix`` reports 211 cycles per vertex for 300 to 600 over 64 vertices, about half of its span beside another context (87.9 at the specified rate). No limit is specified. ``comb_split.test_split_streamed`` runs a matrix of three passes.
    * - S7
      - A context aborted after reading its burst and reopened with full buckets can read ``2 * depth`` beats in a span where the bound allows ``depth + rate * T / 16`` (128 against 116 at rate 4, depth 64).
      - low

@@ -16,6 +16,10 @@ Failing tests and missed targets
      - The target is 85% of aggregation cycles and the best figure is 35.9% (``make test``), after a second attempt that widened the edge stream to four edges per transfer, folded up to four INT8 terms per element in bw_agg and banked the input buffer 16 ways. The first build measured 21.0%. The remaining limits are the row streams of bw_edge and bw_gather, which take one distinct row per cycle while the target graph needs about 2.2 terms per row at 3.3 terms per cycle, the gather beats, which take rows of one transfer up to the first bank conflict (2.05 terms per cycle on resident rows in ``unit_gather.test_read_rate``), and the 256 outstanding feature beats of bw_gather, which carry about 1.46 beats per cycle over a 175-cycle round trip. The same measure reads 20.0% at flen_in 16 (``top_targets.test_port_utilization_flen_16``). At flen_in 500 it reads 61.2% (``make bench-top_long``, test ``test_port_utilization_flen_500``).
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. Each aggressor alone now leaves the victim within the limit (``top_isolation``), so the cause lies in the two together. It was not traced. By reasoning, the write-throttled aggressor can hold both aggregation-buffer halves (design review, case S2) while the wide one holds the array.
+   * - ``top_aggpath.test_sparse_hub_two_contexts``
+     - Two contexts run at once under ``QUANTUM`` 256 and ``WU_CAP`` 1,024, each with an INT8 layer of 8,192 vertices at flen 16 to 16 in which vertices 0 to 1,023 have four in-edges from rows spread over all 8,192, one hub has 2,500 in-edges and every other vertex has none (SUM_COEF with the hub at vertex 4,096, MAX with the hub at 5,096). Both layers should complete and match the model. The bound checker of bw_comb reports the tile beats of the SUM_COEF context's vertices 4,096 to 4,127, the hub's group of 32, as outside their interval, that context then issues a 16-beat write burst that crosses a 1 KB boundary and W beats whose ``wlast`` disagrees with ``awlen``, and it has not completed after 15,000 cycles. Two earlier runs at 12,288 vertices, with the hub at 6,144 and at 6,444, failed the same way from the hub's group on, so it does not depend on the hub starting an interval. The cause was not traced.
+   * - ``top_aggpath.test_write_throttled_interval``
+     - Design review case S2. A context of weight 2 is write-throttled to 2 beats per 16 cycles with depth 64 and runs 2,048 vertices of 16 to 64, so each of its two intervals holds 1,024 output beats. The victim (weight 4, 200 vertices of degree 8, 128 to 64) took 3,635 cycles alone and about 12,800 cycles, 3.5 times that, when posted 500 cycles after the throttled layer, against the limit of 2.2. The throttled context's two intervals were in combination over cycles 8,555 to 14,232 and 14,305 to 22,424, and the victim's tile beats started only at 15,616, after the first of them had left its half. Both outputs matched the model.
    * - ``unit_edge.test_sparse_rate``
      - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built. The sort alone would not meet the limit either. The work unit has 4,088 window rows, ``m_row_*`` carries one row per transfer and a window's edges wait for its last row, so the limit also needs close to four rows per transfer on the row stream to bw_gather.
    * - ``unit_cmd.test_read_reservation``
@@ -223,7 +227,7 @@ Weaknesses
 * The pipeline model of bw_rob in ``model/`` allocates a slot in the cycle a read is accepted. It does not have the input register or the ID picked a cycle ahead, and it was not run again after they were added.
 * In bw_post, a context in write debt whose output-buffer region is full holds its own tile stream, and the later intervals of its aggregation-buffer half, until its bucket refills. A group of more than 512 buffer beats waits for both regions to empty, and in split mode it can wait until the other context's interval ends.
 * bw_comb keeps an input stage and a tile output per side, so their lanes, dividers, activation banks and sum FIFOs are there twice. Their area has not been measured.
-* A change between joined and split mode waits for 128 cycles without an issue. The mode follows which side has a tile ready, so a side that often waits for its input slot or its stream can make the array change mode often.
+* A change between joined and split mode waits for 128 cycles without an issue. The mode follows which side has a tile ready, so a side that often waits for its input slot or its stream can make the array change mode often. ``top_aggpath.test_mode_change_cost`` measured 43.7 cycles per vertex for INT8 500 to 128 beside seven short intervals of another context, one per 800 cycles, against 31.25 at the specification's rate, about 340 cycles per short interval (design review, case S5). The interface specification gives no limit, so the figure is only reported.
 * The array mode of bw_comb is decided in the cycle of a tile's first issue: the grant depends on both sides' states, the room of both tile outputs and the order of their intervals, and it enables the activation and weight reads in the same cycle. This path has not been synthesized, and it may need the grant registered one cycle ahead (found by reasoning).
 * A tile starts only with room for 32 rows in its side's tile output. Back-to-back INT8 tiles of ``flen_in`` from 66 to about 100 therefore wait for the previous tile's rows to leave, which costs rate that no test measures.
 * bw_agg runs sparse work units near one term per cycle (0.97 in ``agg.test_gcn_rate``), because every run of about one term reads its partial row and writes it back, and bw_pipe takes one partial read and one row write per cycle.
@@ -252,11 +256,15 @@ Weaknesses
 * Writes of a write-limited context are never held, and the specification gives no bound on write beats in a span of ``T`` cycles. ``top_ports.test_write_bucket`` checks a bound derived from the dispatch rule (depth plus rate times ``T`` / 16 plus the rows of the in-flight limit, of both aggregation-buffer halves and of one output-buffer region), which an unthrottled context would exceed only over long spans.
 * The specification says that a new ``PORT_MASK`` applies from the next cycle, but not whether a request accepted before the write and issued after it takes the old or the new port. ``top_ports.test_port_and_bank_remap`` accepts either for two cycles after the write's response and the new one after that.
 * A synthesis of bw_edge alone at 425 MHz with the port delays of the top level, which is not a make target, still fails on the rank write address of the sampled sort (``u_scan.u_sort.index_reg`` to the sorted RAM) and on paths from ``ctx_kill`` and ``cfg_win_base``. Those two ports carry the top level's input delay there, while in the block they come straight from registers of bw_host, so only the full-size run can tell whether these paths fail.
-* A write-throttled context is checked for write debt only at dispatch, so it can open an interval in the other aggregation-buffer half while its previous interval still has thousands of rows to write, and hold both halves (about 112,000 cycles for 1,024 rows of 512 bytes at 1 beat per 16 cycles, by reasoning). No test runs an interval larger than the bucket (design review, case S2).
+* A write-throttled context is checked for write debt only at dispatch, so it can open an interval in the other aggregation-buffer half while its previous interval still has thousands of rows to write, and hold both halves (about 112,000 cycles for 1,024 rows of 512 bytes at 1 beat per 16 cycles, by reasoning). ``top_aggpath.test_write_throttled_interval`` runs a smaller case and fails (design review, case S2).
 * The held weight and ring reads of a read-limited context fill the entries of their lane in bw_marb on both ports, so the weight loader of the other side of bw_comb, and the descriptor fetches of other contexts, get one request in per read that the held context issues (design review, case S3). No test covers it.
-* In split mode a side has one weight half, so a matrix of two passes is reloaded for every group of 32 vertices and the load does not overlap compute (design review, case S6). No test measures it.
+* In split mode a side has one weight half, so a matrix of two passes is reloaded for every group of 32 vertices and the load does not overlap compute (design review, case S6). ``top_aggpath.test_split_two_pass_matrix`` measured 211 cycles per vertex for INT8 300 to 600 over 64 vertices, about half of them beside another context, against 87.9 at the specification's 2,048 MACs per cycle. The interface specification gives no limit for a split side, so the figure is only reported.
 * The scheduler loads with the charge of the head seen in the previous cycle, and no directed test checks a load in the first cycle of a new head (design review, case S9).
 * bw_comb holds 714,148 flip-flops after this round (``make synth``), and only about 164,000 of them are accounted for on its unit page. The rest has not been broken down, so the flip-flop budget of bw_comb is open.
+* The tests of ``top_aggpath`` aim at transfers that carry terms of several destinations, at four rows per transfer between bw_edge and bw_gather and at the sort by source row, but those are internal and the tests check only the outputs, the port rules and the write trace. Whether a run actually reached those cases was not observed.
+* ``top_aggpath.test_short_runs_windows`` sizes its layers from the window height of the bw_edge and bw_gather pages (2,048 rows at flen_in 16, 1,024 at flen_in 100), because the interface specification does not define windows. The short-run sweeps of ``top_aggpath`` use 192 INT8 and 64 BF16 vertices per layer, fewer rows than one window, so there the sources spread over one window only.
+* ``top_aggpath.test_sparse_hub_two_contexts`` uses 8,192 vertices. The context's 64 MB region would hold about 1.8 million vertices at flen 16 (about 36 bytes per vertex over the four windows), but every vertex costs half a cycle of combination at flen 16, so the size is set by simulation time.
+* ``make bench-top_aggpath`` is meant to stay under 12 minutes, but on the shared machine its tests took from about 100 s to about 400 s each.
 
 Layout
 ------

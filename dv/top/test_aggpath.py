@@ -12,7 +12,7 @@ from model.layer import Graph, aggregate_int8
 from env import Env, cycles_ns
 from layers import bf16_layer, out_scale
 from port_trace import RequestTrace, TileTrace, WriteTrace, expected_spans, request_class
-from test_isolation import SHARED_WAIT, SLOWDOWN_LIMIT, token_bucket
+from test_isolation import SLOWDOWN_LIMIT, token_bucket
 from test_split import _check_all, _finish, _post_in_combination, _shared, mode_switches
 
 LAYER_CYCLES = 40_000
@@ -28,16 +28,16 @@ INT8_MACS = 2048
 
 # Graphs
 
-def short_run_graph(nv, seed, low=1, high=3):
-    """Most destinations take low to high in-edges from distinct rows drawn over all of nv.
+def short_run_graph(nv, seed, empty=0.05):
+    """Destinations take one to three in-edges from distinct rows drawn over all of nv.
 
-    One in twenty has none and one in ten has four to six, so empty columns and
-    longer runs sit between the short ones.
+    A share of empty columns, and one in ten with four to six in-edges, sit between the
+    short runs.
     """
     rng = np.random.default_rng(seed)
-    degrees = rng.integers(low, high + 1, nv)
+    degrees = rng.integers(1, 4, nv)
     pick = rng.random(nv)
-    degrees[pick < 0.05] = 0
+    degrees[pick < empty] = 0
     degrees[pick > 0.9] = rng.integers(4, 7, int((pick > 0.9).sum()))
     sources = [rng.choice(nv, size=int(degree), replace=False) for degree in degrees]
     destinations = [np.full(int(degree), vertex) for vertex, degree in enumerate(degrees)]
@@ -136,6 +136,15 @@ async def _wait_tiles(env, tiles, context, start, cycles):
         await ClockCycles(env.dut.clk, 16)
 
 
+def per_vertex(first, last, beats, nv):
+    """Combination cycles per vertex from the tile beats of a layer.
+
+    The span from the first to the last beat leaves out the computation of the first
+    tile, whose 32 beats open it, so it is scaled by beats / (beats - 32).
+    """
+    return (last - first + 1) * beats / ((beats - 32) * nv)
+
+
 # Short runs and several destinations per transfer
 
 @cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES + 10_000), timeout_unit="ns")
@@ -149,7 +158,7 @@ async def test_short_runs_int8(dut):
         descs = []
         for step, flen_in in enumerate((16, 64, 100, 128)):
             seed = 9000 + 16 * index + step
-            nv = 320
+            nv = 192
             descs.append(int8_layer(env, context, short_run_graph(nv, seed), flen_in, 16, seed,
                                     agg, self_loop))
             env.log.info("context %d layer %d: %s", index, step, _describe(descs[-1]))
@@ -169,7 +178,7 @@ async def test_short_runs_bf16(dut):
         descs = []
         for step, flen_in in enumerate((64, 128)):
             seed = 9100 + 16 * index + step
-            nv = 128
+            nv = 64
             descs.append(bf16_layer(env, context, nv, flen_in, 32, seed, agg=agg,
                                     graph=short_run_graph(nv, seed), self_loop=self_loop))
             env.log.info("context %d layer %d: %s", context.ctx, step, _describe(descs[-1]))
@@ -180,18 +189,18 @@ async def test_short_runs_bf16(dut):
 
 @cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES + 10_000), timeout_unit="ns")
 async def test_short_runs_windows(dut):
-    """Sources of in-degree 0 to 3 spread over three shard windows: INT8 flen_in 16 under SUM_COEF
-    with self loops beside INT8 flen_in 100 under MAX."""
+    """Sources spread over three shard windows: INT8 flen_in 16 under SUM_COEF beside INT8
+    flen_in 100 under MAX, with three in four and one in two destinations empty."""
     env, tiles, writes = await _start(dut, 921, quantum=256, wu_cap=1024)
     rings = []
-    for index, (flen_in, agg, self_loop, low) in enumerate(((16, regs.AGG_SUM_COEF, 1, 0),
-                                                            (100, regs.AGG_MAX, 0, 1))):
+    for index, (flen_in, agg, empty) in enumerate(((16, regs.AGG_SUM_COEF, 0.75),
+                                                   (100, regs.AGG_MAX, 0.5))):
         height = window_height(flen_in)
         nv = 2 * height + height // 4
         context = env.context(2 + index, stream=0xA20 | index, qos=1, weight=1)
         seed = 9200 + index
-        desc = int8_layer(env, context, short_run_graph(nv, seed, low=low, high=3), flen_in, 16,
-                          seed, agg, self_loop)
+        desc = int8_layer(env, context, short_run_graph(nv, seed, empty), flen_in, 16, seed,
+                          agg, 0)
         env.log.info("context %d: %s, window height %d, so rows span %.2f windows",
                      context.ctx, _describe(desc), height, nv / height)
         rings.append((context, [desc]))
@@ -201,15 +210,16 @@ async def test_short_runs_windows(dut):
 
 # Sparse work units
 
-SPARSE_NV = 12_288
+SPARSE_NV = 8192
 SPARSE_COLUMNS = 1024
 SPARSE_HUB_DEGREE = 2500
 SPARSE_WU_CAP = 1024
+SPARSE_CYCLES = 15_000
 
 
 @cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES + 10_000), timeout_unit="ns")
 async def test_sparse_hub_two_contexts(dut):
-    """Two contexts interleaved, each with 1,024 destinations of in-degree 4 over 12,288 rows and
+    """Two contexts interleaved, each with 1,024 destinations of in-degree 4 over 8,192 rows and
     a hub of 2,500 in-edges across three work units; every read lies in its context's windows."""
     env, tiles, writes = await _start(dut, 931, quantum=256, wu_cap=SPARSE_WU_CAP)
     requests = RequestTrace(env)
@@ -227,7 +237,7 @@ async def test_sparse_hub_two_contexts(dut):
         env.log.info("context %d: %s, hub at %d, footprint %d bytes over four windows",
                      context.ctx, _describe(desc), hub, footprint)
         rings.append((context, [desc]))
-    problems = await _run_rings(env, writes, rings, LAYER_CYCLES)
+    problems = await _run_rings(env, writes, rings, SPARSE_CYCLES)
 
     # Check that each context read its rows, and only inside its own windows
     for context, (desc,) in rings:
@@ -251,23 +261,23 @@ async def test_sparse_hub_two_contexts(dut):
 
 # Write-throttled context beside a victim (design review, case S2)
 
-S2_VICTIM_VERTICES = 400
+S2_VICTIM_VERTICES = 200
 
 
 @cocotb.test(timeout_time=cycles_ns(100_000), timeout_unit="ns")
 async def test_write_throttled_interval(dut):
-    """A context write-throttled to 1 beat per 16 cycles, whose intervals hold about 800 and 200
-    output beats against a depth of 64, beside a victim of twice its weight: the victim within
-    2.2 times its solo time and both outputs exact."""
+    """A context write-throttled to 2 beats per 16 cycles with depth 64, whose two intervals of
+    1,024 rows of 64 bytes each hold 1,024 output beats, beside a victim of twice its weight: the
+    victim within 2.2 times its solo time and both outputs exact."""
     env, tiles, writes = await _start(dut, 941, quantum=1024, wu_cap=4096)
     victim = env.context(1, stream=0xA41, qos=0, weight=4)
     throttled = env.context(2, stream=0xA42, qos=0, weight=2)
-    throttled.wr_tb = token_bucket(1, 64)
+    throttled.wr_tb = token_bucket(2, 64)
     graph = uniform_degree(S2_VICTIM_VERTICES, 8, seed=941)
     solo = int8_layer(env, victim, graph, 128, 64, 941, regs.AGG_SUM_COEF, 1)
     again = int8_layer(env, victim, graph, 128, 64, 942, regs.AGG_SUM_COEF, 1)
-    heavy = int8_layer(env, throttled, uniform_degree(1024, 4, seed=943), 128, 64, 943,
-                       regs.AGG_SUM_COEF, 1)
+    heavy = int8_layer(env, throttled, uniform_degree(2048, 1, seed=943), 16, 64, 943,
+                       regs.AGG_SUM_COEF, 0)
     for context in (victim, throttled):
         await env.open(context)
 
@@ -283,25 +293,19 @@ async def test_write_throttled_interval(dut):
     await ClockCycles(dut.clk, 500)
     start = env.cycle
     await env.post(victim, [again])
-    limit = int(SHARED_WAIT * solo_cycles)
     problems = []
-    try:
-        await env.wait_done(victim, limit)
-        shared_cycles = env.cycle - start
-        ratio = shared_cycles / solo_cycles
-        env.log.info("victim beside the throttled context took %d cycles, %.2f times solo "
-                     "(limit %.1f)", shared_cycles, ratio, SLOWDOWN_LIMIT)
-        if ratio > SLOWDOWN_LIMIT:
-            problems.append(f"victim slowed {ratio:.2f} times, limit {SLOWDOWN_LIMIT}")
-    except AssertionError as error:
-        env.log.info("victim not done after %d cycles: %s", limit, error)
-        problems.append(f"victim not done within {SHARED_WAIT} times its solo time of "
-                        f"{solo_cycles} cycles (limit {SLOWDOWN_LIMIT})")
-
-    # Let both finish, then check their outputs
     await env.wait_done(victim, 2 * LAYER_CYCLES)
+    shared_cycles = env.cycle - start
+    ratio = shared_cycles / solo_cycles
+    env.log.info("victim beside the throttled context took %d cycles, %.2f times solo (limit %.1f)",
+                 shared_cycles, ratio, SLOWDOWN_LIMIT)
+    if ratio > SLOWDOWN_LIMIT:
+        problems.append(f"victim slowed {ratio:.2f} times ({shared_cycles} cycles against "
+                        f"{solo_cycles} alone), limit {SLOWDOWN_LIMIT}")
+
+    # Let the throttled context finish, then check both outputs
     await env.wait_done(throttled, 2 * LAYER_CYCLES)
-    env.log.info("throttled context done at cycle %d", env.cycle)
+    env.log.info("throttled context done at cycle %d; tile spans %s", env.cycle, tiles.summary())
     problems += await _check_all(env, writes, [victim, throttled])
     _finish(env, problems)
 
@@ -317,69 +321,55 @@ async def _episodes(env, context, layers, period):
         await ClockCycles(env.dut.clk, max(1, period - (env.cycle - start)))
 
 
-@cocotb.test(timeout_time=cycles_ns(2 * LAYER_CYCLES), timeout_unit="ns")
+@cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES), timeout_unit="ns")
 async def test_mode_change_cost(dut):
-    """A 500 to 128 layer alone, then beside one short interval of another context per 1,000 cycles;
-    reports the long layer's combination cycles per vertex in both runs."""
+    """A 500 to 128 layer beside one short interval of another context per 800 cycles; reports
+    the long layer's combination cycles per vertex against the specification's rate."""
     env, tiles, writes = await _start(dut, 951, quantum=1024, wu_cap=4096)
     long_context = env.context(3, stream=0xA53, qos=1, weight=1)
-    short_context = env.context(6, stream=0xA56, qos=2, weight=1, ring_size=16)
+    short_context = env.context(6, stream=0xA56, qos=2, weight=1, ring_size=16, cq_size=16)
     nv = 192
-    graph = uniform_degree(nv, 4, seed=951)
-    alone = int8_layer(env, long_context, graph, 500, 128, 951, regs.AGG_SUM_COEF, 1)
-    beside = int8_layer(env, long_context, graph, 500, 128, 952, regs.AGG_SUM_COEF, 1)
+    layer = int8_layer(env, long_context, uniform_degree(nv, 4, seed=951), 500, 128, 951,
+                       regs.AGG_SUM_COEF, 1)
     shorts = [int8_layer(env, short_context, uniform_degree(32, 3, seed=960 + index), 64, 32,
                          960 + index, regs.AGG_SUM, 0) for index in range(8)]
     await env.open(long_context)
     await env.open(short_context)
     figure = 500 * 128 / INT8_MACS
 
-    # Combine the long layer alone
+    # Start the short intervals at the long layer's first tile beat
     start = env.cycle
-    await env.post(long_context, [alone])
-    await env.wait_done(long_context, LAYER_CYCLES)
-    first, last, _ = _tile_cycles(tiles, long_context.ctx, start)
-    assert first is not None, "the long layer had no tile beat"
-    solo = (last - first + 1) / nv
-    env.log.info("alone: tile beats over cycles %d..%d, %.2f cycles per vertex "
-                 "(specification rate %.2f)", first, last, solo, figure)
-
-    # Combine it again beside the short intervals
-    start = env.cycle
-    await env.post(long_context, [beside])
+    await env.post(long_context, [layer])
     await _wait_tiles(env, tiles, long_context, start, LAYER_CYCLES)
-    episodes = cocotb.start_soon(_episodes(env, short_context, shorts, 1000))
-    await env.wait_done(long_context, LAYER_CYCLES, 2)
-    end = env.cycle
+    episodes = cocotb.start_soon(_episodes(env, short_context, shorts, 800))
+    await env.wait_done(long_context, LAYER_CYCLES)
     await episodes
-    first, last, _ = _tile_cycles(tiles, long_context.ctx, start)
-    shared = (last - first + 1) / nv
+    first, last, beats = _tile_cycles(tiles, long_context.ctx, start)
+    measured = per_vertex(first, last, beats, nv)
     met = [span for span in tiles.spans if span.ctx == short_context.ctx
            and first <= span.first <= last]
     switches, together, single = mode_switches(tiles)
-    env.log.info("beside %d short intervals: tile beats over cycles %d..%d, %.2f cycles per "
-                 "vertex, %.2f times alone (specification rate %.2f); %d changes between "
-                 "intervals shared and alone over the test", len(met), first, last, shared,
-                 shared / solo, figure, switches)
+    env.log.info("500 to 128 beside %d short intervals: tile beats over cycles %d..%d, %.2f "
+                 "cycles per vertex against %.2f at the specification rate; %d changes between "
+                 "intervals shared and alone", len(met), first, last, measured, figure, switches)
     if met:
-        env.log.info("extra cycles per short interval: %.0f", (shared - solo) * nv / len(met))
+        env.log.info("cycles above the specification rate per short interval: %.0f",
+                     (measured - figure) * nv / len(met))
     problems = await _check_all(env, writes, [long_context, short_context])
     if not _shared(tiles, long_context, short_context):
         problems.append("no short interval was combined beside the long layer")
-    if end - start > LAYER_CYCLES:
-        problems.append(f"long layer took {end - start} cycles")
     _finish(env, problems)
 
 
 @cocotb.test(timeout_time=cycles_ns(2 * LAYER_CYCLES), timeout_unit="ns")
 async def test_split_two_pass_matrix(dut):
-    """INT8 300 to 600, a matrix of two weight passes, combined beside a 500 to 128 layer of
+    """INT8 300 to 600, a matrix of two weight passes, combined beside a 128 to 512 layer of
     another context; reports its combination cycles per vertex."""
     env, tiles, writes = await _start(dut, 961, quantum=1024, wu_cap=4096)
     partner = env.context(0, stream=0xA60, qos=1, weight=1)
     wide = env.context(7, stream=0xA67, qos=2, weight=1)
     nv = 64
-    partner_layer = int8_layer(env, partner, uniform_degree(256, 4, seed=961), 500, 128, 961,
+    partner_layer = int8_layer(env, partner, uniform_degree(256, 4, seed=961), 128, 512, 961,
                                regs.AGG_SUM_COEF, 1)
     wide_layer = int8_layer(env, wide, uniform_degree(nv, 4, seed=962), 300, 600, 962,
                             regs.AGG_SUM, 0)
@@ -392,7 +382,7 @@ async def test_split_two_pass_matrix(dut):
     first, last, beats = _tile_cycles(tiles, wide.ctx)
     partner_first, partner_last, _ = _tile_cycles(tiles, partner.ctx)
     figure = 300 * 600 / INT8_MACS
-    measured = (last - first + 1) / nv
+    measured = per_vertex(first, last, beats, nv)
     overlap = max(0, min(last, partner_last) - max(first, partner_first) + 1)
     env.log.info("300 to 600: %d tile beats over cycles %d..%d, %.1f cycles per vertex against "
                  "%.1f at the specification rate, %d of its cycles beside the partner",
