@@ -212,7 +212,7 @@ Split mode of the array, the charge rule for retire corrections, full buckets on
      - A write-throttled context is checked for write debt only at dispatch, so it can open a second interval in the other half while the first still has thousands of rows to write. At 1 beat per 16 cycles an interval of 1,024 rows of 512 bytes holds the victim out of both halves for about 112,000 cycles, about 17 times the victim's solo time.
      - high
      - Not fixed. The dispatch rule does not count rows already queued for writing (listed in the known issues).
-     - ``top_aggpath.test_write_throttled_interval`` (two intervals of 1,024 output beats at 2 beats per 16 cycles, depth 64) fails with the victim at 3.5 times its solo time, a listed known failure. ``top_isolation.test_victim_write_throttled`` uses a layer whose rows fit the bucket and passes.
+     - ``top_aggpath.test_write_throttled_interval`` (two intervals of 1,024 output beats at 2 beats per 16 cycles, depth 64) fails with the victim at 3.61 times its solo time, a listed known failure. ``top_isolation.test_victim_write_throttled`` uses a layer whose rows fit the bucket and passes.
    * - S3
      - The held weight reads of a read-limited context fill the four entries of the weight lane on both ports, so the other side's weight loader gets one request in per read the held context issues (about 16,100 cycles for a 500 to 128 load that takes about 2,700 alone). Ring reads of held contexts block descriptor fetches the same way.
      - high

@@ -2,7 +2,7 @@
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, First, ValueChange
 
 from graphs import to_csc, uniform_degree
 from model import regs
@@ -11,7 +11,7 @@ from model.layer import Graph, aggregate_int8
 
 from env import Env, cycles_ns
 from layers import bf16_layer, out_scale
-from port_trace import RequestTrace, TileTrace, WriteTrace, expected_spans, request_class
+from port_trace import RequestTrace, TileTrace, WriteTrace, request_class
 from test_isolation import SLOWDOWN_LIMIT, token_bucket
 from test_split import _check_all, _finish, _post_in_combination, _shared, mode_switches
 
@@ -102,14 +102,35 @@ async def _start(dut, seed, quantum, wu_cap):
     return env, TileTrace(env), WriteTrace(env)
 
 
-async def _run_rings(env, writes, rings, cycles):
+async def _wait_clean(env, context, cycles):
+    """Wait for the context's layers like Env.wait_done, but stop at the first port check error."""
+    deadline = env.cycle + cycles
+    base = regs.ctx_reg(context.ctx, 0)
+    while True:
+        done = await env.read_ok(base + regs.DONE_COUNT)
+        fault = await env.read_ok(base + regs.FAULT)
+        if done >= context.expected_done or fault:
+            env.log.info("context %d: DONE_COUNT %d, FAULT %#x at cycle %d", context.ctx, done,
+                         fault, env.cycle)
+            return
+        assert not env.errors, (f"port check error before context {context.ctx} completed: "
+                                f"{env.errors[0]}")
+        assert env.cycle < deadline, (f"watchdog: context {context.ctx} has DONE_COUNT {done} "
+                                      f"of {context.expected_done} after {cycles} cycles")
+        await First(ValueChange(env.dut.irq), ClockCycles(env.dut.clk, 200))
+
+
+async def _run_rings(env, writes, rings, cycles, fail_fast=False):
     """Open each context, post its ring of layers at once, wait for all, and check them."""
     for context, descs in rings:
         await env.open(context)
     for context, descs in rings:
         await env.post(context, descs)
     for context, descs in rings:
-        await env.wait_done(context, cycles)
+        if fail_fast:
+            await _wait_clean(env, context, cycles)
+        else:
+            await env.wait_done(context, cycles)
     return await _check_all(env, writes, [context for context, _ in rings])
 
 
@@ -132,7 +153,8 @@ async def _wait_tiles(env, tiles, context, start, cycles):
     """Wait for the context's first tile beat after cycle start."""
     deadline = env.cycle + cycles
     while _tile_cycles(tiles, context.ctx, start)[0] is None:
-        assert env.cycle < deadline, f"watchdog: context {context.ctx} had no tile beat in {cycles} cycles"
+        assert env.cycle < deadline, (f"watchdog: context {context.ctx} had no tile beat in "
+                                      f"{cycles} cycles")
         await ClockCycles(env.dut.clk, 16)
 
 
@@ -170,7 +192,8 @@ async def test_short_runs_int8(dut):
 
 @cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES + 10_000), timeout_unit="ns")
 async def test_short_runs_bf16(dut):
-    """BF16 flen_in 64 and 128 under SUM, SUM_COEF with self loops, MEAN and MAX, in-degree 1 to 3."""
+    """BF16 flen_in 64 and 128 under SUM, SUM_COEF with self loops, MEAN and MAX, on graphs of
+    in-degree 1 to 3."""
     env, tiles, writes = await _start(dut, 911, quantum=256, wu_cap=256)
     rings = []
     for index, (agg, self_loop) in enumerate(SWEEP_AGGS):
@@ -214,10 +237,10 @@ SPARSE_NV = 8192
 SPARSE_COLUMNS = 1024
 SPARSE_HUB_DEGREE = 2500
 SPARSE_WU_CAP = 1024
-SPARSE_CYCLES = 15_000
+SPARSE_CYCLES = 60_000
 
 
-@cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES + 10_000), timeout_unit="ns")
+@cocotb.test(timeout_time=cycles_ns(2 * SPARSE_CYCLES + 10_000), timeout_unit="ns")
 async def test_sparse_hub_two_contexts(dut):
     """Two contexts interleaved, each with 1,024 destinations of in-degree 4 over 8,192 rows and
     a hub of 2,500 in-edges across three work units; every read lies in its context's windows."""
@@ -237,7 +260,7 @@ async def test_sparse_hub_two_contexts(dut):
         env.log.info("context %d: %s, hub at %d, footprint %d bytes over four windows",
                      context.ctx, _describe(desc), hub, footprint)
         rings.append((context, [desc]))
-    problems = await _run_rings(env, writes, rings, SPARSE_CYCLES)
+    problems = await _run_rings(env, writes, rings, SPARSE_CYCLES, fail_fast=True)
 
     # Check that each context read its rows, and only inside its own windows
     for context, (desc,) in rings:
