@@ -124,7 +124,7 @@ Every top-level test compares the whole feat_out window of each context byte for
    * - ``top_split``
      - Two contexts in combination at once, each posted once the other has tile beats. ``test_split_two_shapes`` (128 to 64 beside 500 to 128) and ``test_split_int8_bf16`` check both outputs against the model, and the first must see the two contexts' tile beats interleaved. The BF16 test only reports the overlap, because the interface specification does not say whether a BF16 interval shares the array. ``test_split_abort_one`` aborts one context while both have tile beats, requires the quiesce within 1,500 cycles, the other context's outputs and completion records, and a correct layer on the reopened context. ``test_split_abort_waiting_interval`` aborts a context whose aggregated interval waits while another context's long interval is in combination, with the same checks. ``test_split_fault_row_range`` and ``test_split_fault_slverr`` fault a context in the layer after one that was combined beside the other context, while that context is still in combination. ``test_split_reset`` resets the block and the memory once the two contexts' tile beats interleave, reads ``ID`` in the first cycle after reset, checks every reset value and runs a layer on each context. ``test_split_gin_beside_gcn`` and ``_bf16`` run a GIN chain beside a plain layer, and only the INT8 test requires the overlap. ``test_split_random_mix`` runs random layers on two to four contexts with an abort and requires at least two switches between intervals combined alone and beside another context's. Its first context runs one layer alone, then an INT8 layer posted once the large layer of the aborted context is in combination, and a last layer alone after every other layer has completed. The abort comes once that INT8 layer has been combined beside the large one, and the other contexts' layers are posted at random delays meanwhile. ``test_victim_two_aggressors`` times a victim with half the weight next to a wide and a write-throttled aggressor at once, within 2.2 times its solo time.
    * - ``top_aggpath``
-     - Short runs, sparse work units and the cost of sharing the array. ``test_short_runs_int8`` runs INT8 flen_in 16, 64, 100 and 128 under SUM, SUM_COEF with self loops, MEAN and MAX on four contexts at once, with 192 vertices per layer, most of in-degree 1 to 3 from rows drawn over the whole layer, and ``WU_CAP`` and ``QUANTUM`` at 256. ``test_short_runs_bf16`` runs the same four aggregations at BF16 flen_in 64 and 128. ``test_short_runs_windows`` draws the sources of INT8 layers at flen_in 16 and 100 over 2.25 times the window height of their row length. ``test_sparse_hub_two_contexts`` interleaves two contexts, each with 1,024 destinations of in-degree 4 over 8,192 rows and a hub of 2,500 in-edges cut into three work units, with the feat_in window cut to the rows, and checks each context's reads on the port trace. ``test_write_throttled_interval`` runs the design review's case S2 and requires the victim within 2.2 times its solo time. ``test_mode_change_cost`` (case S5) and ``test_split_two_pass_matrix`` (case S6) require the two contexts' tile beats to interleave and report combination cycles per vertex, for which the interface specification gives no limit. Every test also checks the write trace of every context.
+     - Short runs, sparse work units and the cost of sharing the array. ``test_short_runs_int8`` runs INT8 flen_in 16, 64, 100 and 128 under SUM, SUM_COEF with self loops, MEAN and MAX on four contexts at once, with 192 vertices per layer, most of in-degree 1 to 3 from rows drawn over the whole layer, and ``WU_CAP`` and ``QUANTUM`` at 256. ``test_short_runs_bf16`` runs the same four aggregations at BF16 flen_in 64 and 128. ``test_short_runs_windows`` draws the sources of INT8 layers at flen_in 16 and 100 over 2.25 times the window height of their row length. ``test_sparse_hub_two_contexts`` interleaves two contexts, each with 1,024 destinations of in-degree 4 over 8,192 rows and a hub of 2,500 in-edges cut into three work units, with the feat_in window cut to the rows, and checks each context's reads on the port trace. ``test_write_throttled_interval`` runs the design review's case S2 and requires the victim within 2.2 times its solo time. ``test_mode_change_cost`` (case S5) and ``test_split_two_pass_matrix`` (case S6) require the two contexts' tile beats to interleave and report combination cycles per vertex, for which the interface specification gives no limit. The figure is the span from the layer's first to its last tile beat over its vertices, scaled by beats / (beats - 32) because the first tile computes before its first beat. Every test also checks the write trace of every context.
    * - ``top_ports``
      - ``test_class_order_after_stall`` stalls one memory port with ``AGING`` out of reach and checks that the requests it held leave in class order, batch by batch. ``test_port_and_bank_remap`` checks the port of every request under changed masks and a mask written in mid-layer. ``test_read_bucket`` and ``test_write_bucket`` measure token-bucket rates at the ports against the bucket. ``test_flen_out_1000`` and ``test_flen_500_then_128`` run rows of 1,000 output bytes with the write trace and a context whose dependent layers change the input-buffer geometry.
    * - ``top_long``
