@@ -17,7 +17,7 @@ Failing tests and missed targets
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. Each aggressor alone now leaves the victim within the limit (``top_isolation``), so the cause lies in the two together. It was not traced. By reasoning, the write-throttled aggressor can hold both aggregation-buffer halves (design review, case S2) while the wide one holds the array.
    * - ``top_aggpath.test_sparse_hub_two_contexts``
-     - Two contexts run at once under ``QUANTUM`` 256 and ``WU_CAP`` 1,024, each with an INT8 layer of 8,192 vertices at flen 16 to 16 in which vertices 0 to 1,023 have four in-edges from rows spread over all 8,192, one hub has 2,500 in-edges and every other vertex has none (SUM_COEF with the hub at vertex 4,096, MAX with the hub at 5,096). Both layers should complete and match the model. The bound checker of bw_comb reports the tile beats of the SUM_COEF context's vertices 4,096 to 4,127, the hub's group of 32, as outside their interval. At cycle 16,821 that context issues a 16-beat write burst at the output row of the hub (feat_out offset 0x10100) that crosses a 1 KB boundary, later bursts carry a ``wlast`` that disagrees with ``awlen``, and the layer never completes. The test stops at the first port error. Two earlier runs at 12,288 vertices, with the hub at 6,144 and at 6,444, failed the same way from the hub's group on, so it does not depend on the hub starting an interval. The SUM_COEF layer alone, with the same graph and without the second context, passed in 24,600 cycles in a run by hand, so the fault needs the two contexts interleaved. The cause was not traced.
+     - Two contexts run at once under ``QUANTUM`` 256 and ``WU_CAP`` 1,024, each with an INT8 layer of 8,192 vertices at flen 16 to 16 in which vertices 0 to 1,023 have four in-edges from rows spread over all 8,192, one hub has 2,500 in-edges and every other vertex has none (SUM_COEF with the hub at vertex 4,096, MAX with the hub at 5,096). Both layers should complete and match the model. The bound checker of bw_comb reports the tile beats of the SUM_COEF context's vertices 4,096 to 4,127, the hub's group of 32, as outside their interval. About 16,800 cycles into the test that context issues a 16-beat write burst at the output row of the hub (feat_out offset 0x10100) that crosses a 1 KB boundary, later bursts carry a ``wlast`` that disagrees with ``awlen``, and the layer never completes. The test stops at the first port error. Two earlier runs at 12,288 vertices, with the hub at 6,144 and at 6,444, failed the same way from the hub's group on, so it does not depend on the hub starting an interval. The SUM_COEF layer alone, with the same graph and without the second context, passed in 24,600 cycles in a run by hand, so the fault needs the two contexts interleaved. The cause was not traced.
    * - ``top_aggpath.test_write_throttled_interval``
      - Design review case S2. A context of weight 2 is write-throttled to 2 beats per 16 cycles with depth 64 and runs 2,048 vertices of 16 to 64, so each of its two intervals holds 1,024 output beats. The victim (weight 4, 200 vertices of degree 8, 128 to 64) took 3,635 cycles alone and 13,116 cycles, 3.61 times that, when posted 500 cycles after the throttled layer, against the limit of 2.2. The throttled context's two intervals were combined one after the other, and the victim's first tile beat came 11,283 cycles after it was posted, once the first of them had left its half. Both outputs matched the model.
    * - ``unit_edge.test_sparse_rate``
@@ -264,7 +264,7 @@ Weaknesses
 * The tests of ``top_aggpath`` aim at transfers that carry terms of several destinations, at four rows per transfer between bw_edge and bw_gather and at the sort by source row, but those are internal and the tests check only the outputs, the port rules and the write trace. Whether a run actually reached those cases was not observed.
 * ``top_aggpath.test_short_runs_windows`` sizes its layers from the window height of the bw_edge and bw_gather pages (2,048 rows at flen_in 16, 1,024 at flen_in 100), because the interface specification does not define windows. The short-run sweeps of ``top_aggpath`` use 192 INT8 and 64 BF16 vertices per layer, fewer rows than one window, so there the sources spread over one window only.
 * ``top_aggpath.test_sparse_hub_two_contexts`` uses 8,192 vertices. The context's 64 MB region would hold about 1.8 million vertices at flen 16 (about 36 bytes per vertex over the four windows), but every vertex costs half a cycle of combination at flen 16, so the size is set by simulation time.
-* ``make bench-top_aggpath`` took 1,007 s of wall time on the shared 8-core machine with other simulations beside it, and its tests took from 59 s to 341 s each. CI aims at ten minutes for the whole of ``make test``, and this bench alone may take most of that on a loaded machine.
+* ``make bench-top_aggpath`` took 639 s of wall time on the shared 8-core machine with one other simulation beside it (59 s to 125 s per test), and 1,007 s in an earlier run with more load. CI aims at ten minutes for the whole of ``make test``, and this bench alone takes most of that.
 
 Layout
 ------
