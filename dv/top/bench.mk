@@ -67,7 +67,7 @@ top_split_MODULE     := test_split
 top_split_DIR        := dv/top
 top_split_FILES      := $(TOP_FILES)
 top_split_TIMEOUT    := 1500
-top_split_KNOWN_FAIL := test_split_reset test_split_random_mix test_victim_two_aggressors
+top_split_KNOWN_FAIL := test_victim_two_aggressors
 
 # Class order, aging and banks after port stalls, port and bank masks, token buckets, wide
 # outputs, a throttled context beside an unlimited one, reset under traffic
@@ -98,3 +98,12 @@ $(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_JOBS := 4))
 $(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0))
 
 VERILATOR_BENCHES += top_random
+
+# Aggregation path: short runs, sparse work units, a write-throttled interval and mode changes
+BENCHES += top_aggpath
+top_aggpath_TOP        := bw_gnn
+top_aggpath_MODULE     := test_aggpath
+top_aggpath_DIR        := dv/top
+top_aggpath_FILES      := $(TOP_FILES)
+top_aggpath_TIMEOUT    := 1200
+top_aggpath_KNOWN_FAIL := test_sparse_hub_two_contexts
