@@ -157,7 +157,7 @@ The second attempt (``make synth`` on the merged design with split mode) gives t
    * - bw_mpu
      - -462.4
      - 48
-     - ``u_edge.queue_fetch_reg`` to the input register of a read lane: the edge request still crosses into bw_mpu through the lane select before its register.
+     - ``u_edge.queue_fetch_reg`` to the input register of a read lane: the edge request still crosses into bw_mpu through the lane select before its register. Changed after this run: the fields of a lane's input register load whenever it can take a request, so ``s_rd_valid`` reaches only its valid bit. In a synthesis of bw_mpu alone with the port budgets of ``pnr/unit.sdc``, the path from ``s_rd_valid`` of the edge lane into that register went from +913 ps to +1,299 ps, and the offset bits reach it with +1,294 ps. The rest of the path lies in bw_edge. The full-size slack has not been measured again.
    * - bw_agg
      - -415.6
      - 5,506
@@ -165,7 +165,7 @@ The second attempt (``make synth`` on the merged design with split mode) gives t
    * - bw_rob
      - -372.4
      - 204
-     - ``u_cmd.u_sched.resv_valid_reg`` to ``free_count_reg`` (port 0, -332 ps) and similar paths from the reservation into the slot count.
+     - ``u_cmd.u_sched.resv_valid_reg`` to ``free_count_reg`` (port 0, -332 ps) and similar paths from the reservation into the slot count. Changed after this run: the free count moves only with the allocation from the input register and the last beat, and the input register's fields load whenever it can take a read, so ``s_ar_valid`` reaches only the input register's valid bit and the idle flags. In a synthesis of bw_rob alone with the port budgets of ``pnr/unit.sdc``, ``s_ar_valid`` had +434 ps into ``free_count_reg`` before and now reaches no register with less than +1,054 ps. The full-size slack has not been measured again.
    * - bw_marb
      - -352.6
      - 183
@@ -177,7 +177,7 @@ The second attempt (``make synth`` on the merged design with split mode) gives t
    * - bw_host
      - -147.3
      - 10
-     - ``u_cq.rr_reg`` to ``u_cq.send_offset_reg``.
+     - ``u_cq.rr_reg`` to ``u_cq.send_offset_reg``. Changed after this run: the round-robin start is a mask register and the pick is one-hot, with the record fields taken through an AND-OR mux. In a synthesis of bw_host alone the path from the round-robin state to ``send_offset_reg`` went from +727 ps to +982 ps. That run has its own worst paths (-170 ps) from the fault code inputs, which carry the 40% input budget of the unit constraints there. The full-size slack has not been measured again.
    * - bw_pipe
      - -140.3
      - 4

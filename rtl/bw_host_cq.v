@@ -67,8 +67,7 @@ module bw_host_cq (
   reg     [      RING_W-1:0] send_ring_idx_next;
   reg     [            31:0] send_count_reg;
   reg     [            31:0] send_count_next;
-  reg     [       CTX_W-1:0] rr_reg;
-  reg     [       CTX_W-1:0] rr_next;
+  reg     [        NCTX-1:0] after_next;
   reg     [        NCTX-1:0] outstanding_reg;
   reg     [        NCTX-1:0] outstanding_next;
 
@@ -86,20 +85,47 @@ module bw_host_cq (
   wire    [        NCTX-1:0] ack_err;
 
   // Pick the next context with a queued completion and no record in flight
+  // The round-robin start is kept as a mask of the contexts after the last one picked, so the
+  // pick is a one-hot priority select and the record fields leave through an AND-OR mux.
   wire    [        NCTX-1:0] candidate = queue_valid & ctx_live & ~outstanding_reg;
 
-  reg                        pick_valid;
+  reg     [        NCTX-1:0] after_reg;
+  reg     [        NCTX-1:0] pick_hot;
+  reg     [        NCTX-1:0] pick_above;
   reg     [       CTX_W-1:0] pick_ctx;
+  reg     [       OFF_W-1:0] pick_offset;
+  reg     [      RING_W-1:0] pick_ring_idx;
+  reg     [            31:0] pick_count;
+  reg                        pick_seen;
   integer                    step;
 
+  wire    [        NCTX-1:0] candidate_after = candidate & after_reg;
+  wire    [        NCTX-1:0] pick_from = (|candidate_after) ? candidate_after : candidate;
+  wire                       pick_valid = |candidate;
+
   always @* begin
-    pick_valid = 1'b0;
-    pick_ctx   = rr_reg;
-    for (step = NCTX - 1; step >= 0; step = step - 1) begin
-      if (candidate[rr_reg+step[CTX_W-1:0]]) begin
-        pick_valid = 1'b1;
-        pick_ctx   = rr_reg + step[CTX_W-1:0];
+    pick_hot   = {NCTX{1'b0}};
+    pick_above = {NCTX{1'b0}};
+    pick_seen  = 1'b0;
+    for (step = 0; step < NCTX; step = step + 1) begin
+      pick_above[step] = pick_seen;
+      if (pick_from[step] && !pick_seen) begin
+        pick_hot[step] = 1'b1;
+        pick_seen      = 1'b1;
       end
+    end
+  end
+
+  always @* begin
+    pick_ctx      = {CTX_W{1'b0}};
+    pick_offset   = {OFF_W{1'b0}};
+    pick_ring_idx = {RING_W{1'b0}};
+    pick_count    = 32'd0;
+    for (step = 0; step < NCTX; step = step + 1) begin
+      pick_ctx      = pick_ctx | ({CTX_W{pick_hot[step]}} & step[CTX_W-1:0]);
+      pick_offset   = pick_offset | ({OFF_W{pick_hot[step]}} & record_offset[step*OFF_W+:OFF_W]);
+      pick_ring_idx = pick_ring_idx | ({RING_W{pick_hot[step]}} & queue_ring_idx[step*RING_W+:RING_W]);
+      pick_count    = pick_count | ({32{pick_hot[step]}} & count_after[step*32+:32]);
     end
   end
 
@@ -136,7 +162,7 @@ module bw_host_cq (
       );
 
       // Drop queued completions of a killed context, else pop on launch
-      assign queue_pop[c] = queue_valid[c] && (!ctx_live[c] || (launch && (pick_ctx == c)));
+      assign queue_pop[c] = queue_valid[c] && (!ctx_live[c] || (launch && pick_hot[c]));
 
       assign ack_hit[c] = hit0 || hit1;
       assign ack_err[c] = (hit0 && s_wb0_err) || (hit1 && s_wb1_err);
@@ -190,7 +216,7 @@ module bw_host_cq (
     send_offset_next   = send_offset_reg;
     send_ring_idx_next = send_ring_idx_reg;
     send_count_next    = send_count_reg;
-    rr_next            = rr_reg;
+    after_next         = after_reg;
     outstanding_next   = outstanding_reg & ~ack_hit & ~ctx_open;
 
     if (launch) begin
@@ -198,11 +224,11 @@ module bw_host_cq (
       send_ctx_next              = pick_ctx;
       wr_sent_next               = 1'b0;
       wd_sent_next               = 1'b0;
-      send_offset_next           = record_offset[pick_ctx*OFF_W+:OFF_W];
-      send_ring_idx_next         = queue_ring_idx[pick_ctx*RING_W+:RING_W];
-      send_count_next            = count_after[pick_ctx*32+:32];
-      rr_next                    = pick_ctx + 1'b1;
-      outstanding_next[pick_ctx] = 1'b1;
+      send_offset_next           = pick_offset;
+      send_ring_idx_next         = pick_ring_idx;
+      send_count_next            = pick_count;
+      after_next                 = pick_above;
+      outstanding_next           = outstanding_next | pick_hot;
     end else if (send_busy_reg) begin
       wr_sent_next = wr_sent_reg || wr_take;
       wd_sent_next = wd_sent_reg || wd_take;
@@ -217,13 +243,13 @@ module bw_host_cq (
       send_busy_reg   <= 1'b0;
       wr_sent_reg     <= 1'b0;
       wd_sent_reg     <= 1'b0;
-      rr_reg          <= {CTX_W{1'b0}};
+      after_reg       <= {NCTX{1'b0}};
       outstanding_reg <= {NCTX{1'b0}};
     end else begin
       send_busy_reg   <= send_busy_next;
       wr_sent_reg     <= wr_sent_next;
       wd_sent_reg     <= wd_sent_next;
-      rr_reg          <= rr_next;
+      after_reg       <= after_next;
       outstanding_reg <= outstanding_next;
     end
     send_ctx_reg      <= send_ctx_next;

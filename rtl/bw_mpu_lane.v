@@ -53,7 +53,9 @@ module bw_mpu_lane #(
 
   // Register the request before the window check
   // Requesters drive their requests from logic, so the check starts from a register. The
-  // slot empties whenever the skid entry is free, so a request can enter every cycle.
+  // slot empties whenever the skid entry is free, so a request can enter every cycle. The
+  // fields load whenever the slot can take a request, so the late valid of a requester
+  // reaches only the valid flop and not the enable of every field.
   reg                in_valid_reg;
   reg  [   IN_W-1:0] in_reg;
   wire               skid_free;
@@ -66,7 +68,9 @@ module bw_mpu_lane #(
 
   wire               in_take = in_valid_reg && skid_free;
 
-  assign s_ready = rst_n && (!in_valid_reg || skid_free);
+  wire               in_room = !in_valid_reg || skid_free;
+
+  assign s_ready = rst_n && in_room;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -74,7 +78,7 @@ module bw_mpu_lane #(
     end else if (s_ready) begin
       in_valid_reg <= s_valid;
     end
-    if (s_valid && s_ready) begin
+    if (in_room) begin
       in_reg <= {s_ctx, s_win, s_offset, s_beats, s_payload};
     end
   end

@@ -152,30 +152,33 @@ module bw_rob #(
     wire in_go    = ar_skid_ready && id_pick_open_reg;
     wire slot_alloc = in_valid_reg && in_go;
 
-    // Count slots not yet promised to a read, so that a read waiting here always has one
+    // Count free slots and keep one back for a read waiting here
+    // The count moves only with allocation and the last beat, both from registers, so the
+    // request valid of bw_marb reaches the input register and nothing wider.
     localparam [RDCNT_W-1:0] ALL_SLOTS = SLOTS;
 
     reg [RDCNT_W-1:0] free_count_reg;
 
     wire in_room = !in_valid_reg || in_go;
 
-    assign s_ar_ready = rst_n && in_room && (free_count_reg != {RDCNT_W{1'b0}});
+    assign s_ar_ready = rst_n && in_room && (free_count_reg > {{(RDCNT_W - 1){1'b0}}, in_valid_reg});
 
     wire ar_take  = s_ar_valid && s_ar_ready;
     wire ar_alloc = ar_take && !ctx_kill[s_ar_ctx];
 
+    // Load the read fields whenever the register can take a read
     always @(posedge clk) begin
         if (!rst_n) begin
             in_valid_reg <= 1'b0;
         end else if (in_room) begin
             in_valid_reg <= ar_alloc;
         end
-        if (ar_take) begin
+        if (in_room) begin
             in_drop_reg <= 1'b0;
         end else if (ctx_kill[in_ctx_reg]) begin
             in_drop_reg <= 1'b1;
         end
-        if (ar_take) begin
+        if (in_room) begin
             in_addr_reg   <= s_ar_addr;
             in_two_reg    <= s_ar_two;
             in_ctx_reg    <= s_ar_ctx;
@@ -192,9 +195,9 @@ module bw_rob #(
     always @(posedge clk) begin
         if (!rst_n) begin
             free_count_reg <= ALL_SLOTS;
-        end else if (ar_alloc && !r0_free) begin
+        end else if (slot_alloc && !r0_free) begin
             free_count_reg <= free_count_reg - 1'b1;
-        end else if (!ar_alloc && r0_free) begin
+        end else if (!slot_alloc && r0_free) begin
             free_count_reg <= free_count_reg + 1'b1;
         end
     end

@@ -6,7 +6,7 @@ The memory protection unit checks every request of every requester lane against 
 Check stage
 -----------
 
-Each lane first holds an accepted request for one cycle in an input register, so the window check starts from a register and not from the requester's logic. Behind it is one registered check stage with a skid entry. The input register empties whenever the skid entry is free, so a lane takes one request per cycle, and its ``s_*_ready`` is formed from registers only (input register empty or skid entry free). A lane holds at most three requests. In the cycle a request leaves the input register, the lane selects the window by context and window number (write lanes always use feat_out), and computes
+Each lane first holds an accepted request for one cycle in an input register, so the window check starts from a register and not from the requester's logic. Behind it is one registered check stage with a skid entry. The input register empties whenever the skid entry is free, so a lane takes one request per cycle, and its ``s_*_ready`` is formed from registers only (input register empty or skid entry free). Its fields load in every cycle in which it can take a request, so a requester's ``s_*_valid`` reaches only the valid bit of the input register. A lane holds at most three requests. In the cycle a request leaves the input register, the lane selects the window by context and window number (write lanes always use feat_out), and computes
 
 * the bus address, ``base * 64 + offset``, truncated to 48 bits;
 * the pass bit, ``offset / 64 + beats <= len``, where ``beats`` is 1 or 2 for a read and ``len + 1`` for a write burst;

@@ -10,7 +10,7 @@ Each of the 32 read IDs owns four slots, so there are 128 slots. Slot ``s`` is `
 
 An accepted read first waits one cycle in an input register, so slot allocation starts from a register and not from the arbiter logic of ``bw_marb``. It is allocated from there in the next cycle unless the AR register slice is full. The ID of the next read is picked one cycle ahead and registered: the first ID with a free slot, searching from the ID after the one in use, which stays picked while no read uses it. The search uses the ID counts before the current cycle, rotated to start after the ID in use, and that ID itself comes last with the current cycle's read counted. A slot freed in the current cycle is seen one cycle later, which delays a read by one cycle only when every ID was full. Successive reads therefore spread over all IDs, and beats of different IDs can be interleaved by the memory.
 
-``s_ar_ready`` is high when the input register is empty or its read is allocated in this cycle, the picked ID has room, and fewer than 128 slots are in use or promised to the read in the input register. It comes from registers only. A read whose context has ``ctx_kill`` high when it reaches the tracker is accepted and dropped: it takes no slot and issues no AR. A read killed while it waits in the input register still takes its slot and issues its AR, with the slot marked drop, so its beats are discarded as they return.
+``s_ar_ready`` is high when the input register is empty or its read is allocated in this cycle, the picked ID has room, and fewer than 128 slots are in use or promised to the read in the input register. It comes from registers only. The free count moves only with the allocation from the input register and the last beat of a slot, and ``s_ar_ready`` compares it with the input register's valid bit, so ``s_ar_valid`` reaches only the input register's valid bit and the idle flags. The fields of the input register load in every cycle in which it can take a read. A read whose context has ``ctx_kill`` high when it reaches the tracker is accepted and dropped: it takes no slot and issues no AR. A read killed while it waits in the input register still takes its slot and issues its AR, with the slot marked drop, so its beats are discarded as they return.
 
 .. list-table:: Read state
    :header-rows: 1
@@ -39,10 +39,10 @@ An accepted read first waits one cycle in an input register, so slot allocation 
      - 8 x 8 bits
      - flops
      - at allocation and on the last beat
-   * - free slots, less the read in the input register
+   * - free slots
      - 8 bits
      - flops
-     - at acceptance and on the last beat
+     - at allocation and on the last beat
    * - input register: read fields, valid, drop
      - 1 read
      - flops
@@ -135,7 +135,7 @@ Reset clears the rings, slot valid bits, counts, write tracker, data queue and h
 Verification
 ------------
 
-The unit testbench in ``dv/units/rob`` drives ``bw_rob`` directly. Its memory model returns reads of one ID in order and picks the ID of every beat at random, so two-beat reads are split by beats of other IDs. It gives each read and write a random latency, stalls every channel, and injects SLVERR and DECERR. The scoreboard predicts every routed beat, dropped beat, write beat with its strobes, write response and fault from the accepted requests and the kill history. The bound checker ``dv/checkers/bw_rob_checker.sv`` keeps its own per-ID queues and checks that every beat is routed to the requester, context, tag and beat index of its read exactly once unless its context was killed, that the slot valid bits match the ID rings, that the free count plus the slots in use and the read in the input register make 128, that the ID picked ahead has room, that the per-context counts match the slots, and the reset and handshake rules.
+The unit testbench in ``dv/units/rob`` drives ``bw_rob`` directly. Its memory model returns reads of one ID in order and picks the ID of every beat at random, so two-beat reads are split by beats of other IDs. It gives each read and write a random latency, stalls every channel, and injects SLVERR and DECERR. The scoreboard predicts every routed beat, dropped beat, write beat with its strobes, write response and fault from the accepted requests and the kill history. The bound checker ``dv/checkers/bw_rob_checker.sv`` keeps its own per-ID queues and checks that every beat is routed to the requester, context, tag and beat index of its read exactly once unless its context was killed, that the slot valid bits match the ID rings, that the free count plus the slots in use make 128 and leave a slot for the read in the input register, that the ID picked ahead has room, that the per-context counts match the slots, and the reset and handshake rules.
 
 .. list-table:: Results of ``make bench-unit_rob``
    :header-rows: 1

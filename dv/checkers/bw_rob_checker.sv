@@ -319,9 +319,9 @@ module bw_rob_checker #(
   logic [RDCNT_W-1:0] ctx_slots [0:`BW_NCTX-1];
 
   always_comb begin
-    // A read in the input register holds a promised slot, and the ID picked ahead for the
-    // next read has room whenever it is marked open
-    ring_ok = ($countones(slot_valid) + free_count + in_valid == SLOTS) &&
+    // The free count holds every slot not in use, a read in the input register always has
+    // one of them, and the ID picked ahead for the next read has room whenever it is open
+    ring_ok = ($countones(slot_valid) + free_count == SLOTS) && (free_count >= in_valid) &&
               (!id_pick_open || (id_count[id_pick] < SLOTS_PER_ID));
     for (int i = 0; i < NUM_IDS; i++) begin
       ring_count[i] = '0;
