@@ -224,7 +224,7 @@ Weaknesses
 * The write rate is kept only between work units. Writes are never held, so a work unit's writes may take the write level far below zero.
 * The binary32 multiplier ``bw_comb_fmul`` failed in a synthesis of 32 BF16 lanes alone, its 24 x 12 products by -125 ps and its rounding stage by -49 ps. It now forms eight 12 x 6 products, and the exponent range checks for the three normalization steps are made in the sum stage, with the latency unchanged at three cycles. A synthesis of one ``bw_comb_flane`` alone at the slow corner, run by hand with the top's port budgets, went from -66.5 ps (the products) to +71.8 ps (the sum stage now the worst), and the lane area grew from 305 to 349 square microns. The 32-lane run was not repeated, and the full-size figure is not re-measured yet.
 * Synthesis of one unit alone gives slacks that move by 100 ps or more between runs of nearly the same design, because the synthesis spreads its effort over the whole unit. The figures in the table above are from single runs.
-* The pipeline model of bw_rob in ``model/`` allocates a slot in the cycle a read is accepted. It does not have the input register or the ID picked a cycle ahead, and it was not run again after they were added.
+* The pipeline model of bw_rob in ``model/`` has the input register and the ID picked a cycle ahead, but ``make model`` runs it with OKAY responses only, because with error responses it took 586 s. That run, made once by hand, found no error, so error beats in the pipeline are checked by a run outside the make target.
 * In bw_post, a context in write debt whose output-buffer region is full holds its own tile stream, and the later intervals of its aggregation-buffer half, until its bucket refills. A group of more than 512 buffer beats waits for both regions to empty, and in split mode it can wait until the other context's interval ends.
 * bw_comb keeps an input stage and a tile output per side, so their lanes, dividers, activation banks and sum FIFOs are there twice. Their area has not been measured.
 * A change between joined and split mode waits for 128 cycles without an issue. The mode follows which side has a tile ready, so a side that often waits for its input slot or its stream can make the array change mode often.
@@ -275,16 +275,14 @@ Layout
      - Reason
    * - bw_marb setup at both corners (``make pnr UNIT=bw_marb``)
      - The worst setup slack is -947.7 ps at WC and -259.4 ps at BC, on the outputs ``m_ar0_addr`` and ``m_ar0_tag``. The path runs from the input ``s_resv_beats`` through about 60 gates to the port request outputs with no register, and the unit constraints give such a path only the 20% of the period that the 40% input and 40% output budgets leave. Synthesis alone estimated the same path at 942 ps short. Hold, routing, DRC and the equivalence proof pass. Changed since: the hold of each context is now a register, so ``s_resv_*`` reaches only the bucket registers, and ``rd_avail`` is reported four beats lower to cover the cycle in which the hold does not yet see a new reservation. The layout has not been run again, so its slack is not re-measured. A synthesis of bw_marb alone with the same port budgets, run by hand after the change, has no failing path from ``s_resv_*``, but it still misses by 1,102 ps from ``cfg_rd_rate`` into ``rd_avail_reg`` (the bucket adders) and by 1,071 ps from ``ctx_kill`` to ``m_ar0_addr``. In the block both inputs come from registers of bw_host, so the unit must also register them, or take them with a smaller budget, before its layout can close.
-   * - bw_rob write-last output after reset (``make bench-netlist_bw_rob``)
-     - ``m_axi_wlast`` is still unknown after reset on the synthesized netlist. It is a field of the data word of the write skid buffer, which has no reset, so it is unknown while ``m_axi_wvalid`` is low. AXI reads it only with valid, but the check counts it as a control output. The test is listed in ``netlist_bw_rob_KNOWN_FAIL`` of ``dv/netlist/netlist.mk``.
    * - bw_rob router DRC (``make pnr UNIT=bw_rob``)
-     - The router leaves 301 violations (metal, corner and end-of-line spacing on M4), all along the pin edge of one of the two ``fakeregfile_128x64`` macros, at x = 27.7 um. Setup and hold are met at both corners on that layout and the routed netlist is proved equal to its RTL. Four other placements of the macros were tried by hand (one mirrored and three turned, at x = 12.0 and 16.24 um and with the two macros swapped) and left 306 to 472 violations, shorts among them, always along the pin edge of the macro nearer the left side of the die and never along the other one. The cause is not found, and the placements by hand were dropped.
+     - The latest layout has no router DRC violation. The layout before it left 301 violations (metal, corner and end-of-line spacing on M4) along the pin edge of one ``fakeregfile_128x64`` macro, and four placements of the macros by hand left 306 to 472. The cause was not found, so the violations may return with another placement or netlist.
    * - bw_cmd, bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post
      - Not laid out. Unit synthesis (the first step of ``make pnr UNIT=name``) gives 113,614, 392,101, 316,996, 1,402,083, 279,545, 2,909,739 and 387,553 cells, so every one is past the 40,000 cells up to which a block is taken whole and must be laid out at reduced sizes. No reduced-size parameter set was made for them in the time, and bw_cmd (16 register file macros) was not tried whole either. Their timing after layout, their routed equivalence and their reset from unknown values are unchecked.
    * - Whole block and top-level test of the synthesized netlist
      - Not done. The block is not laid out at any size, and no top-level test runs on a synthesized netlist.
    * - Hold repair on the unit ports
-     - ``pnr/unit.sdc`` puts the chip-port budgets of ``syn/bw_gnn.sdc`` on the unit ports. With the 5% minimum input delay, every input bit that lands on a register misses hold by the clock tree latency, and the flow adds thousands of hold buffers (16,127 in the repair of ``pnr/cts_hold.tcl`` on bw_rob). Between units on one clock tree both ends see the same latency, so these buffers are mostly not needed in the block.
+     - ``pnr/unit.sdc`` puts the chip-port budgets of ``syn/bw_gnn.sdc`` on the unit ports. With the 5% minimum input delay, every input bit that lands on a register misses hold by the clock tree latency, and the flow adds thousands of hold buffers (13,552 in the repair of ``pnr/cts_hold.tcl`` on bw_rob, after 5,549 in the flow's own). Between units on one clock tree both ends see the same latency, so these buffers are mostly not needed in the block.
    * - Hold at the BC corner through XOR and XNOR cells
      - The router warns in every unit's figures that the fast-corner libraries lack some arcs of the XOR and XNOR cells and passes those arcs by, so hold paths through them are not timed at BC.
    * - Register file timing at BC

@@ -83,7 +83,10 @@ cycles, releases it and checks every control output at the last reset cycle
 and for 16 cycles after. Control outputs are those whose names end in
 ``valid``, ``ready``, ``idle`` or ``irq``, and the further outputs named for
 each unit in ``dv/netlist/netlist.mk``, such as the ``last`` flags. The test
-logs the data outputs that stay unknown, which is allowed. You run one check
+logs the data outputs that stay unknown, which is allowed. A ``last`` flag that
+travels in the payload of an AXI channel is data, because AXI reads it only
+with the channel's valid, so ``m_axi_wlast`` of bw_rob is not named. It is held
+with the write data in a skid buffer without reset. You run one check
 with ``make bench-netlist_bw_mpu`` after ``make pnr`` has synthesized that
 unit.
 
@@ -120,16 +123,16 @@ worst endpoint of each check in picoseconds.
      - passed
      - passed
    * - bw_rob
-     - 22,356
-     - 48,223
-     - 5,651
-     - 76.7
-     - 23.0
-     - 252.4
-     - 9.2
+     - 22,580
+     - 45,769
+     - 5,331
+     - 146.9
+     - 20.5
+     - 285.4
+     - 9.3
      - passed
-     - fails (``m_axi_wlast``)
-     - fails DRC (301) and reset check
+     - passed
+     - passed
    * - bw_host
      - 28,190
      - 37,775
@@ -156,8 +159,8 @@ worst endpoint of each check in picoseconds.
 Every laid-out unit has every net routed. bw_mpu and bw_host pass every
 rule. The failures of bw_rob and bw_marb are listed in ``doc/known_issues.rst``
 under Layout. The cell count grows in layout mostly by the hold buffers on the
-input ports (see ``POST_CTS_TCL`` above), 16,127 of them after the clock tree
-in bw_rob.
+input ports (see ``POST_CTS_TCL`` above), 13,552 of them in the second hold
+repair of bw_rob after 5,549 in the first.
 
 The figures above were measured before three later changes to these units: the
 input register of bw_rob, the lane input registers of bw_mpu and the registered

@@ -209,4 +209,4 @@ Not done
 * Writes use a single AXI ID, so the memory cannot reorder write responses. With 16-beat bursts the 32-entry write tracker covers a 500-cycle round trip, but single-beat bursts are limited to 32 in flight.
 * A read of a context that is killed after acceptance still issues its AR. Only its beats are dropped.
 * The slot table is wider than 4,096 bits and goes to a register-file macro through ``bw_ram_1r1w``. Only the behavioral model of the wrapper has been simulated with this unit.
-* Timing was estimated only by a synthesis run outside the make targets at the slow corner, register to register with the ports unconstrained. The path from the choice in ``bw_marb`` through ``s_ar_valid`` into the slot allocation crosses both units and was not timed.
+* Across units, the tracker is timed only by ``make synth`` and by the unit layout of ``make pnr``, whose port budgets stand in for ``bw_marb``. ``make synth`` has not been run since ``s_ar_valid`` was taken off the free count, so the path from the choice in ``bw_marb`` into the input register is not re-measured.

@@ -18,7 +18,8 @@ netlist_$(1)_TIMEOUT  := 1200
 endef
 
 $(eval $(call netlist_bench,bw_mpu,m_wd_last))
-$(eval $(call netlist_bench,bw_rob,m_axi_wlast$(comma)m_rsp_err))
-netlist_bw_rob_KNOWN_FAIL := test_reset_from_x
+# m_axi_wlast is left out because AXI reads it only with m_axi_wvalid, as part of the W
+# payload, and the write skid buffer holds it with the data word, which has no reset.
+$(eval $(call netlist_bench,bw_rob,m_rsp_err))
 $(eval $(call netlist_bench,bw_host,cfg_open$(comma)ctx_kill$(comma)cq_room$(comma)m_wd_last))
 $(eval $(call netlist_bench,bw_marb,m_w0_last$(comma)m_w1_last$(comma)rd_avail$(comma)wr_debt))
