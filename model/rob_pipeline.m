@@ -8,6 +8,7 @@ const
   NUM_SLOTS    : 4;  -- NUM_IDS * SLOTS_PER_ID
   MAX_BEATS    : 2;
   SKID_DEPTH   : 2;
+  RESPONSES    : 1;  -- OKAY only, 2 adds error responses
 
 type
   ctx_t   : 0..NUM_CTX-1;
@@ -23,7 +24,7 @@ type
   skid_t  : 0..SKID_DEPTH;
   event_t : 0..2;  -- none, kill context 0, reopen context 0
   request_t : 0..NUM_CTX*MAX_BEATS;  -- none, or context and length
-  return_t  : 0..NUM_IDS*2;  -- none, or ID and error
+  return_t  : 0..NUM_IDS*RESPONSES;  -- none, or ID and response
 
   -- What a read really was, carried beside the pipeline and never read by the tracker
   ghost_t : record
@@ -57,13 +58,22 @@ var
   id_rd_ptr  : array [id_t] of ptr_t;
   id_count   : array [id_t] of idcnt_t;
   id_beat    : array [id_t] of beat_t;
-  id_rr      : id_t;
+  id_pick    : id_t;
+  id_open    : boolean;
+  free_count : slotcnt_t;
   slot_valid : array [slot_t] of boolean;
   slot_drop  : array [slot_t] of boolean;
   slot_ctx   : array [slot_t] of ctx_t;
   rd_out     : array [ctx_t] of slotcnt_t;
   fault_pend : array [ctx_t] of boolean;
   idle       : array [ctx_t] of boolean;
+
+  -- Input register, with the read it holds
+  in_reg : record
+    valid : boolean;
+    drop  : boolean;
+    ghost : ghost_t;
+  end;
 
   -- Slot table RAM and its read register
   table_tag  : array [slot_t] of tag_t;
@@ -126,7 +136,7 @@ end;
 ruleset request : request_t; beat_in : return_t; arready : boolean; event : event_t do
   rule "cycle"
     (request = 0 | exists k : tag_t do !reads[k].busy endexists) &
-    (beat_in = 0 | memory[(beat_in - 1) / 2].count > 0) &
+    (beat_in = 0 | memory[(beat_in - 1) / RESPONSES].count > 0) &
     (event = 0 | (event = 1 & !kill[0]) | (event = 2 & kill[0] & idle[0]))
   ==>
   var issue     : boolean;
@@ -137,12 +147,18 @@ ruleset request : request_t; beat_in : return_t; arready : boolean; event : even
       ri        : id_t;
       err       : boolean;
       id_found  : boolean;
-      id_pick   : id_t;
+      id_step   : id_t;
+      id_next   : id_t;
+      id_next_open : boolean;
       probe     : id_t;
+      in_go     : boolean;
+      in_room   : boolean;
       ar_ready  : boolean;
       ar_alloc  : boolean;
+      slot_alloc : boolean;
+      alloc_drop : boolean;
       alloc_slot : slot_t;
-      g         : ghost_t;
+      ac        : ctx_t;
       r0_ok     : boolean;
       r0_free   : boolean;
       r0_slot   : slot_t;
@@ -157,6 +173,7 @@ ruleset request : request_t; beat_in : return_t; arready : boolean; event : even
       rdata_next : tag_t;
       taken     : boolean;
       fault_was : array [ctx_t] of boolean;
+      busy_now  : array [ctx_t] of boolean;
   begin
     fault_was := fault_pend;
 
@@ -178,27 +195,48 @@ ruleset request : request_t; beat_in : return_t; arready : boolean; event : even
     undefine ri;
     err := false;
     if ret then
-      ri := (beat_in - 1) / 2;
-      err := (beat_in - 1) % 2 = 1;
+      ri := (beat_in - 1) / RESPONSES;
+      err := (beat_in - 1) % RESPONSES = 1;
     endif;
 
-    -- Pick the next ID with a free slot, rotating from the last one used
+    -- Allocate a slot to the read in the input register on the ID picked last cycle
+    in_go := skid.count < SKID_DEPTH & id_open;
+    slot_alloc := in_reg.valid & in_go;
+    in_room := !in_reg.valid | in_go;
+    undefine ac;
+    undefine alloc_slot;
+    alloc_drop := false;
+    if slot_alloc then
+      ac := in_reg.ghost.ctx;
+      alloc_slot := slot_of(id_pick, id_wr_ptr[id_pick]);
+      alloc_drop := in_reg.drop | kill[ac];
+    endif;
+
+    -- Accept a request while a slot is left for it, drop it if its context is killed
+    ar_ready := in_room & free_count > (in_reg.valid ? 1 : 0);
+    ar_alloc := issue & ar_ready & !kill[c];
+
+    -- Pick the ID of the next read from the counts before this cycle, rotating from the
+    -- ID in use, which stays picked while no read uses it
     id_found := false;
-    undefine id_pick;
-    for k : 0..NUM_IDS-1 do
-      probe := (id_rr + NUM_IDS - 1 - k) % NUM_IDS;
+    undefine id_step;
+    for k : 0..NUM_IDS-2 do
+      probe := (id_pick + NUM_IDS - 1 - k) % NUM_IDS;
       if id_count[probe] != SLOTS_PER_ID then
         id_found := true;
-        id_pick := probe;
+        id_step := probe;
       endif;
     endfor;
-
-    -- Accept a request, allocate unless its context is killed
-    ar_ready := skid.count < SKID_DEPTH & id_found;
-    ar_alloc := issue & ar_ready & !kill[c];
-    undefine alloc_slot;
-    if ar_alloc then
-      alloc_slot := slot_of(id_pick, id_wr_ptr[id_pick]);
+    if !slot_alloc & id_open then
+      id_next := id_pick;
+      id_next_open := true;
+    elsif id_found then
+      id_next := id_step;
+      id_next_open := true;
+    else
+      id_next := id_pick;
+      id_next_open := id_count[id_pick] != SLOTS_PER_ID &
+                      !(slot_alloc & id_count[id_pick] = SLOTS_PER_ID - 1);
     endif;
 
     -- Look up the head slot of the registered beat's ID
@@ -288,14 +326,9 @@ ruleset request : request_t; beat_in : return_t; arready : boolean; event : even
       undefine skid.entry[skid.count-1];
       skid.count := skid.count - 1;
     endif;
-    if ar_alloc then
-      g.ctx := c;
-      g.tag := t;
-      g.epoch := epoch[c];
-      g.len := len;
-      g.beat := 0;
+    if slot_alloc then
       skid.entry[skid.count].id := id_pick;
-      skid.entry[skid.count].ghost := g;
+      skid.entry[skid.count].ghost := in_reg.ghost;
       skid.count := skid.count + 1;
     endif;
 
@@ -339,22 +372,49 @@ ruleset request : request_t; beat_in : return_t; arready : boolean; event : even
         slot_drop[s] := true;
       endif;
     endfor;
-    if ar_alloc then
-      id_rr := (id_pick + 1) % NUM_IDS;
+    if slot_alloc then
       id_wr_ptr[id_pick] := (id_wr_ptr[id_pick] + 1) % SLOTS_PER_ID;
       id_count[id_pick] := id_count[id_pick] + 1;
       slot_valid[alloc_slot] := true;
-      slot_drop[alloc_slot] := false;
-      slot_ctx[alloc_slot] := c;
-      table_tag[alloc_slot] := t;
-      rd_out[c] := rd_out[c] + 1;
+      slot_drop[alloc_slot] := alloc_drop;
+      slot_ctx[alloc_slot] := ac;
+      table_tag[alloc_slot] := in_reg.ghost.tag;
+      rd_out[ac] := rd_out[ac] + 1;
     endif;
+    if slot_alloc & !r0_free then
+      free_count := free_count - 1;
+    elsif !slot_alloc & r0_free then
+      free_count := free_count + 1;
+    endif;
+    id_pick := id_next;
+    id_open := id_next_open;
 
     -- Clock edge: idle flags register the counts after this edge, so a read
-    -- accepted just before a kill keeps its context busy
+    -- accepted just before a kill keeps its context busy. A read in the input
+    -- register or accepted into it and a beat in its lookup cycle count too.
     for k : ctx_t do
-      idle[k] := rd_out[k] = 0 & !fault_was[k];
+      busy_now[k] := (in_reg.valid & in_reg.ghost.ctx = k) | (ar_alloc & c = k) |
+                     (r0_ok & r0_ctx = k);
+      idle[k] := rd_out[k] = 0 & !fault_was[k] & !busy_now[k];
     endfor;
+
+    -- Clock edge: input register
+    if in_room then
+      if ar_alloc then
+        in_reg.valid := true;
+        in_reg.drop := false;
+        in_reg.ghost.ctx := c;
+        in_reg.ghost.tag := t;
+        in_reg.ghost.epoch := epoch[c];
+        in_reg.ghost.len := len;
+        in_reg.ghost.beat := 0;
+      else
+        undefine in_reg;
+        in_reg.valid := false;
+      endif;
+    elsif kill[in_reg.ghost.ctx] then
+      in_reg.drop := true;
+    endif;
 
     -- Clock edge: faults
     if fault_any then
@@ -423,7 +483,11 @@ begin
     undefine memory[i];
     memory[i].count := 0;
   endfor;
-  id_rr := 0;
+  id_pick := 0;
+  id_open := true;
+  free_count := NUM_SLOTS;
+  undefine in_reg;
+  in_reg.valid := false;
   for s : slot_t do
     slot_valid[s] := false;
     slot_drop[s] := false;
@@ -445,11 +509,20 @@ invariant "read counts"
     rd_out[k] = slots_of(k)
   endforall;
 
--- A killed context shows idle only when it holds no slot
+-- A killed context shows idle only when it holds no slot and no read waits for one
 invariant "quiesced holds nothing"
   forall k : ctx_t do
-    idle[k] & kill[k] -> slots_of(k) = 0
+    idle[k] & kill[k] -> slots_of(k) = 0 & !(in_reg.valid & in_reg.ghost.ctx = k)
   endforall;
+
+-- The free count holds every slot not in use and keeps one for the read in the input register
+invariant "free count"
+  free_count + rd_out[0] + rd_out[1] = NUM_SLOTS &
+  (in_reg.valid -> free_count > 0)
+
+-- The ID picked ahead has room whenever it is marked open
+invariant "picked ID has room"
+  id_open -> id_count[id_pick] != SLOTS_PER_ID;
 
 -- A killed context can always drain and be reopened
 liveness "kill drains"
