@@ -163,7 +163,9 @@ The unit testbench in ``dv/units/rob`` drives ``bw_rob`` directly. Its memory mo
    * - ``test_input_register_stall``
      - back-to-back reads under a stalled AR channel fill the input register and the AR slice (at most three reads accepted), then resume in order
    * - ``test_kill_in_input_register``
-     - a read killed while it waits in the input register keeps ``idle`` low, issues its AR and has both beats dropped
+     - a read killed two cycles after acceptance under a stalled AR channel keeps ``idle`` low, issues its AR and has both beats dropped (by then the read has moved on to the AR slice and holds its slot)
+   * - ``test_kill_waiting_in_input_register``
+     - a read of a context without slots, killed while it waits in the input register behind a full AR slice, keeps ``idle`` low until both its beats are dropped, from the pipeline model's counterexample
 
 The cases that the read tracker models in ``model/`` turned up are covered as follows.
 
@@ -182,6 +184,10 @@ The cases that the read tracker models in ``model/`` turned up are covered as fo
      - ``test_kills`` and ``test_idle_before_kill``
    * - two-beat reads interleaved with beats of other IDs
      - ``test_random_interleave``
+   * - a read waiting in the input register is not counted busy, so a killed context shows idle without a slot
+     - ``test_kill_waiting_in_input_register``
+   * - a read is accepted while the only free slot is kept for the read in the input register
+     - ``test_full_table`` (more reads accepted than slots) and the checker's free-count check
 
 The properties of the bound checker are also written as immediate assertions for SymbiYosys (``formal/bw_rob.sby``, run from ``formal/`` with ``sby -f bw_rob.sby``). Both tasks use 2 IDs of 2 slots and 2 tracked bursts.
 

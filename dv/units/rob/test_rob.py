@@ -718,3 +718,47 @@ async def test_kill_in_input_register(dut):
     assert bench.stats["killed_beats"] == 2, "beats of the killed read were routed"
     bench.kill = 0
     await finish(bench)
+
+
+@cocotb.test()
+async def test_kill_waiting_in_input_register(dut):
+    """A read of a context without slots, killed while it waits behind a full AR slice, keeps idle low until its beats are dropped."""
+    rng = await start(dut, 79)
+    mem = Memory(rng, latency=(30, 30), ready_rate=0.0)
+    bench = Bench(dut, rng, mem, read_rate=0.0, write_rate=0.0, ctx_mask=1 << 4)
+
+    dut._log.info("fill the AR slice with two reads of context 4")
+    for _ in range(2):
+        bench.ar = bench.new_read()
+        while bench.ar is not None:
+            await run(bench, 1)
+    await run(bench, 2)
+
+    dut._log.info("offer a read of context 5, which must wait in the input register")
+    bench.ctxs = [5]
+    bench.ar = bench.new_read()
+    bench.ar.two = True
+    while bench.ar is not None:
+        await run(bench, 1)
+    await run(bench, 1)
+    assert int(dut.in_valid_reg.value), "the read of context 5 is not waiting in the input register"
+    assert int(dut.rd_out_reg[5].value) == 0, "context 5 already holds a slot"
+
+    dut._log.info("kill context 5 while its read waits")
+    bench.kill = 1 << 5
+    for _ in range(6):
+        await run(bench, 1)
+        assert not (int(dut.idle.value) >> 5) & 1, "idle[5] high with a read in the input register"
+    assert int(dut.in_valid_reg.value), "the read left the input register with the AR slice full"
+
+    dut._log.info("release AR")
+    mem.ready_rate = 1.0
+    read = next(r for r in bench.live_reads if r.ctx == 5)
+    while read.done is None:
+        await run(bench, 1)
+        assert not (int(dut.idle.value) >> 5) & 1, "idle[5] high with the read outstanding"
+    await run(bench, 4)
+    assert (int(dut.idle.value) >> 5) & 1, "idle[5] low after the killed read returned"
+    assert bench.stats["killed_beats"] == 2, "beats of the killed read were routed"
+    bench.kill = 0
+    await finish(bench)
