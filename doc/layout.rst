@@ -112,13 +112,13 @@ worst endpoint of each check in picoseconds.
      - Reset check
      - Result
    * - bw_mpu
-     - 15,134
-     - 20,963
-     - 2,487
-     - 83.3
-     - 37.1
-     - 273.7
-     - 5.6
+     - 16,484
+     - 23,752
+     - 2,803
+     - 84.0
+     - 33.6
+     - 258.8
+     - 9.4
      - passed
      - passed
      - passed
