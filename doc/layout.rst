@@ -134,13 +134,13 @@ worst endpoint of each check in picoseconds.
      - passed
      - passed
    * - bw_host
-     - 28,190
-     - 37,775
-     - 4,588
-     - 143.6
-     - 35.5
-     - 312.6
-     - 8.0
+     - 29,688
+     - 40,126
+     - 4,942
+     - 132.8
+     - 36.4
+     - 298.2
+     - 6.7
      - passed
      - passed
      - passed
@@ -156,15 +156,16 @@ worst endpoint of each check in picoseconds.
      - passed
      - fails setup
 
-Every laid-out unit has every net routed. bw_mpu and bw_host pass every
-rule. The failures of bw_rob and bw_marb are listed in ``doc/known_issues.rst``
+Every laid-out unit has every net routed. bw_mpu, bw_rob and bw_host pass
+every rule. The failures of bw_marb are listed in ``doc/known_issues.rst``
 under Layout. The cell count grows in layout mostly by the hold buffers on the
 input ports (see ``POST_CTS_TCL`` above), 13,552 of them in the second hold
 repair of bw_rob after 5,549 in the first.
 
-The figures above were measured before three later changes to these units: the
-input register of bw_rob, the lane input registers of bw_mpu and the registered
-read hold of bw_marb. ``make pnr`` was not run again after them.
+The rows of bw_mpu, bw_rob and bw_host were measured with ``make pnr UNIT=name``
+after the changes to their input registers and to the completion record pick.
+The row of bw_marb was measured before its read hold was registered, and
+``make pnr`` was not run again on it after that change.
 
 bw_cmd, bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post are not laid
 out. Unit synthesis gives them 113,614 to 2,909,739 cells, so each would have
