@@ -97,4 +97,4 @@ Known limits
 ------------
 
 * A fifth completion of one context queued behind a record in flight is lost. A context completes at most one layer per memory round trip, so the queue does not fill in operation, and the checker flags it.
-* A synthesis of ``bw_host`` alone for ASAP7 at the slow corner, with 400 ps input and output delays, met the 425 MHz clock by the synthesis estimate (the latest path runs from the completion-queue slot through the record address into the fault address). No layout was run.
+* The unit layout of ``make pnr UNIT=bw_host`` meets setup and hold at both corners (see the layout guide). Its unit synthesis alone misses by up to 170 ps from the fault code inputs into the fault registers, because the unit constraints give those inputs 40% of the period. In the block they come from registers of the other units, and only ``make synth`` times them.

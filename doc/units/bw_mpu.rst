@@ -119,5 +119,5 @@ Known limits
 ------------
 
 * The formal runs are bounded model checks only, at the depths and sizes given above. No induction proof was attempted.
-* The window mux, the 48-bit address add and the pass compare sit in one cycle. A synthesis of ``bw_mpu`` alone for ASAP7 at the slow corner, with 400 ps input and output delays, met the 425 MHz clock by the synthesis estimate (the latest path runs from ``s_rd_ctx`` into the check stage). No layout was run.
+* The window mux, the 48-bit address add and the pass compare sit in one cycle. The unit layout of ``make pnr UNIT=bw_mpu`` meets setup and hold at both corners (see the layout guide), but its unit synthesis alone misses by up to 98 ps from ``cfg_win_base`` into the check stage, because the unit constraints give that input 40% of the period. In the block the window bases come from registers of ``bw_host``, and only ``make synth`` times that path.
 * A window whose base plus length passes the top of the 48-bit bus address space wraps, and the check does not catch it. The bus address is truncated to 48 bits.
