@@ -493,6 +493,24 @@ async def drain(bench, limit=3000):
     await run(bench, 16)
 
 
+async def offer(bench, read, limit=64):
+    bench.ar = read
+    for _ in range(limit):
+        if bench.ar is None:
+            return
+        await run(bench, 1)
+    assert bench.ar is None, f"read {read.serial} not accepted within {limit} cycles"
+
+
+async def await_done(bench, read, ctx, limit=500):
+    for _ in range(limit):
+        if read.done is not None:
+            return
+        await run(bench, 1)
+        assert not (int(bench.dut.idle.value) >> ctx) & 1, f"idle[{ctx}] high with the read outstanding"
+    assert read.done is not None, f"read {read.serial} not finished within {limit} cycles"
+
+
 def checker_failures(dut):
     return int(dut.u_rob_checker.failures.value)
 
@@ -695,24 +713,20 @@ async def test_input_register_stall(dut):
 
 @cocotb.test()
 async def test_kill_in_input_register(dut):
-    """A read killed while it waits in the input register still takes a slot, keeps idle low and has its beats dropped."""
+    """A read killed two cycles after acceptance under a stalled AR channel still issues its AR, keeps idle low and has its beats dropped."""
     rng = await start(dut, 73)
     mem = Memory(rng, latency=(30, 30), ready_rate=0.0)
     bench = Bench(dut, rng, mem, read_rate=0.0, write_rate=0.0, ctx_mask=1 << 5)
-    bench.ar = bench.new_read()
-    bench.ar.two = True
-    while bench.ar is not None:
-        await run(bench, 1)
+    read = bench.new_read()
+    read.two = True
+    await offer(bench, read)
     await run(bench, 1)
     dut._log.info("kill context 5 with its read held before the port")
     bench.kill = 1 << 5
     await run(bench, 5)
     assert not (int(dut.idle.value) >> 5) & 1, "idle[5] high with a read waiting for the port"
     mem.ready_rate = 1.0
-    read = bench.live_reads[0]
-    while read.done is None:
-        await run(bench, 1)
-        assert not (int(dut.idle.value) >> 5) & 1, "idle[5] high with the read outstanding"
+    await await_done(bench, read, 5)
     await run(bench, 4)
     assert (int(dut.idle.value) >> 5) & 1, "idle[5] low after the killed read returned"
     assert bench.stats["killed_beats"] == 2, "beats of the killed read were routed"
@@ -729,17 +743,14 @@ async def test_kill_waiting_in_input_register(dut):
 
     dut._log.info("fill the AR slice with two reads of context 4")
     for _ in range(2):
-        bench.ar = bench.new_read()
-        while bench.ar is not None:
-            await run(bench, 1)
+        await offer(bench, bench.new_read())
     await run(bench, 2)
 
     dut._log.info("offer a read of context 5, which must wait in the input register")
     bench.ctxs = [5]
-    bench.ar = bench.new_read()
-    bench.ar.two = True
-    while bench.ar is not None:
-        await run(bench, 1)
+    read = bench.new_read()
+    read.two = True
+    await offer(bench, read)
     await run(bench, 1)
     assert int(dut.in_valid_reg.value), "the read of context 5 is not waiting in the input register"
     assert int(dut.rd_out_reg[5].value) == 0, "context 5 already holds a slot"
@@ -753,10 +764,7 @@ async def test_kill_waiting_in_input_register(dut):
 
     dut._log.info("release AR")
     mem.ready_rate = 1.0
-    read = next(r for r in bench.live_reads if r.ctx == 5)
-    while read.done is None:
-        await run(bench, 1)
-        assert not (int(dut.idle.value) >> 5) & 1, "idle[5] high with the read outstanding"
+    await await_done(bench, read, 5)
     await run(bench, 4)
     assert (int(dut.idle.value) >> 5) & 1, "idle[5] low after the killed read returned"
     assert bench.stats["killed_beats"] == 2, "beats of the killed read were routed"
