@@ -165,7 +165,7 @@ The second attempt (``make synth`` on the merged design with split mode) gives t
    * - bw_rob
      - -372.4
      - 204
-     - ``u_cmd.u_sched.resv_valid_reg`` to ``free_count_reg`` (port 0, -332 ps) and similar paths from the reservation into the slot count. Changed after this run: the free count moves only with the allocation from the input register and the last beat, and the input register's fields load whenever it can take a read, so ``s_ar_valid`` reaches only the input register's valid bit and the idle flags. In a synthesis of bw_rob alone with the port budgets of ``pnr/unit.sdc``, ``s_ar_valid`` had +434 ps into ``free_count_reg`` before and now reaches no register with less than +1,054 ps. The full-size slack has not been measured again.
+     - ``u_cmd.u_sched.resv_valid_reg`` to ``free_count_reg`` (port 0, -332 ps) and similar paths from the reservation into the slot count. Changed after this run: the free count moves only with the allocation from the input register and the last beat, and the input register's fields load whenever it can take a read, so ``s_ar_valid`` reaches only the input register's valid bit and the idle flags. In a synthesis of bw_rob alone with the port budgets of ``pnr/unit.sdc``, ``s_ar_valid`` had +434 ps into ``free_count_reg`` before and now reaches no register with less than +1,054 ps. That run's own worst path (-37 ps, +30.5 ps before) starts at the reset input, which the unit constraints give 40% of the period, and reaches the ID pick through the ready of the AR slice. The unit layout meets it. The full-size slack has not been measured again.
    * - bw_marb
      - -352.6
      - 183
