@@ -6,7 +6,7 @@ The memory protection unit checks every request of every requester lane against 
 Check stage
 -----------
 
-Each lane first holds an accepted request for one cycle in an input register, so the window check starts from a register and not from the requester's logic. Behind it is one registered check stage with a skid entry. The input register empties whenever the skid entry is free, so a lane takes one request per cycle, and its ``s_*_ready`` is formed from registers only (input register empty or skid entry free). A lane holds at most three requests. In the cycle a request leaves the input register, the lane selects the window by context and window number (write lanes always use feat_out), and computes
+Each lane first holds an accepted request for one cycle in an input register, so the window check starts from a register and not from the requester's logic. Behind it is one registered check stage with a skid entry. The input register empties whenever the skid entry is free, so a lane takes one request per cycle, and its ``s_*_ready`` is formed from registers only (input register empty or skid entry free). Its fields load in every cycle in which it can take a request, so a requester's ``s_*_valid`` reaches only the valid bit of the input register. A lane holds at most three requests. In the cycle a request leaves the input register, the lane selects the window by context and window number (write lanes always use feat_out), and computes
 
 * the bus address, ``base * 64 + offset``, truncated to 48 bits;
 * the pass bit, ``offset / 64 + beats <= len``, where ``beats`` is 1 or 2 for a read and ``len + 1`` for a write burst;
@@ -113,11 +113,11 @@ The unit bench is ``dv/units/mpu`` (``make bench-unit_mpu`` with ``dv/units/mpu/
 
 The bound checker ``dv/checkers/bw_mpu_checker.sv`` holds the properties as concurrent SVA: no address outside a window of its context reaches ``m_*``, QoS and StreamID belong to the context, no new request of a killed context is shown, requests are held until taken, data never precedes its burst, faults carry ``WINDOW`` and belong to live contexts, and nothing is shown or accepted in reset.
 
-The same properties are written for SymbiYosys in ``formal/bw_mpu_lane_formal.sv`` (one lane: window, kill, hold, nothing created, at most three held, QoS and StreamID) and ``formal/bw_mpu_formal.sv`` (whole unit: fault code, live-context faults, kill, hold, data after burst, reset), run by ``formal/bw_mpu.sby`` with the tasks ``lane`` and ``unit``. Both are bounded proofs. The lane task runs to a depth of 8 cycles in ``make formal`` and the unit task to 8, with window bases and lengths below 256 granules and offsets below 64 KB, and configuration fixed over the trace. Both tasks pass. The lane task passed to a depth of 10 in about 21 minutes, which is too long for CI, so ``make formal`` runs it to 8 (about 7 minutes). The unit task takes about one minute with one solver thread. As a check of the harnesses, a deliberate fault applied to a copy of the RTL (one granule too many allowed) fails the lane task at step 3, and another (data beats not held back by their decision) fails the unit task at step 2.
+The same properties are written for SymbiYosys in ``formal/bw_mpu_lane_formal.sv`` (one lane: window, kill, hold, nothing created, at most three held, QoS and StreamID) and ``formal/bw_mpu_formal.sv`` (whole unit: fault code, live-context faults, kill, hold, data after burst, reset), run by ``formal/bw_mpu.sby`` with the tasks ``lane`` and ``unit``. Both are bounded proofs. The lane task runs to a depth of 8 cycles in ``make formal`` and the unit task to 8, with window bases and lengths below 256 granules and offsets below 64 KB, and configuration fixed over the trace. Both tasks pass. The lane task passed to a depth of 10 in about 21 minutes, which is too long for CI, so ``make formal`` runs it to 8 (about 7 minutes, and 23 minutes in the run after the input register fields were made to load without the valid, on a host shared with other jobs). The unit task takes about one minute with one solver thread. As a check of the harnesses, a deliberate fault applied to a copy of the RTL (one granule too many allowed) fails the lane task at step 3, and another (data beats not held back by their decision) fails the unit task at step 2.
 
 Known limits
 ------------
 
 * The formal runs are bounded model checks only, at the depths and sizes given above. No induction proof was attempted.
-* The window mux, the 48-bit address add and the pass compare sit in one cycle. A synthesis of ``bw_mpu`` alone for ASAP7 at the slow corner, with 400 ps input and output delays, met the 425 MHz clock by the synthesis estimate (the latest path runs from ``s_rd_ctx`` into the check stage). No layout was run.
+* The window mux, the 48-bit address add and the pass compare sit in one cycle. The unit layout of ``make pnr UNIT=bw_mpu`` meets setup and hold at both corners (see the layout guide), but its unit synthesis alone misses by up to 98 ps from ``cfg_win_base`` into the check stage, because the unit constraints give that input 40% of the period. In the block the window bases come from registers of ``bw_host``, and only ``make synth`` times that path.
 * A window whose base plus length passes the top of the 48-bit bus address space wraps, and the check does not catch it. The bus address is truncated to 48 bits.
