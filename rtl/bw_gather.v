@@ -10,7 +10,8 @@ module bw_gather (
     // Distinct source rows from bw_edge
     input  wire                                   s_row_valid,
     output wire                                   s_row_ready,
-    input  wire [`BW_VTX_W-1:0]                   s_row_index,
+    input  wire [2:0]                             s_row_count,
+    input  wire [`BW_ROW_LANES*`BW_VTX_W-1:0]     s_row_index,
     input  wire                                   s_row_win_last,
     input  wire [`BW_WUI_W-1:0]                   s_row_info,
 
@@ -72,18 +73,26 @@ module bw_gather (
     output wire [`BW_NCTX-1:0]                    idle
 );
 
-  localparam NSLOT   = 4096;
-  localparam FILLS   = 128;
-  localparam FILL_W  = 7;
-  localparam CREDITS = 256;
-  localparam CREDIT_W  = 9;
-  localparam WINDOW_W   = 16;
-  localparam TAG_RAM_W = 24 + `BW_CTX_W + WINDOW_W;
-  localparam RSP_W   = `BW_DATA_W + `BW_TAG_W + 1 + `BW_CTX_W;
-  localparam JOB_W   = FILL_W + 26 + 6 + `BW_CTX_W;
+  localparam NSLOT       = 4096;
+  localparam BANKS       = 4;
+  localparam BANK_SLOT_W = 10;
+  localparam FILLS       = 256;
+  localparam FILL_W      = 8;
+  localparam BANK_FILLS  = FILLS / BANKS;
+  localparam BANK_FILL_W = 6;
+  localparam JOBS        = 4;
+  localparam JOB_PTR_W   = 2;
+  localparam CREDITS     = 256;
+  localparam CREDIT_W    = 9;
+  localparam WINDOW_W    = 16;
+  localparam LANES       = `BW_ROW_LANES;
+  localparam TAG_RAM_W   = 24 + `BW_CTX_W + WINDOW_W;
+  localparam RSP_W       = `BW_DATA_W + `BW_TAG_W + 1 + `BW_CTX_W;
+  localparam JOB_W       = FILL_W + 26 + 6 + `BW_CTX_W;
 
   genvar g;
   integer i;
+  integer j;
 
   // Slot geometry, buffer wide
   reg        geometry_valid_reg;
@@ -100,6 +109,7 @@ module bw_gather (
   // Window counters of the row and edge stages
   reg [WINDOW_W-1:0] row_windows_reg;
   reg [WINDOW_W-1:0] retired_windows_reg;
+  wire [WINDOW_W-1:0] win_open = row_windows_reg - retired_windows_reg;
 
   // Fill table
   reg [FILLS-1:0]     fill_valid_reg;
@@ -137,159 +147,306 @@ module bw_gather (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Row stage, first register
+  // Row stage, transfer register
   reg                 r1_valid_reg;
-  reg [23:0]          r1_row_reg;
+  reg [LANES*24-1:0]  r1_rows_reg;
+  reg [LANES-1:0]     r1_pending_reg;
   reg                 r1_last_reg;
   reg [`BW_WUI_W-1:0] r1_info_reg;
   reg [11:0]          r1_bytes_reg;
 
-  wire [`BW_CTX_W-1:0] r1_ctx    = r1_info_reg[`BW_WUI_CTX];
-  wire                 r1_killed = ctx_kill[r1_ctx];
+  wire [`BW_CTX_W-1:0] r1_ctx         = r1_info_reg[`BW_WUI_CTX];
+  wire                 r1_killed      = ctx_kill[r1_ctx];
   wire [17:0]          r1_geometry    = geometry(r1_info_reg);
   wire                 r1_geometry_ok = geometry_valid_reg && (r1_geometry == {geometry_stride_reg, geometry_mask_reg});
   // Rows of the second half start half the buffer further on, so the two intervals in flight
   // meet in a slot only when their windows are misaligned
-  wire [11:0]          half_offset = r1_info_reg[`BW_WUI_HALF] ? {1'b0, geometry_mask_reg[11:1]} + 12'd1 : 12'd0;
-  wire [11:0]          r1_slot   = (r1_row_reg[11:0] + half_offset) & geometry_mask_reg;
-  wire [11:0]          r1_bytes  = r1_bytes_reg;
-  // Offsets wrap at 32 bits, and beat numbers drop the byte bits
-  // Only the two halves of the product are formed here, and the decision stage adds them to
-  // the base, because a whole product misses the clock. The beat count needs only the low six bits.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [23:0]          r1_high     = r1_row_reg[23:12] * r1_bytes;
-  wire [23:0]          r1_low_half = r1_row_reg[11:0] * r1_bytes;
-  wire [31:0]          r1_x_in    = r1_info_reg[`BW_D_X_IN];
-  wire [11:0]          r1_low     = r1_row_reg[5:0] * r1_bytes[5:0];
-  wire [5:0]           r1_offset  = r1_x_in[5:0] + r1_low[5:0];
-  wire [12:0]          r1_reach   = {7'd0, r1_offset} + {1'b0, r1_bytes} - 13'd1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [5:0]           r1_beats   = r1_reach[11:6] + 6'd1;
+  wire [11:0]          half_offset    = r1_info_reg[`BW_WUI_HALF] ? {1'b0, geometry_mask_reg[11:1]} + 12'd1 : 12'd0;
+  wire [31:0]          r1_x_in        = r1_info_reg[`BW_D_X_IN];
 
-  // Row stage, decision register
-  reg                  r2_valid_reg;
-  reg [23:0]           r2_row_reg;
+  // Take the first pending row of each bank. The half offset is a multiple of 64 slots, so
+  // the bank of a slot is the low two bits of its row.
+  reg [LANES-1:0] r1_take;
+  always @* begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      r1_take[i] = r1_pending_reg[i];
+      for (j = 0; j < i; j = j + 1) begin
+        if (r1_pending_reg[j] && (r1_rows_reg[j*24 +: 2] == r1_rows_reg[i*24 +: 2])) begin
+          r1_take[i] = 1'b0;
+        end
+      end
+    end
+  end
+  wire r1_final = (r1_pending_reg & ~r1_take) == {LANES{1'b0}};
+
+  // Row stage, decision register, shared by the banks
   reg                  r2_last_reg;
   reg [`BW_CTX_W-1:0]  r2_ctx_reg;
   reg                  r2_half_reg;
-  reg [11:0]           r2_slot_reg;
-  reg [19:0]           r2_high_reg;
-  reg [23:0]           r2_low_reg;
   reg [31:0]           r2_base_reg;
-  reg [5:0]            r2_beats_reg;
-  reg                  r2_forward_reg;
-  reg [TAG_RAM_W-1:0]  r2_forward_data_reg;
+  wire                 r2_killed = ctx_kill[r2_ctx_reg];
 
-  wire [TAG_RAM_W-1:0] tag_rdata;
-  wire [TAG_RAM_W-1:0] r2_tag      = r2_forward_reg ? r2_forward_data_reg : tag_rdata;
-  wire [23:0]          r2_tag_row  = r2_tag[23:0];
-  wire [`BW_CTX_W-1:0] r2_tag_ctx  = r2_tag[24 +: `BW_CTX_W];
-  wire [WINDOW_W-1:0]     r2_tag_win  = r2_tag[TAG_RAM_W-1 -: WINDOW_W];
-  wire                 r2_killed   = ctx_kill[r2_ctx_reg];
-  wire                 r2_slot_on  = slot_valid_reg[r2_slot_reg];
-  wire                 r2_hit      = r2_slot_on && (slot_half_reg[r2_slot_reg] == r2_half_reg) &&
-                                     (r2_tag_row == r2_row_reg) && (r2_tag_ctx == r2_ctx_reg);
-  wire [WINDOW_W-1:0]     win_age     = r2_tag_win - retired_windows_reg;
-  wire [WINDOW_W-1:0]     win_open    = row_windows_reg - retired_windows_reg;
-  wire                 r2_pinned   = r2_slot_on && (win_age < win_open);
+  // Valid bits that clear at the end of this cycle, by the half bit of a slot
+  wire       geometry_change;
+  wire [1:0] clear_half;
 
-  // Free fill entry
-  reg [FILL_W-1:0] fill_free_index;
-  reg              fill_free_any;
+  // Bank lanes of the decision register
+  wire [BANKS-1:0]     r2_valid;
+  wire [BANKS-1:0]     r2_alloc;
+  wire [BANKS-1:0]     r2_done;
+  wire [11:0]          alloc_slot  [0:BANKS-1];
+  wire [FILL_W-1:0]    alloc_fill  [0:BANKS-1];
+  wire [12:0]          alloc_base  [0:BANKS-1];
+  wire [5:0]           alloc_beats [0:BANKS-1];
+  wire [BANKS-1:0]     queue_have;
+  wire [BANKS-1:0]     queue_live;
+  wire [JOB_W-1:0]     queue_head  [0:BANKS-1];
+  wire [BANKS-1:0]     queue_pop;
+  wire [`BW_NCTX-1:0]  queue_busy  [0:BANKS-1];
+
+  wire r2_free = (r2_done | ~r2_valid) == {BANKS{1'b1}};
+  wire r1_move = r1_valid_reg && r2_free && (r1_killed || r1_geometry_ok);
+  assign s_row_ready = rst_n && (!r1_valid_reg || (r1_move && r1_final));
+
+  generate
+    for (g = 0; g < BANKS; g = g + 1) begin : g_bank
+      localparam [1:0] BANK = g;
+      integer k;
+
+      // Row of this bank from the transfer
+      reg [23:0] row;
+      reg        used;
+      always @* begin
+        row  = 24'd0;
+        used = 1'b0;
+        for (k = 0; k < LANES; k = k + 1) begin
+          if (r1_take[k] && (r1_rows_reg[k*24 +: 2] == BANK)) begin
+            row  = row | r1_rows_reg[k*24 +: 24];
+            used = 1'b1;
+          end
+        end
+      end
+
+      // Slot, product halves and beat count
+      // Only the two halves of the product are formed here, and the decision stage adds them to
+      // the base, because a whole product misses the clock. The beat count needs only the low six bits.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [11:0] slot      = (row[11:0] + half_offset) & geometry_mask_reg;
+      wire [23:0] high      = row[23:12] * r1_bytes_reg;
+      wire [23:0] low_half  = row[11:0] * r1_bytes_reg;
+      wire [11:0] low       = row[5:0] * r1_bytes_reg[5:0];
+      wire [5:0]  offset    = r1_x_in[5:0] + low[5:0];
+      wire [12:0] reach     = {7'd0, offset} + {1'b0, r1_bytes_reg} - 13'd1;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [5:0]  beats     = reach[11:6] + 6'd1;
+      wire [BANK_SLOT_W-1:0] index = slot[11:2];
+
+      // Slot state as it will be after this cycle
+      wire read_on   = slot_valid_reg[{index, BANK}];
+      wire read_half = slot_half_reg[{index, BANK}];
+
+      // Decision register of the bank
+      reg                 r2_valid_reg;
+      reg [23:0]          r2_row_reg;
+      reg [11:0]          r2_slot_reg;
+      reg [19:0]          r2_high_reg;
+      reg [23:0]          r2_low_reg;
+      reg [5:0]           r2_beats_reg;
+      reg                 r2_on_reg;
+      reg                 r2_slot_half_reg;
+      reg                 r2_forward_reg;
+      reg [TAG_RAM_W-1:0] r2_forward_data_reg;
+
+      wire forward_alloc = r2_alloc[g] && (r2_slot_reg == slot);
+      wire read_on_next  = forward_alloc || (read_on && !geometry_change && !clear_half[read_half]);
+
+      // Tag RAM bank: row, context and last window of each slot
+      wire [TAG_RAM_W-1:0] tag_rdata;
+      wire                 tag_we;
+      wire [TAG_RAM_W-1:0] tag_wdata = {row_windows_reg, r2_ctx_reg, r2_row_reg};
+
+      bw_ram_1r1w #(
+        .WIDTH (TAG_RAM_W),
+        .DEPTH (NSLOT / BANKS)
+      ) u_tag_ram (
+        .clk   (clk),
+        .re    (r1_move && used),
+        .raddr (index),
+        .rdata (tag_rdata),
+        .we    (tag_we),
+        .waddr (r2_slot_reg[11:2]),
+        .wdata (tag_wdata)
+      );
+
+      // Hit, pin and allocation
+      wire [TAG_RAM_W-1:0] tag     = r2_forward_reg ? r2_forward_data_reg : tag_rdata;
+      wire [23:0]          tag_row = tag[23:0];
+      wire [`BW_CTX_W-1:0] tag_ctx = tag[24 +: `BW_CTX_W];
+      wire [WINDOW_W-1:0]  tag_win = tag[TAG_RAM_W-1 -: WINDOW_W];
+      wire [WINDOW_W-1:0]  win_age = tag_win - retired_windows_reg;
+      wire hit    = r2_on_reg && (r2_slot_half_reg == r2_half_reg) && (tag_row == r2_row_reg) && (tag_ctx == r2_ctx_reg);
+      wire pinned = r2_on_reg && (win_age < win_open);
+
+      // Free fill entry of the bank, chosen a cycle ahead
+      reg [BANK_FILL_W-1:0] fill_pick_reg;
+      reg                   fill_pick_ok_reg;
+      reg [BANK_FILL_W-1:0] fill_next;
+      reg                   fill_next_ok;
+      always @* begin
+        fill_next    = {BANK_FILL_W{1'b0}};
+        fill_next_ok = 1'b0;
+        for (k = BANK_FILLS - 1; k >= 0; k = k - 1) begin
+          if (!fill_valid_reg[g*BANK_FILLS + k] && !(fill_pick_ok_reg && (fill_pick_reg == k[BANK_FILL_W-1:0]))) begin
+            fill_next    = k[BANK_FILL_W-1:0];
+            fill_next_ok = 1'b1;
+          end
+        end
+      end
+
+      // Fetch job queue of the bank
+      reg [JOB_W-1:0]     queue_data_reg [0:JOBS-1];
+      reg [JOBS-1:0]      queue_live_reg;
+      reg [JOB_PTR_W-1:0] queue_write_reg;
+      reg [JOB_PTR_W-1:0] queue_read_reg;
+      reg [JOB_PTR_W:0]   queue_count_reg;
+      wire                queue_room = (queue_count_reg != JOBS[JOB_PTR_W:0]);
+
+      assign r2_alloc[g] = r2_valid_reg && !r2_killed && !hit && !pinned && fill_pick_ok_reg && queue_room;
+      assign r2_done[g]  = r2_valid_reg && (r2_killed || hit || r2_alloc[g]);
+      assign tag_we      = r2_valid_reg && !r2_killed && (hit || r2_alloc[g]);
+      assign r2_valid[g] = r2_valid_reg;
+
+      // Fetch job: first beat in memory and place in the buffer
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [31:0] start     = r2_base_reg + {r2_high_reg, 12'd0} + {8'd0, r2_low_reg};
+      wire [17:0] base_full = r2_slot_reg * geometry_stride_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign alloc_slot[g]  = {r2_slot_reg[11:2], BANK};
+      assign alloc_fill[g]  = {BANK, fill_pick_reg};
+      assign alloc_base[g]  = base_full[12:0];
+      assign alloc_beats[g] = r2_beats_reg;
+
+      assign queue_have[g] = (queue_count_reg != {(JOB_PTR_W+1){1'b0}});
+      assign queue_head[g] = queue_data_reg[queue_read_reg];
+      assign queue_live[g] = queue_live_reg[queue_read_reg] &&
+                             !ctx_kill[queue_data_reg[queue_read_reg][JOB_W-1 -: `BW_CTX_W]];
+
+      reg [`BW_NCTX-1:0] busy;
+      always @* begin
+        busy = {`BW_NCTX{1'b0}};
+        for (k = 0; k < JOBS; k = k + 1) begin
+          if (queue_live_reg[k]) begin
+            busy[queue_data_reg[k][JOB_W-1 -: `BW_CTX_W]] = 1'b1;
+          end
+        end
+      end
+      assign queue_busy[g] = busy;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          r2_valid_reg     <= 1'b0;
+          fill_pick_ok_reg <= 1'b0;
+          queue_live_reg   <= {JOBS{1'b0}};
+          queue_write_reg  <= {JOB_PTR_W{1'b0}};
+          queue_read_reg   <= {JOB_PTR_W{1'b0}};
+          queue_count_reg  <= {(JOB_PTR_W+1){1'b0}};
+        end else begin
+          // Load from the transfer or hold until decided
+          if (r1_move) begin
+            r2_valid_reg        <= used;
+            r2_row_reg          <= row;
+            r2_slot_reg         <= slot;
+            r2_high_reg         <= high[19:0];
+            r2_low_reg          <= low_half;
+            r2_beats_reg        <= beats;
+            r2_on_reg           <= read_on_next;
+            r2_slot_half_reg    <= forward_alloc ? r2_half_reg : read_half;
+            r2_forward_reg      <= tag_we && (r2_slot_reg == slot);
+            r2_forward_data_reg <= tag_wdata;
+          end else begin
+            if (r2_done[g]) begin
+              r2_valid_reg <= 1'b0;
+            end
+            if (geometry_change || clear_half[r2_slot_half_reg]) begin
+              r2_on_reg <= 1'b0;
+            end
+          end
+
+          // Keep a free entry ready for the next allocation
+          if (!fill_pick_ok_reg || r2_alloc[g]) begin
+            fill_pick_reg    <= fill_next;
+            fill_pick_ok_reg <= fill_next_ok;
+          end
+
+          // Drop queued jobs of a killed context
+          for (k = 0; k < JOBS; k = k + 1) begin
+            if (ctx_kill[queue_data_reg[k][JOB_W-1 -: `BW_CTX_W]]) begin
+              queue_live_reg[k] <= 1'b0;
+            end
+          end
+          if (queue_pop[g]) begin
+            queue_live_reg[queue_read_reg] <= 1'b0;
+            queue_read_reg <= queue_read_reg + 1'b1;
+          end
+          if (r2_alloc[g]) begin
+            queue_data_reg[queue_write_reg] <= {r2_ctx_reg, r2_beats_reg, start[31:6], BANK, fill_pick_reg};
+            queue_live_reg[queue_write_reg] <= 1'b1;
+            queue_write_reg <= queue_write_reg + 1'b1;
+          end
+          queue_count_reg <= queue_count_reg + {{JOB_PTR_W{1'b0}}, r2_alloc[g]} - {{JOB_PTR_W{1'b0}}, queue_pop[g]};
+        end
+      end
+    end
+  endgenerate
+
+  // Active fetch job, taken from the bank queues in turn
+  reg                  job_valid_reg;
+  reg [`BW_CTX_W-1:0]  job_ctx_reg;
+  reg [5:0]            job_beats_reg;
+  reg [25:0]           job_first_reg;
+  reg [FILL_W-1:0]     job_fill_reg;
+  reg [1:0]            job_turn_reg;
+
+  reg [1:0] job_pick;
+  reg       job_pick_any;
   always @* begin
-    fill_free_index = {FILL_W{1'b0}};
-    fill_free_any   = 1'b0;
-    for (i = FILLS - 1; i >= 0; i = i - 1) begin
-      if (!fill_valid_reg[i]) begin
-        fill_free_index = i[FILL_W-1:0];
-        fill_free_any   = 1'b1;
+    job_pick     = job_turn_reg;
+    job_pick_any = 1'b0;
+    for (i = BANKS - 1; i >= 0; i = i - 1) begin
+      if (queue_have[job_turn_reg + i[1:0]]) begin
+        job_pick     = job_turn_reg + i[1:0];
+        job_pick_any = 1'b1;
       end
     end
   end
 
-  wire job_ready;
-  wire r2_alloc = r2_valid_reg && !r2_killed && !r2_hit && !r2_pinned && fill_free_any && job_ready;
-  wire r2_done  = r2_valid_reg && (r2_killed || r2_hit || r2_alloc);
-  wire r2_free  = !r2_valid_reg || r2_done;
-
-  // Change the geometry only once every window in flight has retired
-  wire geometry_change = r1_valid_reg && !r1_killed && !r1_geometry_ok && !r2_valid_reg &&
-                    (row_windows_reg == retired_windows_reg) && (fill_valid_reg == {FILLS{1'b0}});
-  wire r1_move    = r1_valid_reg && r2_free && (r1_killed || r1_geometry_ok);
-  assign s_row_ready = rst_n && (!r1_valid_reg || r1_move);
-
-  // Tag RAM: row, context and last window of each slot
-  wire                 tag_we    = r2_valid_reg && !r2_killed && (r2_hit || r2_alloc);
-  wire [TAG_RAM_W-1:0] tag_wdata = {row_windows_reg, r2_ctx_reg, r2_row_reg};
-
-  bw_ram_1r1w #(
-    .WIDTH (TAG_RAM_W),
-    .DEPTH (NSLOT)
-  ) u_tag_ram (
-    .clk   (clk),
-    .re    (r1_move),
-    .raddr (r1_slot),
-    .rdata (tag_rdata),
-    .we    (tag_we),
-    .waddr (r2_slot_reg),
-    .wdata (tag_wdata)
-  );
-
-  // Fetch jobs
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] r2_start      = r2_base_reg + {r2_high_reg, 12'd0} + {8'd0, r2_low_reg};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [25:0] r2_first_beat = r2_start[31:6];
-  wire [5:0]  r2_beats      = r2_beats_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [17:0] r2_base_full  = r2_slot_reg * geometry_stride_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [12:0] r2_base       = r2_base_full[12:0];
-
-  wire              job_push = r2_alloc;
-  wire              job_valid;
-  wire [JOB_W-1:0]  job_head;
-  wire              job_pop;
-  wire [2:0]        job_level_unused;
-
-  bw_fifo #(
-    .WIDTH (JOB_W),
-    .DEPTH (4)
-  ) u_job_fifo (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .s_valid (job_push),
-    .s_ready (job_ready),
-    .s_data  ({r2_ctx_reg, r2_beats, r2_first_beat, fill_free_index}),
-    .m_valid (job_valid),
-    .m_ready (job_pop),
-    .m_data  (job_head),
-    .level   (job_level_unused)
-  );
-
   // Request generator
-  wire [FILL_W-1:0]    job_fill  = job_head[FILL_W-1:0];
-  wire [25:0]          job_first = job_head[FILL_W +: 26];
-  wire [5:0]           job_beats = job_head[FILL_W + 26 +: 6];
-  wire [`BW_CTX_W-1:0] job_ctx   = job_head[JOB_W-1 -: `BW_CTX_W];
-  wire                 job_dead  = job_valid && ctx_kill[job_ctx];
+  wire job_dead = job_valid_reg && ctx_kill[job_ctx_reg];
 
-  reg  [5:0]      job_done_reg;
+  reg  [5:0]        job_done_reg;
   reg  [CREDIT_W:0] credit_reg;
-  wire [25:0]     request_beat = job_first + {20'd0, job_done_reg};
-  wire [5:0]      request_left = job_beats - job_done_reg;
-  wire            request_two  = !request_beat[0] && (request_left != 6'd1);
+  wire [25:0]       request_beat = job_first_reg + {20'd0, job_done_reg};
+  wire [5:0]        request_left = job_beats_reg - job_done_reg;
+  wire              request_two  = !request_beat[0] && (request_left != 6'd1);
   wire [CREDIT_W:0] request_need = request_two ? 2 : 1;
 
-  assign m_rd_valid  = rst_n && job_valid && !job_dead && (credit_reg >= request_need);
-  assign m_rd_ctx    = job_ctx;
+  assign m_rd_valid  = rst_n && job_valid_reg && !job_dead && (credit_reg >= request_need);
+  assign m_rd_ctx    = job_ctx_reg;
   assign m_rd_win    = `BW_WIN_FEAT_IN;
   assign m_rd_offset = {request_beat, 6'd0};
   assign m_rd_two    = request_two;
-  assign m_rd_tag    = {3'd0, job_fill, job_done_reg};
+  assign m_rd_tag    = {2'd0, job_fill_reg, job_done_reg};
 
-  wire rd_take = m_rd_valid && m_rd_ready;
-  assign job_pop = job_dead || (rd_take && (request_left == (request_two ? 6'd2 : 6'd1)));
+  wire rd_take    = m_rd_valid && m_rd_ready;
+  wire job_finish = job_dead || (rd_take && (request_left == (request_two ? 6'd2 : 6'd1)));
+  wire job_load   = !job_valid_reg || job_finish;
+
+  generate
+    for (g = 0; g < BANKS; g = g + 1) begin : g_pop
+      assign queue_pop[g] = job_load && job_pick_any && (job_pick == g);
+    end
+  endgenerate
 
   // Response queues, one per port
   wire             rsp_push [0:1];
@@ -442,37 +599,50 @@ module bw_gather (
     end
   end
 
-  // Clear masks for valid bits
+  // Valid bit clears: a killed owner or a retired interval clears its half, a geometry change all
+  assign clear_half[0] = (half_used_reg[0] && ctx_kill[half_owner_reg[0]]) ||
+                         (read_retire_interval && !read_retire_half);
+  assign clear_half[1] = (half_used_reg[1] && ctx_kill[half_owner_reg[1]]) ||
+                         (read_retire_interval && read_retire_half);
+
+  // Change the geometry only once every window in flight has retired
+  assign geometry_change = r1_valid_reg && !r1_killed && !r1_geometry_ok && (r2_valid == {BANKS{1'b0}}) &&
+                           (row_windows_reg == retired_windows_reg) && (fill_valid_reg == {FILLS{1'b0}});
+
   reg [NSLOT-1:0] clear_mask;
   always @* begin
-    clear_mask = {NSLOT{1'b0}};
-    if (geometry_change) begin
-      clear_mask = {NSLOT{1'b1}};
+    clear_mask = {NSLOT{geometry_change}};
+    if (clear_half[0]) begin
+      clear_mask = clear_mask | ~slot_half_reg;
     end
-    for (i = 0; i < 2; i = i + 1) begin
-      if ((half_used_reg[i] && ctx_kill[half_owner_reg[i]]) ||
-          (read_retire_interval && (read_retire_half == i[0]))) begin
-        clear_mask = clear_mask | (i[0] ? slot_half_reg : ~slot_half_reg);
-      end
+    if (clear_half[1]) begin
+      clear_mask = clear_mask | slot_half_reg;
     end
   end
 
+  // Rows of a transfer as lanes are taken
+  wire [LANES-1:0] row_lanes = (s_row_count >= 3'd4) ? 4'b1111 :
+                               (s_row_count == 3'd3) ? 4'b0111 :
+                               (s_row_count == 3'd2) ? 4'b0011 :
+                               (s_row_count == 3'd1) ? 4'b0001 : 4'b0000;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      geometry_valid_reg    <= 1'b0;
-      geometry_stride_reg   <= 6'd2;
-      geometry_mask_reg     <= 12'd4095;
-      slot_valid_reg   <= {NSLOT{1'b0}};
-      slot_filling_reg <= {NSLOT{1'b0}};
-      half_used_reg    <= 2'b00;
-      row_windows_reg      <= {WINDOW_W{1'b0}};
-      retired_windows_reg      <= {WINDOW_W{1'b0}};
-      fill_valid_reg   <= {FILLS{1'b0}};
-      r1_valid_reg     <= 1'b0;
-      r2_valid_reg     <= 1'b0;
-      job_done_reg     <= 6'd0;
-      credit_reg       <= CREDITS[CREDIT_W:0];
-      drain_turn_reg   <= 1'b0;
+      geometry_valid_reg  <= 1'b0;
+      geometry_stride_reg <= 6'd2;
+      geometry_mask_reg   <= 12'd4095;
+      slot_valid_reg      <= {NSLOT{1'b0}};
+      slot_filling_reg    <= {NSLOT{1'b0}};
+      half_used_reg       <= 2'b00;
+      row_windows_reg     <= {WINDOW_W{1'b0}};
+      retired_windows_reg <= {WINDOW_W{1'b0}};
+      fill_valid_reg      <= {FILLS{1'b0}};
+      r1_valid_reg        <= 1'b0;
+      job_valid_reg       <= 1'b0;
+      job_turn_reg        <= 2'd0;
+      job_done_reg        <= 6'd0;
+      credit_reg          <= CREDITS[CREDIT_W:0];
+      drain_turn_reg      <= 1'b0;
       for (i = 0; i < `BW_NCTX; i = i + 1) begin
         ctx_outstanding_reg[i] <= {(CREDIT_W+1){1'b0}};
       end
@@ -487,47 +657,51 @@ module bw_gather (
           ctx_outstanding_reg[i] <= {(CREDIT_W+1){1'b0}};
         end else begin
           ctx_outstanding_reg[i] <= ctx_outstanding_reg[i] +
-              ((rd_take && (job_ctx == i[`BW_CTX_W-1:0])) ? request_need : {(CREDIT_W+1){1'b0}}) -
+              ((rd_take && (job_ctx_reg == i[`BW_CTX_W-1:0])) ? request_need : {(CREDIT_W+1){1'b0}}) -
               ((rsp_push[0] && (s_rsp0_ctx == i[`BW_CTX_W-1:0])) ? 1 : 0) -
               ((rsp_push[1] && (s_rsp1_ctx == i[`BW_CTX_W-1:0])) ? 1 : 0);
         end
       end
 
-      // Step through the beats of the head job
-      if (job_pop) begin
-        job_done_reg <= 6'd0;
+      // Take the next job, or step through the beats of this one
+      if (job_load) begin
+        job_valid_reg <= job_pick_any && queue_live[job_pick];
+        job_ctx_reg   <= queue_head[job_pick][JOB_W-1 -: `BW_CTX_W];
+        job_beats_reg <= queue_head[job_pick][FILL_W + 26 +: 6];
+        job_first_reg <= queue_head[job_pick][FILL_W +: 26];
+        job_fill_reg  <= queue_head[job_pick][FILL_W-1:0];
+        job_done_reg  <= 6'd0;
+        if (job_pick_any) begin
+          job_turn_reg <= job_pick + 2'd1;
+        end
       end else if (rd_take) begin
         job_done_reg <= job_done_reg + (request_two ? 6'd2 : 6'd1);
       end
 
-      // Row stage registers
+      // Transfer register
       if (s_row_valid && s_row_ready) begin
-        r1_valid_reg <= 1'b1;
-        r1_row_reg   <= s_row_index;
-        r1_last_reg  <= s_row_win_last;
-        r1_info_reg  <= s_row_info;
-        r1_bytes_reg <= s_row_info[`BW_D_FMT] ? {s_row_info[`BW_D_FLEN_IN], 1'b0} :
-                                                {1'b0, s_row_info[`BW_D_FLEN_IN]};
+        r1_valid_reg   <= 1'b1;
+        r1_rows_reg    <= s_row_index;
+        r1_pending_reg <= row_lanes;
+        r1_last_reg    <= s_row_win_last;
+        r1_info_reg    <= s_row_info;
+        r1_bytes_reg   <= s_row_info[`BW_D_FMT] ? {s_row_info[`BW_D_FLEN_IN], 1'b0} :
+                                                  {1'b0, s_row_info[`BW_D_FLEN_IN]};
       end else if (r1_move) begin
-        r1_valid_reg <= 1'b0;
+        r1_pending_reg <= r1_pending_reg & ~r1_take;
+        if (r1_final) begin
+          r1_valid_reg <= 1'b0;
+        end
       end
       if (r1_move) begin
-        r2_valid_reg    <= 1'b1;
-        r2_row_reg      <= r1_row_reg;
-        r2_last_reg     <= r1_last_reg;
-        r2_ctx_reg      <= r1_ctx;
-        r2_half_reg     <= r1_info_reg[`BW_WUI_HALF];
-        r2_slot_reg     <= r1_slot;
-        r2_high_reg     <= r1_high[19:0];
-        r2_low_reg      <= r1_low_half;
-        r2_base_reg     <= r1_x_in;
-        r2_beats_reg    <= r1_beats;
-        r2_forward_reg      <= tag_we && (r2_slot_reg == r1_slot);
-        r2_forward_data_reg <= tag_wdata;
-      end else if (r2_done) begin
-        r2_valid_reg <= 1'b0;
+        r2_last_reg <= r1_last_reg && r1_final;
+        r2_ctx_reg  <= r1_ctx;
+        r2_half_reg <= r1_info_reg[`BW_WUI_HALF];
+        r2_base_reg <= r1_x_in;
       end
-      if (r2_done && r2_last_reg) begin
+
+      // Count a window once every row of its last transfer is decided
+      if ((r2_valid != {BANKS{1'b0}}) && r2_free && r2_last_reg) begin
         row_windows_reg <= row_windows_reg + 1'b1;
       end
       if (read_retire_window) begin
@@ -543,17 +717,20 @@ module bw_gather (
       // Clear valid bits before marking a new fill, so a fill that starts in the cycle of a clear survives
       slot_valid_reg <= slot_valid_reg & ~clear_mask;
       for (i = 0; i < 2; i = i + 1) begin
-        if ((half_used_reg[i] && ctx_kill[half_owner_reg[i]]) ||
-            (read_retire_interval && (read_retire_half == i[0])) || geometry_change) begin
+        if (clear_half[i] || geometry_change) begin
           half_used_reg[i] <= 1'b0;
         end
       end
-      if (r2_alloc) begin
-        slot_valid_reg[r2_slot_reg]   <= 1'b1;
-        slot_half_reg[r2_slot_reg]    <= r2_half_reg;
-        slot_filling_reg[r2_slot_reg] <= 1'b1;
-        half_used_reg[r2_half_reg]    <= 1'b1;
-        half_owner_reg[r2_half_reg]   <= r2_ctx_reg;
+      if (r2_alloc != {BANKS{1'b0}}) begin
+        half_used_reg[r2_half_reg]  <= 1'b1;
+        half_owner_reg[r2_half_reg] <= r2_ctx_reg;
+      end
+      for (j = 0; j < BANKS; j = j + 1) begin
+        if (r2_alloc[j]) begin
+          slot_valid_reg[alloc_slot[j]]   <= 1'b1;
+          slot_half_reg[alloc_slot[j]]    <= r2_half_reg;
+          slot_filling_reg[alloc_slot[j]] <= 1'b1;
+        end
       end
 
       // Fill table
@@ -576,13 +753,15 @@ module bw_gather (
         fill_valid_reg[head_fill[1]] <= 1'b0;
         slot_filling_reg[fill_slot_reg[head_fill[1]]] <= 1'b0;
       end
-      if (r2_alloc) begin
-        fill_valid_reg[fill_free_index]   <= 1'b1;
-        fill_ctx_reg[fill_free_index]     <= r2_ctx_reg;
-        fill_slot_reg[fill_free_index]    <= r2_slot_reg;
-        fill_base_reg[fill_free_index]    <= r2_base;
-        fill_beats_reg[fill_free_index]   <= r2_beats;
-        fill_arrived_reg[fill_free_index] <= 6'd0;
+      for (j = 0; j < BANKS; j = j + 1) begin
+        if (r2_alloc[j]) begin
+          fill_valid_reg[alloc_fill[j]]   <= 1'b1;
+          fill_ctx_reg[alloc_fill[j]]     <= r2_ctx_reg;
+          fill_slot_reg[alloc_fill[j]]    <= alloc_slot[j];
+          fill_base_reg[alloc_fill[j]]    <= alloc_base[j];
+          fill_beats_reg[alloc_fill[j]]   <= alloc_beats[j];
+          fill_arrived_reg[alloc_fill[j]] <= 6'd0;
+        end
       end
     end
   end
@@ -595,11 +774,14 @@ module bw_gather (
     if (r1_valid_reg) begin
       idle_next[r1_ctx] = 1'b0;
     end
-    if (r2_valid_reg) begin
+    if (r2_valid != {BANKS{1'b0}}) begin
       idle_next[r2_ctx_reg] = 1'b0;
     end
-    if (job_valid) begin
-      idle_next[job_ctx] = 1'b0;
+    if (job_valid_reg) begin
+      idle_next[job_ctx_reg] = 1'b0;
+    end
+    for (j = 0; j < BANKS; j = j + 1) begin
+      idle_next = idle_next & ~queue_busy[j];
     end
     for (i = 0; i < 2; i = i + 1) begin
       if (half_used_reg[i]) begin

@@ -32,18 +32,22 @@ module bw_gather_checker (
   input logic [`BW_BEAT_TERMS*16-1:0] m_feat_coef,
   input logic [`BW_WUI_W-1:0]       m_feat_info,
   // Buffer events
-  input logic                       alloc,
-  input logic [11:0]                alloc_slot,
+  input logic                       s_row_valid,
+  input logic                       s_row_ready,
+  input logic [2:0]                 s_row_count,
+  input logic [`BW_ROW_LANES*`BW_VTX_W-1:0] s_row_index,
+  input logic [3:0]                 alloc,
+  input logic [4*12-1:0]            alloc_slot,
   input logic [`BW_CTX_W-1:0]       alloc_ctx,
   input logic                       alloc_half,
-  input logic [23:0]                alloc_row,
-  input logic [6:0]                 alloc_fill,
+  input logic [4*24-1:0]            alloc_row,
+  input logic [4*8-1:0]             alloc_fill,
   input logic                       write0,
   input logic [12:0]                write0_addr,
-  input logic [6:0]                 write0_fill,
+  input logic [7:0]                 write0_fill,
   input logic                       write1,
   input logic [12:0]                write1_addr,
-  input logic [6:0]                 write1_fill,
+  input logic [7:0]                 write1_fill,
   input logic                       clear_all,
   input logic [1:0]                 clear_half,
   input logic [`BW_EDGE_LANES-1:0]  read_issue,
@@ -101,6 +105,23 @@ module bw_gather_checker (
     $error("bw_gather: response beat arrived at a full queue of port 1");
   end
 
+  row_count: assert property (@(posedge clk) disable iff (!rst_n)
+    s_row_valid |-> s_row_count >= 3'd1 && s_row_count <= `BW_ROW_LANES)
+  else begin
+    failures++;
+    $error("bw_gather: row transfer with count %0d", s_row_count);
+  end
+
+  // Rows of a transfer ascend, so their slots differ
+  row_order: assert property (@(posedge clk) disable iff (!rst_n)
+    s_row_valid |-> (s_row_count < 3'd2 || s_row_index[`BW_VTX_W +: `BW_VTX_W] > s_row_index[0 +: `BW_VTX_W]) &&
+                    (s_row_count < 3'd3 || s_row_index[2*`BW_VTX_W +: `BW_VTX_W] > s_row_index[`BW_VTX_W +: `BW_VTX_W]) &&
+                    (s_row_count < 3'd4 || s_row_index[3*`BW_VTX_W +: `BW_VTX_W] > s_row_index[2*`BW_VTX_W +: `BW_VTX_W]))
+  else begin
+    failures++;
+    $error("bw_gather: rows of a transfer out of order");
+  end
+
   edge_count: assert property (@(posedge clk) disable iff (!rst_n)
     s_edge_valid |-> (s_edge_marker ? s_edge_count == 3'd0 && !s_edge_win_last :
                                       s_edge_count >= 3'd1 && s_edge_count <= `BW_EDGE_LANES))
@@ -124,7 +145,7 @@ module bw_gather_checker (
   int unsigned         shadow_serial [4096];
   int unsigned         shadow_epoch  [4096];
   int unsigned         beat_serial   [8192];
-  int unsigned         fill_serial   [128];
+  int unsigned         fill_serial   [256];
   int unsigned         epoch [2];
   int unsigned         serial;
 
@@ -168,15 +189,18 @@ module bw_gather_checker (
           epoch[h] = epoch[h] + 1;
         end
       end
-      if (alloc) begin
-        serial = serial + 1;
-        shadow_valid[alloc_slot]  = 1'b1;
-        shadow_ctx[alloc_slot]    = alloc_ctx;
-        shadow_half[alloc_slot]   = alloc_half;
-        shadow_row[alloc_slot]    = alloc_row;
-        shadow_serial[alloc_slot] = serial;
-        shadow_epoch[alloc_slot]  = epoch[alloc_half];
-        fill_serial[alloc_fill]   = serial;
+      for (int bank = 0; bank < 4; bank++) begin
+        if (alloc[bank]) begin
+          automatic int unsigned s = alloc_slot[bank*12 +: 12];
+          serial = serial + 1;
+          shadow_valid[s]  = 1'b1;
+          shadow_ctx[s]    = alloc_ctx;
+          shadow_half[s]   = alloc_half;
+          shadow_row[s]    = alloc_row[bank*24 +: 24];
+          shadow_serial[s] = serial;
+          shadow_epoch[s]  = epoch[alloc_half];
+          fill_serial[alloc_fill[bank*8 +: 8]] = serial;
+        end
       end
       if (write0) begin
         beat_serial[write0_addr] = fill_serial[write0_fill];
@@ -280,12 +304,16 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .m_feat_dst        (m_feat_dst),
   .m_feat_coef       (m_feat_coef),
   .m_feat_info       (m_feat_info),
+  .s_row_valid       (s_row_valid),
+  .s_row_ready       (s_row_ready),
+  .s_row_count       (s_row_count),
+  .s_row_index       (s_row_index),
   .alloc             (r2_alloc),
-  .alloc_slot        (r2_slot_reg),
+  .alloc_slot        ({alloc_slot[3], alloc_slot[2], alloc_slot[1], alloc_slot[0]}),
   .alloc_ctx         (r2_ctx_reg),
   .alloc_half        (r2_half_reg),
-  .alloc_row         (r2_row_reg),
-  .alloc_fill        (fill_free_index),
+  .alloc_row         ({g_bank[3].r2_row_reg, g_bank[2].r2_row_reg, g_bank[1].r2_row_reg, g_bank[0].r2_row_reg}),
+  .alloc_fill        ({alloc_fill[3], alloc_fill[2], alloc_fill[1], alloc_fill[0]}),
   .write0            (write0),
   .write0_addr       (head_addr[0]),
   .write0_fill       (head_fill[0]),
@@ -293,10 +321,7 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .write1_addr       (head_addr[1]),
   .write1_fill       (head_fill[1]),
   .clear_all         (geometry_change),
-  .clear_half        ({(half_used_reg[1] && ctx_kill[half_owner_reg[1]]) ||
-                       (read_retire_interval && read_retire_half),
-                       (half_used_reg[0] && ctx_kill[half_owner_reg[0]]) ||
-                       (read_retire_interval && !read_retire_half)}),
+  .clear_half        (clear_half),
   .read_issue        (u_read.take & {`BW_EDGE_LANES{u_read.edge_issue}}),
   .read_slot         (read_slots),
   .read_base         ({u_read.lane_base[3], u_read.lane_base[2], u_read.lane_base[1], u_read.lane_base[0]}),

@@ -13,6 +13,7 @@ from edgeorder import column_terms, expected_stream, put, window_height  # noqa:
 
 WIN_FEAT_IN = 1
 LANES = 4
+ROW_LANES = 4
 FIELD_CTX_LOW = 512
 WATCHDOG = 400_000
 
@@ -121,7 +122,10 @@ class Bench:
         self.kill = 0
         self.eager = False
         self.group = None
+        self.row_group = None
+        self.row_order = False
         self.beats = 0
+        self.row_log = []
 
     async def start(self):
         dut = self.dut
@@ -212,14 +216,16 @@ class Bench:
             await RisingEdge(dut.clk)
             index = self.row_index
             if index < len(self.rows_in) and (self.eager or self.rng.random() < 0.8):
-                row, last, info, event = self.rows_in[index]
+                rows, last, info, event = self.rows_in[index]
                 dut.s_row_valid.value = 1
-                dut.s_row_index.value = row
+                dut.s_row_count.value = len(rows)
+                dut.s_row_index.value = sum(row << (24 * lane) for lane, row in enumerate(rows))
                 dut.s_row_win_last.value = last
                 dut.s_row_info.value = info
                 await ReadOnly()
                 if dut.s_row_ready.value:
                     self.row_index += 1
+                    self.row_log.append((self.cycle, len(rows)))
                     if event is not None:
                         event.set()
                 continue
@@ -279,10 +285,17 @@ class Bench:
         for rows in windows:
             event = Event()
             ordered = sorted(rows)
-            self.rng.shuffle(ordered)
-            for number, row in enumerate(ordered):
-                last = number == len(ordered) - 1
-                self.rows_in.append((row, int(last), info, event if last else None))
+            if not self.row_order:
+                self.rng.shuffle(ordered)
+            # Transfers of one to four rows, ascending within each
+            position_in_window = 0
+            while position_in_window < len(ordered):
+                size = self.row_group or self.rng.randint(1, ROW_LANES)
+                group = sorted(ordered[position_in_window:position_in_window + size])
+                position_in_window += len(group)
+                last = position_in_window == len(ordered)
+                self.rows_in.append((group, int(last), info, event if last else None))
+            for row in ordered:
                 if model is not None:
                     model.row(layer, half, row)
             first = True
@@ -311,7 +324,7 @@ class Bench:
                 dut = self.dut
                 cocotb.log.error(f"stuck at {len(self.out)} beats: row seq {int(dut.row_windows_reg.value)},"
                                  f" ret seq {int(dut.retired_windows_reg.value)}, r1 {int(dut.r1_valid_reg.value)},"
-                                 f" r2 {int(dut.r2_valid_reg.value)}, e1 {int(dut.u_read.e1_valid_reg.value)},"
+                                 f" r2 {int(dut.r2_valid.value)}, e1 {int(dut.u_read.e1_valid_reg.value)},"
                                  f" credit {int(dut.credit_reg.value)}")
             assert self.cycle - start < limit, "output stopped"
 
