@@ -74,12 +74,13 @@ module bw_gather (
 );
 
   localparam NSLOT       = 4096;
-  localparam BANKS       = 4;
-  localparam BANK_SLOT_W = 10;
+  localparam BANKS       = 8;
+  localparam BANK_W      = 3;
+  localparam BANK_SLOT_W = 9;
   localparam FILLS       = 256;
   localparam FILL_W      = 8;
   localparam BANK_FILLS  = FILLS / BANKS;
-  localparam BANK_FILL_W = 6;
+  localparam BANK_FILL_W = 5;
   localparam JOBS        = 4;
   localparam JOB_PTR_W   = 2;
   localparam CREDITS     = 256;
@@ -165,13 +166,13 @@ module bw_gather (
   wire [31:0]          r1_x_in        = r1_info_reg[`BW_D_X_IN];
 
   // Take the first pending row of each bank. The half offset is a multiple of 64 slots, so
-  // the bank of a slot is the low two bits of its row.
+  // the bank of a slot is the low bits of its row.
   reg [LANES-1:0] r1_take;
   always @* begin
     for (i = 0; i < LANES; i = i + 1) begin
       r1_take[i] = r1_pending_reg[i];
       for (j = 0; j < i; j = j + 1) begin
-        if (r1_pending_reg[j] && (r1_rows_reg[j*24 +: 2] == r1_rows_reg[i*24 +: 2])) begin
+        if (r1_pending_reg[j] && (r1_rows_reg[j*24 +: BANK_W] == r1_rows_reg[i*24 +: BANK_W])) begin
           r1_take[i] = 1'b0;
         end
       end
@@ -210,7 +211,7 @@ module bw_gather (
 
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_bank
-      localparam [1:0] BANK = g;
+      localparam [BANK_W-1:0] BANK = g;
       integer k;
 
       // Row of this bank from the transfer
@@ -220,7 +221,7 @@ module bw_gather (
         row  = 24'd0;
         used = 1'b0;
         for (k = 0; k < LANES; k = k + 1) begin
-          if (r1_take[k] && (r1_rows_reg[k*24 +: 2] == BANK)) begin
+          if (r1_take[k] && (r1_rows_reg[k*24 +: BANK_W] == BANK)) begin
             row  = row | r1_rows_reg[k*24 +: 24];
             used = 1'b1;
           end
@@ -239,7 +240,7 @@ module bw_gather (
       wire [12:0] reach     = {7'd0, offset} + {1'b0, r1_bytes_reg} - 13'd1;
       /* verilator lint_on UNUSEDSIGNAL */
       wire [5:0]  beats     = reach[11:6] + 6'd1;
-      wire [BANK_SLOT_W-1:0] index = slot[11:2];
+      wire [BANK_SLOT_W-1:0] index = slot[11:BANK_W];
 
       // Slot state as it will be after this cycle
       wire read_on   = slot_valid_reg[{index, BANK}];
@@ -274,7 +275,7 @@ module bw_gather (
         .raddr (index),
         .rdata (tag_rdata),
         .we    (tag_we),
-        .waddr (r2_slot_reg[11:2]),
+        .waddr (r2_slot_reg[11:BANK_W]),
         .wdata (tag_wdata)
       );
 
@@ -322,7 +323,7 @@ module bw_gather (
       wire [17:0] base_full = r2_slot_reg * geometry_stride_reg;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign alloc_slot[g]  = {r2_slot_reg[11:2], BANK};
+      assign alloc_slot[g]  = {r2_slot_reg[11:BANK_W], BANK};
       assign alloc_fill[g]  = {BANK, fill_pick_reg};
       assign alloc_base[g]  = base_full[12:0];
       assign alloc_beats[g] = r2_beats_reg;
@@ -406,16 +407,16 @@ module bw_gather (
   reg [5:0]            job_beats_reg;
   reg [25:0]           job_first_reg;
   reg [FILL_W-1:0]     job_fill_reg;
-  reg [1:0]            job_turn_reg;
+  reg [BANK_W-1:0]     job_turn_reg;
 
-  reg [1:0] job_pick;
+  reg [BANK_W-1:0] job_pick;
   reg       job_pick_any;
   always @* begin
     job_pick     = job_turn_reg;
     job_pick_any = 1'b0;
     for (i = BANKS - 1; i >= 0; i = i - 1) begin
-      if (queue_have[job_turn_reg + i[1:0]]) begin
-        job_pick     = job_turn_reg + i[1:0];
+      if (queue_have[job_turn_reg + i[BANK_W-1:0]]) begin
+        job_pick     = job_turn_reg + i[BANK_W-1:0];
         job_pick_any = 1'b1;
       end
     end
@@ -639,7 +640,7 @@ module bw_gather (
       fill_valid_reg      <= {FILLS{1'b0}};
       r1_valid_reg        <= 1'b0;
       job_valid_reg       <= 1'b0;
-      job_turn_reg        <= 2'd0;
+      job_turn_reg        <= {BANK_W{1'b0}};
       job_done_reg        <= 6'd0;
       credit_reg          <= CREDITS[CREDIT_W:0];
       drain_turn_reg      <= 1'b0;
@@ -672,7 +673,7 @@ module bw_gather (
         job_fill_reg  <= queue_head[job_pick][FILL_W-1:0];
         job_done_reg  <= 6'd0;
         if (job_pick_any) begin
-          job_turn_reg <= job_pick + 2'd1;
+          job_turn_reg <= job_pick + 1'b1;
         end
       end else if (rd_take) begin
         job_done_reg <= job_done_reg + (request_two ? 6'd2 : 6'd1);

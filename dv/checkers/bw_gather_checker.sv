@@ -36,12 +36,12 @@ module bw_gather_checker (
   input logic                       s_row_ready,
   input logic [2:0]                 s_row_count,
   input logic [`BW_ROW_LANES*`BW_VTX_W-1:0] s_row_index,
-  input logic [3:0]                 alloc,
-  input logic [4*12-1:0]            alloc_slot,
+  input logic [7:0]                 alloc,
+  input logic [8*12-1:0]            alloc_slot,
   input logic [`BW_CTX_W-1:0]       alloc_ctx,
   input logic                       alloc_half,
-  input logic [4*24-1:0]            alloc_row,
-  input logic [4*8-1:0]             alloc_fill,
+  input logic [8*24-1:0]            alloc_row,
+  input logic [8*8-1:0]             alloc_fill,
   input logic                       write0,
   input logic [12:0]                write0_addr,
   input logic [7:0]                 write0_fill,
@@ -189,7 +189,7 @@ module bw_gather_checker (
           epoch[h] = epoch[h] + 1;
         end
       end
-      for (int bank = 0; bank < 4; bank++) begin
+      for (int bank = 0; bank < 8; bank++) begin
         if (alloc[bank]) begin
           automatic int unsigned s = alloc_slot[bank*12 +: 12];
           serial = serial + 1;
@@ -309,11 +309,14 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .s_row_count       (s_row_count),
   .s_row_index       (s_row_index),
   .alloc             (r2_alloc),
-  .alloc_slot        ({alloc_slot[3], alloc_slot[2], alloc_slot[1], alloc_slot[0]}),
+  .alloc_slot        ({alloc_slot[7], alloc_slot[6], alloc_slot[5], alloc_slot[4],
+                       alloc_slot[3], alloc_slot[2], alloc_slot[1], alloc_slot[0]}),
   .alloc_ctx         (r2_ctx_reg),
   .alloc_half        (r2_half_reg),
-  .alloc_row         ({g_bank[3].r2_row_reg, g_bank[2].r2_row_reg, g_bank[1].r2_row_reg, g_bank[0].r2_row_reg}),
-  .alloc_fill        ({alloc_fill[3], alloc_fill[2], alloc_fill[1], alloc_fill[0]}),
+  .alloc_row         ({g_bank[7].r2_row_reg, g_bank[6].r2_row_reg, g_bank[5].r2_row_reg, g_bank[4].r2_row_reg,
+                       g_bank[3].r2_row_reg, g_bank[2].r2_row_reg, g_bank[1].r2_row_reg, g_bank[0].r2_row_reg}),
+  .alloc_fill        ({alloc_fill[7], alloc_fill[6], alloc_fill[5], alloc_fill[4],
+                       alloc_fill[3], alloc_fill[2], alloc_fill[1], alloc_fill[0]}),
   .write0            (write0),
   .write0_addr       (head_addr[0]),
   .write0_fill       (head_fill[0]),

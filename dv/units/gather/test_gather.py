@@ -664,3 +664,73 @@ async def test_read_rate(dut):
             failures.append(name)
     assert not failures, f"below the stated rate: {failures}"
     checker_clean(dut)
+
+
+# Rows per cycle the row input must take, as stated on the unit page
+ROW_RATE_FLOORS = {"consecutive hits": 3.5, "scattered hits": 1.7, "consecutive misses": 0.0}
+
+
+def rows_per_cycle(bench, first_transfer):
+    """Rows taken per cycle from the first to the last transfer taken since first_transfer"""
+    log = bench.row_log[first_transfer:]
+    rows = sum(count for _, count in log)
+    cycles = log[-1][0] - log[0][0] + 1
+    return rows, cycles
+
+
+@cocotb.test()
+async def test_row_rate(dut):
+    """Rows per cycle on the row input, four ascending rows per transfer, hits and misses"""
+    bench = await fresh(dut, 19)
+    bench.ready_rate = 1.0
+    bench.eager = True
+    bench.row_group = ROW_LANES
+    bench.row_order = True
+    rng = random.Random(19)
+    layer = Layer(rng, 6, 8192, 128)
+    bench.layers[layer.ctx] = layer
+    failures = []
+    # Consecutive: every row of 0..255 in the window; scattered: 256 rows spread over a 2,048-row window
+    cases = (("consecutive", [column_terms([(row, row) for row in range(256)], 0, False)]),
+             ("scattered", [column_terms(list(enumerate(sorted(rng.sample(range(2048), 256)))), 0, False)]))
+    for name, columns in cases:
+        model = Slots()
+        expected = []
+        layers_by_info = {}
+        first_beat = len(bench.out)
+        done_before = len([o for o in bench.out if o["last"] or o["marker"]])
+        # The first work unit fetches the rows and is measured as misses once the unit is idle
+        info = make_info(layer, bench.half, 0, bench.serial)
+        layers_by_info[info] = layer
+        first_transfer = len(bench.row_log)
+        fetches = bench.fetches
+        expected += bench.work_unit(layer, columns, bench.half, 0, bench.serial, model)
+        bench.serial += 1
+        await bench.wait_output(done_before + len(expected))
+        rows, cycles = rows_per_cycle(bench, first_transfer)
+        results = [(name.split()[0] + " misses", rows, cycles)]
+        assert bench.fetches - fetches == rows, f"{name}: {bench.fetches - fetches} fetches for {rows} new rows"
+        # Three more work units of the same interval hit on every row
+        first_transfer = len(bench.row_log)
+        for number in range(3):
+            close = int(number == 2)
+            info = make_info(layer, bench.half, close, bench.serial)
+            layers_by_info[info] = layer
+            expected += bench.work_unit(layer, columns, bench.half, close, bench.serial, model)
+            bench.serial += 1
+        fetches = bench.fetches
+        await bench.wait_output(done_before + len(expected))
+        rows, cycles = rows_per_cycle(bench, first_transfer)
+        results.append((name + " hits", rows, cycles))
+        assert bench.fetches == fetches, f"{name}: {bench.fetches - fetches} fetches on rows that should hit"
+        bench.half ^= 1
+        check_output(bench, expected, layers_by_info, first_beat)
+        for case, rows, cycles in results:
+            floor = ROW_RATE_FLOORS.get(case)
+            rate = rows / cycles
+            cocotb.log.info(f"{case}: {rows} rows in {cycles} cycles, {rate:.2f} rows per cycle"
+                            + (f" (floor {floor})" if floor else " (reported)"))
+            if floor and rate < floor:
+                failures.append(case)
+    assert not failures, f"below the stated rate: {failures}"
+    checker_clean(dut)
