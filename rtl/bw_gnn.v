@@ -324,7 +324,8 @@ module bw_gnn (
     // Edge unit to gather unit
     wire                                   row_valid;
     wire                                   row_ready;
-    wire [`BW_VTX_W-1:0]                   row_index;
+    wire [2:0]                             row_count;
+    wire [`BW_ROW_LANES*`BW_VTX_W-1:0]     row_index;
     wire                                   row_win_last;
     wire [`BW_WUI_W-1:0]                   row_info;
     wire                                   edge_valid;
@@ -673,6 +674,7 @@ module bw_gnn (
         .ctx_kill          (ctx_kill),
         .s_row_valid       (row_valid),
         .s_row_ready       (row_ready),
+        .s_row_count       (row_count),
         .s_row_index       (row_index),
         .s_row_win_last    (row_win_last),
         .s_row_info        (row_info),
