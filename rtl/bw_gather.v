@@ -148,7 +148,7 @@ module bw_gather (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Row stage, transfer register
+  // Row stage, head transfer register
   reg                 r1_valid_reg;
   reg [LANES*24-1:0]  r1_rows_reg;
   reg [LANES-1:0]     r1_pending_reg;
@@ -165,20 +165,35 @@ module bw_gather (
   wire [11:0]          half_offset    = r1_info_reg[`BW_WUI_HALF] ? {1'b0, geometry_mask_reg[11:1]} + 12'd1 : 12'd0;
   wire [31:0]          r1_x_in        = r1_info_reg[`BW_D_X_IN];
 
-  // Take the first pending row of each bank. The half offset is a multiple of 64 slots, so
-  // the bank of a slot is the low bits of its row.
-  reg [LANES-1:0] r1_take;
+  // Next transfer register
+  reg                 r0_valid_reg;
+  reg [LANES*24-1:0]  r0_rows_reg;
+  reg [LANES-1:0]     r0_pending_reg;
+  reg                 r0_last_reg;
+  reg [`BW_WUI_W-1:0] r0_info_reg;
+  reg [11:0]          r0_bytes_reg;
+
+  // Take the first pending row of each bank from both transfers, head first. The next transfer
+  // joins only while the head does not end its window, so the rows taken in one cycle belong
+  // to one window and one work unit and never share a slot. The half offset is a multiple of
+  // 64 slots, so the bank of a slot is the low bits of its row.
+  wire [2*LANES*24-1:0] all_rows    = {r0_rows_reg, r1_rows_reg};
+  wire [2*LANES-1:0]    all_pending = {(r0_valid_reg && !r1_last_reg) ? r0_pending_reg : {LANES{1'b0}},
+                                       r1_valid_reg ? r1_pending_reg : {LANES{1'b0}}};
+  reg  [2*LANES-1:0]    all_take;
   always @* begin
-    for (i = 0; i < LANES; i = i + 1) begin
-      r1_take[i] = r1_pending_reg[i];
+    for (i = 0; i < 2 * LANES; i = i + 1) begin
+      all_take[i] = all_pending[i];
       for (j = 0; j < i; j = j + 1) begin
-        if (r1_pending_reg[j] && (r1_rows_reg[j*24 +: BANK_W] == r1_rows_reg[i*24 +: BANK_W])) begin
-          r1_take[i] = 1'b0;
+        if (all_pending[j] && (all_rows[j*24 +: BANK_W] == all_rows[i*24 +: BANK_W])) begin
+          all_take[i] = 1'b0;
         end
       end
     end
   end
-  wire r1_final = (r1_pending_reg & ~r1_take) == {LANES{1'b0}};
+  wire [LANES-1:0] r1_take  = all_take[LANES-1:0];
+  wire [LANES-1:0] r0_take  = all_take[2*LANES-1:LANES];
+  wire             r1_final = (r1_pending_reg & ~r1_take) == {LANES{1'b0}};
 
   // Row stage, decision register, shared by the banks
   reg                  r2_last_reg;
@@ -206,8 +221,12 @@ module bw_gather (
   wire [`BW_NCTX-1:0]  queue_busy  [0:BANKS-1];
 
   wire r2_free = (r2_done | ~r2_valid) == {BANKS{1'b1}};
-  wire r1_move = r1_valid_reg && r2_free && (r1_killed || r1_geometry_ok);
-  assign s_row_ready = rst_n && (!r1_valid_reg || (r1_move && r1_final));
+  wire             r1_move   = r1_valid_reg && r2_free && (r1_killed || r1_geometry_ok);
+  wire             r1_retire = r1_move && r1_final;
+  wire [LANES-1:0] r0_left   = r0_pending_reg & ~(r1_move ? r0_take : {LANES{1'b0}});
+  wire             r0_shift  = r1_retire && r0_valid_reg && (r0_left != {LANES{1'b0}});
+  assign s_row_ready = rst_n && (!r0_valid_reg || r1_retire);
+  wire             row_take  = s_row_valid && s_row_ready;
 
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_bank
@@ -220,9 +239,9 @@ module bw_gather (
       always @* begin
         row  = 24'd0;
         used = 1'b0;
-        for (k = 0; k < LANES; k = k + 1) begin
-          if (r1_take[k] && (r1_rows_reg[k*24 +: BANK_W] == BANK)) begin
-            row  = row | r1_rows_reg[k*24 +: 24];
+        for (k = 0; k < 2 * LANES; k = k + 1) begin
+          if (all_take[k] && (all_rows[k*24 +: BANK_W] == BANK)) begin
+            row  = row | all_rows[k*24 +: 24];
             used = 1'b1;
           end
         end
@@ -626,6 +645,8 @@ module bw_gather (
                                (s_row_count == 3'd3) ? 4'b0111 :
                                (s_row_count == 3'd2) ? 4'b0011 :
                                (s_row_count == 3'd1) ? 4'b0001 : 4'b0000;
+  wire [11:0]      row_bytes = s_row_info[`BW_D_FMT] ? {s_row_info[`BW_D_FLEN_IN], 1'b0} :
+                                                       {1'b0, s_row_info[`BW_D_FLEN_IN]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -639,6 +660,7 @@ module bw_gather (
       retired_windows_reg <= {WINDOW_W{1'b0}};
       fill_valid_reg      <= {FILLS{1'b0}};
       r1_valid_reg        <= 1'b0;
+      r0_valid_reg        <= 1'b0;
       job_valid_reg       <= 1'b0;
       job_turn_reg        <= {BANK_W{1'b0}};
       job_done_reg        <= 6'd0;
@@ -679,23 +701,42 @@ module bw_gather (
         job_done_reg <= job_done_reg + (request_two ? 6'd2 : 6'd1);
       end
 
-      // Transfer register
-      if (s_row_valid && s_row_ready) begin
+      // Head transfer: the next one moves up when the head is taken, else a new one comes in
+      if (r0_shift) begin
+        r1_rows_reg    <= r0_rows_reg;
+        r1_pending_reg <= r0_left;
+        r1_last_reg    <= r0_last_reg;
+        r1_info_reg    <= r0_info_reg;
+        r1_bytes_reg   <= r0_bytes_reg;
+      end else if ((!r1_valid_reg || r1_retire) && row_take) begin
         r1_valid_reg   <= 1'b1;
         r1_rows_reg    <= s_row_index;
         r1_pending_reg <= row_lanes;
         r1_last_reg    <= s_row_win_last;
         r1_info_reg    <= s_row_info;
-        r1_bytes_reg   <= s_row_info[`BW_D_FMT] ? {s_row_info[`BW_D_FLEN_IN], 1'b0} :
-                                                  {1'b0, s_row_info[`BW_D_FLEN_IN]};
+        r1_bytes_reg   <= row_bytes;
+      end else if (r1_retire) begin
+        r1_valid_reg <= 1'b0;
       end else if (r1_move) begin
         r1_pending_reg <= r1_pending_reg & ~r1_take;
-        if (r1_final) begin
-          r1_valid_reg <= 1'b0;
-        end
       end
+
+      // Next transfer
+      if (row_take && ((r1_valid_reg && !r1_retire) || r0_shift)) begin
+        r0_valid_reg   <= 1'b1;
+        r0_rows_reg    <= s_row_index;
+        r0_pending_reg <= row_lanes;
+        r0_last_reg    <= s_row_win_last;
+        r0_info_reg    <= s_row_info;
+        r0_bytes_reg   <= row_bytes;
+      end else if (r1_retire) begin
+        r0_valid_reg <= 1'b0;
+      end else begin
+        r0_pending_reg <= r0_left;
+      end
+
       if (r1_move) begin
-        r2_last_reg <= r1_last_reg && r1_final;
+        r2_last_reg <= r1_final && (r1_last_reg || (r0_valid_reg && r0_last_reg && (r0_left == {LANES{1'b0}})));
         r2_ctx_reg  <= r1_ctx;
         r2_half_reg <= r1_info_reg[`BW_WUI_HALF];
         r2_base_reg <= r1_x_in;
@@ -774,6 +815,9 @@ module bw_gather (
     idle_next = ~read_busy;
     if (r1_valid_reg) begin
       idle_next[r1_ctx] = 1'b0;
+    end
+    if (r0_valid_reg) begin
+      idle_next[r0_info_reg[`BW_WUI_CTX]] = 1'b0;
     end
     if (r2_valid != {BANKS{1'b0}}) begin
       idle_next[r2_ctx_reg] = 1'b0;

@@ -35,6 +35,8 @@ module bw_gather_checker (
   input logic                       s_row_valid,
   input logic                       s_row_ready,
   input logic [2:0]                 s_row_count,
+  input logic                       s_row_win_last,
+  input logic [`BW_WUI_W-1:0]       s_row_info,
   input logic [`BW_ROW_LANES*`BW_VTX_W-1:0] s_row_index,
   input logic [7:0]                 alloc,
   input logic [8*12-1:0]            alloc_slot,
@@ -120,6 +122,22 @@ module bw_gather_checker (
   else begin
     failures++;
     $error("bw_gather: rows of a transfer out of order");
+  end
+
+  // A window's transfers belong to one work unit, which the row lookup relies on to join them
+  logic                 row_open;
+  logic [`BW_WUI_W-1:0] row_open_info;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_open <= 1'b0;
+    end else if (s_row_valid && s_row_ready) begin
+      if (row_open && s_row_info != row_open_info) begin
+        failures++;
+        $error("bw_gather: row transfer of another work unit inside a window");
+      end
+      row_open      <= !s_row_win_last;
+      row_open_info <= s_row_info;
+    end
   end
 
   edge_count: assert property (@(posedge clk) disable iff (!rst_n)
@@ -307,6 +325,8 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .s_row_valid       (s_row_valid),
   .s_row_ready       (s_row_ready),
   .s_row_count       (s_row_count),
+  .s_row_win_last    (s_row_win_last),
+  .s_row_info        (s_row_info),
   .s_row_index       (s_row_index),
   .alloc             (r2_alloc),
   .alloc_slot        ({alloc_slot[7], alloc_slot[6], alloc_slot[5], alloc_slot[4],

@@ -667,7 +667,7 @@ async def test_read_rate(dut):
 
 
 # Rows per cycle the row input must take, as stated on the unit page
-ROW_RATE_FLOORS = {"consecutive hits": 3.5, "scattered hits": 1.7, "consecutive misses": 0.0}
+ROW_RATE_FLOORS = {"consecutive hits": 3.5, "scattered hits": 3.5, "consecutive misses": 0.9, "scattered misses": 0.9}
 
 
 def rows_per_cycle(bench, first_transfer):
@@ -726,11 +726,10 @@ async def test_row_rate(dut):
         bench.half ^= 1
         check_output(bench, expected, layers_by_info, first_beat)
         for case, rows, cycles in results:
-            floor = ROW_RATE_FLOORS.get(case)
+            floor = ROW_RATE_FLOORS[case]
             rate = rows / cycles
-            cocotb.log.info(f"{case}: {rows} rows in {cycles} cycles, {rate:.2f} rows per cycle"
-                            + (f" (floor {floor})" if floor else " (reported)"))
-            if floor and rate < floor:
+            cocotb.log.info(f"{case}: {rows} rows in {cycles} cycles, {rate:.2f} rows per cycle (floor {floor})")
+            if rate < floor:
                 failures.append(case)
     assert not failures, f"below the stated rate: {failures}"
     checker_clean(dut)
