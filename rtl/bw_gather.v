@@ -110,7 +110,7 @@ module bw_gather (
   // Window counters of the row and edge stages
   reg [WINDOW_W-1:0] row_windows_reg;
   reg [WINDOW_W-1:0] retired_windows_reg;
-  wire [WINDOW_W-1:0] win_open = row_windows_reg - retired_windows_reg;
+  wire                windows_wrap = row_windows_reg < retired_windows_reg;
 
   // Fill table
   reg [FILLS-1:0]     fill_valid_reg;
@@ -274,8 +274,10 @@ module bw_gather (
       reg [5:0]           r2_beats_reg;
       reg                 r2_on_reg;
       reg                 r2_slot_half_reg;
+      reg                 r2_half_match_reg;
       reg                 r2_forward_reg;
-      reg [TAG_RAM_W-1:0] r2_forward_data_reg;
+      reg                 r2_forward_match_reg;
+      reg [WINDOW_W-1:0]  r2_forward_window_reg;
 
       wire forward_alloc = r2_alloc[g] && (r2_slot_reg == slot);
       wire read_on_next  = forward_alloc || (read_on && !geometry_change && !clear_half[read_half]);
@@ -298,14 +300,21 @@ module bw_gather (
         .wdata (tag_wdata)
       );
 
-      // Hit, pin and allocation
-      wire [TAG_RAM_W-1:0] tag     = r2_forward_reg ? r2_forward_data_reg : tag_rdata;
-      wire [23:0]          tag_row = tag[23:0];
-      wire [`BW_CTX_W-1:0] tag_ctx = tag[24 +: `BW_CTX_W];
-      wire [WINDOW_W-1:0]  tag_win = tag[TAG_RAM_W-1 -: WINDOW_W];
-      wire [WINDOW_W-1:0]  win_age = tag_win - retired_windows_reg;
-      wire hit    = r2_on_reg && (r2_slot_half_reg == r2_half_reg) && (tag_row == r2_row_reg) && (tag_ctx == r2_ctx_reg);
-      wire pinned = r2_on_reg && (win_age < win_open);
+      // Hit and pin. A forwarded tag was compared a cycle early, so only one bit is selected
+      // after the RAM, and the window is checked against both counts without a subtraction.
+      wire [23:0]          tag_row        = tag_rdata[23:0];
+      wire [`BW_CTX_W-1:0] tag_ctx        = tag_rdata[24 +: `BW_CTX_W];
+      wire [WINDOW_W-1:0]  tag_win        = tag_rdata[TAG_RAM_W-1 -: WINDOW_W];
+      wire                 ram_match      = (tag_row == r2_row_reg) && (tag_ctx == r2_ctx_reg);
+      wire                 ram_after      = tag_win >= retired_windows_reg;
+      wire                 ram_before     = tag_win < row_windows_reg;
+      wire                 forward_after  = r2_forward_window_reg >= retired_windows_reg;
+      wire                 forward_before = r2_forward_window_reg < row_windows_reg;
+      wire                 ram_open       = windows_wrap ? (ram_after || ram_before) : (ram_after && ram_before);
+      wire                 forward_open   = windows_wrap ? (forward_after || forward_before) :
+                                                         (forward_after && forward_before);
+      wire hit    = r2_on_reg && r2_half_match_reg && (r2_forward_reg ? r2_forward_match_reg : ram_match);
+      wire pinned = r2_on_reg && (r2_forward_reg ? forward_open : ram_open);
 
       // Free fill entry of the bank, chosen a cycle ahead
       reg [BANK_FILL_W-1:0] fill_pick_reg;
@@ -382,8 +391,10 @@ module bw_gather (
             r2_beats_reg        <= beats;
             r2_on_reg           <= read_on_next;
             r2_slot_half_reg    <= forward_alloc ? r2_half_reg : read_half;
-            r2_forward_reg      <= tag_we && (r2_slot_reg == slot);
-            r2_forward_data_reg <= tag_wdata;
+            r2_half_match_reg   <= (forward_alloc ? r2_half_reg : read_half) == r1_info_reg[`BW_WUI_HALF];
+            r2_forward_reg        <= tag_we && (r2_slot_reg == slot);
+            r2_forward_match_reg  <= (r2_row_reg == row) && (r2_ctx_reg == r1_ctx);
+            r2_forward_window_reg <= row_windows_reg;
           end else begin
             if (r2_done[g]) begin
               r2_valid_reg <= 1'b0;

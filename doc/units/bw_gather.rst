@@ -58,7 +58,7 @@ Slot state
      - flops, one per slot
      - a fetch of the row is outstanding
    * - row, context, last window
-     - tag RAM, 4,096 x 43 bits
+     - tag RAM, eight banks of 512 x 43 bits
      - the row and context held, and the sequence number of the last window that used it
    * - owner
      - flops, one per half
@@ -87,9 +87,15 @@ A context therefore only hits on rows it fetched itself within its current inter
 Row stage
 ---------
 
-A row from ``m_row_*`` passes two registers. The first computes the slot, the product ``row * flen_in * esize`` as two halves (the upper and lower 12 bits of ``row``, each times the row length in bytes) and the number of beats the row spans, and reads the tag RAM. The second adds ``x_in`` and the two halves, which gives the byte offset of the row, and decides hit, pinned miss or miss. The product and the sum are kept in different stages to meet the clock, and the beat count needs only the low six bits of the offset, which are formed beside the product. A tag written by the second register in the cycle the next row reads the same slot is forwarded. A miss writes the tag, marks the slot valid and filling, takes one of 128 fill entries and queues a fetch job. ``m_row_win_last`` advances the row stage's window count.
+A transfer on ``m_row_*`` carries one to four rows. The row stage looks up several rows per cycle by splitting the slots into eight banks (bank = slot modulo 8). Each bank has its own tag RAM bank, its own 32 of the 256 fill entries and its own queue of four fetch jobs. The half offset is a multiple of 64 slots, so the bank of a row is the low three bits of the row.
 
-The fetch job reads the row's beats in reads of one or two beats, two only from an even beat, so no read crosses a 128-byte boundary. The tag holds the fill entry (bits 12..6) and the beat within the row (bits 5..0). Beats go into one queue per port, and the queue heads are written into the buffer, both in one cycle unless they fall in the same bank. A fill entry counts its beats, and the last beat clears the slot's filling bit. At most 256 beats may be requested and not yet written, which is also the reach of the two read trackers, so the queues cannot overflow.
+Two transfer registers hold the head transfer and the next one. Each cycle, the first pending row of every bank moves on, taken from the head transfer first and then from the next one. Rows of the next transfer join only while the head transfer does not end its window, so the rows that move together belong to one window and one work unit and never share a slot. A transfer is accepted when the next register is free or is emptied in the same cycle.
+
+The rows that move together pass two registers, one lane per bank. The first register selects the bank's row and computes its slot, the product ``row * flen_in * esize`` as two halves (the upper and lower 12 bits of ``row``, each times the row length in bytes) and the number of beats the row spans. It reads the tag RAM bank and the slot's valid and half bits. The valid bit is stored as it will be after the cycle, that is, cleared by a retire, kill or geometry change of the same cycle and set by an allocation of the same slot in the second register. The second register adds ``x_in`` and the two halves, which gives the byte offset of the row, and decides hit, pinned miss or miss in every bank at once. While a pinned miss waits there, its valid bit follows later clears. The product and the sum are kept in different stages to meet the clock, and the beat count needs only the low six bits of the offset, which are formed beside the product. A tag written by the second register in the cycle that the same bank reads the same slot is forwarded. The next rows enter the second register when every lane in it has decided.
+
+A miss writes the tag, marks the slot valid and filling, takes the free fill entry that its bank picked a cycle earlier, and puts a fetch job in its bank's queue. A miss waits while its bank has no free fill entry or a full job queue. The window count advances when the rows of the transfer with ``m_row_win_last`` have all decided.
+
+The fetch job reads the row's beats in reads of one or two beats, two only from an even beat, so no read crosses a 128-byte boundary. Jobs are taken from the bank queues in turn, one read request per cycle. The tag holds the fill entry (bits 13..6) and the beat within the row (bits 5..0). Beats go into one queue per port, and the queue heads are written into the buffer, both in one cycle unless they fall in the same bank. A fill entry counts its beats, and the last beat clears the slot's filling bit. At most 256 beats may be requested and not yet written, which is also the reach of the two read trackers, so the queues cannot overflow.
 
 Edge stage
 ----------
@@ -105,14 +111,35 @@ The buffer has sixteen banks of 512 beats (bank = buffer beat modulo 16). A row 
 
 The window's slots are released when the last beat of its ``win_last`` transfer has been read. A marker goes out with zero data and no terms. A marker with ``IV_CLOSE`` retires its interval as it leaves the edge stage.
 
-Items of a killed context are dropped instead of sent, its fill entries are freed, its fetch jobs are skipped and the credits of beats that will not arrive are returned. Its ``win_last`` transfers still advance the window count, after the row stage has reached that window. ``idle[c]`` is low while context ``c`` has an item in either stage, a fetch job or fill entry, or a half, and while either response queue holds any beat.
+Items of a killed context are dropped instead of sent, its fill entries are freed, its queued fetch jobs are dropped and the credits of beats that will not arrive are returned. Its ``win_last`` transfers still advance the window count, after the row stage has reached that window. ``idle[c]`` is low while context ``c`` has an item in either stage, a fetch job or fill entry, or a half, and while either response queue holds any beat.
 
 Throughput
 ----------
 
 The edge stage sends one beat per cycle while rows hit or have arrived. A beat takes edges from one transfer only. With four edges of one run in a transfer, the beat holds all four when their rows fall in distinct banks. Rows of 128 bytes take an aligned pair of banks each, one of eight pairs, so four random rows find free banks with a probability of 0.41. An edge that does not fit ends the beat, and the rest of the transfer goes in the next beat, so a transfer of four edges of one run averages about 1.7 beats. A run boundary inside a transfer also splits it.
 
-The row stage takes one row per cycle. A window's edges wait for its rows, and the rows of the next window pass while the current one's edges go out, so a stream with few terms per distinct row is bound by its rows.
+The row stage takes up to four rows per cycle on rows that hit. Rows that miss are bound by the read requests, one per cycle, which is also the bandwidth of both ports for rows of 128 bytes. A transfer of rows in distinct banks takes one cycle. A window's edges wait for its rows, and the rows of the next window pass while the current one's edges go out.
+
+The figures below come from ``make bench-unit_gather`` (test ``test_row_rate``). Each case is one work unit of 256 distinct rows of 128 INT8 bytes in one window, sent as transfers of four ascending rows, followed by three work units of the same interval on the same rows. The first work unit misses on every row and the three after it hit. The rate is the number of rows over the cycles from the first to the last transfer taken. The test fails below the stated rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stated rate (rows per cycle)
+     - Measured
+   * - consecutive rows 0 to 255, hits
+     - 3.5
+     - 4.00
+   * - 256 rows scattered over 2,048, hits
+     - 3.5
+     - 3.84
+   * - consecutive rows, misses
+     - 0.9, set by the read requests
+     - 1.09
+   * - scattered rows, misses
+     - 0.9, set by the read requests
+     - 0.94
 
 The figures below come from ``make bench-unit_gather`` (test ``test_read_rate``). Each case is one interval of four work units of 64 destinations on the same rows of 128 INT8 bytes, sent as four-edge transfers with the output ready in 90% of cycles. The first work unit fetches the rows, and the three after it hit and are measured. The test fails below the stated rate.
 
@@ -126,11 +153,11 @@ The figures below come from ``make bench-unit_gather`` (test ``test_read_rate``)
    * - dense: in-degree 0 to 32 over 128 rows
      - about 8
      - 2.0, set by transfers split at bank conflicts and run ends
-     - 2.05
+     - 2.04
    * - sparse: in-degree 0 to 16 over 2,048 rows
      - about 1.1
-     - 1.0, set by the row stage
-     - 1.19
+     - 1.0
+     - 1.90
 
 Neither case reaches the 3.3 terms per cycle that the port-utilization target needs. The known issues say why.
 
@@ -163,9 +190,11 @@ Tests
    * - ``test_throughput``
      - rows of 128 and 500 bytes that mostly miss, with a fixed 170-cycle memory, rate reported
    * - ``test_read_rate``
-     - the stated rates above, every beat checked
+     - the stated terms per cycle above, every beat checked
+   * - ``test_row_rate``
+     - the stated rows per cycle above, every beat checked and every fetch counted
 
-The bench sends edges as transfers of one to four edges, never across a window, and checks the data of every term of every beat. The first four also compare the number of row fetches with a model of the hit rules written from this page.
+The bench sends rows as transfers of one to four ascending rows and edges as transfers of one to four edges, never across a window, and checks the data of every term of every beat. The first four also compare the number of row fetches with a model of the hit rules written from this page.
 
 Not done
 --------
