@@ -180,15 +180,12 @@ module bw_gather (
   wire [2*LANES*24-1:0] all_rows    = {r0_rows_reg, r1_rows_reg};
   wire [2*LANES-1:0]    all_pending = {(r0_valid_reg && !r1_last_reg) ? r0_pending_reg : {LANES{1'b0}},
                                        r1_valid_reg ? r1_pending_reg : {LANES{1'b0}}};
+  wire [2*LANES-1:0]    bank_pick [0:BANKS-1];
   reg  [2*LANES-1:0]    all_take;
   always @* begin
-    for (i = 0; i < 2 * LANES; i = i + 1) begin
-      all_take[i] = all_pending[i];
-      for (j = 0; j < i; j = j + 1) begin
-        if (all_pending[j] && (all_rows[j*24 +: BANK_W] == all_rows[i*24 +: BANK_W])) begin
-          all_take[i] = 1'b0;
-        end
-      end
+    all_take = {2*LANES{1'b0}};
+    for (j = 0; j < BANKS; j = j + 1) begin
+      all_take = all_take | bank_pick[j];
     end
   end
   wire [LANES-1:0] r1_take  = all_take[LANES-1:0];
@@ -228,37 +225,77 @@ module bw_gather (
   assign s_row_ready = rst_n && (!r0_valid_reg || r1_retire);
   wire             row_take  = s_row_valid && s_row_ready;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] r0_x_in        = r0_info_reg[`BW_D_X_IN];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [11:0] r0_half_offset = r0_info_reg[`BW_WUI_HALF] ? {1'b0, geometry_mask_reg[11:1]} + 12'd1 : 12'd0;
+
+  // Slot, partial products and beat count of every row held, formed beside the choice of rows.
+  // The row times the row length is formed as four partial products of 12 x 6 bits, which the
+  // decision stage adds to the base, because a whole product misses the clock. The beat count
+  // needs only the low six bits. Each transfer register feeds its lanes its own layer fields,
+  // which are the same when rows of both are taken, to halve their fan-out.
+  wire [11:0] lane_slot    [0:2*LANES-1];
+  wire [67:0] lane_product [0:2*LANES-1];
+  wire [5:0]  lane_beats   [0:2*LANES-1];
+
+  generate
+    for (g = 0; g < 2 * LANES; g = g + 1) begin : g_lane
+      wire [23:0] row    = all_rows[g*24 +: 24];
+      wire [11:0] bytes  = (g < LANES) ? r1_bytes_reg : r0_bytes_reg;
+      wire [5:0]  base   = (g < LANES) ? r1_x_in[5:0] : r0_x_in[5:0];
+      wire [11:0] offset = (g < LANES) ? half_offset : r0_half_offset;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [17:0] high_high = row[23:12] * bytes[11:6];
+      wire [11:0] low       = row[5:0] * bytes[5:0];
+      wire [5:0]  first     = base + low[5:0];
+      wire [12:0] reach     = {7'd0, first} + {1'b0, bytes} - 13'd1;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [17:0] high_low  = row[23:12] * bytes[5:0];
+      wire [17:0] low_high  = row[11:0] * bytes[11:6];
+      wire [17:0] low_low   = row[11:0] * bytes[5:0];
+      assign lane_slot[g]    = (row[11:0] + offset) & geometry_mask_reg;
+      assign lane_product[g] = {high_high[13:0], high_low, low_high, low_low};
+      assign lane_beats[g]   = reach[11:6] + 6'd1;
+    end
+  endgenerate
+
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_bank
       localparam [BANK_W-1:0] BANK = g;
       integer k;
 
-      // Row of this bank from the transfer
-      reg [23:0] row;
-      reg        used;
+      // Take the first pending row of this bank, head transfer first
+      reg [2*LANES-1:0] pick;
+      reg               seen;
       always @* begin
-        row  = 24'd0;
-        used = 1'b0;
+        seen = 1'b0;
         for (k = 0; k < 2 * LANES; k = k + 1) begin
-          if (all_take[k] && (all_rows[k*24 +: BANK_W] == BANK)) begin
-            row  = row | all_rows[k*24 +: 24];
-            used = 1'b1;
+          pick[k] = all_pending[k] && (all_rows[k*24 +: BANK_W] == BANK) && !seen;
+          seen    = seen || (all_pending[k] && (all_rows[k*24 +: BANK_W] == BANK));
+        end
+      end
+      assign bank_pick[g] = pick;
+
+      reg [23:0] row;
+      reg [11:0] slot;
+      reg [67:0] product;
+      reg [5:0]  beats;
+      always @* begin
+        row      = 24'd0;
+        slot     = 12'd0;
+        product  = 68'd0;
+        beats    = 6'd0;
+        for (k = 0; k < 2 * LANES; k = k + 1) begin
+          if (pick[k]) begin
+            row      = row | all_rows[k*24 +: 24];
+            slot     = slot | lane_slot[k];
+            product  = product | lane_product[k];
+            beats    = beats | lane_beats[k];
           end
         end
       end
-
-      // Slot, product halves and beat count
-      // Only the two halves of the product are formed here, and the decision stage adds them to
-      // the base, because a whole product misses the clock. The beat count needs only the low six bits.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [11:0] slot      = (row[11:0] + half_offset) & geometry_mask_reg;
-      wire [23:0] high      = row[23:12] * r1_bytes_reg;
-      wire [23:0] low_half  = row[11:0] * r1_bytes_reg;
-      wire [11:0] low       = row[5:0] * r1_bytes_reg[5:0];
-      wire [5:0]  offset    = r1_x_in[5:0] + low[5:0];
-      wire [12:0] reach     = {7'd0, offset} + {1'b0, r1_bytes_reg} - 13'd1;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [5:0]  beats     = reach[11:6] + 6'd1;
+      wire                   used  = (pick != {2*LANES{1'b0}});
       wire [BANK_SLOT_W-1:0] index = slot[11:BANK_W];
 
       // Slot state as it will be after this cycle
@@ -269,8 +306,7 @@ module bw_gather (
       reg                 r2_valid_reg;
       reg [23:0]          r2_row_reg;
       reg [11:0]          r2_slot_reg;
-      reg [19:0]          r2_high_reg;
-      reg [23:0]          r2_low_reg;
+      reg [67:0]          r2_product_reg;
       reg [5:0]           r2_beats_reg;
       reg                 r2_on_reg;
       reg                 r2_slot_half_reg;
@@ -347,7 +383,8 @@ module bw_gather (
 
       // Fetch job: first beat in memory and place in the buffer
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [31:0] start     = r2_base_reg + {r2_high_reg, 12'd0} + {8'd0, r2_low_reg};
+      wire [31:0] start     = r2_base_reg + {r2_product_reg[67:54], 18'd0} + {2'd0, r2_product_reg[53:36], 12'd0} +
+                              {8'd0, r2_product_reg[35:18], 6'd0} + {14'd0, r2_product_reg[17:0]};
       wire [17:0] base_full = r2_slot_reg * geometry_stride_reg;
       /* verilator lint_on UNUSEDSIGNAL */
 
@@ -386,8 +423,7 @@ module bw_gather (
             r2_valid_reg        <= used;
             r2_row_reg          <= row;
             r2_slot_reg         <= slot;
-            r2_high_reg         <= high[19:0];
-            r2_low_reg          <= low_half;
+            r2_product_reg      <= product;
             r2_beats_reg        <= beats;
             r2_on_reg           <= read_on_next;
             r2_slot_half_reg    <= forward_alloc ? r2_half_reg : read_half;
