@@ -199,6 +199,13 @@ module bw_gather (
   reg [31:0]           r2_base_reg;
   wire                 r2_killed = ctx_kill[r2_ctx_reg];
 
+  // Row stage, selection register, shared by the banks
+  reg                  select_last_reg;
+  reg [`BW_CTX_W-1:0]  select_ctx_reg;
+  reg                  select_half_reg;
+  reg [31:0]           select_base_reg;
+  wire [BANKS-1:0]     select_valid;
+
   // Valid bits that clear at the end of this cycle, by the half bit of a slot
   wire       geometry_change;
   wire [1:0] clear_half;
@@ -217,8 +224,10 @@ module bw_gather (
   wire [BANKS-1:0]     queue_pop;
   wire [`BW_NCTX-1:0]  queue_busy  [0:BANKS-1];
 
-  wire r2_free = (r2_done | ~r2_valid) == {BANKS{1'b1}};
-  wire             r1_move   = r1_valid_reg && r2_free && (r1_killed || r1_geometry_ok);
+  wire r2_free     = (r2_done | ~r2_valid) == {BANKS{1'b1}};
+  wire select_any  = (select_valid != {BANKS{1'b0}});
+  wire select_move = select_any && r2_free;
+  wire             r1_move   = r1_valid_reg && (!select_any || select_move) && (r1_killed || r1_geometry_ok);
   wire             r1_retire = r1_move && r1_final;
   wire [LANES-1:0] r0_left   = r0_pending_reg & ~(r1_move ? r0_take : {LANES{1'b0}});
   wire             r0_shift  = r1_retire && r0_valid_reg && (r0_left != {LANES{1'b0}});
@@ -295,8 +304,17 @@ module bw_gather (
           end
         end
       end
-      wire                   used  = (pick != {2*LANES{1'b0}});
-      wire [BANK_SLOT_W-1:0] index = slot[11:BANK_W];
+      wire used = (pick != {2*LANES{1'b0}});
+
+      // Selection register of the bank
+      reg        select_valid_reg;
+      reg [23:0] select_row_reg;
+      reg [11:0] select_slot_reg;
+      reg [67:0] select_product_reg;
+      reg [5:0]  select_beats_reg;
+      assign select_valid[g] = select_valid_reg;
+
+      wire [BANK_SLOT_W-1:0] index = select_slot_reg[11:BANK_W];
 
       // Slot state as it will be after this cycle
       wire read_on   = slot_valid_reg[{index, BANK}];
@@ -315,7 +333,7 @@ module bw_gather (
       reg                 r2_forward_match_reg;
       reg [WINDOW_W-1:0]  r2_forward_window_reg;
 
-      wire forward_alloc = r2_alloc[g] && (r2_slot_reg == slot);
+      wire forward_alloc = r2_alloc[g] && (r2_slot_reg == select_slot_reg);
       wire read_on_next  = forward_alloc || (read_on && !geometry_change && !clear_half[read_half]);
 
       // Tag RAM bank: row, context and last window of each slot
@@ -328,7 +346,7 @@ module bw_gather (
         .DEPTH (NSLOT / BANKS)
       ) u_tag_ram (
         .clk   (clk),
-        .re    (r1_move && used),
+        .re    (select_move && select_valid_reg),
         .raddr (index),
         .rdata (tag_rdata),
         .we    (tag_we),
@@ -411,6 +429,7 @@ module bw_gather (
 
       always @(posedge clk) begin
         if (!rst_n) begin
+          select_valid_reg <= 1'b0;
           r2_valid_reg     <= 1'b0;
           fill_pick_ok_reg <= 1'b0;
           queue_live_reg   <= {JOBS{1'b0}};
@@ -418,18 +437,29 @@ module bw_gather (
           queue_read_reg   <= {JOB_PTR_W{1'b0}};
           queue_count_reg  <= {(JOB_PTR_W+1){1'b0}};
         end else begin
-          // Load from the transfer or hold until decided
+          // Take the bank's row from the transfers
           if (r1_move) begin
-            r2_valid_reg        <= used;
-            r2_row_reg          <= row;
-            r2_slot_reg         <= slot;
-            r2_product_reg      <= product;
-            r2_beats_reg        <= beats;
+            select_valid_reg   <= used;
+            select_row_reg     <= row;
+            select_slot_reg    <= slot;
+            select_product_reg <= product;
+            select_beats_reg   <= beats;
+          end else if (select_move) begin
+            select_valid_reg <= 1'b0;
+          end
+
+          // Load from the selection register or hold until decided
+          if (select_move) begin
+            r2_valid_reg        <= select_valid_reg;
+            r2_row_reg          <= select_row_reg;
+            r2_slot_reg         <= select_slot_reg;
+            r2_product_reg      <= select_product_reg;
+            r2_beats_reg        <= select_beats_reg;
             r2_on_reg           <= read_on_next;
             r2_slot_half_reg    <= forward_alloc ? r2_half_reg : read_half;
-            r2_half_match_reg   <= (forward_alloc ? r2_half_reg : read_half) == r1_info_reg[`BW_WUI_HALF];
-            r2_forward_reg        <= tag_we && (r2_slot_reg == slot);
-            r2_forward_match_reg  <= (r2_row_reg == row) && (r2_ctx_reg == r1_ctx);
+            r2_half_match_reg   <= (forward_alloc ? r2_half_reg : read_half) == select_half_reg;
+            r2_forward_reg        <= tag_we && (r2_slot_reg == select_slot_reg);
+            r2_forward_match_reg  <= (r2_row_reg == select_row_reg) && (r2_ctx_reg == select_ctx_reg);
             r2_forward_window_reg <= row_windows_reg;
           end else begin
             if (r2_done[g]) begin
@@ -673,7 +703,7 @@ module bw_gather (
                          (read_retire_interval && read_retire_half);
 
   // Change the geometry only once every window in flight has retired
-  assign geometry_change = r1_valid_reg && !r1_killed && !r1_geometry_ok && (r2_valid == {BANKS{1'b0}}) &&
+  assign geometry_change = r1_valid_reg && !r1_killed && !r1_geometry_ok && !select_any && (r2_valid == {BANKS{1'b0}}) &&
                            (row_windows_reg == retired_windows_reg) && (fill_valid_reg == {FILLS{1'b0}});
 
   reg [NSLOT-1:0] clear_mask;
@@ -783,10 +813,16 @@ module bw_gather (
       end
 
       if (r1_move) begin
-        r2_last_reg <= r1_final && (r1_last_reg || (r0_valid_reg && r0_last_reg && (r0_left == {LANES{1'b0}})));
-        r2_ctx_reg  <= r1_ctx;
-        r2_half_reg <= r1_info_reg[`BW_WUI_HALF];
-        r2_base_reg <= r1_x_in;
+        select_last_reg <= r1_final && (r1_last_reg || (r0_valid_reg && r0_last_reg && (r0_left == {LANES{1'b0}})));
+        select_ctx_reg  <= r1_ctx;
+        select_half_reg <= r1_info_reg[`BW_WUI_HALF];
+        select_base_reg <= r1_x_in;
+      end
+      if (select_move) begin
+        r2_last_reg <= select_last_reg;
+        r2_ctx_reg  <= select_ctx_reg;
+        r2_half_reg <= select_half_reg;
+        r2_base_reg <= select_base_reg;
       end
 
       // Count a window once every row of its last transfer is decided
@@ -865,6 +901,9 @@ module bw_gather (
     end
     if (r0_valid_reg) begin
       idle_next[r0_info_reg[`BW_WUI_CTX]] = 1'b0;
+    end
+    if (select_any) begin
+      idle_next[select_ctx_reg] = 1'b0;
     end
     if (r2_valid != {BANKS{1'b0}}) begin
       idle_next[r2_ctx_reg] = 1'b0;
