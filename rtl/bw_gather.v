@@ -199,12 +199,19 @@ module bw_gather (
   reg [31:0]           r2_base_reg;
   wire                 r2_killed = ctx_kill[r2_ctx_reg];
 
-  // Row stage, selection register, shared by the banks
-  reg                  select_last_reg;
-  reg [`BW_CTX_W-1:0]  select_ctx_reg;
-  reg                  select_half_reg;
-  reg [31:0]           select_base_reg;
-  wire [BANKS-1:0]     select_valid;
+  // Row stage, selection queue of two groups, shared fields. The queue takes a group whenever
+  // it has room, so the transfer registers and s_row_ready do not wait on the decision.
+  reg [1:0]            select_count_reg;
+  reg                  select_write_reg;
+  reg                  select_read_reg;
+  reg                  select_last_reg [0:1];
+  reg [`BW_CTX_W-1:0]  select_ctx_reg  [0:1];
+  reg                  select_half_reg [0:1];
+  reg [31:0]           select_base_reg [0:1];
+  wire                 select_last = select_last_reg[select_read_reg];
+  wire [`BW_CTX_W-1:0] select_ctx  = select_ctx_reg[select_read_reg];
+  wire                 select_half = select_half_reg[select_read_reg];
+  wire [31:0]          select_base = select_base_reg[select_read_reg];
 
   // Valid bits that clear at the end of this cycle, by the half bit of a slot
   wire       geometry_change;
@@ -225,9 +232,9 @@ module bw_gather (
   wire [`BW_NCTX-1:0]  queue_busy  [0:BANKS-1];
 
   wire r2_free     = (r2_done | ~r2_valid) == {BANKS{1'b1}};
-  wire select_any  = (select_valid != {BANKS{1'b0}});
+  wire select_any  = (select_count_reg != 2'd0);
   wire select_move = select_any && r2_free;
-  wire             r1_move   = r1_valid_reg && (!select_any || select_move) && (r1_killed || r1_geometry_ok);
+  wire             r1_move   = r1_valid_reg && (select_count_reg != 2'd2) && (r1_killed || r1_geometry_ok);
   wire             r1_retire = r1_move && r1_final;
   wire [LANES-1:0] r0_left   = r0_pending_reg & ~(r1_move ? r0_take : {LANES{1'b0}});
   wire             r0_shift  = r1_retire && r0_valid_reg && (r0_left != {LANES{1'b0}});
@@ -306,15 +313,19 @@ module bw_gather (
       end
       wire used = (pick != {2*LANES{1'b0}});
 
-      // Selection register of the bank
-      reg        select_valid_reg;
-      reg [23:0] select_row_reg;
-      reg [11:0] select_slot_reg;
-      reg [67:0] select_product_reg;
-      reg [5:0]  select_beats_reg;
-      assign select_valid[g] = select_valid_reg;
+      // Selection queue of the bank
+      reg [1:0]  select_valid_reg;
+      reg [23:0] select_row_reg     [0:1];
+      reg [11:0] select_slot_reg    [0:1];
+      reg [67:0] select_product_reg [0:1];
+      reg [5:0]  select_beats_reg   [0:1];
+      wire        head_valid   = select_valid_reg[select_read_reg];
+      wire [23:0] head_row     = select_row_reg[select_read_reg];
+      wire [11:0] head_slot    = select_slot_reg[select_read_reg];
+      wire [67:0] head_product = select_product_reg[select_read_reg];
+      wire [5:0]  head_beats   = select_beats_reg[select_read_reg];
 
-      wire [BANK_SLOT_W-1:0] index = select_slot_reg[11:BANK_W];
+      wire [BANK_SLOT_W-1:0] index = head_slot[11:BANK_W];
 
       // Slot state as it will be after this cycle
       wire read_on   = slot_valid_reg[{index, BANK}];
@@ -333,7 +344,7 @@ module bw_gather (
       reg                 r2_forward_match_reg;
       reg [WINDOW_W-1:0]  r2_forward_window_reg;
 
-      wire forward_alloc = r2_alloc[g] && (r2_slot_reg == select_slot_reg);
+      wire forward_alloc = r2_alloc[g] && (r2_slot_reg == head_slot);
       wire read_on_next  = forward_alloc || (read_on && !geometry_change && !clear_half[read_half]);
 
       // Tag RAM bank: row, context and last window of each slot
@@ -346,7 +357,7 @@ module bw_gather (
         .DEPTH (NSLOT / BANKS)
       ) u_tag_ram (
         .clk   (clk),
-        .re    (select_move && select_valid_reg),
+        .re    (select_move && head_valid),
         .raddr (index),
         .rdata (tag_rdata),
         .we    (tag_we),
@@ -429,7 +440,7 @@ module bw_gather (
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          select_valid_reg <= 1'b0;
+          select_valid_reg <= 2'b00;
           r2_valid_reg     <= 1'b0;
           fill_pick_ok_reg <= 1'b0;
           queue_live_reg   <= {JOBS{1'b0}};
@@ -437,29 +448,27 @@ module bw_gather (
           queue_read_reg   <= {JOB_PTR_W{1'b0}};
           queue_count_reg  <= {(JOB_PTR_W+1){1'b0}};
         end else begin
-          // Take the bank's row from the transfers
+          // Queue the bank's row from the transfers
           if (r1_move) begin
-            select_valid_reg   <= used;
-            select_row_reg     <= row;
-            select_slot_reg    <= slot;
-            select_product_reg <= product;
-            select_beats_reg   <= beats;
-          end else if (select_move) begin
-            select_valid_reg <= 1'b0;
+            select_valid_reg[select_write_reg]   <= used;
+            select_row_reg[select_write_reg]     <= row;
+            select_slot_reg[select_write_reg]    <= slot;
+            select_product_reg[select_write_reg] <= product;
+            select_beats_reg[select_write_reg]   <= beats;
           end
 
           // Load from the selection register or hold until decided
           if (select_move) begin
-            r2_valid_reg        <= select_valid_reg;
-            r2_row_reg          <= select_row_reg;
-            r2_slot_reg         <= select_slot_reg;
-            r2_product_reg      <= select_product_reg;
-            r2_beats_reg        <= select_beats_reg;
+            r2_valid_reg        <= head_valid;
+            r2_row_reg          <= head_row;
+            r2_slot_reg         <= head_slot;
+            r2_product_reg      <= head_product;
+            r2_beats_reg        <= head_beats;
             r2_on_reg           <= read_on_next;
             r2_slot_half_reg    <= forward_alloc ? r2_half_reg : read_half;
-            r2_half_match_reg   <= (forward_alloc ? r2_half_reg : read_half) == select_half_reg;
-            r2_forward_reg        <= tag_we && (r2_slot_reg == select_slot_reg);
-            r2_forward_match_reg  <= (r2_row_reg == select_row_reg) && (r2_ctx_reg == select_ctx_reg);
+            r2_half_match_reg   <= (forward_alloc ? r2_half_reg : read_half) == select_half;
+            r2_forward_reg        <= tag_we && (r2_slot_reg == head_slot);
+            r2_forward_match_reg  <= (r2_row_reg == head_row) && (r2_ctx_reg == select_ctx);
             r2_forward_window_reg <= row_windows_reg;
           end else begin
             if (r2_done[g]) begin
@@ -738,6 +747,9 @@ module bw_gather (
       fill_valid_reg      <= {FILLS{1'b0}};
       r1_valid_reg        <= 1'b0;
       r0_valid_reg        <= 1'b0;
+      select_count_reg    <= 2'd0;
+      select_write_reg    <= 1'b0;
+      select_read_reg     <= 1'b0;
       job_valid_reg       <= 1'b0;
       job_turn_reg        <= {BANK_W{1'b0}};
       job_done_reg        <= 6'd0;
@@ -812,18 +824,23 @@ module bw_gather (
         r0_pending_reg <= r0_left;
       end
 
+      // Selection queue
       if (r1_move) begin
-        select_last_reg <= r1_final && (r1_last_reg || (r0_valid_reg && r0_last_reg && (r0_left == {LANES{1'b0}})));
-        select_ctx_reg  <= r1_ctx;
-        select_half_reg <= r1_info_reg[`BW_WUI_HALF];
-        select_base_reg <= r1_x_in;
+        select_last_reg[select_write_reg] <= r1_final &&
+            (r1_last_reg || (r0_valid_reg && r0_last_reg && (r0_left == {LANES{1'b0}})));
+        select_ctx_reg[select_write_reg]  <= r1_ctx;
+        select_half_reg[select_write_reg] <= r1_info_reg[`BW_WUI_HALF];
+        select_base_reg[select_write_reg] <= r1_x_in;
+        select_write_reg <= !select_write_reg;
       end
       if (select_move) begin
-        r2_last_reg <= select_last_reg;
-        r2_ctx_reg  <= select_ctx_reg;
-        r2_half_reg <= select_half_reg;
-        r2_base_reg <= select_base_reg;
+        select_read_reg <= !select_read_reg;
+        r2_last_reg <= select_last;
+        r2_ctx_reg  <= select_ctx;
+        r2_half_reg <= select_half;
+        r2_base_reg <= select_base;
       end
+      select_count_reg <= select_count_reg + {1'b0, r1_move} - {1'b0, select_move};
 
       // Count a window once every row of its last transfer is decided
       if ((r2_valid != {BANKS{1'b0}}) && r2_free && r2_last_reg) begin
@@ -902,8 +919,10 @@ module bw_gather (
     if (r0_valid_reg) begin
       idle_next[r0_info_reg[`BW_WUI_CTX]] = 1'b0;
     end
-    if (select_any) begin
-      idle_next[select_ctx_reg] = 1'b0;
+    for (i = 0; i < 2; i = i + 1) begin
+      if ((select_count_reg == 2'd2) || (select_any && (select_read_reg == i[0]))) begin
+        idle_next[select_ctx_reg[i]] = 1'b0;
+      end
     end
     if (r2_valid != {BANKS{1'b0}}) begin
       idle_next[r2_ctx_reg] = 1'b0;
