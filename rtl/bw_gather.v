@@ -208,10 +208,12 @@ module bw_gather (
   reg [`BW_CTX_W-1:0]  select_ctx_reg  [0:1];
   reg                  select_half_reg [0:1];
   reg [31:0]           select_base_reg [0:1];
+  reg [11:0]           select_bytes_reg [0:1];
   wire                 select_last = select_last_reg[select_read_reg];
   wire [`BW_CTX_W-1:0] select_ctx  = select_ctx_reg[select_read_reg];
   wire                 select_half = select_half_reg[select_read_reg];
   wire [31:0]          select_base = select_base_reg[select_read_reg];
+  wire [11:0]          select_bytes = select_bytes_reg[select_read_reg];
 
   // Valid bits that clear at the end of this cycle, by the half bit of a slot
   wire       geometry_change;
@@ -246,32 +248,25 @@ module bw_gather (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [11:0] r0_half_offset = r0_info_reg[`BW_WUI_HALF] ? {1'b0, geometry_mask_reg[11:1]} + 12'd1 : 12'd0;
 
-  // Slot, partial products and beat count of every row held, formed beside the choice of rows.
-  // The row times the row length is formed as four partial products of 12 x 6 bits, which the
-  // decision stage adds to the base, because a whole product misses the clock. The beat count
-  // needs only the low six bits. Each transfer register feeds its lanes its own layer fields,
-  // which are the same when rows of both are taken, to halve their fan-out.
+  // Slot and beat count of every row held, formed beside the choice of rows. The beat count
+  // needs only the low six bits of the row times the row length. Each transfer register feeds
+  // its lanes its own layer fields, which are the same when rows of both are taken, to halve
+  // their fan-out.
   wire [11:0] lane_slot    [0:2*LANES-1];
-  wire [67:0] lane_product [0:2*LANES-1];
   wire [5:0]  lane_beats   [0:2*LANES-1];
 
   generate
     for (g = 0; g < 2 * LANES; g = g + 1) begin : g_lane
-      wire [23:0] row    = all_rows[g*24 +: 24];
+      wire [11:0] row    = all_rows[g*24 +: 12];
       wire [11:0] bytes  = (g < LANES) ? r1_bytes_reg : r0_bytes_reg;
       wire [5:0]  base   = (g < LANES) ? r1_x_in[5:0] : r0_x_in[5:0];
       wire [11:0] offset = (g < LANES) ? half_offset : r0_half_offset;
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [17:0] high_high = row[23:12] * bytes[11:6];
       wire [11:0] low       = row[5:0] * bytes[5:0];
       wire [5:0]  first     = base + low[5:0];
       wire [12:0] reach     = {7'd0, first} + {1'b0, bytes} - 13'd1;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [17:0] high_low  = row[23:12] * bytes[5:0];
-      wire [17:0] low_high  = row[11:0] * bytes[11:6];
-      wire [17:0] low_low   = row[11:0] * bytes[5:0];
       assign lane_slot[g]    = (row[11:0] + offset) & geometry_mask_reg;
-      assign lane_product[g] = {high_high[13:0], high_low, low_high, low_low};
       assign lane_beats[g]   = reach[11:6] + 6'd1;
     end
   endgenerate
@@ -295,18 +290,15 @@ module bw_gather (
 
       reg [23:0] row;
       reg [11:0] slot;
-      reg [67:0] product;
       reg [5:0]  beats;
       always @* begin
         row      = 24'd0;
         slot     = 12'd0;
-        product  = 68'd0;
         beats    = 6'd0;
         for (k = 0; k < 2 * LANES; k = k + 1) begin
           if (pick[k]) begin
             row      = row | all_rows[k*24 +: 24];
             slot     = slot | lane_slot[k];
-            product  = product | lane_product[k];
             beats    = beats | lane_beats[k];
           end
         end
@@ -317,13 +309,21 @@ module bw_gather (
       reg [1:0]  select_valid_reg;
       reg [23:0] select_row_reg     [0:1];
       reg [11:0] select_slot_reg    [0:1];
-      reg [67:0] select_product_reg [0:1];
       reg [5:0]  select_beats_reg   [0:1];
       wire        head_valid   = select_valid_reg[select_read_reg];
       wire [23:0] head_row     = select_row_reg[select_read_reg];
       wire [11:0] head_slot    = select_slot_reg[select_read_reg];
-      wire [67:0] head_product = select_product_reg[select_read_reg];
       wire [5:0]  head_beats   = select_beats_reg[select_read_reg];
+
+      // Form the row times the row length as four partial products of 12 x 6 bits, which the
+      // decision register adds to the base, because a whole product misses the clock
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [17:0] high_high = head_row[23:12] * select_bytes[11:6];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [17:0] high_low  = head_row[23:12] * select_bytes[5:0];
+      wire [17:0] low_high  = head_row[11:0] * select_bytes[11:6];
+      wire [17:0] low_low   = head_row[11:0] * select_bytes[5:0];
+      wire [67:0] head_product = {high_high[13:0], high_low, low_high, low_low};
 
       wire [BANK_SLOT_W-1:0] index = head_slot[11:BANK_W];
 
@@ -453,7 +453,6 @@ module bw_gather (
             select_valid_reg[select_write_reg]   <= used;
             select_row_reg[select_write_reg]     <= row;
             select_slot_reg[select_write_reg]    <= slot;
-            select_product_reg[select_write_reg] <= product;
             select_beats_reg[select_write_reg]   <= beats;
           end
 
@@ -831,6 +830,7 @@ module bw_gather (
         select_ctx_reg[select_write_reg]  <= r1_ctx;
         select_half_reg[select_write_reg] <= r1_info_reg[`BW_WUI_HALF];
         select_base_reg[select_write_reg] <= r1_x_in;
+        select_bytes_reg[select_write_reg] <= r1_bytes_reg;
         select_write_reg <= !select_write_reg;
       end
       if (select_move) begin

@@ -91,9 +91,9 @@ A transfer on ``m_row_*`` carries one to four rows. The row stage looks up sever
 
 Two transfer registers hold the head transfer and the next one. Each cycle, the first pending row of every bank moves on, taken from the head transfer first and then from the next one. Rows of the next transfer join only while the head transfer does not end its window, so the rows that move together belong to one window and one work unit and never share a slot. A transfer is accepted when the next register is free or is emptied in the same cycle.
 
-The slot, the product ``row * flen_in * esize`` and the number of beats the row spans are formed for every row held in the two transfer registers, beside the choice of rows. The product is formed as four partial products of the upper and lower 12 bits of ``row`` and the upper and lower 6 bits of the row length in bytes. The beat count needs only the low six bits of the offset, which are formed beside the product.
+The slot and the number of beats the row spans are formed for every row held in the two transfer registers, beside the choice of rows. The beat count needs only the low six bits of the byte offset.
 
-The rows that move together then pass two more registers, one lane per bank. The selection register holds each bank's row with its slot, partial products and beat count. From it, the bank's tag RAM and the slot's valid and half bits are read as the rows move into the decision register. The valid bit is stored as it will be after the cycle, that is, cleared by a retire, kill or geometry change of the same cycle and set by an allocation of the same slot in the decision register. A tag written by the decision register in the cycle that the same bank reads the same slot is forwarded. The decision register adds ``x_in`` and the partial products, which gives the byte offset of the row, and decides hit, pinned miss or miss in every bank at once. While a pinned miss waits there, its valid bit follows later clears. The next rows enter the decision register when every lane in it has decided. A row reaches the decision one cycle after it was chosen and two cycles after its transfer was taken.
+The rows that move together then pass a selection queue and a decision register, one lane per bank. The selection queue holds up to two groups of rows, each with its slots and beat counts, and takes a group whenever it has room, so the transfer registers and ``s_row_ready`` never wait on a decision. From the head of the queue, the bank's tag RAM and the slot's valid and half bits are read as the rows move into the decision register, and the product ``row * flen_in * esize`` is formed as four partial products of the upper and lower 12 bits of ``row`` and the upper and lower 6 bits of the row length in bytes. The valid bit is stored as it will be after the cycle, that is, cleared by a retire, kill or geometry change of the same cycle and set by an allocation of the same slot in the decision register. A tag written by the decision register in the cycle that the same bank reads the same slot is forwarded. The decision register adds ``x_in`` and the partial products, which gives the byte offset of the row, and decides hit, pinned miss or miss in every bank at once. While a pinned miss waits there, its valid bit follows later clears. The next rows enter the decision register when every lane in it has decided. A row reaches the decision register at the earliest one cycle after it was chosen and two cycles after its transfer was taken.
 
 A miss writes the tag, marks the slot valid and filling, takes the free fill entry that its bank picked a cycle earlier, and puts a fetch job in its bank's queue. A miss waits while its bank has no free fill entry or a full job queue. The window count advances when the rows of the transfer with ``m_row_win_last`` have all decided.
 
