@@ -730,8 +730,8 @@ module bw_gather (
                                (s_row_count == 3'd3) ? 4'b0111 :
                                (s_row_count == 3'd2) ? 4'b0011 :
                                (s_row_count == 3'd1) ? 4'b0001 : 4'b0000;
-  wire [11:0]      row_bytes = s_row_info[`BW_D_FMT] ? {s_row_info[`BW_D_FLEN_IN], 1'b0} :
-                                                       {1'b0, s_row_info[`BW_D_FLEN_IN]};
+  wire [11:0]      transfer_bytes = s_row_info[`BW_D_FMT] ? {s_row_info[`BW_D_FLEN_IN], 1'b0} :
+                                                            {1'b0, s_row_info[`BW_D_FLEN_IN]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -802,7 +802,7 @@ module bw_gather (
         r1_pending_reg <= row_lanes;
         r1_last_reg    <= s_row_win_last;
         r1_info_reg    <= s_row_info;
-        r1_bytes_reg   <= row_bytes;
+        r1_bytes_reg   <= transfer_bytes;
       end else if (r1_retire) begin
         r1_valid_reg <= 1'b0;
       end else if (r1_move) begin
@@ -816,7 +816,7 @@ module bw_gather (
         r0_pending_reg <= row_lanes;
         r0_last_reg    <= s_row_win_last;
         r0_info_reg    <= s_row_info;
-        r0_bytes_reg   <= row_bytes;
+        r0_bytes_reg   <= transfer_bytes;
       end else if (r1_retire) begin
         r0_valid_reg <= 1'b0;
       end else begin
