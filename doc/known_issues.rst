@@ -153,7 +153,7 @@ The second attempt (``make synth`` on the merged design with split mode) gives t
    * - bw_gather
      - -493.9
      - 10,374
-     - ``r2_slot_reg`` to ``fill_valid_reg``: the slot of the row stage decoded into the fill valid bits.
+     - ``r2_slot_reg`` to ``fill_valid_reg``: the slot of the row stage decoded into the fill valid bits. Changed after this run: the row lookup is split into eight banks by slot. The valid and half bits of a slot are read one register earlier and kept up to date, each bank picks its free fill entry a cycle ahead, the pin check compares the tag's window with both window counts instead of subtracting, and a forwarded tag is compared a cycle early. In a synthesis of bw_gather alone run by hand, timing register-to-register paths only, the worst path into ``fill_valid_reg`` went from -171 to +55 ps and into ``slot_valid_reg`` from -151 to +373 ps, and no path from the row lookup into the fill table or the fetch jobs fails. What still fails there by up to 44 ps runs from the tag RAM through the decision into the load of the decision register and from the response queues into the read credits. The full-size figure is not re-measured yet.
    * - bw_mpu
      - -462.4
      - 48
@@ -199,7 +199,7 @@ Features not built
    * - Overlap of a work unit's column pass with the previous work unit in bw_edge
      - Not built. On the dense case of ``unit_edge.test_window_rate`` the column passes take 2,063 of 9,925 cycles.
    * - More than one distinct row per cycle on the row streams of bw_edge and bw_gather
-     - Not built (first limit of the utilization target above).
+     - Built in bw_gather, which takes transfers of up to four rows and looks up to four rows per cycle on rows that hit (``unit_gather.test_row_rate``). Not built in bw_edge.
    * - Gather beats of several destinations, or of edges from two transfers
      - Not built, so short runs and bank conflicts leave INT8 lanes idle. Several destinations per beat would need a row write for each destination that ends in the beat, while bw_pipe takes one row write per cycle, and the 256 lanes hold four destinations only for rows of 64 elements or fewer.
    * - INT8 rows over 256 elements at 512 elements per cycle
@@ -234,6 +234,8 @@ Weaknesses
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
 * The wait-bound proof of the scheduler covers kills, layer ends, read reservation and retire corrections only to depth 10. The unbounded proof ties them off, because it did not finish with the first three free in 27 minutes, nor with retire corrections free in 30 minutes. With corrections the harness asserts the bound per round, not the number of rounds. The window proof of bw_mpu is bounded at depth 8.
 * Mutants m12 and m29 are waived as believed equivalent without a proof.
+* bw_gather takes rows that miss at about one per cycle (0.97 to 1.17 in ``unit_gather.test_row_rate``), because its fetch jobs leave as one read request per cycle and each of its eight banks queues only four jobs. Rows that hit reach 3.84 rows per cycle when scattered, because rows of one bank wait for the next cycle, and rows of the next transfer join only within the same window, so windows of one or two rows stay at one transfer per cycle.
+* bw_gather takes fetch jobs from its eight bank queues in turn rather than in the order of the rows, so a row of a later window can be fetched ahead of an earlier one by up to the depth of the queues. ``unit_gather.test_throughput`` reports 0.29 terms per cycle (14,319 cycles) at rows of 500 bytes, where a single queue in row order with one row per transfer gave 0.30 (13,627 cycles). Which of the two changes costs the difference was not measured.
 * The memory ports use AXI ID 0 for every write burst, so write responses return in issue order, and one context's slow writes on a port delay the acknowledgements of the others.
 * A read accepted just before its context is killed still goes out on the port, and only its beats are dropped.
 * After a kill, a requester must still send every data beat of a burst that was already accepted.
