@@ -156,7 +156,7 @@ The revision that widened the edge stream to four edges per transfer, doubled th
    * - A4
      - 128 fill entries of 256 beats over a 175-cycle round trip cap feature reads at 1.46 beats per cycle, so the target can reach at most about 83.5%.
      - high
-     - Not fixed. The gather unit keeps 128 fill entries and 256 outstanding beats, stated on its unit page as a limit below port rate.
+     - Not fixed. The gather unit keeps 256 outstanding beats, stated on its unit page as a limit below port rate. Its fill entries were raised to 256, 32 for each of its eight slot banks.
      - ``unit_gather.test_throughput`` reports the rate.
    * - A5
      - Four random 128-byte rows from eight single-port banks (bank pair ``s mod 4``) avoid each other in 9.4% of cycles and average 2.2 rows per cycle in order.

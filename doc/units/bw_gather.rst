@@ -138,10 +138,10 @@ The figures below come from ``make bench-unit_gather`` (test ``test_row_rate``).
      - 3.84
    * - consecutive rows, misses
      - 0.9, set by the read requests
-     - 1.09
+     - 1.17
    * - scattered rows, misses
      - 0.9, set by the read requests
-     - 0.94
+     - 0.97
 
 The figures below come from ``make bench-unit_gather`` (test ``test_read_rate``). Each case is one interval of four work units of 64 destinations on the same rows of 128 INT8 bytes, sent as four-edge transfers with the output ready in 90% of cycles. The first work unit fetches the rows, and the three after it hit and are measured. The test fails below the stated rate.
 
@@ -159,7 +159,7 @@ The figures below come from ``make bench-unit_gather`` (test ``test_read_rate``)
    * - sparse: in-degree 0 to 16 over 2,048 rows
      - about 1.1
      - 1.0
-     - 1.90
+     - 1.89
 
 Neither case reaches the 3.3 terms per cycle that the port-utilization target needs. The known issues say why.
 
@@ -205,3 +205,5 @@ Not done
 * The fill count is kept in the fill table (flops) rather than per slot in RAM.
 * The outstanding-beat limit above keeps the read path below port rate.
 * The response queues hold 256 beats each, because a bound on bank conflicts between the two ports is not proven, so each queue must take every outstanding beat.
+* Rows that miss are looked up at about one per cycle, the rate of the read requests, because each bank queues only four fetch jobs.
+* Fetch jobs leave the bank queues in turn, not in the order of their rows.
