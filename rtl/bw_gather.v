@@ -77,6 +77,7 @@ module bw_gather (
   localparam BANKS       = 8;
   localparam BANK_W      = 3;
   localparam BANK_SLOT_W = 9;
+  localparam BANK_SLOTS  = NSLOT / BANKS;
   localparam FILLS       = 256;
   localparam FILL_W      = 8;
   localparam BANK_FILLS  = FILLS / BANKS;
@@ -87,7 +88,6 @@ module bw_gather (
   localparam CREDIT_W    = 9;
   localparam WINDOW_W    = 16;
   localparam LANES       = `BW_ROW_LANES;
-  localparam TAG_RAM_W   = 24 + `BW_CTX_W + WINDOW_W;
   localparam RSP_W       = `BW_DATA_W + `BW_TAG_W + 1 + `BW_CTX_W;
   localparam JOB_W       = FILL_W + 26 + 6 + `BW_CTX_W;
 
@@ -252,8 +252,8 @@ module bw_gather (
   // needs only the low six bits of the row times the row length. Each transfer register feeds
   // its lanes its own layer fields, which are the same when rows of both are taken, to halve
   // their fan-out.
-  wire [11:0] lane_slot    [0:2*LANES-1];
-  wire [5:0]  lane_beats   [0:2*LANES-1];
+  wire [2*LANES*12-1:0] lane_slots;
+  wire [2*LANES*6-1:0]  lane_beats;
 
   generate
     for (g = 0; g < 2 * LANES; g = g + 1) begin : g_lane
@@ -266,242 +266,76 @@ module bw_gather (
       wire [5:0]  first     = base + low[5:0];
       wire [12:0] reach     = {7'd0, first} + {1'b0, bytes} - 13'd1;
       /* verilator lint_on UNUSEDSIGNAL */
-      assign lane_slot[g]    = (row[11:0] + offset) & geometry_mask_reg;
-      assign lane_beats[g]   = reach[11:6] + 6'd1;
+      assign lane_slots[g*12 +: 12] = (row[11:0] + offset) & geometry_mask_reg;
+      assign lane_beats[g*6 +: 6]   = reach[11:6] + 6'd1;
     end
   endgenerate
 
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_bank
-      localparam [BANK_W-1:0] BANK = g;
+      reg [BANK_SLOTS-1:0] bank_valid;
+      reg [BANK_SLOTS-1:0] bank_half;
       integer k;
-
-      // Take the first pending row of this bank, head transfer first
-      reg [2*LANES-1:0] pick;
-      reg               seen;
       always @* begin
-        seen = 1'b0;
-        for (k = 0; k < 2 * LANES; k = k + 1) begin
-          pick[k] = all_pending[k] && (all_rows[k*24 +: BANK_W] == BANK) && !seen;
-          seen    = seen || (all_pending[k] && (all_rows[k*24 +: BANK_W] == BANK));
+        for (k = 0; k < BANK_SLOTS; k = k + 1) begin
+          bank_valid[k] = slot_valid_reg[k*BANKS + g];
+          bank_half[k]  = slot_half_reg[k*BANKS + g];
         end
       end
-      assign bank_pick[g] = pick;
 
-      reg [23:0] row;
-      reg [11:0] slot;
-      reg [5:0]  beats;
-      always @* begin
-        row      = 24'd0;
-        slot     = 12'd0;
-        beats    = 6'd0;
-        for (k = 0; k < 2 * LANES; k = k + 1) begin
-          if (pick[k]) begin
-            row      = row | all_rows[k*24 +: 24];
-            slot     = slot | lane_slot[k];
-            beats    = beats | lane_beats[k];
-          end
-        end
-      end
-      wire used = (pick != {2*LANES{1'b0}});
-
-      // Selection queue of the bank
-      reg [1:0]  select_valid_reg;
-      reg [23:0] select_row_reg     [0:1];
-      reg [11:0] select_slot_reg    [0:1];
-      reg [5:0]  select_beats_reg   [0:1];
-      wire        head_valid   = select_valid_reg[select_read_reg];
-      wire [23:0] head_row     = select_row_reg[select_read_reg];
-      wire [11:0] head_slot    = select_slot_reg[select_read_reg];
-      wire [5:0]  head_beats   = select_beats_reg[select_read_reg];
-
-      // Form the row times the row length as four partial products of 12 x 6 bits, which the
-      // decision register adds to the base, because a whole product misses the clock
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [17:0] high_high = head_row[23:12] * select_bytes[11:6];
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [17:0] high_low  = head_row[23:12] * select_bytes[5:0];
-      wire [17:0] low_high  = head_row[11:0] * select_bytes[11:6];
-      wire [17:0] low_low   = head_row[11:0] * select_bytes[5:0];
-      wire [67:0] head_product = {high_high[13:0], high_low, low_high, low_low};
-
-      wire [BANK_SLOT_W-1:0] index = head_slot[11:BANK_W];
-
-      // Slot state as it will be after this cycle
-      wire read_on   = slot_valid_reg[{index, BANK}];
-      wire read_half = slot_half_reg[{index, BANK}];
-
-      // Decision register of the bank
-      reg                 r2_valid_reg;
-      reg [23:0]          r2_row_reg;
-      reg [11:0]          r2_slot_reg;
-      reg [67:0]          r2_product_reg;
-      reg [5:0]           r2_beats_reg;
-      reg                 r2_on_reg;
-      reg                 r2_slot_half_reg;
-      reg                 r2_half_match_reg;
-      reg                 r2_forward_reg;
-      reg                 r2_forward_match_reg;
-      reg [WINDOW_W-1:0]  r2_forward_window_reg;
-
-      wire forward_alloc = r2_alloc[g] && (r2_slot_reg == head_slot);
-      wire read_on_next  = forward_alloc || (read_on && !geometry_change && !clear_half[read_half]);
-
-      // Tag RAM bank: row, context and last window of each slot
-      wire [TAG_RAM_W-1:0] tag_rdata;
-      wire                 tag_we;
-      wire [TAG_RAM_W-1:0] tag_wdata = {row_windows_reg, r2_ctx_reg, r2_row_reg};
-
-      bw_ram_1r1w #(
-        .WIDTH (TAG_RAM_W),
-        .DEPTH (NSLOT / BANKS)
-      ) u_tag_ram (
-        .clk   (clk),
-        .re    (select_move && head_valid),
-        .raddr (index),
-        .rdata (tag_rdata),
-        .we    (tag_we),
-        .waddr (r2_slot_reg[11:BANK_W]),
-        .wdata (tag_wdata)
+      bw_gather_bank #(
+        .BANK        (g),
+        .BANK_W      (BANK_W),
+        .BANK_SLOT_W (BANK_SLOT_W),
+        .BANK_FILL_W (BANK_FILL_W),
+        .FILL_W      (FILL_W),
+        .JOBS        (JOBS),
+        .JOB_PTR_W   (JOB_PTR_W),
+        .WINDOW_W    (WINDOW_W),
+        .LANES       (2 * LANES),
+        .JOB_W       (JOB_W)
+      ) u_bank (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .ctx_kill        (ctx_kill),
+        .rows            (all_rows),
+        .pending         (all_pending),
+        .slots           (lane_slots),
+        .beats           (lane_beats),
+        .pick            (bank_pick[g]),
+        .select_push     (r1_move),
+        .select_pop      (select_move),
+        .select_write    (select_write_reg),
+        .select_read     (select_read_reg),
+        .select_bytes    (select_bytes),
+        .select_half     (select_half),
+        .select_ctx      (select_ctx),
+        .slot_valid      (bank_valid),
+        .slot_half       (bank_half),
+        .geometry_change (geometry_change),
+        .geometry_stride (geometry_stride_reg),
+        .clear_half      (clear_half),
+        .row_windows     (row_windows_reg),
+        .retired_windows (retired_windows_reg),
+        .windows_wrap    (windows_wrap),
+        .r2_ctx          (r2_ctx_reg),
+        .r2_half         (r2_half_reg),
+        .r2_base         (r2_base_reg),
+        .r2_killed       (r2_killed),
+        .r2_valid        (r2_valid[g]),
+        .r2_alloc        (r2_alloc[g]),
+        .r2_done         (r2_done[g]),
+        .fill_valid      (fill_valid_reg[g*BANK_FILLS +: BANK_FILLS]),
+        .alloc_slot      (alloc_slot[g]),
+        .alloc_fill      (alloc_fill[g]),
+        .alloc_base      (alloc_base[g]),
+        .alloc_beats     (alloc_beats[g]),
+        .queue_pop       (queue_pop[g]),
+        .queue_have      (queue_have[g]),
+        .queue_live      (queue_live[g]),
+        .queue_head      (queue_head[g]),
+        .queue_busy      (queue_busy[g])
       );
-
-      // Hit and pin. A forwarded tag was compared a cycle early, so only one bit is selected
-      // after the RAM, and the window is checked against both counts without a subtraction.
-      wire [23:0]          tag_row        = tag_rdata[23:0];
-      wire [`BW_CTX_W-1:0] tag_ctx        = tag_rdata[24 +: `BW_CTX_W];
-      wire [WINDOW_W-1:0]  tag_win        = tag_rdata[TAG_RAM_W-1 -: WINDOW_W];
-      wire                 ram_match      = (tag_row == r2_row_reg) && (tag_ctx == r2_ctx_reg);
-      wire                 ram_after      = tag_win >= retired_windows_reg;
-      wire                 ram_before     = tag_win < row_windows_reg;
-      wire                 forward_after  = r2_forward_window_reg >= retired_windows_reg;
-      wire                 forward_before = r2_forward_window_reg < row_windows_reg;
-      wire                 ram_open       = windows_wrap ? (ram_after || ram_before) : (ram_after && ram_before);
-      wire                 forward_open   = windows_wrap ? (forward_after || forward_before) :
-                                                         (forward_after && forward_before);
-      wire hit    = r2_on_reg && r2_half_match_reg && (r2_forward_reg ? r2_forward_match_reg : ram_match);
-      wire pinned = r2_on_reg && (r2_forward_reg ? forward_open : ram_open);
-
-      // Free fill entry of the bank, chosen a cycle ahead
-      reg [BANK_FILL_W-1:0] fill_pick_reg;
-      reg                   fill_pick_ok_reg;
-      reg [BANK_FILL_W-1:0] fill_next;
-      reg                   fill_next_ok;
-      always @* begin
-        fill_next    = {BANK_FILL_W{1'b0}};
-        fill_next_ok = 1'b0;
-        for (k = BANK_FILLS - 1; k >= 0; k = k - 1) begin
-          if (!fill_valid_reg[g*BANK_FILLS + k] && !(fill_pick_ok_reg && (fill_pick_reg == k[BANK_FILL_W-1:0]))) begin
-            fill_next    = k[BANK_FILL_W-1:0];
-            fill_next_ok = 1'b1;
-          end
-        end
-      end
-
-      // Fetch job queue of the bank
-      reg [JOB_W-1:0]     queue_data_reg [0:JOBS-1];
-      reg [JOBS-1:0]      queue_live_reg;
-      reg [JOB_PTR_W-1:0] queue_write_reg;
-      reg [JOB_PTR_W-1:0] queue_read_reg;
-      reg [JOB_PTR_W:0]   queue_count_reg;
-      wire                queue_room = (queue_count_reg != JOBS[JOB_PTR_W:0]);
-
-      assign r2_alloc[g] = r2_valid_reg && !r2_killed && !hit && !pinned && fill_pick_ok_reg && queue_room;
-      assign r2_done[g]  = r2_valid_reg && (r2_killed || hit || r2_alloc[g]);
-      assign tag_we      = r2_valid_reg && !r2_killed && (hit || r2_alloc[g]);
-      assign r2_valid[g] = r2_valid_reg;
-
-      // Fetch job: first beat in memory and place in the buffer
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [31:0] start     = r2_base_reg + {r2_product_reg[67:54], 18'd0} + {2'd0, r2_product_reg[53:36], 12'd0} +
-                              {8'd0, r2_product_reg[35:18], 6'd0} + {14'd0, r2_product_reg[17:0]};
-      wire [17:0] base_full = r2_slot_reg * geometry_stride_reg;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign alloc_slot[g]  = {r2_slot_reg[11:BANK_W], BANK};
-      assign alloc_fill[g]  = {BANK, fill_pick_reg};
-      assign alloc_base[g]  = base_full[12:0];
-      assign alloc_beats[g] = r2_beats_reg;
-
-      assign queue_have[g] = (queue_count_reg != {(JOB_PTR_W+1){1'b0}});
-      assign queue_head[g] = queue_data_reg[queue_read_reg];
-      assign queue_live[g] = queue_live_reg[queue_read_reg] &&
-                             !ctx_kill[queue_data_reg[queue_read_reg][JOB_W-1 -: `BW_CTX_W]];
-
-      reg [`BW_NCTX-1:0] busy;
-      always @* begin
-        busy = {`BW_NCTX{1'b0}};
-        for (k = 0; k < JOBS; k = k + 1) begin
-          if (queue_live_reg[k]) begin
-            busy[queue_data_reg[k][JOB_W-1 -: `BW_CTX_W]] = 1'b1;
-          end
-        end
-      end
-      assign queue_busy[g] = busy;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          select_valid_reg <= 2'b00;
-          r2_valid_reg     <= 1'b0;
-          fill_pick_ok_reg <= 1'b0;
-          queue_live_reg   <= {JOBS{1'b0}};
-          queue_write_reg  <= {JOB_PTR_W{1'b0}};
-          queue_read_reg   <= {JOB_PTR_W{1'b0}};
-          queue_count_reg  <= {(JOB_PTR_W+1){1'b0}};
-        end else begin
-          // Queue the bank's row from the transfers
-          if (r1_move) begin
-            select_valid_reg[select_write_reg]   <= used;
-            select_row_reg[select_write_reg]     <= row;
-            select_slot_reg[select_write_reg]    <= slot;
-            select_beats_reg[select_write_reg]   <= beats;
-          end
-
-          // Load from the selection register or hold until decided
-          if (select_move) begin
-            r2_valid_reg        <= head_valid;
-            r2_row_reg          <= head_row;
-            r2_slot_reg         <= head_slot;
-            r2_product_reg      <= head_product;
-            r2_beats_reg        <= head_beats;
-            r2_on_reg           <= read_on_next;
-            r2_slot_half_reg    <= forward_alloc ? r2_half_reg : read_half;
-            r2_half_match_reg   <= (forward_alloc ? r2_half_reg : read_half) == select_half;
-            r2_forward_reg        <= tag_we && (r2_slot_reg == head_slot);
-            r2_forward_match_reg  <= (r2_row_reg == head_row) && (r2_ctx_reg == select_ctx);
-            r2_forward_window_reg <= row_windows_reg;
-          end else begin
-            if (r2_done[g]) begin
-              r2_valid_reg <= 1'b0;
-            end
-            if (geometry_change || clear_half[r2_slot_half_reg]) begin
-              r2_on_reg <= 1'b0;
-            end
-          end
-
-          // Keep a free entry ready for the next allocation
-          if (!fill_pick_ok_reg || r2_alloc[g]) begin
-            fill_pick_reg    <= fill_next;
-            fill_pick_ok_reg <= fill_next_ok;
-          end
-
-          // Drop queued jobs of a killed context
-          for (k = 0; k < JOBS; k = k + 1) begin
-            if (ctx_kill[queue_data_reg[k][JOB_W-1 -: `BW_CTX_W]]) begin
-              queue_live_reg[k] <= 1'b0;
-            end
-          end
-          if (queue_pop[g]) begin
-            queue_live_reg[queue_read_reg] <= 1'b0;
-            queue_read_reg <= queue_read_reg + 1'b1;
-          end
-          if (r2_alloc[g]) begin
-            queue_data_reg[queue_write_reg] <= {r2_ctx_reg, r2_beats_reg, start[31:6], BANK, fill_pick_reg};
-            queue_live_reg[queue_write_reg] <= 1'b1;
-            queue_write_reg <= queue_write_reg + 1'b1;
-          end
-          queue_count_reg <= queue_count_reg + {{JOB_PTR_W{1'b0}}, r2_alloc[g]} - {{JOB_PTR_W{1'b0}}, queue_pop[g]};
-        end
-      end
     end
   endgenerate
 
