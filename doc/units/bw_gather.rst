@@ -1,7 +1,7 @@
 bw_gather
 =========
 
-The gather unit keeps source feature rows in the 512 KB input buffer and sends every edge from ``bw_edge`` on to ``bw_agg`` together with its row, up to four rows in one 512-byte beat. Rows that the current interval already fetched are reused. Other rows are read from the feat_in window through lane ``BW_RD_GATHER``. The unit is built from ``bw_gather`` (geometry, slot state, tags, fills, reads and response path) and ``bw_gather_read`` (buffer banks, edge stage and byte rotators).
+The gather unit keeps source feature rows in the 512 KB input buffer and sends every edge from ``bw_edge`` on to ``bw_agg`` together with its row, up to four rows in one 512-byte beat. Rows that the current interval already fetched are reused. Other rows are read from the feat_in window through lane ``BW_RD_GATHER``. The unit is built from ``bw_gather`` (geometry, slot state, transfer registers, fills, reads and response path), eight ``bw_gather_bank`` (the row lookup of one slot bank: its tag RAM, decision, fill entries and fetch jobs) and ``bw_gather_read`` (buffer banks, edge stage and byte rotators).
 
 Buffer geometry
 ---------------
