@@ -538,7 +538,7 @@ module bw_gather (
     end
   end
 
-  // Valid bit clears: a killed owner or a retired interval clears its half, a geometry change all
+  // Clear a half on a kill of its owner or a retired interval, and every slot on a geometry change
   assign clear_half[0] = (half_used_reg[0] && ctx_kill[half_owner_reg[0]]) ||
                          (read_retire_interval && !read_retire_half);
   assign clear_half[1] = (half_used_reg[1] && ctx_kill[half_owner_reg[1]]) ||

@@ -250,7 +250,7 @@ module bw_gather_bank #(
         select_beats_reg[select_write] <= count;
       end
 
-      // Load from the selection register or hold until decided
+      // Load from the selection queue or hold until decided
       if (select_pop) begin
         r2_valid_reg        <= head_valid;
         r2_row_reg          <= head_row;
