@@ -676,6 +676,7 @@ module bw_gnn (
         .ctx_kill          (ctx_kill),
         .s_row_valid       (row_valid),
         .s_row_ready       (row_ready),
+        .s_row_count       (row_count),
         .s_row_index       (row_index),
         .s_row_win_last    (row_win_last),
         .s_row_info        (row_info),

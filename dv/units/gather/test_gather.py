@@ -13,6 +13,7 @@ from edgeorder import column_terms, expected_stream, put, window_height  # noqa:
 
 WIN_FEAT_IN = 1
 LANES = 4
+ROW_LANES = 4
 FIELD_CTX_LOW = 512
 WATCHDOG = 400_000
 
@@ -121,7 +122,10 @@ class Bench:
         self.kill = 0
         self.eager = False
         self.group = None
+        self.row_group = None
+        self.row_order = False
         self.beats = 0
+        self.row_log = []
 
     async def start(self):
         dut = self.dut
@@ -212,14 +216,16 @@ class Bench:
             await RisingEdge(dut.clk)
             index = self.row_index
             if index < len(self.rows_in) and (self.eager or self.rng.random() < 0.8):
-                row, last, info, event = self.rows_in[index]
+                rows, last, info, event = self.rows_in[index]
                 dut.s_row_valid.value = 1
-                dut.s_row_index.value = row
+                dut.s_row_count.value = len(rows)
+                dut.s_row_index.value = sum(row << (24 * lane) for lane, row in enumerate(rows))
                 dut.s_row_win_last.value = last
                 dut.s_row_info.value = info
                 await ReadOnly()
                 if dut.s_row_ready.value:
                     self.row_index += 1
+                    self.row_log.append((self.cycle, len(rows)))
                     if event is not None:
                         event.set()
                 continue
@@ -279,10 +285,17 @@ class Bench:
         for rows in windows:
             event = Event()
             ordered = sorted(rows)
-            self.rng.shuffle(ordered)
-            for number, row in enumerate(ordered):
-                last = number == len(ordered) - 1
-                self.rows_in.append((row, int(last), info, event if last else None))
+            if not self.row_order:
+                self.rng.shuffle(ordered)
+            # Transfers of one to four rows, ascending within each
+            position_in_window = 0
+            while position_in_window < len(ordered):
+                size = self.row_group or self.rng.randint(1, ROW_LANES)
+                group = sorted(ordered[position_in_window:position_in_window + size])
+                position_in_window += len(group)
+                last = position_in_window == len(ordered)
+                self.rows_in.append((group, int(last), info, event if last else None))
+            for row in ordered:
                 if model is not None:
                     model.row(layer, half, row)
             first = True
@@ -311,7 +324,7 @@ class Bench:
                 dut = self.dut
                 cocotb.log.error(f"stuck at {len(self.out)} beats: row seq {int(dut.row_windows_reg.value)},"
                                  f" ret seq {int(dut.retired_windows_reg.value)}, r1 {int(dut.r1_valid_reg.value)},"
-                                 f" r2 {int(dut.r2_valid_reg.value)}, e1 {int(dut.u_read.e1_valid_reg.value)},"
+                                 f" r2 {int(dut.r2_valid.value)}, e1 {int(dut.u_read.e1_valid_reg.value)},"
                                  f" credit {int(dut.credit_reg.value)}")
             assert self.cycle - start < limit, "output stopped"
 
@@ -649,5 +662,74 @@ async def test_read_rate(dut):
                         f" {rate:.2f} terms per cycle (floor {READ_RATE_FLOORS[name]})")
         if rate < READ_RATE_FLOORS[name]:
             failures.append(name)
+    assert not failures, f"below the stated rate: {failures}"
+    checker_clean(dut)
+
+
+# Rows per cycle the row input must take, as stated on the unit page
+ROW_RATE_FLOORS = {"consecutive hits": 3.5, "scattered hits": 3.5, "consecutive misses": 0.9, "scattered misses": 0.9}
+
+
+def rows_per_cycle(bench, first_transfer):
+    """Rows taken per cycle from the first to the last transfer taken since first_transfer"""
+    log = bench.row_log[first_transfer:]
+    rows = sum(count for _, count in log)
+    cycles = log[-1][0] - log[0][0] + 1
+    return rows, cycles
+
+
+@cocotb.test()
+async def test_row_rate(dut):
+    """Rows per cycle on the row input, four ascending rows per transfer, hits and misses"""
+    bench = await fresh(dut, 19)
+    bench.ready_rate = 1.0
+    bench.eager = True
+    bench.row_group = ROW_LANES
+    bench.row_order = True
+    rng = random.Random(19)
+    layer = Layer(rng, 6, 8192, 128)
+    bench.layers[layer.ctx] = layer
+    failures = []
+    # Consecutive: every row of 0..255 in the window; scattered: 256 rows spread over a 2,048-row window
+    cases = (("consecutive", [column_terms([(row, row) for row in range(256)], 0, False)]),
+             ("scattered", [column_terms(list(enumerate(sorted(rng.sample(range(2048), 256)))), 0, False)]))
+    for name, columns in cases:
+        model = Slots()
+        expected = []
+        layers_by_info = {}
+        first_beat = len(bench.out)
+        done_before = len([o for o in bench.out if o["last"] or o["marker"]])
+        # The first work unit fetches the rows and is measured as misses once the unit is idle
+        info = make_info(layer, bench.half, 0, bench.serial)
+        layers_by_info[info] = layer
+        first_transfer = len(bench.row_log)
+        fetches = bench.fetches
+        expected += bench.work_unit(layer, columns, bench.half, 0, bench.serial, model)
+        bench.serial += 1
+        await bench.wait_output(done_before + len(expected))
+        rows, cycles = rows_per_cycle(bench, first_transfer)
+        results = [(name.split()[0] + " misses", rows, cycles)]
+        assert bench.fetches - fetches == rows, f"{name}: {bench.fetches - fetches} fetches for {rows} new rows"
+        # Three more work units of the same interval hit on every row
+        first_transfer = len(bench.row_log)
+        for number in range(3):
+            close = int(number == 2)
+            info = make_info(layer, bench.half, close, bench.serial)
+            layers_by_info[info] = layer
+            expected += bench.work_unit(layer, columns, bench.half, close, bench.serial, model)
+            bench.serial += 1
+        fetches = bench.fetches
+        await bench.wait_output(done_before + len(expected))
+        rows, cycles = rows_per_cycle(bench, first_transfer)
+        results.append((name + " hits", rows, cycles))
+        assert bench.fetches == fetches, f"{name}: {bench.fetches - fetches} fetches on rows that should hit"
+        bench.half ^= 1
+        check_output(bench, expected, layers_by_info, first_beat)
+        for case, rows, cycles in results:
+            floor = ROW_RATE_FLOORS[case]
+            rate = rows / cycles
+            cocotb.log.info(f"{case}: {rows} rows in {cycles} cycles, {rate:.2f} rows per cycle (floor {floor})")
+            if rate < floor:
+                failures.append(case)
     assert not failures, f"below the stated rate: {failures}"
     checker_clean(dut)
