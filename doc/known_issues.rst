@@ -181,7 +181,7 @@ The second attempt (``make synth`` on the merged design with split mode) gives t
    * - bw_pipe
      - -140.3
      - 4
-     - ``u_comb`` side 1 ``u_input.read_ptr_reg`` to ``cr1_granule_reg``: the second row-read lane enters bw_pipe unregistered.
+     - ``u_comb`` side 1 ``u_input.read_ptr_reg`` to ``cr1_granule_reg``: the second row-read lane enters bw_pipe unregistered. Changed after this run: the row reads of both lanes are registered at the bw_pipe input before the granule product, which adds one cycle to every row read. The full-size figure is not re-measured yet.
 
 Features not built
 ------------------

@@ -150,6 +150,11 @@ module bw_pipe (
   reg [`BW_VOFF_W-1:0] hw1_vertex_reg;
 
   // Combination-read pipelines, one per lane
+  reg [1:0] cr0_valid_reg;
+  reg [1:0] cr0_half_reg;
+  reg [1:0] cr0_hidden_reg;
+  reg [2*`BW_VOFF_W-1:0] cr0_vertex_reg;
+  reg [2*5-1:0] cr0_group_reg;
   reg [1:0] cr1_valid_reg;
   reg [1:0] cr1_half_reg;
   reg [1:0] cr1_hidden_reg;
@@ -190,11 +195,11 @@ module bw_pipe (
   genvar lane;
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_cr_addr
-      wire [`BW_VOFF_W-1:0] vertex = s_cr_vertex[`BW_VOFF_W*lane+:`BW_VOFF_W];
-      wire [4:0] group = s_cr_group[5*lane+:5];
+      wire [`BW_VOFF_W-1:0] vertex = cr0_vertex_reg[`BW_VOFF_W*lane+:`BW_VOFF_W];
+      wire [4:0] group = cr0_group_reg[5*lane+:5];
 
-      assign cr_granule[lane] = vertex * row_granules_reg[s_cr_half[lane]] + {11'd0, group, 1'b0};
-      assign hr_stride[lane] = ({7'd0, vertex} + 17'd1) * hidden_granules_reg[s_cr_half[lane]];
+      assign cr_granule[lane] = vertex * row_granules_reg[cr0_half_reg[lane]] + {11'd0, group, 1'b0};
+      assign hr_stride[lane] = ({7'd0, vertex} + 17'd1) * hidden_granules_reg[cr0_half_reg[lane]];
       assign hr_granule[lane] = {7'd0, group, 1'b0} - hr_stride[lane][GRANULE_W-1:0];
     end
   endgenerate
@@ -335,6 +340,7 @@ module bw_pipe (
     if (!rst_n) begin
       pw1_valid_reg <= 1'b0;
       pr1_valid_reg <= 1'b0;
+      cr0_valid_reg <= 2'b00;
       cr1_valid_reg <= 2'b00;
       hw1_valid_reg <= 1'b0;
       pr2_valid_reg <= 1'b0;
@@ -344,7 +350,8 @@ module bw_pipe (
     end else begin
       pw1_valid_reg <= s_pw_valid && !ctx_kill[s_pw_ctx];
       pr1_valid_reg <= s_pr_valid;
-      cr1_valid_reg <= s_cr_valid;
+      cr0_valid_reg <= s_cr_valid;
+      cr1_valid_reg <= cr0_valid_reg;
       hw1_valid_reg <= s_hw_valid && !ctx_kill[s_hw_ctx];
       pr2_valid_reg <= pr1_valid_reg;
       cr2_valid_reg <= cr1_valid_reg;
@@ -369,13 +376,20 @@ module bw_pipe (
       pr1_vertex_reg  <= s_pr_vertex;
       pr1_offset_reg  <= s_pr_first[9:4];
     end
+    // Register row reads before the granule product, because bw_comb drives them from across the block
     for (l = 0; l < 2; l = l + 1) begin
       if (s_cr_valid[l]) begin
-        cr1_half_reg[l]    <= s_cr_half[l];
-        cr1_hidden_reg[l]  <= s_cr_hidden[l];
-        cr1_granule_reg[l] <= s_cr_hidden[l] ? hr_granule[l] : cr_granule[l][GRANULE_W-1:0];
-        cr1_vertex_reg[l]  <= s_cr_vertex[`BW_VOFF_W*l+:`BW_VOFF_W];
-        cr1_offset_reg[l]  <= {s_cr_group[5*l+:5], 1'b0};
+        cr0_half_reg[l]                         <= s_cr_half[l];
+        cr0_hidden_reg[l]                       <= s_cr_hidden[l];
+        cr0_vertex_reg[`BW_VOFF_W*l+:`BW_VOFF_W] <= s_cr_vertex[`BW_VOFF_W*l+:`BW_VOFF_W];
+        cr0_group_reg[5*l+:5]                   <= s_cr_group[5*l+:5];
+      end
+      if (cr0_valid_reg[l]) begin
+        cr1_half_reg[l]    <= cr0_half_reg[l];
+        cr1_hidden_reg[l]  <= cr0_hidden_reg[l];
+        cr1_granule_reg[l] <= cr0_hidden_reg[l] ? hr_granule[l] : cr_granule[l][GRANULE_W-1:0];
+        cr1_vertex_reg[l]  <= cr0_vertex_reg[`BW_VOFF_W*l+:`BW_VOFF_W];
+        cr1_offset_reg[l]  <= {cr0_group_reg[5*l+:5], 1'b0};
       end
     end
     if (s_hw_valid) begin

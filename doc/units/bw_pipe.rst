@@ -73,7 +73,7 @@ Halves go to ``bw_comb`` in the order their intervals opened. When both halves a
 Access pipelines
 ----------------
 
-``s_pw_ready``, ``s_pr_ready``, ``s_cr_ready`` and ``s_hw_ready`` are high outside reset. Every access computes its start granule in the cycle it is accepted, from a 10 x 7-bit product of the row offset and the half's granules per row.
+``s_pw_ready``, ``s_pr_ready``, ``s_cr_ready`` and ``s_hw_ready`` are high outside reset. Every access computes its start granule from a 10 x 7-bit product of the row offset and the half's granules per row. Writes and partial reads do this in the cycle they are accepted. A row read is first registered as it arrives and computes its granule one cycle later, because ``bw_comb`` drives its two lanes from far across the block and the product does not fit behind that wire at 425 MHz. Every cycle count of a row read in the table below is therefore one higher than that of a partial read.
 
 .. list-table::
    :header-rows: 1
@@ -87,14 +87,17 @@ Access pipelines
    * - hidden write
      - 1
      - owner check, rotate the four granules to their banks, write the masked granules, set the hidden touched bit
-   * - partial read, row read
+   * - row read
      - 1
+     - register the request
+   * - partial read, row read
+     - 1, 2
      - owner check, read the banks and the count, sample the touched bit
    * - partial read, row read
-     - 2
+     - 2, 3
      - rotate the granules back to access order, zero an untouched row, a refused access and every granule past ``pad16(flen_in)``
    * - partial read, row read
-     - 3
+     - 3, 4
      - answer on ``m_pr_*`` or on the ``m_cr_*`` lane of the request
 
 A row read with ``s_cr_hidden`` high reads a hidden row instead, with the hidden row length for the zeroing below and count 0. Granules past the padded row are zeroed because they belong to the next row, which may be untouched and still hold an earlier tenant's data. Within a touched row, ``bw_agg`` writes every granule of the padded row with the row's first write, so no element of an earlier tenant can be read. The term count of a touched row is defined once its final write has arrived.
