@@ -230,7 +230,7 @@ Weaknesses
 * A change between joined and split mode waits for 128 cycles without an issue. The mode follows which side has a tile ready, so a side that often waits for its input slot or its stream can make the array change mode often.
 * The array mode of bw_comb is decided in the cycle of a tile's first issue: the grant depends on both sides' states, the room of both tile outputs and the order of their intervals, and it enables the activation and weight reads in the same cycle. This path has not been synthesized, and it may need the grant registered one cycle ahead (found by reasoning).
 * A tile starts only with room for 32 rows in its side's tile output. Back-to-back INT8 tiles of ``flen_in`` from 66 to about 100 therefore wait for the previous tile's rows to leave, which costs rate that no test measures.
-* bw_agg runs sparse work units near one term per cycle (0.97 in ``agg.test_gcn_rate``), because every run of about one term reads its partial row and writes it back, and bw_pipe takes one partial read and one row write per cycle.
+* bw_agg runs sparse work units at 1.60 terms per cycle in ``agg.test_gcn_rate`` and runs of one term at one term per cycle in ``agg.test_short_runs_rate``, because a beat holds one destination run, every short run reads its partial row and writes it back, and bw_pipe takes one partial read and one row write per cycle.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
 * The wait-bound proof of the scheduler covers kills, layer ends, read reservation and retire corrections only to depth 10. The unbounded proof ties them off, because it did not finish with the first three free in 27 minutes, nor with retire corrections free in 30 minutes. With corrections the harness asserts the bound per round, not the number of rounds. The window proof of bw_mpu is bounded at depth 8.
 * Mutants m12 and m29 are waived as believed equivalent without a proof.

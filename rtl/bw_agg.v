@@ -90,11 +90,13 @@ module bw_agg (
   localparam [1:0] SHIFT_ONE = 2'd1;
   localparam [1:0] SHIFT_Q15 = 2'd2;
 
-  localparam [2:0] PARTIAL_SLOTS = 3'd4;
+  // Partial rows in flight or waiting, enough for one partial run per cycle
+  localparam SLOT_W = 3;
+  localparam [SLOT_W:0] PARTIAL_SLOTS = 4'd8;
 
   localparam [15:0] BF16_ONE = 16'h3F80;
 
-  // Input queue of whole items, with the count base of a partial run
+  // Input queue of whole items
   localparam QUEUE_DEPTH = 4;
   localparam POS_COEF = 5;
   localparam POS_DST = POS_COEF + `BW_BEAT_TERMS * 16;
@@ -103,8 +105,7 @@ module bw_agg (
   localparam POS_DATA = POS_CHUNK + 3;
   localparam POS_MARKER = POS_DATA + `BW_BEAT_BYTES * 8;
   localparam POS_INFO = POS_MARKER + 1;
-  localparam POS_BASE = POS_INFO + `BW_WUI_W;
-  localparam POS_TERMS = POS_BASE + COUNT_W;
+  localparam POS_TERMS = POS_INFO + `BW_WUI_W;
   localparam POS_SELF = POS_TERMS + 3;
   localparam ITEM_W = POS_SELF + `BW_BEAT_TERMS;
 
@@ -136,14 +137,20 @@ module bw_agg (
   reg scout_sent_reg;
   reg scout_valid_reg;
   reg [`BW_VOFF_W-1:0] scout_dst_reg;
-  reg [2:0] partial_outstanding_reg;
-  reg [2:0] partial_outstanding_next;
-  reg [2:0] partial_level_reg;
-  reg [2:0] partial_level_next;
-  reg [1:0] partial_wptr_reg;
-  reg [1:0] partial_wptr_next;
-  reg [1:0] partial_rptr_reg;
-  reg [1:0] partial_rptr_next;
+  reg [SLOT_W:0] partial_outstanding_reg;
+  reg [SLOT_W:0] partial_outstanding_next;
+  reg [SLOT_W:0] partial_level_reg;
+  reg [SLOT_W:0] partial_level_next;
+  reg [SLOT_W-1:0] partial_wptr_reg;
+  reg [SLOT_W-1:0] partial_wptr_next;
+  reg [SLOT_W-1:0] partial_rptr_reg;
+  reg [SLOT_W-1:0] partial_rptr_next;
+
+  // Count bases of partial runs, in the order of their reads
+  reg base_load_reg;
+  reg [COUNT_W-1:0] base_reg[0:PARTIAL_SLOTS-1];
+  reg [SLOT_W-1:0] base_wptr_reg;
+  reg [SLOT_W-1:0] base_rptr_reg;
 
   // Fold stages ahead of stage 1, INT8 only
   reg f1_valid_reg;
@@ -278,7 +285,9 @@ module bw_agg (
   wire input_continue = scout_valid_reg && (scout_dst_reg == s_feat_dst);
   wire input_partial  = !s_feat_marker && s_feat_run_first && !s_feat_dst_first &&
                         !input_hub && !input_continue;
-  wire input_cleared = !input_partial || scout_sent_reg;
+  // A partial run enters the queue in the cycle its read is sent, and its count base follows a cycle later
+  wire partial_send;
+  wire input_cleared = !input_partial || scout_sent_reg || partial_send;
 
   // Queue between the stream and the head
   wire queue_ready;
@@ -293,7 +302,6 @@ module bw_agg (
   assign queue_in = {
     s_feat_self,
     s_feat_terms,
-    count_rdata,
     s_feat_info,
     s_feat_marker,
     s_feat_data,
@@ -324,7 +332,7 @@ module bw_agg (
       .entries(queue_entries)
   );
 
-  wire    [         COUNT_W-1:0] item_base = queue_out[POS_BASE+:COUNT_W];
+  wire    [         COUNT_W-1:0] item_base = base_reg[base_rptr_reg];
   wire    [       `BW_WUI_W-1:0] item_info = queue_out[POS_INFO+:`BW_WUI_W];
   wire                           item_marker = queue_out[POS_MARKER];
   wire    [`BW_BEAT_BYTES*8-1:0] item_data = queue_out[POS_DATA+:`BW_BEAT_BYTES*8];
@@ -492,18 +500,18 @@ module bw_agg (
   wire partial_request = s_feat_valid && input_partial && !input_killed && !flush &&
                          !scout_sent_reg && partial_room &&
                          ((s_feat_chunk != 3'd0) || !write_pending);
-  wire partial_send = partial_request && m_pr_ready;
+  assign partial_send = partial_request && m_pr_ready;
 
   // Partial rows held for items not yet in stage 2
-  wire [2:0] partial_reserved = {2'd0, f1_valid_reg && (f1_kind_reg == KIND_PARTIAL)} +
-                                {2'd0, f2_valid_reg && (f2_kind_reg == KIND_PARTIAL)} +
-                                {2'd0, s1_valid_reg && (s1_kind_reg == KIND_PARTIAL)};
+  wire [SLOT_W:0] partial_reserved = {{SLOT_W{1'b0}}, f1_valid_reg && (f1_kind_reg == KIND_PARTIAL)} +
+                                    {{SLOT_W{1'b0}}, f2_valid_reg && (f2_kind_reg == KIND_PARTIAL)} +
+                                    {{SLOT_W{1'b0}}, s1_valid_reg && (s1_kind_reg == KIND_PARTIAL)};
   // An answer arriving now is written before the item's stage 1 read
   wire partial_arriving = s_pr_valid && !flush;
-  wire partial_ready = (partial_level_reg + {2'd0, partial_arriving}) > partial_reserved;
+  wire partial_ready = (partial_level_reg + {{SLOT_W{1'b0}}, partial_arriving}) > partial_reserved;
 
   // Accept, discard or hold the head item
-  wire marker_ok = stages_empty && (partial_outstanding_reg == 3'd0) && !flush;
+  wire marker_ok = stages_empty && (partial_outstanding_reg == {(SLOT_W + 1) {1'b0}}) && !flush;
   // A BF16 accumulator is ready three items after its last term
   wire float_hazard = head_float && head_kind == KIND_ACC &&
                       ((s1_valid_reg && s1_chunk_reg == item_chunk) ||
@@ -608,7 +616,8 @@ module bw_agg (
   generate
     for (core = 0; core < CORES; core = core + 1) begin : g_core
       bw_agg_core #(
-          .LANES(CORE_LANES)
+          .LANES        (CORE_LANES),
+          .PARTIAL_SLOTS(PARTIAL_SLOTS)
       ) u_core (
           .clk(clk),
           .float_mode(float_mode_reg),
@@ -676,7 +685,7 @@ module bw_agg (
 
     if (flush) begin
       previous_valid_next = 1'b0;
-      if (stages_empty && partial_outstanding_reg == 3'd0) begin
+      if (stages_empty && partial_outstanding_reg == {(SLOT_W + 1) {1'b0}}) begin
         busy_next = 1'b0;
       end
     end
@@ -710,14 +719,33 @@ module bw_agg (
 
   // Partial-row answers and buffer pointers
   always @* begin
-    partial_outstanding_next = partial_outstanding_reg + {2'd0, partial_send} - {2'd0, s_pr_valid};
-    partial_level_next       = partial_level_reg + {2'd0, partial_arriving} - {2'd0, partial_read};
-    partial_wptr_next        = partial_wptr_reg + {1'b0, partial_arriving};
-    partial_rptr_next        = partial_rptr_reg + {1'b0, partial_read};
+    partial_outstanding_next = partial_outstanding_reg + {{SLOT_W{1'b0}}, partial_send} -
+                               {{SLOT_W{1'b0}}, s_pr_valid};
+    partial_level_next       = partial_level_reg + {{SLOT_W{1'b0}}, partial_arriving} -
+                               {{SLOT_W{1'b0}}, partial_read};
+    partial_wptr_next        = partial_wptr_reg + {{(SLOT_W - 1) {1'b0}}, partial_arriving};
+    partial_rptr_next        = partial_rptr_reg + {{(SLOT_W - 1) {1'b0}}, partial_read};
 
     if (flush) begin
-      partial_level_next = 3'd0;
+      partial_level_next = {(SLOT_W + 1) {1'b0}};
       partial_rptr_next  = partial_wptr_reg;
+    end
+  end
+
+  // Keep the count base of each partial run until its first item is accepted
+  wire base_take = accept_item && (head_kind == KIND_PARTIAL) && (item_chunk == 3'd0);
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      base_load_reg <= 1'b0;
+      base_wptr_reg <= {SLOT_W{1'b0}};
+      base_rptr_reg <= {SLOT_W{1'b0}};
+    end else begin
+      base_load_reg <= partial_send && (s_feat_chunk == 3'd0);
+      base_wptr_reg <= base_wptr_reg + {{(SLOT_W - 1) {1'b0}}, base_load_reg};
+      base_rptr_reg <= base_rptr_reg + {{(SLOT_W - 1) {1'b0}}, base_take};
+    end
+    if (base_load_reg) begin
+      base_reg[base_wptr_reg] <= count_rdata;
     end
   end
 
@@ -743,10 +771,10 @@ module bw_agg (
       scout_sent_reg          <= 1'b0;
       scout_valid_reg         <= 1'b0;
       scout_dst_reg           <= {`BW_VOFF_W{1'b0}};
-      partial_outstanding_reg <= 3'd0;
-      partial_level_reg       <= 3'd0;
-      partial_wptr_reg        <= 2'd0;
-      partial_rptr_reg        <= 2'd0;
+      partial_outstanding_reg <= {(SLOT_W + 1) {1'b0}};
+      partial_level_reg       <= {(SLOT_W + 1) {1'b0}};
+      partial_wptr_reg        <= {SLOT_W{1'b0}};
+      partial_rptr_reg        <= {SLOT_W{1'b0}};
       idle_reg                <= {`BW_NCTX{1'b1}};
     end else begin
       busy_reg                <= busy_next;

@@ -2,7 +2,8 @@
 `include "bw_defs.vh"
 
 module bw_agg_core #(
-    parameter LANES = 16
+    parameter LANES = 16,
+    parameter PARTIAL_SLOTS = 8
 ) (
     input wire clk,
 
@@ -22,7 +23,7 @@ module bw_agg_core #(
     input wire       acc_re,
     input wire [2:0] acc_raddr,
     input wire       partial_re,
-    input wire [1:0] partial_raddr,
+    input wire [$clog2(PARTIAL_SLOTS)-1:0] partial_raddr,
     input wire       carry_re,
     input wire [4:0] carry_raddr,
     input wire       carry_rupper,
@@ -39,7 +40,7 @@ module bw_agg_core #(
 
     // Partial rows from the buffer
     input wire                partial_we,
-    input wire [         1:0] partial_waddr,
+    input wire [$clog2(PARTIAL_SLOTS)-1:0] partial_waddr,
     input wire [LANES*32-1:0] partial_wdata,
 
     output wire [LANES*32-1:0] sum
@@ -88,7 +89,7 @@ module bw_agg_core #(
   // Partial rows read back from the buffer
   bw_ram_1r1w #(
       .WIDTH(LANES * 32),
-      .DEPTH(4)
+      .DEPTH(PARTIAL_SLOTS)
   ) u_partial (
       .clk  (clk),
       .re   (partial_re),

@@ -19,7 +19,7 @@ Each core holds three small RAMs, all behind ``bw_ram_1r1w``:
      - 8 x 512 bits
      - the current destination's row, one word per chunk
    * - partial rows
-     - 4 x 512 bits
+     - 8 x 512 bits
      - answers of ``m_pr_*`` waiting for their items
    * - carry
      - 2 x 32 x 256 bits
@@ -170,9 +170,11 @@ In INT8 back-to-back beats of the same destination with a row of 256 elements or
 Partial rows
 ~~~~~~~~~~~~
 
-The partial row of a run is requested when the run's first edge enters the queue, so the read overlaps the items ahead of it. Whether a run needs a partial row is decided in stream order at the queue input with the same rule as at the head. Each chunk item of the first edge sends one ``m_pr`` request (``m_pr_first`` is 256 times the chunk in INT8 and 128 times the chunk in BF16) and enters the queue in the next cycle. At the head the item is held until its answer has arrived. An answer that arrives in the cycle of acceptance is enough, because it is written before the item reads it in stage 1.
+The partial row of a run is requested when the run's first edge enters the queue, so the read overlaps the items ahead of it. Whether a run needs a partial row is decided in stream order at the queue input with the same rule as at the head. Each chunk item of the first edge sends one ``m_pr`` request (``m_pr_first`` is 256 times the chunk in INT8 and 128 times the chunk in BF16) and enters the queue in the same cycle. At the head the item is held until its answer has arrived. An answer that arrives in the cycle of acceptance is enough, because it is written before the item reads it in stage 1.
 
-A beat whose first term starts a run is the run's first item. The first request of a run waits while an item of the queue or of any stage still holds a write of the same destination. ``bw_pipe`` orders a read after every write it accepted in an earlier cycle, so the read returns the written row. The count RAM is read with the first request, and the count rides in the queue with the item. Because the destination's previous run belongs to the same work unit and has already left the queue, every read outstanding belongs to the work unit in the engine, and a kill of its context accounts for all of them. At most four answers are outstanding or waiting.
+A beat whose first term starts a run is the run's first item. The first request of a run waits while an item of the queue or of any stage still holds a write of the same destination. ``bw_pipe`` orders a read after every write it accepted in an earlier cycle, so the read returns the written row. The count RAM is read with the first request, and its output is placed one cycle later in an eight-entry FIFO of count bases, which the item takes when it is accepted. The answer comes three cycles after the request, so the base is always there before the item can be accepted. Because the destination's previous run belongs to the same work unit and has already left the queue, every read outstanding belongs to the work unit in the engine, and a kill of its context accounts for all of them. A flush empties the base FIFO with the partial-row buffer.
+
+At most eight answers are outstanding or waiting. A slot is taken when the request is sent and freed when the item reads it in stage 1, which is about seven cycles later for INT8, so eight slots let a run start from a partial row in every cycle.
 
 Row writes and counts
 ~~~~~~~~~~~~~~~~~~~~~
@@ -217,7 +219,7 @@ While the context of the running work unit is killed, ``bw_agg`` flushes. Stage 
 Throughput and size
 -------------------
 
-The engine takes one beat per cycle while no partial row is awaited and no row write is refused. With rows of 128 INT8 elements a run of ``n`` terms takes ``ceil(n / 4)`` beats when ``bw_gather`` fills every beat, so the rate follows the run length. The figures below are from ``make bench-agg`` (test ``test_gcn_rate``): 400 destinations of in-degree 0 to 16 with self loops, flen 128, SUM_COEF, every beat as full as its run allows, row writes refused in 10% of cycles. The test fails below the stated rate.
+The engine takes one beat per cycle while no partial row is awaited and no row write is refused, also when every beat starts a run from a partial row. With rows of 128 INT8 elements a run of ``n`` terms takes ``ceil(n / 4)`` beats when ``bw_gather`` fills every beat, so the rate follows the run length. The figures below are from ``make bench-agg`` (test ``test_gcn_rate``): 400 destinations of in-degree 0 to 16 with self loops, flen 128, SUM_COEF, every beat as full as its run allows, row writes refused in 10% of cycles. The test fails below the stated rate.
 
 .. list-table::
    :header-rows: 1
@@ -233,15 +235,46 @@ The engine takes one beat per cycle while no partial row is awaited and no row w
    * - two windows of 1,024 rows
      - 355 of 1,199 beats
      - 1.8
-     - 2.21
+     - 2.76
    * - sparse: 16,384 sources, windows of 2,048 rows
      - 1,642 of 2,085 beats
      - 0.9
-     - 0.97
+     - 1.60
 
-A run that starts from a partial row costs one extra cycle at the queue input, and ``bw_pipe`` answers one partial read and takes one row write per cycle. A sparse work unit has runs of about one term, so it runs near one term per cycle, and the partial-read and row-write ports of ``bw_pipe`` bound it there even if beats held several destinations.
+Short runs are measured by test ``test_short_runs_rate`` of the same bench. Each of 400 destinations has exactly one or two sources in each of four windows of 2,048 rows, without self loops, so three runs in four start from a partial row. Row writes are never refused. The stated rate is one beat per cycle less a fifth for the drain at the end of the work unit.
 
-The unit holds about 280,000 flip-flops. This is the earlier figure of about 181,000 plus about 99,000 counted from the register declarations that the fold added, not a synthesis report. About 97,000 are the fold itself (the beat register, two 25-bit terms, a 156-bit pair and a 157-bit operand per lane), because each stage of the fold must hold all 512 terms or 256 operands, and the queue grew by 8,400 bits for the wider beats. The rest is as before: the accumulator and partial-row words, which are under the wrapper's macro threshold of 4,096 bits per RAM, the queue of four 512-byte beats and the pipeline registers. Putting the accumulator and partial-row words into macros would need wider RAMs per core, which the engine does not use yet.
+.. list-table::
+   :header-rows: 1
+
+   * - flen
+     - Terms per run
+     - Runs from a partial row
+     - Stated rate (terms per cycle)
+     - Measured
+   * - 64
+     - 1
+     - 1,200 of 1,600 beats
+     - 0.8
+     - 1.00
+   * - 64
+     - 2
+     - 1,200 of 1,600 beats
+     - 1.6
+     - 2.00
+   * - 128
+     - 1
+     - 1,200 of 1,600 beats
+     - 0.8
+     - 1.00
+   * - 128
+     - 2
+     - 1,200 of 1,600 beats
+     - 1.6
+     - 2.00
+
+``bw_pipe`` answers one partial read and takes one row write per cycle, and a beat holds terms of one destination run, so one beat per cycle is also the limit for runs of one or two terms. Beats of several destinations (see Not built) would raise it to two runs per beat at these row lengths.
+
+The unit holds about 313,000 flip-flops. This is the earlier figure of about 181,000 plus about 99,000 counted from the register declarations that the fold added and 32,768 for the four more partial-row words of every core, not a synthesis report. About 97,000 are the fold itself (the beat register, two 25-bit terms, a 156-bit pair and a 157-bit operand per lane), because each stage of the fold must hold all 512 terms or 256 operands, and the queue grew by 8,400 bits for the wider beats. The rest is as before: the accumulator and partial-row words, which are under the wrapper's macro threshold of 4,096 bits per RAM, the queue of four 512-byte beats and the pipeline registers. Putting the accumulator and partial-row words into macros would need wider RAMs per core, which the engine does not use yet.
 
 Not built
 ---------

@@ -577,6 +577,53 @@ async def test_gcn_rate(dut):
     assert bench.checker_failures() == 0
 
 
+SHORT_RUN_FLOORS = {1: 0.8, 2: 1.6}
+
+
+def short_run_layer(rng, flen, run_terms, windows, height, layer_seq):
+    """400 destinations whose columns hold exactly run_terms sources in each of the windows."""
+    layer = random_layer(rng, SUM_COEF, flen, 400, 1, windows * height, ctx=5, layer_seq=layer_seq,
+                         self_loop=False)
+    for v in layer.columns:
+        srcs = []
+        for window in range(windows):
+            picks = rng.choice(height, size=run_terms, replace=False)
+            srcs += sorted(window * height + int(pick) for pick in picks)
+        layer.columns[v] = [(src, int(rng.integers(0, 1 << 16))) for src in srcs]
+    return layer
+
+
+@cocotb.test()
+async def test_short_runs_rate(dut):
+    """Runs of one and two terms at flen 64 and 128, most of them from partial rows: terms per cycle."""
+    bench = await start(dut)
+    rng = np.random.default_rng(41)
+    failures = []
+    cases = ((64, 1), (64, 2), (128, 1), (128, 2))
+    for number, (flen, run_terms) in enumerate(cases):
+        layer = short_run_layer(rng, flen, run_terms, 4, 2048, number)
+        units, items = layer_items(layer, number % 2, 4096, 2048, split=False)
+        terms = sum(item["terms"] for item in items)
+        partial = sum(1 for item in items if item["run_first"] and not item["dst_first"] and not item["marker"])
+        retired = len(bench.retires)
+        await bench.open_interval(layer, number % 2)
+        start_cycle = bench.cycle
+        await bench.send(items, random.Random(43))
+        cycles = bench.cycle - start_cycle
+        rate = terms / cycles
+        floor = SHORT_RUN_FLOORS[run_terms]
+        dut._log.info("flen %d, runs of %d: %d terms in %d beats, %d runs from a partial row, %d cycles: "
+                      "%.2f terms per cycle (floor %.2f)", flen, run_terms, terms, len(items), partial, cycles,
+                      rate, floor)
+        if rate < floor:
+            failures.append((flen, run_terms))
+        rows = await bench.take_interval(layer, number % 2)
+        bench.check_rows(layer, rows)
+        assert len(bench.retires) - retired == len(units)
+    assert not failures, f"below the stated rate: {failures}"
+    assert bench.checker_failures() == 0
+
+
 @cocotb.test()
 async def test_random_layers(dut):
     """Random formats, reductions, row lengths, windows, hubs and stalls, on alternating halves."""
