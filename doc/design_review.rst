@@ -171,7 +171,7 @@ The revision that widened the edge stream to four edges per transfer, doubled th
    * - A7
      - ``bw_pipe`` takes one row write and one partial read per cycle, so short runs (sparse graphs, ``H`` of 256) limit the rate to about 1.6 terms per cycle or less.
      - medium
-     - Partly fixed. A run that starts from a partial row no longer costs an extra cycle and bw_agg keeps eight partial rows in flight, so it takes one beat per cycle also on runs of one term (1.6 terms per cycle on the sparse case). Beats of several destinations are not built, and bw_pipe still takes one row write and one partial read per cycle.
+     - Partly fixed. A run that starts from a partial row no longer costs an extra cycle, bw_agg keeps eight partial rows in flight, and a beat can hold two short runs whose rows bw_pipe writes and reads in one access (2.3 terms per cycle on the sparse case). Beats of four destinations are not built.
      - ``agg.test_gcn_rate`` (sparse case) and ``agg.test_short_runs_rate``.
    * - A8
      - A geometry change is detected on ``R``, so INT8 rows of 128 then 100 elements (``R`` = 2, strides 2 and 3) share the buffer and the second context's three-beat rows overwrite the first's pinned rows.

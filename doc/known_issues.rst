@@ -200,8 +200,8 @@ Features not built
      - Not built. On the dense case of ``unit_edge.test_window_rate`` the column passes take 2,063 of 9,925 cycles.
    * - More than one distinct row per cycle on the row streams of bw_edge and bw_gather
      - Not built (first limit of the utilization target above).
-   * - Gather beats of several destinations, or of edges from two transfers
-     - Not built, so short runs and bank conflicts leave INT8 lanes idle. Several destinations per beat would need a row write for each destination that ends in the beat, while bw_pipe takes one row write per cycle, and the 256 lanes hold four destinations only for rows of 64 elements or fewer.
+   * - Gather beats of four destinations, or of edges from two transfers
+     - Not built. A beat holds at most two destination runs (a pair beat), only for INT8 rows whose padded length is 16, 32, 64 or 128 elements and destinations that differ in the lowest bit, and only edges of one transfer, so short runs and bank conflicts still leave INT8 lanes idle.
    * - INT8 rows over 256 elements at 512 elements per cycle
      - Not built. Longer INT8 rows take one 256-element chunk per cycle.
    * - Layout of the whole block
@@ -230,7 +230,7 @@ Weaknesses
 * A change between joined and split mode waits for 128 cycles without an issue. The mode follows which side has a tile ready, so a side that often waits for its input slot or its stream can make the array change mode often.
 * The array mode of bw_comb is decided in the cycle of a tile's first issue: the grant depends on both sides' states, the room of both tile outputs and the order of their intervals, and it enables the activation and weight reads in the same cycle. This path has not been synthesized, and it may need the grant registered one cycle ahead (found by reasoning).
 * A tile starts only with room for 32 rows in its side's tile output. Back-to-back INT8 tiles of ``flen_in`` from 66 to about 100 therefore wait for the previous tile's rows to leave, which costs rate that no test measures.
-* bw_agg runs sparse work units at 1.60 terms per cycle in ``agg.test_gcn_rate`` and runs of one term at one term per cycle in ``agg.test_short_runs_rate``, because a beat holds one destination run, every short run reads its partial row and writes it back, and bw_pipe takes one partial read and one row write per cycle.
+* bw_agg runs sparse work units at 2.31 terms per cycle in ``agg.test_gcn_rate`` and runs of one term at two terms per cycle in ``agg.test_short_runs_rate``, because a beat holds at most two destination runs and bw_pipe takes one partial read and one row write, each of at most two rows, per cycle.
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
 * The wait-bound proof of the scheduler covers kills, layer ends, read reservation and retire corrections only to depth 10. The unbounded proof ties them off, because it did not finish with the first three free in 27 minutes, nor with retire corrections free in 30 minutes. With corrections the harness asserts the bound per round, not the number of rounds. The window proof of bw_mpu is bounded at depth 8.
 * Mutants m12 and m29 are waived as believed equivalent without a proof.

@@ -27,6 +27,12 @@ module bw_agg (
     input  wire                        s_feat_dst_first,
     input  wire                        s_feat_dst_last,
     input  wire [       `BW_WUI_W-1:0] s_feat_info,
+    // Second destination of a pair beat, in terms 2 and 3
+    input  wire                        s_feat_pair,
+    input  wire [      `BW_VOFF_W-1:0] s_feat_pair_dst,
+    input  wire [                 1:0] s_feat_pair_terms,
+    input  wire                        s_feat_pair_dst_first,
+    input  wire                        s_feat_pair_dst_last,
 
     // Row writes to bw_pipe
     output wire                           m_pw_valid,
@@ -39,6 +45,10 @@ module bw_agg (
     output wire [`BW_LANES*`BW_ACC_W-1:0] m_pw_data,
     output wire                           m_pw_final,
     output wire [          `BW_VTX_W-1:0] m_pw_count,
+    output wire                           m_pw_pair,
+    output wire [         `BW_VOFF_W-1:0] m_pw_pair_vertex,
+    output wire                           m_pw_pair_final,
+    output wire [          `BW_VTX_W-1:0] m_pw_pair_count,
 
     // Partial-row reads from bw_pipe
     output wire                           m_pr_valid,
@@ -47,6 +57,8 @@ module bw_agg (
     output wire [          `BW_CTX_W-1:0] m_pr_ctx,
     output wire [         `BW_VOFF_W-1:0] m_pr_vertex,
     output wire [         `BW_VOFF_W-1:0] m_pr_first,
+    output wire                           m_pr_pair,
+    output wire [         `BW_VOFF_W-1:0] m_pr_pair_vertex,
     input  wire                           s_pr_valid,
     input  wire [`BW_LANES*`BW_ACC_W-1:0] s_pr_data,
 
@@ -107,7 +119,14 @@ module bw_agg (
   localparam POS_INFO = POS_MARKER + 1;
   localparam POS_TERMS = POS_INFO + `BW_WUI_W;
   localparam POS_SELF = POS_TERMS + 3;
-  localparam ITEM_W = POS_SELF + `BW_BEAT_TERMS;
+  localparam POS_PAIR = POS_SELF + `BW_BEAT_TERMS;
+  localparam POS_PAIR_DST = POS_PAIR + 1;
+  localparam POS_PAIR_TERMS = POS_PAIR_DST + `BW_VOFF_W;
+  localparam POS_PAIR_FIRST = POS_PAIR_TERMS + 2;
+  localparam POS_PAIR_LAST = POS_PAIR_FIRST + 1;
+  localparam ITEM_W = POS_PAIR_LAST + 1;
+
+  localparam STAGES = 5;
 
   localparam [`BW_CHARGE_W-1:0] CYCLES_MAX = {`BW_CHARGE_W{1'b1}};
 
@@ -146,13 +165,27 @@ module bw_agg (
   reg [SLOT_W-1:0] partial_rptr_reg;
   reg [SLOT_W-1:0] partial_rptr_next;
 
-  // Count bases of partial runs, in the order of their reads
+  // Count bases of partial runs, in the order of their reads, the pair's in the upper half
   reg base_load_reg;
-  reg [COUNT_W-1:0] base_reg[0:PARTIAL_SLOTS-1];
+  reg base_parity_reg;
+  reg [2*COUNT_W-1:0] base_reg[0:PARTIAL_SLOTS-1];
   reg [SLOT_W-1:0] base_wptr_reg;
   reg [SLOT_W-1:0] base_rptr_reg;
 
   // Fold stages ahead of stage 1, INT8 only
+  // Second destination of a pair, in the INT8 stages only
+  reg f1_slot_reg;
+  reg f2_slot_reg;
+  reg s1_slot_reg;
+  reg [1:0] f1_pair_kind_reg;
+  reg [1:0] f2_pair_kind_reg;
+  reg [1:0] s1_pair_kind_reg;
+  reg [5:0] s2_pair_select_reg;
+  reg [STAGES-1:0] stage_pair_reg;
+  reg [STAGES*`BW_VOFF_W-1:0] stage_pair_dst_reg;
+  reg [STAGES-1:0] stage_pair_final_reg;
+  reg [STAGES*`BW_VTX_W-1:0] stage_pair_count_reg;
+
   reg f1_valid_reg;
   reg [`BW_CTX_W-1:0] f1_ctx_reg;
   reg f1_half_reg;
@@ -271,6 +304,12 @@ module bw_agg (
   wire [15:0] write_mask = float_mode_reg ? s5_mask_reg : s3_mask_reg;
   wire [`BW_VTX_W-1:0] write_count = float_mode_reg ? s5_count_reg : s3_count_reg;
 
+  // The INT8 write stage is the last of the pair stages
+  wire write_pair = !float_mode_reg && stage_pair_reg[STAGES-1];
+  wire [`BW_VOFF_W-1:0] write_pair_dst = stage_pair_dst_reg[(STAGES-1)*`BW_VOFF_W+:`BW_VOFF_W];
+  wire write_pair_final = stage_pair_final_reg[STAGES-1];
+  wire [`BW_VTX_W-1:0] write_pair_count = stage_pair_count_reg[(STAGES-1)*`BW_VTX_W+:`BW_VTX_W];
+
   // The stage just ahead of it
   wire ahead_valid = float_mode_reg ? s4_valid_reg : s2_valid_reg;
   wire [2:0] ahead_chunk = float_mode_reg ? s4_chunk_reg : s2_chunk_reg;
@@ -285,9 +324,12 @@ module bw_agg (
   wire input_continue = scout_valid_reg && (scout_dst_reg == s_feat_dst);
   wire input_partial  = !s_feat_marker && s_feat_run_first && !s_feat_dst_first &&
                         !input_hub && !input_continue;
+  wire input_pair_partial = !s_feat_marker && s_feat_pair && !s_feat_pair_dst_first;
+  wire input_needs = input_partial || input_pair_partial;
+
   // A partial run enters the queue in the cycle its read is sent, and its count base follows a cycle later
   wire partial_send;
-  wire input_cleared = !input_partial || scout_sent_reg || partial_send;
+  wire input_cleared = !input_needs || scout_sent_reg || partial_send;
 
   // Queue between the stream and the head
   wire queue_ready;
@@ -300,6 +342,11 @@ module bw_agg (
   wire item_ready;
 
   assign queue_in = {
+    s_feat_pair_dst_last,
+    s_feat_pair_dst_first,
+    s_feat_pair_terms,
+    s_feat_pair_dst,
+    s_feat_pair,
     s_feat_self,
     s_feat_terms,
     s_feat_info,
@@ -332,7 +379,8 @@ module bw_agg (
       .entries(queue_entries)
   );
 
-  wire    [         COUNT_W-1:0] item_base = base_reg[base_rptr_reg];
+  wire    [         COUNT_W-1:0] item_base = base_reg[base_rptr_reg][COUNT_W-1:0];
+  wire    [         COUNT_W-1:0] item_pair_base = base_reg[base_rptr_reg][2*COUNT_W-1:COUNT_W];
   wire    [       `BW_WUI_W-1:0] item_info = queue_out[POS_INFO+:`BW_WUI_W];
   wire                           item_marker = queue_out[POS_MARKER];
   wire    [`BW_BEAT_BYTES*8-1:0] item_data = queue_out[POS_DATA+:`BW_BEAT_BYTES*8];
@@ -348,9 +396,19 @@ module bw_agg (
   wire                           item_run_last = queue_out[2];
   wire                           item_dst_first = queue_out[1];
   wire                           item_dst_last = queue_out[0];
+  wire                           item_pair = queue_out[POS_PAIR];
+  wire    [      `BW_VOFF_W-1:0] item_pair_dst = queue_out[POS_PAIR_DST+:`BW_VOFF_W];
+  wire    [                 1:0] item_pair_terms = queue_out[POS_PAIR_TERMS+:2];
+  wire                           item_pair_dst_first = queue_out[POS_PAIR_FIRST];
+  wire                           item_pair_dst_last = queue_out[POS_PAIR_LAST];
 
   // Queued items that hold a write of the input item's destination
   reg                            queued_write;
+  reg                            queued_pair_write;
+  reg     [      `BW_VOFF_W-1:0] slot_dst;
+  reg     [      `BW_VOFF_W-1:0] slot_pair_dst;
+  reg                            slot_write;
+  reg                            slot_pair;
   reg     [        `BW_NCTX-1:0] queued_contexts;
   // Only the context is needed from a queued item's info
   /* verilator lint_off UNUSEDSIGNAL */
@@ -359,15 +417,23 @@ module bw_agg (
   reg     [       `BW_CTX_W-1:0] slot_ctx;
   integer                        slot;
   always @* begin
-    queued_write    = 1'b0;
-    queued_contexts = {`BW_NCTX{1'b0}};
+    queued_write      = 1'b0;
+    queued_pair_write = 1'b0;
+    queued_contexts   = {`BW_NCTX{1'b0}};
     for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin
-      slot_info = queue_entries[slot*ITEM_W+POS_INFO+:`BW_WUI_W];
-      slot_ctx  = slot_info[`BW_WUI_CTX];
+      slot_info     = queue_entries[slot*ITEM_W+POS_INFO+:`BW_WUI_W];
+      slot_ctx      = slot_info[`BW_WUI_CTX];
+      slot_write    = queue_entries[slot*ITEM_W+2];
+      slot_dst      = queue_entries[slot*ITEM_W+POS_DST+:`BW_VOFF_W];
+      slot_pair     = queue_entries[slot*ITEM_W+POS_PAIR];
+      slot_pair_dst = queue_entries[slot*ITEM_W+POS_PAIR_DST+:`BW_VOFF_W];
       if (queue_held[slot]) begin
         queued_contexts[slot_ctx] = 1'b1;
-        if (queue_entries[slot*ITEM_W+2] && queue_entries[slot*ITEM_W+POS_DST+:`BW_VOFF_W] == s_feat_dst) begin
+        if ((slot_write && slot_dst == s_feat_dst) || (slot_pair && slot_pair_dst == s_feat_dst)) begin
           queued_write = 1'b1;
+        end
+        if ((slot_write && slot_dst == s_feat_pair_dst) || (slot_pair && slot_pair_dst == s_feat_pair_dst)) begin
+          queued_pair_write = 1'b1;
         end
       end
     end
@@ -412,6 +478,11 @@ module bw_agg (
     end
   end
 
+  // The second destination of a pair starts from its first term or from its partial row
+  wire head_pair_partial = item_pair && !item_pair_dst_first;
+  wire [1:0] head_pair_kind = head_pair_partial ? KIND_PARTIAL : KIND_START;
+  wire head_slot = !item_marker && ((head_kind == KIND_PARTIAL) || head_pair_partial);
+
   // Row writes of the head item
   wire head_write = item_run_last && (!head_hub || (head_hub_last && item_dst_last));
   wire head_final = item_dst_last && (!head_hub || head_hub_last);
@@ -422,8 +493,10 @@ module bw_agg (
   wire [6:0]  chunk_granules = row_granules - (head_float ? {1'b0, item_chunk, 3'd0} :
                                                             {1'b0, item_chunk[1:0], 4'd0});
   wire [4:0] chunk_limit = head_float ? 5'd8 : 5'd16;
-  wire [15:0] head_mask = ({2'd0, chunk_limit} <= chunk_granules) ? (head_float ? 16'h00FF : 16'hFFFF) :
-                          ((16'd1 << chunk_granules[3:0]) - 16'd1);
+  wire [15:0] head_row_mask = ({2'd0, chunk_limit} <= chunk_granules) ? (head_float ? 16'h00FF : 16'hFFFF) :
+                              ((16'd1 << chunk_granules[3:0]) - 16'd1);
+  // A pair writes its second row from granule 8 of the word
+  wire [15:0] head_mask = item_pair ? {head_row_mask[7:0], head_row_mask[7:0]} : head_row_mask;
 
   // BF16 multiplier and operation of the item
   reg [15:0] head_multiplier;
@@ -482,7 +555,30 @@ module bw_agg (
   // Rows of 128 elements or fewer fold four terms per element, longer rows two or one
   wire head_quad = (head_flen <= 11'd128);
 
-  // Writes of the input item's destination still ahead of the buffer
+  // Terms the beat holds, the pair's from term 2
+  wire [3:0] head_present = item_pair ? {item_pair_terms == 2'd2, 1'b1, item_terms == 3'd2, 1'b1} :
+                            (4'b1111 >> (3'd4 - item_terms));
+
+  // Writes of the input item's destinations still ahead of the buffer
+  wire [STAGES-1:0] stage_valid = {s3_valid_reg, s2_valid_reg, s1_valid_reg, f2_valid_reg, f1_valid_reg};
+  reg stage_write_pending;
+  reg stage_pair_write_pending;
+  integer stage;
+  always @* begin
+    stage_write_pending      = 1'b0;
+    stage_pair_write_pending = 1'b0;
+    for (stage = 0; stage < STAGES; stage = stage + 1) begin
+      if (stage_valid[stage] && stage_pair_reg[stage]) begin
+        if (stage_pair_dst_reg[stage*`BW_VOFF_W+:`BW_VOFF_W] == s_feat_dst) begin
+          stage_write_pending = 1'b1;
+        end
+        if (stage_pair_dst_reg[stage*`BW_VOFF_W+:`BW_VOFF_W] == s_feat_pair_dst) begin
+          stage_pair_write_pending = 1'b1;
+        end
+      end
+    end
+  end
+
   wire write_pending =
       (f1_valid_reg && f1_write_reg && (f1_dst_reg == s_feat_dst)) ||
       (f2_valid_reg && f2_write_reg && (f2_dst_reg == s_feat_dst)) ||
@@ -491,21 +587,29 @@ module bw_agg (
       (s3_valid_reg && s3_write_reg && (s3_dst_reg == s_feat_dst)) ||
       (s4_valid_reg && s4_write_reg && (s4_dst_reg == s_feat_dst)) ||
       (s5_valid_reg && s5_write_reg && (s5_dst_reg == s_feat_dst)) ||
-      queued_write;
+      stage_write_pending || queued_write;
+  wire pair_write_pending =
+      (f1_valid_reg && f1_write_reg && (f1_dst_reg == s_feat_pair_dst)) ||
+      (f2_valid_reg && f2_write_reg && (f2_dst_reg == s_feat_pair_dst)) ||
+      (s1_valid_reg && s1_write_reg && (s1_dst_reg == s_feat_pair_dst)) ||
+      (s2_valid_reg && s2_write_reg && (s2_dst_reg == s_feat_pair_dst)) ||
+      (s3_valid_reg && s3_write_reg && (s3_dst_reg == s_feat_pair_dst)) ||
+      stage_pair_write_pending || queued_pair_write;
 
   // Request partial rows as items enter the queue, so the reads overlap the items ahead.
   // The run's destination wrote its previous run in this work unit, so every read outstanding
   // belongs to the work unit in the engine and a flush accounts for all of them.
   wire partial_room = (partial_outstanding_reg + partial_level_reg) < PARTIAL_SLOTS;
-  wire partial_request = s_feat_valid && input_partial && !input_killed && !flush &&
+  wire partial_request = s_feat_valid && input_needs && !input_killed && !flush &&
                          !scout_sent_reg && partial_room &&
-                         ((s_feat_chunk != 3'd0) || !write_pending);
+                         (!input_partial || (s_feat_chunk != 3'd0) || !write_pending) &&
+                         (!input_pair_partial || !pair_write_pending);
   assign partial_send = partial_request && m_pr_ready;
 
   // Partial rows held for items not yet in stage 2
-  wire [SLOT_W:0] partial_reserved = {{SLOT_W{1'b0}}, f1_valid_reg && (f1_kind_reg == KIND_PARTIAL)} +
-                                    {{SLOT_W{1'b0}}, f2_valid_reg && (f2_kind_reg == KIND_PARTIAL)} +
-                                    {{SLOT_W{1'b0}}, s1_valid_reg && (s1_kind_reg == KIND_PARTIAL)};
+  wire [SLOT_W:0] partial_reserved = {{SLOT_W{1'b0}}, f1_valid_reg && f1_slot_reg} +
+                                    {{SLOT_W{1'b0}}, f2_valid_reg && f2_slot_reg} +
+                                    {{SLOT_W{1'b0}}, s1_valid_reg && s1_slot_reg};
   // An answer arriving now is written before the item's stage 1 read
   wire partial_arriving = s_pr_valid && !flush;
   wire partial_ready = (partial_level_reg + {{SLOT_W{1'b0}}, partial_arriving}) > partial_reserved;
@@ -518,8 +622,7 @@ module bw_agg (
                        (s2_valid_reg && s2_chunk_reg == item_chunk));
   // A BF16 item enters stage 1 directly, so it waits for the fold stages to drain
   wire fold_busy = head_float && (f1_valid_reg || f2_valid_reg);
-  wire item_ok = advance && !flush && !float_hazard && !fold_busy &&
-                 (head_kind != KIND_PARTIAL || partial_ready);
+  wire item_ok = advance && !flush && !float_hazard && !fold_busy && (!head_slot || partial_ready);
   wire head_take = !head_killed && (item_marker ? marker_ok : item_ok);
   assign item_ready = head_killed || head_take;
 
@@ -533,20 +636,37 @@ module bw_agg (
   wire [`BW_VTX_W-1:0] head_count =
       (item_chunk != 3'd0) ? count_reg :
       (item_run_first ? run_base : count_reg) + {{(`BW_VTX_W - 3) {1'b0}}, item_terms};
+  wire [`BW_VTX_W-1:0] head_pair_count =
+      (item_pair_dst_first ? {`BW_VTX_W{1'b0}} : {{(`BW_VTX_W - COUNT_W) {1'b0}}, item_pair_base}) +
+      {{(`BW_VTX_W - 2) {1'b0}}, item_pair_terms};
 
-  // Per-destination term counts of the work unit
-  bw_ram_1r1w #(
-      .WIDTH(COUNT_W),
-      .DEPTH(`BW_VMAX)
-  ) u_count (
-      .clk  (clk),
-      .re   (partial_send && (s_feat_chunk == 3'd0)),
-      .raddr(s_feat_dst),
-      .rdata(count_rdata),
-      .we   (accept_item && item_run_last && item_chunk_last && !head_hub),
-      .waddr(item_dst),
-      .wdata(head_count[COUNT_W-1:0])
-  );
+  // Per-destination term counts of the work unit, banked by parity because the two
+  // destinations of a pair differ in their lowest bit
+  wire count_we = accept_item && item_run_last && item_chunk_last && !head_hub;
+  wire count_pair_we = accept_item && item_pair;
+  wire [COUNT_W-1:0] count_bank_rdata[0:1];
+  genvar parity;
+  generate
+    for (parity = 0; parity < 2; parity = parity + 1) begin : g_count
+      wire first_re = s_feat_dst[0] == parity;
+      wire first_we = count_we && (item_dst[0] == parity);
+
+      bw_ram_1r1w #(
+          .WIDTH(COUNT_W),
+          .DEPTH(`BW_VMAX / 2)
+      ) u_count (
+          .clk  (clk),
+          .re   (partial_send && (s_feat_chunk == 3'd0)),
+          .raddr(first_re ? s_feat_dst[`BW_VOFF_W-1:1] : s_feat_pair_dst[`BW_VOFF_W-1:1]),
+          .rdata(count_bank_rdata[parity]),
+          .we   (first_we || (count_pair_we && item_pair_dst[0] == parity)),
+          .waddr(first_we ? item_dst[`BW_VOFF_W-1:1] : item_pair_dst[`BW_VOFF_W-1:1]),
+          .wdata(first_we ? head_count[COUNT_W-1:0] : head_pair_count[COUNT_W-1:0])
+      );
+    end
+  endgenerate
+  assign count_rdata = count_bank_rdata[base_parity_reg];
+  wire [COUNT_W-1:0] count_pair_rdata = count_bank_rdata[!base_parity_reg];
 
   // Stage 2 source, resolved against the items ahead
   reg [2:0] s1_source;
@@ -577,7 +697,10 @@ module bw_agg (
     s1_source == SOURCE_START
   };
 
-  wire partial_read = advance && s1_valid_reg && (s1_kind_reg == KIND_PARTIAL);
+  // Upper cores of a pair start from the first term or from the partial row
+  wire [5:0] s1_pair_select = {4'd0, s1_pair_kind_reg == KIND_PARTIAL, s1_pair_kind_reg == KIND_START};
+
+  wire partial_read = advance && s1_valid_reg && s1_slot_reg;
 
   // Carry halves written by a BF16 chunk
   wire carry_write = advance && write_valid && write_carry;
@@ -602,8 +725,9 @@ module bw_agg (
       .clk       (clk),
       .load      (accept_item && !head_float),
       .data_in   (item_data),
-      .terms     (item_terms),
+      .terms     (head_present),
       .quad      (head_quad),
+      .split     (item_pair),
       .multiplier(term_multiplier),
       .shift     (term_shift),
       .op        (head_op),
@@ -633,7 +757,7 @@ module bw_agg (
           .carry_re(advance && s1_valid_reg && (s1_kind_reg == KIND_CARRY)),
           .carry_raddr({s1_ctx_reg, float_mode_reg ? s1_chunk_reg[2:1] : s1_chunk_reg[1:0]}),
           .carry_rupper(s1_chunk_reg[0]),
-          .select(s2_select_reg),
+          .select((core >= CORES / 2) ? s2_pair_select_reg : s2_select_reg),
           .op(s2_op_reg),
           .acc_we(advance && write_valid),
           .acc_waddr(write_chunk),
@@ -669,6 +793,10 @@ module bw_agg (
       if (item_run_last && item_chunk_last) begin
         previous_valid_next = 1'b1;
         previous_dst_next   = item_dst;
+      end
+      // The pair's row sits in the upper lanes, where a following run cannot continue it
+      if (item_pair) begin
+        previous_valid_next = 1'b0;
       end
       if (head_carry_write && item_chunk_last) begin
         carry_valid_next[head_ctx] = 1'b1;
@@ -706,6 +834,8 @@ module bw_agg (
       scout_sent_next = 1'b0;
       if (s_feat_marker) begin
         scout_valid_next = 1'b0;
+      end else if (s_feat_pair) begin
+        scout_valid_next = 1'b0;
       end else if (s_feat_run_last && s_feat_chunk_last) begin
         scout_valid_next = 1'b1;
         scout_dst_next   = s_feat_dst;
@@ -733,7 +863,7 @@ module bw_agg (
   end
 
   // Keep the count base of each partial run until its first item is accepted
-  wire base_take = accept_item && (head_kind == KIND_PARTIAL) && (item_chunk == 3'd0);
+  wire base_take = accept_item && head_slot && (item_chunk == 3'd0);
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       base_load_reg <= 1'b0;
@@ -744,8 +874,11 @@ module bw_agg (
       base_wptr_reg <= base_wptr_reg + {{(SLOT_W - 1) {1'b0}}, base_load_reg};
       base_rptr_reg <= base_rptr_reg + {{(SLOT_W - 1) {1'b0}}, base_take};
     end
+    if (partial_send) begin
+      base_parity_reg <= s_feat_dst[0];
+    end
     if (base_load_reg) begin
-      base_reg[base_wptr_reg] <= count_rdata;
+      base_reg[base_wptr_reg] <= {count_pair_rdata, count_rdata};
     end
   end
 
@@ -920,6 +1053,35 @@ module bw_agg (
     end
   end
 
+  // Second destination of a pair through the INT8 stages
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_pair_reg <= {STAGES{1'b0}};
+    end else if (advance) begin
+      stage_pair_reg <= {stage_pair_reg[STAGES-2:2], f2_valid_reg && stage_pair_reg[1], stage_pair_reg[0],
+                         accept_item && !head_float && item_pair};
+    end
+    if (accept_item) begin
+      f1_slot_reg      <= head_slot;
+      f1_pair_kind_reg <= head_pair_kind;
+    end
+    if (advance) begin
+      f2_slot_reg          <= f1_slot_reg;
+      f2_pair_kind_reg     <= f1_pair_kind_reg;
+      s2_pair_select_reg   <= stage_pair_reg[2] ? s1_pair_select : s1_select;
+      stage_pair_dst_reg   <= {stage_pair_dst_reg[(STAGES-1)*`BW_VOFF_W-1:0], item_pair_dst};
+      stage_pair_final_reg <= {stage_pair_final_reg[STAGES-2:0], item_pair_dst_last};
+      stage_pair_count_reg <= {stage_pair_count_reg[(STAGES-1)*`BW_VTX_W-1:0], head_pair_count};
+    end
+    if (accept_item && head_float) begin
+      s1_slot_reg      <= head_slot;
+      s1_pair_kind_reg <= head_pair_kind;
+    end else if (advance && f2_valid_reg) begin
+      s1_slot_reg      <= f2_slot_reg;
+      s1_pair_kind_reg <= f2_pair_kind_reg;
+    end
+  end
+
   // Completion and retire reports
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -950,12 +1112,18 @@ module bw_agg (
   assign m_pw_data   = float_mode_reg ? float_sum : sum;
   assign m_pw_final  = write_final;
   assign m_pw_count  = write_count;
+  assign m_pw_pair   = write_pair;
+  assign m_pw_pair_vertex = write_pair_dst;
+  assign m_pw_pair_final  = write_pair_final;
+  assign m_pw_pair_count  = write_pair_count;
 
   assign m_pr_valid  = rst_n && partial_request;
   assign m_pr_half   = s_feat_info[`BW_WUI_HALF];
   assign m_pr_ctx    = input_ctx;
   assign m_pr_vertex = s_feat_dst;
   assign m_pr_first  = input_float ? {s_feat_chunk, 7'd0} : {s_feat_chunk[1:0], 8'd0};
+  assign m_pr_pair   = s_feat_pair;
+  assign m_pr_pair_vertex = s_feat_pair_dst;
 
   assign m_wudone_valid = rst_n && wudone_valid_reg;
   assign m_wudone_info  = wudone_info_reg;

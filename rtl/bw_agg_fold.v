@@ -9,8 +9,10 @@ module bw_agg_fold #(
     // Beat at the queue head
     input wire                 load,
     input wire [LANES*16-1:0]  data_in,
-    input wire [         2:0]  terms,
+    // One bit per term held
+    input wire [         3:0]  terms,
     input wire                 quad,
+    input wire                 split,
     input wire [        63:0]  multiplier,
     input wire [         7:0]  shift,
     input wire [         1:0]  op,
@@ -46,21 +48,23 @@ module bw_agg_fold #(
 
   // Input register
   reg [LANES*16-1:0] data_reg;
-  reg [2:0] terms_reg;
+  reg [3:0] present_reg;
   reg quad_reg;
+  reg join_reg;
   reg [63:0] multiplier_reg;
   reg [7:0] shift_reg;
   reg [1:0] op_f1_reg;
   reg [1:0] op_f2_reg;
   reg [1:0] op_s1_reg;
-  reg quad_f2_reg;
-  reg quad_s1_reg;
+  reg join_f2_reg;
+  reg join_s1_reg;
 
   always @(posedge clk) begin
     if (load) begin
       data_reg       <= data_in;
-      terms_reg      <= terms;
+      present_reg    <= terms;
       quad_reg       <= quad;
+      join_reg       <= quad && !split;
       multiplier_reg <= multiplier;
       shift_reg      <= shift;
       op_f1_reg      <= op;
@@ -68,8 +72,8 @@ module bw_agg_fold #(
     if (advance) begin
       op_f2_reg   <= op_f1_reg;
       op_s1_reg   <= op_f2_reg;
-      quad_f2_reg <= quad_reg;
-      quad_s1_reg <= quad_f2_reg;
+      join_f2_reg <= join_reg;
+      join_s1_reg <= join_f2_reg;
     end
   end
 
@@ -123,7 +127,8 @@ module bw_agg_fold #(
   endfunction
 
   // Terms of a lane: lane e holds terms 0 and 1 of element e in every mode, and in quad mode
-  // lane e + HALF holds terms 2 and 3 of element e
+  // lane e + HALF holds terms 2 and 3 of element e. A split beat has the quad layout, but its
+  // terms 2 and 3 belong to a second destination, so its lanes are not joined.
   wire [PAIR_W-1:0] pair_next[0:LANES-1];
   reg  [PAIR_W-1:0] pair_reg [0:LANES-1];
   reg  [      49:0] term_reg [0:LANES-1];
@@ -142,9 +147,9 @@ module bw_agg_fold #(
         if (advance) begin
           term_reg[lane] <= {
             term(first_byte, multiplier_reg[first_index*16+:16], shift_reg[first_index*2+:2],
-                 {1'b0, first_index} < terms_reg, op_f1_reg),
+                 present_reg[first_index], op_f1_reg),
             term(second_byte, multiplier_reg[second_index*16+:16], shift_reg[second_index*2+:2],
-                 {1'b0, second_index} < terms_reg, op_f1_reg)
+                 present_reg[second_index], op_f1_reg)
           };
         end
       end
@@ -202,7 +207,7 @@ module bw_agg_fold #(
 
         always @(posedge clk) begin
           if (advance) begin
-            if (!quad_s1_reg) begin
+            if (!join_s1_reg) begin
               operand_reg <= {own_sum[25], own_sum, own_low, own_high, own_low_gap, own_high_gap};
             end else if (op_s1_reg == OP_ADD) begin
               operand_reg <= {sum, low, high, low_gap, high_gap};

@@ -68,6 +68,11 @@ module bw_gather (
     output wire                                   m_feat_dst_first,
     output wire                                   m_feat_dst_last,
     output wire [`BW_WUI_W-1:0]                   m_feat_info,
+    output wire                                   m_feat_pair,
+    output wire [`BW_VOFF_W-1:0]                  m_feat_pair_dst,
+    output wire [1:0]                             m_feat_pair_terms,
+    output wire                                   m_feat_pair_dst_first,
+    output wire                                   m_feat_pair_dst_last,
 
     output wire [`BW_NCTX-1:0]                    idle
 );
@@ -426,6 +431,11 @@ module bw_gather (
     .m_feat_dst_first  (m_feat_dst_first),
     .m_feat_dst_last   (m_feat_dst_last),
     .m_feat_info       (m_feat_info),
+    .m_feat_pair       (m_feat_pair),
+    .m_feat_pair_dst   (m_feat_pair_dst),
+    .m_feat_pair_terms (m_feat_pair_terms),
+    .m_feat_pair_dst_first(m_feat_pair_dst_first),
+    .m_feat_pair_dst_last(m_feat_pair_dst_last),
     .busy_ctx          (read_busy)
   );
 

@@ -56,6 +56,11 @@ module bw_gather_read (
     output wire                                   m_feat_dst_first,
     output wire                                   m_feat_dst_last,
     output wire [`BW_WUI_W-1:0]                   m_feat_info,
+    output wire                                   m_feat_pair,
+    output wire [`BW_VOFF_W-1:0]                  m_feat_pair_dst,
+    output wire [1:0]                             m_feat_pair_terms,
+    output wire                                   m_feat_pair_dst_first,
+    output wire                                   m_feat_pair_dst_last,
 
     output wire [`BW_NCTX-1:0]                    busy_ctx
 );
@@ -117,6 +122,13 @@ module bw_gather_read (
   wire       e1_pair  = !e1_float && (e1_bytes > 12'd128) && (e1_bytes <= 12'd256);
   wire [2:0] e1_limit = e1_quad ? 3'd4 : e1_pair ? 3'd2 : 3'd1;
 
+  // A second destination may join a beat when the padded row is 1, 2, 4 or 8 granules, so rows
+  // of unlike parity fall on disjoint banks of the aggregation buffer
+  wire [11:0] e1_granules = (e1_bytes + 12'd15) >> 4;
+  wire        e1_second_ok = e1_quad && !e1_info_reg[`BW_WUI_HUB] &&
+                             (e1_granules == 12'd1 || e1_granules == 12'd2 ||
+                              e1_granules == 12'd4 || e1_granules == 12'd8);
+
   // Per-lane slot, buffer position, byte offset and banks. The row and base are read only by the
   // bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -127,6 +139,7 @@ module bw_gather_read (
   wire [5:0]           lane_shift    [0:LANES-1];
   wire [BANKS-1:0]     lane_banks    [0:LANES-1];
   wire [LANES-1:0]     lane_run_last;
+  wire [LANES-1:0]     lane_parity;
 
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_lane
@@ -146,6 +159,7 @@ module bw_gather_read (
       assign lane_start[g]    = base_full[12:0] + ((e1_quad || e1_pair) ? 13'd0 : {8'd0, e1_chunk_reg, 2'b00});
       assign lane_banks[g]    = rotated[31:16];
       assign lane_run_last[g] = edge_word[2];
+      assign lane_parity[g]   = edge_word[21];
       assign slots[g*12 +: 12] = (edge_word[EDGE_W-`BW_VTX_W +: 12] + half_offset) & geometry_mask;
     end
   endgenerate
@@ -176,7 +190,37 @@ module bw_gather_read (
     end
   end
 
-  wire [2:0] e1_next_lane = {1'b0, e1_lane_reg} + take_count;
+  // The next run joins as a second destination when it ends within two lanes of this transfer
+  reg [LANES-1:0] second_take;
+  reg [1:0]       second_count;
+  reg [2:0]       second_lane;
+  reg             second_open;
+  always @* begin
+    second_take  = {LANES{1'b0}};
+    second_count = 2'd0;
+    second_lane  = {1'b0, e1_lane_reg} + take_count;
+    second_open  = e1_second_ok && (take_count != 3'd0) && (take_count <= 3'd2) &&
+                   (second_lane <= {1'b0, e1_lane_max_reg});
+    for (j = 1; j < LANES; j = j + 1) begin
+      if (second_open && j == {29'd0, second_lane} && lane_run_last[j-1] &&
+          lane_parity[j] != lane_parity[e1_lane_reg] && slots_ok[j] &&
+          ((lane_banks[j] & banks_used) == {BANKS{1'b0}})) begin
+        if (lane_run_last[j]) begin
+          second_take[j] = 1'b1;
+          second_count   = 2'd1;
+        end else if (j + 1 < LANES && j + 1 <= {30'd0, e1_lane_max_reg} && lane_run_last[(j+1)%LANES] &&
+                     slots_ok[(j+1)%LANES] &&
+                     ((lane_banks[(j+1)%LANES] & (banks_used | lane_banks[j])) == {BANKS{1'b0}})) begin
+          second_take[j]            = 1'b1;
+          second_take[(j+1)%LANES]  = 1'b1;
+          second_count              = 2'd2;
+        end
+      end
+    end
+  end
+
+  wire [LANES-1:0] take_all = take | second_take;
+  wire [2:0] e1_next_lane = {1'b0, e1_lane_reg} + take_count + {1'b0, second_count};
   wire       e1_all_taken = (e1_next_lane > {1'b0, e1_lane_max_reg});
   wire       e1_beat_last = e1_all_taken && ((e1_quad || e1_pair) || e1_chunk_last);
 
@@ -193,6 +237,9 @@ module bw_gather_read (
   reg [LANES*4-1:0]       e2_bank_reg;
   reg [LANES*6-1:0]       e2_shift_reg;
   reg [11:0]              e2_left_reg;
+  reg [LANES-1:0]         e2_held_reg;
+  reg                     e2_second_reg;
+  reg [1:0]               e2_second_terms_reg;
 
   reg                     e3_valid_reg;
   reg                     e3_marker_reg;
@@ -202,6 +249,8 @@ module bw_gather_read (
   reg [2:0]               e3_chunk_reg;
   reg                     e3_chunk_last_reg;
   reg [OUT_W-1:0]         e3_data_reg;
+  reg                     e3_second_reg;
+  reg [1:0]               e3_second_terms_reg;
 
   wire e2_move  = e2_valid_reg && (!e3_valid_reg || m_feat_ready);
   wire e2_free  = !e2_valid_reg || e2_move;
@@ -230,7 +279,7 @@ module bw_gather_read (
         read  = 1'b0;
         raddr = 13'd0;
         for (i = 0; i < LANES; i = i + 1) begin
-          if (take[i] && lane_banks[i][g]) begin
+          if (take_all[i] && lane_banks[i][g]) begin
             read  = 1'b1;
             raddr = raddr | (lane_start[i] + {9'd0, BANK - lane_start[i][3:0]});
           end
@@ -268,7 +317,7 @@ module bw_gather_read (
           window[i*BEAT_W +: BEAT_W] = bank_rdata[(first_bank + i[3:0]) & 4'hF];
         end
         for (i = 0; i < `BW_FEAT_BYTES; i = i + 1) begin
-          keep[i*8 +: 8] = (i < e2_left_reg && g < e2_terms_reg) ? 8'hFF : 8'h00;
+          keep[i*8 +: 8] = (i < e2_left_reg && e2_held_reg[g]) ? 8'hFF : 8'h00;
         end
       end
       /* verilator lint_off UNUSEDSIGNAL */
@@ -287,20 +336,24 @@ module bw_gather_read (
       e2_pair_reg   ? {term_data[1], term_data[0]} :
                       {{CHUNK_W{1'b0}}, term_data[0]};
 
-  // Lane fields of the beat, term 0 first
+  // Lane fields of the beat, term 0 first, and a second destination from term 2
   reg [LANES*EDGE_W-1:0] beat_edges;
   reg [LANES*4-1:0]      beat_banks;
   reg [LANES*6-1:0]      beat_shifts;
+  reg [LANES-1:0]        beat_held;
   always @* begin
     beat_edges  = {(LANES*EDGE_W){1'b0}};
     beat_banks  = {(LANES*4){1'b0}};
     beat_shifts = {(LANES*6){1'b0}};
+    beat_held   = {LANES{1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
       for (j = 0; j < LANES; j = j + 1) begin
-        if (j == {30'd0, e1_lane_reg} + i && i < {29'd0, take_count}) begin
+        if ((j == {30'd0, e1_lane_reg} + i && i < {29'd0, take_count}) ||
+            (i >= 2 && j == {29'd0, second_lane} + i - 2 && i - 2 < {30'd0, second_count})) begin
           beat_edges[i*EDGE_W +: EDGE_W] = e1_edges_reg[j*EDGE_W +: EDGE_W];
           beat_banks[i*4 +: 4]           = lane_start[j][3:0];
           beat_shifts[i*6 +: 6]          = lane_shift[j];
+          beat_held[i]                   = 1'b1;
         end
       end
     end
@@ -343,6 +396,9 @@ module bw_gather_read (
         e2_bank_reg       <= beat_banks;
         e2_shift_reg      <= beat_shifts;
         e2_left_reg       <= e1_left;
+        e2_held_reg       <= e1_marker_reg ? {LANES{1'b0}} : beat_held;
+        e2_second_reg     <= !e1_marker_reg && (second_count != 2'd0);
+        e2_second_terms_reg <= second_count;
       end else if (e2_move) begin
         e2_valid_reg <= 1'b0;
       end
@@ -356,6 +412,8 @@ module bw_gather_read (
         e3_chunk_reg      <= e2_chunk_reg;
         e3_chunk_last_reg <= e2_chunk_last_reg;
         e3_data_reg       <= e2_data;
+        e3_second_reg     <= e2_second_reg;
+        e3_second_terms_reg <= e2_second_terms_reg;
       end else if (m_feat_ready) begin
         e3_valid_reg <= 1'b0;
       end
@@ -396,6 +454,11 @@ module bw_gather_read (
   assign m_feat_dst_first  = e3_edges_reg[1];
   assign m_feat_dst_last   = beat_last_edge[0];
   assign m_feat_info       = e3_info_reg;
+  assign m_feat_pair       = e3_second_reg;
+  assign m_feat_pair_dst   = e3_edges_reg[2*EDGE_W + 21 +: `BW_VOFF_W];
+  assign m_feat_pair_terms = e3_second_terms_reg;
+  assign m_feat_pair_dst_first = e3_edges_reg[2*EDGE_W + 1];
+  assign m_feat_pair_dst_last  = e3_second_terms_reg[1] ? e3_edges_reg[3*EDGE_W] : e3_edges_reg[2*EDGE_W];
 
   // Contexts with an edge or marker in flight
   reg [`BW_NCTX-1:0] busy_next;

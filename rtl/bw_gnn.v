@@ -359,6 +359,11 @@ module bw_gnn (
     wire                                   feat_dst_first;
     wire                                   feat_dst_last;
     wire [`BW_WUI_W-1:0]                   feat_info;
+    wire                                   feat_pair;
+    wire [`BW_VOFF_W-1:0]                  feat_pair_dst;
+    wire [1:0]                             feat_pair_terms;
+    wire                                   feat_pair_dst_first;
+    wire                                   feat_pair_dst_last;
 
     // Aggregation engine to hand-off buffer
     wire                                   pw_valid;
@@ -371,12 +376,18 @@ module bw_gnn (
     wire [`BW_LANES*`BW_ACC_W-1:0]         pw_data;
     wire                                   pw_final;
     wire [`BW_VTX_W-1:0]                   pw_count;
+    wire                                   pw_pair;
+    wire [`BW_VOFF_W-1:0]                  pw_pair_vertex;
+    wire                                   pw_pair_final;
+    wire [`BW_VTX_W-1:0]                   pw_pair_count;
     wire                                   pr_valid;
     wire                                   pr_ready;
     wire                                   pr_half;
     wire [`BW_CTX_W-1:0]                   pr_ctx;
     wire [`BW_VOFF_W-1:0]                  pr_vertex;
     wire [`BW_VOFF_W-1:0]                  pr_first;
+    wire                                   pr_pair;
+    wire [`BW_VOFF_W-1:0]                  pr_pair_vertex;
     wire                                   pr_rvalid;
     wire [`BW_LANES*`BW_ACC_W-1:0]         pr_rdata;
     wire                                   wudone_valid;
@@ -725,6 +736,11 @@ module bw_gnn (
         .m_feat_dst_first  (feat_dst_first),
         .m_feat_dst_last   (feat_dst_last),
         .m_feat_info       (feat_info),
+        .m_feat_pair       (feat_pair),
+        .m_feat_pair_dst   (feat_pair_dst),
+        .m_feat_pair_terms (feat_pair_terms),
+        .m_feat_pair_dst_first(feat_pair_dst_first),
+        .m_feat_pair_dst_last(feat_pair_dst_last),
         .idle              (gather_idle)
     );
 
@@ -748,6 +764,11 @@ module bw_gnn (
         .s_feat_dst_first  (feat_dst_first),
         .s_feat_dst_last   (feat_dst_last),
         .s_feat_info       (feat_info),
+        .s_feat_pair       (feat_pair),
+        .s_feat_pair_dst   (feat_pair_dst),
+        .s_feat_pair_terms (feat_pair_terms),
+        .s_feat_pair_dst_first(feat_pair_dst_first),
+        .s_feat_pair_dst_last(feat_pair_dst_last),
         .m_pw_valid        (pw_valid),
         .m_pw_ready        (pw_ready),
         .m_pw_half         (pw_half),
@@ -758,12 +779,18 @@ module bw_gnn (
         .m_pw_data         (pw_data),
         .m_pw_final        (pw_final),
         .m_pw_count        (pw_count),
+        .m_pw_pair         (pw_pair),
+        .m_pw_pair_vertex  (pw_pair_vertex),
+        .m_pw_pair_final   (pw_pair_final),
+        .m_pw_pair_count   (pw_pair_count),
         .m_pr_valid        (pr_valid),
         .m_pr_ready        (pr_ready),
         .m_pr_half         (pr_half),
         .m_pr_ctx          (pr_ctx),
         .m_pr_vertex       (pr_vertex),
         .m_pr_first        (pr_first),
+        .m_pr_pair         (pr_pair),
+        .m_pr_pair_vertex  (pr_pair_vertex),
         .s_pr_valid        (pr_rvalid),
         .s_pr_data         (pr_rdata),
         .m_wudone_valid    (wudone_valid),
@@ -808,12 +835,18 @@ module bw_gnn (
         .s_pw_data       (pw_data),
         .s_pw_final      (pw_final),
         .s_pw_count      (pw_count),
+        .s_pw_pair       (pw_pair),
+        .s_pw_pair_vertex(pw_pair_vertex),
+        .s_pw_pair_final (pw_pair_final),
+        .s_pw_pair_count (pw_pair_count),
         .s_pr_valid      (pr_valid),
         .s_pr_ready      (pr_ready),
         .s_pr_half       (pr_half),
         .s_pr_ctx        (pr_ctx),
         .s_pr_vertex     (pr_vertex),
         .s_pr_first      (pr_first),
+        .s_pr_pair       (pr_pair),
+        .s_pr_pair_vertex(pr_pair_vertex),
         .m_pr_valid      (pr_rvalid),
         .m_pr_data       (pr_rdata),
         .s_wudone_valid  (wudone_valid),

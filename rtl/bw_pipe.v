@@ -30,6 +30,10 @@ module bw_pipe (
     input  wire [`BW_LANES*`BW_ACC_W-1:0] s_pw_data,
     input  wire                           s_pw_final,
     input  wire [          `BW_VTX_W-1:0] s_pw_count,
+    input  wire                           s_pw_pair,
+    input  wire [         `BW_VOFF_W-1:0] s_pw_pair_vertex,
+    input  wire                           s_pw_pair_final,
+    input  wire [          `BW_VTX_W-1:0] s_pw_pair_count,
 
     // Partial-row reads from bw_agg
     input  wire                           s_pr_valid,
@@ -41,6 +45,8 @@ module bw_pipe (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [         `BW_VOFF_W-1:0] s_pr_first,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                           s_pr_pair,
+    input  wire [         `BW_VOFF_W-1:0] s_pr_pair_vertex,
     output wire                           m_pr_valid,
     output wire [`BW_LANES*`BW_ACC_W-1:0] m_pr_data,
 
@@ -123,6 +129,11 @@ module bw_pipe (
   reg [`BW_VOFF_W-1:0] pw1_vertex_reg;
   reg pw1_final_reg;
   reg [`BW_VTX_W-1:0] pw1_count_reg;
+  reg pw1_pair_reg;
+  reg [GRANULE_W-1:0] pw1_pair_granule_reg;
+  reg [`BW_VOFF_W-1:0] pw1_pair_vertex_reg;
+  reg pw1_pair_final_reg;
+  reg [`BW_VTX_W-1:0] pw1_pair_count_reg;
 
   // Partial-read pipeline
   reg pr1_valid_reg;
@@ -131,6 +142,9 @@ module bw_pipe (
   reg [GRANULE_W-1:0] pr1_granule_reg;
   reg [`BW_VOFF_W-1:0] pr1_vertex_reg;
   reg [5:0] pr1_offset_reg;
+  reg pr1_pair_reg;
+  reg [GRANULE_W-1:0] pr1_pair_granule_reg;
+  reg [`BW_VOFF_W-1:0] pr1_pair_vertex_reg;
   reg pr2_valid_reg;
   reg pr2_half_reg;
   reg pr2_ok_reg;
@@ -184,6 +198,9 @@ module bw_pipe (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [16:0] pw_granule = s_pw_vertex * row_granules_reg[s_pw_half] + {11'd0, s_pw_first[9:4]};
   wire [16:0] pr_granule = s_pr_vertex * row_granules_reg[s_pr_half] + {11'd0, s_pr_first[9:4]};
+  // The second row of a pair is addressed as if its access began eight granules earlier
+  wire [16:0] pw_pair_granule = s_pw_pair_vertex * row_granules_reg[s_pw_half] - 17'd8;
+  wire [16:0] pr_pair_granule = s_pr_pair_vertex * row_granules_reg[s_pr_half] - 17'd8;
   wire [16:0] cr_granule[0:1];
   wire [16:0] hr_stride[0:1];
   // Hidden row r ends where hidden row r - 1 starts, counting down from the top of the half
@@ -237,7 +254,8 @@ module bw_pipe (
   // Zero granules past the row, which may hold another row or an earlier tenant's data
   always @* begin
     for (g = 0; g < 16; g = g + 1) begin
-      pr_keep[g] = ({1'b0, pr1_offset_reg} + g[6:0]) < row_granules_reg[pr1_half_reg];
+      pr_keep[g] = (pr1_pair_reg && g >= 8) ? (g[6:0] - 7'd8) < row_granules_reg[pr1_half_reg] :
+                   ({1'b0, pr1_offset_reg} + g[6:0]) < row_granules_reg[pr1_half_reg];
       pr_kept[g*GRANULE_BITS+:GRANULE_BITS] =
           pr2_keep_reg[g] ? half_rdata[pr2_half_reg][g*GRANULE_BITS+:GRANULE_BITS] :
                             {GRANULE_BITS{1'b0}};
@@ -368,6 +386,11 @@ module bw_pipe (
       pw1_vertex_reg  <= s_pw_vertex;
       pw1_final_reg   <= s_pw_final;
       pw1_count_reg   <= s_pw_count;
+      pw1_pair_reg         <= s_pw_pair;
+      pw1_pair_granule_reg <= pw_pair_granule[GRANULE_W-1:0];
+      pw1_pair_vertex_reg  <= s_pw_pair_vertex;
+      pw1_pair_final_reg   <= s_pw_pair_final;
+      pw1_pair_count_reg   <= s_pw_pair_count;
     end
     if (s_pr_valid) begin
       pr1_half_reg    <= s_pr_half;
@@ -375,6 +398,9 @@ module bw_pipe (
       pr1_granule_reg <= pr_granule[GRANULE_W-1:0];
       pr1_vertex_reg  <= s_pr_vertex;
       pr1_offset_reg  <= s_pr_first[9:4];
+      pr1_pair_reg         <= s_pr_pair;
+      pr1_pair_granule_reg <= pr_pair_granule[GRANULE_W-1:0];
+      pr1_pair_vertex_reg  <= s_pr_pair_vertex;
     end
     // Register row reads before the granule product, because bw_comb drives them from across the block
     for (l = 0; l < 2; l = l + 1) begin
@@ -449,10 +475,19 @@ module bw_pipe (
           .wvertex (write_hidden ? hw1_vertex_reg : pw1_vertex_reg),
           .wfinal  (pw1_final_reg),
           .wcount  (pw1_count_reg),
+          .wpair   (write_row && pw1_pair_reg),
+          .wpair_granule(pw1_pair_granule_reg),
+          .wpair_vertex(pw1_pair_vertex_reg),
+          .wpair_final(pw1_pair_final_reg),
+          .wpair_count(pw1_pair_count_reg),
           .re      (read_partial || read_comb),
           .rhidden (!read_partial && cr1_hidden_reg[comb_lane]),
           .rgranule(read_partial ? pr1_granule_reg : cr1_granule_reg[comb_lane]),
           .rvertex (read_partial ? pr1_vertex_reg : cr1_vertex_reg[comb_lane]),
+          .rpair   (read_partial && pr1_pair_reg),
+          .rpair_granule(pr1_pair_granule_reg),
+          .rpair_vertex(pr1_pair_vertex_reg),
+          .rpair_span(row_granules_reg[index][3:0]),
           .rdata   (half_rdata[index]),
           .rcount  (half_rcount[index])
       );

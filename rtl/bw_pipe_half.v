@@ -22,11 +22,25 @@ module bw_pipe_half #(
     input wire                          wfinal,
     input wire [         `BW_VTX_W-1:0] wcount,
 
+    // Second row of a pair write, granules 8 to 15 of the data from wpair_granule + 8
+    input wire                          wpair,
+    input wire [         GRANULE_W-1:0] wpair_granule,
+    input wire [        `BW_VOFF_W-1:0] wpair_vertex,
+    input wire                          wpair_final,
+    input wire [         `BW_VTX_W-1:0] wpair_count,
+
     // Read of sixteen granules, data one cycle later
     input  wire                          re,
     input  wire                          rhidden,
     input  wire [         GRANULE_W-1:0] rgranule,
     input  wire [        `BW_VOFF_W-1:0] rvertex,
+
+    // Second row of a pair read, returned in granules 8 to 15
+    input  wire                          rpair,
+    input  wire [         GRANULE_W-1:0] rpair_granule,
+    input  wire [        `BW_VOFF_W-1:0] rpair_vertex,
+    input  wire [                   3:0] rpair_span,
+
     output wire [BANKS*GRANULE_BITS-1:0] rdata,
     output wire [         `BW_VTX_W-1:0] rcount
 );
@@ -39,6 +53,10 @@ module bw_pipe_half #(
   reg                              read_touched_reg;
   reg                              read_hidden_reg;
   reg     [                   3:0] read_rotate_reg;
+  reg                              read_pair_reg;
+  reg                              read_pair_touched_reg;
+  reg     [                   3:0] read_pair_rotate_reg;
+  reg                              read_parity_reg;
 
   reg     [BANKS*GRANULE_BITS-1:0] bank_wdata;
   reg     [             BANKS-1:0] bank_we;
@@ -47,23 +65,35 @@ module bw_pipe_half #(
   reg     [BANKS*GRANULE_BITS-1:0] rotated;
 
   wire    [BANKS*GRANULE_BITS-1:0] bank_rdata;
-  wire    [         `BW_VTX_W-1:0] count_rdata;
+  wire    [         `BW_VTX_W-1:0] count_rdata[0:1];
 
   integer                          bank;
   integer                          lane;
+  integer                          pair_lane;
   integer                          out_lane;
   integer                          out_bank;
+  reg                              pair_write;
+  reg                              pair_read;
 
-  // Route granule g of an access to bank (start + g) mod 16
+  // Route granule g of an access to bank (start + g) mod 16. The two rows of a pair use
+  // disjoint banks, so each bank takes its granule from one of them.
   always @* begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       lane = (bank - {28'd0, wgranule[3:0]}) & (BANKS - 1);
-      bank_wdata[bank*GRANULE_BITS+:GRANULE_BITS] = wdata[lane*GRANULE_BITS+:GRANULE_BITS];
-      bank_we[bank] = we && wmask[lane];
-      bank_waddr[bank*ROW_W+:ROW_W] = wgranule[GRANULE_W-1:4] +
-                                      {{(ROW_W - 1){1'b0}}, (bank < wgranule[3:0])};
-      bank_raddr[bank*ROW_W+:ROW_W] = rgranule[GRANULE_W-1:4] +
-                                      {{(ROW_W - 1){1'b0}}, (bank < rgranule[3:0])};
+      pair_lane = (bank - {28'd0, wpair_granule[3:0]}) & (BANKS - 1);
+      pair_write = wpair && (pair_lane >= 8) && wmask[pair_lane];
+      bank_wdata[bank*GRANULE_BITS+:GRANULE_BITS] = pair_write ?
+          wdata[pair_lane*GRANULE_BITS+:GRANULE_BITS] : wdata[lane*GRANULE_BITS+:GRANULE_BITS];
+      bank_we[bank] = we && (pair_write || (wmask[lane] && (!wpair || lane < 8)));
+      bank_waddr[bank*ROW_W+:ROW_W] = pair_write ?
+          wpair_granule[GRANULE_W-1:4] + {{(ROW_W - 1) {1'b0}}, (bank < wpair_granule[3:0])} :
+          wgranule[GRANULE_W-1:4] + {{(ROW_W - 1) {1'b0}}, (bank < wgranule[3:0])};
+
+      pair_lane = (bank - {28'd0, rpair_granule[3:0]}) & (BANKS - 1);
+      pair_read = rpair && (pair_lane >= 8) && (pair_lane < 8 + {28'd0, rpair_span});
+      bank_raddr[bank*ROW_W+:ROW_W] = pair_read ?
+          rpair_granule[GRANULE_W-1:4] + {{(ROW_W - 1) {1'b0}}, (bank < rpair_granule[3:0])} :
+          rgranule[GRANULE_W-1:4] + {{(ROW_W - 1) {1'b0}}, (bank < rgranule[3:0])};
     end
   end
 
@@ -85,31 +115,45 @@ module bw_pipe_half #(
     end
   endgenerate
 
-  // Term counts, written with the final row write
-  bw_ram_1r1w #(
-      .WIDTH(`BW_VTX_W),
-      .DEPTH(`BW_VMAX)
-  ) u_count (
-      .clk  (clk),
-      .re   (re),
-      .raddr(rvertex),
-      .rdata(count_rdata),
-      .we   (we && !whidden && wfinal),
-      .waddr(wvertex),
-      .wdata(wcount)
-  );
+  // Term counts, written with the final row write, banked by vertex parity for pair writes
+  genvar parity;
+  generate
+    for (parity = 0; parity < 2; parity = parity + 1) begin : g_count
+      wire first_we = we && !whidden && wfinal && (wvertex[0] == parity);
+      wire pair_we = we && wpair && wpair_final && (wpair_vertex[0] == parity);
 
-  // Rotate read granules back to access order
+      bw_ram_1r1w #(
+          .WIDTH(`BW_VTX_W),
+          .DEPTH(`BW_VMAX / 2)
+      ) u_count (
+          .clk  (clk),
+          .re   (re),
+          .raddr(rvertex[`BW_VOFF_W-1:1]),
+          .rdata(count_rdata[parity]),
+          .we   (first_we || pair_we),
+          .waddr(first_we ? wvertex[`BW_VOFF_W-1:1] : wpair_vertex[`BW_VOFF_W-1:1]),
+          .wdata(first_we ? wcount : wpair_count)
+      );
+    end
+  endgenerate
+
+  // Rotate read granules back to access order, zero an untouched row
   always @* begin
     for (out_lane = 0; out_lane < BANKS; out_lane = out_lane + 1) begin
-      out_bank = (out_lane + {28'd0, read_rotate_reg}) & (BANKS - 1);
-      rotated[out_lane*GRANULE_BITS+:GRANULE_BITS] =
-          bank_rdata[out_bank*GRANULE_BITS+:GRANULE_BITS];
+      if (read_pair_reg && out_lane >= 8) begin
+        out_bank = (out_lane + {28'd0, read_pair_rotate_reg}) & (BANKS - 1);
+        rotated[out_lane*GRANULE_BITS+:GRANULE_BITS] = read_pair_touched_reg ?
+            bank_rdata[out_bank*GRANULE_BITS+:GRANULE_BITS] : {GRANULE_BITS{1'b0}};
+      end else begin
+        out_bank = (out_lane + {28'd0, read_rotate_reg}) & (BANKS - 1);
+        rotated[out_lane*GRANULE_BITS+:GRANULE_BITS] = read_touched_reg ?
+            bank_rdata[out_bank*GRANULE_BITS+:GRANULE_BITS] : {GRANULE_BITS{1'b0}};
+      end
     end
   end
 
-  assign rdata  = read_touched_reg ? rotated : {BANKS * GRANULE_BITS{1'b0}};
-  assign rcount = (read_touched_reg && !read_hidden_reg) ? count_rdata : {`BW_VTX_W{1'b0}};
+  assign rdata  = rotated;
+  assign rcount = (read_touched_reg && !read_hidden_reg) ? count_rdata[read_parity_reg] : {`BW_VTX_W{1'b0}};
 
   // Track rows written since the interval opened
   always @(posedge clk) begin
@@ -120,6 +164,9 @@ module bw_pipe_half #(
       hidden_touched_reg[wvertex] <= 1'b1;
     end else if (we) begin
       touched_reg[wvertex] <= 1'b1;
+      if (wpair) begin
+        touched_reg[wpair_vertex] <= 1'b1;
+      end
     end
   end
 
@@ -128,6 +175,10 @@ module bw_pipe_half #(
       read_touched_reg <= rhidden ? hidden_touched_reg[rvertex] : touched_reg[rvertex];
       read_hidden_reg  <= rhidden;
       read_rotate_reg  <= rgranule[3:0];
+      read_parity_reg  <= rvertex[0];
+      read_pair_reg    <= rpair;
+      read_pair_touched_reg <= touched_reg[rpair_vertex];
+      read_pair_rotate_reg  <= rpair_granule[3:0];
     end
   end
 

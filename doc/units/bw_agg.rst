@@ -5,6 +5,8 @@ The aggregation engine applies each beat from ``bw_gather`` to the accumulators 
 
 A beat is one item of the engine. An INT8 beat of a row of 128 elements or fewer holds up to four terms of one destination run, and a row of up to 256 elements up to two, so the engine takes 512 INT8 elements in every cycle. The fold turns the terms of each element into one operand that the lane applies with a single add (see INT8 fold below). Longer INT8 rows and every BF16 row arrive as 256-byte chunks of one term, so a BF16 beat is 128 elements, as before.
 
+A pair beat holds two destination runs in the layout of a four-term beat: the first run in terms 0 and 1, the second run whole in terms 2 and 3. The feature stream on the microarchitecture page gives the rules for pair beats. Lanes ``e`` and ``e + 128`` are then not joined, so lane ``e`` accumulates element ``e`` of the first destination and lane ``e + 128`` element ``e`` of the second (see Pair beats below).
+
 Element ``i`` of INT8 chunk ``c`` is row element ``256c + i`` and sits in lane ``i mod 16`` of core ``i / 16``. Element ``i`` of BF16 chunk ``c`` is row element ``128c + i`` and sits in BF16 lane ``i mod 8`` of core ``i / 8``, which is where its two bytes arrive. Every accumulator word holds one chunk, so BF16 uses the low half of each word. A beat of several terms is chunk 0.
 
 Each core holds three small RAMs, all behind ``bw_ram_1r1w``:
@@ -138,6 +140,13 @@ A run's first term starts from the identity of the operation: 0 for the sums, th
 
 The pipeline stalls only when a row write in the write stage is refused (``m_pw_ready`` low). Then every stage holds, and so do the RAM read registers, because every RAM read and write is qualified by the same advance signal.
 
+Pair beats
+~~~~~~~~~~
+
+The lower eight cores serve the first destination of a pair beat and the upper eight cores the second, each with its own running-value select. The second destination starts from its first term when it has ``m_feat_pair_dst_first`` and from its partial row otherwise, because its previous run always came before the first run of the beat. One ``m_pr`` request with ``m_pr_pair`` reads both partial rows, the second into elements 128 to 255 of the answer, and the request waits while a write of either destination that needs a partial row is still ahead of the buffer. The first row of such a request is read also when only the second is needed, and it is then not used. The write stage writes both rows in one ``m_pw`` transfer. ``m_pw_mask`` bits 0 to 7 cover the first row and bits 8 to 15 the second, and ``m_pw_pair_final`` and ``m_pw_pair_count`` belong to the second.
+
+The count RAM is split into two banks by the lowest bit of the destination, so the two destinations of a pair, which differ in that bit, read and write their counts in the same cycle. The count-base FIFO keeps both bases of a request. The row of the second destination lies in the upper lanes, where a following run cannot continue it, so the run after a pair beat never continues in the accumulators. If it belongs to the same destination, it reads its row back from ``bw_pipe`` once the write has gone.
+
 Running value and bypass
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -219,7 +228,7 @@ While the context of the running work unit is killed, ``bw_agg`` flushes. Stage 
 Throughput and size
 -------------------
 
-The engine takes one beat per cycle while no partial row is awaited and no row write is refused, also when every beat starts a run from a partial row. With rows of 128 INT8 elements a run of ``n`` terms takes ``ceil(n / 4)`` beats when ``bw_gather`` fills every beat, so the rate follows the run length. The figures below are from ``make bench-agg`` (test ``test_gcn_rate``): 400 destinations of in-degree 0 to 16 with self loops, flen 128, SUM_COEF, every beat as full as its run allows, row writes refused in 10% of cycles. The test fails below the stated rate.
+The engine takes one beat per cycle while no partial row is awaited and no row write is refused, also when every beat starts a run from a partial row. With rows of 128 INT8 elements a run of ``n`` terms takes ``ceil(n / 4)`` beats when ``bw_gather`` fills every beat, and two short runs can share one, so the rate follows the run length. The figures below are from ``make bench-agg`` (test ``test_gcn_rate``): 400 destinations of in-degree 0 to 16 with self loops, flen 128, SUM_COEF, every beat as full as its run allows and every pair beat that the rules allow, row writes refused in 10% of cycles. The test fails below the stated rate.
 
 .. list-table::
    :header-rows: 1
@@ -228,20 +237,20 @@ The engine takes one beat per cycle while no partial row is awaited and no row w
      - Runs from a partial row
      - Stated rate (terms per cycle)
      - Measured
-   * - dense: 2,048 sources, one window
+   * - dense: 2,048 sources, one window, 1,045 beats
      - 0
      - 2.6
-     - 3.32
-   * - two windows of 1,024 rows
-     - 355 of 1,199 beats
+     - 3.34
+   * - two windows of 1,024 rows, 1,109 beats
+     - 355
      - 1.8
-     - 2.76
-   * - sparse: 16,384 sources, windows of 2,048 rows
-     - 1,642 of 2,085 beats
+     - 3.01
+   * - sparse: 16,384 sources, windows of 2,048 rows, 1,462 beats
+     - 1,642
      - 0.9
-     - 1.60
+     - 2.31
 
-Short runs are measured by test ``test_short_runs_rate`` of the same bench. Each of 400 destinations has exactly one or two sources in each of four windows of 2,048 rows, without self loops, so three runs in four start from a partial row. Row writes are never refused. The stated rate is one beat per cycle less a fifth for the drain at the end of the work unit.
+Short runs are measured by test ``test_short_runs_rate`` of the same bench. Each of 400 destinations has exactly one or two sources in each of four windows of 2,048 rows, without self loops, so three runs in four start from a partial row. Row writes are never refused. The stated rate is one pair beat per cycle less a fifth for the drain at the end of the work unit.
 
 .. list-table::
    :header-rows: 1
@@ -253,33 +262,34 @@ Short runs are measured by test ``test_short_runs_rate`` of the same bench. Each
      - Measured
    * - 64
      - 1
-     - 1,200 of 1,600 beats
-     - 0.8
-     - 1.00
+     - 1,200 of 1,600 runs in 800 beats
+     - 1.6
+     - 2.00
    * - 64
      - 2
-     - 1,200 of 1,600 beats
-     - 1.6
-     - 2.00
+     - 1,200 of 1,600 runs in 800 beats
+     - 3.2
+     - 4.00
    * - 128
      - 1
-     - 1,200 of 1,600 beats
-     - 0.8
-     - 1.00
-   * - 128
-     - 2
-     - 1,200 of 1,600 beats
+     - 1,200 of 1,600 runs in 800 beats
      - 1.6
      - 2.00
+   * - 128
+     - 2
+     - 1,200 of 1,600 runs in 800 beats
+     - 3.2
+     - 4.00
 
-``bw_pipe`` answers one partial read and takes one row write per cycle, and a beat holds terms of one destination run, so one beat per cycle is also the limit for runs of one or two terms. Beats of several destinations (see Not built) would raise it to two runs per beat at these row lengths.
+``bw_pipe`` answers one partial read and takes one row write per cycle, and each may serve both destinations of a pair beat, so one beat of two runs per cycle is the limit for runs of one or two terms. In this test every beat is a pair, because the runs of a window go to consecutive destinations.
 
 The unit holds about 313,000 flip-flops. This is the earlier figure of about 181,000 plus about 99,000 counted from the register declarations that the fold added and 32,768 for the four more partial-row words of every core, not a synthesis report. About 97,000 are the fold itself (the beat register, two 25-bit terms, a 156-bit pair and a 157-bit operand per lane), because each stage of the fold must hold all 512 terms or 256 operands, and the queue grew by 8,400 bits for the wider beats. The rest is as before: the accumulator and partial-row words, which are under the wrapper's macro threshold of 4,096 bits per RAM, the queue of four 512-byte beats and the pipeline registers. Putting the accumulator and partial-row words into macros would need wider RAMs per core, which the engine does not use yet.
 
 Not built
 ---------
 
-* Beats of several destinations. A beat holds terms of one destination run only, so runs of one or two terms (sparse work units, windows that cut a column into short runs) use a quarter or half of the INT8 lanes. The 256 lanes hold 256 accumulators, so a beat could serve four destinations only with rows of 64 elements or fewer, and two with rows of 128. Each destination that ends in a beat also needs its own row write, and ``bw_pipe`` takes one row write and answers one partial read per cycle, so such beats would stall the write stage unless ``bw_pipe`` took several rows per cycle.
+* Beats of four destinations. A pair beat holds two, so rows of 64 elements or fewer, whose four runs would fit the 256 lanes, still take two runs per beat. Four destinations would need the fold to keep the terms of each lane apart and ``bw_pipe`` to take four rows per access.
+* Pair beats of rows whose padded length is not 16, 32, 64 or 128 elements (for example 100). Their rows can share banks of the aggregation buffer, and ``bw_pipe`` has no way to split such an access.
 * Destination interleaving in BF16. Every BF16 destination with a row of one chunk runs at a third of the rate, because its adder needs three cycles, and a row of two chunks at two thirds.
 * Two elements per lane on rows longer than 256 INT8 elements. Such rows still take one 256-element chunk per cycle.
 * Timing of the unit alone is not measured by a make target. The full-size synthesis (``make synth``) found the two failing paths of this unit that the known issues list, and both were restructured as described above without adding a stage. A synthesis of ``bw_agg`` alone, run by hand with the top's port budgets, still misses the clock on three groups: the running-value select into the compare and alignment of the BF16 adder's first stage, the rounding stage of the BF16 adder, and fold 1 to fold 2 of the INT8 fold. The known issues give the figures.
@@ -287,7 +297,7 @@ Not built
 Verification
 ------------
 
-The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top ``bw_agg_tb``) with both bound checkers, against an independent NumPy computation of the interface specification's arithmetic (integer arithmetic for INT8, binary32 with flushing for BF16). The bench plays ``bw_edge``, ``bw_gather`` and ``bw_comb``. It cuts intervals into work units and hub pieces, forms windows of source rows, packs the terms of each run into beats of a random size up to the limit, holds row writes back at random to stall the engine, and reads every row back through ``s_cr``. You run it with ``make test``, which runs it as bench ``agg`` on the simulator and under Verilator, and the BF16 lane alone as bench ``agg_float``. If you change the stage count of either lane, the bypass selection and the BF16 hold must change with it.
+The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top ``bw_agg_tb``) with both bound checkers, against an independent NumPy computation of the interface specification's arithmetic (integer arithmetic for INT8, binary32 with flushing for BF16). The bench plays ``bw_edge``, ``bw_gather`` and ``bw_comb``. It cuts intervals into work units and hub pieces, forms windows of source rows, packs the terms of each run into beats of a random size up to the limit, makes half of the allowed pair beats (all of them in the rate tests), holds row writes back at random to stall the engine, and reads every row back through ``s_cr``. You run it with ``make test``, which runs it as bench ``agg`` on the simulator and under Verilator, and the BF16 lane alone as bench ``agg_float``. If you change the stage count of either lane, the bypass selection and the BF16 hold must change with it.
 
 .. list-table::
    :header-rows: 1
@@ -330,6 +340,8 @@ The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top `
      - rows of 602 elements, three INT8 chunks and five BF16 chunks
    * - ``test_gcn_rate``
      - the rates above, every row checked
+   * - ``test_short_runs_rate``
+     - runs of one and two terms at flen 64 and 128 in pair beats, every row checked
    * - ``test_random_layers``
      - eight layers of random format, reduction, row length (1 to 1,024), window height, work-unit cap, hubs, gaps and stalls; the seed is the plusarg ``agg_seed`` (31 by default)
    * - ``test_lane_random`` (``agg_float``)

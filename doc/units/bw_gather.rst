@@ -101,6 +101,8 @@ The edge stage takes one four-lane transfer from ``m_edge_*`` at a time and send
 
 A beat starts at the transfer's next edge once that edge's slot is valid and no longer filling. Each following edge of the transfer joins the beat while all of these hold: the beat is below its limit, the edge before it did not end its destination run, the edge's slot is ready, and the edge's beats fall in banks that no earlier edge of the beat uses. The first edge that fails ends the beat, so edges stay in order, and a row still being filled stalls the stream until its beats arrive.
 
+When the beat ends at the end of a run after one or two edges, the next run of the transfer joins it as a second destination in terms 2 and 3 (a pair beat) if the whole run fits. That run must end within its first two edges of the transfer, its slots must be ready, its banks must be free, and its destination must differ from the first in the lowest bit. The row must be INT8 with ``pad16(flen_in)`` of 16, 32, 64 or 128 elements, and the work unit must not be a hub piece. These rules come from the feature stream on the architecture page. Otherwise the next run starts the next beat, as before.
+
 The buffer has sixteen banks of 512 beats (bank = buffer beat modulo 16). A row of ``L`` bytes at offset ``o`` in its first beat spans ``ceil((o + L) / 64)`` consecutive beats, which are always in different banks. A chunk reads the five beats from beat ``4 * chunk`` of its slot. Each bank is read by at most one edge per cycle, chosen from fixed masks, so no search is needed. Each term's beats are rotated by the row's offset, bytes past the end of the row are zeroed, and the term is placed at its 128-byte or 256-byte stride. The result is registered before ``m_feat_*``.
 
 The window's slots are released when the last beat of its ``win_last`` transfer has been read. A marker goes out with zero data and no terms. A marker with ``IV_CLOSE`` retires its interval as it leaves the edge stage.
@@ -110,7 +112,7 @@ Items of a killed context are dropped instead of sent, its fill entries are free
 Throughput
 ----------
 
-The edge stage sends one beat per cycle while rows hit or have arrived. A beat takes edges from one transfer only. With four edges of one run in a transfer, the beat holds all four when their rows fall in distinct banks. Rows of 128 bytes take an aligned pair of banks each, one of eight pairs, so four random rows find free banks with a probability of 0.41. An edge that does not fit ends the beat, and the rest of the transfer goes in the next beat, so a transfer of four edges of one run averages about 1.7 beats. A run boundary inside a transfer also splits it.
+The edge stage sends one beat per cycle while rows hit or have arrived. A beat takes edges from one transfer only. With four edges of one run in a transfer, the beat holds all four when their rows fall in distinct banks. Rows of 128 bytes take an aligned pair of banks each, one of eight pairs, so four random rows find free banks with a probability of 0.41. An edge that does not fit ends the beat, and the rest of the transfer goes in the next beat, so a transfer of four edges of one run averages about 1.7 beats. A run boundary inside a transfer also splits it, unless the next run joins as the second destination of a pair beat.
 
 The row stage takes one row per cycle. A window's edges wait for its rows, and the rows of the next window pass while the current one's edges go out, so a stream with few terms per distinct row is bound by its rows.
 
@@ -126,11 +128,11 @@ The figures below come from ``make bench-unit_gather`` (test ``test_read_rate``)
    * - dense: in-degree 0 to 32 over 128 rows
      - about 8
      - 2.0, set by transfers split at bank conflicts and run ends
-     - 2.05
+     - 2.06
    * - sparse: in-degree 0 to 16 over 2,048 rows
      - about 1.1
      - 1.0, set by the row stage
-     - 1.19
+     - 1.20
 
 Neither case reaches the 3.3 terms per cycle that the port-utilization target needs. The known issues say why.
 
@@ -141,7 +143,7 @@ The requirements' port-utilization target is measured at the top level by ``make
 Tests
 -----
 
-``make bench-unit_gather`` runs the unit bench with ``dv/checkers/bw_gather_checker.sv`` bound. The checker keeps its own record of which fill wrote each buffer beat, and fails any chunk read of a slot that its context did not fetch in its current interval, or of a beat that another fill wrote. It also checks that every edge leaves as its chunks or as one term of a beat, in arrival order.
+``make bench-unit_gather`` runs the unit bench with ``dv/checkers/bw_gather_checker.sv`` bound. The checker keeps its own record of which fill wrote each buffer beat, and fails any chunk read of a slot that its context did not fetch in its current interval, or of a beat that another fill wrote. It also checks that every edge leaves as its chunks or as one term of a beat, a pair beat's second run included, in arrival order.
 
 .. list-table::
    :header-rows: 1
@@ -164,6 +166,8 @@ Tests
      - rows of 128 and 500 bytes that mostly miss, with a fixed 170-cycle memory, rate reported
    * - ``test_read_rate``
      - the stated rates above, every beat checked
+   * - ``test_pair_beats``
+     - runs of one and two edges: pair beats are formed at flen_in 128 and 64 and never at 100, every beat checked
 
 The bench sends edges as transfers of one to four edges, never across a window, and checks the data of every term of every beat. The first four also compare the number of row fetches with a model of the hit rules written from this page.
 

@@ -27,8 +27,8 @@ Per half there are also:
      - 1,024 flops
      - the same for hidden rows, set by hidden writes only
    * - term counts
-     - 1,024 x 24-bit RAM
-     - written by a row write with ``s_pw_final``, read with every ``s_cr`` group
+     - 2 x 512 x 24-bit RAM, banked by the lowest bit of the vertex
+     - written by a row write with ``s_pw_final`` (and by its pair row with ``s_pw_pair_final``), read with every ``s_cr`` group
    * - owner and state
      - registers
      - context, layer sequence, row length, closing info, state
@@ -102,6 +102,11 @@ Access pipelines
 
 A row read with ``s_cr_hidden`` high reads a hidden row instead, with the hidden row length for the zeroing below and count 0. Granules past the padded row are zeroed because they belong to the next row, which may be untouched and still hold an earlier tenant's data. Within a touched row, ``bw_agg`` writes every granule of the padded row with the row's first write, so no element of an earlier tenant can be read. The term count of a touched row is defined once its final write has arrived.
 
+Pair accesses
+-------------
+
+A row write with ``s_pw_pair`` high carries a second row, of vertex ``s_pw_pair_vertex``, in lanes 128 to 255, and a partial read with ``s_pr_pair`` high returns the row of ``s_pr_pair_vertex`` in elements 128 to 255. ``bw_agg`` sends them only for rows of 1, 2, 4 or 8 granules and for two vertices that differ in the lowest bit, so the two rows always lie in disjoint banks and in different count banks. The second row is addressed as an access that starts eight granules before the row, so its granules ``8 + g`` take the same bank rotation as a single access. Each bank then takes its address and data from the row that covers it. Mask bits 0 to 7 belong to the first row and bits 8 to 15 to the second. Both rows set their touched bits, and an untouched second row reads as zero on its own. Both rows share the owner check, because they belong to one work unit.
+
 A partial read accepted in a later cycle than a row write to the same row returns the written data, and a read accepted in the same cycle returns the old data. ``bw_agg`` never sends a partial read while a write of that row is pending, so it relies on the first rule only.
 
 Ownership checks
@@ -114,6 +119,7 @@ A row write lands only if its half is aggregating, owned by the write's context,
 Not built
 ---------
 
+* The unit benches ``pipe`` and ``pipe_refusal`` drive no pair accesses. Pair writes and reads are run only through ``bw_agg`` in bench ``agg`` and at the top level.
 * The unit benches ``pipe`` and ``pipe_refusal`` drive row reads on lane 0 only. Lane 1 is exercised through ``bw_comb`` at the top level, not by a unit test.
 * Every granule of ``pad16(hidden)`` of a hidden row must be written by ``bw_post``. A hidden row that is written only in part shows the earlier contents of the other granules, which may be another tenant's data.
 * Timing has not been measured by a make target. ``bw_pipe`` was synthesized by hand at the ASAP7 slow corner, outside the make targets, with its bank RAMs as macros, and met the 425 MHz clock. No Liberty model of the macros was read, so their pin timing was assumed. The critical path is the 16-way granule rotation from the write register to the RAM data pins.

@@ -10,6 +10,10 @@ module bw_agg_checker (
     input logic                  s_feat_marker,
     input logic [           2:0] s_feat_terms,
     input logic [ `BW_WUI_W-1:0] s_feat_info,
+    input logic [`BW_VOFF_W-1:0] s_feat_dst,
+    input logic                  s_feat_run_last,
+    input logic                  s_feat_pair,
+    input logic [`BW_VOFF_W-1:0] s_feat_pair_dst,
     input logic                  m_pw_valid,
     input logic                  m_pw_ready,
     input logic                  m_pw_half,
@@ -226,6 +230,19 @@ module bw_agg_checker (
     $error("bw_agg: item of context %0d inside a work unit of context %0d", item_ctx, unit_ctx);
   end
 
+  // A pair beat ends its first run and holds two destinations of unlike parity in an INT8 row
+  // of at most 128 elements, outside hubs
+  pair_beat_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_feat_valid && s_feat_pair |->
+      !s_feat_marker && s_feat_run_last && (s_feat_dst[0] != s_feat_pair_dst[0]) &&
+      !s_feat_info[`BW_D_FMT] && !s_feat_info[`BW_WUI_HUB] && (s_feat_info[`BW_D_FLEN_IN] <= 11'd128))
+  else begin
+    failures++;
+    $error("bw_agg: pair beat of destinations %0d and %0d breaks the pair rule", s_feat_dst,
+           s_feat_pair_dst);
+  end
+
 endmodule
 
 bind bw_agg bw_agg_checker u_agg_checker (
@@ -237,6 +254,10 @@ bind bw_agg bw_agg_checker u_agg_checker (
     .s_feat_marker (s_feat_marker),
     .s_feat_terms  (s_feat_terms),
     .s_feat_info   (s_feat_info),
+    .s_feat_dst    (s_feat_dst),
+    .s_feat_run_last(s_feat_run_last),
+    .s_feat_pair   (s_feat_pair),
+    .s_feat_pair_dst(s_feat_pair_dst),
     .m_pw_valid    (m_pw_valid),
     .m_pw_ready    (m_pw_ready),
     .m_pw_half     (m_pw_half),

@@ -31,6 +31,9 @@ module bw_gather_checker (
   input logic [`BW_VOFF_W-1:0]      m_feat_dst,
   input logic [`BW_BEAT_TERMS*16-1:0] m_feat_coef,
   input logic [`BW_WUI_W-1:0]       m_feat_info,
+  input logic                       m_feat_pair,
+  input logic [`BW_VOFF_W-1:0]      m_feat_pair_dst,
+  input logic [1:0]                 m_feat_pair_terms,
   // Buffer events
   input logic                       alloc,
   input logic [11:0]                alloc_slot,
@@ -212,9 +215,15 @@ module bw_gather_checker (
         end
       end
       if (m_feat_valid && m_feat_ready) begin
-        for (int term = 0; term < (m_feat_marker ? 1 : m_feat_terms); term++) begin
+        // Terms of the first run, then those of a pair's second run from term 2
+        for (int term = 0; term < `BW_BEAT_TERMS; term++) begin
           automatic logic [`BW_VTX_W-1:0] src  = m_feat_src[term*`BW_VTX_W +: `BW_VTX_W];
           automatic logic [15:0]          coef = m_feat_coef[term*16 +: 16];
+          automatic bit second = !m_feat_marker && m_feat_pair && term >= 2;
+          automatic logic [`BW_VOFF_W-1:0] dst = second ? m_feat_pair_dst : m_feat_dst;
+          if (m_feat_marker ? term != 0 : (second ? term >= 2 + m_feat_pair_terms : term >= m_feat_terms)) begin
+            continue;
+          end
           while (pending.size() > 0 && pending[0].droppable &&
                  (pending[0].marker != m_feat_marker || pending[0].src != src ||
                   pending[0].info != m_feat_info || (!m_feat_marker && m_feat_chunk != next_chunk))) begin
@@ -225,7 +234,7 @@ module bw_gather_checker (
             failures++;
             $error("bw_gather: output beat with no edge taken");
           end else if (pending[0].marker != m_feat_marker || pending[0].src != src ||
-                       pending[0].dst != m_feat_dst || pending[0].coef != coef ||
+                       pending[0].dst != dst || pending[0].coef != coef ||
                        pending[0].info != m_feat_info || (!m_feat_marker && m_feat_chunk != next_chunk)) begin
             failures++;
             $error("bw_gather: output beat out of order (row %0d chunk %0d)", src, m_feat_chunk);
@@ -280,6 +289,9 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .m_feat_dst        (m_feat_dst),
   .m_feat_coef       (m_feat_coef),
   .m_feat_info       (m_feat_info),
+  .m_feat_pair       (m_feat_pair),
+  .m_feat_pair_dst   (m_feat_pair_dst),
+  .m_feat_pair_terms (m_feat_pair_terms),
   .alloc             (r2_alloc),
   .alloc_slot        (r2_slot_reg),
   .alloc_ctx         (r2_ctx_reg),
@@ -297,7 +309,7 @@ bind bw_gather bw_gather_checker u_gather_checker (
                        (read_retire_interval && read_retire_half),
                        (half_used_reg[0] && ctx_kill[half_owner_reg[0]]) ||
                        (read_retire_interval && !read_retire_half)}),
-  .read_issue        (u_read.take & {`BW_EDGE_LANES{u_read.edge_issue}}),
+  .read_issue        (u_read.take_all & {`BW_EDGE_LANES{u_read.edge_issue}}),
   .read_slot         (read_slots),
   .read_base         ({u_read.lane_base[3], u_read.lane_base[2], u_read.lane_base[1], u_read.lane_base[0]}),
   .read_chunk        ((u_read.e1_quad || u_read.e1_pair) ? 3'd0 : u_read.e1_chunk_reg),

@@ -362,14 +362,39 @@ def terms_per_beat(layer):
     return 4 if layer.flen <= 128 else 2
 
 
+def pairs_allowed(layer):
+    """Rows whose padded length is 16, 32, 64 or 128 INT8 elements may carry two destinations per beat."""
+    padded = (layer.flen + 15) // 16
+    return not layer.fmt and padded in (1, 2, 4, 8)
+
+
+def pair_run(items, index, first):
+    """The run starting at items[index] if it can be the second destination of first's beat, else None."""
+    if index >= len(items):
+        return None
+    head = items[index]
+    if head["marker"] or not head["run_first"] or head["dst"] == first["dst"] or \
+            (head["dst"] & 1) == (first["dst"] & 1):
+        return None
+    if head["run_last"]:
+        return [head]
+    if index + 1 < len(items) and items[index + 1]["run_last"] and items[index + 1]["dst"] == head["dst"]:
+        return [head, items[index + 1]]
+    return None
+
+
 def pack_beats(layer, items, rng=None):
     """Beats as bw_gather sends them: consecutive terms of one destination run share a beat.
 
     Terms of a beat sit at a stride of 128 bytes (four per beat) or 256 bytes (two per beat).
     With rng, each beat takes a random number of terms up to the limit, as bank conflicts split them.
+    A beat of at most two terms that ends its run is joined by the next run as a second destination
+    in terms 2 and 3 when that run is complete in two terms and the pair rule allows it; with rng,
+    only in half of the cases.
     """
     limit = terms_per_beat(layer)
     stride = 1024 if limit == 4 else 2048
+    pairs = pairs_allowed(layer)
     beats = []
     index = 0
     while index < len(items):
@@ -384,14 +409,26 @@ def pack_beats(layer, items, rng=None):
                     break
                 group.append(following)
         index += len(group)
+        second = None
+        if pairs and not first["marker"] and len(group) <= 2 and group[-1]["run_last"] and \
+                not get(first["info"], "BW_WUI_HUB") and (rng is None or rng.random() < 0.5):
+            second = pair_run(items, index, first)
+        if second:
+            index += len(second)
+        terms = group + [None] * (2 - len(group)) + second if second else group
         beat = dict(first)
         beat["terms"] = 0 if first["marker"] else len(group)
-        beat["data"] = sum(term["data"] << (stride * lane) for lane, term in enumerate(group)) \
-            if len(group) > 1 else first["data"]
-        beat["src"] = sum(term["src"] << (24 * lane) for lane, term in enumerate(group))
-        beat["coef"] = sum(term["coef"] << (16 * lane) for lane, term in enumerate(group))
-        beat["self"] = sum(term["self"] << lane for lane, term in enumerate(group))
+        beat["data"] = sum(term["data"] << (stride * lane) for lane, term in enumerate(terms) if term) \
+            if len(terms) > 1 else first["data"]
+        beat["src"] = sum(term["src"] << (24 * lane) for lane, term in enumerate(terms) if term)
+        beat["coef"] = sum(term["coef"] << (16 * lane) for lane, term in enumerate(terms) if term)
+        beat["self"] = sum(term["self"] << lane for lane, term in enumerate(terms) if term)
         beat["run_last"] = group[-1]["run_last"]
         beat["dst_last"] = group[-1]["dst_last"]
+        beat["pair"] = int(bool(second))
+        beat["pair_dst"] = second[0]["dst"] if second else 0
+        beat["pair_terms"] = len(second) if second else 0
+        beat["pair_dst_first"] = second[0]["dst_first"] if second else 0
+        beat["pair_dst_last"] = second[-1]["dst_last"] if second else 0
         beats.append(beat)
     return beats

@@ -25,6 +25,11 @@ module bw_agg_tb (
     input  wire                        s_feat_dst_first,
     input  wire                        s_feat_dst_last,
     input  wire [       `BW_WUI_W-1:0] s_feat_info,
+    input  wire                        s_feat_pair,
+    input  wire [      `BW_VOFF_W-1:0] s_feat_pair_dst,
+    input  wire [                 1:0] s_feat_pair_terms,
+    input  wire                        s_feat_pair_dst_first,
+    input  wire                        s_feat_pair_dst_last,
 
     output wire [          1:0] half_free,
     input  wire                 s_ivopen_valid,
@@ -68,6 +73,12 @@ module bw_agg_tb (
   wire [`BW_LANES*`BW_ACC_W-1:0] pw_data;
   wire                           pw_final;
   wire [          `BW_VTX_W-1:0] pw_count;
+  wire                           pw_pair;
+  wire [         `BW_VOFF_W-1:0] pw_pair_vertex;
+  wire                           pw_pair_final;
+  wire [          `BW_VTX_W-1:0] pw_pair_count;
+  wire                           pr_pair;
+  wire [         `BW_VOFF_W-1:0] pr_pair_vertex;
   wire                           pr_valid;
   wire                           pr_ready;
   wire                           pr_half;
@@ -102,6 +113,11 @@ module bw_agg_tb (
       .s_feat_dst_first (s_feat_dst_first),
       .s_feat_dst_last  (s_feat_dst_last),
       .s_feat_info      (s_feat_info),
+      .s_feat_pair      (s_feat_pair),
+      .s_feat_pair_dst  (s_feat_pair_dst),
+      .s_feat_pair_terms(s_feat_pair_terms),
+      .s_feat_pair_dst_first(s_feat_pair_dst_first),
+      .s_feat_pair_dst_last(s_feat_pair_dst_last),
       .m_pw_valid       (pw_valid),
       .m_pw_ready       (pw_ready),
       .m_pw_half        (pw_half),
@@ -112,12 +128,18 @@ module bw_agg_tb (
       .m_pw_data        (pw_data),
       .m_pw_final       (pw_final),
       .m_pw_count       (pw_count),
+      .m_pw_pair        (pw_pair),
+      .m_pw_pair_vertex (pw_pair_vertex),
+      .m_pw_pair_final  (pw_pair_final),
+      .m_pw_pair_count  (pw_pair_count),
       .m_pr_valid       (pr_valid),
       .m_pr_ready       (pr_ready),
       .m_pr_half        (pr_half),
       .m_pr_ctx         (pr_ctx),
       .m_pr_vertex      (pr_vertex),
       .m_pr_first       (pr_first),
+      .m_pr_pair        (pr_pair),
+      .m_pr_pair_vertex (pr_pair_vertex),
       .s_pr_valid       (pr_rvalid),
       .s_pr_data        (pr_rdata),
       .m_wudone_valid   (wudone_valid),
@@ -159,12 +181,18 @@ module bw_agg_tb (
       .s_pw_data      (pw_data),
       .s_pw_final     (pw_final),
       .s_pw_count     (pw_count),
+      .s_pw_pair      (pw_pair),
+      .s_pw_pair_vertex(pw_pair_vertex),
+      .s_pw_pair_final(pw_pair_final),
+      .s_pw_pair_count(pw_pair_count),
       .s_pr_valid     (pr_valid),
       .s_pr_ready     (pr_ready),
       .s_pr_half      (pr_half),
       .s_pr_ctx       (pr_ctx),
       .s_pr_vertex    (pr_vertex),
       .s_pr_first     (pr_first),
+      .s_pr_pair      (pr_pair),
+      .s_pr_pair_vertex(pr_pair_vertex),
       .m_pr_valid     (pr_rvalid),
       .m_pr_data      (pr_rdata),
       .s_wudone_valid (wudone_valid),

@@ -14,7 +14,8 @@ from aggmodel import (AGG_NAMES, MAX, MEAN, MIN, SUM, SUM_COEF, edge_items, get,
 WATCHDOG = 20000
 
 FEAT_SIGNALS = ("marker", "data", "terms", "chunk", "chunk_last", "src", "dst", "coef", "self",
-                "run_first", "run_last", "dst_first", "dst_last", "info")
+                "run_first", "run_last", "dst_first", "dst_last", "info", "pair", "pair_dst", "pair_terms",
+                "pair_dst_first", "pair_dst_last")
 
 
 class Bench:
@@ -556,8 +557,9 @@ async def test_gcn_rate(dut):
     for number, (name, sources, height) in enumerate(cases):
         layer = random_layer(rng, SUM_COEF, 128, 400, 8, sources, ctx=2, layer_seq=number)
         units, items = layer_items(layer, number % 2, 4096, height, split=False)
-        terms = sum(item["terms"] for item in items)
-        partial = sum(1 for item in items if item["run_first"] and not item["dst_first"] and not item["marker"])
+        terms = sum(item["terms"] + item["pair_terms"] for item in items)
+        partial = sum(int(item["run_first"] and not item["dst_first"] and not item["marker"]) +
+                      int(item["pair"] and not item["pair_dst_first"]) for item in items)
         bench.hold_rate = 0.1
         retired = len(bench.retires)
         await bench.open_interval(layer, number % 2)
@@ -577,7 +579,7 @@ async def test_gcn_rate(dut):
     assert bench.checker_failures() == 0
 
 
-SHORT_RUN_FLOORS = {1: 0.8, 2: 1.6}
+SHORT_RUN_FLOORS = {1: 1.6, 2: 3.2}
 
 
 def short_run_layer(rng, flen, run_terms, windows, height, layer_seq):
@@ -603,8 +605,9 @@ async def test_short_runs_rate(dut):
     for number, (flen, run_terms) in enumerate(cases):
         layer = short_run_layer(rng, flen, run_terms, 4, 2048, number)
         units, items = layer_items(layer, number % 2, 4096, 2048, split=False)
-        terms = sum(item["terms"] for item in items)
-        partial = sum(1 for item in items if item["run_first"] and not item["dst_first"] and not item["marker"])
+        terms = sum(item["terms"] + item["pair_terms"] for item in items)
+        partial = sum(int(item["run_first"] and not item["dst_first"] and not item["marker"]) +
+                      int(item["pair"] and not item["pair_dst_first"]) for item in items)
         retired = len(bench.retires)
         await bench.open_interval(layer, number % 2)
         start_cycle = bench.cycle

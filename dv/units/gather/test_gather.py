@@ -65,21 +65,65 @@ def terms_per_beat(row_bytes, bf16):
     return 4 if row_bytes <= 128 else 2
 
 
-def split_beat(beat):
-    """One record per term of an output beat, with the term's own data and run flags"""
-    if beat["marker"]:
-        return [dict(beat, term=0, terms=0)]
-    assert 1 <= beat["terms"] <= LANES, f"beat of {beat['terms']} terms"
-    first, run_last, dst_first, dst_last = beat["flags"]
+def run_records(beat, positions, dst, flags):
+    """Records of one destination run of a beat, at the given term positions"""
+    first, run_last, dst_first, dst_last = flags
     records = []
-    for term in range(beat["terms"]):
-        last = term == beat["terms"] - 1
+    for number, term in enumerate(positions):
+        last = number == len(positions) - 1
         records.append(dict(
-            beat, term=term, src=(beat["src"] >> (24 * term)) & 0xFFFFFF,
+            beat, term=term, dst=dst, src=(beat["src"] >> (24 * term)) & 0xFFFFFF,
             coef=(beat["coef"] >> (16 * term)) & 0xFFFF, self=(beat["self"] >> term) & 1,
-            flags=(first if term == 0 else 0, run_last if last else 0,
-                   dst_first if term == 0 else 0, dst_last if last else 0)))
+            flags=(first if number == 0 else 0, run_last if last else 0,
+                   dst_first if number == 0 else 0, dst_last if last else 0)))
     return records
+
+
+def split_beat(beat):
+    """One record per term of an output beat, with the term's own data and run flags.
+
+    A pair beat holds a second destination's whole run in terms 2 and 3, so its records follow
+    those of the first run. Every record lists the term positions the beat holds.
+    """
+    if beat["marker"]:
+        return [dict(beat, term=0, terms=0, held=())]
+    assert 1 <= beat["terms"] <= LANES, f"beat of {beat['terms']} terms"
+    positions = tuple(range(beat["terms"]))
+    if not beat["pair"]:
+        return [dict(record, held=positions)
+                for record in run_records(beat, positions, beat["dst"], beat["flags"])]
+    assert beat["terms"] <= 2 and 1 <= beat["pair_terms"] <= 2, \
+        f"pair beat of {beat['terms']} and {beat['pair_terms']} terms"
+    assert beat["flags"][1], "pair beat whose first run does not end"
+    assert (beat["dst"] ^ beat["pair_dst"]) & 1, "pair beat of destinations with the same parity"
+    second = tuple(range(2, 2 + beat["pair_terms"]))
+    records = run_records(beat, positions, beat["dst"], beat["flags"])
+    records += run_records(beat, second, beat["pair_dst"],
+                           (1, 1, beat["pair_first"], beat["pair_last"]))
+    return [dict(record, held=positions + second) for record in records]
+
+
+def monitor_beat(dut):
+    """The feature beat on the output, as a dictionary"""
+    return dict(
+        marker=int(dut.m_feat_marker.value), data=int(dut.m_feat_data.value),
+        terms=int(dut.m_feat_terms.value),
+        chunk=int(dut.m_feat_chunk.value), last=int(dut.m_feat_chunk_last.value),
+        src=int(dut.m_feat_src.value), dst=int(dut.m_feat_dst.value),
+        coef=int(dut.m_feat_coef.value), self=int(dut.m_feat_self.value),
+        flags=(int(dut.m_feat_run_first.value), int(dut.m_feat_run_last.value),
+               int(dut.m_feat_dst_first.value), int(dut.m_feat_dst_last.value)),
+        info=int(dut.m_feat_info.value), pair=int(dut.m_feat_pair.value),
+        pair_dst=int(dut.m_feat_pair_dst.value), pair_terms=int(dut.m_feat_pair_terms.value),
+        pair_first=int(dut.m_feat_pair_dst_first.value), pair_last=int(dut.m_feat_pair_dst_last.value))
+
+
+def unused_terms_zero(got, stride):
+    """Term positions a beat does not hold carry no data"""
+    for term in range(4):
+        if term not in got["held"]:
+            assert (got["data"] >> (8 * stride * term)) & ((1 << (8 * stride)) - 1) == 0, \
+                f"data in term {term}, which the beat does not hold"
 
 
 class Slots:
@@ -122,6 +166,7 @@ class Bench:
         self.eager = False
         self.group = None
         self.beats = 0
+        self.pair_beats = 0
 
     async def start(self):
         dut = self.dut
@@ -194,16 +239,10 @@ class Bench:
                     for beat in range(2 if two else 1):
                         ports[port].append((due + beat, ctx, tag, beat, offset + 64 * beat))
             if dut.m_feat_valid.value and dut.m_feat_ready.value:
-                self.out += split_beat(dict(
-                    marker=int(dut.m_feat_marker.value), data=int(dut.m_feat_data.value),
-                    terms=int(dut.m_feat_terms.value),
-                    chunk=int(dut.m_feat_chunk.value), last=int(dut.m_feat_chunk_last.value),
-                    src=int(dut.m_feat_src.value), dst=int(dut.m_feat_dst.value),
-                    coef=int(dut.m_feat_coef.value), self=int(dut.m_feat_self.value),
-                    flags=(int(dut.m_feat_run_first.value), int(dut.m_feat_run_last.value),
-                           int(dut.m_feat_dst_first.value), int(dut.m_feat_dst_last.value)),
-                    info=int(dut.m_feat_info.value)))
+                beat = monitor_beat(dut)
+                self.out += split_beat(beat)
                 self.beats += 1
+                self.pair_beats += beat["pair"]
 
     async def drive_rows(self):
         dut = self.dut
@@ -354,9 +393,8 @@ def check_output(bench, expected, layers_by_info, first_beat):
                                   f" (ctx {layer.ctx}, flen {layer.flen_in})")
             if limit == 1:
                 assert got["data"] >> 2048 == 0, f"item {number}: data in the upper half of a one-term beat"
-        if limit > 1 and got["term"] == got["terms"] - 1:
-            unused = got["data"] >> (8 * stride * got["terms"])
-            assert unused == 0, f"item {number}: data past the last term of a beat"
+        if limit > 1 and got["term"] == max(got["held"]):
+            unused_terms_zero(got, stride)
     assert position == len(beats), f"{len(beats) - position} extra output beats"
 
 
@@ -650,4 +688,25 @@ async def test_read_rate(dut):
         if rate < READ_RATE_FLOORS[name]:
             failures.append(name)
     assert not failures, f"below the stated rate: {failures}"
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def test_pair_beats(dut):
+    """Runs of one and two edges over rows of 128, 64 and 100 bytes: pair beats only where the rules allow"""
+    bench = await fresh(dut, 47)
+    bench.eager = True
+    bench.group = LANES
+    rng = random.Random(47)
+    for flen, allowed in ((128, True), (64, True), (100, False)):
+        layer = Layer(rng, 3, 4096, flen)
+        units = [random_columns(rng, 48, 1, 2048) for _ in range(2)]
+        pairs_before = bench.pair_beats
+        await run_intervals(bench, [(layer, units)], None)
+        pairs = bench.pair_beats - pairs_before
+        cocotb.log.info(f"flen {flen}: {pairs} pair beats")
+        if allowed:
+            assert pairs > 0, f"no pair beat at flen {flen}"
+        else:
+            assert pairs == 0, f"{pairs} pair beats at flen {flen}, whose rows may share banks"
     checker_clean(dut)

@@ -106,7 +106,9 @@ class Bench:
                      "s_pw_count", "s_pr_valid", "s_pr_half", "s_pr_ctx", "s_pr_vertex", "s_pr_first",
                      "s_wudone_valid", "s_wudone_info", "m_iv_ready", "s_cr_valid", "s_cr_half",
                      "s_cr_vertex", "s_cr_group", "s_cr_hidden", "s_release_valid", "s_release_half",
-                     "s_hw_valid", "s_hw_half", "s_hw_ctx", "s_hw_vertex", "s_hw_first", "s_hw_mask", "s_hw_data"):
+                     "s_hw_valid", "s_hw_half", "s_hw_ctx", "s_hw_vertex", "s_hw_first", "s_hw_mask", "s_hw_data",
+                     "s_pw_pair", "s_pw_pair_vertex", "s_pw_pair_final", "s_pw_pair_count", "s_pr_pair",
+                     "s_pr_pair_vertex"):
             getattr(dut, name).value = 0
 
     async def reset(self):
