@@ -94,23 +94,13 @@ module bw_agg (
   localparam [2:0] SOURCE_WRITTEN = 3'd4;
   localparam [2:0] SOURCE_ACC = 3'd5;
 
-  localparam [1:0] OP_ADD = 2'd0;
-  localparam [1:0] OP_MAX = 2'd1;
-  localparam [1:0] OP_MIN = 2'd2;
-
-  localparam [1:0] SHIFT_NONE = 2'd0;
-  localparam [1:0] SHIFT_ONE = 2'd1;
-  localparam [1:0] SHIFT_Q15 = 2'd2;
-
   // Partial rows in flight or waiting, enough for one partial run per cycle
   localparam SLOT_W = 3;
   localparam [SLOT_W:0] PARTIAL_SLOTS = 4'd8;
 
-  localparam [15:0] BF16_ONE = 16'h3F80;
-
   // Input queue of whole items
   localparam QUEUE_DEPTH = 4;
-  localparam POS_COEF = 5;
+  localparam POS_COEF = 4;
   localparam POS_DST = POS_COEF + `BW_BEAT_TERMS * 16;
   localparam POS_CHUNK_LAST = POS_DST + `BW_VOFF_W;
   localparam POS_CHUNK = POS_CHUNK_LAST + 1;
@@ -356,7 +346,6 @@ module bw_agg (
     s_feat_chunk_last,
     s_feat_dst,
     s_feat_coef,
-    s_feat_self[0],
     s_feat_run_first,
     s_feat_run_last,
     s_feat_dst_first,
@@ -390,8 +379,6 @@ module bw_agg (
   wire    [                 2:0] item_chunk = queue_out[POS_CHUNK+:3];
   wire                           item_chunk_last = queue_out[POS_CHUNK_LAST];
   wire    [      `BW_VOFF_W-1:0] item_dst = queue_out[POS_DST+:`BW_VOFF_W];
-  wire    [                15:0] item_coef = item_coefs[15:0];
-  wire                           item_self = queue_out[4];
   wire                           item_run_first = queue_out[3];
   wire                           item_run_last = queue_out[2];
   wire                           item_dst_first = queue_out[1];
@@ -443,8 +430,6 @@ module bw_agg (
   wire [`BW_CTX_W-1:0] head_ctx = item_info[`BW_WUI_CTX];
   wire head_half = item_info[`BW_WUI_HALF];
   wire head_float = item_info[`BW_D_FMT];
-  wire [2:0] head_agg = item_info[`BW_D_AGG];
-  wire [`BW_FLEN_W-1:0] head_flen = item_info[`BW_D_FLEN_IN];
   wire head_hub = item_info[`BW_WUI_HUB];
   wire head_hub_first = item_info[`BW_WUI_HUB_FIRST];
   wire head_hub_last = item_info[`BW_WUI_HUB_LAST];
@@ -488,76 +473,31 @@ module bw_agg (
   wire head_final = item_dst_last && (!head_hub || head_hub_last);
   wire head_carry_write = head_hub && !head_hub_last && item_dst_last;
 
-  // Mask granules past the row
-  wire [6:0] row_granules = head_flen[10:4] + {6'd0, |head_flen[3:0]};
-  wire [6:0]  chunk_granules = row_granules - (head_float ? {1'b0, item_chunk, 3'd0} :
-                                                            {1'b0, item_chunk[1:0], 4'd0});
-  wire [4:0] chunk_limit = head_float ? 5'd8 : 5'd16;
-  wire [15:0] head_row_mask = ({2'd0, chunk_limit} <= chunk_granules) ? (head_float ? 16'h00FF : 16'hFFFF) :
-                              ((16'd1 << chunk_granules[3:0]) - 16'd1);
-  // A pair writes its second row from granule 8 of the word
-  wire [15:0] head_mask = item_pair ? {head_row_mask[7:0], head_row_mask[7:0]} : head_row_mask;
+  // Decode the head item
+  wire [15:0] head_multiplier;
+  wire [1:0] head_op;
+  wire [`BW_BEAT_TERMS*16-1:0] term_multiplier;
+  wire [`BW_BEAT_TERMS*2-1:0] term_shift;
+  wire [15:0] head_mask;
+  wire [3:0] head_present;
+  wire head_quad;
 
-  // BF16 multiplier and operation of the item
-  reg [15:0] head_multiplier;
-  reg [1:0] head_op;
-  always @* begin
-    head_multiplier = BF16_ONE;
-    head_op         = OP_ADD;
-    case (head_agg)
-      `BW_AGG_SUM: begin
-        if (item_self) begin
-          head_multiplier = item_coef;
-        end
-      end
-      `BW_AGG_SUM_COEF: begin
-        head_multiplier = item_coef;
-      end
-      `BW_AGG_MAX: begin
-        head_op = OP_MAX;
-      end
-      `BW_AGG_MIN: begin
-        head_op = OP_MIN;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // INT8 multiplier and shift of each term
-  reg [`BW_BEAT_TERMS*16-1:0] term_multiplier;
-  reg [`BW_BEAT_TERMS*2-1:0] term_shift;
-  integer term;
-  always @* begin
-    for (term = 0; term < `BW_BEAT_TERMS; term = term + 1) begin
-      term_multiplier[term*16+:16] = 16'd1;
-      term_shift[term*2+:2]        = SHIFT_Q15;
-      case (head_agg)
-        `BW_AGG_SUM: begin
-          if (item_selves[term]) begin
-            term_multiplier[term*16+:16] = item_coefs[term*16+:16];
-            term_shift[term*2+:2]        = SHIFT_ONE;
-          end
-        end
-        `BW_AGG_SUM_COEF: begin
-          term_multiplier[term*16+:16] = item_coefs[term*16+:16];
-          term_shift[term*2+:2]        = SHIFT_NONE;
-        end
-        `BW_AGG_MEAN: begin
-          term_shift[term*2+:2] = SHIFT_NONE;
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  // Rows of 128 elements or fewer fold four terms per element, longer rows two or one
-  wire head_quad = (head_flen <= 11'd128);
-
-  // Terms the beat holds, the pair's from term 2
-  wire [3:0] head_present = item_pair ? {item_pair_terms == 2'd2, 1'b1, item_terms == 3'd2, 1'b1} :
-                            (4'b1111 >> (3'd4 - item_terms));
+  bw_agg_decode u_decode (
+      .info           (item_info),
+      .chunk          (item_chunk),
+      .terms          (item_terms),
+      .coefs          (item_coefs),
+      .selves         (item_selves),
+      .pair           (item_pair),
+      .pair_terms     (item_pair_terms),
+      .multiplier     (head_multiplier),
+      .op             (head_op),
+      .term_multiplier(term_multiplier),
+      .term_shift     (term_shift),
+      .mask           (head_mask),
+      .present        (head_present),
+      .quad           (head_quad)
+  );
 
   // Writes of the input item's destinations still ahead of the buffer
   wire [STAGES-1:0] stage_valid = {s3_valid_reg, s2_valid_reg, s1_valid_reg, f2_valid_reg, f1_valid_reg};

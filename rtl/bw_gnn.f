@@ -36,6 +36,7 @@ rtl/bw_agg_lane.v
 rtl/bw_agg_float.v
 rtl/bw_agg_core.v
 rtl/bw_agg_queue.v
+rtl/bw_agg_decode.v
 rtl/bw_agg.v
 rtl/bw_pipe_half.v
 rtl/bw_pipe.v

@@ -1,7 +1,7 @@
 bw_agg
 ======
 
-The aggregation engine applies each beat from ``bw_gather`` to the accumulators of its destination and writes finished rows into the aggregation buffer in ``bw_pipe``. It contains sixteen SIMD16 cores (``bw_agg_core``) and the INT8 fold (``bw_agg_fold``). Each core has sixteen INT8 lanes (``bw_agg_lane``) and eight BF16 lanes (``bw_agg_float``). All lanes work on the same destination, each on its own element of the row (vertex-disperse mode).
+The aggregation engine applies each beat from ``bw_gather`` to the accumulators of its destination and writes finished rows into the aggregation buffer in ``bw_pipe``. It contains sixteen SIMD16 cores (``bw_agg_core``), the INT8 fold (``bw_agg_fold``) and the decode of the item at the head of the queue (``bw_agg_decode``). Each core has sixteen INT8 lanes (``bw_agg_lane``) and eight BF16 lanes (``bw_agg_float``). All lanes work on the same destination, each on its own element of the row (vertex-disperse mode).
 
 A beat is one item of the engine. An INT8 beat of a row of 128 elements or fewer holds up to four terms of one destination run, and a row of up to 256 elements up to two, so the engine takes 512 INT8 elements in every cycle. The fold turns the terms of each element into one operand that the lane applies with a single add (see INT8 fold below). Longer INT8 rows and every BF16 row arrive as 256-byte chunks of one term, so a BF16 beat is 128 elements, as before.
 
@@ -143,7 +143,7 @@ The pipeline stalls only when a row write in the write stage is refused (``m_pw_
 Pair beats
 ~~~~~~~~~~
 
-The lower eight cores serve the first destination of a pair beat and the upper eight cores the second, each with its own running-value select. The second destination starts from its first term when it has ``m_feat_pair_dst_first`` and from its partial row otherwise, because its previous run always came before the first run of the beat. One ``m_pr`` request with ``m_pr_pair`` reads both partial rows, the second into elements 128 to 255 of the answer, and the request waits while a write of either destination that needs a partial row is still ahead of the buffer. The first row of such a request is read also when only the second is needed, and it is then not used. The write stage writes both rows in one ``m_pw`` transfer. ``m_pw_mask`` bits 0 to 7 cover the first row and bits 8 to 15 the second, and ``m_pw_pair_final`` and ``m_pw_pair_count`` belong to the second.
+The lower eight cores serve the first destination of a pair beat and the upper eight cores the second, each with its own running-value select. The second destination starts from its first term when it has ``s_feat_pair_dst_first`` and from its partial row otherwise, because its previous run always came before the first run of the beat. One ``m_pr`` request with ``m_pr_pair`` reads both partial rows, the second into elements 128 to 255 of the answer, and the request waits while a write of either destination that needs a partial row is still ahead of the buffer. A row that the request reads but the beat does not need (the first row, or the second row of a destination that starts from its first term) is not used. The write stage writes both rows in one ``m_pw`` transfer. ``m_pw_mask`` bits 0 to 7 cover the first row and bits 8 to 15 the second, and ``m_pw_pair_final`` and ``m_pw_pair_count`` belong to the second.
 
 The count RAM is split into two banks by the lowest bit of the destination, so the two destinations of a pair, which differ in that bit, read and write their counts in the same cycle. The count-base FIFO keeps both bases of a request. The row of the second destination lies in the upper lanes, where a following run cannot continue it, so the run after a pair beat never continues in the accumulators. If it belongs to the same destination, it reads its row back from ``bw_pipe`` once the write has gone.
 
