@@ -459,6 +459,10 @@ module bw_pipe (
       // A half takes hidden rows only while combining and aggregated rows only while aggregating
       wire write_hidden = hw1_valid_reg && hw1_half_reg == index && hw_ok;
       wire write_row = pw1_valid_reg && pw1_half_reg == index && pw_ok;
+      // Steer address and data by the half state alone and leave the owner checks to the enable,
+      // because the kill inputs arrive late in the cycle
+      wire steer_hidden = hw1_valid_reg && hw1_half_reg == index && state_reg[index] == STATE_COMB;
+      wire steer_pair = pw1_valid_reg && pw1_half_reg == index && pw1_pair_reg && state_reg[index] == STATE_AGG;
 
       bw_pipe_half #(
           .GRANULE_BITS(GRANULE_BITS),
@@ -468,14 +472,14 @@ module bw_pipe (
           .rst_n   (rst_n),
           .clear   (clear[index]),
           .we      (write_row || write_hidden),
-          .whidden (write_hidden),
-          .wgranule(write_hidden ? hw1_granule_reg : pw1_granule_reg),
-          .wmask   (write_hidden ? {12'd0, hw1_mask_reg} : pw1_mask_reg),
-          .wdata   (write_hidden ? {{(ROW_BITS - `BW_TILE_OUT * `BW_ACC_W) {1'b0}}, hw1_data_reg} : pw1_data_reg),
-          .wvertex (write_hidden ? hw1_vertex_reg : pw1_vertex_reg),
+          .whidden (steer_hidden),
+          .wgranule(steer_hidden ? hw1_granule_reg : pw1_granule_reg),
+          .wmask   (steer_hidden ? {12'd0, hw1_mask_reg} : pw1_mask_reg),
+          .wdata   (steer_hidden ? {{(ROW_BITS - `BW_TILE_OUT * `BW_ACC_W) {1'b0}}, hw1_data_reg} : pw1_data_reg),
+          .wvertex (steer_hidden ? hw1_vertex_reg : pw1_vertex_reg),
           .wfinal  (pw1_final_reg),
           .wcount  (pw1_count_reg),
-          .wpair   (write_row && pw1_pair_reg),
+          .wpair   (steer_pair),
           .wpair_granule(pw1_pair_granule_reg),
           .wpair_vertex(pw1_pair_vertex_reg),
           .wpair_final(pw1_pair_final_reg),
