@@ -181,7 +181,7 @@ The second attempt (``make synth`` on the merged design with split mode) gives t
    * - bw_pipe
      - -140.3
      - 4
-     - ``u_comb`` side 1 ``u_input.read_ptr_reg`` to ``cr1_granule_reg``: the second row-read lane enters bw_pipe unregistered. Changed after this run: the row reads of both lanes are registered at the bw_pipe input before the granule product, which adds one cycle to every row read. The full-size figure is not re-measured yet.
+     - ``u_comb`` side 1 ``u_input.read_ptr_reg`` to ``cr1_granule_reg``: the second row-read lane enters bw_pipe unregistered. Changed after this run: the row reads of both lanes are registered at the bw_pipe input before the granule product, which adds one cycle to every row read. In a synthesis of bw_pipe alone at the slow corner with the unit port budgets, run by hand outside the make targets, this path went from -253 ps (lane 0) and -217 ps (lane 1) to no failing endpoint. The full-size figure is not re-measured yet.
 
 Features not built
 ------------------
@@ -231,6 +231,10 @@ Weaknesses
 * The array mode of bw_comb is decided in the cycle of a tile's first issue: the grant depends on both sides' states, the room of both tile outputs and the order of their intervals, and it enables the activation and weight reads in the same cycle. This path has not been synthesized, and it may need the grant registered one cycle ahead (found by reasoning).
 * A tile starts only with room for 32 rows in its side's tile output. Back-to-back INT8 tiles of ``flen_in`` from 66 to about 100 therefore wait for the previous tile's rows to leave, which costs rate that no test measures.
 * bw_agg runs sparse work units at 2.31 terms per cycle in ``agg.test_gcn_rate`` and runs of one term at two terms per cycle in ``agg.test_short_runs_rate``, because a beat holds at most two destination runs and bw_pipe takes one partial read and one row write, each of at most two rows, per cycle.
+* Pair beats have not been synthesized in bw_agg and bw_gather, and two of their paths may not meet 425 MHz (found by reasoning). ``s_feat_ready`` of bw_agg now depends on the partial-row request, which compares both destinations with the writes of every stage and queue slot, and it reaches the output stage of bw_gather in the same cycle. The edge stage of bw_gather picks the second run after the first run's lanes are known. The eight partial rows per core also add 32,768 flip-flops to bw_agg, counted from the declarations.
+* In the hand synthesis of bw_pipe alone (unit port budgets, outside the make targets), the pair steering of the bank write ports grew the unit from 283,710 to 423,632 cells and from 323,197 to 339,361 um2. Thirteen endpoints still fail there, all granule products of accesses accepted from a port (partial read at -265 ps, row write at -161 ps, hidden write). The same products met in the full-size run, whose ports arrive earlier than the unit budget, so they were left as they are. Before the change the ``ctx_kill`` input also reached the bank write data at -215 ps on 4,632 endpoints, which the state-based steering removed.
+* The pair-beat change to bw_gather, bw_agg and bw_pipe has not had an independent design review.
+* ``rtl/bw_agg.v`` holds about 1,080 lines, above the split guideline of about 600 lines of logic. Only the head-item decode was moved out (``bw_agg_decode``).
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
 * The wait-bound proof of the scheduler covers kills, layer ends, read reservation and retire corrections only to depth 10. The unbounded proof ties them off, because it did not finish with the first three free in 27 minutes, nor with retire corrections free in 30 minutes. With corrections the harness asserts the bound per round, not the number of rounds. The window proof of bw_mpu is bounded at depth 8.
 * Mutants m12 and m29 are waived as believed equivalent without a proof.

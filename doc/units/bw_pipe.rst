@@ -112,7 +112,7 @@ A partial read accepted in a later cycle than a row write to the same row return
 Ownership checks
 ----------------
 
-A row write lands only if its half is aggregating, owned by the write's context, and the context is not killed. The check is made again in the cycle of the RAM write, so a write of a killed context can never land in a half that has been reopened meanwhile. Writes of a killed context are accepted and discarded. A hidden write (``s_hw_*``, from ``bw_post``) lands only if its half is combining, owned by the write's context, and the context is not killed, and it is checked again in the cycle of the RAM write. Because a half is never aggregating and combining at once, a row write and a hidden write never use the write port of one half in the same cycle. A partial read that fails the same check as a row write, and a row read of a half that is not combining, are answered with zeros and count 0. A row read that meets a partial read on the same half in the same cycle also answers zeros, and so does a read on lane 1 that meets a read on lane 0 of the same half. Neither happens in normal operation, because a half is read by one side only and never while it aggregates. Every accepted read is answered exactly once, in order, because both engines count their answers.
+A row write lands only if its half is aggregating, owned by the write's context, and the context is not killed. The check is made again in the cycle of the RAM write, so a write of a killed context can never land in a half that has been reopened meanwhile. Writes of a killed context are accepted and discarded. A hidden write (``s_hw_*``, from ``bw_post``) lands only if its half is combining, owned by the write's context, and the context is not killed, and it is checked again in the cycle of the RAM write. Because a half is never aggregating and combining at once, a row write and a hidden write never use the write port of one half in the same cycle. The address and data of the write port are therefore chosen by the half state alone (hidden row while combining, second row of a pair while aggregating), and the owner and kill checks reach only the write enables, because ``ctx_kill`` arrives late in the cycle. A partial read that fails the same check as a row write, and a row read of a half that is not combining, are answered with zeros and count 0. A row read that meets a partial read on the same half in the same cycle also answers zeros, and so does a read on lane 1 that meets a read on lane 0 of the same half. Neither happens in normal operation, because a half is read by one side only and never while it aggregates. Every accepted read is answered exactly once, in order, because both engines count their answers.
 
 ``idle[c]`` is registered and is high while no half is owned by ``c`` in any state other than free and no access of ``c`` is in the pipelines.
 
@@ -122,7 +122,7 @@ Not built
 * The unit benches ``pipe`` and ``pipe_refusal`` drive no pair accesses. Pair writes and reads are run only through ``bw_agg`` in bench ``agg`` and at the top level.
 * The unit benches ``pipe`` and ``pipe_refusal`` drive row reads on lane 0 only. Lane 1 is exercised through ``bw_comb`` at the top level, not by a unit test.
 * Every granule of ``pad16(hidden)`` of a hidden row must be written by ``bw_post``. A hidden row that is written only in part shows the earlier contents of the other granules, which may be another tenant's data.
-* Timing has not been measured by a make target. ``bw_pipe`` was synthesized by hand at the ASAP7 slow corner, outside the make targets, with its bank RAMs as macros, and met the 425 MHz clock. No Liberty model of the macros was read, so their pin timing was assumed. The critical path is the 16-way granule rotation from the write register to the RAM data pins.
+* Timing has not been measured by a make target. A synthesis of ``bw_pipe`` alone at the ASAP7 slow corner, run by hand outside the make targets with the unit port budgets and the bank RAMs as macros, fails on 13 endpoints, all granule products of accesses accepted from a port (the worst a partial read at -265 ps). The known issues give the figures before and after the row-read register and the pair accesses.
 
 Verification
 ------------
