@@ -183,7 +183,7 @@ The second attempt (``make synth`` on the merged design with split mode) gives t
    * - bw_pipe
      - -140.3
      - 4
-     - ``u_comb`` side 1 ``u_input.read_ptr_reg`` to ``cr1_granule_reg``: the second row-read lane enters bw_pipe unregistered.
+     - ``u_comb`` side 1 ``u_input.read_ptr_reg`` to ``cr1_granule_reg``: the second row-read lane enters bw_pipe unregistered. Changed after this run: the row reads of both lanes are registered at the bw_pipe input before the granule product, which adds one cycle to every row read. In a synthesis of bw_pipe alone at the slow corner with the unit port budgets, run by hand outside the make targets, this path went from -253 ps (lane 0) and -217 ps (lane 1) to no failing endpoint. The full-size figure is not re-measured yet.
 
 Features not built
 ------------------
@@ -200,10 +200,8 @@ Features not built
      - Not built, so a sparse work unit costs four to five cycles per window (see ``unit_edge.test_sparse_rate``).
    * - Overlap of a work unit's column pass with the previous work unit in bw_edge
      - Not built. On the dense case of ``unit_edge.test_window_rate`` the column passes take 2,063 of 8,893 cycles.
-   * - More than one distinct row per cycle on the row streams of bw_edge and bw_gather
-     - Built in bw_gather, which takes transfers of up to four rows and looks up to four rows per cycle on rows that hit (``unit_gather.test_row_rate``). Not built in bw_edge.
-   * - Gather beats of several destinations, or of edges from two transfers
-     - Not built, so short runs and bank conflicts leave INT8 lanes idle. Several destinations per beat would need a row write for each destination that ends in the beat, while bw_pipe takes one row write per cycle, and the 256 lanes hold four destinations only for rows of 64 elements or fewer.
+   * - Gather beats of four destinations, or of edges from two transfers
+     - Not built. A beat holds at most two destination runs (a pair beat), only for INT8 rows whose padded length is 16, 32, 64 or 128 elements and destinations that differ in the lowest bit, and only edges of one transfer, so short runs and bank conflicts still leave INT8 lanes idle.
    * - INT8 rows over 256 elements at 512 elements per cycle
      - Not built. Longer INT8 rows take one 256-element chunk per cycle.
    * - Layout of the whole block
@@ -232,7 +230,11 @@ Weaknesses
 * A change between joined and split mode waits for 128 cycles without an issue. The mode follows which side has a tile ready, so a side that often waits for its input slot or its stream can make the array change mode often. ``top_aggpath.test_mode_change_cost`` measured 43.7 cycles per vertex for INT8 500 to 128 beside seven short intervals of another context, one per 800 cycles, against 31.25 at the specification's rate, about 340 cycles per short interval (design review, case S5). The interface specification gives no limit, so the figure is only reported.
 * The array mode of bw_comb is decided in the cycle of a tile's first issue: the grant depends on both sides' states, the room of both tile outputs and the order of their intervals, and it enables the activation and weight reads in the same cycle. This path has not been synthesized, and it may need the grant registered one cycle ahead (found by reasoning).
 * A tile starts only with room for 32 rows in its side's tile output. Back-to-back INT8 tiles of ``flen_in`` from 66 to about 100 therefore wait for the previous tile's rows to leave, which costs rate that no test measures.
-* bw_agg runs sparse work units near one term per cycle (0.97 in ``agg.test_gcn_rate``), because every run of about one term reads its partial row and writes it back, and bw_pipe takes one partial read and one row write per cycle.
+* bw_agg runs sparse work units at 2.31 terms per cycle in ``agg.test_gcn_rate`` and runs of one term at two terms per cycle in ``agg.test_short_runs_rate``, because a beat holds at most two destination runs and bw_pipe takes one partial read and one row write, each of at most two rows, per cycle. Pair beats leave the port-utilization figure at 35.7% (``make bench-top_targets``, the same 9,517 read beats over 13,315 aggregation cycles as before), because the 2,048 sources of the target graph fit one window, so its runs are whole columns of about nine terms.
+* Pair beats have not been synthesized in bw_agg and bw_gather, and two of their paths may not meet 425 MHz (found by reasoning). ``s_feat_ready`` of bw_agg now depends on the partial-row request, which compares both destinations with the writes of every stage and queue slot, and it reaches the output stage of bw_gather in the same cycle. The edge stage of bw_gather picks the second run after the first run's lanes are known. The eight partial rows per core also add 32,768 flip-flops to bw_agg, counted from the declarations.
+* In the hand synthesis of bw_pipe alone (unit port budgets, outside the make targets), the pair steering of the bank write ports grew the unit from 283,710 to 423,632 cells and from 323,197 to 339,361 um2. Thirteen endpoints still fail there, all granule products of accesses accepted from a port (partial read at -265 ps, row write at -161 ps, hidden write). The same products met in the full-size run, whose ports arrive earlier than the unit budget, so they were left as they are. Before the change the ``ctx_kill`` input also reached the bank write data at -215 ps on 4,632 endpoints, which the state-based steering removed.
+* The pair-beat change to bw_gather, bw_agg and bw_pipe has not had an independent design review.
+* ``rtl/bw_agg.v`` holds about 1,080 lines, above the split guideline of about 600 lines of logic. Only the head-item decode was moved out (``bw_agg_decode``).
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
 * The wait-bound proof of the scheduler covers kills, layer ends, read reservation and retire corrections only to depth 10. The unbounded proof ties them off, because it did not finish with the first three free in 27 minutes, nor with retire corrections free in 30 minutes. With corrections the harness asserts the bound per round, not the number of rounds. The window proof of bw_mpu is bounded at depth 8.
 * Mutants m12 and m29 are waived as believed equivalent without a proof.

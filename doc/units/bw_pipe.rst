@@ -27,8 +27,8 @@ Per half there are also:
      - 1,024 flops
      - the same for hidden rows, set by hidden writes only
    * - term counts
-     - 1,024 x 24-bit RAM
-     - written by a row write with ``s_pw_final``, read with every ``s_cr`` group
+     - 2 x 512 x 24-bit RAM, banked by the lowest bit of the vertex
+     - written by a row write with ``s_pw_final`` (and by its pair row with ``s_pw_pair_final``), read with every ``s_cr`` group
    * - owner and state
      - registers
      - context, layer sequence, row length, closing info, state
@@ -73,7 +73,7 @@ Halves go to ``bw_comb`` in the order their intervals opened. When both halves a
 Access pipelines
 ----------------
 
-``s_pw_ready``, ``s_pr_ready``, ``s_cr_ready`` and ``s_hw_ready`` are high outside reset. Every access computes its start granule in the cycle it is accepted, from a 10 x 7-bit product of the row offset and the half's granules per row.
+``s_pw_ready``, ``s_pr_ready``, ``s_cr_ready`` and ``s_hw_ready`` are high outside reset. Every access computes its start granule from a 10 x 7-bit product of the row offset and the half's granules per row. Writes and partial reads do this in the cycle they are accepted. A row read is first registered as it arrives and computes its granule one cycle later, because ``bw_comb`` drives its two lanes from far across the block and the product does not fit behind that wire at 425 MHz. Every cycle count of a row read in the table below is therefore one higher than that of a partial read.
 
 .. list-table::
    :header-rows: 1
@@ -87,33 +87,42 @@ Access pipelines
    * - hidden write
      - 1
      - owner check, rotate the four granules to their banks, write the masked granules, set the hidden touched bit
-   * - partial read, row read
+   * - row read
      - 1
+     - register the request
+   * - partial read, row read
+     - 1, 2
      - owner check, read the banks and the count, sample the touched bit
    * - partial read, row read
-     - 2
+     - 2, 3
      - rotate the granules back to access order, zero an untouched row, a refused access and every granule past ``pad16(flen_in)``
    * - partial read, row read
-     - 3
+     - 3, 4
      - answer on ``m_pr_*`` or on the ``m_cr_*`` lane of the request
 
 A row read with ``s_cr_hidden`` high reads a hidden row instead, with the hidden row length for the zeroing below and count 0. Granules past the padded row are zeroed because they belong to the next row, which may be untouched and still hold an earlier tenant's data. Within a touched row, ``bw_agg`` writes every granule of the padded row with the row's first write, so no element of an earlier tenant can be read. The term count of a touched row is defined once its final write has arrived.
+
+Pair accesses
+-------------
+
+A row write with ``s_pw_pair`` high carries a second row, of vertex ``s_pw_pair_vertex``, in lanes 128 to 255, and a partial read with ``s_pr_pair`` high returns the row of ``s_pr_pair_vertex`` in elements 128 to 255. ``bw_agg`` sends them only for rows of 1, 2, 4 or 8 granules and for two vertices that differ in the lowest bit, so the two rows always lie in disjoint banks and in different count banks. The second row is addressed as an access that starts eight granules before the row, so its granules ``8 + g`` take the same bank rotation as a single access. Each bank then takes its address and data from the row that covers it. Mask bits 0 to 7 belong to the first row and bits 8 to 15 to the second. Both rows set their touched bits, and an untouched second row reads as zero on its own. Both rows share the owner check, because they belong to one work unit.
 
 A partial read accepted in a later cycle than a row write to the same row returns the written data, and a read accepted in the same cycle returns the old data. ``bw_agg`` never sends a partial read while a write of that row is pending, so it relies on the first rule only.
 
 Ownership checks
 ----------------
 
-A row write lands only if its half is aggregating, owned by the write's context, and the context is not killed. The check is made again in the cycle of the RAM write, so a write of a killed context can never land in a half that has been reopened meanwhile. Writes of a killed context are accepted and discarded. A hidden write (``s_hw_*``, from ``bw_post``) lands only if its half is combining, owned by the write's context, and the context is not killed, and it is checked again in the cycle of the RAM write. Because a half is never aggregating and combining at once, a row write and a hidden write never use the write port of one half in the same cycle. A partial read that fails the same check as a row write, and a row read of a half that is not combining, are answered with zeros and count 0. A row read that meets a partial read on the same half in the same cycle also answers zeros, and so does a read on lane 1 that meets a read on lane 0 of the same half. Neither happens in normal operation, because a half is read by one side only and never while it aggregates. Every accepted read is answered exactly once, in order, because both engines count their answers.
+A row write lands only if its half is aggregating, owned by the write's context, and the context is not killed. The check is made again in the cycle of the RAM write, so a write of a killed context can never land in a half that has been reopened meanwhile. Writes of a killed context are accepted and discarded. A hidden write (``s_hw_*``, from ``bw_post``) lands only if its half is combining, owned by the write's context, and the context is not killed, and it is checked again in the cycle of the RAM write. Because a half is never aggregating and combining at once, a row write and a hidden write never use the write port of one half in the same cycle. The address and data of the write port are therefore chosen by the half state alone (hidden row while combining, second row of a pair while aggregating), and the owner and kill checks reach only the write enables, because ``ctx_kill`` arrives late in the cycle. A partial read that fails the same check as a row write, and a row read of a half that is not combining, are answered with zeros and count 0. A row read that meets a partial read on the same half in the same cycle also answers zeros, and so does a read on lane 1 that meets a read on lane 0 of the same half. Neither happens in normal operation, because a half is read by one side only and never while it aggregates. Every accepted read is answered exactly once, in order, because both engines count their answers.
 
 ``idle[c]`` is registered and is high while no half is owned by ``c`` in any state other than free and no access of ``c`` is in the pipelines.
 
 Not built
 ---------
 
+* The unit benches ``pipe`` and ``pipe_refusal`` drive no pair accesses. Pair writes and reads are run only through ``bw_agg`` in bench ``agg`` and at the top level.
 * The unit benches ``pipe`` and ``pipe_refusal`` drive row reads on lane 0 only. Lane 1 is exercised through ``bw_comb`` at the top level, not by a unit test.
 * Every granule of ``pad16(hidden)`` of a hidden row must be written by ``bw_post``. A hidden row that is written only in part shows the earlier contents of the other granules, which may be another tenant's data.
-* Timing has not been measured by a make target. ``bw_pipe`` was synthesized by hand at the ASAP7 slow corner, outside the make targets, with its bank RAMs as macros, and met the 425 MHz clock. No Liberty model of the macros was read, so their pin timing was assumed. The critical path is the 16-way granule rotation from the write register to the RAM data pins.
+* Timing has not been measured by a make target. A synthesis of ``bw_pipe`` alone at the ASAP7 slow corner, run by hand outside the make targets with the unit port budgets and the bank RAMs as macros, fails on 13 endpoints, all granule products of accesses accepted from a port (the worst a partial read at -265 ps). The known issues give the figures before and after the row-read register and the pair accesses.
 
 Verification
 ------------
