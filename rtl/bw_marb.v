@@ -115,14 +115,48 @@ module bw_marb #(
     localparam LEVEL_W = 19;
     localparam AVAIL_W = `BW_CHARGE_W;
 
-    // Beats kept free for descriptor, colptr and weight reads chosen before the level showed
-    // the previous ones: two cycles of two-beat reads on both ports
-    localparam [AVAIL_W-1:0] SLACK = 20'd8;
+    // Beats kept free for descriptor, colptr and weight reads chosen before the hold showed
+    // the previous ones: a read reaches the level one cycle after it issues and the hold one
+    // cycle after that, so three cycles of two-beat reads on both ports are not yet counted.
+    localparam [AVAIL_W-1:0] SLACK = 20'd12;
 
-    // The hold is registered, so it misses a reservation arriving in the same cycle and one
-    // cycle of two-beat reads on both ports can go against it. The free beats sent to bw_cmd
-    // are that much lower, so its slack above each bound still covers them.
-    localparam [AVAIL_W-1:0] BLIND = 20'd4;
+    // The free beats sent to bw_cmd lag the reads by one cycle more than the hold, and the hold
+    // misses a reservation arriving in the same cycle, so two more cycles of reads can go
+    // against a new reservation. The report is that much lower, so the eight beats that bw_cmd
+    // asks above each bound still cover them.
+    localparam [AVAIL_W-1:0] BLIND = 20'd8;
+
+    // Register the configuration and kill inputs, which come from registers of bw_host.
+    // Configuration follows its input without a reset, so it holds the reset values of bw_host
+    // from the first cycle after reset.
+    reg [`BW_NCTX-1:0]    kill_reg;
+    reg [`BW_NCTX-1:0]    open_reg;
+    reg [`BW_NCTX*6-1:0]  rd_rate_reg;
+    reg [`BW_NCTX*16-1:0] rd_depth_reg;
+    reg [`BW_NCTX*6-1:0]  wr_rate_reg;
+    reg [`BW_NCTX*16-1:0] wr_depth_reg;
+    reg [31:0]            port_mask_reg;
+    reg [31:0]            bank_mask0_reg;
+    reg [31:0]            bank_mask1_reg;
+    reg [15:0]            aging_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            kill_reg <= {`BW_NCTX{1'b0}};
+            open_reg <= {`BW_NCTX{1'b0}};
+        end else begin
+            kill_reg <= ctx_kill;
+            open_reg <= cfg_open;
+        end
+        rd_rate_reg    <= cfg_rd_rate;
+        rd_depth_reg   <= cfg_rd_depth;
+        wr_rate_reg    <= cfg_wr_rate;
+        wr_depth_reg   <= cfg_wr_depth;
+        port_mask_reg  <= cfg_port_mask;
+        bank_mask0_reg <= cfg_bank_mask0;
+        bank_mask1_reg <= cfg_bank_mask1;
+        aging_reg      <= cfg_aging;
+    end
 
     // Select port and bank from address bits 38..7
     function port_of;
@@ -141,12 +175,12 @@ module bw_marb #(
         integer lane;
 
         for (lane = 0; lane < `BW_NRD; lane = lane + 1) begin
-            rd_port[lane]          = port_of(s_rd_addr[lane * `BW_ADDR_W + 7 +: 32], cfg_port_mask);
-            rd_bank[lane * 2]      = port_of(s_rd_addr[lane * `BW_ADDR_W + 7 +: 32], cfg_bank_mask0);
-            rd_bank[lane * 2 + 1]  = port_of(s_rd_addr[lane * `BW_ADDR_W + 7 +: 32], cfg_bank_mask1);
+            rd_port[lane]          = port_of(s_rd_addr[lane * `BW_ADDR_W + 7 +: 32], port_mask_reg);
+            rd_bank[lane * 2]      = port_of(s_rd_addr[lane * `BW_ADDR_W + 7 +: 32], bank_mask0_reg);
+            rd_bank[lane * 2 + 1]  = port_of(s_rd_addr[lane * `BW_ADDR_W + 7 +: 32], bank_mask1_reg);
         end
         for (lane = 0; lane < `BW_NWR; lane = lane + 1) begin
-            wr_port[lane] = port_of(s_wr_addr[lane * `BW_ADDR_W + 7 +: 32], cfg_port_mask);
+            wr_port[lane] = port_of(s_wr_addr[lane * `BW_ADDR_W + 7 +: 32], port_mask_reg);
         end
     end
 
@@ -154,12 +188,15 @@ module bw_marb #(
     wire [`BW_NRD-1:0] rd_room0;
     wire [`BW_NRD-1:0] rd_room1;
     reg  [`BW_NRD-1:0] rd_kill;
+    reg  [`BW_NRD-1:0] rd_wait;
+    wire [`BW_NCTX-1:0] rd_held;
 
     always @* begin : find_killed_reads
         integer lane;
 
         for (lane = 0; lane < `BW_NRD; lane = lane + 1) begin
-            rd_kill[lane] = ctx_kill[s_rd_ctx[lane * `BW_CTX_W +: `BW_CTX_W]];
+            rd_kill[lane] = kill_reg[s_rd_ctx[lane * `BW_CTX_W +: `BW_CTX_W]];
+            rd_wait[lane] = s_rd_valid[lane] && !rd_held[s_rd_ctx[lane * `BW_CTX_W +: `BW_CTX_W]];
         end
     end
 
@@ -200,7 +237,6 @@ module bw_marb #(
     wire [`BW_REQ_W-1:0]   wr_req    = {{(`BW_REQ_W - 1){1'b0}}, wr_lane};
 
     // Read buckets hold descriptor, colptr and weight reads when nothing is free
-    wire [`BW_NCTX-1:0] rd_held;
     reg  [`BW_NCTX-1:0] wr_debt_reg;
     reg  [`BW_NCTX-1:0] rd_held_reg;
 
@@ -213,9 +249,10 @@ module bw_marb #(
     ) u_port0 (
         .clk         (clk),
         .rst_n       (rst_n),
-        .ctx_kill    (ctx_kill),
+        .ctx_kill    (kill_reg),
         .rd_held     (rd_held),
-        .cfg_aging   (cfg_aging),
+        .cfg_aging   (aging_reg),
+        .s_rd_wait   (rd_wait),
         .s_rd_valid  (rd_ins0 & s_rd_ready),
         .s_rd_room   (rd_room0),
         .s_rd_ctx    (s_rd_ctx),
@@ -261,9 +298,10 @@ module bw_marb #(
     ) u_port1 (
         .clk         (clk),
         .rst_n       (rst_n),
-        .ctx_kill    (ctx_kill),
+        .ctx_kill    (kill_reg),
         .rd_held     (rd_held),
-        .cfg_aging   (cfg_aging),
+        .cfg_aging   (aging_reg),
+        .s_rd_wait   (rd_wait),
         .s_rd_valid  (rd_ins1 & s_rd_ready),
         .s_rd_room   (rd_room1),
         .s_rd_ctx    (s_rd_ctx),
@@ -445,10 +483,10 @@ module bw_marb #(
 
     generate
         for (g = 0; g < `BW_NCTX; g = g + 1) begin : g_bucket
-            wire [5:0]  rd_rate  = cfg_rd_rate[g * 6 +: 6];
-            wire [5:0]  wr_rate  = cfg_wr_rate[g * 6 +: 6];
-            wire [15:0] rd_depth = cfg_rd_depth[g * 16 +: 16];
-            wire [15:0] wr_depth = cfg_wr_depth[g * 16 +: 16];
+            wire [5:0]  rd_rate  = rd_rate_reg[g * 6 +: 6];
+            wire [5:0]  wr_rate  = wr_rate_reg[g * 6 +: 6];
+            wire [15:0] rd_depth = rd_depth_reg[g * 16 +: 16];
+            wire [15:0] wr_depth = wr_depth_reg[g * 16 +: 16];
 
             wire [1:0] beats0 = rd_two0 ? 2'd2 : 2'd1;
             wire [1:0] beats1 = rd_two1 ? 2'd2 : 2'd1;
@@ -470,11 +508,10 @@ module bw_marb #(
 
             // Keep a bucket at its depth when the rate is unlimited or the context is closed, and
             // never above it, so a reopened context starts with full buckets
-            wire closed  = !cfg_open[g];
+            wire closed  = !open_reg[g];
             wire rd_over = !rd_sum[LEVEL_W-1] && (rd_sum > rd_cap);
             wire wr_over = !wr_sum[LEVEL_W-1] && (wr_sum > wr_cap);
             wire rd_free = (rd_rate == 6'd0);
-            wire [LEVEL_W-1:0] rd_level_next = (rd_free || rd_over || closed) ? rd_cap : rd_sum;
 
             // Reserved beats fall with every edge or gather beat, are cut to what the work
             // units still in flight reserved at each retire, and rise with each reservation
@@ -486,16 +523,21 @@ module bw_marb #(
             wire [AVAIL_W-1:0] resv_cut = (refund_here && (s_refund_left < resv_used)) ?
                                           s_refund_left : resv_used;
             wire [AVAIL_W-1:0] resv_next = resv_cut + (resv_here ? s_resv_beats : {AVAIL_W{1'b0}});
+            wire [AVAIL_W-1:0] resv_new  = resv_here ? s_resv_beats : {AVAIL_W{1'b0}};
 
-            // Free beats are the level less the reserved beats
-            wire signed [AVAIL_W+1:0] avail_wide = $signed({{(AVAIL_W + 2 - LEVEL_W){rd_level_next[LEVEL_W-1]}},
-                                                             rd_level_next}) -
-                                                   $signed({2'b00, resv_next});
+            // Free beats are the registered level less the registered reserved beats and any
+            // reservation of this cycle, so bw_cmd sees a reservation as soon as before
+            wire signed [AVAIL_W+1:0] level_wide = $signed({{(AVAIL_W + 2 - LEVEL_W){rd_level_reg[g][LEVEL_W-1]}},
+                                                            rd_level_reg[g]});
+            wire signed [AVAIL_W+1:0] avail_wide = level_wide - $signed({2'b00, rd_resv_reg[g]}) -
+                                                   $signed({2'b00, resv_new});
 
             // Report a full bucket as it is, so a work unit as large as the depth can still go
-            wire avail_full = (rd_level_next == rd_cap) && (resv_next == {AVAIL_W{1'b0}});
-            wire signed [AVAIL_W+1:0] report_wide = avail_full ? avail_wide :
-                                                    avail_wide - $signed({2'b00, BLIND});
+            wire avail_full = (rd_level_reg[g] == rd_cap) && (rd_resv_reg[g] == {AVAIL_W{1'b0}}) && !resv_here;
+            wire signed [AVAIL_W+1:0] report_wide = level_wide - $signed({2'b00, rd_resv_reg[g]}) -
+                                                    $signed({2'b00, resv_new}) -
+                                                    (avail_full ? {(AVAIL_W + 2){1'b0}} :
+                                                                  $signed({2'b00, BLIND}));
 
             // Saturate to the output width
             wire report_low  = report_wide < -$signed({3'b001, {(AVAIL_W - 1){1'b0}}});
@@ -519,13 +561,17 @@ module bw_marb #(
                     rd_held_reg[g]  <= 1'b1;
                     wr_debt_reg[g]  <= 1'b0;
                 end else begin
-                    rd_level_reg[g] <= rd_level_next;
+                    if (rd_free || rd_over || closed) begin
+                        rd_level_reg[g] <= rd_cap;
+                    end else begin
+                        rd_level_reg[g] <= rd_sum;
+                    end
                     if (wr_rate == 6'd0 || wr_over || closed) begin
                         wr_level_reg[g] <= wr_cap;
                     end else begin
                         wr_level_reg[g] <= wr_sum;
                     end
-                    if (ctx_kill[g] || rd_free || closed) begin
+                    if (kill_reg[g] || rd_free || closed) begin
                         rd_resv_reg[g]  <= {AVAIL_W{1'b0}};
                     end else begin
                         rd_resv_reg[g]  <= resv_next;

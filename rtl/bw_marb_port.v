@@ -12,6 +12,9 @@ module bw_marb_port #(
     input  wire [`BW_NCTX-1:0]                    rd_held,
     input  wire [15:0]                            cfg_aging,
 
+    // Lanes that offer a read of a context that is not held
+    input  wire [`BW_NRD-1:0]                     s_rd_wait,
+
     // Reads of this port, one lane per requester
     input  wire [`BW_NRD-1:0]                     s_rd_valid,
     output wire [`BW_NRD-1:0]                     s_rd_room,
@@ -121,6 +124,21 @@ module bw_marb_port #(
     assign s_rd_room = lane_room;
     assign s_wr_room = (wq_count_reg != WQ_FULL);
 
+    // Release the held reads of a full lane while another context waits for an entry there.
+    // The flag is registered and drops after one read of the lane issues, so each blocked
+    // request lets about one held read go on this port.
+    reg  [`BW_NRD-1:0] lane_full;
+    reg  [`BW_NRD-1:0] lane_fired;
+    reg  [`BW_NRD-1:0] waive_reg;
+
+    always @* begin : find_full
+        integer lane;
+
+        for (lane = 0; lane < `BW_NRD; lane = lane + 1) begin
+            lane_full[lane] = &ent_valid_reg[lane * RD_ENTRIES +: RD_ENTRIES];
+        end
+    end
+
     // Mark requests that may go now
     wire                 wq_any      = (wq_count_reg != {WCNT_W{1'b0}});
 
@@ -137,7 +155,7 @@ module bw_marb_port #(
 
         for (e = 0; e < ENTRIES; e = e + 1) begin
             rd_ok[e]   = ent_valid_reg[e] && !ctx_kill[ent_ctx_reg[e]] &&
-                         !(rd_held[ent_ctx_reg[e]] && !RESERVED[e / RD_ENTRIES]);
+                         !(rd_held[ent_ctx_reg[e]] && !RESERVED[e / RD_ENTRIES] && !waive_reg[e / RD_ENTRIES]);
             rd_aged[e] = rd_ok[e] && (ent_age_reg[e] >= cfg_aging);
         end
 
@@ -252,6 +270,23 @@ module bw_marb_port #(
 
     wire rd_fire = m_ar_valid && m_ar_ready;
     wire wr_fire = m_aw_valid && m_aw_ready;
+
+    // Register the waiver per lane
+    always @* begin : find_fired
+        integer lane;
+
+        for (lane = 0; lane < `BW_NRD; lane = lane + 1) begin
+            lane_fired[lane] = rd_fire && (sel_lane == lane[SEL_W-ENT_SHIFT-1:0]);
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            waive_reg <= {`BW_NRD{1'b0}};
+        end else begin
+            waive_reg <= lane_full & s_rd_wait & ~lane_fired & ~RESERVED;
+        end
+    end
 
     // Hold the presented request until it is taken
     always @(posedge clk) begin

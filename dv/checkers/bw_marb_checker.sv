@@ -11,6 +11,7 @@ module bw_marb_port_checker #(
   input logic [`BW_NCTX-1:0]  ctx_kill,
   input logic [`BW_NCTX-1:0]  rd_held,
   input logic [15:0]          cfg_aging,
+  input logic [`BW_NRD-1:0]   waive,
   input logic                 m_ar_valid,
   input logic                 m_ar_ready,
   input logic [`BW_ADDR_W-1:0] m_ar_addr,
@@ -77,11 +78,12 @@ module bw_marb_port_checker #(
   end
 
   // A new choice never goes to a killed context, nor to a held one outside the reserved lanes
+  // unless its lane is full while another context waits for it
   logic reserved_lane;
   assign reserved_lane = (m_ar_req == `BW_RD_EDGE) || (m_ar_req == `BW_RD_GATHER);
 
   no_killed_read: assert property (@(posedge clk) disable iff (!rst_n)
-    m_ar_valid && !lock |-> !ctx_kill[m_ar_ctx] && (reserved_lane || !rd_held[m_ar_ctx]))
+    m_ar_valid && !lock |-> !ctx_kill[m_ar_ctx] && (reserved_lane || !rd_held[m_ar_ctx] || waive[m_ar_req]))
   else begin
     failures++;
     $error("bw_marb: read of killed or held context %0d chosen", m_ar_ctx);
@@ -325,6 +327,7 @@ bind bw_marb_port bw_marb_port_checker #(
   .ctx_kill   (ctx_kill),
   .rd_held    (rd_held),
   .cfg_aging  (cfg_aging),
+  .waive      (waive_reg),
   .m_ar_valid (m_ar_valid),
   .m_ar_ready (m_ar_ready),
   .m_ar_addr  (m_ar_addr),
@@ -353,7 +356,7 @@ bind bw_marb bw_marb_checker #(
 ) u_marb_checker (
   .clk           (clk),
   .rst_n         (rst_n),
-  .cfg_port_mask (cfg_port_mask),
+  .cfg_port_mask (port_mask_reg),
   .s_rd_valid    (s_rd_valid),
   .s_rd_ready    (s_rd_ready),
   .s_wr_valid    (s_wr_valid),
@@ -381,8 +384,8 @@ bind bw_marb bw_marb_checker #(
   .idle          (idle),
   .busy0         (busy0),
   .busy1         (busy1),
-  .ctx_kill      (ctx_kill),
-  .cfg_rd_rate   (cfg_rd_rate),
+  .ctx_kill      (kill_reg),
+  .cfg_rd_rate   (rd_rate_reg),
   .m_ar0_ready   (m_ar0_ready),
   .m_ar0_ctx     (m_ar0_ctx),
   .m_ar0_req     (m_ar0_req),
