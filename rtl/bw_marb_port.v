@@ -124,18 +124,26 @@ module bw_marb_port #(
     assign s_rd_room = lane_room;
     assign s_wr_room = (wq_count_reg != WQ_FULL);
 
-    // Release the held reads of a full lane while another context waits for an entry there.
-    // The flag is registered and drops after one read of the lane issues, so each blocked
-    // request lets about one held read go on this port.
-    reg  [`BW_NRD-1:0] lane_full;
+    // Release the held reads of a lane whose entries are all taken by held reads while another
+    // context waits for an entry there. The flag is registered and drops after one read of the
+    // lane issues, so each blocked request lets one held read go on this port.
+    reg  [`BW_NRD-1:0] lane_stuck;
     reg  [`BW_NRD-1:0] lane_fired;
     reg  [`BW_NRD-1:0] waive_reg;
 
-    always @* begin : find_full
+    always @* begin : find_stuck
         integer lane;
+        integer slot;
+        integer e;
 
         for (lane = 0; lane < `BW_NRD; lane = lane + 1) begin
-            lane_full[lane] = &ent_valid_reg[lane * RD_ENTRIES +: RD_ENTRIES];
+            lane_stuck[lane] = 1'b1;
+            for (slot = 0; slot < RD_ENTRIES; slot = slot + 1) begin
+                e = lane * RD_ENTRIES + slot;
+                if (!ent_valid_reg[e] || ctx_kill[ent_ctx_reg[e]] || !rd_held[ent_ctx_reg[e]]) begin
+                    lane_stuck[lane] = 1'b0;
+                end
+            end
         end
     end
 
@@ -284,7 +292,7 @@ module bw_marb_port #(
         if (!rst_n) begin
             waive_reg <= {`BW_NRD{1'b0}};
         end else begin
-            waive_reg <= lane_full & s_rd_wait & ~lane_fired & ~RESERVED;
+            waive_reg <= lane_stuck & s_rd_wait & ~lane_fired & ~RESERVED;
         end
     end
 

@@ -413,6 +413,7 @@ class ReserveBench(Bench):
                 self.next_beats = beats
 
 
+RD_RING = 0
 RD_EDGE = 2
 RD_GATHER = 3
 
@@ -480,6 +481,116 @@ async def test_read_hold(dut):
     longest = max(r["issue"] - r["accept"] for r in held_reads)
     dut._log.info("longest wait of an unreserved read %d cycles", longest)
     assert longest > 16, "unreserved reads were never held"
+    await finish(bench)
+
+
+class HeldLaneBench(Bench):
+    """Ring reads of chosen contexts and ports, edge and gather reads of another context."""
+
+    def __init__(self, dut, rng, **kwargs):
+        super().__init__(dut, rng, **kwargs)
+        self.ring = deque()
+        self.ring_port = None
+        self.background = None
+        self.presented = {}
+
+    def pick(self, lane):
+        if lane == RD_RING:
+            if not self.ring:
+                return None
+            ctx, self.ring_port = self.ring.popleft()
+            self.presented[self.serial + 1] = self.cycle
+            return ctx, 0
+        if lane in (RD_EDGE, RD_GATHER) and self.background is not None:
+            return self.background, self.rng.getrandbits(1)
+        return None
+
+    def address(self):
+        if self.ring_port is None:
+            return super().address()
+        port, self.ring_port = self.ring_port, None
+        return 0x40_0000_0000 + self.serial * 256 + port * 128
+
+    def ring_entries(self, port):
+        return bin(int(getattr(self.dut, f"u_port{port}").ent_valid_reg.value) & 0xF).count("1")
+
+
+# Cycles within which a read of another context issues from a lane full of held reads, with the
+# tracker always ready and AGING above it: the waiver is registered (1), the released read leaves
+# within the current and the next batch of at most 20 reads and 4 bursts (48), the free entry
+# takes the new read a cycle later (1), which then leaves within two batches (48) and its lock (1)
+HELD_LANE_BOUND = 100
+
+
+async def fill_ring(bench, ctx):
+    """Queue held reads of ctx on the ring lane until one port has no entry left for it."""
+    await run(bench, 2)
+    for _ in range(100):
+        if bench.rd[RD_RING] is None and not bench.ring:
+            if max(bench.ring_entries(0), bench.ring_entries(1)) == 4:
+                return
+            bench.ring.append((ctx, min((0, 1), key=bench.ring_entries)))
+        # Let each entry show before the next choice of port
+        await run(bench, 2)
+    raise AssertionError(f"ring lane not full, entries {bench.ring_entries(0)} and "
+                         f"{bench.ring_entries(1)}, {len(bench.issued_reads)} reads issued")
+
+
+@cocotb.test()
+async def test_held_lane_other_context(dut):
+    """A ring lane full of a throttled context's held reads still takes another context's read."""
+    throttled, other, background = 2, 5, 6
+    rates = [1 if c == throttled else 0 for c in range(NCTX)]
+    rng = await start(dut, 23, rd_rates=rates, depth=64, aging=0xFFFF)
+    bench = HeldLaneBench(dut, rng, read_rate=1.0, write_rate=0.0, ready_rate=1.0)
+
+    # Reserve the whole bucket so the throttled context stays held
+    await RisingEdge(dut.clk)
+    dut.s_resv_valid.value = 1
+    dut.s_resv_ctx.value = throttled
+    dut.s_resv_beats.value = 64
+    await RisingEdge(dut.clk)
+    dut.s_resv_valid.value = 0
+    await run(bench, 40)
+
+    # Fill the ring lane with held reads
+    await fill_ring(bench, throttled)
+    await run(bench, 100)
+    held = bench.ring_entries(0) + bench.ring_entries(1)
+    assert not bench.issued_reads, "a held read issued with nothing waiting behind it"
+    dut._log.info("%d held reads fill the ring lane", held)
+
+    # Offer reads of another context one at a time beside edge and gather traffic
+    bench.background = background
+    bench.write_rate = 0.02
+    waits = []
+    for _ in range(12):
+        await run(bench, 40)
+        assert not (int(dut.s_rd_ready.value) >> RD_RING) & 1, "ring lane has room"
+        bench.ring.append((other, rng.getrandbits(1)))
+        serial = bench.serial + 1
+        for _ in range(4 * HELD_LANE_BOUND):
+            await run(bench, 1)
+            done = [r for r in bench.issued_reads if r["serial"] == serial]
+            if done:
+                break
+        assert done, f"read of context {other} not issued within {4 * HELD_LANE_BOUND} cycles"
+        waits.append(done[0]["issue"] - bench.presented[serial])
+        await fill_ring(bench, throttled)
+    released = sum(1 for r in bench.issued_reads if r["ctx"] == throttled)
+    dut._log.info("reads of context %d issued after %s cycles, %d held reads released",
+                  other, waits, released)
+    assert max(waits) <= HELD_LANE_BOUND, f"read waited {max(waits)} cycles behind held reads"
+    assert released <= 2 * len(waits), f"{released} held reads went for {len(waits)} blocked reads"
+    assert bench.stats["read_issued"] > 500, "too little background traffic"
+
+    # Lift the limit so the held reads drain
+    bench.background = None
+    await RisingEdge(dut.clk)
+    set_config(dut, rd_rates=[0] * NCTX, depth=64, aging=0xFFFF)
+    bench.drive()
+    await ReadOnly()
+    bench.sample()
     await finish(bench)
 
 
