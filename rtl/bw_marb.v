@@ -138,7 +138,6 @@ module bw_marb #(
     reg [31:0]            port_mask_reg;
     reg [31:0]            bank_mask0_reg;
     reg [31:0]            bank_mask1_reg;
-    reg [15:0]            aging_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -155,7 +154,6 @@ module bw_marb #(
         port_mask_reg  <= cfg_port_mask;
         bank_mask0_reg <= cfg_bank_mask0;
         bank_mask1_reg <= cfg_bank_mask1;
-        aging_reg      <= cfg_aging;
     end
 
     // Select port and bank from address bits 38..7
@@ -206,25 +204,27 @@ module bw_marb #(
     wire [`BW_NRD-1:0] rd_ins0 = rd_keep & ~rd_port;
     wire [`BW_NRD-1:0] rd_ins1 = rd_keep & rd_port;
 
-    // Accept one burst per cycle, write lanes in turn
+    // Accept one burst per cycle from the granted lane. The grant and the room are registered
+    // state only, so a burst's valid and address never reach the ready outputs. The grant moves
+    // to the other lane when that lane waited in this cycle, so both lanes take turns.
     wire               wr_room0;
     wire               wr_room1;
-    reg                wr_turn_reg;
+    reg                wr_grant_reg;
     wire [`BW_NWR-1:0] lane_order_room;
     wire [1:0]         port_order_room;
 
-    wire wr_lane = (s_wr_valid[0] && s_wr_valid[1]) ? wr_turn_reg : s_wr_valid[1];
+    wire wr_lane = wr_grant_reg;
     wire wr_dest = wr_port[wr_lane];
-    wire wr_fits = (wr_dest ? wr_room1 : wr_room0) && lane_order_room[wr_lane] && port_order_room[wr_dest];
+    wire wr_fits = wr_room0 && wr_room1 && lane_order_room[wr_lane] && (&port_order_room);
     wire wr_take = rst_n && s_wr_valid[wr_lane] && wr_fits;
 
-    assign s_wr_ready = wr_take ? ({{(`BW_NWR - 1){1'b0}}, 1'b1} << wr_lane) : {`BW_NWR{1'b0}};
+    assign s_wr_ready = (rst_n && wr_fits) ? ({{(`BW_NWR - 1){1'b0}}, 1'b1} << wr_lane) : {`BW_NWR{1'b0}};
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            wr_turn_reg <= 1'b0;
-        end else if (wr_take) begin
-            wr_turn_reg <= !wr_lane;
+            wr_grant_reg <= 1'b0;
+        end else if (s_wr_valid[!wr_lane]) begin
+            wr_grant_reg <= !wr_lane;
         end
     end
 
@@ -237,6 +237,7 @@ module bw_marb #(
     wire [`BW_REQ_W-1:0]   wr_req    = {{(`BW_REQ_W - 1){1'b0}}, wr_lane};
 
     // Read buckets hold descriptor, colptr and weight reads when nothing is free
+    wire [`BW_NCTX-1:0] held_soon;
     reg  [`BW_NCTX-1:0] wr_debt_reg;
     reg  [`BW_NCTX-1:0] rd_held_reg;
 
@@ -251,7 +252,9 @@ module bw_marb #(
         .rst_n       (rst_n),
         .ctx_kill    (kill_reg),
         .rd_held     (rd_held),
-        .cfg_aging   (aging_reg),
+        .kill_next   (ctx_kill),
+        .held_next   (held_soon),
+        .aging_next  (cfg_aging),
         .s_rd_wait   (rd_wait),
         .s_rd_valid  (rd_ins0 & s_rd_ready),
         .s_rd_room   (rd_room0),
@@ -300,7 +303,9 @@ module bw_marb #(
         .rst_n       (rst_n),
         .ctx_kill    (kill_reg),
         .rd_held     (rd_held),
-        .cfg_aging   (aging_reg),
+        .kill_next   (ctx_kill),
+        .held_next   (held_soon),
+        .aging_next  (cfg_aging),
         .s_rd_wait   (rd_wait),
         .s_rd_valid  (rd_ins1 & s_rd_ready),
         .s_rd_room   (rd_room1),
@@ -549,7 +554,8 @@ module bw_marb #(
 
             // Hold the other reads from the next cycle while the free beats are below the slack
             wire held_next = !rd_free && (avail_wide < $signed({2'b00, SLACK}));
-            assign rd_held[g] = rd_held_reg[g];
+            assign rd_held[g]   = rd_held_reg[g];
+            assign held_soon[g] = held_next;
             assign rd_avail[g * AVAIL_W +: AVAIL_W] = rd_avail_reg[g];
 
             always @(posedge clk) begin

@@ -10,7 +10,11 @@ module bw_marb_port #(
 
     input  wire [`BW_NCTX-1:0]                    ctx_kill,
     input  wire [`BW_NCTX-1:0]                    rd_held,
-    input  wire [15:0]                            cfg_aging,
+
+    // Next values of the kill, hold and aging registers, looked up per entry a cycle early
+    input  wire [`BW_NCTX-1:0]                    kill_next,
+    input  wire [`BW_NCTX-1:0]                    held_next,
+    input  wire [15:0]                            aging_next,
 
     // Lanes that offer a read of a context that is not held
     input  wire [`BW_NRD-1:0]                     s_rd_wait,
@@ -83,11 +87,15 @@ module bw_marb_port #(
     reg [15:0]          ent_age_reg  [0:ENTRIES-1];
     reg [`BW_CTX_W-1:0] ent_ctx_reg  [0:ENTRIES-1];
     reg [1:0]           ent_bank_reg [0:ENTRIES-1];
+    reg [ENTRIES-1:0]   ent_kill_reg;
+    reg [ENTRIES-1:0]   ent_held_reg;
+    reg [ENTRIES-1:0]   ent_aged_reg;
     reg [RD_W-1:0]      ent_data_reg [0:ENTRIES-1];
 
     // Write queue
     reg [WR_ENTRIES-1:0] wq_valid_reg;
     reg [WR_ENTRIES-1:0] wq_batch_reg;
+    reg [WR_ENTRIES-1:0] wq_aged_reg;
     reg [15:0]           wq_age_reg  [0:WR_ENTRIES-1];
     reg [`BW_CTX_W-1:0]  wq_ctx_reg  [0:WR_ENTRIES-1];
     reg [WR_W-1:0]       wq_data_reg [0:WR_ENTRIES-1];
@@ -132,17 +140,12 @@ module bw_marb_port #(
     reg  [`BW_NRD-1:0] waive_reg;
 
     always @* begin : find_stuck
-        integer lane;
-        integer slot;
         integer e;
 
-        for (lane = 0; lane < `BW_NRD; lane = lane + 1) begin
-            lane_stuck[lane] = 1'b1;
-            for (slot = 0; slot < RD_ENTRIES; slot = slot + 1) begin
-                e = lane * RD_ENTRIES + slot;
-                if (!ent_valid_reg[e] || ctx_kill[ent_ctx_reg[e]] || !rd_held[ent_ctx_reg[e]]) begin
-                    lane_stuck[lane] = 1'b0;
-                end
+        lane_stuck = {`BW_NRD{1'b1}};
+        for (e = 0; e < ENTRIES; e = e + 1) begin
+            if (!ent_valid_reg[e] || ctx_kill[ent_ctx_reg[e]] || !rd_held[ent_ctx_reg[e]]) begin
+                lane_stuck[e / RD_ENTRIES] = 1'b0;
             end
         end
     end
@@ -162,13 +165,13 @@ module bw_marb_port #(
         integer e;
 
         for (e = 0; e < ENTRIES; e = e + 1) begin
-            rd_ok[e]   = ent_valid_reg[e] && !ctx_kill[ent_ctx_reg[e]] &&
-                         !(rd_held[ent_ctx_reg[e]] && !RESERVED[e / RD_ENTRIES] && !waive_reg[e / RD_ENTRIES]);
-            rd_aged[e] = rd_ok[e] && (ent_age_reg[e] >= cfg_aging);
+            rd_ok[e]   = ent_valid_reg[e] && !ent_kill_reg[e] &&
+                         !(ent_held_reg[e] && !RESERVED[e / RD_ENTRIES] && !waive_reg[e / RD_ENTRIES]);
+            rd_aged[e] = rd_ok[e] && ent_aged_reg[e];
         end
 
         wr_ok   = wq_any;
-        wr_aged = wr_ok && (wq_age_reg[wq_rd_ptr_reg] >= cfg_aging);
+        wr_aged = wr_ok && wq_aged_reg[wq_rd_ptr_reg];
 
         // A held request does not keep the batch open
         batch_live = (|(rd_ok & ent_batch_reg)) || (wr_ok && wq_batch_reg[wq_rd_ptr_reg]);
@@ -358,6 +361,19 @@ module bw_marb_port #(
                 end
             end
 
+            // Look up the kill, hold and age of the entry's context for the next cycle. Each flag
+            // equals the register it stands for, so the choice starts from flops.
+            wire [`BW_CTX_W-1:0] ctx_next = insert_hot[g] ? s_rd_ctx[LANE * `BW_CTX_W +: `BW_CTX_W] : ent_ctx_reg[g];
+            wire [15:0]          age_next = insert_hot[g] ? 16'd0 :
+                                            (ent_valid_reg[g] && ent_age_reg[g] != 16'hFFFF) ? ent_age_reg[g] + 1'b1 :
+                                            ent_age_reg[g];
+
+            always @(posedge clk) begin
+                ent_kill_reg[g] <= kill_next[ctx_next];
+                ent_held_reg[g] <= held_next[ctx_next];
+                ent_aged_reg[g] <= (age_next >= aging_next);
+            end
+
             always @(posedge clk) begin
                 if (insert_hot[g]) begin
                     ent_ctx_reg[g]  <= s_rd_ctx[LANE * `BW_CTX_W +: `BW_CTX_W];
@@ -376,6 +392,13 @@ module bw_marb_port #(
         for (g = 0; g < WR_ENTRIES; g = g + 1) begin : g_burst
             wire push = s_wr_valid && s_wr_room && (wq_wr_ptr_reg == g);
             wire pop  = wr_fire && (wq_rd_ptr_reg == g);
+            wire [15:0] age_next = push ? 16'd0 :
+                                   (wq_valid_reg[g] && wq_age_reg[g] != 16'hFFFF) ? wq_age_reg[g] + 1'b1 :
+                                   wq_age_reg[g];
+
+            always @(posedge clk) begin
+                wq_aged_reg[g] <= (age_next >= aging_next);
+            end
 
             always @(posedge clk) begin
                 if (!rst_n) begin

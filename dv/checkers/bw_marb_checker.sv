@@ -326,7 +326,7 @@ bind bw_marb_port bw_marb_port_checker #(
   .rst_n      (rst_n),
   .ctx_kill   (ctx_kill),
   .rd_held    (rd_held),
-  .cfg_aging  (cfg_aging),
+  .cfg_aging  (aging_next),
   .waive      (waive_reg),
   .m_ar_valid (m_ar_valid),
   .m_ar_ready (m_ar_ready),
