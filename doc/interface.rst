@@ -66,7 +66,11 @@ Each port holds up to 20 reads (4 from each of its five read requesters) and 4 w
 2. Any request pending for ``AGING`` cycles or more, reads before writes.
 3. Otherwise the current batch in class order (0, 1, 2, 3). Within a class the port rotates over the banks, so consecutive reads of one class go to different banks when they can.
 
-A batch is every request that is pending at the port when the previous batch has nothing left to issue. Requests that arrive during a batch wait for the next one. An ``AGING`` of 0 removes classes and batches. Writes of one port are issued in the order they were accepted. Because the pending requests are not visible at the ports, a test can check the rule only where it knows what was pending, for example after holding ``arready`` and ``awready`` low for long enough that every requester has filled its share of the queue. The order then seen on the port, up to 24 requests after the one that was waiting, falls in class order apart from requests that arrive during the batch.
+A batch is every request that is pending at the port when the previous batch has nothing left to issue. Requests that arrive during a batch wait for the next one. An ``AGING`` of 0 removes classes and batches. Writes of one port are issued in the order they were accepted.
+
+The queue of a port holds at most 12 pending reads of class 0 (4 each from the descriptor fetch, the planner's colptr reads and the graph reads of ``bw_edge``), 4 of class 1, 4 of class 2 and 4 bursts of class 3. A requester's next read is taken only when its 4 entries have room on both ports, so while one port is stalled a requester that has filled its share there stops on the other port too. Requests already chosen stand between the queue and the port. Behind a read waiting on AR the block can hold 2 more reads, behind a burst waiting on AW 1 more burst, and the arbiter holds 1 more request of either kind that it presented before the stall. None of these is pending in the sense of the batch rule.
+
+Because the pending requests are not visible at the ports, a test can check the rule only where it knows what was pending, for example after holding ``arready`` and ``awready`` low for long enough that every requester has filled its share of the queue. After the release, the requests already chosen leave first, up to 4 past those waiting on AR and AW, in any class order. Then the rest of the batch that was being issued when the stall began leaves in class order, followed by the batch of everything pending at that point in class order. Among these the classes step down at most once, apart from requests that arrive during a batch.
 
 Reset
 ~~~~~
@@ -151,7 +155,7 @@ Global registers
      - 0
      - [7:0] ``IRQ.PENDING`` of every context
 
-``WU_CAP``, ``QUANTUM``, the masks and ``AGING`` may be written at any time. Offset 0x0024 is unlisted. A new ``WU_CAP`` applies from the next layer that starts planning, the others from the next cycle.
+``WU_CAP``, ``QUANTUM``, the masks and ``AGING`` may be written at any time. Offset 0x0024 is unlisted. A new ``WU_CAP`` applies from the next layer that starts planning, ``QUANTUM`` from the next cycle, and the masks and ``AGING`` from the cycle after that.
 
 Context registers
 ~~~~~~~~~~~~~~~~~
@@ -533,13 +537,15 @@ Read reservation
 
 A context with a read rate (``RD_TB`` bits 5..0 not zero) reserves read beats for each work unit at dispatch. Its read bucket has a level that rises by the rate every 16 cycles up to the depth, and falls by every read beat issued for the context on either port. The beats reserved for work units in flight are counted apart, and the free beats are the level less the reserved beats. The reserved beats fall with every edge or gather beat of the context that is issued.
 
-A work unit's bound ``B`` is the number of 64-byte beats that each of its graph ranges touches (colptr entries ``first_vertex`` to ``first_vertex + vertices``, then rowidx and coef under SUM_COEF, or sidx under ``sampled``, for its edges, and selfcoef under SUM_COEF with ``self_loop`` for its vertices), plus ``S`` beats for every term, counted as for the aggregation estimate. ``S`` is the slot stride of the input buffer: ``S = R`` when ``L`` is a multiple of 64 and ``R + 1`` otherwise, with ``R = ceil(L / 64)``. A range of zero bytes counts no beats. The work unit is dispatched only when the free beats are at least ``min(B + 8, depth)``, and ``B`` beats are then reserved. The eight beats cover descriptor, colptr and weight reads that were chosen before the level showed the ones ahead of them.
+A work unit's bound ``B`` is the number of 64-byte beats that each of its graph ranges touches (colptr entries ``first_vertex`` to ``first_vertex + vertices``, then rowidx and coef under SUM_COEF, or sidx under ``sampled``, for its edges, and selfcoef under SUM_COEF with ``self_loop`` for its vertices), plus ``S`` beats for every term, counted as for the aggregation estimate. ``S`` is the slot stride of the input buffer: ``S = R`` when ``L`` is a multiple of 64 and ``R + 1`` otherwise, with ``R = ceil(L / 64)``. A range of zero bytes counts no beats. The work unit is dispatched only when the free beats are at least ``min(B + 16, depth)``, and ``B`` beats are then reserved. The 16 beats cover descriptor, colptr and weight reads that were chosen before the level showed the ones ahead of them.
 
 The planner cuts a read-limited layer so that every work unit fits the bucket. Its cap is ``max(2, min(WU_CAP, F))`` terms with ``F = floor((64 * depth - 1349) / (64 * S + 6))``, taken as 0 when the dividend is negative, and ``max(samples + 1, max(2, min(WU_CAP, F)))`` for a sampled layer. A work unit of a read-limited context also holds at most 64 vertices, so ``B`` stays at or below ``depth - 8`` unless the cap was raised above ``F``. A sampled vertex, or a hub piece of two terms, can still need more than the depth. Such a work unit is dispatched when the free beats equal the depth, and its reads take the level below zero.
 
-When a work unit retires, the reserved beats are cut to the sum of ``B`` over the context's work units still in flight, so the beats it did not use return to the free beats. Descriptor, colptr, weight and bias reads are not reserved. They take their beats from the level when they issue, and wait while fewer than eight beats are free. Edge and gather reads never wait for the bucket. A kill clears the context's reserved beats.
+When a work unit retires, the reserved beats are cut to the sum of ``B`` over the context's work units still in flight, so the beats it did not use return to the free beats. Descriptor, colptr, weight and bias reads are not reserved. They take their beats from the level when they issue, and wait while fewer than 12 beats are free, where the free beats seen by this wait include a read from the third cycle after it issues. Edge and gather reads never wait for the bucket. A kill clears the context's reserved beats.
 
-In every span of ``T`` cycles, a read-limited context's read beats at the ports never exceed ``depth + rate * T / 16`` (``T`` a multiple of 16, within one open period of the context), with ``depth`` replaced by the largest ``B`` when a work unit exceeds the depth. A context that is closed and opened again starts with full buckets, so a span that holds the close may carry up to one more ``depth``. A work unit of a read-limited context ends its turn and closes its interval when the free beats left after it are fewer than ``min(depth, floor((388 + (64 * S + 6) * cap) / 64) + 16)``, the need of the largest work unit its layer can have, because a later work unit that could not be dispatched could not close the interval. The free beats of a context whose read rate is 0 are unlimited, and its work units reserve nothing.
+A waiting read must never stop the reads of another context that share its requester. When all 4 entries of a requester at a port hold reads that wait for their buckets and the requester offers a read of a context that does not wait, one of the waiting reads at that port is issued anyway, so that the offered read can be taken. Such a read is charged like any other and leaves its context in debt. With the port taking a request every cycle and ``AGING`` of at least 100, the offered read issues within 100 cycles.
+
+In every span of ``T`` cycles, a read-limited context's read beats at the ports never exceed ``depth + rate * T / 16`` (``T`` a multiple of 16, within one open period of the context), with ``depth`` replaced by the largest ``B`` when a work unit exceeds the depth, and plus the beats of waiting reads issued for another context as above (at most one read per port for each read of another context that found every entry of its requester at that port waiting). A context that is closed and opened again starts with full buckets, so a span that holds the close may carry up to one more ``depth``. A work unit of a read-limited context ends its turn and closes its interval when the free beats left after it are fewer than ``min(depth, floor((388 + (64 * S + 6) * cap) / 64) + 16)``, the need of the largest work unit its layer can have, because a later work unit that could not be dispatched could not close the interval. The free beats of a context whose read rate is 0 are unlimited, and its work units reserve nothing.
 
 A context whose write bucket level is below zero is skipped. Its bursts are never held, so the write rate is kept between work units.
 

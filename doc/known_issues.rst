@@ -169,7 +169,7 @@ The second attempt (``make synth`` on the merged design with split mode) gives t
    * - bw_marb
      - -352.6
      - 183
-     - ``tick_count_reg`` to ``rd_avail_reg``: the refill, the level and the reserved beats summed in one cycle. Changed after this run: the read hold is registered.
+     - ``tick_count_reg`` to ``rd_avail_reg``: the refill, the level and the reserved beats summed in one cycle. Changed after this run: the read hold is registered, the configuration and kill inputs are registered at the unit edge, and the free beats are formed from the registered level and reserved beats. The full-size figure is not re-measured yet.
    * - bw_cmd
      - -324.1
      - 581
@@ -219,8 +219,8 @@ Weaknesses
 * The mutant table has no rows on the logic added since the draw (the INT8 fold, the gather banks, the four-edge transfer, BF16 combination, chained layers, output regions and read reservation), because no second draw has been made.
 * The aggregation estimate is one cycle per term and 256 bytes of row, which is four times the rate of resident 128-byte INT8 rows, so fewer work units are in flight than the engine could take when rows hit.
 * The in-flight limit counts charge, which is an estimate, so an engine slower than its estimate puts more real engine time ahead of a newcomer than the limit.
-* Held ring, plan and weight reads of throttled contexts occupy lane entries in bw_marb. Four of them on one lane and port stop that lane for every context until the buckets refill.
-* Weight reads of a read-limited context wait for its bucket. Each side of bw_comb has its own weight loader, but the two share one read lane in bw_marb, so the held reads of a throttled context can still delay the other side's weights (found by reasoning, not measured).
+* When the entries of a ring, plan or weight lane of bw_marb at a port all hold held reads, a read of another context that reaches the lane releases one of them, so it is taken and issues within 100 cycles. A held read at the head of the lane's requester is not released, so reads of other contexts queued behind it in the same requester wait until its bucket refills. Each release also puts the held context further into debt than the read bound of the specification allows without it.
+* Weight reads of a read-limited context wait for its bucket. Each side of bw_comb has its own weight loader, but the two share one read lane in bw_marb. A read of the other side that reaches the lane now releases a held read, but one that sits behind a held read in the shared requester still waits (found by reasoning, not measured).
 * The write rate is kept only between work units. Writes are never held, so a work unit's writes may take the write level far below zero.
 * The binary32 multiplier ``bw_comb_fmul`` failed in a synthesis of 32 BF16 lanes alone, its 24 x 12 products by -125 ps and its rounding stage by -49 ps. It now forms eight 12 x 6 products, and the exponent range checks for the three normalization steps are made in the sum stage, with the latency unchanged at three cycles. A synthesis of one ``bw_comb_flane`` alone at the slow corner, run by hand with the top's port budgets, went from -66.5 ps (the products) to +71.8 ps (the sum stage now the worst), and the lane area grew from 305 to 349 square microns. The 32-lane run was not repeated, and the full-size figure is not re-measured yet.
 * Synthesis of one unit alone gives slacks that move by 100 ps or more between runs of nearly the same design, because the synthesis spreads its effort over the whole unit. The figures in the table above are from single runs.
@@ -257,7 +257,7 @@ Weaknesses
 * The specification says that a new ``PORT_MASK`` applies from the next cycle, but not whether a request accepted before the write and issued after it takes the old or the new port. ``top_ports.test_port_and_bank_remap`` accepts either for two cycles after the write's response and the new one after that.
 * A synthesis of bw_edge alone at 425 MHz with the port delays of the top level, which is not a make target, still fails on the rank write address of the sampled sort (``u_scan.u_sort.index_reg`` to the sorted RAM) and on paths from ``ctx_kill`` and ``cfg_win_base``. Those two ports carry the top level's input delay there, while in the block they come straight from registers of bw_host, so only the full-size run can tell whether these paths fail.
 * A write-throttled context is checked for write debt only at dispatch, so it can open an interval in the other aggregation-buffer half while its previous interval still has thousands of rows to write, and hold both halves (about 112,000 cycles for 1,024 rows of 512 bytes at 1 beat per 16 cycles, by reasoning). No test runs an interval larger than the bucket (design review, case S2).
-* The held weight and ring reads of a read-limited context fill the entries of their lane in bw_marb on both ports, so the weight loader of the other side of bw_comb, and the descriptor fetches of other contexts, get one request in per read that the held context issues (design review, case S3). No test covers it.
+* Held weight and ring reads of a read-limited context that fill the entries of their lane in bw_marb are now released one at a time for a read of another context that reaches the lane (design review, case S3). ``unit_marb.test_held_lane_other_context`` covers the ring lane in the unit bench. No top-level test runs two weight loaders or several rings against a throttled context.
 * In split mode a side has one weight half, so a matrix of two passes is reloaded for every group of 32 vertices and the load does not overlap compute (design review, case S6). No test measures it.
 * The scheduler loads with the charge of the head seen in the previous cycle, and no directed test checks a load in the first cycle of a new head (design review, case S9).
 * bw_comb holds 714,148 flip-flops after this round (``make synth``), and only about 164,000 of them are accounted for on its unit page. The rest has not been broken down, so the flip-flop budget of bw_comb is open.

@@ -8,6 +8,25 @@ Port and bank
 
 The port of a request is ``^(addr[38:7] & PORT_MASK)`` and its bank is ``{^(addr[38:7] & BANK_MASK1), ^(addr[38:7] & BANK_MASK0)}``. Both are computed when the request is accepted and kept with it, so a mask written later applies to new requests only. With the reset masks the ports interleave every 128 bytes and the four banks every 256 bytes within a port.
 
+Registered inputs
+-----------------
+
+Every configuration input and ``ctx_kill`` is registered at the edge of the unit, because in the block they come from registers of ``bw_host`` and would otherwise start long paths into the bucket adders and the port requests. The configuration registers follow their inputs without a reset, so they hold the reset values of ``bw_host`` from the first cycle after reset. The kill and ``AGING`` are looked up per entry a cycle ahead (see `Arbitration`_), which gives the same timing as a register of the input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Effect of the extra cycle
+   * - ``PORT_MASK``, ``BANK_MASK0``, ``BANK_MASK1``
+     - a request accepted in the first cycle after the mask changes still takes the old port and bank
+   * - ``AGING``
+     - a new bound applies one cycle later
+   * - ``cfg_rd_rate``, ``cfg_rd_depth``, ``cfg_wr_rate``, ``cfg_wr_depth``, ``cfg_open``
+     - the buckets follow a new setting, an open or a close one cycle later
+   * - ``ctx_kill``
+     - a read of the killed context offered in the first cycle of the kill is queued and leaves its entry in the next cycle instead of being dropped at once, one more read of the context can be chosen in that cycle, and its reserved beats clear one cycle later
+
 Queues
 ------
 
@@ -27,7 +46,7 @@ Queues
      - 8 bursts per write lane and per port
      - acceptance order
 
-A read lane is ready when its four entries on both ports have room, so a lane never waits on the address of its own request. A read of a context with ``ctx_kill`` high is accepted and dropped. One burst is accepted per cycle. When both write lanes offer a burst they take turns, and a burst is accepted only when its port's write queue and both data order queues have room.
+A read lane is ready when its four entries on both ports have room, so a lane never waits on the address of its own request. A read of a killed context is accepted and dropped. One burst is accepted per cycle, from the write lane that holds the grant, and only when the write queues of both ports, the lane's data order queue and the data order queues of both ports have room. The grant is a register that moves to the other lane whenever that lane offers a burst it could not give, so two busy lanes take turns and one busy lane keeps the grant. The ready outputs therefore depend on registers only.
 
 Each entry keeps its request, its bank, a batch bit and a 16-bit age that counts cycles since acceptance and stops at 65,535.
 
@@ -46,6 +65,17 @@ An ``AGING`` of 0 makes every request aged, so requests then go lowest entry fir
 
 A request is eligible when it is queued, its context is not killed (reads), and it is not a read of a held context on the ring, plan or weight lane. Edge and gather reads are never held, because their beats were reserved when their work unit was dispatched. A held request keeps its batch bit and cannot keep a batch open, because only eligible requests count. It therefore rolls into the next batch.
 
+The kill, hold and age test of each entry come from flags registered with the entry (the kill, the next hold and the age against the next ``AGING``, looked up by the entry's context), so the choice starts from flip-flops without a context lookup or an age compare.
+
+Held reads and other contexts
+-----------------------------
+
+Each lane has one requester that serves every context in its own order, so a held read cannot be refused at the lane without stopping the requests of other contexts behind it. Held reads are therefore accepted, and a lane whose four entries on a port are all held reads is released on that port while it offers a read of a context that is not held. The release is a registered flag per lane and port. While it is set, the held reads of that lane on that port are eligible, and it clears after one read of the lane has issued there. One held read then leaves, its entry takes the waiting read a cycle later, and the waiting read goes with the next batch.
+
+With the tracker taking a request every cycle and ``AGING`` above the bound, the waiting read issues within 100 cycles of being offered: 1 cycle for the flag, at most two batches of 20 reads and 4 bursts before the released read leaves, 1 cycle for the entry, two more batches before the waiting read leaves and 1 cycle for its lock. ``test_held_lane_other_context`` measures at most 7 cycles (``make bench-unit_marb``).
+
+A released read is charged to its bucket like any other read, so its level falls below the hold and the free beats reported to ``bw_cmd`` go negative. Each read of another context that finds its lane stuck lets at most one held read go on each port, and the read bound of a read-limited context grows by those reads.
+
 Write data
 ----------
 
@@ -58,7 +88,7 @@ Token buckets
 
 Each context has a read bucket and a write bucket with a signed 19-bit level in beats. Every 16 cycles the level rises by the rate (``RD_TB`` or ``WR_TB`` bits 5..0), up to the depth (bits 31..16). Every request issued on either port takes its beats, one or two for a read and ``len + 1`` for a burst, one cycle after it is issued. The extra cycle keeps the tracker's ready out of the bucket adders. A rate of 0 keeps the level at the depth. The level starts at 0 after reset. While a context is closed (``cfg_open`` low), both its levels are held at their depths and its reserved beats at zero, so a context opens, or reopens after an abort or a fault, with full buckets whatever it owed when it was closed.
 
-The read bucket also counts the beats reserved by the context's work units in flight (20 bits). ``bw_cmd`` adds each work unit's bound on ``s_resv_*`` one cycle after it dispatches it, and each edge or gather beat issued for the context takes one reserved beat. On ``s_refund_*`` the reserved beats are cut to the bound of the work units still in flight. A kill, or a rate of 0, clears them. The free beats are the level less the reserved beats. They are registered and sent to ``bw_cmd`` as ``rd_avail``, less four beats unless the bucket is full with nothing reserved (saturated to 20 bits signed, and the largest value for a rate of 0).
+The read bucket also counts the beats reserved by the context's work units in flight (20 bits). ``bw_cmd`` adds each work unit's bound on ``s_resv_*`` one cycle after it dispatches it, and each edge or gather beat issued for the context takes one reserved beat. On ``s_refund_*`` the reserved beats are cut to the bound of the work units still in flight. A kill, or a rate of 0, clears them. The free beats are the registered level less the registered reserved beats and any reservation arriving in the cycle. They are registered again and sent to ``bw_cmd`` as ``rd_avail``, less eight beats unless the bucket is full with nothing reserved (saturated to 20 bits signed, and the largest value for a rate of 0). The two register stages keep the refill, the level and the reserved beats out of the adders that form ``rd_avail``. A reservation still shows in ``rd_avail`` in the cycle after it arrives, while a read, a refund or a refill shows one cycle later than before.
 
 .. list-table::
    :header-rows: 1
@@ -66,17 +96,17 @@ The read bucket also counts the beats reserved by the context's work units in fl
    * - Signal
      - Meaning
    * - ``rd_avail[c]``
-     - free read beats less 4, registered from this cycle's level, reservations and refunds
+     - free read beats less 8, registered from the registered level and reserved beats and this cycle's reservation
    * - held (internal)
-     - registered, high while the free beats of the previous cycle are below 8
+     - registered from the same free beats, high while they are below 12
    * - ``wr_debt[c]``
      - the write bucket's level is below zero, registered from the level of the previous cycle
 
 A held context's ring, plan and weight reads wait. Its edge and gather reads go, and a context's writes are never held, so no request of a throttled context stops a queue that other contexts share. ``bw_cmd`` stops dispatching a context in write debt, so the write rate is kept between work units.
 
-The eight beats of slack cover the reads chosen before the free beats show them: a read issued in a cycle reaches the free beats two cycles later, so up to two cycles of two-beat reads on both ports are not yet counted. ``bw_cmd`` asks for the same eight beats above each work unit's bound. The hold comes from a register, so it does not see a reservation in the cycle it arrives, and one more cycle of two-beat reads on both ports can go against it. The four beats taken off ``rd_avail`` cover those reads, because ``bw_cmd`` dispatches only when ``rd_avail`` holds the bound and the slack. The level therefore never falls below the reserved beats, and a context's read beats at the ports never exceed ``depth + rate * T / 16`` in ``T`` cycles, except after a work unit whose bound is more than ``depth - 12``. Such a work unit is dispatched only on a full bucket, where ``rd_avail`` is not lowered.
+The hold threshold of 12 beats covers the reads chosen before the hold shows them: a read issued in a cycle reaches the level in the next cycle and the hold in the cycle after that, so three cycles of two-beat reads on both ports are not yet counted. ``rd_avail`` lags the reads by one more cycle, and the hold does not see a reservation in the cycle it arrives, so four cycles of such reads (16 beats) can go against a new reservation. ``bw_cmd`` asks for eight beats above each work unit's bound, and the eight beats taken off ``rd_avail`` cover the rest. The level therefore never falls below the reserved beats, and a context's read beats at the ports never exceed ``depth + rate * T / 16`` in ``T`` cycles, except after a work unit whose bound is more than ``depth - 16`` and after held reads released for another context (see above). Such a work unit is dispatched only on a full bucket, where ``rd_avail`` is not lowered.
 
-``idle[c]`` is registered and high when no read entry and no queued burst of ``c`` is left on either port and none is accepted in the current cycle.
+``idle[c]`` is registered and high when no read entry and no queued burst of ``c`` is left on either port and none is accepted in the current cycle. Because the kill is registered, ``idle`` of a killed context can rise one cycle later than before, which adds one cycle to the 1,500-cycle quiesce bound.
 
 Reset
 -----
@@ -86,7 +116,7 @@ Reset empties every queue, clears the batch bits, ages, buckets and flags, and d
 Verification
 ------------
 
-The bound checker ``dv/checkers/bw_marb_checker.sv`` checks, per port, that a read and a write are never presented together, that a presented request is held until taken, that no new choice goes to a killed context or to a held context outside the edge and gather lanes, that a request outside the batch never passes an eligible batch member, class order, that writes come after all reads of their batch, that an aged read is chosen first, and, for the whole arbiter, the port of each request, one burst accepted per cycle, that ``wlast`` ends each burst issued on its port, and ``idle``. It also keeps its own count of every read-limited context's reserved beats from ``s_resv_*``, ``s_refund_*`` and the edge and gather reads issued, and flags a read that would take it below zero.
+The bound checker ``dv/checkers/bw_marb_checker.sv`` checks, per port, that a read and a write are never presented together, that a presented request is held until taken, that no new choice goes to a killed context or to a held context outside the edge and gather lanes unless its lane is released, that a request outside the batch never passes an eligible batch member, class order, that writes come after all reads of their batch, that an aged read is chosen first, and, for the whole arbiter, the port of each request, one burst accepted per cycle, that ``wlast`` ends each burst issued on its port, and ``idle``. It also keeps its own count of every read-limited context's reserved beats from ``s_resv_*``, ``s_refund_*`` and the edge and gather reads issued, and flags a read that would take it below zero.
 
 The unit testbench in ``dv/units/marb`` drives the lanes and two tracker models with random backpressure and checks that every accepted read reaches its port once with its fields, that bursts reach each port in acceptance order, and that every data beat reaches the port of its burst in order.
 
@@ -102,22 +132,25 @@ The unit testbench in ``dv/units/marb`` drives the lanes and two tracker models 
    * - ``test_aging``
      - ``AGING`` of 40 with a saturated port
    * - ``test_read_reservation``
-     - the bench reserves work units like ``bw_cmd`` for a context of rate 4 and depth 128 that reads half of each reservation, beside an unlimited context: 3.93 beats per 16 cycles, reservations 1.3 times above what the rate allows without refunds, at most ``depth + rate * T / 16`` beats in every span of 16 to 4,096 cycles, the unlimited context's reads wait at most 38 cycles
+     - the bench reserves work units like ``bw_cmd`` for a context of rate 4 and depth 128 that reads half of each reservation, beside an unlimited context: 4.24 beats per 16 cycles over the run, depth included, at most ``depth + rate * T / 16`` beats in every span of 16 to 4,096 cycles, the unlimited context's reads wait at most 41 cycles
    * - ``test_read_hold``
      - with nothing free, ring, plan and weight reads of a context wait while its reserved edge and gather reads go
+   * - ``test_held_lane_other_context``
+     - a context of rate 1 with its whole depth reserved fills the ring lane with held reads, then 12 ring reads of another context are offered one at a time beside edge and gather traffic: each issues within 7 cycles (bound 100), and 12 held reads are released for them (at most 2 each allowed)
    * - ``test_kill``
      - reads of killed contexts dropped, their bursts and data drained
    * - ``test_reset_in_traffic``
      - reset in mid-traffic, quiet in reset, requests accepted in the first cycle after
    * - ``test_reopen_full_buckets``
-     - a context of rate 4 and depth 64 whose read bucket is 24 beats below zero and whose write bucket is in debt is killed and closed for 8 cycles: after the reopen it has 64 free read beats and no write debt, and reads 83 beats in the next 120 cycles, within ``depth + rate * T / 16``
+     - a context of rate 4 and depth 64 whose read bucket is 24 beats below zero and whose write bucket is in debt is killed and closed for 8 cycles: after the reopen it has 64 free read beats and no write debt, and reads 72 beats in the next 120 cycles, within ``depth + rate * T / 16``
    * - ``test_write_debt``
      - bursts of a context of write rate 8 and depth 64 are never held, its write debt rises and clears at the rate
 
 Not done
 --------
 
-* Held reads of a throttled context occupy entries of the ring, plan and weight lanes. Four held reads of one lane on one port, for example ring reads of four throttled contexts, stop that lane for every context until the buckets refill.
+* A held read at the head of a lane's requester is still accepted only into a free entry. When the lane's entries on a port are all held and the next request is again a held read, that request waits at the head, and any read of another context queued behind it in the same requester waits with it until its context is released. Only a read of another context that reaches the lane can release a held one.
+* Released held reads put their context into debt beyond the stated read bound, by at most one read per port for each read of another context that found the lane stuck.
 * The write rate is kept only between work units, so a work unit's writes may run the write level far below zero.
 * No test holds a write burst for more than 65,535 cycles now that bursts are never held, so the saturation of the write age (mutant m17) is no longer reached by a test.
 * Aged requests are taken lowest entry first, not oldest first, and no bound on the wait of an aged request under continuous backpressure is checked.
