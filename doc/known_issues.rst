@@ -273,8 +273,8 @@ Layout
 
    * - Check or unit
      - Reason
-   * - bw_marb setup at both corners (``make pnr UNIT=bw_marb``)
-     - The worst setup slack is -947.7 ps at WC and -259.4 ps at BC, on the outputs ``m_ar0_addr`` and ``m_ar0_tag``. The path runs from the input ``s_resv_beats`` through about 60 gates to the port request outputs with no register, and the unit constraints give such a path only the 20% of the period that the 40% input and 40% output budgets leave. Synthesis alone estimated the same path at 942 ps short. Hold, routing, DRC and the equivalence proof pass. Changed since: the hold of each context is now a register, so ``s_resv_*`` reaches only the bucket registers, and ``rd_avail`` is reported four beats lower to cover the cycle in which the hold does not yet see a new reservation. The layout has not been run again, so its slack is not re-measured. A synthesis of bw_marb alone with the same port budgets, run by hand after the change, has no failing path from ``s_resv_*``, but it still misses by 1,102 ps from ``cfg_rd_rate`` into ``rd_avail_reg`` (the bucket adders) and by 1,071 ps from ``ctx_kill`` to ``m_ar0_addr``. In the block both inputs come from registers of bw_host, so the unit must also register them, or take them with a smaller budget, before its layout can close.
+   * - bw_marb setup margin at WC (``make pnr UNIT=bw_marb``)
+     - The layout passes every rule, but with 0.1 ps of setup slack at WC (245.4 ps at BC). The first attempt missed by -947.7 ps. For the second, the configuration and kill inputs were registered at the unit edge, the free beats were formed from the registered level and reserved beats, the choice was started from per-entry kill, hold and age flags, and write bursts were accepted from a registered grant. An intermediate layout with only the first two changes missed by -38.3 ps, on ``s_wr_ready`` from ``s_wr_addr`` and on ``m_ar0_addr`` and ``m_ar1_addr`` from ``kill_reg``. The worst path now runs from those flags through the choice to ``m_ar0_addr`` and ``m_ar1_addr``, which have no register and get 60% of the period under the unit constraints. A different run or a small change to the choice can miss again, and registering the port requests would cost a cycle between the choice and ``bw_rob``.
    * - bw_rob write-last output after reset (``make bench-netlist_bw_rob``)
      - ``m_axi_wlast`` is still unknown after reset on the synthesized netlist. It is a field of the data word of the write skid buffer, which has no reset, so it is unknown while ``m_axi_wvalid`` is low. AXI reads it only with valid, but the check counts it as a control output. The test is listed in ``netlist_bw_rob_KNOWN_FAIL`` of ``dv/netlist/netlist.mk``.
    * - bw_rob router DRC (``make pnr UNIT=bw_rob``)

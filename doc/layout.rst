@@ -142,26 +142,28 @@ worst endpoint of each check in picoseconds.
      - passed
      - passed
    * - bw_marb
-     - 32,868
-     - 51,344
-     - 6,025
-     - -947.7
-     - 37.6
-     - -259.4
-     - 5.6
+     - 35,777
+     - 56,815
+     - 6,570
+     - 0.1
+     - 31.1
+     - 245.4
+     - 9.3
      - passed
      - passed
-     - fails setup
+     - passed
 
-Every laid-out unit has every net routed. bw_mpu and bw_host pass every
-rule. The failures of bw_rob and bw_marb are listed in ``doc/known_issues.rst``
-under Layout. The cell count grows in layout mostly by the hold buffers on the
+Every laid-out unit has every net routed. bw_mpu, bw_host and bw_marb pass
+every rule. bw_marb passes with 0.1 ps of setup slack at WC, which is listed in
+``doc/known_issues.rst`` under Layout with the failures of bw_rob. The cell count grows in layout mostly by the hold buffers on the
 input ports (see ``POST_CTS_TCL`` above), 16,127 of them after the clock tree
 in bw_rob.
 
-The figures above were measured before three later changes to these units: the
-input register of bw_rob, the lane input registers of bw_mpu and the registered
-read hold of bw_marb. ``make pnr`` was not run again after them.
+The figures of bw_mpu, bw_rob and bw_host were measured before two later
+changes to these units: the input register of bw_rob and the lane input
+registers of bw_mpu. ``make pnr`` was not run again after them. The figures of
+bw_marb are from a run of ``make pnr UNIT=bw_marb`` after its registered inputs
+and bucket stages were added.
 
 bw_cmd, bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post are not laid
 out. Unit synthesis gives them 113,614 to 2,909,739 cells, so each would have
