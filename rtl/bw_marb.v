@@ -126,9 +126,9 @@ module bw_marb #(
     // asks above each bound still cover them.
     localparam [AVAIL_W-1:0] BLIND = 20'd8;
 
-    // Register the configuration and kill inputs, which come from registers of bw_host.
-    // Configuration follows its input without a reset, so it holds the reset values of bw_host
-    // from the first cycle after reset.
+    // Register the configuration and kill inputs, which come from registers of bw_host. The
+    // configuration follows its input without a reset, so it holds the reset values of bw_host
+    // from the first cycle after reset. AGING is registered per entry in the ports.
     reg [`BW_NCTX-1:0]    kill_reg;
     reg [`BW_NCTX-1:0]    open_reg;
     reg [`BW_NCTX*6-1:0]  rd_rate_reg;
