@@ -338,15 +338,34 @@ module bw_marb_port #(
 
             wire locked = lock_reg && !lock_write_reg && (lock_index_reg == g);
 
+            // Count the age up to its limit, from zero at insertion
+            reg [15:0] age_next;
+
+            always @* begin
+                age_next = ent_age_reg[g];
+                if (ent_valid_reg[g] && ent_age_reg[g] != 16'hFFFF) begin
+                    age_next = ent_age_reg[g] + 1'b1;
+                end
+                if (insert_hot[g]) begin
+                    age_next = 16'd0;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    ent_age_reg[g] <= 16'd0;
+                end else begin
+                    ent_age_reg[g] <= age_next;
+                end
+            end
+
             always @(posedge clk) begin
                 if (!rst_n) begin
                     ent_valid_reg[g] <= 1'b0;
                     ent_batch_reg[g] <= 1'b0;
-                    ent_age_reg[g]   <= 16'd0;
                 end else if (insert_hot[g]) begin
                     ent_valid_reg[g] <= 1'b1;
                     ent_batch_reg[g] <= 1'b0;
-                    ent_age_reg[g]   <= 16'd0;
                 end else begin
                     // A killed context's reads leave the queue, except one already presented
                     if (fire_hot[g] || (ctx_kill[ent_ctx_reg[g]] && !locked)) begin
@@ -355,18 +374,12 @@ module bw_marb_port #(
                     if (!batch_live) begin
                         ent_batch_reg[g] <= ent_valid_reg[g];
                     end
-                    if (ent_valid_reg[g] && ent_age_reg[g] != 16'hFFFF) begin
-                        ent_age_reg[g] <= ent_age_reg[g] + 1'b1;
-                    end
                 end
             end
 
             // Look up the kill, hold and age of the entry's context for the next cycle. Each flag
             // equals the register it stands for, so the choice starts from flops.
             wire [`BW_CTX_W-1:0] ctx_next = insert_hot[g] ? s_rd_ctx[LANE * `BW_CTX_W +: `BW_CTX_W] : ent_ctx_reg[g];
-            wire [15:0]          age_next = insert_hot[g] ? 16'd0 :
-                                            (ent_valid_reg[g] && ent_age_reg[g] != 16'hFFFF) ? ent_age_reg[g] + 1'b1 :
-                                            ent_age_reg[g];
 
             always @(posedge clk) begin
                 ent_kill_reg[g] <= kill_next[ctx_next];
@@ -392,11 +405,25 @@ module bw_marb_port #(
         for (g = 0; g < WR_ENTRIES; g = g + 1) begin : g_burst
             wire push = s_wr_valid && s_wr_room && (wq_wr_ptr_reg == g);
             wire pop  = wr_fire && (wq_rd_ptr_reg == g);
-            wire [15:0] age_next = push ? 16'd0 :
-                                   (wq_valid_reg[g] && wq_age_reg[g] != 16'hFFFF) ? wq_age_reg[g] + 1'b1 :
-                                   wq_age_reg[g];
+            // Count the age up to its limit, from zero at the push
+            reg [15:0] age_next;
+
+            always @* begin
+                age_next = wq_age_reg[g];
+                if (wq_valid_reg[g] && wq_age_reg[g] != 16'hFFFF) begin
+                    age_next = wq_age_reg[g] + 1'b1;
+                end
+                if (push) begin
+                    age_next = 16'd0;
+                end
+            end
 
             always @(posedge clk) begin
+                if (!rst_n) begin
+                    wq_age_reg[g] <= 16'd0;
+                end else begin
+                    wq_age_reg[g] <= age_next;
+                end
                 wq_aged_reg[g] <= (age_next >= aging_next);
             end
 
@@ -404,20 +431,15 @@ module bw_marb_port #(
                 if (!rst_n) begin
                     wq_valid_reg[g] <= 1'b0;
                     wq_batch_reg[g] <= 1'b0;
-                    wq_age_reg[g]   <= 16'd0;
                 end else if (push) begin
                     wq_valid_reg[g] <= 1'b1;
                     wq_batch_reg[g] <= 1'b0;
-                    wq_age_reg[g]   <= 16'd0;
                 end else begin
                     if (pop) begin
                         wq_valid_reg[g] <= 1'b0;
                     end
                     if (!batch_live) begin
                         wq_batch_reg[g] <= wq_valid_reg[g];
-                    end
-                    if (wq_valid_reg[g] && wq_age_reg[g] != 16'hFFFF) begin
-                        wq_age_reg[g] <= wq_age_reg[g] + 1'b1;
                     end
                 end
             end
