@@ -46,7 +46,7 @@ Queues
      - 8 bursts per write lane and per port
      - acceptance order
 
-A read lane is ready when its four entries on both ports have room, so a lane never waits on the address of its own request. A read of a killed context is accepted and dropped. One burst is accepted per cycle, from the write lane that holds the grant, and only when the write queues of both ports, the lane's data order queue and the data order queues of both ports have room. The grant is a register that moves to the other lane whenever that lane offers a burst it could not give, so two busy lanes take turns and one busy lane keeps the grant. The ready outputs therefore depend on registers only.
+A read lane is ready when its four entries on both ports have room, so a lane never waits on the address of its own request. A read of a killed context is accepted and dropped. One burst is accepted per cycle, from the write lane that holds the grant, and only when the write queues of both ports, the lane's data order queue and the data order queues of both ports have room. The grant is a register that moves to the other lane whenever that lane offers a burst, so two busy lanes take turns and one busy lane keeps the grant. The ready outputs therefore depend on registers only.
 
 Each entry keeps its request, its bank, a batch bit and a 16-bit age that counts cycles since acceptance and stops at 65,535.
 
