@@ -274,7 +274,7 @@ Layout
    * - Check or unit
      - Reason
    * - bw_marb setup margin at WC (``make pnr UNIT=bw_marb``)
-     - The layout passes every rule, but with 0.1 ps of setup slack at WC (245.4 ps at BC). The first attempt missed by -947.7 ps. For the second, the configuration and kill inputs were registered at the unit edge, the free beats were formed from the registered level and reserved beats, the choice was started from per-entry kill, hold and age flags, and write bursts were accepted from a registered grant. An intermediate layout with only the first two changes missed by -38.3 ps, on ``s_wr_ready`` from ``s_wr_addr`` and on ``m_ar0_addr`` and ``m_ar1_addr`` from ``kill_reg``. The worst path now runs from those flags through the choice to ``m_ar0_addr`` and ``m_ar1_addr``, which have no register and get 60% of the period under the unit constraints. A different run or a small change to the choice can miss again, and registering the port requests would cost a cycle between the choice and ``bw_rob``.
+     - The layout passes every rule with 41.3 ps of setup slack at WC (287.4 ps at BC). The first attempt missed by -947.7 ps. For the second, the configuration and kill inputs were registered at the unit edge, the free beats were formed from the registered level and reserved beats, the choice was started from per-entry kill, hold and age flags, and write bursts were accepted from a registered grant. An intermediate layout with only the first two changes missed by -38.3 ps, on ``s_wr_ready`` from ``s_wr_addr`` and on ``m_ar0_addr`` and ``m_ar1_addr`` from ``kill_reg``, and a layout of the RTL just before the last, equivalent change to the age counters met by only 0.1 ps. The worst path runs from the entry flags through the choice to ``m_ar0_addr`` and ``m_ar1_addr``, which have no register and get 60% of the period under the unit constraints, so a small change to the choice can miss again. Registering the port requests would cost a cycle between the choice and ``bw_rob``.
    * - bw_rob write-last output after reset (``make bench-netlist_bw_rob``)
      - ``m_axi_wlast`` is still unknown after reset on the synthesized netlist. It is a field of the data word of the write skid buffer, which has no reset, so it is unknown while ``m_axi_wvalid`` is low. AXI reads it only with valid, but the check counts it as a control output. The test is listed in ``netlist_bw_rob_KNOWN_FAIL`` of ``dv/netlist/netlist.mk``.
    * - bw_rob router DRC (``make pnr UNIT=bw_rob``)

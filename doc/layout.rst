@@ -142,20 +142,20 @@ worst endpoint of each check in picoseconds.
      - passed
      - passed
    * - bw_marb
-     - 35,777
-     - 56,815
-     - 6,570
-     - 0.1
-     - 31.1
-     - 245.4
-     - 9.3
+     - 34,540
+     - 53,683
+     - 6,328
+     - 41.3
+     - 37.2
+     - 287.4
+     - 9.5
      - passed
      - passed
      - passed
 
 Every laid-out unit has every net routed. bw_mpu, bw_host and bw_marb pass
-every rule. bw_marb passes with 0.1 ps of setup slack at WC, which is listed in
-``doc/known_issues.rst`` under Layout with the failures of bw_rob. The cell count grows in layout mostly by the hold buffers on the
+every rule. The failures of bw_rob, and the setup margin of bw_marb, are listed
+in ``doc/known_issues.rst`` under Layout. The cell count grows in layout mostly by the hold buffers on the
 input ports (see ``POST_CTS_TCL`` above), 16,127 of them after the clock tree
 in bw_rob.
 

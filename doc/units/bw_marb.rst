@@ -155,4 +155,4 @@ Not done
 * No test holds a write burst for more than 65,535 cycles now that bursts are never held, so the saturation of the write age (mutant m17) is no longer reached by a test.
 * Aged requests are taken lowest entry first, not oldest first, and no bound on the wait of an aged request under continuous backpressure is checked.
 * The bucket counts beats when a request leaves for ``bw_rob``, not when it reaches the port.
-* The layout of the unit alone (``make pnr UNIT=bw_marb``) meets setup at WC by 0.1 ps. The choice drives ``m_ar*`` and ``m_aw*`` without a register, so in the block the path runs on into the input register of ``bw_rob`` and is timed only by ``make synth``, which was not run again.
+* The layout of the unit alone (``make pnr UNIT=bw_marb``) meets setup at WC by 41.3 ps, and a layout of nearly the same RTL met by only 0.1 ps. The choice drives ``m_ar*`` and ``m_aw*`` without a register, so in the block the path runs on into the input register of ``bw_rob`` and is timed only by ``make synth``, which was not run again.
