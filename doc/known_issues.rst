@@ -171,7 +171,7 @@ The second attempt (``make synth`` on the merged design with split mode) gives t
    * - bw_marb
      - -352.6
      - 183
-     - ``tick_count_reg`` to ``rd_avail_reg``: the refill, the level and the reserved beats summed in one cycle. Changed after this run: the read hold is registered.
+     - ``tick_count_reg`` to ``rd_avail_reg``: the refill, the level and the reserved beats summed in one cycle. Changed after this run: the read hold is registered, the configuration and kill inputs are registered at the unit edge, and the free beats are formed from the registered level and reserved beats. The full-size figure is not re-measured yet.
    * - bw_cmd
      - -324.1
      - 581
@@ -219,8 +219,8 @@ Weaknesses
 * The mutant table has no rows on the logic added since the draw (the INT8 fold, the gather banks, the four-edge transfer, BF16 combination, chained layers, output regions and read reservation), because no second draw has been made.
 * The aggregation estimate is one cycle per term and 256 bytes of row, which is four times the rate of resident 128-byte INT8 rows, so fewer work units are in flight than the engine could take when rows hit.
 * The in-flight limit counts charge, which is an estimate, so an engine slower than its estimate puts more real engine time ahead of a newcomer than the limit.
-* Held ring, plan and weight reads of throttled contexts occupy lane entries in bw_marb. Four of them on one lane and port stop that lane for every context until the buckets refill.
-* Weight reads of a read-limited context wait for its bucket. Each side of bw_comb has its own weight loader, but the two share one read lane in bw_marb, so the held reads of a throttled context can still delay the other side's weights (found by reasoning, not measured).
+* When the entries of a ring, plan or weight lane of bw_marb at a port all hold held reads, a read of another context that reaches the lane releases one of them, so it is taken and issues within 100 cycles. A held read at the head of the lane's requester is not released, so reads of other contexts queued behind it in the same requester wait until its bucket refills. Each release also puts the held context further into debt than the read bound of the specification allows without it.
+* Weight reads of a read-limited context wait for its bucket. Each side of bw_comb has its own weight loader, but the two share one read lane in bw_marb. A read of the other side that reaches the lane now releases a held read, but one that sits behind a held read in the shared requester still waits (found by reasoning, not measured).
 * The write rate is kept only between work units. Writes are never held, so a work unit's writes may take the write level far below zero.
 * The binary32 multiplier ``bw_comb_fmul`` failed in a synthesis of 32 BF16 lanes alone, its 24 x 12 products by -125 ps and its rounding stage by -49 ps. It now forms eight 12 x 6 products, and the exponent range checks for the three normalization steps are made in the sum stage, with the latency unchanged at three cycles. A synthesis of one ``bw_comb_flane`` alone at the slow corner, run by hand with the top's port budgets, went from -66.5 ps (the products) to +71.8 ps (the sum stage now the worst), and the lane area grew from 305 to 349 square microns. The 32-lane run was not repeated, and the full-size figure is not re-measured yet.
 * Synthesis of one unit alone gives slacks that move by 100 ps or more between runs of nearly the same design, because the synthesis spreads its effort over the whole unit. The figures in the table above are from single runs.
@@ -269,7 +269,7 @@ Weaknesses
 * The specification says that a new ``PORT_MASK`` applies from the next cycle, but not whether a request accepted before the write and issued after it takes the old or the new port. ``top_ports.test_port_and_bank_remap`` accepts either for two cycles after the write's response and the new one after that.
 * A synthesis of bw_edge alone at 425 MHz with the port delays of the top level, which is not a make target, still fails on the rank write address of the sampled sort (``u_scan.u_sort.index_reg`` to the sorted RAM) and on paths from ``ctx_kill`` and ``cfg_win_base``. Those two ports carry the top level's input delay there, while in the block they come straight from registers of bw_host, so only the full-size run can tell whether these paths fail.
 * A write-limited context no longer takes the second aggregation-buffer half (design review, case S2), but it keeps its one half until combination has taken every row, which waits for its writes. An interval of 1,024 rows of 512 bytes at 1 beat per 16 cycles holds that half for about 112,000 cycles (by reasoning), and during that time every other context shares the remaining half.
-* The held weight and ring reads of a read-limited context fill the entries of their lane in bw_marb on both ports, so the weight loader of the other side of bw_comb, and the descriptor fetches of other contexts, get one request in per read that the held context issues (design review, case S3). ``top_ports.test_throttled_reads_beside_unlimited`` covers it at the top level and fails (listed above).
+* Held weight and ring reads of a read-limited context that fill the entries of their lane in bw_marb are now released one at a time for a read of another context that reaches the lane (design review, case S3). ``unit_marb.test_held_lane_other_context`` covers the ring lane in the unit bench. No top-level test runs two weight loaders or several rings against a throttled context. ``top_ports.test_throttled_reads_beside_unlimited`` runs the case at the top level; it failed at 2.79 times the unlimited context's solo time before this change (listed above).
 * In split mode a side has one weight half, so a matrix of two passes is reloaded for every group of 32 vertices and the load does not overlap compute (design review, case S6). ``top_aggpath.test_split_two_pass_matrix`` measured 211 cycles per vertex for INT8 300 to 600 over 64 vertices, about half of them beside another context, against 87.9 at the specification's 2,048 MACs per cycle. The interface specification gives no limit for a split side, so the figure is only reported.
 * bw_comb holds 714,148 flip-flops after this round (``make synth``), and only about 164,000 of them are accounted for on its unit page. The rest has not been broken down, so the flip-flop budget of bw_comb is open.
 * The tests of ``top_aggpath`` aim at transfers that carry terms of several destinations, at four rows per transfer between bw_edge and bw_gather and at the sort by source row, but those are internal and the tests check only the outputs, the port rules and the write trace. Whether a run actually reached those cases was not observed.
@@ -288,8 +288,8 @@ Layout
 
    * - Check or unit
      - Reason
-   * - bw_marb setup at both corners (``make pnr UNIT=bw_marb``)
-     - The worst setup slack is -947.7 ps at WC and -259.4 ps at BC, on the outputs ``m_ar0_addr`` and ``m_ar0_tag``. The path runs from the input ``s_resv_beats`` through about 60 gates to the port request outputs with no register, and the unit constraints give such a path only the 20% of the period that the 40% input and 40% output budgets leave. Synthesis alone estimated the same path at 942 ps short. Hold, routing, DRC and the equivalence proof pass. Changed since: the hold of each context is now a register, so ``s_resv_*`` reaches only the bucket registers, and ``rd_avail`` is reported four beats lower to cover the cycle in which the hold does not yet see a new reservation. The layout has not been run again, so its slack is not re-measured. A synthesis of bw_marb alone with the same port budgets, run by hand after the change, has no failing path from ``s_resv_*``, but it still misses by 1,102 ps from ``cfg_rd_rate`` into ``rd_avail_reg`` (the bucket adders) and by 1,071 ps from ``ctx_kill`` to ``m_ar0_addr``. In the block both inputs come from registers of bw_host, so the unit must also register them, or take them with a smaller budget, before its layout can close.
+   * - bw_marb setup margin at WC (``make pnr UNIT=bw_marb``)
+     - The layout passes every rule with 41.3 ps of setup slack at WC (287.4 ps at BC). The first attempt missed by -947.7 ps. For the second, the configuration and kill inputs were registered at the unit edge, the free beats were formed from the registered level and reserved beats, the choice was started from per-entry kill, hold and age flags, and write bursts were accepted from a registered grant. An intermediate layout with only the first two changes missed by -38.3 ps, on ``s_wr_ready`` from ``s_wr_addr`` and on ``m_ar0_addr`` and ``m_ar1_addr`` from ``kill_reg``, and a layout of the RTL just before the last, equivalent change to the age counters met by only 0.1 ps. The worst path runs from the entry flags through the choice to ``m_ar0_addr`` and ``m_ar1_addr``, which have no register and get 60% of the period under the unit constraints, so a small change to the choice can miss again. Registering the port requests would cost a cycle between the choice and ``bw_rob``.
    * - bw_rob router DRC (``make pnr UNIT=bw_rob``)
      - The latest layout has no router DRC violation. The layout before it left 301 violations (metal, corner and end-of-line spacing on M4) along the pin edge of one ``fakeregfile_128x64`` macro, and four placements of the macros by hand left 306 to 472. The cause was not found, so the violations may return with another placement or netlist.
    * - bw_cmd, bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post

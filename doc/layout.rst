@@ -145,27 +145,27 @@ worst endpoint of each check in picoseconds.
      - passed
      - passed
    * - bw_marb
-     - 32,868
-     - 51,344
-     - 6,025
-     - -947.7
-     - 37.6
-     - -259.4
-     - 5.6
+     - 34,540
+     - 53,683
+     - 6,328
+     - 41.3
+     - 37.2
+     - 287.4
+     - 9.5
      - passed
      - passed
-     - fails setup
+     - passed
 
-Every laid-out unit has every net routed. bw_mpu, bw_rob and bw_host pass
-every rule. The failures of bw_marb are listed in ``doc/known_issues.rst``
-under Layout. The cell count grows in layout mostly by the hold buffers on the
-input ports (see ``POST_CTS_TCL`` above), 13,552 of them in the second hold
-repair of bw_rob after 5,549 in the first.
+Every laid-out unit has every net routed, and bw_mpu, bw_rob, bw_host and
+bw_marb pass every rule. The setup margin of bw_marb is listed in
+``doc/known_issues.rst`` under Layout. The cell count grows in layout mostly by
+the hold buffers on the input ports (see ``POST_CTS_TCL`` above), 13,552 of
+them in the second hold repair of bw_rob after 5,549 in the first.
 
 The rows of bw_mpu, bw_rob and bw_host were measured with ``make pnr UNIT=name``
 after the changes to their input registers and to the completion record pick.
-The row of bw_marb was measured before its read hold was registered, and
-``make pnr`` was not run again on it after that change.
+The row of bw_marb is from a run of ``make pnr UNIT=bw_marb`` after its
+registered inputs and bucket stages were added.
 
 bw_cmd, bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post are not laid
 out. Unit synthesis gives them 113,614 to 2,909,739 cells, so each would have

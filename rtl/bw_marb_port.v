@@ -10,7 +10,14 @@ module bw_marb_port #(
 
     input  wire [`BW_NCTX-1:0]                    ctx_kill,
     input  wire [`BW_NCTX-1:0]                    rd_held,
-    input  wire [15:0]                            cfg_aging,
+
+    // Next values of the kill, hold and aging registers, looked up per entry a cycle early
+    input  wire [`BW_NCTX-1:0]                    kill_next,
+    input  wire [`BW_NCTX-1:0]                    held_next,
+    input  wire [15:0]                            aging_next,
+
+    // Lanes that offer a read of a context that is not held
+    input  wire [`BW_NRD-1:0]                     s_rd_wait,
 
     // Reads of this port, one lane per requester
     input  wire [`BW_NRD-1:0]                     s_rd_valid,
@@ -80,11 +87,15 @@ module bw_marb_port #(
     reg [15:0]          ent_age_reg  [0:ENTRIES-1];
     reg [`BW_CTX_W-1:0] ent_ctx_reg  [0:ENTRIES-1];
     reg [1:0]           ent_bank_reg [0:ENTRIES-1];
+    reg [ENTRIES-1:0]   ent_kill_reg;
+    reg [ENTRIES-1:0]   ent_held_reg;
+    reg [ENTRIES-1:0]   ent_aged_reg;
     reg [RD_W-1:0]      ent_data_reg [0:ENTRIES-1];
 
     // Write queue
     reg [WR_ENTRIES-1:0] wq_valid_reg;
     reg [WR_ENTRIES-1:0] wq_batch_reg;
+    reg [WR_ENTRIES-1:0] wq_aged_reg;
     reg [15:0]           wq_age_reg  [0:WR_ENTRIES-1];
     reg [`BW_CTX_W-1:0]  wq_ctx_reg  [0:WR_ENTRIES-1];
     reg [WR_W-1:0]       wq_data_reg [0:WR_ENTRIES-1];
@@ -121,6 +132,24 @@ module bw_marb_port #(
     assign s_rd_room = lane_room;
     assign s_wr_room = (wq_count_reg != WQ_FULL);
 
+    // Release the held reads of a lane whose entries are all taken by held reads while another
+    // context waits for an entry there. The flag is registered and drops after one read of the
+    // lane issues, so each blocked request lets one held read go on this port.
+    reg  [`BW_NRD-1:0] lane_stuck;
+    reg  [`BW_NRD-1:0] lane_fired;
+    reg  [`BW_NRD-1:0] waive_reg;
+
+    always @* begin : find_stuck
+        integer e;
+
+        lane_stuck = {`BW_NRD{1'b1}};
+        for (e = 0; e < ENTRIES; e = e + 1) begin
+            if (!ent_valid_reg[e] || ctx_kill[ent_ctx_reg[e]] || !rd_held[ent_ctx_reg[e]]) begin
+                lane_stuck[e / RD_ENTRIES] = 1'b0;
+            end
+        end
+    end
+
     // Mark requests that may go now
     wire                 wq_any      = (wq_count_reg != {WCNT_W{1'b0}});
 
@@ -136,13 +165,13 @@ module bw_marb_port #(
         integer e;
 
         for (e = 0; e < ENTRIES; e = e + 1) begin
-            rd_ok[e]   = ent_valid_reg[e] && !ctx_kill[ent_ctx_reg[e]] &&
-                         !(rd_held[ent_ctx_reg[e]] && !RESERVED[e / RD_ENTRIES]);
-            rd_aged[e] = rd_ok[e] && (ent_age_reg[e] >= cfg_aging);
+            rd_ok[e]   = ent_valid_reg[e] && !ent_kill_reg[e] &&
+                         !(ent_held_reg[e] && !RESERVED[e / RD_ENTRIES] && !waive_reg[e / RD_ENTRIES]);
+            rd_aged[e] = rd_ok[e] && ent_aged_reg[e];
         end
 
         wr_ok   = wq_any;
-        wr_aged = wr_ok && (wq_age_reg[wq_rd_ptr_reg] >= cfg_aging);
+        wr_aged = wr_ok && wq_aged_reg[wq_rd_ptr_reg];
 
         // A held request does not keep the batch open
         batch_live = (|(rd_ok & ent_batch_reg)) || (wr_ok && wq_batch_reg[wq_rd_ptr_reg]);
@@ -253,6 +282,23 @@ module bw_marb_port #(
     wire rd_fire = m_ar_valid && m_ar_ready;
     wire wr_fire = m_aw_valid && m_aw_ready;
 
+    // Register the waiver per lane
+    always @* begin : find_fired
+        integer lane;
+
+        for (lane = 0; lane < `BW_NRD; lane = lane + 1) begin
+            lane_fired[lane] = rd_fire && (sel_lane == lane[SEL_W-ENT_SHIFT-1:0]);
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            waive_reg <= {`BW_NRD{1'b0}};
+        end else begin
+            waive_reg <= lane_stuck & s_rd_wait & ~lane_fired & ~RESERVED;
+        end
+    end
+
     // Hold the presented request until it is taken
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -292,15 +338,34 @@ module bw_marb_port #(
 
             wire locked = lock_reg && !lock_write_reg && (lock_index_reg == g);
 
+            // Count the age up to its limit, from zero at insertion
+            reg [15:0] age_next;
+
+            always @* begin
+                age_next = ent_age_reg[g];
+                if (ent_valid_reg[g] && ent_age_reg[g] != 16'hFFFF) begin
+                    age_next = ent_age_reg[g] + 1'b1;
+                end
+                if (insert_hot[g]) begin
+                    age_next = 16'd0;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    ent_age_reg[g] <= 16'd0;
+                end else begin
+                    ent_age_reg[g] <= age_next;
+                end
+            end
+
             always @(posedge clk) begin
                 if (!rst_n) begin
                     ent_valid_reg[g] <= 1'b0;
                     ent_batch_reg[g] <= 1'b0;
-                    ent_age_reg[g]   <= 16'd0;
                 end else if (insert_hot[g]) begin
                     ent_valid_reg[g] <= 1'b1;
                     ent_batch_reg[g] <= 1'b0;
-                    ent_age_reg[g]   <= 16'd0;
                 end else begin
                     // A killed context's reads leave the queue, except one already presented
                     if (fire_hot[g] || (ctx_kill[ent_ctx_reg[g]] && !locked)) begin
@@ -309,10 +374,17 @@ module bw_marb_port #(
                     if (!batch_live) begin
                         ent_batch_reg[g] <= ent_valid_reg[g];
                     end
-                    if (ent_valid_reg[g] && ent_age_reg[g] != 16'hFFFF) begin
-                        ent_age_reg[g] <= ent_age_reg[g] + 1'b1;
-                    end
                 end
+            end
+
+            // Look up the kill, hold and age of the entry's context for the next cycle. Each flag
+            // equals the register it stands for, so the choice starts from flops.
+            wire [`BW_CTX_W-1:0] ctx_next = insert_hot[g] ? s_rd_ctx[LANE * `BW_CTX_W +: `BW_CTX_W] : ent_ctx_reg[g];
+
+            always @(posedge clk) begin
+                ent_kill_reg[g] <= kill_next[ctx_next];
+                ent_held_reg[g] <= held_next[ctx_next];
+                ent_aged_reg[g] <= (age_next >= aging_next);
             end
 
             always @(posedge clk) begin
@@ -333,25 +405,41 @@ module bw_marb_port #(
         for (g = 0; g < WR_ENTRIES; g = g + 1) begin : g_burst
             wire push = s_wr_valid && s_wr_room && (wq_wr_ptr_reg == g);
             wire pop  = wr_fire && (wq_rd_ptr_reg == g);
+            // Count the age up to its limit, from zero at the push
+            reg [15:0] age_next;
+
+            always @* begin
+                age_next = wq_age_reg[g];
+                if (wq_valid_reg[g] && wq_age_reg[g] != 16'hFFFF) begin
+                    age_next = wq_age_reg[g] + 1'b1;
+                end
+                if (push) begin
+                    age_next = 16'd0;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    wq_age_reg[g] <= 16'd0;
+                end else begin
+                    wq_age_reg[g] <= age_next;
+                end
+                wq_aged_reg[g] <= (age_next >= aging_next);
+            end
 
             always @(posedge clk) begin
                 if (!rst_n) begin
                     wq_valid_reg[g] <= 1'b0;
                     wq_batch_reg[g] <= 1'b0;
-                    wq_age_reg[g]   <= 16'd0;
                 end else if (push) begin
                     wq_valid_reg[g] <= 1'b1;
                     wq_batch_reg[g] <= 1'b0;
-                    wq_age_reg[g]   <= 16'd0;
                 end else begin
                     if (pop) begin
                         wq_valid_reg[g] <= 1'b0;
                     end
                     if (!batch_live) begin
                         wq_batch_reg[g] <= wq_valid_reg[g];
-                    end
-                    if (wq_valid_reg[g] && wq_age_reg[g] != 16'hFFFF) begin
-                        wq_age_reg[g] <= wq_age_reg[g] + 1'b1;
                     end
                 end
             end
