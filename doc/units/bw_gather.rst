@@ -161,7 +161,7 @@ The figures below come from ``make bench-unit_gather`` (test ``test_read_rate``)
    * - sparse: in-degree 0 to 16 over 2,048 rows
      - about 1.1
      - 1.0
-     - 1.89
+     - 1.91
 
 Neither case reaches the 3.3 terms per cycle that the port-utilization target needs. The known issues say why.
 
