@@ -24,9 +24,9 @@ Butwal-GNN is a multi-tenant graph neural network inference engine. One instance
 | Window checks in 64-byte granules, StreamID and QoS on every request | built |
 | Priority batching with aging, read token buckets with reservation per work unit at dispatch, write buckets enforced at dispatch, port and bank selection | built |
 | 128 reads in flight per port over 32 IDs, error faults, drain on kill | built |
-| CSC windows with sliding and shrinking, source-row dedup, input buffer with tags and pins | built |
+| CSC windows with sliding and shrinking, source-row dedup, up to four rows per transfer into an input buffer with tags and pins in eight banks | built; sort by source row and column-pass overlap not built |
 | INT8 aggregation (SUM, SUM_COEF, MEAN, MAX, MIN), BF16 aggregation | built |
-| Up to four INT8 terms of one destination run per cycle on rows of up to 128 elements (two up to 256), from beats of up to four rows of a 16-bank input buffer | built; beats of several destinations not built |
+| Up to four INT8 terms of one destination run per cycle on rows of up to 128 elements (two up to 256), from beats of up to four rows of a 16-bank input buffer, and beats that carry the short runs of two destinations | built; beats of four destinations not built |
 | INT8 combination in the joined 32x64 array, bias, requantization, ReLU, readout | built |
 | Sampled layers (GraphSage) | built |
 | BF16 combination at a quarter of the INT8 rate, BF16 post processing and readout | built |
@@ -67,13 +67,15 @@ make -j4 lint test elab
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
 | DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 1.2% worst on dispatched edges, every wait within the specification's bound (2.0% in another run); 6.9% on rowidx fetches at the ports, reported | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
-| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 35.7% (not met, second attempt; 21.0% in the first build); 19.9% at flen_in 16; 61.2% at flen_in 500 (`make bench-top_long`, before this round) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16` |
+| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 37.3% (not met, after two attempts and the wider row stream; 21.0% in the first build); 19.9% at flen_in 16; 61.2% at flen_in 500 (`make bench-top_long`, before this round) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16` |
 | Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.88 times | `make test`: `top_targets.test_victim_slowdown` |
 | Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512) | within 2.2 times solo, read beats within depth plus rate | 1.45 times, read beats within the bound on the port trace | `make test`: `top_isolation.test_victim_read_throttled` |
-| Victim against a wide-layer (INT8 1,024 to 1,024) or a write-throttled aggressor (1 beat per 16 cycles) | within 2.2 times solo | 1.07 and 1.13 times; not done within 3.0 times next to both aggressors at once (not met) | `make test`: `top_isolation.test_victim_wide_aggressor`, `test_victim_write_throttled`, `top_split.test_victim_two_aggressors` |
+| Victim against a wide-layer (INT8 1,024 to 1,024) or a write-throttled aggressor (1 beat per 16 cycles) | within 2.2 times solo | 1.07 and 1.13 times; 1.95 times against a write-throttled aggressor whose intervals exceed its bucket; not done within 3.0 times next to both aggressors at once (not met) | `make test`: `top_aggpath.test_write_throttled_interval`, `top_isolation.test_victim_wide_aggressor`, `test_victim_write_throttled`, `top_split.test_victim_two_aggressors` |
+| Edge stream of bw_edge, dense and sparse work units | four terms per cycle | 2.56 terms per cycle on the dense case (0.39 cycles per term); a sparse work unit of 4,096 terms over 2^20 rows takes 13,438 cycles against 1,126 (not met after two attempts) | `make test`: `unit_edge.test_window_rate`, `unit_edge.test_sparse_rate` |
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test | `make test`: `top.test_abort`, `top_stress.test_quiesce_then_reset`, `top_isolation.test_abort_waiting_on_bucket` |
 | Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,044 and 2,031 (31.32 and 8.07 cycles per vertex) joined; 1,022 and 1,045 on each pair in split mode (62.64 and 61.24 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split` |
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex) | 512 (32.01 cycles per vertex) | `make test`: `comb_bf16` |
+| Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host and bw_marb pass (bw_marb with 41.3 ps of setup slack); the seven larger units are not laid out | `make pnr UNIT=name` |
 | Line and branch coverage of each unit | 90% | 96.1% or more (bw_comb lines) over the unit benches and `top_random` together, as CI runs it | `make coverage` |
 | Mutants caught | all but two waived | 27 killed, 2 waived (m12, m29), m21 shown equivalent; m19 left the table with its line and m31 was drawn in its place | `make mutants` |
 | Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | not met after two attempts: -815.2 ps (about 316 MHz) on the merged design with split mode, worst path in the sampled-sort rank of bw_edge; best figure -351 ps (about 370 MHz) on the design before the faster aggregation path | `make synth` |
