@@ -278,8 +278,10 @@ module bw_pipe (
         state_next[h] = STATE_FREE;
       end
 
-      // A killed owner frees its half at once, except while bw_comb holds it
-      if (ctx_kill[owner_ctx_reg[h]] && (state_reg[h] == STATE_AGG || state_reg[h] == STATE_READY)) begin
+      // A killed owner frees its half at once, except while bw_comb holds it. A half taken on m_iv
+      // in the cycle of the kill is held too, because bw_comb will release it.
+      if (ctx_kill[owner_ctx_reg[h]] && (state_reg[h] == STATE_AGG || state_reg[h] == STATE_READY) &&
+          !(iv_take && head == h[0])) begin
         state_next[h] = STATE_FREE;
         clear[h]      = 1'b0;
         close[h]      = 1'b0;

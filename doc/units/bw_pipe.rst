@@ -55,15 +55,18 @@ Half states
      - ``s_release`` of this half
      - free
    * - aggregating or ready
-     - ``ctx_kill`` of the owner
+     - ``ctx_kill`` of the owner, without an ``m_iv`` transfer of this half
      - free
+   * - ready
+     - ``m_iv`` transfer of this half in a cycle with ``ctx_kill`` of the owner
+     - combining
    * - combining
      - ``ctx_kill`` of the owner
      - stays combining until ``s_release``
 
 ``half_free[h]`` is high exactly while half ``h`` is free. An ``s_ivopen`` to a half that is not free, or for a killed context, is ignored.
 
-A combining half of a killed context is freed only by ``s_release``. ``bw_comb`` may still have row reads in flight for it, and freeing it at once would let ``bw_cmd`` reopen the half for another tenant while those reads return. ``bw_comb`` releases every half it took, killed or not, after the answers to its accepted reads have arrived, and it never releases a half it did not take. A ready half that is being offered on ``m_iv`` when its owner is killed is withdrawn, so ``m_iv_valid`` can fall without a transfer in the cycle after the kill.
+A combining half of a killed context is freed only by ``s_release``. ``bw_comb`` may still have row reads in flight for it, and freeing it at once would let ``bw_cmd`` reopen the half for another tenant while those reads return. ``bw_comb`` releases every half it took, killed or not, after the answers to its accepted reads have arrived, and it never releases a half it did not take. A ready half that is being offered on ``m_iv`` when its owner is killed is withdrawn, so ``m_iv_valid`` can fall without a transfer in the cycle after the kill. The offer still stands in the cycle the kill rises, and if ``bw_comb`` takes it then, the transfer wins over the kill: the half becomes combining and is freed by the release that ``bw_comb`` sends for it. Freeing it at once would turn that later release into a release of a free half, or of a half that another context has opened meanwhile. A release that meets the owner's kill in one cycle frees the combining half, as it would without the kill.
 
 Hand-off order
 --------------
@@ -138,6 +141,9 @@ Verification
    * - ``pipe``
      - ``test_kill_states``
      - kill of an aggregating and a combining half, reads answered until release
+   * - ``pipe``
+     - ``test_kill_meets_take``
+     - an offer taken in the cycle of its owner's kill stays held, its rows are still answered and it is freed by its release; an offer still waiting at the kill is withdrawn and its half freed at once
    * - ``pipe``
      - ``test_reset_in_use``
      - reset with rows written, then an interval opened in the first cycle after reset whose new owner reads only zeros

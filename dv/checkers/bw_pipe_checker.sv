@@ -98,7 +98,8 @@ module bw_pipe_checker (
         if (s_release_valid && s_release_half == h) begin
           state[h] <= FREE;
         end
-        if ((state[h] == AGGREGATING || state[h] == READY) && ctx_kill[owner_ctx[h]]) begin
+        if ((state[h] == AGGREGATING || state[h] == READY) && ctx_kill[owner_ctx[h]] &&
+            !(iv_take && m_iv_half == h)) begin
           state[h] <= FREE;
         end
       end

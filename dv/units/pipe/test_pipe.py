@@ -348,6 +348,70 @@ async def test_kill_states(dut):
     assert int(dut.u_pipe_checker.failures.value) == 0
 
 
+
+async def wait_offer(bench, expected_half):
+    dut = bench.dut
+    for _ in range(WATCHDOG):
+        await ReadOnly()
+        if int(dut.m_iv_valid.value):
+            break
+        await bench.cycle()
+    else:
+        raise AssertionError("no interval offered")
+    assert int(dut.m_iv_half.value) == expected_half, \
+        f"half {int(dut.m_iv_half.value)} offered, expected {expected_half}"
+    await RisingEdge(dut.clk)
+
+
+@cocotb.test()
+async def test_kill_meets_take(dut):
+    """A half taken in the cycle of its owner's kill is held until released; one left offered is freed."""
+    bench = await start(dut)
+    taken = Half(ctx=3, flen=64)
+    left = Half(ctx=4, flen=64)
+
+    # Kill the owner in the cycle the receiver takes the offer
+    await bench.open(0, taken)
+    await bench.close(0, taken)
+    await wait_offer(bench, 0)
+    dut.ctx_kill.value = 1 << taken.ctx
+    dut.m_iv_ready.value = 1
+    await ReadOnly()
+    assert int(dut.m_iv_valid.value) == 1, "offer withdrawn in the cycle of the kill"
+    dut._log.info("half 0 taken in the cycle its owner, context %d, is killed", taken.ctx)
+    await bench.cycle()
+
+    # Check that the taken half waits for its release
+    for _ in range(4):
+        await ReadOnly()
+        assert int(dut.half_free.value) & 1 == 0, "half taken in the cycle of the kill was freed before its release"
+        assert not (int(dut.idle.value) >> taken.ctx) & 1, "killed context idle while its half is held"
+        await bench.cycle()
+    await bench.read_rows(0, taken, [0])
+
+    # Kill the next owner while its offer waits and nothing takes it
+    await bench.open(1, left)
+    await bench.close(1, left)
+    await wait_offer(bench, 1)
+    dut.ctx_kill.value = (1 << taken.ctx) | (1 << left.ctx)
+    await bench.cycle()
+    await ReadOnly()
+    assert int(dut.m_iv_valid.value) == 0, "offer of a killed context still standing after the kill"
+    assert int(dut.half_free.value) == 0b10, "offered half of a killed context not freed at once"
+    await RisingEdge(dut.clk)
+
+    # Release the taken half as the receiver does
+    await bench.release(0)
+    await ReadOnly()
+    assert int(dut.half_free.value) == 0b11, "released half not freed"
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.idle.value) == 0xFF, f"idle {int(dut.idle.value):#x} a cycle after the release"
+    dut._log.info("half 0 freed by its release, both contexts idle")
+    await RisingEdge(dut.clk)
+    dut.ctx_kill.value = 0
+    assert int(dut.u_pipe_checker.failures.value) == 0
+
 @cocotb.test()
 async def test_reset_in_use(dut):
     """Reset frees both halves; a new owner reads none of the old rows."""
