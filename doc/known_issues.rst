@@ -28,8 +28,6 @@ Failing tests and missed targets
      - Missed after two attempts. The first attempt, on the design before the faster aggregation path was merged, gave a worst setup slack of -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints), the best figure so far. The second attempt fixed the paths of that run in the RTL (table below, "Changed" rows) and synthesized the merged design with split mode, where the worst slack is -815.2 ps (about 316 MHz) and 92,482 endpoints fail. The worst path is new: the sampled-sort rank of bw_edge (``u_scan.u_sort.index_reg`` to the write address of every tiled macro of ``u_sorted_ram``). Because that path misses by more than 15% of the period, the synthesis tool stops sizing for the clock and the other figures of that run are pessimistic (see the tools guide). The second run did not yet hold the last changes to bw_marb, the bw_post readout, the binary32 multiplier and the gather product. Both figures are the synthesis tool's timing before layout, with ideal clocks.
    * - ``top_ports.test_class_order_after_stall``
      - Port 0 is stalled on AR and AW for 300 cycles fourteen times with ``AGING`` at 65,535. In ``make bench-top_ports`` only 2 of the 14 releases carried two classes or more among their first six requests, and the test needs three, so the order itself found no step down too many. An earlier build failed on the release at cycle 8,057 (classes 2, 1, 3, 1, 1, 1), which this build no longer shows. The ports do not show which requests were pending (see the weaknesses below), and ``test_class_order_full_queue`` now checks the rule on releases that carry three read classes.
-   * - ``top_ports.test_aging_reads_before_writes``
-     - The bound checker of bw_pipe reported "release of half 1 in state 0" (a release of an aggregation-buffer half that was free) in the cycle after context 1 was aborted at cycle 13,282. Context 1 ran 1,000 vertices of degree 8, 128 to 64, under ``WU_CAP`` 64, and context 2 ran 2,048 vertices, 64 to 256, and both were aborted after six stalls of port 0. Both contexts then quiesced within 200 cycles and showed the expected registers, and the order checks of the test passed: in the three stalls with ``AGING`` at 8 no write was taken between reads, and the three with ``AGING`` at 65,535 took nine writes in their pulses. The abort that trips the checker was not traced further, and ``test_class_order_full_queue`` aborts the same feature-heavy context without it.
    * - ``top_ports.test_throttled_reads_beside_unlimited``
      - Context 1, unlimited, runs one INT8 layer of 96 vertices of degree 8, 500 to 128, in 8,124 cycles alone. Context 2, limited to 1 read beat per 16 cycles with depth 128, is given a layer of 2,000 vertices, 500 to 128, and context 1 posts the same shape of layer again 324 cycles later, when context 2 has issued its first weight read. Both contexts have weight 2. Context 1 then took 22,684 cycles, 2.79 times its solo time, against 2.2 times (17,873 cycles). This is the case S3 of the design review: the held descriptor and weight reads of the limited context delay the other context's reads from the same requesters.
    * - CI within half an hour (``.ci/run``)

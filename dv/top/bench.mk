@@ -77,7 +77,7 @@ top_ports_MODULE     := test_ports
 top_ports_DIR        := dv/top
 top_ports_FILES      := $(TOP_FILES)
 top_ports_TIMEOUT    := 1200
-top_ports_KNOWN_FAIL := test_class_order_after_stall test_aging_reads_before_writes \
+top_ports_KNOWN_FAIL := test_class_order_after_stall \
                         test_throttled_reads_beside_unlimited
 
 # Full-size citation graph, more random mixes and utilization at flen 500, run with make bench-top_long
