@@ -148,7 +148,8 @@ module bw_comb_side (
     // Interval table, two entries used in arrival order
     reg  [`BW_WUI_W-1:0] iv_info_reg [0:1];
     reg  [1:0]           iv_pipe_half_reg;
-    reg  [1:0]           iv_killed_reg;
+    reg  [1:0]           iv_drop_reg;
+    reg  [1:0]           iv_empty_reg;
     reg  [1:0]           iv_pass_reg;
     reg  [2:0]           iv_seq_reg [0:1];
     reg  [1:0]           in_ptr_reg;
@@ -175,6 +176,10 @@ module bw_comb_side (
     assign     iv_fill     = iv_take || chain_enter;
     wire [`BW_WUI_W-1:0] fill_info = chain_enter ? chain_info_reg[chain_half] : s_iv_info;
 
+    // An interval closed by a hub piece other than the last holds no rows (END_VERTEX equals IV_BASE).
+    // It is dropped like a killed one, so its half is released without a job, a tile or a weight read.
+    wire fill_empty = (fill_info[`BW_WUI_END_VERTEX] == fill_info[`BW_WUI_IV_BASE]);
+
     assign s_iv_ready = rst_n && iv_room && !(|chain_ready);
 
     wire [`BW_CTX_W-1:0]  iv_ctx [0:1];
@@ -195,24 +200,25 @@ module bw_comb_side (
             assign iv_desc[lane]     = iv_pass_reg[lane] ? info[`BW_WUI_DESC2] : info[`BW_WUI_DESC];
             assign iv_ctx[lane]      = info[`BW_WUI_CTX];
             assign iv_flen_in[lane]  = iv_desc[lane][`BW_D_FLEN_IN];
-            assign iv_vertices[lane] = span[`BW_FLEN_W-1:0];
-            assign iv_keep[lane]     = info[`BW_D_MLP_NEXT] && !iv_pass_reg[lane] && !iv_killed_reg[lane];
+            // Count an empty interval as one vertex, so the planner, input stage and sequencer skip one group
+            assign iv_vertices[lane] = {span[`BW_FLEN_W-1:1], span[0] | iv_empty_reg[lane]};
+            assign iv_keep[lane]     = info[`BW_D_MLP_NEXT] && !iv_pass_reg[lane] && !iv_drop_reg[lane];
         end
     endgenerate
 
     always @(posedge clk) begin
         if (!rst_n) begin
             in_ptr_reg    <= 2'd0;
-            iv_killed_reg <= 2'b00;
+            iv_drop_reg   <= 2'b00;
         end else begin
             if (iv_fill) begin
                 in_ptr_reg <= in_ptr_reg + 1'b1;
             end
             for (index = 0; index < 2; index = index + 1) begin
                 if (iv_fill && (in_ptr_reg[0] == index[0])) begin
-                    iv_killed_reg[index] <= ctx_kill[fill_info[`BW_WUI_CTX]];
+                    iv_drop_reg[index] <= ctx_kill[fill_info[`BW_WUI_CTX]] || fill_empty;
                 end else if (ctx_kill[iv_ctx[index]]) begin
-                    iv_killed_reg[index] <= 1'b1;
+                    iv_drop_reg[index] <= 1'b1;
                 end
             end
         end
@@ -221,6 +227,7 @@ module bw_comb_side (
             iv_info_reg[in_ptr_reg[0]]      <= fill_info;
             iv_pipe_half_reg[in_ptr_reg[0]] <= chain_enter ? chain_half : s_iv_half;
             iv_pass_reg[in_ptr_reg[0]]      <= chain_enter;
+            iv_empty_reg[in_ptr_reg[0]]     <= fill_empty;
         end
     end
 
@@ -308,7 +315,7 @@ module bw_comb_side (
         .clk             (clk),
         .rst_n           (rst_n),
         .iv_in_ptr       (in_ptr_reg),
-        .iv_killed       (iv_killed_reg),
+        .iv_killed       (iv_drop_reg),
         .iv_pipe_half    (iv_pipe_half_reg),
         .iv_vertices     ({iv_vertices[1], iv_vertices[0]}),
         .iv_flen_in      ({iv_flen_in[1], iv_flen_in[0]}),
@@ -390,7 +397,7 @@ module bw_comb_side (
     assign                plan_tiles    = plan_fits ? plan_tiles_all[4:0] :
                                           (plan_tiles_left < plan_per_pass) ? plan_tiles_left[4:0] : plan_per_pass[4:0];
     assign                plan_pass     = plan_fits ? 4'd0 : plan_pass_reg;
-    assign                plan_killed   = iv_killed_reg[plan_entry];
+    assign                plan_killed   = iv_drop_reg[plan_entry];
     wire                  plan_last_job = plan_fits || ((plan_group_reg == plan_last_group) && (plan_pass_reg == plan_last_pass));
     wire                  plan_last_pass_now = plan_fits || (plan_pass_reg == plan_last_pass);
 
@@ -549,7 +556,7 @@ module bw_comb_side (
     wire [`BW_FLEN_W-1:0] comp_flen_in    = iv_flen_in[comp_entry];
     wire [`BW_FLEN_W-1:0] comp_rows_left  = iv_vertices[comp_entry] - {1'b0, comp_group_reg, 5'd0};
     reg  [5:0]            comp_rows_reg;
-    wire                  comp_killed     = iv_killed_reg[comp_entry];
+    wire                  comp_killed     = iv_drop_reg[comp_entry];
     // A BF16 tile uses words 2t and 2t + 1 of the pass, and a pass of BF16 always starts on an even word
     wire [4:0]            comp_tiles      = comp_bf16 ? ({1'b0, comp_words[4:1]} + {4'd0, comp_words[0]}) : comp_words;
     wire [3:0]            comp_tile_first = comp_bf16 ? comp_word_first[4:1] : comp_word_first[3:0];
@@ -860,7 +867,7 @@ module bw_comb_side (
     end
 
     // The released flag of a new entry is cleared one cycle after the fill is seen
-    assign iv_gone = iv_killed_reg & iv_released & {2{in_ptr_last_reg == in_ptr_reg}};
+    assign iv_gone = iv_drop_reg & iv_released & {2{in_ptr_last_reg == in_ptr_reg}};
 
     // Report every context with work in this side
     always @* begin

@@ -98,7 +98,7 @@ class Interval:
         else:
             self.counts = np.array([rng.randrange(0, 50) for _ in range(vertices)])
             acc = np.array([[rng.randint(-acc_range, acc_range) for _ in range(self.pad)]
-                            for _ in range(vertices)], dtype=np.int64)
+                            for _ in range(vertices)], dtype=np.int64).reshape(vertices, self.pad)
         # Elements past flen_in hold junk that the design must ignore
         self.acc = acc
         self.weights = weights if weights is not None else np.array(

@@ -99,6 +99,38 @@ async def test_streamed(dut):
 
 
 @cocotb.test()
+async def test_hub_intervals(dut):
+    """Intervals of a hub's earlier pieces hold no rows and are released without a beat"""
+    bench = CombBench(dut, 41)
+    await bench.start()
+    rng = bench.rng
+    before = Interval(rng, ctx=5, seq=3, flen_in=16, flen_out=16, vertices=40, agg=regs.AGG_SUM_COEF,
+                      iv_base=3072, w=0x2000, bias=0x400)
+    shared = dict(ctx=5, seq=3, flen_in=16, flen_out=16, agg=regs.AGG_SUM_COEF, iv_base=4096, w=0x2000,
+                  bias=0x400, agg_mult=before.desc.agg_mult, agg_shift=before.desc.agg_shift,
+                  weights=before.weights, bias_values=before.bias_values)
+    pieces = [Interval(rng, vertices=0, **shared), Interval(rng, vertices=0, **shared)]
+    last = Interval(rng, vertices=33, **shared)
+    other = Interval(rng, ctx=6, seq=1, flen_in=100, flen_out=65, vertices=20, iv_base=5096, w=0x9000,
+                     bias=0x300)
+    for index, interval in enumerate([before] + pieces + [last, other]):
+        bench.offer(interval, half=index % 2)
+        dut._log.info("interval %d: ctx %d, IV_BASE %d, %d vertices", index, interval.ctx, interval.iv_base,
+                      interval.vertices)
+    cycles = await bench.run_until_done(100000, dut._log)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+
+    # Wait for the release of every half taken
+    while len(bench.releases) < 5:
+        await bench.step()
+        assert bench.cycle < 200000, f"watchdog: releases {bench.releases}"
+    dut._log.info("all beats matched after %d cycles, releases %s", cycles, bench.releases)
+    empty = [beat for beat in bench.received if beat[1] == 5 and beat[2] >= 4096 + 33]
+    assert not empty, f"beats past the hub interval: {empty[:4]}"
+    assert checker_failures(dut) == 0, "checker assertions failed"
+
+
+@cocotb.test()
 async def test_kill(dut):
     """A killed context is dropped and its half released while another context completes"""
     bench = CombBench(dut, 7)
