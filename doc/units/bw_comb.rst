@@ -46,7 +46,7 @@ Intervals and jobs
 
 Side ``h`` takes the intervals of ``bw_pipe`` half ``h`` and reads only that half. It holds at most two intervals in a table that is walked in arrival order by three independent pointers: the job planner, the input stage and the array sequencer. The second entry is used when the half is released and reopened while the side still combines the interval that was in it. An entry is freed when the array has finished it and its half has been released (or kept for the second pass of a chained layer, see `Chained layers`_). Every entry takes its fields from ``DESC``, or from ``DESC2`` in a second pass.
 
-An interval can hold no rows. The planner of ``bw_cmd`` ends every hub piece but the last at the hub vertex, so an interval that opens and closes on such pieces arrives with ``END_VERTEX`` equal to ``IV_BASE``. Its aggregated row is still in the carry slot of ``bw_agg`` and belongs to the interval of the hub's last piece. A side marks such an entry dropped when it enters the table, in the same way as a killed entry (see `Kill`_): it loads no weights, reads no rows, sends no beat and releases its half at once, and its job covers one group. It is never kept for a second pass. Without this rule the span of zero vertices was taken as 1,024, and the side sent beats past the interval that made ``bw_post`` write a 16-beat burst across a 1 KB boundary with its ``wlast`` out of place.
+An interval can hold no rows. The planner of ``bw_cmd`` ends every hub piece but the last at the hub vertex, so an interval that opens and closes on such pieces arrives with ``END_VERTEX`` equal to ``IV_BASE``. Its aggregated row is still in the carry slot of ``bw_agg`` and belongs to the interval of the hub's last piece. A side marks such an entry dropped when it enters the table, in the same way as a killed entry (see `Kill`_): it loads no weights, reads no rows, sends no beat and releases its half at once, and its job covers one group. It is never kept for a second pass. Without this rule the 10-bit span of zero would be taken as 1,024 vertices, and the beats past the interval would make ``bw_post`` write bursts across a 1 KB boundary with ``wlast`` out of place.
 
 The planner cuts each interval into jobs. A weight half holds 4,096 words of 64 bytes, one word per input row and 64 bytes of a weight row, and the planner gives each pass a power-of-two number of words per ``k`` that fits (table below). A 64-wide output tile is one word per ``k`` in INT8 and two in BF16 (``2 * flen_out`` bytes per row). When the whole row fits one pass, an interval is one job covering every group of 32 vertices and every tile. Otherwise the tiles are split into passes and every group becomes one job per pass. Because the budget is a power of two, some matrices that would fit a half are streamed (for example INT8 300 x 600, which needs 3,000 words).
 
