@@ -217,7 +217,7 @@ Split mode of the array, the charge rule for retire corrections, full buckets on
      - The held weight reads of a read-limited context fill the four entries of the weight lane on both ports, so the other side's weight loader gets one request in per read the held context issues (about 16,100 cycles for a 500 to 128 load that takes about 2,700 alone). Ring reads of held contexts block descriptor fetches the same way.
      - high
      - Fixed in bw_marb. When every entry of a lane at a port holds a held read and the lane offers a read of a context that is not held, one held read at that port is issued anyway and charged to its bucket, so the offered read is taken and issues within 100 cycles. A held read that reaches the head of its requester while the lane is stuck still delays the reads queued behind it there (listed in the known issues).
-     - ``unit_marb.test_held_lane_other_context``: each of 12 ring reads of another context issues within 7 cycles of a ring lane full of held reads. No top-level test runs two weight loaders against a throttled context.
+     - ``unit_marb.test_held_lane_other_context``: each of 12 ring reads of another context issues within 7 cycles of a ring lane full of held reads. No top-level test runs two weight loaders against a throttled context. ``top_ports.test_throttled_reads_beside_unlimited`` runs an unlimited context beside a context limited to 1 read beat per 16 cycles and still fails (listed in the known issues), with the same 22,684 cycles before and after this fix, so its slowdown has another cause that was not traced.
    * - S4
      - A retire correction is charged only when a work unit took at least twice its estimate, so work units that run up to 1.99 times their estimate are charged the estimate. The wait bound, stated in cycles, then grows to about 26,000 cycles at weight 1 (13,056 as stated), and an aggressor whose units run slowly takes more than its share of the aggregation engine (a victim at about 2.25 times solo against a hub aggressor at 1.37 times its estimate, by reasoning).
      - medium
