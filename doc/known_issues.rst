@@ -16,8 +16,6 @@ Failing tests and missed targets
      - The target is 85% of aggregation cycles and the best figure is 35.9% (``make test``), after a second attempt that widened the edge stream to four edges per transfer, folded up to four INT8 terms per element in bw_agg and banked the input buffer 16 ways. The first build measured 21.0%. The remaining limits are the row streams of bw_edge and bw_gather, which take one distinct row per cycle while the target graph needs about 2.2 terms per row at 3.3 terms per cycle, the gather beats, which take rows of one transfer up to the first bank conflict (2.05 terms per cycle on resident rows in ``unit_gather.test_read_rate``), and the 256 outstanding feature beats of bw_gather, which carry about 1.46 beats per cycle over a 175-cycle round trip. The same measure reads 20.0% at flen_in 16 (``top_targets.test_port_utilization_flen_16``). At flen_in 500 it reads 61.2% (``make bench-top_long``, test ``test_port_utilization_flen_500``).
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. A trace of the dispatches and half states shows why. Before the victim's first work unit is planned, the wide aggressor opens half 0 with three work units of 32 vertices, each charged 16,384 cycles of combination, and the throttled aggressor opens half 1 with three work units of 64 vertices and 1,024-byte output rows. In each case two units were loaded while no other context was eligible, and the third closed the held interval. Neither half was free again within the 19,869 cycles the test waits, because one interval needs about 49,000 cycles of combination and the other about 49,000 cycles of writes at its rate. Each aggressor holds one half only, so the rule that keeps a write-limited context to one half (design review, case S2) does not change this run, and the test fails the same way with it. By reasoning, one work unit of either aggressor holds a half for longer than the 7,900 cycles the victim can wait, so no dispatch rule that keeps work units whole meets the limit in this test.
-   * - ``top_aggpath.test_sparse_hub_two_contexts``
-     - Two contexts run at once under ``QUANTUM`` 256 and ``WU_CAP`` 1,024, each with an INT8 layer of 8,192 vertices at flen 16 to 16 in which vertices 0 to 1,023 have four in-edges from rows spread over all 8,192, one hub has 2,500 in-edges and every other vertex has none (SUM_COEF with the hub at vertex 4,096, MAX with the hub at 5,096). Both layers should complete and match the model. The bound checker of bw_comb reports the tile beats of the SUM_COEF context's vertices 4,096 to 4,127, the hub's group of 32, as outside their interval. About 16,800 cycles into the test that context issues a 16-beat write burst at the output row of the hub (feat_out offset 0x10100) that crosses a 1 KB boundary, later bursts carry a ``wlast`` that disagrees with ``awlen``, and the layer never completes. The test stops at the first port error. Two earlier runs at 12,288 vertices, with the hub at 6,144 and at 6,444, failed the same way from the hub's group on, so it does not depend on the hub starting an interval. The SUM_COEF layer alone, with the same graph and without the second context, passed in 24,600 cycles in a run by hand, so the fault needs the two contexts interleaved. The cause was not traced.
    * - ``unit_edge.test_sparse_rate``
      - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built. No design can meet this limit under the interface specification: at ``H`` = 128 the work unit has 2,758 windows, and a transfer on either stream never holds two windows, so the stream needs at least 2,758 cycles. The row stream now carries up to four rows per transfer and is no longer a bound.
    * - ``unit_cmd.test_read_reservation``

@@ -106,4 +106,3 @@ top_aggpath_MODULE     := test_aggpath
 top_aggpath_DIR        := dv/top
 top_aggpath_FILES      := $(TOP_FILES)
 top_aggpath_TIMEOUT    := 1200
-top_aggpath_KNOWN_FAIL := test_sparse_hub_two_contexts
