@@ -141,8 +141,8 @@ The revision that widened the edge stream to four edges per transfer, doubled th
    * - A1
      - With one distinct row per row-stream transfer, the target graph sends about 8,700 row transfers for 4,053 misses, so the feature-read span is at least about 7,900 cycles and the ports are busy at most about 60% of it.
      - high
-     - Not fixed. The row streams of bw_edge and bw_gather still carry one row per cycle, which the unit pages state as a limit.
-     - ``top_targets.test_port_utilization``, a listed known failure.
+     - Fixed in part. bw_edge sends up to four rows of a window per transfer and bw_gather looks up four rows per cycle on rows that hit, but rows that miss still leave at about one per cycle, one read request each.
+     - ``unit_edge.test_window_rate`` (4.00 rows per transfer), ``unit_gather.test_row_rate``, and ``top_targets.test_port_utilization`` (37.3%), a listed known failure.
    * - A2
      - Row ``r`` uses slot ``r mod N`` in every interval, so the next interval's first misses wait on slots pinned by the current interval's windows and the ports idle through most of its aggregation (at most about 79%).
      - high
