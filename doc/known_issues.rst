@@ -22,6 +22,10 @@ Failing tests and missed targets
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,066. A probe of the scheduler's state during that wait found no read-limited turn waiting for its bucket: the keep threshold of this layer equals the depth, so every load of the limited context closes its interval. The unlimited context's work units are charged about 4,090 cycles each (``WU_CAP`` 4,096 at one cycle per term), so each of its turns ends after one unit and closes its interval, and its next unit needs a free aggregation-buffer half. Both halves are held by intervals that sit behind its own earlier units in the bench's engine, so the wait is the engine time of those units. The limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
    * - Clock of 425 MHz at the slow corner (``make synth``)
      - Missed after two attempts. The first attempt, on the design before the faster aggregation path was merged, gave a worst setup slack of -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints), the best figure so far. The second attempt fixed the paths of that run in the RTL (table below, "Changed" rows) and synthesized the merged design with split mode, where the worst slack is -815.2 ps (about 316 MHz) and 92,482 endpoints fail. The worst path is new: the sampled-sort rank of bw_edge (``u_scan.u_sort.index_reg`` to the write address of every tiled macro of ``u_sorted_ram``). Because that path misses by more than 15% of the period, the synthesis tool stops sizing for the clock and the other figures of that run are pessimistic (see the tools guide). The second run did not yet hold the last changes to bw_marb, the bw_post readout, the binary32 multiplier and the gather product. Both figures are the synthesis tool's timing before layout, with ideal clocks.
+   * - ``top_ports.test_class_order_full_queue``
+     - Passed on the build it was written on and fails on the merged design, whose bw_marb registers its configuration and kill inputs, releases held reads from a full lane and accepts write bursts from a registered grant. In ``make test`` on a clean clone it reported two releases, the first at cycle 98,184, where edge reads (class 0) that the test takes as pending appeared only in the fourth run after the release: runs of classes [1, 2], then [2], then [1, 1, 1, 1, 2], then [0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2]. The interface specification now lets up to four requests already chosen leave first in any class order, which covers the first two runs but not the third. Whether the edge reads were pending when that batch formed, or the batch left them out, was not traced.
+   * - ``top_ports.test_aging_reads_before_writes``
+     - Passed after the release fix of bw_pipe and fails on the merged design with the bw_marb changes named in the row above. In ``make test`` on a clean clone a write was taken at cycle 128,648, 19 cycles after a release with ``AGING`` at 8, in the same cycle as a read and among reads taken at cycles 128,631, 128,648, 128,665 and 128,682, so the check that aged reads go before writes failed. Whether that write was already chosen before the release (the specification allows one burst behind AW) or the order rule was broken was not traced.
    * - ``top_ports.test_class_order_after_stall``
      - Port 0 is stalled on AR and AW for 300 cycles fourteen times with ``AGING`` at 65,535. In ``make bench-top_ports`` only 2 of the 14 releases carried two classes or more among their first six requests, and the test needs three, so the order itself found no step down too many. An earlier build failed on the release at cycle 8,057 (classes 2, 1, 3, 1, 1, 1). A probe of bw_marb in that build showed a legal order: the first weight read had been chosen before the stall and waited in bw_rob's input register and AR slice, which the test did not count as offered, and the rest left as the old batch (one feat_in read and a write) and then the new batch in class order. The interface specification now states the requests already chosen between the queue and the port. The ports do not show which requests were pending (see the weaknesses below), and ``test_class_order_full_queue`` now checks the rule on releases that carry three read classes.
    * - ``top_ports.test_throttled_reads_beside_unlimited``
