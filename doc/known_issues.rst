@@ -13,7 +13,7 @@ Failing tests and missed targets
    * - Test or target
      - Reason
    * - Read-port utilization, ``top_targets.test_port_utilization``
-     - The target is 85% of aggregation cycles and the figure is 37.3% (``make bench-top_targets`` on the merged design), after a second attempt that widened the edge stream to four edges per transfer, folded up to four INT8 terms per element in bw_agg and banked the input buffer 16 ways (35.9%), and the later change to four rows per row transfer and eight row-lookup banks in bw_gather. The first build measured 21.0%. Pair beats do not change it, because the target graph's sources fit one window and its runs are whole columns of about nine terms. The remaining limits are the rows that miss in bw_gather, which leave at about one per cycle as one read request each (``unit_gather.test_row_rate``), the gather beats, which take rows of one transfer up to the first bank conflict (2.04 terms per cycle on resident rows in ``unit_gather.test_read_rate``), and the 256 outstanding feature beats of bw_gather, which carry about 1.46 beats per cycle over a 175-cycle round trip. The same measure read 20.0% at flen_in 16 (``top_targets.test_port_utilization_flen_16``, before the row-stream change) and 61.2% at flen_in 500 (``make bench-top_long``, test ``test_port_utilization_flen_500``, not run again this round).
+     - The target is 85% of aggregation cycles and the figure is 37.3% (``make bench-top_targets`` on the merged design), after a second attempt that widened the edge stream to four edges per transfer, folded up to four INT8 terms per element in bw_agg and banked the input buffer 16 ways (35.9%), and the later change to four rows per row transfer and eight row-lookup banks in bw_gather. The first build measured 21.0%. Pair beats do not change it, because the target graph's sources fit one window and its runs are whole columns of about nine terms. The remaining limits are the rows that miss in bw_gather, which leave at about one per cycle as one read request each (``unit_gather.test_row_rate``), the gather beats, which take rows of one transfer up to the first bank conflict (2.04 terms per cycle on resident rows in ``unit_gather.test_read_rate``), and the 256 outstanding feature beats of bw_gather, which carry about 1.46 beats per cycle over a 175-cycle round trip. The same measure reads 22.9% at flen_in 16 (``top_targets.test_port_utilization_flen_16``) and 61.2% at flen_in 500 (``make bench-top_long``, test ``test_port_utilization_flen_500``, not run again this round).
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. A trace of the dispatches and half states shows why. Before the victim's first work unit is planned, the wide aggressor opens half 0 with three work units of 32 vertices, each charged 16,384 cycles of combination, and the throttled aggressor opens half 1 with three work units of 64 vertices and 1,024-byte output rows. In each case two units were loaded while no other context was eligible, and the third closed the held interval. Neither half was free again within the 19,869 cycles the test waits, because one interval needs about 49,000 cycles of combination and the other about 49,000 cycles of writes at its rate. Each aggressor holds one half only, so the rule that keeps a write-limited context to one half (design review, case S2) does not change this run, and the test fails the same way with it. By reasoning, one work unit of either aggressor holds a half for longer than the 7,900 cycles the victim can wait, so no dispatch rule that keeps work units whole meets the limit in this test.
    * - ``unit_edge.test_sparse_rate``

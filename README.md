@@ -66,11 +66,11 @@ make -j4 lint test elab
 
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 1.2% worst on dispatched edges, every wait within the specification's bound (2.0% in another run); 6.9% on rowidx fetches at the ports, reported | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
-| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 37.3% (not met, after two attempts and the wider row stream; 21.0% in the first build); 19.9% at flen_in 16; 61.2% at flen_in 500 (`make bench-top_long`, before this round) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16` |
+| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 4.3% worst on dispatched edges in `.ci/run` on the merged design, every wait within the specification's bound (1.2% and 2.0% in earlier runs); 6.9% on rowidx fetches at the ports, reported | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
+| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 37.3% (not met, after two attempts and the wider row stream; 21.0% in the first build); 22.9% at flen_in 16; 61.2% at flen_in 500 (`make bench-top_long`, before this round) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16` |
 | Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.88 times | `make test`: `top_targets.test_victim_slowdown` |
 | Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512) | within 2.2 times solo, read beats within depth plus rate | 1.45 times, read beats within the bound on the port trace | `make test`: `top_isolation.test_victim_read_throttled` |
-| Victim against a wide-layer (INT8 1,024 to 1,024) or a write-throttled aggressor (1 beat per 16 cycles) | within 2.2 times solo | 1.07 and 1.13 times; 1.95 times against a write-throttled aggressor whose intervals exceed its bucket; not done within 3.0 times next to both aggressors at once (not met) | `make test`: `top_aggpath.test_write_throttled_interval`, `top_isolation.test_victim_wide_aggressor`, `test_victim_write_throttled`, `top_split.test_victim_two_aggressors` |
+| Victim against a wide-layer (INT8 1,024 to 1,024) or a write-throttled aggressor (1 beat per 16 cycles) | within 2.2 times solo | 1.07 and 1.19 times; 1.89 times against a write-throttled aggressor whose intervals exceed its bucket; not done within 3.0 times next to both aggressors at once (not met) | `make test`: `top_aggpath.test_write_throttled_interval`, `top_isolation.test_victim_wide_aggressor`, `test_victim_write_throttled`, `top_split.test_victim_two_aggressors` |
 | Edge stream of bw_edge, dense and sparse work units | four terms per cycle | 2.56 terms per cycle on the dense case (0.39 cycles per term); a sparse work unit of 4,096 terms over 2^20 rows takes 13,438 cycles against 1,126 (not met after two attempts) | `make test`: `unit_edge.test_window_rate`, `unit_edge.test_sparse_rate` |
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test | `make test`: `top.test_abort`, `top_stress.test_quiesce_then_reset`, `top_isolation.test_abort_waiting_on_bucket` |
 | Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,044 and 2,031 (31.32 and 8.07 cycles per vertex) joined; 1,022 and 1,045 on each pair in split mode (62.64 and 61.24 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split` |
