@@ -31,7 +31,7 @@ Failing tests and missed targets
    * - ``top_ports.test_throttled_reads_beside_unlimited``
      - Context 1, unlimited, runs one INT8 layer of 96 vertices of degree 8, 500 to 128, in 8,124 cycles alone. Context 2, limited to 1 read beat per 16 cycles with depth 128, is given a layer of 2,000 vertices, 500 to 128, and context 1 posts the same shape of layer again 324 cycles later, when context 2 has issued its first weight read. Both contexts have weight 2. Context 1 then took 22,684 cycles, 2.79 times its solo time, against 2.2 times (17,873 cycles). The test was written for case S3 of the design review, held descriptor and weight reads of the limited context in the lanes of bw_marb. After the fix of S3 in bw_marb it takes exactly the same 22,684 cycles (2.91 times a solo time measured at 7,792 cycles in that run), so the slowdown has another cause, which was not traced. By reasoning, the limited context's weight load of 500 to 128 (1,000 beats) takes about 16,000 cycles at its rate, and if its interval holds the combination array in joined mode while the load trickles in, the other context waits for the array.
    * - CI within half an hour (``.ci/run``)
-     - Missed. On a clean clone with an empty HOME on this 8-core machine, ``.ci/run`` took 5,882 s: 2,909 s for ``make -j6 lint test elab`` with the proofs beside it, then 2,971 s for coverage with the mutants beside it. In both steps a Verilator build of the whole block took over twenty minutes, one generated function alone taking gcc that long at ``-Os``. The whole-block model is now compiled at ``-O0`` (``top_random`` under Verilator then built and ran in 409 s), which was measured on its own and not in a whole CI run. The top-level benches on the simulator are the rest of the time, and each of them covers a requirement target or corner case.
+     - Missed. On a clean clone with an empty HOME on this 8-core machine, ``.ci/run`` took 2,994 s: 1,433 s for ``make -j6 lint test elab`` with the proofs beside it, then 1,558 s for coverage with the mutants beside it. The top-level benches on the simulator are most of the first step, and each of them covers a requirement target or corner case.
 
 Failing paths at 425 MHz
 ------------------------
