@@ -294,7 +294,7 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, 15 in control logic and 15 in the datapath, drawn by ``dv/mutants/draw.py`` with ``shuf`` and the committed random source ``dv/mutants/random.bin``. The script lists every statement line of the units' RTL to which an operator of its fixed list applies, classes a line as control when it is an ``if`` condition or drives a valid, ready, state, count, pointer, kill, fault or similar flag, and picks each line's operator from its name and text. It leaves out reset branches and conditions on the reset alone, and takes at most three lines per unit. The table was committed before any run. A row leaves it only if it does not build or its line is gone, and a later draw only adds rows. Row m19 left the table when the change to the gather row product removed its line, and a second draw added m31 in its place. The test column was set by hand to the test expected to catch each row.
 
-``dv/mutants/run.py`` copies ``rtl/`` once, runs each bench of the selected rows on a clean copy, then plants each row in its own copy under ``build/mutants/ID`` and runs the whole bench there, three at a time. A mutant is killed when a test that passed on the clean copy fails, by its own check, by the cycle watchdog or by a bound assertion. A build error, a run without results and a wall-clock time-out are not kills. ``dv/mutants/waivers.tsv`` lists the survivors shown equivalent and the waived ones, at most two, each with its reason. ``make mutants`` fails on any survivor that is not listed there and on any row that could not be judged.
+``dv/mutants/run.py`` copies ``rtl/`` once and runs, on a clean copy of each bench, the tests that the selected rows name. It then plants each row in its own copy under ``build/mutants/ID`` and runs the row's test alone there, three at a time. A mutant is killed when its test, which passed on the clean copy, fails by its own check, by the cycle watchdog or by a bound assertion. A build error, a run without results and a wall-clock time-out are not kills. ``dv/mutants/waivers.tsv`` lists the survivors shown equivalent and the waived ones, at most two, each with its reason. ``make mutants`` fails on any survivor that is not listed there and on any row that could not be judged.
 
 The results in the table's last column were recorded by ``dv/mutants/run.py --record`` (the same runner as ``make mutants``). The rows m12, m17, m27, m29 and m30 were run again after the tests below were added.
 

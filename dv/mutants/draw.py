@@ -33,7 +33,7 @@ COLUMNS = ["id", "file", "line", "old", "new", "unit", "class", "test", "result"
 HEADER = (
     "# Deliberate test bugs. Each row is planted in a copy of rtl/ under build/mutants/ID/ by\n"
     "# dv/mutants/run.py and never in rtl/ itself. Rows are drawn by dv/mutants/draw.py. The\n"
-    "# test column names the test expected to catch the row, and the runner runs its whole bench.\n"
+    "# test column names the test that must catch the row, and the runner runs that test alone.\n"
 )
 PER_CLASS = 15
 PER_UNIT = 3

@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
 """Mutant runner"""
 
-# Every mutant runs its whole bench in a tree of its own under build/mutants/ID, with a
-# copy of rtl/ and links to the rest of the repository. A clean copy of each bench runs
-# first from the same snapshot of rtl/. A mutant is killed when a test that passed on
-# the clean copy fails, by its own check, the cycle watchdog or a bound assertion. A
-# build error, a crash without results or a wall-clock time-out is not a kill.
+# Every mutant runs the test its row names, in a tree of its own under build/mutants/ID,
+# with a copy of rtl/ and links to the rest of the repository. A clean copy of each bench
+# first runs every test that the chosen rows name, from the same snapshot of rtl/. A
+# mutant is killed when its test, which passed on the clean copy, fails by its own check,
+# the cycle watchdog or a bound assertion. A build error, a crash without results or a
+# wall-clock time-out is not a kill.
 
 import argparse
+import os
 import shutil
 import subprocess
 import sys
@@ -54,10 +56,12 @@ def plant(folder, row):
     return None
 
 
-def run_bench(folder, bench):
-    """Run one bench in a run folder and return its results and problems."""
+def run_bench(folder, bench, tests):
+    """Run the named tests of one bench in a run folder and return its results and problems."""
+    pattern = "|".join(rf"\.{test}$" for test in sorted(tests))
     subprocess.run(["make", "--no-print-directory", "-C", str(folder), f"bench-{bench}",
-                    "BUILD=out", "SIM_THREADS=1"], capture_output=True, text=True)
+                    "BUILD=out", "SIM_THREADS=1"], capture_output=True, text=True,
+                   env={**os.environ, "COCOTB_TEST_FILTER": pattern})
     out = folder / "out" / bench
     results, problems = read_bench(bench, out)
     log = (out / "sim.log").read_text(errors="replace") if (out / "sim.log").exists() else ""
@@ -99,6 +103,8 @@ def main():
         print("mutants: no rows selected")
         return 1
     benches = sorted({r["test"].split(".")[0] for r in chosen})
+    named = {bench: {r["test"].split(".")[1] for r in chosen if r["test"].startswith(bench + ".")}
+             for bench in benches}
     print(f"mutants: {len(chosen)} rows on benches {' '.join(benches)}, {args.jobs} at a time")
 
     # Snapshot rtl/ so the clean and the mutated runs see the same files
@@ -110,7 +116,10 @@ def main():
     def clean(bench):
         folder = WORK / f"clean-{bench}"
         make_tree(folder, snapshot)
-        outcome = run_bench(folder, bench)
+        outcome = run_bench(folder, bench, named[bench])
+        missing = named[bench] - set(outcome[0])
+        if missing:
+            print(f"mutants: clean {bench} did not run {' '.join(sorted(missing))}")
         passed = sum(o is None for o in outcome[0].values())
         print(f"mutants: clean {bench}: {passed} of {len(outcome[0])} tests pass")
         return bench, outcome
@@ -126,10 +135,12 @@ def main():
         gone = plant(folder, row)
         if gone:
             result = gone
-        elif base[bench][0].get(test) is not None:
+        elif test not in base[bench][0]:
+            result = f"not judged: {test} did not run on the clean copy"
+        elif base[bench][0][test] is not None:
             result = f"not judged: {test} fails on the clean copy"
         else:
-            result = judge(base[bench], run_bench(folder, bench))
+            result = judge(base[bench], run_bench(folder, bench, {test}))
         print(f"mutants: {row['id']} {row['file']}:{row['line']} {result}")
         return row["id"], result
 
