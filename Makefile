@@ -28,10 +28,19 @@ GPI_USERS        = $(shell cocotb-config --libpython);$(shell $(PYTHON) -m cocot
 bench_sources   = +incdir+rtl $(foreach f,$(1),$(if $(filter %.f,$(f)),-f $(f),$(f)))
 bench_env       = COCOTB_TEST_MODULES=$($(1)_MODULE) COCOTB_TOPLEVEL=$($(1)_TOP) \
                   COCOTB_RANDOM_SEED=1 PYTHONPATH=$(CURDIR)/$($(1)_DIR):$(CURDIR)/dv \
-                  COCOTB_RESULTS_FILE=$(CURDIR)/$(2)/results.xml
+                  COCOTB_RESULTS_FILE=$(CURDIR)/$(2)/results.xml $(call test_filter,$(1))
 known_failures  = $(foreach b,$(1),$(foreach t,$($(b)_KNOWN_FAIL),--known $(b)$(2).$(t)))
+expected_tests  = $(foreach b,$(1),$(foreach t,$($(b)_TESTS),--expect $(b)$(2).$(t)))
 
-.PHONY: all lint test elab model coverage formal mutants synth pnr clean FORCE
+# A bench runs only the tests of its _TESTS list, or all but those of its _SKIP_TESTS list.
+# A bench with neither leaves COCOTB_TEST_FILTER as the caller set it.
+space          := $(subst ,, )
+test_alternation = $(subst $(space),|,$(strip $(1)))
+test_filter    = $(if $($(1)_TESTS),COCOTB_TEST_FILTER='\.($(call test_alternation,$($(1)_TESTS)))$$',$(if \
+                 $($(1)_SKIP_TESTS),COCOTB_TEST_FILTER='^(?!.*\.($(call test_alternation,$($(1)_SKIP_TESTS)))$$)'))
+
+
+.PHONY: all lint test elab model coverage coverage-report formal mutants synth pnr clean FORCE
 
 all: lint test elab
 
@@ -49,13 +58,19 @@ lint:
 	done
 	@echo "lint: passed"
 
-# Tests
-test: $(addprefix bench-,$(BENCHES)) $(addprefix verilator-,$(VERILATOR_BENCHES))
+# Tests. The slowest benches start first, so that make -j keeps every job busy to the end.
+TEST_ORDER = $(addprefix verilator-,$(foreach b,$(SLOW_BENCHES),$(filter $(b),$(VERILATOR_BENCHES)))) \
+             $(addprefix bench-,$(foreach b,$(SLOW_BENCHES),$(filter $(b),$(BENCHES)))) \
+             $(addprefix bench-,$(filter-out $(SLOW_BENCHES),$(BENCHES))) \
+             $(addprefix verilator-,$(filter-out $(SLOW_BENCHES),$(VERILATOR_BENCHES)))
+
+test: $(TEST_ORDER)
 	@$(PYTHON) dv/results.py \
 	  $(foreach b,$(BENCHES),$(b)=$(BUILD)/$(b)) \
 	  $(foreach b,$(VERILATOR_BENCHES),$(b)-verilator=$(BUILD)/$(b)-verilator) \
 	  $(call known_failures,$(BENCHES),) \
-	  $(call known_failures,$(VERILATOR_BENCHES),-verilator)
+	  $(call known_failures,$(VERILATOR_BENCHES),-verilator) \
+	  $(call expected_tests,$(BENCHES),)
 
 # Run one bench on the simulator and keep its exit status in sim.rc
 bench-%: FORCE
@@ -77,7 +92,7 @@ bench-%: FORCE
 # the same _VERILATOR_BUILD share one model, which the first of them builds, so run those
 # one after another.
 VERILATOR_JOBS     := 2
-VERILATOR_COVERAGE :=
+VERILATOR_COVERAGE := --coverage-line
 
 VERILATOR_DEPS     = $(wildcard rtl/*.v rtl/*.vh rtl/*.f dv/checkers/*.sv dv/checkers/*.f syn/macros/*.v) \
                      lint/verilator.vlt
@@ -120,19 +135,22 @@ elab:
 	done
 	@echo "elab: passed"
 
-# Line and branch coverage under Verilator, merged and summed per unit. The unit benches run
-# two at a time beside the top-level benches, which run one after another on one model.
+# Line and branch coverage under Verilator, merged and summed per unit. Every Verilator run
+# of make test writes coverage data too, so CI reads those runs with coverage-report
+# instead of running them again. make coverage runs the unit benches two at a time beside
+# the top-level benches, which run one after another on one model.
 COVERAGE_UNIT_BENCHES := unit_host unit_mpu unit_marb unit_rob unit_cmd unit_edge unit_gather \
                          agg pipe comb_unit post_unit
-COVERAGE_TOP_BENCHES  := top_random top top_stress top_features top_targets
+COVERAGE_TOP_BENCHES  := top_random top top_stress top_features top_features_b top_targets
 COVERAGE_BENCHES      := $(COVERAGE_UNIT_BENCHES) $(COVERAGE_TOP_BENCHES)
+COVERAGE_DIR          := $(BUILD)/coverage
 COVERAGE_TARGET       := 90
 COVERAGE_STRICT       :=
 COVERAGE_TIMEOUT      := 3600
 COVERAGE_UNIT_JOBS    := 2
 COVERAGE_TOP_JOBS     := 4
 COVERAGE_MAKE          = $(MAKE) --no-print-directory -k BUILD=$(BUILD)/coverage \
-                         VERILATOR_TIMEOUT=$(COVERAGE_TIMEOUT) VERILATOR_COVERAGE="--coverage-line"
+                         VERILATOR_TIMEOUT=$(COVERAGE_TIMEOUT)
 
 coverage:
 	@$(call tool_check,verilator_coverage)
@@ -143,22 +161,30 @@ coverage:
 	$(COVERAGE_MAKE) -j2 VERILATOR_JOBS=$(COVERAGE_UNIT_JOBS) $(addprefix verilator-,$(COVERAGE_UNIT_BENCHES)) || true; \
 	wait || true; \
 	echo "coverage: benches done in $$(( $$(date +%s) - start )) s"
-	@$(PYTHON) dv/results.py $(foreach b,$(COVERAGE_BENCHES),$(b)=$(BUILD)/coverage/$(b)-verilator) \
-	  $(call known_failures,$(COVERAGE_BENCHES),) || echo "coverage: some benches failed, see above"
+	@$(PYTHON) dv/results.py $(foreach b,$(COVERAGE_BENCHES),$(b)-verilator=$(BUILD)/coverage/$(b)-verilator) \
+	  $(call known_failures,$(COVERAGE_BENCHES),-verilator) || echo "coverage: some benches failed, see above"
+	@$(MAKE) --no-print-directory coverage-report COVERAGE_DIR=$(BUILD)/coverage
+
+# Merge and sum the coverage data of the Verilator runs in COVERAGE_DIR
+coverage-report:
+	@$(call tool_check,verilator_coverage)
 	@for b in $(COVERAGE_BENCHES); do \
-	  test -s $(BUILD)/coverage/$$b-verilator/coverage.dat || { echo "coverage: no data from $$b"; exit 1; }; \
+	  test -s $(COVERAGE_DIR)/$$b-verilator/coverage.dat || { echo "coverage: no data from $$b in $(COVERAGE_DIR)"; exit 1; }; \
 	done
-	@verilator_coverage --write $(BUILD)/coverage/merged.dat \
-	  $(foreach b,$(COVERAGE_BENCHES),$(BUILD)/coverage/$(b)-verilator/coverage.dat)
-	@verilator_coverage --annotate-min 1 --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat
-	@echo "coverage: unit and top-level benches together"
-	@$(PYTHON) dv/coverage.py $(BUILD)/coverage/merged.dat --target $(COVERAGE_TARGET) \
-	  $(if $(COVERAGE_STRICT),--strict) | tee $(BUILD)/coverage/report.txt
-	@echo "coverage: top-level benches alone"
-	@verilator_coverage --write $(BUILD)/coverage/top.dat \
-	  $(foreach b,$(COVERAGE_TOP_BENCHES),$(BUILD)/coverage/$(b)-verilator/coverage.dat)
-	@$(PYTHON) dv/coverage.py $(BUILD)/coverage/top.dat --target $(COVERAGE_TARGET) \
-	  | tee $(BUILD)/coverage/report_top.txt || true
+	@verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
+	  $(foreach b,$(COVERAGE_BENCHES),$(COVERAGE_DIR)/$(b)-verilator/coverage.dat)
+	@rm -rf $(COVERAGE_DIR)/annotated
+	@verilator_coverage --annotate-min 1 --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat
+	@echo "coverage: $(COVERAGE_BENCHES) together"
+	@$(PYTHON) dv/coverage.py $(COVERAGE_DIR)/merged.dat --target $(COVERAGE_TARGET) \
+	  $(if $(COVERAGE_STRICT),--strict) | tee $(COVERAGE_DIR)/report.txt
+	@if test -n "$(filter $(COVERAGE_TOP_BENCHES),$(COVERAGE_BENCHES))"; then \
+	  echo "coverage: top-level benches alone"; \
+	  verilator_coverage --write $(COVERAGE_DIR)/top.dat \
+	    $(foreach b,$(filter $(COVERAGE_TOP_BENCHES),$(COVERAGE_BENCHES)),$(COVERAGE_DIR)/$(b)-verilator/coverage.dat); \
+	  $(PYTHON) dv/coverage.py $(COVERAGE_DIR)/top.dat --target $(COVERAGE_TARGET) \
+	    | tee $(COVERAGE_DIR)/report_top.txt || true; \
+	fi
 
 # Proofs, three tasks at a time. A task that fails, is undecided or times out fails the target.
 FORMAL_FILES   := $(wildcard formal/*.sby)

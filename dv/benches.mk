@@ -1,11 +1,32 @@
 # Testbench registry
 
+# Run some tests of a long bench as a bench of their own, beside the rest
+# $(1) new bench, $(2) bench the tests are taken from, $(3) tests
+define bench_part
+BENCHES += $(1)
+$(1)_TOP        := $$($(2)_TOP)
+$(1)_MODULE     := $$($(2)_MODULE)
+$(1)_DIR        := $$($(2)_DIR)
+$(1)_FILES      := $$($(2)_FILES)
+$(1)_PARAMS     := $$($(2)_PARAMS)
+$(1)_DEFINES    := $$($(2)_DEFINES)
+$(1)_PLUSARGS   := $$($(2)_PLUSARGS)
+$(1)_RANDOM     := $$($(2)_RANDOM)
+$(1)_TIMEOUT    := $$($(2)_TIMEOUT)
+$(1)_TESTS      := $(3)
+$(1)_KNOWN_FAIL := $$(filter $(3),$$($(2)_KNOWN_FAIL))
+$(2)_SKIP_TESTS += $(3)
+$(2)_KNOWN_FAIL := $$(filter-out $(3),$$($(2)_KNOWN_FAIL))
+endef
+
 LEAF_FILES := rtl/bw_fifo.v rtl/bw_skid.v rtl/bw_ram_1r1w.v dv/checkers/bw_leaf_checker.sv
 
 # FIFO in flops, odd depth
 # Optional fields: _PARAMS, _DEFINES (NAME or NAME=VALUE), _PLUSARGS, _RANDOM (seed of a random
 # two-state start of _RANDOM_MODULE, the toplevel by default), _TIMEOUT (seconds), _KNOWN_FAIL
-# (failing tests listed as known issues). Paths are relative to the repository root.
+# (failing tests listed as known issues), _TESTS (run only these tests) or _SKIP_TESTS (run all
+# but these). bench_part takes tests out of a bench after its _KNOWN_FAIL is set. Paths are
+# relative to the repository root.
 BENCHES += leaf_fifo
 leaf_fifo_TOP      := bw_fifo
 leaf_fifo_MODULE   := test_fifo
@@ -104,3 +125,11 @@ leaf_clock_gate_FILES  := rtl/bw_clock_gate.v
 
 # Benches of the units and of the top
 include $(sort $(wildcard dv/units/*/bench.mk)) dv/top/bench.mk
+
+# Every unit bench that coverage counts also runs under Verilator in make test, whose
+# coverage data CI reads instead of running the benches again
+VERILATOR_BENCHES += unit_cmd unit_edge unit_gather pipe
+
+# Benches that make test starts first, slowest first, from their wall times in make test
+SLOW_BENCHES := top_random top_features top_features_b top_isolation top_isolation_b top_split top_ports \
+                top_aggpath top_targets comb_bf16 top_corners top comb_unit

@@ -100,9 +100,12 @@ def main():
     parser.add_argument("benches", nargs="*", metavar="NAME=FOLDER")
     parser.add_argument("--known", action="append", default=[], metavar="BENCH.TEST",
                         help="a failing test listed as a known issue")
+    parser.add_argument("--expect", action="append", default=[], metavar="BENCH.TEST",
+                        help="a test that a bench run on a list of tests must report")
     args = parser.parse_args()
 
     known = set(args.known)
+    expected = set(args.expect)
     total_passed = 0
     total_failed = 0
     known_seen = []
@@ -118,7 +121,8 @@ def main():
         known_seen += [f"{name}.{t}" for t, o in results.items() if o is not None and f"{name}.{t}" in known]
         stale = [t for t in passed if f"{name}.{t}" in known]
         missing = sorted(k for k in known if k.rpartition(".")[0] == name and k.rpartition(".")[2] not in results)
-        bench_failed = len(counted) + len(problems) + len(stale) + len(missing)
+        absent = sorted(e for e in expected if e.rpartition(".")[0] == name and e.rpartition(".")[2] not in results)
+        bench_failed = len(counted) + len(problems) + len(stale) + len(missing) + len(absent)
         print(f"{name}: {len(passed) - len(stale)} passed, {bench_failed} failed")
         for test, message in counted:
             print(f"  FAIL {test}: {message.splitlines()[0] if message else ''}")
@@ -128,6 +132,8 @@ def main():
             print(f"  FAIL listed as a known issue but passed: {name}.{test}; remove it from _KNOWN_FAIL")
         for test in missing:
             print(f"  FAIL listed as a known issue but did not run: {test}")
+        for test in absent:
+            print(f"  FAIL named in the bench's test list but did not run: {test}")
         total_passed += len(passed) - len(stale)
         total_failed += bench_failed
 

@@ -89,8 +89,12 @@ top_long_DIR     := dv/top
 top_long_FILES   := $(TOP_FILES)
 top_long_TIMEOUT := 3600
 
+# The longest tests of the slowest benches run as benches of their own, beside the rest
+$(eval $(call bench_part,top_features_b,top_features,test_random_feature_mix test_split_join_switch))
+$(eval $(call bench_part,top_isolation_b,top_isolation,test_back_to_back_slow_records test_reopen_full_read_bucket))
+
 # Top-level benches under Verilator share one model, and the build is counted in the time-out
-TOP_VERILATOR_BENCHES := top top_random top_stress top_features top_targets
+TOP_VERILATOR_BENCHES := top top_random top_stress top_features top_features_b top_targets
 $(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_BUILD := top))
 $(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_TIMEOUT := 3600))
 $(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_JOBS := 4))
