@@ -7,6 +7,7 @@ module bw_comb_input (
 
     // Interval table, two entries in arrival order
     input  wire [1:0]                        iv_in_ptr,
+    input  wire                              iv_fill,
     input  wire [1:0]                        iv_killed,
     input  wire [1:0]                        iv_pipe_half,
     input  wire [2*`BW_FLEN_W-1:0]           iv_vertices,
@@ -185,13 +186,12 @@ module bw_comb_input (
     reg        release_valid_reg;
     reg        release_half_reg;
     reg        keep_valid_reg;
-    reg [1:0]  in_ptr_seen_reg;
 
-    wire [1:0] release_now;
-
-    assign release_now[0] = iv_read_done_reg[0] && !iv_released_reg[0] && (iv_pending_reg[0] == 6'd0);
-    assign release_now[1] = iv_read_done_reg[1] && !iv_released_reg[1] && (iv_pending_reg[1] == 6'd0) &&
-                            !release_now[0];
+    // Release one entry per cycle, entry 0 first
+    wire       release_first  = iv_read_done_reg[0] && !iv_released_reg[0] && (iv_pending_reg[0] == 6'd0);
+    wire       release_second = iv_read_done_reg[1] && !iv_released_reg[1] && (iv_pending_reg[1] == 6'd0) &&
+                                !release_first;
+    wire [1:0] release_now    = {release_second, release_first};
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -202,10 +202,7 @@ module bw_comb_input (
             iv_released_reg   <= 2'b11;
             release_valid_reg <= 1'b0;
             keep_valid_reg    <= 1'b0;
-            in_ptr_seen_reg   <= 2'd0;
         end else begin
-            in_ptr_seen_reg <= iv_in_ptr;
-
             // Mark a killed entry read at once, so its half is released without waiting for the slots ahead of it
             for (entry = 0; entry < 2; entry = entry + 1) begin
                 if (iv_killed[entry]) begin
@@ -213,9 +210,10 @@ module bw_comb_input (
                 end
             end
 
-            if (in_ptr_seen_reg != iv_in_ptr) begin
-                iv_read_done_reg[in_ptr_seen_reg[0]] <= 1'b0;
-                iv_released_reg[in_ptr_seen_reg[0]]  <= 1'b0;
+            // Clear the flags of a new entry in its fill cycle
+            if (iv_fill) begin
+                iv_read_done_reg[iv_in_ptr[0]] <= 1'b0;
+                iv_released_reg[iv_in_ptr[0]]  <= 1'b0;
             end
             for (entry = 0; entry < 2; entry = entry + 1) begin
                 if ((request_fire && (read_entry == entry[0])) && !(answer && (answer_entry == entry[0]))) begin

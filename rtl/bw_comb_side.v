@@ -315,6 +315,7 @@ module bw_comb_side (
         .clk             (clk),
         .rst_n           (rst_n),
         .iv_in_ptr       (in_ptr_reg),
+        .iv_fill         (iv_fill),
         .iv_killed       (iv_drop_reg),
         .iv_pipe_half    (iv_pipe_half_reg),
         .iv_vertices     ({iv_vertices[1], iv_vertices[0]}),
@@ -855,19 +856,7 @@ module bw_comb_side (
     end
 
     // Drop a killed entry from the busy report once its half is released, so a kill does not wait for the interval ahead of it
-    reg  [1:0] in_ptr_last_reg;
-    wire [1:0] iv_gone;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            in_ptr_last_reg <= 2'd0;
-        end else begin
-            in_ptr_last_reg <= in_ptr_reg;
-        end
-    end
-
-    // The released flag of a new entry is cleared one cycle after the fill is seen
-    assign iv_gone = iv_drop_reg & iv_released & {2{in_ptr_last_reg == in_ptr_reg}};
+    wire [1:0] iv_gone = iv_drop_reg & iv_released;
 
     // Report every context with work in this side
     always @* begin
