@@ -32,7 +32,8 @@ module bw_comb (
     input  wire                                   s_hdone_valid,
     input  wire                                   s_hdone_half,
 
-    // Weight and bias reads
+    // Weight and bias reads, and the free read beats of each context from bw_marb
+    input  wire [`BW_NCTX*`BW_CHARGE_W-1:0]       rd_avail,
     output wire                                   m_rd_valid,
     input  wire                                   m_rd_ready,
     output wire [`BW_CTX_W-1:0]                   m_rd_ctx,
@@ -73,6 +74,12 @@ module bw_comb (
     localparam LAST_GAP_BF16 = 80;
     // Change the mode only after this many cycles without an issue, when no operand or readout is left in the array
     localparam QUIET         = 128;
+    // Offer weight reads from these free beats up. bw_marb reports eight below its own count, so
+    // its hold at twelve shows here at four. Below RD_PLENTY a loader waits RD_GAP cycles after
+    // each read, about the lag from an offer to the free beats that count it.
+    localparam [`BW_CHARGE_W-1:0] RD_OPEN   = 6;
+    localparam [`BW_CHARGE_W-1:0] RD_PLENTY = 64;
+    localparam [2:0]              RD_GAP    = 3'd7;
 
     integer index;
     genvar  side;
@@ -477,20 +484,55 @@ module bw_comb (
     reg                  rd_pick_reg;
     reg                  rd_hold_reg;
 
-    wire rd_pick = rd_hold_reg ? rd_pick_reg :
-                   (rd_valid == 2'b11) ? !rd_pick_reg : rd_valid[1];
+    // Flag contexts with free read beats, and those with many
+    reg [`BW_NCTX-1:0] rd_open_reg;
+    reg [`BW_NCTX-1:0] rd_plenty_reg;
 
     always @(posedge clk) begin
-        if (!rst_n) begin
-            rd_pick_reg <= 1'b0;
-            rd_hold_reg <= 1'b0;
-        end else begin
-            rd_pick_reg <= rd_pick;
-            rd_hold_reg <= rd_valid[rd_pick] && !m_rd_ready && !ctx_kill[rd_ctx[rd_pick]];
+        for (index = 0; index < `BW_NCTX; index = index + 1) begin
+            rd_open_reg[index]   <= !rd_avail[`BW_CHARGE_W*index+`BW_CHARGE_W-1] &&
+                                    (rd_avail[`BW_CHARGE_W*index +: `BW_CHARGE_W] >= RD_OPEN);
+            rd_plenty_reg[index] <= !rd_avail[`BW_CHARGE_W*index+`BW_CHARGE_W-1] &&
+                                    (rd_avail[`BW_CHARGE_W*index +: `BW_CHARGE_W] >= RD_PLENTY);
         end
     end
 
-    assign m_rd_valid  = rst_n && rd_valid[rd_pick];
+    // Offer a loader's read only while its context has free beats, and space the reads of a
+    // context that has few, so a read-limited load never waits inside bw_mpu or bw_marb where
+    // it would block the other loader's reads behind it
+    reg  [2:0] rd_gap_reg [0:1];
+    wire [1:0] rd_want;
+
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_rd_want
+            assign rd_want[side] = rd_valid[side] && rd_open_reg[rd_ctx[side]] && (rd_gap_reg[side] == 3'd0);
+        end
+    endgenerate
+
+    wire rd_pick  = rd_hold_reg ? rd_pick_reg :
+                    (rd_want == 2'b11) ? !rd_pick_reg : rd_want[1];
+    wire rd_offer = rd_hold_reg ? rd_valid[rd_pick] : rd_want[rd_pick];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rd_pick_reg   <= 1'b0;
+            rd_hold_reg   <= 1'b0;
+            rd_gap_reg[0] <= 3'd0;
+            rd_gap_reg[1] <= 3'd0;
+        end else begin
+            rd_pick_reg <= rd_pick;
+            rd_hold_reg <= rd_offer && !m_rd_ready && !ctx_kill[rd_ctx[rd_pick]];
+            for (index = 0; index < 2; index = index + 1) begin
+                if (rd_offer && m_rd_ready && (rd_pick == index[0]) && !rd_plenty_reg[rd_ctx[index]]) begin
+                    rd_gap_reg[index] <= RD_GAP;
+                end else if (rd_gap_reg[index] != 3'd0) begin
+                    rd_gap_reg[index] <= rd_gap_reg[index] - 1'b1;
+                end
+            end
+        end
+    end
+
+    assign m_rd_valid  = rst_n && rd_offer;
     assign m_rd_ctx    = rd_ctx[rd_pick];
     assign m_rd_win    = rd_win[rd_pick];
     assign m_rd_offset = rd_offset[rd_pick];
@@ -526,7 +568,7 @@ module bw_comb (
                 .bias_quarter   (bias_quarter[side]),
                 .bias_data      (bias_data[side]),
                 .m_rd_valid     (rd_valid[side]),
-                .m_rd_ready     (m_rd_ready && (rd_pick == side)),
+                .m_rd_ready     (m_rd_ready && rd_offer && (rd_pick == side)),
                 .m_rd_ctx       (rd_ctx[side]),
                 .m_rd_win       (rd_win[side]),
                 .m_rd_offset    (rd_offset[side]),

@@ -18,6 +18,7 @@ module bw_comb_input (
     input  wire [2*6-1:0]                    iv_shift,
     input  wire [1:0]                        iv_hidden,
     input  wire [1:0]                        iv_keep,
+    input  wire [1:0]                        iv_resident,
     output wire [1:0]                        iv_released,
 
     // Row reads from bw_pipe
@@ -187,10 +188,14 @@ module bw_comb_input (
     reg        release_half_reg;
     reg        keep_valid_reg;
 
-    // Release one entry per cycle, entry 0 first
-    wire       release_first  = iv_read_done_reg[0] && !iv_released_reg[0] && (iv_pending_reg[0] == 6'd0);
+    // Release one entry per cycle, entry 0 first. A live entry keeps its half until its weights are
+    // resident, so an interval waiting for its context's read bucket never frees the half and lets
+    // another context's interval queue behind it on this side.
+    wire [1:0] release_ok     = iv_resident | iv_killed;
+    wire       release_first  = iv_read_done_reg[0] && !iv_released_reg[0] && (iv_pending_reg[0] == 6'd0) &&
+                                release_ok[0];
     wire       release_second = iv_read_done_reg[1] && !iv_released_reg[1] && (iv_pending_reg[1] == 6'd0) &&
-                                !release_first;
+                                release_ok[1] && !release_first;
     wire [1:0] release_now    = {release_second, release_first};
 
     always @(posedge clk) begin

@@ -156,6 +156,7 @@ module bw_comb_side (
     reg  [1:0]           plan_ptr_reg;
     reg  [1:0]           comp_ptr_reg;
     wire [1:0]           iv_released;
+    reg  [1:0]           iv_resident_reg;
 
     // Halves kept between the two passes of a chained layer
     reg  [1:0]           chain_hold_reg;
@@ -326,6 +327,7 @@ module bw_comb_side (
         .iv_shift        ({iv_shift[1], iv_shift[0]}),
         .iv_hidden       (iv_pass_reg),
         .iv_keep         (iv_keep),
+        .iv_resident     (iv_resident_reg),
         .iv_released     (iv_released),
         .m_cr_valid      (cr_valid),
         .m_cr_ready      (m_cr_ready),
@@ -413,6 +415,21 @@ module bw_comb_side (
                                   plan_holds_reg,
                                   plan_last_pass_now,
                                   plan_last_job};
+
+    // Mark an entry resident once its first job is queued, with its weights in a half
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            iv_resident_reg <= 2'b00;
+        end else begin
+            for (index = 0; index < 2; index = index + 1) begin
+                if (iv_fill && (in_ptr_reg[0] == index[0])) begin
+                    iv_resident_reg[index] <= 1'b0;
+                end else if (job_push && (plan_entry == index[0])) begin
+                    iv_resident_reg[index] <= 1'b1;
+                end
+            end
+        end
+    end
 
     assign plan_state  = plan_state_reg;
     assign plan_half   = plan_half_reg;

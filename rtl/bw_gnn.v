@@ -902,6 +902,7 @@ module bw_gnn (
         .m_release_half  (release_half),
         .s_hdone_valid   (hdone_valid),
         .s_hdone_half    (hdone_half),
+        .rd_avail        (rd_avail),
         .m_rd_valid      (req_rd_valid[`BW_RD_COMB]),
         .m_rd_ready      (req_rd_ready[`BW_RD_COMB]),
         .m_rd_ctx        (req_rd_ctx[`BW_RD_COMB*`BW_CTX_W +: `BW_CTX_W]),

@@ -72,10 +72,12 @@ The planner cuts each interval into jobs. A weight half holds 4,096 words of 64 
 
 Each weight half has a tag (valid, context, ``LAYER_SEQ``, pass, first or second descriptor) and a count of queued jobs that use it. A job whose tag matches a half uses that half without loading. Otherwise a half that no job uses and no planner holds is loaded, and when both or neither are held, the half not chosen by the previous job. A planner waiting for a half that the other side holds turns to the other half when that one is free. A planner whose matrix the other side is about to load, or is loading, waits for that load and then uses the same half, because two sides never run the same context at once. The two planners decide one at a time, side 0 first, and each side loads through a loader of its own, so that a short matrix of one side does not wait behind the passes of a long one on the other. Because of that rule, the next interval's weights are loaded into the other half while the current interval computes, a later interval of the same layer reuses its half, and a matrix of exactly two passes keeps one pass in each half. A matrix of three or more passes is reloaded for every group of 32 vertices.
 
+An interval takes the array, joined or one pair of it, only through a job, and the planner queues a job only when its weights and bias are resident in a weight half. An interval whose context waits for its read bucket therefore never holds the array or a pair. It still holds its own side, because the planner, the input stage and the sequencer walk the side's entries in order. To keep another context's interval from queuing behind it, the side keeps the interval's ``bw_pipe`` half until the weights of its first job are resident, even when every row has been read. ``bw_pipe`` then places the next interval in the other half, which the other side combines meanwhile. A killed or empty entry releases its half without waiting for weights.
+
 Weight loading
 --------------
 
-Each side has a loader (``g_fetch[s].u_fetch``) that fills only the half its planner holds, so the two loaders never fill the same half. They share the read port of the unit, take turns when both have a request, and hold a request that is not yet taken. A loader tells its own beats apart by the loader number in the upper bits of the read tag. The loader first reads the bias (``4 * flen_out`` bytes at ``bias``, INT32 or binary32), then the weights. It works in bytes of a weight row, ``flen_out`` in INT8 and ``2 * flen_out`` in BF16. A whole matrix is one contiguous span of ``flen_in`` rows at ``w``. A pass of a larger matrix is one span per input row ``k``, from ``w + row_bytes * k + 64 * first_word``. Every span is read in beats of 64 bytes, with two-beat reads on 128-byte boundaries and one-beat reads elsewhere, through lane ``BW_RD_COMB`` in the weights window.
+Each side has a loader (``g_fetch[s].u_fetch``) that fills only the half its planner holds, so the two loaders never fill the same half. They share the read port of the unit, take turns when both have a request, and hold a request that is not yet taken. A loader offers a read only while ``rd_avail`` of its context, the free read beats that ``bw_marb`` reports, is at least 6, and while it is below 64 the loader waits 7 cycles after each read it issues. ``bw_marb`` holds a weight read while the context has fewer than 12 free beats, which it reports as 4, and the wait covers the cycles before an issued read shows in ``rd_avail``. A read-limited load therefore never waits in ``bw_mpu`` or ``bw_marb``, where it would stop the other loader's reads behind it in the shared lane. A loader tells its own beats apart by the loader number in the upper bits of the read tag. The loader first reads the bias (``4 * flen_out`` bytes at ``bias``, INT32 or binary32), then the weights. It works in bytes of a weight row, ``flen_out`` in INT8 and ``2 * flen_out`` in BF16. A whole matrix is one contiguous span of ``flen_in`` rows at ``w``. A pass of a larger matrix is one span per input row ``k``, from ``w + row_bytes * k + 64 * first_word``. Every span is read in beats of 64 bytes, with two-beat reads on 128-byte boundaries and one-beat reads elsewhere, through lane ``BW_RD_COMB`` in the weights window.
 
 A read tag holds a 6-bit staging slot and a 4-bit generation. Beats land out of order in 64 slots, one slot RAM per port, and are drained in order. The generation changes when a load ends or is cancelled, so that a late beat of an older load is ignored. The bias beats are written straight into the bias RAMs. The weight beats pass a four-beat queue into the row slicer, which cuts 64-byte words of one input row out of a two-beat window with a byte shifter (bytes past the row zero). Word ``t * flen_in + k`` of the half receives bytes ``64t .. 64t + 63`` of row ``k`` of the pass. A BF16 tile ``t`` therefore lies in words ``2t * flen_in + k`` (columns ``64t .. 64t + 31``) and ``(2t + 1) * flen_in + k``.
 
@@ -128,7 +130,7 @@ No add in the lane is wider than 34 bits and no product wider than 16 x 9 bits, 
 
 In a second pass the lanes get ``agg_mult`` 1, ``agg_shift`` 0 and no MEAN, so a hidden INT8 value or a hidden BF16 value (binary32 with the low 16 bits zero) passes unchanged.
 
-The activation buffer holds two groups (slots) of 32 vertices by 1,024 elements in 32 banks of 16 bits (INT8 activations use the low byte). Element ``(v, k)`` of a slot is placed in bank ``(v + k) mod 32`` at address ``k``, so that the write of one row block and the read of one column ``k`` both touch every bank once. The write rotates the row by ``v`` and the read rotates the column back by ``k``. A slot becomes ready when every request of its group has been issued and written. The half is released on ``m_release_*`` after the answer to the interval's last read has arrived, except after the first pass of a chained layer.
+The activation buffer holds two groups (slots) of 32 vertices by 1,024 elements in 32 banks of 16 bits (INT8 activations use the low byte). Element ``(v, k)`` of a slot is placed in bank ``(v + k) mod 32`` at address ``k``, so that the write of one row block and the read of one column ``k`` both touch every bank once. The write rotates the row by ``v`` and the read rotates the column back by ``k``. A slot becomes ready when every request of its group has been issued and written. The half is released on ``m_release_*`` once the answer to the interval's last read has arrived and the weights of the interval's first job are resident, except after the first pass of a chained layer.
 
 Array
 -----
@@ -303,6 +305,8 @@ Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chai
      - a third context's weights load only after both pairs hold a weight half, and all three are exact
    * - ``test_split_rate``
      - two contexts of 500 x 128 with 256 vertices, two intervals each, without backpressure: the rate of each pair in split mode
+   * - ``test_limited_load_beside_open``
+     - a context with no free read beats offers no weight read and keeps its half, while a 500 x 128 interval of another context loads and completes on the other side; the first then completes once its beats are free
    * - ``comb_bf16`` ``test_bf16_smoke``, ``test_bf16_sizes``
      - BF16 ``flen_in`` 1 to 500 and ``flen_out`` 1 to 250, including back-to-back tiles of ``flen_in`` 19 under the 80-cycle rule
    * - ``comb_bf16`` ``test_bf16_streamed``

@@ -13,6 +13,10 @@ from model import Descriptor, arith, regs
 
 DEFS = Path(__file__).resolve().parents[3] / "rtl" / "bw_defs.vh"
 
+# Free read beats per context on rd_avail, as bw_marb reports an unlimited bucket
+AVAIL_W = 20
+OPEN_BEATS = (1 << (AVAIL_W - 1)) - 1
+
 
 def read_fields():
     """Field positions of the info vector and descriptor from the shared definitions."""
@@ -228,6 +232,7 @@ class CombBench:
         self.hidden_reads = 0
         self.hdone_sent = []
         self.held = set()
+        self.avail_word = 0
 
     async def start(self):
         dut = self.dut
@@ -243,6 +248,8 @@ class CombBench:
         dut.s_cr_data.value = 0
         dut.s_cr_count.value = 0
         dut.m_rd_ready.value = 0
+        self.open_reads()
+        dut.rd_avail.value = self.avail_word
         for port in (0, 1):
             getattr(dut, f"s_rsp{port}_valid").value = 0
             getattr(dut, f"s_rsp{port}_ctx").value = 0
@@ -257,6 +264,14 @@ class CombBench:
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
+
+    def open_reads(self, limited=()):
+        """Report free read beats as bw_marb does from the next cycle: none for the limited contexts, an
+        unlimited bucket for the rest."""
+        self.avail_word = 0
+        for ctx in range(8):
+            if ctx not in limited:
+                self.avail_word |= OPEN_BEATS << (AVAIL_W * ctx)
 
     def reset(self, cycles=3):
         """Reset the design and the bench models together, as the memory ports require."""
@@ -326,6 +341,7 @@ class CombBench:
 
         dut.m_cr_ready.value = sum(int(rng.random() < self.cr_ready) << lane for lane in (0, 1))
         dut.m_rd_ready.value = int(rng.random() < self.rd_ready)
+        dut.rd_avail.value = self.avail_word
         dut.m_tile_ready.value = sum(int(rng.random() < self.tile_ready) << lane for lane in (0, 1))
         dut.ctx_kill.value = self.kill
         if self.reset_cycles:

@@ -184,3 +184,42 @@ async def test_split_rate(dut):
     # Each group adds the sequencer's four state cycles
     for ctx, per_vertex in zip((1, 2), rates):
         assert per_vertex <= 62.5 + 4 / 32 + 0.2, f"ctx {ctx} took {per_vertex:.2f} cycles per vertex split"
+
+
+@cocotb.test()
+async def test_limited_load_beside_open(dut):
+    """A context without free read beats keeps its half and its loader idle, and another context loads and
+    combines on the other side meanwhile"""
+    bench = CombBench(dut, 26)
+    trace = ModeTrace(dut, bench)
+    await bench.start()
+    rng = bench.rng
+    bench.open_reads(limited=(3,))
+    limited = Interval(rng, ctx=3, seq=1, flen_in=500, flen_out=128, vertices=8, w=0x4000, bias=0x100)
+    other = Interval(rng, ctx=5, seq=2, flen_in=500, flen_out=128, vertices=70, w=0x80000, bias=0x200,
+                     iv_base=3000)
+    bench.offer(limited, half=0)
+    for _ in range(1500):
+        await bench.step()
+        trace.sample()
+    assert not bench.offers, "the limited context's interval was not taken"
+    assert not any(half == 0 for _, half in bench.releases), "half 0 released before its weights were resident"
+
+    # Run the other context to its end while the limited one waits
+    bench.offer(other, half=1)
+    start = bench.cycle
+    while bench.offers or any(queue for (ctx, _), queue in bench.expected.items() if ctx == 5):
+        await bench.step()
+        trace.sample()
+        assert bench.cycle - start < 100000, "watchdog: ctx 5 did not finish beside the limited context"
+        assert not bench.errors, "\n".join(bench.errors[:10])
+    dut._log.info("ctx 5 finished in %d cycles beside the limited context", bench.cycle - start)
+    assert bench.reads_by_ctx.get(3, 0) == 0, "a weight read of the limited context was offered"
+    assert not any(half == 0 for _, half in bench.releases), "half 0 released before its weights were resident"
+
+    # Give the limited context its beats and let it finish
+    bench.open_reads()
+    await run_traced(bench, trace, 200000, dut._log)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert any(half == 0 for _, half in bench.releases), "half 0 was never released"
+    assert checker_failures(dut) == 0, "checker assertions failed"
