@@ -55,7 +55,10 @@ rtl/bw_comb_farray.v
 rtl/bw_comb_input.v
 rtl/bw_comb_fetch.v
 rtl/bw_comb_out.v
+rtl/bw_comb_seq.v
+rtl/bw_comb_plan.v
 rtl/bw_comb_side.v
+rtl/bw_comb_wbuf.v
 rtl/bw_comb.v
 rtl/bw_post_fadd.v
 rtl/bw_post_flane.v

@@ -11,9 +11,17 @@ The engine has two sides, one per ``bw_pipe`` half. Each side has its own interv
    * - File
      - Contents
    * - ``bw_comb.v``
-     - two sides, two loaders, weight halves, bias and tags, array mode, operand and readout routing
+     - two sides, array mode, operand and readout routing, idle report
+   * - ``bw_comb_wbuf.v``
+     - weight halves and bias with their tags, the half decisions of both planners, two loaders sharing the read port
    * - ``bw_comb_side.v``
-     - one side: interval table, job planner, input stage, array sequencer, tile output
+     - one side: interval table, halves kept for a second pass, input stage, busy report
+   * - ``bw_comb_plan.v``
+     - job planner and job queue of one side
+   * - ``bw_comb_seq.v``
+     - array sequencer of one side: weight and activation reads, operand line-up, tile output, tiles in flight
+   * - ``bw_comb_job.vh``
+     - fields of a job and the planner states, shared by the planner, the sequencer and the weight buffer
    * - ``bw_comb_out.v``
      - readout timing of the array, sum and tile FIFOs, tile output
    * - ``bw_comb_fetch.v``
@@ -77,7 +85,7 @@ An interval takes the array, joined or one pair of it, only through a job, and t
 Weight loading
 --------------
 
-Each side has a loader (``g_fetch[s].u_fetch``) that fills only the half its planner holds, so the two loaders never fill the same half. They share the read port of the unit, take turns when both have a request, and hold a request that is not yet taken. A loader offers a read only while ``rd_avail`` of its context, the free read beats that ``bw_marb`` reports, is at least 6, and while it is below 64 the loader waits 7 cycles after each read it issues. ``bw_marb`` holds a weight read while the context has fewer than 12 free beats, which it reports as 4, and the wait covers the cycles before an issued read shows in ``rd_avail``. A read-limited load therefore never waits in ``bw_mpu`` or ``bw_marb``, where it would stop the other loader's reads behind it in the shared lane. A loader tells its own beats apart by the loader number in the upper bits of the read tag. The loader first reads the bias (``4 * flen_out`` bytes at ``bias``, INT32 or binary32), then the weights. It works in bytes of a weight row, ``flen_out`` in INT8 and ``2 * flen_out`` in BF16. A whole matrix is one contiguous span of ``flen_in`` rows at ``w``. A pass of a larger matrix is one span per input row ``k``, from ``w + row_bytes * k + 64 * first_word``. Every span is read in beats of 64 bytes, with two-beat reads on 128-byte boundaries and one-beat reads elsewhere, through lane ``BW_RD_COMB`` in the weights window.
+Each side has a loader (``u_wbuf.g_fetch[s].u_fetch``) that fills only the half its planner holds, so the two loaders never fill the same half. They share the read port of the unit, take turns when both have a request, and hold a request that is not yet taken. A loader offers a read only while ``rd_avail`` of its context, the free read beats that ``bw_marb`` reports, is at least 6, and while it is below 64 the loader waits 7 cycles after each read it issues. ``bw_marb`` holds a weight read while the context has fewer than 12 free beats, which it reports as 4, and the wait covers the cycles before an issued read shows in ``rd_avail``. A read-limited load therefore never waits in ``bw_mpu`` or ``bw_marb``, where it would stop the other loader's reads behind it in the shared lane. A loader tells its own beats apart by the loader number in the upper bits of the read tag. The loader first reads the bias (``4 * flen_out`` bytes at ``bias``, INT32 or binary32), then the weights. It works in bytes of a weight row, ``flen_out`` in INT8 and ``2 * flen_out`` in BF16. A whole matrix is one contiguous span of ``flen_in`` rows at ``w``. A pass of a larger matrix is one span per input row ``k``, from ``w + row_bytes * k + 64 * first_word``. Every span is read in beats of 64 bytes, with two-beat reads on 128-byte boundaries and one-beat reads elsewhere, through lane ``BW_RD_COMB`` in the weights window.
 
 A read tag holds a 6-bit staging slot and a 4-bit generation. Beats land out of order in 64 slots, one slot RAM per port, and are drained in order. The generation changes when a load ends or is cancelled, so that a late beat of an older load is ignored. The bias beats are written straight into the bias RAMs. The weight beats pass a four-beat queue into the row slicer, which cuts 64-byte words of one input row out of a two-beat window with a byte shifter (bytes past the row zero). Word ``t * flen_in + k`` of the half receives bytes ``64t .. 64t + 63`` of row ``k`` of the pass. A BF16 tile ``t`` therefore lies in words ``2t * flen_in + k`` (columns ``64t .. 64t + 31``) and ``(2t + 1) * flen_in + k``.
 
@@ -266,7 +274,7 @@ When ``ctx_kill`` of an interval's context is high, the entry is marked killed. 
 Verification
 ------------
 
-Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that BF16 never issues in split mode, and that no context has beats offered on both streams at once.
+Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, free read beats on ``rd_avail`` that are unlimited unless a test withholds them from a context, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that BF16 never issues in split mode, and that no context has beats offered on both streams at once.
 
 .. list-table::
    :header-rows: 1

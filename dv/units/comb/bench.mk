@@ -2,7 +2,8 @@
 COMB_FILES := rtl/bw_fifo.v rtl/bw_clock_gate.v rtl/bw_ram_sp.v rtl/bw_ram_1r1w.v rtl/bw_comb_pe.v rtl/bw_comb_module.v rtl/bw_comb_skew.v \
   rtl/bw_comb_array.v rtl/bw_comb_recip.v rtl/bw_comb_lane.v rtl/bw_comb_input.v rtl/bw_comb_fetch.v \
   rtl/bw_agg_float.v rtl/bw_comb_cluster.v rtl/bw_comb_farray.v rtl/bw_comb_frecip.v rtl/bw_comb_fmul.v rtl/bw_comb_flane.v \
-  rtl/bw_comb_out.v rtl/bw_comb_side.v rtl/bw_comb.v dv/checkers/bw_comb_checker.sv
+  rtl/bw_comb_out.v rtl/bw_comb_seq.v rtl/bw_comb_plan.v rtl/bw_comb_side.v rtl/bw_comb_wbuf.v rtl/bw_comb.v \
+  dv/checkers/bw_comb_checker.sv
 
 BENCHES += comb_unit
 comb_unit_TOP     := bw_comb

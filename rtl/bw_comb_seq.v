@@ -1,0 +1,449 @@
+// Combination array sequencer
+`include "bw_defs.vh"
+`include "bw_comb_job.vh"
+
+module bw_comb_seq (
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+
+    input  wire [`BW_NCTX-1:0]                    ctx_kill,
+
+    // Jobs from the planner
+    input  wire                                   job_valid,
+    output wire                                   job_pop,
+    input  wire [`BW_CJOB_W-1:0]                  job_head,
+
+    // Interval table entry of the current job
+    output wire                                   comp_entry_out,
+    output wire [1:0]                             comp_ptr,
+    input  wire [`BW_WUI_W-1:0]                   entry_info,
+    input  wire [511:0]                           entry_desc,
+    input  wire                                   entry_pass2,
+    input  wire [`BW_FLEN_W-1:0]                  entry_flen_in,
+    input  wire [`BW_FLEN_W-1:0]                  entry_vertices,
+    input  wire                                   entry_killed,
+    input  wire [2:0]                             entry_seq,
+
+    // Activation slots of the input stage
+    input  wire [1:0]                             slot_ready,
+    output wire [1:0]                             slot_use_ptr,
+    output wire                                   act_re,
+    output wire [9:0]                             act_k,
+    input  wire [32*16-1:0]                       act_data,
+
+    // Weight half of the job
+    output wire                                   free_valid,
+    output wire                                   free_half,
+    output wire                                   bias_re,
+    output wire                                   bias_half,
+    output wire [3:0]                             bias_tile,
+    input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      bias_rdata,
+    output wire                                   wread,
+    output wire                                   wread_half,
+    output wire [11:0]                            wread_addr,
+    input  wire [2*`BW_DATA_W-1:0]                wbuf_rdata,
+
+    // Array arbitration
+    output wire                                   tile_want,
+    output wire                                   tile_bf16,
+    output wire                                   room_joined,
+    output wire                                   room_split,
+    output wire                                   in_tile,
+    output wire                                   engaged,
+    output wire                                   cur_split,
+    output wire [`BW_CTX_W-1:0]                   cur_ctx,
+    output wire [2:0]                             cur_seq,
+    input  wire                                   grant_joined,
+    input  wire                                   grant_split,
+    input  wire                                   gap_ok,
+    input  wire                                   behind,
+    output wire                                   issue,
+    output wire                                   tile_end,
+
+    // Operands lined up for the arrays
+    output wire                                   feed_valid,
+    output wire                                   feed_split,
+    output wire [32*8-1:0]                        feed_act,
+    output wire                                   feed_first,
+    output wire                                   feed_last,
+    output wire [`BW_DATA_W-1:0]                  feed_weight,
+    output wire                                   ffeed_valid,
+    output wire                                   ffeed_first,
+    output wire                                   ffeed_last,
+    output wire [32*16-1:0]                       ffeed_act,
+    output wire [`BW_DATA_W-1:0]                  ffeed_low,
+    output wire                                   float_use,
+
+    // Row readout
+    output wire                                   drain_valid,
+    output wire [4:0]                             drain_row,
+    output wire                                   drain_bf16,
+    output wire                                   drain_split,
+    input  wire                                   row_valid,
+    input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      row_data,
+
+    // Accumulator tiles to bw_post
+    output wire                                   m_tile_valid,
+    input  wire                                   m_tile_ready,
+    output wire [`BW_WUI_W-1:0]                   m_tile_info,
+    output wire [`BW_VTX_W-1:0]                   m_tile_vertex,
+    output wire [`BW_FLEN_W-1:0]                  m_tile_col,
+    output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      m_tile_data,
+    output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      m_tile_bias,
+    output wire                                   m_tile_iv_last,
+    output wire                                   m_tile_pass,
+
+    output wire [`BW_NCTX-1:0]                    tiles_held
+);
+
+    integer index;
+    genvar  lane;
+
+    // Sequencer states
+    localparam COMP_IDLE  = 3'd0;
+    localparam COMP_GROUP = 3'd1;
+    localparam COMP_RUN   = 3'd2;
+    localparam COMP_NEXT  = 3'd3;
+    localparam COMP_END   = 3'd4;
+
+    reg  [2:0]            comp_state_reg;
+    reg  [1:0]            comp_ptr_reg;
+    reg  [1:0]            slot_use_ptr_reg;
+    // The first group of a job is taken from the queue head when the job starts
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg  [`BW_CJOB_W-1:0]      comp_job_reg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg  [4:0]            comp_group_reg;
+    reg  [4:0]            comp_tile_reg;
+    reg  [9:0]            comp_k_reg;
+    reg                   comp_sub_reg;
+    reg                   comp_split_reg;
+    reg  [1:0]            comp_phase_reg;
+
+    wire                  comp_entry      = comp_job_reg[`BW_CJOB_ENTRY];
+    wire [4:0]            comp_group_last = comp_job_reg[`BW_CJOB_GROUP_LAST];
+    wire [4:0]            comp_word_first = comp_job_reg[`BW_CJOB_TILE_FIRST];
+    wire [4:0]            comp_words      = comp_job_reg[`BW_CJOB_TILES];
+    wire                  comp_half       = comp_job_reg[`BW_CJOB_HALF];
+    wire                  comp_holds      = comp_job_reg[`BW_CJOB_HOLDS];
+    wire                  comp_last_pass  = comp_job_reg[`BW_CJOB_LAST_PASS];
+    wire                  comp_last_job   = comp_job_reg[`BW_CJOB_LAST_JOB];
+    wire [`BW_WUI_W-1:0]  comp_info       = entry_info;
+    wire                  comp_pass2      = entry_pass2;
+    // Only the format and the output length are taken from the descriptor here
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [511:0]          comp_desc       = entry_desc;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire                  comp_bf16       = comp_desc[`BW_D_FMT];
+    wire [`BW_FLEN_W-1:0] comp_flen_in    = entry_flen_in;
+    wire [`BW_FLEN_W-1:0] comp_rows_left  = entry_vertices - {1'b0, comp_group_reg, 5'd0};
+    reg  [5:0]            comp_rows_reg;
+    wire                  comp_killed     = entry_killed;
+    // A BF16 tile uses words 2t and 2t + 1 of the pass, and a pass of BF16 always starts on an even word
+    wire [4:0]            comp_tiles      = comp_bf16 ? ({1'b0, comp_words[4:1]} + {4'd0, comp_words[0]}) : comp_words;
+    wire [3:0]            comp_tile_first = comp_bf16 ? comp_word_first[4:1] : comp_word_first[3:0];
+    wire [3:0]            comp_tile_abs   = comp_tile_first + comp_tile_reg[3:0];
+    wire                  comp_k_last     = ({1'b0, comp_k_reg} == comp_flen_in - 1'b1);
+    wire                  comp_tile_last  = (comp_tile_reg == comp_tiles - 1'b1);
+
+    // A split tile runs rows 0 to 15 of the group, then rows 16 to 31, each on the side's own pair
+    wire                  comp_at_start   = (comp_k_reg == 10'd0) && !comp_sub_reg;
+    wire                  comp_split      = comp_at_start ? grant_split : comp_split_reg;
+    wire                  comp_two_subs   = (comp_rows_reg > 6'd16);
+    wire                  comp_sub_last   = !comp_split || comp_sub_reg || !comp_two_subs;
+    wire [5:0]            comp_tile_rows  = !comp_split ? comp_rows_reg :
+                                            comp_sub_reg ? (comp_rows_reg - 6'd16) :
+                                            comp_two_subs ? 6'd16 : comp_rows_reg;
+
+    wire                  out_tile_room;
+    wire                  out_start_room;
+    wire                  out_start_room_split;
+
+    assign tile_want   = (comp_state_reg == COMP_RUN) && !comp_killed && comp_at_start && (comp_phase_reg == 2'd0);
+    assign tile_bf16   = comp_bf16;
+    assign room_joined = out_start_room;
+    assign room_split  = out_start_room_split;
+    assign in_tile     = ((comp_state_reg == COMP_RUN) && !comp_at_start) || (comp_phase_reg != 2'd0);
+    assign engaged     = (comp_state_reg == COMP_RUN) && !comp_killed;
+    assign cur_split   = comp_split;
+    assign cur_ctx     = comp_info[`BW_WUI_CTX];
+    assign cur_seq     = entry_seq;
+
+    // BF16 operands enter every fourth cycle, and the second weight word is read in the cycle after the issue
+    wire comp_room  = gap_ok && out_tile_room && !behind;
+    wire comp_go    = !comp_at_start || grant_joined || grant_split;
+    wire comp_issue = (comp_state_reg == COMP_RUN) && !comp_killed && (comp_phase_reg == 2'd0) && comp_go &&
+                      (!comp_k_last || comp_room);
+    wire comp_end_tile  = comp_issue && comp_k_last;
+    wire comp_end_whole = comp_end_tile && comp_sub_last;
+    wire comp_high_read = (comp_phase_reg == 2'd1);
+
+    assign issue    = comp_issue;
+    assign tile_end = comp_end_tile;
+    assign job_pop  = (comp_state_reg == COMP_IDLE) && job_valid;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            comp_state_reg   <= COMP_IDLE;
+            comp_ptr_reg     <= 2'd0;
+            slot_use_ptr_reg <= 2'd0;
+        end else begin
+            case (comp_state_reg)
+                COMP_IDLE: begin
+                    if (job_valid) begin
+                        comp_state_reg <= COMP_GROUP;
+                    end
+                end
+                COMP_GROUP: begin
+                    if (slot_ready[slot_use_ptr_reg[0]]) begin
+                        comp_state_reg <= comp_killed ? COMP_NEXT : COMP_RUN;
+                    end
+                end
+                COMP_RUN: begin
+                    if (comp_killed || (comp_end_whole && comp_tile_last)) begin
+                        comp_state_reg <= COMP_NEXT;
+                    end
+                end
+                COMP_NEXT: begin
+                    if (comp_last_pass) begin
+                        slot_use_ptr_reg <= slot_use_ptr_reg + 1'b1;
+                    end
+                    comp_state_reg <= (comp_group_reg == comp_group_last) ? COMP_END : COMP_GROUP;
+                end
+                COMP_END: begin
+                    if (comp_last_job) begin
+                        comp_ptr_reg <= comp_ptr_reg + 1'b1;
+                    end
+                    comp_state_reg <= COMP_IDLE;
+                end
+                default: begin
+                    comp_state_reg <= COMP_IDLE;
+                end
+            endcase
+        end
+    end
+
+    always @(posedge clk) begin
+        if (job_pop) begin
+            comp_job_reg   <= job_head;
+            comp_group_reg <= job_head[`BW_CJOB_GROUP_FIRST];
+        end else if ((comp_state_reg == COMP_NEXT) && (comp_group_reg != comp_group_last)) begin
+            comp_group_reg <= comp_group_reg + 1'b1;
+        end
+        if (comp_state_reg == COMP_GROUP) begin
+            comp_tile_reg <= 5'd0;
+            comp_k_reg    <= 10'd0;
+            comp_sub_reg  <= 1'b0;
+            comp_rows_reg <= (comp_rows_left > 11'd32) ? 6'd32 : comp_rows_left[5:0];
+        end else if (comp_issue) begin
+            if (comp_at_start) begin
+                comp_split_reg <= grant_split;
+            end
+            if (comp_k_last) begin
+                comp_k_reg <= 10'd0;
+                if (comp_sub_last) begin
+                    comp_sub_reg  <= 1'b0;
+                    comp_tile_reg <= comp_tile_reg + 1'b1;
+                end else begin
+                    comp_sub_reg <= 1'b1;
+                end
+            end else begin
+                comp_k_reg <= comp_k_reg + 1'b1;
+            end
+        end
+    end
+
+    // Count the four cycles of a BF16 k
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            comp_phase_reg <= 2'd0;
+        end else if (comp_issue && comp_bf16) begin
+            comp_phase_reg <= 2'd1;
+        end else if (comp_phase_reg != 2'd0) begin
+            comp_phase_reg <= comp_phase_reg + 1'b1;
+        end
+    end
+
+    // Report the weight half this job held once the job is done
+    assign free_valid = (comp_state_reg == COMP_END) && comp_holds;
+    assign free_half  = comp_half;
+
+    // Weight reads of the job's half
+    reg  [11:0]           comp_word_base_reg;
+    reg  [11:0]           comp_high_addr_reg;
+    wire [11:0]           comp_waddr = comp_word_base_reg + {2'd0, comp_k_reg};
+
+    always @(posedge clk) begin
+        if (comp_state_reg == COMP_GROUP) begin
+            comp_word_base_reg <= 12'd0;
+        end else if (comp_end_whole) begin
+            comp_word_base_reg <= comp_word_base_reg + (comp_bf16 ? {comp_flen_in, 1'b0} : {1'b0, comp_flen_in});
+        end
+        comp_high_addr_reg <= comp_waddr + {1'b0, comp_flen_in};
+    end
+
+    // Skip the second BF16 word of a k issued in the cycle of a kill, because the kill also drops the half's tag
+    assign wread      = comp_issue || (comp_high_read && !comp_killed);
+    assign wread_half = comp_half;
+    assign wread_addr = comp_high_read ? comp_high_addr_reg : comp_waddr;
+
+    assign bias_re   = comp_end_tile;
+    assign bias_half = comp_half;
+    assign bias_tile = comp_tile_abs;
+
+    assign act_re = comp_issue;
+    assign act_k  = comp_k_reg;
+
+    // Line up operands for the arrays
+    reg                   feed_valid_reg [0:1];
+    reg                   feed_bf16_reg  [0:1];
+    reg                   feed_first_reg [0:1];
+    reg                   feed_last_reg  [0:1];
+    reg                   feed_split_reg [0:1];
+    reg                   feed_sub_reg   [0:1];
+    reg                   feed_half_reg;
+    reg  [`BW_DATA_W-1:0] feed_weight_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            feed_valid_reg[0] <= 1'b0;
+            feed_valid_reg[1] <= 1'b0;
+        end else begin
+            feed_valid_reg[0] <= comp_issue;
+            feed_valid_reg[1] <= feed_valid_reg[0];
+        end
+        feed_bf16_reg[0]  <= comp_bf16;
+        feed_bf16_reg[1]  <= feed_bf16_reg[0];
+        feed_first_reg[0] <= (comp_k_reg == 10'd0);
+        feed_first_reg[1] <= feed_first_reg[0];
+        feed_last_reg[0]  <= comp_k_last;
+        feed_last_reg[1]  <= feed_last_reg[0];
+        feed_split_reg[0] <= comp_split;
+        feed_split_reg[1] <= feed_split_reg[0];
+        feed_sub_reg[0]   <= comp_sub_reg;
+        feed_sub_reg[1]   <= feed_sub_reg[0];
+        feed_half_reg     <= comp_half;
+        feed_weight_reg   <= wbuf_rdata[`BW_DATA_W*feed_half_reg +: `BW_DATA_W];
+    end
+
+    // Pick the INT8 activations from the low byte of each lane, rows 16 to 31 first in the second half of a split tile
+    wire [32*8-1:0] act_int;
+
+    generate
+        for (lane = 0; lane < 32; lane = lane + 1) begin : g_act_int
+            if (lane < 16) begin : g_low
+                assign act_int[8*lane +: 8] = feed_sub_reg[1] ? act_data[16*(lane+16) +: 8] : act_data[16*lane +: 8];
+            end else begin : g_high
+                assign act_int[8*lane +: 8] = act_data[16*lane +: 8];
+            end
+        end
+    endgenerate
+
+    assign feed_valid  = feed_valid_reg[1] && !feed_bf16_reg[1];
+    assign feed_split  = feed_split_reg[1];
+    assign feed_act    = act_int;
+    assign feed_first  = feed_first_reg[1];
+    assign feed_last   = feed_last_reg[1];
+    assign feed_weight = feed_weight_reg;
+
+    // Hold the first weight word and the activations one more cycle for the BF16 array
+    reg                   ffeed_valid_reg;
+    reg                   ffeed_first_reg;
+    reg                   ffeed_last_reg;
+    reg  [32*16-1:0]      ffeed_act_reg;
+    reg  [`BW_DATA_W-1:0] ffeed_low_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ffeed_valid_reg <= 1'b0;
+        end else begin
+            ffeed_valid_reg <= feed_valid_reg[1] && feed_bf16_reg[1];
+        end
+        ffeed_first_reg <= feed_first_reg[1];
+        ffeed_last_reg  <= feed_last_reg[1];
+        ffeed_act_reg   <= act_data;
+        ffeed_low_reg   <= feed_weight_reg;
+    end
+
+    assign ffeed_valid = ffeed_valid_reg;
+    assign ffeed_first = ffeed_first_reg;
+    assign ffeed_last  = ffeed_last_reg;
+    assign ffeed_act   = ffeed_act_reg;
+    assign ffeed_low   = ffeed_low_reg;
+    assign float_use   = feed_valid_reg[0] || ffeed_valid_reg || (drain_valid && drain_bf16);
+
+    // Tile output
+    wire                 retire_valid;
+    wire [`BW_CTX_W-1:0] retire_ctx;
+
+    bw_comb_out u_out (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .ctx_kill         (ctx_kill),
+        .tile_end         (comp_end_tile),
+        .tile_bf16        (comp_bf16),
+        .tile_split       (comp_split),
+        .tile_second      (comp_pass2),
+        .tile_flen_out    (comp_desc[`BW_D_FLEN_OUT]),
+        .tile_info        (comp_info),
+        .tile_vertex      (comp_info[`BW_WUI_IV_BASE] + {14'd0, comp_group_reg, comp_split && comp_sub_reg, 4'd0}),
+        .tile_rows        (comp_tile_rows),
+        .tile_col         ({1'b0, comp_tile_abs, 6'd0}),
+        .tile_iv_last     (comp_last_job && (comp_group_reg == comp_group_last) && comp_last_pass && comp_tile_last &&
+                           comp_sub_last),
+        .tile_bias        (bias_rdata),
+        .tile_room        (out_tile_room),
+        .start_room       (out_start_room),
+        .start_room_split (out_start_room_split),
+        .drain_valid      (drain_valid),
+        .drain_row        (drain_row),
+        .drain_bf16       (drain_bf16),
+        .drain_split      (drain_split),
+        .row_valid        (row_valid),
+        .row_data         (row_data),
+        .m_tile_valid     (m_tile_valid),
+        .m_tile_ready     (m_tile_ready),
+        .m_tile_info      (m_tile_info),
+        .m_tile_vertex    (m_tile_vertex),
+        .m_tile_col       (m_tile_col),
+        .m_tile_data      (m_tile_data),
+        .m_tile_bias      (m_tile_bias),
+        .m_tile_iv_last   (m_tile_iv_last),
+        .m_tile_pass      (m_tile_pass),
+        .retire_valid     (retire_valid),
+        .retire_ctx       (retire_ctx)
+    );
+
+    // Count tiles in flight per context
+    reg [2:0]            tiles_reg [0:`BW_NCTX-1];
+    reg [`BW_NCTX-1:0]   held_now;
+    wire [`BW_CTX_W-1:0] comp_ctx = comp_info[`BW_WUI_CTX];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            for (index = 0; index < `BW_NCTX; index = index + 1) begin
+                tiles_reg[index] <= 3'd0;
+            end
+        end else begin
+            for (index = 0; index < `BW_NCTX; index = index + 1) begin
+                if ((comp_end_tile && (comp_ctx == index[2:0])) && !(retire_valid && (retire_ctx == index[2:0]))) begin
+                    tiles_reg[index] <= tiles_reg[index] + 1'b1;
+                end else if (!(comp_end_tile && (comp_ctx == index[2:0])) && (retire_valid && (retire_ctx == index[2:0]))) begin
+                    tiles_reg[index] <= tiles_reg[index] - 1'b1;
+                end
+            end
+        end
+    end
+
+    always @* begin
+        for (index = 0; index < `BW_NCTX; index = index + 1) begin
+            held_now[index] = (tiles_reg[index] != 3'd0);
+        end
+    end
+
+    assign tiles_held = held_now;
+    assign comp_entry_out = comp_entry;
+    assign comp_ptr       = comp_ptr_reg;
+    assign slot_use_ptr   = slot_use_ptr_reg;
+
+endmodule

@@ -1,0 +1,460 @@
+// Combination weight buffer, tags and loaders
+`include "bw_defs.vh"
+`include "bw_comb_job.vh"
+
+module bw_comb_wbuf (
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+
+    input  wire [`BW_NCTX-1:0]                    ctx_kill,
+
+    // Planners of both sides, side 1 in the upper bits
+    input  wire [2*3-1:0]                         plan_state_pair,
+    input  wire [2*`BW_CTX_W-1:0]                 plan_ctx_pair,
+    input  wire [2*8-1:0]                         plan_seq_pair,
+    input  wire [2*4-1:0]                         plan_pass_pair,
+    input  wire [1:0]                             plan_pass2,
+    input  wire [1:0]                             plan_half,
+    input  wire [1:0]                             plan_holds,
+    input  wire [1:0]                             plan_killed,
+    input  wire [2*`BW_OFF_W-1:0]                 plan_w_pair,
+    input  wire [2*`BW_OFF_W-1:0]                 plan_bias_pair,
+    input  wire [2*`BW_FLEN_W-1:0]                plan_flen_in_pair,
+    input  wire [2*`BW_FLEN_W-1:0]                plan_flen_out_pair,
+    input  wire [2*12-1:0]                        plan_row_bytes_pair,
+    input  wire [2*5-1:0]                         plan_tile_first_pair,
+    input  wire [2*5-1:0]                         plan_tiles_pair,
+    output wire [1:0]                             plan_go,
+    output wire [2*2-1:0]                         tag_hit_pair,
+    output wire [1:0]                             miss_half,
+    output wire [1:0]                             rechoose,
+    output wire [1:0]                             tag_follow,
+    output wire [1:0]                             side_fetch_start,
+    output wire [1:0]                             side_fetch_done,
+    output wire [1:0]                             side_fetch_cancel,
+    input  wire [1:0]                             claim_valid,
+    input  wire [1:0]                             claim_half,
+    input  wire [1:0]                             free_valid,
+    input  wire [1:0]                             free_half,
+
+    // Weight and bias reads of the sequencers
+    input  wire [1:0]                             wread,
+    input  wire [1:0]                             wread_half,
+    input  wire [2*12-1:0]                        wread_addr_pair,
+    output wire [2*`BW_DATA_W-1:0]                wbuf_rdata,
+    input  wire [1:0]                             bias_re,
+    input  wire [1:0]                             bias_half,
+    input  wire [2*4-1:0]                         bias_tile_pair,
+    output wire [2*`BW_TILE_OUT*`BW_ACC_W-1:0]    bias_rdata_pair,
+
+    // Weight and bias reads, and the free read beats of each context from bw_marb
+    input  wire [`BW_NCTX*`BW_CHARGE_W-1:0]       rd_avail,
+    output wire                                   m_rd_valid,
+    input  wire                                   m_rd_ready,
+    output wire [`BW_CTX_W-1:0]                   m_rd_ctx,
+    output wire [1:0]                             m_rd_win,
+    output wire [`BW_OFF_W-1:0]                   m_rd_offset,
+    output wire                                   m_rd_two,
+    output wire [`BW_TAG_W-1:0]                   m_rd_tag,
+    input  wire                                   s_rsp0_valid,
+    input  wire [`BW_CTX_W-1:0]                   s_rsp0_ctx,
+    input  wire [`BW_TAG_W-1:0]                   s_rsp0_tag,
+    input  wire                                   s_rsp0_beat,
+    input  wire [`BW_DATA_W-1:0]                  s_rsp0_data,
+    input  wire                                   s_rsp1_valid,
+    input  wire [`BW_CTX_W-1:0]                   s_rsp1_ctx,
+    input  wire [`BW_TAG_W-1:0]                   s_rsp1_tag,
+    input  wire                                   s_rsp1_beat,
+    input  wire [`BW_DATA_W-1:0]                  s_rsp1_data,
+
+    // Owners of the halves and the loads, for the idle report
+    output wire [1:0]                             tag_valid,
+    output wire [2*`BW_CTX_W-1:0]                 tag_ctx_pair,
+    output wire [1:0]                             fetch_busy
+);
+
+    localparam TILE_BITS = `BW_TILE_OUT * `BW_ACC_W;
+    // Offer weight reads from these free beats up. bw_marb reports eight below its own count, so
+    // its hold at twelve shows here at four. Below RD_PLENTY a loader waits RD_GAP cycles after
+    // each read, about the lag from an offer to the free beats that count it.
+    localparam [`BW_CHARGE_W-1:0] RD_OPEN   = 6;
+    localparam [`BW_CHARGE_W-1:0] RD_PLENTY = 64;
+    localparam [2:0]              RD_GAP    = 3'd7;
+
+    integer index;
+    genvar  side;
+
+    // Unpack the fields of both sides
+    wire [2:0]           plan_state [0:1];
+    wire [`BW_CTX_W-1:0] plan_ctx [0:1];
+    wire [7:0]           plan_seq [0:1];
+    wire [3:0]           plan_pass [0:1];
+    wire [`BW_OFF_W-1:0] plan_w [0:1];
+    wire [`BW_OFF_W-1:0] plan_bias [0:1];
+    wire [`BW_FLEN_W-1:0] plan_flen_in [0:1];
+    wire [`BW_FLEN_W-1:0] plan_flen_out [0:1];
+    wire [11:0]          plan_row_bytes [0:1];
+    wire [4:0]           plan_tile_first [0:1];
+    wire [4:0]           plan_tiles [0:1];
+    wire [1:0]           tag_hit [0:1];
+    wire [11:0]          wread_addr [0:1];
+
+    // Loader outputs, one loader per side
+    wire [1:0]              wbuf_we;
+    wire [1:0]              wbuf_half;
+    wire [11:0]             wbuf_addr [0:1];
+    wire [`BW_DATA_W-1:0]   wbuf_data [0:1];
+    wire [1:0]              bias_we;
+    wire [4:0]              bias_addr [0:1];
+    wire [1:0]              bias_quarter [0:1];
+    wire [`BW_DATA_W-1:0]   bias_data [0:1];
+    wire [3:0]              bias_tile [0:1];
+    wire [TILE_BITS-1:0]    bias_rdata [0:1];
+    wire [TILE_BITS-1:0]    bias_rdata_half [0:1];
+
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_unpack
+            assign plan_state[side]      = plan_state_pair[3*side +: 3];
+            assign plan_ctx[side]        = plan_ctx_pair[`BW_CTX_W*side +: `BW_CTX_W];
+            assign plan_seq[side]        = plan_seq_pair[8*side +: 8];
+            assign plan_pass[side]       = plan_pass_pair[4*side +: 4];
+            assign plan_w[side]          = plan_w_pair[`BW_OFF_W*side +: `BW_OFF_W];
+            assign plan_bias[side]       = plan_bias_pair[`BW_OFF_W*side +: `BW_OFF_W];
+            assign plan_flen_in[side]    = plan_flen_in_pair[`BW_FLEN_W*side +: `BW_FLEN_W];
+            assign plan_flen_out[side]   = plan_flen_out_pair[`BW_FLEN_W*side +: `BW_FLEN_W];
+            assign plan_row_bytes[side]  = plan_row_bytes_pair[12*side +: 12];
+            assign plan_tile_first[side] = plan_tile_first_pair[5*side +: 5];
+            assign plan_tiles[side]      = plan_tiles_pair[5*side +: 5];
+            assign wread_addr[side]      = wread_addr_pair[12*side +: 12];
+            assign bias_tile[side]       = bias_tile_pair[4*side +: 4];
+            assign tag_hit_pair[2*side +: 2]                    = tag_hit[side];
+            assign bias_rdata_pair[TILE_BITS*side +: TILE_BITS] = bias_rdata[side];
+        end
+    endgenerate
+
+    // Weight halves with owner tags
+    reg  [1:0]           tag_valid_reg;
+    reg  [`BW_CTX_W-1:0] tag_ctx_reg [0:1];
+    reg  [7:0]           tag_seq_reg [0:1];
+    reg  [3:0]           tag_pass_reg [0:1];
+    reg  [1:0]           tag_second_reg;
+    reg  [3:0]           half_users_reg [0:1];
+    reg                  last_half_reg;
+    reg  [1:0]           fetch_half_reg;
+    wire [1:0]           fetch_done;
+
+    genvar half;
+
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_tag
+            for (half = 0; half < 2; half = half + 1) begin : g_half
+                assign tag_hit[side][half] = tag_valid_reg[half] && (tag_ctx_reg[half] == plan_ctx[side]) &&
+                                             (tag_seq_reg[half] == plan_seq[side]) &&
+                                             (tag_pass_reg[half] == plan_pass[side]) &&
+                                             (tag_second_reg[half] == plan_pass2[side]);
+            end
+        end
+    endgenerate
+
+    // Wait for the other side's load of the same matrix instead of loading a second copy
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_follow
+            assign tag_follow[side] = plan_holds[1-side] && !plan_killed[1-side] &&
+                                      ((plan_state[1-side] == `BW_CPLAN_WAIT) || (plan_state[1-side] == `BW_CPLAN_LOAD)) &&
+                                      (plan_ctx[1-side] == plan_ctx[side]) && (plan_seq[1-side] == plan_seq[side]) &&
+                                      (plan_pass[1-side] == plan_pass[side]) && (plan_pass2[1-side] == plan_pass2[side]);
+        end
+    endgenerate
+
+    // A half is reserved while a job uses it or a planner holds it for a job or a load
+    wire [1:0] reserved;
+    wire [1:0] side_holds_half [0:1];
+
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_reserve
+            for (half = 0; half < 2; half = half + 1) begin : g_half
+                assign side_holds_half[side][half] = plan_holds[side] && (plan_half[side] == half) &&
+                                                     ((plan_state[side] == `BW_CPLAN_WAIT) || (plan_state[side] == `BW_CPLAN_LOAD) ||
+                                                      (plan_state[side] == `BW_CPLAN_PUSH));
+            end
+        end
+        for (half = 0; half < 2; half = half + 1) begin : g_reserved
+            assign reserved[half] = (half_users_reg[half] != 4'd0) || side_holds_half[0][half] || side_holds_half[1][half];
+        end
+    endgenerate
+
+    // Decide one planner at a time, side 0 first, and load into a half no one else holds
+    assign plan_go[0] = 1'b1;
+    assign plan_go[1] = (plan_state[0] != `BW_CPLAN_JOB) || tag_follow[0];
+
+    wire [1:0] fetch_cancel;
+
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_miss
+            assign miss_half[side] = (!reserved[0] && reserved[1]) ? 1'b0 :
+                                     (!reserved[1] && reserved[0]) ? 1'b1 : !last_half_reg;
+
+            wire other_holds = side_holds_half[1-side][plan_half[side]] || (half_users_reg[plan_half[side]] != 4'd0);
+            wire other_free  = !reserved[!plan_half[side]];
+
+            assign rechoose[side] = (plan_state[side] == `BW_CPLAN_WAIT) && other_holds && other_free && !plan_killed[side];
+
+            // Each side loads through its own loader into a half that no job uses and the other side does not hold
+            assign side_fetch_start[side] = (plan_state[side] == `BW_CPLAN_WAIT) && !plan_killed[side] && !rechoose[side] &&
+                                            (half_users_reg[plan_half[side]] == 4'd0) &&
+                                            !side_holds_half[1-side][plan_half[side]] &&
+                                            ((plan_state[1-side] != `BW_CPLAN_JOB) || tag_follow[1-side]) && !fetch_busy[side];
+            assign side_fetch_done[side]   = fetch_done[side];
+            assign fetch_cancel[side]      = fetch_busy[side] && ctx_kill[tag_ctx_reg[fetch_half_reg[side]]];
+            assign side_fetch_cancel[side] = fetch_cancel[side];
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            last_half_reg  <= 1'b1;
+            fetch_half_reg <= 2'b00;
+        end else begin
+            for (index = 0; index < 2; index = index + 1) begin
+                if (side_fetch_start[index]) begin
+                    fetch_half_reg[index] <= plan_half[index];
+                end
+            end
+            if ((plan_state[0] == `BW_CPLAN_JOB) && !plan_killed[0] && !tag_follow[0]) begin
+                last_half_reg <= (|tag_hit[0]) ? tag_hit[0][1] : miss_half[0];
+            end else if ((plan_state[1] == `BW_CPLAN_JOB) && plan_go[1] && !plan_killed[1] && !tag_follow[1]) begin
+                last_half_reg <= (|tag_hit[1]) ? tag_hit[1][1] : miss_half[1];
+            end
+        end
+    end
+
+    // Track users of each weight half and invalidate the tags of killed contexts
+    wire [1:0] start_half;
+    wire [1:0] done_half;
+    wire [1:0] busy_half;
+
+    generate
+        for (half = 0; half < 2; half = half + 1) begin : g_load_half
+            assign start_half[half] = (side_fetch_start[0] && (plan_half[0] == half)) ||
+                                      (side_fetch_start[1] && (plan_half[1] == half));
+            assign done_half[half]  = (fetch_done[0] && (fetch_half_reg[0] == half)) ||
+                                      (fetch_done[1] && (fetch_half_reg[1] == half));
+            assign busy_half[half]  = (fetch_busy[0] && (fetch_half_reg[0] == half)) ||
+                                      (fetch_busy[1] && (fetch_half_reg[1] == half));
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            tag_valid_reg     <= 2'b00;
+            half_users_reg[0] <= 4'd0;
+            half_users_reg[1] <= 4'd0;
+        end else begin
+            for (index = 0; index < 2; index = index + 1) begin
+                half_users_reg[index] <= half_users_reg[index] +
+                                         {3'd0, claim_valid[0] && (claim_half[0] == index[0])} +
+                                         {3'd0, claim_valid[1] && (claim_half[1] == index[0])} -
+                                         {3'd0, free_valid[0] && (free_half[0] == index[0])} -
+                                         {3'd0, free_valid[1] && (free_half[1] == index[0])};
+                if (start_half[index]) begin
+                    tag_valid_reg[index] <= 1'b0;
+                end else if (done_half[index]) begin
+                    tag_valid_reg[index] <= 1'b1;
+                end else if (ctx_kill[tag_ctx_reg[index]] && !busy_half[index]) begin
+                    tag_valid_reg[index] <= 1'b0;
+                end
+            end
+        end
+        for (index = 0; index < 2; index = index + 1) begin
+            if (side_fetch_start[index]) begin
+                tag_ctx_reg[plan_half[index]]    <= plan_ctx[index];
+                tag_seq_reg[plan_half[index]]    <= plan_seq[index];
+                tag_pass_reg[plan_half[index]]   <= plan_pass[index];
+                tag_second_reg[plan_half[index]] <= plan_pass2[index];
+            end
+        end
+    end
+
+    // Loaders, sharing the read port in turn and holding a request until it is taken
+    wire [1:0]           rd_valid;
+    wire [`BW_CTX_W-1:0] rd_ctx [0:1];
+    wire [1:0]           rd_win [0:1];
+    wire [`BW_OFF_W-1:0] rd_offset [0:1];
+    wire [1:0]           rd_two;
+    wire [`BW_TAG_W-1:0] rd_tag [0:1];
+    reg                  rd_pick_reg;
+    reg                  rd_hold_reg;
+
+    // Flag contexts with free read beats, and those with many
+    reg [`BW_NCTX-1:0] rd_open_reg;
+    reg [`BW_NCTX-1:0] rd_plenty_reg;
+
+    always @(posedge clk) begin
+        for (index = 0; index < `BW_NCTX; index = index + 1) begin
+            rd_open_reg[index]   <= !rd_avail[`BW_CHARGE_W*index+`BW_CHARGE_W-1] &&
+                                    (rd_avail[`BW_CHARGE_W*index +: `BW_CHARGE_W] >= RD_OPEN);
+            rd_plenty_reg[index] <= !rd_avail[`BW_CHARGE_W*index+`BW_CHARGE_W-1] &&
+                                    (rd_avail[`BW_CHARGE_W*index +: `BW_CHARGE_W] >= RD_PLENTY);
+        end
+    end
+
+    // Offer a loader's read only while its context has free beats, and space the reads of a
+    // context that has few, so a read-limited load never waits inside bw_mpu or bw_marb where
+    // it would block the other loader's reads behind it
+    reg  [2:0] rd_gap_reg [0:1];
+    wire [1:0] rd_want;
+
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_rd_want
+            assign rd_want[side] = rd_valid[side] && rd_open_reg[rd_ctx[side]] && (rd_gap_reg[side] == 3'd0);
+        end
+    endgenerate
+
+    wire rd_pick  = rd_hold_reg ? rd_pick_reg :
+                    (rd_want == 2'b11) ? !rd_pick_reg : rd_want[1];
+    wire rd_offer = rd_hold_reg ? rd_valid[rd_pick] : rd_want[rd_pick];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rd_pick_reg   <= 1'b0;
+            rd_hold_reg   <= 1'b0;
+            rd_gap_reg[0] <= 3'd0;
+            rd_gap_reg[1] <= 3'd0;
+        end else begin
+            rd_pick_reg <= rd_pick;
+            rd_hold_reg <= rd_offer && !m_rd_ready && !ctx_kill[rd_ctx[rd_pick]];
+            for (index = 0; index < 2; index = index + 1) begin
+                if (rd_offer && m_rd_ready && (rd_pick == index[0]) && !rd_plenty_reg[rd_ctx[index]]) begin
+                    rd_gap_reg[index] <= RD_GAP;
+                end else if (rd_gap_reg[index] != 3'd0) begin
+                    rd_gap_reg[index] <= rd_gap_reg[index] - 1'b1;
+                end
+            end
+        end
+    end
+
+    assign m_rd_valid  = rst_n && rd_offer;
+    assign m_rd_ctx    = rd_ctx[rd_pick];
+    assign m_rd_win    = rd_win[rd_pick];
+    assign m_rd_offset = rd_offset[rd_pick];
+    assign m_rd_two    = rd_two[rd_pick];
+    assign m_rd_tag    = rd_tag[rd_pick];
+
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_fetch
+            bw_comb_fetch #(
+                .LOADER (side)
+            ) u_fetch (
+                .clk            (clk),
+                .rst_n          (rst_n),
+                .start          (side_fetch_start[side]),
+                .cancel         (fetch_cancel[side]),
+                .job_ctx        (plan_ctx[side]),
+                .job_half       (plan_half[side]),
+                .job_w          (plan_w[side]),
+                .job_bias       (plan_bias[side]),
+                .job_flen_in    (plan_flen_in[side]),
+                .job_flen_out   (plan_flen_out[side]),
+                .job_row_bytes  (plan_row_bytes[side]),
+                .job_tile_first (plan_tile_first[side]),
+                .job_tiles      (plan_tiles[side]),
+                .busy           (fetch_busy[side]),
+                .done           (fetch_done[side]),
+                .wbuf_we        (wbuf_we[side]),
+                .wbuf_half      (wbuf_half[side]),
+                .wbuf_addr      (wbuf_addr[side]),
+                .wbuf_data      (wbuf_data[side]),
+                .bias_we        (bias_we[side]),
+                .bias_addr      (bias_addr[side]),
+                .bias_quarter   (bias_quarter[side]),
+                .bias_data      (bias_data[side]),
+                .m_rd_valid     (rd_valid[side]),
+                .m_rd_ready     (m_rd_ready && rd_offer && (rd_pick == side)),
+                .m_rd_ctx       (rd_ctx[side]),
+                .m_rd_win       (rd_win[side]),
+                .m_rd_offset    (rd_offset[side]),
+                .m_rd_two       (rd_two[side]),
+                .m_rd_tag       (rd_tag[side]),
+                .s_rsp0_valid   (s_rsp0_valid),
+                .s_rsp0_ctx     (s_rsp0_ctx),
+                .s_rsp0_tag     (s_rsp0_tag),
+                .s_rsp0_beat    (s_rsp0_beat),
+                .s_rsp0_data    (s_rsp0_data),
+                .s_rsp1_valid   (s_rsp1_valid),
+                .s_rsp1_ctx     (s_rsp1_ctx),
+                .s_rsp1_tag     (s_rsp1_tag),
+                .s_rsp1_beat    (s_rsp1_beat),
+                .s_rsp1_data    (s_rsp1_data)
+            );
+        end
+    endgenerate
+
+    // Bias of each weight half, one 512-bit quarter of a 64-column tile per RAM
+    reg [1:0] bias_pick_reg;
+
+    generate
+        for (half = 0; half < 2; half = half + 1) begin : g_bias
+            wire       write_by_1 = bias_we[1] && (bias_addr[1][4] == half);
+            wire       write      = (bias_we[0] && (bias_addr[0][4] == half)) || write_by_1;
+            wire       read_by_1  = bias_re[1] && (bias_half[1] == half);
+            wire       read       = (bias_re[0] && (bias_half[0] == half)) || read_by_1;
+            wire [3:0] read_tile  = read_by_1 ? bias_tile[1] : bias_tile[0];
+            wire [TILE_BITS-1:0] rdata;
+            genvar quarter;
+
+            for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_quarter
+                wire [1:0] write_quarter = write_by_1 ? bias_quarter[1] : bias_quarter[0];
+
+                bw_ram_1r1w #(
+                    .WIDTH (`BW_DATA_W),
+                    .DEPTH (16)
+                ) u_bias (
+                    .clk   (clk),
+                    .re    (read),
+                    .raddr (read_tile),
+                    .rdata (rdata[`BW_DATA_W*quarter +: `BW_DATA_W]),
+                    .we    (write && (write_quarter == quarter)),
+                    .waddr (write_by_1 ? bias_addr[1][3:0] : bias_addr[0][3:0]),
+                    .wdata (write_by_1 ? bias_data[1] : bias_data[0])
+                );
+            end
+
+            assign bias_rdata_half[half] = rdata;
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        bias_pick_reg <= bias_half;
+    end
+
+    assign bias_rdata[0] = bias_rdata_half[bias_pick_reg[0]];
+    assign bias_rdata[1] = bias_rdata_half[bias_pick_reg[1]];
+
+    // Weight buffer halves, each written by the loader that holds it and read by the side whose job holds it
+    generate
+        for (half = 0; half < 2; half = half + 1) begin : g_wbuf
+            wire        write_by_1 = wbuf_we[1] && (wbuf_half[1] == half);
+            wire        write     = (wbuf_we[0] && (wbuf_half[0] == half)) || write_by_1;
+            wire        read_by_0 = wread[0] && (wread_half[0] == half);
+            wire        read_by_1 = wread[1] && (wread_half[1] == half);
+            wire [11:0] read_addr = read_by_0 ? wread_addr[0] : wread_addr[1];
+
+            bw_ram_sp #(
+                .WIDTH (`BW_DATA_W),
+                .DEPTH (4096)
+            ) u_wbuf (
+                .clk   (clk),
+                .en    (write || read_by_0 || read_by_1),
+                .we    (write),
+                .addr  (write ? (write_by_1 ? wbuf_addr[1] : wbuf_addr[0]) : read_addr),
+                .wdata (write_by_1 ? wbuf_data[1] : wbuf_data[0]),
+                .rdata (wbuf_rdata[`BW_DATA_W*half +: `BW_DATA_W])
+            );
+        end
+    endgenerate
+
+    // Report the owners of both halves
+    assign tag_valid    = tag_valid_reg;
+    assign tag_ctx_pair = {tag_ctx_reg[1], tag_ctx_reg[0]};
+
+endmodule
