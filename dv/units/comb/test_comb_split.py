@@ -5,10 +5,6 @@ import cocotb
 from comb_env import CombBench, Interval
 
 
-def checker_failures(dut):
-    return int(dut.u_comb_checker.failures.value)
-
-
 class ModeTrace:
     """Cycles spent in split mode and the mode changes, read from the array mode register."""
 
@@ -27,107 +23,126 @@ class ModeTrace:
             self.last = value
 
 
-async def run_traced(bench, trace, limit, log):
-    """Run until every offered interval is drained, sampling the mode each cycle."""
-    start = bench.cycle
-    while bench.offers or bench.outstanding():
-        await bench.step()
-        trace.sample()
-        if bench.cycle - start > limit:
-            raise AssertionError(f"watchdog: {bench.outstanding()} beats still expected after {limit} cycles")
-        if bench.errors:
-            break
-    for _ in range(30):
-        await bench.step()
-        trace.sample()
-    log.info("split for %d cycles, mode changes %s", trace.split_cycles, trace.changes[:8])
+class SplitBench(CombBench):
+    """The combination bench with the array mode sampled every cycle."""
+
+    def __init__(self, dut, seed, **ready):
+        super().__init__(dut, seed, **ready)
+        self.trace = ModeTrace(dut, self)
+
+    async def cycle_traced(self):
+        await self.step()
+        self.trace.sample()
+
+    async def run_for(self, cycles):
+        for _ in range(cycles):
+            await self.cycle_traced()
+
+    async def run_while(self, busy, limit, what):
+        """Step while busy() holds; the cycle limit is the watchdog."""
+        start = self.cycle
+        while busy():
+            await self.cycle_traced()
+            assert self.cycle - start < limit, f"watchdog: {what} after {limit} cycles"
+            assert not self.errors, "\n".join(self.errors[:10])
+        return self.cycle - start
+
+    async def drain(self, limit):
+        """Run until every offered interval is drained, then 30 cycles more."""
+        start = self.cycle
+        while self.offers or self.outstanding():
+            await self.cycle_traced()
+            if self.cycle - start > limit:
+                raise AssertionError(f"watchdog: {self.outstanding()} beats still expected after {limit} cycles")
+            if self.errors:
+                break
+        await self.run_for(30)
+        self.dut._log.info("split for %d cycles, mode changes %s", self.trace.split_cycles,
+                           self.trace.changes[:8])
+
+    def check_clean(self):
+        """Every beat exact and no checker assertion failed."""
+        assert not self.errors, "\n".join(self.errors[:10])
+        assert int(self.dut.u_comb_checker.failures.value) == 0, "checker assertions failed"
+
+    def span_of(self, ctx):
+        cycles = [cycle for cycle, beat_ctx, *_ in self.received if beat_ctx == ctx]
+        return min(cycles), max(cycles)
 
 
-def span_of(bench, ctx):
-    cycles = [cycle for cycle, beat_ctx, *_ in bench.received if beat_ctx == ctx]
-    return min(cycles), max(cycles)
+async def split_bench(dut, seed, **ready):
+    bench = SplitBench(dut, seed, **ready)
+    await bench.start()
+    return bench
 
 
 @cocotb.test()
 async def test_split_two_contexts(dut):
     """Two contexts ready together combine at once on the two pairs, each exact"""
-    bench = CombBench(dut, 21)
-    trace = ModeTrace(dut, bench)
-    await bench.start()
+    bench = await split_bench(dut, 21)
     rng = bench.rng
     first = Interval(rng, ctx=1, seq=4, flen_in=500, flen_out=128, vertices=70, w=0x4000, bias=0x100)
     second = Interval(rng, ctx=2, seq=9, flen_in=300, flen_out=65, vertices=90, w=0x80000, bias=0x200,
                       iv_base=5000)
     bench.offer(first, half=0)
     bench.offer(second, half=1)
-    await run_traced(bench, trace, 200000, dut._log)
+    await bench.drain(200000)
     assert not bench.errors, "\n".join(bench.errors[:10])
-    first_span, second_span = span_of(bench, 1), span_of(bench, 2)
+    first_span, second_span = bench.span_of(1), bench.span_of(2)
     dut._log.info("ctx 1 beats %s, ctx 2 beats %s", first_span, second_span)
     assert first_span[0] < second_span[1] and second_span[0] < first_span[1], "the two contexts did not overlap"
     streams = {(ctx, lane) for _, ctx, _, _, _, lane in bench.received}
     assert streams == {(1, 0), (2, 1)}, f"beats left on the wrong streams: {sorted(streams)}"
-    assert trace.split_cycles > 0, "the array never split"
-    assert checker_failures(dut) == 0, "checker assertions failed"
+    assert bench.trace.split_cycles > 0, "the array never split"
+    bench.check_clean()
 
 
 @cocotb.test()
 async def test_split_join_switch(dut):
     """A lone context runs joined, a second one splits the array, and the first joins again"""
-    bench = CombBench(dut, 22)
-    trace = ModeTrace(dut, bench)
-    await bench.start()
+    bench = await split_bench(dut, 22)
     rng = bench.rng
     long = Interval(rng, ctx=3, seq=1, flen_in=500, flen_out=128, vertices=256, w=0x4000, bias=0x100)
     # The second context runs longer than two split tiles of the first, so their beats interleave
     short = Interval(rng, ctx=6, seq=2, flen_in=128, flen_out=64, vertices=200, w=0x90000, bias=0x300,
                      iv_base=9000)
     bench.offer(long, half=0)
-    while not any(ctx == 3 for _, ctx, *_ in bench.received):
-        await bench.step()
-        trace.sample()
-        assert bench.cycle < 50000, "watchdog: ctx 3 never reached the array"
-    for _ in range(1500):
-        await bench.step()
-        trace.sample()
+    await bench.run_while(lambda: not any(ctx == 3 for _, ctx, *_ in bench.received), 50000,
+                          "ctx 3 never reached the array")
+    await bench.run_for(1500)
     dut._log.info("offering ctx 6 at cycle %d", bench.cycle)
     bench.offer(short, half=1)
-    await run_traced(bench, trace, 200000, dut._log)
+    await bench.drain(200000)
     assert not bench.errors, "\n".join(bench.errors[:10])
-    short_span = span_of(bench, 6)
+    short_span = bench.span_of(6)
     long_cycles = [cycle for cycle, ctx, *_ in bench.received if ctx == 3]
     before = [cycle for cycle in long_cycles if cycle < short_span[0]]
     after = [cycle for cycle in long_cycles if cycle > short_span[1]]
     during = [cycle for cycle in long_cycles if short_span[0] <= cycle <= short_span[1]]
     dut._log.info("ctx 3 beats before ctx 6: %d, during: %d, after: %d", len(before), len(during), len(after))
     assert before and during and after, "ctx 3 did not run alone, beside ctx 6 and alone again"
-    assert [value for _, value in trace.changes] == [1, 0], f"mode changes {trace.changes}"
-    assert checker_failures(dut) == 0, "checker assertions failed"
+    assert [value for _, value in bench.trace.changes] == [1, 0], f"mode changes {bench.trace.changes}"
+    bench.check_clean()
 
 
 @cocotb.test()
 async def test_split_streamed(dut):
     """A matrix too big for a weight half streams on one pair while another context runs on the other"""
-    bench = CombBench(dut, 23)
-    trace = ModeTrace(dut, bench)
-    await bench.start()
+    bench = await split_bench(dut, 23)
     rng = bench.rng
     big = Interval(rng, ctx=4, seq=1, flen_in=600, flen_out=520, vertices=40, w=0x4000, bias=0x100)
     small = Interval(rng, ctx=5, seq=2, flen_in=200, flen_out=100, vertices=100, w=0x200000, bias=0x300,
                      iv_base=777)
     bench.offer(big, half=0)
     bench.offer(small, half=1)
-    await run_traced(bench, trace, 600000, dut._log)
-    assert not bench.errors, "\n".join(bench.errors[:10])
-    assert checker_failures(dut) == 0, "checker assertions failed"
+    await bench.drain(600000)
+    bench.check_clean()
 
 
 @cocotb.test()
 async def test_split_preload(dut):
     """A third context's weights wait for a free weight half while both pairs run, then load"""
-    bench = CombBench(dut, 24, cr_ready=1.0, rd_ready=1.0, tile_ready=1.0)
-    trace = ModeTrace(dut, bench)
-    await bench.start()
+    bench = await split_bench(dut, 24, cr_ready=1.0, rd_ready=1.0, tile_ready=1.0)
     rng = bench.rng
     first = Interval(rng, ctx=1, seq=1, flen_in=256, flen_out=128, vertices=96, w=0x4000, bias=0x100)
     second = Interval(rng, ctx=2, seq=2, flen_in=256, flen_out=128, vertices=192, w=0x40000, bias=0x200,
@@ -137,24 +152,22 @@ async def test_split_preload(dut):
     bench.offer(first, half=0)
     bench.offer(second, half=1)
     bench.offer(third, half=0)
-    await run_traced(bench, trace, 300000, dut._log)
+    await bench.drain(300000)
     assert not bench.errors, "\n".join(bench.errors[:10])
-    first_end = span_of(bench, 1)[1]
-    second_start = span_of(bench, 2)[0]
+    first_end = bench.span_of(1)[1]
+    second_start = bench.span_of(2)[0]
     third_read = bench.first_read[7]
     dut._log.info("ctx 2 first beat %d, ctx 7 weights from %d, ctx 1 last beat %d", second_start, third_read,
                   first_end)
     assert third_read > second_start, "ctx 7 weights loaded before both pairs held a weight half"
-    assert trace.split_cycles > 0, "the array never split"
-    assert checker_failures(dut) == 0, "checker assertions failed"
+    assert bench.trace.split_cycles > 0, "the array never split"
+    bench.check_clean()
 
 
 @cocotb.test()
 async def test_split_rate(dut):
     """Two pairs at 1,024 MACs per cycle each: 500 x 128 takes 62.5 cycles per vertex on each side"""
-    bench = CombBench(dut, 25, cr_ready=1.0, rd_ready=1.0, tile_ready=1.0)
-    trace = ModeTrace(dut, bench)
-    await bench.start()
+    bench = await split_bench(dut, 25, cr_ready=1.0, rd_ready=1.0, tile_ready=1.0)
     rng = bench.rng
     vertices = 256
     shapes = {}
@@ -170,7 +183,7 @@ async def test_split_rate(dut):
                          bias=0x100 * ctx, iv_base=10000 * ctx + vertices, weights=shapes[ctx].weights,
                          bias_values=shapes[ctx].bias_values)
         bench.offer(again, half=ctx - 1)
-    await run_traced(bench, trace, 800000, dut._log)
+    await bench.drain(800000)
     assert not bench.errors, "\n".join(bench.errors[:10])
     rates = []
     for ctx in (1, 2):
@@ -180,7 +193,7 @@ async def test_split_rate(dut):
         rates.append(per_vertex)
         dut._log.info("ctx %d: %.2f cycles per vertex, %.0f MACs per cycle on its pair", ctx, per_vertex,
                       500 * 128 / per_vertex)
-    assert checker_failures(dut) == 0, "checker assertions failed"
+    bench.check_clean()
     # Each group adds the sequencer's four state cycles
     for ctx, per_vertex in zip((1, 2), rates):
         assert per_vertex <= 62.5 + 4 / 32 + 0.2, f"ctx {ctx} took {per_vertex:.2f} cycles per vertex split"
@@ -190,36 +203,28 @@ async def test_split_rate(dut):
 async def test_limited_load_beside_open(dut):
     """A context without free read beats keeps its half and its loader idle, and another context loads and
     combines on the other side meanwhile"""
-    bench = CombBench(dut, 26)
-    trace = ModeTrace(dut, bench)
-    await bench.start()
+    bench = await split_bench(dut, 26)
     rng = bench.rng
     bench.open_reads(limited=(3,))
     limited = Interval(rng, ctx=3, seq=1, flen_in=500, flen_out=128, vertices=8, w=0x4000, bias=0x100)
     other = Interval(rng, ctx=5, seq=2, flen_in=500, flen_out=128, vertices=70, w=0x80000, bias=0x200,
                      iv_base=3000)
     bench.offer(limited, half=0)
-    for _ in range(1500):
-        await bench.step()
-        trace.sample()
+    await bench.run_for(1500)
     assert not bench.offers, "the limited context's interval was not taken"
     assert not any(half == 0 for _, half in bench.releases), "half 0 released before its weights were resident"
 
     # Run the other context to its end while the limited one waits
     bench.offer(other, half=1)
-    start = bench.cycle
-    while bench.offers or any(queue for (ctx, _), queue in bench.expected.items() if ctx == 5):
-        await bench.step()
-        trace.sample()
-        assert bench.cycle - start < 100000, "watchdog: ctx 5 did not finish beside the limited context"
-        assert not bench.errors, "\n".join(bench.errors[:10])
-    dut._log.info("ctx 5 finished in %d cycles beside the limited context", bench.cycle - start)
+    cycles = await bench.run_while(
+        lambda: bench.offers or any(queue for (ctx, _), queue in bench.expected.items() if ctx == 5),
+        100000, "ctx 5 did not finish beside the limited context")
+    dut._log.info("ctx 5 finished in %d cycles beside the limited context", cycles)
     assert bench.reads_by_ctx.get(3, 0) == 0, "a weight read of the limited context was offered"
     assert not any(half == 0 for _, half in bench.releases), "half 0 released before its weights were resident"
 
     # Give the limited context its beats and let it finish
     bench.open_reads()
-    await run_traced(bench, trace, 200000, dut._log)
-    assert not bench.errors, "\n".join(bench.errors[:10])
+    await bench.drain(200000)
     assert any(half == 0 for _, half in bench.releases), "half 0 was never released"
-    assert checker_failures(dut) == 0, "checker assertions failed"
+    bench.check_clean()
