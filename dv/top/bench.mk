@@ -77,8 +77,7 @@ top_ports_MODULE     := test_ports
 top_ports_DIR        := dv/top
 top_ports_FILES      := $(TOP_FILES)
 top_ports_TIMEOUT    := 1200
-top_ports_KNOWN_FAIL := test_class_order_after_stall \
-                        test_throttled_reads_beside_unlimited \
+top_ports_KNOWN_FAIL := test_throttled_reads_beside_unlimited \
                         test_class_order_full_queue \
                         test_aging_reads_before_writes
 

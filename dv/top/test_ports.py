@@ -17,12 +17,6 @@ from test_top import _quiesce_within
 
 LAYER_CYCLES = 40_000
 AGING_OFF = 0xFFFF
-STALL_CYCLES = 300
-STALL_GAP = 600
-STALL_COUNT = 14
-ORDER_WINDOW = 6
-RELEASE_DELAY = 4
-MIN_RELEASES = 3
 OUTPUT_BUFFER_BEATS = 1024
 HIGH_REGION = 0x40_0000_0000 + 0x2000_0000
 WRITE_WINDOW = 12_000
@@ -33,110 +27,12 @@ def token_bucket(rate, depth):
     return rate | depth << 16
 
 
-def stall_pauses(env, windows):
-    """Pause values for a channel sink: high inside each (first, end) cycle window."""
-    while True:
-        cycle = env.cycle
-        yield any(first <= cycle < end for first, end in windows)
-
-
-async def stall_when_busy(env, windows):
-    """Add a stall window of port 0 after each request it takes, STALL_GAP cycles apart."""
-    dut = env.dut
-    while len(windows) < STALL_COUNT:
-        await RisingEdge(dut.clk)
-        taken = any(getattr(dut, f"m_axi0_{kind}valid").value == 1
-                    and getattr(dut, f"m_axi0_{kind}ready").value == 1 for kind in ("ar", "aw"))
-        if not taken:
-            continue
-        first = env.cycle + 1
-        windows.append((first, first + STALL_CYCLES))
-        await ClockCycles(dut.clk, STALL_CYCLES + STALL_GAP)
-
-
 def context_of(env, request):
     return env.streams.get(request.user)
 
 
-def descents(classes):
-    return sum(1 for before, after in zip(classes, classes[1:]) if after < before)
-
-
-# Priority order and batches
-
-@cocotb.test(timeout_time=cycles_ns(4 * LAYER_CYCLES), timeout_unit="ns")
-async def test_class_order_after_stall(dut):
-    """After each long stall of port 0 the requests it held leave in class order, batch by batch.
-
-    Every request pending when a batch forms belongs to that batch, and a batch issues in
-    class order, so the requests taken after a release, past the ones already offered in
-    the stall, show at most one step down in class (the old batch's tail, then the new
-    batch) among the first ORDER_WINDOW. Aging is set out of reach.
-    """
-    env = Env(dut, seed=1101)
-    await env.start()
-    await env.write_ok(regs.AGING, AGING_OFF)
-    trace = RequestTrace(env)
-
-    # Three contexts for edges and features, weights, and output rows
-    graphs = env.context(1, stream=0x511, qos=1, weight=2)
-    weights = env.context(2, stream=0x522, qos=2, weight=2)
-    outputs = env.context(3, stream=0x533, qos=3, weight=2)
-    layers = [
-        (graphs, [gcn_int8(env, graphs, 400, 128, 64, 1101, graph=uniform_degree(400, 8, 1101))]),
-        (weights, [gcn_int8(env, weights, 64, 256, 512, 1102 + index) for index in range(2)]),
-        (outputs, [gcn_int8(env, outputs, 128, 64, 512, 1104 + index) for index in range(2)]),
-    ]
-    for context, _ in layers:
-        await env.open(context)
-
-    # Stall AR and AW of port 0 whenever it has just taken a request
-    windows = []
-    env.watch_stalls()
-    env.ports[0].ar.set_pause_generator(stall_pauses(env, windows))
-    env.ports[0].aw.set_pause_generator(stall_pauses(env, windows))
-    stalls = cocotb.start_soon(stall_when_busy(env, windows))
-    for context, descs in layers:
-        await env.post(context, descs)
-    for context, _ in layers:
-        await env.wait_done(context, 3 * LAYER_CYCLES)
-    stalls.cancel()
-    for context, _ in layers:
-        await env.check_context(context)
-    env.log.info("stalled port 0 for %d cycles from cycles %s", STALL_CYCLES,
-                 [first for first, _ in windows])
-
-    # Check the order of each release on port 0
-    problems = []
-    checked = 0
-    for first, end in windows:
-        offered = {(request.write, request.address) for request in trace.waiting_at(0, end)}
-        taken = trace.on_port(0, end)
-        leading = [request for request in taken[:len(offered)]
-                   if (request.write, request.address) in offered]
-        following = taken[len(leading):len(leading) + 4 * ORDER_WINDOW]
-        classes = [request_class(context_of(env, request), request) for request in following]
-        if None in classes:
-            problems.append(f"release at cycle {end}: a request outside every window")
-            continue
-        env.log.info("release at %d: %d offered in the stall, next classes %s at cycles %s", end,
-                     len(offered), classes, [request.cycle - end for request in following])
-        window = classes[:ORDER_WINDOW]
-        if len(window) < ORDER_WINDOW or len(set(window)) < 2:
-            continue
-
-        # Skip a release that found nothing pending, whose first request came later
-        if following[0].cycle - end > RELEASE_DELAY:
-            continue
-        checked += 1
-        if descents(window) > 1:
-            problems.append(f"release at cycle {end}: classes {window} step down "
-                            f"{descents(window)} times")
-    env.log.info("%d of %d releases carried two classes or more", checked, len(windows))
-    env.finish()
-    assert checked >= MIN_RELEASES, (f"only {checked} releases carried requests of two classes, "
-                                     f"at least {MIN_RELEASES} needed")
-    assert not problems, "; ".join(problems[:4])
+def descents(classes, rank=(0, 1, 2, 3)):
+    return sum(1 for before, after in zip(classes, classes[1:]) if rank[after] < rank[before])
 
 
 # Port and bank remapping
@@ -431,6 +327,14 @@ ISSUED_AHEAD = 1
 AGING_SHORT = 8
 BANK_MASKS = (1 << 5, 1 << 6)
 SPLIT_PORT_MASK = 1 << 13
+OPEN_WATCH = 300
+ORDER_EPISODES = 8
+FULL_CLASSES = {1, 2, 3}
+SHARE = 4
+CHOSEN_AHEAD = 4
+QUEUE_CAPACITY = 24
+MIN_RELEASES = 3
+WRITER_SIZES = (1 << 20, 1 << 20, 2 << 20, 1 << 20)
 
 
 @dataclass
@@ -439,6 +343,7 @@ class Episode:
     release: int
     end: int
     aging: int = AGING_OFF
+    gap: int = PULSE_GAP
 
 
 class PortGate:
@@ -453,7 +358,7 @@ class PortGate:
             if episode.stall <= cycle < episode.release:
                 return True
             if episode.release <= cycle < episode.end:
-                return (cycle - episode.release) % (PULSE_GAP + 1) != 0
+                return (cycle - episode.release) % (episode.gap + 1) != 0
         return False
 
     def pauses(self):
@@ -487,10 +392,12 @@ def describe_takes(takes, release, masks):
                     for request, cls, offered in takes)
 
 
-async def run_episodes(env, trace, gate, count, wanted, masks, aging_of=None):
-    """Stall port 0 whenever its recent reads carried wanted classes, then release it in pulses.
+async def run_episodes(env, trace, gate, count, wanted, masks, aging_of=None, open_release=False):
+    """Stall port 0 whenever its recent requests carried wanted classes, then release it in pulses.
 
-    aging_of maps an episode index to the AGING value written before its stall.
+    aging_of maps an episode index to the AGING value written before its stall. With
+    open_release the port is opened for good at the release, and the episode's takes are
+    watched for OPEN_WATCH cycles.
     """
     while len(gate.episodes) < count:
         await ClockCycles(env.dut.clk, 32)
@@ -504,13 +411,16 @@ async def run_episodes(env, trace, gate, count, wanted, masks, aging_of=None):
         now = env.cycle
         stall = now + 2
         release = stall + EPISODE_STALL
-        episode = Episode(stall, release, release + PULSE_COUNT * (PULSE_GAP + 1), aging)
+        if open_release:
+            episode = Episode(stall, release, release + OPEN_WATCH, aging, gap=0)
+        else:
+            episode = Episode(stall, release, release + PULSE_COUNT * (PULSE_GAP + 1), aging)
         gate.episodes.append(episode)
         await ClockCycles(env.dut.clk, episode.end - now + 2)
-        before = classes_seen(env, trace, 0, stall - EPISODE_WATCH, stall, writes=False)
-        env.log.info("episode %d, AGING %d: stalled port 0 at cycle %d, released at %d, reads "
-                     "of each class before the stall %s: %s", len(gate.episodes), aging, stall,
-                     release, [before.count(cls) for cls in sorted(READ_CLASSES)],
+        before = classes_seen(env, trace, 0, stall - EPISODE_WATCH, stall)
+        env.log.info("episode %d, AGING %d: stalled port 0 at cycle %d, released at %d, "
+                     "requests of each class before the stall %s: %s", len(gate.episodes), aging,
+                     stall, release, [before.count(cls) for cls in range(len(CLASS_RANK))],
                      describe_takes(episode_takes(env, trace, episode), release, masks))
         await ClockCycles(env.dut.clk, EPISODE_REST)
 
@@ -604,10 +514,12 @@ def bank_problems(env, trace, episode, masks):
 
 
 async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split=False,
-                          other_sizes=(1 << 20,) * 4):
+                          other_sizes=(1 << 20,) * 4, more=(), count=EPISODE_COUNT,
+                          open_release=False):
     """A feature-heavy layer beside a writer layer, with port 0 stalled in episodes.
 
-    writer(env, context, seed) places the second context's layer. With split, PORT_MASK
+    writer(env, context, seed) places the second context's layer, and more holds
+    (writer, window sizes) of further contexts from context 3 on. With split, PORT_MASK
     selects the port by address bit 20 alone. The feature-heavy context is laid out so
     that its rowidx and coefficients go to port 1 and its ring, colptr, self coefficients
     and input rows to port 0, and the weights of the other context lie wholly on port 0.
@@ -635,17 +547,21 @@ async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split
                           graph_align=0x80000 if split else None)),
         (other, writer(env, other, seed + 1)),
     ]
+    for index, (build, window_sizes) in enumerate(more):
+        extra = env.context(3 + index, stream=0x573 + index, qos=3 + index, weight=2,
+                            sizes=window_sizes)
+        layers.append((extra, build(env, extra, seed + 2 + index)))
     for context, _ in layers:
         await env.open(context)
     gate = PortGate(env)
     gate.attach(env.ports[0])
-    episodes = cocotb.start_soon(run_episodes(env, trace, gate, EPISODE_COUNT, wanted, masks,
-                                              aging_of))
+    episodes = cocotb.start_soon(run_episodes(env, trace, gate, count, wanted, masks, aging_of,
+                                              open_release))
     for context, layer in layers:
         await env.post(context, [layer])
     deadline = env.cycle + EPISODE_CYCLES
     while not episodes.done():
-        assert env.cycle < deadline, (f"watchdog: {len(gate.episodes)} of {EPISODE_COUNT} "
+        assert env.cycle < deadline, (f"watchdog: {len(gate.episodes)} of {count} "
                                       f"episodes after {EPISODE_CYCLES} cycles")
         await ClockCycles(dut.clk, 256)
 
@@ -747,6 +663,84 @@ async def test_aging_reads_before_writes(dut):
         env.log.info("aging: %s", problem)
     assert short >= 2, f"only {short} episodes with AGING {AGING_SHORT}"
     assert batch_writes, "no write was taken in the pulses with AGING off, so none was pending"
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+def release_order(env, trace, episode, rank=CLASS_RANK):
+    """Check the takes of one open release against the batch rule.
+
+    A class of FULL_CLASSES counts as full when it was taken at least STEADY times in the
+    EPISODE_WATCH cycles before the stall and SHARE times among the QUEUE_CAPACITY takes
+    after the first CHOSEN_AHEAD past the release. A requester that was busy before the
+    stall and is busy at once after it is taken to have filled its SHARE entries of port 0
+    in the stall, so its first SHARE requests past those already chosen were pending at the
+    release and leave in the rest of the batch in progress or in the next batch. Every take
+    up to the last of these lies in those two batches and steps down in class at most once.
+    Up to CHOSEN_AHEAD requests chosen before the stall may go first in any order, so the
+    release passes when some count of them up to CHOSEN_AHEAD leaves such a prefix. Edge
+    reads reach port 0 only now and then in this layout (ring, colptr and self
+    coefficients), so class 0 is checked for order but never taken as full.
+
+    Returns (problem or None, classes of the checked prefix, full classes).
+    """
+    takes = episode_takes(env, trace, episode)
+    rest = [cls for _, cls, offered in takes if not offered]
+    if None in rest:
+        return f"release at cycle {episode.release}: a request outside every window", [], set()
+    before = classes_seen(env, trace, 0, episode.stall - EPISODE_WATCH, episode.stall)
+    reach = rest[CHOSEN_AHEAD:CHOSEN_AHEAD + QUEUE_CAPACITY]
+    full = {cls for cls in FULL_CLASSES if before.count(cls) >= STEADY and reach.count(cls) >= SHARE}
+    if not full:
+        return None, [], full
+    best = None
+    for skip in range(CHOSEN_AHEAD + 1):
+        tail = rest[skip:]
+        end = max([position for position, cls in enumerate(tail) if cls == wanted][SHARE - 1]
+                  for wanted in full)
+        window = tail[:end + 1]
+        steps = descents(window, rank)
+        if steps <= 1:
+            return None, window, full
+        if best is None or steps < best[0]:
+            best = (steps, skip, window)
+    steps, skip, window = best
+    return (f"release at cycle {episode.release}: classes {sorted(full)} full, takes {rest[:skip]} "
+            f"then {window} step down {steps} times"), window, full
+
+
+@cocotb.test(timeout_time=cycles_ns(3 * EPISODE_CYCLES), timeout_unit="ns")
+async def test_class_order_after_stall(dut):
+    """After each long stall of port 0 the requests it held leave in class order, batch by batch.
+
+    Port 0 is stalled on AR and AW for EPISODE_STALL cycles whenever its recent requests
+    carried feature and weight reads, and is then opened for good. One
+    context reads edges on port 1 and features on port 0, one streams weights and one
+    writes 256-byte rows, both on port 0, so none of them waits for port 0 data to queue
+    its next request. Aging is set out of reach.
+    """
+    env, trace, gate = await _full_queue_run(
+        dut, 1101, BANK_MASKS, {1, 2}, streamed_weights, split=True,
+        more=[(steady_writes, WRITER_SIZES)], count=ORDER_EPISODES, open_release=True)
+    problems = []
+    carried = {}
+    for episode in gate.episodes:
+        problem, window, full = release_order(env, trace, episode)
+        if problem:
+            problems.append(problem)
+        if full:
+            classes = len(set(window))
+            carried[classes] = carried.get(classes, 0) + 1
+        env.log.info("release at %d: full classes %s, checked prefix %s", episode.release,
+                     sorted(full), window)
+    checked = sum(carried.values())
+    several = sum(count for classes, count in carried.items() if classes >= 3)
+    env.log.info("%d of %d releases checked; %s", checked, len(gate.episodes),
+                 ", ".join(f"{count} carried {classes} classes"
+                           for classes, count in sorted(carried.items())))
+    for problem in problems:
+        env.log.info("order: %s", problem)
+    assert several >= MIN_RELEASES, (f"only {several} releases carried three classes or more, "
+                                      f"{MIN_RELEASES} needed ({carried})")
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
