@@ -60,7 +60,8 @@ top_isolation_DIR        := dv/top
 top_isolation_FILES      := $(TOP_FILES)
 top_isolation_TIMEOUT    := 2400
 
-# Split combination: two contexts in combination at once, aborts, faults and reset among them
+# Split combination: two contexts in combination at once, aborts, faults and reset among them,
+# and BF16 readouts of -0 rows beside an INT8 readout
 BENCHES += top_split
 top_split_TOP        := bw_gnn
 top_split_MODULE     := test_split
@@ -69,17 +70,16 @@ top_split_FILES      := $(TOP_FILES)
 top_split_TIMEOUT    := 1500
 top_split_KNOWN_FAIL := test_victim_two_aggressors
 
-# Class order, aging and banks after port stalls, port and bank masks, token buckets, wide
-# outputs, a throttled context beside an unlimited one, reset under traffic
+# Class order, aging and bank rotation after port stalls, a read held beside a write, port and
+# bank masks, token buckets, wide outputs, read-limited contexts beside an unlimited one, reset
+# under traffic
 BENCHES += top_ports
 top_ports_TOP        := bw_gnn
 top_ports_MODULE     := test_ports
 top_ports_DIR        := dv/top
 top_ports_FILES      := $(TOP_FILES)
 top_ports_TIMEOUT    := 1200
-top_ports_KNOWN_FAIL := test_throttled_reads_beside_unlimited \
-                        test_class_order_full_queue \
-                        test_aging_reads_before_writes
+top_ports_KNOWN_FAIL := test_throttled_reads_beside_unlimited
 
 # Full-size citation graph, more random mixes and utilization at flen 500, run with make bench-top_long
 top_long_TOP     := bw_gnn

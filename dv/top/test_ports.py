@@ -323,16 +323,20 @@ EPISODE_CYCLES = 40_000
 READ_CLASSES = {0, 1, 2}
 CLASS_RANK = (0, 1, 2, 3)
 STEADY = 2
-ISSUED_AHEAD = 1
 AGING_SHORT = 8
 BANK_MASKS = (1 << 5, 1 << 6)
 SPLIT_PORT_MASK = 1 << 13
 OPEN_WATCH = 300
 ORDER_EPISODES = 8
-FULL_CLASSES = {1, 2, 3}
+FULL_CLASSES = {1, 2}
 SHARE = 4
-CHOSEN_AHEAD = 4
-QUEUE_CAPACITY = 24
+SET_ASIDE_READS = 3
+SET_ASIDE_BURSTS = 2
+BATCH_READS = 20
+NEEDED = {0: 1, 1: SHARE, 2: SHARE}
+HOLD_BURSTS = 7
+BATCH_SHARE = {0: 12, 1: SHARE, 2: SHARE}
+HOLD_READS = 4
 MIN_RELEASES = 3
 WRITER_SIZES = (1 << 20, 1 << 20, 2 << 20, 1 << 20)
 
@@ -349,9 +353,10 @@ class Episode:
 class PortGate:
     """Pause pattern of AR and AW of port 0: a long stall, then one open cycle per pulse."""
 
-    def __init__(self, env):
+    def __init__(self, env, writes_held=True):
         self.env = env
         self.episodes = []
+        self.writes_held = writes_held
 
     def paused(self, cycle):
         for episode in self.episodes[-2:]:
@@ -368,7 +373,8 @@ class PortGate:
     def attach(self, port):
         self.env.watch_stalls()
         port.ar.set_pause_generator(self.pauses())
-        port.aw.set_pause_generator(self.pauses())
+        if self.writes_held:
+            port.aw.set_pause_generator(self.pauses())
 
 
 def classes_seen(env, trace, port, first, end, writes=True):
@@ -436,90 +442,181 @@ def rank_runs(classes, rank):
     return runs
 
 
-def class_order_problems(env, trace, episode, rank=CLASS_RANK):
-    """Check the reads of one episode against the batch rule; return (problems, classes pending).
+def set_aside(takes):
+    """Split an episode's takes into those set aside at the release and the rest.
 
-    Every read class seen at least STEADY times both in the EPISODE_WATCH cycles before the
-    stall and in the pulses after it had a read pending at the release. A port with two
-    cycles from request to AR can hold ISSUED_AHEAD issued reads behind the one offered,
-    so those are set aside with it. The reads pending at the release lie in at most two
-    batches, each in class order, so they lie in the first two runs of the reads that
-    follow (runs split where the class falls). Every pending class must appear in the
-    reads set aside or in those two runs. A stall of EPISODE_STALL cycles lets every
-    requester queue at least as much as a pulse gap does, so the reads set aside and the
-    two runs must number at least as many as the smallest later run followed by another.
+    The read and the burst offered in the stall, the next SET_ASIDE_READS reads taken on AR
+    and the next SET_ASIDE_BURSTS bursts taken on AW were chosen before the release or are
+    the first of the batch in progress, and they leave in any order.
     """
-    takes = [(request, cls, offered) for request, cls, offered in episode_takes(env, trace, episode)
-             if not request.write]
-    offered = [cls for _, cls, was_offered in takes if was_offered]
-    classes = [cls for _, cls, was_offered in takes if not was_offered]
-    ahead = offered + classes[:ISSUED_AHEAD]
-    classes = classes[ISSUED_AHEAD:]
+    aside = []
+    rest = []
+    reads = 0
+    bursts = 0
+    for take in takes:
+        request, _, offered = take
+        if offered:
+            aside.append(take)
+        elif not request.write and reads < SET_ASIDE_READS:
+            reads += 1
+            aside.append(take)
+        elif request.write and bursts < SET_ASIDE_BURSTS:
+            bursts += 1
+            aside.append(take)
+        else:
+            rest.append(take)
+    return aside, rest
+
+
+def two_batch_problems(env, trace, episode, wanted, rank=CLASS_RANK):
+    """Check that the reads pending at a release leave in the two batches after those set aside.
+
+    A class of wanted counts as pending when it was read at least STEADY times in the
+    EPISODE_WATCH cycles before the stall, so its requesters were busy and filled their
+    entries of port 0 in the stall, and when its NEEDED-th read past those set aside comes
+    within two batches of BATCH_READS reads. Classes 1 and 2 have one requester each, whose
+    SHARE entries were then all pending, and class 0 has three, of which one at least had a
+    read pending. Those reads leave in the rest of the batch in progress or in the next
+    batch, each in class order, so the reads up to the last of them step down in class at
+    most once. Returns (problems, pending classes, reads set aside, reads checked).
+    """
+    aside, rest = set_aside(episode_takes(env, trace, episode))
+    ahead = [cls for request, cls, _ in aside if not request.write]
+    classes = [cls for request, cls, _ in rest if not request.write]
+    if None in ahead + classes:
+        return [f"release at cycle {episode.release}: a read outside every window"], set(), [], []
     before = classes_seen(env, trace, 0, episode.stall - EPISODE_WATCH, episode.stall, writes=False)
-    pending = {cls for cls in READ_CLASSES
-               if before.count(cls) >= STEADY and (ahead + classes).count(cls) >= STEADY}
-    runs = rank_runs(classes, rank)
+    reach = classes[:2 * BATCH_READS]
+    pending = {cls for cls in wanted
+               if before.count(cls) >= STEADY and reach.count(cls) >= NEEDED[cls]}
+    if not pending:
+        return [], pending, ahead, []
+    end = max([position for position, cls in enumerate(classes) if cls == wanted_class]
+              [NEEDED[wanted_class] - 1] for wanted_class in pending)
+    checked = classes[:end + 1]
     problems = []
-    early = set(ahead) | {cls for run in runs[:2] for cls in run}
-    if pending - early:
-        problems.append(f"classes {sorted(pending - early)} pending at the release at cycle "
-                        f"{episode.release} first appear after two runs: {ahead} then {runs}")
+    if descents(checked, rank) > 1:
+        problems.append(f"release at cycle {episode.release}: reads of classes {sorted(pending)} "
+                        f"pending, but {ahead} set aside then {rank_runs(checked, rank)} step "
+                        f"down {descents(checked, rank)} times before the last of them")
+    return problems, pending, ahead, checked
+
+
+def held_problems(env, trace, episode, rank=CLASS_RANK):
+    """The reads set aside and the first two runs hold at least as many reads as each later run.
+
+    A stall of EPISODE_STALL cycles lets every requester queue at least as much as a pulse
+    gap does, so the batch of everything pending after the stall is never smaller than a
+    batch formed in the pulses.
+    """
+    aside, rest = set_aside(episode_takes(env, trace, episode))
+    ahead = [cls for request, cls, _ in aside if not request.write]
+    runs = rank_runs([cls for request, cls, _ in rest if not request.write], rank)
     later = [len(run) for run in runs[2:-1]]
     held = len(ahead) + sum(len(run) for run in runs[:2])
     if later and held < min(later):
-        problems.append(f"the release at cycle {episode.release} issued {held} reads before its "
-                        f"third run, fewer than the {min(later)} of every later batch: {ahead} "
-                        f"then {runs}")
-    return problems, pending
+        return [f"the release at cycle {episode.release} issued {held} reads before its third "
+                f"run, fewer than the {min(later)} of every later batch: {ahead} then {runs}"]
+    return []
 
 
-def bank_problems(env, trace, episode, masks):
-    """Consecutive reads of one class in one run go to one bank only when no other bank follows.
+def rotation_misses(banks, previous, segments):
+    """Reads of one class group that break the rotation when the group is cut into segments.
 
-    The check stays inside each run of reads in class order, because a run is made of
-    whole batches and every read of a class in a batch was pending when the batch formed.
-    The first two runs after the release are left out: they often join a batch of one or
-    two reads formed in the stall to the full batch after it, and the specification does
-    not say whether the rotation continues from one batch to the next. Returns (problems,
-    pairs checked, pairs that rotate in strict bank order).
+    Each segment is one batch's reads of the class, and the rotation runs on from the bank
+    before the group. Returns (position, bank before, banks left in the batch) of each miss.
     """
-    takes = [(request, cls) for request, cls, offered in episode_takes(env, trace, episode)
-             if not request.write and not offered]
+    misses = []
+    position = 0
+    for length in segments:
+        batch = banks[position:position + length]
+        for index, bank in enumerate(batch):
+            left = set(batch[index:])
+            expected = next((previous + step) % 4 for step in range(1, 5)
+                            if (previous + step) % 4 in left)
+            if bank != expected:
+                misses.append((position + index, previous, sorted(left)))
+            previous = bank
+        position += length
+    return misses
+
+
+def batch_cuts(length, share):
+    """Ways to cut a group of one class into batches of at most share reads.
+
+    A requester that stays busy refills its share of the queue between two batches, so
+    every batch but the first and the last of a group holds exactly share reads of its
+    class, and a group of at most share reads is one batch.
+    """
+    if length <= share:
+        return [[length]]
+    cuts = []
+    for first in range(1, share + 1):
+        rest = length - first
+        cuts.append([first] + [share] * (rest // share) + ([rest % share] if rest % share else []))
+    return cuts
+
+
+def rotation_problems(env, trace, episode, masks, rank=CLASS_RANK):
+    """Check the bank of every read past those set aside against the rotation over banks.
+
+    A read chosen by class order goes to the first of the banks b + 1, b + 2, b + 3 and b
+    that holds a read of its class in the batch, where b is the bank of the read taken
+    just before it on AR of port 0, of whatever class or batch. The reads of one class in a
+    batch leave one after another, so a group of one class at AR is one batch's reads or,
+    when the batches in a row held that class alone, several batches cut as batch_cuts
+    gives, and the group passes when one of those cuts keeps the rotation. A group at the
+    end of the pulses may miss reads of its last batch, which can only hide a miss.
+    Returns (problems, reads checked, reads with a choice of banks, reads with a choice
+    that start a new batch after a fall in class).
+    """
+    takes = episode_takes(env, trace, episode)
+    aside, rest = set_aside(takes)
+    reads = [(request, cls) for request, cls, _ in rest if not request.write]
+    ahead = [request for request, _, _ in aside if not request.write]
+    if not reads or not ahead:
+        return [], 0, 0, 0
+    groups = []
+    for request, cls in reads:
+        if groups and groups[-1][0][1] == cls:
+            groups[-1].append((request, cls))
+        else:
+            groups.append([(request, cls)])
     problems = []
     checked = 0
-    strict = 0
-    runs = []
-    for request, cls in takes:
-        if runs and CLASS_RANK[cls] >= CLASS_RANK[runs[-1][-1][1]]:
-            runs[-1].append((request, cls))
-        else:
-            runs.append([(request, cls)])
-    for run in runs[2:]:
-        for index in range(len(run) - 1):
-            (first, cls), (second, after) = run[index], run[index + 1]
-            if cls != after:
-                continue
-            banks = [request_bank(request.address, masks) for request, other in run[index + 1:]
-                     if other == cls]
-            bank = request_bank(first.address, masks)
-            checked += 1
-            later = sorted(set(banks) - {bank})
-            if banks[0] == bank and later:
-                problems.append(f"class {cls} reads at {first.address:#x} and {second.address:#x} "
-                                f"(cycles {first.cycle} and {second.cycle}) both go to bank "
-                                f"{bank} while banks {later} follow in the same batch")
-            if not later or banks[0] == min(later, key=lambda other: (other - bank) % 4):
-                strict += 1
-    return problems, checked, strict
+    moved = 0
+    starts = 0
+    previous = request_bank(ahead[-1].address, masks)
+    previous_class = None
+    for group in groups:
+        cls = group[0][1]
+        banks = [request_bank(request.address, masks) for request, _ in group]
+        cuts = batch_cuts(len(banks), BATCH_SHARE[cls])
+        misses = min((rotation_misses(banks, previous, cut) for cut in cuts), key=len)
+        if misses:
+            position, before, left = misses[0]
+            request = group[position][0]
+            problems.append(f"class {cls} read at {request.address:#x} (cycle {request.cycle}) "
+                            f"went to bank {banks[position]} after bank {before} while its batch "
+                            f"held banks {left}, in a group of banks {banks} after bank "
+                            f"{previous}, under every cut into batches")
+        checked += len(banks)
+        choices = [len(set(banks[index:])) > 1 for index in range(len(banks))]
+        moved += sum(choices)
+        starts += choices[0] and previous_class is not None and rank[cls] < rank[previous_class]
+        previous = banks[-1]
+        previous_class = cls
+    return problems, checked, moved, starts
 
 
 async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split=False,
                           other_sizes=(1 << 20,) * 4, more=(), count=EPISODE_COUNT,
-                          open_release=False):
+                          open_release=False, writes_held=True):
     """A feature-heavy layer beside a writer layer, with port 0 stalled in episodes.
 
     writer(env, context, seed) places the second context's layer, and more holds
-    (writer, window sizes) of further contexts from context 3 on. With split, PORT_MASK
+    (writer, window sizes) of further contexts from context 3 on. Without writes_held only AR
+    of port 0 is stalled. With split, PORT_MASK
     selects the port by address bit 20 alone. The feature-heavy context is laid out so
     that its rowidx and coefficients go to port 1 and its ring, colptr, self coefficients
     and input rows to port 0, and the weights of the other context lie wholly on port 0.
@@ -553,7 +650,7 @@ async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split
         layers.append((extra, build(env, extra, seed + 2 + index)))
     for context, _ in layers:
         await env.open(context)
-    gate = PortGate(env)
+    gate = PortGate(env, writes_held)
     gate.attach(env.ports[0])
     episodes = cocotb.start_soon(run_episodes(env, trace, gate, count, wanted, masks, aging_of,
                                               open_release))
@@ -601,21 +698,22 @@ async def test_class_order_full_queue(dut):
                                               streamed_weights, split=True)
     problems = []
     full = 0
-    pairs = 0
-    rotating = 0
+    reads = 0
+    choices = 0
     for episode in gate.episodes:
-        order, pending = class_order_problems(env, trace, episode)
-        banks, checked, strict = bank_problems(env, trace, episode, BANK_MASKS)
-        problems += order + banks
+        order, pending, _, _ = two_batch_problems(env, trace, episode, READ_CLASSES)
+        banks, checked, crossed, _ = rotation_problems(env, trace, episode, BANK_MASKS)
+        problems += order + held_problems(env, trace, episode) + banks
         full += pending == READ_CLASSES
-        pairs += checked
-        rotating += strict
-    env.log.info("%d episodes, %d with all three read classes pending; %d same-class pairs "
-                 "checked for banks, %d in strict rotation", len(gate.episodes), full, pairs, rotating)
+        reads += checked
+        choices += crossed
+    env.log.info("%d episodes, %d with all three read classes pending; %d reads checked for "
+                 "banks, %d of them with a choice of banks", len(gate.episodes), full, reads,
+                 choices)
     for problem in problems:
         env.log.info("order: %s", problem)
     assert full >= 3, f"only {full} episodes had all three read classes pending, 3 needed"
-    assert pairs >= 20, f"only {pairs} same-class pairs in the pulses, 20 needed"
+    assert choices >= 20, f"only {choices} reads in the pulses had a choice of banks, 20 needed"
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
@@ -625,8 +723,9 @@ async def test_aging_reads_before_writes(dut):
 
     After a stall longer than AGING every pending request is aged, and during the pulses
     every read that a requester adds ages before the next pulse. Aged reads go before
-    aged writes, so no write may be taken at a pulse that lies between reads taken at
-    the pulse before it and at the two after it, which shows that reads were pending.
+    aged writes for every request past those set aside at the release, so no such write
+    may be taken at a pulse that lies between reads taken at the pulse before it and at
+    the two after it, which shows that reads were pending.
     Episodes alternate between AGING_SHORT and AGING off, and the episodes with AGING
     off must take writes in their pulses, which shows that writes were pending. The
     layout of the split run keeps edges on port 1, so row reads do not wait for port 0,
@@ -640,14 +739,15 @@ async def test_aging_reads_before_writes(dut):
     batch_writes = 0
     short = 0
     for episode in gate.episodes:
-        takes = [(request, offered) for request, _, offered in episode_takes(env, trace, episode)]
-        reads = [request.cycle for request, _ in takes if not request.write]
-        writes = [request for request, offered in takes if request.write and not offered]
+        takes = episode_takes(env, trace, episode)
+        _, rest = set_aside(takes)
+        reads = [request.cycle for request, _, _ in takes if not request.write]
+        writes = [request for request, _, _ in rest if request.write]
         if episode.aging == AGING_OFF:
             batch_writes += len(writes)
             continue
         short += 1
-        pulses = sorted({request.cycle for request, _ in takes})
+        pulses = sorted({request.cycle for request, _, _ in takes})
         read_pulses = set(reads)
         for write in writes:
             position = pulses.index(write.cycle)
@@ -666,48 +766,6 @@ async def test_aging_reads_before_writes(dut):
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
-def release_order(env, trace, episode, rank=CLASS_RANK):
-    """Check the takes of one open release against the batch rule.
-
-    A class of FULL_CLASSES counts as full when it was taken at least STEADY times in the
-    EPISODE_WATCH cycles before the stall and SHARE times among the QUEUE_CAPACITY takes
-    after the first CHOSEN_AHEAD past the release. A requester that was busy before the
-    stall and is busy at once after it is taken to have filled its SHARE entries of port 0
-    in the stall, so its first SHARE requests past those already chosen were pending at the
-    release and leave in the rest of the batch in progress or in the next batch. Every take
-    up to the last of these lies in those two batches and steps down in class at most once.
-    Up to CHOSEN_AHEAD requests chosen before the stall may go first in any order, so the
-    release passes when some count of them up to CHOSEN_AHEAD leaves such a prefix. Edge
-    reads reach port 0 only now and then in this layout (ring, colptr and self
-    coefficients), so class 0 is checked for order but never taken as full.
-
-    Returns (problem or None, classes of the checked prefix, full classes).
-    """
-    takes = episode_takes(env, trace, episode)
-    rest = [cls for _, cls, offered in takes if not offered]
-    if None in rest:
-        return f"release at cycle {episode.release}: a request outside every window", [], set()
-    before = classes_seen(env, trace, 0, episode.stall - EPISODE_WATCH, episode.stall)
-    reach = rest[CHOSEN_AHEAD:CHOSEN_AHEAD + QUEUE_CAPACITY]
-    full = {cls for cls in FULL_CLASSES if before.count(cls) >= STEADY and reach.count(cls) >= SHARE}
-    if not full:
-        return None, [], full
-    best = None
-    for skip in range(CHOSEN_AHEAD + 1):
-        tail = rest[skip:]
-        end = max([position for position, cls in enumerate(tail) if cls == wanted][SHARE - 1]
-                  for wanted in full)
-        window = tail[:end + 1]
-        steps = descents(window, rank)
-        if steps <= 1:
-            return None, window, full
-        if best is None or steps < best[0]:
-            best = (steps, skip, window)
-    steps, skip, window = best
-    return (f"release at cycle {episode.release}: classes {sorted(full)} full, takes {rest[:skip]} "
-            f"then {window} step down {steps} times"), window, full
-
-
 @cocotb.test(timeout_time=cycles_ns(3 * EPISODE_CYCLES), timeout_unit="ns")
 async def test_class_order_after_stall(dut):
     """After each long stall of port 0 the requests it held leave in class order, batch by batch.
@@ -719,28 +777,114 @@ async def test_class_order_after_stall(dut):
     its next request. Aging is set out of reach.
     """
     env, trace, gate = await _full_queue_run(
-        dut, 1101, BANK_MASKS, {1, 2}, streamed_weights, split=True,
+        dut, 1101, BANK_MASKS, FULL_CLASSES, streamed_weights, split=True,
         more=[(steady_writes, WRITER_SIZES)], count=ORDER_EPISODES, open_release=True)
     problems = []
     carried = {}
     for episode in gate.episodes:
-        problem, window, full = release_order(env, trace, episode)
-        if problem:
-            problems.append(problem)
-        if full:
-            classes = len(set(window))
+        order, pending, ahead, checked = two_batch_problems(env, trace, episode, FULL_CLASSES)
+        problems += order
+        if pending:
+            classes = len(set(checked))
             carried[classes] = carried.get(classes, 0) + 1
-        env.log.info("release at %d: full classes %s, checked prefix %s", episode.release,
-                     sorted(full), window)
+        env.log.info("release at %d: pending classes %s, reads set aside %s, checked %s",
+                     episode.release, sorted(pending), ahead, checked)
     checked = sum(carried.values())
     several = sum(count for classes, count in carried.items() if classes >= 3)
     env.log.info("%d of %d releases checked; %s", checked, len(gate.episodes),
-                 ", ".join(f"{count} carried {classes} classes"
+                 ", ".join(f"{count} carried {classes} read classes"
                            for classes, count in sorted(carried.items())))
     for problem in problems:
         env.log.info("order: %s", problem)
-    assert several >= MIN_RELEASES, (f"only {several} releases carried three classes or more, "
+    assert several >= MIN_RELEASES, (f"only {several} releases carried three read classes, "
                                       f"{MIN_RELEASES} needed ({carried})")
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+# Bank rotation across batches and a read held beside a write
+
+SWAPPED_BANKS = (1 << 1, 1 << 0)
+MIN_BATCH_STARTS = 8
+
+
+@cocotb.test(timeout_time=cycles_ns(3 * EPISODE_CYCLES), timeout_unit="ns")
+async def test_bank_rotation_across_batches(dut):
+    """The rotation over banks runs on from one batch to the next and from one class to the next.
+
+    Bank bit 0 is address bit 8 and bank bit 1 is address bit 7, so a stream of 128-byte
+    reads arrives in banks 0, 2, 1, 3 and the rotation must reorder it. Port 0 is stalled
+    whenever feature and weight reads flow and then released one request in every
+    PULSE_GAP + 1 cycles, so each batch holds the reads queued in a pulse gap. Every read
+    past those set aside at a release is checked against the rotation from the bank of the
+    read before it on AR, and at least MIN_BATCH_STARTS reads that start a batch after a
+    fall in class must have had a choice of banks.
+    """
+    env, trace, gate = await _full_queue_run(dut, 1221, SWAPPED_BANKS, FULL_CLASSES,
+                                              streamed_weights, split=True, count=ORDER_EPISODES)
+    problems = []
+    reads = 0
+    choices = 0
+    starts = 0
+    for episode in gate.episodes:
+        banks, checked, crossed, started = rotation_problems(env, trace, episode, SWAPPED_BANKS)
+        problems += banks
+        reads += checked
+        choices += crossed
+        starts += started
+    env.log.info("%d episodes: %d reads checked for banks, %d with a choice of banks, %d of those "
+                 "starting a batch", len(gate.episodes), reads, choices, starts)
+    for problem in problems:
+        env.log.info("rotation: %s", problem)
+    assert starts >= MIN_BATCH_STARTS, (f"only {starts} reads that start a batch had a choice of "
+                                        f"banks, {MIN_BATCH_STARTS} needed")
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+@cocotb.test(timeout_time=cycles_ns(3 * EPISODE_CYCLES), timeout_unit="ns")
+async def test_read_held_beside_write(dut):
+    """A read held on AR stops the writes that port 0 would choose after the reads behind it.
+
+    Only AR of port 0 is stalled, for EPISODE_STALL cycles whenever feature reads and
+    writes flow, while AW stays open and a writer keeps 256-byte rows coming to port 0.
+    When HOLD_READS reads leave AR in HOLD_READS cycles from the first read after the
+    release, the port had chosen a read it could not hand on, so it had stopped and chose
+    no write after it. AW can then have taken at most HOLD_BURSTS bursts in the stall: the burst
+    offered, the one behind it, one chosen and not yet taken, and the 4 bursts of the
+    batch in progress.
+    """
+    env, trace, gate = await _full_queue_run(
+        dut, 1231, BANK_MASKS, {1, 3}, steady_writes, split=True, other_sizes=WRITER_SIZES,
+        count=ORDER_EPISODES, open_release=True, writes_held=False)
+    problems = []
+    stopped = 0
+    written = 0
+    for episode in gate.episodes:
+        taken = [request for request in trace.on_port(0, episode.release, episode.end)
+                 if not request.write]
+        first = taken[0].cycle if taken else episode.release
+        reads = [request for request in taken if request.cycle < first + HOLD_READS]
+        held = [request for request in trace.on_port(0, episode.stall, episode.release)
+                if request.write]
+        after = [request for request in trace.on_port(0, episode.release, episode.end)
+                 if request.write]
+        env.log.info("AR held %d..%d: %d bursts taken on AW in the hold at cycles %s, %d reads "
+                     "in the first %d cycles after it, %d bursts after it", episode.stall,
+                     episode.release, len(held), [request.cycle - episode.stall for request in held],
+                     len(reads), HOLD_READS, len(after))
+        if len(reads) < HOLD_READS:
+            continue
+        stopped += 1
+        written += bool(after)
+        if len(held) > HOLD_BURSTS:
+            problems.append(f"AR held from cycle {episode.stall} to {episode.release} with a read "
+                            f"chosen behind it, yet AW took {len(held)} bursts, the last "
+                            f"{held[-1].cycle - episode.stall} cycles into the hold")
+    env.log.info("%d of %d holds stopped the port on a read, %d of those with bursts after the "
+                 "release", stopped, len(gate.episodes), written)
+    for problem in problems:
+        env.log.info("held: %s", problem)
+    assert written >= MIN_RELEASES, (f"only {written} holds stopped the port on a read with "
+                                     f"writes waiting, {MIN_RELEASES} needed")
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
@@ -893,6 +1037,34 @@ async def _timed_layers(env, context, descs, limit):
     return env.cycle - start
 
 
+async def _time_alone(env, context, descs):
+    """Time the unlimited context's layers alone, which must finish within SOLO_LIMIT cycles."""
+    cycles = await _timed_layers(env, context, descs, SOLO_LIMIT)
+    assert cycles is not None, f"the unlimited context alone took over {SOLO_LIMIT} cycles"
+    env.log.info("unlimited context alone: %d cycles", cycles)
+    return cycles
+
+
+async def _wait_first_read(env, trace, context, window, since, limit):
+    """Wait until context has read from one of its windows at a port since a cycle, or limit passes."""
+    area = context.windows[window]
+    deadline = env.cycle + limit
+    while env.cycle < deadline:
+        await ClockCycles(env.dut.clk, 64)
+        if any(request.user == context.stream and area.base <= request.address < area.end()
+               for request in trace.requests if request.cycle >= since):
+            return env.cycle
+    return None
+
+
+async def _abort_backlogged(env, context, layer):
+    """Abort a layer that would take far longer at its rate, and check the context after it."""
+    await env.write_ok(regs.ctx_reg(context.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
+    await _quiesce_within(env, context)
+    context.expect_kill(regs.FAULT_ABORT, (0, 1), [(layer.x_out, layer.nv * layer.flen_out)])
+    await env.check_context(context)
+
+
 @cocotb.test(timeout_time=cycles_ns(6 * SOLO_LIMIT), timeout_unit="ns")
 async def test_throttled_reads_beside_unlimited(dut):
     """An unlimited context's 500 to 128 layer within 2.2 times its solo time while a context
@@ -916,21 +1088,13 @@ async def test_throttled_reads_beside_unlimited(dut):
     await env.open(victim)
     await env.open(throttled)
 
-    # Time the unlimited context alone
-    solo_cycles = await _timed_layers(env, victim, solo, SOLO_LIMIT)
-    assert solo_cycles is not None, f"the unlimited context alone took over {SOLO_LIMIT} cycles"
-    env.log.info("unlimited context alone: %d cycles", solo_cycles)
+    solo_cycles = await _time_alone(env, victim, solo)
 
     # Start the throttled layer and wait for its first weight read at a port
     first = env.cycle
     await env.post(throttled, [large])
     weights = throttled.windows[regs.WIN_WEIGHTS]
-    deadline = env.cycle + SOLO_LIMIT
-    while env.cycle < deadline:
-        await ClockCycles(dut.clk, 64)
-        if any(request.user == throttled.stream and weights.base <= request.address < weights.end()
-               for request in trace.requests if request.cycle >= first):
-            break
+    await _wait_first_read(env, trace, throttled, regs.WIN_WEIGHTS, first, SOLO_LIMIT)
     env.log.info("throttled context's first weight read by cycle %d, %d cycles after its doorbell",
                  env.cycle, env.cycle - first)
 
@@ -948,13 +1112,80 @@ async def test_throttled_reads_beside_unlimited(dut):
         await env.check_context(victim)
 
     # Abort the throttled layer, which would take far longer at its rate
-    await env.write_ok(regs.ctx_reg(throttled.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
-    await _quiesce_within(env, throttled)
-    throttled.expect_kill(regs.FAULT_ABORT, (0, 1), [(large.x_out, large.nv * large.flen_out)])
-    await env.check_context(throttled)
+    await _abort_backlogged(env, throttled, large)
     env.finish()
     assert shared_cycles is not None, (f"unlimited context not done within {SHARED_WAIT} times "
                                        f"its solo time of {solo_cycles} cycles")
     ratio = shared_cycles / solo_cycles
     assert ratio <= SLOWDOWN_LIMIT, (f"unlimited context slowed {ratio:.2f} times, limit "
+                                     f"{SLOWDOWN_LIMIT}")
+
+
+# A read-limited context waiting for its bucket beside a backlogged unlimited one
+
+REFILL_RATE = 2
+REFILL_DEPTH = 256
+REFILL_SETTLE = 1_000
+
+
+@cocotb.test(timeout_time=cycles_ns(6 * SOLO_LIMIT), timeout_unit="ns")
+async def test_read_limited_turn_beside_unlimited(dut):
+    """An unlimited context finishes within 2.2 times its solo time while a read-limited
+    context's turns wait for its bucket to refill.
+
+    The limited context reads 2 beats per 16 cycles with depth 256. Its 128 to 64 layer
+    gets work units of about 240 reserved beats, each dispatched only when the bucket is
+    full again, so after its first unit every turn waits about 2,000 cycles for the refill.
+    The unlimited context is posted once the limited one has read REFILL_SETTLE cycles
+    past its first feature read, and must not be slowed by the waits (the requirements'
+    victim figure). The limited context must still be backlogged when the other finishes.
+    """
+    env = Env(dut, seed=1211)
+    await env.start()
+    trace = RequestTrace(env)
+    victim = env.context(1, stream=0x5A1, qos=0, weight=2)
+    limited = env.context(2, stream=0x5A2, qos=0, weight=2)
+    limited.rd_tb = token_bucket(REFILL_RATE, REFILL_DEPTH)
+    graph = uniform_degree(384, 8, 1211)
+    solo = [gcn_int8(env, victim, 384, 128, 64, 1211, graph=graph)]
+    again = [gcn_int8(env, victim, 384, 128, 64, 1212, graph=graph)]
+    large = gcn_int8(env, limited, 2000, 128, 64, 1213, graph=uniform_degree(2000, 8, 1213))
+    await env.open(victim)
+    await env.open(limited)
+
+    solo_cycles = await _time_alone(env, victim, solo)
+
+    # Start the limited layer and let it drain its bucket on its first work units
+    first = env.cycle
+    await env.post(limited, [large])
+    read = await _wait_first_read(env, trace, limited, regs.WIN_FEAT_IN, first, SOLO_LIMIT)
+    assert read is not None, "the limited context read no feature row"
+    await ClockCycles(dut.clk, REFILL_SETTLE)
+    env.log.info("limited context posted at cycle %d, first feature read by %d", first,
+                 env.cycle - REFILL_SETTLE)
+
+    # Time the unlimited context beside it
+    start = env.cycle
+    shared_cycles = await _timed_layers(env, victim, again, int(SHARED_WAIT * solo_cycles))
+    end = env.cycle
+    done = await env.read_ok(regs.ctx_reg(limited.ctx, regs.DONE_COUNT))
+    beats = sum(request.beats for request in trace.requests
+                if request.user == limited.stream and start <= request.cycle < end and not request.write)
+    env.log.info("limited context read %d beats in the %d cycles of the shared run, %.2f per 16 "
+                 "cycles at a rate of %d", beats, end - start, 16 * beats / max(end - start, 1),
+                 REFILL_RATE)
+    if shared_cycles is not None:
+        env.log.info("unlimited context beside the limited one: %d cycles, %.2f times solo "
+                     "(limit %.1f)", shared_cycles, shared_cycles / solo_cycles, SLOWDOWN_LIMIT)
+        await env.check_context(victim)
+
+    # Abort the limited layer, which would take far longer at its rate
+    await _abort_backlogged(env, limited, large)
+    env.finish()
+    assert done == 0, "the limited layer completed beside the unlimited one; make it larger"
+    assert shared_cycles is not None, (f"unlimited context not done within {SHARED_WAIT} times "
+                                       f"its solo time of {solo_cycles} cycles")
+    ratio = shared_cycles / solo_cycles
+    assert ratio <= SLOWDOWN_LIMIT, (f"unlimited context slowed {ratio:.2f} times beside a "
+                                     f"read-limited context waiting for its bucket, limit "
                                      f"{SLOWDOWN_LIMIT}")
