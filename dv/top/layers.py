@@ -63,6 +63,10 @@ def powerlaw_int8(env, context, nv, flen_in, flen_out, seed, hubs=2, hub_degree=
     return gcn_int8(env, context, nv, flen_in, flen_out, seed, graph=(colptr, rowidx))
 
 
+NEGATIVE_ZERO_BF16 = 0x8000
+NEGATIVE_ZERO_FP32 = 0x80000000
+
+
 def _bf16(values):
     return np.asarray(values, dtype=np.float32).astype(ml_dtypes.bfloat16).view(np.uint16)
 
@@ -149,6 +153,36 @@ def readout_bf16(env, context, seed, mode=regs.RO_SUM, graph_index=None):
                       act=regs.ACT_NONE, readout=mode)
     first, last = ranges[len(ranges) // 2 if graph_index is None else graph_index]
     return desc.copy(ro_first=first, ro_last=last)
+
+
+def negative_zero_readouts(env, context, seed, flen_in=64, flen_out=32, graphs=6):
+    """Place a BF16 layer whose middle graph of a batch has only -0 output rows, and read it out.
+
+    Features of that graph are -0, weights are positive and the bias is -0, so every
+    product, sum and output of its vertices is -0 while the other graphs give other values.
+    Returns the descriptors (SUM over the graph, SUM over its first vertex alone, MEAN over
+    the graph), each with its own output rows and readout row, and the graph's range.
+    """
+    rng = np.random.default_rng(seed)
+    colptr, rowidx, ranges = batch_of_small(graphs, seed=seed)
+    nv = len(colptr) - 1
+    first, last = ranges[len(ranges) // 2]
+    features = _bf16(rng.standard_normal((nv, flen_in)))
+    features[first:last + 1] = NEGATIVE_ZERO_BF16
+    weights = _bf16(np.abs(rng.standard_normal((flen_in, flen_out))) / 8 + 1 / 64)
+    bias = np.full(flen_out, NEGATIVE_ZERO_FP32, dtype=np.uint32)
+    desc = Descriptor(agg=regs.AGG_SUM, fmt=regs.FMT_BF16, self_loop=1, nv=nv, flen_in=flen_in,
+                      flen_out=flen_out, act=regs.ACT_NONE, readout=regs.RO_SUM, ro_first=first,
+                      ro_last=last, self_weight=int(_bf16([1.0])[0]))
+    desc = env.layer(context, desc, colptr=colptr, rowidx=rowidx, features=features,
+                     weights=weights, bias=bias)
+    descs = [desc]
+    for mode, low, high in ((regs.RO_SUM, first, first), (regs.RO_MEAN, first, last)):
+        descs.append(desc.copy(
+            readout=mode, ro_first=low, ro_last=high,
+            x_out=env.alloc(context, regs.WIN_FEAT_OUT, nv * flen_out * desc.esize),
+            ro_ptr=env.alloc(context, regs.WIN_FEAT_OUT, 4 * flen_out)))
+    return descs, (first, last)
 
 
 def readout_int8(env, context, seed, mode=regs.RO_SUM):

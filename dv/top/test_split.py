@@ -7,11 +7,12 @@ import numpy as np
 from cocotb.triggers import ClockCycles
 
 from graphs import to_csc, uniform_degree
-from model import regs
+from model import arith, regs
 
 from axi_port import Timing
 from env import Env, cycles_ns
-from layers import bf16_layer, gcn_int8, gin_chain
+from layers import (NEGATIVE_ZERO_FP32, bf16_layer, gcn_int8, gin_chain, negative_zero_readouts,
+                    readout_int8)
 from port_trace import TileTrace, WriteTrace, expected_spans
 from test_isolation import SHARED_WAIT, SLOWDOWN_LIMIT, SOLO_CYCLES, VICTIM_VERTICES, token_bucket
 
@@ -86,6 +87,56 @@ async def _post_in_combination(env, tiles, running, context, descs, cycles=30_00
     env.log.info("context %d in combination at cycle %d; posting context %d", running.ctx,
                  env.cycle, context.ctx)
     await env.post(context, descs)
+
+
+async def _open_all(env, contexts):
+    for context in contexts:
+        await env.open(context)
+
+
+async def _wait_all(env, contexts, cycles=LAYER_CYCLES):
+    for context in contexts:
+        await env.wait_done(context, cycles)
+
+
+async def _start_in_combination(env, tiles, running, descs, joining, joined, order=None):
+    """Open both contexts (in order, if given), post descs on running and post joined on
+    joining once running has its first tile beat."""
+    await _open_all(env, order or [running, joining])
+    await env.post(running, descs)
+    await _post_in_combination(env, tiles, running, joining, joined)
+
+
+async def _abort(env, context, layer, kill=None):
+    """Abort context, which must not have completed layer; return the quiesce problems.
+
+    kill is the cycle the quiesce time counts from, the cycle of the abort by default.
+    """
+    kill = env.cycle if kill is None else kill
+    await env.write_ok(regs.ctx_reg(context.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
+    env.log.info("aborted context %d at cycle %d", context.ctx, kill)
+    problem = await _quiesced(env, context, kill)
+    done = await env.read_ok(regs.ctx_reg(context.ctx, regs.DONE_COUNT))
+    assert done == 0, "the aborted layer completed before the abort; make it larger"
+    context.expect_kill(regs.FAULT_ABORT, (0, 1), [(layer.x_out, layer.nv * layer.flen_out)])
+    return [problem] if problem else []
+
+
+async def _reopen(env, context, descs):
+    """Close a quiesced context, open it again and post descs on it."""
+    await env.write_ok(regs.ctx_reg(context.ctx, regs.CTRL), 0)
+    await env.open(context)
+    await env.post(context, descs)
+
+
+def _require_shared(env, tiles, first, second, label, required=True):
+    """Log the intervals of the two contexts combined at once; a problem if required and none."""
+    shared = _shared(tiles, first, second)
+    env.log.info("tile spans: %s", tiles.summary())
+    env.log.info("%d pairs of intervals of %s combined at once", len(shared), label)
+    if required and not shared:
+        return [f"{label} were never in combination at once"]
+    return []
 
 
 def _finish(env, problems):
@@ -195,20 +246,11 @@ async def test_split_two_shapes(dut):
     heavy = env.context(6, stream=0xD06, qos=2, weight=1)
     light_layer = gcn_int8(env, light, 150, 128, 64, 801)
     heavy_layer = gcn_int8(env, heavy, 128, 500, 128, 802)
-    await env.open(light)
-    await env.open(heavy)
-    await env.post(heavy, [heavy_layer])
-    await _post_in_combination(env, tiles, heavy, light, [light_layer])
-    await env.wait_done(light, LAYER_CYCLES)
-    await env.wait_done(heavy, LAYER_CYCLES)
+    await _start_in_combination(env, tiles, heavy, [heavy_layer], light, [light_layer],
+                                order=[light, heavy])
+    await _wait_all(env, [light, heavy])
     problems = await _check_all(env, writes, [light, heavy])
-
-    # Check that the two shapes were combined at once
-    shared = _shared(tiles, light, heavy)
-    env.log.info("tile spans: %s", tiles.summary())
-    env.log.info("%d of %d intervals overlap another context's", len(shared), len(tiles.spans))
-    if not shared:
-        problems.append("the two contexts were never in combination at once")
+    problems += _require_shared(env, tiles, light, heavy, "the two contexts")
     _finish(env, problems)
 
 
@@ -220,18 +262,14 @@ async def test_split_int8_bf16(dut):
     bf16_context = env.context(4, stream=0xD14, qos=3, weight=1)
     int8_layer = gcn_int8(env, int8_context, 150, 128, 64, 811)
     bf16_desc = bf16_layer(env, bf16_context, 96, 128, 128, 812)
-    await env.open(int8_context)
-    await env.open(bf16_context)
-    await env.post(bf16_context, [bf16_desc])
-    await _post_in_combination(env, tiles, bf16_context, int8_context, [int8_layer])
-    await env.wait_done(int8_context, LAYER_CYCLES)
-    await env.wait_done(bf16_context, LAYER_CYCLES)
+    await _start_in_combination(env, tiles, bf16_context, [bf16_desc], int8_context, [int8_layer],
+                                order=[int8_context, bf16_context])
+    await _wait_all(env, [int8_context, bf16_context])
     problems = await _check_all(env, writes, [int8_context, bf16_context])
 
-    # The specification does not say whether BF16 splits, so overlap is only reported
-    shared = _shared(tiles, int8_context, bf16_context)
-    env.log.info("tile spans: %s", tiles.summary())
-    env.log.info("%d pairs of INT8 and BF16 intervals combined at once", len(shared))
+    # Report overlap only, since a BF16 interval never shares the combination engine
+    problems += _require_shared(env, tiles, int8_context, bf16_context, "INT8 and BF16",
+                                required=False)
     _finish(env, problems)
 
 
@@ -246,32 +284,19 @@ async def test_split_abort_one(dut):
     steady = [gcn_int8(env, survivor, 150, 128, 64, 821), gcn_int8(env, survivor, 80, 128, 64, 822)]
     stale = gcn_int8(env, aborted, 192, 128, 512, 823)
     fresh = gcn_int8(env, aborted, 48, 128, 64, 824)
-    await env.open(survivor)
-    await env.open(aborted)
-    await env.post(aborted, [stale])
-    await _post_in_combination(env, tiles, aborted, survivor, steady)
+    await _start_in_combination(env, tiles, aborted, [stale], survivor, steady,
+                                order=[survivor, aborted])
 
     # Abort at the survivor's first tile beat, or halfway through the large interval
     await _wait_beats(env, tiles, {survivor.ctx: 1, aborted.ctx: 96 * 8})
     kill = env.cycle
     env.log.info("context %d has %d tile beats, context %d has %d", aborted.ctx,
                  _beats(tiles, aborted), survivor.ctx, _beats(tiles, survivor))
-    await env.write_ok(regs.ctx_reg(aborted.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
-    env.log.info("aborted context %d at cycle %d", aborted.ctx, kill)
-    problems = []
-    problem = await _quiesced(env, aborted, kill)
-    if problem:
-        problems.append(problem)
-    done = await env.read_ok(regs.ctx_reg(aborted.ctx, regs.DONE_COUNT))
-    assert done == 0, "the aborted layer completed before the abort; make it larger"
-    aborted.expect_kill(regs.FAULT_ABORT, (0, 1), [(stale.x_out, stale.nv * stale.flen_out)])
+    problems = await _abort(env, aborted, stale)
 
     # Reopen the aborted context while the survivor still runs
-    await env.write_ok(regs.ctx_reg(aborted.ctx, regs.CTRL), 0)
-    await env.open(aborted)
-    await env.post(aborted, [fresh])
-    await env.wait_done(aborted, LAYER_CYCLES)
-    await env.wait_done(survivor, LAYER_CYCLES)
+    await _reopen(env, aborted, [fresh])
+    await _wait_all(env, [aborted, survivor])
     problems += await _check_all(env, writes, [survivor, aborted], traced=[survivor])
     problem = _split_before(tiles, survivor, aborted, kill)
     if problem:
@@ -289,11 +314,8 @@ async def test_split_abort_waiting_interval(dut):
     long_layer = gcn_int8(env, survivor, 128, 128, 512, 826)
     stale = gcn_int8(env, aborted, 100, 128, 256, 827)
     fresh = gcn_int8(env, aborted, 48, 128, 64, 828)
-    await env.open(survivor)
-    await env.open(aborted)
     env.recording = True
-    await env.post(survivor, [long_layer])
-    await _post_in_combination(env, tiles, survivor, aborted, [stale])
+    await _start_in_combination(env, tiles, survivor, [long_layer], aborted, [stale])
 
     # Abort once the aborted context's reads have been quiet for 200 cycles
     deadline = env.cycle + 10_000
@@ -304,24 +326,14 @@ async def test_split_abort_waiting_interval(dut):
             break
         await ClockCycles(dut.clk, 16)
     env.recording = False
-    kill = env.cycle
     env.log.info("aborting context %d at cycle %d with %d tile beats; context %d has %d",
-                 aborted.ctx, kill, _beats(tiles, aborted), survivor.ctx, _beats(tiles, survivor))
-    await env.write_ok(regs.ctx_reg(aborted.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
-    problems = []
-    problem = await _quiesced(env, aborted, kill)
-    if problem:
-        problems.append(problem)
-    done = await env.read_ok(regs.ctx_reg(aborted.ctx, regs.DONE_COUNT))
-    assert done == 0, "the aborted layer completed before the abort; make it larger"
-    aborted.expect_kill(regs.FAULT_ABORT, (0, 1), [(stale.x_out, stale.nv * stale.flen_out)])
+                 aborted.ctx, env.cycle, _beats(tiles, aborted), survivor.ctx,
+                 _beats(tiles, survivor))
+    problems = await _abort(env, aborted, stale)
 
     # Reopen the aborted context and run a layer
-    await env.write_ok(regs.ctx_reg(aborted.ctx, regs.CTRL), 0)
-    await env.open(aborted)
-    await env.post(aborted, [fresh])
-    await env.wait_done(aborted, LAYER_CYCLES)
-    await env.wait_done(survivor, LAYER_CYCLES)
+    await _reopen(env, aborted, [fresh])
+    await _wait_all(env, [aborted, survivor])
     problems += await _check_all(env, writes, [survivor, aborted], traced=[survivor])
     _finish(env, problems)
 
@@ -337,10 +349,7 @@ async def _fault_in_split(dut, seed, inject):
     nv = 60
     bad = gcn_int8(env, faulty, nv, 128, 64, seed + 2, graph=local_graph(nv, 4, 24, seed + 2))
     injected = inject(env, faulty, bad)
-    await env.open(survivor)
-    await env.open(faulty)
-    await env.post(survivor, [long_layer])
-    await _post_in_combination(env, tiles, survivor, faulty, [short])
+    await _start_in_combination(env, tiles, survivor, [long_layer], faulty, [short])
 
     # Expect the injected fault by hand, since the model cannot see an error response
     if injected is not None:
@@ -404,10 +413,8 @@ async def test_split_reset(dut):
     second = env.context(6, stream=0xD56, qos=2, weight=1)
     cut = {first.ctx: gcn_int8(env, first, 150, 128, 64, 851),
            second.ctx: gcn_int8(env, second, 160, 128, 512, 852)}
-    for context in (first, second):
-        await env.open(context)
-    await env.post(second, [cut[second.ctx]])
-    await _post_in_combination(env, tiles, second, first, [cut[first.ctx]])
+    await _start_in_combination(env, tiles, second, [cut[second.ctx]], first, [cut[first.ctx]],
+                                order=[first, second])
 
     # Reset the block and the memory once the short layer's tile beats interleave with the
     # long interval's, or halfway through the long interval. A single beat of the short layer
@@ -442,8 +449,7 @@ async def test_split_reset(dut):
         context.dirty_ranges.append((old.x_out, old.nv * old.flen_out))
         await env.open(context)
         await env.post(context, [fresh[context.ctx]])
-    for context in (first, second):
-        await env.wait_done(context, LAYER_CYCLES)
+    await _wait_all(env, [first, second])
     problems += await _check_all(env, writes, [first, second], traced=[])
     env.log.info("%d pairs of intervals combined at once after the reset",
                  len(_shared(tiles, first, second)) - len(_shared_before(tiles, first, second, reset_at)))
@@ -462,20 +468,14 @@ async def _gin_beside_gcn(dut, seed, fmt):
     else:
         chain = gin_chain(env, chain_context, 100, 128, 128, 64, seed, fmt=fmt)
         other = gcn_int8(env, plain, 128, 128, 512, seed + 1)
-    await env.open(chain_context)
-    await env.open(plain)
-    await env.post(plain, [other])
-    await _post_in_combination(env, tiles, plain, chain_context, chain)
-    await env.wait_done(chain_context, LAYER_CYCLES)
-    await env.wait_done(plain, LAYER_CYCLES)
+    await _start_in_combination(env, tiles, plain, [other], chain_context, chain,
+                                order=[chain_context, plain])
+    await _wait_all(env, [chain_context, plain])
     problems = await _check_all(env, writes, [chain_context, plain])
-    shared = _shared(tiles, chain_context, plain)
-    env.log.info("tile spans: %s", tiles.summary())
-    env.log.info("%d pairs of intervals of the chain and the plain layer combined at once", len(shared))
 
-    # The specification does not say whether BF16 splits, so BF16 overlap is only reported
-    if not shared and fmt == regs.FMT_INT8:
-        problems.append("the chain and the plain layer were never in combination at once")
+    # Report BF16 overlap only, since a BF16 interval never shares the combination engine
+    problems += _require_shared(env, tiles, chain_context, plain, "the chain and the plain layer",
+                                required=fmt == regs.FMT_INT8)
     _finish(env, problems)
 
 
@@ -552,8 +552,7 @@ async def random_split_mix(dut, seed):
     plans = [[_random_layer(env, context, rng, seed + 31 * index + 7 * layer)
               for layer in range(2)] for index, context in enumerate(live[1:], 1)]
     stale = gcn_int8(env, doomed, 160, 128, 512, seed + 500)
-    for context in contexts:
-        await env.open(context)
+    await _open_all(env, contexts)
 
     # Run the opening layer alone
     await env.post(lead, [opening])
@@ -572,22 +571,12 @@ async def random_split_mix(dut, seed):
     deadline = env.cycle + 30_000
     while env.cycle < deadline and not _shared(tiles, lead, doomed):
         await ClockCycles(dut.clk, 8)
-    kill = env.cycle
-    await env.write_ok(regs.ctx_reg(doomed.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
-    env.log.info("aborted context %d at cycle %d", doomed.ctx, kill)
-    problems = []
-    problem = await _quiesced(env, doomed, kill)
-    if problem:
-        problems.append(problem)
-    done = await env.read_ok(regs.ctx_reg(doomed.ctx, regs.DONE_COUNT))
-    assert done == 0, "the aborted layer completed before the abort; make it larger"
-    doomed.expect_kill(regs.FAULT_ABORT, (0, 1), [(stale.x_out, stale.nv * stale.flen_out)])
+    problems = await _abort(env, doomed, stale)
 
     # Run the closing layer alone once every other layer is done
     for feed in feeds:
         await feed
-    for context in live:
-        await env.wait_done(context, 3 * LAYER_CYCLES)
+    await _wait_all(env, live, 3 * LAYER_CYCLES)
     await env.post(lead, [closing])
     await env.wait_done(lead, LAYER_CYCLES)
     problems += await _check_all(env, writes, contexts, traced=live)
@@ -609,6 +598,69 @@ async def test_split_random_mix(dut):
     await random_split_mix(dut, 871)
 
 
+# BF16 readout start value beside an INT8 readout
+
+def _readout_rows(context, desc):
+    """The model's output rows of the readout range and its readout row, as raw bits."""
+    image = context.mirror[regs.WIN_FEAT_OUT]
+    size = desc.nv * desc.flen_out * desc.esize
+    rows = np.frombuffer(bytes(image[desc.x_out:desc.x_out + size]), dtype="<u2")
+    rows = rows.reshape(desc.nv, desc.flen_out)[desc.ro_first:desc.ro_last + 1]
+    readout = np.frombuffer(bytes(image[desc.ro_ptr:desc.ro_ptr + 4 * desc.flen_out]), dtype="<u4")
+    return rows, readout
+
+
+def _sum_from_positive_zero(rows, mode):
+    """A BF16 readout SUM or MEAN whose sum starts from +0 instead of the first row."""
+    total = np.zeros(rows.shape[1], dtype=np.float32)
+    for row in arith.bf16_to_f32(rows):
+        total = arith.fadd(total, row)
+    if mode == regs.RO_MEAN:
+        total = arith.fmul(total, arith.fp32_recip(len(rows)))
+    return arith.f32_bits(total)
+
+
+@cocotb.test(timeout_time=cycles_ns(LAYER_CYCLES + 20_000), timeout_unit="ns")
+async def test_readout_negative_zero(dut):
+    """BF16 readouts over output rows that are all -0 give -0, beside an INT8 readout.
+
+    A BF16 readout SUM, and the sum of a MEAN, starts from the first vertex's row of the
+    range, so SUM and MEAN over a graph of -0 rows and SUM over one -0 row give -0, where a
+    sum started from +0 would give +0. The model's readout rows are checked to tell the two
+    apart before the design's are compared with them.
+    """
+    env, tiles, writes = await _start(dut, 891)
+    zeros = env.context(5, stream=0xD95, qos=1, weight=1)
+    other = env.context(2, stream=0xD92, qos=2, weight=1)
+    descs, (first, last) = negative_zero_readouts(env, zeros, 891)
+    beside = readout_int8(env, other, 892)
+    env.log.info("readouts of vertices %d..%d (SUM, MEAN) and %d alone (SUM), all rows -0",
+                 first, last, first)
+    await _open_all(env, [zeros, other])
+    await env.post(other, [beside])
+    await env.post(zeros, descs)
+
+    # Check that the model's readouts are -0 and differ from sums started at +0
+    problems = []
+    for desc in descs:
+        rows, readout = _readout_rows(zeros, desc)
+        plus = _sum_from_positive_zero(rows, desc.readout)
+        env.log.info("readout %d over %d..%d: rows %s, model %s, from +0 %s", desc.readout,
+                     desc.ro_first, desc.ro_last, sorted({int(bits) for bits in rows.flat}),
+                     sorted({int(bits) for bits in readout}), sorted({int(bits) for bits in plus}))
+        if (rows != NEGATIVE_ZERO_FP32 >> 16).any() or (readout != NEGATIVE_ZERO_FP32).any():
+            problems.append(f"stimulus: readout {desc.readout} over {desc.ro_first}..{desc.ro_last} "
+                            f"is not all -0 in the model")
+        if (plus == readout).any():
+            problems.append(f"stimulus: readout {desc.readout} over {desc.ro_first}.."
+                            f"{desc.ro_last} does not tell a start from +0 apart")
+
+    await env.wait_done(other, LAYER_CYCLES)
+    await env.wait_done(zeros, LAYER_CYCLES)
+    problems += await _check_all(env, writes, [zeros, other])
+    _finish(env, problems)
+
+
 # Isolation from two aggressors at once
 
 @cocotb.test(timeout_time=cycles_ns(4 * SOLO_CYCLES), timeout_unit="ns")
@@ -627,8 +679,7 @@ async def test_victim_two_aggressors(dut):
     wide_layer = gcn_int8(env, wide, 512, 1024, 1024, 883, graph=uniform_degree(512, 1, seed=883))
     throttled_layer = gcn_int8(env, throttled, 1024, 128, 1024, 884,
                                graph=uniform_degree(1024, 4, seed=884))
-    for context in (victim, wide, throttled):
-        await env.open(context)
+    await _open_all(env, [victim, wide, throttled])
 
     # Time the victim alone
     start = env.cycle
