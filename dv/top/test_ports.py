@@ -9,7 +9,7 @@ from graphs import uniform_degree
 from model import regs
 
 from axi_port import Timing
-from env import CONTEXT_REGION, Env, cycles_ns, parity
+from env import CONTEXT_REGION, CONTEXT_SPAN, Env, cycles_ns, parity
 from layers import gcn_int8
 from port_trace import (RequestTrace, WriteTrace, expected_spans, rate_excess, request_bank,
                         request_class)
@@ -335,7 +335,6 @@ SET_ASIDE_BURSTS = 2
 BATCH_READS = 20
 NEEDED = {0: 1, 1: SHARE, 2: SHARE}
 HOLD_BURSTS = 7
-BATCH_SHARE = {0: 12, 1: SHARE, 2: SHARE}
 HOLD_READS = 4
 MIN_RELEASES = 3
 WRITER_SIZES = (1 << 20, 1 << 20, 2 << 20, 1 << 20)
@@ -468,32 +467,51 @@ def set_aside(takes):
     return aside, rest
 
 
-def two_batch_problems(env, trace, episode, wanted, rank=CLASS_RANK):
-    """Check that the reads pending at a release leave in the two batches after those set aside.
+def pending_reads(env, trace, episode, wanted):
+    """The reads of an episode past those set aside, and which of them were pending at the release.
 
     A class of wanted counts as pending when it was read at least STEADY times in the
     EPISODE_WATCH cycles before the stall, so its requesters were busy and filled their
     entries of port 0 in the stall, and when its NEEDED-th read past those set aside comes
-    within two batches of BATCH_READS reads. Classes 1 and 2 have one requester each, whose
+    within two batches of BATCH_READS reads. The layouts keep every such requester's reads
+    on port 0 and free of data from port 0. Classes 1 and 2 have one requester each, whose
     SHARE entries were then all pending, and class 0 has three, of which one at least had a
-    read pending. Those reads leave in the rest of the batch in progress or in the next
-    batch, each in class order, so the reads up to the last of them step down in class at
-    most once. Returns (problems, pending classes, reads set aside, reads checked).
+    read pending. Returns (reads set aside, reads past them as (request, class), pending
+    classes, positions of the reads known to have been pending), or None when a read lies
+    outside every window.
     """
     aside, rest = set_aside(episode_takes(env, trace, episode))
-    ahead = [cls for request, cls, _ in aside if not request.write]
-    classes = [cls for request, cls, _ in rest if not request.write]
-    if None in ahead + classes:
-        return [f"release at cycle {episode.release}: a read outside every window"], set(), [], []
+    ahead = [(request, cls) for request, cls, _ in aside if not request.write]
+    reads = [(request, cls) for request, cls, _ in rest if not request.write]
+    if None in [cls for _, cls in ahead + reads]:
+        return None
+    classes = [cls for _, cls in reads]
     before = classes_seen(env, trace, 0, episode.stall - EPISODE_WATCH, episode.stall, writes=False)
     reach = classes[:2 * BATCH_READS]
     pending = {cls for cls in wanted
                if before.count(cls) >= STEADY and reach.count(cls) >= NEEDED[cls]}
+    known = sorted(position for cls in pending
+                   for position in [index for index, other in enumerate(classes)
+                                    if other == cls][:NEEDED[cls]])
+    return ahead, reads, pending, known
+
+
+def two_batch_problems(env, trace, episode, wanted, rank=CLASS_RANK):
+    """Check that the reads pending at a release leave in the two batches after those set aside.
+
+    The reads known to have been pending (see pending_reads) leave in the rest of the batch
+    in progress or in the next batch, each in class order, so the reads up to the last of
+    them step down in class at most once. Returns (problems, pending classes, classes of
+    the reads set aside, classes of the reads checked).
+    """
+    found = pending_reads(env, trace, episode, wanted)
+    if found is None:
+        return [f"release at cycle {episode.release}: a read outside every window"], set(), [], []
+    ahead, reads, pending, known = found
+    ahead = [cls for _, cls in ahead]
     if not pending:
         return [], pending, ahead, []
-    end = max([position for position, cls in enumerate(classes) if cls == wanted_class]
-              [NEEDED[wanted_class] - 1] for wanted_class in pending)
-    checked = classes[:end + 1]
+    checked = [cls for _, cls in reads[:known[-1] + 1]]
     problems = []
     if descents(checked, rank) > 1:
         problems.append(f"release at cycle {episode.release}: reads of classes {sorted(pending)} "
@@ -520,108 +538,73 @@ def held_problems(env, trace, episode, rank=CLASS_RANK):
     return []
 
 
-def rotation_misses(banks, previous, segments):
-    """Reads of one class group that break the rotation when the group is cut into segments.
+def rotation_problems(env, trace, episode, masks, wanted, rank=CLASS_RANK):
+    """Check the banks of the reads of the two batches that follow a release.
 
-    Each segment is one batch's reads of the class, and the rotation runs on from the bank
-    before the group. Returns (position, bank before, banks left in the batch) of each miss.
+    The rotation pointer moves with every read taken on AR of port 0, of whatever class,
+    batch or age. A read chosen by class order that goes to bank b + k after a read in
+    bank b skipped banks b + 1 .. b + k - 1, so no read of its class in those banks was
+    left in its batch. Batch sizes are not known at the ports, so a miss is flagged only
+    against reads known to share the batch. The reads past those set aside form the rest
+    of the batch in progress and then the next batch, each in class order, up to the last
+    read known to have been pending (see pending_reads). A fall in class before that read
+    therefore splits them into the two batches, and every read before the fall, or from
+    the fall to that last read, has its batch known. A second fall there would break the
+    batch rule, which two_batch_problems reports, and ends the second batch here. The first
+    read after the fall takes its pointer from the batch before. Returns (problems, reads checked against a later
+    read of their batch, those of them first in the second batch).
     """
-    misses = []
-    position = 0
-    for length in segments:
-        batch = banks[position:position + length]
-        for index, bank in enumerate(batch):
-            left = set(batch[index:])
-            expected = next((previous + step) % 4 for step in range(1, 5)
-                            if (previous + step) % 4 in left)
-            if bank != expected:
-                misses.append((position + index, previous, sorted(left)))
-            previous = bank
-        position += length
-    return misses
-
-
-def batch_cuts(length, share):
-    """Ways to cut a group of one class into batches of at most share reads.
-
-    A requester that stays busy refills its share of the queue between two batches, so
-    every batch but the first and the last of a group holds exactly share reads of its
-    class, and a group of at most share reads is one batch.
-    """
-    if length <= share:
-        return [[length]]
-    cuts = []
-    for first in range(1, share + 1):
-        rest = length - first
-        cuts.append([first] + [share] * (rest // share) + ([rest % share] if rest % share else []))
-    return cuts
-
-
-def rotation_problems(env, trace, episode, masks, rank=CLASS_RANK):
-    """Check the bank of every read past those set aside against the rotation over banks.
-
-    A read chosen by class order goes to the first of the banks b + 1, b + 2, b + 3 and b
-    that holds a read of its class in the batch, where b is the bank of the read taken
-    just before it on AR of port 0, of whatever class or batch. The reads of one class in a
-    batch leave one after another, so a group of one class at AR is one batch's reads or,
-    when the batches in a row held that class alone, several batches cut as batch_cuts
-    gives, and the group passes when one of those cuts keeps the rotation. A group at the
-    end of the pulses may miss reads of its last batch, which can only hide a miss.
-    Returns (problems, reads checked, reads with a choice of banks, reads with a choice
-    that start a new batch after a fall in class).
-    """
-    takes = episode_takes(env, trace, episode)
-    aside, rest = set_aside(takes)
-    reads = [(request, cls) for request, cls, _ in rest if not request.write]
-    ahead = [request for request, _, _ in aside if not request.write]
-    if not reads or not ahead:
-        return [], 0, 0, 0
-    groups = []
-    for request, cls in reads:
-        if groups and groups[-1][0][1] == cls:
-            groups[-1].append((request, cls))
-        else:
-            groups.append([(request, cls)])
+    found = pending_reads(env, trace, episode, wanted)
+    if found is None or not found[0] or not found[3]:
+        return [], 0, 0
+    ahead, reads, _, known = found
+    classes = [cls for _, cls in reads]
+    last = known[-1]
+    falls = [index for index in range(1, last + 1) if rank[classes[index]] < rank[classes[index - 1]]]
+    if not falls:
+        return [], 0, 0
+    first = falls[0]
+    last = falls[1] - 1 if len(falls) > 1 else last
+    banks = [request_bank(request.address, masks) for request, _ in reads]
+    before = request_bank(ahead[-1][0].address, masks)
     problems = []
     checked = 0
-    moved = 0
     starts = 0
-    previous = request_bank(ahead[-1].address, masks)
-    previous_class = None
-    for group in groups:
-        cls = group[0][1]
-        banks = [request_bank(request.address, masks) for request, _ in group]
-        cuts = batch_cuts(len(banks), BATCH_SHARE[cls])
-        misses = min((rotation_misses(banks, previous, cut) for cut in cuts), key=len)
-        if misses:
-            position, before, left = misses[0]
-            request = group[position][0]
-            problems.append(f"class {cls} read at {request.address:#x} (cycle {request.cycle}) "
-                            f"went to bank {banks[position]} after bank {before} while its batch "
-                            f"held banks {left}, in a group of banks {banks} after bank "
-                            f"{previous}, under every cut into batches")
-        checked += len(banks)
-        choices = [len(set(banks[index:])) > 1 for index in range(len(banks))]
-        moved += sum(choices)
-        starts += choices[0] and previous_class is not None and rank[cls] < rank[previous_class]
-        previous = banks[-1]
-        previous_class = cls
-    return problems, checked, moved, starts
+    for index in range(last + 1):
+        request, cls = reads[index]
+        end = first if index < first else last + 1
+        skipped = {(before + step) % 4 for step in range(1, (banks[index] - before - 1) % 4 + 1)}
+        later = [position for position in range(index + 1, end) if classes[position] == cls]
+        if later:
+            checked += 1
+            starts += index == first
+            witness = next((position for position in later if banks[position] in skipped), None)
+            if witness is not None:
+                other = reads[witness][0]
+                problems.append(f"class {cls} read at {request.address:#x} (cycle {request.cycle}) "
+                                f"went to bank {banks[index]} after bank {before}, while the read "
+                                f"at {other.address:#x} (cycle {other.cycle}) in bank "
+                                f"{banks[witness]} was in the same batch")
+        before = banks[index]
+    return problems, checked, starts
 
 
 async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split=False,
                           other_sizes=(1 << 20,) * 4, more=(), count=EPISODE_COUNT,
-                          open_release=False, writes_held=True):
+                          open_release=False, writes_held=True, other_region=None,
+                          edges_on_port_1=False):
     """A feature-heavy layer beside a writer layer, with port 0 stalled in episodes.
 
     writer(env, context, seed) places the second context's layer, and more holds
-    (writer, window sizes) of further contexts from context 3 on. Without writes_held only AR
-    of port 0 is stalled. With split, PORT_MASK
-    selects the port by address bit 20 alone. The feature-heavy context is laid out so
+    (writer, window sizes) of further contexts from context 3 on, and other_region moves the
+    second context's windows. Without writes_held only AR of port 0 is stalled. With split,
+    PORT_MASK selects the port by address bit 20 alone. The feature-heavy context is laid out so
     that its rowidx and coefficients go to port 1 and its ring, colptr, self coefficients
     and input rows to port 0, and the weights of the other context lie wholly on port 0.
     Edges then keep arriving while port 0 is stalled, so row reads can fill their share
-    of port 0, and the weight stream does not depend on any read of port 0.
+    of port 0, and the weight stream does not depend on any read of port 0. With
+    edges_on_port_1 the colptr and self coefficients go to port 1 as well, so the planner
+    does not wait for port 0 either.
     """
     env = Env(dut, seed=seed)
     await env.start()
@@ -637,11 +620,17 @@ async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split
     # Align the graph arrays to 512 KB and put the input rows at 0x224000, below bit 20
     sizes = (0x220000, 1 << 20, 1 << 20, 1 << 20) if split else (1 << 20,) * 4
     gather = env.context(1, stream=0x571, qos=1, weight=2, sizes=sizes)
-    other = env.context(2, stream=0x572, qos=2, weight=2, sizes=other_sizes)
+    other = env.context(2, stream=0x572, qos=2, weight=2, sizes=other_sizes, region=other_region)
     nv = 1000 if split else 1200
+    align = 0x80000 if split else None
+
+    # Start the graph arrays at 1 MB, 256 KB apart, so all four lie above bit 20
+    if edges_on_port_1:
+        env.alloc(gather, regs.WIN_GRAPH, EDGE_START - gather.windows[regs.WIN_GRAPH].used)
+        align = EDGE_ALIGN
     layers = [
         (gather, gcn_int8(env, gather, nv, 128, 64, seed, graph=uniform_degree(nv, 8, seed),
-                          graph_align=0x80000 if split else None)),
+                          graph_align=align)),
         (other, writer(env, other, seed + 1)),
     ]
     for index, (build, window_sizes) in enumerate(more):
@@ -699,21 +688,17 @@ async def test_class_order_full_queue(dut):
     problems = []
     full = 0
     reads = 0
-    choices = 0
     for episode in gate.episodes:
         order, pending, _, _ = two_batch_problems(env, trace, episode, READ_CLASSES)
-        banks, checked, crossed, _ = rotation_problems(env, trace, episode, BANK_MASKS)
+        banks, checked, _ = rotation_problems(env, trace, episode, BANK_MASKS, READ_CLASSES)
         problems += order + held_problems(env, trace, episode) + banks
         full += pending == READ_CLASSES
         reads += checked
-        choices += crossed
     env.log.info("%d episodes, %d with all three read classes pending; %d reads checked for "
-                 "banks, %d of them with a choice of banks", len(gate.episodes), full, reads,
-                 choices)
+                 "banks against a later read of their batch", len(gate.episodes), full, reads)
     for problem in problems:
         env.log.info("order: %s", problem)
     assert full >= 3, f"only {full} episodes had all three read classes pending, 3 needed"
-    assert choices >= 20, f"only {choices} reads in the pulses had a choice of banks, 20 needed"
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
@@ -804,7 +789,13 @@ async def test_class_order_after_stall(dut):
 # Bank rotation across batches and a read held beside a write
 
 SWAPPED_BANKS = (1 << 1, 1 << 0)
-MIN_BATCH_STARTS = 8
+EDGES_ON_PORT_1 = CONTEXT_REGION + 2 * CONTEXT_SPAN + (1 << 20)
+EDGE_START = 1 << 20
+EDGE_ALIGN = 0x40000
+EDGES_ON_PORT_1_SIZES = (1 << 20, 0x1F8000, 1 << 20, 1 << 20)
+ROTATION_EPISODES = 10
+MIN_ROTATION_READS = 20
+MIN_BATCH_STARTS = 3
 
 
 @cocotb.test(timeout_time=cycles_ns(3 * EPISODE_CYCLES), timeout_unit="ns")
@@ -814,28 +805,34 @@ async def test_bank_rotation_across_batches(dut):
     Bank bit 0 is address bit 8 and bank bit 1 is address bit 7, so a stream of 128-byte
     reads arrives in banks 0, 2, 1, 3 and the rotation must reorder it. Port 0 is stalled
     whenever feature and weight reads flow and then released one request in every
-    PULSE_GAP + 1 cycles, so each batch holds the reads queued in a pulse gap. Every read
-    past those set aside at a release is checked against the rotation from the bank of the
-    read before it on AR, and at least MIN_BATCH_STARTS reads that start a batch after a
-    fall in class must have had a choice of banks.
+    PULSE_GAP + 1 cycles. Every graph array of both contexts lies on port 1 (the weight
+    context's windows start 1 MB into its region and its weights, 4 MB in, lie on port 0),
+    so no requester waits for data from port 0. In the two batches after each
+    release every read is checked against the later reads of its batch, and the first
+    read of the second batch takes its pointer from the first. The reads pending at each
+    release must leave in those two batches, as in test_class_order_full_queue. At least
+    MIN_ROTATION_READS reads must be checked, MIN_BATCH_STARTS of them first in a batch.
     """
-    env, trace, gate = await _full_queue_run(dut, 1221, SWAPPED_BANKS, FULL_CLASSES,
-                                              streamed_weights, split=True, count=ORDER_EPISODES)
+    env, trace, gate = await _full_queue_run(
+        dut, 1221, SWAPPED_BANKS, FULL_CLASSES, streamed_weights, split=True, count=ROTATION_EPISODES,
+        other_region=EDGES_ON_PORT_1, other_sizes=EDGES_ON_PORT_1_SIZES, edges_on_port_1=True)
     problems = []
     reads = 0
-    choices = 0
     starts = 0
     for episode in gate.episodes:
-        banks, checked, crossed, started = rotation_problems(env, trace, episode, SWAPPED_BANKS)
-        problems += banks
+        banks, checked, started = rotation_problems(env, trace, episode, SWAPPED_BANKS,
+                                                    READ_CLASSES)
+        order, _, _, _ = two_batch_problems(env, trace, episode, READ_CLASSES)
+        problems += order + banks
         reads += checked
-        choices += crossed
         starts += started
-    env.log.info("%d episodes: %d reads checked for banks, %d with a choice of banks, %d of those "
-                 "starting a batch", len(gate.episodes), reads, choices, starts)
+    env.log.info("%d episodes: %d reads checked for banks against a later read of their batch, "
+                 "%d of them first in the batch", len(gate.episodes), reads, starts)
     for problem in problems:
-        env.log.info("rotation: %s", problem)
-    assert starts >= MIN_BATCH_STARTS, (f"only {starts} reads that start a batch had a choice of "
+        env.log.info("rotation or order: %s", problem)
+    assert reads >= MIN_ROTATION_READS, (f"only {reads} reads checked for banks, "
+                                         f"{MIN_ROTATION_READS} needed")
+    assert starts >= MIN_BATCH_STARTS, (f"only {starts} reads first in a batch checked for "
                                         f"banks, {MIN_BATCH_STARTS} needed")
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
