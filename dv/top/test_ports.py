@@ -336,6 +336,7 @@ BATCH_READS = 20
 NEEDED = {0: 1, 1: SHARE, 2: SHARE}
 HOLD_BURSTS = 7
 HOLD_READS = 4
+QUIET_WATCH = 400
 MIN_RELEASES = 3
 WRITER_SIZES = (1 << 20, 1 << 20, 2 << 20, 1 << 20)
 
@@ -356,6 +357,7 @@ class PortGate:
         self.env = env
         self.episodes = []
         self.writes_held = writes_held
+        self.requiet = []
 
     def paused(self, cycle):
         for episode in self.episodes[-2:]:
@@ -589,10 +591,22 @@ def rotation_problems(env, trace, episode, masks, wanted, rank=CLASS_RANK):
     return problems, checked, starts
 
 
+async def _watch_quiet(env, gate, context):
+    """Poll STATUS of a quiesced context, which takes no new work, for QUIET_WATCH cycles."""
+    start = env.cycle
+    address = regs.ctx_reg(context.ctx, regs.STATUS)
+    while env.cycle < start + QUIET_WATCH:
+        status = await env.read_ok(address)
+        if not status & regs.STATUS_QUIESCED:
+            gate.requiet.append(f"context {context.ctx} showed quiesced after its abort, and "
+                                f"STATUS read {status:#x} {env.cycle - start} cycles later")
+            return
+
+
 async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split=False,
                           other_sizes=(1 << 20,) * 4, more=(), count=EPISODE_COUNT,
                           open_release=False, writes_held=True, other_region=None,
-                          edges_on_port_1=False):
+                          edges_on_port_1=False, watch_quiet=False):
     """A feature-heavy layer beside a writer layer, with port 0 stalled in episodes.
 
     writer(env, context, seed) places the second context's layer, and more holds
@@ -604,7 +618,8 @@ async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split
     Edges then keep arriving while port 0 is stalled, so row reads can fill their share
     of port 0, and the weight stream does not depend on any read of port 0. With
     edges_on_port_1 the colptr and self coefficients go to port 1 as well, so the planner
-    does not wait for port 0 either.
+    does not wait for port 0 either. With watch_quiet every aborted context must keep
+    showing quiesced for QUIET_WATCH cycles, and gate.requiet lists those that did not.
     """
     env = Env(dut, seed=seed)
     await env.start()
@@ -657,6 +672,8 @@ async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split
         assert done == 0, f"context {context.ctx} completed its layer before the last episode"
         await env.write_ok(regs.ctx_reg(context.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
         await _quiesce_within(env, context)
+        if watch_quiet:
+            await _watch_quiet(env, gate, context)
         context.expect_kill(regs.FAULT_ABORT, (0, 1),
                             [(layer.x_out, layer.nv * layer.flen_out * layer.esize)])
         await env.check_context(context)
@@ -810,12 +827,14 @@ async def test_bank_rotation_across_batches(dut):
     so no requester waits for data from port 0. In the two batches after each
     release every read is checked against the later reads of its batch, and the first
     read of the second batch takes its pointer from the first. The reads pending at each
-    release must leave in those two batches, as in test_class_order_full_queue. At least
+    release must leave in those two batches, as in test_class_order_full_queue, and each
+    aborted context must still show quiesced after both aborts. At least
     MIN_ROTATION_READS reads must be checked, MIN_BATCH_STARTS of them first in a batch.
     """
     env, trace, gate = await _full_queue_run(
         dut, 1221, SWAPPED_BANKS, FULL_CLASSES, streamed_weights, split=True, count=ROTATION_EPISODES,
-        other_region=EDGES_ON_PORT_1, other_sizes=EDGES_ON_PORT_1_SIZES, edges_on_port_1=True)
+        other_region=EDGES_ON_PORT_1, other_sizes=EDGES_ON_PORT_1_SIZES, edges_on_port_1=True,
+        watch_quiet=True)
     problems = []
     reads = 0
     starts = 0
@@ -828,8 +847,9 @@ async def test_bank_rotation_across_batches(dut):
         starts += started
     env.log.info("%d episodes: %d reads checked for banks against a later read of their batch, "
                  "%d of them first in the batch", len(gate.episodes), reads, starts)
+    problems += gate.requiet
     for problem in problems:
-        env.log.info("rotation or order: %s", problem)
+        env.log.info("rotation, order or status: %s", problem)
     assert reads >= MIN_ROTATION_READS, (f"only {reads} reads checked for banks, "
                                          f"{MIN_ROTATION_READS} needed")
     assert starts >= MIN_BATCH_STARTS, (f"only {starts} reads first in a batch checked for "
