@@ -9,7 +9,7 @@ from graphs import uniform_degree
 from model import regs
 
 from axi_port import Timing
-from env import CONTEXT_REGION, Env, cycles_ns, parity
+from env import CONTEXT_REGION, CONTEXT_SPAN, Env, cycles_ns, parity
 from layers import gcn_int8
 from port_trace import (RequestTrace, WriteTrace, expected_spans, rate_excess, request_bank,
                         request_class)
@@ -17,12 +17,6 @@ from test_top import _quiesce_within
 
 LAYER_CYCLES = 40_000
 AGING_OFF = 0xFFFF
-STALL_CYCLES = 300
-STALL_GAP = 600
-STALL_COUNT = 14
-ORDER_WINDOW = 6
-RELEASE_DELAY = 4
-MIN_RELEASES = 3
 OUTPUT_BUFFER_BEATS = 1024
 HIGH_REGION = 0x40_0000_0000 + 0x2000_0000
 WRITE_WINDOW = 12_000
@@ -33,110 +27,12 @@ def token_bucket(rate, depth):
     return rate | depth << 16
 
 
-def stall_pauses(env, windows):
-    """Pause values for a channel sink: high inside each (first, end) cycle window."""
-    while True:
-        cycle = env.cycle
-        yield any(first <= cycle < end for first, end in windows)
-
-
-async def stall_when_busy(env, windows):
-    """Add a stall window of port 0 after each request it takes, STALL_GAP cycles apart."""
-    dut = env.dut
-    while len(windows) < STALL_COUNT:
-        await RisingEdge(dut.clk)
-        taken = any(getattr(dut, f"m_axi0_{kind}valid").value == 1
-                    and getattr(dut, f"m_axi0_{kind}ready").value == 1 for kind in ("ar", "aw"))
-        if not taken:
-            continue
-        first = env.cycle + 1
-        windows.append((first, first + STALL_CYCLES))
-        await ClockCycles(dut.clk, STALL_CYCLES + STALL_GAP)
-
-
 def context_of(env, request):
     return env.streams.get(request.user)
 
 
-def descents(classes):
-    return sum(1 for before, after in zip(classes, classes[1:]) if after < before)
-
-
-# Priority order and batches
-
-@cocotb.test(timeout_time=cycles_ns(4 * LAYER_CYCLES), timeout_unit="ns")
-async def test_class_order_after_stall(dut):
-    """After each long stall of port 0 the requests it held leave in class order, batch by batch.
-
-    Every request pending when a batch forms belongs to that batch, and a batch issues in
-    class order, so the requests taken after a release, past the ones already offered in
-    the stall, show at most one step down in class (the old batch's tail, then the new
-    batch) among the first ORDER_WINDOW. Aging is set out of reach.
-    """
-    env = Env(dut, seed=1101)
-    await env.start()
-    await env.write_ok(regs.AGING, AGING_OFF)
-    trace = RequestTrace(env)
-
-    # Three contexts for edges and features, weights, and output rows
-    graphs = env.context(1, stream=0x511, qos=1, weight=2)
-    weights = env.context(2, stream=0x522, qos=2, weight=2)
-    outputs = env.context(3, stream=0x533, qos=3, weight=2)
-    layers = [
-        (graphs, [gcn_int8(env, graphs, 400, 128, 64, 1101, graph=uniform_degree(400, 8, 1101))]),
-        (weights, [gcn_int8(env, weights, 64, 256, 512, 1102 + index) for index in range(2)]),
-        (outputs, [gcn_int8(env, outputs, 128, 64, 512, 1104 + index) for index in range(2)]),
-    ]
-    for context, _ in layers:
-        await env.open(context)
-
-    # Stall AR and AW of port 0 whenever it has just taken a request
-    windows = []
-    env.watch_stalls()
-    env.ports[0].ar.set_pause_generator(stall_pauses(env, windows))
-    env.ports[0].aw.set_pause_generator(stall_pauses(env, windows))
-    stalls = cocotb.start_soon(stall_when_busy(env, windows))
-    for context, descs in layers:
-        await env.post(context, descs)
-    for context, _ in layers:
-        await env.wait_done(context, 3 * LAYER_CYCLES)
-    stalls.cancel()
-    for context, _ in layers:
-        await env.check_context(context)
-    env.log.info("stalled port 0 for %d cycles from cycles %s", STALL_CYCLES,
-                 [first for first, _ in windows])
-
-    # Check the order of each release on port 0
-    problems = []
-    checked = 0
-    for first, end in windows:
-        offered = {(request.write, request.address) for request in trace.waiting_at(0, end)}
-        taken = trace.on_port(0, end)
-        leading = [request for request in taken[:len(offered)]
-                   if (request.write, request.address) in offered]
-        following = taken[len(leading):len(leading) + 4 * ORDER_WINDOW]
-        classes = [request_class(context_of(env, request), request) for request in following]
-        if None in classes:
-            problems.append(f"release at cycle {end}: a request outside every window")
-            continue
-        env.log.info("release at %d: %d offered in the stall, next classes %s at cycles %s", end,
-                     len(offered), classes, [request.cycle - end for request in following])
-        window = classes[:ORDER_WINDOW]
-        if len(window) < ORDER_WINDOW or len(set(window)) < 2:
-            continue
-
-        # Skip a release that found nothing pending, whose first request came later
-        if following[0].cycle - end > RELEASE_DELAY:
-            continue
-        checked += 1
-        if descents(window) > 1:
-            problems.append(f"release at cycle {end}: classes {window} step down "
-                            f"{descents(window)} times")
-    env.log.info("%d of %d releases carried two classes or more", checked, len(windows))
-    env.finish()
-    assert checked >= MIN_RELEASES, (f"only {checked} releases carried requests of two classes, "
-                                     f"at least {MIN_RELEASES} needed")
-    assert not problems, "; ".join(problems[:4])
+def descents(classes, rank=(0, 1, 2, 3)):
+    return sum(1 for before, after in zip(classes, classes[1:]) if rank[after] < rank[before])
 
 
 # Port and bank remapping
@@ -427,10 +323,22 @@ EPISODE_CYCLES = 40_000
 READ_CLASSES = {0, 1, 2}
 CLASS_RANK = (0, 1, 2, 3)
 STEADY = 2
-ISSUED_AHEAD = 1
 AGING_SHORT = 8
 BANK_MASKS = (1 << 5, 1 << 6)
 SPLIT_PORT_MASK = 1 << 13
+OPEN_WATCH = 300
+ORDER_EPISODES = 8
+FULL_CLASSES = {1, 2}
+SHARE = 4
+SET_ASIDE_READS = 3
+SET_ASIDE_BURSTS = 2
+BATCH_READS = 20
+NEEDED = {0: 1, 1: SHARE, 2: SHARE}
+HOLD_BURSTS = 7
+HOLD_READS = 4
+QUIET_WATCH = 400
+MIN_RELEASES = 3
+WRITER_SIZES = (1 << 20, 1 << 20, 2 << 20, 1 << 20)
 
 
 @dataclass
@@ -439,21 +347,24 @@ class Episode:
     release: int
     end: int
     aging: int = AGING_OFF
+    gap: int = PULSE_GAP
 
 
 class PortGate:
     """Pause pattern of AR and AW of port 0: a long stall, then one open cycle per pulse."""
 
-    def __init__(self, env):
+    def __init__(self, env, writes_held=True):
         self.env = env
         self.episodes = []
+        self.writes_held = writes_held
+        self.requiet = []
 
     def paused(self, cycle):
         for episode in self.episodes[-2:]:
             if episode.stall <= cycle < episode.release:
                 return True
             if episode.release <= cycle < episode.end:
-                return (cycle - episode.release) % (PULSE_GAP + 1) != 0
+                return (cycle - episode.release) % (episode.gap + 1) != 0
         return False
 
     def pauses(self):
@@ -463,7 +374,8 @@ class PortGate:
     def attach(self, port):
         self.env.watch_stalls()
         port.ar.set_pause_generator(self.pauses())
-        port.aw.set_pause_generator(self.pauses())
+        if self.writes_held:
+            port.aw.set_pause_generator(self.pauses())
 
 
 def classes_seen(env, trace, port, first, end, writes=True):
@@ -487,10 +399,12 @@ def describe_takes(takes, release, masks):
                     for request, cls, offered in takes)
 
 
-async def run_episodes(env, trace, gate, count, wanted, masks, aging_of=None):
-    """Stall port 0 whenever its recent reads carried wanted classes, then release it in pulses.
+async def run_episodes(env, trace, gate, count, wanted, masks, aging_of=None, open_release=False):
+    """Stall port 0 whenever its recent requests carried wanted classes, then release it in pulses.
 
-    aging_of maps an episode index to the AGING value written before its stall.
+    aging_of maps an episode index to the AGING value written before its stall. With
+    open_release the port is opened for good at the release, and the episode's takes are
+    watched for OPEN_WATCH cycles.
     """
     while len(gate.episodes) < count:
         await ClockCycles(env.dut.clk, 32)
@@ -504,13 +418,16 @@ async def run_episodes(env, trace, gate, count, wanted, masks, aging_of=None):
         now = env.cycle
         stall = now + 2
         release = stall + EPISODE_STALL
-        episode = Episode(stall, release, release + PULSE_COUNT * (PULSE_GAP + 1), aging)
+        if open_release:
+            episode = Episode(stall, release, release + OPEN_WATCH, aging, gap=0)
+        else:
+            episode = Episode(stall, release, release + PULSE_COUNT * (PULSE_GAP + 1), aging)
         gate.episodes.append(episode)
         await ClockCycles(env.dut.clk, episode.end - now + 2)
-        before = classes_seen(env, trace, 0, stall - EPISODE_WATCH, stall, writes=False)
-        env.log.info("episode %d, AGING %d: stalled port 0 at cycle %d, released at %d, reads "
-                     "of each class before the stall %s: %s", len(gate.episodes), aging, stall,
-                     release, [before.count(cls) for cls in sorted(READ_CLASSES)],
+        before = classes_seen(env, trace, 0, stall - EPISODE_WATCH, stall)
+        env.log.info("episode %d, AGING %d: stalled port 0 at cycle %d, released at %d, "
+                     "requests of each class before the stall %s: %s", len(gate.episodes), aging,
+                     stall, release, [before.count(cls) for cls in range(len(CLASS_RANK))],
                      describe_takes(episode_takes(env, trace, episode), release, masks))
         await ClockCycles(env.dut.clk, EPISODE_REST)
 
@@ -526,93 +443,183 @@ def rank_runs(classes, rank):
     return runs
 
 
-def class_order_problems(env, trace, episode, rank=CLASS_RANK):
-    """Check the reads of one episode against the batch rule; return (problems, classes pending).
+def set_aside(takes):
+    """Split an episode's takes into those set aside at the release and the rest.
 
-    Every read class seen at least STEADY times both in the EPISODE_WATCH cycles before the
-    stall and in the pulses after it had a read pending at the release. A port with two
-    cycles from request to AR can hold ISSUED_AHEAD issued reads behind the one offered,
-    so those are set aside with it. The reads pending at the release lie in at most two
-    batches, each in class order, so they lie in the first two runs of the reads that
-    follow (runs split where the class falls). Every pending class must appear in the
-    reads set aside or in those two runs. A stall of EPISODE_STALL cycles lets every
-    requester queue at least as much as a pulse gap does, so the reads set aside and the
-    two runs must number at least as many as the smallest later run followed by another.
+    The read and the burst offered in the stall, the next SET_ASIDE_READS reads taken on AR
+    and the next SET_ASIDE_BURSTS bursts taken on AW were chosen before the release or are
+    the first of the batch in progress, and they leave in any order.
     """
-    takes = [(request, cls, offered) for request, cls, offered in episode_takes(env, trace, episode)
-             if not request.write]
-    offered = [cls for _, cls, was_offered in takes if was_offered]
-    classes = [cls for _, cls, was_offered in takes if not was_offered]
-    ahead = offered + classes[:ISSUED_AHEAD]
-    classes = classes[ISSUED_AHEAD:]
+    aside = []
+    rest = []
+    reads = 0
+    bursts = 0
+    for take in takes:
+        request, _, offered = take
+        if offered:
+            aside.append(take)
+        elif not request.write and reads < SET_ASIDE_READS:
+            reads += 1
+            aside.append(take)
+        elif request.write and bursts < SET_ASIDE_BURSTS:
+            bursts += 1
+            aside.append(take)
+        else:
+            rest.append(take)
+    return aside, rest
+
+
+def pending_reads(env, trace, episode, wanted):
+    """The reads of an episode past those set aside, and which of them were pending at the release.
+
+    A class of wanted counts as pending when it was read at least STEADY times in the
+    EPISODE_WATCH cycles before the stall, so its requesters were busy and filled their
+    entries of port 0 in the stall, and when its NEEDED-th read past those set aside comes
+    within two batches of BATCH_READS reads. The layouts keep every such requester's reads
+    on port 0 and free of data from port 0. Classes 1 and 2 have one requester each, whose
+    SHARE entries were then all pending, and class 0 has three, of which one at least had a
+    read pending. Returns (reads set aside, reads past them as (request, class), pending
+    classes, positions of the reads known to have been pending), or None when a read lies
+    outside every window.
+    """
+    aside, rest = set_aside(episode_takes(env, trace, episode))
+    ahead = [(request, cls) for request, cls, _ in aside if not request.write]
+    reads = [(request, cls) for request, cls, _ in rest if not request.write]
+    if None in [cls for _, cls in ahead + reads]:
+        return None
+    classes = [cls for _, cls in reads]
     before = classes_seen(env, trace, 0, episode.stall - EPISODE_WATCH, episode.stall, writes=False)
-    pending = {cls for cls in READ_CLASSES
-               if before.count(cls) >= STEADY and (ahead + classes).count(cls) >= STEADY}
-    runs = rank_runs(classes, rank)
+    reach = classes[:2 * BATCH_READS]
+    pending = {cls for cls in wanted
+               if before.count(cls) >= STEADY and reach.count(cls) >= NEEDED[cls]}
+    known = sorted(position for cls in pending
+                   for position in [index for index, other in enumerate(classes)
+                                    if other == cls][:NEEDED[cls]])
+    return ahead, reads, pending, known
+
+
+def two_batch_problems(env, trace, episode, wanted, rank=CLASS_RANK):
+    """Check that the reads pending at a release leave in the two batches after those set aside.
+
+    The reads known to have been pending (see pending_reads) leave in the rest of the batch
+    in progress or in the next batch, each in class order, so the reads up to the last of
+    them step down in class at most once. Returns (problems, pending classes, classes of
+    the reads set aside, classes of the reads checked).
+    """
+    found = pending_reads(env, trace, episode, wanted)
+    if found is None:
+        return [f"release at cycle {episode.release}: a read outside every window"], set(), [], []
+    ahead, reads, pending, known = found
+    ahead = [cls for _, cls in ahead]
+    if not pending:
+        return [], pending, ahead, []
+    checked = [cls for _, cls in reads[:known[-1] + 1]]
     problems = []
-    early = set(ahead) | {cls for run in runs[:2] for cls in run}
-    if pending - early:
-        problems.append(f"classes {sorted(pending - early)} pending at the release at cycle "
-                        f"{episode.release} first appear after two runs: {ahead} then {runs}")
+    if descents(checked, rank) > 1:
+        problems.append(f"release at cycle {episode.release}: reads of classes {sorted(pending)} "
+                        f"pending, but {ahead} set aside then {rank_runs(checked, rank)} step "
+                        f"down {descents(checked, rank)} times before the last of them")
+    return problems, pending, ahead, checked
+
+
+def held_problems(env, trace, episode, rank=CLASS_RANK):
+    """The reads set aside and the first two runs hold at least as many reads as each later run.
+
+    A stall of EPISODE_STALL cycles lets every requester queue at least as much as a pulse
+    gap does, so the batch of everything pending after the stall is never smaller than a
+    batch formed in the pulses.
+    """
+    aside, rest = set_aside(episode_takes(env, trace, episode))
+    ahead = [cls for request, cls, _ in aside if not request.write]
+    runs = rank_runs([cls for request, cls, _ in rest if not request.write], rank)
     later = [len(run) for run in runs[2:-1]]
     held = len(ahead) + sum(len(run) for run in runs[:2])
     if later and held < min(later):
-        problems.append(f"the release at cycle {episode.release} issued {held} reads before its "
-                        f"third run, fewer than the {min(later)} of every later batch: {ahead} "
-                        f"then {runs}")
-    return problems, pending
+        return [f"the release at cycle {episode.release} issued {held} reads before its third "
+                f"run, fewer than the {min(later)} of every later batch: {ahead} then {runs}"]
+    return []
 
 
-def bank_problems(env, trace, episode, masks):
-    """Consecutive reads of one class in one run go to one bank only when no other bank follows.
+def rotation_problems(env, trace, episode, masks, wanted, rank=CLASS_RANK):
+    """Check the banks of the reads of the two batches that follow a release.
 
-    The check stays inside each run of reads in class order, because a run is made of
-    whole batches and every read of a class in a batch was pending when the batch formed.
-    The first two runs after the release are left out: they often join a batch of one or
-    two reads formed in the stall to the full batch after it, and the specification does
-    not say whether the rotation continues from one batch to the next. Returns (problems,
-    pairs checked, pairs that rotate in strict bank order).
+    The rotation pointer moves with every read taken on AR of port 0, of whatever class,
+    batch or age. A read chosen by class order that goes to bank b + k after a read in
+    bank b skipped banks b + 1 .. b + k - 1, so no read of its class in those banks was
+    left in its batch. Batch sizes are not known at the ports, so a miss is flagged only
+    against reads known to share the batch. The reads past those set aside form the rest
+    of the batch in progress and then the next batch, each in class order, up to the last
+    read known to have been pending (see pending_reads). A fall in class before that read
+    therefore splits them into the two batches, and every read before the fall, or from
+    the fall to that last read, has its batch known. A second fall there would break the
+    batch rule, which two_batch_problems reports, and ends the second batch here. The first
+    read after the fall takes its pointer from the batch before. Returns (problems, reads checked against a later
+    read of their batch, those of them first in the second batch).
     """
-    takes = [(request, cls) for request, cls, offered in episode_takes(env, trace, episode)
-             if not request.write and not offered]
+    found = pending_reads(env, trace, episode, wanted)
+    if found is None or not found[0] or not found[3]:
+        return [], 0, 0
+    ahead, reads, _, known = found
+    classes = [cls for _, cls in reads]
+    last = known[-1]
+    falls = [index for index in range(1, last + 1) if rank[classes[index]] < rank[classes[index - 1]]]
+    if not falls:
+        return [], 0, 0
+    first = falls[0]
+    last = falls[1] - 1 if len(falls) > 1 else last
+    banks = [request_bank(request.address, masks) for request, _ in reads]
+    before = request_bank(ahead[-1][0].address, masks)
     problems = []
     checked = 0
-    strict = 0
-    runs = []
-    for request, cls in takes:
-        if runs and CLASS_RANK[cls] >= CLASS_RANK[runs[-1][-1][1]]:
-            runs[-1].append((request, cls))
-        else:
-            runs.append([(request, cls)])
-    for run in runs[2:]:
-        for index in range(len(run) - 1):
-            (first, cls), (second, after) = run[index], run[index + 1]
-            if cls != after:
-                continue
-            banks = [request_bank(request.address, masks) for request, other in run[index + 1:]
-                     if other == cls]
-            bank = request_bank(first.address, masks)
+    starts = 0
+    for index in range(last + 1):
+        request, cls = reads[index]
+        end = first if index < first else last + 1
+        skipped = {(before + step) % 4 for step in range(1, (banks[index] - before - 1) % 4 + 1)}
+        later = [position for position in range(index + 1, end) if classes[position] == cls]
+        if later:
             checked += 1
-            later = sorted(set(banks) - {bank})
-            if banks[0] == bank and later:
-                problems.append(f"class {cls} reads at {first.address:#x} and {second.address:#x} "
-                                f"(cycles {first.cycle} and {second.cycle}) both go to bank "
-                                f"{bank} while banks {later} follow in the same batch")
-            if not later or banks[0] == min(later, key=lambda other: (other - bank) % 4):
-                strict += 1
-    return problems, checked, strict
+            starts += index == first
+            witness = next((position for position in later if banks[position] in skipped), None)
+            if witness is not None:
+                other = reads[witness][0]
+                problems.append(f"class {cls} read at {request.address:#x} (cycle {request.cycle}) "
+                                f"went to bank {banks[index]} after bank {before}, while the read "
+                                f"at {other.address:#x} (cycle {other.cycle}) in bank "
+                                f"{banks[witness]} was in the same batch")
+        before = banks[index]
+    return problems, checked, starts
+
+
+async def _watch_quiet(env, gate, context):
+    """Poll STATUS of a quiesced context, which takes no new work, for QUIET_WATCH cycles."""
+    start = env.cycle
+    address = regs.ctx_reg(context.ctx, regs.STATUS)
+    while env.cycle < start + QUIET_WATCH:
+        status = await env.read_ok(address)
+        if not status & regs.STATUS_QUIESCED:
+            gate.requiet.append(f"context {context.ctx} showed quiesced after its abort, and "
+                                f"STATUS read {status:#x} {env.cycle - start} cycles later")
+            return
 
 
 async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split=False,
-                          other_sizes=(1 << 20,) * 4):
+                          other_sizes=(1 << 20,) * 4, more=(), count=EPISODE_COUNT,
+                          open_release=False, writes_held=True, other_region=None,
+                          edges_on_port_1=False, watch_quiet=False):
     """A feature-heavy layer beside a writer layer, with port 0 stalled in episodes.
 
-    writer(env, context, seed) places the second context's layer. With split, PORT_MASK
-    selects the port by address bit 20 alone. The feature-heavy context is laid out so
+    writer(env, context, seed) places the second context's layer, and more holds
+    (writer, window sizes) of further contexts from context 3 on, and other_region moves the
+    second context's windows. Without writes_held only AR of port 0 is stalled. With split,
+    PORT_MASK selects the port by address bit 20 alone. The feature-heavy context is laid out so
     that its rowidx and coefficients go to port 1 and its ring, colptr, self coefficients
     and input rows to port 0, and the weights of the other context lie wholly on port 0.
     Edges then keep arriving while port 0 is stalled, so row reads can fill their share
-    of port 0, and the weight stream does not depend on any read of port 0.
+    of port 0, and the weight stream does not depend on any read of port 0. With
+    edges_on_port_1 the colptr and self coefficients go to port 1 as well, so the planner
+    does not wait for port 0 either. With watch_quiet every aborted context must keep
+    showing quiesced for QUIET_WATCH cycles, and gate.requiet lists those that did not.
     """
     env = Env(dut, seed=seed)
     await env.start()
@@ -628,24 +635,34 @@ async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split
     # Align the graph arrays to 512 KB and put the input rows at 0x224000, below bit 20
     sizes = (0x220000, 1 << 20, 1 << 20, 1 << 20) if split else (1 << 20,) * 4
     gather = env.context(1, stream=0x571, qos=1, weight=2, sizes=sizes)
-    other = env.context(2, stream=0x572, qos=2, weight=2, sizes=other_sizes)
+    other = env.context(2, stream=0x572, qos=2, weight=2, sizes=other_sizes, region=other_region)
     nv = 1000 if split else 1200
+    align = 0x80000 if split else None
+
+    # Start the graph arrays at 1 MB, 256 KB apart, so all four lie above bit 20
+    if edges_on_port_1:
+        env.alloc(gather, regs.WIN_GRAPH, EDGE_START - gather.windows[regs.WIN_GRAPH].used)
+        align = EDGE_ALIGN
     layers = [
         (gather, gcn_int8(env, gather, nv, 128, 64, seed, graph=uniform_degree(nv, 8, seed),
-                          graph_align=0x80000 if split else None)),
+                          graph_align=align)),
         (other, writer(env, other, seed + 1)),
     ]
+    for index, (build, window_sizes) in enumerate(more):
+        extra = env.context(3 + index, stream=0x573 + index, qos=3 + index, weight=2,
+                            sizes=window_sizes)
+        layers.append((extra, build(env, extra, seed + 2 + index)))
     for context, _ in layers:
         await env.open(context)
-    gate = PortGate(env)
+    gate = PortGate(env, writes_held)
     gate.attach(env.ports[0])
-    episodes = cocotb.start_soon(run_episodes(env, trace, gate, EPISODE_COUNT, wanted, masks,
-                                              aging_of))
+    episodes = cocotb.start_soon(run_episodes(env, trace, gate, count, wanted, masks, aging_of,
+                                              open_release))
     for context, layer in layers:
         await env.post(context, [layer])
     deadline = env.cycle + EPISODE_CYCLES
     while not episodes.done():
-        assert env.cycle < deadline, (f"watchdog: {len(gate.episodes)} of {EPISODE_COUNT} "
+        assert env.cycle < deadline, (f"watchdog: {len(gate.episodes)} of {count} "
                                       f"episodes after {EPISODE_CYCLES} cycles")
         await ClockCycles(dut.clk, 256)
 
@@ -655,6 +672,8 @@ async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split
         assert done == 0, f"context {context.ctx} completed its layer before the last episode"
         await env.write_ok(regs.ctx_reg(context.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
         await _quiesce_within(env, context)
+        if watch_quiet:
+            await _watch_quiet(env, gate, context)
         context.expect_kill(regs.FAULT_ABORT, (0, 1),
                             [(layer.x_out, layer.nv * layer.flen_out * layer.esize)])
         await env.check_context(context)
@@ -685,21 +704,18 @@ async def test_class_order_full_queue(dut):
                                               streamed_weights, split=True)
     problems = []
     full = 0
-    pairs = 0
-    rotating = 0
+    reads = 0
     for episode in gate.episodes:
-        order, pending = class_order_problems(env, trace, episode)
-        banks, checked, strict = bank_problems(env, trace, episode, BANK_MASKS)
-        problems += order + banks
+        order, pending, _, _ = two_batch_problems(env, trace, episode, READ_CLASSES)
+        banks, checked, _ = rotation_problems(env, trace, episode, BANK_MASKS, READ_CLASSES)
+        problems += order + held_problems(env, trace, episode) + banks
         full += pending == READ_CLASSES
-        pairs += checked
-        rotating += strict
-    env.log.info("%d episodes, %d with all three read classes pending; %d same-class pairs "
-                 "checked for banks, %d in strict rotation", len(gate.episodes), full, pairs, rotating)
+        reads += checked
+    env.log.info("%d episodes, %d with all three read classes pending; %d reads checked for "
+                 "banks against a later read of their batch", len(gate.episodes), full, reads)
     for problem in problems:
         env.log.info("order: %s", problem)
     assert full >= 3, f"only {full} episodes had all three read classes pending, 3 needed"
-    assert pairs >= 20, f"only {pairs} same-class pairs in the pulses, 20 needed"
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
@@ -709,8 +725,9 @@ async def test_aging_reads_before_writes(dut):
 
     After a stall longer than AGING every pending request is aged, and during the pulses
     every read that a requester adds ages before the next pulse. Aged reads go before
-    aged writes, so no write may be taken at a pulse that lies between reads taken at
-    the pulse before it and at the two after it, which shows that reads were pending.
+    aged writes for every request past those set aside at the release, so no such write
+    may be taken at a pulse that lies between reads taken at the pulse before it and at
+    the two after it, which shows that reads were pending.
     Episodes alternate between AGING_SHORT and AGING off, and the episodes with AGING
     off must take writes in their pulses, which shows that writes were pending. The
     layout of the split run keeps edges on port 1, so row reads do not wait for port 0,
@@ -724,14 +741,15 @@ async def test_aging_reads_before_writes(dut):
     batch_writes = 0
     short = 0
     for episode in gate.episodes:
-        takes = [(request, offered) for request, _, offered in episode_takes(env, trace, episode)]
-        reads = [request.cycle for request, _ in takes if not request.write]
-        writes = [request for request, offered in takes if request.write and not offered]
+        takes = episode_takes(env, trace, episode)
+        _, rest = set_aside(takes)
+        reads = [request.cycle for request, _, _ in takes if not request.write]
+        writes = [request for request, _, _ in rest if request.write]
         if episode.aging == AGING_OFF:
             batch_writes += len(writes)
             continue
         short += 1
-        pulses = sorted({request.cycle for request, _ in takes})
+        pulses = sorted({request.cycle for request, _, _ in takes})
         read_pulses = set(reads)
         for write in writes:
             position = pulses.index(write.cycle)
@@ -747,6 +765,143 @@ async def test_aging_reads_before_writes(dut):
         env.log.info("aging: %s", problem)
     assert short >= 2, f"only {short} episodes with AGING {AGING_SHORT}"
     assert batch_writes, "no write was taken in the pulses with AGING off, so none was pending"
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+@cocotb.test(timeout_time=cycles_ns(3 * EPISODE_CYCLES), timeout_unit="ns")
+async def test_class_order_after_stall(dut):
+    """After each long stall of port 0 the requests it held leave in class order, batch by batch.
+
+    Port 0 is stalled on AR and AW for EPISODE_STALL cycles whenever its recent requests
+    carried feature and weight reads, and is then opened for good. One
+    context reads edges on port 1 and features on port 0, one streams weights and one
+    writes 256-byte rows, both on port 0, so none of them waits for port 0 data to queue
+    its next request. Aging is set out of reach.
+    """
+    env, trace, gate = await _full_queue_run(
+        dut, 1101, BANK_MASKS, FULL_CLASSES, streamed_weights, split=True,
+        more=[(steady_writes, WRITER_SIZES)], count=ORDER_EPISODES, open_release=True)
+    problems = []
+    carried = {}
+    for episode in gate.episodes:
+        order, pending, ahead, checked = two_batch_problems(env, trace, episode, FULL_CLASSES)
+        problems += order
+        if pending:
+            classes = len(set(checked))
+            carried[classes] = carried.get(classes, 0) + 1
+        env.log.info("release at %d: pending classes %s, reads set aside %s, checked %s",
+                     episode.release, sorted(pending), ahead, checked)
+    checked = sum(carried.values())
+    several = sum(count for classes, count in carried.items() if classes >= 3)
+    env.log.info("%d of %d releases checked; %s", checked, len(gate.episodes),
+                 ", ".join(f"{count} carried {classes} read classes"
+                           for classes, count in sorted(carried.items())))
+    for problem in problems:
+        env.log.info("order: %s", problem)
+    assert several >= MIN_RELEASES, (f"only {several} releases carried three read classes, "
+                                      f"{MIN_RELEASES} needed ({carried})")
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+# Bank rotation across batches and a read held beside a write
+
+SWAPPED_BANKS = (1 << 1, 1 << 0)
+EDGES_ON_PORT_1 = CONTEXT_REGION + 2 * CONTEXT_SPAN + (1 << 20)
+EDGE_START = 1 << 20
+EDGE_ALIGN = 0x40000
+EDGES_ON_PORT_1_SIZES = (1 << 20, 0x1F8000, 1 << 20, 1 << 20)
+ROTATION_EPISODES = 10
+MIN_ROTATION_READS = 20
+MIN_BATCH_STARTS = 3
+
+
+@cocotb.test(timeout_time=cycles_ns(3 * EPISODE_CYCLES), timeout_unit="ns")
+async def test_bank_rotation_across_batches(dut):
+    """The rotation over banks runs on from one batch to the next and from one class to the next.
+
+    Bank bit 0 is address bit 8 and bank bit 1 is address bit 7, so a stream of 128-byte
+    reads arrives in banks 0, 2, 1, 3 and the rotation must reorder it. Port 0 is stalled
+    whenever feature and weight reads flow and then released one request in every
+    PULSE_GAP + 1 cycles. Every graph array of both contexts lies on port 1 (the weight
+    context's windows start 1 MB into its region and its weights, 4 MB in, lie on port 0),
+    so no requester waits for data from port 0. In the two batches after each
+    release every read is checked against the later reads of its batch, and the first
+    read of the second batch takes its pointer from the first. The reads pending at each
+    release must leave in those two batches, as in test_class_order_full_queue, and each
+    aborted context must still show quiesced after both aborts. At least
+    MIN_ROTATION_READS reads must be checked, MIN_BATCH_STARTS of them first in a batch.
+    """
+    env, trace, gate = await _full_queue_run(
+        dut, 1221, SWAPPED_BANKS, FULL_CLASSES, streamed_weights, split=True, count=ROTATION_EPISODES,
+        other_region=EDGES_ON_PORT_1, other_sizes=EDGES_ON_PORT_1_SIZES, edges_on_port_1=True,
+        watch_quiet=True)
+    problems = []
+    reads = 0
+    starts = 0
+    for episode in gate.episodes:
+        banks, checked, started = rotation_problems(env, trace, episode, SWAPPED_BANKS,
+                                                    READ_CLASSES)
+        order, _, _, _ = two_batch_problems(env, trace, episode, READ_CLASSES)
+        problems += order + banks
+        reads += checked
+        starts += started
+    env.log.info("%d episodes: %d reads checked for banks against a later read of their batch, "
+                 "%d of them first in the batch", len(gate.episodes), reads, starts)
+    problems += gate.requiet
+    for problem in problems:
+        env.log.info("rotation, order or status: %s", problem)
+    assert reads >= MIN_ROTATION_READS, (f"only {reads} reads checked for banks, "
+                                         f"{MIN_ROTATION_READS} needed")
+    assert starts >= MIN_BATCH_STARTS, (f"only {starts} reads first in a batch checked for "
+                                        f"banks, {MIN_BATCH_STARTS} needed")
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+@cocotb.test(timeout_time=cycles_ns(3 * EPISODE_CYCLES), timeout_unit="ns")
+async def test_read_held_beside_write(dut):
+    """A read held on AR stops the writes that port 0 would choose after the reads behind it.
+
+    Only AR of port 0 is stalled, for EPISODE_STALL cycles whenever feature reads and
+    writes flow, while AW stays open and a writer keeps 256-byte rows coming to port 0.
+    When HOLD_READS reads leave AR in HOLD_READS cycles from the first read after the
+    release, the port had chosen a read it could not hand on, so it had stopped and chose
+    no write after it. AW can then have taken at most HOLD_BURSTS bursts in the stall: the burst
+    offered, the one behind it, one chosen and not yet taken, and the 4 bursts of the
+    batch in progress.
+    """
+    env, trace, gate = await _full_queue_run(
+        dut, 1231, BANK_MASKS, {1, 3}, steady_writes, split=True, other_sizes=WRITER_SIZES,
+        count=ORDER_EPISODES, open_release=True, writes_held=False)
+    problems = []
+    stopped = 0
+    written = 0
+    for episode in gate.episodes:
+        taken = [request for request in trace.on_port(0, episode.release, episode.end)
+                 if not request.write]
+        first = taken[0].cycle if taken else episode.release
+        reads = [request for request in taken if request.cycle < first + HOLD_READS]
+        held = [request for request in trace.on_port(0, episode.stall, episode.release)
+                if request.write]
+        after = [request for request in trace.on_port(0, episode.release, episode.end)
+                 if request.write]
+        env.log.info("AR held %d..%d: %d bursts taken on AW in the hold at cycles %s, %d reads "
+                     "in the first %d cycles after it, %d bursts after it", episode.stall,
+                     episode.release, len(held), [request.cycle - episode.stall for request in held],
+                     len(reads), HOLD_READS, len(after))
+        if len(reads) < HOLD_READS:
+            continue
+        stopped += 1
+        written += bool(after)
+        if len(held) > HOLD_BURSTS:
+            problems.append(f"AR held from cycle {episode.stall} to {episode.release} with a read "
+                            f"chosen behind it, yet AW took {len(held)} bursts, the last "
+                            f"{held[-1].cycle - episode.stall} cycles into the hold")
+    env.log.info("%d of %d holds stopped the port on a read, %d of those with bursts after the "
+                 "release", stopped, len(gate.episodes), written)
+    for problem in problems:
+        env.log.info("held: %s", problem)
+    assert written >= MIN_RELEASES, (f"only {written} holds stopped the port on a read with "
+                                     f"writes waiting, {MIN_RELEASES} needed")
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
@@ -899,6 +1054,34 @@ async def _timed_layers(env, context, descs, limit):
     return env.cycle - start
 
 
+async def _time_alone(env, context, descs):
+    """Time the unlimited context's layers alone, which must finish within SOLO_LIMIT cycles."""
+    cycles = await _timed_layers(env, context, descs, SOLO_LIMIT)
+    assert cycles is not None, f"the unlimited context alone took over {SOLO_LIMIT} cycles"
+    env.log.info("unlimited context alone: %d cycles", cycles)
+    return cycles
+
+
+async def _wait_first_read(env, trace, context, window, since, limit):
+    """Wait until context has read from one of its windows at a port since a cycle, or limit passes."""
+    area = context.windows[window]
+    deadline = env.cycle + limit
+    while env.cycle < deadline:
+        await ClockCycles(env.dut.clk, 64)
+        if any(request.user == context.stream and area.base <= request.address < area.end()
+               for request in trace.requests if request.cycle >= since):
+            return env.cycle
+    return None
+
+
+async def _abort_backlogged(env, context, layer):
+    """Abort a layer that would take far longer at its rate, and check the context after it."""
+    await env.write_ok(regs.ctx_reg(context.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
+    await _quiesce_within(env, context)
+    context.expect_kill(regs.FAULT_ABORT, (0, 1), [(layer.x_out, layer.nv * layer.flen_out)])
+    await env.check_context(context)
+
+
 @cocotb.test(timeout_time=cycles_ns(6 * SOLO_LIMIT), timeout_unit="ns")
 async def test_throttled_reads_beside_unlimited(dut):
     """An unlimited context's 500 to 128 layer within 2.2 times its solo time while a context
@@ -922,21 +1105,13 @@ async def test_throttled_reads_beside_unlimited(dut):
     await env.open(victim)
     await env.open(throttled)
 
-    # Time the unlimited context alone
-    solo_cycles = await _timed_layers(env, victim, solo, SOLO_LIMIT)
-    assert solo_cycles is not None, f"the unlimited context alone took over {SOLO_LIMIT} cycles"
-    env.log.info("unlimited context alone: %d cycles", solo_cycles)
+    solo_cycles = await _time_alone(env, victim, solo)
 
     # Start the throttled layer and wait for its first weight read at a port
     first = env.cycle
     await env.post(throttled, [large])
     weights = throttled.windows[regs.WIN_WEIGHTS]
-    deadline = env.cycle + SOLO_LIMIT
-    while env.cycle < deadline:
-        await ClockCycles(dut.clk, 64)
-        if any(request.user == throttled.stream and weights.base <= request.address < weights.end()
-               for request in trace.requests if request.cycle >= first):
-            break
+    await _wait_first_read(env, trace, throttled, regs.WIN_WEIGHTS, first, SOLO_LIMIT)
     env.log.info("throttled context's first weight read by cycle %d, %d cycles after its doorbell",
                  env.cycle, env.cycle - first)
 
@@ -954,13 +1129,80 @@ async def test_throttled_reads_beside_unlimited(dut):
         await env.check_context(victim)
 
     # Abort the throttled layer, which would take far longer at its rate
-    await env.write_ok(regs.ctx_reg(throttled.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
-    await _quiesce_within(env, throttled)
-    throttled.expect_kill(regs.FAULT_ABORT, (0, 1), [(large.x_out, large.nv * large.flen_out)])
-    await env.check_context(throttled)
+    await _abort_backlogged(env, throttled, large)
     env.finish()
     assert shared_cycles is not None, (f"unlimited context not done within {SHARED_WAIT} times "
                                        f"its solo time of {solo_cycles} cycles")
     ratio = shared_cycles / solo_cycles
     assert ratio <= SLOWDOWN_LIMIT, (f"unlimited context slowed {ratio:.2f} times, limit "
+                                     f"{SLOWDOWN_LIMIT}")
+
+
+# A read-limited context waiting for its bucket beside a backlogged unlimited one
+
+REFILL_RATE = 2
+REFILL_DEPTH = 256
+REFILL_SETTLE = 1_000
+
+
+@cocotb.test(timeout_time=cycles_ns(6 * SOLO_LIMIT), timeout_unit="ns")
+async def test_read_limited_turn_beside_unlimited(dut):
+    """An unlimited context finishes within 2.2 times its solo time while a read-limited
+    context's turns wait for its bucket to refill.
+
+    The limited context reads 2 beats per 16 cycles with depth 256. Its 128 to 64 layer
+    gets work units of about 240 reserved beats, each dispatched only when the bucket is
+    full again, so after its first unit every turn waits about 2,000 cycles for the refill.
+    The unlimited context is posted once the limited one has read REFILL_SETTLE cycles
+    past its first feature read, and must not be slowed by the waits (the requirements'
+    victim figure). The limited context must still be backlogged when the other finishes.
+    """
+    env = Env(dut, seed=1211)
+    await env.start()
+    trace = RequestTrace(env)
+    victim = env.context(1, stream=0x5A1, qos=0, weight=2)
+    limited = env.context(2, stream=0x5A2, qos=0, weight=2)
+    limited.rd_tb = token_bucket(REFILL_RATE, REFILL_DEPTH)
+    graph = uniform_degree(384, 8, 1211)
+    solo = [gcn_int8(env, victim, 384, 128, 64, 1211, graph=graph)]
+    again = [gcn_int8(env, victim, 384, 128, 64, 1212, graph=graph)]
+    large = gcn_int8(env, limited, 2000, 128, 64, 1213, graph=uniform_degree(2000, 8, 1213))
+    await env.open(victim)
+    await env.open(limited)
+
+    solo_cycles = await _time_alone(env, victim, solo)
+
+    # Start the limited layer and let it drain its bucket on its first work units
+    first = env.cycle
+    await env.post(limited, [large])
+    read = await _wait_first_read(env, trace, limited, regs.WIN_FEAT_IN, first, SOLO_LIMIT)
+    assert read is not None, "the limited context read no feature row"
+    await ClockCycles(dut.clk, REFILL_SETTLE)
+    env.log.info("limited context posted at cycle %d, first feature read by %d", first,
+                 env.cycle - REFILL_SETTLE)
+
+    # Time the unlimited context beside it
+    start = env.cycle
+    shared_cycles = await _timed_layers(env, victim, again, int(SHARED_WAIT * solo_cycles))
+    end = env.cycle
+    done = await env.read_ok(regs.ctx_reg(limited.ctx, regs.DONE_COUNT))
+    beats = sum(request.beats for request in trace.requests
+                if request.user == limited.stream and start <= request.cycle < end and not request.write)
+    env.log.info("limited context read %d beats in the %d cycles of the shared run, %.2f per 16 "
+                 "cycles at a rate of %d", beats, end - start, 16 * beats / max(end - start, 1),
+                 REFILL_RATE)
+    if shared_cycles is not None:
+        env.log.info("unlimited context beside the limited one: %d cycles, %.2f times solo "
+                     "(limit %.1f)", shared_cycles, shared_cycles / solo_cycles, SLOWDOWN_LIMIT)
+        await env.check_context(victim)
+
+    # Abort the limited layer, which would take far longer at its rate
+    await _abort_backlogged(env, limited, large)
+    env.finish()
+    assert done == 0, "the limited layer completed beside the unlimited one; make it larger"
+    assert shared_cycles is not None, (f"unlimited context not done within {SHARED_WAIT} times "
+                                       f"its solo time of {solo_cycles} cycles")
+    ratio = shared_cycles / solo_cycles
+    assert ratio <= SLOWDOWN_LIMIT, (f"unlimited context slowed {ratio:.2f} times beside a "
+                                     f"read-limited context waiting for its bucket, limit "
                                      f"{SLOWDOWN_LIMIT}")
