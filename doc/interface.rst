@@ -60,17 +60,27 @@ Order of requests at a port
 
 Every request belongs to a class, by the window it addresses and the unit that issues it: edge reads (ring, colptr, rowidx and coefficients, class 0), feature reads (class 1), weight and bias reads (class 2) and output writes, completion records included (class 3). The port and the bank (``{^(addr[38:7] & BANK_MASK1), ^(addr[38:7] & BANK_MASK0)}``) of a request are fixed when the block accepts it from its requester, so a mask written later applies only to requests accepted after the write.
 
-Each port holds up to 20 reads (4 from each of its five read requesters) and 4 write bursts, and issues one request per cycle in this order:
+Each port holds up to 20 reads (4 from each of its five read requesters) and 4 write bursts. A request is pending from the cycle after the block accepts it until its port chooses it. In each cycle the port chooses at most one request, in this order, and hands it to its tracker:
 
-1. A request already presented on AR or AW and not yet taken stays there until it is taken.
+1. A request it chose earlier that the tracker has not taken. It stays chosen until it is taken.
 2. Any request pending for ``AGING`` cycles or more, reads before writes.
-3. Otherwise the current batch in class order (0, 1, 2, 3). Within a class the port rotates over the banks, so consecutive reads of one class go to different banks when they can.
+3. Otherwise the current batch in class order (0, 1, 2, 3).
 
-A batch is every request that is pending at the port when the previous batch has nothing left to issue. Requests that arrive during a batch wait for the next one. An ``AGING`` of 0 removes classes and batches. Writes of one port are issued in the order they were accepted.
+A batch is every request that is pending when the previous batch has nothing left to issue, which is the cycle after the tracker takes the last request of the previous batch. In that cycle the port chooses among all pending requests by the same order. Requests that arrive during a batch wait for the next one. An ``AGING`` of 0 removes classes and batches. Writes of one port are issued in the order they were accepted.
 
-The queue of a port holds at most 12 pending reads of class 0 (4 each from the descriptor fetch, the planner's colptr reads and the graph reads of ``bw_edge``), 4 of class 1, 4 of class 2 and 4 bursts of class 3. A requester's next read is taken only when its 4 entries have room on both ports, so while one port is stalled a requester that has filled its share there stops on the other port too. Requests already chosen stand between the queue and the port. Behind a read waiting on AR the block can hold 2 more reads, behind a burst waiting on AW 1 more burst, and the arbiter holds 1 more request of either kind that it presented before the stall. None of these is pending in the sense of the batch rule.
+Within a class the port rotates over the four banks. A read chosen by class order goes to the first of the banks b + 1, b + 2, b + 3 and b (modulo 4) that holds a read of its class in the batch, where b is the bank of the read taken just before it on AR of the same port, or 0 after reset. The rotation continues from one batch to the next and from one class to the next, and an aged read moves it like any other. A read of a killed context that the tracker drops never reaches AR but still moves the rotation.
 
-Because the pending requests are not visible at the ports, a test can check the rule only where it knows what was pending, for example after holding ``arready`` and ``awready`` low for long enough that every requester has filled its share of the queue. After the release, the requests already chosen leave first, up to 4 past those waiting on AR and AW, in any class order. Then the rest of the batch that was being issued when the stall began leaves in class order, followed by the batch of everything pending at that point in class order. Among these the classes step down at most once, apart from requests that arrive during a batch.
+The queue of a port holds at most 12 pending reads of class 0 (4 each from the descriptor fetch, the planner's colptr reads and the graph reads of ``bw_edge``), 4 of class 1, 4 of class 2 and 4 bursts of class 3. A requester's next read is taken only when its 4 entries have room on both ports, so while one port is stalled a requester that has filled its share there stops on the other port too.
+
+A request that its port has chosen is no longer pending, and requests of one kind leave on AR or AW in the order they were chosen. A port holds at most these chosen requests that are not yet taken on AR or AW:
+
+* the read offered on AR, and 2 more reads behind it,
+* the burst offered on AW, and 1 more burst behind it,
+* 1 read or burst that the tracker has not taken.
+
+The tracker takes a read while it has room behind AR and a free read slot, and a burst while it has room behind AW. A chosen request that the tracker does not take stops its port, and no request of either kind is chosen until it is taken. A read held on AR therefore stops every write that the port would choose after the third read behind the one waiting on AR, and AW offers only the bursts chosen before that read. In the same way a burst held on AW stops every read that the port would choose after the second burst behind the one waiting on AW.
+
+Because the pending requests are not visible at the ports, a test can check the order only where it knows what was pending, for example after holding ``arready`` and ``awready`` low for long enough that every requester has filled its share of the queue. At the release, set aside the read and the burst offered, the next 3 reads taken on AR and the next 2 bursts taken on AW. At most 4 of these 5 were chosen before the release, and they leave in any class order and in any order of age. The other reads leave as the rest of the batch in progress at the release, in class order, followed by the batch of everything pending when that batch has nothing left to issue, in class order. The batch in progress may have formed during the stall, in the cycle after the tracker took the last request of the batch before it, and it then holds only what was pending in that cycle. Every read pending at the release leaves in these two batches, unless it is aged or its context's read bucket holds it. The rule that aged reads go before writes applies to every request after those set aside.
 
 Reset
 ~~~~~

@@ -57,11 +57,15 @@ Each port chooses one request per cycle in this order:
 
 1. A request presented in the previous cycle and not taken. It stays on the outputs until ``bw_rob`` takes it, even if its context is killed or held in the meantime.
 2. A read entry whose age has reached ``AGING``, the lowest entry first, then the head of the write queue if its age has reached ``AGING``.
-3. The batch, in class order: class 0 (lanes 0 to 2), class 1 (lane 3), class 2 (lane 4), and the head of the write queue (class 3). Within a class the bank after the last one issued on the port is preferred, then the next, so consecutive reads rotate over the banks. Within a bank the lowest entry goes first.
+3. The batch, in class order: class 0 (lanes 0 to 2), class 1 (lane 3), class 2 (lane 4), and the head of the write queue (class 3). Within a class the banks are tried in the order b + 1, b + 2, b + 3 and b (modulo 4), where b is the bank of the last read issued on the port, and within a bank the lowest entry goes first.
 
-A batch is every request of the port that is pending when the previous batch has nothing left that may go. When a cycle finds no eligible request with its batch bit set, every pending request, held ones included, gets its batch bit set at the end of that cycle, and the choice in that same cycle is made among all eligible requests, so no cycle is lost between batches. Requests accepted later wait for the next batch.
+A batch is every request of the port that is pending when the previous batch has nothing left that may go. When a cycle finds no eligible request with its batch bit set, every pending request, held ones included, gets its batch bit set at the end of that cycle, and the choice in that same cycle is made among all eligible requests, so no cycle is lost between batches. Requests accepted later wait for the next batch. A request presented to ``bw_rob`` keeps its entry and batch bit until it is taken, so the next batch forms in the cycle after ``bw_rob`` takes the last request of the current one, also while the port's AR or AW is stalled.
 
 An ``AGING`` of 0 makes every request aged, so requests then go lowest entry first, without batches or classes.
+
+The bank of the last read issued (``bank_last_reg``) is one register per port. It moves with every read that ``bw_rob`` takes, whatever its class, batch or age, and is not reset between batches, so the rotation continues from one batch and one class to the next.
+
+A presented request that ``bw_rob`` does not take stops the port, because the choice is held until it is taken. ``bw_rob`` holds two reads behind its AR output (input register and AR slice) and one burst behind its AW output (AW slice). While AR is stalled the port therefore issues at most three more reads, the third of which stays presented, and a write that comes after that read in the order above waits until AR takes a read again. The interface specification states what this means at the ports ("Order of requests at a port").
 
 A request is eligible when it is queued, its context is not killed (reads), and it is not a read of a held context on the ring, plan or weight lane. Edge and gather reads are never held, because their beats were reserved when their work unit was dispatched. A held request keeps its batch bit and cannot keep a batch open, because only eligible requests count. It therefore rolls into the next batch.
 
