@@ -120,7 +120,7 @@ Reset empties every queue, clears the batch bits, ages, buckets and flags, and d
 Verification
 ------------
 
-The bound checker ``dv/checkers/bw_marb_checker.sv`` checks, per port, that a read and a write are never presented together, that a presented request is held until taken, that no new choice goes to a killed context or to a held context outside the edge and gather lanes unless its lane is released, that a request outside the batch never passes an eligible batch member, class order, that writes come after all reads of their batch, that an aged read is chosen first, and, for the whole arbiter, the port of each request, one burst accepted per cycle, that ``wlast`` ends each burst issued on its port, and ``idle``. It also keeps its own count of every read-limited context's reserved beats from ``s_resv_*``, ``s_refund_*`` and the edge and gather reads issued, and flags a read that would take it below zero.
+The bound checker ``dv/checkers/bw_marb_checker.sv`` checks, per port, that a read and a write are never presented together, that a presented request is held until taken, that no new choice goes to a killed context or to a held context outside the edge and gather lanes unless its lane is released, that a request outside the batch never passes an eligible batch member, class order, that writes come after all reads of their batch, that a read chosen by class order goes to the first bank of its class after the last read's bank, that an aged read is chosen first and that no burst is chosen while an aged read waits, and, for the whole arbiter, the port of each request, one burst accepted per cycle, that ``wlast`` ends each burst issued on its port, and ``idle``. It also keeps its own count of every read-limited context's reserved beats from ``s_resv_*``, ``s_refund_*`` and the edge and gather reads issued, and flags a read that would take it below zero.
 
 The unit testbench in ``dv/units/marb`` drives the lanes and two tracker models with random backpressure and checks that every accepted read reaches its port once with its fields, that bursts reach each port in acceptance order, and that every data beat reaches the port of its burst in order.
 
@@ -149,6 +149,12 @@ The unit testbench in ``dv/units/marb`` drives the lanes and two tracker models 
      - a context of rate 4 and depth 64 whose read bucket is 24 beats below zero and whose write bucket is in debt is killed and closed for 8 cycles: after the reopen it has 64 free read beats and no write debt, and reads 72 beats in the next 120 cycles, within ``depth + rate * T / 16``
    * - ``test_write_debt``
      - bursts of a context of write rate 8 and depth 64 are never held, its write debt rises and clears at the rate
+   * - ``test_batch_forms_in_stall``
+     - with AR stalled, a feature and a weight read form a batch and the feature read is presented. A second feature read and two edge reads that arrive later leave after the weight read, as the next batch in class order
+   * - ``test_bank_rotation_across_batches``
+     - after a read in bank 2, the next batch of feature reads starts at bank 3, and after an edge read in bank 3 the following feature reads start at bank 0
+   * - ``test_read_held_stops_writes``
+     - with AR stalled and AW free, a burst chosen before a read leaves, and a burst accepted after the read stays queued for 30 cycles until AR takes the read
 
 Not done
 --------

@@ -32,6 +32,8 @@ module bw_marb_port_checker #(
   input logic [ENTRIES-1:0]   ent_valid,
   input logic [ENTRIES-1:0]   ent_batch,
   input logic [SEL_W-1:0]     sel_index,
+  input logic [1:0]           ent_bank [ENTRIES],
+  input logic [1:0]           bank_last,
   input logic [`BW_NRD*2-1:0] lane_class
 );
 
@@ -39,12 +41,24 @@ module bw_marb_port_checker #(
 
   logic [1:0] sel_class;
   logic       lower_class_waiting;
+  logic [3:0] class_banks;
+  logic [1:0] rotation_bank;
 
   always_comb begin
     sel_class = lane_class[(sel_index / (ENTRIES / `BW_NRD)) * 2 +: 2];
     lower_class_waiting = 1'b0;
+    class_banks = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (rd_cand[e] && lane_class[(e / (ENTRIES / `BW_NRD)) * 2 +: 2] < sel_class) lower_class_waiting = 1'b1;
+      if (rd_cand[e] && lane_class[(e / (ENTRIES / `BW_NRD)) * 2 +: 2] == sel_class) class_banks[ent_bank[e]] = 1'b1;
+    end
+  end
+
+  // Find the first bank after the last read's bank that holds a read of the chosen class
+  always_comb begin
+    rotation_bank = bank_last;
+    for (int step = 4; step >= 1; step--) begin
+      if (class_banks[2'(bank_last + step)]) rotation_bank = 2'(bank_last + step);
     end
   end
 
@@ -109,6 +123,21 @@ module bw_marb_port_checker #(
   else begin
     failures++;
     $error("bw_marb: burst went ahead of reads in its batch");
+  end
+
+  bank_rotation: assert property (@(posedge clk) disable iff (!rst_n)
+    m_ar_valid && !lock && !(|rd_aged) |-> ent_bank[sel_index] == rotation_bank)
+  else begin
+    failures++;
+    $error("bw_marb: class %0d read to bank %0d chosen, bank %0d comes first after bank %0d",
+           sel_class, ent_bank[sel_index], rotation_bank, bank_last);
+  end
+
+  aged_reads_before_writes: assert property (@(posedge clk) disable iff (!rst_n)
+    m_aw_valid && !lock |-> !(|rd_aged))
+  else begin
+    failures++;
+    $error("bw_marb: burst chosen while an aged read waits");
   end
 
   aged_first: assert property (@(posedge clk) disable iff (!rst_n)
@@ -348,6 +377,8 @@ bind bw_marb_port bw_marb_port_checker #(
   .ent_valid  (ent_valid_reg),
   .ent_batch  (ent_batch_reg),
   .sel_index  (sel_index),
+  .ent_bank   (ent_bank_reg),
+  .bank_last  (bank_last_reg),
   .lane_class (LANE_CLASS)
 );
 

@@ -416,6 +416,7 @@ class ReserveBench(Bench):
 RD_RING = 0
 RD_EDGE = 2
 RD_GATHER = 3
+RD_COMB = 4
 
 
 @cocotb.test()
@@ -812,3 +813,171 @@ async def test_reopen_full_buckets(dut):
     assert early >= depth - 16, f"only {early} read beats in 120 cycles from a full bucket of {depth}"
     assert early <= depth + rate * 120 // 16, f"{early} read beats in 120 cycles from a bucket of {depth}"
     await finish(bench)
+
+
+# Directed order tests on port 0, which takes addresses with bit 7 clear under the reset port mask.
+# Banks come from address bits 8 and 9 under the bank masks of set_config.
+ORDER_BASE = 0x40_0000_0000
+
+
+def order_address(bank, index):
+    return ORDER_BASE + (index << 10) + (bank << 8)
+
+
+class OrderPort:
+    """Drives single reads and bursts at the lanes and records what port 0 issues."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.issued = []
+        self.cycle = 0
+        self.watch = cocotb.start_soon(self._record())
+
+    async def _record(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            if int(dut.m_ar0_valid.value) and int(dut.m_ar0_ready.value):
+                self.issued.append(("read", int(dut.m_ar0_tag.value), self.cycle))
+            if int(dut.m_aw0_valid.value) and int(dut.m_aw0_ready.value):
+                self.issued.append(("burst", int(dut.m_aw0_tag.value), self.cycle))
+
+    async def reads(self, requests, ctx=1):
+        """Offer (lane, bank, tag) reads in one cycle and wait until every lane takes its read."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        lanes = [None] * NRD
+        for lane, bank, tag in requests:
+            lanes[lane] = (order_address(bank, tag), tag)
+        dut.s_rd_valid.value = pack([int(r is not None) for r in lanes], 1)
+        dut.s_rd_ctx.value = pack([ctx] * NRD, 3)
+        dut.s_rd_addr.value = pack([r[0] if r else 0 for r in lanes], ADDR_W)
+        dut.s_rd_two.value = 0
+        dut.s_rd_tag.value = pack([r[1] if r else 0 for r in lanes], 16)
+        await ReadOnly()
+        taken = int(dut.s_rd_ready.value) & int(dut.s_rd_valid.value)
+        assert taken == int(dut.s_rd_valid.value), f"lanes {taken:#x} of {int(dut.s_rd_valid.value):#x} took their reads"
+        await RisingEdge(dut.clk)
+        dut.s_rd_valid.value = 0
+
+    async def burst(self, tag, ctx=1):
+        """Offer a one-beat burst on write lane 0 until the arbiter takes it. Its data is never sent,
+        which the arbiter does not need before it issues the burst."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.s_wr_valid.value = 1
+        dut.s_wr_ctx.value = ctx
+        dut.s_wr_addr.value = order_address(0, tag)
+        dut.s_wr_len.value = 0
+        dut.s_wr_tag.value = tag
+        for _ in range(40):
+            await ReadOnly()
+            taken = bool(int(dut.s_wr_ready.value) & 1)
+            await RisingEdge(dut.clk)
+            if taken:
+                dut.s_wr_valid.value = 0
+                return
+        raise AssertionError(f"burst {tag:#x} not accepted")
+
+    async def wait_issued(self, count, limit=100):
+        for _ in range(limit):
+            if len(self.issued) >= count:
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"{len(self.issued)} of {count} requests issued: {self.issued}")
+
+    def tags(self):
+        return [tag for _, tag, _ in self.issued]
+
+
+async def order_start(dut, seed):
+    await start(dut, seed, aging=0xFFFF)
+    return OrderPort(dut)
+
+
+@cocotb.test()
+async def test_batch_forms_in_stall(dut):
+    """A batch forms when the tracker takes the last read of the one before, also in a stall."""
+    port = await order_start(dut, 29)
+
+    # Feature read 0x31 and weight read 0x41 arrive together into an empty port with AR stalled
+    await port.reads([(RD_GATHER, 0, 0x31), (RD_COMB, 1, 0x41)])
+    await port.reads([(RD_GATHER, 0, 0x32)])
+    await ClockCycles(dut.clk, 3)
+    await ReadOnly()
+    assert int(dut.m_ar0_valid.value) and int(dut.m_ar0_tag.value) == 0x31, "feature read 0x31 not presented"
+
+    # Edge reads arrive while the first batch waits behind the presented read
+    await port.reads([(RD_EDGE, 2, 0x21)])
+    await port.reads([(RD_EDGE, 3, 0x22)])
+    await ClockCycles(dut.clk, 8)
+    dut._log.info("port 0 stalled with five reads queued, releasing it")
+    dut.m_ar0_ready.value = 1
+    await port.wait_issued(5)
+    dut._log.info("port 0 issued %s", [hex(tag) for tag in port.tags()])
+    assert port.tags() == [0x31, 0x41, 0x21, 0x22, 0x32], \
+        f"order {[hex(tag) for tag in port.tags()]}, expected the batch of 0x31 and 0x41, then 0x21, 0x22, 0x32"
+    assert checker_failures(dut) == FAILURES_AT_START[0], "bound checker reported failures"
+
+
+@cocotb.test()
+async def test_bank_rotation_across_batches(dut):
+    """The bank rotation runs on from one batch to the next and from one class to the next."""
+    port = await order_start(dut, 31)
+
+    # A batch of one feature read in bank 2, then a batch of feature reads in banks 0, 1 and 3
+    await port.reads([(RD_GATHER, 2, 0xA0)])
+    await ClockCycles(dut.clk, 3)
+    for bank, tag in ((0, 0xB0), (1, 0xC0), (3, 0xD0)):
+        await port.reads([(RD_GATHER, bank, tag)])
+    await ClockCycles(dut.clk, 4)
+    dut.m_ar0_ready.value = 1
+    await port.wait_issued(4)
+    first = port.tags()
+    dut._log.info("first release issued %s", [hex(tag) for tag in first])
+    assert first == [0xA0, 0xD0, 0xB0, 0xC0], \
+        f"order {[hex(tag) for tag in first]}: the second batch should start at bank 3, after bank 2"
+
+    # The last read went to bank 1. An edge read in bank 3 goes alone, then feature reads follow from bank 3
+    dut.m_ar0_ready.value = 0
+    await port.reads([(RD_EDGE, 3, 0xE0)])
+    await ClockCycles(dut.clk, 3)
+    for bank, tag in ((0, 0xF0), (2, 0xF2)):
+        await port.reads([(RD_GATHER, bank, tag)])
+    await ClockCycles(dut.clk, 4)
+    dut.m_ar0_ready.value = 1
+    await port.wait_issued(7)
+    second = port.tags()[4:]
+    dut._log.info("second release issued %s", [hex(tag) for tag in second])
+    assert second == [0xE0, 0xF0, 0xF2], \
+        f"order {[hex(tag) for tag in second]}: feature reads should follow the edge read's bank 3"
+    assert checker_failures(dut) == FAILURES_AT_START[0], "bound checker reported failures"
+
+
+@cocotb.test()
+async def test_read_held_stops_writes(dut):
+    """A read that the tracker does not take stops the bursts chosen after it, not those before."""
+    port = await order_start(dut, 37)
+    dut.m_aw0_ready.value = 1
+
+    # A burst chosen before the read leaves while AR is stalled
+    await port.burst(0x51)
+    await port.wait_issued(1)
+    await port.reads([(RD_GATHER, 0, 0x31)])
+    await port.burst(0x52)
+    await ClockCycles(dut.clk, 30)
+    await ReadOnly()
+    dut._log.info("with AR stalled for 30 cycles port 0 issued %s", port.issued)
+    assert port.issued == [("burst", 0x51, port.issued[0][2])], \
+        f"burst 0x52 left while read 0x31 waited on AR: {port.issued}"
+    assert int(dut.m_ar0_valid.value) and not int(dut.m_aw0_valid.value), "read 0x31 not presented alone"
+
+    # The burst follows once AR takes the read
+    await RisingEdge(dut.clk)
+    dut.m_ar0_ready.value = 1
+    await port.wait_issued(3)
+    dut._log.info("after the release port 0 issued %s", port.issued)
+    assert [(kind, tag) for kind, tag, _ in port.issued] == [("burst", 0x51), ("read", 0x31), ("burst", 0x52)]
+    assert checker_failures(dut) == FAILURES_AT_START[0], "bound checker reported failures"
