@@ -87,9 +87,6 @@ module bw_marb_port #(
     reg [15:0]          ent_age_reg  [0:ENTRIES-1];
     reg [`BW_CTX_W-1:0] ent_ctx_reg  [0:ENTRIES-1];
     reg [1:0]           ent_bank_reg [0:ENTRIES-1];
-    reg [ENTRIES-1:0]   ent_kill_reg;
-    reg [ENTRIES-1:0]   ent_held_reg;
-    reg [ENTRIES-1:0]   ent_aged_reg;
     reg [RD_W-1:0]      ent_data_reg [0:ENTRIES-1];
 
     // Write queue
@@ -137,7 +134,6 @@ module bw_marb_port #(
     // lane issues, so each blocked request lets one held read go on this port.
     reg  [`BW_NRD-1:0] lane_stuck;
     reg  [`BW_NRD-1:0] lane_fired;
-    reg  [`BW_NRD-1:0] waive_reg;
 
     always @* begin : find_stuck
         integer e;
@@ -161,22 +157,22 @@ module bw_marb_port #(
     reg [ENTRIES-1:0] rd_cand;
     reg               wr_cand;
 
+    // Eligible entries, batch members, aged entries and the batch flag are registered from the
+    // next state of the flags they stand for, so the choice starts from flops.
+    reg [ENTRIES-1:0] ok_reg;
+    reg [ENTRIES-1:0] member_reg;
+    reg [ENTRIES-1:0] aged_reg;
+    reg               live_reg;
+    wire              wr_member = wr_ok && wq_batch_reg[wq_rd_ptr_reg];
+
     always @* begin : mark_ready
-        integer e;
-
-        for (e = 0; e < ENTRIES; e = e + 1) begin
-            rd_ok[e]   = ent_valid_reg[e] && !ent_kill_reg[e] &&
-                         !(ent_held_reg[e] && !RESERVED[e / RD_ENTRIES] && !waive_reg[e / RD_ENTRIES]);
-            rd_aged[e] = rd_ok[e] && ent_aged_reg[e];
-        end
-
-        wr_ok   = wq_any;
-        wr_aged = wr_ok && wq_aged_reg[wq_rd_ptr_reg];
-
-        // A held request does not keep the batch open
-        batch_live = (|(rd_ok & ent_batch_reg)) || (wr_ok && wq_batch_reg[wq_rd_ptr_reg]);
-        rd_cand    = batch_live ? (rd_ok & ent_batch_reg) : rd_ok;
-        wr_cand    = batch_live ? (wr_ok && wq_batch_reg[wq_rd_ptr_reg]) : wr_ok;
+        rd_ok      = ok_reg;
+        rd_aged    = aged_reg;
+        wr_ok      = wq_any;
+        wr_aged    = wr_ok && wq_aged_reg[wq_rd_ptr_reg];
+        batch_live = live_reg;
+        rd_cand    = batch_live ? member_reg : rd_ok;
+        wr_cand    = batch_live ? wr_member : wr_ok;
     end
 
     // Choose one request: the held one, then aged, then the batch by class with banks in turn
@@ -282,7 +278,7 @@ module bw_marb_port #(
     wire rd_fire = m_ar_valid && m_ar_ready;
     wire wr_fire = m_aw_valid && m_aw_ready;
 
-    // Register the waiver per lane
+    // Release a stuck lane in the next cycle unless one of its reads issues now
     always @* begin : find_fired
         integer lane;
 
@@ -291,13 +287,7 @@ module bw_marb_port #(
         end
     end
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            waive_reg <= {`BW_NRD{1'b0}};
-        end else begin
-            waive_reg <= lane_stuck & s_rd_wait & ~lane_fired & ~RESERVED;
-        end
-    end
+    wire [`BW_NRD-1:0] waive_next = lane_stuck & s_rd_wait & ~lane_fired & ~RESERVED;
 
     // Hold the presented request until it is taken
     always @(posedge clk) begin
@@ -331,6 +321,11 @@ module bw_marb_port #(
         end
     end
 
+    wire [ENTRIES-1:0]    ok_next;
+    wire [ENTRIES-1:0]    member_next;
+    wire [ENTRIES-1:0]    aged_next;
+    wire [WR_ENTRIES-1:0] wq_batch_next;
+
     genvar g;
     generate
         for (g = 0; g < ENTRIES; g = g + 1) begin : g_entry
@@ -359,33 +354,28 @@ module bw_marb_port #(
                 end
             end
 
+            // A killed context's reads leave the queue, except one already presented
+            wire leave      = fire_hot[g] || (ctx_kill[ent_ctx_reg[g]] && !locked);
+            wire valid_next = insert_hot[g] || (ent_valid_reg[g] && !leave);
+            wire batch_next = !insert_hot[g] && (batch_live ? ent_batch_reg[g] : ent_valid_reg[g]);
+
             always @(posedge clk) begin
                 if (!rst_n) begin
                     ent_valid_reg[g] <= 1'b0;
                     ent_batch_reg[g] <= 1'b0;
-                end else if (insert_hot[g]) begin
-                    ent_valid_reg[g] <= 1'b1;
-                    ent_batch_reg[g] <= 1'b0;
                 end else begin
-                    // A killed context's reads leave the queue, except one already presented
-                    if (fire_hot[g] || (ctx_kill[ent_ctx_reg[g]] && !locked)) begin
-                        ent_valid_reg[g] <= 1'b0;
-                    end
-                    if (!batch_live) begin
-                        ent_batch_reg[g] <= ent_valid_reg[g];
-                    end
+                    ent_valid_reg[g] <= valid_next;
+                    ent_batch_reg[g] <= batch_next;
                 end
             end
 
-            // Look up the kill, hold and age of the entry's context for the next cycle. Each flag
-            // equals the register it stands for, so the choice starts from flops.
+            // Look up the kill, hold and age of the entry's context for the next cycle
             wire [`BW_CTX_W-1:0] ctx_next = insert_hot[g] ? s_rd_ctx[LANE * `BW_CTX_W +: `BW_CTX_W] : ent_ctx_reg[g];
+            wire                 held     = held_next[ctx_next] && !RESERVED[LANE] && !waive_next[LANE];
 
-            always @(posedge clk) begin
-                ent_kill_reg[g] <= kill_next[ctx_next];
-                ent_held_reg[g] <= held_next[ctx_next];
-                ent_aged_reg[g] <= (age_next >= aging_next);
-            end
+            assign ok_next[g]     = valid_next && !kill_next[ctx_next] && !held;
+            assign member_next[g] = ok_next[g] && batch_next;
+            assign aged_next[g]   = ok_next[g] && (age_next >= aging_next);
 
             always @(posedge clk) begin
                 if (insert_hot[g]) begin
@@ -427,20 +417,15 @@ module bw_marb_port #(
                 wq_aged_reg[g] <= (age_next >= aging_next);
             end
 
+            assign wq_batch_next[g] = !push && (batch_live ? wq_batch_reg[g] : wq_valid_reg[g]);
+
             always @(posedge clk) begin
                 if (!rst_n) begin
                     wq_valid_reg[g] <= 1'b0;
                     wq_batch_reg[g] <= 1'b0;
-                end else if (push) begin
-                    wq_valid_reg[g] <= 1'b1;
-                    wq_batch_reg[g] <= 1'b0;
                 end else begin
-                    if (pop) begin
-                        wq_valid_reg[g] <= 1'b0;
-                    end
-                    if (!batch_live) begin
-                        wq_batch_reg[g] <= wq_valid_reg[g];
-                    end
+                    wq_valid_reg[g] <= push || (wq_valid_reg[g] && !pop);
+                    wq_batch_reg[g] <= wq_batch_next[g];
                 end
             end
 
@@ -455,6 +440,10 @@ module bw_marb_port #(
 
     wire wq_push = s_wr_valid && s_wr_room;
 
+    wire [WQ_W-1:0]   wq_rd_ptr_next = wq_rd_ptr_reg + {{(WQ_W - 1){1'b0}}, wr_fire};
+    wire [WCNT_W-1:0] wq_count_next  = (wq_push && !wr_fire) ? wq_count_reg + 1'b1 :
+                                       (!wq_push && wr_fire) ? wq_count_reg - 1'b1 : wq_count_reg;
+
     always @(posedge clk) begin
         if (!rst_n) begin
             wq_wr_ptr_reg <= {WQ_W{1'b0}};
@@ -464,14 +453,26 @@ module bw_marb_port #(
             if (wq_push) begin
                 wq_wr_ptr_reg <= wq_wr_ptr_reg + 1'b1;
             end
-            if (wr_fire) begin
-                wq_rd_ptr_reg <= wq_rd_ptr_reg + 1'b1;
-            end
-            if (wq_push && !wr_fire) begin
-                wq_count_reg <= wq_count_reg + 1'b1;
-            end else if (!wq_push && wr_fire) begin
-                wq_count_reg <= wq_count_reg - 1'b1;
-            end
+            wq_rd_ptr_reg <= wq_rd_ptr_next;
+            wq_count_reg  <= wq_count_next;
+        end
+    end
+
+    // Register the eligible, member and aged flags and the batch flag from their next values.
+    // A held request does not keep the batch open.
+    wire wr_member_next = (wq_count_next != {WCNT_W{1'b0}}) && wq_batch_next[wq_rd_ptr_next];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ok_reg     <= {ENTRIES{1'b0}};
+            member_reg <= {ENTRIES{1'b0}};
+            aged_reg   <= {ENTRIES{1'b0}};
+            live_reg   <= 1'b0;
+        end else begin
+            ok_reg     <= ok_next;
+            member_reg <= member_next;
+            aged_reg   <= aged_next;
+            live_reg   <= (|member_next) || wr_member_next;
         end
     end
 

@@ -69,12 +69,12 @@ A presented request that ``bw_rob`` does not take stops the port, because the ch
 
 A request is eligible when it is queued, its context is not killed (reads), and it is not a read of a held context on the ring, plan or weight lane. Edge and gather reads are never held, because their beats were reserved when their work unit was dispatched. A held request keeps its batch bit and cannot keep a batch open, because only eligible requests count. It therefore rolls into the next batch.
 
-The kill, hold and age test of each entry come from flags registered with the entry (the kill, the next hold and the age against the next ``AGING``, looked up by the entry's context), so the choice starts from flip-flops without a context lookup or an age compare.
+Each entry has three registered flags, eligible, batch member (eligible with its batch bit set) and aged (eligible with its age at ``AGING`` or more), and each port has a registered batch flag (any batch member or a write at the head of the queue with its batch bit). All four are computed from the next state of what they stand for (the entry's valid and batch bits, the kill and hold of its context, its age against the next ``AGING`` and the lane release), so the choice starts from flip-flops without a context lookup, an age compare or the batch test. The logic moved in front of the flags has the whole period there, where it had only the part that the port budget leaves before ``m_ar*``.
 
 Held reads and other contexts
 -----------------------------
 
-Each lane has one requester that serves every context in its own order, so a held read cannot be refused at the lane without stopping the requests of other contexts behind it. Held reads are therefore accepted, and a lane whose four entries on a port are all held reads is released on that port while it offers a read of a context that is not held. The release is a registered flag per lane and port. While it is set, the held reads of that lane on that port are eligible, and it clears after one read of the lane has issued there. One held read then leaves, its entry takes the waiting read a cycle later, and the waiting read goes with the next batch.
+Each lane has one requester that serves every context in its own order, so a held read cannot be refused at the lane without stopping the requests of other contexts behind it. Held reads are therefore accepted, and a lane whose four entries on a port are all held reads is released on that port while it offers a read of a context that is not held. The release is decided per lane and port one cycle ahead and enters the eligible flags of the lane's entries. While it holds, the held reads of that lane on that port are eligible, and it ends after one read of the lane has issued there. One held read then leaves, its entry takes the waiting read a cycle later, and the waiting read goes with the next batch.
 
 With the tracker taking a request every cycle and ``AGING`` above the bound, the waiting read issues within 100 cycles of being offered: 1 cycle for the flag, at most two batches of 20 reads and 4 bursts before the released read leaves, 1 cycle for the entry, two more batches before the waiting read leaves and 1 cycle for its lock. ``test_held_lane_other_context`` measures at most 7 cycles (``make bench-unit_marb``).
 
@@ -120,7 +120,7 @@ Reset empties every queue, clears the batch bits, ages, buckets and flags, and d
 Verification
 ------------
 
-The bound checker ``dv/checkers/bw_marb_checker.sv`` checks, per port, that a read and a write are never presented together, that a presented request is held until taken, that no new choice goes to a killed context or to a held context outside the edge and gather lanes unless its lane is released, that a request outside the batch never passes an eligible batch member, class order, that writes come after all reads of their batch, that a read chosen by class order goes to the first bank of its class after the last read's bank, that an aged read is chosen first and that no burst is chosen while an aged read waits, and, for the whole arbiter, the port of each request, one burst accepted per cycle, that ``wlast`` ends each burst issued on its port, and ``idle``. It also keeps its own count of every read-limited context's reserved beats from ``s_resv_*``, ``s_refund_*`` and the edge and gather reads issued, and flags a read that would take it below zero.
+The bound checker ``dv/checkers/bw_marb_checker.sv`` checks, per port, that a read and a write are never presented together, that a presented request is held until taken, that no new choice goes to a killed context or to a held context outside the edge and gather lanes unless its lane is released, that a request outside the batch never passes an eligible batch member, class order, that writes come after all reads of their batch, that a read chosen by class order goes to the first bank of its class after the last read's bank, that an aged read is chosen first, that no burst is chosen while an aged read waits and that the registered eligible, aged and batch flags equal what they stand for, and, for the whole arbiter, the port of each request, one burst accepted per cycle, that ``wlast`` ends each burst issued on its port, and ``idle``. It also keeps its own count of every read-limited context's reserved beats from ``s_resv_*``, ``s_refund_*`` and the edge and gather reads issued, and flags a read that would take it below zero.
 
 The unit testbench in ``dv/units/marb`` drives the lanes and two tracker models with random backpressure and checks that every accepted read reaches its port once with its fields, that bursts reach each port in acceptance order, and that every data beat reaches the port of its burst in order.
 
@@ -165,4 +165,4 @@ Not done
 * No test holds a write burst for more than 65,535 cycles now that bursts are never held, so the saturation of the write age (mutant m17) is no longer reached by a test.
 * Aged requests are taken lowest entry first, not oldest first, and no bound on the wait of an aged request under continuous backpressure is checked.
 * The bucket counts beats when a request leaves for ``bw_rob``, not when it reaches the port.
-* The layout of the unit alone (``make pnr UNIT=bw_marb``) meets setup at WC by 41.3 ps, and a layout of nearly the same RTL met by only 0.1 ps. The choice drives ``m_ar*`` and ``m_aw*`` without a register, so in the block the path runs on into the input register of ``bw_rob`` and is timed only by ``make synth``, which was not run again.
+* The layout of the unit alone (``make pnr UNIT=bw_marb``) meets setup at WC by 73.1 ps, on the path from the reservation inputs through the read hold into the batch flag of port 1. Before the registered flags it met by 41.3 ps, on the same kind of path into the hold flag of an entry. The outputs ``m_ar*`` have 112.2 ps at WC, against 53.4 ps before, by a report of the routed design made by hand outside the make targets. The choice drives ``m_ar*`` and ``m_aw*`` without a register, so in the block the path runs on into the input register of ``bw_rob`` and is timed only by ``make synth``, which was not run again.

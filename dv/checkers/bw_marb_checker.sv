@@ -11,7 +11,7 @@ module bw_marb_port_checker #(
   input logic [`BW_NCTX-1:0]  ctx_kill,
   input logic [`BW_NCTX-1:0]  rd_held,
   input logic [15:0]          cfg_aging,
-  input logic [`BW_NRD-1:0]   waive,
+  input logic [`BW_NRD-1:0]   waive_next,
   input logic                 m_ar_valid,
   input logic                 m_ar_ready,
   input logic [`BW_ADDR_W-1:0] m_ar_addr,
@@ -33,11 +33,23 @@ module bw_marb_port_checker #(
   input logic [ENTRIES-1:0]   ent_batch,
   input logic [SEL_W-1:0]     sel_index,
   input logic [1:0]           ent_bank [ENTRIES],
+  input logic [`BW_CTX_W-1:0] ent_ctx [ENTRIES],
+  input logic [15:0]          ent_age [ENTRIES],
+  input logic [ENTRIES-1:0]   rd_ok,
+  input logic                 wr_member,
   input logic [1:0]           bank_last,
   input logic [`BW_NRD*2-1:0] lane_class
 );
 
   int failures = 0;
+
+  // Keep the lane release of the arbiter, which it folds into its eligible flags
+  logic [`BW_NRD-1:0] waive;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) waive <= '0;
+    else waive <= waive_next;
+  end
 
   logic [1:0] sel_class;
   logic       lower_class_waiting;
@@ -52,6 +64,32 @@ module bw_marb_port_checker #(
       if (rd_cand[e] && lane_class[(e / (ENTRIES / `BW_NRD)) * 2 +: 2] < sel_class) lower_class_waiting = 1'b1;
       if (rd_cand[e] && lane_class[(e / (ENTRIES / `BW_NRD)) * 2 +: 2] == sel_class) class_banks[ent_bank[e]] = 1'b1;
     end
+  end
+
+  // Recompute the registered eligible and aged flags and the batch flag from what they stand for
+  localparam [`BW_NRD-1:0] RESERVED_LANES = (`BW_NRD'd1 << `BW_RD_EDGE) | (`BW_NRD'd1 << `BW_RD_GATHER);
+
+  logic [15:0]        aging_last;
+  logic [ENTRIES-1:0] ok_expected;
+  logic [ENTRIES-1:0] aged_expected;
+
+  always_ff @(posedge clk) aging_last <= cfg_aging;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      ok_expected[e] = ent_valid[e] && !ctx_kill[ent_ctx[e]] &&
+                       !(rd_held[ent_ctx[e]] && !RESERVED_LANES[e / (ENTRIES / `BW_NRD)] &&
+                         !waive[e / (ENTRIES / `BW_NRD)]);
+      aged_expected[e] = ok_expected[e] && (ent_age[e] >= aging_last);
+    end
+  end
+
+  flags_current: assert property (@(posedge clk) disable iff (!rst_n)
+    ##1 rd_ok == ok_expected && rd_aged == aged_expected &&
+        batch_live == ((|(rd_ok & ent_batch)) || wr_member))
+  else begin
+    failures++;
+    $error("bw_marb: registered eligible, aged or batch flag differs from its definition");
   end
 
   // Find the first bank after the last read's bank that holds a read of the chosen class
@@ -356,7 +394,7 @@ bind bw_marb_port bw_marb_port_checker #(
   .ctx_kill   (ctx_kill),
   .rd_held    (rd_held),
   .cfg_aging  (aging_next),
-  .waive      (waive_reg),
+  .waive_next (waive_next),
   .m_ar_valid (m_ar_valid),
   .m_ar_ready (m_ar_ready),
   .m_ar_addr  (m_ar_addr),
@@ -378,6 +416,10 @@ bind bw_marb_port bw_marb_port_checker #(
   .ent_batch  (ent_batch_reg),
   .sel_index  (sel_index),
   .ent_bank   (ent_bank_reg),
+  .ent_ctx    (ent_ctx_reg),
+  .ent_age    (ent_age_reg),
+  .rd_ok      (rd_ok),
+  .wr_member  (wr_member),
   .bank_last  (bank_last_reg),
   .lane_class (LANE_CLASS)
 );
