@@ -78,7 +78,7 @@ A request that its port has chosen is no longer pending, and requests of one kin
 * the burst offered on AW, and 1 more burst behind it,
 * 1 read or burst that the tracker has not taken.
 
-The tracker takes a read while it has room behind AR and a free read slot, and a burst while it has room behind AW. A chosen request that the tracker does not take stops its port, and no request of either kind is chosen until it is taken. A read held on AR therefore stops every write that the port would choose after the third read behind the one waiting on AR, and AW offers only the bursts chosen before that read. In the same way a burst held on AW stops every read that the port would choose after the second burst behind the one waiting on AW.
+The tracker takes a read while it has room behind AR and fewer than 128 reads outstanding, those behind AR included, and a burst while it has room behind AW, fewer than 4 bursts whose data it has not taken in full and fewer than 32 bursts waiting for their response. A chosen request that the tracker does not take stops its port, and no request of either kind is chosen until it is taken. A read held on AR therefore stops every write that the port would choose after the third read behind the one waiting on AR, and AW offers only the bursts chosen before that read. In the same way a burst held on AW stops every read that the port would choose after the second burst behind the one waiting on AW.
 
 Because the pending requests are not visible at the ports, a test can check the order only where it knows what was pending, for example after holding ``arready`` and ``awready`` low for long enough that every requester has filled its share of the queue. At the release, set aside the read and the burst offered, the next 3 reads taken on AR and the next 2 bursts taken on AW. At most 4 of these 5 were chosen before the release, and they leave in any class order and in any order of age. The other reads leave as the rest of the batch in progress at the release, in class order, followed by the batch of everything pending when that batch has nothing left to issue, in class order. The batch in progress may have formed during the stall, in the cycle after the tracker took the last request of the batch before it, and it then holds only what was pending in that cycle. Every read pending at the release leaves in these two batches, unless it is aged or its context's read bucket holds it. The rule that aged reads go before writes applies to every request after those set aside.
 
