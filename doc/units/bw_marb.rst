@@ -65,7 +65,7 @@ An ``AGING`` of 0 makes every request aged, so requests then go lowest entry fir
 
 The bank of the last read issued (``bank_last_reg``) is one register per port. It moves with every read that ``bw_rob`` takes, whatever its class, batch or age, and is not reset between batches, so the rotation continues from one batch and one class to the next.
 
-A presented request that ``bw_rob`` does not take stops the port, because the choice is held until it is taken. ``bw_rob`` holds two reads behind its AR output (input register and AR slice) and one burst behind its AW output (AW slice). While AR is stalled the port therefore issues at most three more reads, the third of which stays presented, and a write that comes after that read in the order above waits until AR takes a read again. The interface specification states what this means at the ports ("Order of requests at a port").
+A presented request that ``bw_rob`` does not take stops the port, because the choice is held until it is taken. ``bw_rob`` holds two reads behind its AR output (input register and AR slice) and one burst behind its AW output (AW slice). While AR is stalled, at most two more reads go to ``bw_rob`` behind the one waiting on AR and a third stays presented, and a write that comes after that third read in the order above waits until AR takes a read again. The interface specification states what this means at the ports ("Order of requests at a port").
 
 A request is eligible when it is queued, its context is not killed (reads), and it is not a read of a held context on the ring, plan or weight lane. Edge and gather reads are never held, because their beats were reserved when their work unit was dispatched. A held request keeps its batch bit and cannot keep a batch open, because only eligible requests count. It therefore rolls into the next batch.
 
