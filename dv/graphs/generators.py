@@ -91,3 +91,36 @@ def batch_of_small(num_graphs=16, min_size=4, max_size=24, edge_probability=0.3,
         base += size
     colptr, rowidx = to_csc(sources, destinations, base)
     return colptr, rowidx, ranges
+
+
+def growing_reach(nv, degree=4, lead=256, seed=5):
+    """Vertex v takes degree distinct in-edges from rows below min(nv, v + lead).
+
+    A row r is first used by destination r - lead + 1, so the rows a layer reads late are
+    known from the vertex order.
+    """
+    rng = np.random.default_rng(seed)
+    sources = []
+    destinations = []
+    for vertex in range(nv):
+        reach = min(nv, vertex + lead)
+        count = min(degree, reach)
+        sources.append(rng.choice(reach, size=count, replace=False))
+        destinations.append(np.full(count, vertex))
+    return to_csc(np.concatenate(sources), np.concatenate(destinations), nv)
+
+
+def spread_columns(nv, groups, degree=10, rows=None, seed=6):
+    """Columns in each (first, count) of groups take degree distinct rows drawn over rows.
+
+    rows is (low, high) and defaults to the whole layer. Every other column is empty.
+    """
+    rng = np.random.default_rng(seed)
+    low, high = (0, nv) if rows is None else rows
+    sources = []
+    destinations = []
+    for first, count in groups:
+        for vertex in range(first, first + count):
+            sources.append(low + rng.choice(high - low, size=degree, replace=False))
+            destinations.append(np.full(degree, vertex))
+    return to_csc(np.concatenate(sources), np.concatenate(destinations), nv)

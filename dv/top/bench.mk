@@ -108,3 +108,14 @@ top_aggpath_MODULE     := test_aggpath
 top_aggpath_DIR        := dv/top
 top_aggpath_FILES      := $(TOP_FILES)
 top_aggpath_TIMEOUT    := 1200
+
+# Rows ahead of edges: kills with the next interval's rows in flight, windows that wrap the slots
+# at flen_in 500, geometry changes between intervals, and reset with rows in flight
+BENCHES += top_rowahead
+top_rowahead_TOP        := bw_gnn
+top_rowahead_MODULE     := test_rowahead
+top_rowahead_DIR        := dv/top
+top_rowahead_FILES      := $(TOP_FILES)
+top_rowahead_TIMEOUT    := 900
+top_rowahead_KNOWN_FAIL := test_abort_rows_ahead \
+                           test_fault_rows_ahead

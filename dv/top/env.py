@@ -691,3 +691,33 @@ class Env:
             if desc.readout and desc.ro_ptr <= offset < desc.ro_ptr + 4 * desc.flen_out:
                 return f"readout element {(offset - desc.ro_ptr) // 4}"
         return "outside every output"
+
+    # Reads in flight and error beats
+
+    def reads_in_flight(self, context, window=None):
+        """Reads of a context accepted at both ports and not yet fully answered.
+
+        With window given, only the reads that start inside that window are counted.
+        """
+        area = None if window is None else context.windows[window]
+        return sum(1 for port in self.ports for burst in port.reads
+                   if burst.user == context.stream
+                   and (area is None or area.base <= burst.address < area.end()))
+
+    def watch_error_beats(self):
+        """Record (cycle, port) of every read beat taken at the pins with an error response."""
+        self.error_beats = []
+        cocotb.start_soon(self._watch_error_beats())
+
+    async def _watch_error_beats(self):
+        dut = self.dut
+        ports = [(index, getattr(dut, f"m_axi{index}_rvalid"), getattr(dut, f"m_axi{index}_rready"),
+                  getattr(dut, f"m_axi{index}_rresp")) for index in (0, 1)]
+        while True:
+            await RisingEdge(dut.clk)
+            for index, valid, ready, resp in ports:
+                if not (valid.value.is_resolvable and ready.value.is_resolvable):
+                    continue
+                if int(valid.value) and int(ready.value) and resp.value.is_resolvable \
+                        and int(resp.value):
+                    self.error_beats.append((self.cycle, index))

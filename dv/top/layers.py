@@ -204,3 +204,39 @@ def sampled_mean_int8(env, context, nv, samples, flen_in, flen_out, seed, agg=re
     h = aggregate_int8(desc, Graph(nv, None, None, sidx=sidx), features)
     desc.out_mult, desc.out_shift = out_scale(h, weights)
     return env.layer(context, desc, sidx=sidx, features=features, weights=weights, bias=bias)
+
+
+def int8_layer_on_rows(env, context, graph, flen_in, flen_out, seed, x_in=None,
+                       agg=regs.AGG_SUM_COEF, self_loop=1):
+    """Place an INT8 layer with random Q1.15 coefficients of both signs.
+
+    With x_in given, the new feature rows are written over the rows already at that feat_in
+    offset, so a later layer reads the same row numbers at the same addresses.
+    """
+    rng = np.random.default_rng(seed)
+    colptr, rowidx = graph
+    nv = len(colptr) - 1
+    coef = rng.integers(-32768, 32768, len(rowidx)).astype(np.int16).view(np.uint16)
+    selfcoef = rng.integers(-32768, 32768, nv).astype(np.int16).view(np.uint16)
+    features = rng.integers(-128, 128, size=(nv, flen_in)).astype(np.int8)
+    weights = rng.integers(-128, 128, size=(flen_in, flen_out)).astype(np.int8)
+    bias = rng.integers(-20000, 20000, size=flen_out).astype("<i4")
+    shift = 16 if agg in (regs.AGG_SUM, regs.AGG_SUM_COEF) else 15
+    desc = Descriptor(agg=agg, self_loop=self_loop, nv=nv, flen_in=flen_in, flen_out=flen_out,
+                      agg_mult=1, agg_shift=shift, act=regs.ACT_RELU,
+                      self_weight=int(1.25 * (1 << 14)))
+    h = aggregate_int8(desc, Graph(nv, colptr, rowidx, coef=coef, selfcoef=selfcoef), features)
+    desc.out_mult, desc.out_shift = out_scale(h, weights)
+    with_coef = agg == regs.AGG_SUM_COEF
+    desc = env.layer(context, desc, colptr=colptr, rowidx=rowidx,
+                     coef=coef if with_coef else None,
+                     selfcoef=selfcoef if with_coef and self_loop else None,
+                     weights=weights, bias=bias)
+
+    # Write the rows at their own offset, or over the rows of an earlier layer
+    if x_in is None:
+        desc.x_in = env.place(context, regs.WIN_FEAT_IN, features)
+    else:
+        env.put(context, regs.WIN_FEAT_IN, x_in, features.tobytes())
+        desc.x_in = x_in
+    return desc
