@@ -109,7 +109,7 @@ async def _wait_until(env, condition, cycles, what):
     return None
 
 
-async def _quiesced_since(env, context, since, report=10_000):
+async def _quiesced_since(env, requests, context, since, report=10_000):
     """Poll STATUS until the context shows quiesced and check the limit from cycle since.
 
     Returns (problems, cycle seen quiesced). Polling goes on past the limit so that a late
@@ -127,6 +127,12 @@ async def _quiesced_since(env, context, since, report=10_000):
     if not status & regs.STATUS_QUIESCED:
         return [f"context {context.ctx} not quiesced {report} cycles after its kill "
                 f"(STATUS {status:#x})"], env.cycle
+    last_request = max((request.cycle for request in requests.requests
+                        if request.user == context.stream), default=since)
+    last_beat = max((cycle for cycle, _, user, _ in env.beats if user == context.stream),
+                    default=since)
+    env.log.info("context %d: last request %+d cycles and last read beat %+d cycles from the "
+                 "kill", context.ctx, last_request - since, last_beat - since)
     problems = []
     if taken > regs.QUIESCE_CYCLES:
         problems.append(f"context {context.ctx} quiesced {taken} cycles after its kill, limit "
@@ -167,6 +173,7 @@ async def _kill_rows_ahead(dut, seed, fault):
     """
     env, requests, writes = await _start(dut, seed)
     env.watch_error_beats()
+    env.recording = True
     killed = env.context(2, stream=0xB02, qos=1, weight=2)
     other = env.context(5, stream=0xB05, qos=2, weight=1)
     long_layer = int8_layer_on_rows(
@@ -222,7 +229,7 @@ async def _kill_rows_ahead(dut, seed, fault):
     if env.irq_bits() >> other.ctx & 1:
         problems.append(f"context {other.ctx} completed before the kill; the kill must come "
                         f"while it aggregates")
-    found, quiet = await _quiesced_since(env, killed, since)
+    found, quiet = await _quiesced_since(env, requests, killed, since)
     problems += found
 
     # Let the other context finish and check both

@@ -205,6 +205,32 @@ async def test_fairness_share(dut):
     assert not problems, "; ".join(problems)
 
 
+def read_port_utilization(env, context, flen_in):
+    """Read beats of any kind at both ports over twice the layer's aggregation span.
+
+    The span runs from the first to the last read beat of the layer's input features, both
+    included, as the interface specification defines the measure.
+    """
+    feat_in = context.windows[regs.WIN_FEAT_IN]
+    feature_cycles = [cycle for cycle, _, _, address in env.beats
+                      if feat_in.base <= address < feat_in.end()]
+    assert feature_cycles, "no feature reads seen"
+    first, last = min(feature_cycles), max(feature_cycles)
+    span = last - first + 1
+    inside = [(port, address) for cycle, port, _, address in env.beats if first <= cycle <= last]
+    beats = len(inside)
+    kinds = [sum(1 for _, address in inside
+                 if context.windows[window].base <= address < context.windows[window].end())
+             for window in (regs.WIN_GRAPH, regs.WIN_FEAT_IN, regs.WIN_WEIGHTS)]
+    per_port = [sum(1 for port, _ in inside if port == index) for index in (0, 1)]
+    utilization = beats / (2 * span)
+    env.log.info("flen_in %d: read beats %d over %d aggregation cycles (%d..%d) on two ports: "
+                 "%.3f", flen_in, beats, span, first, last, utilization)
+    env.log.info("flen_in %d: beats in the span by window (graph, feat_in, weights) %s, by port "
+                 "%s, %d outside these windows", flen_in, kinds, per_port, beats - sum(kinds))
+    return utilization
+
+
 async def measure_utilization(dut, seed, flen_in, cycles):
     """Run 2,048 vertices of degree 8 on a fixed 170-cycle memory and return the read-port use.
 
@@ -227,16 +253,7 @@ async def measure_utilization(dut, seed, flen_in, cycles):
     env.recording = False
     await env.check_context(context)
 
-    feat_in = context.windows[regs.WIN_FEAT_IN]
-    feature_cycles = [cycle for cycle, _, _, address in env.beats
-                      if feat_in.base <= address < feat_in.end()]
-    assert feature_cycles, "no feature reads seen"
-    first, last = min(feature_cycles), max(feature_cycles)
-    span = last - first + 1
-    beats = sum(1 for cycle, _, _, _ in env.beats if first <= cycle <= last)
-    utilization = beats / (2 * span)
-    env.log.info("flen_in %d: read beats %d over %d aggregation cycles on two ports: %.3f",
-                 flen_in, beats, span, utilization)
+    utilization = read_port_utilization(env, context, flen_in)
     env.finish()
     return utilization
 
