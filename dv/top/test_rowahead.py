@@ -7,6 +7,7 @@ from graphs import uniform_degree
 from graphs.generators import growing_reach, spread_columns
 from model import regs
 
+from axi_port import Timing
 from env import Env, cycles_ns
 from layers import int8_layer_on_rows
 from port_trace import RequestTrace, WriteTrace, expected_spans
@@ -397,4 +398,72 @@ async def test_reset_rows_in_flight(dut):
     await env.post(first, [fresh])
     await env.wait_done(first, 2 * LAYER_CYCLES)
     problems += await _check(env, first)
+    _finish(env, problems)
+
+
+# Kill of a context whose rows wait behind another context's rows
+
+QUEUED_VERTICES = 2048
+QUEUED_DEGREE = 6
+BEHIND_VERTICES = 1024
+
+
+@cocotb.test(timeout_time=cycles_ns(3 * LAYER_CYCLES), timeout_unit="ns")
+async def test_abort_behind_queued_rows(dut):
+    """Abort a context whose first work unit has been fetched and scanned while another
+    context's rows of 128 bytes stream ahead of it on a fixed 170-cycle memory."""
+    env, requests, writes = await _start(dut, 1251, quantum=1024, wu_cap=4096)
+    env.recording = True
+    for port in env.ports:
+        port.set_timing(Timing(read_latency=(170, 170), write_latency=(170, 170)))
+    ahead = env.context(0, stream=0xB40, qos=1, weight=1)
+    behind = env.context(4, stream=0xB44, qos=2, weight=1)
+    heavy = int8_layer_on_rows(env, ahead, uniform_degree(QUEUED_VERTICES, QUEUED_DEGREE, 1251),
+                               128, 16, 1251)
+    light = int8_layer_on_rows(env, behind, uniform_degree(BEHIND_VERTICES, 4, 1252), 128, 16,
+                               1252)
+    for context in (ahead, behind):
+        await env.open(context)
+    problems = []
+
+    # Start the heavy layer and let its rows flow
+    await env.post(ahead, [heavy])
+    heavy_rows = FeatureRows(requests, ahead, heavy)
+    if await _wait_until(env, lambda: len(heavy_rows.update()) >= 256, LAYER_CYCLES,
+                         "feature reads of the heavy layer") is None:
+        problems.append(f"context {ahead.ctx} never read 256 feature rows")
+
+    # Post the light layer and wait until its first work unit's rowidx has been read
+    await env.post(behind, [light])
+    rowidx = behind.bus(regs.WIN_GRAPH, light.rowidx)
+    first_unit = rowidx + 4 * 3000
+
+    def fetched():
+        return any(request.user == behind.stream and rowidx <= request.address < first_unit
+                   and request.address + 64 * request.beats >= first_unit - 64
+                   for request in requests.requests[-400:])
+
+    if await _wait_until(env, fetched, LAYER_CYCLES, "rowidx of the first work unit") is None:
+        problems.append(f"context {behind.ctx} never read the rowidx of its first work unit")
+    await ClockCycles(dut.clk, 400)
+    light_rows = FeatureRows(requests, behind, light)
+    env.log.info("aborting context %d at cycle %d: it has read %d feature rows and has %d reads "
+                 "in flight; context %d has read %d rows and has %d reads in flight",
+                 behind.ctx, env.cycle, len(light_rows.update()), env.reads_in_flight(behind),
+                 ahead.ctx, len(heavy_rows.update()), env.reads_in_flight(ahead))
+    since = env.cycle
+    await env.write_ok(regs.ctx_reg(behind.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
+    behind.expect_kill(regs.FAULT_ABORT, (0, 1), [(light.x_out, light.nv * light.flen_out)])
+    found, quiet = await _quiesced_since(env, requests, behind, since)
+    problems += found
+
+    # Check the heavy layer and the aborted context
+    await env.wait_done(ahead, 2 * LAYER_CYCLES)
+    problems += _trace(env, writes, ahead, ahead.posted)
+    problems += await _check(env, ahead)
+    problems += await _check(env, behind)
+    late = requests_of(requests, behind, quiet)
+    if late:
+        problems.append(f"context {behind.ctx} issued {len(late)} requests after it showed "
+                        f"quiesced, first at cycle {late[0].cycle}")
     _finish(env, problems)
