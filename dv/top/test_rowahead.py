@@ -27,8 +27,12 @@ AHEAD_READS = 16
 # Bystander with the same row stride, so both share one input-buffer geometry
 BYSTANDER_VERTICES = 768
 
-# Layer after the reopen: the killed layer's rows 0 .. 1,023, rewritten
-REOPEN_VERTICES = 1024
+# Polls of STATUS after the quiesce, and cycles between them
+STAY_POLLS = 4
+STAY_GAP = 64
+
+# Layer after the reopen: the killed layer's rows 0 .. 639 in two intervals, rewritten
+REOPEN_VERTICES = 640
 
 
 def geometry(flen_in, esize=1):
@@ -142,7 +146,31 @@ async def _quiesced_since(env, requests, context, since, report=10_000):
     if outstanding:
         problems.append(f"context {context.ctx} shows quiesced with {outstanding} transactions "
                         f"outstanding")
-    return problems, env.cycle
+    quiet = env.cycle
+
+    # Check that the killed context stays quiesced, since it can take no new work
+    for _ in range(STAY_POLLS):
+        await ClockCycles(env.dut.clk, STAY_GAP)
+        later = await env.read_ok(address)
+        if not later & regs.STATUS_QUIESCED:
+            problems.append(f"context {context.ctx} showed quiesced {taken} cycles after its kill "
+                            f"and not quiesced {env.cycle - since} cycles after it "
+                            f"(STATUS {later:#x})")
+            break
+    return problems, quiet
+
+
+async def _reopen(env, context):
+    """Clear CTRL.ENABLE and open the context again; return a problem unless it shows open."""
+    before = (context.tail, context.expected_done, context.expected_fault)
+    await env.write_ok(regs.ctx_reg(context.ctx, regs.CTRL), 0)
+    await env.open(context)
+    status = await env.read_ok(regs.ctx_reg(context.ctx, regs.STATUS))
+    if status & (regs.STATUS_OPEN | regs.STATUS_KILLED) != regs.STATUS_OPEN:
+        # Keep the killed expectation, since the enable did not take effect
+        context.tail, context.expected_done, context.expected_fault = before
+        return [f"context {context.ctx} does not show open after the reopen (STATUS {status:#x})"]
+    return []
 
 
 async def _check(env, context):
@@ -245,12 +273,13 @@ async def _kill_rows_ahead(dut, seed, fault):
         problems.append(f"context {killed.ctx} issued {len(late)} requests after it showed "
                         f"quiesced, first at cycle {late[0].cycle} to {late[0].address:#x}")
 
-    # Reopen on rewritten rows 0 .. 1,023 of the killed layer and run a layer over them
+    # Reopen on rewritten rows of the killed layer and run a layer over them
     env.error_ranges.clear()
-    await env.write_ok(regs.ctx_reg(killed.ctx, regs.CTRL), 0)
     fresh = int8_layer_on_rows(env, killed, uniform_degree(REOPEN_VERTICES, 4, seed + 2),
                                KILLED_FLEN, 32, seed + 2, x_in=long_layer.x_in)
-    await env.open(killed)
+    reopened = await _reopen(env, killed)
+    if reopened:
+        _finish(env, problems + reopened)
     env.log.info("context %d reopened; layer of %d vertices over the same rows with new data",
                  killed.ctx, REOPEN_VERTICES)
     await env.post(killed, [fresh])
@@ -403,25 +432,22 @@ async def test_reset_rows_in_flight(dut):
 
 # Kill of a context whose rows wait behind another context's rows
 
-QUEUED_VERTICES = 2048
-QUEUED_DEGREE = 6
-BEHIND_VERTICES = 1024
-
-
-@cocotb.test(timeout_time=cycles_ns(3 * LAYER_CYCLES), timeout_unit="ns")
-async def test_abort_behind_queued_rows(dut):
+async def _abort_behind(dut, seed, flen_in, graph, wu_cap):
     """Abort a context whose first work unit has been fetched and scanned while another
-    context's rows of 128 bytes stream ahead of it on a fixed 170-cycle memory."""
-    env, requests, writes = await _start(dut, 1251, quantum=1024, wu_cap=4096)
+    context's rows of flen_in bytes stream ahead of it on a fixed 170-cycle memory."""
+    env, requests, writes = await _start(dut, seed, quantum=1024, wu_cap=wu_cap)
     env.recording = True
     for port in env.ports:
         port.set_timing(Timing(read_latency=(170, 170), write_latency=(170, 170)))
     ahead = env.context(0, stream=0xB40, qos=1, weight=1)
     behind = env.context(4, stream=0xB44, qos=2, weight=1)
-    heavy = int8_layer_on_rows(env, ahead, uniform_degree(QUEUED_VERTICES, QUEUED_DEGREE, 1251),
-                               128, 16, 1251)
-    light = int8_layer_on_rows(env, behind, uniform_degree(BEHIND_VERTICES, 4, 1252), 128, 16,
-                               1252)
+    heavy = int8_layer_on_rows(env, ahead, graph, flen_in, 16, seed)
+    light = int8_layer_on_rows(env, behind, uniform_degree(BEHIND_VERTICES, 4, seed + 1), flen_in,
+                               16, seed + 1)
+    stride, slots, height = geometry(flen_in)
+    env.log.info("context %d: %d vertices at flen_in %d (S %d, N %d, H %d), %d terms; context %d "
+                 "behind it", ahead.ctx, heavy.nv, flen_in, stride, slots, height,
+                 int(graph[0][-1]) + heavy.nv, behind.ctx)
     for context in (ahead, behind):
         await env.open(context)
     problems = []
@@ -429,19 +455,25 @@ async def test_abort_behind_queued_rows(dut):
     # Start the heavy layer and let its rows flow
     await env.post(ahead, [heavy])
     heavy_rows = FeatureRows(requests, ahead, heavy)
-    if await _wait_until(env, lambda: len(heavy_rows.update()) >= 256, LAYER_CYCLES,
+    if await _wait_until(env, lambda: len(heavy_rows.update()) >= 128, LAYER_CYCLES,
                          "feature reads of the heavy layer") is None:
-        problems.append(f"context {ahead.ctx} never read 256 feature rows")
+        problems.append(f"context {ahead.ctx} never read 128 feature rows")
 
     # Post the light layer and wait until its first work unit's rowidx has been read
     await env.post(behind, [light])
-    rowidx = behind.bus(regs.WIN_GRAPH, light.rowidx)
-    first_unit = rowidx + 4 * 3000
+    colptr = uniform_degree(BEHIND_VERTICES, 4, seed + 1)[0]
+    first_vertices = min(v_max(flen_in), wu_cap // 5)
+    last_edge = behind.bus(regs.WIN_GRAPH, light.rowidx + 4 * (int(colptr[first_vertices]) - 1))
+    scanned = {"position": 0, "seen": False}
 
     def fetched():
-        return any(request.user == behind.stream and rowidx <= request.address < first_unit
-                   and request.address + 64 * request.beats >= first_unit - 64
-                   for request in requests.requests[-400:])
+        trace = requests.requests
+        for request in trace[scanned["position"]:]:
+            if request.user == behind.stream and not request.write and \
+                    request.address <= last_edge < request.address + 64 * request.beats:
+                scanned["seen"] = True
+        scanned["position"] = len(trace)
+        return scanned["seen"]
 
     if await _wait_until(env, fetched, LAYER_CYCLES, "rowidx of the first work unit") is None:
         problems.append(f"context {behind.ctx} never read the rowidx of its first work unit")
@@ -467,3 +499,130 @@ async def test_abort_behind_queued_rows(dut):
         problems.append(f"context {behind.ctx} issued {len(late)} requests after it showed "
                         f"quiesced, first at cycle {late[0].cycle}")
     _finish(env, problems)
+
+
+BEHIND_VERTICES = 1024
+
+
+@cocotb.test(timeout_time=cycles_ns(3 * LAYER_CYCLES), timeout_unit="ns")
+async def test_abort_behind_queued_rows(dut):
+    """Abort a context whose rows follow another context's rows of 128 bytes, 1,536 vertices
+    of in-degree 4 in work units of up to 4,096 terms."""
+    await _abort_behind(dut, 1251, 128, uniform_degree(1536, 4, 1251), 4096)
+
+
+@cocotb.test(timeout_time=cycles_ns(3 * LAYER_CYCLES), timeout_unit="ns")
+async def test_abort_behind_rows_500(dut):
+    """Abort a context whose rows follow another context's rows of 500 bytes, whose windows
+    wrap the slots: 256 columns of 16 in-edges from rows 0 to 767 in one interval."""
+    await _abort_behind(dut, 1261, 500, spread_columns(768, ((0, 256),), 16, seed=1261), 4096)
+
+
+# Kills at the end of an interval while other contexts take the freed half
+
+STORM_DELAYS = (0, 60, 200, 450)
+STORM_VERTICES = 192
+STORM_CYCLES = 20_000
+
+
+async def _kill_storm(dut, seed, flen_in, runner_graphs, slow_memory=False, runner_self_loop=1):
+    """Abort a short layer just after its last feature read, and at later points, four times,
+    while two other contexts run long layers whose intervals take the freed half. The two must
+    match the model, and so must a last layer of the aborted context."""
+    env, requests, writes = await _start(dut, seed, quantum=256, wu_cap=256)
+    env.recording = True
+    if slow_memory:
+        for port in env.ports:
+            port.set_timing(Timing(read_latency=(170, 170), write_latency=(170, 170)))
+    runners = [env.context(ctx, stream=0xB50 | ctx, qos=1, weight=1) for ctx in (1, 3)]
+    victim = env.context(6, stream=0xB56, qos=2, weight=2, cq_size=8)
+    long_layers = [int8_layer_on_rows(env, context, graph, flen_in, 32, seed + index,
+                                      self_loop=runner_self_loop)
+                   for index, (context, graph) in enumerate(zip(runners, runner_graphs))]
+    short_graph = uniform_degree(STORM_VERTICES, 4, seed + 4)
+    short = int8_layer_on_rows(env, victim, short_graph, flen_in, 32, seed + 4)
+    sources = set(int(row) for row in short_graph[1]) | set(range(STORM_VERTICES))
+    stride, slots, height = geometry(flen_in)
+    env.log.info("flen_in %d (S %d, N %d, H %d): runners of %s vertices, short layer of %d",
+                 flen_in, stride, slots, height, [desc.nv for desc in long_layers], STORM_VERTICES)
+    for context in runners + [victim]:
+        await env.open(context)
+    for context, layer in zip(runners, long_layers):
+        await env.post(context, [layer])
+    problems = []
+
+    # Abort the short layer at each delay after its last row was requested, then reopen
+    stopped = False
+    for round_index, delay in enumerate(STORM_DELAYS):
+        start = env.cycle
+        await env.post(victim, [short])
+        rows = FeatureRows(requests, victim, short)
+        rows.position = len(requests.requests)
+        if await _wait_until(env, lambda: len(rows.update()) >= len(sources), STORM_CYCLES,
+                             "every row of the short layer") is None:
+            problems.append(f"round {round_index}: the short layer never read all its rows")
+            base = regs.ctx_reg(victim.ctx, 0)
+            issued = requests_of(requests, victim, start)
+            env.log.error("round %d: STATUS %#x RING_HEAD %d DONE_COUNT %d, %d requests since the "
+                          "doorbell (%d feature rows)", round_index,
+                          await env.read_ok(base + regs.STATUS),
+                          await env.read_ok(base + regs.RING_HEAD),
+                          await env.read_ok(base + regs.DONE_COUNT), len(issued), len(rows.rows))
+        await ClockCycles(dut.clk, max(1, delay))
+        if env.irq_bits() >> victim.ctx & 1:
+            problems.append(f"round {round_index}: the short layer completed before its abort")
+        if all(env.irq_bits() >> context.ctx & 1 for context in runners):
+            problems.append(f"round {round_index}: both other contexts completed before the abort")
+        env.log.info("round %d: abort %d cycles after the last row request (%d cycles after the "
+                     "doorbell), %d reads of context %d in flight", round_index, delay,
+                     env.cycle - start, env.reads_in_flight(victim), victim.ctx)
+        since = env.cycle
+        await env.write_ok(regs.ctx_reg(victim.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
+        victim.expect_kill(regs.FAULT_ABORT, (0, 1), [(short.x_out, short.nv * short.flen_out)])
+        found, quiet = await _quiesced_since(env, requests, victim, since)
+        problems += [f"round {round_index}: {problem}" for problem in found]
+        if found:
+            env.log.error("round %d: stopping the rounds after a quiesce fault", round_index)
+            stopped = True
+            break
+        problems += [f"round {round_index}: {problem}" for problem in await _check(env, victim)]
+        reopened = await _reopen(env, victim)
+        if reopened:
+            problems += [f"round {round_index}: {problem}" for problem in reopened]
+            stopped = True
+            break
+        await env.write_ok(regs.ctx_reg(victim.ctx, regs.IRQ), 1)
+        late = requests_of(requests, victim, quiet, env.cycle)
+        if late:
+            problems.append(f"round {round_index}: context {victim.ctx} issued {len(late)} "
+                            f"requests after it showed quiesced")
+
+    # Run a last short layer to completion, unless a round stopped early, and the others to the end
+    if not stopped:
+        final = int8_layer_on_rows(env, victim, uniform_degree(STORM_VERTICES, 4, seed + 5),
+                                   flen_in, 32, seed + 5)
+        await env.post(victim, [final])
+        await env.wait_done(victim, LAYER_CYCLES)
+    for context in runners:
+        await env.wait_done(context, 2 * LAYER_CYCLES)
+        problems += _trace(env, writes, context, context.posted)
+        problems += await _check(env, context)
+    problems += await _check(env, victim)
+    _finish(env, problems)
+
+
+
+@cocotb.test(timeout_time=cycles_ns(5 * LAYER_CYCLES), timeout_unit="ns")
+async def test_kill_half_reuse(dut):
+    """Kills at the end of a short interval at flen_in 128 beside two contexts of 640 vertices."""
+    await _kill_storm(dut, 1271, 128, [uniform_degree(640, 4, 1271 + index) for index in (0, 1)])
+
+
+@cocotb.test(timeout_time=cycles_ns(5 * LAYER_CYCLES), timeout_unit="ns")
+async def test_kill_half_reuse_500(dut):
+    """Kills at the end of a short interval at flen_in 500 on a fixed 170-cycle memory, beside
+    two contexts whose sources span rows 0 to 767, so their windows wrap the slots and their rows
+    wait on pins."""
+    await _kill_storm(dut, 1281, 500, [spread_columns(768, ((0, 96), (256, 96)), 8,
+                                                      seed=1281 + index) for index in (0, 1)],
+                      slow_memory=True, runner_self_loop=0)
