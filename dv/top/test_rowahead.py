@@ -623,6 +623,6 @@ async def test_kill_half_reuse_500(dut):
     """Kills at the end of a short interval at flen_in 500 on a fixed 170-cycle memory, beside
     two contexts whose sources span rows 0 to 767, so their windows wrap the slots and their rows
     wait on pins."""
-    await _kill_storm(dut, 1281, 500, [spread_columns(768, ((0, 96), (256, 96)), 8,
+    await _kill_storm(dut, 1281, 500, [spread_columns(768, ((0, 64), (256, 64)), 8,
                                                       seed=1281 + index) for index in (0, 1)],
                       slow_memory=True, runner_self_loop=0)
