@@ -52,6 +52,22 @@ top_targets_FILES      := $(TOP_FILES)
 top_targets_TIMEOUT    := 1500
 top_targets_KNOWN_FAIL := test_port_utilization
 
+# Rows ahead of edges: kills with the next interval's rows in flight or behind another context's
+# rows, kills that free a half to another context, windows that wrap the slots at flen_in 500,
+# geometry changes between intervals, and reset with rows in flight
+BENCHES += top_rowahead
+top_rowahead_TOP        := bw_gnn
+top_rowahead_MODULE     := test_rowahead
+top_rowahead_DIR        := dv/top
+top_rowahead_FILES      := $(TOP_FILES)
+top_rowahead_TIMEOUT    := 900
+top_rowahead_KNOWN_FAIL := test_abort_rows_ahead \
+                           test_fault_rows_ahead \
+                           test_abort_behind_queued_rows \
+                           test_abort_behind_rows_500 \
+                           test_kill_half_reuse \
+                           test_kill_half_reuse_500
+
 # Victims next to wide and throttled aggressors, slow completion records, aborts and windows
 BENCHES += top_isolation
 top_isolation_TOP        := bw_gnn
@@ -108,19 +124,3 @@ top_aggpath_MODULE     := test_aggpath
 top_aggpath_DIR        := dv/top
 top_aggpath_FILES      := $(TOP_FILES)
 top_aggpath_TIMEOUT    := 1200
-
-# Rows ahead of edges: kills with the next interval's rows in flight or behind another context's
-# rows, kills that free a half to another context, windows that wrap the slots at flen_in 500,
-# geometry changes between intervals, and reset with rows in flight
-BENCHES += top_rowahead
-top_rowahead_TOP        := bw_gnn
-top_rowahead_MODULE     := test_rowahead
-top_rowahead_DIR        := dv/top
-top_rowahead_FILES      := $(TOP_FILES)
-top_rowahead_TIMEOUT    := 900
-top_rowahead_KNOWN_FAIL := test_abort_rows_ahead \
-                           test_fault_rows_ahead \
-                           test_abort_behind_queued_rows \
-                           test_abort_behind_rows_500 \
-                           test_kill_half_reuse \
-                           test_kill_half_reuse_500
