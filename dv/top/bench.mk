@@ -132,3 +132,4 @@ top_aggpath_TIMEOUT    := 1200
 $(eval $(call bench_part,top_ports_b,top_ports,test_bank_rotation_across_batches test_class_order_after_stall test_class_order_full_queue test_aging_reads_before_writes))
 $(eval $(call bench_part,top_split_b,top_split,test_victim_two_aggressors test_split_random_mix test_split_int8_bf16 test_split_gin_beside_gcn_bf16 test_split_fault_slverr))
 $(eval $(call bench_part,top_aggpath_b,top_aggpath,test_sparse_hub_two_contexts test_split_two_pass_matrix test_write_throttled_interval))
+$(eval $(call bench_part,top_rowahead_b,top_rowahead,test_kill_half_reuse_500 test_fault_rows_ahead test_abort_rows_ahead test_reset_rows_in_flight))
