@@ -1,12 +1,12 @@
 bw_edge
 =======
 
-The edge unit takes work units from ``bw_cmd``, reads their part of the CSC arrays into one of eight slots, checks it, and turns it into shard windows. For every window it sends the distinct source rows to ``bw_gather`` on ``m_row_*`` and the window's edges on ``m_edge_*``, in the summation order of the interface specification. The unit is built from ``bw_edge`` (slots, reads, response path and slot RAMs) and ``bw_edge_scan`` (checks and windows), which contains ``bw_edge_init`` (column pass), ``bw_edge_sort`` (sampled columns), ``bw_edge_heads`` (column heads, smallest head and next column), ``bw_edge_column`` (column state RAM and the first term of the next column), ``bw_edge_pick`` (the lanes of a run), ``bw_edge_dedup`` (distinct rows of a window) and ``bw_edge_out`` (output queues and transfer packing). The rowidx and coef slot RAMs are ``bw_edge_pair`` wrappers, which keep even and odd beats in two banks so that a beat and the one after it are read in the same cycle.
+The edge unit takes work units from ``bw_cmd``, reads their part of the CSC arrays into one of eight slots, checks it, and turns it into shard windows. For every window it sends the distinct source rows to ``bw_gather`` on ``m_row_*`` and the window's edges on ``m_edge_*``, in the summation order of the interface specification. The unit is built from ``bw_edge`` (slots, reads, response path and slot RAMs), ``bw_edge_queue`` (edge queue regions, releases, order queue and edge transfers) and ``bw_edge_scan`` (checks and windows), which contains ``bw_edge_init`` (column pass), ``bw_edge_sort`` (sampled columns), ``bw_edge_heads`` (column heads, smallest head and next column), ``bw_edge_column`` (column state RAM and the first term of the next column), ``bw_edge_run`` (the column being streamed), ``bw_edge_pick`` (the lanes of a run), ``bw_edge_dedup`` (distinct rows of a window) and ``bw_edge_out`` (row queue and row transfers). The rowidx and coef slot RAMs are ``bw_edge_pair`` wrappers, which keep even and odd beats in two banks so that a beat and the one after it are read in the same cycle.
 
 Slots and reads
 ---------------
 
-A work unit is accepted while a slot is free. Its info vector is kept in the slot, and the slot's context is the owner tag. Slots are read and scanned in dispatch order, so the edge stream keeps the order in which ``bw_cmd`` dispatched.
+A work unit is accepted while a slot is free and the order queue has room. Its info vector is kept in the slot, and the slot's context is the owner tag. Slots are read, scanned and sent in dispatch order, so both streams keep the order in which ``bw_cmd`` dispatched. A slot is held from dispatch until the marker of its work unit has been taken on ``m_edge_*``, because its edge queue region is tied to it.
 
 For each slot the unit reads four ranges of the graph window through lane ``BW_RD_EDGE``. A range is read as whole 64-byte beats, two beats at a time from an even beat and one beat otherwise, so no read crosses a 128-byte boundary.
 
@@ -110,12 +110,64 @@ A sampled work unit has no colptr. Its column ``j`` owns slots ``j * samples`` t
 
 The self edge of a hub uses a per-context flag, cleared by the first piece. A piece inserts the self edge when the flag is clear and either the vertex is at or below the row of the piece's last real edge or the piece is the last one, and then sets the flag.
 
-Output streams
---------------
+Row and edge streams
+--------------------
 
-The scan hands over up to four edges and up to four rows per cycle. Item ``k`` of each stream is kept in lane ``k mod 4`` of four queues, so four neighbouring items can be written and read in one cycle. The edge queues hold 1,024 items each and the row queues 512 each. A row transfer is formed from up to four queue heads into a transfer register, in the same way as an edge transfer, and carries ``m_row_count`` rows. It stops after a row with ``win_last`` and before the first row of the next group. Each group is sorted, so the rows of a transfer are distinct and ascending and belong to one window, and a transfer holds four rows except at the end of a window. The rows of a work unit end with an internal end item, which is dropped when it reaches lane 0 of the queue heads and moves the row info to the next work unit, so that the info is kept once per work unit and not once per row.
+The scan hands over up to four rows and up to four edges per cycle. Rows go to a small row queue and on to ``bw_gather`` at once, so the row stream runs ahead of the edge stream. Edges go into the edge queue region of the work unit's own slot and wait there until their window is released. The row stream is held back only by ``m_row_ready``, that is by the free and unpinned input-buffer slots, fill entries and read credits of ``bw_gather``, and by free edge-buffer slots. It is never held back by queued edges, because a region holds every term a work unit can have.
 
-Edges are released a window at a time, once the last row of that window has been taken on ``m_row_*``. This keeps every row ahead of the edges that use it, and a window of up to ``WU_CAP`` terms always fits. A transfer is formed from the released queue heads into a transfer register, which is loaded only while it is empty or taken, so a transfer on ``m_edge_*`` never changes while it waits. A transfer holds up to four consecutive edges and stops after an edge with ``win_last``, so it never spans two windows or two work units. A marker follows the last window of every work unit, also when the work unit has no terms, and goes out alone with ``m_edge_count`` 0. A marker that finds the queues full is held in the scan, which then frees the slot and starts the next work unit's column pass. The held marker goes into the queues before any item of the next work unit. The edge info comes from a 4-entry queue that advances with the marker.
+Row queue
+~~~~~~~~~
+
+Row ``k`` of the stream is kept in lane ``k mod 4`` of four queues of 512 rows, so four neighbouring rows can be written and read in one cycle. A row transfer is formed from up to four queue heads into a transfer register and carries ``m_row_count`` rows. It stops after a row with ``win_last`` and before the first row of the next group. Each group is sorted, so the rows of a transfer are distinct and ascending and belong to one window, and a transfer holds four rows except at the end of a window. The rows of a work unit end with an internal end item, which is dropped when it reaches lane 0 of the queue heads and moves ``m_row_info`` to the next work unit. The row info comes from a 4-entry queue written when the scan takes a work unit.
+
+Edge queue regions
+~~~~~~~~~~~~~~~~~~
+
+The edge queue (``bw_edge_queue``) has one region of 4,096 items per edge-buffer slot. Item ``k`` of a region is kept in lane ``k mod 4`` of four RAMs of 8,192 x 56 bits behind ``bw_ram_1r1w``, at address ``slot * 1024 + k / 4``, so four neighbouring items of one region can be written and read in one cycle. ``bw_cmd`` never dispatches more than 4,096 terms in a work unit (``WU_CAP`` is at most 4,096 and self edges count), so a region never fills, and the checker fails a write past its end. The marker is not an item. It is sent when the region's read pointer reaches its write pointer after the scan has finished the work unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Per slot, in flops
+     - Width
+     - Meaning
+   * - write pointer
+     - 13
+     - items written by the scan
+   * - released pointer
+     - 13
+     - items whose window's rows have all been taken
+   * - read pointer
+     - 13
+     - items loaded into the edge transfer register
+   * - scan done
+     - 1
+     - the scan has finished the work unit, so the marker follows the last item
+
+A window's edges are released as soon as the last row of that window has been taken on ``m_row_*``. When the scan closes a window it pushes a release entry (slot, write pointer after the window's last edge) into a 32-entry queue in flops. Each row transfer with ``m_row_win_last`` that is taken pops the oldest entry and moves that slot's released pointer to the entry's pointer. The scan waits while the release queue is full. Rows and release entries are pushed in the same order, so each ``win_last`` row transfer meets the entry of its own window.
+
+Releasing each window on its rows, and not each work unit on all of its rows, is needed to avoid a deadlock. At flen_in 500 (``H`` = 256) a work unit with sources over rows 0 to 767 has three windows, and the third window's rows map onto the input-buffer slots of the first window's rows, which stay pinned until the first window's edges have been read. If the edges waited for the whole work unit's rows, the third window's rows could never be taken.
+
+The output stage reads the region of the oldest slot in dispatch order. An edge transfer is formed from up to four released items of that region into a transfer register, which is loaded only while it is empty or taken, so a transfer on ``m_edge_*`` never changes while it waits. The RAM read takes a cycle, so the stage keeps the next four items of the region in a prefetch register. A transfer holds up to four consecutive edges and stops after an edge with ``win_last``, so it never spans two windows or two work units. When the region is empty and the scan is done, the marker is loaded alone with ``m_edge_count`` 0, and the slot is freed when the marker is taken. ``m_edge_info`` is the info of the slot whose items the transfer register holds, so a slot stays allocated from dispatch until its marker is taken.
+
+Kill
+~~~~
+
+A kill of context ``c`` frees the queued edges of every slot of ``c`` in the next cycle: the region's pointers are cleared, its order queue entry is marked as dropped, and the slot is freed. Two slots wait a little longer. The slot under scan is freed when the scan has left the work unit, within a few cycles. A slot whose items the edge transfer register holds stays allocated until that transfer is taken, so that the transfer and its ``m_edge_info`` do not change while they wait, and ``bw_gather`` drops it.
+
+Rows of a killed context are dropped at the head of the row queue, up to four per cycle and never across the end of a work unit, and are not sent. A row transfer of the context that is already in the row transfer register stays until it is taken. Each order queue entry counts the windows it owes ``bw_gather``: one more when a row transfer of the work unit with ``m_row_win_last`` is taken, one less when an edge transfer of the work unit with ``m_edge_win_last`` is loaded. The release entry of a window carries the order queue entry, so a ``win_last`` row transfer finds the entry it counts for, and a dropped ``win_last`` row moves no pointer and counts nothing.
+
+When the output stage reaches a dropped entry, it waits until the work unit's rows have left the row queue (its end item has passed the head, or the scan never took the work unit), and then loads a marker with ``m_edge_drop`` set and ``m_edge_windows`` equal to the windows the entry owes. That marker's ``m_edge_info`` holds only the context, with every other field zero. ``bw_gather`` retires that many windows when its row stage has reached them, and otherwise drops the marker, whether or not ``ctx_kill`` is still high (the context may have been reopened by then). Every dispatched work unit therefore ends with exactly one marker on ``m_edge_*``, dropped or not, and every window that ``bw_gather`` counted on the row stream is retired by a ``win_last`` edge transfer or by a dropped marker. A window whose rows were only partly taken before the kill owes nothing, and ``bw_gather`` counts those rows with the next window it sees.
+
+``idle[c]`` is low while a slot, the scan, the row queue or a transfer register holds work of context ``c``, and while either response queue holds any beat. A dropped entry holds no data of the context and does not keep it busy. In the case of the design review (finding R2-3, 7,190 edges of the killed context queued behind another context's), the edges are gone one cycle after the kill. What remains is the scan leaving the work unit (under ten cycles) and the context's rows in the row queue, which are dropped at four per cycle once they reach its head, behind at most 2,048 rows of other contexts that ``bw_gather`` takes at its own rate (by reasoning, not measured).
+
+Order queue
+~~~~~~~~~~~
+
+Slots are taken by the scan and by the output stage in dispatch order, kept in a 16-entry queue in flops. Each entry holds the slot, a drop flag, the context, a rows-done flag and the windows owed (13 bits). It has twice as many entries as there are slots, because a drop entry can wait behind another context's edges after its slot has been freed and taken again. A work unit is accepted while a slot is free and the order queue has room.
+
+Transfer fields
+~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -132,8 +184,77 @@ Edges are released a window at a time, once the last row of that window has been
      - first and last term of the column in the work unit
    * - ``win_last`` (one per transfer)
      - the transfer's last edge is the last term of the window
+   * - ``marker``
+     - the transfer ends a work unit and holds no edge
+   * - ``drop`` (marker only)
+     - the work unit was dropped by a kill
+   * - ``windows`` (13 bits, dropped marker only)
+     - windows of the work unit whose ``win_last`` row transfer was taken and whose ``win_last`` edge transfer will not be sent, zero on every other transfer
 
-When a context is killed, the scan closes the open window on both streams (its last edge carries ``run_last`` and ``win_last``) and sends the marker, so that ``bw_gather`` keeps its window count. Downstream units drop these items as belonging to a killed context. Slots of the context are freed, and the credits of beats that will not arrive are returned. ``idle[c]`` is low while a slot, the scan or an output queue holds work of context ``c``, and while either response queue holds any beat.
+Lookahead on the target graph
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The target graph of the requirements (2,048 vertices of average in-degree 8 with self loops, INT8 flen_in 128) has 18,432 terms. ``V_MAX`` is 1,024, so the layer has two intervals of about 9,200 terms, each cut into about three work units of up to 4,096 terms. A 128-byte row gives ``S`` = 2 and ``H`` = 2,048, so all sources fit one window and every work unit is one window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - windows per work unit
+     - 1
+   * - edge queue items per slot
+     - up to 4,096 (1,024 per lane RAM)
+   * - distinct rows of a work unit of 4,096 terms
+     - about 1,770 (``2048 * (1 - e^-2)``), 443 row transfers
+   * - distinct rows of an interval
+     - about 2,025, so about 4,050 row fetches of 2 beats in the layer
+   * - beats read by the layer
+     - about 9,500 (8,100 feature beats and about 1,700 graph beats)
+   * - aggregation cycles at 85% of both ports
+     - about 5,600, so rows must be requested at close to one per cycle
+   * - beats in flight at that rate
+     - about 350 over a 175-cycle round trip
+
+Because a work unit is one window, its edges wait until all of its roughly 1,770 rows have been taken. To keep the ports busy while the engine works through an interval (about 9,200 terms), the rows of the next interval (about 2,025 misses, as many cycles at one row per cycle) must be requested during it, so the row stream must run about one interval, three work units, ahead of the edge stream. That takes three slots with queued edges for the current interval, three for the next and one or two for reads, which fits the eight slots exactly. The scan must give at least one new row per cycle on the first work unit of an interval, which it does at 1.7 rows per four terms.
+
+Edge queue memory
+~~~~~~~~~~~~~~~~~
+
+The four lane RAMs hold 8 x 4,096 items of 56 bits, 1,835,008 bits (224 KB), against 233,472 bits for the four 1,024-item queues they replace. This is the price of freeing a region in one cycle with no list of blocks. A shared pool of 256-item blocks with a per-slot block mask, freed by one OR into a free mask, would bound the queue by the lookahead (about 12,300 items, 84 KB) and is the change to make if the area is needed back.
+
+Dense work units
+----------------
+
+A run takes at most the rest of one column in a cycle, so a column of nine terms costs three cycles (2.25 would be four terms per cycle), and the column pass costs one cycle per column before the first window. On the dense case of ``test_window_rate`` this gives 2.56 terms per cycle between markers, of which the column passes take 2,063 of 8,893 cycles. Two changes bring a dense work unit to four terms per cycle.
+
+Single-window pass
+~~~~~~~~~~~~~~~~~~
+
+The response path keeps the smallest and largest row index written into each slot's rowidx region (a 16-way minimum and maximum over every written beat, registered in two steps). When the scan takes a work unit whose largest row is below its smallest effective head plus ``H`` (the self edges count with their own vertices), every term lies in one window, and in that window every column's run is the whole column. The window's edges are then the rowidx region in storage order with the self edges inserted, so the scan skips the column pass, the smallest-head steps and the mask, and streams the region from its first beat:
+
+1. The colptr region is read one beat (16 column ends) at a time, so the column ends of the next four columns are always at hand. A column with no term takes no lane, but the pass advances over at most four columns per cycle.
+2. Each cycle takes the next four terms in storage order across column boundaries. A column's self edge goes in front of its first real edge whose row is at or above its vertex, and the lanes behind it move up one. ``run_first`` and ``dst_first`` mark a column's first term and ``run_last`` and ``dst_last`` its last.
+3. ``ROW_RANGE`` and ``ROW_ORDER`` are checked per lane as in a run, and a lane that fails stops the group, so faults are reported at the same element.
+4. The window closes after the last column, with ``win_last`` on its last edge and row.
+
+The rows and edges leave in exactly the order of the windowed scan, because in a single window the windowed scan also takes whole columns in ascending order. A hub piece and a sampled work unit never take this pass. On the target graph every work unit takes it, at 4,096 terms in 1,024 cycles plus about six.
+
+Column pass overlap
+~~~~~~~~~~~~~~~~~~~
+
+A work unit with several windows keeps the column pass. It runs while the previous work unit's windows run, so that its cost is hidden:
+
+* The column state RAM and the 1,024 head registers are doubled. The column pass writes the set that the scan does not use, and the sets swap when the scan takes the next work unit.
+* The rowidx and coef slot RAMs are split into two RAMs by slot parity, and the allocator takes the lowest free slot whose parity differs from the previous dispatch when there is one. The column pass then reads the other parity's RAMs while the runs read their own. When both slots have the same parity the column pass waits for the windows, as today.
+* The colptr and selfcoef RAMs are read only by the column pass and need no change.
+
+The doubled head registers add 25,600 flip-flops, and the parity split adds no RAM bits.
+
+Module split
+~~~~~~~~~~~~
+
+The column entry is one combinational signal, ``enter_column``, which loads the column registers from the column state and sets the rowidx, coef and sorted read addresses to the entered column's cursor. It is asserted in ``S_COL``, when a run closes with its end visible, and when a run closes in the cycle after its last group without sending the next column's first term. ``bw_edge_scan`` is split along its pipeline into ``bw_edge_scan`` (work-unit and window control: hub, column pass and sort start, smallest head, mask, window close, marker, fault and abort) and ``bw_edge_run`` (the column being streamed: its registers, column entry, lane pick, faults of a run, the read addresses and the pushes to the output stage).
 
 Scan states
 -----------
@@ -160,11 +281,11 @@ Scan states
    * - ``S_WEND``
      - close the window, release its edges and open the next window (not earlier than three cycles after the mask, when the minimum above the window is ready)
    * - ``S_MARK``
-     - send the marker, or hold it when the queues are full, and free the slot
+     - end the work unit's rows and mark its region done, so the output stage sends the marker after its last edge
    * - ``S_FAULT``
      - wait for the kill after a fault
    * - ``S_ABORT``
-     - close the open window, send the marker, free the slot
+     - end the work unit's rows with an end item, which the row queue drops, and leave the slot to the edge queue, which frees it
 
 Throughput
 ----------
@@ -181,13 +302,15 @@ Over a work unit, the cost is set by these parts:
    * - Part
      - Cost
    * - start of a work unit
-     - the column pass, one cycle per column plus a few, which does not overlap the previous work unit, and four cycles for the first smallest head
+     - the column pass, one cycle per column plus a few, which does not overlap the previous work unit, and four cycles for the first smallest head (see `Dense work units`_ for the change)
    * - start of a window
      - three cycles (mask, first column, its state) before the first term, and one more to close the window unless its only group closes it
    * - run of a column
      - one cycle per four terms, and one more when its end is not visible in its last group
    * - rows
      - one transfer of up to four rows per cycle on ``m_row_*``, and a window's edges wait for its last row
+   * - edges
+     - one transfer of up to four released edges per cycle on ``m_edge_*``, independent of the scan
 
 On dense work units the column passes and the runs are the bound. On sparse work units the window starts are the bound.
 
@@ -210,6 +333,13 @@ On dense work units the column passes and the runs are the bound. On sparse work
      - 1,806 cycles to the first edge, then 13,438 cycles against a limit of 1,126, a known failure
 
 ``test_window_rate`` fails above 0.5 cycles per term between the markers without backpressure, and when a window without backpressure takes more row transfers than ``ceil(rows / 4)``. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 12, because each window costs four to five cycles and this case has 2,758 windows of one or two terms. Note that no design can meet this limit under the interface specification: a transfer on either stream never holds two windows, so 2,758 windows need at least 2,758 edge transfers and as many cycles.
+
+Rate against the ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+On sparse work units nearly every term brings a row that misses in ``bw_gather``, so the edge unit must send distinct rows at least as fast as the two ports can fetch them. Both ports together carry two beats per cycle, so with rows of ``S`` beats the edge unit must keep ``2 / S`` rows per cycle on ``m_row_*``: 1.0 rows per cycle at ``H`` = 2,048 (``S`` = 2, flen_in 128 INT8) and 0.0625 at ``H`` = 128 (``S`` = 32, flen_in 1,024 BF16). ``test_sparse_port_rate`` runs four work units of 1,024 columns of degree 4 over 2^20 rows at both heights, with ready sinks and a fixed 170-cycle memory, and fails when the rows sent over the cycles from the first row transfer to the last fall below that rate. By the costs above, a window at ``H`` = 2,048 holds about eight terms of as many columns and costs about twenty cycles, so the current scan is expected to miss the rate at ``H`` = 2,048 (about 0.4 rows per cycle) and to meet it at ``H`` = 128.
+
+On dense work units ``test_dense_rate`` runs the layer of ``test_window_rate`` with ready sinks and fails above ``terms / 4`` cycles plus 12 cycles per work unit between the first and the last marker, which is four terms per cycle with a fixed start per work unit. ``test_window_rate`` keeps its limit of 0.5 cycles per term.
 
 Tests
 -----
@@ -237,6 +367,16 @@ Tests
      - the figures above, with every edge and row checked
    * - ``test_sparse_rate``
      - the sparse stream rate, a known failure
+   * - ``test_sparse_port_rate``
+     - distinct rows per cycle on sparse work units at ``H`` = 2,048 and 128 against the port rate
+   * - ``test_dense_rate``
+     - four terms per cycle between markers on the dense layer of ``test_window_rate``
+   * - ``test_rows_ahead``
+     - the row stream of three work units runs ahead of their edges while ``m_edge_ready`` is held low, and every window's edges go out once its rows are taken
+   * - ``test_wrap_slots``
+     - flen_in 500 (``H`` = 256) with sources over rows 0 to 767 and a sink that takes a window's rows only after the edges of the window two back (the slot pins of ``bw_gather``), which deadlocks if edges wait for a whole work unit's rows
+   * - ``test_kill_queued``
+     - a context killed with three work units of edges queued behind another context's edges: its queued edges freed in one cycle, its slots free, one dropped marker per work unit with ``m_edge_windows`` equal to its windows taken on rows and not sent on edges, no row of the context after the kill but a transfer already shown, and the other context's streams unchanged
    * - ``test_reset_mid_traffic``
      - reset with reads and windows in flight, the memory reset with it, a work unit taken in the first cycle after reset
    * - ``test_kill_in_flight``
@@ -246,13 +386,13 @@ Tests
    * - ``test_sampled``
      - sampled MEAN with self loops over 8 slots, a quarter of them empty and one vertex with none filled, then 64 slots over 40 rows so that rows repeat, then a filled slot at ``nv``
 
-The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row not sent in its window, a run that is out of row order or ends inside a window, a self edge away from its own row, a transfer of no edge or of more than four, a marker that carries edges, a row transfer of no row or of more than four, rows of a transfer that do not ascend, a transfer that changes while it waits, a marker without a work unit, a read across 128 bytes, a response queue overflow and a row pushed into a full row queue lane. It walks the lanes of a transfer in order.
+The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row not sent in its window, a run that is out of row order or ends inside a window, a self edge away from its own row, a transfer of no edge or of more than four, a marker that carries edges, a row transfer of no row or of more than four, rows of a transfer that do not ascend, a transfer that changes while it waits, a marker without a work unit, a dropped marker whose window count differs from the windows taken on rows and not sent on edges, a write past the end of an edge queue region, a read across 128 bytes, a response queue overflow and a row pushed into a full row queue lane. It walks the lanes of a transfer in order.
 
 Not done
 --------
 
 * The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at four to five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would bring the cost down to about one cycle per window. It is not built. The limit of 1,126 cycles cannot be met even then, because the work unit has 2,758 windows and a transfer on either stream never holds two windows.
-* The column pass of the next work unit does not overlap the windows of the current one. It reads the rowidx and coef RAMs, which the runs read in nearly every cycle, so an overlap needs another read port on both RAMs, a second column state RAM and a second set of head registers. On the dense case the column passes take 2,063 of 8,893 cycles.
+* The single-window pass and the column pass overlap of `Dense work units`_ are specified but not built. On the dense case the column passes take 2,063 of 8,893 cycles and the runs of whole columns cost three cycles per nine terms.
 * A run whose last group fills all four lanes cannot see its end, so it costs one more cycle, which carries only the first term of the next column.
 * A hub piece of a sampled layer (possible only when ``WU_CAP`` is below ``samples + 1``) is sorted within the piece alone, so terms are not in row order across pieces. ``bw_cmd`` raises the cap of a sampled layer to ``samples + 1``.
 * The choice of the four lanes goes from the rowidx RAM output through four comparisons and the self-edge placement to the next read address in one cycle. A synthesis of ``bw_edge`` alone at 425 MHz, which is not a make target, failed on the rank write address of ``bw_edge_sort``, which is now pipelined, and on paths from ``ctx_kill`` and ``cfg_win_base`` timed with the input delays of the top level. The lane choice did not fail there. The row grouping of ``bw_edge_dedup`` and the row transfers of ``bw_edge_out`` were synthesized alone in the same way, and their worst paths between registers have +22.6 ps (the bitmap lookup and the packing of new rows into a group) and +345 ps. A synthesis of the whole ``bw_edge`` alone in the same way gives a worst slack of -412.5 ps (the lane choice from the rowidx RAM to the window end), against -410.1 ps before the row grouping and the pipelined rank (the second step of the smallest head), and the synthesis tool's estimate of the miss after layout went from 436 to 273 ps. ``make synth`` has not been run on these changes.
