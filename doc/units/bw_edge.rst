@@ -113,7 +113,7 @@ The self edge of a hub uses a per-context flag, cleared by the first piece. A pi
 Row and edge streams
 --------------------
 
-The scan hands over up to four rows and up to four edges per cycle. Rows go to a small row queue and on to ``bw_gather`` at once, so the row stream runs ahead of the edge stream. Edges go into the edge queue region of the work unit's own slot and wait there until their window is released. The row stream is held back only by ``m_row_ready``, that is by the free and unpinned input-buffer slots, fill entries and read credits of ``bw_gather``, and by free edge-buffer slots. It is never held back by queued edges, because a region holds every term a work unit can have.
+The scan hands over up to four rows and up to four edges per cycle. Rows go to the row queue and on to ``bw_gather`` at once, so the row stream runs ahead of the edge stream. Edges go into the edge queue region of the work unit's own slot and wait there until their window is released. The row stream is held back only by ``m_row_ready``, that is by the free and unpinned input-buffer slots, fill entries and read credits of ``bw_gather``, and by free edge-buffer slots. It is never held back by queued edges, because a region holds every term a work unit can have.
 
 Row queue
 ~~~~~~~~~
