@@ -46,6 +46,8 @@ module bw_edge (
     output wire                                   m_edge_valid,
     input  wire                                   m_edge_ready,
     output wire                                   m_edge_marker,
+    output wire                                   m_edge_drop,
+    output wire [12:0]                            m_edge_windows,
     output wire [2:0]                             m_edge_count,
     output wire [`BW_EDGE_LANES*`BW_VTX_W-1:0]    m_edge_src,
     output wire [`BW_EDGE_LANES*`BW_VOFF_W-1:0]   m_edge_dst,
@@ -72,6 +74,8 @@ module bw_edge (
   localparam CREDIT_W  = 7;
   localparam BEAT_W  = 9;
   localparam CNT_W   = 10;
+  localparam ORDER   = 16;
+  localparam ORDER_W = 4;
   localparam RSP_W   = `BW_DATA_W + `BW_TAG_W + 1 + `BW_CTX_W;
 
   // Region size per slot in 64-byte beats
@@ -125,14 +129,20 @@ module bw_edge (
     end
   end
 
-  // Dispatch-order queue with separate fetch and scan pointers
-  reg [SLOT_W-1:0] queue_reg [0:NSLOT-1];
-  reg [SLOT_W:0]   queue_wr_reg;
-  reg [SLOT_W:0]   queue_fetch_reg;
-  reg [SLOT_W:0]   queue_scan_reg;
+  // Dispatch-order queue with fetch, scan and output pointers. It has twice as many entries as slots,
+  // because the entry of a killed work unit waits for the output after its slot is free again.
+  reg [SLOT_W-1:0]    order_slot_reg [0:ORDER-1];
+  reg [`BW_CTX_W-1:0] order_ctx_reg [0:ORDER-1];
+  reg [ORDER-1:0]     order_drop_reg;
+  reg [ORDER-1:0]     order_rows_done_reg;
+  reg [12:0]          order_owed_reg [0:ORDER-1];
+  reg [ORDER_W:0]     queue_wr_reg;
+  reg [ORDER_W:0]     queue_fetch_reg;
+  reg [ORDER_W:0]     queue_scan_reg;
+  reg [ORDER_W:0]     queue_out_reg;
 
-  wire queue_full = (queue_wr_reg[SLOT_W] != queue_scan_reg[SLOT_W]) &&
-                    (queue_wr_reg[SLOT_W-1:0] == queue_scan_reg[SLOT_W-1:0]);
+  wire queue_full = (queue_wr_reg[ORDER_W] != queue_out_reg[ORDER_W]) &&
+                    (queue_wr_reg[ORDER_W-1:0] == queue_out_reg[ORDER_W-1:0]);
 
   assign s_wu_ready = rst_n && (|slot_free) && !queue_full;
   wire wu_take = s_wu_valid && s_wu_ready;
@@ -141,10 +151,11 @@ module bw_edge (
   // Fetch reads only some fields of the info and the low bits of offsets
   /* verilator lint_off UNUSEDSIGNAL */
   wire             fetch_have  = (queue_fetch_reg != queue_wr_reg);
-  wire [SLOT_W-1:0] fetch_slot = queue_reg[queue_fetch_reg[SLOT_W-1:0]];
+  wire [ORDER_W-1:0] fetch_entry = queue_fetch_reg[ORDER_W-1:0];
+  wire [SLOT_W-1:0] fetch_slot = order_slot_reg[fetch_entry];
   wire [`BW_WUI_W-1:0] fetch_info = slot_info_reg[fetch_slot * `BW_WUI_W +: `BW_WUI_W];
-  wire             fetch_live  = fetch_have && (slot_state_reg[fetch_slot] == ST_FETCH) &&
-                                 !ctx_kill[slot_ctx[fetch_slot]];
+  wire             fetch_live  = fetch_have && !order_drop_reg[fetch_entry] &&
+                                 (slot_state_reg[fetch_slot] == ST_FETCH) && !ctx_kill[slot_ctx[fetch_slot]];
 
   reg [1:0]        fetch_kind_reg;
   reg              fetch_started_reg;
@@ -374,16 +385,31 @@ module bw_edge (
     .wdata (region_wdata[3])
   );
 
-  // Scan takes fetched slots in dispatch order
-  wire              scan_have  = (queue_scan_reg != queue_fetch_reg);
-  wire [SLOT_W-1:0] scan_slot  = queue_reg[queue_scan_reg[SLOT_W-1:0]];
-  wire              scan_dead  = scan_have && (slot_state_reg[scan_slot] == ST_DEAD);
-  wire              scan_valid = scan_have && (slot_state_reg[scan_slot] == ST_READY) &&
-                                 !ctx_kill[slot_ctx[scan_slot]];
-  wire              scan_ready;
-  wire              scan_done;
-  wire [SLOT_W-1:0] scan_done_slot;
+  // Scan takes fetched slots in dispatch order and steps over dropped work units
+  wire [ORDER_W-1:0] scan_entry = queue_scan_reg[ORDER_W-1:0];
+  wire               scan_have  = (queue_scan_reg != queue_fetch_reg);
+  wire [SLOT_W-1:0]  scan_slot  = order_slot_reg[scan_entry];
+  wire               scan_skip  = scan_have && order_drop_reg[scan_entry];
+  wire               scan_valid = scan_have && !order_drop_reg[scan_entry] &&
+                                  (slot_state_reg[scan_slot] == ST_READY) && !ctx_kill[slot_ctx[scan_slot]];
+  wire               scan_ready;
+  wire               scan_done;
+  wire [SLOT_W-1:0]  scan_done_slot;
+  wire [ORDER_W-1:0] scan_cur_entry;
   wire [`BW_NCTX-1:0] scan_busy;
+
+  wire                        out_start_ready;
+  wire                        row_push;
+  wire [2:0]                  row_push_count;
+  wire [`BW_EDGE_LANES*27-1:0] row_push_items;
+  wire [`BW_CTX_W-1:0]        row_push_ctx;
+  wire                        row_space;
+  wire                        edge_push;
+  wire [2:0]                  edge_push_count;
+  wire [`BW_EDGE_LANES*57-1:0] edge_push_items;
+  wire                        release_push;
+  wire                        release_ready;
+  wire                        region_done;
 
   bw_edge_scan u_scan (
     .clk              (clk),
@@ -410,15 +436,129 @@ module bw_edge (
     .self_re          (region_re[3]),
     .self_raddr       (region_raddr[3]),
     .self_rdata       (region_rdata[3]),
-    .m_row_valid      (m_row_valid),
-    .m_row_ready      (m_row_ready),
-    .m_row_count      (m_row_count),
-    .m_row_index      (m_row_index),
-    .m_row_win_last   (m_row_win_last),
-    .m_row_info       (m_row_info),
+    .s_start_entry    (scan_entry),
+    .entry            (scan_cur_entry),
+    .out_start_ready  (out_start_ready),
+    .row_push         (row_push),
+    .row_push_count   (row_push_count),
+    .row_push_items   (row_push_items),
+    .row_push_ctx     (row_push_ctx),
+    .row_space        (row_space),
+    .edge_push        (edge_push),
+    .edge_push_count  (edge_push_count),
+    .edge_push_items  (edge_push_items),
+    .release_push     (release_push),
+    .release_ready    (release_ready),
+    .region_done      (region_done),
+    .fault_valid      (fault_valid),
+    .fault_ctx        (fault_ctx),
+    .fault_code       (fault_code),
+    .fault_addr       (fault_addr),
+    .busy             (scan_busy)
+  );
+
+  wire scan_take = scan_valid && scan_ready;
+  wire scan_pop  = scan_take || scan_skip;
+
+  // Slot the scan works on, which a kill frees only after the scan has left it
+  reg              scan_owner_valid_reg;
+  reg [SLOT_W-1:0] scan_owner_slot_reg;
+
+  // Row queue and row transfers
+  wire                 row_win_load;
+  wire                 row_win_drop;
+  wire                 row_win_taken;
+  wire                 row_hold_valid;
+  wire [ORDER_W-1:0]   row_hold_entry;
+  wire                 rows_done_valid;
+  wire [ORDER_W-1:0]   rows_done_entry;
+  wire [`BW_NCTX-1:0]  row_busy;
+
+  bw_edge_out u_out (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ctx_kill        (ctx_kill),
+    .start_push      (scan_take),
+    .start_entry     (scan_entry),
+    .start_info      (slot_info_reg[scan_slot * `BW_WUI_W +: `BW_WUI_W]),
+    .start_ready     (out_start_ready),
+    .row_push        (row_push),
+    .row_push_count  (row_push_count),
+    .row_push_items  (row_push_items),
+    .row_ctx         (row_push_ctx),
+    .row_space       (row_space),
+    .row_win_load    (row_win_load),
+    .row_win_drop    (row_win_drop),
+    .row_win_taken   (row_win_taken),
+    .row_hold_valid  (row_hold_valid),
+    .row_hold_entry  (row_hold_entry),
+    .rows_done_valid (rows_done_valid),
+    .rows_done_entry (rows_done_entry),
+    .m_row_valid     (m_row_valid),
+    .m_row_ready     (m_row_ready),
+    .m_row_count     (m_row_count),
+    .m_row_index     (m_row_index),
+    .m_row_win_last  (m_row_win_last),
+    .m_row_info      (m_row_info),
+    .busy            (row_busy)
+  );
+
+  // Edge queue regions, one per slot
+  wire [ORDER_W-1:0]   head_entry = queue_out_reg[ORDER_W-1:0];
+  wire                 head_valid = (queue_out_reg != queue_wr_reg);
+  wire [NSLOT-1:0]     slot_clear;
+  wire                 head_pop;
+  wire                 win_loaded;
+  wire                 win_taken_valid;
+  wire [ORDER_W-1:0]   win_taken_entry;
+  wire                 free_valid;
+  wire [SLOT_W-1:0]    free_slot;
+  wire                 hold_valid;
+  wire [SLOT_W-1:0]    hold_slot;
+  wire [SLOT_W-1:0]    edge_slot;
+  wire [`BW_CTX_W-1:0] edge_ctx;
+
+  // Drop the edges the scan still writes for a killed work unit
+  wire push_live = !ctx_kill[slot_ctx[scan_done_slot]];
+
+  bw_edge_queue u_queue (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .edge_push        (edge_push && push_live),
+    .edge_push_count  (edge_push_count),
+    .edge_push_items  (edge_push_items),
+    .edge_slot        (scan_done_slot),
+    .release_push     (release_push),
+    .release_entry    (scan_cur_entry),
+    .release_ready    (release_ready),
+    .region_done      (region_done),
+    .slot_clear       (slot_clear),
+    .row_win_load     (row_win_load),
+    .row_win_drop     (row_win_drop),
+    .row_win_taken    (row_win_taken),
+    .row_hold_valid   (row_hold_valid),
+    .row_hold_entry   (row_hold_entry),
+    .head_valid       (head_valid),
+    .head_entry       (head_entry),
+    .head_slot        (order_slot_reg[head_entry]),
+    .head_drop        (order_drop_reg[head_entry]),
+    .head_rows_done   (order_rows_done_reg[head_entry]),
+    .head_owed        (order_owed_reg[head_entry]),
+    .head_ctx         (order_ctx_reg[head_entry]),
+    .entry_drop       (order_drop_reg),
+    .head_pop         (head_pop),
+    .win_loaded       (win_loaded),
+    .win_taken_valid  (win_taken_valid),
+    .win_taken_entry  (win_taken_entry),
+    .free_valid       (free_valid),
+    .free_slot        (free_slot),
+    .hold_valid       (hold_valid),
+    .hold_slot        (hold_slot),
     .m_edge_valid     (m_edge_valid),
     .m_edge_ready     (m_edge_ready),
     .m_edge_marker    (m_edge_marker),
+    .m_edge_drop      (m_edge_drop),
+    .m_edge_windows   (m_edge_windows),
     .m_edge_count     (m_edge_count),
     .m_edge_src       (m_edge_src),
     .m_edge_dst       (m_edge_dst),
@@ -429,16 +569,25 @@ module bw_edge (
     .m_edge_dst_first (m_edge_dst_first),
     .m_edge_dst_last  (m_edge_dst_last),
     .m_edge_win_last  (m_edge_win_last),
-    .m_edge_info      (m_edge_info),
-    .fault_valid      (fault_valid),
-    .fault_ctx        (fault_ctx),
-    .fault_code       (fault_code),
-    .fault_addr       (fault_addr),
-    .busy             (scan_busy)
+    .m_edge_slot      (edge_slot),
+    .m_edge_ctx       (edge_ctx)
   );
 
-  wire scan_take = scan_valid && scan_ready;
-  wire scan_pop  = scan_take || scan_dead;
+  // A dropped marker names only its context
+  reg [`BW_WUI_W-1:0] drop_info;
+  always @* begin
+    drop_info = {`BW_WUI_W{1'b0}};
+    drop_info[`BW_WUI_CTX] = edge_ctx;
+  end
+
+  assign m_edge_info = m_edge_drop ? drop_info : slot_info_reg[edge_slot * `BW_WUI_W +: `BW_WUI_W];
+
+  // Clear a region when its slot is taken or killed
+  generate
+    for (g = 0; g < NSLOT; g = g + 1) begin : g_clear
+      assign slot_clear[g] = slot_killed[g] || (wu_take && (alloc_slot == g));
+    end
+  endgenerate
 
   // Credits come back as beats leave the queues, and for beats a kill will never deliver
   reg [CREDIT_W:0] credit_back;
@@ -475,9 +624,12 @@ module bw_edge (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      queue_wr_reg      <= {(SLOT_W+1){1'b0}};
-      queue_fetch_reg   <= {(SLOT_W+1){1'b0}};
-      queue_scan_reg    <= {(SLOT_W+1){1'b0}};
+      queue_wr_reg      <= {(ORDER_W+1){1'b0}};
+      queue_fetch_reg   <= {(ORDER_W+1){1'b0}};
+      queue_scan_reg    <= {(ORDER_W+1){1'b0}};
+      queue_out_reg     <= {(ORDER_W+1){1'b0}};
+      order_drop_reg    <= {ORDER{1'b0}};
+      scan_owner_valid_reg <= 1'b0;
       fetch_kind_reg    <= KIND_COLPTR;
       fetch_started_reg <= 1'b0;
       fetch_beat_reg    <= 26'd0;
@@ -517,6 +669,27 @@ module bw_edge (
       if (scan_pop) begin
         queue_scan_reg <= queue_scan_reg + 1'b1;
       end
+      if (head_pop) begin
+        queue_out_reg <= queue_out_reg + 1'b1;
+      end
+
+      if (scan_done) begin
+        scan_owner_valid_reg <= 1'b0;
+      end
+      if (scan_take) begin
+        scan_owner_valid_reg <= 1'b1;
+        scan_owner_slot_reg  <= scan_slot;
+      end
+
+      // Mark the entries of a killed context as dropped
+      for (i = 0; i < ORDER; i = i + 1) begin
+        if (ctx_kill[order_ctx_reg[i]]) begin
+          order_drop_reg[i] <= 1'b1;
+        end
+      end
+      if (wu_take) begin
+        order_drop_reg[queue_wr_reg[ORDER_W-1:0]] <= 1'b0;
+      end
 
       for (i = 0; i < NSLOT; i = i + 1) begin
         slot_pushed_reg[i]  <= slot_pushed_reg[i] + pushed_inc[i];
@@ -534,9 +707,12 @@ module bw_edge (
         end else if ((slot_state_reg[i] == ST_FETCH) && slot_issued_all_reg[i] &&
                      (slot_written_reg[i] == slot_issued_reg[i])) begin
           slot_state_reg[i] <= ST_READY;
+        end else if ((slot_state_reg[i] == ST_DEAD) &&
+                     !(scan_owner_valid_reg && (scan_owner_slot_reg == i[SLOT_W-1:0])) &&
+                     !(hold_valid && (hold_slot == i[SLOT_W-1:0]))) begin
+          slot_state_reg[i] <= ST_FREE;
         end
-        if ((scan_dead && (scan_slot == i[SLOT_W-1:0])) ||
-            (scan_done && (scan_done_slot == i[SLOT_W-1:0]))) begin
+        if (free_valid && (free_slot == i[SLOT_W-1:0])) begin
           slot_state_reg[i] <= ST_FREE;
         end
         if (wu_take && (alloc_slot == i[SLOT_W-1:0])) begin
@@ -550,11 +726,37 @@ module bw_edge (
     end
   end
 
-  // Store slot id and info at dispatch
+  // Store slot and info at dispatch, and count the windows each work unit owes bw_gather
   always @(posedge clk) begin
     if (wu_take) begin
-      queue_reg[queue_wr_reg[SLOT_W-1:0]] <= alloc_slot;
       slot_info_reg[alloc_slot * `BW_WUI_W +: `BW_WUI_W] <= s_wu_info;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_rows_done_reg <= {ORDER{1'b0}};
+      for (i = 0; i < ORDER; i = i + 1) begin
+        order_owed_reg[i] <= 13'd0;
+        order_slot_reg[i] <= {SLOT_W{1'b0}};
+        order_ctx_reg[i]  <= {`BW_CTX_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < ORDER; i = i + 1) begin
+        order_owed_reg[i] <= order_owed_reg[i] +
+                             ((win_taken_valid && (win_taken_entry == i[ORDER_W-1:0])) ? 13'd1 : 13'd0) -
+                             ((win_loaded && (head_entry == i[ORDER_W-1:0])) ? 13'd1 : 13'd0);
+        if ((rows_done_valid && (rows_done_entry == i[ORDER_W-1:0])) ||
+            (scan_skip && (scan_entry == i[ORDER_W-1:0]))) begin
+          order_rows_done_reg[i] <= 1'b1;
+        end
+        if (wu_take && (queue_wr_reg[ORDER_W-1:0] == i[ORDER_W-1:0])) begin
+          order_slot_reg[i]      <= alloc_slot;
+          order_ctx_reg[i]       <= s_wu_info[`BW_WUI_CTX];
+          order_owed_reg[i]      <= 13'd0;
+          order_rows_done_reg[i] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -562,7 +764,7 @@ module bw_edge (
   reg [`BW_NCTX-1:0] idle_next;
   reg [`BW_NCTX-1:0] idle_reg;
   always @* begin
-    idle_next = ~scan_busy;
+    idle_next = ~(scan_busy | row_busy);
     for (i = 0; i < NSLOT; i = i + 1) begin
       if (!slot_free[i]) begin
         idle_next[slot_ctx[i]] = 1'b0;

@@ -32,27 +32,21 @@ module bw_edge_scan (
     output reg  [11:0]                            self_raddr,
     input  wire [`BW_DATA_W-1:0]                  self_rdata,
 
-    output wire                                   m_row_valid,
-    input  wire                                   m_row_ready,
-    output wire [2:0]                             m_row_count,
-    output wire [`BW_ROW_LANES*`BW_VTX_W-1:0]     m_row_index,
-    output wire                                   m_row_win_last,
-    output wire [`BW_WUI_W-1:0]                   m_row_info,
-
-    output wire                                   m_edge_valid,
-    input  wire                                   m_edge_ready,
-    output wire                                   m_edge_marker,
-    output wire [2:0]                             m_edge_count,
-    output wire [`BW_EDGE_LANES*`BW_VTX_W-1:0]    m_edge_src,
-    output wire [`BW_EDGE_LANES*`BW_VOFF_W-1:0]   m_edge_dst,
-    output wire [`BW_EDGE_LANES*16-1:0]           m_edge_coef,
-    output wire [`BW_EDGE_LANES-1:0]              m_edge_self,
-    output wire [`BW_EDGE_LANES-1:0]              m_edge_run_first,
-    output wire [`BW_EDGE_LANES-1:0]              m_edge_run_last,
-    output wire [`BW_EDGE_LANES-1:0]              m_edge_dst_first,
-    output wire [`BW_EDGE_LANES-1:0]              m_edge_dst_last,
-    output wire                                   m_edge_win_last,
-    output wire [`BW_WUI_W-1:0]                   m_edge_info,
+    // Rows and edges to the row queue and the edge queue
+    input  wire [3:0]                             s_start_entry,
+    output wire [3:0]                             entry,
+    input  wire                                   out_start_ready,
+    output wire                                   row_push,
+    output wire [2:0]                             row_push_count,
+    output wire [`BW_EDGE_LANES*27-1:0]           row_push_items,
+    output wire [`BW_CTX_W-1:0]                   row_push_ctx,
+    input  wire                                   row_space,
+    output reg                                    edge_push,
+    output reg  [2:0]                             edge_push_count,
+    output reg  [`BW_EDGE_LANES*57-1:0]           edge_push_items,
+    output reg                                    release_push,
+    input  wire                                   release_ready,
+    output wire                                   region_done,
 
     output wire                                   fault_valid,
     output wire [`BW_CTX_W-1:0]                   fault_ctx,
@@ -257,23 +251,12 @@ module bw_edge_scan (
   reg                    held_edge_valid_reg;
   reg [LANES*ITEM_W-1:0] held_edges_reg;
   reg [2:0]              held_count_reg;
-  reg [12:0]             win_count_reg;
 
   reg                   fault_valid_reg;
   reg [`BW_FAULT_W-1:0] fault_code_reg;
   reg [`BW_ADDR_W-1:0]  fault_addr_reg;
 
-  // Output queues
-  wire              edge_fifo_ready;
-  wire [2:0]        edge_room;
-  reg               edge_push;
-  reg  [2:0]        edge_push_count;
-  reg  [LANES*ITEM_W-1:0] edge_push_items;
-  wire              row_space;
-  wire              row_push;
-  wire [2:0]        row_push_count;
-  wire [LANES*27-1:0] row_push_items;
-  wire [`BW_CTX_W-1:0] row_push_ctx;
+  // Deduplication stage
   reg               dedup_valid;
   reg  [2:0]        dedup_count;
   reg  [LANES*24-1:0] dedup_rows;
@@ -281,20 +264,10 @@ module bw_edge_scan (
   reg               dedup_marker;
   wire [`BW_NCTX-1:0] dedup_busy;
   wire              close_ready;
-  wire              info_fifo_ready;
-  reg               release_push;
-  reg  [13:0]       release_push_item;
-  wire              release_fifo_ready;
-  wire [`BW_NCTX-1:0] out_busy;
+  reg  [3:0]        entry_reg;
 
-  // A marker that found the queues full waits here, so the next work unit can start its column pass
-  reg                  marker_pending_reg;
-  reg [`BW_CTX_W-1:0]  marker_ctx_reg;
-
-  wire marker_ready = edge_fifo_ready && release_fifo_ready && row_space && close_ready;
-  wire out_ready    = marker_ready && !marker_pending_reg;
-  wire group_ready  = (edge_room >= held_count_reg) && release_fifo_ready && row_space && !marker_pending_reg &&
-                      close_ready;
+  wire out_ready   = release_ready && row_space && close_ready;
+  wire group_ready = out_ready;
 
   // The minimum above a window is ready three cycles after its mask
   wire wend_ready   = group_ready && !mask_pipe_reg[1];
@@ -308,7 +281,7 @@ module bw_edge_scan (
     .s_base   (window_start_reg[10:0]),
     .s_close  (dedup_close),
     .s_marker (dedup_marker),
-    .s_ctx    (marker_pending_reg ? marker_ctx_reg : ctx),
+    .s_ctx    (ctx),
     .close_ready (close_ready),
     .m_push   (row_push),
     .m_count  (row_push_count),
@@ -317,52 +290,10 @@ module bw_edge_scan (
     .busy     (dedup_busy)
   );
 
-  bw_edge_out u_out (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .ctx               (ctx),
-    .start_push        (s_start_valid && s_start_ready),
-    .start_info        (s_start_info),
-    .start_ready       (info_fifo_ready),
-    .edge_push         (edge_push),
-    .edge_push_count   (edge_push_count),
-    .edge_push_items   (edge_push_items),
-    .edge_ready        (edge_fifo_ready),
-    .edge_room         (edge_room),
-    .row_push          (row_push),
-    .row_push_count    (row_push_count),
-    .row_push_items    (row_push_items),
-    .row_ctx           (row_push_ctx),
-    .row_space         (row_space),
-    .release_push      (release_push),
-    .release_push_item (release_push_item),
-    .release_ready     (release_fifo_ready),
-    .m_row_valid       (m_row_valid),
-    .m_row_ready       (m_row_ready),
-    .m_row_count       (m_row_count),
-    .m_row_index       (m_row_index),
-    .m_row_win_last    (m_row_win_last),
-    .m_row_info        (m_row_info),
-    .m_edge_valid      (m_edge_valid),
-    .m_edge_ready      (m_edge_ready),
-    .m_edge_marker     (m_edge_marker),
-    .m_edge_count      (m_edge_count),
-    .m_edge_src        (m_edge_src),
-    .m_edge_dst        (m_edge_dst),
-    .m_edge_coef       (m_edge_coef),
-    .m_edge_self       (m_edge_self),
-    .m_edge_run_first  (m_edge_run_first),
-    .m_edge_run_last   (m_edge_run_last),
-    .m_edge_dst_first  (m_edge_dst_first),
-    .m_edge_dst_last   (m_edge_dst_last),
-    .m_edge_win_last   (m_edge_win_last),
-    .m_edge_info       (m_edge_info),
-    .busy              (out_busy)
-  );
-
-  assign s_start_ready = rst_n && (state_reg == S_IDLE) && info_fifo_ready;
-  assign done          = (state_reg == S_MARK && (out_ready || !marker_pending_reg)) ||
-                         (state_reg == S_ABORT && out_ready && !held_edge_valid_reg);
+  assign s_start_ready = rst_n && (state_reg == S_IDLE) && out_start_ready;
+  assign done          = ((state_reg == S_MARK) || ((state_reg == S_ABORT) && !held_edge_valid_reg)) && out_ready;
+  assign region_done   = (state_reg == S_MARK) && out_ready;
+  assign entry         = entry_reg;
   wire [1:0] held_last = held_count_reg[1:0] - 2'd1;
   assign done_slot     = slot_reg;
 
@@ -383,8 +314,7 @@ module bw_edge_scan (
   wire        self_ok      = self_pend_reg && (col_vertex25 <= window_end_reg) &&
                              (!real_ok || ({8'd0, col_vertex} <= row_value));
   wire        order_bad    = have_prev_reg && (row_value < prev_row_reg);
-  wire        can_emit     = (!held_edge_valid_reg || (edge_room >= held_count_reg)) && row_space &&
-                             !marker_pending_reg && close_ready;
+  wire        can_emit     = row_space && close_ready;
 
   wire [15:0] fixed_self_coef = (agg == `BW_AGG_SUM) ? info_reg[`BW_D_SELF_WEIGHT] : 16'd0;
   wire [15:0] self_coef       = coef_on ? selfcoef_reg : fixed_self_coef;
@@ -604,7 +534,7 @@ module bw_edge_scan (
 
   // A window whose only group closes its last run goes out whole in that cycle
   wire        fast_close  = run_done && !next_valid_reg && !held_edge_valid_reg &&
-                            (edge_room >= emit_count) && release_fifo_ready && close_ready;
+                            release_ready && close_ready;
   wire [24:0] close_start = (done_head < next_start) ? done_head : next_start;
 
   wire        next_any;
@@ -652,7 +582,6 @@ module bw_edge_scan (
     dedup_close     = 1'b0;
     dedup_marker    = 1'b0;
     release_push      = 1'b0;
-    release_push_item = {1'b1, win_count_reg + {10'd0, held_count_reg}};
     sorted_re         = 1'b0;
     sorted_raddr      = cursor_next[11:0];
 
@@ -714,7 +643,6 @@ module bw_edge_scan (
             edge_push_items   = emit_final;
             dedup_close       = 1'b1;
             release_push      = 1'b1;
-            release_push_item = {1'b1, win_count_reg + {10'd0, emit_count}};
           end
         end else if (!killed && !self_ok && !real_ok && !(have_real && !row_in_range)) begin
           col_we    = 1'b1;
@@ -751,14 +679,9 @@ module bw_edge_scan (
         release_push   = wend_ready;
       end
       S_MARK: begin
-        edge_push         = out_ready;
-        edge_push_count   = 3'd1;
-        edge_push_items   = {{((LANES-1)*ITEM_W){1'b0}}, 1'b1, {(ITEM_W-1){1'b0}}};
-        dedup_valid       = out_ready;
-        dedup_count       = 3'd0;
-        dedup_marker      = 1'b1;
-        release_push      = out_ready;
-        release_push_item = {1'b0, 13'd1};
+        dedup_valid  = out_ready;
+        dedup_count  = 3'd0;
+        dedup_marker = 1'b1;
       end
       S_ABORT: begin
         if (held_edge_valid_reg) begin
@@ -770,52 +693,28 @@ module bw_edge_scan (
           dedup_close    = 1'b1;
           release_push   = group_ready;
         end else begin
-          edge_push         = out_ready;
-          edge_push_count   = 3'd1;
-          edge_push_items   = {{((LANES-1)*ITEM_W){1'b0}}, 1'b1, {(ITEM_W-1){1'b0}}};
-          dedup_valid       = out_ready;
-          dedup_count       = 3'd0;
-          dedup_marker      = 1'b1;
-          release_push      = out_ready;
-          release_push_item = {1'b0, 13'd1};
+          dedup_valid  = out_ready;
+          dedup_count  = 3'd0;
+          dedup_marker = 1'b1;
         end
       end
       default: begin
       end
     endcase
 
-    // Send a waiting marker ahead of anything of the next work unit
-    if (marker_pending_reg) begin
-      edge_push         = marker_ready;
-      edge_push_count   = 3'd1;
-      edge_push_items   = {{((LANES-1)*ITEM_W){1'b0}}, 1'b1, {(ITEM_W-1){1'b0}}};
-      dedup_valid       = marker_ready;
-      dedup_count       = 3'd0;
-      dedup_close       = 1'b0;
-      dedup_marker      = 1'b1;
-      release_push      = marker_ready;
-      release_push_item = {1'b0, 13'd1};
-    end
   end
-
-  wire edge_pushed = edge_push && (edge_room >= edge_push_count);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg       <= S_IDLE;
       held_edge_valid_reg  <= 1'b0;
       mask_pipe_reg   <= 2'b00;
-      win_count_reg   <= 13'd0;
       fault_valid_reg <= 1'b0;
       self_done_reg   <= {`BW_NCTX{1'b0}};
-      marker_pending_reg <= 1'b0;
     end else begin
       fault_valid_reg <= 1'b0;
       self_done_reg   <= self_done_reg & ~ctx_kill;
 
-      if (marker_pending_reg && marker_ready) begin
-        marker_pending_reg <= 1'b0;
-      end
 
       mask_pipe_reg <= {mask_pipe_reg[0], state_reg == S_MASK};
 
@@ -824,15 +723,12 @@ module bw_edge_scan (
         window_min_reg <= head_wdata;
       end
 
-      if (edge_pushed && !marker_pending_reg && (state_reg != S_WEND) && (state_reg != S_MARK) &&
-          (state_reg != S_ABORT)) begin
-        win_count_reg <= win_count_reg + {10'd0, edge_push_count};
-      end
 
       case (state_reg)
         S_IDLE: begin
           if (s_start_valid && s_start_ready) begin
             slot_reg  <= s_start_slot;
+            entry_reg <= s_start_entry;
             info_reg  <= s_start_info;
             state_reg <= s_start_info[`BW_D_SAMPLED] ? S_SORT :
                          s_start_info[`BW_WUI_HUB] ? S_HUB : S_INIT;
@@ -954,7 +850,6 @@ module bw_edge_scan (
               // Close a window of one group at once and open the next
               if (fast_close) begin
                 held_edge_valid_reg <= 1'b0;
-                win_count_reg       <= 13'd0;
                 if (close_start == NONE) begin
                   state_reg <= S_MARK;
                 end else begin
@@ -998,7 +893,6 @@ module bw_edge_scan (
         S_WEND: begin
           if (wend_ready) begin
             held_edge_valid_reg <= 1'b0;
-            win_count_reg  <= 13'd0;
             if (next_start == NONE) begin
               state_reg <= S_MARK;
             end else begin
@@ -1012,10 +906,6 @@ module bw_edge_scan (
         S_MARK: begin
           if (out_ready) begin
             state_reg <= S_IDLE;
-          end else if (!marker_pending_reg) begin
-            marker_pending_reg <= 1'b1;
-            marker_ctx_reg     <= ctx;
-            state_reg          <= S_IDLE;
           end
         end
 
@@ -1030,7 +920,6 @@ module bw_edge_scan (
           if (held_edge_valid_reg) begin
             if (group_ready) begin
               held_edge_valid_reg <= 1'b0;
-              win_count_reg  <= 13'd0;
             end
           end else if (out_ready) begin
             state_reg <= S_IDLE;
@@ -1070,12 +959,9 @@ module bw_edge_scan (
   // Contexts with work here or in the output queues
   reg [`BW_NCTX-1:0] busy_next;
   always @* begin
-    busy_next = out_busy;
+    busy_next = {`BW_NCTX{1'b0}};
     if (state_reg != S_IDLE) begin
       busy_next[ctx] = 1'b1;
-    end
-    if (marker_pending_reg) begin
-      busy_next[marker_ctx_reg] = 1'b1;
     end
     busy_next = busy_next | dedup_busy;
   end

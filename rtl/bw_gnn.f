@@ -21,6 +21,7 @@ rtl/bw_cmd_sched.v
 rtl/bw_cmd.v
 rtl/bw_edge.v
 rtl/bw_edge_out.v
+rtl/bw_edge_queue.v
 rtl/bw_edge_heads.v
 rtl/bw_edge_init.v
 rtl/bw_edge_sort.v

@@ -331,6 +331,11 @@ module bw_gnn (
     wire                                   edge_valid;
     wire                                   edge_ready;
     wire                                   edge_marker;
+    // Read by bw_gather once it retires the windows of a dropped work unit
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire                                   edge_drop;
+    wire [12:0]                            edge_windows;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [2:0]                             edge_count;
     wire [`BW_EDGE_LANES*`BW_VTX_W-1:0]    edge_src;
     wire [`BW_EDGE_LANES*`BW_VOFF_W-1:0]   edge_dst;
@@ -663,6 +668,8 @@ module bw_gnn (
         .m_edge_valid     (edge_valid),
         .m_edge_ready     (edge_ready),
         .m_edge_marker    (edge_marker),
+        .m_edge_drop      (edge_drop),
+        .m_edge_windows   (edge_windows),
         .m_edge_count     (edge_count),
         .m_edge_src       (edge_src),
         .m_edge_dst       (edge_dst),

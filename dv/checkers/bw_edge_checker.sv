@@ -22,6 +22,8 @@ module bw_edge_checker (
   input logic                       m_edge_valid,
   input logic                       m_edge_ready,
   input logic                       m_edge_marker,
+  input logic                       m_edge_drop,
+  input logic [12:0]                m_edge_windows,
   input logic [2:0]                 m_edge_count,
   input logic [`BW_EDGE_LANES*`BW_VTX_W-1:0]  m_edge_src,
   input logic [`BW_EDGE_LANES*`BW_VOFF_W-1:0] m_edge_dst,
@@ -40,7 +42,13 @@ module bw_edge_checker (
   input logic                       rsp1_push,
   input logic                       rsp1_room,
   input logic [`BW_EDGE_LANES-1:0]  row_lane_push,
-  input logic [`BW_EDGE_LANES-1:0]  row_lane_room
+  input logic [`BW_EDGE_LANES-1:0]  row_lane_room,
+  input logic                       region_push,
+  input logic [12:0]                region_end,
+  input logic                       release_pop,
+  input logic                       release_have,
+  input logic                       release_taken,
+  input logic                       release_held
 );
 
   int failures = 0;
@@ -118,6 +126,30 @@ module bw_edge_checker (
     $error("bw_edge: row pushed into a full row queue lane, lanes %b", row_lane_push);
   end
 
+  // A region holds every term of a work unit
+  region_room: assert property (@(posedge clk) disable iff (!rst_n)
+    region_push |-> region_end <= 13'd4096)
+  else begin
+    failures++;
+    $error("bw_edge: edge queue region written past its end, to item %0d", region_end);
+  end
+
+  // Every window end on the row stream meets its release entry
+  release_order: assert property (@(posedge clk) disable iff (!rst_n)
+    (release_pop |-> release_have) and (release_taken |-> release_held))
+  else begin
+    failures++;
+    $error("bw_edge: window end on the row stream without its release entry");
+  end
+
+  // Only a dropped marker retires windows without edges
+  drop_shape: assert property (@(posedge clk) disable iff (!rst_n)
+    m_edge_valid && !(m_edge_marker && m_edge_drop) |-> m_edge_windows == 13'd0 && !m_edge_drop)
+  else begin
+    failures++;
+    $error("bw_edge: window count %0d on a transfer that is not a dropped marker", m_edge_windows);
+  end
+
   fault_codes: assert property (@(posedge clk) disable iff (!rst_n)
     fault_valid |-> fault_code inside {`BW_FAULT_SLICE, `BW_FAULT_ROW_RANGE, `BW_FAULT_ROW_ORDER})
   else begin
@@ -151,6 +183,8 @@ module bw_edge_checker (
   bit          in_run;
   logic [`BW_VTX_W-1:0] run_src;
   logic [`BW_VOFF_W-1:0] run_dst;
+  logic [`BW_WUI_W-1:0] row_info_last;
+  bit          row_open;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -159,6 +193,7 @@ module bw_edge_checker (
       units_in     <= 0;
       markers_out  <= 0;
       in_run       <= 1'b0;
+      row_open     <= 1'b0;
       window_rows.delete();
     end else begin
       if (s_wu_valid && s_wu_ready) begin
@@ -166,6 +201,12 @@ module bw_edge_checker (
       end
       if (row_take) begin
         logic [`BW_VTX_W-1:0] lane_row;
+        // Rows of a window cut short by a kill are counted with the next window
+        if (row_open && m_row_info != row_info_last && window_rows.exists(row_windows)) begin
+          window_rows.delete(row_windows);
+        end
+        row_info_last <= m_row_info;
+        row_open      <= !m_row_win_last;
         if (m_row_count == 3'd0 || m_row_count > 3'(`BW_ROW_LANES)) begin
           failures++;
           $error("bw_edge: row transfer of %0d rows", m_row_count);
@@ -187,6 +228,17 @@ module bw_edge_checker (
         if (m_row_win_last) begin
           row_windows <= row_windows + 1;
         end
+      end
+      if (edge_take && m_edge_marker && m_edge_drop) begin
+        if (edge_windows + m_edge_windows > row_windows) begin
+          failures++;
+          $error("bw_edge: dropped marker retires %0d windows, %0d taken on rows and %0d on edges",
+                 m_edge_windows, row_windows, edge_windows);
+        end
+        for (int unsigned window = edge_windows; window < edge_windows + m_edge_windows; window++) begin
+          window_rows.delete(window);
+        end
+        edge_windows <= edge_windows + m_edge_windows;
       end
       if (edge_take && m_edge_marker) begin
         markers_out <= markers_out + 1;
@@ -266,6 +318,8 @@ bind bw_edge bw_edge_checker u_edge_checker (
   .m_edge_valid     (m_edge_valid),
   .m_edge_ready     (m_edge_ready),
   .m_edge_marker    (m_edge_marker),
+  .m_edge_drop      (m_edge_drop),
+  .m_edge_windows   (m_edge_windows),
   .m_edge_count     (m_edge_count),
   .m_edge_src       (m_edge_src),
   .m_edge_dst       (m_edge_dst),
@@ -283,6 +337,12 @@ bind bw_edge bw_edge_checker u_edge_checker (
   .rsp0_room        (g_rsp[0].u_rsp_fifo.s_ready),
   .rsp1_push        (rsp_push[1]),
   .rsp1_room        (g_rsp[1].u_rsp_fifo.s_ready),
-  .row_lane_push    (u_scan.u_out.row_lane_push),
-  .row_lane_room    (u_scan.u_out.row_lane_ready)
+  .row_lane_push    (u_out.row_lane_push),
+  .row_lane_room    (u_out.row_lane_ready),
+  .region_push      (u_queue.edge_push),
+  .region_end       (u_queue.push_end),
+  .release_pop      (u_queue.row_win_load || u_queue.row_win_drop),
+  .release_have     (u_queue.release_valid),
+  .release_taken    (u_queue.row_win_taken),
+  .release_held     (u_queue.pend_valid_reg)
 );

@@ -18,6 +18,8 @@ LANES = 4
 CREDITS = 128
 # Rates stated in the unit document
 DENSE_CYCLES_PER_TERM = 0.5
+DENSE_START_CYCLES = 12
+PORT_BEATS_PER_CYCLE = 2
 SPARSE_STREAM_CYCLES = 4096 // LANES + 4096 // (LANES * 10)
 
 
@@ -163,6 +165,10 @@ class Bench:
         self.error_ctx = None
         self.transfers = []
         self.row_transfers = 0
+        self.row_cycles = []
+        # Optional sinks that decide ready from the streams seen so far
+        self.row_gate = None
+        self.edge_gate = None
 
     async def start(self):
         dut = self.dut
@@ -224,8 +230,14 @@ class Bench:
                 getattr(dut, prefix + "err").value = int(ctx == self.error_ctx)
                 getattr(dut, prefix + "data").value = self.graphs[ctx].beat(offset)
             dut.m_rd_ready.value = int(self.rng.random() < self.rd_ready_rate)
-            dut.m_row_ready.value = int(self.rng.random() < self.ready_rate)
-            dut.m_edge_ready.value = int(self.rng.random() < self.ready_rate)
+            row_ready = self.rng.random() < self.ready_rate
+            edge_ready = self.rng.random() < self.ready_rate
+            if self.row_gate is not None:
+                row_ready = row_ready and self.row_gate(self)
+            if self.edge_gate is not None:
+                edge_ready = edge_ready and self.edge_gate(self)
+            dut.m_row_ready.value = int(row_ready)
+            dut.m_edge_ready.value = int(edge_ready)
             await ReadOnly()
             if dut.m_rd_valid.value and dut.m_rd_ready.value:
                 ctx = int(dut.m_rd_ctx.value)
@@ -258,6 +270,7 @@ class Bench:
         rows = [(packed >> (lane * 24)) & 0xFFFFFF for lane in range(count)]
         assert all(a < b for a, b in zip(rows, rows[1:])), f"rows of a transfer not ascending: {rows}"
         self.row_transfers += 1
+        self.row_cycles.append(self.cycle)
         for lane, row in enumerate(rows):
             self.rows.append((row, last if lane == count - 1 else 0, info, self.row_transfers))
 
@@ -269,9 +282,13 @@ class Bench:
         info = int(dut.m_edge_info.value)
         win_last = bool(dut.m_edge_win_last.value)
         self.transfers.append((self.cycle, count, marker, win_last))
+        drop = int(dut.m_edge_drop.value)
+        windows = int(dut.m_edge_windows.value)
+        assert marker or (not drop and windows == 0), "window count on a transfer of edges"
         if marker:
             assert count == 0, f"marker with count {count}"
-            self.edges.append(dict(marker=1, info=info, rows_seen=len(self.rows)))
+            assert drop or windows == 0, "window count on a marker that was not dropped"
+            self.edges.append(dict(marker=1, info=info, rows_seen=len(self.rows), drop=drop, windows=windows))
             return
         assert 1 <= count <= LANES, f"transfer of {count} edges"
         fields = {}
@@ -988,3 +1005,202 @@ async def send_infos(bench, infos):
         if (bench.kill >> info_ctx(info)) & 1:
             continue
         await bench.send(info)
+
+
+def unit_infos(graph, ctx, units, flen_in, bf16=0, agg=AGG_SUM_COEF, self_loop=1):
+    """Infos and expected streams of a list of planned work units"""
+    height = window_height(flen_in, bf16)
+    hub_state = {"done": False}
+    expected = []
+    for unit in units:
+        iv_base = unit["first_v"] - min(unit["first_v"] % 512, 1024 - unit["num_v"])
+        info = make_info(graph, ctx, agg, self_loop, flen_in, unit["first_v"], unit["num_v"], unit["first_e"],
+                         unit["num_e"], iv_base, unit["hub"], unit["hub_first"], unit["hub_last"], bf16=bf16)
+        items, rows = expected_unit(graph, unit, agg, self_loop, height, iv_base, 0x4000, hub_state)
+        expected.append((info, items, rows))
+    return expected
+
+
+def row_windows_taken(bench):
+    return sum(1 for _, last, _, _ in bench.rows if last)
+
+
+def edge_windows_taken(bench):
+    return sum(1 for _, _, marker, win_last in bench.transfers if win_last and not marker)
+
+
+@cocotb.test()
+async def test_rows_ahead(dut):
+    """Rows of three work units of 4,096 terms leave while the edge stream is held, and their edges follow"""
+    bench = await fresh(dut, 21)
+    bench.ready_rate = 1.0
+    bench.latency = (60, 120)
+    rng = random.Random(21)
+    graph = random_graph(rng, 2048, 8, 2048)
+    bench.graphs[2] = graph
+    expected = unit_infos(graph, 2, plan(graph, 4096, 1)[:3], 128)
+    held = {"on": True}
+    bench.edge_gate = lambda b: not held["on"]
+    for info, _, _ in expected:
+        await bench.send(info)
+    total_rows = sum(len(r) for _, _, rows in expected for r in rows)
+    start = bench.cycle
+    while len(bench.rows) < total_rows:
+        await RisingEdge(dut.clk)
+        assert bench.cycle - start < 40_000, f"{len(bench.rows)} of {total_rows} rows with the edge stream held"
+    await ReadOnly()
+    cocotb.log.info(f"all {total_rows} rows of three work units taken after {bench.cycle - start} cycles,"
+                    f" edge valid {int(dut.m_edge_valid.value)}, no edge taken")
+    assert not bench.edges, "an edge left while the edge stream was held"
+    await RisingEdge(dut.clk)
+    held["on"] = False
+    await bench.wait_markers(len(expected))
+    check_units(bench, expected)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def test_wrap_slots(dut):
+    """flen_in 500 with sources over rows 0 to 767: a window's rows wait for the edges of the window two back"""
+    bench = await fresh(dut, 22)
+    bench.ready_rate = 1.0
+    rng = random.Random(22)
+    height = window_height(500, 0)
+    assert height == 256
+    columns = [sorted(rng.randrange(0, 768) for _ in range(rng.randint(1, 9))) for _ in range(768)]
+    graph = Graph(768, columns)
+    bench.graphs[3] = graph
+    expected = unit_infos(graph, 3, plan(graph, 1024, 1), 500)
+    # With H = N / 2, window w + 2 can map onto the slots that window w still pins
+    bench.row_gate = lambda b: row_windows_taken(b) - edge_windows_taken(b) < 2
+    windows = sum(len(rows) for _, _, rows in expected)
+    cocotb.log.info(f"{len(expected)} work units, {windows} windows of height {height}")
+    assert windows >= 3 * len(expected), "each work unit should wrap the slots"
+    for info, _, _ in expected:
+        await bench.send(info)
+    await bench.wait_markers(len(expected), limit=60_000)
+    check_units(bench, expected)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def test_kill_queued(dut):
+    """Kill a context whose edges wait behind another context's: freed at once, one dropped marker per unit"""
+    bench = await fresh(dut, 23)
+    bench.ready_rate = 1.0
+    bench.latency = (60, 120)
+    rng = random.Random(23)
+    graphs = {5: random_graph(rng, 1024, 6, 1024), 3: random_graph(rng, 3000, 6, 3000)}
+    bench.graphs.update(graphs)
+    kept = unit_infos(graphs[5], 5, plan(graphs[5], 2048, 1)[:1], 128)
+    killed = unit_infos(graphs[3], 3, plan(graphs[3], 1024, 1)[:3], 500)
+    held = {"on": True}
+    bench.edge_gate = lambda b: not held["on"]
+    for info, _, _ in kept + killed:
+        await bench.send(info)
+    total_rows = sum(len(r) for _, _, rows in kept + killed for r in rows)
+    start = bench.cycle
+    while len(bench.rows) < total_rows:
+        await RisingEdge(dut.clk)
+        assert bench.cycle - start < 60_000, f"{len(bench.rows)} of {total_rows} rows with the edge stream held"
+    queued = sum(len(items) for _, items, _ in killed)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    await Timer(1, unit="ps")
+    bench.kill = 1 << 3
+    dut.ctx_kill.value = bench.kill
+    cocotb.log.info(f"context 3 killed with {queued} edges queued behind context 5")
+    for wait in range(1, 41):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if (int(dut.idle.value) >> 3) & 1:
+            break
+    cocotb.log.info(f"context 3 idle {wait} cycles after the kill, slots {[int(dut.slot_state_reg[i].value) for i in range(8)]}")
+    assert (int(dut.idle.value) >> 3) & 1, "context 3 not idle 40 cycles after the kill"
+    await RisingEdge(dut.clk)
+    held["on"] = False
+    await bench.wait_markers(len(kept) + len(killed))
+    markers = [e for e in bench.edges if e["marker"]]
+    dropped = markers[len(kept):]
+    for number, (marker, (_, _, rows)) in enumerate(zip(dropped, killed)):
+        assert marker["drop"], f"marker of killed unit {number} is not dropped"
+        assert marker["info"] == 3 << FIELDS["WUI_CTX"][1], "a dropped marker carries more than its context"
+        assert marker["windows"] == len(rows), (
+            f"killed unit {number}: {marker['windows']} windows retired, {len(rows)} taken on rows")
+    assert not any(e["drop"] for e in markers[:len(kept)])
+    assert not any(not e["marker"] and info_ctx(e["info"]) == 3 for e in bench.edges), "an edge of the killed context left"
+    bench.edges = [e for e in bench.edges if info_ctx(e["info"]) == 5]
+    bench.rows = [r for r in bench.rows if info_ctx(r[2]) == 5]
+    for item in bench.edges:
+        item["rows_seen"] = len(bench.rows)
+    check_units(bench, kept)
+    checker_clean(dut)
+
+
+def sparse_graph(rng, columns, degree, nv):
+    graph = Graph(columns, [sorted(rng.randrange(0, nv) for _ in range(degree)) for _ in range(columns)])
+    graph.nv = nv
+    return graph
+
+
+@cocotb.test()
+async def test_sparse_port_rate(dut):
+    """Sparse work units send distinct rows at least as fast as both ports fetch them, at H = 128 and 2,048"""
+    bench = await fresh(dut, 24)
+    bench.ready_rate = 1.0
+    bench.rd_ready_rate = 1.0
+    bench.latency = (170, 170)
+    rng = random.Random(24)
+    misses = []
+    for ctx, flen, bf16 in ((1, 1024, 1), (2, 128, 0)):
+        graph = sparse_graph(rng, 4096, 4, 1 << 20)
+        bench.graphs[ctx] = graph
+        units = [dict(first_v=1024 * n, num_v=1024, first_e=4096 * n, num_e=4096, hub=0, hub_first=0, hub_last=0)
+                 for n in range(4)]
+        expected = unit_infos(graph, ctx, units, flen, bf16=bf16, self_loop=0)
+        height = window_height(flen, bf16)
+        row_bytes = flen * (2 if bf16 else 1)
+        stride = -(-row_bytes // 64) + (0 if row_bytes % 64 == 0 else 1)
+        need = PORT_BEATS_PER_CYCLE / stride
+        first_row = len(bench.row_cycles)
+        first_marker = len([e for e in bench.edges if e["marker"]])
+        for info, _, _ in expected:
+            await bench.send(info)
+        await bench.wait_markers(first_marker + len(expected), limit=200_000)
+        cycles = bench.row_cycles[-1] - bench.row_cycles[first_row] + 1
+        rows = sum(len(r) for _, _, rows in expected for r in rows)
+        windows = sum(len(rows) for _, _, rows in expected)
+        rate = rows / cycles
+        cocotb.log.info(f"H = {height}: {rows} rows in {windows} windows over {cycles} cycles, {rate:.3f} rows per"
+                        f" cycle against the port rate of {need:.4f}")
+        if rate < need:
+            misses.append(f"H = {height}: {rate:.3f} rows per cycle, port rate {need:.4f}")
+        bench.edges = [e for e in bench.edges if info_ctx(e["info"]) == ctx]
+        bench.rows = [r for r in bench.rows if info_ctx(r[2]) == ctx]
+        check_units(bench, expected)
+        bench.edges.clear()
+        bench.rows.clear()
+    checker_clean(dut)
+    assert not misses, "; ".join(misses)
+
+
+@cocotb.test()
+async def test_dense_rate(dut):
+    """The dense layer of test_window_rate at four terms per cycle between markers, with ready sinks"""
+    bench = await fresh(dut, 11)
+    bench.latency = (170, 170)
+    bench.rd_ready_rate = 1.0
+    bench.ready_rate = 1.0
+    rng = random.Random(11)
+    graph = random_graph(rng, 2048, 8, 2048)
+    units = plan(graph, 4096, 1)
+    expected = await run_layer(bench, graph, 6, AGG_SUM_COEF, 1, 128, 4096, units)
+    check_units(bench, expected)
+    markers = marker_cycles(bench.transfers)
+    terms = sum(len(items) for _, items, _ in expected[1:])
+    limit = terms / LANES + DENSE_START_CYCLES * (len(expected) - 1)
+    cycles = markers[-1] - markers[0]
+    cocotb.log.info(f"{terms} terms of {len(expected) - 1} work units in {cycles} cycles between the first and last"
+                    f" marker, {terms / cycles:.2f} terms per cycle, limit {limit:.0f} cycles")
+    checker_clean(dut)
+    assert cycles <= limit, f"{cycles} cycles between markers, limit {limit:.0f}"
