@@ -319,6 +319,7 @@ module bw_edge_queue (
     end
   end
 
+  // A marker shows zero in every lane
   always @(posedge clk) begin
     if (load_edges || load_marker || load_drop) begin
       out_marker_reg  <= !load_edges;
@@ -328,7 +329,7 @@ module bw_edge_queue (
       out_slot_reg    <= head_slot;
       out_ctx_reg     <= head_ctx;
       for (i = 0; i < LANES; i = i + 1) begin
-        out_items_reg[i * ITEM_W +: ITEM_W] <= {lane_item[i][ITEM_W-1:1], load_edges && last_win};
+        out_items_reg[i * ITEM_W +: ITEM_W] <= load_edges ? {lane_item[i][ITEM_W-1:1], last_win} : {ITEM_W{1'b0}};
       end
     end
   end

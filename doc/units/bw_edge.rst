@@ -185,7 +185,7 @@ Transfer fields
    * - ``win_last`` (one per transfer)
      - the transfer's last edge is the last term of the window
    * - ``marker``
-     - the transfer ends a work unit and holds no edge
+     - the transfer ends a work unit and holds no edge, and every lane field is zero
    * - ``drop`` (marker only)
      - the work unit was dropped by a kill
    * - ``windows`` (13 bits, dropped marker only)
