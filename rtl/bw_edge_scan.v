@@ -492,9 +492,10 @@ module bw_edge_scan (
   wire run_switch = run_end && !killed && next_valid_reg && !sampled && can_emit &&
                     (next_self_ok || next_real_ok);
 
-  // Column entries from the column state, apart from the switch that also sends a first term
+  // Enter the next marked column from its state, in S_COL, after a run whose end was visible, or after
+  // a run that closed without sending the next column's first term
   wire enter_column = (state_reg == S_COL) || (emit_any && run_done && next_valid_reg) ||
-                      (run_end && !run_switch && next_valid_reg);
+                      (run_end && !killed && !run_switch && next_valid_reg);
 
   // Held edges with the flags of the run that ends on the last one
   reg [LANES*ITEM_W-1:0] closed_edges;
@@ -609,15 +610,6 @@ module bw_edge_scan (
         col_waddr    = sort_col_waddr;
         col_wdata    = sort_col_wdata;
       end
-      S_COL: begin
-        sorted_re    = sampled && (column_cursor != column_end);
-        sorted_raddr = column_cursor[11:0];
-        rowidx_re    = (column_cursor != column_end);
-        rowidx_raddr = rowidx_beat(slot_reg, rowidx_off[5:0], column_cursor);
-        coef_re      = (column_cursor != column_end);
-        coef_raddr   = half_beat(slot_reg, 1'b0, coef_off[5:0], column_cursor);
-        col_re       = next_any;
-      end
       S_EDGE: begin
         if (emit_any) begin
           edge_push      = held_edge_valid_reg;
@@ -628,14 +620,11 @@ module bw_edge_scan (
             sorted_re = sampled;
           end
           if (run_done) begin
-            col_we       = 1'b1;
-            col_waddr    = col_reg;
-            col_wdata    = {stop_coef, selfcoef_reg, 1'b1, self_left, stop_row, cursor_end_reg, cursor_next};
-            rowidx_re    = next_valid_reg && (column_cursor != column_end);
-            rowidx_raddr = rowidx_beat(slot_reg, rowidx_off[5:0], column_cursor);
-            coef_re      = next_valid_reg && (column_cursor != column_end);
-            coef_raddr   = half_beat(slot_reg, 1'b0, coef_off[5:0], column_cursor);
-            col_re       = next_valid_reg && next_any;
+            col_we    = 1'b1;
+            col_waddr = col_reg;
+            col_wdata = {stop_coef, selfcoef_reg, 1'b1, self_left, stop_row, cursor_end_reg, cursor_next};
+            rowidx_re = 1'b0;
+            coef_re   = 1'b0;
           end
           if (fast_close) begin
             edge_push         = 1'b1;
@@ -658,14 +647,6 @@ module bw_edge_scan (
             rowidx_raddr = rowidx_beat(slot_reg, rowidx_off[5:0], next_cursor);
             coef_re      = (next_cursor != column_end);
             coef_raddr   = half_beat(slot_reg, 1'b0, coef_off[5:0], next_cursor);
-            col_re       = next_any;
-          end else if (next_valid_reg) begin
-            sorted_re    = sampled && (column_cursor != column_end);
-            sorted_raddr = column_cursor[11:0];
-            rowidx_re    = (column_cursor != column_end);
-            rowidx_raddr = rowidx_beat(slot_reg, rowidx_off[5:0], column_cursor);
-            coef_re      = (column_cursor != column_end);
-            coef_raddr   = half_beat(slot_reg, 1'b0, coef_off[5:0], column_cursor);
             col_re       = next_any;
           end
         end
@@ -701,6 +682,17 @@ module bw_edge_scan (
       default: begin
       end
     endcase
+
+    // Read the entered column at its cursor and the state of the one after it
+    if (enter_column) begin
+      sorted_re    = sampled && (column_cursor != column_end);
+      sorted_raddr = column_cursor[11:0];
+      rowidx_re    = (column_cursor != column_end);
+      rowidx_raddr = rowidx_beat(slot_reg, rowidx_off[5:0], column_cursor);
+      coef_re      = (column_cursor != column_end);
+      coef_raddr   = half_beat(slot_reg, 1'b0, coef_off[5:0], column_cursor);
+      col_re       = next_any;
+    end
 
   end
 
