@@ -254,7 +254,7 @@ The doubled head registers add 25,600 flip-flops, and the parity split adds no R
 Module split
 ~~~~~~~~~~~~
 
-The column entry is one combinational signal, ``enter_column``, which loads the column registers from the column state and sets the rowidx, coef and sorted read addresses to the entered column's cursor. It is asserted in ``S_COL``, when a run closes with its end visible, and when a run closes in the cycle after its last group without sending the next column's first term. ``bw_edge_scan`` is split along its pipeline into ``bw_edge_scan`` (work-unit and window control: hub, column pass and sort start, smallest head, mask, window close, marker, fault and abort) and ``bw_edge_run`` (the column being streamed: its registers, column entry, lane pick, faults of a run, the read addresses and the pushes to the output stage).
+The column entry is one combinational signal, ``enter_column`` in ``bw_edge_run``, which loads the column registers from the column state and sets the rowidx, coef and sorted read addresses to the entered column's cursor. It is asserted in ``S_COL``, when a run closes with its end visible, and when a run closes in the cycle after its last group without sending the next column's first term. The scan is split along its pipeline into ``bw_edge_scan`` (work-unit and window control: hub, column pass and sort start, smallest head, mask, window close, marker, fault and abort) and ``bw_edge_run`` (the column being streamed: its registers, column entry, lane pick, the checks of a run, the read addresses and the pushes to the output stage). The scan states stay in ``bw_edge_scan``, which passes them to ``bw_edge_run`` as one flag per state.
 
 Scan states
 -----------
@@ -320,24 +320,34 @@ On dense work units the column passes and the runs are the bound. On sparse work
    * - Case (test)
      - Result
    * - 2,048 vertices, 0 to 16 in-edges each, self loops, INT8 flen_in 128, ``H`` = 2,048, five work units (``test_window_rate``, ready sinks)
-     - 18,123 terms and 8,294 window rows in 8,893 cycles, 4.00 terms per cycle inside windows, 0.39 cycles per term from the first to the last marker, 2,063 cycles of column passes, 4.00 rows per row transfer
+     - 18,123 terms and 8,294 window rows in 8,899 cycles, 4.00 terms per cycle inside windows, 0.39 cycles per term from the first to the last marker, 4.00 rows per row transfer
    * - the same with both output streams ready 80% of cycles
-     - 9,270 cycles, 3.21 terms per cycle inside windows, 0.40 cycles per term between markers, 4.00 rows per row transfer
+     - 9,223 cycles, 3.25 terms per cycle inside windows, 0.40 cycles per term between markers, 4.00 rows per row transfer
+   * - the same layer from the first marker to the last, ready sinks (``test_dense_rate``)
+     - 14,028 terms of four work units in 5,488 cycles, 2.56 terms per cycle, against a limit of 3,555 cycles, a known failure
    * - 2,048 vertices, 0 to 8 in-edges each, flen_in 128 (``test_throughput``)
-     - 10,093 terms in 6,637 cycles, 0.66 cycles per term
+     - 10,093 terms in 6,640 cycles, 0.66 cycles per term
    * - the same at flen_in 500, ``H`` = 256
-     - 10,408 cycles, 1.03 cycles per term
+     - 10,411 cycles, 1.03 cycles per term
    * - 1,024 columns of degree 4 over 2^20 rows, BF16 flen_in 1,024, ``H`` = 128, 2,758 windows (``test_sparse_wide``)
-     - 15,244 cycles, 3.72 cycles per term, of which the scan spends 1,027 in the column pass, 6,595 in opening and closing windows and 6,852 in runs
+     - 15,245 cycles, 3.72 cycles per term, of which the scan spends 1,027 in the column pass, 6,595 in opening and closing windows and 6,852 in runs
    * - the same, from the first edge to the marker (``test_sparse_rate``)
-     - 1,806 cycles to the first edge, then 13,438 cycles against a limit of 1,126, a known failure
+     - 1,807 cycles to the first edge, then 13,438 cycles against a limit of 1,126, a known failure
+   * - four such work units at ``H`` = 128, rows sent (``test_sparse_port_rate``)
+     - 16,351 rows in 10,989 windows over 56,709 cycles, 0.288 rows per cycle against the port rate of 0.0625
+   * - the same at ``H`` = 2,048, INT8 flen_in 128
+     - 16,356 rows in 1,821 windows over 26,709 cycles, 0.612 rows per cycle against the port rate of 1.0, a known failure
+   * - three work units of up to 4,096 terms with ``m_edge_ready`` held low (``test_rows_ahead``)
+     - all 5,342 rows taken in 5,440 cycles before any edge
+   * - a context killed with 3,055 edges queued behind another context's (``test_kill_queued``)
+     - context idle 3 cycles after the kill
 
 ``test_window_rate`` fails above 0.5 cycles per term between the markers without backpressure, and when a window without backpressure takes more row transfers than ``ceil(rows / 4)``. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 12, because each window costs four to five cycles and this case has 2,758 windows of one or two terms. Note that no design can meet this limit under the interface specification: a transfer on either stream never holds two windows, so 2,758 windows need at least 2,758 edge transfers and as many cycles.
 
 Rate against the ports
 ~~~~~~~~~~~~~~~~~~~~~~
 
-On sparse work units nearly every term brings a row that misses in ``bw_gather``, so the edge unit must send distinct rows at least as fast as the two ports can fetch them. Both ports together carry two beats per cycle, so with rows of ``S`` beats the edge unit must keep ``2 / S`` rows per cycle on ``m_row_*``: 1.0 rows per cycle at ``H`` = 2,048 (``S`` = 2, flen_in 128 INT8) and 0.0625 at ``H`` = 128 (``S`` = 32, flen_in 1,024 BF16). ``test_sparse_port_rate`` runs four work units of 1,024 columns of degree 4 over 2^20 rows at both heights, with ready sinks and a fixed 170-cycle memory, and fails when the rows sent over the cycles from the first row transfer to the last fall below that rate. By the costs above, a window at ``H`` = 2,048 holds about eight terms of as many columns and costs about twenty cycles, so the current scan is expected to miss the rate at ``H`` = 2,048 (about 0.4 rows per cycle) and to meet it at ``H`` = 128.
+On sparse work units nearly every term brings a row that misses in ``bw_gather``, so the edge unit must send distinct rows at least as fast as the two ports can fetch them. Both ports together carry two beats per cycle, so with rows of ``S`` beats the edge unit must keep ``2 / S`` rows per cycle on ``m_row_*``: 1.0 rows per cycle at ``H`` = 2,048 (``S`` = 2, flen_in 128 INT8) and 0.0625 at ``H`` = 128 (``S`` = 32, flen_in 1,024 BF16). ``test_sparse_port_rate`` runs four work units of 1,024 columns of degree 4 over 2^20 rows at both heights, with ready sinks and a fixed 170-cycle memory, and fails when the rows sent over the cycles from the first row transfer to the last fall below that rate. The scan misses the rate at ``H`` = 2,048 (0.612 rows per cycle), because a window there holds about nine terms of as many columns and costs four to five cycles to open and one to two cycles per column, and meets it at ``H`` = 128.
 
 On dense work units ``test_dense_rate`` runs the layer of ``test_window_rate`` with ready sinks and fails above ``terms / 4`` cycles plus 12 cycles per work unit between the first and the last marker, which is four terms per cycle with a fixed start per work unit. ``test_window_rate`` keeps its limit of 0.5 cycles per term.
 
@@ -392,7 +402,10 @@ Not done
 --------
 
 * The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at four to five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would bring the cost down to about one cycle per window. It is not built. The limit of 1,126 cycles cannot be met even then, because the work unit has 2,758 windows and a transfer on either stream never holds two windows.
-* The single-window pass and the column pass overlap of `Dense work units`_ are specified but not built. On the dense case the column passes take 2,063 of 8,893 cycles and the runs of whole columns cost three cycles per nine terms.
+* The single-window pass and the column pass overlap of `Dense work units`_ are specified but not built, so ``test_dense_rate`` fails at 2.56 terms per cycle. On the dense case the column passes take about 2,060 of 8,899 cycles and the runs of whole columns cost three cycles per nine terms.
+* The edge queue regions (``bw_edge_queue``) and the split of the scan have not been synthesized, so their timing at 425 MHz is unmeasured. The output stage reads the head region through a 16-item buffer of flops, and the region's released pointer is selected from eight by the head slot before the read address is formed.
+* Rows of a killed context are dropped at the head of the row queue only, so they leave behind the rows of other contexts queued ahead of them. The time to idle after a kill therefore depends on how fast ``bw_gather`` takes those rows, which no test bounds.
+* A window whose rows were only partly taken when its context was killed is left open on the row stream, and ``bw_gather`` counts its rows with the next window. The top-level checks of ``bw_gather`` on a design without its side of the dropped marker report this as a row transfer of another work unit inside a window.
 * A run whose last group fills all four lanes cannot see its end, so it costs one more cycle, which carries only the first term of the next column.
 * A hub piece of a sampled layer (possible only when ``WU_CAP`` is below ``samples + 1``) is sorted within the piece alone, so terms are not in row order across pieces. ``bw_cmd`` raises the cap of a sampled layer to ``samples + 1``.
 * The choice of the four lanes goes from the rowidx RAM output through four comparisons and the self-edge placement to the next read address in one cycle. A synthesis of ``bw_edge`` alone at 425 MHz, which is not a make target, failed on the rank write address of ``bw_edge_sort``, which is now pipelined, and on paths from ``ctx_kill`` and ``cfg_win_base`` timed with the input delays of the top level. The lane choice did not fail there. The row grouping of ``bw_edge_dedup`` and the row transfers of ``bw_edge_out`` were synthesized alone in the same way, and their worst paths between registers have +22.6 ps (the bitmap lookup and the packing of new rows into a group) and +345 ps. A synthesis of the whole ``bw_edge`` alone in the same way gives a worst slack of -412.5 ps (the lane choice from the rowidx RAM to the window end), against -410.1 ps before the row grouping and the pipelined rank (the second step of the smallest head), and the synthesis tool's estimate of the miss after layout went from 436 to 273 ps. ``make synth`` has not been run on these changes.
