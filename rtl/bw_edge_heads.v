@@ -39,17 +39,48 @@ module bw_edge_heads (
     end
   end
 
+  // Smallest of a group, from every pairwise compare at once, so a step costs one compare and a
+  // one-hot select instead of a compare per tree level. Equal values pick the first.
+  function [24:0] smallest;
+    input [8*25-1:0] values;
+    input integer    count;
+    integer          a;
+    integer          b;
+    reg     [7:0]    wins;
+    begin
+      wins = 8'd0;
+      for (a = 0; a < count; a = a + 1) begin
+        wins[a] = 1'b1;
+        for (b = 0; b < count; b = b + 1) begin
+          if (b < a) begin
+            wins[a] = wins[a] && (values[a * 25 +: 25] < values[b * 25 +: 25]);
+          end else if (b > a) begin
+            wins[a] = wins[a] && !(values[b * 25 +: 25] < values[a * 25 +: 25]);
+          end
+        end
+      end
+      smallest = 25'd0;
+      for (a = 0; a < count; a = a + 1) begin
+        if (wins[a]) begin
+          smallest = smallest | values[a * 25 +: 25];
+        end
+      end
+    end
+  endfunction
+
   // Smallest head in three registered steps: minima of 4 heads, of 32 heads and of all.
   // min_value follows min_step by three cycles and holds until the next min_step.
   reg [24:0] part_min_reg  [0:255];
   reg [24:0] group_min_reg [0:31];
   reg [24:0] min_reg;
 
-  reg [24:0] part_min   [0:255];
-  reg [24:0] part_tree  [1:7];
-  reg [24:0] group_min  [0:31];
-  reg [24:0] group_tree [1:15];
-  reg [24:0] final_tree [1:63];
+  reg [24:0]    part_min   [0:255];
+  reg [24:0]    part_tree  [1:7];
+  reg [24:0]    group_min  [0:31];
+  reg [8*25-1:0] group_in;
+  reg [8*25-1:0] final_in;
+  reg [8*25-1:0] quarter_min;
+  reg [24:0]    final_min;
   always @* begin
     for (i = 0; i < 256; i = i + 1) begin
       for (k = 0; k < 4; k = k + 1) begin
@@ -63,20 +94,20 @@ module bw_edge_heads (
 
     for (i = 0; i < 32; i = i + 1) begin
       for (k = 0; k < 8; k = k + 1) begin
-        group_tree[8 + k] = part_min_reg[i * 8 + k];
+        group_in[k * 25 +: 25] = part_min_reg[i * 8 + k];
       end
-      for (k = 7; k >= 1; k = k - 1) begin
-        group_tree[k] = (group_tree[2 * k + 1] < group_tree[2 * k]) ? group_tree[2 * k + 1] : group_tree[2 * k];
-      end
-      group_min[i] = group_tree[1];
+      group_min[i] = smallest(group_in, 8);
     end
 
-    for (k = 0; k < 32; k = k + 1) begin
-      final_tree[32 + k] = group_min_reg[k];
+    // Take the last step as four groups of eight, then the smallest of the four
+    quarter_min = {(8*25){1'b0}};
+    for (i = 0; i < 4; i = i + 1) begin
+      for (k = 0; k < 8; k = k + 1) begin
+        final_in[k * 25 +: 25] = group_min_reg[i * 8 + k];
+      end
+      quarter_min[i * 25 +: 25] = smallest(final_in, 8);
     end
-    for (k = 31; k >= 1; k = k - 1) begin
-      final_tree[k] = (final_tree[2 * k + 1] < final_tree[2 * k]) ? final_tree[2 * k + 1] : final_tree[2 * k];
-    end
+    final_min = smallest(quarter_min, 4);
   end
 
   assign min_value = min_reg;
@@ -124,7 +155,7 @@ module bw_edge_heads (
     for (i = 0; i < 32; i = i + 1) begin
       group_min_reg[i] <= group_min[i];
     end
-    min_reg <= final_tree[1];
+    min_reg <= final_min;
     if (mask) begin
       for (i = 0; i < 1024; i = i + 1) begin
         active_reg[i] <= below[i];
