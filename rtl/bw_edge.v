@@ -478,6 +478,7 @@ module bw_edge (
     .clk             (clk),
     .rst_n           (rst_n),
     .ctx_kill        (ctx_kill),
+    .entry_drop      (order_drop_reg),
     .start_push      (scan_take),
     .start_entry     (scan_entry),
     .start_info      (slot_info_reg[scan_slot * `BW_WUI_W +: `BW_WUI_W]),
@@ -509,8 +510,8 @@ module bw_edge (
   wire [NSLOT-1:0]     slot_clear;
   wire                 head_pop;
   wire                 win_loaded;
-  wire                 win_taken_valid;
-  wire [ORDER_W-1:0]   win_taken_entry;
+  wire                 win_shown_valid;
+  wire [ORDER_W-1:0]   win_shown_entry;
   wire                 free_valid;
   wire [SLOT_W-1:0]    free_slot;
   wire                 hold_valid;
@@ -548,8 +549,8 @@ module bw_edge (
     .entry_drop       (order_drop_reg),
     .head_pop         (head_pop),
     .win_loaded       (win_loaded),
-    .win_taken_valid  (win_taken_valid),
-    .win_taken_entry  (win_taken_entry),
+    .win_shown_valid  (win_shown_valid),
+    .win_shown_entry  (win_shown_entry),
     .free_valid       (free_valid),
     .free_slot        (free_slot),
     .hold_valid       (hold_valid),
@@ -744,7 +745,7 @@ module bw_edge (
     end else begin
       for (i = 0; i < ORDER; i = i + 1) begin
         order_owed_reg[i] <= order_owed_reg[i] +
-                             ((win_taken_valid && (win_taken_entry == i[ORDER_W-1:0])) ? 13'd1 : 13'd0) -
+                             ((win_shown_valid && (win_shown_entry == i[ORDER_W-1:0])) ? 13'd1 : 13'd0) -
                              ((win_loaded && (head_entry == i[ORDER_W-1:0])) ? 13'd1 : 13'd0);
         if ((rows_done_valid && (rows_done_entry == i[ORDER_W-1:0])) ||
             (scan_skip && (scan_entry == i[ORDER_W-1:0]))) begin

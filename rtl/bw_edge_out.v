@@ -6,6 +6,7 @@ module bw_edge_out (
     input  wire                                   rst_n,
 
     input  wire [`BW_NCTX-1:0]                    ctx_kill,
+    input  wire [15:0]                            entry_drop,
 
     // Work unit taken by the scan
     input  wire                                   start_push,
@@ -132,8 +133,8 @@ module bw_edge_out (
     .level   (row_info_level_unused)
   );
 
-  // Rows of a killed context leave the queue head without a transfer
-  wire row_drop = ctx_kill[row_info_head[`BW_WUI_CTX]];
+  // Rows of a dropped work unit leave the queue head without a transfer
+  wire row_drop = entry_drop[row_info_entry];
 
   // Gather the rows of one queued group into a transfer. Each group arrives sorted from the
   // deduplication stage, so a transfer that stops at the next group's first row is ascending.
@@ -234,7 +235,8 @@ module bw_edge_out (
   assign m_row_win_last = row_out_last_reg;
   assign m_row_info     = row_out_info_reg;
 
-  // Rows of each context in the queue
+  // Rows of each context in the queue. Rows of a killed context are no longer counted, because they
+  // hold nothing for anyone and leave at the head without a transfer.
   reg  [11:0] row_count_reg [0:`BW_NCTX-1];
   reg  [`BW_NCTX-1:0] busy_next;
   wire [`BW_CTX_W-1:0] row_pop_ctx  = row_info_head[`BW_WUI_CTX];
@@ -262,9 +264,13 @@ module bw_edge_out (
       row_rd_lane_reg <= row_rd_lane_reg + row_pop_count[1:0];
 
       for (i = 0; i < `BW_NCTX; i = i + 1) begin
-        row_count_reg[i]  <= row_count_reg[i] +
-                             ((row_taken && (row_ctx == i[`BW_CTX_W-1:0])) ? {9'd0, row_push_count} : 12'd0) -
-                             ((row_pop_ctx == i[`BW_CTX_W-1:0]) ? {9'd0, row_pop_count} : 12'd0);
+        row_count_reg[i] <= row_count_reg[i] +
+                            ((row_taken && !ctx_kill[i] && (row_ctx == i[`BW_CTX_W-1:0])) ?
+                             {9'd0, row_push_count} : 12'd0) -
+                            ((!row_drop && (row_pop_ctx == i[`BW_CTX_W-1:0])) ? {9'd0, row_pop_count} : 12'd0);
+        if (ctx_kill[i]) begin
+          row_count_reg[i] <= 12'd0;
+        end
       end
     end
   end

@@ -34,8 +34,8 @@ module bw_edge_queue (
     input  wire [15:0]                          entry_drop,
     output wire                                 head_pop,
     output wire                                 win_loaded,
-    output wire                                 win_taken_valid,
-    output wire [3:0]                           win_taken_entry,
+    output wire                                 win_shown_valid,
+    output wire [3:0]                           win_shown_entry,
     output wire                                 free_valid,
     output wire [2:0]                           free_slot,
     output wire                                 hold_valid,
@@ -139,8 +139,10 @@ module bw_edge_queue (
 
   wire apply = pend_valid_reg && row_win_taken;
 
-  assign win_taken_valid = apply;
-  assign win_taken_entry = pend_entry_reg;
+  // A window counts for bw_gather once its last row transfer is shown, because a shown transfer is
+  // always taken, also after a kill
+  assign win_shown_valid = row_win_load && release_valid;
+  assign win_shown_entry = release_head[PTR_W +: 4];
 
   // Output stage: items of the head region read ahead into a small buffer
   reg [PTR_W-1:0]  rd_reg;

@@ -1204,3 +1204,106 @@ async def test_dense_rate(dut):
                     f" marker, {terms / cycles:.2f} terms per cycle, limit {limit:.0f} cycles")
     checker_clean(dut)
     assert cycles <= limit, f"{cycles} cycles between markers, limit {limit:.0f}"
+
+
+async def idle_within(bench, ctx, cycles):
+    """Cycles until idle[ctx] rises, or None"""
+    for wait in range(1, cycles + 1):
+        await RisingEdge(bench.dut.clk)
+        await ReadOnly()
+        if (int(bench.dut.idle.value) >> ctx) & 1:
+            return wait
+    return None
+
+
+@cocotb.test()
+async def test_kill_row_shown(dut):
+    """A killed unit's last row transfer waits shown across the kill while its slot goes to another unit"""
+    bench = await fresh(dut, 25)
+    bench.ready_rate = 1.0
+    bench.latency = (40, 80)
+    rng = random.Random(25)
+    small = Graph(400, [[10, 300], [10]] + [[] for _ in range(398)])
+    bench.graphs[1] = small
+    killed = unit_infos(small, 1, [dict(first_v=0, num_v=2, first_e=0, num_e=3, hub=0, hub_first=0, hub_last=0)],
+                        128, self_loop=0)
+    other = random_graph(rng, 1024, 6, 1024)
+    bench.graphs[4] = other
+    kept = unit_infos(other, 4, plan(other, 1024, 1)[:2], 128)
+    held = {"on": True}
+    bench.row_gate = lambda b: not held["on"]
+    await bench.send(killed[0][0])
+    start = bench.cycle
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.m_row_valid.value):
+            break
+        assert bench.cycle - start < 2_000, "the killed unit's row transfer never showed"
+    assert int(dut.m_row_win_last.value) and int(dut.m_row_count.value) == 2, "expected one transfer of two rows"
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ps")
+    bench.kill = 1 << 1
+    dut.ctx_kill.value = bench.kill
+    cocotb.log.info("context 1 killed with its window's last row transfer shown")
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    slots = [int(dut.slot_state_reg[i].value) for i in range(8)]
+    assert slots[0] == 0, f"the killed unit's slot is not free: {slots}"
+    for info, _, _ in kept:
+        await bench.send(info)
+    for _ in range(600):
+        await RisingEdge(dut.clk)
+    cocotb.log.info(f"slot 0 taken again by context 4, state {int(dut.slot_state_reg[0].value)};"
+                    " row stream released")
+    held["on"] = False
+    await bench.wait_markers(1 + len(kept))
+    markers = [e for e in bench.edges if e["marker"]]
+    assert markers[0]["drop"] and markers[0]["windows"] == 1, (
+        f"dropped marker drop {markers[0]['drop']} windows {markers[0]['windows']}, expected the shown window")
+    bench.edges = [e for e in bench.edges if info_ctx(e["info"]) == 4]
+    bench.rows = [r for r in bench.rows if info_ctx(r[2]) == 4]
+    for item in bench.edges:
+        item["rows_seen"] = len(bench.rows)
+    check_units(bench, kept)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def test_kill_rows_queued(dut):
+    """A context killed with its rows queued behind another context's is idle at once"""
+    bench = await fresh(dut, 26)
+    bench.ready_rate = 1.0
+    bench.latency = (40, 80)
+    rng = random.Random(26)
+    graphs = {5: random_graph(rng, 1024, 6, 1024), 3: random_graph(rng, 1024, 6, 1024)}
+    bench.graphs.update(graphs)
+    kept = unit_infos(graphs[5], 5, plan(graphs[5], 1024, 1)[:1], 128)
+    killed = unit_infos(graphs[3], 3, plan(graphs[3], 1024, 1)[:1], 128)
+    held = {"on": True}
+    bench.row_gate = lambda b: not held["on"]
+    for info, _, _ in kept + killed:
+        await bench.send(info)
+    start = bench.cycle
+    while int(dut.u_scan.state_reg.value) != 0 or int(dut.queue_scan_reg.value) != 2:
+        await RisingEdge(dut.clk)
+        assert bench.cycle - start < 20_000, "the scan did not finish both units"
+    queued = [int(dut.u_out.row_count_reg[c].value) for c in (5, 3)]
+    cocotb.log.info(f"rows queued: context 5 {queued[0]}, context 3 {queued[1]}, row stream held")
+    await Timer(1, unit="ps")
+    bench.kill = 1 << 3
+    dut.ctx_kill.value = bench.kill
+    wait = await idle_within(bench, 3, 40)
+    cocotb.log.info(f"context 3 idle {wait} cycles after the kill with its rows still queued")
+    assert wait is not None, "context 3 not idle 40 cycles after the kill"
+    await RisingEdge(dut.clk)
+    held["on"] = False
+    await bench.wait_markers(2)
+    markers = [e for e in bench.edges if e["marker"]]
+    assert markers[1]["drop"] and markers[1]["windows"] == 0, "the killed unit showed no row transfer"
+    assert not any(info_ctx(r[2]) == 3 for r in bench.rows), "a row of the killed context was sent"
+    bench.edges = [e for e in bench.edges if info_ctx(e["info"]) == 5]
+    for item in bench.edges:
+        item["rows_seen"] = len(bench.rows)
+    check_units(bench, kept)
+    checker_clean(dut)
