@@ -144,7 +144,7 @@ The edge queue (``bw_edge_queue``) has one region of 4,096 items per edge-buffer
      - 1
      - the scan has finished the work unit, so the marker follows the last item
 
-A window's edges are released as soon as the last row of that window has been taken on ``m_row_*``. When the scan closes a window it pushes a release entry (slot, write pointer after the window's last edge) into a 32-entry queue in flops. Each row transfer with ``m_row_win_last`` that is taken pops the oldest entry and moves that slot's released pointer to the entry's pointer. The scan waits while the release queue is full. Rows and release entries are pushed in the same order, so each ``win_last`` row transfer meets the entry of its own window.
+A window's edges are released as soon as the last row of that window has been taken on ``m_row_*``. When the scan closes a window it pushes a release entry (slot, order queue entry, write pointer after the window's last edge) into a 32-entry queue. A ``win_last`` row transfer pops the oldest entry when it is loaded into the row transfer register, or when it is dropped at the queue head (see `Kill`_). A loaded entry waits beside the transfer in a one-entry register and moves its slot's released pointer when the transfer is taken, unless its order queue entry has been dropped by then. The scan waits while the release queue is full. Rows and release entries are pushed in the same order, so each ``win_last`` row transfer meets the entry of its own window.
 
 Releasing each window on its rows, and not each work unit on all of its rows, is needed to avoid a deadlock. At flen_in 500 (``H`` = 256) a work unit with sources over rows 0 to 767 has three windows, and the third window's rows map onto the input-buffer slots of the first window's rows, which stay pinned until the first window's edges have been read. If the edges waited for the whole work unit's rows, the third window's rows could never be taken.
 
@@ -155,11 +155,13 @@ Kill
 
 A kill of context ``c`` frees the queued edges of every slot of ``c`` in the next cycle: the region's pointers are cleared, its order queue entry is marked as dropped, and the slot is freed. Two slots wait a little longer. The slot under scan is freed when the scan has left the work unit, within a few cycles. A slot whose items the edge transfer register holds stays allocated until that transfer is taken, so that the transfer and its ``m_edge_info`` do not change while they wait, and ``bw_gather`` drops it.
 
-Rows of a killed context are dropped at the head of the row queue, up to four per cycle and never across the end of a work unit, and are not sent. A row transfer of the context that is already in the row transfer register stays until it is taken. Each order queue entry counts the windows it owes ``bw_gather``: one more when a row transfer of the work unit with ``m_row_win_last`` is taken, one less when an edge transfer of the work unit with ``m_edge_win_last`` is loaded. The release entry of a window carries the order queue entry, so a ``win_last`` row transfer finds the entry it counts for, and a dropped ``win_last`` row moves no pointer and counts nothing.
+Rows of a dropped work unit are dropped at the head of the row queue, up to four per cycle and never across the end of a work unit, and are not sent. The row queue knows a row's work unit from its row info, which holds the order queue entry, so rows left in the queue by a killed context are still dropped after the context has been reopened. A row transfer that is already in the row transfer register stays until it is taken, because ``bw_gather`` takes a killed context's rows without a lookup. Each order queue entry counts the windows it owes ``bw_gather``: one more when a ``win_last`` row transfer of the work unit is loaded into the row transfer register (shown), one less when a ``win_last`` edge transfer of the work unit is loaded into the edge transfer register. A dropped ``win_last`` row pops its release entry, moves no pointer and counts nothing.
 
-When the output stage reaches a dropped entry, it waits until the work unit's rows have left the row queue (its end item has passed the head, or the scan never took the work unit), and then loads a marker with ``m_edge_drop`` set and ``m_edge_windows`` equal to the windows the entry owes. That marker's ``m_edge_info`` holds only the context, with every other field zero. ``bw_gather`` retires that many windows when its row stage has reached them, and otherwise drops the marker, whether or not ``ctx_kill`` is still high (the context may have been reopened by then). Every dispatched work unit therefore ends with exactly one marker on ``m_edge_*``, dropped or not, and every window that ``bw_gather`` counted on the row stream is retired by a ``win_last`` edge transfer or by a dropped marker. A window whose rows were only partly taken before the kill owes nothing, and ``bw_gather`` counts those rows with the next window it sees.
+A release entry of a dropped work unit never moves a pointer, even when its slot already belongs to another work unit. An order queue entry leaves the queue only after every row of its work unit has left the row queue and the row transfer register, so no release entry can name an entry that has been taken again.
 
-``idle[c]`` is low while a slot, the scan, the row queue or a transfer register holds work of context ``c``, and while either response queue holds any beat. A dropped entry holds no data of the context and does not keep it busy. In the case of the design review (finding R2-3, 7,190 edges of the killed context queued behind another context's), the edges are gone one cycle after the kill. What remains is the scan leaving the work unit (under ten cycles) and the context's rows in the row queue, which are dropped at four per cycle once they reach its head, behind at most 2,048 rows of other contexts that ``bw_gather`` takes at its own rate (by reasoning, not measured).
+When the output stage reaches a dropped entry, it waits until the work unit's rows have left the row queue and the row transfer register (its end item has passed the head, or the scan never took the work unit), and then loads a marker with ``m_edge_drop`` set and ``m_edge_windows`` equal to the windows the entry owes. That marker's ``m_edge_info`` holds only the context, with every other field zero. ``bw_gather`` retires that many windows when its row stage has reached them, and otherwise drops the marker, whether or not ``ctx_kill`` is still high (the context may have been reopened by then). Every dispatched work unit therefore ends with exactly one marker on ``m_edge_*``, dropped or not, and every window that ``bw_gather`` counted on the row stream is retired by a ``win_last`` edge transfer or by a dropped marker. A window whose rows were only partly taken before the kill owes nothing, and ``bw_gather`` counts those rows with the next window it sees.
+
+``idle[c]`` is low while a slot, the scan, the deduplication stage or a transfer register holds work of context ``c``, while the row queue holds rows of a live work unit of ``c``, and while either response queue holds any beat. A slot whose edges or marker are shown on ``m_edge_*`` stays allocated, and so keeps its context busy, until that transfer is taken. A dropped entry and the rows of a dropped work unit hold no data for anyone and do not keep the context busy: the per-context row count is cleared by the kill and counts neither rows pushed while the kill is high nor dropped rows that leave. In the case of the design review (finding R2-3, 7,190 edges of the killed context queued behind another context's), the edges are gone one cycle after the kill, and the context shows idle once the scan has left its work unit (``test_kill_queued``, ``test_kill_rows_queued``: 3 and 5 cycles). A killed context's transfer that is shown on ``m_row_*`` or ``m_edge_*`` still keeps it busy until ``bw_gather`` takes it.
 
 Order queue
 ~~~~~~~~~~~
@@ -216,7 +218,7 @@ The target graph of the requirements (2,048 vertices of average in-degree 8 with
    * - beats in flight at that rate
      - about 350 over a 175-cycle round trip
 
-Because a work unit is one window, its edges wait until all of its roughly 1,770 rows have been taken. To keep the ports busy while the engine works through an interval (about 9,200 terms), the rows of the next interval (about 2,025 misses, as many cycles at one row per cycle) must be requested during it, so the row stream must run about one interval, three work units, ahead of the edge stream. That takes three slots with queued edges for the current interval, three for the next and one or two for reads, which fits the eight slots exactly. The scan must give at least one new row per cycle on the first work unit of an interval, which it does at 1.7 rows per four terms.
+Because a work unit is one window, its edges wait until all of its roughly 1,770 rows have been taken. To keep the ports busy while the engine works through an interval (about 9,200 terms), the rows of the next interval (about 2,025 misses, as many cycles at one row per cycle) must be requested during it, so the row stream must run about one interval, three work units, ahead of the edge stream. That takes three slots with queued edges for the current interval, three for the next and one or two for reads, which fits the eight slots. The edge unit runs rows ahead over every work unit it has been given, up to seven, but it only sees dispatched work units. The in-flight limit of ``bw_cmd`` allows two work units of ``WU_CAP`` terms owed after a load (three in flight), so on the target layer the rows run at most two work units ahead, and the design review's timeline for that limit gives at most about 0.78 of the ports. Reaching an interval ahead needs the graph and row pass of work units that are not yet dispatched, which is not built.
 
 Edge queue memory
 ~~~~~~~~~~~~~~~~~
