@@ -761,6 +761,27 @@ module bw_edge (
     end
   end
 
+  // Beats of each context in the response queues, so that another context's reads keep no one busy
+  localparam [CREDIT_W:0] ONE_BEAT = 1;
+  localparam [CREDIT_W:0] NO_BEAT  = 0;
+
+  reg [CREDIT_W:0] rsp_beats_reg [0:`BW_NCTX-1];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < `BW_NCTX; i = i + 1) begin
+        rsp_beats_reg[i] <= {(CREDIT_W+1){1'b0}};
+      end
+    end else begin
+      for (i = 0; i < `BW_NCTX; i = i + 1) begin
+        rsp_beats_reg[i] <= rsp_beats_reg[i] +
+                            ((rsp_push[0] && (s_rsp0_ctx == i[`BW_CTX_W-1:0])) ? ONE_BEAT : NO_BEAT) +
+                            ((rsp_push[1] && (s_rsp1_ctx == i[`BW_CTX_W-1:0])) ? ONE_BEAT : NO_BEAT) -
+                            ((rsp_pop[0] && (head_ctx[0] == i[`BW_CTX_W-1:0])) ? ONE_BEAT : NO_BEAT) -
+                            ((rsp_pop[1] && (head_ctx[1] == i[`BW_CTX_W-1:0])) ? ONE_BEAT : NO_BEAT);
+      end
+    end
+  end
+
   // Context idle when no slot, queue entry or scan holds it
   reg [`BW_NCTX-1:0] idle_next;
   reg [`BW_NCTX-1:0] idle_reg;
@@ -771,8 +792,10 @@ module bw_edge (
         idle_next[slot_ctx[i]] = 1'b0;
       end
     end
-    if (rsp_have[0] || rsp_have[1]) begin
-      idle_next = {`BW_NCTX{1'b0}};
+    for (i = 0; i < `BW_NCTX; i = i + 1) begin
+      if (rsp_beats_reg[i] != {(CREDIT_W+1){1'b0}}) begin
+        idle_next[i] = 1'b0;
+      end
     end
   end
 

@@ -161,7 +161,7 @@ A release entry of a dropped work unit never moves a pointer, even when its slot
 
 When the output stage reaches a dropped entry, it waits until the work unit's rows have left the row queue and the row transfer register (its end item has passed the head, or the scan never took the work unit), and then loads a marker with ``m_edge_drop`` set and ``m_edge_windows`` equal to the windows the entry owes. That marker's ``m_edge_info`` holds only the context, with every other field zero. ``bw_gather`` retires that many windows when its row stage has reached them, and otherwise drops the marker, whether or not ``ctx_kill`` is still high (the context may have been reopened by then). Every dispatched work unit therefore ends with exactly one marker on ``m_edge_*``, dropped or not, and every window that ``bw_gather`` counted on the row stream is retired by a ``win_last`` edge transfer or by a dropped marker. A window whose rows were only partly taken before the kill owes nothing, and ``bw_gather`` counts those rows with the next window it sees.
 
-``idle[c]`` is low while a slot, the scan, the deduplication stage or a transfer register holds work of context ``c``, while the row queue holds rows of a live work unit of ``c``, and while either response queue holds any beat. A slot whose edges or marker are shown on ``m_edge_*`` stays allocated, and so keeps its context busy, until that transfer is taken. A dropped entry and the rows of a dropped work unit hold no data for anyone and do not keep the context busy: the per-context row count is cleared by the kill and counts neither rows pushed while the kill is high nor dropped rows that leave. In the case of the design review (finding R2-3, 7,190 edges of the killed context queued behind another context's), the edges are gone one cycle after the kill, and the context shows idle once the scan has left its work unit (``test_kill_queued``, ``test_kill_rows_queued``: 3 and 5 cycles). A killed context's transfer that is shown on ``m_row_*`` or ``m_edge_*`` still keeps it busy until ``bw_gather`` takes it.
+``idle[c]`` is low while a slot, the scan, the deduplication stage or a transfer register holds work of context ``c``, while the row queue holds rows of a live work unit of ``c``, and while either response queue holds a beat of ``c`` (the queues count their beats per context, so another context's reads keep no one busy). A slot whose edges or marker are shown on ``m_edge_*`` stays allocated, and so keeps its context busy, until that transfer is taken. A dropped entry and the rows of a dropped work unit hold no data for anyone and do not keep the context busy: the per-context row count is cleared by the kill and counts neither rows pushed while the kill is high nor dropped rows that leave. In the case of the design review (finding R2-3, 7,190 edges of the killed context queued behind another context's), the edges are gone one cycle after the kill, and the context shows idle once the scan has left its work unit (``test_kill_queued``, ``test_kill_rows_queued``: 3 and 5 cycles). A killed context's transfer that is shown on ``m_row_*`` or ``m_edge_*`` still keeps it busy until ``bw_gather`` takes it.
 
 Order queue
 ~~~~~~~~~~~
