@@ -406,7 +406,8 @@ Not done
 * The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at four to five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would bring the cost down to about one cycle per window. It is not built. The limit of 1,126 cycles cannot be met even then, because the work unit has 2,758 windows and a transfer on either stream never holds two windows.
 * The single-window pass and the column pass overlap of `Dense work units`_ are specified but not built, so ``test_dense_rate`` fails at 2.56 terms per cycle. On the dense case the column passes take about 2,060 of 8,899 cycles and the runs of whole columns cost three cycles per nine terms.
 * The edge queue regions (``bw_edge_queue``) and the split of the scan have not been synthesized, so their timing at 425 MHz is unmeasured. The output stage reads the head region through a 16-item buffer of flops, and the region's released pointer is selected from eight by the head slot before the read address is formed.
-* Rows of a killed context are dropped at the head of the row queue only, so they leave behind the rows of other contexts queued ahead of them. The time to idle after a kill therefore depends on how fast ``bw_gather`` takes those rows, which no test bounds.
+* Rows of a killed context are dropped at the head of the row queue only, behind the rows of other contexts queued ahead of them. They no longer keep the context busy, but a killed context's transfer already shown on ``m_row_*`` does, until ``bw_gather`` takes it, and nothing bounds that wait in ``bw_edge``.
+* The second and third steps of the smallest head take every pairwise compare of eight inputs (and then of four) at once. A synthesis of ``bw_edge_heads`` alone with the layout flow's unit constraints, run by hand outside the make targets, no longer shows a failing path between registers among its 3,000 worst endpoints (which reach -17.3 ps), against -133.7 ps for the second step and -132.1 ps for the third before. The area of the unit grew from 29,200 to 31,565 square microns. The first step still fails: the window end reaches all 1,024 head compares, and with no input delay on ``window_end`` its worst path misses by 242.7 ps (by 346.5 ps with the unit's 40% input budget). Copies of the window end register per group of heads would cut that fanout, but the synthesis merges equal registers, and registering the compares costs a cycle per window.
 * A window whose rows were only partly taken when its context was killed is left open on the row stream, and ``bw_gather`` counts its rows with the next window. The top-level checks of ``bw_gather`` on a design without its side of the dropped marker report this as a row transfer of another work unit inside a window.
 * A run whose last group fills all four lanes cannot see its end, so it costs one more cycle, which carries only the first term of the next column.
 * A hub piece of a sampled layer (possible only when ``WU_CAP`` is below ``samples + 1``) is sorted within the piece alone, so terms are not in row order across pieces. ``bw_cmd`` raises the cap of a sampled layer to ``samples + 1``.
