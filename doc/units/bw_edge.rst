@@ -387,6 +387,10 @@ Tests
      - the row stream of three work units runs ahead of their edges while ``m_edge_ready`` is held low, and every window's edges go out once its rows are taken
    * - ``test_wrap_slots``
      - flen_in 500 (``H`` = 256) with sources over rows 0 to 767 and a sink that takes a window's rows only after the edges of the window two back (the slot pins of ``bw_gather``), which deadlocks if edges wait for a whole work unit's rows
+   * - ``test_kill_row_shown``
+     - a killed unit's only row transfer (``win_last``) held shown across the kill while its freed slot is taken by another context's unit: the released pointer of the reused slot is not moved, the other context's streams check against the model, and the dropped marker counts the shown window
+   * - ``test_kill_rows_queued``
+     - a context killed with 644 rows queued behind another context's 642 while ``m_row_ready`` is low: idle within 40 cycles, none of its rows sent, a dropped marker with no window
    * - ``test_kill_queued``
      - a context killed with three work units of edges queued behind another context's edges: its queued edges freed in one cycle, its slots free, one dropped marker per work unit with ``m_edge_windows`` equal to its windows taken on rows and not sent on edges, no row of the context after the kill but a transfer already shown, and the other context's streams unchanged
    * - ``test_reset_mid_traffic``
