@@ -21,12 +21,14 @@ rtl/bw_cmd_sched.v
 rtl/bw_cmd.v
 rtl/bw_edge.v
 rtl/bw_edge_out.v
+rtl/bw_edge_queue.v
 rtl/bw_edge_heads.v
 rtl/bw_edge_init.v
 rtl/bw_edge_sort.v
 rtl/bw_edge_dedup.v
 rtl/bw_edge_pick.v
 rtl/bw_edge_column.v
+rtl/bw_edge_run.v
 rtl/bw_edge_scan.v
 rtl/bw_edge_pair.v
 rtl/bw_gather_read.v
