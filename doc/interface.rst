@@ -530,7 +530,7 @@ Every piece of a hub with ``self_loop`` counts one more term than its real edges
 
 Contexts are served by weighted deficit round-robin. Each context has a signed deficit. Each round gives every backlogged context ``WEIGHT * QUANTUM`` cycles of credit. A context may dispatch a work unit while its deficit is positive, and the work unit's charge, the larger of its two estimates, is subtracted at dispatch. When a unit whose aggregation estimate was the larger retires after at least twice that estimate, the measured aggregation cycles less the estimate are subtracted from the deficit as well. A unit that retires sooner keeps its estimate as its charge. Memory latency and the reads of other contexts routinely stretch a unit by part of its estimate, and they stretch the units of short turns more than those of long turns, whose reads overlap the aggregation of the turn's earlier units. Charging that stretch would move share from light contexts to heavy ones, so the charge follows the terms dispatched unless a unit is much slower than its estimate. The measured cycles run from the engine's first term of the unit to its end. A dispatch that waits for a free aggregation-buffer half waits before the charge is taken, and the engine never waits for a half inside a unit, so time spent waiting for a half is never charged. A turn that starts while the context still has credit left adds no new credit, so a turn never starts with more than ``WEIGHT * QUANTUM`` of credit.
 
-A context is skipped while it has two or more work units in flight whose charges add up to at least ``max(WEIGHT * QUANTUM, 4096)`` cycles. A work unit is in flight from its dispatch until its retire report. A context in its turn that reaches this limit keeps the turn while no other context can be served, and otherwise ends its turn with one more work unit, which closes its interval. A context therefore never has more than its limit plus two charges, or three charges if that is more, in flight. The limit exists because aggregation runs in dispatch order, so every dispatched work unit is engine time committed ahead of every later context. A dispatch needs a free edge-buffer slot and, for the first unit of an interval, a free aggregation-buffer half.
+A work unit is in flight from its dispatch until its retire report. While it is in flight it owes engine time: its charge less the aggregation the engine has already done of it, counted as the aggregation estimate counts it, one cycle for every 256 bytes of row of every term applied (``ceil(L / 256)`` cycles for a whole term). A work unit whose terms have all been applied owes nothing while its retire report is on its way, unless its combination estimate set its charge, in which case it owes the difference between its two estimates until it retires. A context is skipped while it has two or more work units in flight that together owe at least ``max(WEIGHT * QUANTUM, 4096)`` cycles. A context in its turn that reaches this limit keeps the turn while no other context can be served, and otherwise ends its turn with one more work unit, which closes its interval. A context therefore never owes more than its limit plus two charges, or three charges if that is more. The limit exists because aggregation runs in dispatch order, so the engine time owed by every dispatched work unit is committed ahead of every later context. Counting what is still owed rather than the whole charge lets a context dispatch its next work units, and have their edges and rows fetched, while the engine finishes the earlier ones, and the engine time committed ahead of a newly backlogged context stays within the same limit. A dispatch needs a free edge-buffer slot and, for the first unit of an interval, a free aggregation-buffer half.
 
 Read reservation
 ~~~~~~~~~~~~~~~~
@@ -556,7 +556,7 @@ While a context is closed, its read and write bucket levels are held at their de
 Share error and wait bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Let ``C`` be the largest charge of one work unit (the aggregation estimate of ``cap`` terms, or the combination estimate of one group of 32 vertices if that is larger), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). A retire correction lowers a context's deficit after the dispatch, so ``k`` grows by the corrections of context ``c`` that arrive before it dispatches again, divided by ``w_c * Q``. The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight. A context held by its in-flight limit, waiting for its read bucket, or waiting for a half that holds its own interval, is not backlogged for this bound, and the work already in flight ahead of a newly backlogged context is at most the sum over the other contexts of their in-flight bound, or ``D * C``, whichever is smaller. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64, and each context's share must lie within 5% of its weight share (relative, so a weight-1 context of eight weighted 1,1,1,1,2,2,4,4 must get 5.94% to 6.56% of the edges).
+Let ``C`` be the largest charge of one work unit (the aggregation estimate of ``cap`` terms, or the combination estimate of one group of 32 vertices if that is larger), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). A retire correction lowers a context's deficit after the dispatch, so ``k`` grows by the corrections of context ``c`` that arrive before it dispatches again, divided by ``w_c * Q``. The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight. A context held by its in-flight limit, waiting for its read bucket, or waiting for a half that holds its own interval, is not backlogged for this bound. The engine time owed ahead of a newly backlogged context is at most the sum over the other contexts of the most they may owe (their limit plus two charges, or three charges, see `Work units and scheduling`_), or ``D * C``, whichever is smaller. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64, and each context's share must lie within 5% of its weight share (relative, so a weight-1 context of eight weighted 1,1,1,1,2,2,4,4 must get 5.94% to 6.56% of the edges).
 
 Layers of one context run in order. The first work unit of a layer is dispatched only after the previous layer of that context has completed (every output write acknowledged), so a layer may read the previous layer's output. Layers of different contexts overlap freely.
 

@@ -70,7 +70,7 @@ Cells are counted from vertex 0, so no work unit crosses a multiple of ``V_MAX``
 
 A hub is emitted alone, as pieces of ``cap - 1`` real edges (the last piece takes the rest). Every piece has one vertex, ``HUB`` set, ``HUB_FIRST`` on the first and ``HUB_LAST`` on the last. ``END_VERTEX`` is the hub vertex on every piece but the last and the vertex plus one on the last, so the hub's row belongs to the interval of its last piece. An interval that opens and closes on pieces before the last therefore has ``END_VERTEX`` equal to ``IV_BASE`` and no rows, and ``bw_comb`` releases its half without combining it.
 
-Three pipeline stages after the cut compute the estimates and the read bound. The aggregation estimate is ``terms`` times the layer's factor, divided by 4 and rounded up for INT8. The planner cannot tell which hub piece holds the self edge, so every piece of a hub with ``self_loop`` is estimated with one extra term. The combination estimate is ``ceil(vertices / 32)`` times the layer's combination factor. The charge is the larger of the two, and ``AGG_BOUND`` is set when the aggregation estimate is at least the combination estimate. The first stage also forms the first and last byte of the colptr, rowidx (sidx), coef and selfcoef ranges that ``bw_edge`` will fetch, the second turns them into beat counts and multiplies ``terms * S``, and the third adds them into the bound ``RD_BEATS`` and its need ``min(RD_BEATS + 8, depth)``. The entry then enters the context's queue of four entries.
+Three pipeline stages after the cut compute the estimates and the read bound. The aggregation estimate is ``terms`` times the layer's factor ``ceil(L / 256)`` in both formats, as in the interface specification. The planner cannot tell which hub piece holds the self edge, so every piece of a hub with ``self_loop`` is estimated with one extra term. The combination estimate is ``ceil(vertices / 32)`` times the layer's combination factor. The charge is the larger of the two, and ``AGG_BOUND`` is set when the aggregation estimate is at least the combination estimate. The first stage also forms the first and last byte of the colptr, rowidx (sidx), coef and selfcoef ranges that ``bw_edge`` will fetch, the second turns them into beat counts and multiplies ``terms * S``, and the third adds them into the bound ``RD_BEATS`` and its need ``min(RD_BEATS + 8, depth)``. The entry then enters the context's queue of four entries.
 
 Scheduler
 ---------
@@ -94,7 +94,19 @@ Retire reports (``s_retire_*``) with ``AGG_BOUND`` and ``cycles`` at least twice
 In-flight limit
 ~~~~~~~~~~~~~~~
 
-Aggregation runs in dispatch order, so every dispatched work unit is engine time that a later context must wait for. The scheduler therefore counts, per context, the work units in flight and the sum of their charges, which come back with the retire report (``BW_WUI_CHARGE`` of the retired unit's info). A work unit is in flight from its load into the dispatch register until its retire report, and both counts are cleared with the context. A context is held while it has two or more work units in flight and their estimates add up to at least its limit:
+Aggregation runs in dispatch order, so the engine time that a dispatched work unit still owes is committed ahead of every later context. The scheduler counts, per context, the work units in flight and the sum of their charges, and subtracts what the engine has already done of the one it is working on. A work unit is in flight from its load into the dispatch register until its retire report, which returns its charge (``BW_WUI_CHARGE`` of the retired unit's info). The engine's progress comes from ``bw_agg``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``s_progress_ctx``
+     - context of the work unit in the engine
+   * - ``s_progress_done``
+     - aggregation done of that work unit in estimate cycles: the terms of every item taken, one per 256-byte chunk, held at the unit's charge, and zero from the cycle its retire report is driven until the next unit's first item is taken
+
+The owed time of a context is its charge in flight less ``s_progress_done`` when ``s_progress_ctx`` names it, and never below zero. The progress is registered once at the input and the owed time once more, so a load, a retire or a step of progress reaches the owed time two cycles later. That is safe, because a context loads at most once every two cycles (see `Scheduler`_), so the next load of a turn always sees the previous one, and a late retire or progress step only holds a context a little longer. A context is held while it has two or more work units in flight and owes at least its limit:
 
 .. list-table::
    :header-rows: 1
@@ -102,13 +114,101 @@ Aggregation runs in dispatch order, so every dispatched work unit is engine time
    * - Figure
      - Value
    * - in-flight limit
-     - ``max(WEIGHT * QUANTUM, 4096)`` cycles of charge
+     - ``max(WEIGHT * QUANTUM, 4096)`` cycles of owed engine time
    * - work units always allowed in flight
      - 2
-   * - most charge in flight per context
-     - limit plus two work units, or three work units if that is more
+   * - most engine time owed per context
+     - limit plus two charges, or three charges if that is more
 
-A held context is not eligible. A held context in its turn keeps the turn and its open interval while no other context is eligible, so a tenant running alone still fills whole ``V_MAX`` cells. Once another context is eligible, the held turn loads one more work unit, which closes the interval and ends the turn, because an interval can only be closed by a work unit. The floor of 4,096 cycles (parameter ``LOOKAHEAD``) keeps enough work ahead of the engine to cover the edge and feature fetch of the next work unit when ``QUANTUM`` is small. Two work units are always allowed, so hub pieces of ``WU_CAP`` terms still overlap their fetch with the engine.
+A held context is not eligible. A held context in its turn keeps the turn and its open interval while no other context is eligible, so a tenant running alone still fills whole ``V_MAX`` cells. Once another context is eligible, the held turn loads one more work unit, which closes the interval and ends the turn, because an interval can only be closed by a work unit. The floor of 4,096 cycles (parameter ``LOOKAHEAD``) keeps enough work ahead of the engine to cover the edge and feature fetch of the next work unit when ``QUANTUM`` is small. Two work units are always allowed, so hub pieces of ``WU_CAP`` terms still overlap their fetch with the engine. Every count and the owed time are cleared with the context.
+
+Target layer
+~~~~~~~~~~~~
+
+The port-utilization target runs one context of weight 1 with ``QUANTUM`` 1,024 and ``WU_CAP`` 4,096 on 2,048 vertices of in-degree 8, with self loops under ``SUM_COEF`` and 128 INT8 features in and out. Every vertex has 9 terms, the aggregation factor is ``ceil(128 / 256)`` = 1, ``S`` is 2 beats, ``V_MAX`` is 1,024 and the in-flight limit is ``max(1,024, 4,096)`` = 4,096 cycles. The planner cuts each cell of 1,024 vertices into three work units. The feature beats below are the rows that each unit is the first of its interval to read, counted on the graph of ``test_port_utilization``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Vertices
+     - Terms
+     - Aggregation estimate
+     - Combination estimate
+     - Charge
+     - Bound ``B`` (beats)
+     - New feature beats
+     - Edge beats
+   * - 1 (interval 1)
+     - 0 to 454
+     - 4,095
+     - 4,095
+     - 3,840
+     - 4,095
+     - 8,576
+     - 3,552
+     - 386
+   * - 2
+     - 455 to 909
+     - 4,095
+     - 4,095
+     - 3,840
+     - 4,095
+     - 8,577
+     - 496
+     - 387
+   * - 3
+     - 910 to 1,023
+     - 1,026
+     - 1,026
+     - 1,024
+     - 1,026
+     - 2,151
+     - 18
+     - 99
+   * - 4 (interval 2)
+     - 1,024 to 1,478
+     - 4,095
+     - 4,095
+     - 3,840
+     - 4,095
+     - 8,576
+     - 3,578
+     - 386
+
+Units 5 and 6 repeat units 2 and 3 (462 and 12 new feature beats). Nearly all of an interval's rows are read by its first unit, and its second and third units aggregate hits.
+
+With the limit on whole charges, units 1 and 2 hold 8,190 cycles of charge, so unit 3 is loaded at the retire of unit 1 and unit 4 at the retire of unit 2. Only the 1,026 cycles of unit 3 then lie ahead of the 3,578 feature beats of unit 4, and the ports idle while unit 2 aggregates its hits.
+
+With the limit on owed time, the loads follow the engine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Load
+     - When
+     - Owed after the load (cycles)
+     - Units in flight
+   * - units 1 and 2
+     - at the start
+     - 8,190
+     - 2
+   * - unit 3
+     - unit 1 has applied its last term (owed 4,095)
+     - 5,121
+     - 2 or 3
+   * - unit 4
+     - unit 2 has applied 1,026 terms (owed 3,069 + 1,026 = 4,095)
+     - 8,190
+     - 3
+   * - unit 5
+     - units 2 and 3 are done (owed 4,095)
+     - 8,190
+     - 2 or 3
+
+Unit 4, the first unit of the second interval, is therefore loaded with 4,095 cycles of estimate of the first interval ahead of it, all of them hits. The engine applies hits at three to four terms per cycle (``bw_agg``), so these take about 1,000 to 1,365 cycles, which is 2,000 to 2,730 beat slots on the two ports, against the 3,578 feature beats and 386 edge beats of unit 4. ``bw_edge`` holds at most three of the context's units, well within its eight slots, and the row stream of the units ahead of the engine covers the rest of unit 4's reads while the engine works on unit 4 itself. The context never owes more than 8,190 cycles, the same as the whole charge that the limit on charges allowed, so a context that becomes backlogged finds no more engine time committed ahead of it than before.
+
+Raising the floor would not do the same. The hub pieces of the aggressor in ``test_victim_slowdown`` are charged 4,096 cycles each. Two pieces owe 8,192 cycles, and the third is loaded only once the first has applied every term and the second has started, which is about where the limit on charges loaded it. A floor of 8,192 cycles would admit the third piece at once, a whole 4,096 cycles more ahead of the victim.
 
 Before the limit, a context running alone received its credit again at every load and filled all eight edge slots. In a probe of the victim test (dispatch and retire times per context), the aggressor's hub pieces put about 25,000 cycles of aggregation ahead of the victim's single work unit, and the victim's turn also waited for an edge slot and for the dispatch register. Both rows below were run on the same sources except for the scheduler, with ``make bench-top_targets`` (test ``test_victim_slowdown``, victim of 400 vertices and aggressor with four hubs of 6,000 in-edges, both of weight 4, ``QUANTUM`` 1,024 and ``WU_CAP`` 4,096).
 
