@@ -535,17 +535,17 @@ A work unit is in flight from its dispatch until its retire report. While it is 
 Read reservation
 ~~~~~~~~~~~~~~~~
 
-A context with a read rate (``RD_TB`` bits 5..0 not zero) reserves read beats for each work unit at dispatch. Its read bucket has a level that rises by the rate every 16 cycles up to the depth, and falls by every read beat issued for the context on either port. The beats reserved for work units in flight are counted apart, and the free beats are the level less the reserved beats. The reserved beats fall with every edge or gather beat of the context that is issued.
+A context with a read rate (``RD_TB`` bits 5..0 not zero) reserves read beats for each work unit at dispatch. Its read bucket has a level that rises by the rate every 16 cycles up to the depth, and falls by every read beat issued for the context on either port. The beats reserved for work units in flight, and the beats held for the next work unit of an open interval (below), are counted apart as reserved beats, and the free beats are the level less the reserved beats. The reserved beats fall with every edge or gather beat of the context that is issued.
 
 A work unit's bound ``B`` is the number of 64-byte beats that each of its graph ranges touches (colptr entries ``first_vertex`` to ``first_vertex + vertices``, then rowidx and coef under SUM_COEF, or sidx under ``sampled``, for its edges, and selfcoef under SUM_COEF with ``self_loop`` for its vertices), plus ``S`` beats for every term, counted as for the aggregation estimate. ``S`` is the slot stride of the input buffer: ``S = R`` when ``L`` is a multiple of 64 and ``R + 1`` otherwise, with ``R = ceil(L / 64)``. A range of zero bytes counts no beats. The work unit is dispatched only when the free beats are at least ``min(B + 16, depth)``, and ``B`` beats are then reserved. The 16 beats cover descriptor, colptr and weight reads that were chosen before the level showed the ones ahead of them.
 
 The planner cuts a read-limited layer so that every work unit fits the bucket. Its cap is ``max(2, min(WU_CAP, F))`` terms with ``F = floor((64 * depth - 1349) / (64 * S + 6))``, taken as 0 when the dividend is negative, and ``max(samples + 1, max(2, min(WU_CAP, F)))`` for a sampled layer. A work unit of a read-limited context also holds at most 64 vertices, so ``B`` stays at or below ``depth - 8`` unless the cap was raised above ``F``. A sampled vertex, or a hub piece of two terms, can still need more than the depth. Such a work unit is dispatched when the free beats equal the depth, and its reads take the level below zero.
 
-When a work unit retires, the reserved beats are cut to the sum of ``B`` over the context's work units still in flight, so the beats it did not use return to the free beats. Descriptor, colptr, weight and bias reads are not reserved. They take their beats from the level when they issue, and wait while fewer than 12 beats are free. The wait sees a read three cycles after it issues. Edge and gather reads never wait for the bucket. A kill clears the context's reserved beats.
+When a work unit retires, the reserved beats are cut to the sum of ``B`` over the context's work units still in flight plus the held beats, so the beats it did not use return to the free beats. Descriptor, colptr, weight and bias reads are not reserved. They take their beats from the level when they issue, and wait while fewer than 12 beats are free. The wait sees a read three cycles after it issues. Edge and gather reads never wait for the bucket. A kill clears the context's reserved beats.
 
 Waiting reads do not keep a read of another context out of the entries of their requester. When all 4 entries of a requester at a port hold reads that wait for their buckets and the requester offers a read of a context that does not wait, one of the waiting reads at that port is issued anyway, so that the offered read can be taken. Such a read is charged like any other and leaves its context in debt. With the port taking a request every cycle and ``AGING`` of at least 100, the offered read issues within 100 cycles. A read of another context that the requester queues behind a waiting read still waits for it.
 
-In every span of ``T`` cycles, a read-limited context's read beats at the ports never exceed ``depth + rate * T / 16`` (``T`` a multiple of 16, within one open period of the context), with ``depth`` replaced by the largest ``B`` when a work unit exceeds the depth, and plus the beats of waiting reads issued for another context as above (at most one read per port for each read of another context that found every entry of its requester at that port waiting). A context that is closed and opened again starts with full buckets, so a span that holds the close may carry up to one more ``depth``. A work unit of a read-limited context ends its turn and closes its interval when the free beats left after it are fewer than ``min(depth, floor((388 + (64 * S + 6) * cap) / 64) + 16)``, the need of the largest work unit its layer can have, because a later work unit that could not be dispatched could not close the interval. The free beats of a context whose read rate is 0 are unlimited, and its work units reserve nothing.
+In every span of ``T`` cycles, a read-limited context's read beats at the ports never exceed ``depth + rate * T / 16`` (``T`` a multiple of 16, within one open period of the context), with ``depth`` replaced by the largest ``B`` when a work unit exceeds the depth, and plus the beats of waiting reads issued for another context as above (at most one read per port for each read of another context that found every entry of its requester at that port waiting). A context that is closed and opened again starts with full buckets, so a span that holds the close may carry up to one more ``depth``. A work unit of a read-limited context ends its turn and closes its interval when the beats left after it, free and held together, are fewer than ``K = min(depth, floor((388 + (64 * S + 6) * cap) / 64) + 16)``, the need of the largest work unit its layer can have. Otherwise its interval stays open and ``K`` beats are held for the next work unit: a dispatch that leaves the interval open reserves ``B + K`` when no beats are held yet and ``B`` when they are. The next work unit of an open interval is dispatched from the held beats without the free-beat test, because ``K`` covers its bound, and descriptor, colptr, weight and bias reads cannot take held beats. When the interval closes, the reserved beats are cut to the sum of ``B`` over the context's work units in flight, the unit that closed it included, and the held beats return to the free beats. A read-limited turn therefore never waits for its bucket with an interval open. A turn whose next work unit cannot be reserved has no interval open, and it ends without a dispatch, so the other contexts are served while its bucket refills. The free beats of a context whose read rate is 0 are unlimited, and its work units reserve nothing.
 
 A context whose write bucket level is below zero is skipped. Its bursts are never held, so the write rate is kept between work units.
 
