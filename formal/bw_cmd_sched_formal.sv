@@ -25,7 +25,9 @@ module bw_cmd_sched_formal (
     input logic [1:0] retire_ctx,
     input logic [1:0] retire_est,
     input logic       retire_bound,
-    input logic [2:0] retire_cycles
+    input logic [2:0] retire_cycles,
+    input logic [1:0] progress_ctx,
+    input logic [1:0] progress_done
 );
 
   // Kills, layer ends and read reservation are free only where BW_FORMAL_EXTRAS is defined
@@ -107,6 +109,8 @@ module bw_cmd_sched_formal (
       .s_retire_cycles(`BW_CHARGE_W'(retire_cycles)),
       .s_retire_charge(`BW_CHARGE_W'(retire_est)),
       .s_retire_beats ('0),
+      .s_progress_ctx (progress_ctx),
+      .s_progress_done(`BW_CHARGE_W'(progress_done)),
       .done_valid     (EXTRAS && done_valid),
       .done_ctx       (done_ctx),
       .cq_room        ({NCTX{1'b1}}),
@@ -230,6 +234,37 @@ module bw_cmd_sched_formal (
     end
   end
 
+  // Progress of the unit in the engine: at most the charge of the context's oldest unit in flight,
+  // growing while the unit runs, and back to zero in the cycle its retire report is presented
+  // or its context is cleared. The engine moves to another unit only from zero.
+  logic [1:0] progress_ctx_last;
+  logic [1:0] progress_done_last;
+  logic [23:0] progress_flight;
+  logic [ 7:0] progress_count;
+  assign progress_flight = u_sched.flight_reg[progress_ctx];
+  assign progress_count  = u_sched.count_reg[progress_ctx];
+  always_ff @(posedge clk) begin
+    progress_ctx_last  <= progress_ctx;
+    progress_done_last <= progress_done;
+  end
+  always_comb begin
+    assume (progress_done <= 2'(CMAX));
+    if (progress_done != 2'd0) begin
+      assume (progress_count != 0);
+      assume (24'(progress_done) + 24'(progress_count) - 24'd1 <= progress_flight);
+    end
+    if (retire_valid && (retire_ctx == progress_ctx)) begin
+      assume (progress_done == 2'd0);
+    end
+    if (started && rst_n && (progress_done_last != 2'd0)) begin
+      if (retire_valid && (retire_ctx == progress_ctx_last)) begin
+        assume (progress_done_last <= retire_est);
+      end else if (!(EXTRAS && clear[progress_ctx_last])) begin
+        assume ((progress_ctx == progress_ctx_last) && (progress_done >= progress_done_last));
+      end
+    end
+  end
+
   // Charge the other contexts dispatch while a backlogged context waits. A context held by
   // its own work in flight, waiting for its read bucket or its own half, at the layer barrier or
   // cleared is not
@@ -278,17 +313,32 @@ module bw_cmd_sched_formal (
     end
   end
 
-  // In flight per context: at most the limit plus two work units, each of 1 to CMAX
+  // Owed per context: at most the limit plus two work units, each of 1 to CMAX
   localparam int FLIGHT_MAX1 = ((WEIGHT1 * QUANTUM > LOOKAHEAD) ? WEIGHT1 * QUANTUM : LOOKAHEAD) +
       2 * CMAX - 1;
   localparam int FLIGHT_MAX = LOOKAHEAD + 2 * CMAX - 1;
+  logic [23:0] flight_last[NCTX];
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NCTX; c++) begin
+      flight_last[c] <= (!rst_n || (EXTRAS && clear[c])) ? 24'd0 : u_sched.flight_reg[c];
+    end
+  end
   always_comb begin
     if (started && rst_n) begin
       for (int c = 0; c < NCTX; c++) begin
-        assert (u_sched.flight_reg[c] <= 24'((c == 1) ? FLIGHT_MAX1 : FLIGHT_MAX));
+        assert (u_sched.owed_reg[c] <= 24'((c == 1) ? FLIGHT_MAX1 : FLIGHT_MAX));
+        assert (u_sched.owed_reg[c] <= flight_last[c]);
         assert (24'(u_sched.count_reg[c]) <= u_sched.flight_reg[c]);
         assert ((u_sched.count_reg[c] == 0) == (u_sched.flight_reg[c] == 0));
       end
+    end
+  end
+
+  // Beats are held only for the open interval of the context in its turn
+  always_comb begin
+    if (started && rst_n && u_sched.hold_valid_reg) begin
+      assert (u_sched.iv_open_reg && (u_sched.hold_ctx_reg == turn_ctx) &&
+              (u_sched.state_reg == 2'd3));
     end
   end
 

@@ -73,6 +73,10 @@ module bw_agg (
     output wire                    m_retire_bound,
     output wire [`BW_CHARGE_W-1:0] m_retire_cycles,
 
+    // Progress of the work unit in the engine, to bw_cmd
+    output wire [   `BW_CTX_W-1:0] m_progress_ctx,
+    output wire [`BW_CHARGE_W-1:0] m_progress_done,
+
     output wire [`BW_NCTX-1:0] idle
 );
 
@@ -1041,6 +1045,28 @@ module bw_agg (
     end
   end
 
+  // Count estimate cycles done of the unit in the engine, one per term of each 256-byte chunk,
+  // up to its charge. The count clears with the marker, in the cycle the retire report leaves,
+  // so bw_cmd never sees a retired unit's progress beside its own count.
+  reg [`BW_CTX_W-1:0] progress_ctx_reg;
+  reg [`BW_CHARGE_W-1:0] progress_done_reg;
+  wire [2:0] item_all_terms = item_terms + (item_pair ? {1'b0, item_pair_terms} : 3'd0);
+  wire [`BW_CHARGE_W:0] progress_sum = {1'b0, progress_done_reg} +
+                                       {{(`BW_CHARGE_W - 2) {1'b0}}, item_all_terms};
+  wire [`BW_CHARGE_W-1:0] progress_cap = item_info[`BW_WUI_CHARGE];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      progress_ctx_reg  <= {`BW_CTX_W{1'b0}};
+      progress_done_reg <= {`BW_CHARGE_W{1'b0}};
+    end else if (accept_marker || flush || ctx_kill[progress_ctx_reg]) begin
+      progress_done_reg <= {`BW_CHARGE_W{1'b0}};
+    end else if (accept_item) begin
+      progress_ctx_reg  <= head_ctx;
+      progress_done_reg <= (progress_sum > {1'b0, progress_cap}) ? progress_cap :
+                                                                   progress_sum[`BW_CHARGE_W-1:0];
+    end
+  end
+
   assign s_feat_ready = rst_n && (input_killed || (queue_ready && input_cleared));
 
   assign m_pw_valid  = rst_n && write_valid && write_row;
@@ -1073,6 +1099,9 @@ module bw_agg (
   assign m_retire_est    = retire_est_reg;
   assign m_retire_bound  = retire_bound_reg;
   assign m_retire_cycles = retire_cycles_reg;
+
+  assign m_progress_ctx  = progress_ctx_reg;
+  assign m_progress_done = progress_done_reg;
 
   assign idle = idle_reg;
 

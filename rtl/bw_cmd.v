@@ -87,6 +87,10 @@ module bw_cmd (
     input wire [`BW_CHARGE_W-1:0] s_retire_charge,
     input wire [`BW_CHARGE_W-1:0] s_retire_beats,
 
+    // Progress of the work unit in bw_agg
+    input wire [   `BW_CTX_W-1:0] s_progress_ctx,
+    input wire [`BW_CHARGE_W-1:0] s_progress_done,
+
     // Layer completions from bw_post
     input wire                 done_valid,
     input wire [`BW_CTX_W-1:0] done_ctx,
@@ -264,6 +268,8 @@ module bw_cmd (
       .s_retire_cycles(s_retire_cycles),
       .s_retire_charge(s_retire_charge),
       .s_retire_beats (s_retire_beats),
+      .s_progress_ctx (s_progress_ctx),
+      .s_progress_done(s_progress_done),
       .done_valid     (done_valid),
       .done_ctx       (done_ctx),
       .cq_room        (cq_room),

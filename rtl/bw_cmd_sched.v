@@ -46,6 +46,9 @@ module bw_cmd_sched #(
     input wire [`BW_CHARGE_W-1:0] s_retire_charge,
     input wire [`BW_CHARGE_W-1:0] s_retire_beats,
 
+    input wire [       CTX_W-1:0] s_progress_ctx,
+    input wire [`BW_CHARGE_W-1:0] s_progress_done,
+
     input wire             done_valid,
     input wire [CTX_W-1:0] done_ctx,
     input wire [ NCTX-1:0] cq_room,
@@ -93,6 +96,16 @@ module bw_cmd_sched #(
   reg signed [   CORR_W-1:0] pend_reg         [0:NCTX-1];
   reg        [ FLIGHT_W-1:0] flight_reg       [0:NCTX-1];
   reg        [  COUNT_W-1:0] count_reg        [0:NCTX-1];
+  reg        [ FLIGHT_W-1:0] owed_reg         [0:NCTX-1];
+  reg        [    CTX_W-1:0] progress_ctx_reg;
+  reg        [      CHW-1:0] progress_done_reg;
+  reg                        hold_valid_reg;
+  reg        [    CTX_W-1:0] hold_ctx_reg;
+  reg        [  BEATS_W-1:0] hold_beats_reg;
+  reg        [  BEATS_W-1:0] turn_short_reg;
+  reg                        cut_pend_reg;
+  reg        [    CTX_W-1:0] cut_ctx_reg;
+  reg        [  BEATS_W-1:0] cut_beats_reg;
   reg        [   RESV_W-1:0] resv_flight_reg  [0:NCTX-1];
   reg                        resv_valid_reg;
   reg        [    CTX_W-1:0] resv_ctx_reg;
@@ -146,12 +159,12 @@ module bw_cmd_sched #(
         credit_of_reg[g] <= weight_one * cfg_quantum;
       end
 
-      // A context holding two or more work units and a turn's credit of charge in flight
+      // A context holding two or more work units that still owe a turn's credit of engine time
       // waits for them, so its dispatches stay close to the engine. The floor keeps enough
       // work ahead of the engine to cover the edge and feature fetch.
       assign limit_of[g] = (credit_of_reg[g] < LOOKAHEAD) ? LOOKAHEAD : credit_of_reg[g];
       assign held[g] = (count_reg[g] > {{(COUNT_W - 2) {1'b0}}, 2'd1}) &&
-                       (flight_reg[g] >= limit_of[g]);
+                       (owed_reg[g] >= limit_of[g]);
     end
   endgenerate
 
@@ -255,16 +268,17 @@ module bw_cmd_sched #(
   wire [BEATS_W-1:0] keep = head[`BW_CMDQ_RD_KEEP];
   wire signed [AVAIL_W:0] avail_turn = avail_of[turn_reg];
   wire signed [AVAIL_W+1:0] avail_after = {avail_turn[AVAIL_W], avail_turn} - $signed({2'b0, beats});
-  wire resv_short = rd_limited[turn_reg] && (avail_after < $signed({2'b0, keep}));
-  wire resv_turn = resv_ok[turn_reg];
+  wire resv_short = rd_limited[turn_reg] && (avail_after < $signed({2'b0, turn_short_reg}));
+  wire resv_turn = resv_ok[turn_reg] || hold_valid_reg;
   wire barrier = head[`BW_CMDQ_LAYER_FIRST] && layer_wait[turn_reg];
 
-  // In-flight limit reached by this load
+  // In-flight limit reached by this load. The owed time already holds the previous load of the
+  // turn, which is at least two cycles back.
   wire [FLIGHT_W-1:0] load_charge = {4'd0, turn_charge_reg};
-  wire [FLIGHT_W:0] flight_after = {1'b0, flight_reg[turn_reg]} + {1'b0, load_charge};
+  wire [FLIGHT_W:0] owed_after = {1'b0, owed_reg[turn_reg]} + {1'b0, load_charge};
   wire held_now = held[turn_reg];
   wire held_after = (count_reg[turn_reg] != {COUNT_W{1'b0}}) &&
-                    (flight_after >= {1'b0, limit_of[turn_reg]});
+                    (owed_after >= {1'b0, limit_of[turn_reg]});
 
   wire in_turn = (state_reg == S_TURN) && !ctx_clear[turn_reg];
   // The turn waits for the planner while the layer has work units left, so an interval and
@@ -311,6 +325,13 @@ module bw_cmd_sched #(
 
   wire opened = out_valid_reg && out_ready && out_iv_first_reg;
 
+  // Beats held for the next work unit of a read-limited open interval
+  wire stays_open = !(end_turn || head[`BW_CMDQ_GRID_END]);
+  wire hold_take = can_go && rd_limited[turn_reg] && stays_open && !hold_valid_reg;
+  wire idle_taken = !can_go && !refill_wait && idle_end;
+  wire hold_drop = hold_valid_reg && ((can_go && !stays_open) || idle_taken);
+  wire [BEATS_W-1:0] beats_held = beats + keep;
+
   // Turn start sum. A turn that ended with credit left (debt or the in-flight limit) gets no
   // new credit, so no turn starts with more than one turn's credit.
   wire signed [DEF_W-1:0] deficit_saved = deficit_reg[turn_reg];
@@ -341,16 +362,25 @@ module bw_cmd_sched #(
   // The refund then leaves out a load of the retire cycle, whose reservation bw_marb adds after
   // the cut, and the dispatch decision stays off the refund sum.
   wire [RESV_W-1:0] resv_added = {{(RESV_W - BEATS_W) {1'b0}}, resv_beats_reg};
+
+  // Cut the held beats after the interval closes, in a cycle without a retire report
+  wire cut_now = cut_pend_reg && !s_retire_valid && !ctx_clear[cut_ctx_reg];
+  wire [RESV_W-1:0] cut_held = {{(RESV_W - BEATS_W) {1'b0}}, cut_beats_reg};
   reg [RESV_W-1:0] resv_next [0:NCTX-1];
   always @* begin
     for (r = 0; r < NCTX; r = r + 1) begin
       resv_next[r] = resv_flight_reg[r] + (resv_of_reg[r] ? resv_added : {RESV_W{1'b0}}) -
-                     (retire_of[r] ? retire_beats : {RESV_W{1'b0}});
+                     (retire_of[r] ? retire_beats : {RESV_W{1'b0}}) -
+                     ((cut_now && (cut_ctx_reg == r[CTX_W-1:0])) ? cut_held : {RESV_W{1'b0}});
     end
   end
   wire [RESV_W-1:0] left_now = resv_flight_reg[s_retire_ctx] +
                                (resv_of_reg[s_retire_ctx] ? resv_added : {RESV_W{1'b0}}) -
                                retire_beats;
+
+  wire [RESV_W-1:0] cut_left = resv_flight_reg[cut_ctx_reg] +
+                               (resv_of_reg[cut_ctx_reg] ? resv_added : {RESV_W{1'b0}}) - cut_held;
+  wire [RESV_W-1:0] refund_sum = retire_live ? left_now : cut_left;
 
   assign m_resv_valid   = resv_valid_reg;
   assign m_resv_ctx     = resv_ctx_reg;
@@ -388,6 +418,17 @@ module bw_cmd_sched #(
       resv_valid_reg   <= 1'b0;
       resv_of_reg      <= {NCTX{1'b0}};
       refund_valid_reg <= 1'b0;
+      hold_valid_reg   <= 1'b0;
+      hold_ctx_reg     <= {CTX_W{1'b0}};
+      hold_beats_reg   <= {BEATS_W{1'b0}};
+      cut_pend_reg     <= 1'b0;
+      cut_ctx_reg      <= {CTX_W{1'b0}};
+      cut_beats_reg    <= {BEATS_W{1'b0}};
+      progress_ctx_reg <= {CTX_W{1'b0}};
+      for (c = 0; c < NCTX; c = c + 1) begin
+        owed_reg[c] <= {FLIGHT_W{1'b0}};
+      end
+      progress_done_reg <= {CHW{1'b0}};
     end else begin
       // Count the estimate in flight per context
       for (c = 0; c < NCTX; c = c + 1) begin
@@ -400,21 +441,53 @@ module bw_cmd_sched #(
         resv_flight_reg[c] <= resv_next[c];
       end
 
+      // Take the engine's progress and subtract it from the charge in flight of its context
+      progress_ctx_reg  <= s_progress_ctx;
+      progress_done_reg <= s_progress_done;
+      for (c = 0; c < NCTX; c = c + 1) begin
+        if ((progress_ctx_reg == c[CTX_W-1:0]) &&
+            (flight_reg[c] > {{(FLIGHT_W - CHW) {1'b0}}, progress_done_reg})) begin
+          owed_reg[c] <= flight_reg[c] - {{(FLIGHT_W - CHW) {1'b0}}, progress_done_reg};
+        end else if (progress_ctx_reg == c[CTX_W-1:0]) begin
+          owed_reg[c] <= {FLIGHT_W{1'b0}};
+        end else begin
+          owed_reg[c] <= flight_reg[c];
+        end
+      end
+
       // Register the charge of the turn's queue head. The head after a load is new, so the
       // next load of the turn waits one cycle for its charge, which keeps the queue's read
       // multiplexer out of the deficit arithmetic.
       turn_charge_reg <= head[`BW_CMDQ_CHARGE];
       turn_fresh_reg  <= q_valid[turn_reg] && !can_go;
+      turn_short_reg  <= !hold_valid_reg ? keep :
+                         (keep > hold_beats_reg) ? keep - hold_beats_reg : {BEATS_W{1'b0}};
 
       // Report reservations and refunds one cycle after the load and the retire
       resv_valid_reg   <= can_go;
       resv_ctx_reg     <= turn_reg;
       resv_of_reg      <= load_of;
-      resv_beats_reg   <= beats;
-      refund_valid_reg <= retire_live;
-      refund_ctx_reg   <= s_retire_ctx;
-      refund_left_reg  <= (left_now[RESV_W-1:BEATS_W] != {(RESV_W - BEATS_W) {1'b0}}) ?
-                          {BEATS_W{1'b1}} : left_now[BEATS_W-1:0];
+      resv_beats_reg   <= hold_take ? beats_held : beats;
+      refund_valid_reg <= retire_live || cut_now;
+      refund_ctx_reg   <= retire_live ? s_retire_ctx : cut_ctx_reg;
+      refund_left_reg  <= (refund_sum[RESV_W-1:BEATS_W] != {(RESV_W - BEATS_W) {1'b0}}) ?
+                          {BEATS_W{1'b1}} : refund_sum[BEATS_W-1:0];
+
+      // Hold beats while a read-limited interval stays open, and cut them once it closes
+      if (hold_take) begin
+        hold_valid_reg <= 1'b1;
+        hold_ctx_reg   <= turn_reg;
+        hold_beats_reg <= keep;
+      end else if (hold_drop) begin
+        hold_valid_reg <= 1'b0;
+      end
+      if (hold_drop) begin
+        cut_pend_reg  <= 1'b1;
+        cut_ctx_reg   <= hold_ctx_reg;
+        cut_beats_reg <= hold_beats_reg;
+      end else if (cut_now) begin
+        cut_pend_reg <= 1'b0;
+      end
 
       // Hold a half just opened until the pipe shows it taken
       for (k = 0; k < 2; k = k + 1) begin
@@ -514,7 +587,14 @@ module bw_cmd_sched #(
           flight_reg[c]    <= {FLIGHT_W{1'b0}};
           count_reg[c]     <= {COUNT_W{1'b0}};
           resv_flight_reg[c] <= {RESV_W{1'b0}};
+          owed_reg[c]      <= {FLIGHT_W{1'b0}};
           layer_out_reg[c] <= 1'b0;
+          if (hold_valid_reg && (hold_ctx_reg == c[CTX_W-1:0])) begin
+            hold_valid_reg <= 1'b0;
+          end
+          if (cut_pend_reg && (cut_ctx_reg == c[CTX_W-1:0])) begin
+            cut_pend_reg <= 1'b0;
+          end
           if (out_valid_reg && (out_ctx_reg == c[CTX_W-1:0]) && !can_go) begin
             out_valid_reg <= 1'b0;
           end

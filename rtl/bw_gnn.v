@@ -320,6 +320,8 @@ module bw_gnn (
     wire [`BW_CHARGE_W-1:0]                retire_est;
     wire                                   retire_bound;
     wire [`BW_CHARGE_W-1:0]                retire_cycles;
+    wire [`BW_CTX_W-1:0]                   progress_ctx;
+    wire [`BW_CHARGE_W-1:0]                progress_done;
 
     // Edge unit to gather unit
     wire                                   row_valid;
@@ -609,6 +611,8 @@ module bw_gnn (
         .s_retire_cycles   (retire_cycles),
         .s_retire_charge   (wudone_info[`BW_WUI_CHARGE]),
         .s_retire_beats    (wudone_info[`BW_WUI_RD_BEATS]),
+        .s_progress_ctx    (progress_ctx),
+        .s_progress_done   (progress_done),
         .done_valid        (done_valid),
         .done_ctx          (done_ctx),
         .cq_room           (cq_room),
@@ -804,6 +808,8 @@ module bw_gnn (
         .m_retire_est      (retire_est),
         .m_retire_bound    (retire_bound),
         .m_retire_cycles   (retire_cycles),
+        .m_progress_ctx    (progress_ctx),
+        .m_progress_done   (progress_done),
         .idle              (agg_idle)
     );
 

@@ -70,7 +70,7 @@ Cells are counted from vertex 0, so no work unit crosses a multiple of ``V_MAX``
 
 A hub is emitted alone, as pieces of ``cap - 1`` real edges (the last piece takes the rest). Every piece has one vertex, ``HUB`` set, ``HUB_FIRST`` on the first and ``HUB_LAST`` on the last. ``END_VERTEX`` is the hub vertex on every piece but the last and the vertex plus one on the last, so the hub's row belongs to the interval of its last piece. An interval that opens and closes on pieces before the last therefore has ``END_VERTEX`` equal to ``IV_BASE`` and no rows, and ``bw_comb`` releases its half without combining it.
 
-Three pipeline stages after the cut compute the estimates and the read bound. The aggregation estimate is ``terms`` times the layer's factor ``ceil(L / 256)`` in both formats, as in the interface specification. The planner cannot tell which hub piece holds the self edge, so every piece of a hub with ``self_loop`` is estimated with one extra term. The combination estimate is ``ceil(vertices / 32)`` times the layer's combination factor. The charge is the larger of the two, and ``AGG_BOUND`` is set when the aggregation estimate is at least the combination estimate. The first stage also forms the first and last byte of the colptr, rowidx (sidx), coef and selfcoef ranges that ``bw_edge`` will fetch, the second turns them into beat counts and multiplies ``terms * S``, and the third adds them into the bound ``RD_BEATS`` and its need ``min(RD_BEATS + 8, depth)``. The entry then enters the context's queue of four entries.
+Three pipeline stages after the cut compute the estimates and the read bound. The aggregation estimate is ``terms`` times the layer's factor ``ceil(L / 256)`` in both formats, as in the interface specification. The planner cannot tell which hub piece holds the self edge, so every piece of a hub with ``self_loop`` is estimated with one extra term. The combination estimate is ``ceil(vertices / 32)`` times the layer's combination factor. The charge is the larger of the two, and ``AGG_BOUND`` is set when the aggregation estimate is at least the combination estimate. The first stage also forms the first and last byte of the colptr, rowidx (sidx), coef and selfcoef ranges that ``bw_edge`` will fetch, the second turns them into beat counts and multiplies ``terms * S``, and the third adds them into the bound ``RD_BEATS`` and its need ``min(RD_BEATS + 16, depth)``. The entry then enters the context's queue of four entries.
 
 Scheduler
 ---------
@@ -83,7 +83,7 @@ The scheduler gives one context at a time a turn. A turn starts in three pipelin
 
 During the turn the deficit lives in the working register, which is one bit wider than a saved deficit, and it is written back, saturated at the 28-bit limits, in the cycle after the turn ends. The charge of the turn's queue head is also registered. A load therefore uses the charge of the head seen in the previous cycle, and the same context cannot load again in the cycle after a load, so a context dispatches at most one work unit every two cycles. The head seen in the previous cycle is always the head that is loaded, because a load needs the queue to have shown a head and not popped it in the previous cycle, and a queue changes its head only when it is popped or cleared. Both registers keep the queue and context multiplexers out of the deficit arithmetic at 425 MHz.
 
-During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive, the context is not held by its in-flight limit, its read bucket holds the head's need, and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, reaches the in-flight limit while another context is eligible, finds the context in write debt, leaves a read-limited context short of its keep threshold, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero, whose head cannot be reserved while no interval is open, or whose context waits for a half of its own, ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier.
+During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive, the context is not held by its in-flight limit, its read bucket holds the head's need or beats are held for its open interval (see `Read reservation`_), and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, reaches the in-flight limit while another context is eligible, finds the context in write debt, leaves a read-limited context short of its keep threshold, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero, whose head cannot be reserved while no interval is open, or whose context waits for a half of its own, ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier.
 
 When the deficit drops to zero or below and no other context is eligible, the next round would give the turn straight back to the same context. The scheduler then adds the context's credit at once, once per cycle until the deficit is positive, and the turn and its interval go on. A single tenant therefore fills whole ``V_MAX`` cells. Pending corrections still wait for the context's next regular turn start.
 
@@ -237,7 +237,9 @@ Read reservation
 
 The scheduler also keeps, per context, the sum of ``RD_BEATS`` over the work units in flight, with the retired unit's bound taken from ``BW_WUI_RD_BEATS``. At each retire report it sends that sum on ``m_refund_*`` in the next cycle, saturated to 20 bits, and ``bw_marb`` cuts the context's reserved beats to it. The sum is cleared with the context. A load enters the sum one cycle after the load, from the register that reports it on ``m_resv_*``, to keep the dispatch decision out of the sum. The refund of a retire in the cycle of a load therefore leaves that load out, and ``bw_marb`` adds its reservation after the cut in the same cycle, so the reserved beats come out the same.
 
-A load of a read-limited context that leaves fewer free beats than the layer's keep threshold carries ``IV_CLOSE`` and ends the turn. The threshold is the need of the largest work unit the layer can have, so the next work unit of an open interval can always be reserved, unless descriptor, colptr or weight reads of the same context took the beats in between. The turn then waits for the refill with the interval open (see `Not done`_).
+A load of a read-limited context that leaves fewer beats than the layer's keep threshold ``K`` (``RD_KEEP``, the need of the largest work unit the layer can have), free and held together, carries ``IV_CLOSE`` and ends the turn. A load that leaves the interval open holds ``K`` beats for the next work unit. The first such load of an interval reports ``RD_BEATS + K`` on ``m_resv_*``, and the scheduler keeps the held beats in ``hold_beats_reg`` and in the context's sum of reserved beats, so a retire report's refund leaves them reserved. The next work unit of the interval is loaded from the held beats without the test of ``rd_avail``. It stays open only when ``rd_avail`` still covers its own bound, so the held beats carry over unchanged, and otherwise it closes the interval. The load that closes the interval marks a cut. In the first cycle after it without a retire report, the scheduler sends the context's sum of reserved beats less the held beats on ``m_refund_*``, and ``bw_marb`` cuts the reserved beats to it. The held beats then return to the free beats, and the context's own descriptor, colptr and weight reads, which cannot take held beats, go on.
+
+Held beats belong to the context in its turn and are dropped with its open interval (also when the turn ends without a load) and with a kill. A read-limited turn therefore never waits for its refill with an interval open. A turn whose head cannot be reserved has no interval open and ends without a dispatch.
 
 Intervals and halves
 ~~~~~~~~~~~~~~~~~~~~
@@ -261,9 +263,9 @@ A context's layer is outstanding from the dispatch of its ``LAYER_LAST`` work un
 Wait bound and share error
 --------------------------
 
-Let ``w_c`` be the weights, ``W`` their sum over the backlogged contexts, ``Q`` the quantum, ``C`` the largest charge and ``D`` = 8 the edge slots. A context ends each dispatch with a deficit above ``-C``, so it needs ``R_c = ceil(C / (w_c * Q))`` turns of credit before it can dispatch again, and ``R_c`` is 1 when ``w_c * Q >= C``. No turn starts with more than ``w_j * Q`` of credit, so in each round every other context ``j`` dispatches at most ``w_j * Q + C`` of charge. Between two dispatches of a backlogged context ``c``, with no retire corrections, the other contexts therefore dispatch at most ``R_c`` times the sum over ``j != c`` of ``(w_j * Q + C)`` of charge. A context held by its in-flight limit, at its layer barrier, in write debt or waiting for its read bucket waits for its own work and is not backlogged for this bound. The wait in cycles adds ``D * C`` for the work units already in flight, the three-cycle start of each turn, one cycle after each load within a turn, any time a turn waits for the planner, and any time a read-limited turn waits for its refill with an interval open.
+Let ``w_c`` be the weights, ``W`` their sum over the backlogged contexts, ``Q`` the quantum, ``C`` the largest charge and ``D`` = 8 the edge slots. A context ends each dispatch with a deficit above ``-C``, so it needs ``R_c = ceil(C / (w_c * Q))`` turns of credit before it can dispatch again, and ``R_c`` is 1 when ``w_c * Q >= C``. No turn starts with more than ``w_j * Q`` of credit, so in each round every other context ``j`` dispatches at most ``w_j * Q + C`` of charge. Between two dispatches of a backlogged context ``c``, with no retire corrections, the other contexts therefore dispatch at most ``R_c`` times the sum over ``j != c`` of ``(w_j * Q + C)`` of charge. A context held by its in-flight limit, at its layer barrier, in write debt or waiting for its read bucket waits for its own work and is not backlogged for this bound. The wait in cycles adds ``D * C`` for the work units already in flight, the three-cycle start of each turn, one cycle after each load within a turn, and any time a turn waits for the planner.
 
-Over ``T`` cycles the charge a backlogged context dispatches differs from its share ``w_c / W`` by at most one turn (``w_c * Q + C``), so its relative share error is at most ``W * Q / T + W * C / (w_c * T)``. The unit fairness test uses weights 1,1,1,1,2,2,4,4 (``W`` = 16), ``Q`` = 64, ``T`` = 40,000 and ``WU_CAP`` = 64 with 16-element INT8 rows. Under the aggregation estimate of four terms per cycle its largest charge is ``C`` = 16. Its bounds are:
+Over ``T`` cycles the charge a backlogged context dispatches differs from its share ``w_c / W`` by at most one turn (``w_c * Q + C``), so its relative share error is at most ``W * Q / T + W * C / (w_c * T)``. The unit fairness test uses weights 1,1,1,1,2,2,4,4 (``W`` = 16), ``Q`` = 64, ``T`` = 40,000 and ``WU_CAP`` = 64 with 16-element INT8 rows. At one cycle per term its largest charge is ``C`` = 64. Its bounds are:
 
 .. list-table::
    :header-rows: 1
@@ -273,21 +275,21 @@ Over ``T`` cycles the charge a backlogged context dispatches differs from its sh
      - Weight 2
      - Weight 4
    * - wait bound, cycles
-     - 1,200
-     - 1,136
-     - 1,008
+     - 1,920
+     - 1,856
+     - 1,728
    * - longest wait measured, cycles
-     - 1,017
-     - 935
-     - 788
+     - 1,329
+     - 1,323
+     - 1,253
    * - share error bound
+     - 5.1%
+     - 3.8%
      - 3.2%
-     - 2.9%
-     - 2.7%
    * - worst share error measured
-     - 1.2%
-     - 1.2%
-     - 0.6%
+     - 2.1%
+     - 0.2%
+     - 0.3%
 
 The measured rows come from ``make bench-unit_cmd`` (test ``test_fairness``), whose engine model runs each work unit for its aggregation estimate with eight slots. The in-flight limit does not bind in this test, because eight slots of 16-cycle work units stay far below 4,096 cycles.
 
@@ -359,7 +361,7 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
    * - ``test_solo_intervals``
      - a context alone closes intervals only at ``V_MAX`` cells and at the layer end
    * - ``test_flight_limit``
-     - a context alone with 1,024-element rows keeps at most its limit plus two work units of charge in flight, also ahead of a context posted later
+     - a context alone with 1,024-element rows keeps at most its limit plus two work units of charge in flight, also ahead of a context posted later (the bench's engine reports its progress, so the owed time is checked by the checker)
    * - ``test_comb_limit``
      - INT8 1,024 to 1,024 with one in-edge per vertex: every unit is one group of 32 vertices charged its combination estimate
    * - ``test_sampled_cap``
@@ -372,20 +374,21 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
      - a read-limited context killed with reservations in flight sends nothing more, and after reopening its refunds count only the new units
    * - ``test_write_limited_one_half``
      - with halves held 600 cycles past their last retire, an unlimited context alone opens intervals while it holds the other half, and a write-limited one never does
+   * - ``test_read_limited_turn_yields``
+     - a read-limited context with a deep bucket (rate 1, depth 4,096, ``WU_CAP`` 256) whose descriptor and colptr reads are charged to its bucket, beside an unlimited one: units against the model, intervals that hold beats and their cuts, refunds, the read-rate bound, and no gap of the other context as long as a refill
    * - ``test_charge_new_head``
      - a context alone with fast retires and 37 different charges: after every load the deficit equals the one before less the model's charge of that unit (with the refill and layer-end rules), including loads two cycles after a pop and in the first cycle after an empty queue
 
-The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, that a write-limited context never opens a half while an interval of its own holds the other, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight per context, flags a retire report for a context with nothing in flight, and asserts that no context has more than its limit plus two of the largest charges, or three if that is more, in flight. For reservation it asserts that every load of a read-limited context sees ``rd_avail``, less the previous load's reservation, at or above the need, that the need is ``min(RD_BEATS + 8, depth)``, and that every load is reported on ``m_resv_*`` with its bound.
+The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, that a write-limited context never opens a half while an interval of its own holds the other, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight per context, flags a retire report for a context with nothing in flight and progress beyond what a context has in flight, and asserts that no context owes more than its limit plus two of the largest charges, or three if that is more. For reservation it keeps its own model of the held beats and asserts that every load of a read-limited context without held beats sees ``rd_avail``, less the previous load's reservation, at or above the need, that a load from held beats has a bound within them, that a load leaving the interval open leaves the keep threshold free and held, that the need is ``min(RD_BEATS + 16, depth)``, and that every load is reported on ``m_resv_*`` with its bound, plus the keep threshold when it starts to hold beats.
 
-``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited and write-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus one, so some reports are charged as corrections. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context has more than its limit plus two work units in flight, that the two in-flight counts agree, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends and reservation inputs tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
+``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited and write-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus one, so some reports are charged as corrections. The engine's progress is free within what a real engine can report: at most the charge of the context's oldest work unit in flight, never falling while its unit runs, back to zero in the cycle of that unit's retire report or a kill, and moving to another context only from zero. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context owes more than its limit plus two work units, that the owed time never exceeds the charge in flight of the cycle before, that the two in-flight counts agree, that beats are held only for the open interval of the context in its turn, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends and reservation inputs tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
 
 Not done
 --------
 
 * A context whose units run between one and two times their estimate is charged the estimate only, so it can take up to twice its weight share of aggregation time. Its share of dispatched terms is still its weight share.
-* A read-limited turn whose next work unit cannot be reserved while its interval is open waits for the refill. This happens only when descriptor, colptr or weight reads of the same context took the beats after the previous load, and it holds the other contexts for up to ``16 * need / rate`` cycles. The charge-based wait bound still holds, but the proof's bound is in charge, not cycles.
 * A context with a write rate still holds one half for as long as combination of its interval waits for its output writes. In ``top_split.test_victim_two_aggressors`` that half and the other one, held by a context whose interval takes about 49,000 cycles of combination, kept the victim out of both halves for the whole of its limit (see the known issues).
-* The reservation can be starved by the same context's own weight and colptr reads, which take every beat as it refills while the work unit waits for its whole need. Only that context is slowed.
+* The reservation can be starved by the same context's own weight and colptr reads, which take every beat as it refills while the work unit waits for its whole need. Only that context is slowed. While beats are held for an open interval, the same reads wait instead, for at most the rest of that interval.
 * Because the keep threshold is the need of the layer's largest work unit, a read-limited context whose units are cut by the bucket closes its interval with nearly every work unit, so its intervals hold one work unit each.
 * The in-flight floor of 4,096 cycles is a constant of the RTL, not a register.
 * The in-flight limit and the reservation were checked by the unit bench, the checker and the proof with retire reports of free timing. No top-level test of the project runs a read-limited context. One probe run outside the project (rate 8, depth 512, a 300-vertex INT8 layer beside an unlimited context) matched the model's outputs and stayed within the reservations and the read-rate bound, which is the only check of ``RD_BEATS`` against ``bw_edge`` and ``bw_gather`` (see the known issues).

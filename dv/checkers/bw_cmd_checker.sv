@@ -50,6 +50,8 @@ module bw_cmd_checker (
     input logic [       `BW_CHARGE_W-1:0] s_retire_est,
     input logic [       `BW_CHARGE_W-1:0] s_retire_cycles,
     input logic [       `BW_CHARGE_W-1:0] s_retire_charge,
+    input logic [          `BW_CTX_W-1:0] s_progress_ctx,
+    input logic [       `BW_CHARGE_W-1:0] s_progress_done,
     input logic                           done_valid,
     input logic [          `BW_CTX_W-1:0] done_ctx
 );
@@ -336,17 +338,47 @@ module bw_cmd_checker (
   localparam int LOOKAHEAD = 4096;
   logic [    31:0] flight      [NCTX];
   logic [    31:0] flight_units[NCTX];
+  logic [    31:0] owed        [NCTX];
+  logic [    31:0] owed_seen   [NCTX];
   logic [    31:0] est_max;
   logic [NCTX-1:0] flight_held;
   logic [    31:0] load_est;
+  logic [`BW_CTX_W-1:0] progress_ctx_seen;
+  logic [    31:0] progress_seen;
   assign load_est = 32'(head[turn_ctx][`BW_CMDQ_CHARGE]);
 
+  // Engine time owed: the charge in flight less the engine's progress. The scheduler sees it
+  // two cycles late, so its hold follows owed_seen, and the bound is checked on the current value.
   always_comb begin
     for (int c = 0; c < NCTX; c++) begin
       logic [31:0] credit;
+      logic [31:0] done;
+      done = (int'(s_progress_ctx) == c) ? 32'(s_progress_done) : 0;
+      owed[c] = (flight[c] > done) ? flight[c] - done : 0;
       credit = ((cfg_weight[c*8+:8] == 8'd0) ? 32'd1 : 32'(cfg_weight[c*8+:8])) * 32'(cfg_quantum);
-      flight_held[c] = (flight_units[c] >= 2) && (flight[c] >= ((credit < LOOKAHEAD) ? LOOKAHEAD : credit));
+      flight_held[c] = (flight_units[c] >= 2) &&
+                       (owed_seen[c] >= ((credit < LOOKAHEAD) ? LOOKAHEAD : credit));
     end
+  end
+
+  always_ff @(posedge clk) begin
+    progress_ctx_seen <= s_progress_ctx;
+    progress_seen     <= 32'(s_progress_done);
+    for (int c = 0; c < NCTX; c++) begin
+      logic [31:0] done;
+      done = (int'(progress_ctx_seen) == c) ? progress_seen : 0;
+      owed_seen[c] <= (!rst_n || clear[c]) ? 0 : (flight[c] > done) ? flight[c] - done : 0;
+    end
+  end
+
+  // Progress never passes what the context has in flight
+  progress_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !clear[s_progress_ctx] && (s_progress_done != '0) |-> 32'(s_progress_done) <= flight[s_progress_ctx])
+  else begin
+    failures++;
+    $error("bw_cmd: progress %0d for context %0d, which has %0d in flight", s_progress_done,
+           s_progress_ctx, flight[s_progress_ctx]);
   end
 
   always_ff @(posedge clk) begin
@@ -391,14 +423,14 @@ module bw_cmd_checker (
       logic [31:0] credit;
       assign credit = ((cfg_weight[c*8 +: 8] == 8'd0) ? 32'd1 : 32'(cfg_weight[c*8 +: 8])) *
                       32'(cfg_quantum);
-      flight_bound :
+      owed_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-          flight[c] <= ((((credit < LOOKAHEAD) ? LOOKAHEAD : credit) > est_max) ?
-                        ((credit < LOOKAHEAD) ? LOOKAHEAD : credit) + 2 * est_max : 3 * est_max))
+          owed[c] <= ((((credit < LOOKAHEAD) ? LOOKAHEAD : credit) > est_max) ?
+                      ((credit < LOOKAHEAD) ? LOOKAHEAD : credit) + 2 * est_max : 3 * est_max))
       else begin
         failures++;
-        $error("bw_cmd: context %0d has %0d cycles of charge in flight in %0d units, largest charge %0d", c,
-               flight[c], flight_units[c], est_max);
+        $error("bw_cmd: context %0d owes %0d cycles in %0d units, largest charge %0d", c,
+               owed[c], flight_units[c], est_max);
       end
     end
   endgenerate
@@ -447,25 +479,89 @@ module bw_cmd_checker (
   end
 
   // A read-limited context is dispatched only when its bucket, less the reservation of the
-  // previous load, holds the unit's need, and the need is the bound plus eight, at most the depth
+  // previous load, holds the unit's need, or from the beats held for its open interval. The need
+  // is the bound plus 16, at most the depth.
 
-  logic signed [31:0] avail_seen;
-  logic        [31:0] need_expected;
-  always_comb begin
-    avail_seen = 32'(signed'(rd_avail[turn_ctx*20+:20]));
-    if (m_resv_valid && (m_resv_ctx == turn_ctx)) avail_seen -= 32'(m_resv_beats);
-    need_expected = 32'(head[turn_ctx][`BW_CMDQ_RD_BEATS]) + 8;
-    if (need_expected > 32'(cfg_rd_depth[turn_ctx*16+:16])) begin
-      need_expected = 32'(cfg_rd_depth[turn_ctx*16+:16]);
+  // Beats held for the next work unit, from a read-limited load that leaves its interval open
+  // (seen on the dispatch register in the next cycle) to the load that closes it
+  logic               hold_model;
+  logic [`BW_CTX_W-1:0] hold_ctx;
+  logic [       31:0] hold_beats;
+  logic               load_seen;
+  logic [`BW_CTX_W-1:0] load_ctx_seen;
+  logic [       31:0] load_keep_seen;
+  logic [       31:0] load_beats_seen;
+  logic               load_limited_seen;
+  logic               load_held_seen;
+  logic               load_opens_hold;
+
+  assign load_opens_hold = load_seen && load_limited_seen && !load_held_seen &&
+                           !m_wu_info[`BW_WUI_IV_CLOSE];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_model <= 1'b0;
+      load_seen  <= 1'b0;
+    end else begin
+      load_seen <= out_load;
+      if (out_load) begin
+        load_ctx_seen     <= turn_ctx;
+        load_keep_seen    <= 32'(head[turn_ctx][`BW_CMDQ_RD_KEEP]);
+        load_beats_seen   <= 32'(head[turn_ctx][`BW_CMDQ_RD_BEATS]);
+        load_limited_seen <= limited[turn_ctx];
+        load_held_seen    <= hold_model && (hold_ctx == turn_ctx);
+      end
+      if (hold_model && clear[hold_ctx]) begin
+        hold_model <= 1'b0;
+      end
+      if (load_opens_hold) begin
+        hold_model <= 1'b1;
+        hold_ctx   <= load_ctx_seen;
+        hold_beats <= load_keep_seen;
+      end else if (load_seen && m_wu_info[`BW_WUI_IV_CLOSE]) begin
+        hold_model <= 1'b0;
+      end
     end
   end
 
+  logic signed [31:0] avail_seen;
+  logic        [31:0] need_expected;
+  logic               held_load;
+  always_comb begin
+    avail_seen = 32'(signed'(rd_avail[turn_ctx*20+:20]));
+    if (m_resv_valid && (m_resv_ctx == turn_ctx)) avail_seen -= 32'(m_resv_beats);
+    need_expected = 32'(head[turn_ctx][`BW_CMDQ_RD_BEATS]) + 16;
+    if (need_expected > 32'(cfg_rd_depth[turn_ctx*16+:16])) begin
+      need_expected = 32'(cfg_rd_depth[turn_ctx*16+:16]);
+    end
+    held_load = hold_model && (hold_ctx == turn_ctx);
+  end
+
   reserve_first: assert property (@(posedge clk) disable iff (!rst_n)
-      out_load && limited[turn_ctx] |-> avail_seen >= signed'(need_expected))
+      out_load && limited[turn_ctx] && !held_load |-> avail_seen >= signed'(need_expected))
   else begin
     failures++;
     $error("bw_cmd: context %0d dispatched with %0d beats free, need %0d", turn_ctx, avail_seen,
            need_expected);
+  end
+
+  reserve_held: assert property (@(posedge clk) disable iff (!rst_n)
+      out_load && held_load |-> 32'(head[turn_ctx][`BW_CMDQ_RD_BEATS]) <= hold_beats)
+  else begin
+    failures++;
+    $error("bw_cmd: context %0d dispatched %0d beats from %0d held", turn_ctx,
+           head[turn_ctx][`BW_CMDQ_RD_BEATS], hold_beats);
+  end
+
+  // A load that leaves a read-limited interval open keeps the need of the largest unit free and
+  // held together
+  stay_open_rule: assert property (@(posedge clk) disable iff (!rst_n)
+      load_seen && load_limited_seen && !m_wu_info[`BW_WUI_IV_CLOSE] |->
+      $past(avail_seen) + (load_held_seen ? signed'(hold_beats) : 0) - signed'(load_beats_seen) >=
+      signed'(load_keep_seen))
+  else begin
+    failures++;
+    $error("bw_cmd: context %0d left its interval open with too few beats", load_ctx_seen);
   end
 
   need_rule: assert property (@(posedge clk) disable iff (!rst_n)
@@ -476,11 +572,10 @@ module bw_cmd_checker (
            head[turn_ctx][`BW_CMDQ_RD_NEED], need_expected);
   end
 
-  logic [`BW_CMDQ_BEATS_W-1:0] load_beats;
-  assign load_beats = head[turn_ctx][`BW_CMDQ_RD_BEATS];
-
+  // Every load reports its bound, and the held beats with it when it opens a hold
   reserve_report: assert property (@(posedge clk) disable iff (!rst_n)
-      out_load |=> m_resv_valid && (m_resv_beats == $past(load_beats)))
+      load_seen |-> m_resv_valid &&
+      (32'(m_resv_beats) == load_beats_seen + (load_opens_hold ? load_keep_seen : 0)))
   else begin
     failures++;
     $error("bw_cmd: reservation of a load not reported");
@@ -549,6 +644,8 @@ bind bw_cmd bw_cmd_checker u_cmd_checker (
     .s_retire_est    (s_retire_est),
     .s_retire_cycles (s_retire_cycles),
     .s_retire_charge (s_retire_charge),
+    .s_progress_ctx  (s_progress_ctx),
+    .s_progress_done (s_progress_done),
     .done_valid      (done_valid),
     .done_ctx        (done_ctx)
 );

@@ -97,6 +97,10 @@ class Env:
         self.read_log = [[] for _ in range(NCTX)]
         self.reservations = []
         self.refunds = []
+        # Charge descriptor and colptr reads of read-limited contexts to their level, as the
+        # arbiter does, so they can take the beats after a load
+        self.charge_own_reads = False
+        self.kills = []
 
     # Set-up
     async def start(self):
@@ -118,6 +122,8 @@ class Env:
         dut.s_retire_cycles.value = 0
         dut.s_retire_charge.value = 0
         dut.s_retire_beats.value = 0
+        dut.s_progress_ctx.value = 0
+        dut.s_progress_done.value = 0
         dut.rd_avail.value = 0
         dut.done_ctx.value = 0
         dut.cq_room.value = (1 << NCTX) - 1
@@ -195,6 +201,7 @@ class Env:
         return max(prefix[min(i + span, len(prefix) - 1)] - prefix[i] for i in range(len(prefix)))
 
     async def kill_ctx(self, ctx):
+        self.kills.append((self.cycle, ctx))
         self.kill |= 1 << ctx
         self.pending_reads[ctx].clear()
         self.rd_reserved[ctx] = 0
@@ -271,6 +278,9 @@ class Env:
                                     addr=int(dut.fault_addr.value), cycle=self.cycle))
 
     def queue_read(self, kind, ctx, offset, beats, tag):
+        if self.charge_own_reads and self.rd_rate[ctx]:
+            self.rd_level[ctx] -= beats
+            self.read_log[ctx].append((self.cycle, beats))
         port = self.rng.randrange(2)
         when = self.cycle + self.rng.randint(*self.latency)
         for beat in range(beats):
@@ -328,8 +338,10 @@ class Env:
                  for c in range(NCTX)]
         dut.rd_avail.value = sum((a & ((1 << AVAIL_W) - 1)) << (AVAIL_W * c) for c, a in enumerate(avail))
 
-        # Engine: work units run in order, each for its aggregation estimate once its reads are done
+        # Engine: work units run in order, each for its aggregation estimate once its reads are done,
+        # and report their progress in estimate cycles until the retire report
         dut.s_retire_valid.value = 0
+        dut.s_progress_done.value = 0
         for unit in list(self.inflight):
             if (self.kill >> unit["ctx"]) & 1:
                 self.inflight.remove(unit)
@@ -339,7 +351,11 @@ class Env:
                 head["measured"] = max(1, int(head["agg_est"] * self.cost.get(head["ctx"], 1.0)))
                 head["left"] = head["measured"]
             head["left"] -= 1
+            dut.s_progress_ctx.value = head["ctx"]
+            dut.s_progress_done.value = min(head["charge"], (head["measured"] - head["left"]) *
+                                            head["agg_est"] // head["measured"])
             if head["left"] <= 0:
+                dut.s_progress_done.value = 0
                 self.inflight.popleft()
                 head["retired"] = self.cycle
                 self.retired.append(head)

@@ -756,20 +756,57 @@ def check_read_rate(env, ctx, spans=(16, 64, 256, 1024, 4096), depth=None):
         assert most <= bound, f"context {ctx}: {most} read beats in {span} cycles, bound {bound}"
 
 
+def held_beats(env, ctx, cycle):
+    """Beats held for the open interval of a context at a cycle, from its taken units and reservations.
+
+    A load that leaves a read-limited interval open reserves its bound plus the held beats once,
+    so the excess of the interval's reservations over their bounds is what is held.
+    """
+    taken = [u for u in env.units if u["ctx"] == ctx and u["cycle"] < cycle]
+    opened = []
+    for unit in taken:
+        if unit["iv_close"]:
+            opened = []
+        else:
+            opened.append(unit)
+    held = 0
+    for unit in opened:
+        reserved = [beats for when, c, beats in env.reservations if c == ctx and when <= unit["cycle"]]
+        if reserved:
+            held = max(held, reserved[-1] - unit["rd_beats"])
+    return held
+
+
 def check_refunds(env, ctx):
-    """Each retire reports what the context's units still in flight reserved, from the bench's own count."""
+    """Each refund leaves what the context's units in flight reserved, plus the beats held for its
+    open interval, and each interval that held beats is cut back once it closes."""
+    units = [u for u in env.units if u["ctx"] == ctx]
+    largest = max([u["rd_beats"] for u in units] or [0])
+    retires = {u["retired"] + 1 for u in units if "retired" in u}
     checked = 0
+    cuts = 0
     for cycle, refund_ctx, left in env.refunds:
         if refund_ctx != ctx:
             continue
-        live = [u for u in env.units if u["ctx"] == ctx and u["cycle"] < cycle
-                and u.get("retired", 1 << 40) >= cycle]
+        live = [u for u in units if u["cycle"] < cycle and u.get("retired", 1 << 40) >= cycle]
         in_flight = sum(u["rd_beats"] for u in live)
-        largest = max([u["rd_beats"] for u in env.units if u["ctx"] == ctx] or [0])
-        # A unit loaded into the dispatch register is in flight before the bench takes it
-        assert in_flight <= left <= in_flight + largest, \
-            f"context {ctx}: refund at cycle {cycle} leaves {left} reserved, units in flight hold {in_flight}"
+        held = held_beats(env, ctx, cycle)
+        last_take = max([u["cycle"] for u in units if u["cycle"] < cycle] or [-1])
+        # A unit loaded into the dispatch register is in flight before the bench takes it, and the
+        # load that closes an interval may cut the held beats before it is taken
+        loading = any(c == ctx and last_take < when <= cycle for when, c, _ in env.reservations)
+        low = in_flight if loading else in_flight + held
+        assert low <= left <= in_flight + held + largest, \
+            f"context {ctx}: refund at cycle {cycle} leaves {left} reserved, units in flight hold " \
+            f"{in_flight}, held {held}"
+        if cycle not in retires:
+            cuts += 1
         checked += 1
+    closed_with_hold = sum(1 for u in units if u["iv_close"] and held_beats(env, ctx, u["cycle"]) > 0)
+    if not any(c == ctx for _, c in env.kills):
+        assert cuts == closed_with_hold, \
+            f"context {ctx}: {cuts} cuts of held beats for {closed_with_hold} intervals that held beats"
+    env.dut._log.info("context %d: %d refunds checked, %d cuts of held beats", ctx, checked, cuts)
     return checked
 
 
@@ -850,6 +887,47 @@ async def test_reservation_random(dut):
         # A unit over the depth is dispatched with a full bucket, so it sets the bound's depth
         check_read_rate(env, ctx, depth=max(env.rd_depth[ctx], largest))
         check_refunds(env, ctx)
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_read_limited_turn_yields(dut):
+    """A read-limited context with a deep bucket holds beats for its open intervals, with its own colptr
+    and descriptor reads charged to its bucket, and another context is never held for a refill."""
+    env = Env(dut, seed=32, latency=(20, 60))
+    env.read_fraction = 0.9
+    env.wu_cap = 256
+    env.charge_own_reads = True
+    await env.start()
+    rng = random.Random(32)
+    env.set_read_bucket(3, 1, 4096)
+    layers = {}
+    for ctx, nv in ((3, 1200), (6, 8000)):
+        colptr = random_colptr(rng, nv, 6, empty_rate=0.05)
+        desc = model.make_desc(nv=nv, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(ctx, 0))
+        layers[ctx] = (desc, colptr)
+        await env.open_ctx(ctx, 1)
+        await post_layers(env, ctx, [layers[ctx]])
+    await env.wait_for(lambda: len(env.dones) == 2, 1500000, "both layers")
+    for ctx in (3, 6):
+        desc, colptr = layers[ctx]
+        expected = model.plan_layer(desc, colptr, env.wu_cap, env.rd_rate[ctx], env.rd_depth[ctx])
+        compare_units(dut._log, units_of(env, ctx), expected, desc, f"context {ctx}")
+
+    # A turn of the limited context that waited for its refill would hold every other context for
+    # 16 cycles per beat of its need, here several thousand cycles
+    done = {ctx: cycle for ctx, cycle in env.dones}
+    other = [u["cycle"] for u in units_of(env, 6)]
+    gaps = [b - a for a, b in zip(other, other[1:])]
+    refill = 16 * min(u["rd_beats"] for u in units_of(env, 3))
+    held = sum(1 for u in units_of(env, 3) if u["iv_close"] and held_beats(env, 3, u["cycle"]) > 0)
+    dut._log.info("limited context: %d units, %d intervals held beats, done at %d; other context: %d units, "
+                  "done at %d, longest gap %d cycles against a refill of %d", len(units_of(env, 3)), held,
+                  done[3], len(other), done[6], max(gaps), refill)
+    assert max(gaps) < refill, f"the other context waited {max(gaps)} cycles between units"
+    assert held > 0, "no interval of the limited context held beats for its next unit"
+    check_read_rate(env, 3)
+    check_refunds(env, 3)
     check_checker(dut)
 
 
