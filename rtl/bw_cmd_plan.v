@@ -46,11 +46,7 @@ module bw_cmd_plan (
   localparam SLOTS = 4;
   localparam BYTE_W = 33;
   localparam QW = `BW_CMDQ_W;
-  localparam LW = `BW_CMDQ_LEVEL_W;
   localparam BW = `BW_CMDQ_BEATS_W;
-
-  // Vertices of a work unit of a read-limited context
-  localparam [10:0] LIMITED_VERTICES = 11'd64;
 
   localparam [1:0] LS_NONE = 2'd0;
   localparam [1:0] LS_PLAN = 2'd1;
@@ -64,7 +60,6 @@ module bw_cmd_plan (
   integer c;
   integer lane;
   integer k;
-  integer range_index;
   genvar g;
 
   // Saved planning state of a context
@@ -189,32 +184,8 @@ module bw_cmd_plan (
     w_hub_first
   };
 
-  // Queue inputs from the estimate stage
-  reg est_valid_reg;
-  reg [CW-1:0] est_ctx_reg;
-  reg [QW-1:0] est_entry_reg;
-
-  reg span_valid_reg;
-  reg [CW-1:0] span_ctx_reg;
-
-  reg push_valid_reg;
-  reg [CW-1:0] push_ctx_reg;
-  reg [QW-1:0] push_entry_reg;
-
-  wire [LW-1:0] level_of[0:NCTX-1];
-  wire [QW-1:0] q_in;
-
-  // Queue room, counting the entry in the estimate stage
   wire [NCTX-1:0] room;
-  generate
-    for (g = 0; g < NCTX; g = g + 1) begin : g_room
-      wire [LW+1:0] used = {2'b0, level_of[g]} +
-                               {{(LW + 1) {1'b0}}, est_valid_reg && (est_ctx_reg == g)} +
-                               {{(LW + 1) {1'b0}}, span_valid_reg && (span_ctx_reg == g)} +
-                               {{(LW + 1) {1'b0}}, push_valid_reg && (push_ctx_reg == g)};
-      assign room[g] = (used < `BW_CMDQ_DEPTH);
-    end
-  endgenerate
+  wire [NCTX-1:0] stage_busy;
 
   // Saved fields seen by the context pick
   wire [NCTX-1:0] has_work;
@@ -258,31 +229,7 @@ module bw_cmd_plan (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`BW_DESC_W-1:0] act_desc = desc_flat[act_reg*`BW_DESC_W+:`BW_DESC_W];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                  d_fmt = act_desc[`BW_D_FMT];
-  wire                  d_mlp = act_desc[`BW_D_MLP_NEXT];
-  wire [          10:0] d_flen_in = act_desc[`BW_D_FLEN_IN];
-  wire [          10:0] d_flen_out = act_desc[`BW_D_FLEN_OUT];
-  wire [          10:0] d_hidden = d_mlp ? act_desc[`BW_D_HIDDEN] : 11'd0;
-  wire [          11:0] d_bytes = d_fmt ? {d_flen_in, 1'b0} : {1'b0, d_flen_in};
-  // One cycle per term and 256 bytes of row in either format, because the engine reaches
-  // four INT8 terms per cycle only on resident rows and a unit of misses runs at port rate
-  wire [           3:0] d_agg_k = d_bytes[11:8] + {3'd0, |d_bytes[7:0]};
-  wire [           4:0] d_tiles = d_flen_out[10:6] + {4'd0, |d_flen_out[5:0]};
-  wire [          15:0] d_tile_k = d_tiles * d_flen_in;
-  wire [          16:0] d_comb_k = d_fmt ? {d_tile_k[14:0], 2'b00} : {1'b0, d_tile_k};
-  wire [      CAPW-1:0] d_cap = (cfg_wu_cap < 13'd2) ? 13'd2 : cfg_wu_cap;
-
-  // Input-buffer slot stride in beats, and the bound's bytes per term
-  wire [           5:0] d_row_beats = d_bytes[11:6] + {5'd0, |d_bytes[5:0]};
-  wire [           5:0] d_slot = d_row_beats + {5'd0, |d_bytes[5:0]};
-  wire [          11:0] d_unit = {d_slot, 6'd0} + 12'd6;
   wire [           5:0] d_rate = cfg_rd_rate[act_reg*6+:6];
-  wire [          15:0] d_depth = cfg_rd_depth[act_reg*16+:16];
-
-  // Terms that fit the read bucket, from 64 * depth - 1349 bytes of bound; a negative
-  // dividend leaves no terms, so the cap falls back to two below
-  wire [          22:0] d_rd_bytes = {1'b0, d_depth, 6'd0} - 23'd1349;
-  wire [          21:0] d_rd_num = d_rd_bytes[22] ? 22'd0 : d_rd_bytes[21:0];
   wire [    BYTE_W-1:0] d_start = {1'b0, act_desc[`BW_D_COLPTR]};
 
   // The end of the colptr array is summed one cycle after the descriptor is selected, so the
@@ -294,59 +241,46 @@ module bw_cmd_plan (
   reg  [          23:0] end_nv_reg;
   wire [    BYTE_W-1:0] end_sum = {1'b0, end_start_reg} + {7'd0, end_nv_reg, 2'b00} + 33'd4;
 
+  // Layer constants, dividers and limits
+  wire [           3:0] d_agg_k;
+  wire [          16:0] d_comb_k;
+  wire [      CAPW-1:0] d_cap;
+  wire [           5:0] d_slot;
   wire                  div_done;
   wire [          10:0] div_vmax;
+  wire                  rdiv_done;
+  wire [      CAPW-1:0] final_cap;
+  wire [          11:0] set_unit;
+  wire [          BW-1:0] keep_max;
+  wire [          17:0] comb_limit;
 
-  bw_cmd_vmax u_vmax (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .start  ((engine_reg == E_DIV) && div_first_reg),
-      .flen_in(d_flen_in),
-      .hidden (d_hidden),
-      .done   (div_done),
-      .vmax   (div_vmax)
+  bw_cmd_plan_layer u_layer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .div_start     ((engine_reg == E_DIV) && div_first_reg),
+      .desc          (act_desc),
+      .cfg_wu_cap    (cfg_wu_cap),
+      .depth         (cfg_rd_depth[act_reg*16+:16]),
+      .set_cap       (const_reg[act_reg][K_CAP+:CAPW]),
+      .set_limited   (extra_reg[act_reg][BW+18]),
+      .set_sampled   (const_reg[act_reg][K_SAMPLED]),
+      .set_samples   (const_reg[act_reg][24+:8]),
+      .set_slot      (extra_reg[act_reg][BW+19+:6]),
+      .need_product  (need_product_reg),
+      .agg_product   (agg_product_reg),
+      .d_agg_k       (d_agg_k),
+      .d_comb_k      (d_comb_k),
+      .d_cap         (d_cap),
+      .d_slot        (d_slot),
+      .div_done      (div_done),
+      .div_vmax      (div_vmax),
+      .rdiv_done     (rdiv_done),
+      .final_cap     (final_cap),
+      .set_unit      (set_unit),
+      .keep_max      (keep_max),
+      .comb_limit    (comb_limit)
   );
-
-  wire        rdiv_done;
-  wire [21:0] rdiv_terms;
-
-  bw_cmd_div #(
-      .NUM_W(22),
-      .DEN_W(12)
-  ) u_rdiv (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      ((engine_reg == E_DIV) && div_first_reg),
-      .numerator  (d_rd_num),
-      .denominator(d_unit),
-      .done       (rdiv_done),
-      .quotient   (rdiv_terms)
-  );
-
-  // Effective cap: the read bucket limits a read-limited layer down to two terms, and a
-  // sampled vertex always fits whole
-  wire [CAPW-1:0] set_cap_now = const_reg[act_reg][K_CAP+:CAPW];
-  wire [CAPW-1:0] rd_terms = (rdiv_terms > {9'd0, set_cap_now}) ? set_cap_now : rdiv_terms[CAPW-1:0];
-  wire [CAPW-1:0] rd_cap = (rd_terms < 13'd2) ? 13'd2 : rd_terms;
-  wire [CAPW-1:0] limited_cap = extra_reg[act_reg][BW+18] ? rd_cap : set_cap_now;
-  wire [8:0] sample_terms = {1'b0, const_reg[act_reg][24+:8]} + 9'd1;
-  wire [CAPW-1:0] sampled_cap = ({4'd0, sample_terms} > limited_cap) ? {4'd0, sample_terms} :
-                                                                        limited_cap;
-  wire [CAPW-1:0] final_cap = const_reg[act_reg][K_SAMPLED] ? sampled_cap : limited_cap;
-
-  // Bound of the largest work unit, and the combination limit as the aggregation estimate
-  // of a full work unit
-  wire [5:0] set_slot = extra_reg[act_reg][BW+19+:6];
-  wire [11:0] set_unit = {set_slot, 6'd0} + 12'd6;
   wire [3:0] set_agg_k = const_reg[act_reg][51+:4];
-  // Only whole beats of the bound count
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [25:0] bound_bytes = {1'b0, need_product_reg} + 26'd388;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [20:0] bound_max = {1'b0, bound_bytes[25:6]} + 21'd16;
-  wire [15:0] set_depth = cfg_rd_depth[act_reg*16+:16];
-  wire [BW-1:0] keep_max = (bound_max > {5'd0, set_depth}) ? {4'd0, set_depth} : bound_max[BW-1:0];
-  wire [17:0] comb_limit = {1'b0, agg_product_reg};
 
   // Colptr buffer, one RAM per response port
   wire [           5:0] ram_raddr = {act_reg, w_head_slot, w_cons[6]};
@@ -384,28 +318,71 @@ module bw_cmd_plan (
 
   // Stage 2: cut the vertex stream
   wire running = (engine_reg == E_RUN) && !ctx_clear[act_reg] && !ctx_stop[act_reg];
-  wire is_hub_v = (w_t > {20'd0, k_cap});
-  wire [13:0] terms_sum = {1'b0, w_wu_terms} + w_t[13:0];
-  wire over_cap = (w_t[32:13] != 20'd0) || (terms_sum > {1'b0, k_cap});
-  wire act_end = w_end_pending;
-  wire act_hub = !act_end && w_hub;
-  wire act_vtx = !act_end && !w_hub && w_x_valid;
-  wire [18:0] comb_after = {1'b0, w_wu_comb} + {2'd0, k_comb};
-  wire over_comb = (w_wu_nv[4:0] == 5'd0) && (comb_after > {1'b0, k_comb_limit});
-  wire over_vertices = k_limited && (w_wu_nv == LIMITED_VERTICES);
-  wire cut = act_vtx && (w_wu_nv != 11'd0) &&
-             (is_hub_v || over_cap || over_comb || over_vertices || (w_cell_left == 11'd0));
-  wire emit_want = act_end || act_hub || cut;
-  wire take_x = act_vtx && !cut;
   wire emit_room = room[act_reg];
-  wire emit = running && emit_want && emit_room;
+  wire act_end;
+  wire act_hub;
+  wire is_hub_v;
+  wire [17:0] comb_after;
+  wire emit_want;
+  wire take_x;
+  wire emit;
+  wire piece_last;
+  wire [12:0] piece_n;
+  wire [10:0] cell_after;
+  wire [QW-1:0] emit_entry;
+  wire [12:0] emit_terms;
+  wire [23:0] emit_vfirst;
+  wire [23:0] emit_vend;
+  wire [23:0] emit_vlast;
+  wire [30:0] emit_efirst;
+  wire [30:0] emit_elast;
+  wire [12:0] emit_ecount;
 
-  // Hub pieces of cap - 1 real edges
-  wire [CAPW-1:0] piece_max = k_cap - 13'd1;
-  wire piece_last = (w_hub_left <= {19'd0, piece_max});
-  wire [12:0] piece_n = piece_last ? w_hub_left[12:0] : piece_max;
-  wire [10:0] cell_open = (w_cell_left == 11'd0) ? k_vmax : w_cell_left;
-  wire [10:0] cell_after = cell_open - 11'd1;
+  bw_cmd_plan_cut u_cut (
+      .running      (running),
+      .emit_room    (emit_room),
+      .w_wu_comb    (w_wu_comb),
+      .w_x_valid    (w_x_valid),
+      .w_t          (w_t),
+      .w_v          (w_v),
+      .w_wu_nv      (w_wu_nv),
+      .w_wu_edges   (w_wu_edges),
+      .w_wu_terms   (w_wu_terms),
+      .w_wu_fv      (w_wu_fv),
+      .w_wu_fe      (w_wu_fe),
+      .w_cell_left  (w_cell_left),
+      .w_layer_first(w_layer_first),
+      .w_end_pending(w_end_pending),
+      .w_hub        (w_hub),
+      .w_hub_left   (w_hub_left),
+      .w_hub_e      (w_hub_e),
+      .w_hub_first  (w_hub_first),
+      .k_cap        (k_cap),
+      .k_vmax       (k_vmax),
+      .k_comb       (k_comb),
+      .k_self       (k_self),
+      .k_nv         (k_nv),
+      .k_limited    (k_limited),
+      .k_comb_limit (k_comb_limit),
+      .act_end      (act_end),
+      .act_hub      (act_hub),
+      .is_hub_v     (is_hub_v),
+      .comb_after   (comb_after),
+      .emit_want    (emit_want),
+      .take_x       (take_x),
+      .emit         (emit),
+      .piece_last   (piece_last),
+      .piece_n      (piece_n),
+      .cell_after   (cell_after),
+      .emit_entry   (emit_entry),
+      .emit_terms   (emit_terms),
+      .emit_vfirst  (emit_vfirst),
+      .emit_vend    (emit_vend),
+      .emit_vlast   (emit_vlast),
+      .emit_efirst  (emit_efirst),
+      .emit_elast   (emit_elast),
+      .emit_ecount  (emit_ecount)
+  );
 
   // Stage 1: take the next colptr entry or sample count
   wire slot_ready = slot_busy_reg[act_reg][w_head_slot] &&
@@ -436,187 +413,44 @@ module bw_cmd_plan (
   assign fault_ctx    = fault_ctx_reg;
   assign fault_offset = fault_off_reg;
 
-  // Emitted work unit
-  reg [QW-1:0] emit_entry;
-  reg [  12:0] emit_terms;
-  always @* begin
-    emit_entry = {QW{1'b0}};
-    emit_terms = 13'd0;
-    if (act_end || cut) begin
-      emit_entry[`BW_CMDQ_FIRST_VERTEX] = w_wu_fv;
-      emit_entry[`BW_CMDQ_NUM_VERTEX]   = w_wu_nv;
-      emit_entry[`BW_CMDQ_END_VERTEX]   = w_wu_fv + {13'd0, w_wu_nv};
-      emit_entry[`BW_CMDQ_FIRST_EDGE]   = w_wu_fe;
-      emit_entry[`BW_CMDQ_NUM_EDGE]     = w_wu_edges;
-      emit_entry[`BW_CMDQ_LAYER_LAST]   = act_end;
-      emit_entry[`BW_CMDQ_GRID_END]     = (w_cell_left == 11'd0);
-      emit_terms                        = w_wu_terms;
-    end else begin
-      emit_entry[`BW_CMDQ_FIRST_VERTEX] = w_v;
-      emit_entry[`BW_CMDQ_NUM_VERTEX]   = 11'd1;
-      emit_entry[`BW_CMDQ_END_VERTEX]   = piece_last ? (w_v + 24'd1) : w_v;
-      emit_entry[`BW_CMDQ_FIRST_EDGE]   = w_hub_e;
-      emit_entry[`BW_CMDQ_NUM_EDGE]     = piece_n;
-      emit_entry[`BW_CMDQ_HUB]          = 1'b1;
-      emit_entry[`BW_CMDQ_HUB_FIRST]    = w_hub_first;
-      emit_entry[`BW_CMDQ_HUB_LAST]     = piece_last;
-      emit_entry[`BW_CMDQ_LAYER_LAST]   = piece_last && (w_v == k_nv - 24'd1);
-      emit_entry[`BW_CMDQ_GRID_END]     = piece_last && (cell_after == 11'd0);
-      // The piece holding row v also holds the self edge, which is unknown here
-      emit_terms                        = piece_n + {12'd0, k_self};
-    end
-    emit_entry[`BW_CMDQ_LAYER_FIRST] = w_layer_first;
-  end
-
-  // Read ranges of the emitted work unit, as bw_edge fetches them
-  wire [23:0] emit_vfirst = act_hub ? w_v : w_wu_fv;
-  wire [10:0] emit_vcount = act_hub ? 11'd1 : w_wu_nv;
-  wire [30:0] emit_efirst = act_hub ? w_hub_e[30:0] : w_wu_fe[30:0];
-  wire [12:0] emit_ecount = act_hub ? piece_n : w_wu_edges;
-  wire [23:0] emit_vend = emit_vfirst + {13'd0, emit_vcount};
-  wire [23:0] emit_vlast = emit_vfirst + {13'd0, emit_vcount} - 24'd1;
-  wire [30:0] emit_elast = emit_efirst + {18'd0, emit_ecount} - 31'd1;
-  wire        emit_coef_on = (act_desc[`BW_D_AGG] == `BW_AGG_SUM_COEF) && !k_sampled;
-
-  // Estimate stage
-  reg  [12:0] est_terms_reg;
-  reg  [ 3:0] est_k_reg;
-  reg  [16:0] est_comb_k_reg;
-  reg  [ 5:0] est_slot_reg;
-  reg  [BW-1:0] est_keep_reg;
-  reg  [23:0] est_vfirst_reg;
-  reg  [23:0] est_vlast_reg;
-  reg  [23:0] est_vend_reg;
-  reg  [30:0] est_efirst_reg;
-  reg  [30:0] est_elast_reg;
-  reg  [31:0] est_colptr_reg;
-  reg  [31:0] est_rowidx_reg;
-  reg  [31:0] est_coef_reg;
-  reg  [31:0] est_self_reg;
-  reg  [ 3:0] est_on_reg;
-  wire [16:0] est_agg_full = est_terms_reg * est_k_reg;
-  wire [10:0] est_vertices = est_entry_reg[`BW_CMDQ_NUM_VERTEX];
-  wire [ 5:0] est_groups = est_vertices[10:5] + {5'd0, |est_vertices[4:0]};
-  wire [22:0] est_comb_full = est_groups * est_comb_k_reg;
-
-  // Start and last byte of colptr, rowidx or sidx, coef and selfcoef
-  wire [31:0] est_start [0:3];
-  wire [31:0] est_last  [0:3];
-  assign est_start[0] = est_colptr_reg + {6'd0, est_vfirst_reg, 2'b00};
-  assign est_last[0]  = est_colptr_reg + {6'd0, est_vend_reg, 2'b11};
-  assign est_start[1] = est_rowidx_reg + {est_efirst_reg[29:0], 2'b00};
-  assign est_last[1]  = est_rowidx_reg + {est_elast_reg[29:0], 2'b11};
-  assign est_start[2] = est_coef_reg + {est_efirst_reg[30:0], 1'b0};
-  assign est_last[2]  = est_coef_reg + {est_elast_reg[30:0], 1'b1};
-  assign est_start[3] = est_self_reg + {7'd0, est_vfirst_reg, 1'b0};
-  assign est_last[3]  = est_self_reg + {7'd0, est_vlast_reg, 1'b1};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      est_valid_reg <= 1'b0;
-    end else begin
-      est_valid_reg <= emit;
-    end
-    if (emit) begin
-      est_ctx_reg    <= act_reg;
-      est_entry_reg  <= emit_entry;
-      est_terms_reg  <= emit_terms;
-      est_k_reg      <= k_agg;
-      est_comb_k_reg <= k_comb;
-      est_slot_reg   <= k_slot;
-      est_keep_reg   <= k_keep;
-      est_vfirst_reg <= emit_vfirst;
-      est_vlast_reg  <= emit_vlast;
-      est_vend_reg   <= emit_vend;
-      est_efirst_reg <= emit_efirst;
-      est_elast_reg  <= emit_elast;
-      est_colptr_reg <= act_desc[`BW_D_COLPTR];
-      est_rowidx_reg <= k_sampled ? act_desc[`BW_D_COEF] : act_desc[`BW_D_ROWIDX];
-      est_coef_reg   <= act_desc[`BW_D_COEF];
-      est_self_reg   <= act_desc[`BW_D_SELFCOEF];
-      est_on_reg     <= {emit_coef_on && k_self, emit_coef_on && (emit_ecount != 13'd0),
-                         emit_ecount != 13'd0, !k_sampled};
-    end
-  end
-
-  // Span stage: beats of each range and feature beats of every term
-  reg  [25:0] span_beats_reg [0:3];
-  reg  [ 3:0] span_on_reg;
-  reg  [18:0] span_feat_reg;
-  reg  [16:0] span_agg_reg;
-  reg  [22:0] span_comb_reg;
-  reg  [QW-1:0] span_entry_reg;
-  reg  [BW-1:0] span_keep_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      span_valid_reg <= 1'b0;
-    end else begin
-      span_valid_reg <= est_valid_reg && !ctx_clear[est_ctx_reg];
-    end
-    span_ctx_reg   <= est_ctx_reg;
-    span_entry_reg <= est_entry_reg;
-    span_on_reg    <= est_on_reg;
-    span_feat_reg  <= est_terms_reg * est_slot_reg;
-    span_agg_reg   <= est_agg_full;
-    span_comb_reg  <= est_comb_full;
-    span_keep_reg  <= est_keep_reg;
-    for (range_index = 0; range_index < 4; range_index = range_index + 1) begin
-      span_beats_reg[range_index] <= est_last[range_index][31:6] - est_start[range_index][31:6];
-    end
-  end
-
-  // Queue push carries the larger estimate as the charge and the bound of read beats
-  wire [BW-1:0] span_sum = (span_on_reg[0] ? span_beats_reg[0][BW-1:0] + 20'd1 : {BW{1'b0}}) +
-                           (span_on_reg[1] ? span_beats_reg[1][BW-1:0] + 20'd1 : {BW{1'b0}}) +
-                           (span_on_reg[2] ? span_beats_reg[2][BW-1:0] + 20'd1 : {BW{1'b0}}) +
-                           (span_on_reg[3] ? span_beats_reg[3][BW-1:0] + 20'd1 : {BW{1'b0}});
-  wire span_bound = ({6'd0, span_agg_reg} >= span_comb_reg);
-  wire [BW-1:0] span_total = span_sum + {1'b0, span_feat_reg};
-  wire [BW-1:0] span_need = span_total + 20'd16;
-  wire [15:0] span_depth = cfg_rd_depth[span_ctx_reg*16+:16];
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      push_valid_reg <= 1'b0;
-    end else begin
-      push_valid_reg <= span_valid_reg && !ctx_clear[span_ctx_reg];
-    end
-    push_ctx_reg                       <= span_ctx_reg;
-    push_entry_reg                     <= span_entry_reg;
-    push_entry_reg[`BW_CMDQ_AGG_EST]   <= {3'd0, span_agg_reg};
-    push_entry_reg[`BW_CMDQ_AGG_BOUND] <= span_bound;
-    push_entry_reg[`BW_CMDQ_CHARGE]    <= span_bound ? {3'd0, span_agg_reg} : span_comb_reg[19:0];
-    push_entry_reg[`BW_CMDQ_RD_BEATS]  <= span_total;
-    push_entry_reg[`BW_CMDQ_RD_KEEP]   <= span_keep_reg;
-    push_entry_reg[`BW_CMDQ_RD_NEED]   <= (span_need > {4'd0, span_depth}) ? {4'd0, span_depth} : span_need;
-  end
-  assign q_in = push_entry_reg;
+  // Estimate stages and queues
+  bw_cmd_plan_est u_est (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctx_clear   (ctx_clear),
+      .cfg_rd_depth(cfg_rd_depth),
+      .emit        (emit),
+      .emit_ctx    (act_reg),
+      .emit_entry  (emit_entry),
+      .emit_terms  (emit_terms),
+      .emit_vfirst (emit_vfirst),
+      .emit_vend   (emit_vend),
+      .emit_vlast  (emit_vlast),
+      .emit_efirst (emit_efirst),
+      .emit_elast  (emit_elast),
+      .emit_ecount (emit_ecount),
+      .k_agg       (k_agg),
+      .k_comb      (k_comb),
+      .k_slot      (k_slot),
+      .k_keep      (k_keep),
+      .k_self      (k_self),
+      .k_sampled   (k_sampled),
+      .k_coef      (act_desc[`BW_D_AGG] == `BW_AGG_SUM_COEF),
+      .a_colptr    (act_desc[`BW_D_COLPTR]),
+      .a_rowidx    (act_desc[`BW_D_ROWIDX]),
+      .a_coef      (act_desc[`BW_D_COEF]),
+      .a_self      (act_desc[`BW_D_SELFCOEF]),
+      .room        (room),
+      .stage_busy  (stage_busy),
+      .q_pop       (q_pop),
+      .q_valid     (q_valid),
+      .q_data      (q_data)
+  );
 
   generate
-    for (g = 0; g < NCTX; g = g + 1) begin : g_queue
-      wire pushed_here = push_valid_reg && (push_ctx_reg == g) && !ctx_clear[g];
-      // Room is checked before the emit, so the ready is only watched by the checker
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire in_ready;
-      /* verilator lint_on UNUSEDSIGNAL */
-      bw_fifo #(
-          .WIDTH(QW),
-          .DEPTH(`BW_CMDQ_DEPTH)
-      ) u_queue (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .s_valid(pushed_here),
-          .s_ready(in_ready),
-          .s_data (q_in),
-          .m_valid(q_valid[g]),
-          .m_ready(q_pop[g] || ctx_clear[g]),
-          .m_data (q_data[g*QW+:QW]),
-          .level  (level_of[g])
-      );
+    for (g = 0; g < NCTX; g = g + 1) begin : g_busy
       assign plan_busy[g] = (lstate_reg[g] != LS_NONE) || (slot_busy_reg[g] != {SLOTS{1'b0}}) ||
-                                  q_valid[g] || (est_valid_reg && (est_ctx_reg == g)) ||
-                                  (span_valid_reg && (span_ctx_reg == g)) ||
-                                  (push_valid_reg && (push_ctx_reg == g));
+                            q_valid[g] || stage_busy[g];
     end
   endgenerate
 
@@ -889,7 +723,7 @@ module bw_cmd_plan (
                   w_wu_edges <= w_t[12:0] - {12'd0, k_self};
                 end else begin
                   if (w_wu_nv[4:0] == 5'd0) begin
-                    w_wu_comb <= comb_after[17:0];
+                    w_wu_comb <= comb_after;
                   end
                   w_wu_nv    <= w_wu_nv + 11'd1;
                   w_wu_terms <= w_wu_terms + w_t[12:0];

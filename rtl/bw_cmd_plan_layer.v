@@ -1,0 +1,114 @@
+// Planner layer constants
+`include "bw_defs.vh"
+`include "bw_cmd_wu.vh"
+
+module bw_cmd_plan_layer (
+    input wire clk,
+    input wire rst_n,
+
+    input wire div_start,
+
+    // Only some fields of the descriptor set the plan
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [  `BW_DESC_W-1:0] desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`BW_WU_CAP_W-1:0] cfg_wu_cap,
+    input wire [            15:0] depth,
+
+    // Constants of the layer in set-up
+    input wire [`BW_WU_CAP_W-1:0] set_cap,
+    input wire                    set_limited,
+    input wire                    set_sampled,
+    input wire [             7:0] set_samples,
+    input wire [             5:0] set_slot,
+    input wire [            24:0] need_product,
+    input wire [            16:0] agg_product,
+
+    output wire [                 3:0] d_agg_k,
+    output wire [                16:0] d_comb_k,
+    output wire [    `BW_WU_CAP_W-1:0] d_cap,
+    output wire [                 5:0] d_slot,
+    output wire                        div_done,
+    output wire [                10:0] div_vmax,
+    output wire                        rdiv_done,
+    output wire [    `BW_WU_CAP_W-1:0] final_cap,
+    output wire [                11:0] set_unit,
+    output wire [`BW_CMDQ_BEATS_W-1:0] keep_max,
+    output wire [                17:0] comb_limit
+);
+
+  localparam CAPW = `BW_WU_CAP_W;
+  localparam BW = `BW_CMDQ_BEATS_W;
+
+  // Take the row, tile and cap factors from the descriptor
+  wire        d_fmt = desc[`BW_D_FMT];
+  wire        d_mlp = desc[`BW_D_MLP_NEXT];
+  wire [10:0] d_flen_in = desc[`BW_D_FLEN_IN];
+  wire [10:0] d_flen_out = desc[`BW_D_FLEN_OUT];
+  wire [10:0] d_hidden = d_mlp ? desc[`BW_D_HIDDEN] : 11'd0;
+  wire [11:0] d_bytes = d_fmt ? {d_flen_in, 1'b0} : {1'b0, d_flen_in};
+  // One cycle per term and 256 bytes of row in either format, because the engine reaches
+  // four INT8 terms per cycle only on resident rows and a unit of misses runs at port rate
+  assign d_agg_k = d_bytes[11:8] + {3'd0, |d_bytes[7:0]};
+  wire [ 4:0] d_tiles = d_flen_out[10:6] + {4'd0, |d_flen_out[5:0]};
+  wire [15:0] d_tile_k = d_tiles * d_flen_in;
+  assign d_comb_k = d_fmt ? {d_tile_k[14:0], 2'b00} : {1'b0, d_tile_k};
+  assign d_cap = (cfg_wu_cap < 13'd2) ? 13'd2 : cfg_wu_cap;
+
+  // Input-buffer slot stride in beats, and the bound's bytes per term
+  wire [5:0] d_row_beats = d_bytes[11:6] + {5'd0, |d_bytes[5:0]};
+  assign d_slot = d_row_beats + {5'd0, |d_bytes[5:0]};
+  wire [11:0] d_unit = {d_slot, 6'd0} + 12'd6;
+
+  // Terms that fit the read bucket, from 64 * depth - 1349 bytes of bound; a negative
+  // dividend leaves no terms, so the cap falls back to two below
+  wire [22:0] d_rd_bytes = {1'b0, depth, 6'd0} - 23'd1349;
+  wire [21:0] d_rd_num = d_rd_bytes[22] ? 22'd0 : d_rd_bytes[21:0];
+
+  bw_cmd_vmax u_vmax (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (div_start),
+      .flen_in(d_flen_in),
+      .hidden (d_hidden),
+      .done   (div_done),
+      .vmax   (div_vmax)
+  );
+
+  wire [21:0] rdiv_terms;
+
+  bw_cmd_div #(
+      .NUM_W(22),
+      .DEN_W(12)
+  ) u_rdiv (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (div_start),
+      .numerator  (d_rd_num),
+      .denominator(d_unit),
+      .done       (rdiv_done),
+      .quotient   (rdiv_terms)
+  );
+
+  // Effective cap: the read bucket limits a read-limited layer down to two terms, and a
+  // sampled vertex always fits whole
+  wire [CAPW-1:0] rd_terms = (rdiv_terms > {9'd0, set_cap}) ? set_cap : rdiv_terms[CAPW-1:0];
+  wire [CAPW-1:0] rd_cap = (rd_terms < 13'd2) ? 13'd2 : rd_terms;
+  wire [CAPW-1:0] limited_cap = set_limited ? rd_cap : set_cap;
+  wire [8:0] sample_terms = {1'b0, set_samples} + 9'd1;
+  wire [CAPW-1:0] sampled_cap = ({4'd0, sample_terms} > limited_cap) ? {4'd0, sample_terms} :
+                                                                        limited_cap;
+  assign final_cap = set_sampled ? sampled_cap : limited_cap;
+
+  // Bound of the largest work unit, and the combination limit as the aggregation estimate
+  // of a full work unit
+  assign set_unit  = {set_slot, 6'd0} + 12'd6;
+  // Only whole beats of the bound count
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [25:0] bound_bytes = {1'b0, need_product} + 26'd388;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [20:0] bound_max = {1'b0, bound_bytes[25:6]} + 21'd16;
+  assign keep_max   = (bound_max > {5'd0, depth}) ? {4'd0, depth} : bound_max[BW-1:0];
+  assign comb_limit = {1'b0, agg_product};
+
+endmodule
