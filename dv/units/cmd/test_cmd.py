@@ -32,6 +32,44 @@ async def post_layers(env, ctx, layers, start=0):
     return index
 
 
+async def start_env(dut, seed, *, latency=(20, 60), ready_rate=1.0, **settings):
+    """Start the bench models with the given settings, and a random source of the same seed."""
+    env = Env(dut, seed=seed, latency=latency, ready_rate=ready_rate)
+    for name, value in settings.items():
+        assert hasattr(env, name), f"the bench has no setting {name}"
+        setattr(env, name, value)
+    await env.start()
+    return env, random.Random(seed)
+
+
+async def open_and_post(env, ctx, weight, layers):
+    """Open a context with its weight and post its layers."""
+    await env.open_ctx(ctx, weight)
+    return await post_layers(env, ctx, layers)
+
+
+def plan_of(env, desc, colptr, ctx=None):
+    """Work units of a layer as the model plans them, with the read bucket of ctx if given."""
+    if ctx is None:
+        return model.plan_layer(desc, colptr, env.wu_cap)
+    return model.plan_layer(desc, colptr, env.wu_cap, env.rd_rate[ctx], env.rd_depth[ctx])
+
+
+def check_layer(env, got, desc, colptr, what, ctx=None):
+    """Compare dispatched work units with the model's plan of their layer."""
+    expected = plan_of(env, desc, colptr, ctx)
+    compare_units(env.dut._log, got, expected, desc, what)
+    return expected
+
+
+async def expect_layer(env, units, desc, colptr, limit, what):
+    """Wait until a layer's work units are dispatched, then compare them with the model."""
+    expected = plan_of(env, desc, colptr)
+    await env.wait_for(lambda: len(units()) == len(expected), limit, what)
+    compare_units(env.dut._log, units(), expected, desc, what)
+    return expected
+
+
 def check_checker(dut):
     failures = int(getattr(dut, CHECKER).failures.value)
     assert failures == 0, f"bound checker reported {failures} failures"
@@ -81,8 +119,7 @@ def check_intervals(env, vmax_of_seq):
 @cocotb.test()
 async def test_reset_state(dut):
     """Idle after reset, and a doorbell in the first cycle after reset is taken."""
-    env = Env(dut, seed=11)
-    await env.start()
+    env, _ = await start_env(dut, 11)
     dut.db_valid.value = 1
     dut.db_ctx.value = 0
     dut.db_tail.value = 1
@@ -125,8 +162,7 @@ BAD_DESCRIPTORS = [
 @cocotb.test()
 async def test_validation(dut):
     """Each illegal descriptor faults its context with the first failing code and its address."""
-    env = Env(dut, seed=12)
-    await env.start()
+    env, _ = await start_env(dut, 12)
     for batch in range(0, len(BAD_DESCRIPTORS), 4):
         cases = BAD_DESCRIPTORS[batch:batch + 4]
         env.faults.clear()
@@ -163,8 +199,7 @@ async def test_validation(dut):
 @cocotb.test()
 async def test_validation_word2(dut):
     """Word 2 bits 31..27 are reserved and bits 15..11 hold out_shift, as the specification's table gives them."""
-    env = Env(dut, seed=18)
-    await env.start()
+    env, _ = await start_env(dut, 18)
     await env.open_ctx(0)
     await env.open_ctx(1)
     reserved = model.make_desc(rsv=[(2, 27, 5)])
@@ -181,14 +216,12 @@ async def test_validation_word2(dut):
 @cocotb.test()
 async def test_chain(dut):
     """A chained pair runs as one layer; a missing or inconsistent second faults with the first's address."""
-    env = Env(dut, seed=13)
-    await env.start()
+    env, _ = await start_env(dut, 13)
     first = model.make_desc(nv=20, mlp_next=1, hidden=32, flen_out=32, colptr=colptr_offset(0, 0))
     second = model.make_desc(nv=20, chained=1, flen_in=32, colptr=colptr_offset(0, 0))
     third = model.make_desc(nv=6, colptr=colptr_offset(0, 1))
-    await env.open_ctx(0)
     colptr = list(range(21))
-    await post_layers(env, 0, [(first, colptr), (second, None), (third, list(range(7)))])
+    await open_and_post(env, 0, 1, [(first, colptr), (second, None), (third, list(range(7)))])
     await env.wait_for(lambda: any(u["layer_last"] and u["layer_seq"] == 1 for u in env.units), 5000,
                        "both layers")
     got = units_of(env, 0)
@@ -203,26 +236,21 @@ async def test_chain(dut):
                   "entry 2 with DESC2 zero")
 
     # Second entry not posted
-    await env.open_ctx(1)
     first1 = model.make_desc(nv=20, mlp_next=1, hidden=32, flen_out=32, colptr=colptr_offset(1, 0))
-    await post_layers(env, 1, [(first1, colptr)])
+    await open_and_post(env, 1, 1, [(first1, colptr)])
     # Second with another nv
-    await env.open_ctx(2)
     first2 = model.make_desc(nv=20, mlp_next=1, hidden=32, flen_out=32, colptr=colptr_offset(2, 0))
     second2 = model.make_desc(nv=21, chained=1, flen_in=32)
-    await post_layers(env, 2, [(first2, colptr), (second2, None)])
+    await open_and_post(env, 2, 1, [(first2, colptr), (second2, None)])
     # Second with mlp_next set
-    await env.open_ctx(3)
     second3 = model.make_desc(nv=20, chained=1, flen_in=32, mlp_next=1, hidden=8)
-    await post_layers(env, 3, [(first2, colptr), (second3, None)])
+    await open_and_post(env, 3, 1, [(first2, colptr), (second3, None)])
     # Second not marked chained
-    await env.open_ctx(4)
     second4 = model.make_desc(nv=20, flen_in=32)
-    await post_layers(env, 4, [(first2, colptr), (second4, None)])
+    await open_and_post(env, 4, 1, [(first2, colptr), (second4, None)])
     # First with flen_out other than hidden
-    await env.open_ctx(5)
     first5 = model.make_desc(nv=20, mlp_next=1, hidden=32, flen_out=16, colptr=colptr_offset(5, 0))
-    await post_layers(env, 5, [(first5, colptr), (second, None)])
+    await open_and_post(env, 5, 1, [(first5, colptr), (second, None)])
     await env.wait_for(lambda: len(env.faults) == 5, 3000, "chain faults")
     for ctx in (1, 2, 3, 4, 5):
         fault = [f for f in env.faults if f["ctx"] == ctx][0]
@@ -232,9 +260,8 @@ async def test_chain(dut):
     dut._log.info("missing and inconsistent chains fault DESC_CHAIN at the first descriptor")
 
     # The second descriptor's own checks fault at its own address
-    await env.open_ctx(6)
     second6 = model.make_desc(nv=20, chained=1, flen_in=32, agg=7)
-    await post_layers(env, 6, [(first2, colptr), (second6, None)])
+    await open_and_post(env, 6, 1, [(first2, colptr), (second6, None)])
     await env.wait_for(lambda: any(f["ctx"] == 6 for f in env.faults), 3000, "the second's own fault")
     fault = [f for f in env.faults if f["ctx"] == 6][0]
     want = env.bus_address(env.ring_base[6] + 64)
@@ -272,23 +299,17 @@ def layer_set(rng, ctx, count):
 @cocotb.test()
 async def test_work_units(dut):
     """Random layers on three contexts: work units, intervals and the layer barrier against the model."""
-    env = Env(dut, seed=14, latency=(5, 80), ready_rate=0.7)
-    env.slots = 3
-    env.wu_cap = 64
-    env.quantum = 128
-    await env.start()
-    rng = random.Random(14)
+    env, rng = await start_env(dut, 14, latency=(5, 80), ready_rate=0.7, slots=3, wu_cap=64, quantum=128)
     plans = {}
     for ctx, weight in ((1, 1), (4, 2), (6, 3)):
         layers = layer_set(rng, ctx, 4)
         plans[ctx] = layers
-        await env.open_ctx(ctx, weight)
-        await post_layers(env, ctx, layers)
+        await open_and_post(env, ctx, weight, layers)
     expected_total = 0
     expected = {}
     for ctx, layers in plans.items():
         for seq, (desc, colptr) in enumerate(layers):
-            units = model.plan_layer(desc, colptr, env.wu_cap)
+            units = plan_of(env, desc, colptr)
             expected[(ctx, seq)] = units
             expected_total += len(units)
     dut._log.info("waiting for %d work units on three contexts", expected_total)
@@ -327,16 +348,13 @@ async def test_work_units(dut):
 @cocotb.test()
 async def test_colptr_fault(dut):
     """A decreasing colptr entry faults COLPTR with its bus address and the context goes idle after the kill."""
-    env = Env(dut, seed=15)
-    await env.start()
-    rng = random.Random(15)
+    env, rng = await start_env(dut, 15)
     colptr = random_colptr(rng, 300, 4)
     bad = 217
     colptr[bad] = colptr[bad - 1] - 1
     offset = colptr_offset(3, 0) + 8
     desc = model.make_desc(nv=300, colptr=offset)
-    await env.open_ctx(3)
-    await post_layers(env, 3, [(desc, colptr)])
+    await open_and_post(env, 3, 1, [(desc, colptr)])
     await env.wait_for(lambda: env.faults, 5000, "the colptr fault")
     fault = env.faults[0]
     want = env.bus_address(offset + 4 * bad)
@@ -354,37 +372,29 @@ async def test_colptr_fault(dut):
 @cocotb.test()
 async def test_kill(dut):
     """A kill in mid-layer drops the context within a few cycles while another runs to the end."""
-    env = Env(dut, seed=16)
-    env.wu_cap = 64
-    await env.start()
-    rng = random.Random(16)
+    env, rng = await start_env(dut, 16, wu_cap=64)
     layers = {}
     for ctx in (0, 5):
         colptr = random_colptr(rng, 1500, 6)
         desc = model.make_desc(nv=1500, self_loop=1, colptr=colptr_offset(ctx, 0))
         layers[ctx] = (desc, colptr)
-        await env.open_ctx(ctx, 2)
-        await post_layers(env, ctx, [layers[ctx]])
+        await open_and_post(env, ctx, 2, [layers[ctx]])
     await env.wait_for(lambda: len(units_of(env, 5)) > 40, 20000, "context 5 under way")
     await env.kill_ctx(5)
     kill_cycle = env.cycle
     await env.wait_for(lambda: env.idle(5), 50, "idle after the kill")
     dut._log.info("context 5 idle %d cycles after the kill", env.cycle - kill_cycle)
     assert all(u["cycle"] <= kill_cycle + 1 for u in units_of(env, 5)), "work dispatched after the kill"
-    expected = model.plan_layer(layers[0][0], layers[0][1], env.wu_cap)
-    await env.wait_for(lambda: len(units_of(env, 0)) == len(expected), 100000, "context 0 to finish")
-    compare_units(dut._log, units_of(env, 0), expected, layers[0][0], "context 0 beside the kill")
+    expected = await expect_layer(env, lambda: units_of(env, 0), layers[0][0], layers[0][1], 100000,
+                                  "context 0 beside the kill")
 
     # Reopen the killed context and run a fresh layer on it
     await env.close_ctx(5)
     env.units.clear()
     colptr = random_colptr(rng, 200, 3)
     desc = model.make_desc(nv=200, colptr=colptr_offset(5, 1))
-    await env.open_ctx(5, 1)
-    await post_layers(env, 5, [(desc, colptr)])
-    expected = model.plan_layer(desc, colptr, env.wu_cap)
-    await env.wait_for(lambda: len(units_of(env, 5)) == len(expected), 50000, "reopened context")
-    compare_units(dut._log, units_of(env, 5), expected, desc, "reopened context 5")
+    await open_and_post(env, 5, 1, [(desc, colptr)])
+    await expect_layer(env, lambda: units_of(env, 5), desc, colptr, 50000, "reopened context 5")
     assert {u["layer_seq"] for u in units_of(env, 5)} == {0}, "layer sequence did not restart"
     check_checker(dut)
 
@@ -399,18 +409,13 @@ FAIR_TARGET = 0.05
 @cocotb.test()
 async def test_fairness(dut):
     """Eight backlogged contexts weighted 1,1,1,1,2,2,4,4: edge shares over 40,000 cycles and the wait bound."""
-    env = Env(dut, seed=17, latency=(20, 60))
-    env.quantum = FAIR_QUANTUM
-    env.wu_cap = 64
-    await env.start()
-    rng = random.Random(17)
+    env, rng = await start_env(dut, 17, latency=(20, 60), quantum=FAIR_QUANTUM, wu_cap=64)
     for ctx, weight in enumerate(WEIGHTS):
         # Size each layer to outlast the window at its weight's share of the engine
         nv = 2000 + 2500 * weight
         colptr = random_colptr(rng, nv, 7, empty_rate=0.0)
         desc = model.make_desc(nv=nv, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(ctx, 0))
-        await env.open_ctx(ctx, weight)
-        await post_layers(env, ctx, [(desc, colptr)])
+        await open_and_post(env, ctx, weight, [(desc, colptr)])
     await env.cycles(FAIR_WARMUP)
     start = env.cycle
     await env.cycles(FAIR_CYCLES)
@@ -459,18 +464,12 @@ async def test_fairness(dut):
 async def slow_context_ratio(dut, seed, cost):
     """Run two equal contexts, context 2 taking cost times its estimate, and return the ratio
     of their dispatched edges over 20,000 cycles."""
-    env = Env(dut, seed=seed)
-    env.quantum = 256
-    env.wu_cap = 256
-    env.cost = {2: cost}
-    await env.start()
-    rng = random.Random(seed)
+    env, rng = await start_env(dut, seed, quantum=256, wu_cap=256, cost={2: cost})
     # Degrees near 60 make every work unit bound by its aggregation estimate
     for ctx in (2, 3):
         colptr = random_colptr(rng, 3000, 60, empty_rate=0.0)
         desc = model.make_desc(nv=3000, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(ctx, 0))
-        await env.open_ctx(ctx, 1)
-        await post_layers(env, ctx, [(desc, colptr)])
+        await open_and_post(env, ctx, 1, [(desc, colptr)])
     await env.cycles(2000)
     start = env.cycle
     await env.cycles(20000)
@@ -501,16 +500,11 @@ async def test_retire_stretch(dut):
 @cocotb.test()
 async def test_write_debt_skip(dut):
     """A context in write debt gets no new turn, and resumes when the debt clears."""
-    env = Env(dut, seed=20)
-    env.quantum = 128
-    env.wu_cap = 64
-    await env.start()
-    rng = random.Random(20)
+    env, rng = await start_env(dut, 20, quantum=128, wu_cap=64)
     for ctx in (0, 1):
         colptr = random_colptr(rng, 2000, 7, empty_rate=0.0)
         desc = model.make_desc(nv=2000, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(ctx, 0))
-        await env.open_ctx(ctx, 1)
-        await post_layers(env, ctx, [(desc, colptr)])
+        await open_and_post(env, ctx, 1, [(desc, colptr)])
     await env.cycles(1500)
     env.wr_debt = 1 << 1
     debt_cycle = env.cycle
@@ -531,15 +525,11 @@ async def test_write_debt_skip(dut):
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
     """Reset with work in flight: outputs quiet in reset, then a fresh layer from the first cycle after."""
-    env = Env(dut, seed=21)
-    env.wu_cap = 64
-    await env.start()
-    rng = random.Random(21)
+    env, rng = await start_env(dut, 21, wu_cap=64)
     for ctx in (0, 1):
         colptr = random_colptr(rng, 2000, 6)
         desc = model.make_desc(nv=2000, self_loop=1, colptr=colptr_offset(ctx, 0))
-        await env.open_ctx(ctx, 1)
-        await post_layers(env, ctx, [(desc, colptr)])
+        await open_and_post(env, ctx, 1, [(desc, colptr)])
     await env.cycles(3000)
     assert env.units, "no work before the reset"
     dut._log.info("reset after %d work units", len(env.units))
@@ -569,9 +559,7 @@ async def test_reset_mid_traffic(dut):
     await RisingEdge(dut.clk)
     await FallingEdge(dut.clk)
     dut.db_valid.value = 0
-    expected = model.plan_layer(desc, colptr, env.wu_cap)
-    await env.wait_for(lambda: len(env.units) == len(expected), 20000, "the layer after reset")
-    compare_units(dut._log, env.units, expected, desc, "context 2 after reset")
+    await expect_layer(env, lambda: env.units, desc, colptr, 20000, "context 2 after reset")
     assert all(u["layer_seq"] == 0 for u in env.units)
     check_checker(dut)
 
@@ -579,11 +567,7 @@ async def test_reset_mid_traffic(dut):
 @cocotb.test()
 async def test_ring_wrap(dut):
     """A ring of three entries wraps, and each layer carries its ring index."""
-    env = Env(dut, seed=22)
-    env.ring_size = [3] * 8
-    env.wu_cap = 32
-    await env.start()
-    rng = random.Random(22)
+    env, rng = await start_env(dut, 22, ring_size=[3] * 8, wu_cap=32)
     await env.open_ctx(1, 1)
     layers = []
     for layer in range(4):
@@ -595,7 +579,7 @@ async def test_ring_wrap(dut):
     await env.wait_for(lambda: len(env.dones) == 4, 20000, "the wrapped layers")
     for seq, (desc, colptr) in enumerate(layers):
         got = [u for u in env.units if u["layer_seq"] == seq]
-        compare_units(dut._log, got, model.plan_layer(desc, colptr, env.wu_cap), desc, f"layer {seq}")
+        check_layer(env, got, desc, colptr, f"layer {seq}")
         assert {u["ring_idx"] for u in got} == {seq % 3}, f"layer {seq} has ring index {got[0]['ring_idx']}"
     assert int(dut.ring_head.value) >> 16 & 0xFFFF == tail == 1
     check_checker(dut)
@@ -604,10 +588,7 @@ async def test_ring_wrap(dut):
 @cocotb.test()
 async def test_kill_random(dut):
     """Kills at random points of fetch, planning and dispatch: idle within 50 cycles every time."""
-    env = Env(dut, seed=23, latency=(2, 30))
-    env.wu_cap = 48
-    await env.start()
-    rng = random.Random(23)
+    env, rng = await start_env(dut, 23, latency=(2, 30), wu_cap=48)
     contexts = (1, 2, 3)
     layer = {ctx: 0 for ctx in contexts}
 
@@ -616,8 +597,7 @@ async def test_kill_random(dut):
         desc = model.make_desc(nv=len(colptr) - 1, self_loop=1, flen_in=rng.choice([16, 700]),
                                colptr=colptr_offset(ctx, layer[ctx] % 8))
         layer[ctx] += 1
-        await env.open_ctx(ctx, rng.randint(1, 4))
-        await post_layers(env, ctx, [(desc, colptr)])
+        await open_and_post(env, ctx, rng.randint(1, 4), [(desc, colptr)])
 
     for ctx in contexts:
         await start(ctx)
@@ -638,16 +618,11 @@ async def test_kill_random(dut):
 @cocotb.test()
 async def test_solo_intervals(dut):
     """A context running alone keeps its interval open across turns, so intervals fill V_MAX cells."""
-    env = Env(dut, seed=24)
-    await env.start()
-    rng = random.Random(24)
+    env, rng = await start_env(dut, 24)
     colptr = random_colptr(rng, 2048, 8, empty_rate=0.0)
     desc = model.make_desc(nv=2048, self_loop=1, flen_in=128, flen_out=64, colptr=colptr_offset(0, 0))
-    await env.open_ctx(0, 1)
-    await post_layers(env, 0, [(desc, colptr)])
-    expected = model.plan_layer(desc, colptr, env.wu_cap)
-    await env.wait_for(lambda: len(env.units) == len(expected), 100000, "the layer")
-    compare_units(dut._log, env.units, expected, desc, "solo layer")
+    await open_and_post(env, 0, 1, [(desc, colptr)])
+    expected = await expect_layer(env, lambda: env.units, desc, colptr, 100000, "solo layer")
     closes = [n for n, u in enumerate(env.units) if u["iv_close"]]
     cells = [n for n, want in enumerate(expected) if want["grid_end"] or want["layer_last"]]
     dut._log.info("%d work units, intervals close after units %s (V_MAX cells end after %s)",
@@ -667,11 +642,7 @@ def estimate_in_flight(units, ctx, cycle):
 @cocotb.test()
 async def test_flight_limit(dut):
     """A context alone keeps at most its in-flight limit ahead of the engine, so a newcomer waits little."""
-    env = Env(dut, seed=25)
-    env.quantum = 256
-    env.wu_cap = 1024
-    await env.start()
-    rng = random.Random(25)
+    env, rng = await start_env(dut, 25, quantum=256, wu_cap=1024)
     layers = {}
     for ctx in (0, 1):
         colptr = random_colptr(rng, 3000, 7, empty_rate=0.0)
@@ -704,15 +675,11 @@ async def test_flight_limit(dut):
 @cocotb.test()
 async def test_comb_limit(dut):
     """A wide INT8 layer of 1,024 to 1,024 with one in-edge per vertex is cut to one 32-vertex group per unit."""
-    env = Env(dut, seed=26)
-    await env.start()
+    env, _ = await start_env(dut, 26)
     colptr = list(range(301))
     desc = model.make_desc(nv=300, flen_in=1024, flen_out=1024, colptr=colptr_offset(0, 0))
-    await env.open_ctx(0, 1)
-    await post_layers(env, 0, [(desc, colptr)])
-    expected = model.plan_layer(desc, colptr, env.wu_cap)
-    await env.wait_for(lambda: len(env.units) == len(expected), 50000, "the wide layer")
-    compare_units(dut._log, env.units, expected, desc, "wide layer")
+    await open_and_post(env, 0, 1, [(desc, colptr)])
+    await expect_layer(env, lambda: env.units, desc, colptr, 50000, "wide layer")
     group = model.estimates(desc, 0, 1)[1]
     for unit in env.units:
         assert unit["num_vertex"] <= 32, f"unit of {unit['num_vertex']} vertices in a wide layer"
@@ -725,20 +692,16 @@ async def test_comb_limit(dut):
 @cocotb.test()
 async def test_sampled_cap(dut):
     """A sampled vertex is never cut into hub pieces, whatever WU_CAP is."""
-    env = Env(dut, seed=27)
-    env.wu_cap = 16
-    await env.start()
+    env, _ = await start_env(dut, 27, wu_cap=16)
     layers = [model.make_desc(nv=90, sampled=1, samples=40, agg=model.AGG_MEAN, self_loop=1,
                               flen_in=64, colptr=colptr_offset(3, 0), coef=0x9000),
               model.make_desc(nv=70, sampled=1, samples=64, agg=model.AGG_MAX, self_loop=0,
                               flen_in=500, colptr=colptr_offset(3, 1), coef=0x10000, fmt=1)]
-    await env.open_ctx(3, 1)
-    await post_layers(env, 3, [(desc, None) for desc in layers])
+    await open_and_post(env, 3, 1, [(desc, None) for desc in layers])
     await env.wait_for(lambda: len(env.dones) == 2, 50000, "both sampled layers")
     for seq, desc in enumerate(layers):
         got = [u for u in env.units if u["layer_seq"] == seq]
-        expected = model.plan_layer(desc, None, env.wu_cap)
-        compare_units(dut._log, got, expected, desc, f"sampled layer {seq}")
+        check_layer(env, got, desc, None, f"sampled layer {seq}")
         assert not any(u["hub"] for u in got), "a sampled vertex was cut into hub pieces"
         samples = model.field(desc, "samples")
         assert all(u["num_edge"] % samples == 0 for u in got), "a unit holds part of a vertex's samples"
@@ -813,10 +776,7 @@ def check_refunds(env, ctx):
 @cocotb.test()
 async def test_read_reservation(dut):
     """A read-limited context beside an unlimited one: units cut to the bucket, reservation, refunds, rate."""
-    env = Env(dut, seed=28)
-    env.read_fraction = 0.6
-    await env.start()
-    rng = random.Random(28)
+    env, rng = await start_env(dut, 28, read_fraction=0.6)
     env.set_read_bucket(1, 8, 512)
     layers = {}
     for ctx in (1, 2):
@@ -824,13 +784,11 @@ async def test_read_reservation(dut):
         desc = model.make_desc(nv=1500, self_loop=1, agg=model.AGG_SUM_COEF, flen_in=128, flen_out=64,
                                colptr=colptr_offset(ctx, 0))
         layers[ctx] = (desc, colptr)
-        await env.open_ctx(ctx, 1)
-        await post_layers(env, ctx, [layers[ctx]])
+        await open_and_post(env, ctx, 1, [layers[ctx]])
     await env.wait_for(lambda: len(env.dones) == 2, 400000, "both layers")
     for ctx in (1, 2):
         desc, colptr = layers[ctx]
-        expected = model.plan_layer(desc, colptr, env.wu_cap, env.rd_rate[ctx], env.rd_depth[ctx])
-        compare_units(dut._log, units_of(env, ctx), expected, desc, f"context {ctx}")
+        check_layer(env, units_of(env, ctx), desc, colptr, f"context {ctx}", ctx=ctx)
     limited = units_of(env, 1)
     assert max(u["rd_beats"] for u in limited) <= 512 - 8, "a unit of the limited context exceeds the depth"
     check_read_rate(env, 1)
@@ -848,11 +806,7 @@ async def test_read_reservation(dut):
 @cocotb.test()
 async def test_reservation_random(dut):
     """Random read buckets, formats and lengths on three contexts, with an oversized sampled unit."""
-    env = Env(dut, seed=29, latency=(5, 60))
-    env.read_fraction = 0.8
-    env.wu_cap = 256
-    await env.start()
-    rng = random.Random(29)
+    env, rng = await start_env(dut, 29, latency=(5, 60), read_fraction=0.8, wu_cap=256)
     plans = {}
     for ctx, (rate, depth) in zip((2, 5, 7), [(8, 400), (16, 700), (12, 1024)]):
         env.set_read_bucket(ctx, rate, depth)
@@ -874,15 +828,13 @@ async def test_reservation_random(dut):
                                        flen_out=rng.choice([16, 256]), colptr=colptr_offset(ctx, layer))
             layers.append((desc, colptr))
         plans[ctx] = layers
-        await env.open_ctx(ctx, rng.randint(1, 4))
-        await post_layers(env, ctx, layers)
+        await open_and_post(env, ctx, rng.randint(1, 4), layers)
     await env.wait_for(lambda: len(env.dones) == 9, 2000000, "nine layers")
     for ctx, layers in plans.items():
         largest = 0
         for seq, (desc, colptr) in enumerate(layers):
             got = [u for u in units_of(env, ctx) if u["layer_seq"] == seq]
-            expected = model.plan_layer(desc, colptr, env.wu_cap, env.rd_rate[ctx], env.rd_depth[ctx])
-            compare_units(dut._log, got, expected, desc, f"context {ctx} layer {seq}")
+            check_layer(env, got, desc, colptr, f"context {ctx} layer {seq}", ctx=ctx)
             largest = max([largest] + [u["rd_beats"] for u in got])
         # A unit over the depth is dispatched with a full bucket, so it sets the bound's depth
         check_read_rate(env, ctx, depth=max(env.rd_depth[ctx], largest))
@@ -894,25 +846,18 @@ async def test_reservation_random(dut):
 async def test_read_limited_turn_yields(dut):
     """A read-limited context with a deep bucket holds beats for its open intervals, with its own colptr
     and descriptor reads charged to its bucket, and another context is never held for a refill."""
-    env = Env(dut, seed=32, latency=(20, 60))
-    env.read_fraction = 0.9
-    env.wu_cap = 256
-    env.charge_own_reads = True
-    await env.start()
-    rng = random.Random(32)
+    env, rng = await start_env(dut, 32, latency=(20, 60), read_fraction=0.9, wu_cap=256, charge_own_reads=True)
     env.set_read_bucket(3, 1, 4096)
     layers = {}
     for ctx, nv in ((3, 1200), (6, 8000)):
         colptr = random_colptr(rng, nv, 6, empty_rate=0.05)
         desc = model.make_desc(nv=nv, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(ctx, 0))
         layers[ctx] = (desc, colptr)
-        await env.open_ctx(ctx, 1)
-        await post_layers(env, ctx, [layers[ctx]])
+        await open_and_post(env, ctx, 1, [layers[ctx]])
     await env.wait_for(lambda: len(env.dones) == 2, 1500000, "both layers")
     for ctx in (3, 6):
         desc, colptr = layers[ctx]
-        expected = model.plan_layer(desc, colptr, env.wu_cap, env.rd_rate[ctx], env.rd_depth[ctx])
-        compare_units(dut._log, units_of(env, ctx), expected, desc, f"context {ctx}")
+        check_layer(env, units_of(env, ctx), desc, colptr, f"context {ctx}", ctx=ctx)
 
     # A turn of the limited context that waited for its refill would hold every other context for
     # 16 cycles per beat of its need, here several thousand cycles
@@ -934,15 +879,11 @@ async def test_read_limited_turn_yields(dut):
 @cocotb.test()
 async def test_kill_in_reservation(dut):
     """A read-limited context killed with reservations in flight starts from a clean bucket when reopened."""
-    env = Env(dut, seed=30)
-    env.read_fraction = 0.5
-    await env.start()
-    rng = random.Random(30)
+    env, rng = await start_env(dut, 30, read_fraction=0.5)
     env.set_read_bucket(4, 4, 300)
     colptr = random_colptr(rng, 800, 10)
     desc = model.make_desc(nv=800, self_loop=1, flen_in=256, colptr=colptr_offset(4, 0))
-    await env.open_ctx(4, 2)
-    await post_layers(env, 4, [(desc, colptr)])
+    await open_and_post(env, 4, 2, [(desc, colptr)])
     await env.wait_for(lambda: len(units_of(env, 4)) >= 6, 50000, "units of the limited context")
     await env.cycles(rng.randint(1, 50))
     await env.kill_ctx(4)
@@ -956,11 +897,9 @@ async def test_kill_in_reservation(dut):
     env.refunds = []
     colptr2 = random_colptr(rng, 300, 10)
     desc2 = model.make_desc(nv=300, self_loop=1, flen_in=256, colptr=colptr_offset(4, 1))
-    await env.open_ctx(4, 2)
-    await post_layers(env, 4, [(desc2, colptr2)])
+    await open_and_post(env, 4, 2, [(desc2, colptr2)])
     await env.wait_for(lambda: len(env.dones) == 1, 200000, "the layer after reopening")
-    compare_units(dut._log, units_of(env, 4), model.plan_layer(desc2, colptr2, env.wu_cap, 4, 300), desc2,
-                  "after reopening")
+    check_layer(env, units_of(env, 4), desc2, colptr2, "after reopening", ctx=4)
     checked = check_refunds(env, 4)
     dut._log.info("killed with reservations in flight; after reopening %d refunds match the new units only",
                   checked)
@@ -970,10 +909,7 @@ async def test_kill_in_reservation(dut):
 @cocotb.test()
 async def test_write_limited_one_half(dut):
     """A write-limited context never holds both halves, while an unlimited one does."""
-    env = Env(dut, seed=41)
-    env.wu_cap = 64
-    await env.start()
-    rng = random.Random(41)
+    env, rng = await start_env(dut, 41, wu_cap=64)
 
     # Keep every half busy long after its interval retires, as slow output writes would
     for ctx in (1, 2):
@@ -985,11 +921,9 @@ async def test_write_limited_one_half(dut):
     for ctx in (2, 1):
         colptr = random_colptr(rng, 300, 6, empty_rate=0.0)
         desc = model.make_desc(nv=300, self_loop=1, flen_in=1024, flen_out=16, colptr=colptr_offset(ctx, 0))
-        await env.open_ctx(ctx, 1)
-        await post_layers(env, ctx, [(desc, colptr)])
+        await open_and_post(env, ctx, 1, [(desc, colptr)])
         await env.wait_for(lambda: len(env.dones) == (1 if ctx == 2 else 2), 200000, f"context {ctx}")
-        compare_units(dut._log, units_of(env, ctx), model.plan_layer(desc, colptr, env.wu_cap), desc,
-                      f"context {ctx}")
+        check_layer(env, units_of(env, ctx), desc, colptr, f"context {ctx}")
 
     # Count intervals opened while the context's earlier interval still held the other half
     for ctx in (1, 2):
@@ -1007,15 +941,11 @@ async def test_write_limited_one_half(dut):
 @cocotb.test()
 async def test_charge_new_head(dut):
     """Every load subtracts the charge of the unit it loads, also in the first cycle it can."""
-    env = Env(dut, seed=42)
-    env.quantum = 64
-    env.wu_cap = 64
-    await env.start()
-    rng = random.Random(42)
+    env, rng = await start_env(dut, 42, quantum=64, wu_cap=64)
     sched = dut.u_sched
     colptr = random_colptr(rng, 600, 20, hubs={100: 300, 101: 2, 400: 150}, empty_rate=0.2)
     desc = model.make_desc(nv=600, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(0, 0))
-    expected = model.plan_layer(desc, colptr, env.wu_cap)
+    expected = plan_of(env, desc, colptr)
     credit = env.quantum * 2
 
     # Retire every unit in a cycle or two, so loads follow each other as fast as the queue allows
@@ -1045,8 +975,7 @@ async def test_charge_new_head(dut):
             valid_history = [valid_history[1], valid_now]
     watcher = cocotb.start_soon(watch())
 
-    await env.open_ctx(0, 2)
-    await post_layers(env, 0, [(desc, colptr)])
+    await open_and_post(env, 0, 2, [(desc, colptr)])
     await env.wait_for(lambda: len(env.dones) == 1, 100000, "the layer")
     watcher.cancel()
     compare_units(dut._log, env.units, expected, desc, "layer")
