@@ -549,7 +549,7 @@ In every span of ``T`` cycles, a read-limited context's read beats at the ports 
 
 A context whose write bucket level is below zero is skipped. Its bursts are never held, so the write rate is kept between work units.
 
-A context with a write rate (``WR_TB`` bits 5..0 not zero) opens an interval only while neither aggregation-buffer half holds an earlier interval of its own, so it never holds both halves. Its output writes are paced by its write bucket and can keep its interval in a half for a long time, and the other half then stays open to the other contexts. A context without a write rate may hold both halves.
+A context with a write rate (``WR_TB`` bits 5..0 not zero) or a read rate opens an interval only while neither aggregation-buffer half holds an earlier interval of its own, so it never holds both halves. Its output writes, or the weight reads that its interval waits for before combination, are paced by its buckets and can keep its interval in a half for a long time, and the other half then stays open to the other contexts. A context with neither rate may hold both halves.
 
 While a context is closed, its read and write bucket levels are held at their depths and it has no reserved beats. A context is therefore opened, and reopened after an abort or a fault, with both buckets full, whatever debt it had when it was killed.
 

@@ -30,7 +30,8 @@ module bw_cmd_sched_formal (
     input logic [1:0] progress_done
 );
 
-  // Kills, layer ends and read reservation are free only where BW_FORMAL_EXTRAS is defined
+  // Kills, layer ends, read reservation and the engine's progress are free only where
+  // BW_FORMAL_EXTRAS is defined
 `ifdef BW_FORMAL_EXTRAS
   localparam bit EXTRAS = 1'b1;
 `else
@@ -110,7 +111,7 @@ module bw_cmd_sched_formal (
       .s_retire_charge(`BW_CHARGE_W'(retire_est)),
       .s_retire_beats ('0),
       .s_progress_ctx (progress_ctx),
-      .s_progress_done(`BW_CHARGE_W'(progress_done)),
+      .s_progress_done(EXTRAS ? `BW_CHARGE_W'(progress_done) : '0),
       .done_valid     (EXTRAS && done_valid),
       .done_ctx       (done_ctx),
       .cq_room        ({NCTX{1'b1}}),
@@ -248,6 +249,9 @@ module bw_cmd_sched_formal (
     progress_done_last <= progress_done;
   end
   always_comb begin
+    if (!EXTRAS) begin
+      assume (progress_done == 2'd0);
+    end
     assume (progress_done <= 2'(CMAX));
     if (progress_done != 2'd0) begin
       assume (progress_count != 0);

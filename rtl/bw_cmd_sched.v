@@ -111,6 +111,8 @@ module bw_cmd_sched #(
   reg        [    CTX_W-1:0] resv_ctx_reg;
   reg        [     NCTX-1:0] resv_of_reg;
   reg        [  BEATS_W-1:0] resv_beats_reg;
+  reg                        refund_pend_reg;
+  reg        [    CTX_W-1:0] refund_pend_ctx_reg;
   reg                        refund_valid_reg;
   reg        [    CTX_W-1:0] refund_ctx_reg;
   reg        [  BEATS_W-1:0] refund_left_reg;
@@ -173,7 +175,7 @@ module bw_cmd_sched #(
   wire signed [AVAIL_W:0] avail_of [0:NCTX-1];
   wire [     NCTX-1:0] resv_ok;
   wire [     NCTX-1:0] eligible;
-  wire [     NCTX-1:0] wr_wait;
+  wire [     NCTX-1:0] half_wait;
 
   // Free halves, minus one claimed by the dispatch register or just opened
   wire [1:0] claimed;
@@ -207,12 +209,13 @@ module bw_cmd_sched #(
       assign avail_of[g] = pend_here ? avail_less : avail_raw;
       assign resv_ok[g] = !rd_limited[g] || (pend_here ? fits_less : fits_raw);
 
-      // A write-limited context holding a half waits for it before it opens another interval
+      // A write-limited or read-limited context holding a half waits for it before it opens
+      // another interval, because its interval can wait long for its own bucket there
       wire owns_half = ((half_owner_reg[0] == g) && !half_ok[0]) ||
                        ((half_owner_reg[1] == g) && !half_ok[1]);
-      assign wr_wait[g] = wr_limited[g] && owns_half;
+      assign half_wait[g] = (wr_limited[g] || rd_limited[g]) && owns_half;
       assign eligible[g] = q_valid[g] && !ctx_clear[g] && resv_ok[g] && !wr_debt[g] &&
-                                 !held[g] && !wr_wait[g] &&
+                                 !held[g] && !half_wait[g] &&
                                  !(head_of[g][`BW_CMDQ_LAYER_FIRST] && layer_wait[g]);
       assign deficit_flat[g*DEF_W+:DEF_W] = (work_live_reg && (turn_reg == g)) ? work_sat :
                                                                                  deficit_reg[g];
@@ -292,7 +295,7 @@ module bw_cmd_sched #(
   wire can_go   = in_turn && q_valid[turn_reg] && turn_fresh_reg && positive && !barrier &&
                     !held_stop &&
                     resv_turn && (!out_valid_reg || out_ready) &&
-                    (iv_open_reg || ((half_ok != 2'b00) && !wr_wait[turn_reg]));
+                    (iv_open_reg || ((half_ok != 2'b00) && !half_wait[turn_reg]));
   wire end_turn = ((!after_positive || held_after) && others_waiting) || in_debt ||
                   resv_short || head[`BW_CMDQ_LAYER_LAST];
 
@@ -301,7 +304,7 @@ module bw_cmd_sched #(
   wire refill_now = !after_positive && !end_turn;
   wire refill_wait = in_turn && !positive && iv_open_reg;
   wire idle_end = in_turn &&
-                  (((!positive || held_now || wr_wait[turn_reg] || (q_valid[turn_reg] && !resv_turn)) &&
+                  (((!positive || held_now || half_wait[turn_reg] || (q_valid[turn_reg] && !resv_turn)) &&
                     !iv_open_reg) || barrier);
   wire signed [WORK_W-1:0] credit_signed = $signed({{(WORK_W - 24) {1'b0}}, credit_reg});
 
@@ -364,7 +367,8 @@ module bw_cmd_sched #(
   wire [RESV_W-1:0] resv_added = {{(RESV_W - BEATS_W) {1'b0}}, resv_beats_reg};
 
   // Cut the held beats after the interval closes, in a cycle without a retire report
-  wire cut_now = cut_pend_reg && !s_retire_valid && !ctx_clear[cut_ctx_reg];
+  wire refund_now = refund_pend_reg && !ctx_clear[refund_pend_ctx_reg];
+  wire cut_now = cut_pend_reg && !refund_pend_reg && !ctx_clear[cut_ctx_reg];
   wire [RESV_W-1:0] cut_held = {{(RESV_W - BEATS_W) {1'b0}}, cut_beats_reg};
   reg [RESV_W-1:0] resv_next [0:NCTX-1];
   always @* begin
@@ -374,13 +378,13 @@ module bw_cmd_sched #(
                      ((cut_now && (cut_ctx_reg == r[CTX_W-1:0])) ? cut_held : {RESV_W{1'b0}});
     end
   end
-  wire [RESV_W-1:0] left_now = resv_flight_reg[s_retire_ctx] +
-                               (resv_of_reg[s_retire_ctx] ? resv_added : {RESV_W{1'b0}}) -
-                               retire_beats;
-
-  wire [RESV_W-1:0] cut_left = resv_flight_reg[cut_ctx_reg] +
-                               (resv_of_reg[cut_ctx_reg] ? resv_added : {RESV_W{1'b0}}) - cut_held;
-  wire [RESV_W-1:0] refund_sum = retire_live ? left_now : cut_left;
+  // Refund a retire in the cycle after it, from the registered context, so the report port
+  // stays off the refund sum. The sum then already leaves the retired unit out, and the cut of
+  // held beats shares the same sum in a cycle without a retire to refund.
+  wire [CTX_W-1:0] refund_sel = refund_pend_reg ? refund_pend_ctx_reg : cut_ctx_reg;
+  wire [RESV_W-1:0] refund_sum = resv_flight_reg[refund_sel] +
+                                 (resv_of_reg[refund_sel] ? resv_added : {RESV_W{1'b0}}) -
+                                 (refund_pend_reg ? {RESV_W{1'b0}} : cut_held);
 
   assign m_resv_valid   = resv_valid_reg;
   assign m_resv_ctx     = resv_ctx_reg;
@@ -418,6 +422,8 @@ module bw_cmd_sched #(
       resv_valid_reg   <= 1'b0;
       resv_of_reg      <= {NCTX{1'b0}};
       refund_valid_reg <= 1'b0;
+      refund_pend_reg  <= 1'b0;
+      refund_pend_ctx_reg <= {CTX_W{1'b0}};
       hold_valid_reg   <= 1'b0;
       hold_ctx_reg     <= {CTX_W{1'b0}};
       hold_beats_reg   <= {BEATS_W{1'b0}};
@@ -468,8 +474,10 @@ module bw_cmd_sched #(
       resv_ctx_reg     <= turn_reg;
       resv_of_reg      <= load_of;
       resv_beats_reg   <= hold_take ? beats_held : beats;
-      refund_valid_reg <= retire_live || cut_now;
-      refund_ctx_reg   <= retire_live ? s_retire_ctx : cut_ctx_reg;
+      refund_pend_reg     <= retire_live;
+      refund_pend_ctx_reg <= s_retire_ctx;
+      refund_valid_reg    <= refund_now || cut_now;
+      refund_ctx_reg      <= refund_sel;
       refund_left_reg  <= (refund_sum[RESV_W-1:BEATS_W] != {(RESV_W - BEATS_W) {1'b0}}) ?
                           {BEATS_W{1'b1}} : refund_sum[BEATS_W-1:0];
 

@@ -15,7 +15,13 @@ The command unit turns each open context's ring of descriptors into work units a
    * - ``bw_cmd_check.v``
      - the validation table as combinational checks
    * - ``bw_cmd_plan.v``
-     - colptr prefetch and buffer, vertex stream, work-unit cutting, estimates, queues
+     - planner context pick and saved state, layer set-up steps, colptr prefetch and buffer, vertex stream
+   * - ``bw_cmd_plan_layer.v``
+     - layer factors, the two dividers, the layer's cap, keep threshold and combination limit
+   * - ``bw_cmd_plan_cut.v``
+     - work-unit cutting, hub pieces, the emitted queue entry and its read ranges
+   * - ``bw_cmd_plan_est.v``
+     - estimate, span and push stages, queues of four entries per context
    * - ``bw_cmd_vmax.v``
      - shift-subtract divider for ``V_MAX``
    * - ``bw_cmd_div.v``
@@ -206,7 +212,9 @@ With the limit on owed time, the loads follow the engine:
      - 8,190
      - 2 or 3
 
-Unit 4, the first unit of the second interval, is therefore loaded with 4,095 cycles of estimate of the first interval ahead of it, all of them hits. The engine applies hits at three to four terms per cycle (``bw_agg``), so these take about 1,000 to 1,365 cycles, which is 2,000 to 2,730 beat slots on the two ports, against the 3,578 feature beats and 386 edge beats of unit 4. ``bw_edge`` holds at most three of the context's units, well within its eight slots, and the row stream of the units ahead of the engine covers the rest of unit 4's reads while the engine works on unit 4 itself. The context never owes more than 8,190 cycles, the same as the whole charge that the limit on charges allowed, so a context that becomes backlogged finds no more engine time committed ahead of it than before.
+Unit 4, the first unit of the second interval, is therefore loaded with 4,095 cycles of estimate of the first interval ahead of it, all of them hits. After a load a context owes at most 8,191 cycles, two units of ``WU_CAP`` terms, and it has at most three units in flight, the one in the engine included. That is the lookahead ``bw_cmd`` allows, and it is less than the target needs. Unit 4 is loaded only when unit 2 has applied 1,026 terms, which is after the reads of units 2 and 3 are done, because those reads run ahead of the engine. Worked from the page figures of ``bw_edge`` and ``bw_gather`` (one two-beat read per cycle, a round trip of 175 cycles, hits at 3.5 terms per cycle), the ports carry little for about 1,180 cycles before the reads of unit 4 and for about 1,100 cycles before those of unit 6, and the measure comes to about 0.73 of the two ports, at most about 0.78 with an engine at four terms per cycle and no graph latency. The target needs unit 4 loaded when unit 1 starts, with 9,216 cycles owed, and unit 6 loaded with unit 5. ``make bench-top_targets`` measured 41.6% on this design (``test_port_utilization``), against 37.3% with the limit on whole charges, and 26.2% at ``flen_in`` 16 against 22.9%.
+
+A limit that allows one interval and one unit ahead (12,288 cycles) reaches the figure only if it holds while no other context is backlogged, and the engine time that a context then owes when another one becomes backlogged is the same as with a raised floor (see below). The other route keeps the limit and fetches the graph and the rows of the next units of an open interval before they are dispatched, without committing their edges to the engine. That lies in ``bw_edge`` and is not built.
 
 Raising the floor would not do the same. The hub pieces of the aggressor in ``test_victim_slowdown`` are charged 4,096 cycles each. Two pieces owe 8,192 cycles, and the third is loaded only once the first has applied every term and the second has started, which is about where the limit on charges loaded it. A floor of 8,192 cycles would admit the third piece at once, a whole 4,096 cycles more ahead of the victim.
 
@@ -235,9 +243,9 @@ Read reservation
 
 ``bw_marb`` reports the free beats of every context's read bucket (``rd_avail``, 20 bits signed, registered). A load of a context with a read rate needs ``rd_avail`` less the reservation of the load in the previous cycle to be at least the head's need. The previous load's reservation is subtracted because ``rd_avail`` shows a reservation two cycles after its load. The load sends ``RD_BEATS`` on ``m_resv_*`` in the next cycle.
 
-The scheduler also keeps, per context, the sum of ``RD_BEATS`` over the work units in flight, with the retired unit's bound taken from ``BW_WUI_RD_BEATS``. At each retire report it sends that sum on ``m_refund_*`` in the next cycle, saturated to 20 bits, and ``bw_marb`` cuts the context's reserved beats to it. The sum is cleared with the context. A load enters the sum one cycle after the load, from the register that reports it on ``m_resv_*``, to keep the dispatch decision out of the sum. The refund of a retire in the cycle of a load therefore leaves that load out, and ``bw_marb`` adds its reservation after the cut in the same cycle, so the reserved beats come out the same.
+The scheduler also keeps, per context, the sum of ``RD_BEATS`` over the work units in flight, with the retired unit's bound taken from ``BW_WUI_RD_BEATS``. A retire report leaves the sum in the next cycle, and the scheduler sends the sum on ``m_refund_*`` one cycle after that, saturated to 20 bits, from a register of the retire's context, so the report ports stay off the refund sum. ``bw_marb`` cuts the context's reserved beats to it. The sum is cleared with the context. A load enters the sum one cycle after the load, from the register that reports it on ``m_resv_*``, to keep the dispatch decision out of the sum. The refund therefore leaves out a load reported in its own cycle, and ``bw_marb`` adds that reservation after the cut, so the reserved beats come out the same. Until the refund arrives the reserved beats are higher than the sum, which only delays the context's next dispatch.
 
-A load of a read-limited context that leaves fewer beats than the layer's keep threshold ``K`` (``RD_KEEP``, the need of the largest work unit the layer can have), free and held together, carries ``IV_CLOSE`` and ends the turn. A load that leaves the interval open holds ``K`` beats for the next work unit. The first such load of an interval reports ``RD_BEATS + K`` on ``m_resv_*``, and the scheduler keeps the held beats in ``hold_beats_reg`` and in the context's sum of reserved beats, so a retire report's refund leaves them reserved. The next work unit of the interval is loaded from the held beats without the test of ``rd_avail``. It stays open only when ``rd_avail`` still covers its own bound, so the held beats carry over unchanged, and otherwise it closes the interval. The load that closes the interval marks a cut. In the first cycle after it without a retire report, the scheduler sends the context's sum of reserved beats less the held beats on ``m_refund_*``, and ``bw_marb`` cuts the reserved beats to it. The held beats then return to the free beats, and the context's own descriptor, colptr and weight reads, which cannot take held beats, go on.
+A load of a read-limited context that leaves fewer beats than the layer's keep threshold ``K`` (``RD_KEEP``, the need of the largest work unit the layer can have), free and held together, carries ``IV_CLOSE`` and ends the turn. A load that leaves the interval open holds ``K`` beats for the next work unit. The first such load of an interval reports ``RD_BEATS + K`` on ``m_resv_*``, and the scheduler keeps the held beats in ``hold_beats_reg`` and in the context's sum of reserved beats, so a retire report's refund leaves them reserved. The next work unit of the interval is loaded from the held beats without the test of ``rd_avail``. It stays open only when ``rd_avail`` still covers its own bound, so the held beats carry over unchanged, and otherwise it closes the interval. The load that closes the interval marks a cut. In the first cycle after it without a retire to refund, the scheduler sends the context's sum of reserved beats less the held beats on ``m_refund_*``, and ``bw_marb`` cuts the reserved beats to it. The held beats then return to the free beats, and the context's own descriptor, colptr and weight reads, which cannot take held beats, go on.
 
 Held beats belong to the context in its turn and are dropped with its open interval (also when the turn ends without a load) and with a kill. A read-limited turn therefore never waits for its refill with an interval open. A turn whose head cannot be reserved has no interval open and ends without a dispatch.
 
@@ -246,7 +254,7 @@ Intervals and halves
 
 At most one interval is open, and it belongs to the context in its turn. The first load after a close is ``IV_FIRST`` and needs a free half. Half 0 is taken when it is free, otherwise half 1. ``IV_BASE`` is the first vertex of that work unit. A load carries ``IV_CLOSE`` when it ends the turn or ends a ``V_MAX`` cell, and therefore always when it carries ``LAYER_LAST``. An interval's rows lie in one cell and start at or after ``IV_BASE``, so every row offset is below ``V_MAX``.
 
-The scheduler records the context that opened each half. A context with a write rate (``cfg_wr_rate`` not zero) waits for a half of its own while a half it opened is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves while its output writes drain at its write rate. It is not backlogged while it waits, as for the read bucket. A context without a write rate may hold both halves, so a tenant alone still overlaps the aggregation of one interval with the combination of the previous one.
+The scheduler records the context that opened each half. A context with a write rate or a read rate (``cfg_wr_rate`` or ``cfg_rd_rate`` not zero) waits for a half of its own while a half it opened is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves while its output writes drain at its write rate or its interval waits in ``bw_comb`` for weights read at its read rate. The read bucket alone does not keep a new interval out, because the bucket can refill to a unit's need while weight reads of the previous interval are still to come. It is not backlogged while it waits, as for the read bucket. A context with neither rate may hold both halves, so a tenant alone still overlaps the aggregation of one interval with the combination of the previous one.
 
 ``m_ivopen_*`` is driven in the cycle the ``IV_FIRST`` work unit is taken. The half is then not used for three cycles, so ``half_free`` may take up to three cycles to fall, and a half held by the dispatch register is never given to a second interval.
 
@@ -373,15 +381,15 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
    * - ``test_kill_in_reservation``
      - a read-limited context killed with reservations in flight sends nothing more, and after reopening its refunds count only the new units
    * - ``test_write_limited_one_half``
-     - with halves held 600 cycles past their last retire, an unlimited context alone opens intervals while it holds the other half, and a write-limited one never does
+     - with halves held 600 cycles past their last retire, an unlimited context alone opens intervals while it holds the other half, and a write-limited one never does (the checker asserts the same for read-limited contexts in every test)
    * - ``test_read_limited_turn_yields``
      - a read-limited context with a deep bucket (rate 1, depth 4,096, ``WU_CAP`` 256) whose descriptor and colptr reads are charged to its bucket, beside an unlimited one: units against the model, intervals that hold beats and their cuts, refunds, the read-rate bound, and no gap of the other context as long as a refill
    * - ``test_charge_new_head``
      - a context alone with fast retires and 37 different charges: after every load the deficit equals the one before less the model's charge of that unit (with the refill and layer-end rules), including loads two cycles after a pop and in the first cycle after an empty queue
 
-The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, that a write-limited context never opens a half while an interval of its own holds the other, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight per context, flags a retire report for a context with nothing in flight and progress beyond what a context has in flight, and asserts that no context owes more than its limit plus two of the largest charges, or three if that is more. For reservation it keeps its own model of the held beats and asserts that every load of a read-limited context without held beats sees ``rd_avail``, less the previous load's reservation, at or above the need, that a load from held beats has a bound within them, that a load leaving the interval open leaves the keep threshold free and held, that the need is ``min(RD_BEATS + 16, depth)``, and that every load is reported on ``m_resv_*`` with its bound, plus the keep threshold when it starts to hold beats.
+The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, that a write-limited or read-limited context never opens a half while an interval of its own holds the other, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight per context, flags a retire report for a context with nothing in flight and progress beyond what a context has in flight, and asserts that no context owes more than its limit plus two of the largest charges, or three if that is more. For reservation it keeps its own model of the held beats and asserts that every load of a read-limited context without held beats sees ``rd_avail``, less the previous load's reservation, at or above the need, that a load from held beats has a bound within them, that a load leaving the interval open leaves the keep threshold free and held, that the need is ``min(RD_BEATS + 16, depth)``, and that every load is reported on ``m_resv_*`` with its bound, plus the keep threshold when it starts to hold beats.
 
-``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited and write-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus one, so some reports are charged as corrections. The engine's progress is free within what a real engine can report: at most the charge of the context's oldest work unit in flight, never falling while its unit runs, back to zero in the cycle of that unit's retire report or a kill, and moving to another context only from zero. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context owes more than its limit plus two work units, that the owed time never exceeds the charge in flight of the cycle before, that the two in-flight counts agree, that beats are held only for the open interval of the context in its turn, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends and reservation inputs tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
+``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited and write-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus one, so some reports are charged as corrections. The engine's progress is free within what a real engine can report: at most the charge of the context's oldest work unit in flight, never falling while its unit runs, back to zero in the cycle of that unit's retire report or a kill, and moving to another context only from zero. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context owes more than its limit plus two work units, that the owed time never exceeds the charge in flight of the cycle before, that the two in-flight counts agree, that beats are held only for the open interval of the context in its turn, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends, reservation inputs and the engine's progress tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes, and with only the progress free it had not finished in the 30 minutes of ``make formal``. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
 
 Not done
 --------
@@ -391,6 +399,8 @@ Not done
 * The reservation can be starved by the same context's own weight and colptr reads, which take every beat as it refills while the work unit waits for its whole need. Only that context is slowed. While beats are held for an open interval, the same reads wait instead, for at most the rest of that interval.
 * Because the keep threshold is the need of the layer's largest work unit, a read-limited context whose units are cut by the bucket closes its interval with nearly every work unit, so its intervals hold one work unit each.
 * The in-flight floor of 4,096 cycles is a constant of the RTL, not a register.
+* The owed-time limit lets a context run about two units of ``WU_CAP`` terms ahead of the engine, which does not reach the port-utilization target on the target layer (see `Target layer`_). Fetching the graph and rows of undispatched units of an open interval, which would, is not built.
+* The refund of a retire is now formed from a register of the retire's context, two cycles after the report, to take the report port off the path into ``refund_left_reg`` that missed the clock in the unit synthesis. The unit was not synthesized again after this change, so the figure of that path is not measured.
 * The in-flight limit and the reservation were checked by the unit bench, the checker and the proof with retire reports of free timing. No top-level test of the project runs a read-limited context. One probe run outside the project (rate 8, depth 512, a 300-vertex INT8 layer beside an unlimited context) matched the model's outputs and stayed within the reservations and the read-rate bound, which is the only check of ``RD_BEATS`` against ``bw_edge`` and ``bw_gather`` (see the known issues).
 * After each large aggressor work unit the engine sat idle for up to about 3,000 cycles in the victim run, while the next work unit's edges and features were fetched, although that work unit had been dispatched long before. This lies after ``bw_cmd`` and was not investigated here.
 * Under the aggressor's memory traffic the victim's first work unit reached its queue 663 cycles after the victim was posted in the probe with the limit and 2,196 cycles in the probe without it, against 542 alone. The planner keeps four 128-byte colptr blocks per context, so a layer's planning waits for memory round trips when the ports are busy.

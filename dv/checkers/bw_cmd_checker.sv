@@ -168,13 +168,13 @@ module bw_cmd_checker (
     end
   end
 
-  ivopen_write_limited_one_half :
+  ivopen_limited_one_half :
   assert property (@(posedge clk) disable iff (!rst_n)
-        m_ivopen_valid && (cfg_wr_rate[wu_ctx*6+:6] != 6'd0) |->
+        m_ivopen_valid && ((cfg_wr_rate[wu_ctx*6+:6] != 6'd0) || (cfg_rd_rate[wu_ctx*6+:6] != 6'd0)) |->
         !(half_held[!m_ivopen_half] && (half_ctx[!m_ivopen_half] == wu_ctx)))
   else begin
     failures++;
-    $error("bw_cmd: write-limited context %0d opened half %0d while it holds the other", wu_ctx,
+    $error("bw_cmd: rate-limited context %0d opened half %0d while it holds the other", wu_ctx,
            m_ivopen_half);
   end
 

@@ -205,6 +205,12 @@ class Env:
         self.kill |= 1 << ctx
         self.pending_reads[ctx].clear()
         self.rd_reserved[ctx] = 0
+        # The aggregation buffer frees the halves of a killed context
+        for half in (0, 1):
+            if self.half_owner[half] == ctx:
+                self.half_busy[half] = False
+                self.half_owner[half] = None
+        self.half_release = [(when, half) for when, half in self.half_release if self.half_owner[half] is not None]
         # The read trackers discard beats of a killed context
         for port in (0, 1):
             self.port_queue[port] = [item for item in self.port_queue[port] if item[2] != ctx]

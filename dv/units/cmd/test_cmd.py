@@ -745,7 +745,7 @@ def check_refunds(env, ctx):
     open interval, and each interval that held beats is cut back once it closes."""
     units = [u for u in env.units if u["ctx"] == ctx]
     largest = max([u["rd_beats"] for u in units] or [0])
-    retires = {u["retired"] + 1 for u in units if "retired" in u}
+    retires = {u["retired"] + 2 for u in units if "retired" in u}
     checked = 0
     cuts = 0
     for cycle, refund_ctx, left in env.refunds:
