@@ -537,7 +537,7 @@ Read reservation
 
 A context with a read rate (``RD_TB`` bits 5..0 not zero) reserves read beats for each work unit at dispatch. Its read bucket has a level that rises by the rate every 16 cycles up to the depth, and falls by every read beat issued for the context on either port. The beats reserved for work units in flight, and the beats held for the next work unit of an open interval (below), are counted apart as reserved beats, and the free beats are the level less the reserved beats. The reserved beats fall with every edge or gather beat of the context that is issued.
 
-A work unit's bound ``B`` is the number of 64-byte beats that each of its graph ranges touches (colptr entries ``first_vertex`` to ``first_vertex + vertices``, then rowidx and coef under SUM_COEF, or sidx under ``sampled``, for its edges, and selfcoef under SUM_COEF with ``self_loop`` for its vertices), plus ``S`` beats for every term, counted as for the aggregation estimate. ``S`` is the slot stride of the input buffer: ``S = R`` when ``L`` is a multiple of 64 and ``R + 1`` otherwise, with ``R = ceil(L / 64)``. A range of zero bytes counts no beats. The work unit is dispatched only when the free beats are at least ``min(B + 16, depth)``, and ``B`` beats are then reserved. The 16 beats cover descriptor, colptr and weight reads that were chosen before the level showed the ones ahead of them.
+A work unit's bound ``B`` is the number of 64-byte beats that each of its graph ranges touches (colptr entries ``first_vertex`` to ``first_vertex + vertices``, then rowidx and coef under SUM_COEF, or sidx under ``sampled``, for its edges, and selfcoef under SUM_COEF with ``self_loop`` for its vertices), plus ``S`` beats for every term, counted as for the aggregation estimate. ``S`` is the slot stride of the input buffer: ``S = R`` when ``L`` is a multiple of 64 and ``R + 1`` otherwise, with ``R = ceil(L / 64)``. A range of zero bytes counts no beats. The work unit is dispatched only when the free beats are at least ``min(B + 8, depth)``, and ``B`` beats are then reserved. The eight beats cover descriptor, colptr and weight reads that were chosen before the level showed the ones ahead of them, and they match the cap below, which keeps ``B + 8`` within the depth.
 
 The planner cuts a read-limited layer so that every work unit fits the bucket. Its cap is ``max(2, min(WU_CAP, F))`` terms with ``F = floor((64 * depth - 1349) / (64 * S + 6))``, taken as 0 when the dividend is negative, and ``max(samples + 1, max(2, min(WU_CAP, F)))`` for a sampled layer. A work unit of a read-limited context also holds at most 64 vertices, so ``B`` stays at or below ``depth - 8`` unless the cap was raised above ``F``. A sampled vertex, or a hub piece of two terms, can still need more than the depth. Such a work unit is dispatched when the free beats equal the depth, and its reads take the level below zero.
 
@@ -549,7 +549,7 @@ In every span of ``T`` cycles, a read-limited context's read beats at the ports 
 
 A context whose write bucket level is below zero is skipped. Its bursts are never held, so the write rate is kept between work units.
 
-A context with a write rate (``WR_TB`` bits 5..0 not zero) or a read rate opens an interval only while neither aggregation-buffer half holds an earlier interval of its own, so it never holds both halves. Its output writes, or the weight reads that its interval waits for before combination, are paced by its buckets and can keep its interval in a half for a long time, and the other half then stays open to the other contexts. A context with neither rate may hold both halves.
+A context with a write rate (``WR_TB`` bits 5..0 not zero) opens an interval only while neither aggregation-buffer half holds an earlier interval of its own, so it never holds both halves. Its output writes are paced by its write bucket and can keep its interval in a half for a long time, and the other half then stays open to the other contexts. A context without a write rate may hold both halves.
 
 While a context is closed, its read and write bucket levels are held at their depths and it has no reserved beats. A context is therefore opened, and reopened after an abort or a fault, with both buckets full, whatever debt it had when it was killed.
 

@@ -175,7 +175,7 @@ module bw_cmd_plan_est (
                            (span_on_reg[3] ? span_beats_reg[3][BW-1:0] + 20'd1 : {BW{1'b0}});
   wire span_bound = ({6'd0, span_agg_reg} >= span_comb_reg);
   wire [BW-1:0] span_total = span_sum + {1'b0, span_feat_reg};
-  wire [BW-1:0] span_need = span_total + 20'd16;
+  wire [BW-1:0] span_need = span_total + 20'd8;
   wire [15:0] span_depth = cfg_rd_depth[span_ctx_reg*16+:16];
   always @(posedge clk) begin
     if (!rst_n) begin

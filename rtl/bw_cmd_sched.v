@@ -209,11 +209,10 @@ module bw_cmd_sched #(
       assign avail_of[g] = pend_here ? avail_less : avail_raw;
       assign resv_ok[g] = !rd_limited[g] || (pend_here ? fits_less : fits_raw);
 
-      // A write-limited or read-limited context holding a half waits for it before it opens
-      // another interval, because its interval can wait long for its own bucket there
+      // A write-limited context holding a half waits for it before it opens another interval
       wire owns_half = ((half_owner_reg[0] == g) && !half_ok[0]) ||
                        ((half_owner_reg[1] == g) && !half_ok[1]);
-      assign half_wait[g] = (wr_limited[g] || rd_limited[g]) && owns_half;
+      assign half_wait[g] = wr_limited[g] && owns_half;
       assign eligible[g] = q_valid[g] && !ctx_clear[g] && resv_ok[g] && !wr_debt[g] &&
                                  !held[g] && !half_wait[g] &&
                                  !(head_of[g][`BW_CMDQ_LAYER_FIRST] && layer_wait[g]);
@@ -362,8 +361,8 @@ module bw_cmd_sched #(
   end
 
   // Reserved beats in flight take each load from its report register, one cycle after the load.
-  // The refund then leaves out a load of the retire cycle, whose reservation bw_marb adds after
-  // the cut, and the dispatch decision stays off the refund sum.
+  // A refund then leaves out the load reported in its own cycle, whose reservation bw_marb adds
+  // after the cut, and the dispatch decision stays off the refund sum.
   wire [RESV_W-1:0] resv_added = {{(RESV_W - BEATS_W) {1'b0}}, resv_beats_reg};
 
   // Cut the held beats after the interval closes, in a cycle without a retire report
@@ -378,6 +377,7 @@ module bw_cmd_sched #(
                      ((cut_now && (cut_ctx_reg == r[CTX_W-1:0])) ? cut_held : {RESV_W{1'b0}});
     end
   end
+
   // Refund a retire in the cycle after it, from the registered context, so the report port
   // stays off the refund sum. The sum then already leaves the retired unit out, and the cut of
   // held beats shares the same sum in a cycle without a retire to refund.

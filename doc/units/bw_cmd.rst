@@ -76,7 +76,7 @@ Cells are counted from vertex 0, so no work unit crosses a multiple of ``V_MAX``
 
 A hub is emitted alone, as pieces of ``cap - 1`` real edges (the last piece takes the rest). Every piece has one vertex, ``HUB`` set, ``HUB_FIRST`` on the first and ``HUB_LAST`` on the last. ``END_VERTEX`` is the hub vertex on every piece but the last and the vertex plus one on the last, so the hub's row belongs to the interval of its last piece. An interval that opens and closes on pieces before the last therefore has ``END_VERTEX`` equal to ``IV_BASE`` and no rows, and ``bw_comb`` releases its half without combining it.
 
-Three pipeline stages after the cut compute the estimates and the read bound. The aggregation estimate is ``terms`` times the layer's factor ``ceil(L / 256)`` in both formats, as in the interface specification. The planner cannot tell which hub piece holds the self edge, so every piece of a hub with ``self_loop`` is estimated with one extra term. The combination estimate is ``ceil(vertices / 32)`` times the layer's combination factor. The charge is the larger of the two, and ``AGG_BOUND`` is set when the aggregation estimate is at least the combination estimate. The first stage also forms the first and last byte of the colptr, rowidx (sidx), coef and selfcoef ranges that ``bw_edge`` will fetch, the second turns them into beat counts and multiplies ``terms * S``, and the third adds them into the bound ``RD_BEATS`` and its need ``min(RD_BEATS + 16, depth)``. The entry then enters the context's queue of four entries.
+Three pipeline stages after the cut compute the estimates and the read bound. The aggregation estimate is ``terms`` times the layer's factor ``ceil(L / 256)`` in both formats, as in the interface specification. The planner cannot tell which hub piece holds the self edge, so every piece of a hub with ``self_loop`` is estimated with one extra term. The combination estimate is ``ceil(vertices / 32)`` times the layer's combination factor. The charge is the larger of the two, and ``AGG_BOUND`` is set when the aggregation estimate is at least the combination estimate. The first stage also forms the first and last byte of the colptr, rowidx (sidx), coef and selfcoef ranges that ``bw_edge`` will fetch, the second turns them into beat counts and multiplies ``terms * S``, and the third adds them into the bound ``RD_BEATS`` and its need ``min(RD_BEATS + 8, depth)``. The entry then enters the context's queue of four entries.
 
 Scheduler
 ---------
@@ -254,7 +254,7 @@ Intervals and halves
 
 At most one interval is open, and it belongs to the context in its turn. The first load after a close is ``IV_FIRST`` and needs a free half. Half 0 is taken when it is free, otherwise half 1. ``IV_BASE`` is the first vertex of that work unit. A load carries ``IV_CLOSE`` when it ends the turn or ends a ``V_MAX`` cell, and therefore always when it carries ``LAYER_LAST``. An interval's rows lie in one cell and start at or after ``IV_BASE``, so every row offset is below ``V_MAX``.
 
-The scheduler records the context that opened each half. A context with a write rate or a read rate (``cfg_wr_rate`` or ``cfg_rd_rate`` not zero) waits for a half of its own while a half it opened is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves while its output writes drain at its write rate or its interval waits in ``bw_comb`` for weights read at its read rate. The read bucket alone does not keep a new interval out, because the bucket can refill to a unit's need while weight reads of the previous interval are still to come. It is not backlogged while it waits, as for the read bucket. A context with neither rate may hold both halves, so a tenant alone still overlaps the aggregation of one interval with the combination of the previous one.
+The scheduler records the context that opened each half. A context with a write rate (``cfg_wr_rate`` not zero) waits for a half of its own while a half it opened is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves while its output writes drain at its write rate. It is not backlogged while it waits, as for the read bucket. A context without a write rate may hold both halves, so a tenant alone still overlaps the aggregation of one interval with the combination of the previous one. A read-limited context can therefore open a second interval while its first waits in ``bw_comb`` for weights read at its rate, because its bucket can refill to a unit's need before those reads are done (see `Not done`_).
 
 ``m_ivopen_*`` is driven in the cycle the ``IV_FIRST`` work unit is taken. The half is then not used for three cycles, so ``half_free`` may take up to three cycles to fall, and a half held by the dispatch register is never given to a second interval.
 
@@ -381,13 +381,13 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
    * - ``test_kill_in_reservation``
      - a read-limited context killed with reservations in flight sends nothing more, and after reopening its refunds count only the new units
    * - ``test_write_limited_one_half``
-     - with halves held 600 cycles past their last retire, an unlimited context alone opens intervals while it holds the other half, and a write-limited one never does (the checker asserts the same for read-limited contexts in every test)
+     - with halves held 600 cycles past their last retire, an unlimited context alone opens intervals while it holds the other half, and a write-limited one never does
    * - ``test_read_limited_turn_yields``
      - a read-limited context with a deep bucket (rate 1, depth 4,096, ``WU_CAP`` 256) whose descriptor and colptr reads are charged to its bucket, beside an unlimited one: units against the model, intervals that hold beats and their cuts, refunds, the read-rate bound, and no gap of the other context as long as a refill
    * - ``test_charge_new_head``
      - a context alone with fast retires and 37 different charges: after every load the deficit equals the one before less the model's charge of that unit (with the refill and layer-end rules), including loads two cycles after a pop and in the first cycle after an empty queue
 
-The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, that a write-limited or read-limited context never opens a half while an interval of its own holds the other, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight per context, flags a retire report for a context with nothing in flight and progress beyond what a context has in flight, and asserts that no context owes more than its limit plus two of the largest charges, or three if that is more. For reservation it keeps its own model of the held beats and asserts that every load of a read-limited context without held beats sees ``rd_avail``, less the previous load's reservation, at or above the need, that a load from held beats has a bound within them, that a load leaving the interval open leaves the keep threshold free and held, that the need is ``min(RD_BEATS + 16, depth)``, and that every load is reported on ``m_resv_*`` with its bound, plus the keep threshold when it starts to hold beats.
+The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, that a write-limited context never opens a half while an interval of its own holds the other, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight per context, flags a retire report for a context with nothing in flight and progress beyond what a context has in flight, and asserts that no context owes more than its limit plus two of the largest charges, or three if that is more. For reservation it keeps its own model of the held beats and asserts that every load of a read-limited context without held beats sees ``rd_avail``, less the previous load's reservation, at or above the need, that a load from held beats has a bound within them, that a load leaving the interval open leaves the keep threshold free and held, that the need is ``min(RD_BEATS + 8, depth)``, and that every load is reported on ``m_resv_*`` with its bound, plus the keep threshold when it starts to hold beats.
 
 ``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited and write-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus one, so some reports are charged as corrections. The engine's progress is free within what a real engine can report: at most the charge of the context's oldest work unit in flight, never falling while its unit runs, back to zero in the cycle of that unit's retire report or a kill, and moving to another context only from zero. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context owes more than its limit plus two work units, that the owed time never exceeds the charge in flight of the cycle before, that the two in-flight counts agree, that beats are held only for the open interval of the context in its turn, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends, reservation inputs and the engine's progress tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes, and with only the progress free it had not finished in the 30 minutes of ``make formal``. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
 
@@ -399,6 +399,7 @@ Not done
 * The reservation can be starved by the same context's own weight and colptr reads, which take every beat as it refills while the work unit waits for its whole need. Only that context is slowed. While beats are held for an open interval, the same reads wait instead, for at most the rest of that interval.
 * Because the keep threshold is the need of the layer's largest work unit, a read-limited context whose units are cut by the bucket closes its interval with nearly every work unit, so its intervals hold one work unit each.
 * The in-flight floor of 4,096 cycles is a constant of the RTL, not a register.
+* A read-limited context may hold both halves, one of them with an interval that waits in ``bw_comb`` for its weights. Keeping it to one half, as a write-limited context is kept, passed the unit bench but was not run on the top-level benches with read-limited contexts, so it is not in this design.
 * The owed-time limit lets a context run about two units of ``WU_CAP`` terms ahead of the engine, which does not reach the port-utilization target on the target layer (see `Target layer`_). Fetching the graph and rows of undispatched units of an open interval, which would, is not built.
 * The refund of a retire is now formed from a register of the retire's context, two cycles after the report, to take the report port off the path into ``refund_left_reg`` that missed the clock in the unit synthesis. The unit was not synthesized again after this change, so the figure of that path is not measured.
 * The in-flight limit and the reservation were checked by the unit bench, the checker and the proof with retire reports of free timing. No top-level test of the project runs a read-limited context. One probe run outside the project (rate 8, depth 512, a 300-vertex INT8 layer beside an unlimited context) matched the model's outputs and stayed within the reservations and the read-rate bound, which is the only check of ``RD_BEATS`` against ``bw_edge`` and ``bw_gather`` (see the known issues).

@@ -168,13 +168,13 @@ module bw_cmd_checker (
     end
   end
 
-  ivopen_limited_one_half :
+  ivopen_write_limited_one_half :
   assert property (@(posedge clk) disable iff (!rst_n)
-        m_ivopen_valid && ((cfg_wr_rate[wu_ctx*6+:6] != 6'd0) || (cfg_rd_rate[wu_ctx*6+:6] != 6'd0)) |->
+        m_ivopen_valid && (cfg_wr_rate[wu_ctx*6+:6] != 6'd0) |->
         !(half_held[!m_ivopen_half] && (half_ctx[!m_ivopen_half] == wu_ctx)))
   else begin
     failures++;
-    $error("bw_cmd: rate-limited context %0d opened half %0d while it holds the other", wu_ctx,
+    $error("bw_cmd: write-limited context %0d opened half %0d while it holds the other", wu_ctx,
            m_ivopen_half);
   end
 
@@ -480,7 +480,7 @@ module bw_cmd_checker (
 
   // A read-limited context is dispatched only when its bucket, less the reservation of the
   // previous load, holds the unit's need, or from the beats held for its open interval. The need
-  // is the bound plus 16, at most the depth.
+  // is the bound plus eight, at most the depth.
 
   // Beats held for the next work unit, from a read-limited load that leaves its interval open
   // (seen on the dispatch register in the next cycle) to the load that closes it
@@ -530,7 +530,7 @@ module bw_cmd_checker (
   always_comb begin
     avail_seen = 32'(signed'(rd_avail[turn_ctx*20+:20]));
     if (m_resv_valid && (m_resv_ctx == turn_ctx)) avail_seen -= 32'(m_resv_beats);
-    need_expected = 32'(head[turn_ctx][`BW_CMDQ_RD_BEATS]) + 16;
+    need_expected = 32'(head[turn_ctx][`BW_CMDQ_RD_BEATS]) + 8;
     if (need_expected > 32'(cfg_rd_depth[turn_ctx*16+:16])) begin
       need_expected = 32'(cfg_rd_depth[turn_ctx*16+:16]);
     end

@@ -217,7 +217,7 @@ def plan_layer(desc, colptr, wu_cap, rate=0, depth=0x200):
                           first_edge=first_edge, num_edge=num_edge, hub=hub[0], hub_first=hub[1],
                           hub_last=hub[2], layer_last=0, grid_end=grid_end, agg_est=agg,
                           agg_bound=int(agg >= comb), charge=max(agg, comb), rd_beats=bound,
-                          rd_need=min(bound + 16, depth)))
+                          rd_need=min(bound + 8, depth)))
 
     def start_edge(v):
         return samples * v if sampled else colptr[v]
