@@ -212,7 +212,7 @@ With the limit on owed time, the loads follow the engine:
      - 8,190
      - 2 or 3
 
-Unit 4, the first unit of the second interval, is therefore loaded with 4,095 cycles of estimate of the first interval ahead of it, all of them hits. After a load a context owes at most 8,191 cycles, two units of ``WU_CAP`` terms, and it has at most three units in flight, the one in the engine included. That is the lookahead ``bw_cmd`` allows, and it is less than the target needs. Unit 4 is loaded only when unit 2 has applied 1,026 terms, which is after the reads of units 2 and 3 are done, because those reads run ahead of the engine. Worked from the page figures of ``bw_edge`` and ``bw_gather`` (one two-beat read per cycle, a round trip of 175 cycles, hits at 3.5 terms per cycle), the ports carry little for about 1,180 cycles before the reads of unit 4 and for about 1,100 cycles before those of unit 6, and the measure comes to about 0.73 of the two ports, at most about 0.78 with an engine at four terms per cycle and no graph latency. The target needs unit 4 loaded when unit 1 starts, with 9,216 cycles owed, and unit 6 loaded with unit 5. ``make bench-top_targets`` measured 41.6% on this design (``test_port_utilization``), against 37.3% with the limit on whole charges, and 26.2% at ``flen_in`` 16 against 22.9%.
+Unit 4, the first unit of the second interval, is therefore loaded with 4,095 cycles of estimate of the first interval ahead of it, all of them hits. After a load a context owes less than 8,192 cycles, two units of ``WU_CAP`` terms, and on this layer it has at most three units in flight, the one in the engine included. That is the lookahead ``bw_cmd`` allows, and it is less than the target needs. Unit 4 is loaded only when unit 2 has applied 1,026 terms, which is after the reads of units 2 and 3 are done, because those reads run ahead of the engine. Worked from the page figures of ``bw_edge`` and ``bw_gather`` (one two-beat read per cycle, a round trip of 175 cycles, hits at 3.5 terms per cycle), the ports carry little for about 1,180 cycles before the reads of unit 4 and for about 1,100 cycles before those of unit 6, and the measure comes to about 0.73 of the two ports, at most about 0.78 with an engine at four terms per cycle and no graph latency. The target needs unit 4 loaded when unit 1 starts, with 9,216 cycles owed, and unit 6 loaded with unit 5. ``make bench-top_targets`` measured 41.6% on this design (``test_port_utilization``), against 37.3% with the limit on whole charges, and 26.2% at ``flen_in`` 16 against 22.9%.
 
 A limit that allows one interval and one unit ahead (12,288 cycles) reaches the figure only if it holds while no other context is backlogged, and the engine time that a context then owes when another one becomes backlogged is the same as with a raised floor (see below). The other route keeps the limit and fetches the graph and the rows of the next units of an open interval before they are dispatched, without committing their edges to the engine. That lies in ``bw_edge`` and is not built.
 
