@@ -540,22 +540,22 @@ Every piece of a hub with ``self_loop`` counts one more term than its real edges
 
 Contexts are served by weighted deficit round-robin. Each context has a signed deficit. Each round gives every backlogged context ``WEIGHT * QUANTUM`` cycles of credit. A context may dispatch a work unit while its deficit is positive, and the work unit's charge, the larger of its two estimates, is subtracted at dispatch. When a unit whose aggregation estimate was the larger retires after at least twice that estimate, the measured aggregation cycles less the estimate are subtracted from the deficit as well. A unit that retires sooner keeps its estimate as its charge. Memory latency and the reads of other contexts routinely stretch a unit by part of its estimate, and they stretch the units of short turns more than those of long turns, whose reads overlap the aggregation of the turn's earlier units. Charging that stretch would move share from light contexts to heavy ones, so the charge follows the terms dispatched unless a unit is much slower than its estimate. The measured cycles run from the engine's first term of the unit to its end. A dispatch that waits for a free aggregation-buffer half waits before the charge is taken, and the engine never waits for a half inside a unit, so time spent waiting for a half is never charged. A turn that starts while the context still has credit left adds no new credit, so a turn never starts with more than ``WEIGHT * QUANTUM`` of credit.
 
-A context is skipped while it has two or more work units in flight whose charges add up to at least ``max(WEIGHT * QUANTUM, 4096)`` cycles. A work unit is in flight from its dispatch until its retire report. A context in its turn that reaches this limit keeps the turn while no other context can be served, and otherwise ends its turn with one more work unit, which closes its interval. A context therefore never has more than its limit plus two charges, or three charges if that is more, in flight. The limit exists because aggregation runs in dispatch order, so every dispatched work unit is engine time committed ahead of every later context. A dispatch needs a free edge-buffer slot and, for the first unit of an interval, a free aggregation-buffer half.
+A work unit is in flight from its dispatch until its retire report. While it is in flight it owes engine time: its charge less the aggregation the engine has already done of it, counted as the aggregation estimate counts it, one cycle for every 256 bytes of row of every term applied (``ceil(L / 256)`` cycles for a whole term). A work unit whose terms have all been applied owes nothing while its retire report is on its way, unless its combination estimate set its charge, in which case it owes the difference between its two estimates until it retires. A context is skipped while it has two or more work units in flight that together owe at least ``max(WEIGHT * QUANTUM, 4096)`` cycles. A context in its turn that reaches this limit keeps the turn while no other context can be served, and otherwise ends its turn with one more work unit, which closes its interval. A context therefore never owes more than its limit plus two charges, or three charges if that is more. The limit exists because aggregation runs in dispatch order, so the engine time owed by every dispatched work unit is committed ahead of every later context. Counting what is still owed rather than the whole charge lets a context dispatch its next work units, and have their edges and rows fetched, while the engine finishes the earlier ones, and the engine time committed ahead of a newly backlogged context stays within the same limit. A dispatch needs a free edge-buffer slot and, for the first unit of an interval, a free aggregation-buffer half.
 
 Read reservation
 ~~~~~~~~~~~~~~~~
 
-A context with a read rate (``RD_TB`` bits 5..0 not zero) reserves read beats for each work unit at dispatch. Its read bucket has a level that rises by the rate every 16 cycles up to the depth, and falls by every read beat issued for the context on either port. The beats reserved for work units in flight are counted apart, and the free beats are the level less the reserved beats. The reserved beats fall with every edge or gather beat of the context that is issued.
+A context with a read rate (``RD_TB`` bits 5..0 not zero) reserves read beats for each work unit at dispatch. Its read bucket has a level that rises by the rate every 16 cycles up to the depth, and falls by every read beat issued for the context on either port. The beats reserved for work units in flight, and the beats held for the next work unit of an open interval (below), are counted apart as reserved beats, and the free beats are the level less the reserved beats. The reserved beats fall with every edge or gather beat of the context that is issued.
 
-A work unit's bound ``B`` is the number of 64-byte beats that each of its graph ranges touches (colptr entries ``first_vertex`` to ``first_vertex + vertices``, then rowidx and coef under SUM_COEF, or sidx under ``sampled``, for its edges, and selfcoef under SUM_COEF with ``self_loop`` for its vertices), plus ``S`` beats for every term, counted as for the aggregation estimate. ``S`` is the slot stride of the input buffer: ``S = R`` when ``L`` is a multiple of 64 and ``R + 1`` otherwise, with ``R = ceil(L / 64)``. A range of zero bytes counts no beats. The work unit is dispatched only when the free beats are at least ``min(B + 16, depth)``, and ``B`` beats are then reserved. The 16 beats cover descriptor, colptr and weight reads that were chosen before the level showed the ones ahead of them.
+A work unit's bound ``B`` is the number of 64-byte beats that each of its graph ranges touches (colptr entries ``first_vertex`` to ``first_vertex + vertices``, then rowidx and coef under SUM_COEF, or sidx under ``sampled``, for its edges, and selfcoef under SUM_COEF with ``self_loop`` for its vertices), plus ``S`` beats for every term, counted as for the aggregation estimate. ``S`` is the slot stride of the input buffer: ``S = R`` when ``L`` is a multiple of 64 and ``R + 1`` otherwise, with ``R = ceil(L / 64)``. A range of zero bytes counts no beats. The work unit is dispatched only when the free beats are at least ``min(B + 8, depth)``, and ``B`` beats are then reserved. The eight beats cover descriptor, colptr and weight reads that were chosen before the level showed the ones ahead of them, and they match the cap below, which keeps ``B + 8`` within the depth.
 
 The planner cuts a read-limited layer so that every work unit fits the bucket. Its cap is ``max(2, min(WU_CAP, F))`` terms with ``F = floor((64 * depth - 1349) / (64 * S + 6))``, taken as 0 when the dividend is negative, and ``max(samples + 1, max(2, min(WU_CAP, F)))`` for a sampled layer. A work unit of a read-limited context also holds at most 64 vertices, so ``B`` stays at or below ``depth - 8`` unless the cap was raised above ``F``. A sampled vertex, or a hub piece of two terms, can still need more than the depth. Such a work unit is dispatched when the free beats equal the depth, and its reads take the level below zero.
 
-When a work unit retires, the reserved beats are cut to the sum of ``B`` over the context's work units still in flight, so the beats it did not use return to the free beats. Descriptor, colptr, weight and bias reads are not reserved. They take their beats from the level when they issue, and wait while fewer than 12 beats are free. The wait sees a read three cycles after it issues. Edge and gather reads never wait for the bucket. A kill clears the context's reserved beats.
+When a work unit retires, the reserved beats are cut to the sum of ``B`` over the context's work units still in flight plus the held beats, so the beats it did not use return to the free beats. Descriptor, colptr, weight and bias reads are not reserved. They take their beats from the level when they issue, and wait while fewer than 12 beats are free. The wait sees a read three cycles after it issues. Edge and gather reads never wait for the bucket. A kill clears the context's reserved beats.
 
 Waiting reads do not keep a read of another context out of the entries of their requester. When all 4 entries of a requester at a port hold reads that wait for their buckets and the requester offers a read of a context that does not wait, one of the waiting reads at that port is issued anyway, so that the offered read can be taken. Such a read is charged like any other and leaves its context in debt. With the port taking a request every cycle and ``AGING`` of at least 100, the offered read issues within 100 cycles. A read of another context that the requester queues behind a waiting read still waits for it.
 
-In every span of ``T`` cycles, a read-limited context's read beats at the ports never exceed ``depth + rate * T / 16`` (``T`` a multiple of 16, within one open period of the context), with ``depth`` replaced by the largest ``B`` when a work unit exceeds the depth, and plus the beats of waiting reads issued for another context as above (at most one read per port for each read of another context that found every entry of its requester at that port waiting). A context that is closed and opened again starts with full buckets, so a span that holds the close may carry up to one more ``depth``. A work unit of a read-limited context ends its turn and closes its interval when the free beats left after it are fewer than ``min(depth, floor((388 + (64 * S + 6) * cap) / 64) + 16)``, the need of the largest work unit its layer can have, because a later work unit that could not be dispatched could not close the interval. The free beats of a context whose read rate is 0 are unlimited, and its work units reserve nothing.
+In every span of ``T`` cycles, a read-limited context's read beats at the ports never exceed ``depth + rate * T / 16`` (``T`` a multiple of 16, within one open period of the context), with ``depth`` replaced by the largest ``B`` when a work unit exceeds the depth, and plus the beats of waiting reads issued for another context as above (at most one read per port for each read of another context that found every entry of its requester at that port waiting). A context that is closed and opened again starts with full buckets, so a span that holds the close may carry up to one more ``depth``. A work unit of a read-limited context ends its turn and closes its interval when the beats left after it, free and held together, are fewer than ``K = min(depth, floor((388 + (64 * S + 6) * cap) / 64) + 16)``, the need of the largest work unit its layer can have. Otherwise its interval stays open and ``K`` beats are held for the next work unit: a dispatch that leaves the interval open reserves ``B + K`` when no beats are held yet and ``B`` when they are. The next work unit of an open interval is dispatched from the held beats without the free-beat test, because ``K`` covers its bound, and descriptor, colptr, weight and bias reads cannot take held beats. When the interval closes, the reserved beats are cut to the sum of ``B`` over the context's work units in flight, the unit that closed it included, and the held beats return to the free beats. A read-limited turn therefore never waits for its bucket with an interval open. A turn whose next work unit cannot be reserved has no interval open, and it ends without a dispatch, so the other contexts are served while its bucket refills. The free beats of a context whose read rate is 0 are unlimited, and its work units reserve nothing.
 
 A context whose write bucket level is below zero is skipped. Its bursts are never held, so the write rate is kept between work units.
 
@@ -566,7 +566,7 @@ While a context is closed, its read and write bucket levels are held at their de
 Share error and wait bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Let ``C`` be the largest charge of one work unit (the aggregation estimate of ``cap`` terms, or the combination estimate of one group of 32 vertices if that is larger), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). A retire correction lowers a context's deficit after the dispatch, so ``k`` grows by the corrections of context ``c`` that arrive before it dispatches again, divided by ``w_c * Q``. The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight. A context held by its in-flight limit, waiting for its read bucket, or waiting for a half that holds its own interval, is not backlogged for this bound, and the work already in flight ahead of a newly backlogged context is at most the sum over the other contexts of their in-flight bound, or ``D * C``, whichever is smaller. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64, and each context's share must lie within 5% of its weight share (relative, so a weight-1 context of eight weighted 1,1,1,1,2,2,4,4 must get 5.94% to 6.56% of the edges).
+Let ``C`` be the largest charge of one work unit (the aggregation estimate of ``cap`` terms, or the combination estimate of one group of 32 vertices if that is larger), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). A retire correction lowers a context's deficit after the dispatch, so ``k`` grows by the corrections of context ``c`` that arrive before it dispatches again, divided by ``w_c * Q``. The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight. A context held by its in-flight limit, waiting for its read bucket, or waiting for a half that holds its own interval, is not backlogged for this bound. The engine time owed ahead of a newly backlogged context is at most the sum over the other contexts of the most they may owe (their limit plus two charges, or three charges, see `Work units and scheduling`_), or ``D * C``, whichever is smaller. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64, and each context's share must lie within 5% of its weight share (relative, so a weight-1 context of eight weighted 1,1,1,1,2,2,4,4 must get 5.94% to 6.56% of the edges).
 
 Layers of one context run in order. The first work unit of a layer is dispatched only after the previous layer of that context has completed (every output write acknowledged), so a layer may read the previous layer's output. Layers of different contexts overlap freely.
 

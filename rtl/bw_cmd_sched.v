@@ -46,6 +46,9 @@ module bw_cmd_sched #(
     input wire [`BW_CHARGE_W-1:0] s_retire_charge,
     input wire [`BW_CHARGE_W-1:0] s_retire_beats,
 
+    input wire [       CTX_W-1:0] s_progress_ctx,
+    input wire [`BW_CHARGE_W-1:0] s_progress_done,
+
     input wire             done_valid,
     input wire [CTX_W-1:0] done_ctx,
     input wire [ NCTX-1:0] cq_room,
@@ -93,11 +96,23 @@ module bw_cmd_sched #(
   reg signed [   CORR_W-1:0] pend_reg         [0:NCTX-1];
   reg        [ FLIGHT_W-1:0] flight_reg       [0:NCTX-1];
   reg        [  COUNT_W-1:0] count_reg        [0:NCTX-1];
+  reg        [ FLIGHT_W-1:0] owed_reg         [0:NCTX-1];
+  reg        [    CTX_W-1:0] progress_ctx_reg;
+  reg        [      CHW-1:0] progress_done_reg;
+  reg                        hold_valid_reg;
+  reg        [    CTX_W-1:0] hold_ctx_reg;
+  reg        [  BEATS_W-1:0] hold_beats_reg;
+  reg        [  BEATS_W-1:0] turn_short_reg;
+  reg                        cut_pend_reg;
+  reg        [    CTX_W-1:0] cut_ctx_reg;
+  reg        [  BEATS_W-1:0] cut_beats_reg;
   reg        [   RESV_W-1:0] resv_flight_reg  [0:NCTX-1];
   reg                        resv_valid_reg;
   reg        [    CTX_W-1:0] resv_ctx_reg;
   reg        [     NCTX-1:0] resv_of_reg;
   reg        [  BEATS_W-1:0] resv_beats_reg;
+  reg                        refund_pend_reg;
+  reg        [    CTX_W-1:0] refund_pend_ctx_reg;
   reg                        refund_valid_reg;
   reg        [    CTX_W-1:0] refund_ctx_reg;
   reg        [  BEATS_W-1:0] refund_left_reg;
@@ -146,12 +161,12 @@ module bw_cmd_sched #(
         credit_of_reg[g] <= weight_one * cfg_quantum;
       end
 
-      // A context holding two or more work units and a turn's credit of charge in flight
+      // A context holding two or more work units that still owe a turn's credit of engine time
       // waits for them, so its dispatches stay close to the engine. The floor keeps enough
       // work ahead of the engine to cover the edge and feature fetch.
       assign limit_of[g] = (credit_of_reg[g] < LOOKAHEAD) ? LOOKAHEAD : credit_of_reg[g];
       assign held[g] = (count_reg[g] > {{(COUNT_W - 2) {1'b0}}, 2'd1}) &&
-                       (flight_reg[g] >= limit_of[g]);
+                       (owed_reg[g] >= limit_of[g]);
     end
   endgenerate
 
@@ -160,7 +175,7 @@ module bw_cmd_sched #(
   wire signed [AVAIL_W:0] avail_of [0:NCTX-1];
   wire [     NCTX-1:0] resv_ok;
   wire [     NCTX-1:0] eligible;
-  wire [     NCTX-1:0] wr_wait;
+  wire [     NCTX-1:0] half_wait;
 
   // Free halves, minus one claimed by the dispatch register or just opened
   wire [1:0] claimed;
@@ -197,9 +212,9 @@ module bw_cmd_sched #(
       // A write-limited context holding a half waits for it before it opens another interval
       wire owns_half = ((half_owner_reg[0] == g) && !half_ok[0]) ||
                        ((half_owner_reg[1] == g) && !half_ok[1]);
-      assign wr_wait[g] = wr_limited[g] && owns_half;
+      assign half_wait[g] = wr_limited[g] && owns_half;
       assign eligible[g] = q_valid[g] && !ctx_clear[g] && resv_ok[g] && !wr_debt[g] &&
-                                 !held[g] && !wr_wait[g] &&
+                                 !held[g] && !half_wait[g] &&
                                  !(head_of[g][`BW_CMDQ_LAYER_FIRST] && layer_wait[g]);
       assign deficit_flat[g*DEF_W+:DEF_W] = (work_live_reg && (turn_reg == g)) ? work_sat :
                                                                                  deficit_reg[g];
@@ -255,16 +270,17 @@ module bw_cmd_sched #(
   wire [BEATS_W-1:0] keep = head[`BW_CMDQ_RD_KEEP];
   wire signed [AVAIL_W:0] avail_turn = avail_of[turn_reg];
   wire signed [AVAIL_W+1:0] avail_after = {avail_turn[AVAIL_W], avail_turn} - $signed({2'b0, beats});
-  wire resv_short = rd_limited[turn_reg] && (avail_after < $signed({2'b0, keep}));
-  wire resv_turn = resv_ok[turn_reg];
+  wire resv_short = rd_limited[turn_reg] && (avail_after < $signed({2'b0, turn_short_reg}));
+  wire resv_turn = resv_ok[turn_reg] || hold_valid_reg;
   wire barrier = head[`BW_CMDQ_LAYER_FIRST] && layer_wait[turn_reg];
 
-  // In-flight limit reached by this load
+  // In-flight limit reached by this load. The owed time already holds the previous load of the
+  // turn, which is at least two cycles back.
   wire [FLIGHT_W-1:0] load_charge = {4'd0, turn_charge_reg};
-  wire [FLIGHT_W:0] flight_after = {1'b0, flight_reg[turn_reg]} + {1'b0, load_charge};
+  wire [FLIGHT_W:0] owed_after = {1'b0, owed_reg[turn_reg]} + {1'b0, load_charge};
   wire held_now = held[turn_reg];
   wire held_after = (count_reg[turn_reg] != {COUNT_W{1'b0}}) &&
-                    (flight_after >= {1'b0, limit_of[turn_reg]});
+                    (owed_after >= {1'b0, limit_of[turn_reg]});
 
   wire in_turn = (state_reg == S_TURN) && !ctx_clear[turn_reg];
   // The turn waits for the planner while the layer has work units left, so an interval and
@@ -278,7 +294,7 @@ module bw_cmd_sched #(
   wire can_go   = in_turn && q_valid[turn_reg] && turn_fresh_reg && positive && !barrier &&
                     !held_stop &&
                     resv_turn && (!out_valid_reg || out_ready) &&
-                    (iv_open_reg || ((half_ok != 2'b00) && !wr_wait[turn_reg]));
+                    (iv_open_reg || ((half_ok != 2'b00) && !half_wait[turn_reg]));
   wire end_turn = ((!after_positive || held_after) && others_waiting) || in_debt ||
                   resv_short || head[`BW_CMDQ_LAYER_LAST];
 
@@ -287,7 +303,7 @@ module bw_cmd_sched #(
   wire refill_now = !after_positive && !end_turn;
   wire refill_wait = in_turn && !positive && iv_open_reg;
   wire idle_end = in_turn &&
-                  (((!positive || held_now || wr_wait[turn_reg] || (q_valid[turn_reg] && !resv_turn)) &&
+                  (((!positive || held_now || half_wait[turn_reg] || (q_valid[turn_reg] && !resv_turn)) &&
                     !iv_open_reg) || barrier);
   wire signed [WORK_W-1:0] credit_signed = $signed({{(WORK_W - 24) {1'b0}}, credit_reg});
 
@@ -310,6 +326,13 @@ module bw_cmd_sched #(
   end
 
   wire opened = out_valid_reg && out_ready && out_iv_first_reg;
+
+  // Beats held for the next work unit of a read-limited open interval
+  wire stays_open = !(end_turn || head[`BW_CMDQ_GRID_END]);
+  wire hold_take = can_go && rd_limited[turn_reg] && stays_open && !hold_valid_reg;
+  wire idle_taken = !can_go && !refill_wait && idle_end;
+  wire hold_drop = hold_valid_reg && ((can_go && !stays_open) || idle_taken);
+  wire [BEATS_W-1:0] beats_held = beats + keep;
 
   // Turn start sum. A turn that ended with credit left (debt or the in-flight limit) gets no
   // new credit, so no turn starts with more than one turn's credit.
@@ -338,19 +361,30 @@ module bw_cmd_sched #(
   end
 
   // Reserved beats in flight take each load from its report register, one cycle after the load.
-  // The refund then leaves out a load of the retire cycle, whose reservation bw_marb adds after
-  // the cut, and the dispatch decision stays off the refund sum.
+  // A refund then leaves out the load reported in its own cycle, whose reservation bw_marb adds
+  // after the cut, and the dispatch decision stays off the refund sum.
   wire [RESV_W-1:0] resv_added = {{(RESV_W - BEATS_W) {1'b0}}, resv_beats_reg};
+
+  // Cut the held beats after the interval closes, in a cycle without a retire report
+  wire refund_now = refund_pend_reg && !ctx_clear[refund_pend_ctx_reg];
+  wire cut_now = cut_pend_reg && !refund_pend_reg && !ctx_clear[cut_ctx_reg];
+  wire [RESV_W-1:0] cut_held = {{(RESV_W - BEATS_W) {1'b0}}, cut_beats_reg};
   reg [RESV_W-1:0] resv_next [0:NCTX-1];
   always @* begin
     for (r = 0; r < NCTX; r = r + 1) begin
       resv_next[r] = resv_flight_reg[r] + (resv_of_reg[r] ? resv_added : {RESV_W{1'b0}}) -
-                     (retire_of[r] ? retire_beats : {RESV_W{1'b0}});
+                     (retire_of[r] ? retire_beats : {RESV_W{1'b0}}) -
+                     ((cut_now && (cut_ctx_reg == r[CTX_W-1:0])) ? cut_held : {RESV_W{1'b0}});
     end
   end
-  wire [RESV_W-1:0] left_now = resv_flight_reg[s_retire_ctx] +
-                               (resv_of_reg[s_retire_ctx] ? resv_added : {RESV_W{1'b0}}) -
-                               retire_beats;
+
+  // Refund a retire in the cycle after it, from the registered context, so the report port
+  // stays off the refund sum. The sum then already leaves the retired unit out, and the cut of
+  // held beats shares the same sum in a cycle without a retire to refund.
+  wire [CTX_W-1:0] refund_sel = refund_pend_reg ? refund_pend_ctx_reg : cut_ctx_reg;
+  wire [RESV_W-1:0] refund_sum = resv_flight_reg[refund_sel] +
+                                 (resv_of_reg[refund_sel] ? resv_added : {RESV_W{1'b0}}) -
+                                 (refund_pend_reg ? {RESV_W{1'b0}} : cut_held);
 
   assign m_resv_valid   = resv_valid_reg;
   assign m_resv_ctx     = resv_ctx_reg;
@@ -388,6 +422,19 @@ module bw_cmd_sched #(
       resv_valid_reg   <= 1'b0;
       resv_of_reg      <= {NCTX{1'b0}};
       refund_valid_reg <= 1'b0;
+      refund_pend_reg  <= 1'b0;
+      refund_pend_ctx_reg <= {CTX_W{1'b0}};
+      hold_valid_reg   <= 1'b0;
+      hold_ctx_reg     <= {CTX_W{1'b0}};
+      hold_beats_reg   <= {BEATS_W{1'b0}};
+      cut_pend_reg     <= 1'b0;
+      cut_ctx_reg      <= {CTX_W{1'b0}};
+      cut_beats_reg    <= {BEATS_W{1'b0}};
+      progress_ctx_reg <= {CTX_W{1'b0}};
+      for (c = 0; c < NCTX; c = c + 1) begin
+        owed_reg[c] <= {FLIGHT_W{1'b0}};
+      end
+      progress_done_reg <= {CHW{1'b0}};
     end else begin
       // Count the estimate in flight per context
       for (c = 0; c < NCTX; c = c + 1) begin
@@ -400,21 +447,55 @@ module bw_cmd_sched #(
         resv_flight_reg[c] <= resv_next[c];
       end
 
+      // Take the engine's progress and subtract it from the charge in flight of its context
+      progress_ctx_reg  <= s_progress_ctx;
+      progress_done_reg <= s_progress_done;
+      for (c = 0; c < NCTX; c = c + 1) begin
+        if ((progress_ctx_reg == c[CTX_W-1:0]) &&
+            (flight_reg[c] > {{(FLIGHT_W - CHW) {1'b0}}, progress_done_reg})) begin
+          owed_reg[c] <= flight_reg[c] - {{(FLIGHT_W - CHW) {1'b0}}, progress_done_reg};
+        end else if (progress_ctx_reg == c[CTX_W-1:0]) begin
+          owed_reg[c] <= {FLIGHT_W{1'b0}};
+        end else begin
+          owed_reg[c] <= flight_reg[c];
+        end
+      end
+
       // Register the charge of the turn's queue head. The head after a load is new, so the
       // next load of the turn waits one cycle for its charge, which keeps the queue's read
       // multiplexer out of the deficit arithmetic.
       turn_charge_reg <= head[`BW_CMDQ_CHARGE];
       turn_fresh_reg  <= q_valid[turn_reg] && !can_go;
+      turn_short_reg  <= !hold_valid_reg ? keep :
+                         (keep > hold_beats_reg) ? keep - hold_beats_reg : {BEATS_W{1'b0}};
 
       // Report reservations and refunds one cycle after the load and the retire
       resv_valid_reg   <= can_go;
       resv_ctx_reg     <= turn_reg;
       resv_of_reg      <= load_of;
-      resv_beats_reg   <= beats;
-      refund_valid_reg <= retire_live;
-      refund_ctx_reg   <= s_retire_ctx;
-      refund_left_reg  <= (left_now[RESV_W-1:BEATS_W] != {(RESV_W - BEATS_W) {1'b0}}) ?
-                          {BEATS_W{1'b1}} : left_now[BEATS_W-1:0];
+      resv_beats_reg   <= hold_take ? beats_held : beats;
+      refund_pend_reg     <= retire_live;
+      refund_pend_ctx_reg <= s_retire_ctx;
+      refund_valid_reg    <= refund_now || cut_now;
+      refund_ctx_reg      <= refund_sel;
+      refund_left_reg  <= (refund_sum[RESV_W-1:BEATS_W] != {(RESV_W - BEATS_W) {1'b0}}) ?
+                          {BEATS_W{1'b1}} : refund_sum[BEATS_W-1:0];
+
+      // Hold beats while a read-limited interval stays open, and cut them once it closes
+      if (hold_take) begin
+        hold_valid_reg <= 1'b1;
+        hold_ctx_reg   <= turn_reg;
+        hold_beats_reg <= keep;
+      end else if (hold_drop) begin
+        hold_valid_reg <= 1'b0;
+      end
+      if (hold_drop) begin
+        cut_pend_reg  <= 1'b1;
+        cut_ctx_reg   <= hold_ctx_reg;
+        cut_beats_reg <= hold_beats_reg;
+      end else if (cut_now) begin
+        cut_pend_reg <= 1'b0;
+      end
 
       // Hold a half just opened until the pipe shows it taken
       for (k = 0; k < 2; k = k + 1) begin
@@ -514,7 +595,14 @@ module bw_cmd_sched #(
           flight_reg[c]    <= {FLIGHT_W{1'b0}};
           count_reg[c]     <= {COUNT_W{1'b0}};
           resv_flight_reg[c] <= {RESV_W{1'b0}};
+          owed_reg[c]      <= {FLIGHT_W{1'b0}};
           layer_out_reg[c] <= 1'b0;
+          if (hold_valid_reg && (hold_ctx_reg == c[CTX_W-1:0])) begin
+            hold_valid_reg <= 1'b0;
+          end
+          if (cut_pend_reg && (cut_ctx_reg == c[CTX_W-1:0])) begin
+            cut_pend_reg <= 1'b0;
+          end
           if (out_valid_reg && (out_ctx_reg == c[CTX_W-1:0]) && !can_go) begin
             out_valid_reg <= 1'b0;
           end

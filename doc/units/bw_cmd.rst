@@ -15,7 +15,13 @@ The command unit turns each open context's ring of descriptors into work units a
    * - ``bw_cmd_check.v``
      - the validation table as combinational checks
    * - ``bw_cmd_plan.v``
-     - colptr prefetch and buffer, vertex stream, work-unit cutting, estimates, queues
+     - planner context pick and saved state, layer set-up steps, colptr prefetch and buffer, vertex stream
+   * - ``bw_cmd_plan_layer.v``
+     - layer factors, the two dividers, the layer's cap, keep threshold and combination limit
+   * - ``bw_cmd_plan_cut.v``
+     - work-unit cutting, hub pieces, the emitted queue entry and its read ranges
+   * - ``bw_cmd_plan_est.v``
+     - estimate, span and push stages, queues of four entries per context
    * - ``bw_cmd_vmax.v``
      - shift-subtract divider for ``V_MAX``
    * - ``bw_cmd_div.v``
@@ -70,7 +76,7 @@ Cells are counted from vertex 0, so no work unit crosses a multiple of ``V_MAX``
 
 A hub is emitted alone, as pieces of ``cap - 1`` real edges (the last piece takes the rest). Every piece has one vertex, ``HUB`` set, ``HUB_FIRST`` on the first and ``HUB_LAST`` on the last. ``END_VERTEX`` is the hub vertex on every piece but the last and the vertex plus one on the last, so the hub's row belongs to the interval of its last piece. An interval that opens and closes on pieces before the last therefore has ``END_VERTEX`` equal to ``IV_BASE`` and no rows, and ``bw_comb`` releases its half without combining it.
 
-Three pipeline stages after the cut compute the estimates and the read bound. The aggregation estimate is ``terms`` times the layer's factor, divided by 4 and rounded up for INT8. The planner cannot tell which hub piece holds the self edge, so every piece of a hub with ``self_loop`` is estimated with one extra term. The combination estimate is ``ceil(vertices / 32)`` times the layer's combination factor. The charge is the larger of the two, and ``AGG_BOUND`` is set when the aggregation estimate is at least the combination estimate. The first stage also forms the first and last byte of the colptr, rowidx (sidx), coef and selfcoef ranges that ``bw_edge`` will fetch, the second turns them into beat counts and multiplies ``terms * S``, and the third adds them into the bound ``RD_BEATS`` and its need ``min(RD_BEATS + 8, depth)``. The entry then enters the context's queue of four entries.
+Three pipeline stages after the cut compute the estimates and the read bound. The aggregation estimate is ``terms`` times the layer's factor ``ceil(L / 256)`` in both formats, as in the interface specification. The planner cannot tell which hub piece holds the self edge, so every piece of a hub with ``self_loop`` is estimated with one extra term. The combination estimate is ``ceil(vertices / 32)`` times the layer's combination factor. The charge is the larger of the two, and ``AGG_BOUND`` is set when the aggregation estimate is at least the combination estimate. The first stage also forms the first and last byte of the colptr, rowidx (sidx), coef and selfcoef ranges that ``bw_edge`` will fetch, the second turns them into beat counts and multiplies ``terms * S``, and the third adds them into the bound ``RD_BEATS`` and its need ``min(RD_BEATS + 8, depth)``. The entry then enters the context's queue of four entries.
 
 Scheduler
 ---------
@@ -83,7 +89,7 @@ The scheduler gives one context at a time a turn. A turn starts in three pipelin
 
 During the turn the deficit lives in the working register, which is one bit wider than a saved deficit, and it is written back, saturated at the 28-bit limits, in the cycle after the turn ends. The charge of the turn's queue head is also registered. A load therefore uses the charge of the head seen in the previous cycle, and the same context cannot load again in the cycle after a load, so a context dispatches at most one work unit every two cycles. The head seen in the previous cycle is always the head that is loaded, because a load needs the queue to have shown a head and not popped it in the previous cycle, and a queue changes its head only when it is popped or cleared. Both registers keep the queue and context multiplexers out of the deficit arithmetic at 425 MHz.
 
-During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive, the context is not held by its in-flight limit, its read bucket holds the head's need, and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, reaches the in-flight limit while another context is eligible, finds the context in write debt, leaves a read-limited context short of its keep threshold, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero, whose head cannot be reserved while no interval is open, or whose context waits for a half of its own, ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier.
+During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive, the context is not held by its in-flight limit, its read bucket holds the head's need or beats are held for its open interval (see `Read reservation`_), and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, reaches the in-flight limit while another context is eligible, finds the context in write debt, leaves a read-limited context short of its keep threshold, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero, whose head cannot be reserved while no interval is open, or whose context waits for a half of its own, ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier.
 
 When the deficit drops to zero or below and no other context is eligible, the next round would give the turn straight back to the same context. The scheduler then adds the context's credit at once, once per cycle until the deficit is positive, and the turn and its interval go on. A single tenant therefore fills whole ``V_MAX`` cells. Pending corrections still wait for the context's next regular turn start.
 
@@ -94,7 +100,19 @@ Retire reports (``s_retire_*``) with ``AGG_BOUND`` and ``cycles`` at least twice
 In-flight limit
 ~~~~~~~~~~~~~~~
 
-Aggregation runs in dispatch order, so every dispatched work unit is engine time that a later context must wait for. The scheduler therefore counts, per context, the work units in flight and the sum of their charges, which come back with the retire report (``BW_WUI_CHARGE`` of the retired unit's info). A work unit is in flight from its load into the dispatch register until its retire report, and both counts are cleared with the context. A context is held while it has two or more work units in flight and their estimates add up to at least its limit:
+Aggregation runs in dispatch order, so the engine time that a dispatched work unit still owes is committed ahead of every later context. The scheduler counts, per context, the work units in flight and the sum of their charges, and subtracts what the engine has already done of the one it is working on. A work unit is in flight from its load into the dispatch register until its retire report, which returns its charge (``BW_WUI_CHARGE`` of the retired unit's info). The engine's progress comes from ``bw_agg``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``s_progress_ctx``
+     - context of the work unit in the engine
+   * - ``s_progress_done``
+     - aggregation done of that work unit in estimate cycles: the terms of every item taken, one per 256-byte chunk, held at the unit's charge, and zero from the cycle its retire report is driven until the next unit's first item is taken
+
+The owed time of a context is its charge in flight less ``s_progress_done`` when ``s_progress_ctx`` names it, and never below zero. The progress is registered once at the input and the owed time once more, so a load, a retire or a step of progress reaches the owed time two cycles later. That is safe, because a context loads at most once every two cycles (see `Scheduler`_), so the next load of a turn always sees the previous one, and a late retire or progress step only holds a context a little longer. A context is held while it has two or more work units in flight and owes at least its limit:
 
 .. list-table::
    :header-rows: 1
@@ -102,13 +120,103 @@ Aggregation runs in dispatch order, so every dispatched work unit is engine time
    * - Figure
      - Value
    * - in-flight limit
-     - ``max(WEIGHT * QUANTUM, 4096)`` cycles of charge
+     - ``max(WEIGHT * QUANTUM, 4096)`` cycles of owed engine time
    * - work units always allowed in flight
      - 2
-   * - most charge in flight per context
-     - limit plus two work units, or three work units if that is more
+   * - most engine time owed per context
+     - limit plus two charges, or three charges if that is more
 
-A held context is not eligible. A held context in its turn keeps the turn and its open interval while no other context is eligible, so a tenant running alone still fills whole ``V_MAX`` cells. Once another context is eligible, the held turn loads one more work unit, which closes the interval and ends the turn, because an interval can only be closed by a work unit. The floor of 4,096 cycles (parameter ``LOOKAHEAD``) keeps enough work ahead of the engine to cover the edge and feature fetch of the next work unit when ``QUANTUM`` is small. Two work units are always allowed, so hub pieces of ``WU_CAP`` terms still overlap their fetch with the engine.
+A held context is not eligible. A held context in its turn keeps the turn and its open interval while no other context is eligible, so a tenant running alone still fills whole ``V_MAX`` cells. Once another context is eligible, the held turn loads one more work unit, which closes the interval and ends the turn, because an interval can only be closed by a work unit. The floor of 4,096 cycles (parameter ``LOOKAHEAD``) keeps enough work ahead of the engine to cover the edge and feature fetch of the next work unit when ``QUANTUM`` is small. Two work units are always allowed, so hub pieces of ``WU_CAP`` terms still overlap their fetch with the engine. Every count and the owed time are cleared with the context.
+
+Target layer
+~~~~~~~~~~~~
+
+The port-utilization target runs one context of weight 1 with ``QUANTUM`` 1,024 and ``WU_CAP`` 4,096 on 2,048 vertices of in-degree 8, with self loops under ``SUM_COEF`` and 128 INT8 features in and out. Every vertex has 9 terms, the aggregation factor is ``ceil(128 / 256)`` = 1, ``S`` is 2 beats, ``V_MAX`` is 1,024 and the in-flight limit is ``max(1,024, 4,096)`` = 4,096 cycles. The planner cuts each cell of 1,024 vertices into three work units. The feature beats below are the rows that each unit is the first of its interval to read, counted on the graph of ``test_port_utilization``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Vertices
+     - Terms
+     - Aggregation estimate
+     - Combination estimate
+     - Charge
+     - Bound ``B`` (beats)
+     - New feature beats
+     - Edge beats
+   * - 1 (interval 1)
+     - 0 to 454
+     - 4,095
+     - 4,095
+     - 3,840
+     - 4,095
+     - 8,576
+     - 3,552
+     - 386
+   * - 2
+     - 455 to 909
+     - 4,095
+     - 4,095
+     - 3,840
+     - 4,095
+     - 8,577
+     - 496
+     - 387
+   * - 3
+     - 910 to 1,023
+     - 1,026
+     - 1,026
+     - 1,024
+     - 1,026
+     - 2,151
+     - 18
+     - 99
+   * - 4 (interval 2)
+     - 1,024 to 1,478
+     - 4,095
+     - 4,095
+     - 3,840
+     - 4,095
+     - 8,576
+     - 3,578
+     - 386
+
+Units 5 and 6 repeat units 2 and 3 (462 and 12 new feature beats). Nearly all of an interval's rows are read by its first unit, and its second and third units aggregate hits.
+
+With the limit on whole charges, units 1 and 2 hold 8,190 cycles of charge, so unit 3 is loaded at the retire of unit 1 and unit 4 at the retire of unit 2. Only the 1,026 cycles of unit 3 then lie ahead of the 3,578 feature beats of unit 4, and the ports idle while unit 2 aggregates its hits.
+
+With the limit on owed time, the loads follow the engine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Load
+     - When
+     - Owed after the load (cycles)
+     - Units in flight
+   * - units 1 and 2
+     - at the start
+     - 8,190
+     - 2
+   * - unit 3
+     - unit 1 has applied its last term (owed 4,095)
+     - 5,121
+     - 2 or 3
+   * - unit 4
+     - unit 2 has applied 1,026 terms (owed 3,069 + 1,026 = 4,095)
+     - 8,190
+     - 3
+   * - unit 5
+     - units 2 and 3 are done (owed 4,095)
+     - 8,190
+     - 2 or 3
+
+Unit 4, the first unit of the second interval, is therefore loaded with 4,095 cycles of estimate of the first interval ahead of it, all of them hits. After a load a context owes less than 8,192 cycles, two units of ``WU_CAP`` terms, and on this layer it has at most three units in flight, the one in the engine included. That is the lookahead ``bw_cmd`` allows, and it is less than the target needs. Unit 4 is loaded only when unit 2 has applied 1,026 terms, which is after the reads of units 2 and 3 are done, because those reads run ahead of the engine. Worked from the page figures of ``bw_edge`` and ``bw_gather`` (one two-beat read per cycle, a round trip of 175 cycles, hits at 3.5 terms per cycle), the ports carry little for about 1,180 cycles before the reads of unit 4 and for about 1,100 cycles before those of unit 6, and the measure comes to about 0.73 of the two ports, at most about 0.78 with an engine at four terms per cycle and no graph latency. The target needs unit 4 loaded when unit 1 starts, with 9,216 cycles owed, and unit 6 loaded with unit 5. ``make bench-top_targets`` measured 41.6% on this design (``test_port_utilization``), against 37.3% with the limit on whole charges, and 26.2% at ``flen_in`` 16 against 22.9%.
+
+A limit that allows one interval and one unit ahead (12,288 cycles) reaches the figure only if it holds while no other context is backlogged, and the engine time that a context then owes when another one becomes backlogged is the same as with a raised floor (see below). The other route keeps the limit and fetches the graph and the rows of the next units of an open interval before they are dispatched, without committing their edges to the engine. That lies in ``bw_edge`` and is not built.
+
+Raising the floor would not do the same. The hub pieces of the aggressor in ``test_victim_slowdown`` are charged 4,096 cycles each. Two pieces owe 8,192 cycles, and the third is loaded only once the first has applied every term and the second has started, which is about where the limit on charges loaded it. A floor of 8,192 cycles would admit the third piece at once, a whole 4,096 cycles more ahead of the victim.
 
 Before the limit, a context running alone received its credit again at every load and filled all eight edge slots. In a probe of the victim test (dispatch and retire times per context), the aggressor's hub pieces put about 25,000 cycles of aggregation ahead of the victim's single work unit, and the victim's turn also waited for an edge slot and for the dispatch register. Both rows below were run on the same sources except for the scheduler, with ``make bench-top_targets`` (test ``test_victim_slowdown``, victim of 400 vertices and aggressor with four hubs of 6,000 in-edges, both of weight 4, ``QUANTUM`` 1,024 and ``WU_CAP`` 4,096).
 
@@ -135,16 +243,18 @@ Read reservation
 
 ``bw_marb`` reports the free beats of every context's read bucket (``rd_avail``, 20 bits signed, registered). A load of a context with a read rate needs ``rd_avail`` less the reservation of the load in the previous cycle to be at least the head's need. The previous load's reservation is subtracted because ``rd_avail`` shows a reservation two cycles after its load. The load sends ``RD_BEATS`` on ``m_resv_*`` in the next cycle.
 
-The scheduler also keeps, per context, the sum of ``RD_BEATS`` over the work units in flight, with the retired unit's bound taken from ``BW_WUI_RD_BEATS``. At each retire report it sends that sum on ``m_refund_*`` in the next cycle, saturated to 20 bits, and ``bw_marb`` cuts the context's reserved beats to it. The sum is cleared with the context. A load enters the sum one cycle after the load, from the register that reports it on ``m_resv_*``, to keep the dispatch decision out of the sum. The refund of a retire in the cycle of a load therefore leaves that load out, and ``bw_marb`` adds its reservation after the cut in the same cycle, so the reserved beats come out the same.
+The scheduler also keeps, per context, the sum of ``RD_BEATS`` over the work units in flight, with the retired unit's bound taken from ``BW_WUI_RD_BEATS``. A retire report leaves the sum in the next cycle, and the scheduler sends the sum on ``m_refund_*`` one cycle after that, saturated to 20 bits, from a register of the retire's context, so the report ports stay off the refund sum. ``bw_marb`` cuts the context's reserved beats to it. The sum is cleared with the context. A load enters the sum one cycle after the load, from the register that reports it on ``m_resv_*``, to keep the dispatch decision out of the sum. The refund therefore leaves out a load reported in its own cycle, and ``bw_marb`` adds that reservation after the cut, so the reserved beats come out the same. Until the refund arrives the reserved beats are higher than the sum, which only delays the context's next dispatch.
 
-A load of a read-limited context that leaves fewer free beats than the layer's keep threshold carries ``IV_CLOSE`` and ends the turn. The threshold is the need of the largest work unit the layer can have, so the next work unit of an open interval can always be reserved, unless descriptor, colptr or weight reads of the same context took the beats in between. The turn then waits for the refill with the interval open (see `Not done`_).
+A load of a read-limited context that leaves fewer beats than the layer's keep threshold ``K`` (``RD_KEEP``, the need of the largest work unit the layer can have), free and held together, carries ``IV_CLOSE`` and ends the turn. A load that leaves the interval open holds ``K`` beats for the next work unit. The first such load of an interval reports ``RD_BEATS + K`` on ``m_resv_*``, and the scheduler keeps the held beats in ``hold_beats_reg`` and in the context's sum of reserved beats, so a retire report's refund leaves them reserved. The next work unit of the interval is loaded from the held beats without the test of ``rd_avail``. It stays open only when ``rd_avail`` still covers its own bound, so the held beats carry over unchanged, and otherwise it closes the interval. The load that closes the interval marks a cut. In the first cycle after it without a retire to refund, the scheduler sends the context's sum of reserved beats less the held beats on ``m_refund_*``, and ``bw_marb`` cuts the reserved beats to it. The held beats then return to the free beats, and the context's own descriptor, colptr and weight reads, which cannot take held beats, go on.
+
+Held beats belong to the context in its turn and are dropped with its open interval (also when the turn ends without a load) and with a kill. A read-limited turn therefore never waits for its refill with an interval open. A turn whose head cannot be reserved has no interval open and ends without a dispatch.
 
 Intervals and halves
 ~~~~~~~~~~~~~~~~~~~~
 
 At most one interval is open, and it belongs to the context in its turn. The first load after a close is ``IV_FIRST`` and needs a free half. Half 0 is taken when it is free, otherwise half 1. ``IV_BASE`` is the first vertex of that work unit. A load carries ``IV_CLOSE`` when it ends the turn or ends a ``V_MAX`` cell, and therefore always when it carries ``LAYER_LAST``. An interval's rows lie in one cell and start at or after ``IV_BASE``, so every row offset is below ``V_MAX``.
 
-The scheduler records the context that opened each half. A context with a write rate (``cfg_wr_rate`` not zero) waits for a half of its own while a half it opened is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves while its output writes drain at its write rate. It is not backlogged while it waits, as for the read bucket. A context without a write rate may hold both halves, so a tenant alone still overlaps the aggregation of one interval with the combination of the previous one.
+The scheduler records the context that opened each half. A context with a write rate (``cfg_wr_rate`` not zero) waits for a half of its own while a half it opened is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves while its output writes drain at its write rate. It is not backlogged while it waits, as for the read bucket. A context without a write rate may hold both halves, so a tenant alone still overlaps the aggregation of one interval with the combination of the previous one. A read-limited context can therefore open a second interval while its first waits in ``bw_comb`` for weights read at its rate, because its bucket can refill to a unit's need before those reads are done (see `Not done`_).
 
 ``m_ivopen_*`` is driven in the cycle the ``IV_FIRST`` work unit is taken. The half is then not used for three cycles, so ``half_free`` may take up to three cycles to fall, and a half held by the dispatch register is never given to a second interval.
 
@@ -161,9 +271,9 @@ A context's layer is outstanding from the dispatch of its ``LAYER_LAST`` work un
 Wait bound and share error
 --------------------------
 
-Let ``w_c`` be the weights, ``W`` their sum over the backlogged contexts, ``Q`` the quantum, ``C`` the largest charge and ``D`` = 8 the edge slots. A context ends each dispatch with a deficit above ``-C``, so it needs ``R_c = ceil(C / (w_c * Q))`` turns of credit before it can dispatch again, and ``R_c`` is 1 when ``w_c * Q >= C``. No turn starts with more than ``w_j * Q`` of credit, so in each round every other context ``j`` dispatches at most ``w_j * Q + C`` of charge. Between two dispatches of a backlogged context ``c``, with no retire corrections, the other contexts therefore dispatch at most ``R_c`` times the sum over ``j != c`` of ``(w_j * Q + C)`` of charge. A context held by its in-flight limit, at its layer barrier, in write debt or waiting for its read bucket waits for its own work and is not backlogged for this bound. The wait in cycles adds ``D * C`` for the work units already in flight, the three-cycle start of each turn, one cycle after each load within a turn, any time a turn waits for the planner, and any time a read-limited turn waits for its refill with an interval open.
+Let ``w_c`` be the weights, ``W`` their sum over the backlogged contexts, ``Q`` the quantum, ``C`` the largest charge and ``D`` = 8 the edge slots. A context ends each dispatch with a deficit above ``-C``, so it needs ``R_c = ceil(C / (w_c * Q))`` turns of credit before it can dispatch again, and ``R_c`` is 1 when ``w_c * Q >= C``. No turn starts with more than ``w_j * Q`` of credit, so in each round every other context ``j`` dispatches at most ``w_j * Q + C`` of charge. Between two dispatches of a backlogged context ``c``, with no retire corrections, the other contexts therefore dispatch at most ``R_c`` times the sum over ``j != c`` of ``(w_j * Q + C)`` of charge. A context held by its in-flight limit, at its layer barrier, in write debt or waiting for its read bucket waits for its own work and is not backlogged for this bound. The wait in cycles adds ``D * C`` for the work units already in flight, the three-cycle start of each turn, one cycle after each load within a turn, and any time a turn waits for the planner.
 
-Over ``T`` cycles the charge a backlogged context dispatches differs from its share ``w_c / W`` by at most one turn (``w_c * Q + C``), so its relative share error is at most ``W * Q / T + W * C / (w_c * T)``. The unit fairness test uses weights 1,1,1,1,2,2,4,4 (``W`` = 16), ``Q`` = 64, ``T`` = 40,000 and ``WU_CAP`` = 64 with 16-element INT8 rows. Under the aggregation estimate of four terms per cycle its largest charge is ``C`` = 16. Its bounds are:
+Over ``T`` cycles the charge a backlogged context dispatches differs from its share ``w_c / W`` by at most one turn (``w_c * Q + C``), so its relative share error is at most ``W * Q / T + W * C / (w_c * T)``. The unit fairness test uses weights 1,1,1,1,2,2,4,4 (``W`` = 16), ``Q`` = 64, ``T`` = 40,000 and ``WU_CAP`` = 64 with 16-element INT8 rows. At one cycle per term its largest charge is ``C`` = 64. Its bounds are:
 
 .. list-table::
    :header-rows: 1
@@ -173,21 +283,21 @@ Over ``T`` cycles the charge a backlogged context dispatches differs from its sh
      - Weight 2
      - Weight 4
    * - wait bound, cycles
-     - 1,200
-     - 1,136
-     - 1,008
+     - 1,920
+     - 1,856
+     - 1,728
    * - longest wait measured, cycles
-     - 1,017
-     - 935
-     - 788
+     - 1,329
+     - 1,323
+     - 1,253
    * - share error bound
+     - 5.1%
+     - 3.8%
      - 3.2%
-     - 2.9%
-     - 2.7%
    * - worst share error measured
-     - 1.2%
-     - 1.2%
-     - 0.6%
+     - 2.1%
+     - 0.2%
+     - 0.3%
 
 The measured rows come from ``make bench-unit_cmd`` (test ``test_fairness``), whose engine model runs each work unit for its aggregation estimate with eight slots. The in-flight limit does not bind in this test, because eight slots of 16-cycle work units stay far below 4,096 cycles.
 
@@ -259,7 +369,7 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
    * - ``test_solo_intervals``
      - a context alone closes intervals only at ``V_MAX`` cells and at the layer end
    * - ``test_flight_limit``
-     - a context alone with 1,024-element rows keeps at most its limit plus two work units of charge in flight, also ahead of a context posted later
+     - a context alone with 1,024-element rows keeps at most its limit plus two work units of charge in flight, also ahead of a context posted later (the bench's engine reports its progress, so the owed time is checked by the checker)
    * - ``test_comb_limit``
      - INT8 1,024 to 1,024 with one in-edge per vertex: every unit is one group of 32 vertices charged its combination estimate
    * - ``test_sampled_cap``
@@ -272,22 +382,26 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
      - a read-limited context killed with reservations in flight sends nothing more, and after reopening its refunds count only the new units
    * - ``test_write_limited_one_half``
      - with halves held 600 cycles past their last retire, an unlimited context alone opens intervals while it holds the other half, and a write-limited one never does
+   * - ``test_read_limited_turn_yields``
+     - a read-limited context with a deep bucket (rate 1, depth 4,096, ``WU_CAP`` 256) whose descriptor and colptr reads are charged to its bucket, beside an unlimited one: units against the model, intervals that hold beats and their cuts, refunds, the read-rate bound, and no gap of the other context as long as a refill
    * - ``test_charge_new_head``
      - a context alone with fast retires and 37 different charges: after every load the deficit equals the one before less the model's charge of that unit (with the refill and layer-end rules), including loads two cycles after a pop and in the first cycle after an empty queue
 
-The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, that a write-limited context never opens a half while an interval of its own holds the other, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight per context, flags a retire report for a context with nothing in flight, and asserts that no context has more than its limit plus two of the largest charges, or three if that is more, in flight. For reservation it asserts that every load of a read-limited context sees ``rd_avail``, less the previous load's reservation, at or above the need, that the need is ``min(RD_BEATS + 8, depth)``, and that every load is reported on ``m_resv_*`` with its bound.
+The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, that a write-limited context never opens a half while an interval of its own holds the other, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight per context, flags a retire report for a context with nothing in flight and progress beyond what a context has in flight, and asserts that no context owes more than its limit plus two of the largest charges, or three if that is more. For reservation it keeps its own model of the held beats and asserts that every load of a read-limited context without held beats sees ``rd_avail``, less the previous load's reservation, at or above the need, that a load from held beats has a bound within them, that a load leaving the interval open leaves the keep threshold free and held, that the need is ``min(RD_BEATS + 8, depth)``, and that every load is reported on ``m_resv_*`` with its bound, plus the keep threshold when it starts to hold beats.
 
-``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited and write-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus one, so some reports are charged as corrections. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context has more than its limit plus two work units in flight, that the two in-flight counts agree, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends and reservation inputs tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
+``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited and write-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus one, so some reports are charged as corrections. The engine's progress is free within what a real engine can report: at most the charge of the context's oldest work unit in flight, never falling while its unit runs, back to zero in the cycle of that unit's retire report or a kill, and moving to another context only from zero. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context owes more than its limit plus two work units, that the owed time never exceeds the charge in flight of the cycle before, that the two in-flight counts agree, that beats are held only for the open interval of the context in its turn, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends, reservation inputs and the engine's progress tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes, and with only the progress free it had not finished in the 30 minutes of ``make formal``. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
 
 Not done
 --------
 
 * A context whose units run between one and two times their estimate is charged the estimate only, so it can take up to twice its weight share of aggregation time. Its share of dispatched terms is still its weight share.
-* A read-limited turn whose next work unit cannot be reserved while its interval is open waits for the refill. This happens only when descriptor, colptr or weight reads of the same context took the beats after the previous load, and it holds the other contexts for up to ``16 * need / rate`` cycles. The charge-based wait bound still holds, but the proof's bound is in charge, not cycles.
 * A context with a write rate still holds one half for as long as combination of its interval waits for its output writes. In ``top_split.test_victim_two_aggressors`` that half and the other one, held by a context whose interval takes about 49,000 cycles of combination, kept the victim out of both halves for the whole of its limit (see the known issues).
-* The reservation can be starved by the same context's own weight and colptr reads, which take every beat as it refills while the work unit waits for its whole need. Only that context is slowed.
+* The reservation can be starved by the same context's own weight and colptr reads, which take every beat as it refills while the work unit waits for its whole need. Only that context is slowed. While beats are held for an open interval, the same reads wait instead, for at most the rest of that interval.
 * Because the keep threshold is the need of the layer's largest work unit, a read-limited context whose units are cut by the bucket closes its interval with nearly every work unit, so its intervals hold one work unit each.
 * The in-flight floor of 4,096 cycles is a constant of the RTL, not a register.
+* A read-limited context may hold both halves, one of them with an interval that waits in ``bw_comb`` for its weights. Keeping it to one half, as a write-limited context is kept, passed the unit bench but was not run on the top-level benches with read-limited contexts, so it is not in this design.
+* The owed-time limit lets a context run about two units of ``WU_CAP`` terms ahead of the engine, which does not reach the port-utilization target on the target layer (see `Target layer`_). Fetching the graph and rows of undispatched units of an open interval, which would, is not built.
+* The refund of a retire is now formed from a register of the retire's context, two cycles after the report, to take the report port off the path into ``refund_left_reg`` that missed the clock in the unit synthesis. The unit was not synthesized again after this change, so the figure of that path is not measured.
 * The in-flight limit and the reservation were checked by the unit bench, the checker and the proof with retire reports of free timing. No top-level test of the project runs a read-limited context. One probe run outside the project (rate 8, depth 512, a 300-vertex INT8 layer beside an unlimited context) matched the model's outputs and stayed within the reservations and the read-rate bound, which is the only check of ``RD_BEATS`` against ``bw_edge`` and ``bw_gather`` (see the known issues).
 * After each large aggressor work unit the engine sat idle for up to about 3,000 cycles in the victim run, while the next work unit's edges and features were fetched, although that work unit had been dispatched long before. This lies after ``bw_cmd`` and was not investigated here.
 * Under the aggressor's memory traffic the victim's first work unit reached its queue 663 cycles after the victim was posted in the probe with the limit and 2,196 cycles in the probe without it, against 542 alone. The planner keeps four 128-byte colptr blocks per context, so a layer's planning waits for memory round trips when the ports are busy.
