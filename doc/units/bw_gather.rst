@@ -1,7 +1,7 @@
 bw_gather
 =========
 
-The gather unit keeps source feature rows in the 512 KB input buffer and sends every edge from ``bw_edge`` on to ``bw_agg`` together with its row, up to four rows in one 512-byte beat. Rows that the current interval already fetched are reused. Other rows are read from the feat_in window through lane ``BW_RD_GATHER``. The unit is built from ``bw_gather`` (geometry, slot state, transfer registers, fills, reads and response path), eight ``bw_gather_bank`` (the row lookup of one slot bank: its tag RAM, decision, fill entries and fetch jobs) and ``bw_gather_read`` (buffer banks, edge stage and byte rotators).
+The gather unit keeps source feature rows in the 512 KB input buffer and sends every edge from ``bw_edge`` on to ``bw_agg`` together with its row, up to four rows in one 512-byte beat. Rows that the current interval already fetched are reused. Other rows are read from the feat_in window through lane ``BW_RD_GATHER``. The unit is built from ``bw_gather`` (geometry, slot state, transfer registers, fills, reads and response path), eight ``bw_gather_bank`` (the row lookup of one slot bank: its tag RAM, decision, fill entries and fetch jobs), ``bw_gather_read`` (edge entries, buffer banks, byte rotators, staged rows and output) and ``bw_gather_pick`` (the choice of the edges of a beat and of the rows read ahead).
 
 Buffer geometry
 ---------------
@@ -84,10 +84,12 @@ Valid bits clear in one cycle in these cases:
 
 A context therefore only hits on rows it fetched itself within its current interval. Tags in RAM are never trusted without their valid bit, and no counter has to survive a reset.
 
+Rows of a work unit on half ``h`` must not reach the unit before the ``IV_CLOSE`` marker of the previous interval on half ``h`` has left the edge stage, because that marker clears every valid bit of the half. ``bw_cmd`` guarantees this: it dispatches the first work unit of an interval only when ``bw_pipe`` reports the half free, which is long after that marker. The row stream of ``bw_edge`` runs ahead of its edge stream only over work units already dispatched, so the rule holds with rows far ahead of edges.
+
 Row stage
 ---------
 
-A transfer on ``m_row_*`` carries one to four rows. The row stage looks up several rows per cycle by splitting the slots into eight banks (bank = slot modulo 8). Each bank has its own tag RAM bank, its own 32 of the 256 fill entries and its own queue of four fetch jobs. The half offset is a multiple of 64 slots, so the bank of a row is the low three bits of the row.
+A transfer on ``m_row_*`` carries one to four rows. The row stage looks up several rows per cycle by splitting the slots into eight banks (bank = slot modulo 8). Each bank has its own tag RAM bank, its own 64 of the 512 fill entries and its own queue of eight fetch jobs. The half offset is a multiple of 64 slots, so the bank of a row is the low three bits of the row.
 
 Two transfer registers hold the head transfer and the next one. Each cycle, the first pending row of every bank moves on, taken from the head transfer first and then from the next one. Rows of the next transfer join only while the head transfer does not end its window, so the rows that move together belong to one window and one work unit and never share a slot. A transfer is accepted when the next register is free or is emptied in the same cycle.
 
@@ -95,32 +97,93 @@ The slot and the number of beats the row spans are formed for every row held in 
 
 The rows that move together then pass a selection queue and a decision register, one lane per bank. The selection queue holds up to two groups of rows, each with its slots and beat counts, and takes a group whenever it has room, so the transfer registers and ``s_row_ready`` never wait on a decision. From the head of the queue, the bank's tag RAM and the slot's valid and half bits are read as the rows move into the decision register, and the product ``row * flen_in * esize`` is formed as four partial products of the upper and lower 12 bits of ``row`` and the upper and lower 6 bits of the row length in bytes. The valid bit is stored as it will be after the cycle, that is, cleared by a retire, kill or geometry change of the same cycle and set by an allocation of the same slot in the decision register. A tag written by the decision register in the cycle that the same bank reads the same slot is forwarded. The decision register adds ``x_in`` and the partial products, which gives the byte offset of the row, and decides hit, pinned miss or miss in every bank at once. While a pinned miss waits there, its valid bit follows later clears. The next rows enter the decision register when every lane in it has decided. A row reaches the decision register at the earliest one cycle after it was chosen and two cycles after its transfer was taken.
 
-A miss writes the tag, marks the slot valid and filling, takes the free fill entry that its bank picked a cycle earlier, and puts a fetch job in its bank's queue. A miss waits while its bank has no free fill entry or a full job queue. The window count advances when the rows of the transfer with ``m_row_win_last`` have all decided.
+A miss writes the tag, marks the slot valid and filling, takes the free fill entry that its bank picked a cycle earlier, and puts a fetch job in its bank's queue. A miss waits while its bank has no free fill entry or a full job queue. The row count of windows advances when the rows of the transfer with ``m_row_win_last`` have all decided.
 
-The fetch job reads the row's beats in reads of one or two beats, two only from an even beat, so no read crosses a 128-byte boundary. Jobs are taken from the bank queues in turn, one read request per cycle. The tag holds the fill entry (bits 13..6) and the beat within the row (bits 5..0). Beats go into one queue per port, and the queue heads are written into the buffer, both in one cycle unless they fall in the same bank. A fill entry counts its beats, and the last beat clears the slot's filling bit. At most 256 beats may be requested and not yet written, which is also the reach of the two read trackers, so the queues cannot overflow.
+A pinned miss is the only thing that holds the row stream for slots. When ``bw_edge`` sends rows of later windows ahead of their edges, rows that hit or find a free slot go on, and the first row whose slot is still pinned by an earlier window stops the row stage until that window retires. ``s_row_ready`` then falls once both transfer registers are full, which bounds the row stream by free slots and pins.
+
+Reads in flight
+---------------
+
+The fetch job reads the row's beats in reads of one or two beats, two only from an even beat, so no read crosses a 128-byte boundary. Jobs are taken from the bank queues in turn, one read request per cycle, and a new job is loaded in the cycle that the last read of the previous one is taken. The tag holds the fill entry (bits 14..6) and the beat within the row (bits 5..0). Beats go into one response queue per port, and the queue heads are written into the buffer, both in one cycle unless they fall in the same bank. A fill entry counts its beats, and the last beat clears the slot's filling bit.
+
+A read is issued only while the unit holds credits for its beats. There are 384 credits. A credit is taken when the read is issued and returned when its beat is written into the buffer, or at once for the beats of a killed context. At most 384 feature beats are therefore requested and not yet written, and each response queue holds 384 beats, so a queue cannot overflow even when every outstanding beat returns on one port. The 384 beats are 192 two-beat reads, which leaves 64 of the 256 entries of the two ``bw_rob`` trackers to the other readers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Size
+     - Bound it must cover
+   * - read credits (beats requested and not yet written)
+     - 384
+     - 350 beats: two beats per cycle over a round trip of about 175 cycles
+   * - fill entries
+     - 512, 64 per bank
+     - rows requested and not complete (175 at one row per cycle) plus queued jobs (64), about 30 per bank
+   * - fetch jobs
+     - 8 per bank, 64 in all
+     - misses decided ahead of the read requests
+   * - response queues
+     - 384 beats each
+     - every outstanding beat on one port
+   * - tag
+     - fill entry 9 bits, beat 6 bits
+     - 512 entries and rows of up to 33 beats
+
+The figures for the requirements' target case follow. The layer has 2,048 rows of 128 INT8 bytes, so ``S`` is 2, ``N`` is 4,096 and ``H`` is 2,048, and every source of an interval falls in one window. An interval holds 1,024 destinations (``V_MAX``), so the layer is two intervals of about 8,200 edges each. An interval's edges touch about 2,048 x (1 - e^-4) = 2,010 distinct rows, so each interval misses on about 2,010 rows, and the layer reads about 8,040 feature beats and about 1,500 beats of edge arrays, about 9,500 beats in all. Every miss is one two-beat read, because the rows are 128-byte aligned. At one read per cycle the two ports carry two beats per cycle, and the misses of an interval are requested in about 2,010 cycles. A 170-cycle memory and about five cycles of request path, read tracker and response queue give a round trip of about 175 cycles, so 350 beats must be in flight. 384 credits carry 384 / 175 = 2.19 beats per cycle. Rows in flight are then about 175, and the rows of one interval spread evenly over the eight banks, about 22 per bank, well inside the 64 fill entries of a bank.
+
+Rows of 64 bytes or less are one-beat reads, so one read per cycle carries one beat per cycle, half of both ports. That is a stated limit of the architecture. Rows of 500 bytes are four or five reads each and still reach one read of two beats per cycle.
 
 Edge stage
 ----------
 
-The edge stage takes one four-lane transfer from ``m_edge_*`` at a time and sends its edges as beats. A transfer waits until the row stage has finished the transfer's window. The rows of a layer decide the beat form, as the feature stream requires:
+The edge stage takes four-lane transfers from ``m_edge_*`` into three edge entries. The oldest entry is the head. A transfer is accepted while an entry is free or is emptied in the same cycle. An entry keeps its transfer until every edge of it has left in a beat, so the stage looks at the next eight to twelve edges of the stream. Edges of an entry may be used only once its window's rows have all decided in the row stage, that is while the row count of windows is more than the number of windows that come before the entry's window in the edge stage. Otherwise a slot could still hold the row of an earlier window.
+
+The rows of a layer decide the beat form, as the feature stream requires:
 
 * INT8 rows of 128 bytes or fewer go up to four to a beat, and rows of up to 256 bytes up to two.
 * Longer INT8 rows and every BF16 row go out as ``ceil(L / 256)`` chunks of 256 bytes, one beat each.
 
-A beat starts at the transfer's next edge once that edge's slot is valid and no longer filling. Each following edge of the transfer joins the beat while all of these hold: the beat is below its limit, the edge before it did not end its destination run, the edge's slot is ready, and the edge's beats fall in banks that no earlier edge of the beat uses. The first edge that fails ends the beat, so edges stay in order, and a row still being filled stalls the stream until its beats arrive.
+The buffer has sixteen banks of 512 beats (bank = buffer beat modulo 16). A row of ``L`` bytes at offset ``o`` in its first beat spans ``ceil((o + L) / 64)`` consecutive beats, which are always in different banks. A bank is read once per cycle, so rows that share a bank cannot be read in one cycle. A row of 128 bytes takes an aligned pair of banks, one of eight pairs, and four random rows find four free pairs with a probability of only 0.41.
 
-When the beat ends at the end of a run after one or two edges, the next run of the transfer joins it as a second destination in terms 2 and 3 (a pair beat) if the whole run fits. That run must end within its first two edges of the transfer, its slots must be ready, its banks must be free, and its destination must differ from the first in the lowest bit. The row must be INT8 with ``pad16(flen_in)`` of 16, 32, 64 or 128 elements, and the work unit must not be a hub piece. These rules come from the feature stream on the architecture page. Otherwise the next run starts the next beat, as before.
+For rows of 128 bytes or fewer, rows are therefore read ahead of their beats. Each entry lane has a staging word of 128 bytes. In every cycle that the output stage can take a beat, the unit chooses the beat and up to four rows to read ahead, on banks that the beat does not use:
 
-The buffer has sixteen banks of 512 beats (bank = buffer beat modulo 16). A row of ``L`` bytes at offset ``o`` in its first beat spans ``ceil((o + L) / 64)`` consecutive beats, which are always in different banks. A chunk reads the five beats from beat ``4 * chunk`` of its slot. Each bank is read by at most one edge per cycle, chosen from fixed masks, so no search is needed. Each term's beats are rotated by the row's offset, bytes past the end of the row are zeroed, and the term is placed at its 128-byte or 256-byte stride. The result is registered before ``m_feat_*``.
+1. The beat starts at the oldest edge not yet sent, once its row is staged or its slot is valid, no longer filling and on free banks. Each following edge joins while the beat holds fewer than four terms, the edge before it did not end its destination run, and the edge's row is staged or ready on banks that no earlier edge of the beat reads. The beat may run on from the head entry into the next entry, because both then belong to one window and one run. The first edge that fails ends the beat, so edges stay in order.
+2. The rows read ahead are the first four edges after the beat, among the twelve, whose row is not staged, whose window's rows have decided, whose slot is ready, and whose banks no other read of the cycle uses. Edges of an entry behind a marker, of a killed context or of a layer with rows over 128 bytes are not read ahead.
 
-The window's slots are released when the last beat of its ``win_last`` transfer has been read. A marker goes out with zero data and no terms. A marker with ``IV_CLOSE`` retires its interval as it leaves the edge stage.
+A row read ahead is rotated in the next cycle and written into the staging word of its entry lane, which is exactly when the beat that may take it has its rows rotated, so a beat can use a row read ahead in the previous cycle. Reads, the rotation and the staging write happen only while the output stage has room, so the read data of the buffer banks never changes under a beat that waits for ``m_feat_ready``. A staging word is written once per transfer held in its entry, and a slot stays pinned until its window retires, so a staged row is the row its edge names.
 
-Items of a killed context are dropped instead of sent, its fill entries are freed, its queued fetch jobs are dropped and the credits of beats that will not arrive are returned. Its ``win_last`` transfers still advance the window count, after the row stage has reached that window. ``idle[c]`` is low while context ``c`` has an item in either stage, a fetch job or fill entry, or a half, and while either response queue holds any beat.
+When a beat ends at the end of a run after one or two edges, the next run joins it as a second destination in terms 2 and 3 (a pair beat) if the whole run fits. That run must end within its first two edges, its rows must be staged or ready on free banks, and its destination must differ from the first in the lowest bit. Its edges must belong to the window of the first run. The row must be INT8 with ``pad16(flen_in)`` of 16, 32, 64 or 128 elements, and the work unit must not be a hub piece. A beat therefore never holds edges of two windows, and two runs of one destination never share a beat.
+
+Rows longer than 128 bytes are not read ahead. Their beats take edges of the head entry only, read in the beat's own cycle, as many as the beat form allows, up to the first bank conflict. A chunk reads the five beats from beat ``4 * chunk`` of its slot, one chunk per cycle.
+
+Each term's beats are rotated by the row's offset, bytes past the end of the row are zeroed, and the term is placed at its 128-byte or 256-byte stride. A term read ahead comes from its staging word. The result is registered before ``m_feat_*``.
+
+The window's slots are released when the last beat of its ``win_last`` transfer has been sent. A marker goes out with zero data and no terms. A marker with ``IV_CLOSE`` retires its interval as it leaves the edge stage.
+
+Kill
+----
+
+Items of a killed context are dropped instead of sent, its fill entries are freed, its queued fetch jobs are dropped and the credits of beats that will not arrive are returned. An edge entry of a killed context is dropped at the head. A dropped ``win_last`` transfer retires its window once the row count is past it.
+
+``bw_edge`` does not send the edges of a killed work unit that it still holds. It sends one marker per killed work unit instead, with ``s_edge_windows`` set to the number of that work unit's windows whose ``win_last`` row transfer this unit took and whose ``win_last`` edge transfer will not come. At the head of the edge stage such a marker waits until the row count is at least ``s_edge_windows`` ahead of the retire count, retires that many windows in one cycle, and is dropped if its context is killed. ``s_edge_windows`` is zero on every other marker. A kill with thousands of edges queued therefore costs the edge stage one cycle per killed work unit.
+
+``idle[c]`` is low while context ``c`` has an item in either stage, a fetch job or fill entry, or a half, and while either response queue holds any beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``s_edge_windows``
+     - 13 bits (``BW_WCOUNT_W``)
+     - on a marker, the windows of its work unit to retire without their edges; 0 to 4,096
 
 Throughput
 ----------
 
-The edge stage sends one beat per cycle while rows hit or have arrived. A beat takes edges from one transfer only. With four edges of one run in a transfer, the beat holds all four when their rows fall in distinct banks. Rows of 128 bytes take an aligned pair of banks each, one of eight pairs, so four random rows find free banks with a probability of 0.41. An edge that does not fit ends the beat, and the rest of the transfer goes in the next beat, so a transfer of four edges of one run averages about 1.7 beats. A run boundary inside a transfer also splits it, unless the next run joins as the second destination of a pair beat.
+The edge stage sends one beat per cycle while rows hit or have arrived. On the target case the layer has 18,432 terms (16,384 edges and 2,048 self edges) in runs of about nine terms, and it must be aggregated in the 5,600 cycles of the port target, about 3.3 terms per cycle. A run of nine terms needs at least three beats of at most four terms, so three terms per cycle is what the beat form gives for such runs without bank conflicts. A model of the beat choice above over runs of 1 to 17 terms on random rows of eight bank pairs gives 3.36 terms per cycle with the output always ready, against 2.59 without rows read ahead and 2.12 with beats that stay inside one transfer.
 
 The row stage takes up to four rows per cycle on rows that hit. Rows that miss are bound by the read requests, one per cycle, which is also the bandwidth of both ports for rows of 128 bytes. A transfer of rows in distinct banks takes one cycle. A window's edges wait for its rows, and the rows of the next window pass while the current one's edges go out.
 
@@ -131,48 +194,50 @@ The figures below come from ``make bench-unit_gather`` (test ``test_row_rate``).
 
    * - Case
      - Stated rate (rows per cycle)
-     - Measured
    * - consecutive rows 0 to 255, hits
      - 3.5
-     - 4.00
    * - 256 rows scattered over 2,048, hits
      - 3.5
-     - 3.84
    * - consecutive rows, misses
      - 0.9, set by the read requests
-     - 1.17
    * - scattered rows, misses
      - 0.9, set by the read requests
-     - 0.97
 
-The figures below come from ``make bench-unit_gather`` (test ``test_read_rate``). Each case is one interval of four work units of 64 destinations on the same rows of 128 INT8 bytes, sent as four-edge transfers with the output ready in 90% of cycles. The first work unit fetches the rows, and the three after it hit and are measured. The test fails below the stated rate.
+The figures below come from ``make bench-unit_gather`` (test ``test_read_rate``). Each case is one interval of four work units of 64 destinations on the same rows of 128 INT8 bytes, sent as four-edge transfers. The first work unit fetches the rows, and the three after it hit and are measured. The dense case takes every beat as it is offered, and the sparse case with the output ready in 90% of cycles. The test fails below the stated rate.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
-     - Terms per distinct row of a work unit
+     - Terms per run
      - Stated rate (terms per cycle)
-     - Measured
-   * - dense: in-degree 0 to 32 over 128 rows
-     - about 8
-     - 2.0, set by transfers split at bank conflicts and run ends
-     - 2.04
+   * - dense: in-degree 0 to 18 over 128 rows
+     - about 9
+     - 3.0
    * - sparse: in-degree 0 to 16 over 2,048 rows
-     - about 1.1
+     - about 8, rows rarely shared
      - 1.0
-     - 1.91
 
-Neither case reaches the 3.3 terms per cycle that the port-utilization target needs. The known issues say why.
+The figures below come from ``make bench-unit_gather`` (test ``test_reads_in_flight``). Two work units, one on each half, each take 1,536 distinct rows of 128 INT8 bytes scattered over the 2,048 rows of one window, so every row misses. The memory answers each read after exactly 170 cycles, takes the reads on the two ports in turn and returns one beat per port per cycle. The request rate counts reads over the cycles from the first read to the last. The beats in flight are the credits in use, averaged over the cycles from the 400th read to the 400th before the last. A second run with a 300-cycle memory shows that the credits, not the memory, then bound the beats in flight. The test fails below the stated figures, and the bound checker fails any cycle with more than 384 beats in flight.
 
-The read path keeps at most 256 beats outstanding, which carries about 1.5 beats per cycle at a 170-cycle round trip, less than the 2 beats per cycle of both ports. Test ``test_throughput`` reports, without a target, the rate of one interval of four work units over 4,000 rows with a fixed 170-cycle memory, where most rows miss and the round trip dominates.
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stated figure
+   * - 170-cycle memory: read requests per cycle
+     - 0.95
+   * - 170-cycle memory: beats in flight, average
+     - 330
+   * - 300-cycle memory: beats in flight, largest
+     - 384
 
 The requirements' port-utilization target is measured at the top level by ``make bench-top_targets`` (test ``test_port_utilization``), and its figure is given on the edge unit page.
 
 Tests
 -----
 
-``make bench-unit_gather`` runs the unit bench with ``dv/checkers/bw_gather_checker.sv`` bound. The checker keeps its own record of which fill wrote each buffer beat, and fails any chunk read of a slot that its context did not fetch in its current interval, or of a beat that another fill wrote. It also checks that every edge leaves as its chunks or as one term of a beat, a pair beat's second run included, in arrival order.
+``make bench-unit_gather`` runs the unit bench with ``dv/checkers/bw_gather_checker.sv`` bound. The checker keeps its own record of which fill wrote each buffer beat, and fails any read of a slot, in a beat's own cycle or ahead, that its context did not fetch in its current interval, or of a beat that another fill wrote. It also checks that every edge leaves as its chunks or as one term of a beat, a pair beat's second run included, in arrival order, and that no more than 384 beats are in flight.
 
 .. list-table::
    :header-rows: 1
@@ -188,7 +253,9 @@ Tests
    * - ``test_interval_retire``
      - the third interval on a half fetches its rows again
    * - ``test_kill``
-     - one context killed in mid-interval while another runs on, all 256 read credits and every fill entry back, then the context reopened
+     - one context killed in mid-interval while another runs on, all credits and every fill entry back, then the context reopened
+   * - ``test_kill_windows``
+     - rows of three work units sent ahead of their edges, the context killed, one marker with the window count per killed work unit instead of its edges, another context's work after it
    * - ``test_reset_mid_traffic``
      - reset with fills and edges in flight, the memory reset with it, a row taken in the first cycle after reset
    * - ``test_throughput``
@@ -197,6 +264,8 @@ Tests
      - the stated terms per cycle above, every beat checked
    * - ``test_row_rate``
      - the stated rows per cycle above, every beat checked and every fetch counted
+   * - ``test_reads_in_flight``
+     - the stated read rate and beats in flight above, every beat checked
    * - ``test_pair_beats``
      - runs of one and two edges: pair beats are formed at flen_in 128 and 64 and never at 100, every beat checked
 
@@ -206,8 +275,7 @@ Not done
 --------
 
 * No read error response is applied on the gather unit bench (the edge bench applies one).
-* The fill count is kept in the fill table (flops) rather than per slot in RAM.
-* The outstanding-beat limit above keeps the read path below port rate.
-* The response queues hold 256 beats each, because a bound on bank conflicts between the two ports is not proven, so each queue must take every outstanding beat.
-* Rows that miss are looked up at about one per cycle, the rate of the read requests, because each bank queues only four fetch jobs.
+* The fill table (512 entries) is kept in flops, not in RAM.
+* The response queues hold 384 beats each, because a bound on bank conflicts between the two ports is not proven, so each queue must take every outstanding beat.
 * Fetch jobs leave the bank queues in turn, not in the order of their rows.
+* Each of the twelve edge lanes looks up its slot's valid and filling bits in the 4,096-bit slot arrays every cycle.
