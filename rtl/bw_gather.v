@@ -83,13 +83,13 @@ module bw_gather (
   localparam BANK_W      = 3;
   localparam BANK_SLOT_W = 9;
   localparam BANK_SLOTS  = NSLOT / BANKS;
-  localparam FILLS       = 256;
-  localparam FILL_W      = 8;
+  localparam FILLS       = 512;
+  localparam FILL_W      = 9;
   localparam BANK_FILLS  = FILLS / BANKS;
-  localparam BANK_FILL_W = 5;
-  localparam JOBS        = 4;
-  localparam JOB_PTR_W   = 2;
-  localparam CREDITS     = 256;
+  localparam BANK_FILL_W = 6;
+  localparam JOBS        = 8;
+  localparam JOB_PTR_W   = 3;
+  localparam CREDITS     = 384;
   localparam CREDIT_W    = 9;
   localparam WINDOW_W    = 16;
   localparam LANES       = `BW_ROW_LANES;
@@ -380,7 +380,7 @@ module bw_gather (
   assign m_rd_win    = `BW_WIN_FEAT_IN;
   assign m_rd_offset = {request_beat, 6'd0};
   assign m_rd_two    = request_two;
-  assign m_rd_tag    = {2'd0, job_fill_reg, job_done_reg};
+  assign m_rd_tag    = {1'b0, job_fill_reg, job_done_reg};
 
   wire rd_take    = m_rd_valid && m_rd_ready;
   wire job_finish = job_dead || (rd_take && (request_left == (request_two ? 6'd2 : 6'd1)));

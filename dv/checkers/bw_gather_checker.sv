@@ -46,13 +46,13 @@ module bw_gather_checker (
   input logic [`BW_CTX_W-1:0]       alloc_ctx,
   input logic                       alloc_half,
   input logic [8*24-1:0]            alloc_row,
-  input logic [8*8-1:0]             alloc_fill,
+  input logic [8*9-1:0]             alloc_fill,
   input logic                       write0,
   input logic [12:0]                write0_addr,
-  input logic [7:0]                 write0_fill,
+  input logic [8:0]                 write0_fill,
   input logic                       write1,
   input logic [12:0]                write1_addr,
-  input logic [7:0]                 write1_fill,
+  input logic [8:0]                 write1_fill,
   input logic                       clear_all,
   input logic [1:0]                 clear_half,
   input logic [`BW_EDGE_LANES-1:0]  read_issue,
@@ -66,8 +66,13 @@ module bw_gather_checker (
   input logic                       rsp0_push,
   input logic                       rsp0_room,
   input logic                       rsp1_push,
-  input logic                       rsp1_room
+  input logic                       rsp1_room,
+  input logic [9:0]                 credits,
+  input logic [9:0]                 read_need,
+  input logic [`BW_NCTX-1:0]        idle
 );
+
+  localparam int CREDITS = 384;
 
   int failures = 0;
 
@@ -108,6 +113,22 @@ module bw_gather_checker (
   else begin
     failures++;
     $error("bw_gather: response beat arrived at a full queue of port 1");
+  end
+
+  // At most 384 beats requested and not yet written, and all credits back once the unit is idle
+  credit_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    credits <= CREDITS[9:0] && (!m_rd_valid || credits >= read_need))
+  else begin
+    failures++;
+    $error("bw_gather: %0d credits, read of %0d beats offered", credits, read_need);
+  end
+
+  credit_idle: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && $past(rst_n) && idle == {`BW_NCTX{1'b1}} && $past(idle == {`BW_NCTX{1'b1}}) && !m_rd_valid |->
+      credits == CREDITS[9:0])
+  else begin
+    failures++;
+    $error("bw_gather: idle with %0d of %0d credits", credits, CREDITS);
   end
 
   row_count: assert property (@(posedge clk) disable iff (!rst_n)
@@ -166,7 +187,7 @@ module bw_gather_checker (
   int unsigned         shadow_serial [4096];
   int unsigned         shadow_epoch  [4096];
   int unsigned         beat_serial   [8192];
-  int unsigned         fill_serial   [256];
+  int unsigned         fill_serial   [512];
   int unsigned         epoch [2];
   int unsigned         serial;
 
@@ -220,7 +241,7 @@ module bw_gather_checker (
           shadow_row[s]    = alloc_row[bank*24 +: 24];
           shadow_serial[s] = serial;
           shadow_epoch[s]  = epoch[alloc_half];
-          fill_serial[alloc_fill[bank*8 +: 8]] = serial;
+          fill_serial[alloc_fill[bank*9 +: 9]] = serial;
         end
       end
       if (write0) begin
@@ -368,5 +389,8 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .rsp0_push         (rsp_push[0]),
   .rsp0_room         (g_rsp[0].u_rsp_fifo.s_ready),
   .rsp1_push         (rsp_push[1]),
-  .rsp1_room         (g_rsp[1].u_rsp_fifo.s_ready)
+  .rsp1_room         (g_rsp[1].u_rsp_fifo.s_ready),
+  .credits           (credit_reg),
+  .read_need         (request_need),
+  .idle              (idle)
 );

@@ -16,6 +16,7 @@ LANES = 4
 ROW_LANES = 4
 FIELD_CTX_LOW = 512
 WATCHDOG = 400_000
+CREDITS = 384
 
 
 class Layer:
@@ -171,6 +172,10 @@ class Bench:
         self.beats = 0
         self.row_log = []
         self.pair_beats = 0
+        self.read_ready = 0.9
+        self.port_turn = None
+        self.read_log = []
+        self.inflight_log = None
 
     async def start(self):
         dut = self.dut
@@ -225,10 +230,13 @@ class Bench:
                 getattr(dut, prefix + "tag").value = tag
                 getattr(dut, prefix + "beat").value = beat
                 getattr(dut, prefix + "data").value = int.from_bytes(data, "little")
-            dut.m_rd_ready.value = int(self.rng.random() < 0.9)
+            dut.m_rd_ready.value = int(self.rng.random() < self.read_ready)
             dut.m_feat_ready.value = int(self.rng.random() < self.ready_rate)
             await ReadOnly()
+            if self.inflight_log is not None:
+                self.inflight_log.append(CREDITS - int(dut.credit_reg.value))
             if dut.m_rd_valid.value and dut.m_rd_ready.value:
+                self.read_log.append(self.cycle)
                 ctx = int(dut.m_rd_ctx.value)
                 offset = int(dut.m_rd_offset.value)
                 two = int(dut.m_rd_two.value)
@@ -239,7 +247,12 @@ class Bench:
                     self.fetches += 1
                 if not (self.kill >> ctx) & 1:
                     due = self.cycle + self.rng.randint(*self.latency)
-                    port = self.rng.randrange(2)
+                    if self.port_turn is None:
+                        port = self.rng.randrange(2)
+                    else:
+                        # Reads alternate between the ports, as a balanced port map gives them
+                        port = self.port_turn
+                        self.port_turn ^= 1
                     for beat in range(2 if two else 1):
                         ports[port].append((due + beat, ctx, tag, beat, offset + 64 * beat))
             if dut.m_feat_valid.value and dut.m_feat_ready.value:
@@ -564,7 +577,7 @@ async def test_kill(dut):
             break
         assert bench.cycle - start < 50_000, "killed context did not go idle"
     cocotb.log.info(f"context 2 idle and context 5 finished {bench.cycle - start} cycles after the kill")
-    assert int(dut.credit_reg.value) == 256, f"{int(dut.credit_reg.value)} of 256 read credits back"
+    assert int(dut.credit_reg.value) == CREDITS, f"{int(dut.credit_reg.value)} of {CREDITS} read credits back"
     assert int(dut.fill_valid_reg.value) == 0, "a fill entry is still held"
     await Timer(1, unit="ps")
     # The other context's beats are complete and in order
@@ -790,4 +803,74 @@ async def test_pair_beats(dut):
             assert pairs > 0, f"no pair beat at flen {flen}"
         else:
             assert pairs == 0, f"{pairs} pair beats at flen {flen}, whose rows may share banks"
+    checker_clean(dut)
+
+
+# Read requests and feature beats in flight on scattered misses, as stated on the unit page
+IN_FLIGHT_FLOORS = {"read rate": 0.95, "beats in flight": 330, "largest in flight": CREDITS}
+
+
+async def miss_intervals(bench, layer, rows_per_unit, rng):
+    """Two intervals, one per half, each a work unit whose rows all miss; returns the read cycles"""
+    first_beat = len(bench.out)
+    done_before = len([o for o in bench.out if o["last"] or o["marker"]])
+    expected = []
+    layers_by_info = {}
+    bench.layers[layer.ctx] = layer
+    reads_before = len(bench.read_log)
+    for _ in range(2):
+        rows = sorted(rng.sample(range(layer.nv), rows_per_unit))
+        columns = [column_terms(list(enumerate(rows[v::96])), v, False) for v in range(96)]
+        info = make_info(layer, bench.half, 1, bench.serial)
+        layers_by_info[info] = layer
+        expected += bench.work_unit(layer, columns, bench.half, 1, bench.serial, None)
+        bench.serial += 1
+        bench.half ^= 1
+    await bench.wait_output(done_before + len(expected))
+    check_output(bench, expected, layers_by_info, first_beat)
+    reads = bench.read_log[reads_before:]
+    assert len(reads) == 2 * rows_per_unit, f"{len(reads)} reads for {2 * rows_per_unit} rows that miss"
+    return reads
+
+
+@cocotb.test()
+async def test_reads_in_flight(dut):
+    """Scattered rows of 128 bytes that all miss, fixed memory latency: read rate and beats in flight"""
+    bench = await fresh(dut, 53)
+    bench.eager = True
+    bench.group = LANES
+    bench.row_group = ROW_LANES
+    bench.row_order = True
+    bench.ready_rate = 1.0
+    bench.read_ready = 1.0
+    bench.port_turn = 0
+    rng = random.Random(53)
+    failures = []
+    figures = {}
+    for latency, ctx in ((170, 2), (300, 4)):
+        bench.latency = (latency, latency)
+        bench.inflight_log = []
+        log_start = bench.cycle
+        layer = Layer(rng, ctx, 2048, 128)
+        reads = await miss_intervals(bench, layer, 1536, rng)
+        cocotb.log.info(f"{latency}-cycle memory: {len(reads)} reads from cycle {reads[0]} to {reads[-1]}")
+        # The log holds one sample per cycle from log_start + 1 on
+        samples = bench.inflight_log
+        if latency == 170:
+            rate = len(reads) / (reads[-1] - reads[0] + 1)
+            steady = samples[reads[400] - log_start - 1:reads[-400] - log_start - 1]
+            average = sum(steady) / len(steady)
+            figures["read rate"] = rate
+            figures["beats in flight"] = average
+            cocotb.log.info(f"170-cycle memory: {rate:.3f} reads per cycle, {average:.1f} beats in flight on average"
+                            f" over {len(steady)} cycles, {max(samples)} at most")
+        else:
+            figures["largest in flight"] = max(samples)
+            cocotb.log.info(f"300-cycle memory: {max(samples)} beats in flight at most")
+        bench.inflight_log = None
+    for name, floor in IN_FLIGHT_FLOORS.items():
+        cocotb.log.info(f"{name}: {figures[name]:.2f} (floor {floor})")
+        if figures[name] < floor:
+            failures.append(name)
+    assert not failures, f"below the stated figures: {failures}"
     checker_clean(dut)
