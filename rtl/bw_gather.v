@@ -19,6 +19,8 @@ module bw_gather (
     input  wire                                   s_edge_valid,
     output wire                                   s_edge_ready,
     input  wire                                   s_edge_marker,
+    input  wire                                   s_edge_drop,
+    input  wire [12:0]                            s_edge_windows,
     input  wire [2:0]                             s_edge_count,
     input  wire [`BW_EDGE_LANES*`BW_VTX_W-1:0]    s_edge_src,
     input  wire [`BW_EDGE_LANES*`BW_VOFF_W-1:0]   s_edge_dst,
@@ -93,6 +95,7 @@ module bw_gather (
   localparam CREDIT_W    = 9;
   localparam WINDOW_W    = 16;
   localparam LANES       = `BW_ROW_LANES;
+  localparam POSITIONS   = 12;
   localparam RSP_W       = `BW_DATA_W + `BW_TAG_W + 1 + `BW_CTX_W;
   localparam JOB_W       = FILL_W + 26 + 6 + `BW_CTX_W;
 
@@ -183,7 +186,10 @@ module bw_gather (
   // to one window and one work unit and never share a slot. The half offset is a multiple of
   // 64 slots, so the bank of a slot is the low bits of its row.
   wire [2*LANES*24-1:0] all_rows    = {r0_rows_reg, r1_rows_reg};
-  wire [2*LANES-1:0]    all_pending = {(r0_valid_reg && !r1_last_reg) ? r0_pending_reg : {LANES{1'b0}},
+  wire                  r0_joins    = r0_valid_reg && !r1_last_reg &&
+                                      (r0_info_reg[`BW_WUI_CTX] == r1_ctx) &&
+                                      (r0_info_reg[`BW_WUI_HALF] == r1_info_reg[`BW_WUI_HALF]);
+  wire [2*LANES-1:0]    all_pending = {r0_joins ? r0_pending_reg : {LANES{1'b0}},
                                        r1_valid_reg ? r1_pending_reg : {LANES{1'b0}}};
   wire [2*LANES-1:0]    bank_pick [0:BANKS-1];
   reg  [2*LANES-1:0]    all_take;
@@ -467,33 +473,37 @@ module bw_gather (
 
   // Edge stage and buffer
   wire [`BW_NCTX-1:0] read_busy;
-  wire                 read_retire_window;
+  wire [12:0]          read_retire_count;
   wire                 read_retire_interval;
   wire                 read_retire_half;
-  wire [`BW_EDGE_LANES*12-1:0] read_slots;
-  reg  [`BW_EDGE_LANES-1:0]    read_slots_ok;
+  wire [POSITIONS*12-1:0] read_slots;
+  reg  [POSITIONS-1:0]    read_slots_ok;
 
   always @* begin
-    for (i = 0; i < `BW_EDGE_LANES; i = i + 1) begin
+    for (i = 0; i < POSITIONS; i = i + 1) begin
       read_slots_ok[i] = slot_valid_reg[read_slots[i*12 +: 12]] && !slot_filling_reg[read_slots[i*12 +: 12]];
     end
   end
 
-  bw_gather_read u_read (
+  bw_gather_read #(
+    .POSITIONS (POSITIONS)
+  ) u_read (
     .clk               (clk),
     .rst_n             (rst_n),
     .ctx_kill          (ctx_kill),
     .geometry_stride        (geometry_stride_reg),
     .geometry_mask          (geometry_mask_reg),
-    .window_ready      (row_windows_reg != retired_windows_reg),
+    .windows_open      (row_windows_reg - retired_windows_reg),
     .slots             (read_slots),
     .slots_ok          (read_slots_ok),
-    .retire_window     (read_retire_window),
+    .retire_count      (read_retire_count),
     .retire_interval   (read_retire_interval),
     .retire_half       (read_retire_half),
     .s_edge_valid      (s_edge_valid),
     .s_edge_ready      (s_edge_ready),
     .s_edge_marker     (s_edge_marker),
+    .s_edge_drop       (s_edge_drop),
+    .s_edge_windows    (s_edge_windows),
     .s_edge_count      (s_edge_count),
     .s_edge_src        (s_edge_src),
     .s_edge_dst        (s_edge_dst),
@@ -690,9 +700,7 @@ module bw_gather (
       if ((r2_valid != {BANKS{1'b0}}) && r2_free && r2_last_reg) begin
         row_windows_reg <= row_windows_reg + 1'b1;
       end
-      if (read_retire_window) begin
-        retired_windows_reg <= retired_windows_reg + 1'b1;
-      end
+      retired_windows_reg <= retired_windows_reg + {{(WINDOW_W-13){1'b0}}, read_retire_count};
 
       if (geometry_change) begin
         geometry_valid_reg  <= 1'b1;

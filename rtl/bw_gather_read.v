@@ -1,7 +1,9 @@
 // Input buffer and feature read path
 `include "bw_defs.vh"
 
-module bw_gather_read (
+module bw_gather_read #(
+    parameter POSITIONS = 12
+) (
     input  wire                                   clk,
     input  wire                                   rst_n,
 
@@ -9,17 +11,19 @@ module bw_gather_read (
     input  wire [5:0]                             geometry_stride,
     input  wire [11:0]                            geometry_mask,
 
-    // Slot state from the row stage, one slot per lane
-    input  wire                                   window_ready,
-    output wire [`BW_EDGE_LANES*12-1:0]           slots,
-    input  wire [`BW_EDGE_LANES-1:0]              slots_ok,
-    output wire                                   retire_window,
+    // Window counts and slot state from the row stage, one slot per edge position
+    input  wire [15:0]                            windows_open,
+    output wire [POSITIONS*12-1:0]                slots,
+    input  wire [POSITIONS-1:0]                   slots_ok,
+    output wire [12:0]                            retire_count,
     output wire                                   retire_interval,
     output wire                                   retire_half,
 
     input  wire                                   s_edge_valid,
     output wire                                   s_edge_ready,
     input  wire                                   s_edge_marker,
+    input  wire                                   s_edge_drop,
+    input  wire [12:0]                            s_edge_windows,
     input  wire [2:0]                             s_edge_count,
     input  wire [`BW_EDGE_LANES*`BW_VTX_W-1:0]    s_edge_src,
     input  wire [`BW_EDGE_LANES*`BW_VOFF_W-1:0]   s_edge_dst,
@@ -65,26 +69,37 @@ module bw_gather_read (
     output wire [`BW_NCTX-1:0]                    busy_ctx
 );
 
-  localparam LANES  = `BW_EDGE_LANES;
-  localparam EDGE_W = `BW_VTX_W + `BW_VOFF_W + 16 + 5;
-  localparam BANKS  = 16;
-  localparam BEAT_W = `BW_DATA_W;
-  localparam CHUNK_W = `BW_FEAT_BYTES * 8;
-  localparam OUT_W  = `BW_BEAT_BYTES * 8;
+  localparam LANES     = `BW_EDGE_LANES;
+  localparam ENTRIES   = 3;
+  localparam AHEAD     = 4;
+  localparam EDGE_W    = `BW_VTX_W + `BW_VOFF_W + 16 + 5;
+  localparam BANKS     = 16;
+  localparam BEAT_W    = `BW_DATA_W;
+  localparam CHUNK_W   = `BW_FEAT_BYTES * 8;
+  localparam OUT_W     = `BW_BEAT_BYTES * 8;
+  localparam QUARTER   = OUT_W / 4;
+  localparam STAGE_W   = QUARTER;
+  localparam WCOUNT_W  = 13;
+  localparam INDEX_W   = 4;
 
   genvar g;
   integer i;
   integer j;
+  integer k;
 
-  // Transfer register, taken one beat at a time
-  reg                        e1_valid_reg;
-  reg                        e1_marker_reg;
-  reg [LANES*EDGE_W-1:0]     e1_edges_reg;
-  reg [1:0]                  e1_lane_reg;
-  reg [1:0]                  e1_lane_max_reg;
-  reg                        e1_win_last_reg;
-  reg [`BW_WUI_W-1:0]        e1_info_reg;
-  reg [2:0]                  e1_chunk_reg;
+  // Edge entries, kept in a ring of three with the head as the oldest
+  reg [ENTRIES-1:0]      entry_marker_reg;
+  reg [ENTRIES-1:0]      entry_drop_reg;
+  reg [ENTRIES-1:0]      entry_win_last_reg;
+  reg [WCOUNT_W-1:0]     entry_windows_reg [0:ENTRIES-1];
+  reg [LANES*EDGE_W-1:0] entry_edges_reg   [0:ENTRIES-1];
+  reg [1:0]              entry_max_reg     [0:ENTRIES-1];
+  reg [LANES-1:0]        entry_staged_reg    [0:ENTRIES-1];
+  reg [`BW_WUI_W-1:0]    entry_info_reg    [0:ENTRIES-1];
+  reg [1:0]              head_reg;
+  reg [1:0]              count_reg;
+  reg [1:0]              next_lane_reg;
+  reg [2:0]              chunk_reg;
 
   // Pack each lane as one edge word
   reg [LANES*EDGE_W-1:0] input_edges;
@@ -100,172 +115,257 @@ module bw_gather_read (
   wire [2:0] input_lane_max = s_edge_count - 3'd1;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Row geometry of the transfer's layer
-  wire [`BW_CTX_W-1:0] e1_ctx    = e1_info_reg[`BW_WUI_CTX];
-  wire                 e1_killed = ctx_kill[e1_ctx];
-  wire                 e1_float  = e1_info_reg[`BW_D_FMT];
-  wire [11:0]          e1_bytes  = e1_float ? {e1_info_reg[`BW_D_FLEN_IN], 1'b0} :
-                                              {1'b0, e1_info_reg[`BW_D_FLEN_IN]};
+  // Entries in age order
+  wire [1:0] age_entry [0:ENTRIES-1];
+  assign age_entry[0] = head_reg;
+  assign age_entry[1] = (head_reg == 2'd2) ? 2'd0 : head_reg + 2'd1;
+  assign age_entry[2] = (head_reg == 2'd0) ? 2'd2 : head_reg - 2'd1;
+
+  // Layer fields of each entry by age
+  reg [ENTRIES-1:0] age_valid;
+  reg [ENTRIES-1:0] age_marker;
+  reg [ENTRIES-1:0] age_win_last;
+  reg [ENTRIES-1:0] age_killed;
+  reg [ENTRIES-1:0] age_quad;
+  reg [ENTRIES-1:0] age_pair;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [11:0]          e1_bytes_up = e1_bytes + 12'd255;
-  wire [31:0]          e1_x_in   = e1_info_reg[`BW_D_X_IN];
+  reg [ENTRIES-1:0] age_second_ok;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [3:0]           e1_chunk_max = e1_bytes_up[11:8] - 4'd1;
-  wire [11:0]          e1_left   = e1_bytes - {1'b0, e1_chunk_reg, 8'd0};
-  wire                 e1_chunk_last = ({1'b0, e1_chunk_reg} == e1_chunk_max);
-
-  // Slots of the second half are offset by half the buffer, as in the row stage
-  wire [11:0]          half_offset = e1_info_reg[`BW_WUI_HALF] ? {1'b0, geometry_mask[11:1]} + 12'd1 : 12'd0;
-
-  // Beat modes: four rows of up to 128 bytes, two of up to 256, or one 256-byte chunk of a row
-  wire       e1_quad  = !e1_float && (e1_bytes <= 12'd128);
-  wire       e1_pair  = !e1_float && (e1_bytes > 12'd128) && (e1_bytes <= 12'd256);
-  wire [2:0] e1_limit = e1_quad ? 3'd4 : e1_pair ? 3'd2 : 3'd1;
-
-  // A second destination may join a beat when the padded row is 1, 2, 4 or 8 granules, so rows
-  // of unlike parity fall on disjoint banks of the aggregation buffer
-  wire [11:0] e1_granules = (e1_bytes + 12'd15) >> 4;
-  wire        e1_second_ok = e1_quad && !e1_info_reg[`BW_WUI_HUB] &&
-                             (e1_granules == 12'd1 || e1_granules == 12'd2 ||
-                              e1_granules == 12'd4 || e1_granules == 12'd8);
-
-  // Per-lane slot, buffer position, byte offset and banks. The row and base are read only by the
-  // bound checker.
+  reg [ENTRIES-1:0] age_half;
+  reg [11:0]        age_bytes       [0:ENTRIES-1];
+  reg [5:0]         age_base        [0:ENTRIES-1];
+  reg [11:0]        age_half_offset [0:ENTRIES-1];
+  reg [`BW_CTX_W-1:0] age_ctx       [0:ENTRIES-1];
+  reg [ENTRIES-1:0] age_chain;
+  reg [ENTRIES-1:0] age_readable;
+  reg [1:0]         age_window      [0:ENTRIES-1];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`BW_VTX_W-1:0] lane_src      [0:LANES-1];
-  wire [12:0]          lane_base     [0:LANES-1];
+  reg [11:0]        age_granules;
+  reg [31:0]        age_x_in;
+  reg [`BW_WUI_W-1:0] age_info;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [12:0]          lane_start    [0:LANES-1];
-  wire [5:0]           lane_shift    [0:LANES-1];
-  wire [BANKS-1:0]     lane_banks    [0:LANES-1];
-  wire [LANES-1:0]     lane_run_last;
-  wire [LANES-1:0]     lane_parity;
+  always @* begin
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      age_info           = entry_info_reg[age_entry[k]];
+      age_valid[k]       = (k < count_reg);
+      age_marker[k]      = entry_marker_reg[age_entry[k]];
+      age_win_last[k]    = entry_win_last_reg[age_entry[k]];
+      age_ctx[k]         = age_info[`BW_WUI_CTX];
+      age_killed[k]      = ctx_kill[age_ctx[k]];
+      age_half[k]        = age_info[`BW_WUI_HALF];
+      age_bytes[k]       = age_info[`BW_D_FMT] ? {age_info[`BW_D_FLEN_IN], 1'b0} : {1'b0, age_info[`BW_D_FLEN_IN]};
+      age_x_in           = age_info[`BW_D_X_IN];
+      age_base[k]        = age_x_in[5:0];
+      age_quad[k]        = !age_info[`BW_D_FMT] && (age_bytes[k] <= 12'd128);
+      age_pair[k]        = !age_info[`BW_D_FMT] && (age_bytes[k] > 12'd128) && (age_bytes[k] <= 12'd256);
+      age_granules       = (age_bytes[k] + 12'd15) >> 4;
+      // A second destination may join a beat when the padded row is 1, 2, 4 or 8 granules, so rows
+      // of unlike parity fall on disjoint banks of the aggregation buffer
+      age_second_ok[k]   = age_quad[k] && !age_info[`BW_WUI_HUB] &&
+                           (age_granules == 12'd1 || age_granules == 12'd2 ||
+                            age_granules == 12'd4 || age_granules == 12'd8);
+      // Slots of the second half are offset by half the buffer, as in the row stage
+      age_half_offset[k] = age_half[k] ? {1'b0, geometry_mask[11:1]} + 12'd1 : 12'd0;
+    end
+
+    // Window of each entry counted from the head window, and whether its rows have all decided
+    age_window[0] = 2'd0;
+    age_window[1] = {1'b0, age_win_last[0]};
+    age_window[2] = {1'b0, age_win_last[0]} + {1'b0, age_win_last[1]};
+
+    // A beat runs on into the next entry only inside one window, and only for rows of up to 128 bytes
+    age_chain[0] = 1'b1;
+    age_chain[1] = age_quad[0] && age_valid[1] && !age_marker[0] && !age_marker[1] && !age_win_last[0];
+    age_chain[2] = age_chain[1] && age_valid[2] && !age_marker[2] && !age_win_last[1];
+
+    // Rows are read ahead only for live entries up to the first marker
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      age_readable[k] = age_valid[k] && !age_marker[k] && !age_killed[k] && age_quad[k] &&
+                        (windows_open > {14'd0, age_window[k]});
+    end
+    age_readable[1] = age_readable[1] && !age_marker[0];
+    age_readable[2] = age_readable[2] && !age_marker[0] && !age_marker[1];
+  end
+
+  // Head entry
+  wire [1:0]           head          = age_entry[0];
+  wire [`BW_WUI_W-1:0] head_info     = entry_info_reg[head];
+  wire                 head_valid    = age_valid[0];
+  wire                 head_marker   = age_marker[0];
+  wire                 head_killed   = age_killed[0];
+  wire                 head_quad     = age_quad[0];
+  wire                 head_pair     = age_pair[0];
+  wire [11:0]          head_bytes    = age_bytes[0];
+  wire [WCOUNT_W-1:0]  head_windows  = entry_windows_reg[head];
+  wire                 head_drop     = entry_drop_reg[head];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [11:0]          head_bytes_up = head_bytes + 12'd255;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0]           chunk_max     = head_bytes_up[11:8] - 4'd1;
+  wire                 chunk_last    = head_quad || head_pair || ({1'b0, chunk_reg} == chunk_max);
+  wire [11:0]          head_left     = head_bytes - {1'b0, chunk_reg, 8'd0};
+  wire [2:0]           head_limit    = head_quad ? 3'd4 : head_pair ? 3'd2 : 3'd1;
+  wire                 windows_met   = windows_open >= {3'd0, head_windows};
+
+  // Per-position slot, buffer position, byte offset and banks
+  reg [POSITIONS-1:0]       position_present;
+  reg [POSITIONS-1:0]       position_chain;
+  reg [POSITIONS-1:0]       position_staged;
+  reg [POSITIONS-1:0]       position_readable;
+  reg [POSITIONS-1:0]       position_run_last;
+  reg [POSITIONS-1:0]       position_parity;
+  reg [POSITIONS*BANKS-1:0] position_banks;
+  reg [EDGE_W-1:0]          position_edge  [0:POSITIONS-1];
+  reg [11:0]                position_slot  [0:POSITIONS-1];
+  reg [12:0]                position_base  [0:POSITIONS-1];
+  reg [12:0]                position_start [0:POSITIONS-1];
+  reg [5:0]                 position_shift [0:POSITIONS-1];
+  reg [INDEX_W-1:0]         position_index [0:POSITIONS-1];
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [11:0]                position_product;
+  reg [17:0]                position_base_full;
+  reg [12:0]                position_span_end;
+  reg [2:0]                 position_span;
+  reg [BANKS-1:0]           position_run;
+  reg [2*BANKS-1:0]         position_rotated;
+  /* verilator lint_on UNUSEDSIGNAL */
+  always @* begin
+    for (i = 0; i < POSITIONS; i = i + 1) begin
+      k = i / LANES;
+      j = i % LANES;
+      position_edge[i]     = entry_edges_reg[age_entry[k]][j*EDGE_W +: EDGE_W];
+      position_index[i]    = {age_entry[k], j[1:0]};
+      position_present[i]  = age_valid[k] && !age_marker[k] && (j <= entry_max_reg[age_entry[k]]) &&
+                             (k != 0 || j >= next_lane_reg);
+      position_chain[i]    = age_chain[k];
+      position_staged[i]     = entry_staged_reg[age_entry[k]][j];
+      position_readable[i] = age_readable[k];
+      position_run_last[i] = position_edge[i][2];
+      position_parity[i]   = position_edge[i][21];
+      position_slot[i]     = (position_edge[i][EDGE_W-`BW_VTX_W +: 12] + age_half_offset[k]) & geometry_mask;
+      position_product     = position_edge[i][EDGE_W-`BW_VTX_W +: 6] * age_bytes[k][5:0];
+      position_shift[i]    = position_product[5:0] + age_base[k];
+      position_base_full   = position_slot[i] * geometry_stride;
+      position_base[i]     = position_base_full[12:0];
+      position_start[i]    = position_base_full[12:0] +
+                             ((age_quad[k] || age_pair[k] || k != 0) ? 13'd0 : {8'd0, chunk_reg, 2'b00});
+      position_span_end    = {7'd0, position_shift[i]} + {1'b0, age_bytes[k]} + 13'd63;
+      position_span        = (age_quad[k] || age_pair[k]) ? position_span_end[8:6] : 3'd5;
+      position_run         = (16'd1 << position_span) - 16'd1;
+      position_rotated     = {position_run, position_run} << position_start[i][3:0];
+      position_banks[i*BANKS +: BANKS] = position_rotated[2*BANKS-1:BANKS];
+    end
+  end
 
   generate
-    for (g = 0; g < LANES; g = g + 1) begin : g_lane
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [EDGE_W-1:0] edge_word = e1_edges_reg[g*EDGE_W +: EDGE_W];
-      wire [11:0] product   = edge_word[EDGE_W-`BW_VTX_W +: 6] * e1_bytes[5:0];
-      wire [17:0] base_full = slots[g*12 +: 12] * geometry_stride;
-      wire [12:0] span_end  = {7'd0, lane_shift[g]} + {1'b0, e1_bytes} + 13'd63;
-      wire [2:0]  span      = (e1_quad || e1_pair) ? span_end[8:6] : 3'd5;
-      wire [BANKS-1:0] run  = (16'd1 << span) - 16'd1;
-      wire [31:0] rotated   = {run, run} << lane_start[g][3:0];
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign lane_src[g]      = edge_word[EDGE_W-1 -: `BW_VTX_W];
-      assign lane_shift[g]    = product[5:0] + e1_x_in[5:0];
-      assign lane_base[g]     = base_full[12:0];
-      assign lane_start[g]    = base_full[12:0] + ((e1_quad || e1_pair) ? 13'd0 : {8'd0, e1_chunk_reg, 2'b00});
-      assign lane_banks[g]    = rotated[31:16];
-      assign lane_run_last[g] = edge_word[2];
-      assign lane_parity[g]   = edge_word[21];
-      assign slots[g*12 +: 12] = (edge_word[EDGE_W-`BW_VTX_W +: 12] + half_offset) & geometry_mask;
+    for (g = 0; g < POSITIONS; g = g + 1) begin : g_slot
+      assign slots[g*12 +: 12] = position_slot[g];
     end
   endgenerate
 
-  // Lanes that join the beat: the next rows of one destination run, ready, on free banks
-  reg [LANES-1:0] take;
-  reg [BANKS-1:0] banks_used;
-  reg             taking;
-  reg [2:0]       take_count;
-  always @* begin
-    take       = {LANES{1'b0}};
-    banks_used = {BANKS{1'b0}};
-    taking     = 1'b1;
-    take_count = 3'd0;
-    for (j = 0; j < LANES; j = j + 1) begin
-      if (j >= e1_lane_reg && j <= e1_lane_max_reg) begin
-        if (j > e1_lane_reg) begin
-          taking = taking && !lane_run_last[j-1] && (take_count < e1_limit) &&
-                   ((lane_banks[j] & banks_used) == {BANKS{1'b0}});
-        end
-        taking = taking && slots_ok[j];
-        if (taking) begin
-          take[j]    = 1'b1;
-          banks_used = banks_used | lane_banks[j];
-          take_count = take_count + 3'd1;
-        end
-      end
-    end
-  end
-
-  // The next run joins as a second destination when it ends within two lanes of this transfer
-  reg [LANES-1:0] second_take;
-  reg [1:0]       second_count;
-  reg [2:0]       second_lane;
-  reg             second_open;
-  always @* begin
-    second_take  = {LANES{1'b0}};
-    second_count = 2'd0;
-    second_lane  = {1'b0, e1_lane_reg} + take_count;
-    second_open  = e1_second_ok && (take_count != 3'd0) && (take_count <= 3'd2) &&
-                   (second_lane <= {1'b0, e1_lane_max_reg});
-    for (j = 1; j < LANES; j = j + 1) begin
-      if (second_open && j == {29'd0, second_lane} && lane_run_last[j-1] &&
-          lane_parity[j] != lane_parity[e1_lane_reg] && slots_ok[j] &&
-          ((lane_banks[j] & banks_used) == {BANKS{1'b0}})) begin
-        if (lane_run_last[j]) begin
-          second_take[j] = 1'b1;
-          second_count   = 2'd1;
-        end else if (j + 1 < LANES && j + 1 <= {30'd0, e1_lane_max_reg} && lane_run_last[(j+1)%LANES] &&
-                     slots_ok[(j+1)%LANES] &&
-                     ((lane_banks[(j+1)%LANES] & (banks_used | lane_banks[j])) == {BANKS{1'b0}})) begin
-          second_take[j]            = 1'b1;
-          second_take[(j+1)%LANES]  = 1'b1;
-          second_count              = 2'd2;
-        end
-      end
-    end
-  end
-
-  wire [LANES-1:0] take_all = take | second_take;
-  wire [2:0] e1_next_lane = {1'b0, e1_lane_reg} + take_count + {1'b0, second_count};
-  wire       e1_all_taken = (e1_next_lane > {1'b0, e1_lane_max_reg});
-  wire       e1_beat_last = e1_all_taken && ((e1_quad || e1_pair) || e1_chunk_last);
-
   // Output stages
   reg                     e2_valid_reg;
-  reg                     e2_marker_reg;
-  reg [2:0]               e2_terms_reg;
-  reg                     e2_quad_reg;
-  reg                     e2_pair_reg;
-  reg [LANES*EDGE_W-1:0]  e2_edges_reg;
-  reg [`BW_WUI_W-1:0]     e2_info_reg;
-  reg [2:0]               e2_chunk_reg;
-  reg                     e2_chunk_last_reg;
-  reg [LANES*4-1:0]       e2_bank_reg;
-  reg [LANES*6-1:0]       e2_shift_reg;
-  reg [11:0]              e2_left_reg;
-  reg [LANES-1:0]         e2_held_reg;
-  reg                     e2_second_reg;
-  reg [1:0]               e2_second_terms_reg;
-
   reg                     e3_valid_reg;
-  reg                     e3_marker_reg;
-  reg [2:0]               e3_terms_reg;
-  reg [LANES*EDGE_W-1:0]  e3_edges_reg;
-  reg [`BW_WUI_W-1:0]     e3_info_reg;
-  reg [2:0]               e3_chunk_reg;
-  reg                     e3_chunk_last_reg;
-  reg [OUT_W-1:0]         e3_data_reg;
-  reg                     e3_second_reg;
-  reg [1:0]               e3_second_terms_reg;
+  wire                    e2_move;
+  wire                    e2_free = !e2_valid_reg || e2_move;
 
-  wire e2_move  = e2_valid_reg && (!e3_valid_reg || m_feat_ready);
-  wire e2_free  = !e2_valid_reg || e2_move;
+  // Choose the beat and the rows read ahead. Nothing is read while the output stage is full, so the
+  // read data of a waiting beat stays in the bank registers.
+  wire                   beat_open = head_valid && !head_marker && !head_killed && (windows_open != 16'd0) && e2_free;
+  wire [POSITIONS-1:0]   take;
+  wire [2:0]             take_count;
+  wire [POSITIONS-1:0]   second_take;
+  wire [1:0]             second_count;
+  wire [POSITIONS-1:0]   ahead_pick;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BANKS-1:0]       banks_read;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Issue a beat once its first row is in the buffer and its window's rows are placed
-  wire edge_issue   = e1_valid_reg && !e1_marker_reg && !e1_killed && window_ready && take[e1_lane_reg] && e2_free;
-  wire marker_issue = e1_valid_reg && e1_marker_reg && !e1_killed && e2_free;
-  wire edge_drop    = e1_valid_reg && e1_killed && (!e1_win_last_reg || e1_marker_reg || window_ready);
-  wire e1_finish    = (edge_issue && e1_beat_last) || marker_issue || edge_drop;
+  bw_gather_pick #(
+    .POSITIONS (POSITIONS),
+    .BANKS     (BANKS),
+    .AHEAD     (AHEAD)
+  ) u_pick (
+    .present      (position_present),
+    .chain        (position_chain),
+    .staged       (position_staged),
+    .ready        (slots_ok),
+    .readable     (position_readable),
+    .banks        (position_banks),
+    .run_last     (position_run_last),
+    .parity       (position_parity),
+    .beat_open    (beat_open),
+    .limit        (head_limit),
+    .second_ok    (age_second_ok[0]),
+    .take         (take),
+    .take_count   (take_count),
+    .second_take  (second_take),
+    .second_count (second_count),
+    .ahead        (ahead_pick),
+    .banks_read   (banks_read)
+  );
 
-  assign s_edge_ready    = rst_n && (!e1_valid_reg || e1_finish);
-  assign retire_window   = e1_valid_reg && !e1_marker_reg && e1_win_last_reg &&
-                           ((edge_issue && e1_beat_last) || edge_drop);
-  assign retire_interval = marker_issue && e1_info_reg[`BW_WUI_IV_CLOSE];
-  assign retire_half     = e1_info_reg[`BW_WUI_HALF];
+  wire [POSITIONS-1:0] take_all   = take | second_take;
+  wire                 edge_issue = beat_open && (take_count != 3'd0);
+  wire [POSITIONS-1:0] ahead      = e2_free ? ahead_pick : {POSITIONS{1'b0}};
+  wire [POSITIONS-1:0] fresh      = (edge_issue ? take_all : {POSITIONS{1'b0}}) & ~position_staged;
+  wire [POSITIONS-1:0] read_now   = fresh | ahead;
+
+  // Markers, kill items and dropped entries at the head
+  wire marker_wait  = head_valid && head_marker && windows_met;
+  wire marker_issue = marker_wait && !head_drop && !head_killed && e2_free;
+  wire marker_drop  = marker_wait && (head_drop || head_killed);
+  wire edge_drop    = head_valid && !head_marker && head_killed && (!age_win_last[0] || windows_open != 16'd0);
+
+  // Entries the beat empties: the beat takes a prefix of the stream, so they lead
+  reg [2:0]         lanes_taken [0:ENTRIES-1];
+  reg [ENTRIES-1:0] entry_done;
+  reg [1:0]         finished;
+  reg [1:0]         new_next_lane;
+  reg               window_done;
+  always @* begin
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      lanes_taken[k] = 3'd0;
+      for (j = 0; j < LANES; j = j + 1) begin
+        lanes_taken[k] = lanes_taken[k] + {2'd0, take_all[k*LANES+j]};
+      end
+    end
+    entry_done[0] = ({1'b0, next_lane_reg} + lanes_taken[0] > {1'b0, entry_max_reg[age_entry[0]]}) && chunk_last;
+    entry_done[1] = entry_done[0] && (lanes_taken[1] > {1'b0, entry_max_reg[age_entry[1]]});
+    entry_done[2] = entry_done[1] && (lanes_taken[2] > {1'b0, entry_max_reg[age_entry[2]]});
+    finished      = 2'd0;
+    new_next_lane = next_lane_reg;
+    window_done   = 1'b0;
+    if (edge_issue) begin
+      if (!entry_done[0]) begin
+        new_next_lane = chunk_last ? next_lane_reg + lanes_taken[0][1:0] : next_lane_reg;
+      end else if (!entry_done[1]) begin
+        finished      = 2'd1;
+        new_next_lane = lanes_taken[1][1:0];
+        window_done   = age_win_last[0];
+      end else if (!entry_done[2]) begin
+        finished      = 2'd2;
+        new_next_lane = lanes_taken[2][1:0];
+        window_done   = age_win_last[1];
+      end else begin
+        finished      = 2'd3;
+        new_next_lane = 2'd0;
+        window_done   = age_win_last[2];
+      end
+    end else if (marker_issue || marker_drop || edge_drop) begin
+      finished      = 2'd1;
+      new_next_lane = 2'd0;
+    end
+  end
+
+  assign s_edge_ready    = rst_n && (count_reg != 2'd3);
+  wire   edge_take       = s_edge_valid && s_edge_ready;
+  wire [1:0] load_entry  = (head_reg + count_reg >= 3'd3) ? head_reg + count_reg - 2'd3 : head_reg + count_reg;
+
+  assign retire_count    = (window_done || (edge_drop && age_win_last[0])) ? 13'd1 :
+                           (marker_issue || marker_drop) ? head_windows : 13'd0;
+  assign retire_interval = marker_issue && head_info[`BW_WUI_IV_CLOSE];
+  assign retire_half     = head_info[`BW_WUI_HALF];
 
   // Buffer banks of 512 beats, bank = beat modulo 16, so the beats of one row are in different banks
   wire [BEAT_W-1:0] bank_rdata [0:BANKS-1];
@@ -278,10 +378,10 @@ module bw_gather_read (
       always @* begin
         read  = 1'b0;
         raddr = 13'd0;
-        for (i = 0; i < LANES; i = i + 1) begin
-          if (take_all[i] && lane_banks[i][g]) begin
+        for (i = 0; i < POSITIONS; i = i + 1) begin
+          if (read_now[i] && position_banks[i*BANKS + g]) begin
             read  = 1'b1;
-            raddr = raddr | (lane_start[i] + {9'd0, BANK - lane_start[i][3:0]});
+            raddr = raddr | (position_start[i] + {9'd0, BANK - position_start[i][3:0]});
           end
         end
       end
@@ -294,7 +394,7 @@ module bw_gather_read (
         .DEPTH (512)
       ) u_bank (
         .clk   (clk),
-        .re    (edge_issue && read),
+        .re    (read),
         .raddr (raddr[12:4]),
         .rdata (bank_rdata[g]),
         .we    (we0 || we1),
@@ -304,7 +404,143 @@ module bw_gather_read (
     end
   endgenerate
 
-  // Realign each term: five beats from its first bank, shifted by its offset, zero past the row
+  // Read-ahead lanes, one cycle behind their read
+  reg [AHEAD-1:0]   ahead_valid_reg;
+  reg [INDEX_W-1:0] ahead_index_reg [0:AHEAD-1];
+  reg [3:0]         ahead_bank_reg  [0:AHEAD-1];
+  reg [5:0]         ahead_shift_reg [0:AHEAD-1];
+  reg [7:0]         ahead_bytes_reg [0:AHEAD-1];
+
+  reg [AHEAD-1:0]   ahead_lane_valid;
+  reg [INDEX_W-1:0] ahead_lane_index [0:AHEAD-1];
+  reg [3:0]         ahead_lane_bank  [0:AHEAD-1];
+  reg [5:0]         ahead_lane_shift [0:AHEAD-1];
+  reg [7:0]         ahead_lane_bytes [0:AHEAD-1];
+  reg [2:0]         ahead_rank;
+  always @* begin
+    ahead_rank = 3'd0;
+    for (j = 0; j < AHEAD; j = j + 1) begin
+      ahead_lane_valid[j] = 1'b0;
+      ahead_lane_index[j] = {INDEX_W{1'b0}};
+      ahead_lane_bank[j]  = 4'd0;
+      ahead_lane_shift[j] = 6'd0;
+      ahead_lane_bytes[j] = 8'd0;
+    end
+    for (i = 0; i < POSITIONS; i = i + 1) begin
+      if (ahead[i] && ahead_rank < AHEAD[2:0]) begin
+        ahead_lane_valid[ahead_rank[1:0]] = 1'b1;
+        ahead_lane_index[ahead_rank[1:0]] = position_index[i];
+        ahead_lane_bank[ahead_rank[1:0]]  = position_start[i][3:0];
+        ahead_lane_shift[ahead_rank[1:0]] = position_shift[i];
+        ahead_lane_bytes[ahead_rank[1:0]] = age_bytes[i/LANES][7:0];
+        ahead_rank = ahead_rank + 3'd1;
+      end
+    end
+  end
+
+  // Staged rows, one word of 128 bytes per entry lane
+  reg [STAGE_W-1:0]       stage_reg [0:ENTRIES*LANES-1];
+  wire [AHEAD*STAGE_W-1:0] ahead_data;
+
+  generate
+    for (g = 0; g < AHEAD; g = g + 1) begin : g_ahead
+      reg [3*BEAT_W-1:0] window;
+      reg [STAGE_W-1:0]  keep;
+      always @* begin
+        for (i = 0; i < 3; i = i + 1) begin
+          window[i*BEAT_W +: BEAT_W] = bank_rdata[(ahead_bank_reg[g] + i[3:0]) & 4'hF];
+        end
+        for (i = 0; i < STAGE_W / 8; i = i + 1) begin
+          keep[i*8 +: 8] = (i < ahead_bytes_reg[g]) ? 8'hFF : 8'h00;
+        end
+      end
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [3*BEAT_W-1:0] shifted = window >> {ahead_shift_reg[g], 3'b000};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign ahead_data[g*STAGE_W +: STAGE_W] = shifted[STAGE_W-1:0] & keep;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    for (j = 0; j < AHEAD; j = j + 1) begin
+      if (ahead_valid_reg[j]) begin
+        stage_reg[ahead_index_reg[j]] <= ahead_data[j*STAGE_W +: STAGE_W];
+      end
+    end
+  end
+
+  // Beat stage registers
+  reg                     e2_marker_reg;
+  reg [2:0]               e2_terms_reg;
+  reg                     e2_quad_reg;
+  reg                     e2_pair_reg;
+  reg [LANES*EDGE_W-1:0]  e2_edges_reg;
+  reg [`BW_WUI_W-1:0]     e2_info_reg;
+  reg [2:0]               e2_chunk_reg;
+  reg                     e2_chunk_last_reg;
+  reg [LANES*4-1:0]       e2_bank_reg;
+  reg [LANES*6-1:0]       e2_shift_reg;
+  reg [11:0]              e2_left_reg;
+  reg [LANES-1:0]         e2_term_reg;
+  reg [LANES-1:0]         e2_staged_reg;
+  reg [LANES*INDEX_W-1:0] e2_index_reg;
+  reg                     e2_second_reg;
+  reg [1:0]               e2_second_terms_reg;
+
+  reg                     e3_marker_reg;
+  reg [2:0]               e3_terms_reg;
+  reg [LANES*EDGE_W-1:0]  e3_edges_reg;
+  reg [`BW_WUI_W-1:0]     e3_info_reg;
+  reg [2:0]               e3_chunk_reg;
+  reg                     e3_chunk_last_reg;
+  reg [OUT_W-1:0]         e3_data_reg;
+  reg                     e3_second_reg;
+  reg [1:0]               e3_second_terms_reg;
+
+  assign e2_move = e2_valid_reg && (!e3_valid_reg || m_feat_ready);
+
+  // Lane fields of the beat, term 0 first, and a second destination from term 2
+  reg [LANES*EDGE_W-1:0]  beat_edges;
+  reg [LANES*4-1:0]       beat_banks;
+  reg [LANES*6-1:0]       beat_shifts;
+  reg [LANES-1:0]         beat_term;
+  reg [LANES-1:0]         beat_staged;
+  reg [LANES*INDEX_W-1:0] beat_index;
+  reg [2:0]               first_rank;
+  reg [2:0]               second_rank;
+  always @* begin
+    beat_edges  = {(LANES*EDGE_W){1'b0}};
+    beat_banks  = {(LANES*4){1'b0}};
+    beat_shifts = {(LANES*6){1'b0}};
+    beat_term   = {LANES{1'b0}};
+    beat_staged = {LANES{1'b0}};
+    beat_index  = {(LANES*INDEX_W){1'b0}};
+    first_rank  = 3'd0;
+    second_rank = 3'd2;
+    for (i = 0; i < POSITIONS; i = i + 1) begin
+      if (take[i] && first_rank < 3'd4) begin
+        beat_edges[first_rank[1:0]*EDGE_W +: EDGE_W]    = position_edge[i];
+        beat_banks[first_rank[1:0]*4 +: 4]              = position_start[i][3:0];
+        beat_shifts[first_rank[1:0]*6 +: 6]             = position_shift[i];
+        beat_term[first_rank[1:0]]                      = 1'b1;
+        beat_staged[first_rank[1:0]]                    = position_staged[i];
+        beat_index[first_rank[1:0]*INDEX_W +: INDEX_W]  = position_index[i];
+        first_rank = first_rank + 3'd1;
+      end
+      if (second_take[i] && second_rank < 3'd4) begin
+        beat_edges[second_rank[1:0]*EDGE_W +: EDGE_W]   = position_edge[i];
+        beat_banks[second_rank[1:0]*4 +: 4]             = position_start[i][3:0];
+        beat_shifts[second_rank[1:0]*6 +: 6]            = position_shift[i];
+        beat_term[second_rank[1:0]]                     = 1'b1;
+        beat_staged[second_rank[1:0]]                   = position_staged[i];
+        beat_index[second_rank[1:0]*INDEX_W +: INDEX_W] = position_index[i];
+        second_rank = second_rank + 3'd1;
+      end
+    end
+  end
+
+  // Realign each term: five beats from its first bank, shifted by its offset, zero past the row,
+  // or the staged row when it was read ahead
   wire [CHUNK_W-1:0] term_data [0:LANES-1];
 
   generate
@@ -317,18 +553,18 @@ module bw_gather_read (
           window[i*BEAT_W +: BEAT_W] = bank_rdata[(first_bank + i[3:0]) & 4'hF];
         end
         for (i = 0; i < `BW_FEAT_BYTES; i = i + 1) begin
-          keep[i*8 +: 8] = (i < e2_left_reg && e2_held_reg[g]) ? 8'hFF : 8'h00;
+          keep[i*8 +: 8] = (i < e2_left_reg && e2_term_reg[g]) ? 8'hFF : 8'h00;
         end
       end
       /* verilator lint_off UNUSEDSIGNAL */
       wire [5*BEAT_W-1:0] shifted = window >> {e2_shift_reg[g*6 +: 6], 3'b000};
       /* verilator lint_on UNUSEDSIGNAL */
-      assign term_data[g] = shifted[CHUNK_W-1:0] & keep;
+      wire [STAGE_W-1:0]  staged  = stage_reg[e2_index_reg[g*INDEX_W +: INDEX_W]];
+      assign term_data[g] = e2_staged_reg[g] ? {{(CHUNK_W-STAGE_W){1'b0}}, staged} : (shifted[CHUNK_W-1:0] & keep);
     end
   endgenerate
 
   // Place the terms at 128-byte or 256-byte strides
-  localparam QUARTER = OUT_W / 4;
   wire [OUT_W-1:0] e2_data =
       e2_marker_reg ? {OUT_W{1'b0}} :
       e2_quad_reg   ? {term_data[3][QUARTER-1:0], term_data[2][QUARTER-1:0],
@@ -336,83 +572,87 @@ module bw_gather_read (
       e2_pair_reg   ? {term_data[1], term_data[0]} :
                       {{CHUNK_W{1'b0}}, term_data[0]};
 
-  // Lane fields of the beat, term 0 first, and a second destination from term 2
-  reg [LANES*EDGE_W-1:0] beat_edges;
-  reg [LANES*4-1:0]      beat_banks;
-  reg [LANES*6-1:0]      beat_shifts;
-  reg [LANES-1:0]        beat_held;
-  always @* begin
-    beat_edges  = {(LANES*EDGE_W){1'b0}};
-    beat_banks  = {(LANES*4){1'b0}};
-    beat_shifts = {(LANES*6){1'b0}};
-    beat_held   = {LANES{1'b0}};
-    for (i = 0; i < LANES; i = i + 1) begin
-      for (j = 0; j < LANES; j = j + 1) begin
-        if ((j == {30'd0, e1_lane_reg} + i && i < {29'd0, take_count}) ||
-            (i >= 2 && j == {29'd0, second_lane} + i - 2 && i - 2 < {30'd0, second_count})) begin
-          beat_edges[i*EDGE_W +: EDGE_W] = e1_edges_reg[j*EDGE_W +: EDGE_W];
-          beat_banks[i*4 +: 4]           = lane_start[j][3:0];
-          beat_shifts[i*6 +: 6]          = lane_shift[j];
-          beat_held[i]                   = 1'b1;
-        end
-      end
-    end
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      e1_valid_reg <= 1'b0;
-      e2_valid_reg <= 1'b0;
-      e3_valid_reg <= 1'b0;
+      entry_marker_reg <= {ENTRIES{1'b0}};
+      head_reg         <= 2'd0;
+      count_reg        <= 2'd0;
+      next_lane_reg    <= 2'd0;
+      chunk_reg        <= 3'd0;
+      ahead_valid_reg  <= {AHEAD{1'b0}};
+      e2_valid_reg     <= 1'b0;
+      e3_valid_reg     <= 1'b0;
+      for (k = 0; k < ENTRIES; k = k + 1) begin
+        entry_staged_reg[k] <= {LANES{1'b0}};
+      end
     end else begin
-      if (s_edge_valid && s_edge_ready) begin
-        e1_valid_reg    <= 1'b1;
-        e1_marker_reg   <= s_edge_marker;
-        e1_edges_reg    <= input_edges;
-        e1_lane_reg     <= 2'd0;
-        e1_lane_max_reg <= s_edge_marker ? 2'd0 : input_lane_max[1:0];
-        e1_win_last_reg <= s_edge_win_last && !s_edge_marker;
-        e1_info_reg     <= s_edge_info;
-        e1_chunk_reg    <= 3'd0;
-      end else if (e1_finish) begin
-        e1_valid_reg <= 1'b0;
-      end else if (edge_issue && ((e1_quad || e1_pair) || e1_chunk_last)) begin
-        e1_lane_reg  <= e1_next_lane[1:0];
-        e1_chunk_reg <= 3'd0;
-      end else if (edge_issue) begin
-        e1_chunk_reg <= e1_chunk_reg + 3'd1;
+      // Mark rows read ahead as staged
+      for (i = 0; i < POSITIONS; i = i + 1) begin
+        if (ahead[i]) begin
+          entry_staged_reg[position_index[i][INDEX_W-1:2]][position_index[i][1:0]] <= 1'b1;
+        end
+      end
+
+      // Advance the head past the entries that left, then take a new transfer into the free entry
+      head_reg      <= (head_reg + finished >= 3'd3) ? head_reg + finished - 2'd3 : head_reg + finished;
+      count_reg     <= count_reg - finished + {1'b0, edge_take};
+      next_lane_reg <= new_next_lane;
+      if (edge_issue && !chunk_last) begin
+        chunk_reg <= chunk_reg + 3'd1;
+      end else if (edge_issue || finished != 2'd0) begin
+        chunk_reg <= 3'd0;
+      end
+      if (edge_take) begin
+        entry_marker_reg[load_entry]   <= s_edge_marker;
+        entry_drop_reg[load_entry]     <= s_edge_marker && s_edge_drop;
+        entry_win_last_reg[load_entry] <= s_edge_win_last && !s_edge_marker;
+        entry_windows_reg[load_entry]  <= s_edge_marker ? s_edge_windows : {WCOUNT_W{1'b0}};
+        entry_edges_reg[load_entry]    <= input_edges;
+        entry_max_reg[load_entry]      <= s_edge_marker ? 2'd0 : input_lane_max[1:0];
+        entry_info_reg[load_entry]     <= s_edge_info;
+        entry_staged_reg[load_entry]     <= {LANES{1'b0}};
+      end
+
+      ahead_valid_reg <= ahead_lane_valid;
+      for (j = 0; j < AHEAD; j = j + 1) begin
+        ahead_index_reg[j] <= ahead_lane_index[j];
+        ahead_bank_reg[j]  <= ahead_lane_bank[j];
+        ahead_shift_reg[j] <= ahead_lane_shift[j];
+        ahead_bytes_reg[j] <= ahead_lane_bytes[j];
       end
 
       if (edge_issue || marker_issue) begin
-        e2_valid_reg      <= 1'b1;
-        e2_marker_reg     <= e1_marker_reg;
-        e2_terms_reg      <= e1_marker_reg ? 3'd0 : take_count;
-        e2_quad_reg       <= e1_quad;
-        e2_pair_reg       <= e1_pair;
-        e2_edges_reg      <= beat_edges;
-        e2_info_reg       <= e1_info_reg;
-        e2_chunk_reg      <= (e1_marker_reg || e1_quad || e1_pair) ? 3'd0 : e1_chunk_reg;
-        e2_chunk_last_reg <= e1_marker_reg || e1_quad || e1_pair || e1_chunk_last;
-        e2_bank_reg       <= beat_banks;
-        e2_shift_reg      <= beat_shifts;
-        e2_left_reg       <= e1_left;
-        e2_held_reg       <= e1_marker_reg ? {LANES{1'b0}} : beat_held;
-        e2_second_reg     <= !e1_marker_reg && (second_count != 2'd0);
+        e2_valid_reg        <= 1'b1;
+        e2_marker_reg       <= marker_issue;
+        e2_terms_reg        <= marker_issue ? 3'd0 : take_count;
+        e2_quad_reg         <= head_quad;
+        e2_pair_reg         <= head_pair;
+        e2_edges_reg        <= beat_edges;
+        e2_info_reg         <= head_info;
+        e2_chunk_reg        <= (marker_issue || head_quad || head_pair) ? 3'd0 : chunk_reg;
+        e2_chunk_last_reg   <= marker_issue || chunk_last;
+        e2_bank_reg         <= beat_banks;
+        e2_shift_reg        <= beat_shifts;
+        e2_left_reg         <= head_left;
+        e2_term_reg         <= marker_issue ? {LANES{1'b0}} : beat_term;
+        e2_staged_reg       <= marker_issue ? {LANES{1'b0}} : beat_staged;
+        e2_index_reg        <= beat_index;
+        e2_second_reg       <= !marker_issue && (second_count != 2'd0);
         e2_second_terms_reg <= second_count;
       end else if (e2_move) begin
         e2_valid_reg <= 1'b0;
       end
 
       if (e2_move) begin
-        e3_valid_reg      <= 1'b1;
-        e3_marker_reg     <= e2_marker_reg;
-        e3_terms_reg      <= e2_terms_reg;
-        e3_edges_reg      <= e2_edges_reg;
-        e3_info_reg       <= e2_info_reg;
-        e3_chunk_reg      <= e2_chunk_reg;
-        e3_chunk_last_reg <= e2_chunk_last_reg;
-        e3_data_reg       <= e2_data;
-        e3_second_reg     <= e2_second_reg;
+        e3_valid_reg        <= 1'b1;
+        e3_marker_reg       <= e2_marker_reg;
+        e3_terms_reg        <= e2_terms_reg;
+        e3_edges_reg        <= e2_edges_reg;
+        e3_info_reg         <= e2_info_reg;
+        e3_chunk_reg        <= e2_chunk_reg;
+        e3_chunk_last_reg   <= e2_chunk_last_reg;
+        e3_data_reg         <= e2_data;
+        e3_second_reg       <= e2_second_reg;
         e3_second_terms_reg <= e2_second_terms_reg;
       end else if (m_feat_ready) begin
         e3_valid_reg <= 1'b0;
@@ -439,24 +679,24 @@ module bw_gather_read (
     end
   end
 
-  assign m_feat_valid      = e3_valid_reg;
-  assign m_feat_marker     = e3_marker_reg;
-  assign m_feat_data       = e3_data_reg;
-  assign m_feat_terms      = e3_terms_reg;
-  assign m_feat_chunk      = e3_chunk_reg;
-  assign m_feat_chunk_last = e3_chunk_last_reg;
-  assign m_feat_src        = beat_src;
-  assign m_feat_dst        = e3_edges_reg[21 +: `BW_VOFF_W];
-  assign m_feat_coef       = beat_coef;
-  assign m_feat_self       = beat_self;
-  assign m_feat_run_first  = e3_edges_reg[3];
-  assign m_feat_run_last   = beat_last_edge[2];
-  assign m_feat_dst_first  = e3_edges_reg[1];
-  assign m_feat_dst_last   = beat_last_edge[0];
-  assign m_feat_info       = e3_info_reg;
-  assign m_feat_pair       = e3_second_reg;
-  assign m_feat_pair_dst   = e3_edges_reg[2*EDGE_W + 21 +: `BW_VOFF_W];
-  assign m_feat_pair_terms = e3_second_terms_reg;
+  assign m_feat_valid          = e3_valid_reg;
+  assign m_feat_marker         = e3_marker_reg;
+  assign m_feat_data           = e3_data_reg;
+  assign m_feat_terms          = e3_terms_reg;
+  assign m_feat_chunk          = e3_chunk_reg;
+  assign m_feat_chunk_last     = e3_chunk_last_reg;
+  assign m_feat_src            = beat_src;
+  assign m_feat_dst            = e3_edges_reg[21 +: `BW_VOFF_W];
+  assign m_feat_coef           = beat_coef;
+  assign m_feat_self           = beat_self;
+  assign m_feat_run_first      = e3_edges_reg[3];
+  assign m_feat_run_last       = beat_last_edge[2];
+  assign m_feat_dst_first      = e3_edges_reg[1];
+  assign m_feat_dst_last       = beat_last_edge[0];
+  assign m_feat_info           = e3_info_reg;
+  assign m_feat_pair           = e3_second_reg;
+  assign m_feat_pair_dst       = e3_edges_reg[2*EDGE_W + 21 +: `BW_VOFF_W];
+  assign m_feat_pair_terms     = e3_second_terms_reg;
   assign m_feat_pair_dst_first = e3_edges_reg[2*EDGE_W + 1];
   assign m_feat_pair_dst_last  = e3_second_terms_reg[1] ? e3_edges_reg[3*EDGE_W] : e3_edges_reg[2*EDGE_W];
 
@@ -464,8 +704,10 @@ module bw_gather_read (
   reg [`BW_NCTX-1:0] busy_next;
   always @* begin
     busy_next = {`BW_NCTX{1'b0}};
-    if (e1_valid_reg) begin
-      busy_next[e1_ctx] = 1'b1;
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      if (age_valid[k]) begin
+        busy_next[age_ctx[k]] = 1'b1;
+      end
     end
     if (e2_valid_reg) begin
       busy_next[e2_info_reg[`BW_WUI_CTX]] = 1'b1;
@@ -476,5 +718,26 @@ module bw_gather_read (
   end
 
   assign busy_ctx = busy_next;
+
+  // Reads for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [POSITIONS*13-1:0]         check_base;
+  reg [POSITIONS*6-1:0]          check_shift;
+  reg [POSITIONS*12-1:0]         check_bytes;
+  reg [POSITIONS*`BW_VTX_W-1:0]  check_row;
+  reg [POSITIONS*`BW_CTX_W-1:0]  check_ctx;
+  reg [POSITIONS-1:0]            check_half;
+  always @* begin
+    for (i = 0; i < POSITIONS; i = i + 1) begin
+      check_base[i*13 +: 13]                   = position_base[i];
+      check_shift[i*6 +: 6]                    = position_shift[i];
+      check_bytes[i*12 +: 12]                  = age_bytes[i/LANES];
+      check_row[i*`BW_VTX_W +: `BW_VTX_W]      = position_edge[i][EDGE_W-1 -: `BW_VTX_W];
+      check_ctx[i*`BW_CTX_W +: `BW_CTX_W]      = age_ctx[i/LANES];
+      check_half[i]                            = age_half[i/LANES];
+    end
+  end
+  wire [2:0] check_chunk = (head_quad || head_pair) ? 3'd0 : chunk_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -331,6 +331,11 @@ module bw_gnn (
     wire                                   edge_valid;
     wire                                   edge_ready;
     wire                                   edge_marker;
+    // Read by bw_gather once it retires the windows of a dropped work unit
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire                                   edge_drop;
+    wire [12:0]                            edge_windows;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [2:0]                             edge_count;
     wire [`BW_EDGE_LANES*`BW_VTX_W-1:0]    edge_src;
     wire [`BW_EDGE_LANES*`BW_VOFF_W-1:0]   edge_dst;
@@ -681,6 +686,10 @@ module bw_gnn (
         .idle             (edge_idle)
     );
 
+    // Tie off the kill items until bw_edge drives them
+    assign edge_drop    = 1'b0;
+    assign edge_windows = 13'd0;
+
     bw_gather u_gather (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -694,6 +703,8 @@ module bw_gnn (
         .s_edge_valid      (edge_valid),
         .s_edge_ready      (edge_ready),
         .s_edge_marker     (edge_marker),
+        .s_edge_drop       (edge_drop),
+        .s_edge_windows    (edge_windows),
         .s_edge_count      (edge_count),
         .s_edge_src        (edge_src),
         .s_edge_dst        (edge_dst),

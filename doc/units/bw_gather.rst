@@ -91,7 +91,7 @@ Row stage
 
 A transfer on ``m_row_*`` carries one to four rows. The row stage looks up several rows per cycle by splitting the slots into eight banks (bank = slot modulo 8). Each bank has its own tag RAM bank, its own 64 of the 512 fill entries and its own queue of eight fetch jobs. The half offset is a multiple of 64 slots, so the bank of a row is the low three bits of the row.
 
-Two transfer registers hold the head transfer and the next one. Each cycle, the first pending row of every bank moves on, taken from the head transfer first and then from the next one. Rows of the next transfer join only while the head transfer does not end its window, so the rows that move together belong to one window and one work unit and never share a slot. A transfer is accepted when the next register is free or is emptied in the same cycle.
+Two transfer registers hold the head transfer and the next one. Each cycle, the first pending row of every bank moves on, taken from the head transfer first and then from the next one. Rows of the next transfer join only while the head transfer does not end its window and both transfers have the same context and half, so the rows that move together belong to one window and one work unit and never share a slot. The check on context and half matters after a kill, because a killed work unit can stop in the middle of a window without its last row, and the next work unit's rows then follow without a window end. A transfer is accepted when the next register is free or is emptied in the same cycle.
 
 The slot and the number of beats the row spans are formed for every row held in the two transfer registers, beside the choice of rows. The beat count needs only the low six bits of the byte offset.
 
@@ -137,7 +137,7 @@ Rows of 64 bytes or less are one-beat reads, so one read per cycle carries one b
 Edge stage
 ----------
 
-The edge stage takes four-lane transfers from ``m_edge_*`` into three edge entries. The oldest entry is the head. A transfer is accepted while an entry is free or is emptied in the same cycle. An entry keeps its transfer until every edge of it has left in a beat, so the stage looks at the next eight to twelve edges of the stream. Edges of an entry may be used only once its window's rows have all decided in the row stage, that is while the row count of windows is more than the number of windows that come before the entry's window in the edge stage. Otherwise a slot could still hold the row of an earlier window.
+The edge stage takes four-lane transfers from ``m_edge_*`` into three edge entries. The oldest entry is the head. A transfer is accepted while an entry is free. An entry keeps its transfer until every edge of it has left in a beat, so the stage looks at the next eight to twelve edges of the stream. Edges of an entry may be used only once its window's rows have all decided in the row stage, that is while the row count of windows is more than the number of windows that come before the entry's window in the edge stage. Otherwise a slot could still hold the row of an earlier window.
 
 The rows of a layer decide the beat form, as the feature stream requires:
 
@@ -166,7 +166,7 @@ Kill
 
 Items of a killed context are dropped instead of sent, its fill entries are freed, its queued fetch jobs are dropped and the credits of beats that will not arrive are returned. An edge entry of a killed context is dropped at the head. A dropped ``win_last`` transfer retires its window once the row count is past it.
 
-``bw_edge`` does not send the edges of a killed work unit that it still holds. It sends one marker per killed work unit instead, with ``s_edge_windows`` set to the number of that work unit's windows whose ``win_last`` row transfer this unit took and whose ``win_last`` edge transfer will not come. At the head of the edge stage such a marker waits until the row count is at least ``s_edge_windows`` ahead of the retire count, retires that many windows in one cycle, and is dropped if its context is killed. ``s_edge_windows`` is zero on every other marker. A kill with thousands of edges queued therefore costs the edge stage one cycle per killed work unit.
+``bw_edge`` does not send the edges of a killed work unit that it still holds. It sends one dropped marker per killed work unit instead (``s_edge_drop`` high), with ``s_edge_windows`` set to the number of that work unit's windows whose ``win_last`` row transfer this unit took and whose ``win_last`` edge transfer will not come. At the head of the edge stage a marker waits until the row count is at least ``s_edge_windows`` ahead of the retire count and retires that many windows in one cycle. A dropped marker then leaves without a beat, whatever ``ctx_kill`` shows, because its context may already have been reopened, and only the context field of its info is read. ``s_edge_windows`` is zero on every other marker. A kill with thousands of edges queued therefore costs the edge stage one cycle per killed work unit. A window whose rows were only partly taken at the kill has no ``win_last`` row transfer, so neither unit counts it.
 
 ``idle[c]`` is low while context ``c`` has an item in either stage, a fetch job or fill entry, or a half, and while either response queue holds any beat.
 
@@ -176,9 +176,12 @@ Items of a killed context are dropped instead of sent, its fill entries are free
    * - Port
      - Width
      - Meaning
+   * - ``s_edge_drop``
+     - 1 bit
+     - the marker stands for a work unit dropped by a kill
    * - ``s_edge_windows``
-     - 13 bits (``BW_WCOUNT_W``)
-     - on a marker, the windows of its work unit to retire without their edges; 0 to 4,096
+     - 13 bits
+     - on a marker, the windows of its work unit to retire without their edges, 0 to 4,096
 
 Throughput
 ----------
@@ -255,7 +258,7 @@ Tests
    * - ``test_kill``
      - one context killed in mid-interval while another runs on, all credits and every fill entry back, then the context reopened
    * - ``test_kill_windows``
-     - rows of three work units sent ahead of their edges, the context killed, one marker with the window count per killed work unit instead of its edges, another context's work after it
+     - rows of three work units run ahead of their held edges until a slot is pinned, then the context is killed and each work unit sends one dropped marker with its window count instead of its edges, with another context's work behind it: window counts equal, credits and fill entries back, the context idle within 300 cycles
    * - ``test_reset_mid_traffic``
      - reset with fills and edges in flight, the memory reset with it, a row taken in the first cycle after reset
    * - ``test_throughput``

@@ -8,6 +8,7 @@ module bw_gather_checker (
   input logic                       s_edge_valid,
   input logic                       s_edge_ready,
   input logic                       s_edge_marker,
+  input logic                       s_edge_drop,
   input logic [2:0]                 s_edge_count,
   input logic [`BW_EDGE_LANES*`BW_VTX_W-1:0]  s_edge_src,
   input logic [`BW_EDGE_LANES*`BW_VOFF_W-1:0] s_edge_dst,
@@ -55,14 +56,15 @@ module bw_gather_checker (
   input logic [8:0]                 write1_fill,
   input logic                       clear_all,
   input logic [1:0]                 clear_half,
-  input logic [`BW_EDGE_LANES-1:0]  read_issue,
-  input logic [`BW_EDGE_LANES*12-1:0] read_slot,
-  input logic [`BW_EDGE_LANES*13-1:0] read_base,
+  input logic [11:0]                read_issue,
+  input logic [12*12-1:0]           read_slot,
+  input logic [12*13-1:0]           read_base,
   input logic [2:0]                 read_chunk,
-  input logic [`BW_EDGE_LANES*6-1:0] read_shift,
-  input logic [11:0]                read_bytes,
-  input logic [`BW_EDGE_LANES*`BW_VTX_W-1:0] read_row,
-  input logic [`BW_WUI_W-1:0]       read_info,
+  input logic [12*6-1:0]            read_shift,
+  input logic [12*12-1:0]           read_bytes,
+  input logic [12*`BW_VTX_W-1:0]    read_row,
+  input logic [12*`BW_CTX_W-1:0]    read_ctx,
+  input logic [11:0]                read_half,
   input logic                       rsp0_push,
   input logic                       rsp0_room,
   input logic                       rsp1_push,
@@ -155,7 +157,8 @@ module bw_gather_checker (
     if (!rst_n) begin
       row_open <= 1'b0;
     end else if (s_row_valid && s_row_ready) begin
-      if (row_open && s_row_info != row_open_info) begin
+      // A killed window may end without its last row, and the next work unit's rows then follow it
+      if (row_open && s_row_info != row_open_info && !ctx_kill[row_open_info[`BW_WUI_CTX]]) begin
         failures++;
         $error("bw_gather: row transfer of another work unit inside a window");
       end
@@ -197,20 +200,22 @@ module bw_gather_checker (
       epoch[0] = epoch[0] + 1;
       epoch[1] = epoch[1] + 1;
     end else begin
-      for (int lane = 0; lane < `BW_EDGE_LANES; lane++) begin
+      for (int lane = 0; lane < 12; lane++) begin
         if (read_issue[lane]) begin
           automatic int unsigned s        = read_slot[lane*12 +: 12];
-          automatic logic        half     = read_info[`BW_WUI_HALF];
+          automatic logic        half     = read_half[lane];
+          automatic logic [`BW_CTX_W-1:0] ctx = read_ctx[lane*`BW_CTX_W +: `BW_CTX_W];
+          automatic int          bytes    = read_bytes[lane*12 +: 12];
           automatic int          first    = 256 * read_chunk;
-          automatic int          last     = (first + 256 < read_bytes) ? first + 255 : read_bytes - 1;
+          automatic int          last     = (first + 256 < bytes) ? first + 255 : bytes - 1;
           automatic int          shift    = read_shift[lane*6 +: 6];
           automatic int          base     = read_base[lane*13 +: 13];
           automatic logic [23:0] row      = read_row[lane*`BW_VTX_W +: 24];
-          if (!(shadow_valid[s] && shadow_ctx[s] == read_info[`BW_WUI_CTX] && shadow_half[s] == half &&
+          if (!(shadow_valid[s] && shadow_ctx[s] == ctx && shadow_half[s] == half &&
                 shadow_row[s] == row && shadow_epoch[s] == epoch[half])) begin
             failures++;
             $error("bw_gather: context %0d reads row %0d from slot %0d it does not own in this interval",
-                   read_info[`BW_WUI_CTX], row, s);
+                   ctx, row, s);
           end else begin
             for (int b = (shift + first) / 64; b <= (shift + last) / 64; b++) begin
               if (beat_serial[(base + b) % 8192] != shadow_serial[s]) begin
@@ -310,7 +315,7 @@ module bw_gather_checker (
         end
       end
       if (s_edge_valid && s_edge_ready && s_edge_marker) begin
-        pending.push_back('{1'b1, '0, '0, '0, s_edge_info, ctx_kill[s_edge_info[`BW_WUI_CTX]]});
+        pending.push_back('{1'b1, '0, '0, '0, s_edge_info, ctx_kill[s_edge_info[`BW_WUI_CTX]] || s_edge_drop});
       end else if (s_edge_valid && s_edge_ready) begin
         for (int lane = 0; lane < s_edge_count; lane++) begin
           pending.push_back('{1'b0, s_edge_src[lane*`BW_VTX_W +: `BW_VTX_W], s_edge_dst[lane*`BW_VOFF_W +: `BW_VOFF_W],
@@ -329,6 +334,7 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .s_edge_valid      (s_edge_valid),
   .s_edge_ready      (s_edge_ready),
   .s_edge_marker     (s_edge_marker),
+  .s_edge_drop       (s_edge_drop),
   .s_edge_count      (s_edge_count),
   .s_edge_src        (s_edge_src),
   .s_edge_dst        (s_edge_dst),
@@ -378,14 +384,15 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .write1_fill       (head_fill[1]),
   .clear_all         (geometry_change),
   .clear_half        (clear_half),
-  .read_issue        (u_read.take_all & {`BW_EDGE_LANES{u_read.edge_issue}}),
+  .read_issue        (u_read.read_now),
   .read_slot         (read_slots),
-  .read_base         ({u_read.lane_base[3], u_read.lane_base[2], u_read.lane_base[1], u_read.lane_base[0]}),
-  .read_chunk        ((u_read.e1_quad || u_read.e1_pair) ? 3'd0 : u_read.e1_chunk_reg),
-  .read_shift        ({u_read.lane_shift[3], u_read.lane_shift[2], u_read.lane_shift[1], u_read.lane_shift[0]}),
-  .read_bytes        (u_read.e1_bytes),
-  .read_row          ({u_read.lane_src[3], u_read.lane_src[2], u_read.lane_src[1], u_read.lane_src[0]}),
-  .read_info         (u_read.e1_info_reg),
+  .read_base         (u_read.check_base),
+  .read_chunk        (u_read.check_chunk),
+  .read_shift        (u_read.check_shift),
+  .read_bytes        (u_read.check_bytes),
+  .read_row          (u_read.check_row),
+  .read_ctx          (u_read.check_ctx),
+  .read_half         (u_read.check_half),
   .rsp0_push         (rsp_push[0]),
   .rsp0_room         (g_rsp[0].u_rsp_fifo.s_ready),
   .rsp1_push         (rsp_push[1]),

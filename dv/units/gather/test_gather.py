@@ -176,6 +176,8 @@ class Bench:
         self.port_turn = None
         self.read_log = []
         self.inflight_log = None
+        self.hold_edges = False
+        self.window_rows = {}
 
     async def start(self):
         dut = self.dut
@@ -183,6 +185,8 @@ class Bench:
         dut.ctx_kill.value = 0
         dut.s_row_valid.value = 0
         dut.s_edge_valid.value = 0
+        dut.s_edge_drop.value = 0
+        dut.s_edge_windows.value = 0
         dut.m_rd_ready.value = 0
         dut.m_feat_ready.value = 0
         for port in (0, 1):
@@ -302,6 +306,9 @@ class Bench:
         while True:
             await RisingEdge(dut.clk)
             index = self.edge_index
+            if self.hold_edges and self.held is None:
+                dut.s_edge_valid.value = 0
+                continue
             if index < len(self.edges_in) and (self.eager or self.held is not None or self.rng.random() < 0.8):
                 item, info, event = self.edges_in[index]
                 if event is not None and not event.is_set():
@@ -311,6 +318,8 @@ class Bench:
                 self.held = lanes
                 dut.s_edge_valid.value = 1
                 dut.s_edge_marker.value = item["marker"]
+                dut.s_edge_drop.value = item.get("drop", 0)
+                dut.s_edge_windows.value = item.get("windows", 0)
                 dut.s_edge_count.value = 0 if item["marker"] else len(lanes)
                 for name, width in (("src", 24), ("dst", 10), ("coef", 16), ("self", 1), ("run_first", 1),
                                     ("run_last", 1), ("dst_first", 1), ("dst_last", 1)):
@@ -334,6 +343,7 @@ class Bench:
         items, windows = expected_stream(columns, window_height(layer.flen_in, layer.bf16), 0)
         expected = []
         position = 0
+        self.window_rows[serial] = []
         for rows in windows:
             event = Event()
             ordered = sorted(rows)
@@ -347,6 +357,8 @@ class Bench:
                 position_in_window += len(group)
                 last = position_in_window == len(ordered)
                 self.rows_in.append((group, int(last), info, event if last else None))
+                if last:
+                    self.window_rows[serial].append(len(self.rows_in) - 1)
             for row in ordered:
                 if model is not None:
                     model.row(layer, half, row)
@@ -376,7 +388,7 @@ class Bench:
                 dut = self.dut
                 cocotb.log.error(f"stuck at {len(self.out)} beats: row seq {int(dut.row_windows_reg.value)},"
                                  f" ret seq {int(dut.retired_windows_reg.value)}, r1 {int(dut.r1_valid_reg.value)},"
-                                 f" r2 {int(dut.r2_valid.value)}, e1 {int(dut.u_read.e1_valid_reg.value)},"
+                                 f" r2 {int(dut.r2_valid.value)}, entries {int(dut.u_read.count_reg.value)},"
                                  f" credit {int(dut.credit_reg.value)}")
             assert self.cycle - start < limit, "output stopped"
 
@@ -668,21 +680,22 @@ async def test_throughput(dut):
 
 
 # Terms per cycle the read path must sustain on resident rows, as stated on the unit page
-READ_RATE_FLOORS = {"dense": 2.0, "sparse": 1.0}
+READ_RATE_FLOORS = {"dense": 3.0, "sparse": 1.0}
 
 
 @cocotb.test()
 async def test_read_rate(dut):
-    """Terms per cycle from resident rows of 128 bytes, four-edge transfers, output ready 90%"""
+    """Terms per cycle from resident rows of 128 bytes, four-edge transfers"""
     bench = await fresh(dut, 18)
-    bench.ready_rate = 0.9
     bench.eager = True
     bench.group = LANES
     rng = random.Random(18)
     layer = Layer(rng, 5, 4096, 128)
     failures = []
-    # Dense: 64 destinations of degree 16 over 128 rows; sparse: degree 8 over all 2,048 rows of a window
-    for name, columns, degree, rows in (("dense", 64, 16, 128), ("sparse", 64, 8, 2048)):
+    # Dense: runs of about nine terms over 128 rows, every beat taken as offered; sparse: degree 8 over all
+    # 2,048 rows of a window, output ready in 90% of cycles
+    for name, columns, degree, rows, ready in (("dense", 64, 9, 128, 1.0), ("sparse", 64, 8, 2048, 0.9)):
+        bench.ready_rate = ready
         # The first work unit fetches the rows, the three after it hit and are measured
         warm = random_columns(rng, columns, degree, rows)
         units = [warm] + [random.Random(number).sample(warm, len(warm)) for number in range(3)]
@@ -873,4 +886,83 @@ async def test_reads_in_flight(dut):
         if figures[name] < floor:
             failures.append(name)
     assert not failures, f"below the stated figures: {failures}"
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def test_kill_windows(dut):
+    """Rows run ahead of held edges until a slot is pinned, the context is killed, and one dropped marker per
+    work unit carries its window count in place of the edges"""
+    bench = await fresh(dut, 61)
+    bench.eager = True
+    rng = random.Random(61)
+    victim = Layer(rng, 3, 1024, 500)
+    other = Layer(rng, 6, 1024, 500)
+    bench.layers[3] = victim
+    bench.layers[6] = other
+    bench.hold_edges = True
+    victim_serials = []
+    for number in range(3):
+        bench.work_unit(victim, random_columns(rng, 40, 8, 1024), 0, int(number == 2), bench.serial, None)
+        victim_serials.append(bench.serial)
+        bench.serial += 1
+    expected_other = []
+    for number in range(2):
+        expected_other += bench.work_unit(other, random_columns(rng, 40, 8, 1024), 1, int(number == 1),
+                                          bench.serial, None)
+        bench.serial += 1
+    victim_edges = [entry for entry in bench.edges_in if (entry[1] >> FIELD_CTX_LOW) & 7 == 3]
+
+    # Let the rows run ahead until a row waits for a slot pinned by a window whose edges are held
+    still = 0
+    last_index = -1
+    while still < 100:
+        await RisingEdge(dut.clk)
+        still = still + 1 if bench.row_index == last_index else 0
+        last_index = bench.row_index
+    taken = bench.row_index
+    windows = {serial: len([i for i in bench.window_rows[serial] if i <= taken]) for serial in victim_serials}
+    cocotb.log.info(f"rows ahead: {taken} row transfers taken, victim windows with their last row taken {windows}")
+    assert sum(windows.values()) >= 2, "the rows did not run ahead of the edges"
+
+    # Kill: the victim's rows not yet shown are dropped, and each work unit's edges become one dropped marker
+    bench.kill = 1 << 3
+    dut.ctx_kill.value = bench.kill
+    start = bench.cycle
+    bench.rows_in = bench.rows_in[:taken + 1] + [entry for entry in bench.rows_in[taken + 1:]
+                                                  if (entry[2] >> FIELD_CTX_LOW) & 7 != 3]
+    drops = []
+    for serial in victim_serials:
+        marker = dict(marker=1, drop=1, windows=windows[serial], src=0, dst=0, coef=0, self=0, run_first=0,
+                      run_last=0, dst_first=0, dst_last=0, win_last=0)
+        drops.append((marker, put(0, "WUI_CTX", 3), None))
+    kept = [entry for entry in bench.edges_in[bench.edge_index:] if (entry[1] >> FIELD_CTX_LOW) & 7 != 3]
+    bench.edges_in = bench.edges_in[:bench.edge_index] + drops + kept
+    bench.hold_edges = False
+    cocotb.log.info(f"context 3 killed: {len(victim_edges)} edges replaced by {len(drops)} dropped markers")
+
+    idle_cycle = None
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if idle_cycle is None and (int(dut.idle.value) >> 3) & 1 and bench.edge_index > len(drops) - 1:
+            idle_cycle = bench.cycle
+        other_done = len([o for o in bench.out if (o["last"] or o["marker"]) and
+                          (o["info"] >> FIELD_CTX_LOW) & 7 == 6])
+        if other_done == len(expected_other) and idle_cycle is not None:
+            break
+        assert bench.cycle - start < 50_000, "the work after the kill did not finish"
+    cocotb.log.info(f"context 3 idle {idle_cycle - start} cycles after the kill,"
+                    f" context 6 finished after {bench.cycle - start}")
+    assert idle_cycle - start < 300, "the killed context took more than 300 cycles to leave the unit"
+    assert not [o for o in bench.out if (o["info"] >> FIELD_CTX_LOW) & 7 == 3], "a beat of the killed context left"
+    assert int(dut.row_windows_reg.value) == int(dut.retired_windows_reg.value), \
+        f"window counts differ: {int(dut.row_windows_reg.value)} counted, {int(dut.retired_windows_reg.value)} retired"
+    assert int(dut.credit_reg.value) == CREDITS, f"{int(dut.credit_reg.value)} of {CREDITS} read credits back"
+    assert int(dut.fill_valid_reg.value) == 0, "a fill entry is still held"
+    await Timer(1, unit="ps")
+    layers = {info: other for _, info in expected_other}
+    check_output(bench, expected_other, layers, 0)
+    bench.kill = 0
+    dut.ctx_kill.value = 0
     checker_clean(dut)
