@@ -122,7 +122,7 @@ A beat with ``m_feat_pair`` high also carries the whole next run, of another des
 * the first run holds at most two terms and ends in the beat (``m_feat_run_last`` high),
 * the two destinations differ in their lowest bit.
 
-The last rule puts the two rows of a pair on disjoint banks of the aggregation buffer and of every per-vertex RAM that is banked by parity. The order of edges is kept, so every destination still adds its terms in summation order.
+The last rule puts the two rows of a pair on disjoint banks of the aggregation buffer and of every per-vertex RAM that is banked by parity. The order of edges is kept, so every destination still adds its terms in summation order. A beat never holds edges of two windows, so two runs of one destination never share a beat.
 
 bw_agg
 ~~~~~~

@@ -186,7 +186,7 @@ Items of a killed context are dropped instead of sent, its fill entries are free
 Throughput
 ----------
 
-The edge stage sends one beat per cycle while rows hit or have arrived. On the target case the layer has 18,432 terms (16,384 edges and 2,048 self edges) in runs of about nine terms, and it must be aggregated in the 5,600 cycles of the port target, about 3.3 terms per cycle. A run of nine terms needs at least three beats of at most four terms, so three terms per cycle is what the beat form gives for such runs without bank conflicts. A model of the beat choice above over runs of 1 to 17 terms on random rows of eight bank pairs gives 3.36 terms per cycle with the output always ready, against 2.59 without rows read ahead and 2.12 with beats that stay inside one transfer.
+The edge stage sends one beat per cycle while rows hit or have arrived. On the target case the layer has 18,432 terms (16,384 edges and 2,048 self edges) in runs of about nine terms, and it must be aggregated in the 5,600 cycles of the port target, about 3.3 terms per cycle. A run of nine terms needs at least three beats of at most four terms, so three terms per cycle is what the beat form gives for such runs without bank conflicts, and runs of other lengths around nine give a little more. Beats that stop at the first bank conflict and at the end of a transfer reached 2.04 terms per cycle on the dense case before rows were read ahead.
 
 The row stage takes up to four rows per cycle on rows that hit. Rows that miss are bound by the read requests, one per cycle, which is also the bandwidth of both ports for rows of 128 bytes. A transfer of rows in distinct banks takes one cycle. A window's edges wait for its rows, and the rows of the next window pass while the current one's edges go out.
 
@@ -197,14 +197,19 @@ The figures below come from ``make bench-unit_gather`` (test ``test_row_rate``).
 
    * - Case
      - Stated rate (rows per cycle)
+     - Measured
    * - consecutive rows 0 to 255, hits
      - 3.5
+     - 4.00
    * - 256 rows scattered over 2,048, hits
      - 3.5
+     - 3.84
    * - consecutive rows, misses
      - 0.9, set by the read requests
+     - 1.38
    * - scattered rows, misses
      - 0.9, set by the read requests
+     - 1.01
 
 The figures below come from ``make bench-unit_gather`` (test ``test_read_rate``). Each case is one interval of four work units of 64 destinations on the same rows of 128 INT8 bytes, sent as four-edge transfers. The first work unit fetches the rows, and the three after it hit and are measured. The dense case takes every beat as it is offered, and the sparse case with the output ready in 90% of cycles. The test fails below the stated rate.
 
@@ -214,12 +219,15 @@ The figures below come from ``make bench-unit_gather`` (test ``test_read_rate``)
    * - Case
      - Terms per run
      - Stated rate (terms per cycle)
+     - Measured
    * - dense: in-degree 0 to 18 over 128 rows
      - about 9
      - 3.0
+     - 3.25
    * - sparse: in-degree 0 to 16 over 2,048 rows
      - about 8, rows rarely shared
      - 1.0
+     - 2.98
 
 The figures below come from ``make bench-unit_gather`` (test ``test_reads_in_flight``). Two work units, one on each half, each take 1,536 distinct rows of 128 INT8 bytes scattered over the 2,048 rows of one window, so every row misses. The memory answers each read after exactly 170 cycles, takes the reads on the two ports in turn and returns one beat per port per cycle. The request rate counts reads over the cycles from the first read to the last. The beats in flight are the credits in use, averaged over the cycles from the 400th read to the 400th before the last. A second run with a 300-cycle memory shows that the credits, not the memory, then bound the beats in flight. The test fails below the stated figures, and the bound checker fails any cycle with more than 384 beats in flight.
 
@@ -228,11 +236,15 @@ The figures below come from ``make bench-unit_gather`` (test ``test_reads_in_fli
 
    * - Case
      - Stated figure
+     - Measured
    * - 170-cycle memory: read requests per cycle
      - 0.95
+     - 1.000
    * - 170-cycle memory: beats in flight, average
      - 330
+     - 343
    * - 300-cycle memory: beats in flight, largest
+     - 384
      - 384
 
 The requirements' port-utilization target is measured at the top level by ``make bench-top_targets`` (test ``test_port_utilization``), and its figure is given on the edge unit page.
