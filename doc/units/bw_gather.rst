@@ -84,7 +84,7 @@ Valid bits clear in one cycle in these cases:
 
 A context therefore only hits on rows it fetched itself within its current interval. Tags in RAM are never trusted without their valid bit, and no counter has to survive a reset.
 
-Rows of a work unit on half ``h`` must not reach the unit before the ``IV_CLOSE`` marker of the previous interval on half ``h`` has left the edge stage, because that marker clears every valid bit of the half. ``bw_cmd`` guarantees this: it dispatches the first work unit of an interval only when ``bw_pipe`` reports the half free, which is long after that marker. The row stream of ``bw_edge`` runs ahead of its edge stream only over work units already dispatched, so the rule holds with rows far ahead of edges.
+Rows of a work unit on half ``h`` must not reach the unit before the ``IV_CLOSE`` marker of the previous interval on half ``h`` has left the edge stage, because that marker clears every valid bit of the half. ``bw_cmd`` guarantees this: it dispatches the first work unit of an interval only when ``bw_pipe`` reports the half free, which is long after that marker. A half freed by a kill is the exception, and there the kill itself clears the half, and the killed context's marker clears nothing (see Kill). The row stream of ``bw_edge`` runs ahead of its edge stream only over work units already dispatched, so the rule holds with rows far ahead of edges.
 
 Row stage
 ---------
@@ -166,7 +166,7 @@ Kill
 
 Items of a killed context are dropped instead of sent, its fill entries are freed, its queued fetch jobs are dropped and the credits of beats that will not arrive are returned. An edge entry of a killed context is dropped at the head. A dropped ``win_last`` transfer retires its window once the row count is past it.
 
-``bw_edge`` does not send the edges of a killed work unit that it still holds. It sends one dropped marker per killed work unit instead (``s_edge_drop`` high), with ``s_edge_windows`` set to the number of that work unit's windows whose ``win_last`` row transfer this unit took and whose ``win_last`` edge transfer will not come. At the head of the edge stage a marker waits until the row count is at least ``s_edge_windows`` ahead of the retire count and retires that many windows in one cycle. A dropped marker then leaves without a beat, whatever ``ctx_kill`` shows, because its context may already have been reopened, and only the context field of its info is read. ``s_edge_windows`` is zero on every other marker. A kill with thousands of edges queued therefore costs the edge stage one cycle per killed work unit. A window whose rows were only partly taken at the kill has no ``win_last`` row transfer, so neither unit counts it.
+``bw_edge`` does not send the edges of a killed work unit that it still holds. It sends one dropped marker per killed work unit instead (``s_edge_drop`` high), with ``s_edge_windows`` set to the number of that work unit's windows whose ``win_last`` row transfer has been shown on ``m_row_*`` and whose ``win_last`` edge transfer will not come. A row transfer that is shown is always taken, because killed rows decide without a lookup, but it may be taken after the marker arrives. At the head of the edge stage a marker therefore waits until the row count is at least ``s_edge_windows`` ahead of the retire count, and then retires that many windows in one cycle. A dropped marker then leaves without a beat, whatever ``ctx_kill`` shows, because its context may already have been reopened, and only the context field of its info is read. A dropped marker, and any marker of a killed context, retires its windows but never its interval. The kill has already cleared the valid bits of the killed owner's half, and by the time the marker arrives that half may hold the rows of another context's new interval. ``s_edge_windows`` is zero on every other marker. A kill with thousands of edges queued therefore costs the edge stage one cycle per killed work unit. A window whose rows were only partly taken at the kill has no ``win_last`` row transfer, so neither unit counts it.
 
 ``idle[c]`` is low while context ``c`` has an item in either stage, a fetch job or fill entry, or a half, and while either response queue holds any beat.
 
