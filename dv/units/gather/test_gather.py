@@ -966,3 +966,56 @@ async def test_kill_windows(dut):
     bench.kill = 0
     dut.ctx_kill.value = 0
     checker_clean(dut)
+
+
+@cocotb.test()
+async def test_kill_half_reuse(dut):
+    """A killed context's interval-closing marker reaches the edge stage only after another context's new
+    interval has taken the half that the kill freed; the marker must not clear that half"""
+    bench = await fresh(dut, 67)
+    bench.eager = True
+    rng = random.Random(67)
+    victim = Layer(rng, 1, 2048, 128)
+    other = Layer(rng, 4, 2048, 128)
+    newcomer = Layer(rng, 2, 2048, 128)
+    for layer in (victim, other, newcomer):
+        bench.layers[layer.ctx] = layer
+    bench.hold_edges = True
+    expected = bench.work_unit(other, random_columns(rng, 40, 8, 2048), 1, 1, bench.serial, None)
+    bench.serial += 1
+    bench.work_unit(victim, random_columns(rng, 40, 8, 2048), 0, 1, bench.serial, None)
+    bench.serial += 1
+
+    # Kill the victim once its rows are in, then send the newcomer's interval on the freed half
+    await RisingEdge(dut.clk)
+    while bench.row_index < len(bench.rows_in):
+        await RisingEdge(dut.clk)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    bench.kill = 1 << 1
+    dut.ctx_kill.value = bench.kill
+    start = bench.cycle
+    expected += bench.work_unit(newcomer, random_columns(rng, 40, 8, 2048), 0, 1, bench.serial, None)
+    bench.serial += 1
+    while bench.row_index < len(bench.rows_in):
+        await RisingEdge(dut.clk)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    decided = int(dut.row_windows_reg.value)
+    cocotb.log.info(f"victim killed at cycle {start}, newcomer's rows decided by cycle {bench.cycle},"
+                    f" {decided} windows counted")
+
+    # The victim's edges and its closing marker arrive behind the other context's edges
+    bench.hold_edges = False
+    layers_by_info = {info: (other if (info >> FIELD_CTX_LOW) & 7 == 4 else newcomer) for _, info in expected}
+    while len([o for o in bench.out if o["marker"]]) < 2:
+        await RisingEdge(dut.clk)
+        assert bench.cycle - start < 20_000, "the newcomer's edges stopped after the victim's marker"
+    await Timer(1, unit="ps")
+    assert not [o for o in bench.out if (o["info"] >> FIELD_CTX_LOW) & 7 == 1], "a beat of the killed context left"
+    check_output(bench, expected, layers_by_info, 0)
+    assert int(dut.row_windows_reg.value) == int(dut.retired_windows_reg.value), "window counts differ"
+    assert int(dut.credit_reg.value) == CREDITS, f"{int(dut.credit_reg.value)} of {CREDITS} read credits back"
+    bench.kill = 0
+    dut.ctx_kill.value = 0
+    checker_clean(dut)
