@@ -331,8 +331,8 @@ module bw_gather_read #(
       end
     end
     entry_done[0] = ({1'b0, next_lane_reg} + lanes_taken[0] > {1'b0, entry_max_reg[age_entry[0]]}) && chunk_last;
-    entry_done[1] = entry_done[0] && (lanes_taken[1] > {1'b0, entry_max_reg[age_entry[1]]});
-    entry_done[2] = entry_done[1] && (lanes_taken[2] > {1'b0, entry_max_reg[age_entry[2]]});
+    entry_done[1] = entry_done[0] && age_valid[1] && (lanes_taken[1] > {1'b0, entry_max_reg[age_entry[1]]});
+    entry_done[2] = entry_done[1] && age_valid[2] && (lanes_taken[2] > {1'b0, entry_max_reg[age_entry[2]]});
     finished      = 2'd0;
     new_next_lane = next_lane_reg;
     window_done   = 1'b0;
@@ -574,7 +574,9 @@ module bw_gather_read #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      entry_marker_reg <= {ENTRIES{1'b0}};
+      entry_marker_reg   <= {ENTRIES{1'b0}};
+      entry_drop_reg     <= {ENTRIES{1'b0}};
+      entry_win_last_reg <= {ENTRIES{1'b0}};
       head_reg         <= 2'd0;
       count_reg        <= 2'd0;
       next_lane_reg    <= 2'd0;
@@ -583,7 +585,9 @@ module bw_gather_read #(
       e2_valid_reg     <= 1'b0;
       e3_valid_reg     <= 1'b0;
       for (k = 0; k < ENTRIES; k = k + 1) begin
-        entry_staged_reg[k] <= {LANES{1'b0}};
+        entry_staged_reg[k]  <= {LANES{1'b0}};
+        entry_max_reg[k]     <= 2'd0;
+        entry_windows_reg[k] <= {WCOUNT_W{1'b0}};
       end
     end else begin
       // Mark rows read ahead as staged

@@ -295,4 +295,6 @@ Not done
 * The fill table (512 entries) is kept in flops, not in RAM.
 * The response queues hold 384 beats each, because a bound on bank conflicts between the two ports is not proven, so each queue must take every outstanding beat.
 * Fetch jobs leave the bank queues in turn, not in the order of their rows.
-* Each of the twelve edge lanes looks up its slot's valid and filling bits in the 4,096-bit slot arrays every cycle.
+* Each of the twelve edge positions looks up its slot's valid and filling bits in the 4,096-bit slot arrays every cycle, and the choice of the beat and of the rows read ahead walks all twelve positions in the same cycle as the bank read addresses. Neither path has been synthesized. Registering the lookup per entry lane would be safe, because a slot that an edge may read cannot become not ready before its window retires, but it costs a cycle on a newly loaded entry and was not done.
+* The twelve staging words are 12,288 flip-flops beside the buffer banks.
+* ``rtl/bw_gather_read.v`` holds about 740 lines, above the split guideline of about 600 lines of logic.

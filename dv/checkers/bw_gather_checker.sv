@@ -71,7 +71,9 @@ module bw_gather_checker (
   input logic                       rsp1_room,
   input logic [9:0]                 credits,
   input logic [9:0]                 read_need,
-  input logic [`BW_NCTX-1:0]        idle
+  input logic [`BW_NCTX-1:0]        idle,
+  input logic [15:0]                windows_open,
+  input logic [12:0]                retire_count
 );
 
   localparam int CREDITS = 384;
@@ -131,6 +133,14 @@ module bw_gather_checker (
   else begin
     failures++;
     $error("bw_gather: idle with %0d of %0d credits", credits, CREDITS);
+  end
+
+  // Windows retire only after the row stage has counted them
+  retire_order: assert property (@(posedge clk) disable iff (!rst_n)
+    windows_open < 16'h8000 && {3'd0, retire_count} <= windows_open)
+  else begin
+    failures++;
+    $error("bw_gather: %0d windows retired with %0d open", retire_count, windows_open);
   end
 
   row_count: assert property (@(posedge clk) disable iff (!rst_n)
@@ -399,5 +409,7 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .rsp1_room         (g_rsp[1].u_rsp_fifo.s_ready),
   .credits           (credit_reg),
   .read_need         (request_need),
-  .idle              (idle)
+  .idle              (idle),
+  .windows_open      (row_windows_reg - retired_windows_reg),
+  .retire_count      (read_retire_count)
 );
