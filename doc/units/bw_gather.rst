@@ -106,7 +106,7 @@ Reads in flight
 
 The fetch job reads the row's beats in reads of one or two beats, two only from an even beat, so no read crosses a 128-byte boundary. Jobs are taken from the bank queues in turn, one read request per cycle, and a new job is loaded in the cycle that the last read of the previous one is taken. The tag holds the fill entry (bits 14..6) and the beat within the row (bits 5..0). Beats go into one response queue per port, and the queue heads are written into the buffer, both in one cycle unless they fall in the same bank. A fill entry counts its beats, and the last beat clears the slot's filling bit.
 
-A read is issued only while the unit holds credits for its beats. There are 384 credits. A credit is taken when the read is issued and returned when its beat is written into the buffer, or at once for the beats of a killed context. At most 384 feature beats are therefore requested and not yet written, and each response queue holds 384 beats, so a queue cannot overflow even when every outstanding beat returns on one port. The 384 beats are 192 two-beat reads, which leaves 64 of the 256 entries of the two ``bw_rob`` trackers to the other readers.
+A read is issued only while the unit holds credits for its beats. There are 384 credits. A credit is taken when the read is issued and returned when its beat is written into the buffer, or at once for the beats of a killed context. At most 384 feature beats are therefore requested and not yet written, and each response queue holds 384 beats, so a queue cannot overflow even when every outstanding beat returns on one port. On the target case the 384 beats are 192 two-beat reads spread over both ports, which leaves 64 of the 256 entries of the two ``bw_rob`` trackers to the other readers. The credits count beats, not reads, and each tracker holds 128 reads of its own port, so feature reads can take every entry of one port when the port mask sends them all there or when reads average fewer than two beats (rows of 500 bytes, about 213 reads). That only slows the other readers of that port.
 
 .. list-table::
    :header-rows: 1
@@ -168,7 +168,7 @@ Items of a killed context are dropped instead of sent, its fill entries are free
 
 ``bw_edge`` does not send the edges of a killed work unit that it still holds. It sends one dropped marker per killed work unit instead (``s_edge_drop`` high), with ``s_edge_windows`` set to the number of that work unit's windows whose ``win_last`` row transfer has been shown on ``m_row_*`` and whose ``win_last`` edge transfer will not come. A row transfer that is shown is always taken, because killed rows decide without a lookup, but it may be taken after the marker arrives. At the head of the edge stage a marker therefore waits until the row count is at least ``s_edge_windows`` ahead of the retire count, and then retires that many windows in one cycle. A dropped marker then leaves without a beat, whatever ``ctx_kill`` shows, because its context may already have been reopened, and only the context field of its info is read. A dropped marker, and any marker of a killed context, retires its windows but never its interval. The kill has already cleared the valid bits of the killed owner's half, and by the time the marker arrives that half may hold the rows of another context's new interval. ``s_edge_windows`` is zero on every other marker. A kill with thousands of edges queued therefore costs the edge stage one cycle per killed work unit. A window whose rows were only partly taken at the kill has no ``win_last`` row transfer, so neither unit counts it.
 
-``idle[c]`` is low while context ``c`` has an item in either stage, a fetch job or fill entry, or a half, and while either response queue holds any beat.
+``idle[c]`` is low while context ``c`` has a row transfer in the row stage, an edge entry (a dropped marker included) or a beat in the edge stage, a fetch job or fill entry, or a half, and while either response queue holds any beat. A transfer that is shown on ``s_row_*`` or ``s_edge_*`` and not yet taken is counted by ``bw_edge``, not here.
 
 .. list-table::
    :header-rows: 1
