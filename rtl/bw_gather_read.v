@@ -508,6 +508,7 @@ module bw_gather_read #(
   reg [LANES*INDEX_W-1:0] beat_index;
   reg [2:0]               first_rank;
   reg [2:0]               second_rank;
+  reg [2:0]               term_rank;
   always @* begin
     beat_edges  = {(LANES*EDGE_W){1'b0}};
     beat_banks  = {(LANES*4){1'b0}};
@@ -518,23 +519,19 @@ module bw_gather_read #(
     first_rank  = 3'd0;
     second_rank = 3'd2;
     for (i = 0; i < POSITIONS; i = i + 1) begin
-      if (take[i] && first_rank < 3'd4) begin
-        beat_edges[first_rank[1:0]*EDGE_W +: EDGE_W]    = position_edge[i];
-        beat_banks[first_rank[1:0]*4 +: 4]              = position_start[i][3:0];
-        beat_shifts[first_rank[1:0]*6 +: 6]             = position_shift[i];
-        beat_term[first_rank[1:0]]                      = 1'b1;
-        beat_staged[first_rank[1:0]]                    = position_staged[i];
-        beat_index[first_rank[1:0]*INDEX_W +: INDEX_W]  = position_index[i];
-        first_rank = first_rank + 3'd1;
-      end
-      if (second_take[i] && second_rank < 3'd4) begin
-        beat_edges[second_rank[1:0]*EDGE_W +: EDGE_W]   = position_edge[i];
-        beat_banks[second_rank[1:0]*4 +: 4]             = position_start[i][3:0];
-        beat_shifts[second_rank[1:0]*6 +: 6]            = position_shift[i];
-        beat_term[second_rank[1:0]]                     = 1'b1;
-        beat_staged[second_rank[1:0]]                   = position_staged[i];
-        beat_index[second_rank[1:0]*INDEX_W +: INDEX_W] = position_index[i];
-        second_rank = second_rank + 3'd1;
+      term_rank = second_take[i] ? second_rank : first_rank;
+      if ((take[i] || second_take[i]) && term_rank < 3'd4) begin
+        beat_edges[term_rank[1:0]*EDGE_W +: EDGE_W]   = position_edge[i];
+        beat_banks[term_rank[1:0]*4 +: 4]             = position_start[i][3:0];
+        beat_shifts[term_rank[1:0]*6 +: 6]            = position_shift[i];
+        beat_term[term_rank[1:0]]                     = 1'b1;
+        beat_staged[term_rank[1:0]]                   = position_staged[i];
+        beat_index[term_rank[1:0]*INDEX_W +: INDEX_W] = position_index[i];
+        if (second_take[i]) begin
+          second_rank = second_rank + 3'd1;
+        end else begin
+          first_rank = first_rank + 3'd1;
+        end
       end
     end
   end
