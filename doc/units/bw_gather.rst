@@ -271,6 +271,8 @@ Tests
      - one context killed in mid-interval while another runs on, all credits and every fill entry back, then the context reopened
    * - ``test_kill_windows``
      - rows of three work units run ahead of their held edges until a slot is pinned, then the context is killed and each work unit sends one dropped marker with its window count instead of its edges, with another context's work behind it: window counts equal, credits and fill entries back, the context idle within 300 cycles
+   * - ``test_kill_marker_waits``
+     - a dropped marker that counts two windows arrives while the second window's rows are still held back: it waits at the head of the edge stage, then retires both windows once the killed rows are taken, and another context's work behind it is correct
    * - ``test_kill_half_reuse``
      - a killed context's edges and interval-closing marker reach the edge stage after another context's new interval has taken the half that the kill freed: the marker clears nothing and the new interval's beats are correct
    * - ``test_reset_mid_traffic``

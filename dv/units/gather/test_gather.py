@@ -177,6 +177,7 @@ class Bench:
         self.read_log = []
         self.inflight_log = None
         self.hold_edges = False
+        self.hold_rows_from = None
         self.window_rows = {}
 
     async def start(self):
@@ -271,7 +272,8 @@ class Bench:
         while True:
             await RisingEdge(dut.clk)
             index = self.row_index
-            if index < len(self.rows_in) and (self.eager or self.rng.random() < 0.8):
+            held = self.hold_rows_from is not None and index >= self.hold_rows_from
+            if index < len(self.rows_in) and not held and (self.eager or self.rng.random() < 0.8):
                 rows, last, info, event = self.rows_in[index]
                 dut.s_row_valid.value = 1
                 dut.s_row_count.value = len(rows)
@@ -1016,6 +1018,70 @@ async def test_kill_half_reuse(dut):
     check_output(bench, expected, layers_by_info, 0)
     assert int(dut.row_windows_reg.value) == int(dut.retired_windows_reg.value), "window counts differ"
     assert int(dut.credit_reg.value) == CREDITS, f"{int(dut.credit_reg.value)} of {CREDITS} read credits back"
+    bench.kill = 0
+    dut.ctx_kill.value = 0
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def test_kill_marker_waits(dut):
+    """A dropped marker that counts a window whose last row transfer is not yet taken waits for the row stage
+    to count it, then retires both of its windows in one cycle"""
+    bench = await fresh(dut, 71)
+    bench.eager = True
+    rng = random.Random(71)
+    victim = Layer(rng, 3, 512, 500)
+    other = Layer(rng, 6, 512, 500)
+    bench.layers[3] = victim
+    bench.layers[6] = other
+    bench.hold_edges = True
+    bench.work_unit(victim, random_columns(rng, 24, 6, 512), 0, 1, bench.serial, None)
+    windows = bench.window_rows[bench.serial]
+    bench.serial += 1
+    assert len(windows) == 2, f"the victim's work unit has {len(windows)} windows, the test needs two"
+
+    # Hold the rows of the second window, so only the first window is counted at the kill
+    bench.hold_rows_from = windows[0] + 1
+    await RisingEdge(dut.clk)
+    while bench.row_index < windows[0] + 1:
+        await RisingEdge(dut.clk)
+    # Misses of 500-byte rows wait for job queue room, so the first window is counted after its reads start
+    for _ in range(3_000):
+        await RisingEdge(dut.clk)
+        if int(dut.row_windows_reg.value) == 1:
+            break
+    counted = int(dut.row_windows_reg.value)
+    assert counted == 1, f"{counted} windows counted before the kill"
+    bench.kill = 1 << 3
+    dut.ctx_kill.value = bench.kill
+    marker = dict(marker=1, drop=1, windows=2, src=0, dst=0, coef=0, self=0, run_first=0, run_last=0,
+                  dst_first=0, dst_last=0, win_last=0)
+    bench.edges_in = bench.edges_in[:bench.edge_index] + [(marker, put(0, "WUI_CTX", 3), None)]
+    expected = bench.work_unit(other, random_columns(rng, 24, 6, 512), 1, 1, bench.serial, None)
+    bench.serial += 1
+    bench.hold_edges = False
+
+    # The marker waits at the head of the edge stage while the second window is not counted
+    for _ in range(60):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    retired = int(dut.retired_windows_reg.value)
+    waiting = int(dut.u_read.count_reg.value)
+    cocotb.log.info(f"marker shown for 60 cycles: {retired} windows retired, {waiting} edge entries held")
+    assert retired == 0, "the marker retired its windows before the row stage counted them"
+    assert waiting >= 1, "the marker left the edge stage early"
+    await RisingEdge(dut.clk)
+
+    # Let the killed rows in; the marker then retires both windows and the other context runs
+    bench.hold_rows_from = None
+    start = bench.cycle
+    while len([o for o in bench.out if o["marker"]]) < 1:
+        await RisingEdge(dut.clk)
+        assert bench.cycle - start < 20_000, "the work behind the marker did not finish"
+    await Timer(1, unit="ps")
+    assert int(dut.row_windows_reg.value) == int(dut.retired_windows_reg.value), "window counts differ"
+    assert not [o for o in bench.out if (o["info"] >> FIELD_CTX_LOW) & 7 == 3], "a beat of the killed context left"
+    check_output(bench, expected, {info: other for _, info in expected}, 0)
     bench.kill = 0
     dut.ctx_kill.value = 0
     checker_clean(dut)
