@@ -75,7 +75,6 @@ module bw_gather_read #(
   localparam EDGE_W    = `BW_VTX_W + `BW_VOFF_W + 16 + 5;
   localparam BANKS     = 16;
   localparam BEAT_W    = `BW_DATA_W;
-  localparam CHUNK_W   = `BW_FEAT_BYTES * 8;
   localparam OUT_W     = `BW_BEAT_BYTES * 8;
   localparam QUARTER   = OUT_W / 4;
   localparam STAGE_W   = QUARTER;
@@ -263,11 +262,8 @@ module bw_gather_read #(
     end
   endgenerate
 
-  // Output stages
-  reg                     e2_valid_reg;
-  reg                     e3_valid_reg;
-  wire                    e2_move;
-  wire                    e2_free = !e2_valid_reg || e2_move;
+  // Room in the beat stage
+  wire                    e2_free;
 
   // Choose the beat and the rows read ahead. Nothing is read while the output stage is full, so the
   // read data of a waiting beat stays in the bank registers.
@@ -469,36 +465,6 @@ module bw_gather_read #(
     end
   end
 
-  // Beat stage registers
-  reg                     e2_marker_reg;
-  reg [2:0]               e2_terms_reg;
-  reg                     e2_quad_reg;
-  reg                     e2_pair_reg;
-  reg [LANES*EDGE_W-1:0]  e2_edges_reg;
-  reg [`BW_WUI_W-1:0]     e2_info_reg;
-  reg [2:0]               e2_chunk_reg;
-  reg                     e2_chunk_last_reg;
-  reg [LANES*4-1:0]       e2_bank_reg;
-  reg [LANES*6-1:0]       e2_shift_reg;
-  reg [11:0]              e2_left_reg;
-  reg [LANES-1:0]         e2_term_reg;
-  reg [LANES-1:0]         e2_staged_reg;
-  reg [LANES*INDEX_W-1:0] e2_index_reg;
-  reg                     e2_second_reg;
-  reg [1:0]               e2_second_terms_reg;
-
-  reg                     e3_marker_reg;
-  reg [2:0]               e3_terms_reg;
-  reg [LANES*EDGE_W-1:0]  e3_edges_reg;
-  reg [`BW_WUI_W-1:0]     e3_info_reg;
-  reg [2:0]               e3_chunk_reg;
-  reg                     e3_chunk_last_reg;
-  reg [OUT_W-1:0]         e3_data_reg;
-  reg                     e3_second_reg;
-  reg [1:0]               e3_second_terms_reg;
-
-  assign e2_move = e2_valid_reg && (!e3_valid_reg || m_feat_ready);
-
   // Lane fields of the beat, term 0 first, and a second destination from term 2
   reg [LANES*EDGE_W-1:0]  beat_edges;
   reg [LANES*4-1:0]       beat_banks;
@@ -536,39 +502,6 @@ module bw_gather_read #(
     end
   end
 
-  // Realign each term: five beats from its first bank, shifted by its offset, zero past the row,
-  // or the staged row when it was read ahead
-  wire [CHUNK_W-1:0] term_data [0:LANES-1];
-
-  generate
-    for (g = 0; g < LANES; g = g + 1) begin : g_align
-      reg [5*BEAT_W-1:0] window;
-      reg [CHUNK_W-1:0]  keep;
-      wire [3:0] first_bank = e2_bank_reg[g*4 +: 4];
-      always @* begin
-        for (i = 0; i < 5; i = i + 1) begin
-          window[i*BEAT_W +: BEAT_W] = bank_rdata[(first_bank + i[3:0]) & 4'hF];
-        end
-        for (i = 0; i < `BW_FEAT_BYTES; i = i + 1) begin
-          keep[i*8 +: 8] = (i < e2_left_reg && e2_term_reg[g]) ? 8'hFF : 8'h00;
-        end
-      end
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [5*BEAT_W-1:0] shifted = window >> {e2_shift_reg[g*6 +: 6], 3'b000};
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [STAGE_W-1:0]  staged  = stage_reg[e2_index_reg[g*INDEX_W +: INDEX_W]];
-      assign term_data[g] = e2_staged_reg[g] ? {{(CHUNK_W-STAGE_W){1'b0}}, staged} : (shifted[CHUNK_W-1:0] & keep);
-    end
-  endgenerate
-
-  // Place the terms at 128-byte or 256-byte strides
-  wire [OUT_W-1:0] e2_data =
-      e2_marker_reg ? {OUT_W{1'b0}} :
-      e2_quad_reg   ? {term_data[3][QUARTER-1:0], term_data[2][QUARTER-1:0],
-                       term_data[1][QUARTER-1:0], term_data[0][QUARTER-1:0]} :
-      e2_pair_reg   ? {term_data[1], term_data[0]} :
-                      {{CHUNK_W{1'b0}}, term_data[0]};
-
   always @(posedge clk) begin
     if (!rst_n) begin
       entry_marker_reg   <= {ENTRIES{1'b0}};
@@ -579,8 +512,6 @@ module bw_gather_read #(
       next_lane_reg    <= 2'd0;
       chunk_reg        <= 3'd0;
       ahead_valid_reg  <= {AHEAD{1'b0}};
-      e2_valid_reg     <= 1'b0;
-      e3_valid_reg     <= 1'b0;
       for (k = 0; k < ENTRIES; k = k + 1) begin
         entry_staged_reg[k]  <= {LANES{1'b0}};
         entry_max_reg[k]     <= 2'd0;
@@ -621,100 +552,81 @@ module bw_gather_read #(
         ahead_shift_reg[j] <= ahead_lane_shift[j];
         ahead_bytes_reg[j] <= ahead_lane_bytes[j];
       end
-
-      if (edge_issue || marker_issue) begin
-        e2_valid_reg        <= 1'b1;
-        e2_marker_reg       <= marker_issue;
-        e2_terms_reg        <= marker_issue ? 3'd0 : take_count;
-        e2_quad_reg         <= head_quad;
-        e2_pair_reg         <= head_pair;
-        e2_edges_reg        <= beat_edges;
-        e2_info_reg         <= head_info;
-        e2_chunk_reg        <= (marker_issue || head_quad || head_pair) ? 3'd0 : chunk_reg;
-        e2_chunk_last_reg   <= marker_issue || chunk_last;
-        e2_bank_reg         <= beat_banks;
-        e2_shift_reg        <= beat_shifts;
-        e2_left_reg         <= head_left;
-        e2_term_reg         <= marker_issue ? {LANES{1'b0}} : beat_term;
-        e2_staged_reg       <= marker_issue ? {LANES{1'b0}} : beat_staged;
-        e2_index_reg        <= beat_index;
-        e2_second_reg       <= !marker_issue && (second_count != 2'd0);
-        e2_second_terms_reg <= second_count;
-      end else if (e2_move) begin
-        e2_valid_reg <= 1'b0;
-      end
-
-      if (e2_move) begin
-        e3_valid_reg        <= 1'b1;
-        e3_marker_reg       <= e2_marker_reg;
-        e3_terms_reg        <= e2_terms_reg;
-        e3_edges_reg        <= e2_edges_reg;
-        e3_info_reg         <= e2_info_reg;
-        e3_chunk_reg        <= e2_chunk_reg;
-        e3_chunk_last_reg   <= e2_chunk_last_reg;
-        e3_data_reg         <= e2_data;
-        e3_second_reg       <= e2_second_reg;
-        e3_second_terms_reg <= e2_second_terms_reg;
-      end else if (m_feat_ready) begin
-        e3_valid_reg <= 1'b0;
-      end
     end
   end
 
-  // Beat fields: per-term source, coefficient and self flag, run flags from the first and last term
-  reg [`BW_BEAT_TERMS*`BW_VTX_W-1:0] beat_src;
-  reg [`BW_BEAT_TERMS*16-1:0]        beat_coef;
-  reg [`BW_BEAT_TERMS-1:0]           beat_self;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [EDGE_W-1:0]                   beat_last_edge;
-  /* verilator lint_on UNUSEDSIGNAL */
-  always @* begin
-    beat_last_edge = e3_edges_reg[EDGE_W-1:0];
-    for (i = 0; i < LANES; i = i + 1) begin
-      beat_src[i*`BW_VTX_W +: `BW_VTX_W] = e3_edges_reg[i*EDGE_W + EDGE_W - `BW_VTX_W +: `BW_VTX_W];
-      beat_coef[i*16 +: 16]              = e3_edges_reg[i*EDGE_W + 5 +: 16];
-      beat_self[i]                       = e3_edges_reg[i*EDGE_W + 4];
-      if (i + 1 == {29'd0, e3_terms_reg}) begin
-        beat_last_edge = e3_edges_reg[i*EDGE_W +: EDGE_W];
-      end
+  // Flatten the bank data and staged rows for the beat stage
+  wire [BANKS*BEAT_W-1:0]           bank_data;
+  wire [ENTRIES*LANES*STAGE_W-1:0]  stage_data;
+  generate
+    for (g = 0; g < BANKS; g = g + 1) begin : g_bank_data
+      assign bank_data[g*BEAT_W +: BEAT_W] = bank_rdata[g];
     end
-  end
+    for (g = 0; g < ENTRIES * LANES; g = g + 1) begin : g_stage_data
+      assign stage_data[g*STAGE_W +: STAGE_W] = stage_reg[g];
+    end
+  endgenerate
 
-  assign m_feat_valid          = e3_valid_reg;
-  assign m_feat_marker         = e3_marker_reg;
-  assign m_feat_data           = e3_data_reg;
-  assign m_feat_terms          = e3_terms_reg;
-  assign m_feat_chunk          = e3_chunk_reg;
-  assign m_feat_chunk_last     = e3_chunk_last_reg;
-  assign m_feat_src            = beat_src;
-  assign m_feat_dst            = e3_edges_reg[21 +: `BW_VOFF_W];
-  assign m_feat_coef           = beat_coef;
-  assign m_feat_self           = beat_self;
-  assign m_feat_run_first      = e3_edges_reg[3];
-  assign m_feat_run_last       = beat_last_edge[2];
-  assign m_feat_dst_first      = e3_edges_reg[1];
-  assign m_feat_dst_last       = beat_last_edge[0];
-  assign m_feat_info           = e3_info_reg;
-  assign m_feat_pair           = e3_second_reg;
-  assign m_feat_pair_dst       = e3_edges_reg[2*EDGE_W + 21 +: `BW_VOFF_W];
-  assign m_feat_pair_terms     = e3_second_terms_reg;
-  assign m_feat_pair_dst_first = e3_edges_reg[2*EDGE_W + 1];
-  assign m_feat_pair_dst_last  = e3_second_terms_reg[1] ? e3_edges_reg[3*EDGE_W] : e3_edges_reg[2*EDGE_W];
+  wire [`BW_NCTX-1:0] beat_busy;
+
+  bw_gather_beat #(
+    .BANKS   (BANKS),
+    .STAGED  (ENTRIES * LANES),
+    .INDEX_W (INDEX_W)
+  ) u_beat (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .load                  (edge_issue || marker_issue),
+    .load_marker           (marker_issue),
+    .load_terms            (take_count),
+    .load_quad             (head_quad),
+    .load_pair             (head_pair),
+    .load_edges            (beat_edges),
+    .load_info             (head_info),
+    .load_chunk            (chunk_reg),
+    .load_chunk_last       (chunk_last),
+    .load_banks            (beat_banks),
+    .load_shifts           (beat_shifts),
+    .load_left             (head_left),
+    .load_term             (beat_term),
+    .load_staged           (beat_staged),
+    .load_index            (beat_index),
+    .load_second_terms     (second_count),
+    .free                  (e2_free),
+    .bank_data             (bank_data),
+    .stage_data            (stage_data),
+    .m_feat_valid          (m_feat_valid),
+    .m_feat_ready          (m_feat_ready),
+    .m_feat_marker         (m_feat_marker),
+    .m_feat_data           (m_feat_data),
+    .m_feat_terms          (m_feat_terms),
+    .m_feat_chunk          (m_feat_chunk),
+    .m_feat_chunk_last     (m_feat_chunk_last),
+    .m_feat_src            (m_feat_src),
+    .m_feat_dst            (m_feat_dst),
+    .m_feat_coef           (m_feat_coef),
+    .m_feat_self           (m_feat_self),
+    .m_feat_run_first      (m_feat_run_first),
+    .m_feat_run_last       (m_feat_run_last),
+    .m_feat_dst_first      (m_feat_dst_first),
+    .m_feat_dst_last       (m_feat_dst_last),
+    .m_feat_info           (m_feat_info),
+    .m_feat_pair           (m_feat_pair),
+    .m_feat_pair_dst       (m_feat_pair_dst),
+    .m_feat_pair_terms     (m_feat_pair_terms),
+    .m_feat_pair_dst_first (m_feat_pair_dst_first),
+    .m_feat_pair_dst_last  (m_feat_pair_dst_last),
+    .busy_ctx              (beat_busy)
+  );
 
   // Contexts with an edge or marker in flight
   reg [`BW_NCTX-1:0] busy_next;
   always @* begin
-    busy_next = {`BW_NCTX{1'b0}};
+    busy_next = beat_busy;
     for (k = 0; k < ENTRIES; k = k + 1) begin
       if (age_valid[k]) begin
         busy_next[age_ctx[k]] = 1'b1;
       end
-    end
-    if (e2_valid_reg) begin
-      busy_next[e2_info_reg[`BW_WUI_CTX]] = 1'b1;
-    end
-    if (e3_valid_reg) begin
-      busy_next[e3_info_reg[`BW_WUI_CTX]] = 1'b1;
     end
   end
 

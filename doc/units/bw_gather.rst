@@ -1,7 +1,7 @@
 bw_gather
 =========
 
-The gather unit keeps source feature rows in the 512 KB input buffer and sends every edge from ``bw_edge`` on to ``bw_agg`` together with its row, up to four rows in one 512-byte beat. Rows that the current interval already fetched are reused. Other rows are read from the feat_in window through lane ``BW_RD_GATHER``. The unit is built from ``bw_gather`` (geometry, slot state, transfer registers, fills, reads and response path), eight ``bw_gather_bank`` (the row lookup of one slot bank: its tag RAM, decision, fill entries and fetch jobs), ``bw_gather_read`` (edge entries, buffer banks, byte rotators, staged rows and output) and ``bw_gather_pick`` (the choice of the edges of a beat and of the rows read ahead).
+The gather unit keeps source feature rows in the 512 KB input buffer and sends every edge from ``bw_edge`` on to ``bw_agg`` together with its row, up to four rows in one 512-byte beat. Rows that the current interval already fetched are reused. Other rows are read from the feat_in window through lane ``BW_RD_GATHER``. The unit is built from ``bw_gather`` (geometry, slot state, transfer registers, fills, reads and response path), eight ``bw_gather_bank`` (the row lookup of one slot bank: its tag RAM, decision, fill entries and fetch jobs), ``bw_gather_read`` (edge entries, buffer banks, rows read ahead and their staging words), ``bw_gather_pick`` (the choice of the edges of a beat and of the rows read ahead) and ``bw_gather_beat`` (byte rotators and the output stages).
 
 Buffer geometry
 ---------------
@@ -299,4 +299,4 @@ Not done
 * Fetch jobs leave the bank queues in turn, not in the order of their rows.
 * Each of the twelve edge positions looks up its slot's valid and filling bits in the 4,096-bit slot arrays every cycle, and the choice of the beat and of the rows read ahead walks all twelve positions in the same cycle as the bank read addresses. Neither path has been synthesized. Registering the lookup per entry lane would be safe, because a slot that an edge may read cannot become not ready before its window retires, but it costs a cycle on a newly loaded entry and was not done.
 * The twelve staging words are 12,288 flip-flops beside the buffer banks.
-* ``rtl/bw_gather_read.v`` holds about 740 lines, above the split guideline of about 600 lines of logic.
+* ``rtl/bw_gather.v`` holds about 810 lines, above the split guideline of about 600 lines of logic.
