@@ -151,7 +151,7 @@ For rows of 128 bytes or fewer, rows are therefore read ahead of their beats. Ea
 1. The beat starts at the oldest edge not yet sent, once its row is staged or its slot is valid, no longer filling and on free banks. Each following edge joins while the beat holds fewer than four terms, the edge before it did not end its destination run, and the edge's row is staged or ready on banks that no earlier edge of the beat reads. The beat may run on from the head entry into the next entry, because both then belong to one window and one run. The first edge that fails ends the beat, so edges stay in order.
 2. The rows read ahead are the first four edges after the beat, among the twelve, whose row is not staged, whose window's rows have decided, whose slot is ready, and whose banks no other read of the cycle uses. Edges of an entry behind a marker, of a killed context or of a layer with rows over 128 bytes are not read ahead.
 
-A row read ahead is rotated in the next cycle and written into the staging word of its entry lane, which is exactly when the beat that may take it has its rows rotated, so a beat can use a row read ahead in the previous cycle. Reads, the rotation and the staging write happen only while the output stage has room, so the read data of the buffer banks never changes under a beat that waits for ``m_feat_ready``. A staging word is written once per transfer held in its entry, and a slot stays pinned until its window retires, so a staged row is the row its edge names.
+A row read ahead is rotated in the next cycle and written into the staging word of its entry lane, which is exactly when the beat that may take it has its rows rotated, so a beat can use a row read ahead in the previous cycle. The buffer banks are read only in a cycle in which the output stage has room, so their read data never changes under a beat that waits for ``m_feat_ready``. A row read ahead is always rotated and staged in the next cycle. A staging word is written once per transfer held in its entry, and a slot stays pinned until its window retires, so a staged row is the row its edge names.
 
 When a beat ends at the end of a run after one or two edges, the next run joins it as a second destination in terms 2 and 3 (a pair beat) if the whole run fits. That run must end within its first two edges, its rows must be staged or ready on free banks, and its destination must differ from the first in the lowest bit. Its edges must belong to the window of the first run. The row must be INT8 with ``pad16(flen_in)`` of 16, 32, 64 or 128 elements, and the work unit must not be a hub piece. A beat therefore never holds edges of two windows, and two runs of one destination never share a beat.
 
