@@ -548,6 +548,10 @@ module bw_gather (
 
   // Beats issued and not yet queued, per context, come back as credits on a kill
   reg [CREDIT_W:0] ctx_outstanding_reg [0:`BW_NCTX-1];
+
+  // Beats held in the response queues, per context. A killed context's beats are dropped at the
+  // queue head, so only its own beats keep it from idle and other contexts' traffic never does.
+  reg [CREDIT_W:0] queued_reg [0:`BW_NCTX-1];
   reg [CREDIT_W:0] credit_back;
   always @* begin
     credit_back = {{CREDIT_W{1'b0}}, rsp_pop[0]} + {{CREDIT_W{1'b0}}, rsp_pop[1]};
@@ -610,8 +614,17 @@ module bw_gather (
       drain_turn_reg      <= 1'b0;
       for (i = 0; i < `BW_NCTX; i = i + 1) begin
         ctx_outstanding_reg[i] <= {(CREDIT_W+1){1'b0}};
+        queued_reg[i]          <= {(CREDIT_W+1){1'b0}};
       end
     end else begin
+      for (i = 0; i < `BW_NCTX; i = i + 1) begin
+        queued_reg[i] <= queued_reg[i] +
+            ((rsp_push[0] && (s_rsp0_ctx == i[`BW_CTX_W-1:0])) ? 1 : 0) +
+            ((rsp_push[1] && (s_rsp1_ctx == i[`BW_CTX_W-1:0])) ? 1 : 0) -
+            ((rsp_pop[0] && (head_ctx[0] == i[`BW_CTX_W-1:0])) ? 1 : 0) -
+            ((rsp_pop[1] && (head_ctx[1] == i[`BW_CTX_W-1:0])) ? 1 : 0);
+      end
+
       if (both_have && same_bank) begin
         drain_turn_reg <= !drain_turn_reg;
       end
@@ -795,8 +808,10 @@ module bw_gather (
         idle_next[fill_ctx_reg[i]] = 1'b0;
       end
     end
-    if (rsp_have[0] || rsp_have[1]) begin
-      idle_next = {`BW_NCTX{1'b0}};
+    for (i = 0; i < `BW_NCTX; i = i + 1) begin
+      if (queued_reg[i] != {(CREDIT_W+1){1'b0}}) begin
+        idle_next[i] = 1'b0;
+      end
     end
   end
 

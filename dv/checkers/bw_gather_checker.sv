@@ -73,7 +73,10 @@ module bw_gather_checker (
   input logic [9:0]                 read_need,
   input logic [`BW_NCTX-1:0]        idle,
   input logic [15:0]                windows_open,
-  input logic [12:0]                retire_count
+  input logic [12:0]                retire_count,
+  input logic [12:0]                queued_total,
+  input logic [9:0]                 queue_level0,
+  input logic [9:0]                 queue_level1
 );
 
   localparam int CREDITS = 384;
@@ -141,6 +144,15 @@ module bw_gather_checker (
   else begin
     failures++;
     $error("bw_gather: %0d windows retired with %0d open", retire_count, windows_open);
+  end
+
+  // The per-context counts of queued response beats, which idle reads, add up to the queue levels
+  queued_count: assert property (@(posedge clk) disable iff (!rst_n)
+    queued_total == {3'd0, queue_level0} + {3'd0, queue_level1})
+  else begin
+    failures++;
+    $error("bw_gather: %0d beats counted per context, %0d and %0d queued", queued_total, queue_level0,
+           queue_level1);
   end
 
   row_count: assert property (@(posedge clk) disable iff (!rst_n)
@@ -411,5 +423,9 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .read_need         (request_need),
   .idle              (idle),
   .windows_open      (row_windows_reg - retired_windows_reg),
-  .retire_count      (read_retire_count)
+  .retire_count      (read_retire_count),
+  .queued_total      (13'(queued_reg[0]) + 13'(queued_reg[1]) + 13'(queued_reg[2]) + 13'(queued_reg[3]) +
+                      13'(queued_reg[4]) + 13'(queued_reg[5]) + 13'(queued_reg[6]) + 13'(queued_reg[7])),
+  .queue_level0      (g_rsp[0].u_rsp_fifo.level),
+  .queue_level1      (g_rsp[1].u_rsp_fifo.level)
 );
