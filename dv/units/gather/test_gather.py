@@ -891,18 +891,31 @@ async def test_reads_in_flight(dut):
     checker_clean(dut)
 
 
+async def kill_setup(dut, seed, nv):
+    """A bench with a victim (context 3) and another context (6), both at flen_in 500, edges held back"""
+    bench = await fresh(dut, seed)
+    bench.eager = True
+    rng = random.Random(seed)
+    victim = Layer(rng, 3, nv, 500)
+    other = Layer(rng, 6, nv, 500)
+    bench.layers[3] = victim
+    bench.layers[6] = other
+    bench.hold_edges = True
+    return bench, rng, victim, other
+
+
+def dropped_marker(ctx, windows):
+    """The marker that stands for a work unit dropped by a kill, with the windows it retires"""
+    item = dict(marker=1, drop=1, windows=windows, src=0, dst=0, coef=0, self=0, run_first=0, run_last=0,
+                dst_first=0, dst_last=0, win_last=0)
+    return item, put(0, "WUI_CTX", ctx), None
+
+
 @cocotb.test()
 async def test_kill_windows(dut):
     """Rows run ahead of held edges until a slot is pinned, the context is killed, and one dropped marker per
     work unit carries its window count in place of the edges"""
-    bench = await fresh(dut, 61)
-    bench.eager = True
-    rng = random.Random(61)
-    victim = Layer(rng, 3, 1024, 500)
-    other = Layer(rng, 6, 1024, 500)
-    bench.layers[3] = victim
-    bench.layers[6] = other
-    bench.hold_edges = True
+    bench, rng, victim, other = await kill_setup(dut, 61, 1024)
     victim_serials = []
     for number in range(3):
         bench.work_unit(victim, random_columns(rng, 40, 8, 1024), 0, int(number == 2), bench.serial, None)
@@ -935,9 +948,7 @@ async def test_kill_windows(dut):
                                                   if (entry[2] >> FIELD_CTX_LOW) & 7 != 3]
     drops = []
     for serial in victim_serials:
-        marker = dict(marker=1, drop=1, windows=windows[serial], src=0, dst=0, coef=0, self=0, run_first=0,
-                      run_last=0, dst_first=0, dst_last=0, win_last=0)
-        drops.append((marker, put(0, "WUI_CTX", 3), None))
+        drops.append(dropped_marker(3, windows[serial]))
     kept = [entry for entry in bench.edges_in[bench.edge_index:] if (entry[1] >> FIELD_CTX_LOW) & 7 != 3]
     bench.edges_in = bench.edges_in[:bench.edge_index] + drops + kept
     bench.hold_edges = False
@@ -1027,14 +1038,7 @@ async def test_kill_half_reuse(dut):
 async def test_kill_marker_waits(dut):
     """A dropped marker that counts a window whose last row transfer is not yet taken waits for the row stage
     to count it, then retires both of its windows in one cycle"""
-    bench = await fresh(dut, 71)
-    bench.eager = True
-    rng = random.Random(71)
-    victim = Layer(rng, 3, 512, 500)
-    other = Layer(rng, 6, 512, 500)
-    bench.layers[3] = victim
-    bench.layers[6] = other
-    bench.hold_edges = True
+    bench, rng, victim, other = await kill_setup(dut, 71, 512)
     bench.work_unit(victim, random_columns(rng, 24, 6, 512), 0, 1, bench.serial, None)
     windows = bench.window_rows[bench.serial]
     bench.serial += 1
@@ -1054,9 +1058,7 @@ async def test_kill_marker_waits(dut):
     assert counted == 1, f"{counted} windows counted before the kill"
     bench.kill = 1 << 3
     dut.ctx_kill.value = bench.kill
-    marker = dict(marker=1, drop=1, windows=2, src=0, dst=0, coef=0, self=0, run_first=0, run_last=0,
-                  dst_first=0, dst_last=0, win_last=0)
-    bench.edges_in = bench.edges_in[:bench.edge_index] + [(marker, put(0, "WUI_CTX", 3), None)]
+    bench.edges_in = bench.edges_in[:bench.edge_index] + [dropped_marker(3, 2)]
     expected = bench.work_unit(other, random_columns(rng, 24, 6, 512), 1, 1, bench.serial, None)
     bench.serial += 1
     bench.hold_edges = False
