@@ -619,12 +619,13 @@ module bw_gather_read #(
     .busy_ctx              (beat_busy)
   );
 
-  // Contexts with an edge or marker in flight
+  // Contexts with an edge or marker in flight. A dropped marker carries no data and may arrive after
+  // its context was quiesced, so it does not hold the context busy.
   reg [`BW_NCTX-1:0] busy_next;
   always @* begin
     busy_next = beat_busy;
     for (k = 0; k < ENTRIES; k = k + 1) begin
-      if (age_valid[k]) begin
+      if (age_valid[k] && !entry_drop_reg[age_entry[k]]) begin
         busy_next[age_ctx[k]] = 1'b1;
       end
     end

@@ -168,7 +168,7 @@ Items of a killed context are dropped instead of sent, its fill entries are free
 
 ``bw_edge`` does not send the edges of a killed work unit that it still holds. It sends one dropped marker per killed work unit instead (``s_edge_drop`` high), with ``s_edge_windows`` set to the number of that work unit's windows whose ``win_last`` row transfer has been shown on ``m_row_*`` and whose ``win_last`` edge transfer will not come. A row transfer that is shown is always taken, because killed rows decide without a lookup, but it may be taken after the marker arrives. At the head of the edge stage a marker therefore waits until the row count is at least ``s_edge_windows`` ahead of the retire count, and then retires that many windows in one cycle. A dropped marker then leaves without a beat, whatever ``ctx_kill`` shows, because its context may already have been reopened, and only the context field of its info is read. A dropped marker, and any marker of a killed context, retires its windows but never its interval. The kill has already cleared the valid bits of the killed owner's half, and by the time the marker arrives that half may hold the rows of another context's new interval. ``s_edge_windows`` is zero on every other marker. A kill with thousands of edges queued therefore costs the edge stage one cycle per killed work unit. A window whose rows were only partly taken at the kill has no ``win_last`` row transfer, so neither unit counts it.
 
-``idle[c]`` is low while context ``c`` has a row transfer in the row stage, an edge entry (a dropped marker included) or a beat in the edge stage, a fetch job or fill entry, or a half, and while a response queue holds a beat of the context. The response queues keep a count of beats per context for this, so the traffic of other contexts never keeps a killed context from showing idle. A transfer that is shown on ``s_row_*`` or ``s_edge_*`` and not yet taken is counted by ``bw_edge``, not here.
+``idle[c]`` is low while context ``c`` has a row transfer in the row stage, an edge entry other than a dropped marker or a beat in the edge stage, a fetch job or fill entry, or a half, and while a response queue holds a beat of the context. The response queues keep a count of beats per context for this, so the traffic of other contexts never keeps a killed context from showing idle. A transfer that is shown on ``s_row_*`` or ``s_edge_*`` and not yet taken is counted by ``bw_edge``, not here. A dropped marker holds no data and can arrive after its context has been quiesced, so it never makes the context busy again.
 
 .. list-table::
    :header-rows: 1
