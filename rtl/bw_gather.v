@@ -19,6 +19,8 @@ module bw_gather (
     input  wire                                   s_edge_valid,
     output wire                                   s_edge_ready,
     input  wire                                   s_edge_marker,
+    input  wire                                   s_edge_drop,
+    input  wire [12:0]                            s_edge_windows,
     input  wire [2:0]                             s_edge_count,
     input  wire [`BW_EDGE_LANES*`BW_VTX_W-1:0]    s_edge_src,
     input  wire [`BW_EDGE_LANES*`BW_VOFF_W-1:0]   s_edge_dst,
@@ -83,16 +85,17 @@ module bw_gather (
   localparam BANK_W      = 3;
   localparam BANK_SLOT_W = 9;
   localparam BANK_SLOTS  = NSLOT / BANKS;
-  localparam FILLS       = 256;
-  localparam FILL_W      = 8;
+  localparam FILLS       = 512;
+  localparam FILL_W      = 9;
   localparam BANK_FILLS  = FILLS / BANKS;
-  localparam BANK_FILL_W = 5;
-  localparam JOBS        = 4;
-  localparam JOB_PTR_W   = 2;
-  localparam CREDITS     = 256;
+  localparam BANK_FILL_W = 6;
+  localparam JOBS        = 8;
+  localparam JOB_PTR_W   = 3;
+  localparam CREDITS     = 384;
   localparam CREDIT_W    = 9;
   localparam WINDOW_W    = 16;
   localparam LANES       = `BW_ROW_LANES;
+  localparam POSITIONS   = 12;
   localparam RSP_W       = `BW_DATA_W + `BW_TAG_W + 1 + `BW_CTX_W;
   localparam JOB_W       = FILL_W + 26 + 6 + `BW_CTX_W;
 
@@ -183,7 +186,10 @@ module bw_gather (
   // to one window and one work unit and never share a slot. The half offset is a multiple of
   // 64 slots, so the bank of a slot is the low bits of its row.
   wire [2*LANES*24-1:0] all_rows    = {r0_rows_reg, r1_rows_reg};
-  wire [2*LANES-1:0]    all_pending = {(r0_valid_reg && !r1_last_reg) ? r0_pending_reg : {LANES{1'b0}},
+  wire                  r0_joins    = r0_valid_reg && !r1_last_reg &&
+                                      (r0_info_reg[`BW_WUI_CTX] == r1_ctx) &&
+                                      (r0_info_reg[`BW_WUI_HALF] == r1_info_reg[`BW_WUI_HALF]);
+  wire [2*LANES-1:0]    all_pending = {r0_joins ? r0_pending_reg : {LANES{1'b0}},
                                        r1_valid_reg ? r1_pending_reg : {LANES{1'b0}}};
   wire [2*LANES-1:0]    bank_pick [0:BANKS-1];
   reg  [2*LANES-1:0]    all_take;
@@ -380,7 +386,7 @@ module bw_gather (
   assign m_rd_win    = `BW_WIN_FEAT_IN;
   assign m_rd_offset = {request_beat, 6'd0};
   assign m_rd_two    = request_two;
-  assign m_rd_tag    = {2'd0, job_fill_reg, job_done_reg};
+  assign m_rd_tag    = {1'b0, job_fill_reg, job_done_reg};
 
   wire rd_take    = m_rd_valid && m_rd_ready;
   wire job_finish = job_dead || (rd_take && (request_left == (request_two ? 6'd2 : 6'd1)));
@@ -467,33 +473,37 @@ module bw_gather (
 
   // Edge stage and buffer
   wire [`BW_NCTX-1:0] read_busy;
-  wire                 read_retire_window;
+  wire [12:0]          read_retire_count;
   wire                 read_retire_interval;
   wire                 read_retire_half;
-  wire [`BW_EDGE_LANES*12-1:0] read_slots;
-  reg  [`BW_EDGE_LANES-1:0]    read_slots_ok;
+  wire [POSITIONS*12-1:0] read_slots;
+  reg  [POSITIONS-1:0]    read_slots_ok;
 
   always @* begin
-    for (i = 0; i < `BW_EDGE_LANES; i = i + 1) begin
+    for (i = 0; i < POSITIONS; i = i + 1) begin
       read_slots_ok[i] = slot_valid_reg[read_slots[i*12 +: 12]] && !slot_filling_reg[read_slots[i*12 +: 12]];
     end
   end
 
-  bw_gather_read u_read (
+  bw_gather_read #(
+    .POSITIONS (POSITIONS)
+  ) u_read (
     .clk               (clk),
     .rst_n             (rst_n),
     .ctx_kill          (ctx_kill),
     .geometry_stride        (geometry_stride_reg),
     .geometry_mask          (geometry_mask_reg),
-    .window_ready      (row_windows_reg != retired_windows_reg),
+    .windows_open      (row_windows_reg - retired_windows_reg),
     .slots             (read_slots),
     .slots_ok          (read_slots_ok),
-    .retire_window     (read_retire_window),
+    .retire_count      (read_retire_count),
     .retire_interval   (read_retire_interval),
     .retire_half       (read_retire_half),
     .s_edge_valid      (s_edge_valid),
     .s_edge_ready      (s_edge_ready),
     .s_edge_marker     (s_edge_marker),
+    .s_edge_drop       (s_edge_drop),
+    .s_edge_windows    (s_edge_windows),
     .s_edge_count      (s_edge_count),
     .s_edge_src        (s_edge_src),
     .s_edge_dst        (s_edge_dst),
@@ -538,6 +548,10 @@ module bw_gather (
 
   // Beats issued and not yet queued, per context, come back as credits on a kill
   reg [CREDIT_W:0] ctx_outstanding_reg [0:`BW_NCTX-1];
+
+  // Beats held in the response queues, per context. A killed context's beats are dropped at the
+  // queue head, so only its own beats keep it from idle and other contexts' traffic never does.
+  reg [CREDIT_W:0] queued_reg [0:`BW_NCTX-1];
   reg [CREDIT_W:0] credit_back;
   always @* begin
     credit_back = {{CREDIT_W{1'b0}}, rsp_pop[0]} + {{CREDIT_W{1'b0}}, rsp_pop[1]};
@@ -600,8 +614,17 @@ module bw_gather (
       drain_turn_reg      <= 1'b0;
       for (i = 0; i < `BW_NCTX; i = i + 1) begin
         ctx_outstanding_reg[i] <= {(CREDIT_W+1){1'b0}};
+        queued_reg[i]          <= {(CREDIT_W+1){1'b0}};
       end
     end else begin
+      for (i = 0; i < `BW_NCTX; i = i + 1) begin
+        queued_reg[i] <= queued_reg[i] +
+            ((rsp_push[0] && (s_rsp0_ctx == i[`BW_CTX_W-1:0])) ? 1 : 0) +
+            ((rsp_push[1] && (s_rsp1_ctx == i[`BW_CTX_W-1:0])) ? 1 : 0) -
+            ((rsp_pop[0] && (head_ctx[0] == i[`BW_CTX_W-1:0])) ? 1 : 0) -
+            ((rsp_pop[1] && (head_ctx[1] == i[`BW_CTX_W-1:0])) ? 1 : 0);
+      end
+
       if (both_have && same_bank) begin
         drain_turn_reg <= !drain_turn_reg;
       end
@@ -690,9 +713,7 @@ module bw_gather (
       if ((r2_valid != {BANKS{1'b0}}) && r2_free && r2_last_reg) begin
         row_windows_reg <= row_windows_reg + 1'b1;
       end
-      if (read_retire_window) begin
-        retired_windows_reg <= retired_windows_reg + 1'b1;
-      end
+      retired_windows_reg <= retired_windows_reg + {{(WINDOW_W-13){1'b0}}, read_retire_count};
 
       if (geometry_change) begin
         geometry_valid_reg  <= 1'b1;
@@ -787,8 +808,10 @@ module bw_gather (
         idle_next[fill_ctx_reg[i]] = 1'b0;
       end
     end
-    if (rsp_have[0] || rsp_have[1]) begin
-      idle_next = {`BW_NCTX{1'b0}};
+    for (i = 0; i < `BW_NCTX; i = i + 1) begin
+      if (queued_reg[i] != {(CREDIT_W+1){1'b0}}) begin
+        idle_next[i] = 1'b0;
+      end
     end
   end
 

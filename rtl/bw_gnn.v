@@ -692,6 +692,10 @@ module bw_gnn (
         .idle             (edge_idle)
     );
 
+    // Tie off the kill items until bw_edge drives them
+    assign edge_drop    = 1'b0;
+    assign edge_windows = 13'd0;
+
     bw_gather u_gather (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -705,6 +709,8 @@ module bw_gnn (
         .s_edge_valid      (edge_valid),
         .s_edge_ready      (edge_ready),
         .s_edge_marker     (edge_marker),
+        .s_edge_drop       (edge_drop),
+        .s_edge_windows    (edge_windows),
         .s_edge_count      (edge_count),
         .s_edge_src        (edge_src),
         .s_edge_dst        (edge_dst),

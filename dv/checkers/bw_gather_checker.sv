@@ -8,6 +8,7 @@ module bw_gather_checker (
   input logic                       s_edge_valid,
   input logic                       s_edge_ready,
   input logic                       s_edge_marker,
+  input logic                       s_edge_drop,
   input logic [2:0]                 s_edge_count,
   input logic [`BW_EDGE_LANES*`BW_VTX_W-1:0]  s_edge_src,
   input logic [`BW_EDGE_LANES*`BW_VOFF_W-1:0] s_edge_dst,
@@ -46,28 +47,39 @@ module bw_gather_checker (
   input logic [`BW_CTX_W-1:0]       alloc_ctx,
   input logic                       alloc_half,
   input logic [8*24-1:0]            alloc_row,
-  input logic [8*8-1:0]             alloc_fill,
+  input logic [8*9-1:0]             alloc_fill,
   input logic                       write0,
   input logic [12:0]                write0_addr,
-  input logic [7:0]                 write0_fill,
+  input logic [8:0]                 write0_fill,
   input logic                       write1,
   input logic [12:0]                write1_addr,
-  input logic [7:0]                 write1_fill,
+  input logic [8:0]                 write1_fill,
   input logic                       clear_all,
   input logic [1:0]                 clear_half,
-  input logic [`BW_EDGE_LANES-1:0]  read_issue,
-  input logic [`BW_EDGE_LANES*12-1:0] read_slot,
-  input logic [`BW_EDGE_LANES*13-1:0] read_base,
+  input logic [11:0]                read_issue,
+  input logic [12*12-1:0]           read_slot,
+  input logic [12*13-1:0]           read_base,
   input logic [2:0]                 read_chunk,
-  input logic [`BW_EDGE_LANES*6-1:0] read_shift,
-  input logic [11:0]                read_bytes,
-  input logic [`BW_EDGE_LANES*`BW_VTX_W-1:0] read_row,
-  input logic [`BW_WUI_W-1:0]       read_info,
+  input logic [12*6-1:0]            read_shift,
+  input logic [12*12-1:0]           read_bytes,
+  input logic [12*`BW_VTX_W-1:0]    read_row,
+  input logic [12*`BW_CTX_W-1:0]    read_ctx,
+  input logic [11:0]                read_half,
   input logic                       rsp0_push,
   input logic                       rsp0_room,
   input logic                       rsp1_push,
-  input logic                       rsp1_room
+  input logic                       rsp1_room,
+  input logic [9:0]                 credits,
+  input logic [9:0]                 read_need,
+  input logic [`BW_NCTX-1:0]        idle,
+  input logic [15:0]                windows_open,
+  input logic [12:0]                retire_count,
+  input logic [12:0]                queued_total,
+  input logic [9:0]                 queue_level0,
+  input logic [9:0]                 queue_level1
 );
+
+  localparam int CREDITS = 384;
 
   int failures = 0;
 
@@ -110,6 +122,39 @@ module bw_gather_checker (
     $error("bw_gather: response beat arrived at a full queue of port 1");
   end
 
+  // At most 384 beats requested and not yet written, and all credits back once the unit is idle
+  credit_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    credits <= CREDITS[9:0] && (!m_rd_valid || credits >= read_need))
+  else begin
+    failures++;
+    $error("bw_gather: %0d credits, read of %0d beats offered", credits, read_need);
+  end
+
+  credit_idle: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && $past(rst_n) && idle == {`BW_NCTX{1'b1}} && $past(idle == {`BW_NCTX{1'b1}}) && !m_rd_valid |->
+      credits == CREDITS[9:0])
+  else begin
+    failures++;
+    $error("bw_gather: idle with %0d of %0d credits", credits, CREDITS);
+  end
+
+  // Windows retire only after the row stage has counted them
+  retire_order: assert property (@(posedge clk) disable iff (!rst_n)
+    windows_open < 16'h8000 && {3'd0, retire_count} <= windows_open)
+  else begin
+    failures++;
+    $error("bw_gather: %0d windows retired with %0d open", retire_count, windows_open);
+  end
+
+  // The per-context counts of queued response beats, which idle reads, add up to the queue levels
+  queued_count: assert property (@(posedge clk) disable iff (!rst_n)
+    queued_total == {3'd0, queue_level0} + {3'd0, queue_level1})
+  else begin
+    failures++;
+    $error("bw_gather: %0d beats counted per context, %0d and %0d queued", queued_total, queue_level0,
+           queue_level1);
+  end
+
   row_count: assert property (@(posedge clk) disable iff (!rst_n)
     s_row_valid |-> s_row_count >= 3'd1 && s_row_count <= `BW_ROW_LANES)
   else begin
@@ -134,7 +179,8 @@ module bw_gather_checker (
     if (!rst_n) begin
       row_open <= 1'b0;
     end else if (s_row_valid && s_row_ready) begin
-      if (row_open && s_row_info != row_open_info) begin
+      // A killed window may end without its last row, and the next work unit's rows then follow it
+      if (row_open && s_row_info != row_open_info && !ctx_kill[row_open_info[`BW_WUI_CTX]]) begin
         failures++;
         $error("bw_gather: row transfer of another work unit inside a window");
       end
@@ -166,7 +212,7 @@ module bw_gather_checker (
   int unsigned         shadow_serial [4096];
   int unsigned         shadow_epoch  [4096];
   int unsigned         beat_serial   [8192];
-  int unsigned         fill_serial   [256];
+  int unsigned         fill_serial   [512];
   int unsigned         epoch [2];
   int unsigned         serial;
 
@@ -176,20 +222,22 @@ module bw_gather_checker (
       epoch[0] = epoch[0] + 1;
       epoch[1] = epoch[1] + 1;
     end else begin
-      for (int lane = 0; lane < `BW_EDGE_LANES; lane++) begin
+      for (int lane = 0; lane < 12; lane++) begin
         if (read_issue[lane]) begin
           automatic int unsigned s        = read_slot[lane*12 +: 12];
-          automatic logic        half     = read_info[`BW_WUI_HALF];
+          automatic logic        half     = read_half[lane];
+          automatic logic [`BW_CTX_W-1:0] ctx = read_ctx[lane*`BW_CTX_W +: `BW_CTX_W];
+          automatic int          bytes    = read_bytes[lane*12 +: 12];
           automatic int          first    = 256 * read_chunk;
-          automatic int          last     = (first + 256 < read_bytes) ? first + 255 : read_bytes - 1;
+          automatic int          last     = (first + 256 < bytes) ? first + 255 : bytes - 1;
           automatic int          shift    = read_shift[lane*6 +: 6];
           automatic int          base     = read_base[lane*13 +: 13];
           automatic logic [23:0] row      = read_row[lane*`BW_VTX_W +: 24];
-          if (!(shadow_valid[s] && shadow_ctx[s] == read_info[`BW_WUI_CTX] && shadow_half[s] == half &&
+          if (!(shadow_valid[s] && shadow_ctx[s] == ctx && shadow_half[s] == half &&
                 shadow_row[s] == row && shadow_epoch[s] == epoch[half])) begin
             failures++;
             $error("bw_gather: context %0d reads row %0d from slot %0d it does not own in this interval",
-                   read_info[`BW_WUI_CTX], row, s);
+                   ctx, row, s);
           end else begin
             for (int b = (shift + first) / 64; b <= (shift + last) / 64; b++) begin
               if (beat_serial[(base + b) % 8192] != shadow_serial[s]) begin
@@ -220,7 +268,7 @@ module bw_gather_checker (
           shadow_row[s]    = alloc_row[bank*24 +: 24];
           shadow_serial[s] = serial;
           shadow_epoch[s]  = epoch[alloc_half];
-          fill_serial[alloc_fill[bank*8 +: 8]] = serial;
+          fill_serial[alloc_fill[bank*9 +: 9]] = serial;
         end
       end
       if (write0) begin
@@ -289,7 +337,7 @@ module bw_gather_checker (
         end
       end
       if (s_edge_valid && s_edge_ready && s_edge_marker) begin
-        pending.push_back('{1'b1, '0, '0, '0, s_edge_info, ctx_kill[s_edge_info[`BW_WUI_CTX]]});
+        pending.push_back('{1'b1, '0, '0, '0, s_edge_info, ctx_kill[s_edge_info[`BW_WUI_CTX]] || s_edge_drop});
       end else if (s_edge_valid && s_edge_ready) begin
         for (int lane = 0; lane < s_edge_count; lane++) begin
           pending.push_back('{1'b0, s_edge_src[lane*`BW_VTX_W +: `BW_VTX_W], s_edge_dst[lane*`BW_VOFF_W +: `BW_VOFF_W],
@@ -308,6 +356,7 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .s_edge_valid      (s_edge_valid),
   .s_edge_ready      (s_edge_ready),
   .s_edge_marker     (s_edge_marker),
+  .s_edge_drop       (s_edge_drop),
   .s_edge_count      (s_edge_count),
   .s_edge_src        (s_edge_src),
   .s_edge_dst        (s_edge_dst),
@@ -357,16 +406,26 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .write1_fill       (head_fill[1]),
   .clear_all         (geometry_change),
   .clear_half        (clear_half),
-  .read_issue        (u_read.take_all & {`BW_EDGE_LANES{u_read.edge_issue}}),
+  .read_issue        (u_read.read_now),
   .read_slot         (read_slots),
-  .read_base         ({u_read.lane_base[3], u_read.lane_base[2], u_read.lane_base[1], u_read.lane_base[0]}),
-  .read_chunk        ((u_read.e1_quad || u_read.e1_pair) ? 3'd0 : u_read.e1_chunk_reg),
-  .read_shift        ({u_read.lane_shift[3], u_read.lane_shift[2], u_read.lane_shift[1], u_read.lane_shift[0]}),
-  .read_bytes        (u_read.e1_bytes),
-  .read_row          ({u_read.lane_src[3], u_read.lane_src[2], u_read.lane_src[1], u_read.lane_src[0]}),
-  .read_info         (u_read.e1_info_reg),
+  .read_base         (u_read.check_base),
+  .read_chunk        (u_read.check_chunk),
+  .read_shift        (u_read.check_shift),
+  .read_bytes        (u_read.check_bytes),
+  .read_row          (u_read.check_row),
+  .read_ctx          (u_read.check_ctx),
+  .read_half         (u_read.check_half),
   .rsp0_push         (rsp_push[0]),
   .rsp0_room         (g_rsp[0].u_rsp_fifo.s_ready),
   .rsp1_push         (rsp_push[1]),
-  .rsp1_room         (g_rsp[1].u_rsp_fifo.s_ready)
+  .rsp1_room         (g_rsp[1].u_rsp_fifo.s_ready),
+  .credits           (credit_reg),
+  .read_need         (request_need),
+  .idle              (idle),
+  .windows_open      (row_windows_reg - retired_windows_reg),
+  .retire_count      (read_retire_count),
+  .queued_total      (13'(queued_reg[0]) + 13'(queued_reg[1]) + 13'(queued_reg[2]) + 13'(queued_reg[3]) +
+                      13'(queued_reg[4]) + 13'(queued_reg[5]) + 13'(queued_reg[6]) + 13'(queued_reg[7])),
+  .queue_level0      (g_rsp[0].u_rsp_fifo.level),
+  .queue_level1      (g_rsp[1].u_rsp_fifo.level)
 );

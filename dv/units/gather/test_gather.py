@@ -16,6 +16,7 @@ LANES = 4
 ROW_LANES = 4
 FIELD_CTX_LOW = 512
 WATCHDOG = 400_000
+CREDITS = 384
 
 
 class Layer:
@@ -171,6 +172,13 @@ class Bench:
         self.beats = 0
         self.row_log = []
         self.pair_beats = 0
+        self.read_ready = 0.9
+        self.port_turn = None
+        self.read_log = []
+        self.inflight_log = None
+        self.hold_edges = False
+        self.hold_rows_from = None
+        self.window_rows = {}
 
     async def start(self):
         dut = self.dut
@@ -178,6 +186,8 @@ class Bench:
         dut.ctx_kill.value = 0
         dut.s_row_valid.value = 0
         dut.s_edge_valid.value = 0
+        dut.s_edge_drop.value = 0
+        dut.s_edge_windows.value = 0
         dut.m_rd_ready.value = 0
         dut.m_feat_ready.value = 0
         for port in (0, 1):
@@ -225,10 +235,13 @@ class Bench:
                 getattr(dut, prefix + "tag").value = tag
                 getattr(dut, prefix + "beat").value = beat
                 getattr(dut, prefix + "data").value = int.from_bytes(data, "little")
-            dut.m_rd_ready.value = int(self.rng.random() < 0.9)
+            dut.m_rd_ready.value = int(self.rng.random() < self.read_ready)
             dut.m_feat_ready.value = int(self.rng.random() < self.ready_rate)
             await ReadOnly()
+            if self.inflight_log is not None:
+                self.inflight_log.append(CREDITS - int(dut.credit_reg.value))
             if dut.m_rd_valid.value and dut.m_rd_ready.value:
+                self.read_log.append(self.cycle)
                 ctx = int(dut.m_rd_ctx.value)
                 offset = int(dut.m_rd_offset.value)
                 two = int(dut.m_rd_two.value)
@@ -239,7 +252,12 @@ class Bench:
                     self.fetches += 1
                 if not (self.kill >> ctx) & 1:
                     due = self.cycle + self.rng.randint(*self.latency)
-                    port = self.rng.randrange(2)
+                    if self.port_turn is None:
+                        port = self.rng.randrange(2)
+                    else:
+                        # Reads alternate between the ports, as a balanced port map gives them
+                        port = self.port_turn
+                        self.port_turn ^= 1
                     for beat in range(2 if two else 1):
                         ports[port].append((due + beat, ctx, tag, beat, offset + 64 * beat))
             if dut.m_feat_valid.value and dut.m_feat_ready.value:
@@ -254,7 +272,8 @@ class Bench:
         while True:
             await RisingEdge(dut.clk)
             index = self.row_index
-            if index < len(self.rows_in) and (self.eager or self.rng.random() < 0.8):
+            held = self.hold_rows_from is not None and index >= self.hold_rows_from
+            if index < len(self.rows_in) and not held and (self.eager or self.rng.random() < 0.8):
                 rows, last, info, event = self.rows_in[index]
                 dut.s_row_valid.value = 1
                 dut.s_row_count.value = len(rows)
@@ -289,6 +308,9 @@ class Bench:
         while True:
             await RisingEdge(dut.clk)
             index = self.edge_index
+            if self.hold_edges and self.held is None:
+                dut.s_edge_valid.value = 0
+                continue
             if index < len(self.edges_in) and (self.eager or self.held is not None or self.rng.random() < 0.8):
                 item, info, event = self.edges_in[index]
                 if event is not None and not event.is_set():
@@ -298,6 +320,8 @@ class Bench:
                 self.held = lanes
                 dut.s_edge_valid.value = 1
                 dut.s_edge_marker.value = item["marker"]
+                dut.s_edge_drop.value = item.get("drop", 0)
+                dut.s_edge_windows.value = item.get("windows", 0)
                 dut.s_edge_count.value = 0 if item["marker"] else len(lanes)
                 for name, width in (("src", 24), ("dst", 10), ("coef", 16), ("self", 1), ("run_first", 1),
                                     ("run_last", 1), ("dst_first", 1), ("dst_last", 1)):
@@ -321,6 +345,7 @@ class Bench:
         items, windows = expected_stream(columns, window_height(layer.flen_in, layer.bf16), 0)
         expected = []
         position = 0
+        self.window_rows[serial] = []
         for rows in windows:
             event = Event()
             ordered = sorted(rows)
@@ -334,6 +359,8 @@ class Bench:
                 position_in_window += len(group)
                 last = position_in_window == len(ordered)
                 self.rows_in.append((group, int(last), info, event if last else None))
+                if last:
+                    self.window_rows[serial].append(len(self.rows_in) - 1)
             for row in ordered:
                 if model is not None:
                     model.row(layer, half, row)
@@ -363,7 +390,7 @@ class Bench:
                 dut = self.dut
                 cocotb.log.error(f"stuck at {len(self.out)} beats: row seq {int(dut.row_windows_reg.value)},"
                                  f" ret seq {int(dut.retired_windows_reg.value)}, r1 {int(dut.r1_valid_reg.value)},"
-                                 f" r2 {int(dut.r2_valid.value)}, e1 {int(dut.u_read.e1_valid_reg.value)},"
+                                 f" r2 {int(dut.r2_valid.value)}, entries {int(dut.u_read.count_reg.value)},"
                                  f" credit {int(dut.credit_reg.value)}")
             assert self.cycle - start < limit, "output stopped"
 
@@ -564,7 +591,7 @@ async def test_kill(dut):
             break
         assert bench.cycle - start < 50_000, "killed context did not go idle"
     cocotb.log.info(f"context 2 idle and context 5 finished {bench.cycle - start} cycles after the kill")
-    assert int(dut.credit_reg.value) == 256, f"{int(dut.credit_reg.value)} of 256 read credits back"
+    assert int(dut.credit_reg.value) == CREDITS, f"{int(dut.credit_reg.value)} of {CREDITS} read credits back"
     assert int(dut.fill_valid_reg.value) == 0, "a fill entry is still held"
     await Timer(1, unit="ps")
     # The other context's beats are complete and in order
@@ -655,21 +682,22 @@ async def test_throughput(dut):
 
 
 # Terms per cycle the read path must sustain on resident rows, as stated on the unit page
-READ_RATE_FLOORS = {"dense": 2.0, "sparse": 1.0}
+READ_RATE_FLOORS = {"dense": 3.0, "sparse": 1.0}
 
 
 @cocotb.test()
 async def test_read_rate(dut):
-    """Terms per cycle from resident rows of 128 bytes, four-edge transfers, output ready 90%"""
+    """Terms per cycle from resident rows of 128 bytes, four-edge transfers"""
     bench = await fresh(dut, 18)
-    bench.ready_rate = 0.9
     bench.eager = True
     bench.group = LANES
     rng = random.Random(18)
     layer = Layer(rng, 5, 4096, 128)
     failures = []
-    # Dense: 64 destinations of degree 16 over 128 rows; sparse: degree 8 over all 2,048 rows of a window
-    for name, columns, degree, rows in (("dense", 64, 16, 128), ("sparse", 64, 8, 2048)):
+    # Dense: runs of about nine terms over 128 rows, every beat taken as offered; sparse: degree 8 over all
+    # 2,048 rows of a window, output ready in 90% of cycles
+    for name, columns, degree, rows, ready in (("dense", 64, 9, 128, 1.0), ("sparse", 64, 8, 2048, 0.9)):
+        bench.ready_rate = ready
         # The first work unit fetches the rows, the three after it hit and are measured
         warm = random_columns(rng, columns, degree, rows)
         units = [warm] + [random.Random(number).sample(warm, len(warm)) for number in range(3)]
@@ -790,4 +818,272 @@ async def test_pair_beats(dut):
             assert pairs > 0, f"no pair beat at flen {flen}"
         else:
             assert pairs == 0, f"{pairs} pair beats at flen {flen}, whose rows may share banks"
+    checker_clean(dut)
+
+
+# Read requests and feature beats in flight on scattered misses, as stated on the unit page
+IN_FLIGHT_FLOORS = {"read rate": 0.95, "beats in flight": 330, "largest in flight": CREDITS}
+
+
+async def miss_intervals(bench, layer, rows_per_unit, rng):
+    """Two intervals, one per half, each a work unit whose rows all miss; returns the read cycles"""
+    first_beat = len(bench.out)
+    done_before = len([o for o in bench.out if o["last"] or o["marker"]])
+    expected = []
+    layers_by_info = {}
+    bench.layers[layer.ctx] = layer
+    reads_before = len(bench.read_log)
+    for _ in range(2):
+        rows = sorted(rng.sample(range(layer.nv), rows_per_unit))
+        columns = [column_terms(list(enumerate(rows[v::96])), v, False) for v in range(96)]
+        info = make_info(layer, bench.half, 1, bench.serial)
+        layers_by_info[info] = layer
+        expected += bench.work_unit(layer, columns, bench.half, 1, bench.serial, None)
+        bench.serial += 1
+        bench.half ^= 1
+    await bench.wait_output(done_before + len(expected))
+    check_output(bench, expected, layers_by_info, first_beat)
+    reads = bench.read_log[reads_before:]
+    assert len(reads) == 2 * rows_per_unit, f"{len(reads)} reads for {2 * rows_per_unit} rows that miss"
+    return reads
+
+
+@cocotb.test()
+async def test_reads_in_flight(dut):
+    """Scattered rows of 128 bytes that all miss, fixed memory latency: read rate and beats in flight"""
+    bench = await fresh(dut, 53)
+    bench.eager = True
+    bench.group = LANES
+    bench.row_group = ROW_LANES
+    bench.row_order = True
+    bench.ready_rate = 1.0
+    bench.read_ready = 1.0
+    bench.port_turn = 0
+    rng = random.Random(53)
+    failures = []
+    figures = {}
+    for latency, ctx in ((170, 2), (300, 4)):
+        bench.latency = (latency, latency)
+        bench.inflight_log = []
+        log_start = bench.cycle
+        layer = Layer(rng, ctx, 2048, 128)
+        reads = await miss_intervals(bench, layer, 1536, rng)
+        cocotb.log.info(f"{latency}-cycle memory: {len(reads)} reads from cycle {reads[0]} to {reads[-1]}")
+        # The log holds one sample per cycle from log_start + 1 on
+        samples = bench.inflight_log
+        if latency == 170:
+            rate = len(reads) / (reads[-1] - reads[0] + 1)
+            steady = samples[reads[400] - log_start - 1:reads[-400] - log_start - 1]
+            average = sum(steady) / len(steady)
+            figures["read rate"] = rate
+            figures["beats in flight"] = average
+            cocotb.log.info(f"170-cycle memory: {rate:.3f} reads per cycle, {average:.1f} beats in flight on average"
+                            f" over {len(steady)} cycles, {max(samples)} at most")
+        else:
+            figures["largest in flight"] = max(samples)
+            cocotb.log.info(f"300-cycle memory: {max(samples)} beats in flight at most")
+        bench.inflight_log = None
+    for name, floor in IN_FLIGHT_FLOORS.items():
+        cocotb.log.info(f"{name}: {figures[name]:.2f} (floor {floor})")
+        if figures[name] < floor:
+            failures.append(name)
+    assert not failures, f"below the stated figures: {failures}"
+    checker_clean(dut)
+
+
+async def kill_setup(dut, seed, nv):
+    """A bench with a victim (context 3) and another context (6), both at flen_in 500, edges held back"""
+    bench = await fresh(dut, seed)
+    bench.eager = True
+    rng = random.Random(seed)
+    victim = Layer(rng, 3, nv, 500)
+    other = Layer(rng, 6, nv, 500)
+    bench.layers[3] = victim
+    bench.layers[6] = other
+    bench.hold_edges = True
+    return bench, rng, victim, other
+
+
+def dropped_marker(ctx, windows):
+    """The marker that stands for a work unit dropped by a kill, with the windows it retires"""
+    item = dict(marker=1, drop=1, windows=windows, src=0, dst=0, coef=0, self=0, run_first=0, run_last=0,
+                dst_first=0, dst_last=0, win_last=0)
+    return item, put(0, "WUI_CTX", ctx), None
+
+
+@cocotb.test()
+async def test_kill_windows(dut):
+    """Rows run ahead of held edges until a slot is pinned, the context is killed, and one dropped marker per
+    work unit carries its window count in place of the edges"""
+    bench, rng, victim, other = await kill_setup(dut, 61, 1024)
+    victim_serials = []
+    for number in range(3):
+        bench.work_unit(victim, random_columns(rng, 40, 8, 1024), 0, int(number == 2), bench.serial, None)
+        victim_serials.append(bench.serial)
+        bench.serial += 1
+    expected_other = []
+    for number in range(2):
+        expected_other += bench.work_unit(other, random_columns(rng, 40, 8, 1024), 1, int(number == 1),
+                                          bench.serial, None)
+        bench.serial += 1
+    victim_edges = [entry for entry in bench.edges_in if (entry[1] >> FIELD_CTX_LOW) & 7 == 3]
+
+    # Let the rows run ahead until a row waits for a slot pinned by a window whose edges are held
+    still = 0
+    last_index = -1
+    while still < 100:
+        await RisingEdge(dut.clk)
+        still = still + 1 if bench.row_index == last_index else 0
+        last_index = bench.row_index
+    taken = bench.row_index
+    windows = {serial: len([i for i in bench.window_rows[serial] if i <= taken]) for serial in victim_serials}
+    cocotb.log.info(f"rows ahead: {taken} row transfers taken, victim windows with their last row taken {windows}")
+    assert sum(windows.values()) >= 2, "the rows did not run ahead of the edges"
+
+    # Kill: the victim's rows not yet shown are dropped, and each work unit's edges become one dropped marker
+    bench.kill = 1 << 3
+    dut.ctx_kill.value = bench.kill
+    start = bench.cycle
+    bench.rows_in = bench.rows_in[:taken + 1] + [entry for entry in bench.rows_in[taken + 1:]
+                                                  if (entry[2] >> FIELD_CTX_LOW) & 7 != 3]
+    drops = []
+    for serial in victim_serials:
+        drops.append(dropped_marker(3, windows[serial]))
+    kept = [entry for entry in bench.edges_in[bench.edge_index:] if (entry[1] >> FIELD_CTX_LOW) & 7 != 3]
+    bench.edges_in = bench.edges_in[:bench.edge_index] + drops + kept
+    bench.hold_edges = False
+    cocotb.log.info(f"context 3 killed: {len(victim_edges)} edges replaced by {len(drops)} dropped markers")
+
+    idle_cycle = None
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if idle_cycle is None and (int(dut.idle.value) >> 3) & 1 and bench.edge_index > len(drops) - 1:
+            idle_cycle = bench.cycle
+        other_done = len([o for o in bench.out if (o["last"] or o["marker"]) and
+                          (o["info"] >> FIELD_CTX_LOW) & 7 == 6])
+        if other_done == len(expected_other) and idle_cycle is not None:
+            break
+        assert bench.cycle - start < 50_000, "the work after the kill did not finish"
+    cocotb.log.info(f"context 3 idle {idle_cycle - start} cycles after the kill,"
+                    f" context 6 finished after {bench.cycle - start}")
+    assert idle_cycle - start < 300, "the killed context took more than 300 cycles to leave the unit"
+    assert not [o for o in bench.out if (o["info"] >> FIELD_CTX_LOW) & 7 == 3], "a beat of the killed context left"
+    assert int(dut.row_windows_reg.value) == int(dut.retired_windows_reg.value), \
+        f"window counts differ: {int(dut.row_windows_reg.value)} counted, {int(dut.retired_windows_reg.value)} retired"
+    assert int(dut.credit_reg.value) == CREDITS, f"{int(dut.credit_reg.value)} of {CREDITS} read credits back"
+    assert int(dut.fill_valid_reg.value) == 0, "a fill entry is still held"
+    await Timer(1, unit="ps")
+    layers = {info: other for _, info in expected_other}
+    check_output(bench, expected_other, layers, 0)
+    bench.kill = 0
+    dut.ctx_kill.value = 0
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def test_kill_half_reuse(dut):
+    """A killed context's interval-closing marker reaches the edge stage only after another context's new
+    interval has taken the half that the kill freed; the marker must not clear that half"""
+    bench = await fresh(dut, 67)
+    bench.eager = True
+    rng = random.Random(67)
+    victim = Layer(rng, 1, 2048, 128)
+    other = Layer(rng, 4, 2048, 128)
+    newcomer = Layer(rng, 2, 2048, 128)
+    for layer in (victim, other, newcomer):
+        bench.layers[layer.ctx] = layer
+    bench.hold_edges = True
+    expected = bench.work_unit(other, random_columns(rng, 40, 8, 2048), 1, 1, bench.serial, None)
+    bench.serial += 1
+    bench.work_unit(victim, random_columns(rng, 40, 8, 2048), 0, 1, bench.serial, None)
+    bench.serial += 1
+
+    # Kill the victim once its rows are in, then send the newcomer's interval on the freed half
+    await RisingEdge(dut.clk)
+    while bench.row_index < len(bench.rows_in):
+        await RisingEdge(dut.clk)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    bench.kill = 1 << 1
+    dut.ctx_kill.value = bench.kill
+    start = bench.cycle
+    expected += bench.work_unit(newcomer, random_columns(rng, 40, 8, 2048), 0, 1, bench.serial, None)
+    bench.serial += 1
+    while bench.row_index < len(bench.rows_in):
+        await RisingEdge(dut.clk)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    decided = int(dut.row_windows_reg.value)
+    cocotb.log.info(f"victim killed at cycle {start}, newcomer's rows decided by cycle {bench.cycle},"
+                    f" {decided} windows counted")
+
+    # The victim's edges and its closing marker arrive behind the other context's edges
+    bench.hold_edges = False
+    layers_by_info = {info: (other if (info >> FIELD_CTX_LOW) & 7 == 4 else newcomer) for _, info in expected}
+    while len([o for o in bench.out if o["marker"]]) < 2:
+        await RisingEdge(dut.clk)
+        assert bench.cycle - start < 20_000, "the newcomer's edges stopped after the victim's marker"
+    await Timer(1, unit="ps")
+    assert not [o for o in bench.out if (o["info"] >> FIELD_CTX_LOW) & 7 == 1], "a beat of the killed context left"
+    check_output(bench, expected, layers_by_info, 0)
+    assert int(dut.row_windows_reg.value) == int(dut.retired_windows_reg.value), "window counts differ"
+    assert int(dut.credit_reg.value) == CREDITS, f"{int(dut.credit_reg.value)} of {CREDITS} read credits back"
+    bench.kill = 0
+    dut.ctx_kill.value = 0
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def test_kill_marker_waits(dut):
+    """A dropped marker that counts a window whose last row transfer is not yet taken waits for the row stage
+    to count it, then retires both of its windows in one cycle"""
+    bench, rng, victim, other = await kill_setup(dut, 71, 512)
+    bench.work_unit(victim, random_columns(rng, 24, 6, 512), 0, 1, bench.serial, None)
+    windows = bench.window_rows[bench.serial]
+    bench.serial += 1
+    assert len(windows) == 2, f"the victim's work unit has {len(windows)} windows, the test needs two"
+
+    # Hold the rows of the second window, so only the first window is counted at the kill
+    bench.hold_rows_from = windows[0] + 1
+    await RisingEdge(dut.clk)
+    while bench.row_index < windows[0] + 1:
+        await RisingEdge(dut.clk)
+    # Misses of 500-byte rows wait for job queue room, so the first window is counted after its reads start
+    for _ in range(3_000):
+        await RisingEdge(dut.clk)
+        if int(dut.row_windows_reg.value) == 1:
+            break
+    counted = int(dut.row_windows_reg.value)
+    assert counted == 1, f"{counted} windows counted before the kill"
+    bench.kill = 1 << 3
+    dut.ctx_kill.value = bench.kill
+    bench.edges_in = bench.edges_in[:bench.edge_index] + [dropped_marker(3, 2)]
+    expected = bench.work_unit(other, random_columns(rng, 24, 6, 512), 1, 1, bench.serial, None)
+    bench.serial += 1
+    bench.hold_edges = False
+
+    # The marker waits at the head of the edge stage while the second window is not counted
+    for _ in range(60):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    retired = int(dut.retired_windows_reg.value)
+    waiting = int(dut.u_read.count_reg.value)
+    cocotb.log.info(f"marker shown for 60 cycles: {retired} windows retired, {waiting} edge entries held")
+    assert retired == 0, "the marker retired its windows before the row stage counted them"
+    assert waiting >= 1, "the marker left the edge stage early"
+    await RisingEdge(dut.clk)
+
+    # Let the killed rows in; the marker then retires both windows and the other context runs
+    bench.hold_rows_from = None
+    start = bench.cycle
+    while len([o for o in bench.out if o["marker"]]) < 1:
+        await RisingEdge(dut.clk)
+        assert bench.cycle - start < 20_000, "the work behind the marker did not finish"
+    await Timer(1, unit="ps")
+    assert int(dut.row_windows_reg.value) == int(dut.retired_windows_reg.value), "window counts differ"
+    assert not [o for o in bench.out if (o["info"] >> FIELD_CTX_LOW) & 7 == 3], "a beat of the killed context left"
+    check_output(bench, expected, {info: other for _, info in expected}, 0)
+    bench.kill = 0
+    dut.ctx_kill.value = 0
     checker_clean(dut)
