@@ -83,7 +83,7 @@ def parse_results(folder):
     return values
 
 
-def parse_cells(folder):
+def parse_cells(folder, unit_name=None):
     """Return {unit: {cells, area, flops, flop_area, macros, macro_area}}."""
     path = folder / "cells.rpt"
     units = defaultdict(lambda: defaultdict(float))
@@ -100,7 +100,7 @@ def parse_cells(folder):
                 seen_hierarchy = True
                 unit = None
             else:
-                unit = unit_of_module(section)
+                unit = unit_name or unit_of_module(section)
                 if unit is None:
                     raise ReportError(f"cells.rpt:{number}: module {section} belongs to no unit")
             continue
@@ -129,7 +129,7 @@ def parse_cells(folder):
         elif MACRO.match(cell):
             units[unit]["macros"] += count
             units[unit]["macro_area"] += area
-    if not seen_hierarchy:
+    if not seen_hierarchy and unit_name is None:
         raise ReportError("cells.rpt has no design hierarchy section")
     if not units:
         raise ReportError("cells.rpt lists no module")
@@ -175,6 +175,32 @@ def parse_endpoints(folder):
         failing[unit_of_pin(end)] += 1
         if slack > 0:
             raise ReportError(f"violations.rpt lists {end} with positive slack")
+    return worst, failing
+
+
+def block_of_pin(name):
+    """Name the instance of the unit that holds a pin, or the unit itself."""
+    match = re.match(r"^([A-Za-z_][A-Za-z0-9_]*)(\[[0-9]+\])?[./]", name)
+    return match.group(1) + (match.group(2) or "") if match else "(unit)"
+
+
+def parse_unit_endpoints(folder):
+    """Return the worst failing endpoint and the failing count of each block of one unit."""
+    rows = parse_endpoint_lines(folder / "worst_ports.rpt", allow_empty=False)
+    if len(rows) != 1 or "/" in rows[0][0]:
+        raise ReportError("worst_ports.rpt should name one output port")
+    worst = {"ports": (rows[0][1], rows[0][2], rows[0][0])}
+    failing = defaultdict(int)
+    path = folder / "violations.rpt"
+    if not path.exists():
+        raise ReportError("report violations.rpt is missing")
+    for end, slack, start in parse_endpoint_lines(path, allow_empty=True):
+        if slack > 0:
+            raise ReportError(f"violations.rpt lists {end} with positive slack")
+        block = block_of_pin(end)
+        failing[block] += 1
+        if block not in worst or slack < worst[block][0]:
+            worst[block] = (slack, start, end)
     return worst, failing
 
 
@@ -228,6 +254,7 @@ def main():
     parser = argparse.ArgumentParser(description="Summarize and check the synthesis reports.")
     parser.add_argument("folder", type=Path)
     parser.add_argument("--sdc", type=Path, required=True, help="constraints that set clock_period")
+    parser.add_argument("--unit", help="the unit synthesized alone, such as bw_post")
     args = parser.parse_args()
 
     # Take the period from the constraints
@@ -237,13 +264,23 @@ def main():
         return 1
     period = float(match.group(1))
 
+    unit_name = None
+    if args.unit:
+        match = re.match(r"^bw_([a-z]+)(_[a-z0-9_]+)?$", args.unit)
+        if not match:
+            print(f"synth: {args.unit} is not a module of the design")
+            return 1
+        unit_name = args.unit[3:]
     try:
         results = parse_results(args.folder)
-        cells = parse_cells(args.folder)
-        worst_by_unit, failing = parse_endpoints(args.folder)
+        cells = parse_cells(args.folder, unit_name)
         paths = parse_paths(args.folder)
-        for instance in INSTANCE_NAMES:
-            parse_paths(args.folder, f"path_{instance}.rpt")
+        if unit_name:
+            worst_by_block, failing = parse_unit_endpoints(args.folder)
+        else:
+            worst_by_unit, failing = parse_endpoints(args.folder)
+            for instance in INSTANCE_NAMES:
+                parse_paths(args.folder, f"path_{instance}.rpt")
         worst = parse_worst(args.folder)
     except ReportError as error:
         print(f"synth: {error}")
@@ -262,16 +299,16 @@ def main():
     print(f"{'unit':8} {'cells':>9} {'flops':>9} {'macros':>7} {'area um2':>11} "
           f"{'flop um2':>10} {'macro um2':>10} {'worst ps':>10} {'failing':>8}")
     total = defaultdict(float)
-    for unit in UNITS + ["top"]:
+    for unit in ([unit_name] if unit_name else UNITS + ["top"]):
         figures = cells.get(unit, {})
-        slack = worst_by_unit.get(unit, (None,))[0]
+        slack = worst if unit_name else worst_by_unit.get(unit, (None,))[0]
         slack_text = f"{slack:10.1f}" if slack is not None else f"{'untimed':>10}"
         for key in ("cells", "flops", "macros", "area", "flop_area", "macro_area"):
             total[key] += figures.get(key, 0)
         print(f"{unit:8} {int(figures.get('cells', 0)):9d} {int(figures.get('flops', 0)):9d} "
               f"{int(figures.get('macros', 0)):7d} {figures.get('area', 0):11.1f} "
               f"{figures.get('flop_area', 0):10.1f} {figures.get('macro_area', 0):10.1f} {slack_text} "
-              f"{failing.get(unit, 0):8d}")
+              f"{sum(failing.values()) if unit_name else failing.get(unit, 0):8d}")
     print(f"{'all':8} {int(total['cells']):9d} {int(total['flops']):9d} {int(total['macros']):7d} "
           f"{total['area']:11.1f} {total['flop_area']:10.1f} {total['macro_area']:10.1f} {worst:10.1f} "
           f"{sum(failing.values()):8d}")
@@ -279,15 +316,26 @@ def main():
         print(f"synth: unit cells sum to {int(total['cells'])}, results.rpt gives {int(results['cells'])}")
         return 1
 
+    # Failing endpoints of each block of a unit alone
+    if unit_name:
+        slack, start, end = worst_by_block.pop("ports")
+        print(f"synth: worst output port {end}, slack {slack:.1f} ps, from {start}")
+        if worst_by_block:
+            print(f"{'block':32} {'worst ps':>10} {'failing':>8}  worst endpoint")
+        for block, (slack, start, end) in sorted(worst_by_block.items(), key=lambda item: item[1][0]):
+            print(f"{block:32} {slack:10.1f} {failing[block]:8d}  {end} from {start}")
+
     # Worst paths
     print(f"synth: the {len(paths)} worst paths")
     for item in paths:
-        print(f"  {item['slack']:9.1f} ps  {unit_of_pin(item['start']):6} {item['start']}")
-        print(f"  {'':12} -> {unit_of_pin(item['end']):6} {item['end']}")
+        start_unit = block_of_pin(item["start"]) if unit_name else unit_of_pin(item["start"])
+        end_unit = block_of_pin(item["end"]) if unit_name else unit_of_pin(item["end"])
+        print(f"  {item['slack']:9.1f} ps  {start_unit:6} {item['start']}")
+        print(f"  {'':12} -> {end_unit:6} {item['end']}")
 
     # Verdict against the clock
     frequency = 1e6 / (period - worst)
-    print(f"synth: worst setup slack {worst:.1f} ps at {period:g} ps, "
+    print(f"synth: {args.unit or 'bw_gnn'} worst setup slack {worst:.1f} ps at {period:g} ps, "
           f"so the logic closes at {frequency:.0f} MHz at the slow corner before layout")
     if worst < 0:
         print("synth: failed, negative setup slack")

@@ -29,10 +29,10 @@ synth_lint = $(SYNTHESIS) lint --top $(2) --rules chip --no-latches \
 tool_check = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) is not on PATH"; exit 1; }
 
 # Full-size synthesis and its report check
-# $(1) top, $(2) file list, $(3) SDC, $(4) report folder
+# $(1) top, $(2) file list, $(3) SDC, $(4) report folder; the check takes the unit as $(3)
 SYNTH_THREADS ?= 4
 synth_run = $(SYNTHESIS) tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS)
-synth_check = $(PYTHON) tools/synth_report.py $(1) --sdc $(2)
+synth_check = $(PYTHON) tools/synth_report.py $(1) --sdc $(2) $(if $(3),--unit $(3))
 
 # Gate netlists run on the cell models without their timing
 SIM_NETLIST_OPTIONS := -nospecify
