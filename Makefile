@@ -226,19 +226,24 @@ model:
 	  test $$status -eq 0 || { echo "model: $$name failed with status $$status"; exit 1; }; \
 	done
 
-# Full-size synthesis on the PDK macros, timed at the slow corner
-SYNTH_LIST := syn/bw_gnn_macros.f
-SYNTH_SDC  := syn/bw_gnn.sdc
+# Full-size synthesis on the PDK macros, timed at the slow corner, of the block or of the
+# one unit named in UNIT (make synth UNIT=bw_post)
+SYNTH_LIST     := syn/bw_gnn_macros.f
+SYNTH_SDC      := syn/bw_gnn.sdc
+SYNTH_UNIT_SDC := syn/unit.sdc
+SYNTH_TOP       = $(or $(UNIT),bw_gnn)
+SYNTH_DIR       = $(if $(UNIT),$(BUILD)/synth_unit/$(UNIT),$(BUILD)/synth)
+SYNTH_CONSTR    = $(if $(UNIT),$(SYNTH_UNIT_SDC),$(SYNTH_SDC))
 
 synth:
 	@$(call tool_check,$(SYNTHESIS))
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME does not name the flow scripts"; exit 1; }
-	@rm -rf $(BUILD)/synth && mkdir -p $(BUILD)/synth
-	@echo "synth: bw_gnn from $(SYNTH_LIST) with $(SYNTH_SDC), log in $(BUILD)/synth/synth.log"
-	@if ! $(call synth_run,bw_gnn,$(SYNTH_LIST),$(SYNTH_SDC),$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1; then \
-	  tail -n 20 $(BUILD)/synth/synth.log; echo "synth: synthesis failed"; exit 1; \
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	@echo "synth: $(SYNTH_TOP) from $(SYNTH_LIST) with $(SYNTH_CONSTR), log in $(SYNTH_DIR)/synth.log"
+	@if ! $(call synth_run,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_CONSTR),$(SYNTH_DIR)) > $(SYNTH_DIR)/synth.log 2>&1; then \
+	  tail -n 20 $(SYNTH_DIR)/synth.log; echo "synth: synthesis failed"; exit 1; \
 	fi
-	@$(call synth_check,$(BUILD)/synth,$(SYNTH_SDC)) | tee $(BUILD)/synth/summary.txt
+	@$(call synth_check,$(SYNTH_DIR),$(SYNTH_CONSTR),$(UNIT)) | tee $(SYNTH_DIR)/summary.txt
 
 # Unit layout at the slow and fast corners, outside CI
 PNR_UNITS := bw_mpu bw_rob bw_host bw_marb

@@ -48,6 +48,32 @@ delays of 5%, inputs driven by ``BUFx2_ASAP7_75t_R`` and outputs loaded with
 2.0 fF. Unlike the full-size constraints, the reset is timed, because the flow
 builds its buffer tree before the figures are taken.
 
+``make synth UNIT=name`` synthesizes one unit alone at full size with the RAMs on
+macros and times it at the slow corner before layout, with ``syn/unit.sdc``. It
+prints the same summary as ``make synth`` and fails on negative slack. Its port
+budgets follow the block rather than ``pnr/unit.sdc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Budget
+   * - Reaches a port of the block (``s_axil_*``, ``m_axi_*``, ``irq``)
+     - 40% of the period outside the unit, as in ``syn/bw_gnn.sdc``
+   * - Input driven straight from a flip-flop of another unit
+     - Arrives at 15% of the period, so the unit gets the rest
+   * - Input driven from logic in another unit, or in the top level
+     - Arrives at 50% of the period
+   * - Output to another unit
+     - Must arrive by 50% of the period, which a registered output meets at once
+
+The inputs driven from logic are listed per unit in ``syn/unit_inputs.sdc``,
+which ``syn/port_drivers.py`` writes from an elaboration of the RTL by Yosys. An
+input counts as registered only when every bit of it comes straight from a
+flip-flop, so a valid gated with the reset or a field passed through another unit
+counts as logic. Run ``python3 syn/port_drivers.py`` again when ports change
+between units. The reset is untimed, as in the full-size constraints.
+
 ``pnr/config.mk`` is the one flow configuration for every unit. These settings
 differ from the flow's defaults.
 
