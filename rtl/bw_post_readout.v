@@ -120,24 +120,58 @@ module bw_post_readout (
     end
 
     reg [ROW_BITS-1:0] merged;
-    reg [32:0]         sum;
+    reg [7:0]          byte_value;
+    reg                byte_negative;
     reg [31:0]         value;
     reg [31:0]         old;
+    reg [8:0]          low_sum;
+    reg [23:0]         upper_up;
+    reg [23:0]         upper_down;
+    reg                upper_top;
+    reg                upper_bottom;
+    reg                low_below;
+    reg                value_above;
+    reg [31:0]         sum;
 
     // Combine in vertex order: saturating sum, or maximum
+    // The byte meets only the low eight bits, and the upper 24 bits step by one at most, so
+    // the step, the saturation and the compare are formed beside the low add instead of
+    // behind a 33-bit carry. This stage closes the fold loop through write_data_reg.
     always @* begin
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-            value = {{24{merge_data_reg[8*lane+7]}}, merge_data_reg[8*lane +: 8]};
-            old   = current[`BW_ACC_W*lane +: `BW_ACC_W];
-            sum   = {old[31], old} + {value[31], value};
+            byte_value    = merge_data_reg[8*lane +: 8];
+            byte_negative = byte_value[7];
+            value         = {{24{byte_negative}}, byte_value};
+            old           = current[`BW_ACC_W*lane +: `BW_ACC_W];
+
+            // Add the low byte and step the upper bits
+            low_sum      = {1'b0, old[7:0]} + {1'b0, byte_value};
+            upper_up     = old[31:8] + 24'd1;
+            upper_down   = old[31:8] - 24'd1;
+            upper_top    = old[31:8] == 24'h7F_FFFF;
+            upper_bottom = old[31:8] == 24'h80_0000;
+            if (low_sum[8] && !byte_negative) begin
+                sum = upper_top ? 32'h7FFF_FFFF : {upper_up, low_sum[7:0]};
+            end else if (!low_sum[8] && byte_negative) begin
+                sum = upper_bottom ? 32'h8000_0000 : {upper_down, low_sum[7:0]};
+            end else begin
+                sum = {old[31:8], low_sum[7:0]};
+            end
+
+            // Compare the byte with the running value
+            low_below = old[7:0] < byte_value;
+            if (byte_negative) begin
+                value_above = old[31] && (!(&old[31:8]) || low_below);
+            end else begin
+                value_above = old[31] || (!(|old[31:8]) && low_below);
+            end
+
             if (merge_init_reg) begin
                 merged[`BW_ACC_W*lane +: `BW_ACC_W] = value;
             end else if (merge_max_reg) begin
-                merged[`BW_ACC_W*lane +: `BW_ACC_W] = ($signed(value) > $signed(old)) ? value : old;
-            end else if (sum[32] != sum[31]) begin
-                merged[`BW_ACC_W*lane +: `BW_ACC_W] = sum[32] ? 32'h8000_0000 : 32'h7FFF_FFFF;
+                merged[`BW_ACC_W*lane +: `BW_ACC_W] = value_above ? value : old;
             end else begin
-                merged[`BW_ACC_W*lane +: `BW_ACC_W] = sum[31:0];
+                merged[`BW_ACC_W*lane +: `BW_ACC_W] = sum;
             end
         end
     end
