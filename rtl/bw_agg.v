@@ -170,7 +170,6 @@ module bw_agg (
   reg [1:0] f1_pair_kind_reg;
   reg [1:0] f2_pair_kind_reg;
   reg [1:0] s1_pair_kind_reg;
-  reg [5:0] s2_pair_select_reg;
   reg [STAGES-1:0] stage_pair_reg;
   reg [STAGES*`BW_VOFF_W-1:0] stage_pair_dst_reg;
   reg [STAGES-1:0] stage_pair_final_reg;
@@ -209,7 +208,6 @@ module bw_agg (
   reg [2:0] s1_chunk_reg;
   reg [1:0] s1_kind_reg;
   reg [1:0] s1_op_reg;
-  reg [15:0] s1_multiplier_reg;
   reg s1_write_reg;
   reg s1_final_reg;
   reg s1_carry_write_reg;
@@ -222,8 +220,6 @@ module bw_agg (
   reg s2_half_reg;
   reg [`BW_VOFF_W-1:0] s2_dst_reg;
   reg [2:0] s2_chunk_reg;
-  reg [5:0] s2_select_reg;
-  reg [1:0] s2_op_reg;
   reg s2_write_reg;
   reg s2_final_reg;
   reg s2_carry_write_reg;
@@ -639,6 +635,7 @@ module bw_agg (
 
   // Upper cores of a pair start from the first term or from the partial row
   wire [5:0] s1_pair_select = {4'd0, s1_pair_kind_reg == KIND_PARTIAL, s1_pair_kind_reg == KIND_START};
+  wire [5:0] s1_core_select = stage_pair_reg[2] ? s1_pair_select : s1_select;
 
   wire partial_read = advance && s1_valid_reg && s1_slot_reg;
 
@@ -688,7 +685,7 @@ module bw_agg (
           .load(accept_item && head_float),
           .feature_in(item_data[core*CORE_LANES*8+:CORE_LANES*8]),
           .advance(advance),
-          .multiplier(s1_multiplier_reg),
+          .multiplier_in(head_multiplier),
           .operand(operand[core*CORE_LANES*`BW_FOLD_W+:CORE_LANES*`BW_FOLD_W]),
           .acc_re(advance && s1_valid_reg),
           .acc_raddr(s1_chunk_reg),
@@ -697,8 +694,8 @@ module bw_agg (
           .carry_re(advance && s1_valid_reg && (s1_kind_reg == KIND_CARRY)),
           .carry_raddr({s1_ctx_reg, float_mode_reg ? s1_chunk_reg[2:1] : s1_chunk_reg[1:0]}),
           .carry_rupper(s1_chunk_reg[0]),
-          .select((core >= CORES / 2) ? s2_pair_select_reg : s2_select_reg),
-          .op(s2_op_reg),
+          .select_next((core >= CORES / 2) ? s1_core_select : s1_select),
+          .op_next(s1_op_reg),
           .acc_we(advance && write_valid),
           .acc_waddr(write_chunk),
           .carry_we(carry_we),
@@ -932,7 +929,6 @@ module bw_agg (
       s1_chunk_reg       <= item_chunk;
       s1_kind_reg        <= head_kind;
       s1_op_reg          <= head_op;
-      s1_multiplier_reg  <= head_multiplier;
       s1_write_reg       <= head_write;
       s1_final_reg       <= head_final;
       s1_carry_write_reg <= head_carry_write;
@@ -956,8 +952,6 @@ module bw_agg (
       s2_half_reg        <= s1_half_reg;
       s2_dst_reg         <= s1_dst_reg;
       s2_chunk_reg       <= s1_chunk_reg;
-      s2_select_reg      <= s1_select;
-      s2_op_reg          <= s1_op_reg;
       s2_write_reg       <= s1_write_reg;
       s2_final_reg       <= s1_final_reg;
       s2_carry_write_reg <= s1_carry_write_reg;
@@ -1008,7 +1002,6 @@ module bw_agg (
     if (advance) begin
       f2_slot_reg          <= f1_slot_reg;
       f2_pair_kind_reg     <= f1_pair_kind_reg;
-      s2_pair_select_reg   <= stage_pair_reg[2] ? s1_pair_select : s1_select;
       stage_pair_dst_reg   <= {stage_pair_dst_reg[(STAGES-1)*`BW_VOFF_W-1:0], item_pair_dst};
       stage_pair_final_reg <= {stage_pair_final_reg[STAGES-2:0], item_pair_dst_last};
       stage_pair_count_reg <= {stage_pair_count_reg[(STAGES-1)*`BW_VTX_W-1:0], head_pair_count};

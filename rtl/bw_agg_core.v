@@ -10,11 +10,11 @@ module bw_agg_core #(
     // BF16 lanes in use, the result one lane per element in the low half
     input wire float_mode,
 
-    // Stage 1 load and BF16 operands
+    // Stage 1 load and BF16 operands, registered here on load
     input wire               load,
     input wire [LANES*8-1:0] feature_in,
     input wire               advance,
-    input wire [       15:0] multiplier,
+    input wire [       15:0] multiplier_in,
 
     // Folded INT8 terms, seen in stage 2
     input wire [LANES*`BW_FOLD_W-1:0] operand,
@@ -28,9 +28,9 @@ module bw_agg_core #(
     input wire [4:0] carry_raddr,
     input wire       carry_rupper,
 
-    // Stage 2 operand select
-    input wire [5:0] select,
-    input wire [1:0] op,
+    // Stage 2 operand select and operation, registered here on advance
+    input wire [5:0] select_next,
+    input wire [1:0] op_next,
 
     // Writes of the write-stage results
     input wire       acc_we,
@@ -61,7 +61,7 @@ module bw_agg_core #(
   reg carry_upper_reg;
   reg [LANES*32-1:0] written_reg;
   reg [LANES*32-1:0] acc_in;
-  reg [HALF_W-1:0] float_acc_in;
+  wire [HALF_W-1:0] float_acc_in;
 
   wire [LANES*32-1:0] acc_rdata;
   wire [LANES*32-1:0] partial_rdata;
@@ -127,23 +127,56 @@ module bw_agg_core #(
       .wdata(float_mode ? sum[HALF_W-1:0] : sum[LANES*32-1:HALF_W])
   );
 
+  // Register the select and operation, one copy for the INT8 lanes and one per BF16 lane
+  // The copies keep them off a tree of buffers in front of the first adder stage, and keep
+  // stops synthesis from joining them into one register again.
+  (* keep *) reg [5:0] select_reg;
+  (* keep *) reg [1:0] op_reg;
+  (* keep *) reg [5:0] float_select_reg[0:FLOATS-1];
+  (* keep *) reg [1:0] float_op_reg[0:FLOATS-1];
+  reg [15:0] multiplier_reg;
+
+  integer copy;
+  always @(posedge clk) begin
+    if (advance) begin
+      select_reg <= select_next;
+      op_reg     <= op_next;
+      for (copy = 0; copy < FLOATS; copy = copy + 1) begin
+        float_select_reg[copy] <= select_next;
+        float_op_reg[copy]     <= op_next;
+      end
+    end
+    if (load) begin
+      multiplier_reg <= multiplier_in;
+    end
+  end
+
   // Select the running value of each lane kind
   // The mode select stays out of these paths, because the mode register would otherwise reach
   // every lane input in the stage that adds. A BF16 chunk fills the low half of a carry word,
   // so the carry halves are written apart.
   always @* begin
-    acc_in = ({(LANES * 32) {select[PARTIAL]}} & partial_rdata) |
-             ({(LANES * 32) {select[CARRY]}} & {carry_upper_rdata, carry_lower_rdata}) |
-             ({(LANES * 32) {select[RESULT]}} & integer_sum) |
-             ({(LANES * 32) {select[WRITTEN]}} & written_reg) |
-             ({(LANES * 32) {select[ACC]}} & acc_rdata);
-
-    float_acc_in = ({HALF_W{select[PARTIAL]}} & partial_rdata[HALF_W-1:0]) |
-                   ({HALF_W{select[CARRY]}} & (carry_upper_reg ? carry_upper_rdata : carry_lower_rdata)) |
-                   ({HALF_W{select[RESULT]}} & float_sum) |
-                   ({HALF_W{select[WRITTEN]}} & written_reg[HALF_W-1:0]) |
-                   ({HALF_W{select[ACC]}} & acc_rdata[HALF_W-1:0]);
+    acc_in = ({(LANES * 32) {select_reg[PARTIAL]}} & partial_rdata) |
+             ({(LANES * 32) {select_reg[CARRY]}} & {carry_upper_rdata, carry_lower_rdata}) |
+             ({(LANES * 32) {select_reg[RESULT]}} & integer_sum) |
+             ({(LANES * 32) {select_reg[WRITTEN]}} & written_reg) |
+             ({(LANES * 32) {select_reg[ACC]}} & acc_rdata);
   end
+
+  wire [HALF_W-1:0] carry_rdata = carry_upper_reg ? carry_upper_rdata : carry_lower_rdata;
+
+  genvar float_lane;
+  generate
+    for (float_lane = 0; float_lane < FLOATS; float_lane = float_lane + 1) begin : g_float_select
+      wire [5:0] choice = float_select_reg[float_lane];
+      assign float_acc_in[float_lane*32+:32] =
+          ({32{choice[PARTIAL]}} & partial_rdata[float_lane*32+:32]) |
+          ({32{choice[CARRY]}} & carry_rdata[float_lane*32+:32]) |
+          ({32{choice[RESULT]}} & float_sum[float_lane*32+:32]) |
+          ({32{choice[WRITTEN]}} & written_reg[float_lane*32+:32]) |
+          ({32{choice[ACC]}} & acc_rdata[float_lane*32+:32]);
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (load) begin
@@ -165,8 +198,8 @@ module bw_agg_core #(
           .advance   (advance),
           .operand   (operand[lane*`BW_FOLD_W+:`BW_FOLD_W]),
           .acc_in    (acc_in[lane*32+:32]),
-          .start     (select[START]),
-          .op        (op),
+          .start     (select_reg[START]),
+          .op        (op_reg),
           .sum       (integer_sum[lane*32+:32])
       );
     end
@@ -176,10 +209,10 @@ module bw_agg_core #(
           .clk       (clk),
           .advance   (advance),
           .feature   (feature_reg[lane*16+:16]),
-          .multiplier(multiplier),
+          .multiplier(multiplier_reg),
           .acc_in    (float_acc_in[lane*32+:32]),
-          .start     (select[START]),
-          .op        (op),
+          .start     (float_select_reg[lane][START]),
+          .op        (float_op_reg[lane]),
           .sum       (float_sum[lane*32+:32])
       );
     end
