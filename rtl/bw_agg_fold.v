@@ -49,31 +49,41 @@ module bw_agg_fold #(
   // Input register
   reg [LANES*16-1:0] data_reg;
   reg [3:0] present_reg;
-  reg quad_reg;
   reg join_reg;
   reg [63:0] multiplier_reg;
   reg [7:0] shift_reg;
   reg [1:0] op_f1_reg;
-  reg [1:0] op_f2_reg;
-  reg [1:0] op_s1_reg;
   reg join_f2_reg;
-  reg join_s1_reg;
+
+  // Keep one copy of the operation, quad and join flags per group of 16 lanes, because each
+  // bit selects words of every lane, and keep stops synthesis from joining the copies again
+  localparam GROUP = 16;
+  localparam GROUPS = LANES / GROUP;
+  (* keep *) reg [1:0] op_f2_reg[0:GROUPS-1];
+  (* keep *) reg [1:0] op_s1_reg[0:GROUPS-1];
+  (* keep *) reg join_s1_reg[0:GROUPS-1];
+  (* keep *) reg quad_reg[0:GROUPS-1];
+  integer group;
 
   always @(posedge clk) begin
     if (load) begin
       data_reg       <= data_in;
       present_reg    <= terms;
-      quad_reg       <= quad;
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        quad_reg[group] <= quad;
+      end
       join_reg       <= quad && !split;
       multiplier_reg <= multiplier;
       shift_reg      <= shift;
       op_f1_reg      <= op;
     end
     if (advance) begin
-      op_f2_reg   <= op_f1_reg;
-      op_s1_reg   <= op_f2_reg;
       join_f2_reg <= join_reg;
-      join_s1_reg <= join_f2_reg;
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        op_f2_reg[group]   <= op_f1_reg;
+        op_s1_reg[group]   <= op_f2_reg[group];
+        join_s1_reg[group] <= join_f2_reg;
+      end
     end
   end
 
@@ -100,6 +110,8 @@ module bw_agg_fold #(
   endfunction
 
   // Two terms in order as (sum, low, high, low - sum, high - sum), or their max or min
+  // Both gaps are formed for either sign of the second term and then selected, so the
+  // sign picks a result instead of an operand in front of the three-way subtraction.
   function [PAIR_W-1:0] pair;
     input [24:0] first;
     input [24:0] second;
@@ -107,16 +119,20 @@ module bw_agg_fold #(
     reg [25:0] sum;
     reg [31:0] low;
     reg [31:0] high;
+    reg [32:0] first_wide;
+    reg [32:0] second_wide;
     reg [32:0] low_gap;
     reg [32:0] high_gap;
     reg second_negative;
     begin
       second_negative = second[24];
+      first_wide = {{8{first[24]}}, first};
+      second_wide = {{8{second[24]}}, second};
       sum = {first[24], first} + {second[24], second};
       low = second_negative ? 32'h8000_0000 : {8'h80, second[23:0]};
       high = second_negative ? SAT_MAX + {{7{1'b1}}, second} : SAT_MAX;
-      low_gap = WIDE_MIN - {{8{first[24]}}, first} - (second_negative ? {{8{1'b1}}, second} : 33'd0);
-      high_gap = WIDE_MAX - {{8{first[24]}}, first} - (second_negative ? 33'd0 : {8'd0, second});
+      low_gap = second_negative ? WIDE_MIN - first_wide - second_wide : WIDE_MIN - first_wide;
+      high_gap = second_negative ? WIDE_MAX - first_wide : WIDE_MAX - first_wide - second_wide;
       if (kind == OP_MAX) begin
         sum = ($signed(first) > $signed(second)) ? {first[24], first} : {second[24], second};
       end else if (kind != OP_ADD) begin
@@ -137,11 +153,11 @@ module bw_agg_fold #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_term
       localparam UPPER = (lane >= HALF);
-      wire [7:0] first_byte = (UPPER && quad_reg) ? data_reg[(lane+HALF)*8+:8] : data_reg[lane*8+:8];
-      wire [7:0] second_byte = (!UPPER && quad_reg) ? data_reg[(lane+HALF)*8+:8] :
+      wire [7:0] first_byte = (UPPER && quad_reg[lane/GROUP]) ? data_reg[(lane+HALF)*8+:8] : data_reg[lane*8+:8];
+      wire [7:0] second_byte = (!UPPER && quad_reg[lane/GROUP]) ? data_reg[(lane+HALF)*8+:8] :
                                                        data_reg[(lane+LANES)*8+:8];
-      wire [1:0] first_index = (UPPER && quad_reg) ? 2'd2 : 2'd0;
-      wire [1:0] second_index = (UPPER && quad_reg) ? 2'd3 : 2'd1;
+      wire [1:0] first_index = (UPPER && quad_reg[lane/GROUP]) ? 2'd2 : 2'd0;
+      wire [1:0] second_index = (UPPER && quad_reg[lane/GROUP]) ? 2'd3 : 2'd1;
 
       always @(posedge clk) begin
         if (advance) begin
@@ -154,7 +170,7 @@ module bw_agg_fold #(
         end
       end
 
-      assign pair_next[lane] = pair(term_reg[lane][49:25], term_reg[lane][24:0], op_f2_reg);
+      assign pair_next[lane] = pair(term_reg[lane][49:25], term_reg[lane][24:0], op_f2_reg[lane/GROUP]);
 
       always @(posedge clk) begin
         if (advance) begin
@@ -201,15 +217,15 @@ module bw_agg_fold #(
         wire [32:0] low_gap = low_under ? low_floor : low_over ? high_floor : own_low_gap;
         wire [32:0] high_gap = high_under ? low_floor : high_over ? high_floor : own_high_gap;
 
-        wire [26:0] extreme = (op_s1_reg == OP_MAX) ?
+        wire [26:0] extreme = (op_s1_reg[lane/GROUP] == OP_MAX) ?
             (($signed(own_sum) > $signed(next_sum)) ? {own_sum[25], own_sum} : {next_sum[25], next_sum}) :
             (($signed(own_sum) < $signed(next_sum)) ? {own_sum[25], own_sum} : {next_sum[25], next_sum});
 
         always @(posedge clk) begin
           if (advance) begin
-            if (!join_s1_reg) begin
+            if (!join_s1_reg[lane/GROUP]) begin
               operand_reg <= {own_sum[25], own_sum, own_low, own_high, own_low_gap, own_high_gap};
-            end else if (op_s1_reg == OP_ADD) begin
+            end else if (op_s1_reg[lane/GROUP] == OP_ADD) begin
               operand_reg <= {sum, low, high, low_gap, high_gap};
             end else begin
               operand_reg <= {extreme, own_low, own_high, own_low_gap, own_high_gap};
