@@ -95,22 +95,48 @@ module bw_post_fadd (
     end
 
     // Normalize, round to nearest even and flush results below the normal range
-    reg [26:0] normal;
-    reg [9:0]  normal_exp;
+    // A sum, or a difference that cancels at most one bit, moves by at most one place and is
+    // rounded. A difference that cancels two bits or more comes from exponents at most one
+    // apart, so it is exact and takes the long shift without rounding. Both exponents and
+    // their range checks are formed beside the rounding add.
+    wire        far_shift = magnitude2_reg[27:25] == 3'b000;
+    reg  [26:0] near;
+    reg  [9:0]  near_exp;
 
     always @* begin
         if (magnitude2_reg[27]) begin
-            normal     = {magnitude2_reg[27:2], magnitude2_reg[1] | magnitude2_reg[0]};
-            normal_exp = {2'b00, exp2_reg} + 10'd1;
+            near     = {magnitude2_reg[27:2], magnitude2_reg[1] | magnitude2_reg[0]};
+            near_exp = {2'b00, exp2_reg} + 10'd1;
+        end else if (magnitude2_reg[26]) begin
+            near     = magnitude2_reg[26:0];
+            near_exp = {2'b00, exp2_reg};
         end else begin
-            normal     = magnitude2_reg[26:0] << leading2_reg;
-            normal_exp = {2'b00, exp2_reg} - {5'd0, leading2_reg};
+            near     = {magnitude2_reg[25:0], 1'b0};
+            near_exp = {2'b00, exp2_reg} - 10'd1;
         end
     end
 
-    wire        round_up   = normal[2] && (normal[1] || normal[0] || normal[3]);
-    wire [24:0] rounded    = {1'b0, normal[26:3]} + {24'd0, round_up};
-    wire [9:0]  result_exp = rounded[24] ? normal_exp + 10'd1 : normal_exp;
+    wire        round_up    = near[2] && (near[1] || near[0] || near[3]);
+    wire [24:0] rounded     = {1'b0, near[26:3]} + {24'd0, round_up};
+    wire [9:0]  near_exp_up = near_exp + 10'd1;
+
+    // The leading one and the three bits below the fraction are not kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [26:0] far_normal = magnitude2_reg[26:0] << leading2_reg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [9:0]  far_exp    = {2'b00, exp2_reg} - {5'd0, leading2_reg};
+
+    wire near_under    = near_exp[9] || (near_exp == 10'd0);
+    wire near_over     = !near_exp[9] && (near_exp >= 10'd255);
+    wire near_up_under = near_exp_up[9] || (near_exp_up == 10'd0);
+    wire near_up_over  = !near_exp_up[9] && (near_exp_up >= 10'd255);
+    wire far_under     = far_exp[9] || (far_exp == 10'd0);
+
+    // Pick the path and its range checks
+    wire        under       = far_shift ? far_under : rounded[24] ? near_up_under : near_under;
+    wire        over        = !far_shift && (rounded[24] ? near_up_over : near_over);
+    wire [7:0]  result_exp  = far_shift ? far_exp[7:0] : rounded[24] ? near_exp_up[7:0] : near_exp[7:0];
+    wire [22:0] result_frac = far_shift ? far_normal[25:3] : rounded[24] ? rounded[23:1] : rounded[22:0];
 
     reg [31:0] sum_reg;
 
@@ -121,12 +147,12 @@ module bw_post_fadd (
             sum_reg <= {sign2_reg, 8'hFF, 23'd0};
         end else if (magnitude2_reg == 28'd0) begin
             sum_reg <= {zero_sign2_reg, 31'd0};
-        end else if (result_exp[9] || (result_exp == 10'd0)) begin
+        end else if (under) begin
             sum_reg <= {sign2_reg, 31'd0};
-        end else if (result_exp >= 10'd255) begin
+        end else if (over) begin
             sum_reg <= {sign2_reg, 8'hFF, 23'd0};
         end else begin
-            sum_reg <= {sign2_reg, result_exp[7:0], rounded[24] ? rounded[23:1] : rounded[22:0]};
+            sum_reg <= {sign2_reg, result_exp, result_frac};
         end
     end
 
