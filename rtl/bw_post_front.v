@@ -101,27 +101,42 @@ module bw_post_front (
     wire [`BW_FLEN_W:0]   in_row    = in_float ? {in_flen, 1'b0} : {1'b0, in_flen};
     wire [1:0]            in_ro     = in_hidden ? `BW_RO_NONE : desc[`BW_D_READOUT];
 
-    // Register the control fields with the products of the raw fields
-    localparam C_W = `BW_CTX_W + 1 + 5 * `BW_VTX_W + 3 * `BW_FLEN_W + 1 + 2 * `BW_OFF_W + 2 + 1 + 16 + 5 +
-                     `BW_RING_W + 4 + 2 * 36 + 6;
+    // Register the control fields, then add the products of the registered fields
+    // The vertex products take most of a cycle, so they start from registers rather than
+    // from the tile port, which bw_comb drives from across the block.
+    localparam PRODUCT_W = 2 * 36 + 6;
+    localparam F_W       = `BW_CTX_W + 1 + 5 * `BW_VTX_W + 3 * `BW_FLEN_W + 1 + 2 * `BW_OFF_W + 2 + 1 + 16 + 5 +
+                           `BW_RING_W + 4;
+    localparam C_W       = F_W + PRODUCT_W;
 
-    reg           in_valid_reg;
-    reg [C_W-1:0] in_word_reg;
+    reg                   in_valid_reg;
+    reg [F_W-1:0]         in_fields_reg;
+    reg [`BW_VTX_W-1:0]   in_vertex_reg;
+    reg [`BW_VTX_W-1:0]   in_end_reg;
+    reg [`BW_FLEN_W:0]    in_row_reg;
+    reg                   word_valid_reg;
+    reg [C_W-1:0]         in_word_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            in_valid_reg <= 1'b0;
+            in_valid_reg   <= 1'b0;
+            word_valid_reg <= 1'b0;
         end else begin
-            in_valid_reg <= in_take;
+            in_valid_reg   <= in_take;
+            word_valid_reg <= in_valid_reg;
         end
-        in_word_reg <= {info[`BW_WUI_CTX], info[`BW_WUI_HALF], s_tile_vertex, s_tile_col, info[`BW_WUI_IV_BASE],
-                        info[`BW_WUI_END_VERTEX], desc[`BW_D_RO_FIRST], desc[`BW_D_RO_LAST], in_flen, in_row,
-                        desc[`BW_D_X_OUT], in_ro, desc[`BW_D_RO_PTR], desc[`BW_D_ACT],
-                        desc[`BW_D_OUT_MULT], desc[`BW_D_OUT_SHIFT], info[`BW_WUI_RING_IDX],
-                        s_tile_iv_last, info[`BW_WUI_LAYER_LAST] && !in_hidden, in_float, in_hidden,
-                        {12'd0, s_tile_vertex} * {24'd0, in_row},
-                        {12'd0, info[`BW_WUI_END_VERTEX]} * {24'd0, in_row},
-                        s_tile_vertex[5:0] * in_row[5:0]};
+        in_fields_reg <= {info[`BW_WUI_CTX], info[`BW_WUI_HALF], s_tile_vertex, s_tile_col, info[`BW_WUI_IV_BASE],
+                          info[`BW_WUI_END_VERTEX], desc[`BW_D_RO_FIRST], desc[`BW_D_RO_LAST], in_flen, in_row,
+                          desc[`BW_D_X_OUT], in_ro, desc[`BW_D_RO_PTR], desc[`BW_D_ACT],
+                          desc[`BW_D_OUT_MULT], desc[`BW_D_OUT_SHIFT], info[`BW_WUI_RING_IDX],
+                          s_tile_iv_last, info[`BW_WUI_LAYER_LAST] && !in_hidden, in_float, in_hidden};
+        in_vertex_reg <= s_tile_vertex;
+        in_end_reg    <= info[`BW_WUI_END_VERTEX];
+        in_row_reg    <= in_row;
+        in_word_reg   <= {in_fields_reg,
+                          {12'd0, in_vertex_reg} * {24'd0, in_row_reg},
+                          {12'd0, in_end_reg} * {24'd0, in_row_reg},
+                          in_vertex_reg[5:0] * in_row_reg[5:0]};
     end
 
     wire           head_valid;
@@ -136,7 +151,7 @@ module bw_post_front (
     ) u_control (
         .clk     (clk),
         .rst_n   (rst_n),
-        .s_valid (in_valid_reg),
+        .s_valid (word_valid_reg),
         .s_ready (),
         .s_data  (in_word_reg),
         .m_valid (head_valid),
