@@ -61,6 +61,7 @@ rtl/bw_post_fadd.v
 rtl/bw_post_flane.v
 rtl/bw_post_lane.v
 rtl/bw_post_front.v
+rtl/bw_post_intake.v
 rtl/bw_post_readout.v
 rtl/bw_post_done.v
 rtl/bw_post_hidden.v

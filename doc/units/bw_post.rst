@@ -12,6 +12,8 @@ The post unit turns the accumulator beats of ``bw_comb`` into output rows. It ap
      - lanes, placement of each beat in its group, readout row writer, stalls, idle
    * - ``bw_post_buffer.v``
      - regions, region choice, group records, rotate stage, output buffer RAM, burst writer
+   * - ``bw_post_intake.v``
+     - the fronts of both tile streams, the order of a context's beats across them, and the turn between them
    * - ``bw_post_front.v``
      - input queues of one tile stream, descriptor selection by pass, BF16 beat split and the three placement stages
    * - ``bw_post_lane.v``
@@ -54,7 +56,7 @@ Besides the ports described in the microarchitecture document, the unit has thes
 Input
 -----
 
-``bw_comb`` sends two tile streams, one per ``bw_pipe`` half (lane ``h`` of every ``s_tile_*`` port), and each stream has a front of its own (``g_front[h]``). A beat taken on a stream enters an eight-entry data queue and, one cycle later, an eight-entry control queue. The control word is built from the descriptor that applies to the beat: ``DESC`` for a plain layer, ``DESC2`` for the second pass (``s_tile_pass`` high) of a layer whose ``DESC`` has ``mlp_next``. A first-pass beat of such a layer is a hidden beat and takes ``DESC``'s ``flen_out``, ``out_mult``, ``out_shift`` and ``act``, with no readout and no layer end.
+``bw_comb`` sends two tile streams, one per ``bw_pipe`` half (lane ``h`` of every ``s_tile_*`` port), and each stream has a front of its own (``g_front[h]``). A beat taken on a stream enters an eight-entry data queue and, two cycles later, an eight-entry control queue. The first of those cycles registers the fields of the beat, and the second adds the products of the vertex with the row length, so no product starts at the port. The control word is built from the descriptor that applies to the beat: ``DESC`` for a plain layer, ``DESC2`` for the second pass (``s_tile_pass`` high) of a layer whose ``DESC`` has ``mlp_next``. A first-pass beat of such a layer is a hidden beat and takes ``DESC``'s ``flen_out``, ``out_mult``, ``out_shift`` and ``act``, with no readout and no layer end.
 
 The placement works in bytes. A row is ``flen_out * esize`` bytes, and the control word carries ``vertex * row`` and ``END_VERTEX * row``. A BF16 beat of 64 elements is 128 bytes, so the control queue sends it to the next stage as two beats of 32 elements (``beat_sub`` 0 and 1), the second only when the row has more than 32 elements left. The data queue is popped with the last of the two. Three registered stages then place the beat: the first forms differences of single fields, the second the sums that give the group span and the byte of the beat within its group, and the third holds the beat until it can be taken.
 
@@ -134,7 +136,7 @@ When the readout field of the applicable descriptor is set, every output beat of
      - as SUM, then times ``fp32(1/n)`` with one rounding
      - canonical NaN if either value is NaN, otherwise the larger with -0 below +0
 
-An INT8 fold reads the row in one cycle, combines in the next and writes in the third, with the two writes before it forwarded. Which copy to combine with (the write of this cycle, the one before it, or the RAM) is decided one cycle ahead from the address of the next fold and held in registers, one copy per value, so only the saturating add is on the loop from one fold to the next. A BF16 fold needs the three-cycle adder, so a readout beat of a BF16 layer is taken only when no other readout beat is in the lanes or the fold. By its stage count a BF16 readout beat then takes about 11 cycles per 32 elements; this was not measured.
+An INT8 fold reads the row in one cycle, combines in the next and writes in the third, with the two writes before it forwarded. Which copy to combine with (the write of this cycle, the one before it, or the RAM) is decided one cycle ahead from the address of the next fold and held in registers, one copy per value, so only the saturating add is on the loop from one fold to the next. Because the value added is one byte, the add sums the low eight bits and steps the upper 24 bits up or down by one beside it, and the saturation test and the MAX compare are formed from the same parts. A BF16 fold needs the three-cycle adder, so a readout beat of a BF16 layer is taken only when no other readout beat is in the lanes or the fold. By its stage count a BF16 readout beat then takes about 11 cycles per 32 elements; this was not measured.
 
 The last beat of a layer with readout arms the row writer, and no further beat is taken until the row has been placed. The writer waits 40 cycles for ``recip(n)`` and ``fp32(1/n)`` from pipelined dividers and for the lanes and folds to drain, takes a region for ``4 * flen_out`` bytes at ``ro_ptr``, and places the row 16 values per cycle through the rotate stage. Each quarter row leaves the row RAM six cycles after its read is issued: the RAM read, the quarter select, and four stages of MEAN scaling (``EM_LAT`` in ``bw_post.v``). The layer's completion is attached to this group.
 

@@ -1,6 +1,6 @@
 # Post-processing unit: requantization, write coalescing and completion
 POST_FILES := rtl/bw_fifo.v rtl/bw_ram_1r1w.v rtl/bw_comb_recip.v rtl/bw_comb_frecip.v rtl/bw_comb_fmul.v \
-  rtl/bw_post_fadd.v rtl/bw_post_flane.v rtl/bw_post_lane.v rtl/bw_post_front.v rtl/bw_post_readout.v \
+  rtl/bw_post_fadd.v rtl/bw_post_flane.v rtl/bw_post_lane.v rtl/bw_post_front.v rtl/bw_post_intake.v rtl/bw_post_readout.v \
   rtl/bw_post_done.v rtl/bw_post_hidden.v rtl/bw_post_buffer.v rtl/bw_post.v dv/checkers/bw_post_checker.sv
 
 BENCHES += post_unit
