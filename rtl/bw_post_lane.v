@@ -32,31 +32,36 @@ module bw_post_lane (
         relu1_reg  <= relu;
     end
 
-    // Multiply in two partial products
+    // Multiply in three partial products, the low half of the sum by each byte of the multiplier
     reg signed [32:0] high_reg;
-    reg        [31:0] low_reg;
+    reg        [23:0] low_upper_reg;
+    reg        [23:0] low_lower_reg;
     reg        [4:0]  shift2_reg;
     reg               relu2_reg;
 
     always @(posedge clk) begin
-        high_reg   <= $signed(z_reg[31:16]) * $signed({1'b0, mult1_reg});
-        low_reg    <= z_reg[15:0] * mult1_reg;
-        shift2_reg <= shift1_reg;
-        relu2_reg  <= relu1_reg;
+        high_reg      <= $signed(z_reg[31:16]) * $signed({1'b0, mult1_reg});
+        low_upper_reg <= z_reg[15:0] * mult1_reg[15:8];
+        low_lower_reg <= z_reg[15:0] * mult1_reg[7:0];
+        shift2_reg    <= shift1_reg;
+        relu2_reg     <= relu1_reg;
     end
 
     reg signed [48:0] product_reg;
+    reg        [30:0] half_step_reg;
     reg        [4:0]  shift3_reg;
     reg               relu3_reg;
 
     always @(posedge clk) begin
-        product_reg <= $signed({high_reg, 16'd0}) + $signed({17'd0, low_reg});
-        shift3_reg  <= shift2_reg;
-        relu3_reg   <= relu2_reg;
+        product_reg   <= $signed({high_reg, 16'd0}) + $signed({17'd0, low_upper_reg, 8'd0}) +
+                         $signed({25'd0, low_lower_reg});
+        half_step_reg <= (shift2_reg == 5'd0) ? 31'd0 : (31'd1 << (shift2_reg - 5'd1));
+        shift3_reg    <= shift2_reg;
+        relu3_reg     <= relu2_reg;
     end
 
-    // Round half away from zero
-    wire [48:0] half_step = (shift3_reg == 5'd0) ? 49'd0 : (49'd1 << (shift3_reg - 5'd1));
+    // Round half away from zero, with the half step decoded a stage early
+    wire [48:0] half_step = {18'd0, half_step_reg};
     wire [48:0] bias_down = {48'd0, (shift3_reg != 5'd0) && product_reg[48]};
 
     reg signed [48:0] rounded_reg;
