@@ -142,6 +142,8 @@ def parse_endpoint_lines(path, allow_empty):
     for number, line in enumerate(read(path) if not allow_empty or path.stat().st_size else [], 1):
         if not line.strip() or line.startswith("# generated-by"):
             continue
+        if allow_empty and line.strip() == "no path is found":
+            continue
         match = re.match(rf"^Endpoint (\S+), slack {NUMBER}, from (\S+)$", line)
         if not match:
             unparsed(path, number, line)
