@@ -13,48 +13,48 @@ module bw_host_fault (
   localparam CODE_W = `BW_FAULT_W;
   localparam ADDR_W = `BW_ADDR_W;
 
-  // Compare in a balanced tree of three levels to keep the path short
-  wire [         3:0] pair_valid;
-  wire [4*CODE_W-1:0] pair_code;
-  wire [4*ADDR_W-1:0] pair_addr;
-  wire [         1:0] quad_valid;
-  wire [2*CODE_W-1:0] quad_code;
-  wire [2*ADDR_W-1:0] quad_addr;
+  // Compare every pair of reports at once and pick the winner one-hot
+  // A report wins when no valid report below it has a lower or equal code and none above
+  // it has a lower code, so the lowest code wins and the lowest report breaks a tie. The
+  // codes then meet one compare and an AND-OR select, instead of three compares in a row.
+  wire [7:0] win;
 
   genvar i;
+  genvar j;
   generate
-    for (i = 0; i < 4; i = i + 1) begin : g_pair
-      wire              low_valid = s_valid[2*i];
-      wire              high_valid = s_valid[2*i+1];
-      wire [CODE_W-1:0] low_code = s_code[2*i*CODE_W+:CODE_W];
-      wire [CODE_W-1:0] high_code = s_code[(2*i+1)*CODE_W+:CODE_W];
-      wire              take_high = high_valid && (!low_valid || (high_code < low_code));
+    for (i = 0; i < 8; i = i + 1) begin : g_report
+      wire [7:0] beaten;
 
-      assign pair_valid[i] = low_valid || high_valid;
-      assign pair_code[i*CODE_W+:CODE_W] = take_high ? high_code : low_code;
-      assign pair_addr[i*ADDR_W +: ADDR_W] = take_high ? s_addr[(2*i+1)*ADDR_W +: ADDR_W]
-                                                       : s_addr[2*i*ADDR_W +: ADDR_W];
-    end
+      for (j = 0; j < 8; j = j + 1) begin : g_other
+        if (j < i) begin : g_below
+          assign beaten[j] = s_valid[j] && (s_code[j*CODE_W+:CODE_W] <= s_code[i*CODE_W+:CODE_W]);
+        end else if (j > i) begin : g_above
+          assign beaten[j] = s_valid[j] && (s_code[j*CODE_W+:CODE_W] < s_code[i*CODE_W+:CODE_W]);
+        end else begin : g_self
+          assign beaten[j] = 1'b0;
+        end
+      end
 
-    for (i = 0; i < 2; i = i + 1) begin : g_quad
-      wire              low_valid = pair_valid[2*i];
-      wire              high_valid = pair_valid[2*i+1];
-      wire [CODE_W-1:0] low_code = pair_code[2*i*CODE_W+:CODE_W];
-      wire [CODE_W-1:0] high_code = pair_code[(2*i+1)*CODE_W+:CODE_W];
-      wire              take_high = high_valid && (!low_valid || (high_code < low_code));
-
-      assign quad_valid[i] = low_valid || high_valid;
-      assign quad_code[i*CODE_W+:CODE_W] = take_high ? high_code : low_code;
-      assign quad_addr[i*ADDR_W +: ADDR_W] = take_high ? pair_addr[(2*i+1)*ADDR_W +: ADDR_W]
-                                                       : pair_addr[2*i*ADDR_W +: ADDR_W];
+      assign win[i] = s_valid[i] && (beaten == 8'd0);
     end
   endgenerate
 
-  wire take_upper = quad_valid[1] &&
-                    (!quad_valid[0] || (quad_code[CODE_W +: CODE_W] < quad_code[0 +: CODE_W]));
+  // Select the winning code and address
+  reg [CODE_W-1:0] code;
+  reg [ADDR_W-1:0] addr;
+  integer report;
 
-  assign m_valid = quad_valid[0] || quad_valid[1];
-  assign m_code  = take_upper ? quad_code[CODE_W+:CODE_W] : quad_code[0+:CODE_W];
-  assign m_addr  = take_upper ? quad_addr[ADDR_W+:ADDR_W] : quad_addr[0+:ADDR_W];
+  always @* begin
+    code = {CODE_W{1'b0}};
+    addr = {ADDR_W{1'b0}};
+    for (report = 0; report < 8; report = report + 1) begin
+      code = code | ({CODE_W{win[report]}} & s_code[report*CODE_W+:CODE_W]);
+      addr = addr | ({ADDR_W{win[report]}} & s_addr[report*ADDR_W+:ADDR_W]);
+    end
+  end
+
+  assign m_valid = s_valid != 8'd0;
+  assign m_code  = code;
+  assign m_addr  = addr;
 
 endmodule
