@@ -195,16 +195,38 @@ module bw_pipe (
   wire [`BW_VTX_W-1:0] half_rcount[0:1];
 
   // Granule of the first element of an access, wrapping inside the half
+  // The products of a port access are formed for both halves and the half picks one after,
+  // because the half arrives with the vertex and would otherwise steer every partial product.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [16:0] pw_granule = s_pw_vertex * row_granules_reg[s_pw_half] + {11'd0, s_pw_first[9:4]};
-  wire [16:0] pr_granule = s_pr_vertex * row_granules_reg[s_pr_half] + {11'd0, s_pr_first[9:4]};
-  // The second row of a pair is addressed as if its access began eight granules earlier
-  wire [16:0] pw_pair_granule = s_pw_pair_vertex * row_granules_reg[s_pw_half] - 17'd8;
-  wire [16:0] pr_pair_granule = s_pr_pair_vertex * row_granules_reg[s_pr_half] - 17'd8;
+  wire [16:0] pw_granule_of[0:1];
+  wire [16:0] pr_granule_of[0:1];
+  wire [16:0] pw_pair_granule_of[0:1];
+  wire [16:0] pr_pair_granule_of[0:1];
+  wire [16:0] hw_stride_of[0:1];
+
+  genvar half;
+  generate
+    for (half = 0; half < 2; half = half + 1) begin : g_port_addr
+      wire [6:0] row_granules = row_granules_reg[half];
+      wire [6:0] hidden_granules = hidden_granules_reg[half];
+
+      assign pw_granule_of[half] = s_pw_vertex * row_granules + {11'd0, s_pw_first[9:4]};
+      assign pr_granule_of[half] = s_pr_vertex * row_granules + {11'd0, s_pr_first[9:4]};
+      // The second row of a pair is addressed as if its access began eight granules earlier
+      assign pw_pair_granule_of[half] = s_pw_pair_vertex * row_granules - 17'd8;
+      assign pr_pair_granule_of[half] = s_pr_pair_vertex * row_granules - 17'd8;
+      // Hidden row r ends where hidden row r - 1 starts, counting down from the top of the half
+      assign hw_stride_of[half] = {7'd0, s_hw_vertex} * hidden_granules + {10'd0, hidden_granules};
+    end
+  endgenerate
+
+  wire [16:0] pw_granule = pw_granule_of[s_pw_half];
+  wire [16:0] pr_granule = pr_granule_of[s_pr_half];
+  wire [16:0] pw_pair_granule = pw_pair_granule_of[s_pw_half];
+  wire [16:0] pr_pair_granule = pr_pair_granule_of[s_pr_half];
+  wire [16:0] hw_stride = hw_stride_of[s_hw_half];
   wire [16:0] cr_granule[0:1];
   wire [16:0] hr_stride[0:1];
-  // Hidden row r ends where hidden row r - 1 starts, counting down from the top of the half
-  wire [16:0] hw_stride = ({7'd0, s_hw_vertex} + 17'd1) * hidden_granules_reg[s_hw_half];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [GRANULE_W-1:0] hr_granule[0:1];
   wire [GRANULE_W-1:0] hw_granule = {7'd0, s_hw_first[9:6], 2'd0} - hw_stride[GRANULE_W-1:0];

@@ -76,7 +76,7 @@ Halves go to ``bw_comb`` in the order their intervals opened. When both halves a
 Access pipelines
 ----------------
 
-``s_pw_ready``, ``s_pr_ready``, ``s_cr_ready`` and ``s_hw_ready`` are high outside reset. Every access computes its start granule from a 10 x 7-bit product of the row offset and the half's granules per row. Writes and partial reads do this in the cycle they are accepted. A row read is first registered as it arrives and computes its granule one cycle later, because ``bw_comb`` drives its two lanes from far across the block and the product does not fit behind that wire at 425 MHz. Every cycle count of a row read in the table below is therefore one higher than that of a partial read.
+``s_pw_ready``, ``s_pr_ready``, ``s_cr_ready`` and ``s_hw_ready`` are high outside reset. Every access computes its start granule from a 10 x 7-bit product of the row offset and the half's granules per row. Writes and partial reads do this in the cycle they are accepted, with one product for each half, and the access's half picks one of them, so the half does not steer the product. A row read is first registered as it arrives and computes its granule one cycle later, because ``bw_comb`` drives its two lanes from far across the block and the product does not fit behind that wire at 425 MHz. Every cycle count of a row read in the table below is therefore one higher than that of a partial read.
 
 .. list-table::
    :header-rows: 1
