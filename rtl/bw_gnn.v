@@ -107,13 +107,35 @@ module bw_gnn (
     output wire [`BW_NCTX-1:0]                    irq
 );
 
+    // Kill and window-base copies, one per consumer, because the units lie far apart
+    localparam KILL_COPIES = 11;
+    localparam WIN_COPIES  = 3;
+
+    localparam KILL_CMD    = 0;
+    localparam KILL_EDGE   = 1;
+    localparam KILL_GATHER = 2;
+    localparam KILL_AGG    = 3;
+    localparam KILL_PIPE   = 4;
+    localparam KILL_COMB   = 5;
+    localparam KILL_POST   = 6;
+    localparam KILL_MPU    = 7;
+    localparam KILL_MARB   = 8;
+    localparam KILL_ROB0   = 9;
+    localparam KILL_ROB1   = 10;
+
+    localparam WIN_MPU     = 0;
+    localparam WIN_CMD     = 1;
+    localparam WIN_EDGE    = 2;
+
+    localparam WIN_BITS    = `BW_NCTX * `BW_NWIN * `BW_GRAN_W;
+
     // Context configuration
     wire [`BW_NCTX-1:0]                    cfg_open;
-    wire [`BW_NCTX-1:0]                    ctx_kill;
+    wire [KILL_COPIES*`BW_NCTX-1:0]        ctx_kill;
     wire [`BW_NCTX*8-1:0]                  cfg_weight;
     wire [`BW_NCTX*`BW_QOS_W-1:0]          cfg_qos;
     wire [`BW_NCTX*`BW_USER_W-1:0]         cfg_stream;
-    wire [`BW_NCTX*`BW_NWIN*`BW_GRAN_W-1:0] cfg_win_base;
+    wire [WIN_COPIES*`BW_NCTX*`BW_NWIN*`BW_GRAN_W-1:0] cfg_win_base;
     wire [`BW_NCTX*`BW_NWIN*`BW_WLEN_W-1:0] cfg_win_len;
     wire [`BW_NCTX*6-1:0]                  cfg_rd_rate;
     wire [`BW_NCTX*16-1:0]                 cfg_rd_depth;
@@ -437,7 +459,10 @@ module bw_gnn (
         end
     endgenerate
 
-    bw_host u_host (
+    bw_host #(
+        .KILL_COPIES (KILL_COPIES),
+        .WIN_COPIES  (WIN_COPIES)
+    ) u_host (
         .clk              (clk),
         .rst_n            (rst_n),
         .s_axil_awaddr    (s_axil_awaddr),
@@ -542,11 +567,11 @@ module bw_gnn (
         .clk               (clk),
         .rst_n             (rst_n),
         .cfg_open          (cfg_open),
-        .ctx_kill          (ctx_kill),
+        .ctx_kill          (ctx_kill[KILL_CMD*`BW_NCTX+:`BW_NCTX]),
         .cfg_weight        (cfg_weight),
         .cfg_ring_base     (cfg_ring_base),
         .cfg_ring_size     (cfg_ring_size),
-        .cfg_win_base      (cfg_win_base),
+        .cfg_win_base      (cfg_win_base[WIN_CMD*WIN_BITS+:WIN_BITS]),
         .cfg_quantum       (cfg_quantum),
         .cfg_wu_cap        (cfg_wu_cap),
         .cfg_rd_rate       (cfg_rd_rate),
@@ -630,8 +655,8 @@ module bw_gnn (
     bw_edge u_edge (
         .clk              (clk),
         .rst_n            (rst_n),
-        .ctx_kill         (ctx_kill),
-        .cfg_win_base     (cfg_win_base),
+        .ctx_kill         (ctx_kill[KILL_EDGE*`BW_NCTX+:`BW_NCTX]),
+        .cfg_win_base     (cfg_win_base[WIN_EDGE*WIN_BITS+:WIN_BITS]),
         .s_wu_valid       (wu_valid),
         .s_wu_ready       (wu_ready),
         .s_wu_info        (wu_info),
@@ -684,7 +709,7 @@ module bw_gnn (
     bw_gather u_gather (
         .clk               (clk),
         .rst_n             (rst_n),
-        .ctx_kill          (ctx_kill),
+        .ctx_kill          (ctx_kill[KILL_GATHER*`BW_NCTX+:`BW_NCTX]),
         .s_row_valid       (row_valid),
         .s_row_ready       (row_ready),
         .s_row_count       (row_count),
@@ -751,7 +776,7 @@ module bw_gnn (
     bw_agg u_agg (
         .clk               (clk),
         .rst_n             (rst_n),
-        .ctx_kill          (ctx_kill),
+        .ctx_kill          (ctx_kill[KILL_AGG*`BW_NCTX+:`BW_NCTX]),
         .s_feat_valid      (feat_valid),
         .s_feat_ready      (feat_ready),
         .s_feat_marker     (feat_marker),
@@ -824,7 +849,7 @@ module bw_gnn (
     bw_pipe u_pipe (
         .clk             (clk),
         .rst_n           (rst_n),
-        .ctx_kill        (ctx_kill),
+        .ctx_kill        (ctx_kill[KILL_PIPE*`BW_NCTX+:`BW_NCTX]),
         .half_free       (half_free),
         .s_ivopen_valid  (ivopen_valid),
         .s_ivopen_half   (ivopen_half),
@@ -884,7 +909,7 @@ module bw_gnn (
     bw_comb u_comb (
         .clk             (clk),
         .rst_n           (rst_n),
-        .ctx_kill        (ctx_kill),
+        .ctx_kill        (ctx_kill[KILL_COMB*`BW_NCTX+:`BW_NCTX]),
         .s_iv_valid      (iv_valid),
         .s_iv_ready      (iv_ready),
         .s_iv_half       (iv_half),
@@ -936,7 +961,7 @@ module bw_gnn (
     bw_post u_post (
         .clk             (clk),
         .rst_n           (rst_n),
-        .ctx_kill        (ctx_kill),
+        .ctx_kill        (ctx_kill[KILL_POST*`BW_NCTX+:`BW_NCTX]),
         .wr_debt         (wr_debt),
         .s_tile_valid    (tile_valid),
         .s_tile_ready    (tile_ready),
@@ -985,10 +1010,10 @@ module bw_gnn (
     bw_mpu u_mpu (
         .clk          (clk),
         .rst_n        (rst_n),
-        .ctx_kill     (ctx_kill),
+        .ctx_kill     (ctx_kill[KILL_MPU*`BW_NCTX+:`BW_NCTX]),
         .cfg_qos      (cfg_qos),
         .cfg_stream   (cfg_stream),
-        .cfg_win_base (cfg_win_base),
+        .cfg_win_base (cfg_win_base[WIN_MPU*WIN_BITS+:WIN_BITS]),
         .cfg_win_len  (cfg_win_len),
         .s_rd_valid   (req_rd_valid),
         .s_rd_ready   (req_rd_ready),
@@ -1039,7 +1064,7 @@ module bw_gnn (
     bw_marb u_marb (
         .clk            (clk),
         .rst_n          (rst_n),
-        .ctx_kill       (ctx_kill),
+        .ctx_kill       (ctx_kill[KILL_MARB*`BW_NCTX+:`BW_NCTX]),
         .cfg_open       (cfg_open),
         .cfg_rd_rate    (cfg_rd_rate),
         .cfg_rd_depth   (cfg_rd_depth),
@@ -1130,7 +1155,7 @@ module bw_gnn (
     bw_rob u_rob0 (
         .clk           (clk),
         .rst_n         (rst_n),
-        .ctx_kill      (ctx_kill),
+        .ctx_kill      (ctx_kill[KILL_ROB0*`BW_NCTX+:`BW_NCTX]),
         .s_ar_valid    (ar0_valid),
         .s_ar_ready    (ar0_ready),
         .s_ar_addr     (ar0_addr),
@@ -1213,7 +1238,7 @@ module bw_gnn (
     bw_rob u_rob1 (
         .clk           (clk),
         .rst_n         (rst_n),
-        .ctx_kill      (ctx_kill),
+        .ctx_kill      (ctx_kill[KILL_ROB1*`BW_NCTX+:`BW_NCTX]),
         .s_ar_valid    (ar1_valid),
         .s_ar_ready    (ar1_ready),
         .s_ar_addr     (ar1_addr),

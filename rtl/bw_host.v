@@ -1,7 +1,11 @@
 // Host register block
 `include "bw_defs.vh"
 
-module bw_host (
+module bw_host #(
+    // Register copies of the kill and the window bases for consumers far apart
+    parameter KILL_COPIES = 1,
+    parameter WIN_COPIES  = 1
+) (
     input wire clk,
     input wire rst_n,
 
@@ -28,11 +32,11 @@ module bw_host (
 
     // Context configuration
     output wire [                    `BW_NCTX-1:0] cfg_open,
-    output wire [                    `BW_NCTX-1:0] ctx_kill,
+    output wire [        KILL_COPIES*`BW_NCTX-1:0] ctx_kill,
     output wire [                  `BW_NCTX*8-1:0] cfg_weight,
     output wire [          `BW_NCTX*`BW_QOS_W-1:0] cfg_qos,
     output wire [         `BW_NCTX*`BW_USER_W-1:0] cfg_stream,
-    output wire [`BW_NCTX*`BW_NWIN*`BW_GRAN_W-1:0] cfg_win_base,
+    output wire [WIN_COPIES*`BW_NCTX*`BW_NWIN*`BW_GRAN_W-1:0] cfg_win_base,
     output wire [`BW_NCTX*`BW_NWIN*`BW_WLEN_W-1:0] cfg_win_len,
     output wire [                  `BW_NCTX*6-1:0] cfg_rd_rate,
     output wire [                 `BW_NCTX*16-1:0] cfg_rd_depth,
@@ -309,6 +313,7 @@ module bw_host (
 
   genvar c;
   genvar w;
+  genvar copy_index;
   generate
     for (c = 0; c < NCTX; c = c + 1) begin : g_ctx
       reg enable_reg;
@@ -517,26 +522,59 @@ module bw_host (
         end
       end
 
+      // Load every copy of the kill like kill_reg; keep holds the copies apart in synthesis
+      (* keep *) reg [KILL_COPIES-1:0] kill_copy_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          kill_copy_reg <= {KILL_COPIES{1'b0}};
+        end else if (open_now) begin
+          kill_copy_reg <= {KILL_COPIES{1'b0}};
+        end else if (record_fault || close_now) begin
+          kill_copy_reg <= {KILL_COPIES{1'b1}};
+        end
+      end
+
       // Windows keep their base 4 KB aligned
       for (w = 0; w < NWIN; w = w + 1) begin : g_win
         wire [7:0] block = `BW_CREG_WIN_BASE_LO + w * `BW_CREG_WIN_STRIDE;
+
+        // Write every copy of the base like win_base_reg; keep holds the copies apart
+        (* keep *) reg [WIN_COPIES*GRAN_W-1:0] base_copy_reg;
+        integer copy;
 
         always @(posedge clk) begin
           if (!rst_n) begin
             win_base_reg[w*GRAN_W+:GRAN_W] <= {GRAN_W{1'b0}};
             win_len_reg[w*WLEN_W+:WLEN_W]  <= {WLEN_W{1'b0}};
+            base_copy_reg                  <= {WIN_COPIES * GRAN_W{1'b0}};
           end else if (cfg_write) begin
             if (wr_offset == block) begin
               win_base_reg[w*GRAN_W+:32] <= {w_data_reg[31:6], 6'b000000};
+              for (copy = 0; copy < WIN_COPIES; copy = copy + 1) begin
+                base_copy_reg[copy*GRAN_W+:32] <= {w_data_reg[31:6], 6'b000000};
+              end
             end
             if (wr_offset == block + 8'h04) begin
               win_base_reg[w*GRAN_W+32+:GRAN_W-32] <= w_data_reg[GRAN_W-33:0];
+              for (copy = 0; copy < WIN_COPIES; copy = copy + 1) begin
+                base_copy_reg[copy*GRAN_W+32+:GRAN_W-32] <= w_data_reg[GRAN_W-33:0];
+              end
             end
             if (wr_offset == block + 8'h08) begin
               win_len_reg[w*WLEN_W+:WLEN_W] <= w_data_reg[WLEN_W-1:0];
             end
           end
         end
+
+        for (copy_index = 0; copy_index < WIN_COPIES; copy_index = copy_index + 1) begin : g_copy
+          assign cfg_win_base[(copy_index*NCTX+c)*NWIN*GRAN_W+w*GRAN_W+:GRAN_W] =
+              base_copy_reg[copy_index*GRAN_W+:GRAN_W];
+        end
+      end
+
+      for (copy_index = 0; copy_index < KILL_COPIES; copy_index = copy_index + 1) begin : g_kill_copy
+        assign ctx_kill[copy_index*NCTX+c] = kill_copy_reg[copy_index];
       end
 
       // Read data of this context at the read address
@@ -589,7 +627,6 @@ module bw_host (
       assign cfg_weight[c*8+:8]                       = weight_eff;
       assign cfg_qos[c*QOS_W+:QOS_W]                  = qos_reg;
       assign cfg_stream[c*USER_W+:USER_W]             = stream_reg;
-      assign cfg_win_base[c*NWIN*GRAN_W+:NWIN*GRAN_W] = win_base_reg;
       assign cfg_win_len[c*NWIN*WLEN_W+:NWIN*WLEN_W]  = win_len_reg;
       assign cfg_rd_rate[c*6+:6]                      = rd_rate_reg;
       assign cfg_rd_depth[c*16+:16]                   = rd_depth_reg;
@@ -703,7 +740,6 @@ module bw_host (
 
   // Global configuration outputs
   assign cfg_open       = enable;
-  assign ctx_kill       = kill;
   assign cfg_quantum    = quantum_reg;
   assign cfg_wu_cap     = wu_cap_reg;
   assign cfg_port_mask  = port_mask_reg;

@@ -38,12 +38,12 @@ Context state
      - a doorbell write with a tail below ``RING_SIZE`` to an open, live context
      - reopening, or reset
 
-``ctx_kill`` rises in the cycle after its cause. Closing an open context that is not killed also raises ``ctx_kill``, so its work drains before you can reopen it. A reopen is only accepted once ``STATUS[2]`` is set. ``STATUS[2]`` and ``QSTATUS[7:0]`` are 1 for a context that is closed and was never opened since reset, and for a killed context whose units all report idle. The quiesce input includes the completion writer itself, which is busy while a record of the context is queued or being sent.
+``ctx_kill`` rises in the cycle after its cause. The parameter ``KILL_COPIES`` gives ``ctx_kill`` one 8-bit copy per consumer, each from a register of its own, and ``WIN_COPIES`` does the same for ``cfg_win_base``. The top level takes 11 copies of the kill and 3 of the window bases (``bw_mpu``, ``bw_cmd`` and ``bw_edge``), so no register drives units on both sides of the block. Both are 1 in the unit bench. Closing an open context that is not killed also raises ``ctx_kill``, so its work drains before you can reopen it. A reopen is only accepted once ``STATUS[2]`` is set. ``STATUS[2]`` and ``QSTATUS[7:0]`` are 1 for a context that is closed and was never opened since reset, and for a killed context whose units all report idle. The quiesce input includes the completion writer itself, which is busy while a record of the context is queued or being sent.
 
 Faults
 ------
 
-Each context compares eight reports in one cycle: the five fault ports (``bw_cmd``, ``bw_edge``, ``bw_mpu`` and both ``bw_rob``) and the host's own ``RING_TAIL``, ``ABORT`` and ``CQ_ERR``. The lowest code wins and is recorded when the context is open and holds no fault. ``ABORT`` is raised by a write of ``CTRL.ABORT`` to an open context, by the write that sets ``QUIESCE.REQ``, and in every cycle while ``REQ`` stays set. ``RING_TAIL`` is raised by a doorbell whose whole 32-bit written value is at or above the effective ``RING_SIZE``, and that value is the fault address.
+Each context compares eight reports in one cycle: the five fault ports (``bw_cmd``, ``bw_edge``, ``bw_mpu`` and both ``bw_rob``) and the host's own ``RING_TAIL``, ``ABORT`` and ``CQ_ERR``. The lowest code wins, the lower report on a tie, and is recorded when the context is open and holds no fault. Every pair of reports is compared in one step, and the winner selects its code and address, so a report meets one compare before the fault registers. ``ABORT`` is raised by a write of ``CTRL.ABORT`` to an open context, by the write that sets ``QUIESCE.REQ``, and in every cycle while ``REQ`` stays set. ``RING_TAIL`` is raised by a doorbell whose whole 32-bit written value is at or above the effective ``RING_SIZE``, and that value is the fault address.
 
 Completion records
 ------------------
@@ -97,4 +97,5 @@ Known limits
 ------------
 
 * A fifth completion of one context queued behind a record in flight is lost. A context completes at most one layer per memory round trip, so the queue does not fill in operation, and the checker flags it.
-* The unit layout of ``make pnr UNIT=bw_host`` meets setup and hold at both corners (see the layout guide). Its unit synthesis alone misses by up to 170 ps from the fault code inputs into the fault registers, because the unit constraints give those inputs 40% of the period. In the block they come from registers of the other units, and only ``make synth`` times them.
+* The unit layout of ``make pnr UNIT=bw_host`` meets setup and hold at both corners (see the layout guide). ``make synth UNIT=bw_host`` gives the fault code inputs half of the period, because ``bw_rob`` forms them from logic, and the fault registers then have +68 ps after the pairwise pick (-172 ps with the three-level tree).
+* The copies of the kill and the window bases only shorten wires, which synthesis before layout does not see, so their effect is not measured.
