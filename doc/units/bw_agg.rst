@@ -69,7 +69,7 @@ An item is accepted from the head of the queue in cycle 0 and passes registered 
 
 Stages 3 and 4 of the BF16 adder are arranged for the 425 MHz clock. Stage 3 finds the leading one of a difference from the two operands, beside the subtraction, and may place it one bit too high. Stage 4 has two paths. A sum, or a difference that cancels at most one bit, is shifted by at most one place and rounded. A difference that cancels two or more bits comes from operands at most one exponent apart and is exact, so it takes the long shift by the anticipated count, one more place where that count fell short, and no rounding. The results are the same as with a shift and a rounding in series.
 
-The mode register does not select the running value of a lane. INT8 and BF16 lanes each take their own running-value select, so the mode reaches only the written words and the row write.
+The mode register does not select the running value of a lane. INT8 and BF16 lanes each take their own running-value select, so the mode reaches only the written words and the row write. Each core registers the select and the operation itself, once for its INT8 lanes and once per BF16 lane, together with its own copy of the BF16 multiplier, so no register of the engine drives the lanes of all sixteen cores. The fold likewise keeps one copy of its operation, quad and join flags per group of 16 lanes.
 
 The term of each edge follows the interface specification. Every BF16 term is a product, so SUM real edges, MEAN, MAX and MIN multiply by 1.0 (0x3F80), which also flushes and canonicalizes the input.
 
@@ -292,7 +292,7 @@ Not built
 * Pair beats of rows whose padded length is not 16, 32, 64 or 128 elements (for example 100). Their rows can share banks of the aggregation buffer, and ``bw_pipe`` has no way to split such an access.
 * Destination interleaving in BF16. Every BF16 destination with a row of one chunk runs at a third of the rate, because its adder needs three cycles, and a row of two chunks at two thirds.
 * Two elements per lane on rows longer than 256 INT8 elements. Such rows still take one 256-element chunk per cycle.
-* Timing of the unit alone is not measured by a make target. The full-size synthesis (``make synth``) found the two failing paths of this unit that the known issues list, and both were restructured as described above without adding a stage. A synthesis of ``bw_agg`` alone, run by hand with the top's port budgets, still misses the clock on three groups: the running-value select into the compare and alignment of the BF16 adder's first stage, the rounding stage of the BF16 adder, and fold 1 to fold 2 of the INT8 fold. The known issues give the figures.
+* ``make synth UNIT=bw_agg_core`` and ``make synth UNIT=bw_agg_fold`` time a core and the fold alone, with the ports between them budgeted as registered. The known issues give their figures before and after the select copies and the fold change. ``make synth UNIT=bw_agg`` takes about 18 minutes and 10 GB and was not run in the same round.
 
 Verification
 ------------
