@@ -197,12 +197,13 @@ module bw_pipe (
   // Granule of the first element of an access, wrapping inside the half
   // The products of a port access are formed for both halves and the half picks one after,
   // because the half arrives with the vertex and would otherwise steer every partial product.
+  // Keep stops synthesis from sharing one multiplier behind a select of the row length.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [16:0] pw_granule_of[0:1];
-  wire [16:0] pr_granule_of[0:1];
-  wire [16:0] pw_pair_granule_of[0:1];
-  wire [16:0] pr_pair_granule_of[0:1];
-  wire [16:0] hw_stride_of[0:1];
+  (* keep *) wire [16:0] pw_granule_of[0:1];
+  (* keep *) wire [16:0] pr_granule_of[0:1];
+  (* keep *) wire [16:0] pw_pair_granule_of[0:1];
+  (* keep *) wire [16:0] pr_pair_granule_of[0:1];
+  (* keep *) wire [16:0] hw_stride_of[0:1];
 
   genvar half;
   generate
