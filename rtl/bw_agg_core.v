@@ -60,7 +60,7 @@ module bw_agg_core #(
   reg [LANES*8-1:0] feature_reg;
   reg carry_upper_reg;
   reg [LANES*32-1:0] written_reg;
-  reg [LANES*32-1:0] acc_in;
+  wire [LANES*32-1:0] acc_in;
   wire [HALF_W-1:0] float_acc_in;
 
   wire [LANES*32-1:0] acc_rdata;
@@ -127,11 +127,11 @@ module bw_agg_core #(
       .wdata(float_mode ? sum[HALF_W-1:0] : sum[LANES*32-1:HALF_W])
   );
 
-  // Register the select and operation, one copy for the INT8 lanes and one per BF16 lane
+  // Register the select and operation, one copy per lane
   // The copies keep them off a tree of buffers in front of the first adder stage, and keep
   // stops synthesis from joining them into one register again.
-  (* keep *) reg [5:0] select_reg;
-  (* keep *) reg [1:0] op_reg;
+  (* keep *) reg [5:0] select_reg[0:LANES-1];
+  (* keep *) reg [1:0] op_reg[0:LANES-1];
   (* keep *) reg [5:0] float_select_reg[0:FLOATS-1];
   (* keep *) reg [1:0] float_op_reg[0:FLOATS-1];
   reg [15:0] multiplier_reg;
@@ -139,8 +139,10 @@ module bw_agg_core #(
   integer copy;
   always @(posedge clk) begin
     if (advance) begin
-      select_reg <= select_next;
-      op_reg     <= op_next;
+      for (copy = 0; copy < LANES; copy = copy + 1) begin
+        select_reg[copy] <= select_next;
+        op_reg[copy]     <= op_next;
+      end
       for (copy = 0; copy < FLOATS; copy = copy + 1) begin
         float_select_reg[copy] <= select_next;
         float_op_reg[copy]     <= op_next;
@@ -155,13 +157,20 @@ module bw_agg_core #(
   // The mode select stays out of these paths, because the mode register would otherwise reach
   // every lane input in the stage that adds. A BF16 chunk fills the low half of a carry word,
   // so the carry halves are written apart.
-  always @* begin
-    acc_in = ({(LANES * 32) {select_reg[PARTIAL]}} & partial_rdata) |
-             ({(LANES * 32) {select_reg[CARRY]}} & {carry_upper_rdata, carry_lower_rdata}) |
-             ({(LANES * 32) {select_reg[RESULT]}} & integer_sum) |
-             ({(LANES * 32) {select_reg[WRITTEN]}} & written_reg) |
-             ({(LANES * 32) {select_reg[ACC]}} & acc_rdata);
-  end
+  wire [LANES*32-1:0] carry_words = {carry_upper_rdata, carry_lower_rdata};
+
+  genvar int_lane;
+  generate
+    for (int_lane = 0; int_lane < LANES; int_lane = int_lane + 1) begin : g_int_select
+      wire [5:0] choice = select_reg[int_lane];
+      assign acc_in[int_lane*32+:32] =
+          ({32{choice[PARTIAL]}} & partial_rdata[int_lane*32+:32]) |
+          ({32{choice[CARRY]}} & carry_words[int_lane*32+:32]) |
+          ({32{choice[RESULT]}} & integer_sum[int_lane*32+:32]) |
+          ({32{choice[WRITTEN]}} & written_reg[int_lane*32+:32]) |
+          ({32{choice[ACC]}} & acc_rdata[int_lane*32+:32]);
+    end
+  endgenerate
 
   wire [HALF_W-1:0] carry_rdata = carry_upper_reg ? carry_upper_rdata : carry_lower_rdata;
 
@@ -198,8 +207,8 @@ module bw_agg_core #(
           .advance   (advance),
           .operand   (operand[lane*`BW_FOLD_W+:`BW_FOLD_W]),
           .acc_in    (acc_in[lane*32+:32]),
-          .start     (select_reg[START]),
-          .op        (op_reg),
+          .start     (select_reg[lane][START]),
+          .op        (op_reg[lane]),
           .sum       (integer_sum[lane*32+:32])
       );
     end
