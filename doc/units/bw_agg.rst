@@ -69,7 +69,7 @@ An item is accepted from the head of the queue in cycle 0 and passes registered 
 
 Stages 3 and 4 of the BF16 adder are arranged for the 425 MHz clock. Stage 3 finds the leading one of a difference from the two operands, beside the subtraction, and may place it one bit too high. Stage 4 has two paths. A sum, or a difference that cancels at most one bit, is shifted by at most one place and rounded. A difference that cancels two or more bits comes from operands at most one exponent apart and is exact, so it takes the long shift by the anticipated count, one more place where that count fell short, and no rounding. The results are the same as with a shift and a rounding in series.
 
-The mode register does not select the running value of a lane. INT8 and BF16 lanes each take their own running-value select, so the mode reaches only the written words and the row write. Each core registers the select and the operation itself, once for its INT8 lanes and once per BF16 lane, together with its own copy of the BF16 multiplier, so no register of the engine drives the lanes of all sixteen cores. The fold likewise keeps one copy of its operation, quad and join flags per group of 16 lanes.
+The mode register does not select the running value of a lane. INT8 and BF16 lanes each take their own running-value select, so the mode reaches only the written words and the row write. Each core registers the select and the operation itself, once per INT8 lane and once per BF16 lane, together with its own copy of the BF16 multiplier, so no register of the engine drives the lanes of all sixteen cores. The fold likewise keeps one copy of its operation, quad and join flags per group of 16 lanes.
 
 The term of each edge follows the interface specification. Every BF16 term is a product, so SUM real edges, MEAN, MAX and MIN multiply by 1.0 (0x3F80), which also flushes and canonicalizes the input.
 
