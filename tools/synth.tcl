@@ -29,14 +29,17 @@ report_worst_slack -max > $out_dir/worst_slack.rpt
 report_tns -max > $out_dir/tns.rpt
 report_checks -path_count 20 > $out_dir/paths.rpt
 report_checks -group_count 1000000 -slack_max 0 -format end > $out_dir/violations.rpt
-if {$top eq "bw_gnn"} {
-  foreach instance $instances {
-    report_checks -to [get_cells $instance/*] -format end > $out_dir/worst_$instance.rpt
-    report_checks -to [get_cells $instance/*] > $out_dir/path_$instance.rpt
-  }
-}
 report_checks -to [all_outputs] -format end > $out_dir/worst_ports.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_memories > $out_dir/memories.rpt
 write_netlist $out_dir/$top.v
+
+# Write the per-unit reports last, because they take the most memory
+if {$top eq "bw_gnn"} {
+  foreach instance $instances {
+    puts "synth: reporting $instance"
+    report_checks -to [get_cells $instance/*] -format end > $out_dir/worst_$instance.rpt
+    report_checks -to [get_cells $instance/*] > $out_dir/path_$instance.rpt
+  }
+}
 puts "synth: done"
