@@ -32,19 +32,17 @@ module bw_post_lane (
         relu1_reg  <= relu;
     end
 
-    // Multiply in three partial products, the low half of the sum by each byte of the multiplier
+    // Multiply in two partial products
     reg signed [32:0] high_reg;
-    reg        [23:0] low_upper_reg;
-    reg        [23:0] low_lower_reg;
+    reg        [31:0] low_reg;
     reg        [4:0]  shift2_reg;
     reg               relu2_reg;
 
     always @(posedge clk) begin
-        high_reg      <= $signed(z_reg[31:16]) * $signed({1'b0, mult1_reg});
-        low_upper_reg <= z_reg[15:0] * mult1_reg[15:8];
-        low_lower_reg <= z_reg[15:0] * mult1_reg[7:0];
-        shift2_reg    <= shift1_reg;
-        relu2_reg     <= relu1_reg;
+        high_reg   <= $signed(z_reg[31:16]) * $signed({1'b0, mult1_reg});
+        low_reg    <= z_reg[15:0] * mult1_reg;
+        shift2_reg <= shift1_reg;
+        relu2_reg  <= relu1_reg;
     end
 
     reg signed [48:0] product_reg;
@@ -53,8 +51,7 @@ module bw_post_lane (
     reg               relu3_reg;
 
     always @(posedge clk) begin
-        product_reg   <= $signed({high_reg, 16'd0}) + $signed({17'd0, low_upper_reg, 8'd0}) +
-                         $signed({25'd0, low_lower_reg});
+        product_reg   <= $signed({high_reg, 16'd0}) + $signed({17'd0, low_reg});
         half_step_reg <= (shift2_reg == 5'd0) ? 31'd0 : (31'd1 << (shift2_reg - 5'd1));
         shift3_reg    <= shift2_reg;
         relu3_reg     <= relu2_reg;
