@@ -292,7 +292,7 @@ Not built
 * Pair beats of rows whose padded length is not 16, 32, 64 or 128 elements (for example 100). Their rows can share banks of the aggregation buffer, and ``bw_pipe`` has no way to split such an access.
 * Destination interleaving in BF16. Every BF16 destination with a row of one chunk runs at a third of the rate, because its adder needs three cycles, and a row of two chunks at two thirds.
 * Two elements per lane on rows longer than 256 INT8 elements. Such rows still take one 256-element chunk per cycle.
-* ``make synth UNIT=bw_agg_core`` and ``make synth UNIT=bw_agg_fold`` time a core and the fold alone, with the ports between them budgeted as registered. The known issues give their figures before and after the select copies and the fold change. ``make synth UNIT=bw_agg`` takes about 18 minutes and 10 GB and was not run in the same round.
+* ``make synth UNIT=bw_agg_core`` and ``make synth UNIT=bw_agg_fold`` time a core and the fold alone, with the ports between them budgeted as registered. The known issues give their figures before and after the select copies and the fold change. ``make synth UNIT=bw_agg`` times the whole unit. Its worst paths run from ``s_pr_valid``, which ``bw_pipe`` forms from logic and which therefore arrives at half of the period there, into the count RAMs and idle flags, and from the select copies into the INT8 lane sums.
 
 Verification
 ------------
