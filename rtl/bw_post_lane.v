@@ -46,17 +46,19 @@ module bw_post_lane (
     end
 
     reg signed [48:0] product_reg;
+    reg        [30:0] half_step_reg;
     reg        [4:0]  shift3_reg;
     reg               relu3_reg;
 
     always @(posedge clk) begin
-        product_reg <= $signed({high_reg, 16'd0}) + $signed({17'd0, low_reg});
-        shift3_reg  <= shift2_reg;
-        relu3_reg   <= relu2_reg;
+        product_reg   <= $signed({high_reg, 16'd0}) + $signed({17'd0, low_reg});
+        half_step_reg <= (shift2_reg == 5'd0) ? 31'd0 : (31'd1 << (shift2_reg - 5'd1));
+        shift3_reg    <= shift2_reg;
+        relu3_reg     <= relu2_reg;
     end
 
-    // Round half away from zero
-    wire [48:0] half_step = (shift3_reg == 5'd0) ? 49'd0 : (49'd1 << (shift3_reg - 5'd1));
+    // Round half away from zero, with the half step decoded a stage early
+    wire [48:0] half_step = {18'd0, half_step_reg};
     wire [48:0] bias_down = {48'd0, (shift3_reg != 5'd0) && product_reg[48]};
 
     reg signed [48:0] rounded_reg;
