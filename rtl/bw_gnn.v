@@ -355,11 +355,8 @@ module bw_gnn (
     wire                                   edge_valid;
     wire                                   edge_ready;
     wire                                   edge_marker;
-    // Read by bw_gather once it retires the windows of a dropped work unit
-    /* verilator lint_off UNUSEDSIGNAL */
     wire                                   edge_drop;
     wire [12:0]                            edge_windows;
-    /* verilator lint_on UNUSEDSIGNAL */
     wire [2:0]                             edge_count;
     wire [`BW_EDGE_LANES*`BW_VTX_W-1:0]    edge_src;
     wire [`BW_EDGE_LANES*`BW_VOFF_W-1:0]   edge_dst;
@@ -716,10 +713,6 @@ module bw_gnn (
         .fault_addr       (edge_fault_addr),
         .idle             (edge_idle)
     );
-
-    // Tie off the kill items until bw_edge drives them
-    assign edge_drop    = 1'b0;
-    assign edge_windows = 13'd0;
 
     bw_gather u_gather (
         .clk               (clk),

@@ -61,12 +61,6 @@ top_rowahead_MODULE     := test_rowahead
 top_rowahead_DIR        := dv/top
 top_rowahead_FILES      := $(TOP_FILES)
 top_rowahead_TIMEOUT    := 900
-top_rowahead_KNOWN_FAIL := test_abort_rows_ahead \
-                           test_fault_rows_ahead \
-                           test_abort_behind_queued_rows \
-                           test_abort_behind_rows_500 \
-                           test_kill_half_reuse \
-                           test_kill_half_reuse_500
 
 # Victims next to wide and throttled aggressors, slow completion records, aborts and windows
 BENCHES += top_isolation
