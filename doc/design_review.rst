@@ -217,7 +217,7 @@ Split mode of the array, the charge rule for retire corrections, full buckets on
      - The held weight reads of a read-limited context fill the four entries of the weight lane on both ports, so the other side's weight loader gets one request in per read the held context issues (about 16,100 cycles for a 500 to 128 load that takes about 2,700 alone). Ring reads of held contexts block descriptor fetches the same way.
      - high
      - Fixed in bw_marb. When every entry of a lane at a port holds a held read and the lane offers a read of a context that is not held, one held read at that port is issued anyway and charged to its bucket, so the offered read is taken and issues within 100 cycles. A held read that reaches the head of its requester while the lane is stuck still delays the reads queued behind it there (listed in the known issues).
-     - ``unit_marb.test_held_lane_other_context``: each of 12 ring reads of another context issues within 7 cycles of a ring lane full of held reads. No top-level test runs two weight loaders against a throttled context. ``top_ports.test_throttled_reads_beside_unlimited`` runs an unlimited context beside a context limited to 1 read beat per 16 cycles and still fails (listed in the known issues), with the same 22,684 cycles before and after this fix, so its slowdown has another cause that was not traced.
+     - ``unit_marb.test_held_lane_other_context``: each of 12 ring reads of another context issues within 7 cycles of a ring lane full of held reads. No top-level test runs two weight loaders against a throttled context. ``top_ports.test_throttled_reads_beside_unlimited`` runs an unlimited context beside a context limited to 1 read beat per 16 cycles. It took the same 22,684 cycles before and after this fix, because its cause was the one traced in case P4 below, and it passes after that fix.
    * - S4
      - A retire correction is charged only when a work unit took at least twice its estimate, so work units that run up to 1.99 times their estimate are charged the estimate. The wait bound, stated in cycles, then grows to about 26,000 cycles at weight 1 (13,056 as stated), and an aggressor whose units run slowly takes more than its share of the aggregation engine (a victim at about 2.25 times solo against a hub aggressor at 1.37 times its estimate, by reasoning).
      - medium
@@ -248,3 +248,85 @@ Split mode of the array, the charge rule for retire corrections, full buckets on
      - low
      - No fault. A load needs the queue to have shown its head and not popped it in the previous cycle, and a queue changes its head only at a pop or a clear, so the registered charge is always the loaded head's.
      - ``unit_cmd.test_charge_new_head`` (214 loads, 36 of them two cycles after a pop and 177 in the first cycle after an empty queue).
+
+Review of the third aggregation-path design
+-------------------------------------------
+
+The limit on engine time still owed, the row stream of bw_edge running ahead of its edge stream, the edge regions per slot, the kill items between bw_edge and bw_gather and the 384 read credits of bw_gather were reviewed on the revised unit pages and the interface specification before their RTL, by a reviewer who had no part in them and read no RTL. The reviewer worked full queues and fill tables, kills while rows run ahead, an interval change with rows of the next interval in flight, a slot geometry change, a reset in mid-traffic and the flen_in 500 wrap through the pages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 6 30 28
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - On the target layer the owed-time limit keeps a context about two work units ahead of the engine, while the row stream must run about one interval (three units) ahead. Unit 4 is loaded only after units 2 and 3 have read their rows, so the ports idle about 1,180 and 1,100 cycles, and the measure reaches about 73% (at most about 78% with no table latency).
+     - high
+     - Not fixed. A floor of one interval plus one unit on the limit would admit a third 4,096-term piece ahead of a newcomer (the 2.5 times solo of the second-build review). A row pass of work units not yet dispatched, into the interval's own half, is the remaining route and is not built (bw_cmd and bw_edge pages).
+     - ``top_targets.test_port_utilization`` (53.0% on the merged design, listed in the known issues).
+   * - R3-2
+     - A killed unit's last row transfer with ``win_last``, taken after its slot was freed and given to another unit, moves the released pointer of the reused slot, so the new unit's edges leave before their rows or old items leave as its edges.
+     - high
+     - A release entry marked dropped by the kill is popped without moving a pointer.
+     - ``unit_edge.test_kill_row_shown``; ``top_rowahead.test_kill_half_reuse`` and ``test_kill_half_reuse_500``.
+   * - R3-3
+     - A dropped marker could leave bw_edge before the unit's last ``win_last`` row transfer was taken, so bw_gather counted a window that nothing retires: a window's edges used one window early, or the row stage of every context stopped on a pin.
+     - high
+     - bw_edge counts a window owed when its ``win_last`` row transfer is shown, and bw_gather retires a dropped marker's windows only once its row count is that far ahead.
+     - ``unit_edge.test_kill_row_shown``, ``unit_gather.test_kill_marker_waits``, ``top_rowahead.test_abort_rows_ahead``.
+   * - R3-4
+     - The interval-closing marker of a killed context could reach the gather edge stage after another context's rows took the half that the kill freed, and clear that context's valid bits.
+     - high
+     - A marker of a killed context, dropped or not, retires its windows and never its interval (bw_gather page), because the kill already cleared the owner's half.
+     - ``unit_gather.test_kill_half_reuse``, ``top_rowahead.test_kill_half_reuse``.
+   * - R3-5
+     - Rows of a killed context queued behind up to 2,048 rows of other contexts kept it busy for 2,048 to about 10,000 cycles against the quiesce limit of 1,500.
+     - medium
+     - Rows are dropped by work unit at the head of bw_edge's row queue, and a killed context's queued rows do not keep it busy.
+     - ``unit_edge.test_kill_rows_queued``, ``top_rowahead.test_abort_behind_queued_rows`` and ``test_abort_behind_rows_500``.
+
+The top-level tests written beside the review also found, on the design before it, that ``STATUS.QUIESCED`` of a killed context could set and clear again, because bw_gather and bw_edge held ``idle`` low for every context while a response queue held any beat, so a reopen in that gap was refused. Both units now count only a context's own beats, and a dropped marker does not keep bw_gather busy. The kill tests of ``top_rowahead`` read ``STATUS`` four more times after the first quiesced reading and check that the reopen takes effect.
+
+Cases found by the port and scheduling tests
+--------------------------------------------
+
+These cases came from top-level tests written from the specification and were traced in the RTL by the unit's designer. The specification decided which side was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 6 30 28
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - After a 400-cycle stall of port 0, three reads already chosen and a batch formed in the stall led the release, and a check that set aside one read behind the one offered failed a legal order.
+     - medium
+     - No fault in bw_marb. The specification states the chosen places (the read on AR and two behind it, the burst on AW and one behind it, one request not yet taken by the tracker) and that a batch forms in the cycle after the tracker takes the last request of the previous one, stalls included. The tests set aside exactly those.
+     - ``top_ports.test_class_order_full_queue``, ``test_class_order_after_stall`` (fails with the class order reversed in the testbench), ``unit_marb.test_batch_forms_in_stall``.
+   * - P2
+     - With ``AGING`` 8 a burst waiting in the AW slice left among aged reads, which the test took for a write going before aged reads.
+     - low
+     - The burst is one of the two that the specification lets stand behind AW. A checker assertion holds aged reads before bursts in bw_marb.
+     - ``top_ports.test_aging_reads_before_writes``, ``bw_marb_checker`` (``aged_reads_before_writes``).
+   * - P3
+     - The specification did not say whether the bank rotation continues from one batch to the next, or whether a read held on AR stops a write on AW.
+     - low
+     - Both are stated in "Order of requests at a port": the rotation continues across batches and classes, and a held read stops the port's choice after the places behind AR are full.
+     - ``unit_marb.test_bank_rotation_across_batches``, ``unit_marb.test_read_held_stops_writes``, ``top_ports.test_read_held_beside_write``; ``top_ports.test_bank_rotation_across_batches`` checks the rotation and is listed in the known issues for a failure that is not in the order.
+   * - P4
+     - A context limited to 1 read beat per 16 cycles loads 500 by 128 weights in about 15,500 cycles. Its small interval released its half once its rows were read and kept its combination side while it waited for weights, so an unlimited context's layer was aggregated into that half and queued on the same side behind it (2.91 times solo). The two weight loaders share one read lane, and the limited loader's read held there blocked the other loader.
+     - high
+     - A side keeps its half until the weights of the interval's first job are resident, so bw_pipe places the next interval in the other half, and a loader offers a read only while its context has free read beats in bw_marb.
+     - ``top_ports.test_throttled_reads_beside_unlimited`` (1.02 times solo), ``comb_split.test_limited_load_beside_open``.
+   * - P5
+     - A read-limited turn that cannot reserve its next work unit held the other contexts while it waited for its refill.
+     - medium
+     - The turn ends when the bucket cannot hold the unit's worst-case beats, and a read-limited context keeps beats for the next unit of its open interval.
+     - ``unit_cmd.test_read_limited_turn_yields``, ``top_ports.test_read_limited_turn_beside_unlimited`` (1.01 times solo).

@@ -676,7 +676,7 @@ Readout
 When ``readout`` is set, the layer's final outputs ``o[v][j]`` for ``v`` from ``ro_first`` to ``ro_last`` are combined in ascending ``v`` into one row of ``flen_out`` 32-bit values, written at ``ro_ptr``.
 
 * INT8: SUM is ``sat`` to 32 bits after each vertex. MEAN is ``rshift_away(sum * recip(n), 32)`` with ``n = ro_last - ro_first + 1``. MAX is the maximum. Values are INT32.
-* BF16: SUM is binary32 addition in vertex order. MEAN multiplies the sum by ``fp32(1/n)``. MAX follows the NaN and signed-zero rules of aggregation. Values are FP32.
+* BF16: SUM is binary32 addition in vertex order, starting from the row of ``ro_first`` and not from +0, so a range whose rows are all -0 gives -0. MEAN multiplies that sum by ``fp32(1/n)``. MAX follows the NaN and signed-zero rules of aggregation. Values are FP32.
 
 Completion
 ----------
