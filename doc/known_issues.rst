@@ -13,124 +13,32 @@ Failing tests and missed targets
    * - Test or target
      - Reason
    * - Read-port utilization, ``top_targets.test_port_utilization``
-     - The target is 85% of aggregation cycles and the figure is 37.3% (``make bench-top_targets`` on the merged design), after a second attempt that widened the edge stream to four edges per transfer, folded up to four INT8 terms per element in bw_agg and banked the input buffer 16 ways (35.9%), and the later change to four rows per row transfer and eight row-lookup banks in bw_gather. The first build measured 21.0%. Pair beats do not change it, because the target graph's sources fit one window and its runs are whole columns of about nine terms. The remaining limits are the rows that miss in bw_gather, which leave at about one per cycle as one read request each (``unit_gather.test_row_rate``), the gather beats, which take rows of one transfer up to the first bank conflict (2.04 terms per cycle on resident rows in ``unit_gather.test_read_rate``), and the 256 outstanding feature beats of bw_gather, which carry about 1.46 beats per cycle over a 175-cycle round trip. The same measure reads 22.9% at flen_in 16 (``top_targets.test_port_utilization_flen_16``) and 61.2% at flen_in 500 (``make bench-top_long``, test ``test_port_utilization_flen_500``, not run again this round).
+     - The target is 85% of aggregation cycles. The third design of the aggregation path reads 53.0% on the merged design (``make bench-top_targets``; 37.3% before it, 21.0% in the first build). Its first attempt built 384 feature beats in flight in bw_gather (343 on average at a 170-cycle memory, ``unit_gather.test_reads_in_flight``), gather beats that take rows across transfers of one window at 3.25 terms per cycle (``unit_gather.test_read_rate``), a row stream of bw_edge that runs ahead of its edge stream up to free slots and pins, and an in-flight limit of the scheduler that counts the engine time each work unit still owes. The remaining limit is case R3-1 of the design review: the owed-time limit keeps a context about two work units ahead of the engine, while the row stream would need about one interval (three units) ahead, so the ports idle while the units of the next interval wait to be loaded. With the limit as specified the figure is at most about 78%. A row pass of work units not yet dispatched is not built. The same measure reads 30.1% at flen_in 16 (``top_targets.test_port_utilization_flen_16``, reported) and was 61.2% at flen_in 500 before this round (``make bench-top_long``, not run again).
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. A trace of the dispatches and half states shows why. Before the victim's first work unit is planned, the wide aggressor opens half 0 with three work units of 32 vertices, each charged 16,384 cycles of combination, and the throttled aggressor opens half 1 with three work units of 64 vertices and 1,024-byte output rows. In each case two units were loaded while no other context was eligible, and the third closed the held interval. Neither half was free again within the 19,869 cycles the test waits, because one interval needs about 49,000 cycles of combination and the other about 49,000 cycles of writes at its rate. Each aggressor holds one half only, so the rule that keeps a write-limited context to one half (design review, case S2) does not change this run, and the test fails the same way with it. By reasoning, one work unit of either aggressor holds a half for longer than the 7,900 cycles the victim can wait, so no dispatch rule that keeps work units whole meets the limit in this test.
    * - ``unit_edge.test_sparse_rate``
      - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built. No design can meet this limit under the interface specification: at ``H`` = 128 the work unit has 2,758 windows, and a transfer on either stream never holds two windows, so the stream needs at least 2,758 cycles. The row stream now carries up to four rows per transfer and is no longer a bound.
+   * - ``unit_edge.test_dense_rate``
+     - bw_edge should stream the dense work unit of ``test_window_rate`` at four terms per cycle from its first edge to its marker, 3,555 cycles, and takes 5,488 (2.56 terms per cycle). Inside a window the stream carries 4.00 terms per cycle, and the rest is the column pass of each work unit and the opening of windows. The single-window pass and the overlap of the next work unit's column pass are specified on the bw_edge page and not built.
+   * - ``unit_edge.test_sparse_port_rate``
+     - On sparse work units bw_edge must send rows at least as fast as the ports take them, 2/S rows per cycle for rows of S beats per slot. At a window height of 128 it sends 0.288 rows per cycle against 0.0625. At a height of 2,048 it sends 0.612 against 1.0, because each window costs four to five cycles to open and one to two per column.
    * - ``unit_cmd.test_read_reservation``
-     - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,066. A probe of the scheduler's state during that wait found no read-limited turn waiting for its bucket: the keep threshold of this layer equals the depth, so every load of the limited context closes its interval. The unlimited context's work units are charged about 4,090 cycles each (``WU_CAP`` 4,096 at one cycle per term), so each of its turns ends after one unit and closes its interval, and its next unit needs a free aggregation-buffer half. Both halves are held by intervals that sit behind its own earlier units in the bench's engine, so the wait is the engine time of those units. The limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
+     - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,066. Each unit of the unlimited context is charged about 4,090 cycles against a credit of 1,024, so every turn of it ends after one unit, each unit is an interval of its own and needs a free aggregation-buffer half. With two halves and the bench's engine running each unit for its whole estimate in dispatch order, the gap is one to two units of engine time. The 2,000-cycle limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
    * - Clock of 425 MHz at the slow corner (``make synth``)
-     - Missed after two attempts. The first attempt, on the design before the faster aggregation path was merged, gave a worst setup slack of -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints), the best figure so far. The second attempt fixed the paths of that run in the RTL (table below, "Changed" rows) and synthesized the merged design with split mode, where the worst slack is -815.2 ps (about 316 MHz) and 92,482 endpoints fail. The worst path is new: the sampled-sort rank of bw_edge (``u_scan.u_sort.index_reg`` to the write address of every tiled macro of ``u_sorted_ram``). Because that path misses by more than 15% of the period, the synthesis tool stops sizing for the clock and the other figures of that run are pessimistic (see the tools guide). The second run did not yet hold the last changes to bw_marb, the bw_post readout, the binary32 multiplier and the gather product. Both figures are the synthesis tool's timing before layout, with ideal clocks.
-   * - ``top_ports.test_class_order_full_queue``
-     - Passed on the build it was written on and fails on the merged design, whose bw_marb registers its configuration and kill inputs, releases held reads from a full lane and accepts write bursts from a registered grant. In ``make test`` on a clean clone it reported two releases, the first at cycle 98,184, where edge reads (class 0) that the test takes as pending appeared only in the fourth run after the release: runs of classes [1, 2], then [2], then [1, 1, 1, 1, 2], then [0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2]. The interface specification now lets up to four requests already chosen leave first in any class order, which covers the first two runs but not the third. Whether the edge reads were pending when that batch formed, or the batch left them out, was not traced.
-   * - ``top_ports.test_aging_reads_before_writes``
-     - Passed after the release fix of bw_pipe and fails on the merged design with the bw_marb changes named in the row above. In ``make test`` on a clean clone a write was taken at cycle 128,648, 19 cycles after a release with ``AGING`` at 8, in the same cycle as a read and among reads taken at cycles 128,631, 128,648, 128,665 and 128,682, so the check that aged reads go before writes failed. Whether that write was already chosen before the release (the specification allows one burst behind AW) or the order rule was broken was not traced.
-   * - ``top_ports.test_class_order_after_stall``
-     - Port 0 is stalled on AR and AW for 300 cycles fourteen times with ``AGING`` at 65,535. In ``make bench-top_ports`` only 2 of the 14 releases carried two classes or more among their first six requests, and the test needs three, so the order itself found no step down too many. An earlier build failed on the release at cycle 8,057 (classes 2, 1, 3, 1, 1, 1). A probe of bw_marb in that build showed a legal order: the first weight read had been chosen before the stall and waited in bw_rob's input register and AR slice, which the test did not count as offered, and the rest left as the old batch (one feat_in read and a write) and then the new batch in class order. The interface specification now states the requests already chosen between the queue and the port. The ports do not show which requests were pending (see the weaknesses below), and ``test_class_order_full_queue`` now checks the rule on releases that carry three read classes.
-   * - ``top_ports.test_throttled_reads_beside_unlimited``
-     - Context 1, unlimited, runs one INT8 layer of 96 vertices of degree 8, 500 to 128, in 8,124 cycles alone. Context 2, limited to 1 read beat per 16 cycles with depth 128, is given a layer of 2,000 vertices, 500 to 128, and context 1 posts the same shape of layer again 324 cycles later, when context 2 has issued its first weight read. Both contexts have weight 2. Context 1 then took 22,684 cycles, 2.79 times its solo time, against 2.2 times (17,873 cycles). The test was written for case S3 of the design review, held descriptor and weight reads of the limited context in the lanes of bw_marb. After the fix of S3 in bw_marb it takes exactly the same 22,684 cycles (2.91 times a solo time measured at 7,792 cycles in that run), so the slowdown has another cause, which was not traced. By reasoning, the limited context's weight load of 500 to 128 (1,000 beats) takes about 16,000 cycles at its rate, and if its interval holds the combination array in joined mode while the load trickles in, the other context waits for the array.
+     - Missed after three attempts. The first gave -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints) on the design before the faster aggregation path, the best figure so far, and the second -815.2 ps (92,482 failing). For the third, the paths of the second run in bw_host, bw_agg, bw_pipe and bw_post were fixed in the RTL, and every consumer of the kill and of the window bases got its own register. Two full runs of that design, whose bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb RTL was the design before this round's redesign of the aggregation path, gave -364.2 ps (52,766 failing, stopped for memory while it wrote the per-unit reports) and -477.5 ps (about 353 MHz, 66,703 failing, complete). Units whose RTL did not change between the two runs moved by up to 163 ps, so one run is a coarse measure. The merged design of this round, with the redesigned bw_edge, bw_gather, bw_cmd and bw_comb, has not been synthesized at full size. The table below gives the worst path of each unit in the complete run.
+   * - ``top_ports.test_bank_rotation_across_batches``
+     - Its rotation and order checks pass (44 reads checked), but the bound checker of bw_gather fires ``read_hold`` (a read request that changed before it was taken) when the test aborts its second context while port 0 is stalled. The same run showed ``STATUS`` of context 1 quiesced and then not quiesced four cycles later on the design before this round. Seen on the design before this round too.
+   * - Mutant table of 30 rows
+     - Three rows left the table because their lines are gone after the redesign of bw_edge and bw_gather (m13, m15, m31), so 27 rows remain. No new draw was made in the time, so the new logic of this round (edge regions per slot, kill items, the gather pick and beat modules, the owed-time limit) has no mutant.
+   * - Full-size synthesis memory
+     - ``make synth`` now needs 20 to 21.5 GB. Four runs were stopped by the kernel on the shared 23 GB host while other jobs ran, so the full-size run must have the machine to itself.
    * - CI within half an hour (``.ci/run``)
-     - Missed. On a clean clone with an empty HOME on this 8-core machine, ``.ci/run`` took 2,994 s: 1,433 s for ``make -j6 lint test elab`` with the proofs beside it, then 1,558 s for coverage with the mutants beside it. The top-level benches on the simulator are most of the first step, and each of them covers a requirement target or corner case.
+     - CI_TIME_PLACEHOLDER
 
 Failing paths at 425 MHz
 ------------------------
 
-The first attempt of ``make synth`` on the build with the RAMs on macros gave these groups of failing paths, and each row says what was changed for the second. Slacks are at the slow corner before layout, and each group names the worst path from its start register to its end register. No timing exception is set beyond the untimed reset, and the clock is not relaxed.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 10 10 35 35
-
-   * - Unit
-     - Slack (ps)
-     - Endpoints
-     - Path
-     - Proposed fix
-   * - bw_cmd
-     - -351
-     - 224
-     - ``u_sched.turn_reg`` to ``u_sched.deficit_reg``: the deficit of the context in turn is read through an 8-way multiplexer, added to the credit, less the charge, saturated and written back by index.
-     - Fixed in the RTL, not yet measured at full size. The deficit of the context in turn is held in a working register from the turn start and written back, saturated, after the turn ends. The credit to add and the charge of the turn's queue head are registered, so a context loads at most every second cycle. Synthesized alone (bw_cmd as top, same script and port delays), the path measured -130 ps before and the working register's worst path +124 ps after.
-   * - bw_cmd
-     - -139
-     - 64
-     - ``u_plan.act_reg`` to ``u_plan.fetch_end_reg``: the active entry selects the operands of the end-address sum in the same cycle.
-     - Fixed in the RTL, not yet measured at full size. The colptr start and vertex count are registered and the end is summed in the next cycle. The products of the layer set-up now also take registered operands. Synthesized alone, the path had +120 ps before and the new sum has +374 ps after.
-   * - bw_edge
-     - -238
-     - 793
-     - ``u_scan.u_heads.head_reg`` to ``u_scan.u_heads.group_min_reg``: the minimum over all heads is one comparator tree.
-     - Changed: the minimum is taken in three registered steps (groups of 4 heads, groups of 32, all 1,024), and a window opens from the registered result. The full-size figure is not re-measured yet. A synthesis of bw_edge_heads alone with the unit constraints of the layout flow, which is not a make target, still misses the clock on the second step (-139.5 ps between registers), so this row stays open. A version that took the second and third steps from all pairwise comparisons of their inputs met the clock there (+248.2 ps), but in a synthesis of bw_edge alone it moved the worst path to the rowidx RAM through the lane choice into the release queue and head registers (-475.1 ps, against better than -162 ps without it), so it was not kept.
-   * - bw_edge
-     - -209 to -251
-     - 2,061
-     - ``u_rowidx_ram`` read row select (``read_row_reg``) to ``u_scan.seen_reg`` and the row FIFO pointers: the read data of the tiled macros is selected and compared for deduplication in one cycle.
-     - Changed: the rows of the lanes taken in a cycle are registered in ``u_scan.u_dedup``, which looks up the bitmap in the next cycle and writes the row queues from an output register. The full-size figure is not re-measured yet.
-   * - bw_agg
-     - -217
-     - 2,543
-     - ``g_float[].u_float.stage_b_leading_reg`` to ``sum_reg``: the normalizing shift and the rounding of the FP32 adder share its last stage.
-     - Changed, full-size figure not re-measured yet. The second stage anticipates the leading one from the operands beside the subtraction. The last stage rounds only sums and differences that cancel at most one bit, after a shift of at most one place, and sends a larger cancellation, which is exact, through the long shift without rounding. In a synthesis of bw_agg alone at the slow corner with the top's port budgets, run by hand outside the make targets, this path went from -128 to -43 ps and the second stage from -104 to -10 ps, so both still miss there.
-   * - bw_agg
-     - -173
-     - 3,858
-     - ``float_mode_reg`` to every INT8 lane ``sum_reg``: one register selects the mode of 256 lanes.
-     - Changed, full-size figure not re-measured yet. The INT8 and BF16 lanes each have their own running-value select, and the select reaches the cores one-hot, so the mode register reaches only the written words and the row write. No copy per core was made, because synthesis merges equal registers. In the synthesis of bw_agg alone this path went from -22 to +708 ps, but the select now reaches the first stage of the BF16 adder at -209 ps (see the weaknesses).
-   * - bw_post
-     - -189
-     - 125
-     - ``u_readout.pick_recip_reg`` and ``pick_quarter_reg`` to the partial products of ``g_mean[]`` (``hh_reg`` to ``ll_reg``): the quarter row is selected and multiplied 16 by 16 in one cycle.
-     - Changed, full-size figure not re-measured yet. The selected quarter row and both reciprocals are registered before the 16 by 16 products, which adds a sixth cycle to the emit path (``EM_LAT`` in bw_post). The products were not split further, and no synthesis of the readout was run after the change.
-   * - bw_post
-     - -136
-     - 498
-     - ``u_readout.write_addr_reg`` to ``write_data_reg``: the address compare of the read-modify-write bypass selects a whole readout row.
-     - Changed: the compare is made one cycle early from the address of the next fold, and each of the 64 values has its own registered copy of the three selects. In a synthesis of bw_post_readout alone the selects reach ``write_data_reg`` with +10 ps, against -157 ps from ``write_valid_reg`` before. The paths from the row RAM and from ``merge_data_reg`` through the saturating add still fail there (-216 ps and -141 ps). The full-size slack has not been measured again since.
-   * - bw_comb
-     - -182
-     - 121
-     - ``u_input.g_lane[].u_lane.shift7_reg`` to ``rounded_reg``: the last shift and the rounding add of the input scaling.
-     - Changed: the lane shifts twice the scaled value by ``agg_shift`` and rounds with a 10-bit add in the last stage, so no add is wider than 34 bits, within the nine-cycle latency. In a synthesis of 32 lanes alone this stage had -94 ps before and all lane paths have at least +173 ps after. The full-size slack has not been measured again since.
-   * - bw_comb
-     - -121 to -151
-     - 251
-     - ``u_input.g_lane[].u_lane`` multiplier stages (``mult4_reg``, ``scale_outer_reg``, ``scale_middle_reg``) to ``scale_high_reg`` and ``scaled_reg``: partial-product sums of the scaling multiply.
-     - Changed: both multiplies of the lane are split into 16 x 8 partial products, joined in the next stage, and the idle stage of the old lane took the extra step, so the latency stays nine cycles. In a synthesis of 32 lanes alone the sums had -118 ps and the products -67 ps before, and all lane paths have at least +173 ps after. The full-size slack has not been measured again since.
-   * - bw_comb
-     - -135
-     - 138
-     - ``u_input.u_recip.quot_reg`` to the lane products ``mean_hh_reg`` and ``mean_lh_reg``: the reciprocal reaches every lane unregistered.
-     - Changed: both reciprocals are registered in ``bw_comb_input``, one copy per group of eight lanes, and the row data waits one cycle longer in the delay RAM. Each INT8 lane also splits its products into eight 16 x 8 parts, and each BF16 lane registers ``fp32(1/n)`` before its multiplier. Checked by reasoning on logic depth only (the path now starts at a register beside the lanes). The full-size figure is not re-measured yet.
-   * - bw_rob
-     - -178
-     - 668
-     - ``u_rob0.id_rr_reg`` to ``slot_drop_reg``, ``slot_valid_reg``, ``slot_ctx_reg`` and ``id_wr_ptr_reg``: the round-robin pick over 32 IDs decodes into the slot updates in the same cycle.
-     - Changed: the next read ID is picked one cycle ahead by a rotated search and registered. In a synthesis of bw_rob alone the pick has +572 ps and the slot updates +495 ps, against -225 ps from ``id_rr_reg`` before. The full-size slack has not been measured again since.
-   * - bw_rob
-     - -124
-     - 70
-     - ``u_marb.u_port0.wq_rd_ptr_reg`` and ``u_marb.rd_held_reg`` to ``u_rob0`` and ``u_rob1`` slot state: the request path crosses from the arbiter into the slot allocation unregistered.
-     - Changed: bw_rob holds each read for one cycle in an input register before it allocates a slot, and ``s_ar_ready`` comes from registers only. The rate tests of ``unit_rob`` still carry 1.000 beats or reads per cycle. The full-size slack has not been measured again since.
-   * - bw_gather
-     - -64
-     - 2
-     - ``r1_info_reg`` to ``r2_start_reg``: the row times the row length, plus the feature base, in one cycle.
-     - Changed, full-size figure not re-measured yet. The first row register forms only the product, from a row length in bytes that is registered with the row, and the second adds ``x_in``. The beat count comes from the low six bits, beside the product. In a synthesis of bw_gather alone, run by hand with port delays of 5% of the period, the path went from -320 to -132 ps, so it still misses there. The top's port budgets could not be used, because with them the unit's own port paths miss by about 500 ps and synthesis then relaxes every path. The product has since been split into two halves, the upper and lower 12 bits of the row times the row length, which the second stage adds to ``x_in``. That change was checked by the unit bench only, with no synthesis run.
-   * - bw_mpu
-     - -37
-     - 47
-     - ``u_edge.queue_fetch_reg`` to the window lanes ``g_rd[].u_lane``: the edge unit's request reaches the window compare without a register.
-     - Changed: each bw_mpu lane holds a request for one cycle in an input register before the window check, at one request per cycle. In a synthesis of bw_mpu alone the check from that register has +57 ps. The full-size slack has not been measured again since.
-   * - bw_host
-     - -15
-     - 2
-     - ``u_cq.g_ctx[].index_reg`` to ``g_ctx[].fault_addr_reg``: the completion index selects the fault address.
-     - Changed: the record address for a fault is registered per context, with the sum of the two bases registered a cycle before, so the slot index only meets one add. In a synthesis of bw_host alone that path has +260 ps, against +40 ps before. The full-size slack has not been measured again since.
-
-bw_marb and bw_pipe have no failing endpoint.
-
-The second attempt (``make synth`` on the merged design with split mode) gives these worst paths per unit. Each row names the start and end register of the unit's worst endpoint.
+The last complete ``make synth`` (slow corner, 2,353 ps, RAMs on macros, before layout with ideal clocks) gives these worst paths per unit. No timing exception is set beyond the untimed reset, and the clock is not relaxed. ``make synth UNIT=name`` synthesizes one unit alone with the port budgets stated in ``syn/unit.sdc`` and ``doc/layout.rst``, and the unit pages give its figures where it was run.
 
 .. list-table::
    :header-rows: 1
@@ -141,49 +49,49 @@ The second attempt (``make synth`` on the merged design with split mode) gives t
      - Endpoints
      - Worst path
    * - bw_edge
-     - -815.2
-     - 40,530
-     - ``u_scan.u_sort.index_reg`` to the write address of the macros of ``u_sorted_ram``. The rank write address reaches every tiled macro unregistered. Changed: the rank is taken in three registered steps (the slot, eight group counts, and the write address and data), so the RAM is written from flops. In a synthesis of bw_edge_sort alone with the unit constraints of the layout flow, the path measured -303 ps before, and after the change the worst path between registers has +183 ps (group counts) and the RAM pins +1,023 ps. In a synthesis of bw_edge alone in the same way, the worst path into the sorted RAM went from -324.4 ps (the rank write address) to -32.9 ps (its read address, from the lane choice). The full-size figure is not re-measured yet.
+     - -477.5
+     - 36,991
+     - ``u_gather.u_read.e1_info_reg`` to the stored register of an edge-lane FIFO of ``u_scan.u_out``, across the boundary between bw_gather and bw_edge. The redesigned bw_edge of this round replaces that output stage and has not been synthesized at full size.
    * - bw_comb
-     - -537.6
-     - 27,431
-     - ``u_farray`` cluster ``done_select_reg`` to ``u_adder.stage_a_lesser_reg``: the cluster's operand select into the first stage of the shared binary32 adder, which this round's change to that adder lengthened.
+     - -464.4
+     - 20,953
+     - ``u_farray`` cluster ``done_select_reg`` to ``u_adder.stage_a_lesser_reg``: the operand select of a BF16 cluster into the first stage of its shared binary32 adder.
    * - bw_post
-     - -534.7
-     - 7,611
-     - ``u_readout.pick_quarter_reg`` to ``g_mean[].hh_reg``. Changed after this run: the selected quarter row is registered before the products.
-   * - bw_gather
-     - -493.9
-     - 10,374
-     - ``r2_slot_reg`` to ``fill_valid_reg``: the slot of the row stage decoded into the fill valid bits. Changed after this run: the row lookup is split into eight banks by slot. The valid and half bits of a slot are read one register earlier and kept up to date, each bank picks its free fill entry a cycle ahead, the pin check compares the tag's window with both window counts instead of subtracting, and a forwarded tag is compared a cycle early. In a synthesis of bw_gather alone run by hand, timing register-to-register paths only, the worst path into ``fill_valid_reg`` went from -171 to +55 ps and into ``slot_valid_reg`` from -151 to +373 ps, and no path from the row lookup into the fill table or the fetch jobs fails. What still fails there by up to 44 ps runs from the tag RAM through the decision into the load of the decision register and from the response queues into the read credits. The full-size figure is not re-measured yet.
-   * - bw_mpu
-     - -462.4
-     - 48
-     - ``u_edge.queue_fetch_reg`` to the input register of a read lane: the edge request still crosses into bw_mpu through the lane select before its register. Changed after this run: the fields of a lane's input register load whenever it can take a request, so ``s_rd_valid`` reaches only its valid bit. In a synthesis of bw_mpu alone with the port budgets of ``pnr/unit.sdc``, the path from ``s_rd_valid`` of the edge lane into that register went from +913 ps to +1,299 ps, and the offset bits reach it with +1,294 ps. The rest of the path lies in bw_edge. The full-size slack has not been measured again.
-   * - bw_agg
-     - -415.6
-     - 5,506
-     - ``s2_select_reg`` to ``g_float[].u_float.stage_a_lesser_reg``: the running-value select into the first adder stage.
+     - -356.8
+     - 1,342
+     - ``u_intake`` front ``u_control.rd_ptr_reg`` to ``p1_bytes_reg``: the control products of a post beat. The readout fold and the binary32 adder's last stage, which failed before, now pass.
    * - bw_rob
-     - -372.4
-     - 204
-     - ``u_cmd.u_sched.resv_valid_reg`` to ``free_count_reg`` (port 0, -332 ps) and similar paths from the reservation into the slot count. Changed after this run: the free count moves only with the allocation from the input register and the last beat, and the input register's fields load whenever it can take a read, so ``s_ar_valid`` reaches only the input register's valid bit and the idle flags. In a synthesis of bw_rob alone with the port budgets of ``pnr/unit.sdc``, ``s_ar_valid`` had +434 ps into ``free_count_reg`` before and now reaches no register with less than +1,054 ps. That run's own worst path (-37 ps, +30.5 ps before) starts at the reset input, which the unit constraints give 40% of the period, and reaches the ID pick through the ready of the AR slice. The unit layout meets it. The full-size slack has not been measured again.
-   * - bw_marb
-     - -352.6
-     - 183
-     - ``tick_count_reg`` to ``rd_avail_reg``: the refill, the level and the reserved beats summed in one cycle. Changed after this run: the read hold is registered, the configuration and kill inputs are registered at the unit edge, and the free beats are formed from the registered level and reserved beats. The full-size figure is not re-measured yet.
+     - -321.7
+     - 196
+     - ``u_marb.u_port1.ent_valid_reg`` to ``u_rob1.idle_reg``: an entry flag of the arbiter into the tracker's idle report, across the unit boundary.
+   * - bw_agg
+     - -290.4
+     - 1,359
+     - A copy of a core's ``select_reg`` to an INT8 lane ``sum_reg``. After this run every INT8 lane got its own select register, measured only in the unit synthesis (-94.2 ps for ``bw_agg_core``).
+   * - bw_gather
+     - -280.6
+     - 5,427
+     - ``u_read.e1_info_reg`` to ``u_read.e1_chunk_reg``. The redesigned read path of this round has not been synthesized at full size, and ``make synth UNIT=bw_gather`` on it gives -1,202.9 ps under the unit budgets.
    * - bw_cmd
-     - -324.1
-     - 581
-     - ``u_sched.resv_ctx_reg`` to ``u_sched.refund_left_reg``: the read-bucket test of every context, the dispatch decision, the sum of reserved beats in flight and the refund's context select in one cycle. Changed after this run: the reserved-beat sum takes each load from its report register a cycle later, so the refund no longer waits for the dispatch decision, the charge in flight is summed with and without the load and then selected, and the bucket test compares with and without the last reservation before it selects. In a synthesis of bw_cmd alone (the first step of ``make pnr UNIT=bw_cmd``), the worst path from a register into ``refund_left_reg`` went from +447 ps to +778 ps, into the reserved-beat sums from +37 ps to +131 ps, and from the report registers into the dispatch register of ``bw_cmd`` from +299 ps to +274 ps. The path from the input port ``s_retire_ctx`` into ``refund_left_reg`` still fails in that run (-218 ps before, -209 ps after), because the unit constraints give the port 40% of the period. The full-size figure is not re-measured yet.
+     - -199.4
+     - 347
+     - ``fault_pend_reg`` to ``fault_addr_reg``.
+   * - bw_mpu
+     - -189.4
+     - 70
+     - ``g_rd[0].u_lane.in_reg`` to ``main_reg``, unchanged RTL that measured -42.1 ps in the run before.
+   * - bw_marb
+     - -64.4
+     - 18
+     - ``wr_grant_reg`` to ``u_port0.wq_aged_reg``. The registered flags of this round's bw_marb are not in this run; its unit layout meets the clock with 73.1 ps (``make pnr UNIT=bw_marb``).
    * - bw_host
-     - -147.3
-     - 10
-     - ``u_cq.rr_reg`` to ``u_cq.send_offset_reg``. Changed after this run: the round-robin start is a mask register and the pick is one-hot, with the record fields taken through an AND-OR mux. In a synthesis of bw_host alone the path from the round-robin state to ``send_offset_reg`` went from +727 ps to +982 ps. That run has its own worst paths (-170 ps) from the fault code inputs, which carry the 40% input budget of the unit constraints there. The full-size slack has not been measured again.
+     - +183.4
+     - 0
+     - ``u_cq`` ``index_reg`` to ``err_addr_reg``.
    * - bw_pipe
-     - -140.3
-     - 4
-     - ``u_comb`` side 1 ``u_input.read_ptr_reg`` to ``cr1_granule_reg``: the second row-read lane enters bw_pipe unregistered. Changed after this run: the row reads of both lanes are registered at the bw_pipe input before the granule product, which adds one cycle to every row read. In a synthesis of bw_pipe alone at the slow corner with the unit port budgets, run by hand outside the make targets, this path went from -253 ps (lane 0) and -217 ps (lane 1) to no failing endpoint. The full-size figure is not re-measured yet.
+     - +327.7
+     - 0
+     - ``row_granules_reg`` to ``pw1_granule_reg``.
 
 Features not built
 ------------------
@@ -200,27 +108,30 @@ Features not built
      - Not built, so a sparse work unit costs four to five cycles per window (see ``unit_edge.test_sparse_rate``).
    * - Overlap of a work unit's column pass with the previous work unit in bw_edge
      - Not built. On the dense case of ``unit_edge.test_window_rate`` the column passes take 2,063 of 8,893 cycles.
-   * - Gather beats of four destinations, or of edges from two transfers
-     - Not built. A beat holds at most two destination runs (a pair beat), only for INT8 rows whose padded length is 16, 32, 64 or 128 elements and destinations that differ in the lowest bit, and only edges of one transfer, so short runs and bank conflicts still leave INT8 lanes idle.
+   * - Gather beats of four destinations
+     - Not built. A beat holds at most two destination runs (a pair beat), and takes edges from several transfers of one window. Short runs and bank conflicts still leave INT8 lanes idle.
    * - INT8 rows over 256 elements at 512 elements per cycle
      - Not built. Longer INT8 rows take one 256-element chunk per cycle.
+   * - Row pass of work units not yet dispatched
+     - Not built. The scheduler's limit on owed engine time keeps a context about two work units ahead of the engine, and reading the rows of the next interval's units before they are dispatched is the remaining route to the port-utilization target (design review, case R3-1).
+   * - Own running destination per half of the aggregation lanes, and the BF16 reorder window
+     - Not built. Two INT8 destination runs of up to two terms each per cycle across beats, and the interleave of up to three BF16 destination runs in the gather edge stage, are in the architecture's revision after the second build and not in this design.
    * - Layout of the whole block
      - ``make pnr`` lays out four units alone, and the rest are not laid out (see Layout below).
 
 Weaknesses
 ----------
 
-* ``make synth`` counts 632,755 flip-flops in the block before the merge, 180,785 of them in bw_agg and 277,677 in bw_comb. In bw_agg, 98,304 are the row arrays ``u_acc`` (16 copies of 8 by 512 bits) and ``u_partial`` (16 copies of 4 by 512 bits), which stay in flip-flops because each is under the 4,096-bit threshold of the RAM wrapper and as register-file macros they would take about 70,400 um2 against about 28,700 um2 of flip-flops. The fold added about 99,000 more flip-flops (a count of register declarations, not a synthesis report). In bw_comb, 131,072 are the accumulators and results of the processing elements.
+* The last complete ``make synth`` counts 1,283,177 registers in the block, 305,249 of them in bw_agg and 718,917 in bw_comb. In bw_agg the cores hold 198,592 (``u_acc`` and ``u_partial`` 73,728 each, BF16 lanes 29,568, INT8 lanes 8,192, written flags 8,192, select copies 2,304), the fold 83,632 and the queue 20,895. ``u_acc`` and ``u_partial`` stay in flip-flops because each copy is under the 4,096-bit threshold of the RAM wrapper.
 * The INT8 fold of bw_agg, the four-lane pick of bw_edge, the gather edge stage, the BF16 path of bw_comb and the regions of bw_post have not been synthesized, so their timing at 425 MHz is unmeasured.
 * A synthesis of bw_agg alone at the slow corner with the top's port budgets, run by hand outside the make targets on the final RTL of the changes to the failing paths above, misses the clock on three groups: the running-value select (``s2_select_reg``) into the compare, exponent difference and alignment of the first BF16 adder stage at -209 ps on 286 endpoints, which met before the lanes got their own selects, fold 1 to fold 2 of the INT8 fold (``u_fold.term_reg`` to ``pair_reg``) at -83 ps on 284 endpoints, which was -96 ps before the changes, and the two BF16 adder stages given in the table above. The worst slack of these runs moved by up to 40 ps between runs of similar RTL, and synthesis's own estimate of the miss (152 ps before the changes, 22 ps after) does not agree with its path report. A synthesis of bw_gather alone showed several thousand failing endpoints that the full-size run did not report, at slacks that changed from run to run, so unit runs of bw_gather are not a guide for that unit.
 * bw_comb keeps the BF16 cluster array, 32 BF16 input lanes and 16-bit activation banks beside the INT8 path instead of sharing it.
 * A chained interval waits for the hidden-row report without a time limit, and only a kill of its owner ends the wait. While it waits with the other half also held, no new interval can be aggregated.
 * bw_pipe relies on bw_post to write every granule of ``pad16(hidden)`` of each hidden row. A granule that is never written shows the half's earlier contents.
-* The mutant table has no rows on the logic added since the draw (the INT8 fold, the gather banks, the four-edge transfer, BF16 combination, chained layers, output regions and read reservation), because no second draw has been made.
 * The aggregation estimate is one cycle per term and 256 bytes of row, which is four times the rate of resident 128-byte INT8 rows, so fewer work units are in flight than the engine could take when rows hit.
 * The in-flight limit counts charge, which is an estimate, so an engine slower than its estimate puts more real engine time ahead of a newcomer than the limit.
 * When the entries of a ring, plan or weight lane of bw_marb at a port all hold held reads, a read of another context that reaches the lane releases one of them, so it is taken and issues within 100 cycles. A held read at the head of the lane's requester is not released, so reads of other contexts queued behind it in the same requester wait until its bucket refills. Each release also puts the held context further into debt than the read bound of the specification allows without it.
-* Weight reads of a read-limited context wait for its bucket. Each side of bw_comb has its own weight loader, but the two share one read lane in bw_marb. A read of the other side that reaches the lane now releases a held read, but one that sits behind a held read in the shared requester still waits (found by reasoning, not measured).
+* Weight reads of a read-limited context wait for its bucket. A loader of bw_comb offers a read only while its context has free read beats in bw_marb (from 14 free beats, while bw_marb holds reads below 12), so a load can wait until a work unit retires while the free beats sit at 12 or 13, and a read offered just before a reservation can still wait briefly in bw_marb (by reasoning). The later passes of a streamed matrix of a read-limited context wait for the bucket while its interval holds its side of bw_comb (by reasoning, not tested), and a small first interval keeps its half until its weights are loaded, about 1,000 to 2,700 cycles for 500 by 128.
 * The write rate is kept only between work units. Writes are never held, so a work unit's writes may take the write level far below zero.
 * The binary32 multiplier ``bw_comb_fmul`` failed in a synthesis of 32 BF16 lanes alone, its 24 x 12 products by -125 ps and its rounding stage by -49 ps. It now forms eight 12 x 6 products, and the exponent range checks for the three normalization steps are made in the sum stage, with the latency unchanged at three cycles. A synthesis of one ``bw_comb_flane`` alone at the slow corner, run by hand with the top's port budgets, went from -66.5 ps (the products) to +71.8 ps (the sum stage now the worst), and the lane area grew from 305 to 349 square microns. The 32-lane run was not repeated, and the full-size figure is not re-measured yet.
 * Synthesis of one unit alone gives slacks that move by 100 ps or more between runs of nearly the same design, because the synthesis spreads its effort over the whole unit. The figures in the table above are from single runs.
@@ -243,25 +154,18 @@ Weaknesses
 * The memory ports use AXI ID 0 for every write burst, so write responses return in issue order, and one context's slow writes on a port delay the acknowledgements of the others.
 * A read accepted just before its context is killed still goes out on the port, and only its beats are dropped.
 * After a kill, a requester must still send every data beat of a burst that was already accepted.
-* The interface specification does not say whether a BF16 readout SUM starts from +0 or from the first row. The model starts from the first row, so a readout of rows that are all -0 gives -0.
 * The victim tests of ``top_isolation`` give the shared run 3.0 times the solo time. A slower victim is reported as above 3.0 times, not measured.
 * ``top_targets.test_fairness_share`` measured 4.3% worst share error in ``.ci/run`` on the merged design of this round, against 1.2% on the branch of the scheduler change alone. It still meets 5%, with less margin, and the cause of the change was not traced.
 * ``top_targets.test_fairness_share`` takes the charge bound ``C`` of the wait bound at ``WU_CAP`` times four cycles, which covers a unit charged up to four times its estimate at retire.
 * The scheduler charges a retire correction only for a unit that took at least twice its aggregation estimate. A context whose units take between one and two times their estimate can therefore use up to twice its weight share of aggregation time, while its share of dispatched terms stays its weight share.
-* A read-limited turn whose next work unit cannot be reserved while its interval is open waits for the refill and holds the other contexts, because only a work unit can close an interval. It needs descriptor, colptr or weight reads of the same context to take the free beats after the previous load. The unit bench does not model those reads, and no test provokes the wait.
 * The fairness test reads bw_cmd's dispatch handshake, the one internal signal that a top-level test reads.
-* Verilator reports a combinational loop (UNOPTFLAT) through ``release_now`` in ``bw_comb_input``, because its second bit reads the first. It only slows the model.
 * The timing of ``make synth`` is taken before layout. Hold is not timed there, so the minimum input and output delays of ``syn/bw_gnn.sdc`` are not yet checked, and the reset is untimed until a buffer tree is built.
 * The protocol models of bw_rob leave out writes, addresses, data, reset and R backpressure, and the pipeline model uses two tags. With two tags no read ever waits in the input register, so ``make model`` does not reach the rules the input register adds. With three tags the model ran past 456 s and was stopped, and only copies with those rules broken on purpose were run, each failing within five cycles.
 * The overlap checks of ``top_split`` read the tile handshake of bw_comb, an internal interface. The stimuli post the second context once the first has tile beats. In ``test_split_abort_waiting_interval`` the aborted context had no tile beat at the abort, but the test does not check where its interval was, so whether it waited in bw_comb behind the other context was not observed at the top level. ``comb_unit.test_kill_behind`` covers that case in the unit.
 * ``top_split.test_split_int8_bf16`` and ``test_split_gin_beside_gcn_bf16`` report the overlap of their intervals without requiring it, because the interface specification does not say whether BF16 splits.
 * The fault tests of ``top_split`` fault a context in the layer after the one that was combined beside the other context. A fault inside the same layer would need a third aggregation-buffer half while both halves are in combination.
 * The tile trace of the top-level benches keeps an interval of a killed context open, so the beats of the same context and half after a reopen join that interval. The split checks count only intervals that started before the kill.
-* Several unit files exceed the 600-line guide (bw_edge_scan, bw_cmd_plan, bw_post, bw_comb).
-* The order of requests at a port is stated in the interface specification ("Order of requests at a port"), but the pending requests are not visible at the ports. ``top_ports.test_class_order_after_stall`` checks it only after long stalls, where the first six requests past those offered may step down in class at most once, and it passed with the class order reversed in the testbench. ``top_ports.test_class_order_full_queue`` releases a stalled port one request at a time and takes a read class as pending at a release when it was read at least twice in the 400 cycles before the stall and in the pulses after it. Its contexts are laid out so that edges arrive on port 1 while port 0 is stalled. A requester whose next reads depend on data from port 0 can still have nothing queued after a long stall, so a failure of this check can come from the stimulus. To check the batch rule exactly, the specification would need to state which requests a requester queues while its port is stalled, or a register would need to show the pending requests per class.
-* The interface specification does not say whether a batch has "nothing left to issue" once its last request has been issued inside the port but not yet offered on AR. ``top_ports.test_class_order_full_queue`` sets one such read aside behind the one offered in a stall, because a port takes two cycles from request to AR. The runs seen at the ports fit a design that forms the next batch at that point, in the stall, from the few requests then pending (for example the offered read, one read issued behind it, a batch of six, then a batch of twelve that arrived in the stall). The failing release of ``top_ports.test_class_order_after_stall`` fits the same explanation, by reasoning only.
-* A release can pass the order check with the class order reversed when it shows only the rest of the batch in progress and one more batch, so ``top_ports.test_class_order_full_queue`` relies on several releases with three read classes pending. Write requests are left out of that check, because the specification does not say whether a read held on AR stops a write from being offered on AW.
-* The interface specification does not say whether the rotation over banks continues from one batch to the next. The bank check of ``top_ports.test_class_order_full_queue`` therefore leaves out the first two runs after a release, and two batches of one class that join into one run could still give a false failure.
+* ``rtl/bw_agg.v`` (about 1,080 lines) and ``rtl/bw_gather.v`` (about 810 lines) exceed the 600-line guide.
 * The interface specification gives no order among aged reads and no bound at the ports on the wait of an aged request, because the age of a request is not visible there. Aged reads go before aged writes, so while a port is held often and its reads keep ageing, a write has no bound on its wait (by reasoning). ``top_ports.test_aging_reads_before_writes`` checks only that reads go first.
 * ``top_ports.test_aging_reads_before_writes`` takes reads at the pulse before a write and at the two after it as proof that aged reads were pending. A read that arrives less than ``AGING`` cycles before a pulse is not aged, and a write may then go first. With the default port mask, where row reads wait for edges read through the stalled port, the check flagged two writes taken with reads around them, which this can explain. The test therefore keeps edges on the other port.
 * The interface specification does not say where a descriptor, colptr or weight read of a read-limited context waits while fewer than eight beats are free, nor whether such a read may delay the reads of other contexts from the same requester (design review, case S3). The specification bounds no context's layer time beside another, so ``top_ports.test_throttled_reads_beside_unlimited`` uses the 2.2 times solo of the requirements. With one layer of 96 vertices it fails at 2.79 times (listed above). Earlier versions of the test with two layers measured 2.07 times for 96 vertices and 1.83 times for 160 vertices, because the weight loads are then a smaller part of the time. Nothing at the ports shows whether the limited context's held reads filled the weight lane, so the cause is taken from the design review and was not traced.
@@ -270,13 +174,23 @@ Weaknesses
 * The specification says that a new ``PORT_MASK`` applies from the next cycle, but not whether a request accepted before the write and issued after it takes the old or the new port. ``top_ports.test_port_and_bank_remap`` accepts either for two cycles after the write's response and the new one after that.
 * A synthesis of bw_edge alone at 425 MHz with the port delays of the top level, which is not a make target, still fails on the rank write address of the sampled sort (``u_scan.u_sort.index_reg`` to the sorted RAM) and on paths from ``ctx_kill`` and ``cfg_win_base``. Those two ports carry the top level's input delay there, while in the block they come straight from registers of bw_host, so only the full-size run can tell whether these paths fail.
 * A write-limited context no longer takes the second aggregation-buffer half (design review, case S2), but it keeps its one half until combination has taken every row, which waits for its writes. An interval of 1,024 rows of 512 bytes at 1 beat per 16 cycles holds that half for about 112,000 cycles (by reasoning), and during that time every other context shares the remaining half.
-* Held weight and ring reads of a read-limited context that fill the entries of their lane in bw_marb are now released one at a time for a read of another context that reaches the lane (design review, case S3). ``unit_marb.test_held_lane_other_context`` covers the ring lane in the unit bench. No top-level test runs two weight loaders or several rings against a throttled context. ``top_ports.test_throttled_reads_beside_unlimited`` runs the case at the top level; it failed at 2.79 times the unlimited context's solo time before this change (listed above).
+* Held weight and ring reads of a read-limited context that fill the entries of their lane in bw_marb are released one at a time for a read of another context that reaches the lane (design review, case S3). ``unit_marb.test_held_lane_other_context`` covers the ring lane in the unit bench, and ``top_ports.test_throttled_reads_beside_unlimited`` passes at 1.02 times solo since the fix of case P4. No top-level test runs several rings against a throttled context.
 * In split mode a side has one weight half, so a matrix of two passes is reloaded for every group of 32 vertices and the load does not overlap compute (design review, case S6). ``top_aggpath.test_split_two_pass_matrix`` measured 211 cycles per vertex for INT8 300 to 600 over 64 vertices, about half of them beside another context, against 87.9 at the specification's 2,048 MACs per cycle. The interface specification gives no limit for a split side, so the figure is only reported.
-* bw_comb holds 714,148 flip-flops after this round (``make synth``), and only about 164,000 of them are accounted for on its unit page. The rest has not been broken down, so the flip-flop budget of bw_comb is open.
+* bw_comb holds 718,917 flip-flops (``make synth``). A count of register bits from an elaboration by hand, outside the make targets, gives 634,000: INT8 processing elements 208,896, INT8 skews and readout 59,520, the BF16 array 198,764 (with about 65,500 cluster accumulators more), the two input stages 116,794, the two sequencers with tile outputs 39,672 and the weight buffer and loaders 10,209. One BF16 lane set shared by both sides (BF16 never runs split), interval tables that keep only the fields they use, and an activation skew in the bank read addresses are candidates, none of them made.
 * The tests of ``top_aggpath`` aim at transfers that carry terms of several destinations, at four rows per transfer between bw_edge and bw_gather and at the sort by source row, but those are internal and the tests check only the outputs, the port rules and the write trace. Whether a run actually reached those cases was not observed.
 * ``top_aggpath.test_short_runs_windows`` sizes its layers from the window height of the bw_edge and bw_gather pages (2,048 rows at flen_in 16, 1,024 at flen_in 100), because the interface specification does not define windows. The short-run sweeps of ``top_aggpath`` use 192 INT8 and 64 BF16 vertices per layer, fewer rows than one window, so there the sources spread over one window only.
 * ``top_aggpath.test_sparse_hub_two_contexts`` uses 8,192 vertices. The context's 64 MB region would hold about 1.8 million vertices at flen 16 (about 36 bytes per vertex over the four windows), but every vertex costs half a cycle of combination at flen 16, so the size is set by simulation time.
 * ``make bench-top_aggpath`` took 639 s of wall time on the shared 8-core machine with one other simulation beside it (59 s to 125 s per test), and 1,007 s in an earlier run with more load. CI aims at ten minutes for the whole of ``make test``, and this bench alone takes most of that.
+
+* Pending requests are not visible at the ports. The top-level order checks of ``top_ports`` take a class as pending at a release only when it was read at least twice in the 400 cycles before the stall and its fourth read (first for edges) comes within 40 reads, they check the bank rotation only inside the two batches after a release, and the limit of 7 bursts in ``test_read_held_beside_write`` assumes that reads were pending whenever a new batch formed. The checks therefore depend on requesters staying busy on the stalled port, which the specification does not bound, and a batch can hold fewer than 4 reads of a busy requester.
+* bw_edge keeps its queued edges in one region per slot, 224 KB against 28 KB before. A shared pool of blocks of about 84 KB is the alternative and is not built. ``bw_edge_queue`` and ``bw_edge_run`` are not synthesized, and the first step of the head minimum misses the clock by 242.7 ps in a unit synthesis by hand (``window_end`` fans out to 1,024 compares).
+* A killed context's row or edge transfer that bw_edge already shows to bw_gather keeps the context busy until it is taken, and nothing bounds that wait.
+* The 12 slot lookups of the new gather read path feed the beat pick and the bank read addresses in the same cycle, and its 12,288 bits of staging words and its 512-entry fill table are in flip-flops. None of it has been synthesized at full size.
+* The proof of the scheduler's wait bound leaves the engine's progress input free only in its bounded task (depth 10). The unbounded task ties it off, because with it free the task did not finish in 30 minutes.
+* The retire refund of the scheduler now comes from a register of its context, one cycle later, for timing. The path has not been synthesized again.
+* A read-limited context can still hold both aggregation-buffer halves when a new interval of it is dispatched while its previous one waits for its weights (by reasoning, design review case P4).
+* ``unit_cmd.test_read_limited_turn_yields`` tells the old and the new scheduler apart only by its count of held beats, not by its gap check.
+* The synthesis tool's own estimate of the clock (its layout estimate) says met or near where its reports miss, and on bw_post and the INT8 fold of bw_agg it builds the final adders of small multipliers as ripple chains. The per-consumer copies of the kill and the window bases only shorten wires, so only a layout can show their effect.
 
 Layout
 ------

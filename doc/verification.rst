@@ -125,8 +125,10 @@ Every top-level test compares the whole feat_out window of each context byte for
      - Two contexts in combination at once, each posted once the other has tile beats. ``test_split_two_shapes`` (128 to 64 beside 500 to 128) and ``test_split_int8_bf16`` check both outputs against the model, and the first must see the two contexts' tile beats interleaved. The BF16 test only reports the overlap, because the interface specification does not say whether a BF16 interval shares the array. ``test_split_abort_one`` aborts one context while both have tile beats, requires the quiesce within 1,500 cycles, the other context's outputs and completion records, and a correct layer on the reopened context. ``test_split_abort_waiting_interval`` aborts a context whose aggregated interval waits while another context's long interval is in combination, with the same checks. ``test_split_fault_row_range`` and ``test_split_fault_slverr`` fault a context in the layer after one that was combined beside the other context, while that context is still in combination. ``test_split_reset`` resets the block and the memory once the two contexts' tile beats interleave, reads ``ID`` in the first cycle after reset, checks every reset value and runs a layer on each context. ``test_split_gin_beside_gcn`` and ``_bf16`` run a GIN chain beside a plain layer, and only the INT8 test requires the overlap. ``test_split_random_mix`` runs random layers on two to four contexts with an abort and requires at least two switches between intervals combined alone and beside another context's. Its first context runs one layer alone, then an INT8 layer posted once the large layer of the aborted context is in combination, and a last layer alone after every other layer has completed. The abort comes once that INT8 layer has been combined beside the large one, and the other contexts' layers are posted at random delays meanwhile. ``test_victim_two_aggressors`` times a victim with half the weight next to a wide and a write-throttled aggressor at once, within 2.2 times its solo time.
    * - ``top_aggpath``
      - Short runs, sparse work units and the cost of sharing the array. ``test_short_runs_int8`` runs INT8 flen_in 16, 64, 100 and 128 under SUM, SUM_COEF with self loops, MEAN and MAX on four contexts at once, with 192 vertices per layer, most of in-degree 1 to 3 from rows drawn over the whole layer, and ``WU_CAP`` and ``QUANTUM`` at 256. ``test_short_runs_bf16`` runs the same four aggregations at BF16 flen_in 64 and 128. ``test_short_runs_windows`` draws the sources of INT8 layers at flen_in 16 and 100 over 2.25 times the window height of their row length. ``test_sparse_hub_two_contexts`` interleaves two contexts, each with 1,024 destinations of in-degree 4 over 8,192 rows and a hub of 2,500 in-edges cut into three work units, with the feat_in window cut to the rows, and checks each context's reads on the port trace. ``test_write_throttled_interval`` runs the design review's case S2 and requires the victim within 2.2 times its solo time. ``test_mode_change_cost`` (case S5) and ``test_split_two_pass_matrix`` (case S6) require the two contexts' tile beats to interleave and report combination cycles per vertex, for which the interface specification gives no limit. The figure is the span from the layer's first to its last tile beat over its vertices, scaled by beats / (beats - 32) because the first tile computes before its first beat. Every test also checks the write trace of every context.
+   * - ``top_rowahead``
+     - ``test_abort_rows_ahead`` and ``test_fault_rows_ahead`` kill a context with rows of its next interval in flight while another context runs. ``test_abort_behind_queued_rows`` and ``test_abort_behind_rows_500`` abort a context whose rows wait behind another context's rows. ``test_kill_half_reuse`` and ``test_kill_half_reuse_500`` abort a short layer four times at the end of its interval while two other contexts take the freed half. Each kill must quiesce within 1,500 cycles, stay quiesced at four more readings, take its reopen, and leave the other contexts' outputs and a later layer of its own over rewritten rows exact. ``test_flen_500_wrap`` runs work units whose windows wrap onto the slots of earlier windows, ``test_geometry_change_next_interval`` changes the slot geometry with the next interval in flight, and ``test_reset_rows_in_flight`` resets the block and memory with rows in flight.
    * - ``top_ports``
-     - ``test_class_order_after_stall`` stalls one memory port with ``AGING`` out of reach and checks that the requests it held leave in class order, batch by batch. ``test_port_and_bank_remap`` checks the port of every request under changed masks and a mask written in mid-layer. ``test_read_bucket`` and ``test_write_bucket`` measure token-bucket rates at the ports against the bucket. ``test_flen_out_1000`` and ``test_flen_500_then_128`` run rows of 1,000 output bytes with the write trace and a context whose dependent layers change the input-buffer geometry. ``test_class_order_full_queue`` stalls port 0 for 400 cycles whenever its recent reads carried edge, feature and weight reads, then opens it for one cycle in every 17, and checks that the reads pending at each release leave within two batches in class order and that consecutive reads of one class rotate over the banks. ``test_aging_reads_before_writes`` does the same with ``AGING`` at 8 in every second stall, where no write may be taken between reads. ``test_throttled_reads_beside_unlimited`` times an unlimited context's layer beside a context read-limited to 1 beat per 16 cycles (design review, case S3) against 2.2 times its solo time. ``test_reset_then_first_cycle_write`` resets block and memory with reads and write bursts outstanding, offers a register write as reset ends and runs a layer at once.
+     - ``test_class_order_after_stall`` stalls one memory port with ``AGING`` out of reach and checks that the requests it held leave in class order, batch by batch. ``test_port_and_bank_remap`` checks the port of every request under changed masks and a mask written in mid-layer. ``test_read_bucket`` and ``test_write_bucket`` measure token-bucket rates at the ports against the bucket. ``test_flen_out_1000`` and ``test_flen_500_then_128`` run rows of 1,000 output bytes with the write trace and a context whose dependent layers change the input-buffer geometry. ``test_class_order_full_queue`` stalls port 0 for 400 cycles whenever its recent reads carried edge, feature and weight reads, then opens it for one cycle in every 17, and checks that the reads pending at each release leave within two batches in class order and that consecutive reads of one class rotate over the banks. ``test_aging_reads_before_writes`` does the same with ``AGING`` at 8 in every second stall, where no write may be taken between reads. ``test_throttled_reads_beside_unlimited`` times an unlimited context's layer beside a context read-limited to 1 beat per 16 cycles (design review, case S3) against 2.2 times its solo time. ``test_reset_then_first_cycle_write`` resets block and memory with reads and write bursts outstanding, offers a register write as reset ends and runs a layer at once. At every release the order checks set aside the requests that the specification lets stand already chosen (the read and burst offered, three more reads and two more bursts), and ``test_class_order_after_stall`` fails with the class order reversed in the testbench. ``test_bank_rotation_across_batches`` checks the rotation across batches, ``test_read_held_beside_write`` the bursts that AW may take while a read is held on AR, ``test_read_limited_turn_beside_unlimited`` and ``test_throttled_reads_beside_unlimited`` an unlimited context within 2.2 times its solo time beside a read-limited one, and ``top_split.test_readout_negative_zero`` the start of a BF16 readout sum.
    * - ``top_long``
      - A full-size citation graph, more random mixes and ``test_port_utilization_flen_500`` (the utilization measure at 500 features, reported), run by hand with ``make bench-top_long`` and not part of ``make test``.
 
@@ -304,9 +306,9 @@ The results in the table's last column were recorded by ``dv/mutants/run.py --re
    * - Outcome
      - Rows
    * - killed
-     - 27 (m01 to m11, m13 to m20, m22 to m28, m30)
+     - 24 (m01 to m11, m14, m16 to m18, m20, m22 to m28, m30), in the last recorded run; m13, m15 and m31 left the table because their lines are gone
    * - survived, shown equivalent
-     - m21 (``emit_terms`` default in ``bw_cmd_plan``), proved equal to the RTL by eqy with ``dv/mutants/m21.eqy``
+     - m21 (``emit_terms`` default, now in ``bw_cmd_plan_cut``), proved equal to the RTL by eqy with ``dv/mutants/m21.eqy`` on that module
    * - survived, believed equivalent
      - m12 (``bw_post``), m29 (``bw_cmd_plan``)
 
@@ -314,12 +316,12 @@ Every host test now fails if it runs past 20,000 cycles, so m27 is killed by tha
 
 m12 and m29 survive, and both are believed equivalent. In m12 the fold flag is never high when it is read. No beat enters the lanes while the readout writer is armed, and the six lane stages and three fold stages are empty long before its 40-cycle wait ends. In m29 the tail slot of a cleared context is read only while the context plans, and the first divider cycle of its next layer sets it to zero before it can plan. Neither argument is a proof. Both rows are waived in ``dv/mutants/waivers.tsv`` with these reasons, which uses the two waivers the requirements allow.
 
-In five killed rows the expected test was not among the failing ones (m04, m11, m13, m16 and m26). The result column names the tests that did fail.
+The runner runs each row against the test its row names. In five rows that test was not among the failing ones of an earlier whole-bench run (m04, m11, m13, m16 and m26), so those rows now name the first test that did fail.
 
 Known gaps
 ----------
 
 * The cover point "a fault on the last gather of an interval while another context is in combination" has no directed test.
-* CI runs coverage with ``top_random`` alone of the top-level benches, and no SystemVerilog cover property is counted.
+* CI reads the coverage of the Verilator runs of ``make test``, the unit benches and ``top_random`` alone of the top-level benches, and no SystemVerilog cover property is counted.
 * The properties proved in ``formal/`` are not all also run as concurrent SVA in the simulator. The bound checkers hold their own versions, and whether each proof property has a simulated twin was not checked here.
 * m12 and m29 are waived in ``dv/mutants/waivers.tsv`` as believed equivalent, with the argument for each, but no proof. They are the two waivers the requirements allow.

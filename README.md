@@ -20,18 +20,18 @@ Butwal-GNN is a multi-tenant graph neural network inference engine. One instance
 | Feature | State |
 | --- | --- |
 | AXI4-Lite register map for eight contexts, doorbells, status, quiesce, interrupt lines, completion records | built |
-| Descriptor validation, work-unit planner with hub pieces, weighted DRR scheduler with an in-flight limit, layer barrier | built |
+| Descriptor validation, work-unit planner with hub pieces, weighted DRR scheduler with an in-flight limit on the engine time still owed, layer barrier | built |
 | Window checks in 64-byte granules, StreamID and QoS on every request | built |
 | Priority batching with aging, read token buckets with reservation per work unit at dispatch, write buckets enforced at dispatch, port and bank selection | built |
 | 128 reads in flight per port over 32 IDs, error faults, drain on kill | built |
-| CSC windows with sliding and shrinking, source-row dedup, up to four rows per transfer into an input buffer with tags and pins in eight banks | built; sort by source row and column-pass overlap not built |
+| CSC windows with sliding and shrinking, source-row dedup, a row stream that runs ahead of the edge stream up to free input-buffer slots and pins, queued edges in one region per edge-buffer slot freed in one cycle on a kill | built; sort by source row, column-pass overlap and the row pass of work units not yet dispatched not built |
 | INT8 aggregation (SUM, SUM_COEF, MEAN, MAX, MIN), BF16 aggregation | built |
-| Up to four INT8 terms of one destination run per cycle on rows of up to 128 elements (two up to 256), from beats of up to four rows of a 16-bank input buffer, and beats that carry the short runs of two destinations | built; beats of four destinations not built |
+| 384 feature beats in flight, and up to four INT8 terms of one destination run per cycle on rows of up to 128 elements (two up to 256), from beats of up to four rows of a 16-bank input buffer taken across the transfers of one window, and beats that carry the short runs of two destinations | built; beats of four destinations, an own running destination per half of the lanes and the BF16 reorder window not built |
 | INT8 combination in the joined 32x64 array, bias, requantization, ReLU, readout | built |
 | Sampled layers (GraphSage) | built |
 | BF16 combination at a quarter of the INT8 rate, BF16 post processing and readout | built |
 | Chained layers (GIN MLP): second combination pass over hidden rows kept in the aggregation buffer | built |
-| Split array mode: two INT8 intervals of two contexts combined at once on two pairs of modules, each pair with its own weight half and tile stream | built; BF16 intervals run joined only |
+| Split array mode: two INT8 intervals of two contexts combined at once on two pairs of modules, each pair with its own weight half and tile stream; an interval keeps its half until its weights are resident | built; BF16 intervals run joined only |
 | Completion queue that stalls its own context when full, windows past the top of the address space refused at open | built |
 
 The known issues are listed in `doc/known_issues.rst`.
@@ -53,14 +53,14 @@ The known issues are listed in `doc/known_issues.rst`.
 The test command is:
 
 ```
-make -j4 lint test elab
+make -j$(nproc) lint test elab
 ```
 
-`make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`). `make test` runs every unit and top-level cocotb bench on the simulator, and the benches in `VERILATOR_BENCHES` (among them `top_random`) under Verilator with assertions on and random initial values. It fails on any failed test or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). `make bench-top_long` runs the long top-level benches outside CI: a 2,708-vertex citation-like layer, more random mixes of every layer kind and the utilization measure at flen_in 500. The tools behind each target are listed in `tools/README.rst`.
+`make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`). `make test` runs every unit and top-level cocotb bench on the simulator, and the benches in `VERILATOR_BENCHES` (every unit bench that coverage counts, and `top_random`) under Verilator with assertions on, random initial values and line coverage. It starts the slowest benches first, runs the longest tests of the slowest top-level benches as benches of their own beside the rest (`top_features_b`, `top_ports_b` and the like, from `bench_part` in `dv/benches.mk`), and fails on any failed test, on a listed test that did not run, or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). `make bench-top_long` runs the long top-level benches outside CI: a 2,708-vertex citation-like layer, more random mixes of every layer kind and the utilization measure at flen_in 500. No requirement target is measured only there. The tools behind each target are listed in `tools/README.rst`.
 
-`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and the five top-level benches together, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and checks that their tests catch them. `.ci/run` installs the Python packages, runs the test command with the proofs beside it, then coverage with the mutants of every unit beside it, and prints the time of each step. In CI, coverage takes only `top_random` of the top-level benches, because the other four run for a long time under Verilator with line coverage. You run the full measure with `make coverage` outside CI.
+`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and six top-level benches together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it, then the coverage report of the test command's Verilator runs, which fails below 90% for any unit, and prints the time of each step. CI_RUN_SENTENCE
 
-`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. It took 49 minutes and 11 GB on the shared 8-core host, a third of that for the reports. `make pnr` lays out bw_mpu, bw_host, bw_rob and bw_marb one unit at a time at both corners, proves each routed netlist equal to its RTL and checks that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit). The other units are past the size at which a unit is laid out whole and are not laid out. The layout guide, `doc/layout.rst`, gives the figures, and it runs outside CI.
+`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. It took 16 minutes and 21 GB on the 8-core host, which must run nothing else beside it. `make synth UNIT=name` synthesizes one unit alone with the port budgets of `syn/unit.sdc` (see `doc/layout.rst`). `make pnr` lays out bw_mpu, bw_host, bw_rob and bw_marb one unit at a time at both corners, proves each routed netlist equal to its RTL and checks that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit). The other units are past the size at which a unit is laid out whole and are not laid out. The layout guide, `doc/layout.rst`, gives the figures, and it runs outside CI.
 
 ## Measured results
 
