@@ -381,7 +381,12 @@ module bw_gather (
   wire              request_two  = !request_beat[0] && (request_left != 6'd1);
   wire [CREDIT_W:0] request_need = request_two ? 2 : 1;
 
-  assign m_rd_valid  = rst_n && job_valid_reg && !job_dead && (credit_reg >= request_need);
+  // Keep a request offered until it is taken, even when its context is killed meanwhile. The
+  // read then issues without a credit, and its beats are dropped as those of a killed context.
+  reg rd_offered_reg;
+
+  assign m_rd_valid  = rst_n && job_valid_reg &&
+                       (rd_offered_reg || (!job_dead && (credit_reg >= request_need)));
   assign m_rd_ctx    = job_ctx_reg;
   assign m_rd_win    = `BW_WIN_FEAT_IN;
   assign m_rd_offset = {request_beat, 6'd0};
@@ -389,7 +394,9 @@ module bw_gather (
   assign m_rd_tag    = {1'b0, job_fill_reg, job_done_reg};
 
   wire rd_take    = m_rd_valid && m_rd_ready;
-  wire job_finish = job_dead || (rd_take && (request_left == (request_two ? 6'd2 : 6'd1)));
+  wire rd_charge  = rd_take && !job_dead;
+  wire job_finish = rd_take ? (job_dead || (request_left == (request_two ? 6'd2 : 6'd1))) :
+                              (job_dead && !rd_offered_reg);
   wire job_load   = !job_valid_reg || job_finish;
 
   generate
@@ -610,6 +617,7 @@ module bw_gather (
       job_valid_reg       <= 1'b0;
       job_turn_reg        <= {BANK_W{1'b0}};
       job_done_reg        <= 6'd0;
+      rd_offered_reg      <= 1'b0;
       credit_reg          <= CREDITS[CREDIT_W:0];
       drain_turn_reg      <= 1'b0;
       for (i = 0; i < `BW_NCTX; i = i + 1) begin
@@ -628,14 +636,15 @@ module bw_gather (
       if (both_have && same_bank) begin
         drain_turn_reg <= !drain_turn_reg;
       end
-      credit_reg <= credit_reg + credit_back - (rd_take ? request_need : {(CREDIT_W+1){1'b0}});
+      rd_offered_reg <= m_rd_valid && !m_rd_ready;
+      credit_reg <= credit_reg + credit_back - (rd_charge ? request_need : {(CREDIT_W+1){1'b0}});
 
       for (i = 0; i < `BW_NCTX; i = i + 1) begin
         if (ctx_kill[i]) begin
           ctx_outstanding_reg[i] <= {(CREDIT_W+1){1'b0}};
         end else begin
           ctx_outstanding_reg[i] <= ctx_outstanding_reg[i] +
-              ((rd_take && (job_ctx_reg == i[`BW_CTX_W-1:0])) ? request_need : {(CREDIT_W+1){1'b0}}) -
+              ((rd_charge && (job_ctx_reg == i[`BW_CTX_W-1:0])) ? request_need : {(CREDIT_W+1){1'b0}}) -
               ((rsp_push[0] && (s_rsp0_ctx == i[`BW_CTX_W-1:0])) ? 1 : 0) -
               ((rsp_push[1] && (s_rsp1_ctx == i[`BW_CTX_W-1:0])) ? 1 : 0);
         end

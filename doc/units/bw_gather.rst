@@ -164,7 +164,7 @@ The window's slots are released when the last beat of its ``win_last`` transfer 
 Kill
 ----
 
-Items of a killed context are dropped instead of sent, its fill entries are freed, its queued fetch jobs are dropped and the credits of beats that will not arrive are returned. An edge entry of a killed context is dropped at the head. A dropped ``win_last`` transfer retires its window once the row count is past it.
+Items of a killed context are dropped instead of sent, its fill entries are freed, its queued fetch jobs are dropped and the credits of beats that will not arrive are returned. A read already offered on ``m_rd_*`` stays offered, unchanged, until it is taken, as the handshake requires. It is then issued without taking credits, and its beats are dropped like every other beat of the killed context. An edge entry of a killed context is dropped at the head. A dropped ``win_last`` transfer retires its window once the row count is past it.
 
 ``bw_edge`` does not send the edges of a killed work unit that it still holds. It sends one dropped marker per killed work unit instead (``s_edge_drop`` high), with ``s_edge_windows`` set to the number of that work unit's windows whose ``win_last`` row transfer has been shown on ``m_row_*`` and whose ``win_last`` edge transfer will not come. A row transfer that is shown is always taken, because killed rows decide without a lookup, but it may be taken after the marker arrives. At the head of the edge stage a marker therefore waits until the row count is at least ``s_edge_windows`` ahead of the retire count, and then retires that many windows in one cycle. A dropped marker then leaves without a beat, whatever ``ctx_kill`` shows, because its context may already have been reopened, and only the context field of its info is read. A dropped marker, and any marker of a killed context, retires its windows but never its interval. The kill has already cleared the valid bits of the killed owner's half, and by the time the marker arrives that half may hold the rows of another context's new interval. ``s_edge_windows`` is zero on every other marker. A kill with thousands of edges queued therefore costs the edge stage one cycle per killed work unit. A window whose rows were only partly taken at the kill has no ``win_last`` row transfer, so neither unit counts it.
 
@@ -275,6 +275,8 @@ Tests
      - a dropped marker that counts two windows arrives while the second window's rows are still held back: it waits at the head of the edge stage, then retires both windows once the killed rows are taken, and another context's work behind it is correct
    * - ``test_kill_half_reuse``
      - a killed context's edges and interval-closing marker reach the edge stage after another context's new interval has taken the half that the kill freed: the marker clears nothing and the new interval's beats are correct
+   * - ``test_kill_offered_read``
+     - a context is killed while its read waits on a stalled ``m_rd_ready``: the read stays offered and unchanged for 30 cycles, is the next read taken, and every credit and fill entry comes back while another context runs on
    * - ``test_reset_mid_traffic``
      - reset with fills and edges in flight, the memory reset with it, a row taken in the first cycle after reset
    * - ``test_throughput``
