@@ -558,6 +558,40 @@ async def test_interval_retire(dut):
 
 
 
+def other_interval(bench, layer, rng):
+    """Queue an interval of two work units on half 1 for the context that runs beside a killed one"""
+    expected = []
+    for number in range(2):
+        expected += bench.work_unit(layer, random_columns(rng, 40, 6, 2000), 1, int(number == 1), bench.serial, None)
+        bench.serial += 1
+    return expected
+
+
+async def drain_after_kill(bench, victim_ctx, other, expected_other):
+    """Wait until the other context has finished and the victim is idle, then check that every credit and fill
+    entry is back and that the other context's beats are complete and in order"""
+    dut = bench.dut
+    start = bench.cycle
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        other_done = len([o for o in bench.out if (o["last"] or o["marker"]) and
+                          (o["info"] >> FIELD_CTX_LOW) & 7 == other.ctx])
+        if other_done == len(expected_other) and (int(dut.idle.value) >> victim_ctx) & 1 and \
+                not int(dut.s_row_valid.value) and not int(dut.s_edge_valid.value):
+            break
+        assert bench.cycle - start < 50_000, "the killed context did not go idle"
+    cocotb.log.info(f"context {victim_ctx} idle and context {other.ctx} finished {bench.cycle - start} cycles later")
+    assert int(dut.credit_reg.value) == CREDITS, f"{int(dut.credit_reg.value)} of {CREDITS} read credits back"
+    assert int(dut.fill_valid_reg.value) == 0, "a fill entry is still held"
+    await Timer(1, unit="ps")
+    kept = bench.out
+    bench.out = [o for o in kept if (o["info"] >> FIELD_CTX_LOW) & 7 == other.ctx]
+    check_output(bench, expected_other, {info: other for _, info in expected_other}, 0)
+    bench.out = kept
+    return kept
+
+
 @cocotb.test()
 async def test_kill(dut):
     """A killed context is dropped mid-interval while another context runs on, then reopens"""
@@ -567,44 +601,21 @@ async def test_kill(dut):
     other = Layer(rng, 5, 2000, 500)
     bench.layers[2] = victim
     bench.layers[5] = other
-    expected_other = []
     for number in range(3):
         bench.work_unit(victim, random_columns(rng, 40, 6, 2000), 0, int(number == 2), bench.serial, None)
         bench.serial += 1
-    for number in range(2):
-        expected_other += bench.work_unit(other, random_columns(rng, 40, 6, 2000), 1, int(number == 1),
-                                          bench.serial, None)
-        bench.serial += 1
+    expected_other = other_interval(bench, other, rng)
     for _ in range(400):
         await RisingEdge(dut.clk)
     bench.kill = 1 << 2
     dut.ctx_kill.value = bench.kill
     cocotb.log.info(f"context 2 killed after {len(bench.out)} output beats")
-    start = bench.cycle
-    while True:
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        other_done = len([o for o in bench.out if (o["last"] or o["marker"]) and
-                          (o["info"] >> FIELD_CTX_LOW) & 7 == 5])
-        if other_done == len(expected_other) and (int(dut.idle.value) >> 2) & 1 and \
-                not int(dut.s_row_valid.value) and not int(dut.s_edge_valid.value):
-            break
-        assert bench.cycle - start < 50_000, "killed context did not go idle"
-    cocotb.log.info(f"context 2 idle and context 5 finished {bench.cycle - start} cycles after the kill")
-    assert int(dut.credit_reg.value) == CREDITS, f"{int(dut.credit_reg.value)} of {CREDITS} read credits back"
-    assert int(dut.fill_valid_reg.value) == 0, "a fill entry is still held"
-    await Timer(1, unit="ps")
-    # The other context's beats are complete and in order
-    kept = bench.out
-    bench.out = [o for o in kept if (o["info"] >> FIELD_CTX_LOW) & 7 == 5]
-    layers = {info: other for _, info in expected_other}
-    check_output(bench, expected_other, layers, 0)
+    kept = await drain_after_kill(bench, 2, other, expected_other)
     victim_beats = [o for o in kept if (o["info"] >> FIELD_CTX_LOW) & 7 == 2 and not o["marker"]]
     for beat in victim_beats:
         row = victim.row(beat["src"])
         want = int.from_bytes(row[256 * beat["chunk"]:256 * beat["chunk"] + 256], "little")
         assert beat["data"] == want, "a beat of the killed context carried wrong data"
-    bench.out = kept
     await Timer(1, unit="ps")
     bench.kill = 0
     dut.ctx_kill.value = 0
@@ -1084,6 +1095,65 @@ async def test_kill_marker_waits(dut):
     assert int(dut.row_windows_reg.value) == int(dut.retired_windows_reg.value), "window counts differ"
     assert not [o for o in bench.out if (o["info"] >> FIELD_CTX_LOW) & 7 == 3], "a beat of the killed context left"
     check_output(bench, expected, {info: other for _, info in expected}, 0)
+    bench.kill = 0
+    dut.ctx_kill.value = 0
+    checker_clean(dut)
+
+
+def read_request(dut):
+    return (int(dut.m_rd_ctx.value), int(dut.m_rd_offset.value), int(dut.m_rd_two.value), int(dut.m_rd_tag.value))
+
+
+@cocotb.test()
+async def test_kill_offered_read(dut):
+    """A read offered while the port is stalled stays offered, unchanged, when its context is killed, and is
+    issued without a credit once taken"""
+    bench = await fresh(dut, 73)
+    bench.read_ready = 0.0
+    rng = random.Random(73)
+    victim = Layer(rng, 2, 2000, 500)
+    other = Layer(rng, 5, 2000, 500)
+    bench.layers[2] = victim
+    bench.layers[5] = other
+    bench.work_unit(victim, random_columns(rng, 40, 6, 2000), 0, 1, bench.serial, None)
+    bench.serial += 1
+
+    # Wait for the victim's first read to be offered to the stalled port
+    start = bench.cycle
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.m_rd_valid.value) and int(dut.m_rd_ctx.value) == 2:
+            break
+        assert bench.cycle - start < 5_000, "the victim offered no read"
+    held = read_request(dut)
+    cocotb.log.info(f"read offered at cycle {bench.cycle}: ctx, offset, two, tag {held}")
+
+    # Kill the victim while the port stays stalled
+    await RisingEdge(dut.clk)
+    bench.kill = 1 << 2
+    dut.ctx_kill.value = bench.kill
+    expected_other = other_interval(bench, other, rng)
+    for _ in range(30):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.m_rd_valid.value), f"the offered read was withdrawn at cycle {bench.cycle}"
+        assert read_request(dut) == held, f"the offered read changed to {read_request(dut)} at cycle {bench.cycle}"
+    cocotb.log.info("read held for 30 stalled cycles after the kill")
+
+    # Release the port: the held read is the next one taken
+    await RisingEdge(dut.clk)
+    bench.read_ready = 0.9
+    while True:
+        await ReadOnly()
+        if int(dut.m_rd_valid.value) and int(dut.m_rd_ready.value):
+            break
+        await RisingEdge(dut.clk)
+    assert read_request(dut) == held, f"{read_request(dut)} was taken in place of the held read"
+    cocotb.log.info(f"held read taken at cycle {bench.cycle}")
+
+    # Let the other context finish and the victim go idle
+    await drain_after_kill(bench, 2, other, expected_other)
     bench.kill = 0
     dut.ctx_kill.value = 0
     checker_clean(dut)
