@@ -33,10 +33,11 @@ known_failures  = $(foreach b,$(1),$(foreach t,$($(b)_KNOWN_FAIL),--known $(b)$(
 expected_tests  = $(foreach b,$(1),$(foreach t,$($(b)_TESTS),--expect $(b)$(2).$(t)))
 
 # A bench runs only the tests of its _TESTS list, or all but those of its _SKIP_TESTS list.
-# A bench with neither leaves COCOTB_TEST_FILTER as the caller set it.
+# A COCOTB_TEST_FILTER set by the caller replaces both, so one test of any bench can be run.
 space          := $(subst ,, )
 test_alternation = $(subst $(space),|,$(strip $(1)))
-test_filter    = $(if $($(1)_TESTS),COCOTB_TEST_FILTER='\.($(call test_alternation,$($(1)_TESTS)))$$',$(if \
+test_filter    = $(if $(COCOTB_TEST_FILTER),,$(call bench_filter,$(1)))
+bench_filter   = $(if $($(1)_TESTS),COCOTB_TEST_FILTER='\.($(call test_alternation,$($(1)_TESTS)))$$',$(if \
                  $($(1)_SKIP_TESTS),COCOTB_TEST_FILTER='^(?!.*\.($(call test_alternation,$($(1)_SKIP_TESTS)))$$)'))
 
 
