@@ -67,17 +67,34 @@ make -j$(nproc) lint test elab
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
 | DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 4.3% worst on dispatched edges in `.ci/run` on the merged design, every wait within the specification's bound (1.2% and 2.0% in earlier runs); 6.9% on rowidx fetches at the ports, reported | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
-| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 37.3% (not met, after two attempts and the wider row stream; 21.0% in the first build); 22.9% at flen_in 16; 61.2% at flen_in 500 (`make bench-top_long`, before this round) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16` |
-| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.88 times | `make test`: `top_targets.test_victim_slowdown` |
-| Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512) | within 2.2 times solo, read beats within depth plus rate | 1.45 times, read beats within the bound on the port trace | `make test`: `top_isolation.test_victim_read_throttled` |
-| Victim against a wide-layer (INT8 1,024 to 1,024) or a write-throttled aggressor (1 beat per 16 cycles) | within 2.2 times solo | 1.07 and 1.19 times; 1.89 times against a write-throttled aggressor whose intervals exceed its bucket; not done within 3.0 times next to both aggressors at once (not met) | `make test`: `top_aggpath.test_write_throttled_interval`, `top_isolation.test_victim_wide_aggressor`, `test_victim_write_throttled`, `top_split.test_victim_two_aggressors` |
-| Edge stream of bw_edge, dense and sparse work units | four terms per cycle | 2.56 terms per cycle on the dense case (0.39 cycles per term); a sparse work unit of 4,096 terms over 2^20 rows takes 13,438 cycles against 1,126 (not met after two attempts) | `make test`: `unit_edge.test_window_rate`, `unit_edge.test_sparse_rate` |
-| Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test | `make test`: `top.test_abort`, `top_stress.test_quiesce_then_reset`, `top_isolation.test_abort_waiting_on_bucket` |
+| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 53.0% (not met; first attempt of the third design of the aggregation path, 37.3% before it and 21.0% in the first build); 30.1% at flen_in 16; 61.2% at flen_in 500 (`make bench-top_long`, before this round) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16` |
+| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.48 times | `make test`: `top_targets.test_victim_slowdown` |
+| Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512), or beside a context limited to 1 or 2 beats per 16 cycles | within 2.2 times solo, read beats within depth plus rate | 1.49 times, read beats within the bound on the port trace; 1.02 and 1.02 times beside the limited contexts | `make test`: `top_isolation.test_victim_read_throttled`, `top_ports.test_throttled_reads_beside_unlimited`, `test_read_limited_turn_beside_unlimited` |
+| Victim against a wide-layer (INT8 1,024 to 1,024) or a write-throttled aggressor (1 beat per 16 cycles) | within 2.2 times solo | 1.08 and 1.12 times; 1.95 times against a write-throttled aggressor whose intervals exceed its bucket; not done within 3.0 times next to both aggressors at once (not met) | `make test`: `top_isolation.test_victim_wide_aggressor`, `test_victim_write_throttled`, `top_aggpath.test_write_throttled_interval`, `top_split.test_victim_two_aggressors` |
+| Edge stream of bw_edge, dense and sparse work units | four terms per cycle | 4.00 terms per cycle inside windows, 2.56 from the first edge to the marker of the dense case (not met); a sparse work unit of 4,096 terms over 2^20 rows takes 13,438 cycles against 1,126, and rows leave at 0.612 per cycle against the ports' 1.0 at a window height of 2,048 (not met) | `make test`: `unit_edge.test_window_rate`, `test_dense_rate`, `test_sparse_rate`, `test_sparse_port_rate` |
+| Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test; 60 to 176 cycles with rows running ahead | `make test`: `top.test_abort`, `top_rowahead`, `top_stress.test_quiesce_then_reset`, `top_isolation.test_abort_waiting_on_bucket` |
 | Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,044 and 2,031 (31.32 and 8.07 cycles per vertex) joined; 1,022 and 1,045 on each pair in split mode (62.64 and 61.24 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split` |
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex) | 512 (32.01 cycles per vertex) | `make test`: `comb_bf16` |
-| Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host and bw_marb pass (bw_marb with 41.3 ps of setup slack); the seven larger units are not laid out | `make pnr UNIT=name` |
-| Line and branch coverage of each unit | 90% | 96.0% or more (bw_cmd branches) over the unit benches and `top_random` together, as CI runs it | `make coverage` |
-| Mutants caught | all but two waived | 27 killed, 2 waived (m12, m29), m21 shown equivalent | `make mutants` |
-| Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | not met after two attempts: -815.2 ps (about 316 MHz) on the merged design with split mode, worst path in the sampled-sort rank of bw_edge; best figure -351 ps (about 370 MHz) on the design before the faster aggregation path | `make synth` |
+| Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host and bw_marb pass (bw_marb with 73.1 ps of setup slack, 41.3 ps before this round); the seven larger units are not laid out | `make pnr UNIT=name` |
+| Line and branch coverage of each unit | 90% | 95.5% or more (bw_cmd branches) over the unit benches and `top_random` together, as CI runs it | `make coverage-report COVERAGE_DIR=build` after `make test` |
+| Mutants caught | all but two waived | 24 killed, 2 waived (m12, m29), m21 proved equivalent; 27 rows, because three left the table with their lines | `make mutants` |
+| Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | not met after three attempts: -477.5 ps (about 353 MHz, 66,703 failing endpoints) in the last complete run, whose aggregation-path units predate this round's redesign; -364.2 ps in an incomplete run of nearly the same design; best figure -351 ps (about 370 MHz) on the design before the faster aggregation path | `make synth` |
 
 The tools behind each target are listed in `tools/README.rst`.
+
+The last complete `make synth` gives these cells, flip-flops, macros and areas per unit. Its bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb are the RTL before this round's redesign of the aggregation path. bw_comb is most of the block, and its flip-flops are broken down in the known issues.
+
+| Unit | Cells | Flip-flops | Macros | Area (um2) | Worst slack (ps) |
+| --- | --- | --- | --- | --- | --- |
+| bw_host | 42,231 | 10,155 | 0 | 5,860.6 | +183.4 |
+| bw_mpu | 9,774 | 1,548 | 0 | 1,339.8 | -189.4 |
+| bw_marb | 31,850 | 6,175 | 0 | 4,298.8 | -64.4 |
+| bw_rob (both) | 42,439 | 11,750 | 4 | 7,354.4 | -321.7 |
+| bw_cmd | 110,930 | 26,576 | 16 | 20,813.6 | -199.4 |
+| bw_edge | 356,555 | 56,552 | 426 | 164,924.3 | -477.5 |
+| bw_gather | 378,516 | 35,565 | 580 | 207,072.9 | -280.6 |
+| bw_agg | 1,555,049 | 305,249 | 136 | 255,257.1 | -290.4 |
+| bw_pipe | 420,226 | 27,110 | 1,040 | 340,438.4 | +327.7 |
+| bw_comb | 3,251,622 | 718,917 | 1,378 | 1,021,662.5 | -464.4 |
+| bw_post | 448,293 | 83,579 | 681 | 252,483.0 | -356.8 |
+| block | 6,647,645 | 1,283,177 | 4,261 | 2,281,518.8 | -477.5 |
