@@ -155,6 +155,8 @@ Kill
 
 A kill of context ``c`` frees the queued edges of every slot of ``c`` in the next cycle: the region's pointers are cleared, its order queue entry is marked as dropped, and the slot is freed. Two slots wait a little longer. The slot under scan is freed when the scan has left the work unit, within a few cycles. A slot whose items the edge transfer register holds stays allocated until that transfer is taken, so that the transfer and its ``m_edge_info`` do not change while they wait, and ``bw_gather`` drops it.
 
+That transfer can end inside a run or a window, because a run may span many transfers. The rest of the run is not sent, and the work unit's dropped marker follows the cut transfer directly on ``m_edge_*``. The cut run never reaches ``bw_agg``, because ``bw_gather`` drops the cut transfer (its context is still killed while the transfer keeps the context busy here) and drops the marker. The next work unit then starts its first run with ``run_first`` as usual.
+
 Rows of a dropped work unit are dropped at the head of the row queue, up to four per cycle and never across the end of a work unit, and are not sent. The row queue knows a row's work unit from its row info, which holds the order queue entry, so rows left in the queue by a killed context are still dropped after the context has been reopened. A row transfer that is already in the row transfer register stays until it is taken, because ``bw_gather`` takes a killed context's rows without a lookup. Each order queue entry counts the windows it owes ``bw_gather``: one more when a ``win_last`` row transfer of the work unit is loaded into the row transfer register (shown), one less when a ``win_last`` edge transfer of the work unit is loaded into the edge transfer register. A dropped ``win_last`` row pops its release entry, moves no pointer and counts nothing.
 
 A release entry of a dropped work unit never moves a pointer, even when its slot already belongs to another work unit. An order queue entry leaves the queue only after every row of its work unit has left the row queue and the row transfer register, so no release entry can name an entry that has been taken again.
@@ -389,6 +391,8 @@ Tests
      - flen_in 500 (``H`` = 256) with sources over rows 0 to 767 and a sink that takes a window's rows only after the edges of the window two back (the slot pins of ``bw_gather``), which deadlocks if edges wait for a whole work unit's rows
    * - ``test_kill_row_shown``
      - a killed unit's only row transfer (``win_last``) held shown across the kill while its freed slot is taken by another context's unit: the released pointer of the reused slot is not moved, the other context's streams check against the model, and the dropped marker counts the shown window
+   * - ``test_kill_run_shown``
+     - a killed unit's first edge transfer, four terms of a ten-term run, held shown across the kill while another context's units queue behind it: the cut run is taken, the dropped marker follows it and counts the cut window, and the other context's streams check against the model
    * - ``test_kill_rows_queued``
      - a context killed with 644 rows queued behind another context's 642 while ``m_row_ready`` is low: idle within 40 cycles, none of its rows sent, a dropped marker with no window
    * - ``test_kill_queued``
@@ -402,7 +406,7 @@ Tests
    * - ``test_sampled``
      - sampled MEAN with self loops over 8 slots, a quarter of them empty and one vertex with none filled, then 64 slots over 40 rows so that rows repeat, then a filled slot at ``nv``
 
-The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row not sent in its window, a run that is out of row order or ends inside a window, a self edge away from its own row, a transfer of no edge or of more than four, a marker that carries edges, a row transfer of no row or of more than four, rows of a transfer that do not ascend, a transfer that changes while it waits, a marker without a work unit, a dropped marker whose window count differs from the windows taken on rows and not sent on edges, a write past the end of an edge queue region, a read across 128 bytes, a response queue overflow and a row pushed into a full row queue lane. It walks the lanes of a transfer in order.
+The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row not sent in its window, a run that is out of row order or ends inside a window, a marker inside a run (except a dropped marker of the context whose transfer the kill cut, which also closes the run), a self edge away from its own row, a transfer of no edge or of more than four, a marker that carries edges, a row transfer of no row or of more than four, rows of a transfer that do not ascend, a transfer that changes while it waits, a marker without a work unit, a dropped marker whose window count differs from the windows taken on rows and not sent on edges, a write past the end of an edge queue region, a read across 128 bytes, a response queue overflow and a row pushed into a full row queue lane. It walks the lanes of a transfer in order.
 
 Not done
 --------

@@ -183,6 +183,7 @@ module bw_edge_checker (
   bit          in_run;
   logic [`BW_VTX_W-1:0] run_src;
   logic [`BW_VOFF_W-1:0] run_dst;
+  logic [`BW_CTX_W-1:0] run_ctx;
   logic [`BW_WUI_W-1:0] row_info_last;
   bit          row_open;
 
@@ -246,10 +247,12 @@ module bw_edge_checker (
           failures++;
           $error("bw_edge: marker without a work unit");
         end
-        if (in_run) begin
+        // A kill cuts the run of a transfer already shown, and the dropped marker takes its place
+        if (in_run && !(m_edge_drop && m_edge_info[`BW_WUI_CTX] == run_ctx)) begin
           failures++;
           $error("bw_edge: marker inside a run");
         end
+        in_run <= 1'b0;
       end
       if (edge_take && !m_edge_marker) begin
         // Walk the lanes in order, with the run state carried from lane to lane
@@ -286,7 +289,8 @@ module bw_edge_checker (
           failures++;
           $error("bw_edge: window ends inside a run");
         end
-        in_run <= lane_in_run;
+        in_run  <= lane_in_run;
+        run_ctx <= m_edge_info[`BW_WUI_CTX];
         if (m_edge_win_last) begin
           window_rows.delete(edge_windows);
           edge_windows <= edge_windows + 1;

@@ -1129,12 +1129,7 @@ async def test_kill_queued(dut):
             f"killed unit {number}: {marker['windows']} windows retired, {len(rows)} taken on rows")
     assert not any(e["drop"] for e in markers[:len(kept)])
     assert not any(not e["marker"] and info_ctx(e["info"]) == 3 for e in bench.edges), "an edge of the killed context left"
-    bench.edges = [e for e in bench.edges if info_ctx(e["info"]) == 5]
-    bench.rows = [r for r in bench.rows if info_ctx(r[2]) == 5]
-    for item in bench.edges:
-        item["rows_seen"] = len(bench.rows)
-    check_units(bench, kept)
-    checker_clean(dut)
+    check_context(bench, dut, 5, kept)
 
 
 def sparse_graph(rng, columns, degree, nv):
@@ -1216,36 +1211,61 @@ async def idle_within(bench, ctx, cycles):
     return None
 
 
-@cocotb.test()
-async def test_kill_row_shown(dut):
-    """A killed unit's last row transfer waits shown across the kill while its slot goes to another unit"""
-    bench = await fresh(dut, 25)
+async def small_unit_and_other(dut, seed, columns):
+    """A bench with one small work unit of context 1 and two units of context 4 to queue behind it"""
+    bench = await fresh(dut, seed)
     bench.ready_rate = 1.0
     bench.latency = (40, 80)
-    rng = random.Random(25)
-    small = Graph(400, [[10, 300], [10]] + [[] for _ in range(398)])
+    rng = random.Random(seed)
+    small = Graph(400, columns + [[] for _ in range(400 - len(columns))])
     bench.graphs[1] = small
-    killed = unit_infos(small, 1, [dict(first_v=0, num_v=2, first_e=0, num_e=3, hub=0, hub_first=0, hub_last=0)],
-                        128, self_loop=0)
+    terms = sum(len(column) for column in columns)
+    killed = unit_infos(small, 1, [dict(first_v=0, num_v=len(columns), first_e=0, num_e=terms, hub=0, hub_first=0,
+                                        hub_last=0)], 128, self_loop=0)
     other = random_graph(rng, 1024, 6, 1024)
     bench.graphs[4] = other
     kept = unit_infos(other, 4, plan(other, 1024, 1)[:2], 128)
+    return bench, killed, kept
+
+
+async def wait_shown(bench, valid, what):
+    start = bench.cycle
+    while True:
+        await RisingEdge(bench.dut.clk)
+        await ReadOnly()
+        if int(valid.value):
+            return
+        assert bench.cycle - start < 2_000, f"the killed unit's {what} never showed"
+
+
+async def kill_one(bench, ctx, why):
+    await RisingEdge(bench.dut.clk)
+    await Timer(1, unit="ps")
+    bench.kill = 1 << ctx
+    bench.dut.ctx_kill.value = bench.kill
+    cocotb.log.info(f"context {ctx} killed {why}")
+
+
+def check_context(bench, dut, ctx, kept):
+    """Check one context's streams against the model, with the other contexts' items left out"""
+    bench.edges = [e for e in bench.edges if info_ctx(e["info"]) == ctx]
+    bench.rows = [r for r in bench.rows if info_ctx(r[2]) == ctx]
+    for item in bench.edges:
+        item["rows_seen"] = len(bench.rows)
+    check_units(bench, kept)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def test_kill_row_shown(dut):
+    """A killed unit's last row transfer waits shown across the kill while its slot goes to another unit"""
+    bench, killed, kept = await small_unit_and_other(dut, 25, [[10, 300], [10]])
     held = {"on": True}
     bench.row_gate = lambda b: not held["on"]
     await bench.send(killed[0][0])
-    start = bench.cycle
-    while True:
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        if int(dut.m_row_valid.value):
-            break
-        assert bench.cycle - start < 2_000, "the killed unit's row transfer never showed"
+    await wait_shown(bench, dut.m_row_valid, "row transfer")
     assert int(dut.m_row_win_last.value) and int(dut.m_row_count.value) == 2, "expected one transfer of two rows"
-    await RisingEdge(dut.clk)
-    await Timer(1, unit="ps")
-    bench.kill = 1 << 1
-    dut.ctx_kill.value = bench.kill
-    cocotb.log.info("context 1 killed with its window's last row transfer shown")
+    await kill_one(bench, 1, "with its window's last row transfer shown")
     for _ in range(4):
         await RisingEdge(dut.clk)
     slots = [int(dut.slot_state_reg[i].value) for i in range(8)]
@@ -1261,12 +1281,44 @@ async def test_kill_row_shown(dut):
     markers = [e for e in bench.edges if e["marker"]]
     assert markers[0]["drop"] and markers[0]["windows"] == 1, (
         f"dropped marker drop {markers[0]['drop']} windows {markers[0]['windows']}, expected the shown window")
-    bench.edges = [e for e in bench.edges if info_ctx(e["info"]) == 4]
-    bench.rows = [r for r in bench.rows if info_ctx(r[2]) == 4]
-    for item in bench.edges:
-        item["rows_seen"] = len(bench.rows)
-    check_units(bench, kept)
-    checker_clean(dut)
+    check_context(bench, dut, 4, kept)
+
+
+@cocotb.test()
+async def test_kill_run_shown(dut):
+    """A kill while the edge transfer shown ends inside a run: the dropped marker follows the cut run"""
+    bench, killed, kept = await small_unit_and_other(dut, 27, [[10 * row for row in range(1, 11)], [10]])
+    held = {"on": True}
+    bench.edge_gate = lambda b: not held["on"]
+    await bench.send(killed[0][0])
+
+    # Wait for the first four terms of the ten-term column on the held edge stream
+    await wait_shown(bench, dut.m_edge_valid, "first edge transfer")
+    count = int(dut.m_edge_count.value)
+    run_last = int(dut.m_edge_run_last.value)
+    assert not int(dut.m_edge_marker.value) and count == 4, f"expected four edges shown, count {count}"
+    assert not (run_last >> (count - 1)) & 1, "the shown transfer closes its run"
+    cocotb.log.info("edge transfer of context 1 shown with its run open")
+
+    # Kill the context, then queue another context behind it
+    await kill_one(bench, 1, "with the open run shown")
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    for info, _, _ in kept:
+        await bench.send(info)
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+    held["on"] = False
+    await bench.wait_markers(1 + len(kept))
+
+    # Check the cut run, its dropped marker and the other context
+    cut = [e for e in bench.edges if info_ctx(e["info"]) == 1]
+    assert [e["marker"] for e in cut] == [0, 0, 0, 0, 1], f"context 1 sent {len(cut)} items, expected 4 and a marker"
+    assert cut[0]["run_first"] and not cut[3]["run_last"], "the shown run is not the one left open"
+    assert cut[4]["drop"] and cut[4]["windows"] == 1, (
+        f"dropped marker drop {cut[4]['drop']} windows {cut[4]['windows']}, expected the cut window")
+    cocotb.log.info("the cut run was taken and the dropped marker retires its window")
+    check_context(bench, dut, 4, kept)
 
 
 @cocotb.test()
