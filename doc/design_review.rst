@@ -330,3 +330,13 @@ These cases came from top-level tests written from the specification and were tr
      - medium
      - The turn ends when the bucket cannot hold the unit's worst-case beats, and a read-limited context keeps beats for the next unit of its open interval.
      - ``unit_cmd.test_read_limited_turn_yields``, ``top_ports.test_read_limited_turn_beside_unlimited`` (1.01 times solo).
+   * - P6
+     - A context is killed while bw_gather shows its feature read on ``m_rd_*`` to a stalled port. bw_gather withdrew the read and loaded the next fetch job in its place, which broke the handshake to bw_mpu and could swap the request for another context's read.
+     - high
+     - An offered read stays offered and unchanged until it is taken. A read of a killed context that is taken uses no credits, and its beats are dropped like the context's other beats.
+     - ``unit_gather.test_kill_offered_read``, the ``read_hold`` assertion of ``bw_gather_checker`` in ``top_ports.test_bank_rotation_across_batches``.
+   * - P7
+     - A context is killed while its edge transfer shown to bw_gather ends inside a run. The dropped marker of the killed work unit follows the open run, and the bound checker of bw_edge flagged it and then the next unit's first run.
+     - low
+     - No fault in the RTL: the bw_edge page lets a shown transfer stay until taken, and bw_gather drops both the cut transfer and the dropped marker. The checker now accepts a dropped marker of the open run's context and closes the run at every marker.
+     - ``unit_edge.test_kill_run_shown``, ``top_features_b.test_random_feature_mix``.

@@ -26,8 +26,10 @@ Failing tests and missed targets
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,066. Each unit of the unlimited context is charged about 4,090 cycles against a credit of 1,024, so every turn of it ends after one unit, each unit is an interval of its own and needs a free aggregation-buffer half. With two halves and the bench's engine running each unit for its whole estimate in dispatch order, the gap is one to two units of engine time. The 2,000-cycle limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
    * - Clock of 425 MHz at the slow corner (``make synth``)
      - Missed after three attempts. The first gave -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints) on the design before the faster aggregation path, the best figure so far, and the second -815.2 ps (92,482 failing). For the third, the paths of the second run in bw_host, bw_agg, bw_pipe and bw_post were fixed in the RTL, and every consumer of the kill and of the window bases got its own register. Two full runs of that design, whose bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb RTL was the design before this round's redesign of the aggregation path, gave -364.2 ps (52,766 failing, stopped for memory while it wrote the per-unit reports) and -477.5 ps (about 353 MHz, 66,703 failing, complete). Units whose RTL did not change between the two runs moved by up to 163 ps, so one run is a coarse measure. The merged design of this round, with the redesigned bw_edge, bw_gather, bw_cmd and bw_comb, has not been synthesized at full size. The table below gives the worst path of each unit in the complete run.
-   * - ``top_ports.test_bank_rotation_across_batches``
-     - Its rotation and order checks pass (44 reads checked), but the bound checker of bw_gather fires ``read_hold`` (a read request that changed before it was taken) when the test aborts its second context while port 0 is stalled. The same run showed ``STATUS`` of context 1 quiesced and then not quiesced four cycles later on the design before this round. Seen on the design before this round too.
+   * - ``top_targets.test_fairness_share``
+     - Passed at 4.3% before this round and fails on the merged design: context 5 (weight 2) gets 0.1156 of the dispatched edges against 0.125, 7.5% off, while the other contexts are within 3.9% (``make bench-top_targets``). It measured 4.3% with the owed-time limit alone and 5.1% with the new gather read path alone, so the cause lies in how the two change dispatch timing together, and it was not traced in the time. The requirement's 5% is missed on this design. Every wait stayed within the specification's bound.
+   * - ``top_ports.test_class_order_full_queue``
+     - The check needs three releases with all three read classes pending, and on the merged design only two of its six episodes had them, because the row stream now runs ahead and the feature reads of the stalled port finish sooner. The order rule itself was not found broken in any release, but the test cannot show it on this stimulus. The stimulus was not changed in the time.
    * - Mutant table of 30 rows
      - Three rows left the table because their lines are gone after the redesign of bw_edge and bw_gather (m13, m15, m31), so 27 rows remain. No new draw was made in the time, so the new logic of this round (edge regions per slot, kill items, the gather pick and beat modules, the owed-time limit) has no mutant.
    * - Full-size synthesis memory
