@@ -157,7 +157,6 @@ Weaknesses
 * A read accepted just before its context is killed still goes out on the port, and only its beats are dropped.
 * After a kill, a requester must still send every data beat of a burst that was already accepted.
 * The victim tests of ``top_isolation`` give the shared run 3.0 times the solo time. A slower victim is reported as above 3.0 times, not measured.
-* ``top_targets.test_fairness_share`` measured 4.3% worst share error in ``.ci/run`` on the merged design of this round, against 1.2% on the branch of the scheduler change alone. It still meets 5%, with less margin, and the cause of the change was not traced.
 * ``top_targets.test_fairness_share`` takes the charge bound ``C`` of the wait bound at ``WU_CAP`` times four cycles, which covers a unit charged up to four times its estimate at retire.
 * The scheduler charges a retire correction only for a unit that took at least twice its aggregation estimate. A context whose units take between one and two times their estimate can therefore use up to twice its weight share of aggregation time, while its share of dispatched terms stays its weight share.
 * The fairness test reads bw_cmd's dispatch handshake, the one internal signal that a top-level test reads.

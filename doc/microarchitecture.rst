@@ -59,7 +59,7 @@ Holds the register file of the interface specification and drives the configurat
 bw_cmd
 ~~~~~~
 
-Fetches descriptors of each open context from its ring (reads of the graph window through requester lane ``BW_RD_RING``), validates them and keeps one current layer per context. The planner streams colptr through lane ``BW_RD_PLAN`` and fills a small work-unit queue per context. The scheduler dispatches work units on ``m_wu_*`` by weighted deficit round-robin, skipping contexts with ``wr_debt`` set and read-limited contexts whose free beats (``rd_avail`` from ``bw_marb``) do not cover the head's need, and only when ``bw_edge`` is ready (a free edge slot). Each load of a work unit sends its read bound on ``m_resv_*`` one cycle later, and each retire report is followed one cycle later by ``m_refund_*``, the bound still reserved by the context's work units in flight. The first work unit of an interval also needs a free half (``half_free``), of a context with a write rate (``cfg_wr_rate``) also that no half holds an interval of its own, and is accompanied in the same cycle by ``m_ivopen_valid`` with the half and info, which ``bw_pipe`` takes without backpressure. A layer's first work unit waits until ``done_valid`` for the previous layer of that context, and while ``cq_room`` of the context is low. ``s_retire_*`` from ``bw_agg`` reports each finished work unit's aggregation estimate and measured cycles, in dispatch order, and is taken without backpressure. The charge and read bound of the retired unit are taken from ``BW_WUI_CHARGE`` and ``BW_WUI_RD_BEATS`` of the ``m_wudone_info`` that ``bw_agg`` drives in the same cycle. ``BW_WUI_DESC2`` carries the chained descriptor of a layer with ``mlp_next``, and zero otherwise. Work of a killed context never retires.
+Fetches descriptors of each open context from its ring (reads of the graph window through requester lane ``BW_RD_RING``), validates them and keeps one current layer per context. The planner streams colptr through lane ``BW_RD_PLAN`` and fills a small work-unit queue per context. The scheduler dispatches work units on ``m_wu_*`` by weighted deficit round-robin, skipping contexts with ``wr_debt`` set and read-limited contexts whose free beats (``rd_avail`` from ``bw_marb``) do not cover the head's need, and only when ``bw_edge`` is ready (a free edge slot). Each load of a work unit sends its read bound on ``m_resv_*`` one cycle later, and each retire report is followed one cycle later by ``m_refund_*``, the bound still reserved by the context's work units in flight. The first work unit of an interval also needs a free half (``half_free``), of a context with a write rate (``cfg_wr_rate``) also that no half holds an interval of its own, and is accompanied in the same cycle by ``m_ivopen_valid`` with the half and info, which ``bw_pipe`` takes without backpressure. A layer's first work unit waits until ``done_valid`` for the previous layer of that context, and while ``cq_room`` of the context is low. ``s_retire_*`` from ``bw_agg`` reports each finished work unit's aggregation estimate and measured cycles, in dispatch order, and is taken without backpressure. The charge and read bound of the retired unit are taken from ``BW_WUI_CHARGE`` and ``BW_WUI_RD_BEATS`` of the ``m_wudone_info`` that ``bw_agg`` drives in the same cycle. ``BW_WUI_DESC2`` carries the chained descriptor of a layer with ``mlp_next``, and zero otherwise. Work of a killed context never retires. ``s_progress_ctx`` and ``s_progress_done`` from ``bw_agg`` count the engine cycles done on the work unit at the head of the engine, so the in-flight limit counts what each unit in flight still owes.
 
 bw_edge
 ~~~~~~~
