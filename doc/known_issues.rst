@@ -28,8 +28,6 @@ Failing tests and missed targets
      - Missed after three attempts. The first gave -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints) on the design before the faster aggregation path, the best figure so far, and the second -815.2 ps (92,482 failing). For the third, the paths of the second run in bw_host, bw_agg, bw_pipe and bw_post were fixed in the RTL, and every consumer of the kill and of the window bases got its own register. Two full runs of that design, whose bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb RTL was the design before this round's redesign of the aggregation path, gave -364.2 ps (52,766 failing, stopped for memory while it wrote the per-unit reports) and -477.5 ps (about 353 MHz, 66,703 failing, complete). Units whose RTL did not change between the two runs moved by up to 163 ps, so one run is a coarse measure. The merged design of this round, with the redesigned bw_edge, bw_gather, bw_cmd and bw_comb, has not been synthesized at full size. The table below gives the worst path of each unit in the complete run.
    * - ``top_targets.test_fairness_share``
      - Passed at 4.3% before this round and fails on the merged design: context 5 (weight 2) gets 0.1156 of the dispatched edges against 0.125, 7.5% off, while the other contexts are within 3.9% (``make bench-top_targets``). A probe traced it. Three work units of context 5 and one of context 4 (estimate 63 cycles each) took 129 to 143 cycles, because bw_gather had no feature row ready for 95 to 106 of their cycles, and a unit at twice its estimate or more is charged its whole measured time, while one just below is charged only its estimate. Those corrections took 229 cycles of deficit from context 5, about 3.6 work units of its 55. The scheduler follows the specification, whose share bound ((W * Q + 8 * C) / T, 3.8% of the total here) is weaker than the 5% of each weight share that the requirements ask. A fix needs either a retire rule without that step (charging only the cycles beyond twice the estimate passed this test at 2.5% in a probe, but breaks ``unit_cmd.test_retire_correction`` as specified) or a gather path that keeps rows ahead of the engine. Every wait stayed within the specification's bound.
-   * - ``top_ports.test_class_order_full_queue``
-     - The check needs three releases with all three read classes pending, and on the merged design only two of its six episodes had them, because the row stream now runs ahead and the feature reads of the stalled port finish sooner. The order rule itself was not found broken in any release, but the test cannot show it on this stimulus. The stimulus was not changed in the time.
    * - Mutant table of 30 rows
      - Three rows left the table because their lines are gone after the redesign of bw_edge and bw_gather (m13, m15, m31), so 27 rows remain. No new draw was made in the time, so the new logic of this round (edge regions per slot, kill items, the gather pick and beat modules, the owed-time limit) has no mutant.
    * - Full-size synthesis memory

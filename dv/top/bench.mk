@@ -89,7 +89,6 @@ top_ports_MODULE     := test_ports
 top_ports_DIR        := dv/top
 top_ports_FILES      := $(TOP_FILES)
 top_ports_TIMEOUT    := 1200
-top_ports_KNOWN_FAIL := test_class_order_full_queue
 
 # Full-size citation graph, more random mixes and utilization at flen 500, run with make bench-top_long
 top_long_TOP     := bw_gnn

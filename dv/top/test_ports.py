@@ -701,7 +701,7 @@ async def test_class_order_full_queue(dut):
     the bank check sees reads of one class arrive in clumps.
     """
     env, trace, gate = await _full_queue_run(dut, 1171, BANK_MASKS, READ_CLASSES,
-                                              streamed_weights, split=True)
+                                              streamed_weights, split=True, count=10)
     problems = []
     full = 0
     reads = 0
