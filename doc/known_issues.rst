@@ -32,8 +32,6 @@ Failing tests and missed targets
      - Three rows left the table because their lines are gone after the redesign of bw_edge and bw_gather (m13, m15, m31), so 27 rows remain. No new draw was made in the time, so the new logic of this round (edge regions per slot, kill items, the gather pick and beat modules, the owed-time limit) has no mutant.
    * - Full-size synthesis memory
      - ``make synth`` now needs 20 to 21.5 GB. Four runs were stopped by the kernel on the shared 23 GB host while other jobs ran, so the full-size run must have the machine to itself.
-   * - CI within half an hour (``.ci/run``)
-     - CI_TIME_PLACEHOLDER
 
 Failing paths at 425 MHz
 ------------------------
