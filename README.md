@@ -66,7 +66,7 @@ make -j$(nproc) lint test elab
 
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 4.3% worst on dispatched edges in `.ci/run` on the merged design, every wait within the specification's bound (1.2% and 2.0% in earlier runs); 6.9% on rowidx fetches at the ports, reported | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
+| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 7.5% worst on dispatched edges in `.ci/run` on the merged design (not met; 4.3% before this round's gather path), every wait within the specification's bound; cause traced in the known issues | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
 | Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 53.0% (not met; first attempt of the third design of the aggregation path, 37.3% before it and 21.0% in the first build); 30.1% at flen_in 16; 61.2% at flen_in 500 (`make bench-top_long`, before this round) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16` |
 | Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.48 times | `make test`: `top_targets.test_victim_slowdown` |
 | Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512), or beside a context limited to 1 or 2 beats per 16 cycles | within 2.2 times solo, read beats within depth plus rate | 1.49 times, read beats within the bound on the port trace; 1.02 and 1.02 times beside the limited contexts | `make test`: `top_isolation.test_victim_read_throttled`, `top_ports.test_throttled_reads_beside_unlimited`, `test_read_limited_turn_beside_unlimited` |
