@@ -69,7 +69,7 @@ The last complete ``make synth`` (slow corner, 2,353 ps, RAMs on macros, before 
    * - bw_gather
      - -280.6
      - 5,427
-     - ``u_read.e1_info_reg`` to ``u_read.e1_chunk_reg``. The redesigned read path of this round has not been synthesized at full size, and ``make synth UNIT=bw_gather`` on it gives -1,202.9 ps under the unit budgets.
+     - ``u_read.e1_info_reg`` to ``u_read.e1_chunk_reg``. The redesigned read path of this round has not been synthesized. ``make synth UNIT=bw_gather`` on the read path before it gives -1,202.9 ps under the unit budgets.
    * - bw_cmd
      - -199.4
      - 347
