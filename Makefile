@@ -40,7 +40,6 @@ test_filter    = $(if $(COCOTB_TEST_FILTER),,$(call bench_filter,$(1)))
 bench_filter   = $(if $($(1)_TESTS),COCOTB_TEST_FILTER='\.($(call test_alternation,$($(1)_TESTS)))$$',$(if \
                  $($(1)_SKIP_TESTS),COCOTB_TEST_FILTER='^(?!.*\.($(call test_alternation,$($(1)_SKIP_TESTS)))$$)'))
 
-
 .PHONY: all lint test elab model coverage coverage-report formal mutants synth pnr clean FORCE
 
 all: lint test elab
