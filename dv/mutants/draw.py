@@ -15,10 +15,15 @@
 # constant, whose value may already be the stuck one. Conditions on the reset
 # alone and the assignments in their branch are left out, because every test kills the
 # first and most reset values of datapath registers are never observed.
-# The random source holds 8 KiB from /dev/urandom, made once with head -c 8192.
+# The random source first held 8 KiB from /dev/urandom, made with head -c 8192. When
+# the candidate list outgrew it, 24 KiB more were appended with head -c 24576, and
+# shuf reads the source from its start, so a draw that fitted in the first 8 KiB
+# gives the same order from the longer file.
 #
-# A second draw keeps every row and only adds rows, so run it after removing a row
-# that does not build or whose line is gone.
+# A later draw keeps every row and only adds rows, so run it after removing a row
+# that does not build or whose line is gone. It reads the RTL of the commit that
+# adds its rows, so deleting those rows from that commit's table and running the
+# script there gives them back. New rows take ids above every id ever given.
 
 import re
 import subprocess
@@ -37,6 +42,9 @@ HEADER = (
 )
 PER_CLASS = 15
 PER_UNIT = 3
+
+# Ids of rows that left the table, never given to a new row
+RETIRED = ["m13", "m15", "m19", "m31"]
 
 # Unit benches and the test expected to catch a mutant unless a row names another
 BENCH = {
@@ -259,7 +267,7 @@ def main():
                            capture_output=True, text=True, check=True).stdout.split()
 
     # Take lines until each class is full
-    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    next_id = max([int(row["id"][1:]) for row in rows] + [int(i[1:]) for i in RETIRED]) + 1
     for index in order:
         path, number, code, unit, kind, operator, new = pool[int(index)]
         if (path, code) in taken or per_class[kind] >= PER_CLASS or per_unit[unit] >= PER_UNIT:
