@@ -294,11 +294,33 @@ The bounded tasks say nothing beyond their depth. The proofs run at the reduced 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, 15 in control logic and 15 in the datapath, drawn by ``dv/mutants/draw.py`` with ``shuf`` and the committed random source ``dv/mutants/random.bin``. The script lists every statement line of the units' RTL to which an operator of its fixed list applies, classes a line as control when it is an ``if`` condition or drives a valid, ready, state, count, pointer, kill, fault or similar flag, and picks each line's operator from its name and text. It leaves out reset branches and conditions on the reset alone, and takes at most three lines per unit. The table was committed before any run. A row leaves it only if it does not build or its line is gone, and a later draw only adds rows. Row m19 left the table when the change to the gather row product removed its line, and a second draw added m31 in its place. The test column was set by hand to the test expected to catch each row.
+``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, 15 in control logic and 15 in the datapath, drawn by ``dv/mutants/draw.py`` with ``shuf`` and the committed random source ``dv/mutants/random.bin``. The script lists every statement line of the units' RTL to which an operator of its fixed list applies, classes a line as control when it is an ``if`` condition or drives a valid, ready, state, count, pointer, kill, fault or similar flag, and picks each line's operator from its name and text. It leaves out reset branches and conditions on the reset alone, and takes at most three lines per unit. The table was committed before any run. A row leaves it only if it does not build or its line is gone, and a later draw only adds rows. The test column was set by hand to the test expected to catch each row.
+
+A later draw runs the same script on the table as committed, after the rows that left it are removed. The script keeps every row, counts the rows of each class and unit, and walks the shuffled candidates from the top until both classes hold 15 rows again, skipping lines already in the table. It reads the RTL of the commit that adds its rows, so you can repeat a draw by checking out that commit, deleting the rows it added and running ``dv/mutants/draw.py``. New rows take ids above every id ever given, so an id is never used for two faults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Draw
+     - Rows added
+     - Why
+   * - first
+     - m01 to m30
+     - the initial table
+   * - second
+     - m31
+     - m19 left when the change to the gather row product removed its line
+   * - third
+     - m32 (``bw_edge_scan``), m33 (``bw_agg``), m34 (``bw_host``)
+     - m13, m15 and m31 left when the redesign of ``bw_edge`` and ``bw_gather`` removed their lines
+
+For the third draw the candidate list (5,851 lines) had outgrown the 8 KiB random source, and ``shuf`` stopped at its end. Another 24 KiB from ``/dev/urandom`` were appended to ``dv/mutants/random.bin``. ``shuf`` reads the source from its start, so the second draw, repeated from its own commit with the longer file, gives m31 again, and the third draw, repeated from its commit, gives m32 to m34. The first draw was not repeated, because the script of its commit no longer fills both classes from that commit's RTL.
 
 ``dv/mutants/run.py`` copies ``rtl/`` once and runs, on a clean copy of each bench, the tests that the selected rows name. It then plants each row in its own copy under ``build/mutants/ID`` and runs the row's test alone there, three at a time. A mutant is killed when its test, which passed on the clean copy, fails by its own check, by the cycle watchdog or by a bound assertion. A build error, a run without results and a wall-clock time-out are not kills. ``dv/mutants/waivers.tsv`` lists the survivors shown equivalent and the waived ones, at most two, each with its reason. ``make mutants`` fails on any survivor that is not listed there and on any row that could not be judged.
 
-The results in the table's last column were recorded by ``dv/mutants/run.py --record`` (the same runner as ``make mutants``). The rows m12, m17, m27, m29 and m30 were run again after the tests below were added.
+The results in the table's last column were recorded by ``dv/mutants/run.py --record`` (the same runner as ``make mutants``). The rows m12, m17, m27, m29 and m30 were run again after the tests below were added. The rows of the third draw were run alone with ``dv/mutants/run.py --ids m32 m33 m34 --jobs 2 --record``, and the other rows were not run again with them. m32 is killed by the cycle watchdog of ``unit_edge`` (400,000 cycles), m33 by rows that differ from the model in ``agg.test_random_layers``, and m34 by the doorbell context check of ``unit_host.test_doorbell``.
+
+The table holds 30 rows, 15 in control logic and 15 in the datapath.
 
 .. list-table::
    :header-rows: 1
@@ -306,7 +328,7 @@ The results in the table's last column were recorded by ``dv/mutants/run.py --re
    * - Outcome
      - Rows
    * - killed
-     - 24 (m01 to m11, m14, m16 to m18, m20, m22 to m28, m30), in the last recorded run; m13, m15 and m31 left the table because their lines are gone
+     - 27 (m01 to m11, m14, m16 to m18, m20, m22 to m28, m30, m32 to m34), in the last recorded run of each row
    * - survived, shown equivalent
      - m21 (``emit_terms`` default, now in ``bw_cmd_plan_cut``), proved equal to the RTL by eqy with ``dv/mutants/m21.eqy`` on that module
    * - survived, believed equivalent
@@ -325,3 +347,4 @@ Known gaps
 * CI reads the coverage of the Verilator runs of ``make test``, the unit benches and ``top_random`` alone of the top-level benches, and no SystemVerilog cover property is counted.
 * The properties proved in ``formal/`` are not all also run as concurrent SVA in the simulator. The bound checkers hold their own versions, and whether each proof property has a simulated twin was not checked here.
 * m12 and m29 are waived in ``dv/mutants/waivers.tsv`` as believed equivalent, with the argument for each, but no proof. They are the two waivers the requirements allow.
+* No mutant row lies in the logic of the last redesign (the per-slot edge regions and kill items of ``bw_edge_queue``, ``bw_edge_run`` and ``bw_edge_scan``, ``bw_gather_pick``, ``bw_gather_beat`` and the owed-time limit of ``bw_cmd_sched``). Those lines were candidates in the third draw, but the draw is random and it stopped once both classes held 15 rows.
