@@ -95,12 +95,12 @@ When the deficit drops to zero or below and no other context is eligible, the ne
 
 While the layer still has work units to come, a turn waits for the planner when the queue is momentarily empty. This keeps the interval open and the turn's credit in use. You should note that the time the turn waits counts against the other contexts in cycles, though not in charge.
 
-Retire reports (``s_retire_*``) with ``AGG_BOUND`` and ``cycles`` at least twice ``est`` add ``est - cycles`` to a per-context correction, which enters the deficit at the context's next turn start. Other reports leave the charge at the estimate, and reports of a cleared context are dropped. In the fairness run of ``make bench-top_targets`` the aggregation took 8% to 33% longer than the estimate on average, depending on the context, and no unit took twice its estimate. Contexts of weight 1 were stretched most, because each of their turns opens an interval of one work unit whose reads start at its dispatch, while a weight-4 context's reads overlap the aggregation of its earlier units in the same turn. When every stretch was charged, the weight-1 contexts lost up to 7.6% of their share (see the table in `Wait bound and share error`_).
+Retire reports (``s_retire_*``) with ``AGG_BOUND`` and ``cycles`` above twice ``est`` add ``2 * est - cycles`` to a per-context correction, which enters the deficit at the context's next turn start. Other reports leave the charge at the estimate, and reports of a cleared context are dropped. A unit's whole charge therefore rises smoothly from its estimate once it takes more than twice the estimate. The rule before charged a unit of at least twice its estimate its whole measured time, ``cycles - est`` more than one just below, and that step cost context 5 of the top-level fairness run three units' worth of share when three of its units took just over twice their estimate while ``bw_gather`` had no row ready. In the fairness run of ``make bench-top_targets`` the aggregation took 8% to 33% longer than the estimate on average, depending on the context, and no unit took twice its estimate. Contexts of weight 1 were stretched most, because each of their turns opens an interval of one work unit whose reads start at its dispatch, while a weight-4 context's reads overlap the aggregation of its earlier units in the same turn. When every stretch was charged, the weight-1 contexts lost up to 7.6% of their share (see the table in `Wait bound and share error`_).
 
 In-flight limit
 ~~~~~~~~~~~~~~~
 
-Aggregation runs in dispatch order, so the engine time that a dispatched work unit still owes is committed ahead of every later context. The scheduler counts, per context, the work units in flight and the sum of their charges, and subtracts what the engine has already done of the one it is working on. A work unit is in flight from its load into the dispatch register until its retire report, which returns its charge (``BW_WUI_CHARGE`` of the retired unit's info). The engine's progress comes from ``bw_agg``:
+Aggregation runs in dispatch order, so the engine time that a dispatched work unit still owes is committed ahead of every later context. The scheduler counts, per context, the work units in flight, the sum of their charges and the sum of the halves of their aggregation estimates once their row pass has finished, and subtracts what the engine has already done of the one it is working on. A work unit is in flight from its load into the dispatch register until its retire report, which returns its charge (``BW_WUI_CHARGE`` of the retired unit's info) and its aggregation estimate. The engine's progress comes from ``bw_agg`` and the end of each row pass from ``bw_edge``:
 
 .. list-table::
    :header-rows: 1
@@ -111,8 +111,12 @@ Aggregation runs in dispatch order, so the engine time that a dispatched work un
      - context of the work unit in the engine
    * - ``s_progress_done``
      - aggregation done of that work unit in estimate cycles: the terms of every item taken, one per 256-byte chunk, held at the unit's charge, and zero from the cycle its retire report is driven until the next unit's first item is taken
+   * - ``s_rows_valid``
+     - the row pass of a work unit has finished (``m_rows_valid`` of ``bw_edge``)
+   * - ``s_rows_info``
+     - that work unit's info
 
-The owed time of a context is its charge in flight less ``s_progress_done`` when ``s_progress_ctx`` names it, and never below zero. The progress is registered once at the input and the owed time once more, so a load, a retire or a step of progress reaches the owed time two cycles later. That is safe, because a context loads at most once every two cycles (see `Scheduler`_), so the next load of a turn always sees the previous one, and a late retire or progress step only holds a context a little longer. A context is held while it has two or more work units in flight and owes at least its limit:
+A report of a layer with INT8 rows of at most 256 bytes is registered with its context and ``floor(AGG_EST / 2)``, and adds that half to the context's sum while the context has work in flight. A retire takes ``floor(est / 2)`` out of the sum, down to zero, and the sum is cleared when the context has nothing left in flight. The owed time is the charge in flight less the sum of halves and less ``s_progress_done`` when ``s_progress_ctx`` names the context, counted as ``ceil(s_progress_done / 2)`` while the sum is above zero, and never below zero. The progress is registered once at the input and the owed time once more, so a load, a retire or a step of progress reaches the owed time two cycles later, and a row-pass report three. That is safe, because a context loads at most once every two cycles (see `Scheduler`_), so the next load of a turn always sees the previous one, and a late retire or progress step only holds a context a little longer. A context is held while it has two or more work units in flight and owes at least its limit:
 
 .. list-table::
    :header-rows: 1
@@ -184,9 +188,50 @@ The port-utilization target runs one context of weight 1 with ``QUANTUM`` 1,024 
 
 Units 5 and 6 repeat units 2 and 3 (462 and 12 new feature beats). Nearly all of an interval's rows are read by its first unit, and its second and third units aggregate hits.
 
-With the limit on whole charges, units 1 and 2 hold 8,190 cycles of charge, so unit 3 is loaded at the retire of unit 1 and unit 4 at the retire of unit 2. Only the 1,026 cycles of unit 3 then lie ahead of the 3,578 feature beats of unit 4, and the ports idle while unit 2 aggregates its hits.
+The engine cannot start a work unit before all its rows have been requested, because its sources fall in one window of 2,048 rows and ``bw_gather`` releases a window's edges only once the window's rows have decided. ``bw_edge`` makes the row pass of one unit after another in dispatch order, and a unit's first row comes out only after its window has been scanned. A probe of ``test_port_utilization`` on the design before the row-pass report (``make bench-top_targets``, dispatch, end of row pass and retire of every unit) gave these cycles:
 
-With the limit on owed time, the loads follow the engine:
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Dispatched
+     - Row pass finished
+     - Retired
+     - Engine cycles
+   * - 1
+     - 1,251
+     - 4,263
+     - 5,666
+     - 1,376
+   * - 2
+     - 2,066
+     - 5,654
+     - 7,044
+     - 1,378
+   * - 3
+     - 5,663
+     - 6,417
+     - 7,395
+     - 351
+   * - 4
+     - 6,015
+     - 9,292
+     - 10,707
+     - 1,378
+   * - 5
+     - 7,392
+     - 10,418
+     - 12,089
+     - 1,382
+   * - 6
+     - 10,704
+     - 11,458
+     - 12,438
+     - 349
+
+Feature reads ran from cycle 2,639 to 11,611, and both ports were nearly full from 2,500 to 4,500 and from 7,250 to 9,500. Between those spans the row passes of units 2 and 3 (5,121 terms, 514 new feature beats) took about 2,150 cycles, and unit 4 then scanned its window for about 830 cycles before its first row came out. Units 5 and 6 leave the same kind of gap at the end of the layer. The engine takes about three terms per cycle on rows that hit, so it finishes each unit soon after the unit's row pass, and with whole charges the owed time falls only as the engine works. Unit 3 was therefore loaded as unit 1 finished, nine cycles after unit 2's row pass ended, and unit 6 about 290 cycles after unit 5's, and each had its graph still to fetch when the row pass reached it.
+
+From the end of its row pass, a unit on this layer counts ``floor(4,095 / 2)`` = 2,047 (unit 3 counts 513), and the engine's progress on it counts half. Worked from the cycles above, the loads go as follows:
 
 .. list-table::
    :header-rows: 1
@@ -194,27 +239,27 @@ With the limit on owed time, the loads follow the engine:
    * - Load
      - When
      - Owed after the load (cycles)
-     - Units in flight
    * - units 1 and 2
      - at the start
      - 8,190
-     - 2
    * - unit 3
-     - unit 1 has applied its last term (owed 4,095)
-     - 5,121
-     - 2 or 3
+     - the row pass of unit 2 finishes, with unit 1 a few terms from its end (owed about 2,060)
+     - about 3,090
    * - unit 4
-     - unit 2 has applied 1,026 terms (owed 3,069 + 1,026 = 4,095)
-     - 8,190
-     - 3
+     - two cycles later
+     - about 7,180
    * - unit 5
-     - units 2 and 3 are done (owed 4,095)
+     - unit 2 has retired and unit 3 has applied its last term (owed 4,608 less half of 1,026)
      - 8,190
-     - 2 or 3
+   * - unit 6
+     - the row pass of unit 5 finishes while unit 4 runs (owed 8,190 less 4,094 less half the progress)
+     - below 5,122
 
-Unit 4, the first unit of the second interval, is therefore loaded with 4,095 cycles of estimate of the first interval ahead of it, all of them hits. After a load a context owes less than 8,192 cycles, two units of ``WU_CAP`` terms, and on this layer it has at most three units in flight, the one in the engine included. That is the lookahead ``bw_cmd`` allows, and it is less than the target needs. Unit 4 is loaded only when unit 2 has applied 1,026 terms, which is after the reads of units 2 and 3 are done, because those reads run ahead of the engine. Worked from the page figures of ``bw_edge`` and ``bw_gather`` (one two-beat read per cycle, a round trip of 175 cycles, hits at 3.5 terms per cycle), the ports carry little for about 1,180 cycles before the reads of unit 4 and for about 1,100 cycles before those of unit 6, and the measure comes to about 0.73 of the two ports, at most about 0.78 with an engine at four terms per cycle and no graph latency. The target needs unit 4 loaded when unit 1 starts, with 9,216 cycles owed, and unit 6 loaded with unit 5. ``make bench-top_targets`` measured 41.6% on this design (``test_port_utilization``), against 37.3% with the limit on whole charges, and 26.2% at ``flen_in`` 16 against 22.9%.
+Unit 4 is loaded about 350 cycles earlier and unit 6 about 280 cycles earlier than before. Unit 3 is not, because its row pass waits for its graph beats either way, so the row passes of units 3 and 4 move only about 120 cycles. The span then shrinks from 8,973 to about 8,560 cycles, about 0.56 of the two ports. A scheduler that always had the next unit fetched when the row pass reaches it would start units 3 and 6 about 400 and 700 cycles earlier, about 0.62. The target needs the span below 9,509 / 1.7 = 5,594 cycles, so the rows of unit 4 must be requested while units 2 and 3 are scanned. That lies in the row pass of ``bw_edge``, not in the dispatch order.
 
-A limit that allows one interval and one unit ahead (12,288 cycles) reaches the figure only if it holds while no other context is backlogged, and the engine time that a context then owes when another one becomes backlogged is the same as with a raised floor (see below). The other route keeps the limit and fetches the graph and the rows of the next units of an open interval before they are dispatched, without committing their edges to the engine. That lies in ``bw_edge`` and is not built.
+The aggressor of ``test_victim_slowdown`` runs hub pieces of 4,095 real edges plus the self edge, charged 4,096 each, whose rows mostly miss. A piece starts in the engine only after its row pass, so at its report it has progress zero and counts 2,048. A third piece is loaded while two are in flight when the first piece's remaining terms plus 2,048 fall below 4,096, that is when the second piece's row pass finishes while the first has fewer than 2,048 terms to go. The first piece runs in the engine after its own row pass, at the pace of its arriving rows and then of hits, while the second piece's row pass, with about as many rows to request, runs beside it. In the probe above a unit's engine time of about 1,380 cycles is shorter than a row pass of about as many misses (1,776 row reads for unit 1), so the first piece is done by the time the second reports. The third piece is then loaded at that report, where whole charges loaded it at the second piece's first term a few cycles later, and no extra piece stands ahead of the victim. A piece whose rows hit runs at about three terms per cycle and is done sooner than the half it counts.
+
+A limit that allows one interval and one unit ahead (12,288 cycles) would not reach the figure either, because the row passes would still run one unit after another, and it would admit a third hub piece ahead of a newcomer at once (see below). The other route keeps the limit and fetches the graph and the rows of the next units of an open interval before they are dispatched, without committing their edges to the engine. That lies in ``bw_edge`` and is not built.
 
 Raising the floor would not do the same. The hub pieces of the aggressor in ``test_victim_slowdown`` are charged 4,096 cycles each. Two pieces owe 8,192 cycles, and the third is loaded only once the first has applied every term and the second has started, which is about where the limit on charges loaded it. A floor of 8,192 cycles would admit the third piece at once, a whole 4,096 cycles more ahead of the victim.
 
@@ -387,20 +432,21 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
    * - ``test_charge_new_head``
      - a context alone with fast retires and 37 different charges: after every load the deficit equals the one before less the model's charge of that unit (with the refill and layer-end rules), including loads two cycles after a pop and in the first cycle after an empty queue
 
-The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, that a write-limited context never opens a half while an interval of its own holds the other, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight per context, flags a retire report for a context with nothing in flight and progress beyond what a context has in flight, and asserts that no context owes more than its limit plus two of the largest charges, or three if that is more. For reservation it keeps its own model of the held beats and asserts that every load of a read-limited context without held beats sees ``rd_avail``, less the previous load's reservation, at or above the need, that a load from held beats has a bound within them, that a load leaving the interval open leaves the keep threshold free and held, that the need is ``min(RD_BEATS + 8, depth)``, and that every load is reported on ``m_resv_*`` with its bound, plus the keep threshold when it starts to hold beats.
+The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, that a write-limited context never opens a half while an interval of its own holds the other, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight and of the halves of the row-pass reports per context, flags a retire report for a context with nothing in flight and progress beyond what a context has in flight, and asserts that no context owes more than its limit plus two of the largest charges, or three if that is more. For reservation it keeps its own model of the held beats and asserts that every load of a read-limited context without held beats sees ``rd_avail``, less the previous load's reservation, at or above the need, that a load from held beats has a bound within them, that a load leaving the interval open leaves the keep threshold free and held, that the need is ``min(RD_BEATS + 8, depth)``, and that every load is reported on ``m_resv_*`` with its bound, plus the keep threshold when it starts to hold beats.
 
-``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited and write-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus one, so some reports are charged as corrections. The engine's progress is free within what a real engine can report: at most the charge of the context's oldest work unit in flight, never falling while its unit runs, back to zero in the cycle of that unit's retire report or a kill, and moving to another context only from zero. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context owes more than its limit plus two work units, that the owed time never exceeds the charge in flight of the cycle before, that the two in-flight counts agree, that beats are held only for the open interval of the context in its turn, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends, reservation inputs and the engine's progress tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes, and with only the progress free it had not finished in the 30 minutes of ``make formal``. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
+``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited and write-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus three, so some reports are charged as corrections of up to three cycles. Row-pass reports are free as well: each adds a half of 0 or 1 to a context with work in flight, while the halves stay within half its charge in flight. The engine's progress is free within what a real engine can report: at most the charge of the context's oldest work unit in flight, never falling while its unit runs, back to zero in the cycle of that unit's retire report or a kill, and moving to another context only from zero. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context owes more than its limit plus two work units, that the owed time never exceeds the charge in flight of the cycle before, that the two in-flight counts agree, that beats are held only for the open interval of the context in its turn, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends, reservation inputs, the engine's progress and the row-pass reports tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes, and with only the progress free it had not finished in the 30 minutes of ``make formal``. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
 
 Not done
 --------
 
-* A context whose units run between one and two times their estimate is charged the estimate only, so it can take up to twice its weight share of aggregation time. Its share of dispatched terms is still its weight share.
+* A unit is charged its estimate up to twice its estimate and the cycles beyond that on top, so a context whose units run slow can take up to twice its weight share of aggregation time. Its share of dispatched terms is still its weight share.
 * A context with a write rate still holds one half for as long as combination of its interval waits for its output writes. In ``top_split.test_victim_two_aggressors`` that half and the other one, held by a context whose interval takes about 49,000 cycles of combination, kept the victim out of both halves for the whole of its limit (see the known issues).
 * The reservation can be starved by the same context's own weight and colptr reads, which take every beat as it refills while the work unit waits for its whole need. Only that context is slowed. While beats are held for an open interval, the same reads wait instead, for at most the rest of that interval.
 * Because the keep threshold is the need of the layer's largest work unit, a read-limited context whose units are cut by the bucket closes its interval with nearly every work unit, so its intervals hold one work unit each.
 * The in-flight floor of 4,096 cycles is a constant of the RTL, not a register.
 * A read-limited context may hold both halves, one of them with an interval that waits in ``bw_comb`` for its weights. Keeping it to one half, as a write-limited context is kept, passed the unit bench but was not run on the top-level benches with read-limited contexts, so it is not in this design.
-* The owed-time limit lets a context run about two units of ``WU_CAP`` terms ahead of the engine, which does not reach the port-utilization target on the target layer (see `Target layer`_). Fetching the graph and rows of undispatched units of an open interval, which would, is not built.
+* Counting a unit at half after its row pass moves the loads of the next interval by a few hundred cycles on the target layer, and the port-utilization target stays out of reach, because ``bw_edge`` makes one row pass after another and the passes of units whose rows hit leave the ports idle (see `Target layer`_). A row pass of units not yet dispatched, or ahead of the scan, is not built.
+* The half rests on the resident rate of the throughput table. A unit whose rows share one bank pair of the input buffer runs at about one term per cycle and then takes up to twice what it counts.
 * The refund of a retire is now formed from a register of the retire's context, two cycles after the report, to take the report port off the path into ``refund_left_reg`` that missed the clock in the unit synthesis. The unit was not synthesized again after this change, so the figure of that path is not measured.
 * The in-flight limit and the reservation were checked by the unit bench, the checker and the proof with retire reports of free timing. No top-level test of the project runs a read-limited context. One probe run outside the project (rate 8, depth 512, a 300-vertex INT8 layer beside an unlimited context) matched the model's outputs and stayed within the reservations and the read-rate bound, which is the only check of ``RD_BEATS`` against ``bw_edge`` and ``bw_gather`` (see the known issues).
 * After each large aggressor work unit the engine sat idle for up to about 3,000 cycles in the victim run, while the next work unit's edges and features were fetched, although that work unit had been dispatched long before. This lies after ``bw_cmd`` and was not investigated here.
