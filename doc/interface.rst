@@ -538,13 +538,13 @@ The aggregation estimate is one cycle per term and 256 bytes of row in both form
 
 Every piece of a hub with ``self_loop`` counts one more term than its real edges, because the planner cannot tell which piece holds the self edge. The planner also limits the combination estimate. Before a vertex that starts a new group of 32 vertices, the open work unit is closed if its combination estimate would then exceed the aggregation estimate of ``cap`` terms. A work unit always takes its first group, so a layer whose single group costs more than that limit is cut into work units of 32 vertices. A read-limited context's work units also hold at most 64 vertices. The unit is closed before the vertex in each case, and a vertex is never split by these rules.
 
-Contexts are served by weighted deficit round-robin. Each context has a signed deficit. Each round gives every backlogged context ``WEIGHT * QUANTUM`` cycles of credit. A context may dispatch a work unit while its deficit is positive, and the work unit's charge, the larger of its two estimates, is subtracted at dispatch. When a unit whose aggregation estimate was the larger retires after more than twice that estimate, the measured aggregation cycles beyond twice the estimate are subtracted from the deficit as well. A unit with estimate ``e`` and ``m`` measured cycles is therefore charged ``e + max(0, m - 2 * e)`` in all, which grows with ``m`` without a step, and a unit that retires within twice its estimate keeps its estimate as its charge. Memory latency and the reads of other contexts routinely stretch a unit by part of its estimate, and they stretch the units of short turns more than those of long turns, whose reads overlap the aggregation of the turn's earlier units. Charging that stretch would move share from light contexts to heavy ones, so the charge follows the terms dispatched unless a unit is much slower than its estimate. In every case a unit's measured cycles are at most twice its charge. The measured cycles run from the engine's first term of the unit to its end. A dispatch that waits for a free aggregation-buffer half waits before the charge is taken, and the engine never waits for a half inside a unit, so time spent waiting for a half is never charged. A turn that starts while the context still has credit left adds no new credit, so a turn never starts with more than ``WEIGHT * QUANTUM`` of credit.
+Contexts are served by weighted deficit round-robin. Each context has a signed deficit. Each round gives every backlogged context ``WEIGHT * QUANTUM`` cycles of credit. A context may dispatch a work unit while its deficit is positive, and the work unit's charge, the larger of its two estimates, is subtracted at dispatch. When a unit whose aggregation estimate was at least its combination estimate retires after more than twice its aggregation estimate, the measured aggregation cycles beyond twice the estimate are subtracted from the deficit as well. A unit with estimate ``e`` and ``m`` measured cycles is therefore charged ``e + max(0, m - 2 * e)`` in all, which grows with ``m`` without a step, and a unit that retires within twice its estimate keeps its estimate as its charge. Memory latency and the reads of other contexts routinely stretch a unit by part of its estimate, and they stretch the units of short turns more than those of long turns, whose reads overlap the aggregation of the turn's earlier units. Charging that stretch would move share from light contexts to heavy ones, so the charge follows the terms dispatched unless a unit is much slower than its estimate. Once a unit has retired, its measured cycles are therefore at most twice its charge. The measured cycles run from the engine's first term of the unit to its end. A dispatch that waits for a free aggregation-buffer half waits before the charge is taken, and the engine never waits for a half inside a unit, so time spent waiting for a half is never charged. A turn that starts while the context still has credit left adds no new credit, so a turn never starts with more than ``WEIGHT * QUANTUM`` of credit.
 
 A work unit is in flight from its dispatch until its retire report. While it is in flight it owes engine time: its charge less the aggregation the engine has already done of it, counted as the aggregation estimate counts it, one cycle for every 256 bytes of row of every term applied (``ceil(L / 256)`` cycles for a whole term). A work unit whose terms have all been applied owes nothing while its retire report is on its way, unless its combination estimate set its charge, in which case it owes the difference between its two estimates until it retires.
 
-The estimate follows a unit whose rows miss. Once ``bw_edge`` has passed every source row of a work unit to ``bw_gather`` (its row pass has finished, reported on ``m_rows_*`` of ``bw_edge``, which pulses ``m_rows_valid`` with the unit's info when its last row transfer is loaded and never for a unit dropped by a kill), the unit's rows are in the input buffer or on their way, and the engine applies its terms at its rate on resident rows, which for INT8 rows of at most 256 bytes is at least twice the estimate (see `Throughput and latency`_). The aggregation part of such a unit then counts half. For context ``c``, let ``F`` be the sum of the charges of its work units in flight, ``U`` the sum of ``floor(e / 2)``, ``e`` the aggregation estimate, over those of them that have finished their row pass and whose layer is INT8 with ``flen_in`` of at most 256, and ``p`` the aggregation done of the unit in the engine when it belongs to ``c`` and zero otherwise. The owed time of ``c`` is ``max(0, F - U - p')``, with ``p' = ceil(p / 2)`` while ``U`` is above zero and ``p' = p`` otherwise. Row passes finish in dispatch order and before their units retire, so while ``U`` is above zero the unit in the engine is one that counts half, and a unit whose terms have all been applied owes exactly the excess of its combination estimate, as above. ``U`` is zero whenever ``c`` has no work unit in flight.
+The estimate follows a unit whose rows miss. Once ``bw_edge`` has passed every source row of a work unit to ``bw_gather`` (its row pass has finished, reported on ``m_rows_*`` of ``bw_edge``, which pulses ``m_rows_valid`` with the unit's info when its last row transfer is loaded and never for a unit dropped by a kill), the unit's rows are in the input buffer or on their way, and the engine applies its terms at its rate on resident rows, up to four terms per cycle for INT8 rows of at most 128 bytes (see `Throughput and latency`_), four times the estimate. The aggregation part of such a unit then counts half. For context ``c``, let ``F`` be the sum of the charges of its work units in flight, ``U`` the sum of ``floor(e / 2)``, ``e`` the aggregation estimate, over those of them that have finished their row pass and whose layer is INT8 with ``flen_in`` of at most 128, and ``p`` the aggregation done of the unit in the engine when it belongs to ``c`` and zero otherwise. The owed time of ``c`` is ``max(0, F - U - p')``, with ``p' = ceil(p / 2)`` while ``U`` is above zero and ``p' = p`` otherwise. Row passes finish in dispatch order and before their units retire, so while ``U`` is above zero the unit in the engine is one that counts half, and a unit whose terms have all been applied owes exactly the excess of its combination estimate, as above. ``U`` is zero whenever ``c`` has no work unit in flight.
 
-A context is skipped while it has two or more work units in flight that together owe at least ``max(WEIGHT * QUANTUM, 4096)`` cycles. A context in its turn that reaches this limit keeps the turn while no other context can be served, and otherwise ends its turn with one more work unit, which closes its interval. A context therefore never owes more than its limit plus two charges, or three charges if that is more. The limit exists because aggregation runs in dispatch order, so the engine time owed by every dispatched work unit is committed ahead of every later context. Counting what is still owed rather than the whole charge lets a context dispatch its next work units, and have their edges and rows fetched, while the engine finishes the earlier ones, and the engine time committed ahead of a newly backlogged context stays within the same limit at the stated rates. A unit that counts half can take longer than half its charge when its rows share input-buffer banks, up to its whole charge when every row of a beat falls in one bank pair, so the committed time of such units is at most twice what they count. A dispatch needs a free edge-buffer slot and, for the first unit of an interval, a free aggregation-buffer half.
+A context is skipped while it has two or more work units in flight that together owe at least ``max(WEIGHT * QUANTUM, 4096)`` cycles. A context in its turn that reaches this limit keeps the turn while no other context can be served, and otherwise ends its turn with one more work unit, which closes its interval. A context therefore never owes more than its limit plus two charges, or three charges if that is more. The limit exists because aggregation runs in dispatch order, so the engine time owed by every dispatched work unit is committed ahead of every later context. Counting what is still owed rather than the whole charge lets a context dispatch its next work units, and have their edges and rows fetched, while the engine finishes the earlier ones, and the engine time committed ahead of a newly backlogged context stays within the same limit at the stated rates. The half is not a worst case. A beat holds at most two destination runs, so runs of one term (a destination with one edge in a window), pairs that the gather unit cannot form (destinations of one parity) and rows that share input-buffer banks bring a unit down to one term per cycle, its estimate, and the committed time of the units that count half is then up to twice what they count. A dispatch needs a free edge-buffer slot and, for the first unit of an interval, a free aggregation-buffer half.
 
 Read reservation
 ~~~~~~~~~~~~~~~~
@@ -570,7 +570,7 @@ While a context is closed, its read and write bucket levels are held at their de
 Share error and wait bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Let ``C`` be the largest charge of one work unit (the aggregation estimate of ``cap`` terms, or the combination estimate of one group of 32 vertices if that is larger), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). A retire correction lowers a context's deficit after the dispatch, so ``k`` grows by the corrections of context ``c`` that arrive before it dispatches again, divided by ``w_c * Q``. A correction is the measured cycles beyond twice the estimate, so a unit of measured time ``m`` adds at most ``(m - 2 * e) / (w_c * Q)`` rounds, ``e`` less than a charge of its whole measured time beyond the estimate would, and nothing up to ``2 * e``. The formulas for the share error and the wait bound in charge stay as they are, and both are met with no correction at all by the units within twice their estimate. The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight, with each unit's engine time at most twice its charge. A context held by its in-flight limit, waiting for its read bucket, or waiting for a half that holds its own interval, is not backlogged for this bound. The engine time owed ahead of a newly backlogged context is at most the sum over the other contexts of the most they may owe (their limit plus two charges, or three charges, see `Work units and scheduling`_), or ``D * C``, whichever is smaller. Owed time counts a unit after its row pass at half (INT8 rows of at most 256 bytes), so in engine cycles at the stated resident rate this holds unchanged, and at worst, with every row of the units that count half in one bank pair, the owed part of those units takes twice as long. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64, and each context's share must lie within 5% of its weight share (relative, so a weight-1 context of eight weighted 1,1,1,1,2,2,4,4 must get 5.94% to 6.56% of the edges).
+Let ``C`` be the largest charge of one work unit (the aggregation estimate of ``cap`` terms, or the combination estimate of one group of 32 vertices if that is larger), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). A retire correction lowers a context's deficit after the dispatch, so ``k`` grows by the corrections of context ``c`` that are collected and not yet applied when it dispatches, or that arrive before it dispatches again, divided by ``w_c * Q``. A correction is applied at the context's next turn start. A correction is the measured cycles beyond twice the estimate, so a unit of measured time ``m`` adds at most ``(m - 2 * e) / (w_c * Q)`` rounds, ``e / (w_c * Q)`` fewer than a charge of its whole measured time beyond the estimate, and none while ``m`` is at most ``2 * e``. The formulas for the share error and the wait bound in charge are unchanged. The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight, with every unit taking the engine cycles of its charge. A unit that takes longer, because its rows miss on a slow or shared memory, lengthens the wait by the difference, and only the part beyond twice its estimate is charged to its context afterwards. A context held by its in-flight limit, waiting for its read bucket, or waiting for a half that holds its own interval, is not backlogged for this bound. The engine time owed ahead of a newly backlogged context is at most the sum over the other contexts of the most they may owe (their limit plus two charges, or three charges, see `Work units and scheduling`_), or ``D * C``, whichever is smaller. Owed time counts a unit after its row pass at half (INT8 rows of at most 128 bytes), so in engine cycles this holds at the stated resident rate, and with runs of one term or rows in one bank pair the owed part of those units takes up to twice as long. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64, and each context's share must lie within 5% of its weight share (relative, so a weight-1 context of eight weighted 1,1,1,1,2,2,4,4 must get 5.94% to 6.56% of the edges).
 
 Layers of one context run in order. The first work unit of a layer is dispatched only after the previous layer of that context has completed (every output write acknowledged), so a layer may read the previous layer's output. Layers of different contexts overlap freely.
 
