@@ -542,9 +542,9 @@ Contexts are served by weighted deficit round-robin. Each context has a signed d
 
 A work unit is in flight from its dispatch until its retire report. While it is in flight it owes engine time: its charge less the aggregation the engine has already done of it, counted as the aggregation estimate counts it, one cycle for every 256 bytes of row of every term applied (``ceil(L / 256)`` cycles for a whole term). A work unit whose terms have all been applied owes nothing while its retire report is on its way, unless its combination estimate set its charge, in which case it owes the difference between its two estimates until it retires.
 
-The estimate follows a unit whose rows miss. Once ``bw_edge`` has passed every source row of a work unit to ``bw_gather`` (its row pass has finished, reported on ``m_rows_*`` of ``bw_edge``, which pulses ``m_rows_valid`` with the unit's info when its last row transfer is loaded and never for a unit dropped by a kill), the unit's rows are in the input buffer or on their way, and the engine applies its terms at its rate on resident rows, up to four terms per cycle for INT8 rows of at most 128 bytes (see `Throughput and latency`_), four times the estimate. The aggregation part of such a unit then counts half. For context ``c``, let ``F`` be the sum of the charges of its work units in flight, ``U`` the sum of ``floor(e / 2)``, ``e`` the aggregation estimate, over those of them that have finished their row pass and whose layer is INT8 with ``flen_in`` of at most 128, and ``p`` the aggregation done of the unit in the engine when it belongs to ``c`` and zero otherwise. The owed time of ``c`` is ``max(0, F - U - p')``, with ``p' = ceil(p / 2)`` while ``U`` is above zero and ``p' = p`` otherwise. Row passes finish in dispatch order and before their units retire, so while ``U`` is above zero the unit in the engine is one that counts half, and a unit whose terms have all been applied owes exactly the excess of its combination estimate, as above. ``U`` is zero whenever ``c`` has no work unit in flight.
+The estimate follows a unit whose rows miss. Once ``bw_edge`` has passed every source row of a work unit to ``bw_gather`` (its row pass has finished, reported on ``m_rows_*`` of ``bw_edge``, which pulses ``m_rows_valid`` with the unit's info when its last row transfer is loaded and never for a unit dropped by a kill), the unit's rows are in the input buffer or on their way, and the engine applies its terms at its rate on resident rows. That rate is about twice the estimate or more where the gather unit can pair short runs (INT8 with ``pad16(flen_in)`` of 16, 32, 64 or 128) and every destination's terms form one run because all source rows of the layer fall in one window (``nv`` at most ``H``, which is 2,048 for these rows, or 1,024 for ``flen_in`` of 113 to 127). A beat then takes up to four terms of one run or two runs of one or two terms (see `Throughput and latency`_). The aggregation part of such a unit counts half. For context ``c``, let ``F`` be the sum of the charges of its work units in flight, ``U`` the sum of ``floor(e / 2)``, ``e`` the aggregation estimate, over those of them that have finished their row pass and whose layer meets both conditions, and ``p`` the aggregation done of the unit in the engine when it belongs to ``c`` and zero otherwise. The owed time of ``c`` is ``max(0, F - U - p')``, with ``p' = ceil(p / 2)`` while ``U`` is above zero and ``p' = p`` otherwise. Row passes finish in dispatch order and before their units retire, so while ``U`` is above zero the unit in the engine is one that counts half, and a unit whose terms have all been applied owes exactly the excess of its combination estimate, as above. ``U`` is zero whenever ``c`` has no work unit in flight.
 
-A context is skipped while it has two or more work units in flight that together owe at least ``max(WEIGHT * QUANTUM, 4096)`` cycles. A context in its turn that reaches this limit keeps the turn while no other context can be served, and otherwise ends its turn with one more work unit, which closes its interval. A context therefore never owes more than its limit plus two charges, or three charges if that is more. The limit exists because aggregation runs in dispatch order, so the engine time owed by every dispatched work unit is committed ahead of every later context. Counting what is still owed rather than the whole charge lets a context dispatch its next work units, and have their edges and rows fetched, while the engine finishes the earlier ones, and the engine time committed ahead of a newly backlogged context stays within the same limit at the stated rates. The half is not a worst case. A beat holds at most two destination runs, so runs of one term (a destination with one edge in a window), pairs that the gather unit cannot form (destinations of one parity) and rows that share input-buffer banks bring a unit down to one term per cycle, its estimate, and the committed time of the units that count half is then up to twice what they count. A dispatch needs a free edge-buffer slot and, for the first unit of an interval, a free aggregation-buffer half.
+A context is skipped while it has two or more work units in flight that together owe at least ``max(WEIGHT * QUANTUM, 4096)`` cycles. A context in its turn that reaches this limit keeps the turn while no other context can be served, and otherwise ends its turn with one more work unit, which closes its interval. A context therefore never owes more than its limit plus two charges, or three charges if that is more. The limit exists because aggregation runs in dispatch order, so the engine time owed by every dispatched work unit is committed ahead of every later context. Counting what is still owed rather than the whole charge lets a context dispatch its next work units, and have their edges and rows fetched, while the engine finishes the earlier ones, and the engine time committed ahead of a newly backlogged context stays within the same limit at the stated rates. The half is not a worst case. Rows that share one bank pair of the input buffer, and a run of one term followed by a run of three or more, bring a unit down to one term per beat, its estimate, and the committed time of the units that count half is then up to twice what they count. A dispatch needs a free edge-buffer slot and, for the first unit of an interval, a free aggregation-buffer half.
 
 Read reservation
 ~~~~~~~~~~~~~~~~
@@ -570,7 +570,7 @@ While a context is closed, its read and write bucket levels are held at their de
 Share error and wait bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Let ``C`` be the largest charge of one work unit (the aggregation estimate of ``cap`` terms, or the combination estimate of one group of 32 vertices if that is larger), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). A retire correction lowers a context's deficit after the dispatch, so ``k`` grows by the corrections of context ``c`` that are collected and not yet applied when it dispatches, or that arrive before it dispatches again, divided by ``w_c * Q``. A correction is applied at the context's next turn start. A correction is the measured cycles beyond twice the estimate, so a unit of measured time ``m`` adds at most ``(m - 2 * e) / (w_c * Q)`` rounds, ``e / (w_c * Q)`` fewer than a charge of its whole measured time beyond the estimate, and none while ``m`` is at most ``2 * e``. The formulas for the share error and the wait bound in charge are unchanged. The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight, with every unit taking the engine cycles of its charge. A unit that takes longer, because its rows miss on a slow or shared memory, lengthens the wait by the difference, and only the part beyond twice its estimate is charged to its context afterwards. A context held by its in-flight limit, waiting for its read bucket, or waiting for a half that holds its own interval, is not backlogged for this bound. The engine time owed ahead of a newly backlogged context is at most the sum over the other contexts of the most they may owe (their limit plus two charges, or three charges, see `Work units and scheduling`_), or ``D * C``, whichever is smaller. Owed time counts a unit after its row pass at half (INT8 rows of at most 128 bytes), so in engine cycles this holds at the stated resident rate, and with runs of one term or rows in one bank pair the owed part of those units takes up to twice as long. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64, and each context's share must lie within 5% of its weight share (relative, so a weight-1 context of eight weighted 1,1,1,1,2,2,4,4 must get 5.94% to 6.56% of the edges).
+Let ``C`` be the largest charge of one work unit (the aggregation estimate of ``cap`` terms, or the combination estimate of one group of 32 vertices if that is larger), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). A retire correction lowers a context's deficit after the dispatch, so ``k`` grows by the corrections of context ``c`` that are collected and not yet applied when it dispatches, or that arrive before it dispatches again, divided by ``w_c * Q``. A correction is applied at the context's next turn start. A correction is the measured cycles beyond twice the estimate, so a unit of measured time ``m`` adds at most ``(m - 2 * e) / (w_c * Q)`` rounds, ``e / (w_c * Q)`` fewer than a charge of its whole measured time beyond the estimate, and none while ``m`` is at most ``2 * e``. The formulas for the share error and the wait bound in charge are unchanged. The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight, with every unit taking the engine cycles of its charge. A unit that takes longer, because its rows miss on a slow or shared memory, lengthens the wait by the difference, and only the part beyond twice its estimate is charged to its context afterwards. A context held by its in-flight limit, waiting for its read bucket, or waiting for a half that holds its own interval, is not backlogged for this bound. The engine time owed ahead of a newly backlogged context is at most the sum over the other contexts of the most they may owe (their limit plus two charges, or three charges, see `Work units and scheduling`_), or ``D * C``, whichever is smaller. Owed time counts a unit after its row pass at half where the conditions above hold, so in engine cycles this holds at the resident rate, and with rows in one bank pair the owed part of those units takes up to twice as long. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64, and each context's share must lie within 5% of its weight share (relative, so a weight-1 context of eight weighted 1,1,1,1,2,2,4,4 must get 5.94% to 6.56% of the edges).
 
 Layers of one context run in order. The first work unit of a layer is dispatched only after the previous layer of that context has completed (every output write acknowledged), so a layer may read the previous layer's output. Layers of different contexts overlap freely.
 
