@@ -27,10 +27,14 @@ module bw_cmd_sched_formal (
     input logic       retire_bound,
     input logic [2:0] retire_cycles,
     input logic [1:0] progress_ctx,
-    input logic [1:0] progress_done
+    input logic [1:0] progress_done,
+    input logic       rows_valid,
+    input logic [1:0] rows_ctx,
+    input logic       rows_half
 );
 
-  // Kills, layer ends, read reservation and the engine's progress are free only where
+  // Kills, layer ends, read reservation, the engine's progress and row-pass reports are free only
+  // where
   // BW_FORMAL_EXTRAS is defined
 `ifdef BW_FORMAL_EXTRAS
   localparam bit EXTRAS = 1'b1;
@@ -112,6 +116,9 @@ module bw_cmd_sched_formal (
       .s_retire_beats ('0),
       .s_progress_ctx (progress_ctx),
       .s_progress_done(EXTRAS ? `BW_CHARGE_W'(progress_done) : '0),
+      .s_rows_valid   (EXTRAS && rows_valid),
+      .s_rows_ctx     (rows_ctx),
+      .s_rows_half    (`BW_CHARGE_W'(rows_half)),
       .done_valid     (EXTRAS && done_valid),
       .done_ctx       (done_ctx),
       .cq_room        ({NCTX{1'b1}}),
@@ -231,7 +238,7 @@ module bw_cmd_sched_formal (
       if (retire_count == 1) begin
         assume (24'(retire_est) == retire_flight);
       end
-      assume (retire_cycles <= 3'(retire_est) * 3'd2 + 3'd1);
+      assume (4'(retire_cycles) <= 4'(retire_est) * 4'd2 + 4'd3);
     end
   end
 
@@ -269,14 +276,23 @@ module bw_cmd_sched_formal (
     end
   end
 
+  // A row-pass report adds at most half of a unit of 1 to CMAX to a context with work in flight,
+  // and the halves stay within half the charge in flight
+  always_comb begin
+    if (rows_valid) begin
+      assume (u_sched.count_reg[rows_ctx] != 0);
+      assume ((u_sched.half_reg[rows_ctx] + 24'(rows_half)) * 2 <= u_sched.flight_reg[rows_ctx]);
+    end
+  end
+
   // Charge the other contexts dispatch while a backlogged context waits. A context held by
   // its own work in flight, waiting for its read bucket or its own half, at the layer barrier or
   // cleared is not
   // backlogged, which is the scheduler's eligibility.
   // A round is a turn start of the waiting context that ends without a dispatch. A context is
   // marked overrun from a retire that charged it more than its estimate until it dispatches
-  // with no correction pending. Retires take 0 to twice their estimate plus one cycle, and
-  // those of at least twice the estimate are charged.
+  // with no correction pending. Retires take 0 to twice their estimate plus three cycles, and
+  // the cycles beyond twice the estimate are charged.
   logic [7:0] others[NCTX];
   logic [2:0] rounds[NCTX];
   logic [NCTX-1:0] overrun;
@@ -284,7 +300,7 @@ module bw_cmd_sched_formal (
   assign load_charge = 8'(u_sched.head[`BW_CMDQ_CHARGE]);
   logic retire_over;
   assign retire_over = CORRECTIONS && retire_valid && retire_bound &&
-                       (retire_cycles >= 3'(retire_est) * 3'd2);
+                       (retire_cycles > 3'(retire_est) * 3'd2);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -91,6 +91,12 @@ module bw_cmd (
     input wire [   `BW_CTX_W-1:0] s_progress_ctx,
     input wire [`BW_CHARGE_W-1:0] s_progress_done,
 
+    // Row pass of a work unit finished in bw_edge, of whose info only a few fields are read
+    input wire                 s_rows_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`BW_WUI_W-1:0] s_rows_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Layer completions from bw_post
     input wire                 done_valid,
     input wire [`BW_CTX_W-1:0] done_ctx,
@@ -242,6 +248,34 @@ module bw_cmd (
     end
   endgenerate
 
+  // Count half the aggregation estimate of a unit whose rows are requested, where the engine
+  // keeps two terms per cycle on resident rows: INT8 rows that gather beats can pair (padded
+  // to 16, 32, 64 or 128 elements), and a layer whose sources all fall in one window, so every
+  // destination's terms form one run
+  wire [10:0] rows_flen = s_rows_info[`BW_D_FLEN_IN];
+  wire [23:0] rows_nv = s_rows_info[`BW_D_NV];
+  wire rows_pad_ok = (rows_flen <= 11'd32) || ((rows_flen >= 11'd49) && (rows_flen <= 11'd64)) ||
+                     ((rows_flen >= 11'd113) && (rows_flen <= 11'd128));
+  wire rows_one_window = (rows_nv <= 24'd1024) ||
+                         ((rows_nv <= 24'd2048) && ((rows_flen <= 11'd64) || (rows_flen == 11'd128)));
+  wire rows_fast = (s_rows_info[`BW_D_FMT] == `BW_FMT_INT8) && rows_pad_ok && rows_one_window;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`BW_CHARGE_W-1:0] rows_est = s_rows_info[`BW_WUI_AGG_EST];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg                    rows_valid_reg;
+  reg [          CW-1:0] rows_ctx_reg;
+  reg [`BW_CHARGE_W-1:0] rows_half_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rows_valid_reg <= 1'b0;
+    end else begin
+      rows_valid_reg <= s_rows_valid && rows_fast;
+    end
+    rows_ctx_reg  <= s_rows_info[`BW_WUI_CTX];
+    rows_half_reg <= {1'b0, rows_est[`BW_CHARGE_W-1:1]};
+  end
+
   bw_cmd_sched u_sched (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -270,6 +304,9 @@ module bw_cmd (
       .s_retire_beats (s_retire_beats),
       .s_progress_ctx (s_progress_ctx),
       .s_progress_done(s_progress_done),
+      .s_rows_valid   (rows_valid_reg),
+      .s_rows_ctx     (rows_ctx_reg),
+      .s_rows_half    (rows_half_reg),
       .done_valid     (done_valid),
       .done_ctx       (done_ctx),
       .cq_room        (cq_room),

@@ -49,6 +49,10 @@ module bw_cmd_sched #(
     input wire [       CTX_W-1:0] s_progress_ctx,
     input wire [`BW_CHARGE_W-1:0] s_progress_done,
 
+    input wire                    s_rows_valid,
+    input wire [       CTX_W-1:0] s_rows_ctx,
+    input wire [`BW_CHARGE_W-1:0] s_rows_half,
+
     input wire             done_valid,
     input wire [CTX_W-1:0] done_ctx,
     input wire [ NCTX-1:0] cq_room,
@@ -97,6 +101,7 @@ module bw_cmd_sched #(
   reg        [ FLIGHT_W-1:0] flight_reg       [0:NCTX-1];
   reg        [  COUNT_W-1:0] count_reg        [0:NCTX-1];
   reg        [ FLIGHT_W-1:0] owed_reg         [0:NCTX-1];
+  reg        [ FLIGHT_W-1:0] half_reg         [0:NCTX-1];
   reg        [    CTX_W-1:0] progress_ctx_reg;
   reg        [      CHW-1:0] progress_done_reg;
   reg                        hold_valid_reg;
@@ -244,15 +249,15 @@ module bw_cmd_sched #(
     end
   end
 
-  // Retire correction, charged when the aggregation estimate set the charge and the unit took
-  // at least twice its estimate. A unit stretched by memory latency or by other contexts' reads
-  // keeps its estimate as its charge, so the charge follows the terms dispatched.
+  // Retire correction: the cycles beyond twice the estimate, when the aggregation estimate set
+  // the charge. A unit stretched by memory latency or by other contexts' reads up to twice its
+  // estimate keeps its estimate as its charge, so the charge follows the terms dispatched.
   wire signed [CORR_W-1:0] retire_corr = $signed(
-      {{(CORR_W - `BW_CHARGE_W) {1'b0}}, s_retire_est}
+      {{(CORR_W - `BW_CHARGE_W - 1) {1'b0}}, s_retire_est, 1'b0}
   ) - $signed(
       {{(CORR_W - `BW_CHARGE_W) {1'b0}}, s_retire_cycles}
   );
-  wire retire_slow = ({1'b0, s_retire_cycles} >= {s_retire_est, 1'b0});
+  wire retire_slow = ({1'b0, s_retire_cycles} > {s_retire_est, 1'b0});
   wire retire_take = s_retire_valid && s_retire_bound && retire_slow && !ctx_clear[s_retire_ctx];
 
   // Turn context and its head
@@ -348,6 +353,29 @@ module bw_cmd_sched #(
 
   wire [NCTX-1:0] load_of = {NCTX{can_go}} & turn_onehot;
   wire [NCTX-1:0] retire_of = {NCTX{retire_live}} & ({{(NCTX - 1) {1'b0}}, 1'b1} << s_retire_ctx);
+  wire [NCTX-1:0] rows_of = {NCTX{s_rows_valid}} & ({{(NCTX - 1) {1'b0}}, 1'b1} << s_rows_ctx);
+
+  // Halves of the aggregation estimates of the units whose row pass has finished. Row passes
+  // finish in dispatch order and before their retire, so a retire takes its own half out, and a
+  // context with nothing in flight keeps no half.
+  wire [FLIGHT_W-1:0] retire_half = {5'd0, s_retire_est[CHW-1:1]};
+  wire [FLIGHT_W-1:0] rows_half = {4'd0, s_rows_half};
+  reg  [FLIGHT_W-1:0] half_next [0:NCTX-1];
+  always @* begin
+    for (r = 0; r < NCTX; r = r + 1) begin
+      half_next[r] = half_reg[r];
+      if (retire_of[r]) begin
+        half_next[r] = (half_reg[r] > retire_half) ? half_reg[r] - retire_half : {FLIGHT_W{1'b0}};
+      end
+      if (rows_of[r] && (count_reg[r] != {COUNT_W{1'b0}})) begin
+        half_next[r] = half_next[r] + rows_half;
+      end
+      if ((count_reg[r] == {COUNT_W{1'b0}}) ||
+          ((count_reg[r] == {{(COUNT_W - 1) {1'b0}}, 1'b1}) && retire_of[r] && !load_of[r])) begin
+        half_next[r] = {FLIGHT_W{1'b0}};
+      end
+    end
+  end
 
   // Sum the charge in flight with and without the load, then select by the load, so the
   // dispatch decision meets only a multiplexer
@@ -357,6 +385,30 @@ module bw_cmd_sched #(
     for (r = 0; r < NCTX; r = r + 1) begin
       flight_kept[r] = flight_reg[r] - (retire_of[r] ? retire_charge : {FLIGHT_W{1'b0}});
       flight_more[r] = flight_kept[r] + load_charge;
+    end
+  end
+
+  // Owed time: the charge in flight less the halves and the engine's progress, never below zero.
+  // While halves are counted the unit in the engine is one of them, so its progress counts half,
+  // rounded up so that a finished unit owes exactly its combination excess.
+  reg [FLIGHT_W-1:0] owed_new[0:NCTX-1];
+  reg [FLIGHT_W-1:0] done_of;
+  reg                done_round;
+  reg [  FLIGHT_W:0] owed_diff;
+  always @* begin
+    for (r = 0; r < NCTX; r = r + 1) begin
+      done_of = (progress_ctx_reg == r[CTX_W-1:0]) ? {{(FLIGHT_W - CHW) {1'b0}}, progress_done_reg} :
+                                                     {FLIGHT_W{1'b0}};
+      done_round = 1'b0;
+      if (half_reg[r] != {FLIGHT_W{1'b0}}) begin
+        done_round = done_of[0];
+        done_of = {1'b0, done_of[FLIGHT_W-1:1]};
+      end
+
+      // Subtract the rounding bit as a fourth operand, so no incrementer precedes the sum
+      owed_diff = {1'b0, flight_reg[r]} - {1'b0, half_reg[r]} - {1'b0, done_of} -
+                  {{FLIGHT_W{1'b0}}, done_round};
+      owed_new[r] = owed_diff[FLIGHT_W] ? {FLIGHT_W{1'b0}} : owed_diff[FLIGHT_W-1:0];
     end
   end
 
@@ -433,6 +485,7 @@ module bw_cmd_sched #(
       progress_ctx_reg <= {CTX_W{1'b0}};
       for (c = 0; c < NCTX; c = c + 1) begin
         owed_reg[c] <= {FLIGHT_W{1'b0}};
+        half_reg[c] <= {FLIGHT_W{1'b0}};
       end
       progress_done_reg <= {CHW{1'b0}};
     end else begin
@@ -447,18 +500,13 @@ module bw_cmd_sched #(
         resv_flight_reg[c] <= resv_next[c];
       end
 
-      // Take the engine's progress and subtract it from the charge in flight of its context
+      // Take the engine's progress and subtract it and the halves from the charge in flight of
+      // its context
       progress_ctx_reg  <= s_progress_ctx;
       progress_done_reg <= s_progress_done;
       for (c = 0; c < NCTX; c = c + 1) begin
-        if ((progress_ctx_reg == c[CTX_W-1:0]) &&
-            (flight_reg[c] > {{(FLIGHT_W - CHW) {1'b0}}, progress_done_reg})) begin
-          owed_reg[c] <= flight_reg[c] - {{(FLIGHT_W - CHW) {1'b0}}, progress_done_reg};
-        end else if (progress_ctx_reg == c[CTX_W-1:0]) begin
-          owed_reg[c] <= {FLIGHT_W{1'b0}};
-        end else begin
-          owed_reg[c] <= flight_reg[c];
-        end
+        half_reg[c] <= half_next[c];
+        owed_reg[c] <= owed_new[c];
       end
 
       // Register the charge of the turn's queue head. The head after a load is new, so the
@@ -596,6 +644,7 @@ module bw_cmd_sched #(
           count_reg[c]     <= {COUNT_W{1'b0}};
           resv_flight_reg[c] <= {RESV_W{1'b0}};
           owed_reg[c]      <= {FLIGHT_W{1'b0}};
+          half_reg[c]      <= {FLIGHT_W{1'b0}};
           layer_out_reg[c] <= 1'b0;
           if (hold_valid_reg && (hold_ctx_reg == c[CTX_W-1:0])) begin
             hold_valid_reg <= 1'b0;

@@ -344,6 +344,8 @@ module bw_gnn (
     wire [`BW_CHARGE_W-1:0]                retire_cycles;
     wire [`BW_CTX_W-1:0]                   progress_ctx;
     wire [`BW_CHARGE_W-1:0]                progress_done;
+    wire                                   rows_valid;
+    wire [`BW_WUI_W-1:0]                   rows_info;
 
     // Edge unit to gather unit
     wire                                   row_valid;
@@ -640,6 +642,8 @@ module bw_gnn (
         .s_retire_beats    (wudone_info[`BW_WUI_RD_BEATS]),
         .s_progress_ctx    (progress_ctx),
         .s_progress_done   (progress_done),
+        .s_rows_valid      (rows_valid),
+        .s_rows_info       (rows_info),
         .done_valid        (done_valid),
         .done_ctx          (done_ctx),
         .cq_room           (cq_room),
@@ -707,6 +711,8 @@ module bw_gnn (
         .m_edge_dst_last  (edge_dst_last),
         .m_edge_win_last  (edge_win_last),
         .m_edge_info      (edge_info),
+        .m_rows_valid     (rows_valid),
+        .m_rows_info      (rows_info),
         .fault_valid      (edge_fault_valid),
         .fault_ctx        (edge_fault_ctx),
         .fault_code       (edge_fault_code),

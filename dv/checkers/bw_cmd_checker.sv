@@ -52,6 +52,9 @@ module bw_cmd_checker (
     input logic [       `BW_CHARGE_W-1:0] s_retire_charge,
     input logic [          `BW_CTX_W-1:0] s_progress_ctx,
     input logic [       `BW_CHARGE_W-1:0] s_progress_done,
+    input logic                           rows_valid,
+    input logic [          `BW_CTX_W-1:0] rows_ctx,
+    input logic [       `BW_CHARGE_W-1:0] rows_half,
     input logic                           done_valid,
     input logic [          `BW_CTX_W-1:0] done_ctx
 );
@@ -347,14 +350,55 @@ module bw_cmd_checker (
   logic [    31:0] progress_seen;
   assign load_est = 32'(head[turn_ctx][`BW_CMDQ_CHARGE]);
 
-  // Engine time owed: the charge in flight less the engine's progress. The scheduler sees it
-  // two cycles late, so its hold follows owed_seen, and the bound is checked on the current value.
+  // Halves of the aggregation estimates of the units whose row pass has finished: added by a
+  // report while the context has work in flight, taken out by a retire, and gone with the last
+  // unit in flight
+  logic [31:0] halves[NCTX];
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NCTX; c++) begin
+      logic [31:0] amount;
+      logic [31:0] count;
+      amount = halves[c];
+      count  = flight_units[c];
+      if (s_retire_valid && (int'(s_retire_ctx) == c) && !clear[c]) begin
+        count--;
+        amount = (amount > 32'(s_retire_est >> 1)) ? amount - 32'(s_retire_est >> 1) : 0;
+      end
+      if (rows_valid && (int'(rows_ctx) == c) && (flight_units[c] != 0)) begin
+        amount += 32'(rows_half);
+      end
+      if (out_load && (int'(turn_ctx) == c)) begin
+        count++;
+      end
+      halves[c] <= (!rst_n || clear[c] || (count == 0)) ? 0 : amount;
+    end
+  end
+
+  // Owed time, the charge in flight less the halves and the engine's progress, which counts half
+  // rounded up while halves are counted
+  function automatic logic [31:0] owed_of(logic [31:0] charge, logic [31:0] half,
+                                          logic [31:0] done);
+    logic [31:0] done_part;
+    done_part = (half != 0) ? ((done + 1) >> 1) : done;
+    return (charge > half + done_part) ? charge - half - done_part : 0;
+  endfunction
+
+  // Engine time owed. The scheduler sees it two cycles late, so its hold follows owed_seen, and
+  // the bound is checked on the current value.
   always_comb begin
     for (int c = 0; c < NCTX; c++) begin
       logic [31:0] credit;
       logic [31:0] done;
       done = (int'(s_progress_ctx) == c) ? 32'(s_progress_done) : 0;
-      owed[c] = (flight[c] > done) ? flight[c] - done : 0;
+
+      // A unit owes nothing while its retire report is driven, when progress already reads zero
+      if (s_retire_valid && (int'(s_retire_ctx) == c) && !clear[c]) begin
+        owed[c] = owed_of((flight[c] > 32'(s_retire_charge)) ? flight[c] - 32'(s_retire_charge) : 0,
+                          (halves[c] > 32'(s_retire_est >> 1)) ? halves[c] - 32'(s_retire_est >> 1) : 0,
+                          done);
+      end else begin
+        owed[c] = owed_of(flight[c], halves[c], done);
+      end
       credit = ((cfg_weight[c*8+:8] == 8'd0) ? 32'd1 : 32'(cfg_weight[c*8+:8])) * 32'(cfg_quantum);
       flight_held[c] = (flight_units[c] >= 2) &&
                        (owed_seen[c] >= ((credit < LOOKAHEAD) ? LOOKAHEAD : credit));
@@ -367,7 +411,7 @@ module bw_cmd_checker (
     for (int c = 0; c < NCTX; c++) begin
       logic [31:0] done;
       done = (int'(progress_ctx_seen) == c) ? progress_seen : 0;
-      owed_seen[c] <= (!rst_n || clear[c]) ? 0 : (flight[c] > done) ? flight[c] - done : 0;
+      owed_seen[c] <= (!rst_n || clear[c]) ? 0 : owed_of(flight[c], halves[c], done);
     end
   end
 
@@ -646,6 +690,9 @@ bind bw_cmd bw_cmd_checker u_cmd_checker (
     .s_retire_charge (s_retire_charge),
     .s_progress_ctx  (s_progress_ctx),
     .s_progress_done (s_progress_done),
+    .rows_valid      (rows_valid_reg),
+    .rows_ctx        (rows_ctx_reg),
+    .rows_half       (rows_half_reg),
     .done_valid      (done_valid),
     .done_ctx        (done_ctx)
 );

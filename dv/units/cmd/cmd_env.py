@@ -124,6 +124,9 @@ class Env:
         dut.s_retire_beats.value = 0
         dut.s_progress_ctx.value = 0
         dut.s_progress_done.value = 0
+        # The bench's engine models no row pass, so no unit counts half
+        dut.s_rows_valid.value = 0
+        dut.s_rows_info.value = 0
         dut.rd_avail.value = 0
         dut.done_ctx.value = 0
         dut.cq_room.value = (1 << NCTX) - 1
