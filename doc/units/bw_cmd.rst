@@ -95,7 +95,7 @@ When the deficit drops to zero or below and no other context is eligible, the ne
 
 While the layer still has work units to come, a turn waits for the planner when the queue is momentarily empty. This keeps the interval open and the turn's credit in use. You should note that the time the turn waits counts against the other contexts in cycles, though not in charge.
 
-Retire reports (``s_retire_*``) with ``AGG_BOUND`` and ``cycles`` above twice ``est`` add ``2 * est - cycles`` to a per-context correction, which enters the deficit at the context's next turn start. Other reports leave the charge at the estimate, and reports of a cleared context are dropped. A unit's whole charge therefore rises smoothly from its estimate once it takes more than twice the estimate. The rule before charged a unit of at least twice its estimate its whole measured time, ``cycles - est`` more than one just below, and that step cost context 5 of the top-level fairness run three units' worth of share when three of its units took just over twice their estimate while ``bw_gather`` had no row ready. In the fairness run of ``make bench-top_targets`` the aggregation took 8% to 33% longer than the estimate on average, depending on the context, and no unit took twice its estimate. Contexts of weight 1 were stretched most, because each of their turns opens an interval of one work unit whose reads start at its dispatch, while a weight-4 context's reads overlap the aggregation of its earlier units in the same turn. When every stretch was charged, the weight-1 contexts lost up to 7.6% of their share (see the table in `Wait bound and share error`_).
+Retire reports (``s_retire_*``) with ``AGG_BOUND`` and ``cycles`` above twice ``est`` add ``2 * est - cycles`` to a per-context correction, which enters the deficit at the context's next turn start. Other reports leave the charge at the estimate, and reports of a cleared context are dropped. A unit's whole charge therefore rises smoothly from its estimate once it takes more than twice the estimate. The rule before charged a unit of at least twice its estimate its whole measured time, ``cycles - est`` more than one just below, and that step cost context 5 of the top-level fairness run about 3.6 units' worth of deficit when three of its units took just over twice their estimate while ``bw_gather`` had no row ready. In the fairness run of ``make bench-top_targets`` before the merged gather path, the aggregation took 8% to 33% longer than the estimate on average, depending on the context, and no unit took twice its estimate. Contexts of weight 1 were stretched most, because each of their turns opens an interval of one work unit whose reads start at its dispatch, while a weight-4 context's reads overlap the aggregation of its earlier units in the same turn. When every stretch was charged, the weight-1 contexts lost up to 7.6% of their share (see the table in `Wait bound and share error`_).
 
 In-flight limit
 ~~~~~~~~~~~~~~~
@@ -116,7 +116,7 @@ Aggregation runs in dispatch order, so the engine time that a dispatched work un
    * - ``s_rows_info``
      - that work unit's info
 
-A report of a layer with INT8 rows of at most 256 bytes is registered with its context and ``floor(AGG_EST / 2)``, and adds that half to the context's sum while the context has work in flight. A retire takes ``floor(est / 2)`` out of the sum, down to zero, and the sum is cleared when the context has nothing left in flight. The owed time is the charge in flight less the sum of halves and less ``s_progress_done`` when ``s_progress_ctx`` names the context, counted as ``ceil(s_progress_done / 2)`` while the sum is above zero, and never below zero. The progress is registered once at the input and the owed time once more, so a load, a retire or a step of progress reaches the owed time two cycles later, and a row-pass report three. That is safe, because a context loads at most once every two cycles (see `Scheduler`_), so the next load of a turn always sees the previous one, and a late retire or progress step only holds a context a little longer. A context is held while it has two or more work units in flight and owes at least its limit:
+A report of an INT8 layer whose ``flen_in`` pads to 16, 32, 64 or 128 elements (1 to 32, 49 to 64, 113 to 128) and whose ``nv`` is at most the window height (2,048, or 1,024 for ``flen_in`` of 113 to 127) is registered with its context and ``floor(AGG_EST / 2)``, and adds that half to the context's sum while the context has work in flight. A retire takes ``floor(est / 2)`` out of the sum, down to zero, and the sum is cleared when the context has nothing left in flight. The owed time is the charge in flight less the sum of halves and less ``s_progress_done`` when ``s_progress_ctx`` names the context, counted as ``ceil(s_progress_done / 2)`` while the sum is above zero, and never below zero. The progress is registered once at the input and the owed time once more, so a load, a retire or a step of progress reaches the owed time two cycles later, and a row-pass report three. That is safe, because a context loads at most once every two cycles (see `Scheduler`_), so the next load of a turn always sees the previous one, and a late retire or progress step only holds a context a little longer. A context is held while it has two or more work units in flight and owes at least its limit:
 
 .. list-table::
    :header-rows: 1
@@ -255,9 +255,9 @@ From the end of its row pass, a unit on this layer counts ``floor(4,095 / 2)`` =
      - the row pass of unit 5 finishes while unit 4 runs (owed 8,190 less 4,094 less half the progress)
      - below 5,122
 
-Unit 4 is loaded about 350 cycles earlier and unit 6 about 280 cycles earlier than before. Unit 3 is not, because its row pass waits for its graph beats either way, so the row passes of units 3 and 4 move only about 120 cycles. The span then shrinks from 8,973 to about 8,560 cycles, about 0.56 of the two ports. A scheduler that always had the next unit fetched when the row pass reaches it would start units 3 and 6 about 400 and 700 cycles earlier, about 0.62. The target needs the span below 9,509 / 1.7 = 5,594 cycles, so the rows of unit 4 must be requested while units 2 and 3 are scanned. That lies in the row pass of ``bw_edge``, not in the dispatch order.
+Unit 4 is loaded about 350 cycles earlier and unit 6 about 280 cycles earlier than before. Unit 3 is not, because its row pass waits for its graph beats either way, so the row passes of units 3 and 4 move only about 120 cycles. The span then shrinks from 8,973 to about 8,560 cycles, about 0.56 of the two ports. ``make bench-top_targets`` measured 0.562 (``test_port_utilization``), against 0.530 before, with unit 4 loaded at cycle 5,663, unit 6 at 10,183 and the last feature beat at 11,091 (span 8,453), and 0.313 at ``flen_in`` 16 (``test_port_utilization_flen_16``) against 0.301. A scheduler that always had the next unit fetched when the row pass reaches it would start units 3 and 6 about 400 and 700 cycles earlier, about 0.62. The target needs the span below 9,509 / 1.7 = 5,594 cycles, so the rows of unit 4 must be requested while units 2 and 3 are scanned. That lies in the row pass of ``bw_edge``, not in the dispatch order.
 
-The aggressor of ``test_victim_slowdown`` runs hub pieces of 4,095 real edges plus the self edge, charged 4,096 each, whose rows mostly miss. A piece starts in the engine only after its row pass, so at its report it has progress zero and counts 2,048. A third piece is loaded while two are in flight when the first piece's remaining terms plus 2,048 fall below 4,096, that is when the second piece's row pass finishes while the first has fewer than 2,048 terms to go. The first piece runs in the engine after its own row pass, at the pace of its arriving rows and then of hits, while the second piece's row pass, with about as many rows to request, runs beside it. In the probe above a unit's engine time of about 1,380 cycles is shorter than a row pass of about as many misses (1,776 row reads for unit 1), so the first piece is done by the time the second reports. The third piece is then loaded at that report, where whole charges loaded it at the second piece's first term a few cycles later, and no extra piece stands ahead of the victim. A piece whose rows hit runs at about three terms per cycle and is done sooner than the half it counts.
+The aggressor of ``test_victim_slowdown`` runs hubs of 6,000 in-edges over 2,000 rows, cut into a piece of 4,095 real edges plus the self edge (charge 4,096) and a piece of 1,906 (charge 1,906 or 1,907). A piece starts in the engine only after its row pass, so once two pieces ``P1`` and ``P2`` of 4,096 are in flight and both have reported, the owed time is ``8,192 - 4,096 - ceil(p / 2)``, and a third piece is loaded as soon as ``P1`` has applied one term. Whole charges loaded it only when ``P1`` had applied every term. After a second piece of 1,906, ``P1`` alone reporting leaves ``6,002 - 2,048`` = 3,954 owed, so the next hub's first piece is loaded at that report, before ``P1`` starts. The rule therefore lets up to about 4,100 more terms of estimate stand ahead of a newcomer than whole charges did, all of them counted at half. In real cycles ``P1`` runs on resident rows of one destination in beats of up to four terms (about 1,400 cycles in the probe above), and the third piece must still make its row pass of about as many misses (1,776 row reads for unit 1 of the target layer) before the engine can start it. The victim's first work unit is dispatched about 670 cycles after it is posted, before any piece of the aggressor has finished its row pass, so the test does not exercise this case. It is listed under `Not done`_.
 
 A limit that allows one interval and one unit ahead (12,288 cycles) would not reach the figure either, because the row passes would still run one unit after another, and it would admit a third hub piece ahead of a newcomer at once (see below). The other route keeps the limit and fetches the graph and the rows of the next units of an open interval before they are dispatched, without committing their edges to the engine. That lies in ``bw_edge`` and is not built.
 
@@ -280,6 +280,10 @@ Before the limit, a context running alone received its credit again at every loa
      - 7,916
      - 16,028
      - 2.02
+   * - this design (merged gather path, halves after the row pass)
+     - 4,931
+     - 7,292
+     - 1.48
 
 A probe that repeats the test with the limit (dispatch and retire times per context) showed the victim's work unit dispatched about 670 cycles after the victim was posted, behind 6,713 cycles of aggressor estimate: one hub piece of 4,096, the last piece of that hub and one small work unit.
 
@@ -360,11 +364,17 @@ At the top level, ``make bench-top_targets`` (test ``test_fairness_share``, same
    * - only reports over the estimate
      - 31, 29, 30, 29, 60, 59, 130, 134
      - 7.6%
-   * - only reports of at least twice the estimate (this design)
+   * - whole measured time of reports of at least twice the estimate
      - 32, 32, 32, 32, 65, 65, 126, 126
      - 2.0%
+   * - the same, with the gather path of the merged design
+     - (context 5: 0.1156 of the edges)
+     - 7.5%
+   * - only the cycles beyond twice the estimate (this design)
+     - 28, 27, 27, 27, 54, 54, 113, 113
+     - 2.5%
 
-No unit of that run took twice its estimate, so the last row equals the charge by estimate alone. Its longest waits were 1,394 to 1,537 cycles against bounds of 4,608 to 13,056 with ``C`` at ``WU_CAP`` times four cycles.
+The first three rows were measured before the gather path of the merged design, and no unit of the third took twice its estimate. On the merged design some units of contexts 4 and 5 took just over twice their estimate while ``bw_gather`` had no row ready, which the old rule charged in full (fourth row, from the known issues). The last row is the merged design with this rule. Its longest waits were 1,507 to 1,605 cycles against bounds of 4,608 to 13,056 with ``C`` at ``WU_CAP`` times four cycles.
 
 Faults, kill and idle
 ---------------------
@@ -446,7 +456,9 @@ Not done
 * The in-flight floor of 4,096 cycles is a constant of the RTL, not a register.
 * A read-limited context may hold both halves, one of them with an interval that waits in ``bw_comb`` for its weights. Keeping it to one half, as a write-limited context is kept, passed the unit bench but was not run on the top-level benches with read-limited contexts, so it is not in this design.
 * Counting a unit at half after its row pass moves the loads of the next interval by a few hundred cycles on the target layer, and the port-utilization target stays out of reach, because ``bw_edge`` makes one row pass after another and the passes of units whose rows hit leave the ports idle (see `Target layer`_). A row pass of units not yet dispatched, or ahead of the scan, is not built.
-* The half rests on the resident rate of the throughput table. A unit whose rows share one bank pair of the input buffer runs at about one term per cycle and then takes up to twice what it counts.
+* The half rests on the resident rate of gather beats, which is not a worst case. Rows that share one bank pair of the input buffer, and a run of one term ahead of a longer run, give one term per beat, so such a unit takes up to twice what it counts. Layers whose sources span several windows or whose rows cannot pair (for example ``flen_in`` 100, where every run can be one term) do not count half.
+* ``test_retire_correction`` of the unit bench still expects the rule before this design (units of twice their estimate charged their whole measured time), which now charges them their estimate, so it fails until its expectations follow the revised rule and is listed as a known failure of ``unit_cmd``.
+* A context whose pieces both report can load a third piece of ``WU_CAP`` terms as soon as the engine starts the first, about one piece earlier than with whole charges (see `Target layer`_). No test places a newcomer behind such a context after its row passes, so the effect on the victim limit is not measured.
 * The refund of a retire is now formed from a register of the retire's context, two cycles after the report, to take the report port off the path into ``refund_left_reg`` that missed the clock in the unit synthesis. The unit was not synthesized again after this change, so the figure of that path is not measured.
 * The in-flight limit and the reservation were checked by the unit bench, the checker and the proof with retire reports of free timing. No top-level test of the project runs a read-limited context. One probe run outside the project (rate 8, depth 512, a 300-vertex INT8 layer beside an unlimited context) matched the model's outputs and stayed within the reservations and the read-rate bound, which is the only check of ``RD_BEATS`` against ``bw_edge`` and ``bw_gather`` (see the known issues).
 * After each large aggressor work unit the engine sat idle for up to about 3,000 cycles in the victim run, while the next work unit's edges and features were fetched, although that work unit had been dispatched long before. This lies after ``bw_cmd`` and was not investigated here.
