@@ -45,6 +45,11 @@ rtl/bw_agg_float.v
 rtl/bw_agg_core.v
 rtl/bw_agg_queue.v
 rtl/bw_agg_decode.v
+rtl/bw_agg_scout.v
+rtl/bw_agg_count.v
+rtl/bw_agg_stages.v
+rtl/bw_agg_lanes.v
+rtl/bw_agg_report.v
 rtl/bw_agg.v
 rtl/bw_pipe_half.v
 rtl/bw_pipe.v
