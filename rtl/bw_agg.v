@@ -33,6 +33,7 @@ module bw_agg (
     input  wire [                         1:0] s_feat_pair_terms,
     input  wire                                s_feat_pair_dst_first,
     input  wire                                s_feat_pair_dst_last,
+    input  wire                                s_feat_pair_run_last,
 
     // Row writes to bw_pipe
     output wire                           m_pw_valid,
@@ -108,7 +109,8 @@ module bw_agg (
   localparam POS_PAIR_TERMS = POS_PAIR_DST + `BW_VOFF_W;
   localparam POS_PAIR_FIRST = POS_PAIR_TERMS + 2;
   localparam POS_PAIR_LAST = POS_PAIR_FIRST + 1;
-  localparam ITEM_W = POS_PAIR_LAST + 1;
+  localparam POS_PAIR_RUN_LAST = POS_PAIR_LAST + 1;
+  localparam ITEM_W = POS_PAIR_RUN_LAST + 1;
 
   localparam [`BW_CHARGE_W-1:0] CYCLES_MAX = {`BW_CHARGE_W{1'b1}};
 
@@ -182,6 +184,7 @@ module bw_agg (
   wire [15:0] write_mask;
   wire [`BW_VTX_W-1:0] write_count;
   wire write_pair;
+  wire s2_swap;
   wire [`BW_VOFF_W-1:0] write_pair_dst;
   wire write_pair_final;
   wire [`BW_VTX_W-1:0] write_pair_count;
@@ -211,6 +214,7 @@ module bw_agg (
   wire item_ready;
 
   assign queue_in = {
+    s_feat_pair_run_last,
     s_feat_pair_dst_last,
     s_feat_pair_dst_first,
     s_feat_pair_terms,
@@ -267,6 +271,7 @@ module bw_agg (
   wire [                  1:0] item_pair_terms = queue_out[POS_PAIR_TERMS+:2];
   wire                         item_pair_dst_first = queue_out[POS_PAIR_FIRST];
   wire                         item_pair_dst_last = queue_out[POS_PAIR_LAST];
+  wire                         item_pair_run_last = queue_out[POS_PAIR_RUN_LAST];
 
   // Judge the input item in stream order against the queued items
   wire                         queued_write;
@@ -377,6 +382,9 @@ module bw_agg (
       .quad           (head_quad)
   );
 
+  // The second row of a pair is written only where its run ends
+  wire [15:0] head_pair_mask = (item_pair && !item_pair_run_last) ? {8'd0, head_mask[7:0]} : head_mask;
+
   // Writes of the input item's destinations still ahead of the buffer
   wire write_pending = stage_write_pending || queued_write;
   wire pair_write_pending = stage_pair_write_pending || queued_pair_write;
@@ -435,7 +443,7 @@ module bw_agg (
       .read_dst        (s_feat_dst),
       .read_pair_dst   (s_feat_pair_dst),
       .write           (accept_item && item_run_last && item_chunk_last && !head_hub),
-      .pair_write      (accept_item && item_pair),
+      .pair_write      (accept_item && item_pair && item_pair_run_last),
       .write_dst       (item_dst),
       .write_pair_dst  (item_pair_dst),
       .write_count     (head_count[COUNT_W-1:0]),
@@ -464,13 +472,14 @@ module bw_agg (
       .head_write        (head_write),
       .head_final        (head_final),
       .head_carry_write  (head_carry_write),
-      .head_mask         (head_mask),
+      .head_mask         (head_pair_mask),
       .head_count        (head_count),
       .head_slot         (head_slot),
       .head_pair         (item_pair),
       .head_pair_kind    (head_pair_kind),
       .head_pair_dst     (item_pair_dst),
       .head_pair_final   (item_pair_dst_last),
+      .head_pair_run_last(item_pair_run_last),
       .head_pair_count   (head_pair_count),
       .probe_dst         (s_feat_dst),
       .probe_pair_dst    (s_feat_pair_dst),
@@ -505,6 +514,7 @@ module bw_agg (
       .write_mask        (write_mask),
       .write_count       (write_count),
       .write_pair        (write_pair),
+      .s2_swap           (s2_swap),
       .write_pair_dst    (write_pair_dst),
       .write_pair_final  (write_pair_final),
       .write_pair_count  (write_pair_count)
@@ -540,6 +550,7 @@ module bw_agg (
       .write_ctx      (write_ctx),
       .write_chunk    (write_chunk),
       .write_carry    (write_carry),
+      .s2_swap        (s2_swap),
       .partial_re     (partial_read),
       .partial_raddr  (partial_rptr_reg),
       .partial_we     (partial_arriving),
@@ -561,6 +572,10 @@ module bw_agg (
 
     if (accept_item) begin
       count_next = head_count;
+      // A pair's second run that goes on continues in the lower lanes with the next item
+      if (item_pair && !item_pair_run_last) begin
+        count_next = head_pair_count;
+      end
       if (!busy_reg) begin
         busy_next        = 1'b1;
         current_ctx_next = head_ctx;
@@ -570,7 +585,8 @@ module bw_agg (
         previous_valid_next = 1'b1;
         previous_dst_next   = item_dst;
       end
-      // The pair's row sits in the upper lanes, where a following run cannot continue it
+      // The pair's row sits in the upper lanes, where a following run cannot continue it, and a
+      // pair's second run that goes on is continued by the next item, which is no run's first
       if (item_pair) begin
         previous_valid_next = 1'b0;
       end

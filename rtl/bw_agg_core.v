@@ -43,6 +43,10 @@ module bw_agg_core #(
     input wire [$clog2(PARTIAL_SLOTS)-1:0] partial_waddr,
     input wire [LANES*32-1:0] partial_wdata,
 
+    // Result of the matching upper core, taken after a pair whose second run goes on
+    input wire                swap_next,
+    input wire [LANES*32-1:0] partner_sum,
+
     output wire [LANES*32-1:0] sum
 );
 
@@ -72,6 +76,19 @@ module bw_agg_core #(
 
   assign sum = float_mode ? {{HALF_W{1'b0}}, float_sum} : integer_sum;
 
+  // Take the partner's result as this core's own after a pair whose second run goes on
+  // The row write still carries this core's sum, which is the first run's row.
+  (* keep *) reg [LANES-1:0] swap_reg;
+  reg [LANES*32-1:0] integer_result;
+  integer swap_lane;
+  always @* begin
+    for (swap_lane = 0; swap_lane < LANES; swap_lane = swap_lane + 1) begin
+      integer_result[swap_lane*32+:32] = swap_reg[swap_lane] ? partner_sum[swap_lane*32+:32] :
+                                                               integer_sum[swap_lane*32+:32];
+    end
+  end
+  wire [LANES*32-1:0] result = float_mode ? {{HALF_W{1'b0}}, float_sum} : integer_result;
+
   // Accumulators of the current row, one word per chunk
   bw_ram_1r1w #(
       .WIDTH(LANES * 32),
@@ -83,7 +100,7 @@ module bw_agg_core #(
       .rdata(acc_rdata),
       .we   (acc_we),
       .waddr(acc_waddr),
-      .wdata(sum)
+      .wdata(result)
   );
 
   // Partial rows read back from the buffer
@@ -140,6 +157,7 @@ module bw_agg_core #(
   always @(posedge clk) begin
     if (advance) begin
       for (copy = 0; copy < LANES; copy = copy + 1) begin
+        swap_reg[copy]   <= swap_next;
         select_reg[copy] <= select_next;
         op_reg[copy]     <= op_next;
       end
@@ -166,7 +184,7 @@ module bw_agg_core #(
       assign acc_in[int_lane*32+:32] =
           ({32{choice[PARTIAL]}} & partial_rdata[int_lane*32+:32]) |
           ({32{choice[CARRY]}} & carry_words[int_lane*32+:32]) |
-          ({32{choice[RESULT]}} & integer_sum[int_lane*32+:32]) |
+          ({32{choice[RESULT]}} & integer_result[int_lane*32+:32]) |
           ({32{choice[WRITTEN]}} & written_reg[int_lane*32+:32]) |
           ({32{choice[ACC]}} & acc_rdata[int_lane*32+:32]);
     end
@@ -192,7 +210,7 @@ module bw_agg_core #(
       feature_reg <= feature_in;
     end
     if (advance) begin
-      written_reg <= sum;
+      written_reg <= result;
     end
     if (carry_re) begin
       carry_upper_reg <= carry_rupper;

@@ -37,6 +37,7 @@ module bw_agg_lanes #(
     input wire [`BW_CTX_W-1:0] write_ctx,
     input wire [          2:0] write_chunk,
     input wire                 write_carry,
+    input wire                 s2_swap,
 
     // Partial rows
     input wire                             partial_re,
@@ -139,6 +140,14 @@ module bw_agg_lanes #(
   genvar core;
   generate
     for (core = 0; core < CORES; core = core + 1) begin : g_core
+      // Lower core k takes the result of upper core k + 8 after a pair whose second run goes on
+      wire [CORE_LANES*32-1:0] partner_sum;
+      if (core < CORES / 2) begin : g_lower
+        assign partner_sum = sum[(core+CORES/2)*CORE_LANES*32+:CORE_LANES*32];
+      end else begin : g_upper
+        assign partner_sum = {CORE_LANES * 32{1'b0}};
+      end
+
       bw_agg_core #(
           .LANES        (CORE_LANES),
           .PARTIAL_SLOTS(PARTIAL_SLOTS)
@@ -167,6 +176,8 @@ module bw_agg_lanes #(
           .partial_waddr(partial_waddr),
           .partial_wdata (float_mode ? float_partial[core*CORE_LANES*32+:CORE_LANES*32] :
                                        partial_data[core*CORE_LANES*32+:CORE_LANES*32]),
+          .swap_next(core < CORES / 2 ? s2_swap : 1'b0),
+          .partner_sum(partner_sum),
           .sum(sum[core*CORE_LANES*32+:CORE_LANES*32])
       );
     end

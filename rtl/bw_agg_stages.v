@@ -29,6 +29,7 @@ module bw_agg_stages #(
     input wire [           1:0] head_pair_kind,
     input wire [`BW_VOFF_W-1:0] head_pair_dst,
     input wire                  head_pair_final,
+    input wire                  head_pair_run_last,
     input wire [ `BW_VTX_W-1:0] head_pair_count,
 
     // Destinations of the input item, checked against the writes still in the stages
@@ -76,7 +77,8 @@ module bw_agg_stages #(
     output wire                  write_pair,
     output wire [`BW_VOFF_W-1:0] write_pair_dst,
     output wire                  write_pair_final,
-    output wire [ `BW_VTX_W-1:0] write_pair_count
+    output wire [ `BW_VTX_W-1:0] write_pair_count,
+    output wire                  s2_swap
 );
 
   localparam STAGES = 5;
@@ -90,6 +92,8 @@ module bw_agg_stages #(
   reg [1:0] f2_pair_kind_reg;
   reg [1:0] s1_pair_kind_reg;
   reg [STAGES-1:0] stage_pair_reg;
+  reg [STAGES-1:0] stage_pair_write_reg;
+  reg [STAGES-1:0] stage_swap_reg;
   reg [STAGES*`BW_VOFF_W-1:0] stage_pair_dst_reg;
   reg [STAGES-1:0] stage_pair_final_reg;
   reg [STAGES*`BW_VTX_W-1:0] stage_pair_count_reg;
@@ -193,7 +197,9 @@ module bw_agg_stages #(
   assign write_count = float_mode_reg ? s5_count_reg : s3_count_reg;
 
   // The INT8 write stage is the last of the pair stages
-  assign write_pair = !float_mode_reg && stage_pair_reg[STAGES-1];
+  assign write_pair = !float_mode_reg && stage_pair_write_reg[STAGES-1];
+  // The lower lanes take the upper lanes' result when the pair's second run goes on
+  assign s2_swap = !float_mode_reg && stage_swap_reg[STAGES-2];
   assign write_pair_dst = stage_pair_dst_reg[(STAGES-1)*`BW_VOFF_W+:`BW_VOFF_W];
   assign write_pair_final = stage_pair_final_reg[STAGES-1];
   assign write_pair_count = stage_pair_count_reg[(STAGES-1)*`BW_VTX_W+:`BW_VTX_W];
@@ -385,13 +391,27 @@ module bw_agg_stages #(
   // Second destination of a pair through the INT8 stages
   always @(posedge clk) begin
     if (!rst_n) begin
-      stage_pair_reg <= {STAGES{1'b0}};
+      stage_pair_reg       <= {STAGES{1'b0}};
+      stage_pair_write_reg <= {STAGES{1'b0}};
+      stage_swap_reg       <= {STAGES{1'b0}};
     end else if (advance) begin
       stage_pair_reg <= {
         stage_pair_reg[STAGES-2:2],
         f2_valid_reg && stage_pair_reg[1],
         stage_pair_reg[0],
         accept_item && !head_float && head_pair
+      };
+      stage_pair_write_reg <= {
+        stage_pair_write_reg[STAGES-2:2],
+        f2_valid_reg && stage_pair_write_reg[1],
+        stage_pair_write_reg[0],
+        accept_item && !head_float && head_pair && head_pair_run_last
+      };
+      stage_swap_reg <= {
+        stage_swap_reg[STAGES-2:2],
+        f2_valid_reg && stage_swap_reg[1],
+        stage_swap_reg[0],
+        accept_item && !head_float && head_pair && !head_pair_run_last
       };
     end
     if (accept_item) begin

@@ -76,6 +76,7 @@ module bw_gather (
     output wire [1:0]                             m_feat_pair_terms,
     output wire                                   m_feat_pair_dst_first,
     output wire                                   m_feat_pair_dst_last,
+    output wire                                   m_feat_pair_run_last,
 
     output wire [`BW_NCTX-1:0]                    idle
 );
@@ -549,6 +550,7 @@ module bw_gather (
     .m_feat_pair_terms (m_feat_pair_terms),
     .m_feat_pair_dst_first(m_feat_pair_dst_first),
     .m_feat_pair_dst_last(m_feat_pair_dst_last),
+    .m_feat_pair_run_last(m_feat_pair_run_last),
     .busy_ctx          (read_busy)
   );
 

@@ -53,6 +53,7 @@ module bw_gather_beat #(
     output wire [1:0]                             m_feat_pair_terms,
     output wire                                   m_feat_pair_dst_first,
     output wire                                   m_feat_pair_dst_last,
+    output wire                                   m_feat_pair_run_last,
 
     output wire [`BW_NCTX-1:0]                    busy_ctx
 );
@@ -228,6 +229,7 @@ module bw_gather_beat #(
   assign m_feat_pair_terms     = e3_second_terms_reg;
   assign m_feat_pair_dst_first = e3_edges_reg[2*EDGE_W + 1];
   assign m_feat_pair_dst_last  = e3_second_terms_reg[1] ? e3_edges_reg[3*EDGE_W] : e3_edges_reg[2*EDGE_W];
+  assign m_feat_pair_run_last  = e3_second_terms_reg[1] ? e3_edges_reg[3*EDGE_W + 2] : e3_edges_reg[2*EDGE_W + 2];
 
   // Contexts with a beat or marker in the stages
   reg [`BW_NCTX-1:0] busy_next;

@@ -30,7 +30,8 @@ module bw_gather_pick #(
 
   integer p;
 
-  // Walk the chain: the first run up to the first edge that does not fit, then a whole second run
+  // Walk the chain: the first run up to the first edge that does not fit, then the first one or two
+  // edges of a second run, which goes on in the lower lanes of the next beat when it does not end
   reg             stop;
   reg             in_second;
   reg             last_seen;
@@ -71,28 +72,18 @@ module bw_gather_pick #(
             second_count   = 2'd1;
             second_used    = staged[p] ? {BANKS{1'b0}} : lane_banks;
             stop           = run_last[p];
-            last_seen      = run_last[p];
           end else begin
             stop = 1'b1;
           end
         end else begin
-          // A second run of two edges must end on its second edge
-          if (fits && run_last[p]) begin
+          if (fits) begin
             second_take[p] = 1'b1;
             second_count   = 2'd2;
             second_used    = second_used | (staged[p] ? {BANKS{1'b0}} : lane_banks);
-            last_seen      = 1'b1;
           end
           stop = 1'b1;
         end
       end
-    end
-
-    // Drop a second run that does not end in the beat
-    if (in_second && !last_seen) begin
-      second_take  = {POSITIONS{1'b0}};
-      second_count = 2'd0;
-      second_used  = {BANKS{1'b0}};
     end
   end
 

@@ -65,6 +65,7 @@ module bw_gather_read #(
     output wire [1:0]                             m_feat_pair_terms,
     output wire                                   m_feat_pair_dst_first,
     output wire                                   m_feat_pair_dst_last,
+    output wire                                   m_feat_pair_run_last,
 
     output wire [`BW_NCTX-1:0]                    busy_ctx
 );
@@ -616,6 +617,7 @@ module bw_gather_read #(
     .m_feat_pair_terms     (m_feat_pair_terms),
     .m_feat_pair_dst_first (m_feat_pair_dst_first),
     .m_feat_pair_dst_last  (m_feat_pair_dst_last),
+    .m_feat_pair_run_last  (m_feat_pair_run_last),
     .busy_ctx              (beat_busy)
   );
 

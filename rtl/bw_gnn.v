@@ -391,6 +391,7 @@ module bw_gnn (
     wire [1:0]                             feat_pair_terms;
     wire                                   feat_pair_dst_first;
     wire                                   feat_pair_dst_last;
+    wire                                   feat_pair_run_last;
 
     // Aggregation engine to hand-off buffer
     wire                                   pw_valid;
@@ -780,6 +781,7 @@ module bw_gnn (
         .m_feat_pair_terms (feat_pair_terms),
         .m_feat_pair_dst_first(feat_pair_dst_first),
         .m_feat_pair_dst_last(feat_pair_dst_last),
+        .m_feat_pair_run_last(feat_pair_run_last),
         .idle              (gather_idle)
     );
 
@@ -808,6 +810,7 @@ module bw_gnn (
         .s_feat_pair_terms (feat_pair_terms),
         .s_feat_pair_dst_first(feat_pair_dst_first),
         .s_feat_pair_dst_last(feat_pair_dst_last),
+        .s_feat_pair_run_last(feat_pair_run_last),
         .m_pw_valid        (pw_valid),
         .m_pw_ready        (pw_ready),
         .m_pw_half         (pw_half),

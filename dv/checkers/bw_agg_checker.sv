@@ -11,9 +11,11 @@ module bw_agg_checker (
     input logic [           2:0] s_feat_terms,
     input logic [ `BW_WUI_W-1:0] s_feat_info,
     input logic [`BW_VOFF_W-1:0] s_feat_dst,
+    input logic                  s_feat_run_first,
     input logic                  s_feat_run_last,
     input logic                  s_feat_pair,
     input logic [`BW_VOFF_W-1:0] s_feat_pair_dst,
+    input logic                  s_feat_pair_run_last,
     input logic                  m_pw_valid,
     input logic                  m_pw_ready,
     input logic                  m_pw_half,
@@ -246,6 +248,33 @@ module bw_agg_checker (
            s_feat_pair_dst);
   end
 
+  // A pair's second run that goes on is continued by the next item of its context
+  logic                  continue_open;
+  logic [ `BW_CTX_W-1:0] continue_ctx;
+  logic [`BW_VOFF_W-1:0] continue_dst;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      continue_open <= 1'b0;
+    end else if (continue_open && ctx_kill[continue_ctx]) begin
+      continue_open <= 1'b0;
+    end else if (s_feat_valid && s_feat_ready && !ctx_kill[feat_ctx]) begin
+      continue_open <= !s_feat_marker && s_feat_pair && !s_feat_pair_run_last;
+      continue_ctx  <= feat_ctx;
+      continue_dst  <= s_feat_pair_dst;
+    end
+  end
+
+  pair_run_continued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_feat_valid && continue_open && !ctx_kill[continue_ctx] |->
+      !s_feat_marker && feat_ctx == continue_ctx && s_feat_dst == continue_dst && !s_feat_run_first)
+  else begin
+    failures++;
+    $error("bw_agg: item of destination %0d does not continue the pair run of destination %0d",
+           s_feat_dst, continue_dst);
+  end
+
 endmodule
 
 bind bw_agg bw_agg_checker u_agg_checker (
@@ -258,9 +287,11 @@ bind bw_agg bw_agg_checker u_agg_checker (
     .s_feat_terms  (s_feat_terms),
     .s_feat_info   (s_feat_info),
     .s_feat_dst    (s_feat_dst),
+    .s_feat_run_first(s_feat_run_first),
     .s_feat_run_last(s_feat_run_last),
     .s_feat_pair   (s_feat_pair),
     .s_feat_pair_dst(s_feat_pair_dst),
+    .s_feat_pair_run_last(s_feat_pair_run_last),
     .m_pw_valid    (m_pw_valid),
     .m_pw_ready    (m_pw_ready),
     .m_pw_half     (m_pw_half),

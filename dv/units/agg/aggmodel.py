@@ -369,7 +369,8 @@ def pairs_allowed(layer):
 
 
 def pair_run(items, index, first):
-    """The run starting at items[index] if it can be the second destination of first's beat, else None."""
+    """The first one or two terms of the run starting at items[index] if that run can be the second
+    destination of first's beat, else None. A run that goes on continues in the next beat."""
     if index >= len(items):
         return None
     head = items[index]
@@ -378,9 +379,9 @@ def pair_run(items, index, first):
         return None
     if head["run_last"]:
         return [head]
-    if index + 1 < len(items) and items[index + 1]["run_last"] and items[index + 1]["dst"] == head["dst"]:
-        return [head, items[index + 1]]
-    return None
+    following = items[index + 1]
+    assert not following["marker"] and following["dst"] == head["dst"], "run without its last term"
+    return [head, following]
 
 
 def pack_beats(layer, items, rng=None):
@@ -389,8 +390,8 @@ def pack_beats(layer, items, rng=None):
     Terms of a beat sit at a stride of 128 bytes (four per beat) or 256 bytes (two per beat).
     With rng, each beat takes a random number of terms up to the limit, as bank conflicts split them.
     A beat of at most two terms that ends its run is joined by the next run as a second destination
-    in terms 2 and 3 when that run is complete in two terms and the pair rule allows it; with rng,
-    only in half of the cases.
+    in terms 2 and 3 when the pair rule allows it; with rng, only in half of the cases. The second run
+    takes its first one or two terms, and a run that goes on continues at term 0 of the next beat.
     """
     limit = terms_per_beat(layer)
     stride = 1024 if limit == 4 else 2048
@@ -430,5 +431,6 @@ def pack_beats(layer, items, rng=None):
         beat["pair_terms"] = len(second) if second else 0
         beat["pair_dst_first"] = second[0]["dst_first"] if second else 0
         beat["pair_dst_last"] = second[-1]["dst_last"] if second else 0
+        beat["pair_run_last"] = second[-1]["run_last"] if second else 0
         beats.append(beat)
     return beats

@@ -30,6 +30,7 @@ module bw_agg_tb (
     input  wire [                 1:0] s_feat_pair_terms,
     input  wire                        s_feat_pair_dst_first,
     input  wire                        s_feat_pair_dst_last,
+    input  wire                        s_feat_pair_run_last,
 
     output wire [          1:0] half_free,
     input  wire                 s_ivopen_valid,
@@ -118,6 +119,7 @@ module bw_agg_tb (
       .s_feat_pair_terms(s_feat_pair_terms),
       .s_feat_pair_dst_first(s_feat_pair_dst_first),
       .s_feat_pair_dst_last(s_feat_pair_dst_last),
+      .s_feat_pair_run_last(s_feat_pair_run_last),
       .m_pw_valid       (pw_valid),
       .m_pw_ready       (pw_ready),
       .m_pw_half        (pw_half),

@@ -15,7 +15,7 @@ WATCHDOG = 20000
 
 FEAT_SIGNALS = ("marker", "data", "terms", "chunk", "chunk_last", "src", "dst", "coef", "self",
                 "run_first", "run_last", "dst_first", "dst_last", "info", "pair", "pair_dst", "pair_terms",
-                "pair_dst_first", "pair_dst_last")
+                "pair_dst_first", "pair_dst_last", "pair_run_last")
 
 
 class Bench:

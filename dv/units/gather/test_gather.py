@@ -84,8 +84,9 @@ def run_records(beat, positions, dst, flags):
 def split_beat(beat):
     """One record per term of an output beat, with the term's own data and run flags.
 
-    A pair beat holds a second destination's whole run in terms 2 and 3, so its records follow
-    those of the first run. Every record lists the term positions the beat holds.
+    A pair beat holds the first one or two terms of a second destination's run in terms 2 and 3, so
+    its records follow those of the first run, and a second run that goes on continues at term 0 of
+    the next beat. Every record lists the term positions the beat holds.
     """
     if beat["marker"]:
         return [dict(beat, term=0, terms=0, held=())]
@@ -101,7 +102,7 @@ def split_beat(beat):
     second = tuple(range(2, 2 + beat["pair_terms"]))
     records = run_records(beat, positions, beat["dst"], beat["flags"])
     records += run_records(beat, second, beat["pair_dst"],
-                           (1, 1, beat["pair_first"], beat["pair_last"]))
+                           (1, beat["pair_run_last"], beat["pair_first"], beat["pair_last"]))
     return [dict(record, held=positions + second) for record in records]
 
 
@@ -117,7 +118,8 @@ def monitor_beat(dut):
                int(dut.m_feat_dst_first.value), int(dut.m_feat_dst_last.value)),
         info=int(dut.m_feat_info.value), pair=int(dut.m_feat_pair.value),
         pair_dst=int(dut.m_feat_pair_dst.value), pair_terms=int(dut.m_feat_pair_terms.value),
-        pair_first=int(dut.m_feat_pair_dst_first.value), pair_last=int(dut.m_feat_pair_dst_last.value))
+        pair_first=int(dut.m_feat_pair_dst_first.value), pair_last=int(dut.m_feat_pair_dst_last.value),
+        pair_run_last=int(dut.m_feat_pair_run_last.value))
 
 
 def unused_terms_zero(got, stride):
