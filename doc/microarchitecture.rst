@@ -115,19 +115,19 @@ The feature stream carries beats of up to 512 bytes. A beat holds either several
 
 The first ``m_feat_terms`` terms of a beat are consecutive edges of one destination run: no term but the first has ``run_first`` and no term but the last has ``run_last``. ``m_feat_dst``, ``m_feat_run_first`` and ``m_feat_dst_first`` belong to the first term, ``m_feat_run_last`` and ``m_feat_dst_last`` to the last. ``m_feat_src``, ``m_feat_coef`` and ``m_feat_self`` are per term, term ``t`` at ``t * W +: W``. How many terms a beat holds is left to ``bw_gather`` and carries no meaning, because ``bw_agg`` gives the same result for any split. Markers pass through with ``m_feat_marker`` high and no data. Edges leave in the order they arrived.
 
-A beat with ``m_feat_pair`` high also carries the whole next run, of another destination, in terms 2 and 3 (``m_feat_pair_terms`` of them, 1 or 2). That run starts and ends in the beat, and ``m_feat_pair_dst``, ``m_feat_pair_dst_first`` and ``m_feat_pair_dst_last`` are its destination and flags. A pair beat is formed only when all of these hold:
+A beat with ``m_feat_pair`` high also carries the first edges of the next run, of another destination, in terms 2 and 3 (``m_feat_pair_terms`` of them, 1 or 2). That run starts in the beat, and ``m_feat_pair_dst``, ``m_feat_pair_dst_first``, ``m_feat_pair_dst_last`` and ``m_feat_pair_run_last`` are its destination and flags. When ``m_feat_pair_run_last`` is low, the run goes on in the next beat of the stream, which starts with its next edge at term 0 (``m_feat_run_first`` low). A pair beat is formed only when all of these hold:
 
 * the layer is INT8 and ``pad16(flen_in)`` is 16, 32, 64 or 128 elements,
 * the work unit is not a hub piece,
 * the first run holds at most two terms and ends in the beat (``m_feat_run_last`` high),
 * the two destinations differ in their lowest bit.
 
-The last rule puts the two rows of a pair on disjoint banks of the aggregation buffer and of every per-vertex RAM that is banked by parity. The order of edges is kept, so every destination still adds its terms in summation order. A beat never holds edges of two windows, so two runs of one destination never share a beat.
+The last rule puts the two rows of a pair on disjoint banks of the aggregation buffer and of every per-vertex RAM that is banked by parity. The order of edges is kept, so every destination still adds its terms in summation order. A beat never holds edges of two windows, so two runs of one destination never share a beat. Because the second run can go on, a run may start at term 0 or at term 2 of a beat, and a run of ``n`` terms leaves at most one place of the beats it takes empty when ``n`` is odd.
 
 bw_agg
 ~~~~~~
 
-Applies each beat's terms to the accumulators of their destination with the arithmetic of the interface specification, in summation order. At ``run_first`` without ``dst_first`` it reads the partial row from ``bw_pipe`` (``m_pr_*``, 256 elements from element ``m_pr_first``, answer on ``s_pr_valid`` in request order, no backpressure). At ``run_last`` it writes the row back (``m_pw_*``, data lane ``i`` is element ``m_pw_first + i``, ``m_pw_mask`` bit ``g`` enables elements ``16g`` .. ``16g + 15`` of the lanes), with ``m_pw_final`` and the term count on the write that ends ``dst_last``. A hub piece that is not the last keeps its row in the context's carry slot instead of writing it, and the next piece starts from the carry slot. A pair beat reads both partial rows in one request (``m_pr_pair``, the second row in elements 128 .. 255 of the answer) and writes both rows in one transfer (``m_pw_pair``, the second row in lanes 128 .. 255, enabled by ``m_pw_mask`` bits 8 .. 15, with its own final flag and count). On each marker it reports ``m_wudone_*`` to ``bw_pipe`` (after the work unit's last row write is accepted) and ``m_retire_*`` to ``bw_cmd``. Elements are 32-bit: INT32 (Q16.15 or the MEAN integer sum) in INT8 layers, binary32 in BF16 layers.
+Applies each beat's terms to the accumulators of their destination with the arithmetic of the interface specification, in summation order. At ``run_first`` without ``dst_first`` it reads the partial row from ``bw_pipe`` (``m_pr_*``, 256 elements from element ``m_pr_first``, answer on ``s_pr_valid`` in request order, no backpressure). At ``run_last`` it writes the row back (``m_pw_*``, data lane ``i`` is element ``m_pw_first + i``, ``m_pw_mask`` bit ``g`` enables elements ``16g`` .. ``16g + 15`` of the lanes), with ``m_pw_final`` and the term count on the write that ends ``dst_last``. A hub piece that is not the last keeps its row in the context's carry slot instead of writing it, and the next piece starts from the carry slot. A pair beat reads both partial rows in one request (``m_pr_pair``, the second row in elements 128 .. 255 of the answer) and writes both rows in one transfer (``m_pw_pair``, the second row in lanes 128 .. 255, enabled by ``m_pw_mask`` bits 8 .. 15, with its own final flag and count). A second run that goes on writes nothing from the pair beat, and its row is written by the later beat that ends it, in lanes 0 .. 127. On each marker it reports ``m_wudone_*`` to ``bw_pipe`` (after the work unit's last row write is accepted) and ``m_retire_*`` to ``bw_cmd``. Elements are 32-bit: INT32 (Q16.15 or the MEAN integer sum) in INT8 layers, binary32 in BF16 layers.
 
 bw_pipe
 ~~~~~~~

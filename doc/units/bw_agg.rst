@@ -5,7 +5,7 @@ The aggregation engine applies each beat from ``bw_gather`` to the accumulators 
 
 A beat is one item of the engine. An INT8 beat of a row of 128 elements or fewer holds up to four terms of one destination run, and a row of up to 256 elements up to two, so the engine takes 512 INT8 elements in every cycle. The fold turns the terms of each element into one operand that the lane applies with a single add (see INT8 fold below). Longer INT8 rows and every BF16 row arrive as 256-byte chunks of one term, so a BF16 beat is 128 elements, as before.
 
-A pair beat holds two destination runs in the layout of a four-term beat: the first run in terms 0 and 1, the second run whole in terms 2 and 3. The feature stream on the microarchitecture page gives the rules for pair beats. Lanes ``e`` and ``e + 128`` are then not joined, so lane ``e`` accumulates element ``e`` of the first destination and lane ``e + 128`` element ``e`` of the second (see Pair beats below).
+A pair beat holds two destination runs in the layout of a four-term beat: the end of the first run in terms 0 and 1, the start of the second run in terms 2 and 3. The second run either ends in the beat or goes on at term 0 of the next beat. The feature stream on the microarchitecture page gives the rules for pair beats. Lanes ``e`` and ``e + 128`` are then not joined, so lane ``e`` accumulates element ``e`` of the first destination and lane ``e + 128`` element ``e`` of the second (see Pair beats below).
 
 Element ``i`` of INT8 chunk ``c`` is row element ``256c + i`` and sits in lane ``i mod 16`` of core ``i / 16``. Element ``i`` of BF16 chunk ``c`` is row element ``128c + i`` and sits in BF16 lane ``i mod 8`` of core ``i / 8``, which is where its two bytes arrive. Every accumulator word holds one chunk, so BF16 uses the low half of each word. A beat of several terms is chunk 0.
 
@@ -145,7 +145,9 @@ Pair beats
 
 The lower eight cores serve the first destination of a pair beat and the upper eight cores the second, each with its own running-value select. The second destination starts from its first term when it has ``s_feat_pair_dst_first`` and from its partial row otherwise, because its previous run always came before the first run of the beat. One ``m_pr`` request with ``m_pr_pair`` reads both partial rows, the second into elements 128 to 255 of the answer, and the request waits while a write of either destination that needs a partial row is still ahead of the buffer. A row that the request reads but the beat does not need (the first row, or the second row of a destination that starts from its first term) is not used. The write stage writes both rows in one ``m_pw`` transfer. ``m_pw_mask`` bits 0 to 7 cover the first row and bits 8 to 15 the second, and ``m_pw_pair_final`` and ``m_pw_pair_count`` belong to the second.
 
-The count RAM is split into two banks by the lowest bit of the destination, so the two destinations of a pair, which differ in that bit, read and write their counts in the same cycle. The count-base FIFO keeps both bases of a request. The row of the second destination lies in the upper lanes, where a following run cannot continue it, so the run after a pair beat never continues in the accumulators. If it belongs to the same destination, it reads its row back from ``bw_pipe`` once the write has gone.
+A second run that does not end in the pair beat (``s_feat_pair_run_last`` low) goes on in the lower lanes. The next item continues it without ``run_first``, as the stream requires, and when the pair beat leaves the write stage every lower core takes the sum of the upper core eight places above it as its own result: that value is written to its accumulator word, kept as the written word and passed on the result bypass, while the row write of the pair beat still carries the first run's sum. The pair beat writes no second row (``m_pw_pair`` low, ``m_pw_mask`` bits 8 to 15 clear) and no count for the second destination, and the running count takes the second run's count. The next item then finds the run in the accumulator of chunk 0 by the usual bypass rules, with no bubble. The swap select is registered once per lane, like the source select.
+
+The count RAM is split into two banks by the lowest bit of the destination, so the two destinations of a pair, which differ in that bit, read and write their counts in the same cycle. The count-base FIFO keeps both bases of a request. The row of a second run that ends in the pair beat lies in the upper lanes, where a following run cannot continue it, so the run after such a pair beat never continues in the accumulators. If it belongs to the same destination, it reads its row back from ``bw_pipe`` once the write has gone.
 
 Running value and bypass
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -228,7 +230,19 @@ While the context of the running work unit is killed, ``bw_agg`` flushes. Stage 
 Throughput and size
 -------------------
 
-The engine takes one beat per cycle while no partial row is awaited and no row write is refused, also when every beat starts a run from a partial row. With rows of 128 INT8 elements a run of ``n`` terms takes ``ceil(n / 4)`` beats when ``bw_gather`` fills every beat, and two short runs can share one, so the rate follows the run length. The figures below are from ``make bench-agg`` (test ``test_gcn_rate``): 400 destinations of in-degree 0 to 16 with self loops, flen 128, SUM_COEF, every beat as full as its run allows and every pair beat that the rules allow, row writes refused in 10% of cycles. The test fails below the stated rate.
+The engine takes one beat per cycle while no partial row is awaited and no row write is refused, also when every beat starts a run from a partial row. A beat is four places of 128 INT8 elements in two halves, so the rate follows how runs fill the places.
+
+The target case has rows of 128 INT8 elements and runs of about nine terms (18,432 terms in 2,048 runs on the requirements' graph). Its arithmetic is as follows:
+
+* A run starts at term 0 or term 2 of a beat, because the beat that ends one run can start the next one in its upper half. A run of ``n`` terms therefore takes ``ceil(n / 2)`` halves, and a half stays empty only at the end of a run of odd length. A run of nine terms takes five halves, which is 3.6 terms per cycle. With ``n`` spread evenly from 1 to 17 (in-degree 0 to 16 and a self loop), a run takes 9 + 9/17 = 9.53 places on average, which is 4 x 9 / 9.53 = 3.78 terms per beat.
+* Without the second run that goes on, a run started at term 0 and took ``ceil(n / 4)`` beats, 3.0 terms per cycle at nine terms and 9 / (45 / 17) = 3.40 over the same spread.
+* A run that continues across beats stays in the same accumulator word. The next beat reads the result of the beat ahead through the stage-2 bypass, and a continued second run through the swap, so back-to-back beats of one destination cost no bubble.
+* A beat ends at most two runs, so it makes at most one ``m_pw`` transfer, and ``bw_pipe`` takes one per cycle. The count RAM banks are split by parity, and the two counts that one beat writes belong to destinations of unlike parity.
+* With row writes refused in 10% of cycles, the engine stalls when a refused write is in the write stage. About 0.4 rows are written per cycle, so about 4% of cycles are lost, which gives about 3.6 terms per cycle on the dense case.
+
+Runs from a partial row cost no cycles while the eight partial-row slots last. Short runs are bound by the two runs a beat can hold, so the sparse case, whose runs average about one term per window, stays near two terms per cycle.
+
+The figures below are from ``make bench-agg`` (test ``test_gcn_rate``): 400 destinations of in-degree 0 to 16 with self loops, flen 128, SUM_COEF, every beat as full as its run allows and every pair beat that the rules allow, row writes refused in 10% of cycles. The test prints each figure and fails below the stated rate.
 
 .. list-table::
    :header-rows: 1
@@ -237,18 +251,18 @@ The engine takes one beat per cycle while no partial row is awaited and no row w
      - Runs from a partial row
      - Stated rate (terms per cycle)
      - Measured
-   * - dense: 2,048 sources, one window, 1,045 beats
+   * - dense: 2,048 sources, one window, 966 beats
      - 0
-     - 2.6
-     - 3.34
-   * - two windows of 1,024 rows, 1,109 beats
+     - 3.0
+     - 3.59
+   * - two windows of 1,024 rows, 990 beats
      - 355
      - 1.8
-     - 3.01
-   * - sparse: 16,384 sources, windows of 2,048 rows, 1,462 beats
+     - 3.33
+   * - sparse: 16,384 sources, windows of 2,048 rows, 1,394 beats
      - 1,642
      - 0.9
-     - 2.31
+     - 2.41
 
 Short runs are measured by test ``test_short_runs_rate`` of the same bench. Each of 400 destinations has exactly one or two sources in each of four windows of 2,048 rows, without self loops, so three runs in four start from a partial row. Row writes are never refused. The stated rate is one pair beat per cycle less a fifth for the drain at the end of the work unit.
 
@@ -288,6 +302,7 @@ The unit holds about 313,000 flip-flops. This is the earlier figure of about 181
 Not built
 ---------
 
+* Two runs that stream side by side, one in each half of the lanes. The engine keeps one running destination in the lower lanes and lets the second run of a pair beat move into them when it goes on, which packs runs at half-beat granularity but keeps one run in flight at a time. The target case reaches its rate this way (see Throughput and size). Runs of one or two terms stay at two runs per beat.
 * Beats of four destinations. A pair beat holds two, so rows of 64 elements or fewer, whose four runs would fit the 256 lanes, still take two runs per beat. Four destinations would need the fold to keep the terms of each lane apart and ``bw_pipe`` to take four rows per access.
 * Pair beats of rows whose padded length is not 16, 32, 64 or 128 elements (for example 100). Their rows can share banks of the aggregation buffer, and ``bw_pipe`` has no way to split such an access.
 * Destination interleaving in BF16. Every BF16 destination with a row of one chunk runs at a third of the rate, because its adder needs three cycles, and a row of two chunks at two thirds.

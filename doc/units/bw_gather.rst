@@ -153,7 +153,7 @@ For rows of 128 bytes or fewer, rows are therefore read ahead of their beats. Ea
 
 A row read ahead is rotated in the next cycle and written into the staging word of its entry lane, which is exactly when the beat that may take it has its rows rotated, so a beat can use a row read ahead in the previous cycle. The buffer banks are read only in a cycle in which the output stage has room, so their read data never changes under a beat that waits for ``m_feat_ready``. A row read ahead is always rotated and staged in the next cycle. A staging word is written once per transfer held in its entry, and a slot stays pinned until its window retires, so a staged row is the row its edge names.
 
-When a beat ends at the end of a run after one or two edges, the next run joins it as a second destination in terms 2 and 3 (a pair beat) if the whole run fits. That run must end within its first two edges, its rows must be staged or ready on free banks, and its destination must differ from the first in the lowest bit. Its edges must belong to the window of the first run. The row must be INT8 with ``pad16(flen_in)`` of 16, 32, 64 or 128 elements, and the work unit must not be a hub piece. A beat therefore never holds edges of two windows, and two runs of one destination never share a beat.
+When a beat ends at the end of a run after one or two edges, the next run joins it as a second destination in terms 2 and 3 (a pair beat) with its first one or two edges. Their rows must be staged or ready on free banks, and the destination must differ from the first in the lowest bit. If the second run does not end in the beat (``m_feat_pair_run_last`` low), the next beat starts with its next edge, as every beat starts at the oldest edge not yet sent. Its edges must belong to the window of the first run. The row must be INT8 with ``pad16(flen_in)`` of 16, 32, 64 or 128 elements, and the work unit must not be a hub piece. A beat therefore never holds edges of two windows, and two runs of one destination never share a beat.
 
 Rows longer than 128 bytes are not read ahead. Their beats take edges of the head entry only, read in the beat's own cycle, as many as the beat form allows, up to the first bank conflict. A chunk reads the five beats from beat ``4 * chunk`` of its slot, one chunk per cycle.
 
@@ -186,7 +186,7 @@ Items of a killed context are dropped instead of sent, its fill entries are free
 Throughput
 ----------
 
-The edge stage sends one beat per cycle while rows hit or have arrived. On the target case the layer has 18,432 terms (16,384 edges and 2,048 self edges) in runs of about nine terms, and it must be aggregated in the 5,600 cycles of the port target, about 3.3 terms per cycle. A run of nine terms needs at least three beats of at most four terms, so three terms per cycle is what the beat form gives for such runs without bank conflicts, and runs of other lengths around nine give a little more. Beats that stop at the first bank conflict and at the end of a transfer reached 2.04 terms per cycle on the dense case before rows were read ahead.
+The edge stage sends one beat per cycle while rows hit or have arrived. On the target case the layer has 18,432 terms (16,384 edges and 2,048 self edges) in runs of about nine terms, and it must be aggregated in the 5,600 cycles of the port target, about 3.3 terms per cycle. Because a run may start in the upper half of a pair beat and go on, a run of nine terms takes five halves of beats, which is 3.6 terms per cycle without bank conflicts (the bw_agg page works the spread of run lengths). Beats that stop at the first bank conflict and at the end of a transfer reached 2.04 terms per cycle on the dense case before rows were read ahead.
 
 The row stage takes up to four rows per cycle on rows that hit. Rows that miss are bound by the read requests, one per cycle, which is also the bandwidth of both ports for rows of 128 bytes. A transfer of rows in distinct banks takes one cycle. A window's edges wait for its rows, and the rows of the next window pass while the current one's edges go out.
 
@@ -211,7 +211,7 @@ The figures below come from ``make bench-unit_gather`` (test ``test_row_rate``).
      - 0.9, set by the read requests
      - 1.01
 
-The figures below come from ``make bench-unit_gather`` (test ``test_read_rate``). Each case is one interval of four work units of 64 destinations on the same rows of 128 INT8 bytes, sent as four-edge transfers. The first work unit fetches the rows, and the three after it hit and are measured. The dense case takes every beat as it is offered, and the sparse case with the output ready in 90% of cycles. The test fails below the stated rate.
+The figures below come from ``make bench-unit_gather`` (test ``test_read_rate``). Each case is one interval of four work units of 64 destinations on the same rows of 128 INT8 bytes, sent as four-edge transfers. The first work unit fetches the rows, and the three after it hit and are measured. Both cases run with the output ready in 90% of cycles. The test prints each figure and fails below the stated rate.
 
 .. list-table::
    :header-rows: 1
@@ -223,11 +223,11 @@ The figures below come from ``make bench-unit_gather`` (test ``test_read_rate``)
    * - dense: in-degree 0 to 18 over 128 rows
      - about 9
      - 3.0
-     - 3.25
+     - 3.12
    * - sparse: in-degree 0 to 16 over 2,048 rows
      - about 8, rows rarely shared
      - 1.0
-     - 2.98
+     - 3.05
 
 The figures below come from ``make bench-unit_gather`` (test ``test_reads_in_flight``). Two work units, one on each half, each take 1,536 distinct rows of 128 INT8 bytes scattered over the 2,048 rows of one window, so every row misses. The memory answers each read after exactly 170 cycles, takes the reads on the two ports in turn and returns one beat per port per cycle. The request rate counts reads over the cycles from the first read to the last. The beats in flight are the credits in use, averaged over the cycles from the 400th read to the 400th before the last. A second run with a 300-cycle memory shows that the credits, not the memory, then bound the beats in flight. The test fails below the stated figures, and the bound checker fails any cycle with more than 384 beats in flight.
 

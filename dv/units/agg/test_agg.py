@@ -544,7 +544,7 @@ async def test_flen_602(dut):
 
 
 # Terms per cycle that each case must reach, as stated on the unit page
-RATE_FLOORS = {"dense": 2.6, "two windows": 1.8, "sparse": 0.9}
+RATE_FLOORS = {"dense": 3.0, "two windows": 1.8, "sparse": 0.9}
 
 
 @cocotb.test()

@@ -707,9 +707,9 @@ async def test_read_rate(dut):
     rng = random.Random(18)
     layer = Layer(rng, 5, 4096, 128)
     failures = []
-    # Dense: runs of about nine terms over 128 rows, every beat taken as offered; sparse: degree 8 over all
-    # 2,048 rows of a window, output ready in 90% of cycles
-    for name, columns, degree, rows, ready in (("dense", 64, 9, 128, 1.0), ("sparse", 64, 8, 2048, 0.9)):
+    # Dense: runs of about nine terms over 128 rows; sparse: degree 8 over all 2,048 rows of a window;
+    # both with the output ready in 90% of cycles
+    for name, columns, degree, rows, ready in (("dense", 64, 9, 128, 0.9), ("sparse", 64, 8, 2048, 0.9)):
         bench.ready_rate = ready
         # The first work unit fetches the rows, the three after it hit and are measured
         warm = random_columns(rng, columns, degree, rows)
