@@ -145,7 +145,7 @@ Pair beats
 
 The lower eight cores serve the first destination of a pair beat and the upper eight cores the second, each with its own running-value select. The second destination starts from its first term when it has ``s_feat_pair_dst_first`` and from its partial row otherwise, because its previous run always came before the first run of the beat. One ``m_pr`` request with ``m_pr_pair`` reads both partial rows, the second into elements 128 to 255 of the answer, and the request waits while a write of either destination that needs a partial row is still ahead of the buffer. A row that the request reads but the beat does not need (the first row, or the second row of a destination that starts from its first term) is not used. The write stage writes both rows in one ``m_pw`` transfer. ``m_pw_mask`` bits 0 to 7 cover the first row and bits 8 to 15 the second, and ``m_pw_pair_final`` and ``m_pw_pair_count`` belong to the second.
 
-A second run that does not end in the pair beat (``s_feat_pair_run_last`` low) goes on in the lower lanes. The next item continues it without ``run_first``, as the stream requires, and when the pair beat leaves the write stage every lower core takes the sum of the upper core eight places above it as its own result: that value is written to its accumulator word, kept as the written word and passed on the result bypass, while the row write of the pair beat still carries the first run's sum. The pair beat writes no second row (``m_pw_pair`` low, ``m_pw_mask`` bits 8 to 15 clear) and no count for the second destination, and the running count takes the second run's count. The next item then finds the run in the accumulator of chunk 0 by the usual bypass rules, with no bubble. The swap select is registered once per lane, like the source select.
+A second run that does not end in the pair beat (``s_feat_pair_run_last`` low) goes on in the lower lanes. The next item continues it without ``run_first``, as the stream requires. While the pair beat is in the write stage, every lower core takes the sum of the upper core eight places above it as its own result. That value is written to its accumulator word, kept as the written word and passed on the result bypass, while the row write of the pair beat still carries the first run's sum. The pair beat writes no second row (``m_pw_pair`` low, ``m_pw_mask`` bits 8 to 15 clear) and no count for the second destination, and the running count takes the second run's count. The next item then finds the run in the accumulator of chunk 0 by the usual bypass rules, with no bubble. The swap select is registered once per lane, like the source select.
 
 The count RAM is split into two banks by the lowest bit of the destination, so the two destinations of a pair, which differ in that bit, read and write their counts in the same cycle. The count-base FIFO keeps both bases of a request. The row of a second run that ends in the pair beat lies in the upper lanes, where a following run cannot continue it, so the run after such a pair beat never continues in the accumulators. If it belongs to the same destination, it reads its row back from ``bw_pipe`` once the write has gone.
 
