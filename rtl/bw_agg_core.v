@@ -77,8 +77,11 @@ module bw_agg_core #(
   assign sum = float_mode ? {{HALF_W{1'b0}}, float_sum} : integer_sum;
 
   // Take the partner's result as this core's own after a pair whose second run goes on
-  // The row write still carries this core's sum, which is the first run's row.
+  // The row write still carries this core's sum, which is the first run's row. The result
+  // bypass takes the partner's sum as a source of its own, so no select sits in series
+  // with the running-value select in front of the add.
   (* keep *) reg [LANES-1:0] swap_reg;
+  (* keep *) reg [LANES-1:0] partner_select_reg;
   reg [LANES*32-1:0] integer_result;
   integer swap_lane;
   always @* begin
@@ -157,8 +160,9 @@ module bw_agg_core #(
   always @(posedge clk) begin
     if (advance) begin
       for (copy = 0; copy < LANES; copy = copy + 1) begin
-        swap_reg[copy]   <= swap_next;
-        select_reg[copy] <= select_next;
+        swap_reg[copy]           <= swap_next;
+        partner_select_reg[copy] <= swap_next && select_next[RESULT];
+        select_reg[copy]         <= select_next & ~({5'd0, swap_next} << RESULT);
         op_reg[copy]     <= op_next;
       end
       for (copy = 0; copy < FLOATS; copy = copy + 1) begin
@@ -184,7 +188,8 @@ module bw_agg_core #(
       assign acc_in[int_lane*32+:32] =
           ({32{choice[PARTIAL]}} & partial_rdata[int_lane*32+:32]) |
           ({32{choice[CARRY]}} & carry_words[int_lane*32+:32]) |
-          ({32{choice[RESULT]}} & integer_result[int_lane*32+:32]) |
+          ({32{choice[RESULT]}} & integer_sum[int_lane*32+:32]) |
+          ({32{partner_select_reg[int_lane]}} & partner_sum[int_lane*32+:32]) |
           ({32{choice[WRITTEN]}} & written_reg[int_lane*32+:32]) |
           ({32{choice[ACC]}} & acc_rdata[int_lane*32+:32]);
     end

@@ -145,7 +145,7 @@ Pair beats
 
 The lower eight cores serve the first destination of a pair beat and the upper eight cores the second, each with its own running-value select. The second destination starts from its first term when it has ``s_feat_pair_dst_first`` and from its partial row otherwise, because its previous run always came before the first run of the beat. One ``m_pr`` request with ``m_pr_pair`` reads both partial rows, the second into elements 128 to 255 of the answer, and the request waits while a write of either destination that needs a partial row is still ahead of the buffer. A row that the request reads but the beat does not need (the first row, or the second row of a destination that starts from its first term) is not used. The write stage writes both rows in one ``m_pw`` transfer. ``m_pw_mask`` bits 0 to 7 cover the first row and bits 8 to 15 the second, and ``m_pw_pair_final`` and ``m_pw_pair_count`` belong to the second.
 
-A second run that does not end in the pair beat (``s_feat_pair_run_last`` low) goes on in the lower lanes. The next item continues it without ``run_first``, as the stream requires. While the pair beat is in the write stage, every lower core takes the sum of the upper core eight places above it as its own result. That value is written to its accumulator word, kept as the written word and passed on the result bypass, while the row write of the pair beat still carries the first run's sum. The pair beat writes no second row (``m_pw_pair`` low, ``m_pw_mask`` bits 8 to 15 clear) and no count for the second destination, and the running count takes the second run's count. The next item then finds the run in the accumulator of chunk 0 by the usual bypass rules, with no bubble. The swap select is registered once per lane, like the source select.
+A second run that does not end in the pair beat (``s_feat_pair_run_last`` low) goes on in the lower lanes. The next item continues it without ``run_first``, as the stream requires. While the pair beat is in the write stage, every lower core takes the sum of the upper core eight places above it as its own result. That value is written to its accumulator word, kept as the written word and passed on the result bypass, while the row write of the pair beat still carries the first run's sum. The pair beat writes no second row (``m_pw_pair`` low, ``m_pw_mask`` bits 8 to 15 clear) and no count for the second destination, and the running count takes the second run's count. The next item then finds the run in the accumulator of chunk 0 by the usual bypass rules, with no bubble. The partner's sum is a source of its own in the running-value select of each INT8 lane, registered once per lane like the other sources, so no select sits in series in front of the add.
 
 The count RAM is split into two banks by the lowest bit of the destination, so the two destinations of a pair, which differ in that bit, read and write their counts in the same cycle. The count-base FIFO keeps both bases of a request. The row of a second run that ends in the pair beat lies in the upper lanes, where a following run cannot continue it, so the run after such a pair beat never continues in the accumulators. If it belongs to the same destination, it reads its row back from ``bw_pipe`` once the write has gone.
 
@@ -307,6 +307,7 @@ Not built
 * Pair beats of rows whose padded length is not 16, 32, 64 or 128 elements (for example 100). Their rows can share banks of the aggregation buffer, and ``bw_pipe`` has no way to split such an access.
 * Destination interleaving in BF16. Every BF16 destination with a row of one chunk runs at a third of the rate, because its adder needs three cycles, and a row of two chunks at two thirds.
 * Two elements per lane on rows longer than 256 INT8 elements. Such rows still take one 256-element chunk per cycle.
+* The swap of a continued second run adds a path from every upper core's lane sums into the lane adders of the lower core eight places below it. ``make synth UNIT=bw_agg_core`` reads -125.7 ps of worst setup slack on 210 endpoints, all from the ``partner_sum`` input, where the same target read -53.8 ps on 27 endpoints before the swap. The unit budget treats ``partner_sum`` as an input from another block. Keeping each run in the half where it started, with the fold routing the operands instead of the cores moving the sums, would remove the path and was not built.
 * ``make synth UNIT=bw_agg_core`` and ``make synth UNIT=bw_agg_fold`` time a core and the fold alone, with the ports between them budgeted as registered. The known issues give their figures before and after the select copies and the fold change. ``make synth UNIT=bw_agg`` times the whole unit. Its worst paths run from ``s_pr_valid``, which ``bw_pipe`` forms from logic and which therefore arrives at half of the period there, into the count RAMs and idle flags, and from the select copies into the INT8 lane sums.
 
 Verification
