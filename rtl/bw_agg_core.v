@@ -43,6 +43,10 @@ module bw_agg_core #(
     input wire [$clog2(PARTIAL_SLOTS)-1:0] partial_waddr,
     input wire [LANES*32-1:0] partial_wdata,
 
+    // Result of the matching upper core, taken after a pair whose second run goes on
+    input wire                swap_next,
+    input wire [LANES*32-1:0] partner_sum,
+
     output wire [LANES*32-1:0] sum
 );
 
@@ -72,6 +76,22 @@ module bw_agg_core #(
 
   assign sum = float_mode ? {{HALF_W{1'b0}}, float_sum} : integer_sum;
 
+  // Take the partner's result as this core's own after a pair whose second run goes on
+  // The row write still carries this core's sum, which is the first run's row. The result
+  // bypass takes the partner's sum as a source of its own, so no select sits in series
+  // with the running-value select in front of the add.
+  (* keep *) reg [LANES-1:0] swap_reg;
+  (* keep *) reg [LANES-1:0] partner_select_reg;
+  reg [LANES*32-1:0] integer_result;
+  integer swap_lane;
+  always @* begin
+    for (swap_lane = 0; swap_lane < LANES; swap_lane = swap_lane + 1) begin
+      integer_result[swap_lane*32+:32] = swap_reg[swap_lane] ? partner_sum[swap_lane*32+:32] :
+                                                               integer_sum[swap_lane*32+:32];
+    end
+  end
+  wire [LANES*32-1:0] result = float_mode ? {{HALF_W{1'b0}}, float_sum} : integer_result;
+
   // Accumulators of the current row, one word per chunk
   bw_ram_1r1w #(
       .WIDTH(LANES * 32),
@@ -83,7 +103,7 @@ module bw_agg_core #(
       .rdata(acc_rdata),
       .we   (acc_we),
       .waddr(acc_waddr),
-      .wdata(sum)
+      .wdata(result)
   );
 
   // Partial rows read back from the buffer
@@ -140,7 +160,9 @@ module bw_agg_core #(
   always @(posedge clk) begin
     if (advance) begin
       for (copy = 0; copy < LANES; copy = copy + 1) begin
-        select_reg[copy] <= select_next;
+        swap_reg[copy]           <= swap_next;
+        partner_select_reg[copy] <= swap_next && select_next[RESULT];
+        select_reg[copy]         <= select_next & ~({5'd0, swap_next} << RESULT);
         op_reg[copy]     <= op_next;
       end
       for (copy = 0; copy < FLOATS; copy = copy + 1) begin
@@ -167,6 +189,7 @@ module bw_agg_core #(
           ({32{choice[PARTIAL]}} & partial_rdata[int_lane*32+:32]) |
           ({32{choice[CARRY]}} & carry_words[int_lane*32+:32]) |
           ({32{choice[RESULT]}} & integer_sum[int_lane*32+:32]) |
+          ({32{partner_select_reg[int_lane]}} & partner_sum[int_lane*32+:32]) |
           ({32{choice[WRITTEN]}} & written_reg[int_lane*32+:32]) |
           ({32{choice[ACC]}} & acc_rdata[int_lane*32+:32]);
     end
@@ -192,7 +215,7 @@ module bw_agg_core #(
       feature_reg <= feature_in;
     end
     if (advance) begin
-      written_reg <= sum;
+      written_reg <= result;
     end
     if (carry_re) begin
       carry_upper_reg <= carry_rupper;

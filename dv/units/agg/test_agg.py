@@ -15,7 +15,7 @@ WATCHDOG = 20000
 
 FEAT_SIGNALS = ("marker", "data", "terms", "chunk", "chunk_last", "src", "dst", "coef", "self",
                 "run_first", "run_last", "dst_first", "dst_last", "info", "pair", "pair_dst", "pair_terms",
-                "pair_dst_first", "pair_dst_last")
+                "pair_dst_first", "pair_dst_last", "pair_run_last")
 
 
 class Bench:
@@ -544,7 +544,7 @@ async def test_flen_602(dut):
 
 
 # Terms per cycle that each case must reach, as stated on the unit page
-RATE_FLOORS = {"dense": 2.6, "two windows": 1.8, "sparse": 0.9}
+RATE_FLOORS = {"dense": 3.0, "two windows": 1.8, "sparse": 0.9}
 
 
 @cocotb.test()
