@@ -4,6 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from graphs import uniform_degree
+from graphs.generators import spread_columns
 from model import regs
 
 from env import ADDRESS_SPACE, Env, Window, cycles_ns
@@ -45,7 +46,7 @@ def bucket_excess(requests, rate, depth):
     return worst
 
 
-async def time_victim_against(dut, seed, make_aggressor, sizes=None):
+async def time_victim_against(dut, seed, make_aggressor, sizes=None, lead=500):
     """Time a victim layer alone and then next to an aggressor of the same weight.
 
     Returns (env, victim, aggressor, solo cycles, shared cycles or None). The shared
@@ -75,7 +76,7 @@ async def time_victim_against(dut, seed, make_aggressor, sizes=None):
     env.log.info("starting the aggressor: nv %d, flen %d to %d", attack.nv, attack.flen_in,
                  attack.flen_out)
     await env.post(aggressor, [attack])
-    await ClockCycles(dut.clk, 500)
+    await ClockCycles(dut.clk, lead)
     start = env.cycle
     await env.post(victim, [again])
     limit = int(SHARED_WAIT * solo_cycles)
@@ -168,6 +169,40 @@ async def test_victim_write_throttled(dut):
 
     env, _, _, solo_cycles, shared_cycles = await time_victim_against(
         dut, 321, throttled, sizes=(1 << 20, 1 << 20, 1 << 20, 2 << 20))
+    env.finish()
+    check_slowdown(solo_cycles, shared_cycles)
+
+
+HIT_VERTICES = 4096
+HIT_ROWS = 128
+HIT_DEGREE = 32
+
+
+@cocotb.test(timeout_time=cycles_ns(600_000), timeout_unit="ns")
+async def test_victim_dense_hit_aggressor(dut):
+    """A victim within 2.2 times solo next to a dense aggressor whose work units hit in the input buffer.
+
+    The aggressor has 4,096 vertices of 32 in-edges each, all drawn from rows 0 to 127, so an
+    interval of 1,024 vertices is about eight work units of which only the first reads rows.
+    Every later unit's rows are resident when it is loaded, which is where a limit on owed
+    engine time can let the aggressor load the most ahead of the victim.
+    """
+    def dense(env, context):
+        graph = spread_columns(HIT_VERTICES, ((0, HIT_VERTICES),), degree=HIT_DEGREE,
+                               rows=(0, HIT_ROWS), seed=332)
+        return gcn_int8(env, context, HIT_VERTICES, 128, 64, 332, graph=graph)
+
+    # Post the victim once the aggressor's rows of its first interval are resident
+    env, _, aggressor, solo_cycles, shared_cycles = await time_victim_against(
+        dut, 331, dense, sizes=(2 << 20, 1 << 20, 1 << 20, 1 << 20), lead=3_000)
+    done = await env.read_ok(regs.ctx_reg(aggressor.ctx, regs.DONE_COUNT))
+    assert done == 0, "the aggressor finished before the victim, so the victim ran alone for part of its layer"
+
+    # Let the aggressor finish and check its outputs too
+    env.recording = True
+    await env.wait_done(aggressor, 400_000)
+    env.recording = False
+    await env.check_context(aggressor)
     env.finish()
     check_slowdown(solo_cycles, shared_cycles)
 
