@@ -479,13 +479,117 @@ async def slow_context_ratio(dut, seed, cost):
     return edges[2] / edges[3]
 
 
+class Measured:
+    """Engine cycles of a work unit as a function of its aggregation estimate.
+
+    The bench's engine multiplies each estimate by a context's cost, so this object stands in
+    for the cost and returns exact cycle counts around twice the estimate.
+    """
+
+    def __init__(self, cycles_of):
+        self.cycles_of = cycles_of
+
+    def __rmul__(self, estimate):
+        return self.cycles_of(estimate)
+
+
+def retire_correction(unit, cycles):
+    """Charge added at retire: the measured cycles beyond twice the aggregation estimate."""
+    if not unit["agg_bound"]:
+        return 0
+    return max(0, cycles - 2 * unit["agg_est"])
+
+
+CORRECTION_CASES = {
+    # context: (case, measured cycles of a unit of estimate e)
+    1: ("just below twice the estimate", lambda e: 2 * e - 1),
+    2: ("at twice the estimate", lambda e: 2 * e),
+    3: ("above twice the estimate", lambda e: 2 * e + e // 2),
+}
+CORRECTION_NORMAL = 0
+CORRECTION_QUANTUM = 64
+CORRECTION_CYCLES = 40000
+
+
 @cocotb.test()
 async def test_retire_correction(dut):
-    """Work units that take twice their estimate are charged their measured cycles at retire."""
-    ratio = await slow_context_ratio(dut, 19, 2.0)
-    dut._log.info("ratio %.3f (engine-time share gives 0.5)", ratio)
-    assert 0.4 <= ratio <= 0.6, f"ratio {ratio:.3f} is not near 0.5, so the retire correction is not applied"
+    """Units just below, at and above twice their estimate are charged the cycles beyond twice it.
+
+    Four contexts of weight 1 are backlogged: one runs its units at their estimate, the others
+    at 2e - 1, 2e and 2.5e cycles. Deficit round-robin gives every context the same charge, so
+    each context's dispatched charge plus the corrections the rule gives its units (none below
+    and at 2e, e / 2 at 2.5e) must match the normal context's charge, within one turn of credit
+    and one unit at each end of the span.
+    """
+    cost = {ctx: Measured(cycles_of) for ctx, (_, cycles_of) in CORRECTION_CASES.items()}
+    env, rng = await start_env(dut, 19, quantum=CORRECTION_QUANTUM, wu_cap=64, cost=cost)
+
+    # Degrees of 0 to 40 keep every unit below the cap of 64 terms and bound by aggregation
+    contexts = [CORRECTION_NORMAL] + list(CORRECTION_CASES)
+    for ctx in contexts:
+        colptr = random_colptr(rng, 4000, 20, empty_rate=0.0)
+        desc = model.make_desc(nv=4000, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(ctx, 0))
+        await open_and_post(env, ctx, 1, [(desc, colptr)])
+    await env.cycles(2000)
+    start = env.cycle
+    await env.cycles(CORRECTION_CYCLES)
+    window = [u for u in env.units if start <= u["cycle"] < env.cycle]
+    assert not any(u["layer_last"] for u in env.units), "a layer ended, so a context was not backlogged"
+    assert all(u["agg_bound"] for u in window), "a unit was bound by its combination estimate"
+
+    # Sum each context's charge with the corrections the specification gives its units
+    charged = {}
+    for ctx in contexts:
+        units = [u for u in window if u["ctx"] == ctx]
+        assert units, f"context {ctx} dispatched nothing in the span"
+        cycles_of = CORRECTION_CASES[ctx][1] if ctx in CORRECTION_CASES else (lambda e: e)
+        corrections = sum(retire_correction(u, cycles_of(u["agg_est"])) for u in units)
+        charged[ctx] = sum(u["charge"] for u in units) + corrections
+        edges = sum(u["num_edge"] for u in units)
+        case = CORRECTION_CASES[ctx][0] if ctx in CORRECTION_CASES else "at the estimate"
+        dut._log.info("context %d (%s): %d units, %d edges, charge %d, corrections %d by the rule",
+                      ctx, case, len(units), edges, charged[ctx] - corrections, corrections)
+
+    # Allow one turn of credit and the largest charge with its correction at each end
+    largest = max(u["charge"] for u in window)
+    slack = 2 * (CORRECTION_QUANTUM + largest) + 2 * max(retire_correction(u, 3 * u["agg_est"]) for u in window)
+    reference = charged[CORRECTION_NORMAL]
+    problems = []
+    normal_edges = sum(u["num_edge"] for u in window if u["ctx"] == CORRECTION_NORMAL)
+    for ctx, (case, _) in CORRECTION_CASES.items():
+        edges = sum(u["num_edge"] for u in window if u["ctx"] == ctx)
+        dut._log.info("%s: charge with corrections %d against %d of the normal context (slack %d), "
+                      "edge ratio %.3f", case, charged[ctx], reference, slack, edges / normal_edges)
+        if abs(charged[ctx] - reference) > slack:
+            problems.append(f"{case}: charge with the rule's corrections {charged[ctx]}, normal context "
+                            f"{reference}, slack {slack}")
+
+    # Between two dispatches of a context, the others dispatch at most k rounds of charge, where
+    # k grows by the corrections of that context that arrive in between
+    rounds_charge = {ctx: sum(CORRECTION_QUANTUM + largest for other in contexts if other != ctx)
+                     for ctx in contexts}
+    for ctx in contexts:
+        cycles_of = CORRECTION_CASES[ctx][1] if ctx in CORRECTION_CASES else (lambda e: e)
+        own = [u for u in env.units if u["ctx"] == ctx]
+        worst = (0.0, None)
+        for earlier, later in zip(own, own[1:]):
+            if earlier["cycle"] < start or later["cycle"] >= env.cycle:
+                continue
+            others = sum(u["charge"] for u in env.units
+                         if u["ctx"] != ctx and earlier["cycle"] < u["cycle"] < later["cycle"])
+            arrived = sum(retire_correction(u, cycles_of(u["agg_est"])) for u in own
+                          if earlier["cycle"] < u.get("retired", 1 << 40) <= later["cycle"])
+            rounds = -(-largest // CORRECTION_QUANTUM) + -(-arrived // CORRECTION_QUANTUM)
+            bound = rounds * rounds_charge[ctx]
+            if others / bound > worst[0]:
+                worst = (others / bound, (earlier["cycle"], later["cycle"], others, bound, arrived))
+        dut._log.info("context %d: worst gap %s (cycles, others' charge, bound, corrections "
+                      "arrived), %.2f of the bound", ctx, worst[1], worst[0])
+        if worst[0] > 1:
+            problems.append(f"context {ctx}: others dispatched {worst[1][2]} charge between its "
+                            f"dispatches at cycles {worst[1][0]} and {worst[1][1]}, bound {worst[1][3]}")
     check_checker(dut)
+    assert not problems, "; ".join(problems)
 
 
 @cocotb.test()
