@@ -2,8 +2,9 @@
 
 import cocotb
 from cocotb.triggers import ClockCycles
+import numpy as np
 
-from graphs import uniform_degree
+from graphs import to_csc, uniform_degree
 from graphs.generators import spread_columns
 from model import regs
 
@@ -173,6 +174,19 @@ async def test_victim_write_throttled(dut):
     check_slowdown(solo_cycles, shared_cycles)
 
 
+async def finish_aggressor(env, aggressor):
+    """Check that the aggressor outlasted the victim, then run it to its end against the model."""
+    done = await env.read_ok(regs.ctx_reg(aggressor.ctx, regs.DONE_COUNT))
+    assert done == 0, "the aggressor finished before the victim, so the victim ran alone for part of its layer"
+    posted = env.cycle
+    env.recording = True
+    await env.wait_done(aggressor, 400_000)
+    env.recording = False
+    env.log.info("aggressor finished %d cycles after the victim", env.cycle - posted)
+    await env.check_context(aggressor)
+    env.finish()
+
+
 HIT_VERTICES = 4096
 HIT_ROWS = 128
 HIT_DEGREE = 32
@@ -195,15 +209,46 @@ async def test_victim_dense_hit_aggressor(dut):
     # Post the victim once the aggressor's rows of its first interval are resident
     env, _, aggressor, solo_cycles, shared_cycles = await time_victim_against(
         dut, 331, dense, sizes=(2 << 20, 1 << 20, 1 << 20, 1 << 20), lead=3_000)
-    done = await env.read_ok(regs.ctx_reg(aggressor.ctx, regs.DONE_COUNT))
-    assert done == 0, "the aggressor finished before the victim, so the victim ran alone for part of its layer"
+    await finish_aggressor(env, aggressor)
+    check_slowdown(solo_cycles, shared_cycles)
 
-    # Let the aggressor finish and check its outputs too
-    env.recording = True
-    await env.wait_done(aggressor, 400_000)
-    env.recording = False
-    await env.check_context(aggressor)
-    env.finish()
+
+RUN_VERTICES = 6144
+RUN_WINDOWS = 6
+RUN_HEIGHT = 1024
+RUN_ROWS = 32
+
+
+def one_term_runs(nv, windows, height, rows, seed):
+    """One in-edge of every vertex from the first rows of each band of height rows.
+
+    Windows of height rows then hold one term of each destination, and the few rows of a
+    band stay in the input buffer across the work units of an interval.
+    """
+    rng = np.random.default_rng(seed)
+    sources = np.concatenate([band * height + rng.integers(0, rows, nv) for band in range(windows)])
+    destinations = np.tile(np.arange(nv), windows)
+    return to_csc(sources, destinations, nv, keep_multi=True)
+
+
+@cocotb.test(timeout_time=cycles_ns(600_000), timeout_unit="ns")
+async def test_victim_single_term_runs(dut):
+    """A victim within 2.2 times solo next to an aggressor whose runs are all one term long.
+
+    The aggressor's rows are 100 INT8 elements (slot stride 3, windows of 1,024 rows) and every
+    vertex takes one in-edge from the first 32 rows of each of six bands of 1,024 rows, without
+    a self loop. Each destination therefore has one term per window, which no pair beat can
+    carry at this row length, so the engine applies about one term per cycle, the rate of the
+    aggregation estimate, although the rows of every unit after the first of an interval are
+    already in the input buffer.
+    """
+    def single_runs(env, context):
+        graph = one_term_runs(RUN_VERTICES, RUN_WINDOWS, RUN_HEIGHT, RUN_ROWS, seed=342)
+        return gcn_int8(env, context, RUN_VERTICES, 100, 64, 342, graph=graph, self_loop=0)
+
+    env, _, aggressor, solo_cycles, shared_cycles = await time_victim_against(
+        dut, 341, single_runs, sizes=(1 << 20, 1 << 20, 1 << 20, 1 << 20), lead=5_000)
+    await finish_aggressor(env, aggressor)
     check_slowdown(solo_cycles, shared_cycles)
 
 
