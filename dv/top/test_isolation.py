@@ -187,7 +187,7 @@ async def finish_aggressor(env, aggressor):
     env.finish()
 
 
-HIT_VERTICES = 4096
+HIT_VERTICES = 2048
 HIT_ROWS = 128
 HIT_DEGREE = 32
 
@@ -196,10 +196,11 @@ HIT_DEGREE = 32
 async def test_victim_dense_hit_aggressor(dut):
     """A victim within 2.2 times solo next to a dense aggressor whose work units hit in the input buffer.
 
-    The aggressor has 4,096 vertices of 32 in-edges each, all drawn from rows 0 to 127, so an
+    The aggressor has 2,048 vertices of 32 in-edges each, all drawn from rows 0 to 127, so an
     interval of 1,024 vertices is about eight work units of which only the first reads rows.
     Every later unit's rows are resident when it is loaded, which is where a limit on owed
-    engine time can let the aggressor load the most ahead of the victim.
+    engine time can let the aggressor load the most ahead of the victim. Its 128-byte rows and
+    its 2,048 vertices, one window of sources, let its units count half after their row pass.
     """
     def dense(env, context):
         graph = spread_columns(HIT_VERTICES, ((0, HIT_VERTICES),), degree=HIT_DEGREE,
