@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import cmd_model as model
-from cmd_env import Env, random_colptr
+from cmd_env import Env, decode_info, random_colptr
 
 COLPTR_BASE = 0x200000
 LAYER_STRIDE = 0x8000
@@ -1105,3 +1105,136 @@ async def test_charge_new_head(dut):
                   len(loads), len(charges), quick, fresh)
     assert len(charges) > 4 and quick > 4, "the loads did not meet new heads with new charges"
     check_checker(dut)
+
+
+ROW_PASS_LIMIT = 4096
+ROW_PASS_DELAY = 40
+ROW_PASS_SLACK = 24
+
+
+class OwedModel:
+    """Owed engine time of one context from the unit's ports, as the specification counts it.
+
+    F is the charge in flight, U the halves of the aggregation estimates of the units whose
+    row pass has finished, and p the engine's progress on the context's unit, counted at half
+    while U is above zero.
+    """
+
+    def __init__(self, ctx):
+        self.ctx = ctx
+        self.flight = []
+        self.halves = 0
+        self.progress = 0
+
+    def owed(self):
+        charge = sum(unit["charge"] for unit in self.flight)
+        done = -(-self.progress // 2) if self.halves > 0 else self.progress
+        return max(0, charge - self.halves - done)
+
+    def whole(self):
+        return max(0, sum(unit["charge"] for unit in self.flight) - self.progress)
+
+
+@cocotb.test()
+async def test_flight_limit_row_pass(dut):
+    """A context alone counts a unit's aggregation at half once its row pass has finished.
+
+    One context of weight 1 runs INT8 rows of 128 elements over 1,500 vertices (one window of
+    sources) in units of about 4,096 terms, whose engine time is half their estimate. The
+    test reports each unit's row pass 40 cycles after its dispatch and keeps its own owed time
+    from the ports. Every load with two or more units in flight must follow a cycle with the
+    owed time below the limit, a load must follow within a few cycles once it falls below,
+    and some loads must be ones that whole charges would have held.
+    """
+    assert hasattr(dut, "s_rows_valid"), "the design has no row-pass report port s_rows_valid"
+    env, rng = await start_env(dut, 43, quantum=256, wu_cap=4096)
+    env.cost[0] = 0.5
+    colptr = random_colptr(rng, 1500, 20, empty_rate=0.0)
+    desc = model.make_desc(nv=1500, self_loop=1, flen_in=128, flen_out=16, colptr=colptr_offset(0, 0))
+    expected = plan_of(env, desc, colptr)
+    state = OwedModel(0)
+    samples = []
+    loads = []
+    reports = []
+
+    # Report each unit's row pass a fixed delay after its dispatch, in dispatch order
+    async def report_rows():
+        dut.s_rows_valid.value = 0
+        while True:
+            await FallingEdge(dut.clk)
+            dut.s_rows_valid.value = 0
+            due = [item for item in reports if not item["sent"] and item["cycle"] + ROW_PASS_DELAY <= env.cycle]
+            if due:
+                dut.s_rows_valid.value = 1
+                dut.s_rows_info.value = due[0]["info"]
+                due[0]["sent"] = True
+
+    # Follow loads, row passes, progress and retires at the ports
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                continue
+            if int(dut.s_rows_valid.value):
+                unit = decode_info(int(dut.s_rows_info.value))
+                if unit["ctx"] == 0 and state.flight:
+                    state.halves += unit["agg_est"] // 2
+            if int(dut.s_retire_valid.value) and int(dut.s_retire_ctx.value) == 0:
+                state.flight.pop(0)
+                state.halves = max(0, state.halves - int(dut.s_retire_est.value) // 2)
+                if not state.flight:
+                    state.halves = 0
+            state.progress = int(dut.s_progress_done.value) if int(dut.s_progress_ctx.value) == 0 else 0
+            if int(dut.m_wu_valid.value) and int(dut.m_wu_ready.value):
+                info = int(dut.m_wu_info.value)
+                unit = decode_info(info)
+                loads.append(dict(cycle=env.cycle, before=len(state.flight), whole=state.whole()))
+                state.flight.append(unit)
+                reports.append(dict(cycle=env.cycle, info=info, sent=False))
+            samples.append((env.cycle, len(state.flight), state.owed(), state.whole()))
+
+    cocotb.start_soon(report_rows())
+    watcher = cocotb.start_soon(watch())
+    await open_and_post(env, 0, 1, [(desc, colptr)])
+    await env.wait_for(lambda: len(env.dones) == 1, 200000, "the layer")
+    watcher.cancel()
+    compare_units(dut._log, env.units, expected, desc, "layer")
+
+    # Check every load made with two or more units in flight against the owed time before it
+    owed_at = {cycle: (count, owed, whole) for cycle, count, owed, whole in samples}
+    problems = []
+    early = 0
+    for load in loads:
+        if load["before"] < 2:
+            continue
+        window = [owed_at[c][2] for c in range(load["cycle"] - ROW_PASS_SLACK // 4, load["cycle"]) if c in owed_at]
+        if not window or min(window) >= ROW_PASS_LIMIT:
+            problems.append(f"load at cycle {load['cycle']} with {load['before']} units in flight owing "
+                            f"{window[-1] if window else '?'}, limit {ROW_PASS_LIMIT}")
+        if load["whole"] >= ROW_PASS_LIMIT:
+            early += 1
+
+    # Once the owed time falls below the limit, the next unit follows within a few cycles
+    load_cycles = [load["cycle"] for load in loads]
+    last_load = load_cycles[-1]
+    held_since = None
+    loaded = set(load_cycles)
+    for cycle, count, owed, _ in samples:
+        if cycle >= last_load:
+            break
+        if cycle in loaded or count < 2 or owed >= ROW_PASS_LIMIT:
+            held_since = None
+            continue
+        held_since = cycle if held_since is None else held_since
+        if cycle - held_since > ROW_PASS_SLACK:
+            problems.append(f"owed {owed} below the limit since cycle {held_since} with {count} units "
+                            f"in flight, no load by cycle {cycle}")
+            break
+    most = max(count for _, count, _, _ in samples)
+    dut._log.info("%d loads, %d of them with two or more in flight, %d that whole charges would have "
+                  "held; at most %d units in flight", len(loads), sum(l["before"] >= 2 for l in loads),
+                  early, most)
+    check_checker(dut)
+    assert not problems, "; ".join(problems[:4])
+    assert early > 0, "no load was made that only the half count allows"
