@@ -1120,8 +1120,7 @@ class OwedModel:
     while U is above zero.
     """
 
-    def __init__(self, ctx):
-        self.ctx = ctx
+    def __init__(self):
         self.flight = []
         self.halves = 0
         self.progress = 0
@@ -1133,6 +1132,87 @@ class OwedModel:
 
     def whole(self):
         return max(0, sum(unit["charge"] for unit in self.flight) - self.progress)
+
+
+class RowPasses:
+    """Row-pass reports a fixed delay after each dispatch of one context, and its owed time.
+
+    Reports go out in dispatch order, one per cycle, and none for a killed context. While
+    reporting is off, dispatched units get no report. Each cycle records (cycle, units in
+    flight, owed time, owed time with whole charges), and each load the units in flight before it.
+    """
+
+    def __init__(self, env, ctx, delay=ROW_PASS_DELAY):
+        self.env = env
+        self.ctx = ctx
+        self.delay = delay
+        self.reporting = True
+        self.state = OwedModel()
+        self.samples = []
+        self.loads = []
+        self.reports = []
+        self.tasks = []
+
+    def start(self):
+        self.tasks = [cocotb.start_soon(self._report()), cocotb.start_soon(self._watch())]
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+
+    async def _report(self):
+        dut = self.env.dut
+        while True:
+            await FallingEdge(dut.clk)
+            dut.s_rows_valid.value = 0
+            due = [item for item in self.reports
+                   if not item["sent"] and item["cycle"] + self.delay <= self.env.cycle]
+            if due:
+                dut.s_rows_valid.value = 1
+                dut.s_rows_info.value = due[0]["info"]
+                due[0]["sent"] = True
+
+    async def _watch(self):
+        dut = self.env.dut
+        state = self.state
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                continue
+
+            # Drop everything of a killed or closed context, and its unsent reports
+            if (self.env.kill >> self.ctx) & 1 or not (self.env.open >> self.ctx) & 1:
+                state.flight.clear()
+                state.halves = 0
+                for item in self.reports:
+                    item["sent"] = True
+            if int(dut.s_rows_valid.value):
+                unit = decode_info(int(dut.s_rows_info.value))
+                if unit["ctx"] == self.ctx and state.flight:
+                    state.halves += unit["agg_est"] // 2
+            if int(dut.s_retire_valid.value) and int(dut.s_retire_ctx.value) == self.ctx and state.flight:
+                state.flight.pop(0)
+                state.halves = max(0, state.halves - int(dut.s_retire_est.value) // 2)
+                if not state.flight:
+                    state.halves = 0
+            on_ctx = int(dut.s_progress_ctx.value) == self.ctx
+            state.progress = int(dut.s_progress_done.value) if on_ctx else 0
+            if int(dut.m_wu_valid.value) and int(dut.m_wu_ready.value):
+                info = int(dut.m_wu_info.value)
+                unit = decode_info(info)
+                if unit["ctx"] == self.ctx:
+                    self.loads.append(dict(cycle=self.env.cycle, before=len(state.flight),
+                                           whole=state.whole()))
+                    state.flight.append(unit)
+                    self.reports.append(dict(cycle=self.env.cycle, info=info, sent=not self.reporting))
+            self.samples.append((self.env.cycle, len(state.flight), state.owed(), state.whole()))
+
+    def owed_before(self, cycle, whole=False):
+        """Lowest owed time over the cycles just before a load."""
+        column = 3 if whole else 2
+        values = [sample[column] for sample in self.samples if cycle - ROW_PASS_SLACK // 4 <= sample[0] < cycle]
+        return min(values) if values else None
 
 
 @cocotb.test()
@@ -1152,75 +1232,31 @@ async def test_flight_limit_row_pass(dut):
     colptr = random_colptr(rng, 1500, 20, empty_rate=0.0)
     desc = model.make_desc(nv=1500, self_loop=1, flen_in=128, flen_out=16, colptr=colptr_offset(0, 0))
     expected = plan_of(env, desc, colptr)
-    state = OwedModel(0)
-    samples = []
-    loads = []
-    reports = []
-
-    # Report each unit's row pass a fixed delay after its dispatch, in dispatch order
-    async def report_rows():
-        dut.s_rows_valid.value = 0
-        while True:
-            await FallingEdge(dut.clk)
-            dut.s_rows_valid.value = 0
-            due = [item for item in reports if not item["sent"] and item["cycle"] + ROW_PASS_DELAY <= env.cycle]
-            if due:
-                dut.s_rows_valid.value = 1
-                dut.s_rows_info.value = due[0]["info"]
-                due[0]["sent"] = True
-
-    # Follow loads, row passes, progress and retires at the ports
-    async def watch():
-        while True:
-            await FallingEdge(dut.clk)
-            await ReadOnly()
-            if not int(dut.rst_n.value):
-                continue
-            if int(dut.s_rows_valid.value):
-                unit = decode_info(int(dut.s_rows_info.value))
-                if unit["ctx"] == 0 and state.flight:
-                    state.halves += unit["agg_est"] // 2
-            if int(dut.s_retire_valid.value) and int(dut.s_retire_ctx.value) == 0:
-                state.flight.pop(0)
-                state.halves = max(0, state.halves - int(dut.s_retire_est.value) // 2)
-                if not state.flight:
-                    state.halves = 0
-            state.progress = int(dut.s_progress_done.value) if int(dut.s_progress_ctx.value) == 0 else 0
-            if int(dut.m_wu_valid.value) and int(dut.m_wu_ready.value):
-                info = int(dut.m_wu_info.value)
-                unit = decode_info(info)
-                loads.append(dict(cycle=env.cycle, before=len(state.flight), whole=state.whole()))
-                state.flight.append(unit)
-                reports.append(dict(cycle=env.cycle, info=info, sent=False))
-            samples.append((env.cycle, len(state.flight), state.owed(), state.whole()))
-
-    cocotb.start_soon(report_rows())
-    watcher = cocotb.start_soon(watch())
+    passes = RowPasses(env, 0)
+    passes.start()
     await open_and_post(env, 0, 1, [(desc, colptr)])
     await env.wait_for(lambda: len(env.dones) == 1, 200000, "the layer")
-    watcher.cancel()
+    passes.stop()
     compare_units(dut._log, env.units, expected, desc, "layer")
 
     # Check every load made with two or more units in flight against the owed time before it
-    owed_at = {cycle: (count, owed, whole) for cycle, count, owed, whole in samples}
     problems = []
     early = 0
-    for load in loads:
+    for load in passes.loads:
         if load["before"] < 2:
             continue
-        window = [owed_at[c][2] for c in range(load["cycle"] - ROW_PASS_SLACK // 4, load["cycle"]) if c in owed_at]
-        if not window or min(window) >= ROW_PASS_LIMIT:
+        owed = passes.owed_before(load["cycle"])
+        if owed is None or owed >= ROW_PASS_LIMIT:
             problems.append(f"load at cycle {load['cycle']} with {load['before']} units in flight owing "
-                            f"{window[-1] if window else '?'}, limit {ROW_PASS_LIMIT}")
+                            f"{owed}, limit {ROW_PASS_LIMIT}")
         if load["whole"] >= ROW_PASS_LIMIT:
             early += 1
 
     # Once the owed time falls below the limit, the next unit follows within a few cycles
-    load_cycles = [load["cycle"] for load in loads]
-    last_load = load_cycles[-1]
+    loaded = {load["cycle"] for load in passes.loads}
+    last_load = max(loaded)
     held_since = None
-    loaded = set(load_cycles)
-    for cycle, count, owed, _ in samples:
+    for cycle, count, owed, _ in passes.samples:
         if cycle >= last_load:
             break
         if cycle in loaded or count < 2 or owed >= ROW_PASS_LIMIT:
@@ -1231,10 +1267,66 @@ async def test_flight_limit_row_pass(dut):
             problems.append(f"owed {owed} below the limit since cycle {held_since} with {count} units "
                             f"in flight, no load by cycle {cycle}")
             break
-    most = max(count for _, count, _, _ in samples)
+    most = max(sample[1] for sample in passes.samples)
     dut._log.info("%d loads, %d of them with two or more in flight, %d that whole charges would have "
-                  "held; at most %d units in flight", len(loads), sum(l["before"] >= 2 for l in loads),
-                  early, most)
+                  "held; at most %d units in flight", len(passes.loads),
+                  sum(load["before"] >= 2 for load in passes.loads), early, most)
     check_checker(dut)
     assert not problems, "; ".join(problems[:4])
     assert early > 0, "no load was made that only the half count allows"
+
+
+@cocotb.test()
+async def test_kill_after_row_pass(dut):
+    """A context killed with reported units in flight starts again with no halves counted.
+
+    The context runs units of about 4,096 terms whose row passes are reported, and is killed
+    while two or more of them are in flight with their halves counted. After it is reopened,
+    its new layer gets no row-pass report, so with two units in flight every load must follow
+    an owed time of whole charges below the limit.
+    """
+    assert hasattr(dut, "s_rows_valid"), "the design has no row-pass report port s_rows_valid"
+    env, rng = await start_env(dut, 44, quantum=256, wu_cap=4096)
+    env.cost[0] = 0.5
+    layers = []
+    for layer in range(2):
+        colptr = random_colptr(rng, 1500, 20, empty_rate=0.0)
+        layers.append((model.make_desc(nv=1500, self_loop=1, flen_in=128, flen_out=16,
+                                       colptr=colptr_offset(0, layer)), colptr))
+    passes = RowPasses(env, 0)
+    passes.start()
+    await open_and_post(env, 0, 1, [layers[0]])
+
+    # Kill once two units are in flight with their halves counted
+    def counted():
+        return len(passes.state.flight) >= 2 and passes.state.halves > 0 and passes.state.progress > 0
+    await env.wait_for(counted, 50000, "two units in flight with halves counted")
+    dut._log.info("killing with %d units in flight, halves %d, progress %d",
+                  len(passes.state.flight), passes.state.halves, passes.state.progress)
+    await env.kill_ctx(0)
+    await env.wait_for(lambda: env.idle(0), 50, "idle after the kill")
+
+    # Reopen and run a layer whose row passes are never reported
+    await env.close_ctx(0)
+    passes.reporting = False
+    reopened = env.cycle
+    env.units.clear()
+    await open_and_post(env, 0, 1, [layers[1]])
+    await env.wait_for(lambda: len(env.dones) == 1, 200000, "the layer after the reopen")
+    passes.stop()
+    compare_units(dut._log, env.units, plan_of(env, *layers[1]), layers[1][0], "layer after the reopen")
+
+    problems = []
+    held = 0
+    for load in passes.loads:
+        if load["cycle"] < reopened or load["before"] < 2:
+            continue
+        held += 1
+        owed = passes.owed_before(load["cycle"], whole=True)
+        if owed is None or owed >= ROW_PASS_LIMIT:
+            problems.append(f"load at cycle {load['cycle']} with {load['before']} units in flight and "
+                            f"{owed} owed in whole charges, limit {ROW_PASS_LIMIT}")
+    dut._log.info("%d loads after the reopen with two or more units in flight", held)
+    check_checker(dut)
+    assert not problems, "; ".join(problems[:4])
+    assert held > 0, "no load after the reopen was made with two units in flight"
