@@ -100,7 +100,7 @@ top_long_TIMEOUT := 3600
 # The longest tests of the slowest benches run as benches of their own, beside the rest
 $(eval $(call bench_part,top_features_b,top_features,test_random_feature_mix test_split_join_switch))
 $(eval $(call bench_part,top_isolation_b,top_isolation,test_back_to_back_slow_records test_reopen_full_read_bucket))
-$(eval $(call bench_part,top_isolation_c,top_isolation,test_victim_dense_hit_aggressor test_victim_single_term_runs))
+$(eval $(call bench_part,top_isolation_c,top_isolation,test_victim_dense_hit_aggressor test_victim_single_term_runs test_victim_after_hub_row_passes))
 
 # Top-level benches under Verilator share one model, and the build is counted in the time-out
 TOP_VERILATOR_BENCHES := top top_random top_stress top_features top_features_b top_targets

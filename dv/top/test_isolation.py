@@ -9,7 +9,7 @@ from graphs.generators import spread_columns
 from model import regs
 
 from env import ADDRESS_SPACE, Env, Window, cycles_ns
-from layers import gcn_int8
+from layers import gcn_int8, powerlaw_int8
 from test_top import _quiesce_within
 
 SLOWDOWN_LIMIT = 2.2
@@ -210,6 +210,23 @@ async def test_victim_dense_hit_aggressor(dut):
     # Post the victim once the aggressor's rows of its first interval are resident
     env, _, aggressor, solo_cycles, shared_cycles = await time_victim_against(
         dut, 331, dense, sizes=(2 << 20, 1 << 20, 1 << 20, 1 << 20), lead=3_000)
+    await finish_aggressor(env, aggressor)
+    check_slowdown(solo_cycles, shared_cycles)
+
+
+@cocotb.test(timeout_time=cycles_ns(600_000), timeout_unit="ns")
+async def test_victim_after_hub_row_passes(dut):
+    """A victim within 2.2 times solo, posted once the hub aggressor's pieces have made their row passes.
+
+    The aggressor is the power-law layer with four hubs of 6,000 in-edges of the victim
+    target test. Posting the victim 3,000 cycles after it, rather than 500, puts the victim
+    behind pieces whose row passes have finished, which the owed time counts at half.
+    """
+    def hubs(env, context):
+        return powerlaw_int8(env, context, 2000, 128, 64, 223, hubs=4, hub_degree=6000)
+
+    env, _, aggressor, solo_cycles, shared_cycles = await time_victim_against(
+        dut, 351, hubs, lead=3_000)
     await finish_aggressor(env, aggressor)
     check_slowdown(solo_cycles, shared_cycles)
 
