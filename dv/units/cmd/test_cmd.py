@@ -1252,11 +1252,16 @@ async def test_flight_limit_row_pass(dut):
         if load["whole"] >= ROW_PASS_LIMIT:
             early += 1
 
-    # Once the owed time falls below the limit, the next unit follows within a few cycles
+    # Once the owed time falls below the limit, the next unit follows within a few cycles. The
+    # planner makes a unit in about 220 cycles and the engine takes about 2,000, so the queue
+    # holds a unit from the first retire on, and only then does a wait show a held context.
     loaded = {load["cycle"] for load in passes.loads}
     last_load = max(loaded)
+    first_retire = min(unit["retired"] for unit in env.units if "retired" in unit)
     held_since = None
     for cycle, count, owed, _ in passes.samples:
+        if cycle < first_retire:
+            continue
         if cycle >= last_load:
             break
         if cycle in loaded or count < 2 or owed >= ROW_PASS_LIMIT:
