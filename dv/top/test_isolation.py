@@ -207,9 +207,9 @@ async def test_victim_dense_hit_aggressor(dut):
                                rows=(0, HIT_ROWS), seed=332)
         return gcn_int8(env, context, HIT_VERTICES, 128, 64, 332, graph=graph)
 
-    # Post the victim once the aggressor's rows of its first interval are resident
+    # Post the victim once the aggressor runs several units ahead on resident rows
     env, _, aggressor, solo_cycles, shared_cycles = await time_victim_against(
-        dut, 331, dense, sizes=(2 << 20, 1 << 20, 1 << 20, 1 << 20), lead=3_000)
+        dut, 331, dense, sizes=(2 << 20, 1 << 20, 1 << 20, 1 << 20), lead=8_000)
     await finish_aggressor(env, aggressor)
     check_slowdown(solo_cycles, shared_cycles)
 
