@@ -565,9 +565,17 @@ async def test_retire_correction(dut):
                             f"{reference}, slack {slack}")
 
     # Between two dispatches of a context, the others dispatch at most k rounds of charge, where
-    # k grows by the corrections of that context that arrive in between
+    # k grows by the corrections of that context still pending at the first dispatch or arriving
+    # before the second. A pending correction arrived after the turn of the first dispatch
+    # started, so every correction after the last other context's dispatch before that turn counts.
     rounds_charge = {ctx: sum(CORRECTION_QUANTUM + largest for other in contexts if other != ctx)
                      for ctx in contexts}
+    turn_start = {}
+    previous_other = 0
+    for index, unit in enumerate(env.units):
+        if index and env.units[index - 1]["ctx"] != unit["ctx"]:
+            previous_other = env.units[index - 1]["cycle"]
+        turn_start[id(unit)] = previous_other if index else 0
     for ctx in contexts:
         cycles_of = CORRECTION_CASES[ctx][1] if ctx in CORRECTION_CASES else (lambda e: e)
         own = [u for u in env.units if u["ctx"] == ctx]
@@ -578,7 +586,7 @@ async def test_retire_correction(dut):
             others = sum(u["charge"] for u in env.units
                          if u["ctx"] != ctx and earlier["cycle"] < u["cycle"] < later["cycle"])
             arrived = sum(retire_correction(u, cycles_of(u["agg_est"])) for u in own
-                          if earlier["cycle"] < u.get("retired", 1 << 40) <= later["cycle"])
+                          if turn_start[id(earlier)] < u.get("retired", 1 << 40) <= later["cycle"])
             rounds = -(-largest // CORRECTION_QUANTUM) + -(-arrived // CORRECTION_QUANTUM)
             bound = rounds * rounds_charge[ctx]
             if others / bound > worst[0]:
@@ -1223,8 +1231,8 @@ async def test_flight_limit_row_pass(dut):
     sources) in units of about 4,096 terms, whose engine time is half their estimate. The
     test reports each unit's row pass 40 cycles after its dispatch and keeps its own owed time
     from the ports. Every load with two or more units in flight must follow a cycle with the
-    owed time below the limit, a load must follow within a few cycles once it falls below,
-    and some loads must be ones that whole charges would have held.
+    owed time below the limit, from the first retire on a load must follow within a few cycles
+    once it falls below, and some loads must be ones that whole charges would have held.
     """
     assert hasattr(dut, "s_rows_valid"), "the design has no row-pass report port s_rows_valid"
     env, rng = await start_env(dut, 43, quantum=256, wu_cap=4096)
