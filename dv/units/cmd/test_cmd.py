@@ -1186,15 +1186,16 @@ class RowPasses:
         while True:
             await FallingEdge(dut.clk)
             await ReadOnly()
-            if not int(dut.rst_n.value):
-                continue
 
             # Drop everything of a killed or closed context, and its unsent reports
-            if (self.env.kill >> self.ctx) & 1 or not (self.env.open >> self.ctx) & 1:
+            in_reset = not int(dut.rst_n.value)
+            if in_reset or (self.env.kill >> self.ctx) & 1 or not (self.env.open >> self.ctx) & 1:
                 state.flight.clear()
                 state.halves = 0
                 for item in self.reports:
                     item["sent"] = True
+            if in_reset:
+                continue
             if int(dut.s_rows_valid.value):
                 unit = decode_info(int(dut.s_rows_info.value))
                 if unit["ctx"] == self.ctx and state.flight:
@@ -1289,17 +1290,13 @@ async def test_flight_limit_row_pass(dut):
     assert early > 0, "no load was made that only the half count allows"
 
 
-@cocotb.test()
-async def test_kill_after_row_pass(dut):
-    """A context killed with reported units in flight starts again with no halves counted.
+async def reported_units_in_flight(dut, seed):
+    """Start one context on a layer of reported units and wait for two in flight with halves counted.
 
-    The context runs units of about 4,096 terms whose row passes are reported, and is killed
-    while two or more of them are in flight with their halves counted. After it is reopened,
-    its new layer gets no row-pass report, so with two units in flight every load must follow
-    an owed time of whole charges below the limit.
+    Returns the bench, the row-pass reports and two layers of the same shape, the first posted.
     """
     assert hasattr(dut, "s_rows_valid"), "the design has no row-pass report port s_rows_valid"
-    env, rng = await start_env(dut, 44, quantum=256, wu_cap=4096)
+    env, rng = await start_env(dut, seed, quantum=256, wu_cap=4096)
     env.cost[0] = 0.5
     layers = []
     for layer in range(2):
@@ -1310,12 +1307,42 @@ async def test_kill_after_row_pass(dut):
     passes.start()
     await open_and_post(env, 0, 1, [layers[0]])
 
-    # Kill once two units are in flight with their halves counted
     def counted():
         return len(passes.state.flight) >= 2 and passes.state.halves > 0 and passes.state.progress > 0
     await env.wait_for(counted, 50000, "two units in flight with halves counted")
-    dut._log.info("killing with %d units in flight, halves %d, progress %d",
-                  len(passes.state.flight), passes.state.halves, passes.state.progress)
+    dut._log.info("%d units in flight, halves %d, progress %d", len(passes.state.flight),
+                  passes.state.halves, passes.state.progress)
+    return env, passes, layers
+
+
+def check_whole_charges(dut, passes, since, what):
+    """Every load after a cycle with two or more units in flight follows whole charges below the limit."""
+    problems = []
+    held = 0
+    for load in passes.loads:
+        if load["cycle"] < since or load["before"] < 2:
+            continue
+        held += 1
+        owed = passes.owed_before(load["cycle"], whole=True)
+        if owed is None or owed >= ROW_PASS_LIMIT:
+            problems.append(f"load at cycle {load['cycle']} with {load['before']} units in flight and "
+                            f"{owed} owed in whole charges, limit {ROW_PASS_LIMIT}")
+    dut._log.info("%d loads after %s with two or more units in flight", held, what)
+    check_checker(dut)
+    assert not problems, "; ".join(problems[:4])
+    assert held > 0, f"no load after {what} was made with two units in flight"
+
+
+@cocotb.test()
+async def test_kill_after_row_pass(dut):
+    """A context killed with reported units in flight starts again with no halves counted.
+
+    The context runs units of about 4,096 terms whose row passes are reported, and is killed
+    while two or more of them are in flight with their halves counted. After it is reopened,
+    its new layer gets no row-pass report, so with two units in flight every load must follow
+    an owed time of whole charges below the limit.
+    """
+    env, passes, layers = await reported_units_in_flight(dut, 44)
     await env.kill_ctx(0)
     await env.wait_for(lambda: env.idle(0), 50, "idle after the kill")
 
@@ -1329,17 +1356,31 @@ async def test_kill_after_row_pass(dut):
     passes.stop()
     compare_units(dut._log, env.units, plan_of(env, *layers[1]), layers[1][0], "layer after the reopen")
 
-    problems = []
-    held = 0
-    for load in passes.loads:
-        if load["cycle"] < reopened or load["before"] < 2:
-            continue
-        held += 1
-        owed = passes.owed_before(load["cycle"], whole=True)
-        if owed is None or owed >= ROW_PASS_LIMIT:
-            problems.append(f"load at cycle {load['cycle']} with {load['before']} units in flight and "
-                            f"{owed} owed in whole charges, limit {ROW_PASS_LIMIT}")
-    dut._log.info("%d loads after the reopen with two or more units in flight", held)
-    check_checker(dut)
-    assert not problems, "; ".join(problems[:4])
-    assert held > 0, "no load after the reopen was made with two units in flight"
+    check_whole_charges(dut, passes, reopened, "the reopen")
+
+
+@cocotb.test()
+async def test_reset_after_row_pass(dut):
+    """A reset with reported units in flight leaves no halves counted.
+
+    As in the kill test, the context is reset while two or more reported units are in flight,
+    together with the bench's memory and engine, and then runs a layer whose row passes are
+    never reported, so every load with two units in flight must follow an owed time of whole
+    charges below the limit.
+    """
+    env, passes, layers = await reported_units_in_flight(dut, 45)
+    passes.reporting = False
+    dut.rst_n.value = 0
+    env.reset_models()
+    await env.cycles(5)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    released = env.cycle
+
+    # Run a layer whose row passes are never reported
+    await open_and_post(env, 0, 1, [layers[1]])
+    await env.wait_for(lambda: len(env.dones) == 1, 200000, "the layer after the reset")
+    passes.stop()
+    compare_units(dut._log, env.units, plan_of(env, *layers[1]), layers[1][0], "layer after the reset")
+
+    check_whole_charges(dut, passes, released, "the reset")
