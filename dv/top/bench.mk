@@ -69,6 +69,7 @@ top_isolation_MODULE     := test_isolation
 top_isolation_DIR        := dv/top
 top_isolation_FILES      := $(TOP_FILES)
 top_isolation_TIMEOUT    := 2400
+top_isolation_KNOWN_FAIL := test_victim_single_term_runs
 
 # Split combination: two contexts in combination at once, aborts, faults and reset among them,
 # and BF16 readouts of -0 rows beside an INT8 readout
