@@ -219,7 +219,7 @@ async def test_victim_after_hub_row_passes(dut):
     """A victim within 2.2 times solo, posted once the hub aggressor's pieces have made their row passes.
 
     The aggressor is the power-law layer with four hubs of 6,000 in-edges of the victim
-    target test. Posting the victim 3,000 cycles after it, rather than 500, puts the victim
+    target test. The victim is posted 3,000 cycles after it, rather than 500, so it can arrive
     behind pieces whose row passes have finished, which the owed time counts at half.
     """
     def hubs(env, context):
