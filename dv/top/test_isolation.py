@@ -2,12 +2,14 @@
 
 import cocotb
 from cocotb.triggers import ClockCycles
+import numpy as np
 
-from graphs import uniform_degree
+from graphs import to_csc, uniform_degree
+from graphs.generators import spread_columns
 from model import regs
 
 from env import ADDRESS_SPACE, Env, Window, cycles_ns
-from layers import gcn_int8
+from layers import gcn_int8, powerlaw_int8
 from test_top import _quiesce_within
 
 SLOWDOWN_LIMIT = 2.2
@@ -45,7 +47,7 @@ def bucket_excess(requests, rate, depth):
     return worst
 
 
-async def time_victim_against(dut, seed, make_aggressor, sizes=None):
+async def time_victim_against(dut, seed, make_aggressor, sizes=None, lead=500):
     """Time a victim layer alone and then next to an aggressor of the same weight.
 
     Returns (env, victim, aggressor, solo cycles, shared cycles or None). The shared
@@ -75,7 +77,7 @@ async def time_victim_against(dut, seed, make_aggressor, sizes=None):
     env.log.info("starting the aggressor: nv %d, flen %d to %d", attack.nv, attack.flen_in,
                  attack.flen_out)
     await env.post(aggressor, [attack])
-    await ClockCycles(dut.clk, 500)
+    await ClockCycles(dut.clk, lead)
     start = env.cycle
     await env.post(victim, [again])
     limit = int(SHARED_WAIT * solo_cycles)
@@ -169,6 +171,102 @@ async def test_victim_write_throttled(dut):
     env, _, _, solo_cycles, shared_cycles = await time_victim_against(
         dut, 321, throttled, sizes=(1 << 20, 1 << 20, 1 << 20, 2 << 20))
     env.finish()
+    check_slowdown(solo_cycles, shared_cycles)
+
+
+async def finish_aggressor(env, aggressor):
+    """Check that the aggressor outlasted the victim, then run it to its end against the model."""
+    done = await env.read_ok(regs.ctx_reg(aggressor.ctx, regs.DONE_COUNT))
+    assert done == 0, "the aggressor finished before the victim, so the victim ran alone for part of its layer"
+    posted = env.cycle
+    env.recording = True
+    await env.wait_done(aggressor, 400_000)
+    env.recording = False
+    env.log.info("aggressor finished %d cycles after the victim", env.cycle - posted)
+    await env.check_context(aggressor)
+    env.finish()
+
+
+HIT_VERTICES = 2048
+HIT_ROWS = 128
+HIT_DEGREE = 32
+
+
+@cocotb.test(timeout_time=cycles_ns(600_000), timeout_unit="ns")
+async def test_victim_dense_hit_aggressor(dut):
+    """A victim within 2.2 times solo next to a dense aggressor whose work units hit in the input buffer.
+
+    The aggressor has 2,048 vertices of 32 in-edges each, all drawn from rows 0 to 127, so an
+    interval of 1,024 vertices is about eight work units of which only the first reads rows.
+    Every later unit's rows are resident when it is loaded, which is where a limit on owed
+    engine time can let the aggressor load the most ahead of the victim. Its 128-byte rows and
+    its 2,048 vertices, one window of sources, let its units count half after their row pass.
+    """
+    def dense(env, context):
+        graph = spread_columns(HIT_VERTICES, ((0, HIT_VERTICES),), degree=HIT_DEGREE,
+                               rows=(0, HIT_ROWS), seed=332)
+        return gcn_int8(env, context, HIT_VERTICES, 128, 64, 332, graph=graph)
+
+    # Post the victim once the aggressor runs several units ahead on resident rows
+    env, _, aggressor, solo_cycles, shared_cycles = await time_victim_against(
+        dut, 331, dense, sizes=(2 << 20, 1 << 20, 1 << 20, 1 << 20), lead=8_000)
+    await finish_aggressor(env, aggressor)
+    check_slowdown(solo_cycles, shared_cycles)
+
+
+@cocotb.test(timeout_time=cycles_ns(600_000), timeout_unit="ns")
+async def test_victim_after_hub_row_passes(dut):
+    """A victim within 2.2 times solo, posted once the hub aggressor's pieces have made their row passes.
+
+    The aggressor is the power-law layer with four hubs of 6,000 in-edges of the victim
+    target test. The victim is posted 3,000 cycles after it, rather than 500, so it can arrive
+    behind pieces whose row passes have finished, which the owed time counts at half.
+    """
+    def hubs(env, context):
+        return powerlaw_int8(env, context, 2000, 128, 64, 223, hubs=4, hub_degree=6000)
+
+    env, _, aggressor, solo_cycles, shared_cycles = await time_victim_against(
+        dut, 351, hubs, lead=3_000)
+    await finish_aggressor(env, aggressor)
+    check_slowdown(solo_cycles, shared_cycles)
+
+
+RUN_VERTICES = 6144
+RUN_WINDOWS = 6
+RUN_HEIGHT = 1024
+RUN_ROWS = 32
+
+
+def one_term_runs(nv, windows, height, rows, seed):
+    """One in-edge of every vertex from the first rows of each band of height rows.
+
+    Windows of height rows then hold one term of each destination, and the few rows of a
+    band stay in the input buffer across the work units of an interval.
+    """
+    rng = np.random.default_rng(seed)
+    sources = np.concatenate([band * height + rng.integers(0, rows, nv) for band in range(windows)])
+    destinations = np.tile(np.arange(nv), windows)
+    return to_csc(sources, destinations, nv, keep_multi=True)
+
+
+@cocotb.test(timeout_time=cycles_ns(600_000), timeout_unit="ns")
+async def test_victim_single_term_runs(dut):
+    """A victim within 2.2 times solo next to an aggressor whose runs are all one term long.
+
+    The aggressor's rows are 100 INT8 elements (slot stride 3, windows of 1,024 rows) and every
+    vertex takes one in-edge from the first 32 rows of each of six bands of 1,024 rows, without
+    a self loop. Each destination therefore has one term per window, which no pair beat can
+    carry at this row length, so the engine applies about one term per cycle, the rate of the
+    aggregation estimate, although the rows of every unit after the first of an interval are
+    already in the input buffer.
+    """
+    def single_runs(env, context):
+        graph = one_term_runs(RUN_VERTICES, RUN_WINDOWS, RUN_HEIGHT, RUN_ROWS, seed=342)
+        return gcn_int8(env, context, RUN_VERTICES, 100, 64, 342, graph=graph, self_loop=0)
+
+    env, _, aggressor, solo_cycles, shared_cycles = await time_victim_against(
+        dut, 341, single_runs, sizes=(1 << 20, 1 << 20, 1 << 20, 1 << 20), lead=5_000)
+    await finish_aggressor(env, aggressor)
     check_slowdown(solo_cycles, shared_cycles)
 
 

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import cmd_model as model
-from cmd_env import Env, random_colptr
+from cmd_env import Env, decode_info, random_colptr
 
 COLPTR_BASE = 0x200000
 LAYER_STRIDE = 0x8000
@@ -479,13 +479,125 @@ async def slow_context_ratio(dut, seed, cost):
     return edges[2] / edges[3]
 
 
+class Measured:
+    """Engine cycles of a work unit as a function of its aggregation estimate.
+
+    The bench's engine multiplies each estimate by a context's cost, so this object stands in
+    for the cost and returns exact cycle counts around twice the estimate.
+    """
+
+    def __init__(self, cycles_of):
+        self.cycles_of = cycles_of
+
+    def __rmul__(self, estimate):
+        return self.cycles_of(estimate)
+
+
+def retire_correction(unit, cycles):
+    """Charge added at retire: the measured cycles beyond twice the aggregation estimate."""
+    if not unit["agg_bound"]:
+        return 0
+    return max(0, cycles - 2 * unit["agg_est"])
+
+
+CORRECTION_CASES = {
+    # context: (case, measured cycles of a unit of estimate e)
+    1: ("just below twice the estimate", lambda e: 2 * e - 1),
+    2: ("at twice the estimate", lambda e: 2 * e),
+    3: ("above twice the estimate", lambda e: 2 * e + e // 2),
+}
+CORRECTION_NORMAL = 0
+CORRECTION_QUANTUM = 64
+CORRECTION_CYCLES = 40000
+
+
 @cocotb.test()
 async def test_retire_correction(dut):
-    """Work units that take twice their estimate are charged their measured cycles at retire."""
-    ratio = await slow_context_ratio(dut, 19, 2.0)
-    dut._log.info("ratio %.3f (engine-time share gives 0.5)", ratio)
-    assert 0.4 <= ratio <= 0.6, f"ratio {ratio:.3f} is not near 0.5, so the retire correction is not applied"
+    """Units just below, at and above twice their estimate are charged the cycles beyond twice it.
+
+    Four contexts of weight 1 are backlogged: one runs its units at their estimate, the others
+    at 2e - 1, 2e and 2.5e cycles. Deficit round-robin gives every context the same charge, so
+    each context's dispatched charge plus the corrections the rule gives its units (none below
+    and at 2e, e / 2 at 2.5e) must match the normal context's charge, within one turn of credit
+    and one unit at each end of the span.
+    """
+    cost = {ctx: Measured(cycles_of) for ctx, (_, cycles_of) in CORRECTION_CASES.items()}
+    env, rng = await start_env(dut, 19, quantum=CORRECTION_QUANTUM, wu_cap=64, cost=cost)
+
+    # Degrees of 0 to 40 keep every unit below the cap of 64 terms and bound by aggregation
+    contexts = [CORRECTION_NORMAL] + list(CORRECTION_CASES)
+    for ctx in contexts:
+        colptr = random_colptr(rng, 4000, 20, empty_rate=0.0)
+        desc = model.make_desc(nv=4000, self_loop=1, flen_in=16, flen_out=16, colptr=colptr_offset(ctx, 0))
+        await open_and_post(env, ctx, 1, [(desc, colptr)])
+    await env.cycles(2000)
+    start = env.cycle
+    await env.cycles(CORRECTION_CYCLES)
+    window = [u for u in env.units if start <= u["cycle"] < env.cycle]
+    assert not any(u["layer_last"] for u in env.units), "a layer ended, so a context was not backlogged"
+    assert all(u["agg_bound"] for u in window), "a unit was bound by its combination estimate"
+
+    # Sum each context's charge with the corrections the specification gives its units
+    charged = {}
+    for ctx in contexts:
+        units = [u for u in window if u["ctx"] == ctx]
+        assert units, f"context {ctx} dispatched nothing in the span"
+        cycles_of = CORRECTION_CASES[ctx][1] if ctx in CORRECTION_CASES else (lambda e: e)
+        corrections = sum(retire_correction(u, cycles_of(u["agg_est"])) for u in units)
+        charged[ctx] = sum(u["charge"] for u in units) + corrections
+        edges = sum(u["num_edge"] for u in units)
+        case = CORRECTION_CASES[ctx][0] if ctx in CORRECTION_CASES else "at the estimate"
+        dut._log.info("context %d (%s): %d units, %d edges, charge %d, corrections %d by the rule",
+                      ctx, case, len(units), edges, charged[ctx] - corrections, corrections)
+
+    # Allow one turn of credit and the largest charge with its correction at each end
+    largest = max(u["charge"] for u in window)
+    slack = 2 * (CORRECTION_QUANTUM + largest) + 2 * max(retire_correction(u, 3 * u["agg_est"]) for u in window)
+    reference = charged[CORRECTION_NORMAL]
+    problems = []
+    normal_edges = sum(u["num_edge"] for u in window if u["ctx"] == CORRECTION_NORMAL)
+    for ctx, (case, _) in CORRECTION_CASES.items():
+        edges = sum(u["num_edge"] for u in window if u["ctx"] == ctx)
+        dut._log.info("%s: charge with corrections %d against %d of the normal context (slack %d), "
+                      "edge ratio %.3f", case, charged[ctx], reference, slack, edges / normal_edges)
+        if abs(charged[ctx] - reference) > slack:
+            problems.append(f"{case}: charge with the rule's corrections {charged[ctx]}, normal context "
+                            f"{reference}, slack {slack}")
+
+    # Between two dispatches of a context, the others dispatch at most k rounds of charge, where
+    # k grows by the corrections of that context still pending at the first dispatch or arriving
+    # before the second. A pending correction arrived after the turn of the first dispatch
+    # started, so every correction after the last other context's dispatch before that turn counts.
+    rounds_charge = {ctx: sum(CORRECTION_QUANTUM + largest for other in contexts if other != ctx)
+                     for ctx in contexts}
+    turn_start = {}
+    previous_other = 0
+    for index, unit in enumerate(env.units):
+        if index and env.units[index - 1]["ctx"] != unit["ctx"]:
+            previous_other = env.units[index - 1]["cycle"]
+        turn_start[id(unit)] = previous_other if index else 0
+    for ctx in contexts:
+        cycles_of = CORRECTION_CASES[ctx][1] if ctx in CORRECTION_CASES else (lambda e: e)
+        own = [u for u in env.units if u["ctx"] == ctx]
+        worst = (0.0, None)
+        for earlier, later in zip(own, own[1:]):
+            if earlier["cycle"] < start or later["cycle"] >= env.cycle:
+                continue
+            others = sum(u["charge"] for u in env.units
+                         if u["ctx"] != ctx and earlier["cycle"] < u["cycle"] < later["cycle"])
+            arrived = sum(retire_correction(u, cycles_of(u["agg_est"])) for u in own
+                          if turn_start[id(earlier)] < u.get("retired", 1 << 40) <= later["cycle"])
+            rounds = -(-largest // CORRECTION_QUANTUM) + -(-arrived // CORRECTION_QUANTUM)
+            bound = rounds * rounds_charge[ctx]
+            if others / bound > worst[0]:
+                worst = (others / bound, (earlier["cycle"], later["cycle"], others, bound, arrived))
+        dut._log.info("context %d: worst gap %s (cycles, others' charge, bound, corrections "
+                      "arrived), %.2f of the bound", ctx, worst[1], worst[0])
+        if worst[0] > 1:
+            problems.append(f"context {ctx}: others dispatched {worst[1][2]} charge between its "
+                            f"dispatches at cycles {worst[1][0]} and {worst[1][1]}, bound {worst[1][3]}")
     check_checker(dut)
+    assert not problems, "; ".join(problems)
 
 
 @cocotb.test()
@@ -1001,3 +1113,274 @@ async def test_charge_new_head(dut):
                   len(loads), len(charges), quick, fresh)
     assert len(charges) > 4 and quick > 4, "the loads did not meet new heads with new charges"
     check_checker(dut)
+
+
+ROW_PASS_LIMIT = 4096
+ROW_PASS_DELAY = 40
+ROW_PASS_SLACK = 24
+
+
+class OwedModel:
+    """Owed engine time of one context from the unit's ports, as the specification counts it.
+
+    F is the charge in flight, U the halves of the aggregation estimates of the units whose
+    row pass has finished, and p the engine's progress on the context's unit, counted at half
+    while U is above zero.
+    """
+
+    def __init__(self):
+        self.flight = []
+        self.halves = 0
+        self.progress = 0
+
+    def owed(self):
+        charge = sum(unit["charge"] for unit in self.flight)
+        done = -(-self.progress // 2) if self.halves > 0 else self.progress
+        return max(0, charge - self.halves - done)
+
+    def whole(self):
+        return max(0, sum(unit["charge"] for unit in self.flight) - self.progress)
+
+
+class RowPasses:
+    """Row-pass reports a fixed delay after each dispatch of one context, and its owed time.
+
+    Reports go out in dispatch order, one per cycle, and none for a killed context. While
+    reporting is off, dispatched units get no report. Each cycle records (cycle, units in
+    flight, owed time, owed time with whole charges), and each load the units in flight before it.
+    """
+
+    def __init__(self, env, ctx, delay=ROW_PASS_DELAY):
+        self.env = env
+        self.ctx = ctx
+        self.delay = delay
+        self.reporting = True
+        self.state = OwedModel()
+        self.samples = []
+        self.loads = []
+        self.reports = []
+        self.tasks = []
+
+    def start(self):
+        self.tasks = [cocotb.start_soon(self._report()), cocotb.start_soon(self._watch())]
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+
+    async def _report(self):
+        dut = self.env.dut
+        while True:
+            await FallingEdge(dut.clk)
+            dut.s_rows_valid.value = 0
+            due = [item for item in self.reports
+                   if not item["sent"] and item["cycle"] + self.delay <= self.env.cycle]
+            if due:
+                dut.s_rows_valid.value = 1
+                dut.s_rows_info.value = due[0]["info"]
+                due[0]["sent"] = True
+
+    async def _watch(self):
+        dut = self.env.dut
+        state = self.state
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+
+            # Drop everything of a killed or closed context, and its unsent reports
+            in_reset = not int(dut.rst_n.value)
+            if in_reset or (self.env.kill >> self.ctx) & 1 or not (self.env.open >> self.ctx) & 1:
+                state.flight.clear()
+                state.halves = 0
+                for item in self.reports:
+                    item["sent"] = True
+            if in_reset:
+                continue
+            if int(dut.s_rows_valid.value):
+                unit = decode_info(int(dut.s_rows_info.value))
+                if unit["ctx"] == self.ctx and state.flight:
+                    state.halves += unit["agg_est"] // 2
+            if int(dut.s_retire_valid.value) and int(dut.s_retire_ctx.value) == self.ctx and state.flight:
+                state.flight.pop(0)
+                state.halves = max(0, state.halves - int(dut.s_retire_est.value) // 2)
+                if not state.flight:
+                    state.halves = 0
+            on_ctx = int(dut.s_progress_ctx.value) == self.ctx
+            state.progress = int(dut.s_progress_done.value) if on_ctx else 0
+            if int(dut.m_wu_valid.value) and int(dut.m_wu_ready.value):
+                info = int(dut.m_wu_info.value)
+                unit = decode_info(info)
+                if unit["ctx"] == self.ctx:
+                    self.loads.append(dict(cycle=self.env.cycle, before=len(state.flight),
+                                           whole=state.whole()))
+                    state.flight.append(unit)
+                    self.reports.append(dict(cycle=self.env.cycle, info=info, sent=not self.reporting))
+            self.samples.append((self.env.cycle, len(state.flight), state.owed(), state.whole()))
+
+    def owed_before(self, cycle, whole=False):
+        """Lowest owed time over the cycles just before a load."""
+        column = 3 if whole else 2
+        values = [sample[column] for sample in self.samples if cycle - ROW_PASS_SLACK // 4 <= sample[0] < cycle]
+        return min(values) if values else None
+
+
+@cocotb.test()
+async def test_flight_limit_row_pass(dut):
+    """A context alone counts a unit's aggregation at half once its row pass has finished.
+
+    One context of weight 1 runs INT8 rows of 128 elements over 1,500 vertices (one window of
+    sources) in units of about 4,096 terms, whose engine time is half their estimate. The
+    test reports each unit's row pass 40 cycles after its dispatch and keeps its own owed time
+    from the ports. Every load with two or more units in flight must follow a cycle with the
+    owed time below the limit, from the first retire on a load must follow within a few cycles
+    once it falls below, and some loads must be ones that whole charges would have held.
+    """
+    assert hasattr(dut, "s_rows_valid"), "the design has no row-pass report port s_rows_valid"
+    env, rng = await start_env(dut, 43, quantum=256, wu_cap=4096)
+    env.cost[0] = 0.5
+    colptr = random_colptr(rng, 1500, 20, empty_rate=0.0)
+    desc = model.make_desc(nv=1500, self_loop=1, flen_in=128, flen_out=16, colptr=colptr_offset(0, 0))
+    expected = plan_of(env, desc, colptr)
+    passes = RowPasses(env, 0)
+    passes.start()
+    await open_and_post(env, 0, 1, [(desc, colptr)])
+    await env.wait_for(lambda: len(env.dones) == 1, 200000, "the layer")
+    passes.stop()
+    compare_units(dut._log, env.units, expected, desc, "layer")
+
+    # Check every load made with two or more units in flight against the owed time before it
+    problems = []
+    early = 0
+    for load in passes.loads:
+        if load["before"] < 2:
+            continue
+        owed = passes.owed_before(load["cycle"])
+        if owed is None or owed >= ROW_PASS_LIMIT:
+            problems.append(f"load at cycle {load['cycle']} with {load['before']} units in flight owing "
+                            f"{owed}, limit {ROW_PASS_LIMIT}")
+        if load["whole"] >= ROW_PASS_LIMIT:
+            early += 1
+
+    # Once the owed time falls below the limit, the next unit follows within a few cycles. The
+    # planner makes a unit in about 220 cycles and the engine takes about 2,000, so the queue
+    # holds a unit from the first retire on, and only then does a wait show a held context.
+    loaded = {load["cycle"] for load in passes.loads}
+    last_load = max(loaded)
+    first_retire = min(unit["retired"] for unit in env.units if "retired" in unit)
+    held_since = None
+    for cycle, count, owed, _ in passes.samples:
+        if cycle < first_retire:
+            continue
+        if cycle >= last_load:
+            break
+        if cycle in loaded or count < 2 or owed >= ROW_PASS_LIMIT:
+            held_since = None
+            continue
+        held_since = cycle if held_since is None else held_since
+        if cycle - held_since > ROW_PASS_SLACK:
+            problems.append(f"owed {owed} below the limit since cycle {held_since} with {count} units "
+                            f"in flight, no load by cycle {cycle}")
+            break
+    most = max(sample[1] for sample in passes.samples)
+    dut._log.info("%d loads, %d of them with two or more in flight, %d that whole charges would have "
+                  "held; at most %d units in flight", len(passes.loads),
+                  sum(load["before"] >= 2 for load in passes.loads), early, most)
+    check_checker(dut)
+    assert not problems, "; ".join(problems[:4])
+    assert early > 0, "no load was made that only the half count allows"
+
+
+async def reported_units_in_flight(dut, seed):
+    """Start one context on a layer of reported units and wait for two in flight with halves counted.
+
+    Returns the bench, the row-pass reports and two layers of the same shape, the first posted.
+    """
+    assert hasattr(dut, "s_rows_valid"), "the design has no row-pass report port s_rows_valid"
+    env, rng = await start_env(dut, seed, quantum=256, wu_cap=4096)
+    env.cost[0] = 0.5
+    layers = []
+    for layer in range(2):
+        colptr = random_colptr(rng, 1500, 20, empty_rate=0.0)
+        layers.append((model.make_desc(nv=1500, self_loop=1, flen_in=128, flen_out=16,
+                                       colptr=colptr_offset(0, layer)), colptr))
+    passes = RowPasses(env, 0)
+    passes.start()
+    await open_and_post(env, 0, 1, [layers[0]])
+
+    def counted():
+        return len(passes.state.flight) >= 2 and passes.state.halves > 0 and passes.state.progress > 0
+    await env.wait_for(counted, 50000, "two units in flight with halves counted")
+    dut._log.info("%d units in flight, halves %d, progress %d", len(passes.state.flight),
+                  passes.state.halves, passes.state.progress)
+    return env, passes, layers
+
+
+def check_whole_charges(dut, passes, since, what):
+    """Every load after a cycle with two or more units in flight follows whole charges below the limit."""
+    problems = []
+    held = 0
+    for load in passes.loads:
+        if load["cycle"] < since or load["before"] < 2:
+            continue
+        held += 1
+        owed = passes.owed_before(load["cycle"], whole=True)
+        if owed is None or owed >= ROW_PASS_LIMIT:
+            problems.append(f"load at cycle {load['cycle']} with {load['before']} units in flight and "
+                            f"{owed} owed in whole charges, limit {ROW_PASS_LIMIT}")
+    dut._log.info("%d loads after %s with two or more units in flight", held, what)
+    check_checker(dut)
+    assert not problems, "; ".join(problems[:4])
+    assert held > 0, f"no load after {what} was made with two units in flight"
+
+
+@cocotb.test()
+async def test_kill_after_row_pass(dut):
+    """A context killed with reported units in flight starts again with no halves counted.
+
+    The context runs units of about 4,096 terms whose row passes are reported, and is killed
+    while two or more of them are in flight with their halves counted. After it is reopened,
+    its new layer gets no row-pass report, so with two units in flight every load must follow
+    an owed time of whole charges below the limit.
+    """
+    env, passes, layers = await reported_units_in_flight(dut, 44)
+    await env.kill_ctx(0)
+    await env.wait_for(lambda: env.idle(0), 50, "idle after the kill")
+
+    # Reopen and run a layer whose row passes are never reported
+    await env.close_ctx(0)
+    passes.reporting = False
+    reopened = env.cycle
+    env.units.clear()
+    await open_and_post(env, 0, 1, [layers[1]])
+    await env.wait_for(lambda: len(env.dones) == 1, 200000, "the layer after the reopen")
+    passes.stop()
+    compare_units(dut._log, env.units, plan_of(env, *layers[1]), layers[1][0], "layer after the reopen")
+
+    check_whole_charges(dut, passes, reopened, "the reopen")
+
+
+@cocotb.test()
+async def test_reset_after_row_pass(dut):
+    """A reset with reported units in flight leaves no halves counted.
+
+    As in the kill test, the context is reset while two or more reported units are in flight,
+    together with the bench's memory and engine, and then runs a layer whose row passes are
+    never reported, so every load with two units in flight must follow an owed time of whole
+    charges below the limit.
+    """
+    env, passes, layers = await reported_units_in_flight(dut, 45)
+    passes.reporting = False
+    dut.rst_n.value = 0
+    env.reset_models()
+    await env.cycles(5)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    released = env.cycle
+
+    # Run a layer whose row passes are never reported
+    await open_and_post(env, 0, 1, [layers[1]])
+    await env.wait_for(lambda: len(env.dones) == 1, 200000, "the layer after the reset")
+    passes.stop()
+    compare_units(dut._log, env.units, plan_of(env, *layers[1]), layers[1][0], "layer after the reset")
+
+    check_whole_charges(dut, passes, released, "the reset")
