@@ -11,4 +11,4 @@ unit_cmd_DIR     := dv/units/cmd
 unit_cmd_FILES   := $(CMD_FILES)
 unit_cmd_RANDOM  := 31
 unit_cmd_TIMEOUT := 900
-unit_cmd_KNOWN_FAIL := test_read_reservation test_retire_correction
+unit_cmd_KNOWN_FAIL := test_read_reservation
