@@ -61,8 +61,16 @@ module bw_edge_dedup (
     for (j = 0; j < LANES; j = j + 1) begin
       lane_row[j] = rows_reg[j * 24 +: 24];
       lane_bit[j] = lane_row[j][10:0] - base_reg;
-      lane_new[j] = valid_reg && !marker_reg && (j[2:0] < count_reg) && !seen_reg[lane_bit[j]] &&
-                    ((j == 0) || (lane_row[j] != lane_row[j-1]));
+      lane_new[j] = valid_reg && !marker_reg && (j[2:0] < count_reg) && !seen_reg[lane_bit[j]];
+    end
+
+    // Drop a row repeated in an earlier lane, which the single-window pass can bring from another column
+    for (j = 1; j < LANES; j = j + 1) begin
+      for (k = 0; k < j; k = k + 1) begin
+        if (lane_row[j] == lane_row[k]) begin
+          lane_new[j] = 1'b0;
+        end
+      end
     end
 
     // Pack them to the front

@@ -91,30 +91,13 @@ module bw_edge_run (
   localparam LANES      = `BW_EDGE_LANES;
   localparam [24:0] NONE = 25'h1FF_FFFF;
 
-  // Element positions in the slot regions, whose low bits select a lane and not a beat
+  // The low bits of an element's position select its lane
   /* verilator lint_off UNUSEDSIGNAL */
-  function [11:0] rowidx_beat;
-    input [2:0]  slot_index;
-    input [5:0]  low;
-    input [12:0] index;
-    reg   [15:0] pos;
-    begin
-      pos         = {10'd0, low} + {1'b0, index, 2'b00};
-      rowidx_beat = slot_index * ROWIDX_BEATS + {2'd0, pos[15:6]};
-    end
-  endfunction
-
-  function [11:0] coef_beat;
-    input [2:0]  slot_index;
-    input [5:0]  low;
-    input [12:0] index;
-    reg   [14:0] pos;
-    begin
-      pos       = {9'd0, low} + {1'b0, index, 1'b0};
-      coef_beat = slot_index * COEF_BEATS + {3'd0, pos[14:6]};
-    end
-  endfunction
+  `include "bw_edge_beat.vh"
   /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [11:0] rowidx_base = slot * ROWIDX_BEATS;
+  wire [11:0] coef_base   = slot * COEF_BEATS;
 
   // Column being streamed and the next marked one
   reg [9:0]  col_reg;
@@ -308,9 +291,9 @@ module bw_edge_run (
   // Reads and pushes of the run
   always @* begin
     rowidx_re       = 1'b0;
-    rowidx_raddr    = rowidx_beat(slot, rowidx_low, cursor_next);
+    rowidx_raddr    = element_beat(rowidx_base, rowidx_low, {cursor_next, 2'b00});
     coef_re         = 1'b0;
-    coef_raddr      = coef_beat(slot, coef_low, cursor_next);
+    coef_raddr      = element_beat(coef_base, coef_low, {1'b0, cursor_next, 1'b0});
     sorted_re       = 1'b0;
     sorted_raddr    = cursor_next[11:0];
     col_re          = 1'b0;
@@ -329,7 +312,7 @@ module bw_edge_run (
     // Read the last row of a hub piece
     if (in_hub) begin
       rowidx_re    = 1'b1;
-      rowidx_raddr = rowidx_beat(slot, rowidx_low, hub_index);
+      rowidx_raddr = element_beat(rowidx_base, rowidx_low, {hub_index, 2'b00});
     end
 
     if (in_first) begin
@@ -371,9 +354,9 @@ module bw_edge_run (
           dedup_count     = 3'd1;
           dedup_rows      = {{((LANES-1)*24){1'b0}}, next_src};
           rowidx_re       = (next_cursor != column_end);
-          rowidx_raddr    = rowidx_beat(slot, rowidx_low, next_cursor);
+          rowidx_raddr    = element_beat(rowidx_base, rowidx_low, {next_cursor, 2'b00});
           coef_re         = (next_cursor != column_end);
-          coef_raddr      = coef_beat(slot, coef_low, next_cursor);
+          coef_raddr      = element_beat(coef_base, coef_low, {1'b0, next_cursor, 1'b0});
           col_re          = next_any;
         end
       end
@@ -405,9 +388,9 @@ module bw_edge_run (
       sorted_re    = sampled && (column_cursor != column_end);
       sorted_raddr = column_cursor[11:0];
       rowidx_re    = (column_cursor != column_end);
-      rowidx_raddr = rowidx_beat(slot, rowidx_low, column_cursor);
+      rowidx_raddr = element_beat(rowidx_base, rowidx_low, {column_cursor, 2'b00});
       coef_re      = (column_cursor != column_end);
-      coef_raddr   = coef_beat(slot, coef_low, column_cursor);
+      coef_raddr   = element_beat(coef_base, coef_low, {1'b0, column_cursor, 1'b0});
       col_re       = next_any;
     end
   end

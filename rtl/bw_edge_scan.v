@@ -76,6 +76,7 @@ module bw_edge_scan (
   localparam S_MASK  = 5'd13;
   localparam S_FIRST = 5'd14;
   localparam S_SORT  = 5'd15;
+  localparam S_FLAT  = 5'd17;
 
 
   reg [4:0]           state_reg;
@@ -112,24 +113,36 @@ module bw_edge_scan (
   wire [`BW_ADDR_W-1:0] graph_bus  = {graph_base, 6'd0};
 
   // Window height from the input-buffer geometry
-  wire [11:0] row_bytes = info_reg[`BW_D_FMT] ? {info_reg[`BW_D_FLEN_IN], 1'b0} : {1'b0, info_reg[`BW_D_FLEN_IN]};
-  wire [6:0]  slot_beats = {1'b0, row_bytes[11:6]} + ((row_bytes[5:0] != 6'd0) ? 7'd2 : 7'd0);
-  reg  [11:0] height;
-  always @* begin
-    if (slot_beats <= 7'd2) begin
-      height = 12'd2048;
-    end else if (slot_beats <= 7'd4) begin
-      height = 12'd1024;
-    end else if (slot_beats <= 7'd8) begin
-      height = 12'd512;
-    end else if (slot_beats <= 7'd16) begin
-      height = 12'd256;
-    end else if (slot_beats <= 7'd32) begin
-      height = 12'd128;
-    end else begin
-      height = 12'd64;
+  function [11:0] window_height;
+    input        bf16;
+    input [10:0] flen_in;
+    reg   [11:0] row_bytes;
+    reg   [6:0]  slot_beats;
+    begin
+      row_bytes  = bf16 ? {flen_in, 1'b0} : {1'b0, flen_in};
+      slot_beats = {1'b0, row_bytes[11:6]} + ((row_bytes[5:0] != 6'd0) ? 7'd2 : 7'd0);
+      if (slot_beats <= 7'd2) begin
+        window_height = 12'd2048;
+      end else if (slot_beats <= 7'd4) begin
+        window_height = 12'd1024;
+      end else if (slot_beats <= 7'd8) begin
+        window_height = 12'd512;
+      end else if (slot_beats <= 7'd16) begin
+        window_height = 12'd256;
+      end else if (slot_beats <= 7'd32) begin
+        window_height = 12'd128;
+      end else begin
+        window_height = 12'd64;
+      end
     end
-  end
+  endfunction
+
+  wire [11:0] height = window_height(info_reg[`BW_D_FMT], info_reg[`BW_D_FLEN_IN]);
+
+  // Every row of a work unit lies in one window when nv is at most the height, so whole columns
+  // stream in storage order
+  wire start_flat = !s_start_info[`BW_D_SAMPLED] && !s_start_info[`BW_WUI_HUB] &&
+                    (s_start_info[`BW_D_NV] <= {12'd0, window_height(s_start_info[`BW_D_FMT], s_start_info[`BW_D_FLEN_IN])});
 
   // Sampled work units: slots sorted per column
   wire        sort_rd_re;
@@ -407,7 +420,84 @@ module bw_edge_scan (
     .cursor              (cursor)
   );
 
+  // Single-window pass
+  wire                    flat_colptr_re;
+  wire [11:0]             flat_colptr_raddr;
+  wire                    flat_self_re;
+  wire [11:0]             flat_self_raddr;
+  wire                    flat_rowidx_re;
+  wire [11:0]             flat_rowidx_raddr;
+  wire                    flat_coef_re;
+  wire [11:0]             flat_coef_raddr;
+  wire                    flat_edge_push;
+  wire [2:0]              flat_edge_push_count;
+  wire [LANES*57-1:0]     flat_edge_push_items;
+  wire                    flat_dedup_valid;
+  wire [2:0]              flat_dedup_count;
+  wire [LANES*24-1:0]     flat_dedup_rows;
+  wire                    flat_dedup_close;
+  wire                    flat_release_push;
+  wire                    flat_held_valid;
+  wire                    flat_fault;
+  wire [`BW_FAULT_W-1:0]  flat_fault_code;
+  wire [31:0]             flat_fault_offset;
+  wire                    flat_done;
 
+  bw_edge_flat u_flat (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .start             (s_start_valid && s_start_ready && start_flat),
+    .enable            (state_reg == S_FLAT),
+    .in_abort          (state_reg == S_ABORT),
+    .killed            (killed),
+    .can_emit          (can_emit),
+    .group_ready       (group_ready),
+    .slot              (slot_reg),
+    .colptr_off        (colptr_off),
+    .rowidx_off        (rowidx_off),
+    .coef_low          (coef_off[5:0]),
+    .self_first_lane   (self_off[5:1]),
+    .first_e           (first_e),
+    .num_e             (num_e),
+    .num_v             (num_v),
+    .first_v           (first_v),
+    .nv                (nv),
+    .iv_base           (iv_base[9:0]),
+    .with_self         (self_loop),
+    .coef_on           (coef_on),
+    .fixed_self_coef   (fixed_self_coef),
+    .colptr_re         (flat_colptr_re),
+    .colptr_raddr      (flat_colptr_raddr),
+    .colptr_rdata      (colptr_rdata),
+    .self_re           (flat_self_re),
+    .self_raddr        (flat_self_raddr),
+    .self_rdata        (self_rdata),
+    .rowidx_re         (flat_rowidx_re),
+    .rowidx_raddr      (flat_rowidx_raddr),
+    .rowidx_rdata      (rowidx_rdata),
+    .rowidx_next_rdata (rowidx_next_rdata),
+    .coef_re           (flat_coef_re),
+    .coef_raddr        (flat_coef_raddr),
+    .coef_rdata        (coef_rdata),
+    .coef_next_rdata   (coef_next_rdata),
+    .edge_push         (flat_edge_push),
+    .edge_push_count   (flat_edge_push_count),
+    .edge_push_items   (flat_edge_push_items),
+    .dedup_valid       (flat_dedup_valid),
+    .dedup_count       (flat_dedup_count),
+    .dedup_rows        (flat_dedup_rows),
+    .dedup_close       (flat_dedup_close),
+    .release_push      (flat_release_push),
+    .held_valid        (flat_held_valid),
+    .fault             (flat_fault),
+    .fault_code        (flat_fault_code),
+    .fault_offset      (flat_fault_offset),
+    .done              (flat_done)
+  );
+
+  // The pass drives the pushes in its state and while it closes the window of a killed unit
+  wire use_flat = (state_reg == S_FLAT) || ((state_reg == S_ABORT) && flat_held_valid);
+  wire open_window = held_valid || flat_held_valid;
 
   // Heads from the column pass, the sort and closed runs
   reg        head_we;
@@ -450,14 +540,14 @@ module bw_edge_scan (
     .next_col   (next_col)
   );
 
-  assign done = ((state_reg == S_MARK) || ((state_reg == S_ABORT) && !held_valid)) && out_ready;
+  assign done = ((state_reg == S_MARK) || ((state_reg == S_ABORT) && !open_window)) && out_ready;
 
   // Read ports and pushes of the states before and after the runs
-  assign dedup_valid  = run_dedup_valid || (dedup_marker && out_ready);
-  assign dedup_count  = dedup_marker ? 3'd0 : run_dedup_count;
-  assign dedup_rows   = run_dedup_rows;
-  assign dedup_close  = run_dedup_close;
-  assign dedup_marker = (state_reg == S_MARK) || ((state_reg == S_ABORT) && !held_valid);
+  assign dedup_valid  = (use_flat ? flat_dedup_valid : run_dedup_valid) || (dedup_marker && out_ready);
+  assign dedup_count  = dedup_marker ? 3'd0 : use_flat ? flat_dedup_count : run_dedup_count;
+  assign dedup_rows   = use_flat ? flat_dedup_rows : run_dedup_rows;
+  assign dedup_close  = use_flat ? flat_dedup_close : run_dedup_close;
+  assign dedup_marker = (state_reg == S_MARK) || ((state_reg == S_ABORT) && !open_window);
 
   always @* begin
     colptr_re       = 1'b0;
@@ -473,6 +563,13 @@ module bw_edge_scan (
     edge_push_items = run_edge_push_items;
     release_push    = run_release_push;
 
+    if (use_flat) begin
+      edge_push       = flat_edge_push;
+      edge_push_count = flat_edge_push_count;
+      edge_push_items = flat_edge_push_items;
+      release_push    = flat_release_push;
+    end
+
     case (state_reg)
       S_INIT: begin
         colptr_re    = init_colptr_re;
@@ -485,6 +582,16 @@ module bw_edge_scan (
       S_SORT: begin
         rowidx_re    = sort_rd_re;
         rowidx_raddr = sort_rd_raddr;
+      end
+      S_FLAT: begin
+        colptr_re    = flat_colptr_re;
+        colptr_raddr = flat_colptr_raddr;
+        self_re      = flat_self_re;
+        self_raddr   = flat_self_raddr;
+        rowidx_re    = flat_rowidx_re;
+        rowidx_raddr = flat_rowidx_raddr;
+        coef_re      = flat_coef_re;
+        coef_raddr   = flat_coef_raddr;
       end
       default: begin
       end
@@ -517,7 +624,9 @@ module bw_edge_scan (
             entry_reg <= s_start_entry;
             info_reg  <= s_start_info;
             state_reg <= s_start_info[`BW_D_SAMPLED] ? S_SORT :
-                         s_start_info[`BW_WUI_HUB] ? S_HUB : S_INIT;
+                         s_start_info[`BW_WUI_HUB] ? S_HUB :
+                         start_flat ? S_FLAT : S_INIT;
+            window_start_reg <= 25'd0;
             hub_self_reg <= 1'b0;
           end
         end
@@ -556,6 +665,18 @@ module bw_edge_scan (
             state_reg       <= S_FAULT;
           end else if (sort_done) begin
             state_reg <= S_MIN1;
+          end
+        end
+
+        // Stream the whole work unit as one window
+        S_FLAT: begin
+          if (flat_fault) begin
+            fault_valid_reg <= 1'b1;
+            fault_code_reg  <= flat_fault_code;
+            fault_addr_reg  <= graph_bus + {16'd0, flat_fault_offset};
+            state_reg       <= S_FAULT;
+          end else if (flat_done) begin
+            state_reg <= S_MARK;
           end
         end
 
@@ -658,7 +779,7 @@ module bw_edge_scan (
 
         // Close the open window on both streams, then queue a marker for the info
         S_ABORT: begin
-          if (!held_valid && out_ready) begin
+          if (!open_window && out_ready) begin
             state_reg <= S_IDLE;
           end
         end

@@ -32,6 +32,8 @@ rtl/bw_edge_dedup.v
 rtl/bw_edge_pick.v
 rtl/bw_edge_column.v
 rtl/bw_edge_run.v
+rtl/bw_edge_beats.v
+rtl/bw_edge_flat.v
 rtl/bw_edge_scan.v
 rtl/bw_edge_pair.v
 rtl/bw_gather_pick.v

@@ -1,0 +1,485 @@
+// Edge single-window pass
+`include "bw_defs.vh"
+
+module bw_edge_flat (
+    input  wire                          clk,
+    input  wire                          rst_n,
+
+    // Scan state and output room
+    input  wire                          start,
+    input  wire                          enable,
+    input  wire                          in_abort,
+    input  wire                          killed,
+    input  wire                          can_emit,
+    input  wire                          group_ready,
+
+    // Work unit
+    input  wire [2:0]                    slot,
+    input  wire [31:0]                   colptr_off,
+    input  wire [31:0]                   rowidx_off,
+    input  wire [5:0]                    coef_low,
+    input  wire [4:0]                    self_first_lane,
+    input  wire [31:0]                   first_e,
+    input  wire [12:0]                   num_e,
+    input  wire [10:0]                   num_v,
+    input  wire [23:0]                   first_v,
+    input  wire [23:0]                   nv,
+    input  wire [9:0]                    iv_base,
+    input  wire                          with_self,
+    input  wire                          coef_on,
+    input  wire [15:0]                   fixed_self_coef,
+
+    // Slot region reads
+    output wire                          colptr_re,
+    output wire [11:0]                   colptr_raddr,
+    input  wire [`BW_DATA_W-1:0]         colptr_rdata,
+    output wire                          self_re,
+    output wire [11:0]                   self_raddr,
+    input  wire [`BW_DATA_W-1:0]         self_rdata,
+    output reg                           rowidx_re,
+    output reg  [11:0]                   rowidx_raddr,
+    input  wire [`BW_DATA_W-1:0]         rowidx_rdata,
+    input  wire [`BW_DATA_W-1:0]         rowidx_next_rdata,
+    output reg                           coef_re,
+    output reg  [11:0]                   coef_raddr,
+    input  wire [`BW_DATA_W-1:0]         coef_rdata,
+    input  wire [`BW_DATA_W-1:0]         coef_next_rdata,
+
+    // Edges and rows of the window
+    output reg                           edge_push,
+    output reg  [2:0]                    edge_push_count,
+    output reg  [`BW_EDGE_LANES*57-1:0]  edge_push_items,
+    output reg                           dedup_valid,
+    output reg  [2:0]                    dedup_count,
+    output reg  [`BW_EDGE_LANES*24-1:0]  dedup_rows,
+    output reg                           dedup_close,
+    output reg                           release_push,
+    output wire                          held_valid,
+
+    output reg                           fault,
+    output reg  [`BW_FAULT_W-1:0]        fault_code,
+    output reg  [31:0]                   fault_offset,
+    output wire                          done
+);
+
+  localparam COLPTR_BEATS = 72;
+  localparam ROWIDX_BEATS = 264;
+  localparam COEF_BEATS   = 136;
+  localparam SELF_BEATS   = 40;
+
+  localparam ITEM_W = 57;
+  localparam LANES  = `BW_EDGE_LANES;
+
+  localparam P_IDLE  = 3'd0;
+  localparam P_LAST  = 3'd1;
+  localparam P_CHECK = 3'd2;
+  localparam P_LOAD  = 3'd3;
+  localparam P_RUN   = 3'd4;
+  localparam P_CLOSE = 3'd5;
+
+  integer j;
+
+  // The low bits of an element's position select its lane
+  /* verilator lint_off UNUSEDSIGNAL */
+  `include "bw_edge_beat.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [11:0] rowidx_base = slot * ROWIDX_BEATS;
+  wire [11:0] coef_base   = slot * COEF_BEATS;
+
+  reg [2:0]  phase_reg;
+  reg        last_bad_reg;
+
+  // Stream position
+  reg [12:0] cursor_reg;
+  reg [10:0] col_reg;
+  reg [12:0] col_end_reg;
+  reg        self_pend_reg;
+  reg        started_reg;
+  reg        have_prev_reg;
+  reg [31:0] prev_row_reg;
+  reg [3:0]  colptr_lane_reg;
+  reg [4:0]  self_lane_reg;
+  reg [3:0]  rowidx_lane_reg;
+  reg [4:0]  coef_lane_reg;
+
+  // Edges of the last group, sent when the next one is taken or the window closes
+  reg                    held_valid_reg;
+  reg [LANES*ITEM_W-1:0] held_edges_reg;
+  reg [2:0]              held_count_reg;
+
+  wire [1:0] held_last = held_count_reg[1:0] - 2'd1;
+
+  assign held_valid = held_valid_reg;
+
+  // Colptr and self coefficient windows at the current column
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [13:0] first_pos = {8'd0, colptr_off[5:0]};
+  wire [13:0] last_pos  = {8'd0, colptr_off[5:0]} + {1'b0, num_v, 2'b00};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [11:0] colptr_first_beat = slot * COLPTR_BEATS + {4'd0, first_pos[13:6]};
+  wire [11:0] colptr_last_beat  = slot * COLPTR_BEATS + {4'd0, last_pos[13:6]};
+  wire [11:0] self_first_beat   = slot * SELF_BEATS;
+
+  wire                      colptr_ready;
+  wire [2*`BW_DATA_W-1:0]   colptr_window;
+  wire                      colptr_buffer_re;
+  wire [11:0]               colptr_buffer_raddr;
+  wire                      self_ready;
+  wire [2*`BW_DATA_W-1:0]   self_window;
+  wire                      colptr_shift;
+  wire                      self_shift;
+
+  bw_edge_beats u_colptr_beats (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .restart      (phase_reg == P_LAST),
+    .restart_beat (colptr_first_beat),
+    .shift        (colptr_shift),
+    .re           (colptr_buffer_re),
+    .raddr        (colptr_buffer_raddr),
+    .rdata        (colptr_rdata),
+    .ready        (colptr_ready),
+    .window       (colptr_window)
+  );
+
+  bw_edge_beats u_self_beats (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .restart      (phase_reg == P_LAST),
+    .restart_beat (self_first_beat),
+    .shift        (self_shift),
+    .re           (self_re),
+    .raddr        (self_raddr),
+    .rdata        (self_rdata),
+    .ready        (self_ready),
+    .window       (self_window)
+  );
+
+  // Read the last colptr entry first, then let the window fill
+  assign colptr_re    = (phase_reg == P_LAST) || colptr_buffer_re;
+  assign colptr_raddr = (phase_reg == P_LAST) ? colptr_last_beat : colptr_buffer_raddr;
+
+  wire [3:0]  last_lane  = colptr_off[5:2] + num_v[3:0];
+  wire [31:0] last_entry = colptr_rdata[last_lane * 32 +: 32];
+  wire [31:0] end_e      = first_e + {19'd0, num_e};
+
+  // Colptr entries from the current column on, relative to the work unit and clamped to it
+  reg [31:0] entry      [0:5];
+  reg [12:0] column_end [0:4];
+  reg [4:0]  entry_lane;
+  always @* begin
+    for (j = 0; j < 6; j = j + 1) begin
+      entry_lane = {1'b0, colptr_lane_reg} + j[4:0];
+      entry[j]   = colptr_window[entry_lane * 32 +: 32];
+    end
+    column_end[0] = col_end_reg;
+    for (j = 1; j < 5; j = j + 1) begin
+      if (entry[j+1] >= end_e) begin
+        column_end[j] = num_e;
+      end else if (entry[j+1] <= first_e) begin
+        column_end[j] = 13'd0;
+      end else begin
+        column_end[j] = entry[j+1][12:0] - first_e[12:0];
+      end
+      if (column_end[j] < column_end[j-1]) begin
+        column_end[j] = column_end[j-1];
+      end
+    end
+  end
+
+  // The first column's end, clamped like the others
+  wire [12:0] first_end = (entry[1] >= end_e) ? num_e :
+                          (entry[1] <= first_e) ? 13'd0 : (entry[1][12:0] - first_e[12:0]);
+
+  // Next four real edges and the self coefficients of the next four columns
+  reg [31:0] cand_row   [0:LANES-1];
+  reg [15:0] cand_coef  [0:LANES-1];
+  reg [15:0] self_coef  [0:LANES-1];
+  reg [4:0]  row_lane;
+  reg [5:0]  coef_lane;
+  reg [5:0]  self_lane;
+  always @* begin
+    for (j = 0; j < LANES; j = j + 1) begin
+      row_lane     = {1'b0, rowidx_lane_reg} + j[4:0];
+      coef_lane    = {1'b0, coef_lane_reg} + j[5:0];
+      self_lane    = {1'b0, self_lane_reg} + j[5:0];
+      cand_row[j]  = row_lane[4] ? rowidx_next_rdata[row_lane[3:0] * 32 +: 32] :
+                                   rowidx_rdata[row_lane[3:0] * 32 +: 32];
+      cand_coef[j] = !coef_on ? 16'd0 :
+                     coef_lane[5] ? coef_next_rdata[coef_lane[4:0] * 16 +: 16] :
+                                    coef_rdata[coef_lane[4:0] * 16 +: 16];
+      self_coef[j] = coef_on ? self_window[self_lane * 16 +: 16] : fixed_self_coef;
+    end
+  end
+
+  // Walk four steps through the terms in storage order, each step taking one term or passing an
+  // empty column, and move to the next column as soon as a column's last term is taken
+  reg [12:0]             step_cursor;
+  reg [2:0]              step_col;
+  reg [12:0]             step_end;
+  reg                    step_self;
+  reg                    step_started;
+  reg                    step_have_prev;
+  reg [31:0]             step_prev;
+  reg [2:0]              step_real;
+  reg [2:0]              step_count;
+  reg                    step_stop;
+  reg                    step_finished;
+  reg                    step_bad;
+  reg                    step_range_bad;
+  reg                    step_have_real;
+  reg                    step_is_self;
+  reg                    step_take;
+  reg                    step_col_done;
+  reg [23:0]             step_vertex;
+  reg [31:0]             step_row;
+  reg [15:0]             step_coef;
+  reg [LANES*ITEM_W-1:0] group_items;
+  reg [LANES*24-1:0]     group_rows;
+  always @* begin
+    step_cursor    = cursor_reg;
+    step_col       = 3'd0;
+    step_end       = col_end_reg;
+    step_self      = self_pend_reg;
+    step_started   = started_reg;
+    step_have_prev = have_prev_reg;
+    step_prev      = prev_row_reg;
+    step_real      = 3'd0;
+    step_count     = 3'd0;
+    step_stop      = 1'b0;
+    step_finished  = (col_reg == num_v);
+    step_bad       = 1'b0;
+    step_range_bad = 1'b0;
+    group_items    = {LANES*ITEM_W{1'b0}};
+    group_rows     = {LANES*24{1'b0}};
+    for (j = 0; j < LANES; j = j + 1) begin
+      step_vertex    = first_v + {13'd0, col_reg} + {21'd0, step_col};
+      step_have_real = (step_cursor != step_end);
+      step_row       = cand_row[step_real[1:0]];
+      step_is_self   = step_self && (!step_have_real || ({8'd0, step_vertex} <= step_row));
+      step_take      = 1'b0;
+      step_col_done  = 1'b0;
+      step_coef      = step_is_self ? self_coef[step_col[1:0]] : cand_coef[step_real[1:0]];
+      if (!step_stop && !step_finished) begin
+        if (!step_have_real && !step_self) begin
+          step_col_done = 1'b1;
+        end else if (step_is_self) begin
+          step_take = 1'b1;
+          step_self = 1'b0;
+          step_row  = {8'd0, step_vertex};
+        end else if ((step_row < {8'd0, nv}) && (!step_have_prev || (step_row >= step_prev))) begin
+          step_take      = 1'b1;
+          step_cursor    = step_cursor + 13'd1;
+          step_real      = step_real + 3'd1;
+          step_have_prev = 1'b1;
+          step_prev      = step_row;
+        end else begin
+          // Stop at a bad row, which is reported when it reaches the first step
+          step_stop      = 1'b1;
+          step_bad       = (step_count == 3'd0);
+          step_range_bad = (step_row >= {8'd0, nv});
+        end
+      end
+      if (step_take) begin
+        step_col_done = (step_cursor == step_end) && !step_self;
+        group_items[step_count[1:0] * ITEM_W +: ITEM_W] = {1'b0, step_row[23:0], step_vertex[9:0] - iv_base,
+                                                          step_coef, step_is_self, !step_started, step_col_done,
+                                                          !step_started, step_col_done, 1'b0};
+        group_rows[step_count[1:0] * 24 +: 24] = step_row[23:0];
+        step_count   = step_count + 3'd1;
+        step_started = 1'b1;
+      end
+
+      // Enter the next column
+      if (step_col_done) begin
+        step_col       = step_col + 3'd1;
+        step_end       = column_end[step_col];
+        step_self      = with_self;
+        step_started   = 1'b0;
+        step_have_prev = 1'b0;
+        step_finished  = ((col_reg + {8'd0, step_col}) == num_v);
+      end
+    end
+  end
+
+  wire running = enable && (phase_reg == P_RUN) && colptr_ready && self_ready;
+  wire take    = running && can_emit && !killed && !step_bad;
+
+  wire [12:0] cursor_next = cursor_reg + {10'd0, step_real};
+  wire [10:0] col_next    = col_reg + {8'd0, step_col};
+  wire [4:0]  colptr_move = {1'b0, colptr_lane_reg} + {2'd0, step_col};
+  wire [5:0]  self_move   = {1'b0, self_lane_reg} + {3'd0, step_col};
+
+  assign colptr_shift = take && colptr_move[4];
+  assign self_shift   = take && self_move[5];
+
+  wire closing = enable && (phase_reg == P_CLOSE) && (!held_valid_reg || group_ready);
+  assign done  = closing;
+
+  // Faults of the pass
+  wire first_bad = (entry[0] != first_e);
+  always @* begin
+    fault        = 1'b0;
+    fault_code   = `BW_FAULT_SLICE;
+    fault_offset = colptr_off;
+    if (enable && (phase_reg == P_LOAD) && colptr_ready && self_ready) begin
+      if (first_bad) begin
+        fault = 1'b1;
+      end else if (last_bad_reg) begin
+        fault        = 1'b1;
+        fault_offset = colptr_off + {19'd0, num_v, 2'b00};
+      end
+    end
+    if (running && step_bad) begin
+      fault        = 1'b1;
+      fault_code   = step_range_bad ? `BW_FAULT_ROW_RANGE : `BW_FAULT_ROW_ORDER;
+      fault_offset = rowidx_off + {17'd0, cursor_reg, 2'b00};
+    end
+  end
+
+  wire loaded = enable && (phase_reg == P_LOAD) && colptr_ready && self_ready && !first_bad && !last_bad_reg;
+
+  // Reads and pushes
+  always @* begin
+    rowidx_re       = 1'b0;
+    rowidx_raddr    = element_beat(rowidx_base, rowidx_off[5:0], {cursor_next, 2'b00});
+    coef_re         = 1'b0;
+    coef_raddr      = element_beat(coef_base, coef_low, {1'b0, cursor_next, 1'b0});
+    edge_push       = 1'b0;
+    edge_push_count = held_count_reg;
+    edge_push_items = held_edges_reg;
+    dedup_valid     = 1'b0;
+    dedup_count     = step_count;
+    dedup_rows      = group_rows;
+    dedup_close     = 1'b0;
+    release_push    = 1'b0;
+
+    // Read the first edges
+    if (loaded) begin
+      rowidx_re    = 1'b1;
+      rowidx_raddr = element_beat(rowidx_base, rowidx_off[5:0], 15'd0);
+      coef_re      = 1'b1;
+      coef_raddr   = element_beat(coef_base, coef_low, 15'd0);
+    end
+
+    // Send the held group when the next one is taken
+    if (take && (step_count != 3'd0)) begin
+      edge_push   = held_valid_reg;
+      dedup_valid = 1'b1;
+    end
+    if (take && (step_real != 3'd0) && (cursor_next != num_e)) begin
+      rowidx_re = 1'b1;
+      coef_re   = 1'b1;
+    end
+
+    // Close the window with the held group
+    if (closing && held_valid_reg) begin
+      edge_push                           = 1'b1;
+      edge_push_items[held_last * ITEM_W] = 1'b1;
+      dedup_valid                         = 1'b1;
+      dedup_count                         = 3'd0;
+      dedup_close                         = 1'b1;
+      release_push                        = 1'b1;
+    end
+
+    // Close the open window of a killed work unit
+    if (in_abort && held_valid_reg) begin
+      edge_push                               = group_ready;
+      edge_push_items[held_last * ITEM_W + 3] = 1'b1;
+      edge_push_items[held_last * ITEM_W]     = 1'b1;
+      dedup_valid                             = group_ready;
+      dedup_count                             = 3'd0;
+      dedup_close                             = 1'b1;
+      release_push                            = group_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_reg      <= P_IDLE;
+      held_valid_reg <= 1'b0;
+    end else begin
+      if (start) begin
+        phase_reg <= P_LAST;
+      end else if (enable) begin
+        case (phase_reg)
+          P_LAST: begin
+            phase_reg <= P_CHECK;
+          end
+
+          // Check the last colptr entry while the window fills
+          P_CHECK: begin
+            last_bad_reg <= (last_entry != end_e);
+            phase_reg    <= P_LOAD;
+          end
+
+          // Check the first entry and start at the first column
+          P_LOAD: begin
+            if (fault) begin
+              phase_reg <= P_IDLE;
+            end else if (loaded) begin
+              cursor_reg      <= 13'd0;
+              col_reg         <= 11'd0;
+              col_end_reg     <= first_end;
+              self_pend_reg   <= with_self;
+              started_reg     <= 1'b0;
+              have_prev_reg   <= 1'b0;
+              rowidx_lane_reg <= rowidx_off[5:2];
+              coef_lane_reg   <= coef_low[5:1];
+              phase_reg       <= ((num_v == 11'd0) || ((num_e == 13'd0) && !with_self)) ? P_CLOSE : P_RUN;
+            end
+          end
+
+          P_RUN: begin
+            if (fault) begin
+              phase_reg <= P_IDLE;
+            end else if (take) begin
+              cursor_reg      <= cursor_next;
+              col_reg         <= col_next;
+              col_end_reg     <= step_end;
+              self_pend_reg   <= step_self;
+              started_reg     <= step_started;
+              have_prev_reg   <= step_have_prev;
+              prev_row_reg    <= step_prev;
+              colptr_lane_reg <= colptr_move[3:0];
+              self_lane_reg   <= self_move[4:0];
+              rowidx_lane_reg <= rowidx_off[5:2] + cursor_next[3:0];
+              coef_lane_reg   <= coef_low[5:1] + cursor_next[4:0];
+              if (step_finished) begin
+                phase_reg <= P_CLOSE;
+              end
+            end
+          end
+
+          P_CLOSE: begin
+            if (closing) begin
+              phase_reg <= P_IDLE;
+            end
+          end
+
+          default: begin
+            phase_reg <= P_IDLE;
+          end
+        endcase
+      end
+
+      // Window position of the first colptr entry and self coefficient
+      if (phase_reg == P_LAST) begin
+        colptr_lane_reg <= colptr_off[5:2];
+        self_lane_reg   <= self_first_lane;
+      end
+
+      // Hold the group taken this cycle
+      if (take && (step_count != 3'd0)) begin
+        held_valid_reg <= 1'b1;
+        held_edges_reg <= group_items;
+        held_count_reg <= step_count;
+      end
+      if ((closing && held_valid_reg) || (in_abort && held_valid_reg && group_ready)) begin
+        held_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+endmodule
