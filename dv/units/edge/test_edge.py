@@ -625,7 +625,7 @@ def window_spans(transfers):
     return spans
 
 
-SCAN_STATES = {0: "idle", 1: "hub", 2: "hub", 3: "column pass", 4: "window", 5: "runs", 6: "runs", 7: "window",
+SCAN_STATES = {17: "single pass", 0: "idle", 1: "hub", 2: "hub", 3: "column pass", 4: "window", 5: "runs", 6: "runs", 7: "window",
                8: "marker", 9: "fault", 10: "abort", 11: "window", 12: "window", 13: "window", 14: "window",
                15: "sample sort", 16: "window"}
 
@@ -717,9 +717,8 @@ async def test_throughput(dut):
     checker_clean(dut)
 
 
-@cocotb.test()
-async def test_sparse_wide(dut):
-    """1,024 columns of degree 4 over a wide row range, so nearly every term opens its own window"""
+async def sparse_wide_layer(dut, states=None):
+    """One work unit of 1,024 columns of degree 4 over 2^20 rows at BF16 flen_in 1,024, with ready sinks"""
     bench = await fresh(dut, 7)
     bench.ready_rate = 1.0
     bench.rd_ready_rate = 1.0
@@ -731,10 +730,18 @@ async def test_sparse_wide(dut):
     graph.nv = nv
     units = [dict(first_v=0, num_v=1024, first_e=0, num_e=4096, hub=0, hub_first=0, hub_last=0)]
     start = bench.cycle
-    states = {}
-    counter = cocotb.start_soon(count_scan_states(dut, states))
+    counter = cocotb.start_soon(count_scan_states(dut, states)) if states is not None else None
     expected = await run_layer(bench, graph, 4, AGG_SUM_COEF, 0, 1024, 4096, units, bf16=1)
-    counter.cancel()
+    if counter is not None:
+        counter.cancel()
+    return bench, start, expected
+
+
+@cocotb.test()
+async def test_sparse_wide(dut):
+    """1,024 columns of degree 4 over a wide row range, so nearly every term opens its own window"""
+    states = {}
+    bench, start, expected = await sparse_wide_layer(dut, states)
     cycles = bench.cycle - start
     windows = sum(len(rows) for _, _, rows in expected)
     cocotb.log.info(f"4096 terms in {windows} windows took {cycles} cycles, {cycles / 4096:.2f} cycles per term;"
@@ -746,18 +753,7 @@ async def test_sparse_wide(dut):
 @cocotb.test()
 async def test_sparse_rate(dut):
     """The sparse work unit of test_sparse_wide streams its 4,096 terms at four per cycle after the first edge"""
-    bench = await fresh(dut, 7)
-    bench.ready_rate = 1.0
-    bench.rd_ready_rate = 1.0
-    bench.latency = (170, 170)
-    rng = random.Random(7)
-    nv = 1 << 20
-    columns = [sorted(rng.randrange(0, nv) for _ in range(4)) for _ in range(1024)]
-    graph = Graph(1024, columns)
-    graph.nv = nv
-    units = [dict(first_v=0, num_v=1024, first_e=0, num_e=4096, hub=0, hub_first=0, hub_last=0)]
-    start = bench.cycle
-    expected = await run_layer(bench, graph, 4, AGG_SUM_COEF, 0, 1024, 4096, units, bf16=1)
+    bench, start, expected = await sparse_wide_layer(dut)
     check_units(bench, expected)
     first_edge = next(cycle for cycle, _, marker, _ in bench.transfers if not marker)
     stream = marker_cycles(bench.transfers)[-1] - first_edge
@@ -1083,21 +1079,27 @@ async def test_wrap_slots(dut):
     checker_clean(dut)
 
 
+async def kept_and_killed(dut, seed, latency, killed_nv, killed_units, caps, killed_flen, gate):
+    """A bench with a unit of context 5 to keep and units of context 3 to kill, with one output stream held"""
+    bench = await fresh(dut, seed)
+    bench.ready_rate = 1.0
+    bench.latency = latency
+    rng = random.Random(seed)
+    graphs = {5: random_graph(rng, 1024, 6, 1024), 3: random_graph(rng, killed_nv, 6, killed_nv)}
+    bench.graphs.update(graphs)
+    kept = unit_infos(graphs[5], 5, plan(graphs[5], caps[0], 1)[:1], 128)
+    killed = unit_infos(graphs[3], 3, plan(graphs[3], caps[1], 1)[:killed_units], killed_flen)
+    held = {"on": True}
+    setattr(bench, gate, lambda b: not held["on"])
+    for info, _, _ in kept + killed:
+        await bench.send(info)
+    return bench, kept, killed, held
+
+
 @cocotb.test()
 async def test_kill_queued(dut):
     """Kill a context whose edges wait behind another context's: freed at once, one dropped marker per unit"""
-    bench = await fresh(dut, 23)
-    bench.ready_rate = 1.0
-    bench.latency = (60, 120)
-    rng = random.Random(23)
-    graphs = {5: random_graph(rng, 1024, 6, 1024), 3: random_graph(rng, 3000, 6, 3000)}
-    bench.graphs.update(graphs)
-    kept = unit_infos(graphs[5], 5, plan(graphs[5], 2048, 1)[:1], 128)
-    killed = unit_infos(graphs[3], 3, plan(graphs[3], 1024, 1)[:3], 500)
-    held = {"on": True}
-    bench.edge_gate = lambda b: not held["on"]
-    for info, _, _ in kept + killed:
-        await bench.send(info)
+    bench, kept, killed, held = await kept_and_killed(dut, 23, (60, 120), 3000, 3, (2048, 1024), 500, "edge_gate")
     total_rows = sum(len(r) for _, _, rows in kept + killed for r in rows)
     start = bench.cycle
     while len(bench.rows) < total_rows:
@@ -1106,17 +1108,10 @@ async def test_kill_queued(dut):
     queued = sum(len(items) for _, items, _ in killed)
     for _ in range(20):
         await RisingEdge(dut.clk)
-    await Timer(1, unit="ps")
-    bench.kill = 1 << 3
-    dut.ctx_kill.value = bench.kill
-    cocotb.log.info(f"context 3 killed with {queued} edges queued behind context 5")
-    for wait in range(1, 41):
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        if (int(dut.idle.value) >> 3) & 1:
-            break
+    await kill_one(bench, 3, f"with {queued} edges queued behind context 5")
+    wait = await idle_within(bench, 3, 40)
     cocotb.log.info(f"context 3 idle {wait} cycles after the kill, slots {[int(dut.slot_state_reg[i].value) for i in range(8)]}")
-    assert (int(dut.idle.value) >> 3) & 1, "context 3 not idle 40 cycles after the kill"
+    assert wait is not None, "context 3 not idle 40 cycles after the kill"
     await RisingEdge(dut.clk)
     held["on"] = False
     await bench.wait_markers(len(kept) + len(killed))
@@ -1324,27 +1319,14 @@ async def test_kill_run_shown(dut):
 @cocotb.test()
 async def test_kill_rows_queued(dut):
     """A context killed with its rows queued behind another context's is idle at once"""
-    bench = await fresh(dut, 26)
-    bench.ready_rate = 1.0
-    bench.latency = (40, 80)
-    rng = random.Random(26)
-    graphs = {5: random_graph(rng, 1024, 6, 1024), 3: random_graph(rng, 1024, 6, 1024)}
-    bench.graphs.update(graphs)
-    kept = unit_infos(graphs[5], 5, plan(graphs[5], 1024, 1)[:1], 128)
-    killed = unit_infos(graphs[3], 3, plan(graphs[3], 1024, 1)[:1], 128)
-    held = {"on": True}
-    bench.row_gate = lambda b: not held["on"]
-    for info, _, _ in kept + killed:
-        await bench.send(info)
+    bench, kept, _, held = await kept_and_killed(dut, 26, (40, 80), 1024, 1, (1024, 1024), 128, "row_gate")
     start = bench.cycle
     while int(dut.u_scan.state_reg.value) != 0 or int(dut.queue_scan_reg.value) != 2:
         await RisingEdge(dut.clk)
         assert bench.cycle - start < 20_000, "the scan did not finish both units"
     queued = [int(dut.u_out.row_count_reg[c].value) for c in (5, 3)]
     cocotb.log.info(f"rows queued: context 5 {queued[0]}, context 3 {queued[1]}, row stream held")
-    await Timer(1, unit="ps")
-    bench.kill = 1 << 3
-    dut.ctx_kill.value = bench.kill
+    await kill_one(bench, 3, "with its rows still queued")
     wait = await idle_within(bench, 3, 40)
     cocotb.log.info(f"context 3 idle {wait} cycles after the kill with its rows still queued")
     assert wait is not None, "context 3 not idle 40 cycles after the kill"
@@ -1354,8 +1336,4 @@ async def test_kill_rows_queued(dut):
     markers = [e for e in bench.edges if e["marker"]]
     assert markers[1]["drop"] and markers[1]["windows"] == 0, "the killed unit showed no row transfer"
     assert not any(info_ctx(r[2]) == 3 for r in bench.rows), "a row of the killed context was sent"
-    bench.edges = [e for e in bench.edges if info_ctx(e["info"]) == 5]
-    for item in bench.edges:
-        item["rows_seen"] = len(bench.rows)
-    check_units(bench, kept)
-    checker_clean(dut)
+    check_context(bench, dut, 5, kept)
