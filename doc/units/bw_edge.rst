@@ -1,7 +1,7 @@
 bw_edge
 =======
 
-The edge unit takes work units from ``bw_cmd``, reads their part of the CSC arrays into one of eight slots, checks it, and turns it into shard windows. For every window it sends the distinct source rows to ``bw_gather`` on ``m_row_*`` and the window's edges on ``m_edge_*``, in the summation order of the interface specification. The unit is built from ``bw_edge`` (slots, reads, response path and slot RAMs), ``bw_edge_queue`` (edge queue regions, releases, order queue and edge transfers) and ``bw_edge_scan`` (checks and windows), which contains ``bw_edge_init`` (column pass), ``bw_edge_sort`` (sampled columns), ``bw_edge_heads`` (column heads, smallest head and next column), ``bw_edge_column`` (column state RAM and the first term of the next column), ``bw_edge_run`` (the column being streamed), ``bw_edge_pick`` (the lanes of a run), ``bw_edge_dedup`` (distinct rows of a window) and ``bw_edge_out`` (row queue and row transfers). The rowidx and coef slot RAMs are ``bw_edge_pair`` wrappers, which keep even and odd beats in two banks so that a beat and the one after it are read in the same cycle.
+The edge unit takes work units from ``bw_cmd``, reads their part of the CSC arrays into one of eight slots, checks it, and turns it into shard windows. For every window it sends the distinct source rows to ``bw_gather`` on ``m_row_*`` and the window's edges on ``m_edge_*``, in the summation order of the interface specification. The unit is built from ``bw_edge`` (slots, reads, response path and slot RAMs), ``bw_edge_queue`` (edge queue regions, releases, order queue and edge transfers) and ``bw_edge_scan`` (checks and windows), which contains ``bw_edge_flat`` (single-window pass, with two ``bw_edge_beats`` windows over the colptr and selfcoef regions), ``bw_edge_init`` (column pass), ``bw_edge_sort`` (sampled columns), ``bw_edge_heads`` (column heads, smallest head and next column), ``bw_edge_column`` (column state RAM and the first term of the next column), ``bw_edge_run`` (the column being streamed), ``bw_edge_pick`` (the lanes of a run), ``bw_edge_dedup`` (distinct rows of a window) and ``bw_edge_out`` (row queue and row transfers). The rowidx and coef slot RAMs are ``bw_edge_pair`` wrappers, which keep even and odd beats in two banks so that a beat and the one after it are read in the same cycle.
 
 Slots and reads
 ---------------
@@ -101,7 +101,7 @@ Each window then runs these steps:
 2. The window covers ``start`` to ``start + H - 1``. Every column whose effective head lies in the window is marked in a 1,024-bit mask. Pulling the end back to the last row with an edge (shrinking) does not change which terms fall inside, so the unit does not compute it.
 3. The marked columns are taken in ascending order through a two-level priority encoder. While a column's run streams, the state of the next marked column is read. The state holds the row and coefficient of the column's next edge.
 4. A run takes up to four terms per cycle. The rowidx and coef RAMs return the beat that holds the cursor and the beat after it, so the next four edges of the column are always at hand. A lane is taken while its edge lies in the column's range and the window, its row is below ``nv`` and not below the row of the lane before it. The self edge goes in front of the first real edge whose row is at or above its own vertex, and the real edges behind it move up one lane. A lane whose row fails a check stops the group, and the next cycle reports the fault on that edge as lane 0, so every edge ahead of the bad one is sent and none behind it. When the edge after the group lies past the window or the column has no edge left, and the self edge is not still due in the window, the run closes in the same cycle: the last lane gets ``run_last``, the column state and head are written back, and the next marked column starts in the next cycle with reads at its own cursor. If that group is the whole window, the window closes in the same cycle too and the next one opens. Otherwise the run closes in the next cycle, which also sends the first term of the next column from its state.
-5. The rows of the lanes taken in a cycle are registered and deduplicated in the next cycle by ``bw_edge_dedup``. A row is new when its bit in an ``H``-bit bitmap of the window is clear and it differs from the row of the lane before it. Rows of one column are sorted, so a row repeated within the lanes of one cycle always sits in neighbouring lanes. New rows collect in a buffer of up to four, and whenever more than four are at hand the first four form a group. At least one row stays in the buffer until the window closes, and the close sends the rest as the window's last group, in two groups when more than four are left, so the last row of every window can carry the flag. A group is sorted in three compare-exchange layers, each followed by a register, and written to the row queues as consecutive items, the first of which is marked as the start of a group. Every row transfer but the last of a window carries four ascending rows. The bitmap is cleared when the window closes. The queues are written up to six cycles after the scan checks them, so the scan takes a group only while every row lane has room for eight more rows, and it holds its next group or close in the cycle in which the stage still owes the last group of a window.
+5. The rows of the lanes taken in a cycle are registered and deduplicated in the next cycle by ``bw_edge_dedup``. A row is new when its bit in an ``H``-bit bitmap of the window is clear and it differs from the row of every earlier lane of the same cycle. The single-window pass can take lanes from several columns in one cycle, so a repeated row need not sit in the neighbouring lane. New rows collect in a buffer of up to four, and whenever more than four are at hand the first four form a group. At least one row stays in the buffer until the window closes, and the close sends the rest as the window's last group, in two groups when more than four are left, so the last row of every window can carry the flag. A group is sorted in three compare-exchange layers, each followed by a register, and written to the row queues as consecutive items, the first of which is marked as the start of a group. Every row transfer but the last of a window carries four ascending rows. The bitmap is cleared when the window closes. The queues are written up to six cycles after the scan checks them, so the scan takes a group only while every row lane has room for eight more rows, and it holds its next group or close in the cycle in which the stage still owes the last group of a window.
 6. At the end of the window the row transfer that holds the last row carries ``m_row_win_last``, and the last edge carries ``m_edge_win_last``.
 
 Columns with no term in the window are not visited, so the cost of a window follows its terms and not the width of the work unit.
@@ -230,30 +230,87 @@ The four lane RAMs hold 8 x 4,096 items of 56 bits, 1,835,008 bits (224 KB), aga
 Dense work units
 ----------------
 
-A run takes at most the rest of one column in a cycle, so a column of nine terms costs three cycles (2.25 would be four terms per cycle), and the column pass costs one cycle per column before the first window. On the dense case of ``test_window_rate`` this gives 2.56 terms per cycle between markers, of which the column passes take 2,063 of 8,893 cycles. Two changes bring a dense work unit to four terms per cycle.
+In the windowed scan a run takes at most the rest of one column in a cycle, so a column of nine terms costs three cycles where four terms per cycle would take 2.25, and the column pass costs one cycle per column before the first window. On the dense case of ``test_window_rate`` the windowed scan therefore stays below three terms per cycle. A work unit whose rows all fall in one window skips the windowed scan and takes the single-window pass.
 
 Single-window pass
 ~~~~~~~~~~~~~~~~~~
 
-The response path keeps the smallest and largest row index written into each slot's rowidx region (a 16-way minimum and maximum over every written beat, registered in two steps). When the scan takes a work unit whose largest row is below its smallest effective head plus ``H`` (the self edges count with their own vertices), every term lies in one window, and in that window every column's run is the whole column. The window's edges are then the rowidx region in storage order with the self edges inserted, so the scan skips the column pass, the smallest-head steps and the mask, and streams the region from its first beat:
+The scan takes this pass for a work unit that is neither a hub piece nor sampled when ``nv`` is at most ``H``. A window starts at or above row 0, and every row that passes the ``ROW_RANGE`` check lies below ``nv``, so every term of such a work unit lies in its first window, and in that window every column's run is the whole column. The window's edges are then the rowidx region in storage order with the self edges inserted, and the pass needs no column pass, no smallest head and no mask. It runs these steps:
 
-1. The colptr region is read one beat (16 column ends) at a time, so the column ends of the next four columns are always at hand. A column with no term takes no lane, but the pass advances over at most four columns per cycle.
-2. Each cycle takes the next four terms in storage order across column boundaries. A column's self edge goes in front of its first real edge whose row is at or above its vertex, and the lanes behind it move up one. ``run_first`` and ``dst_first`` mark a column's first term and ``run_last`` and ``dst_last`` its last.
-3. ``ROW_RANGE`` and ``ROW_ORDER`` are checked per lane as in a run, and a lane that fails stops the group, so faults are reported at the same element.
-4. The window closes after the last column, with ``win_last`` on its last edge and row.
+1. It reads the colptr beat that holds entry ``NUM_VERTEX`` and checks it, then reads the colptr and selfcoef regions through two ``bw_edge_beats`` windows. Each window keeps two beats at hand and fetches the third ahead, so entries ``j`` to ``j + 5`` of colptr and ``j`` to ``j + 3`` of selfcoef are always at hand for the current column ``j``. The first entry is checked once the window holds it. A ``SLICE`` fault of the first entry is reported ahead of one of the last entry, and no term is taken before both have passed.
+2. Each cycle walks four steps through the terms in storage order across column boundaries. A step takes the self edge when it is due (no real edge is left in the column, or the next real row is at or above the vertex), and otherwise the next real edge. It passes over an empty column instead when there is no term left in it. As soon as a step takes a column's last term, the next step starts on the next column, so a cycle covers at most four columns. ``run_first`` and ``dst_first`` mark a column's first term and ``run_last`` and ``dst_last`` its last.
+3. A real edge must have a row below ``nv`` and not below the previous real row of its column. A step that fails stops the group, and the fault is reported when the failing edge reaches the first step, so every edge ahead of it is sent and none behind it.
+4. The group of a cycle is held for one cycle and pushed when the next group is taken. After the last column the held group is pushed with ``win_last`` on its last edge, and the rows are closed on the same cycle. A kill closes the window with the held group, as in ``S_ABORT`` of the windowed scan.
 
-The rows and edges leave in exactly the order of the windowed scan, because in a single window the windowed scan also takes whole columns in ascending order. A hub piece and a sampled work unit never take this pass. On the target graph every work unit takes it, at 4,096 terms in 1,024 cycles plus about six.
+The rows and edges leave in the order of the windowed scan, because in a single window the windowed scan also takes whole columns in ascending order. The faults are reported at the same elements, except where a work unit holds several bad elements. The windowed scan checks every column's first row in its column pass before any window, while this pass finds them in storage order, and the interface specification only asks that colptr and rowidx be checked as they stream. A colptr slice that decreases inside the work unit, which ``bw_cmd`` faults with ``COLPTR``, gives columns that start where the previous column ended, so every edge of the work unit is still read once and the pass ends.
+
+The single-window pass reads one rowidx pair and one coef pair per cycle, a colptr beat at most every four cycles and a selfcoef beat at most every eight. The four steps form one combinational chain from the rowidx RAM output to the next read address, which has not been synthesized.
+
+A work unit with ``nv`` above ``H`` whose rows still fall in one window keeps the windowed scan. Keeping the smallest and largest row index of each slot in the response path would let the pass take it as well. That is not built, because every dense case measured here has ``nv`` at most ``H``.
 
 Column pass overlap
 ~~~~~~~~~~~~~~~~~~~
 
-A work unit with several windows keeps the column pass. It runs while the previous work unit's windows run, so that its cost is hidden:
+A work unit with several windows keeps the column pass. The plan below runs it while the previous work unit's windows run, so that its cost is hidden. It is not built.
 
 * The column state RAM and the 1,024 head registers are doubled. The column pass writes the set that the scan does not use, and the sets swap when the scan takes the next work unit.
-* The rowidx and coef slot RAMs are split into two RAMs by slot parity, and the allocator takes the lowest free slot whose parity differs from the previous dispatch when there is one. The column pass then reads the other parity's RAMs while the runs read their own. When both slots have the same parity the column pass waits for the windows, as today.
-* The colptr and selfcoef RAMs are read only by the column pass and need no change.
+* The rowidx and coef slot RAMs are split into two RAMs by slot parity, and the allocator takes the lowest free slot whose parity differs from the previous dispatch when there is one. The column pass then reads the other parity's RAMs while the runs read their own. When both slots have the same parity the column pass waits for the windows.
+* The colptr and selfcoef RAMs are read by the column pass and the single-window pass, which never run at once.
 
 The doubled head registers add 25,600 flip-flops, and the parity split adds no RAM bits.
+
+Target cases
+~~~~~~~~~~~~
+
+The rate tests check the figures below. The memory is a fixed 170-cycle round trip with at most 128 graph beats in flight, so a slot of ``B`` beats is fetched in about ``B / 0.75`` cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Dense (``test_dense_rate``)
+     - Sparse, ``H`` = 2,048 (``test_sparse_port_rate``)
+     - Sparse, ``H`` = 128 (``test_sparse_port_rate``)
+   * - work units, terms
+     - 4 after the first marker, 14,028 terms (4,089 to 4,096 each)
+     - 4, 4,096 terms each
+     - 4, 4,096 terms each
+   * - columns per work unit
+     - 453 to 479, about nine terms each with the self edge
+     - 1,024 of four terms
+     - 1,024 of four terms
+   * - windows
+     - 1 per work unit
+     - 1,821 in all, 8.97 column runs and 8.98 rows each
+     - 10,989 in all, 1.49 column runs and rows each
+   * - distinct rows
+     - about 1,780 per work unit
+     - 16,356
+     - 16,351
+   * - graph beats per work unit
+     - 386 (colptr 30, rowidx 228, coef 114, selfcoef 15), fetched in about 515 cycles
+     - 449 (colptr 65, rowidx 256, coef 128), about 600 cycles
+     - the same
+   * - RAM reads per cycle in the scan
+     - one rowidx pair and one coef pair, a colptr beat every 16 columns and a selfcoef beat every 32
+     - in the column pass a colptr entry and a rowidx and coef beat per column, in the windows a column state and a rowidx and coef pair per column run
+     - the same
+   * - cycles per window opening
+     - about 8 per work unit (entry, two colptr checks, window fill, close, marker)
+     - four (close, mask, first column, its state) and the 1,027-cycle column pass of each work unit
+     - the same
+   * - entries in flight
+     - one held group of four edges, up to 24 rows in the row grouping, 1,780 rows and 4,096 edges per work unit in the queues
+     - one column state read ahead, up to 24 rows in the row grouping
+     - the same
+   * - limit
+     - ``terms / 4 + 12`` per work unit, 3,555 cycles between the first and last marker
+     - 1.0 rows per cycle, 16,356 cycles from the first row transfer to the last
+     - 0.0625 rows per cycle, 261,616 cycles
+
+On the dense case the scan needs 1,024 cycles for a work unit of 4,096 terms and the fetch of the next slot about 515, so the fetch runs ahead, and the edges of one work unit leave while the scan runs the next. Between markers the bound is therefore ``ceil(terms / 4)`` plus the entry and close of each work unit, about 3,537 cycles.
+
+On the sparse case at ``H`` = 2,048 the port rate leaves 8.98 cycles per window for 8.97 column runs. The windowed scan takes one cycle per run, four cycles per opening and the column pass, so it needs about ``4 * 1,027 + 1,821 * 4 + 16,332`` = 27,724 cycles (26,709 measured, as some windows close with their only group). Hiding the column pass would leave 23,616 cycles (0.69 rows per cycle), and one cycle per opening as well would leave 18,153 (0.90). The target needs more than one column run per cycle, which the column heads cannot give. Sorting each work unit's edges by source row as they load would make each window a contiguous range of the sorted edges, taken at four per cycle. There the bound is the row stream, three transfers per window of nine rows, about 5,460 cycles or 3.0 rows per cycle.
 
 Module split
 ~~~~~~~~~~~~
@@ -274,6 +331,8 @@ Scan states
      - hub piece: read the last row and decide the self edge
    * - ``S_SORT``
      - sampled: load a column's slots, write them at their ranks, write its state
+   * - ``S_FLAT``
+     - single-window pass of a work unit with ``nv`` at most ``H``
    * - ``S_INIT``
      - one pass over the columns, one column per cycle
    * - ``S_MIN1`` to ``S_MIN4``
@@ -306,17 +365,17 @@ Over a work unit, the cost is set by these parts:
    * - Part
      - Cost
    * - start of a work unit
-     - the column pass, one cycle per column plus a few, which does not overlap the previous work unit, and four cycles for the first smallest head (see `Dense work units`_ for the change)
+     - single-window pass: about eight cycles with its close and marker. Windowed scan: the column pass, one cycle per column plus a few, which does not overlap the previous work unit, and four cycles for the first smallest head
    * - start of a window
      - three cycles (mask, first column, its state) before the first term, and one more to close the window unless its only group closes it
    * - run of a column
-     - one cycle per four terms, and one more when its end is not visible in its last group
+     - single-window pass: four terms per cycle across columns. Windowed scan: one cycle per four terms, and one more when its end is not visible in its last group
    * - rows
      - one transfer of up to four rows per cycle on ``m_row_*``, and a window's edges wait for its last row
    * - edges
      - one transfer of up to four released edges per cycle on ``m_edge_*``, independent of the scan
 
-On dense work units the column passes and the runs are the bound. On sparse work units the window starts are the bound.
+On dense work units the terms are the bound, at four per cycle. On sparse work units the window starts and the column runs are the bound.
 
 .. list-table::
    :header-rows: 1
@@ -324,13 +383,13 @@ On dense work units the column passes and the runs are the bound. On sparse work
    * - Case (test)
      - Result
    * - 2,048 vertices, 0 to 16 in-edges each, self loops, INT8 flen_in 128, ``H`` = 2,048, five work units (``test_window_rate``, ready sinks)
-     - 18,123 terms and 8,294 window rows in 8,899 cycles, 4.00 terms per cycle inside windows, 0.39 cycles per term from the first to the last marker, 4.00 rows per row transfer
+     - 18,123 terms and 8,294 window rows in 6,298 cycles, 4.00 terms per cycle inside windows, 0.25 cycles per term from the first to the last marker, 4.00 rows per row transfer
    * - the same with both output streams ready 80% of cycles
-     - 9,223 cycles, 3.25 terms per cycle inside windows, 0.40 cycles per term between markers, 4.00 rows per row transfer
+     - 7,447 cycles, 3.18 terms per cycle inside windows, 0.32 cycles per term between markers, 4.00 rows per row transfer
    * - the same layer from the first marker to the last, ready sinks (``test_dense_rate``)
-     - 14,028 terms of four work units in 5,488 cycles, 2.56 terms per cycle, against a limit of 3,555 cycles, a known failure
+     - 14,028 terms of four work units in 3,537 cycles, 3.97 terms per cycle, against a limit of 3,555 cycles
    * - 2,048 vertices, 0 to 8 in-edges each, flen_in 128 (``test_throughput``)
-     - 10,093 terms in 6,640 cycles, 0.66 cycles per term
+     - 10,093 terms in 4,273 cycles, 0.42 cycles per term
    * - the same at flen_in 500, ``H`` = 256
      - 10,411 cycles, 1.03 cycles per term
    * - 1,024 columns of degree 4 over 2^20 rows, BF16 flen_in 1,024, ``H`` = 128, 2,758 windows (``test_sparse_wide``)
@@ -412,7 +471,8 @@ Not done
 --------
 
 * The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at four to five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would bring the cost down to about one cycle per window. It is not built. The limit of 1,126 cycles cannot be met even then, because the work unit has 2,758 windows and a transfer on either stream never holds two windows.
-* The single-window pass and the column pass overlap of `Dense work units`_ are specified but not built, so ``test_dense_rate`` fails at 2.56 terms per cycle. On the dense case the column passes take about 2,060 of 8,899 cycles and the runs of whole columns cost three cycles per nine terms.
+* The rows per cycle of sparse work units at ``H`` = 2,048 miss the port rate (``test_sparse_port_rate``). The column pass overlap of `Dense work units`_ is not built, and neither are cheaper window openings. `Target cases`_ shows that both together would still leave 0.90 rows per cycle, so the target needs the sort by source row.
+* The single-window pass (``bw_edge_flat``) has not been synthesized. Its four steps go from the rowidx RAM output through the self-edge placement, the checks and the column ends to the next read address in one cycle, and will likely need a pipeline stage at 425 MHz.
 * The edge queue regions (``bw_edge_queue``) and the split of the scan have not been synthesized, so their timing at 425 MHz is unmeasured. The output stage reads the head region through a 16-item buffer of flops, and the region's released pointer is selected from eight by the head slot before the read address is formed.
 * Rows of a killed context are dropped at the head of the row queue only, behind the rows of other contexts queued ahead of them. They no longer keep the context busy, but a killed context's transfer already shown on ``m_row_*`` does, until ``bw_gather`` takes it, and nothing bounds that wait in ``bw_edge``.
 * The second and third steps of the smallest head take every pairwise compare of eight inputs (and then of four) at once. A synthesis of ``bw_edge_heads`` alone with the layout flow's unit constraints, run by hand outside the make targets, no longer shows a failing path between registers among its 3,000 worst endpoints (which reach -17.3 ps), against -133.7 ps for the second step and -132.1 ps for the third before. The area of the unit grew from 29,200 to 31,565 square microns. The first step still fails: the window end reaches all 1,024 head compares, and with no input delay on ``window_end`` its worst path misses by 242.7 ps (by 346.5 ps with the unit's 40% input budget). Copies of the window end register per group of heads would cut that fanout, but the synthesis merges equal registers, and registering the compares costs a cycle per window.
