@@ -65,7 +65,11 @@ module bw_edge (
     output wire [`BW_FAULT_W-1:0]                 fault_code,
     output wire [`BW_ADDR_W-1:0]                  fault_addr,
 
-    output wire [`BW_NCTX-1:0]                    idle
+    output wire [`BW_NCTX-1:0]                    idle,
+
+    // Row stream of a work unit finished
+    output wire                                   m_rows_valid,
+    output wire [`BW_WUI_W-1:0]                   m_rows_info
 );
 
   localparam NSLOT   = `BW_EDGE_SLOTS;
@@ -808,5 +812,9 @@ module bw_edge (
   end
 
   assign idle = idle_reg;
+
+  // Report the end item of a live work unit leaving the row queue, while its slot still holds the info
+  assign m_rows_valid = rows_done_valid && !order_drop_reg[rows_done_entry];
+  assign m_rows_info  = slot_info_reg[order_slot_reg[rows_done_entry] * `BW_WUI_W +: `BW_WUI_W];
 
 endmodule
