@@ -314,8 +314,9 @@ module bw_edge_flat (
   assign colptr_shift = take && colptr_move[4];
   assign self_shift   = take && self_move[5];
 
-  wire closing = enable && (phase_reg == P_CLOSE) && (!held_valid_reg || group_ready);
-  assign done  = closing;
+  wire closing    = enable && (phase_reg == P_CLOSE) && (!held_valid_reg || group_ready);
+  wire close_held = held_valid_reg && (closing || (in_abort && group_ready));
+  assign done     = closing;
 
   // Faults of the pass
   wire first_bad = (entry[0] != first_e);
@@ -373,25 +374,15 @@ module bw_edge_flat (
       coef_re   = 1'b1;
     end
 
-    // Close the window with the held group
-    if (closing && held_valid_reg) begin
-      edge_push                           = 1'b1;
-      edge_push_items[held_last * ITEM_W] = 1'b1;
-      dedup_valid                         = 1'b1;
-      dedup_count                         = 3'd0;
-      dedup_close                         = 1'b1;
-      release_push                        = 1'b1;
-    end
-
-    // Close the open window of a killed work unit
-    if (in_abort && held_valid_reg) begin
-      edge_push                               = group_ready;
+    // Close the window with the held group after the last column, or cut it when the unit is killed
+    if (close_held) begin
+      edge_push                               = 1'b1;
       edge_push_items[held_last * ITEM_W + 3] = 1'b1;
       edge_push_items[held_last * ITEM_W]     = 1'b1;
-      dedup_valid                             = group_ready;
+      dedup_valid                             = 1'b1;
       dedup_count                             = 3'd0;
       dedup_close                             = 1'b1;
-      release_push                            = group_ready;
+      release_push                            = 1'b1;
     end
   end
 
@@ -476,7 +467,7 @@ module bw_edge_flat (
         held_edges_reg <= group_items;
         held_count_reg <= step_count;
       end
-      if ((closing && held_valid_reg) || (in_abort && held_valid_reg && group_ready)) begin
+      if (close_held) begin
         held_valid_reg <= 1'b0;
       end
     end

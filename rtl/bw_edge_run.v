@@ -78,6 +78,7 @@ module bw_edge_run (
     output wire                          run_done,
     output wire                          run_switch,
     output wire                          fast_close,
+    output wire                          end_close,
     output wire                          next_valid,
     output wire                          held_valid,
     output wire [24:0]                   done_head,
@@ -252,19 +253,26 @@ module bw_edge_run (
     .first_item      (next_item)
   );
 
-  // Keep the bubble on sampled columns, whose rows come from the sorted RAM
-  assign run_switch = run_end && !killed && next_valid_reg && !sampled && can_emit &&
-                      (next_self_ok || next_real_ok);
+  // Send the first term of the prefetched column from its state, in S_COL and when a run ends, but keep
+  // the bubble on sampled columns, whose rows come from the sorted RAM
+  wire first_ok   = !killed && !sampled && can_emit && (next_self_ok || next_real_ok);
+  wire col_switch = in_col && first_ok;
+  assign run_switch = run_end && next_valid_reg && first_ok;
+  wire take_first = col_switch || run_switch;
 
-  // Enter the next marked column from its state, in S_COL, after a run whose end was visible, or after
-  // a run that closed without sending the next column's first term
-  wire enter_column = in_col || (emit_any && run_done && next_valid_reg) ||
+  // Enter the next marked column from its state without a term, in S_COL, after a run whose end was
+  // visible, or after a run that closed without sending the next column's first term
+  wire enter_column = (in_col && !col_switch) || (emit_any && run_done && next_valid_reg) ||
                       (run_end && !killed && !run_switch && next_valid_reg);
+  wire [12:0] entry_cursor = take_first ? next_cursor : column_cursor;
 
   assign next_take = next_any && (in_first || in_col || ((run_end || run_done) && next_valid_reg));
 
   // A window whose only group closes its last run goes out whole in that cycle
   assign fast_close = run_done && !next_valid_reg && !held_edge_valid_reg && release_ready && close_ready;
+
+  // A window whose last run ends without a term in this cycle closes with the held edges at once
+  assign end_close = run_end && !killed && !next_valid_reg && held_edge_valid_reg && wend_ready;
 
   // Held edges with the flags of the run that ends on the last one
   reg [LANES*ITEM_W-1:0] closed_edges;
@@ -350,14 +358,14 @@ module bw_edge_run (
         if (run_switch) begin
           edge_push       = held_edge_valid_reg;
           edge_push_items = closed_edges;
-          dedup_valid     = 1'b1;
-          dedup_count     = 3'd1;
-          dedup_rows      = {{((LANES-1)*24){1'b0}}, next_src};
-          rowidx_re       = (next_cursor != column_end);
-          rowidx_raddr    = element_beat(rowidx_base, rowidx_low, {next_cursor, 2'b00});
-          coef_re         = (next_cursor != column_end);
-          coef_raddr      = element_beat(coef_base, coef_low, {1'b0, next_cursor, 1'b0});
-          col_re          = next_any;
+        end else if (end_close) begin
+          edge_push                           = 1'b1;
+          edge_push_items                     = closed_edges;
+          edge_push_items[held_last * ITEM_W] = 1'b1;
+          dedup_valid                         = 1'b1;
+          dedup_count                         = 3'd0;
+          dedup_close                         = 1'b1;
+          release_push                        = 1'b1;
         end
       end
     end
@@ -383,14 +391,21 @@ module bw_edge_run (
       release_push                           = group_ready;
     end
 
+    // Send the first term of the entered column
+    if (take_first) begin
+      dedup_valid = 1'b1;
+      dedup_count = 3'd1;
+      dedup_rows  = {{((LANES-1)*24){1'b0}}, next_src};
+    end
+
     // Read the entered column at its cursor and the state of the one after it
-    if (enter_column) begin
-      sorted_re    = sampled && (column_cursor != column_end);
-      sorted_raddr = column_cursor[11:0];
-      rowidx_re    = (column_cursor != column_end);
-      rowidx_raddr = element_beat(rowidx_base, rowidx_low, {column_cursor, 2'b00});
-      coef_re      = (column_cursor != column_end);
-      coef_raddr   = element_beat(coef_base, coef_low, {1'b0, column_cursor, 1'b0});
+    if (enter_column || take_first) begin
+      sorted_re    = sampled && (entry_cursor != column_end);
+      sorted_raddr = entry_cursor[11:0];
+      rowidx_re    = (entry_cursor != column_end);
+      rowidx_raddr = element_beat(rowidx_base, rowidx_low, {entry_cursor, 2'b00});
+      coef_re      = (entry_cursor != column_end);
+      coef_raddr   = element_beat(coef_base, coef_low, {1'b0, entry_cursor, 1'b0});
       col_re       = next_any;
     end
   end
@@ -430,55 +445,40 @@ module bw_edge_run (
         end
       end
 
-      // Close the run on its last held edge, and send the next column's first term at once
-      if (run_end) begin
-        if (!run_first_reg) begin
-          held_edges_reg[held_last * ITEM_W + 3] <= 1'b1;
-          held_edges_reg[held_last * ITEM_W + 1] <= !have_real && !self_pend_reg;
-        end
-        if (run_switch) begin
-          held_edge_valid_reg <= 1'b1;
-          held_edges_reg      <= {{((LANES-1)*ITEM_W){1'b0}}, next_item};
-          held_count_reg      <= 3'd1;
-          col_reg             <= next_col_reg;
-          cursor_reg          <= next_cursor;
-          cursor_end_reg      <= column_end;
-          self_pend_reg       <= column_self && !next_self_ok;
-          started_reg         <= 1'b1;
-          selfcoef_reg        <= column_selfcoef;
-          run_first_reg       <= 1'b0;
-          have_prev_reg       <= !next_self_ok;
-          prev_row_reg        <= {8'd0, column_head};
-          rowidx_lane_reg     <= rowidx_low[5:2] + next_cursor[3:0];
-          coef_lane_reg       <= coef_low[5:1] + next_cursor[4:0];
-          next_valid_reg      <= next_any;
-          if (next_any) begin
-            next_col_reg <= next_col;
-          end
-        end
+      // Close the run on its last held edge
+      if (run_end && !run_first_reg) begin
+        held_edges_reg[held_last * ITEM_W + 3] <= 1'b1;
+        held_edges_reg[held_last * ITEM_W + 1] <= !have_real && !self_pend_reg;
       end
 
       // Drop the held edges once the window close or abort sends them
-      if ((in_wend && wend_ready) || (in_abort && held_edge_valid_reg && group_ready)) begin
+      if ((in_wend && wend_ready) || (in_abort && held_edge_valid_reg && group_ready) || end_close) begin
         held_edge_valid_reg <= 1'b0;
       end
 
-      // Enter the prefetched column from its state and prefetch the one after it
-      if (enter_column) begin
+      // Enter the prefetched column from its state, with its first term held when it is sent at once,
+      // and prefetch the one after it
+      if (enter_column || take_first) begin
         col_reg         <= next_col_reg;
-        cursor_reg      <= column_cursor;
+        cursor_reg      <= entry_cursor;
         cursor_end_reg  <= column_end;
-        self_pend_reg   <= column_self;
-        started_reg     <= column_started;
+        self_pend_reg   <= column_self && !(take_first && next_self_ok);
+        started_reg     <= take_first || column_started;
         selfcoef_reg    <= column_selfcoef;
-        run_first_reg   <= 1'b1;
-        have_prev_reg   <= 1'b0;
-        rowidx_lane_reg <= rowidx_low[5:2] + column_cursor[3:0];
-        coef_lane_reg   <= coef_low[5:1] + column_cursor[4:0];
+        run_first_reg   <= !take_first;
+        have_prev_reg   <= take_first && !next_self_ok;
+        prev_row_reg    <= {8'd0, column_head};
+        rowidx_lane_reg <= rowidx_low[5:2] + entry_cursor[3:0];
+        coef_lane_reg   <= coef_low[5:1] + entry_cursor[4:0];
         next_valid_reg  <= next_any;
         if (next_any) begin
           next_col_reg <= next_col;
         end
+      end
+      if (take_first) begin
+        held_edge_valid_reg <= 1'b1;
+        held_edges_reg      <= {{((LANES-1)*ITEM_W){1'b0}}, next_item};
+        held_count_reg      <= 3'd1;
       end
     end
   end

@@ -348,6 +348,7 @@ module bw_edge_scan (
   wire                    run_done;
   wire                    run_switch;
   wire                    fast_close;
+  wire                    end_close;
   wire                    next_valid;
   wire                    held_valid;
   wire [24:0]             done_head;
@@ -414,6 +415,7 @@ module bw_edge_scan (
     .run_done            (run_done),
     .run_switch          (run_switch),
     .fast_close          (fast_close),
+    .end_close           (end_close),
     .next_valid          (next_valid),
     .held_valid          (held_valid),
     .done_head           (done_head),
@@ -521,8 +523,9 @@ module bw_edge_scan (
   wire [24:0] all_min;
   wire [24:0] next_start = (window_min_reg < all_min) ? window_min_reg : all_min;
 
-  // A window whose only group closes its last run opens the next at the smaller start
-  wire [24:0] close_start = (done_head < next_start) ? done_head : next_start;
+  // A window closed in the cycle of its last run opens the next at the smaller start
+  wire [24:0] close_head  = fast_close ? done_head : run_head_wdata;
+  wire [24:0] close_start = (close_head < next_start) ? close_head : next_start;
 
   bw_edge_heads u_heads (
     .clk        (clk),
@@ -729,23 +732,19 @@ module bw_edge_scan (
             fault_code_reg  <= `BW_FAULT_ROW_ORDER;
             fault_addr_reg  <= graph_bus + {16'd0, rowidx_off + {17'd0, cursor, 2'b00}};
             state_reg       <= S_FAULT;
+          end else if (fast_close || end_close) begin
+            // Close the window in the cycle of its last run and open the next
+            if (close_start == NONE) begin
+              state_reg <= S_MARK;
+            end else begin
+              window_start_reg <= close_start;
+              window_end_reg   <= close_start + {13'd0, height} - 25'd1;
+              state_reg        <= S_MASK;
+            end
           end else if (emitting) begin
-            if (can_emit && !killed) begin
-              // Close the window after the last marked column
-              if (run_done && !next_valid) begin
-                state_reg <= S_WEND;
-              end
-
-              // Close a window of one group at once and open the next
-              if (fast_close) begin
-                if (close_start == NONE) begin
-                  state_reg <= S_MARK;
-                end else begin
-                  window_start_reg <= close_start;
-                  window_end_reg   <= close_start + {13'd0, height} - 25'd1;
-                  state_reg        <= S_MASK;
-                end
-              end
+            // Close the window after the last marked column
+            if (can_emit && !killed && run_done && !next_valid) begin
+              state_reg <= S_WEND;
             end
           end else if (!run_switch && !next_valid) begin
             state_reg <= S_WEND;
