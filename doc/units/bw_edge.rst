@@ -99,8 +99,8 @@ Each window then runs these steps:
 
 1. The window starts at the smallest effective head over all columns, so empty rows are skipped (sliding). The minimum is taken in three registered steps: over groups of 4 heads, over groups of 32 heads, and over all of them, so it is ready three cycles after the step starts. This is how the first window of a work unit is found. For every later window it is the smaller of two values kept during the window before: the smallest head above that window's end, taken from the same tree while the window's columns are marked and ready three cycles later, and the smallest new head written by a column of that window when its run closed. If no column has a term left, the work unit ends.
 2. The window covers ``start`` to ``start + H - 1``. Every column whose effective head lies in the window is marked in a 1,024-bit mask. Pulling the end back to the last row with an edge (shrinking) does not change which terms fall inside, so the unit does not compute it.
-3. The marked columns are taken in ascending order through a two-level priority encoder. While a column's run streams, the state of the next marked column is read. The state holds the row and coefficient of the column's next edge.
-4. A run takes up to four terms per cycle. The rowidx and coef RAMs return the beat that holds the cursor and the beat after it, so the next four edges of the column are always at hand. A lane is taken while its edge lies in the column's range and the window, its row is below ``nv`` and not below the row of the lane before it. The self edge goes in front of the first real edge whose row is at or above its own vertex, and the real edges behind it move up one lane. A lane whose row fails a check stops the group, and the next cycle reports the fault on that edge as lane 0, so every edge ahead of the bad one is sent and none behind it. When the edge after the group lies past the window or the column has no edge left, and the self edge is not still due in the window, the run closes in the same cycle: the last lane gets ``run_last``, the column state and head are written back, and the next marked column starts in the next cycle with reads at its own cursor. If that group is the whole window, the window closes in the same cycle too and the next one opens. Otherwise the run closes in the next cycle, which also sends the first term of the next column from its state.
+3. The marked columns are taken in ascending order through a two-level priority encoder. While a column's run streams, the state of the next marked column is read. The state holds the row and coefficient of the column's next edge, so the first term of a window's first column is sent from its state in ``S_COL``, in the cycle in which the rowidx RAM is read at the column's cursor. Sampled columns wait for that read instead.
+4. A run takes up to four terms per cycle. The rowidx and coef RAMs return the beat that holds the cursor and the beat after it, so the next four edges of the column are always at hand. A lane is taken while its edge lies in the column's range and the window, its row is below ``nv`` and not below the row of the lane before it. The self edge goes in front of the first real edge whose row is at or above its own vertex, and the real edges behind it move up one lane. A lane whose row fails a check stops the group, and the next cycle reports the fault on that edge as lane 0, so every edge ahead of the bad one is sent and none behind it. When the edge after the group lies past the window or the column has no edge left, and the self edge is not still due in the window, the run closes in the same cycle: the last lane gets ``run_last``, the column state and head are written back, and the next marked column starts in the next cycle with reads at its own cursor. If that group is the whole window, the window closes in the same cycle too and the next one opens. Otherwise the run closes in the next cycle, which also sends the first term of the next column from its state. When that run is the window's last, its close also closes the window with the held edges and opens the next window in the same cycle, once the minimum above the window is ready.
 5. The rows of the lanes taken in a cycle are registered and deduplicated in the next cycle by ``bw_edge_dedup``. A row is new when its bit in an ``H``-bit bitmap of the window is clear and it differs from the row of every earlier lane of the same cycle. The single-window pass can take lanes from several columns in one cycle, so a repeated row need not sit in the neighbouring lane. New rows collect in a buffer of up to four, and whenever more than four are at hand the first four form a group. At least one row stays in the buffer until the window closes, and the close sends the rest as the window's last group, in two groups when more than four are left, so the last row of every window can carry the flag. A group is sorted in three compare-exchange layers, each followed by a register, and written to the row queues as consecutive items, the first of which is marked as the start of a group. Every row transfer but the last of a window carries four ascending rows. The bitmap is cleared when the window closes. The queues are written up to six cycles after the scan checks them, so the scan takes a group only while every row lane has room for eight more rows, and it holds its next group or close in the cycle in which the stage still owes the last group of a window.
 6. At the end of the window the row transfer that holds the last row carries ``m_row_win_last``, and the last edge carries ``m_edge_win_last``.
 
@@ -118,7 +118,7 @@ The scan hands over up to four rows and up to four edges per cycle. Rows go to t
 Row queue
 ~~~~~~~~~
 
-Row ``k`` of the stream is kept in lane ``k mod 4`` of four queues of 512 rows, so four neighbouring rows can be written and read in one cycle. A row transfer is formed from up to four queue heads into a transfer register and carries ``m_row_count`` rows. It stops after a row with ``win_last`` and before the first row of the next group. Each group is sorted, so the rows of a transfer are distinct and ascending and belong to one window, and a transfer holds four rows except at the end of a window. The rows of a work unit end with an internal end item, which is dropped when it reaches lane 0 of the queue heads and moves ``m_row_info`` to the next work unit. The row info comes from a 4-entry queue written when the scan takes a work unit.
+Row ``k`` of the stream is kept in lane ``k mod 4`` of four queues of 512 rows, so four neighbouring rows can be written and read in one cycle. A row transfer is formed from up to four queue heads into a transfer register and carries ``m_row_count`` rows. It stops after a row with ``win_last`` and before the first row of the next group. Each group is sorted, so the rows of a transfer are distinct and ascending and belong to one window, and a transfer holds four rows except at the end of a window. The rows of a work unit end with an internal end item, which is dropped when it reaches lane 0 of the queue heads and moves ``m_row_info`` to the next work unit. When the end item of a work unit that was not dropped is dropped there, ``m_rows_valid`` is asserted for that cycle with the work unit's info on ``m_rows_info``, so ``bw_cmd`` learns that the unit's row stream has finished before its marker leaves. The row info comes from a 4-entry queue written when the scan takes a work unit.
 
 Edge queue regions
 ~~~~~~~~~~~~~~~~~~
@@ -297,7 +297,7 @@ The rate tests check the figures below. The memory is a fixed 170-cycle round tr
      - the same
    * - cycles per window opening
      - about 8 per work unit (entry, two colptr checks, window fill, close, marker)
-     - four (close, mask, first column, its state) and the 1,027-cycle column pass of each work unit
+     - three (mask, first column, close), and the 1,027-cycle column pass of each work unit
      - the same
    * - entries in flight
      - one held group of four edges, up to 24 rows in the row grouping, 1,780 rows and 4,096 edges per work unit in the queues
@@ -310,7 +310,7 @@ The rate tests check the figures below. The memory is a fixed 170-cycle round tr
 
 On the dense case the scan needs 1,024 cycles for a work unit of 4,096 terms and the fetch of the next slot about 515, so the fetch runs ahead, and the edges of one work unit leave while the scan runs the next. Between markers the bound is therefore ``ceil(terms / 4)`` plus the entry and close of each work unit, about 3,537 cycles.
 
-On the sparse case at ``H`` = 2,048 the port rate leaves 8.98 cycles per window for 8.97 column runs. The windowed scan takes one cycle per run, four cycles per opening and the column pass, so it needs about ``4 * 1,027 + 1,821 * 4 + 16,332`` = 27,724 cycles (26,709 measured, as some windows close with their only group). Hiding the column pass would leave 23,616 cycles (0.69 rows per cycle), and one cycle per opening as well would leave 18,153 (0.90). The target needs more than one column run per cycle, which the column heads cannot give. Sorting each work unit's edges by source row as they load would make each window a contiguous range of the sorted edges, taken at four per cycle. There the bound is the row stream, three transfers per window of nine rows, about 5,460 cycles or 3.0 rows per cycle.
+On the sparse case at ``H`` = 2,048 the port rate leaves 8.98 cycles per window for 8.97 column runs. The windowed scan takes one cycle per run, three cycles per window for its opening and close, and the column pass, so it needs about ``4 * 1,027 + 1,821 * 3 + 16,332`` = 25,903 cycles (24,942 measured, as some windows close with their only group). Hiding the column pass would leave 21,795 cycles (0.75 rows per cycle), and one cycle per window for the opening and close would leave 18,153 (0.90). The target needs more than one column run per cycle, which the column heads cannot give. Sorting each work unit's edges by source row as they load would make each window a contiguous range of the sorted edges, taken at four per cycle. There the bound is the row stream, three transfers per window of nine rows, about 5,460 cycles or 3.0 rows per cycle.
 
 Module split
 ~~~~~~~~~~~~
@@ -340,9 +340,9 @@ Scan states
    * - ``S_MASK``, ``S_FIRST``
      - mark the window's columns, read the first column state
    * - ``S_COL``, ``S_EDGE``
-     - stream the runs of the marked columns
+     - send the first term of the first marked column, stream the runs of the marked columns, and close the window in the cycle of a last run that ends without a term
    * - ``S_WEND``
-     - close the window, release its edges and open the next window (not earlier than three cycles after the mask, when the minimum above the window is ready)
+     - close the window after a last run whose end was seen in its last group, release its edges and open the next window (not earlier than three cycles after the mask, when the minimum above the window is ready)
    * - ``S_MARK``
      - end the work unit's rows and mark its region done, so the output stage sends the marker after its last edge
    * - ``S_FAULT``
@@ -367,7 +367,7 @@ Over a work unit, the cost is set by these parts:
    * - start of a work unit
      - single-window pass: about eight cycles with its close and marker. Windowed scan: the column pass, one cycle per column plus a few, which does not overlap the previous work unit, and four cycles for the first smallest head
    * - start of a window
-     - three cycles (mask, first column, its state) before the first term, and one more to close the window unless its only group closes it
+     - two cycles (mask, first column) before the first term, which is sent from the column state, and one to close the window, which is the cycle in which the last run sees its end unless that end was seen in the run's last group
    * - run of a column
      - single-window pass: four terms per cycle across columns. Windowed scan: one cycle per four terms, and one more when its end is not visible in its last group
    * - rows
@@ -393,24 +393,24 @@ On dense work units the terms are the bound, at four per cycle. On sparse work u
    * - the same at flen_in 500, ``H`` = 256
      - 10,411 cycles, 1.03 cycles per term
    * - 1,024 columns of degree 4 over 2^20 rows, BF16 flen_in 1,024, ``H`` = 128, 2,758 windows (``test_sparse_wide``)
-     - 15,245 cycles, 3.72 cycles per term, of which the scan spends 1,027 in the column pass, 6,595 in opening and closing windows and 6,852 in runs
+     - 14,172 cycles, 3.46 cycles per term, of which the scan spends 1,027 in the column pass, 5,522 in opening and closing windows and 6,852 in runs
    * - the same, from the first edge to the marker (``test_sparse_rate``)
-     - 1,807 cycles to the first edge, then 13,438 cycles against a limit of 1,126, a known failure
+     - 1,806 cycles to the first edge, then 12,366 cycles against a limit of 1,126, a known failure
    * - four such work units at ``H`` = 128, rows sent (``test_sparse_port_rate``)
-     - 16,351 rows in 10,989 windows over 56,709 cycles, 0.288 rows per cycle against the port rate of 0.0625
+     - 16,351 rows in 10,989 windows over 52,450 cycles, 0.312 rows per cycle against the port rate of 0.0625
    * - the same at ``H`` = 2,048, INT8 flen_in 128
-     - 16,356 rows in 1,821 windows over 26,709 cycles, 0.612 rows per cycle against the port rate of 1.0, a known failure
+     - 16,356 rows in 1,821 windows over 24,942 cycles, 0.656 rows per cycle against the port rate of 1.0, a known failure
    * - three work units of up to 4,096 terms with ``m_edge_ready`` held low (``test_rows_ahead``)
      - all 5,342 rows taken in 5,440 cycles before any edge
    * - a context killed with 3,055 edges queued behind another context's (``test_kill_queued``)
      - context idle 3 cycles after the kill
 
-``test_window_rate`` fails above 0.5 cycles per term between the markers without backpressure, and when a window without backpressure takes more row transfers than ``ceil(rows / 4)``. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 12, because each window costs four to five cycles and this case has 2,758 windows of one or two terms. Note that no design can meet this limit under the interface specification: a transfer on either stream never holds two windows, so 2,758 windows need at least 2,758 edge transfers and as many cycles.
+``test_window_rate`` fails above 0.5 cycles per term between the markers without backpressure, and when a window without backpressure takes more row transfers than ``ceil(rows / 4)``. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 11, because each window costs three to five cycles and this case has 2,758 windows of one or two terms. Note that no design can meet this limit under the interface specification: a transfer on either stream never holds two windows, so 2,758 windows need at least 2,758 edge transfers and as many cycles.
 
 Rate against the ports
 ~~~~~~~~~~~~~~~~~~~~~~
 
-On sparse work units nearly every term brings a row that misses in ``bw_gather``, so the edge unit must send distinct rows at least as fast as the two ports can fetch them. Both ports together carry two beats per cycle, so with rows of ``S`` beats the edge unit must keep ``2 / S`` rows per cycle on ``m_row_*``: 1.0 rows per cycle at ``H`` = 2,048 (``S`` = 2, flen_in 128 INT8) and 0.0625 at ``H`` = 128 (``S`` = 32, flen_in 1,024 BF16). ``test_sparse_port_rate`` runs four work units of 1,024 columns of degree 4 over 2^20 rows at both heights, with ready sinks and a fixed 170-cycle memory, and fails when the rows sent over the cycles from the first row transfer to the last fall below that rate. The scan misses the rate at ``H`` = 2,048 (0.612 rows per cycle), because a window there holds about nine terms of as many columns and costs four to five cycles to open and one to two cycles per column, and meets it at ``H`` = 128.
+On sparse work units nearly every term brings a row that misses in ``bw_gather``, so the edge unit must send distinct rows at least as fast as the two ports can fetch them. Both ports together carry two beats per cycle, so with rows of ``S`` beats the edge unit must keep ``2 / S`` rows per cycle on ``m_row_*``: 1.0 rows per cycle at ``H`` = 2,048 (``S`` = 2, flen_in 128 INT8) and 0.0625 at ``H`` = 128 (``S`` = 32, flen_in 1,024 BF16). ``test_sparse_port_rate`` runs four work units of 1,024 columns of degree 4 over 2^20 rows at both heights, with ready sinks and a fixed 170-cycle memory, and fails when the rows sent over the cycles from the first row transfer to the last fall below that rate. The scan misses the rate at ``H`` = 2,048 (0.656 rows per cycle), because a window there holds about nine terms of as many columns and costs three cycles to open and close and about one cycle per column, and meets it at ``H`` = 128.
 
 On dense work units ``test_dense_rate`` runs the layer of ``test_window_rate`` with ready sinks and fails above ``terms / 4`` cycles plus 12 cycles per work unit between the first and the last marker, which is four terms per cycle with a fixed start per work unit. ``test_window_rate`` keeps its limit of 0.5 cycles per term.
 
@@ -470,8 +470,8 @@ The checker fails a row sent twice in a window, an edge ahead of its window's ro
 Not done
 --------
 
-* The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at four to five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would bring the cost down to about one cycle per window. It is not built. The limit of 1,126 cycles cannot be met even then, because the work unit has 2,758 windows and a transfer on either stream never holds two windows.
-* The rows per cycle of sparse work units at ``H`` = 2,048 miss the port rate (``test_sparse_port_rate``). The column pass overlap of `Dense work units`_ is not built, and neither are cheaper window openings. `Target cases`_ shows that both together would still leave 0.90 rows per cycle, so the target needs the sort by source row.
+* The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at three to five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would bring the cost down to about one cycle per window. It is not built. The limit of 1,126 cycles cannot be met even then, because the work unit has 2,758 windows and a transfer on either stream never holds two windows.
+* The rows per cycle of sparse work units at ``H`` = 2,048 miss the port rate (``test_sparse_port_rate``, 0.656 against 1.0). Sending each window's first term from the column state took one cycle off every window with more than one column. The column pass overlap of `Dense work units`_ is not built, and `Target cases`_ shows that it and a one-cycle opening would still leave 0.90 rows per cycle, so the target needs the sort by source row.
 * The single-window pass (``bw_edge_flat``) has not been synthesized. Its four steps go from the rowidx RAM output through the self-edge placement, the checks and the column ends to the next read address in one cycle, and will likely need a pipeline stage at 425 MHz.
 * The edge queue regions (``bw_edge_queue``) and the split of the scan have not been synthesized, so their timing at 425 MHz is unmeasured. The output stage reads the head region through a 16-item buffer of flops, and the region's released pointer is selected from eight by the head slot before the read address is formed.
 * Rows of a killed context are dropped at the head of the row queue only, behind the rows of other contexts queued ahead of them. They no longer keep the context busy, but a killed context's transfer already shown on ``m_row_*`` does, until ``bw_gather`` takes it, and nothing bounds that wait in ``bw_edge``.
