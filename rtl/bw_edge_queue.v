@@ -225,8 +225,10 @@ module bw_edge_queue (
   end
 
   wire load_edges  = out_free && lane_take[0];
+  // A live marker also waits for its unit's end item to leave the row queue, so the row-stream report
+  // always comes first, even for a unit with no window
   wire load_marker = out_free && live_head && done_reg[head_slot] && (rd_reg == head_wr) &&
-                     (ready_reg == rd_reg);
+                     (ready_reg == rd_reg) && head_rows_done;
   wire load_drop   = out_free && head_valid && head_drop && head_rows_done &&
                      !(row_hold_valid && (row_hold_entry == head_entry));
 

@@ -118,7 +118,7 @@ The scan hands over up to four rows and up to four edges per cycle. Rows go to t
 Row queue
 ~~~~~~~~~
 
-Row ``k`` of the stream is kept in lane ``k mod 4`` of four queues of 512 rows, so four neighbouring rows can be written and read in one cycle. A row transfer is formed from up to four queue heads into a transfer register and carries ``m_row_count`` rows. It stops after a row with ``win_last`` and before the first row of the next group. Each group is sorted, so the rows of a transfer are distinct and ascending and belong to one window, and a transfer holds four rows except at the end of a window. The rows of a work unit end with an internal end item, which is dropped when it reaches lane 0 of the queue heads and moves ``m_row_info`` to the next work unit. When the end item of a work unit that was not dropped is dropped there, ``m_rows_valid`` is asserted for that cycle with the work unit's info on ``m_rows_info``, so ``bw_cmd`` learns that the unit's row stream has finished before its marker leaves. The row info comes from a 4-entry queue written when the scan takes a work unit.
+Row ``k`` of the stream is kept in lane ``k mod 4`` of four queues of 512 rows, so four neighbouring rows can be written and read in one cycle. A row transfer is formed from up to four queue heads into a transfer register and carries ``m_row_count`` rows. It stops after a row with ``win_last`` and before the first row of the next group. Each group is sorted, so the rows of a transfer are distinct and ascending and belong to one window, and a transfer holds four rows except at the end of a window. The rows of a work unit end with an internal end item, which is dropped when it reaches lane 0 of the queue heads and moves ``m_row_info`` to the next work unit. When the end item of a work unit that was not dropped is dropped there, ``m_rows_valid`` is asserted for that cycle with the work unit's info on ``m_rows_info``, so ``bw_cmd`` learns that the unit's row stream has finished. A marker that is not dropped is loaded only after that report, which holds back the marker of a work unit with no window until the rows queued ahead of its end item have been taken. Those rows belong to work units dispatched earlier, whose edges come ahead of the marker anyway, so the wait cannot close a loop through ``bw_gather``. The row info comes from a 4-entry queue written when the scan takes a work unit.
 
 Edge queue regions
 ~~~~~~~~~~~~~~~~~~
@@ -465,7 +465,7 @@ Tests
    * - ``test_sampled``
      - sampled MEAN with self loops over 8 slots, a quarter of them empty and one vertex with none filled, then 64 slots over 40 rows so that rows repeat, then a filled slot at ``nv``
 
-The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row not sent in its window, a run that is out of row order or ends inside a window, a marker inside a run (except a dropped marker of the context whose transfer the kill cut, which also closes the run), a self edge away from its own row, a transfer of no edge or of more than four, a marker that carries edges, a row transfer of no row or of more than four, rows of a transfer that do not ascend, a transfer that changes while it waits, a marker without a work unit, a dropped marker whose window count differs from the windows taken on rows and not sent on edges, a write past the end of an edge queue region, a read across 128 bytes, a response queue overflow and a row pushed into a full row queue lane. It walks the lanes of a transfer in order.
+The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row not sent in its window, a run that is out of row order or ends inside a window, a marker inside a run (except a dropped marker of the context whose transfer the kill cut, which also closes the run), a self edge away from its own row, a transfer of no edge or of more than four, a marker that carries edges, a row transfer of no row or of more than four, rows of a transfer that do not ascend, a transfer that changes while it waits, a marker without a work unit, a dropped marker whose window count differs from the windows taken on rows and not sent on edges, a write past the end of an edge queue region, a read across 128 bytes, a response queue overflow, a row pushed into a full row queue lane, a marker that is not dropped and has no ``m_rows_valid`` report of its work unit before it, and a colptr or selfcoef beat window of the single-window pass that moves before it holds two beats. It walks the lanes of a transfer in order.
 
 Not done
 --------

@@ -48,7 +48,11 @@ module bw_edge_checker (
   input logic                       release_pop,
   input logic                       release_have,
   input logic                       release_taken,
-  input logic                       release_held
+  input logic                       release_held,
+  input logic                       m_rows_valid,
+  input logic [`BW_WUI_W-1:0]       m_rows_info,
+  input logic [1:0]                 beats_shift,
+  input logic [1:0]                 beats_ready
 );
 
   int failures = 0;
@@ -116,6 +120,14 @@ module bw_edge_checker (
   else begin
     failures++;
     $error("bw_edge: response beat arrived at a full queue of port 1");
+  end
+
+  // The colptr and selfcoef windows of the single-window pass move only over beats they hold
+  beats_move: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n |-> (beats_shift & ~beats_ready) == 2'b00)
+  else begin
+    failures++;
+    $error("bw_edge: single-window pass moved a beat window it had not filled, windows %b", beats_shift);
   end
 
   // The scan keeps room for every row still in the deduplication stage
@@ -299,6 +311,38 @@ module bw_edge_checker (
     end
   end
 
+  // Every marker that is not dropped follows one row-stream report of its own work unit, in dispatch
+  // order. A dropped unit may or may not have been reported before its kill, so reports ahead of the
+  // matching one are passed over.
+  logic [`BW_WUI_W-1:0] rows_reported[$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rows_reported.delete();
+    end else begin
+      if (edge_take && m_edge_marker && !m_edge_drop) begin
+        int found;
+        found = -1;
+        foreach (rows_reported[i]) begin
+          if ((found < 0) && (rows_reported[i] == m_edge_info)) begin
+            found = i;
+          end
+        end
+        if (found < 0) begin
+          failures++;
+          $error("bw_edge: marker of a work unit whose row stream was never reported, %0d reports waiting",
+                 rows_reported.size());
+        end else begin
+          for (int i = 0; i <= found; i++) begin
+            void'(rows_reported.pop_front());
+          end
+        end
+      end
+      if (m_rows_valid) begin
+        rows_reported.push_back(m_rows_info);
+      end
+    end
+  end
+
 endmodule
 
 bind bw_edge bw_edge_checker u_edge_checker (
@@ -348,5 +392,9 @@ bind bw_edge bw_edge_checker u_edge_checker (
   .release_pop      (u_queue.row_win_load || u_queue.row_win_drop),
   .release_have     (u_queue.release_valid),
   .release_taken    (u_queue.row_win_taken),
-  .release_held     (u_queue.pend_valid_reg)
+  .release_held     (u_queue.pend_valid_reg),
+  .m_rows_valid     (m_rows_valid),
+  .m_rows_info      (m_rows_info),
+  .beats_shift      ({u_scan.u_flat.self_shift, u_scan.u_flat.colptr_shift}),
+  .beats_ready      ({u_scan.u_flat.self_ready, u_scan.u_flat.colptr_ready})
 );
