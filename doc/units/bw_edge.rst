@@ -262,7 +262,7 @@ The doubled head registers add 25,600 flip-flops, and the parity split adds no R
 Target cases
 ~~~~~~~~~~~~
 
-The rate tests check the figures below. The memory is a fixed 170-cycle round trip with at most 128 graph beats in flight, so a slot of ``B`` beats is fetched in about ``B / 0.75`` cycles.
+The rate tests check the figures below, which are counted from the graphs that the tests build. The cycles measured by ``make bench-unit_edge`` are given under `Throughput`_. The memory is a fixed 170-cycle round trip with at most 128 graph beats in flight, so a slot of ``B`` beats is fetched in about ``B / 0.75`` cycles.
 
 .. list-table::
    :header-rows: 1
@@ -308,7 +308,7 @@ The rate tests check the figures below. The memory is a fixed 170-cycle round tr
      - 1.0 rows per cycle, 16,356 cycles from the first row transfer to the last
      - 0.0625 rows per cycle, 261,616 cycles
 
-On the dense case the scan needs 1,024 cycles for a work unit of 4,096 terms and the fetch of the next slot about 515, so the fetch runs ahead, and the edges of one work unit leave while the scan runs the next. Between markers the bound is therefore ``ceil(terms / 4)`` plus the entry and close of each work unit, about 3,537 cycles.
+On the dense case the scan needs 1,024 cycles for a work unit of 4,096 terms and the fetch of the next slot about 515, so the fetch runs ahead, and the edges of one work unit leave while the scan runs the next. Between markers the bound is therefore ``ceil(terms / 4)`` plus about eight cycles of entry and close per work unit, about 3,540 cycles against the limit of 3,555.
 
 On the sparse case at ``H`` = 2,048 the port rate leaves 8.98 cycles per window for 8.97 column runs. The windowed scan takes one cycle per run, three cycles per window for its opening and close, and the column pass, so it needs about ``4 * 1,027 + 1,821 * 3 + 16,332`` = 25,903 cycles (24,942 measured, as some windows close with their only group). Hiding the column pass would leave 21,795 cycles (0.75 rows per cycle), and one cycle per window for the opening and close would leave 18,153 (0.90). The target needs more than one column run per cycle, which the column heads cannot give. Sorting each work unit's edges by source row as they load would make each window a contiguous range of the sorted edges, taken at four per cycle. There the bound is the row stream, three transfers per window of nine rows, about 5,460 cycles or 3.0 rows per cycle.
 
