@@ -259,6 +259,8 @@ A work unit with several windows keeps the column pass. The plan below runs it w
 
 The doubled head registers add 25,600 flip-flops, and the parity split adds no RAM bits.
 
+The plan has two more rules that the kill and fault rules of `Kill`_ need. A unit in the column pass has not been taken by the scan, so its row info entry and its end item must wait until the scan takes it, or a drop of that unit would leave the row stream without the end item that moves ``m_row_info`` on. A kill of its context must free its slot in the next cycle, as for a queued slot, and the column pass must leave it at once. If the slot stayed held until the current unit's windows ended, a killed context could stay busy for the whole of another context's sparse unit (about 6,200 cycles at ``H`` = 2,048), far past the abort bound of 1,500 cycles. A fault found by the column pass is reported at once.
+
 Target cases
 ~~~~~~~~~~~~
 
