@@ -144,51 +144,6 @@ module bw_edge_scan (
   wire start_flat = !s_start_info[`BW_D_SAMPLED] && !s_start_info[`BW_WUI_HUB] &&
                     (s_start_info[`BW_D_NV] <= {12'd0, window_height(s_start_info[`BW_D_FMT], s_start_info[`BW_D_FLEN_IN])});
 
-  // Sampled work units: slots sorted per column
-  wire        sort_rd_re;
-  wire [11:0] sort_rd_raddr;
-  wire        sort_col_we;
-  wire [9:0]  sort_col_waddr;
-  wire [83:0] sort_col_wdata;
-  wire        sort_head_we;
-  wire [9:0]  sort_head_waddr;
-  wire [24:0] sort_head_wdata;
-  wire        sort_fault;
-  wire [12:0] sort_fault_index;
-  wire        sort_done;
-  wire        sorted_re;
-  wire [11:0] sorted_raddr;
-  wire [31:0] sorted_rdata;
-
-  bw_edge_sort u_sort (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .start        (s_start_valid && s_start_ready),
-    .enable       (state_reg == S_SORT),
-    .slot         (slot_reg),
-    .sidx_low     (rowidx_off[5:0]),
-    .samples      (samples),
-    .last_col     (num_v[9:0] - 10'd1),
-    .first_v      (first_v),
-    .nv           (nv),
-    .self_loop    (self_loop),
-    .rd_re        (sort_rd_re),
-    .rd_raddr     (sort_rd_raddr),
-    .rd_data      (rowidx_rdata),
-    .col_we       (sort_col_we),
-    .col_waddr    (sort_col_waddr),
-    .col_wdata    (sort_col_wdata),
-    .head_we      (sort_head_we),
-    .head_waddr   (sort_head_waddr),
-    .head_wdata   (sort_head_wdata),
-    .fault        (sort_fault),
-    .fault_index  (sort_fault_index),
-    .done         (sort_done),
-    .sorted_re    (sorted_re),
-    .sorted_raddr (sorted_raddr),
-    .sorted_rdata (sorted_rdata)
-  );
-
   // Scan registers
   reg        hub_self_reg;
   reg [`BW_NCTX-1:0] self_done_reg;
@@ -251,76 +206,110 @@ module bw_edge_scan (
 
   wire killed = ctx_kill[ctx];
 
-  // Column pass of a work unit with colptr
-  wire init_self = self_loop && (!hub || hub_self_reg);
-
-  wire                   init_colptr_re;
-  wire [11:0]            init_colptr_raddr;
-  wire                   init_rowidx_re;
-  wire [11:0]            init_rowidx_raddr;
-  wire                   init_self_re;
-  wire [11:0]            init_self_raddr;
-  wire                   init_coef_re;
-  wire [11:0]            init_coef_raddr;
-  wire                   init_col_we;
-  wire [9:0]             init_col_waddr;
-  wire [83:0]            init_col_wdata;
-  wire                   init_head_we;
-  wire [9:0]             init_head_waddr;
-  wire [24:0]            init_head_wdata;
-  wire                   init_fault;
-  wire [`BW_FAULT_W-1:0] init_fault_code;
-  wire [31:0]            init_fault_offset;
-  wire                   init_done;
-
-  bw_edge_init u_init (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .start        (s_start_valid && s_start_ready),
-    .enable       (state_reg == S_INIT),
-    .slot         (slot_reg),
-    .hub          (hub),
-    .colptr_off   (colptr_off),
-    .rowidx_off   (rowidx_off),
-    .self_low     (self_off[5:0]),
-    .coef_low     (coef_off[5:0]),
-    .first_e      (first_e),
-    .end_e        (end_e),
-    .num_v        (num_v),
-    .first_v      (first_v),
-    .nv           (nv),
-    .with_self    (init_self),
-    .colptr_re    (init_colptr_re),
-    .colptr_raddr (init_colptr_raddr),
-    .colptr_rdata (colptr_rdata),
-    .rowidx_re    (init_rowidx_re),
-    .rowidx_raddr (init_rowidx_raddr),
-    .rowidx_rdata (rowidx_rdata),
-    .self_re      (init_self_re),
-    .self_raddr   (init_self_raddr),
-    .self_rdata   (self_rdata),
-    .coef_re      (init_coef_re),
-    .coef_raddr   (init_coef_raddr),
-    .coef_rdata   (coef_rdata),
-    .col_we       (init_col_we),
-    .col_waddr    (init_col_waddr),
-    .col_wdata    (init_col_wdata),
-    .head_we      (init_head_we),
-    .head_waddr   (init_head_waddr),
-    .head_wdata   (init_head_wdata),
-    .fault        (init_fault),
-    .fault_code   (init_fault_code),
-    .fault_offset (init_fault_offset),
-    .done         (init_done)
-  );
-
   wire can_emit = row_space && close_ready;
   wire [15:0] fixed_self_coef = (agg == `BW_AGG_SUM) ? info_reg[`BW_D_SELF_WEIGHT] : 16'd0;
 
-  // Column pass and sort write the column state outside the runs
-  wire        pass_col_we    = ((state_reg == S_INIT) && init_col_we) || ((state_reg == S_SORT) && sort_col_we);
-  wire [9:0]  pass_col_waddr = (state_reg == S_SORT) ? sort_col_waddr : init_col_waddr;
-  wire [83:0] pass_col_wdata = (state_reg == S_SORT) ? sort_col_wdata : init_col_wdata;
+  // Passes that start a work unit: column pass, sort of sampled columns and single-window pass
+  wire                   pass_reads;
+  wire                   pass_colptr_re;
+  wire [11:0]            pass_colptr_raddr;
+  wire                   pass_rowidx_re;
+  wire [11:0]            pass_rowidx_raddr;
+  wire                   pass_coef_re;
+  wire [11:0]            pass_coef_raddr;
+  wire                   pass_self_re;
+  wire [11:0]            pass_self_raddr;
+  wire                   sorted_re;
+  wire [11:0]            sorted_raddr;
+  wire [31:0]            sorted_rdata;
+  wire                   pass_col_we;
+  wire [9:0]             pass_col_waddr;
+  wire [83:0]            pass_col_wdata;
+  wire                   pass_head_we;
+  wire [9:0]             pass_head_waddr;
+  wire [24:0]            pass_head_wdata;
+  wire                   flat_edge_push;
+  wire [2:0]             flat_edge_push_count;
+  wire [LANES*57-1:0]    flat_edge_push_items;
+  wire                   flat_dedup_valid;
+  wire [2:0]             flat_dedup_count;
+  wire [LANES*24-1:0]    flat_dedup_rows;
+  wire                   flat_dedup_close;
+  wire                   flat_release_push;
+  wire                   flat_held_valid;
+  wire                   pass_fault;
+  wire [`BW_FAULT_W-1:0] pass_fault_code;
+  wire [31:0]            pass_fault_offset;
+  wire                   pass_done;
+
+  bw_edge_start u_start (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .start                (s_start_valid && s_start_ready),
+    .start_flat           (start_flat),
+    .in_init              (state_reg == S_INIT),
+    .in_sort              (state_reg == S_SORT),
+    .in_flat              (state_reg == S_FLAT),
+    .in_abort             (state_reg == S_ABORT),
+    .killed               (killed),
+    .can_emit             (can_emit),
+    .group_ready          (group_ready),
+    .slot                 (slot_reg),
+    .hub                  (hub),
+    .self_loop            (self_loop),
+    .column_self          (self_loop && (!hub || hub_self_reg)),
+    .colptr_off           (colptr_off),
+    .rowidx_off           (rowidx_off),
+    .coef_low             (coef_off[5:0]),
+    .self_low             (self_off[5:0]),
+    .first_e              (first_e),
+    .end_e                (end_e),
+    .num_e                (num_e),
+    .num_v                (num_v),
+    .first_v              (first_v),
+    .nv                   (nv),
+    .iv_base              (iv_base[9:0]),
+    .coef_on              (coef_on),
+    .fixed_self_coef      (fixed_self_coef),
+    .samples              (samples),
+    .reads                (pass_reads),
+    .colptr_re            (pass_colptr_re),
+    .colptr_raddr         (pass_colptr_raddr),
+    .colptr_rdata         (colptr_rdata),
+    .rowidx_re            (pass_rowidx_re),
+    .rowidx_raddr         (pass_rowidx_raddr),
+    .rowidx_rdata         (rowidx_rdata),
+    .rowidx_next_rdata    (rowidx_next_rdata),
+    .coef_re              (pass_coef_re),
+    .coef_raddr           (pass_coef_raddr),
+    .coef_rdata           (coef_rdata),
+    .coef_next_rdata      (coef_next_rdata),
+    .self_re              (pass_self_re),
+    .self_raddr           (pass_self_raddr),
+    .self_rdata           (self_rdata),
+    .sorted_re            (sorted_re),
+    .sorted_raddr         (sorted_raddr),
+    .sorted_rdata         (sorted_rdata),
+    .col_we               (pass_col_we),
+    .col_waddr            (pass_col_waddr),
+    .col_wdata            (pass_col_wdata),
+    .head_we              (pass_head_we),
+    .head_waddr           (pass_head_waddr),
+    .head_wdata           (pass_head_wdata),
+    .flat_edge_push       (flat_edge_push),
+    .flat_edge_push_count (flat_edge_push_count),
+    .flat_edge_push_items (flat_edge_push_items),
+    .flat_dedup_valid     (flat_dedup_valid),
+    .flat_dedup_count     (flat_dedup_count),
+    .flat_dedup_rows      (flat_dedup_rows),
+    .flat_dedup_close     (flat_dedup_close),
+    .flat_release_push    (flat_release_push),
+    .flat_held_valid      (flat_held_valid),
+    .fault                (pass_fault),
+    .fault_code           (pass_fault_code),
+    .fault_offset         (pass_fault_offset),
+    .done                 (pass_done)
+  );
 
   // Column being streamed
   wire                    run_rowidx_re;
@@ -422,81 +411,6 @@ module bw_edge_scan (
     .cursor              (cursor)
   );
 
-  // Single-window pass
-  wire                    flat_colptr_re;
-  wire [11:0]             flat_colptr_raddr;
-  wire                    flat_self_re;
-  wire [11:0]             flat_self_raddr;
-  wire                    flat_rowidx_re;
-  wire [11:0]             flat_rowidx_raddr;
-  wire                    flat_coef_re;
-  wire [11:0]             flat_coef_raddr;
-  wire                    flat_edge_push;
-  wire [2:0]              flat_edge_push_count;
-  wire [LANES*57-1:0]     flat_edge_push_items;
-  wire                    flat_dedup_valid;
-  wire [2:0]              flat_dedup_count;
-  wire [LANES*24-1:0]     flat_dedup_rows;
-  wire                    flat_dedup_close;
-  wire                    flat_release_push;
-  wire                    flat_held_valid;
-  wire                    flat_fault;
-  wire [`BW_FAULT_W-1:0]  flat_fault_code;
-  wire [31:0]             flat_fault_offset;
-  wire                    flat_done;
-
-  bw_edge_flat u_flat (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .start             (s_start_valid && s_start_ready && start_flat),
-    .enable            (state_reg == S_FLAT),
-    .in_abort          (state_reg == S_ABORT),
-    .killed            (killed),
-    .can_emit          (can_emit),
-    .group_ready       (group_ready),
-    .slot              (slot_reg),
-    .colptr_off        (colptr_off),
-    .rowidx_off        (rowidx_off),
-    .coef_low          (coef_off[5:0]),
-    .self_first_lane   (self_off[5:1]),
-    .first_e           (first_e),
-    .num_e             (num_e),
-    .num_v             (num_v),
-    .first_v           (first_v),
-    .nv                (nv),
-    .iv_base           (iv_base[9:0]),
-    .with_self         (self_loop),
-    .coef_on           (coef_on),
-    .fixed_self_coef   (fixed_self_coef),
-    .colptr_re         (flat_colptr_re),
-    .colptr_raddr      (flat_colptr_raddr),
-    .colptr_rdata      (colptr_rdata),
-    .self_re           (flat_self_re),
-    .self_raddr        (flat_self_raddr),
-    .self_rdata        (self_rdata),
-    .rowidx_re         (flat_rowidx_re),
-    .rowidx_raddr      (flat_rowidx_raddr),
-    .rowidx_rdata      (rowidx_rdata),
-    .rowidx_next_rdata (rowidx_next_rdata),
-    .coef_re           (flat_coef_re),
-    .coef_raddr        (flat_coef_raddr),
-    .coef_rdata        (coef_rdata),
-    .coef_next_rdata   (coef_next_rdata),
-    .edge_push         (flat_edge_push),
-    .edge_push_count   (flat_edge_push_count),
-    .edge_push_items   (flat_edge_push_items),
-    .dedup_valid       (flat_dedup_valid),
-    .dedup_count       (flat_dedup_count),
-    .dedup_rows        (flat_dedup_rows),
-    .dedup_close       (flat_dedup_close),
-    .release_push      (flat_release_push),
-    .held_valid        (flat_held_valid),
-    .fault             (flat_fault),
-    .fault_code        (flat_fault_code),
-    .fault_offset      (flat_fault_offset),
-    .done              (flat_done)
-  );
-
   // The pass drives the pushes in its state and while it closes the window of a killed unit
   wire use_flat = (state_reg == S_FLAT) || ((state_reg == S_ABORT) && flat_held_valid);
   wire open_window = held_valid || flat_held_valid;
@@ -509,14 +423,10 @@ module bw_edge_scan (
     head_we    = run_head_we;
     head_waddr = run_head_waddr;
     head_wdata = run_head_wdata;
-    if (state_reg == S_INIT) begin
-      head_we    = init_head_we;
-      head_waddr = init_head_waddr;
-      head_wdata = init_head_wdata;
-    end else if (state_reg == S_SORT) begin
-      head_we    = sort_head_we;
-      head_waddr = sort_head_waddr;
-      head_wdata = sort_head_wdata;
+    if ((state_reg == S_INIT) || (state_reg == S_SORT)) begin
+      head_we    = pass_head_we;
+      head_waddr = pass_head_waddr;
+      head_wdata = pass_head_wdata;
     end
   end
 
@@ -553,14 +463,14 @@ module bw_edge_scan (
   assign dedup_marker = (state_reg == S_MARK) || ((state_reg == S_ABORT) && !open_window);
 
   always @* begin
-    colptr_re       = 1'b0;
-    colptr_raddr    = init_colptr_raddr;
-    rowidx_re       = run_rowidx_re;
-    rowidx_raddr    = run_rowidx_raddr;
-    coef_re         = run_coef_re;
-    coef_raddr      = run_coef_raddr;
-    self_re         = 1'b0;
-    self_raddr      = init_self_raddr;
+    colptr_re       = pass_colptr_re;
+    colptr_raddr    = pass_colptr_raddr;
+    self_re         = pass_self_re;
+    self_raddr      = pass_self_raddr;
+    rowidx_re       = pass_reads ? pass_rowidx_re : run_rowidx_re;
+    rowidx_raddr    = pass_reads ? pass_rowidx_raddr : run_rowidx_raddr;
+    coef_re         = pass_reads ? pass_coef_re : run_coef_re;
+    coef_raddr      = pass_reads ? pass_coef_raddr : run_coef_raddr;
     edge_push       = run_edge_push;
     edge_push_count = run_edge_push_count;
     edge_push_items = run_edge_push_items;
@@ -572,33 +482,6 @@ module bw_edge_scan (
       edge_push_items = flat_edge_push_items;
       release_push    = flat_release_push;
     end
-
-    case (state_reg)
-      S_INIT: begin
-        colptr_re    = init_colptr_re;
-        rowidx_re    = init_rowidx_re;
-        rowidx_raddr = init_rowidx_raddr;
-        self_re      = init_self_re;
-        coef_re      = init_coef_re;
-        coef_raddr   = init_coef_raddr;
-      end
-      S_SORT: begin
-        rowidx_re    = sort_rd_re;
-        rowidx_raddr = sort_rd_raddr;
-      end
-      S_FLAT: begin
-        colptr_re    = flat_colptr_re;
-        colptr_raddr = flat_colptr_raddr;
-        self_re      = flat_self_re;
-        self_raddr   = flat_self_raddr;
-        rowidx_re    = flat_rowidx_re;
-        rowidx_raddr = flat_rowidx_raddr;
-        coef_re      = flat_coef_re;
-        coef_raddr   = flat_coef_raddr;
-      end
-      default: begin
-      end
-    endcase
   end
 
   always @(posedge clk) begin
@@ -648,38 +531,16 @@ module bw_edge_scan (
           state_reg <= S_INIT;
         end
 
-        S_INIT: begin
-          if (init_fault) begin
+        // Report a fault of the column pass, the sort or the single-window pass, else go on to the
+        // windows, or to the marker after a single window
+        S_INIT, S_SORT, S_FLAT: begin
+          if (pass_fault) begin
             fault_valid_reg <= 1'b1;
-            fault_code_reg  <= init_fault_code;
-            fault_addr_reg  <= graph_bus + {16'd0, init_fault_offset};
+            fault_code_reg  <= pass_fault_code;
+            fault_addr_reg  <= graph_bus + {16'd0, pass_fault_offset};
             state_reg       <= S_FAULT;
-          end else if (init_done) begin
-            state_reg <= S_MIN1;
-          end
-        end
-
-        // Report a filled slot at or above nv, else start the windows
-        S_SORT: begin
-          if (sort_fault) begin
-            fault_valid_reg <= 1'b1;
-            fault_code_reg  <= `BW_FAULT_ROW_RANGE;
-            fault_addr_reg  <= graph_bus + {16'd0, rowidx_off + {17'd0, sort_fault_index, 2'b00}};
-            state_reg       <= S_FAULT;
-          end else if (sort_done) begin
-            state_reg <= S_MIN1;
-          end
-        end
-
-        // Stream the whole work unit as one window
-        S_FLAT: begin
-          if (flat_fault) begin
-            fault_valid_reg <= 1'b1;
-            fault_code_reg  <= flat_fault_code;
-            fault_addr_reg  <= graph_bus + {16'd0, flat_fault_offset};
-            state_reg       <= S_FAULT;
-          end else if (flat_done) begin
-            state_reg <= S_MARK;
+          end else if (pass_done) begin
+            state_reg <= (state_reg == S_FLAT) ? S_MARK : S_MIN1;
           end
         end
 

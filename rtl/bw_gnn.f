@@ -34,6 +34,7 @@ rtl/bw_edge_column.v
 rtl/bw_edge_run.v
 rtl/bw_edge_beats.v
 rtl/bw_edge_flat.v
+rtl/bw_edge_start.v
 rtl/bw_edge_scan.v
 rtl/bw_edge_pair.v
 rtl/bw_gather_pick.v

@@ -1,7 +1,7 @@
 bw_edge
 =======
 
-The edge unit takes work units from ``bw_cmd``, reads their part of the CSC arrays into one of eight slots, checks it, and turns it into shard windows. For every window it sends the distinct source rows to ``bw_gather`` on ``m_row_*`` and the window's edges on ``m_edge_*``, in the summation order of the interface specification. The unit is built from ``bw_edge`` (slots, reads, response path and slot RAMs), ``bw_edge_queue`` (edge queue regions, releases, order queue and edge transfers) and ``bw_edge_scan`` (checks and windows), which contains ``bw_edge_flat`` (single-window pass, with two ``bw_edge_beats`` windows over the colptr and selfcoef regions), ``bw_edge_init`` (column pass), ``bw_edge_sort`` (sampled columns), ``bw_edge_heads`` (column heads, smallest head and next column), ``bw_edge_column`` (column state RAM and the first term of the next column), ``bw_edge_run`` (the column being streamed), ``bw_edge_pick`` (the lanes of a run), ``bw_edge_dedup`` (distinct rows of a window) and ``bw_edge_out`` (row queue and row transfers). The rowidx and coef slot RAMs are ``bw_edge_pair`` wrappers, which keep even and odd beats in two banks so that a beat and the one after it are read in the same cycle.
+The edge unit takes work units from ``bw_cmd``, reads their part of the CSC arrays into one of eight slots, checks it, and turns it into shard windows. For every window it sends the distinct source rows to ``bw_gather`` on ``m_row_*`` and the window's edges on ``m_edge_*``, in the summation order of the interface specification. The unit is built from ``bw_edge`` (slots, reads, response path and slot RAMs), ``bw_edge_queue`` (edge queue regions, releases, order queue and edge transfers) and ``bw_edge_scan`` (checks and windows), which contains ``bw_edge_start`` (the passes that start a work unit: ``bw_edge_flat``, the single-window pass with two ``bw_edge_beats`` windows over the colptr and selfcoef regions, ``bw_edge_init``, the column pass, and ``bw_edge_sort``, the sort of sampled columns), ``bw_edge_heads`` (column heads, smallest head and next column), ``bw_edge_column`` (column state RAM and the first term of the next column), ``bw_edge_run`` (the column being streamed), ``bw_edge_pick`` (the lanes of a run), ``bw_edge_dedup`` (distinct rows of a window) and ``bw_edge_out`` (row queue and row transfers). The rowidx and coef slot RAMs are ``bw_edge_pair`` wrappers, which keep even and odd beats in two banks so that a beat and the one after it are read in the same cycle.
 
 Slots and reads
 ---------------
@@ -317,7 +317,7 @@ On the sparse case at ``H`` = 2,048 the port rate leaves 8.98 cycles per window 
 Module split
 ~~~~~~~~~~~~
 
-The column entry is one combinational signal, ``enter_column`` in ``bw_edge_run``, which loads the column registers from the column state and sets the rowidx, coef and sorted read addresses to the entered column's cursor. It is asserted in ``S_COL``, when a run closes with its end visible, and when a run closes in the cycle after its last group without sending the next column's first term. The scan is split along its pipeline into ``bw_edge_scan`` (work-unit and window control: hub, column pass and sort start, smallest head, mask, window close, marker, fault and abort) and ``bw_edge_run`` (the column being streamed: its registers, column entry, lane pick, the checks of a run, the read addresses and the pushes to the output stage). The scan states stay in ``bw_edge_scan``, which passes them to ``bw_edge_run`` as one flag per state.
+The column entry is one register load in ``bw_edge_run``, which loads the column registers from the column state and sets the rowidx, coef and sorted read addresses to the entered column's cursor. It has two causes. ``take_first`` enters the column with its first term sent from the state, in ``S_COL`` and when a run ends without a term. ``enter_column`` enters it without a term, in ``S_COL`` of a sampled column or while the output has no room, when a run closes with its end visible, and when a run closes in the cycle after its last group without sending the next column's first term. The scan is split along its pipeline into ``bw_edge_scan`` (work-unit and window control: hub, column pass and sort start, smallest head, mask, window close, marker, fault and abort) and ``bw_edge_run`` (the column being streamed: its registers, column entry, lane pick, the checks of a run, the read addresses and the pushes to the output stage). The scan states stay in ``bw_edge_scan``, which passes them to ``bw_edge_run`` as one flag per state. The passes that run before the windows (the column pass, the sort and the single-window pass) sit in ``bw_edge_start``, which selects their reads, column state and head writes and reports one fault and one done signal for the pass in progress.
 
 Scan states
 -----------

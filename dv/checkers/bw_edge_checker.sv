@@ -395,6 +395,6 @@ bind bw_edge bw_edge_checker u_edge_checker (
   .release_held     (u_queue.pend_valid_reg),
   .m_rows_valid     (m_rows_valid),
   .m_rows_info      (m_rows_info),
-  .beats_shift      ({u_scan.u_flat.self_shift, u_scan.u_flat.colptr_shift}),
-  .beats_ready      ({u_scan.u_flat.self_ready, u_scan.u_flat.colptr_ready})
+  .beats_shift      ({u_scan.u_start.u_flat.self_shift, u_scan.u_start.u_flat.colptr_shift}),
+  .beats_ready      ({u_scan.u_start.u_flat.self_ready, u_scan.u_start.u_flat.colptr_ready})
 );
