@@ -78,6 +78,7 @@ module bw_edge_run (
     output wire                          run_done,
     output wire                          run_switch,
     output wire                          fast_close,
+    output wire                          end_close,
     output wire                          next_valid,
     output wire                          held_valid,
     output wire [24:0]                   done_head,
@@ -91,30 +92,13 @@ module bw_edge_run (
   localparam LANES      = `BW_EDGE_LANES;
   localparam [24:0] NONE = 25'h1FF_FFFF;
 
-  // Element positions in the slot regions, whose low bits select a lane and not a beat
+  // The low bits of an element's position select its lane
   /* verilator lint_off UNUSEDSIGNAL */
-  function [11:0] rowidx_beat;
-    input [2:0]  slot_index;
-    input [5:0]  low;
-    input [12:0] index;
-    reg   [15:0] pos;
-    begin
-      pos         = {10'd0, low} + {1'b0, index, 2'b00};
-      rowidx_beat = slot_index * ROWIDX_BEATS + {2'd0, pos[15:6]};
-    end
-  endfunction
-
-  function [11:0] coef_beat;
-    input [2:0]  slot_index;
-    input [5:0]  low;
-    input [12:0] index;
-    reg   [14:0] pos;
-    begin
-      pos       = {9'd0, low} + {1'b0, index, 1'b0};
-      coef_beat = slot_index * COEF_BEATS + {3'd0, pos[14:6]};
-    end
-  endfunction
+  `include "bw_edge_beat.vh"
   /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [11:0] rowidx_base = slot * ROWIDX_BEATS;
+  wire [11:0] coef_base   = slot * COEF_BEATS;
 
   // Column being streamed and the next marked one
   reg [9:0]  col_reg;
@@ -269,19 +253,26 @@ module bw_edge_run (
     .first_item      (next_item)
   );
 
-  // Keep the bubble on sampled columns, whose rows come from the sorted RAM
-  assign run_switch = run_end && !killed && next_valid_reg && !sampled && can_emit &&
-                      (next_self_ok || next_real_ok);
+  // Send the first term of the prefetched column from its state, in S_COL and when a run ends, but keep
+  // the bubble on sampled columns, whose rows come from the sorted RAM
+  wire first_ok   = !killed && !sampled && can_emit && (next_self_ok || next_real_ok);
+  wire col_switch = in_col && first_ok;
+  assign run_switch = run_end && next_valid_reg && first_ok;
+  wire take_first = col_switch || run_switch;
 
-  // Enter the next marked column from its state, in S_COL, after a run whose end was visible, or after
-  // a run that closed without sending the next column's first term
-  wire enter_column = in_col || (emit_any && run_done && next_valid_reg) ||
+  // Enter the next marked column from its state without a term, in S_COL, after a run whose end was
+  // visible, or after a run that closed without sending the next column's first term
+  wire enter_column = (in_col && !col_switch) || (emit_any && run_done && next_valid_reg) ||
                       (run_end && !killed && !run_switch && next_valid_reg);
+  wire [12:0] entry_cursor = take_first ? next_cursor : column_cursor;
 
   assign next_take = next_any && (in_first || in_col || ((run_end || run_done) && next_valid_reg));
 
   // A window whose only group closes its last run goes out whole in that cycle
   assign fast_close = run_done && !next_valid_reg && !held_edge_valid_reg && release_ready && close_ready;
+
+  // A window whose last run ends without a term in this cycle closes with the held edges at once
+  assign end_close = run_end && !killed && !next_valid_reg && held_edge_valid_reg && wend_ready;
 
   // Held edges with the flags of the run that ends on the last one
   reg [LANES*ITEM_W-1:0] closed_edges;
@@ -308,9 +299,9 @@ module bw_edge_run (
   // Reads and pushes of the run
   always @* begin
     rowidx_re       = 1'b0;
-    rowidx_raddr    = rowidx_beat(slot, rowidx_low, cursor_next);
+    rowidx_raddr    = element_beat(rowidx_base, rowidx_low, {cursor_next, 2'b00});
     coef_re         = 1'b0;
-    coef_raddr      = coef_beat(slot, coef_low, cursor_next);
+    coef_raddr      = element_beat(coef_base, coef_low, {1'b0, cursor_next, 1'b0});
     sorted_re       = 1'b0;
     sorted_raddr    = cursor_next[11:0];
     col_re          = 1'b0;
@@ -329,7 +320,7 @@ module bw_edge_run (
     // Read the last row of a hub piece
     if (in_hub) begin
       rowidx_re    = 1'b1;
-      rowidx_raddr = rowidx_beat(slot, rowidx_low, hub_index);
+      rowidx_raddr = element_beat(rowidx_base, rowidx_low, {hub_index, 2'b00});
     end
 
     if (in_first) begin
@@ -367,14 +358,14 @@ module bw_edge_run (
         if (run_switch) begin
           edge_push       = held_edge_valid_reg;
           edge_push_items = closed_edges;
-          dedup_valid     = 1'b1;
-          dedup_count     = 3'd1;
-          dedup_rows      = {{((LANES-1)*24){1'b0}}, next_src};
-          rowidx_re       = (next_cursor != column_end);
-          rowidx_raddr    = rowidx_beat(slot, rowidx_low, next_cursor);
-          coef_re         = (next_cursor != column_end);
-          coef_raddr      = coef_beat(slot, coef_low, next_cursor);
-          col_re          = next_any;
+        end else if (end_close) begin
+          edge_push                           = 1'b1;
+          edge_push_items                     = closed_edges;
+          edge_push_items[held_last * ITEM_W] = 1'b1;
+          dedup_valid                         = 1'b1;
+          dedup_count                         = 3'd0;
+          dedup_close                         = 1'b1;
+          release_push                        = 1'b1;
         end
       end
     end
@@ -400,14 +391,21 @@ module bw_edge_run (
       release_push                           = group_ready;
     end
 
+    // Send the first term of the entered column
+    if (take_first) begin
+      dedup_valid = 1'b1;
+      dedup_count = 3'd1;
+      dedup_rows  = {{((LANES-1)*24){1'b0}}, next_src};
+    end
+
     // Read the entered column at its cursor and the state of the one after it
-    if (enter_column) begin
-      sorted_re    = sampled && (column_cursor != column_end);
-      sorted_raddr = column_cursor[11:0];
-      rowidx_re    = (column_cursor != column_end);
-      rowidx_raddr = rowidx_beat(slot, rowidx_low, column_cursor);
-      coef_re      = (column_cursor != column_end);
-      coef_raddr   = coef_beat(slot, coef_low, column_cursor);
+    if (enter_column || take_first) begin
+      sorted_re    = sampled && (entry_cursor != column_end);
+      sorted_raddr = entry_cursor[11:0];
+      rowidx_re    = (entry_cursor != column_end);
+      rowidx_raddr = element_beat(rowidx_base, rowidx_low, {entry_cursor, 2'b00});
+      coef_re      = (entry_cursor != column_end);
+      coef_raddr   = element_beat(coef_base, coef_low, {1'b0, entry_cursor, 1'b0});
       col_re       = next_any;
     end
   end
@@ -447,55 +445,40 @@ module bw_edge_run (
         end
       end
 
-      // Close the run on its last held edge, and send the next column's first term at once
-      if (run_end) begin
-        if (!run_first_reg) begin
-          held_edges_reg[held_last * ITEM_W + 3] <= 1'b1;
-          held_edges_reg[held_last * ITEM_W + 1] <= !have_real && !self_pend_reg;
-        end
-        if (run_switch) begin
-          held_edge_valid_reg <= 1'b1;
-          held_edges_reg      <= {{((LANES-1)*ITEM_W){1'b0}}, next_item};
-          held_count_reg      <= 3'd1;
-          col_reg             <= next_col_reg;
-          cursor_reg          <= next_cursor;
-          cursor_end_reg      <= column_end;
-          self_pend_reg       <= column_self && !next_self_ok;
-          started_reg         <= 1'b1;
-          selfcoef_reg        <= column_selfcoef;
-          run_first_reg       <= 1'b0;
-          have_prev_reg       <= !next_self_ok;
-          prev_row_reg        <= {8'd0, column_head};
-          rowidx_lane_reg     <= rowidx_low[5:2] + next_cursor[3:0];
-          coef_lane_reg       <= coef_low[5:1] + next_cursor[4:0];
-          next_valid_reg      <= next_any;
-          if (next_any) begin
-            next_col_reg <= next_col;
-          end
-        end
+      // Close the run on its last held edge
+      if (run_end && !run_first_reg) begin
+        held_edges_reg[held_last * ITEM_W + 3] <= 1'b1;
+        held_edges_reg[held_last * ITEM_W + 1] <= !have_real && !self_pend_reg;
       end
 
       // Drop the held edges once the window close or abort sends them
-      if ((in_wend && wend_ready) || (in_abort && held_edge_valid_reg && group_ready)) begin
+      if ((in_wend && wend_ready) || (in_abort && held_edge_valid_reg && group_ready) || end_close) begin
         held_edge_valid_reg <= 1'b0;
       end
 
-      // Enter the prefetched column from its state and prefetch the one after it
-      if (enter_column) begin
+      // Enter the prefetched column from its state, with its first term held when it is sent at once,
+      // and prefetch the one after it
+      if (enter_column || take_first) begin
         col_reg         <= next_col_reg;
-        cursor_reg      <= column_cursor;
+        cursor_reg      <= entry_cursor;
         cursor_end_reg  <= column_end;
-        self_pend_reg   <= column_self;
-        started_reg     <= column_started;
+        self_pend_reg   <= column_self && !(take_first && next_self_ok);
+        started_reg     <= take_first || column_started;
         selfcoef_reg    <= column_selfcoef;
-        run_first_reg   <= 1'b1;
-        have_prev_reg   <= 1'b0;
-        rowidx_lane_reg <= rowidx_low[5:2] + column_cursor[3:0];
-        coef_lane_reg   <= coef_low[5:1] + column_cursor[4:0];
+        run_first_reg   <= !take_first;
+        have_prev_reg   <= take_first && !next_self_ok;
+        prev_row_reg    <= {8'd0, column_head};
+        rowidx_lane_reg <= rowidx_low[5:2] + entry_cursor[3:0];
+        coef_lane_reg   <= coef_low[5:1] + entry_cursor[4:0];
         next_valid_reg  <= next_any;
         if (next_any) begin
           next_col_reg <= next_col;
         end
+      end
+      if (take_first) begin
+        held_edge_valid_reg <= 1'b1;
+        held_edges_reg      <= {{((LANES-1)*ITEM_W){1'b0}}, next_item};
+        held_count_reg      <= 3'd1;
       end
     end
   end
