@@ -60,10 +60,6 @@ module bw_edge (
     output wire                                   m_edge_win_last,
     output wire [`BW_WUI_W-1:0]                   m_edge_info,
 
-    // Row pass of a work unit finished, to the scheduler
-    output wire                                   m_rows_valid,
-    output wire [`BW_WUI_W-1:0]                   m_rows_info,
-
     output wire                                   fault_valid,
     output wire [`BW_CTX_W-1:0]                   fault_ctx,
     output wire [`BW_FAULT_W-1:0]                 fault_code,
@@ -511,9 +507,6 @@ module bw_edge (
     .m_row_info      (m_row_info),
     .busy            (row_busy)
   );
-
-  assign m_rows_valid = rows_done_valid && !order_drop_reg[rows_done_entry];
-  assign m_rows_info  = slot_info_reg[order_slot_reg[rows_done_entry] * `BW_WUI_W +: `BW_WUI_W];
 
   // Edge queue regions, one per slot
   wire [ORDER_W-1:0]   head_entry = queue_out_reg[ORDER_W-1:0];

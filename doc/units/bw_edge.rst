@@ -115,8 +115,6 @@ Row and edge streams
 
 The scan hands over up to four rows and up to four edges per cycle. Rows go to the row queue and on to ``bw_gather`` at once, so the row stream runs ahead of the edge stream. Edges go into the edge queue region of the work unit's own slot and wait there until their window is released. The row stream is held back only by ``m_row_ready``, that is by the free and unpinned input-buffer slots, fill entries and read credits of ``bw_gather``, and by free edge-buffer slots. It is never held back by queued edges, because a region holds every term a work unit can have.
 
-``m_rows_valid`` is high for one cycle when a work unit's end item leaves the row queue, that is when its last row transfer has been loaded, and ``m_rows_info`` then carries the info of the work unit's slot. It is not raised for a dropped work unit, and ``bw_cmd`` uses it to count the unit's aggregation at half in its owed time (see the interface specification, Work units and scheduling).
-
 Row queue
 ~~~~~~~~~
 
