@@ -49,13 +49,24 @@
 `define BW_TAG_W           16
 `define BW_WRLEN_W         4
 
+// Sizes
+// A build for layout defines BW_SIZE_REDUCED and takes every size below from
+// bw_size_reduced.vh instead, so that both branches must name the same macros.
+`ifdef BW_SIZE_REDUCED
+`include "bw_size_reduced.vh"
+`else
+`define BW_EDGE_SLOTS      8
+`define BW_EDGE_LANES      4
+`define BW_ROW_LANES       4
+`define BW_LANES           256
+`define BW_PIPE_ELEMS      32
+`define BW_TILE_OUT        64
+`endif
+
 // Read tracker and scheduler sizes
 `define BW_ROB_SLOTS       128
 `define BW_ROB_SLOT_W      7
 `define BW_ROB_IDS         32
-`define BW_EDGE_SLOTS      8
-`define BW_EDGE_LANES      4
-`define BW_ROW_LANES       4
 `define BW_WU_CAP_MAX      4096
 `define BW_WU_CAP_W        13
 `define BW_VMAX            1024
@@ -68,14 +79,11 @@
 `define BW_DEFICIT_W       24
 
 // Engine widths
-`define BW_LANES           256
 `define BW_ACC_W           32
 `define BW_FEAT_BYTES      256
 `define BW_BEAT_BYTES      512
 `define BW_BEAT_TERMS      4
 `define BW_FOLD_W          157
-`define BW_PIPE_ELEMS      32
-`define BW_TILE_OUT        64
 
 // Descriptor, 64 bytes, word w at bits [32*w+31:32*w]
 `define BW_DESC_W          512
