@@ -272,9 +272,13 @@ synth:
 	@$(call synth_check,$(SYNTH_DIR),$(SYNTH_CONSTR),$(UNIT)) | tee $(SYNTH_DIR)/summary.txt
 
 # Unit layout at the slow and fast corners, outside CI
-PNR_UNITS := bw_mpu bw_rob bw_host bw_marb
+PNR_UNITS := bw_mpu bw_rob bw_host bw_marb bw_cmd bw_edge bw_gather bw_agg bw_pipe bw_comb bw_post
 PNR_LIST  := syn/bw_gnn_macros.f
 PNR_SDC   := pnr/unit.sdc
+
+# Units laid out at the reduced sizes of syn/bw_size_reduced.vh; the rest are laid out whole
+PNR_REDUCED      :=
+PNR_REDUCED_LIST := syn/bw_gnn_reduced.f
 
 # Run the netlist check through a variable so that make -n pnr only prints the loop
 PNR_BENCH  = $(MAKE) --no-print-directory
@@ -287,8 +291,10 @@ pnr:
 	@for unit in $(or $(UNIT),$(PNR_UNITS)); do \
 	  dir=$(BUILD)/pnr/$$unit; \
 	  rm -rf $$dir && mkdir -p $$dir/synth $$dir/flow; \
-	  echo "pnr: $$unit synthesis, log in $$dir/synth/synth.log"; \
-	  if ! $(call pnr_synth,$$unit,$(PNR_LIST),$(PNR_SDC),$$dir/synth) > $$dir/synth/synth.log 2>&1; then \
+	  list=$(PNR_LIST); size=whole; \
+	  case " $(PNR_REDUCED) " in *" $$unit "*) list=$(PNR_REDUCED_LIST); size=reduced;; esac; \
+	  echo "pnr: $$unit synthesis at $$size size from $$list, log in $$dir/synth/synth.log"; \
+	  if ! $(call pnr_synth,$$unit,$$list,$(PNR_SDC),$$dir/synth) > $$dir/synth/synth.log 2>&1; then \
 	    echo "pnr: $$unit synthesis failed"; continue; \
 	  fi; \
 	  $(PNR_BENCH) bench-netlist_$$unit; \

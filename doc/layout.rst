@@ -38,6 +38,53 @@ proof are kept in ``build/pnr/UNIT``.
 line it cannot parse, a report without exactly one endpoint, or a proof that
 did not run.
 
+Unit sizes
+----------
+
+A unit is laid out whole when its synthesis stays near 40,000 cells, and at
+reduced sizes otherwise. The sizes that can shrink (lanes, rows, banks and
+entries) are the macros of the size section of ``rtl/bw_defs.vh``. A build
+that defines ``BW_SIZE_REDUCED`` takes every one of them from
+``syn/bw_size_reduced.vh`` instead of the full values below it, so the full
+size stays the default and no RTL body changes between the two. Both branches
+must define the same macros. A size shared by two units has one value in the
+reduced header, so the reduced units still join in a reduced ``bw_gnn``.
+
+``syn/bw_gnn_reduced.f`` is the one file list of every reduced build. It sets
+the define, adds ``syn`` to the include path and reads ``syn/bw_gnn_macros.f``,
+so RAM arrays over 4,096 bits still map to the platform macros. ``make pnr``
+synthesizes the units of ``PNR_REDUCED`` from that list and every other unit
+from ``syn/bw_gnn_macros.f``. You can check a reduced build with the lint
+command of ``make lint`` on ``syn/bw_gnn_reduced.f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Laid out at
+   * - bw_mpu, bw_rob, bw_host, bw_marb
+     - Full size
+   * - bw_cmd
+     - Full size (see below)
+   * - bw_pipe, bw_post
+     - Full size, attempted (see Results)
+   * - bw_comb
+     - Not laid out
+   * - bw_edge, bw_gather, bw_agg
+     - See Results
+
+The reduced header holds every size at its full value today. Eight contexts
+set the size of bw_cmd (two descriptors, the planner state and eight colptr
+beats per context), and the context count can not shrink, because the context
+fields of the work-unit info and of every unit port have fixed widths. A trial
+elaboration at four contexts failed its width checks in nearly every unit.
+The lane counts of bw_pipe, bw_post and bw_comb are tied to fixed sizes of the
+memory interface. bw_post writes a row of ``BW_TILE_OUT`` INT8 values as one
+64-byte beat through 64 byte-lane RAMs, bw_pipe stores rows as 16 granules of
+16 elements, and bw_comb fetches 64 INT8 weights per beat. A smaller
+``BW_TILE_OUT`` fails elaboration in bw_comb and leaves bw_post's beat path
+mis-sized, so these units have no reduced size yet.
+
 Constraints and settings
 ------------------------
 
