@@ -4,7 +4,7 @@ comma := ,
 
 NETLIST_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-NETLIST_MACROS := syn/macros/fakeregfile_128x64.v
+NETLIST_MACROS := $(wildcard syn/macros/fake*.v)
 
 # Register one check: $(1) unit, $(2) control outputs beyond valid, ready, idle and irq
 define netlist_bench
@@ -23,3 +23,9 @@ $(eval $(call netlist_bench,bw_mpu,m_wd_last))
 $(eval $(call netlist_bench,bw_rob,m_rsp_err))
 $(eval $(call netlist_bench,bw_host,cfg_open$(comma)ctx_kill$(comma)cq_room$(comma)m_wd_last))
 $(eval $(call netlist_bench,bw_marb,m_w0_last$(comma)m_w1_last$(comma)rd_avail$(comma)wr_debt))
+$(eval $(call netlist_bench,bw_cmd,ctx_busy))
+$(eval $(call netlist_bench,bw_pipe,half_free))
+# The last flag of bw_post's write data is held in a FIFO without reset, with the data word,
+# and AXI reads it only with m_wd_valid, so it is left out as for bw_rob.
+$(eval $(call netlist_bench,bw_post,))
+$(eval $(call netlist_bench,bw_comb,))
