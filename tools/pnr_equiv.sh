@@ -21,7 +21,8 @@ cp -r "$synth_dir/stages" "$work/in/stages"
 libs=""
 for lib in asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
            asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-           asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz fakeregfile_128x64.lib; do
+           asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz fakeram7_256x256.lib fakeram7_2048x39.lib \
+           fakeram7_256x32.lib fakeregfile_128x64.lib; do
   libs="$libs${libs:+, }'$lib_dir/$lib'"
 done
 cat > "$work/job.yaml" <<JOB
