@@ -143,8 +143,10 @@ differ from the flow's defaults.
      - 10 ps
      - Leaves room for the difference between the parasitics of global and detailed routing.
 
-The register file macro ``fakeregfile_128x64`` has one Liberty file, which
-the flow reads at both corners.
+The config lists the four macros that the RAM wrappers map to
+(``fakeram7_256x256``, ``fakeram7_2048x39``, ``fakeram7_256x32`` and
+``fakeregfile_128x64``). Each has one Liberty file, which the flow reads at
+both corners.
 
 Netlist reset check
 -------------------
