@@ -51,6 +51,11 @@ foreach macro {fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$cell_libs {*}$macro_libs
 set_thread_count $threads
 
+# Let register arrays of up to 12,288 bits through, because the gather read stage keeps twelve
+# staged 1,024-bit words in an array written from four ports. In the macro build every array
+# behind a RAM wrapper is a macro, so the limit only meets such register arrays.
+set_memory_limit 12288
+
 # Buffer nets that reach many register and macro pins, such as the address of a tiled RAM,
 # because the timing reports take wires by fan-out alone and leave such nets unbuffered
 set_layout_estimate -figures {pin_trees 8}
