@@ -61,13 +61,20 @@
 `define BW_LANES           256
 `define BW_PIPE_ELEMS      32
 `define BW_TILE_OUT        64
+`define BW_WU_CAP_MAX      4096
+`define BW_WU_CAP_RESET    13'd4096
+`define BW_EDGE_COLPTR_BEATS 7'd72
+`define BW_EDGE_ROWIDX_BEATS 9'd264
+`define BW_EDGE_COEF_BEATS 8'd136
+`define BW_EDGE_SELF_BEATS 6'd40
+`define BW_GATHER_FILLS    512
+`define BW_GATHER_CREDITS  384
 `endif
 
 // Read tracker and scheduler sizes
 `define BW_ROB_SLOTS       128
 `define BW_ROB_SLOT_W      7
 `define BW_ROB_IDS         32
-`define BW_WU_CAP_MAX      4096
 `define BW_WU_CAP_W        13
 `define BW_VMAX            1024
 `define BW_VOFF_W          10
@@ -208,7 +215,6 @@
 
 // Reset values
 `define BW_QUANTUM_RESET   16'd1024
-`define BW_WU_CAP_RESET    13'd4096
 `define BW_PORT_MASK_RESET 32'h0000_0001
 `define BW_BANK_MASK0_RESET 32'h0000_0002
 `define BW_BANK_MASK1_RESET 32'h0000_0004

@@ -79,10 +79,12 @@ module bw_edge (
   localparam RSP_W   = `BW_DATA_W + `BW_TAG_W + 1 + `BW_CTX_W;
 
   // Region size per slot in 64-byte beats
-  localparam COLPTR_BEATS = 72;
-  localparam ROWIDX_BEATS = 264;
-  localparam COEF_BEATS   = 136;
-  localparam SELF_BEATS   = 40;
+  localparam COLPTR_BEATS = `BW_EDGE_COLPTR_BEATS;
+  localparam ROWIDX_BEATS = `BW_EDGE_ROWIDX_BEATS;
+  localparam COEF_BEATS   = `BW_EDGE_COEF_BEATS;
+  localparam SELF_BEATS   = `BW_EDGE_SELF_BEATS;
+  localparam ROWIDX_ADDR_W = $clog2(NSLOT * ROWIDX_BEATS);
+  localparam COEF_ADDR_W   = $clog2(NSLOT * COEF_BEATS);
 
   localparam KIND_COLPTR = 2'd0;
   localparam KIND_ROWIDX = 2'd1;
@@ -350,11 +352,11 @@ module bw_edge (
   ) u_rowidx_ram (
     .clk        (clk),
     .re         (region_re[1]),
-    .raddr      (region_raddr[1]),
+    .raddr      (region_raddr[1][ROWIDX_ADDR_W-1:0]),
     .rdata      (region_rdata[1]),
     .rdata_next (rowidx_next_rdata),
     .we         (region_we[1]),
-    .waddr      (region_waddr[1]),
+    .waddr      (region_waddr[1][ROWIDX_ADDR_W-1:0]),
     .wdata      (region_wdata[1])
   );
 
@@ -364,11 +366,11 @@ module bw_edge (
   ) u_coef_ram (
     .clk        (clk),
     .re         (region_re[2]),
-    .raddr      (region_raddr[2][10:0]),
+    .raddr      (region_raddr[2][COEF_ADDR_W-1:0]),
     .rdata      (region_rdata[2]),
     .rdata_next (coef_next_rdata),
     .we         (region_we[2]),
-    .waddr      (region_waddr[2][10:0]),
+    .waddr      (region_waddr[2][COEF_ADDR_W-1:0]),
     .wdata      (region_wdata[2])
   );
 

@@ -49,10 +49,10 @@ module bw_edge_init (
     output wire                  done
 );
 
-  localparam COLPTR_BEATS = 72;
-  localparam ROWIDX_BEATS = 264;
-  localparam SELF_BEATS   = 40;
-  localparam COEF_BEATS   = 136;
+  localparam COLPTR_BEATS = `BW_EDGE_COLPTR_BEATS;
+  localparam ROWIDX_BEATS = `BW_EDGE_ROWIDX_BEATS;
+  localparam SELF_BEATS   = `BW_EDGE_SELF_BEATS;
+  localparam COEF_BEATS   = `BW_EDGE_COEF_BEATS;
   localparam [24:0] NONE = 25'h1FF_FFFF;
 
   // Entry counter and two pipeline registers

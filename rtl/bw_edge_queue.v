@@ -65,8 +65,9 @@ module bw_edge_queue (
   localparam PUSH_W    = 57;
   localparam ITEM_W    = 56;
   localparam PTR_W     = 13;
-  localparam LANE_ROWS = 1024;
-  localparam ADDR_W    = 13;
+  localparam LANE_ROWS = `BW_WU_CAP_MAX / LANES;
+  localparam ROW_W     = $clog2(LANE_ROWS);
+  localparam ADDR_W    = $clog2(NSLOT * LANE_ROWS);
   localparam BUF       = 16;
   localparam BUF_W     = 4;
   localparam REL_W     = 3 + 4 + PTR_W;
@@ -89,24 +90,24 @@ module bw_edge_queue (
   always @* begin
     for (i = 0; i < LANES; i = i + 1) begin
       lane_we[i]    = 1'b0;
-      lane_waddr[i] = {edge_slot, push_base[11:2]};
+      lane_waddr[i] = {edge_slot, push_base[ROW_W+1:2]};
       lane_wdata[i] = edge_push_items[0 +: ITEM_W];
     end
     for (i = 0; i < LANES; i = i + 1) begin
       if (edge_push && (i < edge_push_count)) begin
         lane_we[(push_base[1:0] + i[1:0])]    = 1'b1;
-        lane_waddr[(push_base[1:0] + i[1:0])] = {edge_slot, position(push_base[11:0], i[1:0])};
+        lane_waddr[(push_base[1:0] + i[1:0])] = {edge_slot, position(push_base[ROW_W+1:0], i[1:0])};
         lane_wdata[(push_base[1:0] + i[1:0])] = edge_push_items[i * PUSH_W +: ITEM_W];
       end
     end
   end
 
   // Row of a lane RAM that holds item base + offset
-  function [9:0] position;
-    input [11:0] base;
+  function [ROW_W-1:0] position;
+    input [ROW_W+1:0] base;
     input [1:0]  offset;
     begin
-      position = base[11:2] + ((({1'b0, base[1:0]} + {1'b0, offset}) >= 3'd4) ? 10'd1 : 10'd0);
+      position = base[ROW_W+1:2] + {{(ROW_W - 1) {1'b0}}, ({1'b0, base[1:0]} + {1'b0, offset}) >= 3'd4};
     end
   endfunction
 
@@ -171,7 +172,7 @@ module bw_edge_queue (
       localparam [1:0] LANE = g;
       wire [1:0]       offset = LANE - fetch_reg[1:0];
       assign lane_re[g]    = ({1'b0, offset} < issue);
-      assign lane_raddr[g] = {head_slot, position(fetch_reg[11:0], offset)};
+      assign lane_raddr[g] = {head_slot, position(fetch_reg[ROW_W+1:0], offset)};
 
       bw_ram_1r1w #(
         .WIDTH (ITEM_W),

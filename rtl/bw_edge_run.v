@@ -84,8 +84,8 @@ module bw_edge_run (
     output wire [12:0]                   cursor
 );
 
-  localparam ROWIDX_BEATS = 264;
-  localparam COEF_BEATS   = 136;
+  localparam ROWIDX_BEATS = `BW_EDGE_ROWIDX_BEATS;
+  localparam COEF_BEATS   = `BW_EDGE_COEF_BEATS;
 
   localparam ITEM_W     = 57;
   localparam LANES      = `BW_EDGE_LANES;

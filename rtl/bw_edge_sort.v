@@ -39,7 +39,8 @@ module bw_edge_sort (
     output wire [31:0]           sorted_rdata
 );
 
-  localparam ROWIDX_BEATS = 264;
+  localparam ROWIDX_BEATS = `BW_EDGE_ROWIDX_BEATS;
+  localparam SORTED_ADDR_W = $clog2(`BW_WU_CAP_MAX);
   localparam [24:0] NONE = 25'h1FF_FFFF;
 
   localparam P_LOAD  = 2'd0;
@@ -166,14 +167,14 @@ module bw_edge_sort (
   // Sorted rows of the work unit
   bw_ram_1r1w #(
     .WIDTH (32),
-    .DEPTH (4096)
+    .DEPTH (`BW_WU_CAP_MAX)
   ) u_sorted_ram (
     .clk   (clk),
     .re    (sorted_re),
-    .raddr (sorted_raddr),
+    .raddr (sorted_raddr[SORTED_ADDR_W-1:0]),
     .rdata (sorted_rdata),
     .we    (write_valid_reg),
-    .waddr (write_addr_reg),
+    .waddr (write_addr_reg[SORTED_ADDR_W-1:0]),
     .wdata (write_data_reg)
   );
 

@@ -85,14 +85,14 @@ module bw_gather (
   localparam BANK_W      = 3;
   localparam BANK_SLOT_W = 9;
   localparam BANK_SLOTS  = NSLOT / BANKS;
-  localparam FILLS       = 512;
-  localparam FILL_W      = 9;
+  localparam FILLS       = `BW_GATHER_FILLS;
+  localparam FILL_W      = $clog2(FILLS);
   localparam BANK_FILLS  = FILLS / BANKS;
-  localparam BANK_FILL_W = 6;
+  localparam BANK_FILL_W = FILL_W - BANK_W;
   localparam JOBS        = 8;
   localparam JOB_PTR_W   = 3;
-  localparam CREDITS     = 384;
-  localparam CREDIT_W    = 9;
+  localparam CREDITS     = `BW_GATHER_CREDITS;
+  localparam CREDIT_W    = $clog2(CREDITS);
   localparam WINDOW_W    = 16;
   localparam LANES       = `BW_ROW_LANES;
   localparam POSITIONS   = 12;
@@ -391,7 +391,7 @@ module bw_gather (
   assign m_rd_win    = `BW_WIN_FEAT_IN;
   assign m_rd_offset = {request_beat, 6'd0};
   assign m_rd_two    = request_two;
-  assign m_rd_tag    = {1'b0, job_fill_reg, job_done_reg};
+  assign m_rd_tag    = {{(`BW_TAG_W - FILL_W - 6) {1'b0}}, job_fill_reg, job_done_reg};
 
   wire rd_take    = m_rd_valid && m_rd_ready;
   wire rd_charge  = rd_take && !job_dead;

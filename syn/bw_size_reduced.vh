@@ -9,3 +9,15 @@
 `define BW_LANES           256
 `define BW_PIPE_ELEMS      32
 `define BW_TILE_OUT        64
+`define BW_WU_CAP_MAX      512
+`define BW_WU_CAP_RESET    13'd512
+
+// bw_edge, regions of one slot in beats: V_MAX / 16 + 8, cap / 16 + 8, cap / 32 + 8, V_MAX / 32 + 8
+`define BW_EDGE_COLPTR_BEATS 7'd72
+`define BW_EDGE_ROWIDX_BEATS 9'd40
+`define BW_EDGE_COEF_BEATS 8'd24
+`define BW_EDGE_SELF_BEATS 6'd40
+
+// bw_gather
+`define BW_GATHER_FILLS    64
+`define BW_GATHER_CREDITS  64

@@ -128,7 +128,7 @@ module bw_edge_checker (
 
   // A region holds every term of a work unit
   region_room: assert property (@(posedge clk) disable iff (!rst_n)
-    region_push |-> region_end <= 13'd4096)
+    region_push |-> region_end <= `BW_WU_CAP_MAX)
   else begin
     failures++;
     $error("bw_edge: edge queue region written past its end, to item %0d", region_end);

@@ -47,13 +47,13 @@ module bw_gather_checker (
   input logic [`BW_CTX_W-1:0]       alloc_ctx,
   input logic                       alloc_half,
   input logic [8*24-1:0]            alloc_row,
-  input logic [8*9-1:0]             alloc_fill,
+  input logic [8*$clog2(`BW_GATHER_FILLS)-1:0] alloc_fill,
   input logic                       write0,
   input logic [12:0]                write0_addr,
-  input logic [8:0]                 write0_fill,
+  input logic [$clog2(`BW_GATHER_FILLS)-1:0] write0_fill,
   input logic                       write1,
   input logic [12:0]                write1_addr,
-  input logic [8:0]                 write1_fill,
+  input logic [$clog2(`BW_GATHER_FILLS)-1:0] write1_fill,
   input logic                       clear_all,
   input logic [1:0]                 clear_half,
   input logic [11:0]                read_issue,
@@ -79,7 +79,8 @@ module bw_gather_checker (
   input logic [9:0]                 queue_level1
 );
 
-  localparam int CREDITS = 384;
+  localparam int CREDITS = `BW_GATHER_CREDITS;
+  localparam int FILL_W = $clog2(`BW_GATHER_FILLS);
 
   int failures = 0;
 
@@ -122,7 +123,7 @@ module bw_gather_checker (
     $error("bw_gather: response beat arrived at a full queue of port 1");
   end
 
-  // At most 384 beats requested and not yet written, and all credits back once the unit is idle
+  // At most CREDITS beats requested and not yet written, and all credits back once the unit is idle
   credit_bound: assert property (@(posedge clk) disable iff (!rst_n)
     credits <= CREDITS[9:0] && (!m_rd_valid || credits >= read_need))
   else begin
@@ -212,7 +213,7 @@ module bw_gather_checker (
   int unsigned         shadow_serial [4096];
   int unsigned         shadow_epoch  [4096];
   int unsigned         beat_serial   [8192];
-  int unsigned         fill_serial   [512];
+  int unsigned         fill_serial   [`BW_GATHER_FILLS];
   int unsigned         epoch [2];
   int unsigned         serial;
 
@@ -268,7 +269,7 @@ module bw_gather_checker (
           shadow_row[s]    = alloc_row[bank*24 +: 24];
           shadow_serial[s] = serial;
           shadow_epoch[s]  = epoch[alloc_half];
-          fill_serial[alloc_fill[bank*9 +: 9]] = serial;
+          fill_serial[alloc_fill[bank*FILL_W +: FILL_W]] = serial;
         end
       end
       if (write0) begin
