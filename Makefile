@@ -18,6 +18,7 @@ TIMEOUT_SCALE := 3
 include tools/tools.mk
 include dv/benches.mk
 include dv/netlist/netlist.mk
+include dv/netlist/top.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+rtl lint/verilator.vlt
 SLANG_LINT     := slang -f lint/slang.f +incdir+rtl

@@ -1,0 +1,41 @@
+# Top-level smoke test on the reduced RTL and on its synthesized netlist, outside CI
+
+NETLIST_TOP_SYNTH    = $(BUILD)/netlist_top_synth
+NETLIST_TOP_NETLIST  = $(NETLIST_TOP_SYNTH)/bw_gnn.v
+NETLIST_TOP_PLUSARGS = +nv=160 +flen_in=32 +flen_out=16
+
+# One INT8 layer on the reduced RTL
+top_smoke_TOP      := bw_gnn
+top_smoke_MODULE   := test_netlist_top
+top_smoke_DIR      := dv/netlist
+top_smoke_FILES    := +incdir+syn rtl/bw_gnn.f dv/checkers/checkers.f
+top_smoke_DEFINES  := BW_SIZE_REDUCED
+top_smoke_PLUSARGS  = $(NETLIST_TOP_PLUSARGS)
+top_smoke_TIMEOUT  := 900
+
+# The same layer on the synthesized netlist, from unknown values and without cell timing
+netlist_top_TOP      := bw_gnn
+netlist_top_MODULE   := test_netlist_top
+netlist_top_DIR      := dv/netlist
+netlist_top_FILES     = $(NETLIST_TOP_NETLIST) $(NETLIST_CELLS) $(NETLIST_MACROS)
+netlist_top_PLUSARGS  = $(NETLIST_TOP_PLUSARGS) $(SIM_NETLIST_OPTIONS)
+netlist_top_TIMEOUT  := 7200
+
+# Synthesize the reduced bw_gnn, then run the test on the RTL and on the netlist
+.PHONY: netlist-top
+netlist-top:
+	@$(call tool_check,$(SYNTHESIS))
+	@test -n "$$FLOW_HOME" || { echo "netlist-top: FLOW_HOME does not name the flow scripts"; exit 1; }
+	@rm -rf $(NETLIST_TOP_SYNTH) && mkdir -p $(NETLIST_TOP_SYNTH)
+	@echo "netlist-top: synthesis of the reduced bw_gnn, log in $(NETLIST_TOP_SYNTH)/synth.log"
+	@start=$$(date +%s); \
+	if ! $(call pnr_synth,bw_gnn,$(PNR_REDUCED_LIST),$(PNR_SDC),$(NETLIST_TOP_SYNTH)) \
+	    > $(NETLIST_TOP_SYNTH)/synth.log 2>&1; then \
+	  tail -n 5 $(NETLIST_TOP_SYNTH)/synth.log; echo "netlist-top: synthesis failed"; exit 1; \
+	fi; \
+	echo "netlist-top: synthesis took $$(( $$(date +%s) - start )) s"
+	@$(MAKE) --no-print-directory bench-top_smoke
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory bench-netlist_top; \
+	echo "netlist-top: netlist test took $$(( $$(date +%s) - start )) s"
+	@$(PYTHON) dv/results.py top_smoke=$(BUILD)/top_smoke netlist_top=$(BUILD)/netlist_top
