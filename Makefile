@@ -278,7 +278,7 @@ PNR_LIST  := syn/bw_gnn_macros.f
 PNR_SDC   := pnr/unit.sdc
 
 # Units laid out at the reduced sizes of syn/bw_size_reduced.vh; the rest are laid out whole
-PNR_REDUCED      :=
+PNR_REDUCED      := bw_edge bw_gather
 PNR_REDUCED_LIST := syn/bw_gnn_reduced.f
 
 # Run the netlist check through a variable so that make -n pnr only prints the loop

@@ -29,3 +29,6 @@ $(eval $(call netlist_bench,bw_pipe,half_free))
 # and AXI reads it only with m_wd_valid, so it is left out as for bw_rob.
 $(eval $(call netlist_bench,bw_post,))
 $(eval $(call netlist_bench,bw_comb,))
+$(eval $(call netlist_bench,bw_edge,))
+$(eval $(call netlist_bench,bw_gather,))
+$(eval $(call netlist_bench,bw_agg,))
