@@ -18,7 +18,6 @@ TIMEOUT_SCALE := 3
 include tools/tools.mk
 include dv/benches.mk
 include dv/netlist/netlist.mk
-include dv/netlist/top.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+rtl lint/verilator.vlt
 SLANG_LINT     := slang -f lint/slang.f +incdir+rtl
@@ -280,6 +279,9 @@ PNR_SDC   := pnr/unit.sdc
 # Units laid out at the reduced sizes of syn/bw_size_reduced.vh; the rest are laid out whole
 PNR_REDUCED      := bw_edge bw_gather
 PNR_REDUCED_LIST := syn/bw_gnn_reduced.f
+
+# Top-level smoke test of the reduced block, after the reduced unit list it swaps netlists into
+include dv/netlist/top.mk
 
 # Run the netlist check through a variable so that make -n pnr only prints the loop
 PNR_BENCH  = $(MAKE) --no-print-directory

@@ -39,3 +39,20 @@ netlist-top:
 	$(MAKE) --no-print-directory bench-netlist_top; \
 	echo "netlist-top: netlist test took $$(( $$(date +%s) - start )) s"
 	@$(PYTHON) dv/results.py top_smoke=$(BUILD)/top_smoke netlist_top=$(BUILD)/netlist_top
+
+# The same layer on the reduced RTL with one unit replaced by its synthesized netlist from make pnr
+# $(1) unit laid out at reduced size
+define netlist_top_unit
+netlist_top_$(1)_TOP      := bw_gnn
+netlist_top_$(1)_MODULE   := test_netlist_top
+netlist_top_$(1)_DIR      := dv/netlist
+netlist_top_$(1)_FILES     = +incdir+syn \
+  $$(filter-out rtl/$(1).v rtl/$(1)_%.v,$$(shell cat rtl/bw_gnn.f)) \
+  $$(filter-out dv/checkers/$(1)_%.sv,$$(shell cat dv/checkers/checkers.f)) \
+  $(BUILD)/pnr/$(1)/synth/$(1).v $$(NETLIST_CELLS) $$(NETLIST_MACROS)
+netlist_top_$(1)_DEFINES  := BW_SIZE_REDUCED
+netlist_top_$(1)_PLUSARGS  = $$(NETLIST_TOP_PLUSARGS) $$(SIM_NETLIST_OPTIONS)
+netlist_top_$(1)_TIMEOUT  := 3600
+endef
+
+$(foreach unit,$(PNR_REDUCED),$(eval $(call netlist_top_unit,$(unit))))
