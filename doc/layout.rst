@@ -70,10 +70,15 @@ command of ``make lint`` on ``syn/bw_gnn_reduced.f``.
      - Full size, attempted (see Results)
    * - bw_comb
      - Not laid out
-   * - bw_edge, bw_gather, bw_agg
-     - See Results
+   * - bw_edge
+     - Work-unit cap of 512 edges
+   * - bw_gather
+     - 64 fill entries and 64 read credits, not laid out (see below)
+   * - bw_agg
+     - Not laid out (see below)
 
-The reduced header holds every size at its full value today. Eight contexts
+Apart from the sizes of bw_edge and bw_gather below, the reduced header holds
+every size at its full value. Eight contexts
 set the size of bw_cmd (two descriptors, the planner state and eight colptr
 beats per context), and the context count can not shrink, because the context
 fields of the work-unit info and of every unit port have fixed widths. A trial
@@ -84,6 +89,36 @@ memory interface. bw_post writes a row of ``BW_TILE_OUT`` INT8 values as one
 16 elements, and bw_comb fetches 64 INT8 weights per beat. A smaller
 ``BW_TILE_OUT`` fails elaboration in bw_comb and leaves bw_post's beat path
 mis-sized, so these units have no reduced size yet.
+
+The work-unit cap ``BW_WU_CAP_MAX`` is shared by bw_host and bw_edge. bw_host
+resets the WU_CAP register to it and clamps writes to it, and bw_edge sizes its
+edge buffer from it. Each of the eight slots holds cap / 16 + 8 beats of row
+indices and cap / 32 + 8 beats of coefficients (``BW_EDGE_ROWIDX_BEATS`` and
+``BW_EDGE_COEF_BEATS``), each edge queue lane holds cap / 4 items per slot, and
+the sort RAM holds cap rows. The reduced header sets the cap to 512 edges, so
+a reduced ``bw_gnn`` splits its intervals into work units of at most 512 edges
+and reads back at most 512 from WU_CAP. This leaves bw_edge with 218 RAM
+macros, but its logic keeps 376,046 cells, because it scales with the eight
+slots, the four edge lanes and the V_MAX of 1,024 vertices, which are fixed in
+the port widths of bw_edge and its neighbours.
+
+bw_gather keeps its 512 KB input buffer (4,096 slots on sixteen banks of 512
+beats) and its staging path of 1,024-bit words, which follow the 512-byte beat
+(``BW_BEAT_BYTES``) and the 12-bit slot fields of its ports. Only its fill
+entries and read credits are sizes of its own (``BW_GATHER_FILLS`` and
+``BW_GATHER_CREDITS``, 64 each in the reduced header). A unit synthesis at
+those sizes, with the script that ``make pnr`` runs, gave 558,330 cells in 97 s
+at three threads, and the synthesis estimate missed the clock by 3,910 ps on a
+path from the read stage's head register to its staging byte counts, so
+bw_gather was not taken on to layout. Its netlist passes the reset check.
+
+bw_agg has no size of its own. Its sixteen SIMD16 cores make up the 256 lanes
+of ``BW_LANES``, which bw_pipe, the gather beat and the aggregation ports
+share. A trial unit synthesis at 64 lanes, with the core count still fixed at
+sixteen, gave 655,056 cells, because the core RAMs then fall under 4,096 bits
+and become registers. A smaller bw_agg needs fewer cores of sixteen lanes (two
+cores at ``BW_LANES`` of 32) and a bw_pipe whose rows follow ``BW_LANES``, so
+bw_agg is not laid out.
 
 Constraints and settings
 ------------------------
@@ -165,6 +200,30 @@ with the write data in a skid buffer without reset. You run one check
 with ``make bench-netlist_bw_mpu`` after ``make pnr`` has synthesized that
 unit.
 
+Top-level netlist test
+----------------------
+
+``make netlist-top`` synthesizes the reduced ``bw_gnn`` from
+``syn/bw_gnn_reduced.f`` with the unit synthesis script of ``make pnr`` and
+``pnr/unit.sdc``, then runs the smoke test described in ``dv/README.rst``
+twice: on the reduced RTL (``top_smoke``) and on the netlist
+(``netlist_top``), started from unknown values with the platform's cell models
+and their timing switched off. It runs outside CI, prints the time of the
+synthesis and of the netlist test, and fails unless both benches pass.
+
+The shared lane sizes keep their full values in the reduced header, so the
+reduced ``bw_gnn`` is nearly the full-size block. bw_comb alone took 8.4 GB in
+unit synthesis, and the full block about 21 GB, which the shared host does not
+have, so ``make netlist-top`` has not been run to its end and no synthesized
+netlist of the block has passed the test yet. The RTL half passes with
+``make bench-top_smoke`` (one test, 1,399 cycles for the layer, 20 s).
+
+As a step toward it, ``make bench-netlist_top_UNIT`` runs the same test on the
+reduced RTL with one unit of ``PNR_REDUCED`` replaced by the netlist that
+``make pnr UNIT=UNIT`` synthesized, from unknown values and without cell
+timing. It passes with the netlist of bw_edge (168 s) and with that of
+bw_gather (134 s), each in the same 1,399 cycles as the RTL.
+
 Results
 -------
 
@@ -230,9 +289,20 @@ worst endpoint of each check in picoseconds.
      - passed
      - passed
      - passed
+   * - bw_edge (cap 512)
+     - 376,046
+     - not routed
+     - not measured
+     - -893.2 (global route)
+     - not measured
+     - not measured
+     - not measured
+     - not run
+     - passed
+     - failed
 
-Every laid-out unit has every net routed, and bw_mpu, bw_rob, bw_host and
-bw_marb pass every rule. The setup margin of bw_marb is listed in
+Every unit laid out to the end has every net routed, and bw_mpu, bw_rob,
+bw_host and bw_marb pass every rule. The setup margin of bw_marb is listed in
 ``doc/known_issues.rst`` under Layout. The cell count grows in layout mostly by
 the hold buffers on the input ports (see ``POST_CTS_TCL`` above), 13,552 of
 them in the second hold repair of bw_rob after 5,549 in the first.
@@ -242,8 +312,18 @@ after the changes to their input registers and to the completion record pick.
 The row of bw_marb is from a run of ``make pnr UNIT=bw_marb`` after its
 registered inputs and bucket stages were added.
 
-bw_cmd, bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post are not laid
-out. Unit synthesis gives them 113,614 to 2,909,739 cells, so each would have
-to be taken at reduced sizes, and no reduced-size parameter set has been made
-for them. Their synthesis alone took up to 18 minutes and 10 GB (bw_agg) at two
-threads.
+bw_edge was taken through ``make pnr UNIT=bw_edge`` at the reduced work-unit
+cap, on the RTL of this branch before the row index, coefficient and sort RAM
+addresses were cut to their named widths (which changes no logic). Its synthesized netlist passed the reset check,
+but the router stopped in detailed routing with 21,585 violations left after
+six rounds, so there is no routed netlist, no figure at the final layout and
+no equivalence proof. The worst setup slack at WC was -872.1 ps after the
+clock tree and -893.2 ps after global routing, with a total of -399,812 ps.
+The run took 60 minutes at three cores, with a peak of 7.7 GiB in detailed
+routing. The clock tree step with its hold repair took 23 minutes of it, and
+detailed routing 16. bw_gather and
+bw_agg are not laid out (see Unit sizes).
+
+bw_cmd, bw_pipe, bw_comb and bw_post are not laid out. At full size, unit
+synthesis gave the seven larger units 113,614 to 2,909,739 cells and took up
+to 18 minutes and 10 GB (bw_agg) at two threads.
