@@ -313,8 +313,9 @@ The row of bw_marb is from a run of ``make pnr UNIT=bw_marb`` after its
 registered inputs and bucket stages were added.
 
 bw_edge was taken through ``make pnr UNIT=bw_edge`` at the reduced work-unit
-cap, on the RTL of this branch before the row index, coefficient and sort RAM
-addresses were cut to their named widths (which changes no logic). Its synthesized netlist passed the reset check,
+cap. The row index, coefficient and sort RAM addresses were cut to their
+named widths after that run, and a new synthesis of the RTL gives the same
+376,046 cells. The netlist of the run passed the reset check,
 but the router stopped in detailed routing with 21,585 violations left after
 six rounds, so there is no routed netlist, no figure at the final layout and
 no equivalence proof. The worst setup slack at WC was -872.1 ps after the
