@@ -283,6 +283,9 @@ PNR_REDUCED_LIST := syn/bw_gnn_reduced.f
 # Run the netlist check through a variable so that make -n pnr only prints the loop
 PNR_BENCH  = $(MAKE) --no-print-directory
 
+# PNR_LAYOUT=0 stops each unit after synthesis and the netlist check, and the unit then fails
+PNR_LAYOUT ?= 1
+
 pnr:
 	@$(call tool_check,$(SYNTHESIS))
 	@$(call tool_check,$(ROUTER))
@@ -298,6 +301,7 @@ pnr:
 	    echo "pnr: $$unit synthesis failed"; continue; \
 	  fi; \
 	  $(PNR_BENCH) bench-netlist_$$unit; \
+	  if [ "$(PNR_LAYOUT)" = 0 ]; then echo "pnr: $$unit layout skipped"; continue; fi; \
 	  echo "pnr: $$unit layout, log in $$dir/flow/flow.log"; \
 	  if ! $(call pnr_flow,$$unit,$$dir/flow) > $$dir/flow/flow.log 2>&1; then \
 	    tail -n 5 $$dir/flow/flow.log; echo "pnr: $$unit layout failed"; continue; \
