@@ -106,9 +106,9 @@ bw_gather keeps its 512 KB input buffer (4,096 slots on sixteen banks of 512
 beats) and its staging path of 1,024-bit words, which follow the 512-byte beat
 (``BW_BEAT_BYTES``) and the 12-bit slot fields of its ports. Only its fill
 entries and read credits are sizes of its own (``BW_GATHER_FILLS`` and
-``BW_GATHER_CREDITS``, 64 each in the reduced header). A unit synthesis at
-those sizes, with the script that ``make pnr`` runs, gave 558,330 cells in 97 s
-at three threads, and the synthesis estimate missed the clock by 3,910 ps on a
+``BW_GATHER_CREDITS``, 64 each in the reduced header). At those sizes
+``make pnr UNIT=bw_gather PNR_LAYOUT=0`` gave 558,330 cells at three threads,
+and the synthesis estimate missed the clock by 3,910 ps on a
 path from the read stage's head register to its staging byte counts, so
 bw_gather was not taken on to layout. Its netlist passes the reset check.
 
