@@ -14,10 +14,11 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Add the register file macro, the only one the laid-out units hold
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-export MACRO_PLACE_HALO = 2 2
+# Add every macro the RAM wrappers map to
+PNR_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 8 8
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Size the core from the cell area, low enough that every port finds a pin track
@@ -33,3 +34,6 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
 export POST_CTS_TCL       = $(PNR_HOME)/cts_hold.tcl
+
+# Keep an M5 track off the pin column of every macro
+export POST_MACRO_PLACE_TCL = $(PNR_HOME)/macro_snap.tcl

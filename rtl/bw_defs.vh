@@ -49,14 +49,32 @@
 `define BW_TAG_W           16
 `define BW_WRLEN_W         4
 
+// Sizes
+// A build for layout defines BW_SIZE_REDUCED and takes every size below from
+// bw_size_reduced.vh instead, so that both branches must name the same macros.
+`ifdef BW_SIZE_REDUCED
+`include "bw_size_reduced.vh"
+`else
+`define BW_EDGE_SLOTS      8
+`define BW_EDGE_LANES      4
+`define BW_ROW_LANES       4
+`define BW_LANES           256
+`define BW_PIPE_ELEMS      32
+`define BW_TILE_OUT        64
+`define BW_WU_CAP_MAX      4096
+`define BW_WU_CAP_RESET    13'd4096
+`define BW_EDGE_COLPTR_BEATS 7'd72
+`define BW_EDGE_ROWIDX_BEATS 9'd264
+`define BW_EDGE_COEF_BEATS 8'd136
+`define BW_EDGE_SELF_BEATS 6'd40
+`define BW_GATHER_FILLS    512
+`define BW_GATHER_CREDITS  384
+`endif
+
 // Read tracker and scheduler sizes
 `define BW_ROB_SLOTS       128
 `define BW_ROB_SLOT_W      7
 `define BW_ROB_IDS         32
-`define BW_EDGE_SLOTS      8
-`define BW_EDGE_LANES      4
-`define BW_ROW_LANES       4
-`define BW_WU_CAP_MAX      4096
 `define BW_WU_CAP_W        13
 `define BW_VMAX            1024
 `define BW_VOFF_W          10
@@ -68,14 +86,11 @@
 `define BW_DEFICIT_W       24
 
 // Engine widths
-`define BW_LANES           256
 `define BW_ACC_W           32
 `define BW_FEAT_BYTES      256
 `define BW_BEAT_BYTES      512
 `define BW_BEAT_TERMS      4
 `define BW_FOLD_W          157
-`define BW_PIPE_ELEMS      32
-`define BW_TILE_OUT        64
 
 // Descriptor, 64 bytes, word w at bits [32*w+31:32*w]
 `define BW_DESC_W          512
@@ -200,7 +215,6 @@
 
 // Reset values
 `define BW_QUANTUM_RESET   16'd1024
-`define BW_WU_CAP_RESET    13'd4096
 `define BW_PORT_MASK_RESET 32'h0000_0001
 `define BW_BANK_MASK0_RESET 32'h0000_0002
 `define BW_BANK_MASK1_RESET 32'h0000_0004
