@@ -215,8 +215,8 @@ The shared lane sizes keep their full values in the reduced header, so the
 reduced ``bw_gnn`` is nearly the full-size block. bw_comb alone took 8.4 GB in
 unit synthesis, and the full block about 21 GB, which the shared host does not
 have, so ``make netlist-top`` has not been run to its end and no synthesized
-netlist of the block has passed the test yet. The RTL half passes with
-``make bench-top_smoke`` (one test, 1,399 cycles for the layer, 20 s).
+netlist of the block has passed the test yet. The RTL half, ``top_smoke``, runs in ``make test``
+(one test, 1,399 cycles for the layer, about 20 s).
 
 As a step toward it, ``make bench-netlist_top_UNIT`` runs the same test on the
 reduced RTL with one unit of ``PNR_REDUCED`` replaced by the netlist that

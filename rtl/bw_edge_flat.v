@@ -62,10 +62,10 @@ module bw_edge_flat (
     output wire                          done
 );
 
-  localparam COLPTR_BEATS = 72;
-  localparam ROWIDX_BEATS = 264;
-  localparam COEF_BEATS   = 136;
-  localparam SELF_BEATS   = 40;
+  localparam COLPTR_BEATS = `BW_EDGE_COLPTR_BEATS;
+  localparam ROWIDX_BEATS = `BW_EDGE_ROWIDX_BEATS;
+  localparam COEF_BEATS   = `BW_EDGE_COEF_BEATS;
+  localparam SELF_BEATS   = `BW_EDGE_SELF_BEATS;
 
   localparam ITEM_W = 57;
   localparam LANES  = `BW_EDGE_LANES;

@@ -2,16 +2,6 @@
 
 NETLIST_TOP_SYNTH    = $(BUILD)/netlist_top_synth
 NETLIST_TOP_NETLIST  = $(NETLIST_TOP_SYNTH)/bw_gnn.v
-NETLIST_TOP_PLUSARGS = +nv=160 +flen_in=32 +flen_out=16
-
-# One INT8 layer on the reduced RTL
-top_smoke_TOP      := bw_gnn
-top_smoke_MODULE   := test_netlist_top
-top_smoke_DIR      := dv/netlist
-top_smoke_FILES    := +incdir+syn rtl/bw_gnn.f dv/checkers/checkers.f
-top_smoke_DEFINES  := BW_SIZE_REDUCED
-top_smoke_PLUSARGS  = $(NETLIST_TOP_PLUSARGS)
-top_smoke_TIMEOUT  := 900
 
 # The same layer on the synthesized netlist, from unknown values and without cell timing
 netlist_top_TOP      := bw_gnn

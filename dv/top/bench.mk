@@ -128,3 +128,14 @@ $(eval $(call bench_part,top_ports_b,top_ports,test_bank_rotation_across_batches
 $(eval $(call bench_part,top_split_b,top_split,test_victim_two_aggressors test_split_random_mix test_split_int8_bf16 test_split_gin_beside_gcn_bf16 test_split_fault_slverr))
 $(eval $(call bench_part,top_aggpath_b,top_aggpath,test_sparse_hub_two_contexts test_split_two_pass_matrix test_write_throttled_interval))
 $(eval $(call bench_part,top_rowahead_b,top_rowahead,test_kill_half_reuse_500 test_fault_rows_ahead test_abort_rows_ahead test_reset_rows_in_flight))
+
+# One INT8 layer on the reduced sizes of the layout, so that the reduced build stays whole
+BENCHES += top_smoke
+NETLIST_TOP_PLUSARGS := +nv=160 +flen_in=32 +flen_out=16
+top_smoke_TOP      := bw_gnn
+top_smoke_MODULE   := test_netlist_top
+top_smoke_DIR      := dv/netlist
+top_smoke_FILES    := +incdir+syn rtl/bw_gnn.f dv/checkers/checkers.f
+top_smoke_DEFINES  := BW_SIZE_REDUCED
+top_smoke_PLUSARGS := $(NETLIST_TOP_PLUSARGS)
+top_smoke_TIMEOUT  := 900
