@@ -53,7 +53,7 @@ A read is one or two beats (``arlen`` 0 or 1). A two-beat read starts on a 128-b
 
 Each port has at most 128 reads outstanding, over 32 read IDs. Beats of different IDs may be interleaved. Read data of one ID must return in the order of its requests, as AXI requires. An ``rresp`` or ``bresp`` of SLVERR or DECERR faults the context that issued the transaction.
 
-The port of every request is the XOR reduction of ``addr[38:7] & PORT_MASK``. With the reset mask the ports interleave every 128 bytes. Both ports may serve any context.
+The port of every request is the XOR reduction of ``addr[38:7] & PORT_MASK``. With the reset mask the ports interleave every 128 bytes. Both ports may serve any context. The mask is applied when the arbiter accepts a request, so requests accepted before a write of ``PORT_MASK`` keep the port of the old mask and may leave on it after the write's response. There are at most 21 such reads and 5 such bursts per port, the arbiter's 20 read entries and 4 write-queue bursts of that port and one request in the tracker's input register.
 
 Order of requests at a port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

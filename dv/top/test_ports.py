@@ -37,6 +37,11 @@ def descents(classes, rank=(0, 1, 2, 3)):
 
 # Port and bank remapping
 
+# Requests accepted before a PORT_MASK write that may still leave on the old port
+OLD_PORT_READS = 21
+OLD_PORT_BURSTS = 5
+
+
 def _check_ports(env, trace, masks, span):
     """Requests whose port is not the parity of addr[38:7] under the mask in force."""
     wrong = []
@@ -113,7 +118,16 @@ async def test_port_and_bank_remap(dut):
     late = _check_ports(env, trace, [0], (answered + 2, env.cycle))
     env.log.info("after PORT_MASK 0 (written at %d, answered at %d): %d requests on port 1, last "
                  "at %s", written, answered, len(late), late[-1].cycle if late else None)
-    for request in wrong[:4] + late[:4]:
+
+    # Allow the requests accepted before the write, on the old mask's port and within its queues
+    wrong += [request for request in late
+              if parity((request.address >> 7) & port_mask & 0xFFFFFFFF) != request.port]
+    late_reads = [request for request in late if not request.write]
+    late_bursts = [request for request in late if request.write]
+    if len(late_reads) > OLD_PORT_READS or len(late_bursts) > OLD_PORT_BURSTS:
+        env.error(f"{len(late_reads)} reads and {len(late_bursts)} bursts left on port 1 after "
+                  f"PORT_MASK 0, more than {OLD_PORT_READS} and {OLD_PORT_BURSTS}")
+    for request in wrong[:4]:
         env.error(f"{'write' if request.write else 'read'} at {request.address:#x} on port "
                   f"{request.port} at cycle {request.cycle}")
     env.finish()
