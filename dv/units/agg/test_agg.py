@@ -656,3 +656,49 @@ async def test_random_layers(dut):
         await run_layer(bench, layer, round_index % 2, cap, height, stream_rng,
                         gap_rate=float(rng.choice([0.0, 0.1, 0.5])))
     assert bench.checker_failures() == 0
+
+
+# Chunks per cycle that BF16 rows of one and two chunks must reach
+BF16_RATE_FLOOR = 0.9
+
+
+def degree_layer(rng, flen, num_vertex, degree, sources, layer_seq):
+    """A BF16 SUM_COEF layer whose destinations have exactly degree sources and a self loop."""
+    layer = random_bf16_layer(rng, SUM_COEF, flen, num_vertex, 1, sources, ctx=4, layer_seq=layer_seq)
+    for v in layer.columns:
+        picks = sorted(int(s) for s in rng.choice(sources, size=degree, replace=False))
+        layer.columns[v] = [(src, int(rng.integers(0, 2)) << 15 | int(rng.integers(0x78, 0x82)) << 7 |
+                             int(rng.integers(0, 128))) for src in picks]
+    return layer
+
+
+@cocotb.test()
+async def test_bf16_rate(dut):
+    """BF16 rows of 128 and 256 elements at degree 8 in one window: chunks per cycle to the retire report."""
+    bench = await start(dut)
+    rng = np.random.default_rng(45)
+    failures = []
+    for number, flen in enumerate((128, 256)):
+        layer = degree_layer(rng, flen, 400, 8, 2048, number)
+        units, items = layer_items(layer, number % 2, 4096, 2048, split=False)
+        chunks = sum(1 for item in items if not item["marker"])
+        retired = len(bench.retires)
+        await bench.open_interval(layer, number % 2)
+        start_cycle = bench.cycle
+        await bench.send(items, random.Random(47))
+        waited = 0
+        while len(bench.retires) < retired + len(units):
+            await RisingEdge(dut.clk)
+            waited += 1
+            assert waited < WATCHDOG, "work unit never retired"
+        cycles = bench.cycle - start_cycle
+        rate = chunks / cycles
+        dut._log.info("flen %d: %d chunks of %d destinations in %d work units, %d cycles to the last retire: "
+                      "%.3f chunks per cycle (floor %.2f)", flen, chunks, layer.num_vertex, len(units), cycles,
+                      rate, BF16_RATE_FLOOR)
+        if rate < BF16_RATE_FLOOR:
+            failures.append(flen)
+        rows = await bench.take_interval(layer, number % 2)
+        bench.check_rows(layer, rows)
+    assert not failures, f"below {BF16_RATE_FLOOR} chunks per cycle at flen {failures}"
+    assert bench.checker_failures() == 0
