@@ -108,7 +108,8 @@ module bw_agg (
   localparam POS_PAIR_TERMS = POS_PAIR_DST + `BW_VOFF_W;
   localparam POS_PAIR_FIRST = POS_PAIR_TERMS + 2;
   localparam POS_PAIR_LAST = POS_PAIR_FIRST + 1;
-  localparam ITEM_W = POS_PAIR_LAST + 1;
+  localparam POS_TRACK = POS_PAIR_LAST + 1;
+  localparam ITEM_W = POS_TRACK + 2;
 
   localparam [`BW_CHARGE_W-1:0] CYCLES_MAX = {`BW_CHARGE_W{1'b1}};
 
@@ -125,8 +126,7 @@ module bw_agg (
   reg previous_valid_next;
   reg [`BW_VOFF_W-1:0] previous_dst_reg;
   reg [`BW_VOFF_W-1:0] previous_dst_next;
-  reg [`BW_VTX_W-1:0] count_reg;
-  reg [`BW_VTX_W-1:0] count_next;
+  reg [`BW_VTX_W-1:0] count_reg[0:2];
 
   // Hub carry state per context
   reg [`BW_NCTX-1:0] carry_valid_reg;
@@ -186,10 +186,83 @@ module bw_agg (
   wire write_pair_final;
   wire [`BW_VTX_W-1:0] write_pair_count;
 
+  // Stream after the BF16 reorder window
+  wire feed_valid;
+  wire feed_ready;
+  wire feed_marker;
+  wire [`BW_BEAT_BYTES*8-1:0] feed_data;
+  wire [2:0] feed_terms;
+  wire [2:0] feed_chunk;
+  wire feed_chunk_last;
+  wire [`BW_VOFF_W-1:0] feed_dst;
+  wire [`BW_BEAT_TERMS*16-1:0] feed_coef;
+  wire [`BW_BEAT_TERMS-1:0] feed_self;
+  wire feed_run_first;
+  wire feed_run_last;
+  wire feed_dst_first;
+  wire feed_dst_last;
+  wire [`BW_WUI_W-1:0] feed_info;
+  wire feed_pair;
+  wire [`BW_VOFF_W-1:0] feed_pair_dst;
+  wire [1:0] feed_pair_terms;
+  wire feed_pair_dst_first;
+  wire feed_pair_dst_last;
+  wire [1:0] feed_track;
+  wire [`BW_NCTX-1:0] window_busy;
+
+  // Interleave BF16 runs of short rows
+  bw_agg_reorder u_reorder (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx_kill(ctx_kill),
+      .s_valid(s_feat_valid),
+      .s_ready(s_feat_ready),
+      .s_marker(s_feat_marker),
+      .s_data(s_feat_data),
+      .s_terms(s_feat_terms),
+      .s_chunk(s_feat_chunk),
+      .s_chunk_last(s_feat_chunk_last),
+      .s_dst(s_feat_dst),
+      .s_coef(s_feat_coef),
+      .s_self(s_feat_self),
+      .s_run_first(s_feat_run_first),
+      .s_run_last(s_feat_run_last),
+      .s_dst_first(s_feat_dst_first),
+      .s_dst_last(s_feat_dst_last),
+      .s_info(s_feat_info),
+      .s_pair(s_feat_pair),
+      .s_pair_dst(s_feat_pair_dst),
+      .s_pair_terms(s_feat_pair_terms),
+      .s_pair_dst_first(s_feat_pair_dst_first),
+      .s_pair_dst_last(s_feat_pair_dst_last),
+      .m_valid(feed_valid),
+      .m_ready(feed_ready),
+      .m_marker(feed_marker),
+      .m_data(feed_data),
+      .m_terms(feed_terms),
+      .m_chunk(feed_chunk),
+      .m_chunk_last(feed_chunk_last),
+      .m_dst(feed_dst),
+      .m_coef(feed_coef),
+      .m_self(feed_self),
+      .m_run_first(feed_run_first),
+      .m_run_last(feed_run_last),
+      .m_dst_first(feed_dst_first),
+      .m_dst_last(feed_dst_last),
+      .m_info(feed_info),
+      .m_pair(feed_pair),
+      .m_pair_dst(feed_pair_dst),
+      .m_pair_terms(feed_pair_terms),
+      .m_pair_dst_first(feed_pair_dst_first),
+      .m_pair_dst_last(feed_pair_dst_last),
+      .m_track(feed_track),
+      .busy(window_busy)
+  );
+
   // Input item fields
-  wire [`BW_CTX_W-1:0] input_ctx = s_feat_info[`BW_WUI_CTX];
-  wire input_float = s_feat_info[`BW_D_FMT];
-  wire input_hub = s_feat_info[`BW_WUI_HUB];
+  wire [`BW_CTX_W-1:0] input_ctx = feed_info[`BW_WUI_CTX];
+  wire input_float = feed_info[`BW_D_FMT];
+  wire input_hub = feed_info[`BW_WUI_HUB];
   wire input_killed = ctx_kill[input_ctx];
 
   // A partial run enters the queue in the cycle its read is sent, and its count base follows a cycle later
@@ -202,7 +275,7 @@ module bw_agg (
 
   // Queue between the stream and the head
   wire queue_ready;
-  wire queue_push = s_feat_valid && !input_killed && input_cleared && queue_ready;
+  wire queue_push = feed_valid && !input_killed && input_cleared && queue_ready;
   wire [QUEUE_DEPTH-1:0] queue_held;
   wire [QUEUE_DEPTH*ITEM_W-1:0] queue_entries;
   wire [ITEM_W-1:0] queue_in;
@@ -211,24 +284,25 @@ module bw_agg (
   wire item_ready;
 
   assign queue_in = {
-    s_feat_pair_dst_last,
-    s_feat_pair_dst_first,
-    s_feat_pair_terms,
-    s_feat_pair_dst,
-    s_feat_pair,
-    s_feat_self,
-    s_feat_terms,
-    s_feat_info,
-    s_feat_marker,
-    s_feat_data,
-    s_feat_chunk,
-    s_feat_chunk_last,
-    s_feat_dst,
-    s_feat_coef,
-    s_feat_run_first,
-    s_feat_run_last,
-    s_feat_dst_first,
-    s_feat_dst_last
+    feed_track,
+    feed_pair_dst_last,
+    feed_pair_dst_first,
+    feed_pair_terms,
+    feed_pair_dst,
+    feed_pair,
+    feed_self,
+    feed_terms,
+    feed_info,
+    feed_marker,
+    feed_data,
+    feed_chunk,
+    feed_chunk_last,
+    feed_dst,
+    feed_coef,
+    feed_run_first,
+    feed_run_last,
+    feed_dst_first,
+    feed_dst_last
   };
 
   bw_agg_queue #(
@@ -256,6 +330,7 @@ module bw_agg (
   wire [   `BW_BEAT_TERMS-1:0] item_selves = queue_out[POS_SELF+:`BW_BEAT_TERMS];
   wire [`BW_BEAT_TERMS*16-1:0] item_coefs = queue_out[POS_COEF+:`BW_BEAT_TERMS*16];
   wire [                  2:0] item_chunk = queue_out[POS_CHUNK+:3];
+  wire [                  1:0] item_track = queue_out[POS_TRACK+:2];
   wire                         item_chunk_last = queue_out[POS_CHUNK_LAST];
   wire [       `BW_VOFF_W-1:0] item_dst = queue_out[POS_DST+:`BW_VOFF_W];
   wire                         item_run_first = queue_out[3];
@@ -284,19 +359,19 @@ module bw_agg (
   ) u_scout (
       .clk              (clk),
       .rst_n            (rst_n),
-      .valid            (s_feat_valid),
+      .valid            (feed_valid),
       .killed           (input_killed),
       .push             (queue_push),
-      .marker           (s_feat_marker),
+      .marker           (feed_marker),
       .hub              (input_hub),
-      .dst              (s_feat_dst),
-      .run_first        (s_feat_run_first),
-      .run_last         (s_feat_run_last),
-      .dst_first        (s_feat_dst_first),
-      .chunk_last       (s_feat_chunk_last),
-      .pair             (s_feat_pair),
-      .pair_dst         (s_feat_pair_dst),
-      .pair_dst_first   (s_feat_pair_dst_first),
+      .dst              (feed_dst),
+      .run_first        (feed_run_first),
+      .run_last         (feed_run_last),
+      .dst_first        (feed_dst_first),
+      .chunk_last       (feed_chunk_last),
+      .pair             (feed_pair),
+      .pair_dst         (feed_pair_dst),
+      .pair_dst_first   (feed_pair_dst_first),
       .partial_send     (partial_send),
       .queue_held       (queue_held),
       .queue_entries    (queue_entries),
@@ -385,9 +460,9 @@ module bw_agg (
   // The run's destination wrote its previous run in this work unit, so every read outstanding
   // belongs to the work unit in the engine and a flush accounts for all of them.
   wire partial_room = (partial_outstanding_reg + partial_level_reg) < PARTIAL_SLOTS;
-  wire partial_request = s_feat_valid && input_needs && !input_killed && !flush &&
+  wire partial_request = feed_valid && input_needs && !input_killed && !flush &&
                          !scout_sent && partial_room &&
-                         (!input_partial || (s_feat_chunk != 3'd0) || !write_pending) &&
+                         (!input_partial || (feed_chunk != 3'd0) || !write_pending) &&
                          (!input_pair_partial || !pair_write_pending);
   assign partial_send = partial_request && m_pr_ready;
 
@@ -398,10 +473,14 @@ module bw_agg (
 
   // Accept, discard or hold the head item
   wire marker_ok = stages_empty && (partial_outstanding_reg == {(SLOT_W + 1) {1'b0}}) && !flush;
+  // Address the accumulators by track and chunk. The stages and lanes carry this word in
+  // their chunk field, and the row write takes the chunk back from it.
+  wire [2:0] item_word = item_chunk + {item_track, 1'b0};
+
   // A BF16 accumulator is ready three items after its last term
   wire float_hazard = head_float && head_kind == KIND_ACC &&
-                      ((s1_valid && s1_chunk == item_chunk) ||
-                       (s2_valid && s2_chunk == item_chunk));
+                      ((s1_valid && s1_chunk == item_word) ||
+                       (s2_valid && s2_chunk == item_word));
   // A BF16 item enters stage 1 directly, so it waits for the fold stages to drain
   wire fold_busy = head_float && fold_valid;
   wire item_ok = advance && !flush && !float_hazard && !fold_busy && (!head_slot || partial_ready);
@@ -411,13 +490,14 @@ module bw_agg (
   wire accept_item = item_valid && !item_marker && head_take;
   wire accept_marker = item_valid && item_marker && head_take;
 
-  // Terms of the run so far
+  // Terms of the run so far, kept per track
+  wire [`BW_VTX_W-1:0] track_count = count_reg[item_track];
   wire [`BW_VTX_W-1:0] run_base =
       item_dst_first ? (head_carry ? carry_count_reg[head_ctx] : {`BW_VTX_W{1'b0}}) :
-      (head_kind == KIND_PARTIAL) ? {{(`BW_VTX_W - COUNT_W){1'b0}}, item_base} : count_reg;
+      (head_kind == KIND_PARTIAL) ? {{(`BW_VTX_W - COUNT_W){1'b0}}, item_base} : track_count;
   wire [`BW_VTX_W-1:0] head_count =
-      (item_chunk != 3'd0) ? count_reg :
-      (item_run_first ? run_base : count_reg) + {{(`BW_VTX_W - 3) {1'b0}}, item_terms};
+      (item_chunk != 3'd0) ? track_count :
+      (item_run_first ? run_base : track_count) + {{(`BW_VTX_W - 3) {1'b0}}, item_terms};
   wire [`BW_VTX_W-1:0] head_pair_count =
       (item_pair_dst_first ? {`BW_VTX_W{1'b0}} : {{(`BW_VTX_W - COUNT_W) {1'b0}}, item_pair_base}) +
       {{(`BW_VTX_W - 2) {1'b0}}, item_pair_terms};
@@ -431,9 +511,9 @@ module bw_agg (
       .rst_n           (rst_n),
       .flush           (flush),
       .read_send       (partial_send),
-      .read_chunk      (s_feat_chunk),
-      .read_dst        (s_feat_dst),
-      .read_pair_dst   (s_feat_pair_dst),
+      .read_chunk      (feed_chunk),
+      .read_dst        (feed_dst),
+      .read_pair_dst   (feed_pair_dst),
       .write           (accept_item && item_run_last && item_chunk_last && !head_hub),
       .pair_write      (accept_item && item_pair),
       .write_dst       (item_dst),
@@ -458,7 +538,7 @@ module bw_agg (
       .head_ctx          (head_ctx),
       .head_half         (head_half),
       .head_dst          (item_dst),
-      .head_chunk        (item_chunk),
+      .head_chunk        (item_word),
       .head_kind         (head_kind),
       .head_op           (head_op),
       .head_write        (head_write),
@@ -472,8 +552,8 @@ module bw_agg (
       .head_pair_dst     (item_pair_dst),
       .head_pair_final   (item_pair_dst_last),
       .head_pair_count   (head_pair_count),
-      .probe_dst         (s_feat_dst),
-      .probe_pair_dst    (s_feat_pair_dst),
+      .probe_dst         (feed_dst),
+      .probe_pair_dst    (feed_pair_dst),
       .float_mode        (float_mode),
       .fold_valid        (fold_valid),
       .stages_empty      (stages_empty),
@@ -555,12 +635,10 @@ module bw_agg (
     cycles_next         = (cycles_reg == CYCLES_MAX) ? cycles_reg : cycles_reg + 1'b1;
     previous_valid_next = previous_valid_reg;
     previous_dst_next   = previous_dst_reg;
-    count_next          = count_reg;
     carry_valid_next    = carry_valid_reg & ~ctx_kill;
     carry_count_we      = 1'b0;
 
     if (accept_item) begin
-      count_next = head_count;
       if (!busy_reg) begin
         busy_next        = 1'b1;
         current_ctx_next = head_ctx;
@@ -615,7 +693,7 @@ module bw_agg (
     for (c = 0; c < `BW_NCTX; c = c + 1) begin
       busy_onehot[c] = (busy_next && (current_ctx_next == c[`BW_CTX_W-1:0])) ||
                        (queue_push && (input_ctx == c[`BW_CTX_W-1:0])) ||
-                       queued_contexts[c];
+                       queued_contexts[c] || window_busy[c];
     end
   end
 
@@ -627,7 +705,9 @@ module bw_agg (
       cycles_reg              <= {`BW_CHARGE_W{1'b0}};
       previous_valid_reg      <= 1'b0;
       previous_dst_reg        <= {`BW_VOFF_W{1'b0}};
-      count_reg               <= {`BW_VTX_W{1'b0}};
+      count_reg[0]            <= {`BW_VTX_W{1'b0}};
+      count_reg[1]            <= {`BW_VTX_W{1'b0}};
+      count_reg[2]            <= {`BW_VTX_W{1'b0}};
       carry_valid_reg         <= {`BW_NCTX{1'b0}};
       partial_outstanding_reg <= {(SLOT_W + 1) {1'b0}};
       partial_level_reg       <= {(SLOT_W + 1) {1'b0}};
@@ -640,7 +720,9 @@ module bw_agg (
       cycles_reg              <= cycles_next;
       previous_valid_reg      <= previous_valid_next;
       previous_dst_reg        <= previous_dst_next;
-      count_reg               <= count_next;
+      if (accept_item) begin
+        count_reg[item_track] <= head_count;
+      end
       carry_valid_reg         <= carry_valid_next;
       partial_outstanding_reg <= partial_outstanding_next;
       partial_level_reg       <= partial_level_next;
@@ -652,6 +734,17 @@ module bw_agg (
       carry_count_reg[head_ctx] <= head_count;
     end
   end
+
+  // Take the chunk of a BF16 row of one or two chunks from bit 0 of its word
+  reg short_rows_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      short_rows_reg <= 1'b0;
+    end else if (accept_item) begin
+      short_rows_reg <= head_float && (item_info[`BW_D_FLEN_IN] <= 11'd256);
+    end
+  end
+  wire [2:0] write_row_chunk = short_rows_reg ? {2'b00, write_chunk[0]} : write_chunk;
 
   // Completion, retire and progress reports
   bw_agg_report u_report (
@@ -678,13 +771,13 @@ module bw_agg (
       .m_progress_done(m_progress_done)
   );
 
-  assign s_feat_ready = rst_n && (input_killed || (queue_ready && input_cleared));
+  assign feed_ready = rst_n && (input_killed || (queue_ready && input_cleared));
 
   assign m_pw_valid  = rst_n && write_valid && write_row;
   assign m_pw_half   = write_half;
   assign m_pw_ctx    = write_ctx;
   assign m_pw_vertex = write_dst;
-  assign m_pw_first  = float_mode ? {write_chunk, 7'd0} : {write_chunk[1:0], 8'd0};
+  assign m_pw_first  = float_mode ? {write_row_chunk, 7'd0} : {write_chunk[1:0], 8'd0};
   assign m_pw_mask   = write_mask;
   assign m_pw_final  = write_final;
   assign m_pw_count  = write_count;
@@ -694,12 +787,12 @@ module bw_agg (
   assign m_pw_pair_count  = write_pair_count;
 
   assign m_pr_valid  = rst_n && partial_request;
-  assign m_pr_half   = s_feat_info[`BW_WUI_HALF];
+  assign m_pr_half   = feed_info[`BW_WUI_HALF];
   assign m_pr_ctx    = input_ctx;
-  assign m_pr_vertex = s_feat_dst;
-  assign m_pr_first  = input_float ? {s_feat_chunk, 7'd0} : {s_feat_chunk[1:0], 8'd0};
-  assign m_pr_pair   = s_feat_pair;
-  assign m_pr_pair_vertex = s_feat_pair_dst;
+  assign m_pr_vertex = feed_dst;
+  assign m_pr_first  = input_float ? {feed_chunk, 7'd0} : {feed_chunk[1:0], 8'd0};
+  assign m_pr_pair   = feed_pair;
+  assign m_pr_pair_vertex = feed_pair_dst;
 
   assign idle = idle_reg;
 

@@ -19,7 +19,7 @@ Each core holds three small RAMs, all behind ``bw_ram_1r1w``:
      - Contents
    * - accumulators
      - 8 x 512 bits
-     - the current destination's row, one word per chunk
+     - the current destination's row, one word per chunk, or the rows of up to three interleaved BF16 runs (see BF16 reorder window)
    * - partial rows
      - 8 x 512 bits
      - answers of ``m_pr_*`` waiting for their items
@@ -29,7 +29,7 @@ Each core holds three small RAMs, all behind ``bw_ram_1r1w``:
 
 A BF16 chunk fills half a carry word, so the carry RAM is split into a lower and an upper half that are written apart. BF16 chunk ``c`` goes to word ``c / 2`` and half ``c mod 2``.
 
-Beats enter through a four-item queue (``bw_agg_queue``) whose entries are visible to the control logic. The head of the queue is the item the engine accepts. A 1,024 x 13-bit RAM in ``bw_agg`` keeps the term count of every destination of the current work unit, and eight 24-bit registers keep the term count of each context's carried hub row.
+Beats enter through a four-item queue (``bw_agg_queue``) whose entries are visible to the control logic. BF16 layers with rows of 256 elements or fewer reach the queue through the reorder window (``bw_agg_reorder``) described below, and every other item passes that window unchanged. The head of the queue is the item the engine accepts. A 1,024 x 13-bit RAM in ``bw_agg`` keeps the term count of every destination of the current work unit, and eight 24-bit registers keep the term count of each context's carried hub row.
 
 Pipeline
 --------
@@ -174,7 +174,72 @@ The accumulator word of a chunk is read in stage 1 and written in the write stag
 * If the item in the write stage has the same chunk, the word written in that advance is taken, because the RAM read in the same edge does not see it.
 * Otherwise the RAM is read.
 
-In INT8 back-to-back beats of the same destination with a row of 256 elements or fewer (one chunk) are applied one beat per cycle through the first bypass, which is up to four terms per cycle. In BF16 the adder needs three cycles, so an item that continues a chunk is held at the head of the queue while an item of the same chunk is in stage 1 or 2. A BF16 row of one chunk (128 elements or fewer) therefore runs at a third of the rate and a row of two chunks at two thirds. The chunk index is enough because a new run never reads the accumulator before its first edge has written every chunk.
+In INT8 back-to-back beats of the same destination with a row of 256 elements or fewer (one chunk) are applied one beat per cycle through the first bypass, which is up to four terms per cycle. In BF16 the adder needs three cycles, so an item that continues a chunk is held at the head of the queue while an item of the same accumulator word is in stage 1 or 2. The reorder window spaces the items of each word by three or more, so this hold is rare on rows of one and two chunks. Rows of three chunks or more space their own items. The word is enough because a new run never reads the accumulator before its first edge has written every chunk.
+
+BF16 reorder window
+~~~~~~~~~~~~~~~~~~~
+
+A BF16 term of a row of 256 elements or fewer takes one or two chunk items, and a run of one destination alone would reach each adder only every third cycle. The reorder window in front of the queue therefore interleaves up to three destination runs of the same work unit. Every run keeps its edge order and the runs of one destination keep their order, so each destination still adds its terms in the summation order of the interface specification, and the rows are the same to the bit as without the window.
+
+The window is sized for destinations of in-degree 8 with a self loop (nine terms) in one window of source rows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Items per term
+     - Items per run
+     - Runs that give every word a gap of three
+     - First item of the last of those runs
+     - Entries needed
+   * - 128 elements
+     - 1
+     - 9
+     - 3 (words A, B, C in turn)
+     - 18
+     - 19
+   * - 256 elements
+     - 2
+     - 18
+     - 2 (words A0, A1, B0, B1 in turn)
+     - 18
+     - 19
+
+The window has 32 entries, so the input can run 13 items ahead of the 19 that the interleave needs and the read latency is covered. A third run of a two-chunk row would start at item 36 and does not fit, but two runs already space each word by four. Runs shorter than nine terms need fewer entries, and longer runs keep a word spaced once three of them are open.
+
+An entry is 2,081 bits: the 2,048-bit chunk, the destination (10 bits), the coefficient (16 bits), the self flag, the chunk bit, ``chunk_last`` and the four run and destination flags. The 32 entries (66,592 bits) sit in one ``bw_ram_1r1w``, which maps to 33 register-file macros of 64 bits by 128 words, of which 32 words are used. The window holds the items of one work unit only, so the work-unit info is kept once in a register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State in flip-flops
+     - Bits
+   * - work-unit info
+     - 1,247
+   * - output buffer, three items with their track
+     - 6,249
+   * - run starts, 32 x (6-bit entry, 10-bit destination, ``dst_first``)
+     - 544
+   * - run-end and term-end flag of every entry
+     - 64
+   * - three tracks (open, continuing, 6-bit entry, 10-bit destination)
+     - 54
+   * - pointers, last track, last run closed, read in flight
+     - 48
+   * - in ``bw_agg``: two more 24-bit term counts, the track in each queue entry, the short-row flag of the row write
+     - 57
+
+The window works as follows.
+
+* An item of a BF16 layer with ``flen_in`` of 256 or less that is not a hub piece or a marker is written into the next entry. The entry of the first item of every run goes into a FIFO of run starts with the run's destination. Other items, markers included, pass straight through while the window is empty and wait while it holds items, so a work unit never shares the window with the next one.
+* A track is a cursor into the window. The oldest run not yet opened takes a free track, unless a run of the same destination is still open.
+* Each cycle one track is read, the first after the last track read whose next entry has arrived, and it moves on by one entry. The entry with ``run_last`` and ``chunk_last`` closes its track. A read goes into a three-item output buffer, so the read never waits for the ready of the queue.
+* An entry is freed once every open track and the oldest run not yet opened have passed it.
+* Track ``t`` and chunk ``c`` use accumulator word ``2t + c``, and each track keeps its own running term count. The stages carry this word in their chunk field, so the bypass and the hold compare words, and the row write takes the chunk back from bit 0 of the word. Items that pass straight through have track 0, so their word is their chunk.
+* The engine continues a run in the accumulators when its destination is that of the last run to close (see the running-value table). Such a run takes the track of that run, so it finds the row in its words. It opens only while no other run is open, and no other run closes before its first term has left the window, because the engine judges the continuation again on every chunk item of that term.
+* When the context of the work unit in the window is killed, the window empties in one cycle and drops the later items of that context at its input.
+
+The window adds a two-way select on every field of the stream in front of the engine's input logic, and one gate from the engine's ready to ``s_feat_ready``, which is already formed by logic. Every interleaved item takes its running value through the BF16 bypass. The window was timed by hand at the slow corner, outside the make targets, with inputs at 15% of the period and outputs due at half of it. ``bw_agg_reorder`` alone meets the clock with 79 ps to spare (worst path into its free pointer), with 35,003 cells of which 8,207 are registers. The whole unit was not synthesized again.
 
 Partial rows
 ~~~~~~~~~~~~
@@ -283,21 +348,41 @@ Short runs are measured by test ``test_short_runs_rate`` of the same bench. Each
 
 ``bw_pipe`` answers one partial read and takes one row write per cycle, and each may serve both destinations of a pair beat, so one beat of two runs per cycle is the limit for runs of one or two terms. In this test every beat is a pair, because the runs of a window go to consecutive destinations.
 
-The unit holds about 313,000 flip-flops. This is the earlier figure of about 181,000 plus about 99,000 counted from the register declarations that the fold added and 32,768 for the four more partial-row words of every core, not a synthesis report. About 97,000 are the fold itself (the beat register, two 25-bit terms, a 156-bit pair and a 157-bit operand per lane), because each stage of the fold must hold all 512 terms or 256 operands, and the queue grew by 8,400 bits for the wider beats. The rest is as before: the accumulator and partial-row words, which are under the wrapper's macro threshold of 4,096 bits per RAM, the queue of four 512-byte beats and the pipeline registers. Putting the accumulator and partial-row words into macros would need wider RAMs per core, which the engine does not use yet.
+BF16 rows of one and two chunks take one chunk item per cycle once the reorder window holds three runs (two for rows of two chunks). The figures below are from ``make bench-agg`` (test ``test_bf16_rate``): 400 destinations with exactly eight sources each out of 2,048 and a self loop, SUM_COEF, one window and one work unit, no row write refused. Cycles are counted from the first item offered to the retire report, so the fill of the window and the drain of the engine are included. The test checks every row against the model and fails below the stated rate. Without the window the same test gave 0.36 and 0.69.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flen
+     - Chunk items
+     - Cycles
+     - Stated rate (chunks per cycle)
+     - Measured
+   * - 128
+     - 3,600
+     - 3,639
+     - 0.9
+     - 0.989
+   * - 256
+     - 7,200
+     - 7,228
+     - 0.9
+     - 0.996
+
+The unit holds about 313,000 flip-flops. This is the earlier figure of about 181,000 plus about 99,000 counted from the register declarations that the fold added and 32,768 for the four more partial-row words of every core, not a synthesis report. About 97,000 are the fold itself (the beat register, two 25-bit terms, a 156-bit pair and a 157-bit operand per lane), because each stage of the fold must hold all 512 terms or 256 operands, and the queue grew by 8,400 bits for the wider beats. The rest is as before: the accumulator and partial-row words, which are under the wrapper's macro threshold of 4,096 bits per RAM, the queue of four 512-byte beats and the pipeline registers. Putting the accumulator and partial-row words into macros would need wider RAMs per core, which the engine does not use yet. The reorder window adds about 8,200 flip-flops and its RAM of 33 macros (see BF16 reorder window).
 
 Not built
 ---------
 
 * Beats of four destinations. A pair beat holds two, so rows of 64 elements or fewer, whose four runs would fit the 256 lanes, still take two runs per beat. Four destinations would need the fold to keep the terms of each lane apart and ``bw_pipe`` to take four rows per access.
 * Pair beats of rows whose padded length is not 16, 32, 64 or 128 elements (for example 100). Their rows can share banks of the aggregation buffer, and ``bw_pipe`` has no way to split such an access.
-* Destination interleaving in BF16. Every BF16 destination with a row of one chunk runs at a third of the rate, because its adder needs three cycles, and a row of two chunks at two thirds.
 * Two elements per lane on rows longer than 256 INT8 elements. Such rows still take one 256-element chunk per cycle.
 * ``make synth UNIT=bw_agg_core`` and ``make synth UNIT=bw_agg_fold`` time a core and the fold alone, with the ports between them budgeted as registered. The known issues give their figures before and after the select copies and the fold change. ``make synth UNIT=bw_agg`` times the whole unit. Its worst paths run from ``s_pr_valid``, which ``bw_pipe`` forms from logic and which therefore arrives at half of the period there, into the count RAMs and idle flags, and from the select copies into the INT8 lane sums.
 
 Verification
 ------------
 
-The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top ``bw_agg_tb``) with both bound checkers, against an independent NumPy computation of the interface specification's arithmetic (integer arithmetic for INT8, binary32 with flushing for BF16). The bench plays ``bw_edge``, ``bw_gather`` and ``bw_comb``. It cuts intervals into work units and hub pieces, forms windows of source rows, packs the terms of each run into beats of a random size up to the limit, makes half of the allowed pair beats (all of them in the rate tests), holds row writes back at random to stall the engine, and reads every row back through ``s_cr``. You run it with ``make test``, which runs it as bench ``agg`` on the simulator and under Verilator, and the BF16 lane alone as bench ``agg_float``. If you change the stage count of either lane, the bypass selection and the BF16 hold must change with it.
+The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top ``bw_agg_tb``) with its bound checkers (engine, queue and reorder window), against an independent NumPy computation of the interface specification's arithmetic (integer arithmetic for INT8, binary32 with flushing for BF16). The bench plays ``bw_edge``, ``bw_gather`` and ``bw_comb``. It cuts intervals into work units and hub pieces, forms windows of source rows, packs the terms of each run into beats of a random size up to the limit, makes half of the allowed pair beats (all of them in the rate tests), holds row writes back at random to stall the engine, and reads every row back through ``s_cr``. You run it with ``make test``, which runs it as bench ``agg`` on the simulator and under Verilator, and the BF16 lane alone as bench ``agg_float``. If you change the stage count of either lane, the bypass selection and the BF16 hold must change with it.
 
 .. list-table::
    :header-rows: 1
@@ -338,6 +423,10 @@ The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top `
      - kill of the running context while the next context's items are queued and its partial run waits at the input
    * - ``test_flen_602``
      - rows of 602 elements, three INT8 chunks and five BF16 chunks
+   * - ``test_bf16_rate``
+     - the BF16 rates below, every row checked
+   * - ``test_bf16_interleave``
+     - BF16 rows of 17 to 256 elements under every reduction over windows of 1 to 64 rows, so interleaved runs continue on their track and read partial rows, with gaps and write stalls; it fails unless a run was continued and three runs were open
    * - ``test_gcn_rate``
      - the rates above, every row checked
    * - ``test_short_runs_rate``

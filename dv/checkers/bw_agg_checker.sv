@@ -38,11 +38,11 @@ module bw_agg_checker (
     input logic                  float_mode,
     input logic                  s1_valid,
     input logic [           1:0] s1_kind,
-    input logic [           2:0] s1_chunk,
+    input logic [           2:0] s1_word,
     input logic                  s2_valid,
-    input logic [           2:0] s2_chunk,
+    input logic [           2:0] s2_word,
     input logic                  s3_valid,
-    input logic [           2:0] s3_chunk,
+    input logic [           2:0] s3_word,
     input logic                  accept_item,
     input logic                  accept_marker,
     input logic [ `BW_WUI_W-1:0] item_info
@@ -199,14 +199,14 @@ module bw_agg_checker (
     $error("bw_agg: idle[%0d] while its work unit runs", unit_ctx);
   end
 
-  // A BF16 item that continues a chunk is three items behind the last term of that chunk
+  // A BF16 item that continues an accumulator word is three items behind the last term of that word
   float_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
     float_mode && s1_valid && s1_kind == 2'd3 |->
-      !(s2_valid && s2_chunk == s1_chunk) && !(s3_valid && s3_chunk == s1_chunk))
+      !(s2_valid && s2_word == s1_word) && !(s3_valid && s3_word == s1_word))
   else begin
     failures++;
-    $error("bw_agg: BF16 chunk %0d continued before its previous sum was ready", s1_chunk);
+    $error("bw_agg: BF16 word %0d continued before its previous sum was ready", s1_word);
   end
 
   // Beat shape: four terms for INT8 rows up to 128 elements, two up to 256, else one
@@ -252,15 +252,15 @@ bind bw_agg bw_agg_checker u_agg_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .ctx_kill      (ctx_kill),
-    .s_feat_valid  (s_feat_valid),
-    .s_feat_ready  (s_feat_ready),
-    .s_feat_marker (s_feat_marker),
-    .s_feat_terms  (s_feat_terms),
-    .s_feat_info   (s_feat_info),
-    .s_feat_dst    (s_feat_dst),
-    .s_feat_run_last(s_feat_run_last),
-    .s_feat_pair   (s_feat_pair),
-    .s_feat_pair_dst(s_feat_pair_dst),
+    .s_feat_valid  (feed_valid),
+    .s_feat_ready  (feed_ready),
+    .s_feat_marker (feed_marker),
+    .s_feat_terms  (feed_terms),
+    .s_feat_info   (feed_info),
+    .s_feat_dst    (feed_dst),
+    .s_feat_run_last(feed_run_last),
+    .s_feat_pair   (feed_pair),
+    .s_feat_pair_dst(feed_pair_dst),
     .m_pw_valid    (m_pw_valid),
     .m_pw_ready    (m_pw_ready),
     .m_pw_half     (m_pw_half),
@@ -285,11 +285,11 @@ bind bw_agg bw_agg_checker u_agg_checker (
     .float_mode    (float_mode),
     .s1_valid      (s1_valid),
     .s1_kind       (s1_kind),
-    .s1_chunk      (s1_chunk),
+    .s1_word       (s1_chunk),
     .s2_valid      (s2_valid),
-    .s2_chunk      (s2_chunk),
+    .s2_word       (s2_chunk),
     .s3_valid      (s3_valid),
-    .s3_chunk      (s3_chunk),
+    .s3_word       (s3_chunk),
     .accept_item   (accept_item),
     .accept_marker (accept_marker),
     .item_info     (item_info)
@@ -353,4 +353,87 @@ bind bw_agg_queue bw_agg_queue_checker #(
     .m_valid(m_valid),
     .m_ready(m_ready),
     .held   (held)
+);
+
+module bw_agg_reorder_checker #(
+    parameter ENTRIES = 32
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [  `BW_NCTX-1:0]   ctx_kill,
+    input logic                    m_valid,
+    input logic                    m_ready,
+    input logic                    m_marker,
+    input logic [`BW_VOFF_W-1:0]   m_dst,
+    input logic [           2:0]   m_chunk,
+    input logic [ `BW_WUI_W-1:0]   m_info,
+    input logic [           1:0]   m_track,
+    input logic [           6:0]   occupancy,
+    input logic [           1:0]   out_level,
+    input logic [           2:0]   track_open,
+    input logic [`BW_VOFF_W-1:0]   track_dst0,
+    input logic [`BW_VOFF_W-1:0]   track_dst1,
+    input logic [`BW_VOFF_W-1:0]   track_dst2
+);
+
+  int failures = 0;
+
+  // Window and output buffer stay within their size
+  window_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= ENTRIES && out_level <= 2'd3)
+  else begin
+    failures++;
+    $error("bw_agg_reorder: %0d entries and %0d output items held", occupancy, out_level);
+  end
+
+  // Two open runs never belong to one destination
+  open_runs_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(track_open[0] && track_open[1] && track_dst0 == track_dst1) &&
+    !(track_open[0] && track_open[2] && track_dst0 == track_dst2) &&
+    !(track_open[1] && track_open[2] && track_dst1 == track_dst2))
+  else begin
+    failures++;
+    $error("bw_agg_reorder: two open runs of one destination");
+  end
+
+  // An interleaved item lies in accumulator words 0 to 5
+  track_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_valid && m_track != 2'd0 |-> m_track <= 2'd2 && m_chunk <= 3'd1 && !m_marker)
+  else begin
+    failures++;
+    $error("bw_agg_reorder: item of chunk %0d on track %0d", m_chunk, m_track);
+  end
+
+  // The output holds until it is taken
+  output_held :
+  assert property (@(posedge clk) disable iff (!rst_n || ctx_kill[m_info[`BW_WUI_CTX]])
+    m_valid && !m_ready |=> m_valid && $stable({m_marker, m_dst, m_chunk, m_track}))
+  else begin
+    failures++;
+    $error("bw_agg_reorder: output changed before it was taken");
+  end
+
+endmodule
+
+bind bw_agg_reorder bw_agg_reorder_checker #(
+    .ENTRIES(ENTRIES)
+) u_reorder_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ctx_kill  (ctx_kill),
+    .m_valid   (m_valid),
+    .m_ready   (m_ready),
+    .m_marker  (m_marker),
+    .m_dst     (m_dst),
+    .m_chunk   (m_chunk),
+    .m_info    (m_info),
+    .m_track   (m_track),
+    .occupancy (7'(occupancy)),
+    .out_level (out_level_reg),
+    .track_open(track_open_reg),
+    .track_dst0(track_dst_reg[0]),
+    .track_dst1(track_dst_reg[1]),
+    .track_dst2(track_dst_reg[2])
 );

@@ -187,6 +187,7 @@ class Bench:
     def checker_failures(self):
         return (int(self.dut.u_agg.u_agg_checker.failures.value) +
                 int(self.dut.u_agg.u_queue.u_queue_checker.failures.value) +
+                int(self.dut.u_agg.u_reorder.u_reorder_checker.failures.value) +
                 int(self.dut.u_pipe.u_pipe_checker.failures.value))
 
 
@@ -701,4 +702,39 @@ async def test_bf16_rate(dut):
         rows = await bench.take_interval(layer, number % 2)
         bench.check_rows(layer, rows)
     assert not failures, f"below {BF16_RATE_FLOOR} chunks per cycle at flen {failures}"
+    assert bench.checker_failures() == 0
+
+
+@cocotb.test()
+async def test_bf16_interleave(dut):
+    """BF16 rows of one and two chunks over many windows, so interleaved runs continue and read partial rows."""
+    bench = await start(dut)
+    rng = np.random.default_rng(46)
+    stream_rng = random.Random(46)
+    window = dut.u_agg.u_reorder
+    seen = {"continued": 0, "three open": 0}
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(window.open_run.value) and int(window.head_continues.value):
+                seen["continued"] += 1
+            if int(window.track_open_reg.value) == 0b111:
+                seen["three open"] += 1
+
+    watcher = cocotb.start_soon(watch())
+    cases = ((SUM_COEF, 128, 8), (SUM, 256, 4), (MAX, 64, 2), (MEAN, 200, 16), (MIN, 129, 1), (SUM_COEF, 17, 64))
+    for number, (agg, flen, height) in enumerate(cases):
+        layer = random_bf16_layer(rng, agg, flen, 40, 6, 64, ctx=number, layer_seq=number, specials=0.01,
+                                  self_loop=bool(number % 3))
+        for v in range(layer.iv_base, layer.iv_base + layer.num_vertex, 9):
+            layer.columns[v] = []
+        bench.hold_rate = float(rng.choice([0.0, 0.2]))
+        await run_layer(bench, layer, number % 2, int(rng.choice([16, 64, 400])), height, stream_rng,
+                        gap_rate=float(rng.choice([0.0, 0.3])))
+    watcher.cancel()
+    dut._log.info("runs continued on their track: %d, cycles with three runs open: %d", seen["continued"],
+                  seen["three open"])
+    assert seen["continued"] > 0 and seen["three open"] > 0, "the window never continued a run or held three"
     assert bench.checker_failures() == 0
