@@ -76,33 +76,41 @@ module bw_agg_float (
 
   wire           a_greater = a[30:0] >= b[30:0];
   wire    [31:0] greater = a_greater ? a : b;
-  wire    [22:0] lesser = a_greater ? b[22:0] : a[22:0];
-  wire           lesser_zero = a_greater ? b_zero : a_zero;
   // Form both exponent differences beside the compare, so only a select follows it
   wire    [ 7:0] exp_a_over_b = a[30:23] - b[30:23];
   wire    [ 7:0] exp_b_over_a = b[30:23] - a[30:23];
-  wire    [ 7:0] exp_diff = a_greater ? exp_a_over_b : exp_b_over_a;
 
   wire    [26:0] greater_sig = (a_greater ? a_zero : b_zero) ? 27'd0 : {1'b1, greater[22:0], 3'd0};
-  wire    [26:0] lesser_sig = lesser_zero ? 27'd0 : {1'b1, lesser[22:0], 3'd0};
+  wire    [26:0] a_sig = a_zero ? 27'd0 : {1'b1, a[22:0], 3'd0};
+  wire    [26:0] b_sig = b_zero ? 27'd0 : {1'b1, b[22:0], 3'd0};
 
-  reg     [26:0] aligned;
-  reg            sticky;
+  // Align each operand to the other beside the compare, which then only selects one. The
+  // running value reaches this stage through the bypass select, so the shift must not wait
+  // for the compare. A shift loses a one exactly when it is longer than the trailing zeros
+  // of the significand, which are counted from the operand while the exponents subtract.
+  reg     [ 4:0] a_trailing;
+  reg     [ 4:0] b_trailing;
   integer        bit_index;
   always @* begin
-    if (exp_diff >= 8'd27) begin
-      aligned = 27'd0;
-      sticky  = |lesser_sig;
-    end else begin
-      aligned = lesser_sig >> exp_diff;
-      sticky  = 1'b0;
-      for (bit_index = 0; bit_index < 27; bit_index = bit_index + 1) begin
-        if (bit_index < exp_diff) begin
-          sticky = sticky | lesser_sig[bit_index];
-        end
+    a_trailing = 5'd26;
+    b_trailing = 5'd26;
+    for (bit_index = 25; bit_index >= 0; bit_index = bit_index - 1) begin
+      if (a_sig[bit_index]) begin
+        a_trailing = bit_index[4:0];
+      end
+      if (b_sig[bit_index]) begin
+        b_trailing = bit_index[4:0];
       end
     end
   end
+
+  wire [26:0] b_aligned = (exp_a_over_b >= 8'd27) ? 27'd0 : b_sig >> exp_a_over_b;
+  wire [26:0] a_aligned = (exp_b_over_a >= 8'd27) ? 27'd0 : a_sig >> exp_b_over_a;
+  wire        b_sticky = !b_zero && (exp_a_over_b > {3'd0, b_trailing});
+  wire        a_sticky = !a_zero && (exp_b_over_a > {3'd0, a_trailing});
+
+  wire [26:0] aligned = a_greater ? b_aligned : a_aligned;
+  wire        sticky = a_greater ? b_sticky : a_sticky;
 
   // Order with -0 below +0 for MAX and MIN
   wire [31:0] a_key = a[31] ? ~a : {1'b1, a[30:0]};

@@ -56,7 +56,7 @@ An item is accepted from the head of the queue in cycle 0 and passes registered 
      - exact 8 x 8 significand product with flush and canonical NaN, the same reads
    * - 2
      - one add and two compares against the folded bounds, or compare
-     - order the operands, align with sticky bit, compare for MAX and MIN
+     - align each operand to the other with sticky bit beside the magnitude compare, which then selects one, compare for MAX and MIN
    * - 3
      - write the accumulator and carry words, offer the row write
      - add or subtract, anticipate the leading one from the operands
@@ -67,7 +67,7 @@ An item is accepted from the head of the queue in cycle 0 and passes registered 
      -
      - write the accumulator and carry words, offer the row write
 
-Stages 3 and 4 of the BF16 adder are arranged for the 425 MHz clock. Stage 3 finds the leading one of a difference from the two operands, beside the subtraction, and may place it one bit too high. Stage 4 has two paths. A sum, or a difference that cancels at most one bit, is shifted by at most one place and rounded. A difference that cancels two or more bits comes from operands at most one exponent apart and is exact, so it takes the long shift by the anticipated count, one more place where that count fell short, and no rounding. The results are the same as with a shift and a rounding in series.
+Stages 2 to 4 of the BF16 adder are arranged for the 425 MHz clock. Stage 2 takes the running value through the bypass select, so it shifts both operands by their exponent differences while the magnitudes are compared, and the compare only picks the shifted one. Stage 3 finds the leading one of a difference from the two operands, beside the subtraction, and may place it one bit too high. Stage 4 has two paths. A sum, or a difference that cancels at most one bit, is shifted by at most one place and rounded. A difference that cancels two or more bits comes from operands at most one exponent apart and is exact, so it takes the long shift by the anticipated count, one more place where that count fell short, and no rounding. The results are the same as with a shift and a rounding in series.
 
 The mode register does not select the running value of a lane. INT8 and BF16 lanes each take their own running-value select, so the mode reaches only the written words and the row write. Each core registers the select and the operation itself, once per INT8 lane and once per BF16 lane, together with its own copy of the BF16 multiplier, so no register of the engine drives the lanes of all sixteen cores. The fold likewise keeps one copy of its operation, quad and join flags per group of 16 lanes.
 
@@ -239,7 +239,7 @@ The window works as follows.
 * The engine continues a run in the accumulators when its destination is that of the last run to close (see the running-value table). Such a run takes the track of that run, so it finds the row in its words. It opens only while no other run is open, and no other run closes before its first term has left the window, because the engine judges the continuation again on every chunk item of that term.
 * When the context of the work unit in the window is killed, the window empties in one cycle and drops the later items of that context at its input.
 
-The window adds a two-way select on every field of the stream in front of the engine's input logic, and one gate from the engine's ready to ``s_feat_ready``, which is already formed by logic. Every interleaved item takes its running value through the BF16 bypass. The window was timed by hand at the slow corner, outside the make targets, with inputs at 15% of the period and outputs due at half of it. ``bw_agg_reorder`` alone meets the clock with 79 ps to spare (worst path into its free pointer), with 35,003 cells of which 8,207 are registers. The whole unit was not synthesized again.
+The window adds a two-way select on every field of the stream in front of the engine's input logic, and one gate from the engine's ready to ``s_feat_ready``, which is already formed by logic. Every interleaved item takes its running value through the BF16 bypass, so stage 2 of the BF16 lane was shortened as given under Pipeline. Both were timed by hand at the slow corner, outside the make targets, with inputs at 15% of the period and outputs due at half of it. ``bw_agg_reorder`` alone meets the clock with 79 ps to spare (worst path into its free pointer), with 35,003 cells of which 8,207 are registers. In ``bw_agg_core`` alone the worst BF16 stage-2 path went from -3.1 ps to +15.5 ps. The whole unit was not synthesized again.
 
 Partial rows
 ~~~~~~~~~~~~
