@@ -715,11 +715,11 @@ module bw_agg (
       partial_rptr_reg        <= {SLOT_W{1'b0}};
       idle_reg                <= {`BW_NCTX{1'b1}};
     end else begin
-      busy_reg                <= busy_next;
-      current_ctx_reg         <= current_ctx_next;
-      cycles_reg              <= cycles_next;
-      previous_valid_reg      <= previous_valid_next;
-      previous_dst_reg        <= previous_dst_next;
+      busy_reg           <= busy_next;
+      current_ctx_reg    <= current_ctx_next;
+      cycles_reg         <= cycles_next;
+      previous_valid_reg <= previous_valid_next;
+      previous_dst_reg   <= previous_dst_next;
       if (accept_item) begin
         count_reg[item_track] <= head_count;
       end

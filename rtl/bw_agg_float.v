@@ -166,15 +166,15 @@ module bw_agg_float (
     end
   end
 
-  reg        stage_b_pass_reg;
-  reg [31:0] stage_b_value_reg;
-  reg        stage_b_nan_reg;
-  reg        stage_b_inf_reg;
-  reg        stage_b_sign_reg;
-  reg        stage_b_zero_sign_reg;
-  reg [ 7:0] stage_b_exp_reg;
-  reg [27:0] stage_b_magnitude_reg;
-  reg [ 4:0] stage_b_leading_reg;
+  reg         stage_b_pass_reg;
+  reg  [31:0] stage_b_value_reg;
+  reg         stage_b_nan_reg;
+  reg         stage_b_inf_reg;
+  reg         stage_b_sign_reg;
+  reg         stage_b_zero_sign_reg;
+  reg  [ 7:0] stage_b_exp_reg;
+  reg  [27:0] stage_b_magnitude_reg;
+  reg  [ 4:0] stage_b_leading_reg;
 
   // Add stage C: normalize, round to nearest even, flush tiny results
   // A result with two or more leading zeros comes from a subtraction of operands at most one
@@ -202,31 +202,31 @@ module bw_agg_float (
     end
   end
 
-  wire        round_up = round_normal[2] && (round_normal[1] || round_normal[0] || round_normal[3]);
+  wire round_up = round_normal[2] && (round_normal[1] || round_normal[0] || round_normal[3]);
   wire [24:0] rounded = {1'b0, round_normal[26:3]} + {24'd0, round_up};
-  wire [ 9:0] round_exp_up = round_exp + 10'd1;
+  wire [9:0] round_exp_up = round_exp + 10'd1;
 
   // Judge both exponents while the rounding add runs
   wire        round_tiny = rounded[24] ? (round_exp_up[9] || round_exp_up == 10'd0) :
                                          (round_exp[9] || round_exp == 10'd0);
   wire        round_huge = rounded[24] ? (!round_exp_up[9] && round_exp_up >= 10'd255) :
                                          (!round_exp[9] && round_exp >= 10'd255);
-  wire [ 7:0] round_field = rounded[24] ? round_exp_up[7:0] : round_exp[7:0];
+  wire [7:0] round_field = rounded[24] ? round_exp_up[7:0] : round_exp[7:0];
   wire [22:0] round_frac = rounded[24] ? rounded[23:1] : rounded[22:0];
 
   // Exact path: long shift by the anticipated count, one place more if it fell short, no rounding
   /* verilator lint_off UNUSEDSIGNAL */
   wire [26:0] exact_shifted = magnitude_b[26:0] << stage_b_leading_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        exact_short = !exact_shifted[26];
+  wire exact_short = !exact_shifted[26];
   wire [22:0] exact_frac = exact_short ? exact_shifted[24:2] : exact_shifted[25:3];
-  wire [ 9:0] exact_exp = {2'b00, stage_b_exp_reg} - {5'd0, stage_b_leading_reg};
-  wire [ 9:0] exact_exp_down = exact_exp - 10'd1;
+  wire [9:0] exact_exp = {2'b00, stage_b_exp_reg} - {5'd0, stage_b_leading_reg};
+  wire [9:0] exact_exp_down = exact_exp - 10'd1;
   wire        exact_tiny = exact_short ? (exact_exp_down[9] || exact_exp_down == 10'd0) :
                                          (exact_exp[9] || exact_exp == 10'd0);
-  wire [ 7:0] exact_field = exact_short ? exact_exp_down[7:0] : exact_exp[7:0];
+  wire [7:0] exact_field = exact_short ? exact_exp_down[7:0] : exact_exp[7:0];
 
-  reg  [31:0] result_next;
+  reg [31:0] result_next;
   always @* begin
     if (stage_b_pass_reg) begin
       result_next = stage_b_value_reg;

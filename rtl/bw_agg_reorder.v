@@ -141,16 +141,16 @@ module bw_agg_reorder #(
   assign s_ready = rst_n && (input_window ? (input_killed || (window_room && !flush)) : (pass && m_ready));
 
   wire [ENTRY_W-1:0] write_data;
-  assign write_data[POS_DATA+:CHUNK_BITS]    = s_data[CHUNK_BITS-1:0];
-  assign write_data[POS_DST+:`BW_VOFF_W]     = s_dst;
-  assign write_data[POS_COEF+:16]            = s_coef[15:0];
-  assign write_data[POS_SELF]                = s_self[0];
-  assign write_data[POS_CHUNK]               = s_chunk[0];
-  assign write_data[POS_CHUNK_LAST]          = s_chunk_last;
-  assign write_data[POS_RUN_FIRST]           = s_run_first;
-  assign write_data[POS_RUN_LAST]            = s_run_last;
-  assign write_data[POS_DST_FIRST]           = s_dst_first;
-  assign write_data[POS_DST_LAST]            = s_dst_last;
+  assign write_data[POS_DATA+:CHUNK_BITS] = s_data[CHUNK_BITS-1:0];
+  assign write_data[POS_DST+:`BW_VOFF_W]  = s_dst;
+  assign write_data[POS_COEF+:16]         = s_coef[15:0];
+  assign write_data[POS_SELF]             = s_self[0];
+  assign write_data[POS_CHUNK]            = s_chunk[0];
+  assign write_data[POS_CHUNK_LAST]       = s_chunk_last;
+  assign write_data[POS_RUN_FIRST]        = s_run_first;
+  assign write_data[POS_RUN_LAST]         = s_run_last;
+  assign write_data[POS_DST_FIRST]        = s_dst_first;
+  assign write_data[POS_DST_LAST]         = s_dst_last;
 
   // Open the next run on a free track
   // A run of a destination that is still open waits for it, because its terms come later in
@@ -257,15 +257,15 @@ module bw_agg_reorder #(
   // Window control
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      write_ptr_reg    <= {(PTR_W + 1) {1'b0}};
-      free_ptr_reg     <= {(PTR_W + 1) {1'b0}};
-      start_wptr_reg   <= {(PTR_W + 1) {1'b0}};
-      start_rptr_reg   <= {(PTR_W + 1) {1'b0}};
-      track_open_reg   <= {TRACKS{1'b0}};
+      write_ptr_reg       <= {(PTR_W + 1) {1'b0}};
+      free_ptr_reg        <= {(PTR_W + 1) {1'b0}};
+      start_wptr_reg      <= {(PTR_W + 1) {1'b0}};
+      start_rptr_reg      <= {(PTR_W + 1) {1'b0}};
+      track_open_reg      <= {TRACKS{1'b0}};
       track_continues_reg <= {TRACKS{1'b0}};
-      last_track_reg   <= {TRACK_W{1'b0}};
-      closed_valid_reg <= 1'b0;
-      read_valid_reg   <= 1'b0;
+      last_track_reg      <= {TRACK_W{1'b0}};
+      closed_valid_reg    <= 1'b0;
+      read_valid_reg      <= 1'b0;
     end else begin
       free_ptr_reg   <= free_ptr_next;
       read_valid_reg <= read_issue;
@@ -276,8 +276,8 @@ module bw_agg_reorder #(
         start_wptr_reg <= start_wptr_reg + 1'b1;
       end
       if (open_run) begin
-        start_rptr_reg             <= start_rptr_reg + 1'b1;
-        track_open_reg[free_track] <= 1'b1;
+        start_rptr_reg                  <= start_rptr_reg + 1'b1;
+        track_open_reg[free_track]      <= 1'b1;
         track_continues_reg[free_track] <= head_continues;
       end
       if (read_issue) begin
@@ -367,26 +367,26 @@ module bw_agg_reorder #(
   wire [ENTRY_W-1:0] head = out_entries[out_rptr_reg*ENTRY_W+:ENTRY_W];
   wire from_window = out_level_reg != 2'd0;
 
-  assign m_valid          = from_window || (pass && s_valid);
-  assign m_marker         = from_window ? 1'b0 : s_marker;
-  assign m_data           = from_window ? {{CHUNK_BITS{1'b0}}, head[POS_DATA+:CHUNK_BITS]} : s_data;
-  assign m_terms          = from_window ? 3'd1 : s_terms;
-  assign m_chunk          = from_window ? {2'b00, head[POS_CHUNK]} : s_chunk;
-  assign m_chunk_last     = from_window ? head[POS_CHUNK_LAST] : s_chunk_last;
-  assign m_dst            = from_window ? head[POS_DST+:`BW_VOFF_W] : s_dst;
-  assign m_coef           = from_window ? {{(`BW_BEAT_TERMS * 16 - 16) {1'b0}}, head[POS_COEF+:16]} : s_coef;
-  assign m_self           = from_window ? {{(`BW_BEAT_TERMS - 1) {1'b0}}, head[POS_SELF]} : s_self;
-  assign m_run_first      = from_window ? head[POS_RUN_FIRST] : s_run_first;
-  assign m_run_last       = from_window ? head[POS_RUN_LAST] : s_run_last;
-  assign m_dst_first      = from_window ? head[POS_DST_FIRST] : s_dst_first;
-  assign m_dst_last       = from_window ? head[POS_DST_LAST] : s_dst_last;
-  assign m_info           = from_window ? info_reg : s_info;
-  assign m_pair           = from_window ? 1'b0 : s_pair;
-  assign m_pair_dst       = s_pair_dst;
-  assign m_pair_terms     = from_window ? 2'd0 : s_pair_terms;
+  assign m_valid = from_window || (pass && s_valid);
+  assign m_marker = from_window ? 1'b0 : s_marker;
+  assign m_data = from_window ? {{CHUNK_BITS{1'b0}}, head[POS_DATA+:CHUNK_BITS]} : s_data;
+  assign m_terms = from_window ? 3'd1 : s_terms;
+  assign m_chunk = from_window ? {2'b00, head[POS_CHUNK]} : s_chunk;
+  assign m_chunk_last = from_window ? head[POS_CHUNK_LAST] : s_chunk_last;
+  assign m_dst = from_window ? head[POS_DST+:`BW_VOFF_W] : s_dst;
+  assign m_coef = from_window ? {{(`BW_BEAT_TERMS * 16 - 16) {1'b0}}, head[POS_COEF+:16]} : s_coef;
+  assign m_self = from_window ? {{(`BW_BEAT_TERMS - 1) {1'b0}}, head[POS_SELF]} : s_self;
+  assign m_run_first = from_window ? head[POS_RUN_FIRST] : s_run_first;
+  assign m_run_last = from_window ? head[POS_RUN_LAST] : s_run_last;
+  assign m_dst_first = from_window ? head[POS_DST_FIRST] : s_dst_first;
+  assign m_dst_last = from_window ? head[POS_DST_LAST] : s_dst_last;
+  assign m_info = from_window ? info_reg : s_info;
+  assign m_pair = from_window ? 1'b0 : s_pair;
+  assign m_pair_dst = s_pair_dst;
+  assign m_pair_terms = from_window ? 2'd0 : s_pair_terms;
   assign m_pair_dst_first = from_window ? 1'b0 : s_pair_dst_first;
-  assign m_pair_dst_last  = from_window ? 1'b0 : s_pair_dst_last;
-  assign m_track          = from_window ? out_tracks[out_rptr_reg*TRACK_W+:TRACK_W] : {TRACK_W{1'b0}};
+  assign m_pair_dst_last = from_window ? 1'b0 : s_pair_dst_last;
+  assign m_track = from_window ? out_tracks[out_rptr_reg*TRACK_W+:TRACK_W] : {TRACK_W{1'b0}};
 
   // Report the window's context while it holds an item
   genvar owner;
