@@ -377,6 +377,7 @@ Not built
 * Beats of four destinations. A pair beat holds two, so rows of 64 elements or fewer, whose four runs would fit the 256 lanes, still take two runs per beat. Four destinations would need the fold to keep the terms of each lane apart and ``bw_pipe`` to take four rows per access.
 * Pair beats of rows whose padded length is not 16, 32, 64 or 128 elements (for example 100). Their rows can share banks of the aggregation buffer, and ``bw_pipe`` has no way to split such an access.
 * Two elements per lane on rows longer than 256 INT8 elements. Such rows still take one 256-element chunk per cycle.
+* BF16 interleave across work units. The reorder window holds the items of one work unit and empties before the marker passes, so each work unit starts with one run open and ends with a drain. Together with the engine drain at the marker these cost 39 and 28 cycles of the two work units of ``test_bf16_rate``. A hub piece has one destination and still runs its float lanes at a third of the rate.
 * ``make synth UNIT=bw_agg_core`` and ``make synth UNIT=bw_agg_fold`` time a core and the fold alone, with the ports between them budgeted as registered. The known issues give their figures before and after the select copies and the fold change. ``make synth UNIT=bw_agg`` times the whole unit. Its worst paths run from ``s_pr_valid``, which ``bw_pipe`` forms from logic and which therefore arrives at half of the period there, into the count RAMs and idle flags, and from the select copies into the INT8 lane sums.
 
 Verification
