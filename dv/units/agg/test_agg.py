@@ -738,3 +738,40 @@ async def test_bf16_interleave(dut):
                   seen["three open"])
     assert seen["continued"] > 0 and seen["three open"] > 0, "the window never continued a run or held three"
     assert bench.checker_failures() == 0
+
+
+@cocotb.test()
+async def test_bf16_reset_in_window(dut):
+    """A reset while the reorder window holds BF16 runs; the first item after reset enters the window."""
+    bench = await start(dut)
+    rng = np.random.default_rng(48)
+    layer = degree_layer(rng, 128, 40, 8, 256, 0)
+    _, items = layer_items(layer, 0, 4096, 256, split=False)
+    await bench.open_interval(layer, 0)
+    await bench.send(items, random.Random(49), stop_at=len(items) // 2)
+    await ReadOnly()
+    held = int(dut.u_agg.u_reorder.write_ptr_reg.value) != int(dut.u_agg.u_reorder.free_ptr_reg.value)
+    assert held, "the window was empty at the reset"
+    layer = degree_layer(rng, 256, 40, 8, 256, 1)
+    units, items = layer_items(layer, 0, 4096, 256, split=False)
+    await RisingEdge(dut.clk)
+    await bench.reset(cycles=2)
+
+    # Open an interval and offer the first item in the first cycle after reset
+    dut.s_ivopen_valid.value = 1
+    dut.s_ivopen_half.value = 0
+    dut.s_ivopen_info.value = info_vector(layer, units[0], 0, True, False)
+    for name in FEAT_SIGNALS:
+        getattr(dut, "s_feat_" + name).value = items[0][name]
+    dut.s_feat_valid.value = 1
+    await ReadOnly()
+    assert int(dut.agg_idle.value) == 0xFF, "the engine is not idle after reset"
+    assert int(dut.s_feat_ready.value) == 1, "first item refused in the first cycle after reset"
+    await RisingEdge(dut.clk)
+    dut.s_ivopen_valid.value = 0
+    dut.s_feat_valid.value = 0
+    await RisingEdge(dut.clk)
+    await bench.send(items[1:], random.Random(50))
+    rows = await bench.take_interval(layer, 0)
+    bench.check_rows(layer, rows)
+    assert bench.checker_failures() == 0
