@@ -428,6 +428,8 @@ The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top `
      - the BF16 rates below, every row checked
    * - ``test_bf16_interleave``
      - BF16 rows of 17 to 256 elements under every reduction over windows of 1 to 64 rows, so interleaved runs continue on their track and read partial rows, with gaps and write stalls; it fails unless a run was continued and three runs were open
+   * - ``test_bf16_reset_in_window``
+     - reset while the reorder window holds BF16 runs, then a BF16 item offered in the first cycle after reset
    * - ``test_gcn_rate``
      - the rates above, every row checked
    * - ``test_short_runs_rate``
