@@ -425,7 +425,7 @@ The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top `
    * - ``test_flen_602``
      - rows of 602 elements, three INT8 chunks and five BF16 chunks
    * - ``test_bf16_rate``
-     - the BF16 rates below, every row checked
+     - the BF16 rates above, every row checked
    * - ``test_bf16_interleave``
      - BF16 rows of 17 to 256 elements under every reduction over windows of 1 to 64 rows, so interleaved runs continue on their track and read partial rows, with gaps and write stalls; it fails unless a run was continued and three runs were open
    * - ``test_bf16_reset_in_window``
