@@ -104,10 +104,12 @@ module bw_agg_float (
     end
   end
 
-  wire [26:0] b_aligned = (exp_a_over_b >= 8'd27) ? 27'd0 : b_sig >> exp_a_over_b;
-  wire [26:0] a_aligned = (exp_b_over_a >= 8'd27) ? 27'd0 : a_sig >> exp_b_over_a;
-  wire        b_sticky = !b_zero && (exp_a_over_b > {3'd0, b_trailing});
-  wire        a_sticky = !a_zero && (exp_b_over_a > {3'd0, a_trailing});
+  // Keep both shifted operands, because synthesis otherwise moves the select in front of a
+  // single shifter and puts the compare back ahead of the shift
+  (* keep *)wire [26:0] b_aligned = (exp_a_over_b >= 8'd27) ? 27'd0 : b_sig >> exp_a_over_b;
+  (* keep *)wire [26:0] a_aligned = (exp_b_over_a >= 8'd27) ? 27'd0 : a_sig >> exp_b_over_a;
+  (* keep *)wire        b_sticky = !b_zero && (exp_a_over_b > {3'd0, b_trailing});
+  (* keep *)wire        a_sticky = !a_zero && (exp_b_over_a > {3'd0, a_trailing});
 
   wire [26:0] aligned = a_greater ? b_aligned : a_aligned;
   wire        sticky = a_greater ? b_sticky : a_sticky;
