@@ -239,7 +239,7 @@ The window works as follows.
 * The engine continues a run in the accumulators when its destination is that of the last run to close (see the running-value table). Such a run takes the track of that run, so it finds the row in its words. It opens only while no other run is open, and no other run closes before its first term has left the window, because the engine judges the continuation again on every chunk item of that term.
 * When the context of the work unit in the window is killed, the window empties in one cycle and drops the later items of that context at its input.
 
-The window adds a two-way select on every field of the stream in front of the engine's input logic, and one gate from the engine's ready to ``s_feat_ready``, which is already formed by logic. Every interleaved item takes its running value through the BF16 bypass, so stage 2 of the BF16 lane was shortened as given under Pipeline. Both were timed by hand at the slow corner, outside the make targets, with inputs at 15% of the period and outputs due at half of it. ``bw_agg_reorder`` alone meets the clock with 79 ps to spare (worst path into its free pointer), with 35,003 cells of which 8,207 are registers. In ``bw_agg_core`` alone the worst path into BF16 stage 2 went from -3.1 ps (the alignment behind the compare) to +125.5 ps (the MAX and MIN select), while the INT8 lane sums, which this change does not touch, missed by 54 to 132 ps from run to run. In ``bw_agg_float`` alone the new alignment missed by 59 ps until both shifted operands were kept apart from the select, and then met. The whole unit was not synthesized again.
+The window adds a two-way select on every field of the stream in front of the engine's input logic, and one gate from the engine's ready to ``s_feat_ready``, which is already formed by logic. Every interleaved item takes its running value through the BF16 bypass, so stage 2 of the BF16 lane was shortened as given under Pipeline. Both were timed by hand at the slow corner, outside the make targets, with inputs at 15% of the period and outputs due at half of it. ``bw_agg_reorder`` alone meets the clock with 79 ps to spare (worst path into its free pointer), with 35,003 cells of which 8,207 are registers. Its outputs to the engine arrive at up to 559 ps (24% of the period) against 353 ps for a registered port, so the engine's input logic behind the window has about 200 ps less than its budget assumed. In ``bw_agg_core`` alone the worst path into BF16 stage 2 went from -3.1 ps (the alignment behind the compare) to +125.5 ps (the MAX and MIN select), while the INT8 lane sums, which this change does not touch, missed by 54 to 132 ps from run to run. In ``bw_agg_float`` alone the new alignment missed by 59 ps until both shifted operands were kept apart from the select, and then met. The whole unit was not synthesized again.
 
 Partial rows
 ~~~~~~~~~~~~
