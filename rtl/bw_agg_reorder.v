@@ -116,8 +116,6 @@ module bw_agg_reorder #(
   reg [TRACK_W-1:0] read_track_reg;
   wire [OUT_DEPTH*ENTRY_W-1:0] out_entries;
   wire [OUT_DEPTH*TRACK_W-1:0] out_tracks;
-  reg [1:0] out_wptr_reg;
-  reg [1:0] out_rptr_reg;
   reg [1:0] out_level_reg;
 
   wire [ENTRY_W-1:0] read_entry;
@@ -238,16 +236,39 @@ module bw_agg_reorder #(
   );
 
   // Free entries up to the oldest entry still wanted
+  // The pointers are taken a cycle late, which only frees entries later, because every
+  // pointer moves forward and a new run start is never older than the write pointer.
+  reg [PTR_W:0] wanted_write_reg;
+  reg [PTR_W:0] wanted_start_reg;
+  reg wanted_start_valid_reg;
+  reg [PTR_W:0] wanted_track_reg[0:TRACKS-1];
+  reg [TRACKS-1:0] wanted_track_valid_reg;
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      wanted_start_valid_reg <= 1'b0;
+      wanted_track_valid_reg <= {TRACKS{1'b0}};
+      wanted_write_reg       <= {(PTR_W + 1) {1'b0}};
+    end else begin
+      wanted_start_valid_reg <= start_ready;
+      wanted_track_valid_reg <= track_open_reg;
+      wanted_write_reg       <= write_ptr_reg;
+    end
+    wanted_start_reg <= head_ptr;
+    for (t = 0; t < TRACKS; t = t + 1) begin
+      wanted_track_reg[t] <= track_ptr_reg[t];
+    end
+  end
+
   reg [PTR_W:0] distance;
   reg [PTR_W:0] nearest;
   always @* begin
-    nearest = write_ptr_reg - free_ptr_reg;
-    if (start_ready && (head_ptr - free_ptr_reg) < nearest) begin
-      nearest = head_ptr - free_ptr_reg;
+    nearest = wanted_write_reg - free_ptr_reg;
+    if (wanted_start_valid_reg && (wanted_start_reg - free_ptr_reg) < nearest) begin
+      nearest = wanted_start_reg - free_ptr_reg;
     end
     for (t = 0; t < TRACKS; t = t + 1) begin
-      distance = track_ptr_reg[t] - free_ptr_reg;
-      if (track_open_reg[t] && distance < nearest) begin
+      distance = wanted_track_reg[t] - free_ptr_reg;
+      if (wanted_track_valid_reg[t] && distance < nearest) begin
         nearest = distance;
       end
     end
@@ -325,18 +346,11 @@ module bw_agg_reorder #(
 
   // Output buffer
   wire out_pop = m_valid && m_ready && (out_level_reg != 2'd0);
+  wire [1:0] out_target = out_level_reg - {1'b0, out_pop};
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      out_wptr_reg  <= 2'd0;
-      out_rptr_reg  <= 2'd0;
       out_level_reg <= 2'd0;
     end else begin
-      if (read_valid_reg) begin
-        out_wptr_reg <= (out_wptr_reg == OUT_FULL - 2'd1) ? 2'd0 : out_wptr_reg + 2'd1;
-      end
-      if (out_pop) begin
-        out_rptr_reg <= (out_rptr_reg == OUT_FULL - 2'd1) ? 2'd0 : out_rptr_reg + 2'd1;
-      end
       out_level_reg <= out_level_reg + {1'b0, read_valid_reg} - {1'b0, out_pop};
     end
     if (read_issue) begin
@@ -344,27 +358,42 @@ module bw_agg_reorder #(
     end
   end
 
-  // Keep each output item in its own register
+  // Keep each output item in its own register and the oldest in slot 0
+  // The items move down on every pop, so the output comes straight from a register and not
+  // through a select of the slots, because it feeds the engine's input logic.
   genvar slot;
   generate
     for (slot = 0; slot < OUT_DEPTH; slot = slot + 1) begin : g_out
-      reg [ENTRY_W-1:0] entry_reg;
-      reg [TRACK_W-1:0] track_reg;
+      reg  [ENTRY_W-1:0] entry_reg;
+      reg  [TRACK_W-1:0] track_reg;
+      wire [ENTRY_W-1:0] entry_above;
+      wire [TRACK_W-1:0] track_above;
 
       assign out_entries[slot*ENTRY_W+:ENTRY_W] = entry_reg;
       assign out_tracks[slot*TRACK_W+:TRACK_W]  = track_reg;
 
+      if (slot < OUT_DEPTH - 1) begin : g_above
+        assign entry_above = out_entries[(slot+1)*ENTRY_W+:ENTRY_W];
+        assign track_above = out_tracks[(slot+1)*TRACK_W+:TRACK_W];
+      end else begin : g_top
+        assign entry_above = entry_reg;
+        assign track_above = track_reg;
+      end
+
       always @(posedge clk) begin
-        if (read_valid_reg && out_wptr_reg == slot) begin
+        if (read_valid_reg && out_target == slot) begin
           entry_reg <= read_entry;
           track_reg <= read_track_reg;
+        end else if (out_pop) begin
+          entry_reg <= entry_above;
+          track_reg <= track_above;
         end
       end
     end
   endgenerate
 
   // Drive the output from the buffer, or from the input while the window is empty
-  wire [ENTRY_W-1:0] head = out_entries[out_rptr_reg*ENTRY_W+:ENTRY_W];
+  wire [ENTRY_W-1:0] head = out_entries[ENTRY_W-1:0];
   wire from_window = out_level_reg != 2'd0;
 
   assign m_valid = from_window || (pass && s_valid);
@@ -386,7 +415,7 @@ module bw_agg_reorder #(
   assign m_pair_terms = from_window ? 2'd0 : s_pair_terms;
   assign m_pair_dst_first = from_window ? 1'b0 : s_pair_dst_first;
   assign m_pair_dst_last = from_window ? 1'b0 : s_pair_dst_last;
-  assign m_track = from_window ? out_tracks[out_rptr_reg*TRACK_W+:TRACK_W] : {TRACK_W{1'b0}};
+  assign m_track = from_window ? out_tracks[TRACK_W-1:0] : {TRACK_W{1'b0}};
 
   // Report the window's context while it holds an item
   genvar owner;

@@ -224,8 +224,8 @@ An entry is 2,081 bits: the 2,048-bit chunk, the destination (10 bits), the coef
      - 64
    * - three tracks (open, continuing, 6-bit entry, 10-bit destination)
      - 54
-   * - pointers, last track, last run closed, read in flight
-     - 48
+   * - pointers, last track, last run closed, read in flight, the wanted pointers of the last cycle
+     - 78
    * - in ``bw_agg``: two more 24-bit term counts, the track in each queue entry, the short-row flag of the row write
      - 57
 
@@ -234,12 +234,12 @@ The window works as follows.
 * An item of a BF16 layer with ``flen_in`` of 256 or less that is not a hub piece or a marker is written into the next entry. The entry of the first item of every run goes into a FIFO of run starts with the run's destination. Other items, markers included, pass straight through while the window is empty and wait while it holds items, so a work unit never shares the window with the next one.
 * A track is a cursor into the window. The oldest run not yet opened takes a free track, unless a run of the same destination is still open.
 * Each cycle one track is read, the first after the last track read whose next entry has arrived, and it moves on by one entry. The entry with ``run_last`` and ``chunk_last`` closes its track. A read goes into a three-item output buffer, so the read never waits for the ready of the queue.
-* An entry is freed once every open track and the oldest run not yet opened have passed it.
+* An entry is freed once every open track and the oldest run not yet opened have passed it. The free pointer follows those pointers a cycle late, which only frees entries later. The output buffer moves its items down on every pop, so the engine reads slot 0, a register.
 * Track ``t`` and chunk ``c`` use accumulator word ``2t + c``, and each track keeps its own running term count. The stages carry this word in their chunk field, so the bypass and the hold compare words, and the row write takes the chunk back from bit 0 of the word. Items that pass straight through have track 0, so their word is their chunk.
 * The engine continues a run in the accumulators when its destination is that of the last run to close (see the running-value table). Such a run takes the track of that run, so it finds the row in its words. It opens only while no other run is open, and no other run closes before its first term has left the window, because the engine judges the continuation again on every chunk item of that term.
 * When the context of the work unit in the window is killed, the window empties in one cycle and drops the later items of that context at its input.
 
-The window adds a two-way select on every field of the stream in front of the engine's input logic, and one gate from the engine's ready to ``s_feat_ready``, which is already formed by logic. Every interleaved item takes its running value through the BF16 bypass, so stage 2 of the BF16 lane was shortened as given under Pipeline. Both were timed by hand at the slow corner, outside the make targets, with inputs at 15% of the period and outputs due at half of it. ``bw_agg_reorder`` alone meets the clock with 79 ps to spare (worst path into its free pointer), with 35,003 cells of which 8,207 are registers. Its outputs to the engine arrive at up to 559 ps (24% of the period) against 353 ps for a registered port, so the engine's input logic behind the window has about 200 ps less than its budget assumed. In ``bw_agg_core`` alone the worst path into BF16 stage 2 went from -3.1 ps (the alignment behind the compare) to +125.5 ps (the MAX and MIN select), while the INT8 lane sums, which this change does not touch, missed by 54 to 132 ps from run to run. In ``bw_agg_float`` alone the new alignment missed by 59 ps until both shifted operands were kept apart from the select, and then met. The whole unit was not synthesized again.
+The window adds a two-way select on every field of the stream in front of the engine's input logic, and one gate from the engine's ready to ``s_feat_ready``, which is already formed by logic. Every interleaved item takes its running value through the BF16 bypass, so stage 2 of the BF16 lane was shortened as given under Pipeline. Both were timed by hand at the slow corner, outside the make targets, with inputs at 15% of the period and outputs due at half of it. ``bw_agg_reorder`` alone meets the clock with 275 ps to spare (worst path into its track state), with 32,484 cells of which 8,237 are registers. Its outputs to the engine arrive at up to 528 ps (22% of the period) against 353 ps for a registered port, so the engine's input logic behind the window has about 175 ps less than its budget assumed. In ``bw_agg_core`` alone the worst path into BF16 stage 2 went from -3.1 ps (the alignment behind the compare) to +125.5 ps (the MAX and MIN select), while the INT8 lane sums, which this change does not touch, missed by 54 to 132 ps from run to run. In ``bw_agg_float`` alone the new alignment missed by 59 ps until both shifted operands were kept apart from the select, and then met. The whole unit was not synthesized again.
 
 Partial rows
 ~~~~~~~~~~~~
