@@ -78,8 +78,8 @@ First review
    * - DR-13
      - MAX over all-negative terms read a zero from an untouched partial row; a single BF16 destination with a short row cannot keep a three-stage adder busy.
      - medium
-     - A destination starts from its first term; BF16 interleaves up to four destinations; the one-destination case is a stated limit.
-     - ``top_stress.test_max_all_negative``, ``agg.test_max_negative``, ``agg.test_bf16_max_special`` and ``top_features.test_bf16_max_specials``.
+     - A destination starts from its first term. BF16 runs of rows of up to 256 elements are interleaved, up to three at a time, through a 32-entry reorder window in bw_agg (0.989 chunks per cycle at 128 elements and 0.996 at 256, degree 8). The one-destination case is a stated limit.
+     - ``top_stress.test_max_all_negative``, ``agg.test_max_negative``, ``agg.test_bf16_max_special``, ``top_features.test_bf16_max_specials``, ``agg.test_bf16_rate``, ``agg.test_bf16_interleave`` and ``agg.test_bf16_reset_in_window``.
 
 Second review
 -------------
@@ -161,8 +161,8 @@ The revision that widened the edge stream to four edges per transfer, doubled th
    * - A5
      - Four random 128-byte rows from eight single-port banks (bank pair ``s mod 4``) avoid each other in 9.4% of cycles and average 2.2 rows per cycle in order.
      - high
-     - Partly fixed. The buffer has 16 banks and a beat takes rows of one transfer up to the first bank conflict, which gives 2.05 terms per cycle on resident 128-byte rows, below the 3.3 the target needs.
-     - ``unit_gather.test_read_rate``.
+     - Partly fixed. The buffer has 16 banks and a beat takes rows of one transfer up to the first bank conflict, which gave 2.05 terms per cycle on resident 128-byte rows. Beats now take rows across the transfers of one window, and the second run of a pair beat may go on into the next beat: 3.12 terms per cycle with the output ready in 90% of cycles (3.47 always ready).
+     - ``unit_gather.test_read_rate`` (checks 3.0).
    * - A6
      - A 512-byte chunk that starts inside a beat spans nine beats, and beats ``b`` and ``b + 8`` share a bank, so INT8 rows of 500 elements take about 1.75 cycles per term.
      - medium
@@ -171,8 +171,8 @@ The revision that widened the edge stream to four edges per transfer, doubled th
    * - A7
      - ``bw_pipe`` takes one row write and one partial read per cycle, so short runs (sparse graphs, ``H`` of 256) limit the rate to about 1.6 terms per cycle or less.
      - medium
-     - Partly fixed. A run that starts from a partial row no longer costs an extra cycle, bw_agg keeps eight partial rows in flight, and a beat can hold two short runs whose rows bw_pipe writes and reads in one access (2.3 terms per cycle on the sparse case). Beats of four destinations are not built.
-     - ``agg.test_gcn_rate`` (sparse case) and ``agg.test_short_runs_rate``.
+     - Partly fixed. A run that starts from a partial row no longer costs an extra cycle, bw_agg keeps eight partial rows in flight, and a beat can hold two short runs whose rows bw_pipe writes and reads in one access (2.3 terms per cycle on the sparse case). The second run of a pair beat may now go on into the next beat, which gives 3.59 terms per cycle on the dense case and 2.41 on the sparse one. Beats of four destinations and an own running destination per half of the lanes are not built.
+     - ``agg.test_gcn_rate`` (checks 3.0 on the dense case) and ``agg.test_short_runs_rate``.
    * - A8
      - A geometry change is detected on ``R``, so INT8 rows of 128 then 100 elements (``R`` = 2, strides 2 and 3) share the buffer and the second context's three-beat rows overwrite the first's pinned rows.
      - high
@@ -266,8 +266,8 @@ The limit on engine time still owed, the row stream of bw_edge running ahead of 
    * - R3-1
      - On the target layer the owed-time limit keeps a context about two work units ahead of the engine, while the row stream must run about one interval (three units) ahead. Unit 4 is loaded only after units 2 and 3 have read their rows, so the ports idle about 1,180 and 1,100 cycles, and the measure reaches about 73% (at most about 78% with no table latency).
      - high
-     - Not fixed. A floor of one interval plus one unit on the limit would admit a third 4,096-term piece ahead of a newcomer (the 2.5 times solo of the second-build review). A row pass of work units not yet dispatched, into the interval's own half, is the remaining route and is not built (bw_cmd and bw_edge pages).
-     - ``top_targets.test_port_utilization`` (53.0% on the merged design, listed in the known issues).
+     - Partly fixed. A work unit whose row pass has ended is counted at half in the owed time (see the review of the revised scheduling rules below), and bw_edge streams a work unit whose rows fit one window in a single pass at four terms per cycle. A probe of dispatch, row-pass and retire times showed that the remaining gap lies in bw_edge, whose row passes run one after another in dispatch order, so the rows of unit 4 are requested only after the mostly resident rows of units 2 and 3 have been scanned. A row pass ahead of the scan, or of work units not yet dispatched, is not built.
+     - ``top_targets.test_port_utilization`` (69.7% on the merged design, listed in the known issues).
    * - R3-2
      - A killed unit's last row transfer with ``win_last``, taken after its slot was freed and given to another unit, moves the released pointer of the reused slot, so the new unit's edges leave before their rows or old items leave as its edges.
      - high
@@ -290,6 +290,96 @@ The limit on engine time still owed, the row stream of bw_edge running ahead of 
      - ``unit_edge.test_kill_rows_queued``, ``top_rowahead.test_abort_behind_queued_rows`` and ``test_abort_behind_rows_500``.
 
 The top-level tests written beside the review also found, on the design before it, that ``STATUS.QUIESCED`` of a killed context could set and clear again, because bw_gather and bw_edge held ``idle`` low for every context while a response queue held any beat, so a reopen in that gap was refused. Both units now count only a context's own beats, and a dropped marker does not keep bw_gather busy. The kill tests of ``top_rowahead`` read ``STATUS`` four more times after the first quiesced reading and check that the reopen takes effect.
+
+Review of the revised scheduling rules
+--------------------------------------
+
+The half count of a work unit whose row pass has ended and the retire correction that charges only the cycles beyond twice the estimate were reviewed on the revised interface specification and the bw_cmd, bw_edge, bw_gather and bw_agg pages, before their RTL was tested, by a reviewer who had no part in them and read no RTL. The reviewer worked a victim that becomes backlogged behind reported hub pieces and behind a dense aggressor whose units hit, one-term runs, a kill and a reset after a row-pass report, an interval change with the next interval's rows in flight, and corrections just below, at and above twice the estimate. The kill, the reset, the interval change and the dense aggressor showed no fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 6 30 28
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-1
+     - The hub example on the bw_cmd page contradicted the owed-time rule. With two reported hub pieces a third piece is loaded at the first piece's first term, and after a short piece of 1,906 terms the next hub's piece of 4,096 is loaded at the first piece's row-pass report, about 4,100 more estimate cycles ahead of a newcomer than with whole charges.
+     - medium
+     - The page now gives the rule's result. The extra estimate stands on rows already resident, which the engine applies at twice the estimate's rate or faster, and it is listed in the known issues.
+     - ``top_isolation_c.test_victim_after_hub_row_passes`` (1.22 times solo), ``top_targets.test_victim_slowdown`` (1.48).
+   * - R4-2
+     - The half count assumed two terms per cycle for every INT8 row of up to 256 bytes, but runs of one term that bw_gather cannot pair (``flen_in`` 100, rows of 129 to 256 bytes, runs of one parity) run at the estimate's rate.
+     - high
+     - The half count applies only where ``pad16(flen_in)`` is 16, 32, 64 or 128 and ``nv`` is at most the window height. The cases left where it undercounts are stated in the interface specification.
+     - ``top_isolation_c.test_victim_single_term_runs`` (2.77 times solo, fails the same way with whole charges, listed in the known issues).
+   * - R4-3
+     - The wait bound in cycles said that a unit's engine time is at most twice its charge, which holds only with the correction counted at retire. A BF16 unit of ``flen_in`` 1,024 whose rows all miss takes more than twice its estimate before any correction.
+     - medium
+     - The specification states the bound for units that take the cycles of their charge, and that a longer unit lengthens the wait by the difference.
+     - No test runs a slow-memory aggressor beside a waiting context.
+   * - R4-4
+     - The rounds ``k`` that a context needs after a correction counted only the corrections that arrive between two dispatches, not those collected and not yet applied.
+     - low
+     - ``k`` counts every pending correction.
+     - ``unit_cmd.test_retire_correction`` (wait check), the bounded scheduler proof.
+   * - R4-5
+     - When the two estimates tie, the interface specification and the bw_cmd page disagreed on whether a correction applies.
+     - low
+     - A tie counts as aggregation-bound on both.
+     - No directed test.
+
+Cases found by the edge, engine and layout work
+-----------------------------------------------
+
+These cases were found by the designers of the single-window pass of bw_edge, the continued pair run and the BF16 reorder window of bw_agg, and the unit layouts, by reasoning or by a bound checker, and were not part of an independent review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 6 30 28
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - In the single-window pass one cycle can carry the same row from two columns in lanes that are not neighbours, and the neighbour check of the windowed scan would send it twice.
+     - high
+     - Each lane's row is compared with every earlier lane.
+     - ``unit_edge.test_window_rate`` and ``test_gcn_layer``, whose checker fails a row sent twice.
+   * - E2
+     - For a work unit with no window, the row-stream report ``m_rows_valid`` came after its marker.
+     - medium
+     - A live marker waits for its work unit's row-stream report.
+     - ``bw_edge_checker`` in ``unit_edge.test_empty_and_dedup`` and ``test_hub_pieces``.
+   * - E3
+     - A planned overlap of the next work unit's column pass would keep a killed context busy for about 6,200 cycles while its unit waits in the column pass, past the 1,500-cycle limit.
+     - high
+     - The overlap is not built. The bw_edge page states that such a slot must be freed at once on a kill.
+     - No test, because the overlap is not built.
+   * - E4
+     - A BF16 run of two chunks that continues in the accumulators could see another run close between its two chunk items, so the engine took chunk 0 as continued and chunk 1 as a partial row.
+     - high
+     - A continuing run opens alone, and no other run closes before its first term has left the reorder window.
+     - ``agg.test_bf16_max_special`` (found it), ``agg.test_bf16_interleave``.
+   * - E5
+     - The swap of a continued pair run adds a path from every upper core's lane sums into the lane adders of the lower core eight places below it.
+     - medium
+     - Not fixed. Keeping each run in the half where it started and routing operands in the fold would remove it.
+     - ``make synth UNIT=bw_agg_core`` (-125.7 ps on 210 endpoints, -53.8 ps on 27 before).
+   * - E6
+     - Unit synthesis of bw_gather, and ``make synth``, stopped at the memory limit on the read staging array of bw_gather (12 x 1,024 bits written from four ports).
+     - medium
+     - The synthesis script raises its memory limit so that the array is built from registers.
+     - ``make pnr UNIT=bw_gather PNR_LAYOUT=0``.
+   * - E7
+     - The read staging path of bw_gather misses the clock by 3.9 ns in the synthesis estimate of the reduced unit.
+     - high
+     - Not fixed.
+     - ``make pnr UNIT=bw_gather PNR_LAYOUT=0``.
 
 Cases found by the port and scheduling tests
 --------------------------------------------

@@ -13,23 +13,19 @@ Failing tests and missed targets
    * - Test or target
      - Reason
    * - Read-port utilization, ``top_targets.test_port_utilization``
-     - The target is 85% of aggregation cycles. The third design of the aggregation path reads 53.0% on the merged design (``make bench-top_targets``; 37.3% before it, 21.0% in the first build). Its first attempt built 384 feature beats in flight in bw_gather (343 on average at a 170-cycle memory, ``unit_gather.test_reads_in_flight``), gather beats that take rows across transfers of one window at 3.25 terms per cycle (``unit_gather.test_read_rate``), a row stream of bw_edge that runs ahead of its edge stream up to free slots and pins, and an in-flight limit of the scheduler that counts the engine time each work unit still owes. The remaining limit is case R3-1 of the design review: the owed-time limit keeps a context about two work units ahead of the engine, while the row stream would need about one interval (three units) ahead, so the ports idle while the units of the next interval wait to be loaded. With the limit as specified the figure is at most about 78%. A row pass of work units not yet dispatched is not built. The same measure reads 30.1% at flen_in 16 (``top_targets.test_port_utilization_flen_16``, reported) and was 61.2% at flen_in 500 before this round (``make bench-top_long``, not run again).
+     - The target is 85% of aggregation cycles, and the measure reads 69.7% on the merged design after the second attempt at the third design of the aggregation path (``make bench-top_targets``; 53.0% after the first attempt, 37.3% before the third design, 21.0% in the first build). The second attempt counts a work unit at half in the owed time once its row pass has ended (INT8 rows that bw_gather can pair, ``nv`` at most the window height), streams a work unit whose rows fit one window in a single pass of bw_edge at four terms per cycle, and lets the second run of a pair beat go on into the next beat. A probe of dispatch, row-pass and retire times shows the remaining limit in bw_edge: its row passes run one after another in dispatch order, so the rows of the first unit of the second interval are requested only after the mostly resident rows of units 2 and 3 have been scanned (design review, case R3-1). A row pass ahead of the scan, or of work units not yet dispatched, is not built. The same measure reads 31.3% at flen_in 16 (``top_targets.test_port_utilization_flen_16``, reported, on the design of the scheduler change alone) and was 61.2% at flen_in 500 before the third design (``make bench-top_long``, not run again).
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. A trace of the dispatches and half states shows why. Before the victim's first work unit is planned, the wide aggressor opens half 0 with three work units of 32 vertices, each charged 16,384 cycles of combination, and the throttled aggressor opens half 1 with three work units of 64 vertices and 1,024-byte output rows. In each case two units were loaded while no other context was eligible, and the third closed the held interval. Neither half was free again within the 19,869 cycles the test waits, because one interval needs about 49,000 cycles of combination and the other about 49,000 cycles of writes at its rate. Each aggressor holds one half only, so the rule that keeps a write-limited context to one half (design review, case S2) does not change this run, and the test fails the same way with it. By reasoning, one work unit of either aggressor holds a half for longer than the 7,900 cycles the victim can wait, so no dispatch rule that keeps work units whole meets the limit in this test.
    * - ``unit_edge.test_sparse_rate``
-     - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 13,438 cycles from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built. No design can meet this limit under the interface specification: at ``H`` = 128 the work unit has 2,758 windows, and a transfer on either stream never holds two windows, so the stream needs at least 2,758 cycles. The row stream now carries up to four rows per transfer and is no longer a bound.
-   * - ``unit_edge.test_dense_rate``
-     - bw_edge should stream the dense work unit of ``test_window_rate`` at four terms per cycle from its first edge to its marker, 3,555 cycles, and takes 5,488 (2.56 terms per cycle). Inside a window the stream carries 4.00 terms per cycle, and the rest is the column pass of each work unit and the opening of windows. The single-window pass and the overlap of the next work unit's column pass are specified on the bw_edge page and not built.
+     - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 12,366 cycles (13,438 before the cheaper window openings) from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built. No design can meet this limit under the interface specification: at ``H`` = 128 the work unit has 2,758 windows, and a transfer on either stream never holds two windows, so the stream needs at least 2,758 cycles. The row stream now carries up to four rows per transfer and is no longer a bound.
    * - ``unit_edge.test_sparse_port_rate``
-     - On sparse work units bw_edge must send rows at least as fast as the ports take them, 2/S rows per cycle for rows of S beats per slot. At a window height of 128 it sends 0.288 rows per cycle against 0.0625. At a height of 2,048 it sends 0.612 against 1.0, because each window costs four to five cycles to open and one to two per column.
+     - On sparse work units bw_edge must send rows at least as fast as the ports take them, 2/S rows per cycle for rows of S beats per slot. At a window height of 128 it sends 0.312 rows per cycle against 0.0625. At a height of 2,048 it sends 0.656 against 1.0 (0.612 before the cheaper window openings), because the windowed scan costs one cycle per column run, three cycles per window and a column pass of about 1,027 cycles per work unit. By the bw_edge page, hiding the column pass and opening each window in one cycle would still give only 0.90, so the rate needs the sort by source row.
    * - ``unit_cmd.test_read_reservation``
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,066. Each unit of the unlimited context is charged about 4,090 cycles against a credit of 1,024, so every turn of it ends after one unit, each unit is an interval of its own and needs a free aggregation-buffer half. With two halves and the bench's engine running each unit for its whole estimate in dispatch order, the gap is one to two units of engine time. The 2,000-cycle limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
    * - Clock of 425 MHz at the slow corner (``make synth``)
      - Missed after three attempts. The first gave -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints) on the design before the faster aggregation path, the best figure so far, and the second -815.2 ps (92,482 failing). For the third, the paths of the second run in bw_host, bw_agg, bw_pipe and bw_post were fixed in the RTL, and every consumer of the kill and of the window bases got its own register. Two full runs of that design, whose bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb RTL was the design before this round's redesign of the aggregation path, gave -364.2 ps (52,766 failing, stopped for memory while it wrote the per-unit reports) and -477.5 ps (about 353 MHz, 66,703 failing, complete). Units whose RTL did not change between the two runs moved by up to 163 ps, so one run is a coarse measure. The merged design of this round, with the redesigned bw_edge, bw_gather, bw_cmd and bw_comb, has not been synthesized at full size. The table below gives the worst path of each unit in the complete run.
-   * - ``top_targets.test_fairness_share``
-     - Passed at 4.3% before this round and fails on the merged design: context 5 (weight 2) gets 0.1156 of the dispatched edges against 0.125, 7.5% off, while the other contexts are within 3.9% (``make bench-top_targets``). A probe traced it. Three work units of context 5 and one of context 4 (estimate 63 cycles each) took 129 to 143 cycles, because bw_gather had no feature row ready for 95 to 106 of their cycles, and a unit at twice its estimate or more is charged its whole measured time, while one just below is charged only its estimate. Those corrections took 229 cycles of deficit from context 5, about 3.6 work units of its 55. The scheduler follows the specification, whose share bound ((W * Q + 8 * C) / T, 3.8% of the total here) is weaker than the 5% of each weight share that the requirements ask. A fix needs either a retire rule without that step (charging only the cycles beyond twice the estimate passed this test at 2.5% in a probe, but breaks ``unit_cmd.test_retire_correction`` as specified) or a gather path that keeps rows ahead of the engine. Every wait stayed within the specification's bound.
-   * - Mutant table of 30 rows
-     - Three rows left the table because their lines are gone after the redesign of bw_edge and bw_gather (m13, m15, m31), so 27 rows remain. No new draw was made in the time, so the new logic of this round (edge regions per slot, kill items, the gather pick and beat modules, the owed-time limit) has no mutant.
+   * - ``top_isolation_c.test_victim_single_term_runs``
+     - A victim of half the weight takes 2.77 times its solo time (6,160 cycles alone, 17,068 shared, ``make bench-top_isolation_c``) beside an INT8 aggressor of ``flen_in`` 100 whose runs are all one term long. Those units run at their estimate, so the aggressor may owe its limit plus two charges, about 12,280 cycles, ahead of the victim. The scheduler before the half count gives the same figure to the cycle, so the limit of 2.2 is missed by the owed-time limit as specified, not by the half count, which does not apply to this layer.
    * - Full-size synthesis memory
      - ``make synth`` now needs 20 to 21.5 GB. Four runs were stopped by the kernel on the shared 23 GB host while other jobs ran, so the full-size run must have the machine to itself.
 
@@ -105,15 +101,17 @@ Features not built
    * - Sort by source row in bw_edge
      - Not built, so a sparse work unit costs four to five cycles per window (see ``unit_edge.test_sparse_rate``).
    * - Overlap of a work unit's column pass with the previous work unit in bw_edge
-     - Not built. On the dense case of ``unit_edge.test_window_rate`` the column passes take 2,063 of 8,893 cycles.
+     - Not built. A work unit whose rows fit one window (``nv`` at most the window height) now skips the column pass and is streamed in a single pass at four terms per cycle. For the windowed scan the overlap is planned on the bw_edge page, with the rule that a slot held in the column pass is freed at once on a kill (design review, case E3).
    * - Gather beats of four destinations
-     - Not built. A beat holds at most two destination runs (a pair beat), and takes edges from several transfers of one window. Short runs and bank conflicts still leave INT8 lanes idle.
+     - Not built. A beat holds at most two destination runs (a pair beat), whose second run may now go on into the next beat, and takes edges from several transfers of one window. Short runs and bank conflicts still leave INT8 lanes idle.
    * - INT8 rows over 256 elements at 512 elements per cycle
      - Not built. Longer INT8 rows take one 256-element chunk per cycle.
-   * - Row pass of work units not yet dispatched
-     - Not built. The scheduler's limit on owed engine time keeps a context about two work units ahead of the engine, and reading the rows of the next interval's units before they are dispatched is the remaining route to the port-utilization target (design review, case R3-1).
-   * - Own running destination per half of the aggregation lanes, and the BF16 reorder window
-     - Not built. Two INT8 destination runs of up to two terms each per cycle across beats, and the interleave of up to three BF16 destination runs in the gather edge stage, are in the architecture's revision after the second build and not in this design.
+   * - Row pass ahead of the edge scan, or of work units not yet dispatched
+     - Not built. bw_edge makes the row passes of dispatched work units one after another, and this is the remaining route to the port-utilization target (design review, case R3-1).
+   * - Own running destination per half of the aggregation lanes
+     - Not built. A pair beat's second run that goes on into the next beat reaches 3.59 terms per cycle on the dense case of ``agg.test_gcn_rate``, which the two lane streams side by side would not raise for runs of about nine terms.
+   * - BF16 interleave across work units
+     - Not built. The reorder window of bw_agg (``bw_agg_reorder``, 32 entries, up to three BF16 runs) holds the items of one work unit and empties before the marker passes, so each work unit starts with one run open and ends with a drain (39 and 28 cycles of the two work units of ``agg.test_bf16_rate``).
    * - Layout of the whole block
      - ``make pnr`` lays out four units alone, and the rest are not laid out (see Layout below).
 
@@ -126,7 +124,7 @@ Weaknesses
 * bw_comb keeps the BF16 cluster array, 32 BF16 input lanes and 16-bit activation banks beside the INT8 path instead of sharing it.
 * A chained interval waits for the hidden-row report without a time limit, and only a kill of its owner ends the wait. While it waits with the other half also held, no new interval can be aggregated.
 * bw_pipe relies on bw_post to write every granule of ``pad16(hidden)`` of each hidden row. A granule that is never written shows the half's earlier contents.
-* The aggregation estimate is one cycle per term and 256 bytes of row, which is four times the rate of resident 128-byte INT8 rows, so fewer work units are in flight than the engine could take when rows hit.
+* The aggregation estimate is one cycle per term and 256 bytes of row, which is four times the rate of resident 128-byte INT8 rows. After its row pass a work unit of a layer whose rows bw_gather can pair is counted at half in the owed time, and other units keep the whole estimate while their rows hit.
 * The in-flight limit counts charge, which is an estimate, so an engine slower than its estimate puts more real engine time ahead of a newcomer than the limit.
 * When the entries of a ring, plan or weight lane of bw_marb at a port all hold held reads, a read of another context that reaches the lane releases one of them, so it is taken and issues within 100 cycles. A held read at the head of the lane's requester is not released, so reads of other contexts queued behind it in the same requester wait until its bucket refills. Each release also puts the held context further into debt than the read bound of the specification allows without it.
 * Weight reads of a read-limited context wait for its bucket. A loader of bw_comb offers a read only while its context has free read beats in bw_marb (from 14 free beats, while bw_marb holds reads below 12), so a load can wait until a work unit retires while the free beats sit at 12 or 13, and a read offered just before a reservation can still wait briefly in bw_marb (by reasoning). The later passes of a streamed matrix of a read-limited context wait for the bucket while its interval holds its side of bw_comb (by reasoning, not tested), and a small first interval keeps its half until its weights are loaded, about 1,000 to 2,700 cycles for 500 by 128.
@@ -139,11 +137,10 @@ Weaknesses
 * A change between joined and split mode waits for 128 cycles without an issue. The mode follows which side has a tile ready, so a side that often waits for its input slot or its stream can make the array change mode often. ``top_aggpath.test_mode_change_cost`` measured 43.7 cycles per vertex for INT8 500 to 128 beside seven short intervals of another context, one per 800 cycles, against 31.25 at the specification's rate, about 340 cycles per short interval (design review, case S5). The interface specification gives no limit, so the figure is only reported.
 * The array mode of bw_comb is decided in the cycle of a tile's first issue: the grant depends on both sides' states, the room of both tile outputs and the order of their intervals, and it enables the activation and weight reads in the same cycle. This path has not been synthesized, and it may need the grant registered one cycle ahead (found by reasoning).
 * A tile starts only with room for 32 rows in its side's tile output. Back-to-back INT8 tiles of ``flen_in`` from 66 to about 100 therefore wait for the previous tile's rows to leave, which costs rate that no test measures.
-* bw_agg runs sparse work units at 2.31 terms per cycle in ``agg.test_gcn_rate`` and runs of one term at two terms per cycle in ``agg.test_short_runs_rate``, because a beat holds at most two destination runs and bw_pipe takes one partial read and one row write, each of at most two rows, per cycle. Pair beats leave the port-utilization figure at 35.7% (``make bench-top_targets``, the same 9,517 read beats over 13,315 aggregation cycles as before), because the 2,048 sources of the target graph fit one window, so its runs are whole columns of about nine terms.
+* bw_agg runs sparse work units at 2.41 terms per cycle in ``agg.test_gcn_rate`` and runs of one term at two terms per cycle in ``agg.test_short_runs_rate``, because a beat holds at most two destination runs and bw_pipe takes one partial read and one row write, each of at most two rows, per cycle. Pair beats leave the port-utilization figure at 35.7% (``make bench-top_targets``, the same 9,517 read beats over 13,315 aggregation cycles as before), because the 2,048 sources of the target graph fit one window, so its runs are whole columns of about nine terms.
 * Pair beats have not been synthesized in bw_agg and bw_gather, and two of their paths may not meet 425 MHz (found by reasoning). ``s_feat_ready`` of bw_agg now depends on the partial-row request, which compares both destinations with the writes of every stage and queue slot, and it reaches the output stage of bw_gather in the same cycle. The edge stage of bw_gather picks the second run after the first run's lanes are known. The eight partial rows per core also add 32,768 flip-flops to bw_agg, counted from the declarations.
 * In the hand synthesis of bw_pipe alone (unit port budgets, outside the make targets), the pair steering of the bank write ports grew the unit from 283,710 to 423,632 cells and from 323,197 to 339,361 um2. Thirteen endpoints still fail there, all granule products of accesses accepted from a port (partial read at -265 ps, row write at -161 ps, hidden write). The same products met in the full-size run, whose ports arrive earlier than the unit budget, so they were left as they are. Before the change the ``ctx_kill`` input also reached the bank write data at -215 ps on 4,632 endpoints, which the state-based steering removed.
 * The pair-beat change to bw_gather, bw_agg and bw_pipe has not had an independent design review.
-* ``rtl/bw_agg.v`` holds about 1,080 lines, above the split guideline of about 600 lines of logic. Only the head-item decode was moved out (``bw_agg_decode``).
 * A hub piece of BF16 with one destination runs the float lanes at a third of their rate, a stated limit.
 * The wait-bound proof of the scheduler covers kills, layer ends, read reservation and retire corrections only to depth 10. The unbounded proof ties them off, because it did not finish with the first three free in 27 minutes, nor with retire corrections free in 30 minutes. With corrections the harness asserts the bound per round, not the number of rounds. The window proof of bw_mpu is bounded at depth 8.
 * Mutants m12 and m29 are waived as believed equivalent without a proof.
@@ -154,7 +151,7 @@ Weaknesses
 * After a kill, a requester must still send every data beat of a burst that was already accepted.
 * The victim tests of ``top_isolation`` give the shared run 3.0 times the solo time. A slower victim is reported as above 3.0 times, not measured.
 * ``top_targets.test_fairness_share`` takes the charge bound ``C`` of the wait bound at ``WU_CAP`` times four cycles, which covers a unit charged up to four times its estimate at retire.
-* The scheduler charges a retire correction only for a unit that took at least twice its aggregation estimate. A context whose units take between one and two times their estimate can therefore use up to twice its weight share of aggregation time, while its share of dispatched terms stays its weight share.
+* The scheduler charges a unit only the measured cycles beyond twice its aggregation estimate. A context whose units take between one and two times their estimate can therefore use up to twice its weight share of aggregation time, while its share of dispatched terms stays its weight share.
 * The fairness test reads bw_cmd's dispatch handshake, the one internal signal that a top-level test reads.
 * The timing of ``make synth`` is taken before layout. Hold is not timed there, so the minimum input and output delays of ``syn/bw_gnn.sdc`` are not yet checked, and the reset is untimed until a buffer tree is built.
 * The protocol models of bw_rob leave out writes, addresses, data, reset and R backpressure, and the pipeline model uses two tags. With two tags no read ever waits in the input register, so ``make model`` does not reach the rules the input register adds. With three tags the model ran past 456 s and was stopped, and only copies with those rules broken on purpose were run, each failing within five cycles.
@@ -162,7 +159,17 @@ Weaknesses
 * ``top_split.test_split_int8_bf16`` and ``test_split_gin_beside_gcn_bf16`` report the overlap of their intervals without requiring it, because the interface specification does not say whether BF16 splits.
 * The fault tests of ``top_split`` fault a context in the layer after the one that was combined beside the other context. A fault inside the same layer would need a third aggregation-buffer half while both halves are in combination.
 * The tile trace of the top-level benches keeps an interval of a killed context open, so the beats of the same context and half after a reopen join that interval. The split checks count only intervals that started before the kill.
-* ``rtl/bw_agg.v`` (about 1,080 lines) and ``rtl/bw_gather.v`` (about 810 lines) exceed the 600-line guide.
+* The half count after a row pass is not a worst case. Rows that share input-buffer banks, a run of one term before a long run, and runs of one parity can take up to twice the counted time (interface specification, Work units and scheduling). No test covers them.
+* With two reported hub pieces the scheduler loads a third piece at the first piece's first term, and after a short piece it loads the next hub's piece at the first piece's row-pass report, about 4,100 estimate cycles more ahead of a newcomer than with whole charges (design review, case R4-1). They stand on resident rows, and ``top_isolation_c.test_victim_after_hub_row_passes`` measures 1.22 times solo, but no test places the newcomer exactly behind them.
+* Where the edge scan keeps pace with the engine, the row-pass report comes 100 to 400 cycles after the previous unit retires, so the half count changes no victim time (a probe of the dense aggressor of ``top_isolation_c``).
+* The single-window pass of bw_edge (``bw_edge_flat``) has not been synthesized. Its four steps form one combinational chain from the rowidx RAM output to the next read address, which will likely need a pipeline stage at 425 MHz.
+* The swap of a continued pair run in bw_agg adds a path from the upper cores' lane sums into the lower cores' adders. ``make synth UNIT=bw_agg_core`` reads -125.7 ps on 210 endpoints against -53.8 ps on 27 before the change (design review, case E5). The whole of bw_agg with the swap and the reorder window has not been synthesized.
+* The reorder window's outputs arrive at up to 22% of the period in a synthesis of the window alone, run by hand outside the make targets (+275 ps of slack, 32,484 cells), and the engine input logic behind them (partial-row request, ``s_feat_ready``) has not been timed with it. Its RAM maps to 33 register-file macros with 32 of their 128 words used.
+* The continued pair run of bw_gather and bw_agg, the single-window pass of bw_edge and the BF16 reorder window have not had an independent design review. Their designers' cases are E1 to E7 of the design review.
+* In the dense case of ``unit_gather.test_read_rate``, beats that stop mid-run at a bank conflict account for 189 of its 264 empty term places (a histogram probe). The read-ahead count of the gather pick (``AHEAD``, 4) was not raised.
+* ``agg.test_bf16_rate`` refuses no row writes.
+* No mutant row lies in the logic of the last two redesigns (edge regions per slot, kill items, the gather pick and beat, the owed-time limit, the single-window pass, the continued pair run, the reorder window). The third draw filled the table to 30 rows, 15 in control logic, before it reached those lines.
+* ``rtl/bw_gather.v`` (about 840 lines) and ``rtl/bw_edge.v`` (about 810 lines, 708 of logic) exceed the 600-line guide. ``rtl/bw_agg.v`` was split along its pipeline and holds 706 lines, most of them ports and instance connections.
 * The interface specification gives no order among aged reads and no bound at the ports on the wait of an aged request, because the age of a request is not visible there. Aged reads go before aged writes, so while a port is held often and its reads keep ageing, a write has no bound on its wait (by reasoning). ``top_ports.test_aging_reads_before_writes`` checks only that reads go first.
 * ``top_ports.test_aging_reads_before_writes`` takes reads at the pulse before a write and at the two after it as proof that aged reads were pending. A read that arrives less than ``AGING`` cycles before a pulse is not aged, and a write may then go first. With the default port mask, where row reads wait for edges read through the stalled port, the check flagged two writes taken with reads around them, which this can explain. The test therefore keeps edges on the other port.
 * The interface specification does not say where a descriptor, colptr or weight read of a read-limited context waits while fewer than eight beats are free, nor whether such a read may delay the reads of other contexts from the same requester (design review, case S3). The specification bounds no context's layer time beside another, so ``top_ports.test_throttled_reads_beside_unlimited`` uses the 2.2 times solo of the requirements. With one layer of 96 vertices it fails at 2.79 times (listed above). Earlier versions of the test with two layers measured 2.07 times for 96 vertices and 1.83 times for 160 vertices, because the weight loads are then a smaller part of the time. Nothing at the ports shows whether the limited context's held reads filled the weight lane, so the cause is taken from the design review and was not traced.
