@@ -16,7 +16,8 @@ You run every unit of ``PNR_UNITS`` with ``make pnr``, or one unit with, for
 example, ``make pnr UNIT=bw_mpu``. ``FLOW_HOME`` must name the flow scripts.
 The target runs outside CI. It prints one line per unit and fails unless
 every unit passes the rules below. Each unit's synthesis, layout, figures and
-proof are kept in ``build/pnr/UNIT``.
+proof are kept in ``build/pnr/UNIT``. With ``PNR_LAYOUT=0`` the target stops
+each unit after synthesis and the reset check, and the unit then fails.
 
 .. list-table::
    :header-rows: 1
@@ -41,8 +42,8 @@ did not run.
 Unit sizes
 ----------
 
-A unit is laid out whole when its synthesis stays near 40,000 cells, and at
-reduced sizes otherwise. The sizes that can shrink (lanes, rows, banks and
+A unit whose synthesis stays below 40,000 cells is laid out whole, and a
+larger unit is meant to be laid out at reduced sizes. The sizes that can shrink (lanes, rows, banks and
 entries) are the macros of the size section of ``rtl/bw_defs.vh``. A build
 that defines ``BW_SIZE_REDUCED`` takes every one of them from
 ``syn/bw_size_reduced.vh`` instead of the full values below it, so the full
@@ -65,13 +66,11 @@ command of ``make lint`` on ``syn/bw_gnn_reduced.f``.
    * - bw_mpu, bw_rob, bw_host, bw_marb
      - Full size
    * - bw_cmd
-     - Full size (see below)
+     - Full size, although past 40,000 cells (see below)
    * - bw_pipe, bw_post
-     - Full size, attempted (see Results)
+     - Synthesized whole and reset-checked, not laid out
    * - bw_comb
      - Not laid out
-   * - bw_edge, bw_gather, bw_agg
-     - See Results
 
 The reduced header holds every size at its full value today. Eight contexts
 set the size of bw_cmd (two descriptors, the planner state and eight colptr
@@ -142,6 +141,12 @@ differ from the flow's defaults.
    * - ``HOLD_SLACK_MARGIN``
      - 10 ps
      - Leaves room for the difference between the parasitics of global and detailed routing.
+   * - ``MACRO_PLACE_HALO``
+     - 8 um on each side
+     - With 2 um, the 16 register files of bw_cmd were packed into one block, and the setup and hold repairs after global routing ran for 35 minutes against each other.
+   * - ``POST_MACRO_PLACE_TCL``
+     - ``pnr/macro_snap.tcl``
+     - The register file pins are 24 nm wide on M4, beside the macro's own M4 supply straps. Where an M5 track crossed a macro's pin column, detailed routing left 290 to 420 violations at that column. With the tracks 12 nm outside each edge, 9 remained, where vias on the inner track touched the straps. The hook moves each macro by less than one track so that the tracks pass 22 nm outside the outer edge of the pins and 2 nm past the inner edge, where bw_cmd's first layout had no violation.
 
 The config lists the four macros that the RAM wrappers map to
 (``fakeram7_256x256``, ``fakeram7_2048x39``, ``fakeram7_256x32`` and
@@ -176,6 +181,7 @@ worst endpoint of each check in picoseconds.
    :header-rows: 1
 
    * - Unit
+     - Size
      - Cells (synthesis)
      - Cells (layout)
      - Area (um2)
@@ -187,6 +193,7 @@ worst endpoint of each check in picoseconds.
      - Reset check
      - Result
    * - bw_mpu
+     - full
      - 16,484
      - 23,752
      - 2,803
@@ -198,17 +205,19 @@ worst endpoint of each check in picoseconds.
      - passed
      - passed
    * - bw_rob
+     - full
      - 22,580
-     - 45,769
-     - 5,331
-     - 146.9
-     - 20.5
-     - 285.4
-     - 9.3
+     - 42,883
+     - 5,087
+     - 189.1
+     - 33.2
+     - 306.7
+     - 9.0
      - passed
      - passed
      - passed
    * - bw_host
+     - full
      - 29,688
      - 40,126
      - 4,942
@@ -220,6 +229,7 @@ worst endpoint of each check in picoseconds.
      - passed
      - passed
    * - bw_marb
+     - full
      - 34,540
      - 53,683
      - 6,328
@@ -230,20 +240,90 @@ worst endpoint of each check in picoseconds.
      - passed
      - passed
      - passed
+   * - bw_cmd
+     - full
+     - 114,408
+     - 219,125
+     - 25,119
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - inconclusive
+     - passed
+     - failed
+   * - bw_pipe
+     - full
+     - 421,027
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     - not run
+     - passed
+     - failed
+   * - bw_post
+     - full
+     - 455,716
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     - not run
+     - passed
+     - failed
+   * - bw_comb
+     - none
+     - not run
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     - not run
+     - not run
+     - failed
 
 Every laid-out unit has every net routed, and bw_mpu, bw_rob, bw_host and
 bw_marb pass every rule. The setup margin of bw_marb is listed in
 ``doc/known_issues.rst`` under Layout. The cell count grows in layout mostly by
-the hold buffers on the input ports (see ``POST_CTS_TCL`` above), 13,552 of
-them in the second hold repair of bw_rob after 5,549 in the first.
+the hold buffers on the input ports (see ``POST_CTS_TCL`` above), 10,458 of
+them in the second hold repair of bw_rob after 5,671 in the first.
 
-The rows of bw_mpu, bw_rob and bw_host were measured with ``make pnr UNIT=name``
+The rows of bw_mpu and bw_host were measured with ``make pnr UNIT=name``
 after the changes to their input registers and to the completion record pick.
 The row of bw_marb is from a run of ``make pnr UNIT=bw_marb`` after its
-registered inputs and bucket stages were added.
+registered inputs and bucket stages were added. These three units hold no
+macro, so the macro halo and ``pnr/macro_snap.tcl`` do not change their
+layouts. The row of bw_rob is from ``make pnr UNIT=bw_rob`` with both. With
+the 8 um halo alone, bw_rob failed with 713 router violations, all at the pin
+columns of its two register files.
 
-bw_cmd, bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post are not laid
-out. Unit synthesis gives them 113,614 to 2,909,739 cells, so each would have
-to be taken at reduced sizes, and no reduced-size parameter set has been made
-for them. Their synthesis alone took up to 18 minutes and 10 GB (bw_agg) at two
-threads.
+bw_cmd is laid out whole and fails. Its best layout, from ``make pnr
+UNIT=bw_cmd`` with the settings above, routes every net but leaves 9 router
+violations at the pin columns of two register files, where wires meet the
+macros' M4 supply straps. One of them is a short, so extraction refuses the
+layout (RCX-0577) and the flow stops before its final report. The cell count
+and area of its row are those after global routing, tap cells included, and
+the slacks were not timed on the final layout. The timing repair after global
+routing ended at 50.0 ps of setup slack and with hold met at its 10 ps margin.
+The flow writes the routed netlist before its final report, and the
+equivalence checker, run on it with ``tools/pnr_equiv.sh`` as ``make pnr``
+would, gave no verdict before its 1,200 s budget ran out. The earlier layouts, with a 2 um halo and no hook, with the 8 um
+halo alone, and with the tracks 22 nm outside the pins, left 4,578, 1,787 and
+390 router violations. The first also spent 35 minutes in the repairs after
+global routing and left setup 15 ps short and hold unrepaired there.
+
+The figures of bw_pipe and bw_post come from ``make pnr UNIT=name
+PNR_LAYOUT=0``, which stops after synthesis and the reset check. Their whole
+synthesis holds 421,027 cells and 1,040 register files (bw_pipe) and 455,716
+cells and 681 register files (bw_post), and both reset checks pass. Neither
+was laid out, because the units have no reduced size (see Unit sizes) and a
+layout of that many macros was not tried. bw_comb was neither
+synthesized nor laid out, because its unit synthesis took 8.4 GB, which is
+more than the layout run may take on the shared host.
