@@ -113,7 +113,7 @@ Features not built
    * - BF16 interleave across work units
      - Not built. The reorder window of bw_agg (``bw_agg_reorder``, 32 entries, up to three BF16 runs) holds the items of one work unit and empties before the marker passes, so each work unit starts with one run open and ends with a drain (39 and 28 cycles of the two work units of ``agg.test_bf16_rate``).
    * - Layout of the whole block
-     - ``make pnr`` lays out four units alone, and the rest are not laid out (see Layout below).
+     - ``make pnr`` passes four units alone. bw_cmd (whole) and bw_edge (reduced) were laid out and fail, and the other five are not laid out (see Layout below).
 
 Weaknesses
 ----------
@@ -199,7 +199,7 @@ Weaknesses
 Layout
 ------
 
-``make pnr`` lays out bw_mpu, bw_rob, bw_host and bw_marb, each alone with the constraints of ``pnr/unit.sdc`` (see the layout guide, ``doc/layout.rst``). The rows below are its misses and the checks it leaves out.
+``make pnr`` takes all eleven units, each alone with the constraints of ``pnr/unit.sdc`` (see the layout guide, ``doc/layout.rst``). bw_mpu, bw_rob, bw_host and bw_marb pass every rule. The rows below are its misses and the checks it leaves out.
 
 .. list-table::
    :header-rows: 1
@@ -211,10 +211,24 @@ Layout
      - The layout passes every rule with 41.3 ps of setup slack at WC (287.4 ps at BC). The first attempt missed by -947.7 ps. For the second, the configuration and kill inputs were registered at the unit edge, the free beats were formed from the registered level and reserved beats, the choice was started from per-entry kill, hold and age flags, and write bursts were accepted from a registered grant. An intermediate layout with only the first two changes missed by -38.3 ps, on ``s_wr_ready`` from ``s_wr_addr`` and on ``m_ar0_addr`` and ``m_ar1_addr`` from ``kill_reg``, and a layout of the RTL just before the last, equivalent change to the age counters met by only 0.1 ps. The worst path runs from the entry flags through the choice to ``m_ar0_addr`` and ``m_ar1_addr``, which have no register and get 60% of the period under the unit constraints, so a small change to the choice can miss again. Registering the port requests would cost a cycle between the choice and ``bw_rob``.
    * - bw_rob router DRC (``make pnr UNIT=bw_rob``)
      - The latest layout has no router DRC violation. The layout before it left 301 violations (metal, corner and end-of-line spacing on M4) along the pin edge of one ``fakeregfile_128x64`` macro, and four placements of the macros by hand left 306 to 472. The cause was not found, so the violations may return with another placement or netlist.
-   * - bw_cmd, bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post
-     - Not laid out. Unit synthesis (the first step of ``make pnr UNIT=name``) gives 113,614, 392,101, 316,996, 1,402,083, 279,545, 2,909,739 and 387,553 cells, so every one is past the 40,000 cells up to which a block is taken whole and must be laid out at reduced sizes. No reduced-size parameter set was made for them in the time, and bw_cmd (16 register file macros) was not tried whole either. Their timing after layout, their routed equivalence and their reset from unknown values are unchecked.
-   * - Whole block and top-level test of the synthesized netlist
-     - Not done. The block is not laid out at any size, and no top-level test runs on a synthesized netlist.
+   * - bw_cmd (``make pnr UNIT=bw_cmd``, laid out whole)
+     - First attempt. Its size is set by the eight contexts, whose fields have fixed widths in every unit, so it has no reduced size and was laid out whole (114,408 cells in synthesis). The best of four layouts routes every net but leaves 9 router violations, one of them a short, at the pin columns of two register files, so extraction refuses the layout and there is no final timing. The repair after global routing ended at +50.0 ps of setup and hold met. The equivalence proof of its routed netlist gave no verdict within its 1,200 s budget, which is not a pass. Its reset check passed. Before layout its worst paths start at configuration inputs under the uniform 40% input delay of ``pnr/unit.sdc``.
+   * - bw_edge (``make pnr UNIT=bw_edge``, work-unit cap of 512)
+     - First attempt, on the RTL before the single-window pass. 376,046 cells and 218 macros at the reduced cap. The router stopped with 21,585 violations after six rounds of detailed routing, so there is no routed netlist and no proof. Worst setup at WC was -893.2 ps after global routing. Its reset check passed.
+   * - bw_gather (``make pnr UNIT=bw_gather PNR_LAYOUT=0``, 64 fill entries and 64 credits)
+     - Not laid out. 558,330 cells, and the synthesis estimate misses the clock by 3,910 ps in the read staging path (``head_reg`` to ``ahead_bytes_reg``). Its buffer and beat widths follow the shared beat size and fixed 12-bit slot fields. Its reset check passed.
+   * - bw_agg
+     - Not laid out, with no reduced size. A reduction needs the shared lane count ``BW_LANES``, its sixteen cores as ``BW_LANES / 16``, its fixed chunk widths and lane map, and the 16-granule rows of bw_pipe to follow. A trial at 64 lanes gave 655,056 cells, because the core RAMs fall below the 4,096-bit macro threshold and become flip-flops.
+   * - bw_pipe, bw_post (``make pnr UNIT=name PNR_LAYOUT=0``)
+     - Not laid out, with no reduced size. Their lane counts are tied to the 64-byte beat and the 16-element granule by fixed literals (bw_post writes a tile row as one beat through 64 byte-lane RAMs, bw_pipe stores rows as 16 granules). Synthesis gives 421,027 cells and 1,040 register files, and 455,716 cells and 681 register files. Both reset checks passed.
+   * - bw_comb
+     - Not synthesized or laid out, because its unit synthesis took 8.4 GB, more than a layout run may take on the shared host, and ``BW_TILE_OUT`` below 64 does not elaborate.
+   * - Reduced ``bw_gnn`` and the top-level test of a synthesized netlist (``make netlist-top``)
+     - Not done. Only the work-unit cap, the edge regions and the gather fill and credit counts are reduced, so the reduced block is nearly full size and needs about 21 GB to synthesize. The smoke test passes on the reduced RTL (``top_smoke`` in ``make test``) and, with one unit replaced by its synthesized netlist from unknown values, with the netlists of bw_edge and bw_gather (``make bench-netlist_top_bw_edge``, ``make bench-netlist_top_bw_gather``, before this round's merge).
+   * - Port constraints of the unit layouts
+     - ``pnr/unit.sdc`` gives every port a uniform 5% minimum and 40% maximum delay against the propagated clock, so every input bit gets hold buffers (43,597 on bw_cmd), and they cost setup on its port paths. Timing the ports against a virtual clock with a source latency is not done.
+   * - Reduced build lint
+     - The reduced build gives two unused-bit warnings of Verilator -Wall in ``bw_edge_sort.v``, where the upper bits of the 12-bit sort addresses go unused. ``make lint`` checks only the full builds. The model is not told the reduced work-unit cap, so the register tests of WU_CAP would fail on the reduced build.
    * - Hold repair on the unit ports
      - ``pnr/unit.sdc`` puts the chip-port budgets of ``syn/bw_gnn.sdc`` on the unit ports. With the 5% minimum input delay, every input bit that lands on a register misses hold by the clock tree latency, and the flow adds thousands of hold buffers (13,552 in the repair of ``pnr/cts_hold.tcl`` on bw_rob, after 5,549 in the flow's own). Between units on one clock tree both ends see the same latency, so these buffers are mostly not needed in the block.
    * - Hold at the BC corner through XOR and XNOR cells
