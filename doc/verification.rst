@@ -311,14 +311,17 @@ A later draw runs the same script on the table as committed, after the rows that
      - m31
      - m19 left when the change to the gather row product removed its line
    * - third
-     - m32 (``bw_edge_scan``), m33 (``bw_agg``), m34 (``bw_host``)
+     - m32 (``bw_edge_scan``), m33 (``bw_agg``, now in ``bw_agg_stages``), m34 (``bw_host``)
      - m13, m15 and m31 left when the redesign of ``bw_edge`` and ``bw_gather`` removed their lines
+   * - fourth
+     - m35 (``bw_agg_stages``)
+     - m09 left when the BF16 adder's alignment in ``bw_agg_float`` was rewritten to align both operands
 
 For the third draw the candidate list (5,851 lines) had outgrown the 8 KiB random source, and ``shuf`` stopped at its end. Another 24 KiB from ``/dev/urandom`` were appended to ``dv/mutants/random.bin``. ``shuf`` reads the source from its start, so the second draw, repeated from its own commit with the longer file, gives m31 again, and the third draw, repeated from its commit, gives m32 to m34. The first draw was not repeated, because the script of its commit no longer fills both classes from that commit's RTL.
 
 ``dv/mutants/run.py`` copies ``rtl/`` once and runs, on a clean copy of each bench, the tests that the selected rows name. It then plants each row in its own copy under ``build/mutants/ID`` and runs the row's test alone there, three at a time. A mutant is killed when its test, which passed on the clean copy, fails by its own check, by the cycle watchdog or by a bound assertion. A build error, a run without results and a wall-clock time-out are not kills. ``dv/mutants/waivers.tsv`` lists the survivors shown equivalent and the waived ones, at most two, each with its reason. ``make mutants`` fails on any survivor that is not listed there and on any row that could not be judged.
 
-The results in the table's last column were recorded by ``dv/mutants/run.py --record`` (the same runner as ``make mutants``). The rows m12, m17, m27, m29 and m30 were run again after the tests below were added. The rows of the third draw were run alone with ``dv/mutants/run.py --ids m32 m33 m34 --jobs 2 --record``, and the other rows were not run again with them. m32 is killed by the cycle watchdog of ``unit_edge`` (400,000 cycles), m33 by rows that differ from the model in ``agg.test_random_layers``, and m34 by the doorbell context check of ``unit_host.test_doorbell``.
+The results in the table's last column were recorded by ``dv/mutants/run.py --record`` (the same runner as ``make mutants``). The rows m12, m17, m27, m29 and m30 were run again after the tests below were added. The rows of the third draw were run alone with ``dv/mutants/run.py --ids m32 m33 m34 --jobs 2 --record``, and the other rows were not run again with them. m32 is killed by the cycle watchdog of ``unit_edge`` (400,000 cycles), m33 by rows that differ from the model in ``agg.test_random_layers``, and m34 by the doorbell context check of ``unit_host.test_doorbell``. m35 was run alone with ``dv/mutants/run.py --ids m35 --record`` and is killed by rows that differ from the model in ``agg.test_random_layers``. When bw_agg was split along its pipeline, m33 moved with its line into ``bw_agg_stages``, where the same text stands twice. The row names the copy in the integer stage registers that follows the old line's neighbours.
 
 The table holds 30 rows, 15 in control logic and 15 in the datapath.
 
@@ -328,7 +331,7 @@ The table holds 30 rows, 15 in control logic and 15 in the datapath.
    * - Outcome
      - Rows
    * - killed
-     - 27 (m01 to m11, m14, m16 to m18, m20, m22 to m28, m30, m32 to m34), in the last recorded run of each row
+     - 27 (m01 to m08, m10, m11, m14, m16 to m18, m20, m22 to m28, m30, m32 to m35), in the last recorded run of each row
    * - survived, shown equivalent
      - m21 (``emit_terms`` default, now in ``bw_cmd_plan_cut``), proved equal to the RTL by eqy with ``dv/mutants/m21.eqy`` on that module
    * - survived, believed equivalent
