@@ -321,7 +321,7 @@ For the third draw the candidate list (5,851 lines) had outgrown the 8 KiB rando
 
 ``dv/mutants/run.py`` copies ``rtl/`` once and runs, on a clean copy of each bench, the tests that the selected rows name. It then plants each row in its own copy under ``build/mutants/ID`` and runs the row's test alone there, three at a time. A mutant is killed when its test, which passed on the clean copy, fails by its own check, by the cycle watchdog or by a bound assertion. A build error, a run without results and a wall-clock time-out are not kills. ``dv/mutants/waivers.tsv`` lists the survivors shown equivalent and the waived ones, at most two, each with its reason. ``make mutants`` fails on any survivor that is not listed there and on any row that could not be judged.
 
-The results in the table's last column were recorded by ``dv/mutants/run.py --record`` (the same runner as ``make mutants``). The rows m12, m17, m27, m29 and m30 were run again after the tests below were added. The rows of the third draw were run alone with ``dv/mutants/run.py --ids m32 m33 m34 --jobs 2 --record``, and the other rows were not run again with them. m32 is killed by the cycle watchdog of ``unit_edge`` (400,000 cycles), m33 by rows that differ from the model in ``agg.test_random_layers``, and m34 by the doorbell context check of ``unit_host.test_doorbell``. m35 was run alone with ``dv/mutants/run.py --ids m35 --record`` and is killed by rows that differ from the model in ``agg.test_random_layers``. When bw_agg was split along its pipeline, m33 moved with its line into ``bw_agg_stages``, where the same text stands twice. The row names the copy in the integer stage registers that follows the old line's neighbours.
+The results in the table's last column were recorded by ``dv/mutants/run.py --record`` (the same runner as ``make mutants``). The rows m12, m17, m27, m29 and m30 were run again after the tests below were added. The rows of the third draw were run alone with ``dv/mutants/run.py --ids m32 m33 m34 --jobs 2 --record``, and the other rows were not run again with them. m32 is killed by the cycle watchdog of ``unit_edge`` (400,000 cycles), m33 by rows that differ from the model in ``agg.test_random_layers``, and m34 by the doorbell context check of ``unit_host.test_doorbell``. m35 was run alone with ``dv/mutants/run.py --ids m35 --record`` and is killed by rows that differ from the model in ``agg.test_random_layers``. When bw_agg was split along its pipeline, m33 moved with its line into ``bw_agg_stages``, where the same text stands twice. The row names the copy that loads the same registers as the old line (``s1_slot_reg`` and ``s1_pair_kind_reg``).
 
 The table holds 30 rows, 15 in control logic and 15 in the datapath.
 
