@@ -187,6 +187,7 @@ class Bench:
     def checker_failures(self):
         return (int(self.dut.u_agg.u_agg_checker.failures.value) +
                 int(self.dut.u_agg.u_queue.u_queue_checker.failures.value) +
+                int(self.dut.u_agg.u_reorder.u_reorder_checker.failures.value) +
                 int(self.dut.u_pipe.u_pipe_checker.failures.value))
 
 
@@ -655,4 +656,122 @@ async def test_random_layers(dut):
         bench.hold_rate = float(rng.choice([0.0, 0.1, 0.4]))
         await run_layer(bench, layer, round_index % 2, cap, height, stream_rng,
                         gap_rate=float(rng.choice([0.0, 0.1, 0.5])))
+    assert bench.checker_failures() == 0
+
+
+# Chunks per cycle that BF16 rows of one and two chunks must reach
+BF16_RATE_FLOOR = 0.9
+
+
+def degree_layer(rng, flen, num_vertex, degree, sources, layer_seq):
+    """A BF16 SUM_COEF layer whose destinations have exactly degree sources and a self loop."""
+    layer = random_bf16_layer(rng, SUM_COEF, flen, num_vertex, 1, sources, ctx=4, layer_seq=layer_seq)
+    for v in layer.columns:
+        picks = sorted(int(s) for s in rng.choice(sources, size=degree, replace=False))
+        layer.columns[v] = [(src, int(rng.integers(0, 2)) << 15 | int(rng.integers(0x78, 0x82)) << 7 |
+                             int(rng.integers(0, 128))) for src in picks]
+    return layer
+
+
+@cocotb.test()
+async def test_bf16_rate(dut):
+    """BF16 rows of 128 and 256 elements at degree 8 in one window: chunks per cycle to the retire report."""
+    bench = await start(dut)
+    rng = np.random.default_rng(45)
+    failures = []
+    for number, flen in enumerate((128, 256)):
+        layer = degree_layer(rng, flen, 400, 8, 2048, number)
+        units, items = layer_items(layer, number % 2, 4096, 2048, split=False)
+        chunks = sum(1 for item in items if not item["marker"])
+        retired = len(bench.retires)
+        await bench.open_interval(layer, number % 2)
+        start_cycle = bench.cycle
+        await bench.send(items, random.Random(47))
+        waited = 0
+        while len(bench.retires) < retired + len(units):
+            await RisingEdge(dut.clk)
+            waited += 1
+            assert waited < WATCHDOG, "work unit never retired"
+        cycles = bench.cycle - start_cycle
+        rate = chunks / cycles
+        dut._log.info("flen %d: %d chunks of %d destinations in %d work units, %d cycles to the last retire: "
+                      "%.3f chunks per cycle (floor %.2f)", flen, chunks, layer.num_vertex, len(units), cycles,
+                      rate, BF16_RATE_FLOOR)
+        if rate < BF16_RATE_FLOOR:
+            failures.append(flen)
+        rows = await bench.take_interval(layer, number % 2)
+        bench.check_rows(layer, rows)
+    assert not failures, f"below {BF16_RATE_FLOOR} chunks per cycle at flen {failures}"
+    assert bench.checker_failures() == 0
+
+
+@cocotb.test()
+async def test_bf16_interleave(dut):
+    """BF16 rows of one and two chunks over many windows, so interleaved runs continue and read partial rows."""
+    bench = await start(dut)
+    rng = np.random.default_rng(46)
+    stream_rng = random.Random(46)
+    window = dut.u_agg.u_reorder
+    seen = {"continued": 0, "three open": 0}
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(window.open_run.value) and int(window.head_continues.value):
+                seen["continued"] += 1
+            if int(window.track_open_reg.value) == 0b111:
+                seen["three open"] += 1
+
+    watcher = cocotb.start_soon(watch())
+    cases = ((SUM_COEF, 128, 8), (SUM, 256, 4), (MAX, 64, 2), (MEAN, 200, 16), (MIN, 129, 1), (SUM_COEF, 17, 64))
+    for number, (agg, flen, height) in enumerate(cases):
+        layer = random_bf16_layer(rng, agg, flen, 40, 6, 64, ctx=number, layer_seq=number, specials=0.01,
+                                  self_loop=bool(number % 3))
+        for v in range(layer.iv_base, layer.iv_base + layer.num_vertex, 9):
+            layer.columns[v] = []
+        bench.hold_rate = float(rng.choice([0.0, 0.2]))
+        await run_layer(bench, layer, number % 2, int(rng.choice([16, 64, 400])), height, stream_rng,
+                        gap_rate=float(rng.choice([0.0, 0.3])))
+    watcher.cancel()
+    dut._log.info("runs continued on their track: %d, cycles with three runs open: %d", seen["continued"],
+                  seen["three open"])
+    assert seen["continued"] > 0 and seen["three open"] > 0, "the window never continued a run or held three"
+    assert bench.checker_failures() == 0
+
+
+@cocotb.test()
+async def test_bf16_reset_in_window(dut):
+    """A reset while the reorder window holds BF16 runs; the first item after reset enters the window."""
+    bench = await start(dut)
+    rng = np.random.default_rng(48)
+    layer = degree_layer(rng, 128, 40, 8, 256, 0)
+    _, items = layer_items(layer, 0, 4096, 256, split=False)
+    await bench.open_interval(layer, 0)
+    await bench.send(items, random.Random(49), stop_at=len(items) // 2)
+    await ReadOnly()
+    held = int(dut.u_agg.u_reorder.write_ptr_reg.value) != int(dut.u_agg.u_reorder.free_ptr_reg.value)
+    assert held, "the window was empty at the reset"
+    layer = degree_layer(rng, 256, 40, 8, 256, 1)
+    units, items = layer_items(layer, 0, 4096, 256, split=False)
+    await RisingEdge(dut.clk)
+    await bench.reset(cycles=2)
+
+    # Open an interval and offer the first item in the first cycle after reset
+    dut.s_ivopen_valid.value = 1
+    dut.s_ivopen_half.value = 0
+    dut.s_ivopen_info.value = info_vector(layer, units[0], 0, True, False)
+    for name in FEAT_SIGNALS:
+        getattr(dut, "s_feat_" + name).value = items[0][name]
+    dut.s_feat_valid.value = 1
+    await ReadOnly()
+    assert int(dut.agg_idle.value) == 0xFF, "the engine is not idle after reset"
+    assert int(dut.s_feat_ready.value) == 1, "first item refused in the first cycle after reset"
+    await RisingEdge(dut.clk)
+    dut.s_ivopen_valid.value = 0
+    dut.s_feat_valid.value = 0
+    await RisingEdge(dut.clk)
+    await bench.send(items[1:], random.Random(50))
+    rows = await bench.take_interval(layer, 0)
+    bench.check_rows(layer, rows)
     assert bench.checker_failures() == 0
