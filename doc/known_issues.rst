@@ -175,7 +175,7 @@ Weaknesses
 * The interface specification does not say where a descriptor, colptr or weight read of a read-limited context waits while fewer than eight beats are free, nor whether such a read may delay the reads of other contexts from the same requester (design review, case S3). The specification bounds no context's layer time beside another, so ``top_ports.test_throttled_reads_beside_unlimited`` uses the 2.2 times solo of the requirements. With one layer of 96 vertices it fails at 2.79 times (listed above). Earlier versions of the test with two layers measured 2.07 times for 96 vertices and 1.83 times for 160 vertices, because the weight loads are then a smaller part of the time. Nothing at the ports shows whether the limited context's held reads filled the weight lane, so the cause is taken from the design review and was not traced.
 * The specification gives no figure for how close a backlogged context must come to its read or write rate, so ``top_ports`` reports the achieved rates without a limit.
 * Writes of a write-limited context are never held, and the specification gives no bound on write beats in a span of ``T`` cycles. ``top_ports.test_write_bucket`` checks a bound derived from the dispatch rule (depth plus rate times ``T`` / 16 plus the rows of the in-flight limit, of both aggregation-buffer halves and of one output-buffer region), which an unthrottled context would exceed only over long spans.
-* The specification says that a new ``PORT_MASK`` applies from the next cycle, but not whether a request accepted before the write and issued after it takes the old or the new port. ``top_ports.test_port_and_bank_remap`` accepts either for two cycles after the write's response and the new one after that.
+* A request keeps the port of the ``PORT_MASK`` in force when the arbiter accepted it, and the interface specification bounds those that may leave on the old port after a write by the arbiter's entries (21 reads and 5 bursts per port), with no bound in cycles. ``top_ports.test_port_and_bank_remap`` accepts either port for two cycles after the write's response and, after that, only old-mask requests on port 1 within that count. On the merged design two reads left on port 1 three cycles after the response, which the earlier two-cycle allowance of the test had refused.
 * A synthesis of bw_edge alone at 425 MHz with the port delays of the top level, which is not a make target, still fails on the rank write address of the sampled sort (``u_scan.u_sort.index_reg`` to the sorted RAM) and on paths from ``ctx_kill`` and ``cfg_win_base``. Those two ports carry the top level's input delay there, while in the block they come straight from registers of bw_host, so only the full-size run can tell whether these paths fail.
 * A write-limited context no longer takes the second aggregation-buffer half (design review, case S2), but it keeps its one half until combination has taken every row, which waits for its writes. An interval of 1,024 rows of 512 bytes at 1 beat per 16 cycles holds that half for about 112,000 cycles (by reasoning), and during that time every other context shares the remaining half.
 * Held weight and ring reads of a read-limited context that fill the entries of their lane in bw_marb are released one at a time for a read of another context that reaches the lane (design review, case S3). ``unit_marb.test_held_lane_other_context`` covers the ring lane in the unit bench, and ``top_ports.test_throttled_reads_beside_unlimited`` passes at 1.02 times solo since the fix of case P4. No top-level test runs several rings against a throttled context.
