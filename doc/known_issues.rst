@@ -13,7 +13,7 @@ Failing tests and missed targets
    * - Test or target
      - Reason
    * - Read-port utilization, ``top_targets.test_port_utilization``
-     - The target is 85% of aggregation cycles, and the measure reads 69.7% on the merged design after the second attempt at the third design of the aggregation path (``make bench-top_targets``; 53.0% after the first attempt, 37.3% before the third design, 21.0% in the first build). The second attempt counts a work unit at half in the owed time once its row pass has ended (INT8 rows that bw_gather can pair, ``nv`` at most the window height), streams a work unit whose rows fit one window in a single pass of bw_edge at four terms per cycle, and lets the second run of a pair beat go on into the next beat. A probe of dispatch, row-pass and retire times shows the remaining limit in bw_edge: its row passes run one after another in dispatch order, so the rows of the first unit of the second interval are requested only after the mostly resident rows of units 2 and 3 have been scanned (design review, case R3-1). A row pass ahead of the scan, or of work units not yet dispatched, is not built. The same measure reads 31.3% at flen_in 16 (``top_targets.test_port_utilization_flen_16``, reported, on the design of the scheduler change alone) and was 61.2% at flen_in 500 before the third design (``make bench-top_long``, not run again).
+     - The target is 85% of aggregation cycles, and the measure reads 69.7% on the merged design after the second attempt at the third design of the aggregation path (``make bench-top_targets``; 53.0% after the first attempt, 37.3% before the third design, 21.0% in the first build). The second attempt counts a work unit at half in the owed time once its row pass has ended (INT8 rows that bw_gather can pair, ``nv`` at most the window height), streams a work unit whose rows fit one window in a single pass of bw_edge at four terms per cycle, and lets the second run of a pair beat go on into the next beat. A probe of dispatch, row-pass and retire times shows the remaining limit in bw_edge: its row passes run one after another in dispatch order, so the rows of the first unit of the second interval are requested only after the mostly resident rows of units 2 and 3 have been scanned (design review, case R3-1). A row pass ahead of the scan, or of work units not yet dispatched, is not built. The same measure reads 41.5% at flen_in 16 (``top_targets.test_port_utilization_flen_16``, reported) and 75.6% at flen_in 500 (``make bench-top_long``, ``test_port_utilization_flen_500``, 61.2% before the third design).
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. A trace of the dispatches and half states shows why. Before the victim's first work unit is planned, the wide aggressor opens half 0 with three work units of 32 vertices, each charged 16,384 cycles of combination, and the throttled aggressor opens half 1 with three work units of 64 vertices and 1,024-byte output rows. In each case two units were loaded while no other context was eligible, and the third closed the held interval. Neither half was free again within the 19,869 cycles the test waits, because one interval needs about 49,000 cycles of combination and the other about 49,000 cycles of writes at its rate. Each aggressor holds one half only, so the rule that keeps a write-limited context to one half (design review, case S2) does not change this run, and the test fails the same way with it. By reasoning, one work unit of either aggressor holds a half for longer than the 7,900 cycles the victim can wait, so no dispatch rule that keeps work units whole meets the limit in this test.
    * - ``unit_edge.test_sparse_rate``
@@ -25,7 +25,7 @@ Failing tests and missed targets
    * - Clock of 425 MHz at the slow corner (``make synth``)
      - Missed after three attempts. The first gave -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints) on the design before the faster aggregation path, the best figure so far, and the second -815.2 ps (92,482 failing). For the third, the paths of the second run in bw_host, bw_agg, bw_pipe and bw_post were fixed in the RTL, and every consumer of the kill and of the window bases got its own register. Two full runs of that design, whose bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb RTL was the design before this round's redesign of the aggregation path, gave -364.2 ps (52,766 failing, stopped for memory while it wrote the per-unit reports) and -477.5 ps (about 353 MHz, 66,703 failing, complete). Units whose RTL did not change between the two runs moved by up to 163 ps, so one run is a coarse measure. The merged design of this round, with the redesigned bw_edge, bw_gather, bw_cmd and bw_comb, has not been synthesized at full size. The table below gives the worst path of each unit in the complete run.
    * - ``top_isolation_c.test_victim_single_term_runs``
-     - A victim of half the weight takes 2.77 times its solo time (6,160 cycles alone, 17,068 shared, ``make bench-top_isolation_c``) beside an INT8 aggressor of ``flen_in`` 100 whose runs are all one term long. Those units run at their estimate, so the aggressor may owe its limit plus two charges, about 12,280 cycles, ahead of the victim. The scheduler before the half count gives the same figure to the cycle, so the limit of 2.2 is missed by the owed-time limit as specified, not by the half count, which does not apply to this layer.
+     - A victim of half the weight is not done within 3.0 times its solo time of 5,299 cycles on the merged design (``make bench-top_isolation_c``) beside an INT8 aggressor of ``flen_in`` 100 whose runs are all one term long. On the scheduler change alone it took 2.77 times (6,160 cycles alone, 17,068 shared), the same to the cycle as the scheduler before the half count, which does not apply to this layer. Those units run at their estimate, so the aggressor may owe its limit plus two charges, about 12,280 cycles, ahead of the victim, and the limit of 2.2 is missed by the owed-time limit as specified.
    * - Full-size synthesis memory
      - ``make synth`` now needs 20 to 21.5 GB. Four runs were stopped by the kernel on the shared 23 GB host while other jobs ran, so the full-size run must have the machine to itself.
 

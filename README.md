@@ -20,13 +20,13 @@ Butwal-GNN is a multi-tenant graph neural network inference engine. One instance
 | Feature | State |
 | --- | --- |
 | AXI4-Lite register map for eight contexts, doorbells, status, quiesce, interrupt lines, completion records | built |
-| Descriptor validation, work-unit planner with hub pieces, weighted DRR scheduler with an in-flight limit on the engine time still owed, layer barrier | built |
+| Descriptor validation, work-unit planner with hub pieces, weighted DRR scheduler with an in-flight limit on the engine time still owed (a unit counted at half once its row pass has ended), retire correction beyond twice the estimate, layer barrier | built |
 | Window checks in 64-byte granules, StreamID and QoS on every request | built |
 | Priority batching with aging, read token buckets with reservation per work unit at dispatch, write buckets enforced at dispatch, port and bank selection | built |
 | 128 reads in flight per port over 32 IDs, error faults, drain on kill | built |
-| CSC windows with sliding and shrinking, source-row dedup, a row stream that runs ahead of the edge stream up to free input-buffer slots and pins, queued edges in one region per edge-buffer slot freed in one cycle on a kill | built; sort by source row, column-pass overlap and the row pass of work units not yet dispatched not built |
-| INT8 aggregation (SUM, SUM_COEF, MEAN, MAX, MIN), BF16 aggregation | built |
-| 384 feature beats in flight, and up to four INT8 terms of one destination run per cycle on rows of up to 128 elements (two up to 256), from beats of up to four rows of a 16-bank input buffer taken across the transfers of one window, and beats that carry the short runs of two destinations | built; beats of four destinations, an own running destination per half of the lanes and the BF16 reorder window not built |
+| CSC windows with sliding and shrinking, source-row dedup, a single pass at four terms per cycle for work units whose rows fit one window, a row stream that runs ahead of the edge stream up to free input-buffer slots and pins, queued edges in one region per edge-buffer slot freed in one cycle on a kill | built; sort by source row, column-pass overlap and a row pass ahead of the scan not built |
+| INT8 aggregation (SUM, SUM_COEF, MEAN, MAX, MIN), BF16 aggregation with up to three destination runs interleaved through a 32-entry reorder window | built; interleave across work units not built |
+| 384 feature beats in flight, and up to four INT8 terms of one destination run per cycle on rows of up to 128 elements (two up to 256), from beats of up to four rows of a 16-bank input buffer taken across the transfers of one window, and beats that carry the short runs of two destinations, the second of which may go on into the next beat | built; beats of four destinations and an own running destination per half of the lanes not built |
 | INT8 combination in the joined 32x64 array, bias, requantization, ReLU, readout | built |
 | Sampled layers (GraphSage) | built |
 | BF16 combination at a quarter of the INT8 rate, BF16 post processing and readout | built |
@@ -58,26 +58,28 @@ make -j$(nproc) lint test elab
 
 `make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`). `make test` runs every unit and top-level cocotb bench on the simulator, and the benches in `VERILATOR_BENCHES` (every unit bench that coverage counts, and `top_random`) under Verilator with assertions on, random initial values and line coverage. It starts the slowest benches first, runs the longest tests of the slowest top-level benches as benches of their own beside the rest (`top_features_b`, `top_ports_b` and the like, from `bench_part` in `dv/benches.mk`), and fails on any failed test, on a listed test that did not run, or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). `make bench-top_long` runs the long top-level benches outside CI: a 2,708-vertex citation-like layer, more random mixes of every layer kind and the utilization measure at flen_in 500. No requirement target is measured only there. The tools behind each target are listed in `tools/README.rst`.
 
-`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and six top-level benches together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it, then the coverage report of the test command's Verilator runs, which fails below 90% for any unit, and prints the time of each step. On a clean clone with an empty HOME on this 8-core machine, `.ci/run` took 1,129 s (18.8 minutes, 142 minutes of processor time), so a 2-core machine should need about 75 minutes, an estimate that was not run. `make bench-top_long` was last run before this round's redesign of the aggregation path.
+`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and six top-level benches together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it, then the coverage report of the test command's Verilator runs, which fails below 90% for any unit, and prints the time of each step. On a clean clone with an empty HOME on this 8-core machine, `.ci/run` took 1,129 s (18.8 minutes, 142 minutes of processor time), so a 2-core machine should need about 75 minutes, an estimate that was not run. Of `make bench-top_long`, only `test_port_utilization_flen_500` was run on the design as it stands (75.6%, 465 s); its other tests were last run before the third design of the aggregation path. `top_smoke` runs one INT8 layer on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`.
 
-`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. It took 16 minutes and 21 GB on the 8-core host, which must run nothing else beside it. `make synth UNIT=name` synthesizes one unit alone with the port budgets of `syn/unit.sdc` (see `doc/layout.rst`). `make pnr` lays out bw_mpu, bw_host, bw_rob and bw_marb one unit at a time at both corners, proves each routed netlist equal to its RTL and checks that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit). The other units are past the size at which a unit is laid out whole and are not laid out. The layout guide, `doc/layout.rst`, gives the figures, and it runs outside CI.
+`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. It took 16 minutes and 21 GB on the 8-core host, which must run nothing else beside it. `make synth UNIT=name` synthesizes one unit alone with the port budgets of `syn/unit.sdc` (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob and bw_marb are laid out whole and pass. bw_cmd is laid out whole and fails, bw_edge is laid out at a work-unit cap of 512 and does not route, and bw_gather, bw_agg, bw_pipe, bw_comb and bw_post have no reduced size that keeps them under the layout's memory and are not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` and runs one INT8 layer on its netlist, and has not been run to its end, because the reduced block is still nearly full size. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not yet at release 1.0, because the read-port target and two victim tests are missed, features are listed as not built and seven units are not laid out.
 
 ## Measured results
 
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 7.5% worst on dispatched edges in `.ci/run` on the merged design (not met; 4.3% before this round's gather path), every wait within the specification's bound; cause traced in the known issues | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
-| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 53.0% (not met; first attempt of the third design of the aggregation path, 37.3% before it and 21.0% in the first build); 30.1% at flen_in 16; 61.2% at flen_in 500 (`make bench-top_long`, before this round) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16` |
-| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.48 times | `make test`: `top_targets.test_victim_slowdown` |
-| Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512), or beside a context limited to 1 or 2 beats per 16 cycles | within 2.2 times solo, read beats within depth plus rate | 1.49 times, read beats within the bound on the port trace; 1.02 and 1.02 times beside the limited contexts | `make test`: `top_isolation.test_victim_read_throttled`, `top_ports.test_throttled_reads_beside_unlimited`, `test_read_limited_turn_beside_unlimited` |
-| Victim against a wide-layer (INT8 1,024 to 1,024) or a write-throttled aggressor (1 beat per 16 cycles) | within 2.2 times solo | 1.08 and 1.12 times; 1.95 times against a write-throttled aggressor whose intervals exceed its bucket; not done within 3.0 times next to both aggressors at once (not met) | `make test`: `top_isolation.test_victim_wide_aggressor`, `test_victim_write_throttled`, `top_aggpath.test_write_throttled_interval`, `top_split.test_victim_two_aggressors` |
-| Edge stream of bw_edge, dense and sparse work units | four terms per cycle | 4.00 terms per cycle inside windows, 2.56 from the first edge to the marker of the dense case (not met); a sparse work unit of 4,096 terms over 2^20 rows takes 13,438 cycles against 1,126, and rows leave at 0.612 per cycle against the ports' 1.0 at a window height of 2,048 (not met) | `make test`: `unit_edge.test_window_rate`, `test_dense_rate`, `test_sparse_rate`, `test_sparse_port_rate` |
+| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 2.5% worst on dispatched edges (7.5% before the retire correction lost its step), every wait within the specification's bound | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
+| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 69.7% (not met after two attempts at the third design of the aggregation path; 53.0% after the first, 37.3% before it, 21.0% in the first build); 41.5% at flen_in 16; 75.6% at flen_in 500 | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16`; `make bench-top_long`: `test_port_utilization_flen_500` |
+| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.64 times; 1.41 when posted after the hub pieces' row passes, 1.61 beside a dense aggressor whose units hit, above 3.0 beside an aggressor of one-term runs at flen_in 100 (not met, listed) | `make test`: `top_targets.test_victim_slowdown`, `top_isolation_c` |
+| Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512), or beside a context limited to 1 or 2 beats per 16 cycles | within 2.2 times solo, read beats within depth plus rate | 1.57 times, read beats within the bound on the port trace; beside the limited contexts within the limit (1.02 and 1.02 times on the design before this round, not read again) | `make test`: `top_isolation.test_victim_read_throttled`, `top_ports.test_throttled_reads_beside_unlimited`, `test_read_limited_turn_beside_unlimited` |
+| Victim against a wide-layer (INT8 1,024 to 1,024) or a write-throttled aggressor (1 beat per 16 cycles) | within 2.2 times solo | 1.14 and 1.06 times; 1.88 times against a write-throttled aggressor whose intervals exceed its bucket; not done within 3.0 times next to both aggressors at once (not met) | `make test`: `top_isolation.test_victim_wide_aggressor`, `test_victim_write_throttled`, `top_aggpath.test_write_throttled_interval`, `top_split.test_victim_two_aggressors` |
+| Edge stream of bw_edge, dense and sparse work units | four terms per cycle | 3.97 terms per cycle from the first edge to the marker of the dense case (3,537 cycles against 3,555); a sparse work unit of 4,096 terms over 2^20 rows takes 12,366 cycles against 1,126, and rows leave at 0.656 per cycle against the ports' 1.0 at a window height of 2,048 (not met) | `make test`: `unit_edge.test_window_rate`, `test_dense_rate`, `test_sparse_rate`, `test_sparse_port_rate` |
+| Aggregation on resident 128-byte INT8 rows in runs of about nine terms, with backpressure | at least 3.0 terms per cycle | 3.59 in the engine, 3.12 in the gather beats (2.41 on sparse units) | `make test`: `agg.test_gcn_rate`, `unit_gather.test_read_rate` |
+| BF16 aggregation, degree-8 rows of 128 and 256 elements | at least 0.9 chunks per cycle, bit-exact | 0.989 and 0.996 | `make test`: `agg.test_bf16_rate` |
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test; 60 to 176 cycles with rows running ahead | `make test`: `top.test_abort`, `top_rowahead`, `top_stress.test_quiesce_then_reset`, `top_isolation.test_abort_waiting_on_bucket` |
 | Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,044 and 2,031 (31.32 and 8.07 cycles per vertex) joined; 1,022 and 1,045 on each pair in split mode (62.64 and 61.24 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split` |
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex) | 512 (32.01 cycles per vertex) | `make test`: `comb_bf16` |
-| Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host and bw_marb pass (bw_marb with 73.1 ps of setup slack, 41.3 ps before this round); the seven larger units are not laid out | `make pnr UNIT=name` |
+| Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host and bw_marb pass; bw_cmd (whole) leaves 9 router violations and no proof verdict, bw_edge (reduced) does not route, the other five are not laid out (first attempt, see `doc/layout.rst`) | `make pnr UNIT=name` |
 | Line and branch coverage of each unit | 90% | 95.5% or more (bw_cmd branches) over the unit benches and `top_random` together, as CI runs it | `make coverage-report COVERAGE_DIR=build` after `make test` |
-| Mutants caught | all but two waived | 24 killed, 2 waived (m12, m29), m21 proved equivalent; 27 rows, because three left the table with their lines | `make mutants` |
+| Mutants caught | all but two waived | 27 killed, 2 waived (m12, m29), m21 proved equivalent, over 30 rows | `make mutants` |
 | Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | not met after three attempts: -477.5 ps (about 353 MHz, 66,703 failing endpoints) in the last complete run, whose aggregation-path units predate this round's redesign; -364.2 ps in an incomplete run of nearly the same design; best figure -351 ps (about 370 MHz) on the design before the faster aggregation path | `make synth` |
 
 The tools behind each target are listed in `tools/README.rst`.
