@@ -127,7 +127,7 @@ The last rule puts the two rows of a pair on disjoint banks of the aggregation b
 bw_agg
 ~~~~~~
 
-Applies each beat's terms to the accumulators of their destination with the arithmetic of the interface specification, in summation order. At ``run_first`` without ``dst_first`` it reads the partial row from ``bw_pipe`` (``m_pr_*``, 256 elements from element ``m_pr_first``, answer on ``s_pr_valid`` in request order, no backpressure). At ``run_last`` it writes the row back (``m_pw_*``, data lane ``i`` is element ``m_pw_first + i``, ``m_pw_mask`` bit ``g`` enables elements ``16g`` .. ``16g + 15`` of the lanes), with ``m_pw_final`` and the term count on the write that ends ``dst_last``. A hub piece that is not the last keeps its row in the context's carry slot instead of writing it, and the next piece starts from the carry slot. A pair beat reads both partial rows in one request (``m_pr_pair``, the second row in elements 128 .. 255 of the answer) and writes both rows in one transfer (``m_pw_pair``, the second row in lanes 128 .. 255, enabled by ``m_pw_mask`` bits 8 .. 15, with its own final flag and count). A second run that goes on writes nothing from the pair beat, and its row is written by the later beat that ends it, in lanes 0 .. 127. On each marker it reports ``m_wudone_*`` to ``bw_pipe`` (after the work unit's last row write is accepted) and ``m_retire_*`` to ``bw_cmd``. Elements are 32-bit: INT32 (Q16.15 or the MEAN integer sum) in INT8 layers, binary32 in BF16 layers.
+Applies each beat's terms to the accumulators of their destination with the arithmetic of the interface specification, in summation order. BF16 beats of rows of up to 256 elements first pass a reorder window of 32 entries, which interleaves up to three destination runs of one work unit so that the three-stage adder is kept busy while each run keeps its edge order. At ``run_first`` without ``dst_first`` it reads the partial row from ``bw_pipe`` (``m_pr_*``, 256 elements from element ``m_pr_first``, answer on ``s_pr_valid`` in request order, no backpressure). At ``run_last`` it writes the row back (``m_pw_*``, data lane ``i`` is element ``m_pw_first + i``, ``m_pw_mask`` bit ``g`` enables elements ``16g`` .. ``16g + 15`` of the lanes), with ``m_pw_final`` and the term count on the write that ends ``dst_last``. A hub piece that is not the last keeps its row in the context's carry slot instead of writing it, and the next piece starts from the carry slot. A pair beat reads both partial rows in one request (``m_pr_pair``, the second row in elements 128 .. 255 of the answer) and writes both rows in one transfer (``m_pw_pair``, the second row in lanes 128 .. 255, enabled by ``m_pw_mask`` bits 8 .. 15, with its own final flag and count). A second run that goes on writes nothing from the pair beat, and its row is written by the later beat that ends it, in lanes 0 .. 127. On each marker it reports ``m_wudone_*`` to ``bw_pipe`` (after the work unit's last row write is accepted) and ``m_retire_*`` to ``bw_cmd``. Elements are 32-bit: INT32 (Q16.15 or the MEAN integer sum) in INT8 layers, binary32 in BF16 layers.
 
 bw_pipe
 ~~~~~~~
