@@ -114,7 +114,7 @@ Every top-level test compares the whole feat_out window of each context byte for
    * - ``top_targets``
      - ``test_fairness_share``, ``test_port_utilization`` and ``test_victim_slowdown`` measure the three throughput targets of the requirements. The fairness test counts dispatched edges on the dispatch handshake of bw_cmd (``m_wu_valid``, ``m_wu_ready``, ``NUM_EDGE`` and ``CTX`` of ``m_wu_info``) and checks every context's longest wait between two dispatches against the specification's wait bound. ``test_port_utilization_flen_16`` takes the same measure at 16 features and only reports it, with the layer checked against the model.
    * - ``top_isolation``
-     - ``test_victim_wide_aggressor``, ``test_victim_read_throttled`` and ``test_victim_write_throttled`` time a victim of equal weight (400 vertices of degree 8, 128 to 64) alone and next to an aggressor, within 2.2 times its solo time. The read-throttled test also checks that the aggressor's read beats in every span of ``T`` cycles stay within depth plus rate times ``T`` / 16. ``test_back_to_back_slow_records`` runs twelve single-unit layers on one context whose completion records are slowed by 6,000 cycles while another context runs. ``test_abort_waiting_on_bucket`` and ``test_abort_holding_output_buffer`` abort a throttled context, check that it quiesces within 1,500 cycles, that the other context completes, and that the reopened context runs a layer. ``test_window_wraps_top`` checks that a window passing the top of the 48-bit space is refused and never reaches a port, and ``test_window_ends_at_top`` runs a layer in a window that ends exactly there.
+     - ``test_victim_wide_aggressor``, ``test_victim_read_throttled`` and ``test_victim_write_throttled`` time a victim of equal weight (400 vertices of degree 8, 128 to 64) alone and next to an aggressor, within 2.2 times its solo time. The read-throttled test also checks that the aggressor's read beats in every span of ``T`` cycles stay within depth plus rate times ``T`` / 16. ``test_back_to_back_slow_records`` runs twelve single-unit layers on one context whose completion records are slowed by 6,000 cycles while another context runs. ``test_abort_waiting_on_bucket`` and ``test_abort_holding_output_buffer`` abort a throttled context, check that it quiesces within 1,500 cycles, that the other context completes, and that the reopened context runs a layer. ``test_window_wraps_top`` checks that a window passing the top of the 48-bit space is refused and never reaches a port, and ``test_window_ends_at_top`` runs a layer in a window that ends exactly there. The bench part ``top_isolation_c`` times the victim next to the aggressors that the half count of the scheduler meets: a dense aggressor whose units hit, reported hub pieces and one-term runs.
    * - ``top_features``
      - BF16 layers (``test_bf16_gcn``, ``test_bf16_max_specials``), GIN chains in both formats (``test_gin_chain``, ``test_gin_chain_bf16``), readout SUM, MEAN and MAX in both formats over a batch of small graphs (``test_readout_sum``, ``test_readout_mean_max``, ``test_readout_bf16``), sampled layers in both formats with empty slots (``test_sampled_mean``, ``test_sampled_bf16``) and one whose ``samples + 1`` exceeds ``WU_CAP`` (``test_sampled_over_cap``), split combination (``test_split_two_contexts``, ``test_split_join_switch``) and ``test_random_feature_mix``. Every test that runs one context also traces every write beat at the ports, and each expected output byte must be written exactly once and no other byte at all, so a hidden row of a chain that reaches memory fails the test. The split tests watch the tile beats of ``u_comb`` and must see intervals of two contexts interleaved.
    * - ``top_corners``
