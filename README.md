@@ -58,7 +58,7 @@ make -j$(nproc) lint test elab
 
 `make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`). `make test` runs every unit and top-level cocotb bench on the simulator, and the benches in `VERILATOR_BENCHES` (every unit bench that coverage counts, and `top_random`) under Verilator with assertions on, random initial values and line coverage. It starts the slowest benches first, runs the longest tests of the slowest top-level benches as benches of their own beside the rest (`top_features_b`, `top_ports_b` and the like, from `bench_part` in `dv/benches.mk`), and fails on any failed test, on a listed test that did not run, or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). `make bench-top_long` runs the long top-level benches outside CI: a 2,708-vertex citation-like layer, more random mixes of every layer kind and the utilization measure at flen_in 500. No requirement target is measured only there. The tools behind each target are listed in `tools/README.rst`.
 
-`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and six top-level benches together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it, then the coverage report of the test command's Verilator runs, which fails below 90% for any unit, and prints the time of each step. On a clean clone with an empty HOME on this 8-core machine, `.ci/run` took 1,129 s (18.8 minutes, 142 minutes of processor time), so a 2-core machine should need about 75 minutes, an estimate that was not run. Of `make bench-top_long`, only `test_port_utilization_flen_500` was run on the design as it stands (75.6%, 465 s); its other tests were last run before the third design of the aggregation path. `top_smoke` runs one INT8 layer on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`.
+`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and six top-level benches together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it, then the coverage report of the test command's Verilator runs, which fails below 90% for any unit, and prints the time of each step. On a clean clone with an empty HOME on this 8-core machine, `.ci/run` took 1,348 s (22.5 minutes, with 129 minutes of simulation in the test results), so a 2-core machine should need about 90 minutes, an estimate that was not run. Of `make bench-top_long`, only `test_port_utilization_flen_500` was run on the design as it stands (75.6%, 465 s); its other tests were last run before the third design of the aggregation path. `top_smoke` runs one INT8 layer on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`.
 
 `make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. It took 16 minutes and 21 GB on the 8-core host, which must run nothing else beside it. `make synth UNIT=name` synthesizes one unit alone with the port budgets of `syn/unit.sdc` (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob and bw_marb are laid out whole and pass. bw_cmd is laid out whole and fails, bw_edge is laid out at a work-unit cap of 512 and does not route, and bw_gather, bw_agg, bw_pipe, bw_comb and bw_post have no reduced size that keeps them under the layout's memory and are not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` and runs one INT8 layer on its netlist, and has not been run to its end, because the reduced block is still nearly full size. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not yet at release 1.0, because the read-port target and two victim tests are missed, features are listed as not built and seven units are not laid out.
 
@@ -78,7 +78,7 @@ make -j$(nproc) lint test elab
 | Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,044 and 2,031 (31.32 and 8.07 cycles per vertex) joined; 1,022 and 1,045 on each pair in split mode (62.64 and 61.24 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split` |
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex) | 512 (32.01 cycles per vertex) | `make test`: `comb_bf16` |
 | Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host and bw_marb pass; bw_cmd (whole) leaves 9 router violations and no proof verdict, bw_edge (reduced) does not route, the other five are not laid out (first attempt, see `doc/layout.rst`) | `make pnr UNIT=name` |
-| Line and branch coverage of each unit | 90% | 95.5% or more (bw_cmd branches) over the unit benches and `top_random` together, as CI runs it | `make coverage-report COVERAGE_DIR=build` after `make test` |
+| Line and branch coverage of each unit | 90% | 95.7% or more (bw_cmd branches) over the unit benches and `top_random` together, as CI runs it | `make coverage-report COVERAGE_DIR=build` after `make test` |
 | Mutants caught | all but two waived | 27 killed, 2 waived (m12, m29), m21 proved equivalent, over 30 rows | `make mutants` |
 | Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | not met after three attempts: -477.5 ps (about 353 MHz, 66,703 failing endpoints) in the last complete run, whose aggregation-path units predate this round's redesign; -364.2 ps in an incomplete run of nearly the same design; best figure -351 ps (about 370 MHz) on the design before the faster aggregation path | `make synth` |
 
