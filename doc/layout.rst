@@ -380,7 +380,7 @@ bw_cmd is laid out whole and fails. Its best layout, from ``make pnr
 UNIT=bw_cmd`` with the settings above, routes every net but leaves 9 router
 violations at the pin columns of two register files, where wires meet the
 macros' M4 supply straps. One of them is a short, so extraction refuses the
-layout (RCX-0577) and the flow stops before its final report. The cell count
+layout and the flow stops before its final report. The cell count
 and area of its row are those after global routing, tap cells included, and
 the slacks were not timed on the final layout. The timing repair after global
 routing ended at 50.0 ps of setup slack and with hold met at its 10 ps margin.
