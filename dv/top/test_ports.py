@@ -42,14 +42,18 @@ OLD_PORT_READS = 21
 OLD_PORT_BURSTS = 5
 
 
+def _port_of(address, mask):
+    """The port that PORT_MASK selects for an address: the parity of addr[38:7] & mask."""
+    return parity((address >> 7) & mask & 0xFFFFFFFF)
+
+
 def _check_ports(env, trace, masks, span):
-    """Requests whose port is not the parity of addr[38:7] under the mask in force."""
+    """Requests whose port is not the one selected by any mask in force."""
     wrong = []
     for request in trace.requests:
         if not span[0] <= request.cycle < span[1]:
             continue
-        allowed = {parity((request.address >> 7) & mask & 0xFFFFFFFF) for mask in masks}
-        if request.port not in allowed:
+        if request.port not in {_port_of(request.address, mask) for mask in masks}:
             wrong.append(request)
     return wrong
 
@@ -120,8 +124,7 @@ async def test_port_and_bank_remap(dut):
                  "at %s", written, answered, len(late), late[-1].cycle if late else None)
 
     # Allow the requests accepted before the write, on the old mask's port and within its queues
-    wrong += [request for request in late
-              if parity((request.address >> 7) & port_mask & 0xFFFFFFFF) != request.port]
+    wrong += [request for request in late if _port_of(request.address, port_mask) != request.port]
     late_reads = [request for request in late if not request.write]
     late_bursts = [request for request in late if request.write]
     if len(late_reads) > OLD_PORT_READS or len(late_bursts) > OLD_PORT_BURSTS:
