@@ -61,6 +61,8 @@
 `define BW_LANES           256
 `define BW_PIPE_ELEMS      32
 `define BW_TILE_OUT        64
+`define BW_FEAT_BYTES      256
+`define BW_BEAT_BYTES      512
 `define BW_WU_CAP_MAX      4096
 `define BW_WU_CAP_RESET    13'd4096
 `define BW_EDGE_COLPTR_BEATS 7'd72
@@ -87,8 +89,6 @@
 
 // Engine widths
 `define BW_ACC_W           32
-`define BW_FEAT_BYTES      256
-`define BW_BEAT_BYTES      512
 `define BW_BEAT_TERMS      4
 `define BW_FOLD_W          157
 

@@ -6,9 +6,11 @@
 `define BW_EDGE_SLOTS      8
 `define BW_EDGE_LANES      4
 `define BW_ROW_LANES       4
-`define BW_LANES           256
-`define BW_PIPE_ELEMS      32
-`define BW_TILE_OUT        64
+`define BW_LANES           64
+`define BW_PIPE_ELEMS      16
+`define BW_TILE_OUT        32
+`define BW_FEAT_BYTES      64
+`define BW_BEAT_BYTES      128
 `define BW_WU_CAP_MAX      512
 `define BW_WU_CAP_RESET    13'd512
 
