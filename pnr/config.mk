@@ -33,7 +33,6 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 # Repair hold with margin at both corners
 export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
-export POST_CTS_TCL       = $(PNR_HOME)/cts_hold.tcl
 
 # Keep an M5 track off the pin column of every macro
 export POST_MACRO_PLACE_TCL = $(PNR_HOME)/macro_snap.tcl

@@ -6,6 +6,9 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set report_dir $::env(REPORTS_DIR)
 
+# Put the port paths of the virtual clock and the core paths in one group
+group_path -name unit -from [all_clocks]
+
 # Report the worst setup and hold endpoint at each corner
 foreach corner $::env(CORNERS) {
   puts "signoff: timing at corner $corner"
