@@ -124,12 +124,63 @@ bw_agg is not laid out.
 Constraints and settings
 ------------------------
 
-``pnr/unit.sdc`` holds the clock, uncertainty and port delays of
-``syn/bw_gnn.sdc`` for any unit top: a 2,353 ps clock (425 MHz) with 50 ps of
-uncertainty, maximum input and output delays of 40% of the period and minimum
-delays of 5%, inputs driven by ``BUFx2_ASAP7_75t_R`` and outputs loaded with
-2.0 fF. Unlike the full-size constraints, the reset is timed, because the flow
-builds its buffer tree before the figures are taken.
+``pnr/unit.sdc`` is the one set of constraints for every unit top. It sets a
+2,353 ps clock (425 MHz) and times each port against a register of a
+neighbouring unit on the same clock tree. That register is clocked by the
+virtual clock ``clk_far``, whose source latency of 155 ps stands for the
+insertion delay of the tree. Until the tree is built, the core clock carries
+the same latency as an ideal network latency, so synthesis and placement time
+the ports as they will be after the tree. From the clock tree on, the core
+clock is propagated and keeps its own latency, while the source latency of the
+virtual clock stays. A virtual clock with a network latency alone would lose
+it at that step.
+
+The clock trees of the four whole units below have an insertion delay of 137
+to 205 ps at WC and 76 to 119 ps at BC (``make pnr``). One set of constraints
+serves both corners and can give the virtual clock one latency only, so
+155 ps lies between the two, and the minimum delays below cover the
+difference of up to 80 ps at either corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Maximum delay
+     - Minimum delay
+     - Reason
+   * - Input
+     - 40% of the period (941 ps) after the ``clk_far`` edge
+     - 5% (118 ps) after that edge
+     - The far register and its logic take up to 40% of the period. Its
+       output changes no earlier than its clock-to-output time and the wire
+       to the port, budgeted at 5%.
+   * - Output
+     - 40% of the period before the next ``clk_far`` edge
+     - 5%
+     - The logic ahead of the far register takes up to 40%, and its wire and
+       logic at least 5%.
+
+Setup checks take 50 ps of uncertainty for jitter and for the skew before the
+tree is built. Hold checks take 20 ps, because a hold check compares a clock
+edge with itself, so it has no jitter, and the skew is timed once the tree is
+built. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs are loaded with
+2.0 fF. The reset is timed like any other input, because the flow builds its
+buffer tree before the figures are taken.
+
+The earlier constraints timed the ports against the ideal clock. Every input
+bit that landed on a register then missed hold by the tree latency less the
+5% minimum delay, and bw_rob took 5,671 hold buffers in the flow's repair and
+10,458 more in a second repair. Against ``clk_far`` with 50 ps of uncertainty
+on hold, bw_rob took 8,082, nearly all of them between registers of the
+unit with no logic in between. With 20 ps on hold it takes 879, and bw_mpu,
+bw_host and bw_marb take 5, 1 and 423.
+
+Note that the two sides of a port do not add up for hold. A unit assumes that
+its inputs change no earlier than 5% after the far clock edge, while its
+neighbour may change its outputs 5% before that edge. A path from a register
+of one unit straight to a register of the next is therefore held only by the
+clock-to-output time of the first register, which the unit layouts do not
+check.
 
 ``make synth UNIT=name`` synthesizes one unit alone at full size with the RAMs on
 macros and times it at the slow corner before layout, with ``syn/unit.sdc``. It
@@ -172,9 +223,6 @@ differ from the flow's defaults.
    * - ``PLACE_PINS_ARGS``
      - ``-min_distance 1 -min_distance_in_tracks``
      - At the default of every second track, bw_mpu's 5,952 pins did not fit.
-   * - ``POST_CTS_TCL``
-     - ``pnr/cts_hold.tcl``
-     - Every input bit that lands on a register misses hold by the clock tree latency less the 5% minimum input delay. The flow's hold repair stops at 20% added buffers, which left bw_rob 142.9 ps short, so the hook repairs hold again with up to 80%.
    * - ``HOLD_SLACK_MARGIN``
      - 10 ps
      - Leaves room for the difference between the parasitics of global and detailed routing.
@@ -255,49 +303,49 @@ worst endpoint of each check in picoseconds.
      - Result
    * - bw_mpu
      - full
-     - 16,484
-     - 23,752
-     - 2,803
-     - 84.0
-     - 33.6
-     - 258.8
-     - 9.4
+     - 16,486
+     - 20,372
+     - 2,536
+     - 128.0
+     - 51.2
+     - 278.0
+     - 11.5
      - passed
      - passed
      - passed
    * - bw_rob
      - full
-     - 22,580
-     - 42,883
-     - 5,087
-     - 189.1
-     - 33.2
-     - 306.7
-     - 9.0
+     - 22,606
+     - 27,213
+     - 3,790
+     - 240.5
+     - 45.6
+     - 330.7
+     - 9.9
      - passed
      - passed
      - passed
    * - bw_host
      - full
-     - 29,688
-     - 40,126
-     - 4,942
-     - 132.8
-     - 36.4
-     - 298.2
-     - 6.7
+     - 33,305
+     - 39,274
+     - 5,189
+     - 277.6
+     - 57.2
+     - 348.3
+     - 15.5
      - passed
      - passed
      - passed
    * - bw_marb
      - full
-     - 34,540
-     - 53,683
-     - 6,328
-     - 41.3
-     - 37.2
-     - 287.4
-     - 9.5
+     - 34,740
+     - 40,844
+     - 5,252
+     - 68.6
+     - 56.0
+     - 278.2
+     - 14.4
      - passed
      - passed
      - passed
@@ -362,19 +410,15 @@ worst endpoint of each check in picoseconds.
      - failed
 
 Every unit laid out to the end has every net routed, and bw_mpu, bw_rob,
-bw_host and bw_marb pass every rule. The setup margin of bw_marb is listed in
-``doc/known_issues.rst`` under Layout. The cell count grows in layout mostly by
-the hold buffers on the input ports (see ``POST_CTS_TCL`` above), 10,458 of
-them in the second hold repair of bw_rob after 5,671 in the first.
-
-The rows of bw_mpu and bw_host were measured with ``make pnr UNIT=name``
-after the changes to their input registers and to the completion record pick.
-The row of bw_marb is from a run of ``make pnr UNIT=bw_marb`` after its
-registered inputs and bucket stages were added. These three units hold no
+bw_host and bw_marb pass every rule. Their rows were measured with ``make pnr
+UNIT="bw_mpu bw_host bw_marb"`` and ``make pnr UNIT=bw_rob`` with the
+constraints above, at three cores, where each unit took under three minutes
+from synthesis to the proof. The cell count grows in layout by the buffers of
+the clock tree, the timing repair and the 879 hold buffers of bw_rob and 423 of
+bw_marb (see Constraints and settings). bw_mpu, bw_host and bw_marb hold no
 macro, so the macro halo and ``pnr/macro_snap.tcl`` do not change their
-layouts. The row of bw_rob is from ``make pnr UNIT=bw_rob`` with both. With
-the 8 um halo alone, bw_rob failed with 713 router violations, all at the pin
-columns of its two register files.
+layouts. With the 8 um halo alone, bw_rob failed with 713 router violations,
+all at the pin columns of its two register files.
 
 bw_cmd is laid out whole and fails. Its best layout, from ``make pnr
 UNIT=bw_cmd`` with the settings above, routes every net but leaves 9 router

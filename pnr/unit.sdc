@@ -8,7 +8,8 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # virtual clock clk_far arrives at that register after the insertion delay of the tree,
 # which a source latency keeps through the propagated-clock stages of the flow. Until the
 # tree is built, the core clock is given the same latency as an ideal network latency,
-# so synthesis and placement see the ports as they will be after the tree.
+# so synthesis and placement see the ports as they will be after the tree. The units' trees
+# measured 137 to 205 ps at WC and 76 to 119 ps at BC, and one latency serves both corners.
 set tree_latency 155
 create_clock -name clk_far -period $clock_period
 set_clock_latency -source $tree_latency [get_clocks clk_far]
