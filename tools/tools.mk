@@ -48,3 +48,7 @@ pnr_make    = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG
 pnr_flow    = $(call pnr_make,$(1),$(2)) finish
 pnr_signoff = $(call pnr_make,$(1),$(2)) run RUN_SCRIPT=$(CURDIR)/pnr/signoff.tcl RUN_LOG_NAME_STEM=signoff
 pnr_equiv   = tools/pnr_equiv.sh $(1) $(2) $(3) $(4)
+
+# Block synthesis for the top-level netlist test
+# $(1) top, $(2) file list, $(3) SDC, $(4) output folder, $(5) modules left as black boxes
+top_synth   = $(SYNTHESIS) tools/top_synth.tcl $(1) $(2) $(3) $(4) $(PNR_CORES) $(5)
