@@ -259,19 +259,22 @@ Top-level netlist test
 ----------------------
 
 ``make netlist-top`` synthesizes the reduced ``bw_gnn`` from
-``syn/bw_gnn_reduced.f`` with the unit synthesis script of ``make pnr`` and
-``pnr/unit.sdc``, then runs the smoke test described in ``dv/README.rst``
-twice: on the reduced RTL (``top_smoke``) and on the netlist
-(``netlist_top``), started from unknown values with the platform's cell models
-and their timing switched off. It runs outside CI, prints the time of the
+``syn/bw_gnn_reduced.f`` with ``pnr/unit.sdc`` and runs the smoke test
+described in ``dv/README.rst`` twice: on the reduced RTL (``top_smoke``) and
+on the netlist (``netlist_top``), started from unknown values with the
+platform's cell models and their timing switched off. It runs outside CI,
+prints the cells and peak memory of each synthesis and the time of the
 synthesis and of the netlist test, and fails unless both benches pass.
 
-The shared lane sizes keep their full values in the reduced header, so the
-reduced ``bw_gnn`` is nearly the full-size block. bw_comb alone took 8.4 GB in
-unit synthesis, and the full block about 21 GB, which the shared host does not
-have, so ``make netlist-top`` has not been run to its end and no synthesized
-netlist of the block has passed the test yet. The RTL half, ``top_smoke``, runs in ``make test``
-(one test, 1,399 cycles for the layer, about 20 s).
+Each unit of the block is synthesized alone, and the top level is then
+synthesized with those units as black boxes, so the synthesis needs the memory
+of the largest unit rather than that of the whole block. bw_host is
+synthesized with the top level, because it takes parameters from it. The
+netlist test runs on the top-level netlist joined with the unit netlists.
+Unit synthesis takes about 2.6 GB per million cells (0.95 GB for the 117,412
+cells of bw_cmd in ``make pnr UNIT=bw_cmd``, 8.4 GB for the full-size
+bw_comb), so you must reserve that much for the largest reduced unit, and
+more for the simulation of the joined netlist.
 
 As a step toward it, ``make bench-netlist_top_UNIT`` runs the same test on the
 reduced RTL with one unit of ``PNR_REDUCED`` replaced by the netlist that
