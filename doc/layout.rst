@@ -231,7 +231,7 @@ differ from the flow's defaults.
      - With 2 um, the 16 register files of bw_cmd were packed into one block, and the setup and hold repairs after global routing ran for 35 minutes against each other.
    * - ``POST_MACRO_PLACE_TCL``
      - ``pnr/macro_snap.tcl``
-     - The register file pins are 24 nm wide on M4, beside the macro's own M4 supply straps. Where an M5 track crossed a macro's pin column, detailed routing left 290 to 420 violations at that column. With the tracks 12 nm outside each edge, 9 remained, where vias on the inner track touched the straps. The hook moves each macro by less than one track so that the tracks pass 22 nm outside the outer edge of the pins and 2 nm past the inner edge, where bw_cmd's first layout had no violation.
+     - The register file pins are 24 nm wide on M4, 24 nm from the macro's own M4 supply straps. Where an M5 track crossed a pin column, detailed routing left 290 to 420 violations at that column. The hook moves each macro by less than one track so that the tracks pass 12 nm outside each edge of the pins, and blocks M5 over the two tracks inside the column, because vias dropped there put M4 against the straps. With the shift alone bw_cmd kept 9 violations, and with the tracks 22 nm outside the outer edge and 2 nm past the inner edge it kept 318, all on M4 inside three pin columns.
 
 The config lists the four macros that the RAM wrappers map to
 (``fakeram7_256x256``, ``fakeram7_2048x39``, ``fakeram7_256x32`` and
@@ -354,13 +354,13 @@ worst endpoint of each check in picoseconds.
      - passed
    * - bw_cmd
      - full
-     - 114,408
-     - 219,125
-     - 25,119
-     - not timed
-     - not timed
-     - not timed
-     - not timed
+     - 117,412
+     - 146,642
+     - 20,166
+     - 89.6
+     - 43.0
+     - 285.0
+     - 8.4
      - inconclusive
      - passed
      - failed
@@ -423,20 +423,20 @@ macro, so the macro halo and ``pnr/macro_snap.tcl`` do not change their
 layouts. With the 8 um halo alone, bw_rob failed with 713 router violations,
 all at the pin columns of its two register files.
 
-bw_cmd is laid out whole and fails. Its best layout, from ``make pnr
-UNIT=bw_cmd`` with the settings above, routes every net but leaves 9 router
-violations at the pin columns of two register files, where wires meet the
-macros' M4 supply straps. One of them is a short, so extraction refuses the
-layout and the flow stops before its final report. The cell count
-and area of its row are those after global routing, tap cells included, and
-the slacks were not timed on the final layout. The timing repair after global
-routing ended at 50.0 ps of setup slack and with hold met at its 10 ps margin.
-The flow writes the routed netlist before its final report, and the
-equivalence checker, run on it with ``tools/pnr_equiv.sh`` as ``make pnr``
-would, gave no verdict before its 1,200 s budget ran out. The earlier layouts, with a 2 um halo and no hook, with the 8 um
-halo alone, and with the tracks 22 nm outside the pins, left 4,578, 1,787 and
-390 router violations. The first also spent 35 minutes in the repairs after
-global routing and left setup 15 ps short and hold unrepaired there.
+bw_cmd is laid out whole. ``make pnr UNIT=bw_cmd`` routes every net with no
+router violation and meets setup and hold at both corners, with 14,142 hold
+buffers in the clock tree step and 1,819 after global routing, because its
+tree is deeper than the others (214 to 423 ps at WC), so its registers are
+clocked well after the 155 ps of the virtual clock and its inputs need hold
+buffers. Synthesis, layout and figures took
+6 minutes at three cores, with a peak of 2.4 GB. The unit still fails,
+because the equivalence checker gave no verdict on its routed netlist within
+the 1,200 s budget of ``make pnr`` (exit status 2, at a peak of 4.0 GB). It
+reported that it found no relation between the registers of the two designs,
+which hold 27,906 and 27,170 registers. The earlier layouts, with a 2 um halo
+and no hook, with the 8 um halo alone, with the tracks 22 nm outside the pins,
+with the tracks 12 nm outside each edge of the pins and with the tracks 22 nm
+outside the outer edge, left 4,578, 1,787, 390, 9 and 318 router violations.
 
 The figures of bw_pipe and bw_post come from ``make pnr UNIT=name
 PNR_LAYOUT=0``, which stops after synthesis and the reset check. Their whole
