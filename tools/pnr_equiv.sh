@@ -7,6 +7,7 @@ synth_dir=$2
 netlist=$3
 work=$4
 wall=${5:-1200}
+reset_cycles=${6:-0}
 
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 
@@ -41,6 +42,11 @@ budget_wall_s: $wall
 report_json: report.json
 log_file: eqcheck.log
 JOB
+
+# Start both designs from the reset when asked, which a large unit needs to relate its registers
+if [ "$reset_cycles" -gt 0 ]; then
+  printf "reset: {rst_n: 0}\nreset_cycles: %s\n" "$reset_cycles" >> "$work/job.yaml"
+fi
 
 # Prove it, keeping the exit status
 echo "pnr_equiv: $unit routed netlist against its RTL"
