@@ -400,7 +400,8 @@ worst endpoint of each check in picoseconds.
      - not run
      - not run
      - failed
-   * - bw_edge (cap 512)
+   * - bw_edge
+     - cap 512
      - 376,046
      - not routed
      - not measured
