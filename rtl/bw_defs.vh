@@ -63,6 +63,10 @@
 `define BW_TILE_OUT        64
 `define BW_FEAT_BYTES      256
 `define BW_BEAT_BYTES      512
+`define BW_AGG_CHUNK_W     3
+`define BW_PIPE_GROUP_W    5
+`define BW_PIPE_HALF_GRANULES 8192
+`define BW_GATHER_SLOTS    4096
 `define BW_WU_CAP_MAX      4096
 `define BW_WU_CAP_RESET    13'd4096
 `define BW_EDGE_COLPTR_BEATS 7'd72

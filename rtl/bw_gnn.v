@@ -377,7 +377,7 @@ module bw_gnn (
     wire                                   feat_marker;
     wire [`BW_BEAT_BYTES*8-1:0]            feat_data;
     wire [2:0]                             feat_terms;
-    wire [2:0]                             feat_chunk;
+    wire [`BW_AGG_CHUNK_W-1:0]             feat_chunk;
     wire                                   feat_chunk_last;
     wire [`BW_BEAT_TERMS*`BW_VTX_W-1:0]    feat_src;
     wire [`BW_VOFF_W-1:0]                  feat_dst;
@@ -402,7 +402,7 @@ module bw_gnn (
     wire [`BW_CTX_W-1:0]                   pw_ctx;
     wire [`BW_VOFF_W-1:0]                  pw_vertex;
     wire [`BW_VOFF_W-1:0]                  pw_first;
-    wire [15:0]                            pw_mask;
+    wire [`BW_LANES/16-1:0]                pw_mask;
     wire [`BW_LANES*`BW_ACC_W-1:0]         pw_data;
     wire                                   pw_final;
     wire [`BW_VTX_W-1:0]                   pw_count;
@@ -432,7 +432,7 @@ module bw_gnn (
     wire [1:0]                             cr_ready;
     wire [1:0]                             cr_half;
     wire [2*`BW_VOFF_W-1:0]                cr_vertex;
-    wire [2*5-1:0]                         cr_group;
+    wire [2*`BW_PIPE_GROUP_W-1:0]          cr_group;
     wire [1:0]                             cr_rvalid;
     wire [2*`BW_PIPE_ELEMS*`BW_ACC_W-1:0]  cr_rdata;
     wire [2*`BW_VTX_W-1:0]                 cr_count;
@@ -862,7 +862,7 @@ module bw_gnn (
     wire [`BW_CTX_W-1:0]              hw_ctx;
     wire [`BW_VOFF_W-1:0]             hw_vertex;
     wire [`BW_VOFF_W-1:0]             hw_first;
-    wire [3:0]                        hw_mask;
+    wire [`BW_TILE_OUT/16-1:0]        hw_mask;
     wire [`BW_TILE_OUT*`BW_ACC_W-1:0] hw_data;
     wire                              hdone_valid;
     wire                              hdone_half;

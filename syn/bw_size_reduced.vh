@@ -11,6 +11,10 @@
 `define BW_TILE_OUT        32
 `define BW_FEAT_BYTES      64
 `define BW_BEAT_BYTES      128
+`define BW_AGG_CHUNK_W     5
+`define BW_PIPE_GROUP_W    6
+`define BW_PIPE_HALF_GRANULES 512
+`define BW_GATHER_SLOTS    512
 `define BW_WU_CAP_MAX      512
 `define BW_WU_CAP_RESET    13'd512
 
