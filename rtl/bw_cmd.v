@@ -256,8 +256,10 @@ module bw_cmd (
   wire [23:0] rows_nv = s_rows_info[`BW_D_NV];
   wire rows_pad_ok = (rows_flen <= 11'd32) || ((rows_flen >= 11'd49) && (rows_flen <= 11'd64)) ||
                      ((rows_flen >= 11'd113) && (rows_flen <= 11'd128));
-  wire rows_one_window = (rows_nv <= 24'd1024) ||
-                         ((rows_nv <= 24'd2048) && ((rows_flen <= 11'd64) || (rows_flen == 11'd128)));
+  localparam [23:0] WINDOW_LOW = `BW_GATHER_SLOTS / 4;
+  localparam [23:0] WINDOW_HIGH = `BW_GATHER_SLOTS / 2;
+  wire rows_one_window = (rows_nv <= WINDOW_LOW) ||
+                         ((rows_nv <= WINDOW_HIGH) && ((rows_flen <= 11'd64) || (rows_flen == 11'd128)));
   wire rows_fast = (s_rows_info[`BW_D_FMT] == `BW_FMT_INT8) && rows_pad_ok && rows_one_window;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`BW_CHARGE_W-1:0] rows_est = s_rows_info[`BW_WUI_AGG_EST];

@@ -1,4 +1,5 @@
 // Interval size divider
+`include "bw_defs.vh"
 
 module bw_cmd_vmax (
     input  wire        clk,
@@ -10,7 +11,8 @@ module bw_cmd_vmax (
     output wire [10:0] vmax
 );
 
-  localparam [3:0] LAST_STEP = 4'd13;
+  localparam integer HALF_LOG2 = $clog2(`BW_PIPE_HALF_GRANULES);
+  localparam [3:0] LAST_STEP = HALF_LOG2[3:0];
   localparam [13:0] VMAX_LIMIT = 14'd1024;
 
   reg busy_reg;
@@ -24,7 +26,7 @@ module bw_cmd_vmax (
   wire [7:0] groups = {1'b0, flen_in[10:4]} + {7'd0, |flen_in[3:0]} +
                         {1'b0, hidden[10:4]} + {7'd0, |hidden[3:0]};
 
-  // One restoring step per cycle over the dividend 8192, whose only set bit comes first
+  // One restoring step per cycle over the granules of a half, whose only set bit comes first
   wire [8:0] remainder_up = {remainder_reg, step_reg == 4'd0};
   wire fits = (remainder_up >= {1'b0, divisor_reg});
   wire [7:0] remainder_diff = remainder_up[7:0] - divisor_reg;
