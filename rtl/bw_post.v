@@ -74,7 +74,7 @@ module bw_post (
 
     // Tags and error responses are not needed here; bw_rob faults the context on an error
     /* verilator lint_off UNUSEDSIGNAL */
-    wire unused_ack = ^{s_wb0_tag, s_wb0_err, s_wb1_tag, s_wb1_err};
+    wire unused_ack = ^{s_wb0_tag, s_wb1_tag};
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Input and group placement
@@ -613,8 +613,10 @@ module bw_post (
         .m_wd_last       (m_wd_last),
         .s_wb0_valid     (s_wb0_valid),
         .s_wb0_ctx       (s_wb0_ctx),
+        .s_wb0_err       (s_wb0_err),
         .s_wb1_valid     (s_wb1_valid),
         .s_wb1_ctx       (s_wb1_ctx),
+        .s_wb1_err       (s_wb1_err),
         .m_done_valid    (m_done_valid),
         .m_done_ctx      (m_done_ctx),
         .m_done_ring_idx (m_done_ring_idx),

@@ -62,8 +62,10 @@ module bw_post_buffer (
     output wire                                   m_wd_last,
     input  wire                                   s_wb0_valid,
     input  wire [`BW_CTX_W-1:0]                   s_wb0_ctx,
+    input  wire                                   s_wb0_err,
     input  wire                                   s_wb1_valid,
     input  wire [`BW_CTX_W-1:0]                   s_wb1_ctx,
+    input  wire                                   s_wb1_err,
 
     // Layer completions
     output wire                                   m_done_valid,
@@ -544,8 +546,10 @@ module bw_post_buffer (
         .wr_ctx          (sel_ctx),
         .s_wb0_valid     (s_wb0_valid),
         .s_wb0_ctx       (s_wb0_ctx),
+        .s_wb0_err       (s_wb0_err),
         .s_wb1_valid     (s_wb1_valid),
         .s_wb1_ctx       (s_wb1_ctx),
+        .s_wb1_err       (s_wb1_err),
         .layer_flushed   (group_end && group_done_reg[sel_slot]),
         .layer_ctx       (sel_ctx),
         .layer_ring      (group_ring_reg[sel_slot]),

@@ -12,8 +12,10 @@ module bw_post_done (
     input  wire [`BW_CTX_W-1:0]      wr_ctx,
     input  wire                      s_wb0_valid,
     input  wire [`BW_CTX_W-1:0]      s_wb0_ctx,
+    input  wire                      s_wb0_err,
     input  wire                      s_wb1_valid,
     input  wire [`BW_CTX_W-1:0]      s_wb1_ctx,
+    input  wire                      s_wb1_err,
 
     // Last group of a layer handed to the write lane
     input  wire                      layer_flushed,
@@ -33,6 +35,7 @@ module bw_post_done (
     // Count outstanding bursts and report finished layers
     reg [5:0]             writes_reg    [0:`BW_NCTX-1];
     reg [`BW_NCTX-1:0]    done_wait_reg;
+    reg [`BW_NCTX-1:0]    failed_reg;
     reg [`BW_RING_W-1:0]  done_ring_reg [0:`BW_NCTX-1];
     reg                   done_valid_reg;
     reg [`BW_CTX_W-1:0]   done_ctx_reg;
@@ -46,7 +49,8 @@ module bw_post_done (
         done_any  = 1'b0;
         done_pick = {`BW_CTX_W{1'b0}};
         for (index = `BW_NCTX - 1; index >= 0; index = index - 1) begin
-            done_ready[index] = done_wait_reg[index] && (writes_reg[index] == 6'd0) && !ctx_kill[index];
+            done_ready[index] = done_wait_reg[index] && (writes_reg[index] == 6'd0) &&
+                                !failed_reg[index] && !ctx_kill[index];
             if (done_ready[index]) begin
                 done_any  = 1'b1;
                 done_pick = index[`BW_CTX_W-1:0];
@@ -60,9 +64,18 @@ module bw_post_done (
                 writes_reg[index] <= 6'd0;
             end
             done_wait_reg  <= {`BW_NCTX{1'b0}};
+            failed_reg     <= {`BW_NCTX{1'b0}};
             done_valid_reg <= 1'b0;
         end else begin
             for (index = 0; index < `BW_NCTX; index = index + 1) begin
+                // Hold back the layer of a failed write until the fault kills its context, because
+                // the fault reaches bw_host later than the response reaches this count
+                if (ctx_kill[index]) begin
+                    failed_reg[index] <= 1'b0;
+                end else if ((s_wb0_valid && s_wb0_err && (s_wb0_ctx == index[`BW_CTX_W-1:0])) ||
+                             (s_wb1_valid && s_wb1_err && (s_wb1_ctx == index[`BW_CTX_W-1:0]))) begin
+                    failed_reg[index] <= 1'b1;
+                end
                 if (ctx_kill[index]) begin
                     writes_reg[index] <= 6'd0;
                 end else begin
