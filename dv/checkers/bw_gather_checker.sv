@@ -187,6 +187,9 @@ module bw_gather_checker (
       end
       row_open      <= !s_row_win_last;
       row_open_info <= s_row_info;
+    end else if (row_open && ctx_kill[row_open_info[`BW_WUI_CTX]]) begin
+      // Forget a killed window at its kill, which a reopen can drop before the next transfer
+      row_open <= 1'b0;
     end
   end
 
