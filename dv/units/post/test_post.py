@@ -193,6 +193,7 @@ class PostBench:
         self.hdone_count = [0, 0]
         self.hdone_used = [0, 0]
         self.offered = [None, None]
+        self.error_ctx = None
 
     async def start(self):
         dut = self.dut
@@ -284,8 +285,10 @@ class PostBench:
                 self.acks.remove(due[port])
                 valid.value = 1
                 getattr(dut, f"s_wb{port}_ctx").value = due[port][1]
+                getattr(dut, f"s_wb{port}_err").value = int(due[port][1] == self.error_ctx)
             else:
                 valid.value = 0
+                getattr(dut, f"s_wb{port}_err").value = 0
         dut.ctx_kill.value = self.kill
         if self.reset_cycles:
             self.reset_cycles -= 1
@@ -536,6 +539,38 @@ async def test_kill(dut):
     assert [ctx for _, ctx, _ in bench.dones] == [5], f"completions {bench.dones}"
     dut._log.info("ctx 2 idle %d cycles after the kill", idle_cycle - kill_cycle)
     assert idle_cycle - kill_cycle <= 1500, "killed context not idle within 1,500 cycles"
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_write_error(dut):
+    """A context whose writes get error responses completes nothing before or after its kill"""
+    bench = PostBench(dut, 13)
+    await bench.start()
+    failed = Layer(bench.rng, ctx=3, flen_out=64, vertices=40, iv_size=40, x_out=0x70000, ring_idx=6)
+    other = Layer(bench.rng, ctx=4, flen_out=96, vertices=50, iv_size=25, x_out=0x80000, ring_idx=2)
+    bench.layers.extend([failed, other])
+    bench.error_ctx = 3
+    while failed.beats or any(ack[1] == 3 for ack in bench.acks) or any(b[0] == 3 for b in bench.bursts):
+        await bench.step()
+        assert bench.cycle < 50000, "watchdog: ctx 3 did not send its writes"
+    for _ in range(200):
+        await bench.step()
+    dut._log.info("ctx 3 answered with errors by cycle %d, completions %s", bench.cycle, bench.dones)
+    assert all(ctx != 3 for _, ctx, _ in bench.dones), f"completion after error responses: {bench.dones}"
+    kill_cycle = bench.cycle
+    bench.kill = 1 << 3
+    for _ in range(4):
+        await bench.step()
+    bench.kill = 0
+    while not any(ctx == 4 for _, ctx, _ in bench.dones):
+        await bench.step()
+        assert bench.cycle - kill_cycle < 50000, "watchdog: ctx 4 did not complete"
+    for _ in range(200):
+        await bench.step()
+    bench.check_memory(other)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert [ctx for _, ctx, _ in bench.dones] == [4], f"completions {bench.dones}"
     assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
 
 
