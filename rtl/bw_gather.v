@@ -60,7 +60,7 @@ module bw_gather (
     output wire                                   m_feat_marker,
     output wire [`BW_BEAT_BYTES*8-1:0]            m_feat_data,
     output wire [2:0]                             m_feat_terms,
-    output wire [2:0]                             m_feat_chunk,
+    output wire [$clog2(2048/`BW_FEAT_BYTES)-1:0] m_feat_chunk,
     output wire                                   m_feat_chunk_last,
     output wire [`BW_BEAT_TERMS*`BW_VTX_W-1:0]    m_feat_src,
     output wire [`BW_VOFF_W-1:0]                  m_feat_dst,
@@ -81,10 +81,13 @@ module bw_gather (
     output wire [`BW_NCTX-1:0]                    idle
 );
 
-  localparam NSLOT       = 4096;
-  localparam BANKS       = 8;
-  localparam BANK_W      = 3;
-  localparam BANK_SLOT_W = 9;
+  localparam NSLOT       = `BW_GATHER_SLOTS;
+  localparam SLOT_W      = $clog2(NSLOT);
+  localparam BUF_W       = SLOT_W + 1;
+  localparam BUF_BANK_W  = $clog2(`BW_GATHER_BANKS);
+  localparam BANKS       = `BW_GATHER_TAG_BANKS;
+  localparam BANK_W      = $clog2(BANKS);
+  localparam BANK_SLOT_W = SLOT_W - BANK_W;
   localparam BANK_SLOTS  = NSLOT / BANKS;
   localparam FILLS       = `BW_GATHER_FILLS;
   localparam FILL_W      = $clog2(FILLS);
@@ -97,6 +100,7 @@ module bw_gather (
   localparam WINDOW_W    = 16;
   localparam LANES       = `BW_ROW_LANES;
   localparam POSITIONS   = 12;
+  localparam LOOKUPS     = POSITIONS + `BW_EDGE_LANES;
   localparam RSP_W       = `BW_DATA_W + `BW_TAG_W + 1 + `BW_CTX_W;
   localparam JOB_W       = FILL_W + 26 + 6 + `BW_CTX_W;
 
@@ -107,7 +111,7 @@ module bw_gather (
   // Slot geometry, buffer wide
   reg        geometry_valid_reg;
   reg [5:0]  geometry_stride_reg;
-  reg [11:0] geometry_mask_reg;
+  reg [SLOT_W-1:0] geometry_mask_reg;
 
   // Per-slot state in flops
   reg [NSLOT-1:0] slot_valid_reg;
@@ -118,39 +122,40 @@ module bw_gather (
 
   // Window counters of the row and edge stages
   reg [WINDOW_W-1:0] row_windows_reg;
+  reg [WINDOW_W-1:0] row_windows_seen_reg;
   reg [WINDOW_W-1:0] retired_windows_reg;
   wire                windows_wrap = row_windows_reg < retired_windows_reg;
 
   // Fill table
   reg [FILLS-1:0]     fill_valid_reg;
   reg [`BW_CTX_W-1:0] fill_ctx_reg [0:FILLS-1];
-  reg [11:0]          fill_slot_reg [0:FILLS-1];
-  reg [12:0]          fill_base_reg [0:FILLS-1];
+  reg [SLOT_W-1:0]    fill_slot_reg [0:FILLS-1];
+  reg [BUF_W-1:0]     fill_base_reg [0:FILLS-1];
   reg [5:0]           fill_beats_reg [0:FILLS-1];
   reg [5:0]           fill_arrived_reg [0:FILLS-1];
 
   // Geometry of a row from its layer, which reads only the format and length
   /* verilator lint_off UNUSEDSIGNAL */
-  function [17:0] geometry;
+  function [6+SLOT_W-1:0] geometry;
     input [`BW_WUI_W-1:0] info;
-    reg   [11:0] row_bytes;
-    reg   [5:0]  stride;
-    reg   [11:0] mask;
+    reg   [11:0]       row_bytes;
+    reg   [5:0]        stride;
+    reg   [SLOT_W-1:0] mask;
     begin
       row_bytes = info[`BW_D_FMT] ? {info[`BW_D_FLEN_IN], 1'b0} : {1'b0, info[`BW_D_FLEN_IN]};
       stride    = row_bytes[11:6] + ((row_bytes[5:0] != 6'd0) ? 6'd2 : 6'd0);
       if (stride <= 6'd2) begin
-        mask = 12'd4095;
+        mask = {SLOT_W{1'b1}};
       end else if (stride <= 6'd4) begin
-        mask = 12'd2047;
+        mask = {SLOT_W{1'b1}} >> 1;
       end else if (stride <= 6'd8) begin
-        mask = 12'd1023;
+        mask = {SLOT_W{1'b1}} >> 2;
       end else if (stride <= 6'd16) begin
-        mask = 12'd511;
+        mask = {SLOT_W{1'b1}} >> 3;
       end else if (stride <= 6'd32) begin
-        mask = 12'd255;
+        mask = {SLOT_W{1'b1}} >> 4;
       end else begin
-        mask = 12'd127;
+        mask = {SLOT_W{1'b1}} >> 5;
       end
       geometry = {stride, mask};
     end
@@ -167,11 +172,11 @@ module bw_gather (
 
   wire [`BW_CTX_W-1:0] r1_ctx         = r1_info_reg[`BW_WUI_CTX];
   wire                 r1_killed      = ctx_kill[r1_ctx];
-  wire [17:0]          r1_geometry    = geometry(r1_info_reg);
+  wire [6+SLOT_W-1:0]  r1_geometry    = geometry(r1_info_reg);
   wire                 r1_geometry_ok = geometry_valid_reg && (r1_geometry == {geometry_stride_reg, geometry_mask_reg});
   // Rows of the second half start half the buffer further on, so the two intervals in flight
   // meet in a slot only when their windows are misaligned
-  wire [11:0]          half_offset    = r1_info_reg[`BW_WUI_HALF] ? {1'b0, geometry_mask_reg[11:1]} + 12'd1 : 12'd0;
+  wire [SLOT_W-1:0]    half_offset    = r1_info_reg[`BW_WUI_HALF] ? (geometry_mask_reg >> 1) + 1'b1 : {SLOT_W{1'b0}};
   wire [31:0]          r1_x_in        = r1_info_reg[`BW_D_X_IN];
 
   // Next transfer register
@@ -235,9 +240,17 @@ module bw_gather (
   wire [BANKS-1:0]     r2_valid;
   wire [BANKS-1:0]     r2_alloc;
   wire [BANKS-1:0]     r2_done;
-  wire [11:0]          alloc_slot  [0:BANKS-1];
+  wire [SLOT_W-1:0]    alloc_slot  [0:BANKS-1];
   wire [FILL_W-1:0]    alloc_fill  [0:BANKS-1];
-  wire [12:0]          alloc_base  [0:BANKS-1];
+  wire [BUF_W-1:0]     alloc_base  [0:BANKS-1];
+  wire [23:0]          alloc_row   [0:BANKS-1];
+
+  // Allocations of every bank, flattened for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BANKS*SLOT_W-1:0] check_alloc_slot;
+  wire [BANKS*24-1:0]     check_alloc_row;
+  wire [BANKS*FILL_W-1:0] check_alloc_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [5:0]           alloc_beats [0:BANKS-1];
   wire [BANKS-1:0]     queue_have;
   wire [BANKS-1:0]     queue_live;
@@ -258,27 +271,27 @@ module bw_gather (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] r0_x_in        = r0_info_reg[`BW_D_X_IN];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [11:0] r0_half_offset = r0_info_reg[`BW_WUI_HALF] ? {1'b0, geometry_mask_reg[11:1]} + 12'd1 : 12'd0;
+  wire [SLOT_W-1:0] r0_half_offset = r0_info_reg[`BW_WUI_HALF] ? (geometry_mask_reg >> 1) + 1'b1 : {SLOT_W{1'b0}};
 
   // Slot and beat count of every row held, formed beside the choice of rows. The beat count
   // needs only the low six bits of the row times the row length. Each transfer register feeds
   // its lanes its own layer fields, which are the same when rows of both are taken, to halve
   // their fan-out.
-  wire [2*LANES*12-1:0] lane_slots;
+  wire [2*LANES*SLOT_W-1:0] lane_slots;
   wire [2*LANES*6-1:0]  lane_beats;
 
   generate
     for (g = 0; g < 2 * LANES; g = g + 1) begin : g_lane
-      wire [11:0] row    = all_rows[g*24 +: 12];
+      wire [SLOT_W-1:0] row    = all_rows[g*24 +: SLOT_W];
       wire [11:0] bytes  = (g < LANES) ? r1_bytes_reg : r0_bytes_reg;
       wire [5:0]  base   = (g < LANES) ? r1_x_in[5:0] : r0_x_in[5:0];
-      wire [11:0] offset = (g < LANES) ? half_offset : r0_half_offset;
+      wire [SLOT_W-1:0] offset = (g < LANES) ? half_offset : r0_half_offset;
       /* verilator lint_off UNUSEDSIGNAL */
       wire [11:0] low       = row[5:0] * bytes[5:0];
       wire [5:0]  first     = base + low[5:0];
       wire [12:0] reach     = {7'd0, first} + {1'b0, bytes} - 13'd1;
       /* verilator lint_on UNUSEDSIGNAL */
-      assign lane_slots[g*12 +: 12] = (row[11:0] + offset) & geometry_mask_reg;
+      assign lane_slots[g*SLOT_W +: SLOT_W] = (row + offset) & geometry_mask_reg;
       assign lane_beats[g*6 +: 6]   = reach[11:6] + 6'd1;
     end
   endgenerate
@@ -298,6 +311,7 @@ module bw_gather (
       bw_gather_bank #(
         .BANK        (g),
         .BANK_W      (BANK_W),
+        .SLOT_W      (SLOT_W),
         .BANK_SLOT_W (BANK_SLOT_W),
         .BANK_FILL_W (BANK_FILL_W),
         .FILL_W      (FILL_W),
@@ -341,6 +355,7 @@ module bw_gather (
         .alloc_slot      (alloc_slot[g]),
         .alloc_fill      (alloc_fill[g]),
         .alloc_base      (alloc_base[g]),
+        .alloc_row       (alloc_row[g]),
         .alloc_beats     (alloc_beats[g]),
         .queue_pop       (queue_pop[g]),
         .queue_have      (queue_have[g]),
@@ -348,6 +363,10 @@ module bw_gather (
         .queue_head      (queue_head[g]),
         .queue_busy      (queue_busy[g])
       );
+
+      assign check_alloc_slot[g*SLOT_W +: SLOT_W] = alloc_slot[g];
+      assign check_alloc_row[g*24 +: 24]          = alloc_row[g];
+      assign check_alloc_fill[g*FILL_W +: FILL_W] = alloc_fill[g];
     end
   endgenerate
 
@@ -442,7 +461,7 @@ module bw_gather (
 
   // Buffer write address of each queue head
   wire [FILL_W-1:0]    head_fill [0:1];
-  wire [12:0]          head_addr [0:1];
+  wire [BUF_W-1:0]     head_addr [0:1];
   wire                 head_keep [0:1];
   wire [`BW_CTX_W-1:0] head_ctx  [0:1];
 
@@ -455,7 +474,7 @@ module bw_gather (
       wire [5:0]           beat = tag[5:0] + {5'd0, rsp_head[g][`BW_DATA_W + `BW_TAG_W]};
       assign head_fill[g] = tag[6 +: FILL_W];
       assign head_ctx[g]  = rsp_head[g][RSP_W-1 -: `BW_CTX_W];
-      assign head_addr[g] = fill_base_reg[head_fill[g]] + {7'd0, beat};
+      assign head_addr[g] = fill_base_reg[head_fill[g]] + {{(BUF_W-6){1'b0}}, beat};
       assign head_keep[g] = fill_valid_reg[head_fill[g]] && (fill_ctx_reg[head_fill[g]] == head_ctx[g]) &&
                             !ctx_kill[head_ctx[g]];
     end
@@ -464,7 +483,7 @@ module bw_gather (
   // Drain both heads unless they hit one bank
   reg  drain_turn_reg;
   wire both_have = rsp_have[0] && rsp_have[1];
-  wire same_bank = (head_addr[0][3:0] == head_addr[1][3:0]);
+  wire same_bank = (head_addr[0][BUF_BANK_W-1:0] == head_addr[1][BUF_BANK_W-1:0]);
   assign rsp_pop[0] = rsp_have[0] && (!both_have || !same_bank || !drain_turn_reg);
   assign rsp_pop[1] = rsp_have[1] && (!both_have || !same_bank || drain_turn_reg);
 
@@ -484,24 +503,27 @@ module bw_gather (
   wire [12:0]          read_retire_count;
   wire                 read_retire_interval;
   wire                 read_retire_half;
-  wire [POSITIONS*12-1:0] read_slots;
-  reg  [POSITIONS-1:0]    read_slots_ok;
+  wire [LOOKUPS*SLOT_W-1:0] read_slots;
+  reg  [LOOKUPS-1:0]        read_slots_ok;
 
   always @* begin
-    for (i = 0; i < POSITIONS; i = i + 1) begin
-      read_slots_ok[i] = slot_valid_reg[read_slots[i*12 +: 12]] && !slot_filling_reg[read_slots[i*12 +: 12]];
+    for (i = 0; i < LOOKUPS; i = i + 1) begin
+      read_slots_ok[i] = slot_valid_reg[read_slots[i*SLOT_W +: SLOT_W]] &&
+                         !slot_filling_reg[read_slots[i*SLOT_W +: SLOT_W]];
     end
   end
 
+  // The edge stage sees the row count a cycle late, as old as the slot state it reads
   bw_gather_read #(
-    .POSITIONS (POSITIONS)
+    .POSITIONS (POSITIONS),
+    .LOOKUPS   (LOOKUPS)
   ) u_read (
     .clk               (clk),
     .rst_n             (rst_n),
     .ctx_kill          (ctx_kill),
     .geometry_stride        (geometry_stride_reg),
     .geometry_mask          (geometry_mask_reg),
-    .windows_open      (row_windows_reg - retired_windows_reg),
+    .windows_open      (row_windows_seen_reg - retired_windows_reg),
     .slots             (read_slots),
     .slots_ok          (read_slots_ok),
     .retire_count      (read_retire_count),
@@ -604,11 +626,12 @@ module bw_gather (
     if (!rst_n) begin
       geometry_valid_reg  <= 1'b0;
       geometry_stride_reg <= 6'd2;
-      geometry_mask_reg   <= 12'd4095;
+      geometry_mask_reg   <= {SLOT_W{1'b1}};
       slot_valid_reg      <= {NSLOT{1'b0}};
       slot_filling_reg    <= {NSLOT{1'b0}};
       half_used_reg       <= 2'b00;
       row_windows_reg     <= {WINDOW_W{1'b0}};
+      row_windows_seen_reg <= {WINDOW_W{1'b0}};
       retired_windows_reg <= {WINDOW_W{1'b0}};
       fill_valid_reg      <= {FILLS{1'b0}};
       r1_valid_reg        <= 1'b0;
@@ -724,12 +747,13 @@ module bw_gather (
       if ((r2_valid != {BANKS{1'b0}}) && r2_free && r2_last_reg) begin
         row_windows_reg <= row_windows_reg + 1'b1;
       end
+      row_windows_seen_reg <= row_windows_reg;
       retired_windows_reg <= retired_windows_reg + {{(WINDOW_W-13){1'b0}}, read_retire_count};
 
       if (geometry_change) begin
         geometry_valid_reg  <= 1'b1;
-        geometry_stride_reg <= r1_geometry[17:12];
-        geometry_mask_reg   <= r1_geometry[11:0];
+        geometry_stride_reg <= r1_geometry[6+SLOT_W-1:SLOT_W];
+        geometry_mask_reg   <= r1_geometry[SLOT_W-1:0];
       end
 
       // Clear valid bits before marking a new fill, so a fill that starts in the cycle of a clear survives

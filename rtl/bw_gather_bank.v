@@ -4,6 +4,7 @@
 module bw_gather_bank #(
     parameter BANK        = 0,
     parameter BANK_W      = 3,
+    parameter SLOT_W      = 12,
     parameter BANK_SLOT_W = 9,
     parameter BANK_FILL_W = 5,
     parameter FILL_W      = 8,
@@ -20,7 +21,7 @@ module bw_gather_bank #(
     // Rows held in the transfer registers
     input  wire [LANES*24-1:0]          rows,
     input  wire [LANES-1:0]             pending,
-    input  wire [LANES*12-1:0]          slots,
+    input  wire [LANES*SLOT_W-1:0]      slots,
     input  wire [LANES*6-1:0]           beats,
     output reg  [LANES-1:0]             pick,
 
@@ -54,10 +55,11 @@ module bw_gather_bank #(
 
     // Allocation
     input  wire [(1<<BANK_FILL_W)-1:0]  fill_valid,
-    output wire [11:0]                  alloc_slot,
+    output wire [SLOT_W-1:0]            alloc_slot,
     output wire [FILL_W-1:0]            alloc_fill,
-    output wire [12:0]                  alloc_base,
+    output wire [SLOT_W:0]              alloc_base,
     output wire [5:0]                   alloc_beats,
+    output wire [23:0]                  alloc_row,
 
     // Fetch job queue
     input  wire                         queue_pop,
@@ -85,16 +87,16 @@ module bw_gather_bank #(
   end
 
   reg [23:0] row;
-  reg [11:0] slot;
+  reg [SLOT_W-1:0] slot;
   reg [5:0]  count;
   always @* begin
     row   = 24'd0;
-    slot  = 12'd0;
+    slot  = {SLOT_W{1'b0}};
     count = 6'd0;
     for (k = 0; k < LANES; k = k + 1) begin
       if (pick[k]) begin
         row   = row | rows[k*24 +: 24];
-        slot  = slot | slots[k*12 +: 12];
+        slot  = slot | slots[k*SLOT_W +: SLOT_W];
         count = count | beats[k*6 +: 6];
       end
     end
@@ -104,11 +106,11 @@ module bw_gather_bank #(
   // Selection queue of the bank
   reg [1:0]  select_valid_reg;
   reg [23:0] select_row_reg     [0:1];
-  reg [11:0] select_slot_reg    [0:1];
+  reg [SLOT_W-1:0] select_slot_reg [0:1];
   reg [5:0]  select_beats_reg   [0:1];
   wire        head_valid   = select_valid_reg[select_read];
   wire [23:0] head_row     = select_row_reg[select_read];
-  wire [11:0] head_slot    = select_slot_reg[select_read];
+  wire [SLOT_W-1:0] head_slot = select_slot_reg[select_read];
   wire [5:0]  head_beats   = select_beats_reg[select_read];
 
   // Form the row times the row length as four partial products of 12 x 6 bits, which the
@@ -121,7 +123,7 @@ module bw_gather_bank #(
   wire [17:0] low_low   = head_row[11:0] * select_bytes[5:0];
   wire [67:0] head_product = {high_high[13:0], high_low, low_high, low_low};
 
-  wire [BANK_SLOT_W-1:0] index = head_slot[11:BANK_W];
+  wire [BANK_SLOT_W-1:0] index = head_slot[SLOT_W-1:BANK_W];
 
   // Slot state as it will be after this cycle
   wire read_on   = slot_valid[index];
@@ -130,7 +132,7 @@ module bw_gather_bank #(
   // Decision register of the bank
   reg                 r2_valid_reg;
   reg [23:0]          r2_row_reg;
-  reg [11:0]          r2_slot_reg;
+  reg [SLOT_W-1:0]    r2_slot_reg;
   reg [67:0]          r2_product_reg;
   reg [5:0]           r2_beats_reg;
   reg                 r2_on_reg;
@@ -157,7 +159,7 @@ module bw_gather_bank #(
     .raddr (index),
     .rdata (tag_rdata),
     .we    (tag_we),
-    .waddr (r2_slot_reg[11:BANK_W]),
+    .waddr (r2_slot_reg[SLOT_W-1:BANK_W]),
     .wdata (tag_wdata)
   );
 
@@ -210,13 +212,14 @@ module bw_gather_bank #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] start     = r2_base + {r2_product_reg[67:54], 18'd0} + {2'd0, r2_product_reg[53:36], 12'd0} +
                           {8'd0, r2_product_reg[35:18], 6'd0} + {14'd0, r2_product_reg[17:0]};
-  wire [17:0] base_full = r2_slot_reg * geometry_stride;
+  wire [SLOT_W+5:0] base_full = r2_slot_reg * geometry_stride;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign alloc_slot  = {r2_slot_reg[11:BANK_W], BANK_BITS};
+  assign alloc_slot  = {r2_slot_reg[SLOT_W-1:BANK_W], BANK_BITS};
   assign alloc_fill  = {BANK_BITS, fill_pick_reg};
-  assign alloc_base  = base_full[12:0];
+  assign alloc_base  = base_full[SLOT_W:0];
   assign alloc_beats = r2_beats_reg;
+  assign alloc_row   = r2_row_reg;
 
   assign queue_have = (queue_count_reg != {(JOB_PTR_W+1){1'b0}});
   assign queue_head = queue_data_reg[queue_read_reg];

@@ -3,6 +3,7 @@
 
 module bw_gather_beat #(
     parameter BANKS   = 16,
+    parameter BANK_W  = 4,
     parameter STAGED  = 12,
     parameter INDEX_W = 4
 ) (
@@ -17,9 +18,9 @@ module bw_gather_beat #(
     input  wire                                   load_pair,
     input  wire [`BW_EDGE_LANES*(`BW_VTX_W+`BW_VOFF_W+21)-1:0] load_edges,
     input  wire [`BW_WUI_W-1:0]                   load_info,
-    input  wire [2:0]                             load_chunk,
+    input  wire [$clog2(2048/`BW_FEAT_BYTES)-1:0] load_chunk,
     input  wire                                   load_chunk_last,
-    input  wire [`BW_EDGE_LANES*4-1:0]            load_banks,
+    input  wire [`BW_EDGE_LANES*BANK_W-1:0]       load_banks,
     input  wire [`BW_EDGE_LANES*6-1:0]            load_shifts,
     input  wire [11:0]                            load_left,
     input  wire [`BW_EDGE_LANES-1:0]              load_term,
@@ -37,7 +38,7 @@ module bw_gather_beat #(
     output wire                                   m_feat_marker,
     output wire [`BW_BEAT_BYTES*8-1:0]            m_feat_data,
     output wire [2:0]                             m_feat_terms,
-    output wire [2:0]                             m_feat_chunk,
+    output wire [$clog2(2048/`BW_FEAT_BYTES)-1:0] m_feat_chunk,
     output wire                                   m_feat_chunk_last,
     output wire [`BW_BEAT_TERMS*`BW_VTX_W-1:0]    m_feat_src,
     output wire [`BW_VOFF_W-1:0]                  m_feat_dst,
@@ -65,6 +66,9 @@ module bw_gather_beat #(
   localparam OUT_W   = `BW_BEAT_BYTES * 8;
   localparam QUARTER = OUT_W / 4;
   localparam STAGE_W = QUARTER;
+  localparam CHUNK_INDEX_W = $clog2(2048 / `BW_FEAT_BYTES);
+  // Memory beats under a chunk at any offset in its first beat
+  localparam CHUNK_SPAN    = `BW_FEAT_BYTES / 64 + 1;
 
   genvar g;
   integer i;
@@ -77,9 +81,9 @@ module bw_gather_beat #(
   reg                     e2_pair_reg;
   reg [LANES*EDGE_W-1:0]  e2_edges_reg;
   reg [`BW_WUI_W-1:0]     e2_info_reg;
-  reg [2:0]               e2_chunk_reg;
+  reg [CHUNK_INDEX_W-1:0] e2_chunk_reg;
   reg                     e2_chunk_last_reg;
-  reg [LANES*4-1:0]       e2_bank_reg;
+  reg [LANES*BANK_W-1:0]  e2_bank_reg;
   reg [LANES*6-1:0]       e2_shift_reg;
   reg [11:0]              e2_left_reg;
   reg [LANES-1:0]         e2_term_reg;
@@ -94,7 +98,7 @@ module bw_gather_beat #(
   reg [2:0]               e3_terms_reg;
   reg [LANES*EDGE_W-1:0]  e3_edges_reg;
   reg [`BW_WUI_W-1:0]     e3_info_reg;
-  reg [2:0]               e3_chunk_reg;
+  reg [CHUNK_INDEX_W-1:0] e3_chunk_reg;
   reg                     e3_chunk_last_reg;
   reg [OUT_W-1:0]         e3_data_reg;
   reg                     e3_second_reg;
@@ -112,33 +116,33 @@ module bw_gather_beat #(
     end
   endgenerate
 
-  // Realign each term: five beats from its first bank, shifted by its offset, zero past the row,
+  // Realign each term: the beats under a chunk from its first bank, shifted by its offset, zero past the row,
   // or the staged row when it was read ahead
   wire [CHUNK_W-1:0] term_data [0:LANES-1];
 
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_align
-      reg [5*BEAT_W-1:0] window;
-      reg [CHUNK_W-1:0]  keep;
-      wire [3:0]         first_bank = e2_bank_reg[g*4 +: 4];
+      reg [CHUNK_SPAN*BEAT_W-1:0] window;
+      reg [CHUNK_W-1:0]           keep;
+      wire [BANK_W-1:0]           first_bank = e2_bank_reg[g*BANK_W +: BANK_W];
       wire [INDEX_W-1:0] index      = e2_index_reg[g*INDEX_W +: INDEX_W];
       always @* begin
-        for (i = 0; i < 5; i = i + 1) begin
-          window[i*BEAT_W +: BEAT_W] = bank_word[(first_bank + i[3:0]) & 4'hF];
+        for (i = 0; i < CHUNK_SPAN; i = i + 1) begin
+          window[i*BEAT_W +: BEAT_W] = bank_word[first_bank + i[BANK_W-1:0]];
         end
         for (i = 0; i < `BW_FEAT_BYTES; i = i + 1) begin
           keep[i*8 +: 8] = (i < e2_left_reg && e2_term_reg[g]) ? 8'hFF : 8'h00;
         end
       end
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [5*BEAT_W-1:0] shifted = window >> {e2_shift_reg[g*6 +: 6], 3'b000};
+      wire [CHUNK_SPAN*BEAT_W-1:0] shifted = window >> {e2_shift_reg[g*6 +: 6], 3'b000};
       /* verilator lint_on UNUSEDSIGNAL */
       wire [STAGE_W-1:0]  staged  = stage_data[index*STAGE_W +: STAGE_W];
       assign term_data[g] = e2_staged_reg[g] ? {{(CHUNK_W-STAGE_W){1'b0}}, staged} : (shifted[CHUNK_W-1:0] & keep);
     end
   endgenerate
 
-  // Place the terms at 128-byte or 256-byte strides
+  // Place the terms at quarter-beat or half-beat strides
   wire [OUT_W-1:0] e2_data =
       e2_marker_reg ? {OUT_W{1'b0}} :
       e2_quad_reg   ? {term_data[3][QUARTER-1:0], term_data[2][QUARTER-1:0],
@@ -159,7 +163,7 @@ module bw_gather_beat #(
         e2_pair_reg         <= load_pair;
         e2_edges_reg        <= load_edges;
         e2_info_reg         <= load_info;
-        e2_chunk_reg        <= (load_marker || load_quad || load_pair) ? 3'd0 : load_chunk;
+        e2_chunk_reg        <= (load_marker || load_quad || load_pair) ? {CHUNK_INDEX_W{1'b0}} : load_chunk;
         e2_chunk_last_reg   <= load_marker || load_chunk_last;
         e2_bank_reg         <= load_banks;
         e2_shift_reg        <= load_shifts;

@@ -2,19 +2,20 @@
 `include "bw_defs.vh"
 
 module bw_gather_read #(
-    parameter POSITIONS = 12
+    parameter POSITIONS = 12,
+    parameter LOOKUPS   = 16
 ) (
     input  wire                                   clk,
     input  wire                                   rst_n,
 
     input  wire [`BW_NCTX-1:0]                    ctx_kill,
     input  wire [5:0]                             geometry_stride,
-    input  wire [11:0]                            geometry_mask,
+    input  wire [$clog2(`BW_GATHER_SLOTS)-1:0]    geometry_mask,
 
-    // Window counts and slot state from the row stage, one slot per edge position
+    // Window counts and slot state from the row stage, one slot per entry lane and input lane
     input  wire [15:0]                            windows_open,
-    output wire [POSITIONS*12-1:0]                slots,
-    input  wire [POSITIONS-1:0]                   slots_ok,
+    output wire [LOOKUPS*$clog2(`BW_GATHER_SLOTS)-1:0] slots,
+    input  wire [LOOKUPS-1:0]                     slots_ok,
     output wire [12:0]                            retire_count,
     output wire                                   retire_interval,
     output wire                                   retire_half,
@@ -38,10 +39,10 @@ module bw_gather_read #(
 
     // Buffer writes from the response queues
     input  wire                                   write0,
-    input  wire [12:0]                            write0_addr,
+    input  wire [$clog2(`BW_GATHER_SLOTS):0]      write0_addr,
     input  wire [`BW_DATA_W-1:0]                  write0_data,
     input  wire                                   write1,
-    input  wire [12:0]                            write1_addr,
+    input  wire [$clog2(`BW_GATHER_SLOTS):0]      write1_addr,
     input  wire [`BW_DATA_W-1:0]                  write1_data,
 
     output wire                                   m_feat_valid,
@@ -49,7 +50,7 @@ module bw_gather_read #(
     output wire                                   m_feat_marker,
     output wire [`BW_BEAT_BYTES*8-1:0]            m_feat_data,
     output wire [2:0]                             m_feat_terms,
-    output wire [2:0]                             m_feat_chunk,
+    output wire [$clog2(2048/`BW_FEAT_BYTES)-1:0] m_feat_chunk,
     output wire                                   m_feat_chunk_last,
     output wire [`BW_BEAT_TERMS*`BW_VTX_W-1:0]    m_feat_src,
     output wire [`BW_VOFF_W-1:0]                  m_feat_dst,
@@ -74,11 +75,24 @@ module bw_gather_read #(
   localparam ENTRIES   = 3;
   localparam AHEAD     = 4;
   localparam EDGE_W    = `BW_VTX_W + `BW_VOFF_W + 16 + 5;
-  localparam BANKS     = 16;
   localparam BEAT_W    = `BW_DATA_W;
   localparam OUT_W     = `BW_BEAT_BYTES * 8;
   localparam QUARTER   = OUT_W / 4;
   localparam STAGE_W   = QUARTER;
+  localparam SLOT_W    = $clog2(`BW_GATHER_SLOTS);
+  localparam BUF_W     = SLOT_W + 1;
+  localparam BANKS     = `BW_GATHER_BANKS;
+  localparam BANK_W    = $clog2(BANKS);
+  localparam DEPTH     = 2 * `BW_GATHER_SLOTS / BANKS;
+  // Rows of up to a quarter beat go four to a beat, rows of up to a chunk two
+  localparam QUARTER_BYTES = `BW_BEAT_BYTES / 4;
+  localparam FEAT_BYTES    = `BW_FEAT_BYTES;
+  localparam FEAT_SHIFT    = $clog2(FEAT_BYTES);
+  localparam CHUNK_INDEX_W = $clog2(2048 / FEAT_BYTES);
+  localparam CHUNK_SHIFT   = $clog2(FEAT_BYTES / 64);
+  // Memory beats under a chunk and under a staged row at any offset in their first beat
+  localparam CHUNK_SPAN    = FEAT_BYTES / 64 + 1;
+  localparam AHEAD_SPAN    = (QUARTER_BYTES + 126) / 64;
   localparam WCOUNT_W  = 13;
   localparam INDEX_W   = 4;
 
@@ -99,7 +113,7 @@ module bw_gather_read #(
   reg [1:0]              head_reg;
   reg [1:0]              count_reg;
   reg [1:0]              next_lane_reg;
-  reg [2:0]              chunk_reg;
+  reg [CHUNK_INDEX_W-1:0] chunk_reg;
 
   // Pack each lane as one edge word
   reg [LANES*EDGE_W-1:0] input_edges;
@@ -114,6 +128,73 @@ module bw_gather_read #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2:0] input_lane_max = s_edge_count - 3'd1;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Input register ahead of the entries, so that the row places of a new entry come from registers
+  reg                    in_valid_reg;
+  reg                    in_marker_reg;
+  reg                    in_drop_reg;
+  reg                    in_win_last_reg;
+  reg [WCOUNT_W-1:0]     in_windows_reg;
+  reg [LANES*EDGE_W-1:0] in_edges_reg;
+  reg [1:0]              in_max_reg;
+  reg [`BW_WUI_W-1:0]    in_info_reg;
+
+  assign s_edge_ready = rst_n && (!in_valid_reg || count_reg != 2'd3);
+  wire   edge_take    = s_edge_valid && s_edge_ready;
+  wire   in_move      = in_valid_reg && (count_reg != 2'd3);
+
+  // Slot, first buffer beat, byte offset and banks of the row of one edge. Rows over a chunk read
+  // the banks of their first chunk here, and the head entry moves them on by its chunk.
+  localparam PLACE_W = BANKS + 6 + BUF_W + SLOT_W;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [PLACE_W-1:0] place;
+    input [EDGE_W-1:0]     edge_word;
+    input [`BW_WUI_W-1:0]  info;
+    input [5:0]            stride;
+    input [SLOT_W-1:0]     mask;
+    reg   [SLOT_W-1:0]     row;
+    reg   [11:0]           bytes;
+    reg   [SLOT_W-1:0]     offset;
+    reg   [SLOT_W-1:0]     slot;
+    reg   [SLOT_W+5:0]     base_full;
+    reg   [11:0]           product;
+    reg   [31:0]           x_in;
+    reg   [5:0]            shift;
+    reg   [12:0]           span_end;
+    reg   [2:0]            span;
+    reg   [BANKS-1:0]      run;
+    reg   [2*BANKS-1:0]    rotated;
+    begin
+      row       = edge_word[EDGE_W-`BW_VTX_W +: SLOT_W];
+      bytes     = info[`BW_D_FMT] ? {info[`BW_D_FLEN_IN], 1'b0} : {1'b0, info[`BW_D_FLEN_IN]};
+      // Slots of the second half are offset by half the buffer, as in the row stage
+      offset    = info[`BW_WUI_HALF] ? (mask >> 1) + 1'b1 : {SLOT_W{1'b0}};
+      slot      = (row + offset) & mask;
+      base_full = slot * stride;
+      product   = row[5:0] * bytes[5:0];
+      x_in      = info[`BW_D_X_IN];
+      shift     = product[5:0] + x_in[5:0];
+      span_end  = {7'd0, shift} + {1'b0, bytes} + 13'd63;
+      span      = (!info[`BW_D_FMT] && bytes <= FEAT_BYTES) ? span_end[8:6] : CHUNK_SPAN[2:0];
+      run       = ~({BANKS{1'b1}} << span);
+      rotated   = {run, run} << base_full[BANK_W-1:0];
+      place     = {rotated[2*BANKS-1:BANKS], shift, base_full[BUF_W-1:0], slot};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Places of the input lanes, and their slots looked up beside those of the entries
+  wire [LANES*PLACE_W-1:0] in_place;
+
+  genvar h;
+  generate
+    for (h = 0; h < LANES; h = h + 1) begin : g_in_place
+      assign in_place[h*PLACE_W +: PLACE_W] = place(in_edges_reg[h*EDGE_W +: EDGE_W], in_info_reg,
+                                                    geometry_stride, geometry_mask);
+      assign slots[(POSITIONS+h)*SLOT_W +: SLOT_W] = in_place[h*PLACE_W +: SLOT_W];
+    end
+  endgenerate
 
   // Entries in age order
   wire [1:0] age_entry [0:ENTRIES-1];
@@ -133,15 +214,12 @@ module bw_gather_read #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg [ENTRIES-1:0] age_half;
   reg [11:0]        age_bytes       [0:ENTRIES-1];
-  reg [5:0]         age_base        [0:ENTRIES-1];
-  reg [11:0]        age_half_offset [0:ENTRIES-1];
   reg [`BW_CTX_W-1:0] age_ctx       [0:ENTRIES-1];
   reg [ENTRIES-1:0] age_chain;
   reg [ENTRIES-1:0] age_readable;
   reg [1:0]         age_window      [0:ENTRIES-1];
   /* verilator lint_off UNUSEDSIGNAL */
   reg [11:0]        age_granules;
-  reg [31:0]        age_x_in;
   reg [`BW_WUI_W-1:0] age_info;
   /* verilator lint_on UNUSEDSIGNAL */
   always @* begin
@@ -154,18 +232,13 @@ module bw_gather_read #(
       age_killed[k]      = ctx_kill[age_ctx[k]];
       age_half[k]        = age_info[`BW_WUI_HALF];
       age_bytes[k]       = age_info[`BW_D_FMT] ? {age_info[`BW_D_FLEN_IN], 1'b0} : {1'b0, age_info[`BW_D_FLEN_IN]};
-      age_x_in           = age_info[`BW_D_X_IN];
-      age_base[k]        = age_x_in[5:0];
-      age_quad[k]        = !age_info[`BW_D_FMT] && (age_bytes[k] <= 12'd128);
-      age_pair[k]        = !age_info[`BW_D_FMT] && (age_bytes[k] > 12'd128) && (age_bytes[k] <= 12'd256);
+      age_quad[k]        = !age_info[`BW_D_FMT] && (age_bytes[k] <= QUARTER_BYTES);
+      age_pair[k]        = !age_info[`BW_D_FMT] && (age_bytes[k] > QUARTER_BYTES) && (age_bytes[k] <= FEAT_BYTES);
       age_granules       = (age_bytes[k] + 12'd15) >> 4;
-      // A second destination may join a beat when the padded row is 1, 2, 4 or 8 granules, so rows
-      // of unlike parity fall on disjoint banks of the aggregation buffer
+      // A second destination may join a beat when the padded row is a power of two of granules, so
+      // rows of unlike parity fall on disjoint banks of the aggregation buffer
       age_second_ok[k]   = age_quad[k] && !age_info[`BW_WUI_HUB] &&
-                           (age_granules == 12'd1 || age_granules == 12'd2 ||
-                            age_granules == 12'd4 || age_granules == 12'd8);
-      // Slots of the second half are offset by half the buffer, as in the row stage
-      age_half_offset[k] = age_half[k] ? {1'b0, geometry_mask[11:1]} + 12'd1 : 12'd0;
+                           ((age_granules & (age_granules - 12'd1)) == 12'd0);
     end
 
     // Window of each entry counted from the head window, and whether its rows have all decided
@@ -173,14 +246,14 @@ module bw_gather_read #(
     age_window[1] = {1'b0, age_win_last[0]};
     age_window[2] = {1'b0, age_win_last[0]} + {1'b0, age_win_last[1]};
 
-    // A beat runs on into the next entry only inside one window, and only for rows of up to 128 bytes
+    // A beat runs on into the next entry only inside one window, and only for rows of up to a quarter beat
     age_chain[0] = 1'b1;
     age_chain[1] = age_quad[0] && age_valid[1] && !age_marker[0] && !age_marker[1] && !age_win_last[0];
     age_chain[2] = age_chain[1] && age_valid[2] && !age_marker[2] && !age_win_last[1];
 
     // Rows are read ahead only for live entries up to the first marker
     for (k = 0; k < ENTRIES; k = k + 1) begin
-      age_readable[k] = age_valid[k] && !age_marker[k] && !age_killed[k] && age_quad[k] &&
+      age_readable[k] = age_valid[k] && !age_marker[k] && age_quad[k] &&
                         (windows_open > {14'd0, age_window[k]});
     end
     age_readable[1] = age_readable[1] && !age_marker[0];
@@ -199,33 +272,45 @@ module bw_gather_read #(
   wire [WCOUNT_W-1:0]  head_windows  = entry_windows_reg[head];
   wire                 head_drop     = entry_drop_reg[head];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [11:0]          head_bytes_up = head_bytes + 12'd255;
+  wire [11:0]          head_bytes_up = head_bytes + FEAT_BYTES - 1;
+  wire [11:0]          chunk_max     = (head_bytes_up >> FEAT_SHIFT) - 12'd1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [3:0]           chunk_max     = head_bytes_up[11:8] - 4'd1;
-  wire                 chunk_last    = head_quad || head_pair || ({1'b0, chunk_reg} == chunk_max);
-  wire [11:0]          head_left     = head_bytes - {1'b0, chunk_reg, 8'd0};
+  wire                 chunk_last    = head_quad || head_pair || (chunk_reg == chunk_max[CHUNK_INDEX_W-1:0]);
+  wire [11:0]          head_left     = head_bytes - ({{(12-CHUNK_INDEX_W){1'b0}}, chunk_reg} << FEAT_SHIFT);
   wire [2:0]           head_limit    = head_quad ? 3'd4 : head_pair ? 3'd2 : 3'd1;
   wire                 windows_met   = windows_open >= {3'd0, head_windows};
+
+  // Row places of every entry lane, formed again each cycle from the entry so that a geometry
+  // change reaches them before any window of the new geometry opens, and their slots ready. The
+  // ready bits are a cycle old, so the window count that opens an entry is a cycle old as well
+  // and a slot is never seen ready from before the fill that its window started.
+  reg [PLACE_W-1:0]   place_reg [0:POSITIONS-1];
+  reg [POSITIONS-1:0] ready_reg;
+
+  generate
+    for (h = 0; h < POSITIONS; h = h + 1) begin : g_place
+      assign slots[h*SLOT_W +: SLOT_W] = place_reg[h][SLOT_W-1:0];
+    end
+  endgenerate
 
   // Per-position slot, buffer position, byte offset and banks
   reg [POSITIONS-1:0]       position_present;
   reg [POSITIONS-1:0]       position_chain;
   reg [POSITIONS-1:0]       position_staged;
   reg [POSITIONS-1:0]       position_readable;
+  reg [POSITIONS-1:0]       position_killed;
+  reg [POSITIONS-1:0]       position_ready;
   reg [POSITIONS-1:0]       position_run_last;
   reg [POSITIONS-1:0]       position_parity;
   reg [POSITIONS*BANKS-1:0] position_banks;
   reg [EDGE_W-1:0]          position_edge  [0:POSITIONS-1];
-  reg [11:0]                position_slot  [0:POSITIONS-1];
-  reg [12:0]                position_base  [0:POSITIONS-1];
-  reg [12:0]                position_start [0:POSITIONS-1];
+  reg [SLOT_W-1:0]          position_slot  [0:POSITIONS-1];
+  reg [BUF_W-1:0]           position_base  [0:POSITIONS-1];
+  reg [BUF_W-1:0]           position_start [0:POSITIONS-1];
   reg [5:0]                 position_shift [0:POSITIONS-1];
   reg [INDEX_W-1:0]         position_index [0:POSITIONS-1];
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [11:0]                position_product;
-  reg [17:0]                position_base_full;
-  reg [12:0]                position_span_end;
-  reg [2:0]                 position_span;
+  reg [PLACE_W-1:0]         position_place;
   reg [BANKS-1:0]           position_run;
   reg [2*BANKS-1:0]         position_rotated;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -240,35 +325,33 @@ module bw_gather_read #(
       position_chain[i]    = age_chain[k];
       position_staged[i]     = entry_staged_reg[age_entry[k]][j];
       position_readable[i] = age_readable[k];
+      position_killed[i]   = age_killed[k];
       position_run_last[i] = position_edge[i][2];
       position_parity[i]   = position_edge[i][21];
-      position_slot[i]     = (position_edge[i][EDGE_W-`BW_VTX_W +: 12] + age_half_offset[k]) & geometry_mask;
-      position_product     = position_edge[i][EDGE_W-`BW_VTX_W +: 6] * age_bytes[k][5:0];
-      position_shift[i]    = position_product[5:0] + age_base[k];
-      position_base_full   = position_slot[i] * geometry_stride;
-      position_base[i]     = position_base_full[12:0];
-      position_start[i]    = position_base_full[12:0] +
-                             ((age_quad[k] || age_pair[k] || k != 0) ? 13'd0 : {8'd0, chunk_reg, 2'b00});
-      position_span_end    = {7'd0, position_shift[i]} + {1'b0, age_bytes[k]} + 13'd63;
-      position_span        = (age_quad[k] || age_pair[k]) ? position_span_end[8:6] : 3'd5;
-      position_run         = (16'd1 << position_span) - 16'd1;
-      position_rotated     = {position_run, position_run} << position_start[i][3:0];
-      position_banks[i*BANKS +: BANKS] = position_rotated[2*BANKS-1:BANKS];
+      position_place       = place_reg[age_entry[k]*LANES + j];
+      position_ready[i]    = ready_reg[age_entry[k]*LANES + j];
+      position_slot[i]     = position_place[SLOT_W-1:0];
+      position_base[i]     = position_place[SLOT_W +: BUF_W];
+      position_shift[i]    = position_place[SLOT_W+BUF_W +: 6];
+      // A row over a chunk reads the chunk of the head entry
+      position_start[i]    = position_base[i] +
+                             ((age_quad[k] || age_pair[k] || k != 0) ? {BUF_W{1'b0}} :
+                              ({{(BUF_W-CHUNK_INDEX_W){1'b0}}, chunk_reg} << CHUNK_SHIFT));
+      position_run         = ~({BANKS{1'b1}} << CHUNK_SPAN);
+      position_rotated     = {position_run, position_run} << position_start[i][BANK_W-1:0];
+      position_banks[i*BANKS +: BANKS] = (age_quad[k] || age_pair[k] || k != 0) ?
+                                         position_place[PLACE_W-1 -: BANKS] : position_rotated[2*BANKS-1:BANKS];
     end
   end
 
-  generate
-    for (g = 0; g < POSITIONS; g = g + 1) begin : g_slot
-      assign slots[g*12 +: 12] = position_slot[g];
-    end
-  endgenerate
 
   // Room in the beat stage
   wire                    e2_free;
 
   // Choose the beat and the rows read ahead. Nothing is read while the output stage is full, so the
-  // read data of a waiting beat stays in the bank registers.
-  wire                   beat_open = head_valid && !head_marker && !head_killed && (windows_open != 16'd0) && e2_free;
+  // read data of a waiting beat stays in the bank registers. The choice does not look at the output
+  // stage or the kill, which only gate what it chose, to keep both inputs off its path.
+  wire                   beat_open = head_valid && !head_marker && (windows_open != 16'd0);
   wire [POSITIONS-1:0]   take;
   wire [2:0]             take_count;
   wire [POSITIONS-1:0]   second_take;
@@ -286,7 +369,7 @@ module bw_gather_read #(
     .present      (position_present),
     .chain        (position_chain),
     .staged       (position_staged),
-    .ready        (slots_ok),
+    .ready        (position_ready),
     .readable     (position_readable),
     .banks        (position_banks),
     .run_last     (position_run_last),
@@ -303,10 +386,11 @@ module bw_gather_read #(
   );
 
   wire [POSITIONS-1:0] take_all   = take | second_take;
-  wire                 edge_issue = beat_open && (take_count != 3'd0);
-  wire [POSITIONS-1:0] ahead      = e2_free ? ahead_pick : {POSITIONS{1'b0}};
-  wire [POSITIONS-1:0] fresh      = (edge_issue ? take_all : {POSITIONS{1'b0}}) & ~position_staged;
-  wire [POSITIONS-1:0] read_now   = fresh | ahead;
+  wire                 edge_issue = beat_open && (take_count != 3'd0) && e2_free && !head_killed;
+  wire [POSITIONS-1:0] ahead      = e2_free ? ahead_pick & ~position_killed : {POSITIONS{1'b0}};
+  wire [POSITIONS-1:0] fresh_pick = take_all & ~position_staged;
+  wire [POSITIONS-1:0] read_pick  = fresh_pick | ahead_pick;
+  wire [POSITIONS-1:0] read_now   = (edge_issue ? fresh_pick : {POSITIONS{1'b0}}) | ahead;
 
   // Markers, kill items and dropped entries at the head
   wire marker_wait  = head_valid && head_marker && windows_met;
@@ -355,8 +439,6 @@ module bw_gather_read #(
     end
   end
 
-  assign s_edge_ready    = rst_n && (count_reg != 2'd3);
-  wire   edge_take       = s_edge_valid && s_edge_ready;
   wire [1:0] load_entry  = (head_reg + count_reg >= 3'd3) ? head_reg + count_reg - 2'd3 : head_reg + count_reg;
 
   assign retire_count    = (window_done || (edge_drop && age_win_last[0])) ? 13'd1 :
@@ -364,38 +446,41 @@ module bw_gather_read #(
   assign retire_interval = marker_issue && head_info[`BW_WUI_IV_CLOSE];
   assign retire_half     = head_info[`BW_WUI_HALF];
 
-  // Buffer banks of 512 beats, bank = beat modulo 16, so the beats of one row are in different banks
+  // Buffer banks, bank = beat modulo BANKS, so the beats of one row are in different banks
   wire [BEAT_W-1:0] bank_rdata [0:BANKS-1];
 
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_bank
-      localparam [3:0] BANK = g;
-      reg        read;
-      reg [12:0] raddr;
+      localparam [BANK_W-1:0] BANK = g;
+      reg             read;
+      reg [BUF_W-1:0] raddr;
+      // The reads chosen use distinct banks, so their addresses are merged before the gating
       always @* begin
         read  = 1'b0;
-        raddr = 13'd0;
+        raddr = {BUF_W{1'b0}};
         for (i = 0; i < POSITIONS; i = i + 1) begin
           if (read_now[i] && position_banks[i*BANKS + g]) begin
-            read  = 1'b1;
-            raddr = raddr | (position_start[i] + {9'd0, BANK - position_start[i][3:0]});
+            read = 1'b1;
+          end
+          if (read_pick[i] && position_banks[i*BANKS + g]) begin
+            raddr = raddr | (position_start[i] + {{(BUF_W-BANK_W){1'b0}}, BANK - position_start[i][BANK_W-1:0]});
           end
         end
       end
 
-      wire we0 = write0 && (write0_addr[3:0] == BANK);
-      wire we1 = write1 && (write1_addr[3:0] == BANK);
+      wire we0 = write0 && (write0_addr[BANK_W-1:0] == BANK);
+      wire we1 = write1 && (write1_addr[BANK_W-1:0] == BANK);
 
       bw_ram_1r1w #(
         .WIDTH (BEAT_W),
-        .DEPTH (512)
+        .DEPTH (DEPTH)
       ) u_bank (
         .clk   (clk),
         .re    (read),
-        .raddr (raddr[12:4]),
+        .raddr (raddr[BUF_W-1:BANK_W]),
         .rdata (bank_rdata[g]),
         .we    (we0 || we1),
-        .waddr (we0 ? write0_addr[12:4] : write1_addr[12:4]),
+        .waddr (we0 ? write0_addr[BUF_W-1:BANK_W] : write1_addr[BUF_W-1:BANK_W]),
         .wdata (we0 ? write0_data : write1_data)
       );
     end
@@ -404,13 +489,13 @@ module bw_gather_read #(
   // Read-ahead lanes, one cycle behind their read
   reg [AHEAD-1:0]   ahead_valid_reg;
   reg [INDEX_W-1:0] ahead_index_reg [0:AHEAD-1];
-  reg [3:0]         ahead_bank_reg  [0:AHEAD-1];
+  reg [BANK_W-1:0]  ahead_bank_reg  [0:AHEAD-1];
   reg [5:0]         ahead_shift_reg [0:AHEAD-1];
   reg [7:0]         ahead_bytes_reg [0:AHEAD-1];
 
   reg [AHEAD-1:0]   ahead_lane_valid;
   reg [INDEX_W-1:0] ahead_lane_index [0:AHEAD-1];
-  reg [3:0]         ahead_lane_bank  [0:AHEAD-1];
+  reg [BANK_W-1:0]  ahead_lane_bank  [0:AHEAD-1];
   reg [5:0]         ahead_lane_shift [0:AHEAD-1];
   reg [7:0]         ahead_lane_bytes [0:AHEAD-1];
   reg [2:0]         ahead_rank;
@@ -419,15 +504,15 @@ module bw_gather_read #(
     for (j = 0; j < AHEAD; j = j + 1) begin
       ahead_lane_valid[j] = 1'b0;
       ahead_lane_index[j] = {INDEX_W{1'b0}};
-      ahead_lane_bank[j]  = 4'd0;
+      ahead_lane_bank[j]  = {BANK_W{1'b0}};
       ahead_lane_shift[j] = 6'd0;
       ahead_lane_bytes[j] = 8'd0;
     end
     for (i = 0; i < POSITIONS; i = i + 1) begin
-      if (ahead[i] && ahead_rank < AHEAD[2:0]) begin
-        ahead_lane_valid[ahead_rank[1:0]] = 1'b1;
+      if (ahead_pick[i] && ahead_rank < AHEAD[2:0]) begin
+        ahead_lane_valid[ahead_rank[1:0]] = ahead[i];
         ahead_lane_index[ahead_rank[1:0]] = position_index[i];
-        ahead_lane_bank[ahead_rank[1:0]]  = position_start[i][3:0];
+        ahead_lane_bank[ahead_rank[1:0]]  = position_start[i][BANK_W-1:0];
         ahead_lane_shift[ahead_rank[1:0]] = position_shift[i];
         ahead_lane_bytes[ahead_rank[1:0]] = age_bytes[i/LANES][7:0];
         ahead_rank = ahead_rank + 3'd1;
@@ -435,24 +520,24 @@ module bw_gather_read #(
     end
   end
 
-  // Staged rows, one word of 128 bytes per entry lane
+  // Staged rows, one word of a quarter beat per entry lane
   reg [STAGE_W-1:0]       stage_reg [0:ENTRIES*LANES-1];
   wire [AHEAD*STAGE_W-1:0] ahead_data;
 
   generate
     for (g = 0; g < AHEAD; g = g + 1) begin : g_ahead
-      reg [3*BEAT_W-1:0] window;
-      reg [STAGE_W-1:0]  keep;
+      reg [AHEAD_SPAN*BEAT_W-1:0] window;
+      reg [STAGE_W-1:0]           keep;
       always @* begin
-        for (i = 0; i < 3; i = i + 1) begin
-          window[i*BEAT_W +: BEAT_W] = bank_rdata[(ahead_bank_reg[g] + i[3:0]) & 4'hF];
+        for (i = 0; i < AHEAD_SPAN; i = i + 1) begin
+          window[i*BEAT_W +: BEAT_W] = bank_rdata[ahead_bank_reg[g] + i[BANK_W-1:0]];
         end
         for (i = 0; i < STAGE_W / 8; i = i + 1) begin
           keep[i*8 +: 8] = (i < ahead_bytes_reg[g]) ? 8'hFF : 8'h00;
         end
       end
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [3*BEAT_W-1:0] shifted = window >> {ahead_shift_reg[g], 3'b000};
+      wire [AHEAD_SPAN*BEAT_W-1:0] shifted = window >> {ahead_shift_reg[g], 3'b000};
       /* verilator lint_on UNUSEDSIGNAL */
       assign ahead_data[g*STAGE_W +: STAGE_W] = shifted[STAGE_W-1:0] & keep;
     end
@@ -468,7 +553,7 @@ module bw_gather_read #(
 
   // Lane fields of the beat, term 0 first, and a second destination from term 2
   reg [LANES*EDGE_W-1:0]  beat_edges;
-  reg [LANES*4-1:0]       beat_banks;
+  reg [LANES*BANK_W-1:0]  beat_banks;
   reg [LANES*6-1:0]       beat_shifts;
   reg [LANES-1:0]         beat_term;
   reg [LANES-1:0]         beat_staged;
@@ -478,7 +563,7 @@ module bw_gather_read #(
   reg [2:0]               term_rank;
   always @* begin
     beat_edges  = {(LANES*EDGE_W){1'b0}};
-    beat_banks  = {(LANES*4){1'b0}};
+    beat_banks  = {(LANES*BANK_W){1'b0}};
     beat_shifts = {(LANES*6){1'b0}};
     beat_term   = {LANES{1'b0}};
     beat_staged = {LANES{1'b0}};
@@ -489,7 +574,7 @@ module bw_gather_read #(
       term_rank = second_take[i] ? second_rank : first_rank;
       if ((take[i] || second_take[i]) && term_rank < 3'd4) begin
         beat_edges[term_rank[1:0]*EDGE_W +: EDGE_W]   = position_edge[i];
-        beat_banks[term_rank[1:0]*4 +: 4]             = position_start[i][3:0];
+        beat_banks[term_rank[1:0]*BANK_W +: BANK_W]   = position_start[i][BANK_W-1:0];
         beat_shifts[term_rank[1:0]*6 +: 6]            = position_shift[i];
         beat_term[term_rank[1:0]]                     = 1'b1;
         beat_staged[term_rank[1:0]]                   = position_staged[i];
@@ -510,8 +595,10 @@ module bw_gather_read #(
       entry_win_last_reg <= {ENTRIES{1'b0}};
       head_reg         <= 2'd0;
       count_reg        <= 2'd0;
+      in_valid_reg     <= 1'b0;
+      ready_reg        <= {POSITIONS{1'b0}};
       next_lane_reg    <= 2'd0;
-      chunk_reg        <= 3'd0;
+      chunk_reg        <= {CHUNK_INDEX_W{1'b0}};
       ahead_valid_reg  <= {AHEAD{1'b0}};
       for (k = 0; k < ENTRIES; k = k + 1) begin
         entry_staged_reg[k]  <= {LANES{1'b0}};
@@ -528,22 +615,42 @@ module bw_gather_read #(
 
       // Advance the head past the entries that left, then take a new transfer into the free entry
       head_reg      <= (head_reg + finished >= 3'd3) ? head_reg + finished - 2'd3 : head_reg + finished;
-      count_reg     <= count_reg - finished + {1'b0, edge_take};
+      count_reg     <= count_reg - finished + {1'b0, in_move};
       next_lane_reg <= new_next_lane;
       if (edge_issue && !chunk_last) begin
-        chunk_reg <= chunk_reg + 3'd1;
+        chunk_reg <= chunk_reg + 1'b1;
       end else if (edge_issue || finished != 2'd0) begin
-        chunk_reg <= 3'd0;
+        chunk_reg <= {CHUNK_INDEX_W{1'b0}};
       end
+      // Take a transfer into the input register, and move it into the free entry
       if (edge_take) begin
-        entry_marker_reg[load_entry]   <= s_edge_marker;
-        entry_drop_reg[load_entry]     <= s_edge_marker && s_edge_drop;
-        entry_win_last_reg[load_entry] <= s_edge_win_last && !s_edge_marker;
-        entry_windows_reg[load_entry]  <= s_edge_marker ? s_edge_windows : {WCOUNT_W{1'b0}};
-        entry_edges_reg[load_entry]    <= input_edges;
-        entry_max_reg[load_entry]      <= s_edge_marker ? 2'd0 : input_lane_max[1:0];
-        entry_info_reg[load_entry]     <= s_edge_info;
-        entry_staged_reg[load_entry]     <= {LANES{1'b0}};
+        in_valid_reg    <= 1'b1;
+        in_marker_reg   <= s_edge_marker;
+        in_drop_reg     <= s_edge_marker && s_edge_drop;
+        in_win_last_reg <= s_edge_win_last && !s_edge_marker;
+        in_windows_reg  <= s_edge_marker ? s_edge_windows : {WCOUNT_W{1'b0}};
+        in_edges_reg    <= input_edges;
+        in_max_reg      <= s_edge_marker ? 2'd0 : input_lane_max[1:0];
+        in_info_reg     <= s_edge_info;
+      end else if (in_move) begin
+        in_valid_reg <= 1'b0;
+      end
+      if (in_move) begin
+        entry_marker_reg[load_entry]   <= in_marker_reg;
+        entry_drop_reg[load_entry]     <= in_drop_reg;
+        entry_win_last_reg[load_entry] <= in_win_last_reg;
+        entry_windows_reg[load_entry]  <= in_windows_reg;
+        entry_edges_reg[load_entry]    <= in_edges_reg;
+        entry_max_reg[load_entry]      <= in_max_reg;
+        entry_info_reg[load_entry]     <= in_info_reg;
+        entry_staged_reg[load_entry]   <= {LANES{1'b0}};
+      end
+
+      // Look up the slots of every entry lane again, and of the transfer moving in
+      for (k = 0; k < ENTRIES; k = k + 1) begin
+        for (j = 0; j < LANES; j = j + 1) begin
+          ready_reg[k*LANES+j] <= (in_move && load_entry == k[1:0]) ? slots_ok[POSITIONS+j] : slots_ok[k*LANES+j];
+        end
       end
 
       ahead_valid_reg <= ahead_lane_valid;
@@ -552,6 +659,20 @@ module bw_gather_read #(
         ahead_bank_reg[j]  <= ahead_lane_bank[j];
         ahead_shift_reg[j] <= ahead_lane_shift[j];
         ahead_bytes_reg[j] <= ahead_lane_bytes[j];
+      end
+    end
+  end
+
+  // Place the rows of every entry lane, a moving transfer from its own lanes
+  always @(posedge clk) begin
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      for (j = 0; j < LANES; j = j + 1) begin
+        if (in_move && load_entry == k[1:0]) begin
+          place_reg[k*LANES+j] <= in_place[j*PLACE_W +: PLACE_W];
+        end else begin
+          place_reg[k*LANES+j] <= place(entry_edges_reg[k][j*EDGE_W +: EDGE_W], entry_info_reg[k],
+                                        geometry_stride, geometry_mask);
+        end
       end
     end
   end
@@ -572,6 +693,7 @@ module bw_gather_read #(
 
   bw_gather_beat #(
     .BANKS   (BANKS),
+    .BANK_W  (BANK_W),
     .STAGED  (ENTRIES * LANES),
     .INDEX_W (INDEX_W)
   ) u_beat (
@@ -626,6 +748,9 @@ module bw_gather_read #(
   reg [`BW_NCTX-1:0] busy_next;
   always @* begin
     busy_next = beat_busy;
+    if (in_valid_reg && !in_drop_reg) begin
+      busy_next[in_info_reg[`BW_WUI_CTX]] = 1'b1;
+    end
     for (k = 0; k < ENTRIES; k = k + 1) begin
       if (age_valid[k] && !entry_drop_reg[age_entry[k]]) begin
         busy_next[age_ctx[k]] = 1'b1;
@@ -637,7 +762,8 @@ module bw_gather_read #(
 
   // Reads for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [POSITIONS*13-1:0]         check_base;
+  reg [POSITIONS*SLOT_W-1:0]     check_slot;
+  reg [POSITIONS*BUF_W-1:0]      check_base;
   reg [POSITIONS*6-1:0]          check_shift;
   reg [POSITIONS*12-1:0]         check_bytes;
   reg [POSITIONS*`BW_VTX_W-1:0]  check_row;
@@ -645,7 +771,8 @@ module bw_gather_read #(
   reg [POSITIONS-1:0]            check_half;
   always @* begin
     for (i = 0; i < POSITIONS; i = i + 1) begin
-      check_base[i*13 +: 13]                   = position_base[i];
+      check_slot[i*SLOT_W +: SLOT_W]           = position_slot[i];
+      check_base[i*BUF_W +: BUF_W]             = position_base[i];
       check_shift[i*6 +: 6]                    = position_shift[i];
       check_bytes[i*12 +: 12]                  = age_bytes[i/LANES];
       check_row[i*`BW_VTX_W +: `BW_VTX_W]      = position_edge[i][EDGE_W-1 -: `BW_VTX_W];
@@ -653,7 +780,7 @@ module bw_gather_read #(
       check_half[i]                            = age_half[i/LANES];
     end
   end
-  wire [2:0] check_chunk = (head_quad || head_pair) ? 3'd0 : chunk_reg;
+  wire [CHUNK_INDEX_W-1:0] check_chunk = (head_quad || head_pair) ? {CHUNK_INDEX_W{1'b0}} : chunk_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

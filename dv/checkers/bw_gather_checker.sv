@@ -26,7 +26,7 @@ module bw_gather_checker (
   input logic                       m_feat_marker,
   input logic [`BW_BEAT_BYTES*8-1:0] m_feat_data,
   input logic [2:0]                 m_feat_terms,
-  input logic [2:0]                 m_feat_chunk,
+  input logic [$clog2(2048/`BW_FEAT_BYTES)-1:0] m_feat_chunk,
   input logic                       m_feat_chunk_last,
   input logic [`BW_BEAT_TERMS*`BW_VTX_W-1:0] m_feat_src,
   input logic [`BW_VOFF_W-1:0]      m_feat_dst,
@@ -42,24 +42,24 @@ module bw_gather_checker (
   input logic                       s_row_win_last,
   input logic [`BW_WUI_W-1:0]       s_row_info,
   input logic [`BW_ROW_LANES*`BW_VTX_W-1:0] s_row_index,
-  input logic [7:0]                 alloc,
-  input logic [8*12-1:0]            alloc_slot,
+  input logic [`BW_GATHER_TAG_BANKS-1:0] alloc,
+  input logic [`BW_GATHER_TAG_BANKS*$clog2(`BW_GATHER_SLOTS)-1:0] alloc_slot,
   input logic [`BW_CTX_W-1:0]       alloc_ctx,
   input logic                       alloc_half,
-  input logic [8*24-1:0]            alloc_row,
-  input logic [8*$clog2(`BW_GATHER_FILLS)-1:0] alloc_fill,
+  input logic [`BW_GATHER_TAG_BANKS*24-1:0] alloc_row,
+  input logic [`BW_GATHER_TAG_BANKS*$clog2(`BW_GATHER_FILLS)-1:0] alloc_fill,
   input logic                       write0,
-  input logic [12:0]                write0_addr,
+  input logic [$clog2(`BW_GATHER_SLOTS):0] write0_addr,
   input logic [$clog2(`BW_GATHER_FILLS)-1:0] write0_fill,
   input logic                       write1,
-  input logic [12:0]                write1_addr,
+  input logic [$clog2(`BW_GATHER_SLOTS):0] write1_addr,
   input logic [$clog2(`BW_GATHER_FILLS)-1:0] write1_fill,
   input logic                       clear_all,
   input logic [1:0]                 clear_half,
   input logic [11:0]                read_issue,
-  input logic [12*12-1:0]           read_slot,
-  input logic [12*13-1:0]           read_base,
-  input logic [2:0]                 read_chunk,
+  input logic [12*$clog2(`BW_GATHER_SLOTS)-1:0] read_slot,
+  input logic [12*($clog2(`BW_GATHER_SLOTS)+1)-1:0] read_base,
+  input logic [$clog2(2048/`BW_FEAT_BYTES)-1:0] read_chunk,
   input logic [12*6-1:0]            read_shift,
   input logic [12*12-1:0]           read_bytes,
   input logic [12*`BW_VTX_W-1:0]    read_row,
@@ -81,6 +81,10 @@ module bw_gather_checker (
 
   localparam int CREDITS = `BW_GATHER_CREDITS;
   localparam int FILL_W = $clog2(`BW_GATHER_FILLS);
+  localparam int SLOTS = `BW_GATHER_SLOTS;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int BUF_W = SLOT_W + 1;
+  localparam int CHUNK = `BW_FEAT_BYTES;
 
   int failures = 0;
 
@@ -206,13 +210,13 @@ module bw_gather_checker (
   end
 
   // Shadow of every slot and buffer beat, kept from allocations and writes
-  bit                  shadow_valid  [4096];
-  logic [`BW_CTX_W-1:0] shadow_ctx   [4096];
-  logic                shadow_half   [4096];
-  logic [23:0]         shadow_row    [4096];
-  int unsigned         shadow_serial [4096];
-  int unsigned         shadow_epoch  [4096];
-  int unsigned         beat_serial   [8192];
+  bit                  shadow_valid  [SLOTS];
+  logic [`BW_CTX_W-1:0] shadow_ctx   [SLOTS];
+  logic                shadow_half   [SLOTS];
+  logic [23:0]         shadow_row    [SLOTS];
+  int unsigned         shadow_serial [SLOTS];
+  int unsigned         shadow_epoch  [SLOTS];
+  int unsigned         beat_serial   [2*SLOTS];
   int unsigned         fill_serial   [`BW_GATHER_FILLS];
   int unsigned         epoch [2];
   int unsigned         serial;
@@ -225,14 +229,14 @@ module bw_gather_checker (
     end else begin
       for (int lane = 0; lane < 12; lane++) begin
         if (read_issue[lane]) begin
-          automatic int unsigned s        = read_slot[lane*12 +: 12];
+          automatic int unsigned s        = read_slot[lane*SLOT_W +: SLOT_W];
           automatic logic        half     = read_half[lane];
           automatic logic [`BW_CTX_W-1:0] ctx = read_ctx[lane*`BW_CTX_W +: `BW_CTX_W];
           automatic int          bytes    = read_bytes[lane*12 +: 12];
-          automatic int          first    = 256 * read_chunk;
-          automatic int          last     = (first + 256 < bytes) ? first + 255 : bytes - 1;
+          automatic int          first    = CHUNK * read_chunk;
+          automatic int          last     = (first + CHUNK < bytes) ? first + CHUNK - 1 : bytes - 1;
           automatic int          shift    = read_shift[lane*6 +: 6];
-          automatic int          base     = read_base[lane*13 +: 13];
+          automatic int          base     = read_base[lane*BUF_W +: BUF_W];
           automatic logic [23:0] row      = read_row[lane*`BW_VTX_W +: 24];
           if (!(shadow_valid[s] && shadow_ctx[s] == ctx && shadow_half[s] == half &&
                 shadow_row[s] == row && shadow_epoch[s] == epoch[half])) begin
@@ -241,10 +245,10 @@ module bw_gather_checker (
                    ctx, row, s);
           end else begin
             for (int b = (shift + first) / 64; b <= (shift + last) / 64; b++) begin
-              if (beat_serial[(base + b) % 8192] != shadow_serial[s]) begin
+              if (beat_serial[(base + b) % (2*SLOTS)] != shadow_serial[s]) begin
                 failures++;
                 $error("bw_gather: row %0d reads buffer beat %0d written by another fill",
-                       row, (base + b) % 8192);
+                       row, (base + b) % (2*SLOTS));
               end
             end
           end
@@ -259,9 +263,9 @@ module bw_gather_checker (
           epoch[h] = epoch[h] + 1;
         end
       end
-      for (int bank = 0; bank < 8; bank++) begin
+      for (int bank = 0; bank < `BW_GATHER_TAG_BANKS; bank++) begin
         if (alloc[bank]) begin
-          automatic int unsigned s = alloc_slot[bank*12 +: 12];
+          automatic int unsigned s = alloc_slot[bank*SLOT_W +: SLOT_W];
           serial = serial + 1;
           shadow_valid[s]  = 1'b1;
           shadow_ctx[s]    = alloc_ctx;
@@ -391,14 +395,11 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .m_feat_pair_dst   (m_feat_pair_dst),
   .m_feat_pair_terms (m_feat_pair_terms),
   .alloc             (r2_alloc),
-  .alloc_slot        ({alloc_slot[7], alloc_slot[6], alloc_slot[5], alloc_slot[4],
-                       alloc_slot[3], alloc_slot[2], alloc_slot[1], alloc_slot[0]}),
+  .alloc_slot        (check_alloc_slot),
   .alloc_ctx         (r2_ctx_reg),
   .alloc_half        (r2_half_reg),
-  .alloc_row         ({g_bank[7].u_bank.r2_row_reg, g_bank[6].u_bank.r2_row_reg, g_bank[5].u_bank.r2_row_reg, g_bank[4].u_bank.r2_row_reg,
-                       g_bank[3].u_bank.r2_row_reg, g_bank[2].u_bank.r2_row_reg, g_bank[1].u_bank.r2_row_reg, g_bank[0].u_bank.r2_row_reg}),
-  .alloc_fill        ({alloc_fill[7], alloc_fill[6], alloc_fill[5], alloc_fill[4],
-                       alloc_fill[3], alloc_fill[2], alloc_fill[1], alloc_fill[0]}),
+  .alloc_row         (check_alloc_row),
+  .alloc_fill        (check_alloc_fill),
   .write0            (write0),
   .write0_addr       (head_addr[0]),
   .write0_fill       (head_fill[0]),
@@ -408,7 +409,7 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .clear_all         (geometry_change),
   .clear_half        (clear_half),
   .read_issue        (u_read.read_now),
-  .read_slot         (read_slots),
+  .read_slot         (u_read.check_slot),
   .read_base         (u_read.check_base),
   .read_chunk        (u_read.check_chunk),
   .read_shift        (u_read.check_shift),
