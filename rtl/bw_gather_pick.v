@@ -3,7 +3,8 @@
 module bw_gather_pick #(
     parameter POSITIONS = 12,
     parameter BANKS     = 16,
-    parameter AHEAD     = 4
+    parameter AHEAD     = 4,
+    parameter TERMS     = 4
 ) (
     // Edges in stream order, the oldest unsent first
     input  wire [POSITIONS-1:0]       present,
@@ -24,87 +25,148 @@ module bw_gather_pick #(
     output reg  [2:0]                 take_count,
     output reg  [POSITIONS-1:0]       second_take,
     output reg  [1:0]                 second_count,
+    output reg  [TERMS*POSITIONS-1:0] term,
     output reg  [POSITIONS-1:0]       ahead,
-    output reg  [BANKS-1:0]           banks_read
+    output reg  [AHEAD*POSITIONS-1:0] ahead_lane
 );
 
-  integer p;
+  localparam COUNT_W = $clog2(POSITIONS + 1);
 
-  // Walk the chain: the first run up to the first edge that does not fit, then the first one or two
-  // edges of a second run, which goes on in the lower lanes of the next beat when it does not end
-  reg             stop;
-  reg             in_second;
-  reg             last_seen;
-  reg             first_parity;
-  reg             fits;
-  reg [BANKS-1:0] used;
-  reg [BANKS-1:0] second_used;
-  reg [BANKS-1:0] lane_banks;
-  always @* begin
-    take         = {POSITIONS{1'b0}};
-    take_count   = 3'd0;
-    second_take  = {POSITIONS{1'b0}};
-    second_count = 2'd0;
-    stop         = !beat_open;
-    in_second    = 1'b0;
-    last_seen    = 1'b0;
-    first_parity = 1'b0;
-    used         = {BANKS{1'b0}};
-    second_used  = {BANKS{1'b0}};
-    for (p = 0; p < POSITIONS; p = p + 1) begin
-      lane_banks = banks[p*BANKS +: BANKS];
-      fits       = staged[p] || (ready[p] && ((lane_banks & (used | second_used)) == {BANKS{1'b0}}));
-      if (present[p] && chain[p] && !stop) begin
-        if (!in_second) begin
-          if (take_count == 3'd0 || (!last_seen && take_count < limit)) begin
-            if (fits) begin
-              take[p]      = 1'b1;
-              take_count   = take_count + 3'd1;
-              used         = used | (staged[p] ? {BANKS{1'b0}} : lane_banks);
-              last_seen    = run_last[p];
-              first_parity = (take_count == 3'd1) ? parity[p] : first_parity;
-            end else begin
-              stop = 1'b1;
-            end
-          end else if (last_seen && second_ok && take_count <= 3'd2 && parity[p] != first_parity && fits) begin
-            in_second      = 1'b1;
-            second_take[p] = 1'b1;
-            second_count   = 2'd1;
-            second_used    = staged[p] ? {BANKS{1'b0}} : lane_banks;
-            stop           = run_last[p];
-          end else begin
-            stop = 1'b1;
-          end
-        end else begin
-          if (fits) begin
-            second_take[p] = 1'b1;
-            second_count   = 2'd2;
-            second_used    = second_used | (staged[p] ? {BANKS{1'b0}} : lane_banks);
-          end
-          stop = 1'b1;
+  integer p;
+  integer q;
+
+  // Count the set bits below a position
+  function [COUNT_W-1:0] count_below;
+    input [POSITIONS-1:0] bits;
+    input integer         position;
+    integer               b;
+    begin
+      count_below = {COUNT_W{1'b0}};
+      for (b = 0; b < POSITIONS; b = b + 1) begin
+        if (b < position && bits[b]) begin
+          count_below = count_below + 1'b1;
         end
+      end
+    end
+  endfunction
+
+  // Positions below a position
+  function [POSITIONS-1:0] below;
+    input integer position;
+    integer       b;
+    begin
+      for (b = 0; b < POSITIONS; b = b + 1) begin
+        below[b] = (b < position);
+      end
+    end
+  endfunction
+
+  // Pair the rows that share a bank, staged rows sharing none. Every rule below is a function of
+  // these pairs and of counts, so the choice takes no walk through the positions.
+  reg [POSITIONS-1:0] clash [0:POSITIONS-1];
+  always @* begin
+    for (p = 0; p < POSITIONS; p = p + 1) begin
+      for (q = 0; q < POSITIONS; q = q + 1) begin
+        clash[p][q] = (p != q) && !staged[p] && !staged[q] &&
+                      ((banks[p*BANKS +: BANKS] & banks[q*BANKS +: BANKS]) != {BANKS{1'b0}});
       end
     end
   end
 
-  // Read ahead the first rows after the beat that are not staged, on banks the beat leaves free
-  reg [2:0]       ahead_count;
-  reg [BANKS-1:0] ahead_used;
-  reg [BANKS-1:0] ahead_banks;
+  // First run: a prefix of the candidates, each on banks that no earlier candidate reads, up to
+  // the limit or the end of the run
+  reg [POSITIONS-1:0] candidate;
+  reg [COUNT_W-1:0]   earlier [0:POSITIONS-1];
+  reg [POSITIONS-1:0] end_earlier;
+  reg [POSITIONS-1:0] fits;
+  reg [POSITIONS-1:0] first_ok;
+  reg [POSITIONS-1:0] all_earlier_ok;
+  reg [POSITIONS-1:0] stop_at;
+  reg [POSITIONS-1:0] lower;
+  reg                 first_parity;
   always @* begin
-    ahead       = {POSITIONS{1'b0}};
-    ahead_count = 3'd0;
-    ahead_used  = used | second_used;
+    candidate    = present & chain;
+    first_parity = 1'b0;
     for (p = 0; p < POSITIONS; p = p + 1) begin
-      ahead_banks = banks[p*BANKS +: BANKS];
-      if (present[p] && readable[p] && !staged[p] && !take[p] && !second_take[p] && ready[p] &&
-          ahead_count < AHEAD[2:0] && ((ahead_banks & ahead_used) == {BANKS{1'b0}})) begin
-        ahead[p]    = 1'b1;
-        ahead_count = ahead_count + 3'd1;
-        ahead_used  = ahead_used | ahead_banks;
+      lower         = below(p);
+      earlier[p]     = count_below(candidate, p);
+      end_earlier[p] = (candidate & run_last & lower) != {POSITIONS{1'b0}};
+      fits[p]       = staged[p] || (ready[p] && ((clash[p] & candidate & lower) == {POSITIONS{1'b0}}));
+      first_ok[p]   = fits[p] && ((earlier[p] == {COUNT_W{1'b0}}) ||
+                                  (!end_earlier[p] && earlier[p] < {{(COUNT_W-3){1'b0}}, limit}));
+      if (candidate[p] && earlier[p] == {COUNT_W{1'b0}}) begin
+        first_parity = parity[p];
       end
     end
-    banks_read = ahead_used;
+    for (p = 0; p < POSITIONS; p = p + 1) begin
+      all_earlier_ok[p] = ((candidate & ~first_ok & below(p)) == {POSITIONS{1'b0}});
+      take[p]          = beat_open && candidate[p] && all_earlier_ok[p] && first_ok[p];
+      stop_at[p]       = beat_open && candidate[p] && all_earlier_ok[p] && !first_ok[p];
+    end
+  end
+
+  // Second run: the candidate where the first run ended at a run end, and the one after it unless
+  // the first ends the second run too
+  reg [POSITIONS-1:0] second_first;
+  reg [POSITIONS-1:0] second_next;
+  reg [POSITIONS-1:0] between;
+  always @* begin
+    for (p = 0; p < POSITIONS; p = p + 1) begin
+      second_first[p] = stop_at[p] && end_earlier[p] && second_ok &&
+                        (earlier[p] <= {{(COUNT_W-2){1'b0}}, 2'd2}) && (parity[p] != first_parity) && fits[p];
+    end
+    for (p = 0; p < POSITIONS; p = p + 1) begin
+      second_next[p] = 1'b0;
+      for (q = 0; q < POSITIONS; q = q + 1) begin
+        between = below(p) & ~below(q + 1);
+        if (q < p && second_first[q] && !run_last[q] && ((candidate & between) == {POSITIONS{1'b0}})) begin
+          second_next[p] = candidate[p] && fits[p];
+        end
+      end
+    end
+    second_take  = second_first | second_next;
+    second_count = (second_first == {POSITIONS{1'b0}}) ? 2'd0 :
+                   (second_next == {POSITIONS{1'b0}}) ? 2'd1 : 2'd2;
+  end
+
+  // Terms of the beat: the first run from term 0, the second from term 2. At most four are taken.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [COUNT_W-1:0] taken;
+  /* verilator lint_on UNUSEDSIGNAL */
+  always @* begin
+    taken = count_below(take, POSITIONS);
+    take_count = taken[2:0];
+    for (p = 0; p < POSITIONS; p = p + 1) begin
+      for (q = 0; q < TERMS; q = q + 1) begin
+        term[q*POSITIONS + p] = (take[p] && earlier[p] == q[COUNT_W-1:0]) ||
+                                (q == 2 && second_first[p]) || (q == 3 && second_next[p]);
+      end
+    end
+  end
+
+  // Read ahead rows after the beat that are not staged, on banks that neither the beat nor an
+  // earlier such row reads. An earlier row that is itself held back still holds back a later one
+  // on its banks, which keeps the rule free of a walk.
+  reg [POSITIONS-1:0] beat_rows;
+  reg [POSITIONS-1:0] eligible;
+  reg [POSITIONS-1:0] first_order;
+  reg [COUNT_W-1:0]   ahead_earlier;
+  always @* begin
+    beat_rows = take | second_take;
+    for (p = 0; p < POSITIONS; p = p + 1) begin
+      eligible[p] = present[p] && readable[p] && !staged[p] && !beat_rows[p] && ready[p] &&
+                    ((clash[p] & beat_rows) == {POSITIONS{1'b0}});
+    end
+    for (p = 0; p < POSITIONS; p = p + 1) begin
+      first_order[p] = eligible[p] && ((clash[p] & eligible & below(p)) == {POSITIONS{1'b0}});
+    end
+    for (p = 0; p < POSITIONS; p = p + 1) begin
+      ahead_earlier = count_below(first_order, p);
+      ahead[p]     = first_order[p] && (ahead_earlier < AHEAD);
+      for (q = 0; q < AHEAD; q = q + 1) begin
+        ahead_lane[q*POSITIONS + p] = first_order[p] && (ahead_earlier == q[COUNT_W-1:0]);
+      end
+    end
   end
 
 endmodule

@@ -357,14 +357,14 @@ module bw_gather_read #(
   wire [POSITIONS-1:0]   second_take;
   wire [1:0]             second_count;
   wire [POSITIONS-1:0]   ahead_pick;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [BANKS-1:0]       banks_read;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LANES*POSITIONS-1:0] term_pick;
+  wire [AHEAD*POSITIONS-1:0] ahead_lane_pick;
 
   bw_gather_pick #(
     .POSITIONS (POSITIONS),
     .BANKS     (BANKS),
-    .AHEAD     (AHEAD)
+    .AHEAD     (AHEAD),
+    .TERMS     (LANES)
   ) u_pick (
     .present      (position_present),
     .chain        (position_chain),
@@ -381,8 +381,9 @@ module bw_gather_read #(
     .take_count   (take_count),
     .second_take  (second_take),
     .second_count (second_count),
+    .term         (term_pick),
     .ahead        (ahead_pick),
-    .banks_read   (banks_read)
+    .ahead_lane   (ahead_lane_pick)
   );
 
   wire [POSITIONS-1:0] take_all   = take | second_take;
@@ -498,24 +499,21 @@ module bw_gather_read #(
   reg [BANK_W-1:0]  ahead_lane_bank  [0:AHEAD-1];
   reg [5:0]         ahead_lane_shift [0:AHEAD-1];
   reg [7:0]         ahead_lane_bytes [0:AHEAD-1];
-  reg [2:0]         ahead_rank;
   always @* begin
-    ahead_rank = 3'd0;
     for (j = 0; j < AHEAD; j = j + 1) begin
       ahead_lane_valid[j] = 1'b0;
       ahead_lane_index[j] = {INDEX_W{1'b0}};
       ahead_lane_bank[j]  = {BANK_W{1'b0}};
       ahead_lane_shift[j] = 6'd0;
       ahead_lane_bytes[j] = 8'd0;
-    end
-    for (i = 0; i < POSITIONS; i = i + 1) begin
-      if (ahead_pick[i] && ahead_rank < AHEAD[2:0]) begin
-        ahead_lane_valid[ahead_rank[1:0]] = ahead[i];
-        ahead_lane_index[ahead_rank[1:0]] = position_index[i];
-        ahead_lane_bank[ahead_rank[1:0]]  = position_start[i][BANK_W-1:0];
-        ahead_lane_shift[ahead_rank[1:0]] = position_shift[i];
-        ahead_lane_bytes[ahead_rank[1:0]] = age_bytes[i/LANES][7:0];
-        ahead_rank = ahead_rank + 3'd1;
+      for (i = 0; i < POSITIONS; i = i + 1) begin
+        if (ahead_lane_pick[j*POSITIONS + i]) begin
+          ahead_lane_valid[j] = ahead_lane_valid[j] | ahead[i];
+          ahead_lane_index[j] = ahead_lane_index[j] | position_index[i];
+          ahead_lane_bank[j]  = ahead_lane_bank[j] | position_start[i][BANK_W-1:0];
+          ahead_lane_shift[j] = ahead_lane_shift[j] | position_shift[i];
+          ahead_lane_bytes[j] = ahead_lane_bytes[j] | age_bytes[i/LANES][7:0];
+        end
       end
     end
   end
@@ -558,9 +556,6 @@ module bw_gather_read #(
   reg [LANES-1:0]         beat_term;
   reg [LANES-1:0]         beat_staged;
   reg [LANES*INDEX_W-1:0] beat_index;
-  reg [2:0]               first_rank;
-  reg [2:0]               second_rank;
-  reg [2:0]               term_rank;
   always @* begin
     beat_edges  = {(LANES*EDGE_W){1'b0}};
     beat_banks  = {(LANES*BANK_W){1'b0}};
@@ -568,21 +563,15 @@ module bw_gather_read #(
     beat_term   = {LANES{1'b0}};
     beat_staged = {LANES{1'b0}};
     beat_index  = {(LANES*INDEX_W){1'b0}};
-    first_rank  = 3'd0;
-    second_rank = 3'd2;
-    for (i = 0; i < POSITIONS; i = i + 1) begin
-      term_rank = second_take[i] ? second_rank : first_rank;
-      if ((take[i] || second_take[i]) && term_rank < 3'd4) begin
-        beat_edges[term_rank[1:0]*EDGE_W +: EDGE_W]   = position_edge[i];
-        beat_banks[term_rank[1:0]*BANK_W +: BANK_W]   = position_start[i][BANK_W-1:0];
-        beat_shifts[term_rank[1:0]*6 +: 6]            = position_shift[i];
-        beat_term[term_rank[1:0]]                     = 1'b1;
-        beat_staged[term_rank[1:0]]                   = position_staged[i];
-        beat_index[term_rank[1:0]*INDEX_W +: INDEX_W] = position_index[i];
-        if (second_take[i]) begin
-          second_rank = second_rank + 3'd1;
-        end else begin
-          first_rank = first_rank + 3'd1;
+    for (j = 0; j < LANES; j = j + 1) begin
+      for (i = 0; i < POSITIONS; i = i + 1) begin
+        if (term_pick[j*POSITIONS + i]) begin
+          beat_edges[j*EDGE_W +: EDGE_W]   = beat_edges[j*EDGE_W +: EDGE_W] | position_edge[i];
+          beat_banks[j*BANK_W +: BANK_W]   = beat_banks[j*BANK_W +: BANK_W] | position_start[i][BANK_W-1:0];
+          beat_shifts[j*6 +: 6]            = beat_shifts[j*6 +: 6] | position_shift[i];
+          beat_term[j]                     = 1'b1;
+          beat_staged[j]                   = beat_staged[j] | position_staged[i];
+          beat_index[j*INDEX_W +: INDEX_W] = beat_index[j*INDEX_W +: INDEX_W] | position_index[i];
         end
       end
     end
