@@ -60,7 +60,7 @@ module bw_gather (
     output wire                                   m_feat_marker,
     output wire [`BW_BEAT_BYTES*8-1:0]            m_feat_data,
     output wire [2:0]                             m_feat_terms,
-    output wire [$clog2(2048/`BW_FEAT_BYTES)-1:0] m_feat_chunk,
+    output wire [`BW_AGG_CHUNK_W-1:0]            m_feat_chunk,
     output wire                                   m_feat_chunk_last,
     output wire [`BW_BEAT_TERMS*`BW_VTX_W-1:0]    m_feat_src,
     output wire [`BW_VOFF_W-1:0]                  m_feat_dst,

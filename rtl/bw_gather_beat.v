@@ -18,7 +18,7 @@ module bw_gather_beat #(
     input  wire                                   load_pair,
     input  wire [`BW_EDGE_LANES*(`BW_VTX_W+`BW_VOFF_W+21)-1:0] load_edges,
     input  wire [`BW_WUI_W-1:0]                   load_info,
-    input  wire [$clog2(2048/`BW_FEAT_BYTES)-1:0] load_chunk,
+    input  wire [`BW_AGG_CHUNK_W-1:0]            load_chunk,
     input  wire                                   load_chunk_last,
     input  wire [`BW_EDGE_LANES*BANK_W-1:0]       load_banks,
     input  wire [`BW_EDGE_LANES*6-1:0]            load_shifts,
@@ -38,7 +38,7 @@ module bw_gather_beat #(
     output wire                                   m_feat_marker,
     output wire [`BW_BEAT_BYTES*8-1:0]            m_feat_data,
     output wire [2:0]                             m_feat_terms,
-    output wire [$clog2(2048/`BW_FEAT_BYTES)-1:0] m_feat_chunk,
+    output wire [`BW_AGG_CHUNK_W-1:0]            m_feat_chunk,
     output wire                                   m_feat_chunk_last,
     output wire [`BW_BEAT_TERMS*`BW_VTX_W-1:0]    m_feat_src,
     output wire [`BW_VOFF_W-1:0]                  m_feat_dst,
@@ -66,7 +66,7 @@ module bw_gather_beat #(
   localparam OUT_W   = `BW_BEAT_BYTES * 8;
   localparam QUARTER = OUT_W / 4;
   localparam STAGE_W = QUARTER;
-  localparam CHUNK_INDEX_W = $clog2(2048 / `BW_FEAT_BYTES);
+  localparam CHUNK_INDEX_W = `BW_AGG_CHUNK_W;
   // Memory beats under a chunk at any offset in its first beat
   localparam CHUNK_SPAN    = `BW_FEAT_BYTES / 64 + 1;
 

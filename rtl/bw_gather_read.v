@@ -50,7 +50,7 @@ module bw_gather_read #(
     output wire                                   m_feat_marker,
     output wire [`BW_BEAT_BYTES*8-1:0]            m_feat_data,
     output wire [2:0]                             m_feat_terms,
-    output wire [$clog2(2048/`BW_FEAT_BYTES)-1:0] m_feat_chunk,
+    output wire [`BW_AGG_CHUNK_W-1:0]            m_feat_chunk,
     output wire                                   m_feat_chunk_last,
     output wire [`BW_BEAT_TERMS*`BW_VTX_W-1:0]    m_feat_src,
     output wire [`BW_VOFF_W-1:0]                  m_feat_dst,
@@ -88,7 +88,7 @@ module bw_gather_read #(
   localparam QUARTER_BYTES = `BW_BEAT_BYTES / 4;
   localparam FEAT_BYTES    = `BW_FEAT_BYTES;
   localparam FEAT_SHIFT    = $clog2(FEAT_BYTES);
-  localparam CHUNK_INDEX_W = $clog2(2048 / FEAT_BYTES);
+  localparam CHUNK_INDEX_W = `BW_AGG_CHUNK_W;
   localparam CHUNK_SHIFT   = $clog2(FEAT_BYTES / 64);
   // Memory beats under a chunk and under a staged row at any offset in their first beat
   localparam CHUNK_SPAN    = FEAT_BYTES / 64 + 1;

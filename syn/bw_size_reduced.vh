@@ -25,7 +25,6 @@
 `define BW_EDGE_SELF_BEATS 6'd40
 
 // bw_gather, a buffer of 2 x BW_GATHER_SLOTS memory beats on BW_GATHER_BANKS banks
-`define BW_GATHER_SLOTS    512
 `define BW_GATHER_BANKS    8
 `define BW_GATHER_TAG_BANKS 4
 `define BW_GATHER_FILLS    64
