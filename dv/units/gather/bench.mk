@@ -7,3 +7,16 @@ unit_gather_FILES   := rtl/bw_fifo.v rtl/bw_ram_1r1w.v rtl/bw_gather_pick.v rtl/
                        dv/checkers/bw_leaf_checker.sv dv/checkers/bw_gather_checker.sv
 unit_gather_RANDOM  := 32
 unit_gather_TIMEOUT := 900
+
+# The same tests on the reduced sizes of the layout, but for the rate tests, whose floors are for the full size
+BENCHES += unit_gather_reduced
+unit_gather_reduced_TOP     := bw_gather
+unit_gather_reduced_MODULE  := test_gather
+unit_gather_reduced_DIR     := dv/units/gather
+unit_gather_reduced_FILES   := +incdir+syn $(unit_gather_FILES)
+unit_gather_reduced_DEFINES := BW_SIZE_REDUCED
+unit_gather_reduced_RANDOM  := 32
+unit_gather_reduced_TIMEOUT := 900
+unit_gather_reduced_TESTS   := test_hits_within_interval test_pins_and_lengths test_geometry_and_isolation \
+                               test_interval_retire test_kill test_reset_mid_traffic test_throughput \
+                               test_kill_windows test_kill_half_reuse test_kill_marker_waits test_kill_offered_read

@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import Event, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "edge"))
-from edgeorder import column_terms, expected_stream, put, window_height  # noqa: E402
+from edgeorder import column_terms, expected_stream, put  # noqa: E402
 
 WIN_FEAT_IN = 1
 LANES = 4
@@ -17,6 +17,16 @@ ROW_LANES = 4
 FIELD_CTX_LOW = 512
 WATCHDOG = 400_000
 CREDITS = 384
+
+# Sizes of the build under test, read from its port and register widths at the start of each test
+SIZES = {"slots": 4096, "beat": 512, "chunk": 256}
+
+
+def read_sizes(dut):
+    """Take the input-buffer slots, the beat and the chunk of this build, full or reduced"""
+    SIZES["slots"] = 1 << len(dut.geometry_mask_reg)
+    SIZES["beat"] = len(dut.m_feat_data) // 8
+    SIZES["chunk"] = 2048 >> len(dut.m_feat_chunk)
 
 
 class Layer:
@@ -54,17 +64,22 @@ def slot_geometry(row_bytes):
     """Slot stride in beats and slot count of the input buffer for rows of this many bytes"""
     beats = -(-row_bytes // 64)
     stride = beats if row_bytes % 64 == 0 else beats + 1
-    slots = 4096
-    while slots * stride > 8192:
+    slots = SIZES["slots"]
+    while slots * stride > 2 * SIZES["slots"]:
         slots //= 2
     return stride, slots
 
 
+def window_height(flen_in, bf16):
+    """Half the input-buffer slots for rows of this length"""
+    return slot_geometry(flen_in * (2 if bf16 else 1))[1] // 2
+
+
 def terms_per_beat(row_bytes, bf16):
-    """Rows that share a beat: four INT8 rows of up to 128 bytes, two of up to 256, else one chunk"""
-    if bf16 or row_bytes > 256:
+    """Rows that share a beat: four INT8 rows of up to a quarter beat, two of up to a chunk, else one chunk"""
+    if bf16 or row_bytes > SIZES["chunk"]:
         return 1
-    return 4 if row_bytes <= 128 else 2
+    return 4 if row_bytes <= SIZES["beat"] // 4 else 2
 
 
 def run_records(beat, positions, dst, flags):
@@ -183,7 +198,9 @@ class Bench:
         self.window_rows = {}
 
     async def start(self):
+        global CREDITS
         dut = self.dut
+        read_sizes(dut)
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         dut.ctx_kill.value = 0
         dut.s_row_valid.value = 0
@@ -199,6 +216,11 @@ class Bench:
         for _ in range(5):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
+        await ReadOnly()
+        CREDITS = int(dut.credit_reg.value)
+        cocotb.log.info(f"sizes: {SIZES['slots']} slots, {SIZES['beat']}-byte beat, "
+                        f"{SIZES['chunk']}-byte chunk, {CREDITS} credits")
+        await RisingEdge(dut.clk)
         cocotb.start_soon(self.run())
         cocotb.start_soon(self.drive_rows())
         cocotb.start_soon(self.drive_edges())
@@ -409,9 +431,10 @@ def check_output(bench, expected, layers_by_info, first_beat):
             continue
         layer = layers_by_info[info]
         row = layer.row(item["src"])
-        chunks = -(-len(row) // 256)
+        chunk_bytes = SIZES["chunk"]
+        chunks = -(-len(row) // chunk_bytes)
         limit = terms_per_beat(len(row), layer.bf16)
-        stride = 128 if limit == 4 else 256
+        stride = SIZES["beat"] // 4 if limit == 4 else chunk_bytes
         for chunk in range(chunks):
             got = beats[position]
             position += 1
@@ -426,7 +449,7 @@ def check_output(bench, expected, layers_by_info, first_beat):
             assert got["chunk"] == chunk and got["last"] == int(chunk == chunks - 1), f"item {number}: chunk count"
             assert got["terms"] <= limit, f"item {number}: {got['terms']} terms in a beat"
             if limit == 1:
-                want = int.from_bytes(row[256 * chunk:256 * chunk + 256], "little")
+                want = int.from_bytes(row[chunk_bytes * chunk:chunk_bytes * (chunk + 1)], "little")
                 data = got["data"]
             else:
                 want = int.from_bytes(row, "little")
@@ -434,7 +457,7 @@ def check_output(bench, expected, layers_by_info, first_beat):
             assert data == want, (f"item {number} row {item['src']} chunk {chunk}: data differs"
                                   f" (ctx {layer.ctx}, flen {layer.flen_in})")
             if limit == 1:
-                assert got["data"] >> 2048 == 0, f"item {number}: data in the upper half of a one-term beat"
+                assert got["data"] >> (8 * chunk_bytes) == 0, f"item {number}: data in the upper half of a one-term beat"
         if limit > 1 and got["term"] == max(got["held"]):
             unused_terms_zero(got, stride)
     assert position == len(beats), f"{len(beats) - position} extra output beats"
@@ -548,9 +571,11 @@ async def test_interval_retire(dut):
     bench = await fresh(dut, 14)
     rng = random.Random(14)
     layer = Layer(rng, 0, 1200, 200)
-    shared = random_columns(rng, 25, 5, 500)
+    # Scale the rows to the slot count, 1,024 at full size, so that every interval fits in the buffer
+    slots = slot_geometry(layer.row_bytes)[1]
+    shared = random_columns(rng, 25, 5, slots * 500 // 1024)
     # Rows of the middle interval use other slots, so stale rows would still be there
-    other = [[(row + 600, kind, index) for row, kind, index in column] for column in shared]
+    other = [[(row + slots * 600 // 1024, kind, index) for row, kind, index in column] for column in shared]
     model = Slots()
     await run_intervals(bench, [(layer, [shared]), (layer, [other]), (layer, [shared, shared])], model)
     rows = len({row for column in shared for row, _, _ in column})
@@ -616,7 +641,7 @@ async def test_kill(dut):
     victim_beats = [o for o in kept if (o["info"] >> FIELD_CTX_LOW) & 7 == 2 and not o["marker"]]
     for beat in victim_beats:
         row = victim.row(beat["src"])
-        want = int.from_bytes(row[256 * beat["chunk"]:256 * beat["chunk"] + 256], "little")
+        want = int.from_bytes(row[SIZES["chunk"] * beat["chunk"]:SIZES["chunk"] * (beat["chunk"] + 1)], "little")
         assert beat["data"] == want, "a beat of the killed context carried wrong data"
     await Timer(1, unit="ps")
     bench.kill = 0
@@ -1006,10 +1031,12 @@ async def test_kill_half_reuse(dut):
     newcomer = Layer(rng, 2, 2048, 128)
     for layer in (victim, other, newcomer):
         bench.layers[layer.ctx] = layer
+    # Keep each work unit in one window, so that its rows all go in while its edges are held
+    rows = window_height(128, 0)
     bench.hold_edges = True
-    expected = bench.work_unit(other, random_columns(rng, 40, 8, 2048), 1, 1, bench.serial, None)
+    expected = bench.work_unit(other, random_columns(rng, 40, 8, rows), 1, 1, bench.serial, None)
     bench.serial += 1
-    bench.work_unit(victim, random_columns(rng, 40, 8, 2048), 0, 1, bench.serial, None)
+    bench.work_unit(victim, random_columns(rng, 40, 8, rows), 0, 1, bench.serial, None)
     bench.serial += 1
 
     # Kill the victim once its rows are in, then send the newcomer's interval on the freed half
@@ -1021,7 +1048,7 @@ async def test_kill_half_reuse(dut):
     bench.kill = 1 << 1
     dut.ctx_kill.value = bench.kill
     start = bench.cycle
-    expected += bench.work_unit(newcomer, random_columns(rng, 40, 8, 2048), 0, 1, bench.serial, None)
+    expected += bench.work_unit(newcomer, random_columns(rng, 40, 8, rows), 0, 1, bench.serial, None)
     bench.serial += 1
     while bench.row_index < len(bench.rows_in):
         await RisingEdge(dut.clk)
@@ -1052,7 +1079,9 @@ async def test_kill_marker_waits(dut):
     """A dropped marker that counts a window whose last row transfer is not yet taken waits for the row stage
     to count it, then retires both of its windows in one cycle"""
     bench, rng, victim, other = await kill_setup(dut, 71, 512)
-    bench.work_unit(victim, random_columns(rng, 24, 6, 512), 0, 1, bench.serial, None)
+    # Span two windows of 500-byte rows
+    rows = 2 * window_height(500, 0)
+    bench.work_unit(victim, random_columns(rng, 24, 6, rows), 0, 1, bench.serial, None)
     windows = bench.window_rows[bench.serial]
     bench.serial += 1
     assert len(windows) == 2, f"the victim's work unit has {len(windows)} windows, the test needs two"
@@ -1072,7 +1101,7 @@ async def test_kill_marker_waits(dut):
     bench.kill = 1 << 3
     dut.ctx_kill.value = bench.kill
     bench.edges_in = bench.edges_in[:bench.edge_index] + [dropped_marker(3, 2)]
-    expected = bench.work_unit(other, random_columns(rng, 24, 6, 512), 1, 1, bench.serial, None)
+    expected = bench.work_unit(other, random_columns(rng, 24, 6, rows), 1, 1, bench.serial, None)
     bench.serial += 1
     bench.hold_edges = False
 
