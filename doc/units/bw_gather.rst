@@ -1,12 +1,12 @@
 bw_gather
 =========
 
-The gather unit keeps source feature rows in the 512 KB input buffer and sends every edge from ``bw_edge`` on to ``bw_agg`` together with its row, up to four rows in one 512-byte beat. Rows that the current interval already fetched are reused. Other rows are read from the feat_in window through lane ``BW_RD_GATHER``. The unit is built from ``bw_gather`` (geometry, slot state, transfer registers, fills, reads and response path), eight ``bw_gather_bank`` (the row lookup of one slot bank: its tag RAM, decision, fill entries and fetch jobs), ``bw_gather_read`` (edge entries, buffer banks, rows read ahead and their staging words), ``bw_gather_pick`` (the choice of the edges of a beat and of the rows read ahead) and ``bw_gather_beat`` (byte rotators and the output stages).
+The gather unit keeps source feature rows in the 512 KB input buffer and sends every edge from ``bw_edge`` on to ``bw_agg`` together with its row, up to four rows in one beat of ``BW_BEAT_BYTES`` (512 bytes). Rows that the current interval already fetched are reused. Other rows are read from the feat_in window through lane ``BW_RD_GATHER``. The unit is built from ``bw_gather`` (geometry, slot state, transfer registers, fills, reads and response path), one ``bw_gather_bank`` per tag bank (the row lookup of one slot bank: its tag RAM, decision, fill entries and fetch jobs), ``bw_gather_read`` (edge entries, buffer banks, rows read ahead and their staging words), ``bw_gather_pick`` (the choice of the edges of a beat and of the rows read ahead) and ``bw_gather_beat`` (byte rotators and the output stages).
 
 Buffer geometry
 ---------------
 
-The buffer holds 8,192 beats of 64 bytes. A row is ``L = flen_in * esize`` bytes and ``R = ceil(L / 64)`` beats. The buffer is divided into ``N`` slots of ``S`` beats. ``S`` is ``R`` when ``L`` is a multiple of 64, because ``x_in`` is 128-byte aligned and such a row starts on a beat, and ``R + 1`` otherwise, because the row can start inside a beat. ``N`` is the largest power of two with ``N * S <= 8192``, at most 4,096. Row ``r`` of an interval in half ``h`` (the work unit's ``HALF``) is kept in slot ``(r + h * N / 2) mod N``, starting at beat ``slot * S``, exactly as it lies in memory. ``bw_edge`` uses windows of ``H = N / 2`` rows, so the rows of one window never share a slot.
+The buffer holds ``2 * BW_GATHER_SLOTS`` beats of 64 bytes, 8,192 at full size. A row is ``L = flen_in * esize`` bytes and ``R = ceil(L / 64)`` beats. The buffer is divided into ``N`` slots of ``S`` beats. ``S`` is ``R`` when ``L`` is a multiple of 64, because ``x_in`` is 128-byte aligned and such a row starts on a beat, and ``R + 1`` otherwise, because the row can start inside a beat. ``N`` is the largest power of two with ``N * S <= 2 * BW_GATHER_SLOTS``, at most ``BW_GATHER_SLOTS``. Row ``r`` of an interval in half ``h`` (the work unit's ``HALF``) is kept in slot ``(r + h * N / 2) mod N``, starting at beat ``slot * S``, exactly as it lies in memory. ``bw_edge`` uses windows of ``H = N / 2`` rows, so the rows of one window never share a slot.
 
 .. list-table::
    :header-rows: 1
@@ -33,7 +33,7 @@ The buffer holds 8,192 beats of 64 bytes. A row is ``L = flen_in * esize`` bytes
      - 128
      - 64
 
-For example, rows of 128 INT8 elements take 4,096 slots of 2 beats, and rows of 100 take 2,048 slots of 3 beats.
+The table gives the full size. For example, rows of 128 INT8 elements take 4,096 slots of 2 beats, and rows of 100 take 2,048 slots of 3 beats. At the reduced size of 512 slots every ``N`` and ``H`` is an eighth of the table's.
 
 The offset of half 1 lets the next interval fetch its rows while the current one aggregates. Work units usually start their windows at low rows, so without it the first window of the next interval would find every slot pinned by the last window of the current one, and its reads would wait until that window retires.
 
@@ -58,7 +58,7 @@ Slot state
      - flops, one per slot
      - a fetch of the row is outstanding
    * - row, context, last window
-     - tag RAM, eight banks of 512 x 43 bits
+     - tag RAM, ``BW_GATHER_TAG_BANKS`` banks of 43 bits, eight of 512 words at full size
      - the row and context held, and the sequence number of the last window that used it
    * - owner
      - flops, one per half
@@ -89,7 +89,7 @@ Rows of a work unit on half ``h`` must not reach the unit before the ``IV_CLOSE`
 Row stage
 ---------
 
-A transfer on ``m_row_*`` carries one to four rows. The row stage looks up several rows per cycle by splitting the slots into eight banks (bank = slot modulo 8). Each bank has its own tag RAM bank, its own 64 of the 512 fill entries and its own queue of eight fetch jobs. The half offset is a multiple of 64 slots, so the bank of a row is the low three bits of the row.
+A transfer on ``m_row_*`` carries one to four rows. The row stage looks up several rows per cycle by splitting the slots into ``BW_GATHER_TAG_BANKS`` banks (bank = slot modulo the bank count, eight at full size). Each bank has its own tag RAM bank, its own share of the ``BW_GATHER_FILLS`` fill entries (64 of 512 at full size) and its own queue of eight fetch jobs. The half offset is a multiple of ``BW_GATHER_SLOTS / 64`` slots, at least eight, so the bank of a row is the low bits of the row.
 
 Two transfer registers hold the head transfer and the next one. Each cycle, the first pending row of every bank moves on, taken from the head transfer first and then from the next one. Rows of the next transfer join only while the head transfer does not end its window and both transfers have the same context and half, so the rows that move together belong to one window and one work unit and never share a slot. The check on context and half matters after a kill, because a killed work unit can stop in the middle of a window without its last row, and the next work unit's rows then follow without a window end. A transfer is accepted when the next register is free or is emptied in the same cycle.
 
@@ -137,27 +137,31 @@ Rows of 64 bytes or less are one-beat reads, so one read per cycle carries one b
 Edge stage
 ----------
 
-The edge stage takes four-lane transfers from ``m_edge_*`` into three edge entries. The oldest entry is the head. A transfer is accepted while an entry is free. An entry keeps its transfer until every edge of it has left in a beat, so the stage looks at the next eight to twelve edges of the stream. Edges of an entry may be used only once its window's rows have all decided in the row stage, that is while the row count of windows is more than the number of windows that come before the entry's window in the edge stage. Otherwise a slot could still hold the row of an earlier window.
+The edge stage takes four-lane transfers from ``m_edge_*`` into an input register and moves them on into three edge entries. The oldest entry is the head. A transfer is accepted while the input register is free or an entry is free. An entry keeps its transfer until every edge of it has left in a beat, so the stage looks at the next eight to twelve edges of the stream. Edges of an entry may be used only once its window's rows have all decided in the row stage, that is while the row count of windows is more than the number of windows that come before the entry's window in the edge stage. Otherwise a slot could still hold the row of an earlier window.
+
+Every entry lane keeps its row's slot, first buffer beat, byte offset and banks in registers. They are formed from the input register as a transfer moves into an entry, and again from the entry in every cycle after, so that a geometry change reaches them before any window of the new geometry opens. The valid and filling bits of every lane's slot are also read into a register in every cycle. Because that register is a cycle old, the edge stage compares with the row count of the previous cycle, so an entry never opens before the slot state it reads shows the fills that its window started. Both registers keep the slot lookup and the row arithmetic out of the choice of the beat.
 
 The rows of a layer decide the beat form, as the feature stream requires:
 
-* INT8 rows of 128 bytes or fewer go up to four to a beat, and rows of up to 256 bytes up to two.
-* Longer INT8 rows and every BF16 row go out as ``ceil(L / 256)`` chunks of 256 bytes, one beat each.
+* INT8 rows of up to a quarter beat (128 bytes at full size, 32 at reduced size) go up to four to a beat, and rows of up to a chunk of ``BW_FEAT_BYTES`` (256 bytes, or 64) up to two.
+* Longer INT8 rows and every BF16 row go out as ``ceil(L / BW_FEAT_BYTES)`` chunks, one beat each. The chunk index ``m_feat_chunk`` has ``BW_AGG_CHUNK_W`` bits.
 
-The buffer has sixteen banks of 512 beats (bank = buffer beat modulo 16). A row of ``L`` bytes at offset ``o`` in its first beat spans ``ceil((o + L) / 64)`` consecutive beats, which are always in different banks. A bank is read once per cycle, so rows that share a bank cannot be read in one cycle. A row of 128 bytes takes an aligned pair of banks, one of eight pairs, and four random rows find four free pairs with a probability of only 0.41.
+The buffer has ``BW_GATHER_BANKS`` banks (bank = buffer beat modulo the bank count), sixteen of 512 beats at full size. A row of ``L`` bytes at offset ``o`` in its first beat spans ``ceil((o + L) / 64)`` consecutive beats, which are always in different banks. A bank is read once per cycle, so rows that share a bank cannot be read in one cycle. A row of 128 bytes takes an aligned pair of banks, one of eight pairs, and four random rows find four free pairs with a probability of only 0.41.
 
-For rows of 128 bytes or fewer, rows are therefore read ahead of their beats. Each entry lane has a staging word of 128 bytes. In every cycle that the output stage can take a beat, the unit chooses the beat and up to four rows to read ahead, on banks that the beat does not use:
+For rows of up to a quarter beat, rows are therefore read ahead of their beats. Each entry lane has a staging word of a quarter beat. In every cycle that the output stage can take a beat, the unit chooses the beat and up to four rows to read ahead, on banks that the beat does not use:
 
 1. The beat starts at the oldest edge not yet sent, once its row is staged or its slot is valid, no longer filling and on free banks. Each following edge joins while the beat holds fewer than four terms, the edge before it did not end its destination run, and the edge's row is staged or ready on banks that no earlier edge of the beat reads. The beat may run on from the head entry into the next entry, because both then belong to one window and one run. The first edge that fails ends the beat, so edges stay in order.
-2. The rows read ahead are the first four edges after the beat, among the twelve, whose row is not staged, whose window's rows have decided, whose slot is ready, and whose banks no other read of the cycle uses. Edges of an entry behind a marker, of a killed context or of a layer with rows over 128 bytes are not read ahead.
+2. The rows read ahead are the first four edges after the beat, among the twelve, whose row is not staged, whose window's rows have decided, whose slot is ready, whose banks the beat does not use, and whose banks no earlier such edge uses, whether or not that edge is read ahead itself. Edges of an entry behind a marker, of a killed context or of a layer with rows over a quarter beat are not read ahead.
+
+Both rules are formed in parallel from the bank clashes of every pair of the twelve positions and from counts of the positions below each one, so no part of the choice walks the positions in turn. The choice ignores ``m_feat_ready`` and ``ctx_kill``, which only gate what it chose: a beat of a killed context is not sent, and a row of a killed context is not read ahead.
 
 A row read ahead is rotated in the next cycle and written into the staging word of its entry lane, which is exactly when the beat that may take it has its rows rotated, so a beat can use a row read ahead in the previous cycle. The buffer banks are read only in a cycle in which the output stage has room, so their read data never changes under a beat that waits for ``m_feat_ready``. A row read ahead is always rotated and staged in the next cycle. A staging word is written once per transfer held in its entry, and a slot stays pinned until its window retires, so a staged row is the row its edge names.
 
 When a beat ends at the end of a run after one or two edges, the next run joins it as a second destination in terms 2 and 3 (a pair beat) with its first one or two edges. Their rows must be staged or ready on free banks, and the destination must differ from the first in the lowest bit. If the second run does not end in the beat (``m_feat_pair_run_last`` low), the next beat starts with its next edge, as every beat starts at the oldest edge not yet sent. Its edges must belong to the window of the first run. The row must be INT8 with ``pad16(flen_in)`` of 16, 32, 64 or 128 elements, and the work unit must not be a hub piece. A beat therefore never holds edges of two windows, and two runs of one destination never share a beat.
 
-Rows longer than 128 bytes are not read ahead. Their beats take edges of the head entry only, read in the beat's own cycle, as many as the beat form allows, up to the first bank conflict. A chunk reads the five beats from beat ``4 * chunk`` of its slot, one chunk per cycle.
+Rows longer than a quarter beat are not read ahead. Their beats take edges of the head entry only, read in the beat's own cycle, as many as the beat form allows, up to the first bank conflict. A chunk reads the ``BW_FEAT_BYTES / 64 + 1`` beats (five at full size) from beat ``chunk * BW_FEAT_BYTES / 64`` of its slot, one chunk per cycle.
 
-Each term's beats are rotated by the row's offset, bytes past the end of the row are zeroed, and the term is placed at its 128-byte or 256-byte stride. A term read ahead comes from its staging word. The result is registered before ``m_feat_*``.
+Each term's beats are rotated by the row's offset, bytes past the end of the row are zeroed, and the term is placed at its quarter-beat or half-beat stride. A term read ahead comes from its staging word. The result is registered before ``m_feat_*``.
 
 The window's slots are released when the last beat of its ``win_last`` transfer has been sent. A marker goes out with zero data and no terms. A marker with ``IV_CLOSE`` retires its interval as it leaves the edge stage.
 
@@ -223,7 +227,7 @@ The figures below come from ``make bench-unit_gather`` (test ``test_read_rate``)
    * - dense: in-degree 0 to 18 over 128 rows
      - about 9
      - 3.0
-     - 3.12
+     - 3.13
    * - sparse: in-degree 0 to 16 over 2,048 rows
      - about 8, rows rarely shared
      - 1.0
@@ -248,6 +252,45 @@ The figures below come from ``make bench-unit_gather`` (test ``test_reads_in_fli
      - 384
 
 The requirements' port-utilization target is measured at the top level by ``make bench-top_targets`` (test ``test_port_utilization``), and its figure is given on the edge unit page.
+
+Sizes
+-----
+
+The sizes of the unit are macros of the size section of ``rtl/bw_defs.vh``. A build with ``BW_SIZE_REDUCED`` takes the values of ``syn/bw_size_reduced.vh``, at which the unit is laid out. Every stage, bank and queue is kept, with fewer slots, banks and entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Full size
+     - Reduced size
+     - Sets
+   * - ``BW_GATHER_SLOTS``
+     - 4,096
+     - 512
+     - the slots, a buffer of twice as many beats (512 KB or 64 KB) and the window height of ``bw_edge``
+   * - ``BW_GATHER_BANKS``
+     - 16
+     - 8
+     - the buffer banks, of 512 or 128 beats
+   * - ``BW_GATHER_TAG_BANKS``
+     - 8
+     - 4
+     - the banks of the row stage, with tag RAMs of 512 or 128 words
+   * - ``BW_GATHER_FILLS``
+     - 512
+     - 64
+     - the fill entries
+   * - ``BW_GATHER_CREDITS``
+     - 384
+     - 64
+     - the read credits and the depth of each response queue
+   * - ``BW_BEAT_BYTES``, ``BW_FEAT_BYTES``
+     - 512, 256
+     - 128, 64
+     - the output beat, its quarter-beat staging words and its chunk
+
+The reduced tag RAMs are 128 words deep, so they map to macros rather than flip-flops. The rate figures above hold at full size only.
 
 Tests
 -----
@@ -290,6 +333,8 @@ Tests
    * - ``test_pair_beats``
      - runs of one and two edges: pair beats are formed at flen_in 128 and 64 and never at 100, every beat checked
 
+``make bench-unit_gather_reduced`` runs the same tests on the reduced sizes, apart from ``test_read_rate``, ``test_row_rate``, ``test_reads_in_flight`` and ``test_pair_beats``, whose figures and row lengths are those of the full size. The bench reads the slot count, beat and chunk from the widths of the unit and the credits from their reset value.
+
 The bench sends rows as transfers of one to four ascending rows and edges as transfers of one to four edges, never across a window, and checks the data of every term of every beat. The first four also compare the number of row fetches with a model of the hit rules written from this page.
 
 Not done
@@ -297,8 +342,7 @@ Not done
 
 * No read error response is applied on the gather unit bench (the edge bench applies one).
 * The fill table (512 entries) is kept in flops, not in RAM.
-* The response queues hold 384 beats each, because a bound on bank conflicts between the two ports is not proven, so each queue must take every outstanding beat.
+* The response queues hold ``BW_GATHER_CREDITS`` beats each, because a bound on bank conflicts between the two ports is not proven, so each queue must take every outstanding beat.
 * Fetch jobs leave the bank queues in turn, not in the order of their rows.
-* Each of the twelve edge positions looks up its slot's valid and filling bits in the 4,096-bit slot arrays every cycle, and the choice of the beat and of the rows read ahead walks all twelve positions in the same cycle as the bank read addresses. Neither path has been synthesized. Registering the lookup per entry lane would be safe, because a slot that an edge may read cannot become not ready before its window retires, but it costs a cycle on a newly loaded entry and was not done.
 * The twelve staging words are 12,288 flip-flops beside the buffer banks.
-* ``rtl/bw_gather.v`` holds about 810 lines, above the split guideline of about 600 lines of logic.
+* ``rtl/bw_gather.v`` holds about 860 lines and ``rtl/bw_gather_read.v`` about 780, above the split guideline of about 600 lines of logic.
