@@ -55,6 +55,7 @@ module bw_gather_pick #(
     input integer position;
     integer       b;
     begin
+      below = {POSITIONS{1'b0}};
       for (b = 0; b < POSITIONS; b = b + 1) begin
         below[b] = (b < position);
       end
