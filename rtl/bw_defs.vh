@@ -73,10 +73,10 @@
 `define BW_EDGE_ROWIDX_BEATS 9'd264
 `define BW_EDGE_COEF_BEATS 8'd136
 `define BW_EDGE_SELF_BEATS 6'd40
-`define BW_GATHER_BANKS    16
-`define BW_GATHER_TAG_BANKS 8
 `define BW_GATHER_FILLS    512
 `define BW_GATHER_CREDITS  384
+`define BW_GATHER_BANKS    16
+`define BW_GATHER_TAG_BANKS 8
 `endif
 
 // Read tracker and scheduler sizes

@@ -24,8 +24,8 @@
 `define BW_EDGE_COEF_BEATS 8'd24
 `define BW_EDGE_SELF_BEATS 6'd40
 
-// bw_gather, a buffer of 2 x BW_GATHER_SLOTS memory beats on BW_GATHER_BANKS banks
-`define BW_GATHER_BANKS    8
-`define BW_GATHER_TAG_BANKS 4
+// bw_gather
 `define BW_GATHER_FILLS    64
 `define BW_GATHER_CREDITS  64
+`define BW_GATHER_BANKS    8
+`define BW_GATHER_TAG_BANKS 4
