@@ -74,9 +74,9 @@
 `define BW_EDGE_COEF_BEATS 8'd136
 `define BW_EDGE_SELF_BEATS 6'd40
 `define BW_GATHER_FILLS    512
-`define BW_GATHER_CREDITS  384
 `define BW_GATHER_BANKS    16
 `define BW_GATHER_TAG_BANKS 8
+`define BW_GATHER_CREDITS  384
 `endif
 
 // Read tracker and scheduler sizes

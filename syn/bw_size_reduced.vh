@@ -26,6 +26,6 @@
 
 // bw_gather
 `define BW_GATHER_FILLS    64
-`define BW_GATHER_CREDITS  64
 `define BW_GATHER_BANKS    8
 `define BW_GATHER_TAG_BANKS 4
+`define BW_GATHER_CREDITS  64
