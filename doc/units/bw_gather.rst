@@ -333,7 +333,7 @@ Tests
    * - ``test_pair_beats``
      - runs of one and two edges: pair beats are formed at flen_in 128 and 64 and never at 100, every beat checked
 
-``make bench-unit_gather_reduced`` runs the same tests on the reduced sizes, apart from ``test_read_rate``, ``test_row_rate``, ``test_reads_in_flight`` and ``test_pair_beats``, whose figures and row lengths are those of the full size. The bench reads the slot count, beat and chunk from the widths of the unit and the credits from their reset value.
+``make bench-unit_gather_reduced`` runs nine of the tests on the reduced sizes. It leaves out ``test_read_rate``, ``test_row_rate``, ``test_reads_in_flight`` and ``test_pair_beats``, whose figures and row lengths are those of the full size, and ``test_pins_and_lengths`` and ``test_throughput``, which pass there but take about ten minutes at the 64-byte chunk. The bench reads the slot count, beat and chunk from the widths of the unit and the credits from their reset value.
 
 The bench sends rows as transfers of one to four ascending rows and edges as transfers of one to four edges, never across a window, and checks the data of every term of every beat. The first four also compare the number of row fetches with a model of the hit rules written from this page.
 

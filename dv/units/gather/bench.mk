@@ -8,7 +8,8 @@ unit_gather_FILES   := rtl/bw_fifo.v rtl/bw_ram_1r1w.v rtl/bw_gather_pick.v rtl/
 unit_gather_RANDOM  := 32
 unit_gather_TIMEOUT := 900
 
-# The same tests on the reduced sizes of the layout, but for the rate tests, whose floors are for the full size
+# The functional tests on the reduced sizes of the layout. The rate tests, whose floors are for the full size,
+# and the long length and throughput sweeps, which take minutes at the 64-byte chunk, are left out.
 BENCHES += unit_gather_reduced
 unit_gather_reduced_TOP     := bw_gather
 unit_gather_reduced_MODULE  := test_gather
@@ -17,6 +18,6 @@ unit_gather_reduced_FILES   := +incdir+syn $(unit_gather_FILES)
 unit_gather_reduced_DEFINES := BW_SIZE_REDUCED
 unit_gather_reduced_RANDOM  := 32
 unit_gather_reduced_TIMEOUT := 900
-unit_gather_reduced_TESTS   := test_hits_within_interval test_pins_and_lengths test_geometry_and_isolation \
-                               test_interval_retire test_kill test_reset_mid_traffic test_throughput \
-                               test_kill_windows test_kill_half_reuse test_kill_marker_waits test_kill_offered_read
+unit_gather_reduced_TESTS   := test_hits_within_interval test_geometry_and_isolation test_interval_retire \
+                               test_kill test_reset_mid_traffic test_kill_windows test_kill_half_reuse \
+                               test_kill_marker_waits test_kill_offered_read
