@@ -13,7 +13,7 @@ module bw_agg (
     input  wire                                s_feat_marker,
     input  wire [        `BW_BEAT_BYTES*8-1:0] s_feat_data,
     input  wire [                         2:0] s_feat_terms,
-    input  wire [                         2:0] s_feat_chunk,
+    input  wire [         `BW_AGG_CHUNK_W-1:0] s_feat_chunk,
     input  wire                                s_feat_chunk_last,
     // Source rows only order edges upstream
     /* verilator lint_off UNUSEDSIGNAL */
@@ -42,7 +42,7 @@ module bw_agg (
     output wire [          `BW_CTX_W-1:0] m_pw_ctx,
     output wire [         `BW_VOFF_W-1:0] m_pw_vertex,
     output wire [         `BW_VOFF_W-1:0] m_pw_first,
-    output wire [                   15:0] m_pw_mask,
+    output wire [          `BW_LANES/16-1:0] m_pw_mask,
     output wire [`BW_LANES*`BW_ACC_W-1:0] m_pw_data,
     output wire                           m_pw_final,
     output wire [          `BW_VTX_W-1:0] m_pw_count,
@@ -82,6 +82,9 @@ module bw_agg (
 );
 
   localparam COUNT_W = 13;
+  localparam CHUNK_W = `BW_AGG_CHUNK_W;
+  localparam CORES = `BW_LANES / 16;
+  localparam LANE_W = $clog2(`BW_LANES);
 
   // Stage 1 start kinds
   localparam [1:0] KIND_START = 2'd0;
@@ -99,7 +102,7 @@ module bw_agg (
   localparam POS_DST = POS_COEF + `BW_BEAT_TERMS * 16;
   localparam POS_CHUNK_LAST = POS_DST + `BW_VOFF_W;
   localparam POS_CHUNK = POS_CHUNK_LAST + 1;
-  localparam POS_DATA = POS_CHUNK + 3;
+  localparam POS_DATA = POS_CHUNK + CHUNK_W;
   localparam POS_MARKER = POS_DATA + `BW_BEAT_BYTES * 8;
   localparam POS_INFO = POS_MARKER + 1;
   localparam POS_TERMS = POS_INFO + `BW_WUI_W;
@@ -158,30 +161,30 @@ module bw_agg (
   wire [SLOT_W:0] partial_reserved;
   wire s1_valid;
   wire [`BW_CTX_W-1:0] s1_ctx;
-  wire [2:0] s1_chunk;
+  wire [CHUNK_W-1:0] s1_chunk;
   wire [1:0] s1_kind;
   wire [1:0] s1_op;
   wire s1_slot;
   wire s1_pair;
   wire [1:0] s1_pair_kind;
   wire s2_valid;
-  wire [2:0] s2_chunk;
+  wire [CHUNK_W-1:0] s2_chunk;
   // Seen by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire s3_valid;
-  wire [2:0] s3_chunk;
+  wire [CHUNK_W-1:0] s3_chunk;
   /* verilator lint_on UNUSEDSIGNAL */
   wire ahead_valid;
-  wire [2:0] ahead_chunk;
+  wire [CHUNK_W-1:0] ahead_chunk;
   wire write_valid;
   wire [`BW_CTX_W-1:0] write_ctx;
   wire write_half;
   wire [`BW_VOFF_W-1:0] write_dst;
-  wire [2:0] write_chunk;
+  wire [CHUNK_W-1:0] write_chunk;
   wire write_row;
   wire write_final;
   wire write_carry;
-  wire [15:0] write_mask;
+  wire [CORES-1:0] write_mask;
   wire [`BW_VTX_W-1:0] write_count;
   wire write_pair;
   wire s2_swap;
@@ -195,7 +198,7 @@ module bw_agg (
   wire feed_marker;
   wire [`BW_BEAT_BYTES*8-1:0] feed_data;
   wire [2:0] feed_terms;
-  wire [2:0] feed_chunk;
+  wire [CHUNK_W-1:0] feed_chunk;
   wire feed_chunk_last;
   wire [`BW_VOFF_W-1:0] feed_dst;
   wire [`BW_BEAT_TERMS*16-1:0] feed_coef;
@@ -336,7 +339,7 @@ module bw_agg (
   wire [                  2:0] item_terms = queue_out[POS_TERMS+:3];
   wire [   `BW_BEAT_TERMS-1:0] item_selves = queue_out[POS_SELF+:`BW_BEAT_TERMS];
   wire [`BW_BEAT_TERMS*16-1:0] item_coefs = queue_out[POS_COEF+:`BW_BEAT_TERMS*16];
-  wire [                  2:0] item_chunk = queue_out[POS_CHUNK+:3];
+  wire [          CHUNK_W-1:0] item_chunk = queue_out[POS_CHUNK+:CHUNK_W];
   wire [                  1:0] item_track = queue_out[POS_TRACK+:2];
   wire                         item_chunk_last = queue_out[POS_CHUNK_LAST];
   wire [       `BW_VOFF_W-1:0] item_dst = queue_out[POS_DST+:`BW_VOFF_W];
@@ -439,7 +442,7 @@ module bw_agg (
   wire [1:0] head_op;
   wire [`BW_BEAT_TERMS*16-1:0] term_multiplier;
   wire [`BW_BEAT_TERMS*2-1:0] term_shift;
-  wire [15:0] head_mask;
+  wire [CORES-1:0] head_mask;
   wire [3:0] head_present;
   wire head_quad;
 
@@ -461,7 +464,8 @@ module bw_agg (
   );
 
   // The second row of a pair is written only where its run ends
-  wire [15:0] head_pair_mask = (item_pair && !item_pair_run_last) ? {8'd0, head_mask[7:0]} : head_mask;
+  wire [CORES-1:0] head_pair_mask =
+      (item_pair && !item_pair_run_last) ? {{(CORES / 2) {1'b0}}, head_mask[CORES/2-1:0]} : head_mask;
 
   // Writes of the input item's destinations still ahead of the buffer
   wire write_pending = stage_write_pending || queued_write;
@@ -473,7 +477,7 @@ module bw_agg (
   wire partial_room = (partial_outstanding_reg + partial_level_reg) < PARTIAL_SLOTS;
   wire partial_request = feed_valid && input_needs && !input_killed && !flush &&
                          !scout_sent && partial_room &&
-                         (!input_partial || (feed_chunk != 3'd0) || !write_pending) &&
+                         (!input_partial || (feed_chunk != {CHUNK_W{1'b0}}) || !write_pending) &&
                          (!input_pair_partial || !pair_write_pending);
   assign partial_send = partial_request && m_pr_ready;
 
@@ -486,7 +490,7 @@ module bw_agg (
   wire marker_ok = stages_empty && (partial_outstanding_reg == {(SLOT_W + 1) {1'b0}}) && !flush;
   // Address the accumulators by track and chunk. The stages and lanes carry this word in
   // their chunk field, and the row write takes the chunk back from it.
-  wire [2:0] item_word = item_chunk + {item_track, 1'b0};
+  wire [CHUNK_W-1:0] item_word = item_chunk + ({{(CHUNK_W - 2) {1'b0}}, item_track} << 1);
 
   // A BF16 accumulator is ready three items after its last term
   wire float_hazard = head_float && head_kind == KIND_ACC &&
@@ -507,7 +511,7 @@ module bw_agg (
       item_dst_first ? (head_carry ? carry_count_reg[head_ctx] : {`BW_VTX_W{1'b0}}) :
       (head_kind == KIND_PARTIAL) ? {{(`BW_VTX_W - COUNT_W){1'b0}}, item_base} : track_count;
   wire [`BW_VTX_W-1:0] head_count =
-      (item_chunk != 3'd0) ? track_count :
+      (item_chunk != {CHUNK_W{1'b0}}) ? track_count :
       (item_run_first ? run_base : track_count) + {{(`BW_VTX_W - 3) {1'b0}}, item_terms};
   wire [`BW_VTX_W-1:0] head_pair_count =
       (item_pair_dst_first ? {`BW_VTX_W{1'b0}} : {{(`BW_VTX_W - COUNT_W) {1'b0}}, item_pair_base}) +
@@ -531,7 +535,7 @@ module bw_agg (
       .write_pair_dst  (item_pair_dst),
       .write_count     (head_count[COUNT_W-1:0]),
       .write_pair_count(head_pair_count[COUNT_W-1:0]),
-      .base_take       (accept_item && head_slot && (item_chunk == 3'd0)),
+      .base_take       (accept_item && head_slot && (item_chunk == {CHUNK_W{1'b0}})),
       .base            (item_base),
       .pair_base       (item_pair_base)
   );
@@ -756,10 +760,10 @@ module bw_agg (
     if (!rst_n) begin
       short_rows_reg <= 1'b0;
     end else if (accept_item) begin
-      short_rows_reg <= head_float && (item_info[`BW_D_FLEN_IN] <= 11'd256);
+      short_rows_reg <= head_float && (item_info[`BW_D_FLEN_IN] <= `BW_LANES);
     end
   end
-  wire [2:0] write_row_chunk = short_rows_reg ? {2'b00, write_chunk[0]} : write_chunk;
+  wire [CHUNK_W-1:0] write_row_chunk = short_rows_reg ? {{(CHUNK_W - 1) {1'b0}}, write_chunk[0]} : write_chunk;
 
   // Completion, retire and progress reports
   bw_agg_report u_report (
@@ -792,7 +796,8 @@ module bw_agg (
   assign m_pw_half   = write_half;
   assign m_pw_ctx    = write_ctx;
   assign m_pw_vertex = write_dst;
-  assign m_pw_first  = float_mode ? {write_row_chunk, 7'd0} : {write_chunk[1:0], 8'd0};
+  assign m_pw_first  = float_mode ? {write_row_chunk, {(LANE_W - 1) {1'b0}}} :
+                                     {write_chunk[CHUNK_W-2:0], {LANE_W{1'b0}}};
   assign m_pw_mask   = write_mask;
   assign m_pw_final  = write_final;
   assign m_pw_count  = write_count;
@@ -805,7 +810,8 @@ module bw_agg (
   assign m_pr_half   = feed_info[`BW_WUI_HALF];
   assign m_pr_ctx    = input_ctx;
   assign m_pr_vertex = feed_dst;
-  assign m_pr_first  = input_float ? {feed_chunk, 7'd0} : {feed_chunk[1:0], 8'd0};
+  assign m_pr_first  = input_float ? {feed_chunk, {(LANE_W - 1) {1'b0}}} :
+                                      {feed_chunk[CHUNK_W-2:0], {LANE_W{1'b0}}};
   assign m_pr_pair   = feed_pair;
   assign m_pr_pair_vertex = feed_pair_dst;
 

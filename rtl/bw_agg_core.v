@@ -3,6 +3,7 @@
 
 module bw_agg_core #(
     parameter LANES = 16,
+    parameter CHUNK_W = 3,
     parameter PARTIAL_SLOTS = 8
 ) (
     input wire clk,
@@ -21,11 +22,11 @@ module bw_agg_core #(
 
     // Stage 1 reads, data seen in stage 2
     input wire       acc_re,
-    input wire [2:0] acc_raddr,
+    input wire [CHUNK_W-1:0] acc_raddr,
     input wire       partial_re,
     input wire [$clog2(PARTIAL_SLOTS)-1:0] partial_raddr,
     input wire       carry_re,
-    input wire [4:0] carry_raddr,
+    input wire [`BW_CTX_W+CHUNK_W-2:0] carry_raddr,
     input wire       carry_rupper,
 
     // Stage 2 operand select and operation, registered here on advance
@@ -34,9 +35,9 @@ module bw_agg_core #(
 
     // Writes of the write-stage results
     input wire       acc_we,
-    input wire [2:0] acc_waddr,
+    input wire [CHUNK_W-1:0] acc_waddr,
     input wire [1:0] carry_we,
-    input wire [4:0] carry_waddr,
+    input wire [`BW_CTX_W+CHUNK_W-2:0] carry_waddr,
 
     // Partial rows from the buffer
     input wire                partial_we,
@@ -95,7 +96,7 @@ module bw_agg_core #(
   // Accumulators of the current row, one word per chunk
   bw_ram_1r1w #(
       .WIDTH(LANES * 32),
-      .DEPTH(8)
+      .DEPTH(1 << CHUNK_W)
   ) u_acc (
       .clk  (clk),
       .re   (acc_re),
@@ -120,10 +121,10 @@ module bw_agg_core #(
       .wdata(partial_wdata)
   );
 
-  // Hub carry rows, four words per context
+  // Hub carry rows, one word per INT8 chunk of each context
   bw_ram_1r1w #(
       .WIDTH(HALF_W),
-      .DEPTH(32)
+      .DEPTH(`BW_NCTX << (CHUNK_W - 1))
   ) u_carry_lower (
       .clk  (clk),
       .re   (carry_re),
@@ -136,7 +137,7 @@ module bw_agg_core #(
 
   bw_ram_1r1w #(
       .WIDTH(HALF_W),
-      .DEPTH(32)
+      .DEPTH(`BW_NCTX << (CHUNK_W - 1))
   ) u_carry_upper (
       .clk  (clk),
       .re   (carry_re),

@@ -12,7 +12,7 @@ module bw_agg_count #(
 
     // Reads with the partial-row request of the input item
     input wire                  read_send,
-    input wire [           2:0] read_chunk,
+    input wire [`BW_AGG_CHUNK_W-1:0] read_chunk,
     input wire [`BW_VOFF_W-1:0] read_dst,
     // The pair's destination lies in the other bank, so its lowest bit is not needed
     /* verilator lint_off UNUSEDSIGNAL */
@@ -56,7 +56,7 @@ module bw_agg_count #(
           .DEPTH(`BW_VMAX / 2)
       ) u_count (
           .clk  (clk),
-          .re   (read_send && (read_chunk == 3'd0)),
+          .re   (read_send && (read_chunk == {`BW_AGG_CHUNK_W{1'b0}})),
           .raddr(first_re ? read_dst[`BW_VOFF_W-1:1] : read_pair_dst[`BW_VOFF_W-1:1]),
           .rdata(count_bank_rdata[parity]),
           .we   (first_we || (pair_write && write_pair_dst[0] == parity)),
@@ -75,7 +75,7 @@ module bw_agg_count #(
       base_wptr_reg <= {SLOT_W{1'b0}};
       base_rptr_reg <= {SLOT_W{1'b0}};
     end else begin
-      base_load_reg <= read_send && (read_chunk == 3'd0);
+      base_load_reg <= read_send && (read_chunk == {`BW_AGG_CHUNK_W{1'b0}});
       base_wptr_reg <= base_wptr_reg + {{(SLOT_W - 1) {1'b0}}, base_load_reg};
       base_rptr_reg <= base_rptr_reg + {{(SLOT_W - 1) {1'b0}}, base_take};
     end

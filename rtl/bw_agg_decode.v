@@ -6,7 +6,7 @@ module bw_agg_decode (
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [       `BW_WUI_W-1:0] info,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [                 2:0] chunk,
+    input wire [ `BW_AGG_CHUNK_W-1:0] chunk,
     input wire [                 2:0] terms,
     input wire [`BW_BEAT_TERMS*16-1:0] coefs,
     input wire [  `BW_BEAT_TERMS-1:0] selves,
@@ -20,7 +20,7 @@ module bw_agg_decode (
     output reg  [`BW_BEAT_TERMS*16-1:0] term_multiplier,
     output reg  [ `BW_BEAT_TERMS*2-1:0] term_shift,
     // Granules written, terms held and the fold layout
-    output wire [                15:0] mask,
+    output wire [    `BW_LANES/16-1:0] mask,
     output wire [                 3:0] present,
     output wire                        quad
 );
@@ -35,22 +35,32 @@ module bw_agg_decode (
 
   localparam [15:0] BF16_ONE = 16'h3F80;
 
+  // One granule of 16 elements per core, half of them in BF16
+  localparam CHUNK_W = `BW_AGG_CHUNK_W;
+  localparam CORES = `BW_LANES / 16;
+  localparam CORE_W = $clog2(CORES);
+  localparam integer INTEGER_GRANULES = CORES;
+  localparam integer FLOAT_GRANULES = CORES / 2;
+
   wire float = info[`BW_D_FMT];
   wire [2:0] agg = info[`BW_D_AGG];
   wire [`BW_FLEN_W-1:0] flen = info[`BW_D_FLEN_IN];
 
   // Mask granules past the row
   wire [6:0] row_granules = flen[10:4] + {6'd0, |flen[3:0]};
-  wire [6:0] chunk_granules = row_granules - (float ? {1'b0, chunk, 3'd0} : {1'b0, chunk[1:0], 4'd0});
-  wire [4:0] chunk_limit = float ? 5'd8 : 5'd16;
-  wire [15:0] row_mask = ({2'd0, chunk_limit} <= chunk_granules) ? (float ? 16'h00FF : 16'hFFFF) :
-                         ((16'd1 << chunk_granules[3:0]) - 16'd1);
+  wire [6:0] float_start = {{(7 - CHUNK_W) {1'b0}}, chunk} << (CORE_W - 1);
+  wire [6:0] integer_start = {{(8 - CHUNK_W) {1'b0}}, chunk[CHUNK_W-2:0]} << CORE_W;
+  wire [6:0] chunk_granules = row_granules - (float ? float_start : integer_start);
+  wire [6:0] chunk_limit = float ? FLOAT_GRANULES[6:0] : INTEGER_GRANULES[6:0];
+  wire [CORES-1:0] all_granules = float ? {{(CORES / 2) {1'b0}}, {(CORES / 2) {1'b1}}} : {CORES{1'b1}};
+  wire [CORES-1:0] row_mask = (chunk_limit <= chunk_granules) ? all_granules :
+                              ({{(CORES - 1) {1'b0}}, 1'b1} << chunk_granules[CORE_W-1:0]) - 1'b1;
 
-  // A pair writes its second row from granule 8 of the word
-  assign mask = pair ? {row_mask[7:0], row_mask[7:0]} : row_mask;
+  // A pair writes its second row from the middle granule of the word
+  assign mask = pair ? {row_mask[CORES/2-1:0], row_mask[CORES/2-1:0]} : row_mask;
 
-  // Rows of 128 elements or fewer fold four terms per element, longer rows two or one
-  assign quad = (flen <= 11'd128);
+  // Rows of half a chunk or less fold four terms per element, longer rows two or one
+  assign quad = (flen <= `BW_LANES / 2);
 
   // Terms the beat holds, the pair's from term 2
   assign present = pair ? {pair_terms == 2'd2, 1'b1, terms == 3'd2, 1'b1} : (4'b1111 >> (3'd4 - terms));

@@ -24,7 +24,7 @@ module bw_agg_lanes #(
     // Stage 1
     input wire                 s1_valid,
     input wire [`BW_CTX_W-1:0] s1_ctx,
-    input wire [          2:0] s1_chunk,
+    input wire [`BW_AGG_CHUNK_W-1:0] s1_chunk,
     input wire [          1:0] s1_kind,
     input wire [          1:0] s1_op,
     input wire                 s1_pair,
@@ -32,10 +32,10 @@ module bw_agg_lanes #(
 
     // Stages behind stage 1
     input wire                 ahead_valid,
-    input wire [          2:0] ahead_chunk,
+    input wire [`BW_AGG_CHUNK_W-1:0] ahead_chunk,
     input wire                 write_valid,
     input wire [`BW_CTX_W-1:0] write_ctx,
-    input wire [          2:0] write_chunk,
+    input wire [`BW_AGG_CHUNK_W-1:0] write_chunk,
     input wire                 write_carry,
     input wire                 s2_swap,
 
@@ -49,8 +49,9 @@ module bw_agg_lanes #(
     output wire [`BW_LANES*`BW_ACC_W-1:0] row
 );
 
-  localparam CORES = 16;
-  localparam CORE_LANES = `BW_LANES / CORES;
+  localparam CORE_LANES = 16;
+  localparam CORES = `BW_LANES / CORE_LANES;
+  localparam CHUNK_W = `BW_AGG_CHUNK_W;
 
   // Stage 1 start kinds
   localparam [1:0] KIND_START = 2'd0;
@@ -140,7 +141,7 @@ module bw_agg_lanes #(
   genvar core;
   generate
     for (core = 0; core < CORES; core = core + 1) begin : g_core
-      // Lower core k takes the result of upper core k + 8 after a pair whose second run goes on
+      // Lower core k takes the result of the upper core CORES / 2 places above after a pair whose second run goes on
       wire [CORE_LANES*32-1:0] partner_sum;
       if (core < CORES / 2) begin : g_lower
         assign partner_sum = sum[(core+CORES/2)*CORE_LANES*32+:CORE_LANES*32];
@@ -150,6 +151,7 @@ module bw_agg_lanes #(
 
       bw_agg_core #(
           .LANES        (CORE_LANES),
+          .CHUNK_W      (CHUNK_W),
           .PARTIAL_SLOTS(PARTIAL_SLOTS)
       ) u_core (
           .clk(clk),
@@ -164,14 +166,14 @@ module bw_agg_lanes #(
           .partial_re(partial_re),
           .partial_raddr(partial_raddr),
           .carry_re(advance && s1_valid && (s1_kind == KIND_CARRY)),
-          .carry_raddr({s1_ctx, float_mode ? s1_chunk[2:1] : s1_chunk[1:0]}),
+          .carry_raddr({s1_ctx, float_mode ? s1_chunk[CHUNK_W-1:1] : s1_chunk[CHUNK_W-2:0]}),
           .carry_rupper(s1_chunk[0]),
           .select_next((core >= CORES / 2) ? s1_core_select : s1_select),
           .op_next(s1_op),
           .acc_we(advance && write_valid),
           .acc_waddr(write_chunk),
           .carry_we(carry_we),
-          .carry_waddr({write_ctx, float_mode ? write_chunk[2:1] : write_chunk[1:0]}),
+          .carry_waddr({write_ctx, float_mode ? write_chunk[CHUNK_W-1:1] : write_chunk[CHUNK_W-2:0]}),
           .partial_we(partial_we),
           .partial_waddr(partial_waddr),
           .partial_wdata (float_mode ? float_partial[core*CORE_LANES*32+:CORE_LANES*32] :

@@ -15,7 +15,7 @@ module bw_agg_reorder #(
     input  wire                         s_marker,
     input  wire [ `BW_BEAT_BYTES*8-1:0] s_data,
     input  wire [                  2:0] s_terms,
-    input  wire [                  2:0] s_chunk,
+    input  wire [  `BW_AGG_CHUNK_W-1:0] s_chunk,
     input  wire                         s_chunk_last,
     input  wire [       `BW_VOFF_W-1:0] s_dst,
     input  wire [`BW_BEAT_TERMS*16-1:0] s_coef,
@@ -38,7 +38,7 @@ module bw_agg_reorder #(
     output wire                         m_marker,
     output wire [ `BW_BEAT_BYTES*8-1:0] m_data,
     output wire [                  2:0] m_terms,
-    output wire [                  2:0] m_chunk,
+    output wire [  `BW_AGG_CHUNK_W-1:0] m_chunk,
     output wire                         m_chunk_last,
     output wire [       `BW_VOFF_W-1:0] m_dst,
     output wire [`BW_BEAT_TERMS*16-1:0] m_coef,
@@ -82,7 +82,7 @@ module bw_agg_reorder #(
   localparam OUT_DEPTH = 3;
   localparam [1:0] OUT_FULL = 2'd3;
 
-  localparam [`BW_FLEN_W-1:0] TWO_CHUNKS = 11'd256;
+  localparam [`BW_FLEN_W-1:0] TWO_CHUNKS = `BW_LANES;
 
   integer t;
 
@@ -136,7 +136,7 @@ module bw_agg_reorder #(
   // Take window items while there is room, pass other items through an empty window
   wire pass = window_empty && !input_window;
   wire write_entry = rst_n && s_valid && input_window && !input_killed && window_room && !flush;
-  wire run_start = write_entry && s_run_first && (s_chunk == 3'd0);
+  wire run_start = write_entry && s_run_first && (s_chunk == {`BW_AGG_CHUNK_W{1'b0}});
 
   assign s_ready = rst_n && (input_window ? (input_killed || (window_room && !flush)) : (pass && m_ready));
 
@@ -402,7 +402,7 @@ module bw_agg_reorder #(
   assign m_marker = from_window ? 1'b0 : s_marker;
   assign m_data = from_window ? {{CHUNK_BITS{1'b0}}, head[POS_DATA+:CHUNK_BITS]} : s_data;
   assign m_terms = from_window ? 3'd1 : s_terms;
-  assign m_chunk = from_window ? {2'b00, head[POS_CHUNK]} : s_chunk;
+  assign m_chunk = from_window ? {{(`BW_AGG_CHUNK_W - 1) {1'b0}}, head[POS_CHUNK]} : s_chunk;
   assign m_chunk_last = from_window ? head[POS_CHUNK_LAST] : s_chunk_last;
   assign m_dst = from_window ? head[POS_DST+:`BW_VOFF_W] : s_dst;
   assign m_coef = from_window ? {{(`BW_BEAT_TERMS * 16 - 16) {1'b0}}, head[POS_COEF+:16]} : s_coef;

@@ -67,7 +67,7 @@ module bw_agg_report (
     end
   end
 
-  // Count estimate cycles done of the unit in the engine, one per term of each 256-byte chunk,
+  // Count estimate cycles done of the unit in the engine, one per term of each chunk,
   // up to its charge. The count clears with the marker, in the cycle the retire report leaves,
   // so bw_cmd never sees a retired unit's progress beside its own count.
   reg [`BW_CTX_W-1:0] progress_ctx_reg;

@@ -16,13 +16,13 @@ module bw_agg_stages #(
     input wire [ `BW_CTX_W-1:0] head_ctx,
     input wire                  head_half,
     input wire [`BW_VOFF_W-1:0] head_dst,
-    input wire [           2:0] head_chunk,
+    input wire [`BW_AGG_CHUNK_W-1:0] head_chunk,
     input wire [           1:0] head_kind,
     input wire [           1:0] head_op,
     input wire                  head_write,
     input wire                  head_final,
     input wire                  head_carry_write,
-    input wire [          15:0] head_mask,
+    input wire [`BW_LANES/16-1:0] head_mask,
     input wire [ `BW_VTX_W-1:0] head_count,
     input wire                  head_slot,
     input wire                  head_pair,
@@ -46,7 +46,7 @@ module bw_agg_stages #(
     // Stage 1
     output wire                 s1_valid,
     output wire [`BW_CTX_W-1:0] s1_ctx,
-    output wire [          2:0] s1_chunk,
+    output wire [`BW_AGG_CHUNK_W-1:0] s1_chunk,
     output wire [          1:0] s1_kind,
     output wire [          1:0] s1_op,
     output wire                 s1_slot,
@@ -55,24 +55,24 @@ module bw_agg_stages #(
 
     // Stages 2 and 3
     output wire       s2_valid,
-    output wire [2:0] s2_chunk,
+    output wire [`BW_AGG_CHUNK_W-1:0] s2_chunk,
     output wire       s3_valid,
-    output wire [2:0] s3_chunk,
+    output wire [`BW_AGG_CHUNK_W-1:0] s3_chunk,
 
     // The stage just ahead of the write stage
     output wire       ahead_valid,
-    output wire [2:0] ahead_chunk,
+    output wire [`BW_AGG_CHUNK_W-1:0] ahead_chunk,
 
     // The write stage
     output wire                  write_valid,
     output wire [ `BW_CTX_W-1:0] write_ctx,
     output wire                  write_half,
     output wire [`BW_VOFF_W-1:0] write_dst,
-    output wire [           2:0] write_chunk,
+    output wire [`BW_AGG_CHUNK_W-1:0] write_chunk,
     output wire                  write_row,
     output wire                  write_final,
     output wire                  write_carry,
-    output wire [          15:0] write_mask,
+    output wire [`BW_LANES/16-1:0] write_mask,
     output wire [ `BW_VTX_W-1:0] write_count,
     output wire                  write_pair,
     output wire [`BW_VOFF_W-1:0] write_pair_dst,
@@ -102,25 +102,25 @@ module bw_agg_stages #(
   reg [`BW_CTX_W-1:0] f1_ctx_reg;
   reg f1_half_reg;
   reg [`BW_VOFF_W-1:0] f1_dst_reg;
-  reg [2:0] f1_chunk_reg;
+  reg [`BW_AGG_CHUNK_W-1:0] f1_chunk_reg;
   reg [1:0] f1_kind_reg;
   reg [1:0] f1_op_reg;
   reg f1_write_reg;
   reg f1_final_reg;
   reg f1_carry_write_reg;
-  reg [15:0] f1_mask_reg;
+  reg [`BW_LANES/16-1:0] f1_mask_reg;
   reg [`BW_VTX_W-1:0] f1_count_reg;
   reg f2_valid_reg;
   reg [`BW_CTX_W-1:0] f2_ctx_reg;
   reg f2_half_reg;
   reg [`BW_VOFF_W-1:0] f2_dst_reg;
-  reg [2:0] f2_chunk_reg;
+  reg [`BW_AGG_CHUNK_W-1:0] f2_chunk_reg;
   reg [1:0] f2_kind_reg;
   reg [1:0] f2_op_reg;
   reg f2_write_reg;
   reg f2_final_reg;
   reg f2_carry_write_reg;
-  reg [15:0] f2_mask_reg;
+  reg [`BW_LANES/16-1:0] f2_mask_reg;
   reg [`BW_VTX_W-1:0] f2_count_reg;
 
   // Stage 1
@@ -128,13 +128,13 @@ module bw_agg_stages #(
   reg [`BW_CTX_W-1:0] s1_ctx_reg;
   reg s1_half_reg;
   reg [`BW_VOFF_W-1:0] s1_dst_reg;
-  reg [2:0] s1_chunk_reg;
+  reg [`BW_AGG_CHUNK_W-1:0] s1_chunk_reg;
   reg [1:0] s1_kind_reg;
   reg [1:0] s1_op_reg;
   reg s1_write_reg;
   reg s1_final_reg;
   reg s1_carry_write_reg;
-  reg [15:0] s1_mask_reg;
+  reg [`BW_LANES/16-1:0] s1_mask_reg;
   reg [`BW_VTX_W-1:0] s1_count_reg;
 
   // Stage 2
@@ -142,11 +142,11 @@ module bw_agg_stages #(
   reg [`BW_CTX_W-1:0] s2_ctx_reg;
   reg s2_half_reg;
   reg [`BW_VOFF_W-1:0] s2_dst_reg;
-  reg [2:0] s2_chunk_reg;
+  reg [`BW_AGG_CHUNK_W-1:0] s2_chunk_reg;
   reg s2_write_reg;
   reg s2_final_reg;
   reg s2_carry_write_reg;
-  reg [15:0] s2_mask_reg;
+  reg [`BW_LANES/16-1:0] s2_mask_reg;
   reg [`BW_VTX_W-1:0] s2_count_reg;
 
   // Stage 3
@@ -154,11 +154,11 @@ module bw_agg_stages #(
   reg [`BW_CTX_W-1:0] s3_ctx_reg;
   reg s3_half_reg;
   reg [`BW_VOFF_W-1:0] s3_dst_reg;
-  reg [2:0] s3_chunk_reg;
+  reg [`BW_AGG_CHUNK_W-1:0] s3_chunk_reg;
   reg s3_write_reg;
   reg s3_final_reg;
   reg s3_carry_write_reg;
-  reg [15:0] s3_mask_reg;
+  reg [`BW_LANES/16-1:0] s3_mask_reg;
   reg [`BW_VTX_W-1:0] s3_count_reg;
 
   // Stages 4 and 5, used by the BF16 adders
@@ -167,21 +167,21 @@ module bw_agg_stages #(
   reg [`BW_CTX_W-1:0] s4_ctx_reg;
   reg s4_half_reg;
   reg [`BW_VOFF_W-1:0] s4_dst_reg;
-  reg [2:0] s4_chunk_reg;
+  reg [`BW_AGG_CHUNK_W-1:0] s4_chunk_reg;
   reg s4_write_reg;
   reg s4_final_reg;
   reg s4_carry_write_reg;
-  reg [15:0] s4_mask_reg;
+  reg [`BW_LANES/16-1:0] s4_mask_reg;
   reg [`BW_VTX_W-1:0] s4_count_reg;
   reg s5_valid_reg;
   reg [`BW_CTX_W-1:0] s5_ctx_reg;
   reg s5_half_reg;
   reg [`BW_VOFF_W-1:0] s5_dst_reg;
-  reg [2:0] s5_chunk_reg;
+  reg [`BW_AGG_CHUNK_W-1:0] s5_chunk_reg;
   reg s5_write_reg;
   reg s5_final_reg;
   reg s5_carry_write_reg;
-  reg [15:0] s5_mask_reg;
+  reg [`BW_LANES/16-1:0] s5_mask_reg;
   reg [`BW_VTX_W-1:0] s5_count_reg;
 
   // The stage that writes: stage 3 for INT8, stage 5 behind the three-stage BF16 adders

@@ -22,7 +22,7 @@ module bw_agg_checker (
     input logic [ `BW_CTX_W-1:0] m_pw_ctx,
     input logic [`BW_VOFF_W-1:0] m_pw_vertex,
     input logic [`BW_VOFF_W-1:0] m_pw_first,
-    input logic [          15:0] m_pw_mask,
+    input logic [`BW_LANES/16-1:0] m_pw_mask,
     input logic                  m_pw_final,
     input logic [ `BW_VTX_W-1:0] m_pw_count,
     input logic                  m_pr_valid,
@@ -40,11 +40,11 @@ module bw_agg_checker (
     input logic                  float_mode,
     input logic                  s1_valid,
     input logic [           1:0] s1_kind,
-    input logic [           2:0] s1_word,
+    input logic [`BW_AGG_CHUNK_W-1:0] s1_word,
     input logic                  s2_valid,
-    input logic [           2:0] s2_word,
+    input logic [`BW_AGG_CHUNK_W-1:0] s2_word,
     input logic                  s3_valid,
-    input logic [           2:0] s3_word,
+    input logic [`BW_AGG_CHUNK_W-1:0] s3_word,
     input logic                  accept_item,
     input logic                  accept_marker,
     input logic [ `BW_WUI_W-1:0] item_info
@@ -146,7 +146,7 @@ module bw_agg_checker (
   // Accesses start on a granule
   write_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_pw_valid |-> m_pw_first[3:0] == 4'd0 && m_pw_mask != 16'd0)
+    m_pw_valid |-> m_pw_first[3:0] == 4'd0 && m_pw_mask != '0)
   else begin
     failures++;
     $error("bw_agg: row write not on a granule or with an empty mask");
@@ -211,10 +211,10 @@ module bw_agg_checker (
     $error("bw_agg: BF16 word %0d continued before its previous sum was ready", s1_word);
   end
 
-  // Beat shape: four terms for INT8 rows up to 128 elements, two up to 256, else one
+  // Beat shape: four terms for INT8 rows up to half a chunk, two up to a chunk, else one
   wire [`BW_FLEN_W-1:0] feat_flen = s_feat_info[`BW_D_FLEN_IN];
-  wire [2:0] terms_limit = s_feat_info[`BW_D_FMT] || feat_flen > 11'd256 ? 3'd1 :
-                           feat_flen > 11'd128 ? 3'd2 : 3'd4;
+  wire [2:0] terms_limit = s_feat_info[`BW_D_FMT] || feat_flen > `BW_LANES ? 3'd1 :
+                           feat_flen > `BW_LANES / 2 ? 3'd2 : 3'd4;
   beat_terms :
   assert property (@(posedge clk) disable iff (!rst_n)
     s_feat_valid && !s_feat_marker |-> s_feat_terms >= 3'd1 && s_feat_terms <= terms_limit)
@@ -396,7 +396,7 @@ module bw_agg_reorder_checker #(
     input logic                    m_ready,
     input logic                    m_marker,
     input logic [`BW_VOFF_W-1:0]   m_dst,
-    input logic [           2:0]   m_chunk,
+    input logic [`BW_AGG_CHUNK_W-1:0] m_chunk,
     input logic [ `BW_WUI_W-1:0]   m_info,
     input logic [           1:0]   m_track,
     input logic [           6:0]   occupancy,
@@ -431,7 +431,7 @@ module bw_agg_reorder_checker #(
   // An interleaved item lies in accumulator words 0 to 5
   track_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_valid && m_track != 2'd0 |-> m_track <= 2'd2 && m_chunk <= 3'd1 && !m_marker)
+    m_valid && m_track != 2'd0 |-> m_track <= 2'd2 && m_chunk <= 1 && !m_marker)
   else begin
     failures++;
     $error("bw_agg_reorder: item of chunk %0d on track %0d", m_chunk, m_track);
