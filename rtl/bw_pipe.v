@@ -26,7 +26,7 @@ module bw_pipe (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [         `BW_VOFF_W-1:0] s_pw_first,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [                   15:0] s_pw_mask,
+    input  wire [          `BW_LANES/16-1:0] s_pw_mask,
     input  wire [`BW_LANES*`BW_ACC_W-1:0] s_pw_data,
     input  wire                           s_pw_final,
     input  wire [          `BW_VTX_W-1:0] s_pw_count,
@@ -65,7 +65,7 @@ module bw_pipe (
     output wire [                           1:0] s_cr_ready,
     input  wire [                           1:0] s_cr_half,
     input  wire [            2*`BW_VOFF_W-1:0] s_cr_vertex,
-    input  wire [                         2*5-1:0] s_cr_group,
+    input  wire [             2*`BW_PIPE_GROUP_W-1:0] s_cr_group,
     input  wire [                           1:0] s_cr_hidden,
     output wire [                           1:0] m_cr_valid,
     output wire [2*`BW_PIPE_ELEMS*`BW_ACC_W-1:0] m_cr_data,
@@ -81,19 +81,25 @@ module bw_pipe (
     input  wire                             s_hw_half,
     input  wire [            `BW_CTX_W-1:0] s_hw_ctx,
     input  wire [           `BW_VOFF_W-1:0] s_hw_vertex,
-    // Hidden writes start on 64 elements
+    // Hidden writes start on a tile of BW_TILE_OUT elements
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [           `BW_VOFF_W-1:0] s_hw_first,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [                      3:0] s_hw_mask,
+    input  wire [         `BW_TILE_OUT/16-1:0] s_hw_mask,
     input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0] s_hw_data,
 
     output wire [`BW_NCTX-1:0] idle
 );
 
-  localparam GRANULE_W = 13;
+  localparam GRANULE_W = $clog2(`BW_PIPE_HALF_GRANULES);
   localparam GRANULE_BITS = 16 * `BW_ACC_W;
   localparam ROW_BITS = `BW_LANES * `BW_ACC_W;
+  localparam BANKS = `BW_LANES / 16;
+  localparam GROUP_W = `BW_PIPE_GROUP_W;
+  localparam READ_GRANULES = `BW_PIPE_ELEMS / 16;
+  localparam TILE_GRANULES = `BW_TILE_OUT / 16;
+  localparam TILE_W = $clog2(`BW_TILE_OUT);
+  localparam integer PAIR_OFFSET = BANKS / 2;
   localparam SEQ_W = 8;
 
   localparam [1:0] STATE_FREE = 2'd0;
@@ -124,7 +130,7 @@ module bw_pipe (
   reg pw1_half_reg;
   reg [`BW_CTX_W-1:0] pw1_ctx_reg;
   reg [GRANULE_W-1:0] pw1_granule_reg;
-  reg [15:0] pw1_mask_reg;
+  reg [BANKS-1:0] pw1_mask_reg;
   reg [ROW_BITS-1:0] pw1_data_reg;
   reg [`BW_VOFF_W-1:0] pw1_vertex_reg;
   reg pw1_final_reg;
@@ -149,7 +155,7 @@ module bw_pipe (
   reg pr2_half_reg;
   reg pr2_ok_reg;
   reg [`BW_CTX_W-1:0] pr2_ctx_reg;
-  reg [15:0] pr2_keep_reg;
+  reg [BANKS-1:0] pr2_keep_reg;
   reg pr3_valid_reg;
   reg [`BW_CTX_W-1:0] pr3_ctx_reg;
   reg [ROW_BITS-1:0] pr3_data_reg;
@@ -159,7 +165,7 @@ module bw_pipe (
   reg hw1_half_reg;
   reg [`BW_CTX_W-1:0] hw1_ctx_reg;
   reg [GRANULE_W-1:0] hw1_granule_reg;
-  reg [3:0] hw1_mask_reg;
+  reg [TILE_GRANULES-1:0] hw1_mask_reg;
   reg [`BW_TILE_OUT*`BW_ACC_W-1:0] hw1_data_reg;
   reg [`BW_VOFF_W-1:0] hw1_vertex_reg;
 
@@ -168,7 +174,7 @@ module bw_pipe (
   reg [1:0] cr0_half_reg;
   reg [1:0] cr0_hidden_reg;
   reg [2*`BW_VOFF_W-1:0] cr0_vertex_reg;
-  reg [2*5-1:0] cr0_group_reg;
+  reg [2*GROUP_W-1:0] cr0_group_reg;
   reg [1:0] cr1_valid_reg;
   reg [1:0] cr1_half_reg;
   reg [1:0] cr1_hidden_reg;
@@ -178,18 +184,18 @@ module bw_pipe (
   reg [1:0] cr2_valid_reg;
   reg [1:0] cr2_half_reg;
   reg [1:0] cr2_ok_reg;
-  reg [1:0] cr2_keep_reg[0:1];
+  reg [READ_GRANULES-1:0] cr2_keep_reg[0:1];
   reg [1:0] cr3_valid_reg;
-  reg [2*GRANULE_BITS-1:0] cr3_data_reg[0:1];
+  reg [READ_GRANULES*GRANULE_BITS-1:0] cr3_data_reg[0:1];
   reg [`BW_VTX_W-1:0] cr3_count_reg[0:1];
 
   reg [`BW_NCTX-1:0] idle_reg;
   reg [`BW_NCTX-1:0] held;
 
-  reg [15:0] pr_keep;
-  reg [1:0] cr_keep[0:1];
+  reg [BANKS-1:0] pr_keep;
+  reg [READ_GRANULES-1:0] cr_keep[0:1];
   reg [ROW_BITS-1:0] pr_kept;
-  reg [2*GRANULE_BITS-1:0] cr_kept[0:1];
+  reg [READ_GRANULES*GRANULE_BITS-1:0] cr_kept[0:1];
 
   wire [ROW_BITS-1:0] half_rdata[0:1];
   wire [`BW_VTX_W-1:0] half_rcount[0:1];
@@ -213,9 +219,9 @@ module bw_pipe (
 
       assign pw_granule_of[half] = s_pw_vertex * row_granules + {11'd0, s_pw_first[9:4]};
       assign pr_granule_of[half] = s_pr_vertex * row_granules + {11'd0, s_pr_first[9:4]};
-      // The second row of a pair is addressed as if its access began eight granules earlier
-      assign pw_pair_granule_of[half] = s_pw_pair_vertex * row_granules - 17'd8;
-      assign pr_pair_granule_of[half] = s_pr_pair_vertex * row_granules - 17'd8;
+      // The second row of a pair is addressed as if its access began half a row of banks earlier
+      assign pw_pair_granule_of[half] = s_pw_pair_vertex * row_granules - PAIR_OFFSET[16:0];
+      assign pr_pair_granule_of[half] = s_pr_pair_vertex * row_granules - PAIR_OFFSET[16:0];
       // Hidden row r ends where hidden row r - 1 starts, counting down from the top of the half
       assign hw_stride_of[half] = {7'd0, s_hw_vertex} * hidden_granules + {10'd0, hidden_granules};
     end
@@ -230,17 +236,21 @@ module bw_pipe (
   wire [16:0] hr_stride[0:1];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [GRANULE_W-1:0] hr_granule[0:1];
-  wire [GRANULE_W-1:0] hw_granule = {7'd0, s_hw_first[9:6], 2'd0} - hw_stride[GRANULE_W-1:0];
+  wire [5:0] cr_offset[0:1];
+  wire [5:0] hw_offset = {s_hw_first[9:TILE_W], {(TILE_W - 4) {1'b0}}};
+  wire [GRANULE_W-1:0] hw_granule = {{(GRANULE_W - 6) {1'b0}}, hw_offset} - hw_stride[GRANULE_W-1:0];
 
   genvar lane;
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_cr_addr
       wire [`BW_VOFF_W-1:0] vertex = cr0_vertex_reg[`BW_VOFF_W*lane+:`BW_VOFF_W];
-      wire [4:0] group = cr0_group_reg[5*lane+:5];
+      wire [GROUP_W-1:0] group = cr0_group_reg[GROUP_W*lane+:GROUP_W];
+      wire [5:0] offset = group * READ_GRANULES[5:0];
 
-      assign cr_granule[lane] = vertex * row_granules_reg[cr0_half_reg[lane]] + {11'd0, group, 1'b0};
+      assign cr_offset[lane] = offset;
+      assign cr_granule[lane] = vertex * row_granules_reg[cr0_half_reg[lane]] + {11'd0, offset};
       assign hr_stride[lane] = ({7'd0, vertex} + 17'd1) * hidden_granules_reg[cr0_half_reg[lane]];
-      assign hr_granule[lane] = {7'd0, group, 1'b0} - hr_stride[lane][GRANULE_W-1:0];
+      assign hr_granule[lane] = {{(GRANULE_W - 6) {1'b0}}, offset} - hr_stride[lane][GRANULE_W-1:0];
     end
   endgenerate
 
@@ -276,15 +286,15 @@ module bw_pipe (
 
   // Zero granules past the row, which may hold another row or an earlier tenant's data
   always @* begin
-    for (g = 0; g < 16; g = g + 1) begin
-      pr_keep[g] = (pr1_pair_reg && g >= 8) ? (g[6:0] - 7'd8) < row_granules_reg[pr1_half_reg] :
+    for (g = 0; g < BANKS; g = g + 1) begin
+      pr_keep[g] = (pr1_pair_reg && g >= BANKS / 2) ? (g[6:0] - PAIR_OFFSET[6:0]) < row_granules_reg[pr1_half_reg] :
                    ({1'b0, pr1_offset_reg} + g[6:0]) < row_granules_reg[pr1_half_reg];
       pr_kept[g*GRANULE_BITS+:GRANULE_BITS] =
           pr2_keep_reg[g] ? half_rdata[pr2_half_reg][g*GRANULE_BITS+:GRANULE_BITS] :
                             {GRANULE_BITS{1'b0}};
     end
     for (l = 0; l < 2; l = l + 1) begin
-      for (g = 0; g < 2; g = g + 1) begin
+      for (g = 0; g < READ_GRANULES; g = g + 1) begin
         cr_keep[l][g] = ({1'b0, cr1_offset_reg[l]} + g[6:0]) <
                         (cr1_hidden_reg[l] ? hidden_granules_reg[cr1_half_reg[l]] :
                                              row_granules_reg[cr1_half_reg[l]]);
@@ -433,14 +443,14 @@ module bw_pipe (
         cr0_half_reg[l]                         <= s_cr_half[l];
         cr0_hidden_reg[l]                       <= s_cr_hidden[l];
         cr0_vertex_reg[`BW_VOFF_W*l+:`BW_VOFF_W] <= s_cr_vertex[`BW_VOFF_W*l+:`BW_VOFF_W];
-        cr0_group_reg[5*l+:5]                   <= s_cr_group[5*l+:5];
+        cr0_group_reg[GROUP_W*l+:GROUP_W]       <= s_cr_group[GROUP_W*l+:GROUP_W];
       end
       if (cr0_valid_reg[l]) begin
         cr1_half_reg[l]    <= cr0_half_reg[l];
         cr1_hidden_reg[l]  <= cr0_hidden_reg[l];
         cr1_granule_reg[l] <= cr0_hidden_reg[l] ? hr_granule[l] : cr_granule[l][GRANULE_W-1:0];
         cr1_vertex_reg[l]  <= cr0_vertex_reg[`BW_VOFF_W*l+:`BW_VOFF_W];
-        cr1_offset_reg[l]  <= {cr0_group_reg[5*l+:5], 1'b0};
+        cr1_offset_reg[l]  <= cr_offset[l];
       end
     end
     if (s_hw_valid) begin
@@ -467,7 +477,7 @@ module bw_pipe (
     pr3_ctx_reg <= pr2_ctx_reg;
     pr3_data_reg <= pr2_ok_reg ? pr_kept : {ROW_BITS{1'b0}};
     for (l = 0; l < 2; l = l + 1) begin
-      cr3_data_reg[l]  <= cr2_ok_reg[l] ? cr_kept[l] : {2 * GRANULE_BITS{1'b0}};
+      cr3_data_reg[l]  <= cr2_ok_reg[l] ? cr_kept[l] : {READ_GRANULES * GRANULE_BITS{1'b0}};
       cr3_count_reg[l] <= cr2_ok_reg[l] ? half_rcount[cr2_half_reg[l]] : {`BW_VTX_W{1'b0}};
     end
   end
@@ -490,6 +500,7 @@ module bw_pipe (
       wire steer_pair = pw1_valid_reg && pw1_half_reg == index && pw1_pair_reg && state_reg[index] == STATE_AGG;
 
       bw_pipe_half #(
+          .BANKS       (BANKS),
           .GRANULE_BITS(GRANULE_BITS),
           .GRANULE_W   (GRANULE_W)
       ) u_half (
@@ -499,7 +510,7 @@ module bw_pipe (
           .we      (write_row || write_hidden),
           .whidden (steer_hidden),
           .wgranule(steer_hidden ? hw1_granule_reg : pw1_granule_reg),
-          .wmask   (steer_hidden ? {12'd0, hw1_mask_reg} : pw1_mask_reg),
+          .wmask   (steer_hidden ? {{(BANKS - TILE_GRANULES) {1'b0}}, hw1_mask_reg} : pw1_mask_reg),
           .wdata   (steer_hidden ? {{(ROW_BITS - `BW_TILE_OUT * `BW_ACC_W) {1'b0}}, hw1_data_reg} : pw1_data_reg),
           .wvertex (steer_hidden ? hw1_vertex_reg : pw1_vertex_reg),
           .wfinal  (pw1_final_reg),
@@ -516,7 +527,7 @@ module bw_pipe (
           .rpair   (read_partial && pr1_pair_reg),
           .rpair_granule(pr1_pair_granule_reg),
           .rpair_vertex(pr1_pair_vertex_reg),
-          .rpair_span(row_granules_reg[index][3:0]),
+          .rpair_span(row_granules_reg[index][$clog2(BANKS)-1:0]),
           .rdata   (half_rdata[index]),
           .rcount  (half_rcount[index])
       );

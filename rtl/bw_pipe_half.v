@@ -4,7 +4,8 @@
 module bw_pipe_half #(
     parameter BANKS        = 16,
     parameter GRANULE_BITS = 16 * `BW_ACC_W,
-    parameter GRANULE_W    = 13
+    parameter GRANULE_W    = 13,
+    parameter BANK_W       = $clog2(BANKS)
 ) (
     input wire clk,
     input wire rst_n,
@@ -12,7 +13,7 @@ module bw_pipe_half #(
     // Clear the touched rows at interval open
     input wire clear,
 
-    // Granule-aligned write of up to sixteen granules
+    // Granule-aligned write of up to one granule per bank
     input wire                          we,
     input wire                          whidden,
     input wire [         GRANULE_W-1:0] wgranule,
@@ -22,40 +23,41 @@ module bw_pipe_half #(
     input wire                          wfinal,
     input wire [         `BW_VTX_W-1:0] wcount,
 
-    // Second row of a pair write, granules 8 to 15 of the data from wpair_granule + 8
+    // Second row of a pair write, the upper half of the data from wpair_granule + BANKS / 2
     input wire                          wpair,
     input wire [         GRANULE_W-1:0] wpair_granule,
     input wire [        `BW_VOFF_W-1:0] wpair_vertex,
     input wire                          wpair_final,
     input wire [         `BW_VTX_W-1:0] wpair_count,
 
-    // Read of sixteen granules, data one cycle later
+    // Read of one granule per bank, data one cycle later
     input  wire                          re,
     input  wire                          rhidden,
     input  wire [         GRANULE_W-1:0] rgranule,
     input  wire [        `BW_VOFF_W-1:0] rvertex,
 
-    // Second row of a pair read, returned in granules 8 to 15
+    // Second row of a pair read, returned in the upper half
     input  wire                          rpair,
     input  wire [         GRANULE_W-1:0] rpair_granule,
     input  wire [        `BW_VOFF_W-1:0] rpair_vertex,
-    input  wire [                   3:0] rpair_span,
+    input  wire [          BANK_W-1:0] rpair_span,
 
     output wire [BANKS*GRANULE_BITS-1:0] rdata,
     output wire [         `BW_VTX_W-1:0] rcount
 );
 
-  localparam ROW_W = GRANULE_W - 4;
+  localparam ROW_W = GRANULE_W - BANK_W;
+  localparam integer PAIR_LANE = BANKS / 2;
   localparam BANK_DEPTH = 1 << ROW_W;
 
   reg     [          `BW_VMAX-1:0] touched_reg;
   reg     [          `BW_VMAX-1:0] hidden_touched_reg;
   reg                              read_touched_reg;
   reg                              read_hidden_reg;
-  reg     [                   3:0] read_rotate_reg;
+  reg     [              BANK_W-1:0] read_rotate_reg;
   reg                              read_pair_reg;
   reg                              read_pair_touched_reg;
-  reg     [                   3:0] read_pair_rotate_reg;
+  reg     [              BANK_W-1:0] read_pair_rotate_reg;
   reg                              read_parity_reg;
 
   reg     [BANKS*GRANULE_BITS-1:0] bank_wdata;
@@ -75,25 +77,25 @@ module bw_pipe_half #(
   reg                              pair_write;
   reg                              pair_read;
 
-  // Route granule g of an access to bank (start + g) mod 16. The two rows of a pair use
+  // Route granule g of an access to bank (start + g) mod BANKS. The two rows of a pair use
   // disjoint banks, so each bank takes its granule from one of them.
   always @* begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      lane = (bank - {28'd0, wgranule[3:0]}) & (BANKS - 1);
-      pair_lane = (bank - {28'd0, wpair_granule[3:0]}) & (BANKS - 1);
-      pair_write = wpair && (pair_lane >= 8) && wmask[pair_lane];
+      lane = (bank - {{(32 - BANK_W) {1'b0}}, wgranule[BANK_W-1:0]}) & (BANKS - 1);
+      pair_lane = (bank - {{(32 - BANK_W) {1'b0}}, wpair_granule[BANK_W-1:0]}) & (BANKS - 1);
+      pair_write = wpair && (pair_lane >= PAIR_LANE) && wmask[pair_lane];
       bank_wdata[bank*GRANULE_BITS+:GRANULE_BITS] = pair_write ?
           wdata[pair_lane*GRANULE_BITS+:GRANULE_BITS] : wdata[lane*GRANULE_BITS+:GRANULE_BITS];
-      bank_we[bank] = we && (pair_write || (wmask[lane] && (!wpair || lane < 8)));
+      bank_we[bank] = we && (pair_write || (wmask[lane] && (!wpair || lane < PAIR_LANE)));
       bank_waddr[bank*ROW_W+:ROW_W] = pair_write ?
-          wpair_granule[GRANULE_W-1:4] + {{(ROW_W - 1) {1'b0}}, (bank < wpair_granule[3:0])} :
-          wgranule[GRANULE_W-1:4] + {{(ROW_W - 1) {1'b0}}, (bank < wgranule[3:0])};
+          wpair_granule[GRANULE_W-1:BANK_W] + {{(ROW_W - 1) {1'b0}}, (bank < wpair_granule[BANK_W-1:0])} :
+          wgranule[GRANULE_W-1:BANK_W] + {{(ROW_W - 1) {1'b0}}, (bank < wgranule[BANK_W-1:0])};
 
-      pair_lane = (bank - {28'd0, rpair_granule[3:0]}) & (BANKS - 1);
-      pair_read = rpair && (pair_lane >= 8) && (pair_lane < 8 + {28'd0, rpair_span});
+      pair_lane = (bank - {{(32 - BANK_W) {1'b0}}, rpair_granule[BANK_W-1:0]}) & (BANKS - 1);
+      pair_read = rpair && (pair_lane >= PAIR_LANE) && (pair_lane < PAIR_LANE + {{(32 - BANK_W) {1'b0}}, rpair_span});
       bank_raddr[bank*ROW_W+:ROW_W] = pair_read ?
-          rpair_granule[GRANULE_W-1:4] + {{(ROW_W - 1) {1'b0}}, (bank < rpair_granule[3:0])} :
-          rgranule[GRANULE_W-1:4] + {{(ROW_W - 1) {1'b0}}, (bank < rgranule[3:0])};
+          rpair_granule[GRANULE_W-1:BANK_W] + {{(ROW_W - 1) {1'b0}}, (bank < rpair_granule[BANK_W-1:0])} :
+          rgranule[GRANULE_W-1:BANK_W] + {{(ROW_W - 1) {1'b0}}, (bank < rgranule[BANK_W-1:0])};
     end
   end
 
@@ -140,12 +142,12 @@ module bw_pipe_half #(
   // Rotate read granules back to access order, zero an untouched row
   always @* begin
     for (out_lane = 0; out_lane < BANKS; out_lane = out_lane + 1) begin
-      if (read_pair_reg && out_lane >= 8) begin
-        out_bank = (out_lane + {28'd0, read_pair_rotate_reg}) & (BANKS - 1);
+      if (read_pair_reg && out_lane >= PAIR_LANE) begin
+        out_bank = (out_lane + {{(32 - BANK_W) {1'b0}}, read_pair_rotate_reg}) & (BANKS - 1);
         rotated[out_lane*GRANULE_BITS+:GRANULE_BITS] = read_pair_touched_reg ?
             bank_rdata[out_bank*GRANULE_BITS+:GRANULE_BITS] : {GRANULE_BITS{1'b0}};
       end else begin
-        out_bank = (out_lane + {28'd0, read_rotate_reg}) & (BANKS - 1);
+        out_bank = (out_lane + {{(32 - BANK_W) {1'b0}}, read_rotate_reg}) & (BANKS - 1);
         rotated[out_lane*GRANULE_BITS+:GRANULE_BITS] = read_touched_reg ?
             bank_rdata[out_bank*GRANULE_BITS+:GRANULE_BITS] : {GRANULE_BITS{1'b0}};
       end
@@ -174,11 +176,11 @@ module bw_pipe_half #(
     if (re) begin
       read_touched_reg <= rhidden ? hidden_touched_reg[rvertex] : touched_reg[rvertex];
       read_hidden_reg  <= rhidden;
-      read_rotate_reg  <= rgranule[3:0];
+      read_rotate_reg  <= rgranule[BANK_W-1:0];
       read_parity_reg  <= rvertex[0];
       read_pair_reg    <= rpair;
       read_pair_touched_reg <= touched_reg[rpair_vertex];
-      read_pair_rotate_reg  <= rpair_granule[3:0];
+      read_pair_rotate_reg  <= rpair_granule[BANK_W-1:0];
     end
   end
 

@@ -14,7 +14,7 @@ module bw_agg_tb (
     input  wire                        s_feat_marker,
     input  wire [`BW_BEAT_BYTES*8-1:0] s_feat_data,
     input  wire [                 2:0] s_feat_terms,
-    input  wire [                 2:0] s_feat_chunk,
+    input  wire [ `BW_AGG_CHUNK_W-1:0] s_feat_chunk,
     input  wire                        s_feat_chunk_last,
     input  wire [`BW_BEAT_TERMS*`BW_VTX_W-1:0] s_feat_src,
     input  wire [      `BW_VOFF_W-1:0] s_feat_dst,
@@ -46,7 +46,7 @@ module bw_agg_tb (
     output wire                                s_cr_ready,
     input  wire                                s_cr_half,
     input  wire [              `BW_VOFF_W-1:0] s_cr_vertex,
-    input  wire [                         4:0] s_cr_group,
+    input  wire [      `BW_PIPE_GROUP_W-1:0] s_cr_group,
     output wire                                m_cr_valid,
     output wire [`BW_PIPE_ELEMS*`BW_ACC_W-1:0] m_cr_data,
     output wire [               `BW_VTX_W-1:0] m_cr_count,
@@ -70,7 +70,7 @@ module bw_agg_tb (
   wire [          `BW_CTX_W-1:0] pw_ctx;
   wire [         `BW_VOFF_W-1:0] pw_vertex;
   wire [         `BW_VOFF_W-1:0] pw_first;
-  wire [                   15:0] pw_mask;
+  wire [      `BW_LANES/16-1:0] pw_mask;
   wire [`BW_LANES*`BW_ACC_W-1:0] pw_data;
   wire                           pw_final;
   wire [          `BW_VTX_W-1:0] pw_count;
@@ -207,7 +207,7 @@ module bw_agg_tb (
       .s_cr_ready     (cr_ready),
       .s_cr_half      ({1'b0, s_cr_half}),
       .s_cr_vertex    ({{`BW_VOFF_W{1'b0}}, s_cr_vertex}),
-      .s_cr_group     ({5'd0, s_cr_group}),
+      .s_cr_group     ({{`BW_PIPE_GROUP_W{1'b0}}, s_cr_group}),
       .s_cr_hidden    (2'b00),
       .m_cr_valid     (cr_valid),
       .m_cr_data      (cr_data),
@@ -220,7 +220,7 @@ module bw_agg_tb (
       .s_hw_ctx       ({`BW_CTX_W{1'b0}}),
       .s_hw_vertex    ({`BW_VOFF_W{1'b0}}),
       .s_hw_first     ({`BW_VOFF_W{1'b0}}),
-      .s_hw_mask      (4'd0),
+      .s_hw_mask      ({(`BW_TILE_OUT / 16) {1'b0}}),
       .s_hw_data      ({(`BW_TILE_OUT*`BW_ACC_W){1'b0}}),
       .idle           (pipe_idle)
   );
