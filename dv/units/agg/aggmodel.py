@@ -11,6 +11,21 @@ DEFS = Path(__file__).resolve().parents[3] / "rtl" / "bw_defs.vh"
 SUM, SUM_COEF, MEAN, MAX, MIN = range(5)
 AGG_NAMES = {SUM: "SUM", SUM_COEF: "SUM_COEF", MEAN: "MEAN", MAX: "MAX", MIN: "MIN"}
 
+
+
+def _size(name, default):
+    """A size of the build under test, from its plusarg when the simulator runs the bench."""
+    try:
+        import cocotb
+        return int(cocotb.plusargs.get(name, default))
+    except (ImportError, AttributeError, TypeError):
+        return default
+
+
+# Aggregation lanes (one INT8 byte of a chunk each) and elements of one row read
+LANES = _size("agg_lanes", 256)
+PIPE_ELEMS = _size("pipe_elems", 32)
+
 INT32_MIN = -(1 << 31)
 INT32_MAX = (1 << 31) - 1
 
@@ -180,12 +195,12 @@ def info_vector(layer, unit, half, iv_first, iv_close, layer_last=False, est=0, 
 
 
 def row_chunks(layer, src):
-    """The source row as 256-byte chunks, realigned and zero past the row."""
+    """The source row as chunks of one byte per lane, realigned and zero past the row."""
     row = layer.features[src].astype("<u2" if layer.fmt else np.int8).tobytes()
     chunks = []
-    for start in range(0, len(row), 256):
-        piece = row[start:start + 256]
-        chunks.append(int.from_bytes(piece + bytes(256 - len(piece)), "little"))
+    for start in range(0, len(row), LANES):
+        piece = row[start:start + LANES]
+        chunks.append(int.from_bytes(piece + bytes(LANES - len(piece)), "little"))
     return chunks
 
 
@@ -356,16 +371,17 @@ BEAT_TERMS = 4
 
 
 def terms_per_beat(layer):
-    """Terms that share one beat: INT8 rows of 128 bytes or fewer take four, up to 256 bytes two."""
-    if layer.fmt or layer.flen > 256:
+    """Terms that share one beat: INT8 rows of half a chunk or less take four, up to a chunk two."""
+    if layer.fmt or layer.flen > LANES:
         return 1
-    return 4 if layer.flen <= 128 else 2
+    return 4 if layer.flen <= LANES // 2 else 2
 
 
 def pairs_allowed(layer):
-    """Rows whose padded length is 16, 32, 64 or 128 INT8 elements may carry two destinations per beat."""
+    """Rows whose padded length is a power of two of granules, up to half a chunk, may carry two
+    destinations per beat (16 to 128 INT8 elements at 256 lanes)."""
     padded = (layer.flen + 15) // 16
-    return not layer.fmt and padded in (1, 2, 4, 8)
+    return not layer.fmt and padded <= LANES // 32 and padded & (padded - 1) == 0
 
 
 def pair_run(items, index, first):
@@ -387,14 +403,14 @@ def pair_run(items, index, first):
 def pack_beats(layer, items, rng=None):
     """Beats as bw_gather sends them: consecutive terms of one destination run share a beat.
 
-    Terms of a beat sit at a stride of 128 bytes (four per beat) or 256 bytes (two per beat).
+    Terms of a beat sit at a stride of half a chunk (four per beat) or a chunk (two per beat).
     With rng, each beat takes a random number of terms up to the limit, as bank conflicts split them.
     A beat of at most two terms that ends its run is joined by the next run as a second destination
     in terms 2 and 3 when the pair rule allows it; with rng, only in half of the cases. The second run
     takes its first one or two terms, and a run that goes on continues at term 0 of the next beat.
     """
     limit = terms_per_beat(layer)
-    stride = 1024 if limit == 4 else 2048
+    stride = LANES * 4 if limit == 4 else LANES * 8
     pairs = pairs_allowed(layer)
     beats = []
     index = 0

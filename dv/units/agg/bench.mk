@@ -20,3 +20,17 @@ agg_float_TOP    := bw_agg_float
 agg_float_MODULE := test_float
 agg_float_DIR    := dv/units/agg
 agg_float_FILES  := rtl/bw_agg_float.v
+
+# The same bench on the reduced sizes of the layout build, with the tests whose rows fit its halves
+BENCHES += agg_reduced
+agg_reduced_TOP      := bw_agg_tb
+agg_reduced_MODULE   := test_agg
+agg_reduced_DIR      := dv/units/agg
+agg_reduced_FILES    := +incdir+syn $(AGG_FILES)
+agg_reduced_DEFINES  := BW_SIZE_REDUCED
+agg_reduced_PLUSARGS := +agg_lanes=64 +pipe_elems=16
+agg_reduced_RANDOM   := 21
+agg_reduced_TIMEOUT  := 1800
+agg_reduced_TESTS    := test_sum_coef_128 test_mean_counts test_max_negative test_kill_mid_unit \
+  test_reset_mid_traffic test_two_halves_in_order test_bf16_sum_coef test_bf16_short_rows test_bf16_max_special \
+  test_bf16_mean_hub test_kill_with_next_queued test_flen_602 test_small_layers

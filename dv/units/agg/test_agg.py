@@ -7,8 +7,8 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from aggmodel import (AGG_NAMES, MAX, MEAN, MIN, SUM, SUM_COEF, edge_items, get, info_vector, pack_beats,
-                      plan, random_bf16_layer, random_layer, reference_row)
+from aggmodel import (AGG_NAMES, LANES, MAX, MEAN, MIN, PIPE_ELEMS, SUM, SUM_COEF, edge_items, get, info_vector,
+                      pack_beats, plan, random_bf16_layer, random_layer, reference_row)
 
 # Cycles without progress before a test gives up
 WATCHDOG = 20000
@@ -133,7 +133,7 @@ class Bench:
         await RisingEdge(dut.clk)
         dut.m_iv_ready.value = 0
 
-        groups = (layer.flen + 31) // 32
+        groups = (layer.flen + PIPE_ELEMS - 1) // PIPE_ELEMS
         self.answers.clear()
         for offset in range(layer.num_vertex):
             for group in range(groups):
@@ -154,7 +154,7 @@ class Bench:
             for group in range(groups):
                 data, count = self.answers[offset * groups + group]
                 counts.add(count)
-                for lane in range(32):
+                for lane in range(PIPE_ELEMS):
                     word = (data >> (32 * lane)) & 0xFFFFFFFF
                     values.append(word - (1 << 32) if word >> 31 else word)
             assert len(counts) == 1, f"row {offset} count differs between groups"
@@ -541,6 +541,25 @@ async def test_flen_602(dut):
     await run_layer(bench, layer, 0, 16, 8, random.Random(28))
     layer = random_bf16_layer(rng, SUM_COEF, 602, 12, 3, 30, ctx=0, layer_seq=1, specials=0.01)
     await run_layer(bench, layer, 1, 16, 8, random.Random(29))
+    assert bench.checker_failures() == 0
+
+
+@cocotb.test()
+async def test_small_layers(dut):
+    """Layers that fit a half of the reduced build: pair beats, several chunks, hubs, both formats."""
+    bench = await start(dut)
+    rng = np.random.default_rng(27)
+    bench.hold_rate = 0.1
+    cases = ((0, SUM_COEF, 20, 48, {}), (0, MEAN, 60, 40, {}), (0, MAX, 150, 24, dict(hubs=(3,), hub_degree=40)),
+             (0, SUM, 330, 12, {}), (1, SUM_COEF, 40, 32, {}), (1, MIN, 100, 16, dict(hubs=(1,), hub_degree=30)))
+    for number, (fmt, agg, flen, num_vertex, options) in enumerate(cases):
+        make = random_bf16_layer if fmt else random_layer
+        layer = make(rng, agg, flen, num_vertex, 4, 48, ctx=number, layer_seq=number, **options)
+        granules = num_vertex * ((flen + 15) // 16)
+        assert granules <= 512, f"layer of {granules} granules does not fit a reduced half"
+        dut._log.info("%d lanes: %s flen %d takes %d chunks a row", LANES, "BF16" if fmt else "INT8", flen,
+                      -(-flen * (2 if fmt else 1) // LANES))
+        await run_layer(bench, layer, number & 1, 12, 8, random.Random(40 + number), gap_rate=0.1)
     assert bench.checker_failures() == 0
 
 
