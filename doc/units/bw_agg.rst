@@ -1,7 +1,7 @@
 bw_agg
 ======
 
-The aggregation engine applies each beat from ``bw_gather`` to the accumulators of its destination and writes finished rows into the aggregation buffer in ``bw_pipe``. It contains sixteen SIMD16 cores (``bw_agg_core``), the INT8 fold (``bw_agg_fold``) and the decode of the item at the head of the queue (``bw_agg_decode``). The top file ``bw_agg`` keeps the queue, the head decision, the partial-read accounting and the work-unit state. The stream-order check of the input item is in ``bw_agg_scout``, the term-count RAMs and count bases in ``bw_agg_count``, the stage registers from fold 1 to the write stage in ``bw_agg_stages``, the fold, the cores and the source select in ``bw_agg_lanes``, and the completion, retire and progress reports in ``bw_agg_report``. Each core has sixteen INT8 lanes (``bw_agg_lane``) and eight BF16 lanes (``bw_agg_float``). All lanes work on the same destination, each on its own element of the row (vertex-disperse mode).
+The aggregation engine applies each beat from ``bw_gather`` to the accumulators of its destination and writes finished rows into the aggregation buffer in ``bw_pipe``. It contains sixteen SIMD16 cores (``bw_agg_core``, one per 16 of the ``BW_LANES`` lanes), the INT8 fold (``bw_agg_fold``) and the decode of the item at the head of the queue (``bw_agg_decode``). The top file ``bw_agg`` keeps the queue, the head decision, the partial-read accounting and the work-unit state. The stream-order check of the input item is in ``bw_agg_scout``, the term-count RAMs and count bases in ``bw_agg_count``, the stage registers from fold 1 to the write stage in ``bw_agg_stages``, the fold, the cores and the source select in ``bw_agg_lanes``, and the completion, retire and progress reports in ``bw_agg_report``. Each core has sixteen INT8 lanes (``bw_agg_lane``) and eight BF16 lanes (``bw_agg_float``). All lanes work on the same destination, each on its own element of the row (vertex-disperse mode).
 
 A beat is one item of the engine. An INT8 beat of a row of 128 elements or fewer holds up to four terms of one destination run, and a row of up to 256 elements up to two, so the engine takes 512 INT8 elements in every cycle. The fold turns the terms of each element into one operand that the lane applies with a single add (see INT8 fold below). Longer INT8 rows and every BF16 row arrive as 256-byte chunks of one term, so a BF16 beat is 128 elements, as before.
 
@@ -385,6 +385,57 @@ BF16 rows of one and two chunks take one chunk item per cycle once the reorder w
 
 The unit holds about 313,000 flip-flops. This is the earlier figure of about 181,000 plus about 99,000 counted from the register declarations that the fold added and 32,768 for the four more partial-row words of every core, not a synthesis report. About 97,000 are the fold itself (the beat register, two 25-bit terms, a 156-bit pair and a 157-bit operand per lane), because each stage of the fold must hold all 512 terms or 256 operands, and the queue grew by 8,400 bits for the wider beats. The rest is as before: the accumulator and partial-row words, which are under the wrapper's macro threshold of 4,096 bits per RAM, the queue of four 512-byte beats and the pipeline registers. Putting the accumulator and partial-row words into macros would need wider RAMs per core, which the engine does not use yet. The reorder window adds about 8,200 flip-flops and its RAM of 33 macros (see BF16 reorder window).
 
+Reduced size
+------------
+
+Every lane count of the engine follows ``BW_LANES`` of the size section of ``rtl/bw_defs.vh``, so the reduced build of ``syn/bw_size_reduced.vh`` keeps every stage, state machine and RAM wrapper at a quarter of the lanes. The figures elsewhere on this page are those of the full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Rule
+     - Full size
+     - Reduced build
+   * - cores of 16 INT8 and 8 BF16 lanes
+     - ``BW_LANES / 16``
+     - 16
+     - 4
+   * - INT8 chunk, BF16 chunk
+     - ``BW_LANES`` and ``BW_LANES / 2`` elements
+     - 256, 128
+     - 64, 32
+   * - chunk index (``s_feat_chunk``)
+     - ``BW_AGG_CHUNK_W`` bits, up to 1,024 elements a row
+     - 3
+     - 5
+   * - accumulator words per core
+     - ``2 ** BW_AGG_CHUNK_W``
+     - 8
+     - 32
+   * - carry words per core and half
+     - ``8 * 2 ** (BW_AGG_CHUNK_W - 1)``
+     - 32
+     - 128
+   * - four-term beats, two-term beats
+     - rows up to ``BW_LANES / 2`` and ``BW_LANES`` INT8 elements
+     - 128, 256
+     - 32, 64
+   * - pair beats
+     - rows of 1, 2, 4 ... granules up to ``BW_LANES / 32``
+     - 1 to 8
+     - 1 and 2
+   * - granules of a row write (``m_pw_mask``)
+     - ``BW_LANES / 16``
+     - 16
+     - 4
+   * - rows of the BF16 reorder window
+     - up to two BF16 chunks, ``BW_LANES`` elements
+     - 256
+     - 64
+
+A pair beat keeps its second row in the upper half of the lanes and the upper half of ``m_pw_mask``, as at full size. ``m_pr_first`` and ``m_pw_first`` are the chunk times the chunk length of the format. At the reduced size the accumulator and carry RAMs of a core exceed 4,096 bits and map to register-file macros, while the partial-row RAM (8 words of 512 bits) stays in flip-flops. The rates of Throughput and size were measured at full size only.
+
 Not built
 ---------
 
@@ -399,7 +450,7 @@ Not built
 Verification
 ------------
 
-The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top ``bw_agg_tb``) with its bound checkers (engine, queue and reorder window), against an independent NumPy computation of the interface specification's arithmetic (integer arithmetic for INT8, binary32 with flushing for BF16). The bench plays ``bw_edge``, ``bw_gather`` and ``bw_comb``. It cuts intervals into work units and hub pieces, forms windows of source rows, packs the terms of each run into beats of a random size up to the limit, makes half of the allowed pair beats (all of them in the rate tests), holds row writes back at random to stall the engine, and reads every row back through ``s_cr``. You run it with ``make test``, which runs it as bench ``agg`` on the simulator and under Verilator, and the BF16 lane alone as bench ``agg_float``. If you change the stage count of either lane, the bypass selection and the BF16 hold must change with it.
+The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top ``bw_agg_tb``) with its bound checkers (engine, queue and reorder window), against an independent NumPy computation of the interface specification's arithmetic (integer arithmetic for INT8, binary32 with flushing for BF16). The bench plays ``bw_edge``, ``bw_gather`` and ``bw_comb``. It cuts intervals into work units and hub pieces, forms windows of source rows, packs the terms of each run into beats of a random size up to the limit, makes half of the allowed pair beats (all of them in the rate tests), holds row writes back at random to stall the engine, and reads every row back through ``s_cr``. You run it with ``make test``, which runs it as bench ``agg`` on the simulator and under Verilator, and the BF16 lane alone as bench ``agg_float``. Bench ``agg_reduced`` builds the same testbench with ``BW_SIZE_REDUCED`` and runs the 13 tests whose rows fit a half of the reduced ``bw_pipe`` (see its ``_TESTS`` list in ``dv/units/agg/bench.mk``); the model takes the lane count from the plusargs ``agg_lanes`` and ``pipe_elems``. If you change the stage count of either lane, the bypass selection and the BF16 hold must change with it.
 
 .. list-table::
    :header-rows: 1
@@ -450,6 +501,8 @@ The unit bench ``dv/units/agg`` runs ``bw_agg`` together with ``bw_pipe`` (top `
      - the rates above, every row checked
    * - ``test_short_runs_rate``
      - runs of one and two terms at flen 64 and 128 in pair beats, every row checked
+   * - ``test_small_layers``
+     - six layers that fit a half of the reduced build (INT8 pair beats at flen 20, flen 60, 150 with a hub and 330, BF16 flen 40 and 100 with a hub), with gaps and write stalls
    * - ``test_random_layers``
      - eight layers of random format, reduction, row length (1 to 1,024), window height, work-unit cap, hubs, gaps and stalls; the seed is the plusarg ``agg_seed`` (31 by default)
    * - ``test_lane_random`` (``agg_float``)

@@ -119,6 +119,45 @@ A row write lands only if its half is aggregating, owned by the write's context,
 
 ``idle[c]`` is registered and is high while no half is owned by ``c`` in any state other than free and no access of ``c`` is in the pipelines.
 
+Reduced size
+------------
+
+The banks, the granules of an access and the half follow the size section of ``rtl/bw_defs.vh``, and the reduced build of ``syn/bw_size_reduced.vh`` keeps every pipeline, state and RAM wrapper with fewer and shallower banks. The figures elsewhere on this page are those of the full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Rule
+     - Full size
+     - Reduced build
+   * - banks per half, granules of a row write or partial read (``s_pw_mask``)
+     - ``BW_LANES / 16``
+     - 16
+     - 4
+   * - granules per half
+     - ``BW_PIPE_HALF_GRANULES``
+     - 8,192
+     - 512
+   * - words per bank
+     - granules per half / banks
+     - 512
+     - 128
+   * - elements of a row read (``m_cr_data`` per lane)
+     - ``BW_PIPE_ELEMS``
+     - 32
+     - 16
+   * - row-read group index (``s_cr_group`` per lane)
+     - ``BW_PIPE_GROUP_W`` bits, up to 1,024 elements a row
+     - 5
+     - 6
+   * - granules of a hidden write (``s_hw_mask``)
+     - ``BW_TILE_OUT / 16``
+     - 4
+     - 2
+
+The second row of a pair takes the upper half of the banks, so its access starts ``BW_LANES / 32`` granules before the row. A reduced half holds 8,192 elements, so an interval of the reduced build must keep ``V_MAX * (pad16(flen_in) + pad16(hidden))`` within that, while ``bw_cmd`` still sizes intervals for the full half.
+
 Not built
 ---------
 
