@@ -93,8 +93,9 @@ module bw_agg (
   localparam [1:0] KIND_ACC = 2'd3;
 
   // Partial rows in flight or waiting, enough for one partial run per cycle
-  localparam SLOT_W = 3;
-  localparam [SLOT_W:0] PARTIAL_SLOTS = 4'd8;
+  localparam SLOT_W = $clog2(`BW_AGG_PARTIAL_SLOTS);
+  localparam integer SLOT_COUNT = `BW_AGG_PARTIAL_SLOTS;
+  localparam [SLOT_W:0] PARTIAL_SLOTS = SLOT_COUNT[SLOT_W:0];
 
   // Input queue of whole items
   localparam QUEUE_DEPTH = 4;

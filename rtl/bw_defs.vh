@@ -66,6 +66,7 @@
 `define BW_AGG_CHUNK_W     3
 `define BW_PIPE_GROUP_W    5
 `define BW_PIPE_HALF_GRANULES 8192
+`define BW_AGG_PARTIAL_SLOTS 8
 `define BW_GATHER_SLOTS    4096
 `define BW_WU_CAP_MAX      4096
 `define BW_WU_CAP_RESET    13'd4096

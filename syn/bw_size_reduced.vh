@@ -27,3 +27,6 @@
 // bw_gather
 `define BW_GATHER_FILLS    64
 `define BW_GATHER_CREDITS  64
+
+// bw_agg, partial rows in flight or waiting
+`define BW_AGG_PARTIAL_SLOTS 4

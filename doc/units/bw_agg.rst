@@ -433,8 +433,12 @@ Every lane count of the engine follows ``BW_LANES`` of the size section of ``rtl
      - up to two BF16 chunks, ``BW_LANES`` elements
      - 256
      - 64
+   * - partial rows in flight or waiting
+     - ``BW_AGG_PARTIAL_SLOTS``
+     - 8
+     - 4
 
-A pair beat keeps its second row in the upper half of the lanes and the upper half of ``m_pw_mask``, as at full size. ``m_pr_first`` and ``m_pw_first`` are the chunk times the chunk length of the format. At the reduced size the accumulator and carry RAMs of a core exceed 4,096 bits and map to register-file macros, while the partial-row RAM (8 words of 512 bits) stays in flip-flops. The rates of Throughput and size were measured at full size only.
+A pair beat keeps its second row in the upper half of the lanes and the upper half of ``m_pw_mask``, as at full size. ``m_pr_first`` and ``m_pw_first`` are the chunk times the chunk length of the format. At the reduced size the accumulator and carry RAMs of a core exceed 4,096 bits and map to register-file macros, while the partial-row RAM (4 words of 512 bits) stays in flip-flops. Four partial-row slots let a run start from a partial row only every other cycle or so, which costs rate but no function. The rates of Throughput and size were measured at full size only.
 
 Not built
 ---------
