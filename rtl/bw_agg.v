@@ -218,32 +218,141 @@ module bw_agg (
   wire [1:0] feed_track;
   wire [`BW_NCTX-1:0] window_busy;
 
+  // Register the stream at the port
+  // The slice keeps s_feat_ready off the data of the offered item. Without it the ready came
+  // from the partial-read and write-pending checks of the item through the window, a path from
+  // input to output that two port budgets do not leave room for.
+  localparam INLET_W = 1 + `BW_BEAT_BYTES * 8 + 3 + CHUNK_W + 1 + `BW_VOFF_W + `BW_BEAT_TERMS * 16 +
+                       `BW_BEAT_TERMS + 4 + `BW_WUI_W + 1 + `BW_VOFF_W + 2 + 3;
+
+  wire inlet_valid;
+  wire inlet_ready;
+  wire inlet_marker;
+  wire [`BW_BEAT_BYTES*8-1:0] inlet_data;
+  wire [2:0] inlet_terms;
+  wire [CHUNK_W-1:0] inlet_chunk;
+  wire inlet_chunk_last;
+  wire [`BW_VOFF_W-1:0] inlet_dst;
+  wire [`BW_BEAT_TERMS*16-1:0] inlet_coef;
+  wire [`BW_BEAT_TERMS-1:0] inlet_self;
+  wire inlet_run_first;
+  wire inlet_run_last;
+  wire inlet_dst_first;
+  wire inlet_dst_last;
+  wire [`BW_WUI_W-1:0] inlet_info;
+  wire inlet_pair;
+  wire [`BW_VOFF_W-1:0] inlet_pair_dst;
+  wire [1:0] inlet_pair_terms;
+  wire inlet_pair_dst_first;
+  wire inlet_pair_dst_last;
+  wire inlet_pair_run_last;
+
+  bw_skid #(
+      .WIDTH(INLET_W)
+  ) u_inlet (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(s_feat_valid),
+      .s_ready(s_feat_ready),
+      .s_data({
+        s_feat_marker,
+        s_feat_data,
+        s_feat_terms,
+        s_feat_chunk,
+        s_feat_chunk_last,
+        s_feat_dst,
+        s_feat_coef,
+        s_feat_self,
+        s_feat_run_first,
+        s_feat_run_last,
+        s_feat_dst_first,
+        s_feat_dst_last,
+        s_feat_info,
+        s_feat_pair,
+        s_feat_pair_dst,
+        s_feat_pair_terms,
+        s_feat_pair_dst_first,
+        s_feat_pair_dst_last,
+        s_feat_pair_run_last
+      }),
+      .m_valid(inlet_valid),
+      .m_ready(inlet_ready),
+      .m_data({
+        inlet_marker,
+        inlet_data,
+        inlet_terms,
+        inlet_chunk,
+        inlet_chunk_last,
+        inlet_dst,
+        inlet_coef,
+        inlet_self,
+        inlet_run_first,
+        inlet_run_last,
+        inlet_dst_first,
+        inlet_dst_last,
+        inlet_info,
+        inlet_pair,
+        inlet_pair_dst,
+        inlet_pair_terms,
+        inlet_pair_dst_first,
+        inlet_pair_dst_last,
+        inlet_pair_run_last
+      })
+  );
+
+  // Keep the contexts of the items in the slice, oldest in entry 0
+  reg [1:0] inlet_held_reg;
+  reg [`BW_CTX_W-1:0] inlet_ctx_reg[0:1];
+  wire inlet_push = s_feat_valid && s_feat_ready;
+  wire inlet_pop = inlet_valid && inlet_ready;
+  wire [`BW_CTX_W-1:0] inlet_push_ctx = s_feat_info[`BW_WUI_CTX];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inlet_held_reg <= 2'b00;
+    end else begin
+      case ({inlet_push, inlet_pop})
+        2'b10:   inlet_held_reg <= {inlet_held_reg[0], 1'b1};
+        2'b01:   inlet_held_reg <= {1'b0, inlet_held_reg[1]};
+        default: inlet_held_reg <= inlet_held_reg;
+      endcase
+    end
+    if (inlet_pop) begin
+      inlet_ctx_reg[0] <= inlet_held_reg[1] ? inlet_ctx_reg[1] : inlet_push_ctx;
+    end else if (inlet_push && !inlet_held_reg[0]) begin
+      inlet_ctx_reg[0] <= inlet_push_ctx;
+    end
+    if (inlet_push && (inlet_pop ? inlet_held_reg[1] : inlet_held_reg[0])) begin
+      inlet_ctx_reg[1] <= inlet_push_ctx;
+    end
+  end
+
   // Interleave BF16 runs of short rows
   bw_agg_reorder u_reorder (
       .clk(clk),
       .rst_n(rst_n),
       .ctx_kill(ctx_kill),
-      .s_valid(s_feat_valid),
-      .s_ready(s_feat_ready),
-      .s_marker(s_feat_marker),
-      .s_data(s_feat_data),
-      .s_terms(s_feat_terms),
-      .s_chunk(s_feat_chunk),
-      .s_chunk_last(s_feat_chunk_last),
-      .s_dst(s_feat_dst),
-      .s_coef(s_feat_coef),
-      .s_self(s_feat_self),
-      .s_run_first(s_feat_run_first),
-      .s_run_last(s_feat_run_last),
-      .s_dst_first(s_feat_dst_first),
-      .s_dst_last(s_feat_dst_last),
-      .s_info(s_feat_info),
-      .s_pair(s_feat_pair),
-      .s_pair_dst(s_feat_pair_dst),
-      .s_pair_terms(s_feat_pair_terms),
-      .s_pair_dst_first(s_feat_pair_dst_first),
-      .s_pair_dst_last(s_feat_pair_dst_last),
-      .s_pair_run_last(s_feat_pair_run_last),
+      .s_valid(inlet_valid),
+      .s_ready(inlet_ready),
+      .s_marker(inlet_marker),
+      .s_data(inlet_data),
+      .s_terms(inlet_terms),
+      .s_chunk(inlet_chunk),
+      .s_chunk_last(inlet_chunk_last),
+      .s_dst(inlet_dst),
+      .s_coef(inlet_coef),
+      .s_self(inlet_self),
+      .s_run_first(inlet_run_first),
+      .s_run_last(inlet_run_last),
+      .s_dst_first(inlet_dst_first),
+      .s_dst_last(inlet_dst_last),
+      .s_info(inlet_info),
+      .s_pair(inlet_pair),
+      .s_pair_dst(inlet_pair_dst),
+      .s_pair_terms(inlet_pair_terms),
+      .s_pair_dst_first(inlet_pair_dst_first),
+      .s_pair_dst_last(inlet_pair_dst_last),
+      .s_pair_run_last(inlet_pair_run_last),
       .m_valid(feed_valid),
       .m_ready(feed_ready),
       .m_marker(feed_marker),
@@ -713,7 +822,10 @@ module bw_agg (
     for (c = 0; c < `BW_NCTX; c = c + 1) begin
       busy_onehot[c] = (busy_next && (current_ctx_next == c[`BW_CTX_W-1:0])) ||
                        (queue_push && (input_ctx == c[`BW_CTX_W-1:0])) ||
-                       queued_contexts[c] || window_busy[c];
+                       queued_contexts[c] || window_busy[c] ||
+                       (inlet_held_reg[0] && (inlet_ctx_reg[0] == c[`BW_CTX_W-1:0])) ||
+                       (inlet_held_reg[1] && (inlet_ctx_reg[1] == c[`BW_CTX_W-1:0])) ||
+                       (inlet_push && (inlet_push_ctx == c[`BW_CTX_W-1:0]));
     end
   end
 
