@@ -233,7 +233,7 @@ module bw_agg_checker (
   end
 
   // A pair beat ends its first run and holds two destinations of unlike parity in an INT8 row
-  // of 1, 2, 4 or 8 granules, outside hubs
+  // of a power of two of granules up to half a chunk (1 to 8 at 256 lanes), outside hubs
   wire [`BW_FLEN_W-1:0] pair_granules = (s_feat_info[`BW_D_FLEN_IN] + 11'd15) >> 4;
 
   pair_beat_rule :
@@ -241,7 +241,7 @@ module bw_agg_checker (
     s_feat_valid && s_feat_pair |->
       !s_feat_marker && s_feat_run_last && (s_feat_dst[0] != s_feat_pair_dst[0]) &&
       !s_feat_info[`BW_D_FMT] && !s_feat_info[`BW_WUI_HUB] &&
-      (pair_granules == 1 || pair_granules == 2 || pair_granules == 4 || pair_granules == 8))
+      pair_granules != 0 && pair_granules <= `BW_LANES / 32 && (pair_granules & (pair_granules - 1)) == 0)
   else begin
     failures++;
     $error("bw_agg: pair beat of destinations %0d and %0d breaks the pair rule", s_feat_dst,

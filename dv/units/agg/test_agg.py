@@ -514,9 +514,10 @@ async def test_kill_with_next_queued(dut):
             await RisingEdge(dut.clk)
             await ReadOnly()
             engine = dut.u_agg
-            waiting = (int(dut.s_feat_valid.value) and not int(dut.s_feat_marker.value) and
-                       get(int(dut.s_feat_info.value), "BW_WUI_CTX") == 6 and
-                       int(dut.s_feat_run_first.value) and not int(dut.s_feat_dst_first.value))
+            # The queue input lies behind the port's register slice and the reorder window
+            waiting = (int(engine.feed_valid.value) and not int(engine.feed_marker.value) and
+                       get(int(engine.feed_info.value), "BW_WUI_CTX") == 6 and
+                       int(engine.feed_run_first.value) and not int(engine.feed_dst_first.value))
             if waiting and int(engine.busy_reg.value) and int(engine.current_ctx_reg.value) == 5:
                 await RisingEdge(dut.clk)
                 dut.ctx_kill.value = 1 << 5
