@@ -29,7 +29,7 @@ Each core holds three small RAMs, all behind ``bw_ram_1r1w``:
 
 A BF16 chunk fills half a carry word, so the carry RAM is split into a lower and an upper half that are written apart. BF16 chunk ``c`` goes to word ``c / 2`` and half ``c mod 2``.
 
-Beats enter through a four-item queue (``bw_agg_queue``) whose entries are visible to the control logic. BF16 layers with rows of 256 elements or fewer reach the queue through the reorder window (``bw_agg_reorder``) described below, and every other item passes that window unchanged. The head of the queue is the item the engine accepts. A 1,024 x 13-bit RAM in ``bw_agg`` keeps the term count of every destination of the current work unit, and eight 24-bit registers keep the term count of each context's carried hub row.
+Beats enter through a two-entry register slice (``bw_skid``) at the port and then a four-item queue (``bw_agg_queue``) whose entries are visible to the control logic. The slice makes ``s_feat_ready`` a register output, because the decision to take an item depends on its destination (partial read and pending writes, see Partial rows), and that decision would otherwise sit between an input and an output of the unit. BF16 layers with rows of 256 elements or fewer reach the queue through the reorder window (``bw_agg_reorder``) described below, and every other item passes that window unchanged. The head of the queue is the item the engine accepts. A 1,024 x 13-bit RAM in ``bw_agg`` keeps the term count of every destination of the current work unit, and eight 24-bit registers keep the term count of each context's carried hub row.
 
 Pipeline
 --------
@@ -383,7 +383,7 @@ BF16 rows of one and two chunks take one chunk item per cycle once the reorder w
      - 0.9
      - 0.996
 
-The unit holds about 313,000 flip-flops. This is the earlier figure of about 181,000 plus about 99,000 counted from the register declarations that the fold added and 32,768 for the four more partial-row words of every core, not a synthesis report. About 97,000 are the fold itself (the beat register, two 25-bit terms, a 156-bit pair and a 157-bit operand per lane), because each stage of the fold must hold all 512 terms or 256 operands, and the queue grew by 8,400 bits for the wider beats. The rest is as before: the accumulator and partial-row words, which are under the wrapper's macro threshold of 4,096 bits per RAM, the queue of four 512-byte beats and the pipeline registers. Putting the accumulator and partial-row words into macros would need wider RAMs per core, which the engine does not use yet. The reorder window adds about 8,200 flip-flops and its RAM of 33 macros (see BF16 reorder window).
+The unit holds about 313,000 flip-flops. This is the earlier figure of about 181,000 plus about 99,000 counted from the register declarations that the fold added and 32,768 for the four more partial-row words of every core, not a synthesis report. About 97,000 are the fold itself (the beat register, two 25-bit terms, a 156-bit pair and a 157-bit operand per lane), because each stage of the fold must hold all 512 terms or 256 operands, and the queue grew by 8,400 bits for the wider beats. The rest is as before: the accumulator and partial-row words, which are under the wrapper's macro threshold of 4,096 bits per RAM, the queue of four 512-byte beats and the pipeline registers. Putting the accumulator and partial-row words into macros would need wider RAMs per core, which the engine does not use yet. The reorder window adds about 8,200 flip-flops and its RAM of 33 macros (see BF16 reorder window), and the register slice at the port two items of about 5,500 bits each, counted from its width.
 
 Reduced size
 ------------
