@@ -13,7 +13,7 @@ module bw_agg (
     input  wire                                s_feat_marker,
     input  wire [        `BW_BEAT_BYTES*8-1:0] s_feat_data,
     input  wire [                         2:0] s_feat_terms,
-    input  wire [                         2:0] s_feat_chunk,
+    input  wire [         `BW_AGG_CHUNK_W-1:0] s_feat_chunk,
     input  wire                                s_feat_chunk_last,
     // Source rows only order edges upstream
     /* verilator lint_off UNUSEDSIGNAL */
@@ -42,7 +42,7 @@ module bw_agg (
     output wire [          `BW_CTX_W-1:0] m_pw_ctx,
     output wire [         `BW_VOFF_W-1:0] m_pw_vertex,
     output wire [         `BW_VOFF_W-1:0] m_pw_first,
-    output wire [                   15:0] m_pw_mask,
+    output wire [          `BW_LANES/16-1:0] m_pw_mask,
     output wire [`BW_LANES*`BW_ACC_W-1:0] m_pw_data,
     output wire                           m_pw_final,
     output wire [          `BW_VTX_W-1:0] m_pw_count,
@@ -82,6 +82,9 @@ module bw_agg (
 );
 
   localparam COUNT_W = 13;
+  localparam CHUNK_W = `BW_AGG_CHUNK_W;
+  localparam CORES = `BW_LANES / 16;
+  localparam LANE_W = $clog2(`BW_LANES);
 
   // Stage 1 start kinds
   localparam [1:0] KIND_START = 2'd0;
@@ -90,8 +93,9 @@ module bw_agg (
   localparam [1:0] KIND_ACC = 2'd3;
 
   // Partial rows in flight or waiting, enough for one partial run per cycle
-  localparam SLOT_W = 3;
-  localparam [SLOT_W:0] PARTIAL_SLOTS = 4'd8;
+  localparam SLOT_W = $clog2(`BW_AGG_PARTIAL_SLOTS);
+  localparam integer SLOT_COUNT = `BW_AGG_PARTIAL_SLOTS;
+  localparam [SLOT_W:0] PARTIAL_SLOTS = SLOT_COUNT[SLOT_W:0];
 
   // Input queue of whole items
   localparam QUEUE_DEPTH = 4;
@@ -99,7 +103,7 @@ module bw_agg (
   localparam POS_DST = POS_COEF + `BW_BEAT_TERMS * 16;
   localparam POS_CHUNK_LAST = POS_DST + `BW_VOFF_W;
   localparam POS_CHUNK = POS_CHUNK_LAST + 1;
-  localparam POS_DATA = POS_CHUNK + 3;
+  localparam POS_DATA = POS_CHUNK + CHUNK_W;
   localparam POS_MARKER = POS_DATA + `BW_BEAT_BYTES * 8;
   localparam POS_INFO = POS_MARKER + 1;
   localparam POS_TERMS = POS_INFO + `BW_WUI_W;
@@ -158,30 +162,30 @@ module bw_agg (
   wire [SLOT_W:0] partial_reserved;
   wire s1_valid;
   wire [`BW_CTX_W-1:0] s1_ctx;
-  wire [2:0] s1_chunk;
+  wire [CHUNK_W-1:0] s1_chunk;
   wire [1:0] s1_kind;
   wire [1:0] s1_op;
   wire s1_slot;
   wire s1_pair;
   wire [1:0] s1_pair_kind;
   wire s2_valid;
-  wire [2:0] s2_chunk;
+  wire [CHUNK_W-1:0] s2_chunk;
   // Seen by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire s3_valid;
-  wire [2:0] s3_chunk;
+  wire [CHUNK_W-1:0] s3_chunk;
   /* verilator lint_on UNUSEDSIGNAL */
   wire ahead_valid;
-  wire [2:0] ahead_chunk;
+  wire [CHUNK_W-1:0] ahead_chunk;
   wire write_valid;
   wire [`BW_CTX_W-1:0] write_ctx;
   wire write_half;
   wire [`BW_VOFF_W-1:0] write_dst;
-  wire [2:0] write_chunk;
+  wire [CHUNK_W-1:0] write_chunk;
   wire write_row;
   wire write_final;
   wire write_carry;
-  wire [15:0] write_mask;
+  wire [CORES-1:0] write_mask;
   wire [`BW_VTX_W-1:0] write_count;
   wire write_pair;
   wire s2_swap;
@@ -195,7 +199,7 @@ module bw_agg (
   wire feed_marker;
   wire [`BW_BEAT_BYTES*8-1:0] feed_data;
   wire [2:0] feed_terms;
-  wire [2:0] feed_chunk;
+  wire [CHUNK_W-1:0] feed_chunk;
   wire feed_chunk_last;
   wire [`BW_VOFF_W-1:0] feed_dst;
   wire [`BW_BEAT_TERMS*16-1:0] feed_coef;
@@ -214,32 +218,141 @@ module bw_agg (
   wire [1:0] feed_track;
   wire [`BW_NCTX-1:0] window_busy;
 
+  // Register the stream at the port
+  // The slice keeps s_feat_ready off the data of the offered item. Without it the ready came
+  // from the partial-read and write-pending checks of the item through the window, a path from
+  // input to output that two port budgets do not leave room for.
+  localparam INLET_W = 1 + `BW_BEAT_BYTES * 8 + 3 + CHUNK_W + 1 + `BW_VOFF_W + `BW_BEAT_TERMS * 16 +
+                       `BW_BEAT_TERMS + 4 + `BW_WUI_W + 1 + `BW_VOFF_W + 2 + 3;
+
+  wire inlet_valid;
+  wire inlet_ready;
+  wire inlet_marker;
+  wire [`BW_BEAT_BYTES*8-1:0] inlet_data;
+  wire [2:0] inlet_terms;
+  wire [CHUNK_W-1:0] inlet_chunk;
+  wire inlet_chunk_last;
+  wire [`BW_VOFF_W-1:0] inlet_dst;
+  wire [`BW_BEAT_TERMS*16-1:0] inlet_coef;
+  wire [`BW_BEAT_TERMS-1:0] inlet_self;
+  wire inlet_run_first;
+  wire inlet_run_last;
+  wire inlet_dst_first;
+  wire inlet_dst_last;
+  wire [`BW_WUI_W-1:0] inlet_info;
+  wire inlet_pair;
+  wire [`BW_VOFF_W-1:0] inlet_pair_dst;
+  wire [1:0] inlet_pair_terms;
+  wire inlet_pair_dst_first;
+  wire inlet_pair_dst_last;
+  wire inlet_pair_run_last;
+
+  bw_skid #(
+      .WIDTH(INLET_W)
+  ) u_inlet (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(s_feat_valid),
+      .s_ready(s_feat_ready),
+      .s_data({
+        s_feat_marker,
+        s_feat_data,
+        s_feat_terms,
+        s_feat_chunk,
+        s_feat_chunk_last,
+        s_feat_dst,
+        s_feat_coef,
+        s_feat_self,
+        s_feat_run_first,
+        s_feat_run_last,
+        s_feat_dst_first,
+        s_feat_dst_last,
+        s_feat_info,
+        s_feat_pair,
+        s_feat_pair_dst,
+        s_feat_pair_terms,
+        s_feat_pair_dst_first,
+        s_feat_pair_dst_last,
+        s_feat_pair_run_last
+      }),
+      .m_valid(inlet_valid),
+      .m_ready(inlet_ready),
+      .m_data({
+        inlet_marker,
+        inlet_data,
+        inlet_terms,
+        inlet_chunk,
+        inlet_chunk_last,
+        inlet_dst,
+        inlet_coef,
+        inlet_self,
+        inlet_run_first,
+        inlet_run_last,
+        inlet_dst_first,
+        inlet_dst_last,
+        inlet_info,
+        inlet_pair,
+        inlet_pair_dst,
+        inlet_pair_terms,
+        inlet_pair_dst_first,
+        inlet_pair_dst_last,
+        inlet_pair_run_last
+      })
+  );
+
+  // Keep the contexts of the items in the slice, oldest in entry 0
+  reg [1:0] inlet_held_reg;
+  reg [`BW_CTX_W-1:0] inlet_ctx_reg[0:1];
+  wire inlet_push = s_feat_valid && s_feat_ready;
+  wire inlet_pop = inlet_valid && inlet_ready;
+  wire [`BW_CTX_W-1:0] inlet_push_ctx = s_feat_info[`BW_WUI_CTX];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inlet_held_reg <= 2'b00;
+    end else begin
+      case ({inlet_push, inlet_pop})
+        2'b10:   inlet_held_reg <= {inlet_held_reg[0], 1'b1};
+        2'b01:   inlet_held_reg <= {1'b0, inlet_held_reg[1]};
+        default: inlet_held_reg <= inlet_held_reg;
+      endcase
+    end
+    if (inlet_pop) begin
+      inlet_ctx_reg[0] <= inlet_held_reg[1] ? inlet_ctx_reg[1] : inlet_push_ctx;
+    end else if (inlet_push && !inlet_held_reg[0]) begin
+      inlet_ctx_reg[0] <= inlet_push_ctx;
+    end
+    if (inlet_push && (inlet_pop ? inlet_held_reg[1] : inlet_held_reg[0])) begin
+      inlet_ctx_reg[1] <= inlet_push_ctx;
+    end
+  end
+
   // Interleave BF16 runs of short rows
   bw_agg_reorder u_reorder (
       .clk(clk),
       .rst_n(rst_n),
       .ctx_kill(ctx_kill),
-      .s_valid(s_feat_valid),
-      .s_ready(s_feat_ready),
-      .s_marker(s_feat_marker),
-      .s_data(s_feat_data),
-      .s_terms(s_feat_terms),
-      .s_chunk(s_feat_chunk),
-      .s_chunk_last(s_feat_chunk_last),
-      .s_dst(s_feat_dst),
-      .s_coef(s_feat_coef),
-      .s_self(s_feat_self),
-      .s_run_first(s_feat_run_first),
-      .s_run_last(s_feat_run_last),
-      .s_dst_first(s_feat_dst_first),
-      .s_dst_last(s_feat_dst_last),
-      .s_info(s_feat_info),
-      .s_pair(s_feat_pair),
-      .s_pair_dst(s_feat_pair_dst),
-      .s_pair_terms(s_feat_pair_terms),
-      .s_pair_dst_first(s_feat_pair_dst_first),
-      .s_pair_dst_last(s_feat_pair_dst_last),
-      .s_pair_run_last(s_feat_pair_run_last),
+      .s_valid(inlet_valid),
+      .s_ready(inlet_ready),
+      .s_marker(inlet_marker),
+      .s_data(inlet_data),
+      .s_terms(inlet_terms),
+      .s_chunk(inlet_chunk),
+      .s_chunk_last(inlet_chunk_last),
+      .s_dst(inlet_dst),
+      .s_coef(inlet_coef),
+      .s_self(inlet_self),
+      .s_run_first(inlet_run_first),
+      .s_run_last(inlet_run_last),
+      .s_dst_first(inlet_dst_first),
+      .s_dst_last(inlet_dst_last),
+      .s_info(inlet_info),
+      .s_pair(inlet_pair),
+      .s_pair_dst(inlet_pair_dst),
+      .s_pair_terms(inlet_pair_terms),
+      .s_pair_dst_first(inlet_pair_dst_first),
+      .s_pair_dst_last(inlet_pair_dst_last),
+      .s_pair_run_last(inlet_pair_run_last),
       .m_valid(feed_valid),
       .m_ready(feed_ready),
       .m_marker(feed_marker),
@@ -336,7 +449,7 @@ module bw_agg (
   wire [                  2:0] item_terms = queue_out[POS_TERMS+:3];
   wire [   `BW_BEAT_TERMS-1:0] item_selves = queue_out[POS_SELF+:`BW_BEAT_TERMS];
   wire [`BW_BEAT_TERMS*16-1:0] item_coefs = queue_out[POS_COEF+:`BW_BEAT_TERMS*16];
-  wire [                  2:0] item_chunk = queue_out[POS_CHUNK+:3];
+  wire [          CHUNK_W-1:0] item_chunk = queue_out[POS_CHUNK+:CHUNK_W];
   wire [                  1:0] item_track = queue_out[POS_TRACK+:2];
   wire                         item_chunk_last = queue_out[POS_CHUNK_LAST];
   wire [       `BW_VOFF_W-1:0] item_dst = queue_out[POS_DST+:`BW_VOFF_W];
@@ -439,7 +552,7 @@ module bw_agg (
   wire [1:0] head_op;
   wire [`BW_BEAT_TERMS*16-1:0] term_multiplier;
   wire [`BW_BEAT_TERMS*2-1:0] term_shift;
-  wire [15:0] head_mask;
+  wire [CORES-1:0] head_mask;
   wire [3:0] head_present;
   wire head_quad;
 
@@ -461,7 +574,8 @@ module bw_agg (
   );
 
   // The second row of a pair is written only where its run ends
-  wire [15:0] head_pair_mask = (item_pair && !item_pair_run_last) ? {8'd0, head_mask[7:0]} : head_mask;
+  wire [CORES-1:0] head_pair_mask =
+      (item_pair && !item_pair_run_last) ? {{(CORES / 2) {1'b0}}, head_mask[CORES/2-1:0]} : head_mask;
 
   // Writes of the input item's destinations still ahead of the buffer
   wire write_pending = stage_write_pending || queued_write;
@@ -473,7 +587,7 @@ module bw_agg (
   wire partial_room = (partial_outstanding_reg + partial_level_reg) < PARTIAL_SLOTS;
   wire partial_request = feed_valid && input_needs && !input_killed && !flush &&
                          !scout_sent && partial_room &&
-                         (!input_partial || (feed_chunk != 3'd0) || !write_pending) &&
+                         (!input_partial || (feed_chunk != {CHUNK_W{1'b0}}) || !write_pending) &&
                          (!input_pair_partial || !pair_write_pending);
   assign partial_send = partial_request && m_pr_ready;
 
@@ -486,7 +600,7 @@ module bw_agg (
   wire marker_ok = stages_empty && (partial_outstanding_reg == {(SLOT_W + 1) {1'b0}}) && !flush;
   // Address the accumulators by track and chunk. The stages and lanes carry this word in
   // their chunk field, and the row write takes the chunk back from it.
-  wire [2:0] item_word = item_chunk + {item_track, 1'b0};
+  wire [CHUNK_W-1:0] item_word = item_chunk + ({{(CHUNK_W - 2) {1'b0}}, item_track} << 1);
 
   // A BF16 accumulator is ready three items after its last term
   wire float_hazard = head_float && head_kind == KIND_ACC &&
@@ -507,7 +621,7 @@ module bw_agg (
       item_dst_first ? (head_carry ? carry_count_reg[head_ctx] : {`BW_VTX_W{1'b0}}) :
       (head_kind == KIND_PARTIAL) ? {{(`BW_VTX_W - COUNT_W){1'b0}}, item_base} : track_count;
   wire [`BW_VTX_W-1:0] head_count =
-      (item_chunk != 3'd0) ? track_count :
+      (item_chunk != {CHUNK_W{1'b0}}) ? track_count :
       (item_run_first ? run_base : track_count) + {{(`BW_VTX_W - 3) {1'b0}}, item_terms};
   wire [`BW_VTX_W-1:0] head_pair_count =
       (item_pair_dst_first ? {`BW_VTX_W{1'b0}} : {{(`BW_VTX_W - COUNT_W) {1'b0}}, item_pair_base}) +
@@ -531,7 +645,7 @@ module bw_agg (
       .write_pair_dst  (item_pair_dst),
       .write_count     (head_count[COUNT_W-1:0]),
       .write_pair_count(head_pair_count[COUNT_W-1:0]),
-      .base_take       (accept_item && head_slot && (item_chunk == 3'd0)),
+      .base_take       (accept_item && head_slot && (item_chunk == {CHUNK_W{1'b0}})),
       .base            (item_base),
       .pair_base       (item_pair_base)
   );
@@ -708,7 +822,10 @@ module bw_agg (
     for (c = 0; c < `BW_NCTX; c = c + 1) begin
       busy_onehot[c] = (busy_next && (current_ctx_next == c[`BW_CTX_W-1:0])) ||
                        (queue_push && (input_ctx == c[`BW_CTX_W-1:0])) ||
-                       queued_contexts[c] || window_busy[c];
+                       queued_contexts[c] || window_busy[c] ||
+                       (inlet_held_reg[0] && (inlet_ctx_reg[0] == c[`BW_CTX_W-1:0])) ||
+                       (inlet_held_reg[1] && (inlet_ctx_reg[1] == c[`BW_CTX_W-1:0])) ||
+                       (inlet_push && (inlet_push_ctx == c[`BW_CTX_W-1:0]));
     end
   end
 
@@ -756,10 +873,10 @@ module bw_agg (
     if (!rst_n) begin
       short_rows_reg <= 1'b0;
     end else if (accept_item) begin
-      short_rows_reg <= head_float && (item_info[`BW_D_FLEN_IN] <= 11'd256);
+      short_rows_reg <= head_float && (item_info[`BW_D_FLEN_IN] <= `BW_LANES);
     end
   end
-  wire [2:0] write_row_chunk = short_rows_reg ? {2'b00, write_chunk[0]} : write_chunk;
+  wire [CHUNK_W-1:0] write_row_chunk = short_rows_reg ? {{(CHUNK_W - 1) {1'b0}}, write_chunk[0]} : write_chunk;
 
   // Completion, retire and progress reports
   bw_agg_report u_report (
@@ -792,7 +909,8 @@ module bw_agg (
   assign m_pw_half   = write_half;
   assign m_pw_ctx    = write_ctx;
   assign m_pw_vertex = write_dst;
-  assign m_pw_first  = float_mode ? {write_row_chunk, 7'd0} : {write_chunk[1:0], 8'd0};
+  assign m_pw_first  = float_mode ? {write_row_chunk, {(LANE_W - 1) {1'b0}}} :
+                                     {write_chunk[CHUNK_W-2:0], {LANE_W{1'b0}}};
   assign m_pw_mask   = write_mask;
   assign m_pw_final  = write_final;
   assign m_pw_count  = write_count;
@@ -805,7 +923,8 @@ module bw_agg (
   assign m_pr_half   = feed_info[`BW_WUI_HALF];
   assign m_pr_ctx    = input_ctx;
   assign m_pr_vertex = feed_dst;
-  assign m_pr_first  = input_float ? {feed_chunk, 7'd0} : {feed_chunk[1:0], 8'd0};
+  assign m_pr_first  = input_float ? {feed_chunk, {(LANE_W - 1) {1'b0}}} :
+                                      {feed_chunk[CHUNK_W-2:0], {LANE_W{1'b0}}};
   assign m_pr_pair   = feed_pair;
   assign m_pr_pair_vertex = feed_pair_dst;
 

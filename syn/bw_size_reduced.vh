@@ -29,3 +29,6 @@
 `define BW_GATHER_BANKS    8
 `define BW_GATHER_TAG_BANKS 4
 `define BW_GATHER_CREDITS  64
+
+// bw_agg, partial rows in flight or waiting
+`define BW_AGG_PARTIAL_SLOTS 4
