@@ -1,5 +1,6 @@
 // Combination engine
 `include "bw_defs.vh"
+`include "bw_comb_job.vh"
 
 module bw_comb (
     input  wire                                   clk,
@@ -19,7 +20,7 @@ module bw_comb (
     output wire [1:0]                             m_cr_half,
     output wire [1:0]                             m_cr_hidden,
     output wire [2*`BW_VOFF_W-1:0]                m_cr_vertex,
-    output wire [2*5-1:0]                         m_cr_group,
+    output wire [2*`BW_PIPE_GROUP_W-1:0]          m_cr_group,
     input  wire [1:0]                             s_cr_valid,
     input  wire [2*`BW_PIPE_ELEMS*`BW_ACC_W-1:0]  s_cr_data,
     input  wire [2*`BW_VTX_W-1:0]                 s_cr_count,
@@ -140,18 +141,18 @@ module bw_comb (
     wire [1:0]                  feed_split;
     wire [1:0]                  drain_split;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [32*8-1:0]             feed_act [0:1];
+    wire [`BW_COMB_ROWS*8-1:0]  feed_act [0:1];
     wire [1:0]                  feed_first;
     wire [1:0]                  feed_last;
-    wire [`BW_DATA_W-1:0]       feed_weight [0:1];
+    wire [`BW_TILE_OUT*8-1:0]   feed_weight [0:1];
     wire [1:0]                  ffeed_valid;
     wire [1:0]                  ffeed_first;
     wire [1:0]                  ffeed_last;
-    wire [32*16-1:0]            ffeed_act [0:1];
-    wire [`BW_DATA_W-1:0]       ffeed_low [0:1];
+    wire [`BW_COMB_ROWS*16-1:0] ffeed_act [0:1];
+    wire [`BW_TILE_OUT*16-1:0]  ffeed_weight [0:1];
     wire [1:0]                  float_use;
     wire [1:0]                  drain_valid;
-    wire [4:0]                  drain_row [0:1];
+    wire [`BW_COMB_ROW_W-1:0]   drain_row [0:1];
     wire [1:0]                  drain_bf16;
     wire [1:0]                  side_row_valid;
     wire [TILE_BITS-1:0]        side_row_data [0:1];
@@ -181,7 +182,7 @@ module bw_comb (
     wire [2*`BW_DATA_W-1:0] wbuf_rdata;
     wire [1:0]              bias_re;
     wire [1:0]              bias_half;
-    wire [3:0]              bias_tile [0:1];
+    wire [`BW_COMB_TILE_W-1:0] bias_tile [0:1];
     wire [TILE_BITS-1:0]    bias_rdata [0:1];
 
     generate
@@ -201,7 +202,7 @@ module bw_comb (
                 .m_cr_half        (m_cr_half[side]),
                 .m_cr_hidden      (m_cr_hidden[side]),
                 .m_cr_vertex      (m_cr_vertex[`BW_VOFF_W*side +: `BW_VOFF_W]),
-                .m_cr_group       (m_cr_group[5*side +: 5]),
+                .m_cr_group       (m_cr_group[`BW_COMB_GROUP_W*side +: `BW_COMB_GROUP_W]),
                 .s_cr_valid       (s_cr_valid[side]),
                 .s_cr_data        (s_cr_data[`BW_PIPE_ELEMS*`BW_ACC_W*side +: `BW_PIPE_ELEMS*`BW_ACC_W]),
                 .s_cr_count       (s_cr_count[`BW_VTX_W*side +: `BW_VTX_W]),
@@ -272,7 +273,7 @@ module bw_comb (
                 .ffeed_first      (ffeed_first[side]),
                 .ffeed_last       (ffeed_last[side]),
                 .ffeed_act        (ffeed_act[side]),
-                .ffeed_low        (ffeed_low[side]),
+                .ffeed_weight     (ffeed_weight[side]),
                 .float_use        (float_use[side]),
                 .drain_valid      (drain_valid[side]),
                 .drain_row        (drain_row[side]),
@@ -509,7 +510,7 @@ module bw_comb (
         .act_last      (main_from_1 ? feed_last[1] : feed_last[0]),
         .weight        (main_from_1 ? feed_weight[1] : feed_weight[0]),
         .split         (split_reg),
-        .act_b         (feed_act[1][16*8-1:0]),
+        .act_b         (feed_act[1][`BW_COMB_ROWS*4-1:0]),
         .act_b_valid   (feed_valid[1] && feed_split[1]),
         .act_b_first   (feed_first[1]),
         .act_b_last    (feed_last[1]),
@@ -519,7 +520,7 @@ module bw_comb (
         .row_valid     (int_row_valid),
         .row_data      (int_row_data),
         .drain_b_valid (drain_bottom),
-        .drain_b_row   (drain_row[1][3:0]),
+        .drain_b_row   (drain_row[1][`BW_COMB_ROW_W-2:0]),
         .row_b_valid   (bottom_row_valid),
         .row_b_data    (bottom_row_data)
     );
@@ -553,7 +554,7 @@ module bw_comb (
         .act_valid   (|ffeed_valid),
         .act_first   (ffeed_from_1 ? ffeed_first[1] : ffeed_first[0]),
         .act_last    (ffeed_from_1 ? ffeed_last[1] : ffeed_last[0]),
-        .weight      (ffeed_from_1 ? {feed_weight[1], ffeed_low[1]} : {feed_weight[0], ffeed_low[0]}),
+        .weight      (ffeed_from_1 ? ffeed_weight[1] : ffeed_weight[0]),
         .drain_valid (|drain_float),
         .drain_row   (drain_float[1] ? drain_row[1] : drain_row[0]),
         .row_valid   (float_row_valid),

@@ -1,12 +1,13 @@
 // Systolic array of four modules, joined or split in two pairs
 `include "bw_defs.vh"
+`include "bw_comb_job.vh"
 
 module bw_comb_array (
     input  wire                                 clk,
     input  wire                                 rst_n,
 
     // Unskewed operands of one k
-    input  wire [32*8-1:0]                      act,
+    input  wire [`BW_COMB_ROWS*8-1:0]           act,
     input  wire                                 act_valid,
     input  wire                                 act_first,
     input  wire                                 act_last,
@@ -14,7 +15,7 @@ module bw_comb_array (
 
     // Bottom pair runs on its own operands in split mode
     input  wire                                 split,
-    input  wire [16*8-1:0]                      act_b,
+    input  wire [`BW_COMB_ROWS*4-1:0]           act_b,
     input  wire                                 act_b_valid,
     input  wire                                 act_b_first,
     input  wire                                 act_b_last,
@@ -22,22 +23,25 @@ module bw_comb_array (
 
     // Row readout
     input  wire                                 drain_valid,
-    input  wire [4:0]                           drain_row,
+    input  wire [`BW_COMB_ROW_W-1:0]            drain_row,
     output wire                                 row_valid,
     output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]    row_data,
 
     // Row readout of the bottom pair in split mode
     input  wire                                 drain_b_valid,
-    input  wire [3:0]                           drain_b_row,
+    input  wire [`BW_COMB_ROW_W-2:0]            drain_b_row,
     output wire                                 row_b_valid,
     output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]    row_b_data
 );
 
-    localparam ROWS      = 32;
+    localparam ROWS      = `BW_COMB_ROWS;
+    localparam ROW_W     = `BW_COMB_ROW_W;
     localparam COLS      = `BW_TILE_OUT;
-    localparam MOD_ROWS  = 16;
-    localparam MOD_COLS  = 32;
+    localparam MOD_ROWS  = ROWS / 2;
+    localparam MOD_COLS  = COLS / 2;
     localparam ROW_BITS  = COLS * `BW_ACC_W;
+    // Each readout step picks one of four sets of rows, by the upper two bits of the row
+    localparam SET_W     = ROW_W - 2;
 
     genvar row;
     genvar stage;
@@ -84,7 +88,7 @@ module bw_comb_array (
         .last_out  ()
     );
 
-    // Skew the bottom pair's own operands as the top pair's, so both pairs keep the joined timing of rows 0 to 15
+    // Skew the bottom pair's own operands as the top pair's, so both pairs keep the joined timing of the upper rows
     wire [MOD_ROWS*8-1:0] skew_b_act;
     wire [MOD_ROWS-1:0]   skew_b_valid;
     wire [MOD_ROWS-1:0]   skew_b_first;
@@ -231,7 +235,7 @@ module bw_comb_array (
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    // Gather each array row as one vector of 64 sums
+    // Gather each array row as one vector of sums
     wire [ROWS*ROW_BITS-1:0] rows;
 
     generate
@@ -254,8 +258,11 @@ module bw_comb_array (
 
     generate
         for (stage = 0; stage < 4; stage = stage + 1) begin : g_pick
+            localparam [1:0] SET = stage;
+
             always @(posedge clk) begin
-                pick_reg[ROW_BITS*stage +: ROW_BITS] <= rows[ROW_BITS*(8*stage + {29'd0, drain_row[2:0]}) +: ROW_BITS];
+                pick_reg[ROW_BITS*stage +: ROW_BITS] <=
+                    rows[ROW_BITS*{{(32-ROW_W){1'b0}}, SET, drain_row[SET_W-1:0]} +: ROW_BITS];
             end
         end
     endgenerate
@@ -268,7 +275,7 @@ module bw_comb_array (
             pick_valid_reg <= drain_valid;
             row_valid_reg  <= pick_valid_reg;
         end
-        pick_set_reg <= drain_row[4:3];
+        pick_set_reg <= drain_row[ROW_W-1 -: 2];
         row_data_reg <= pick_reg[ROW_BITS*pick_set_reg +: ROW_BITS];
     end
 
@@ -284,9 +291,11 @@ module bw_comb_array (
 
     generate
         for (stage = 0; stage < 4; stage = stage + 1) begin : g_pick_b
+            localparam [1:0] SET = stage;
+
             always @(posedge clk) begin
                 pick_b_reg[ROW_BITS*stage +: ROW_BITS] <=
-                    rows[ROW_BITS*(MOD_ROWS + 4*stage + {30'd0, drain_b_row[1:0]}) +: ROW_BITS];
+                    rows[ROW_BITS*{{(32-ROW_W){1'b0}}, 1'b1, SET, drain_b_row[SET_W-2:0]} +: ROW_BITS];
             end
         end
     endgenerate
@@ -299,7 +308,7 @@ module bw_comb_array (
             pick_b_valid_reg <= drain_b_valid;
             row_b_valid_reg  <= pick_b_valid_reg;
         end
-        pick_b_set_reg <= drain_b_row[3:2];
+        pick_b_set_reg <= drain_b_row[ROW_W-2 -: 2];
         row_b_data_reg <= pick_b_reg[ROW_BITS*pick_b_set_reg +: ROW_BITS];
     end
 

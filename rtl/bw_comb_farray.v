@@ -1,12 +1,13 @@
-// BF16 array of 16 by 32 clusters
+// BF16 array of two by two clusters
 `include "bw_defs.vh"
+`include "bw_comb_job.vh"
 
 module bw_comb_farray (
     input  wire                                 clk,
     input  wire                                 rst_n,
 
     // Unskewed operands of one k, at most one k every four cycles
-    input  wire [32*16-1:0]                     act,
+    input  wire [`BW_COMB_ROWS*16-1:0]          act,
     input  wire                                 act_valid,
     input  wire                                 act_first,
     input  wire                                 act_last,
@@ -14,14 +15,17 @@ module bw_comb_farray (
 
     // Row readout
     input  wire                                 drain_valid,
-    input  wire [4:0]                           drain_row,
+    input  wire [`BW_COMB_ROW_W-1:0]            drain_row,
     output wire                                 row_valid,
     output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]    row_data
 );
 
-    localparam ROWS     = 16;
+    localparam ROWS     = `BW_COMB_ROWS / 2;
     localparam COLS     = `BW_TILE_OUT / 2;
+    localparam ROW_W    = `BW_COMB_ROW_W;
     localparam ROW_BITS = `BW_TILE_OUT * `BW_ACC_W;
+    // Each readout step picks one of four sets of output rows
+    localparam SET_W    = ROW_W - 2;
 
     genvar row;
     genvar col;
@@ -114,8 +118,8 @@ module bw_comb_farray (
         end
     endgenerate
 
-    // Gather each output row as one vector of 64 sums
-    wire [32*ROW_BITS-1:0] rows;
+    // Gather each output row as one vector of sums
+    wire [2*ROWS*ROW_BITS-1:0] rows;
 
     generate
         for (row = 0; row < ROWS; row = row + 1) begin : g_rows
@@ -135,8 +139,11 @@ module bw_comb_farray (
 
     generate
         for (stage = 0; stage < 4; stage = stage + 1) begin : g_pick
+            localparam [1:0] SET = stage;
+
             always @(posedge clk) begin
-                pick_reg[ROW_BITS*stage +: ROW_BITS] <= rows[ROW_BITS*(8*stage + {29'd0, drain_row[2:0]}) +: ROW_BITS];
+                pick_reg[ROW_BITS*stage +: ROW_BITS] <=
+                    rows[ROW_BITS*{{(32-ROW_W){1'b0}}, SET, drain_row[SET_W-1:0]} +: ROW_BITS];
             end
         end
     endgenerate
@@ -149,7 +156,7 @@ module bw_comb_farray (
             pick_valid_reg <= drain_valid;
             row_valid_reg  <= pick_valid_reg;
         end
-        pick_set_reg <= drain_row[4:3];
+        pick_set_reg <= drain_row[ROW_W-1 -: 2];
         row_data_reg <= pick_reg[ROW_BITS*pick_set_reg +: ROW_BITS];
     end
 

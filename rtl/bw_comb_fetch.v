@@ -29,8 +29,7 @@ module bw_comb_fetch #(
     output wire [11:0]                   wbuf_addr,
     output wire [`BW_DATA_W-1:0]         wbuf_data,
     output wire                          bias_we,
-    output wire [4:0]                    bias_addr,
-    output wire [1:0]                    bias_quarter,
+    output wire [6:0]                    bias_addr,
     output wire [`BW_DATA_W-1:0]         bias_data,
 
     // Weights window reads
@@ -307,8 +306,7 @@ module bw_comb_fetch #(
     wire                  weight_beat  = drain_pending_reg && !drain_bias_reg;
 
     assign bias_we      = bias_beat && !cancel;
-    assign bias_addr    = {half_reg, bias_beat_reg[5:2]};
-    assign bias_quarter = bias_beat_reg[1:0];
+    assign bias_addr    = {half_reg, bias_beat_reg};
     assign bias_data    = drained;
 
     // Weight beats in order

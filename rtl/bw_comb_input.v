@@ -1,5 +1,6 @@
 // Combination input stage
 `include "bw_defs.vh"
+`include "bw_comb_job.vh"
 
 module bw_comb_input (
     input  wire                              clk,
@@ -27,7 +28,7 @@ module bw_comb_input (
     output wire                              m_cr_half,
     output wire                              m_cr_hidden,
     output wire [`BW_VOFF_W-1:0]             m_cr_vertex,
-    output wire [4:0]                        m_cr_group,
+    output wire [`BW_COMB_GROUP_W-1:0]       m_cr_group,
     input  wire                              s_cr_valid,
     input  wire [`BW_PIPE_ELEMS*`BW_ACC_W-1:0] s_cr_data,
     input  wire [`BW_VTX_W-1:0]              s_cr_count,
@@ -39,15 +40,18 @@ module bw_comb_input (
     output wire                              keep_valid,
     output wire                              keep_half,
 
-    // Activation slots, one group of 32 vertices each
+    // Activation slots, one group of vertices each
     output wire [1:0]                        slot_ready,
     input  wire [1:0]                        slot_use_ptr,
     input  wire                              act_re,
     input  wire                              act_slot,
     input  wire [9:0]                        act_k,
-    output wire [32*16-1:0]                  act_data
+    output wire [`BW_COMB_ROWS*16-1:0]       act_data
 );
 
+    localparam ROWS        = `BW_COMB_ROWS;
+    localparam ROW_W       = `BW_COMB_ROW_W;
+    localparam GROUP_W     = `BW_COMB_GROUP_W;
     localparam OUTSTANDING = 32;
     // The dividers take 33 cycles and their results are registered once more per lane group
     localparam DIV_LAT     = 34;
@@ -66,23 +70,23 @@ module bw_comb_input (
     reg [1:0]             read_state_reg;
     reg [1:0]             read_ptr_reg;
     reg [1:0]             fill_ptr_reg;
-    reg [4:0]             group_reg;
-    reg [4:0]             block_reg;
-    reg [4:0]             row_reg;
+    reg [GROUP_W-1:0]     group_reg;
+    reg [GROUP_W-1:0]     block_reg;
+    reg [ROW_W-1:0]       row_reg;
 
     wire                  read_entry   = read_ptr_reg[0];
     wire [`BW_FLEN_W-1:0] vertices     = iv_vertices[`BW_FLEN_W*read_entry +: `BW_FLEN_W];
     wire [`BW_FLEN_W-1:0] flen_in      = iv_flen_in[`BW_FLEN_W*read_entry +: `BW_FLEN_W];
-    wire [`BW_FLEN_W-1:0] group_base   = {1'b0, group_reg, 5'd0};
+    wire [`BW_FLEN_W-1:0] group_base   = {1'b0, group_reg, {ROW_W{1'b0}}};
     wire [`BW_FLEN_W-1:0] rows_left    = vertices - group_base;
-    wire [4:0]            last_row     = (rows_left > 11'd32) ? 5'd31 : rows_left[4:0] - 1'b1;
+    wire [ROW_W-1:0]      last_row     = (rows_left > ROWS) ? {ROW_W{1'b1}} : rows_left[ROW_W-1:0] - 1'b1;
     // Only the block and group numbers of the last element and vertex are used
     /* verilator lint_off UNUSEDSIGNAL */
     wire [`BW_FLEN_W-1:0] flen_in_less = flen_in - 1'b1;
     wire [`BW_FLEN_W-1:0] vertices_less = vertices - 1'b1;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [4:0]            last_block   = flen_in_less[9:5];
-    wire                  last_group   = (group_reg == vertices_less[9:5]);
+    wire [GROUP_W-1:0]    last_block   = flen_in_less[9:ROW_W];
+    wire                  last_group   = (group_reg == vertices_less[9:ROW_W]);
     wire                  read_killed  = iv_killed[read_entry];
     wire [1:0]            slots_held   = fill_ptr_reg - slot_use_ptr;
     wire                  fill_slot    = fill_ptr_reg[0];
@@ -137,16 +141,16 @@ module bw_comb_input (
     // Walk blocks, then vertices within a block
     always @(posedge clk) begin
         if (read_state_reg == READ_IDLE) begin
-            group_reg <= 5'd0;
-            block_reg <= 5'd0;
-            row_reg   <= 5'd0;
+            group_reg <= {GROUP_W{1'b0}};
+            block_reg <= {GROUP_W{1'b0}};
+            row_reg   <= {ROW_W{1'b0}};
         end else if (group_done) begin
             group_reg <= group_reg + 1'b1;
-            block_reg <= 5'd0;
-            row_reg   <= 5'd0;
+            block_reg <= {GROUP_W{1'b0}};
+            row_reg   <= {ROW_W{1'b0}};
         end else if (request_fire) begin
             if (row_reg == last_row) begin
-                row_reg   <= 5'd0;
+                row_reg   <= {ROW_W{1'b0}};
                 block_reg <= block_reg + 1'b1;
             end else begin
                 row_reg <= row_reg + 1'b1;
@@ -306,7 +310,7 @@ module bw_comb_input (
     wire [`BW_PIPE_ELEMS*16-1:0] h;
     reg  [LANE_LAT-1:0]          lane_bf16_reg;
 
-    // Register the reciprocals once per group of eight lanes to cut their fan-out to the lane products
+    // Register the reciprocals once per group of lanes to cut their fan-out to the lane products
     reg  [32:0] recip_reg     [0:GROUPS-1];
     reg  [31:0] recip_f32_reg [0:GROUPS-1];
 
@@ -366,18 +370,18 @@ module bw_comb_input (
     wire [10:0] row_meta = lane_meta_reg[LANE_LAT-1];
 
     // Store rows diagonally so that a row and a column each touch every bank once
-    wire       row_slot  = row_meta[10];
-    wire [4:0] row_block = row_meta[9:5];
-    wire [4:0] row_vertex = row_meta[4:0];
+    wire               row_slot   = row_meta[10];
+    wire [GROUP_W-1:0] row_block  = row_meta[9:ROW_W];
+    wire [ROW_W-1:0]   row_vertex = row_meta[ROW_W-1:0];
 
     reg        bank_we_reg;
-    reg [10:0] bank_waddr_reg [0:31];
-    reg [15:0] bank_wdata_reg [0:31];
+    reg [10:0] bank_waddr_reg [0:ROWS-1];
+    reg [15:0] bank_wdata_reg [0:ROWS-1];
     reg        write_slot_reg;
 
     generate
-        for (lane = 0; lane < 32; lane = lane + 1) begin : g_bank_in
-            wire [4:0] element = lane[4:0] - row_vertex;
+        for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_bank_in
+            wire [ROW_W-1:0] element = lane[ROW_W-1:0] - row_vertex;
 
             always @(posedge clk) begin
                 bank_waddr_reg[lane] <= {row_slot, row_block, element};
@@ -396,12 +400,12 @@ module bw_comb_input (
     end
 
     // Read one column of a block for the array
-    reg [4:0]      act_rot_reg;
-    wire [32*16-1:0] bank_rdata;
-    reg  [32*16-1:0] act_data_reg;
+    reg  [ROW_W-1:0]   act_rot_reg;
+    wire [ROWS*16-1:0] bank_rdata;
+    reg  [ROWS*16-1:0] act_data_reg;
 
     generate
-        for (lane = 0; lane < 32; lane = lane + 1) begin : g_bank
+        for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_bank
             bw_ram_1r1w #(
                 .WIDTH (16),
                 .DEPTH (2048)
@@ -415,7 +419,7 @@ module bw_comb_input (
                 .wdata (bank_wdata_reg[lane])
             );
 
-            wire [4:0] bank = lane[4:0] + act_rot_reg;
+            wire [ROW_W-1:0] bank = lane[ROW_W-1:0] + act_rot_reg;
 
             always @(posedge clk) begin
                 act_data_reg[16*lane +: 16] <= bank_rdata[16*bank +: 16];
@@ -424,7 +428,7 @@ module bw_comb_input (
     endgenerate
 
     always @(posedge clk) begin
-        act_rot_reg <= act_k[4:0];
+        act_rot_reg <= act_k[ROW_W-1:0];
     end
 
     assign act_data = act_data_reg;

@@ -1,5 +1,6 @@
 // Combination tile output
 `include "bw_defs.vh"
+`include "bw_comb_job.vh"
 
 module bw_comb_out (
     input  wire                                   clk,
@@ -15,7 +16,7 @@ module bw_comb_out (
     input  wire [`BW_FLEN_W-1:0]                  tile_flen_out,
     input  wire [`BW_WUI_W-1:0]                   tile_info,
     input  wire [`BW_VTX_W-1:0]                   tile_vertex,
-    input  wire [5:0]                             tile_rows,
+    input  wire [`BW_COMB_ROW_W:0]                tile_rows,
     input  wire [`BW_FLEN_W-1:0]                  tile_col,
     input  wire                                   tile_iv_last,
     input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      tile_bias,
@@ -25,7 +26,7 @@ module bw_comb_out (
 
     // Row readout of the array
     output wire                                   drain_valid,
-    output wire [4:0]                             drain_row,
+    output wire [`BW_COMB_ROW_W-1:0]              drain_row,
     output wire                                   drain_bf16,
     output wire                                   drain_split,
     input  wire                                   row_valid,
@@ -47,22 +48,26 @@ module bw_comb_out (
     output wire [`BW_CTX_W-1:0]                   retire_ctx
 );
 
+    localparam ROWS        = `BW_COMB_ROWS;
+    localparam ROW_W       = `BW_COMB_ROW_W;
     localparam TILE_BITS   = `BW_TILE_OUT * `BW_ACC_W;
-    localparam META_W      = `BW_WUI_W + 1 + `BW_FLEN_W + `BW_VTX_W + 6 + `BW_FLEN_W + 1 + TILE_BITS;
+    localparam META_W      = `BW_WUI_W + 1 + `BW_FLEN_W + `BW_VTX_W + ROW_W + 1 + `BW_FLEN_W + 1 + TILE_BITS;
     localparam META_DEPTH  = 4;
-    localparam DRAIN_DEPTH = 64;
-    // Cycles from the issue of a tile's last k to the readout of its row 0
+    localparam DRAIN_DEPTH = 2 * ROWS;
+    localparam CREDIT_W    = ROW_W + 2;
+    // Cycles from the issue of a tile's last k to the readout of its row 0. A smaller array finishes
+    // earlier and holds its results until the next tile ends, so the readout keeps the full-size time.
     localparam DRAIN_LAT   = 69;
 
     integer index;
     genvar  lane;
 
     reg                  drain_active_reg;
-    reg  [4:0]           drain_row_reg;
+    reg  [ROW_W-1:0]     drain_row_reg;
     reg                  drain_bf16_reg;
     reg                  drain_split_reg;
-    reg  [5:0]           drain_rows_reg;
-    reg  [6:0]           drain_credit_reg;
+    reg  [ROW_W:0]       drain_rows_reg;
+    reg  [CREDIT_W-1:0]  drain_credit_reg;
     reg                  meta_push_reg;
     wire [$clog2(META_DEPTH+1)-1:0] meta_level;
 
@@ -75,13 +80,13 @@ module bw_comb_out (
     // Start a tile only with room for its rows, and a split tile with room for both of its halves
     wire [$clog2(META_DEPTH+1):0] meta_taken = {1'b0, meta_level} + {{$clog2(META_DEPTH+1){1'b0}}, meta_push_reg};
 
-    assign start_room       = (drain_credit_reg >= 7'd32) && (meta_taken < META_DEPTH - 1);
-    assign start_room_split = (drain_credit_reg >= 7'd32) && (meta_taken < META_DEPTH - 2);
+    assign start_room       = (drain_credit_reg >= ROWS) && (meta_taken < META_DEPTH - 1);
+    assign start_room_split = (drain_credit_reg >= ROWS) && (meta_taken < META_DEPTH - 2);
 
 
     // Time the readout of each finished tile
     reg [DRAIN_LAT-2:0] drain_delay_valid_reg;
-    reg [5:0]           drain_delay_rows_reg [0:DRAIN_LAT-2];
+    reg [ROW_W:0]       drain_delay_rows_reg [0:DRAIN_LAT-2];
     reg [DRAIN_LAT-2:0] drain_delay_bf16_reg;
     reg [DRAIN_LAT-2:0] drain_delay_split_reg;
 
@@ -104,7 +109,7 @@ module bw_comb_out (
             drain_delay_rows_reg[index] <= drain_delay_rows_reg[index-1];
         end
         if (drain_delay_valid_reg[DRAIN_LAT-2]) begin
-            drain_row_reg  <= 5'd0;
+            drain_row_reg  <= {ROW_W{1'b0}};
             drain_rows_reg <= drain_delay_rows_reg[DRAIN_LAT-2];
             drain_bf16_reg <= drain_delay_bf16_reg[DRAIN_LAT-2];
             drain_split_reg <= drain_delay_split_reg[DRAIN_LAT-2];
@@ -140,10 +145,10 @@ module bw_comb_out (
     // Reserve room for a tile's rows when its last k is issued
     always @(posedge clk) begin
         if (!rst_n) begin
-            drain_credit_reg <= DRAIN_DEPTH[6:0];
+            drain_credit_reg <= DRAIN_DEPTH[CREDIT_W-1:0];
         end else begin
-            drain_credit_reg <= drain_credit_reg - (tile_end ? {1'b0, tile_rows} : 7'd0) +
-                                {6'd0, sums_pop};
+            drain_credit_reg <= drain_credit_reg - (tile_end ? {1'b0, tile_rows} : {CREDIT_W{1'b0}}) +
+                                {{(CREDIT_W-1){1'b0}}, sums_pop};
         end
     end
 
@@ -151,7 +156,7 @@ module bw_comb_out (
     reg                  meta_second_reg;
     reg [`BW_FLEN_W-1:0] meta_flen_out_reg;
     reg [`BW_VTX_W-1:0]  meta_vertex_reg;
-    reg [5:0]            meta_rows_reg;
+    reg [ROW_W:0]        meta_rows_reg;
     reg [`BW_FLEN_W-1:0] meta_col_reg;
     reg                  meta_iv_last_reg;
 
@@ -205,16 +210,16 @@ module bw_comb_out (
 
     // Send one beat per row, dropping rows of a killed context that are not yet offered
     wire [`BW_WUI_W-1:0]  out_info    = meta_head[META_W-1 -: `BW_WUI_W];
-    wire                  out_second  = meta_head[TILE_BITS+1+`BW_FLEN_W+6+`BW_VTX_W+`BW_FLEN_W];
-    wire [`BW_FLEN_W-1:0] out_flen_out = meta_head[TILE_BITS+1+`BW_FLEN_W+6+`BW_VTX_W +: `BW_FLEN_W];
-    wire [`BW_VTX_W-1:0]  out_base    = meta_head[TILE_BITS+1+`BW_FLEN_W+6 +: `BW_VTX_W];
-    wire [5:0]            out_rows    = meta_head[TILE_BITS+1+`BW_FLEN_W +: 6];
+    wire                  out_second  = meta_head[TILE_BITS+1+`BW_FLEN_W+ROW_W+1+`BW_VTX_W+`BW_FLEN_W];
+    wire [`BW_FLEN_W-1:0] out_flen_out = meta_head[TILE_BITS+1+`BW_FLEN_W+ROW_W+1+`BW_VTX_W +: `BW_FLEN_W];
+    wire [`BW_VTX_W-1:0]  out_base    = meta_head[TILE_BITS+1+`BW_FLEN_W+ROW_W+1 +: `BW_VTX_W];
+    wire [ROW_W:0]        out_rows    = meta_head[TILE_BITS+1+`BW_FLEN_W +: ROW_W+1];
     wire [`BW_FLEN_W-1:0] out_col     = meta_head[TILE_BITS+1 +: `BW_FLEN_W];
     wire                  out_iv_last = meta_head[TILE_BITS];
     wire [TILE_BITS-1:0]  out_bias    = meta_head[TILE_BITS-1:0];
     wire [`BW_CTX_W-1:0]  out_ctx     = out_info[`BW_WUI_CTX];
 
-    reg  [4:0] out_row_reg;
+    reg  [ROW_W-1:0] out_row_reg;
     reg        out_offered_reg;
 
     // Clear sum lanes past flen_out, where a BF16 product of a zero weight can be NaN
@@ -237,7 +242,7 @@ module bw_comb_out (
 
     assign m_tile_valid   = rst_n && out_ready_row && !out_drop;
     assign m_tile_info    = out_info;
-    assign m_tile_vertex  = out_base + {19'd0, out_row_reg};
+    assign m_tile_vertex  = out_base + {{(`BW_VTX_W-ROW_W){1'b0}}, out_row_reg};
     assign m_tile_col     = out_col;
     assign m_tile_data    = sums_masked;
     assign m_tile_bias    = out_bias;
@@ -246,11 +251,11 @@ module bw_comb_out (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            out_row_reg     <= 5'd0;
+            out_row_reg     <= {ROW_W{1'b0}};
             out_offered_reg <= 1'b0;
         end else begin
             if (meta_pop) begin
-                out_row_reg <= 5'd0;
+                out_row_reg <= {ROW_W{1'b0}};
             end else if (out_fire || out_drop) begin
                 out_row_reg <= out_row_reg + 1'b1;
             end

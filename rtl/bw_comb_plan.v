@@ -51,7 +51,7 @@ module bw_comb_plan (
 
     reg  [1:0]  plan_ptr_reg;
     reg  [2:0]  plan_state_reg;
-    reg  [4:0]  plan_group_reg;
+    reg  [`BW_COMB_GROUP_W-1:0] plan_group_reg;
     reg  [3:0]  plan_pass_reg;
     reg         plan_half_reg;
     reg         plan_holds_reg;
@@ -83,7 +83,7 @@ module bw_comb_plan (
                                                                       {1'd0, plan_bytes_less[10:8]};
     wire [`BW_FLEN_W-1:0] plan_vert_less = entry_vertices - 1'b1;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [4:0]            plan_last_group = plan_vert_less[9:5];
+    wire [`BW_COMB_GROUP_W-1:0] plan_last_group = plan_vert_less[`BW_VOFF_W-1:`BW_COMB_ROW_W];
     // Passes of a streamed matrix hold four, eight or sixteen words per k
     assign                plan_tile_first = plan_fits ? 5'd0 :
                                             (plan_per_pass == 6'd16) ? {plan_pass_reg[0], 4'd0} :
@@ -103,7 +103,7 @@ module bw_comb_plan (
     assign job_push = (plan_state_reg == `BW_CPLAN_PUSH) && job_ready;
 
     assign job_in[`BW_CJOB_ENTRY]       = plan_entry;
-    assign job_in[`BW_CJOB_GROUP_FIRST] = plan_fits ? 5'd0 : plan_group_reg;
+    assign job_in[`BW_CJOB_GROUP_FIRST] = plan_fits ? {`BW_COMB_GROUP_W{1'b0}} : plan_group_reg;
     assign job_in[`BW_CJOB_GROUP_LAST]  = plan_fits ? plan_last_group : plan_group_reg;
     assign job_in[`BW_CJOB_TILE_FIRST]  = plan_tile_first;
     assign job_in[`BW_CJOB_TILES]       = plan_tiles;
@@ -166,11 +166,11 @@ module bw_comb_plan (
     // Step through groups and passes of a streamed matrix
     always @(posedge clk) begin
         if (!rst_n) begin
-            plan_group_reg <= 5'd0;
+            plan_group_reg <= {`BW_COMB_GROUP_W{1'b0}};
             plan_pass_reg  <= 4'd0;
         end else if (job_push) begin
             if (plan_last_job) begin
-                plan_group_reg <= 5'd0;
+                plan_group_reg <= {`BW_COMB_GROUP_W{1'b0}};
                 plan_pass_reg  <= 4'd0;
             end else if (plan_pass_reg == plan_last_pass) begin
                 plan_group_reg <= plan_group_reg + 1'b1;

@@ -29,14 +29,14 @@ module bw_comb_seq (
     output wire [1:0]                             slot_use_ptr,
     output wire                                   act_re,
     output wire [9:0]                             act_k,
-    input  wire [32*16-1:0]                       act_data,
+    input  wire [`BW_COMB_ROWS*16-1:0]            act_data,
 
     // Weight half of the job
     output wire                                   free_valid,
     output wire                                   free_half,
     output wire                                   bias_re,
     output wire                                   bias_half,
-    output wire [3:0]                             bias_tile,
+    output wire [`BW_COMB_TILE_W-1:0]             bias_tile,
     input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      bias_rdata,
     output wire                                   wread,
     output wire                                   wread_half,
@@ -63,20 +63,20 @@ module bw_comb_seq (
     // Operands lined up for the arrays
     output wire                                   feed_valid,
     output wire                                   feed_split,
-    output wire [32*8-1:0]                        feed_act,
+    output wire [`BW_COMB_ROWS*8-1:0]             feed_act,
     output wire                                   feed_first,
     output wire                                   feed_last,
-    output wire [`BW_DATA_W-1:0]                  feed_weight,
+    output wire [`BW_TILE_OUT*8-1:0]              feed_weight,
     output wire                                   ffeed_valid,
     output wire                                   ffeed_first,
     output wire                                   ffeed_last,
-    output wire [32*16-1:0]                       ffeed_act,
-    output wire [`BW_DATA_W-1:0]                  ffeed_low,
+    output wire [`BW_COMB_ROWS*16-1:0]            ffeed_act,
+    output wire [`BW_TILE_OUT*16-1:0]             ffeed_weight,
     output wire                                   float_use,
 
     // Row readout
     output wire                                   drain_valid,
-    output wire [4:0]                             drain_row,
+    output wire [`BW_COMB_ROW_W-1:0]              drain_row,
     output wire                                   drain_bf16,
     output wire                                   drain_split,
     input  wire                                   row_valid,
@@ -96,6 +96,16 @@ module bw_comb_seq (
     output wire [`BW_NCTX-1:0]                    tiles_held
 );
 
+    localparam ROWS      = `BW_COMB_ROWS;
+    localparam ROW_W     = `BW_COMB_ROW_W;
+    localparam HALF_ROWS = ROWS / 2;
+    localparam GROUP_W   = `BW_COMB_GROUP_W;
+    localparam TILE_W    = `BW_COMB_TILE_W;
+    localparam COL_W     = $clog2(`BW_TILE_OUT);
+    localparam TILE_BITS = `BW_TILE_OUT * 8;
+    // At 64 columns a weight word is one INT8 tile row and half a BF16 one, at 32 two INT8 tile rows or one BF16
+    localparam WIDE      = (`BW_TILE_OUT == 64);
+
     integer index;
     genvar  lane;
 
@@ -113,15 +123,17 @@ module bw_comb_seq (
     /* verilator lint_off UNUSEDSIGNAL */
     reg  [`BW_CJOB_W-1:0]      comp_job_reg;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg  [4:0]            comp_group_reg;
-    reg  [4:0]            comp_tile_reg;
+    reg  [GROUP_W-1:0]    comp_group_reg;
+    reg  [TILE_W:0]       comp_tile_reg;
+    reg  [TILE_W:0]       comp_tiles_reg;
+    reg  [TILE_W-1:0]     comp_tile_first_reg;
     reg  [9:0]            comp_k_reg;
     reg                   comp_sub_reg;
     reg                   comp_split_reg;
     reg  [1:0]            comp_phase_reg;
 
     wire                  comp_entry      = comp_job_reg[`BW_CJOB_ENTRY];
-    wire [4:0]            comp_group_last = comp_job_reg[`BW_CJOB_GROUP_LAST];
+    wire [GROUP_W-1:0]    comp_group_last = comp_job_reg[`BW_CJOB_GROUP_LAST];
     wire [4:0]            comp_word_first = comp_job_reg[`BW_CJOB_TILE_FIRST];
     wire [4:0]            comp_words      = comp_job_reg[`BW_CJOB_TILES];
     wire                  comp_half       = comp_job_reg[`BW_CJOB_HALF];
@@ -136,24 +148,32 @@ module bw_comb_seq (
     /* verilator lint_on UNUSEDSIGNAL */
     wire                  comp_bf16       = comp_desc[`BW_D_FMT];
     wire [`BW_FLEN_W-1:0] comp_flen_in    = entry_flen_in;
-    wire [`BW_FLEN_W-1:0] comp_rows_left  = entry_vertices - {1'b0, comp_group_reg, 5'd0};
-    reg  [5:0]            comp_rows_reg;
+    wire [`BW_FLEN_W-1:0] comp_rows_left  = entry_vertices - {1'b0, comp_group_reg, {ROW_W{1'b0}}};
+    reg  [ROW_W:0]        comp_rows_reg;
     wire                  comp_killed     = entry_killed;
-    // A BF16 tile uses words 2t and 2t + 1 of the pass, and a pass of BF16 always starts on an even word
-    wire [4:0]            comp_tiles      = comp_bf16 ? ({1'b0, comp_words[4:1]} + {4'd0, comp_words[0]}) : comp_words;
-    wire [3:0]            comp_tile_first = comp_bf16 ? comp_word_first[4:1] : comp_word_first[3:0];
-    wire [3:0]            comp_tile_abs   = comp_tile_first + comp_tile_reg[3:0];
-    wire                  comp_k_last     = ({1'b0, comp_k_reg} == comp_flen_in - 1'b1);
-    wire                  comp_tile_last  = (comp_tile_reg == comp_tiles - 1'b1);
 
-    // A split tile runs rows 0 to 15 of the group, then rows 16 to 31, each on the side's own pair
+    // Cut the job's weight words into tiles by column: a word holds 64 INT8 or 32 BF16 columns
+    wire [`BW_FLEN_W-1:0] comp_flen_out   = comp_desc[`BW_D_FLEN_OUT];
+    wire [`BW_FLEN_W-1:0] comp_col_first  = comp_bf16 ? {1'b0, comp_word_first, 5'd0} : {comp_word_first, 6'd0};
+    wire [`BW_FLEN_W:0]   comp_col_span   = comp_bf16 ? {2'b0, comp_words, 5'd0} : {1'b0, comp_words, 6'd0};
+    wire [`BW_FLEN_W-1:0] comp_col_left   = comp_flen_out - comp_col_first;
+    wire [`BW_FLEN_W:0]   comp_cols       = ({1'b0, comp_col_left} < comp_col_span) ? {1'b0, comp_col_left} : comp_col_span;
+    // Only the tile number of the last column is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [`BW_FLEN_W:0]   comp_cols_less  = comp_cols - 1'b1;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [TILE_W-1:0]     comp_tile_abs   = comp_tile_first_reg + comp_tile_reg[TILE_W-1:0];
+    wire                  comp_k_last     = ({1'b0, comp_k_reg} == comp_flen_in - 1'b1);
+    wire                  comp_tile_last  = (comp_tile_reg == comp_tiles_reg - 1'b1);
+
+    // A split tile runs the upper half of the group's rows, then the lower half, each on the side's own pair
     wire                  comp_at_start   = (comp_k_reg == 10'd0) && !comp_sub_reg;
     wire                  comp_split      = comp_at_start ? grant_split : comp_split_reg;
-    wire                  comp_two_subs   = (comp_rows_reg > 6'd16);
+    wire                  comp_two_subs   = (comp_rows_reg > HALF_ROWS[ROW_W:0]);
     wire                  comp_sub_last   = !comp_split || comp_sub_reg || !comp_two_subs;
-    wire [5:0]            comp_tile_rows  = !comp_split ? comp_rows_reg :
-                                            comp_sub_reg ? (comp_rows_reg - 6'd16) :
-                                            comp_two_subs ? 6'd16 : comp_rows_reg;
+    wire [ROW_W:0]        comp_tile_rows  = !comp_split ? comp_rows_reg :
+                                            comp_sub_reg ? (comp_rows_reg - HALF_ROWS[ROW_W:0]) :
+                                            comp_two_subs ? HALF_ROWS[ROW_W:0] : comp_rows_reg;
 
     wire                  out_tile_room;
     wire                  out_start_room;
@@ -231,10 +251,12 @@ module bw_comb_seq (
             comp_group_reg <= comp_group_reg + 1'b1;
         end
         if (comp_state_reg == COMP_GROUP) begin
-            comp_tile_reg <= 5'd0;
-            comp_k_reg    <= 10'd0;
-            comp_sub_reg  <= 1'b0;
-            comp_rows_reg <= (comp_rows_left > 11'd32) ? 6'd32 : comp_rows_left[5:0];
+            comp_tile_reg       <= {(TILE_W+1){1'b0}};
+            comp_tiles_reg      <= comp_cols_less[`BW_FLEN_W-1:COL_W] + 1'b1;
+            comp_tile_first_reg <= comp_col_first[`BW_FLEN_W-2:COL_W];
+            comp_k_reg          <= 10'd0;
+            comp_sub_reg        <= 1'b0;
+            comp_rows_reg       <= (comp_rows_left > ROWS) ? ROWS[ROW_W:0] : comp_rows_left[ROW_W:0];
         end else if (comp_issue) begin
             if (comp_at_start) begin
                 comp_split_reg <= grant_split;
@@ -272,18 +294,20 @@ module bw_comb_seq (
     reg  [11:0]           comp_word_base_reg;
     reg  [11:0]           comp_high_addr_reg;
     wire [11:0]           comp_waddr = comp_word_base_reg + {2'd0, comp_k_reg};
+    wire                  comp_word_end = WIDE || comp_bf16 || comp_tile_abs[0];
+    wire [11:0]           comp_word_step = (comp_bf16 && WIDE) ? {comp_flen_in, 1'b0} : {1'b0, comp_flen_in};
 
     always @(posedge clk) begin
         if (comp_state_reg == COMP_GROUP) begin
             comp_word_base_reg <= 12'd0;
-        end else if (comp_end_whole) begin
-            comp_word_base_reg <= comp_word_base_reg + (comp_bf16 ? {comp_flen_in, 1'b0} : {1'b0, comp_flen_in});
+        end else if (comp_end_whole && comp_word_end) begin
+            comp_word_base_reg <= comp_word_base_reg + comp_word_step;
         end
         comp_high_addr_reg <= comp_waddr + {1'b0, comp_flen_in};
     end
 
     // Skip the second BF16 word of a k issued in the cycle of a kill, because the kill also drops the half's tag
-    assign wread      = comp_issue || (comp_high_read && !comp_killed);
+    assign wread      = comp_issue || (WIDE && comp_high_read && !comp_killed);
     assign wread_half = comp_half;
     assign wread_addr = comp_high_read ? comp_high_addr_reg : comp_waddr;
 
@@ -326,16 +350,34 @@ module bw_comb_seq (
         feed_weight_reg   <= wbuf_rdata[`BW_DATA_W*feed_half_reg +: `BW_DATA_W];
     end
 
-    // Pick the INT8 activations from the low byte of each lane, rows 16 to 31 first in the second half of a split tile
-    wire [32*8-1:0] act_int;
+    // Pick the INT8 activations from the low byte of each lane, the lower rows first in the second half of a split tile
+    wire [ROWS*8-1:0] act_int;
 
     generate
-        for (lane = 0; lane < 32; lane = lane + 1) begin : g_act_int
-            if (lane < 16) begin : g_low
-                assign act_int[8*lane +: 8] = feed_sub_reg[1] ? act_data[16*(lane+16) +: 8] : act_data[16*lane +: 8];
+        for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_act_int
+            if (lane < HALF_ROWS) begin : g_low
+                assign act_int[8*lane +: 8] = feed_sub_reg[1] ? act_data[16*(lane+HALF_ROWS) +: 8] :
+                                                                act_data[16*lane +: 8];
             end else begin : g_high
                 assign act_int[8*lane +: 8] = act_data[16*lane +: 8];
             end
+        end
+    endgenerate
+
+    // Pick the tile's columns of an INT8 weight word
+    wire [TILE_BITS-1:0] weight_int;
+
+    generate
+        if (WIDE) begin : g_weight_word
+            assign weight_int = feed_weight_reg;
+        end else begin : g_weight_part
+            reg [1:0] feed_pick_reg;
+
+            always @(posedge clk) begin
+                feed_pick_reg <= {feed_pick_reg[0], comp_tile_abs[0]};
+            end
+
+            assign weight_int = feed_weight_reg[TILE_BITS*feed_pick_reg[1] +: TILE_BITS];
         end
     endgenerate
 
@@ -344,13 +386,13 @@ module bw_comb_seq (
     assign feed_act    = act_int;
     assign feed_first  = feed_first_reg[1];
     assign feed_last   = feed_last_reg[1];
-    assign feed_weight = feed_weight_reg;
+    assign feed_weight = weight_int;
 
     // Hold the first weight word and the activations one more cycle for the BF16 array
     reg                   ffeed_valid_reg;
     reg                   ffeed_first_reg;
     reg                   ffeed_last_reg;
-    reg  [32*16-1:0]      ffeed_act_reg;
+    reg  [ROWS*16-1:0]    ffeed_act_reg;
     reg  [`BW_DATA_W-1:0] ffeed_low_reg;
 
     always @(posedge clk) begin
@@ -369,7 +411,16 @@ module bw_comb_seq (
     assign ffeed_first = ffeed_first_reg;
     assign ffeed_last  = ffeed_last_reg;
     assign ffeed_act   = ffeed_act_reg;
-    assign ffeed_low   = ffeed_low_reg;
+
+    // Join the two words of a BF16 tile at 64 columns
+    generate
+        if (WIDE) begin : g_fweight_two
+            assign ffeed_weight = {feed_weight_reg, ffeed_low_reg};
+        end else begin : g_fweight_one
+            assign ffeed_weight = ffeed_low_reg;
+        end
+    endgenerate
+
     assign float_use   = feed_valid_reg[0] || ffeed_valid_reg || (drain_valid && drain_bf16);
 
     // Tile output
@@ -384,11 +435,12 @@ module bw_comb_seq (
         .tile_bf16        (comp_bf16),
         .tile_split       (comp_split),
         .tile_second      (comp_pass2),
-        .tile_flen_out    (comp_desc[`BW_D_FLEN_OUT]),
+        .tile_flen_out    (comp_flen_out),
         .tile_info        (comp_info),
-        .tile_vertex      (comp_info[`BW_WUI_IV_BASE] + {14'd0, comp_group_reg, comp_split && comp_sub_reg, 4'd0}),
+        .tile_vertex      (comp_info[`BW_WUI_IV_BASE] +
+                           {14'd0, comp_group_reg, comp_split && comp_sub_reg, {(ROW_W-1){1'b0}}}),
         .tile_rows        (comp_tile_rows),
-        .tile_col         ({1'b0, comp_tile_abs, 6'd0}),
+        .tile_col         ({1'b0, comp_tile_abs, {COL_W{1'b0}}}),
         .tile_iv_last     (comp_last_job && (comp_group_reg == comp_group_last) && comp_last_pass && comp_tile_last &&
                            comp_sub_last),
         .tile_bias        (bias_rdata),

@@ -22,7 +22,7 @@ module bw_comb_side (
     output wire                                   m_cr_half,
     output wire                                   m_cr_hidden,
     output wire [`BW_VOFF_W-1:0]                  m_cr_vertex,
-    output wire [4:0]                             m_cr_group,
+    output wire [`BW_COMB_GROUP_W-1:0]            m_cr_group,
     input  wire                                   s_cr_valid,
     input  wire [`BW_PIPE_ELEMS*`BW_ACC_W-1:0]    s_cr_data,
     input  wire [`BW_VTX_W-1:0]                   s_cr_count,
@@ -65,7 +65,7 @@ module bw_comb_side (
     // Bias reads at each tile end
     output wire                                   bias_re,
     output wire                                   bias_half,
-    output wire [3:0]                             bias_tile,
+    output wire [`BW_COMB_TILE_W-1:0]             bias_tile,
     input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      bias_rdata,
 
     // Weight reads
@@ -97,20 +97,20 @@ module bw_comb_side (
     // Operands lined up for the arrays
     output wire                                   feed_valid,
     output wire                                   feed_split,
-    output wire [32*8-1:0]                        feed_act,
+    output wire [`BW_COMB_ROWS*8-1:0]             feed_act,
     output wire                                   feed_first,
     output wire                                   feed_last,
-    output wire [`BW_DATA_W-1:0]                  feed_weight,
+    output wire [`BW_TILE_OUT*8-1:0]              feed_weight,
     output wire                                   ffeed_valid,
     output wire                                   ffeed_first,
     output wire                                   ffeed_last,
-    output wire [32*16-1:0]                       ffeed_act,
-    output wire [`BW_DATA_W-1:0]                  ffeed_low,
+    output wire [`BW_COMB_ROWS*16-1:0]            ffeed_act,
+    output wire [`BW_TILE_OUT*16-1:0]             ffeed_weight,
     output wire                                   float_use,
 
     // Row readout
     output wire                                   drain_valid,
-    output wire [4:0]                             drain_row,
+    output wire [`BW_COMB_ROW_W-1:0]              drain_row,
     output wire                                   drain_bf16,
     output wire                                   drain_split,
     input  wire                                   row_valid,
@@ -298,7 +298,7 @@ module bw_comb_side (
     wire [1:0]      slot_ready;
     wire            act_re;
     wire [9:0]      act_k;
-    wire [32*16-1:0] act_data;
+    wire [`BW_COMB_ROWS*16-1:0] act_data;
 
     bw_comb_input u_input (
         .clk             (clk),
@@ -460,7 +460,7 @@ module bw_comb_side (
         .ffeed_first    (ffeed_first),
         .ffeed_last     (ffeed_last),
         .ffeed_act      (ffeed_act),
-        .ffeed_low      (ffeed_low),
+        .ffeed_weight   (ffeed_weight),
         .float_use      (float_use),
         .drain_valid    (drain_valid),
         .drain_row      (drain_row),

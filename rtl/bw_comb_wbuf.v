@@ -44,7 +44,7 @@ module bw_comb_wbuf (
     output wire [2*`BW_DATA_W-1:0]                wbuf_rdata,
     input  wire [1:0]                             bias_re,
     input  wire [1:0]                             bias_half,
-    input  wire [2*4-1:0]                         bias_tile_pair,
+    input  wire [2*`BW_COMB_TILE_W-1:0]           bias_tile_pair,
     output wire [2*`BW_TILE_OUT*`BW_ACC_W-1:0]    bias_rdata_pair,
 
     // Weight and bias reads, and the free read beats of each context from bw_marb
@@ -73,7 +73,11 @@ module bw_comb_wbuf (
     output wire [1:0]                             fetch_busy
 );
 
-    localparam TILE_BITS = `BW_TILE_OUT * `BW_ACC_W;
+    localparam TILE_BITS  = `BW_TILE_OUT * `BW_ACC_W;
+    localparam TILE_W     = `BW_COMB_TILE_W;
+    localparam BIAS_PARTS = `BW_TILE_OUT / 16;
+    localparam PART_W     = $clog2(BIAS_PARTS);
+    localparam BIAS_DEPTH = 64 / BIAS_PARTS;
     // Offer weight reads from these free beats up. bw_marb reports eight below its own count, so
     // its hold at twelve shows here at four. Below RD_PLENTY a loader waits RD_GAP cycles after
     // each read, about the lag from an offer to the free beats that count it.
@@ -105,10 +109,9 @@ module bw_comb_wbuf (
     wire [11:0]             wbuf_addr [0:1];
     wire [`BW_DATA_W-1:0]   wbuf_data [0:1];
     wire [1:0]              bias_we;
-    wire [4:0]              bias_addr [0:1];
-    wire [1:0]              bias_quarter [0:1];
+    wire [6:0]              bias_addr [0:1];
     wire [`BW_DATA_W-1:0]   bias_data [0:1];
-    wire [3:0]              bias_tile [0:1];
+    wire [TILE_W-1:0]       bias_tile [0:1];
     wire [TILE_BITS-1:0]    bias_rdata [0:1];
     wire [TILE_BITS-1:0]    bias_rdata_half [0:1];
 
@@ -126,7 +129,7 @@ module bw_comb_wbuf (
             assign plan_tile_first[side] = plan_tile_first_pair[5*side +: 5];
             assign plan_tiles[side]      = plan_tiles_pair[5*side +: 5];
             assign wread_addr[side]      = wread_addr_pair[12*side +: 12];
-            assign bias_tile[side]       = bias_tile_pair[4*side +: 4];
+            assign bias_tile[side]       = bias_tile_pair[TILE_W*side +: TILE_W];
             assign tag_hit_pair[2*side +: 2]                    = tag_hit[side];
             assign bias_rdata_pair[TILE_BITS*side +: TILE_BITS] = bias_rdata[side];
         end
@@ -366,7 +369,6 @@ module bw_comb_wbuf (
                 .wbuf_data      (wbuf_data[side]),
                 .bias_we        (bias_we[side]),
                 .bias_addr      (bias_addr[side]),
-                .bias_quarter   (bias_quarter[side]),
                 .bias_data      (bias_data[side]),
                 .m_rd_valid     (rd_valid[side]),
                 .m_rd_ready     (m_rd_ready && rd_offer && (rd_pick == side)),
@@ -389,32 +391,31 @@ module bw_comb_wbuf (
         end
     endgenerate
 
-    // Bias of each weight half, one 512-bit quarter of a 64-column tile per RAM
+    // Bias of each weight half, one 16-value beat of a tile per RAM, beat b in RAM b mod BIAS_PARTS
     reg [1:0] bias_pick_reg;
 
     generate
         for (half = 0; half < 2; half = half + 1) begin : g_bias
-            wire       write_by_1 = bias_we[1] && (bias_addr[1][4] == half);
-            wire       write      = (bias_we[0] && (bias_addr[0][4] == half)) || write_by_1;
-            wire       read_by_1  = bias_re[1] && (bias_half[1] == half);
-            wire       read       = (bias_re[0] && (bias_half[0] == half)) || read_by_1;
-            wire [3:0] read_tile  = read_by_1 ? bias_tile[1] : bias_tile[0];
+            wire              write_by_1 = bias_we[1] && (bias_addr[1][6] == half);
+            wire              write      = (bias_we[0] && (bias_addr[0][6] == half)) || write_by_1;
+            wire              read_by_1  = bias_re[1] && (bias_half[1] == half);
+            wire              read       = (bias_re[0] && (bias_half[0] == half)) || read_by_1;
+            wire [TILE_W-1:0] read_tile  = read_by_1 ? bias_tile[1] : bias_tile[0];
+            wire [5:0]        write_beat = write_by_1 ? bias_addr[1][5:0] : bias_addr[0][5:0];
             wire [TILE_BITS-1:0] rdata;
-            genvar quarter;
+            genvar part;
 
-            for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_quarter
-                wire [1:0] write_quarter = write_by_1 ? bias_quarter[1] : bias_quarter[0];
-
+            for (part = 0; part < BIAS_PARTS; part = part + 1) begin : g_part
                 bw_ram_1r1w #(
                     .WIDTH (`BW_DATA_W),
-                    .DEPTH (16)
+                    .DEPTH (BIAS_DEPTH)
                 ) u_bias (
                     .clk   (clk),
                     .re    (read),
                     .raddr (read_tile),
-                    .rdata (rdata[`BW_DATA_W*quarter +: `BW_DATA_W]),
-                    .we    (write && (write_quarter == quarter)),
-                    .waddr (write_by_1 ? bias_addr[1][3:0] : bias_addr[0][3:0]),
+                    .rdata (rdata[`BW_DATA_W*part +: `BW_DATA_W]),
+                    .we    (write && (write_beat[PART_W-1:0] == part)),
+                    .waddr (write_beat[5:PART_W]),
                     .wdata (write_by_1 ? bias_data[1] : bias_data[0])
                 );
             end

@@ -271,6 +271,34 @@ Kill
 
 When ``ctx_kill`` of an interval's context is high, the entry is marked killed. The input stage stops issuing reads for it, waits for the answers already requested and then releases the half, because ``bw_pipe`` frees a combining half only on release. A loader cancels a load of that context and drops its beats by generation. The sequencer skips the jobs of the interval without issuing, one group per cycle. Tags of the context are invalidated, so that a reopened context never hits on weights of the old tenant. Beats of the context that were not yet offered on ``m_tile_*`` are dropped. A beat already offered is kept until taken. ``idle[c]`` is high when no interval entry, kept half, load, tag or tile in flight belongs to context ``c``. A killed entry that waits behind another interval on its side stops counting once its half is released, so the kill does not wait for the array to finish the interval ahead of it. The entry itself stays in the table until the sequencer skips it, and a new interval of the reopened context on the other side is not held back by it.
 
+Sizes
+-----
+
+The description above is the full size. The array has ``BW_PIPE_ELEMS`` rows and ``BW_TILE_OUT`` columns (size section of ``rtl/bw_defs.vh``), and every part that holds a row or a tile follows them: a group has ``BW_PIPE_ELEMS`` vertices, a row read brings ``BW_PIPE_ELEMS`` elements (``m_cr_group`` counts blocks of that many, ``$clog2(1024 / BW_PIPE_ELEMS)`` bits per lane), the activation buffer has ``BW_PIPE_ELEMS`` banks, a split pair has half the rows, a beat carries ``BW_TILE_OUT`` sums and the bias RAMs hold ``BW_TILE_OUT / 16`` beats of 16 values per tile. The field widths of the job and of the readout follow from these in ``rtl/bw_comb_job.vh``. ``BW_TILE_OUT`` can be 64 or 32.
+
+The weight buffer, the loaders and the planner do not change with the sizes. They work in 64-byte words, one word per input row and 64 bytes of a weight row, so a job still names a first word and a word count. The sequencer cuts the words into tiles by column: a word holds 64 INT8 or 32 BF16 columns. At 64 columns an INT8 tile is one word and a BF16 tile two (the second read in the cycle after the issue, as above). At 32 columns an INT8 tile is one half of a word, the low half for an even tile and the high half for an odd one, and a BF16 tile is one word, so the second read is left out. Word ``t * flen_in + k`` of a half holds the same bytes at every size, and every sum is formed from the same products in the same order, so the beats differ only in their width and in the group of 16 or 32 vertices they belong to.
+
+The time constants of the array stay at their full-size values: the readout 69 cycles after a tile's last ``k`` and the 66 and 80 cycle gaps between tile ends. A smaller array completes a row earlier and holds it in its result registers until the next tile's last ``k`` reaches them. The first column is overwritten at the same time at every size, so that happens after the readout, as at full size. The tile output reserves room for ``BW_PIPE_ELEMS`` rows in a sum FIFO of twice that depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Full (``rtl/bw_defs.vh``)
+     - Reduced (``syn/bw_size_reduced.vh``)
+   * - ``BW_PIPE_ELEMS``: array rows, vertices per group, elements per row read, activation banks
+     - 32
+     - 16
+   * - ``BW_TILE_OUT``: array columns, sums per beat
+     - 64
+     - 32
+   * - INT8 MACs per cycle (BF16 a quarter)
+     - 2,048
+     - 512
+   * - INT8 tiles per 64-byte weight word
+     - 1
+     - 2
+
 Verification
 ------------
 
@@ -341,6 +369,8 @@ Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chai
      - reset while a BF16 half waits for its hidden rows, then an interval on that half taken in the first cycle after reset
    * - ``comb_chain`` ``test_chain_kill_waiting``, ``test_chain_kill_at_hdone``, ``test_chain_kill_second``
      - kill while the half waits for the hidden rows, in the cycle after the report, and during the second pass: the half is released once, the context is idle within 1,500 cycles, the other context's results are exact
+
+The benches ``comb_unit_reduced``, ``comb_bf16_reduced`` and ``comb_chain_reduced`` run the same tests on the reduced sizes (``BW_SIZE_REDUCED``), all but the three rate tests. The bench takes the array shape from the port widths.
 
 The INT8 lane and the BF16 modules have benches of their own, each run by ``make test`` on the simulator. Expected values come from the integer, binary32 and BF16 functions of the reference model (``dv/model``). The bound checker ``dv/checkers/bw_comb_farray_checker.sv`` checks that operands enter the array and every cluster at most once every four cycles (a faster feed would mix the phases of two ``k``), that every row read returns a row two cycles later, and that no row is valid in reset.
 

@@ -1,5 +1,6 @@
 // Combination engine checker
 `include "bw_defs.vh"
+`include "bw_comb_job.vh"
 
 module bw_comb_checker (
   input logic                      clk,
@@ -15,7 +16,7 @@ module bw_comb_checker (
   input logic [1:0]                m_cr_ready,
   input logic [1:0]                m_cr_half,
   input logic [19:0]               m_cr_vertex,
-  input logic [9:0]                m_cr_group,
+  input logic [2*`BW_COMB_GROUP_W-1:0] m_cr_group,
   input logic [1:0]                s_cr_valid,
 
   input logic                      m_release_valid,
@@ -209,7 +210,7 @@ module bw_comb_checker (
       // Handshakes hold until taken
       cr_held: assert property (@(posedge clk) disable iff (!rst_n)
         rst_n && m_cr_valid[side] && !m_cr_ready[side] |=>
-          m_cr_valid[side] && $stable({m_cr_half[side], m_cr_vertex[10*side +: 10], m_cr_group[5*side +: 5]}))
+          m_cr_valid[side] && $stable({m_cr_half[side], m_cr_vertex[10*side +: 10], m_cr_group[`BW_COMB_GROUP_W*side +: `BW_COMB_GROUP_W]}))
       else begin
         failures++;
         $error("bw_comb: row read of side %0d changed before it was taken", side);
@@ -282,7 +283,7 @@ module bw_comb_checker (
         $error("bw_comb: loader %0d fills weight half %0d while it is in use", side, fetch_half[side]);
       end
 
-      // Beats stay inside their interval and tiles start on 64 columns
+      // Beats stay inside their interval and tiles start on a multiple of BW_TILE_OUT columns
       logic [`BW_WUI_W-1:0] info;
       logic [511:0] desc2;
       logic [10:0] flen_out;
@@ -297,7 +298,7 @@ module bw_comb_checker (
 
       tile_in_interval: assert property (@(posedge clk) disable iff (!rst_n)
         m_tile_valid[side] |-> vertex >= info[`BW_WUI_IV_BASE] && vertex < info[`BW_WUI_END_VERTEX] &&
-                               column[5:0] == 6'd0 && column < flen_out)
+                               column % `BW_TILE_OUT == 0 && column < flen_out)
       else begin
         failures++;
         $error("bw_comb: tile beat of vertex %0d, column %0d outside its interval", vertex, column);

@@ -78,3 +78,32 @@ comb_chain_DIR     := dv/units/comb
 comb_chain_FILES   := $(COMB_FILES)
 comb_chain_RANDOM  := 37
 comb_chain_TIMEOUT := 900
+
+# The same benches on the reduced array of the layout (16 rows, 32 tile columns), without the rate tests
+BENCHES += comb_unit_reduced
+comb_unit_reduced_TOP     := bw_comb
+comb_unit_reduced_MODULE  := test_comb
+comb_unit_reduced_DIR     := dv/units/comb
+comb_unit_reduced_FILES   := +incdir+syn $(COMB_FILES)
+comb_unit_reduced_DEFINES := BW_SIZE_REDUCED
+comb_unit_reduced_RANDOM  := 31
+comb_unit_reduced_TIMEOUT := 900
+
+BENCHES += comb_bf16_reduced
+comb_bf16_reduced_TOP        := bw_comb
+comb_bf16_reduced_MODULE     := test_comb_bf16
+comb_bf16_reduced_DIR        := dv/units/comb
+comb_bf16_reduced_FILES      := +incdir+syn $(COMB_FILES) dv/checkers/bw_comb_farray_checker.sv
+comb_bf16_reduced_DEFINES    := BW_SIZE_REDUCED
+comb_bf16_reduced_RANDOM     := 35
+comb_bf16_reduced_TIMEOUT    := 1800
+comb_bf16_reduced_SKIP_TESTS := test_rate_int8 test_rate_int8_short test_rate_bf16
+
+BENCHES += comb_chain_reduced
+comb_chain_reduced_TOP     := bw_comb
+comb_chain_reduced_MODULE  := test_comb_chain
+comb_chain_reduced_DIR     := dv/units/comb
+comb_chain_reduced_FILES   := +incdir+syn $(COMB_FILES)
+comb_chain_reduced_DEFINES := BW_SIZE_REDUCED
+comb_chain_reduced_RANDOM  := 37
+comb_chain_reduced_TIMEOUT := 900

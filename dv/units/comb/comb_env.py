@@ -33,6 +33,18 @@ def read_fields():
 FIELDS = read_fields()
 INFO_W = FIELDS["BW_WUI_W"][0]
 
+# Array rows (elements per row read, vertices per group) and tile columns, taken from the ports
+ROWS = 32
+TILE = 64
+
+
+def use_sizes(dut):
+    """Take the array shape from the port widths, so the bench runs at full and reduced sizes."""
+    global ROWS, TILE
+    ROWS = len(dut.s_cr_data) // 64
+    TILE = len(dut.m_tile_data) // 64
+    dut._log.info("bw_comb with %d array rows and %d tile columns", ROWS, TILE)
+
 
 def put(vector, name, value):
     high, low = FIELDS[name]
@@ -135,17 +147,17 @@ class Interval:
 
     def expected_beats(self):
         beats = []
-        tiles = (self.flen_out + 63) // 64
-        groups = (self.vertices + 31) // 32
+        tiles = (self.flen_out + TILE - 1) // TILE
+        groups = (self.vertices + ROWS - 1) // ROWS
         for group in range(groups):
-            rows = range(32 * group, min(32 * group + 32, self.vertices))
+            rows = range(ROWS * group, min(ROWS * group + ROWS, self.vertices))
             for tile in range(tiles):
                 for row in rows:
-                    columns = range(64 * tile, min(64 * tile + 64, self.flen_out))
+                    columns = range(TILE * tile, min(TILE * tile + TILE, self.flen_out))
                     data = [int(self.y[row][col]) for col in columns]
                     bias = [int(self.bias_values[col]) for col in columns]
                     last = group == groups - 1 and tile == tiles - 1 and row == rows[-1]
-                    beats.append((self.iv_base + row, 64 * tile, data, bias, last))
+                    beats.append((self.iv_base + row, TILE * tile, data, bias, last))
         return beats
 
     def write_memory(self, memory):
@@ -213,6 +225,7 @@ class CombBench:
         self.cr_ready = cr_ready
         self.rd_ready = rd_ready
         self.tile_ready = tile_ready
+        use_sizes(dut)
         self.cycle = 0
         self.offers = deque()
         self.halves = {}
@@ -311,7 +324,7 @@ class CombBench:
             if answers and answers[0][0] <= self.cycle:
                 _, data, count = answers.popleft()
                 valid |= 1 << lane
-                data_word |= data << (1024 * lane)
+                data_word |= data << (32 * ROWS * lane)
                 count_word |= count << (24 * lane)
         dut.s_cr_valid.value = valid
         dut.s_cr_data.value = data_word
@@ -394,22 +407,23 @@ class CombBench:
         if True:
             half = (int(dut.m_cr_half.value) >> lane) & 1
             vertex = (int(dut.m_cr_vertex.value) >> (10 * lane)) & 0x3FF
-            group = (int(dut.m_cr_group.value) >> (5 * lane)) & 0x1F
+            group_bits = len(dut.m_cr_group) // 2
+            group = (int(dut.m_cr_group.value) >> (group_bits * lane)) & ((1 << group_bits) - 1)
             hidden = (int(dut.m_cr_hidden.value) >> lane) & 1
             if half != lane:
                 self.errors.append(f"cycle {self.cycle}: side {lane} read half {half}")
             interval = self.halves.get(half)
             width = getattr(interval, "hidden", 0) if hidden else getattr(interval, "flen_in", 0)
-            if interval is None or vertex >= interval.vertices or 32 * group >= width:
+            if interval is None or vertex >= interval.vertices or ROWS * group >= width:
                 self.errors.append(f"cycle {self.cycle}: row read half {half} vertex {vertex} group {group} "
                                    f"hidden {hidden} out of range")
                 data, count = 0, 0
             elif hidden:
                 self.hidden_reads += 1
-                data = pack(interval.hidden_words[vertex][32 * group:32 * group + 32], 32)
+                data = pack(interval.hidden_words[vertex][ROWS * group:ROWS * group + ROWS], 32)
                 count = 0
             else:
-                data = pack(interval.acc[vertex][32 * group:32 * group + 32], 32)
+                data = pack(interval.acc[vertex][ROWS * group:ROWS * group + ROWS], 32)
                 count = int(interval.counts[vertex])
             self.pipe_answers[lane].append((self.cycle + 3, data, count))
 
@@ -433,8 +447,8 @@ class CombBench:
         interval, (e_vertex, e_col, e_data, e_bias, e_last) = queue.popleft()
         if second == 0 and e_last and getattr(interval, "hidden", 0):
             self.hdone_due.append((self.cycle + self.hdone_delay, interval.half, ctx))
-        data = unpack(int(dut.m_tile_data.value) >> (2048 * lane), 32, 64)
-        bias = unpack(int(dut.m_tile_bias.value) >> (2048 * lane), 32, 64)
+        data = unpack(int(dut.m_tile_data.value) >> (32 * TILE * lane), 32, TILE)
+        bias = unpack(int(dut.m_tile_bias.value) >> (32 * TILE * lane), 32, TILE)
         where = f"ctx {ctx} vertex {vertex} col {col}"
         if (vertex, col, last) != (e_vertex, e_col, e_last):
             self.errors.append(f"cycle {self.cycle}: beat {where} last {last}, expected vertex {e_vertex} col {e_col} last {e_last}")
