@@ -1,5 +1,6 @@
 // Post-processing and output unit
 `include "bw_defs.vh"
+`include "bw_post_tile.vh"
 
 module bw_post (
     input  wire                                   clk,
@@ -47,7 +48,7 @@ module bw_post (
     output wire [`BW_CTX_W-1:0]                   m_hw_ctx,
     output wire [`BW_VOFF_W-1:0]                  m_hw_vertex,
     output wire [`BW_VOFF_W-1:0]                  m_hw_first,
-    output wire [3:0]                             m_hw_mask,
+    output wire [`BW_POST_MASK_W-1:0]             m_hw_mask,
     output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      m_hw_data,
     output wire                                   m_hdone_valid,
     output wire                                   m_hdone_half,
@@ -68,6 +69,10 @@ module bw_post (
     localparam LANE_LAT  = 5;
     localparam STAGES    = LANE_LAT + 1;
     localparam HW_DEPTH  = 8;
+    localparam TILE_W    = `BW_POST_TILE_W;
+    localparam MASK_W    = `BW_POST_MASK_W;
+    localparam COL_W     = $clog2(`BW_TILE_OUT);
+    localparam [6:0] TILE_BYTES = `BW_TILE_OUT;
 
     integer index;
     genvar  lane;
@@ -92,7 +97,7 @@ module bw_post (
     wire                  beat_fold;
     wire                  beat_init;
     wire                  beat_max;
-    wire [3:0]            beat_tile;
+    wire [TILE_W-1:0]     beat_tile;
     wire                  beat_layer_end;
     wire [1:0]            beat_ro_mode;
     wire [`BW_OFF_W-1:0]  beat_ro_ptr;
@@ -112,7 +117,7 @@ module bw_post (
     wire                  beat_half;
     wire [`BW_VOFF_W-1:0] beat_voff;
     wire [`BW_VOFF_W-1:0] beat_col;
-    wire [3:0]            beat_mask;
+    wire [MASK_W-1:0]     beat_mask;
     wire                  beat_iv_last;
 
     // Tile intake from both halves
@@ -264,14 +269,14 @@ module bw_post (
     reg                   pipe_fold_reg   [0:STAGES-1];
     reg                   pipe_init_reg   [0:STAGES-1];
     reg                   pipe_max_reg    [0:STAGES-1];
-    reg [3:0]             pipe_tile_reg   [0:STAGES-1];
+    reg [TILE_W-1:0]      pipe_tile_reg   [0:STAGES-1];
     reg                   pipe_float_reg  [0:STAGES-1];
     reg                   pipe_sub_reg    [0:STAGES-1];
     reg                   pipe_hidden_reg [0:STAGES-1];
     reg                   pipe_half_reg   [0:STAGES-1];
     reg [`BW_VOFF_W-1:0]  pipe_voff_reg   [0:STAGES-1];
     reg [`BW_VOFF_W-1:0]  pipe_col_reg    [0:STAGES-1];
-    reg [3:0]             pipe_mask_reg   [0:STAGES-1];
+    reg [MASK_W-1:0]      pipe_mask_reg   [0:STAGES-1];
     reg                   pipe_ivl_reg    [0:STAGES-1];
 
     // Readout beats join the placement pipeline at the rotate stage
@@ -282,7 +287,7 @@ module bw_post (
     wire [6:0]            em_bytes;
     wire [GROUP_W-1:0]    em_slot;
     wire                  em_last;
-    wire [`BW_DATA_W-1:0] em_data;
+    wire [LANES*8-1:0]    em_data;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -373,11 +378,12 @@ module bw_post (
     reg  [5:0]          em_wait_reg;
     reg  [RING_W-1:0]   em_start_reg;
     reg  [GROUP_W-1:0]  em_slot_reg;
-    reg  [3:0]          em_tile_reg;
+    reg  [TILE_W-1:0]   em_tile_reg;
     reg  [1:0]          em_quarter_reg;
     reg  [12:0]         em_left_reg;
     reg  [EM_LAT-1:0]   em_valid_reg;
     reg  [RING_W-1:0]   em_pos_reg   [0:EM_LAT-1];
+    reg  [5:0]          em_rot_reg   [0:EM_LAT-1];
     reg  [6:0]          em_bytes_reg [0:EM_LAT-1];
     reg  [EM_LAT-1:0]   em_last_reg;
     wire [32:0]         ro_recip;
@@ -388,13 +394,13 @@ module bw_post (
 
     wire em_killed = ctx_kill[ro_ctx_reg];
     wire em_issue  = (em_state_reg == EM_EMIT) && !em_killed;
-    wire em_final  = em_left_reg <= 13'd64;
+    wire em_final  = em_left_reg <= `BW_TILE_OUT;
 
     assign em_alloc  = (em_state_reg == EM_ALLOC) && !em_killed && em_fits;
     assign em_inject = emit_out_valid;
     assign em_ctx    = ro_ctx_reg;
     assign em_pos    = em_pos_reg[EM_LAT-1];
-    assign em_rot    = ro_ptr_reg[5:0];
+    assign em_rot    = em_rot_reg[EM_LAT-1];
     assign em_bytes  = em_bytes_reg[EM_LAT-1];
     assign em_slot   = em_slot_reg;
     assign em_last   = em_last_reg[EM_LAT-1];
@@ -528,7 +534,7 @@ module bw_post (
         if (em_alloc) begin
             em_start_reg   <= alloc_start;
             em_slot_reg    <= alloc_slot;
-            em_tile_reg    <= 4'd0;
+            em_tile_reg    <= {TILE_W{1'b0}};
             em_quarter_reg <= 2'd0;
             em_left_reg    <= {ro_flen_reg, 2'b00};
         end else if (em_issue) begin
@@ -536,22 +542,29 @@ module bw_post (
             if (em_quarter_reg == 2'd3) begin
                 em_tile_reg <= em_tile_reg + 1'b1;
             end
-            em_left_reg <= em_left_reg - 13'd64;
+            em_left_reg <= em_left_reg - {6'd0, TILE_BYTES};
         end
     end
 
-    // Place each readout beat like a row beat of the same group
+    // Place each readout beat like a row beat of the same group, at byte ptr + BW_TILE_OUT * beat of the row
+    // Only the beat and byte within the region are needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [15:0] em_rel = {{(14-TILE_W-COL_W){1'b0}}, em_tile_reg, em_quarter_reg, {COL_W{1'b0}}} + {10'd0, ro_ptr_reg[5:0]};
+    /* verilator lint_on UNUSEDSIGNAL */
+
     always @(posedge clk) begin
         if (!rst_n) begin
             em_valid_reg <= {EM_LAT{1'b0}};
         end else begin
             em_valid_reg <= {em_valid_reg[EM_LAT-2:0], em_issue};
         end
-        em_pos_reg[0]   <= {em_start_reg[RING_W-1], em_start_reg[REGION_W-1:0] + {3'd0, em_tile_reg, em_quarter_reg}};
-        em_bytes_reg[0] <= em_final ? em_left_reg[6:0] : 7'd64;
+        em_pos_reg[0]   <= {em_start_reg[RING_W-1], em_start_reg[REGION_W-1:0] + em_rel[REGION_W+5:6]};
+        em_rot_reg[0]   <= em_rel[5:0];
+        em_bytes_reg[0] <= em_final ? em_left_reg[6:0] : TILE_BYTES;
         em_last_reg     <= {em_last_reg[EM_LAT-2:0], em_final};
         for (index = 1; index < EM_LAT; index = index + 1) begin
             em_pos_reg[index]   <= em_pos_reg[index-1];
+            em_rot_reg[index]   <= em_rot_reg[index-1];
             em_bytes_reg[index] <= em_bytes_reg[index-1];
         end
     end

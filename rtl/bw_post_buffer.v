@@ -75,7 +75,9 @@ module bw_post_buffer (
     output wire [`BW_NCTX-1:0]                    quiet
 );
 
-    localparam LANES     = `BW_TILE_OUT;
+    // One byte-wide bank per byte of a memory beat; a beat in brings BW_TILE_OUT bytes
+    localparam LANES     = `BW_STRB_W;
+    localparam COL_W     = $clog2(`BW_TILE_OUT);
     localparam RING_W    = 10;
     localparam REGION    = 512;
     localparam REGION_W  = 9;
@@ -199,7 +201,7 @@ module bw_post_buffer (
                 /* verilator lint_off CMPCONST */
                 bank_addr_reg[lane] <= (lane[5:0] < rot) ? rot_next : rot_pos;
                 /* verilator lint_on CMPCONST */
-                bank_data_reg[lane] <= rot_data[8*element +: 8];
+                bank_data_reg[lane] <= rot_data[8*element[COL_W-1:0] +: 8];
             end
         end
     endgenerate

@@ -1,5 +1,6 @@
 // Post unit input and group placement
 `include "bw_defs.vh"
+`include "bw_post_tile.vh"
 
 module bw_post_front (
     input  wire                                   clk,
@@ -33,7 +34,7 @@ module bw_post_front (
     output wire                                   beat_fold,
     output wire                                   beat_init,
     output wire                                   beat_max,
-    output wire [3:0]                             beat_tile,
+    output wire [`BW_POST_TILE_W-1:0]             beat_tile,
     output wire                                   beat_layer_end,
     output wire [1:0]                             beat_ro_mode,
     output wire [`BW_OFF_W-1:0]                   beat_ro_ptr,
@@ -54,12 +55,21 @@ module bw_post_front (
     output wire                                   beat_half,
     output wire [`BW_VOFF_W-1:0]                  beat_voff,
     output wire [`BW_VOFF_W-1:0]                  beat_col,
-    output wire [3:0]                             beat_mask,
+    output wire [`BW_POST_MASK_W-1:0]             beat_mask,
     output wire                                   beat_iv_last
 );
 
     localparam TILE_BITS = `BW_TILE_OUT * `BW_ACC_W;
     localparam DEPTH     = 8;
+    localparam ROWS      = `BW_PIPE_ELEMS;
+    localparam ROW_W     = $clog2(ROWS);
+    localparam COL_W     = $clog2(`BW_TILE_OUT);
+    localparam FLANES    = `BW_TILE_OUT / 2;
+    localparam TILE_W    = `BW_POST_TILE_W;
+    localparam MASK_W    = `BW_POST_MASK_W;
+    localparam [6:0] TILE_BYTES = `BW_TILE_OUT;
+
+    genvar group;
 
     // Hold the wide data until its beat is taken
     wire in_take = s_tile_valid && s_tile_ready;
@@ -190,11 +200,11 @@ module bw_post_front (
             h_ro_mode, h_ro_ptr, h_act, h_mult, h_shift, h_ring, h_iv_last, h_layer_last, h_float, h_hidden,
             h_bytes_at, h_bytes_end, h_low} = head;
 
-    // Split a BF16 beat into two beats of 64 bytes
+    // Split a BF16 beat into two beats of BW_TILE_OUT bytes
     reg                   sub_reg;
 
     wire [`BW_FLEN_W-1:0] h_remain = h_elements - h_column;
-    wire                  h_two    = h_float && (h_remain > 11'd32);
+    wire                  h_two    = h_float && (h_remain > FLANES);
 
     assign head_done = !h_two || sub_reg;
 
@@ -206,17 +216,19 @@ module bw_post_front (
         end
     end
 
-    wire [`BW_FLEN_W:0]   h_col = h_float ? ({h_column, 1'b0} + {5'd0, sub_reg, 6'd0}) : {1'b0, h_column};
+    wire [`BW_FLEN_W:0]   h_col = h_float ? ({h_column, 1'b0} + {{(`BW_FLEN_W-COL_W){1'b0}}, sub_reg, {COL_W{1'b0}}}) :
+                                            {1'b0, h_column};
 
-    // Enable the lane groups of a hidden row that lie inside the row
-    reg  [3:0]            h_mask;
+    // Enable the lane groups of a hidden row that lie inside the row, in BF16 those of the half in turn
+    wire [MASK_W-1:0]     h_mask;
 
-    always @* begin
-        h_mask[0] = !(h_float && sub_reg);
-        h_mask[1] = !(h_float && sub_reg) && (h_remain > 11'd16);
-        h_mask[2] = !(h_float && !sub_reg) && (h_remain > 11'd32);
-        h_mask[3] = !(h_float && !sub_reg) && (h_remain > 11'd48);
-    end
+    generate
+        for (group = 0; group < MASK_W; group = group + 1) begin : g_mask
+            wire upper = (group >= MASK_W / 2);
+
+            assign h_mask[group] = !(h_float && (sub_reg != upper)) && (h_remain > 16 * group);
+        end
+    endgenerate
 
     // Stage 1: differences and compares of single fields
     reg  [35:0]           group_at_reg  [0:1];
@@ -229,10 +241,10 @@ module bw_post_front (
     wire [35:0]           h_row_gap = h_bytes_at - group_at_reg[h_half];
     wire [5:0]            h_off_sum = h_low + h_x_out[5:0];
     /* verilator lint_on UNUSEDSIGNAL */
-    wire                  h_first   = (h_col == 12'd0) && (h_rel[4:0] == 5'd0) && !h_hidden;
-    wire [16:0]           h_full    = {h_flen, 5'd0};
+    wire                  h_first   = (h_col == 12'd0) && (h_rel[ROW_W-1:0] == {ROW_W{1'b0}}) && !h_hidden;
+    wire [16:0]           h_full    = {5'd0, h_flen} << ROW_W;
     wire [16:0]           h_bytes   = (h_rest < {19'd0, h_full}) ? h_rest[16:0] : h_full;
-    wire [`BW_FLEN_W+1:0] h_col_end = {1'b0, h_col} + 13'd64;
+    wire [`BW_FLEN_W+1:0] h_col_end = {1'b0, h_col} + `BW_TILE_OUT;
     wire [`BW_FLEN_W:0]   h_left    = h_flen - h_col;
 
     reg                   p1_valid_reg;
@@ -247,7 +259,7 @@ module bw_post_front (
     reg  [`BW_FLEN_W:0]   p1_left_reg;
     reg                   p1_fold_reg;
     reg                   p1_init_reg;
-    reg  [3:0]            p1_tile_reg;
+    reg  [TILE_W-1:0]     p1_tile_reg;
     reg  [1:0]            p1_ro_mode_reg;
     reg  [`BW_OFF_W-1:0]  p1_ro_ptr_reg;
     reg  [`BW_VTX_W-1:0]  p1_ro_count_reg;
@@ -266,7 +278,7 @@ module bw_post_front (
     reg                   p1_half_reg;
     reg  [`BW_VOFF_W-1:0] p1_voff_reg;
     reg  [`BW_VOFF_W-1:0] p1_column_reg;
-    reg  [3:0]            p1_mask_reg;
+    reg  [MASK_W-1:0]     p1_mask_reg;
     reg                   p1_iv_last_reg;
 
     wire p2_load;
@@ -286,7 +298,7 @@ module bw_post_front (
             end
             p1_ctx_reg       <= h_ctx;
             p1_first_reg     <= h_first;
-            p1_row_end_reg   <= (h_rel[4:0] == 5'd31) || (h_vertex + 1'b1 == h_end);
+            p1_row_end_reg   <= (h_rel[ROW_W-1:0] == {ROW_W{1'b1}}) || (h_vertex + 1'b1 == h_end);
             p1_col_end_reg   <= (h_col_end >= {1'b0, h_flen});
             p1_bytes_reg     <= h_bytes;
             p1_off_reg       <= h_first ? h_off_sum : group_off_reg[h_half];
@@ -295,7 +307,7 @@ module bw_post_front (
             p1_left_reg      <= h_left;
             p1_fold_reg      <= (h_ro_mode != `BW_RO_NONE) && (h_vertex >= h_ro_first) && (h_vertex <= h_ro_last);
             p1_init_reg      <= (h_vertex == h_ro_first);
-            p1_tile_reg      <= h_column[9:6];
+            p1_tile_reg      <= h_column[9:COL_W];
             p1_ro_mode_reg   <= h_ro_mode;
             p1_ro_ptr_reg    <= h_ro_ptr;
             p1_ro_count_reg  <= h_ro_last - h_ro_first + 1'b1;
@@ -326,13 +338,13 @@ module bw_post_front (
     wire [17:0] p1_final = {12'd0, p1_off_reg} + {1'b0, p1_bytes_reg} - 18'd1;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    localparam P_W = `BW_CTX_W + 2 + 11 + 6 + 6 + 16 + 7 + 2 + 4 + 2 + `BW_OFF_W + `BW_VTX_W + `BW_FLEN_W +
-                     2 * `BW_OFF_W + `BW_RING_W + 16 + 5 + 2 + 3 + 2 + 2 * `BW_VOFF_W + 4 + 1;
+    localparam P_W = `BW_CTX_W + 2 + 11 + 6 + 6 + 16 + 7 + 2 + TILE_W + 2 + `BW_OFF_W + `BW_VTX_W + `BW_FLEN_W +
+                     2 * `BW_OFF_W + `BW_RING_W + 16 + 5 + 2 + 3 + 2 + 2 * `BW_VOFF_W + MASK_W + 1;
 
     wire [P_W-1:0] p2_word = {p1_ctx_reg, p1_first_reg, p1_col_end_reg && p1_row_end_reg, p1_reach[16:6],
                               p1_off_reg, p1_final[5:0],
                               {10'd0, p1_off_reg} + p1_row_gap_reg + {4'd0, p1_col_reg},
-                              (p1_left_reg > 12'd64) ? 7'd64 : p1_left_reg[6:0],
+                              (p1_left_reg > `BW_TILE_OUT) ? TILE_BYTES : p1_left_reg[6:0],
                               p1_fold_reg, p1_init_reg, p1_tile_reg, p1_ro_mode_reg, p1_ro_ptr_reg,
                               p1_ro_count_reg, p1_flen_reg, p1_x_out_reg, p1_product_reg, p1_ring_reg, p1_mult_reg,
                               p1_shift_reg, p1_relu_reg, p1_layer_end_reg, p1_float_reg, p1_sub_reg, p1_sub_last_reg,

@@ -1,5 +1,6 @@
 // Hidden-row queue of the post unit
 `include "bw_defs.vh"
+`include "bw_post_tile.vh"
 
 module bw_post_hidden #(
     parameter DEPTH = 8
@@ -17,7 +18,7 @@ module bw_post_hidden #(
     input  wire [`BW_CTX_W-1:0]                   push_ctx,
     input  wire [`BW_VOFF_W-1:0]                  push_vertex,
     input  wire [`BW_VOFF_W-1:0]                  push_first,
-    input  wire [3:0]                             push_mask,
+    input  wire [`BW_POST_MASK_W-1:0]             push_mask,
     input  wire                                   push_last,
     input  wire                                   push_float,
     input  wire [`BW_TILE_OUT*8-1:0]              push_bytes,
@@ -29,7 +30,7 @@ module bw_post_hidden #(
     output wire [`BW_CTX_W-1:0]                   m_hw_ctx,
     output wire [`BW_VOFF_W-1:0]                  m_hw_vertex,
     output wire [`BW_VOFF_W-1:0]                  m_hw_first,
-    output wire [3:0]                             m_hw_mask,
+    output wire [`BW_POST_MASK_W-1:0]             m_hw_mask,
     output wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      m_hw_data,
     output wire                                   m_hdone_valid,
     output wire                                   m_hdone_half,
@@ -39,7 +40,7 @@ module bw_post_hidden #(
 
     localparam LANES  = `BW_TILE_OUT;
     localparam FLANES = `BW_TILE_OUT / 2;
-    localparam WIDTH  = 1 + `BW_CTX_W + 2 * `BW_VOFF_W + 4 + 1 + 1 + LANES * 8;
+    localparam WIDTH  = 1 + `BW_CTX_W + 2 * `BW_VOFF_W + `BW_POST_MASK_W + 1 + 1 + LANES * 8;
 
     integer index;
     genvar  lane;

@@ -1,5 +1,6 @@
 // Tile intake of the post unit from both halves
 `include "bw_defs.vh"
+`include "bw_post_tile.vh"
 
 module bw_post_intake (
     input  wire                                   clk,
@@ -33,7 +34,7 @@ module bw_post_intake (
     output wire                                   beat_fold,
     output wire                                   beat_init,
     output wire                                   beat_max,
-    output wire [3:0]                             beat_tile,
+    output wire [`BW_POST_TILE_W-1:0]             beat_tile,
     output wire                                   beat_layer_end,
     output wire [1:0]                             beat_ro_mode,
     output wire [`BW_OFF_W-1:0]                   beat_ro_ptr,
@@ -53,7 +54,7 @@ module bw_post_intake (
     output wire                                   beat_half,
     output wire [`BW_VOFF_W-1:0]                  beat_voff,
     output wire [`BW_VOFF_W-1:0]                  beat_col,
-    output wire [3:0]                             beat_mask,
+    output wire [`BW_POST_MASK_W-1:0]             beat_mask,
     output wire                                   beat_iv_last
 );
 
@@ -74,7 +75,7 @@ module bw_post_intake (
     wire front_fold [0:1];
     wire front_init [0:1];
     wire front_max [0:1];
-    wire [3:0] front_tile [0:1];
+    wire [`BW_POST_TILE_W-1:0] front_tile [0:1];
     wire front_layer_end [0:1];
     wire [1:0] front_ro_mode [0:1];
     wire [`BW_OFF_W-1:0] front_ro_ptr [0:1];
@@ -94,7 +95,7 @@ module bw_post_intake (
     wire front_half [0:1];
     wire [`BW_VOFF_W-1:0] front_voff [0:1];
     wire [`BW_VOFF_W-1:0] front_col [0:1];
-    wire [3:0] front_mask [0:1];
+    wire [`BW_POST_MASK_W-1:0] front_mask [0:1];
     wire front_iv_last [0:1];
     wire [1:0]            front_take;
     wire [1:0]            front_sub_done;

@@ -1,5 +1,6 @@
 // Readout rows of the post unit
 `include "bw_defs.vh"
+`include "bw_post_tile.vh"
 
 module bw_post_readout (
     input  wire                               clk,
@@ -8,7 +9,7 @@ module bw_post_readout (
     // Fold one beat of outputs into its context's row
     input  wire                               fold_valid,
     input  wire [`BW_CTX_W-1:0]               fold_ctx,
-    input  wire [3:0]                         fold_tile,
+    input  wire [`BW_POST_TILE_W-1:0]         fold_tile,
     input  wire                               fold_init,
     input  wire                               fold_max,
     input  wire                               fold_float,
@@ -16,22 +17,24 @@ module bw_post_readout (
     input  wire [`BW_TILE_OUT*8-1:0]          fold_data,
     output wire                               fold_busy,
 
-    // Read the finished row, 16 values per beat
+    // Read the finished row, a quarter tile per beat
     input  wire                               emit_valid,
     input  wire [`BW_CTX_W-1:0]               emit_ctx,
-    input  wire [3:0]                         emit_tile,
+    input  wire [`BW_POST_TILE_W-1:0]         emit_tile,
     input  wire [1:0]                         emit_quarter,
     input  wire                               emit_mean,
     input  wire                               emit_float,
     input  wire [32:0]                        emit_recip,
     input  wire [31:0]                        emit_frecip,
     output wire                               emit_out_valid,
-    output wire [`BW_DATA_W-1:0]              emit_out_data
+    output wire [`BW_TILE_OUT*8-1:0]          emit_out_data
 );
 
     localparam LANES     = `BW_TILE_OUT;
     localparam ROW_BITS  = LANES * `BW_ACC_W;
-    localparam QUARTER   = 16;
+    localparam QUARTER   = LANES / 4;
+    localparam TILE_W    = `BW_POST_TILE_W;
+    localparam ADDR_W    = `BW_CTX_W + TILE_W;
     localparam HALF      = LANES / 2;
     localparam HALF_BITS = HALF * `BW_ACC_W;
     localparam FLOAT_LAT = 3;
@@ -39,17 +42,17 @@ module bw_post_readout (
     integer lane;
     genvar  part;
 
-    // One row of 64 values per context and tile
+    // One row of BW_TILE_OUT values per context and tile
     wire                row_re;
-    wire [6:0]          row_raddr;
+    wire [ADDR_W-1:0]   row_raddr;
     wire [ROW_BITS-1:0] row_rdata;
     reg                 write_valid_reg;
-    reg  [6:0]          write_addr_reg;
+    reg  [ADDR_W-1:0]   write_addr_reg;
     reg  [ROW_BITS-1:0] write_data_reg;
 
     bw_ram_1r1w #(
         .WIDTH (ROW_BITS),
-        .DEPTH (`BW_NCTX * 16)
+        .DEPTH (`BW_NCTX << TILE_W)
     ) u_rows (
         .clk   (clk),
         .re    (row_re),
@@ -65,9 +68,9 @@ module bw_post_readout (
 
     // Read stage of the fold
     reg  [FLOAT_LAT:0]    float_valid_reg;
-    reg  [6:0]            float_addr_reg  [0:FLOAT_LAT];
+    reg  [ADDR_W-1:0]     float_addr_reg  [0:FLOAT_LAT];
     reg                   merge_valid_reg;
-    reg  [6:0]            merge_addr_reg;
+    reg  [ADDR_W-1:0]     merge_addr_reg;
     reg                   merge_init_reg;
     reg                   merge_max_reg;
     reg  [LANES*8-1:0]    merge_data_reg;
@@ -81,9 +84,9 @@ module bw_post_readout (
     // Compare the next merge address with the next two writes one cycle ahead
     // The compare then selects the whole row from a register, which keeps it off the
     // read-modify-write loop through the saturating adds.
-    wire [6:0]            fold_addr       = {fold_ctx, fold_tile};
+    wire [ADDR_W-1:0]     fold_addr       = {fold_ctx, fold_tile};
     wire                  write_valid_next = merge_valid_reg || float_valid_reg[FLOAT_LAT];
-    wire [6:0]            write_addr_next = float_valid_reg[FLOAT_LAT] ? float_addr_reg[FLOAT_LAT] : merge_addr_reg;
+    wire [ADDR_W-1:0]     write_addr_next = float_valid_reg[FLOAT_LAT] ? float_addr_reg[FLOAT_LAT] : merge_addr_reg;
     wire                  hit_write_next  = write_valid_next && (write_addr_next == fold_addr);
     wire                  hit_last_next   = write_valid_reg && (write_addr_reg == fold_addr);
 
@@ -292,12 +295,12 @@ module bw_post_readout (
     end
 
     // Register the selected quarter before the MEAN products
-    reg [`BW_DATA_W-1:0] quarter_reg;
+    reg [QUARTER*`BW_ACC_W-1:0] quarter_reg;
     reg [31:0]           scale_frecip_reg;
     reg [32:0]           scale_recip_reg;
 
     always @(posedge clk) begin
-        quarter_reg     <= row_rdata[`BW_DATA_W*pick_quarter_reg +: `BW_DATA_W];
+        quarter_reg     <= row_rdata[QUARTER*`BW_ACC_W*pick_quarter_reg +: QUARTER*`BW_ACC_W];
         scale_frecip_reg <= pick_frecip_reg;
         scale_recip_reg  <= pick_recip_reg;
     end

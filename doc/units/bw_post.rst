@@ -150,6 +150,29 @@ Kill
 
 When ``ctx_kill[c]`` is high, beats of context ``c`` are accepted and dropped on ``s_tile_*``, and beats already in the lanes are not stored or queued. A group record of ``c`` at the head of a region is dropped, complete or not, and its space is freed. A burst whose request has been taken on ``m_wr_*``, also in the cycle of the kill, is finished with all its data beats. A pending readout row of ``c`` is abandoned. A hidden row of ``c`` is withdrawn from ``m_hw_*`` one cycle after the kill and dropped, and no ``m_hdone_valid`` follows for it. The write count of ``c`` is held at zero and its pending completion is cleared. ``idle[c]`` is high when no beat of ``c`` is in the lanes, no group record or hidden row of ``c`` is held, no burst of ``c`` is being sent, its count is zero and no completion is pending.
 
+Sizes
+-----
+
+The description above is the full size. A beat carries ``BW_TILE_OUT`` values and a group has ``BW_PIPE_ELEMS`` vertices, as ``bw_comb`` sends them (size section of ``rtl/bw_defs.vh``). The unit has ``BW_TILE_OUT`` INT8 lanes and ``BW_TILE_OUT / 2`` BF16 lanes, so a beat that leaves the lanes always holds ``BW_TILE_OUT`` bytes, and a BF16 beat is split into two halves of ``BW_TILE_OUT / 2`` elements. The readout row of a context holds ``1024 / BW_TILE_OUT`` tiles, and the row writer places a quarter tile per cycle (``BW_TILE_OUT`` bytes). ``m_hw_mask`` has ``BW_TILE_OUT / 16`` bits, and ``m_hw_first`` is a multiple of ``BW_TILE_OUT``. The widths that follow from these are in ``rtl/bw_post_tile.vh``.
+
+The output buffer does not change. It keeps one byte-wide bank per byte of a 64-byte memory beat, and the rotate stage places the ``BW_TILE_OUT`` bytes of a beat at their byte offset, into one or two ring beats, with the bytes of other beats written by their own beats. The writer and its strobes work on whole memory beats as before, so memory receives the same bytes at every size, in bursts that follow the groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Full
+     - Reduced
+   * - ``BW_TILE_OUT``: values per beat, INT8 lanes
+     - 64
+     - 32
+   * - ``BW_PIPE_ELEMS``: vertices per group
+     - 32
+     - 16
+   * - Readout tiles per row
+     - 16
+     - 32
+
 Verification
 ------------
 
@@ -186,6 +209,8 @@ The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator)
      - one context in write debt with responses 200 to 400 cycles late: the other context completes while no burst of the held context is issued, in sequence and interleaved, then the held context completes
    * - ``test_kill_features``
      - kills during hidden writes with ``m_hw_ready`` mostly low, during interleaved intervals, of a context held in debt, and during a BF16 readout layer: the other context exact, no write of the killed context after the kill, idle within 1,500 cycles
+
+The bench ``post_unit_reduced`` runs the same tests on the reduced sizes (``BW_SIZE_REDUCED``, groups of 16 vertices given by ``+rows=16``).
 
 The BF16 lane and its adder also have benches of their own (``post_flane`` and ``post_fadd``), with 8,000 random and special elements each.
 

@@ -1,5 +1,6 @@
 // Post-processing unit checker
 `include "bw_defs.vh"
+`include "bw_post_tile.vh"
 
 module bw_post_checker (
   input logic        clk,
@@ -29,7 +30,7 @@ module bw_post_checker (
   input logic [2:0]  m_hw_ctx,
   input logic [9:0]  m_hw_vertex,
   input logic [9:0]  m_hw_first,
-  input logic [3:0]  m_hw_mask,
+  input logic [`BW_POST_MASK_W-1:0] m_hw_mask,
   input logic        m_hdone_valid,
 
   input logic        m_done_valid,
@@ -72,10 +73,10 @@ module bw_post_checker (
   end
 
   hw_not_empty: assert property (@(posedge clk) disable iff (!rst_n)
-    m_hw_valid |-> m_hw_mask != 4'd0 && m_hw_first[5:0] == 6'd0)
+    m_hw_valid |-> m_hw_mask != '0 && m_hw_first % `BW_TILE_OUT == 0)
   else begin
     failures++;
-    $error("bw_post: hidden row write without lanes or not on 64 elements");
+    $error("bw_post: hidden row write without lanes or not on a tile boundary");
   end
 
   no_ready_in_reset: assert property (@(posedge clk)

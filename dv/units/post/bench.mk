@@ -25,3 +25,13 @@ post_fadd_TOP    := bw_post_fadd
 post_fadd_MODULE := test_fadd
 post_fadd_DIR    := dv/units/post
 post_fadd_FILES  := rtl/bw_post_fadd.v
+
+# The same bench on the reduced sizes of the layout: beats of 32 values and groups of 16 vertices
+BENCHES += post_unit_reduced
+post_unit_reduced_TOP      := bw_post
+post_unit_reduced_MODULE   := test_post
+post_unit_reduced_DIR      := dv/units/post
+post_unit_reduced_FILES    := +incdir+syn $(POST_FILES)
+post_unit_reduced_DEFINES  := BW_SIZE_REDUCED
+post_unit_reduced_PLUSARGS := +rows=16
+post_unit_reduced_RANDOM   := 32

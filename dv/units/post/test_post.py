@@ -12,6 +12,18 @@ from units.comb.comb_env import INFO_W, make_info, pack, put
 from model import Descriptor, arith, regs
 from model.layer import readout_bf16, readout_int8
 
+# Vertices per group of bw_comb (+rows, 32 unless given) and values per tile beat (from the port width)
+ROWS = 32
+TILE = 64
+
+
+def use_sizes(dut):
+    """Take the beat width from the port and the group size from the bench, for full and reduced sizes."""
+    global ROWS, TILE
+    ROWS = int(cocotb.plusargs.get("rows", 32))
+    TILE = len(dut.s_tile_data) // 64
+    dut._log.info("bw_post with groups of %d vertices and %d values per beat", ROWS, TILE)
+
 
 def float_patterns(rng, count):
     """Binary32 patterns weighted towards specials, subnormals, BF16 ties and cancellations."""
@@ -71,7 +83,7 @@ class Stage:
             self.out = post_int8(self.y, self.bias, desc)
 
     def beat(self, row, col):
-        width = min(64, self.y.shape[1] - col)
+        width = min(TILE, self.y.shape[1] - col)
         return (pack(list(self.y[row][col:col + width]), 32), pack(list(self.bias[col:col + width]), 32))
 
 
@@ -142,12 +154,12 @@ class Layer:
 
     def add_pass(self, info, stage, base, end, number):
         flen = stage.y.shape[1]
-        for group in range(base, end, 32):
-            rows = range(group, min(group + 32, end))
-            for col in range(0, flen, 64):
+        for group in range(base, end, ROWS):
+            rows = range(group, min(group + ROWS, end))
+            for col in range(0, flen, TILE):
                 for row in rows:
                     data, bias = stage.beat(row, col)
-                    last = int(group + 32 >= end and col + 64 >= flen and row == rows[-1])
+                    last = int(group + ROWS >= end and col + TILE >= flen and row == rows[-1])
                     self.beats.append((info, row, col, data, bias, last, number))
 
     def expected_bytes(self):
@@ -167,6 +179,7 @@ class Layer:
 class PostBench:
     def __init__(self, dut, seed, tile_valid=0.8, wr_ready=0.7, wd_ready=0.7, hw_ready=0.7, interleave=False):
         self.dut = dut
+        use_sizes(dut)
         self.rng = random.Random(seed)
         self.tile_valid = tile_valid
         self.wr_ready = wr_ready
@@ -267,8 +280,8 @@ class PostBench:
             words["info"] |= info << (INFO_W * stream)
             words["vertex"] |= row << (24 * stream)
             words["col"] |= col << (11 * stream)
-            words["data"] |= data << (2048 * stream)
-            words["bias"] |= bias << (2048 * stream)
+            words["data"] |= data << (32 * TILE * stream)
+            words["bias"] |= bias << (32 * TILE * stream)
             words["iv_last"] |= last << stream
             words["pass"] |= number << stream
         for name, value in words.items():
@@ -377,7 +390,7 @@ class PostBench:
         mask = int(dut.m_hw_mask.value)
         data = int(dut.m_hw_data.value)
         self.hidden_writes.append((self.cycle, ctx, half))
-        for lane in range(64):
+        for lane in range(TILE):
             if (mask >> (lane // 16)) & 1:
                 key = (ctx, vertex, first + lane)
                 if key in self.hidden[half]:
