@@ -277,7 +277,7 @@ PNR_LIST  := syn/bw_gnn_macros.f
 PNR_SDC   := pnr/unit.sdc
 
 # Units laid out at the reduced sizes of syn/bw_size_reduced.vh; the rest are laid out whole
-PNR_REDUCED      := bw_edge bw_gather
+PNR_REDUCED      := bw_edge bw_gather bw_comb bw_post
 PNR_REDUCED_LIST := syn/bw_gnn_reduced.f
 
 # Top-level smoke test of the reduced block, after the reduced unit list it swaps netlists into
