@@ -597,10 +597,13 @@ async def test_readout(dut):
 
 @cocotb.test()
 async def test_kill_timing(dut):
-    """Kills on 40 consecutive cycles, some on the cycle a burst request is taken, keep data beats matched to their requests"""
+    """Kills on 40 cycles, some on the cycle a burst request is taken, keep data beats matched to their requests"""
     bench = PostBench(dut, 6, wr_ready=0.5, wd_ready=0.9)
     await bench.start()
     hits = 0
+    # Groups of 16 vertices make half as many bursts per group, so the reduced sizes spread the kills
+    # over every second cycle to meet as many requests
+    spacing = 64 // TILE
     for trial in range(40):
         bench.reset(3)
         for _ in range(3):
@@ -609,7 +612,7 @@ async def test_kill_timing(dut):
         victim = Layer(bench.rng, ctx=1, flen_out=128, vertices=64, iv_size=64, x_out=0x10000, ring_idx=1)
         other = Layer(bench.rng, ctx=2, flen_out=200, vertices=40, iv_size=40, x_out=0x20000, ring_idx=2)
         bench.layers.extend([victim, other])
-        for _ in range(70 + trial):
+        for _ in range(70 + spacing * trial):
             await bench.step()
         kill_cycle = bench.cycle
         bench.kill = 1 << 1
