@@ -191,6 +191,7 @@ module bw_comb_wbuf (
     assign plan_go[1] = (plan_state[0] != `BW_CPLAN_JOB) || tag_follow[0];
 
     wire [1:0] fetch_cancel;
+    wire [1:0] turn_want;
 
     generate
         for (side = 0; side < 2; side = side + 1) begin : g_miss
@@ -200,7 +201,17 @@ module bw_comb_wbuf (
             wire other_holds = side_holds_half[1-side][plan_half[side]] || (half_users_reg[plan_half[side]] != 4'd0);
             wire other_free  = !reserved[!plan_half[side]];
 
-            assign rechoose[side] = (plan_state[side] == `BW_CPLAN_WAIT) && other_holds && other_free && !plan_killed[side];
+            assign turn_want[side] = (plan_state[side] == `BW_CPLAN_WAIT) && other_holds && other_free && !plan_killed[side];
+        end
+    endgenerate
+
+    // Let side 0 turn first. Two planners that wait on one half would otherwise both turn to the
+    // free half in the same cycle, and back again in the next, without end.
+    assign rechoose[0] = turn_want[0];
+    assign rechoose[1] = turn_want[1] && !turn_want[0];
+
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_start
 
             // Each side loads through its own loader into a half that no job uses and the other side does not hold
             assign side_fetch_start[side] = (plan_state[side] == `BW_CPLAN_WAIT) && !plan_killed[side] && !rechoose[side] &&

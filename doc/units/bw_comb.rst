@@ -78,7 +78,7 @@ The planner cuts each interval into jobs. A weight half holds 4,096 words of 64 
      - 4
      - 8
 
-Each weight half has a tag (valid, context, ``LAYER_SEQ``, pass, first or second descriptor) and a count of queued jobs that use it. A job whose tag matches a half uses that half without loading. Otherwise a half that no job uses and no planner holds is loaded, and when both or neither are held, the half not chosen by the previous job. A planner waiting for a half that the other side holds turns to the other half when that one is free. A planner whose matrix the other side is about to load, or is loading, waits for that load and then uses the same half, because two sides never run the same context at once. The two planners decide one at a time, side 0 first, and each side loads through a loader of its own, so that a short matrix of one side does not wait behind the passes of a long one on the other. Because of that rule, the next interval's weights are loaded into the other half while the current interval computes, a later interval of the same layer reuses its half, and a matrix of exactly two passes keeps one pass in each half. A matrix of three or more passes is reloaded for every group of 32 vertices.
+Each weight half has a tag (valid, context, ``LAYER_SEQ``, pass, first or second descriptor) and a count of queued jobs that use it. A job whose tag matches a half uses that half without loading. Otherwise a half that no job uses and no planner holds is loaded, and when both or neither are held, the half not chosen by the previous job. A planner waiting for a half that the other side holds turns to the other half when that one is free. When both planners wait on the same half, side 0 turns first, because two planners turning in the same cycle would swap halves together and never load. A planner whose matrix the other side is about to load, or is loading, waits for that load and then uses the same half, because two sides never run the same context at once. The two planners decide one at a time, side 0 first, and each side loads through a loader of its own, so that a short matrix of one side does not wait behind the passes of a long one on the other. Because of that rule, the next interval's weights are loaded into the other half while the current interval computes, a later interval of the same layer reuses its half, and a matrix of exactly two passes keeps one pass in each half. A matrix of three or more passes is reloaded for every group of 32 vertices.
 
 An interval takes the array, joined or one pair of it, only through a job, and the planner queues a job only when its weights and bias are resident in a weight half. An interval whose context waits for its read bucket therefore never holds the array or a pair. It still holds its own side, because the planner, the input stage and the sequencer walk the side's entries in order. To keep another context's interval from queuing behind it, the side keeps the interval's ``bw_pipe`` half until the weights of its first job are resident, even when every row has been read. ``bw_pipe`` then places the next interval in the other half, which the other side combines meanwhile. A killed or empty entry releases its half without waiting for weights.
 
@@ -298,6 +298,8 @@ The time constants of the array stay at their full-size values: the readout 69 c
    * - INT8 tiles per 64-byte weight word
      - 1
      - 2
+
+At the reduced sizes ``make pnr UNIT=bw_comb PNR_LAYOUT=0`` synthesizes the unit to 1,124,286 cells, 238,991 of them registers, with 64 ``fakeram7_256x256`` and 700 ``fakeregfile_128x64`` macros, far above the 40,000 to 120,000 cells at which a unit lays out in minutes. The INT8 elements, the BF16 clusters and the lanes of the two input stages make up most of it, and they follow the shared sizes rather than any depth of the unit. The unit has not been laid out.
 
 Verification
 ------------
