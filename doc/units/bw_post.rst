@@ -173,6 +173,8 @@ The output buffer does not change. It keeps one byte-wide bank per byte of a 64-
      - 16
      - 32
 
+At the reduced sizes ``make pnr UNIT=bw_post PNR_LAYOUT=0`` synthesizes the unit to 263,702 cells, 52,588 of them registers, with 608 ``fakeregfile_128x64`` macros. The 64 byte banks of the output buffer take 512 of the macros, eight each, because a bank of 1,024 x 8 bits is tiled from macros 64 bits wide.
+
 Verification
 ------------
 

@@ -2,6 +2,7 @@
 
 import cocotb
 
+import comb_env
 from comb_env import ChainedInterval, CombBench, FloatInterval, Interval
 from model import regs
 
@@ -42,7 +43,8 @@ async def test_chain_int8(dut):
     dut._log.info("chained INT8 intervals matched after %d cycles, %d hidden reads, hdone %s",
                   cycles, bench.hidden_reads, bench.hdone_sent)
     finish(dut, bench)
-    assert bench.hidden_reads == (70 + 50) * 4, f"{bench.hidden_reads} hidden row reads"
+    blocks = -(-128 // comb_env.ROWS)
+    assert bench.hidden_reads == (70 + 50) * blocks, f"{bench.hidden_reads} hidden row reads"
     assert len(bench.hdone_sent) == 2
 
 
@@ -148,7 +150,9 @@ def second_pass_started(bench):
 @cocotb.test()
 async def test_chain_kill_waiting(dut):
     """Kill while the first pass is done and the half waits for the hidden rows"""
-    bench = await kill_chain(dut, 24, delay=100000, kill_when=lambda bench: bench.cycle == 3000)
+    # The reduced array has a quarter of the MACs, so its first pass ends later
+    bench = await kill_chain(dut, 24, delay=100000,
+                             kill_when=lambda bench: bench.cycle == 3000 * 2048 // (comb_env.ROWS * comb_env.TILE))
     assert any(ctx == 3 and last for _, ctx, _, _, last, _ in bench.received), "the first pass had not ended"
     assert not bench.hdone_sent
     assert [half for _, half in bench.releases][-1] == 0, "the held half was not released after the kill"
