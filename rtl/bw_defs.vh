@@ -56,6 +56,7 @@
 `include "bw_size_reduced.vh"
 `else
 `define BW_EDGE_SLOTS      8
+`define BW_EDGE_SLOT_W     3
 `define BW_EDGE_LANES      4
 `define BW_ROW_LANES       4
 `define BW_LANES           256
@@ -69,6 +70,8 @@
 `define BW_EDGE_ROWIDX_BEATS 9'd264
 `define BW_EDGE_COEF_BEATS 8'd136
 `define BW_EDGE_SELF_BEATS 6'd40
+`define BW_EDGE_COLUMNS    1024
+`define BW_EDGE_ROW_DEPTH  512
 `define BW_GATHER_FILLS    512
 `define BW_GATHER_CREDITS  384
 `endif

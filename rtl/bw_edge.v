@@ -73,7 +73,7 @@ module bw_edge (
 );
 
   localparam NSLOT   = `BW_EDGE_SLOTS;
-  localparam SLOT_W  = 3;
+  localparam SLOT_W  = `BW_EDGE_SLOT_W;
   localparam CREDITS = 128;
   localparam CREDIT_W  = 7;
   localparam BEAT_W  = 9;
@@ -87,8 +87,10 @@ module bw_edge (
   localparam ROWIDX_BEATS = `BW_EDGE_ROWIDX_BEATS;
   localparam COEF_BEATS   = `BW_EDGE_COEF_BEATS;
   localparam SELF_BEATS   = `BW_EDGE_SELF_BEATS;
+  localparam COLPTR_ADDR_W = $clog2(NSLOT * COLPTR_BEATS);
   localparam ROWIDX_ADDR_W = $clog2(NSLOT * ROWIDX_BEATS);
   localparam COEF_ADDR_W   = $clog2(NSLOT * COEF_BEATS);
+  localparam SELF_ADDR_W   = $clog2(NSLOT * SELF_BEATS);
 
   localparam KIND_COLPTR = 2'd0;
   localparam KIND_ROWIDX = 2'd1;
@@ -221,7 +223,14 @@ module bw_edge (
   assign m_rd_win    = `BW_WIN_GRAPH;
   assign m_rd_offset = {cur_beat, 6'd0};
   assign m_rd_two    = cur_two;
-  assign m_rd_tag    = {fetch_slot, fetch_kind_reg, cur_rel[10:0]};
+  // Place the slot in the top three tag bits at every slot count
+  reg [2:0] fetch_slot_tag;
+  always @* begin
+    fetch_slot_tag                = 3'd0;
+    fetch_slot_tag[SLOT_W-1:0]    = fetch_slot;
+  end
+
+  assign m_rd_tag    = {fetch_slot_tag, fetch_kind_reg, cur_rel[10:0]};
 
   wire rd_take    = m_rd_valid && m_rd_ready;
   wire kind_done  = fetch_live && (range_empty || (rd_take && cur_last));
@@ -277,7 +286,7 @@ module bw_edge (
       wire [`BW_TAG_W-1:0] tag = rsp_head[g][`BW_DATA_W +: `BW_TAG_W];
       /* verilator lint_on UNUSEDSIGNAL */
       assign head_data[g] = rsp_head[g][`BW_DATA_W-1:0];
-      assign head_slot[g] = tag[15:13];
+      assign head_slot[g] = tag[13 +: SLOT_W];
       assign head_kind[g] = tag[12:11];
       assign head_beat[g] = tag[BEAT_W-1:0] + {{(BEAT_W-1){1'b0}}, rsp_head[g][`BW_DATA_W + `BW_TAG_W]};
       assign head_ctx[g]  = rsp_head[g][RSP_W-1 -: `BW_CTX_W];
@@ -343,10 +352,10 @@ module bw_edge (
   ) u_colptr_ram (
     .clk   (clk),
     .re    (region_re[0]),
-    .raddr (region_raddr[0][9:0]),
+    .raddr (region_raddr[0][COLPTR_ADDR_W-1:0]),
     .rdata (region_rdata[0]),
     .we    (region_we[0]),
-    .waddr (region_waddr[0][9:0]),
+    .waddr (region_waddr[0][COLPTR_ADDR_W-1:0]),
     .wdata (region_wdata[0])
   );
 
@@ -384,10 +393,10 @@ module bw_edge (
   ) u_self_ram (
     .clk   (clk),
     .re    (region_re[3]),
-    .raddr (region_raddr[3][8:0]),
+    .raddr (region_raddr[3][SELF_ADDR_W-1:0]),
     .rdata (region_rdata[3]),
     .we    (region_we[3]),
-    .waddr (region_waddr[3][8:0]),
+    .waddr (region_waddr[3][SELF_ADDR_W-1:0]),
     .wdata (region_wdata[3])
   );
 
@@ -614,10 +623,10 @@ module bw_edge (
     for (i = 0; i < NSLOT; i = i + 1) begin
       pushed_inc[i]  = {CNT_W{1'b0}};
       written_inc[i] = {CNT_W{1'b0}};
-      if (rsp_push[0] && (s_rsp0_tag[15:13] == i[SLOT_W-1:0])) begin
+      if (rsp_push[0] && (s_rsp0_tag[13 +: SLOT_W] == i[SLOT_W-1:0])) begin
         pushed_inc[i] = pushed_inc[i] + 1'b1;
       end
-      if (rsp_push[1] && (s_rsp1_tag[15:13] == i[SLOT_W-1:0])) begin
+      if (rsp_push[1] && (s_rsp1_tag[13 +: SLOT_W] == i[SLOT_W-1:0])) begin
         pushed_inc[i] = pushed_inc[i] + 1'b1;
       end
       if (rsp_pop[0] && head_keep[0] && (head_slot[0] == i[SLOT_W-1:0])) begin

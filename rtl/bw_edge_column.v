@@ -5,10 +5,13 @@ module bw_edge_column (
     input  wire        clk,
 
     // Column state RAM
+    // Column bits above the column count stay zero
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire        col_re,
     input  wire [9:0]  col_raddr,
     input  wire        col_we,
     input  wire [9:0]  col_waddr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [83:0] col_wdata,
 
     // State of the prefetched column, read the cycle before
@@ -33,18 +36,22 @@ module bw_edge_column (
     output wire [56:0] first_item
 );
 
+  localparam COLUMNS = `BW_EDGE_COLUMNS;
+  localparam COL_W   = $clog2(COLUMNS);
+
   wire [83:0] col_rdata;
 
+  // Hold one entry per column of the largest work unit
   bw_ram_1r1w #(
     .WIDTH (84),
-    .DEPTH (1024)
+    .DEPTH (COLUMNS)
   ) u_column_ram (
     .clk   (clk),
     .re    (col_re),
-    .raddr (col_raddr),
+    .raddr (col_raddr[COL_W-1:0]),
     .rdata (col_rdata),
     .we    (col_we),
-    .waddr (col_waddr),
+    .waddr (col_waddr[COL_W-1:0]),
     .wdata (col_wdata)
   );
 

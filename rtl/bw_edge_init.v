@@ -8,7 +8,7 @@ module bw_edge_init (
     // Work unit
     input  wire                  start,
     input  wire                  enable,
-    input  wire [2:0]            slot,
+    input  wire [`BW_EDGE_SLOT_W-1:0] slot,
     input  wire                  hub,
     input  wire [31:0]           colptr_off,
     input  wire [31:0]           rowidx_off,

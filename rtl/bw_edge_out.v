@@ -42,7 +42,7 @@ module bw_edge_out (
 
   localparam LANES      = `BW_EDGE_LANES;
   localparam ROW_W      = 27;
-  localparam ROW_DEPTH  = 512;
+  localparam ROW_DEPTH  = `BW_EDGE_ROW_DEPTH;
   localparam INFO_DEPTH = 4;
 
   genvar g;

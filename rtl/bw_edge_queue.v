@@ -9,7 +9,7 @@ module bw_edge_queue (
     input  wire                                 edge_push,
     input  wire [2:0]                           edge_push_count,
     input  wire [`BW_EDGE_LANES*57-1:0]         edge_push_items,
-    input  wire [2:0]                           edge_slot,
+    input  wire [`BW_EDGE_SLOT_W-1:0]           edge_slot,
     input  wire                                 release_push,
     input  wire [3:0]                           release_entry,
     output wire                                 release_ready,
@@ -26,7 +26,7 @@ module bw_edge_queue (
     // Oldest work unit in dispatch order
     input  wire                                 head_valid,
     input  wire [3:0]                           head_entry,
-    input  wire [2:0]                           head_slot,
+    input  wire [`BW_EDGE_SLOT_W-1:0]           head_slot,
     input  wire                                 head_drop,
     input  wire                                 head_rows_done,
     input  wire [12:0]                          head_owed,
@@ -37,9 +37,9 @@ module bw_edge_queue (
     output wire                                 win_shown_valid,
     output wire [3:0]                           win_shown_entry,
     output wire                                 free_valid,
-    output wire [2:0]                           free_slot,
+    output wire [`BW_EDGE_SLOT_W-1:0]           free_slot,
     output wire                                 hold_valid,
-    output wire [2:0]                           hold_slot,
+    output wire [`BW_EDGE_SLOT_W-1:0]           hold_slot,
 
     output wire                                 m_edge_valid,
     input  wire                                 m_edge_ready,
@@ -56,11 +56,12 @@ module bw_edge_queue (
     output wire [`BW_EDGE_LANES-1:0]            m_edge_dst_first,
     output wire [`BW_EDGE_LANES-1:0]            m_edge_dst_last,
     output wire                                 m_edge_win_last,
-    output wire [2:0]                           m_edge_slot,
+    output wire [`BW_EDGE_SLOT_W-1:0]           m_edge_slot,
     output wire [`BW_CTX_W-1:0]                 m_edge_ctx
 );
 
   localparam NSLOT     = `BW_EDGE_SLOTS;
+  localparam SLOT_W    = `BW_EDGE_SLOT_W;
   localparam LANES     = `BW_EDGE_LANES;
   localparam PUSH_W    = 57;
   localparam ITEM_W    = 56;
@@ -70,7 +71,7 @@ module bw_edge_queue (
   localparam ADDR_W    = $clog2(NSLOT * LANE_ROWS);
   localparam BUF       = 16;
   localparam BUF_W     = 4;
-  localparam REL_W     = 3 + 4 + PTR_W;
+  localparam REL_W     = SLOT_W + 4 + PTR_W;
 
   genvar g;
   integer i;
@@ -134,7 +135,7 @@ module bw_edge_queue (
 
   // Release of the window whose last rows sit in the row transfer register
   reg             pend_valid_reg;
-  reg [2:0]       pend_slot_reg;
+  reg [SLOT_W-1:0] pend_slot_reg;
   reg [3:0]       pend_entry_reg;
   reg [PTR_W-1:0] pend_ptr_reg;
 
@@ -196,7 +197,7 @@ module bw_edge_queue (
   reg [12:0]              out_windows_reg;
   reg [2:0]               out_count_reg;
   reg [LANES*ITEM_W-1:0]  out_items_reg;
-  reg [2:0]               out_slot_reg;
+  reg [SLOT_W-1:0]        out_slot_reg;
   reg [`BW_CTX_W-1:0]     out_ctx_reg;
 
   wire edge_pop = out_valid_reg && m_edge_ready;
@@ -281,7 +282,7 @@ module bw_edge_queue (
       end
       if (row_win_load && release_valid) begin
         pend_valid_reg <= 1'b1;
-        pend_slot_reg  <= release_head[REL_W-1 -: 3];
+        pend_slot_reg  <= release_head[REL_W-1 -: SLOT_W];
         pend_entry_reg <= release_head[PTR_W +: 4];
         pend_ptr_reg   <= release_head[PTR_W-1:0];
       end

@@ -20,7 +20,7 @@ module bw_edge_run (
     input  wire                          close_ready,
 
     // Work unit and window
-    input  wire [2:0]                    slot,
+    input  wire [`BW_EDGE_SLOT_W-1:0]    slot,
     input  wire [5:0]                    rowidx_low,
     input  wire [5:0]                    coef_low,
     input  wire [12:0]                   hub_index,

@@ -8,7 +8,7 @@ module bw_edge_sort (
     // Work unit
     input  wire                  start,
     input  wire                  enable,
-    input  wire [2:0]            slot,
+    input  wire [`BW_EDGE_SLOT_W-1:0] slot,
     input  wire [5:0]            sidx_low,
     input  wire [7:0]            samples,
     input  wire [9:0]            last_col,
@@ -35,7 +35,10 @@ module bw_edge_sort (
 
     // Sorted rows for the window scan
     input  wire                  sorted_re,
+    // Address bits above the work-unit cap stay zero
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [11:0]           sorted_raddr,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [31:0]           sorted_rdata
 );
 
@@ -144,7 +147,9 @@ module bw_edge_sort (
 
   // Register the write before the RAM, whose address fans out to every macro
   reg        write_valid_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [11:0] write_addr_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [31:0] write_data_reg;
 
   always @(posedge clk) begin

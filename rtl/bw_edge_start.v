@@ -17,7 +17,7 @@ module bw_edge_start (
     input  wire                          group_ready,
 
     // Work unit
-    input  wire [2:0]                    slot,
+    input  wire [`BW_EDGE_SLOT_W-1:0]    slot,
     input  wire                          hub,
     input  wire                          self_loop,
     input  wire                          column_self,

@@ -3,7 +3,6 @@
 // sits in the shared group, so that a reduced bw_gnn still joins its units.
 
 // Shared sizes
-`define BW_EDGE_SLOTS      8
 `define BW_EDGE_LANES      4
 `define BW_ROW_LANES       4
 `define BW_LANES           64
@@ -14,11 +13,17 @@
 `define BW_WU_CAP_MAX      512
 `define BW_WU_CAP_RESET    13'd512
 
-// bw_edge, regions of one slot in beats: V_MAX / 16 + 8, cap / 16 + 8, cap / 32 + 8, V_MAX / 32 + 8
-`define BW_EDGE_COLPTR_BEATS 7'd72
+// bw_edge
+// Work units of at most BW_EDGE_COLUMNS vertices, in four slots. The slot regions hold
+// columns / 16 + 8, cap / 16 + 8, cap / 32 + 8 and columns / 32 + 8 beats.
+`define BW_EDGE_SLOTS      4
+`define BW_EDGE_SLOT_W     2
+`define BW_EDGE_COLUMNS    128
+`define BW_EDGE_ROW_DEPTH  256
+`define BW_EDGE_COLPTR_BEATS 7'd16
 `define BW_EDGE_ROWIDX_BEATS 9'd40
 `define BW_EDGE_COEF_BEATS 8'd24
-`define BW_EDGE_SELF_BEATS 6'd40
+`define BW_EDGE_SELF_BEATS 6'd12
 
 // bw_gather
 `define BW_GATHER_FILLS    64
