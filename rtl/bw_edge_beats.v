@@ -32,7 +32,11 @@ module bw_edge_beats #(
   wire [1:0] kept    = valid_reg - {1'b0, shift};
   wire [1:0] owed    = kept + {1'b0, arrive};
 
-  assign re     = !restart && (owed != 2'd3);
+  // Fetch without regard to the shift of this cycle, which comes late. A shift then waits one
+  // cycle for its refill, and the reader shifts at most once in four cycles.
+  wire [1:0] held    = valid_reg + {1'b0, arrive};
+
+  assign re     = !restart && (held != 2'd3);
   assign raddr  = next_beat_reg;
   assign ready  = (valid_reg >= 2'd2);
   assign window = {beat_reg[1], beat_reg[0]};

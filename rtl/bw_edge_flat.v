@@ -14,7 +14,7 @@ module bw_edge_flat (
     input  wire                          group_ready,
 
     // Work unit
-    input  wire [2:0]                    slot,
+    input  wire [`BW_EDGE_SLOT_W-1:0]    slot,
     input  wire [31:0]                   colptr_off,
     input  wire [31:0]                   rowidx_off,
     input  wire [5:0]                    coef_low,
@@ -78,6 +78,7 @@ module bw_edge_flat (
   localparam P_CLOSE = 3'd5;
 
   integer j;
+  integer k;
 
   // The low bits of an element's position select its lane
   /* verilator lint_off UNUSEDSIGNAL */
@@ -102,6 +103,12 @@ module bw_edge_flat (
   reg [4:0]  self_lane_reg;
   reg [3:0]  rowidx_lane_reg;
   reg [4:0]  coef_lane_reg;
+
+  // Position of the cursor in the two beats at the RAM outputs. The RAMs are read at the cursor's
+  // beat every cycle of the run, so that the read address never waits for the read data, and the
+  // two beats then hold the cursor and the four terms after it however far the cursor moved.
+  reg [4:0]  rowidx_shift_reg;
+  reg [5:0]  coef_shift_reg;
 
   // Edges of the last group, sent when the next one is taken or the window closes
   reg                    held_valid_reg;
@@ -201,8 +208,8 @@ module bw_edge_flat (
   reg [5:0]  self_lane;
   always @* begin
     for (j = 0; j < LANES; j = j + 1) begin
-      row_lane     = {1'b0, rowidx_lane_reg} + j[4:0];
-      coef_lane    = {1'b0, coef_lane_reg} + j[5:0];
+      row_lane     = rowidx_shift_reg + j[4:0];
+      coef_lane    = coef_shift_reg + j[5:0];
       self_lane    = {1'b0, self_lane_reg} + j[5:0];
       cand_row[j]  = row_lane[4] ? rowidx_next_rdata[row_lane[3:0] * 32 +: 32] :
                                    rowidx_rdata[row_lane[3:0] * 32 +: 32];
@@ -213,54 +220,112 @@ module bw_edge_flat (
     end
   end
 
+  // Compare every candidate row with every column at once, so that the four steps below only
+  // select among ready results
+  reg [23:0]              col_vertex [0:LANES-1];
+  reg [9:0]               col_dst    [0:LANES-1];
+  reg [LANES:0]           col_finished;
+  reg [LANES*(LANES+1)-1:0] col_have_real;
+  reg [LANES*LANES-1:0]   self_ahead;
+  reg [LANES-1:0]         row_in_range;
+  reg [LANES-1:0]         row_ordered;
+  always @* begin
+    for (j = 0; j <= LANES; j = j + 1) begin
+      col_finished[j] = ((col_reg + j[10:0]) == num_v);
+    end
+    for (j = 0; j < LANES; j = j + 1) begin
+      col_vertex[j]   = first_v + {13'd0, col_reg} + {21'd0, j[2:0]};
+      col_dst[j]      = col_vertex[j][9:0] - iv_base;
+      row_in_range[j] = (cand_row[j] < {8'd0, nv});
+      row_ordered[j]  = (j == 0) ? (cand_row[0] >= prev_row_reg) : (cand_row[j] >= cand_row[(j+LANES-1)%LANES]);
+      for (k = 0; k <= LANES; k = k + 1) begin
+        col_have_real[j * (LANES + 1) + k] = ((cursor_reg + k[12:0]) != column_end[j]);
+      end
+      for (k = 0; k < LANES; k = k + 1) begin
+        self_ahead[j * LANES + k] = ({8'd0, col_vertex[j]} <= cand_row[k]);
+      end
+    end
+  end
+
   // Walk four steps through the terms in storage order, each step taking one term or passing an
-  // empty column, and move to the next column as soon as a column's last term is taken
-  reg [12:0]             step_cursor;
-  reg [2:0]              step_col;
-  reg [12:0]             step_end;
+  // empty column, and move to the next column as soon as a column's last term is taken. The
+  // column, real edge and group positions are one-hot, so each step only selects ready results.
+  reg [LANES:0]          step_col_hot;
+  reg [LANES:0]          step_real_hot;
+  reg [LANES:0]          step_count_hot;
   reg                    step_self;
   reg                    step_started;
   reg                    step_have_prev;
   reg [31:0]             step_prev;
-  reg [2:0]              step_real;
-  reg [2:0]              step_count;
   reg                    step_stop;
   reg                    step_finished;
   reg                    step_bad;
   reg                    step_range_bad;
   reg                    step_have_real;
+  reg                    step_self_ahead;
+  reg                    step_row_ok;
   reg                    step_is_self;
   reg                    step_take;
   reg                    step_col_done;
-  reg [23:0]             step_vertex;
   reg [31:0]             step_row;
+  reg [31:0]             step_real_row;
   reg [15:0]             step_coef;
+  reg [15:0]             step_real_coef;
+  reg [15:0]             step_self_coef;
+  reg [23:0]             step_vertex;
+  reg [9:0]              step_dst;
+  reg [ITEM_W-1:0]       step_item;
   reg [LANES*ITEM_W-1:0] group_items;
   reg [LANES*24-1:0]     group_rows;
+  integer                c;
+  integer                r;
   always @* begin
-    step_cursor    = cursor_reg;
-    step_col       = 3'd0;
-    step_end       = col_end_reg;
+    step_col_hot   = {{LANES{1'b0}}, 1'b1};
+    step_real_hot  = {{LANES{1'b0}}, 1'b1};
+    step_count_hot = {{LANES{1'b0}}, 1'b1};
     step_self      = self_pend_reg;
     step_started   = started_reg;
     step_have_prev = have_prev_reg;
     step_prev      = prev_row_reg;
-    step_real      = 3'd0;
-    step_count     = 3'd0;
     step_stop      = 1'b0;
-    step_finished  = (col_reg == num_v);
+    step_finished  = col_finished[0];
     step_bad       = 1'b0;
     step_range_bad = 1'b0;
     group_items    = {LANES*ITEM_W{1'b0}};
     group_rows     = {LANES*24{1'b0}};
     for (j = 0; j < LANES; j = j + 1) begin
-      step_vertex    = first_v + {13'd0, col_reg} + {21'd0, step_col};
-      step_have_real = (step_cursor != step_end);
-      step_row       = cand_row[step_real[1:0]];
-      step_is_self   = step_self && (!step_have_real || ({8'd0, step_vertex} <= step_row));
-      step_take      = 1'b0;
-      step_col_done  = 1'b0;
-      step_coef      = step_is_self ? self_coef[step_col[1:0]] : cand_coef[step_real[1:0]];
+      // Select the results of this step's column and real edge
+      step_have_real  = 1'b0;
+      step_self_ahead = 1'b0;
+      step_row_ok     = 1'b0;
+      step_real_row   = 32'd0;
+      step_real_coef  = 16'd0;
+      step_self_coef  = 16'd0;
+      step_vertex     = 24'd0;
+      step_dst        = 10'd0;
+      step_item       = {ITEM_W{1'b0}};
+      for (c = 0; c < LANES; c = c + 1) begin
+        for (r = 0; r <= LANES; r = r + 1) begin
+          step_have_real = step_have_real | (step_col_hot[c] & step_real_hot[r] & col_have_real[c * (LANES + 1) + r]);
+        end
+        for (r = 0; r < LANES; r = r + 1) begin
+          step_self_ahead = step_self_ahead | (step_col_hot[c] & step_real_hot[r] & self_ahead[c * LANES + r]);
+        end
+        step_self_coef = step_self_coef | ({16{step_col_hot[c]}} & self_coef[c]);
+        step_vertex    = step_vertex | ({24{step_col_hot[c]}} & col_vertex[c]);
+        step_dst       = step_dst | ({10{step_col_hot[c]}} & col_dst[c]);
+      end
+      for (r = 0; r < LANES; r = r + 1) begin
+        step_row_ok    = step_row_ok | (step_real_hot[r] & row_in_range[r] & (!step_have_prev | row_ordered[r]));
+        step_real_row  = step_real_row | ({32{step_real_hot[r]}} & cand_row[r]);
+        step_real_coef = step_real_coef | ({16{step_real_hot[r]}} & cand_coef[r]);
+      end
+
+      step_row      = step_real_row;
+      step_is_self  = step_self && (!step_have_real || step_self_ahead);
+      step_take     = 1'b0;
+      step_col_done = 1'b0;
+      step_coef     = step_is_self ? step_self_coef : step_real_coef;
       if (!step_stop && !step_finished) begin
         if (!step_have_real && !step_self) begin
           step_col_done = 1'b1;
@@ -268,45 +333,79 @@ module bw_edge_flat (
           step_take = 1'b1;
           step_self = 1'b0;
           step_row  = {8'd0, step_vertex};
-        end else if ((step_row < {8'd0, nv}) && (!step_have_prev || (step_row >= step_prev))) begin
+        end else if (step_row_ok) begin
           step_take      = 1'b1;
-          step_cursor    = step_cursor + 13'd1;
-          step_real      = step_real + 3'd1;
+          step_real_hot  = {step_real_hot[LANES-1:0], 1'b0};
           step_have_prev = 1'b1;
           step_prev      = step_row;
         end else begin
           // Stop at a bad row, which is reported when it reaches the first step
           step_stop      = 1'b1;
-          step_bad       = (step_count == 3'd0);
-          step_range_bad = (step_row >= {8'd0, nv});
+          step_bad       = step_count_hot[0];
+          step_range_bad = !(|(step_real_hot[LANES-1:0] & row_in_range));
         end
       end
       if (step_take) begin
-        step_col_done = (step_cursor == step_end) && !step_self;
-        group_items[step_count[1:0] * ITEM_W +: ITEM_W] = {1'b0, step_row[23:0], step_vertex[9:0] - iv_base,
-                                                          step_coef, step_is_self, !step_started, step_col_done,
-                                                          !step_started, step_col_done, 1'b0};
-        group_rows[step_count[1:0] * 24 +: 24] = step_row[23:0];
-        step_count   = step_count + 3'd1;
-        step_started = 1'b1;
+        step_col_done = !step_self;
+        for (c = 0; c < LANES; c = c + 1) begin
+          for (r = 0; r <= LANES; r = r + 1) begin
+            if (step_col_hot[c] && step_real_hot[r] && col_have_real[c * (LANES + 1) + r]) begin
+              step_col_done = 1'b0;
+            end
+          end
+        end
+        step_item = {1'b0, step_row[23:0], step_dst, step_coef, step_is_self, !step_started, step_col_done,
+                     !step_started, step_col_done, 1'b0};
+        for (c = 0; c < LANES; c = c + 1) begin
+          if (step_count_hot[c]) begin
+            group_items[c * ITEM_W +: ITEM_W] = step_item;
+            group_rows[c * 24 +: 24]          = step_row[23:0];
+          end
+        end
+        step_count_hot = {step_count_hot[LANES-1:0], 1'b0};
+        step_started   = 1'b1;
       end
 
       // Enter the next column
       if (step_col_done) begin
-        step_col       = step_col + 3'd1;
-        step_end       = column_end[step_col];
+        step_col_hot   = {step_col_hot[LANES-1:0], 1'b0};
         step_self      = with_self;
         step_started   = 1'b0;
         step_have_prev = 1'b0;
-        step_finished  = ((col_reg + {8'd0, step_col}) == num_v);
+        step_finished  = |(step_col_hot & col_finished);
       end
     end
   end
 
-  wire running = enable && (phase_reg == P_RUN) && colptr_ready && self_ready;
+  // Return the positions to binary for the state and the counts
+  reg [2:0] step_col;
+  reg [2:0] step_real;
+  reg [2:0] step_count;
+  always @* begin
+    step_col   = 3'd0;
+    step_real  = 3'd0;
+    step_count = 3'd0;
+    for (j = 1; j <= LANES; j = j + 1) begin
+      if (step_col_hot[j]) begin
+        step_col = j[2:0];
+      end
+      if (step_real_hot[j]) begin
+        step_real = j[2:0];
+      end
+      if (step_count_hot[j]) begin
+        step_count = j[2:0];
+      end
+    end
+  end
+
+  wire [12:0] step_end = column_end[step_col];
+
+  wire in_run  = enable && (phase_reg == P_RUN);
+  wire running = in_run && colptr_ready && self_ready;
   wire take    = running && can_emit && !killed && !step_bad;
 
   wire [12:0] cursor_next = cursor_reg + {10'd0, step_real};
+  wire [2:0]  cursor_move = take ? step_real : 3'd0;
   wire [10:0] col_next    = col_reg + {8'd0, step_col};
   wire [4:0]  colptr_move = {1'b0, colptr_lane_reg} + {2'd0, step_col};
   wire [5:0]  self_move   = {1'b0, self_lane_reg} + {3'd0, step_col};
@@ -343,10 +442,10 @@ module bw_edge_flat (
 
   // Reads and pushes
   always @* begin
-    rowidx_re       = 1'b0;
-    rowidx_raddr    = element_beat(rowidx_base, rowidx_off[5:0], {cursor_next, 2'b00});
-    coef_re         = 1'b0;
-    coef_raddr      = element_beat(coef_base, coef_low, {1'b0, cursor_next, 1'b0});
+    rowidx_re       = in_run;
+    rowidx_raddr    = element_beat(rowidx_base, rowidx_off[5:0], {cursor_reg, 2'b00});
+    coef_re         = in_run;
+    coef_raddr      = element_beat(coef_base, coef_low, {1'b0, cursor_reg, 1'b0});
     edge_push       = 1'b0;
     edge_push_count = held_count_reg;
     edge_push_items = held_edges_reg;
@@ -368,10 +467,6 @@ module bw_edge_flat (
     if (take && (step_count != 3'd0)) begin
       edge_push   = held_valid_reg;
       dedup_valid = 1'b1;
-    end
-    if (take && (step_real != 3'd0) && (cursor_next != num_e)) begin
-      rowidx_re = 1'b1;
-      coef_re   = 1'b1;
     end
 
     // Close the window with the held group after the last column, or cut it when the unit is killed
@@ -416,13 +511,17 @@ module bw_edge_flat (
               self_pend_reg   <= with_self;
               started_reg     <= 1'b0;
               have_prev_reg   <= 1'b0;
-              rowidx_lane_reg <= rowidx_off[5:2];
-              coef_lane_reg   <= coef_low[5:1];
+              rowidx_lane_reg  <= rowidx_off[5:2];
+              coef_lane_reg    <= coef_low[5:1];
+              rowidx_shift_reg <= {1'b0, rowidx_off[5:2]};
+              coef_shift_reg   <= {1'b0, coef_low[5:1]};
               phase_reg       <= ((num_v == 11'd0) || ((num_e == 13'd0) && !with_self)) ? P_CLOSE : P_RUN;
             end
           end
 
           P_RUN: begin
+            rowidx_shift_reg <= {1'b0, rowidx_lane_reg} + {2'd0, cursor_move};
+            coef_shift_reg   <= {1'b0, coef_lane_reg} + {3'd0, cursor_move};
             if (fault) begin
               phase_reg <= P_IDLE;
             end else if (take) begin
