@@ -11,10 +11,10 @@ module bw_edge_scan (
     // Fetched work unit
     input  wire                                   s_start_valid,
     output wire                                   s_start_ready,
-    input  wire [2:0]                             s_start_slot,
+    input  wire [`BW_EDGE_SLOT_W-1:0]             s_start_slot,
     input  wire [`BW_WUI_W-1:0]                   s_start_info,
     output wire                                   done,
-    output wire [2:0]                             done_slot,
+    output wire [`BW_EDGE_SLOT_W-1:0]             done_slot,
 
     // Slot region reads
     output reg                                    colptr_re,
@@ -80,7 +80,7 @@ module bw_edge_scan (
 
 
   reg [4:0]           state_reg;
-  reg [2:0]           slot_reg;
+  reg [`BW_EDGE_SLOT_W-1:0] slot_reg;
   // The scan reads only some fields of the info
   /* verilator lint_off UNUSEDSIGNAL */
   reg [`BW_WUI_W-1:0] info_reg;
@@ -204,7 +204,19 @@ module bw_edge_scan (
   assign fault_code  = fault_code_reg;
   assign fault_addr  = fault_addr_reg;
 
-  wire killed = ctx_kill[ctx];
+  // Take the kill one cycle late, because it comes from another unit late in the cycle and the
+  // scan's response to it reaches the window registers. The work unit is dropped one cycle
+  // later, and the edges of that cycle are dropped at the edge queue by the kill itself.
+  reg [`BW_NCTX-1:0] kill_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_reg <= {`BW_NCTX{1'b0}};
+    end else begin
+      kill_reg <= ctx_kill;
+    end
+  end
+
+  wire killed = kill_reg[ctx];
 
   wire can_emit = row_space && close_ready;
   wire [15:0] fixed_self_coef = (agg == `BW_AGG_SUM) ? info_reg[`BW_D_SELF_WEIGHT] : 16'd0;
