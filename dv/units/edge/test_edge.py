@@ -16,6 +16,10 @@ FAULT_ROW_RANGE, FAULT_ROW_ORDER, FAULT_SLICE = 0x08, 0x09, 0x0A
 WATCHDOG = 400_000
 LANES = 4
 CREDITS = 128
+# Sizes of the build, given as plusargs by the reduced bench
+CAP = int(cocotb.plusargs.get("cap", 4096))
+COLUMNS = int(cocotb.plusargs.get("columns", 1024))
+SLOTS = int(cocotb.plusargs.get("slots", 8))
 # Rates stated in the unit document
 DENSE_CYCLES_PER_TERM = 0.5
 DENSE_START_CYCLES = 12
@@ -110,7 +114,7 @@ def plan(graph, cap, self_loop):
             continue
         start_v = v
         terms = 0
-        while v < graph.nv and v - start_v < 1024:
+        while v < graph.nv and v - start_v < COLUMNS:
             more = len(graph.columns[v]) + self_loop
             if more + self_loop > cap or terms + more > cap:
                 break
@@ -324,7 +328,7 @@ class Bench:
                 dut = self.dut
                 cocotb.log.error(f"stuck: {self.requests} reads, {len(self.edges)} edges, {len(self.rows)} rows,"
                                  f" scan state {int(dut.u_scan.state_reg.value)},"
-                                 f" slots {[int(dut.slot_state_reg[i].value) for i in range(8)]},"
+                                 f" slots {[int(dut.slot_state_reg[i].value) for i in range(SLOTS)]},"
                                  f" credit {int(dut.credit_reg.value)}"
                                  f" issued {[int(dut.slot_issued_reg[i].value) for i in range(2)]}"
                                  f" written {[int(dut.slot_written_reg[i].value) for i in range(2)]}"
@@ -597,8 +601,8 @@ async def test_faults(dut):
     graph = Graph(nv, columns)
     bench.edges.clear()
     bench.rows.clear()
-    units = plan(graph, 4096, 1)
-    await run_layer(bench, graph, 1, AGG_SUM, 1, 64, 4096, units)
+    units = plan(graph, CAP, 1)
+    await run_layer(bench, graph, 1, AGG_SUM, 1, 64, CAP, units)
     await check_all(bench, graph, [(units, 64)], 1, AGG_SUM, 1)
     checker_clean(dut)
 
@@ -870,7 +874,7 @@ def sampled_plan(graph, cap, self_loop):
     v = 0
     per_vertex = graph.samples + self_loop
     while v < graph.nv:
-        count = max(1, min(1024, cap // per_vertex, graph.nv - v))
+        count = max(1, min(COLUMNS, cap // per_vertex, graph.nv - v))
         units.append(dict(first_v=v, num_v=count, first_e=v * graph.samples, num_e=count * graph.samples))
         v += count
     return units
@@ -906,11 +910,11 @@ async def test_sampled(dut):
              for _ in range(nv)]
     slots[0] = [0xFFFF_FFFF] * 8
     graph = SampledGraph(nv, slots, 8)
-    expected = await run_sampled(bench, graph, 2, AGG_MEAN, 1, 64, 4096)
+    expected = await run_sampled(bench, graph, 2, AGG_MEAN, 1, 64, CAP)
     wide = [[rng.randrange(0, 40) if rng.random() > 0.1 else 0xFFFF_FFFF for _ in range(64)]
             for _ in range(200)]
     wide_graph = SampledGraph(200, wide, 64)
-    expected += await run_sampled(bench, wide_graph, 5, AGG_SUM, 0, 500, 700)
+    expected += await run_sampled(bench, wide_graph, 5, AGG_SUM, 0, 500, min(700, CAP))
     cocotb.log.info(f"{len(expected)} sampled work units, {sum(len(i) for _, i, _ in expected)} terms")
     check_units(bench, expected)
     assert not bench.faults, f"unexpected faults {bench.faults}"
@@ -1110,7 +1114,7 @@ async def test_kill_queued(dut):
         await RisingEdge(dut.clk)
     await kill_one(bench, 3, f"with {queued} edges queued behind context 5")
     wait = await idle_within(bench, 3, 40)
-    cocotb.log.info(f"context 3 idle {wait} cycles after the kill, slots {[int(dut.slot_state_reg[i].value) for i in range(8)]}")
+    cocotb.log.info(f"context 3 idle {wait} cycles after the kill, slots {[int(dut.slot_state_reg[i].value) for i in range(SLOTS)]}")
     assert wait is not None, "context 3 not idle 40 cycles after the kill"
     await RisingEdge(dut.clk)
     held["on"] = False
@@ -1263,7 +1267,7 @@ async def test_kill_row_shown(dut):
     await kill_one(bench, 1, "with its window's last row transfer shown")
     for _ in range(4):
         await RisingEdge(dut.clk)
-    slots = [int(dut.slot_state_reg[i].value) for i in range(8)]
+    slots = [int(dut.slot_state_reg[i].value) for i in range(SLOTS)]
     assert slots[0] == 0, f"the killed unit's slot is not free: {slots}"
     for info, _, _ in kept:
         await bench.send(info)
