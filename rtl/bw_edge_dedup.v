@@ -9,7 +9,10 @@ module bw_edge_dedup (
     input  wire                              s_valid,
     input  wire [2:0]                        s_count,
     input  wire [`BW_EDGE_LANES*24-1:0]      s_rows,
+    // Row bits above the largest window stay out of the bitmap
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [10:0]                       s_base,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                              s_close,
     input  wire                              s_marker,
     input  wire [`BW_CTX_W-1:0]              s_ctx,
@@ -24,7 +27,9 @@ module bw_edge_dedup (
     output reg  [`BW_NCTX-1:0]               busy
 );
 
-  localparam LANES = `BW_EDGE_LANES;
+  localparam LANES  = `BW_EDGE_LANES;
+  localparam HEIGHT = `BW_GATHER_SLOTS / 2;
+  localparam BIT_W  = $clog2(HEIGHT);
 
   integer i;
   integer j;
@@ -34,13 +39,13 @@ module bw_edge_dedup (
   reg                     valid_reg;
   reg [2:0]               count_reg;
   reg [LANES*24-1:0]      rows_reg;
-  reg [10:0]              base_reg;
+  reg [BIT_W-1:0]         base_reg;
   reg                     close_reg;
   reg                     marker_reg;
   reg [`BW_CTX_W-1:0]     ctx_reg;
 
   // Rows seen in the open window
-  reg [2047:0]            seen_reg;
+  reg [HEIGHT-1:0]        seen_reg;
 
   // New rows not yet in a group. At least one stays behind until the window closes, so the
   // close always has a row to flag.
@@ -53,14 +58,14 @@ module bw_edge_dedup (
 
   // Find the new rows of this cycle
   reg  [23:0]      lane_row [0:LANES-1];
-  reg  [10:0]      lane_bit [0:LANES-1];
+  reg  [BIT_W-1:0] lane_bit [0:LANES-1];
   reg  [LANES-1:0] lane_new;
   reg  [23:0]      new_row [0:LANES-1];
   reg  [2:0]       new_count;
   always @* begin
     for (j = 0; j < LANES; j = j + 1) begin
       lane_row[j] = rows_reg[j * 24 +: 24];
-      lane_bit[j] = lane_row[j][10:0] - base_reg;
+      lane_bit[j] = lane_row[j][BIT_W-1:0] - base_reg;
       lane_new[j] = valid_reg && !marker_reg && (j[2:0] < count_reg) && !seen_reg[lane_bit[j]];
     end
 
@@ -278,7 +283,7 @@ module bw_edge_dedup (
       valid_reg      <= 1'b0;
       pend_count_reg <= 3'd0;
       flush_reg      <= 1'b0;
-      seen_reg       <= 2048'd0;
+      seen_reg       <= {HEIGHT{1'b0}};
     end else begin
       valid_reg <= s_valid;
       flush_reg <= 1'b0;
@@ -304,7 +309,7 @@ module bw_edge_dedup (
 
       if (valid_reg) begin
         if (close_reg || marker_reg) begin
-          seen_reg <= 2048'd0;
+          seen_reg <= {HEIGHT{1'b0}};
         end else begin
           for (j = 0; j < LANES; j = j + 1) begin
             if (lane_new[j]) begin
@@ -320,7 +325,7 @@ module bw_edge_dedup (
     if (s_valid) begin
       count_reg  <= s_count;
       rows_reg   <= s_rows;
-      base_reg   <= s_base;
+      base_reg   <= s_base[BIT_W-1:0];
       close_reg  <= s_close;
       marker_reg <= s_marker;
       ctx_reg    <= s_ctx;

@@ -112,7 +112,10 @@ module bw_edge_scan (
   wire [`BW_GRAN_W-1:0] graph_base = cfg_win_base[(ctx * `BW_NWIN + 0) * `BW_GRAN_W +: `BW_GRAN_W];
   wire [`BW_ADDR_W-1:0] graph_bus  = {graph_base, 6'd0};
 
-  // Window height from the input-buffer geometry
+  // Window height from the input-buffer geometry, half the slots that hold rows of its stride
+  localparam [31:0] HEIGHT_WORD = `BW_GATHER_SLOTS / 2;
+  localparam [11:0] HEIGHT_MAX  = HEIGHT_WORD[11:0];
+
   function [11:0] window_height;
     input        bf16;
     input [10:0] flen_in;
@@ -122,17 +125,17 @@ module bw_edge_scan (
       row_bytes  = bf16 ? {flen_in, 1'b0} : {1'b0, flen_in};
       slot_beats = {1'b0, row_bytes[11:6]} + ((row_bytes[5:0] != 6'd0) ? 7'd2 : 7'd0);
       if (slot_beats <= 7'd2) begin
-        window_height = 12'd2048;
+        window_height = HEIGHT_MAX;
       end else if (slot_beats <= 7'd4) begin
-        window_height = 12'd1024;
+        window_height = HEIGHT_MAX >> 1;
       end else if (slot_beats <= 7'd8) begin
-        window_height = 12'd512;
+        window_height = HEIGHT_MAX >> 2;
       end else if (slot_beats <= 7'd16) begin
-        window_height = 12'd256;
+        window_height = HEIGHT_MAX >> 3;
       end else if (slot_beats <= 7'd32) begin
-        window_height = 12'd128;
+        window_height = HEIGHT_MAX >> 4;
       end else begin
-        window_height = 12'd64;
+        window_height = HEIGHT_MAX >> 5;
       end
     end
   endfunction

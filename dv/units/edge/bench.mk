@@ -11,14 +11,15 @@ unit_edge_RANDOM   := 31
 unit_edge_TIMEOUT  := 900
 unit_edge_KNOWN_FAIL := test_sparse_rate test_sparse_port_rate
 
-# Edge unit at the reduced layout sizes: four slots, 128 columns and a work-unit cap of 512
+# Edge unit at the reduced layout sizes: four slots, 128 columns, a work-unit cap of 512 and windows
+# of up to 256 rows
 BENCHES += unit_edge_reduced
 unit_edge_reduced_TOP      := bw_edge
 unit_edge_reduced_MODULE   := test_edge
 unit_edge_reduced_DIR      := dv/units/edge
 unit_edge_reduced_FILES    := +incdir+syn $(unit_edge_FILES)
 unit_edge_reduced_DEFINES  := BW_SIZE_REDUCED
-unit_edge_reduced_PLUSARGS := +cap=512 +columns=128 +slots=4
+unit_edge_reduced_PLUSARGS := +cap=512 +columns=128 +slots=4 +buffer_slots=512
 unit_edge_reduced_RANDOM   := 31
 unit_edge_reduced_TIMEOUT  := 900
 unit_edge_reduced_TESTS    := test_sliding_windows test_gcn_layer test_empty_and_dedup test_hub_pieces test_faults \

@@ -27,13 +27,13 @@ def put(value, name, field):
     return value | (field << low)
 
 
-def window_height(flen_in, bf16):
+def window_height(flen_in, bf16, buffer_slots=4096):
     """Half the input-buffer slots for rows of this length"""
     row_bytes = flen_in * (2 if bf16 else 1)
     beats = -(-row_bytes // 64)
     stride = beats if row_bytes % 64 == 0 else beats + 1
-    slots = 4096
-    while slots * stride > 8192:
+    slots = buffer_slots
+    while slots * stride > 2 * buffer_slots:
         slots //= 2
     return slots // 2
 

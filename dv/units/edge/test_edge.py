@@ -6,7 +6,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-from edgeorder import FIELDS, column_terms, expected_stream, put, window_height
+from edgeorder import FIELDS, column_terms, expected_stream, put
+from edgeorder import window_height as buffer_window_height
 
 NCTX = 8
 GRAN_W = 42
@@ -20,11 +21,16 @@ CREDITS = 128
 CAP = int(cocotb.plusargs.get("cap", 4096))
 COLUMNS = int(cocotb.plusargs.get("columns", 1024))
 SLOTS = int(cocotb.plusargs.get("slots", 8))
+BUFFER_SLOTS = int(cocotb.plusargs.get("buffer_slots", 4096))
 # Rates stated in the unit document
 DENSE_CYCLES_PER_TERM = 0.5
 DENSE_START_CYCLES = 12
 PORT_BEATS_PER_CYCLE = 2
 SPARSE_STREAM_CYCLES = 4096 // LANES + 4096 // (LANES * 10)
+
+
+def window_height(flen_in, bf16):
+    return buffer_window_height(flen_in, bf16, BUFFER_SLOTS)
 
 
 def graph_base(ctx):
