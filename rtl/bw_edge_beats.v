@@ -22,8 +22,10 @@ module bw_edge_beats #(
     output wire [2*`BW_DATA_W-1:0] window
 );
 
-  // Three beats: two at hand and one fetched ahead
+  // Three beats in a ring: two at hand and one fetched ahead. A shift moves only the head, so the
+  // late shift of the reader never reaches the beat registers.
   reg [`BW_DATA_W-1:0] beat_reg [0:2];
+  reg [1:0]            head_reg;
   reg [1:0]            valid_reg;
   reg                  pending_reg;
   reg [BEAT_W-1:0]     next_beat_reg;
@@ -36,33 +38,42 @@ module bw_edge_beats #(
   // cycle for its refill, and the reader shifts at most once in four cycles.
   wire [1:0] held    = valid_reg + {1'b0, arrive};
 
+  // Ring positions of the second beat and of the arriving beat
+  wire [1:0] second  = (head_reg == 2'd2) ? 2'd0 : head_reg + 2'd1;
+  wire [2:0] fill    = {1'b0, head_reg} + {1'b0, valid_reg};
+  wire [1:0] slot    = (fill >= 3'd3) ? fill[1:0] - 2'd3 : fill[1:0];
+
   assign re     = !restart && (held != 2'd3);
   assign raddr  = next_beat_reg;
   assign ready  = (valid_reg >= 2'd2);
-  assign window = {beat_reg[1], beat_reg[0]};
+  assign window = {beat_reg[second], beat_reg[head_reg]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      head_reg    <= 2'd0;
       valid_reg   <= 2'd0;
       pending_reg <= 1'b0;
     end else if (restart) begin
+      head_reg      <= 2'd0;
       valid_reg     <= 2'd0;
       pending_reg   <= 1'b0;
       next_beat_reg <= restart_beat;
     end else begin
-      // Move the window, then put the arriving beat behind the kept ones
       if (shift) begin
-        beat_reg[0] <= beat_reg[1];
-        beat_reg[1] <= beat_reg[2];
-      end
-      if (arrive) begin
-        beat_reg[kept] <= rdata;
+        head_reg <= second;
       end
       valid_reg   <= owed;
       pending_reg <= re;
       if (re) begin
         next_beat_reg <= next_beat_reg + {{(BEAT_W-1){1'b0}}, 1'b1};
       end
+    end
+  end
+
+  // Put the arriving beat behind the ones at hand
+  always @(posedge clk) begin
+    if (arrive) begin
+      beat_reg[slot] <= rdata;
     end
   end
 

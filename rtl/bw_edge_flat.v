@@ -172,25 +172,44 @@ module bw_edge_flat (
   wire [31:0] end_e      = first_e + {19'd0, num_e};
 
   // Colptr entries from the current column on, relative to the work unit and clamped to it
-  reg [31:0] entry      [0:5];
-  reg [12:0] column_end [0:4];
+  reg [31:0] entry        [0:5];
+  reg [12:0] column_bound [0:4];
+  reg [12:0] column_end   [0:4];
   reg [4:0]  entry_lane;
+  reg        bound_wins;
+  integer    a;
+  integer    b;
   always @* begin
     for (j = 0; j < 6; j = j + 1) begin
       entry_lane = {1'b0, colptr_lane_reg} + j[4:0];
       entry[j]   = colptr_window[entry_lane * 32 +: 32];
     end
-    column_end[0] = col_end_reg;
+    column_bound[0] = col_end_reg;
     for (j = 1; j < 5; j = j + 1) begin
       if (entry[j+1] >= end_e) begin
-        column_end[j] = num_e;
+        column_bound[j] = num_e;
       end else if (entry[j+1] <= first_e) begin
-        column_end[j] = 13'd0;
+        column_bound[j] = 13'd0;
       end else begin
-        column_end[j] = entry[j+1][12:0] - first_e[12:0];
+        column_bound[j] = entry[j+1][12:0] - first_e[12:0];
       end
-      if (column_end[j] < column_end[j-1]) begin
-        column_end[j] = column_end[j-1];
+    end
+
+    // Take the largest bound so far, from every pairwise compare at once
+    for (j = 0; j < 5; j = j + 1) begin
+      column_end[j] = 13'd0;
+      for (a = 0; a <= j; a = a + 1) begin
+        bound_wins = 1'b1;
+        for (b = 0; b <= j; b = b + 1) begin
+          if (b < a) begin
+            bound_wins = bound_wins && (column_bound[a] > column_bound[b]);
+          end else if (b > a) begin
+            bound_wins = bound_wins && (column_bound[a] >= column_bound[b]);
+          end
+        end
+        if (bound_wins) begin
+          column_end[j] = column_end[j] | column_bound[a];
+        end
       end
     end
   end
