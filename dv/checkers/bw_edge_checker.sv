@@ -107,6 +107,16 @@ module bw_edge_checker (
     $error("bw_edge: read at offset %h two %0d", m_rd_offset, m_rd_two);
   end
 
+  // Work units fit the column state, which a reduced build makes smaller than V_MAX
+  wu_columns: assert property (@(posedge clk) disable iff (!rst_n)
+    s_wu_valid && s_wu_ready && !s_wu_info[`BW_WUI_HUB] |->
+      s_wu_info[`BW_WUI_NUM_VERTEX] <= `BW_EDGE_COLUMNS)
+  else begin
+    failures++;
+    $error("bw_edge: work unit of %0d vertices, past the %0d columns", s_wu_info[`BW_WUI_NUM_VERTEX],
+           `BW_EDGE_COLUMNS);
+  end
+
   // Response queues never overflow
   queue_room0: assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && rsp0_push |-> rsp0_room)
