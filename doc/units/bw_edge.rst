@@ -1,7 +1,7 @@
 bw_edge
 =======
 
-The edge unit takes work units from ``bw_cmd``, reads their part of the CSC arrays into one of eight slots, checks it, and turns it into shard windows. For every window it sends the distinct source rows to ``bw_gather`` on ``m_row_*`` and the window's edges on ``m_edge_*``, in the summation order of the interface specification. The unit is built from ``bw_edge`` (slots, reads, response path and slot RAMs), ``bw_edge_queue`` (edge queue regions, releases, order queue and edge transfers) and ``bw_edge_scan`` (checks and windows), which contains ``bw_edge_start`` (the passes that start a work unit: ``bw_edge_flat``, the single-window pass with two ``bw_edge_beats`` windows over the colptr and selfcoef regions, ``bw_edge_init``, the column pass, and ``bw_edge_sort``, the sort of sampled columns), ``bw_edge_heads`` (column heads, smallest head and next column), ``bw_edge_column`` (column state RAM and the first term of the next column), ``bw_edge_run`` (the column being streamed), ``bw_edge_pick`` (the lanes of a run), ``bw_edge_dedup`` (distinct rows of a window) and ``bw_edge_out`` (row queue and row transfers). The rowidx and coef slot RAMs are ``bw_edge_pair`` wrappers, which keep even and odd beats in two banks so that a beat and the one after it are read in the same cycle.
+The edge unit takes work units from ``bw_cmd``, reads their part of the CSC arrays into one of eight slots (``BW_EDGE_SLOTS``), checks it, and turns it into shard windows. For every window it sends the distinct source rows to ``bw_gather`` on ``m_row_*`` and the window's edges on ``m_edge_*``, in the summation order of the interface specification. The unit is built from ``bw_edge`` (slots, reads, response path and slot RAMs), ``bw_edge_queue`` (edge queue regions, releases, order queue and edge transfers) and ``bw_edge_scan`` (checks and windows), which contains ``bw_edge_start`` (the passes that start a work unit: ``bw_edge_flat``, the single-window pass with two ``bw_edge_beats`` windows over the colptr and selfcoef regions, ``bw_edge_init``, the column pass, and ``bw_edge_sort``, the sort of sampled columns), ``bw_edge_heads`` (column heads, smallest head and next column), ``bw_edge_column`` (column state RAM and the first term of the next column), ``bw_edge_run`` (the column being streamed), ``bw_edge_pick`` (the lanes of a run), ``bw_edge_dedup`` (distinct rows of a window) and ``bw_edge_out`` (row queue and row transfers). The rowidx and coef slot RAMs are ``bw_edge_pair`` wrappers, which keep even and odd beats in two banks so that a beat and the one after it are read in the same cycle.
 
 Slots and reads
 ---------------
@@ -38,7 +38,7 @@ For each slot the unit reads four ranges of the graph window through lane ``BW_R
      - ``sampled``, in place of all the others
      - 264 (the rowidx RAM)
 
-The read tag holds the slot (bits 15..13), the range (bits 12..11) and the beat within the range (bits 10..0). Beats of both ports go into one queue per port, and the queue heads are written into four 512-bit RAMs, one per range, two beats per cycle when the heads belong to different ranges. A range never takes two beats in one cycle, so the even and odd banks of the rowidx and coef RAMs need one write port each. The eight slots take 512 beats each, which is the 256 KB edge buffer. At most 128 beats may be requested and not yet written, so neither 128-beat queue can overflow although the responses have no backpressure. A slot is ready for the scan when every requested beat is written.
+The read tag holds the slot (bits 15..13, the upper ones zero with fewer slots), the range (bits 12..11) and the beat within the range (bits 10..0). Beats of both ports go into one queue per port, and the queue heads are written into four 512-bit RAMs, one per range, two beats per cycle when the heads belong to different ranges. A range never takes two beats in one cycle, so the even and odd banks of the rowidx and coef RAMs need one write port each. The eight slots take 512 beats each, which is the 256 KB edge buffer. At most 128 beats may be requested and not yet written, so neither 128-beat queue can overflow although the responses have no backpressure. A slot is ready for the scan when every requested beat is written.
 
 An error response is not written. The read tracker faults the context, and the slot waits for the kill.
 
@@ -71,7 +71,7 @@ Under ``sampled`` only ``ROW_RANGE`` applies, to filled slots. A row index is ch
 Windows
 -------
 
-The window height ``H`` follows the input-buffer geometry shared with ``bw_gather``. A row has ``L = flen_in * esize`` bytes and covers ``R = ceil(L / 64)`` beats. The slot stride ``S`` is ``R`` when ``L`` is a multiple of 64, because ``x_in`` is 128-byte aligned and such a row never straddles an extra beat, and ``R + 1`` otherwise. ``N`` is the largest power of two with ``N * S <= 8192``, at most 4,096, and ``H = N / 2``.
+The window height ``H`` follows the input-buffer geometry shared with ``bw_gather``. A row has ``L = flen_in * esize`` bytes and covers ``R = ceil(L / 64)`` beats. The slot stride ``S`` is ``R`` when ``L`` is a multiple of 64, because ``x_in`` is 128-byte aligned and such a row never straddles an extra beat, and ``R + 1`` otherwise. ``N`` is the largest power of two with ``N * S`` at most twice the input-buffer slots of ``bw_gather`` (``BW_GATHER_SLOTS``, 4,096), at most ``BW_GATHER_SLOTS``, and ``H = N / 2``. The deduplication bitmap has ``BW_GATHER_SLOTS / 2`` bits.
 
 .. list-table::
    :header-rows: 1
@@ -93,7 +93,7 @@ The window height ``H`` follows the input-buffer geometry shared with ``bw_gathe
 
 For example, 128 INT8 elements give ``S`` = 2 and ``H`` = 2,048, 500 give ``S`` = 9 and ``H`` = 256, and 1,024 BF16 elements give ``S`` = 32 and ``H`` = 128.
 
-The scan first passes over the work unit's columns once. For each column it reads the column's edge range from colptr and the row and coefficient of its first edge, and writes the column's cursor, end, head row, head coefficient, self-edge flag and self coefficient into a 1,024-entry state RAM. It also keeps, in flops, the column's effective head: the row of its next real edge, or its own vertex while the self edge is still to come and lies below that row.
+The scan first passes over the work unit's columns once. For each column it reads the column's edge range from colptr and the row and coefficient of its first edge, and writes the column's cursor, end, head row, head coefficient, self-edge flag and self coefficient into a state RAM of ``BW_EDGE_COLUMNS`` entries (1,024, the largest ``V_MAX``). It also keeps, in flops, the column's effective head: the row of its next real edge, or its own vertex while the self edge is still to come and lies below that row.
 
 Each window then runs these steps:
 
@@ -153,7 +153,7 @@ The output stage reads the region of the oldest slot in dispatch order. An edge 
 Kill
 ~~~~
 
-A kill of context ``c`` frees the queued edges of every slot of ``c`` in the next cycle: the region's pointers are cleared, its order queue entry is marked as dropped, and the slot is freed. Two slots wait a little longer. The slot under scan is freed when the scan has left the work unit, within a few cycles. A slot whose items the edge transfer register holds stays allocated until that transfer is taken, so that the transfer and its ``m_edge_info`` do not change while they wait, and ``bw_gather`` drops it.
+A kill of context ``c`` frees the queued edges of every slot of ``c`` in the next cycle: the region's pointers are cleared, its order queue entry is marked as dropped, and the slot is freed. Two slots wait a little longer. The slot under scan is freed when the scan has left the work unit, within a few cycles. The scan takes the kill one cycle after ``ctx_kill`` rises, because the input comes late in the cycle from another unit, and the edges it still pushes in that cycle are dropped at the edge queue by the kill itself. A slot whose items the edge transfer register holds stays allocated until that transfer is taken, so that the transfer and its ``m_edge_info`` do not change while they wait, and ``bw_gather`` drops it.
 
 That transfer can end inside a run or a window, because a run may span many transfers. The rest of the run is not sent, and the work unit's dropped marker follows the cut transfer directly on ``m_edge_*``. The cut run never reaches ``bw_agg``, because ``bw_gather`` drops the cut transfer (its context is still killed while the transfer keeps the context busy here) and drops the marker. The next work unit then starts its first run with ``run_first`` as usual.
 
@@ -244,7 +244,7 @@ The scan takes this pass for a work unit that is neither a hub piece nor sampled
 
 The rows and edges leave in the order of the windowed scan, because in a single window the windowed scan also takes whole columns in ascending order. The faults are reported at the same elements, except where a work unit holds several bad elements. The windowed scan checks every column's first row in its column pass before any window, while this pass finds them in storage order, and the interface specification only asks that colptr and rowidx be checked as they stream. A colptr slice that decreases inside the work unit, which ``bw_cmd`` faults with ``COLPTR``, gives columns that start where the previous column ended, so every edge of the work unit is still read once and the pass ends.
 
-The single-window pass reads one rowidx pair and one coef pair per cycle, a colptr beat at most every four cycles and a selfcoef beat at most every eight. The four steps form one combinational chain from the rowidx RAM output to the next read address, which has not been synthesized.
+The single-window pass reads one rowidx pair and one coef pair per cycle, a colptr beat at most every four cycles and a selfcoef beat at most every eight. The pairs are read at the beat of the cursor in every cycle of the pass, and a register keeps the cursor's position within the two beats. The cursor moves at most four terms per cycle, so the two beats read in one cycle still hold the cursor and the four terms after it in the next, and the read address comes from flops. The four steps select among comparisons made at once: every candidate row against ``nv``, against the row before it and against the vertex of every column, and the cursor against the end of every column. The column, edge and group positions are one-hot within the steps, and the column ends take the largest bound so far from pairwise compares. The ``bw_edge_beats`` windows keep their beats in a ring, so a shift only moves the head, and they fetch ahead without regard to the shift of the same cycle, which costs a refill cycle after a shift that the pass never needs sooner than four cycles later.
 
 A work unit with ``nv`` above ``H`` whose rows still fall in one window keeps the windowed scan. Keeping the smallest and largest row index of each slot in the response path would let the pass take it as well. That is not built, because every dense case measured here has ``nv`` at most ``H``.
 
@@ -415,6 +415,47 @@ Rate against the ports
 On sparse work units nearly every term brings a row that misses in ``bw_gather``, so the edge unit must send distinct rows at least as fast as the two ports can fetch them. Both ports together carry two beats per cycle, so with rows of ``S`` beats the edge unit must keep ``2 / S`` rows per cycle on ``m_row_*``: 1.0 rows per cycle at ``H`` = 2,048 (``S`` = 2, flen_in 128 INT8) and 0.0625 at ``H`` = 128 (``S`` = 32, flen_in 1,024 BF16). ``test_sparse_port_rate`` runs four work units of 1,024 columns of degree 4 over 2^20 rows at both heights, with ready sinks and a fixed 170-cycle memory, and fails when the rows sent over the cycles from the first row transfer to the last fall below that rate. The scan misses the rate at ``H`` = 2,048 (0.656 rows per cycle), because a window there holds about nine terms of as many columns and costs three cycles to open and close and about one cycle per column, and meets it at ``H`` = 128.
 
 On dense work units ``test_dense_rate`` runs the layer of ``test_window_rate`` with ready sinks and fails above ``terms / 4`` cycles plus 12 cycles per work unit between the first and the last marker, which is four terms per cycle with a fixed start per work unit. ``test_window_rate`` keeps its limit of 0.5 cycles per term.
+
+Sizes
+-----
+
+The sizes of the unit are macros of the size section of ``rtl/bw_defs.vh``. A build that defines ``BW_SIZE_REDUCED`` takes them from ``syn/bw_size_reduced.vh`` instead, which the unit layout uses. Every stage, state machine and RAM wrapper is kept at the reduced sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Sets
+     - Full
+     - Reduced
+   * - ``BW_EDGE_SLOTS``, ``BW_EDGE_SLOT_W``
+     - slots, their regions in the slot RAMs and the edge queue, and the slot fields inside the unit
+     - 8, 3
+     - 4, 2
+   * - ``BW_EDGE_COLUMNS``
+     - vertices of a work unit: head registers, column mask and column state RAM
+     - 1,024
+     - 128
+   * - ``BW_EDGE_ROW_DEPTH``
+     - rows per row queue lane
+     - 512
+     - 256
+   * - ``BW_EDGE_COLPTR_BEATS``, ``BW_EDGE_ROWIDX_BEATS``, ``BW_EDGE_COEF_BEATS``, ``BW_EDGE_SELF_BEATS``
+     - beats of the four slot regions: columns / 16 + 8, cap / 16 + 8, cap / 32 + 8 and columns / 32 + 8
+     - 72, 264, 136, 40
+     - 16, 40, 24, 12
+   * - ``BW_WU_CAP_MAX`` (shared with ``bw_host``)
+     - items of an edge queue region and rows of the sorted RAM
+     - 4,096
+     - 512
+   * - ``BW_GATHER_SLOTS`` (shared with ``bw_gather``)
+     - window height and deduplication bitmap
+     - 4,096
+     - 512
+
+The read tag keeps three slot bits and the response queues keep 128 beats at every size. A work unit must not have more vertices than ``BW_EDGE_COLUMNS``, and the checker fails one that has. At full size ``bw_cmd`` never cuts a work unit past ``V_MAX``, at most 1,024. A reduced ``bw_gnn`` also needs ``bw_cmd`` to cut its work units at ``BW_EDGE_COLUMNS`` vertices, one more term of its cut condition that never fires at full size. The smoke test of the reduced block has 48 vertices and does not reach the limit.
+
+``make bench-unit_edge_reduced`` runs the tests that fit a work-unit cap of 512 on the reduced build, with the cap, column count, slot count and buffer slots given as plusargs.
 
 Tests
 -----
