@@ -11,10 +11,10 @@ module bw_edge_scan (
     // Fetched work unit
     input  wire                                   s_start_valid,
     output wire                                   s_start_ready,
-    input  wire [2:0]                             s_start_slot,
+    input  wire [`BW_EDGE_SLOT_W-1:0]             s_start_slot,
     input  wire [`BW_WUI_W-1:0]                   s_start_info,
     output wire                                   done,
-    output wire [2:0]                             done_slot,
+    output wire [`BW_EDGE_SLOT_W-1:0]             done_slot,
 
     // Slot region reads
     output reg                                    colptr_re,
@@ -80,7 +80,7 @@ module bw_edge_scan (
 
 
   reg [4:0]           state_reg;
-  reg [2:0]           slot_reg;
+  reg [`BW_EDGE_SLOT_W-1:0] slot_reg;
   // The scan reads only some fields of the info
   /* verilator lint_off UNUSEDSIGNAL */
   reg [`BW_WUI_W-1:0] info_reg;
@@ -112,7 +112,10 @@ module bw_edge_scan (
   wire [`BW_GRAN_W-1:0] graph_base = cfg_win_base[(ctx * `BW_NWIN + 0) * `BW_GRAN_W +: `BW_GRAN_W];
   wire [`BW_ADDR_W-1:0] graph_bus  = {graph_base, 6'd0};
 
-  // Window height from the input-buffer geometry
+  // Window height from the input-buffer geometry, half the slots that hold rows of its stride
+  localparam [31:0] HEIGHT_WORD = `BW_GATHER_SLOTS / 2;
+  localparam [11:0] HEIGHT_MAX  = HEIGHT_WORD[11:0];
+
   function [11:0] window_height;
     input        bf16;
     input [10:0] flen_in;
@@ -122,17 +125,17 @@ module bw_edge_scan (
       row_bytes  = bf16 ? {flen_in, 1'b0} : {1'b0, flen_in};
       slot_beats = {1'b0, row_bytes[11:6]} + ((row_bytes[5:0] != 6'd0) ? 7'd2 : 7'd0);
       if (slot_beats <= 7'd2) begin
-        window_height = 12'd2048;
+        window_height = HEIGHT_MAX;
       end else if (slot_beats <= 7'd4) begin
-        window_height = 12'd1024;
+        window_height = HEIGHT_MAX >> 1;
       end else if (slot_beats <= 7'd8) begin
-        window_height = 12'd512;
+        window_height = HEIGHT_MAX >> 2;
       end else if (slot_beats <= 7'd16) begin
-        window_height = 12'd256;
+        window_height = HEIGHT_MAX >> 3;
       end else if (slot_beats <= 7'd32) begin
-        window_height = 12'd128;
+        window_height = HEIGHT_MAX >> 4;
       end else begin
-        window_height = 12'd64;
+        window_height = HEIGHT_MAX >> 5;
       end
     end
   endfunction
@@ -204,7 +207,19 @@ module bw_edge_scan (
   assign fault_code  = fault_code_reg;
   assign fault_addr  = fault_addr_reg;
 
-  wire killed = ctx_kill[ctx];
+  // Take the kill one cycle late, because it comes from another unit late in the cycle and the
+  // scan's response to it reaches the window registers. The work unit is dropped one cycle
+  // later, and the edges of that cycle are dropped at the edge queue by the kill itself.
+  reg [`BW_NCTX-1:0] kill_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_reg <= {`BW_NCTX{1'b0}};
+    end else begin
+      kill_reg <= ctx_kill;
+    end
+  end
+
+  wire killed = kill_reg[ctx];
 
   wire can_emit = row_space && close_ready;
   wire [15:0] fixed_self_coef = (agg == `BW_AGG_SUM) ? info_reg[`BW_D_SELF_WEIGHT] : 16'd0;
