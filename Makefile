@@ -6,7 +6,7 @@ PYTHON      ?= python3
 BUILD       := build
 
 # Shipped builds as file-list:top, the second with the RAMs on PDK macros
-SHIPPED_BUILDS := rtl/bw_gnn.f:bw_gnn syn/bw_gnn_macros.f:bw_gnn
+SHIPPED_BUILDS := rtl/bw_gnn.f:bw_gnn syn/bw_gnn_macros.f:bw_gnn syn/bw_gnn_reduced.f:bw_gnn
 ELAB_BUILDS    := rtl/bw_gnn.f:bw_gnn
 
 # Wall-clock limit of one bench, in seconds, times a scale that leaves room for a loaded

@@ -58,6 +58,9 @@ module bw_cmd_plan_cut (
   // Vertices of a work unit of a read-limited context
   localparam [10:0] LIMITED_VERTICES = 11'd64;
 
+  // Vertices of a work unit that bw_edge holds
+  localparam [10:0] EDGE_COLUMNS = `BW_EDGE_COLUMNS;
+
   // Cut the vertex stream
   assign is_hub_v = (w_t > {20'd0, k_cap});
   wire [13:0] terms_sum = {1'b0, w_wu_terms} + w_t[13:0];
@@ -68,7 +71,7 @@ module bw_cmd_plan_cut (
   wire [18:0] comb_sum = {1'b0, w_wu_comb} + {2'd0, k_comb};
   wire over_comb = (w_wu_nv[4:0] == 5'd0) && (comb_sum > {1'b0, k_comb_limit});
   assign comb_after = comb_sum[17:0];
-  wire over_vertices = k_limited && (w_wu_nv == LIMITED_VERTICES);
+  wire over_vertices = (k_limited && (w_wu_nv == LIMITED_VERTICES)) || (w_wu_nv == EDGE_COLUMNS);
   wire cut = act_vtx && (w_wu_nv != 11'd0) &&
              (is_hub_v || over_cap || over_comb || over_vertices || (w_cell_left == 11'd0));
   assign emit_want = act_end || act_hub || cut;
