@@ -139,3 +139,23 @@ top_smoke_FILES    := +incdir+syn rtl/bw_gnn.f dv/checkers/checkers.f
 top_smoke_DEFINES  := BW_SIZE_REDUCED
 top_smoke_PLUSARGS := $(NETLIST_TOP_PLUSARGS)
 top_smoke_TIMEOUT  := 900
+
+# Layers of odd lengths, every aggregation, readout, GIN, two and eight contexts, kills and
+# faults on the reduced sizes of the layout, whose only visible difference is the WU_CAP limit
+BENCHES += top_reduced
+top_reduced_TOP      := bw_gnn
+top_reduced_MODULE   := test_reduced
+top_reduced_DIR      := dv/top
+top_reduced_FILES    := +incdir+syn rtl/bw_gnn.f dv/checkers/checkers.f
+top_reduced_DEFINES  := BW_SIZE_REDUCED
+top_reduced_PLUSARGS := +wu_cap_max=512
+top_reduced_TIMEOUT  := 900
+
+# The same tests at full size
+BENCHES += top_reduced_full
+top_reduced_full_TOP      := bw_gnn
+top_reduced_full_MODULE   := test_reduced
+top_reduced_full_DIR      := dv/top
+top_reduced_full_FILES    := $(TOP_FILES)
+top_reduced_full_PLUSARGS := +wu_cap_max=4096
+top_reduced_full_TIMEOUT  := 900
