@@ -238,14 +238,14 @@ async def test_readout_and_gin(dut):
 
 @cocotb.test(timeout_time=cycles_ns(5 * LAYER_CYCLES), timeout_unit="ns")
 async def test_two_contexts_weighted(dut):
-    """An INT8 and a BF16 context of weights 1 and 3, each with a ring of two odd-length layers."""
+    """Contexts of weights 1 and 3, one INT8 and one BF16 then INT8, each with two odd-length layers."""
     env = await _start(dut, 751)
     light = env.context(3, stream=0x753, qos=1, weight=1)
     heavy = env.context(5, stream=0x755, qos=3, weight=3)
     light_descs = [_int8(env, light, 90, 200, 33, 751, regs.AGG_SUM_COEF),
                    _int8(env, light, 60, 33, 70, 752, regs.AGG_MAX, 0)]
     heavy_descs = [bf16_layer(env, heavy, 64, 70, 33, 753, agg=regs.AGG_MEAN),
-                   bf16_layer(env, heavy, 40, 33, 200, 754, agg=regs.AGG_SUM_COEF)]
+                   _int8(env, heavy, 70, 33, 200, 754, regs.AGG_SUM)]
 
     # Post both rings before waiting, so the two contexts share the engines
     await env.open(light)
