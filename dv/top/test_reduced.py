@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles
 from graphs import batch_of_small, citation_like, power_law
 from model import regs
 
+from axi_port import Timing
 from env import Env, cycles_ns
 from layers import bf16_layer, gcn_int8, gin_chain, int8_layer_on_rows, sampled_layer
 from port_trace import WriteTrace, expected_spans
@@ -14,6 +15,8 @@ from port_trace import WriteTrace, expected_spans
 LAYER_CYCLES = 60_000
 AGGREGATIONS = (regs.AGG_SUM, regs.AGG_SUM_COEF, regs.AGG_MEAN, regs.AGG_MAX, regs.AGG_MIN)
 AGG_NAMES = ("SUM", "SUM_COEF", "MEAN", "MAX", "MIN")
+SLOW_PORTS = Timing(read_latency=(20, 170), write_latency=(10, 120), ar_stall=0.2, aw_stall=0.2,
+                    w_stall=0.2, r_gap=0.2, b_gap=0.2)
 
 
 def _wu_cap_max():
@@ -52,9 +55,16 @@ def _dirty(desc):
     return (desc.x_out, desc.nv * desc.flen_out * desc.esize)
 
 
-async def _start(dut, seed):
+async def _start(dut, seed, timing=None):
+    """Reset the block; with timing, give both ports random latency and stalls."""
     env = Env(dut, seed=seed)
     await env.start()
+    if timing is not None:
+        env.log.info("ports with latency %s cycles and stalls on every channel",
+                     timing.read_latency)
+        for port in env.ports:
+            port.set_timing(timing)
+        env.watch_stalls()
     return env
 
 
@@ -153,7 +163,7 @@ async def test_wu_cap_limits(dut):
 @cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
 async def test_int8_odd_lengths(dut):
     """INT8 layers of every aggregation at flen 1, 33, 70, 200, 300 and 1,024, MEAN over empty vertices."""
-    env = await _start(dut, 711)
+    env = await _start(dut, 711, SLOW_PORTS)
     trace = WriteTrace(env)
     context = env.context(2, stream=0x702, qos=1, weight=2, cq_size=8)
     shapes = ((1, 33, regs.AGG_SUM, 1), (33, 70, regs.AGG_SUM_COEF, 1),
@@ -172,7 +182,7 @@ async def test_int8_odd_lengths(dut):
 
 @cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
 async def test_bf16_odd_lengths(dut):
-    """BF16 layers of every aggregation at flen 1, 33, 70 and 200, MAX and MIN with NaN and infinities."""
+    """BF16 layers of every aggregation at flen 1, 33, 70 and 200, MAX and MIN with NaN and infinities, MEAN over empty vertices."""
     env = await _start(dut, 721)
     trace = WriteTrace(env)
     context = env.context(4, stream=0x704, qos=0, weight=1, cq_size=8)
@@ -180,8 +190,26 @@ async def test_bf16_odd_lengths(dut):
               (1, 70, regs.AGG_MEAN, 0, False), (200, 1, regs.AGG_MAX, 1, True),
               (33, 33, regs.AGG_MIN, 0, True))
     descs = [bf16_layer(env, context, 48, flen_in, flen_out, 721 + index, agg=agg,
-                        specials=specials, self_loop=self_loop)
+                        specials=specials, self_loop=self_loop,
+                        graph=_with_empty_vertices(48, 721 + index) if agg == regs.AGG_MEAN else None)
              for index, (flen_in, flen_out, agg, self_loop, specials) in enumerate(shapes)]
+    await _run_ring(env, context, descs, 6 * LAYER_CYCLES, trace)
+    env.finish()
+
+
+@cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
+async def test_lane_and_tile_edges(dut):
+    """Rows one element either side of 64 and 128 bytes, and outputs either side of 32 and 64."""
+    env = await _start(dut, 791)
+    trace = WriteTrace(env)
+    context = env.context(7, stream=0x707, qos=2, weight=1, cq_size=8)
+    int8_shapes = ((63, 31, regs.AGG_SUM_COEF), (64, 32, regs.AGG_MAX), (65, 65, regs.AGG_SUM),
+                   (127, 64, regs.AGG_MEAN), (129, 96, regs.AGG_MIN))
+    bf16_shapes = ((31, 33, regs.AGG_SUM_COEF), (32, 63, regs.AGG_MEAN), (65, 32, regs.AGG_MAX))
+    descs = [_int8(env, context, 40, flen_in, flen_out, 791 + index, agg)
+             for index, (flen_in, flen_out, agg) in enumerate(int8_shapes)]
+    descs += [bf16_layer(env, context, 40, flen_in, flen_out, 796 + index, agg=agg)
+              for index, (flen_in, flen_out, agg) in enumerate(bf16_shapes)]
     await _run_ring(env, context, descs, 6 * LAYER_CYCLES, trace)
     env.finish()
 
@@ -281,8 +309,8 @@ def _eighth_layer(env, context, index):
 
 @cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
 async def test_eight_contexts_weighted(dut):
-    """Eight contexts weighted 1,1,1,1,2,2,4,4, each with two layers of its own shape."""
-    env = await _start(dut, 761)
+    """Eight contexts weighted 1,1,1,1,2,2,4,4, each with two layers of its own shape, on slow ports."""
+    env = await _start(dut, 761, SLOW_PORTS)
     contexts = [env.context(ctx, stream=0x760 + ctx, qos=ctx % 4, weight=weight)
                 for ctx, weight in enumerate(EIGHT_WEIGHTS)]
     rings = {}
