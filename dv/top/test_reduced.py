@@ -24,6 +24,11 @@ def _wu_cap_max():
     return int(cocotb.plusargs.get("wu_cap_max", regs.WU_CAP_MAX))
 
 
+def _seed(base):
+    """Seed of a test, moved by the plusarg +seed_offset to run the same tests on other data."""
+    return base + int(cocotb.plusargs.get("seed_offset", 0))
+
+
 def _shape(desc):
     fmt = "BF16" if desc.fmt == regs.FMT_BF16 else "INT8"
     return (f"{fmt} {AGG_NAMES[desc.agg]} nv {desc.nv} flen {desc.flen_in} to {desc.flen_out}"
@@ -132,7 +137,7 @@ async def _assert_running(env, context, label):
 async def test_wu_cap_limits(dut):
     """WU_CAP resets to the build's largest cap and clamps every write to 16 up to it."""
     cap = _wu_cap_max()
-    env = Env(dut, seed=701)
+    env = Env(dut, seed=_seed(701))
     await env.start(first_access=True)
     env.log.info("build under test has a work-unit cap of %d", cap)
 
@@ -163,19 +168,19 @@ async def test_wu_cap_limits(dut):
 @cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
 async def test_int8_odd_lengths(dut):
     """INT8 layers of every aggregation at flen 1, 33, 70, 200, 300 and 1,024, MEAN over empty vertices."""
-    env = await _start(dut, 711, SLOW_PORTS)
+    env = await _start(dut, _seed(711), SLOW_PORTS)
     trace = WriteTrace(env)
     context = env.context(2, stream=0x702, qos=1, weight=2, cq_size=8)
     shapes = ((1, 33, regs.AGG_SUM, 1), (33, 70, regs.AGG_SUM_COEF, 1),
               (70, 200, regs.AGG_MEAN, 0), (200, 1, regs.AGG_MAX, 1),
               (300, 33, regs.AGG_MIN, 0), (33, 300, regs.AGG_MEAN, 1))
-    descs = [_int8(env, context, 56, flen_in, flen_out, 711 + index, agg, self_loop)
+    descs = [_int8(env, context, 56, flen_in, flen_out, _seed(711) + index, agg, self_loop)
              for index, (flen_in, flen_out, agg, self_loop) in enumerate(shapes)]
 
     # Add MEAN over vertices without in-edges, and rows of the largest length
-    descs[2] = _int8(env, context, 56, 70, 200, 713, regs.AGG_MEAN, 0,
-                     graph=_with_empty_vertices(56, 713))
-    descs.append(_int8(env, context, 24, 1024, 70, 717, regs.AGG_SUM_COEF))
+    descs[2] = _int8(env, context, 56, 70, 200, _seed(713), regs.AGG_MEAN, 0,
+                     graph=_with_empty_vertices(56, _seed(713)))
+    descs.append(_int8(env, context, 24, 1024, 70, _seed(717), regs.AGG_SUM_COEF))
     await _run_ring(env, context, descs, 6 * LAYER_CYCLES, trace)
     env.finish()
 
@@ -183,16 +188,18 @@ async def test_int8_odd_lengths(dut):
 @cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
 async def test_bf16_odd_lengths(dut):
     """BF16 layers of every aggregation at flen 1, 33, 70 and 200, MAX and MIN with NaN and infinities, MEAN over empty vertices."""
-    env = await _start(dut, 721)
+    env = await _start(dut, _seed(721))
     trace = WriteTrace(env)
     context = env.context(4, stream=0x704, qos=0, weight=1, cq_size=8)
     shapes = ((33, 70, regs.AGG_SUM_COEF, 1, False), (70, 33, regs.AGG_SUM, 1, False),
               (1, 70, regs.AGG_MEAN, 0, False), (200, 1, regs.AGG_MAX, 1, True),
               (33, 33, regs.AGG_MIN, 0, True))
-    descs = [bf16_layer(env, context, 48, flen_in, flen_out, 721 + index, agg=agg,
-                        specials=specials, self_loop=self_loop,
-                        graph=_with_empty_vertices(48, 721 + index) if agg == regs.AGG_MEAN else None)
-             for index, (flen_in, flen_out, agg, self_loop, specials) in enumerate(shapes)]
+    descs = []
+    for index, (flen_in, flen_out, agg, self_loop, specials) in enumerate(shapes):
+        seed = _seed(721) + index
+        graph = _with_empty_vertices(48, seed) if agg == regs.AGG_MEAN else None
+        descs.append(bf16_layer(env, context, 48, flen_in, flen_out, seed, agg=agg,
+                                specials=specials, self_loop=self_loop, graph=graph))
     await _run_ring(env, context, descs, 6 * LAYER_CYCLES, trace)
     env.finish()
 
@@ -200,15 +207,15 @@ async def test_bf16_odd_lengths(dut):
 @cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
 async def test_lane_and_tile_edges(dut):
     """Rows one element either side of 64 and 128 bytes, and outputs either side of 32 and 64."""
-    env = await _start(dut, 791)
+    env = await _start(dut, _seed(791))
     trace = WriteTrace(env)
     context = env.context(7, stream=0x707, qos=2, weight=1, cq_size=8)
     int8_shapes = ((63, 31, regs.AGG_SUM_COEF), (64, 32, regs.AGG_MAX), (65, 65, regs.AGG_SUM),
                    (127, 64, regs.AGG_MEAN), (129, 96, regs.AGG_MIN))
     bf16_shapes = ((31, 33, regs.AGG_SUM_COEF), (32, 63, regs.AGG_MEAN), (65, 32, regs.AGG_MAX))
-    descs = [_int8(env, context, 40, flen_in, flen_out, 791 + index, agg)
+    descs = [_int8(env, context, 40, flen_in, flen_out, _seed(791) + index, agg)
              for index, (flen_in, flen_out, agg) in enumerate(int8_shapes)]
-    descs += [bf16_layer(env, context, 40, flen_in, flen_out, 796 + index, agg=agg)
+    descs += [bf16_layer(env, context, 40, flen_in, flen_out, _seed(796) + index, agg=agg)
               for index, (flen_in, flen_out, agg) in enumerate(bf16_shapes)]
     await _run_ring(env, context, descs, 6 * LAYER_CYCLES, trace)
     env.finish()
@@ -218,7 +225,7 @@ async def test_lane_and_tile_edges(dut):
 async def test_hub_past_cap(dut):
     """A hub of 1,100 in-edges and a sampled layer, after WU_CAP is written above the build's cap."""
     cap = _wu_cap_max()
-    env = await _start(dut, 731)
+    env = await _start(dut, _seed(731))
     trace = WriteTrace(env)
 
     # Ask for a cap of 4,096, which the reduced block clamps
@@ -229,11 +236,12 @@ async def test_hub_past_cap(dut):
 
     # Run a power-law layer whose hub is cut into pieces at the reduced cap
     context = env.context(6, stream=0x706, qos=1, weight=1)
-    colptr, rowidx, hubs = power_law(96, 6.0, hubs=1, hub_degree=1100, seed=731)
+    colptr, rowidx, hubs = power_law(96, 6.0, hubs=1, hub_degree=1100, seed=_seed(731))
     env.log.info("hub vertex %s with %d in-edges, %d edges in all", hubs.tolist(),
                  int(colptr[hubs[0] + 1] - colptr[hubs[0]]), len(rowidx))
-    descs = [_int8(env, context, 96, 70, 33, 731, regs.AGG_SUM_COEF, 1, graph=(colptr, rowidx)),
-             sampled_layer(env, context, 80, 9, 33, 70, 732)]
+    descs = [_int8(env, context, 96, 70, 33, _seed(731), regs.AGG_SUM_COEF, 1,
+                   graph=(colptr, rowidx)),
+             sampled_layer(env, context, 80, 9, 33, 70, _seed(732))]
     await _run_ring(env, context, descs, 4 * LAYER_CYCLES, trace)
     env.finish()
 
@@ -241,23 +249,23 @@ async def test_hub_past_cap(dut):
 @cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
 async def test_readout_and_gin(dut):
     """SUM, MEAN and MAX readouts at flen 33 to 70, and INT8 and BF16 GIN chains of odd widths."""
-    env = await _start(dut, 741)
+    env = await _start(dut, _seed(741))
     trace = WriteTrace(env)
     context = env.context(1, stream=0x701, qos=2, weight=3, ring_size=16, cq_size=8)
-    colptr, rowidx, ranges = batch_of_small(6, seed=741)
+    colptr, rowidx, ranges = batch_of_small(6, seed=_seed(741))
     nv = len(colptr) - 1
     descs = []
     for index, mode in enumerate((regs.RO_SUM, regs.RO_MEAN, regs.RO_MAX)):
         first, last = ranges[1 + index]
-        desc = gcn_int8(env, context, nv, 33, 70, 741 + index, graph=(colptr, rowidx),
+        desc = gcn_int8(env, context, nv, 33, 70, _seed(741) + index, graph=(colptr, rowidx),
                         agg=regs.AGG_SUM, readout=mode)
         descs.append(desc.copy(ro_first=first, ro_last=last))
     first, last = ranges[4]
-    desc = bf16_layer(env, context, nv, 70, 33, 744, graph=(colptr, rowidx), agg=regs.AGG_SUM,
-                      act=regs.ACT_NONE, readout=regs.RO_SUM)
+    desc = bf16_layer(env, context, nv, 70, 33, _seed(744), graph=(colptr, rowidx),
+                      agg=regs.AGG_SUM, act=regs.ACT_NONE, readout=regs.RO_SUM)
     descs.append(desc.copy(ro_first=first, ro_last=last))
-    descs += gin_chain(env, context, 40, 70, 33, 200, 745)
-    descs += gin_chain(env, context, 40, 33, 70, 1, 746, fmt=regs.FMT_BF16)
+    descs += gin_chain(env, context, 40, 70, 33, 200, _seed(745))
+    descs += gin_chain(env, context, 40, 33, 70, 1, _seed(746), fmt=regs.FMT_BF16)
     await _run_ring(env, context, descs, 6 * LAYER_CYCLES, trace)
     env.finish()
 
@@ -267,13 +275,13 @@ async def test_readout_and_gin(dut):
 @cocotb.test(timeout_time=cycles_ns(5 * LAYER_CYCLES), timeout_unit="ns")
 async def test_two_contexts_weighted(dut):
     """Contexts of weights 1 and 3, one INT8 and one BF16 then INT8, each with two odd-length layers."""
-    env = await _start(dut, 751)
+    env = await _start(dut, _seed(751))
     light = env.context(3, stream=0x753, qos=1, weight=1)
     heavy = env.context(5, stream=0x755, qos=3, weight=3)
-    light_descs = [_int8(env, light, 90, 200, 33, 751, regs.AGG_SUM_COEF),
-                   _int8(env, light, 60, 33, 70, 752, regs.AGG_MAX, 0)]
-    heavy_descs = [bf16_layer(env, heavy, 64, 70, 33, 753, agg=regs.AGG_MEAN),
-                   _int8(env, heavy, 70, 33, 200, 754, regs.AGG_SUM)]
+    light_descs = [_int8(env, light, 90, 200, 33, _seed(751), regs.AGG_SUM_COEF),
+                   _int8(env, light, 60, 33, 70, _seed(752), regs.AGG_MAX, 0)]
+    heavy_descs = [bf16_layer(env, heavy, 64, 70, 33, _seed(753), agg=regs.AGG_MEAN),
+                   _int8(env, heavy, 70, 33, 200, _seed(754), regs.AGG_SUM)]
 
     # Post both rings before waiting, so the two contexts share the engines
     await env.open(light)
@@ -297,7 +305,7 @@ EIGHT_WEIGHTS = (1, 1, 1, 1, 2, 2, 4, 4)
 
 def _eighth_layer(env, context, index):
     """One small layer per context, the formats, aggregations and lengths differing."""
-    seed = 761 + index
+    seed = _seed(761) + index
     flen_in, flen_out = ((1, 33), (33, 70), (70, 1), (200, 33), (33, 33), (70, 70), (300, 1),
                          (1, 200))[index]
     agg = AGGREGATIONS[index % len(AGGREGATIONS)]
@@ -310,7 +318,7 @@ def _eighth_layer(env, context, index):
 @cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
 async def test_eight_contexts_weighted(dut):
     """Eight contexts weighted 1,1,1,1,2,2,4,4, each with two layers of its own shape, on slow ports."""
-    env = await _start(dut, 761, SLOW_PORTS)
+    env = await _start(dut, _seed(761), SLOW_PORTS)
     contexts = [env.context(ctx, stream=0x760 + ctx, qos=ctx % 4, weight=weight)
                 for ctx, weight in enumerate(EIGHT_WEIGHTS)]
     rings = {}
@@ -337,7 +345,7 @@ async def test_eight_contexts_weighted(dut):
 @cocotb.test(timeout_time=cycles_ns(8 * LAYER_CYCLES), timeout_unit="ns")
 async def test_abort_and_kill_beside_running(dut):
     """Abort one context, then kill it by clearing ENABLE, while another runs; both reopen cleanly."""
-    env = await _start(dut, 771)
+    env = await _start(dut, _seed(771))
     victim = env.context(1, stream=0x771, qos=1, weight=2, sizes=_sizes(1 << 21, 1 << 21))
     bystander = env.context(2, stream=0x772, qos=2, weight=2)
     base = regs.ctx_reg(victim.ctx, 0)
@@ -345,9 +353,9 @@ async def test_abort_and_kill_beside_running(dut):
     await env.open(bystander)
 
     # Abort the victim with its reads in flight while the bystander runs an INT8 layer
-    stale = _int8(env, victim, 400, 300, 70, 771, regs.AGG_SUM_COEF)
+    stale = _int8(env, victim, 400, 300, 70, _seed(771), regs.AGG_SUM_COEF)
     await env.post(victim, [stale])
-    await env.post(bystander, [_int8(env, bystander, 120, 70, 33, 772, regs.AGG_MEAN)])
+    await env.post(bystander, [_int8(env, bystander, 120, 70, 33, _seed(772), regs.AGG_MEAN)])
     await _wait_running(env, victim)
     await _assert_running(env, bystander, "abort")
     env.log.info("aborting context %d with %d transactions outstanding", victim.ctx,
@@ -363,9 +371,10 @@ async def test_abort_and_kill_beside_running(dut):
     # Reopen the victim and kill it by clearing ENABLE while the bystander runs BF16
     await env.write_ok(base + regs.CTRL, 0)
     await env.open(victim)
-    stale = bf16_layer(env, victim, 300, 200, 70, 773, agg=regs.AGG_MAX)
+    stale = bf16_layer(env, victim, 300, 200, 70, _seed(773), agg=regs.AGG_MAX)
     await env.post(victim, [stale])
-    await env.post(bystander, [bf16_layer(env, bystander, 100, 33, 70, 774, agg=regs.AGG_SUM)])
+    running = bf16_layer(env, bystander, 100, 33, 70, _seed(774), agg=regs.AGG_SUM)
+    await env.post(bystander, [running])
     await _wait_running(env, victim)
     await _assert_running(env, bystander, "kill")
     env.log.info("clearing ENABLE of context %d with %d transactions outstanding", victim.ctx,
@@ -392,8 +401,8 @@ async def test_abort_and_kill_beside_running(dut):
     await env.check_context(bystander)
 
     # Reopen the victim once more and run a layer through the freed buffers
-    fresh = [_int8(env, victim, 120, 300, 70, 775, regs.AGG_SUM_COEF),
-             bf16_layer(env, victim, 60, 200, 70, 776, agg=regs.AGG_MAX)]
+    fresh = [_int8(env, victim, 120, 300, 70, _seed(775), regs.AGG_SUM_COEF),
+             bf16_layer(env, victim, 60, 200, 70, _seed(776), agg=regs.AGG_MAX)]
     await env.open(victim)
     await env.post(victim, fresh)
     await env.wait_done(victim, 3 * LAYER_CYCLES)
@@ -410,21 +419,21 @@ def _spoil_row_range(env, context, desc, edge):
 @cocotb.test(timeout_time=cycles_ns(5 * LAYER_CYCLES), timeout_unit="ns")
 async def test_faults_beside_running(dut):
     """A ROW_RANGE fault past the first 512 edges and an SLVERR on a BF16 feature row, beside a good context."""
-    env = await _start(dut, 781)
+    env = await _start(dut, _seed(781))
     spoiled = env.context(1, stream=0x781, qos=1, weight=2)
     erred = env.context(5, stream=0x785, qos=1, weight=1)
     bystander = env.context(2, stream=0x782, qos=2, weight=2)
 
     # Spoil edge 700 of a layer with about 1,200 edges
-    bad = _int8(env, spoiled, 300, 70, 33, 781, regs.AGG_SUM_COEF)
+    bad = _int8(env, spoiled, 300, 70, 33, _seed(781), regs.AGG_SUM_COEF)
     _spoil_row_range(env, spoiled, bad, 700)
 
     # Answer SLVERR to the BF16 row of vertex 50, which ends in the middle of a beat
-    flawed = bf16_layer(env, erred, 80, 33, 70, 782, agg=regs.AGG_MEAN)
+    flawed = bf16_layer(env, erred, 80, 33, 70, _seed(782), agg=regs.AGG_MEAN)
     row = erred.bus(regs.WIN_FEAT_IN, flawed.x_in + 50 * 33 * 2)
     env.error_ranges.append((row, row + 66))
-    good = [_int8(env, bystander, 150, 33, 200, 783, regs.AGG_MIN),
-            bf16_layer(env, bystander, 60, 70, 33, 784, agg=regs.AGG_SUM_COEF)]
+    good = [_int8(env, bystander, 150, 33, 200, _seed(783), regs.AGG_MIN),
+            bf16_layer(env, bystander, 60, 70, 33, _seed(784), agg=regs.AGG_SUM_COEF)]
 
     for context in (spoiled, erred, bystander):
         await env.open(context)
