@@ -73,6 +73,23 @@ async def _start(dut, seed, timing=None):
     return env
 
 
+def _log_rows(env, context, descs):
+    """Log how many output rows of each completed layer differ from the model."""
+    window = context.windows[regs.WIN_FEAT_OUT]
+    for index, desc in enumerate(descs):
+        if desc.chained:
+            continue
+        final = descs[index + 1] if desc.mlp_next else desc
+        row = final.flen_out * final.esize
+        start, end = final.x_out, final.x_out + final.nv * row
+        seen = np.frombuffer(env.memory.read(window.base + start, end - start), np.uint8)
+        expected = np.frombuffer(bytes(context.mirror[regs.WIN_FEAT_OUT][start:end]), np.uint8)
+        wrong = np.nonzero((seen != expected).reshape(final.nv, row).any(axis=1))[0]
+        if len(wrong):
+            env.log.warning("context %d layer %d (%s): %d of %d rows differ, first row %d",
+                            context.ctx, index, _shape(desc), len(wrong), final.nv, int(wrong[0]))
+
+
 async def _run_ring(env, context, descs, cycles, trace=None):
     """Open a context, post descs as one ring, wait for all of them and check everything."""
     await env.open(context)
@@ -89,6 +106,7 @@ async def _run_ring(env, context, descs, cycles, trace=None):
         problems = trace.check_bytes(context, expected_spans(context, descs))
         for problem in problems:
             env.log.error("write trace of context %d: %s", context.ctx, problem)
+    _log_rows(env, context, descs)
     await env.check_context(context)
     assert not problems, f"context {context.ctx}: " + "; ".join(problems)
 
