@@ -124,12 +124,63 @@ bw_agg is not laid out.
 Constraints and settings
 ------------------------
 
-``pnr/unit.sdc`` holds the clock, uncertainty and port delays of
-``syn/bw_gnn.sdc`` for any unit top: a 2,353 ps clock (425 MHz) with 50 ps of
-uncertainty, maximum input and output delays of 40% of the period and minimum
-delays of 5%, inputs driven by ``BUFx2_ASAP7_75t_R`` and outputs loaded with
-2.0 fF. Unlike the full-size constraints, the reset is timed, because the flow
-builds its buffer tree before the figures are taken.
+``pnr/unit.sdc`` is the one set of constraints for every unit top. It sets a
+2,353 ps clock (425 MHz) and times each port against a register of a
+neighbouring unit on the same clock tree. That register is clocked by the
+virtual clock ``clk_far``, whose source latency of 155 ps stands for the
+insertion delay of the tree. Until the tree is built, the core clock carries
+the same latency as an ideal network latency, so synthesis and placement time
+the ports as they will be after the tree. From the clock tree on, the core
+clock is propagated and keeps its own latency, while the source latency of the
+virtual clock stays. A virtual clock with a network latency alone would lose
+it at that step.
+
+The clock trees of the four whole units below have an insertion delay of 137
+to 205 ps at WC and 76 to 119 ps at BC (``make pnr``). One set of constraints
+serves both corners and can give the virtual clock one latency only, so
+155 ps lies between the two, and the minimum delays below cover the
+difference of up to 80 ps at either corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Maximum delay
+     - Minimum delay
+     - Reason
+   * - Input
+     - 40% of the period (941 ps) after the ``clk_far`` edge
+     - 5% (118 ps) after that edge
+     - The far register and its logic take up to 40% of the period. Its
+       output changes no earlier than its clock-to-output time and the wire
+       to the port, budgeted at 5%.
+   * - Output
+     - 40% of the period before the next ``clk_far`` edge
+     - 5%
+     - The logic ahead of the far register takes up to 40%, and its wire and
+       logic at least 5%.
+
+Setup checks take 50 ps of uncertainty for jitter and for the skew before the
+tree is built. Hold checks take 20 ps, because a hold check compares a clock
+edge with itself, so it has no jitter, and the skew is timed once the tree is
+built. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs are loaded with
+2.0 fF. The reset is timed like any other input, because the flow builds its
+buffer tree before the figures are taken.
+
+The earlier constraints timed the ports against the ideal clock. Every input
+bit that landed on a register then missed hold by the tree latency less the
+5% minimum delay, and bw_rob took 5,671 hold buffers in the flow's repair and
+10,458 more in a second repair. Against ``clk_far`` with 50 ps of uncertainty
+on hold, bw_rob took 8,082, nearly all of them between registers of the
+unit with no logic in between. With 20 ps on hold it takes 879, and bw_mpu,
+bw_host and bw_marb take 5, 1 and 423.
+
+Note that the two sides of a port do not add up for hold. A unit assumes that
+its inputs change no earlier than 5% after the far clock edge, while its
+neighbour may change its outputs 5% before that edge. A path from a register
+of one unit straight to a register of the next is therefore held only by the
+clock-to-output time of the first register, which the unit layouts do not
+check.
 
 ``make synth UNIT=name`` synthesizes one unit alone at full size with the RAMs on
 macros and times it at the slow corner before layout, with ``syn/unit.sdc``. It
@@ -172,9 +223,6 @@ differ from the flow's defaults.
    * - ``PLACE_PINS_ARGS``
      - ``-min_distance 1 -min_distance_in_tracks``
      - At the default of every second track, bw_mpu's 5,952 pins did not fit.
-   * - ``POST_CTS_TCL``
-     - ``pnr/cts_hold.tcl``
-     - Every input bit that lands on a register misses hold by the clock tree latency less the 5% minimum input delay. The flow's hold repair stops at 20% added buffers, which left bw_rob 142.9 ps short, so the hook repairs hold again with up to 80%.
    * - ``HOLD_SLACK_MARGIN``
      - 10 ps
      - Leaves room for the difference between the parasitics of global and detailed routing.
@@ -183,7 +231,7 @@ differ from the flow's defaults.
      - With 2 um, the 16 register files of bw_cmd were packed into one block, and the setup and hold repairs after global routing ran for 35 minutes against each other.
    * - ``POST_MACRO_PLACE_TCL``
      - ``pnr/macro_snap.tcl``
-     - The register file pins are 24 nm wide on M4, beside the macro's own M4 supply straps. Where an M5 track crossed a macro's pin column, detailed routing left 290 to 420 violations at that column. With the tracks 12 nm outside each edge, 9 remained, where vias on the inner track touched the straps. The hook moves each macro by less than one track so that the tracks pass 22 nm outside the outer edge of the pins and 2 nm past the inner edge, where bw_cmd's first layout had no violation.
+     - The register file pins are 24 nm wide on M4, 24 nm from the macro's own M4 supply straps. Where an M5 track crossed a pin column, detailed routing left 290 to 420 violations at that column. The hook moves each macro by less than one track so that the tracks pass 12 nm outside each edge of the pins, and blocks M5 over the two tracks inside the column, because vias dropped there put M4 against the straps. With the shift alone bw_cmd kept 9 violations, and with the tracks 22 nm outside the outer edge and 2 nm past the inner edge it kept 318, all on M4 inside three pin columns.
 
 The config lists the four macros that the RAM wrappers map to
 (``fakeram7_256x256``, ``fakeram7_2048x39``, ``fakeram7_256x32`` and
@@ -211,19 +259,22 @@ Top-level netlist test
 ----------------------
 
 ``make netlist-top`` synthesizes the reduced ``bw_gnn`` from
-``syn/bw_gnn_reduced.f`` with the unit synthesis script of ``make pnr`` and
-``pnr/unit.sdc``, then runs the smoke test described in ``dv/README.rst``
-twice: on the reduced RTL (``top_smoke``) and on the netlist
-(``netlist_top``), started from unknown values with the platform's cell models
-and their timing switched off. It runs outside CI, prints the time of the
+``syn/bw_gnn_reduced.f`` with ``pnr/unit.sdc`` and runs the smoke test
+described in ``dv/README.rst`` twice: on the reduced RTL (``top_smoke``) and
+on the netlist (``netlist_top``), started from unknown values with the
+platform's cell models and their timing switched off. It runs outside CI,
+prints the cells and peak memory of each synthesis and the time of the
 synthesis and of the netlist test, and fails unless both benches pass.
 
-The shared lane sizes keep their full values in the reduced header, so the
-reduced ``bw_gnn`` is nearly the full-size block. bw_comb alone took 8.4 GB in
-unit synthesis, and the full block about 21 GB, which the shared host does not
-have, so ``make netlist-top`` has not been run to its end and no synthesized
-netlist of the block has passed the test yet. The RTL half, ``top_smoke``, runs in ``make test``
-(one test, 1,399 cycles for the layer, about 20 s).
+Each unit of the block is synthesized alone, and the top level is then
+synthesized with those units as black boxes, so the synthesis needs the memory
+of the largest unit rather than that of the whole block. bw_host is
+synthesized with the top level, because it takes parameters from it. The
+netlist test runs on the top-level netlist joined with the unit netlists.
+Unit synthesis takes about 2.6 GB per million cells (0.95 GB for the 117,412
+cells of bw_cmd in ``make pnr UNIT=bw_cmd``, 8.4 GB for the full-size
+bw_comb), so you must reserve that much for the largest reduced unit, and
+more for the simulation of the joined netlist.
 
 As a step toward it, ``make bench-netlist_top_UNIT`` runs the same test on the
 reduced RTL with one unit of ``PNR_REDUCED`` replaced by the netlist that
@@ -255,61 +306,61 @@ worst endpoint of each check in picoseconds.
      - Result
    * - bw_mpu
      - full
-     - 16,484
-     - 23,752
-     - 2,803
-     - 84.0
-     - 33.6
-     - 258.8
-     - 9.4
+     - 16,486
+     - 20,372
+     - 2,536
+     - 128.0
+     - 51.2
+     - 278.0
+     - 11.5
      - passed
      - passed
      - passed
    * - bw_rob
      - full
-     - 22,580
-     - 42,883
-     - 5,087
-     - 189.1
-     - 33.2
-     - 306.7
-     - 9.0
+     - 22,606
+     - 27,213
+     - 3,790
+     - 240.5
+     - 45.6
+     - 330.7
+     - 9.9
      - passed
      - passed
      - passed
    * - bw_host
      - full
-     - 29,688
-     - 40,126
-     - 4,942
-     - 132.8
-     - 36.4
-     - 298.2
-     - 6.7
+     - 33,305
+     - 39,274
+     - 5,189
+     - 277.6
+     - 57.2
+     - 348.3
+     - 15.5
      - passed
      - passed
      - passed
    * - bw_marb
      - full
-     - 34,540
-     - 53,683
-     - 6,328
-     - 41.3
-     - 37.2
-     - 287.4
-     - 9.5
+     - 34,740
+     - 40,844
+     - 5,252
+     - 68.6
+     - 56.0
+     - 278.2
+     - 14.4
      - passed
      - passed
      - passed
    * - bw_cmd
      - full
-     - 114,408
-     - 219,125
-     - 25,119
-     - not timed
-     - not timed
-     - not timed
-     - not timed
+     - 117,412
+     - 146,642
+     - 20,166
+     - 89.6
+     - 43.0
+     - 285.0
+     - 8.4
      - inconclusive
      - passed
      - failed
@@ -349,7 +400,8 @@ worst endpoint of each check in picoseconds.
      - not run
      - not run
      - failed
-   * - bw_edge (cap 512)
+   * - bw_edge
+     - cap 512
      - 376,046
      - not routed
      - not measured
@@ -362,34 +414,30 @@ worst endpoint of each check in picoseconds.
      - failed
 
 Every unit laid out to the end has every net routed, and bw_mpu, bw_rob,
-bw_host and bw_marb pass every rule. The setup margin of bw_marb is listed in
-``doc/known_issues.rst`` under Layout. The cell count grows in layout mostly by
-the hold buffers on the input ports (see ``POST_CTS_TCL`` above), 10,458 of
-them in the second hold repair of bw_rob after 5,671 in the first.
-
-The rows of bw_mpu and bw_host were measured with ``make pnr UNIT=name``
-after the changes to their input registers and to the completion record pick.
-The row of bw_marb is from a run of ``make pnr UNIT=bw_marb`` after its
-registered inputs and bucket stages were added. These three units hold no
+bw_host and bw_marb pass every rule. Their rows were measured with ``make pnr
+UNIT="bw_mpu bw_host bw_marb"`` and ``make pnr UNIT=bw_rob`` with the
+constraints above, at three cores, where each unit took under three minutes
+from synthesis to the proof. The cell count grows in layout by the buffers of
+the clock tree, the timing repair and the 879 hold buffers of bw_rob and 423 of
+bw_marb (see Constraints and settings). bw_mpu, bw_host and bw_marb hold no
 macro, so the macro halo and ``pnr/macro_snap.tcl`` do not change their
-layouts. The row of bw_rob is from ``make pnr UNIT=bw_rob`` with both. With
-the 8 um halo alone, bw_rob failed with 713 router violations, all at the pin
-columns of its two register files.
+layouts. With the 8 um halo alone, bw_rob failed with 713 router violations,
+all at the pin columns of its two register files.
 
-bw_cmd is laid out whole and fails. Its best layout, from ``make pnr
-UNIT=bw_cmd`` with the settings above, routes every net but leaves 9 router
-violations at the pin columns of two register files, where wires meet the
-macros' M4 supply straps. One of them is a short, so extraction refuses the
-layout and the flow stops before its final report. The cell count
-and area of its row are those after global routing, tap cells included, and
-the slacks were not timed on the final layout. The timing repair after global
-routing ended at 50.0 ps of setup slack and with hold met at its 10 ps margin.
-The flow writes the routed netlist before its final report, and the
-equivalence checker, run on it with ``tools/pnr_equiv.sh`` as ``make pnr``
-would, gave no verdict before its 1,200 s budget ran out. The earlier layouts, with a 2 um halo and no hook, with the 8 um
-halo alone, and with the tracks 22 nm outside the pins, left 4,578, 1,787 and
-390 router violations. The first also spent 35 minutes in the repairs after
-global routing and left setup 15 ps short and hold unrepaired there.
+bw_cmd is laid out whole. ``make pnr UNIT=bw_cmd`` routes every net with no
+router violation and meets setup and hold at both corners, with 14,142 hold
+buffers in the clock tree step and 1,819 after global routing, because its
+tree is deeper than the others (214 to 423 ps at WC), so its registers are
+clocked well after the 155 ps of the virtual clock and its inputs need hold
+buffers. Synthesis, layout and figures took
+6 minutes at three cores, with a peak of 2.4 GB. The unit still fails,
+because the equivalence checker gave no verdict on its routed netlist within
+the 1,200 s budget of ``make pnr`` (exit status 2, at a peak of 4.0 GB). It
+reported that it found no relation between the registers of the two designs,
+which hold 27,906 and 27,170 registers. The earlier layouts, with a 2 um halo
+and no hook, with the 8 um halo alone, with the tracks 22 nm outside the pins,
+with the tracks 12 nm outside each edge of the pins and with the tracks 22 nm
+outside the outer edge, left 4,578, 1,787, 390, 9 and 318 router violations.
 
 The figures of bw_pipe and bw_post come from ``make pnr UNIT=name
 PNR_LAYOUT=0``, which stops after synthesis and the reset check. Their whole
