@@ -274,7 +274,7 @@ When ``ctx_kill`` of an interval's context is high, the entry is marked killed. 
 Sizes
 -----
 
-The description above is the full size. The array has ``BW_PIPE_ELEMS`` rows and ``BW_TILE_OUT`` columns (size section of ``rtl/bw_defs.vh``), and every part that holds a row or a tile follows them: a group has ``BW_PIPE_ELEMS`` vertices, a row read brings ``BW_PIPE_ELEMS`` elements (``m_cr_group`` counts blocks of that many, ``$clog2(1024 / BW_PIPE_ELEMS)`` bits per lane), the activation buffer has ``BW_PIPE_ELEMS`` banks, a split pair has half the rows, a beat carries ``BW_TILE_OUT`` sums and the bias RAMs hold ``BW_TILE_OUT / 16`` beats of 16 values per tile. The field widths of the job and of the readout follow from these in ``rtl/bw_comb_job.vh``. ``BW_TILE_OUT`` can be 64 or 32.
+The description above is the full size. The array has ``BW_PIPE_ELEMS`` rows and ``BW_TILE_OUT`` columns (size section of ``rtl/bw_defs.vh``), and every part that holds a row or a tile follows them: a group has ``BW_PIPE_ELEMS`` vertices, a row read brings ``BW_PIPE_ELEMS`` elements (``m_cr_group`` counts blocks of that many, ``$clog2(1024 / BW_PIPE_ELEMS)`` bits per lane), the activation buffer has ``BW_PIPE_ELEMS`` banks, a split pair has half the rows, a beat carries ``BW_TILE_OUT`` sums and the bias RAMs hold ``BW_TILE_OUT / 16`` beats of 16 values per tile. The field widths of the job and of the readout follow from these in ``rtl/bw_comb_job.vh``. The unit is built for ``BW_PIPE_ELEMS`` of 32 or 16 and ``BW_TILE_OUT`` of 64 or 32.
 
 The weight buffer, the loaders and the planner do not change with the sizes. They work in 64-byte words, one word per input row and 64 bytes of a weight row, so a job still names a first word and a word count. The sequencer cuts the words into tiles by column: a word holds 64 INT8 or 32 BF16 columns. At 64 columns an INT8 tile is one word and a BF16 tile two (the second read in the cycle after the issue, as above). At 32 columns an INT8 tile is one half of a word, the low half for an even tile and the high half for an odd one, and a BF16 tile is one word, so the second read is left out. Word ``t * flen_in + k`` of a half holds the same bytes at every size, and every sum is formed from the same products in the same order, so the beats differ only in their width and in the group of 16 or 32 vertices they belong to.
 
