@@ -372,7 +372,7 @@ Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chai
    * - ``comb_chain`` ``test_chain_kill_waiting``, ``test_chain_kill_at_hdone``, ``test_chain_kill_second``
      - kill while the half waits for the hidden rows, in the cycle after the report, and during the second pass: the half is released once, the context is idle within 1,500 cycles, the other context's results are exact
 
-The benches ``comb_unit_reduced``, ``comb_bf16_reduced`` and ``comb_chain_reduced`` run the same tests on the reduced sizes (``BW_SIZE_REDUCED``), all but the three rate tests. The bench takes the array shape from the port widths.
+The benches ``comb_unit_reduced``, ``comb_bf16_reduced`` and ``comb_chain_reduced`` run the same tests on the reduced sizes (``BW_SIZE_REDUCED``), all but the three rate tests. The bench takes the array shape from the port widths. ``make test`` runs ``comb_chain_reduced`` and ``comb_reduced``, which holds five tests of ``comb_unit_reduced`` (``test_smoke``, ``test_sizes``, ``test_hub_intervals``, ``test_kill`` and ``test_reset``). The other two take about nine minutes each and run outside CI with ``make bench-comb_unit_reduced`` and ``make bench-comb_bf16_reduced``.
 
 The INT8 lane and the BF16 modules have benches of their own, each run by ``make test`` on the simulator. Expected values come from the integer, binary32 and BF16 functions of the reference model (``dv/model``). The bound checker ``dv/checkers/bw_comb_farray_checker.sv`` checks that operands enter the array and every cluster at most once every four cycles (a faster feed would mix the phases of two ``k``), that every row read returns a row two cycles later, and that no row is valid in reset.
 

@@ -79,17 +79,27 @@ comb_chain_FILES   := $(COMB_FILES)
 comb_chain_RANDOM  := 37
 comb_chain_TIMEOUT := 900
 
-# The same benches on the reduced array of the layout (16 rows, 32 tile columns), without the rate tests
-BENCHES += comb_unit_reduced
+# The same benches on the reduced array of the layout (16 rows, 32 tile columns), without the rate tests.
+# The chain bench runs in make test; the two long ones run outside CI with make bench-NAME, and
+# comb_reduced takes a few of their tests into make test.
 comb_unit_reduced_TOP     := bw_comb
 comb_unit_reduced_MODULE  := test_comb
 comb_unit_reduced_DIR     := dv/units/comb
 comb_unit_reduced_FILES   := +incdir+syn $(COMB_FILES)
 comb_unit_reduced_DEFINES := BW_SIZE_REDUCED
 comb_unit_reduced_RANDOM  := 31
-comb_unit_reduced_TIMEOUT := 900
+comb_unit_reduced_TIMEOUT := 1800
 
-BENCHES += comb_bf16_reduced
+BENCHES += comb_reduced
+comb_reduced_TOP     := bw_comb
+comb_reduced_MODULE  := test_comb
+comb_reduced_DIR     := dv/units/comb
+comb_reduced_FILES   := +incdir+syn $(COMB_FILES)
+comb_reduced_DEFINES := BW_SIZE_REDUCED
+comb_reduced_RANDOM  := 31
+comb_reduced_TIMEOUT := 900
+comb_reduced_TESTS   := test_smoke test_sizes test_hub_intervals test_kill test_reset
+
 comb_bf16_reduced_TOP        := bw_comb
 comb_bf16_reduced_MODULE     := test_comb_bf16
 comb_bf16_reduced_DIR        := dv/units/comb
