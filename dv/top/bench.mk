@@ -139,3 +139,19 @@ top_smoke_FILES    := +incdir+syn rtl/bw_gnn.f dv/checkers/checkers.f
 top_smoke_DEFINES  := BW_SIZE_REDUCED
 top_smoke_PLUSARGS := $(NETLIST_TOP_PLUSARGS)
 top_smoke_TIMEOUT  := 900
+
+# Release probe: random tenants of every layer kind on random port timing, with aborts, kills,
+# faults and reopens injected into some contexts while the others run, four seeds
+BENCHES += top_release
+top_release_TOP     := bw_gnn
+top_release_MODULE  := test_release
+top_release_DIR     := dv/top
+top_release_FILES   := $(TOP_FILES)
+top_release_TIMEOUT := 900
+
+# The release probe over many more seeds, run with make bench-top_release_long
+top_release_long_TOP     := bw_gnn
+top_release_long_MODULE  := test_release_long
+top_release_long_DIR     := dv/top
+top_release_long_FILES   := $(TOP_FILES)
+top_release_long_TIMEOUT := 14400
