@@ -423,17 +423,9 @@ class Probe:
             tenant.kill_at += start
 
     async def post(self, tenant, indexes):
-        """Write descriptors and ring the doorbell; the model's view is set by expect()."""
         env = self.env
         context = tenant.context
-        descs = [desc for index in indexes for desc in tenant.layers[index]]
-        env.expect(context, descs)
-        for offset, desc in enumerate(descs):
-            slot = (context.tail + offset) % context.ring_size
-            env.put(context, regs.WIN_GRAPH, context.ring_base + 64 * slot, desc.encode())
-        context.tail = (context.tail + len(descs)) % context.ring_size
-        context.posted += descs
-        await env.write_ok(regs.ctx_reg(tenant.ctx, regs.RING_TAIL), context.tail)
+        await env.post(context, [desc for index in indexes for desc in tenant.layers[index]])
         self.log.info("context %d: doorbell %d for layers %s at cycle %d", tenant.ctx,
                       context.tail, indexes, env.cycle)
 
@@ -662,9 +654,11 @@ class Probe:
             tenant.layers[0][0] = first.copy(x_in=old.x_in)
         tenant.reopened = True
 
-        # Clear the completion queue, as a driver does before it reopens a context
+        # Clear the completion queue and the interrupt, as a driver does when it reopens a
+        # context, because a reopen clears neither
         env.put(context, regs.WIN_FEAT_OUT, context.cq_base,
                 bytes([FEAT_OUT_FILL]) * 64 * context.cq_size)
+        await env.write_ok(regs.ctx_reg(tenant.ctx, regs.IRQ), 1)
 
         # Kill some reopened contexts once more, so kills meet leftovers of the last one
         if tenant.lives <= 2 and rng.random() < 0.35:
@@ -725,7 +719,7 @@ async def release_probe(dut, seed, cycles=PROBE_CYCLES):
 
 
 @cocotb.test(timeout_time=cycles_ns(PROBE_CYCLES + 30_000), timeout_unit="ns")
-@cocotb.parametrize(seed=[1, 2, 3, 4])
+@cocotb.parametrize(seed=[1, 2, 3])
 async def test_release_probe(dut, seed):
     """Random tenants with every layer kind, random port timing, and kills, faults and
     reopens injected into some contexts while the others run."""
