@@ -330,6 +330,7 @@ class Probe:
         env = self.env
         rng = self.rng
         await env.start()
+        env.recording = True
         self.start_cycle = env.cycle
         for port in env.ports:
             slow = rng.random() < 0.3
@@ -471,13 +472,44 @@ class Probe:
             if all(tenant.finished for tenant in self.tenants) and not posts:
                 break
             if env.cycle > deadline:
-                waiting = [f"context {tenant.ctx} ({tenant.hit or 'clean'})"
+                waiting = [await self.describe_hang(tenant)
                            for tenant in self.tenants if not tenant.finished]
                 raise AssertionError(
-                    f"watchdog: {', '.join(waiting)} not finished after {cycles} cycles; reads "
+                    f"watchdog: {'; '.join(waiting)} not finished after {cycles} cycles; reads "
                     f"{env.port_counts('read')}, writes {env.port_counts('write')}, "
                     f"outstanding {[port.outstanding() for port in env.ports]}")
             await ClockCycles(self.dut.clk, POLL_CYCLES)
+
+    async def describe_hang(self, tenant):
+        """Registers of a context that did not finish, and its transactions still at the ports."""
+        env = self.env
+        base = regs.ctx_reg(tenant.ctx, 0)
+        values = {name: await env.read_ok(base + offset) for name, offset in (
+            ("DONE_COUNT", regs.DONE_COUNT), ("FAULT", regs.FAULT), ("STATUS", regs.STATUS),
+            ("RING_HEAD", regs.RING_HEAD), ("RING_TAIL", regs.RING_TAIL))}
+        stream = tenant.context.stream
+        reads = [(cycle, address) for cycle, _, user, address, _ in env.requests if user == stream]
+        recent = sorted({address for cycle, address in reads if cycle > env.cycle - 10_000})
+        self.log.error("context %d: %d reads at the ports, last at cycle %s, %d reads in the last "
+                       "10,000 cycles over %d addresses, first %s", tenant.ctx, len(reads),
+                       reads[-1][0] if reads else None,
+                       sum(1 for cycle, _ in reads if cycle > env.cycle - 10_000), len(recent),
+                       [hex(address) for address in recent[:8]])
+        pending = [f"port {port.index} read {burst.address:#x} since cycle {burst.accepted}"
+                   for port in env.ports for burst in port.reads if burst.user == stream]
+        pending += [f"port {port.index} write {burst.address:#x} since cycle {burst.accepted}"
+                    for port in env.ports for burst in port.writes if burst.user == stream]
+        others = [f"port {port.index} {kind} {burst.address:#x} of StreamID {burst.user:#x} "
+                  f"since cycle {burst.accepted}"
+                  for port in env.ports for kind, bursts in (("read", port.reads),
+                                                              ("write", port.writes))
+                  for burst in bursts if burst.user != stream]
+        message = (f"context {tenant.ctx} ({tenant.hit or 'clean'}{', reopened' if tenant.reopened else ''}, "
+                   f"{tenant.context.expected_done} completions expected, "
+                   + ", ".join(f"{name} {value:#x}" for name, value in values.items())
+                   + f", at the ports: {pending[:4] or 'nothing'}, others {others[:4]})")
+        self.log.error("%s", message)
+        return message
 
     async def poll(self, tenant, posts):
         env = self.env
@@ -711,6 +743,7 @@ class Probe:
 
 
 async def release_probe(dut, seed, cycles=PROBE_CYCLES):
+    cycles = int(cocotb.plusargs.get("release_cycles", cycles))
     probe = Probe(dut, seed)
     await probe.setup()
     probe.plan()
