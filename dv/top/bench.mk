@@ -143,11 +143,11 @@ top_smoke_TIMEOUT  := 900
 # Release probe: random tenants of every layer kind on random port timing, with aborts, kills,
 # faults and reopens injected into some contexts while the others run, three seeds
 BENCHES += top_release
-top_release_TOP     := bw_gnn
-top_release_MODULE  := test_release
-top_release_DIR     := dv/top
-top_release_FILES   := $(TOP_FILES)
-top_release_TIMEOUT := 900
+top_release_TOP        := bw_gnn
+top_release_MODULE     := test_release
+top_release_DIR        := dv/top
+top_release_FILES      := $(TOP_FILES)
+top_release_TIMEOUT    := 900
 top_release_KNOWN_FAIL := test_release_probe/seed=3
 
 # The release probe over many more seeds, run with make bench-top_release_long
