@@ -56,6 +56,7 @@
 `include "bw_size_reduced.vh"
 `else
 `define BW_EDGE_SLOTS      8
+`define BW_EDGE_SLOT_W     3
 `define BW_EDGE_LANES      4
 `define BW_ROW_LANES       4
 `define BW_LANES           256
@@ -63,13 +64,22 @@
 `define BW_TILE_OUT        64
 `define BW_FEAT_BYTES      256
 `define BW_BEAT_BYTES      512
+`define BW_AGG_CHUNK_W     3
+`define BW_PIPE_GROUP_W    5
+`define BW_PIPE_HALF_GRANULES 8192
+`define BW_AGG_PARTIAL_SLOTS 8
+`define BW_GATHER_SLOTS    4096
 `define BW_WU_CAP_MAX      4096
 `define BW_WU_CAP_RESET    13'd4096
 `define BW_EDGE_COLPTR_BEATS 7'd72
 `define BW_EDGE_ROWIDX_BEATS 9'd264
 `define BW_EDGE_COEF_BEATS 8'd136
 `define BW_EDGE_SELF_BEATS 6'd40
+`define BW_EDGE_COLUMNS    1024
+`define BW_EDGE_ROW_DEPTH  512
 `define BW_GATHER_FILLS    512
+`define BW_GATHER_BANKS    16
+`define BW_GATHER_TAG_BANKS 8
 `define BW_GATHER_CREDITS  384
 `endif
 
