@@ -168,7 +168,6 @@ top_release_MODULE     := test_release
 top_release_DIR        := dv/top
 top_release_FILES      := $(TOP_FILES)
 top_release_TIMEOUT    := 900
-top_release_KNOWN_FAIL := test_release_probe/seed=3
 
 # The release probe over many more seeds, run with make bench-top_release_long
 top_release_long_TOP     := bw_gnn
