@@ -159,3 +159,19 @@ top_reduced_full_DIR      := dv/top
 top_reduced_full_FILES    := $(TOP_FILES)
 top_reduced_full_PLUSARGS := +wu_cap_max=4096
 top_reduced_full_TIMEOUT  := 900
+
+# Release probe: random tenants of every layer kind on random port timing, with aborts, kills,
+# faults and reopens injected into some contexts while the others run, three seeds
+BENCHES += top_release
+top_release_TOP        := bw_gnn
+top_release_MODULE     := test_release
+top_release_DIR        := dv/top
+top_release_FILES      := $(TOP_FILES)
+top_release_TIMEOUT    := 900
+
+# The release probe over many more seeds, run with make bench-top_release_long
+top_release_long_TOP     := bw_gnn
+top_release_long_MODULE  := test_release_long
+top_release_long_DIR     := dv/top
+top_release_long_FILES   := $(TOP_FILES)
+top_release_long_TIMEOUT := 14400
