@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
 
-from graphs import batch_of_small, citation_like, power_law
+from graphs import batch_of_small, citation_like, power_law, to_csc
 from model import regs
 
 from axi_port import Timing
@@ -86,8 +86,9 @@ def _log_rows(env, context, descs):
         expected = np.frombuffer(bytes(context.mirror[regs.WIN_FEAT_OUT][start:end]), np.uint8)
         wrong = np.nonzero((seen != expected).reshape(final.nv, row).any(axis=1))[0]
         if len(wrong):
-            env.log.warning("context %d layer %d (%s): %d of %d rows differ, first row %d",
-                            context.ctx, index, _shape(desc), len(wrong), final.nv, int(wrong[0]))
+            env.log.warning("context %d layer %d (%s): %d of %d rows differ, first %d, last %d",
+                            context.ctx, index, _shape(desc), len(wrong), final.nv, int(wrong[0]),
+                            int(wrong[-1]))
 
 
 async def _run_ring(env, context, descs, cycles, trace=None):
@@ -236,6 +237,39 @@ async def test_lane_and_tile_edges(dut):
     descs += [bf16_layer(env, context, 40, flen_in, flen_out, _seed(796) + index, agg=agg)
               for index, (flen_in, flen_out, agg) in enumerate(bf16_shapes)]
     await _run_ring(env, context, descs, 6 * LAYER_CYCLES, trace)
+    env.finish()
+
+
+def _spread_sources(nv, degree, seed):
+    """Graph whose vertices take degree in-edges from rows drawn over the whole layer."""
+    rng = np.random.default_rng(seed)
+    sources = rng.integers(0, nv, size=degree * nv)
+    destinations = np.repeat(np.arange(nv), degree)
+    return to_csc(sources, destinations, nv)
+
+
+@cocotb.test(timeout_time=cycles_ns(4 * LAYER_CYCLES), timeout_unit="ns")
+async def test_sources_over_many_windows(dut):
+    """INT8 layers whose sources spread over the layer: MEAN at flen 16 over 300 vertices, SUM_COEF at 33 over 2,100."""
+    env = await _start(dut, _seed(801))
+    trace = WriteTrace(env)
+    context = env.context(0, stream=0x700, qos=0, weight=1)
+    descs = [_int8(env, context, 300, 16, 16, _seed(801), regs.AGG_MEAN, 0,
+                   graph=_spread_sources(300, 2, _seed(801))),
+             _int8(env, context, 2100, 33, 1, _seed(802), regs.AGG_SUM_COEF, 1,
+                   graph=_spread_sources(2100, 3, _seed(802)))]
+    await _run_ring(env, context, descs, 3 * LAYER_CYCLES, trace)
+    env.finish()
+
+
+@cocotb.test(timeout_time=cycles_ns(60_000), timeout_unit="ns")
+async def test_spread_mean_self_loops(dut):
+    """INT8 MEAN with self loops at flen 16 over 2,100 vertices of two spread in-edges, under a 40,000-cycle watchdog."""
+    env = await _start(dut, _seed(803))
+    context = env.context(0, stream=0x700, qos=0, weight=1)
+    desc = _int8(env, context, 2100, 16, 16, _seed(803), regs.AGG_MEAN, 1,
+                 graph=_spread_sources(2100, 2, _seed(803)))
+    await _run_ring(env, context, [desc], 40_000)
     env.finish()
 
 
