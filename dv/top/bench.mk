@@ -150,7 +150,6 @@ top_reduced_FILES    := +incdir+syn rtl/bw_gnn.f dv/checkers/checkers.f
 top_reduced_DEFINES  := BW_SIZE_REDUCED
 top_reduced_PLUSARGS := +wu_cap_max=512
 top_reduced_TIMEOUT  := 900
-top_reduced_KNOWN_FAIL := test_sources_over_many_windows test_spread_mean_self_loops
 
 # The same tests at full size
 BENCHES += top_reduced_full

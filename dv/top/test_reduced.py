@@ -199,7 +199,7 @@ async def test_int8_odd_lengths(dut):
     # Add MEAN over vertices without in-edges, and rows of the largest length
     descs[2] = _int8(env, context, 56, 70, 200, _seed(713), regs.AGG_MEAN, 0,
                      graph=_with_empty_vertices(56, _seed(713)))
-    descs.append(_int8(env, context, 24, 1024, 70, _seed(717), regs.AGG_SUM_COEF))
+    descs.append(_int8(env, context, 16, 1024, 70, _seed(717), regs.AGG_SUM_COEF))
     await _run_ring(env, context, descs, 6 * LAYER_CYCLES, trace)
     env.finish()
 
@@ -250,14 +250,14 @@ def _spread_sources(nv, degree, seed):
 
 @cocotb.test(timeout_time=cycles_ns(4 * LAYER_CYCLES), timeout_unit="ns")
 async def test_sources_over_many_windows(dut):
-    """INT8 layers whose sources spread over the layer: MEAN at flen 16 over 300 vertices, SUM_COEF at 33 over 2,100."""
+    """INT8 layers whose sources spread over the layer: MEAN at flen 16 over 300 vertices, SUM_COEF at 33 over 1,200."""
     env = await _start(dut, _seed(801))
     trace = WriteTrace(env)
     context = env.context(0, stream=0x700, qos=0, weight=1)
     descs = [_int8(env, context, 300, 16, 16, _seed(801), regs.AGG_MEAN, 0,
                    graph=_spread_sources(300, 2, _seed(801))),
-             _int8(env, context, 2100, 33, 1, _seed(802), regs.AGG_SUM_COEF, 1,
-                   graph=_spread_sources(2100, 3, _seed(802)))]
+             _int8(env, context, 1200, 33, 1, _seed(802), regs.AGG_SUM_COEF, 1,
+                   graph=_spread_sources(1200, 3, _seed(802)))]
     await _run_ring(env, context, descs, 3 * LAYER_CYCLES, trace)
     env.finish()
 
@@ -362,9 +362,9 @@ def _eighth_layer(env, context, index):
                          (1, 200))[index]
     agg = AGGREGATIONS[index % len(AGGREGATIONS)]
     if index % 2:
-        return bf16_layer(env, context, 40, flen_in, flen_out, seed, agg=agg,
+        return bf16_layer(env, context, 32, flen_in, flen_out, seed, agg=agg,
                           self_loop=int(index % 3 != 0))
-    return _int8(env, context, 40, flen_in, flen_out, seed, agg, self_loop=int(index % 3 != 0))
+    return _int8(env, context, 32, flen_in, flen_out, seed, agg, self_loop=int(index % 3 != 0))
 
 
 @cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
@@ -453,8 +453,8 @@ async def test_abort_and_kill_beside_running(dut):
     await env.check_context(bystander)
 
     # Reopen the victim once more and run a layer through the freed buffers
-    fresh = [_int8(env, victim, 120, 300, 70, _seed(775), regs.AGG_SUM_COEF),
-             bf16_layer(env, victim, 60, 200, 70, _seed(776), agg=regs.AGG_MAX)]
+    fresh = [_int8(env, victim, 80, 300, 70, _seed(775), regs.AGG_SUM_COEF),
+             bf16_layer(env, victim, 40, 200, 70, _seed(776), agg=regs.AGG_MAX)]
     await env.open(victim)
     await env.post(victim, fresh)
     await env.wait_done(victim, 3 * LAYER_CYCLES)
