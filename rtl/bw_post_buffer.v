@@ -62,8 +62,10 @@ module bw_post_buffer (
     output wire                                   m_wd_last,
     input  wire                                   s_wb0_valid,
     input  wire [`BW_CTX_W-1:0]                   s_wb0_ctx,
+    input  wire                                   s_wb0_err,
     input  wire                                   s_wb1_valid,
     input  wire [`BW_CTX_W-1:0]                   s_wb1_ctx,
+    input  wire                                   s_wb1_err,
 
     // Layer completions
     output wire                                   m_done_valid,
@@ -75,7 +77,9 @@ module bw_post_buffer (
     output wire [`BW_NCTX-1:0]                    quiet
 );
 
-    localparam LANES     = `BW_TILE_OUT;
+    // One byte-wide bank per byte of a memory beat; a beat in brings BW_TILE_OUT bytes
+    localparam LANES     = `BW_STRB_W;
+    localparam COL_W     = $clog2(`BW_TILE_OUT);
     localparam RING_W    = 10;
     localparam REGION    = 512;
     localparam REGION_W  = 9;
@@ -199,7 +203,7 @@ module bw_post_buffer (
                 /* verilator lint_off CMPCONST */
                 bank_addr_reg[lane] <= (lane[5:0] < rot) ? rot_next : rot_pos;
                 /* verilator lint_on CMPCONST */
-                bank_data_reg[lane] <= rot_data[8*element +: 8];
+                bank_data_reg[lane] <= rot_data[8*element[COL_W-1:0] +: 8];
             end
         end
     endgenerate
@@ -544,8 +548,10 @@ module bw_post_buffer (
         .wr_ctx          (sel_ctx),
         .s_wb0_valid     (s_wb0_valid),
         .s_wb0_ctx       (s_wb0_ctx),
+        .s_wb0_err       (s_wb0_err),
         .s_wb1_valid     (s_wb1_valid),
         .s_wb1_ctx       (s_wb1_ctx),
+        .s_wb1_err       (s_wb1_err),
         .layer_flushed   (group_end && group_done_reg[sel_slot]),
         .layer_ctx       (sel_ctx),
         .layer_ring      (group_ring_reg[sel_slot]),
