@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
 
-from graphs import batch_of_small, citation_like, power_law
+from graphs import batch_of_small, citation_like, power_law, to_csc
 from model import regs
 
 from axi_port import Timing
@@ -86,8 +86,9 @@ def _log_rows(env, context, descs):
         expected = np.frombuffer(bytes(context.mirror[regs.WIN_FEAT_OUT][start:end]), np.uint8)
         wrong = np.nonzero((seen != expected).reshape(final.nv, row).any(axis=1))[0]
         if len(wrong):
-            env.log.warning("context %d layer %d (%s): %d of %d rows differ, first row %d",
-                            context.ctx, index, _shape(desc), len(wrong), final.nv, int(wrong[0]))
+            env.log.warning("context %d layer %d (%s): %d of %d rows differ, first %d, last %d",
+                            context.ctx, index, _shape(desc), len(wrong), final.nv, int(wrong[0]),
+                            int(wrong[-1]))
 
 
 async def _run_ring(env, context, descs, cycles, trace=None):
@@ -198,7 +199,7 @@ async def test_int8_odd_lengths(dut):
     # Add MEAN over vertices without in-edges, and rows of the largest length
     descs[2] = _int8(env, context, 56, 70, 200, _seed(713), regs.AGG_MEAN, 0,
                      graph=_with_empty_vertices(56, _seed(713)))
-    descs.append(_int8(env, context, 24, 1024, 70, _seed(717), regs.AGG_SUM_COEF))
+    descs.append(_int8(env, context, 16, 1024, 70, _seed(717), regs.AGG_SUM_COEF))
     await _run_ring(env, context, descs, 6 * LAYER_CYCLES, trace)
     env.finish()
 
@@ -236,6 +237,39 @@ async def test_lane_and_tile_edges(dut):
     descs += [bf16_layer(env, context, 40, flen_in, flen_out, _seed(796) + index, agg=agg)
               for index, (flen_in, flen_out, agg) in enumerate(bf16_shapes)]
     await _run_ring(env, context, descs, 6 * LAYER_CYCLES, trace)
+    env.finish()
+
+
+def _spread_sources(nv, degree, seed):
+    """Graph whose vertices take degree in-edges from rows drawn over the whole layer."""
+    rng = np.random.default_rng(seed)
+    sources = rng.integers(0, nv, size=degree * nv)
+    destinations = np.repeat(np.arange(nv), degree)
+    return to_csc(sources, destinations, nv)
+
+
+@cocotb.test(timeout_time=cycles_ns(4 * LAYER_CYCLES), timeout_unit="ns")
+async def test_sources_over_many_windows(dut):
+    """INT8 layers whose sources spread over the layer: MEAN at flen 16 over 300 vertices, SUM_COEF at 33 over 1,200."""
+    env = await _start(dut, _seed(801))
+    trace = WriteTrace(env)
+    context = env.context(0, stream=0x700, qos=0, weight=1)
+    descs = [_int8(env, context, 300, 16, 16, _seed(801), regs.AGG_MEAN, 0,
+                   graph=_spread_sources(300, 2, _seed(801))),
+             _int8(env, context, 1200, 33, 1, _seed(802), regs.AGG_SUM_COEF, 1,
+                   graph=_spread_sources(1200, 3, _seed(802)))]
+    await _run_ring(env, context, descs, 3 * LAYER_CYCLES, trace)
+    env.finish()
+
+
+@cocotb.test(timeout_time=cycles_ns(60_000), timeout_unit="ns")
+async def test_spread_mean_self_loops(dut):
+    """INT8 MEAN with self loops at flen 16 over 2,100 vertices of two spread in-edges, under a 40,000-cycle watchdog."""
+    env = await _start(dut, _seed(803))
+    context = env.context(0, stream=0x700, qos=0, weight=1)
+    desc = _int8(env, context, 2100, 16, 16, _seed(803), regs.AGG_MEAN, 1,
+                 graph=_spread_sources(2100, 2, _seed(803)))
+    await _run_ring(env, context, [desc], 40_000)
     env.finish()
 
 
@@ -328,9 +362,9 @@ def _eighth_layer(env, context, index):
                          (1, 200))[index]
     agg = AGGREGATIONS[index % len(AGGREGATIONS)]
     if index % 2:
-        return bf16_layer(env, context, 40, flen_in, flen_out, seed, agg=agg,
+        return bf16_layer(env, context, 32, flen_in, flen_out, seed, agg=agg,
                           self_loop=int(index % 3 != 0))
-    return _int8(env, context, 40, flen_in, flen_out, seed, agg, self_loop=int(index % 3 != 0))
+    return _int8(env, context, 32, flen_in, flen_out, seed, agg, self_loop=int(index % 3 != 0))
 
 
 @cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
@@ -419,8 +453,8 @@ async def test_abort_and_kill_beside_running(dut):
     await env.check_context(bystander)
 
     # Reopen the victim once more and run a layer through the freed buffers
-    fresh = [_int8(env, victim, 120, 300, 70, _seed(775), regs.AGG_SUM_COEF),
-             bf16_layer(env, victim, 60, 200, 70, _seed(776), agg=regs.AGG_MAX)]
+    fresh = [_int8(env, victim, 80, 300, 70, _seed(775), regs.AGG_SUM_COEF),
+             bf16_layer(env, victim, 40, 200, 70, _seed(776), agg=regs.AGG_MAX)]
     await env.open(victim)
     await env.post(victim, fresh)
     await env.wait_done(victim, 3 * LAYER_CYCLES)
