@@ -438,7 +438,7 @@ Every lane count of the engine follows ``BW_LANES`` of the size section of ``rtl
      - 8
      - 4
 
-A pair beat keeps its second row in the upper half of the lanes and the upper half of ``m_pw_mask``, as at full size. ``m_pr_first`` and ``m_pw_first`` are the chunk times the chunk length of the format. At the reduced size the accumulator and carry RAMs of a core exceed 4,096 bits and map to register-file macros, while the partial-row RAM (4 words of 512 bits) stays in flip-flops. Four partial-row slots let a run start from a partial row only every other cycle or so, which costs rate but no function. The rates of Throughput and size were measured at full size only.
+A pair beat keeps its second row in the upper half of the lanes and the upper half of ``m_pw_mask``, as at full size. ``m_pr_first`` and ``m_pw_first`` are the chunk times the chunk length of the format. At the reduced size the accumulator and carry RAMs of a core exceed 4,096 bits and map to register-file macros, while the partial-row RAM (4 words of 512 bits) stays in flip-flops. Four partial-row slots let a run start from a partial row only every other cycle or so, which costs rate but no function. The rates of Throughput and size were measured at full size only. ``make pnr UNIT=bw_agg`` lays out the reduced build, and the layout guide gives its figures.
 
 Not built
 ---------

@@ -156,7 +156,7 @@ The banks, the granules of an access and the half follow the size section of ``r
      - 4
      - 2
 
-The second row of a pair takes the upper half of the banks, so its access starts ``BW_LANES / 32`` granules before the row. A reduced half holds 8,192 elements. ``bw_cmd`` sizes its intervals from the same macro, so ``V_MAX * (pad16(flen_in) + pad16(hidden))`` stays within the half at either size.
+The second row of a pair takes the upper half of the banks, so its access starts ``BW_LANES / 32`` granules before the row. A reduced half holds 8,192 elements. ``bw_cmd`` sizes its intervals from the same macro, so ``V_MAX * (pad16(flen_in) + pad16(hidden))`` stays within the half at either size. ``make pnr UNIT=bw_pipe`` lays out the reduced build, and the layout guide gives its figures.
 
 Not built
 ---------
