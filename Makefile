@@ -6,7 +6,7 @@ PYTHON      ?= python3
 BUILD       := build
 
 # Shipped builds as file-list:top, the second with the RAMs on PDK macros
-SHIPPED_BUILDS := rtl/bw_gnn.f:bw_gnn syn/bw_gnn_macros.f:bw_gnn
+SHIPPED_BUILDS := rtl/bw_gnn.f:bw_gnn syn/bw_gnn_macros.f:bw_gnn syn/bw_gnn_reduced.f:bw_gnn
 ELAB_BUILDS    := rtl/bw_gnn.f:bw_gnn
 
 # Wall-clock limit of one bench, in seconds, times a scale that leaves room for a loaded
@@ -277,7 +277,7 @@ PNR_LIST  := syn/bw_gnn_macros.f
 PNR_SDC   := pnr/unit.sdc
 
 # Units laid out at the reduced sizes of syn/bw_size_reduced.vh; the rest are laid out whole
-PNR_REDUCED      := bw_edge bw_gather
+PNR_REDUCED      := bw_edge bw_gather bw_agg bw_pipe bw_comb bw_post
 PNR_REDUCED_LIST := syn/bw_gnn_reduced.f
 
 # Top-level smoke test of the reduced block, after the reduced unit list it swaps netlists into
