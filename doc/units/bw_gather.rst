@@ -345,4 +345,6 @@ Not done
 * The response queues hold ``BW_GATHER_CREDITS`` beats each, because a bound on bank conflicts between the two ports is not proven, so each queue must take every outstanding beat.
 * Fetch jobs leave the bank queues in turn, not in the order of their rows.
 * The twelve staging words are 12,288 flip-flops beside the buffer banks.
+* Since the edge stage was pipelined, the unit has been synthesized alone only at the reduced sizes, not at full size with ``make synth UNIT=bw_gather``.
+* A row read ahead is held back by an earlier edge on the same banks even when that edge is not read ahead itself, which a walk through the positions would avoid.
 * ``rtl/bw_gather.v`` holds about 860 lines and ``rtl/bw_gather_read.v`` about 780, above the split guideline of about 600 lines of logic.
