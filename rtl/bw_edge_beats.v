@@ -2,7 +2,8 @@
 `include "bw_defs.vh"
 
 module bw_edge_beats #(
-    parameter BEAT_W = 12
+    parameter BEAT_W = 12,
+    parameter WIDTH  = `BW_DATA_W
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -15,16 +16,16 @@ module bw_edge_beats #(
     // Region RAM
     output wire                    re,
     output wire [BEAT_W-1:0]       raddr,
-    input  wire [`BW_DATA_W-1:0]   rdata,
+    input  wire [WIDTH-1:0]        rdata,
 
     // Two beats at hand, the lower first
     output wire                    ready,
-    output wire [2*`BW_DATA_W-1:0] window
+    output wire [2*WIDTH-1:0]      window
 );
 
   // Three beats in a ring: two at hand and one fetched ahead. A shift moves only the head, so the
   // late shift of the reader never reaches the beat registers.
-  reg [`BW_DATA_W-1:0] beat_reg [0:2];
+  reg [WIDTH-1:0]      beat_reg [0:2];
   reg [1:0]            head_reg;
   reg [1:0]            valid_reg;
   reg                  pending_reg;

@@ -79,6 +79,7 @@ module bw_edge_flat (
 
   integer j;
   integer k;
+  integer n;
 
   // The low bits of an element's position select its lane
   /* verilator lint_off UNUSEDSIGNAL */
@@ -107,8 +108,12 @@ module bw_edge_flat (
   // Position of the cursor in the two beats at the RAM outputs. The RAMs are read at the cursor's
   // beat every cycle of the run, so that the read address never waits for the read data, and the
   // two beats then hold the cursor and the four terms after it however far the cursor moved.
-  reg [4:0]  rowidx_shift_reg;
-  reg [5:0]  coef_shift_reg;
+  // The position is kept once per lane, so that each copy drives the select of one lane only.
+  reg [4:0]  rowidx_pick_reg [0:LANES-1];
+  reg [5:0]  coef_pick_reg   [0:LANES-1];
+
+  // Positions of the first five column ends in the clamped colptr window, one copy per end
+  reg [4:0]  bound_pick_reg  [0:LANES];
 
   // Edges of the last group, sent when the next one is taken or the window closes
   reg                    held_valid_reg;
@@ -128,8 +133,16 @@ module bw_edge_flat (
   wire [11:0] colptr_last_beat  = slot * COLPTR_BEATS + {4'd0, last_pos[13:6]};
   wire [11:0] self_first_beat   = slot * SELF_BEATS;
 
+  // Colptr beats travel with their entries clamped to the work unit
+  localparam BOUNDS_W = 16 * 13;
+  localparam RING_W   = `BW_DATA_W + BOUNDS_W;
+
+  reg  [BOUNDS_W-1:0]       colptr_bounds;
   wire                      colptr_ready;
-  wire [2*`BW_DATA_W-1:0]   colptr_window;
+  wire [2*RING_W-1:0]       colptr_ring;
+  wire [2*`BW_DATA_W-1:0]   colptr_window = {colptr_ring[RING_W +: `BW_DATA_W], colptr_ring[0 +: `BW_DATA_W]};
+  wire [2*BOUNDS_W-1:0]     bound_window  = {colptr_ring[RING_W + `BW_DATA_W +: BOUNDS_W],
+                                             colptr_ring[`BW_DATA_W +: BOUNDS_W]};
   wire                      colptr_buffer_re;
   wire [11:0]               colptr_buffer_raddr;
   wire                      self_ready;
@@ -137,7 +150,9 @@ module bw_edge_flat (
   wire                      colptr_shift;
   wire                      self_shift;
 
-  bw_edge_beats u_colptr_beats (
+  bw_edge_beats #(
+    .WIDTH (RING_W)
+  ) u_colptr_beats (
     .clk          (clk),
     .rst_n        (rst_n),
     .restart      (phase_reg == P_LAST),
@@ -145,9 +160,9 @@ module bw_edge_flat (
     .shift        (colptr_shift),
     .re           (colptr_buffer_re),
     .raddr        (colptr_buffer_raddr),
-    .rdata        (colptr_rdata),
+    .rdata        ({colptr_bounds, colptr_rdata}),
     .ready        (colptr_ready),
-    .window       (colptr_window)
+    .window       (colptr_ring)
   );
 
   bw_edge_beats u_self_beats (
@@ -171,28 +186,40 @@ module bw_edge_flat (
   wire [31:0] last_entry = colptr_rdata[last_lane * 32 +: 32];
   wire [31:0] end_e      = first_e + {19'd0, num_e};
 
-  // Colptr entries from the current column on, relative to the work unit and clamped to it
-  reg [31:0] entry        [0:5];
+  // Clamp an entry to the work unit's edges, relative to its first edge
+  function [12:0] edge_bound;
+    input [31:0] value;
+    input [31:0] first;
+    input [31:0] last;
+    input [12:0] count;
+    begin
+      if (value >= last) begin
+        edge_bound = count;
+      end else if (value <= first) begin
+        edge_bound = 13'd0;
+      end else begin
+        edge_bound = value[12:0] - first[12:0];
+      end
+    end
+  endfunction
+
+  // Clamp every entry of an arriving colptr beat, so that the steps need no wide compare
+  always @* begin
+    for (j = 0; j < 16; j = j + 1) begin
+      colptr_bounds[j * 13 +: 13] = edge_bound(colptr_rdata[j * 32 +: 32], first_e, end_e, num_e);
+    end
+  end
+
+  // Ends of the columns from the current one on, relative to the work unit and clamped to it
   reg [12:0] column_bound [0:4];
   reg [12:0] column_end   [0:4];
-  reg [4:0]  entry_lane;
   reg        bound_wins;
   integer    a;
   integer    b;
   always @* begin
-    for (j = 0; j < 6; j = j + 1) begin
-      entry_lane = {1'b0, colptr_lane_reg} + j[4:0];
-      entry[j]   = colptr_window[entry_lane * 32 +: 32];
-    end
     column_bound[0] = col_end_reg;
     for (j = 1; j < 5; j = j + 1) begin
-      if (entry[j+1] >= end_e) begin
-        column_bound[j] = num_e;
-      end else if (entry[j+1] <= first_e) begin
-        column_bound[j] = 13'd0;
-      end else begin
-        column_bound[j] = entry[j+1][12:0] - first_e[12:0];
-      end
+      column_bound[j] = bound_window[bound_pick_reg[j] * 13 +: 13];
     end
 
     // Take the largest bound so far, from every pairwise compare at once
@@ -215,8 +242,7 @@ module bw_edge_flat (
   end
 
   // The first column's end, clamped like the others
-  wire [12:0] first_end = (entry[1] >= end_e) ? num_e :
-                          (entry[1] <= first_e) ? 13'd0 : (entry[1][12:0] - first_e[12:0]);
+  wire [12:0] first_end  = bound_window[bound_pick_reg[0] * 13 +: 13];
 
   // Next four real edges and the self coefficients of the next four columns
   reg [31:0] cand_row   [0:LANES-1];
@@ -227,8 +253,8 @@ module bw_edge_flat (
   reg [5:0]  self_lane;
   always @* begin
     for (j = 0; j < LANES; j = j + 1) begin
-      row_lane     = rowidx_shift_reg + j[4:0];
-      coef_lane    = coef_shift_reg + j[5:0];
+      row_lane     = rowidx_pick_reg[j];
+      coef_lane    = coef_pick_reg[j];
       self_lane    = {1'b0, self_lane_reg} + j[5:0];
       cand_row[j]  = row_lane[4] ? rowidx_next_rdata[row_lane[3:0] * 32 +: 32] :
                                    rowidx_rdata[row_lane[3:0] * 32 +: 32];
@@ -437,7 +463,7 @@ module bw_edge_flat (
   assign done     = closing;
 
   // Faults of the pass
-  wire first_bad = (entry[0] != first_e);
+  wire first_bad = (colptr_window[colptr_lane_reg * 32 +: 32] != first_e);
   always @* begin
     fault        = 1'b0;
     fault_code   = `BW_FAULT_SLICE;
@@ -532,15 +558,19 @@ module bw_edge_flat (
               have_prev_reg   <= 1'b0;
               rowidx_lane_reg  <= rowidx_off[5:2];
               coef_lane_reg    <= coef_low[5:1];
-              rowidx_shift_reg <= {1'b0, rowidx_off[5:2]};
-              coef_shift_reg   <= {1'b0, coef_low[5:1]};
+              for (n = 0; n < LANES; n = n + 1) begin
+                rowidx_pick_reg[n] <= {1'b0, rowidx_off[5:2]} + n[4:0];
+                coef_pick_reg[n]   <= {1'b0, coef_low[5:1]} + n[5:0];
+              end
               phase_reg       <= ((num_v == 11'd0) || ((num_e == 13'd0) && !with_self)) ? P_CLOSE : P_RUN;
             end
           end
 
           P_RUN: begin
-            rowidx_shift_reg <= {1'b0, rowidx_lane_reg} + {2'd0, cursor_move};
-            coef_shift_reg   <= {1'b0, coef_lane_reg} + {3'd0, cursor_move};
+            for (n = 0; n < LANES; n = n + 1) begin
+              rowidx_pick_reg[n] <= {1'b0, rowidx_lane_reg} + n[4:0] + {2'd0, cursor_move};
+              coef_pick_reg[n]   <= {1'b0, coef_lane_reg} + n[5:0] + {3'd0, cursor_move};
+            end
             if (fault) begin
               phase_reg <= P_IDLE;
             end else if (take) begin
@@ -552,6 +582,9 @@ module bw_edge_flat (
               have_prev_reg   <= step_have_prev;
               prev_row_reg    <= step_prev;
               colptr_lane_reg <= colptr_move[3:0];
+              for (n = 0; n <= LANES; n = n + 1) begin
+                bound_pick_reg[n] <= {1'b0, colptr_move[3:0]} + n[4:0] + 5'd1;
+              end
               self_lane_reg   <= self_move[4:0];
               rowidx_lane_reg <= rowidx_off[5:2] + cursor_next[3:0];
               coef_lane_reg   <= coef_low[5:1] + cursor_next[4:0];
@@ -576,6 +609,9 @@ module bw_edge_flat (
       // Window position of the first colptr entry and self coefficient
       if (phase_reg == P_LAST) begin
         colptr_lane_reg <= colptr_off[5:2];
+        for (n = 0; n <= LANES; n = n + 1) begin
+          bound_pick_reg[n] <= {1'b0, colptr_off[5:2]} + n[4:0] + 5'd1;
+        end
         self_lane_reg   <= self_first_lane;
       end
 
