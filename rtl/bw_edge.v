@@ -166,8 +166,14 @@ module bw_edge (
                                  (slot_state_reg[fetch_slot] == ST_FETCH) && !ctx_kill[slot_ctx[fetch_slot]];
 
   reg [1:0]        fetch_kind_reg;
-  reg              fetch_started_reg;
   reg [25:0]       fetch_beat_reg;
+
+  // Beat range of the current kind, registered in the first cycle of the kind, so that the read
+  // request leaves from flops and not from the info multiplexer and the range adders
+  reg              range_ready_reg;
+  reg [25:0]       range_first_reg;
+  reg [25:0]       range_last_reg;
+  reg              range_empty_reg;
   reg [CREDIT_W:0]   credit_reg;
 
   wire [`BW_D_AGG]  fetch_agg     = fetch_info[`BW_D_AGG];
@@ -210,15 +216,15 @@ module bw_edge (
   wire [25:0] range_last_beat  = range_end_byte[31:6];
   wire        range_empty      = (range_bytes == 32'd0) ||
                                  (fetch_sampled && (fetch_kind_reg != KIND_ROWIDX));
-  wire [25:0] cur_beat         = fetch_started_reg ? fetch_beat_reg : range_first_beat;
-  wire        cur_two          = !cur_beat[0] && (cur_beat != range_last_beat);
-  wire [25:0] cur_rel          = cur_beat - range_first_beat;
-  wire        cur_last         = cur_two ? (cur_beat + 26'd1 == range_last_beat) :
-                                           (cur_beat == range_last_beat);
+  wire [25:0] cur_beat         = fetch_beat_reg;
+  wire        cur_two          = !cur_beat[0] && (cur_beat != range_last_reg);
+  wire [25:0] cur_rel          = cur_beat - range_first_reg;
+  wire        cur_last         = cur_two ? (cur_beat + 26'd1 == range_last_reg) :
+                                           (cur_beat == range_last_reg);
   wire [CREDIT_W:0] cur_need     = cur_two ? 2 : 1;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign m_rd_valid  = rst_n && fetch_live && !range_empty && (credit_reg >= cur_need);
+  assign m_rd_valid  = rst_n && fetch_live && range_ready_reg && !range_empty_reg && (credit_reg >= cur_need);
   assign m_rd_ctx    = slot_ctx[fetch_slot];
   assign m_rd_win    = `BW_WIN_GRAPH;
   assign m_rd_offset = {cur_beat, 6'd0};
@@ -233,7 +239,7 @@ module bw_edge (
   assign m_rd_tag    = {fetch_slot_tag, fetch_kind_reg, cur_rel[10:0]};
 
   wire rd_take    = m_rd_valid && m_rd_ready;
-  wire kind_done  = fetch_live && (range_empty || (rd_take && cur_last));
+  wire kind_done  = fetch_live && range_ready_reg && (range_empty_reg || (rd_take && cur_last));
   wire fetch_done = kind_done && (fetch_kind_reg == KIND_SELF);
   wire fetch_skip = fetch_have && !fetch_live;
 
@@ -647,7 +653,7 @@ module bw_edge (
       order_drop_reg    <= {ORDER{1'b0}};
       scan_owner_valid_reg <= 1'b0;
       fetch_kind_reg    <= KIND_COLPTR;
-      fetch_started_reg <= 1'b0;
+      range_ready_reg   <= 1'b0;
       fetch_beat_reg    <= 26'd0;
       credit_reg        <= CREDITS[CREDIT_W:0];
       drain_turn_reg    <= 1'b0;
@@ -668,15 +674,20 @@ module bw_edge (
 
       // Walk kinds and beats of the fetch slot
       if (fetch_skip || fetch_done) begin
-        queue_fetch_reg   <= queue_fetch_reg + 1'b1;
-        fetch_kind_reg    <= KIND_COLPTR;
-        fetch_started_reg <= 1'b0;
+        queue_fetch_reg <= queue_fetch_reg + 1'b1;
+        fetch_kind_reg  <= KIND_COLPTR;
+        range_ready_reg <= 1'b0;
       end else if (kind_done) begin
-        fetch_kind_reg    <= fetch_kind_reg + 1'b1;
-        fetch_started_reg <= 1'b0;
+        fetch_kind_reg  <= fetch_kind_reg + 1'b1;
+        range_ready_reg <= 1'b0;
+      end else if (fetch_live && !range_ready_reg) begin
+        range_ready_reg <= 1'b1;
+        range_first_reg <= range_first_beat;
+        range_last_reg  <= range_last_beat;
+        range_empty_reg <= range_empty;
+        fetch_beat_reg  <= range_first_beat;
       end else if (rd_take) begin
-        fetch_started_reg <= 1'b1;
-        fetch_beat_reg    <= cur_beat + (cur_two ? 26'd2 : 26'd1);
+        fetch_beat_reg <= cur_beat + (cur_two ? 26'd2 : 26'd1);
       end
 
       if (wu_take) begin
