@@ -7,8 +7,8 @@ module bw_edge_pick (
     input  wire [`BW_DATA_W-1:0]           rowidx_next_rdata,
     input  wire [`BW_DATA_W-1:0]           coef_rdata,
     input  wire [`BW_DATA_W-1:0]           coef_next_rdata,
-    input  wire [3:0]                      rowidx_base,
-    input  wire [4:0]                      coef_base,
+    input  wire [4:0]                      rowidx_base,
+    input  wire [5:0]                      coef_base,
 
     // Edge at the cursor, checked by the scan
     input  wire [31:0]                     first_row,
@@ -67,8 +67,8 @@ module bw_edge_pick (
     cand_coef[0] = coef_on ? first_coef : 16'd0;
     cand_ok[0]   = first_ok;
     for (j = 1; j < LANES; j = j + 1) begin
-      row_lane     = {1'b0, rowidx_base} + j[4:0];
-      coef_lane    = {1'b0, coef_base} + j[5:0];
+      row_lane     = rowidx_base + j[4:0];
+      coef_lane    = coef_base + j[5:0];
       cand_row[j]  = row_lane[4] ? rowidx_next_rdata[row_lane[3:0] * 32 +: 32] :
                                    rowidx_rdata[row_lane[3:0] * 32 +: 32];
       cand_coef[j] = !coef_on ? 16'd0 :

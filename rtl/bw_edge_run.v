@@ -112,8 +112,10 @@ module bw_edge_run (
   reg        run_first_reg;
   reg        have_prev_reg;
   reg [31:0] prev_row_reg;
-  reg [3:0]  rowidx_lane_reg;
-  reg [4:0]  coef_lane_reg;
+  // Position of the cursor in the two beats at the RAM outputs. A run reads the pairs at the
+  // cursor's beat in every cycle, so that the read address never waits for the read data.
+  reg [4:0]  rowidx_lane_reg;
+  reg [5:0]  coef_lane_reg;
 
   reg                    held_edge_valid_reg;
   reg [LANES*ITEM_W-1:0] held_edges_reg;
@@ -121,8 +123,10 @@ module bw_edge_run (
 
   wire [1:0] held_last = held_count_reg[1:0] - 2'd1;
 
-  assign rowidx_word = rowidx_rdata[rowidx_lane_reg * 32 +: 32];
-  wire [15:0] coef_word = coef_rdata[coef_lane_reg * 16 +: 16];
+  assign rowidx_word = rowidx_lane_reg[4] ? rowidx_next_rdata[rowidx_lane_reg[3:0] * 32 +: 32] :
+                                            rowidx_rdata[rowidx_lane_reg[3:0] * 32 +: 32];
+  wire [15:0] coef_word = coef_lane_reg[5] ? coef_next_rdata[coef_lane_reg[4:0] * 16 +: 16] :
+                                            coef_rdata[coef_lane_reg[4:0] * 16 +: 16];
 
   assign next_valid = next_valid_reg;
   assign held_valid = held_edge_valid_reg;
@@ -299,9 +303,9 @@ module bw_edge_run (
   // Reads and pushes of the run
   always @* begin
     rowidx_re       = 1'b0;
-    rowidx_raddr    = element_beat(rowidx_base, rowidx_low, {cursor_next, 2'b00});
+    rowidx_raddr    = element_beat(rowidx_base, rowidx_low, {cursor_reg, 2'b00});
     coef_re         = 1'b0;
-    coef_raddr      = element_beat(coef_base, coef_low, {1'b0, cursor_next, 1'b0});
+    coef_raddr      = element_beat(coef_base, coef_low, {1'b0, cursor_reg, 1'b0});
     sorted_re       = 1'b0;
     sorted_raddr    = cursor_next[11:0];
     col_re          = 1'b0;
@@ -328,20 +332,18 @@ module bw_edge_run (
     end
 
     if (in_edge) begin
+      rowidx_re = 1'b1;
+      coef_re   = 1'b1;
       if (emit_any) begin
         edge_push   = held_edge_valid_reg;
         dedup_valid = 1'b1;
         if ((real_count != 3'd0) && (cursor_next != cursor_end_reg)) begin
-          rowidx_re = 1'b1;
-          coef_re   = 1'b1;
           sorted_re = sampled;
         end
         if (run_done) begin
           col_we    = 1'b1;
           col_waddr = col_reg;
           col_wdata = {stop_coef, selfcoef_reg, 1'b1, self_left, stop_row, cursor_end_reg, cursor_next};
-          rowidx_re = 1'b0;
-          coef_re   = 1'b0;
         end
         if (fast_close) begin
           edge_push       = 1'b1;
@@ -420,7 +422,13 @@ module bw_edge_run (
       end
 
       if (in_hub) begin
-        rowidx_lane_reg <= rowidx_low[5:2] + hub_index[3:0];
+        rowidx_lane_reg <= {1'b0, rowidx_low[5:2] + hub_index[3:0]};
+      end
+
+      // Follow the cursor within the beats read at its beat this cycle
+      if (in_edge) begin
+        rowidx_lane_reg <= {1'b0, rowidx_low[5:2] + cursor_reg[3:0]} + {2'd0, emit_any ? real_count : 3'd0};
+        coef_lane_reg   <= {1'b0, coef_low[5:1] + cursor_reg[4:0]} + {3'd0, emit_any ? real_count : 3'd0};
       end
 
       // Hold the lanes taken this cycle and move the cursor past them
@@ -437,8 +445,6 @@ module bw_edge_run (
           cursor_reg      <= cursor_next;
           have_prev_reg   <= 1'b1;
           prev_row_reg    <= emit_last_row;
-          rowidx_lane_reg <= rowidx_low[5:2] + cursor_next[3:0];
-          coef_lane_reg   <= coef_low[5:1] + cursor_next[4:0];
         end
         if (fast_close) begin
           held_edge_valid_reg <= 1'b0;
@@ -468,8 +474,8 @@ module bw_edge_run (
         run_first_reg   <= !take_first;
         have_prev_reg   <= take_first && !next_self_ok;
         prev_row_reg    <= {8'd0, column_head};
-        rowidx_lane_reg <= rowidx_low[5:2] + entry_cursor[3:0];
-        coef_lane_reg   <= coef_low[5:1] + entry_cursor[4:0];
+        rowidx_lane_reg <= {1'b0, rowidx_low[5:2] + entry_cursor[3:0]};
+        coef_lane_reg   <= {1'b0, coef_low[5:1] + entry_cursor[4:0]};
         next_valid_reg  <= next_any;
         if (next_any) begin
           next_col_reg <= next_col;

@@ -8,7 +8,7 @@ Slots and reads
 
 A work unit is accepted while a slot is free and the order queue has room. Its info vector is kept in the slot, and the slot's context is the owner tag. Slots are read, scanned and sent in dispatch order, so both streams keep the order in which ``bw_cmd`` dispatched. A slot is held from dispatch until the marker of its work unit has been taken on ``m_edge_*``, because its edge queue region is tied to it.
 
-For each slot the unit reads four ranges of the graph window through lane ``BW_RD_EDGE``. A range is read as whole 64-byte beats, two beats at a time from an even beat and one beat otherwise, so no read crosses a 128-byte boundary.
+For each slot the unit reads four ranges of the graph window through lane ``BW_RD_EDGE``. A range is read as whole 64-byte beats, two beats at a time from an even beat and one beat otherwise, so no read crosses a 128-byte boundary. The beat range of each range is computed and registered in its first cycle, so a range costs one cycle before its first request, and an empty range two cycles.
 
 .. list-table::
    :header-rows: 1
@@ -100,7 +100,7 @@ Each window then runs these steps:
 1. The window starts at the smallest effective head over all columns, so empty rows are skipped (sliding). The minimum is taken in three registered steps: over groups of 4 heads, over groups of 32 heads, and over all of them, so it is ready three cycles after the step starts. This is how the first window of a work unit is found. For every later window it is the smaller of two values kept during the window before: the smallest head above that window's end, taken from the same tree while the window's columns are marked and ready three cycles later, and the smallest new head written by a column of that window when its run closed. If no column has a term left, the work unit ends.
 2. The window covers ``start`` to ``start + H - 1``. Every column whose effective head lies in the window is marked in a 1,024-bit mask. Pulling the end back to the last row with an edge (shrinking) does not change which terms fall inside, so the unit does not compute it.
 3. The marked columns are taken in ascending order through a two-level priority encoder. While a column's run streams, the state of the next marked column is read. The state holds the row and coefficient of the column's next edge, so the first term of a window's first column is sent from its state in ``S_COL``, in the cycle in which the rowidx RAM is read at the column's cursor. Sampled columns wait for that read instead.
-4. A run takes up to four terms per cycle. The rowidx and coef RAMs return the beat that holds the cursor and the beat after it, so the next four edges of the column are always at hand. A lane is taken while its edge lies in the column's range and the window, its row is below ``nv`` and not below the row of the lane before it. The self edge goes in front of the first real edge whose row is at or above its own vertex, and the real edges behind it move up one lane. A lane whose row fails a check stops the group, and the next cycle reports the fault on that edge as lane 0, so every edge ahead of the bad one is sent and none behind it. When the edge after the group lies past the window or the column has no edge left, and the self edge is not still due in the window, the run closes in the same cycle: the last lane gets ``run_last``, the column state and head are written back, and the next marked column starts in the next cycle with reads at its own cursor. If that group is the whole window, the window closes in the same cycle too and the next one opens. Otherwise the run closes in the next cycle, which also sends the first term of the next column from its state. When that run is the window's last, its close also closes the window with the held edges and opens the next window in the same cycle, once the minimum above the window is ready.
+4. A run takes up to four terms per cycle. The rowidx and coef RAMs return the beat that holds the cursor and the beat after it, so the next four edges of the column are always at hand. The run reads them at the beat of its cursor in every cycle and keeps the cursor's position within the two beats in a register, so the read address comes from flops and not from the lanes taken in the same cycle. A lane is taken while its edge lies in the column's range and the window, its row is below ``nv`` and not below the row of the lane before it. The self edge goes in front of the first real edge whose row is at or above its own vertex, and the real edges behind it move up one lane. A lane whose row fails a check stops the group, and the next cycle reports the fault on that edge as lane 0, so every edge ahead of the bad one is sent and none behind it. When the edge after the group lies past the window or the column has no edge left, and the self edge is not still due in the window, the run closes in the same cycle: the last lane gets ``run_last``, the column state and head are written back, and the next marked column starts in the next cycle with reads at its own cursor. If that group is the whole window, the window closes in the same cycle too and the next one opens. Otherwise the run closes in the next cycle, which also sends the first term of the next column from its state. When that run is the window's last, its close also closes the window with the held edges and opens the next window in the same cycle, once the minimum above the window is ready.
 5. The rows of the lanes taken in a cycle are registered and deduplicated in the next cycle by ``bw_edge_dedup``. A row is new when its bit in an ``H``-bit bitmap of the window is clear and it differs from the row of every earlier lane of the same cycle. The single-window pass can take lanes from several columns in one cycle, so a repeated row need not sit in the neighbouring lane. New rows collect in a buffer of up to four, and whenever more than four are at hand the first four form a group. At least one row stays in the buffer until the window closes, and the close sends the rest as the window's last group, in two groups when more than four are left, so the last row of every window can carry the flag. A group is sorted in three compare-exchange layers, each followed by a register, and written to the row queues as consecutive items, the first of which is marked as the start of a group. Every row transfer but the last of a window carries four ascending rows. The bitmap is cleared when the window closes. The queues are written up to six cycles after the scan checks them, so the scan takes a group only while every row lane has room for eight more rows, and it holds its next group or close in the cycle in which the stage still owes the last group of a window.
 6. At the end of the window the row transfer that holds the last row carries ``m_row_win_last``, and the last edge carries ``m_edge_win_last``.
 
@@ -515,7 +515,7 @@ Not done
 
 * The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at three to five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would bring the cost down to about one cycle per window. It is not built. The limit of 1,126 cycles cannot be met even then, because the work unit has 2,758 windows and a transfer on either stream never holds two windows.
 * The rows per cycle of sparse work units at ``H`` = 2,048 miss the port rate (``test_sparse_port_rate``, 0.656 against 1.0). Sending each window's first term from the column state took one cycle off every window with more than one column. The column pass overlap of `Dense work units`_ is not built, and `Target cases`_ shows that it and a one-cycle opening would still leave 0.90 rows per cycle, so the target needs the sort by source row.
-* The single-window pass (``bw_edge_flat``) still misses 425 MHz in synthesis. A synthesis of the reduced ``bw_edge`` alone with the unit constraints of the layout, run by hand outside the make targets, gives 155,422 cells and a worst slack of -234.2 ps (total -97,451 ps), against 401,653 cells and -999.6 ps at the previous reduced size with the loop through the read address. The worst path now runs from the head of the colptr beat window through the column ends and the four steps to the held group. The next paths are the read request outputs from the fetch entry (-207.4 ps) and the windowed scan's run from the rowidx RAM to the window end (-171.3 ps).
+* The single-window pass (``bw_edge_flat``) still misses 425 MHz in synthesis. A synthesis of the reduced ``bw_edge`` alone with the unit constraints of the layout, run by hand outside the make targets, gives 155,422 cells and a worst slack of -234.2 ps (total -97,451 ps), against 401,653 cells and -999.6 ps at the previous reduced size with the loop through the read address. The worst path now runs from the head of the colptr beat window through the column ends and the four steps to the held group. The next paths were the read request outputs from the fetch entry (-207.4 ps), which now leave from the registered beat range, and the windowed scan's run from the rowidx RAM to the window end (-171.3 ps) and to the coef read address, which now comes from the run's cursor.
 * The edge queue regions (``bw_edge_queue``) and the split of the scan have not been synthesized, so their timing at 425 MHz is unmeasured. The output stage reads the head region through a 16-item buffer of flops, and the region's released pointer is selected from eight by the head slot before the read address is formed.
 * Rows of a killed context are dropped at the head of the row queue only, behind the rows of other contexts queued ahead of them. They no longer keep the context busy, but a killed context's transfer already shown on ``m_row_*`` does, until ``bw_gather`` takes it, and nothing bounds that wait in ``bw_edge``.
 * The second and third steps of the smallest head take every pairwise compare of eight inputs (and then of four) at once. A synthesis of ``bw_edge_heads`` alone with the layout flow's unit constraints, run by hand outside the make targets, no longer shows a failing path between registers among its 3,000 worst endpoints (which reach -17.3 ps), against -133.7 ps for the second step and -132.1 ps for the third before. The area of the unit grew from 29,200 to 31,565 square microns. The first step still fails: the window end reaches all 1,024 head compares, and with no input delay on ``window_end`` its worst path misses by 242.7 ps (by 346.5 ps with the unit's 40% input budget). Copies of the window end register per group of heads would cut that fanout, but the synthesis merges equal registers, and registering the compares costs a cycle per window.
