@@ -515,7 +515,7 @@ Not done
 
 * The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at three to five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would bring the cost down to about one cycle per window. It is not built. The limit of 1,126 cycles cannot be met even then, because the work unit has 2,758 windows and a transfer on either stream never holds two windows.
 * The rows per cycle of sparse work units at ``H`` = 2,048 miss the port rate (``test_sparse_port_rate``, 0.656 against 1.0). Sending each window's first term from the column state took one cycle off every window with more than one column. The column pass overlap of `Dense work units`_ is not built, and `Target cases`_ shows that it and a one-cycle opening would still leave 0.90 rows per cycle, so the target needs the sort by source row.
-* The single-window pass (``bw_edge_flat``) still misses 425 MHz in synthesis. A synthesis of the reduced ``bw_edge`` alone with the unit constraints of the layout, run by hand outside the make targets, gives 155,422 cells and a worst slack of -234.2 ps (total -97,451 ps), against 401,653 cells and -999.6 ps at the previous reduced size with the loop through the read address. The worst path now runs from the head of the colptr beat window through the column ends and the four steps to the held group. The next paths were the read request outputs from the fetch entry (-207.4 ps), which now leave from the registered beat range, and the windowed scan's run from the rowidx RAM to the window end (-171.3 ps) and to the coef read address, which now comes from the run's cursor.
+* The synthesis estimate of the reduced unit still misses 425 MHz, although the layout meets it. A synthesis of the reduced ``bw_edge`` alone with the unit constraints of the layout, run by hand outside the make targets, gives 155,422 cells and a worst slack of -234.2 ps (total -97,451 ps), against 401,653 cells and -999.6 ps at the previous reduced size with the loop through the read address. Its worst path runs from the head of the colptr beat window through the column ends and the four steps to the held group. The next paths were the read request outputs from the fetch entry (-207.4 ps), which now leave from the registered beat range, and the windowed scan's run from the rowidx RAM to the window end (-171.3 ps) and to the coef read address, which now comes from the run's cursor. After these two changes ``make pnr UNIT=bw_edge`` meets setup and hold at both corners at the reduced size (worst setup +46.7 ps at WC, on the window end). The full size has not been laid out.
 * The edge queue regions (``bw_edge_queue``) and the split of the scan have not been synthesized, so their timing at 425 MHz is unmeasured. The output stage reads the head region through a 16-item buffer of flops, and the region's released pointer is selected from eight by the head slot before the read address is formed.
 * Rows of a killed context are dropped at the head of the row queue only, behind the rows of other contexts queued ahead of them. They no longer keep the context busy, but a killed context's transfer already shown on ``m_row_*`` does, until ``bw_gather`` takes it, and nothing bounds that wait in ``bw_edge``.
 * The second and third steps of the smallest head take every pairwise compare of eight inputs (and then of four) at once. A synthesis of ``bw_edge_heads`` alone with the layout flow's unit constraints, run by hand outside the make targets, no longer shows a failing path between registers among its 3,000 worst endpoints (which reach -17.3 ps), against -133.7 ps for the second step and -132.1 ps for the third before. The area of the unit grew from 29,200 to 31,565 square microns. The first step still fails: the window end reaches all 1,024 head compares, and with no input delay on ``window_end`` its worst path misses by 242.7 ps (by 346.5 ps with the unit's 40% input budget). Copies of the window end register per group of heads would cut that fanout, but the synthesis merges equal registers, and registering the compares costs a cycle per window.
