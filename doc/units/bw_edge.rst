@@ -453,7 +453,7 @@ The sizes of the unit are macros of the size section of ``rtl/bw_defs.vh``. A bu
      - 4,096
      - 512
 
-The read tag keeps three slot bits and the response queues keep 128 beats at every size. A work unit must not have more vertices than ``BW_EDGE_COLUMNS``, and the checker fails one that has. At full size ``bw_cmd`` never cuts a work unit past ``V_MAX``, at most 1,024. A reduced ``bw_gnn`` also needs ``bw_cmd`` to cut its work units at ``BW_EDGE_COLUMNS`` vertices, one more term of its cut condition that never fires at full size. The smoke test of the reduced block has 48 vertices and does not reach the limit.
+The read tag keeps three slot bits and the response queues keep 128 beats at every size. A work unit must not have more vertices than ``BW_EDGE_COLUMNS``, and the checker fails one that has. ``bw_cmd`` cuts its work units at ``BW_EDGE_COLUMNS`` vertices, a term of its cut condition that never fires at full size, where an interval holds at most 1,024 vertices.
 
 ``make bench-unit_edge_reduced`` runs the tests that fit a work-unit cap of 512 on the reduced build, with the cap, column count, slot count and buffer slots given as plusargs.
 
