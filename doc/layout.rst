@@ -434,7 +434,14 @@ buffers. Synthesis, layout and figures took
 because the equivalence checker gave no verdict on its routed netlist within
 the 1,200 s budget of ``make pnr`` (exit status 2, at a peak of 4.0 GB). It
 reported that it found no relation between the registers of the two designs,
-which hold 27,906 and 27,170 registers. The earlier layouts, with a 2 um halo
+which hold 27,906 and 27,170 registers. A second proof of the same routed
+netlist with both designs started from four cycles of reset and a 3,000 s
+budget (``PNR_EQUIV_WALL=3000 PNR_EQUIV_RESET=4``, run by hand on the results
+of ``make pnr UNIT=bw_cmd``) ended the same way after 2,660 s of search, at a
+peak of 4.6 GB. A proof of its submodules one by one after hierarchical
+synthesis has not been tried. The layout was made before the merge that sizes
+the interval divider of bw_cmd from the half size and cuts work units at the
+vertex count of bw_edge, which changes its RTL slightly at full size. The earlier layouts, with a 2 um halo
 and no hook, with the 8 um halo alone, with the tracks 22 nm outside the pins,
 with the tracks 12 nm outside each edge of the pins and with the tracks 22 nm
 outside the outer edge, left 4,578, 1,787, 390, 9 and 318 router violations.
