@@ -58,6 +58,11 @@ synthesizes the units of ``PNR_REDUCED`` from that list and every other unit
 from ``syn/bw_gnn_macros.f``. You can check a reduced build with the lint
 command of ``make lint`` on ``syn/bw_gnn_reduced.f``.
 
+The shared group of the reduced header sets 64 lanes (``BW_LANES``), 64-byte
+feature chunks, a 128-byte memory beat, 16-element pipe granules, 32-value
+output tiles, halves of 512 granules, 512 input-buffer slots and a work-unit
+cap of 512 edges. Each engine unit adds sizes of its own.
+
 .. list-table::
    :header-rows: 1
 
@@ -67,59 +72,35 @@ command of ``make lint`` on ``syn/bw_gnn_reduced.f``.
      - Full size
    * - bw_cmd
      - Full size, although past 40,000 cells (see below)
-   * - bw_pipe, bw_post
-     - Synthesized whole and reset-checked, not laid out
-   * - bw_comb
-     - Not laid out
    * - bw_edge
-     - Work-unit cap of 512 edges
+     - Four slots, work units of at most 128 vertices, queue lanes of 256 rows
    * - bw_gather
-     - 64 fill entries and 64 read credits, not laid out (see below)
+     - 512 slots on 8 buffer banks, 4 tag banks, 64 fill entries and 64 read credits
    * - bw_agg
-     - Not laid out (see below)
+     - Four SIMD16 cores (64 lanes), 4 partial-row slots
+   * - bw_pipe
+     - Halves of 512 granules (32 KB) on 4 banks
+   * - bw_comb
+     - A 16 by 32 INT8 array (512 multipliers) and 8 by 16 BF16 clusters
+   * - bw_post
+     - 32 INT8 and 16 BF16 lanes, readout rows of 32 tiles of 32 values
 
-Apart from the sizes of bw_edge and bw_gather below, the reduced header holds
-every size at its full value. Eight contexts
-set the size of bw_cmd (two descriptors, the planner state and eight colptr
-beats per context), and the context count can not shrink, because the context
-fields of the work-unit info and of every unit port have fixed widths. A trial
-elaboration at four contexts failed its width checks in nearly every unit.
-The lane counts of bw_pipe, bw_post and bw_comb are tied to fixed sizes of the
-memory interface. bw_post writes a row of ``BW_TILE_OUT`` INT8 values as one
-64-byte beat through 64 byte-lane RAMs, bw_pipe stores rows as 16 granules of
-16 elements, and bw_comb fetches 64 INT8 weights per beat. A smaller
-``BW_TILE_OUT`` fails elaboration in bw_comb and leaves bw_post's beat path
-mis-sized, so these units have no reduced size yet.
+Eight contexts set the size of bw_cmd (two descriptors, the planner state and
+eight colptr beats per context), and the context count can not shrink,
+because the context fields of the work-unit info and of every unit port have
+fixed widths. A trial elaboration at four contexts failed its width checks in
+nearly every unit. bw_cmd sizes its interval divider from the half size and
+cuts work units at the vertex count of bw_edge, so it follows the reduced
+engine without a size of its own.
 
-The work-unit cap ``BW_WU_CAP_MAX`` is shared by bw_host and bw_edge. bw_host
-resets the WU_CAP register to it and clamps writes to it, and bw_edge sizes its
-edge buffer from it. Each of the eight slots holds cap / 16 + 8 beats of row
-indices and cap / 32 + 8 beats of coefficients (``BW_EDGE_ROWIDX_BEATS`` and
-``BW_EDGE_COEF_BEATS``), each edge queue lane holds cap / 4 items per slot, and
-the sort RAM holds cap rows. The reduced header sets the cap to 512 edges, so
-a reduced ``bw_gnn`` splits its intervals into work units of at most 512 edges
-and reads back at most 512 from WU_CAP. This leaves bw_edge with 218 RAM
-macros, but its logic keeps 376,046 cells, because it scales with the eight
-slots, the four edge lanes and the V_MAX of 1,024 vertices, which are fixed in
-the port widths of bw_edge and its neighbours.
-
-bw_gather keeps its 512 KB input buffer (4,096 slots on sixteen banks of 512
-beats) and its staging path of 1,024-bit words, which follow the 512-byte beat
-(``BW_BEAT_BYTES``) and the 12-bit slot fields of its ports. Only its fill
-entries and read credits are sizes of its own (``BW_GATHER_FILLS`` and
-``BW_GATHER_CREDITS``, 64 each in the reduced header). At those sizes
-``make pnr UNIT=bw_gather PNR_LAYOUT=0`` gave 558,330 cells at three threads,
-and the synthesis estimate missed the clock by 3,910 ps on a
-path from the read stage's head register to its staging byte counts, so
-bw_gather was not taken on to layout. Its netlist passes the reset check.
-
-bw_agg has no size of its own. Its sixteen SIMD16 cores make up the 256 lanes
-of ``BW_LANES``, which bw_pipe, the gather beat and the aggregation ports
-share. A trial unit synthesis at 64 lanes, with the core count still fixed at
-sixteen, gave 655,056 cells, because the core RAMs then fall under 4,096 bits
-and become registers. A smaller bw_agg needs fewer cores of sixteen lanes (two
-cores at ``BW_LANES`` of 32) and a bw_pipe whose rows follow ``BW_LANES``, so
-bw_agg is not laid out.
+Several reduced units stay far above 120,000 cells, because their logic
+scales with the shared lane and tile sizes rather than with any depth of the
+unit. In the synthesis of ``make pnr UNIT=name``, the reduced bw_comb holds 1,124,286 cells, of which the BF16
+clusters, the INT8 modules and the two input stages hold most registers. The
+reduced bw_agg keeps 370,122 cells in the fold registers of its 64 lanes, its
+partial rows in flip-flops and its item queue. The reduced bw_post keeps
+263,702 cells and 608 register files, 512 of them in the 64 byte banks of its
+output buffer, which follow the 64-byte beat of a tile row.
 
 Constraints and settings
 ------------------------
@@ -271,10 +252,14 @@ synthesized with those units as black boxes, so the synthesis needs the memory
 of the largest unit rather than that of the whole block. bw_host is
 synthesized with the top level, because it takes parameters from it. The
 netlist test runs on the top-level netlist joined with the unit netlists.
-Unit synthesis takes about 2.6 GB per million cells (0.95 GB for the 117,412
-cells of bw_cmd in ``make pnr UNIT=bw_cmd``, 8.4 GB for the full-size
-bw_comb), so you must reserve that much for the largest reduced unit, and
-more for the simulation of the joined netlist.
+At the reduced sizes, ``make netlist-top`` synthesized the block in 247 s at
+three threads, with a peak of 3.8 GB in bw_comb (1,129,623 cells), and
+2,384,222 cells in all, with the bw_host and top-level logic at 42,273 cells.
+The smoke test passed on the reduced RTL (``top_smoke``, one test, the layer
+done in 1,587 cycles). The netlist test did not run to its end. The simulator
+was stopped by the host's out-of-memory killer at 13.6 GB while it built the
+joined netlist, which holds 2,406,828 cells with the two bw_rob instances, so
+you must give it well over 14 GB.
 
 As a step toward it, ``make bench-netlist_top_UNIT`` runs the same test on the
 reduced RTL with one unit of ``PNR_REDUCED`` replaced by the netlist that
