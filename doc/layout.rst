@@ -259,7 +259,10 @@ The smoke test passed on the reduced RTL (``top_smoke``, one test, the layer
 done in 1,587 cycles). The netlist test did not run to its end. The simulator
 was stopped by the host's out-of-memory killer at 13.6 GB while it built the
 joined netlist, which holds 2,406,828 cells with the two bw_rob instances, so
-you must give it well over 14 GB.
+you must give it well over 14 GB. The memory goes with the testbench's access
+to the design rather than with the cells. The netlist of the reduced bw_comb
+alone (1,129,623 cells) built in 1.4 GB without the cocotb interface, and
+passed 7 GB within 26 s with it, where it was stopped by hand.
 
 As a step toward it, ``make bench-netlist_top_UNIT`` runs the same test on the
 reduced RTL with one unit of ``PNR_REDUCED`` replaced by the netlist that
