@@ -352,57 +352,81 @@ worst endpoint of each check in picoseconds.
      - inconclusive
      - passed
      - failed
+   * - bw_edge
+     - reduced
+     - 156,895
+     - 222,760
+     - 28,119
+     - -391.2
+     - 27.5
+     - 159.7
+     - 10.0
+     - not finished
+     - passed
+     - failed
+   * - bw_gather
+     - reduced
+     - 168,153
+     - 249,586
+     - 30,975
+     - 73.8
+     - 28.9
+     - 248.2
+     - 12.1
+     - out of memory
+     - passed
+     - failed
+   * - bw_agg
+     - reduced
+     - 350,809
+     - running
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - passed
+     - not finished
    * - bw_pipe
-     - full
-     - 421,027
+     - reduced
+     - 82,989
+     - 127,832
+     - 15,432
+     - 142.1
+     - 46.1
+     - 284.5
+     - 12.1
+     - passed
+     - passed
+     - passed
+   * - bw_comb
+     - reduced
+     - 1,124,286
      - not laid out
-     -
-     -
-     -
-     -
-     -
+     - 
+     - 
+     - 
+     - 
+     - 
      - not run
      - passed
      - failed
    * - bw_post
-     - full
-     - 455,716
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     - not run
-     - passed
-     - failed
-   * - bw_comb
-     - none
-     - not run
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     - not run
-     - not run
-     - failed
-   * - bw_edge
-     - cap 512
-     - 376,046
+     - reduced
+     - 263,702
      - not routed
-     - not measured
-     - -893.2 (global route)
-     - not measured
-     - not measured
-     - not measured
+     - 
+     - -509.9 (global route)
+     - 
+     - 
+     - 
      - not run
      - passed
      - failed
 
 Every unit laid out to the end has every net routed, and bw_mpu, bw_rob,
-bw_host and bw_marb pass every rule. Their rows were measured with ``make pnr
+bw_host, bw_marb and bw_pipe pass every rule. Their rows were measured with ``make pnr
 UNIT="bw_mpu bw_host bw_marb"`` and ``make pnr UNIT=bw_rob`` with the
 constraints above, at three cores, where each unit took under three minutes
 from synthesis to the proof. The cell count grows in layout by the buffers of
@@ -434,24 +458,30 @@ and no hook, with the 8 um halo alone, with the tracks 22 nm outside the pins,
 with the tracks 12 nm outside each edge of the pins and with the tracks 22 nm
 outside the outer edge, left 4,578, 1,787, 390, 9 and 318 router violations.
 
-The figures of bw_pipe and bw_post come from ``make pnr UNIT=name
-PNR_LAYOUT=0``, which stops after synthesis and the reset check. Their whole
-synthesis holds 421,027 cells and 1,040 register files (bw_pipe) and 455,716
-cells and 681 register files (bw_post), and both reset checks pass. Neither
-was laid out, because the units have no reduced size (see Unit sizes) and a
-layout of that many macros was not tried. bw_comb was neither
-synthesized nor laid out, because its unit synthesis took 8.4 GB, which is
-more than the layout run may take on the shared host.
+The rows of the reduced engine units come from ``make pnr UNIT=name`` with
+the constraints and macro hook above, each run on the unit's reduced RTL just
+before it was merged, and bw_comb from ``make pnr UNIT=bw_comb PNR_LAYOUT=0``,
+which stops after synthesis and the reset check. Every reduced unit passes the
+reset check.
 
-bw_edge was taken through ``make pnr UNIT=bw_edge`` at the reduced work-unit
-cap. The row index, coefficient and sort RAM addresses were cut to their
-named widths after that run, and a new synthesis of the RTL gives the same
-376,046 cells. The netlist of the run passed the reset check,
-but the router stopped in detailed routing with 21,585 violations left after
-six rounds, so there is no routed netlist, no figure at the final layout and
-no equivalence proof. The worst setup slack at WC was -872.1 ps after the
-clock tree and -893.2 ps after global routing, with a total of -399,812 ps.
-The run took 60 minutes at three cores, with a peak of 7.7 GiB in detailed
-routing. The clock tree step with its hold repair took 23 minutes of it, and
-detailed routing 16. bw_gather and
-bw_agg are not laid out (see Unit sizes).
+* bw_pipe passes every rule.
+* bw_gather routes every net with no router violation and meets timing at
+  both corners, but the equivalence checker was stopped by the host's
+  out-of-memory killer at 15.7 GB after 12 minutes (exit status 2). Its tree
+  measured 383 to 632 ps at WC.
+* bw_edge routes every net with no router violation, and misses setup at WC
+  by 391.2 ps on the output ``m_rd_two`` and by 114.1 ps on the coefficient
+  read address of the windowed run. Its proof was stopped at 780 s. Its tree
+  measured 346 to 594 ps at WC, and its inputs took 29,856 hold buffers in the
+  clock tree step.
+* bw_post stopped in detailed routing with 20,764 violations and nets left
+  unrouted, after -509.9 ps of setup slack at WC after global routing, so it
+  has no routed netlist and no proof.
+* bw_comb was not laid out. At 1,124,286 cells with 764 macros it is nearly
+  ten times the 120,000 cells aimed at for a reduced unit.
+* bw_agg was still in layout when these rows were written.
+
+The engine units' clock trees are two to four times deeper than the 155 ps of
+the virtual clock, so their inputs take tens of thousands of hold buffers, as
+the ports did before on the small units. A latency for each unit, taken from
+its own tree, would model the neighbouring unit better for these units.
