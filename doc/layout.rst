@@ -426,8 +426,8 @@ worst endpoint of each check in picoseconds.
      - failed
 
 Every unit laid out to the end has every net routed, and bw_mpu, bw_rob,
-bw_host, bw_marb and bw_pipe pass every rule. The rows of the four whole
-units below bw_cmd were measured with ``make pnr UNIT="bw_mpu bw_host bw_marb"`` and ``make pnr UNIT=bw_rob`` with the
+bw_host, bw_marb and bw_pipe pass every rule. The rows of the four small
+whole units were measured with ``make pnr UNIT="bw_mpu bw_host bw_marb"`` and ``make pnr UNIT=bw_rob`` with the
 constraints above, at three cores, where each unit took under three minutes
 from synthesis to the proof. The cell count grows in layout by the buffers of
 the clock tree, the timing repair and the 879 hold buffers of bw_rob and 423 of
