@@ -354,14 +354,14 @@ worst endpoint of each check in picoseconds.
      - failed
    * - bw_edge
      - reduced
-     - 156,895
-     - 222,760
-     - 28,119
-     - -391.2
-     - 27.5
-     - 159.7
-     - 10.0
-     - not finished
+     - 162,765
+     - 230,181
+     - 29,188
+     - 46.7
+     - 39.6
+     - 239.3
+     - 2.8
+     - running
      - passed
      - failed
    * - bw_gather
@@ -469,11 +469,10 @@ reset check.
   both corners, but the equivalence checker was stopped by the host's
   out-of-memory killer at 15.7 GB after 12 minutes (exit status 2). Its tree
   measured 383 to 632 ps at WC.
-* bw_edge routes every net with no router violation, and misses setup at WC
-  by 391.2 ps on the output ``m_rd_two`` and by 114.1 ps on the coefficient
-  read address of the windowed run. Its proof was stopped at 780 s. Its tree
-  measured 346 to 594 ps at WC, and its inputs took 29,856 hold buffers in the
-  clock tree step.
+* bw_edge routes every net with no router violation and meets timing at
+  both corners, and its proof was still running when these rows were
+  written. Its tree measured 286 to 563 ps at WC, and the layout took 24,415
+  hold buffers in the clock tree step and 5,137 after global routing.
 * bw_post stopped in detailed routing with 20,764 violations and nets left
   unrouted, after -509.9 ps of setup slack at WC after global routing, so it
   has no routed netlist and no proof.
