@@ -363,7 +363,7 @@ worst endpoint of each check in picoseconds.
      - 2.8
      - running
      - passed
-     - failed
+     - not finished
    * - bw_gather
      - reduced
      - 168,153
