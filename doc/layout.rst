@@ -361,9 +361,9 @@ worst endpoint of each check in picoseconds.
      - 39.6
      - 239.3
      - 2.8
-     - running
+     - inconclusive
      - passed
-     - not finished
+     - failed
    * - bw_gather
      - reduced
      - 168,153
@@ -379,15 +379,15 @@ worst endpoint of each check in picoseconds.
    * - bw_agg
      - reduced
      - 350,809
-     - running
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
+     - 445,117
+     - 58,114
+     - 74.1
+     - 26.2
+     - 255.6
+     - 9.8
+     - inconclusive
      - passed
-     - not finished
+     - failed
    * - bw_pipe
      - reduced
      - 82,989
@@ -469,16 +469,18 @@ reset check.
   both corners, but the equivalence checker was stopped by the host's
   out-of-memory killer at 15.7 GB after 12 minutes (exit status 2). Its tree
   measured 383 to 632 ps at WC.
-* bw_edge routes every net with no router violation and meets timing at
-  both corners, and its proof was still running when these rows were
-  written. Its tree measured 286 to 563 ps at WC, and the layout took 24,415
-  hold buffers in the clock tree step and 5,137 after global routing.
+* bw_edge and bw_agg route every net with no router violation and meet
+  timing at both corners, but the equivalence checker gave no verdict within
+  1,200 s (exit status 2). On bw_edge it left 35,480 compare points undecided
+  and 1,135 registers without a partner. The bw_edge tree measured 286 to
+  563 ps at WC, and its layout took 24,415 hold buffers in the clock tree
+  step and 5,137 after global routing. The bw_agg tree reaches its registers
+  at 530 to 552 ps at WC.
 * bw_post stopped in detailed routing with 20,764 violations and nets left
   unrouted, after -509.9 ps of setup slack at WC after global routing, so it
   has no routed netlist and no proof.
 * bw_comb was not laid out. At 1,124,286 cells with 764 macros it is nearly
   ten times the 120,000 cells aimed at for a reduced unit.
-* bw_agg was still in layout when these rows were written.
 
 The engine units' clock trees are two to four times deeper than the 155 ps of
 the virtual clock, so their inputs take tens of thousands of hold buffers, as
