@@ -97,7 +97,7 @@ Several reduced units stay far above 120,000 cells, because their logic
 scales with the shared lane and tile sizes rather than with any depth of the
 unit. In the synthesis of ``make pnr UNIT=name``, the reduced bw_comb holds 1,124,286 cells, of which the BF16
 clusters, the INT8 modules and the two input stages hold most registers. The
-reduced bw_agg keeps 370,122 cells in the fold registers of its 64 lanes, its
+reduced bw_agg keeps 350,809 cells in the fold registers of its 64 lanes, its
 partial rows in flip-flops and its item queue. The reduced bw_post keeps
 263,702 cells and 608 register files, 512 of them in the 64 byte banks of its
 output buffer, which follow the 64-byte beat of a tile row.
