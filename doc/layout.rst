@@ -450,7 +450,9 @@ which hold 27,906 and 27,170 registers. A second proof of the same routed
 netlist with both designs started from four cycles of reset and a 3,000 s
 budget (``PNR_EQUIV_WALL=3000 PNR_EQUIV_RESET=4``, run by hand on the results
 of ``make pnr UNIT=bw_cmd``) ended the same way after 2,660 s of search, at a
-peak of 4.6 GB. A proof of its submodules one by one after hierarchical
+peak of 4.6 GB, and a third, which also let the registers that no reset sets
+start in any state after the reset, after 2,072 s with 736 registers of the
+reference left without a partner. A proof of its submodules one by one after hierarchical
 synthesis has not been tried. The layout was made before the merge that sizes
 the interval divider of bw_cmd from the half size and cuts work units at the
 vertex count of bw_edge, which changes its RTL slightly at full size. The earlier layouts, with a 2 um halo
