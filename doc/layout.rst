@@ -58,6 +58,11 @@ synthesizes the units of ``PNR_REDUCED`` from that list and every other unit
 from ``syn/bw_gnn_macros.f``. You can check a reduced build with the lint
 command of ``make lint`` on ``syn/bw_gnn_reduced.f``.
 
+The shared group of the reduced header sets 64 lanes (``BW_LANES``), 64-byte
+feature chunks, a 128-byte memory beat, 16-element pipe granules, 32-value
+output tiles, halves of 512 granules, 512 input-buffer slots and a work-unit
+cap of 512 edges. Each engine unit adds sizes of its own.
+
 .. list-table::
    :header-rows: 1
 
@@ -67,59 +72,35 @@ command of ``make lint`` on ``syn/bw_gnn_reduced.f``.
      - Full size
    * - bw_cmd
      - Full size, although past 40,000 cells (see below)
-   * - bw_pipe, bw_post
-     - Synthesized whole and reset-checked, not laid out
-   * - bw_comb
-     - Not laid out
    * - bw_edge
-     - Work-unit cap of 512 edges
+     - Four slots, work units of at most 128 vertices, queue lanes of 256 rows
    * - bw_gather
-     - 64 fill entries and 64 read credits, not laid out (see below)
+     - 512 slots on 8 buffer banks, 4 tag banks, 64 fill entries and 64 read credits
    * - bw_agg
-     - Not laid out (see below)
+     - Four SIMD16 cores (64 lanes), 4 partial-row slots
+   * - bw_pipe
+     - Halves of 512 granules (32 KB) on 4 banks
+   * - bw_comb
+     - A 16 by 32 INT8 array (512 multipliers) and 8 by 16 BF16 clusters
+   * - bw_post
+     - 32 INT8 and 16 BF16 lanes, readout rows of 32 tiles of 32 values
 
-Apart from the sizes of bw_edge and bw_gather below, the reduced header holds
-every size at its full value. Eight contexts
-set the size of bw_cmd (two descriptors, the planner state and eight colptr
-beats per context), and the context count can not shrink, because the context
-fields of the work-unit info and of every unit port have fixed widths. A trial
-elaboration at four contexts failed its width checks in nearly every unit.
-The lane counts of bw_pipe, bw_post and bw_comb are tied to fixed sizes of the
-memory interface. bw_post writes a row of ``BW_TILE_OUT`` INT8 values as one
-64-byte beat through 64 byte-lane RAMs, bw_pipe stores rows as 16 granules of
-16 elements, and bw_comb fetches 64 INT8 weights per beat. A smaller
-``BW_TILE_OUT`` fails elaboration in bw_comb and leaves bw_post's beat path
-mis-sized, so these units have no reduced size yet.
+Eight contexts set the size of bw_cmd (two descriptors, the planner state and
+eight colptr beats per context), and the context count can not shrink,
+because the context fields of the work-unit info and of every unit port have
+fixed widths. A trial elaboration at four contexts failed its width checks in
+nearly every unit. bw_cmd sizes its interval divider from the half size and
+cuts work units at the vertex count of bw_edge, so it follows the reduced
+engine without a size of its own.
 
-The work-unit cap ``BW_WU_CAP_MAX`` is shared by bw_host and bw_edge. bw_host
-resets the WU_CAP register to it and clamps writes to it, and bw_edge sizes its
-edge buffer from it. Each of the eight slots holds cap / 16 + 8 beats of row
-indices and cap / 32 + 8 beats of coefficients (``BW_EDGE_ROWIDX_BEATS`` and
-``BW_EDGE_COEF_BEATS``), each edge queue lane holds cap / 4 items per slot, and
-the sort RAM holds cap rows. The reduced header sets the cap to 512 edges, so
-a reduced ``bw_gnn`` splits its intervals into work units of at most 512 edges
-and reads back at most 512 from WU_CAP. This leaves bw_edge with 218 RAM
-macros, but its logic keeps 376,046 cells, because it scales with the eight
-slots, the four edge lanes and the V_MAX of 1,024 vertices, which are fixed in
-the port widths of bw_edge and its neighbours.
-
-bw_gather keeps its 512 KB input buffer (4,096 slots on sixteen banks of 512
-beats) and its staging path of 1,024-bit words, which follow the 512-byte beat
-(``BW_BEAT_BYTES``) and the 12-bit slot fields of its ports. Only its fill
-entries and read credits are sizes of its own (``BW_GATHER_FILLS`` and
-``BW_GATHER_CREDITS``, 64 each in the reduced header). At those sizes
-``make pnr UNIT=bw_gather PNR_LAYOUT=0`` gave 558,330 cells at three threads,
-and the synthesis estimate missed the clock by 3,910 ps on a
-path from the read stage's head register to its staging byte counts, so
-bw_gather was not taken on to layout. Its netlist passes the reset check.
-
-bw_agg has no size of its own. Its sixteen SIMD16 cores make up the 256 lanes
-of ``BW_LANES``, which bw_pipe, the gather beat and the aggregation ports
-share. A trial unit synthesis at 64 lanes, with the core count still fixed at
-sixteen, gave 655,056 cells, because the core RAMs then fall under 4,096 bits
-and become registers. A smaller bw_agg needs fewer cores of sixteen lanes (two
-cores at ``BW_LANES`` of 32) and a bw_pipe whose rows follow ``BW_LANES``, so
-bw_agg is not laid out.
+Several reduced units stay far above 120,000 cells, because their logic
+scales with the shared lane and tile sizes rather than with any depth of the
+unit. In the synthesis of ``make pnr UNIT=name``, the reduced bw_comb holds 1,124,286 cells, of which the BF16
+clusters, the INT8 modules and the two input stages hold most registers. The
+reduced bw_agg keeps 350,809 cells in the fold registers of its 64 lanes, its
+partial rows in flip-flops and its item queue. The reduced bw_post keeps
+263,702 cells and 608 register files, 512 of them in the 64 byte banks of its
+output buffer, which follow the 64-byte beat of a tile row.
 
 Constraints and settings
 ------------------------
@@ -271,10 +252,17 @@ synthesized with those units as black boxes, so the synthesis needs the memory
 of the largest unit rather than that of the whole block. bw_host is
 synthesized with the top level, because it takes parameters from it. The
 netlist test runs on the top-level netlist joined with the unit netlists.
-Unit synthesis takes about 2.6 GB per million cells (0.95 GB for the 117,412
-cells of bw_cmd in ``make pnr UNIT=bw_cmd``, 8.4 GB for the full-size
-bw_comb), so you must reserve that much for the largest reduced unit, and
-more for the simulation of the joined netlist.
+At the reduced sizes, ``make netlist-top`` synthesized the block in 247 s at
+three threads, with a peak of 3.8 GB in bw_comb (1,129,623 cells), and
+2,384,222 cells in all, with the bw_host and top-level logic at 42,273 cells.
+The smoke test passed on the reduced RTL (``top_smoke``, one test, the layer
+done in 1,587 cycles). The netlist test did not run to its end. The simulator
+was stopped by the host's out-of-memory killer at 13.6 GB while it built the
+joined netlist, which holds 2,406,828 cells with the two bw_rob instances, so
+you must give it well over 14 GB. The memory goes with the testbench's access
+to the design rather than with the cells. The netlist of the reduced bw_comb
+alone (1,129,623 cells) built in 1.4 GB without the cocotb interface, and
+passed 7 GB within 26 s with it, where it was stopped by hand.
 
 As a step toward it, ``make bench-netlist_top_UNIT`` runs the same test on the
 reduced RTL with one unit of ``PNR_REDUCED`` replaced by the netlist that
@@ -364,58 +352,82 @@ worst endpoint of each check in picoseconds.
      - inconclusive
      - passed
      - failed
+   * - bw_edge
+     - reduced
+     - 162,765
+     - 230,181
+     - 29,188
+     - 46.7
+     - 39.6
+     - 239.3
+     - 2.8
+     - inconclusive
+     - passed
+     - failed
+   * - bw_gather
+     - reduced
+     - 168,153
+     - 249,586
+     - 30,975
+     - 73.8
+     - 28.9
+     - 248.2
+     - 12.1
+     - out of memory
+     - passed
+     - failed
+   * - bw_agg
+     - reduced
+     - 350,809
+     - 445,117
+     - 58,114
+     - 74.1
+     - 26.2
+     - 255.6
+     - 9.8
+     - inconclusive
+     - passed
+     - failed
    * - bw_pipe
-     - full
-     - 421,027
+     - reduced
+     - 82,989
+     - 127,832
+     - 15,432
+     - 142.1
+     - 46.1
+     - 284.5
+     - 12.1
+     - passed
+     - passed
+     - passed
+   * - bw_comb
+     - reduced
+     - 1,124,286
      - not laid out
-     -
-     -
-     -
-     -
-     -
+     - 
+     - 
+     - 
+     - 
+     - 
      - not run
      - passed
      - failed
    * - bw_post
-     - full
-     - 455,716
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     - not run
-     - passed
-     - failed
-   * - bw_comb
-     - none
-     - not run
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     - not run
-     - not run
-     - failed
-   * - bw_edge
-     - cap 512
-     - 376,046
+     - reduced
+     - 263,702
      - not routed
-     - not measured
-     - -893.2 (global route)
-     - not measured
-     - not measured
-     - not measured
+     - 
+     - -509.9 (global route)
+     - 
+     - 
+     - 
      - not run
      - passed
      - failed
 
 Every unit laid out to the end has every net routed, and bw_mpu, bw_rob,
-bw_host and bw_marb pass every rule. Their rows were measured with ``make pnr
-UNIT="bw_mpu bw_host bw_marb"`` and ``make pnr UNIT=bw_rob`` with the
+bw_host, bw_marb and bw_pipe pass every rule. The rows of the four small
+whole units were measured with ``make pnr UNIT="bw_mpu bw_host bw_marb"`` and ``make pnr UNIT=bw_rob`` with the
 constraints above, at three cores, where each unit took under three minutes
 from synthesis to the proof. The cell count grows in layout by the buffers of
 the clock tree, the timing repair and the 879 hold buffers of bw_rob and 423 of
@@ -434,29 +446,45 @@ buffers. Synthesis, layout and figures took
 because the equivalence checker gave no verdict on its routed netlist within
 the 1,200 s budget of ``make pnr`` (exit status 2, at a peak of 4.0 GB). It
 reported that it found no relation between the registers of the two designs,
-which hold 27,906 and 27,170 registers. The earlier layouts, with a 2 um halo
+which hold 27,906 and 27,170 registers. A second proof of the same routed
+netlist with both designs started from four cycles of reset and a 3,000 s
+budget (``PNR_EQUIV_WALL=3000 PNR_EQUIV_RESET=4``, run by hand on the results
+of ``make pnr UNIT=bw_cmd``) ended the same way after 2,660 s of search, at a
+peak of 4.6 GB, and a third, which also let the registers that no reset sets
+start in any state after the reset, after 2,072 s with 736 registers of the
+reference left without a partner. A proof of its submodules one by one after hierarchical
+synthesis has not been tried. The layout was made before the merge that sizes
+the interval divider of bw_cmd from the half size and cuts work units at the
+vertex count of bw_edge, which changes its RTL slightly at full size. The earlier layouts, with a 2 um halo
 and no hook, with the 8 um halo alone, with the tracks 22 nm outside the pins,
 with the tracks 12 nm outside each edge of the pins and with the tracks 22 nm
 outside the outer edge, left 4,578, 1,787, 390, 9 and 318 router violations.
 
-The figures of bw_pipe and bw_post come from ``make pnr UNIT=name
-PNR_LAYOUT=0``, which stops after synthesis and the reset check. Their whole
-synthesis holds 421,027 cells and 1,040 register files (bw_pipe) and 455,716
-cells and 681 register files (bw_post), and both reset checks pass. Neither
-was laid out, because the units have no reduced size (see Unit sizes) and a
-layout of that many macros was not tried. bw_comb was neither
-synthesized nor laid out, because its unit synthesis took 8.4 GB, which is
-more than the layout run may take on the shared host.
+The rows of the reduced engine units come from ``make pnr UNIT=name`` with
+the constraints and macro hook above, each run on the unit's reduced RTL just
+before it was merged, and bw_comb from ``make pnr UNIT=bw_comb PNR_LAYOUT=0``,
+which stops after synthesis and the reset check. Every reduced unit passes the
+reset check.
 
-bw_edge was taken through ``make pnr UNIT=bw_edge`` at the reduced work-unit
-cap. The row index, coefficient and sort RAM addresses were cut to their
-named widths after that run, and a new synthesis of the RTL gives the same
-376,046 cells. The netlist of the run passed the reset check,
-but the router stopped in detailed routing with 21,585 violations left after
-six rounds, so there is no routed netlist, no figure at the final layout and
-no equivalence proof. The worst setup slack at WC was -872.1 ps after the
-clock tree and -893.2 ps after global routing, with a total of -399,812 ps.
-The run took 60 minutes at three cores, with a peak of 7.7 GiB in detailed
-routing. The clock tree step with its hold repair took 23 minutes of it, and
-detailed routing 16. bw_gather and
-bw_agg are not laid out (see Unit sizes).
+* bw_pipe passes every rule.
+* bw_gather routes every net with no router violation and meets timing at
+  both corners, but the equivalence checker was stopped by the host's
+  out-of-memory killer at 15.7 GB after 12 minutes (exit status 2). Its tree
+  measured 383 to 632 ps at WC.
+* bw_edge and bw_agg route every net with no router violation and meet
+  timing at both corners, but the equivalence checker gave no verdict within
+  1,200 s (exit status 2). On bw_edge it left 35,480 compare points undecided
+  and 1,135 registers without a partner. The bw_edge tree measured 286 to
+  563 ps at WC, and its layout took 24,415 hold buffers in the clock tree
+  step and 5,137 after global routing. The bw_agg tree reaches its registers
+  at 530 to 552 ps at WC.
+* bw_post stopped in detailed routing with 20,764 violations and nets left
+  unrouted, after -509.9 ps of setup slack at WC after global routing, so it
+  has no routed netlist and no proof.
+* bw_comb was not laid out. At 1,124,286 cells with 764 macros it is nearly
+  ten times the 120,000 cells aimed at for a reduced unit.
+
+The engine units' clock trees are two to four times deeper than the 155 ps of
+the virtual clock, so their inputs take tens of thousands of hold buffers, as
+the ports did before on the small units. A latency for each unit, taken from
+its own tree, would model the neighbouring unit better for these units.
