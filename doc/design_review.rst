@@ -430,3 +430,73 @@ These cases came from top-level tests written from the specification and were tr
      - low
      - No fault in the RTL: the bw_edge page lets a shown transfer stay until taken, and bw_gather drops both the cut transfer and the dropped marker. The checker now accepts a dropped marker of the open run's context and closes the run at every marker.
      - ``unit_edge.test_kill_run_shown``, ``top_features_b.test_random_feature_mix``.
+
+Cases found by the reduced sizes and the release probe
+------------------------------------------------------
+
+These cases were found while the units were given their reduced sizes, by the reduced-size bench ``top_reduced`` and by the release probe ``top_release``, which were written from the specification without reading the RTL. Each was traced in the RTL by the unit's designer or by the integrator, and none was part of an independent review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 6 30 28
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - On the reduced block, an INT8 MEAN layer of 300 vertices whose sources spread over the whole layer gave wrong rows 0 to 255, and one of 2,100 vertices with self loops stopped reading and never wrote. bw_cmd cut work units only at the interval size, while the reduced bw_edge holds at most 128 vertices per work unit.
+     - high
+     - bw_cmd also cuts a work unit at ``BW_EDGE_COLUMNS`` vertices, which never fires before the interval ends at full size.
+     - ``top_reduced.test_sources_over_many_windows``, ``top_reduced.test_spread_mean_self_loops``.
+   * - L2
+     - Two weight planners of bw_comb that wait on the same weight half both turned to the other half when it became free, in the same cycle, and back in the next, so neither ever loaded (streamed matrices on both sides of the reduced array).
+     - high
+     - Side 0 turns first. The case can also arise at full size, where no test met it.
+     - ``comb_unit_reduced.test_streamed`` (``make bench-comb_unit_reduced``, outside ``make test``).
+   * - L3
+     - A layer whose last write burst is answered SLVERR was reported complete by bw_post, because the response reaches its write count before the fault's kill reaches it. bw_host dropped the completion in the runs that showed it, so only the bound checker of bw_post saw it.
+     - high
+     - bw_post takes the error flag of the write response and holds back the completion of that context until the kill clears it.
+     - ``post_unit.test_write_error`` (fails without the fix), ``top_release``.
+   * - L4
+     - A fault in mid-layer and a reopen within 190 cycles left the bound checker of bw_gather waiting for the killed window's last row, so it flagged the next transfer of any context.
+     - low
+     - No fault in the RTL: bw_gather keeps no window state beyond its two transfer registers and retires a killed head. The checker forgets a killed window at its kill.
+     - ``top_release`` (seed 3 and the long bench's seeds 108, 121, 122, 130, 131 and 136).
+   * - L5
+     - A bad colptr pointer in the next descriptor faulted the context with WINDOW while the layer before it was still running, and that layer never completed. bw_cmd fetches and plans the next descriptor once the running layer's last work unit is dispatched.
+     - medium
+     - None. The interface specification allows a fault to end the running layer but does not say that a later descriptor's fault can, so the probe accepts a partial output for that layer.
+     - ``top_release`` seed 3.
+   * - L6
+     - ``s_feat_ready`` of bw_agg was formed in the same cycle from the offered item's destination through the reorder window and the scout, an input-to-output path that the unit port budgets do not cover (-155 ps in the reduced unit synthesis).
+     - medium
+     - A two-entry register slice at the feature port.
+     - ``agg``, ``agg_reduced``, ``top_aggpath``, ``make pnr UNIT=bw_agg``.
+   * - L7
+     - With the slot lookup of bw_gather registered for timing, an edge could see a slot as ready from before the fill that its window started.
+     - high
+     - The edge stage compares with the previous cycle's row count.
+     - The isolation check of ``bw_gather_checker`` in ``unit_gather`` and ``unit_gather_reduced``.
+   * - L8
+     - The row places of a bw_gather entry were formed when it loaded and could go stale on a slot geometry change.
+     - high
+     - The places are formed again every cycle, and a geometry change happens only with no window open, at least four cycles before the next window opens.
+     - ``unit_gather.test_geometry_and_isolation``.
+   * - L9
+     - The single-window pass and the windowed run of bw_edge formed the next rowidx read address from the RAM's own output, a loop that missed by 999.6 ps in a unit synthesis of the reduced unit.
+     - medium
+     - Both read their RAMs at the cursor's beat, so the read address comes from registers. The step logic before and after was proved equal by an equivalence check of the open tools, run by hand.
+     - ``unit_edge.test_dense_rate`` (3,537 cycles against 3,555), ``make pnr UNIT=bw_edge`` (+46.7 ps at WC).
+   * - L10
+     - Every unit input that lands on a register missed hold by the clock tree latency under the old port constraints, so the flow added tens of thousands of hold buffers.
+     - low
+     - The ports are timed against a virtual clock with a source latency of 155 ps, and hold carries 20 ps of uncertainty instead of 50.
+     - ``make pnr UNIT=bw_rob`` (879 hold buffers, 16,129 before).
+   * - L11
+     - Register-file pin columns left router shorts against the macros' M4 supply straps in bw_cmd, bw_gather and bw_pipe.
+     - medium
+     - ``pnr/macro_snap.tcl`` also blocks M5 over the two tracks inside each pin column.
+     - ``make pnr UNIT=bw_cmd``, ``UNIT=bw_gather`` and ``UNIT=bw_pipe`` (0 router violations each).
