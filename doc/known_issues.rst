@@ -23,9 +23,11 @@ Failing tests and missed targets
    * - ``unit_cmd.test_read_reservation``
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,066. Each unit of the unlimited context is charged about 4,090 cycles against a credit of 1,024, so every turn of it ends after one unit, each unit is an interval of its own and needs a free aggregation-buffer half. With two halves and the bench's engine running each unit for its whole estimate in dispatch order, the gap is one to two units of engine time. The 2,000-cycle limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
    * - Clock of 425 MHz at the slow corner (``make synth``)
-     - Missed after three attempts. The first gave -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints) on the design before the faster aggregation path, the best figure so far, and the second -815.2 ps (92,482 failing). For the third, the paths of the second run in bw_host, bw_agg, bw_pipe and bw_post were fixed in the RTL, and every consumer of the kill and of the window bases got its own register. Two full runs of that design, whose bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb RTL was the design before this round's redesign of the aggregation path, gave -364.2 ps (52,766 failing, stopped for memory while it wrote the per-unit reports) and -477.5 ps (about 353 MHz, 66,703 failing, complete). Units whose RTL did not change between the two runs moved by up to 163 ps, so one run is a coarse measure. The merged design of this round, with the redesigned bw_edge, bw_gather, bw_cmd and bw_comb, has not been synthesized at full size. The table below gives the worst path of each unit in the complete run.
+     - Missed after three attempts. The first gave -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints) on the design before the faster aggregation path, the best figure so far, and the second -815.2 ps (92,482 failing). For the third, the paths of the second run in bw_host, bw_agg, bw_pipe and bw_post were fixed in the RTL, and every consumer of the kill and of the window bases got its own register. Two full runs of that design, whose bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb RTL was the design before the latest redesign of the aggregation path, gave -364.2 ps (52,766 failing, stopped for memory while it wrote the per-unit reports) and -477.5 ps (about 353 MHz, 66,703 failing, complete). Units whose RTL did not change between the two runs moved by up to 163 ps, so one run is a coarse measure. The merged design, with the redesigned bw_edge, bw_gather, bw_cmd and bw_comb, has not been synthesized at full size. The table below gives the worst path of each unit in the complete run.
    * - ``top_isolation_c.test_victim_single_term_runs``
      - A victim of half the weight is not done within 3.0 times its solo time of 5,299 cycles on the merged design (``make bench-top_isolation_c``) beside an INT8 aggressor of ``flen_in`` 100 whose runs are all one term long. On the scheduler change alone it took 2.77 times (6,160 cycles alone, 17,068 shared), the same to the cycle as the scheduler before the half count, which does not apply to this layer. Those units run at their estimate, so the aggressor may owe its limit plus two charges, about 12,280 cycles, ahead of the victim, and the limit of 2.2 is missed by the owed-time limit as specified.
+   * - ``top_release_long.test_release_probe_seeds/seed=127`` (``make bench-top_release_long``, outside ``make test``)
+     - A context limited to 8 read and 8 write beats per 16 cycles is aborted, reopened among six running contexts at ``WU_CAP`` 16 and given two layers, the first a BF16 MAX layer whose colptr holds two hubs of about 2,200 edges in all. It makes no completion within the probe's 120,000-cycle watchdog. It is not a hang: with ``top_release_long_PLUSARGS=+release_cycles=300000`` both layers complete at cycle 138,434 with exact outputs. A trace of dispatches shows the hub pieces of 15 edges dispatched two at a time about every 700 cycles, also during the last 31,000 cycles, when the context runs alone, where the same layers on a fresh context with port latencies of 20 to 100 cycles complete in about 6,500 cycles. The cause of the 700-cycle period was not traced.
    * - Full-size synthesis memory
      - ``make synth`` now needs 20 to 21.5 GB. Four runs were stopped by the kernel on the shared 23 GB host while other jobs ran, so the full-size run must have the machine to itself.
 
@@ -45,7 +47,7 @@ The last complete ``make synth`` (slow corner, 2,353 ps, RAMs on macros, before 
    * - bw_edge
      - -477.5
      - 36,991
-     - ``u_gather.u_read.e1_info_reg`` to the stored register of an edge-lane FIFO of ``u_scan.u_out``, across the boundary between bw_gather and bw_edge. The redesigned bw_edge of this round replaces that output stage and has not been synthesized at full size.
+     - ``u_gather.u_read.e1_info_reg`` to the stored register of an edge-lane FIFO of ``u_scan.u_out``, across the boundary between bw_gather and bw_edge. The redesigned bw_edge replaces that output stage and has not been synthesized at full size.
    * - bw_comb
      - -464.4
      - 20,953
@@ -65,7 +67,7 @@ The last complete ``make synth`` (slow corner, 2,353 ps, RAMs on macros, before 
    * - bw_gather
      - -280.6
      - 5,427
-     - ``u_read.e1_info_reg`` to ``u_read.e1_chunk_reg``. The redesigned read path of this round has not been synthesized. ``make synth UNIT=bw_gather`` on the read path before it gives -1,202.9 ps under the unit budgets.
+     - ``u_read.e1_info_reg`` to ``u_read.e1_chunk_reg``. The redesigned read path has not been synthesized. ``make synth UNIT=bw_gather`` on the read path before it gives -1,202.9 ps under the unit budgets.
    * - bw_cmd
      - -199.4
      - 347
@@ -77,7 +79,7 @@ The last complete ``make synth`` (slow corner, 2,353 ps, RAMs on macros, before 
    * - bw_marb
      - -64.4
      - 18
-     - ``wr_grant_reg`` to ``u_port0.wq_aged_reg``. The registered flags of this round's bw_marb are not in this run; its unit layout meets the clock with 73.1 ps (``make pnr UNIT=bw_marb``).
+     - ``wr_grant_reg`` to ``u_port0.wq_aged_reg``. The registered flags of the current bw_marb are not in this run; its unit layout meets the clock with 73.1 ps (``make pnr UNIT=bw_marb``).
    * - bw_host
      - +183.4
      - 0
@@ -113,7 +115,7 @@ Features not built
    * - BF16 interleave across work units
      - Not built. The reorder window of bw_agg (``bw_agg_reorder``, 32 entries, up to three BF16 runs) holds the items of one work unit and empties before the marker passes, so each work unit starts with one run open and ends with a drain (39 and 28 cycles of the two work units of ``agg.test_bf16_rate``).
    * - Layout of the whole block
-     - ``make pnr`` passes four units alone. bw_cmd (whole) and bw_edge (reduced) were laid out and fail, and the other five are not laid out (see Layout below).
+     - ``make pnr`` passes five units alone (bw_mpu, bw_rob, bw_host, bw_marb whole and bw_pipe reduced). bw_cmd (whole), bw_edge, bw_gather and bw_agg (reduced) route and meet timing but have no equivalence verdict, bw_post (reduced) does not route and bw_comb is not laid out (see Layout below).
 
 Weaknesses
 ----------
@@ -162,7 +164,9 @@ Weaknesses
 * The half count after a row pass is not a worst case. Rows that share input-buffer banks, a run of one term before a long run, and runs of one parity can take up to twice the counted time (interface specification, Work units and scheduling). No test covers them.
 * With two reported hub pieces the scheduler loads a third piece at the first piece's first term, and after a short piece it loads the next hub's piece at the first piece's row-pass report, about 4,100 estimate cycles more ahead of a newcomer than with whole charges (design review, case R4-1). They stand on resident rows, and ``top_isolation_c.test_victim_after_hub_row_passes`` measures 1.22 times solo, but no test places the newcomer exactly behind them.
 * Where the edge scan keeps pace with the engine, the row-pass report comes 100 to 400 cycles after the previous unit retires, so the half count changes no victim time (a probe of the dense aggressor of ``top_isolation_c``).
-* The single-window pass of bw_edge (``bw_edge_flat``) has not been synthesized. Its four steps form one combinational chain from the rowidx RAM output to the next read address, which will likely need a pipeline stage at 425 MHz.
+* The single-window pass of bw_edge now reads its RAMs at the cursor's beat, and its reduced unit meets the clock in layout, but it has not been synthesized at full size.
+* The interface specification lets a fault end the running layer, but not that a fault of a later descriptor, whose colptr bw_cmd reads once the running layer's last work unit is dispatched, can end it (design review, case L5). ``top_release`` accepts a partial output for that layer.
+* bw_post holds back the completion of a context after an error write response (design review, case L3). ``post_unit.test_write_error`` checks it in the unit, and the release probe's seeds that showed it (104 and 124 of ``top_release_long``) pass since, but no directed top-level test puts the error on a layer's last write.
 * The swap of a continued pair run in bw_agg adds a path from the upper cores' lane sums into the lower cores' adders. ``make synth UNIT=bw_agg_core`` reads -125.7 ps on 210 endpoints against -53.8 ps on 27 before the change (design review, case E5). The whole of bw_agg with the swap and the reorder window has not been synthesized.
 * The reorder window's outputs arrive at up to 22% of the period in a synthesis of the window alone, run by hand outside the make targets (+275 ps of slack, 32,484 cells), and the engine input logic behind them (partial-row request, ``s_feat_ready``) has not been timed with it. Its RAM maps to 33 register-file macros with 32 of their 128 words used.
 * The continued pair run of bw_gather and bw_agg, the single-window pass of bw_edge and the BF16 reorder window have not had an independent design review. Their designers' cases are E1 to E7 of the design review.
@@ -199,7 +203,7 @@ Weaknesses
 Layout
 ------
 
-``make pnr`` takes all eleven units, each alone with the constraints of ``pnr/unit.sdc`` (see the layout guide, ``doc/layout.rst``). bw_mpu, bw_rob, bw_host and bw_marb pass every rule. The rows below are its misses and the checks it leaves out.
+``make pnr`` takes all eleven units, each alone with the constraints of ``pnr/unit.sdc`` (see the layout guide, ``doc/layout.rst``). This was the second and last attempt at laying out every unit. bw_mpu, bw_rob, bw_host, bw_marb and the reduced bw_pipe pass every rule. The rows below are its misses and the checks it leaves out.
 
 .. list-table::
    :header-rows: 1
@@ -207,30 +211,30 @@ Layout
 
    * - Check or unit
      - Reason
-   * - bw_marb setup margin at WC (``make pnr UNIT=bw_marb``)
-     - The layout passes every rule with 41.3 ps of setup slack at WC (287.4 ps at BC). The first attempt missed by -947.7 ps. For the second, the configuration and kill inputs were registered at the unit edge, the free beats were formed from the registered level and reserved beats, the choice was started from per-entry kill, hold and age flags, and write bursts were accepted from a registered grant. An intermediate layout with only the first two changes missed by -38.3 ps, on ``s_wr_ready`` from ``s_wr_addr`` and on ``m_ar0_addr`` and ``m_ar1_addr`` from ``kill_reg``, and a layout of the RTL just before the last, equivalent change to the age counters met by only 0.1 ps. The worst path runs from the entry flags through the choice to ``m_ar0_addr`` and ``m_ar1_addr``, which have no register and get 60% of the period under the unit constraints, so a small change to the choice can miss again. Registering the port requests would cost a cycle between the choice and ``bw_rob``.
-   * - bw_rob router DRC (``make pnr UNIT=bw_rob``)
-     - The latest layout has no router DRC violation. The layout before it left 301 violations (metal, corner and end-of-line spacing on M4) along the pin edge of one ``fakeregfile_128x64`` macro, and four placements of the macros by hand left 306 to 472. The cause was not found, so the violations may return with another placement or netlist.
    * - bw_cmd (``make pnr UNIT=bw_cmd``, laid out whole)
-     - First attempt. Its size is set by the eight contexts, whose fields have fixed widths in every unit, so it has no reduced size and was laid out whole (114,408 cells in synthesis). The best of four layouts routes every net but leaves 9 router violations, one of them a short, at the pin columns of two register files, so extraction refuses the layout and there is no final timing. The repair after global routing ended at +50.0 ps of setup and hold met. The equivalence proof of its routed netlist gave no verdict within its 1,200 s budget, which is not a pass. Its reset check passed. Before layout its worst paths start at configuration inputs under the uniform 40% input delay of ``pnr/unit.sdc``.
-   * - bw_edge (``make pnr UNIT=bw_edge``, work-unit cap of 512)
-     - First attempt, on the RTL before the single-window pass. 376,046 cells and 218 macros at the reduced cap. The router stopped with 21,585 violations after six rounds of detailed routing, so there is no routed netlist and no proof. Worst setup at WC was -893.2 ps after global routing. Its reset check passed.
-   * - bw_gather (``make pnr UNIT=bw_gather PNR_LAYOUT=0``, 64 fill entries and 64 credits)
-     - Not laid out. 558,330 cells, and the synthesis estimate misses the clock by 3,910 ps in the read staging path (``head_reg`` to ``ahead_bytes_reg``). Its buffer and beat widths follow the shared beat size and fixed 12-bit slot fields. Its reset check passed.
-   * - bw_agg
-     - Not laid out, with no reduced size. A reduction needs the shared lane count ``BW_LANES``, its sixteen cores as ``BW_LANES / 16``, its fixed chunk widths and lane map, and the 16-granule rows of bw_pipe to follow. A trial at 64 lanes gave 655,056 cells, because the core RAMs fall below the 4,096-bit macro threshold and become flip-flops.
-   * - bw_pipe, bw_post (``make pnr UNIT=name PNR_LAYOUT=0``)
-     - Not laid out, with no reduced size. Their lane counts are tied to the 64-byte beat and the 16-element granule by fixed literals (bw_post writes a tile row as one beat through 64 byte-lane RAMs, bw_pipe stores rows as 16 granules). Synthesis gives 421,027 cells and 1,040 register files, and 455,716 cells and 681 register files. Both reset checks passed.
-   * - bw_comb
-     - Not synthesized or laid out, because its unit synthesis took 8.4 GB, more than a layout run may take on the shared host, and ``BW_TILE_OUT`` below 64 does not elaborate.
-   * - Reduced ``bw_gnn`` and the top-level test of a synthesized netlist (``make netlist-top``)
-     - Not done. Only the work-unit cap, the edge regions and the gather fill and credit counts are reduced, so the reduced block is nearly full size and needs about 21 GB to synthesize. The smoke test passes on the reduced RTL (``top_smoke`` in ``make test``) and, with one unit replaced by its synthesized netlist from unknown values, with the netlists of bw_edge and bw_gather (``make bench-netlist_top_bw_edge``, ``make bench-netlist_top_bw_gather``, before this round's merge).
-   * - Port constraints of the unit layouts
-     - ``pnr/unit.sdc`` gives every port a uniform 5% minimum and 40% maximum delay against the propagated clock, so every input bit gets hold buffers (43,597 on bw_cmd), and they cost setup on its port paths. Timing the ports against a virtual clock with a source latency is not done.
-   * - Reduced build lint
-     - The reduced build gives two unused-bit warnings of Verilator -Wall in ``bw_edge_sort.v``, where the upper bits of the 12-bit sort addresses go unused. ``make lint`` checks only the full builds. The model is not told the reduced work-unit cap, so the register tests of WU_CAP would fail on the reduced build.
-   * - Hold repair on the unit ports
-     - ``pnr/unit.sdc`` puts the chip-port budgets of ``syn/bw_gnn.sdc`` on the unit ports. With the 5% minimum input delay, every input bit that lands on a register misses hold by the clock tree latency, and the flow adds thousands of hold buffers (13,552 in the repair of ``pnr/cts_hold.tcl`` on bw_rob, after 5,549 in the flow's own). Between units on one clock tree both ends see the same latency, so these buffers are mostly not needed in the block.
+     - Missed after two attempts. Every net is routed with no router violation, and setup and hold are met at both corners (89.6 ps setup at WC, 8.4 ps hold at BC, 146,642 cells after layout). The proof that the routed netlist equals its RTL gave no verdict within the 1,200 s of ``make pnr``, nor in two runs by hand of 2,660 s (both designs started from reset) and 2,072 s (registers without a reset also free), which is not a pass. Proving its submodules one at a time after a hierarchical synthesis was not tried. The layout predates two small changes to bw_cmd (the interval divider sized from the half size and the work-unit cut at ``BW_EDGE_COLUMNS``), so its figures are of the RTL before them.
+   * - bw_edge (``make pnr UNIT=bw_edge``, reduced)
+     - Missed after two attempts on the proof alone. At four slots, 128 columns and a work-unit cap of 512 (162,765 cells in synthesis, 116 register files) every net is routed with no router violation, and the slacks are +46.7 ps setup and +39.5 ps hold at WC and +239.2 ps and +2.8 ps at BC. The proof gave no verdict at 1,200 s, nor at 900 s with both designs started from reset, with 35,480 compare points left open. The unit synthesis estimate of the reduced unit still reads -234 ps, on the path from the colptr window head to the held group, although the layout meets the clock. The cell count is above the aim of 40,000 to 120,000 of a reduced unit.
+   * - bw_gather (``make pnr UNIT=bw_gather``, reduced)
+     - Missed after two attempts on the proof alone. At 512 slots on 8 banks, 64 fill entries and 64 credits (168,153 cells in synthesis, 86 register files) every net is routed with no router violation, and the slacks are +73.8 ps setup and +28.9 ps hold at WC and +248.2 ps and +12.1 ps at BC. The equivalence checker was stopped by the kernel at 15.7 GB after 12 minutes, so the proof gave no verdict. The full-size unit has not been synthesized with ``make synth UNIT=bw_gather`` since its edge stage was pipelined, and the reduced unit is above the aim of 120,000 cells, mostly from the 1,247-bit work-unit info held in six registers.
+   * - bw_agg (``make pnr UNIT=bw_agg``, reduced)
+     - Missed after two attempts on the proof alone. At 64 lanes (four cores) and four partial-row slots (350,809 cells in synthesis, 81 register files) every net is routed with no router violation, and the slacks are +74.1 ps setup and +26.2 ps hold at WC and +255.6 ps and +9.8 ps at BC. The proof gave no verdict within 1,200 s. The reduced unit is about three times the aim, because its fold, partial rows and item queue scale with the shared lane count of 64.
+   * - bw_post (``make pnr UNIT=bw_post``, reduced)
+     - Missed after two attempts. At 32 output columns (263,702 cells and 608 register files in synthesis, 512 of them the 64 byte banks of the output buffer, each built from eight 128 by 64 register files) detailed routing stopped at 20,764 violations with nets unrouted, so there is no final report and no proof. The run used the earlier port constraints, under which global routing read -509.9 ps on a path from the write-data read pointer to ``m_wd_data``. Its reset check passed. It was not run again with the new constraints and pin-column blockage.
+   * - bw_comb (``make pnr UNIT=bw_comb PNR_LAYOUT=0``, reduced)
+     - Not laid out. At a 16 by 32 INT8 array and an 8 by 16 BF16 array, synthesis still gives 1,124,286 cells (238,991 registers, 64 RAM macros and 700 register files), ten times the aim, because the two arrays and the two input stages scale with the shared sizes and no depth of the unit is large. The estimate misses by 53 ps on a path from ``rst_n`` to ``m_rd_valid``. Its reset check passed.
+   * - Top-level test of the synthesized netlist (``make netlist-top``)
+     - Not passed. The reduced block is synthesized one unit at a time and joined (2,384,222 cells, 247 s and 3.8 GB), but its simulation was stopped by the kernel at 13.6 GB, because the simulator's access for the testbench grows far past the netlist's own build (bw_comb's netlist alone builds in 1.4 GB and passed 7 GB with the testbench attached). The smoke test passes on the reduced RTL (``top_smoke`` in ``make test``, 1,587 cycles for the layer), and ``make bench-netlist_top_UNIT`` runs it with one unit's netlist swapped in.
+   * - Release 1.0
+     - Not stated. Features listed above are not built, bw_cmd, bw_edge, bw_gather, bw_agg, bw_post and bw_comb do not pass ``make pnr``, no top-level test has passed on a synthesized netlist, and the merged design has not been synthesized at full size with ``make synth``.
+   * - Port hold budget between units
+     - A unit assumes its inputs change no earlier than 5% of the period after the far clock edge, and its neighbour may change its outputs up to 5% before that edge. A path from a register of one unit straight into a register of the next is then held only by the clock-to-output time, which no unit layout checks.
+   * - One virtual clock latency for every unit
+     - ``pnr/unit.sdc`` times the ports against a virtual clock with a source latency of 155 ps, which lies within the trees of the four small units (137 to 205 ps at WC). The trees of the engine units reach 286 to 632 ps at WC, so their inputs still take tens of thousands of hold buffers (bw_edge 24,415 and 5,137). A latency per unit is not done. ``syn/unit.sdc``, used by ``make synth UNIT=name``, still times against the ideal clock.
+   * - bw_marb setup margin at WC (``make pnr UNIT=bw_marb``)
+     - The layout passes every rule with 68.6 ps of setup slack at WC. The worst path runs from the entry flags through the choice to ``m_ar0_addr`` and ``m_ar1_addr``, which have no register, so a small change to the choice can miss again.
+   * - Reduced unit rates
+     - The reduced benches (``comb_bf16_reduced``, ``agg_reduced``, ``unit_edge_reduced``, ``unit_gather_reduced``) check function only, and skip or leave out the rate tests, so no rate is measured at the reduced sizes. bw_comb is built only for ``BW_PIPE_ELEMS`` of 16 or 32 and ``BW_TILE_OUT`` of 32 or 64, and no elaboration check refuses other values.
    * - Hold at the BC corner through XOR and XNOR cells
      - The router warns in every unit's figures that the fast-corner libraries lack some arcs of the XOR and XNOR cells and passes those arcs by, so hold paths through them are not timed at BC.
    * - Register file timing at BC

@@ -56,11 +56,11 @@ The test command is:
 make -j$(nproc) lint test elab
 ```
 
-`make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`). `make test` runs every unit and top-level cocotb bench on the simulator, and the benches in `VERILATOR_BENCHES` (every unit bench that coverage counts, and `top_random`) under Verilator with assertions on, random initial values and line coverage. It starts the slowest benches first, runs the longest tests of the slowest top-level benches as benches of their own beside the rest (`top_features_b`, `top_ports_b` and the like, from `bench_part` in `dv/benches.mk`), and fails on any failed test, on a listed test that did not run, or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). `make bench-top_long` runs the long top-level benches outside CI: a 2,708-vertex citation-like layer, more random mixes of every layer kind and the utilization measure at flen_in 500. No requirement target is measured only there. The tools behind each target are listed in `tools/README.rst`.
+`make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`), on the same design with its RAMs on the platform macros (`syn/bw_gnn_macros.f`) and on the reduced sizes of the layout (`syn/bw_gnn_reduced.f`). `make test` runs every unit and top-level cocotb bench on the simulator, and the benches in `VERILATOR_BENCHES` (every unit bench that coverage counts, and `top_random`) under Verilator with assertions on, random initial values and line coverage. It starts the slowest benches first, runs the longest tests of the slowest top-level benches as benches of their own beside the rest (`top_features_b`, `top_ports_b` and the like, from `bench_part` in `dv/benches.mk`), and fails on any failed test, on a listed test that did not run, or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). `make bench-top_long` runs the long top-level benches outside CI: a 2,708-vertex citation-like layer, more random mixes of every layer kind and the utilization measure at flen_in 500. No requirement target is measured only there. The tools behind each target are listed in `tools/README.rst`.
 
-`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and six top-level benches together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it, then the coverage report of the test command's Verilator runs, which fails below 90% for any unit, and prints the time of each step. On a clean clone with an empty HOME on this 8-core machine, `.ci/run` took 1,348 s (22.5 minutes, with 129 minutes of simulation in the test results), so a 2-core machine should need about 90 minutes, an estimate that was not run. Of `make bench-top_long`, only `test_port_utilization_flen_500` was run on the design as it stands (75.6%, 465 s); its other tests were last run before the third design of the aggregation path. `top_smoke` runs one INT8 layer on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`.
+`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and six top-level benches together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it, then the coverage report of the test command's Verilator runs, which fails below 90% for any unit, and prints the time of each step. On a clean clone with an empty HOME on this 8-core machine, `.ci/run` took 1,348 s (22.5 minutes, with 129 minutes of simulation in the test results), so a 2-core machine should need about 90 minutes, an estimate that was not run. Of `make bench-top_long`, only `test_port_utilization_flen_500` was run on the design as it stands (75.6%, 465 s); its other tests were last run before the third design of the aggregation path. `top_smoke` runs one INT8 layer, and `top_reduced` twelve tests of every layer kind, kills and faults, on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`. `top_release` runs a seeded multi-tenant probe with aborts, kills, faults and reopens among running contexts (three seeds) in `make test`, and `make bench-top_release_long` runs it over seeds 100 to 139 outside CI (67 minutes on the loaded 8-core host, last run on the design before the merge of the reduced sizes; seed 127 is listed in the known issues).
 
-`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. It took 16 minutes and 21 GB on the 8-core host, which must run nothing else beside it. `make synth UNIT=name` synthesizes one unit alone with the port budgets of `syn/unit.sdc` (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob and bw_marb are laid out whole and pass. bw_cmd is laid out whole and fails, bw_edge is laid out at a work-unit cap of 512 and does not route, and bw_gather, bw_agg, bw_pipe, bw_comb and bw_post have no reduced size that keeps them under the layout's memory and are not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` and runs one INT8 layer on its netlist, and has not been run to its end, because the reduced block is still nearly full size. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not yet at release 1.0, because the read-port target and two victim tests are missed, features are listed as not built and seven units are not laid out.
+`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. It took 16 minutes and 21 GB on the 8-core host, which must run nothing else beside it. `make synth UNIT=name` synthesizes one unit alone with the port budgets of `syn/unit.sdc` (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob, bw_marb and bw_cmd are laid out whole, and bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post at the reduced sizes. bw_mpu, bw_host, bw_rob, bw_marb and bw_pipe pass. bw_cmd, bw_edge, bw_gather and bw_agg route with no violation and meet setup and hold at both corners, but the proof of their routed netlists gave no verdict. bw_post does not route and bw_comb (1.1 million cells at its reduced size) is not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` one unit at a time and runs one INT8 layer on its netlist. Its synthesis runs in 3.8 GB, and its simulation was stopped for memory at 13.6 GB, so no top-level test has passed on a synthesized netlist. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not at release 1.0, because the read-port target and victim tests are missed, features are listed as not built, six units do not pass `make pnr`, no top-level test has passed on a synthesized netlist and the merged design has not been synthesized at full size.
 
 ## Measured results
 
@@ -69,7 +69,7 @@ make -j$(nproc) lint test elab
 | DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 2.5% worst on dispatched edges (7.5% before the retire correction lost its step), every wait within the specification's bound | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
 | Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 69.7% (not met after two attempts at the third design of the aggregation path; 53.0% after the first, 37.3% before it, 21.0% in the first build); 41.5% at flen_in 16; 75.6% at flen_in 500 | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16`; `make bench-top_long`: `test_port_utilization_flen_500` |
 | Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.64 times; 1.41 when posted after the hub pieces' row passes, 1.61 beside a dense aggressor whose units hit, above 3.0 beside an aggressor of one-term runs at flen_in 100 (not met, listed) | `make test`: `top_targets.test_victim_slowdown`, `top_isolation_c` |
-| Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512), or beside a context limited to 1 or 2 beats per 16 cycles | within 2.2 times solo, read beats within depth plus rate | 1.57 times, read beats within the bound on the port trace; beside the limited contexts within the limit (1.02 and 1.02 times on the design before this round, not read again) | `make test`: `top_isolation.test_victim_read_throttled`, `top_ports.test_throttled_reads_beside_unlimited`, `test_read_limited_turn_beside_unlimited` |
+| Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512), or beside a context limited to 1 or 2 beats per 16 cycles | within 2.2 times solo, read beats within depth plus rate | 1.57 times, read beats within the bound on the port trace; beside the limited contexts within the limit (1.02 and 1.02 times on an earlier design, not read again) | `make test`: `top_isolation.test_victim_read_throttled`, `top_ports.test_throttled_reads_beside_unlimited`, `test_read_limited_turn_beside_unlimited` |
 | Victim against a wide-layer (INT8 1,024 to 1,024) or a write-throttled aggressor (1 beat per 16 cycles) | within 2.2 times solo | 1.14 and 1.06 times; 1.88 times against a write-throttled aggressor whose intervals exceed its bucket; not done within 3.0 times next to both aggressors at once (not met) | `make test`: `top_isolation.test_victim_wide_aggressor`, `test_victim_write_throttled`, `top_aggpath.test_write_throttled_interval`, `top_split.test_victim_two_aggressors` |
 | Edge stream of bw_edge, dense and sparse work units | four terms per cycle | 3.97 terms per cycle from the first edge to the marker of the dense case (3,537 cycles against 3,555); a sparse work unit of 4,096 terms over 2^20 rows takes 12,366 cycles against 1,126, and rows leave at 0.656 per cycle against the ports' 1.0 at a window height of 2,048 (not met) | `make test`: `unit_edge.test_window_rate`, `test_dense_rate`, `test_sparse_rate`, `test_sparse_port_rate` |
 | Aggregation on resident 128-byte INT8 rows in runs of about nine terms, with backpressure | at least 3.0 terms per cycle | 3.59 in the engine, 3.12 in the gather beats (2.41 on sparse units) | `make test`: `agg.test_gcn_rate`, `unit_gather.test_read_rate` |
@@ -77,14 +77,14 @@ make -j$(nproc) lint test elab
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test; 60 to 176 cycles with rows running ahead | `make test`: `top.test_abort`, `top_rowahead`, `top_stress.test_quiesce_then_reset`, `top_isolation.test_abort_waiting_on_bucket` |
 | Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,044 and 2,031 (31.32 and 8.07 cycles per vertex) joined; 1,022 and 1,045 on each pair in split mode (62.64 and 61.24 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split` |
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex) | 512 (32.01 cycles per vertex) | `make test`: `comb_bf16` |
-| Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host and bw_marb pass; bw_cmd (whole) leaves 9 router violations and no proof verdict, bw_edge (reduced) does not route, the other five are not laid out (first attempt, see `doc/layout.rst`) | `make pnr UNIT=name` |
+| Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host, bw_marb and bw_pipe (reduced) pass; bw_cmd (whole), bw_edge, bw_gather and bw_agg (reduced) route and meet timing with no proof verdict; bw_post does not route and bw_comb is not laid out (missed after two attempts, see `doc/layout.rst`) | `make pnr UNIT=name` |
 | Line and branch coverage of each unit | 90% | 95.7% or more (bw_cmd branches) over the unit benches and `top_random` together, as CI runs it | `make coverage-report COVERAGE_DIR=build` after `make test` |
 | Mutants caught | all but two waived | 27 killed, 2 waived (m12, m29), m21 proved equivalent, over 30 rows | `make mutants` |
-| Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | not met after three attempts: -477.5 ps (about 353 MHz, 66,703 failing endpoints) in the last complete run, whose aggregation-path units predate this round's redesign; -364.2 ps in an incomplete run of nearly the same design; best figure -351 ps (about 370 MHz) on the design before the faster aggregation path | `make synth` |
+| Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | not met after three attempts: -477.5 ps (about 353 MHz, 66,703 failing endpoints) in the last complete run, whose aggregation-path units predate the latest redesign; -364.2 ps in an incomplete run of nearly the same design; best figure -351 ps (about 370 MHz) on the design before the faster aggregation path | `make synth` |
 
 The tools behind each target are listed in `tools/README.rst`.
 
-The last complete `make synth` gives these cells, flip-flops, macros and areas per unit. Its bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb are the RTL before this round's redesign of the aggregation path. bw_comb is most of the block, and its flip-flops are broken down in the known issues.
+The last complete `make synth` gives these cells, flip-flops, macros and areas per unit. Its bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb are the RTL before the latest redesign of the aggregation path. bw_comb is most of the block, and its flip-flops are broken down in the known issues.
 
 | Unit | Cells | Flip-flops | Macros | Area (um2) | Worst slack (ps) |
 | --- | --- | --- | --- | --- | --- |
