@@ -55,8 +55,9 @@ reduced header, so the reduced units still join in a reduced ``bw_gnn``.
 the define, adds ``syn`` to the include path and reads ``syn/bw_gnn_macros.f``,
 so RAM arrays over 4,096 bits still map to the platform macros. ``make pnr``
 synthesizes the units of ``PNR_REDUCED`` from that list and every other unit
-from ``syn/bw_gnn_macros.f``. You can check a reduced build with the lint
-command of ``make lint`` on ``syn/bw_gnn_reduced.f``.
+from ``syn/bw_gnn_macros.f``. ``make lint`` lints the reduced build beside
+the full ones, and ``top_reduced`` and ``top_smoke`` in ``make test`` run it
+against the reference model.
 
 The shared group of the reduced header sets 64 lanes (``BW_LANES``), 64-byte
 feature chunks, a 128-byte memory beat, 16-element pipe granules, 32-value
