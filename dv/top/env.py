@@ -622,6 +622,17 @@ class Env:
                 return self.cycle - start, status
         return None, status
 
+    async def quiesce_all(self):
+        """Write QUIESCE and poll QSTATUS until every context is idle; return QSTATUS and the cycles."""
+        start = self.cycle
+        await self.write_ok(regs.QUIESCE, 1)
+        qstatus = 0
+        while self.cycle - start <= regs.QUIESCE_CYCLES + 100:
+            qstatus = await self.read_ok(regs.QSTATUS)
+            if qstatus & regs.QSTATUS_ALL_IDLE:
+                break
+        return qstatus, self.cycle - start
+
     # Result checks
 
     async def check_context(self, context):

@@ -11,6 +11,7 @@ from axi_port import Timing
 from env import Env, cycles_ns
 from layers import bf16_layer, gcn_int8, gin_chain, int8_layer_on_rows, sampled_layer
 from port_trace import WriteTrace, expected_spans
+from test_top import _quiesce_within
 
 LAYER_CYCLES = 60_000
 AGGREGATIONS = (regs.AGG_SUM, regs.AGG_SUM_COEF, regs.AGG_MEAN, regs.AGG_MAX, regs.AGG_MIN)
@@ -120,17 +121,6 @@ async def _wait_running(env, context, limit=20_000):
             return
         await ClockCycles(env.dut.clk, 8)
     raise AssertionError(f"watchdog: context {context.ctx} issued no reads in {limit} cycles")
-
-
-async def _quiesce_within(env, context, limit=regs.QUIESCE_CYCLES):
-    taken, status = await env.wait_quiesced(context, limit + 200)
-    env.log.info("context %d quiesced after %s cycles, STATUS %#x", context.ctx, taken, status)
-    assert taken is not None and taken <= limit, (
-        f"context {context.ctx} not quiesced within {limit} cycles (STATUS {status:#x})")
-    outstanding = sum(port.outstanding(context.stream) for port in env.ports)
-    assert outstanding == 0, (
-        f"context {context.ctx} shows quiesced with {outstanding} transactions outstanding")
-    return status
 
 
 async def _wait_fault(env, context, limit):

@@ -719,14 +719,7 @@ class Probe:
                 self.problem(str(failure).splitlines()[0])
 
         # Quiesce the whole block: every context must end idle with nothing outstanding
-        start = env.cycle
-        await env.write_ok(regs.QUIESCE, 1)
-        qstatus = 0
-        while env.cycle - start <= regs.QUIESCE_CYCLES + 100:
-            qstatus = await env.read_ok(regs.QSTATUS)
-            if qstatus & regs.QSTATUS_ALL_IDLE:
-                break
-        taken = env.cycle - start
+        qstatus, taken = await env.quiesce_all()
         outstanding = sum(port.outstanding() for port in env.ports)
         self.log.info("QUIESCE: QSTATUS %#x after %d cycles, %d transactions outstanding",
                       qstatus, taken, outstanding)

@@ -147,14 +147,7 @@ async def test_quiesce_then_reset(dut):
         await ClockCycles(dut.clk, 8)
 
     # Quiesce every context
-    start = env.cycle
-    await env.write_ok(regs.QUIESCE, 1)
-    qstatus = 0
-    while env.cycle - start <= regs.QUIESCE_CYCLES + 100:
-        qstatus = await env.read_ok(regs.QSTATUS)
-        if qstatus & regs.QSTATUS_ALL_IDLE:
-            break
-    taken = env.cycle - start
+    qstatus, taken = await env.quiesce_all()
     env.log.info("QSTATUS %#x after %d cycles", qstatus, taken)
     assert qstatus & regs.QSTATUS_ALL_IDLE and taken <= regs.QUIESCE_CYCLES, (
         f"QSTATUS {qstatus:#x} after {taken} cycles of QUIESCE")

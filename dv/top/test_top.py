@@ -27,6 +27,7 @@ async def _quiesce_within(env, context, limit=regs.QUIESCE_CYCLES):
     outstanding = sum(port.outstanding(context.stream) for port in env.ports)
     assert outstanding == 0, (
         f"context {context.ctx} shows quiesced with {outstanding} transactions outstanding")
+    return status
 
 
 @cocotb.test(timeout_time=cycles_ns(60_000), timeout_unit="ns")
