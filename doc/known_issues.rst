@@ -23,13 +23,13 @@ Failing tests and missed targets
    * - ``unit_cmd.test_read_reservation``
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,066. Each unit of the unlimited context is charged about 4,090 cycles against a credit of 1,024, so every turn of it ends after one unit, each unit is an interval of its own and needs a free aggregation-buffer half. With two halves and the bench's engine running each unit for its whole estimate in dispatch order, the gap is one to two units of engine time. The 2,000-cycle limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
    * - Clock of 425 MHz at the slow corner (``make synth``)
-     - Missed after three attempts. The first gave -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints) on the design before the faster aggregation path, the best figure so far, and the second -815.2 ps (92,482 failing). For the third, the paths of the second run in bw_host, bw_agg, bw_pipe and bw_post were fixed in the RTL, and every consumer of the kill and of the window bases got its own register. Two full runs of that design, whose bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb RTL was the design before the latest redesign of the aggregation path, gave -364.2 ps (52,766 failing, stopped for memory while it wrote the per-unit reports) and -477.5 ps (about 353 MHz, 66,703 failing, complete). Units whose RTL did not change between the two runs moved by up to 163 ps, so one run is a coarse measure. The merged design, with the redesigned bw_edge, bw_gather, bw_cmd and bw_comb, has not been synthesized at full size. The table below gives the worst path of each unit in the complete run.
+     - Missed after three attempts. The first gave -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints) on the design before the faster aggregation path, the best figure so far, and the second -815.2 ps (92,482 failing). For the third, the paths of the second run in bw_host, bw_agg, bw_pipe and bw_post were fixed in the RTL, and every consumer of the kill and of the window bases got its own register. Two full runs of that design, whose bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb RTL was the design before the latest redesign of the aggregation path, gave -364.2 ps (52,766 failing, stopped for memory while it wrote the per-unit reports) and -477.5 ps (about 353 MHz, 66,703 failing, complete). Units whose RTL did not change between the two runs moved by up to 163 ps, so one run is a coarse measure. A complete run of the merged design as it stands gave -606.1 ps (about 338 MHz, 73,151 failing endpoints), worst in bw_edge from the rowidx RAM's read register to ``u_scan.window_end_reg``, with bw_comb at -467.8 ps, bw_post at -459.8 ps and bw_rob at -406.2 ps. The README gives its figures per unit. The table below gives the worst path of each unit in the earlier complete run (-477.5 ps) and was not redone for the new run.
    * - ``top_isolation_c.test_victim_single_term_runs``
      - A victim of half the weight is not done within 3.0 times its solo time of 5,299 cycles on the merged design (``make bench-top_isolation_c``) beside an INT8 aggressor of ``flen_in`` 100 whose runs are all one term long. On the scheduler change alone it took 2.77 times (6,160 cycles alone, 17,068 shared), the same to the cycle as the scheduler before the half count, which does not apply to this layer. Those units run at their estimate, so the aggressor may owe its limit plus two charges, about 12,280 cycles, ahead of the victim, and the limit of 2.2 is missed by the owed-time limit as specified.
    * - ``top_release_long.test_release_probe_seeds/seed=127`` (``make bench-top_release_long``, outside ``make test``)
      - A context limited to 8 read and 8 write beats per 16 cycles is aborted, reopened among six running contexts at ``WU_CAP`` 16 and given two layers, the first a BF16 MAX layer whose colptr holds two hubs of about 2,200 edges in all. It makes no completion within the probe's 120,000-cycle watchdog. It is not a hang: with ``top_release_long_PLUSARGS=+release_cycles=300000`` both layers complete at cycle 138,434 with exact outputs. A trace of dispatches shows the hub pieces of 15 edges dispatched two at a time about every 700 cycles, also during the last 31,000 cycles, when the context runs alone, where the same layers on a fresh context with port latencies of 20 to 100 cycles complete in about 6,500 cycles. The cause of the 700-cycle period was not traced.
    * - Full-size synthesis memory
-     - ``make synth`` now needs 20 to 21.5 GB. Four runs were stopped by the kernel on the shared 23 GB host while other jobs ran, so the full-size run must have the machine to itself.
+     - ``make synth`` now needs 20 to 23.0 GB (the last run peaked at 23.0 GB, with nothing else running). Four runs were stopped by the kernel on the shared 23 GB host while other jobs ran, so the full-size run must have the machine to itself, and a little more growth will not fit.
 
 Failing paths at 425 MHz
 ------------------------
@@ -164,7 +164,7 @@ Weaknesses
 * The half count after a row pass is not a worst case. Rows that share input-buffer banks, a run of one term before a long run, and runs of one parity can take up to twice the counted time (interface specification, Work units and scheduling). No test covers them.
 * With two reported hub pieces the scheduler loads a third piece at the first piece's first term, and after a short piece it loads the next hub's piece at the first piece's row-pass report, about 4,100 estimate cycles more ahead of a newcomer than with whole charges (design review, case R4-1). They stand on resident rows, and ``top_isolation_c.test_victim_after_hub_row_passes`` measures 1.22 times solo, but no test places the newcomer exactly behind them.
 * Where the edge scan keeps pace with the engine, the row-pass report comes 100 to 400 cycles after the previous unit retires, so the half count changes no victim time (a probe of the dense aggressor of ``top_isolation_c``).
-* The single-window pass of bw_edge now reads its RAMs at the cursor's beat, and its reduced unit meets the clock in layout, but it has not been synthesized at full size.
+* The single-window pass of bw_edge now reads its RAMs at the cursor's beat, and its reduced unit meets the clock in layout. The full-size ``make synth`` fails worst in bw_edge (-606.1 ps, 50,639 endpoints), on paths from the rowidx RAM's read register to the window end of the scan.
 * The interface specification lets a fault end the running layer, but not that a fault of a later descriptor, whose colptr bw_cmd reads once the running layer's last work unit is dispatched, can end it (design review, case L5). ``top_release`` accepts a partial output for that layer.
 * bw_post holds back the completion of a context after an error write response (design review, case L3). ``post_unit.test_write_error`` checks it in the unit, and the release probe's seeds that showed it (104 and 124 of ``top_release_long``) pass since, but no directed top-level test puts the error on a layer's last write.
 * The swap of a continued pair run in bw_agg adds a path from the upper cores' lane sums into the lower cores' adders. ``make synth UNIT=bw_agg_core`` reads -125.7 ps on 210 endpoints against -53.8 ps on 27 before the change (design review, case E5). The whole of bw_agg with the swap and the reorder window has not been synthesized.
@@ -226,7 +226,7 @@ Layout
    * - Top-level test of the synthesized netlist (``make netlist-top``)
      - Not passed. The reduced block is synthesized one unit at a time and joined (2,384,222 cells, 247 s and 3.8 GB), but its simulation was stopped by the kernel at 13.6 GB, because the simulator's access for the testbench grows far past the netlist's own build (bw_comb's netlist alone builds in 1.4 GB and passed 7 GB with the testbench attached). The smoke test passes on the reduced RTL (``top_smoke`` in ``make test``, 1,587 cycles for the layer), and ``make bench-netlist_top_UNIT`` runs it with one unit's netlist swapped in.
    * - Release 1.0
-     - Not stated. Features listed above are not built, bw_cmd, bw_edge, bw_gather, bw_agg, bw_post and bw_comb do not pass ``make pnr``, no top-level test has passed on a synthesized netlist, and the merged design has not been synthesized at full size with ``make synth``.
+     - Not stated. Features listed above are not built, bw_cmd, bw_edge, bw_gather, bw_agg, bw_post and bw_comb do not pass ``make pnr``, no top-level test has passed on a synthesized netlist, and the full-size block misses the clock in ``make synth`` (-606.1 ps).
    * - Port hold budget between units
      - A unit assumes its inputs change no earlier than 5% of the period after the far clock edge, and its neighbour may change its outputs up to 5% before that edge. A path from a register of one unit straight into a register of the next is then held only by the clock-to-output time, which no unit layout checks.
    * - One virtual clock latency for every unit

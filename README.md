@@ -60,7 +60,7 @@ make -j$(nproc) lint test elab
 
 `make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and six top-level benches together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it, then the coverage report of the test command's Verilator runs, which fails below 90% for any unit, and prints the time of each step. On a clean clone with an empty HOME on this 8-core machine, `.ci/run` took 1,348 s (22.5 minutes, with 129 minutes of simulation in the test results), so a 2-core machine should need about 90 minutes, an estimate that was not run. Of `make bench-top_long`, only `test_port_utilization_flen_500` was run on the design as it stands (75.6%, 465 s); its other tests were last run before the third design of the aggregation path. `top_smoke` runs one INT8 layer, and `top_reduced` twelve tests of every layer kind, kills and faults, on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`. `top_release` runs a seeded multi-tenant probe with aborts, kills, faults and reopens among running contexts (three seeds) in `make test`, and `make bench-top_release_long` runs it over seeds 100 to 139 outside CI (67 minutes on the loaded 8-core host, last run on the design before the merge of the reduced sizes; seed 127 is listed in the known issues).
 
-`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. It took 16 minutes and 21 GB on the 8-core host, which must run nothing else beside it. `make synth UNIT=name` synthesizes one unit alone with the port budgets of `syn/unit.sdc` (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob, bw_marb and bw_cmd are laid out whole, and bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post at the reduced sizes. bw_mpu, bw_host, bw_rob, bw_marb and bw_pipe pass. bw_cmd, bw_edge, bw_gather and bw_agg route with no violation and meet setup and hold at both corners, but the proof of their routed netlists gave no verdict. bw_post does not route and bw_comb (1.1 million cells at its reduced size) is not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` one unit at a time and runs one INT8 layer on its netlist. Its synthesis runs in 3.8 GB, and its simulation was stopped for memory at 13.6 GB, so no top-level test has passed on a synthesized netlist. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not at release 1.0, because the read-port target and victim tests are missed, features are listed as not built, six units do not pass `make pnr`, no top-level test has passed on a synthesized netlist and the merged design has not been synthesized at full size.
+`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. It took 22 minutes and 23.0 GB on the 8-core host, which must run nothing else beside it. `make synth UNIT=name` synthesizes one unit alone with the port budgets of `syn/unit.sdc` (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob, bw_marb and bw_cmd are laid out whole, and bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post at the reduced sizes. bw_mpu, bw_host, bw_rob, bw_marb and bw_pipe pass. bw_cmd, bw_edge, bw_gather and bw_agg route with no violation and meet setup and hold at both corners, but the proof of their routed netlists gave no verdict. bw_post does not route and bw_comb (1.1 million cells at its reduced size) is not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` one unit at a time and runs one INT8 layer on its netlist. Its synthesis runs in 3.8 GB, and its simulation was stopped for memory at 13.6 GB, so no top-level test has passed on a synthesized netlist. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not at release 1.0, because the read-port target and victim tests are missed, features are listed as not built, six units do not pass `make pnr` and no top-level test has passed on a synthesized netlist. The full-size block misses the clock in `make synth` (-606.1 ps).
 
 ## Measured results
 
@@ -80,23 +80,23 @@ make -j$(nproc) lint test elab
 | Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host, bw_marb and bw_pipe (reduced) pass; bw_cmd (whole), bw_edge, bw_gather and bw_agg (reduced) route and meet timing with no proof verdict; bw_post does not route and bw_comb is not laid out (missed after two attempts, see `doc/layout.rst`) | `make pnr UNIT=name` |
 | Line and branch coverage of each unit | 90% | 95.7% or more (bw_cmd branches) over the unit benches and `top_random` together, as CI runs it | `make coverage-report COVERAGE_DIR=build` after `make test` |
 | Mutants caught | all but two waived | 27 killed, 2 waived (m12, m29), m21 proved equivalent, over 30 rows | `make mutants` |
-| Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | not met after three attempts: -477.5 ps (about 353 MHz, 66,703 failing endpoints) in the last complete run, whose aggregation-path units predate the latest redesign; -364.2 ps in an incomplete run of nearly the same design; best figure -351 ps (about 370 MHz) on the design before the faster aggregation path | `make synth` |
+| Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | not met after three attempts: -606.1 ps (about 338 MHz, 73,151 failing endpoints) on the merged design as it stands, worst in bw_edge; -477.5 ps (about 353 MHz) on the design before the latest redesign of the aggregation path; best figure -351 ps (about 370 MHz) on the design before the faster aggregation path | `make synth` |
 
 The tools behind each target are listed in `tools/README.rst`.
 
-The last complete `make synth` gives these cells, flip-flops, macros and areas per unit. Its bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb are the RTL before the latest redesign of the aggregation path. bw_comb is most of the block, and its flip-flops are broken down in the known issues.
+The last complete `make synth`, on the merged design as it stands, gives these cells, flip-flops, macros and areas per unit (1,770 s of processor time and a peak of 23.0 GB, with nothing else running). bw_comb is most of the block, and its flip-flops are broken down in the known issues.
 
-| Unit | Cells | Flip-flops | Macros | Area (um2) | Worst slack (ps) |
-| --- | --- | --- | --- | --- | --- |
-| bw_host | 42,231 | 10,155 | 0 | 5,860.6 | +183.4 |
-| bw_mpu | 9,774 | 1,548 | 0 | 1,339.8 | -189.4 |
-| bw_marb | 31,850 | 6,175 | 0 | 4,298.8 | -64.4 |
-| bw_rob (both) | 42,439 | 11,750 | 4 | 7,354.4 | -321.7 |
-| bw_cmd | 110,930 | 26,576 | 16 | 20,813.6 | -199.4 |
-| bw_edge | 356,555 | 56,552 | 426 | 164,924.3 | -477.5 |
-| bw_gather | 378,516 | 35,565 | 580 | 207,072.9 | -280.6 |
-| bw_agg | 1,555,049 | 305,249 | 136 | 255,257.1 | -290.4 |
-| bw_pipe | 420,226 | 27,110 | 1,040 | 340,438.4 | +327.7 |
-| bw_comb | 3,251,622 | 718,917 | 1,378 | 1,021,662.5 | -464.4 |
-| bw_post | 448,293 | 83,579 | 681 | 252,483.0 | -356.8 |
-| block | 6,647,645 | 1,283,177 | 4,261 | 2,281,518.8 | -477.5 |
+| Unit | Cells | Flip-flops | Macros | Area (um2) | Worst slack (ps) | Failing endpoints |
+| --- | --- | --- | --- | --- | --- | --- |
+| bw_host | 42,560 | 10,155 | 0 | 5,877.9 | +153.8 | 0 |
+| bw_mpu | 9,956 | 1,551 | 0 | 1,355.0 | -155.3 | 30 |
+| bw_marb | 31,875 | 6,195 | 0 | 4,317.1 | -166.6 | 24 |
+| bw_rob (both) | 42,656 | 11,750 | 4 | 7,372.7 | -406.2 | 200 |
+| bw_cmd | 115,130 | 27,063 | 16 | 21,425.3 | -256.6 | 1,704 |
+| bw_edge | 422,755 | 59,348 | 631 | 229,899.3 | -606.1 | 50,639 |
+| bw_gather | 708,534 | 63,445 | 598 | 254,458.4 | -252.2 | 4,256 |
+| bw_agg | 1,642,652 | 324,319 | 169 | 279,170.4 | -276.0 | 2,278 |
+| bw_pipe | 434,929 | 27,110 | 1,040 | 341,230.2 | +311.0 | 0 |
+| bw_comb | 3,337,358 | 719,054 | 1,378 | 1,029,478.2 | -467.8 | 12,350 |
+| bw_post | 438,748 | 83,623 | 681 | 251,967.7 | -459.8 | 1,670 |
+| block | 7,227,328 | 1,333,613 | 4,517 | 2,426,570.1 | -606.1 | 73,151 |
