@@ -298,7 +298,8 @@ async def test_split_abort_one(dut):
     await _reopen(env, aborted, [fresh])
     await _wait_all(env, [aborted, survivor])
     problems += await _check_all(env, writes, [survivor, aborted], traced=[survivor])
-    problem = _split_before(tiles, survivor, aborted, kill)
+    # Count the beat that the poll at the kill cycle saw, because the abort is written after it
+    problem = _split_before(tiles, survivor, aborted, kill + 1)
     if problem:
         problems.append(problem)
     _finish(env, problems)
