@@ -151,8 +151,7 @@ top_reduced_DEFINES  := BW_SIZE_REDUCED
 top_reduced_PLUSARGS := +wu_cap_max=512
 top_reduced_TIMEOUT  := 900
 
-# The same tests at full size
-BENCHES += top_reduced_full
+# The same tests at full size, outside make test, run with make bench-top_reduced_full
 top_reduced_full_TOP      := bw_gnn
 top_reduced_full_MODULE   := test_reduced
 top_reduced_full_DIR      := dv/top
