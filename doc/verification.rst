@@ -323,7 +323,7 @@ For the third draw the candidate list (5,851 lines) had outgrown the 8 KiB rando
 
 The results in the table's last column were recorded by ``dv/mutants/run.py --record`` (the same runner as ``make mutants``). The rows m12, m17, m27, m29 and m30 were run again after the tests below were added. The rows of the third draw were run alone with ``dv/mutants/run.py --ids m32 m33 m34 --jobs 2 --record``, and the other rows were not run again with them. m32 is killed by the cycle watchdog of ``unit_edge`` (400,000 cycles), m33 by rows that differ from the model in ``agg.test_random_layers``, and m34 by the doorbell context check of ``unit_host.test_doorbell``. m35 was run alone with ``dv/mutants/run.py --ids m35 --record`` and is killed by rows that differ from the model in ``agg.test_random_layers``. When bw_agg was split along its pipeline, m33 moved with its line into ``bw_agg_stages``, where the same text stands twice. The row names the copy that loads the same registers as the old line (``s1_slot_reg`` and ``s1_pair_kind_reg``).
 
-The table holds 30 rows, 15 in control logic and 15 in the datapath.
+The line of m04 left ``bw_post`` when its lanes were sized from the tile size, so m04 was retired and a further draw gave m36 (``bw_agg_lane``, killed by ``agg.test_random_layers``). The table holds 30 rows, 15 in control logic and 15 in the datapath.
 
 .. list-table::
    :header-rows: 1
@@ -331,7 +331,7 @@ The table holds 30 rows, 15 in control logic and 15 in the datapath.
    * - Outcome
      - Rows
    * - killed
-     - 27 (m01 to m08, m10, m11, m14, m16 to m18, m20, m22 to m28, m30, m32 to m35), in the last recorded run of each row
+     - 27 (m01 to m03, m05 to m08, m10, m11, m14, m16 to m18, m20, m22 to m28, m30, m32 to m36), in the last recorded run of each row
    * - survived, shown equivalent
      - m21 (``emit_terms`` default, now in ``bw_cmd_plan_cut``), proved equal to the RTL by eqy with ``dv/mutants/m21.eqy`` on that module
    * - survived, believed equivalent

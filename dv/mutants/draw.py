@@ -44,7 +44,7 @@ PER_CLASS = 15
 PER_UNIT = 3
 
 # Ids of rows that left the table, never given to a new row
-RETIRED = ["m09", "m13", "m15", "m19", "m31"]
+RETIRED = ["m04", "m09", "m13", "m15", "m19", "m31"]
 
 # Unit benches and the test expected to catch a mutant unless a row names another
 BENCH = {
