@@ -13,7 +13,7 @@ module bw_cmd_vmax (
 
   localparam integer HALF_LOG2 = $clog2(`BW_PIPE_HALF_GRANULES);
   localparam [3:0] LAST_STEP = HALF_LOG2[3:0];
-  localparam [13:0] VMAX_LIMIT = 14'd1024;
+  localparam [13:0] VMAX_LIMIT = `BW_VMAX;
 
   reg busy_reg;
   reg done_reg;
