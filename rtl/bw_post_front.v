@@ -111,10 +111,15 @@ module bw_post_front (
     wire [`BW_FLEN_W:0]   in_row    = in_float ? {in_flen, 1'b0} : {1'b0, in_flen};
     wire [1:0]            in_ro     = in_hidden ? `BW_RO_NONE : desc[`BW_D_READOUT];
 
-    // Register the control fields, then add the products of the registered fields
+    // Register the control fields, form partial products of the registered fields, then add them
     // The vertex products take most of a cycle, so they start from registers rather than
-    // from the tile port, which bw_comb drives from across the block.
-    localparam PRODUCT_W = 2 * 36 + 6;
+    // from the tile port, which bw_comb drives from across the block. The row count of the group
+    // is clamped before its product, so no wide difference of products follows the control queue.
+    localparam [ROW_W:0] GROUP_ROWS = ROWS;
+    localparam HALF_W    = `BW_VTX_W / 2;
+    localparam PART_W    = HALF_W + `BW_FLEN_W + 1;
+    localparam AT_W      = `BW_VTX_W + `BW_FLEN_W + 1;
+    localparam PRODUCT_W = AT_W + 17 + 6;
     localparam F_W       = `BW_CTX_W + 1 + 5 * `BW_VTX_W + 3 * `BW_FLEN_W + 1 + 2 * `BW_OFF_W + 2 + 1 + 16 + 5 +
                            `BW_RING_W + 4;
     localparam C_W       = F_W + PRODUCT_W;
@@ -124,29 +129,45 @@ module bw_post_front (
     reg [`BW_VTX_W-1:0]   in_vertex_reg;
     reg [`BW_VTX_W-1:0]   in_end_reg;
     reg [`BW_FLEN_W:0]    in_row_reg;
+    reg                   part_valid_reg;
+    reg [F_W-1:0]         part_fields_reg;
+    reg [PART_W-1:0]      part_high_reg;
+    reg [PART_W-1:0]      part_low_reg;
+    reg [ROW_W:0]         part_rows_reg;
+    reg [`BW_FLEN_W:0]    part_row_reg;
     reg                   word_valid_reg;
     reg [C_W-1:0]         in_word_reg;
+
+    // Clamp the rows left in the interval to one group
+    wire [`BW_VTX_W-1:0]  in_left  = in_end_reg - in_vertex_reg;
+    wire [ROW_W:0]        in_rows  = (in_left >= ROWS) ? GROUP_ROWS : in_left[ROW_W:0];
+    wire [AT_W-1:0]       part_at  = {part_high_reg, {HALF_W{1'b0}}} + {{(AT_W-PART_W){1'b0}}, part_low_reg};
+    wire [16:0]           part_end = part_rows_reg * part_row_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             in_valid_reg   <= 1'b0;
+            part_valid_reg <= 1'b0;
             word_valid_reg <= 1'b0;
         end else begin
             in_valid_reg   <= in_take;
-            word_valid_reg <= in_valid_reg;
+            part_valid_reg <= in_valid_reg;
+            word_valid_reg <= part_valid_reg;
         end
-        in_fields_reg <= {info[`BW_WUI_CTX], info[`BW_WUI_HALF], s_tile_vertex, s_tile_col, info[`BW_WUI_IV_BASE],
-                          info[`BW_WUI_END_VERTEX], desc[`BW_D_RO_FIRST], desc[`BW_D_RO_LAST], in_flen, in_row,
-                          desc[`BW_D_X_OUT], in_ro, desc[`BW_D_RO_PTR], desc[`BW_D_ACT],
-                          desc[`BW_D_OUT_MULT], desc[`BW_D_OUT_SHIFT], info[`BW_WUI_RING_IDX],
-                          s_tile_iv_last, info[`BW_WUI_LAYER_LAST] && !in_hidden, in_float, in_hidden};
-        in_vertex_reg <= s_tile_vertex;
-        in_end_reg    <= info[`BW_WUI_END_VERTEX];
-        in_row_reg    <= in_row;
-        in_word_reg   <= {in_fields_reg,
-                          {12'd0, in_vertex_reg} * {24'd0, in_row_reg},
-                          {12'd0, in_end_reg} * {24'd0, in_row_reg},
-                          in_vertex_reg[5:0] * in_row_reg[5:0]};
+        in_fields_reg   <= {info[`BW_WUI_CTX], info[`BW_WUI_HALF], s_tile_vertex, s_tile_col, info[`BW_WUI_IV_BASE],
+                            info[`BW_WUI_END_VERTEX], desc[`BW_D_RO_FIRST], desc[`BW_D_RO_LAST], in_flen, in_row,
+                            desc[`BW_D_X_OUT], in_ro, desc[`BW_D_RO_PTR], desc[`BW_D_ACT],
+                            desc[`BW_D_OUT_MULT], desc[`BW_D_OUT_SHIFT], info[`BW_WUI_RING_IDX],
+                            s_tile_iv_last, info[`BW_WUI_LAYER_LAST] && !in_hidden, in_float, in_hidden};
+        in_vertex_reg   <= s_tile_vertex;
+        in_end_reg      <= info[`BW_WUI_END_VERTEX];
+        in_row_reg      <= in_row;
+        part_fields_reg <= in_fields_reg;
+        part_high_reg   <= in_vertex_reg[`BW_VTX_W-1:HALF_W] * in_row_reg;
+        part_low_reg    <= in_vertex_reg[HALF_W-1:0] * in_row_reg;
+        part_rows_reg   <= in_rows;
+        part_row_reg    <= in_row_reg;
+        in_word_reg     <= {part_fields_reg, part_at, part_end, part_low_reg[5:0]};
     end
 
     wire           head_valid;
@@ -192,13 +213,13 @@ module bw_post_front (
     wire                  h_layer_last;
     wire                  h_float;
     wire                  h_hidden;
-    wire [35:0]           h_bytes_at;
-    wire [35:0]           h_bytes_end;
+    wire [AT_W-1:0]       h_bytes_at;
+    wire [16:0]           h_bytes;
     wire [5:0]            h_low;
 
     assign {h_ctx, h_half, h_vertex, h_column, h_base, h_end, h_ro_first, h_ro_last, h_elements, h_flen, h_x_out,
             h_ro_mode, h_ro_ptr, h_act, h_mult, h_shift, h_ring, h_iv_last, h_layer_last, h_float, h_hidden,
-            h_bytes_at, h_bytes_end, h_low} = head;
+            h_bytes_at, h_bytes, h_low} = head;
 
     // Split a BF16 beat into two beats of BW_TILE_OUT bytes
     reg                   sub_reg;
@@ -231,19 +252,16 @@ module bw_post_front (
     endgenerate
 
     // Stage 1: differences and compares of single fields
-    reg  [35:0]           group_at_reg  [0:1];
+    reg  [AT_W-1:0]       group_at_reg  [0:1];
     reg  [5:0]            group_off_reg [0:1];
 
     // Only the low bits of the row offset within its interval are needed
     /* verilator lint_off UNUSEDSIGNAL */
     wire [`BW_VTX_W-1:0]  h_rel     = h_vertex - h_base;
-    wire [35:0]           h_rest    = h_bytes_end - h_bytes_at;
-    wire [35:0]           h_row_gap = h_bytes_at - group_at_reg[h_half];
+    wire [AT_W-1:0]       h_row_gap = h_bytes_at - group_at_reg[h_half];
     wire [5:0]            h_off_sum = h_low + h_x_out[5:0];
     /* verilator lint_on UNUSEDSIGNAL */
     wire                  h_first   = (h_col == 12'd0) && (h_rel[ROW_W-1:0] == {ROW_W{1'b0}}) && !h_hidden;
-    wire [16:0]           h_full    = {5'd0, h_flen} << ROW_W;
-    wire [16:0]           h_bytes   = (h_rest < {19'd0, h_full}) ? h_rest[16:0] : h_full;
     wire [`BW_FLEN_W+1:0] h_col_end = {1'b0, h_col} + `BW_TILE_OUT;
     wire [`BW_FLEN_W:0]   h_left    = h_flen - h_col;
 
