@@ -416,7 +416,26 @@ module bw_post_buffer (
     end
 
     // Allocate and free ring space, records and the open group of each half
+    // The space of a retired group is returned a cycle after its retire, from registers, to keep
+    // the head lookup off the add of the space count. A region then shows one cycle less room, and
+    // a group over both regions holds them one cycle longer.
     integer r;
+
+    reg                   freed_reg;
+    reg                   freed_region_reg;
+    reg  [RING_W:0]       freed_span_reg;
+    reg                   freed_big_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            freed_reg <= 1'b0;
+        end else begin
+            freed_reg <= retire;
+        end
+        freed_region_reg <= retire_region;
+        freed_span_reg   <= group_span_reg[retire_slot];
+        freed_big_reg    <= group_big_reg[retire_slot];
+    end
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -434,7 +453,7 @@ module bw_post_buffer (
             for (r = 0; r < 2; r = r + 1) begin
                 used_reg[r] <= used_reg[r] +
                                ((alloc_any && (alloc_region == r[0])) ? alloc_span : {(RING_W+1){1'b0}}) -
-                               ((retire && (retire_region == r[0])) ? group_span_reg[retire_slot] : {(RING_W+1){1'b0}});
+                               ((freed_reg && (freed_region_reg == r[0])) ? freed_span_reg : {(RING_W+1){1'b0}});
                 if (retire && (retire_region == r[0])) begin
                     head_reg[r] <= head_reg[r] + 1'b1;
                 end
@@ -444,9 +463,9 @@ module bw_post_buffer (
             end
             if (retire) begin
                 group_live_reg[retire_slot] <= 1'b0;
-                if (group_big_reg[retire_slot]) begin
-                    big_reg <= 1'b0;
-                end
+            end
+            if (freed_reg && freed_big_reg) begin
+                big_reg <= 1'b0;
             end
             if (alloc_any) begin
                 alloc_ptr_reg[alloc_region] <= alloc_ptr_reg[alloc_region] + alloc_span[REGION_W-1:0];

@@ -32,15 +32,19 @@ module bw_post_lane (
         relu1_reg  <= relu;
     end
 
-    // Multiply in two partial products
-    reg signed [32:0] high_reg;
-    reg        [31:0] low_reg;
+    // Multiply in four partial products, one per byte of z
+    reg signed [24:0] top_reg;
+    reg        [23:0] upper_reg;
+    reg        [23:0] middle_reg;
+    reg        [23:0] low_reg;
     reg        [4:0]  shift2_reg;
     reg               relu2_reg;
 
     always @(posedge clk) begin
-        high_reg   <= $signed(z_reg[31:16]) * $signed({1'b0, mult1_reg});
-        low_reg    <= z_reg[15:0] * mult1_reg;
+        top_reg    <= $signed(z_reg[31:24]) * $signed({1'b0, mult1_reg});
+        upper_reg  <= z_reg[23:16] * mult1_reg;
+        middle_reg <= z_reg[15:8] * mult1_reg;
+        low_reg    <= z_reg[7:0] * mult1_reg;
         shift2_reg <= shift1_reg;
         relu2_reg  <= relu1_reg;
     end
@@ -51,7 +55,8 @@ module bw_post_lane (
     reg               relu3_reg;
 
     always @(posedge clk) begin
-        product_reg   <= $signed({high_reg, 16'd0}) + $signed({17'd0, low_reg});
+        product_reg   <= $signed({top_reg, 24'd0}) + $signed({9'd0, upper_reg, 16'd0}) +
+                         $signed({17'd0, middle_reg, 8'd0}) + $signed({25'd0, low_reg});
         half_step_reg <= (shift2_reg == 5'd0) ? 31'd0 : (31'd1 << (shift2_reg - 5'd1));
         shift3_reg    <= shift2_reg;
         relu3_reg     <= relu2_reg;

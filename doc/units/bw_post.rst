@@ -56,9 +56,9 @@ Besides the ports described in the microarchitecture document, the unit has thes
 Input
 -----
 
-``bw_comb`` sends two tile streams, one per ``bw_pipe`` half (lane ``h`` of every ``s_tile_*`` port), and each stream has a front of its own (``g_front[h]``). A beat taken on a stream enters an eight-entry data queue and, two cycles later, an eight-entry control queue. The first of those cycles registers the fields of the beat, and the second adds the products of the vertex with the row length, so no product starts at the port. The control word is built from the descriptor that applies to the beat: ``DESC`` for a plain layer, ``DESC2`` for the second pass (``s_tile_pass`` high) of a layer whose ``DESC`` has ``mlp_next``. A first-pass beat of such a layer is a hidden beat and takes ``DESC``'s ``flen_out``, ``out_mult``, ``out_shift`` and ``act``, with no readout and no layer end.
+``bw_comb`` sends two tile streams, one per ``bw_pipe`` half (lane ``h`` of every ``s_tile_*`` port), and each stream has a front of its own (``g_front[h]``). A beat taken on a stream enters an eight-entry data queue and, three cycles later, an eight-entry control queue. The first of those cycles registers the fields of the beat, the second forms partial products of the two halves of the vertex with the row length and clamps the rows left in the interval to one group, and the third adds the partial products and multiplies the clamped count by the row length. No product starts at the port, and no wide difference of products follows the control queue. The control word is built from the descriptor that applies to the beat: ``DESC`` for a plain layer, ``DESC2`` for the second pass (``s_tile_pass`` high) of a layer whose ``DESC`` has ``mlp_next``. A first-pass beat of such a layer is a hidden beat and takes ``DESC``'s ``flen_out``, ``out_mult``, ``out_shift`` and ``act``, with no readout and no layer end.
 
-The placement works in bytes. A row is ``flen_out * esize`` bytes, and the control word carries ``vertex * row`` and ``END_VERTEX * row``. A BF16 beat of 64 elements is 128 bytes, so the control queue sends it to the next stage as two beats of 32 elements (``beat_sub`` 0 and 1), the second only when the row has more than 32 elements left. The data queue is popped with the last of the two. Three registered stages then place the beat: the first forms differences of single fields, the second the sums that give the group span and the byte of the beat within its group, and the third holds the beat until it can be taken.
+The placement works in bytes. A row is ``flen_out * esize`` bytes, and the control word carries ``vertex * row`` and the bytes from the vertex to the end of its group, ``min(END_VERTEX - vertex, 32) * row``. A BF16 beat of 64 elements is 128 bytes, so the control queue sends it to the next stage as two beats of 32 elements (``beat_sub`` 0 and 1), the second only when the row has more than 32 elements left. The data queue is popped with the last of the two. Three registered stages then place the beat: the first forms differences of single fields, the second the sums that give the group span and the byte of the beat within its group, and the third holds the beat until it can be taken.
 
 The lanes take one beat per cycle from one of the two fronts. The front in turn keeps it while its beat is taken, and the turn passes to the other front after a whole beat (both 64-byte halves of a BF16 beat) or in any cycle in which the beat in turn is not taken, for example because its region is full. A front whose context cannot go on therefore stalls only its own stream, and with it only the side of ``bw_comb`` that feeds it.
 
@@ -79,7 +79,7 @@ Each beat passes 64 INT8 lanes and 32 BF16 lanes of five registered stages, and 
      - ``z = sat(y + bias, 32)``
      - ``z = y + bias`` in binary32: specials, order by magnitude, align with a sticky bit
    * - 2
-     - two 16 x 16 partial products of ``z * out_mult``
+     - four 8 x 16 partial products of ``z * out_mult``, one per byte of ``z``
      - add or subtract the magnitudes, count leading zeros
    * - 3
      - sum of the partial products (49 bits)
@@ -107,6 +107,8 @@ The buffer is 1,024 beats of 64 bytes in 64 byte-wide banks (``bw_ram_1r1w``, 1,
 A context therefore holds at most one region while the other region has work of another context, and a context whose writes are held cannot take the second region from the others. A group that needs more than 512 beats (INT8 rows close to 1,024 bytes with an unaligned start, or BF16 rows over 512 elements) takes both regions as one ring of 1,024 beats and waits until both are empty. Such a group spans at most 1,024 beats, because ``x_out`` is 128-byte aligned. A readout row is placed by the same rule without a half.
 
 A lane's byte ``j`` of a beat lies at byte ``off + row * (v - v0) + col * esize + j`` of its group. The byte is rotated onto its byte lane and written into the ring beat that holds it, wrapping within its region, so one beat writes up to two ring beats in one cycle. Bytes past the row are not written. The group is complete when its last beat is stored.
+
+The space of a group returns to its region one cycle after the group retires (its last beat is read for a burst, or a kill drops it), and a group over both regions releases them in that cycle too. The space count is thus updated from registers rather than from the head lookup of the same cycle.
 
 Writes
 ------
@@ -138,7 +140,7 @@ When the readout field of the applicable descriptor is set, every output beat of
 
 An INT8 fold reads the row in one cycle, combines in the next and writes in the third, with the two writes before it forwarded. Which copy to combine with (the write of this cycle, the one before it, or the RAM) is decided one cycle ahead from the address of the next fold and held in registers, one copy per value, so only the saturating add is on the loop from one fold to the next. Because the value added is one byte, the add sums the low eight bits and steps the upper 24 bits up or down by one beside it, and the saturation test and the MAX compare are formed from the same parts. A BF16 fold needs the three-cycle adder, so a readout beat of a BF16 layer is taken only when no other readout beat is in the lanes or the fold. By its stage count a BF16 readout beat then takes about 11 cycles per 32 elements; this was not measured.
 
-The last beat of a layer with readout arms the row writer, and no further beat is taken until the row has been placed. The writer waits 40 cycles for ``recip(n)`` and ``fp32(1/n)`` from pipelined dividers and for the lanes and folds to drain, takes a region for ``4 * flen_out`` bytes at ``ro_ptr``, and places the row 16 values per cycle through the rotate stage. Each quarter row leaves the row RAM six cycles after its read is issued: the RAM read, the quarter select, and four stages of MEAN scaling (``EM_LAT`` in ``bw_post.v``). The layer's completion is attached to this group.
+The last beat of a layer with readout arms the row writer, and no further beat is taken until the row has been placed. The writer waits 40 cycles for ``recip(n)`` and ``fp32(1/n)`` from pipelined dividers and for the lanes and folds to drain, takes a region for ``4 * flen_out`` bytes at ``ro_ptr``, and places the row 16 values per cycle through the rotate stage. Each quarter row leaves the row RAM seven cycles after its read is issued: the RAM read, the quarter select, and five stages of MEAN scaling (``EM_LAT`` in ``bw_post.v``). The INT8 scaling multiplies each byte of the sum by each half of ``recip(n)``, joins the halves, adds the bytes in pairs, and then adds the low word with the rounding step apart from the high word, whose carry of 0 to 2 is added in the last stage. The layer's completion is attached to this group.
 
 Hidden rows
 -----------
