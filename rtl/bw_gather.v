@@ -124,7 +124,8 @@ module bw_gather (
   reg [WINDOW_W-1:0] row_windows_reg;
   reg [WINDOW_W-1:0] row_windows_seen_reg;
   reg [WINDOW_W-1:0] retired_windows_reg;
-  wire                windows_wrap = row_windows_reg < retired_windows_reg;
+  reg [WINDOW_W-1:0] released_windows_reg;
+  wire                windows_wrap = row_windows_reg < released_windows_reg;
 
   // Fill table
   reg [FILLS-1:0]     fill_valid_reg;
@@ -342,7 +343,7 @@ module bw_gather (
         .geometry_stride (geometry_stride_reg),
         .clear_half      (clear_half),
         .row_windows     (row_windows_reg),
-        .retired_windows (retired_windows_reg),
+        .retired_windows (released_windows_reg),
         .windows_wrap    (windows_wrap),
         .r2_ctx          (r2_ctx_reg),
         .r2_half         (r2_half_reg),
@@ -501,6 +502,7 @@ module bw_gather (
   // Edge stage and buffer
   wire [`BW_NCTX-1:0] read_busy;
   wire [12:0]          read_retire_count;
+  wire [12:0]          read_release_count;
   wire                 read_retire_interval;
   wire                 read_retire_half;
   wire [LOOKUPS*SLOT_W-1:0] read_slots;
@@ -527,6 +529,7 @@ module bw_gather (
     .slots             (read_slots),
     .slots_ok          (read_slots_ok),
     .retire_count      (read_retire_count),
+    .release_count     (read_release_count),
     .retire_interval   (read_retire_interval),
     .retire_half       (read_retire_half),
     .s_edge_valid      (s_edge_valid),
@@ -601,7 +604,7 @@ module bw_gather (
 
   // Change the geometry only once every window in flight has retired
   assign geometry_change = r1_valid_reg && !r1_killed && !r1_geometry_ok && !select_any && (r2_valid == {BANKS{1'b0}}) &&
-                           (row_windows_reg == retired_windows_reg) && (fill_valid_reg == {FILLS{1'b0}});
+                           (row_windows_reg == released_windows_reg) && (fill_valid_reg == {FILLS{1'b0}});
 
   reg [NSLOT-1:0] clear_mask;
   always @* begin
@@ -633,6 +636,7 @@ module bw_gather (
       row_windows_reg     <= {WINDOW_W{1'b0}};
       row_windows_seen_reg <= {WINDOW_W{1'b0}};
       retired_windows_reg <= {WINDOW_W{1'b0}};
+      released_windows_reg <= {WINDOW_W{1'b0}};
       fill_valid_reg      <= {FILLS{1'b0}};
       r1_valid_reg        <= 1'b0;
       r0_valid_reg        <= 1'b0;
@@ -749,6 +753,7 @@ module bw_gather (
       end
       row_windows_seen_reg <= row_windows_reg;
       retired_windows_reg <= retired_windows_reg + {{(WINDOW_W-13){1'b0}}, read_retire_count};
+      released_windows_reg <= released_windows_reg + {{(WINDOW_W-13){1'b0}}, read_release_count};
 
       if (geometry_change) begin
         geometry_valid_reg  <= 1'b1;

@@ -17,6 +17,7 @@ module bw_gather_read #(
     output wire [LOOKUPS*$clog2(`BW_GATHER_SLOTS)-1:0] slots,
     input  wire [LOOKUPS-1:0]                     slots_ok,
     output wire [12:0]                            retire_count,
+    output wire [12:0]                            release_count,
     output wire                                   retire_interval,
     output wire                                   retire_half,
 
@@ -345,12 +346,14 @@ module bw_gather_read #(
   end
 
 
-  // Room in the beat stage
+  // Room in the beat stage, and in the read stage before it
   wire                    e2_free;
+  wire                    r_free;
 
-  // Choose the beat and the rows read ahead. Nothing is read while the output stage is full, so the
-  // read data of a waiting beat stays in the bank registers. The choice does not look at the output
-  // stage or the kill, which only gate what it chose, to keep both inputs off its path.
+  // Choose the beat and the rows read ahead. The choice is registered in the read stage, which
+  // reads the banks as it moves into the beat stage. Nothing is read while the beat stage is full,
+  // so the read data of a waiting beat stays in the bank registers. The choice does not look at the
+  // output stage or the kill, which only gate what it chose, to keep both inputs off its path.
   wire                   beat_open = head_valid && !head_marker && (windows_open != 16'd0);
   wire [POSITIONS-1:0]   take;
   wire [2:0]             take_count;
@@ -387,17 +390,17 @@ module bw_gather_read #(
   );
 
   wire [POSITIONS-1:0] take_all   = take | second_take;
-  wire                 edge_issue = beat_open && (take_count != 3'd0) && e2_free && !head_killed;
-  wire [POSITIONS-1:0] ahead      = e2_free ? ahead_pick & ~position_killed : {POSITIONS{1'b0}};
+  wire                 edge_issue = beat_open && (take_count != 3'd0) && r_free && !head_killed;
+  wire [POSITIONS-1:0] ahead      = r_free ? ahead_pick & ~position_killed : {POSITIONS{1'b0}};
   wire [POSITIONS-1:0] fresh_pick = take_all & ~position_staged;
-  wire [POSITIONS-1:0] read_pick  = fresh_pick | ahead_pick;
-  wire [POSITIONS-1:0] read_now   = (edge_issue ? fresh_pick : {POSITIONS{1'b0}}) | ahead;
+  wire [POSITIONS-1:0] read_pick  = (edge_issue ? fresh_pick : {POSITIONS{1'b0}}) | ahead;
 
   // Markers, kill items and dropped entries at the head
   wire marker_wait  = head_valid && head_marker && windows_met;
-  wire marker_issue = marker_wait && !head_drop && !head_killed && e2_free;
-  wire marker_drop  = marker_wait && (head_drop || head_killed);
-  wire edge_drop    = head_valid && !head_marker && head_killed && (!age_win_last[0] || windows_open != 16'd0);
+  wire marker_issue = marker_wait && !head_drop && !head_killed && r_free;
+  wire marker_drop  = marker_wait && (head_drop || head_killed) && r_free;
+  wire edge_drop    = head_valid && !head_marker && head_killed && (!age_win_last[0] || windows_open != 16'd0) &&
+                      r_free;
 
   // Entries the beat empties: the beat takes a prefix of the stream, so they lead
   reg [2:0]         lanes_taken [0:ENTRIES-1];
@@ -447,6 +450,57 @@ module bw_gather_read #(
   assign retire_interval = marker_issue && head_info[`BW_WUI_IV_CLOSE];
   assign retire_half     = head_info[`BW_WUI_HALF];
 
+  // Read stage: the registered choice, its reads and the fields of its beat
+  reg                       r_valid_reg;
+  reg                       r_load_reg;
+  reg                       r_marker_reg;
+  reg [12:0]                r_release_reg;
+  reg [POSITIONS-1:0]       r_read_reg;
+  reg [POSITIONS*BANKS-1:0] r_banks_reg;
+  reg [POSITIONS*BUF_W-1:0] r_start_reg;
+  reg [AHEAD*POSITIONS-1:0] r_ahead_lane_reg;
+  reg [POSITIONS-1:0]       r_ahead_reg;
+  reg [POSITIONS*INDEX_W-1:0] r_index_reg;
+  reg [POSITIONS*6-1:0]     r_shift_reg;
+  reg [ENTRIES*8-1:0]       r_bytes_reg;
+  reg [ENTRIES*`BW_CTX_W-1:0] r_ctx_reg;
+  reg [2:0]                 r_terms_reg;
+  reg                       r_quad_reg;
+  reg                       r_pair_reg;
+  reg [`BW_WUI_W-1:0]       r_info_reg;
+  reg [CHUNK_INDEX_W-1:0]   r_chunk_reg;
+  reg                       r_chunk_last_reg;
+  reg [11:0]                r_left_reg;
+  reg [1:0]                 r_second_reg;
+  reg [LANES*EDGE_W-1:0]    r_edges_reg;
+  reg [LANES*BANK_W-1:0]    r_beat_banks_reg;
+  reg [LANES*6-1:0]         r_shifts_reg;
+  reg [LANES-1:0]           r_term_reg;
+  reg [LANES-1:0]           r_staged_reg;
+  reg [LANES*INDEX_W-1:0]   r_beat_index_reg;
+
+  // A stage that only releases windows moves at once, one that reads waits for the beat stage
+  wire r_reads  = r_load_reg || (r_read_reg != {POSITIONS{1'b0}});
+  wire r_move   = r_valid_reg && (e2_free || !r_reads);
+  wire r_enter  = edge_issue || marker_issue || (ahead != {POSITIONS{1'b0}}) || (retire_count != 13'd0);
+  assign r_free = !r_valid_reg || r_move;
+
+  // Release the slots of retired windows once the stage that reads them has moved on, so that no
+  // slot is taken by another row before its last read
+  assign release_count = r_move ? r_release_reg : 13'd0;
+
+  // A context killed while its choice waits here reads nothing more, and its beat is dropped as a
+  // beat of a killed head is, because the kill clears its slots
+  reg [POSITIONS-1:0] r_live;
+  always @* begin
+    for (i = 0; i < POSITIONS; i = i + 1) begin
+      r_live[i] = !ctx_kill[r_ctx_reg[(i/LANES)*`BW_CTX_W +: `BW_CTX_W]];
+    end
+  end
+  wire r_beat_live = r_marker_reg || !ctx_kill[r_info_reg[`BW_WUI_CTX]];
+
+  wire [POSITIONS-1:0] read_now = r_move ? r_read_reg & r_live : {POSITIONS{1'b0}};
+
   // Buffer banks, bank = beat modulo BANKS, so the beats of one row are in different banks
   wire [BEAT_W-1:0] bank_rdata [0:BANKS-1];
 
@@ -460,11 +514,12 @@ module bw_gather_read #(
         read  = 1'b0;
         raddr = {BUF_W{1'b0}};
         for (i = 0; i < POSITIONS; i = i + 1) begin
-          if (read_now[i] && position_banks[i*BANKS + g]) begin
+          if (read_now[i] && r_banks_reg[i*BANKS + g]) begin
             read = 1'b1;
           end
-          if (read_pick[i] && position_banks[i*BANKS + g]) begin
-            raddr = raddr | (position_start[i] + {{(BUF_W-BANK_W){1'b0}}, BANK - position_start[i][BANK_W-1:0]});
+          if (r_read_reg[i] && r_banks_reg[i*BANKS + g]) begin
+            raddr = raddr | (r_start_reg[i*BUF_W +: BUF_W] +
+                             {{(BUF_W-BANK_W){1'b0}}, BANK - r_start_reg[i*BUF_W +: BANK_W]});
           end
         end
       end
@@ -507,12 +562,12 @@ module bw_gather_read #(
       ahead_lane_shift[j] = 6'd0;
       ahead_lane_bytes[j] = 8'd0;
       for (i = 0; i < POSITIONS; i = i + 1) begin
-        if (ahead_lane_pick[j*POSITIONS + i]) begin
-          ahead_lane_valid[j] = ahead_lane_valid[j] | ahead[i];
-          ahead_lane_index[j] = ahead_lane_index[j] | position_index[i];
-          ahead_lane_bank[j]  = ahead_lane_bank[j] | position_start[i][BANK_W-1:0];
-          ahead_lane_shift[j] = ahead_lane_shift[j] | position_shift[i];
-          ahead_lane_bytes[j] = ahead_lane_bytes[j] | age_bytes[i/LANES][7:0];
+        if (r_ahead_lane_reg[j*POSITIONS + i]) begin
+          ahead_lane_valid[j] = ahead_lane_valid[j] | (r_move && r_ahead_reg[i] && r_live[i]);
+          ahead_lane_index[j] = ahead_lane_index[j] | r_index_reg[i*INDEX_W +: INDEX_W];
+          ahead_lane_bank[j]  = ahead_lane_bank[j] | r_start_reg[i*BUF_W +: BANK_W];
+          ahead_lane_shift[j] = ahead_lane_shift[j] | r_shift_reg[i*6 +: 6];
+          ahead_lane_bytes[j] = ahead_lane_bytes[j] | r_bytes_reg[(i/LANES)*8 +: 8];
         end
       end
     end
@@ -652,6 +707,47 @@ module bw_gather_read #(
     end
   end
 
+  // Register the choice in the read stage
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid_reg <= 1'b0;
+    end else if (r_free) begin
+      r_valid_reg <= r_enter;
+    end
+    if (r_free && r_enter) begin
+      r_load_reg       <= edge_issue || marker_issue;
+      r_marker_reg     <= marker_issue;
+      r_release_reg    <= retire_count;
+      r_read_reg       <= read_pick;
+      r_banks_reg      <= position_banks;
+      r_ahead_lane_reg <= ahead_lane_pick;
+      r_ahead_reg      <= ahead;
+      r_terms_reg      <= take_count;
+      r_quad_reg       <= head_quad;
+      r_pair_reg       <= head_pair;
+      r_info_reg       <= head_info;
+      r_chunk_reg      <= chunk_reg;
+      r_chunk_last_reg <= chunk_last;
+      r_left_reg       <= head_left;
+      r_second_reg     <= second_count;
+      r_edges_reg      <= beat_edges;
+      r_beat_banks_reg <= beat_banks;
+      r_shifts_reg     <= beat_shifts;
+      r_term_reg       <= beat_term;
+      r_staged_reg     <= beat_staged;
+      r_beat_index_reg <= beat_index;
+      for (i = 0; i < POSITIONS; i = i + 1) begin
+        r_start_reg[i*BUF_W +: BUF_W] <= position_start[i];
+        r_index_reg[i*INDEX_W +: INDEX_W] <= position_index[i];
+        r_shift_reg[i*6 +: 6] <= position_shift[i];
+      end
+      for (k = 0; k < ENTRIES; k = k + 1) begin
+        r_bytes_reg[k*8 +: 8] <= age_bytes[k][7:0];
+        r_ctx_reg[k*`BW_CTX_W +: `BW_CTX_W] <= age_ctx[k];
+      end
+    end
+  end
+
   // Place the rows of every entry lane, a moving transfer from its own lanes
   always @(posedge clk) begin
     for (k = 0; k < ENTRIES; k = k + 1) begin
@@ -688,22 +784,22 @@ module bw_gather_read #(
   ) u_beat (
     .clk                   (clk),
     .rst_n                 (rst_n),
-    .load                  (edge_issue || marker_issue),
-    .load_marker           (marker_issue),
-    .load_terms            (take_count),
-    .load_quad             (head_quad),
-    .load_pair             (head_pair),
-    .load_edges            (beat_edges),
-    .load_info             (head_info),
-    .load_chunk            (chunk_reg),
-    .load_chunk_last       (chunk_last),
-    .load_banks            (beat_banks),
-    .load_shifts           (beat_shifts),
-    .load_left             (head_left),
-    .load_term             (beat_term),
-    .load_staged           (beat_staged),
-    .load_index            (beat_index),
-    .load_second_terms     (second_count),
+    .load                  (r_move && r_load_reg && r_beat_live),
+    .load_marker           (r_marker_reg),
+    .load_terms            (r_terms_reg),
+    .load_quad             (r_quad_reg),
+    .load_pair             (r_pair_reg),
+    .load_edges            (r_edges_reg),
+    .load_info             (r_info_reg),
+    .load_chunk            (r_chunk_reg),
+    .load_chunk_last       (r_chunk_last_reg),
+    .load_banks            (r_beat_banks_reg),
+    .load_shifts           (r_shifts_reg),
+    .load_left             (r_left_reg),
+    .load_term             (r_term_reg),
+    .load_staged           (r_staged_reg),
+    .load_index            (r_beat_index_reg),
+    .load_second_terms     (r_second_reg),
     .free                  (e2_free),
     .bank_data             (bank_data),
     .stage_data            (stage_data),
@@ -737,6 +833,9 @@ module bw_gather_read #(
   reg [`BW_NCTX-1:0] busy_next;
   always @* begin
     busy_next = beat_busy;
+    if (r_valid_reg && r_load_reg) begin
+      busy_next[r_info_reg[`BW_WUI_CTX]] = 1'b1;
+    end
     if (in_valid_reg && !in_drop_reg) begin
       busy_next[in_info_reg[`BW_WUI_CTX]] = 1'b1;
     end
@@ -749,7 +848,7 @@ module bw_gather_read #(
 
   assign busy_ctx = busy_next;
 
-  // Reads for the bound checker
+  // Reads for the bound checker, held with the read stage that issues them
   /* verilator lint_off UNUSEDSIGNAL */
   reg [POSITIONS*SLOT_W-1:0]     check_slot;
   reg [POSITIONS*BUF_W-1:0]      check_base;
@@ -758,18 +857,21 @@ module bw_gather_read #(
   reg [POSITIONS*`BW_VTX_W-1:0]  check_row;
   reg [POSITIONS*`BW_CTX_W-1:0]  check_ctx;
   reg [POSITIONS-1:0]            check_half;
-  always @* begin
-    for (i = 0; i < POSITIONS; i = i + 1) begin
-      check_slot[i*SLOT_W +: SLOT_W]           = position_slot[i];
-      check_base[i*BUF_W +: BUF_W]             = position_base[i];
-      check_shift[i*6 +: 6]                    = position_shift[i];
-      check_bytes[i*12 +: 12]                  = age_bytes[i/LANES];
-      check_row[i*`BW_VTX_W +: `BW_VTX_W]      = position_edge[i][EDGE_W-1 -: `BW_VTX_W];
-      check_ctx[i*`BW_CTX_W +: `BW_CTX_W]      = age_ctx[i/LANES];
-      check_half[i]                            = age_half[i/LANES];
+  reg [CHUNK_INDEX_W-1:0]        check_chunk;
+  always @(posedge clk) begin
+    if (r_free && r_enter) begin
+      for (i = 0; i < POSITIONS; i = i + 1) begin
+        check_slot[i*SLOT_W +: SLOT_W]           <= position_slot[i];
+        check_base[i*BUF_W +: BUF_W]             <= position_base[i];
+        check_shift[i*6 +: 6]                    <= position_shift[i];
+        check_bytes[i*12 +: 12]                  <= age_bytes[i/LANES];
+        check_row[i*`BW_VTX_W +: `BW_VTX_W]      <= position_edge[i][EDGE_W-1 -: `BW_VTX_W];
+        check_ctx[i*`BW_CTX_W +: `BW_CTX_W]      <= age_ctx[i/LANES];
+        check_half[i]                            <= age_half[i/LANES];
+      end
+      check_chunk <= (head_quad || head_pair) ? {CHUNK_INDEX_W{1'b0}} : chunk_reg;
     end
   end
-  wire [CHUNK_INDEX_W-1:0] check_chunk = (head_quad || head_pair) ? {CHUNK_INDEX_W{1'b0}} : chunk_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -148,14 +148,14 @@ The rows of a layer decide the beat form, as the feature stream requires:
 
 The buffer has ``BW_GATHER_BANKS`` banks (bank = buffer beat modulo the bank count), sixteen of 512 beats at full size. A row of ``L`` bytes at offset ``o`` in its first beat spans ``ceil((o + L) / 64)`` consecutive beats, which are always in different banks. A bank is read once per cycle, so rows that share a bank cannot be read in one cycle. A row of 128 bytes takes an aligned pair of banks, one of eight pairs, and four random rows find four free pairs with a probability of only 0.41.
 
-For rows of up to a quarter beat, rows are therefore read ahead of their beats. Each entry lane has a staging word of a quarter beat. In every cycle that the output stage can take a beat, the unit chooses the beat and up to four rows to read ahead, on banks that the beat does not use:
+For rows of up to a quarter beat, rows are therefore read ahead of their beats. Each entry lane has a staging word of a quarter beat. In every cycle that the read stage can take a choice, the unit chooses the beat and up to four rows to read ahead, on banks that the beat does not use:
 
 1. The beat starts at the oldest edge not yet sent, once its row is staged or its slot is valid, no longer filling and on free banks. Each following edge joins while the beat holds fewer than four terms, the edge before it did not end its destination run, and the edge's row is staged or ready on banks that no earlier edge of the beat reads. The beat may run on from the head entry into the next entry, because both then belong to one window and one run. The first edge that fails ends the beat, so edges stay in order.
 2. The rows read ahead are the first four edges after the beat, among the twelve, whose row is not staged, whose window's rows have decided, whose slot is ready, whose banks the beat does not use, and whose banks no earlier such edge uses, whether or not that edge is read ahead itself. Edges of an entry behind a marker, of a killed context or of a layer with rows over a quarter beat are not read ahead.
 
 Both rules are formed in parallel from the bank clashes of every pair of the twelve positions and from counts of the positions below each one, so no part of the choice walks the positions in turn. The choice ignores ``m_feat_ready`` and ``ctx_kill``, which only gate what it chose: a beat of a killed context is not sent, and a row of a killed context is not read ahead.
 
-A row read ahead is rotated in the next cycle and written into the staging word of its entry lane, which is exactly when the beat that may take it has its rows rotated, so a beat can use a row read ahead in the previous cycle. The buffer banks are read only in a cycle in which the output stage has room, so their read data never changes under a beat that waits for ``m_feat_ready``. A row read ahead is always rotated and staged in the next cycle. A staging word is written once per transfer held in its entry, and a slot stays pinned until its window retires, so a staged row is the row its edge names.
+The choice is registered in a read stage, which holds the beat's fields, the rows to read with their banks and first beats, and the windows that the choice retires. The read stage reads the buffer banks as it moves into the beat stage, so the choice, whose positions come from entries kept in a ring, and the bank addresses are timed in separate cycles. The read stage takes a new choice when it is empty or moves on in the same cycle, and the choice then updates the entries at once, so the next choice sees the edges and staged rows of this one. A row read ahead is rotated in the cycle after its read and written into the staging word of its entry lane, which is exactly when the beat that may take it has its rows rotated, so a beat can use a row read ahead by the choice before it. The buffer banks are read only in a cycle in which the beat stage has room, so their read data never changes under a beat that waits for ``m_feat_ready``. A context killed while its choice waits in the read stage reads nothing more, and its beat is dropped there, as a beat of a killed head is. A staging word is written once per transfer held in its entry, and a slot stays pinned until its window retires, so a staged row is the row its edge names.
 
 When a beat ends at the end of a run after one or two edges, the next run joins it as a second destination in terms 2 and 3 (a pair beat) with its first one or two edges. Their rows must be staged or ready on free banks, and the destination must differ from the first in the lowest bit. If the second run does not end in the beat (``m_feat_pair_run_last`` low), the next beat starts with its next edge, as every beat starts at the oldest edge not yet sent. Its edges must belong to the window of the first run. The row must be INT8 with ``pad16(flen_in)`` of 16, 32, 64 or 128 elements, and the work unit must not be a hub piece. A beat therefore never holds edges of two windows, and two runs of one destination never share a beat.
 
@@ -163,7 +163,7 @@ Rows longer than a quarter beat are not read ahead. Their beats take edges of th
 
 Each term's beats are rotated by the row's offset, bytes past the end of the row are zeroed, and the term is placed at its quarter-beat or half-beat stride. A term read ahead comes from its staging word. The result is registered before ``m_feat_*``.
 
-The window's slots are released when the last beat of its ``win_last`` transfer has been sent. A marker goes out with zero data and no terms. A marker with ``IV_CLOSE`` retires its interval as it leaves the edge stage.
+The window's rows count as retired for the edge stage when the last beat of its ``win_last`` transfer is chosen, but its slots are released to the row stage only when that beat leaves the read stage, after its last read. A choice that only retires windows (a dropped marker or a dropped edge entry) passes the read stage in one cycle, and such drops wait while the read stage holds a choice that cannot move, so windows are released in order. Otherwise a stalled output could hold the last read of a window while the row stage filled its slots with the rows of the next one. A marker goes out with zero data and no terms. A marker with ``IV_CLOSE`` retires its interval as it leaves the edge stage.
 
 Kill
 ----
@@ -332,6 +332,8 @@ Tests
      - the stated read rate and beats in flight above, every beat checked
    * - ``test_pair_beats``
      - runs of one and two edges: pair beats are formed at flen_in 128 and 64 and never at 100, every beat checked
+   * - ``test_release_under_stall``
+     - rows that share slots across windows at flen_in 1,000 and 500, the output ready in 5% of cycles and a memory of 2 to 6 cycles, so the next window's fills wait on the last read of the window before it; every beat and every slot read checked
 
 ``make bench-unit_gather_reduced`` runs nine of the tests on the reduced sizes. It leaves out ``test_read_rate``, ``test_row_rate``, ``test_reads_in_flight`` and ``test_pair_beats``, whose figures and row lengths are those of the full size, and ``test_pins_and_lengths`` and ``test_throughput``, which pass there but take about ten minutes at the 64-byte chunk. The bench reads the slot count, beat and chunk from the widths of the unit and the credits from their reset value.
 
@@ -345,6 +347,5 @@ Not done
 * The response queues hold ``BW_GATHER_CREDITS`` beats each, because a bound on bank conflicts between the two ports is not proven, so each queue must take every outstanding beat.
 * Fetch jobs leave the bank queues in turn, not in the order of their rows.
 * The twelve staging words are 12,288 flip-flops beside the buffer banks.
-* Since the edge stage was pipelined, the unit has been synthesized alone only at the reduced sizes, not at full size with ``make synth UNIT=bw_gather``.
 * A row read ahead is held back by an earlier edge on the same banks even when that edge is not read ahead itself, which a walk through the positions would avoid.
 * ``rtl/bw_gather.v`` holds about 860 lines and ``rtl/bw_gather_read.v`` about 780, above the split guideline of about 600 lines of logic.

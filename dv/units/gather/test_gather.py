@@ -546,6 +546,24 @@ async def test_pins_and_lengths(dut):
     checker_clean(dut)
 
 @cocotb.test()
+async def test_release_under_stall(dut):
+    """Rows that share slots across windows, output ready in 5% of cycles and a fast memory, so that the
+    next window's fills are ready to overwrite a slot while the last beat of its window waits to read it"""
+    bench = await fresh(dut, 19)
+    bench.ready_rate = 0.05
+    bench.latency = (2, 6)
+    rng = random.Random(19)
+    model = Slots()
+    for flen in (1000, 500):
+        layer = Layer(rng, 3, 3000, flen)
+        plan = [(layer, [random_columns(rng, 24, 5, 3000) for _ in range(2)])]
+        before = bench.fetches
+        await run_intervals(bench, plan, model)
+        cocotb.log.info(f"flen {flen}: {bench.fetches - before} row fetches")
+    assert bench.fetches == model.fetches, f"{bench.fetches} row fetches, {model.fetches} by the hit rules"
+    checker_clean(dut)
+
+@cocotb.test()
 async def test_geometry_and_isolation(dut):
     """Contexts with the same rows, different data and lengths, interleaved by interval"""
     bench = await fresh(dut, 13)
