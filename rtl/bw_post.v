@@ -372,7 +372,7 @@ module bw_post (
     localparam EM_ALLOC = 3'd2;
     localparam EM_EMIT  = 3'd3;
     localparam EM_DRAIN = 3'd4;
-    localparam EM_LAT   = 7;
+    localparam EM_LAT   = 6;
 
     reg  [2:0]          em_state_reg;
     reg  [5:0]          em_wait_reg;

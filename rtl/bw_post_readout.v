@@ -305,79 +305,60 @@ module bw_post_readout (
         scale_recip_reg  <= pick_recip_reg;
     end
 
-    reg [5:0] stage_valid_reg;
-    reg [4:0] stage_mean_reg;
-    reg [4:0] stage_float_reg;
+    reg [4:0] stage_valid_reg;
+    reg [3:0] stage_mean_reg;
+    reg [3:0] stage_float_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            stage_valid_reg <= 6'd0;
+            stage_valid_reg <= 5'd0;
         end else begin
-            stage_valid_reg <= {stage_valid_reg[4:0], pick_valid_reg};
+            stage_valid_reg <= {stage_valid_reg[3:0], pick_valid_reg};
         end
-        stage_mean_reg  <= {stage_mean_reg[3:0], pick_mean_reg};
-        stage_float_reg <= {stage_float_reg[3:0], pick_float_reg};
+        stage_mean_reg  <= {stage_mean_reg[2:0], pick_mean_reg};
+        stage_float_reg <= {stage_float_reg[2:0], pick_float_reg};
     end
 
     generate
         for (part = 0; part < QUARTER; part = part + 1) begin : g_mean
             wire [31:0] total = quarter_reg[`BW_ACC_W*part +: `BW_ACC_W];
 
-            // Multiply each byte of the sum by each half of recip(n); the top byte is signed
-            reg signed [25:0] top_high_reg;
-            reg signed [24:0] top_low_reg;
-            reg        [24:0] byte_high_reg [0:2];
-            reg        [23:0] byte_low_reg  [0:2];
-            reg               negative1_reg;
+            reg signed [32:0] hh_reg;
+            reg signed [32:0] hl_reg;
+            reg        [32:0] lh_reg;
+            reg        [31:0] ll_reg;
             reg        [31:0] plain1_reg;
 
-            integer b;
-
             always @(posedge clk) begin
-                top_high_reg  <= $signed(total[31:24]) * $signed({1'b0, scale_recip_reg[32:16]});
-                top_low_reg   <= $signed(total[31:24]) * $signed({1'b0, scale_recip_reg[15:0]});
-                for (b = 0; b < 3; b = b + 1) begin
-                    byte_high_reg[b] <= total[8*b +: 8] * scale_recip_reg[32:16];
-                    byte_low_reg[b]  <= total[8*b +: 8] * scale_recip_reg[15:0];
-                end
-                negative1_reg <= total[31] && (scale_recip_reg != 33'd0);
-                plain1_reg    <= total;
+                hh_reg     <= $signed(total[31:16]) * $signed({1'b0, scale_recip_reg[32:16]});
+                hl_reg     <= $signed(total[31:16]) * $signed({1'b0, scale_recip_reg[15:0]});
+                lh_reg     <= total[15:0] * scale_recip_reg[32:16];
+                ll_reg     <= total[15:0] * scale_recip_reg[15:0];
+                plain1_reg <= total;
             end
 
-            // Join the halves of each byte's product
-            reg signed [41:0] top_reg;
-            reg        [40:0] byte_reg [0:2];
-            reg               negative2_reg;
+            reg signed [64:0] outer_reg;
+            reg signed [34:0] middle_reg;
             reg        [31:0] plain2_reg;
 
             always @(posedge clk) begin
-                top_reg <= $signed({top_high_reg, 16'd0}) + $signed({{17{top_low_reg[24]}}, top_low_reg});
-                for (b = 0; b < 3; b = b + 1) begin
-                    byte_reg[b] <= {byte_high_reg[b], 16'd0} + {17'd0, byte_low_reg[b]};
-                end
-                negative2_reg <= negative1_reg;
-                plain2_reg    <= plain1_reg;
+                outer_reg  <= $signed({hh_reg, ll_reg});
+                middle_reg <= $signed({{2{hl_reg[32]}}, hl_reg}) + $signed({2'b00, lh_reg});
+                plain2_reg <= plain1_reg;
             end
 
-            // Add the bytes in pairs
-            reg signed [49:0] upper_reg;
-            reg        [48:0] lower_reg;
-            reg               negative3_reg;
+            reg signed [64:0] product_reg;
             reg        [31:0] plain3_reg;
 
             always @(posedge clk) begin
-                upper_reg     <= $signed({top_reg, 8'd0}) + $signed({9'd0, byte_reg[2]});
-                lower_reg     <= {byte_reg[1], 8'd0} + {8'd0, byte_reg[0]};
-                negative3_reg <= negative2_reg;
-                plain3_reg    <= plain2_reg;
+                product_reg <= outer_reg + ($signed({{14{middle_reg[34]}}, middle_reg}) <<< 16);
+                plain3_reg  <= plain2_reg;
             end
 
-            // Round away from zero by 32 bits. The product is upper * 2^16 + lower, so the low word
-            // and the rounding step give a carry of 0 to 2 into the sum of the high parts.
-            reg        [1:0]  carry_reg;
-            reg signed [33:0] high_word_reg;
-            reg        [31:0] plain4_reg;
-            reg        [31:0] float4_reg;
+            // Round away from zero by 32 bits; the low half of the sum is shifted out
+            /* verilator lint_off UNUSEDSIGNAL */
+            wire signed [64:0] rounded = product_reg + 65'sh8000_0000 - {64'd0, product_reg[64]};
+            /* verilator lint_on UNUSEDSIGNAL */
 
             // Scale a binary32 sum by fp32(1/n)
             wire [31:0] float_mean;
@@ -389,31 +370,15 @@ module bw_post_readout (
                 .product (float_mean)
             );
 
-            /* verilator lint_off UNUSEDSIGNAL */
-            wire [33:0] low_word = {2'b00, upper_reg[15:0], 16'd0} + {2'b00, lower_reg[31:0]} + 34'h0_8000_0000 -
-                                   {33'd0, negative3_reg};
-            /* verilator lint_on UNUSEDSIGNAL */
-
-            always @(posedge clk) begin
-                carry_reg     <= low_word[33:32];
-                high_word_reg <= $signed(upper_reg[49:16]) + $signed({17'd0, lower_reg[48:32]});
-                plain4_reg    <= plain3_reg;
-                float4_reg    <= float_mean;
-            end
-
-            /* verilator lint_off UNUSEDSIGNAL */
-            wire [33:0] rounded_high = high_word_reg + {32'd0, carry_reg};
-            /* verilator lint_on UNUSEDSIGNAL */
-
             reg [31:0] out_reg;
 
             always @(posedge clk) begin
-                if (!stage_mean_reg[4]) begin
-                    out_reg <= plain4_reg;
-                end else if (stage_float_reg[4]) begin
-                    out_reg <= float4_reg;
+                if (!stage_mean_reg[3]) begin
+                    out_reg <= plain3_reg;
+                end else if (stage_float_reg[3]) begin
+                    out_reg <= float_mean;
                 end else begin
-                    out_reg <= rounded_high[31:0];
+                    out_reg <= rounded[63:32];
                 end
             end
 
@@ -421,6 +386,6 @@ module bw_post_readout (
         end
     endgenerate
 
-    assign emit_out_valid = stage_valid_reg[5];
+    assign emit_out_valid = stage_valid_reg[4];
 
 endmodule

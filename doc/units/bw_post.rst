@@ -140,7 +140,7 @@ When the readout field of the applicable descriptor is set, every output beat of
 
 An INT8 fold reads the row in one cycle, combines in the next and writes in the third, with the two writes before it forwarded. Which copy to combine with (the write of this cycle, the one before it, or the RAM) is decided one cycle ahead from the address of the next fold and held in registers, one copy per value, so only the saturating add is on the loop from one fold to the next. Because the value added is one byte, the add sums the low eight bits and steps the upper 24 bits up or down by one beside it, and the saturation test and the MAX compare are formed from the same parts. A BF16 fold needs the three-cycle adder, so a readout beat of a BF16 layer is taken only when no other readout beat is in the lanes or the fold. By its stage count a BF16 readout beat then takes about 11 cycles per 32 elements; this was not measured.
 
-The last beat of a layer with readout arms the row writer, and no further beat is taken until the row has been placed. The writer waits 40 cycles for ``recip(n)`` and ``fp32(1/n)`` from pipelined dividers and for the lanes and folds to drain, takes a region for ``4 * flen_out`` bytes at ``ro_ptr``, and places the row 16 values per cycle through the rotate stage. Each quarter row leaves the row RAM seven cycles after its read is issued: the RAM read, the quarter select, and five stages of MEAN scaling (``EM_LAT`` in ``bw_post.v``). The INT8 scaling multiplies each byte of the sum by each half of ``recip(n)``, joins the halves, adds the bytes in pairs, and then adds the low word with the rounding step apart from the high word, whose carry of 0 to 2 is added in the last stage. The layer's completion is attached to this group.
+The last beat of a layer with readout arms the row writer, and no further beat is taken until the row has been placed. The writer waits 40 cycles for ``recip(n)`` and ``fp32(1/n)`` from pipelined dividers and for the lanes and folds to drain, takes a region for ``4 * flen_out`` bytes at ``ro_ptr``, and places the row 16 values per cycle through the rotate stage. Each quarter row leaves the row RAM six cycles after its read is issued: the RAM read, the quarter select, and four stages of MEAN scaling (``EM_LAT`` in ``bw_post.v``). The layer's completion is attached to this group.
 
 Hidden rows
 -----------
