@@ -76,28 +76,21 @@ module bw_gather_read #(
   localparam ENTRIES   = 3;
   localparam AHEAD     = 4;
   localparam EDGE_W    = `BW_VTX_W + `BW_VOFF_W + 16 + 5;
-  localparam BEAT_W    = `BW_DATA_W;
-  localparam OUT_W     = `BW_BEAT_BYTES * 8;
-  localparam QUARTER   = OUT_W / 4;
-  localparam STAGE_W   = QUARTER;
   localparam SLOT_W    = $clog2(`BW_GATHER_SLOTS);
   localparam BUF_W     = SLOT_W + 1;
   localparam BANKS     = `BW_GATHER_BANKS;
   localparam BANK_W    = $clog2(BANKS);
-  localparam DEPTH     = 2 * `BW_GATHER_SLOTS / BANKS;
   // Rows of up to a quarter beat go four to a beat, rows of up to a chunk two
   localparam QUARTER_BYTES = `BW_BEAT_BYTES / 4;
   localparam FEAT_BYTES    = `BW_FEAT_BYTES;
   localparam FEAT_SHIFT    = $clog2(FEAT_BYTES);
   localparam CHUNK_INDEX_W = `BW_AGG_CHUNK_W;
   localparam CHUNK_SHIFT   = $clog2(FEAT_BYTES / 64);
-  // Memory beats under a chunk and under a staged row at any offset in their first beat
+  // Memory beats under a chunk at any offset in its first beat
   localparam CHUNK_SPAN    = FEAT_BYTES / 64 + 1;
-  localparam AHEAD_SPAN    = (QUARTER_BYTES + 126) / 64;
   localparam WCOUNT_W  = 13;
   localparam INDEX_W   = 4;
 
-  genvar g;
   integer i;
   integer j;
   integer k;
@@ -346,8 +339,7 @@ module bw_gather_read #(
   end
 
 
-  // Room in the beat stage, and in the read stage before it
-  wire                    e2_free;
+  // Room in the read stage
   wire                    r_free;
 
   // Choose the beat and the rows read ahead. The choice is registered in the read stage, which
@@ -450,160 +442,6 @@ module bw_gather_read #(
   assign retire_interval = marker_issue && head_info[`BW_WUI_IV_CLOSE];
   assign retire_half     = head_info[`BW_WUI_HALF];
 
-  // Read stage: the registered choice, its reads and the fields of its beat
-  reg                       r_valid_reg;
-  reg                       r_load_reg;
-  reg                       r_marker_reg;
-  reg [12:0]                r_release_reg;
-  reg [POSITIONS-1:0]       r_read_reg;
-  reg [POSITIONS*BANKS-1:0] r_banks_reg;
-  reg [POSITIONS*BUF_W-1:0] r_start_reg;
-  reg [AHEAD*POSITIONS-1:0] r_ahead_lane_reg;
-  reg [POSITIONS-1:0]       r_ahead_reg;
-  reg [POSITIONS*INDEX_W-1:0] r_index_reg;
-  reg [POSITIONS*6-1:0]     r_shift_reg;
-  reg [ENTRIES*8-1:0]       r_bytes_reg;
-  reg [ENTRIES*`BW_CTX_W-1:0] r_ctx_reg;
-  reg [2:0]                 r_terms_reg;
-  reg                       r_quad_reg;
-  reg                       r_pair_reg;
-  reg [`BW_WUI_W-1:0]       r_info_reg;
-  reg [CHUNK_INDEX_W-1:0]   r_chunk_reg;
-  reg                       r_chunk_last_reg;
-  reg [11:0]                r_left_reg;
-  reg [1:0]                 r_second_reg;
-  reg [LANES*EDGE_W-1:0]    r_edges_reg;
-  reg [LANES*BANK_W-1:0]    r_beat_banks_reg;
-  reg [LANES*6-1:0]         r_shifts_reg;
-  reg [LANES-1:0]           r_term_reg;
-  reg [LANES-1:0]           r_staged_reg;
-  reg [LANES*INDEX_W-1:0]   r_beat_index_reg;
-
-  // A stage that only releases windows moves at once, one that reads waits for the beat stage
-  wire r_reads  = r_load_reg || (r_read_reg != {POSITIONS{1'b0}});
-  wire r_move   = r_valid_reg && (e2_free || !r_reads);
-  wire r_enter  = edge_issue || marker_issue || (ahead != {POSITIONS{1'b0}}) || (retire_count != 13'd0);
-  assign r_free = !r_valid_reg || r_move;
-
-  // Release the slots of retired windows once the stage that reads them has moved on, so that no
-  // slot is taken by another row before its last read
-  assign release_count = r_move ? r_release_reg : 13'd0;
-
-  // A context killed while its choice waits here reads nothing more, and its beat is dropped as a
-  // beat of a killed head is, because the kill clears its slots
-  reg [POSITIONS-1:0] r_live;
-  always @* begin
-    for (i = 0; i < POSITIONS; i = i + 1) begin
-      r_live[i] = !ctx_kill[r_ctx_reg[(i/LANES)*`BW_CTX_W +: `BW_CTX_W]];
-    end
-  end
-  wire r_beat_live = r_marker_reg || !ctx_kill[r_info_reg[`BW_WUI_CTX]];
-
-  wire [POSITIONS-1:0] read_now = r_move ? r_read_reg & r_live : {POSITIONS{1'b0}};
-
-  // Buffer banks, bank = beat modulo BANKS, so the beats of one row are in different banks
-  wire [BEAT_W-1:0] bank_rdata [0:BANKS-1];
-
-  generate
-    for (g = 0; g < BANKS; g = g + 1) begin : g_bank
-      localparam [BANK_W-1:0] BANK = g;
-      reg             read;
-      reg [BUF_W-1:0] raddr;
-      // The reads chosen use distinct banks, so their addresses are merged before the gating
-      always @* begin
-        read  = 1'b0;
-        raddr = {BUF_W{1'b0}};
-        for (i = 0; i < POSITIONS; i = i + 1) begin
-          if (read_now[i] && r_banks_reg[i*BANKS + g]) begin
-            read = 1'b1;
-          end
-          if (r_read_reg[i] && r_banks_reg[i*BANKS + g]) begin
-            raddr = raddr | (r_start_reg[i*BUF_W +: BUF_W] +
-                             {{(BUF_W-BANK_W){1'b0}}, BANK - r_start_reg[i*BUF_W +: BANK_W]});
-          end
-        end
-      end
-
-      wire we0 = write0 && (write0_addr[BANK_W-1:0] == BANK);
-      wire we1 = write1 && (write1_addr[BANK_W-1:0] == BANK);
-
-      bw_ram_1r1w #(
-        .WIDTH (BEAT_W),
-        .DEPTH (DEPTH)
-      ) u_bank (
-        .clk   (clk),
-        .re    (read),
-        .raddr (raddr[BUF_W-1:BANK_W]),
-        .rdata (bank_rdata[g]),
-        .we    (we0 || we1),
-        .waddr (we0 ? write0_addr[BUF_W-1:BANK_W] : write1_addr[BUF_W-1:BANK_W]),
-        .wdata (we0 ? write0_data : write1_data)
-      );
-    end
-  endgenerate
-
-  // Read-ahead lanes, one cycle behind their read
-  reg [AHEAD-1:0]   ahead_valid_reg;
-  reg [INDEX_W-1:0] ahead_index_reg [0:AHEAD-1];
-  reg [BANK_W-1:0]  ahead_bank_reg  [0:AHEAD-1];
-  reg [5:0]         ahead_shift_reg [0:AHEAD-1];
-  reg [7:0]         ahead_bytes_reg [0:AHEAD-1];
-
-  reg [AHEAD-1:0]   ahead_lane_valid;
-  reg [INDEX_W-1:0] ahead_lane_index [0:AHEAD-1];
-  reg [BANK_W-1:0]  ahead_lane_bank  [0:AHEAD-1];
-  reg [5:0]         ahead_lane_shift [0:AHEAD-1];
-  reg [7:0]         ahead_lane_bytes [0:AHEAD-1];
-  always @* begin
-    for (j = 0; j < AHEAD; j = j + 1) begin
-      ahead_lane_valid[j] = 1'b0;
-      ahead_lane_index[j] = {INDEX_W{1'b0}};
-      ahead_lane_bank[j]  = {BANK_W{1'b0}};
-      ahead_lane_shift[j] = 6'd0;
-      ahead_lane_bytes[j] = 8'd0;
-      for (i = 0; i < POSITIONS; i = i + 1) begin
-        if (r_ahead_lane_reg[j*POSITIONS + i]) begin
-          ahead_lane_valid[j] = ahead_lane_valid[j] | (r_move && r_ahead_reg[i] && r_live[i]);
-          ahead_lane_index[j] = ahead_lane_index[j] | r_index_reg[i*INDEX_W +: INDEX_W];
-          ahead_lane_bank[j]  = ahead_lane_bank[j] | r_start_reg[i*BUF_W +: BANK_W];
-          ahead_lane_shift[j] = ahead_lane_shift[j] | r_shift_reg[i*6 +: 6];
-          ahead_lane_bytes[j] = ahead_lane_bytes[j] | r_bytes_reg[(i/LANES)*8 +: 8];
-        end
-      end
-    end
-  end
-
-  // Staged rows, one word of a quarter beat per entry lane
-  reg [STAGE_W-1:0]       stage_reg [0:ENTRIES*LANES-1];
-  wire [AHEAD*STAGE_W-1:0] ahead_data;
-
-  generate
-    for (g = 0; g < AHEAD; g = g + 1) begin : g_ahead
-      reg [AHEAD_SPAN*BEAT_W-1:0] window;
-      reg [STAGE_W-1:0]           keep;
-      always @* begin
-        for (i = 0; i < AHEAD_SPAN; i = i + 1) begin
-          window[i*BEAT_W +: BEAT_W] = bank_rdata[ahead_bank_reg[g] + i[BANK_W-1:0]];
-        end
-        for (i = 0; i < STAGE_W / 8; i = i + 1) begin
-          keep[i*8 +: 8] = (i < ahead_bytes_reg[g]) ? 8'hFF : 8'h00;
-        end
-      end
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [AHEAD_SPAN*BEAT_W-1:0] shifted = window >> {ahead_shift_reg[g], 3'b000};
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign ahead_data[g*STAGE_W +: STAGE_W] = shifted[STAGE_W-1:0] & keep;
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    for (j = 0; j < AHEAD; j = j + 1) begin
-      if (ahead_valid_reg[j]) begin
-        stage_reg[ahead_index_reg[j]] <= ahead_data[j*STAGE_W +: STAGE_W];
-      end
-    end
-  end
-
   // Lane fields of the beat, term 0 first, and a second destination from term 2
   reg [LANES*EDGE_W-1:0]  beat_edges;
   reg [LANES*BANK_W-1:0]  beat_banks;
@@ -643,7 +481,6 @@ module bw_gather_read #(
       ready_reg        <= {POSITIONS{1'b0}};
       next_lane_reg    <= 2'd0;
       chunk_reg        <= {CHUNK_INDEX_W{1'b0}};
-      ahead_valid_reg  <= {AHEAD{1'b0}};
       for (k = 0; k < ENTRIES; k = k + 1) begin
         entry_staged_reg[k]  <= {LANES{1'b0}};
         entry_max_reg[k]     <= 2'd0;
@@ -697,54 +534,6 @@ module bw_gather_read #(
         end
       end
 
-      ahead_valid_reg <= ahead_lane_valid;
-      for (j = 0; j < AHEAD; j = j + 1) begin
-        ahead_index_reg[j] <= ahead_lane_index[j];
-        ahead_bank_reg[j]  <= ahead_lane_bank[j];
-        ahead_shift_reg[j] <= ahead_lane_shift[j];
-        ahead_bytes_reg[j] <= ahead_lane_bytes[j];
-      end
-    end
-  end
-
-  // Register the choice in the read stage
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      r_valid_reg <= 1'b0;
-    end else if (r_free) begin
-      r_valid_reg <= r_enter;
-    end
-    if (r_free && r_enter) begin
-      r_load_reg       <= edge_issue || marker_issue;
-      r_marker_reg     <= marker_issue;
-      r_release_reg    <= retire_count;
-      r_read_reg       <= read_pick;
-      r_banks_reg      <= position_banks;
-      r_ahead_lane_reg <= ahead_lane_pick;
-      r_ahead_reg      <= ahead;
-      r_terms_reg      <= take_count;
-      r_quad_reg       <= head_quad;
-      r_pair_reg       <= head_pair;
-      r_info_reg       <= head_info;
-      r_chunk_reg      <= chunk_reg;
-      r_chunk_last_reg <= chunk_last;
-      r_left_reg       <= head_left;
-      r_second_reg     <= second_count;
-      r_edges_reg      <= beat_edges;
-      r_beat_banks_reg <= beat_banks;
-      r_shifts_reg     <= beat_shifts;
-      r_term_reg       <= beat_term;
-      r_staged_reg     <= beat_staged;
-      r_beat_index_reg <= beat_index;
-      for (i = 0; i < POSITIONS; i = i + 1) begin
-        r_start_reg[i*BUF_W +: BUF_W] <= position_start[i];
-        r_index_reg[i*INDEX_W +: INDEX_W] <= position_index[i];
-        r_shift_reg[i*6 +: 6] <= position_shift[i];
-      end
-      for (k = 0; k < ENTRIES; k = k + 1) begin
-        r_bytes_reg[k*8 +: 8] <= age_bytes[k][7:0];
-        r_ctx_reg[k*`BW_CTX_W +: `BW_CTX_W] <= age_ctx[k];
-      end
     end
   end
 
@@ -762,47 +551,71 @@ module bw_gather_read #(
     end
   end
 
-  // Flatten the bank data and staged rows for the beat stage
-  wire [BANKS*BEAT_W-1:0]           bank_data;
-  wire [ENTRIES*LANES*STAGE_W-1:0]  stage_data;
-  generate
-    for (g = 0; g < BANKS; g = g + 1) begin : g_bank_data
-      assign bank_data[g*BEAT_W +: BEAT_W] = bank_rdata[g];
+  // Hand the choice to the read stage, with the position fields flattened
+  wire                         r_enter = edge_issue || marker_issue || (ahead != {POSITIONS{1'b0}}) ||
+                                         (retire_count != 13'd0);
+  reg  [POSITIONS*BUF_W-1:0]   choice_start;
+  reg  [POSITIONS*INDEX_W-1:0] choice_index;
+  reg  [POSITIONS*6-1:0]       choice_shift;
+  reg  [ENTRIES*8-1:0]         choice_bytes;
+  reg  [ENTRIES*`BW_CTX_W-1:0] choice_ctx;
+  always @* begin
+    for (i = 0; i < POSITIONS; i = i + 1) begin
+      choice_start[i*BUF_W +: BUF_W]     = position_start[i];
+      choice_index[i*INDEX_W +: INDEX_W] = position_index[i];
+      choice_shift[i*6 +: 6]             = position_shift[i];
     end
-    for (g = 0; g < ENTRIES * LANES; g = g + 1) begin : g_stage_data
-      assign stage_data[g*STAGE_W +: STAGE_W] = stage_reg[g];
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      choice_bytes[k*8 +: 8]                 = age_bytes[k][7:0];
+      choice_ctx[k*`BW_CTX_W +: `BW_CTX_W]   = age_ctx[k];
     end
-  endgenerate
+  end
 
-  wire [`BW_NCTX-1:0] beat_busy;
+  wire [`BW_NCTX-1:0] stage_busy;
 
-  bw_gather_beat #(
-    .BANKS   (BANKS),
-    .BANK_W  (BANK_W),
-    .STAGED  (ENTRIES * LANES),
-    .INDEX_W (INDEX_W)
-  ) u_beat (
+  bw_gather_stage #(
+    .POSITIONS (POSITIONS),
+    .ENTRIES   (ENTRIES),
+    .AHEAD     (AHEAD)
+  ) u_stage (
     .clk                   (clk),
     .rst_n                 (rst_n),
-    .load                  (r_move && r_load_reg && r_beat_live),
-    .load_marker           (r_marker_reg),
-    .load_terms            (r_terms_reg),
-    .load_quad             (r_quad_reg),
-    .load_pair             (r_pair_reg),
-    .load_edges            (r_edges_reg),
-    .load_info             (r_info_reg),
-    .load_chunk            (r_chunk_reg),
-    .load_chunk_last       (r_chunk_last_reg),
-    .load_banks            (r_beat_banks_reg),
-    .load_shifts           (r_shifts_reg),
-    .load_left             (r_left_reg),
-    .load_term             (r_term_reg),
-    .load_staged           (r_staged_reg),
-    .load_index            (r_beat_index_reg),
-    .load_second_terms     (r_second_reg),
-    .free                  (e2_free),
-    .bank_data             (bank_data),
-    .stage_data            (stage_data),
+    .ctx_kill              (ctx_kill),
+    .free                  (r_free),
+    .enter                 (r_enter),
+    .choice_load           (edge_issue || marker_issue),
+    .choice_marker         (marker_issue),
+    .choice_release        (retire_count),
+    .choice_read           (read_pick),
+    .choice_banks          (position_banks),
+    .choice_start          (choice_start),
+    .choice_ahead_lane     (ahead_lane_pick),
+    .choice_ahead          (ahead),
+    .choice_index          (choice_index),
+    .choice_shift          (choice_shift),
+    .choice_bytes          (choice_bytes),
+    .choice_ctx            (choice_ctx),
+    .choice_terms          (take_count),
+    .choice_quad           (head_quad),
+    .choice_pair           (head_pair),
+    .choice_info           (head_info),
+    .choice_chunk          (chunk_reg),
+    .choice_chunk_last     (chunk_last),
+    .choice_left           (head_left),
+    .choice_second         (second_count),
+    .choice_edges          (beat_edges),
+    .choice_beat_banks     (beat_banks),
+    .choice_shifts         (beat_shifts),
+    .choice_term           (beat_term),
+    .choice_staged         (beat_staged),
+    .choice_beat_index     (beat_index),
+    .release_count         (release_count),
+    .write0                (write0),
+    .write0_addr           (write0_addr),
+    .write0_data           (write0_data),
+    .write1                (write1),
+    .write1_addr           (write1_addr),
+    .write1_data           (write1_data),
     .m_feat_valid          (m_feat_valid),
     .m_feat_ready          (m_feat_ready),
     .m_feat_marker         (m_feat_marker),
@@ -825,17 +638,14 @@ module bw_gather_read #(
     .m_feat_pair_dst_first (m_feat_pair_dst_first),
     .m_feat_pair_dst_last  (m_feat_pair_dst_last),
     .m_feat_pair_run_last  (m_feat_pair_run_last),
-    .busy_ctx              (beat_busy)
+    .busy_ctx              (stage_busy)
   );
 
   // Contexts with an edge or marker in flight. A dropped marker carries no data and may arrive after
   // its context was quiesced, so it does not hold the context busy.
   reg [`BW_NCTX-1:0] busy_next;
   always @* begin
-    busy_next = beat_busy;
-    if (r_valid_reg && r_load_reg) begin
-      busy_next[r_info_reg[`BW_WUI_CTX]] = 1'b1;
-    end
+    busy_next = stage_busy;
     if (in_valid_reg && !in_drop_reg) begin
       busy_next[in_info_reg[`BW_WUI_CTX]] = 1'b1;
     end

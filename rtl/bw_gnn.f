@@ -39,6 +39,7 @@ rtl/bw_edge_scan.v
 rtl/bw_edge_pair.v
 rtl/bw_gather_pick.v
 rtl/bw_gather_beat.v
+rtl/bw_gather_stage.v
 rtl/bw_gather_read.v
 rtl/bw_gather_bank.v
 rtl/bw_gather.v

@@ -1,7 +1,7 @@
 bw_gather
 =========
 
-The gather unit keeps source feature rows in the 512 KB input buffer and sends every edge from ``bw_edge`` on to ``bw_agg`` together with its row, up to four rows in one beat of ``BW_BEAT_BYTES`` (512 bytes). Rows that the current interval already fetched are reused. Other rows are read from the feat_in window through lane ``BW_RD_GATHER``. The unit is built from ``bw_gather`` (geometry, slot state, transfer registers, fills, reads and response path), one ``bw_gather_bank`` per tag bank (the row lookup of one slot bank: its tag RAM, decision, fill entries and fetch jobs), ``bw_gather_read`` (edge entries, buffer banks, rows read ahead and their staging words), ``bw_gather_pick`` (the choice of the edges of a beat and of the rows read ahead) and ``bw_gather_beat`` (byte rotators and the output stages).
+The gather unit keeps source feature rows in the 512 KB input buffer and sends every edge from ``bw_edge`` on to ``bw_agg`` together with its row, up to four rows in one beat of ``BW_BEAT_BYTES`` (512 bytes). Rows that the current interval already fetched are reused. Other rows are read from the feat_in window through lane ``BW_RD_GATHER``. The unit is built from ``bw_gather`` (geometry, slot state, transfer registers, fills, reads and response path), one ``bw_gather_bank`` per tag bank (the row lookup of one slot bank: its tag RAM, decision, fill entries and fetch jobs), ``bw_gather_read`` (edge entries, row places and the choice of each beat), ``bw_gather_stage`` (the read stage, buffer banks, rows read ahead and their staging words), ``bw_gather_pick`` (the choice of the edges of a beat and of the rows read ahead) and ``bw_gather_beat`` (byte rotators and the output stages).
 
 Buffer geometry
 ---------------
@@ -348,4 +348,4 @@ Not done
 * Fetch jobs leave the bank queues in turn, not in the order of their rows.
 * The twelve staging words are 12,288 flip-flops beside the buffer banks.
 * A row read ahead is held back by an earlier edge on the same banks even when that edge is not read ahead itself, which a walk through the positions would avoid.
-* ``rtl/bw_gather.v`` holds about 860 lines and ``rtl/bw_gather_read.v`` about 780, above the split guideline of about 600 lines of logic.
+* ``rtl/bw_gather.v`` holds about 870 lines, above the split guideline of about 600 lines of logic.

@@ -411,7 +411,7 @@ bind bw_gather bw_gather_checker u_gather_checker (
   .write1_fill       (head_fill[1]),
   .clear_all         (geometry_change),
   .clear_half        (clear_half),
-  .read_issue        (u_read.read_now),
+  .read_issue        (u_read.u_stage.read_now),
   .read_slot         (u_read.check_slot),
   .read_base         (u_read.check_base),
   .read_chunk        (u_read.check_chunk),
