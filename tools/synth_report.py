@@ -151,10 +151,10 @@ def parse_endpoint_lines(path, allow_empty):
     return rows
 
 
-def parse_endpoints(folder):
-    """Return the worst endpoint of each unit and the failing endpoints per unit."""
+def parse_endpoints(folder, instances=INSTANCE_NAMES):
+    """Return the worst endpoint of each unit and the failing endpoints, [(end, slack, start)]."""
     worst = {}
-    for instance in INSTANCE_NAMES:
+    for instance in instances:
         path = folder / f"worst_{instance}.rpt"
         rows = parse_endpoint_lines(path, allow_empty=False)
         if len(rows) != 1:
@@ -169,12 +169,11 @@ def parse_endpoints(folder):
     if len(rows) != 1 or unit_of_pin(rows[0][0]) != "top":
         raise ReportError("worst_ports.rpt should name one output port")
     worst["top"] = (rows[0][1], rows[0][2], rows[0][0])
-    failing = defaultdict(int)
     path = folder / "violations.rpt"
     if not path.exists():
         raise ReportError("report violations.rpt is missing")
-    for end, slack, start in parse_endpoint_lines(path, allow_empty=True):
-        failing[unit_of_pin(end)] += 1
+    failing = parse_endpoint_lines(path, allow_empty=True)
+    for end, slack, start in failing:
         if slack > 0:
             raise ReportError(f"violations.rpt lists {end} with positive slack")
     return worst, failing
@@ -252,11 +251,146 @@ def parse_worst(folder):
     return float(match.group(1))
 
 
+def parse_peaks(folder):
+    """Return the peak memory in GB of each step that left a peak.txt."""
+    peaks = {}
+    for path in sorted(folder.glob("units/*/peak.txt")) + [folder / "top/peak.txt"] + \
+            sorted(folder.glob("join/*/peak.txt")):
+        if path.exists():
+            peaks[path.parent.name] = int(path.read_text().split()[0]) / 1024 ** 3
+    return peaks
+
+
+def joined_summary(folder, units, reused):
+    """Summarize the unit netlists and the timing of the pieces of the netlist joined from them."""
+    cells = defaultdict(lambda: defaultdict(float))
+    for unit_module in units:
+        unit = unit_module[3:]
+        for key, value in parse_cells(folder / "units" / unit_module, unit)[unit].items():
+            cells[unit][key] += value
+    top_cells = parse_cells(folder / "top")
+    for unit, figures in top_cells.items():
+        for key, value in figures.items():
+            cells[unit][key] += value
+    copies = {unit: (2 if unit == "rob" else 1) for unit in UNITS}
+    instances_of = defaultdict(list)
+    for name in INSTANCE_NAMES:
+        instances_of[unit_of_pin(name + "/")].append(name)
+
+    # Take the paths between registers of each unit from its own synthesis, under every instance
+    worst_by_unit = {}
+    failing = {}
+    paths = {}
+    for unit_module in units:
+        unit = unit_module[3:]
+        folder_unit = folder / "units" / unit_module
+        rows = parse_endpoint_lines(folder_unit / "internal_worst.rpt", allow_empty=False)
+        if len(rows) != 1:
+            raise ReportError(f"{unit_module}: internal_worst.rpt should name one endpoint")
+        internal_paths = parse_paths(folder_unit, "internal_paths.rpt")
+        if abs(internal_paths[0]["slack"] - rows[0][1]) > 0.01:
+            raise ReportError(f"{unit_module}: internal_paths.rpt does not reach the worst internal slack")
+        path = folder_unit / "internal_violations.rpt"
+        if not path.exists():
+            raise ReportError(f"{unit_module}: report internal_violations.rpt is missing")
+        violations = parse_endpoint_lines(path, allow_empty=True)
+        for instance in instances_of[unit]:
+            end, slack, start = rows[0]
+            figure = (slack, f"{instance}/{start}", f"{instance}/{end}")
+            if unit not in worst_by_unit or figure[0] < worst_by_unit[unit][0]:
+                worst_by_unit[unit] = figure
+            for end, slack, start in violations:
+                failing[f"{instance}/{end}"] = (slack, f"{instance}/{start}")
+            for item in internal_paths:
+                name = f"{instance}/{item['end']}"
+                if name not in paths or item["slack"] < paths[name]["slack"]:
+                    paths[name] = {"end": name, "start": f"{instance}/{item['start']}", "slack": item["slack"]}
+
+    # Time each piece, keeping every unit's figures from the pieces that hold it whole
+    pieces = sorted((folder / "join").glob("piece*"))
+    if not pieces:
+        raise ReportError("the join left no piece")
+    worst = min(figure[0] for figure in worst_by_unit.values())
+    for piece in pieces:
+        whole_text = piece / "whole.txt"
+        if not whole_text.exists():
+            raise ReportError(f"{piece.name} has no whole.txt")
+        whole = [name[3:] for name in whole_text.read_text().split()] + ["host", "top"]
+        instances = [name for name in INSTANCE_NAMES if unit_of_pin(name + "/") in whole]
+        results = parse_results(piece)
+        piece_paths = parse_paths(piece)
+        piece_worst_by_unit, piece_failing = parse_endpoints(piece, instances)
+        for instance in instances:
+            parse_paths(piece, f"path_{instance}.rpt")
+        piece_worst = parse_worst(piece)
+        if abs(piece_worst - results["worst"]) > 0.01:
+            raise ReportError(f"{piece.name}: worst slack {piece_worst} differs from results.rpt {results['worst']}")
+        if abs(piece_paths[0]["slack"] - piece_worst) > 0.01:
+            raise ReportError(f"{piece.name}: the path reports do not reach the worst slack")
+        print(f"synth: {piece.name} of {' '.join('bw_' + unit for unit in whole[:-2])} and bw_host: "
+              f"{int(results['cells'])} cells, worst slack {piece_worst:.1f} ps")
+        worst = min(worst, piece_worst)
+        for unit, figure in piece_worst_by_unit.items():
+            if unit not in worst_by_unit or figure[0] < worst_by_unit[unit][0]:
+                worst_by_unit[unit] = figure
+        for end, slack, start in piece_failing:
+            if end not in failing or slack < failing[end][0]:
+                failing[end] = (slack, start)
+        for item in piece_paths:
+            if item["end"] not in paths or item["slack"] < paths[item["end"]]["slack"]:
+                paths[item["end"]] = item
+    failing_by_unit = defaultdict(int)
+    for end in failing:
+        failing_by_unit[unit_of_pin(end)] += 1
+    worst_paths = sorted(paths.values(), key=lambda item: item["slack"])[:20]
+
+    print(f"synth: joined netlist, {len(failing)} failing endpoints")
+    if reused:
+        print(f"synth: netlists kept from an earlier run: {' '.join(reused)}")
+    print(f"{'unit':8} {'cells':>9} {'flops':>9} {'macros':>7} {'area um2':>11} "
+          f"{'flop um2':>10} {'macro um2':>10} {'worst ps':>10} {'failing':>8}")
+    total = defaultdict(float)
+    for unit in UNITS + ["top"]:
+        figures = cells.get(unit, {})
+        count = 1 if unit in ("host", "top") else copies[unit]
+        slack = worst_by_unit.get(unit, (None,))[0]
+        slack_text = f"{slack:10.1f}" if slack is not None else f"{'untimed':>10}"
+        for key in ("cells", "flops", "macros", "area", "flop_area", "macro_area"):
+            total[key] += count * figures.get(key, 0)
+        print(f"{unit:8} {int(count * figures.get('cells', 0)):9d} {int(count * figures.get('flops', 0)):9d} "
+              f"{int(count * figures.get('macros', 0)):7d} {count * figures.get('area', 0):11.1f} "
+              f"{count * figures.get('flop_area', 0):10.1f} {count * figures.get('macro_area', 0):10.1f} "
+              f"{slack_text} {failing_by_unit.get(unit, 0):8d}")
+    print(f"{'all':8} {int(total['cells']):9d} {int(total['flops']):9d} {int(total['macros']):7d} "
+          f"{total['area']:11.1f} {total['flop_area']:10.1f} {total['macro_area']:10.1f} {worst:10.1f} "
+          f"{len(failing):8d}")
+
+    # Worst endpoint of each unit, then the worst paths of the block
+    print("synth: worst endpoint of each unit")
+    for unit in UNITS + ["top"]:
+        if unit not in worst_by_unit:
+            raise ReportError(f"no piece times bw_{unit}")
+        slack, start, end = worst_by_unit[unit]
+        print(f"  {unit:8} {slack:9.1f} ps  {end} from {start}")
+    print(f"synth: the {len(worst_paths)} worst paths")
+    for item in worst_paths:
+        print(f"  {item['slack']:9.1f} ps  {unit_of_pin(item['start']):6} {item['start']}")
+        print(f"  {'':12} -> {unit_of_pin(item['end']):6} {item['end']}")
+
+    peaks = parse_peaks(folder)
+    if peaks:
+        print("synth: peak memory of each step " +
+              ", ".join(f"{name} {value:.1f} GB" for name, value in peaks.items()))
+    return worst
+
+
 def main():
     parser = argparse.ArgumentParser(description="Summarize and check the synthesis reports.")
     parser.add_argument("folder", type=Path)
     parser.add_argument("--sdc", type=Path, required=True, help="constraints that set clock_period")
     parser.add_argument("--unit", help="the unit synthesized alone, such as bw_post")
+    parser.add_argument("--joined", help="units whose netlists were joined under bw_gnn")
+    parser.add_argument("--reused", default="", help="units whose netlists came from an earlier run")
     args = parser.parse_args()
 
     # Take the period from the constraints
@@ -266,23 +400,27 @@ def main():
         return 1
     period = float(match.group(1))
 
-    unit_name = None
-    if args.unit:
-        match = re.match(r"^bw_([a-z]+)(_[a-z0-9_]+)?$", args.unit)
-        if not match:
-            print(f"synth: {args.unit} is not a module of the design")
+    if args.joined:
+        try:
+            worst = joined_summary(args.folder, args.joined.split(), args.reused.split())
+        except ReportError as error:
+            print(f"synth: {error}")
             return 1
-        unit_name = args.unit[3:]
+        return verdict("bw_gnn", worst, period)
+
+    if not args.unit:
+        print("synth: name the unit with --unit or the joined units with --joined")
+        return 1
+    match = re.match(r"^bw_([a-z]+)(_[a-z0-9_]+)?$", args.unit)
+    if not match:
+        print(f"synth: {args.unit} is not a module of the design")
+        return 1
+    unit_name = args.unit[3:]
     try:
         results = parse_results(args.folder)
         cells = parse_cells(args.folder, unit_name)
         paths = parse_paths(args.folder)
-        if unit_name:
-            worst_by_block, failing = parse_unit_endpoints(args.folder)
-        else:
-            worst_by_unit, failing = parse_endpoints(args.folder)
-            for instance in INSTANCE_NAMES:
-                parse_paths(args.folder, f"path_{instance}.rpt")
+        worst_by_block, failing = parse_unit_endpoints(args.folder)
         worst = parse_worst(args.folder)
     except ReportError as error:
         print(f"synth: {error}")
@@ -301,16 +439,14 @@ def main():
     print(f"{'unit':8} {'cells':>9} {'flops':>9} {'macros':>7} {'area um2':>11} "
           f"{'flop um2':>10} {'macro um2':>10} {'worst ps':>10} {'failing':>8}")
     total = defaultdict(float)
-    for unit in ([unit_name] if unit_name else UNITS + ["top"]):
+    for unit in [unit_name]:
         figures = cells.get(unit, {})
-        slack = worst if unit_name else worst_by_unit.get(unit, (None,))[0]
-        slack_text = f"{slack:10.1f}" if slack is not None else f"{'untimed':>10}"
         for key in ("cells", "flops", "macros", "area", "flop_area", "macro_area"):
             total[key] += figures.get(key, 0)
         print(f"{unit:8} {int(figures.get('cells', 0)):9d} {int(figures.get('flops', 0)):9d} "
               f"{int(figures.get('macros', 0)):7d} {figures.get('area', 0):11.1f} "
-              f"{figures.get('flop_area', 0):10.1f} {figures.get('macro_area', 0):10.1f} {slack_text} "
-              f"{sum(failing.values()) if unit_name else failing.get(unit, 0):8d}")
+              f"{figures.get('flop_area', 0):10.1f} {figures.get('macro_area', 0):10.1f} {worst:10.1f} "
+              f"{sum(failing.values()):8d}")
     print(f"{'all':8} {int(total['cells']):9d} {int(total['flops']):9d} {int(total['macros']):7d} "
           f"{total['area']:11.1f} {total['flop_area']:10.1f} {total['macro_area']:10.1f} {worst:10.1f} "
           f"{sum(failing.values()):8d}")
@@ -318,26 +454,29 @@ def main():
         print(f"synth: unit cells sum to {int(total['cells'])}, results.rpt gives {int(results['cells'])}")
         return 1
 
-    # Failing endpoints of each block of a unit alone
-    if unit_name:
-        slack, start, end = worst_by_block.pop("ports")
-        print(f"synth: worst output port {end}, slack {slack:.1f} ps, from {start}")
-        if worst_by_block:
-            print(f"{'block':32} {'worst ps':>10} {'failing':>8}  worst endpoint")
-        for block, (slack, start, end) in sorted(worst_by_block.items(), key=lambda item: item[1][0]):
-            print(f"{block:32} {slack:10.1f} {failing[block]:8d}  {end} from {start}")
+    # Failing endpoints of each block of the unit
+    slack, start, end = worst_by_block.pop("ports")
+    print(f"synth: worst output port {end}, slack {slack:.1f} ps, from {start}")
+    if worst_by_block:
+        print(f"{'block':32} {'worst ps':>10} {'failing':>8}  worst endpoint")
+    for block, (slack, start, end) in sorted(worst_by_block.items(), key=lambda item: item[1][0]):
+        print(f"{block:32} {slack:10.1f} {failing[block]:8d}  {end} from {start}")
 
     # Worst paths
     print(f"synth: the {len(paths)} worst paths")
     for item in paths:
-        start_unit = block_of_pin(item["start"]) if unit_name else unit_of_pin(item["start"])
-        end_unit = block_of_pin(item["end"]) if unit_name else unit_of_pin(item["end"])
+        start_unit = block_of_pin(item["start"])
+        end_unit = block_of_pin(item["end"])
         print(f"  {item['slack']:9.1f} ps  {start_unit:6} {item['start']}")
         print(f"  {'':12} -> {end_unit:6} {item['end']}")
 
-    # Verdict against the clock
+    return verdict(args.unit, worst, period)
+
+
+def verdict(name, worst, period):
+    """Judge the worst setup slack against the clock."""
     frequency = 1e6 / (period - worst)
-    print(f"synth: {args.unit or 'bw_gnn'} worst setup slack {worst:.1f} ps at {period:g} ps, "
+    print(f"synth: {name} worst setup slack {worst:.1f} ps at {period:g} ps, "
           f"so the logic closes at {frequency:.0f} MHz at the slow corner before layout")
     if worst < 0:
         print("synth: failed, negative setup slack")

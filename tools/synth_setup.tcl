@@ -34,8 +34,10 @@ proc read_file_list {path} {
 set sources {}
 set includes {}
 set defines {}
-read_file_list $file_list
-puts "$step: [llength $sources] sources from $file_list, defines $defines"
+if {$file_list ne ""} {
+  read_file_list $file_list
+  puts "$step: [llength $sources] sources from $file_list, defines $defines"
+}
 
 # Read the slow-corner cells, macros last
 set cell_libs {}
