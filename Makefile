@@ -252,24 +252,47 @@ model:
 	  test $$status -eq 0 || { echo "model: $$name failed with status $$status"; exit 1; }; \
 	done
 
-# Full-size synthesis on the PDK macros, timed at the slow corner, of the block or of the
-# one unit named in UNIT (make synth UNIT=bw_post)
+# Full-size synthesis on the PDK macros, timed at the slow corner. make synth synthesizes every
+# unit alone with the port budgets, then joins the netlists and times the block with SYNTH_SDC.
+# make synth UNIT=bw_post synthesizes and times one unit alone.
 SYNTH_LIST     := syn/bw_gnn_macros.f
 SYNTH_SDC      := syn/bw_gnn.sdc
 SYNTH_UNIT_SDC := syn/unit.sdc
-SYNTH_TOP       = $(or $(UNIT),bw_gnn)
+SYNTH_UNITS    := bw_mpu bw_marb bw_rob bw_cmd bw_edge bw_gather bw_agg bw_pipe bw_comb bw_post
 SYNTH_DIR       = $(if $(UNIT),$(BUILD)/synth_unit/$(UNIT),$(BUILD)/synth)
-SYNTH_CONSTR    = $(if $(UNIT),$(SYNTH_UNIT_SDC),$(SYNTH_SDC))
+
+# The joined netlist is timed in pieces. A piece holds the units named in it by their interface
+# netlists (the logic between their ports and their first registers) and every unit named in no
+# piece whole, with the other units reduced to their ports. The large units connect only in the
+# chain bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb, bw_post (and bw_post to bw_pipe), so two
+# pieces time every path between units. The paths between registers of a unit are timed in its
+# own synthesis.
+SYNTH_PIECES    := bw_edge+bw_gather+bw_agg+bw_pipe bw_pipe+bw_comb+bw_post
+SYNTH_INTERFACE := bw_edge bw_gather bw_agg bw_pipe bw_comb bw_post
+
+# Units named in SYNTH_REUSE keep the netlists of the last run in $(BUILD)/synth
+SYNTH_REUSE ?=
 
 synth:
 	@$(call tool_check,$(SYNTHESIS))
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME does not name the flow scripts"; exit 1; }
+ifneq ($(UNIT),)
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
-	@echo "synth: $(SYNTH_TOP) from $(SYNTH_LIST) with $(SYNTH_CONSTR), log in $(SYNTH_DIR)/synth.log"
-	@if ! $(call synth_run,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_CONSTR),$(SYNTH_DIR)) > $(SYNTH_DIR)/synth.log 2>&1; then \
+	@echo "synth: $(UNIT) from $(SYNTH_LIST) with $(SYNTH_UNIT_SDC), log in $(SYNTH_DIR)/synth.log"
+	@if ! $(call synth_run,$(UNIT),$(SYNTH_LIST),$(SYNTH_UNIT_SDC),$(SYNTH_DIR)) > $(SYNTH_DIR)/synth.log 2>&1; then \
 	  tail -n 20 $(SYNTH_DIR)/synth.log; echo "synth: synthesis failed"; exit 1; \
 	fi
-	@$(call synth_check,$(SYNTH_DIR),$(SYNTH_CONSTR),$(UNIT)) | tee $(SYNTH_DIR)/summary.txt
+	@$(call synth_check,$(SYNTH_DIR),$(SYNTH_UNIT_SDC),$(UNIT)) | tee $(SYNTH_DIR)/summary.txt
+else
+	@mkdir -p $(SYNTH_DIR)
+	@rm -rf $(SYNTH_DIR)/top $(SYNTH_DIR)/join $(SYNTH_DIR)/summary.txt
+	@for unit in $(filter-out $(SYNTH_REUSE),$(SYNTH_UNITS)); do rm -rf $(SYNTH_DIR)/units/$$unit; done
+	@echo "synth: $(SYNTH_UNITS) alone from $(SYNTH_LIST) with $(SYNTH_UNIT_SDC), then bw_gnn with $(SYNTH_SDC)"
+	@$(call synth_units,$(SYNTH_DIR),$(SYNTH_LIST),$(SYNTH_UNIT_SDC),$(SYNTH_SDC),$(SYNTH_UNITS),$(SYNTH_REUSE),$(SYNTH_PIECES),$(SYNTH_INTERFACE)) \
+	  | tee $(SYNTH_DIR)/steps.txt; test $${PIPESTATUS[0]} -eq 0
+	@$(call synth_join_check,$(SYNTH_DIR),$(SYNTH_SDC),$(SYNTH_UNITS),$(SYNTH_REUSE)) | tee $(SYNTH_DIR)/summary.txt; \
+	  test $${PIPESTATUS[0]} -eq 0
+endif
 
 # Unit layout at the slow and fast corners, outside CI
 PNR_UNITS := bw_mpu bw_rob bw_host bw_marb bw_cmd bw_edge bw_gather bw_agg bw_pipe bw_comb bw_post

@@ -164,10 +164,22 @@ of one unit straight to a register of the next is therefore held only by the
 clock-to-output time of the first register, which the unit layouts do not
 check.
 
-``make synth UNIT=name`` synthesizes one unit alone at full size with the RAMs on
-macros and times it at the slow corner before layout, with ``syn/unit.sdc``. It
-prints the same summary as ``make synth`` and fails on negative slack. Its port
-budgets follow the block rather than ``pnr/unit.sdc``.
+``make synth`` synthesizes the full-size block with its RAMs on macros and
+times it at the slow corner before layout. It works one unit at a time, so
+that no step needs more than 16 GB and several units can run side by side.
+Each unit is synthesized alone with the port budgets below, the top level is
+then synthesized around the units with bw_host inside it, and the netlists are
+joined unchanged and timed against ``syn/bw_gnn.sdc``. The paths between
+units are timed only in the joined netlist, and its timing report alone gives
+the slacks of the block. The run prints the peak memory of every step and a
+summary of cells, flip-flops, macros, area, worst slack and failing endpoints
+per unit with the twenty worst paths, and fails on negative setup slack or a
+missing report. Its steps, their scheduling by memory and the settings that
+control them are described in ``tools/README.rst``.
+
+``make synth UNIT=name`` runs the first step for one unit and times the unit
+alone with ``syn/unit.sdc``. It prints the same summary for the unit and fails
+on negative slack. These budgets follow the block rather than ``pnr/unit.sdc``.
 
 .. list-table::
    :header-rows: 1
