@@ -669,7 +669,7 @@ module bw_gather_read #(
   reg [POSITIONS-1:0]            check_half;
   reg [CHUNK_INDEX_W-1:0]        check_chunk;
   always @(posedge clk) begin
-    if (r_free && r_enter) begin
+    if (r_free) begin
       for (i = 0; i < POSITIONS; i = i + 1) begin
         check_slot[i*SLOT_W +: SLOT_W]           <= position_slot[i];
         check_base[i*BUF_W +: BUF_W]             <= position_base[i];

@@ -264,14 +264,15 @@ module bw_gather_stage #(
     end
   end
 
-  // Register the choice
+  // Register the choice. The fields load whenever the stage is free and count only while it is
+  // valid, so the late enter signal reaches one register and not the enables of every field.
   always @(posedge clk) begin
     if (!rst_n) begin
       r_valid_reg <= 1'b0;
     end else if (free) begin
       r_valid_reg <= enter;
     end
-    if (free && enter) begin
+    if (free) begin
       r_load_reg       <= choice_load;
       r_marker_reg     <= choice_marker;
       r_release_reg    <= choice_release;
