@@ -23,18 +23,16 @@ Failing tests and missed targets
    * - ``unit_cmd.test_read_reservation``
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,066. Each unit of the unlimited context is charged about 4,090 cycles against a credit of 1,024, so every turn of it ends after one unit, each unit is an interval of its own and needs a free aggregation-buffer half. With two halves and the bench's engine running each unit for its whole estimate in dispatch order, the gap is one to two units of engine time. The 2,000-cycle limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
    * - Clock of 425 MHz at the slow corner (``make synth``)
-     - Missed after three attempts. The first gave -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints) on the design before the faster aggregation path, the best figure so far, and the second -815.2 ps (92,482 failing). For the third, the paths of the second run in bw_host, bw_agg, bw_pipe and bw_post were fixed in the RTL, and every consumer of the kill and of the window bases got its own register. Two full runs of that design, whose bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb RTL was the design before the latest redesign of the aggregation path, gave -364.2 ps (52,766 failing, stopped for memory while it wrote the per-unit reports) and -477.5 ps (about 353 MHz, 66,703 failing, complete). Units whose RTL did not change between the two runs moved by up to 163 ps, so one run is a coarse measure. A complete run of the merged design as it stands gave -606.1 ps (about 338 MHz, 73,151 failing endpoints), worst in bw_edge from the rowidx RAM's read register to ``u_scan.window_end_reg``, with bw_comb at -467.8 ps, bw_post at -459.8 ps and bw_rob at -406.2 ps. The README gives its figures per unit. The table below gives the worst path of each unit in the earlier complete run (-477.5 ps) and was not redone for the new run.
+     - Missed. The single synthesis of the whole block gave -351 ps at best (about 370 MHz) on the design before the faster aggregation path, -477.5 ps after the third attempt and -606.1 ps (about 338 MHz, 73,151 failing endpoints) on the merged design before the fixes below. ``make synth`` now synthesizes the block unit by unit and times the joined netlist. Two runs of it were made on the design as it stands: the first gave -503.9 ps (59,232 failing endpoints), and the second, after the read stage of bw_gather took its load enable off the pick, gave -503.9 ps (about 350 MHz, 54,768 failing endpoints), worst in bw_edge from the rowidx RAM's read register to ``u_scan.window_end_reg``. The table below gives the worst path of each unit in the second run. The slack of one path moves with the area of the netlist it is timed in (see below), so the figures of the unit steps and of the two pieces of the join are not those of the whole block.
    * - ``top_isolation_c.test_victim_single_term_runs``
      - A victim of half the weight is not done within 3.0 times its solo time of 5,299 cycles on the merged design (``make bench-top_isolation_c``) beside an INT8 aggressor of ``flen_in`` 100 whose runs are all one term long. On the scheduler change alone it took 2.77 times (6,160 cycles alone, 17,068 shared), the same to the cycle as the scheduler before the half count, which does not apply to this layer. Those units run at their estimate, so the aggressor may owe its limit plus two charges, about 12,280 cycles, ahead of the victim, and the limit of 2.2 is missed by the owed-time limit as specified.
    * - ``top_release_long.test_release_probe_seeds/seed=127`` (``make bench-top_release_long``, outside ``make test``)
      - A context limited to 8 read and 8 write beats per 16 cycles is aborted, reopened among six running contexts at ``WU_CAP`` 16 and given two layers, the first a BF16 MAX layer whose colptr holds two hubs of about 2,200 edges in all. It makes no completion within the probe's 120,000-cycle watchdog. It is not a hang: with ``top_release_long_PLUSARGS=+release_cycles=300000`` both layers complete at cycle 138,434 with exact outputs. A trace of dispatches shows the hub pieces of 15 edges dispatched two at a time about every 700 cycles, also during the last 31,000 cycles, when the context runs alone, where the same layers on a fresh context with port latencies of 20 to 100 cycles complete in about 6,500 cycles. The cause of the 700-cycle period was not traced.
-   * - Full-size synthesis memory
-     - ``make synth`` now needs 20 to 23.0 GB (the last run peaked at 23.0 GB, with nothing else running). Four runs were stopped by the kernel on the shared 23 GB host while other jobs ran, so the full-size run must have the machine to itself, and a little more growth will not fit.
 
 Failing paths at 425 MHz
 ------------------------
 
-The last complete ``make synth`` (slow corner, 2,353 ps, RAMs on macros, before layout with ideal clocks) gives these worst paths per unit. No timing exception is set beyond the untimed reset, and the clock is not relaxed. ``make synth UNIT=name`` synthesizes one unit alone with the port budgets stated in ``syn/unit.sdc`` and ``doc/layout.rst``, and the unit pages give its figures where it was run.
+The last complete ``make synth`` (slow corner, 2,353 ps, RAMs on macros, before layout with ideal clocks) gives these worst paths per unit. A path between registers of one unit is timed in that unit's own synthesis, and a path to or from a port of a unit in the joined netlist. No timing exception is set beyond the untimed reset, and the clock is not relaxed. ``make synth UNIT=name`` synthesizes one unit alone with the port budgets stated in ``syn/unit.sdc`` and ``doc/layout.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -45,47 +43,47 @@ The last complete ``make synth`` (slow corner, 2,353 ps, RAMs on macros, before 
      - Endpoints
      - Worst path
    * - bw_edge
-     - -477.5
-     - 36,991
-     - ``u_gather.u_read.e1_info_reg`` to the stored register of an edge-lane FIFO of ``u_scan.u_out``, across the boundary between bw_gather and bw_edge. The redesigned bw_edge replaces that output stage and has not been synthesized at full size.
-   * - bw_comb
-     - -464.4
-     - 20,953
-     - ``u_farray`` cluster ``done_select_reg`` to ``u_adder.stage_a_lesser_reg``: the operand select of a BF16 cluster into the first stage of its shared binary32 adder.
-   * - bw_post
-     - -356.8
-     - 1,342
-     - ``u_intake`` front ``u_control.rd_ptr_reg`` to ``p1_bytes_reg``: the control products of a post beat. The readout fold and the binary32 adder's last stage, which failed before, now pass.
-   * - bw_rob
-     - -321.7
-     - 196
-     - ``u_marb.u_port1.ent_valid_reg`` to ``u_rob1.idle_reg``: an entry flag of the arbiter into the tracker's idle report, across the unit boundary.
-   * - bw_agg
-     - -290.4
-     - 1,359
-     - A copy of a core's ``select_reg`` to an INT8 lane ``sum_reg``. After this run every INT8 lane got its own select register, measured only in the unit synthesis (-94.2 ps for ``bw_agg_core``).
-   * - bw_gather
-     - -280.6
-     - 5,427
-     - ``u_read.e1_info_reg`` to ``u_read.e1_chunk_reg``. The redesigned read path has not been synthesized. ``make synth UNIT=bw_gather`` on the read path before it gives -1,202.9 ps under the unit budgets.
-   * - bw_cmd
-     - -199.4
-     - 347
-     - ``fault_pend_reg`` to ``fault_addr_reg``.
-   * - bw_mpu
-     - -189.4
-     - 70
-     - ``g_rd[0].u_lane.in_reg`` to ``main_reg``, unchanged RTL that measured -42.1 ps in the run before.
+     - -503.9
+     - 49,479
+     - ``u_rowidx_ram`` read register to ``u_scan.window_end_reg``, within the unit. Its worst path between units is ``u_rob0.r1_ctx_reg`` into the response queue of bw_edge (-346.1 ps).
    * - bw_marb
-     - -64.4
-     - 18
-     - ``wr_grant_reg`` to ``u_port0.wq_aged_reg``. The registered flags of the current bw_marb are not in this run; its unit layout meets the clock with 73.1 ps (``make pnr UNIT=bw_marb``).
+     - -296.2
+     - 171
+     - ``u_cmd.u_sched.resv_beats_reg`` to ``u_port1.live_reg``, across the boundary from bw_cmd, register to register. Within the unit the worst is -89.4 ps.
+   * - bw_comb
+     - -238.1
+     - 2,476
+     - A BF16 cluster's adder, ``stage_b_magnitude_reg`` to ``sum_reg``, within the unit.
+   * - bw_mpu
+     - -224.4
+     - 183
+     - ``g_wr[1].u_lane.in_reg`` to ``skid_reg``, timed in the joined piece. The same path measures -1.3 ps in the synthesis of the unit alone, whose area is 2,196 um2 against 1.02 million um2 for the piece.
+   * - bw_rob
+     - -221.5
+     - 1,154
+     - The block input ``m_axi0_wready`` (40% of the period outside) into ``u_w_skid.main_data_reg``.
+   * - bw_cmd
+     - -216.0
+     - 237
+     - ``fault_pend_reg`` to ``fault_addr_reg``, -114.7 ps in the synthesis of the unit alone.
+   * - bw_gather
+     - -207.7
+     - 317
+     - ``u_read.head_reg`` through the pick to ``u_read.entry_staged_reg``, the staged marks of the rows read ahead. The bank reads now start from the read stage's registers, but the pick itself, from the entry ring's head through the twelve positions, still misses: -204.0 ps into the read stage's valid bit and -183.0 ps into its read bits, against -212.1 ps into the bank read enables before the read stage. Outside the read path, the row stage's ``fill_base_reg`` misses by 37.2 ps, and the response queue heads into ``slot_filling_reg`` and ``fill_valid_reg`` missed by 227.7 ps in the run before and pass in this one.
+   * - bw_post
+     - -170.0
+     - 344
+     - The MEAN readout scaling, ``u_readout.g_mean[13].outer_reg`` to ``product_reg`` (65-bit sum), with the 16 x 17 products before it. The intake path from the control queue to ``p1_bytes_reg`` (-459.8 ps before) and the ring space count (-121.4 ps alone before) pass. The INT8 lanes went from -202.9 ps (two 16 x 16 products) to -54.8 ps (the sum of four 8 x 16 products), and the intake's new vertex partial products miss by 50.9 ps. Splitting the MEAN products by bytes did not help in a synthesis of the unit alone (-214.1 ps), because the selected quarter row reaches them through a fan-out tree of about 1 ns.
+   * - bw_agg
+     - -161.7
+     - 407
+     - A core's ``select_reg`` to an INT8 lane ``sum_reg``, within the unit.
    * - bw_host
-     - +183.4
+     - +159.8
      - 0
      - ``u_cq`` ``index_reg`` to ``err_addr_reg``.
    * - bw_pipe
-     - +327.7
+     - +169.9
      - 0
      - ``row_granules_reg`` to ``pw1_granule_reg``.
 
@@ -156,6 +154,9 @@ Weaknesses
 * The scheduler charges a unit only the measured cycles beyond twice its aggregation estimate. A context whose units take between one and two times their estimate can therefore use up to twice its weight share of aggregation time, while its share of dispatched terms stays its weight share.
 * The fairness test reads bw_cmd's dispatch handshake, the one internal signal that a top-level test reads.
 * The timing of ``make synth`` is taken before layout. Hold is not timed there, so the minimum input and output delays of ``syn/bw_gnn.sdc`` are not yet checked, and the reset is untimed until a buffer tree is built.
+* The synthesis tool estimates the wires of a path from the area of the netlist it times, so one path has a slack per netlist. ``u_mpu``'s worst path measures -1.3 ps in the synthesis of bw_mpu alone and -224.4 ps in the joined piece of 2.26 million cells, and the interface netlist of bw_rob times its worst input path 5.0 ps better than its whole netlist. The paths within a unit are timed in the unit's own synthesis and the paths between units in pieces of 2.26 and 1.09 million cells, both smaller than the block's 7.47 million, so ``make synth`` likely understates the wire delay of the whole block. The whole joined netlist would need about 35 GB in the synthesis tool, which the 16 GB limit of a step does not allow.
+* In ``make synth`` the paths between units are timed on interface netlists of the six large units: the cells between their ports and their first registers, with the other readers of those nets as loads and their outputs open. An input of such a cell that comes from a cell left out is undriven in the join. No comparison of a large unit's port paths between its interface and its whole netlist was made, only of bw_rob's.
+* The inputs of a unit that another unit drives from logic are listed in ``syn/unit_inputs.sdc`` by the port-driver script, without a reason per port.
 * The protocol models of bw_rob leave out writes, addresses, data, reset and R backpressure, and the pipeline model uses two tags. With two tags no read ever waits in the input register, so ``make model`` does not reach the rules the input register adds. With three tags the model ran past 456 s and was stopped, and only copies with those rules broken on purpose were run, each failing within five cycles.
 * The overlap checks of ``top_split`` read the tile handshake of bw_comb, an internal interface. The stimuli post the second context once the first has tile beats. In ``test_split_abort_waiting_interval`` the aborted context had no tile beat at the abort, but the test does not check where its interval was, so whether it waited in bw_comb behind the other context was not observed at the top level. ``comb_unit.test_kill_behind`` covers that case in the unit.
 * ``top_split.test_split_int8_bf16`` and ``test_split_gin_beside_gcn_bf16`` report the overlap of their intervals without requiring it, because the interface specification does not say whether BF16 splits.

@@ -167,11 +167,19 @@ check.
 ``make synth`` synthesizes the full-size block with its RAMs on macros and
 times it at the slow corner before layout. It works one unit at a time, so
 that no step needs more than 16 GB and several units can run side by side.
-Each unit is synthesized alone with the port budgets below, the top level is
-then synthesized around the units with bw_host inside it, and the netlists are
-joined unchanged and timed against ``syn/bw_gnn.sdc``. The paths between
-units are timed only in the joined netlist, and its timing report alone gives
-the slacks of the block. The run prints the peak memory of every step and a
+Each unit is synthesized alone with the port budgets below, and the top level
+is then synthesized around the units with bw_host inside it. Each unit's own
+synthesis also times its paths between registers and macros, which no port
+budget touches. The netlists are then joined, without a change to any cell,
+and timed against ``syn/bw_gnn.sdc`` in two pieces, because the whole joined
+netlist would need about 35 GB. The large units connect only in the chain
+bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb, bw_post (and from bw_post back
+to bw_pipe), so one piece holds bw_edge, bw_gather, bw_agg and bw_pipe and the
+other bw_pipe, bw_comb and bw_post. A large unit enters a piece as its
+interface netlist, the cells between its ports and its first registers, and
+the small units enter both pieces whole. Every path between two units is thus
+timed on the cells that the unit steps built, and the slacks of the block are
+those of the joined pieces and of the paths within each unit. The run prints the peak memory of every step and a
 summary of cells, flip-flops, macros, area, worst slack and failing endpoints
 per unit with the twenty worst paths, and fails on negative setup slack or a
 missing report. Its steps, their scheduling by memory and the settings that

@@ -347,5 +347,6 @@ Not done
 * The response queues hold ``BW_GATHER_CREDITS`` beats each, because a bound on bank conflicts between the two ports is not proven, so each queue must take every outstanding beat.
 * Fetch jobs leave the bank queues in turn, not in the order of their rows.
 * The twelve staging words are 12,288 flip-flops beside the buffer banks.
+* In ``make synth`` the unit misses 425 MHz by 207.7 ps on 317 endpoints. The pick, from the head of the entry ring through the twelve positions, still takes more than a cycle into the staged marks and the read stage; the known issues list the paths.
 * A row read ahead is held back by an earlier edge on the same banks even when that edge is not read ahead itself, which a walk through the positions would avoid.
 * ``rtl/bw_gather.v`` holds about 870 lines, above the split guideline of about 600 lines of logic.

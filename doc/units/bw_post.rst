@@ -228,4 +228,4 @@ Limits and weaknesses
 * The readout rows keep the fold order only when the beats of one context arrive in ascending vertex order. The order rule between the fronts keeps it, as long as ``bw_comb`` never offers two intervals of one context at once.
 * A readout row costs about ``60 + flen_out / 16`` cycles at the end of its layer, during which no beat of any context is taken. Each BF16 readout beat takes about 11 cycles per 32 elements.
 * The write lane loses one cycle per burst, and two when the writer turns to the other region.
-* Timing at 425 MHz has not been checked by synthesis. The BF16 lanes, the 32 binary32 readout adders and the 16 MEAN multipliers add area that has not been measured.
+* In ``make synth`` the unit misses 425 MHz by 170.0 ps on 344 endpoints. The MEAN readout scaling (the ``g_mean`` products and their 65-bit sum) misses by up to 170.0 ps, the BF16 bias adder of the lanes behind the front pick by 85.1 ps, the INT8 lanes' sum of partial products by 54.8 ps and the intake's vertex partial products by 50.9 ps. The intake path into ``p1_bytes_reg`` and the ring space count pass.

@@ -60,7 +60,7 @@ make -j$(nproc) lint test elab
 
 `make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and six top-level benches together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it, then the coverage report of the test command's Verilator runs, which fails below 90% for any unit, and prints the time of each step. On a clean clone with an empty HOME on this 8-core machine, `.ci/run` took about 23 minutes (1,209 s for lint, test and elab, 578 tests passed with the listed known failures, about 140 minutes of simulation in the test results, and the mutants beside them ended a few minutes later), so a 2-core machine should need about 100 minutes, an estimate that was not run. That run stopped on one mutant whose line had left the RTL, which was then replaced (m36); the mutants were run again on their own with `make mutants`. Of `make bench-top_long`, only `test_port_utilization_flen_500` was run on the design as it stands (75.6%, 465 s); its other tests were last run before the third design of the aggregation path. `top_smoke` runs one INT8 layer, and `top_reduced` twelve tests of every layer kind, kills and faults, on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`. `top_release` runs a seeded multi-tenant probe with aborts, kills, faults and reopens among running contexts (three seeds) in `make test`, and `make bench-top_release_long` runs it over seeds 100 to 139 outside CI (67 minutes on the loaded 8-core host, last run on the design before the merge of the reduced sizes; seed 127 is listed in the known issues). `make bench-comb_unit_reduced` and `make bench-comb_bf16_reduced` run the combination benches on the reduced array outside CI (about nine minutes each; both passed, 11 and 7 tests, the latter without its three rate tests, when the combination unit got its reduced sizes, and were not run again after the other units were merged); `comb_reduced` takes five of their tests into `make test`.
 
-`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. It took 22 minutes and 23.0 GB on the 8-core host, which must run nothing else beside it. `make synth UNIT=name` synthesizes one unit alone with the port budgets of `syn/unit.sdc` (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob, bw_marb and bw_cmd are laid out whole, and bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post at the reduced sizes. bw_mpu, bw_host, bw_rob, bw_marb and bw_pipe pass. bw_cmd, bw_edge, bw_gather and bw_agg route with no violation and meet setup and hold at both corners, but the proof of their routed netlists gave no verdict. bw_post does not route and bw_comb (1.1 million cells at its reduced size) is not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` one unit at a time and runs one INT8 layer on its netlist. Its synthesis runs in 3.8 GB, and its simulation was stopped for memory at 13.6 GB, so no top-level test has passed on a synthesized netlist. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not at release 1.0, because the read-port target and victim tests are missed, features are listed as not built, six units do not pass `make pnr` and no top-level test has passed on a synthesized netlist. The full-size block misses the clock in `make synth` (-606.1 ps).
+`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) one unit at a time, each alone with the port budgets of `syn/unit.sdc`, then joins the unit netlists under `bw_gnn` and times the paths between units at the slow corner against `syn/bw_gnn.sdc`. The units run side by side as memory allows and the run prints the peak memory of every step. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and failing endpoints and the twenty worst paths, and fails on negative setup slack or a missing report. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. A run that synthesized every unit took 27 minutes on the shared 8-core host at three steps of two threads, and no step passed 10.5 GB (the joined piece of bw_edge, bw_gather, bw_agg and bw_pipe; bw_comb alone 9.2 GB). `make synth UNIT=name` synthesizes and times one unit alone (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob, bw_marb and bw_cmd are laid out whole, and bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post at the reduced sizes. bw_mpu, bw_host, bw_rob, bw_marb and bw_pipe pass. bw_cmd, bw_edge, bw_gather and bw_agg route with no violation and meet setup and hold at both corners, but the proof of their routed netlists gave no verdict. bw_post does not route and bw_comb (1.1 million cells at its reduced size) is not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` one unit at a time and runs one INT8 layer on its netlist. Its synthesis runs in 3.8 GB, and its simulation was stopped for memory at 13.6 GB, so no top-level test has passed on a synthesized netlist. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not at release 1.0, because the read-port target and victim tests are missed, features are listed as not built, six units do not pass `make pnr` and no top-level test has passed on a synthesized netlist. The full-size block misses the clock in `make synth` (-503.9 ps).
 
 ## Measured results
 
@@ -80,23 +80,23 @@ make -j$(nproc) lint test elab
 | Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host, bw_marb and bw_pipe (reduced) pass; bw_cmd (whole), bw_edge, bw_gather and bw_agg (reduced) route and meet timing with no proof verdict; bw_post does not route and bw_comb is not laid out (missed after two attempts, see `doc/layout.rst`) | `make pnr UNIT=name` |
 | Line and branch coverage of each unit | 90% | 95.7% or more (bw_cmd branches) over the unit benches and `top_random` together, as CI runs it | `make coverage-report COVERAGE_DIR=build` after `make test` |
 | Mutants caught | all but two waived | 27 killed, 2 waived (m12, m29), m21 proved equivalent, over 30 rows | `make mutants` |
-| Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | not met after three attempts: -606.1 ps (about 338 MHz, 73,151 failing endpoints) on the merged design as it stands, worst in bw_edge; -477.5 ps (about 353 MHz) on the design before the latest redesign of the aggregation path; best figure -351 ps (about 370 MHz) on the design before the faster aggregation path | `make synth` |
+| Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | not met after two runs of the unit-by-unit synthesis: -503.9 ps (about 350 MHz, 54,768 failing endpoints), worst in bw_edge; the single-run synthesis of the whole block gave -606.1 ps on the merged design before the latest fixes and -351 ps at best on an earlier design | `make synth` |
 
 The tools behind each target are listed in `tools/README.rst`.
 
-The last complete `make synth`, on the merged design as it stands, gives these cells, flip-flops, macros and areas per unit (1,770 s of processor time and a peak of 23.0 GB, with nothing else running). bw_comb is most of the block, and its flip-flops are broken down in the known issues.
+The last complete `make synth` gives these cells, flip-flops, macros and areas per unit from the synthesis of each unit alone, and the worst slack and failing endpoints of each unit from its paths between registers and the paths between units in the joined netlist. bw_gather was synthesized again in that run, and the other units kept their netlists of the run before it, whose RTL is the same. bw_comb is most of the block, and its flip-flops are broken down in the known issues.
 
 | Unit | Cells | Flip-flops | Macros | Area (um2) | Worst slack (ps) | Failing endpoints |
 | --- | --- | --- | --- | --- | --- | --- |
-| bw_host | 42,560 | 10,155 | 0 | 5,877.9 | +153.8 | 0 |
-| bw_mpu | 9,956 | 1,551 | 0 | 1,355.0 | -155.3 | 30 |
-| bw_marb | 31,875 | 6,195 | 0 | 4,317.1 | -166.6 | 24 |
-| bw_rob (both) | 42,656 | 11,750 | 4 | 7,372.7 | -406.2 | 200 |
-| bw_cmd | 115,130 | 27,063 | 16 | 21,425.3 | -256.6 | 1,704 |
-| bw_edge | 422,755 | 59,348 | 631 | 229,899.3 | -606.1 | 50,639 |
-| bw_gather | 708,534 | 63,445 | 598 | 254,458.4 | -252.2 | 4,256 |
-| bw_agg | 1,642,652 | 324,319 | 169 | 279,170.4 | -276.0 | 2,278 |
-| bw_pipe | 434,929 | 27,110 | 1,040 | 341,230.2 | +311.0 | 0 |
-| bw_comb | 3,337,358 | 719,054 | 1,378 | 1,029,478.2 | -467.8 | 12,350 |
-| bw_post | 438,748 | 83,623 | 681 | 251,967.7 | -459.8 | 1,670 |
-| block | 7,227,328 | 1,333,613 | 4,517 | 2,426,570.1 | -606.1 | 73,151 |
+| bw_host | 41,547 | 10,155 | 0 | 5,885.7 | +159.8 | 0 |
+| bw_mpu | 16,655 | 1,823 | 0 | 2,195.5 | -224.4 | 183 |
+| bw_marb | 34,823 | 6,699 | 0 | 4,761.8 | -296.2 | 171 |
+| bw_rob (both) | 45,662 | 12,740 | 4 | 7,813.6 | -221.5 | 1,154 |
+| bw_cmd | 117,328 | 27,176 | 16 | 21,682.2 | -216.0 | 237 |
+| bw_edge | 436,553 | 63,218 | 646 | 236,637.9 | -503.9 | 49,479 |
+| bw_gather | 691,510 | 67,248 | 598 | 253,770.2 | -207.7 | 317 |
+| bw_agg | 1,663,631 | 326,135 | 169 | 280,641.1 | -161.7 | 407 |
+| bw_pipe | 424,226 | 27,619 | 1,040 | 339,496.7 | +169.9 | 0 |
+| bw_comb | 3,543,548 | 728,229 | 1,388 | 1,044,409.9 | -238.1 | 2,476 |
+| bw_post | 455,778 | 85,732 | 681 | 253,409.5 | -170.0 | 344 |
+| block | 7,471,303 | 1,356,774 | 4,542 | 2,450,706.3 | -503.9 | 54,768 |
