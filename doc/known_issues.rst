@@ -155,6 +155,7 @@ Weaknesses
 * The fairness test reads bw_cmd's dispatch handshake, the one internal signal that a top-level test reads.
 * The timing of ``make synth`` is taken before layout. Hold is not timed there, so the minimum input and output delays of ``syn/bw_gnn.sdc`` are not yet checked, and the reset is untimed until a buffer tree is built.
 * The synthesis tool estimates the wires of a path from the area of the netlist it times, so one path has a slack per netlist. ``u_mpu``'s worst path measures -1.3 ps in the synthesis of bw_mpu alone and -224.4 ps in the joined piece of 2.26 million cells, and the interface netlist of bw_rob times its worst input path 5.0 ps better than its whole netlist. The paths within a unit are timed in the unit's own synthesis and the paths between units in pieces of 2.26 and 1.09 million cells, both smaller than the block's 7.47 million, so ``make synth`` likely understates the wire delay of the whole block. The whole joined netlist would need about 35 GB in the synthesis tool, which the 16 GB limit of a step does not allow.
+* The BF16 bias adder of bw_post behind the front pick (``u_intake.pick_reg`` to ``u_bias.smaller1_reg``) measured -85.1 ps in ``make synth`` and -333.4 ps in ``make synth UNIT=bw_post`` after a change confined to the intake's vertex products, which was then not kept. Slacks of unchanged logic move by this much between synthesis runs, so a fix is judged only by the path it aims at.
 * In ``make synth`` the paths between units are timed on interface netlists of the six large units: the cells between their ports and their first registers, with the other readers of those nets as loads and their outputs open. An input of such a cell that comes from a cell left out is undriven in the join. No comparison of a large unit's port paths between its interface and its whole netlist was made, only of bw_rob's.
 * The inputs of a unit that another unit drives from logic are listed in ``syn/unit_inputs.sdc`` by the port-driver script, without a reason per port.
 * The protocol models of bw_rob leave out writes, addresses, data, reset and R backpressure, and the pipeline model uses two tags. With two tags no read ever waits in the input register, so ``make model`` does not reach the rules the input register adds. With three tags the model ran past 456 s and was stopped, and only copies with those rules broken on purpose were run, each failing within five cycles.
