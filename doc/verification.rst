@@ -259,10 +259,10 @@ Formal proofs
      - pass (3 min of solver time, 5 min on a loaded machine)
      - the scheduler's wait bound in charge, four contexts at small sizes, with kills, layer ends and barriers, read-limited and write-limited contexts, free read reservation inputs and retire corrections
    * - ``bw_cmd_sched`` ``prove``
-     - abc pdr
-     - unbounded
-     - pass (13 min on a loaded machine, run as ``make proof-bw_cmd_sched.prove``)
-     - the same properties for every trace, without kills, layer ends, reservation and retire corrections
+     - smtbmc yices
+     - induction of depth 2
+     - pass (7 s, ``make proof-bw_cmd_sched.prove``)
+     - the same properties for every trace, without kills, layer ends, reservation, progress, row passes and retire corrections
    * - ``bw_mpu`` ``lane``
      - smtbmc bitwuzla
      - bounded, 8 steps (10 steps passed in 17 min outside CI)
@@ -290,6 +290,8 @@ Formal proofs
      - a reused slot routes a second beat, a killed beat is dropped, a read error faults
 
 The bounded tasks say nothing beyond their depth. The proofs run at the reduced sizes that their harnesses state, and the unit documents give what each harness leaves out.
+
+Both scheduler tasks run ``bw_cmd_sched`` with four contexts of weights 1, 2, 1 and 1, a quantum of 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3. The ``prove`` task closes by induction because its harness asserts, besides the properties, the invariants that make them inductive in that configuration: the credit and working deficit of the turn (at least 1 while a turn can dispatch, never above its credit), the pointer one past the turn, the charge of the queue head held since the cycle before a load, the charge in flight of each context (one to ``CMAX`` per work unit, at most ``CMAX`` below the limit while its interval is open) and, for each waiting context, the charge each other context dispatched while it waited. That charge is at most the rest of one turn, and only contexts that the pointer has passed since the wait began have any. These invariants are proved with the properties in the same task. They hold only without kills and corrections, so the ``bmc`` task does not assert them. Before they were added, the same task ran PDR (``abc pdr``) and took 13 minutes on a loaded machine, or did not finish within the 30-minute limit of ``make formal``.
 
 Mutants
 -------

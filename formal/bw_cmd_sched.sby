@@ -1,3 +1,7 @@
+# Scheduler wait bound with four contexts, weights 1, 2, 1, 1, a quantum of 2 and charges of 1 or 2
+# bmc: every input free, bounded at 10 steps
+# prove: kills, layer ends, reservations, progress, row passes and corrections tied off, proved
+# for every trace by 2-step induction over the harness's invariants
 [tasks]
 bmc
 prove
@@ -6,10 +10,10 @@ prove
 bmc: mode bmc
 bmc: depth 10
 prove: mode prove
+prove: depth 2
 
 [engines]
-bmc: smtbmc yices
-prove: abc pdr
+smtbmc yices
 
 [script]
 bmc: read_slang -I . -D BW_FORMAL_EXTRAS -D BW_FORMAL_CORRECTIONS --top bw_cmd_sched_formal bw_cmd_sched.v bw_cmd_sched_formal.sv

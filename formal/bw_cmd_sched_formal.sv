@@ -399,4 +399,122 @@ module bw_cmd_sched_formal (
     end
   end
 
+  // Invariants of the plain configuration, without kills, layer ends, read reservations, the
+  // engine's progress, row passes or corrections. Together with the properties above they are
+  // inductive, which lets the prove task close by induction instead of searching for them.
+  localparam bit PLAIN = !EXTRAS && !CORRECTIONS;
+  localparam int WORK_W = 29;
+  logic signed [WORK_W-1:0] work;
+  assign work = u_sched.work_reg;
+  logic [1:0] state;
+  assign state = u_sched.state_reg;
+
+  // Charge of each other context counted in others
+  logic [7:0] part[NCTX][NCTX];
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NCTX; c++) begin
+      for (int e = 0; e < NCTX; e++) begin
+        if (!rst_n || !u_sched.eligible[c] || (out_load && (int'(turn_ctx) == c))) begin
+          part[c][e] <= '0;
+        end else if (out_load && (int'(turn_ctx) == e) && (part[c][e] != 8'hFF)) begin
+          part[c][e] <= part[c][e] + load_charge;
+        end
+      end
+    end
+  end
+
+  // Place of a context in the rotation that ends with context c
+  function automatic logic [CW-1:0] place(input int x, input int c);
+    return CW'(x - c - 1);
+  endfunction
+
+  logic [NCTX-1:0] counted;
+  always_comb begin
+    for (int c = 0; c < NCTX; c++) begin
+      counted[c] = 1'b0;
+      for (int e = 0; e < NCTX; e++) begin
+        counted[c] = counted[c] || (part[c][e] != 0);
+      end
+    end
+  end
+
+  always_comb begin
+    if (PLAIN && started && rst_n) begin
+      // Turn state: credit, start credit, pointer and working deficit
+      for (int c = 0; c < NCTX; c++) begin
+        assert (u_sched.credit_of_reg[c] == 24'(WEIGHTS[c] * QUANTUM));
+        assert ($signed(u_sched.deficit_reg[c]) >= $signed(28'(1 - CMAX)));
+        assert (u_sched.pend_reg[c] == '0);
+        assert (u_sched.half_reg[c] == '0);
+      end
+      assert (u_sched.snap_reg == '0);
+      assert (u_sched.progress_done_reg == '0);
+      if (state == 2'd1) begin
+        assert (!u_sched.work_live_reg);
+      end
+      if ((state == 2'd2) || (state == 2'd3)) begin
+        assert (u_sched.work_live_reg);
+      end
+      if (u_sched.work_live_reg) begin
+        assert (work >= $signed(WORK_W'(1 - CMAX)));
+        assert (work <= $signed(WORK_W'(WEIGHTS[turn_ctx] * QUANTUM)));
+      end
+      if ((state == 2'd2) || (state == 2'd3)) begin
+        assert (u_sched.credit_reg == 24'(WEIGHTS[turn_ctx] * QUANTUM));
+      end
+      if (state == 2'd2) begin
+        assert (u_sched.start_credit_reg == ((work > 0) ? 24'd0 : 24'(WEIGHTS[turn_ctx] * QUANTUM)));
+      end
+      if (u_sched.iv_open_reg) begin
+        assert (state == 2'd3);
+      end
+      if (state == 2'd3) begin
+        assert (work >= 1);
+        assert (u_sched.pointer_reg == CW'(turn_ctx + 1));
+      end
+
+      // The charge taken at a load is that of the head, which has held since the cycle before
+      if ((state == 2'd3) && u_sched.turn_fresh_reg) begin
+        assert (held_valid[turn_ctx] && !held_pop[turn_ctx]);
+        assert (u_sched.turn_charge_reg == 20'(held_charge[2*turn_ctx+:2]));
+      end
+
+      // In flight: one to CMAX per unit, the owed time one cycle behind, and no unit beyond the
+      // limit except the one that closes a held interval
+      for (int c = 0; c < NCTX; c++) begin
+        assert (u_sched.flight_reg[c] <= 24'(CMAX) * 24'(u_sched.count_reg[c]));
+        assert (u_sched.owed_reg[c] == flight_last[c]);
+        if ((state == 2'd3) && (int'(turn_ctx) == c) && u_sched.turn_fresh_reg) begin
+          assert (u_sched.flight_reg[c] <= u_sched.owed_reg[c]);
+        end
+        if ((state == 2'd3) && (int'(turn_ctx) == c) && u_sched.iv_open_reg) begin
+          assert (u_sched.flight_reg[c] <= 24'(((c == 1) ? FLIGHT_MAX1 : FLIGHT_MAX) - CMAX));
+        end
+        assert (u_sched.flight_reg[c] <= 24'((c == 1) ? FLIGHT_MAX1 : FLIGHT_MAX));
+      end
+
+      // While context c waits, each other context dispatches at most the rest of one turn, and
+      // only contexts that the pointer has passed have dispatched
+      for (int c = 0; c < NCTX; c++) begin
+        assert (10'(others[c]) == 10'(part[c][0]) + 10'(part[c][1]) + 10'(part[c][2]) +
+                10'(part[c][3]));
+        assert (part[c][c] == 0);
+        for (int e = 0; e < NCTX; e++) begin
+          if (e != c) begin
+            assert (part[c][e] <= 8'(WEIGHTS[e] * QUANTUM + CMAX - 1));
+            if ((part[c][e] != 0) && !((state == 2'd3) && (int'(turn_ctx) == c))) begin
+              assert (place(e, c) < place(int'(u_sched.pointer_reg), c));
+            end
+            if ((state == 2'd3) && (int'(turn_ctx) == e)) begin
+              assert ($signed(32'(part[c][e])) + 32'(work) <= $signed(32'(WEIGHTS[e] * QUANTUM)));
+            end
+          end
+        end
+        if (((state == 2'd1) || (state == 2'd2)) && (int'(turn_ctx) != c) && counted[c]) begin
+          assert (place(int'(turn_ctx), c) >= place(int'(u_sched.pointer_reg), c));
+        end
+      end
+    end
+  end
+
 endmodule
