@@ -40,7 +40,7 @@ test_filter    = $(if $(COCOTB_TEST_FILTER),,$(call bench_filter,$(1)))
 bench_filter   = $(if $($(1)_TESTS),COCOTB_TEST_FILTER='\.($(call test_alternation,$($(1)_TESTS)))$$',$(if \
                  $($(1)_SKIP_TESTS),COCOTB_TEST_FILTER='^(?!.*\.($(call test_alternation,$($(1)_SKIP_TESTS)))$$)'))
 
-.PHONY: all lint test elab model coverage coverage-report formal mutants synth pnr clean FORCE
+.PHONY: all lint test test-simulator elab model coverage coverage-report formal mutants synth pnr clean FORCE
 
 all: lint test elab
 
@@ -58,19 +58,30 @@ lint:
 	done
 	@echo "lint: passed"
 
-# Tests. The slowest benches start first, so that make -j keeps every job busy to the end.
-TEST_ORDER = $(addprefix verilator-,$(foreach b,$(SLOW_BENCHES),$(filter $(b),$(VERILATOR_BENCHES)))) \
-             $(addprefix bench-,$(foreach b,$(SLOW_BENCHES),$(filter $(b),$(BENCHES)))) \
-             $(addprefix bench-,$(filter-out $(SLOW_BENCHES),$(BENCHES))) \
-             $(addprefix verilator-,$(filter-out $(SLOW_BENCHES),$(VERILATOR_BENCHES)))
+# Tests. Every bench runs once: those of VERILATOR_BENCHES under Verilator, whose coverage
+# data CI reads, and the rest on the simulator. The slowest benches start first, so that
+# make -j keeps every job busy to the end.
+SIM_BENCHES = $(filter-out $(VERILATOR_BENCHES),$(BENCHES))
+bench_run   = $(if $(filter $(1),$(VERILATOR_BENCHES)),verilator-$(1),bench-$(1))
+TEST_ORDER  = $(foreach b,$(filter $(BENCHES),$(SLOW_BENCHES)),$(call bench_run,$(b))) \
+              $(addprefix bench-,$(filter-out $(SLOW_BENCHES),$(SIM_BENCHES))) \
+              $(addprefix verilator-,$(filter-out $(SLOW_BENCHES),$(VERILATOR_BENCHES)))
 
 test: $(TEST_ORDER)
 	@$(PYTHON) dv/results.py \
-	  $(foreach b,$(BENCHES),$(b)=$(BUILD)/$(b)) \
+	  $(foreach b,$(SIM_BENCHES),$(b)=$(BUILD)/$(b)) \
 	  $(foreach b,$(VERILATOR_BENCHES),$(b)-verilator=$(BUILD)/$(b)-verilator) \
-	  $(call known_failures,$(BENCHES),) \
+	  $(call known_failures,$(SIM_BENCHES),) \
 	  $(call known_failures,$(VERILATOR_BENCHES),-verilator) \
-	  $(call expected_tests,$(BENCHES),)
+	  $(call expected_tests,$(SIM_BENCHES),) \
+	  $(call expected_tests,$(VERILATOR_BENCHES),-verilator)
+
+# The benches that make test runs under Verilator, on the simulator instead, outside CI
+test-simulator: $(addprefix bench-,$(VERILATOR_BENCHES))
+	@$(PYTHON) dv/results.py \
+	  $(foreach b,$(VERILATOR_BENCHES),$(b)=$(BUILD)/$(b)) \
+	  $(call known_failures,$(VERILATOR_BENCHES),) \
+	  $(call expected_tests,$(VERILATOR_BENCHES),)
 
 # Run one bench on the simulator and keep its exit status in sim.rc
 bench-%: FORCE
@@ -78,19 +89,19 @@ bench-%: FORCE
 	@rm -rf $(BUILD)/$* && mkdir -p $(BUILD)/$*
 	@echo "test: $* ($($*_TOP), $($*_MODULE)) on the simulator"
 	@echo '$(strip $(call sim_cocotb,$($*_TOP),$(call bench_sources,$($*_FILES)),$($*_PARAMS),$($*_DEFINES),$($*_PLUSARGS),$($*_RANDOM),$(or $($*_RANDOM_MODULE),$($*_TOP))))' > $(BUILD)/$*/sim.cmd
-	@rc=0; \
+	@start=$$(date +%s); rc=0; \
 	$(call bench_env,$*,$(BUILD)/$*) PYGPI_PYTHON_BIN=$$(command -v $(PYTHON)) GPI_USERS="$(GPI_USERS)" \
 	timeout $$(( $(or $($*_TIMEOUT),$(BENCH_TIMEOUT)) * $(TIMEOUT_SCALE) )) \
 	  $(call sim_cocotb,$($*_TOP),$(call bench_sources,$($*_FILES)),$($*_PARAMS),$($*_DEFINES),$($*_PLUSARGS),$($*_RANDOM),$(or $($*_RANDOM_MODULE),$($*_TOP))) \
 	  > $(BUILD)/$*/sim.log 2>&1 || rc=$$?; \
 	echo $$rc > $(BUILD)/$*/sim.rc; \
-	echo "test: $* finished with status $$rc, log in $(BUILD)/$*/sim.log"
+	echo "test: $* finished with status $$rc in $$(( $$(date +%s) - start )) s, log in $(BUILD)/$*/sim.log"
 
 # Run one bench under Verilator with assertions and random initial values. cocotb's own
 # results check is replaced by a check that the file exists, so the status reports only a
 # build or run fault and dv/results.py counts the tests, as on the simulator. Benches with
-# the same _VERILATOR_BUILD share one model, which the first of them builds, so run those
-# one after another.
+# the same _VERILATOR_BUILD share one model. The first of them to take the model's lock
+# builds it, and the others wait for the lock and then run beside each other.
 VERILATOR_JOBS     := 2
 VERILATOR_COVERAGE := --coverage-line
 
@@ -99,27 +110,39 @@ VERILATOR_DEPS     = $(wildcard rtl/*.v rtl/*.vh rtl/*.f dv/checkers/*.sv dv/che
 
 verilator_model = $(if $($(1)_VERILATOR_BUILD),$(BUILD)/model-$($(1)_VERILATOR_BUILD),$(BUILD)/$(1)-verilator/sim_build)
 
+# cocotb's make call for bench $(1), then the target. cocotb's makefile puts a test filter
+# into a command line unquoted, so the filter of a bench reaches the model through its own
+# variable instead.
+verilator_make = env COMPILE_ARGS="+incdir+rtl $(CURDIR)/lint/verilator.vlt --assert -Wno-fatal --x-assign unique --x-initial unique \
+	  $(VERILATOR_COVERAGE) \
+	  $(addprefix -G,$($(1)_PARAMS)) $(addprefix +define+,$($(1)_DEFINES)) \
+	  $(foreach f,$(filter %.f,$($(1)_FILES)),-f $(f))" \
+	$(subst COCOTB_TEST_FILTER=,BENCH_TEST_FILTER=,$(call bench_env,$(1),$(BUILD)/$(1)-verilator)) \
+	$(MAKE) --no-print-directory -f $(COCOTB_MAKEFILES)/Makefile.sim SIM=verilator TOPLEVEL_LANG=verilog \
+	  $(if $(call test_filter,$(1)),SIM_CMD_PREFIX='env COCOTB_TEST_FILTER="$$$$BENCH_TEST_FILTER"') \
+	  check_results='@test -f $$(COCOTB_RESULTS_FILE)' \
+	  SIM_BUILD=$(CURDIR)/$(call verilator_model,$(1)) BUILD_ARGS="-j$(or $($(1)_VERILATOR_JOBS),$(VERILATOR_JOBS)) $($(1)_VERILATOR_MAKE_ARGS)" \
+	  CUSTOM_COMPILE_DEPS="$(VERILATOR_DEPS)" \
+	  VERILOG_SOURCES="$(filter-out %.f,$($(1)_FILES))" \
+	  PLUSARGS="$($(1)_PLUSARGS) +verilator+rand+reset+2 +verilator+seed+$(or $($(1)_RANDOM),1) \
+	    $(if $(VERILATOR_COVERAGE),+verilator+coverage+file+$(CURDIR)/$(BUILD)/$(1)-verilator/coverage.dat)"
+
 verilator-%: FORCE
 	@test -n "$($*_TOP)" || { echo "test: bench $* is not registered in dv/benches.mk"; exit 1; }
 	@rm -rf $(BUILD)/$*-verilator && mkdir -p $(BUILD)/$*-verilator $(call verilator_model,$*)
 	@echo "test: $* ($($*_TOP), $($*_MODULE)) under Verilator, model in $(call verilator_model,$*)"
 	@start=$$(date +%s); rc=0; \
-	COMPILE_ARGS="+incdir+rtl $(CURDIR)/lint/verilator.vlt --assert -Wno-fatal --x-assign unique --x-initial unique \
-	  $(VERILATOR_COVERAGE) \
-	  $(addprefix -G,$($*_PARAMS)) $(addprefix +define+,$($*_DEFINES)) \
-	  $(foreach f,$(filter %.f,$($*_FILES)),-f $(f))" \
-	$(call bench_env,$*,$(BUILD)/$*-verilator) \
-	timeout $$(( $(or $($*_VERILATOR_TIMEOUT),$(VERILATOR_TIMEOUT),$($*_TIMEOUT),$(BENCH_TIMEOUT)) * $(TIMEOUT_SCALE) )) \
-	$(MAKE) --no-print-directory -f $(COCOTB_MAKEFILES)/Makefile.sim SIM=verilator TOPLEVEL_LANG=verilog \
-	  check_results='@test -f $$(COCOTB_RESULTS_FILE)' \
-	  SIM_BUILD=$(CURDIR)/$(call verilator_model,$*) BUILD_ARGS="-j$(or $($*_VERILATOR_JOBS),$(VERILATOR_JOBS)) $($*_VERILATOR_MAKE_ARGS)" \
-	  CUSTOM_COMPILE_DEPS="$(VERILATOR_DEPS)" \
-	  VERILOG_SOURCES="$(filter-out %.f,$($*_FILES))" \
-	  PLUSARGS="$($*_PLUSARGS) +verilator+rand+reset+2 +verilator+seed+$(or $($*_RANDOM),1) \
-	    $(if $(VERILATOR_COVERAGE),+verilator+coverage+file+$(CURDIR)/$(BUILD)/$*-verilator/coverage.dat)" \
+	limit=$$(( $(or $($*_VERILATOR_TIMEOUT),$(VERILATOR_TIMEOUT),$($*_TIMEOUT),$(BENCH_TIMEOUT)) * $(TIMEOUT_SCALE) )); \
+	timeout $$limit flock $(call verilator_model,$*)/.lock \
+	  $(call verilator_make,$*) $(CURDIR)/$(call verilator_model,$*)/Vtop \
+	  > $(BUILD)/$*-verilator/build.log 2>&1 || rc=$$?; \
+	test $$rc -eq 0 || echo "test: $* model build failed with status $$rc, log in $(BUILD)/$*-verilator/build.log"; \
+	built=$$(date +%s); left=$$(( limit - built + start )); test $$left -gt 0 || left=1; \
+	test $$rc -ne 0 || timeout $$left $(call verilator_make,$*) \
 	  > $(BUILD)/$*-verilator/sim.log 2>&1 || rc=$$?; \
 	echo $$rc > $(BUILD)/$*-verilator/sim.rc; \
-	echo "test: $* under Verilator finished with status $$rc in $$(( $$(date +%s) - start )) s, log in $(BUILD)/$*-verilator/sim.log"
+	echo "test: $* under Verilator finished with status $$rc in $$(( $$(date +%s) - start )) s" \
+	  "($$(( built - start )) s for the model), log in $(BUILD)/$*-verilator/sim.log"
 
 # Synthesis lint of the whole design
 elab:
@@ -135,14 +158,16 @@ elab:
 	done
 	@echo "elab: passed"
 
-# Line and branch coverage under Verilator, merged and summed per unit. Every Verilator run
-# of make test writes coverage data too, so CI reads those runs with coverage-report
-# instead of running them again. make coverage runs the unit benches two at a time beside
-# the top-level benches, which run one after another on one model.
+# Line and branch coverage under Verilator, merged and summed per unit. The unit benches,
+# with the parts they are split into, are the Verilator runs of make test, so CI reads their
+# data with coverage-report instead of running them again. make coverage runs the unit
+# benches two at a time beside the top-level benches, which run one after another on one model.
 COVERAGE_UNIT_BENCHES := unit_host unit_mpu unit_marb unit_rob unit_cmd unit_edge unit_gather \
                          agg pipe comb_unit post_unit
-COVERAGE_TOP_BENCHES  := top_random top top_stress top_features top_features_b top_targets
-COVERAGE_BENCHES      := $(COVERAGE_UNIT_BENCHES) $(COVERAGE_TOP_BENCHES)
+COVERAGE_TOP_BENCHES  := top_random top top_stress top_features top_targets
+COVERAGE_UNIT_RUNS     = $(foreach b,$(COVERAGE_UNIT_BENCHES),$(b) $($(b)_PARTS))
+COVERAGE_TOP_RUNS      = $(foreach b,$(COVERAGE_TOP_BENCHES),$(b) $($(b)_PARTS))
+COVERAGE_BENCHES       = $(COVERAGE_UNIT_RUNS) $(COVERAGE_TOP_RUNS)
 COVERAGE_DIR          := $(BUILD)/coverage
 COVERAGE_TARGET       := 90
 COVERAGE_STRICT       :=
@@ -155,10 +180,11 @@ COVERAGE_MAKE          = $(MAKE) --no-print-directory -k BUILD=$(BUILD)/coverage
 coverage:
 	@$(call tool_check,verilator_coverage)
 	@mkdir -p $(BUILD)/coverage && find $(BUILD)/coverage -mindepth 1 -maxdepth 1 ! -name 'model-*' -exec rm -rf {} +
-	@echo "coverage: $(COVERAGE_UNIT_BENCHES) two at a time, beside $(COVERAGE_TOP_BENCHES) in turn"
+	@echo "coverage: $(COVERAGE_UNIT_RUNS) two at a time, beside $(COVERAGE_TOP_RUNS) in turn"
 	@start=$$(date +%s); \
-	{ $(COVERAGE_MAKE) -j1 VERILATOR_JOBS=$(COVERAGE_TOP_JOBS) $(addprefix verilator-,$(COVERAGE_TOP_BENCHES)) || true; } & \
-	$(COVERAGE_MAKE) -j2 VERILATOR_JOBS=$(COVERAGE_UNIT_JOBS) $(addprefix verilator-,$(COVERAGE_UNIT_BENCHES)) || true; \
+	{ $(COVERAGE_MAKE) -j1 VERILATOR_JOBS=$(COVERAGE_TOP_JOBS) $(addprefix verilator-,$(COVERAGE_TOP_RUNS)) || true; } & \
+	$(COVERAGE_MAKE) -j2 VERILATOR_JOBS=$(COVERAGE_UNIT_JOBS) \
+	  $(addprefix verilator-,$(COVERAGE_UNIT_RUNS)) || true; \
 	wait || true; \
 	echo "coverage: benches done in $$(( $$(date +%s) - start )) s"
 	@$(PYTHON) dv/results.py $(foreach b,$(COVERAGE_BENCHES),$(b)-verilator=$(BUILD)/coverage/$(b)-verilator) \
@@ -178,10 +204,10 @@ coverage-report:
 	@echo "coverage: $(COVERAGE_BENCHES) together"
 	@$(PYTHON) dv/coverage.py $(COVERAGE_DIR)/merged.dat --target $(COVERAGE_TARGET) \
 	  $(if $(COVERAGE_STRICT),--strict) | tee $(COVERAGE_DIR)/report.txt
-	@if test -n "$(filter $(COVERAGE_TOP_BENCHES),$(COVERAGE_BENCHES))"; then \
+	@if test -n "$(COVERAGE_TOP_BENCHES)"; then \
 	  echo "coverage: top-level benches alone"; \
 	  verilator_coverage --write $(COVERAGE_DIR)/top.dat \
-	    $(foreach b,$(filter $(COVERAGE_TOP_BENCHES),$(COVERAGE_BENCHES)),$(COVERAGE_DIR)/$(b)-verilator/coverage.dat); \
+	    $(foreach b,$(COVERAGE_TOP_RUNS),$(COVERAGE_DIR)/$(b)-verilator/coverage.dat); \
 	  $(PYTHON) dv/coverage.py $(COVERAGE_DIR)/top.dat --target $(COVERAGE_TARGET) \
 	    | tee $(COVERAGE_DIR)/report_top.txt || true; \
 	fi
@@ -222,6 +248,7 @@ formal:
 proof-%: FORCE
 	@name=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); \
 	test "$$task" = default && task=; \
+	mkdir -p $(BUILD)/formal; \
 	rc=0; cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$(BUILD)/formal/$* $$name.sby $$task \
 	  > $(CURDIR)/$(BUILD)/formal/$*.log 2>&1 || rc=$$?; \
 	test $$rc -ne 124 || touch $(CURDIR)/$(BUILD)/formal/$*.timeout; \

@@ -17,6 +17,19 @@ $(1)_TESTS      := $(3)
 $(1)_KNOWN_FAIL := $$(filter $(3),$$($(2)_KNOWN_FAIL))
 $(2)_SKIP_TESTS += $(3)
 $(2)_KNOWN_FAIL := $$(filter-out $(3),$$($(2)_KNOWN_FAIL))
+$(2)_PARTS      += $(1)
+endef
+
+# The same under Verilator: the part shares the model of the bench it is taken from, and the
+# parts run beside each other once the first of them has built it
+define verilator_part
+$(call bench_part,$(1),$(2),$(3))
+VERILATOR_BENCHES += $(1)
+$(2)_VERILATOR_BUILD := $$(or $$($(2)_VERILATOR_BUILD),$(2))
+$(1)_VERILATOR_BUILD := $$($(2)_VERILATOR_BUILD)
+$(1)_VERILATOR_TIMEOUT := $$($(2)_VERILATOR_TIMEOUT)
+$(1)_VERILATOR_JOBS := $$($(2)_VERILATOR_JOBS)
+$(1)_VERILATOR_MAKE_ARGS := $$($(2)_VERILATOR_MAKE_ARGS)
 endef
 
 LEAF_FILES := rtl/bw_fifo.v rtl/bw_skid.v rtl/bw_ram_1r1w.v dv/checkers/bw_leaf_checker.sv
@@ -55,9 +68,6 @@ leaf_skid_FILES    := $(LEAF_FILES)
 leaf_skid_PARAMS   := WIDTH=16
 leaf_skid_PLUSARGS := +width=16
 leaf_skid_RANDOM   := 3
-
-# Also run under Verilator
-VERILATOR_BENCHES += leaf_fifo_ram
 
 MACRO_MODELS := syn/macros/fakeram7_256x256.v syn/macros/fakeram7_2048x39.v \
                 syn/macros/fakeram7_256x32.v syn/macros/fakeregfile_128x64.v
@@ -126,12 +136,15 @@ leaf_clock_gate_FILES  := rtl/bw_clock_gate.v
 # Benches of the units and of the top
 include $(sort $(wildcard dv/units/*/bench.mk)) dv/top/bench.mk
 
-# Every unit bench that coverage counts also runs under Verilator in make test, whose
-# coverage data CI reads instead of running the benches again
+# Every unit bench that coverage counts runs under Verilator in make test, and there only. CI
+# reads its coverage data, and make test-simulator runs the same benches on the simulator.
 VERILATOR_BENCHES += unit_cmd unit_edge unit_gather pipe
 
-# Benches that make test starts first, slowest first, from their wall times in make test
-SLOW_BENCHES := top_random top_features top_features_b top_isolation top_isolation_b top_isolation_c top_split \
-                top_split_b top_aggpath top_aggpath_b top_ports top_ports_b top_rowahead top_rowahead_b \
-                top_targets top_release top_reduced comb_bf16 \
-                top_corners top comb_unit agg unit_edge
+# Benches that make test starts first, roughly slowest first. The
+# parts that share a Verilator model come after the first few, so that they seldom wait for the
+# model's build.
+SLOW_BENCHES := agg comb_unit unit_edge top_features top_isolation top_split top_features_b top_isolation_c \
+                agg_b agg_c agg_d comb_unit_b unit_edge_b top_features_c top_isolation_b top_isolation_d \
+                top_split_b top_split_c top_aggpath top_aggpath_b top_ports top_ports_b top_ports_c \
+                top_rowahead top_rowahead_b top_targets top_targets_b top_release top_reduced comb_bf16 \
+                top_corners top top_b top_stress top_stress_b unit_cmd unit_gather top_random

@@ -103,18 +103,6 @@ $(eval $(call bench_part,top_features_b,top_features,test_random_feature_mix tes
 $(eval $(call bench_part,top_isolation_b,top_isolation,test_back_to_back_slow_records test_reopen_full_read_bucket))
 $(eval $(call bench_part,top_isolation_c,top_isolation,test_victim_dense_hit_aggressor test_victim_single_term_runs test_victim_after_hub_row_passes))
 
-# Top-level benches under Verilator share one model, and the build is counted in the time-out
-TOP_VERILATOR_BENCHES := top top_random top_stress top_features top_features_b top_targets
-$(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_BUILD := top))
-$(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_TIMEOUT := 3600))
-$(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_JOBS := 4))
-
-# Compile the whole-block model without optimization: one of its generated functions takes
-# gcc over twenty minutes at -Os, and the benches that share the model run one layer each
-$(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0))
-
-VERILATOR_BENCHES += top_random
-
 # Aggregation path: short runs, sparse work units, a write-throttled interval and mode changes
 BENCHES += top_aggpath
 top_aggpath_TOP        := bw_gnn
@@ -128,6 +116,16 @@ $(eval $(call bench_part,top_ports_b,top_ports,test_bank_rotation_across_batches
 $(eval $(call bench_part,top_split_b,top_split,test_victim_two_aggressors test_split_random_mix test_split_int8_bf16 test_split_gin_beside_gcn_bf16 test_split_fault_slverr))
 $(eval $(call bench_part,top_aggpath_b,top_aggpath,test_sparse_hub_two_contexts test_split_two_pass_matrix test_write_throttled_interval))
 $(eval $(call bench_part,top_rowahead_b,top_rowahead,test_kill_half_reuse_500 test_fault_rows_ahead test_abort_rows_ahead test_reset_rows_in_flight))
+
+# Third parts of the longest benches, and halves of the others with many long tests
+$(eval $(call bench_part,top_features_c,top_features,test_sampled_mean test_sampled_bf16 test_sampled_over_cap test_split_two_contexts))
+$(eval $(call bench_part,top_isolation_d,top_isolation,test_abort_waiting_on_bucket test_abort_holding_output_buffer test_window_wraps_top test_window_ends_at_top))
+$(eval $(call bench_part,top_split_c,top_split,test_split_reset test_split_gin_beside_gcn test_readout_negative_zero))
+$(eval $(call bench_part,top_ports_c,top_ports,test_flen_out_1000 test_flen_500_then_128 test_throttled_reads_beside_unlimited test_read_limited_turn_beside_unlimited))
+$(eval $(call bench_part,top_b,top,test_gcn_int8 test_two_contexts test_random_latency test_dependent_layers test_mean_empty_vertex \
+  test_hub_small_wu_cap test_flen_1_and_1024 test_reset_mid_traffic))
+$(eval $(call bench_part,top_stress_b,top_stress,test_random_mix test_max_all_negative))
+$(eval $(call bench_part,top_targets_b,top_targets,test_port_utilization test_port_utilization_flen_16))
 
 # One INT8 layer on the reduced sizes of the layout, so that the reduced build stays whole
 BENCHES += top_smoke
@@ -174,3 +172,13 @@ top_release_long_MODULE  := test_release_long
 top_release_long_DIR     := dv/top
 top_release_long_FILES   := $(TOP_FILES)
 top_release_long_TIMEOUT := 14400
+
+# Top-level benches under Verilator share one model, and the build is counted in the time-out
+TOP_VERILATOR_BENCHES := $(foreach b,top top_random top_stress top_features top_targets,$(b) $($(b)_PARTS))
+$(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_BUILD := top))
+$(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_TIMEOUT := 3600))
+$(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_JOBS := 4))
+
+# Compile the whole-block model without optimization: one of its generated functions takes
+# gcc over twenty minutes at -Os, and the benches that share the model run one layer each
+$(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0))

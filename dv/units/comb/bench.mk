@@ -117,3 +117,6 @@ comb_chain_reduced_FILES   := +incdir+syn $(COMB_FILES)
 comb_chain_reduced_DEFINES := BW_SIZE_REDUCED
 comb_chain_reduced_RANDOM  := 37
 comb_chain_reduced_TIMEOUT := 900
+
+# The longest tests of the joined array run as a part of their own on the same Verilator model
+$(eval $(call verilator_part,comb_unit_b,comb_unit,test_random test_hub_intervals test_streamed test_preload))

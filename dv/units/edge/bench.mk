@@ -24,3 +24,6 @@ unit_edge_reduced_RANDOM   := 31
 unit_edge_reduced_TIMEOUT  := 900
 unit_edge_reduced_TESTS    := test_sliding_windows test_gcn_layer test_empty_and_dedup test_hub_pieces test_faults \
                               test_reset_mid_traffic test_sampled test_kill_in_flight
+
+# The sparse port-rate measure runs as a part of its own on the same Verilator model
+$(eval $(call verilator_part,unit_edge_b,unit_edge,test_sparse_port_rate))
