@@ -263,6 +263,11 @@ Formal proofs
      - induction of depth 2
      - pass (7 s, ``make proof-bw_cmd_sched.prove``)
      - the same properties for every trace, without kills, layer ends, reservation, progress, row passes and retire corrections
+   * - ``bw_cmd_sched`` ``reach``
+     - smtbmc yices
+     - cover, 12 steps
+     - pass (68 s on a loaded machine, ``make proof-bw_cmd_sched.reach``)
+     - in the configuration of ``prove``, a context waits while the others dispatch 4 cycles of charge, and one context alone dispatches 3 while another waits
    * - ``bw_mpu`` ``lane``
      - smtbmc bitwuzla
      - bounded, 8 steps (10 steps passed in 17 min outside CI)

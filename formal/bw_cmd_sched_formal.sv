@@ -517,4 +517,15 @@ module bw_cmd_sched_formal (
     end
   end
 
+  // Reach waits in which the others dispatch, so the prove task is not vacuous
+`ifdef BW_FORMAL_REACH
+  always_comb begin
+    if (started && rst_n) begin
+      cover (others[0] >= 8'd4);
+      cover (others[1] >= 8'd4);
+      cover (part[0][1] >= 8'd3);
+    end
+  end
+`endif
+
 endmodule
