@@ -100,7 +100,7 @@ top_long_TIMEOUT := 3600
 
 # The longest tests of the slowest benches run as benches of their own, beside the rest
 $(eval $(call bench_part,top_features_b,top_features,test_random_feature_mix test_split_join_switch))
-$(eval $(call bench_part,top_isolation_b,top_isolation,test_back_to_back_slow_records test_reopen_full_read_bucket))
+$(eval $(call bench_part,top_isolation_b,top_isolation,test_back_to_back_slow_records))
 $(eval $(call bench_part,top_isolation_c,top_isolation,test_victim_dense_hit_aggressor test_victim_single_term_runs test_victim_after_hub_row_passes))
 
 # Aggregation path: short runs, sparse work units, a write-throttled interval and mode changes
@@ -118,8 +118,10 @@ $(eval $(call bench_part,top_aggpath_b,top_aggpath,test_sparse_hub_two_contexts 
 $(eval $(call bench_part,top_rowahead_b,top_rowahead,test_kill_half_reuse_500 test_fault_rows_ahead test_abort_rows_ahead test_reset_rows_in_flight))
 
 # Third parts of the longest benches, and halves of the others with many long tests
-$(eval $(call bench_part,top_features_c,top_features,test_sampled_mean test_sampled_bf16 test_sampled_over_cap test_split_two_contexts))
-$(eval $(call bench_part,top_isolation_d,top_isolation,test_abort_waiting_on_bucket test_abort_holding_output_buffer test_window_wraps_top test_window_ends_at_top))
+$(eval $(call bench_part,top_features_c,top_features,test_sampled_mean test_sampled_bf16))
+$(eval $(call bench_part,top_features_d,top_features,test_sampled_over_cap test_split_two_contexts))
+$(eval $(call bench_part,top_isolation_d,top_isolation,test_abort_waiting_on_bucket test_abort_holding_output_buffer test_window_wraps_top \
+  test_window_ends_at_top test_reopen_full_read_bucket))
 $(eval $(call bench_part,top_split_c,top_split,test_split_reset test_split_gin_beside_gcn test_readout_negative_zero))
 $(eval $(call bench_part,top_ports_c,top_ports,test_flen_out_1000 test_flen_500_then_128 test_throttled_reads_beside_unlimited test_read_limited_turn_beside_unlimited))
 $(eval $(call bench_part,top_b,top,test_gcn_int8 test_two_contexts test_random_latency test_dependent_layers test_mean_empty_vertex \
@@ -165,6 +167,10 @@ top_release_MODULE     := test_release
 top_release_DIR        := dv/top
 top_release_FILES      := $(TOP_FILES)
 top_release_TIMEOUT    := 900
+
+# One seed of the release probe per bench, so that the three run beside each other
+$(eval $(call bench_part,top_release_b,top_release,test_release_probe/seed=2))
+$(eval $(call bench_part,top_release_c,top_release,test_release_probe/seed=3))
 
 # The release probe over many more seeds, run with make bench-top_release_long
 top_release_long_TOP     := bw_gnn
