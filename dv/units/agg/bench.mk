@@ -35,8 +35,8 @@ agg_reduced_TESTS    := test_sum_coef_128 test_mean_counts test_max_negative tes
   test_reset_mid_traffic test_two_halves_in_order test_bf16_sum_coef test_bf16_short_rows test_bf16_max_special \
   test_bf16_mean_hub test_kill_with_next_queued test_flen_602 test_small_layers
 
-# The longest tests run as parts of their own on the same Verilator model
-$(eval $(call verilator_part,agg_b,agg,test_random_layers test_bf16_interleave))
-$(eval $(call verilator_part,agg_c,agg,test_gcn_rate test_short_runs_rate test_bf16_rate))
-$(eval $(call verilator_part,agg_d,agg,test_sum_coef_500 test_flen_602 test_hub_pieces test_bf16_sum_coef \
-  test_bf16_mean_hub test_bf16_reset_in_window))
+# The rate and random tests run as a part of their own on the same Verilator model. The model's
+# build takes most of the bench's time, so it gets more compile jobs.
+agg_VERILATOR_JOBS := 6
+$(eval $(call verilator_part,agg_b,agg,test_random_layers test_gcn_rate test_short_runs_rate test_bf16_rate \
+  test_bf16_interleave))

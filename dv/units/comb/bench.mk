@@ -118,5 +118,7 @@ comb_chain_reduced_DEFINES := BW_SIZE_REDUCED
 comb_chain_reduced_RANDOM  := 37
 comb_chain_reduced_TIMEOUT := 900
 
-# The longest tests of the joined array run as a part of their own on the same Verilator model
+# The longest tests of the joined array run as a part of their own on the same Verilator model.
+# The model's build is the longest step of make test, so it gets more compile jobs.
+comb_unit_VERILATOR_JOBS := 8
 $(eval $(call verilator_part,comb_unit_b,comb_unit,test_random test_hub_intervals test_streamed test_preload))
