@@ -113,7 +113,8 @@ top_aggpath_TIMEOUT    := 1200
 
 # More long benches, each run as two halves beside each other
 $(eval $(call bench_part,top_ports_b,top_ports,test_bank_rotation_across_batches test_class_order_after_stall test_class_order_full_queue test_aging_reads_before_writes))
-$(eval $(call bench_part,top_split_b,top_split,test_victim_two_aggressors test_split_random_mix test_split_int8_bf16 test_split_gin_beside_gcn_bf16 test_split_fault_slverr))
+$(eval $(call bench_part,top_split_b,top_split,test_split_int8_bf16 test_split_gin_beside_gcn_bf16 test_split_fault_slverr))
+$(eval $(call bench_part,top_split_d,top_split,test_victim_two_aggressors test_split_random_mix))
 $(eval $(call bench_part,top_aggpath_b,top_aggpath,test_sparse_hub_two_contexts test_split_two_pass_matrix test_write_throttled_interval))
 $(eval $(call bench_part,top_rowahead_b,top_rowahead,test_kill_half_reuse_500 test_fault_rows_ahead test_abort_rows_ahead test_reset_rows_in_flight))
 
@@ -122,7 +123,8 @@ $(eval $(call bench_part,top_features_c,top_features,test_sampled_mean test_samp
 $(eval $(call bench_part,top_features_d,top_features,test_sampled_over_cap test_split_two_contexts))
 $(eval $(call bench_part,top_isolation_d,top_isolation,test_abort_waiting_on_bucket test_abort_holding_output_buffer test_window_wraps_top \
   test_window_ends_at_top test_reopen_full_read_bucket))
-$(eval $(call bench_part,top_split_c,top_split,test_split_reset test_split_gin_beside_gcn test_readout_negative_zero))
+$(eval $(call bench_part,top_split_c,top_split,test_split_reset test_split_gin_beside_gcn test_readout_negative_zero \
+  test_split_fault_row_range))
 $(eval $(call bench_part,top_ports_c,top_ports,test_flen_out_1000 test_flen_500_then_128 test_throttled_reads_beside_unlimited test_read_limited_turn_beside_unlimited))
 $(eval $(call bench_part,top_b,top,test_gcn_int8 test_two_contexts test_random_latency test_dependent_layers test_mean_empty_vertex \
   test_hub_small_wu_cap test_flen_1_and_1024 test_reset_mid_traffic))
