@@ -13,13 +13,16 @@ Running the checks
      - What it runs
      - Pass rule
    * - ``make test``
-     - every bench of ``dv/benches.mk`` on the simulator, and the benches in ``VERILATOR_BENCHES`` under Verilator
+     - every bench of ``dv/benches.mk`` once, those in ``VERILATOR_BENCHES`` (the unit benches that coverage counts, and their parts) under Verilator and the others on the simulator
      - every test passes, except those in a bench's ``_KNOWN_FAIL``
+   * - ``make test-simulator``
+     - the benches in ``VERILATOR_BENCHES`` on the simulator, outside CI
+     - as for ``make test``
    * - ``make coverage``
      - the unit benches in ``COVERAGE_UNIT_BENCHES`` and the top-level benches in ``COVERAGE_TOP_BENCHES`` under Verilator with ``--coverage-line``, merged with ``verilator_coverage``
      - every bench writes coverage data, and a unit below 90% is reported but fails the target only with ``COVERAGE_STRICT=1``
    * - ``make formal``
-     - every task of every ``formal/*.sby``, three at a time, each within ``FORMAL_TIMEOUT`` (1,800 s)
+     - every task of every ``formal/*.sby``, three at a time (two in CI), each within ``FORMAL_TIMEOUT`` (1,800 s)
      - every task ends in PASS
    * - ``make mutants``
      - the rows of ``dv/mutants/mutants.tsv``, three at a time, or those of the units in ``UNITS``
@@ -354,7 +357,8 @@ Known gaps
 ----------
 
 * The cover point "a fault on the last gather of an interval while another context is in combination" has no directed test.
-* CI reads the coverage of the Verilator runs of ``make test``, the unit benches and ``top_random`` alone of the top-level benches, and no SystemVerilog cover property is counted.
+* CI reads the coverage of the Verilator runs of ``make test``, which are the unit benches alone, and no SystemVerilog cover property is counted. The top-level benches add to it only in ``make coverage``, outside CI.
+* The unit benches that coverage counts run under Verilator alone in CI. Their runs on the simulator, which is four-state and so also shows unknown values reaching a checked output, are in ``make test-simulator`` outside CI.
 * The properties proved in ``formal/`` are not all also run as concurrent SVA in the simulator. The bound checkers hold their own versions, and whether each proof property has a simulated twin was not checked here.
 * m12 and m29 are waived in ``dv/mutants/waivers.tsv`` as believed equivalent, with the argument for each, but no proof. They are the two waivers the requirements allow.
 * No mutant row lies in the logic of the last redesign (the per-slot edge regions and kill items of ``bw_edge_queue``, ``bw_edge_run`` and ``bw_edge_scan``, ``bw_gather_pick``, ``bw_gather_beat`` and the owed-time limit of ``bw_cmd_sched``). Those lines were candidates in the third draw, but the draw is random and it stopped once both classes held 15 rows.
