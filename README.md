@@ -56,9 +56,28 @@ The test command is:
 make -j$(nproc) lint test elab
 ```
 
-`make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`), on the same design with its RAMs on the platform macros (`syn/bw_gnn_macros.f`) and on the reduced sizes of the layout (`syn/bw_gnn_reduced.f`). `make test` runs every unit and top-level cocotb bench on the simulator, and the benches in `VERILATOR_BENCHES` (every unit bench that coverage counts, and `top_random`) under Verilator with assertions on, random initial values and line coverage. It starts the slowest benches first, runs the longest tests of the slowest top-level benches as benches of their own beside the rest (`top_features_b`, `top_ports_b` and the like, from `bench_part` in `dv/benches.mk`), and fails on any failed test, on a listed test that did not run, or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). `make bench-top_long` runs the long top-level benches outside CI: a 2,708-vertex citation-like layer, more random mixes of every layer kind and the utilization measure at flen_in 500. No requirement target is measured only there. The tools behind each target are listed in `tools/README.rst`.
+`make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`), on the same design with its RAMs on the platform macros (`syn/bw_gnn_macros.f`) and on the reduced sizes of the layout (`syn/bw_gnn_reduced.f`). `make test` runs every unit and top-level cocotb bench once. The unit benches that coverage counts (`VERILATOR_BENCHES` in `dv/benches.mk`) run under Verilator with assertions on, random initial values and line coverage, and the other benches run on the simulator. The longest benches are split into parts that run beside each other (`bench_part` and `verilator_part` in `dv/benches.mk`, such as `top_features_c` and `agg_b`), and the Verilator parts of a bench share one model. The slowest benches start first (`SLOW_BENCHES`). The target fails on any failed test, on a listed test that did not run, or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). `make bench-top_long` runs the long top-level benches outside CI: a 2,708-vertex citation-like layer, more random mixes of every layer kind and the utilization measure at flen_in 500. No requirement target is measured only there. The tools behind each target are listed in `tools/README.rst`.
 
-`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and six top-level benches together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it, then the coverage report of the test command's Verilator runs, which fails below 90% for any unit, and prints the time of each step. On a clean clone with an empty HOME on this 8-core machine, `.ci/run` took about 23 minutes (1,209 s for lint, test and elab, 578 tests passed with the listed known failures, about 140 minutes of simulation in the test results, and the mutants beside them ended a few minutes later), so a 2-core machine should need about 100 minutes, an estimate that was not run. That run stopped on one mutant whose line had left the RTL, which was then replaced (m36); the mutants were run again on their own with `make mutants`. Of `make bench-top_long`, only `test_port_utilization_flen_500` was run on the design as it stands (75.6%, 465 s); its other tests were last run before the third design of the aggregation path. `top_smoke` runs one INT8 layer, and `top_reduced` twelve tests of every layer kind, kills and faults, on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`. `top_release` runs a seeded multi-tenant probe with aborts, kills, faults and reopens among running contexts (three seeds) in `make test`, and `make bench-top_release_long` runs it over seeds 100 to 139 outside CI (67 minutes on the loaded 8-core host, last run on the design before the merge of the reduced sizes; seed 127 is listed in the known issues). `make bench-comb_unit_reduced` and `make bench-comb_bf16_reduced` run the combination benches on the reduced array outside CI (about nine minutes each; both passed, 11 and 7 tests, the latter without its three rate tests, when the combination unit got its reduced sizes, and were not run again after the other units were merged); `comb_reduced` takes five of their tests into `make test`.
+`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and five top-level benches with their parts together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it (two of each at a time), then the coverage report of the unit benches' Verilator runs, which fails below 90% for any unit, and prints the time of each step. Of `make bench-top_long`, only `test_port_utilization_flen_500` was run on the design as it stands (75.6%, 465 s); its other tests were last run before the third design of the aggregation path. `top_smoke` runs one INT8 layer, and `top_reduced` twelve tests of every layer kind, kills and faults, on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`. `top_release` runs a seeded multi-tenant probe with aborts, kills, faults and reopens among running contexts (three seeds) in `make test`, and `make bench-top_release_long` runs it over seeds 100 to 139 outside CI (67 minutes on the loaded 8-core host, last run on the design before the merge of the reduced sizes; seed 127 is listed in the known issues). `make bench-comb_unit_reduced` and `make bench-comb_bf16_reduced` run the combination benches on the reduced array outside CI (about nine minutes each; both passed, 11 and 7 tests, the latter without its three rate tests, when the combination unit got its reduced sizes, and were not run again after the other units were merged); `comb_reduced` takes five of their tests into `make test`.
+
+Three runs stay outside CI, so that CI runs each test once. `make test-simulator` runs the Verilator benches of `make test` on the simulator, `make coverage` runs `top_random` under Verilator with the other top-level benches it counts, and `make verilator-leaf_fifo_ram` runs the RAM-backed FIFO bench under Verilator. All three last ran, and passed, in `.ci/run` on a clean clone of the design as merged before this split (578 tests passed in that run, with the listed known failures).
+
+### Time in CI
+
+On the design before the benches were split, `.ci/run` on a clean clone ran for over an hour on the 8-core machine and failed, because the PDR proof of the scheduler reached the 30-minute limit of `make formal`. The figures below were then measured one step at a time on the 8-core machine, while other work kept its load average above 20, so CI alone will be faster.
+
+| Step | Wall time | Make target |
+| --- | --- | --- |
+| Scheduler proof, unbounded | 7 s | `make proof-bw_cmd_sched.prove` |
+| Scheduler proof, bounded at 10 steps | 319 s | `make proof-bw_cmd_sched.bmc` |
+| Scheduler cover, 12 steps | 68 s | `make proof-bw_cmd_sched.reach` |
+| `comb_unit` and `comb_unit_b` beside each other | 852 s, of which 628 s for their shared model on 8 compile jobs | `make -j2 verilator-comb_unit verilator-comb_unit_b` |
+| `agg` model on 2 compile jobs | 531 s, then under 60 s for each part | `make -j2 verilator-agg verilator-agg_b` |
+| `unit_edge` and `unit_edge_b` on a built model | 140 s and 114 s | `make -j2 verilator-unit_edge verilator-unit_edge_b` |
+| Other unit benches under Verilator, two at a time | 81 s (`unit_rob`) to 317 s (`unit_cmd`) each, model included | `make verilator-NAME` |
+| Coverage of the unit benches alone | every unit at 95.7% or more of its lines and branches | `make coverage-report COVERAGE_DIR=build COVERAGE_STRICT=1 COVERAGE_TOP_BENCHES=` |
+
+A clean-clone `.ci/run` of this layout was started on the same machine while other work kept its load average near 30, and it had not finished 40 minutes later, when this was written. By then the model tests had passed, the mutants were being judged (31 of 41 runs done, every one as its row expects), 9 benches had finished, and `make formal` had failed: `bw_cmd_sched` `bmc` ran into the 30-minute limit, though it passed in 319 s at a load average of 20, while every other task passed, the unbounded scheduler proof in seconds. Under that load `top_release` took 1,549 s and `top_isolation_b` 1,916 s, and the `agg` model took 2,062 s to build. The time of `.ci/run` on a machine that runs nothing else, and so the 2-core time (processor time over 2 plus the longest serial chain, which is the `comb_unit` model build and its longest part), have not been measured. The landing limit is 2 hours on 2 cores.
 
 `make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. It took 22 minutes and 23.0 GB on the 8-core host, which must run nothing else beside it. `make synth UNIT=name` synthesizes one unit alone with the port budgets of `syn/unit.sdc` (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob, bw_marb and bw_cmd are laid out whole, and bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post at the reduced sizes. bw_mpu, bw_host, bw_rob, bw_marb and bw_pipe pass. bw_cmd, bw_edge, bw_gather and bw_agg route with no violation and meet setup and hold at both corners, but the proof of their routed netlists gave no verdict. bw_post does not route and bw_comb (1.1 million cells at its reduced size) is not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` one unit at a time and runs one INT8 layer on its netlist. Its synthesis runs in 3.8 GB, and its simulation was stopped for memory at 13.6 GB, so no top-level test has passed on a synthesized netlist. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not at release 1.0, because the read-port target and victim tests are missed, features are listed as not built, six units do not pass `make pnr` and no top-level test has passed on a synthesized netlist. The full-size block misses the clock in `make synth` (-606.1 ps).
 
@@ -78,7 +97,7 @@ make -j$(nproc) lint test elab
 | Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,044 and 2,031 (31.32 and 8.07 cycles per vertex) joined; 1,022 and 1,045 on each pair in split mode (62.64 and 61.24 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split` |
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex) | 512 (32.01 cycles per vertex) | `make test`: `comb_bf16` |
 | Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host, bw_marb and bw_pipe (reduced) pass; bw_cmd (whole), bw_edge, bw_gather and bw_agg (reduced) route and meet timing with no proof verdict; bw_post does not route and bw_comb is not laid out (missed after two attempts, see `doc/layout.rst`) | `make pnr UNIT=name` |
-| Line and branch coverage of each unit | 90% | 95.7% or more (bw_cmd branches) over the unit benches and `top_random` together, as CI runs it | `make coverage-report COVERAGE_DIR=build` after `make test` |
+| Line and branch coverage of each unit | 90% | 95.7% or more (bw_cmd branches) over the unit benches alone, as CI runs it | `make coverage-report COVERAGE_DIR=build` after `make test` |
 | Mutants caught | all but two waived | 27 killed, 2 waived (m12, m29), m21 proved equivalent, over 30 rows | `make mutants` |
 | Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | not met after three attempts: -606.1 ps (about 338 MHz, 73,151 failing endpoints) on the merged design as it stands, worst in bw_edge; -477.5 ps (about 353 MHz) on the design before the latest redesign of the aggregation path; best figure -351 ps (about 370 MHz) on the design before the faster aggregation path | `make synth` |
 
