@@ -13,13 +13,16 @@ Running the checks
      - What it runs
      - Pass rule
    * - ``make test``
-     - every bench of ``dv/benches.mk`` on the simulator, and the benches in ``VERILATOR_BENCHES`` under Verilator
+     - every bench of ``dv/benches.mk`` once, those in ``VERILATOR_BENCHES`` (the unit benches that coverage counts, and their parts) under Verilator and the others on the simulator
      - every test passes, except those in a bench's ``_KNOWN_FAIL``
+   * - ``make test-simulator``
+     - the benches in ``VERILATOR_BENCHES`` on the simulator, outside CI
+     - as for ``make test``
    * - ``make coverage``
      - the unit benches in ``COVERAGE_UNIT_BENCHES`` and the top-level benches in ``COVERAGE_TOP_BENCHES`` under Verilator with ``--coverage-line``, merged with ``verilator_coverage``
      - every bench writes coverage data, and a unit below 90% is reported but fails the target only with ``COVERAGE_STRICT=1``
    * - ``make formal``
-     - every task of every ``formal/*.sby``, three at a time, each within ``FORMAL_TIMEOUT`` (1,800 s)
+     - every task of every ``formal/*.sby``, three at a time (two in CI), each within ``FORMAL_TIMEOUT`` (1,800 s)
      - every task ends in PASS
    * - ``make mutants``
      - the rows of ``dv/mutants/mutants.tsv``, three at a time, or those of the units in ``UNITS``
@@ -259,10 +262,15 @@ Formal proofs
      - pass (3 min of solver time, 5 min on a loaded machine)
      - the scheduler's wait bound in charge, four contexts at small sizes, with kills, layer ends and barriers, read-limited and write-limited contexts, free read reservation inputs and retire corrections
    * - ``bw_cmd_sched`` ``prove``
-     - abc pdr
-     - unbounded
-     - pass (13 min on a loaded machine, run as ``make proof-bw_cmd_sched.prove``)
-     - the same properties for every trace, without kills, layer ends, reservation and retire corrections
+     - smtbmc yices
+     - induction of depth 2
+     - pass (7 s, ``make proof-bw_cmd_sched.prove``)
+     - the same properties for every trace, without kills, layer ends, reservation, progress, row passes and retire corrections
+   * - ``bw_cmd_sched`` ``reach``
+     - smtbmc yices
+     - cover, 12 steps
+     - pass (68 s on a loaded machine, ``make proof-bw_cmd_sched.reach``)
+     - in the configuration of ``prove``, a context waits while the others dispatch 4 cycles of charge, and one context alone dispatches 3 while another waits
    * - ``bw_mpu`` ``lane``
      - smtbmc bitwuzla
      - bounded, 8 steps (10 steps passed in 17 min outside CI)
@@ -290,6 +298,8 @@ Formal proofs
      - a reused slot routes a second beat, a killed beat is dropped, a read error faults
 
 The bounded tasks say nothing beyond their depth. The proofs run at the reduced sizes that their harnesses state, and the unit documents give what each harness leaves out.
+
+Both scheduler tasks run ``bw_cmd_sched`` with four contexts of weights 1, 2, 1 and 1, a quantum of 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3. The ``prove`` task closes by induction because its harness asserts, besides the properties, the invariants that make them inductive in that configuration: the credit and working deficit of the turn (at least 1 while a turn can dispatch, never above its credit), the pointer one past the turn, the charge of the queue head held since the cycle before a load, the charge in flight of each context (one to ``CMAX`` per work unit, at most ``CMAX`` below the limit while its interval is open) and, for each waiting context, the charge each other context dispatched while it waited. That charge is at most the rest of one turn, and only contexts that the pointer has passed since the wait began have any. These invariants are proved with the properties in the same task. They hold only without kills and corrections, so the ``bmc`` task does not assert them. Before they were added, the same task ran PDR (``abc pdr``) and took 13 minutes on a loaded machine, or did not finish within the 30-minute limit of ``make formal``.
 
 Mutants
 -------
@@ -347,7 +357,8 @@ Known gaps
 ----------
 
 * The cover point "a fault on the last gather of an interval while another context is in combination" has no directed test.
-* CI reads the coverage of the Verilator runs of ``make test``, the unit benches and ``top_random`` alone of the top-level benches, and no SystemVerilog cover property is counted.
+* CI reads the coverage of the Verilator runs of ``make test``, which are the unit benches alone, and no SystemVerilog cover property is counted. The top-level benches add to it only in ``make coverage``, outside CI.
+* The unit benches that coverage counts run under Verilator alone in CI. Their runs on the simulator, which is four-state and so also shows unknown values reaching a checked output, are in ``make test-simulator`` outside CI.
 * The properties proved in ``formal/`` are not all also run as concurrent SVA in the simulator. The bound checkers hold their own versions, and whether each proof property has a simulated twin was not checked here.
 * m12 and m29 are waived in ``dv/mutants/waivers.tsv`` as believed equivalent, with the argument for each, but no proof. They are the two waivers the requirements allow.
 * No mutant row lies in the logic of the last redesign (the per-slot edge regions and kill items of ``bw_edge_queue``, ``bw_edge_run`` and ``bw_edge_scan``, ``bw_gather_pick``, ``bw_gather_beat`` and the owed-time limit of ``bw_cmd_sched``). Those lines were candidates in the third draw, but the draw is random and it stopped once both classes held 15 rows.

@@ -34,3 +34,9 @@ agg_reduced_TIMEOUT  := 1800
 agg_reduced_TESTS    := test_sum_coef_128 test_mean_counts test_max_negative test_kill_mid_unit \
   test_reset_mid_traffic test_two_halves_in_order test_bf16_sum_coef test_bf16_short_rows test_bf16_max_special \
   test_bf16_mean_hub test_kill_with_next_queued test_flen_602 test_small_layers
+
+# The rate and random tests run as a part of their own on the same Verilator model. The model's
+# build takes most of the bench's time, so it gets more compile jobs.
+agg_VERILATOR_JOBS := 6
+$(eval $(call verilator_part,agg_b,agg,test_random_layers test_gcn_rate test_short_runs_rate test_bf16_rate \
+  test_bf16_interleave))
