@@ -96,7 +96,7 @@ A context is closed after reset. Software writes its configuration registers and
 
 An open context fetches descriptors from its ring between its head and tail, runs each layer in ring order, and for each completed layer writes a completion record, increments ``DONE_COUNT`` and sets ``IRQ.PENDING``.
 
-A context is killed by an abort (a write of 1 to ``CTRL.ABORT`` while it is open), by a fault, by ``QUIESCE``, or by clearing ``CTRL.ENABLE`` while it is open (no fault code is recorded then). A killed context fetches nothing, dispatches nothing, and every unit drops its work and frees its buffers. ``STATUS.QUIESCED`` is set when no unit holds work of the context and neither memory port has a transaction of it outstanding. This happens within 1,500 cycles of the kill, while other contexts keep running. A quiesced context is reopened by clearing ``CTRL.ENABLE`` and setting it again, which also clears its fault, ``DONE_COUNT``, its ring head and tail. A 0-to-1 write of ``CTRL.ENABLE`` takes effect only when the context was never opened since reset or is quiesced, and never while ``QUIESCE.REQ`` is set; otherwise it has no effect and returns OKAY. ``STATUS`` bit 2 is set for a context that was never opened and for a killed context whose units have all been idle for two consecutive cycles. Nothing a killed context left behind is readable by the context that is reopened in its place.
+A context is killed by an abort (a write of 1 to ``CTRL.ABORT`` while it is open), by a fault when it is raised (see `Faults`_), by ``QUIESCE``, or by clearing ``CTRL.ENABLE`` while it is open (no fault code is recorded then). A killed context fetches nothing, dispatches nothing, and every unit drops its work and frees its buffers. ``STATUS.QUIESCED`` is set when no unit holds work of the context and neither memory port has a transaction of it outstanding. This happens within 1,500 cycles of the kill, while other contexts keep running. A quiesced context is reopened by clearing ``CTRL.ENABLE`` and setting it again, which also clears its fault, ``DONE_COUNT``, its ring head and tail. A 0-to-1 write of ``CTRL.ENABLE`` takes effect only when the context was never opened since reset or is quiesced, and never while ``QUIESCE.REQ`` is set; otherwise it has no effect and returns OKAY. ``STATUS`` bit 2 is set for a context that was never opened and for a killed context whose units have all been idle for two consecutive cycles. Nothing a killed context left behind is readable by the context that is reopened in its place.
 
 Register map
 ------------
@@ -708,7 +708,7 @@ Records of one context are written in completion order, one at a time. Up to fou
 Faults
 ------
 
-The first fault of an open context is kept in ``FAULT`` and ``FAULT_ADDR`` until the context is reopened. A fault kills the context and sets ``IRQ.PENDING``. Later faults of the same context are not recorded.
+The first fault raised in an open context is kept in ``FAULT`` and ``FAULT_ADDR`` until the context is reopened. A raised fault kills the context and sets ``IRQ.PENDING``. Later faults of the same context are not recorded. A fault is raised when it is found, unless it belongs to a later layer than the one the context is completing (see `Faults of a later layer`_).
 
 .. list-table::
    :header-rows: 1
@@ -778,6 +778,41 @@ The first fault of an open context is kept in ``FAULT`` and ``FAULT_ADDR`` until
      - error response to a completion record
      - bus address of the record
 
+Faults of a later layer
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The block fetches, validates and plans the next layer of a context while the layer before it still runs, so a fault can be found for a layer whose earlier layers have not completed. Such a fault is held until every earlier layer of the context has completed and written its completion record, so that ``DONE_COUNT`` and the fault agree with the ring.
+
+The layers of a context are numbered from 0 in ring order since the context was opened, and a chained pair is one layer. Layer ``n`` completes with the record whose word 2 is ``n + 1``, so it is the layer that the context is completing while ``DONE_COUNT`` is ``n``. Every fault belongs to a layer as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Layer
+   * - validation of a descriptor (``DESC_RSV`` to ``DESC_CHAIN``), and ``WINDOW`` or ``RD_ERR`` of the read of a descriptor
+     - the layer that the descriptor describes (both descriptors of a chain belong to one layer)
+   * - ``COLPTR``, and ``WINDOW`` or ``RD_ERR`` of a colptr read
+     - the layer whose colptr array is read
+   * - ``SLICE``, ``ROW_RANGE``, ``ROW_ORDER``, and ``WINDOW``, ``RD_ERR`` or ``WR_ERR`` of the rowidx, coef, sidx, selfcoef, feature row, weight or bias reads and the output and readout writes
+     - the layer that the access serves, also for weights and bias read ahead of combination
+   * - ``CQ_ERR``, and ``WR_ERR`` of a completion record
+     - the layer of the record
+   * - ``RING_TAIL``, ``ABORT``
+     - none: raised at once
+
+A fault of layer ``n`` found while ``DONE_COUNT`` is ``n`` is raised at once. A fault of layer ``n`` found while ``DONE_COUNT`` is below ``n`` is held. While a fault is held:
+
+* the context stays open and is not killed, ``STATUS`` bits 1 and 15..8, ``FAULT`` and ``FAULT_ADDR`` read as before the fault, ``IRQ.PENDING`` is not set by it, and ``QSTATUS`` does not show the context quiesced,
+* the earlier layers run on, and each completes, writes its record, increments ``DONE_COUNT`` and sets ``IRQ.PENDING`` as usual,
+* no layer after layer ``n`` starts its work, although its descriptor and colptr may be read, and layer ``n`` itself never completes: no record of layer ``n`` or later is written.
+
+When ``DONE_COUNT`` reaches ``n``, that is after the OKAY response to the record of layer ``n - 1``, the held fault is raised: within two cycles of the increment, ``FAULT`` and ``FAULT_ADDR`` take its code and address, the context is killed and ``IRQ.PENDING`` is set. The 1,500 cycles to quiesce count from the raise.
+
+A context holds at most one fault. A fault of the same layer as the held one, or of a later layer, is dropped. A fault of an earlier layer takes its place, or is raised at once if its layer is the one being completed, and the held fault is then dropped. The fault recorded is therefore the first fault of the earliest layer that faulted, and among faults of that layer found in the same cycle the lowest code.
+
+Any kill drops a held fault without recording it: an abort or ``QUIESCE`` records ``ABORT`` with address 0, a clear of ``CTRL.ENABLE`` records no code, and a fault raised for an earlier layer records its own. A reset drops it as well. A reopen, which needs the context quiesced, starts with no fault held, so the next use of the context never sees a fault of an earlier one.
+
 Ordering
 --------
 
@@ -805,7 +840,11 @@ Ordering
    * - Abort and completion of the same layer
      - If the completion record was issued before the kill, ``DONE_COUNT`` counts it when its response arrives; otherwise it is not written.
    * - Two faults of one context in the same cycle
-     - The lowest code is recorded.
+     - The fault of the earlier layer wins (see `Faults of a later layer`_). Among faults of one layer, the lowest code is recorded.
+   * - A held fault of layer ``n`` and the completion of layer ``n - 1``
+     - The record of layer ``n - 1`` is written and counted first, and the fault is raised after ``DONE_COUNT`` reaches ``n``. No record of layer ``n`` is written.
+   * - Abort, ``QUIESCE`` or a clear of ``CTRL.ENABLE`` while a fault is held
+     - The abort is recorded (no code for a clear), and the held fault is never reported.
    * - ``IRQ`` clear and a new completion in the same cycle
      - ``PENDING`` stays set.
 
