@@ -96,6 +96,7 @@ module bw_rob #(
     output wire [`BW_CTX_W-1:0]                   fault_ctx,
     output wire [`BW_FAULT_W-1:0]                 fault_code,
     output wire [`BW_ADDR_W-1:0]                  fault_addr,
+    output wire [`BW_REQ_W-1:0]                   fault_req,
 
     output wire [`BW_NCTX-1:0]                    idle
 );
@@ -589,10 +590,12 @@ module bw_rob #(
     reg [`BW_NCTX-1:0]    fault_pend_reg;
     reg [`BW_NCTX-1:0]    fault_write_reg;
     reg [`BW_ADDR_W-1:0]  fault_addr_reg [0:`BW_NCTX-1];
+    reg [`BW_REQ_W-1:0]   fault_req_reg  [0:`BW_NCTX-1];
     reg                   fault_out_valid_reg;
     reg [`BW_CTX_W-1:0]   fault_out_ctx_reg;
     reg                   fault_out_write_reg;
     reg [`BW_ADDR_W-1:0]  fault_out_addr_reg;
+    reg [`BW_REQ_W-1:0]   fault_out_req_reg;
 
     reg                   fault_any;
     reg [`BW_CTX_W-1:0]   fault_pick;
@@ -655,39 +658,47 @@ module bw_rob #(
                 if (rd_fault_hot[i]) begin
                     fault_write_reg[i] <= 1'b0;
                     fault_addr_reg[i]  <= r1_addr;
+                    fault_req_reg[i]   <= r1_req;
                 end else if (wr_fault_hot[i]) begin
                     fault_write_reg[i] <= 1'b1;
                     fault_addr_reg[i]  <= track_addr;
+                    fault_req_reg[i]   <= track_req;
                 end
             end
         end
         fault_out_ctx_reg   <= fault_pick;
         fault_out_write_reg <= fault_write_reg[fault_pick];
         fault_out_addr_reg  <= fault_addr_reg[fault_pick];
+        fault_out_req_reg   <= fault_req_reg[fault_pick];
     end
 
     assign fault_valid = fault_out_valid_reg && rst_n;
     assign fault_ctx   = fault_out_ctx_reg;
     assign fault_code  = fault_out_write_reg ? `BW_FAULT_WR_ERR : `BW_FAULT_RD_ERR;
     assign fault_addr  = fault_out_addr_reg;
+    assign fault_req   = fault_out_req_reg;
 
-    // Report idle contexts from the counts after this cycle, so a read accepted now already counts.
-    // A read in the input register, a beat between lookup and routing, and an error on its way
-    // to the fault register count too.
+    // Report idle contexts from the counts after this cycle, so a read taken into a slot now
+    // already counts. A beat between lookup and routing and an error on its way to the fault
+    // register count too. A read in the input register and a burst taken in the cycle before
+    // clear the flag after the registers, so the request valids of bw_marb do not reach the
+    // idle flops of every context.
     reg [`BW_NCTX-1:0] idle_reg;
+    reg [`BW_NCTX-1:0] aw_took_reg;
 
     wire [`BW_NCTX-1:0] beat_hot  = r0_ok ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << r0_ctx) : {`BW_NCTX{1'b0}};
-    wire [`BW_NCTX-1:0] enter_hot = ar_alloc ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << s_ar_ctx) : {`BW_NCTX{1'b0}};
     wire [`BW_NCTX-1:0] wait_hot  = in_valid_reg ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << in_ctx_reg) : {`BW_NCTX{1'b0}};
 
     always @(posedge clk) begin : report_idle
         integer i;
 
         if (!rst_n) begin
-            idle_reg <= {`BW_NCTX{1'b0}};
+            idle_reg    <= {`BW_NCTX{1'b0}};
+            aw_took_reg <= {`BW_NCTX{1'b0}};
         end else begin
+            aw_took_reg <= wr_inc_hot;
             for (i = 0; i < `BW_NCTX; i = i + 1) begin
-                idle_reg[i] <= !rd_inc_hot[i] && !wr_inc_hot[i] && !beat_hot[i] && !enter_hot[i] && !wait_hot[i] &&
+                idle_reg[i] <= !rd_inc_hot[i] && !beat_hot[i] && !wait_hot[i] &&
                                (rd_out_reg[i] == {RDCNT_W{1'b0}} ||
                                 (rd_out_reg[i] == ONE_READ && rd_dec_hot[i])) &&
                                (wr_out_reg[i] == {WRCNT_W{1'b0}} ||
@@ -697,7 +708,7 @@ module bw_rob #(
         end
     end
 
-    assign idle = idle_reg;
+    assign idle = idle_reg & ~wait_hot & ~aw_took_reg;
 
     // Writes use one ID, and only bit 1 of a response tells an error
     wire unused_inputs = &{1'b0, m_axi_bid, m_axi_bresp[0], m_axi_rresp[0], burst_level, track_level};
