@@ -46,6 +46,9 @@
 `define BW_WR_POST         1'd0
 `define BW_WR_HOST         1'd1
 `define BW_REQ_W           3
+`define BW_LAYER_W         3
+`define BW_LANE_W          3
+`define BW_LANE_WR_HOST    3'd6
 `define BW_TAG_W           16
 `define BW_WRLEN_W         4
 

@@ -62,6 +62,7 @@ module bw_mpu (
     output wire [  `BW_CTX_W-1:0] fault_ctx,
     output wire [`BW_FAULT_W-1:0] fault_code,
     output wire [ `BW_ADDR_W-1:0] fault_addr,
+    output wire [ `BW_LANE_W-1:0] fault_lane,
 
     output wire [`BW_NCTX-1:0] idle
 );
@@ -282,6 +283,7 @@ module bw_mpu (
   reg              fault_valid_reg;
   reg [ CTX_W-1:0] fault_ctx_reg;
   reg [ADDR_W-1:0] fault_addr_reg;
+  reg [LANE_W-1:0] fault_lane_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -296,6 +298,7 @@ module bw_mpu (
     if (pick_valid) begin
       fault_ctx_reg  <= pick_ctx;
       fault_addr_reg <= pick_addr;
+      fault_lane_reg <= pick;
     end
   end
 
@@ -303,6 +306,7 @@ module bw_mpu (
   assign fault_ctx   = fault_ctx_reg;
   assign fault_code  = `BW_FAULT_WINDOW;
   assign fault_addr  = fault_addr_reg;
+  assign fault_lane  = fault_lane_reg;
 
   // A context is idle when no lane holds its request and no burst of it owes data
   reg     [NCTX-1:0] busy;

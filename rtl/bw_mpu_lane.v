@@ -53,22 +53,21 @@ module bw_mpu_lane #(
 
   // Register the request before the window check
   // Requesters drive their requests from logic, so the check starts from a register. The
-  // slot empties whenever the skid entry is free, so a request can enter every cycle. The
   // fields load whenever the slot can take a request, so the late valid of a requester
   // reaches only the valid flop and not the enable of every field.
-  reg                in_valid_reg;
-  reg  [   IN_W-1:0] in_reg;
-  wire               skid_free;
+  reg                  in_valid_reg;
+  reg  [     IN_W-1:0] in_reg;
+  wire                 skid_free;
+  reg                  sel_valid_reg;
 
-  wire [  CTX_W-1:0] in_ctx = in_reg[2+OFF_W+5+PAYLOAD_W+:CTX_W];
-  wire [        1:0] in_win = in_reg[OFF_W+5+PAYLOAD_W+:2];
-  wire [  OFF_W-1:0] in_offset = in_reg[5+PAYLOAD_W+:OFF_W];
-  wire [        4:0] in_beats = in_reg[PAYLOAD_W+:5];
+  wire [    CTX_W-1:0] in_ctx = in_reg[2+OFF_W+5+PAYLOAD_W+:CTX_W];
+  wire [          1:0] in_win = in_reg[OFF_W+5+PAYLOAD_W+:2];
+  wire [    OFF_W-1:0] in_offset = in_reg[5+PAYLOAD_W+:OFF_W];
+  wire [          4:0] in_beats = in_reg[PAYLOAD_W+:5];
   wire [PAYLOAD_W-1:0] in_payload = in_reg[0+:PAYLOAD_W];
 
-  wire               in_take = in_valid_reg && skid_free;
-
-  wire               in_room = !in_valid_reg || skid_free;
+  wire                 sel_room = !sel_valid_reg || skid_free;
+  wire                 in_room = !in_valid_reg || sel_room;
 
   assign s_ready = rst_n && in_room;
 
@@ -110,13 +109,41 @@ module bw_mpu_lane #(
     end
   end
 
+  // Register the selected window and the request's extent
+  // The window select and the address add did not fit one cycle together, so the check
+  // takes a stage of its own. The stage advances whenever the skid entry is free.
+  reg  [   GRAN_W-1:0] sel_base_reg;
+  reg  [   WLEN_W-1:0] sel_len_reg;
+  reg  [    QOS_W-1:0] sel_qos_reg;
+  reg  [   USER_W-1:0] sel_stream_reg;
+  reg  [    CTX_W-1:0] sel_ctx_reg;
+  reg  [    OFF_W-1:0] sel_offset_reg;
+  reg  [     WLEN_W:0] sel_need_reg;
+  reg  [PAYLOAD_W-1:0] sel_payload_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sel_valid_reg <= 1'b0;
+    end else if (sel_room) begin
+      sel_valid_reg <= in_valid_reg;
+    end
+    if (sel_room) begin
+      sel_base_reg    <= win_base;
+      sel_len_reg     <= win_len;
+      sel_qos_reg     <= qos;
+      sel_stream_reg  <= stream;
+      sel_ctx_reg     <= in_ctx;
+      sel_offset_reg  <= in_offset;
+      sel_need_reg    <= {7'd0, in_offset[OFF_W-1:6]} + {{(WLEN_W - 4) {1'b0}}, in_beats};
+      sel_payload_reg <= in_payload;
+    end
+  end
+
   // Check the request against its window
+  wire [ ADDR_W-1:0] bus_addr = {sel_base_reg, 6'b000000} + {{(ADDR_W - OFF_W) {1'b0}}, sel_offset_reg};
+  wire               pass = (sel_need_reg <= {1'b0, sel_len_reg});
 
-  wire [ ADDR_W-1:0] bus_addr = {win_base, 6'b000000} + {{(ADDR_W - OFF_W) {1'b0}}, in_offset};
-  wire [   WLEN_W:0] need = {7'd0, in_offset[OFF_W-1:6]} + {{(WLEN_W - 4) {1'b0}}, in_beats};
-  wire               pass = (need <= {1'b0, win_len});
-
-  wire [ENTRY_W-1:0] entry_in = {pass, qos, stream, in_ctx, bus_addr, in_payload};
+  wire [ENTRY_W-1:0] entry_in = {pass, sel_qos_reg, sel_stream_reg, sel_ctx_reg, bus_addr, sel_payload_reg};
 
   // Output entry and skid entry
   reg                main_valid_reg;
@@ -136,7 +163,7 @@ module bw_mpu_lane #(
   wire               drop = main_valid_reg && !presented_reg && killed && !hold;
 
   wire               take = present && m_ready;
-  wire               accept = in_take;
+  wire               accept = sel_valid_reg && skid_free;
 
   assign leave         = take || (refuse && fault_grant) || drop;
   assign leave_pass    = take;
@@ -188,7 +215,7 @@ module bw_mpu_lane #(
   generate
     for (c = 0; c < NCTX; c = c + 1) begin : g_held
       assign held[c] = (main_valid_reg && (main_ctx == c)) || (skid_valid_reg && (skid_ctx == c)) ||
-                       (in_valid_reg && (in_ctx == c));
+                       (sel_valid_reg && (sel_ctx_reg == c)) || (in_valid_reg && (in_ctx == c));
     end
   endgenerate
 

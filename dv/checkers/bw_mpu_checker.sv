@@ -290,11 +290,11 @@ module bw_mpu_lane_checker (
     $error("bw_mpu_lane: more requests left than came in");
   end
 
-  at_most_three_held: assert property (@(posedge clk) disable iff (!rst_n)
-    count_in - count_left <= 3)
+  at_most_four_held: assert property (@(posedge clk) disable iff (!rst_n)
+    count_in - count_left <= 4)
   else begin
     failures++;
-    $error("bw_mpu_lane: more than three requests held");
+    $error("bw_mpu_lane: more than four requests held");
   end
 
 endmodule
