@@ -116,6 +116,11 @@ module bw_cmd (
     output wire [  `BW_CTX_W-1:0] fault_ctx,
     output wire [`BW_FAULT_W-1:0] fault_code,
     output wire [ `BW_ADDR_W-1:0] fault_addr,
+    output wire [`BW_LAYER_W-1:0] fault_layer,
+
+    // Layer of each context's descriptor and colptr reads
+    output wire [`BW_NCTX*`BW_LAYER_W-1:0] ring_layer,
+    output wire [`BW_NCTX*`BW_LAYER_W-1:0] plan_layer,
 
     output wire [`BW_NCTX-1:0] idle
 );
@@ -137,6 +142,7 @@ module bw_cmd (
   wire    [NCTX*`BW_DESC_W-1:0] desc2_flat;
   wire    [NCTX*`BW_RING_W-1:0] desc_index;
   wire    [         NCTX*8-1:0] desc_seq;
+  wire    [         NCTX*8-1:0] fetch_seq;
   wire    [           NCTX-1:0] fetch_busy;
   wire    [           NCTX-1:0] release_desc;
 
@@ -162,6 +168,7 @@ module bw_cmd (
       .desc2_flat   (desc2_flat),
       .desc_index   (desc_index),
       .desc_seq     (desc_seq),
+      .fetch_seq    (fetch_seq),
       .fetch_busy   (fetch_busy),
       .m_rd_valid   (m_ring_rd_valid),
       .m_rd_ready   (m_ring_rd_ready),
@@ -379,13 +386,23 @@ module bw_cmd (
   assign m_ivopen_info  = info;
 
   // Keep the first fault of each context until it is reported
+  localparam LW = `BW_LAYER_W;
+
   reg     [       NCTX-1:0] fault_pend_reg;
   reg     [`BW_FAULT_W-1:0] fault_code_reg     [0:NCTX-1];
   reg     [  `BW_OFF_W-1:0] fault_off_reg      [0:NCTX-1];
+  reg     [         LW-1:0] fault_layer_reg    [0:NCTX-1];
+  reg                       report_valid_reg;
+  reg     [         CW-1:0] report_ctx_reg;
+  reg     [`BW_FAULT_W-1:0] report_code_reg;
+  reg     [ `BW_GRAN_W-1:0] report_base_reg;
+  reg     [  `BW_OFF_W-1:0] report_off_reg;
+  reg     [         LW-1:0] report_layer_reg;
   reg                       fault_valid_reg;
   reg     [         CW-1:0] fault_ctx_reg;
   reg     [`BW_FAULT_W-1:0] fault_code_out_reg;
   reg     [ `BW_ADDR_W-1:0] fault_addr_reg;
+  reg     [         LW-1:0] fault_layer_out_reg;
 
   reg                       report_any;
   reg     [         CW-1:0] report_ctx;
@@ -400,20 +417,17 @@ module bw_cmd (
     end
   end
 
-  wire [`BW_GRAN_W-1:0] report_base = cfg_win_base[(report_ctx*`BW_NWIN+0)*`BW_GRAN_W+:`BW_GRAN_W];
-
+  // Select the pending fault in one cycle and form its address in the next
   always @(posedge clk) begin
     if (!rst_n) begin
-      faulted_reg     <= {NCTX{1'b0}};
-      fault_pend_reg  <= {NCTX{1'b0}};
-      fault_valid_reg <= 1'b0;
+      faulted_reg      <= {NCTX{1'b0}};
+      fault_pend_reg   <= {NCTX{1'b0}};
+      report_valid_reg <= 1'b0;
+      fault_valid_reg  <= 1'b0;
     end else begin
-      fault_valid_reg <= report_any;
+      report_valid_reg <= report_any;
+      fault_valid_reg  <= report_valid_reg;
       if (report_any) begin
-        fault_ctx_reg <= report_ctx;
-        fault_code_out_reg <= fault_code_reg[report_ctx];
-        fault_addr_reg             <= {report_base, 6'd0} +
-                                              {{(`BW_ADDR_W-`BW_OFF_W){1'b0}}, fault_off_reg[report_ctx]};
         fault_pend_reg[report_ctx] <= 1'b0;
       end
       for (c = 0; c < NCTX; c = c + 1) begin
@@ -422,23 +436,40 @@ module bw_cmd (
           fault_pend_reg[c] <= 1'b0;
         end else if (!faulted_reg[c]) begin
           if (ring_fault_valid[0] && (ring_fault_ctx[0+:CW] == c[CW-1:0])) begin
-            faulted_reg[c]    <= 1'b1;
-            fault_pend_reg[c] <= 1'b1;
-            fault_code_reg[c] <= ring_fault_code[0 +: `BW_FAULT_W];
-            fault_off_reg[c]  <= ring_fault_offset[0 +: `BW_OFF_W];
+            faulted_reg[c]     <= 1'b1;
+            fault_pend_reg[c]  <= 1'b1;
+            fault_code_reg[c]  <= ring_fault_code[0 +: `BW_FAULT_W];
+            fault_off_reg[c]   <= ring_fault_offset[0 +: `BW_OFF_W];
+            fault_layer_reg[c] <= fetch_seq[c*8+:LW];
           end else if (ring_fault_valid[1] && (ring_fault_ctx[CW+:CW] == c[CW-1:0])) begin
-            faulted_reg[c]    <= 1'b1;
-            fault_pend_reg[c] <= 1'b1;
-            fault_code_reg[c] <= ring_fault_code[`BW_FAULT_W +: `BW_FAULT_W];
-            fault_off_reg[c]  <= ring_fault_offset[`BW_OFF_W +: `BW_OFF_W];
+            faulted_reg[c]     <= 1'b1;
+            fault_pend_reg[c]  <= 1'b1;
+            fault_code_reg[c]  <= ring_fault_code[`BW_FAULT_W +: `BW_FAULT_W];
+            fault_off_reg[c]   <= ring_fault_offset[`BW_OFF_W +: `BW_OFF_W];
+            fault_layer_reg[c] <= fetch_seq[c*8+:LW];
           end else if (plan_fault_valid && (plan_fault_ctx == c[CW-1:0])) begin
-            faulted_reg[c]    <= 1'b1;
-            fault_pend_reg[c] <= 1'b1;
-            fault_code_reg[c] <= `BW_FAULT_COLPTR;
-            fault_off_reg[c]  <= plan_fault_offset;
+            faulted_reg[c]     <= 1'b1;
+            fault_pend_reg[c]  <= 1'b1;
+            fault_code_reg[c]  <= `BW_FAULT_COLPTR;
+            fault_off_reg[c]   <= plan_fault_offset;
+            fault_layer_reg[c] <= desc_seq[c*8+:LW];
           end
         end
       end
+    end
+    if (report_any) begin
+      report_ctx_reg   <= report_ctx;
+      report_code_reg  <= fault_code_reg[report_ctx];
+      report_base_reg  <= cfg_win_base[(report_ctx*`BW_NWIN+0)*`BW_GRAN_W+:`BW_GRAN_W];
+      report_off_reg   <= fault_off_reg[report_ctx];
+      report_layer_reg <= fault_layer_reg[report_ctx];
+    end
+    if (report_valid_reg) begin
+      fault_ctx_reg       <= report_ctx_reg;
+      fault_code_out_reg  <= report_code_reg;
+      fault_addr_reg      <= {report_base_reg, 6'd0} +
+                             {{(`BW_ADDR_W-`BW_OFF_W){1'b0}}, report_off_reg};
+      fault_layer_out_reg <= report_layer_reg;
     end
   end
 
@@ -446,6 +477,17 @@ module bw_cmd (
   assign fault_ctx   = fault_ctx_reg;
   assign fault_code  = fault_code_out_reg;
   assign fault_addr  = fault_addr_reg;
+  assign fault_layer = fault_layer_out_reg;
+
+  genvar layer_ctx;
+  generate
+    for (layer_ctx = 0; layer_ctx < NCTX; layer_ctx = layer_ctx + 1) begin : g_layer
+      assign ring_layer[layer_ctx*LW+:LW] = fetch_seq[layer_ctx*8+:LW];
+      assign plan_layer[layer_ctx*LW+:LW] = desc_seq[layer_ctx*8+:LW];
+
+      wire unused_seq = &{1'b0, fetch_seq[layer_ctx*8+LW+:8-LW]};
+    end
+  endgenerate
 
   // Busy and idle per context
   reg [NCTX-1:0] idle_reg;
@@ -455,7 +497,8 @@ module bw_cmd (
     end else begin
       for (c = 0; c < NCTX; c = c + 1) begin
         idle_reg[c] <= !(fetch_busy[c] || plan_busy[c] || layer_out[c] || turn_hold[c] ||
-                                 fault_pend_reg[c] || (out_valid && (out_ctx == c[CW-1:0])));
+                                 fault_pend_reg[c] || (report_valid_reg && (report_ctx_reg == c[CW-1:0])) ||
+                                 (out_valid && (out_ctx == c[CW-1:0])));
       end
     end
   end

@@ -22,6 +22,7 @@ module bw_cmd_ring (
     output wire [`BW_NCTX*`BW_DESC_W-1:0] desc2_flat,
     output wire [`BW_NCTX*`BW_RING_W-1:0] desc_index,
     output wire [         `BW_NCTX*8-1:0] desc_seq,
+    output wire [         `BW_NCTX*8-1:0] fetch_seq,
     output wire [           `BW_NCTX-1:0] fetch_busy,
 
     output wire                    m_rd_valid,
@@ -117,6 +118,7 @@ module bw_cmd_ring (
       assign desc2_flat[g*`BW_DESC_W+:`BW_DESC_W] = desc2_reg[g];
       assign desc_index[g*RW+:RW] = index_reg[g];
       assign desc_seq[g*8+:8] = seq_reg[g];
+      assign fetch_seq[g*8+:8] = next_seq_reg[g];
       assign fetch_busy[g] = (state_reg[g] != ST_IDLE) && (state_reg[g] != ST_STOP);
     end
   endgenerate

@@ -284,7 +284,8 @@ class Env:
             self.half_owner[half] = ctx
         if int(dut.fault_valid.value):
             self.faults.append(dict(ctx=int(dut.fault_ctx.value), code=int(dut.fault_code.value),
-                                    addr=int(dut.fault_addr.value), cycle=self.cycle))
+                                    addr=int(dut.fault_addr.value), cycle=self.cycle,
+                                    layer=int(dut.fault_layer.value)))
 
     def queue_read(self, kind, ctx, offset, beats, tag):
         if self.charge_own_reads and self.rd_rate[ctx]:

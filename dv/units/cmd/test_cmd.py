@@ -370,6 +370,29 @@ async def test_colptr_fault(dut):
 
 
 @cocotb.test()
+async def test_fault_layer(dut):
+    """A colptr fault of the second layer of a context carries layer 1, and so do its colptr reads."""
+    env, rng = await start_env(dut, 19)
+    good = random_colptr(rng, 200, 4)
+    bad_colptr = random_colptr(rng, 200, 4)
+    bad = 150
+    bad_colptr[bad] = bad_colptr[bad - 1] - 1
+    first = model.make_desc(nv=200, colptr=colptr_offset(2, 0))
+    second = model.make_desc(nv=200, colptr=colptr_offset(2, 1))
+    await open_and_post(env, 2, 1, [(first, good), (second, bad_colptr)])
+    await env.wait_for(lambda: env.faults, 20000, "the colptr fault of the second layer")
+    fault = env.faults[0]
+    assert fault["code"] == model.COLPTR, f"fault {fault['code']:#x}"
+    assert fault["layer"] == 1, f"COLPTR of the second layer tagged layer {fault['layer']}"
+    plan_layer = (int(dut.plan_layer.value) >> (3 * 2)) & 7
+    assert plan_layer == 1, f"colptr reads of the second layer show layer {plan_layer}"
+    dut._log.info("COLPTR of the second layer carries layer 1")
+    await env.kill_ctx(2)
+    await env.wait_for(lambda: env.idle(2), 100, "idle after the kill")
+    check_checker(dut)
+
+
+@cocotb.test()
 async def test_kill(dut):
     """A kill in mid-layer drops the context within a few cycles while another runs to the end."""
     env, rng = await start_env(dut, 16, wu_cap=64)
