@@ -6,6 +6,7 @@ rtl/bw_ram_1r1w.v
 rtl/bw_clock_gate.v
 rtl/bw_host.v
 rtl/bw_host_fault.v
+rtl/bw_host_held.v
 rtl/bw_host_cq.v
 rtl/bw_mpu.v
 rtl/bw_mpu_lane.v

@@ -174,6 +174,9 @@ module bw_gnn (
     wire [`BW_CTX_W-1:0]                   cmd_fault_ctx;
     wire [`BW_FAULT_W-1:0]                 cmd_fault_code;
     wire [`BW_ADDR_W-1:0]                  cmd_fault_addr;
+    wire [`BW_LAYER_W-1:0]                 cmd_fault_layer;
+    wire [`BW_NCTX*`BW_LAYER_W-1:0]        ring_layer;
+    wire [`BW_NCTX*`BW_LAYER_W-1:0]        plan_layer;
     wire                                   edge_fault_valid;
     wire [`BW_CTX_W-1:0]                   edge_fault_ctx;
     wire [`BW_FAULT_W-1:0]                 edge_fault_code;
@@ -182,14 +185,17 @@ module bw_gnn (
     wire [`BW_CTX_W-1:0]                   mpu_fault_ctx;
     wire [`BW_FAULT_W-1:0]                 mpu_fault_code;
     wire [`BW_ADDR_W-1:0]                  mpu_fault_addr;
+    wire [`BW_LANE_W-1:0]                  mpu_fault_lane;
     wire                                   rob0_fault_valid;
     wire [`BW_CTX_W-1:0]                   rob0_fault_ctx;
     wire [`BW_FAULT_W-1:0]                 rob0_fault_code;
     wire [`BW_ADDR_W-1:0]                  rob0_fault_addr;
+    wire [`BW_REQ_W-1:0]                   rob0_fault_req;
     wire                                   rob1_fault_valid;
     wire [`BW_CTX_W-1:0]                   rob1_fault_ctx;
     wire [`BW_FAULT_W-1:0]                 rob1_fault_code;
     wire [`BW_ADDR_W-1:0]                  rob1_fault_addr;
+    wire [`BW_REQ_W-1:0]                   rob1_fault_req;
 
     // Idle flags
     wire [`BW_NCTX-1:0]                    cmd_idle;
@@ -522,6 +528,7 @@ module bw_gnn (
         .cmd_fault_ctx    (cmd_fault_ctx),
         .cmd_fault_code   (cmd_fault_code),
         .cmd_fault_addr   (cmd_fault_addr),
+        .cmd_fault_layer  (cmd_fault_layer),
         .edge_fault_valid (edge_fault_valid),
         .edge_fault_ctx   (edge_fault_ctx),
         .edge_fault_code  (edge_fault_code),
@@ -530,14 +537,19 @@ module bw_gnn (
         .mpu_fault_ctx    (mpu_fault_ctx),
         .mpu_fault_code   (mpu_fault_code),
         .mpu_fault_addr   (mpu_fault_addr),
+        .mpu_fault_lane   (mpu_fault_lane),
         .rob0_fault_valid (rob0_fault_valid),
         .rob0_fault_ctx   (rob0_fault_ctx),
         .rob0_fault_code  (rob0_fault_code),
         .rob0_fault_addr  (rob0_fault_addr),
+        .rob0_fault_req   (rob0_fault_req),
         .rob1_fault_valid (rob1_fault_valid),
         .rob1_fault_ctx   (rob1_fault_ctx),
         .rob1_fault_code  (rob1_fault_code),
         .rob1_fault_addr  (rob1_fault_addr),
+        .rob1_fault_req   (rob1_fault_req),
+        .ring_layer       (ring_layer),
+        .plan_layer       (plan_layer),
         .cmd_idle         (cmd_idle),
         .edge_idle        (edge_idle),
         .gather_idle      (gather_idle),
@@ -660,6 +672,9 @@ module bw_gnn (
         .fault_ctx         (cmd_fault_ctx),
         .fault_code        (cmd_fault_code),
         .fault_addr        (cmd_fault_addr),
+        .fault_layer       (cmd_fault_layer),
+        .ring_layer        (ring_layer),
+        .plan_layer        (plan_layer),
         .idle              (cmd_idle)
     );
 
@@ -1080,6 +1095,7 @@ module bw_gnn (
         .fault_ctx    (mpu_fault_ctx),
         .fault_code   (mpu_fault_code),
         .fault_addr   (mpu_fault_addr),
+        .fault_lane   (mpu_fault_lane),
         .idle         (mpu_idle)
     );
 
@@ -1254,6 +1270,7 @@ module bw_gnn (
         .fault_ctx     (rob0_fault_ctx),
         .fault_code    (rob0_fault_code),
         .fault_addr    (rob0_fault_addr),
+        .fault_req     (rob0_fault_req),
         .idle          (rob0_idle)
     );
 
@@ -1337,6 +1354,7 @@ module bw_gnn (
         .fault_ctx     (rob1_fault_ctx),
         .fault_code    (rob1_fault_code),
         .fault_addr    (rob1_fault_addr),
+        .fault_req     (rob1_fault_req),
         .idle          (rob1_idle)
     );
 

@@ -69,6 +69,7 @@ module bw_host #(
     input wire [  `BW_CTX_W-1:0] cmd_fault_ctx,
     input wire [`BW_FAULT_W-1:0] cmd_fault_code,
     input wire [ `BW_ADDR_W-1:0] cmd_fault_addr,
+    input wire [`BW_LAYER_W-1:0] cmd_fault_layer,
     input wire                   edge_fault_valid,
     input wire [  `BW_CTX_W-1:0] edge_fault_ctx,
     input wire [`BW_FAULT_W-1:0] edge_fault_code,
@@ -77,14 +78,21 @@ module bw_host #(
     input wire [  `BW_CTX_W-1:0] mpu_fault_ctx,
     input wire [`BW_FAULT_W-1:0] mpu_fault_code,
     input wire [ `BW_ADDR_W-1:0] mpu_fault_addr,
+    input wire [ `BW_LANE_W-1:0] mpu_fault_lane,
     input wire                   rob0_fault_valid,
     input wire [  `BW_CTX_W-1:0] rob0_fault_ctx,
     input wire [`BW_FAULT_W-1:0] rob0_fault_code,
     input wire [ `BW_ADDR_W-1:0] rob0_fault_addr,
+    input wire [  `BW_REQ_W-1:0] rob0_fault_req,
     input wire                   rob1_fault_valid,
     input wire [  `BW_CTX_W-1:0] rob1_fault_ctx,
     input wire [`BW_FAULT_W-1:0] rob1_fault_code,
     input wire [ `BW_ADDR_W-1:0] rob1_fault_addr,
+    input wire [  `BW_REQ_W-1:0] rob1_fault_req,
+
+    // Layer of each context's descriptor and colptr reads
+    input wire [`BW_NCTX*`BW_LAYER_W-1:0] ring_layer,
+    input wire [`BW_NCTX*`BW_LAYER_W-1:0] plan_layer,
 
     // Per-context idle flags
     input wire [`BW_NCTX-1:0] cmd_idle,
@@ -123,6 +131,7 @@ module bw_host #(
 
   localparam NCTX = `BW_NCTX;
   localparam CTX_W = `BW_CTX_W;
+  localparam LAYER_W = `BW_LAYER_W;
   localparam ADDR_W = `BW_ADDR_W;
   localparam GRAN_W = `BW_GRAN_W;
   localparam WLEN_W = `BW_WLEN_W;
@@ -183,6 +192,9 @@ module bw_host #(
   wire [        NCTX-1:0] cq_err;
   wire [ NCTX*ADDR_W-1:0] cq_err_addr;
   wire [        NCTX-1:0] cq_busy;
+  wire [        NCTX-1:0] cq_free;
+  wire [        NCTX-1:0] record_stop;
+  wire [        NCTX-1:0] fault_held;
 
   // Accept one write and one read at a time
   wire                    write_go = aw_full_reg && w_full_reg && !b_valid_reg;
@@ -362,7 +374,7 @@ module bw_host #(
       wire tail_write = ctx_write && (wr_offset == `BW_CREG_RING_TAIL) && enable_reg && !kill_reg;
       wire tail_bad = tail_write && (w_data_reg >= {16'd0, ring_size_eff});
 
-      // Pick the lowest fault code of this cycle
+      // Gather the fault reports of this cycle
       wire [7:0] fault_hit;
       wire fault_any;
       wire [FAULT_W-1:0] fault_code_pick;
@@ -377,9 +389,44 @@ module bw_host #(
       assign fault_hit[6] = abort_now;
       assign fault_hit[7] = cq_err[c];
 
-      bw_host_fault u_fault (
-          .s_valid(fault_hit),
-          .s_code({
+      // Tell the layer of each report
+      // Work of a layer's engines starts only after the done of the layer before, so a fault
+      // of the edge, gather, combination and output traffic belongs to the layer after the
+      // last done. Descriptor and colptr reads run ahead and carry the layer bw_cmd gives them.
+      reg [LAYER_W-1:0] seen_layer_reg;
+      wire [LAYER_W-1:0] done_layer = done_count[c*32+:LAYER_W];
+      wire [LAYER_W-1:0] ring_of = ring_layer[c*LAYER_W+:LAYER_W];
+      wire [LAYER_W-1:0] plan_of = plan_layer[c*LAYER_W+:LAYER_W];
+
+      wire [LAYER_W-1:0] mpu_layer = (mpu_fault_lane == `BW_RD_RING) ? ring_of :
+                                     (mpu_fault_lane == `BW_RD_PLAN) ? plan_of :
+                                     (mpu_fault_lane == `BW_LANE_WR_HOST) ? done_layer : seen_layer_reg;
+      wire rob0_write = (rob0_fault_code == `BW_FAULT_WR_ERR);
+      wire rob1_write = (rob1_fault_code == `BW_FAULT_WR_ERR);
+      wire [LAYER_W-1:0] rob0_layer = rob0_write ? ((rob0_fault_req == {2'd0, `BW_WR_HOST}) ? done_layer : seen_layer_reg) :
+                                      (rob0_fault_req == `BW_RD_RING) ? ring_of :
+                                      (rob0_fault_req == `BW_RD_PLAN) ? plan_of : seen_layer_reg;
+      wire [LAYER_W-1:0] rob1_layer = rob1_write ? ((rob1_fault_req == {2'd0, `BW_WR_HOST}) ? done_layer : seen_layer_reg) :
+                                      (rob1_fault_req == `BW_RD_RING) ? ring_of :
+                                      (rob1_fault_req == `BW_RD_PLAN) ? plan_of : seen_layer_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || open_now) begin
+          seen_layer_reg <= {LAYER_W{1'b0}};
+        end else if (done_valid && (done_ctx == c) && enable_reg && !kill_reg) begin
+          seen_layer_reg <= seen_layer_reg + 1'b1;
+        end
+      end
+
+      // Raise a fault now, or hold it until the earlier layers have their records
+      wire held_now;
+
+      bw_host_held u_held (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .live      (enable_reg && !kill_reg),
+          .s_valid   (fault_hit),
+          .s_code    ({
             `BW_FAULT_CQ_ERR,
             `BW_FAULT_ABORT,
             `BW_FAULT_RING_TAIL,
@@ -389,7 +436,7 @@ module bw_host #(
             edge_fault_code,
             cmd_fault_code
           }),
-          .s_addr({
+          .s_addr    ({
             cq_err_addr[c*ADDR_W+:ADDR_W],
             {ADDR_W{1'b0}},
             {16'd0, w_data_reg},
@@ -399,10 +446,25 @@ module bw_host #(
             edge_fault_addr,
             cmd_fault_addr
           }),
-          .m_valid(fault_any),
-          .m_code(fault_code_pick),
-          .m_addr(fault_addr_pick)
+          .s_layer   ({
+            done_layer,
+            done_layer,
+            done_layer,
+            rob1_layer,
+            rob0_layer,
+            mpu_layer,
+            seen_layer_reg,
+            cmd_fault_layer
+          }),
+          .done_layer(done_layer),
+          .m_valid   (fault_any),
+          .m_code    (fault_code_pick),
+          .m_addr    (fault_addr_pick),
+          .held      (held_now),
+          .held_due  (record_stop[c])
       );
+
+      assign fault_held[c] = held_now;
 
       // Keep only the first fault of an open context
       wire record_fault = fault_any && enable_reg && (fault_code_reg == `BW_FAULT_NONE);
@@ -705,9 +767,13 @@ module bw_host #(
       .done_inc     (done_inc),
       .cq_err       (cq_err),
       .cq_err_addr  (cq_err_addr),
+      .record_stop  (record_stop),
       .busy         (cq_busy),
-      .room         (cq_room)
+      .room         (cq_free)
   );
+
+  // A context with a fault held starts no further layer
+  assign cq_room = cq_free & ~fault_held;
 
   // Read data of the global block
   reg [31:0] global_rdata;

@@ -37,6 +37,7 @@ module bw_host_cq (
     output wire [           `BW_NCTX-1:0] done_inc,
     output wire [           `BW_NCTX-1:0] cq_err,
     output wire [`BW_NCTX*`BW_ADDR_W-1:0] cq_err_addr,
+    input  wire [           `BW_NCTX-1:0] record_stop,
     output wire [           `BW_NCTX-1:0] busy,
     output wire [           `BW_NCTX-1:0] room
 );
@@ -87,7 +88,8 @@ module bw_host_cq (
   // Pick the next context with a queued completion and no record in flight
   // The round-robin start is kept as a mask of the contexts after the last one picked, so the
   // pick is a one-hot priority select and the record fields leave through an AND-OR mux.
-  wire    [        NCTX-1:0] candidate = queue_valid & ctx_live & ~outstanding_reg;
+  // A context whose held fault is due writes no more records, because the fault's layer is next
+  wire    [        NCTX-1:0] candidate = queue_valid & ctx_live & ~outstanding_reg & ~record_stop;
 
   reg     [        NCTX-1:0] after_reg;
   reg     [        NCTX-1:0] pick_hot;

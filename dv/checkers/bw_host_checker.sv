@@ -24,6 +24,9 @@ module bw_host_checker (
     input logic [`BW_RING_W-1:0]             db_tail,
     input logic [4:0]                        fault_valid,
     input logic [5*`BW_CTX_W-1:0]            fault_ctx,
+    input logic [`BW_NCTX-1:0]               fault_held,
+    input logic [`BW_NCTX-1:0]               record_stop,
+    input logic [`BW_NCTX-1:0]               cq_room,
     input logic                              m_wr_valid,
     input logic                              m_wr_ready,
     input logic [`BW_CTX_W-1:0]              m_wr_ctx,
@@ -162,14 +165,44 @@ module bw_host_checker (
         $error("bw_host: irq %0d without PENDING", c);
       end
 
-      // A fault of an open context kills it in the next cycle
+      // A fault of an open context kills it in the next cycle or is held
       for (port = 0; port < 5; port = port + 1) begin : g_port
         fault_kills: assert property (@(posedge clk) disable iff (!rst_n)
-          fault_valid[port] && fault_ctx[port*CTX_W +: CTX_W] == c && cfg_open[c] |=> ctx_kill[c])
+          fault_valid[port] && fault_ctx[port*CTX_W +: CTX_W] == c && cfg_open[c] |=>
+          ctx_kill[c] || fault_held[c])
         else begin
           failures++;
-          $error("bw_host: fault port %0d did not kill context %0d", port, c);
+          $error("bw_host: fault port %0d neither killed nor held context %0d", port, c);
         end
+      end
+
+      // A held fault leaves the context running, starts no layer and is dropped by a kill
+      held_not_killed: assert property (@(posedge clk) disable iff (!rst_n)
+        fault_held[c] |-> cfg_open[c] && !ctx_kill[c])
+      else begin
+        failures++;
+        $error("bw_host: context %0d holds a fault while closed or killed", c);
+      end
+
+      held_no_room: assert property (@(posedge clk) disable iff (!rst_n)
+        fault_held[c] |-> !cq_room[c])
+      else begin
+        failures++;
+        $error("bw_host: context %0d may start a layer with a fault held", c);
+      end
+
+      held_due_kills: assert property (@(posedge clk) disable iff (!rst_n)
+        record_stop[c] |=> ctx_kill[c] && !fault_held[c])
+      else begin
+        failures++;
+        $error("bw_host: due fault of context %0d was not raised", c);
+      end
+
+      held_due_no_record: assert property (@(posedge clk) disable iff (!rst_n)
+        record_stop[c] |=> !(m_wr_valid && !wr_waiting && m_wr_ctx == c))
+      else begin
+        failures++;
+        $error("bw_host: record of context %0d started with its held fault due", c);
       end
     end
   endgenerate
@@ -251,6 +284,9 @@ bind bw_host bw_host_checker u_host_checker (
                     cmd_fault_valid}),
   .fault_ctx      ({rob1_fault_ctx, rob0_fault_ctx, mpu_fault_ctx, edge_fault_ctx,
                     cmd_fault_ctx}),
+  .fault_held     (fault_held),
+  .record_stop    (record_stop),
+  .cq_room        (cq_room),
   .m_wr_valid     (m_wr_valid),
   .m_wr_ready     (m_wr_ready),
   .m_wr_ctx       (m_wr_ctx),

@@ -175,6 +175,12 @@ class HostBench:
             getattr(dut, f"{port}_fault_ctx").value = 0
             getattr(dut, f"{port}_fault_code").value = 0
             getattr(dut, f"{port}_fault_addr").value = 0
+        dut.cmd_fault_layer.value = 0
+        dut.mpu_fault_lane.value = 0
+        dut.rob0_fault_req.value = 0
+        dut.rob1_fault_req.value = 0
+        dut.ring_layer.value = 0
+        dut.plan_layer.value = 0
         dut.ring_head.value = 0
         dut.ctx_busy.value = 0
         dut.m_wr_ready.value = 0
@@ -250,16 +256,24 @@ class HostBench:
 
     # Fault ports
     async def pulse_faults(self, reports):
-        """Drive (port, ctx, code, addr) reports in one cycle."""
+        """Drive (port, ctx, code, addr[, source]) reports in one cycle.
+
+        The source is the layer of a cmd report, the lane of an mpu report and the requester of
+        a rob report, and 0 when left out."""
         dut = self.dut
-        for port, ctx, code, addr in reports:
+        source_of = {"cmd": "cmd_fault_layer", "mpu": "mpu_fault_lane",
+                     "rob0": "rob0_fault_req", "rob1": "rob1_fault_req"}
+        for report in reports:
+            port, ctx, code, addr = report[:4]
             getattr(dut, f"{port}_fault_valid").value = 1
             getattr(dut, f"{port}_fault_ctx").value = ctx
             getattr(dut, f"{port}_fault_code").value = code
             getattr(dut, f"{port}_fault_addr").value = addr
+            if port in source_of:
+                getattr(dut, source_of[port]).value = report[4] if len(report) > 4 else 0
         await RisingEdge(dut.clk)
-        for port, _, _, _ in reports:
-            getattr(dut, f"{port}_fault_valid").value = 0
+        for report in reports:
+            getattr(dut, f"{report[0]}_fault_valid").value = 0
 
     async def pulse_done(self, ctx, ring_idx):
         self.dut.done_valid.value = 1

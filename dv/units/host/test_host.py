@@ -725,3 +725,125 @@ async def test_completion_error_after_advance(dut):
     await bench.expect(creg(3, FAULT_ADDR_LO), address & 0xFFFFFFFF)
     await bench.expect(creg(3, FAULT_ADDR_HI), address >> 32)
     await bench.expect(creg(3, DONE_COUNT), 1)
+
+
+DESC_RANGE = 0x04
+COLPTR = 0x07
+ROW_RANGE = 0x08
+LANE_PLAN = 1
+REQ_RING = 0
+
+
+async def hold_and_check(bench, ctx, what):
+    """Check that context ctx runs on with a fault held and no record started for it."""
+    dut = bench.dut
+    await bench.cycles(2)
+    assert bit(dut.ctx_kill, ctx) == 0, f"{what}: context killed"
+    assert bit(dut.cq_room, ctx) == 0, f"{what}: room shown with a fault held"
+    await bench.expect(creg(ctx, FAULT), 0, f"{what}: FAULT")
+    await bench.expect(creg(ctx, STATUS) , 0x1, f"{what}: STATUS")
+
+
+async def reopen(bench, ctx):
+    await bench.write(creg(ctx, CTRL), 0)
+    await bench.cycles(4)
+    await bench.write(creg(ctx, CTRL), 1)
+    await bench.cycles(2)
+    await bench.expect(creg(ctx, FAULT), 0, "FAULT after reopen")
+    assert bit(bench.dut.ctx_kill, ctx) == 0
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_held_faults(dut):
+    """A fault of a later layer waits for the records of the earlier layers."""
+    bench = await fresh(dut, seed=17)
+    bench.manual_ack = True
+    ctx = 3
+    await bench.open_context(ctx)
+
+    dut._log.info("descriptor fault of layer 2 while layer 0 writes its record")
+    await bench.pulse_done(ctx, 0)
+    await bench.cycles(6)
+    assert len(bench.records) == 1
+    await bench.pulse_faults([("cmd", ctx, DESC_RANGE, 0x1111, 2)])
+    await hold_and_check(bench, ctx, "layer 2 held")
+
+    dut._log.info("a fault of the same layer is dropped, one of layer 1 takes its place")
+    dut.plan_layer.value = 2 << (3 * ctx)
+    await bench.pulse_faults([("mpu", ctx, WINDOW, 0x2222, LANE_PLAN)])
+    await hold_and_check(bench, ctx, "same layer")
+    await bench.pulse_faults([("edge", ctx, ROW_RANGE, 0x3333)])
+    await hold_and_check(bench, ctx, "layer 1 held")
+
+    dut._log.info("the record of layer 0 raises the fault of layer 1")
+    await bench.ack(0, bench.records[0])
+    await bench.cycles(3)
+    assert bit(dut.ctx_kill, ctx) == 1
+    await bench.expect(creg(ctx, DONE_COUNT), 1)
+    await bench.expect(creg(ctx, FAULT), ROW_RANGE)
+    await bench.expect(creg(ctx, FAULT_ADDR_LO), 0x3333)
+    await bench.expect(creg(ctx, IRQ), 1)
+    await bench.cycles(20)
+    assert len(bench.records) == 1, "record written after the raise"
+
+    dut._log.info("an abort while a fault is held reports the abort")
+    await reopen(bench, ctx)
+    dut.plan_layer.value = 0
+    await bench.pulse_done(ctx, 1)
+    await bench.cycles(6)
+    assert len(bench.records) == 2
+    await bench.pulse_faults([("cmd", ctx, COLPTR, 0x4444, 1)])
+    await hold_and_check(bench, ctx, "before abort")
+    await bench.write(creg(ctx, CTRL), 0x3)
+    await bench.cycles(2)
+    await bench.expect(creg(ctx, FAULT), ABORT)
+    await bench.expect(creg(ctx, FAULT_ADDR_LO), 0)
+    await bench.ack(1, bench.records[1])
+    await bench.cycles(4)
+    await bench.expect(creg(ctx, FAULT), ABORT, "after the record of the aborted context")
+
+    dut._log.info("the next use of the context sees no old fault")
+    await reopen(bench, ctx)
+    assert bit(dut.cq_room, ctx) == 1
+    await bench.pulse_done(ctx, 2)
+    await bench.cycles(6)
+    await bench.ack(0, bench.records[2])
+    await bench.cycles(4)
+    await bench.expect(creg(ctx, DONE_COUNT), 1)
+    await bench.expect(creg(ctx, FAULT), 0)
+    assert bit(dut.ctx_kill, ctx) == 0
+
+    dut._log.info("a fault of the layer being completed is raised at once over a held one")
+    await bench.pulse_done(ctx, 3)
+    await bench.cycles(6)
+    await bench.pulse_faults([("cmd", ctx, DESC_RANGE, 0x5555, 3)])
+    await hold_and_check(bench, ctx, "layer 3 held")
+    dut.ring_layer.value = 1 << (3 * ctx)
+    await bench.pulse_faults([("rob1", ctx, RD_ERR, 0x6666, REQ_RING)])
+    await bench.cycles(2)
+    assert bit(dut.ctx_kill, ctx) == 1
+    await bench.expect(creg(ctx, FAULT), RD_ERR)
+    await bench.expect(creg(ctx, FAULT_ADDR_LO), 0x6666)
+    await bench.ack(0, bench.records[3])
+    await bench.cycles(4)
+    await bench.expect(creg(ctx, FAULT), RD_ERR, "after the record")
+    dut.ring_layer.value = 0
+
+    dut._log.info("a reset drops a held fault")
+    await reopen(bench, ctx)
+    await bench.pulse_done(ctx, 4)
+    await bench.cycles(6)
+    await bench.pulse_faults([("cmd", ctx, DESC_RANGE, 0x7777, 1)])
+    await hold_and_check(bench, ctx, "before reset")
+    bench.records.clear()
+    await bench.reset()
+    await bench.open_context(ctx)
+    await bench.pulse_done(ctx, 0)
+    await bench.cycles(6)
+    assert len(bench.records) == 1
+    await bench.ack(0, bench.records[0])
+    await bench.cycles(4)
+    await bench.expect(creg(ctx, DONE_COUNT), 1)
+    await bench.expect(creg(ctx, FAULT), 0, "FAULT after reset")
+    assert bit(dut.ctx_kill, ctx) == 0
+    no_checker_failures(bench)
