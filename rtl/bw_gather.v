@@ -264,9 +264,22 @@ module bw_gather (
   wire             r1_move   = r1_valid_reg && (select_count_reg != 2'd2) && (r1_killed || r1_geometry_ok);
   wire             r1_retire = r1_move && r1_final;
   wire [LANES-1:0] r0_left   = r0_pending_reg & ~(r1_move ? r0_take : {LANES{1'b0}});
-  wire             r0_shift  = r1_retire && r0_valid_reg && (r0_left != {LANES{1'b0}});
-  assign s_row_ready = rst_n && (!r0_valid_reg || r1_retire);
-  wire             row_take  = s_row_valid && s_row_ready;
+  // Take a shown transfer of a killed context at once and drop it, and drop the next transfer
+  // of a killed context that does not join the head, so that a row stage held up by another
+  // context never keeps the killed one busy. The window either may end is still counted in
+  // stream order: live transfers wait until every row ahead of it has decided.
+  wire             row_shown_killed = s_row_valid && ctx_kill[s_row_info[`BW_WUI_CTX]];
+  wire             r0_drop   = r0_valid_reg && ctx_kill[r0_info_reg[`BW_WUI_CTX]] && !r0_joins &&
+                               (r0_pending_reg != {LANES{1'b0}});
+  wire             r0_shift  = r1_retire && r0_valid_reg && (r0_left != {LANES{1'b0}}) && !r0_drop;
+  reg  [WINDOW_W-1:0] row_dropped_windows_reg;
+  wire             row_dropped_wait = (row_dropped_windows_reg != {WINDOW_W{1'b0}}) ||
+                                      (r0_drop && r0_last_reg);
+  wire             row_stage_empty  = !r0_valid_reg && !r1_valid_reg && (select_count_reg == 2'd0) && r2_free;
+  wire             row_dropped_count = (row_dropped_windows_reg != {WINDOW_W{1'b0}}) && row_stage_empty;
+  assign s_row_ready = rst_n && (row_shown_killed || (!row_dropped_wait && (!r0_valid_reg || r1_retire)));
+  wire             row_accept = s_row_valid && s_row_ready;
+  wire             row_take   = row_accept && !row_shown_killed;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] r0_x_in        = r0_info_reg[`BW_D_X_IN];
@@ -631,6 +644,7 @@ module bw_gather (
       slot_filling_reg    <= {NSLOT{1'b0}};
       half_used_reg       <= 2'b00;
       row_windows_reg     <= {WINDOW_W{1'b0}};
+      row_dropped_windows_reg <= {WINDOW_W{1'b0}};
       row_windows_seen_reg <= {WINDOW_W{1'b0}};
       retired_windows_reg <= {WINDOW_W{1'b0}};
       fill_valid_reg      <= {FILLS{1'b0}};
@@ -718,7 +732,7 @@ module bw_gather (
         r0_last_reg    <= s_row_win_last;
         r0_info_reg    <= s_row_info;
         r0_bytes_reg   <= transfer_bytes;
-      end else if (r1_retire) begin
+      end else if (r1_retire || r0_drop) begin
         r0_valid_reg <= 1'b0;
       end else begin
         r0_pending_reg <= r0_left;
@@ -743,10 +757,14 @@ module bw_gather (
       end
       select_count_reg <= select_count_reg + {1'b0, r1_move} - {1'b0, select_move};
 
-      // Count a window once every row of its last transfer is decided
-      if ((r2_valid != {BANKS{1'b0}}) && r2_free && r2_last_reg) begin
-        row_windows_reg <= row_windows_reg + 1'b1;
-      end
+      // Count a window once every row of its last transfer is decided, and the windows of
+      // dropped transfers once no row ahead of them is left
+      row_windows_reg <= row_windows_reg +
+                         {{(WINDOW_W-1){1'b0}}, (r2_valid != {BANKS{1'b0}}) && r2_free && r2_last_reg} +
+                         (row_dropped_count ? row_dropped_windows_reg : {WINDOW_W{1'b0}});
+      row_dropped_windows_reg <= (row_dropped_count ? {WINDOW_W{1'b0}} : row_dropped_windows_reg) +
+                                 {{(WINDOW_W-1){1'b0}}, row_accept && row_shown_killed && s_row_win_last} +
+                                 {{(WINDOW_W-1){1'b0}}, r0_drop && r0_last_reg};
       row_windows_seen_reg <= row_windows_reg;
       retired_windows_reg <= retired_windows_reg + {{(WINDOW_W-13){1'b0}}, read_retire_count};
 

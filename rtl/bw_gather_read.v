@@ -139,8 +139,16 @@ module bw_gather_read #(
   reg [1:0]              in_max_reg;
   reg [`BW_WUI_W-1:0]    in_info_reg;
 
-  assign s_edge_ready = rst_n && (!in_valid_reg || count_reg != 2'd3);
-  wire   edge_take    = s_edge_valid && s_edge_ready;
+  // Take a shown edge transfer or plain marker of a killed context at once and drop it, so that
+  // entries held up by another context never keep the killed one busy. A dropped win_last
+  // transfer adds its window to the next marker, which retires it in stream order.
+  reg  [WCOUNT_W-1:0] edge_carry_reg;
+  wire   edge_shown_killed = s_edge_valid && ctx_kill[s_edge_info[`BW_WUI_CTX]];
+  wire   edge_shown_drop   = edge_shown_killed &&
+                             (!s_edge_marker || (!s_edge_drop && (edge_carry_reg == {WCOUNT_W{1'b0}})));
+  assign s_edge_ready = rst_n && (edge_shown_drop || !in_valid_reg || count_reg != 2'd3);
+  wire   edge_accept  = s_edge_valid && s_edge_ready;
+  wire   edge_take    = edge_accept && !edge_shown_drop;
   wire   in_move      = in_valid_reg && (count_reg != 2'd3);
 
   // Slot, first buffer beat, byte offset and banks of the row of one edge. Rows over a chunk read
@@ -585,6 +593,7 @@ module bw_gather_read #(
       head_reg         <= 2'd0;
       count_reg        <= 2'd0;
       in_valid_reg     <= 1'b0;
+      edge_carry_reg   <= {WCOUNT_W{1'b0}};
       ready_reg        <= {POSITIONS{1'b0}};
       next_lane_reg    <= 2'd0;
       chunk_reg        <= {CHUNK_INDEX_W{1'b0}};
@@ -612,12 +621,17 @@ module bw_gather_read #(
         chunk_reg <= {CHUNK_INDEX_W{1'b0}};
       end
       // Take a transfer into the input register, and move it into the free entry
+      if (edge_accept && edge_shown_drop && !s_edge_marker && s_edge_win_last) begin
+        edge_carry_reg <= edge_carry_reg + 1'b1;
+      end else if (edge_take && s_edge_marker) begin
+        edge_carry_reg <= {WCOUNT_W{1'b0}};
+      end
       if (edge_take) begin
         in_valid_reg    <= 1'b1;
         in_marker_reg   <= s_edge_marker;
-        in_drop_reg     <= s_edge_marker && s_edge_drop;
+        in_drop_reg     <= s_edge_marker && (s_edge_drop || edge_shown_killed);
         in_win_last_reg <= s_edge_win_last && !s_edge_marker;
-        in_windows_reg  <= s_edge_marker ? s_edge_windows : {WCOUNT_W{1'b0}};
+        in_windows_reg  <= s_edge_marker ? s_edge_windows + edge_carry_reg : {WCOUNT_W{1'b0}};
         in_edges_reg    <= input_edges;
         in_max_reg      <= s_edge_marker ? 2'd0 : input_lane_max[1:0];
         in_info_reg     <= s_edge_info;
