@@ -52,6 +52,14 @@ top_targets_FILES      := $(TOP_FILES)
 top_targets_TIMEOUT    := 1500
 top_targets_KNOWN_FAIL := test_port_utilization
 
+# A kill while the gather row stage waits behind another context's full slots
+BENCHES += top_kill_stall
+top_kill_stall_TOP     := bw_gnn
+top_kill_stall_MODULE  := test_kill_stall
+top_kill_stall_DIR     := dv/top
+top_kill_stall_FILES   := $(TOP_FILES)
+top_kill_stall_TIMEOUT := 900
+
 # Rows ahead of edges: kills with the next interval's rows in flight or behind another context's
 # rows, kills that free a half to another context, windows that wrap the slots at flen_in 500,
 # geometry changes between intervals, and reset with rows in flight
