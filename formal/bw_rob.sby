@@ -21,9 +21,9 @@ route: abc bmc3
 reach: smtbmc yices
 
 [script]
-table: read_slang -DFORMAL -DROB_TABLE -I rtl -G NUM_IDS=2 -G SLOTS_PER_ID=2 -G WR_DEPTH=2 -G BURST_DEPTH=2 --top bw_rob rtl/bw_fifo.v rtl/bw_skid.v rtl/bw_ram_1r1w.v rtl/bw_rob.v dv/checkers/bw_rob_checker.sv
-route: read_slang -DFORMAL -DROB_ROUTE -I rtl -G NUM_IDS=2 -G SLOTS_PER_ID=2 -G WR_DEPTH=2 -G BURST_DEPTH=2 --top bw_rob rtl/bw_fifo.v rtl/bw_skid.v rtl/bw_ram_1r1w.v rtl/bw_rob.v dv/checkers/bw_rob_checker.sv
-reach: read_slang -DFORMAL -DROB_ROUTE -DROB_COVER -I rtl -G NUM_IDS=2 -G SLOTS_PER_ID=2 -G WR_DEPTH=2 -G BURST_DEPTH=2 --top bw_rob rtl/bw_fifo.v rtl/bw_skid.v rtl/bw_ram_1r1w.v rtl/bw_rob.v dv/checkers/bw_rob_checker.sv
+table: read_slang -DFORMAL -DROB_TABLE -I rtl -G NUM_IDS=2 -G SLOTS_PER_ID=2 -G WR_DEPTH=2 -G BURST_DEPTH=2 --top bw_rob rtl/bw_fifo.v rtl/bw_skid.v rtl/bw_ram_1r1w.v rtl/bw_rob_write.v rtl/bw_rob.v dv/checkers/bw_rob_checker.sv
+route: read_slang -DFORMAL -DROB_ROUTE -I rtl -G NUM_IDS=2 -G SLOTS_PER_ID=2 -G WR_DEPTH=2 -G BURST_DEPTH=2 --top bw_rob rtl/bw_fifo.v rtl/bw_skid.v rtl/bw_ram_1r1w.v rtl/bw_rob_write.v rtl/bw_rob.v dv/checkers/bw_rob_checker.sv
+reach: read_slang -DFORMAL -DROB_ROUTE -DROB_COVER -I rtl -G NUM_IDS=2 -G SLOTS_PER_ID=2 -G WR_DEPTH=2 -G BURST_DEPTH=2 --top bw_rob rtl/bw_fifo.v rtl/bw_skid.v rtl/bw_ram_1r1w.v rtl/bw_rob_write.v rtl/bw_rob.v dv/checkers/bw_rob_checker.sv
 prep -top bw_rob
 flatten
 # Data beats are not checked here, so their registers are left free
@@ -36,5 +36,6 @@ rtl/bw_defs.vh ../rtl/bw_defs.vh
 rtl/bw_fifo.v ../rtl/bw_fifo.v
 rtl/bw_skid.v ../rtl/bw_skid.v
 rtl/bw_ram_1r1w.v ../rtl/bw_ram_1r1w.v
+rtl/bw_rob_write.v ../rtl/bw_rob_write.v
 rtl/bw_rob.v ../rtl/bw_rob.v
 dv/checkers/bw_rob_checker.sv ../dv/checkers/bw_rob_checker.sv

@@ -7,11 +7,13 @@ rtl/bw_clock_gate.v
 rtl/bw_host.v
 rtl/bw_host_fault.v
 rtl/bw_host_held.v
+rtl/bw_host_config.v
 rtl/bw_host_cq.v
 rtl/bw_mpu.v
 rtl/bw_mpu_lane.v
 rtl/bw_marb_port.v
 rtl/bw_marb.v
+rtl/bw_rob_write.v
 rtl/bw_rob.v
 rtl/bw_cmd_check.v
 rtl/bw_cmd_vmax.v

@@ -336,37 +336,74 @@ module bw_host #(
       reg quiesced_reg;
       reg pending_reg;
       reg irq_en_reg;
-      reg [7:0] weight_reg;
-      reg [QOS_W-1:0] qos_reg;
-      reg [USER_W-1:0] stream_reg;
-      reg [NWIN*GRAN_W-1:0] win_base_reg;
-      reg [NWIN*WLEN_W-1:0] win_len_reg;
-      reg [5:0] rd_rate_reg;
-      reg [15:0] rd_depth_reg;
-      reg [5:0] wr_rate_reg;
-      reg [15:0] wr_depth_reg;
-      reg [OFF_W-1:6] ring_base_reg;
-      reg [RING_W-1:0] ring_size_reg;
       reg [RING_W-1:0] ring_tail_reg;
-      reg [OFF_W-1:6] cq_base_reg;
-      reg [RING_W-1:0] cq_size_reg;
       reg [31:0] rdata;
-      reg win_wrap_reg;
+      wire [7:0] config_weight;
+      wire [QOS_W-1:0] config_qos;
+      wire [USER_W-1:0] config_stream;
+      wire [GRAN_W-1:0] config_out_base;
+      wire [NWIN*WLEN_W-1:0] config_win_len;
+      wire [WIN_COPIES*NWIN*GRAN_W-1:0] config_base_copy;
+      wire [5:0] config_rd_rate;
+      wire [15:0] config_rd_depth;
+      wire [5:0] config_wr_rate;
+      wire [15:0] config_wr_depth;
+      wire [OFF_W-1:6] config_ring_base;
+      wire [RING_W-1:0] config_ring_size;
+      wire [OFF_W-1:6] config_cq_base;
+      wire [RING_W-1:0] config_cq_size;
+      wire config_win_wrap;
+      wire [31:0] config_rdata;
 
       wire ctx_write = write_go && wr_in_ctx && (wr_ctx == c);
       wire cfg_write = ctx_write && !enable_reg;
       wire ctrl_write = ctx_write && (wr_offset == `BW_CREG_CTRL);
 
-      wire [7:0] weight_eff = (weight_reg == 8'd0) ? 8'd1 : weight_reg;
-      wire [RING_W-1:0] ring_size_eff = (ring_size_reg == {RING_W{1'b0}}) ? 16'd1 : ring_size_reg;
-      wire [RING_W-1:0] cq_size_eff = (cq_size_reg == {RING_W{1'b0}}) ? 16'd1 : cq_size_reg;
+      // Configuration registers, writable while closed
+      bw_host_config #(
+          .WIN_COPIES(WIN_COPIES)
+      ) u_config (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .write     (cfg_write),
+          .offset    (wr_offset),
+          .data      (w_data_reg),
+          .weight    (config_weight),
+          .qos       (config_qos),
+          .stream    (config_stream),
+          .out_base  (config_out_base),
+          .win_len   (config_win_len),
+          .base_copy (config_base_copy),
+          .rd_rate   (config_rd_rate),
+          .rd_depth  (config_rd_depth),
+          .wr_rate   (config_wr_rate),
+          .wr_depth  (config_wr_depth),
+          .ring_base (config_ring_base),
+          .ring_size (config_ring_size),
+          .cq_base   (config_cq_base),
+          .cq_size   (config_cq_size),
+          .win_wrap  (config_win_wrap),
+          .read_word (ar_addr_reg[7:2]),
+          .read_data (config_rdata)
+      );
+
+      for (w = 0; w < NWIN; w = w + 1) begin : g_win
+        for (copy_index = 0; copy_index < WIN_COPIES; copy_index = copy_index + 1) begin : g_copy
+          assign cfg_win_base[(copy_index*NCTX+c)*NWIN*GRAN_W+w*GRAN_W+:GRAN_W] =
+              config_base_copy[(copy_index*NWIN+w)*GRAN_W+:GRAN_W];
+        end
+      end
+
+      wire [7:0] weight_eff = (config_weight == 8'd0) ? 8'd1 : config_weight;
+      wire [RING_W-1:0] ring_size_eff = (config_ring_size == {RING_W{1'b0}}) ? 16'd1 : config_ring_size;
+      wire [RING_W-1:0] cq_size_eff = (config_cq_size == {RING_W{1'b0}}) ? 16'd1 : config_cq_size;
 
       // Open only a closed context that has drained, and never under quiesce
       wire open_try  = ctrl_write && w_data_reg[0] && !enable_reg && !quiesce_reg &&
                        (!kill_reg || quiesced_reg);
-      wire open_now  = open_try && !win_wrap_reg;
+      wire open_now  = open_try && !config_win_wrap;
 
-      assign open_refused[c] = open_try && win_wrap_reg;
+      assign open_refused[c] = open_try && config_win_wrap;
       wire close_now = ctrl_write && !w_data_reg[0] && enable_reg;
       wire abort_now = enable_reg && ((ctrl_write && w_data_reg[1]) || quiesce_set || quiesce_reg);
 
@@ -525,65 +562,6 @@ module bw_host #(
         end
       end
 
-      // Configuration, writable while closed
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          weight_reg    <= 8'd1;
-          qos_reg       <= {QOS_W{1'b0}};
-          stream_reg    <= {USER_W{1'b0}};
-          rd_rate_reg   <= 6'd16;
-          rd_depth_reg  <= 16'h0200;
-          wr_rate_reg   <= 6'd16;
-          wr_depth_reg  <= 16'h0200;
-          ring_base_reg <= {(OFF_W - 6) {1'b0}};
-          ring_size_reg <= 16'd1;
-          cq_base_reg   <= {(OFF_W - 6) {1'b0}};
-          cq_size_reg   <= 16'd1;
-        end else if (cfg_write) begin
-          case (wr_offset)
-            `BW_CREG_SCHED: begin
-              weight_reg <= w_data_reg[7:0];
-              qos_reg    <= w_data_reg[11:8];
-            end
-            `BW_CREG_STREAM:    stream_reg    <= w_data_reg[USER_W-1:0];
-            `BW_CREG_RD_TB: begin
-              rd_rate_reg  <= w_data_reg[5:0];
-              rd_depth_reg <= w_data_reg[31:16];
-            end
-            `BW_CREG_WR_TB: begin
-              wr_rate_reg  <= w_data_reg[5:0];
-              wr_depth_reg <= w_data_reg[31:16];
-            end
-            `BW_CREG_RING_BASE: ring_base_reg <= w_data_reg[OFF_W-1:6];
-            `BW_CREG_RING_SIZE: ring_size_reg <= w_data_reg[RING_W-1:0];
-            `BW_CREG_CQ_BASE:   cq_base_reg   <= w_data_reg[OFF_W-1:6];
-            `BW_CREG_CQ_SIZE:   cq_size_reg   <= w_data_reg[RING_W-1:0];
-            default: begin
-            end
-          endcase
-        end
-      end
-
-      // Flag a window that passes the top of the address space. Config registers change only
-      // while the context is closed and an open is a later write, so the registered flag is current.
-      reg [NWIN-1:0] win_wrap;
-      integer        win;
-      always @* begin
-        for (win = 0; win < NWIN; win = win + 1) begin
-          win_wrap[win] = ({1'b0, win_base_reg[win*GRAN_W+:GRAN_W]} +
-                           {{(GRAN_W - WLEN_W + 1) {1'b0}}, win_len_reg[win*WLEN_W+:WLEN_W]}) >
-                          {1'b1, {GRAN_W{1'b0}}};
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          win_wrap_reg <= 1'b0;
-        end else begin
-          win_wrap_reg <= |win_wrap;
-        end
-      end
-
       // Load every copy of the kill like kill_reg; keep holds the copies apart in synthesis
       (* keep *) reg [KILL_COPIES-1:0] kill_copy_reg;
 
@@ -594,44 +572,6 @@ module bw_host #(
           kill_copy_reg <= {KILL_COPIES{1'b0}};
         end else if (record_fault || close_now) begin
           kill_copy_reg <= {KILL_COPIES{1'b1}};
-        end
-      end
-
-      // Windows keep their base 4 KB aligned
-      for (w = 0; w < NWIN; w = w + 1) begin : g_win
-        wire [7:0] block = `BW_CREG_WIN_BASE_LO + w * `BW_CREG_WIN_STRIDE;
-
-        // Write every copy of the base like win_base_reg; keep holds the copies apart
-        (* keep *) reg [WIN_COPIES*GRAN_W-1:0] base_copy_reg;
-        integer copy;
-
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            win_base_reg[w*GRAN_W+:GRAN_W] <= {GRAN_W{1'b0}};
-            win_len_reg[w*WLEN_W+:WLEN_W]  <= {WLEN_W{1'b0}};
-            base_copy_reg                  <= {WIN_COPIES * GRAN_W{1'b0}};
-          end else if (cfg_write) begin
-            if (wr_offset == block) begin
-              win_base_reg[w*GRAN_W+:32] <= {w_data_reg[31:6], 6'b000000};
-              for (copy = 0; copy < WIN_COPIES; copy = copy + 1) begin
-                base_copy_reg[copy*GRAN_W+:32] <= {w_data_reg[31:6], 6'b000000};
-              end
-            end
-            if (wr_offset == block + 8'h04) begin
-              win_base_reg[w*GRAN_W+32+:GRAN_W-32] <= w_data_reg[GRAN_W-33:0];
-              for (copy = 0; copy < WIN_COPIES; copy = copy + 1) begin
-                base_copy_reg[copy*GRAN_W+32+:GRAN_W-32] <= w_data_reg[GRAN_W-33:0];
-              end
-            end
-            if (wr_offset == block + 8'h08) begin
-              win_len_reg[w*WLEN_W+:WLEN_W] <= w_data_reg[WLEN_W-1:0];
-            end
-          end
-        end
-
-        for (copy_index = 0; copy_index < WIN_COPIES; copy_index = copy_index + 1) begin : g_copy
-          assign cfg_win_base[(copy_index*NCTX+c)*NWIN*GRAN_W+w*GRAN_W+:GRAN_W] =
-              base_copy_reg[copy_index*GRAN_W+:GRAN_W];
         end
       end
 
@@ -648,31 +588,11 @@ module bw_host #(
           6'h03: rdata = {24'd0, fault_code_reg};
           6'h04: rdata = fault_addr_reg[31:0];
           6'h05: rdata = {16'd0, fault_addr_reg[ADDR_W-1:32]};
-          6'h06: rdata = {20'd0, qos_reg, weight_eff};
-          6'h07: rdata = {16'd0, stream_reg};
-          6'h08: rdata = win_base_reg[0*GRAN_W+:32];
-          6'h09: rdata = {22'd0, win_base_reg[0*GRAN_W+32+:GRAN_W-32]};
-          6'h0A: rdata = win_len_reg[0*WLEN_W+:WLEN_W];
-          6'h0C: rdata = win_base_reg[1*GRAN_W+:32];
-          6'h0D: rdata = {22'd0, win_base_reg[1*GRAN_W+32+:GRAN_W-32]};
-          6'h0E: rdata = win_len_reg[1*WLEN_W+:WLEN_W];
-          6'h10: rdata = win_base_reg[2*GRAN_W+:32];
-          6'h11: rdata = {22'd0, win_base_reg[2*GRAN_W+32+:GRAN_W-32]};
-          6'h12: rdata = win_len_reg[2*WLEN_W+:WLEN_W];
-          6'h14: rdata = win_base_reg[3*GRAN_W+:32];
-          6'h15: rdata = {22'd0, win_base_reg[3*GRAN_W+32+:GRAN_W-32]};
-          6'h16: rdata = win_len_reg[3*WLEN_W+:WLEN_W];
-          6'h18: rdata = {rd_depth_reg, 10'd0, rd_rate_reg};
-          6'h19: rdata = {wr_depth_reg, 10'd0, wr_rate_reg};
-          6'h1A: rdata = {ring_base_reg, 6'b000000};
-          6'h1B: rdata = {16'd0, ring_size_reg};
           6'h1C: rdata = {16'd0, ring_tail_reg};
           6'h1D: rdata = {16'd0, ring_head[c*RING_W+:RING_W]};
-          6'h1E: rdata = {cq_base_reg, 6'b000000};
-          6'h1F: rdata = {16'd0, cq_size_reg};
           6'h20: rdata = {31'd0, pending_reg};
           6'h21: rdata = {31'd0, irq_en_reg};
-          default: rdata = 32'd0;
+          default: rdata = config_rdata;
         endcase
       end
 
@@ -687,18 +607,18 @@ module bw_host #(
       // Configuration outputs
       assign irq[c]                                   = pending_reg && irq_en_reg;
       assign cfg_weight[c*8+:8]                       = weight_eff;
-      assign cfg_qos[c*QOS_W+:QOS_W]                  = qos_reg;
-      assign cfg_stream[c*USER_W+:USER_W]             = stream_reg;
-      assign cfg_win_len[c*NWIN*WLEN_W+:NWIN*WLEN_W]  = win_len_reg;
-      assign cfg_rd_rate[c*6+:6]                      = rd_rate_reg;
-      assign cfg_rd_depth[c*16+:16]                   = rd_depth_reg;
-      assign cfg_wr_rate[c*6+:6]                      = wr_rate_reg;
-      assign cfg_wr_depth[c*16+:16]                   = wr_depth_reg;
-      assign cfg_ring_base[c*OFF_W+:OFF_W]            = {ring_base_reg, 6'b000000};
+      assign cfg_qos[c*QOS_W+:QOS_W]                  = config_qos;
+      assign cfg_stream[c*USER_W+:USER_W]             = config_stream;
+      assign cfg_win_len[c*NWIN*WLEN_W+:NWIN*WLEN_W]  = config_win_len;
+      assign cfg_rd_rate[c*6+:6]                      = config_rd_rate;
+      assign cfg_rd_depth[c*16+:16]                   = config_rd_depth;
+      assign cfg_wr_rate[c*6+:6]                      = config_wr_rate;
+      assign cfg_wr_depth[c*16+:16]                   = config_wr_depth;
+      assign cfg_ring_base[c*OFF_W+:OFF_W]            = {config_ring_base, 6'b000000};
       assign cfg_ring_size[c*RING_W+:RING_W]          = ring_size_eff;
-      assign cq_base[c*OFF_W+:OFF_W]                  = {cq_base_reg, 6'b000000};
+      assign cq_base[c*OFF_W+:OFF_W]                  = {config_cq_base, 6'b000000};
       assign cq_size[c*RING_W+:RING_W]                = cq_size_eff;
-      assign out_base[c*GRAN_W+:GRAN_W]               = win_base_reg[3*GRAN_W+:GRAN_W];
+      assign out_base[c*GRAN_W+:GRAN_W]               = config_out_base;
     end
   endgenerate
 
