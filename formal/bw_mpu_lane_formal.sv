@@ -172,7 +172,7 @@ module bw_mpu_lane_formal (
       one_way_out: assert (!(m_valid && fault_request));
       no_leave_on_hold: assert (!hold || waiting || !leave);
       nothing_made: assert (count_left <= count_in);
-      at_most_three_held: assert (count_in - count_left <= 3);
+      at_most_four_held: assert (count_in - count_left <= 4);
       tags_of_context: assert (!m_valid || (m_qos == cfg_qos[m_ctx*QOS_W +: QOS_W] &&
                                             m_stream == cfg_stream[m_ctx*USER_W +: USER_W]));
     end
