@@ -291,6 +291,26 @@ The limit on engine time still owed, the row stream of bw_edge running ahead of 
 
 The top-level tests written beside the review also found, on the design before it, that ``STATUS.QUIESCED`` of a killed context could set and clear again, because bw_gather and bw_edge held ``idle`` low for every context while a response queue held any beat, so a reopen in that gap was refused. Both units now count only a context's own beats, and a dropped marker does not keep bw_gather busy. The kill tests of ``top_rowahead`` read ``STATUS`` four more times after the first quiesced reading and check that the reopen takes effect.
 
+Review of the revisions after the third build
+---------------------------------------------
+
+The revisions that follow the third build (the architecture's last list of decisions) were reviewed on the plan before their RTL, by reviewers who had only the requirements and the plan. This table keeps the case of that review that concerns faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 6 30 28
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3P-4
+     - The held fault of a later layer had no end and one source. An abort while a fault was held left it to fault the next tenant after a reopen, and an error response to the read of the next descriptor went straight to the fault path and ended the running layer.
+     - medium
+     - Every fault report carries its layer (descriptor and colptr reads by their lane, bw_cmd's own faults by tag, other traffic by the count of dones). A fault of any source for a later layer is held, the earliest layer's first fault is kept, a kill, a reset or a reopen drops it, and an abort while it is held records ``ABORT``.
+     - ``unit_host.test_held_faults`` (abort, reopen and reset with a fault held, the next use sees no fault); ``top_held_faults`` (each source during a running layer, abort, disable and reopen while held).
+
 Review of the revised scheduling rules
 --------------------------------------
 
@@ -468,8 +488,8 @@ These cases were found while the units were given their reduced sizes, by the re
    * - L5
      - A bad colptr pointer in the next descriptor faulted the context with WINDOW while the layer before it was still running, and that layer never completed. bw_cmd fetches and plans the next descriptor once the running layer's last work unit is dispatched.
      - medium
-     - None. The interface specification allows a fault to end the running layer but does not say that a later descriptor's fault can, so the probe accepts a partial output for that layer.
-     - ``top_release`` seed 3.
+     - A fault of a later layer is held until the earlier layers of the context have written their records, then raised with its own code and address (interface specification, Faults of a later layer). bw_cmd tags its faults and its descriptor and colptr reads with their layer, bw_mpu and bw_rob report the lane or requester of a fault, and bw_host holds the fault and stops the context's next layer and record meanwhile.
+     - ``unit_host.test_held_faults``, ``unit_cmd.test_fault_layer``, and the top-level tests of each fault source in ``top_held_faults``; ``top_release`` seed 3.
    * - L6
      - ``s_feat_ready`` of bw_agg was formed in the same cycle from the offered item's destination through the reorder window and the scout, an input-to-output path that the unit port budgets do not cover (-155 ps in the reduced unit synthesis).
      - medium

@@ -59,7 +59,7 @@ The last complete ``make synth`` (slow corner, 2,353 ps, RAMs on macros, before 
    * - bw_rob
      - -321.7
      - 196
-     - ``u_marb.u_port1.ent_valid_reg`` to ``u_rob1.idle_reg``: an entry flag of the arbiter into the tracker's idle report, across the unit boundary.
+     - ``u_marb.u_port1.ent_valid_reg`` to ``u_rob1.idle_reg``: an entry flag of the arbiter into the tracker's idle report, across the unit boundary. After this run the idle report takes the accepted read and burst from the tracker's own registers (bw_rob page), so the path ends at the input register. Not synthesized since.
    * - bw_agg
      - -290.4
      - 1,359
@@ -71,11 +71,11 @@ The last complete ``make synth`` (slow corner, 2,353 ps, RAMs on macros, before 
    * - bw_cmd
      - -199.4
      - 347
-     - ``fault_pend_reg`` to ``fault_addr_reg``.
+     - ``fault_pend_reg`` to ``fault_addr_reg``. After this run the pick and the address add sit in consecutive cycles (bw_cmd page). Not synthesized since.
    * - bw_mpu
      - -189.4
      - 70
-     - ``g_rd[0].u_lane.in_reg`` to ``main_reg``, unchanged RTL that measured -42.1 ps in the run before.
+     - ``g_rd[0].u_lane.in_reg`` to ``main_reg``, unchanged RTL that measured -42.1 ps in the run before. After this run the window select has a register stage of its own (bw_mpu page). Not synthesized since.
    * - bw_marb
      - -64.4
      - 18
@@ -165,7 +165,9 @@ Weaknesses
 * With two reported hub pieces the scheduler loads a third piece at the first piece's first term, and after a short piece it loads the next hub's piece at the first piece's row-pass report, about 4,100 estimate cycles more ahead of a newcomer than with whole charges (design review, case R4-1). They stand on resident rows, and ``top_isolation_c.test_victim_after_hub_row_passes`` measures 1.22 times solo, but no test places the newcomer exactly behind them.
 * Where the edge scan keeps pace with the engine, the row-pass report comes 100 to 400 cycles after the previous unit retires, so the half count changes no victim time (a probe of the dense aggressor of ``top_isolation_c``).
 * The single-window pass of bw_edge now reads its RAMs at the cursor's beat, and its reduced unit meets the clock in layout. The full-size ``make synth`` fails worst in bw_edge (-606.1 ps, 50,639 endpoints), on paths from the rowidx RAM's read register to the window end of the scan.
-* The interface specification lets a fault end the running layer, but not that a fault of a later descriptor, whose colptr bw_cmd reads once the running layer's last work unit is dispatched, can end it (design review, case L5). ``top_release`` accepts a partial output for that layer.
+* A fault of the edge, gather, combination or output traffic is taken to belong to the layer after the context's last done, because the scheduler starts no work unit of a layer before the done of the layer before it. A read of a layer whose error response arrives after that layer's done would be held as a fault of the next layer. No unit reads for a layer after its done, by reasoning, and no test makes one.
+* The layer tag of a fault is three bits, which tells apart the seven layers a context can have between its last record and its next descriptor (interface specification, Faults of a later layer). No test fills all four completion slots with a descriptor fault held.
+* A killed context's row transfer already in the head register or the selection queue of bw_gather, and an edge entry already in its edge stage, still wait behind another context's rows and entries, so only the transfers that bw_edge shows, and the next-transfer register, no longer keep a killed context busy. ``top_kill_stall.test_kill_behind_full_slots`` kills a context whose transfer is shown, and no test kills one whose transfer has reached the head register behind a stalled row stage.
 * bw_post holds back the completion of a context after an error write response (design review, case L3). ``post_unit.test_write_error`` checks it in the unit, and the release probe's seeds that showed it (104 and 124 of ``top_release_long``) pass since, but no directed top-level test puts the error on a layer's last write.
 * The swap of a continued pair run in bw_agg adds a path from the upper cores' lane sums into the lower cores' adders. ``make synth UNIT=bw_agg_core`` reads -125.7 ps on 210 endpoints against -53.8 ps on 27 before the change (design review, case E5). The whole of bw_agg with the swap and the reorder window has not been synthesized.
 * The reorder window's outputs arrive at up to 22% of the period in a synthesis of the window alone, run by hand outside the make targets (+275 ps of slack, 32,484 cells), and the engine input logic behind them (partial-row request, ``s_feat_ready``) has not been timed with it. Its RAM maps to 33 register-file macros with 32 of their 128 words used.

@@ -54,7 +54,7 @@ Units
 bw_host
 ~~~~~~~
 
-Holds the register file of the interface specification and drives the configuration buses (``cfg_*``, context-major: context ``c``'s field is the slice ``c * W +: W``; windows are ``(c * 4 + w) * W +: W``). A doorbell write of a legal tail gives a one-cycle ``db_valid`` with the context and the new tail. It keeps the first fault of each context from the five fault ports (a fault port has no ready and may fire every cycle), raises ``ctx_kill``, and tracks quiesce. On ``done_valid`` from ``bw_post`` it writes the completion record through its write requester lane, and on its acknowledgement increments ``DONE_COUNT`` and sets ``IRQ.PENDING``. ``cq_room[c]`` is high while context ``c`` has at most two completions queued. ``bw_cmd`` starts a layer's first work unit only while it is high, and because a layer starts only after the previous layer's done, at most two more completions can reach the four-entry queue after ``cq_room`` falls, so a completion is never dropped.
+Holds the register file of the interface specification and drives the configuration buses (``cfg_*``, context-major: context ``c``'s field is the slice ``c * W +: W``; windows are ``(c * 4 + w) * W +: W``). A doorbell write of a legal tail gives a one-cycle ``db_valid`` with the context and the new tail. It keeps the first fault of each context from the five fault ports (a fault port has no ready and may fire every cycle), holds a fault of a later layer until the earlier layers have their records (``bw_cmd`` tags its faults with ``fault_layer`` and shows the layer of its descriptor and colptr reads on ``ring_layer`` and ``plan_layer``, ``bw_mpu`` names the lane on ``fault_lane`` and ``bw_rob`` the requester on ``fault_req``), raises ``ctx_kill``, and tracks quiesce. On ``done_valid`` from ``bw_post`` it writes the completion record through its write requester lane, and on its acknowledgement increments ``DONE_COUNT`` and sets ``IRQ.PENDING``. ``cq_room[c]`` is high while context ``c`` has at most two completions queued and no fault held. ``bw_cmd`` starts a layer's first work unit only while it is high, and because a layer starts only after the previous layer's done, at most two more completions can reach the four-entry queue after ``cq_room`` falls, so a completion is never dropped.
 
 bw_cmd
 ~~~~~~

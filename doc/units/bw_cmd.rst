@@ -379,7 +379,9 @@ The first three rows were measured before the gather path of the merged design, 
 Faults, kill and idle
 ---------------------
 
-The unit reports ``DESC_RSV``, ``DESC_CODE``, ``DESC_ALIGN``, ``DESC_RANGE``, ``DESC_CHAIN`` and ``COLPTR``. The first fault of a context is kept until it is reported and then the context stops. Faults of several contexts are reported one per cycle, lowest context first. A read response with an error is dropped, and ``bw_rob`` reports it.
+The unit reports ``DESC_RSV``, ``DESC_CODE``, ``DESC_ALIGN``, ``DESC_RANGE``, ``DESC_CHAIN`` and ``COLPTR``. The first fault of a context is kept until it is reported and then the context stops. Faults of several contexts are reported one per cycle, lowest context first: the pending fault is selected into a register, and its bus address is formed from that register in the next cycle, so ``fault_valid`` rises two cycles after a fault enters its pending register. A read response with an error is dropped, and ``bw_rob`` reports it.
+
+Every fault carries ``fault_layer``, the layer sequence of the interface specification modulo 8. A descriptor fault carries the sequence the descriptor would take (``fetch_seq`` of the ring, which moves only when a descriptor passes its checks), and ``COLPTR`` the sequence of the layer being planned. ``ring_layer`` and ``plan_layer`` show the same two values per context, for the faults that ``bw_mpu`` and ``bw_rob`` report on the ring and plan lanes. Neither changes while such a read is outstanding: a context has at most one descriptor read in flight and its sequence moves only when that read passes, and every colptr read of a layer has returned before its last work unit is dispatched, which is when the next descriptor can be fetched. ``bw_host`` holds a fault of a later layer, and keeps ``cq_room`` of the context low meanwhile, so the scheduler starts no further layer of it.
 
 A context is cleared while ``ctx_kill`` is high or ``cfg_open`` is low. Clearing resets its head, tail, layer sequence, current descriptor, planner state, colptr slots, queue, deficit, corrections, charge and bound in flight, and barrier flag, and withdraws its work unit from the dispatch register. ``bw_marb`` clears the context's reserved beats on the same kill. Responses that still arrive for it are ignored. ``idle[c]`` is registered and is high when the context has no fetch, no current descriptor, no planner state, no queued or waiting work unit, no turn, no outstanding layer and no unreported fault. ``ctx_busy[c]`` is high from the descriptor fetch until the layer's completion.
 
@@ -405,6 +407,8 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
      - twelve random layers on three contexts (hubs, empty vertices, sampled, BF16, ``SUM_COEF``, unaligned graph arrays, ``flen_in`` 16 to 1,024) against the model, including charge and read bound, intervals, barrier
    * - ``test_colptr_fault``
      - ``COLPTR`` code and entry address, nothing dispatched past the entry
+   * - ``test_fault_layer``
+     - a ``COLPTR`` fault of a context's second layer carries layer 1, and ``plan_layer`` shows layer 1 for its colptr reads
    * - ``test_kill``
      - kill in mid-layer, idle within 50 cycles, the other context exact, reopen
    * - ``test_fairness``
@@ -463,7 +467,7 @@ Not done
 * The in-flight limit and the reservation were checked by the unit bench, the checker and the proof with retire reports of free timing. No top-level test of the project runs a read-limited context. One probe run outside the project (rate 8, depth 512, a 300-vertex INT8 layer beside an unlimited context) matched the model's outputs and stayed within the reservations and the read-rate bound, which is the only check of ``RD_BEATS`` against ``bw_edge`` and ``bw_gather`` (see the known issues).
 * After each large aggressor work unit the engine sat idle for up to about 3,000 cycles in the victim run, while the next work unit's edges and features were fetched, although that work unit had been dispatched long before. This lies after ``bw_cmd`` and was not investigated here.
 * Under the aggressor's memory traffic the victim's first work unit reached its queue 663 cycles after the victim was posted in the probe with the limit and 2,196 cycles in the probe without it, against 542 alone. The planner keeps four 128-byte colptr blocks per context, so a layer's planning waits for memory round trips when the ports are busy.
-* The unit was synthesized alone with the unit synthesis script of ``make pnr`` at the slow corner, with the port delays of the unit constraints (see the known issues for the figures). In four such runs, one before and three after the last changes to the reservation sums, the worst path from a register of the unit to a register of the unit lay between -51 ps and +32 ps. It started at ``u_ring.req_idx_reg`` or ``fault_pend_reg`` and ended at ``u_ring.req_off_reg`` or ``fault_addr_reg``, and it moved between runs of nearly the same logic. Those two paths were not changed. Paths that start at an input port fail in that run, because the constraints give every port 40% of the period; at the top level those inputs come from registers of other units, and the full-size synthesis has not been repeated. The read bound's last stage adds five terms and compares with the depth in one cycle.
+* The unit was synthesized alone with the unit synthesis script of ``make pnr`` at the slow corner, with the port delays of the unit constraints (see the known issues for the figures). In four such runs, one before and three after the last changes to the reservation sums, the worst path from a register of the unit to a register of the unit lay between -51 ps and +32 ps. It started at ``u_ring.req_idx_reg`` or ``fault_pend_reg`` and ended at ``u_ring.req_off_reg`` or ``fault_addr_reg``, and it moved between runs of nearly the same logic. The path from ``fault_pend_reg`` to ``fault_addr_reg`` (-199 ps in the last full-size synthesis) now has a register between the pick and the address add. The unit was not synthesized again after that change. Paths that start at an input port fail in that run, because the constraints give every port 40% of the period; at the top level those inputs come from registers of other units, and the full-size synthesis has not been repeated. The read bound's last stage adds five terms and compares with the depth in one cycle.
 * Line coverage was measured once by hand under Verilator before the reservation was added: 643 of 652 annotated lines (98%) of ``bw_cmd`` and its leaf modules. It was not measured again.
 * The bench starts from a random two-state initial state of ``bw_cmd`` only. Reset is tested with the memory and engine models reset at the same time, as the interface specification requires.
 * The planner takes at most one colptr entry per cycle, with two idle cycles per 64-byte beat and four 128-byte blocks of prefetch per context. Layers with very small rows and low degree can outrun it.

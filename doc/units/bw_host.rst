@@ -1,7 +1,7 @@
 bw_host
 =======
 
-The host block holds the register file of the interface specification, turns register writes into doorbells, context state and configuration buses, keeps the first fault of every context, tracks quiesce, and writes completion records. It is split into three files: ``bw_host.v`` (register port, registers, context state), ``bw_host_fault.v`` (lowest fault code of eight reports) and ``bw_host_cq.v`` (completion queue writer).
+The host block holds the register file of the interface specification, turns register writes into doorbells, context state and configuration buses, keeps the first fault of every context, tracks quiesce, and writes completion records. It is split into five files: ``bw_host.v`` (register port, global registers, context state, the layer of each fault report), ``bw_host_config.v`` (the configuration registers of one context, their copies and read data), ``bw_host_held.v`` (the raise and hold of one context's faults), ``bw_host_fault.v`` (lowest key of several fault reports) and ``bw_host_cq.v`` (completion queue writer).
 
 Register port
 -------------
@@ -26,8 +26,11 @@ Context state
      - the first fault of an open context, an abort, ``QUIESCE.REQ``, or closing an open context
      - reopening, or reset
    * - fault code and address
-     - the first fault while open and no fault is held
+     - the first fault raised while open and no fault is recorded
      - reopening, or reset
+   * - held fault
+     - a fault of a later layer than the one being completed, while open and live
+     - its raise, a kill, a fault raised for an earlier layer, or reset
    * - quiesced
      - ``kill`` and every unit idle for the context in this and the previous cycle
      - reopening, or any unit not idle
@@ -43,7 +46,27 @@ Context state
 Faults
 ------
 
-Each context compares eight reports in one cycle: the five fault ports (``bw_cmd``, ``bw_edge``, ``bw_mpu`` and both ``bw_rob``) and the host's own ``RING_TAIL``, ``ABORT`` and ``CQ_ERR``. The lowest code wins, the lower report on a tie, and is recorded when the context is open and holds no fault. Every pair of reports is compared in one step, and the winner selects its code and address, so a report meets one compare before the fault registers. ``ABORT`` is raised by a write of ``CTRL.ABORT`` to an open context, by the write that sets ``QUIESCE.REQ``, and in every cycle while ``REQ`` stays set. ``RING_TAIL`` is raised by a doorbell whose whole 32-bit written value is at or above the effective ``RING_SIZE``, and that value is the fault address.
+Each context takes eight reports in one cycle: the five fault ports (``bw_cmd``, ``bw_edge``, ``bw_mpu`` and both ``bw_rob``) and the host's own ``RING_TAIL``, ``ABORT`` and ``CQ_ERR``. ``ABORT`` is raised by a write of ``CTRL.ABORT`` to an open context, by the write that sets ``QUIESCE.REQ``, and in every cycle while ``REQ`` stays set. ``RING_TAIL`` is raised by a doorbell whose whole 32-bit written value is at or above the effective ``RING_SIZE``, and that value is the fault address.
+
+Every report is given the layer it belongs to, modulo 8, as the interface specification numbers them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Report
+     - Layer
+   * - ``bw_cmd``
+     - ``cmd_fault_layer``: the layer a faulting descriptor would start, or the layer being planned for ``COLPTR``
+   * - ``bw_mpu`` on the ring or plan lane, ``bw_rob`` for a read of the ring or plan requester
+     - ``ring_layer`` or ``plan_layer`` of the context from ``bw_cmd``, which does not change while such a read is outstanding
+   * - ``bw_mpu`` on the host write lane, ``bw_rob`` for a write of the host requester, ``CQ_ERR``, ``RING_TAIL``, ``ABORT``
+     - the layer being completed, ``DONE_COUNT`` modulo 8
+   * - every other report (``bw_edge``, edge, gather, combination and output traffic)
+     - the count of ``done_valid`` pulses of the context since it was opened, modulo 8
+
+The last rule holds because ``bw_cmd`` starts no work unit of a layer before the done of the layer before it, so the engines and their traffic serve only the layer after the last done. At most six layers of a context are ahead of ``DONE_COUNT`` (four queued completions, the record in flight, the running layer and the next descriptor), so three bits tell them apart.
+
+``bw_host_held`` sorts the reports by their distance from the layer being completed. Reports at distance zero, and the held fault once ``DONE_COUNT`` reaches its layer, are raised together: the lowest code wins, the lower report on a tie, and the winner is recorded when the context is open and has no fault recorded. Every pair of reports is compared in one step, and the winner selects its code and address. Reports of later layers are compared on their distance and code together, and the winner is held if no fault is held or if it is of an earlier layer than the held one. A raise, a kill or a close drops the held fault. While a fault is held, ``cq_room`` of the context is low, so ``bw_cmd`` starts no further layer, and while it is due the completion writer does not start the context's next record, which would be the record of the faulting layer. The raise kills the context in the next cycle, and the queued record is then dropped with the context's other completions.
 
 Completion records
 ------------------
@@ -90,8 +113,10 @@ The unit bench is ``dv/units/host`` (``make bench-unit_host`` with ``dv/units/ho
      - ``RING_SIZE`` and ``CQ_SIZE`` of 0 read back 0 and act as 1
    * - ``test_zz_checkers_quiet``
      - no bound checker assertion failed in the tests before it
+   * - ``test_held_faults``
+     - a fault of layer 2 held behind the record of layer 0, a fault of the same layer dropped, one of layer 1 taking its place and raised by the record of layer 0 with no further record, an abort while a fault is held recording ``ABORT``, a reopen and a reset leaving no fault for the next use, and a fault of the layer being completed raised at once over a held one
 
-The bound checker ``dv/checkers/bw_host_checker.sv`` holds the handshake, kill, doorbell and completion-queue properties.
+The bound checker ``dv/checkers/bw_host_checker.sv`` holds the handshake, kill, doorbell and completion-queue properties. For held faults it asserts that a fault report either kills the context in the next cycle or leaves a fault held, that a held fault is never kept by a closed or killed context and keeps ``cq_room`` low, that a due fault kills the context in the next cycle, and that no record of the context starts while its fault is due.
 
 Known limits
 ------------

@@ -6,11 +6,12 @@ The memory protection unit checks every request of every requester lane against 
 Check stage
 -----------
 
-Each lane first holds an accepted request for one cycle in an input register, so the window check starts from a register and not from the requester's logic. Behind it is one registered check stage with a skid entry. The input register empties whenever the skid entry is free, so a lane takes one request per cycle, and its ``s_*_ready`` is formed from registers only (input register empty or skid entry free). Its fields load in every cycle in which it can take a request, so a requester's ``s_*_valid`` reaches only the valid bit of the input register. A lane holds at most three requests. In the cycle a request leaves the input register, the lane selects the window by context and window number (write lanes always use feat_out), and computes
+Each lane first holds an accepted request for one cycle in an input register, so the window check starts from a register and not from the requester's logic. Behind it are a select register and one registered check stage with a skid entry. The input register and the select register advance whenever the skid entry is free or they are empty, so a lane takes one request per cycle, and its ``s_*_ready`` is formed from registers only. The fields of the input register load in every cycle in which it can take a request, so a requester's ``s_*_valid`` reaches only the valid bit of the input register. A lane holds at most four requests. In the cycle a request leaves the input register, the lane selects the window by context and window number (write lanes always use feat_out), the context's QoS and StreamID, and the request's extent ``offset / 64 + beats``, where ``beats`` is 1 or 2 for a read and ``len + 1`` for a write burst, and registers them. In the cycle it leaves the select register, the lane computes
 
 * the bus address, ``base * 64 + offset``, truncated to 48 bits;
-* the pass bit, ``offset / 64 + beats <= len``, where ``beats`` is 1 or 2 for a read and ``len + 1`` for a write burst;
-* the context's QoS and StreamID.
+* the pass bit, extent ``<= len``.
+
+The window select and the address add did not fit one cycle together (-189 ps in the last full-size synthesis), so the select register adds one cycle to every request between a requester and ``bw_marb``.
 
 These are stored with the request. The entry at the head of the stage then leaves in exactly one of three ways.
 
@@ -41,7 +42,7 @@ A request of a killed context is never newly shown on ``m_*``. The write lanes s
 Faults
 ------
 
-Several lanes may hold a failing head in one cycle. A round-robin arbiter grants one per cycle, and the granted entry is consumed and reported in the next cycle on ``fault_*`` with ``WINDOW``, the context and the bus address. The others keep their entries until granted, so no fault is lost. A failing entry whose context is killed while it waits is dropped without a report, which is correct because ``bw_host`` keeps only the first fault of a context.
+Several lanes may hold a failing head in one cycle. A round-robin arbiter grants one per cycle, and the granted entry is consumed and reported in the next cycle on ``fault_*`` with ``WINDOW``, the context, the bus address and the lane (``fault_lane``, reads 0 to 4 and writes 5 and 6), from which ``bw_host`` tells the layer of the fault. The others keep their entries until granted, so no fault is lost. A failing entry whose context is killed while it waits is dropped without a report, which is correct because ``bw_host`` keeps only the first fault of a context.
 
 Write data
 ----------
@@ -51,7 +52,7 @@ Each write lane has a four-entry decision queue. A burst that leaves the stage p
 Idle
 ----
 
-``idle[c]`` is low while any lane holds a request of context ``c`` in its input register or its stage, or a write lane owes data beats of a burst of ``c``. It is formed from registers only.
+``idle[c]`` is low while any lane holds a request of context ``c`` in its input register, its select register or its stage, or a write lane owes data beats of a burst of ``c``. It is formed from registers only.
 
 State
 -----
@@ -113,11 +114,11 @@ The unit bench is ``dv/units/mpu`` (``make bench-unit_mpu`` with ``dv/units/mpu/
 
 The bound checker ``dv/checkers/bw_mpu_checker.sv`` holds the properties as concurrent SVA: no address outside a window of its context reaches ``m_*``, QoS and StreamID belong to the context, no new request of a killed context is shown, requests are held until taken, data never precedes its burst, faults carry ``WINDOW`` and belong to live contexts, and nothing is shown or accepted in reset.
 
-The same properties are written for SymbiYosys in ``formal/bw_mpu_lane_formal.sv`` (one lane: window, kill, hold, nothing created, at most three held, QoS and StreamID) and ``formal/bw_mpu_formal.sv`` (whole unit: fault code, live-context faults, kill, hold, data after burst, reset), run by ``formal/bw_mpu.sby`` with the tasks ``lane`` and ``unit``. Both are bounded proofs. The lane task runs to a depth of 8 cycles in ``make formal`` and the unit task to 8, with window bases and lengths below 256 granules and offsets below 64 KB, and configuration fixed over the trace. Both tasks pass. The lane task passed to a depth of 10 in about 21 minutes, which is too long for CI, so ``make formal`` runs it to 8 (about 7 minutes, and 23 minutes in the run after the input register fields were made to load without the valid, on a host shared with other jobs). The unit task takes about one minute with one solver thread. As a check of the harnesses, a deliberate fault applied to a copy of the RTL (one granule too many allowed) fails the lane task at step 3, and another (data beats not held back by their decision) fails the unit task at step 2.
+The same properties are written for SymbiYosys in ``formal/bw_mpu_lane_formal.sv`` (one lane: window, kill, hold, nothing created, at most four held, QoS and StreamID) and ``formal/bw_mpu_formal.sv`` (whole unit: fault code, live-context faults, kill, hold, data after burst, reset), run by ``formal/bw_mpu.sby`` with the tasks ``lane`` and ``unit``. Both are bounded proofs. The lane task runs to a depth of 8 cycles in ``make formal`` and the unit task to 8, with window bases and lengths below 256 granules and offsets below 64 KB, and configuration fixed over the trace. Both tasks pass. The lane task passed to a depth of 10 in about 21 minutes, which is too long for CI, so ``make formal`` runs it to 8 (about 7 minutes, and 23 minutes in the run after the input register fields were made to load without the valid, on a host shared with other jobs). The unit task takes about one minute with one solver thread. As a check of the harnesses, a deliberate fault applied to a copy of the RTL (one granule too many allowed) fails the lane task at step 3, and another (data beats not held back by their decision) fails the unit task at step 2.
 
 Known limits
 ------------
 
 * The formal runs are bounded model checks only, at the depths and sizes given above. No induction proof was attempted.
-* The window mux, the 48-bit address add and the pass compare sit in one cycle. The unit layout of ``make pnr UNIT=bw_mpu`` meets setup and hold at both corners (see the layout guide), but its unit synthesis alone misses by up to 98 ps from ``cfg_win_base`` into the check stage, because the unit constraints give that input 40% of the period. In the block the window bases come from registers of ``bw_host``, and only ``make synth`` times that path.
+* The window mux now has a register stage of its own before the 48-bit address add and the pass compare. Neither ``make synth`` nor ``make pnr UNIT=bw_mpu`` was run again after this change, so the layout figures of the layout guide are those of the lane before it.
 * A window whose base plus length passes the top of the 48-bit bus address space wraps, and the check does not catch it. The bus address is truncated to 48 bits.

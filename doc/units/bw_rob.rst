@@ -1,7 +1,7 @@
 bw_rob
 ======
 
-The port tracker sits between ``bw_marb`` and one AXI4 memory port. It gives each read a slot and an AXI ID, issues the read, and routes every returning beat to its requester lane with the context, tag and beat index of the read. It also issues write bursts, forwards their data, and routes each write response. Error responses become faults of the context that issued the transaction, and a killed context's transactions are drained without reaching its requesters. ``bw_gnn`` has one instance per port.
+The port tracker sits between ``bw_marb`` and one AXI4 memory port. It gives each read a slot and an AXI ID, issues the read, and routes every returning beat to its requester lane with the context, tag and beat index of the read. It also issues write bursts, forwards their data, and routes each write response. Error responses become faults of the context that issued the transaction, and a killed context's transactions are drained without reaching its requesters. ``bw_gnn`` has one instance per port. The read path, the per-context counts, the faults and the idle flags are in ``bw_rob.v``, and the write path (AW and W slices, the burst and tracking queues, the routing of write responses) is in ``bw_rob_write.v``.
 
 Reads
 -----
@@ -10,7 +10,7 @@ Each of the 32 read IDs owns four slots, so there are 128 slots. Slot ``s`` is `
 
 An accepted read first waits one cycle in an input register, so slot allocation starts from a register and not from the arbiter logic of ``bw_marb``. It is allocated from there in the next cycle unless the AR register slice is full. The ID of the next read is picked one cycle ahead and registered: the first ID with a free slot, searching from the ID after the one in use, which stays picked while no read uses it. The search uses the ID counts before the current cycle, rotated to start after the ID in use, and that ID itself comes last with the current cycle's read counted. A slot freed in the current cycle is seen one cycle later, which delays a read by one cycle only when every ID was full. Successive reads therefore spread over all IDs, and beats of different IDs can be interleaved by the memory.
 
-``s_ar_ready`` is high when the input register is empty or its read is allocated in this cycle, the picked ID has room, and fewer than 128 slots are in use or promised to the read in the input register. It comes from registers only. The free count moves only with the allocation from the input register and the last beat of a slot, and ``s_ar_ready`` compares it with the input register's valid bit, so ``s_ar_valid`` reaches only the input register's valid bit and the idle flags. The fields of the input register load in every cycle in which it can take a read. A read whose context has ``ctx_kill`` high when it reaches the tracker is accepted and dropped: it takes no slot and issues no AR. A read killed while it waits in the input register still takes its slot and issues its AR, with the slot marked drop, so its beats are discarded as they return.
+``s_ar_ready`` is high when the input register is empty or its read is allocated in this cycle, the picked ID has room, and fewer than 128 slots are in use or promised to the read in the input register. It comes from registers only. The free count moves only with the allocation from the input register and the last beat of a slot, and ``s_ar_ready`` compares it with the input register's valid bit, so ``s_ar_valid`` reaches only the input register's valid bit. The fields of the input register load in every cycle in which it can take a read. A read whose context has ``ctx_kill`` high when it reaches the tracker is accepted and dropped: it takes no slot and issues no AR. A read killed while it waits in the input register still takes its slot and issues its AR, with the slot marked drop, so its beats are discarded as they return.
 
 .. list-table:: Read state
    :header-rows: 1
@@ -93,7 +93,7 @@ A beat whose burst belongs to a context with ``ctx_kill`` high leaves with ``wst
 Faults
 ------
 
-A read beat with SLVERR or DECERR that is not dropped faults its context with ``RD_ERR`` and the address of the read. A write response with SLVERR or DECERR faults its context with ``WR_ERR`` and the address of the burst, unless the context is killed. Each context has one fault register. An error sets it only when it is empty, so the first error of a context is kept and later ones are discarded until it has left. A read error wins over a write error of the same context in the same cycle. One held fault per cycle leaves on the fault port, taken in turn from the context after the last one sent, so every held fault leaves within eight cycles.
+A read beat with SLVERR or DECERR that is not dropped faults its context with ``RD_ERR`` and the address of the read. Every fault also names the requester of its read or burst on ``fault_req``, from which ``bw_host`` tells the layer of the fault. A write response with SLVERR or DECERR faults its context with ``WR_ERR`` and the address of the burst, unless the context is killed. Each context has one fault register. An error sets it only when it is empty, so the first error of a context is kept and later ones are discarded until it has left. A read error wins over a write error of the same context in the same cycle. One held fault per cycle leaves on the fault port, taken in turn from the context after the last one sent, so every held fault leaves within eight cycles.
 
 .. list-table:: Latency
    :header-rows: 1
@@ -125,7 +125,7 @@ Kills and idle
 
 While ``ctx_kill[c]`` is high, every valid slot of ``c`` is marked drop. The mark is set in the cycle after the kill is seen and stays until the slot frees, even if the kill falls again. A beat of a dropped slot, or of a slot whose context is killed in the lookup cycle, is discarded, and the slot frees on its last beat as usual. A kill therefore retires a context's reads as fast as the memory returns them.
 
-``idle[c]`` is registered from the state after the current cycle. It is high when ``c`` has no slot in use, no read in the input register, no burst between acceptance and response and no held fault, and no read or burst of ``c`` is accepted, no beat of ``c`` is in its lookup cycle and no error of ``c`` is on its way to the fault register in the current cycle. A read accepted in the cycle before a kill therefore keeps ``idle[c]`` low from the first cycle of the kill.
+``idle[c]`` is high when ``c`` has no slot in use, no read in the input register, no burst between acceptance and response and no held fault, and no read of ``c`` is allocated a slot, no beat of ``c`` is in its lookup cycle and no error of ``c`` is on its way to the fault register in the current cycle. Most of it is registered from the state after the current cycle. The read in the input register and a burst accepted in the cycle before clear the flag after their own registers instead, so the request valids of ``bw_marb`` do not reach the idle flops (that path missed the clock by 406.2 ps in the last full-size synthesis, from the arbiter's entry flags). The flag shows a read or burst from the cycle after its acceptance, as before, so the timing of ``STATUS.QUIESCED`` does not change. A read accepted in the cycle before a kill therefore keeps ``idle[c]`` low from the first cycle of the kill.
 
 Reset
 -----
