@@ -320,6 +320,8 @@ Tests
      - a dropped marker that counts two windows arrives while the second window's rows are still held back: it waits at the head of the edge stage, then retires both windows once the killed rows are taken, and another context's work behind it is correct
    * - ``test_kill_half_reuse``
      - a killed context's edges and interval-closing marker reach the edge stage after another context's new interval has taken the half that the kill freed: the marker clears nothing and the new interval's beats are correct
+   * - ``test_kill_shown_behind_pinned``
+     - another context's last rows wait at the decision register for slots its own first window pins while its edges are held, and a context killed with a row transfer shown behind them must be idle within 200 cycles; fails, because transfers already in the head register or the selection queue still wait (known issues)
    * - ``test_kill_offered_read``
      - a context is killed while its read waits on a stalled ``m_rd_ready``: the read stays offered and unchanged for 30 cycles, is the next read taken, and every credit and fill entry comes back while another context runs on
    * - ``test_reset_mid_traffic``

@@ -1020,6 +1020,87 @@ async def test_kill_windows(dut):
 
 
 @cocotb.test()
+async def test_kill_shown_behind_pinned(dut):
+    """A row transfer of a killed context that waits behind another context's rows, which wait
+    for slots that context's own first window pins while its edges are held, is taken and dropped
+    at once, and its window is counted after those rows"""
+    bench, rng, victim, other = await kill_setup(dut, 79, 2048)
+    height = window_height(500, 0)
+
+    # Context 6 fills two windows and ends with four rows in a third, on the slots of its first
+    columns = []
+    for v in range(64):
+        sources = set(rng.randrange(0, 2 * height) for _ in range(8))
+        if v < 4:
+            sources |= {v, 2 * height + v}
+        columns.append(column_terms(list(enumerate(sorted(sources))), v, False))
+    expected_other = bench.work_unit(other, columns, 0, 1, bench.serial, None)
+    bench.serial += 1
+    victim_serial = bench.serial
+    bench.work_unit(victim, random_columns(rng, 8, 2, 64), 1, 1, bench.serial, None)
+    bench.serial += 1
+
+    # Wait until a victim transfer is shown behind rows of context 6 held at the decision register
+    waited = 0
+    for _ in range(20_000):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        shown = int(dut.s_row_valid.value)
+        owner = (int(dut.s_row_info.value) >> FIELD_CTX_LOW) & 7 if shown else None
+        held = not int(dut.r2_free.value) and int(dut.r2_ctx_reg.value) == 6
+        if owner == 3 and not int(dut.s_row_ready.value) and held:
+            waited += 1
+            if waited == 50:
+                break
+        else:
+            waited = 0
+    assert waited == 50, "no transfer of context 3 waited behind held rows of context 6"
+    await RisingEdge(dut.clk)
+    taken = bench.row_index
+    windows = len([i for i in bench.window_rows[victim_serial] if i <= taken])
+    cocotb.log.info(f"context 3 shown behind context 6 at transfer {taken}, {windows} of its windows shown")
+
+    # Kill: later victim rows are not sent, and its edges become one dropped marker
+    bench.kill = 1 << 3
+    dut.ctx_kill.value = bench.kill
+    start = bench.cycle
+    bench.rows_in = bench.rows_in[:taken + 1] + [entry for entry in bench.rows_in[taken + 1:]
+                                                  if (entry[2] >> FIELD_CTX_LOW) & 7 != 3]
+    kept = [entry for entry in bench.edges_in[bench.edge_index:] if (entry[1] >> FIELD_CTX_LOW) & 7 != 3]
+    bench.edges_in = bench.edges_in[:bench.edge_index] + kept + [dropped_marker(3, windows)]
+
+    idle_cycle = None
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if (int(dut.idle.value) >> 3) & 1:
+            idle_cycle = bench.cycle
+            break
+    assert idle_cycle is not None, "context 3 stayed busy behind the held rows of context 6"
+    assert not int(dut.r2_free.value), "the rows of context 6 were no longer held at the kill"
+    cocotb.log.info(f"context 3 idle {idle_cycle - start} cycles after the kill, context 6 still held")
+
+    # Release the edges of context 6, which then finishes against the model
+    await RisingEdge(dut.clk)
+    bench.hold_edges = False
+    while len([o for o in bench.out if o["marker"] and (o["info"] >> FIELD_CTX_LOW) & 7 == 6]) < 1:
+        await RisingEdge(dut.clk)
+        assert bench.cycle - start < 50_000, "context 6 did not finish after the kill"
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+    await Timer(1, unit="ps")
+    assert not [o for o in bench.out if (o["info"] >> FIELD_CTX_LOW) & 7 == 3], "a beat of the killed context left"
+    assert int(dut.row_windows_reg.value) == int(dut.retired_windows_reg.value), \
+        f"window counts differ: {int(dut.row_windows_reg.value)} counted, {int(dut.retired_windows_reg.value)} retired"
+    assert int(dut.credit_reg.value) == CREDITS, f"{int(dut.credit_reg.value)} of {CREDITS} read credits back"
+    layers = {info: other for _, info in expected_other}
+    check_output(bench, expected_other, layers, 0)
+    bench.kill = 0
+    dut.ctx_kill.value = 0
+    checker_clean(dut)
+
+
+@cocotb.test()
 async def test_kill_half_reuse(dut):
     """A killed context's interval-closing marker reaches the edge stage only after another context's new
     interval has taken the half that the kill freed; the marker must not clear that half"""
