@@ -12,8 +12,6 @@ Failing tests and missed targets
 
    * - Test or target
      - Reason
-   * - ``unit_gather.test_kill_shown_behind_pinned``
-     - A killed context whose row transfers reached the head register or the selection queue of bw_gather behind another context's rows, which wait at the decision register for slots that context's own first window pins while its edges are held, stays busy until those rows decide. Only the transfers that bw_edge shows and the next-transfer register are dropped at once. Dropping a killed head register that cannot move on, with the next transfer behind it, still left the context busy in this test, by reasoning through its groups in the selection queue (not traced), and was not kept. A complete fix drops killed groups anywhere in the row stage and carries their window counts to the next older item, or marks stale items by a per-context open count so that they no longer keep the context busy.
    * - Read-port utilization, ``top_targets.test_port_utilization``
      - The target is 85% of aggregation cycles, and the measure reads 69.7% on the merged design after the second attempt at the third design of the aggregation path (``make bench-top_targets``; 53.0% after the first attempt, 37.3% before the third design, 21.0% in the first build). The second attempt counts a work unit at half in the owed time once its row pass has ended (INT8 rows that bw_gather can pair, ``nv`` at most the window height), streams a work unit whose rows fit one window in a single pass of bw_edge at four terms per cycle, and lets the second run of a pair beat go on into the next beat. A probe of dispatch, row-pass and retire times shows the remaining limit in bw_edge: its row passes run one after another in dispatch order, so the rows of the first unit of the second interval are requested only after the mostly resident rows of units 2 and 3 have been scanned (design review, case R3-1). A row pass ahead of the scan, or of work units not yet dispatched, is not built. The same measure reads 41.5% at flen_in 16 (``top_targets.test_port_utilization_flen_16``, reported) and 75.6% at flen_in 500 (``make bench-top_long``, ``test_port_utilization_flen_500``, 61.2% before the third design).
    * - ``top_split.test_victim_two_aggressors``
@@ -169,7 +167,7 @@ Weaknesses
 * The single-window pass of bw_edge now reads its RAMs at the cursor's beat, and its reduced unit meets the clock in layout. The full-size ``make synth`` fails worst in bw_edge (-606.1 ps, 50,639 endpoints), on paths from the rowidx RAM's read register to the window end of the scan.
 * A fault of the edge, gather, combination or output traffic is taken to belong to the layer after the context's last done, because the scheduler starts no work unit of a layer before the done of the layer before it. A read of a layer whose error response arrives after that layer's done would be held as a fault of the next layer. No unit reads for a layer after its done, by reasoning, and no test makes one.
 * The layer tag of a fault is three bits, which tells apart the seven layers a context can have between its last record and its next descriptor (interface specification, Faults of a later layer). No test fills all four completion slots with a descriptor fault held.
-* A killed context's row transfer already in the head register or the selection queue of bw_gather, and an edge entry already in its edge stage, still wait behind another context's rows and entries, so only the transfers that bw_edge shows, and the next-transfer register, no longer keep a killed context busy. ``unit_gather.test_kill_shown_behind_pinned`` builds that case and fails (listed above). ``top_kill_stall.test_kill_behind_full_slots`` kills a context whose own rows wait for slots that another context's windows pin, which the kill releases, and it passed on the design before the change as well (run on a copy), so it does not show the change. Two top-level probes that tried to show a killed context's transfer behind another context's held rows never reached that state in 40,000 cycles.
+* ``top_kill_stall.test_kill_behind_full_slots`` kills a context whose own rows wait for slots that another context's windows pin, which the kill releases, and it passed on the design before the gather kill rule as well (run on a copy), so it does not show the rule. Two top-level probes that tried to hold a killed context's transfer behind another context's held rows never reached that state in 40,000 cycles, so only ``unit_gather.test_kill_shown_behind_pinned`` covers it.
 * bw_post holds back the completion of a context after an error write response (design review, case L3). ``post_unit.test_write_error`` checks it in the unit, and the release probe's seeds that showed it (104 and 124 of ``top_release_long``) pass since, but no directed top-level test puts the error on a layer's last write.
 * The swap of a continued pair run in bw_agg adds a path from the upper cores' lane sums into the lower cores' adders. ``make synth UNIT=bw_agg_core`` reads -125.7 ps on 210 endpoints against -53.8 ps on 27 before the change (design review, case E5). The whole of bw_agg with the swap and the reorder window has not been synthesized.
 * The reorder window's outputs arrive at up to 22% of the period in a synthesis of the window alone, run by hand outside the make targets (+275 ps of slack, 32,484 cells), and the engine input logic behind them (partial-row request, ``s_feat_ready``) has not been timed with it. Its RAM maps to 33 register-file macros with 32 of their 128 words used.

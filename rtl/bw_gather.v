@@ -164,6 +164,7 @@ module bw_gather (
 
   // Row stage, head transfer register
   reg                 r1_valid_reg;
+  reg                 r1_dead_reg;
   reg [LANES*24-1:0]  r1_rows_reg;
   reg [LANES-1:0]     r1_pending_reg;
   reg                 r1_last_reg;
@@ -171,7 +172,9 @@ module bw_gather (
   reg [11:0]          r1_bytes_reg;
 
   wire [`BW_CTX_W-1:0] r1_ctx         = r1_info_reg[`BW_WUI_CTX];
-  wire                 r1_killed      = ctx_kill[r1_ctx];
+  // A transfer or group stays dead once its context has been seen killed, so that it is
+  // still dropped after a reopen and never keeps the reopened context busy
+  wire                 r1_killed      = ctx_kill[r1_ctx] || r1_dead_reg;
   wire [6+SLOT_W-1:0]  r1_geometry    = geometry(r1_info_reg);
   wire                 r1_geometry_ok = geometry_valid_reg && (r1_geometry == {geometry_stride_reg, geometry_mask_reg});
   // Rows of the second half start half the buffer further on, so the two intervals in flight
@@ -181,6 +184,7 @@ module bw_gather (
 
   // Next transfer register
   reg                 r0_valid_reg;
+  reg                 r0_dead_reg;
   reg [LANES*24-1:0]  r0_rows_reg;
   reg [LANES-1:0]     r0_pending_reg;
   reg                 r0_last_reg;
@@ -192,7 +196,8 @@ module bw_gather (
   // to one window and one work unit and never share a slot. The half offset is a multiple of
   // 64 slots, so the bank of a slot is the low bits of its row.
   wire [2*LANES*24-1:0] all_rows    = {r0_rows_reg, r1_rows_reg};
-  wire                  r0_joins    = r0_valid_reg && !r1_last_reg &&
+  wire                  r0_dead     = ctx_kill[r0_info_reg[`BW_WUI_CTX]] || r0_dead_reg;
+  wire                  r0_joins    = r0_valid_reg && !r1_last_reg && (r0_dead == r1_killed) &&
                                       (r0_info_reg[`BW_WUI_CTX] == r1_ctx) &&
                                       (r0_info_reg[`BW_WUI_HALF] == r1_info_reg[`BW_WUI_HALF]);
   wire [2*LANES-1:0]    all_pending = {r0_joins ? r0_pending_reg : {LANES{1'b0}},
@@ -211,10 +216,11 @@ module bw_gather (
 
   // Row stage, decision register, shared by the banks
   reg                  r2_last_reg;
+  reg                  r2_dead_reg;
   reg [`BW_CTX_W-1:0]  r2_ctx_reg;
   reg                  r2_half_reg;
   reg [31:0]           r2_base_reg;
-  wire                 r2_killed = ctx_kill[r2_ctx_reg];
+  wire                 r2_killed = ctx_kill[r2_ctx_reg] || r2_dead_reg;
 
   // Row stage, selection queue of two groups, shared fields. The queue takes a group whenever
   // it has room, so the transfer registers and s_row_ready do not wait on the decision.
@@ -222,6 +228,7 @@ module bw_gather (
   reg                  select_write_reg;
   reg                  select_read_reg;
   reg                  select_last_reg [0:1];
+  reg                  select_dead_reg [0:1];
   reg [`BW_CTX_W-1:0]  select_ctx_reg  [0:1];
   reg                  select_half_reg [0:1];
   reg [31:0]           select_base_reg [0:1];
@@ -269,7 +276,7 @@ module bw_gather (
   // context never keeps the killed one busy. The window either may end is still counted in
   // stream order: live transfers wait until every row ahead of it has decided.
   wire             row_shown_killed = s_row_valid && ctx_kill[s_row_info[`BW_WUI_CTX]];
-  wire             r0_drop   = r0_valid_reg && ctx_kill[r0_info_reg[`BW_WUI_CTX]] && !r0_joins &&
+  wire             r0_drop   = r0_valid_reg && r0_dead && !r0_joins &&
                                (r0_pending_reg != {LANES{1'b0}});
   wire             r0_shift  = r1_retire && r0_valid_reg && (r0_left != {LANES{1'b0}}) && !r0_drop;
   reg  [WINDOW_W-1:0] row_dropped_windows_reg;
@@ -650,6 +657,11 @@ module bw_gather (
       fill_valid_reg      <= {FILLS{1'b0}};
       r1_valid_reg        <= 1'b0;
       r0_valid_reg        <= 1'b0;
+      r1_dead_reg         <= 1'b0;
+      r0_dead_reg         <= 1'b0;
+      r2_dead_reg         <= 1'b0;
+      select_dead_reg[0]  <= 1'b0;
+      select_dead_reg[1]  <= 1'b0;
       select_count_reg    <= 2'd0;
       select_write_reg    <= 1'b0;
       select_read_reg     <= 1'b0;
@@ -705,13 +717,17 @@ module bw_gather (
       end
 
       // Head transfer: the next one moves up when the head is taken, else a new one comes in
+      r1_dead_reg <= r1_killed;
+      r0_dead_reg <= r0_dead;
       if (r0_shift) begin
+        r1_dead_reg    <= r0_dead;
         r1_rows_reg    <= r0_rows_reg;
         r1_pending_reg <= r0_left;
         r1_last_reg    <= r0_last_reg;
         r1_info_reg    <= r0_info_reg;
         r1_bytes_reg   <= r0_bytes_reg;
       end else if ((!r1_valid_reg || r1_retire) && row_take) begin
+        r1_dead_reg    <= 1'b0;
         r1_valid_reg   <= 1'b1;
         r1_rows_reg    <= s_row_index;
         r1_pending_reg <= row_lanes;
@@ -726,6 +742,7 @@ module bw_gather (
 
       // Next transfer
       if (row_take && ((r1_valid_reg && !r1_retire) || r0_shift)) begin
+        r0_dead_reg    <= 1'b0;
         r0_valid_reg   <= 1'b1;
         r0_rows_reg    <= s_row_index;
         r0_pending_reg <= row_lanes;
@@ -739,7 +756,14 @@ module bw_gather (
       end
 
       // Selection queue
+      for (i = 0; i < 2; i = i + 1) begin
+        if (ctx_kill[select_ctx_reg[i]]) begin
+          select_dead_reg[i] <= 1'b1;
+        end
+      end
+      r2_dead_reg <= r2_killed;
       if (r1_move) begin
+        select_dead_reg[select_write_reg] <= r1_killed;
         select_last_reg[select_write_reg] <= r1_final &&
             (r1_last_reg || (r0_valid_reg && r0_last_reg && (r0_left == {LANES{1'b0}})));
         select_ctx_reg[select_write_reg]  <= r1_ctx;
@@ -752,6 +776,7 @@ module bw_gather (
         select_read_reg <= !select_read_reg;
         r2_last_reg <= select_last;
         r2_ctx_reg  <= select_ctx;
+        r2_dead_reg <= select_dead_reg[select_read_reg] || ctx_kill[select_ctx];
         r2_half_reg <= select_half;
         r2_base_reg <= select_base;
       end
@@ -831,18 +856,19 @@ module bw_gather (
   reg [`BW_NCTX-1:0] idle_reg;
   always @* begin
     idle_next = ~read_busy;
-    if (r1_valid_reg) begin
+    if (r1_valid_reg && !r1_killed) begin
       idle_next[r1_ctx] = 1'b0;
     end
-    if (r0_valid_reg) begin
+    if (r0_valid_reg && !r0_dead) begin
       idle_next[r0_info_reg[`BW_WUI_CTX]] = 1'b0;
     end
     for (i = 0; i < 2; i = i + 1) begin
-      if ((select_count_reg == 2'd2) || (select_any && (select_read_reg == i[0]))) begin
+      if (((select_count_reg == 2'd2) || (select_any && (select_read_reg == i[0]))) &&
+          !select_dead_reg[i] && !ctx_kill[select_ctx_reg[i]]) begin
         idle_next[select_ctx_reg[i]] = 1'b0;
       end
     end
-    if (r2_valid != {BANKS{1'b0}}) begin
+    if ((r2_valid != {BANKS{1'b0}}) && !r2_killed) begin
       idle_next[r2_ctx_reg] = 1'b0;
     end
     if (job_valid_reg) begin

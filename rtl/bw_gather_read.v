@@ -104,6 +104,7 @@ module bw_gather_read #(
   // Edge entries, kept in a ring of three with the head as the oldest
   reg [ENTRIES-1:0]      entry_marker_reg;
   reg [ENTRIES-1:0]      entry_drop_reg;
+  reg [ENTRIES-1:0]      entry_dead_reg;
   reg [ENTRIES-1:0]      entry_win_last_reg;
   reg [WCOUNT_W-1:0]     entry_windows_reg [0:ENTRIES-1];
   reg [LANES*EDGE_W-1:0] entry_edges_reg   [0:ENTRIES-1];
@@ -138,6 +139,7 @@ module bw_gather_read #(
   reg [LANES*EDGE_W-1:0] in_edges_reg;
   reg [1:0]              in_max_reg;
   reg [`BW_WUI_W-1:0]    in_info_reg;
+  reg                    in_dead_reg;
 
   // Take a shown edge transfer or plain marker of a killed context at once and drop it, so that
   // entries held up by another context never keep the killed one busy. A dropped win_last
@@ -149,6 +151,7 @@ module bw_gather_read #(
   assign s_edge_ready = rst_n && (edge_shown_drop || !in_valid_reg || count_reg != 2'd3);
   wire   edge_accept  = s_edge_valid && s_edge_ready;
   wire   edge_take    = edge_accept && !edge_shown_drop;
+  wire   in_dead      = in_dead_reg || ctx_kill[in_info_reg[`BW_WUI_CTX]];
   wire   in_move      = in_valid_reg && (count_reg != 2'd3);
 
   // Slot, first buffer beat, byte offset and banks of the row of one edge. Rows over a chunk read
@@ -237,7 +240,7 @@ module bw_gather_read #(
       age_marker[k]      = entry_marker_reg[age_entry[k]];
       age_win_last[k]    = entry_win_last_reg[age_entry[k]];
       age_ctx[k]         = age_info[`BW_WUI_CTX];
-      age_killed[k]      = ctx_kill[age_ctx[k]];
+      age_killed[k]      = ctx_kill[age_ctx[k]] || entry_dead_reg[age_entry[k]];
       age_half[k]        = age_info[`BW_WUI_HALF];
       age_bytes[k]       = age_info[`BW_D_FMT] ? {age_info[`BW_D_FLEN_IN], 1'b0} : {1'b0, age_info[`BW_D_FLEN_IN]};
       age_quad[k]        = !age_info[`BW_D_FMT] && (age_bytes[k] <= QUARTER_BYTES);
@@ -593,6 +596,8 @@ module bw_gather_read #(
       head_reg         <= 2'd0;
       count_reg        <= 2'd0;
       in_valid_reg     <= 1'b0;
+      in_dead_reg      <= 1'b0;
+      entry_dead_reg   <= {ENTRIES{1'b0}};
       edge_carry_reg   <= {WCOUNT_W{1'b0}};
       ready_reg        <= {POSITIONS{1'b0}};
       next_lane_reg    <= 2'd0;
@@ -638,7 +643,16 @@ module bw_gather_read #(
       end else if (in_move) begin
         in_valid_reg <= 1'b0;
       end
+      // Keep a killed entry dead after a reopen, so that it is still dropped and never keeps
+      // its context busy once the kill has been seen
+      for (k = 0; k < ENTRIES; k = k + 1) begin
+        if (ctx_kill[entry_info_reg[k][`BW_WUI_CTX]]) begin
+          entry_dead_reg[k] <= 1'b1;
+        end
+      end
+      in_dead_reg <= edge_take ? edge_shown_killed : in_dead;
       if (in_move) begin
+        entry_dead_reg[load_entry]     <= in_dead;
         entry_marker_reg[load_entry]   <= in_marker_reg;
         entry_drop_reg[load_entry]     <= in_drop_reg;
         entry_win_last_reg[load_entry] <= in_win_last_reg;
@@ -751,11 +765,11 @@ module bw_gather_read #(
   reg [`BW_NCTX-1:0] busy_next;
   always @* begin
     busy_next = beat_busy;
-    if (in_valid_reg && !in_drop_reg) begin
+    if (in_valid_reg && !in_drop_reg && !in_dead) begin
       busy_next[in_info_reg[`BW_WUI_CTX]] = 1'b1;
     end
     for (k = 0; k < ENTRIES; k = k + 1) begin
-      if (age_valid[k] && !entry_drop_reg[age_entry[k]]) begin
+      if (age_valid[k] && !entry_drop_reg[age_entry[k]] && !age_killed[k]) begin
         busy_next[age_ctx[k]] = 1'b1;
       end
     end

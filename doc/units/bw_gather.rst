@@ -172,9 +172,9 @@ Items of a killed context are dropped instead of sent, its fill entries are free
 
 ``bw_edge`` does not send the edges of a killed work unit that it still holds. It sends one dropped marker per killed work unit instead (``s_edge_drop`` high), with ``s_edge_windows`` set to the number of that work unit's windows whose ``win_last`` row transfer has been shown on ``m_row_*`` and whose ``win_last`` edge transfer will not come. A row transfer that is shown is always taken, because killed rows decide without a lookup, but it may be taken after the marker arrives. At the head of the edge stage a marker therefore waits until the row count is at least ``s_edge_windows`` ahead of the retire count, and then retires that many windows in one cycle. A dropped marker then leaves without a beat, whatever ``ctx_kill`` shows, because its context may already have been reopened, and only the context field of its info is read. A dropped marker, and any marker of a killed context, retires its windows but never its interval. The kill has already cleared the valid bits of the killed owner's half, and by the time the marker arrives that half may hold the rows of another context's new interval. ``s_edge_windows`` is zero on every other marker. A kill with thousands of edges queued therefore costs the edge stage one cycle per killed work unit. A window whose rows were only partly taken at the kill has no ``win_last`` row transfer, so neither unit counts it.
 
-A row transfer of a killed context that is shown on ``s_row_*`` is taken in the cycle it is shown and dropped, whatever the row stage holds, and so is a killed context's transfer in the next-transfer register that does not join the head. Their rows need no decision, but a ``win_last`` among them ends a window that ``bw_edge`` counts as owed, so the unit counts that window once every row ahead of it has decided (the transfer registers, the selection queue and the decision register are empty), and takes no live transfer until then, to keep the windows in stream order. An edge transfer or a plain marker of a killed context that is shown on ``s_edge_*`` is also taken at once and dropped. A dropped ``win_last`` edge transfer adds its window to the next marker that enters the edge stage, which is the dropped marker of the same work unit, so the window is retired in stream order and only once the row count is past it. A shown transfer of a killed context therefore waits for no slot, credit or entry of another context. A killed context's transfer already in the head register or the selection queue still moves with the row stage, and an edge entry already in the edge stage is still dropped only at the head.
+A row transfer of a killed context that is shown on ``s_row_*`` is taken in the cycle it is shown and dropped, whatever the row stage holds, and so is a killed context's transfer in the next-transfer register that does not join the head. Their rows need no decision, but a ``win_last`` among them ends a window that ``bw_edge`` counts as owed, so the unit counts that window once every row ahead of it has decided (the transfer registers, the selection queue and the decision register are empty), and takes no live transfer until then, to keep the windows in stream order. An edge transfer or a plain marker of a killed context that is shown on ``s_edge_*`` is also taken at once and dropped. A dropped ``win_last`` edge transfer adds its window to the next marker that enters the edge stage, which is the dropped marker of the same work unit, so the window is retired in stream order and only once the row count is past it. A shown transfer of a killed context therefore waits for no slot, credit or entry of another context. A killed context's transfer already in the head register, a group in the selection queue or the decision register, and an edge entry already in the edge stage still move with their stage and are dropped in order, but they no longer keep the context busy: each carries a dead bit that is set once its context is seen killed and stays set after a reopen, so the item is still dropped, and rows of a dead transfer never join a live one of the same context.
 
-``idle[c]`` is low while context ``c`` has a row transfer in the row stage, an edge entry other than a dropped marker or a beat in the edge stage, a fetch job or fill entry, or a half, and while a response queue holds a beat of the context. The response queues keep a count of beats per context for this, so the traffic of other contexts never keeps a killed context from showing idle. A transfer that is shown on ``s_row_*`` or ``s_edge_*`` and not yet taken is counted by ``bw_edge``, not here. A dropped marker holds no data and can arrive after its context has been quiesced, so it never makes the context busy again.
+``idle[c]`` is low while context ``c`` has a live row transfer in the row stage, a live edge entry other than a dropped marker or a beat in the edge stage, a fetch job or fill entry, or a half, and while a response queue holds a beat of the context. The response queues keep a count of beats per context for this, so the traffic of other contexts never keeps a killed context from showing idle. A transfer that is shown on ``s_row_*`` or ``s_edge_*`` and not yet taken is counted by ``bw_edge``, not here. A dropped marker holds no data and can arrive after its context has been quiesced, so it never makes the context busy again.
 
 .. list-table::
    :header-rows: 1
@@ -321,7 +321,7 @@ Tests
    * - ``test_kill_half_reuse``
      - a killed context's edges and interval-closing marker reach the edge stage after another context's new interval has taken the half that the kill freed: the marker clears nothing and the new interval's beats are correct
    * - ``test_kill_shown_behind_pinned``
-     - another context's last rows wait at the decision register for slots its own first window pins while its edges are held, and a context killed with a row transfer shown behind them must be idle within 200 cycles; fails, because transfers already in the head register or the selection queue still wait (known issues)
+     - another context's last rows wait at the decision register for slots its own first window pins while its edges are held, and a context killed with transfers in the row stage and one shown behind them is idle within 200 cycles (2 cycles in the run) while the other context is still held; the other context then finishes against the model with equal window counts and every credit back
    * - ``test_kill_offered_read``
      - a context is killed while its read waits on a stalled ``m_rd_ready``: the read stays offered and unchanged for 30 cycles, is the next read taken, and every credit and fill entry comes back while another context runs on
    * - ``test_reset_mid_traffic``

@@ -7,7 +7,6 @@ unit_gather_FILES   := rtl/bw_fifo.v rtl/bw_ram_1r1w.v rtl/bw_gather_pick.v rtl/
                        dv/checkers/bw_leaf_checker.sv dv/checkers/bw_gather_checker.sv
 unit_gather_RANDOM  := 32
 unit_gather_TIMEOUT := 900
-unit_gather_KNOWN_FAIL := test_kill_shown_behind_pinned
 
 # The functional tests on the reduced sizes of the layout. The rate tests, whose floors are for the full size,
 # and the long length and throughput sweeps, which take minutes at the 64-byte chunk, are left out.
