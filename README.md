@@ -74,7 +74,7 @@ make -j$(nproc) lint test elab
 | Edge stream of bw_edge, dense and sparse work units | four terms per cycle | 3.97 terms per cycle from the first edge to the marker of the dense case (3,537 cycles against 3,555); a sparse work unit of 4,096 terms over 2^20 rows takes 12,366 cycles against 1,126, and rows leave at 0.656 per cycle against the ports' 1.0 at a window height of 2,048 (not met) | `make test`: `unit_edge.test_window_rate`, `test_dense_rate`, `test_sparse_rate`, `test_sparse_port_rate` |
 | Aggregation on resident 128-byte INT8 rows in runs of about nine terms, with backpressure | at least 3.0 terms per cycle | 3.59 in the engine, 3.12 in the gather beats (2.41 on sparse units) | `make test`: `agg.test_gcn_rate`, `unit_gather.test_read_rate` |
 | BF16 aggregation, degree-8 rows of 128 and 256 elements | at least 0.9 chunks per cycle, bit-exact | 0.989 and 0.996 | `make test`: `agg.test_bf16_rate` |
-| Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test; 60 to 176 cycles with rows running ahead; 12 cycles for a context whose row transfer waited behind another context's rows held for slots | `make test`: `top.test_abort`, `top_rowahead`, `top_stress.test_quiesce_then_reset`, `top_isolation.test_abort_waiting_on_bucket`, `top_kill_stall.test_kill_behind_full_slots` |
+| Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test; 60 to 176 cycles with rows running ahead; 8 cycles for a context whose rows waited for slots that another context pins | `make test`: `top.test_abort`, `top_rowahead`, `top_stress.test_quiesce_then_reset`, `top_isolation.test_abort_waiting_on_bucket`, `top_kill_stall.test_kill_behind_full_slots` |
 | Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,044 and 2,031 (31.32 and 8.07 cycles per vertex) joined; 1,022 and 1,045 on each pair in split mode (62.64 and 61.24 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split` |
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex) | 512 (32.01 cycles per vertex) | `make test`: `comb_bf16` |
 | Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host, bw_marb and bw_pipe (reduced) pass; bw_cmd (whole), bw_edge, bw_gather and bw_agg (reduced) route and meet timing with no proof verdict; bw_post does not route and bw_comb is not laid out (missed after two attempts, see `doc/layout.rst`) | `make pnr UNIT=name` |
