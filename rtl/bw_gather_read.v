@@ -98,6 +98,7 @@ module bw_gather_read #(
   // Edge entries, kept in a ring of three with the head as the oldest
   reg [ENTRIES-1:0]      entry_marker_reg;
   reg [ENTRIES-1:0]      entry_drop_reg;
+  reg [ENTRIES-1:0]      entry_dead_reg;
   reg [ENTRIES-1:0]      entry_win_last_reg;
   reg [WCOUNT_W-1:0]     entry_windows_reg [0:ENTRIES-1];
   reg [LANES*EDGE_W-1:0] entry_edges_reg   [0:ENTRIES-1];
@@ -132,9 +133,19 @@ module bw_gather_read #(
   reg [LANES*EDGE_W-1:0] in_edges_reg;
   reg [1:0]              in_max_reg;
   reg [`BW_WUI_W-1:0]    in_info_reg;
+  reg                    in_dead_reg;
 
-  assign s_edge_ready = rst_n && (!in_valid_reg || count_reg != 2'd3);
-  wire   edge_take    = s_edge_valid && s_edge_ready;
+  // Take a shown edge transfer or plain marker of a killed context at once and drop it, so that
+  // entries held up by another context never keep the killed one busy. A dropped win_last
+  // transfer adds its window to the next marker, which retires it in stream order.
+  reg  [WCOUNT_W-1:0] edge_carry_reg;
+  wire   edge_shown_killed = s_edge_valid && ctx_kill[s_edge_info[`BW_WUI_CTX]];
+  wire   edge_shown_drop   = edge_shown_killed &&
+                             (!s_edge_marker || (!s_edge_drop && (edge_carry_reg == {WCOUNT_W{1'b0}})));
+  assign s_edge_ready = rst_n && (edge_shown_drop || !in_valid_reg || count_reg != 2'd3);
+  wire   edge_accept  = s_edge_valid && s_edge_ready;
+  wire   edge_take    = edge_accept && !edge_shown_drop;
+  wire   in_dead      = in_dead_reg || ctx_kill[in_info_reg[`BW_WUI_CTX]];
   wire   in_move      = in_valid_reg && (count_reg != 2'd3);
 
   // Slot, first buffer beat, byte offset and banks of the row of one edge. Rows over a chunk read
@@ -223,7 +234,7 @@ module bw_gather_read #(
       age_marker[k]      = entry_marker_reg[age_entry[k]];
       age_win_last[k]    = entry_win_last_reg[age_entry[k]];
       age_ctx[k]         = age_info[`BW_WUI_CTX];
-      age_killed[k]      = ctx_kill[age_ctx[k]];
+      age_killed[k]      = ctx_kill[age_ctx[k]] || entry_dead_reg[age_entry[k]];
       age_half[k]        = age_info[`BW_WUI_HALF];
       age_bytes[k]       = age_info[`BW_D_FMT] ? {age_info[`BW_D_FLEN_IN], 1'b0} : {1'b0, age_info[`BW_D_FLEN_IN]};
       age_quad[k]        = !age_info[`BW_D_FMT] && (age_bytes[k] <= QUARTER_BYTES);
@@ -478,6 +489,9 @@ module bw_gather_read #(
       head_reg         <= 2'd0;
       count_reg        <= 2'd0;
       in_valid_reg     <= 1'b0;
+      in_dead_reg      <= 1'b0;
+      entry_dead_reg   <= {ENTRIES{1'b0}};
+      edge_carry_reg   <= {WCOUNT_W{1'b0}};
       ready_reg        <= {POSITIONS{1'b0}};
       next_lane_reg    <= 2'd0;
       chunk_reg        <= {CHUNK_INDEX_W{1'b0}};
@@ -504,19 +518,33 @@ module bw_gather_read #(
         chunk_reg <= {CHUNK_INDEX_W{1'b0}};
       end
       // Take a transfer into the input register, and move it into the free entry
+      if (edge_accept && edge_shown_drop && !s_edge_marker && s_edge_win_last) begin
+        edge_carry_reg <= edge_carry_reg + 1'b1;
+      end else if (edge_take && s_edge_marker) begin
+        edge_carry_reg <= {WCOUNT_W{1'b0}};
+      end
       if (edge_take) begin
         in_valid_reg    <= 1'b1;
         in_marker_reg   <= s_edge_marker;
-        in_drop_reg     <= s_edge_marker && s_edge_drop;
+        in_drop_reg     <= s_edge_marker && (s_edge_drop || edge_shown_killed);
         in_win_last_reg <= s_edge_win_last && !s_edge_marker;
-        in_windows_reg  <= s_edge_marker ? s_edge_windows : {WCOUNT_W{1'b0}};
+        in_windows_reg  <= s_edge_marker ? s_edge_windows + edge_carry_reg : {WCOUNT_W{1'b0}};
         in_edges_reg    <= input_edges;
         in_max_reg      <= s_edge_marker ? 2'd0 : input_lane_max[1:0];
         in_info_reg     <= s_edge_info;
       end else if (in_move) begin
         in_valid_reg <= 1'b0;
       end
+      // Keep a killed entry dead after a reopen, so that it is still dropped and never keeps
+      // its context busy once the kill has been seen
+      for (k = 0; k < ENTRIES; k = k + 1) begin
+        if (ctx_kill[entry_info_reg[k][`BW_WUI_CTX]]) begin
+          entry_dead_reg[k] <= 1'b1;
+        end
+      end
+      in_dead_reg <= edge_take ? edge_shown_killed : in_dead;
       if (in_move) begin
+        entry_dead_reg[load_entry]     <= in_dead;
         entry_marker_reg[load_entry]   <= in_marker_reg;
         entry_drop_reg[load_entry]     <= in_drop_reg;
         entry_win_last_reg[load_entry] <= in_win_last_reg;
@@ -646,11 +674,11 @@ module bw_gather_read #(
   reg [`BW_NCTX-1:0] busy_next;
   always @* begin
     busy_next = stage_busy;
-    if (in_valid_reg && !in_drop_reg) begin
+    if (in_valid_reg && !in_drop_reg && !in_dead) begin
       busy_next[in_info_reg[`BW_WUI_CTX]] = 1'b1;
     end
     for (k = 0; k < ENTRIES; k = k + 1) begin
-      if (age_valid[k] && !entry_drop_reg[age_entry[k]]) begin
+      if (age_valid[k] && !entry_drop_reg[age_entry[k]] && !age_killed[k]) begin
         busy_next[age_ctx[k]] = 1'b1;
       end
     end
