@@ -542,9 +542,9 @@ Contexts are served by weighted deficit round-robin. Each context has a signed d
 
 A work unit is in flight from its dispatch until its retire report. While it is in flight it owes engine time: its charge less the aggregation the engine has already done of it, counted as the aggregation estimate counts it, one cycle for every 256 bytes of row of every term applied (``ceil(L / 256)`` cycles for a whole term). A work unit whose terms have all been applied owes nothing while its retire report is on its way, unless its combination estimate set its charge, in which case it owes the difference between its two estimates until it retires.
 
-The estimate follows a unit whose rows miss. Once ``bw_edge`` has passed every source row of a work unit to ``bw_gather`` (its row pass has finished, reported on ``m_rows_*`` of ``bw_edge``, which pulses ``m_rows_valid`` with the unit's info when its last row transfer is loaded and never for a unit dropped by a kill), the unit's rows are in the input buffer or on their way, and the engine applies its terms at its rate on resident rows. That rate is about twice the estimate or more where the gather unit can pair short runs (INT8 with ``pad16(flen_in)`` of 16, 32, 64 or 128) and every destination's terms form one run because all source rows of the layer fall in one window (``nv`` at most ``H``, which is 2,048 for these rows, or 1,024 for ``flen_in`` of 113 to 127). A beat then takes up to four terms of one run or two runs of one or two terms (see `Throughput and latency`_). The aggregation part of such a unit counts half. For context ``c``, let ``F`` be the sum of the charges of its work units in flight, ``U`` the sum of ``floor(e / 2)``, ``e`` the aggregation estimate, over those of them that have finished their row pass and whose layer meets both conditions, and ``p`` the aggregation done of the unit in the engine when it belongs to ``c`` and zero otherwise. The owed time of ``c`` is ``max(0, F - U - p')``, with ``p' = ceil(p / 2)`` while ``U`` is above zero and ``p' = p`` otherwise. Row passes finish in dispatch order and before their units retire, so while ``U`` is above zero the unit in the engine is one that counts half, and a unit whose terms have all been applied owes exactly the excess of its combination estimate, as above. ``U`` is zero whenever ``c`` has no work unit in flight.
+The estimate follows a unit whose rows miss. Once ``bw_edge`` has passed every source row of a work unit to ``bw_gather``, or found it passed already by an earlier work unit of the same interval (its row pass has finished, reported on ``m_rows_*`` of ``bw_edge``, which pulses ``m_rows_valid`` with the unit's info when its last row transfer is loaded and never for a unit dropped by a kill), the unit's rows are in the input buffer or on their way, and the engine applies its terms at its rate on resident rows. That rate is about twice the estimate or more where the gather unit can pair short runs (INT8 with ``pad16(flen_in)`` of 16, 32, 64 or 128) and every destination's terms form one run because all source rows of the layer fall in one window (``nv`` at most ``H``, which is 2,048 for these rows, or 1,024 for ``flen_in`` of 113 to 127). A beat then takes up to four terms of one run or two runs of one or two terms (see `Throughput and latency`_). The aggregation part of such a unit counts half. For context ``c``, let ``F`` be the sum of the charges of its work units in flight, ``U`` the sum of ``floor(e / 2)``, ``e`` the aggregation estimate, over those of them that have finished their row pass and whose layer meets both conditions, and ``p`` the aggregation done of the unit in the engine when it belongs to ``c`` and zero otherwise. The owed time of ``c`` is ``max(0, F - U - p')``, with ``p' = ceil(p / 2)`` while ``U`` is above zero and ``p' = p`` otherwise. Row passes finish in dispatch order and before their units retire, so while ``U`` is above zero the unit in the engine is one that counts half, and a unit whose terms have all been applied owes exactly the excess of its combination estimate, as above. ``U`` is zero whenever ``c`` has no work unit in flight.
 
-A context is skipped while it has two or more work units in flight that together owe at least ``max(WEIGHT * QUANTUM, 4096)`` cycles. A context in its turn that reaches this limit keeps the turn while no other context can be served, and otherwise ends its turn with one more work unit, which closes its interval. A context therefore never owes more than its limit plus two charges, or three charges if that is more. The limit exists because aggregation runs in dispatch order, so the engine time owed by every dispatched work unit is committed ahead of every later context. Counting what is still owed rather than the whole charge lets a context dispatch its next work units, and have their edges and rows fetched, while the engine finishes the earlier ones, and the engine time committed ahead of a newly backlogged context stays within the same limit at the stated rates. The half is not a worst case. Rows that share one bank pair of the input buffer, a run of one term followed by a run of three or more, and runs of one term on destinations of one parity (a layer without self loops whose other destinations have no edges) bring a unit down to one term per beat, its estimate, and the committed time of the units that count half is then up to twice what they count. A dispatch needs a free edge-buffer slot and, for the first unit of an interval, a free aggregation-buffer half.
+A context is skipped while it has two or more work units in flight that together owe at least ``max(WEIGHT * QUANTUM, 4096)`` cycles. A context in its turn that reaches this limit keeps the turn while no other context can be served, and otherwise ends its turn with one more work unit, which closes its interval. A context therefore never owes more than its limit plus two charges, or three charges if that is more. The limit exists because aggregation runs in dispatch order, so the engine time owed by every dispatched work unit is committed ahead of every later context. Counting what is still owed rather than the whole charge lets a context dispatch its next work units, and have their edges and rows fetched, while the engine finishes the earlier ones, and the engine time committed ahead of a newly backlogged context stays within the same limit at the stated rates. The half is not a worst case. Rows that share one bank pair of the input buffer, a run of one term followed by a run of three or more, and runs of one term on destinations of one parity (a layer without self loops whose other destinations have no edges) bring a unit down to one term per beat, its estimate, and the committed time of the units that count half is then up to twice what they count. A dispatch needs a free edge-buffer slot and, for the first unit of an interval, a free aggregation-buffer half. Row passes run in dispatch order across contexts, so the rows of a newly dispatched unit wait only for the rows of the units dispatched before it, which this limit bounds, and a unit's row pass is never charged to another context.
 
 Read reservation
 ~~~~~~~~~~~~~~~~

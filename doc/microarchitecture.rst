@@ -64,7 +64,7 @@ Fetches descriptors of each open context from its ring (reads of the graph windo
 bw_edge
 ~~~~~~~
 
-Takes a work unit into one of eight slots, fetches its colptr slice, rowidx, coef or sidx and selfcoef through lane ``BW_RD_EDGE``, checks them (faults ``SLICE``, ``ROW_RANGE``, ``ROW_ORDER`` on its fault port), and forms shard windows over source rows. Window height ``H`` is set by the input-buffer geometry (``N / 2`` slots, see ``bw_gather``). For each window it sends the distinct source rows on ``m_row_*`` (``m_row_win_last`` on the transfer that holds the window's last row) and the window's edges on ``m_edge_*``, grouped by destination column in ascending column and, within a column, in ascending source row with the self edge placed at its row. Every work unit ends with exactly one marker item on the edge stream (``m_edge_marker`` high, other edge fields unused), also for a work unit that has no edge at all.
+Takes a work unit into one of eight slots, fetches its colptr slice, rowidx, coef or sidx and selfcoef through lane ``BW_RD_EDGE``, checks them (faults ``SLICE``, ``ROW_RANGE``, ``ROW_ORDER`` on its fault port), and forms shard windows over source rows. Window height ``H`` is set by the input-buffer geometry (``N / 2`` slots, see ``bw_gather``). For each window it sends the distinct source rows on ``m_row_*`` (``m_row_win_last`` on the transfer that holds the window's last row), except that in an interval of a layer with ``nv`` at most ``H`` a row already sent by an earlier work unit of the interval is not sent again (at least one row per window is always sent), and the window's edges on ``m_edge_*``, grouped by destination column in ascending column and, within a column, in ascending source row with the self edge placed at its row. Every work unit ends with exactly one marker item on the edge stream (``m_edge_marker`` high, other edge fields unused), also for a work unit that has no edge at all.
 
 .. list-table::
    :header-rows: 1

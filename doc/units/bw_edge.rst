@@ -1,7 +1,7 @@
 bw_edge
 =======
 
-The edge unit takes work units from ``bw_cmd``, reads their part of the CSC arrays into one of eight slots (``BW_EDGE_SLOTS``), checks it, and turns it into shard windows. For every window it sends the distinct source rows to ``bw_gather`` on ``m_row_*`` and the window's edges on ``m_edge_*``, in the summation order of the interface specification. The unit is built from ``bw_edge`` (slots, reads, response path and slot RAMs), ``bw_edge_queue`` (edge queue regions, releases, order queue and edge transfers) and ``bw_edge_scan`` (checks and windows), which contains ``bw_edge_start`` (the passes that start a work unit: ``bw_edge_flat``, the single-window pass with two ``bw_edge_beats`` windows over the colptr and selfcoef regions, ``bw_edge_init``, the column pass, and ``bw_edge_sort``, the sort of sampled columns), ``bw_edge_heads`` (column heads, smallest head and next column), ``bw_edge_column`` (column state RAM and the first term of the next column), ``bw_edge_run`` (the column being streamed), ``bw_edge_pick`` (the lanes of a run), ``bw_edge_dedup`` (distinct rows of a window) and ``bw_edge_out`` (row queue and row transfers). The rowidx and coef slot RAMs are ``bw_edge_pair`` wrappers, which keep even and odd beats in two banks so that a beat and the one after it are read in the same cycle.
+The edge unit takes work units from ``bw_cmd``, reads their part of the CSC arrays into one of eight slots (``BW_EDGE_SLOTS``), checks it, and turns it into shard windows. For every window it sends the distinct source rows to ``bw_gather`` on ``m_row_*`` and the window's edges on ``m_edge_*``, in the summation order of the interface specification. The unit is built from ``bw_edge`` (slots, reads, response path and slot RAMs), ``bw_edge_rows`` (the row pass of single-window work units), ``bw_edge_queue`` (edge queue regions, releases, order queue and edge transfers) and ``bw_edge_scan`` (checks and windows), which contains ``bw_edge_start`` (the passes that start a work unit: ``bw_edge_flat``, the single-window pass with two ``bw_edge_beats`` windows over the colptr and selfcoef regions, ``bw_edge_init``, the column pass, and ``bw_edge_sort``, the sort of sampled columns), ``bw_edge_heads`` (column heads, smallest head and next column), ``bw_edge_column`` (column state RAM and the first term of the next column), ``bw_edge_run`` (the column being streamed), ``bw_edge_pick`` (the lanes of a run), ``bw_edge_dedup`` (distinct rows of a window) and ``bw_edge_out`` (row queue and row transfers). The rowidx and coef slot RAMs are ``bw_edge_pair`` wrappers, which keep even and odd beats in two banks so that a beat and the one after it are read in the same cycle.
 
 Slots and reads
 ---------------
@@ -220,12 +220,115 @@ The target graph of the requirements (2,048 vertices of average in-degree 8 with
    * - beats in flight at that rate
      - about 350 over a 175-cycle round trip
 
-Because a work unit is one window, its edges wait until all of its roughly 1,770 rows have been taken. To keep the ports busy while the engine works through an interval (about 9,200 terms), the rows of the next interval (about 2,025 misses, as many cycles at one row per cycle) must be requested during it, so the row stream must run about one interval, three work units, ahead of the edge stream. That takes three slots with queued edges for the current interval, three for the next and one or two for reads, which fits the eight slots. The edge unit runs rows ahead over every work unit it has been given, up to seven, but it only sees dispatched work units. The in-flight limit of ``bw_cmd`` allows two work units of ``WU_CAP`` terms owed after a load (three in flight), so on the target layer the rows run at most two work units ahead, and the design review's timeline for that limit gives at most about 0.78 of the ports. Reaching an interval ahead needs the graph and row pass of work units that are not yet dispatched, which is not built.
+Because a work unit is one window, its edges wait until all of its roughly 1,770 rows have been taken. To keep the ports busy while the engine works through an interval (about 9,200 terms), the rows of the next interval (about 2,025 misses, as many cycles at one row per cycle) must be requested during it. The edge unit only sees dispatched work units, so how far ahead the rows can run is set by the in-flight limit of ``bw_cmd`` (see `Row pass`_ for the dispatch times on this layer).
 
 Edge queue memory
 ~~~~~~~~~~~~~~~~~
 
 The four lane RAMs hold 8 x 4,096 items of 56 bits, 1,835,008 bits (224 KB), against 233,472 bits for the four 1,024-item queues they replace. This is the price of freeing a region in one cycle with no list of blocks. A shared pool of 256-item blocks with a per-slot block mask, freed by one OR into a free mask, would bound the queue by the lookahead (about 12,300 items, 84 KB) and is the change to make if the area is needed back.
+
+Row pass
+--------
+
+A work unit that takes the single-window pass (not a hub piece, not sampled, ``nv`` at most ``H``) gets its rows from a row pass of its own, ``bw_edge_rows``, and not from the scan. The scan then makes only the edges of that unit. Other work units keep the rows of the scan, as described above.
+
+Design
+~~~~~~
+
+The row pass takes work units in dispatch order with its own pointer into the order queue. It starts a unit as soon as the unit's rowidx beats are all written, which the fetch reads first, and does not wait for the colptr, coef and selfcoef beats. It reads one rowidx beat of 16 indices per cycle from a copy of the rowidx slot RAM, which the response path writes together with the scan's copy, and then the unit's own vertices as self rows, 16 per cycle, when the layer has ``self_loop``. Indices outside the unit's edge range in the first and last beat are masked.
+
+Each aggregation-buffer half has a claims bitmap of ``BW_GATHER_SLOTS / 2`` bits in flops, one bit per row (every row of such a layer lies below ``H``). A row whose bit is set was sent to ``bw_gather`` by an earlier work unit of the same interval and is not sent again. An index that equals an index of a lower lane of the same beat is dropped as well. Every other row is new: its bit is set and it goes to the row queue. The first row of a work unit is always sent, even when its bit is set, so that every window with a term has a row that carries ``win_last``. The bitmap of a half is cleared when a work unit with ``IV_FIRST`` on that half starts its pass. The work units of one interval are consecutive in dispatch order, so no other unit's rows come between them.
+
+New rows leave in lane order, four per cycle. Each group of four is sorted by a registered compare-exchange network and written to the row queue as one group, so every row transfer carries one to four ascending rows. The last group of a unit is held until the pass ends, and then goes out with ``win_last`` on its last row, followed by the unit's end item. A beat with ``k`` new rows therefore takes ``max(1, ceil(k / 4))`` cycles.
+
+A skipped row is not claimed again by the later window in ``bw_gather``, so nothing pins its slot for that window. That is safe because of the keep rule of ``bw_gather``: while a half holds an interval of a layer with ``nv`` at most ``H``, a miss of the other half never takes one of its valid slots. The rows of such an interval lie in slots that only that interval maps to, so the slot of a skipped row keeps its row until the interval retires, its owner is killed, the geometry changes or the block is reset, and in the last three cases the work unit that needs it is dropped or has retired.
+
+Commit point
+~~~~~~~~~~~~
+
+Every slot claim (a fill or a pinning hit) is made in ``bw_gather`` in the order of the row stream, which is the global order of windows across all contexts. The row queue is the commit point. The row pass writes rows only for the oldest work unit whose rows are not yet all queued, and the scan writes the rows of a windowed unit only when that unit is the oldest one. A unit that the row pass owns is passed over by the scan's row outputs (rows, row info, release entry and end item), and the row pass waits at a windowed unit until the scan has queued that unit's end item. A younger window therefore never claims a slot ahead of an older window that still needs it (design review, R3P-1). The lookahead comes from the rate: the row pass checks resident rows at 16 indices per cycle, four times the scan's rate, so it stays ahead of the row transfers, and the queue of 2,048 rows holds the rows of the next units while ``bw_gather`` works through the misses of the current one.
+
+One row pass engine is enough. On the target graph a unit whose rows are resident takes about 270 cycles in the row pass, and the graph fetch of the next unit takes about 500, so a second engine would have no unit to start. The row pass and the edge scan of one unit do run at the same time.
+
+Release and kill
+~~~~~~~~~~~~~~~~
+
+The row pass pushes the release entry of its unit's single window with a flag that releases the whole region, so the window's edges leave as the scan writes them once the ``win_last`` row transfer has been taken. The marker follows the last edge as before.
+
+A row index at or above ``nv`` stops the row pass before that row is queued. The scan reports the fault when it reaches the same index, and the kill that follows drops the unit. A kill of the unit's context makes the row pass leave the unit in the next cycle, push its end item and go on with the next unit. Rows already queued are dropped at the queue head as before, and ``m_edge_windows`` of the dropped marker counts the window only if its ``win_last`` row transfer was shown. A unit of a killed context that the row pass has not reached is skipped, as the scan skips dropped entries.
+
+The row pass waits while a row queue lane has fewer than eight free entries, the release queue is full or the row info queue is full. None of these waits for edges or for ``bw_gather``'s slots, so a full queue delays the rows but cannot close a loop.
+
+Target case
+~~~~~~~~~~~
+
+The figures of the current design come from a probe of ``top_targets.test_port_utilization`` (dispatch, end of row pass and marker of every work unit, and the decision register of every tag bank of ``bw_gather``). The layer reads 9,813 beats in the span, so 85% needs the span below 9,813 / 1.7 = 5,772 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Dispatched
+     - Row pass ends
+     - Marker
+   * - 1
+     - 1,252
+     - 3,952
+     - 5,169
+   * - 2
+     - 2,065
+     - 4,455
+     - 6,376
+   * - 3
+     - 4,459
+     - 5,012
+     - 6,682
+   * - 4 (second interval)
+     - 4,583
+     - 7,253
+     - 8,505
+   * - 5
+     - 6,694
+     - 8,654
+     - 9,858
+   * - 6
+     - 8,515
+     - 9,066
+     - 10,158
+
+Feature beats run from cycle 2,178 to 9,224 (69.6%). No row of either interval waited on a pinned slot: the half offset of ``bw_gather`` puts the two intervals of this layer (``nv`` = ``H`` = 2,048) in disjoint slots, so separate slot sets are not needed here. The ports idle in two spans. From about 4,250 to 5,250 the rows of unit 2 drain and units 3 and 4 are fetched. From 7,250 to 9,224 units 5 and 6, whose rows are mostly resident, are scanned at four terms per cycle, and unit 6 is dispatched only when unit 4 retires.
+
+Dispatches of units 3 to 6 follow the in-flight limit of ``bw_cmd`` (two units owing 4,096 cycles or more), which counts a unit at half once its row pass has ended. With the row pass the figures move as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - rowidx beats per unit of 4,095 terms
+     - 256, plus 29 cycles of self rows for about 455 vertices
+   * - row pass of unit 1 (about 1,770 new rows)
+     - about 512 cycles at about seven new rows per beat, bound in the end by the misses of ``bw_gather`` at about one row per cycle (1,770 cycles)
+   * - row pass of units 2 and 5 (about 240 new rows)
+     - about 270 cycles, against about 1,024 in the scan
+   * - row pass of units 3 and 6 (about 1,000 terms, 50 new rows)
+     - about 70 cycles
+   * - rows queued at most
+     - 2,048, the row queue
+   * - feature beats in flight
+     - up to 384, the read credits of ``bw_gather``
+   * - slots and pins
+     - 2,048 per interval, no pinned miss
+   * - end of row pass of unit 2
+     - about 4,010 (4,455 now), so unit 3 is dispatched about 450 cycles earlier
+   * - start of the misses of unit 4
+     - about 4,900 (5,250 now), after its rowidx beats only
+   * - end of row pass of unit 5, dispatch of unit 6
+     - about 7,500, when unit 5's rowidx beats have arrived and its 256 beats are checked
+   * - last feature beat
+     - about 7,950 to 8,050, span about 5,770 to 5,870 (84% to 85%)
+
+The estimate lands at the target, not clearly above it, because unit 5 cannot be dispatched before the first interval has retired (about 6,700 on this layer), since units 4 and 5 together owe more than the limit until unit 4's row pass has ended. The row pass makes everything after that dispatch short, but the dispatch itself is set by ``bw_cmd``. The measured figure is given under `Throughput`_.
 
 Dense work units
 ----------------
