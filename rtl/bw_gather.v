@@ -174,6 +174,9 @@ module bw_gather (
   wire                 r1_killed      = ctx_kill[r1_ctx];
   wire [6+SLOT_W-1:0]  r1_geometry    = geometry(r1_info_reg);
   wire                 r1_geometry_ok = geometry_valid_reg && (r1_geometry == {geometry_stride_reg, geometry_mask_reg});
+  // A layer whose rows all lie below the window height keeps its half against the other half's misses
+  wire [SLOT_W-1:0]    r1_height      = (r1_geometry[SLOT_W-1:0] >> 1) + 1'b1;
+  wire                 r1_keep        = (r1_info_reg[`BW_D_NV] <= {{(24-SLOT_W){1'b0}}, r1_height});
   // Rows of the second half start half the buffer further on, so the two intervals in flight
   // meet in a slot only when their windows are misaligned
   wire [SLOT_W-1:0]    half_offset    = r1_info_reg[`BW_WUI_HALF] ? (geometry_mask_reg >> 1) + 1'b1 : {SLOT_W{1'b0}};
@@ -224,6 +227,9 @@ module bw_gather (
   reg                  select_last_reg [0:1];
   reg [`BW_CTX_W-1:0]  select_ctx_reg  [0:1];
   reg                  select_half_reg [0:1];
+  reg                  select_keep_reg [0:1];
+  reg                  r2_keep_reg;
+  reg [1:0]            half_keep_reg;
   reg [31:0]           select_base_reg [0:1];
   reg [11:0]           select_bytes_reg [0:1];
   wire                 select_last = select_last_reg[select_read_reg];
@@ -341,6 +347,7 @@ module bw_gather (
         .geometry_change (geometry_change),
         .geometry_stride (geometry_stride_reg),
         .clear_half      (clear_half),
+        .half_keep       (half_keep_reg),
         .row_windows     (row_windows_reg),
         .retired_windows (retired_windows_reg),
         .windows_wrap    (windows_wrap),
@@ -630,6 +637,7 @@ module bw_gather (
       slot_valid_reg      <= {NSLOT{1'b0}};
       slot_filling_reg    <= {NSLOT{1'b0}};
       half_used_reg       <= 2'b00;
+      half_keep_reg       <= 2'b00;
       row_windows_reg     <= {WINDOW_W{1'b0}};
       row_windows_seen_reg <= {WINDOW_W{1'b0}};
       retired_windows_reg <= {WINDOW_W{1'b0}};
@@ -730,6 +738,7 @@ module bw_gather (
             (r1_last_reg || (r0_valid_reg && r0_last_reg && (r0_left == {LANES{1'b0}})));
         select_ctx_reg[select_write_reg]  <= r1_ctx;
         select_half_reg[select_write_reg] <= r1_info_reg[`BW_WUI_HALF];
+        select_keep_reg[select_write_reg] <= r1_keep;
         select_base_reg[select_write_reg] <= r1_x_in;
         select_bytes_reg[select_write_reg] <= r1_bytes_reg;
         select_write_reg <= !select_write_reg;
@@ -739,6 +748,7 @@ module bw_gather (
         r2_last_reg <= select_last;
         r2_ctx_reg  <= select_ctx;
         r2_half_reg <= select_half;
+        r2_keep_reg <= select_keep_reg[select_read_reg];
         r2_base_reg <= select_base;
       end
       select_count_reg <= select_count_reg + {1'b0, r1_move} - {1'b0, select_move};
@@ -761,10 +771,12 @@ module bw_gather (
       for (i = 0; i < 2; i = i + 1) begin
         if (clear_half[i] || geometry_change) begin
           half_used_reg[i] <= 1'b0;
+          half_keep_reg[i] <= 1'b0;
         end
       end
       if (r2_alloc != {BANKS{1'b0}}) begin
         half_used_reg[r2_half_reg]  <= 1'b1;
+        half_keep_reg[r2_half_reg]  <= r2_keep_reg;
         half_owner_reg[r2_half_reg] <= r2_ctx_reg;
       end
       for (j = 0; j < BANKS; j = j + 1) begin

@@ -40,6 +40,7 @@ module bw_gather_bank #(
     input  wire                         geometry_change,
     input  wire [5:0]                   geometry_stride,
     input  wire [1:0]                   clear_half,
+    input  wire [1:0]                   half_keep,
     input  wire [WINDOW_W-1:0]          row_windows,
     input  wire [WINDOW_W-1:0]          retired_windows,
     input  wire                         windows_wrap,
@@ -177,7 +178,10 @@ module bw_gather_bank #(
   wire                 forward_open   = windows_wrap ? (forward_after || forward_before) :
                                                      (forward_after && forward_before);
   wire hit    = r2_on_reg && r2_half_match_reg && (r2_forward_reg ? r2_forward_match_reg : ram_match);
-  wire pinned = r2_on_reg && (r2_forward_reg ? forward_open : ram_open);
+  // A kept half's valid slots stand for the pins of rows that bw_edge did not send again, so a
+  // miss of the other half waits for that interval to retire
+  wire kept   = r2_on_reg && (r2_slot_half_reg != r2_half) && half_keep[r2_slot_half_reg];
+  wire pinned = (r2_on_reg && (r2_forward_reg ? forward_open : ram_open)) || kept;
 
   // Free fill entry of the bank, chosen a cycle ahead
   reg [BANK_FILL_W-1:0] fill_pick_reg;
