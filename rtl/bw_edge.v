@@ -112,6 +112,9 @@ module bw_edge (
   reg [CNT_W-1:0]     slot_issued_reg [0:NSLOT-1];
   reg [CNT_W-1:0]     slot_pushed_reg [0:NSLOT-1];
   reg [CNT_W-1:0]     slot_written_reg [0:NSLOT-1];
+  reg                 slot_rowidx_known_reg [0:NSLOT-1];
+  reg [CNT_W-1:0]     slot_rowidx_beats_reg [0:NSLOT-1];
+  reg [CNT_W-1:0]     slot_rowidx_written_reg [0:NSLOT-1];
 
   wire [NSLOT-1:0] slot_free;
   wire [NSLOT-1:0] slot_killed;
@@ -148,6 +151,7 @@ module bw_edge (
   reg [ORDER_W:0]     queue_fetch_reg;
   reg [ORDER_W:0]     queue_scan_reg;
   reg [ORDER_W:0]     queue_out_reg;
+  reg [ORDER_W:0]     queue_turn_reg;
 
   wire queue_full = (queue_wr_reg[ORDER_W] != queue_out_reg[ORDER_W]) &&
                     (queue_wr_reg[ORDER_W-1:0] == queue_out_reg[ORDER_W-1:0]);
@@ -414,23 +418,148 @@ module bw_edge (
   wire               scan_valid = scan_have && !order_drop_reg[scan_entry] &&
                                   (slot_state_reg[scan_slot] == ST_READY) && !ctx_kill[slot_ctx[scan_slot]];
   wire               scan_ready;
+  wire               scan_own;
   wire               scan_done;
   wire [SLOT_W-1:0]  scan_done_slot;
   wire [ORDER_W-1:0] scan_cur_entry;
   wire [`BW_NCTX-1:0] scan_busy;
 
   wire                        out_start_ready;
-  wire                        row_push;
-  wire [2:0]                  row_push_count;
-  wire [`BW_EDGE_LANES*27-1:0] row_push_items;
-  wire [`BW_CTX_W-1:0]        row_push_ctx;
+  wire                        scan_row_push;
+  wire [2:0]                  scan_row_push_count;
+  wire [`BW_EDGE_LANES*27-1:0] scan_row_push_items;
+  wire [`BW_CTX_W-1:0]        scan_row_push_ctx;
   wire                        row_space;
   wire                        edge_push;
   wire [2:0]                  edge_push_count;
   wire [`BW_EDGE_LANES*57-1:0] edge_push_items;
-  wire                        release_push;
+  wire                        scan_release_push;
   wire                        release_ready;
   wire                        region_done;
+
+  // Rows go into the row queue in dispatch order. The turn entry's rows come from the row pass
+  // when it takes single-window units, and otherwise from the scan, which takes a windowed unit
+  // only in its turn.
+  wire [ORDER_W-1:0]   turn_entry = queue_turn_reg[ORDER_W-1:0];
+  wire                 turn_have  = (queue_turn_reg != queue_wr_reg);
+  wire [SLOT_W-1:0]    turn_slot  = order_slot_reg[turn_entry];
+  wire [`BW_WUI_W-1:0] turn_info  = slot_info_reg[turn_slot * `BW_WUI_W +: `BW_WUI_W];
+  wire                 turn_drop  = order_drop_reg[turn_entry];
+  reg                  turn_seen_reg;
+  reg                  turn_started_reg;
+  wire                 turn_new   = turn_have && !turn_seen_reg;
+  wire                 rows_turn  = turn_have && turn_seen_reg && (scan_entry == turn_entry);
+
+  wire                 rows_valid_in;
+  wire                 rows_ready;
+  wire                 rows_own;
+  wire                 rows_start_push;
+  wire [ORDER_W-1:0]   rows_start_entry;
+  wire [`BW_WUI_W-1:0] rows_start_info;
+  wire                 rows_row_push;
+  wire [2:0]           rows_row_push_count;
+  wire [`BW_EDGE_LANES*27-1:0] rows_row_push_items;
+  wire [`BW_CTX_W-1:0] rows_row_push_ctx;
+  wire                 rows_release_push;
+  wire [SLOT_W-1:0]    rows_release_slot;
+  wire [ORDER_W-1:0]   rows_release_entry;
+  wire                 rows_done;
+  wire                 rows_owner_valid;
+  wire [SLOT_W-1:0]    rows_owner_slot;
+  wire [`BW_NCTX-1:0]  rows_busy;
+  wire                 rows_re;
+  wire [ROWIDX_ADDR_W-1:0] rows_raddr;
+  wire [`BW_DATA_W-1:0] rows_rdata;
+  reg  [1:0]           rows_clear;
+
+  // The row pass starts once the unit's rowidx beats are all written
+  wire turn_fetched = slot_rowidx_known_reg[turn_slot] &&
+                      (slot_rowidx_written_reg[turn_slot] == slot_rowidx_beats_reg[turn_slot]) &&
+                      ((slot_state_reg[turn_slot] == ST_FETCH) || (slot_state_reg[turn_slot] == ST_READY));
+  assign rows_valid_in = turn_have && turn_seen_reg && !turn_drop && !turn_started_reg && rows_own &&
+                         turn_fetched && !ctx_kill[slot_ctx[turn_slot]];
+  wire rows_take = rows_valid_in && rows_ready;
+
+  // Pass the turn on after the unit's end item, or over a dropped unit whose rows never started
+  wire scan_end_push = scan_row_push && scan_row_push_items[25];
+  wire turn_skip     = turn_have && turn_seen_reg && turn_drop && !turn_started_reg;
+  wire turn_next     = turn_skip || (turn_started_reg && (rows_done || scan_end_push));
+
+  // Drop a half's claims when the turn reaches a unit that opens an interval on it, whatever
+  // takes its rows. A dropped entry may name a slot that has been given to another unit, so both
+  // halves are cleared past it, which costs only reuse.
+  always @* begin
+    rows_clear = 2'b00;
+    if (turn_new) begin
+      if (turn_drop) begin
+        rows_clear = 2'b11;
+      end else if (turn_info[`BW_WUI_IV_FIRST]) begin
+        rows_clear[turn_info[`BW_WUI_HALF]] = 1'b1;
+      end
+    end
+  end
+
+  bw_ram_1r1w #(
+    .WIDTH (`BW_DATA_W),
+    .DEPTH (NSLOT * ROWIDX_BEATS)
+  ) u_rows_ram (
+    .clk   (clk),
+    .re    (rows_re),
+    .raddr (rows_raddr),
+    .rdata (rows_rdata),
+    .we    (region_we[1]),
+    .waddr (region_waddr[1][ROWIDX_ADDR_W-1:0]),
+    .wdata (region_wdata[1])
+  );
+
+  bw_edge_rows #(
+    .SLOT_W       (SLOT_W),
+    .ROWIDX_BEATS (ROWIDX_BEATS),
+    .ADDR_W       (ROWIDX_ADDR_W)
+  ) u_rows (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ctx_kill       (ctx_kill),
+    .s_valid        (rows_valid_in),
+    .s_ready        (rows_ready),
+    .s_own          (rows_own),
+    .s_slot         (turn_slot),
+    .s_entry        (turn_entry),
+    .s_info         (turn_info),
+    .clear          (rows_clear),
+    .rowidx_re      (rows_re),
+    .rowidx_raddr   (rows_raddr),
+    .rowidx_rdata   (rows_rdata),
+    .start_push     (rows_start_push),
+    .start_entry    (rows_start_entry),
+    .start_info     (rows_start_info),
+    .start_ready    (out_start_ready),
+    .row_push       (rows_row_push),
+    .row_push_count (rows_row_push_count),
+    .row_push_items (rows_row_push_items),
+    .row_push_ctx   (rows_row_push_ctx),
+    .row_space      (row_space),
+    .release_push   (rows_release_push),
+    .release_slot   (rows_release_slot),
+    .release_entry  (rows_release_entry),
+    .release_ready  (release_ready),
+    .done           (rows_done),
+    .owner_valid    (rows_owner_valid),
+    .owner_slot     (rows_owner_slot),
+    .busy           (rows_busy)
+  );
+
+  // Row queue inputs, which the row pass and the scan never drive in the same cycle
+  wire                 scan_start_push = scan_valid && scan_ready && !scan_own;
+  wire                 out_start_push  = rows_start_push || scan_start_push;
+  wire [ORDER_W-1:0]   out_start_entry = rows_start_push ? rows_start_entry : scan_entry;
+  wire [`BW_WUI_W-1:0] out_start_info  = rows_start_push ? rows_start_info :
+                                         slot_info_reg[scan_slot * `BW_WUI_W +: `BW_WUI_W];
+  wire                 row_push        = rows_row_push || scan_row_push;
+  wire [2:0]           row_push_count  = rows_row_push ? rows_row_push_count : scan_row_push_count;
+  wire [`BW_EDGE_LANES*27-1:0] row_push_items = rows_row_push ? rows_row_push_items : scan_row_push_items;
+  wire [`BW_CTX_W-1:0] row_push_ctx    = rows_row_push ? rows_row_push_ctx : scan_row_push_ctx;
+  wire                 release_push    = rows_release_push || scan_release_push;
 
   bw_edge_scan u_scan (
     .clk              (clk),
@@ -441,6 +570,8 @@ module bw_edge (
     .s_start_ready    (scan_ready),
     .s_start_slot     (scan_slot),
     .s_start_info     (slot_info_reg[scan_slot * `BW_WUI_W +: `BW_WUI_W]),
+    .s_start_own      (scan_own),
+    .rows_turn        (rows_turn),
     .done             (scan_done),
     .done_slot        (scan_done_slot),
     .colptr_re        (region_re[0]),
@@ -460,15 +591,15 @@ module bw_edge (
     .s_start_entry    (scan_entry),
     .entry            (scan_cur_entry),
     .out_start_ready  (out_start_ready),
-    .row_push         (row_push),
-    .row_push_count   (row_push_count),
-    .row_push_items   (row_push_items),
-    .row_push_ctx     (row_push_ctx),
+    .row_push         (scan_row_push),
+    .row_push_count   (scan_row_push_count),
+    .row_push_items   (scan_row_push_items),
+    .row_push_ctx     (scan_row_push_ctx),
     .row_space        (row_space),
     .edge_push        (edge_push),
     .edge_push_count  (edge_push_count),
     .edge_push_items  (edge_push_items),
-    .release_push     (release_push),
+    .release_push     (scan_release_push),
     .release_ready    (release_ready),
     .region_done      (region_done),
     .fault_valid      (fault_valid),
@@ -500,9 +631,9 @@ module bw_edge (
     .rst_n           (rst_n),
     .ctx_kill        (ctx_kill),
     .entry_drop      (order_drop_reg),
-    .start_push      (scan_take),
-    .start_entry     (scan_entry),
-    .start_info      (slot_info_reg[scan_slot * `BW_WUI_W +: `BW_WUI_W]),
+    .start_push      (out_start_push),
+    .start_entry     (out_start_entry),
+    .start_info      (out_start_info),
     .start_ready     (out_start_ready),
     .row_push        (row_push),
     .row_push_count  (row_push_count),
@@ -551,7 +682,9 @@ module bw_edge (
     .edge_push_items  (edge_push_items),
     .edge_slot        (scan_done_slot),
     .release_push     (release_push),
-    .release_entry    (scan_cur_entry),
+    .release_entry    (rows_release_push ? rows_release_entry : scan_cur_entry),
+    .release_slot     (rows_release_push ? rows_release_slot : scan_done_slot),
+    .release_whole    (rows_release_push),
     .release_ready    (release_ready),
     .region_done      (region_done),
     .slot_clear       (slot_clear),
@@ -625,10 +758,18 @@ module bw_edge (
   // Per-slot beat counts
   reg [CNT_W-1:0] pushed_inc [0:NSLOT-1];
   reg [CNT_W-1:0] written_inc [0:NSLOT-1];
+  reg [CNT_W-1:0] rowidx_inc [0:NSLOT-1];
   always @* begin
     for (i = 0; i < NSLOT; i = i + 1) begin
       pushed_inc[i]  = {CNT_W{1'b0}};
       written_inc[i] = {CNT_W{1'b0}};
+      rowidx_inc[i]  = {CNT_W{1'b0}};
+      if (rsp_pop[0] && head_keep[0] && (head_slot[0] == i[SLOT_W-1:0]) && (head_kind[0] == KIND_ROWIDX)) begin
+        rowidx_inc[i] = rowidx_inc[i] + 1'b1;
+      end
+      if (rsp_pop[1] && head_keep[1] && (head_slot[1] == i[SLOT_W-1:0]) && (head_kind[1] == KIND_ROWIDX)) begin
+        rowidx_inc[i] = rowidx_inc[i] + 1'b1;
+      end
       if (rsp_push[0] && (s_rsp0_tag[13 +: SLOT_W] == i[SLOT_W-1:0])) begin
         pushed_inc[i] = pushed_inc[i] + 1'b1;
       end
@@ -650,9 +791,12 @@ module bw_edge (
       queue_fetch_reg   <= {(ORDER_W+1){1'b0}};
       queue_scan_reg    <= {(ORDER_W+1){1'b0}};
       queue_out_reg     <= {(ORDER_W+1){1'b0}};
+      queue_turn_reg    <= {(ORDER_W+1){1'b0}};
+      turn_seen_reg     <= 1'b0;
+      turn_started_reg  <= 1'b0;
       order_drop_reg    <= {ORDER{1'b0}};
       scan_owner_valid_reg <= 1'b0;
-      fetch_kind_reg    <= KIND_COLPTR;
+      fetch_kind_reg    <= KIND_ROWIDX;
       range_ready_reg   <= 1'b0;
       fetch_beat_reg    <= 26'd0;
       credit_reg        <= CREDITS[CREDIT_W:0];
@@ -663,6 +807,9 @@ module bw_edge (
         slot_issued_reg[i]     <= {CNT_W{1'b0}};
         slot_pushed_reg[i]     <= {CNT_W{1'b0}};
         slot_written_reg[i]    <= {CNT_W{1'b0}};
+        slot_rowidx_known_reg[i]   <= 1'b0;
+        slot_rowidx_beats_reg[i]   <= {CNT_W{1'b0}};
+        slot_rowidx_written_reg[i] <= {CNT_W{1'b0}};
       end
     end else begin
       // Rotate drain priority on a conflict
@@ -675,10 +822,11 @@ module bw_edge (
       // Walk kinds and beats of the fetch slot
       if (fetch_skip || fetch_done) begin
         queue_fetch_reg <= queue_fetch_reg + 1'b1;
-        fetch_kind_reg  <= KIND_COLPTR;
+        fetch_kind_reg  <= KIND_ROWIDX;
         range_ready_reg <= 1'b0;
       end else if (kind_done) begin
-        fetch_kind_reg  <= fetch_kind_reg + 1'b1;
+        fetch_kind_reg  <= (fetch_kind_reg == KIND_ROWIDX) ? KIND_COLPTR :
+                           (fetch_kind_reg == KIND_COLPTR) ? KIND_COEF : KIND_SELF;
         range_ready_reg <= 1'b0;
       end else if (fetch_live && !range_ready_reg) begin
         range_ready_reg <= 1'b1;
@@ -695,6 +843,16 @@ module bw_edge (
       end
       if (scan_pop) begin
         queue_scan_reg <= queue_scan_reg + 1'b1;
+      end
+      if (turn_new) begin
+        turn_seen_reg <= 1'b1;
+      end
+      if (turn_next) begin
+        queue_turn_reg   <= queue_turn_reg + 1'b1;
+        turn_seen_reg    <= 1'b0;
+        turn_started_reg <= 1'b0;
+      end else if (rows_take || (scan_start_push && rows_turn)) begin
+        turn_started_reg <= 1'b1;
       end
       if (head_pop) begin
         queue_out_reg <= queue_out_reg + 1'b1;
@@ -721,6 +879,12 @@ module bw_edge (
       for (i = 0; i < NSLOT; i = i + 1) begin
         slot_pushed_reg[i]  <= slot_pushed_reg[i] + pushed_inc[i];
         slot_written_reg[i] <= slot_written_reg[i] + written_inc[i];
+        slot_rowidx_written_reg[i] <= slot_rowidx_written_reg[i] + rowidx_inc[i];
+        if (fetch_live && !range_ready_reg && (fetch_kind_reg == KIND_ROWIDX) && (fetch_slot == i[SLOT_W-1:0])) begin
+          slot_rowidx_known_reg[i] <= 1'b1;
+          slot_rowidx_beats_reg[i] <= range_empty ? {CNT_W{1'b0}} :
+                                      range_last_beat[CNT_W-1:0] - range_first_beat[CNT_W-1:0] + 1'b1;
+        end
         if (rd_take && (fetch_slot == i[SLOT_W-1:0])) begin
           slot_issued_reg[i] <= slot_issued_reg[i] + {{(CNT_W-2){1'b0}}, (cur_two ? 2'd2 : 2'd1)};
         end
@@ -736,6 +900,7 @@ module bw_edge (
           slot_state_reg[i] <= ST_READY;
         end else if ((slot_state_reg[i] == ST_DEAD) &&
                      !(scan_owner_valid_reg && (scan_owner_slot_reg == i[SLOT_W-1:0])) &&
+                     !(rows_owner_valid && (rows_owner_slot == i[SLOT_W-1:0])) &&
                      !(hold_valid && (hold_slot == i[SLOT_W-1:0]))) begin
           slot_state_reg[i] <= ST_FREE;
         end
@@ -748,6 +913,8 @@ module bw_edge (
           slot_issued_reg[i]     <= {CNT_W{1'b0}};
           slot_pushed_reg[i]     <= {CNT_W{1'b0}};
           slot_written_reg[i]    <= {CNT_W{1'b0}};
+          slot_rowidx_known_reg[i]   <= 1'b0;
+          slot_rowidx_written_reg[i] <= {CNT_W{1'b0}};
         end
       end
     end
@@ -773,8 +940,10 @@ module bw_edge (
         order_owed_reg[i] <= order_owed_reg[i] +
                              ((win_shown_valid && (win_shown_entry == i[ORDER_W-1:0])) ? 13'd1 : 13'd0) -
                              ((win_loaded && (head_entry == i[ORDER_W-1:0])) ? 13'd1 : 13'd0);
+        // A dropped unit whose rows never started counts as done once the turn passes it, so the
+        // output stage never frees an entry that the turn has still to reach
         if ((rows_done_valid && (rows_done_entry == i[ORDER_W-1:0])) ||
-            (scan_skip && (scan_entry == i[ORDER_W-1:0]))) begin
+            (turn_skip && (turn_entry == i[ORDER_W-1:0]))) begin
           order_rows_done_reg[i] <= 1'b1;
         end
         if (wu_take && (queue_wr_reg[ORDER_W-1:0] == i[ORDER_W-1:0])) begin
@@ -812,7 +981,7 @@ module bw_edge (
   reg [`BW_NCTX-1:0] idle_next;
   reg [`BW_NCTX-1:0] idle_reg;
   always @* begin
-    idle_next = ~(scan_busy | row_busy);
+    idle_next = ~(scan_busy | row_busy | rows_busy);
     for (i = 0; i < NSLOT; i = i + 1) begin
       if (!slot_free[i]) begin
         idle_next[slot_ctx[i]] = 1'b0;

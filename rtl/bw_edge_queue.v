@@ -12,6 +12,8 @@ module bw_edge_queue (
     input  wire [`BW_EDGE_SLOT_W-1:0]           edge_slot,
     input  wire                                 release_push,
     input  wire [3:0]                           release_entry,
+    input  wire [`BW_EDGE_SLOT_W-1:0]           release_slot,
+    input  wire                                 release_whole,
     output wire                                 release_ready,
     input  wire                                 region_done,
     input  wire [`BW_EDGE_SLOTS-1:0]            slot_clear,
@@ -71,7 +73,7 @@ module bw_edge_queue (
   localparam ADDR_W    = $clog2(NSLOT * LANE_ROWS);
   localparam BUF       = 16;
   localparam BUF_W     = 4;
-  localparam REL_W     = SLOT_W + 4 + PTR_W;
+  localparam REL_W     = 1 + SLOT_W + 4 + PTR_W;
 
   genvar g;
   integer i;
@@ -79,6 +81,7 @@ module bw_edge_queue (
   // Region pointers per slot
   reg [PTR_W-1:0] wr_ptr_reg  [0:NSLOT-1];
   reg [PTR_W-1:0] rel_ptr_reg [0:NSLOT-1];
+  reg [NSLOT-1:0] whole_reg;
   reg [NSLOT-1:0] done_reg;
 
   // Write the pushed items into the lanes of the scan's region
@@ -126,7 +129,7 @@ module bw_edge_queue (
     .rst_n   (rst_n),
     .s_valid (release_push),
     .s_ready (release_ready),
-    .s_data  ({edge_slot, release_entry, push_end}),
+    .s_data  ({release_whole, release_slot, release_entry, push_end}),
     .m_valid (release_valid),
     .m_ready (release_pop),
     .m_data  (release_head),
@@ -135,6 +138,7 @@ module bw_edge_queue (
 
   // Release of the window whose last rows sit in the row transfer register
   reg             pend_valid_reg;
+  reg             pend_whole_reg;
   reg [SLOT_W-1:0] pend_slot_reg;
   reg [3:0]       pend_entry_reg;
   reg [PTR_W-1:0] pend_ptr_reg;
@@ -156,7 +160,8 @@ module bw_edge_queue (
   reg [ITEM_W-1:0] buffer_reg [0:BUF-1];
 
   wire             live_head = head_valid && !head_drop;
-  wire [PTR_W-1:0] head_rel  = rel_ptr_reg[head_slot];
+  // A whole-region release lets every item the scan has written leave
+  wire [PTR_W-1:0] head_rel  = whole_reg[head_slot] ? wr_ptr_reg[head_slot] : rel_ptr_reg[head_slot];
   wire [PTR_W-1:0] head_wr   = wr_ptr_reg[head_slot];
   wire [PTR_W-1:0] ahead     = fetch_reg - rd_reg;
   wire [PTR_W-1:0] fetchable = head_rel - fetch_reg;
@@ -247,6 +252,7 @@ module bw_edge_queue (
   always @(posedge clk) begin
     if (!rst_n) begin
       done_reg        <= {NSLOT{1'b0}};
+      whole_reg       <= {NSLOT{1'b0}};
       pend_valid_reg  <= 1'b0;
       rd_reg          <= {PTR_W{1'b0}};
       fetch_reg       <= {PTR_W{1'b0}};
@@ -266,12 +272,17 @@ module bw_edge_queue (
         done_reg[edge_slot] <= 1'b1;
       end
       if (apply && !entry_drop[pend_entry_reg]) begin
-        rel_ptr_reg[pend_slot_reg] <= pend_ptr_reg;
+        if (pend_whole_reg) begin
+          whole_reg[pend_slot_reg] <= 1'b1;
+        end else begin
+          rel_ptr_reg[pend_slot_reg] <= pend_ptr_reg;
+        end
       end
       for (i = 0; i < NSLOT; i = i + 1) begin
         if (slot_clear[i]) begin
           wr_ptr_reg[i]  <= {PTR_W{1'b0}};
           rel_ptr_reg[i] <= {PTR_W{1'b0}};
+          whole_reg[i]   <= 1'b0;
           done_reg[i]    <= 1'b0;
         end
       end
@@ -282,7 +293,8 @@ module bw_edge_queue (
       end
       if (row_win_load && release_valid) begin
         pend_valid_reg <= 1'b1;
-        pend_slot_reg  <= release_head[REL_W-1 -: SLOT_W];
+        pend_whole_reg <= release_head[REL_W-1];
+        pend_slot_reg  <= release_head[REL_W-2 -: SLOT_W];
         pend_entry_reg <= release_head[PTR_W +: 4];
         pend_ptr_reg   <= release_head[PTR_W-1:0];
       end

@@ -13,6 +13,8 @@ module bw_edge_scan (
     output wire                                   s_start_ready,
     input  wire [`BW_EDGE_SLOT_W-1:0]             s_start_slot,
     input  wire [`BW_WUI_W-1:0]                   s_start_info,
+    output wire                                   s_start_own,
+    input  wire                                   rows_turn,
     output wire                                   done,
     output wire [`BW_EDGE_SLOT_W-1:0]             done_slot,
 
@@ -149,6 +151,7 @@ module bw_edge_scan (
 
   // Scan registers
   reg        hub_self_reg;
+  reg        rows_own_reg;
   reg [`BW_NCTX-1:0] self_done_reg;
 
   // The dedup bitmap needs only the low bits of the window start
@@ -197,7 +200,10 @@ module bw_edge_scan (
     .busy     (dedup_busy)
   );
 
-  assign s_start_ready = rst_n && (state_reg == S_IDLE) && out_start_ready;
+  // A single-window unit gets its rows from the row pass, so the scan makes only its edges and may
+  // take it at once. Other units wait for their turn in the row queue.
+  assign s_start_own   = start_flat;
+  assign s_start_ready = rst_n && (state_reg == S_IDLE) && (start_flat || (out_start_ready && rows_turn));
   assign region_done   = (state_reg == S_MARK) && out_ready;
   assign entry         = entry_reg;
   assign done_slot     = slot_reg;
@@ -471,7 +477,7 @@ module bw_edge_scan (
   assign done = ((state_reg == S_MARK) || ((state_reg == S_ABORT) && !open_window)) && out_ready;
 
   // Read ports and pushes of the states before and after the runs
-  assign dedup_valid  = (use_flat ? flat_dedup_valid : run_dedup_valid) || (dedup_marker && out_ready);
+  assign dedup_valid  = !rows_own_reg && ((use_flat ? flat_dedup_valid : run_dedup_valid) || (dedup_marker && out_ready));
   assign dedup_count  = dedup_marker ? 3'd0 : use_flat ? flat_dedup_count : run_dedup_count;
   assign dedup_rows   = use_flat ? flat_dedup_rows : run_dedup_rows;
   assign dedup_close  = use_flat ? flat_dedup_close : run_dedup_close;
@@ -497,11 +503,15 @@ module bw_edge_scan (
       edge_push_items = flat_edge_push_items;
       release_push    = flat_release_push;
     end
+    if (rows_own_reg) begin
+      release_push = 1'b0;
+    end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg       <= S_IDLE;
+      rows_own_reg    <= 1'b0;
       mask_pipe_reg   <= 2'b00;
       fault_valid_reg <= 1'b0;
       self_done_reg   <= {`BW_NCTX{1'b0}};
@@ -524,6 +534,7 @@ module bw_edge_scan (
             slot_reg  <= s_start_slot;
             entry_reg <= s_start_entry;
             info_reg  <= s_start_info;
+            rows_own_reg <= start_flat;
             state_reg <= s_start_info[`BW_D_SAMPLED] ? S_SORT :
                          s_start_info[`BW_WUI_HUB] ? S_HUB :
                          start_flat ? S_FLAT : S_INIT;

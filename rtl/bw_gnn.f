@@ -37,6 +37,7 @@ rtl/bw_edge_flat.v
 rtl/bw_edge_start.v
 rtl/bw_edge_scan.v
 rtl/bw_edge_pair.v
+rtl/bw_edge_rows.v
 rtl/bw_gather_pick.v
 rtl/bw_gather_beat.v
 rtl/bw_gather_read.v

@@ -208,6 +208,12 @@ module bw_edge_checker (
   logic [`BW_CTX_W-1:0] run_ctx;
   logic [`BW_WUI_W-1:0] row_info_last;
   bit          row_open;
+  // Rows sent in each interval with the first window that sent them, so that an edge of a later
+  // window may read a row an earlier unit of its interval sent
+  int unsigned interval_count;
+  int unsigned half_interval [2];
+  int unsigned window_interval [int unsigned];
+  int unsigned interval_rows [int unsigned][int unsigned];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -218,6 +224,11 @@ module bw_edge_checker (
       in_run       <= 1'b0;
       row_open     <= 1'b0;
       window_rows.delete();
+      interval_count = 0;
+      half_interval[0] = 0;
+      half_interval[1] = 0;
+      window_interval.delete();
+      interval_rows.delete();
     end else begin
       if (s_wu_valid && s_wu_ready) begin
         units_in <= units_in + 1;
@@ -228,6 +239,12 @@ module bw_edge_checker (
         if (row_open && m_row_info != row_info_last && window_rows.exists(row_windows)) begin
           window_rows.delete(row_windows);
         end
+        // A unit that opens an interval starts the claims of its half
+        if (m_row_info != row_info_last && m_row_info[`BW_WUI_IV_FIRST]) begin
+          interval_count++;
+          half_interval[m_row_info[`BW_WUI_HALF]] = interval_count;
+        end
+        window_interval[row_windows] = half_interval[m_row_info[`BW_WUI_HALF]];
         row_info_last <= m_row_info;
         row_open      <= !m_row_win_last;
         if (m_row_count == 3'd0 || m_row_count > 3'(`BW_ROW_LANES)) begin
@@ -246,6 +263,10 @@ module bw_edge_checker (
               $error("bw_edge: row %0d sent twice in window %0d", lane_row, row_windows);
             end
             window_rows[row_windows][lane_row] = 1'b1;
+            if (!(interval_rows.exists(window_interval[row_windows]) &&
+                  interval_rows[window_interval[row_windows]].exists(lane_row))) begin
+              interval_rows[window_interval[row_windows]][lane_row] = row_windows;
+            end
           end
         end
         if (m_row_win_last) begin
@@ -289,9 +310,14 @@ module bw_edge_checker (
             if (row_windows <= edge_windows) begin
               failures++;
               $error("bw_edge: edge of window %0d before its rows", edge_windows);
-            end else if (!window_rows[edge_windows].exists(lane_src)) begin
+            end else if (!window_rows[edge_windows].exists(lane_src) &&
+                         !(window_interval.exists(edge_windows) &&
+                           interval_rows.exists(window_interval[edge_windows]) &&
+                           interval_rows[window_interval[edge_windows]].exists(lane_src) &&
+                           interval_rows[window_interval[edge_windows]][lane_src] < edge_windows)) begin
               failures++;
-              $error("bw_edge: edge from row %0d not sent in window %0d", lane_src, edge_windows);
+              $error("bw_edge: edge from row %0d not sent in window %0d or earlier in its interval",
+                     lane_src, edge_windows);
             end
             if (m_edge_run_first[lane] == lane_in_run) begin
               failures++;

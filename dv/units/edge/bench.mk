@@ -5,7 +5,7 @@ unit_edge_MODULE   := test_edge
 unit_edge_DIR      := dv/units/edge
 unit_edge_FILES    := rtl/bw_fifo.v rtl/bw_ram_1r1w.v rtl/bw_edge_out.v rtl/bw_edge_queue.v rtl/bw_edge_heads.v \
                       rtl/bw_edge_init.v rtl/bw_edge_sort.v rtl/bw_edge_dedup.v rtl/bw_edge_pick.v rtl/bw_edge_run.v \
-                      rtl/bw_edge_column.v rtl/bw_edge_beats.v rtl/bw_edge_flat.v rtl/bw_edge_start.v rtl/bw_edge_scan.v rtl/bw_edge_pair.v rtl/bw_edge.v \
+                      rtl/bw_edge_column.v rtl/bw_edge_beats.v rtl/bw_edge_flat.v rtl/bw_edge_start.v rtl/bw_edge_scan.v rtl/bw_edge_pair.v rtl/bw_edge_rows.v rtl/bw_edge.v \
                       dv/checkers/bw_leaf_checker.sv dv/checkers/bw_edge_checker.sv
 unit_edge_RANDOM   := 31
 unit_edge_TIMEOUT  := 900

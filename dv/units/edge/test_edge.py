@@ -73,8 +73,10 @@ class Graph:
 
 
 def make_info(graph, ctx, agg, self_loop, flen_in, first_v, num_v, first_e, num_e,
-              iv_base, hub=0, hub_first=0, hub_last=0, self_weight=0x4000, bf16=0, samples=0):
+              iv_base, hub=0, hub_first=0, hub_last=0, self_weight=0x4000, bf16=0, samples=0,
+              iv_first=1):
     info = 0
+    info = put(info, "WUI_IV_FIRST", iv_first)
     if samples:
         info = put(info, "D_SAMPLED", 1)
         info = put(info, "D_SAMPLES", samples)
@@ -176,6 +178,7 @@ class Bench:
         self.transfers = []
         self.row_transfers = 0
         self.row_cycles = []
+        self.rows_done = []
         # Optional sinks that decide ready from the streams seen so far
         self.row_gate = None
         self.edge_gate = None
@@ -265,6 +268,8 @@ class Bench:
                 self.take_rows()
             if dut.m_edge_valid.value and dut.m_edge_ready.value:
                 self.take_transfer()
+            if dut.m_rows_valid.value:
+                self.rows_done.append((self.cycle, int(dut.m_rows_info.value)))
             if dut.fault_valid.value:
                 self.faults.append((int(dut.fault_ctx.value), int(dut.fault_code.value),
                                     int(dut.fault_addr.value)))
@@ -373,8 +378,48 @@ def split_units(edges, rows):
     return units, windows
 
 
+def field(info, name):
+    high, low = FIELDS[name]
+    return info >> low & ((1 << (high - low + 1)) - 1)
+
+
+def row_pass_unit(info):
+    """A work unit whose rows come from the row pass: one window, rows below the window height"""
+    height = window_height(field(info, "D_FLEN_IN"), field(info, "D_FMT"))
+    return (not field(info, "WUI_HUB") and not field(info, "D_SAMPLED")
+            and field(info, "D_NV") <= height)
+
+
+def claimed_windows(expected):
+    """Rows each window sends, and rows it may use without sending them.
+
+    A row-pass unit sends the distinct rows of its single window that no earlier unit of its
+    interval sent, and always its first row in storage order (its first real edge, or its
+    first self edge when it has none). Claims are kept per aggregation-buffer half and cleared
+    by a unit that opens an interval.
+    """
+    claims = {0: set(), 1: set()}
+    result = []
+    for info, items, rows in expected:
+        half = field(info, "WUI_HALF")
+        if field(info, "WUI_IV_FIRST"):
+            claims[half] = set()
+        if not row_pass_unit(info) or not rows:
+            result.append([(window, set()) for window in rows])
+            continue
+        assert len(rows) == 1, "a row-pass unit has one window"
+        sources = set(rows[0])
+        real = [item for item in items if not item["self"]]
+        first = min(real, key=lambda item: item["index"])["src"] if real else items[0]["src"]
+        sent = sorted((sources - claims[half]) | {first})
+        result.append([(sent, set(claims[half]))])
+        claims[half] |= sources
+    return result
+
+
 def check_units(bench, expected):
     units, row_windows = split_units(bench.edges, bench.rows)
+    claimed = claimed_windows(expected)
     assert len(units) == len(expected), f"{len(units)} markers, {len(expected)} work units"
     window_index = 0
     for number, ((got, marker), (info, items, rows)) in enumerate(zip(units, expected)):
@@ -387,7 +432,7 @@ def check_units(bench, expected):
                     f"unit {number} edge {position}: {key} is {have[key]}, expected {want[key]}"
                     f" (src {want['src']} dst {want['dst']})")
             assert have["info"] == info
-        for window_rows in rows:
+        for window_rows, _ in claimed[number]:
             got_rows = row_windows[window_index]
             window_index += 1
             assert sorted(r for r, _ in got_rows) == sorted(window_rows), (
@@ -395,7 +440,9 @@ def check_units(bench, expected):
             assert all(i == info for _, i in got_rows)
             assert len(got_rows) == len(window_rows), "a row repeats within a window"
     assert window_index == len(row_windows), "extra row windows"
-    # Every edge leaves after the last row of its window
+    # Every edge leaves after the last row of its window, and reads a row of its window or one
+    # that an earlier unit of its interval sent
+    resident = [before for windows in claimed for _, before in windows]
     windows_done = 0
     rows_done = 0
     sources = set()
@@ -406,7 +453,8 @@ def check_units(bench, expected):
         assert item["rows_seen"] >= rows_done + len(window_rows), "edge before its window's rows"
         sources.add(item["src"])
         if item["win_last"]:
-            assert sources == {r for r, _ in window_rows}, (
+            sent = {r for r, _ in window_rows}
+            assert sent <= sources <= sent | resident[windows_done], (
                 f"window {windows_done}: rows are not the distinct sources of its edges")
             sources = set()
             rows_done += len(window_rows)
@@ -1013,15 +1061,17 @@ async def send_infos(bench, infos):
         await bench.send(info)
 
 
-def unit_infos(graph, ctx, units, flen_in, bf16=0, agg=AGG_SUM_COEF, self_loop=1):
-    """Infos and expected streams of a list of planned work units"""
+def unit_infos(graph, ctx, units, flen_in, bf16=0, agg=AGG_SUM_COEF, self_loop=1, one_interval=False):
+    """Infos and expected streams of a list of planned work units, each its own interval unless
+    one_interval puts them all in the first unit's interval"""
     height = window_height(flen_in, bf16)
     hub_state = {"done": False}
     expected = []
-    for unit in units:
+    for number, unit in enumerate(units):
         iv_base = unit["first_v"] - min(unit["first_v"] % 512, 1024 - unit["num_v"])
         info = make_info(graph, ctx, agg, self_loop, flen_in, unit["first_v"], unit["num_v"], unit["first_e"],
-                         unit["num_e"], iv_base, unit["hub"], unit["hub_first"], unit["hub_last"], bf16=bf16)
+                         unit["num_e"], iv_base, unit["hub"], unit["hub_first"], unit["hub_last"], bf16=bf16,
+                         iv_first=int(number == 0 or not one_interval))
         items, rows = expected_unit(graph, unit, agg, self_loop, height, iv_base, 0x4000, hub_state)
         expected.append((info, items, rows))
     return expected
@@ -1347,3 +1397,74 @@ async def test_kill_rows_queued(dut):
     assert markers[1]["drop"] and markers[1]["windows"] == 0, "the killed unit showed no row transfer"
     assert not any(info_ctx(r[2]) == 3 for r in bench.rows), "a row of the killed context was sent"
     check_context(bench, dut, 5, kept)
+
+
+@cocotb.test()
+async def test_row_pass_rate(dut):
+    """Row pass on resident rows: one rowidx beat of 16 indices per cycle"""
+    bench = await fresh(dut, 41)
+    bench.ready_rate = 1.0
+    bench.rd_ready_rate = 1.0
+    bench.latency = (12, 12)
+    rng = random.Random(41)
+    nv = min(2048, window_height(128, 0))
+    # The first unit reads every row once, so the rows of the units after it are all resident
+    first_columns = 256 if CAP >= 4096 else 32
+    columns = [[] for _ in range(nv)]
+    rows = list(range(nv))
+    rng.shuffle(rows)
+    for position, row in enumerate(rows):
+        columns[position % first_columns].append(row)
+    for v in range(first_columns, nv):
+        columns[v] = [rng.randrange(0, nv) for _ in range(8)]
+    graph = Graph(nv, [sorted(column) for column in columns])
+    bench.graphs[4] = graph
+    units = plan(graph, CAP, 1)[:4]
+    expected = unit_infos(graph, 4, units, 128, one_interval=True)
+    cocotb.log.info(f"{len(units)} work units of {[u['num_e'] + u['num_v'] for u in units]} terms, "
+                    f"window height {nv}, eight in-edges after the first {first_columns} columns")
+    for info, _, _ in expected:
+        await bench.send(info)
+    await bench.wait_markers(len(expected), limit=60_000)
+    check_units(bench, expected)
+    checker_clean(dut)
+
+    # Each resident unit's pass: from the previous unit's report to its own
+    reports = [cycle for cycle, _ in bench.rows_done]
+    assert len(reports) == len(units), f"{len(reports)} row-pass reports for {len(units)} units"
+    failures = []
+    for number in range(2, len(units)):
+        unit = units[number]
+        beats = -(-unit["num_e"] // 16) + 1 + -(-unit["num_v"] // 16)
+        cycles = reports[number] - reports[number - 1]
+        limit = int(beats * 1.1) + 16
+        cocotb.log.info(f"unit {number}: {unit['num_e']} edges and {unit['num_v']} self rows, "
+                        f"{beats} beats, row pass {cycles} cycles (limit {limit})")
+        if cycles > limit:
+            failures.append(f"unit {number}: {cycles} cycles for {beats} beats")
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def test_claims_clear_hub_first(dut):
+    """An interval that opens with hub pieces after another context's interval on the same half
+    starts with no claims, so its row-pass units send rows the other context sent"""
+    bench = await fresh(dut, 42)
+    bench.ready_rate = 1.0
+    rng = random.Random(42)
+    nv = min(300, window_height(128, 0))
+    first = Graph(nv, [sorted(rng.sample(range(nv), 6)) if v < 60 else [] for v in range(nv)])
+    second = Graph(nv, [sorted(rng.sample(range(100), 90))] +
+                   [sorted(rng.sample(range(100, nv), 3)) for _ in range(1, 40)] +
+                   [[] for _ in range(40, nv)])
+    bench.graphs[1] = first
+    bench.graphs[2] = second
+    expected = unit_infos(first, 1, plan(first, 4096, 1)[:1], 128)
+    pieces = plan(second, 64, 1)[:4]
+    assert pieces[0]["hub"] and pieces[0]["hub_first"] and not pieces[-1]["hub"], pieces
+    expected += unit_infos(second, 2, pieces, 128, one_interval=True)
+    for info, _, _ in expected:
+        await bench.send(info)
+    await bench.wait_markers(len(expected))
+    check_units(bench, expected)
+    checker_clean(dut)
