@@ -113,8 +113,6 @@ module bw_edge (
   reg [CNT_W-1:0]     slot_pushed_reg [0:NSLOT-1];
   reg [CNT_W-1:0]     slot_written_reg [0:NSLOT-1];
   reg                 slot_rowidx_known_reg [0:NSLOT-1];
-  reg [CNT_W-1:0]     slot_rowidx_beats_reg [0:NSLOT-1];
-  reg [CNT_W-1:0]     slot_rowidx_written_reg [0:NSLOT-1];
 
   wire [NSLOT-1:0] slot_free;
   wire [NSLOT-1:0] slot_killed;
@@ -472,9 +470,12 @@ module bw_edge (
   wire [`BW_DATA_W-1:0] rows_rdata;
   reg  [1:0]           rows_clear;
 
-  // The row pass starts once the unit's rowidx beats are all written
+  // The row pass starts once the unit's rowidx range is known, and reads each beat once it is
+  // written. Beats return in any order, so each one has a written bit of its own.
+  reg  [NSLOT*ROWIDX_BEATS-1:0] rowidx_seen_reg;
+  integer seen_beat;
+  wire rows_beat_ready;
   wire turn_fetched = slot_rowidx_known_reg[turn_slot] &&
-                      (slot_rowidx_written_reg[turn_slot] == slot_rowidx_beats_reg[turn_slot]) &&
                       ((slot_state_reg[turn_slot] == ST_FETCH) || (slot_state_reg[turn_slot] == ST_READY));
   assign rows_valid_in = turn_have && turn_seen_reg && !turn_drop && !turn_started_reg && rows_own &&
                          turn_fetched && !ctx_kill[slot_ctx[turn_slot]];
@@ -495,6 +496,26 @@ module bw_edge (
         rows_clear = 2'b11;
       end else if (turn_info[`BW_WUI_IV_FIRST]) begin
         rows_clear[turn_info[`BW_WUI_HALF]] = 1'b1;
+      end
+    end
+  end
+
+  assign rows_beat_ready = rowidx_seen_reg[rows_raddr];
+
+  // Mark written rowidx beats, and clear a slot's marks when it is taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rowidx_seen_reg <= {(NSLOT*ROWIDX_BEATS){1'b0}};
+    end else begin
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        for (seen_beat = 0; seen_beat < ROWIDX_BEATS; seen_beat = seen_beat + 1) begin
+          if (wu_take && (alloc_slot == i[SLOT_W-1:0])) begin
+            rowidx_seen_reg[i * ROWIDX_BEATS + seen_beat] <= 1'b0;
+          end
+        end
+      end
+      if (region_we[1]) begin
+        rowidx_seen_reg[region_waddr[1][ROWIDX_ADDR_W-1:0]] <= 1'b1;
       end
     end
   end
@@ -528,6 +549,7 @@ module bw_edge (
     .s_info         (turn_info),
     .clear          (rows_clear),
     .rowidx_re      (rows_re),
+    .rowidx_ready   (rows_beat_ready),
     .rowidx_raddr   (rows_raddr),
     .rowidx_rdata   (rows_rdata),
     .start_push     (rows_start_push),
@@ -758,18 +780,11 @@ module bw_edge (
   // Per-slot beat counts
   reg [CNT_W-1:0] pushed_inc [0:NSLOT-1];
   reg [CNT_W-1:0] written_inc [0:NSLOT-1];
-  reg [CNT_W-1:0] rowidx_inc [0:NSLOT-1];
   always @* begin
     for (i = 0; i < NSLOT; i = i + 1) begin
       pushed_inc[i]  = {CNT_W{1'b0}};
       written_inc[i] = {CNT_W{1'b0}};
-      rowidx_inc[i]  = {CNT_W{1'b0}};
-      if (rsp_pop[0] && head_keep[0] && (head_slot[0] == i[SLOT_W-1:0]) && (head_kind[0] == KIND_ROWIDX)) begin
-        rowidx_inc[i] = rowidx_inc[i] + 1'b1;
-      end
-      if (rsp_pop[1] && head_keep[1] && (head_slot[1] == i[SLOT_W-1:0]) && (head_kind[1] == KIND_ROWIDX)) begin
-        rowidx_inc[i] = rowidx_inc[i] + 1'b1;
-      end
+
       if (rsp_push[0] && (s_rsp0_tag[13 +: SLOT_W] == i[SLOT_W-1:0])) begin
         pushed_inc[i] = pushed_inc[i] + 1'b1;
       end
@@ -808,8 +823,6 @@ module bw_edge (
         slot_pushed_reg[i]     <= {CNT_W{1'b0}};
         slot_written_reg[i]    <= {CNT_W{1'b0}};
         slot_rowidx_known_reg[i]   <= 1'b0;
-        slot_rowidx_beats_reg[i]   <= {CNT_W{1'b0}};
-        slot_rowidx_written_reg[i] <= {CNT_W{1'b0}};
       end
     end else begin
       // Rotate drain priority on a conflict
@@ -879,11 +892,8 @@ module bw_edge (
       for (i = 0; i < NSLOT; i = i + 1) begin
         slot_pushed_reg[i]  <= slot_pushed_reg[i] + pushed_inc[i];
         slot_written_reg[i] <= slot_written_reg[i] + written_inc[i];
-        slot_rowidx_written_reg[i] <= slot_rowidx_written_reg[i] + rowidx_inc[i];
         if (fetch_live && !range_ready_reg && (fetch_kind_reg == KIND_ROWIDX) && (fetch_slot == i[SLOT_W-1:0])) begin
           slot_rowidx_known_reg[i] <= 1'b1;
-          slot_rowidx_beats_reg[i] <= range_empty ? {CNT_W{1'b0}} :
-                                      range_last_beat[CNT_W-1:0] - range_first_beat[CNT_W-1:0] + 1'b1;
         end
         if (rd_take && (fetch_slot == i[SLOT_W-1:0])) begin
           slot_issued_reg[i] <= slot_issued_reg[i] + {{(CNT_W-2){1'b0}}, (cur_two ? 2'd2 : 2'd1)};
@@ -914,7 +924,6 @@ module bw_edge (
           slot_pushed_reg[i]     <= {CNT_W{1'b0}};
           slot_written_reg[i]    <= {CNT_W{1'b0}};
           slot_rowidx_known_reg[i]   <= 1'b0;
-          slot_rowidx_written_reg[i] <= {CNT_W{1'b0}};
         end
       end
     end

@@ -24,6 +24,7 @@ module bw_edge_rows #(
 
     // Copy of the rowidx slot RAM
     output wire                                   rowidx_re,
+    input  wire                                   rowidx_ready,
     output wire [ADDR_W-1:0]                      rowidx_raddr,
     input  wire [`BW_DATA_W-1:0]                  rowidx_rdata,
 
@@ -245,7 +246,8 @@ module bw_edge_rows #(
 
   // Read the next beat while nothing else waits for the stage after this cycle
   wire waiting_after = (wait_valid_reg || read_pending_reg) && !load;
-  assign rowidx_re    = (state_reg == S_RUN) && in_beats && !waiting_after && !(wait_valid_reg && read_pending_reg);
+  assign rowidx_re    = (state_reg == S_RUN) && in_beats && rowidx_ready && !waiting_after &&
+                        !(wait_valid_reg && read_pending_reg);
   localparam [31:0] BEATS_WORD = {23'd0, ROWIDX_BEATS};
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] raddr_word = {{(32-SLOT_W){1'b0}}, slot_reg} * BEATS_WORD + {22'd0, beat_reg};
