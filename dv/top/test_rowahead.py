@@ -1,7 +1,7 @@
 # Row stream ahead of the edge stream
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from graphs import uniform_degree
 from graphs.generators import growing_reach, spread_columns
@@ -626,3 +626,331 @@ async def test_kill_half_reuse_500(dut):
     await _kill_storm(dut, 1281, 500, [spread_columns(768, ((0, 64), (256, 64)), 8,
                                                       seed=1281 + index) for index in (0, 1)],
                       slow_memory=True, runner_self_loop=0)
+
+
+# Row passes of several work units at once
+
+class PassMonitor:
+    """Work units dispatched and row passes reported, per context, from the unit handshakes."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dispatched = {}
+        self.reported = {}
+        self.dispatch_cycles = {}
+        cocotb.start_soon(self._watch())
+
+    def _ctx(self, signal):
+        value = signal.value
+        if not value.is_resolvable:
+            return None
+        return int(value) >> INFO_CTX_LOW & 0x7
+
+    async def _watch(self):
+        dut = self.env.dut
+        command, edge = dut.u_cmd, dut.u_edge
+        while True:
+            await RisingEdge(dut.clk)
+            valid, ready = command.m_wu_valid.value, command.m_wu_ready.value
+            if valid.is_resolvable and ready.is_resolvable and int(valid) and int(ready):
+                ctx = self._ctx(command.m_wu_info)
+                self.dispatched[ctx] = self.dispatched.get(ctx, 0) + 1
+                self.dispatch_cycles.setdefault(ctx, []).append(self.env.cycle)
+            done = edge.m_rows_valid.value
+            if done.is_resolvable and int(done):
+                ctx = self._ctx(edge.m_rows_info)
+                self.reported[ctx] = self.reported.get(ctx, 0) + 1
+
+    def open(self, context):
+        """Row passes of a context's dispatched work units that have not reported their end."""
+        return self.dispatched.get(context.ctx, 0) - self.reported.get(context.ctx, 0)
+
+
+INFO_CTX_LOW = 512
+OVERLAP_VERTICES = 2048
+OVERLAP_FLEN = 128
+OVERLAP_PASSES = 3
+BESIDE_VERTICES = 512
+
+
+def _overlap_layers(env, seed):
+    """A target-shaped context whose work units are short, and a bystander of the same geometry."""
+    busy = env.context(2, stream=0xC02, qos=1, weight=2)
+    other = env.context(5, stream=0xC05, qos=2, weight=1)
+    busy_layer = int8_layer_on_rows(env, busy, uniform_degree(OVERLAP_VERTICES, 8, seed),
+                                    OVERLAP_FLEN, 32, seed)
+    other_layer = int8_layer_on_rows(env, other, uniform_degree(BESIDE_VERTICES, 4, seed + 1),
+                                     OVERLAP_FLEN, 32, seed + 1)
+    return busy, other, busy_layer, other_layer
+
+
+async def _overlap_kill(dut, seed, how):
+    """Abort, fault or reset a context while three of its row passes are open."""
+    env, requests, writes = await _start(dut, seed, quantum=4096, wu_cap=512)
+    env.recording = True
+    passes = PassMonitor(env)
+    busy, other, busy_layer, other_layer = _overlap_layers(env, seed)
+    await env.open(busy)
+    await env.open(other)
+    await env.post(busy, [busy_layer])
+    await env.post(other, [other_layer])
+    problems = []
+    seen = await _wait_until(env, lambda: passes.open(busy) >= OVERLAP_PASSES, LAYER_CYCLES,
+                             f"{OVERLAP_PASSES} open row passes")
+    if seen is None:
+        problems.append(f"{OVERLAP_PASSES} row passes of context {busy.ctx} were never open at once")
+    env.log.info("at cycle %d context %d has %d row passes open (%d dispatched), %d feature "
+                 "reads in flight", env.cycle, busy.ctx, passes.open(busy),
+                 passes.dispatched.get(busy.ctx, 0), env.reads_in_flight(busy, regs.WIN_FEAT_IN))
+    dirty = [(busy_layer.x_out, busy_layer.nv * busy_layer.flen_out)]
+
+    if how == "reset":
+        await env.reset_all()
+        env.log.info("block and memory reset with the row passes open; running a fresh layer")
+        busy.dirty_ranges.append(dirty[0])
+        fresh = int8_layer_on_rows(env, busy, uniform_degree(BESIDE_VERTICES, 8, seed + 2),
+                                   OVERLAP_FLEN, 32, seed + 2, x_in=busy_layer.x_in)
+        await env.open(busy)
+        await env.post(busy, [fresh])
+        await env.wait_done(busy, 2 * LAYER_CYCLES)
+        problems += await _check(env, busy)
+        _finish(env, problems)
+        return
+
+    if how == "fault":
+        start = busy.bus(regs.WIN_FEAT_IN, busy_layer.x_in)
+        end = start + OVERLAP_VERTICES * OVERLAP_FLEN
+        env.error_ranges.append((start, end))
+        env.watch_error_beats()
+        busy.expect_kill(regs.FAULT_RD_ERR, (start, end), dirty)
+        while not env.error_beats:
+            await ClockCycles(dut.clk, 1)
+        since = env.error_beats[0][0]
+        env.log.info("SLVERR on every feature row of context %d from cycle %d", busy.ctx, since)
+    else:
+        since = env.cycle
+        await env.write_ok(regs.ctx_reg(busy.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
+        busy.expect_kill(regs.FAULT_ABORT, (0, 1), dirty)
+    found, quiet = await _quiesced_since(env, requests, busy, since)
+    problems += found
+    await env.wait_done(other, 2 * LAYER_CYCLES)
+    problems += _trace(env, writes, other, other.posted)
+    problems += await _check(env, other)
+    problems += await _check(env, busy)
+    env.error_ranges.clear()
+    fresh = int8_layer_on_rows(env, busy, uniform_degree(BESIDE_VERTICES, 8, seed + 2),
+                               OVERLAP_FLEN, 32, seed + 2, x_in=busy_layer.x_in)
+    reopened = await _reopen(env, busy)
+    if reopened:
+        _finish(env, problems + reopened)
+    await env.post(busy, [fresh])
+    await env.wait_done(busy, 2 * LAYER_CYCLES)
+    problems += await _check(env, busy)
+    _finish(env, problems)
+
+
+@cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
+async def test_abort_passes_open(dut):
+    """Abort a context while three of its row passes are open beside another context."""
+    await _overlap_kill(dut, 1301, "abort")
+
+
+@cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
+async def test_fault_passes_open(dut):
+    """Fault a context by SLVERR on its feature rows while three of its row passes are open."""
+    await _overlap_kill(dut, 1311, "fault")
+
+
+@cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
+async def test_reset_passes_open(dut):
+    """Reset block and memory while three row passes are open, then run a layer on the same rows."""
+    await _overlap_kill(dut, 1321, "reset")
+
+
+@cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
+async def test_kill_beside_other_pass(dut):
+    """Abort a context while another context's row pass is open beside its own."""
+    env, requests, writes = await _start(dut, 1331, quantum=512, wu_cap=512)
+    env.recording = True
+    passes = PassMonitor(env)
+    busy, other, busy_layer, other_layer = _overlap_layers(env, 1331)
+    other_long = int8_layer_on_rows(env, other, uniform_degree(OVERLAP_VERTICES, 8, 1332),
+                                    OVERLAP_FLEN, 32, 1332)
+    await env.open(busy)
+    await env.open(other)
+    await env.post(busy, [busy_layer])
+    await env.post(other, [other_long])
+    problems = []
+    if await _wait_until(env, lambda: passes.open(busy) >= 1 and passes.open(other) >= 1,
+                         LAYER_CYCLES, "row passes of both contexts open") is None:
+        problems.append("the two contexts never had row passes open at once")
+    env.log.info("abort of context %d at cycle %d with %d and %d row passes open", busy.ctx,
+                 env.cycle, passes.open(busy), passes.open(other))
+    since = env.cycle
+    await env.write_ok(regs.ctx_reg(busy.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
+    busy.expect_kill(regs.FAULT_ABORT, (0, 1),
+                     [(busy_layer.x_out, busy_layer.nv * busy_layer.flen_out)])
+    found, _ = await _quiesced_since(env, requests, busy, since)
+    problems += found
+    await env.wait_done(other, 3 * LAYER_CYCLES)
+    problems += _trace(env, writes, other, other.posted)
+    problems += await _check(env, other)
+    problems += await _check(env, busy)
+    _finish(env, problems)
+
+
+@cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
+async def test_row_range_in_row_pass(dut):
+    """A row index at nv in a later work unit stops its row pass; the context faults and quiesces."""
+    env, requests, writes = await _start(dut, 1341, quantum=4096, wu_cap=512)
+    env.recording = True
+    busy, other, busy_layer, other_layer = _overlap_layers(env, 1341)
+    value = int(busy_layer.nv).to_bytes(4, "little")
+    env.put(busy, regs.WIN_GRAPH, busy_layer.rowidx + 4 * 1500, value)
+    await env.open(busy)
+    await env.open(other)
+    await env.post(busy, [busy_layer])
+    await env.post(other, [other_layer])
+    problems = []
+    if busy.expected_fault != regs.FAULT_ROW_RANGE:
+        problems.append("the model saw no ROW_RANGE fault")
+    address = regs.ctx_reg(busy.ctx, regs.FAULT)
+    since = None
+    deadline = env.cycle + LAYER_CYCLES
+    while env.cycle < deadline:
+        if await env.read_ok(address):
+            since = env.cycle
+            break
+        await ClockCycles(dut.clk, 4)
+    if since is None:
+        problems.append(f"context {busy.ctx} recorded no fault")
+        _finish(env, problems)
+    found, _ = await _quiesced_since(env, requests, busy, since)
+    problems += found
+    await env.wait_done(other, 2 * LAYER_CYCLES)
+    problems += await _check(env, other)
+    problems += await _check(env, busy)
+    _finish(env, problems)
+
+
+# Cases of the review of the third-build revisions (R3P-1)
+
+WRAP2_CONTEXTS = (3, 4)
+
+
+@cocotb.test(timeout_time=cycles_ns(4 * LAYER_CYCLES), timeout_unit="ns")
+async def test_two_unit_500_wrap(dut):
+    """Two contexts, each a flen_in 500 layer of two work units whose sources wrap the slots."""
+    env, requests, writes = await _start(dut, 1351, quantum=1024, wu_cap=1024)
+    stride, slots, height = geometry(WRAP_FLEN)
+    rings = []
+    for index, ctx in enumerate(WRAP2_CONTEXTS):
+        context = env.context(ctx, stream=0xC10 + ctx, qos=1, weight=1)
+        graph = spread_columns(3 * height, ((0, 180),), degree=10, seed=1351 + index)
+        desc = int8_layer_on_rows(env, context, graph, WRAP_FLEN, 16, 1351 + index, self_loop=1)
+        rings.append((context, desc))
+    env.log.info("flen_in %d: S %d, N %d, H %d; each context has 180 columns of 10 in-edges from "
+                 "rows 0..%d, WU_CAP 1024, so two work units", WRAP_FLEN, stride, slots, height,
+                 3 * height - 1)
+    for context, _ in rings:
+        await env.open(context)
+    for context, desc in rings:
+        await env.post(context, [desc])
+    problems = []
+    for context, _ in rings:
+        await env.wait_done(context, 2 * LAYER_CYCLES)
+    for context, desc in rings:
+        problems += _trace(env, writes, context, [desc])
+        problems += await _check(env, context)
+    _finish(env, problems)
+
+
+EIGHT_VERTICES = 512
+
+
+@cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
+async def test_eight_contexts_one_shape(dut):
+    """Eight contexts with layers of one shape, so row passes of all of them run back to back."""
+    env, requests, writes = await _start(dut, 1361, quantum=256, wu_cap=512)
+    passes = PassMonitor(env)
+    rings = []
+    for ctx in range(8):
+        context = env.context(ctx, stream=0xC20 + ctx, qos=ctx % 4, weight=1 + ctx % 2)
+        desc = int8_layer_on_rows(env, context, uniform_degree(EIGHT_VERTICES, 6, 1361 + ctx),
+                                  OVERLAP_FLEN, 32, 1361 + ctx)
+        rings.append((context, desc))
+    for context, _ in rings:
+        await env.open(context)
+    for context, desc in rings:
+        await env.post(context, [desc])
+    problems = []
+    most = 0
+    deadline = env.cycle + 4 * LAYER_CYCLES
+    while env.cycle < deadline and any(env.irq_bits() >> context.ctx & 1 == 0
+                                       for context, _ in rings):
+        most = max(most, sum(1 for context, _ in rings if passes.open(context) > 0))
+        await ClockCycles(dut.clk, 16)
+    env.log.info("at most %d contexts had row passes open at once", most)
+    for context, _ in rings:
+        await env.wait_done(context, LAYER_CYCLES)
+    for context, desc in rings:
+        problems += _trace(env, writes, context, [desc])
+        problems += await _check(env, context)
+    if most < 2:
+        problems.append("row passes of two contexts were never open at once")
+    _finish(env, problems)
+
+
+# A row pass of one context ahead of a newly backlogged context
+
+LATE_VERTICES = 256
+
+
+@cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
+async def test_rows_of_other_context_ahead(dut):
+    """A context posted while another's row passes of missing rows run waits for its own rows no
+    longer than the rows dispatched ahead of it."""
+    env, requests, writes = await _start(dut, 1371, quantum=1024, wu_cap=4096)
+    for port in env.ports:
+        port.set_timing(Timing(read_latency=(170, 170), write_latency=(170, 170)))
+    env.recording = True
+    passes = PassMonitor(env)
+    busy = env.context(1, stream=0xC31, qos=1, weight=1)
+    late = env.context(6, stream=0xC36, qos=1, weight=1)
+    busy_layer = int8_layer_on_rows(env, busy, uniform_degree(OVERLAP_VERTICES, 8, 1371),
+                                    OVERLAP_FLEN, 32, 1371)
+    late_layer = int8_layer_on_rows(env, late, uniform_degree(LATE_VERTICES, 4, 1372),
+                                    OVERLAP_FLEN, 32, 1372)
+    await env.open(busy)
+    await env.open(late)
+    await env.post(busy, [busy_layer])
+    problems = []
+    if await _wait_until(env, lambda: passes.open(busy) >= 2, LAYER_CYCLES,
+                         "two open row passes") is None:
+        problems.append("two row passes of the busy context were never open")
+    ahead = passes.open(busy)
+    posted = env.cycle
+    await env.post(late, [late_layer])
+    if await _wait_until(env, lambda: passes.dispatched.get(late.ctx, 0) >= 1, LAYER_CYCLES,
+                         "the late context's dispatch") is None:
+        problems.append("the late context was never dispatched")
+        _finish(env, problems)
+    dispatched = passes.dispatch_cycles[late.ctx][0]
+    ahead = max(ahead, passes.open(busy))
+    rows = FeatureRows(requests, late, late_layer)
+    first = await _wait_until(env, lambda: bool(rows.update()), LAYER_CYCLES,
+                              "the late context's first feature read")
+    # Rows queued ahead: at most one window of 2,048 rows per open pass, fetched at about one
+    # row per cycle, plus the late unit's own graph fetch
+    bound = ahead * OVERLAP_VERTICES + 1000
+    env.log.info("late context posted at %d, dispatched at %d, first feature read at %s with %d "
+                 "row passes of the busy context ahead (bound %d cycles from dispatch)", posted,
+                 dispatched, first, ahead, bound)
+    if first is not None and first - dispatched > bound:
+        problems.append(f"first feature read of context {late.ctx} {first - dispatched} cycles "
+                        f"after its dispatch, bound {bound}")
+    await env.wait_done(late, 2 * LAYER_CYCLES)
+    await env.wait_done(busy, 2 * LAYER_CYCLES)
+    for context in (busy, late):
+        problems += await _check(env, context)
+    _finish(env, problems)
