@@ -52,7 +52,15 @@ module bw_edge_checker (
   input logic                       m_rows_valid,
   input logic [`BW_WUI_W-1:0]       m_rows_info,
   input logic [1:0]                 beats_shift,
-  input logic [1:0]                 beats_ready
+  input logic [1:0]                 beats_ready,
+  input logic                       pass_row_push,
+  input logic                       scan_row_push,
+  input logic                       pass_release_push,
+  input logic                       scan_release_push,
+  input logic                       pass_start_push,
+  input logic                       scan_start_push,
+  input logic                       pass_read,
+  input logic                       pass_beat_ready
 );
 
   int failures = 0;
@@ -146,6 +154,25 @@ module bw_edge_checker (
   else begin
     failures++;
     $error("bw_edge: row pushed into a full row queue lane, lanes %b", row_lane_push);
+  end
+
+  // The row pass and the scan take turns in the row queue, so they never write it in one cycle
+  row_writers: assert property (@(posedge clk) disable iff (!rst_n)
+    !(pass_row_push && scan_row_push) && !(pass_release_push && scan_release_push) &&
+    !(pass_start_push && scan_start_push))
+  else begin
+    failures++;
+    $error("bw_edge: row pass and scan wrote the row queue in one cycle (rows %b, release %b, start %b)",
+           {pass_row_push, scan_row_push}, {pass_release_push, scan_release_push},
+           {pass_start_push, scan_start_push});
+  end
+
+  // The row pass reads only rowidx beats that have been written
+  row_pass_reads: assert property (@(posedge clk) disable iff (!rst_n)
+    pass_read |-> pass_beat_ready)
+  else begin
+    failures++;
+    $error("bw_edge: row pass read a rowidx beat that was not written");
   end
 
   // A region holds every term of a work unit
@@ -432,5 +459,13 @@ bind bw_edge bw_edge_checker u_edge_checker (
   .m_rows_valid     (m_rows_valid),
   .m_rows_info      (m_rows_info),
   .beats_shift      ({u_scan.u_start.u_flat.self_shift, u_scan.u_start.u_flat.colptr_shift}),
-  .beats_ready      ({u_scan.u_start.u_flat.self_ready, u_scan.u_start.u_flat.colptr_ready})
+  .beats_ready      ({u_scan.u_start.u_flat.self_ready, u_scan.u_start.u_flat.colptr_ready}),
+  .pass_row_push    (rows_row_push),
+  .scan_row_push    (scan_row_push),
+  .pass_release_push (rows_release_push),
+  .scan_release_push (scan_release_push),
+  .pass_start_push  (rows_start_push),
+  .scan_start_push  (scan_start_push),
+  .pass_read        (rows_re),
+  .pass_beat_ready  (rows_beat_ready)
 );
