@@ -50,7 +50,6 @@ top_targets_MODULE     := test_targets
 top_targets_DIR        := dv/top
 top_targets_FILES      := $(TOP_FILES)
 top_targets_TIMEOUT    := 1500
-top_targets_KNOWN_FAIL := test_port_utilization
 
 # Rows ahead of edges: kills with the next interval's rows in flight or behind another context's
 # rows, kills that free a half to another context, windows that wrap the slots at flen_in 500,
