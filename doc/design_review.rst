@@ -266,8 +266,8 @@ The limit on engine time still owed, the row stream of bw_edge running ahead of 
    * - R3-1
      - On the target layer the owed-time limit keeps a context about two work units ahead of the engine, while the row stream must run about one interval (three units) ahead. Unit 4 is loaded only after units 2 and 3 have read their rows, so the ports idle about 1,180 and 1,100 cycles, and the measure reaches about 73% (at most about 78% with no table latency).
      - high
-     - Partly fixed. A work unit whose row pass has ended is counted at half in the owed time (see the review of the revised scheduling rules below), and bw_edge streams a work unit whose rows fit one window in a single pass at four terms per cycle. A probe of dispatch, row-pass and retire times showed that the remaining gap lies in bw_edge, whose row passes run one after another in dispatch order, so the rows of unit 4 are requested only after the mostly resident rows of units 2 and 3 have been scanned. A row pass ahead of the scan, or of work units not yet dispatched, is not built.
-     - ``top_targets.test_port_utilization`` (69.7% on the merged design, listed in the known issues).
+     - Partly fixed. A work unit whose row pass has ended is counted at half in the owed time (see the review of the revised scheduling rules below), and bw_edge streams a work unit whose rows fit one window in a single pass at four terms per cycle. A probe of dispatch, row-pass and retire times showed that the remaining gap lay in bw_edge, whose row passes ran one after another at the scan's rate, so the rows of unit 4 were requested only after the mostly resident rows of units 2 and 3 had been scanned. The row pass of single-window units closes it (review of the row pass below).
+     - ``top_targets.test_port_utilization`` (69.7% on the merged design before the row pass, 88.4% with it).
    * - R3-2
      - A killed unit's last row transfer with ``win_last``, taken after its slot was freed and given to another unit, moves the released pointer of the reused slot, so the new unit's edges leave before their rows or old items leave as its edges.
      - high
@@ -500,3 +500,63 @@ These cases were found while the units were given their reduced sizes, by the re
      - medium
      - ``pnr/macro_snap.tcl`` also blocks M5 over the two tracks inside each pin column.
      - ``make pnr UNIT=bw_cmd``, ``UNIT=bw_gather`` and ``UNIT=bw_pipe`` (0 router violations each).
+
+Review of the row pass
+----------------------
+
+The row pass of bw_edge and the keep rule of bw_gather were reviewed on the bw_edge, bw_gather and bw_cmd pages, the microarchitecture document and the interface specification before their RTL, by a reviewer who had no part in them and read no RTL. The reviewer worked a hub-first interval after another context's interval on the same half, the target layer's timeline, a layer with ``nv`` above ``H`` beside a kept half, a kill between the release entry and the last row, a unit with no term and rows repeated across beats. The cases of the review of the third-build revisions that the row pass must meet (R3P-1, R3P-2 and R3P-5 of the plan's review) are listed with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 6 30 28
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3P-1
+     - flen_in 500 (``H`` = 256): a younger work unit's pass hits row 100 and pins slot 100 for its own window, while an older unit's later window needs row 612 in the same slot, so the older window waits for a younger one (also across contexts of one shape).
+     - high
+     - Every claim reaches bw_gather in the order of the row queue, which is dispatch order, so no younger window claims a slot ahead of an older one. Windowed units keep the rows of the scan and wait for their turn in the row queue.
+     - ``top_rowahead.test_two_unit_500_wrap`` (two contexts, two work units each, sources over three windows of slots), ``test_eight_contexts_one_shape``, ``unit_edge.test_wrap_slots``.
+   * - R3P-2
+     - The current interval's pins could hold back the next interval's misses on the target layer.
+     - high
+     - No fix needed. A probe of ``top_targets.test_port_utilization`` counted no cycle in which a row of either interval waited on a pinned slot, because the half offset of bw_gather puts the two intervals of a layer with ``nv`` = ``H`` in disjoint slots, so no separate slot sets were made.
+     - ``top_targets.test_port_utilization`` (figure in the known issues).
+   * - R3P-5
+     - Sixteen indices per rowidx beat against a single-port tag RAM fall to about 2.7 per cycle.
+     - medium
+     - The row pass checks a claims bitmap of the interval in flops, 16 lookups per cycle, and sends only rows that no earlier unit of the interval sent, so resident rows write nothing.
+     - ``unit_edge.test_row_pass_rate`` (258 beats in 264 and 265 cycles against a limit of 299).
+   * - E1
+     - The bitmap was cleared only by a unit with ``IV_FIRST`` that took the row pass. An interval that opens with hub pieces after another context's interval on the same half keeps the old bits, so a later unit skips a row that the new interval never fetched, and its edge waits on an invalid slot or reads another context's row.
+     - high
+     - A half's bitmap is cleared when the row queue's turn reaches any unit with ``IV_FIRST`` on it, whatever makes its rows, both are cleared past a dropped unit, and both are reset.
+     - ``unit_edge.test_claims_clear_hub_first`` (fails when the clear is limited to row-pass units).
+   * - E2
+     - The page's own estimate (span 5,770 to 5,870 cycles) does not reach 85%, the limit was given from two beat counts, and the page cited a measurement that did not exist.
+     - high
+     - Accepted. The page gives one limit from the requirement's 85% and the build's beat count, and the chain after the dispatch of the second interval's second unit. The first build of the row pass measured 83.0%. The second attempt reads each rowidx beat as soon as it is written, which takes the row passes off that chain, and measures 88.4%.
+     - ``top_targets.test_port_utilization``.
+   * - E3
+     - The unit bench and the checker required every source of a window to be sent in that window, and no test covered the row pass.
+     - medium
+     - The model and the checker accept a row sent by an earlier unit of the interval, and tests were added for the rate, the clear, kills, faults and reset with several row passes open.
+     - ``unit_edge.test_row_pass_rate``, ``test_claims_clear_hub_first``, ``top_rowahead.test_abort_passes_open``, ``test_fault_passes_open``, ``test_reset_passes_open``, ``test_kill_beside_other_pass``, ``test_row_range_in_row_pass``.
+   * - E4
+     - A miss of a layer with ``nv`` above ``H`` on the other half now waits for the kept interval to retire instead of for one window's pin, and the rows behind it wait too.
+     - low
+     - Accepted as a weakness and listed. The victim and fairness tests were run again with the rule.
+     - ``top_targets.test_victim_slowdown``, ``test_fairness_share``.
+   * - E5
+     - The page left open when the release entry is pushed (before a kill, for a unit with no term) and whether a beat sees the previous beat's bits and the clear.
+     - low
+     - The entry is pushed with the ``win_last`` group only, never on a kill or for a unit with no term, and each beat reads the bitmap after the previous beat's sets and after the clear.
+     - ``unit_edge.test_empty_and_dedup``, ``test_kill_rows_queued``, ``test_row_pass_rate``.
+   * - E6
+     - Sums and counts on the pages disagreed, the bw_cmd page still called the row pass not built, and the new RAM and flops were in no cost list.
+     - low
+     - The bw_edge page was corrected and lists the cost. The bw_cmd page is left to its owner and the stale sentence is listed in the known issues.
+     - None (documents).

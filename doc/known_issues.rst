@@ -12,8 +12,6 @@ Failing tests and missed targets
 
    * - Test or target
      - Reason
-   * - Read-port utilization, ``top_targets.test_port_utilization``
-     - The target is 85% of aggregation cycles, and the measure reads 69.7% on the merged design after the second attempt at the third design of the aggregation path (``make bench-top_targets``; 53.0% after the first attempt, 37.3% before the third design, 21.0% in the first build). The second attempt counts a work unit at half in the owed time once its row pass has ended (INT8 rows that bw_gather can pair, ``nv`` at most the window height), streams a work unit whose rows fit one window in a single pass of bw_edge at four terms per cycle, and lets the second run of a pair beat go on into the next beat. A probe of dispatch, row-pass and retire times shows the remaining limit in bw_edge: its row passes run one after another in dispatch order, so the rows of the first unit of the second interval are requested only after the mostly resident rows of units 2 and 3 have been scanned (design review, case R3-1). A row pass ahead of the scan, or of work units not yet dispatched, is not built. The same measure reads 41.5% at flen_in 16 (``top_targets.test_port_utilization_flen_16``, reported) and 75.6% at flen_in 500 (``make bench-top_long``, ``test_port_utilization_flen_500``, 61.2% before the third design).
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. A trace of the dispatches and half states shows why. Before the victim's first work unit is planned, the wide aggressor opens half 0 with three work units of 32 vertices, each charged 16,384 cycles of combination, and the throttled aggressor opens half 1 with three work units of 64 vertices and 1,024-byte output rows. In each case two units were loaded while no other context was eligible, and the third closed the held interval. Neither half was free again within the 19,869 cycles the test waits, because one interval needs about 49,000 cycles of combination and the other about 49,000 cycles of writes at its rate. Each aggressor holds one half only, so the rule that keeps a write-limited context to one half (design review, case S2) does not change this run, and the test fails the same way with it. By reasoning, one work unit of either aggressor holds a half for longer than the 7,900 cycles the victim can wait, so no dispatch rule that keeps work units whole meets the limit in this test.
    * - ``unit_edge.test_sparse_rate``
@@ -108,8 +106,8 @@ Features not built
      - Not built. A beat holds at most two destination runs (a pair beat), whose second run may now go on into the next beat, and takes edges from several transfers of one window. Short runs and bank conflicts still leave INT8 lanes idle.
    * - INT8 rows over 256 elements at 512 elements per cycle
      - Not built. Longer INT8 rows take one 256-element chunk per cycle.
-   * - Row pass ahead of the edge scan, or of work units not yet dispatched
-     - Not built. bw_edge makes the row passes of dispatched work units one after another, and this is the remaining route to the port-utilization target (design review, case R3-1).
+   * - Row pass of windowed work units, or of work units not yet dispatched
+     - Not built. Single-window work units (``nv`` at most the window height, not hub pieces, not sampled) get their rows from the row pass of bw_edge at one rowidx beat per cycle, checked against the claims of their interval. Windowed units keep the rows of the scan, and no unit's rows are checked before it is dispatched.
    * - Own running destination per half of the aggregation lanes
      - Not built. A pair beat's second run that goes on into the next beat reaches 3.59 terms per cycle on the dense case of ``agg.test_gcn_rate``, which the two lane streams side by side would not raise for runs of about nine terms.
    * - BF16 interleave across work units
@@ -172,8 +170,8 @@ Weaknesses
 * The continued pair run of bw_gather and bw_agg, the single-window pass of bw_edge and the BF16 reorder window have not had an independent design review. Their designers' cases are E1 to E7 of the design review.
 * In the dense case of ``unit_gather.test_read_rate``, beats that stop mid-run at a bank conflict account for 189 of its 264 empty term places (a histogram probe). The read-ahead count of the gather pick (``AHEAD``, 4) was not raised.
 * ``agg.test_bf16_rate`` refuses no row writes.
-* No mutant row lies in the logic of the last two redesigns (edge regions per slot, kill items, the gather pick and beat, the owed-time limit, the single-window pass, the continued pair run, the reorder window). The third draw filled the table to 30 rows, 15 in control logic, before it reached those lines.
-* ``rtl/bw_gather.v`` (about 840 lines) and ``rtl/bw_edge.v`` (about 810 lines, 708 of logic) exceed the 600-line guide. ``rtl/bw_agg.v`` was split along its pipeline and holds 706 lines, most of them ports and instance connections.
+* No mutant row lies in the logic of the redesigns before the row pass (edge regions per slot, kill items, the gather pick and beat, the owed-time limit, the single-window pass, the continued pair run, the reorder window). The third draw filled the table to 30 rows, 15 in control logic, before it reached those lines. Six rows (m37 to m42) were drawn on the row pass alone with ``dv/mutants/draw.py --new``.
+* ``rtl/bw_gather.v`` (about 870 lines) and ``rtl/bw_edge.v`` (about 1,020 lines with the turn pointer of the row queue and the written bits of the row pass) exceed the 600-line guide and are not split. ``rtl/bw_agg.v`` was split along its pipeline and holds 706 lines, most of them ports and instance connections.
 * The interface specification gives no order among aged reads and no bound at the ports on the wait of an aged request, because the age of a request is not visible there. Aged reads go before aged writes, so while a port is held often and its reads keep ageing, a write has no bound on its wait (by reasoning). ``top_ports.test_aging_reads_before_writes`` checks only that reads go first.
 * ``top_ports.test_aging_reads_before_writes`` takes reads at the pulse before a write and at the two after it as proof that aged reads were pending. A read that arrives less than ``AGING`` cycles before a pulse is not aged, and a write may then go first. With the default port mask, where row reads wait for edges read through the stalled port, the check flagged two writes taken with reads around them, which this can explain. The test therefore keeps edges on the other port.
 * The interface specification does not say where a descriptor, colptr or weight read of a read-limited context waits while fewer than eight beats are free, nor whether such a read may delay the reads of other contexts from the same requester (design review, case S3). The specification bounds no context's layer time beside another, so ``top_ports.test_throttled_reads_beside_unlimited`` uses the 2.2 times solo of the requirements. With one layer of 96 vertices it fails at 2.79 times (listed above). Earlier versions of the test with two layers measured 2.07 times for 96 vertices and 1.83 times for 160 vertices, because the weight loads are then a smaller part of the time. Nothing at the ports shows whether the limited context's held reads filled the weight lane, so the cause is taken from the design review and was not traced.
@@ -247,3 +245,7 @@ Layout
      - It runs on the synthesized netlist, not the routed one, with every input held low rather than unknown. Control outputs are picked by name and by the lists of ``dv/netlist/netlist.mk``, and data outputs may stay unknown.
    * - Layout sign-off beyond the router
      - No DRC or LVS deck is run on the GDS. The asap7 platform has no sign-off deck beyond the flow's own checks.
+* The read-port target is met on the target layer (88.4%, ``top_targets.test_port_utilization``) with no margin to spare in the dispatch of ``bw_cmd``: the second interval's second work unit is dispatched only when the first interval has retired, and the tail after it is the fetch and row pass of two units. The bw_cmd page still describes the row pass as not built and works with 9,509 beats, an earlier build's count (design review, case E6). That page belongs to the scheduler and was left as it is.
+* A miss of a layer with ``nv`` above the window height waits until a kept interval of the other half retires, instead of for the pin of one window, and every row behind it waits too (design review, case E4). No test measures that case. ``top_targets.test_victim_slowdown`` reads 1.84 times solo with the row pass (1.80 with its first build), against 1.64 before, and ``test_fairness_share`` 2.3%.
+* The row pass of bw_edge (``bw_edge_rows``, a second copy of the rowidx slot RAM of 1,081,344 bits, 2,112 written bits and two claims bitmaps of 2,048 bits with 16 lookups per cycle) has not been synthesized. Its stage load goes from the RAM's read register through the bitmap lookups and 120 lane compares in one cycle, and the written bit of its next beat is a 2,112-to-1 select ahead of the read enable.
+* ``top_rowahead.test_eight_contexts_one_shape`` saw row passes of at most two contexts open at once, because the scheduler dispatches few units ahead per context. It checks exact completion of all eight and requires only two.

@@ -113,7 +113,7 @@ The self edge of a hub uses a per-context flag, cleared by the first piece. A pi
 Row and edge streams
 --------------------
 
-The scan hands over up to four rows and up to four edges per cycle. Rows go to the row queue and on to ``bw_gather`` at once, so the row stream runs ahead of the edge stream. Edges go into the edge queue region of the work unit's own slot and wait there until their window is released. The row stream is held back only by ``m_row_ready``, that is by the free and unpinned input-buffer slots, fill entries and read credits of ``bw_gather``, and by free edge-buffer slots. It is never held back by queued edges, because a region holds every term a work unit can have.
+The scan hands over up to four rows and up to four edges per cycle, and the row pass (see `Row pass`_) hands over the rows of single-window units instead of the scan. Rows go to the row queue and on to ``bw_gather`` at once, so the row stream runs ahead of the edge stream. Edges go into the edge queue region of the work unit's own slot and wait there until their window is released. The row stream is held back only by ``m_row_ready``, that is by the free and unpinned input-buffer slots, fill entries and read credits of ``bw_gather``, and by free edge-buffer slots. It is never held back by queued edges, because a region holds every term a work unit can have.
 
 Row queue
 ~~~~~~~~~
@@ -214,7 +214,7 @@ The target graph of the requirements (2,048 vertices of average in-degree 8 with
    * - distinct rows of an interval
      - about 2,025, so about 4,050 row fetches of 2 beats in the layer
    * - beats read by the layer
-     - about 9,500 (8,100 feature beats and about 1,700 graph beats)
+     - about 9,800 (in the probe below 8,118 feature beats, 1,431 graph beats and 264 weight beats)
    * - aggregation cycles at 85% of both ports
      - about 5,600, so rows must be requested at close to one per cycle
    * - beats in flight at that rate
@@ -235,11 +235,13 @@ A work unit that takes the single-window pass (not a hub piece, not sampled, ``n
 Design
 ~~~~~~
 
-The row pass takes work units in dispatch order with its own pointer into the order queue. It starts a unit as soon as the unit's rowidx beats are all written, which the fetch reads first, and does not wait for the colptr, coef and selfcoef beats. It reads one rowidx beat of 16 indices per cycle from a copy of the rowidx slot RAM, which the response path writes together with the scan's copy, and then the unit's own vertices as self rows, 16 per cycle, when the layer has ``self_loop``. Indices outside the unit's edge range in the first and last beat are masked.
+The row pass takes work units in dispatch order with its own pointer into the order queue. The fetch reads a unit's rowidx range first, and the row pass starts the unit as soon as that range is known. It reads the unit's rowidx beats in order, one beat of 16 indices per cycle, each as soon as it has been written, from a copy of the rowidx slot RAM that the response path writes together with the scan's copy. A written bit per rowidx beat of every slot (2,112 flip-flops) tells which beats are there, because beats return in any order. It then takes the unit's own vertices as self rows, 16 per cycle, when the layer has ``self_loop``. Indices outside the unit's edge range in the first and last beat are masked. The row pass does not wait for the colptr, coef and selfcoef beats, so on a resident unit it ends a few cycles after the unit's last rowidx beat arrives.
 
-Each aggregation-buffer half has a claims bitmap of ``BW_GATHER_SLOTS / 2`` bits in flops, one bit per row (every row of such a layer lies below ``H``). A row whose bit is set was sent to ``bw_gather`` by an earlier work unit of the same interval and is not sent again. An index that equals an index of a lower lane of the same beat is dropped as well. Every other row is new: its bit is set and it goes to the row queue. The first row of a work unit is always sent, even when its bit is set, so that every window with a term has a row that carries ``win_last``. The bitmap of a half is cleared when a work unit with ``IV_FIRST`` on that half starts its pass. The work units of one interval are consecutive in dispatch order, so no other unit's rows come between them.
+Each aggregation-buffer half has a claims bitmap of ``BW_GATHER_SLOTS / 2`` bits in flops, one bit per row (every row of such a layer lies below ``H``). A row whose bit is set was sent to ``bw_gather`` by an earlier work unit of the same interval and is not sent again. An index that equals an index of a lower lane of the same beat is dropped as well. Every other row is new: its bit is set and it goes to the row queue. The first row of a work unit in storage order (its first real edge, or its first vertex when it has no edge) is always sent, even when its bit is set, so that every window with a term has a row that carries ``win_last``. A beat is checked against the bitmap as it stands after the previous beat's bits have been set, so a row repeated across two beats is sent once.
 
-New rows leave in lane order, four per cycle. Each group of four is sorted by a registered compare-exchange network and written to the row queue as one group, so every row transfer carries one to four ascending rows. The last group of a unit is held until the pass ends, and then goes out with ``win_last`` on its last row, followed by the unit's end item. A beat with ``k`` new rows therefore takes ``max(1, ceil(k / 4))`` cycles.
+The bitmap of a half is cleared when the row queue's turn reaches a work unit with ``IV_FIRST`` on that half, whatever makes that unit's rows (the row pass, or the scan for a hub piece or a sampled unit), and at reset. Past a unit dropped by a kill both bitmaps are cleared, because the dropped entry may name a slot that already holds another unit's info. A clear that comes too often only costs reuse. The work units of one interval are consecutive in dispatch order, so no other unit's rows come between them.
+
+New rows leave in lane order, four per cycle. Fewer than four wait for the next beat, so every row transfer of a window but its last carries four rows. Each group is sorted by a compare-exchange network and written to the row queue as one group, so every row transfer carries one to four ascending rows. The last group of a unit is held until the pass ends, and then goes out with ``win_last`` on its last row, followed by the unit's end item. A beat with ``k`` new rows therefore takes about ``max(1, k / 4)`` cycles.
 
 A skipped row is not claimed again by the later window in ``bw_gather``, so nothing pins its slot for that window. That is safe because of the keep rule of ``bw_gather``: while a half holds an interval of a layer with ``nv`` at most ``H``, a miss of the other half never takes one of its valid slots. The rows of such an interval lie in slots that only that interval maps to, so the slot of a skipped row keeps its row until the interval retires, its owner is killed, the geometry changes or the block is reset, and in the last three cases the work unit that needs it is dropped or has retired.
 
@@ -253,7 +255,7 @@ One row pass engine is enough. On the target graph a unit whose rows are residen
 Release and kill
 ~~~~~~~~~~~~~~~~
 
-The row pass pushes the release entry of its unit's single window with a flag that releases the whole region, so the window's edges leave as the scan writes them once the ``win_last`` row transfer has been taken. The marker follows the last edge as before.
+The row pass pushes the release entry of its unit's single window in the cycle in which it writes the group with ``win_last``, never for a unit it leaves on a kill and never for a unit with no term, which has no window. The entry carries a flag that releases the whole region, so the window's edges leave as the scan writes them once the ``win_last`` row transfer has been taken. The marker follows the last edge as before.
 
 A row index at or above ``nv`` stops the row pass before that row is queued. The scan reports the fault when it reaches the same index, and the kill that follows drops the unit. A kill of the unit's context makes the row pass leave the unit in the next cycle, push its end item and go on with the next unit. Rows already queued are dropped at the queue head as before, and ``m_edge_windows`` of the dropped marker counts the window only if its ``win_last`` row transfer was shown. A unit of a killed context that the row pass has not reached is skipped, as the scan skips dropped entries.
 
@@ -262,7 +264,7 @@ The row pass waits while a row queue lane has fewer than eight free entries, the
 Target case
 ~~~~~~~~~~~
 
-The figures of the current design come from a probe of ``top_targets.test_port_utilization`` (dispatch, end of row pass and marker of every work unit, and the decision register of every tag bank of ``bw_gather``). The layer reads 9,813 beats in the span, so 85% needs the span below 9,813 / 1.7 = 5,772 cycles.
+The figures of the design before the row pass come from a probe of ``top_targets.test_port_utilization`` (dispatch, end of row pass and marker of every work unit, and the decision register of every tag bank of ``bw_gather``). The target is the requirement's 85% of the measure of the interface specification. This build reads 9,813 beats in the span, so the span must be at most 9,813 / 1.7 = 5,772 cycles. The bw_cmd page works with 9,509 beats, the count of an earlier build, which gives 5,594 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -306,7 +308,7 @@ Dispatches of units 3 to 6 follow the in-flight limit of ``bw_cmd`` (two units o
    * - Figure
      - Value
    * - rowidx beats per unit of 4,095 terms
-     - 256, plus 29 cycles of self rows for about 455 vertices
+     - 228 for 3,640 edges, plus 29 cycles of self rows for 455 vertices
    * - row pass of unit 1 (about 1,770 new rows)
      - about 512 cycles at about seven new rows per beat, bound in the end by the misses of ``bw_gather`` at about one row per cycle (1,770 cycles)
    * - row pass of units 2 and 5 (about 240 new rows)
@@ -320,15 +322,22 @@ Dispatches of units 3 to 6 follow the in-flight limit of ``bw_cmd`` (two units o
    * - slots and pins
      - 2,048 per interval, no pinned miss
    * - end of row pass of unit 2
-     - about 4,010 (4,455 now), so unit 3 is dispatched about 450 cycles earlier
+     - about 4,010 (4,455 before), so unit 3 is dispatched about 450 cycles earlier
    * - start of the misses of unit 4
-     - about 4,900 (5,250 now), after its rowidx beats only
+     - about 4,900 (5,250 before), with its first rowidx beats
    * - end of row pass of unit 5, dispatch of unit 6
-     - about 7,500, when unit 5's rowidx beats have arrived and its 256 beats are checked
+     - a few cycles after unit 5's last rowidx beat arrives
    * - last feature beat
-     - about 7,950 to 8,050, span about 5,770 to 5,870 (84% to 85%)
+     - with a pass that waits for all of a unit's rowidx beats, about 7,950 to 8,050, span about 5,770 to 5,870 (84% to 85%)
 
-The estimate lands at the target, not clearly above it, because unit 5 cannot be dispatched before the first interval has retired (about 6,700 on this layer), since units 4 and 5 together owe more than the limit until unit 4's row pass has ended. The row pass makes everything after that dispatch short, but the dispatch itself is set by ``bw_cmd``. The measured figure is given under `Throughput`_.
+The first build of the row pass waited for all of a unit's rowidx beats, and the estimate for it landed at the target with no margin, because unit 5 cannot be dispatched before the first interval has retired (about 6,700 on this layer), since units 4 and 5 together owe more than the limit until unit 4's row pass has ended. After that dispatch the tail is a chain that the row pass does not shorten: unit 5's rowidx fetch (228 beats, about 475 cycles), its row pass (about 260), unit 6's dispatch and fetch (about 250), its row pass (about 70) and a last round trip (175), about 1,200 cycles that carry about 950 beats. The routes that would close the gap lie outside this unit: fetching the graph and making the row pass of the next interval's units before they are dispatched, or leaving the next interval's first unit out of the in-flight limit until its rows are requested.
+
+That build measured 83.0% (``make bench-top_targets``, 9,842 beats over 5,928 cycles). Reading each rowidx beat as it is written takes the chain's row passes (about 260 and 70 cycles) off it, and ``make bench-top_targets`` now measures 88.4% (10,020 beats over 5,667 cycles, ``test_port_utilization``), with 57.2% at flen_in 16 (``test_port_utilization_flen_16``, 49.4% with the first build, 41.5% before the row pass). The other measured figures are given under `Throughput`_.
+
+Cost
+~~~~
+
+The row pass adds a copy of the rowidx slot RAM (8 x 264 beats of 512 bits, 1,081,344 bits, behind ``bw_ram_1r1w``), a written bit per beat of that RAM, two claims bitmaps of 2,048 bits in flops with 16 lookups and up to 16 sets per cycle, a stage of 16 rows, a held group and three left-over rows. The lookup goes from the RAM's read register through the range mask, the ``nv`` check, the compares of every lane pair and a 2,048-to-1 select into the stage register in one cycle. It has not been synthesized, so its timing at 425 MHz is unmeasured.
 
 Dense work units
 ----------------
@@ -509,6 +518,8 @@ On dense work units the terms are the bound, at four per cycle. On sparse work u
      - all 5,342 rows taken in 5,440 cycles before any edge
    * - a context killed with 3,055 edges queued behind another context's (``test_kill_queued``)
      - context idle 3 cycles after the kill
+   * - row pass of two units of 3,640 edges and 455 self rows whose rows an earlier unit of the interval sent, 258 beats each (``test_row_pass_rate``, limit 1.1 cycles per beat plus 16)
+     - 264 and 265 cycles from the previous unit's row-pass report
 
 ``test_window_rate`` fails above 0.5 cycles per term between the markers without backpressure, and when a window without backpressure takes more row transfers than ``ceil(rows / 4)``. ``test_sparse_rate`` asks for 4,096 terms in ``4096 / 4`` cycles plus a tenth after the first edge. The unit misses it by a factor of 11, because each window costs three to five cycles and this case has 2,758 windows of one or two terms. Note that no design can meet this limit under the interface specification: a transfer on either stream never holds two windows, so 2,758 windows need at least 2,758 edge transfers and as many cycles.
 
@@ -563,7 +574,7 @@ The read tag keeps three slot bits and the response queues keep 128 beats at eve
 Tests
 -----
 
-``make bench-unit_edge`` runs the unit bench from a random initial state, with ``dv/checkers/bw_edge_checker.sv`` bound. Expected streams come from ``dv/units/edge/edgeorder.py``, an implementation of the window and ordering rules written from the interface specification. The bench splits every transfer into its edges or rows, checks that an edge transfer carries one to four edges (a marker carries none) and that a row transfer carries one to four ascending rows of one window, checks that the rows of every window are exactly the distinct source rows of its edges, and compares the edges with the model edge by edge, flag by flag and window by window. An edge that ends a window inside a transfer shows up as a missing ``win_last``.
+``make bench-unit_edge`` runs the unit bench from a random initial state, with ``dv/checkers/bw_edge_checker.sv`` bound. Expected streams come from ``dv/units/edge/edgeorder.py``, an implementation of the window and ordering rules written from the interface specification. The bench splits every transfer into its edges or rows, checks that an edge transfer carries one to four edges (a marker carries none) and that a row transfer carries one to four ascending rows of one window, checks that the rows of every window are exactly the distinct source rows of its edges (for a row-pass unit, those that no earlier unit of its interval sent, and its first row), and compares the edges with the model edge by edge, flag by flag and window by window. An edge that ends a window inside a transfer shows up as a missing ``win_last``.
 
 .. list-table::
    :header-rows: 1
@@ -610,12 +621,18 @@ Tests
      - 600 columns over 2^20 rows at flen_in 1,024 BF16 (``H`` = 128) with self loops, then at flen_in 500 without, two hubs cut into 10 pieces in all, one with two edges from its own row, and a work unit of 60 columns with no edges: 2,922 terms in 2,274 windows
    * - ``test_sampled``
      - sampled MEAN with self loops over 8 slots, a quarter of them empty and one vertex with none filled, then 64 slots over 40 rows so that rows repeat, then a filled slot at ``nv``
+   * - ``test_row_pass_rate``
+     - one interval of four units at ``H`` = 2,048 whose first unit sends every row, so that the row passes of the next units find every row claimed: one rowidx beat per cycle
+   * - ``test_claims_clear_hub_first``
+     - an interval of another context on the same half that opens with two hub pieces, taken by the scan, and goes on with row-pass units whose rows the first context sent: the claims are cleared at the first hub piece
 
-The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row not sent in its window, a run that is out of row order or ends inside a window, a marker inside a run (except a dropped marker of the context whose transfer the kill cut, which also closes the run), a self edge away from its own row, a transfer of no edge or of more than four, a marker that carries edges, a row transfer of no row or of more than four, rows of a transfer that do not ascend, a transfer that changes while it waits, a marker without a work unit, a dropped marker whose window count differs from the windows taken on rows and not sent on edges, a write past the end of an edge queue region, a read across 128 bytes, a response queue overflow, a row pushed into a full row queue lane, a marker that is not dropped and has no ``m_rows_valid`` report of its work unit before it, and a colptr or selfcoef beat window of the single-window pass that moves before it holds two beats. It walks the lanes of a transfer in order.
+The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row sent neither in its window nor in an earlier window of its interval, a run that is out of row order or ends inside a window, a marker inside a run (except a dropped marker of the context whose transfer the kill cut, which also closes the run), a self edge away from its own row, a transfer of no edge or of more than four, a marker that carries edges, a row transfer of no row or of more than four, rows of a transfer that do not ascend, a transfer that changes while it waits, a marker without a work unit, a dropped marker whose window count differs from the windows taken on rows and not sent on edges, a write past the end of an edge queue region, a read across 128 bytes, a response queue overflow, a row pushed into a full row queue lane, a marker that is not dropped and has no ``m_rows_valid`` report of its work unit before it, and a colptr or selfcoef beat window of the single-window pass that moves before it holds two beats. It walks the lanes of a transfer in order.
 
 Not done
 --------
 
+* The row pass (``bw_edge_rows``, the rowidx copy and the written bits) has not been synthesized, so its timing at 425 MHz is unmeasured. Its stage load goes from the RAM's read register through 16 bitmap lookups and 120 lane compares in one cycle.
+* Only single-window units take the row pass. Windowed units keep the rows of the scan at four terms per cycle, and no unit's rows are checked before it is dispatched.
 * The sparse target is missed (``test_sparse_rate``). Windows are still formed one at a time from the column heads, at three to five cycles each. Sorting each work unit's edges by source row as they load, forming the windows in one pass over the sorted rows and regrouping them by column would bring the cost down to about one cycle per window. It is not built. The limit of 1,126 cycles cannot be met even then, because the work unit has 2,758 windows and a transfer on either stream never holds two windows.
 * The rows per cycle of sparse work units at ``H`` = 2,048 miss the port rate (``test_sparse_port_rate``, 0.656 against 1.0). Sending each window's first term from the column state took one cycle off every window with more than one column. The column pass overlap of `Dense work units`_ is not built, and `Target cases`_ shows that it and a one-cycle opening would still leave 0.90 rows per cycle, so the target needs the sort by source row.
 * The synthesis estimate of the reduced unit still misses 425 MHz, although the layout meets it. A synthesis of the reduced ``bw_edge`` alone with the unit constraints of the layout, run by hand outside the make targets, gives 155,422 cells and a worst slack of -234.2 ps (total -97,451 ps), against 401,653 cells and -999.6 ps at the previous reduced size with the loop through the read address. Its worst path runs from the head of the colptr beat window through the column ends and the four steps to the held group. The next paths were the read request outputs from the fetch entry (-207.4 ps), which now leave from the registered beat range, and the windowed scan's run from the rowidx RAM to the window end (-171.3 ps) and to the coef read address, which now comes from the run's cursor. After these two changes ``make pnr UNIT=bw_edge`` meets setup and hold at both corners at the reduced size (worst setup +46.7 ps at WC, on the window end). The full size has not been laid out.
