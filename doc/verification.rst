@@ -316,6 +316,9 @@ A later draw runs the same script on the table as committed, after the rows that
    * - fourth
      - m35 (``bw_agg_stages``)
      - m09 left when the BF16 adder's alignment in ``bw_agg_float`` was rewritten to align both operands
+   * - row pass
+     - m37 to m42 (``bw_edge_rows`` and the turn pointer of ``bw_edge``), three in control logic and three in the datapath
+     - drawn on the lines of the row pass only, with ``dv/mutants/draw.py --new rtl/bw_edge_rows.v:1-480 rtl/bw_edge.v:470-500 --count 6``, because the main draw's classes were full
 
 For the third draw the candidate list (5,851 lines) had outgrown the 8 KiB random source, and ``shuf`` stopped at its end. Another 24 KiB from ``/dev/urandom`` were appended to ``dv/mutants/random.bin``. ``shuf`` reads the source from its start, so the second draw, repeated from its own commit with the longer file, gives m31 again, and the third draw, repeated from its commit, gives m32 to m34. The first draw was not repeated, because the script of its commit no longer fills both classes from that commit's RTL.
 
@@ -323,7 +326,7 @@ For the third draw the candidate list (5,851 lines) had outgrown the 8 KiB rando
 
 The results in the table's last column were recorded by ``dv/mutants/run.py --record`` (the same runner as ``make mutants``). The rows m12, m17, m27, m29 and m30 were run again after the tests below were added. The rows of the third draw were run alone with ``dv/mutants/run.py --ids m32 m33 m34 --jobs 2 --record``, and the other rows were not run again with them. m32 is killed by the cycle watchdog of ``unit_edge`` (400,000 cycles), m33 by rows that differ from the model in ``agg.test_random_layers``, and m34 by the doorbell context check of ``unit_host.test_doorbell``. m35 was run alone with ``dv/mutants/run.py --ids m35 --record`` and is killed by rows that differ from the model in ``agg.test_random_layers``. When bw_agg was split along its pipeline, m33 moved with its line into ``bw_agg_stages``, where the same text stands twice. The row names the copy that loads the same registers as the old line (``s1_slot_reg`` and ``s1_pair_kind_reg``).
 
-The line of m04 left ``bw_post`` when its lanes were sized from the tile size, so m04 was retired and a further draw gave m36 (``bw_agg_lane``, killed by ``agg.test_random_layers``). The table holds 30 rows, 15 in control logic and 15 in the datapath.
+The line of m04 left ``bw_post`` when its lanes were sized from the tile size, so m04 was retired and a further draw gave m36 (``bw_agg_lane``, killed by ``agg.test_random_layers``). The table holds 30 rows of the main draws, 15 in control logic and 15 in the datapath, and the six rows of the row pass. Those six and the other rows of bw_edge were run with ``dv/mutants/run.py --jobs 1 --units edge --record``, and all nine are killed. m42 keeps the turn of the row queue on a dropped unit whose rows never started, which only a kill during a fetch reaches, so its test was set to ``unit_edge.test_kill_in_flight`` after ``test_gcn_layer`` and ``test_kill_queued`` let it survive.
 
 .. list-table::
    :header-rows: 1

@@ -248,7 +248,54 @@ def write_table(rows):
     TABLE.write_text(HEADER + body)
 
 
+def draw_new_logic(spans, count):
+    """Add count rows, half of them control, on the lines of spans (file, first, last).
+
+    A redesign whose lines the main draw did not reach gets rows of its own this way, walked
+    in the same shuffled order, with no limit per unit.
+    """
+    rows = read_table()
+    taken = {(row["file"], row["old"]) for row in rows}
+    pool = [c for c in candidates()
+            if any(c[0] == path and first <= c[1] <= last for path, first, last in spans)]
+    print(f"draw: {len(pool)} eligible lines in the new logic, "
+          f"{sum(c[4] == 'control' for c in pool)} of them control")
+    listing = "".join(f"{index}\n" for index in range(len(pool)))
+    order = subprocess.run(["shuf", f"--random-source={RANDOM_SOURCE}"], input=listing,
+                           capture_output=True, text=True, check=True).stdout.split()
+    limit = {"control": count // 2, "data": count - count // 2}
+    added = {"control": 0, "data": 0}
+    next_id = max([int(row["id"][1:]) for row in rows] + [int(i[1:]) for i in RETIRED]) + 1
+    for index in order:
+        path, number, code, unit, kind, operator, new = pool[int(index)]
+        if (path, code) in taken or added[kind] >= limit[kind]:
+            continue
+        row = {"id": f"m{next_id:02d}", "file": path, "line": number, "old": code, "new": new,
+               "unit": unit, "class": kind, "test": BENCH[unit], "result": "not run"}
+        rows.append(row)
+        taken.add((path, code))
+        added[kind] += 1
+        next_id += 1
+        print(f"draw: {row['id']} {path}:{number} {kind}, {operator}")
+    if added != limit:
+        print(f"draw: only {added} of {limit} rows found in the new logic")
+        return 1
+    write_table(rows)
+    print(f"draw: wrote {len(rows)} rows to {TABLE.relative_to(ROOT)}")
+    return 0
+
+
 def main():
+    # draw.py --new FILE:FIRST-LAST ... --count N draws rows on a redesign's lines only
+    if len(sys.argv) > 1 and sys.argv[1] == "--new":
+        arguments = sys.argv[2:]
+        count = int(arguments[arguments.index("--count") + 1])
+        spans = []
+        for span in arguments[:arguments.index("--count")]:
+            path, lines = span.split(":")
+            first, last = lines.split("-")
+            spans.append((path, int(first), int(last)))
+        return draw_new_logic(spans, count)
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
     per_class = {"control": 0, "data": 0}
