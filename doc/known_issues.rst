@@ -248,4 +248,5 @@ Layout
 * The read-port target is met on the target layer (88.4%, ``top_targets.test_port_utilization``) with no margin to spare in the dispatch of ``bw_cmd``: the second interval's second work unit is dispatched only when the first interval has retired, and the tail after it is the fetch and row pass of two units. The bw_cmd page still describes the row pass as not built and works with 9,509 beats, an earlier build's count (design review, case E6). That page belongs to the scheduler and was left as it is.
 * A miss of a layer with ``nv`` above the window height waits until a kept interval of the other half retires, instead of for the pin of one window, and every row behind it waits too (design review, case E4). No test measures that case. ``top_targets.test_victim_slowdown`` reads 1.84 times solo with the row pass (1.80 with its first build), against 1.64 before, and ``test_fairness_share`` 2.3%.
 * The row pass of bw_edge (``bw_edge_rows``, a second copy of the rowidx slot RAM of 1,081,344 bits, 2,112 written bits and two claims bitmaps of 2,048 bits with 16 lookups per cycle) has not been synthesized. Its stage load goes from the RAM's read register through the bitmap lookups and 120 lane compares in one cycle, and the written bit of its next beat is a 2,112-to-1 select ahead of the read enable.
+* The utilization measure at flen_in 500 (``make bench-top_long``, ``test_port_utilization_flen_500``) reads 75.5% with the row pass against 75.6% before. That layer (``nv`` above the window height) keeps the rows of the scan, which now takes a windowed unit only in its turn in the row queue, a few cycles after the previous unit's end item, and this is the likely cause. It was not traced.
 * ``top_rowahead.test_eight_contexts_one_shape`` saw row passes of at most two contexts open at once, because the scheduler dispatches few units ahead per context. It checks exact completion of all eight and requires only two.

@@ -24,7 +24,7 @@ Butwal-GNN is a multi-tenant graph neural network inference engine. One instance
 | Window checks in 64-byte granules, StreamID and QoS on every request | built |
 | Priority batching with aging, read token buckets with reservation per work unit at dispatch, write buckets enforced at dispatch, port and bank selection | built |
 | 128 reads in flight per port over 32 IDs, error faults, drain on kill | built |
-| CSC windows with sliding and shrinking, source-row dedup, a single pass at four terms per cycle for work units whose rows fit one window, a row stream that runs ahead of the edge stream up to free input-buffer slots and pins, queued edges in one region per edge-buffer slot freed in one cycle on a kill | built; sort by source row, column-pass overlap and a row pass ahead of the scan not built |
+| CSC windows with sliding and shrinking, source-row dedup, a single pass at four terms per cycle for work units whose rows fit one window, a row pass for those units at one rowidx beat per cycle that sends only the rows its interval has not sent, a row stream that runs ahead of the edge stream up to free input-buffer slots and pins, queued edges in one region per edge-buffer slot freed in one cycle on a kill | built; sort by source row, column-pass overlap and a row pass of windowed units not built |
 | INT8 aggregation (SUM, SUM_COEF, MEAN, MAX, MIN), BF16 aggregation with up to three destination runs interleaved through a 32-entry reorder window | built; interleave across work units not built |
 | 384 feature beats in flight, and up to four INT8 terms of one destination run per cycle on rows of up to 128 elements (two up to 256), from beats of up to four rows of a 16-bank input buffer taken across the transfers of one window, and beats that carry the short runs of two destinations, the second of which may go on into the next beat | built; beats of four destinations and an own running destination per half of the lanes not built |
 | INT8 combination in the joined 32x64 array, bias, requantization, ReLU, readout | built |
@@ -58,17 +58,17 @@ make -j$(nproc) lint test elab
 
 `make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`), on the same design with its RAMs on the platform macros (`syn/bw_gnn_macros.f`) and on the reduced sizes of the layout (`syn/bw_gnn_reduced.f`). `make test` runs every unit and top-level cocotb bench on the simulator, and the benches in `VERILATOR_BENCHES` (every unit bench that coverage counts, and `top_random`) under Verilator with assertions on, random initial values and line coverage. It starts the slowest benches first, runs the longest tests of the slowest top-level benches as benches of their own beside the rest (`top_features_b`, `top_ports_b` and the like, from `bench_part` in `dv/benches.mk`), and fails on any failed test, on a listed test that did not run, or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). `make bench-top_long` runs the long top-level benches outside CI: a 2,708-vertex citation-like layer, more random mixes of every layer kind and the utilization measure at flen_in 500. No requirement target is measured only there. The tools behind each target are listed in `tools/README.rst`.
 
-`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and six top-level benches together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it, then the coverage report of the test command's Verilator runs, which fails below 90% for any unit, and prints the time of each step. On a clean clone with an empty HOME on this 8-core machine, `.ci/run` took about 23 minutes (1,209 s for lint, test and elab, 578 tests passed with the listed known failures, about 140 minutes of simulation in the test results, and the mutants beside them ended a few minutes later), so a 2-core machine should need about 100 minutes, an estimate that was not run. That run stopped on one mutant whose line had left the RTL, which was then replaced (m36); the mutants were run again on their own with `make mutants`. Of `make bench-top_long`, only `test_port_utilization_flen_500` was run on the design as it stands (75.6%, 465 s); its other tests were last run before the third design of the aggregation path. `top_smoke` runs one INT8 layer, and `top_reduced` twelve tests of every layer kind, kills and faults, on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`. `top_release` runs a seeded multi-tenant probe with aborts, kills, faults and reopens among running contexts (three seeds) in `make test`, and `make bench-top_release_long` runs it over seeds 100 to 139 outside CI (67 minutes on the loaded 8-core host, last run on the design before the merge of the reduced sizes; seed 127 is listed in the known issues). `make bench-comb_unit_reduced` and `make bench-comb_bf16_reduced` run the combination benches on the reduced array outside CI (about nine minutes each; both passed, 11 and 7 tests, the latter without its three rate tests, when the combination unit got its reduced sizes, and were not run again after the other units were merged); `comb_reduced` takes five of their tests into `make test`.
+`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and six top-level benches together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it, then the coverage report of the test command's Verilator runs, which fails below 90% for any unit, and prints the time of each step. On a clean clone with an empty HOME on this 8-core machine, `.ci/run` took about 23 minutes (1,209 s for lint, test and elab, 578 tests passed with the listed known failures, about 140 minutes of simulation in the test results, and the mutants beside them ended a few minutes later), so a 2-core machine should need about 100 minutes, an estimate that was not run. That run stopped on one mutant whose line had left the RTL, which was then replaced (m36); the mutants were run again on their own with `make mutants`. Of `make bench-top_long`, only `test_port_utilization_flen_500` was run on the design as it stands (75.5%, 580 s); its other tests were last run before the third design of the aggregation path. `top_smoke` runs one INT8 layer, and `top_reduced` twelve tests of every layer kind, kills and faults, on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`. `top_release` runs a seeded multi-tenant probe with aborts, kills, faults and reopens among running contexts (three seeds) in `make test`, and `make bench-top_release_long` runs it over seeds 100 to 139 outside CI (67 minutes on the loaded 8-core host, last run on the design before the merge of the reduced sizes; seed 127 is listed in the known issues). `make bench-comb_unit_reduced` and `make bench-comb_bf16_reduced` run the combination benches on the reduced array outside CI (about nine minutes each; both passed, 11 and 7 tests, the latter without its three rate tests, when the combination unit got its reduced sizes, and were not run again after the other units were merged); `comb_reduced` takes five of their tests into `make test`.
 
-`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. It took 22 minutes and 23.0 GB on the 8-core host, which must run nothing else beside it. `make synth UNIT=name` synthesizes one unit alone with the port budgets of `syn/unit.sdc` (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob, bw_marb and bw_cmd are laid out whole, and bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post at the reduced sizes. bw_mpu, bw_host, bw_rob, bw_marb and bw_pipe pass. bw_cmd, bw_edge, bw_gather and bw_agg route with no violation and meet setup and hold at both corners, but the proof of their routed netlists gave no verdict. bw_post does not route and bw_comb (1.1 million cells at its reduced size) is not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` one unit at a time and runs one INT8 layer on its netlist. Its synthesis runs in 3.8 GB, and its simulation was stopped for memory at 13.6 GB, so no top-level test has passed on a synthesized netlist. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not at release 1.0, because the read-port target and victim tests are missed, features are listed as not built, six units do not pass `make pnr` and no top-level test has passed on a synthesized netlist. The full-size block misses the clock in `make synth` (-606.1 ps).
+`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. It took 22 minutes and 23.0 GB on the 8-core host, which must run nothing else beside it. `make synth UNIT=name` synthesizes one unit alone with the port budgets of `syn/unit.sdc` (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob, bw_marb and bw_cmd are laid out whole, and bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post at the reduced sizes. bw_mpu, bw_host, bw_rob, bw_marb and bw_pipe pass. bw_cmd, bw_edge, bw_gather and bw_agg route with no violation and meet setup and hold at both corners, but the proof of their routed netlists gave no verdict. bw_post does not route and bw_comb (1.1 million cells at its reduced size) is not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` one unit at a time and runs one INT8 layer on its netlist. Its synthesis runs in 3.8 GB, and its simulation was stopped for memory at 13.6 GB, so no top-level test has passed on a synthesized netlist. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not at release 1.0, because victim tests are missed, features are listed as not built, six units do not pass `make pnr` and no top-level test has passed on a synthesized netlist. The full-size block misses the clock in `make synth` (-606.1 ps).
 
 ## Measured results
 
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 2.5% worst on dispatched edges (7.5% before the retire correction lost its step), every wait within the specification's bound | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
-| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 69.7% (not met after two attempts at the third design of the aggregation path; 53.0% after the first, 37.3% before it, 21.0% in the first build); 41.5% at flen_in 16; 75.6% at flen_in 500 | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16`; `make bench-top_long`: `test_port_utilization_flen_500` |
-| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.64 times; 1.41 when posted after the hub pieces' row passes, 1.61 beside a dense aggressor whose units hit, above 3.0 beside an aggressor of one-term runs at flen_in 100 (not met, listed) | `make test`: `top_targets.test_victim_slowdown`, `top_isolation_c` |
+| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 2.3% worst on dispatched edges (7.5% before the retire correction lost its step), every wait within the specification's bound | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
+| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 88.4% with the row pass of bw_edge (83.0% with its first build, 69.7% before it, 21.0% in the first build); 57.2% at flen_in 16; 75.5% at flen_in 500 (75.6% before the row pass) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16`; `make bench-top_long`: `test_port_utilization_flen_500` |
+| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.84 times (1.64 before the row pass, 1.80 with its first build); 1.41 when posted after the hub pieces' row passes, 1.61 beside a dense aggressor whose units hit, above 3.0 beside an aggressor of one-term runs at flen_in 100 (not met, listed) | `make test`: `top_targets.test_victim_slowdown`, `top_isolation_c` |
 | Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512), or beside a context limited to 1 or 2 beats per 16 cycles | within 2.2 times solo, read beats within depth plus rate | 1.57 times, read beats within the bound on the port trace; beside the limited contexts within the limit (1.02 and 1.02 times on an earlier design, not read again) | `make test`: `top_isolation.test_victim_read_throttled`, `top_ports.test_throttled_reads_beside_unlimited`, `test_read_limited_turn_beside_unlimited` |
 | Victim against a wide-layer (INT8 1,024 to 1,024) or a write-throttled aggressor (1 beat per 16 cycles) | within 2.2 times solo | 1.14 and 1.06 times; 1.88 times against a write-throttled aggressor whose intervals exceed its bucket; not done within 3.0 times next to both aggressors at once (not met) | `make test`: `top_isolation.test_victim_wide_aggressor`, `test_victim_write_throttled`, `top_aggpath.test_write_throttled_interval`, `top_split.test_victim_two_aggressors` |
 | Edge stream of bw_edge, dense and sparse work units | four terms per cycle | 3.97 terms per cycle from the first edge to the marker of the dense case (3,537 cycles against 3,555); a sparse work unit of 4,096 terms over 2^20 rows takes 12,366 cycles against 1,126, and rows leave at 0.656 per cycle against the ports' 1.0 at a window height of 2,048 (not met) | `make test`: `unit_edge.test_window_rate`, `test_dense_rate`, `test_sparse_rate`, `test_sparse_port_rate` |
