@@ -8,7 +8,7 @@ Slots and reads
 
 A work unit is accepted while a slot is free and the order queue has room. Its info vector is kept in the slot, and the slot's context is the owner tag. Slots are read, scanned and sent in dispatch order, so both streams keep the order in which ``bw_cmd`` dispatched. A slot is held from dispatch until the marker of its work unit has been taken on ``m_edge_*``, because its edge queue region is tied to it.
 
-For each slot the unit reads four ranges of the graph window through lane ``BW_RD_EDGE``. A range is read as whole 64-byte beats, two beats at a time from an even beat and one beat otherwise, so no read crosses a 128-byte boundary. The beat range of each range is computed and registered in its first cycle, so a range costs one cycle before its first request, and an empty range two cycles.
+For each slot the unit reads four ranges of the graph window through lane ``BW_RD_EDGE``, rowidx first so that the row pass can start early, then colptr, coef and selfcoef. A range is read as whole 64-byte beats, two beats at a time from an even beat and one beat otherwise, so no read crosses a 128-byte boundary. The beat range of each range is computed and registered in its first cycle, so a range costs one cycle before its first request, and an empty range two cycles.
 
 .. list-table::
    :header-rows: 1
@@ -440,7 +440,7 @@ Scan states
    * - State
      - Action
    * - ``S_IDLE``
-     - take the oldest ready slot
+     - take the oldest ready slot, a unit that does not take the row pass only in its turn in the row queue
    * - ``S_HUB``, ``S_HUB2``
      - hub piece: read the last row and decide the self edge
    * - ``S_SORT``
