@@ -548,8 +548,8 @@ The row pass of bw_edge and the keep rule of bw_gather were reviewed on the bw_e
    * - E4
      - A miss of a layer with ``nv`` above ``H`` on the other half now waits for the kept interval to retire instead of for one window's pin, and the rows behind it wait too.
      - low
-     - Accepted as a weakness and listed. The victim and fairness tests were run again with the rule.
-     - ``top_targets.test_victim_slowdown``, ``test_fairness_share``.
+     - Accepted as a weakness and listed. The victim and fairness tests were run again with the rule. The rule itself is needed for exact results: with it taken out, ``test_keep_other_half`` gives 346 wrong output bytes of the kept context.
+     - ``top_targets.test_victim_slowdown``, ``test_fairness_share``, ``top_rowahead.test_keep_other_half``.
    * - E5
      - The page left open when the release entry is pushed (before a kill, for a unit with no term) and whether a beat sees the previous beat's bits and the clear.
      - low

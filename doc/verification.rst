@@ -126,7 +126,7 @@ Every top-level test compares the whole feat_out window of each context byte for
    * - ``top_aggpath``
      - Short runs, sparse work units and the cost of sharing the array. ``test_short_runs_int8`` runs INT8 flen_in 16, 64, 100 and 128 under SUM, SUM_COEF with self loops, MEAN and MAX on four contexts at once, with 192 vertices per layer, most of in-degree 1 to 3 from rows drawn over the whole layer, and ``WU_CAP`` and ``QUANTUM`` at 256. ``test_short_runs_bf16`` runs the same four aggregations at BF16 flen_in 64 and 128. ``test_short_runs_windows`` draws the sources of INT8 layers at flen_in 16 and 100 over 2.25 times the window height of their row length. ``test_sparse_hub_two_contexts`` interleaves two contexts, each with 1,024 destinations of in-degree 4 over 8,192 rows and a hub of 2,500 in-edges cut into three work units, with the feat_in window cut to the rows, and checks each context's reads on the port trace. ``test_write_throttled_interval`` runs the design review's case S2 and requires the victim within 2.2 times its solo time. ``test_mode_change_cost`` (case S5) and ``test_split_two_pass_matrix`` (case S6) require the two contexts' tile beats to interleave and report combination cycles per vertex, for which the interface specification gives no limit. The figure is the span from the layer's first to its last tile beat over its vertices, scaled by beats / (beats - 32) because the first tile computes before its first beat. Every test also checks the write trace of every context.
    * - ``top_rowahead``
-     - ``test_abort_rows_ahead`` and ``test_fault_rows_ahead`` kill a context with rows of its next interval in flight while another context runs. ``test_abort_behind_queued_rows`` and ``test_abort_behind_rows_500`` abort a context whose rows wait behind another context's rows. ``test_kill_half_reuse`` and ``test_kill_half_reuse_500`` abort a short layer four times at the end of its interval while two other contexts take the freed half. Each kill must quiesce within 1,500 cycles, stay quiesced at four more readings, take its reopen, and leave the other contexts' outputs and a later layer of its own over rewritten rows exact. ``test_flen_500_wrap`` runs work units whose windows wrap onto the slots of earlier windows, ``test_geometry_change_next_interval`` changes the slot geometry with the next interval in flight, and ``test_reset_rows_in_flight`` resets the block and memory with rows in flight. ``test_abort_passes_open``, ``test_fault_passes_open`` (an SLVERR on every feature row) and ``test_reset_passes_open`` act on a context while three of its row passes are open (dispatched work units that have not reported their row pass on ``m_rows_*`` of bw_edge), ``test_kill_beside_other_pass`` aborts a context while another context's row pass is open beside its own, and ``test_row_range_in_row_pass`` puts a row index at ``nv`` in a later work unit. ``test_two_unit_500_wrap`` (two contexts, flen_in 500 layers of two work units whose sources wrap the slots) and ``test_eight_contexts_one_shape`` (eight contexts of one layer shape) must complete exactly. ``test_rows_of_other_context_ahead`` posts a context while another's row passes of missing rows run and bounds its first feature read after its dispatch by the rows dispatched ahead of it.
+     - ``test_abort_rows_ahead`` and ``test_fault_rows_ahead`` kill a context with rows of its next interval in flight while another context runs. ``test_abort_behind_queued_rows`` and ``test_abort_behind_rows_500`` abort a context whose rows wait behind another context's rows. ``test_kill_half_reuse`` and ``test_kill_half_reuse_500`` abort a short layer four times at the end of its interval while two other contexts take the freed half. Each kill must quiesce within 1,500 cycles, stay quiesced at four more readings, take its reopen, and leave the other contexts' outputs and a later layer of its own over rewritten rows exact. ``test_flen_500_wrap`` runs work units whose windows wrap onto the slots of earlier windows, ``test_geometry_change_next_interval`` changes the slot geometry with the next interval in flight, and ``test_reset_rows_in_flight`` resets the block and memory with rows in flight. ``test_abort_passes_open``, ``test_fault_passes_open`` (an SLVERR on every feature row) and ``test_reset_passes_open`` act on a context while three of its row passes are open (dispatched work units that have not reported their row pass on ``m_rows_*`` of bw_edge), ``test_kill_beside_other_pass`` aborts a context while another context's row pass is open beside its own, and ``test_row_range_in_row_pass`` puts a row index at ``nv`` in a later work unit. ``test_two_unit_500_wrap`` (two contexts, flen_in 500 layers of two work units whose sources wrap the slots) and ``test_eight_contexts_one_shape`` (eight contexts of one layer shape) must complete exactly. ``test_rows_of_other_context_ahead`` posts a context while another's row passes of missing rows run and bounds its first feature read after its dispatch by the rows dispatched ahead of it. ``test_keep_other_half`` runs a layer of 2,048 rows, whose later work units do not send rows again, beside another context's layer of 4,096 rows whose second window maps onto the same slots, and fails without the keep rule of bw_gather.
    * - ``top_ports``
      - ``test_class_order_after_stall`` stalls one memory port with ``AGING`` out of reach and checks that the requests it held leave in class order, batch by batch. ``test_port_and_bank_remap`` checks the port of every request under changed masks and a mask written in mid-layer. ``test_read_bucket`` and ``test_write_bucket`` measure token-bucket rates at the ports against the bucket. ``test_flen_out_1000`` and ``test_flen_500_then_128`` run rows of 1,000 output bytes with the write trace and a context whose dependent layers change the input-buffer geometry. ``test_class_order_full_queue`` stalls port 0 for 400 cycles whenever its recent reads carried edge, feature and weight reads, then opens it for one cycle in every 17, and checks that the reads pending at each release leave within two batches in class order and that consecutive reads of one class rotate over the banks. ``test_aging_reads_before_writes`` does the same with ``AGING`` at 8 in every second stall, where no write may be taken between reads. ``test_throttled_reads_beside_unlimited`` times an unlimited context's layer beside a context read-limited to 1 beat per 16 cycles (design review, case S3) against 2.2 times its solo time. ``test_reset_then_first_cycle_write`` resets block and memory with reads and write bursts outstanding, offers a register write as reset ends and runs a layer at once. At every release the order checks set aside the requests that the specification lets stand already chosen (the read and burst offered, three more reads and two more bursts), and ``test_class_order_after_stall`` fails with the class order reversed in the testbench. ``test_bank_rotation_across_batches`` checks the rotation across batches, ``test_read_held_beside_write`` the bursts that AW may take while a read is held on AR, ``test_read_limited_turn_beside_unlimited`` and ``test_throttled_reads_beside_unlimited`` an unlimited context within 2.2 times its solo time beside a read-limited one, and ``top_split.test_readout_negative_zero`` the start of a BF16 readout sum.
    * - ``top_long``

@@ -99,7 +99,7 @@ The rows that move together then pass a selection queue and a decision register,
 
 A miss writes the tag, marks the slot valid and filling, takes the free fill entry that its bank picked a cycle earlier, and puts a fetch job in its bank's queue. A miss waits while its bank has no free fill entry or a full job queue. The row count of windows advances when the rows of the transfer with ``m_row_win_last`` have all decided.
 
-A miss also waits on a slot that holds a valid row of the other half while that half is kept. A half is kept while its interval belongs to a layer with ``nv`` at most ``H``, set when the first row of such an interval is decided and cleared with the half's valid bits. ``bw_edge`` does not send a row again to a later work unit of such an interval once an earlier unit has sent it (the row pass of ``bw_edge``), so no window pins that slot for the later unit, and the keep rule stands in for the pin. The rows of a kept interval lie below ``H`` and map to slots of their own half, so only a layer of the other half with ``nv`` above ``H`` can meet them. The waiting miss always belongs to the younger interval, because every row of the older interval comes earlier on the row stream, and the older interval retires without it, so the wait cannot close a loop. The rule costs time where the other half holds a layer with ``nv`` above ``H``. Such a miss used to wait only for the pin of the last window that used the slot, and now waits until the kept interval retires, and every row behind it on the row stream waits too (up to about 1,700 engine cycles for the second and third units of the target layer's first interval). No test measures that case.
+A miss also waits on a slot that holds a valid row of the other half while that half is kept. A half is kept while its interval belongs to a layer with ``nv`` at most ``H``, set when the first row of such an interval is decided and cleared with the half's valid bits. ``bw_edge`` does not send a row again to a later work unit of such an interval once an earlier unit has sent it (the row pass of ``bw_edge``), so no window pins that slot for the later unit, and the keep rule stands in for the pin. The rows of a kept interval lie below ``H`` and map to slots of their own half, so only a layer of the other half with ``nv`` above ``H`` can meet them. The waiting miss always belongs to the younger interval, because every row of the older interval comes earlier on the row stream, and the older interval retires without it, so the wait cannot close a loop. The rule costs time where the other half holds a layer with ``nv`` above ``H``. Such a miss used to wait only for the pin of the last window that used the slot, and now waits until the kept interval retires, and every row behind it on the row stream waits too (up to about 1,700 engine cycles for the second and third units of the target layer's first interval). No test measures that cost. ``top_rowahead.test_keep_other_half`` checks the rule for exact results, and fails without it.
 
 A pinned miss is the only thing that holds the row stream for slots. When ``bw_edge`` sends rows of later windows ahead of their edges, rows that hit or find a free slot go on, and the first row whose slot is still pinned by an earlier window stops the row stage until that window retires. ``s_row_ready`` then falls once both transfer registers are full, which bounds the row stream by free slots and pins.
 

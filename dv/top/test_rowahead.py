@@ -954,3 +954,39 @@ async def test_rows_of_other_context_ahead(dut):
     for context in (busy, late):
         problems += await _check(env, context)
     _finish(env, problems)
+
+
+# Rows of a kept interval that later units do not send again, beside a layer of the other half
+# whose rows map onto the same slots
+
+KEEP_VERTICES = 2048
+WIDE_VERTICES = 4096
+
+
+@cocotb.test(timeout_time=cycles_ns(6 * LAYER_CYCLES), timeout_unit="ns")
+async def test_keep_other_half(dut):
+    """A layer of 2,048 rows (one window) whose later work units reuse rows, and another context's
+    layer of 4,096 rows at the same row length whose second window maps onto the first one's
+    slots: both exact."""
+    env, requests, writes = await _start(dut, 1381, quantum=4096, wu_cap=1024)
+    kept = env.context(3, stream=0xC43, qos=1, weight=1)
+    wide = env.context(4, stream=0xC44, qos=1, weight=1)
+    kept_layer = int8_layer_on_rows(env, kept, uniform_degree(KEEP_VERTICES, 8, 1381),
+                                    OVERLAP_FLEN, 32, 1381)
+    wide_layer = int8_layer_on_rows(env, wide, growing_reach(WIDE_VERTICES, 4, 2048, 1382),
+                                    OVERLAP_FLEN, 32, 1382)
+    stride, slots, height = geometry(OVERLAP_FLEN)
+    env.log.info("S %d, N %d, H %d: context %d has %d rows, context %d has %d rows, so rows at "
+                 "or above %d of the second map onto slots of the first", stride, slots, height,
+                 kept.ctx, KEEP_VERTICES, wide.ctx, WIDE_VERTICES, height)
+    await env.open(kept)
+    await env.open(wide)
+    await env.post(kept, [kept_layer])
+    await env.post(wide, [wide_layer])
+    await env.wait_done(kept, 3 * LAYER_CYCLES)
+    await env.wait_done(wide, 3 * LAYER_CYCLES)
+    problems = []
+    for context, desc in ((kept, kept_layer), (wide, wide_layer)):
+        problems += _trace(env, writes, context, [desc])
+        problems += await _check(env, context)
+    _finish(env, problems)
