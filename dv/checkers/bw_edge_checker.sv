@@ -52,7 +52,15 @@ module bw_edge_checker (
   input logic                       m_rows_valid,
   input logic [`BW_WUI_W-1:0]       m_rows_info,
   input logic [1:0]                 beats_shift,
-  input logic [1:0]                 beats_ready
+  input logic [1:0]                 beats_ready,
+  input logic                       pass_row_push,
+  input logic                       scan_row_push,
+  input logic                       pass_release_push,
+  input logic                       scan_release_push,
+  input logic                       pass_start_push,
+  input logic                       scan_start_push,
+  input logic                       pass_read,
+  input logic                       pass_beat_ready
 );
 
   int failures = 0;
@@ -148,6 +156,25 @@ module bw_edge_checker (
     $error("bw_edge: row pushed into a full row queue lane, lanes %b", row_lane_push);
   end
 
+  // The row pass and the scan take turns in the row queue, so they never write it in one cycle
+  row_writers: assert property (@(posedge clk) disable iff (!rst_n)
+    !(pass_row_push && scan_row_push) && !(pass_release_push && scan_release_push) &&
+    !(pass_start_push && scan_start_push))
+  else begin
+    failures++;
+    $error("bw_edge: row pass and scan wrote the row queue in one cycle (rows %b, release %b, start %b)",
+           {pass_row_push, scan_row_push}, {pass_release_push, scan_release_push},
+           {pass_start_push, scan_start_push});
+  end
+
+  // The row pass reads only rowidx beats that have been written
+  row_pass_reads: assert property (@(posedge clk) disable iff (!rst_n)
+    pass_read |-> pass_beat_ready)
+  else begin
+    failures++;
+    $error("bw_edge: row pass read a rowidx beat that was not written");
+  end
+
   // A region holds every term of a work unit
   region_room: assert property (@(posedge clk) disable iff (!rst_n)
     region_push |-> region_end <= `BW_WU_CAP_MAX)
@@ -208,6 +235,12 @@ module bw_edge_checker (
   logic [`BW_CTX_W-1:0] run_ctx;
   logic [`BW_WUI_W-1:0] row_info_last;
   bit          row_open;
+  // Rows sent in each interval with the first window that sent them, so that an edge of a later
+  // window may read a row an earlier unit of its interval sent
+  int unsigned interval_count;
+  int unsigned half_interval [2];
+  int unsigned window_interval [int unsigned];
+  int unsigned interval_rows [int unsigned][int unsigned];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -218,6 +251,11 @@ module bw_edge_checker (
       in_run       <= 1'b0;
       row_open     <= 1'b0;
       window_rows.delete();
+      interval_count = 0;
+      half_interval[0] = 0;
+      half_interval[1] = 0;
+      window_interval.delete();
+      interval_rows.delete();
     end else begin
       if (s_wu_valid && s_wu_ready) begin
         units_in <= units_in + 1;
@@ -228,6 +266,12 @@ module bw_edge_checker (
         if (row_open && m_row_info != row_info_last && window_rows.exists(row_windows)) begin
           window_rows.delete(row_windows);
         end
+        // A unit that opens an interval starts the claims of its half
+        if (m_row_info != row_info_last && m_row_info[`BW_WUI_IV_FIRST]) begin
+          interval_count++;
+          half_interval[m_row_info[`BW_WUI_HALF]] = interval_count;
+        end
+        window_interval[row_windows] = half_interval[m_row_info[`BW_WUI_HALF]];
         row_info_last <= m_row_info;
         row_open      <= !m_row_win_last;
         if (m_row_count == 3'd0 || m_row_count > 3'(`BW_ROW_LANES)) begin
@@ -246,6 +290,10 @@ module bw_edge_checker (
               $error("bw_edge: row %0d sent twice in window %0d", lane_row, row_windows);
             end
             window_rows[row_windows][lane_row] = 1'b1;
+            if (!(interval_rows.exists(window_interval[row_windows]) &&
+                  interval_rows[window_interval[row_windows]].exists(lane_row))) begin
+              interval_rows[window_interval[row_windows]][lane_row] = row_windows;
+            end
           end
         end
         if (m_row_win_last) begin
@@ -289,9 +337,14 @@ module bw_edge_checker (
             if (row_windows <= edge_windows) begin
               failures++;
               $error("bw_edge: edge of window %0d before its rows", edge_windows);
-            end else if (!window_rows[edge_windows].exists(lane_src)) begin
+            end else if (!window_rows[edge_windows].exists(lane_src) &&
+                         !(window_interval.exists(edge_windows) &&
+                           interval_rows.exists(window_interval[edge_windows]) &&
+                           interval_rows[window_interval[edge_windows]].exists(lane_src) &&
+                           interval_rows[window_interval[edge_windows]][lane_src] < edge_windows)) begin
               failures++;
-              $error("bw_edge: edge from row %0d not sent in window %0d", lane_src, edge_windows);
+              $error("bw_edge: edge from row %0d not sent in window %0d or earlier in its interval",
+                     lane_src, edge_windows);
             end
             if (m_edge_run_first[lane] == lane_in_run) begin
               failures++;
@@ -406,5 +459,13 @@ bind bw_edge bw_edge_checker u_edge_checker (
   .m_rows_valid     (m_rows_valid),
   .m_rows_info      (m_rows_info),
   .beats_shift      ({u_scan.u_start.u_flat.self_shift, u_scan.u_start.u_flat.colptr_shift}),
-  .beats_ready      ({u_scan.u_start.u_flat.self_ready, u_scan.u_start.u_flat.colptr_ready})
+  .beats_ready      ({u_scan.u_start.u_flat.self_ready, u_scan.u_start.u_flat.colptr_ready}),
+  .pass_row_push    (rows_row_push),
+  .scan_row_push    (scan_row_push),
+  .pass_release_push (rows_release_push),
+  .scan_release_push (scan_release_push),
+  .pass_start_push  (rows_start_push),
+  .scan_start_push  (scan_start_push),
+  .pass_read        (rows_re),
+  .pass_beat_ready  (rows_beat_ready)
 );

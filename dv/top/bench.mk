@@ -50,7 +50,6 @@ top_targets_MODULE     := test_targets
 top_targets_DIR        := dv/top
 top_targets_FILES      := $(TOP_FILES)
 top_targets_TIMEOUT    := 1500
-top_targets_KNOWN_FAIL := test_port_utilization
 
 # A kill while the gather row stage waits behind another context's full slots
 BENCHES += top_kill_stall
