@@ -174,3 +174,14 @@ top_release_long_MODULE  := test_release_long
 top_release_long_DIR     := dv/top
 top_release_long_FILES   := $(TOP_FILES)
 top_release_long_TIMEOUT := 14400
+
+# Faults of a later layer held until the earlier layers of the context complete, and aborts,
+# disables, resets and reopens while a fault is held
+BENCHES += top_held_faults
+top_held_faults_TOP     := bw_gnn
+top_held_faults_MODULE  := test_held_faults
+top_held_faults_DIR     := dv/top
+top_held_faults_FILES   := $(TOP_FILES)
+top_held_faults_TIMEOUT := 1500
+$(eval $(call bench_part,top_held_faults_b,top_held_faults,test_held_slverr_weights test_held_window_weights test_held_earlier_layer_wins test_held_first_fault_kept))
+$(eval $(call bench_part,top_held_faults_c,top_held_faults,test_abort_while_held test_disable_while_held test_reset_while_held test_reopen_after_held))
