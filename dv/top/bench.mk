@@ -184,7 +184,7 @@ top_held_faults_DIR     := dv/top
 top_held_faults_FILES   := $(TOP_FILES)
 top_held_faults_TIMEOUT := 1500
 $(eval $(call bench_part,top_held_faults_b,top_held_faults,test_held_slverr_weights test_held_window_weights test_held_earlier_layer_wins test_held_first_fault_kept))
-$(eval $(call bench_part,top_held_faults_c,top_held_faults,test_abort_while_held test_disable_while_held test_reset_while_held test_reopen_after_held))
+$(eval $(call bench_part,top_held_faults_c,top_held_faults,test_abort_while_held test_quiesce_while_held test_disable_while_held test_reset_while_held test_reopen_after_held))
 
 # BF16 intervals in split combination beside INT8 and BF16 intervals, joined and split in turn,
 # an abort of one side, and BF16 NaN and infinity under MAX on a split side

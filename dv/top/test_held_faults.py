@@ -79,14 +79,13 @@ def _output_range(desc):
 
 # Checks
 
-async def _watch_fault(env, context, done_before, prompt=True, cycles=LAYER_CYCLES):
+async def _watch_fault(env, context, done_before, prompt=lambda: True, cycles=LAYER_CYCLES):
     """Poll FAULT, then DONE_COUNT, until the fault shows.
 
     Returns the start cycle of the last poll that read no fault, which bounds the kill from
     below, and the problems seen: a fault that shows before the earlier layers have counted
-    their completions breaks the held-fault rule. With prompt, the fault is one that the block
-    finds while the earlier layers run (descriptor and colptr), so it must show at the first
-    poll after DONE_COUNT reaches done_before.
+    their completions breaks the held-fault rule. When prompt() is true as DONE_COUNT reaches
+    done_before, the fault was found before that, so it was held and must show at the next poll.
     """
     base = regs.ctx_reg(context.ctx, 0)
     deadline = env.cycle + cycles
@@ -108,11 +107,11 @@ async def _watch_fault(env, context, done_before, prompt=True, cycles=LAYER_CYCL
 
         # The held fault must be raised within two cycles of the last increment, long before
         # the next poll
-        if prompt and counted is not None:
+        if counted is not None:
             problems.append(f"context {context.ctx} showed no fault {start - counted} cycles "
                             f"after DONE_COUNT reached {done_before}")
             return clear_at, problems
-        if done >= done_before:
+        if done >= done_before and prompt():
             counted = env.cycle
         await ClockCycles(env.dut.clk, POLL_CYCLES)
     raise AssertionError(f"watchdog: context {context.ctx} showed no fault in {cycles} cycles")
@@ -173,13 +172,17 @@ def _finish(env, problems):
 
 # Held faults of each source
 
-async def _held_case(dut, seed, spoil, source, may_write=False, prompt=True):
+async def _held_case(dut, seed, spoil, source, may_write=False, prompt=True, slow_record=0):
     """Run layer 1 of context 1 to completion while layer 2 of the same context faults.
 
     spoil(env, victim, later) returns the later layer's descriptors and, for an error response
     that the model cannot see, (code, (low, high)) of the expected fault, else None.
     source(env, victim, later) gives the bus range whose read first shows the fault, or None
-    when the fault is found before any port sees it.
+    when the fault is found before any port sees it. With prompt, the fault is one that the
+    block finds while the earlier layer runs (descriptor and colptr); otherwise it counts as
+    held only when its source read was seen before the first layer's count. slow_record delays
+    the response to the first layer's completion record, so that the later layer can start and
+    read its weights before the count.
     """
     env, writes, requests = await _start(dut, seed)
     victim = _victim(env)
@@ -188,6 +191,9 @@ async def _held_case(dut, seed, spoil, source, may_write=False, prompt=True):
     later = gcn_int8(env, victim, 160, 128, 64, seed + 1, graph_align=128)
     other = gcn_int8(env, bystander, 160, 128, 64, seed + 2)
     later_descs, injected = spoil(env, victim, later)
+    record = _desc_record(victim, 0)
+    if slow_record:
+        env.slow_writes.append((record, record + 64, slow_record))
     await env.open(victim)
     await env.open(bystander)
 
@@ -205,18 +211,21 @@ async def _held_case(dut, seed, spoil, source, may_write=False, prompt=True):
     await env.post(bystander, [other])
 
     # Wait for the held fault, then the quiesce
-    clear_at, problems = await _watch_fault(env, victim, 1, prompt)
+    area = source(env, victim, later)
+
+    def found():
+        return prompt or (area is not None and
+                          _first_beat(env, area[0], area[1], victim.stream) is not None)
+
+    clear_at, problems = await _watch_fault(env, victim, 1, found)
     problems += await _quiesced(env, victim, clear_at)
     await env.wait_done(bystander, LAYER_CYCLES)
 
     # Report whether the fault was found while layer 1 still ran
-    record = _first_write(requests, _desc_record(victim, 0))
-    area = source(env, victim, later)
-    found = None if area is None else _first_beat(env, area[0], area[1], victim.stream)
+    issued = _first_write(requests, record)
+    seen = None if area is None else _first_beat(env, area[0], area[1], victim.stream)
     env.log.info("first read beat of the fault's source at cycle %s, record of layer 1 issued "
-                 "at cycle %s: the fault was %s", found, record,
-                 "held" if found is not None and record is not None and found < record
-                 else "not seen held at the ports")
+                 "at cycle %s", seen, issued)
 
     # Check registers, outputs and the write trace of both contexts
     await ClockCycles(dut.clk, 4)
@@ -288,8 +297,10 @@ def _weights_outside(env, context, later):
 
 @cocotb.test(timeout_time=cycles_ns(2 * LAYER_CYCLES), timeout_unit="ns")
 async def test_held_window_weights(dut):
-    """Weights of the second layer that run past their window fault with WINDOW after the first."""
-    await _held_case(dut, 1126, _weights_outside, _no_source, may_write=True, prompt=False)
+    """Weights of the second layer past their window, read while the first layer's record is
+    pending, fault with WINDOW after the record."""
+    await _held_case(dut, 1126, _weights_outside, _no_source, may_write=True, prompt=False,
+                     slow_record=2000)
 
 
 def _slverr_descriptor(env, context, later):
@@ -334,9 +345,11 @@ def _slverr_weights(env, context, later):
 
 @cocotb.test(timeout_time=cycles_ns(2 * LAYER_CYCLES), timeout_unit="ns")
 async def test_held_slverr_weights(dut):
-    """SLVERR on the weight and bias reads of the second layer gives RD_ERR after the first."""
+    """SLVERR on the weight and bias reads of the second layer, made while the first layer's
+    record is pending, gives RD_ERR after the record."""
     await _held_case(dut, 1151, _slverr_weights, lambda env, context, later:
-                     _weight_range(context, later), may_write=True, prompt=False)
+                     _weight_range(context, later), may_write=True, prompt=False,
+                     slow_record=2000)
 
 
 def _two_bad_descriptors(env, context, later):
@@ -457,6 +470,34 @@ async def test_abort_while_held(dut):
     # Reopen: the next tenant sees no old fault and completes exactly
     await _reopen(env, victim)
     fresh = await _fresh_tenant(env, writes, victim, 1205, problems)
+    problems += _check_writes(env, writes, victim, expected_spans(victim, [fresh]),
+                              [_output_range(earlier)])
+    _finish(env, problems)
+
+
+@cocotb.test(timeout_time=cycles_ns(3 * LAYER_CYCLES), timeout_unit="ns")
+async def test_quiesce_while_held(dut):
+    """QUIESCE while a fault is held records ABORT on both contexts, and a reopen runs clean."""
+    env, writes, victim, bystander, earlier, later, other, problems = await _hold(dut, 1241)
+    qstatus, taken = await env.quiesce_all()
+    env.log.info("QSTATUS %#x %d cycles after QUIESCE with a fault held", qstatus, taken)
+    if not qstatus & regs.QSTATUS_ALL_IDLE or taken > regs.QUIESCE_CYCLES:
+        problems.append(f"QSTATUS {qstatus:#x} {taken} cycles after QUIESCE, every context "
+                        f"quiesced within {regs.QUIESCE_CYCLES} expected")
+    for context, layer in ((victim, earlier), (bystander, other)):
+        done = await env.read_ok(regs.ctx_reg(context.ctx, regs.DONE_COUNT))
+        assert done == 0, f"context {context.ctx} completed before QUIESCE; make its layer larger"
+        context.expect_kill(regs.FAULT_ABORT, (0, 1), [_output_range(layer)])
+
+    # Give a held fault time to show, then check that ABORT stays the recorded fault
+    await ClockCycles(dut.clk, 3000)
+    for context in (victim, bystander):
+        problems += await _check_registers(env, context)
+
+    # Release QUIESCE and reopen the context that held the fault
+    await env.write_ok(regs.QUIESCE, 0)
+    await _reopen(env, victim)
+    fresh = await _fresh_tenant(env, writes, victim, 1245, problems)
     problems += _check_writes(env, writes, victim, expected_spans(victim, [fresh]),
                               [_output_range(earlier)])
     _finish(env, problems)
