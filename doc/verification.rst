@@ -130,7 +130,7 @@ Every top-level test compares the whole feat_out window of each context byte for
    * - ``top_ports``
      - ``test_class_order_after_stall`` stalls one memory port with ``AGING`` out of reach and checks that the requests it held leave in class order, batch by batch. ``test_port_and_bank_remap`` checks the port of every request under changed masks and a mask written in mid-layer. ``test_read_bucket`` and ``test_write_bucket`` measure token-bucket rates at the ports against the bucket. ``test_flen_out_1000`` and ``test_flen_500_then_128`` run rows of 1,000 output bytes with the write trace and a context whose dependent layers change the input-buffer geometry. ``test_class_order_full_queue`` stalls port 0 for 400 cycles whenever its recent reads carried edge, feature and weight reads, then opens it for one cycle in every 17, and checks that the reads pending at each release leave within two batches in class order and that consecutive reads of one class rotate over the banks. ``test_aging_reads_before_writes`` does the same with ``AGING`` at 8 in every second stall, where no write may be taken between reads. ``test_throttled_reads_beside_unlimited`` times an unlimited context's layer beside a context read-limited to 1 beat per 16 cycles (design review, case S3) against 2.2 times its solo time. ``test_reset_then_first_cycle_write`` resets block and memory with reads and write bursts outstanding, offers a register write as reset ends and runs a layer at once. At every release the order checks set aside the requests that the specification lets stand already chosen (the read and burst offered, three more reads and two more bursts), and ``test_class_order_after_stall`` fails with the class order reversed in the testbench. ``test_bank_rotation_across_batches`` checks the rotation across batches, ``test_read_held_beside_write`` the bursts that AW may take while a read is held on AR, ``test_read_limited_turn_beside_unlimited`` and ``test_throttled_reads_beside_unlimited`` an unlimited context within 2.2 times its solo time beside a read-limited one, and ``top_split.test_readout_negative_zero`` the start of a BF16 readout sum.
    * - ``top_held_faults``
-     - Faults found for the second layer of context 1 while its first layer runs, beside a layer of context 2. ``test_held_desc_align`` (a misaligned colptr pointer), ``test_held_colptr`` (a decreasing colptr entry), ``test_held_window_colptr`` and ``test_held_window_weights`` (a colptr or weight pointer past its window), and ``test_held_slverr_descriptor``, ``_colptr`` and ``_weights`` (SLVERR on the fetch of the descriptor, on every colptr read or on the weight and bias reads) each require the first layer's outputs and completion record exact, ``DONE_COUNT`` at 1, then the second layer's own code and address with ``IRQ.PENDING`` and ``irq``, and the quiesce within 1,500 cycles of the last poll that read no fault. A fault that shows while ``DONE_COUNT`` is still 0 fails the test, and a descriptor or colptr fault, which the block finds while the first layer runs, must show at the first poll after the count reaches 1. Ring entry 0 is placed in the upper half of a 128-byte block, so that no read of the second descriptor also returns the first. ``test_held_first_fault_kept`` (the second and third layers both fail validation) and ``test_held_earlier_layer_wins`` (a COLPTR fault of the second layer beside a validation fault of the third) require the fault of the earliest layer that faulted. ``test_abort_while_held``, ``test_disable_while_held`` and ``test_reset_while_held`` hold a ``DESC_RSV`` of the second layer behind a long first layer and check that the context reads open with no fault, no ``IRQ.PENDING`` and no ``QSTATUS`` bit. They then abort it (``ABORT`` with address 0 is recorded), clear ``CTRL.ENABLE`` (no code is recorded) or reset the block (every context register at its reset value), and the held fault must not show 3,000 cycles later. ``test_reopen_after_held`` reopens the context after a held ``DESC_CHAIN`` has shown. In each of the last four the next tenant of the context runs a layer exactly with no fault, and every write trace holds each expected byte exactly once and no byte of a layer that did not complete, except the rows that a faulted layer may leave.
+     - Faults found for the second layer of context 1 while its first layer runs, beside a layer of context 2. ``test_held_desc_align`` (a misaligned colptr pointer), ``test_held_colptr`` (a decreasing colptr entry), ``test_held_window_colptr`` and ``test_held_window_weights`` (a colptr or weight pointer past its window), and ``test_held_slverr_descriptor``, ``_colptr`` and ``_weights`` (SLVERR on the fetch of the descriptor, on every colptr read or on the weight and bias reads) each require the first layer's outputs and completion record exact, ``DONE_COUNT`` at 1, then the second layer's own code and address with ``IRQ.PENDING`` and ``irq``, and the quiesce within 1,500 cycles of the last poll that read no fault. A fault that shows while ``DONE_COUNT`` is still 0 fails the test, and a descriptor or colptr fault, which the block finds while the first layer runs, must show at the first poll after the count reaches 1, as must a weight read error seen at the ports before the count. The two weight tests answer the first layer's completion record 2,000 cycles late, so that the second layer can start and read its weights while the record is pending. Ring entry 0 is placed in the upper half of a 128-byte block, so that no read of the second descriptor also returns the first. ``test_held_first_fault_kept`` (the second and third layers both fail validation) and ``test_held_earlier_layer_wins`` (a COLPTR fault of the second layer beside a validation fault of the third) require the fault of the earliest layer that faulted. ``test_abort_while_held``, ``test_quiesce_while_held``, ``test_disable_while_held`` and ``test_reset_while_held`` hold a ``DESC_RSV`` of the second layer behind a long first layer and check that the context reads open with no fault, no ``IRQ.PENDING`` and no ``QSTATUS`` bit. They then abort it or set ``QUIESCE`` (``ABORT`` with address 0 is recorded, on both contexts under ``QUIESCE``), clear ``CTRL.ENABLE`` (no code is recorded) or reset the block (every context register at its reset value), and the held fault must not show 3,000 cycles later. ``test_reopen_after_held`` reopens the context after a held ``DESC_CHAIN`` has shown. In each of the last five the next tenant of the context runs a layer exactly with no fault, and every write trace holds each expected byte exactly once and no byte of a layer that did not complete, except the rows that a faulted layer may leave.
    * - ``top_split_bf16``
      - BF16 intervals in split combination. ``QUANTUM`` is 8,192, so each layer is one interval, and the second context is posted once the first has tile beats. ``test_bf16_beside_int8`` (BF16 first), ``test_int8_then_bf16`` (INT8 first) and ``test_two_bf16`` require both layers exact and the two intervals combined split. The interface specification gives no sign of split mode at the ports other than timing, so each test requires the output bursts of both contexts to interleave (at least 8 bursts of each and 4 changes of context inside the span where both write). It also reads the tile beats of ``u_comb`` and requires every run of beats of either context inside the span where both have beats to be at most 16 beats long, the rows of one pair of modules, where a joined tile gives 32. A design that gives whole joined tiles to the two sides in turn can interleave the output bursts without split mode, which only the run lengths tell apart. ``test_join_split_switch`` runs two BF16 layers of one context, posts an INT8 layer of another beside them and requires BF16 tile beats before and after the INT8 interval. ``test_abort_bf16_side`` aborts the first of two BF16 contexts once the second has 16 tile beats, and requires the quiesce within 1,500 cycles, the other layer exact and a fresh layer exact on the reopened context. ``test_bf16_max_specials_split`` runs a BF16 MAX layer with NaN (one of them negative and not canonical), infinities and -0 in its features and a MAX readout beside an INT8 layer, and checks first that the model's outputs hold the canonical NaN and both infinities.
    * - ``top_long``
