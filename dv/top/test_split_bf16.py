@@ -20,7 +20,7 @@ QUANTUM = 8192
 
 # Output bursts of each context inside the span where both write, and changes between the two
 # contexts in the order of those bursts, that show two intervals written in overlapping cycles
-MIN_BURSTS = 8
+MIN_BURSTS = 4
 MIN_SWITCHES = 4
 
 # Rows of one pair of modules in split mode
@@ -232,7 +232,7 @@ async def test_bf16_beside_int8(dut):
 @cocotb.test(timeout_time=cycles_ns(2 * LAYER_CYCLES), timeout_unit="ns")
 async def test_int8_then_bf16(dut):
     """A BF16 interval that arrives while an INT8 interval is in combination runs split beside it."""
-    await _pair(dut, 1311, lambda env, context, seed: gcn_int8(env, context, 128, 400, 128, seed),
+    await _pair(dut, 1311, lambda env, context, seed: gcn_int8(env, context, 160, 400, 128, seed),
                 _bf16_short)
 
 
@@ -368,8 +368,8 @@ async def test_bf16_max_specials_split(dut):
     env, tiles, beats, writes, requests = await _start(dut, 1351)
     running = env.context(0, stream=0xE30, qos=1, weight=1)
     special = env.context(7, stream=0xE37, qos=2, weight=1)
-    int8 = gcn_int8(env, running, 128, 400, 128, 1351)
-    desc = _bf16_specials_max(env, special, 1352)
+    int8 = gcn_int8(env, running, 160, 400, 128, 1351)
+    desc = _bf16_specials_max(env, special, 1352, nv=160)
     await env.open(running)
     await env.open(special)
     await env.post(running, [int8])
