@@ -132,7 +132,7 @@ Every top-level test compares the whole feat_out window of each context byte for
    * - ``top_held_faults``
      - Faults found for the second layer of context 1 while its first layer runs, beside a layer of context 2. ``test_held_desc_align`` (a misaligned colptr pointer), ``test_held_colptr`` (a decreasing colptr entry), ``test_held_window_colptr`` and ``test_held_window_weights`` (a colptr or weight pointer past its window), and ``test_held_slverr_descriptor``, ``_colptr`` and ``_weights`` (SLVERR on the fetch of the descriptor, on every colptr read or on the weight and bias reads) each require the first layer's outputs and completion record exact, ``DONE_COUNT`` at 1, then the second layer's own code and address with ``IRQ.PENDING`` and ``irq``, and the quiesce within 1,500 cycles of the last poll that read no fault. A fault that shows while ``DONE_COUNT`` is still 0 fails the test, and a descriptor or colptr fault, which the block finds while the first layer runs, must show at the first poll after the count reaches 1, as must a weight read error seen at the ports before the count. The two weight tests answer the first layer's completion record 2,000 cycles late, so that the second layer can start and read its weights while the record is pending. Ring entry 0 is placed in the upper half of a 128-byte block, so that no read of the second descriptor also returns the first. ``test_held_first_fault_kept`` (the second and third layers both fail validation) and ``test_held_earlier_layer_wins`` (a COLPTR fault of the second layer beside a validation fault of the third) require the fault of the earliest layer that faulted. ``test_abort_while_held``, ``test_quiesce_while_held``, ``test_disable_while_held`` and ``test_reset_while_held`` hold a ``DESC_RSV`` of the second layer behind a long first layer and check that the context reads open with no fault, no ``IRQ.PENDING`` and no ``QSTATUS`` bit. They then abort it or set ``QUIESCE`` (``ABORT`` with address 0 is recorded, on both contexts under ``QUIESCE``), clear ``CTRL.ENABLE`` (no code is recorded) or reset the block (every context register at its reset value), and the held fault must not show 3,000 cycles later. ``test_reopen_after_held`` reopens the context after a held ``DESC_CHAIN`` has shown. In each of the last five the next tenant of the context runs a layer exactly with no fault, and every write trace holds each expected byte exactly once and no byte of a layer that did not complete, except the rows that a faulted layer may leave.
    * - ``top_split_bf16``
-     - BF16 intervals in split combination. ``QUANTUM`` is 8,192, so each layer is one interval, and the second context is posted once the first has tile beats. ``test_bf16_beside_int8`` (BF16 first), ``test_int8_then_bf16`` (INT8 first) and ``test_two_bf16`` require both layers exact and the two intervals combined split. The interface specification gives no sign of split mode at the ports other than timing, so each test requires the output bursts of both contexts to interleave (at least 4 bursts of each and 4 changes of context inside the span where both write). It also reads the tile beats of ``u_comb`` and requires every run of beats of either context inside the span where both have beats to be at most 16 beats long, the rows of one pair of modules, where a joined tile gives 32. A design that gives whole joined tiles to the two sides in turn can interleave the output bursts without split mode, which only the run lengths tell apart. ``test_join_split_switch`` runs two BF16 layers of one context, posts an INT8 layer of another beside them and requires BF16 tile beats before and after the INT8 interval. ``test_abort_bf16_side`` aborts the first of two BF16 contexts once the second has 16 tile beats, and requires the quiesce within 1,500 cycles, the other layer exact and a fresh layer exact on the reopened context. ``test_bf16_max_specials_split`` runs a BF16 MAX layer with NaN (one of them negative and not canonical), infinities and -0 in its features and a MAX readout beside an INT8 layer, and checks first that the model's outputs hold the canonical NaN and both infinities.
+     - BF16 intervals in split combination. ``QUANTUM`` is 8,192, so each layer is one interval, and the second context is posted once the first has tile beats. ``test_bf16_beside_int8`` (BF16 first), ``test_int8_then_bf16`` (INT8 first) and ``test_two_bf16`` require both layers exact and the two intervals combined split. The interface specification gives no sign of split mode at the ports other than timing, so each test requires the output bursts of both contexts to interleave (at least 4 bursts of each inside the span where both write, and 2 changes of context, so that each context wrote between two bursts of the other). It also reads the tile beats of ``u_comb`` and requires every run of beats of either context inside the span where both have beats to be at most 16 beats long, the rows of one pair of modules, where a joined tile gives 32. A design that gives whole joined tiles to the two sides in turn can interleave the output bursts without split mode, which only the run lengths tell apart. ``test_join_split_switch`` runs two BF16 layers of one context, posts an INT8 layer of another beside them and requires BF16 tile beats before and after the INT8 interval. ``test_abort_bf16_side`` aborts the first of two BF16 contexts once the second has 16 tile beats, and requires the quiesce within 1,500 cycles, the other layer exact and a fresh layer exact on the reopened context. ``test_bf16_max_specials_split`` runs a BF16 MAX layer with NaN (one of them negative and not canonical), infinities and -0 in its features and a MAX readout beside an INT8 layer, and checks first that the model's outputs hold the canonical NaN and both infinities.
    * - ``top_long``
      - A full-size citation graph, more random mixes and ``test_port_utilization_flen_500`` (the utilization measure at 500 features, reported), run by hand with ``make bench-top_long`` and not part of ``make test``.
 

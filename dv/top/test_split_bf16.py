@@ -19,9 +19,12 @@ LAYER_CYCLES = 60_000
 QUANTUM = 8192
 
 # Output bursts of each context inside the span where both write, and changes between the two
-# contexts in the order of those bursts, that show two intervals written in overlapping cycles
+# contexts in the order of those bursts, that show two intervals written in overlapping cycles.
+# Two changes mean that each context wrote between two bursts of the other. More are not
+# required, because bw_post writes the rows of a group together and a long INT8 group can
+# hold several groups of the other context.
 MIN_BURSTS = 4
-MIN_SWITCHES = 4
+MIN_SWITCHES = 2
 
 # Rows of one pair of modules in split mode
 SPLIT_ROWS = 16
