@@ -191,7 +191,7 @@ async def _held_case(dut, seed, spoil, source, may_write=False, prompt=True, slo
     later = gcn_int8(env, victim, 160, 128, 64, seed + 1, graph_align=128)
     other = gcn_int8(env, bystander, 160, 128, 64, seed + 2)
     later_descs, injected = spoil(env, victim, later)
-    record = _desc_record(victim, 0)
+    record = _record_address(victim, 0)
     if slow_record:
         env.slow_writes.append((record, record + 64, slow_record))
     await env.open(victim)
@@ -221,7 +221,7 @@ async def _held_case(dut, seed, spoil, source, may_write=False, prompt=True, slo
     problems += await _quiesced(env, victim, clear_at)
     await env.wait_done(bystander, LAYER_CYCLES)
 
-    # Report whether the fault was found while layer 1 still ran
+    # Log when the source of the fault was read and when the first record left
     issued = _first_write(requests, record)
     seen = None if area is None else _first_beat(env, area[0], area[1], victim.stream)
     env.log.info("first read beat of the fault's source at cycle %s, record of layer 1 issued "
@@ -237,7 +237,7 @@ async def _held_case(dut, seed, spoil, source, may_write=False, prompt=True, slo
     _finish(env, problems)
 
 
-def _desc_record(context, count):
+def _record_address(context, count):
     return context.bus(regs.WIN_FEAT_OUT, context.cq_base + 64 * (count % context.cq_size))
 
 
