@@ -49,10 +49,12 @@ module bw_host_held (
     end
   endgenerate
 
-  // Raise the held fault once its layer is the one being completed
+  // Raise the held fault once its layer is the one being completed. A kill drops it in its
+  // own cycle, before the register clears.
   wire [LW-1:0] held_distance = held_layer_reg - done_layer;
+  wire          held_live     = held_valid_reg && live;
 
-  assign held_due = held_valid_reg && (held_distance == {LW{1'b0}});
+  assign held_due = held_live && (held_distance == {LW{1'b0}});
 
   // Pick the lowest code among faults raised now, the held one included
   bw_host_fault #(
@@ -85,7 +87,7 @@ module bw_host_held (
   );
 
   wire [LW-1:0] later_distance = later_pick[CODE_W+:LW];
-  wire          later_first = later_any && (!held_valid_reg || (later_distance < held_distance));
+  wire          later_first = later_any && (!held_live || (later_distance < held_distance));
 
   // Keep the fault of the earliest later layer until a raise or a kill drops it
   always @(posedge clk) begin
@@ -103,6 +105,6 @@ module bw_host_held (
     end
   end
 
-  assign held = held_valid_reg;
+  assign held = held_live;
 
 endmodule
