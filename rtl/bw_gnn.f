@@ -49,6 +49,7 @@ rtl/bw_agg_core.v
 rtl/bw_agg_queue.v
 rtl/bw_agg_decode.v
 rtl/bw_agg_reorder.v
+rtl/bw_agg_intake.v
 rtl/bw_agg_scout.v
 rtl/bw_agg_count.v
 rtl/bw_agg_stages.v

@@ -1,7 +1,7 @@
 bw_agg
 ======
 
-The aggregation engine applies each beat from ``bw_gather`` to the accumulators of its destination and writes finished rows into the aggregation buffer in ``bw_pipe``. It contains sixteen SIMD16 cores (``bw_agg_core``, one per 16 of the ``BW_LANES`` lanes), the INT8 fold (``bw_agg_fold``) and the decode of the item at the head of the queue (``bw_agg_decode``). The top file ``bw_agg`` keeps the queue, the head decision, the partial-read accounting and the work-unit state. The stream-order check of the input item is in ``bw_agg_scout``, the term-count RAMs and count bases in ``bw_agg_count``, the stage registers from fold 1 to the write stage in ``bw_agg_stages``, the fold, the cores and the source select in ``bw_agg_lanes``, and the completion, retire and progress reports in ``bw_agg_report``. Each core has sixteen INT8 lanes (``bw_agg_lane``) and eight BF16 lanes (``bw_agg_float``). All lanes work on the same destination, each on its own element of the row (vertex-disperse mode).
+The aggregation engine applies each beat from ``bw_gather`` to the accumulators of its destination and writes finished rows into the aggregation buffer in ``bw_pipe``. It contains sixteen SIMD16 cores (``bw_agg_core``, one per 16 of the ``BW_LANES`` lanes), the INT8 fold (``bw_agg_fold``) and the decode of the item at the head of the queue (``bw_agg_decode``). The top file ``bw_agg`` keeps the head decision, the partial-read accounting and the work-unit state. The register slice at the port, the BF16 reorder window (``bw_agg_reorder``), the item queue and the stream-order check of the input item (``bw_agg_scout``) are in ``bw_agg_intake``, the term-count RAMs and count bases in ``bw_agg_count``, the stage registers from fold 1 to the write stage in ``bw_agg_stages``, the fold, the cores and the source select in ``bw_agg_lanes``, and the completion, retire and progress reports in ``bw_agg_report``. Each core has sixteen INT8 lanes (``bw_agg_lane``) and eight BF16 lanes (``bw_agg_float``). All lanes work on the same destination, each on its own element of the row (vertex-disperse mode).
 
 A beat is one item of the engine. An INT8 beat of a row of 128 elements or fewer holds up to four terms of one destination run, and a row of up to 256 elements up to two, so the engine takes 512 INT8 elements in every cycle. The fold turns the terms of each element into one operand that the lane applies with a single add (see INT8 fold below). Longer INT8 rows and every BF16 row arrive as 256-byte chunks of one term, so a BF16 beat is 128 elements, as before.
 

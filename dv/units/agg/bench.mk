@@ -1,5 +1,5 @@
 # Aggregation engine with the hand-off buffer
-AGG_FILES := rtl/bw_ram_1r1w.v rtl/bw_skid.v rtl/bw_agg_fold.v rtl/bw_agg_lane.v rtl/bw_agg_float.v rtl/bw_agg_core.v rtl/bw_agg_queue.v rtl/bw_agg_decode.v rtl/bw_agg_reorder.v \
+AGG_FILES := rtl/bw_ram_1r1w.v rtl/bw_skid.v rtl/bw_agg_fold.v rtl/bw_agg_lane.v rtl/bw_agg_float.v rtl/bw_agg_core.v rtl/bw_agg_queue.v rtl/bw_agg_decode.v rtl/bw_agg_reorder.v rtl/bw_agg_intake.v \
   rtl/bw_agg_scout.v rtl/bw_agg_count.v rtl/bw_agg_stages.v rtl/bw_agg_lanes.v rtl/bw_agg_report.v rtl/bw_agg.v \
   rtl/bw_pipe_half.v rtl/bw_pipe.v dv/units/agg/bw_agg_tb.v \
   dv/checkers/bw_agg_checker.sv dv/checkers/bw_pipe_checker.sv

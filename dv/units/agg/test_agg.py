@@ -186,8 +186,8 @@ class Bench:
 
     def checker_failures(self):
         return (int(self.dut.u_agg.u_agg_checker.failures.value) +
-                int(self.dut.u_agg.u_queue.u_queue_checker.failures.value) +
-                int(self.dut.u_agg.u_reorder.u_reorder_checker.failures.value) +
+                int(self.dut.u_agg.u_intake.u_queue.u_queue_checker.failures.value) +
+                int(self.dut.u_agg.u_intake.u_reorder.u_reorder_checker.failures.value) +
                 int(self.dut.u_pipe.u_pipe_checker.failures.value))
 
 
@@ -515,9 +515,10 @@ async def test_kill_with_next_queued(dut):
             await ReadOnly()
             engine = dut.u_agg
             # The queue input lies behind the port's register slice and the reorder window
-            waiting = (int(engine.feed_valid.value) and not int(engine.feed_marker.value) and
-                       get(int(engine.feed_info.value), "BW_WUI_CTX") == 6 and
-                       int(engine.feed_run_first.value) and not int(engine.feed_dst_first.value))
+            intake = engine.u_intake
+            waiting = (int(intake.feed_valid.value) and not int(intake.feed_marker.value) and
+                       get(int(intake.feed_info.value), "BW_WUI_CTX") == 6 and
+                       int(intake.feed_run_first.value) and not int(intake.feed_dst_first.value))
             if waiting and int(engine.busy_reg.value) and int(engine.current_ctx_reg.value) == 5:
                 await RisingEdge(dut.clk)
                 dut.ctx_kill.value = 1 << 5
@@ -731,7 +732,7 @@ async def test_bf16_interleave(dut):
     bench = await start(dut)
     rng = np.random.default_rng(46)
     stream_rng = random.Random(46)
-    window = dut.u_agg.u_reorder
+    window = dut.u_agg.u_intake.u_reorder
     seen = {"continued": 0, "three open": 0}
 
     async def watch():
@@ -770,7 +771,7 @@ async def test_bf16_reset_in_window(dut):
     await bench.open_interval(layer, 0)
     await bench.send(items, random.Random(49), stop_at=len(items) // 2)
     await ReadOnly()
-    held = int(dut.u_agg.u_reorder.write_ptr_reg.value) != int(dut.u_agg.u_reorder.free_ptr_reg.value)
+    held = int(dut.u_agg.u_intake.u_reorder.write_ptr_reg.value) != int(dut.u_agg.u_intake.u_reorder.free_ptr_reg.value)
     assert held, "the window was empty at the reset"
     layer = degree_layer(rng, 256, 40, 8, 256, 1)
     units, items = layer_items(layer, 0, 4096, 256, split=False)
