@@ -121,6 +121,19 @@ module bw_host #(
     input  wire                   s_wb1_err
 );
 
+  // Size rules
+  generate
+    if ((1 << `BW_CTX_W) != `BW_NCTX) begin : g_rule_ctx_width_matches_contexts
+      bw_size_rule_ctx_width_matches_contexts u_rule ();
+    end
+    if (`BW_WU_CAP_RESET != `BW_WU_CAP_MAX) begin : g_rule_wu_cap_reset_is_max
+      bw_size_rule_wu_cap_reset_is_max u_rule ();
+    end
+    if (`BW_WU_CAP_MAX >= (1 << `BW_WU_CAP_W) || `BW_WU_CAP_MAX < 16) begin : g_rule_wu_cap_max_fits_cap_width
+      bw_size_rule_wu_cap_max_fits_cap_width u_rule ();
+    end
+  endgenerate
+
   localparam NCTX = `BW_NCTX;
   localparam CTX_W = `BW_CTX_W;
   localparam ADDR_W = `BW_ADDR_W;

@@ -3,6 +3,8 @@ bw_host
 
 The host block holds the register file of the interface specification, turns register writes into doorbells, context state and configuration buses, keeps the first fault of every context, tracks quiesce, and writes completion records. It is split into three files: ``bw_host.v`` (register port, registers, context state), ``bw_host_fault.v`` (lowest fault code of eight reports) and ``bw_host_cq.v`` (completion queue writer).
 
+The unit elaborates only where ``BW_NCTX`` is two to the power ``BW_CTX_W``, ``BW_WU_CAP_RESET`` equals ``BW_WU_CAP_MAX``, and ``BW_WU_CAP_MAX`` is at least 16 and fits in ``BW_WU_CAP_W`` bits. Other sizes stop elaboration at a missing module named for the rule (``bw_size_rule_*``).
+
 Register port
 -------------
 
