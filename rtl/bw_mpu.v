@@ -66,6 +66,16 @@ module bw_mpu (
     output wire [`BW_NCTX-1:0] idle
 );
 
+  // Size rules
+  generate
+    if ((1 << `BW_CTX_W) != `BW_NCTX) begin : g_rule_ctx_width_matches_contexts
+      bw_size_rule_ctx_width_matches_contexts u_rule ();
+    end
+    if (`BW_NWIN != 4) begin : g_rule_four_windows_per_context
+      bw_size_rule_four_windows_per_context u_rule ();
+    end
+  endgenerate
+
   localparam NCTX = `BW_NCTX;
   localparam CTX_W = `BW_CTX_W;
   localparam ADDR_W = `BW_ADDR_W;

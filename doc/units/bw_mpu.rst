@@ -3,6 +3,8 @@ bw_mpu
 
 The memory protection unit checks every request of every requester lane against one window of its context before the request reaches ``bw_marb``. It adds the bus address, the context's QoS and its StreamID, drops the requests of killed contexts, and reports window violations on its fault port. The unit is ``bw_mpu.v`` with one ``bw_mpu_lane.v`` per lane: five read lanes and two write lanes.
 
+The unit elaborates only where ``BW_NCTX`` is two to the power ``BW_CTX_W`` and ``BW_NWIN`` is 4. Other sizes stop elaboration at a missing module named for the rule (``bw_size_rule_*``).
+
 Check stage
 -----------
 
