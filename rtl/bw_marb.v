@@ -110,6 +110,13 @@ module bw_marb #(
     output wire [`BW_NCTX-1:0]                    idle
 );
 
+    // Size rules
+    generate
+        if ((1 << `BW_CTX_W) != `BW_NCTX) begin : g_rule_ctx_width_matches_contexts
+            bw_size_rule_ctx_width_matches_contexts u_rule ();
+        end
+    endgenerate
+
     // Levels are signed. Writes are never held, so a write level can fall by whole bursts
     // below zero before bw_cmd stops dispatching; 19 bits leave room for far more than that.
     localparam LEVEL_W = 19;

@@ -3,6 +3,8 @@ bw_marb
 
 The memory arbiter takes the checked requests of the five read lanes and two write lanes from ``bw_mpu``, sends each to one of the two ports, and issues at most one request per port per cycle to that port's ``bw_rob``. Each port has its own queues and arbiter (``bw_marb_port``). The token buckets with the read reservations, the write data routing and the write debt flags are shared by both ports and live in ``bw_marb``.
 
+The unit elaborates only where ``BW_NCTX`` is two to the power ``BW_CTX_W``. Other sizes stop elaboration at a missing module named for the rule (``bw_size_rule_*``).
+
 Port and bank
 -------------
 
