@@ -100,6 +100,19 @@ module bw_rob #(
     output wire [`BW_NCTX-1:0]                    idle
 );
 
+    // Size rules
+    generate
+        if ((1 << `BW_CTX_W) != `BW_NCTX) begin : g_rule_ctx_width_matches_contexts
+            bw_size_rule_ctx_width_matches_contexts u_rule ();
+        end
+        if ((NUM_IDS & (NUM_IDS - 1)) != 0 || NUM_IDS > (1 << `BW_ID_W)) begin : g_rule_ids_power_of_two_within_id_width
+            bw_size_rule_ids_power_of_two_within_id_width u_rule ();
+        end
+        if ((SLOTS_PER_ID & (SLOTS_PER_ID - 1)) != 0 || SLOTS_PER_ID < 2) begin : g_rule_slots_per_id_power_of_two
+            bw_size_rule_slots_per_id_power_of_two u_rule ();
+        end
+    endgenerate
+
     localparam SLOTS      = NUM_IDS * SLOTS_PER_ID;
     localparam SLOT_W     = $clog2(SLOTS);
     localparam IDX_W      = $clog2(NUM_IDS);

@@ -3,6 +3,8 @@ bw_rob
 
 The port tracker sits between ``bw_marb`` and one AXI4 memory port. It gives each read a slot and an AXI ID, issues the read, and routes every returning beat to its requester lane with the context, tag and beat index of the read. It also issues write bursts, forwards their data, and routes each write response. Error responses become faults of the context that issued the transaction, and a killed context's transactions are drained without reaching its requesters. ``bw_gnn`` has one instance per port.
 
+The unit elaborates only where ``BW_NCTX`` is two to the power ``BW_CTX_W``, ``NUM_IDS`` is a power of two of at most two to the power ``BW_ID_W``, and ``SLOTS_PER_ID`` is a power of two of at least 2. Other sizes stop elaboration at a missing module named for the rule (``bw_size_rule_*``).
+
 Reads
 -----
 
