@@ -120,6 +120,22 @@ module bw_cmd (
     output wire [`BW_NCTX-1:0] idle
 );
 
+  // Size rules
+  generate
+    if ((1 << `BW_CTX_W) != `BW_NCTX) begin : g_rule_ctx_width_matches_contexts
+      bw_size_rule_ctx_width_matches_contexts u_rule ();
+    end
+    if ((`BW_GATHER_SLOTS % 4) != 0) begin : g_rule_gather_slots_multiple_of_four
+      bw_size_rule_gather_slots_multiple_of_four u_rule ();
+    end
+    if (`BW_EDGE_COLUMNS > `BW_VMAX) begin : g_rule_edge_columns_within_interval
+      bw_size_rule_edge_columns_within_interval u_rule ();
+    end
+    if ((`BW_PIPE_HALF_GRANULES & (`BW_PIPE_HALF_GRANULES - 1)) != 0) begin : g_rule_pipe_half_power_of_two
+      bw_size_rule_pipe_half_power_of_two u_rule ();
+    end
+  endgenerate
+
   localparam NCTX = `BW_NCTX;
   localparam CW = `BW_CTX_W;
   localparam QW = `BW_CMDQ_W;

@@ -3,6 +3,8 @@ bw_cmd
 
 The command unit turns each open context's ring of descriptors into work units and decides which context's work unit goes to ``bw_edge`` next. It has three parts. The ring fetcher reads and validates descriptors and keeps one current layer per context. The planner streams the layer's colptr array and cuts the layer into work units, which wait in a small queue per context. The scheduler picks among the queues by weighted deficit round-robin, opens and closes intervals, and holds each context's next layer at the barrier until the previous layer completes.
 
+The unit elaborates only where ``BW_NCTX`` is two to the power ``BW_CTX_W``, ``BW_GATHER_SLOTS`` is a multiple of 4, ``BW_EDGE_COLUMNS`` is at most ``BW_VMAX`` and ``BW_PIPE_HALF_GRANULES`` is a power of two. Other sizes stop elaboration at a missing module named for the rule (``bw_size_rule_*``).
+
 .. list-table::
    :header-rows: 1
 
