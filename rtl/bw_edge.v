@@ -72,6 +72,31 @@ module bw_edge (
     output wire [`BW_WUI_W-1:0]                   m_rows_info
 );
 
+  // Size rules
+  generate
+    if ((1 << `BW_CTX_W) != `BW_NCTX) begin : g_rule_ctx_width_matches_contexts
+      bw_size_rule_ctx_width_matches_contexts u_rule ();
+    end
+    if ((1 << `BW_EDGE_SLOT_W) != `BW_EDGE_SLOTS) begin : g_rule_edge_slot_width_matches_slots
+      bw_size_rule_edge_slot_width_matches_slots u_rule ();
+    end
+    if ((`BW_EDGE_COLUMNS & (`BW_EDGE_COLUMNS - 1)) != 0 || (`BW_EDGE_COLUMNS % 32) != 0) begin : g_rule_edge_columns_power_of_two
+      bw_size_rule_edge_columns_power_of_two u_rule ();
+    end
+    if ({25'd0, `BW_EDGE_COLPTR_BEATS} != `BW_EDGE_COLUMNS / 16 + 8) begin : g_rule_colptr_beats_from_columns
+      bw_size_rule_colptr_beats_from_columns u_rule ();
+    end
+    if ({23'd0, `BW_EDGE_ROWIDX_BEATS} != `BW_WU_CAP_MAX / 16 + 8) begin : g_rule_rowidx_beats_from_cap
+      bw_size_rule_rowidx_beats_from_cap u_rule ();
+    end
+    if ({24'd0, `BW_EDGE_COEF_BEATS} != `BW_WU_CAP_MAX / 32 + 8) begin : g_rule_coef_beats_from_cap
+      bw_size_rule_coef_beats_from_cap u_rule ();
+    end
+    if ({26'd0, `BW_EDGE_SELF_BEATS} != `BW_EDGE_COLUMNS / 32 + 8) begin : g_rule_self_beats_from_columns
+      bw_size_rule_self_beats_from_columns u_rule ();
+    end
+  endgenerate
+
   localparam NSLOT   = `BW_EDGE_SLOTS;
   localparam SLOT_W  = `BW_EDGE_SLOT_W;
   localparam CREDITS = 128;

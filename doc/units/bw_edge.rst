@@ -3,6 +3,8 @@ bw_edge
 
 The edge unit takes work units from ``bw_cmd``, reads their part of the CSC arrays into one of eight slots (``BW_EDGE_SLOTS``), checks it, and turns it into shard windows. For every window it sends the distinct source rows to ``bw_gather`` on ``m_row_*`` and the window's edges on ``m_edge_*``, in the summation order of the interface specification. The unit is built from ``bw_edge`` (slots, reads, response path and slot RAMs), ``bw_edge_queue`` (edge queue regions, releases, order queue and edge transfers) and ``bw_edge_scan`` (checks and windows), which contains ``bw_edge_start`` (the passes that start a work unit: ``bw_edge_flat``, the single-window pass with two ``bw_edge_beats`` windows over the colptr and selfcoef regions, ``bw_edge_init``, the column pass, and ``bw_edge_sort``, the sort of sampled columns), ``bw_edge_heads`` (column heads, smallest head and next column), ``bw_edge_column`` (column state RAM and the first term of the next column), ``bw_edge_run`` (the column being streamed), ``bw_edge_pick`` (the lanes of a run), ``bw_edge_dedup`` (distinct rows of a window) and ``bw_edge_out`` (row queue and row transfers). The rowidx and coef slot RAMs are ``bw_edge_pair`` wrappers, which keep even and odd beats in two banks so that a beat and the one after it are read in the same cycle.
 
+The unit elaborates only where ``BW_NCTX`` is two to the power ``BW_CTX_W``, ``BW_EDGE_SLOTS`` is two to the power ``BW_EDGE_SLOT_W``, ``BW_EDGE_COLUMNS`` is a power of two of at least 32, and the slot regions hold ``BW_EDGE_COLUMNS / 16 + 8`` colptr beats, ``BW_WU_CAP_MAX / 16 + 8`` row-index beats, ``BW_WU_CAP_MAX / 32 + 8`` coefficient beats and ``BW_EDGE_COLUMNS / 32 + 8`` self beats. Other sizes stop elaboration at a missing module named for the rule (``bw_size_rule_*``).
+
 Slots and reads
 ---------------
 
