@@ -81,6 +81,31 @@ module bw_gather (
     output wire [`BW_NCTX-1:0]                    idle
 );
 
+  // Size rules
+  generate
+    if ((1 << `BW_CTX_W) != `BW_NCTX) begin : g_rule_ctx_width_matches_contexts
+      bw_size_rule_ctx_width_matches_contexts u_rule ();
+    end
+    if ((`BW_GATHER_SLOTS & (`BW_GATHER_SLOTS - 1)) != 0) begin : g_rule_gather_slots_power_of_two
+      bw_size_rule_gather_slots_power_of_two u_rule ();
+    end
+    if ((`BW_GATHER_FILLS & (`BW_GATHER_FILLS - 1)) != 0) begin : g_rule_gather_fills_power_of_two
+      bw_size_rule_gather_fills_power_of_two u_rule ();
+    end
+    if ((`BW_GATHER_BANKS & (`BW_GATHER_BANKS - 1)) != 0) begin : g_rule_gather_banks_power_of_two
+      bw_size_rule_gather_banks_power_of_two u_rule ();
+    end
+    if ((`BW_GATHER_TAG_BANKS & (`BW_GATHER_TAG_BANKS - 1)) != 0 || `BW_GATHER_TAG_BANKS > `BW_GATHER_FILLS) begin : g_rule_tag_banks_power_of_two_within_fills
+      bw_size_rule_tag_banks_power_of_two_within_fills u_rule ();
+    end
+    if ((`BW_FEAT_BYTES & (`BW_FEAT_BYTES - 1)) != 0 || `BW_FEAT_BYTES < 64) begin : g_rule_feat_bytes_power_of_two
+      bw_size_rule_feat_bytes_power_of_two u_rule ();
+    end
+    if ((`BW_BEAT_BYTES % 4) != 0) begin : g_rule_beat_bytes_multiple_of_four
+      bw_size_rule_beat_bytes_multiple_of_four u_rule ();
+    end
+  endgenerate
+
   localparam NSLOT       = `BW_GATHER_SLOTS;
   localparam SLOT_W      = $clog2(NSLOT);
   localparam BUF_W       = SLOT_W + 1;
