@@ -81,6 +81,25 @@ module bw_agg (
     output wire [`BW_NCTX-1:0] idle
 );
 
+  // Size rules
+  generate
+    if ((1 << `BW_CTX_W) != `BW_NCTX) begin : g_rule_ctx_width_matches_contexts
+      bw_size_rule_ctx_width_matches_contexts u_rule ();
+    end
+    if ((`BW_LANES & (`BW_LANES - 1)) != 0 || `BW_LANES < 32) begin : g_rule_lanes_power_of_two
+      bw_size_rule_lanes_power_of_two u_rule ();
+    end
+    if (`BW_BEAT_BYTES != 2 * `BW_LANES) begin : g_rule_beat_bytes_twice_lanes
+      bw_size_rule_beat_bytes_twice_lanes u_rule ();
+    end
+    if ((`BW_LANES << (`BW_AGG_CHUNK_W - 1)) != (1 << `BW_VOFF_W)) begin : g_rule_chunk_width_spans_longest_row
+      bw_size_rule_chunk_width_spans_longest_row u_rule ();
+    end
+    if ((`BW_AGG_PARTIAL_SLOTS & (`BW_AGG_PARTIAL_SLOTS - 1)) != 0 || `BW_AGG_PARTIAL_SLOTS < 2) begin : g_rule_partial_slots_power_of_two
+      bw_size_rule_partial_slots_power_of_two u_rule ();
+    end
+  endgenerate
+
   localparam COUNT_W = 13;
   localparam CHUNK_W = `BW_AGG_CHUNK_W;
   localparam CORES = `BW_LANES / 16;

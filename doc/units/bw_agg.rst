@@ -3,6 +3,8 @@ bw_agg
 
 The aggregation engine applies each beat from ``bw_gather`` to the accumulators of its destination and writes finished rows into the aggregation buffer in ``bw_pipe``. It contains sixteen SIMD16 cores (``bw_agg_core``, one per 16 of the ``BW_LANES`` lanes), the INT8 fold (``bw_agg_fold``) and the decode of the item at the head of the queue (``bw_agg_decode``). The top file ``bw_agg`` keeps the head decision, the partial-read accounting and the work-unit state. The register slice at the port, the BF16 reorder window (``bw_agg_reorder``), the item queue and the stream-order check of the input item (``bw_agg_scout``) are in ``bw_agg_intake``, the term-count RAMs and count bases in ``bw_agg_count``, the stage registers from fold 1 to the write stage in ``bw_agg_stages``, the fold, the cores and the source select in ``bw_agg_lanes``, and the completion, retire and progress reports in ``bw_agg_report``. Each core has sixteen INT8 lanes (``bw_agg_lane``) and eight BF16 lanes (``bw_agg_float``). All lanes work on the same destination, each on its own element of the row (vertex-disperse mode).
 
+The unit elaborates only where ``BW_NCTX`` is two to the power ``BW_CTX_W``, ``BW_LANES`` is a power of two of at least 32, ``BW_BEAT_BYTES`` is twice ``BW_LANES``, ``BW_LANES`` times two to the power ``BW_AGG_CHUNK_W - 1`` is two to the power ``BW_VOFF_W`` (1,024), and ``BW_AGG_PARTIAL_SLOTS`` is a power of two of at least 2. Other sizes stop elaboration at a missing module named for the rule (``bw_size_rule_*``).
+
 A beat is one item of the engine. An INT8 beat of a row of 128 elements or fewer holds up to four terms of one destination run, and a row of up to 256 elements up to two, so the engine takes 512 INT8 elements in every cycle. The fold turns the terms of each element into one operand that the lane applies with a single add (see INT8 fold below). Longer INT8 rows and every BF16 row arrive as 256-byte chunks of one term, so a BF16 beat is 128 elements, as before.
 
 A pair beat holds two destination runs in the layout of a four-term beat: the end of the first run in terms 0 and 1, the start of the second run in terms 2 and 3. The second run either ends in the beat or goes on at term 0 of the next beat. The feature stream on the microarchitecture page gives the rules for pair beats. Lanes ``e`` and ``e + 128`` are then not joined, so lane ``e`` accumulates element ``e`` of the first destination and lane ``e + 128`` element ``e`` of the second (see Pair beats below).
