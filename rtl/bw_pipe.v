@@ -91,6 +91,28 @@ module bw_pipe (
     output wire [`BW_NCTX-1:0] idle
 );
 
+  // Size rules
+  generate
+    if ((1 << `BW_CTX_W) != `BW_NCTX) begin : g_rule_ctx_width_matches_contexts
+      bw_size_rule_ctx_width_matches_contexts u_rule ();
+    end
+    if ((`BW_LANES % 32) != 0) begin : g_rule_lanes_multiple_of_two_banks
+      bw_size_rule_lanes_multiple_of_two_banks u_rule ();
+    end
+    if ((`BW_PIPE_ELEMS % 16) != 0) begin : g_rule_pipe_elems_multiple_of_granule
+      bw_size_rule_pipe_elems_multiple_of_granule u_rule ();
+    end
+    if ((`BW_TILE_OUT & (`BW_TILE_OUT - 1)) != 0 || `BW_TILE_OUT < 16) begin : g_rule_tile_out_power_of_two
+      bw_size_rule_tile_out_power_of_two u_rule ();
+    end
+    if ((`BW_PIPE_ELEMS << `BW_PIPE_GROUP_W) != (1 << `BW_VOFF_W)) begin : g_rule_group_width_spans_longest_row
+      bw_size_rule_group_width_spans_longest_row u_rule ();
+    end
+    if ((`BW_PIPE_HALF_GRANULES & (`BW_PIPE_HALF_GRANULES - 1)) != 0) begin : g_rule_pipe_half_power_of_two
+      bw_size_rule_pipe_half_power_of_two u_rule ();
+    end
+  endgenerate
+
   localparam GRANULE_W = $clog2(`BW_PIPE_HALF_GRANULES);
   localparam GRANULE_BITS = 16 * `BW_ACC_W;
   localparam ROW_BITS = `BW_LANES * `BW_ACC_W;

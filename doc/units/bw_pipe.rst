@@ -3,6 +3,8 @@ bw_pipe
 
 The hand-off buffer holds the two 512 KB halves of the aggregation buffer. ``bw_agg`` fills one half for the interval it is aggregating while ``bw_comb`` reads the other, so the two engines can serve different contexts at once. Every half carries an owner (context and layer sequence) and a state, and every access is checked against them.
 
+The unit elaborates only where ``BW_NCTX`` is two to the power ``BW_CTX_W``, ``BW_LANES`` is a multiple of 32, ``BW_PIPE_ELEMS`` is a multiple of 16, ``BW_TILE_OUT`` is a power of two of at least 16, ``BW_PIPE_ELEMS`` times two to the power ``BW_PIPE_GROUP_W`` is two to the power ``BW_VOFF_W`` (1,024), and ``BW_PIPE_HALF_GRANULES`` is a power of two. Other sizes stop elaboration at a missing module named for the rule (``bw_size_rule_*``).
+
 Storage
 -------
 
