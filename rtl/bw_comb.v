@@ -69,6 +69,22 @@ module bw_comb (
     output wire [`BW_NCTX-1:0]                    idle
 );
 
+    // Size rules
+    generate
+        if ((1 << `BW_CTX_W) != `BW_NCTX) begin : g_rule_ctx_width_matches_contexts
+            bw_size_rule_ctx_width_matches_contexts u_rule ();
+        end
+        if ((`BW_PIPE_ELEMS & (`BW_PIPE_ELEMS - 1)) != 0 || `BW_PIPE_ELEMS < 16) begin : g_rule_array_rows_power_of_two
+            bw_size_rule_array_rows_power_of_two u_rule ();
+        end
+        if (`BW_TILE_OUT != 2 * `BW_PIPE_ELEMS) begin : g_rule_array_columns_twice_rows
+            bw_size_rule_array_columns_twice_rows u_rule ();
+        end
+        if ((`BW_PIPE_ELEMS << `BW_PIPE_GROUP_W) != (1 << `BW_VOFF_W)) begin : g_rule_group_width_spans_longest_row
+            bw_size_rule_group_width_spans_longest_row u_rule ();
+        end
+    endgenerate
+
     localparam TILE_BITS = `BW_TILE_OUT * `BW_ACC_W;
     // Keep two tile ends on one pair at least this far apart, so a row is read before the next tile overwrites it
     localparam LAST_GAP      = 66;

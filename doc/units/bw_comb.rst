@@ -3,6 +3,8 @@ bw_comb
 
 The combination engine multiplies the aggregated rows of an interval by the layer's weight matrix. It takes a ready interval from ``bw_pipe``, loads the weights and bias into one half of its weight buffer, reduces each aggregated row to INT8 or BF16 activations in the input stage, runs the activations through an output-stationary systolic array and sends one accumulator beat per vertex and 64-wide output tile to ``bw_post``. INT8 layers run on the 32 x 64 array of processing elements at 2,048 MACs per cycle. BF16 layers run on a separate array of 16 x 32 clusters at 512 MACs per cycle, with binary32 products and sums, and their tile beats carry binary32. A chained layer is combined twice per interval, the second time over the hidden rows that ``bw_post`` writes back into the half.
 
+The unit elaborates only where ``BW_NCTX`` is two to the power ``BW_CTX_W``, ``BW_PIPE_ELEMS`` (the array rows) is a power of two of at least 16, ``BW_TILE_OUT`` (the array columns) is twice ``BW_PIPE_ELEMS``, and ``BW_PIPE_ELEMS`` times two to the power ``BW_PIPE_GROUP_W`` is two to the power ``BW_VOFF_W`` (1,024). Other sizes stop elaboration at a missing module named for the rule (``bw_size_rule_*``).
+
 The engine has two sides, one per ``bw_pipe`` half. Each side has its own interval table, job planner, input stage with its own row-read lane, array sequencer and tile stream. Each side also has its own weight loader. The weight buffer and the arrays are shared. The INT8 array runs joined, as one 32 x 64 array under one side, or split into two pairs of 16 x 64, one per side, so that two contexts combine in the same cycles (see `Split mode`_).
 
 .. list-table::
