@@ -61,6 +61,19 @@ module bw_post (
     output wire [`BW_NCTX-1:0]                    idle
 );
 
+    // Size rules
+    generate
+        if ((1 << `BW_CTX_W) != `BW_NCTX) begin : g_rule_ctx_width_matches_contexts
+            bw_size_rule_ctx_width_matches_contexts u_rule ();
+        end
+        if ((`BW_TILE_OUT & (`BW_TILE_OUT - 1)) != 0 || `BW_TILE_OUT < 16) begin : g_rule_tile_out_power_of_two
+            bw_size_rule_tile_out_power_of_two u_rule ();
+        end
+        if (`BW_TILE_OUT > 64) begin : g_rule_tile_out_within_tile_bytes
+            bw_size_rule_tile_out_within_tile_bytes u_rule ();
+        end
+    endgenerate
+
     localparam LANES     = `BW_TILE_OUT;
     localparam FLANES    = `BW_TILE_OUT / 2;
     localparam RING_W    = 10;

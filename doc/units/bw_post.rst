@@ -3,6 +3,8 @@ bw_post
 
 The post unit turns the accumulator beats of ``bw_comb`` into output rows. It applies the bias, the INT8 requantization or the BF16 rounding and the activation, collects the rows of each group of 32 vertices in a 64 KB output buffer, writes them to memory in bursts, folds the readout range into a readout row, and reports a layer complete once all of its writes are acknowledged. For the first pass of a chained layer it writes the hidden rows back to ``bw_pipe`` instead of memory.
 
+The unit elaborates only where ``BW_NCTX`` is two to the power ``BW_CTX_W`` and ``BW_TILE_OUT`` is a power of two from 16 to 64. Other sizes stop elaboration at a missing module named for the rule (``bw_size_rule_*``).
+
 .. list-table::
    :header-rows: 1
 
