@@ -139,7 +139,7 @@ bw_comb
 
 Takes a ready interval, fetches the layer's weights and bias through lane ``BW_RD_COMB`` (weights window) unless its weight-buffer half already holds them for that owner, reads rows through the input stage (MEAN scaling, aggregation requantization or BF16 rounding), multiplies them in the systolic array and sends one beat per vertex and 64-wide output tile on ``m_tile_*``: ``m_tile_col`` is the first output column, lane ``j`` of ``m_tile_data`` is column ``col + j`` (INT32 or binary32), ``m_tile_bias`` the bias of the same columns, and lanes at or past ``flen_out`` are zero. ``m_tile_iv_last`` marks the last beat of the interval (of each pass of a chained layer), and ``m_tile_pass`` is high in the second pass. Vertices of an interval go out in ascending order within a pass. It releases the half when it has read every row of it, except between the passes of a chained layer.
 
-Every ``m_tile_*`` port has two lanes, one per ``bw_pipe`` half, each a stream with its own valid and ready, and the beats of an interval leave on the lane of its half. The systolic array runs joined under one side or split into one pair per side, so the two streams carry beats of two contexts at once. Two intervals of one context never overlap: the younger one's first beat is offered only after the older one's last beat has been taken, on whichever lane it was. ``m_release_*`` stays one port, and a release of each side in the same cycle is sent one cycle apart.
+Every ``m_tile_*`` port has two lanes, one per ``bw_pipe`` half, each a stream with its own valid and ready, and the beats of an interval leave on the lane of its half. The systolic array runs joined under one side or split into one pair per side, in INT8 or BF16 on each pair, so the two streams carry beats of two contexts at once, in either format. Two intervals of one context never overlap: the younger one's first beat is offered only after the older one's last beat has been taken, on whichever lane it was. ``m_release_*`` stays one port, and a release of each side in the same cycle is sent one cycle apart.
 
 bw_post
 ~~~~~~~

@@ -1,9 +1,9 @@
 bw_comb
 =======
 
-The combination engine multiplies the aggregated rows of an interval by the layer's weight matrix. It takes a ready interval from ``bw_pipe``, loads the weights and bias into one half of its weight buffer, reduces each aggregated row to INT8 or BF16 activations in the input stage, runs the activations through an output-stationary systolic array and sends one accumulator beat per vertex and 64-wide output tile to ``bw_post``. INT8 layers run on the 32 x 64 array of processing elements at 2,048 MACs per cycle. BF16 layers run on a separate array of 16 x 32 clusters at 512 MACs per cycle, with binary32 products and sums, and their tile beats carry binary32. A chained layer is combined twice per interval, the second time over the hidden rows that ``bw_post`` writes back into the half.
+The combination engine multiplies the aggregated rows of an interval by the layer's weight matrix. It takes a ready interval from ``bw_pipe``, loads the weights and bias into one half of its weight buffer, reduces each aggregated row to INT8 or BF16 activations in the input stage, runs the activations through an output-stationary systolic array and sends one accumulator beat per vertex and 64-wide output tile to ``bw_post``. Both formats run on one array of 32 x 64 INT8 processing elements: INT8 at 2,048 MACs per cycle, and BF16 at 512 MACs per cycle, where each 2 x 2 cluster of elements shares one binary32 adder and keeps its four binary32 sums in the elements' own registers. BF16 tile beats carry binary32. A chained layer is combined twice per interval, the second time over the hidden rows that ``bw_post`` writes back into the half.
 
-The engine has two sides, one per ``bw_pipe`` half. Each side has its own interval table, job planner, input stage with its own row-read lane, array sequencer and tile stream. Each side also has its own weight loader. The weight buffer and the arrays are shared. The INT8 array runs joined, as one 32 x 64 array under one side, or split into two pairs of 16 x 64, one per side, so that two contexts combine in the same cycles (see `Split mode`_).
+The engine has two sides, one per ``bw_pipe`` half. Each side has its own interval table, job planner, input stage with its own row-read lane, array sequencer and tile stream. Each side also has its own weight loader. The weight buffer and the arrays are shared. The array runs joined, as one 32 x 64 array under one side, or split into two pairs of 16 x 64, one per side, so that two contexts combine in the same cycles (see `Split mode`_). Each pair runs INT8 or BF16 on its own.
 
 .. list-table::
    :header-rows: 1
@@ -33,21 +33,19 @@ The engine has two sides, one per ``bw_pipe`` half. Each side has its own interv
    * - ``bw_comb_lane.v``
      - reduction of one element (MEAN scaling and aggregation requantization)
    * - ``bw_comb_array.v``
-     - skew registers, four modules joined or split in pairs, row readout of both pairs
+     - skew registers, four modules joined or split in pairs, format of each pair, row readout of both pairs
    * - ``bw_comb_module.v``
-     - one 16 x 32 module of processing elements
+     - one 16 x 32 module of processing elements and its 8 x 16 BF16 clusters
    * - ``bw_comb_pe.v``
-     - one processing element
+     - one processing element, INT8 multiply-accumulate or BF16 operand hold and binary32 sum registers
+   * - ``bw_comb_cluster.v``
+     - term schedule of one 2 x 2 cluster and its shared binary32 adder
    * - ``bw_comb_frecip.v``
      - pipelined binary32 reciprocal ``fp32(1/n)`` for BF16 MEAN
    * - ``bw_comb_fmul.v``
      - binary32 multiplier with round to nearest even
    * - ``bw_comb_flane.v``
      - BF16 reduction of one element (MEAN scaling, rounding to BF16)
-   * - ``bw_comb_farray.v``
-     - BF16 array of 16 x 32 clusters, skew registers, row readout
-   * - ``bw_comb_cluster.v``
-     - one cluster of 2 x 2 BF16 accumulators sharing one binary32 adder
 
 Intervals and jobs
 ------------------
@@ -159,7 +157,7 @@ For each group, the sequencer streams ``k = 0 .. flen_in - 1`` for each tile of 
    * - the last ``k`` of a tile waits for room in the four-entry tile FIFO
      - each tile's info and bias must be queued when its rows arrive
 
-A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile overlaps the next tile. ``ceil(vertices / 32) * ceil(flen_out / 64) * max(flen_in, 66)`` cycles, plus four cycles of the sequencer per job and group, is the array time of an INT8 interval. In BF16 a ``k`` is issued every four cycles and the second weight word is read in the cycle after the issue, so a tile takes ``max(4 * flen_in, 80)`` cycles.
+A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile overlaps the next tile. ``ceil(vertices / 32) * ceil(flen_out / 64) * max(flen_in, 66)`` cycles, plus four cycles of the sequencer per job and group, is the array time of an INT8 interval. In BF16 a ``k`` is issued every four cycles (see `BF16 clusters`_), so a tile takes ``max(4 * flen_in, 66)`` cycles.
 
 .. list-table::
    :header-rows: 1
@@ -179,10 +177,46 @@ A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile over
 
 Each figure is the time between the last beats of two intervals of one layer, the second with its weights already loaded, without backpressure. The difference to the peak is the sequencer's four state cycles per group of 32 vertices. The tests fail above the peak plus those cycles and a margin of 0.1 cycles per vertex. The input stage reads one block of 32 elements per cycle, so a 128-element row takes four cycles against eight array cycles per vertex, and a 500-element row takes 16 against 31.25. The input stage therefore keeps up with the array, which bounds the rate at every row length.
 
+BF16 clusters
+-------------
+
+A BF16 layer runs on the same processing elements as an INT8 layer. Cluster ``(r, c)`` is the 2 x 2 block of elements in rows ``2r`` and ``2r + 1`` and columns ``2c`` and ``2c + 1``, and always lies inside one module. It computes the four sums of those rows and columns with one shared ``bw_agg_float`` adder, the three-stage binary32 adder of ``bw_agg`` behind its exact BF16 product stage. Element ``(v, j)`` keeps the binary32 sum of row ``v`` and column ``j`` in its own 32-bit accumulator register and the finished sum in its own result register, exactly where the INT8 sum of the same row and column is kept.
+
+Operands use the elements' 8-bit links. The sequencer issues one ``k`` every four cycles. Three cycles after the issue, the link of row ``v`` carries the low byte of activation ``h[v][k]`` and, in the next cycle, its high byte. The link of column ``j`` carries ``W[k][j]`` in the same two cycles. The valid, first and last flags travel with the low byte only, and the links are idle in the other two cycles of the ``k``. The skew is that of INT8, so a byte reaches element ``(v, j)`` ``v + j`` cycles after it enters the array. The sequencer holds the activation column and the second weight word for the high-byte cycle, so the array takes only 8-bit lanes.
+
+An element in BF16 mode multiplies nothing. In the cycle in which its operand registers hold a low byte (valid high), it copies the byte arriving on its input link and the low byte into its 16-bit product register, which then holds one whole BF16 operand until the next ``k`` arrives four cycles later. The four elements of a cluster hold different operands:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Element
+     - Holds
+     - Held in cycles
+   * - ``(2r, 2c)``
+     - activation ``a0`` of row ``2r``
+     - ``B + 1`` to ``B + 4``
+   * - ``(2r, 2c + 1)``
+     - weight ``w1`` of column ``2c + 1``
+     - ``B + 2`` to ``B + 5``
+   * - ``(2r + 1, 2c)``
+     - weight ``w0`` of column ``2c``
+     - ``B + 2`` to ``B + 5``
+   * - ``(2r + 1, 2c + 1)``
+     - activation ``a1`` of row ``2r + 1``
+     - ``B + 3`` to ``B + 6``
+
+``B`` is the cycle in which element ``(2r, 2c)`` holds the low byte, ``4 + 2r + 2c`` cycles after the issue. The cluster takes its flags from that element and sends one term per cycle into its adder: ``a0 * w0`` in cycle ``B + 2``, ``a0 * w1`` in ``B + 3``, ``a1 * w0`` in ``B + 4`` and ``a1 * w1`` in ``B + 5``. Each operand is used inside the cycles in which it is held. The adder reads the accumulator of the term's element in the cycle after the term enters and returns the sum three cycles later, in cycle ``B + 6`` to ``B + 9``, when it is written into that accumulator (and into the result register on the last ``k``). The next term of the same accumulator enters four cycles after this one and reads the accumulator one cycle after the write, so every accumulator adds one term every four cycles, in ascending ``k``, with no bypass. On the first ``k`` the adder passes the product, so a sum starts from its first product. The operand selects are registered one-hot signals, all low outside BF16 terms, so the select in front of the adder's product stage is one AND-OR level and the adder's inputs do not toggle while INT8 runs.
+
+Every cluster completes one term per cycle, so the 512 clusters of the full array give 512 BF16 MACs per cycle, a quarter of INT8. The links are busy in two of the four cycles of a ``k``. In INT8 mode an element works as before. BF16 adds a select in front of its product register and one in front of its accumulator and result registers, and no stage, so INT8 keeps its timing and its 2,048 MACs per cycle.
+
+The last sum of row ``v`` and column ``j`` is written ``10 + v + j`` cycles after the last ``k`` reaches the array, one cycle later for an odd ``v``, so row ``v`` is complete ``74 + v`` cycles after the issue of the last ``k`` (75 for an odd row) and is read ``76 + v`` cycles after it, through the INT8 readout. The first result of row ``v`` that the next tile writes is written ``10 + v`` cycles after that tile's last ``k`` is issued, so the last ``k`` of two BF16 tiles must be issued at least 66 cycles apart, the INT8 rule.
+
+Each pair of modules has a format register that sets its elements and clusters to INT8 or BF16. A tile is started only on pairs whose format is the tile's format, and a pair changes format only while no tile is in it and no operand has been issued to it for 128 cycles, which covers the adder's last writes and the readout of the last tile. A change of format therefore costs what a change of mode costs.
+
 Split mode
 ----------
 
-In split mode the top pair (rows 0 to 15, modules top left and top right) belongs to side 0 and the bottom pair (rows 16 to 31) to side 1. The bottom pair then takes its activations and weights from side 1 through skew registers of its own, delayed by row and column as the top pair's, instead of from the top pair. Each pair is 16 vertices by 64 outputs at 1,024 MACs per cycle, and its results are read through a readout port of its own (rows 0 to 15 through the joined port, rows 16 to 31 through the bottom port). A side in split mode runs each 64-wide tile of a group of 32 vertices twice: rows 0 to 15, then rows 16 to 31, each over all of ``k`` and each with the timing of rows 0 to 15 of a joined tile. The beats of a group therefore leave in the same order as in joined mode, and every sum is the same sum in the same ``k`` order, so the results are bit-identical.
+In split mode the top pair (rows 0 to 15, modules top left and top right) belongs to side 0 and the bottom pair (rows 16 to 31) to side 1. The bottom pair then takes its activations and weights from side 1 through skew registers of its own, delayed by row and column as the top pair's, instead of from the top pair. Each pair is 16 vertices by 64 outputs at 1,024 INT8 or 256 BF16 MACs per cycle, in the format of its own side, and its results are read through a readout port of its own (rows 0 to 15 through the joined port, rows 16 to 31 through the bottom port). A side in split mode runs each 64-wide tile of a group of 32 vertices twice: rows 0 to 15, then rows 16 to 31, each over all of ``k`` and each with the timing of rows 0 to 15 of a joined tile. The beats of a group therefore leave in the same order as in joined mode, and every sum is the same sum in the same ``k`` order, so the results are bit-identical. In BF16 this holds because a cluster never spans the two pairs, and the bottom pair's clusters in split mode see their operands at the times of the top pair's clusters.
 
 Each pair reads only its own side's weight half, and the two halves are single-port RAMs, so both pairs read in the same cycle. Two sides never run the same context at once (see below), and a half holds the weights of one context, so the two pairs always read different halves.
 
@@ -192,11 +226,11 @@ Each pair reads only its own side's weight half, and the two halves are single-p
    * - Mode
      - When
    * - split
-     - both sides have a group in the array (state run), neither waits for an older interval of its context on the other side, and both are INT8
+     - both sides have a group in the array (state run), and neither waits for an older interval of its context on the other side, in either format
    * - joined under side ``s``
      - otherwise, when side ``s`` is ready to start a tile, and the side whose interval arrived first when both are ready
 
-The mode is chosen per tile. A side asks at the start of each tile (before ``k = 0``, and before both halves of a split tile). A tile in the array is never cut: the mode changes only when no side is between the first and last ``k`` of a tile and no operand has been issued for 128 cycles, which covers the skew, the products and the readout of the last tile. A joined array passes from one side to the other without that wait, because both use the same skew registers, and the 66-cycle rule between tile ends is then kept over both pairs. BF16 intervals always run joined, on the BF16 array under one side, and an INT8 interval of the other side waits for them.
+The mode is chosen per tile. A side asks at the start of each tile (before ``k = 0``, and before both halves of a split tile). A tile in the array is never cut: the mode changes only when no side is between the first and last ``k`` of a tile and no operand has been issued for 128 cycles, which covers the skew, the products and the readout of the last tile. A joined array passes from one side to the other without that wait when both sides run the same format, because both use the same skew registers, and the 66-cycle rule between tile ends is then kept over both pairs. A pass to a side of the other format waits for the format change of both pairs (see `BF16 clusters`_).
 
 A side starts a tile only when its tile output has room for 32 rows (two tile entries for a split tile), so a side whose tile stream is stalled by ``bw_post`` stops at a tile boundary and does not hold the array. The other side then takes the array joined, or stays split and runs on its own pair.
 
@@ -216,6 +250,9 @@ While both pairs run, both weight halves are held by queued jobs, so no weights 
    * - the same on side 1, which runs joined for its last tiles once side 0 is done
      - 62.5 cycles per vertex or less
      - 61.24 cycles per vertex (1,045 MACs per cycle)
+   * - BF16 128 x 128, 128 vertices on each side, weights loaded (``test_split_rate_bf16``)
+     - 64 cycles per vertex (256 MACs per cycle on its pair)
+     - not yet measured
 
 Each figure is the time between the last beats of a side's two intervals, without backpressure. The test fails above the peak plus four cycles per group of 32 vertices and a margin of 0.2 cycles per vertex.
 
@@ -246,11 +283,7 @@ The reduction lane ``bw_comb_flane`` has the same nine-cycle latency as the INT8
    * - 7 to 9
      - delay to the INT8 latency
 
-The BF16 array contains 16 x 32 clusters. A cluster holds the four accumulators of rows ``2r`` and ``2r + 1`` and columns ``2c`` and ``2c + 1``, and receives the two activations and two weights of one ``k`` as 32-bit pairs. In the four cycles after the operands arrive it sends one product per cycle into its ``bw_agg_float`` instance, in the order (row 0, col 0), (row 0, col 1), (row 1, col 0), (row 1, col 1). Each product is exact in binary32, and the add uses the accumulator written four cycles earlier, so every accumulator takes one term every four cycles in ascending ``k``. The first flag makes the adder pass the product, so the accumulation starts from the first product and not from +0. The product and the add are in separate stages.
-
-Operands of a new ``k`` can enter at most once every four cycles. They reach the array edge three cycles after the issue, one cycle later than INT8 operands, because the two weight words are read in consecutive cycles from the single-port weight half. The readout uses the INT8 times, so row ``v`` is read ``66 + v`` cycles after the last ``k`` reaches the edge. Cluster ``(r, c)`` takes the operands ``r + c + 1`` cycles after they reach the edge, and its last result is written eight cycles later. Row ``v`` of a tile is therefore complete ``40 + v / 2`` cycles after the tile's last ``k`` reaches the edge (rounded down), well before the readout reads it. The next tile overwrites the first result of cluster row ``r`` ``r + 6`` cycles after its own last ``k`` reaches the edge, while row ``2r + 1`` of the current tile is read ``67 + 2r`` cycles after the current last ``k`` did. The last ``k`` of two BF16 tiles must therefore be issued at least 77 cycles apart, and the sequencer keeps 80 (66 for INT8). The rule limits only tiles with ``flen_in`` below 20. The unit test ``test_tiles`` of bench ``comb_farray`` runs back-to-back tiles of 20 and fails when tiles of 19 follow each other, and ``test_bf16_sizes`` of bench ``comb_bf16`` runs groups of ``flen_in`` 19 back to back through the whole unit.
-
-The BF16 array runs on a clock from ``bw_clock_gate``, which is enabled in reset and from the cycle after a BF16 issue until 127 cycles after the last BF16 operand or row read, so the array stops while INT8 layers run. The readout is shared. The format of each tile travels with its drain timing and selects which array is read. Sum lanes at or past ``flen_out`` are cleared before a beat leaves, because a BF16 product of a zero weight and an infinite or NaN activation is NaN.
+The clusters of the array (see `BF16 clusters`_) form each product exactly in binary32 and add it with one rounding to nearest even. Sum lanes at or past ``flen_out`` are cleared before a beat leaves, because a BF16 product of a zero weight and an infinite or NaN activation is NaN.
 
 Tile output
 -----------
@@ -401,26 +434,23 @@ Flip-flops
 
 ``make synth`` counts 714,148 flip-flops in bw_comb, 208,270 um2 of its 1,017,712 um2 (the macros take 537,718 um2). The accumulators of the INT8 processing elements (2,048 x 32 bits), the binary32 accumulators of the BF16 clusters (2,048 x 32 bits) and the activation and weight registers passed between processing elements (2,048 x 16 bits) account for about 164,000 of them. They stay in flip-flops because every one is read or written in every cycle of a tile. The rest, among them the skew registers, the row selectors of the readout and the duplicated input stages of the two sides, has not been broken down from the report, so it is not known how much of it a RAM behind the wrappers could hold.
 
-Not built
----------
+Known weaknesses
+----------------
 
-The following part of the architecture is not built in this version:
-
-* Split mode of the BF16 array. BF16 intervals always run joined, and an INT8 interval of another context waits while a BF16 interval holds the arrays.
-
-Known weaknesses:
 
 * Each side has its own input stage, so the 32 INT8 and 32 BF16 lanes, the two dividers, the delay RAM and the activation banks (2 x 32 x 2,048 x 16 bits) are there twice. The sum FIFO of the tile output (64 rows of 2,048 bits) is also there twice. The area has not been measured.
 * A change of mode costs at least 128 cycles without issue. A side that waits long for its input slot, or whose stream stalls, can make the array change mode often, each time at that cost.
 * A tile starts only with room for 32 rows in its tile output. Back-to-back joined tiles shorter than about 100 cycles (``flen_in`` from 66 to about 100) therefore wait for the previous tile's rows to leave, which the older rule did not. No rate test covers these lengths.
 * A side waiting in split mode for its input slot still holds its pair, so the other side runs at half rate until the mode changes.
-* An interval's array time has a floor of 66 cycles per tile (80 in BF16), so layers with ``flen_in`` below 66 (20 in BF16) run below peak.
+* An interval's array time has a floor of 66 cycles per tile (17 ``k`` in BF16), so layers with ``flen_in`` below 66 (17 in BF16) run below peak.
 * While a chained layer keeps one half between its passes and the other half holds a second interval, ``bw_pipe`` cannot offer a third, so aggregation of the next interval waits for the hidden-row report. A layer whose two matrices each fill a weight half leaves no half for another context's preload until the layer ends.
 * A chained interval waits for ``s_hdone_valid`` without a time limit. Only a kill of its owner ends the wait, so a missing report from ``bw_post`` holds a half until software aborts the context.
 * A matrix of three or more passes is reloaded for every group of 32 vertices, which costs ``flen_in * flen_out`` bytes of reads per group.
 * Each loader keeps at most 64 beats in flight. A load of 500 x 128 is 1,008 beats, so at a 170-cycle round trip it needs about 2,700 cycles by count (not measured). It is hidden only when the previous interval computes at least that long.
 * The tile output sends one beat per cycle at most and keeps the 66-cycle rule per tile, so ``flen_in`` between 32 and 66 is limited by the array, not by ``bw_post``.
-* The BF16 clusters are a second array beside the INT8 processing elements, with their own 16-bit operand links and multipliers, instead of a mode of the INT8 elements. The input stage also keeps 32 BF16 lanes beside the 32 INT8 lanes, and the activation banks are 16 bits wide for both formats. This costs area that has not been measured.
-* The cluster schedule relies on the four-cycle latency of ``bw_agg_float``, the BF16 lane of ``bw_agg``. If that latency changes, the accumulator write no longer meets the next term of the same accumulator, and bench ``comb_farray`` fails.
+* The input stage keeps 32 BF16 lanes beside the 32 INT8 lanes, and the activation banks are 16 bits wide for both formats.
+* A change of format on a pair costs at least 128 cycles without an issue to that pair, as a change of mode does. Intervals of two formats that alternate on one side of a joined array pay it at every interval.
+* The adders of the clusters are clocked while INT8 runs. Their operand selects are low then, so their inputs hold still, but their registers are not gated.
+* The cluster schedule relies on the four-cycle latency of ``bw_agg_float``, the BF16 lane of ``bw_agg``. If that latency changes, the accumulator write no longer meets the next term of the same accumulator, and bench ``comb_cluster`` fails.
 * The binary32 multiplier decides the flush after rounding with an unbounded exponent. The reference model rounds on the subnormal grid first, so the two can differ for an exact product within half a subnormal step below ``2^-126``. No test reaches that case.
 * Timing at 425 MHz has not been checked by synthesis. The widest single-stage operations are the 65-bit adds of the input stage and the 1,024-bit byte shifter of the row slicer.
