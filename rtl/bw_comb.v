@@ -72,8 +72,8 @@ module bw_comb (
     localparam TILE_BITS = `BW_TILE_OUT * `BW_ACC_W;
     // Keep two tile ends on one pair at least this far apart, so a row is read before the next tile overwrites it
     localparam LAST_GAP      = 66;
-    localparam LAST_GAP_BF16 = 80;
-    // Change the mode only after this many cycles without an issue, when no operand or readout is left in the array
+    // Change the mode, or the format of a pair, only after this many cycles without an issue, when no operand,
+    // adder term or readout is left in the array
     localparam QUIET         = 128;
 
     integer index;
@@ -138,6 +138,7 @@ module bw_comb (
     wire [1:0]                  feed_valid;
     // Side 0 always feeds the top input, and its readout always uses the top port
     /* verilator lint_off UNUSEDSIGNAL */
+    wire [1:0]                  feed_active;
     wire [1:0]                  feed_split;
     wire [1:0]                  drain_split;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -145,15 +146,8 @@ module bw_comb (
     wire [1:0]                  feed_first;
     wire [1:0]                  feed_last;
     wire [`BW_TILE_OUT*8-1:0]   feed_weight [0:1];
-    wire [1:0]                  ffeed_valid;
-    wire [1:0]                  ffeed_first;
-    wire [1:0]                  ffeed_last;
-    wire [`BW_COMB_ROWS*16-1:0] ffeed_act [0:1];
-    wire [`BW_TILE_OUT*16-1:0]  ffeed_weight [0:1];
-    wire [1:0]                  float_use;
     wire [1:0]                  drain_valid;
     wire [`BW_COMB_ROW_W-1:0]   drain_row [0:1];
-    wire [1:0]                  drain_bf16;
     wire [1:0]                  side_row_valid;
     wire [TILE_BITS-1:0]        side_row_data [0:1];
     wire [`BW_NCTX-1:0]         tiles_held [0:1];
@@ -264,20 +258,14 @@ module bw_comb (
                 .issue            (side_issue[side]),
                 .tile_end         (side_tile_end[side]),
                 .feed_valid       (feed_valid[side]),
+                .feed_active      (feed_active[side]),
                 .feed_split       (feed_split[side]),
                 .feed_act         (feed_act[side]),
                 .feed_first       (feed_first[side]),
                 .feed_last        (feed_last[side]),
                 .feed_weight      (feed_weight[side]),
-                .ffeed_valid      (ffeed_valid[side]),
-                .ffeed_first      (ffeed_first[side]),
-                .ffeed_last       (ffeed_last[side]),
-                .ffeed_act        (ffeed_act[side]),
-                .ffeed_weight     (ffeed_weight[side]),
-                .float_use        (float_use[side]),
                 .drain_valid      (drain_valid[side]),
                 .drain_row        (drain_row[side]),
-                .drain_bf16       (drain_bf16[side]),
                 .drain_split      (drain_split[side]),
                 .row_valid        (side_row_valid[side]),
                 .row_data         (side_row_data[side]),
@@ -412,19 +400,29 @@ module bw_comb (
         end
     endgenerate
 
-    // Split while both sides run INT8 work of different contexts, else join under the older ready side
+    // Split while both sides run work of different contexts, else join under the older ready side
     wire [1:0] runnable  = engaged & ~blocked;
-    wire       split_fit = (&runnable) && !(|tile_bf16);
+    wire       split_fit = &runnable;
     wire [1:0] ready_joined = tile_want & ~blocked & room_joined;
     wire       pick_joined  = (ready_joined == 2'b11) ? older(cur_seq[1], cur_seq[0]) : ready_joined[1];
     wire       no_tile      = !(|in_tile);
 
-    assign grant_split[0]  = split_reg && split_fit && tile_want[0] && room_split[0];
-    assign grant_split[1]  = split_reg && split_fit && tile_want[1] && room_split[1];
+    // A tile starts only on pairs set to its format
+    reg  [1:0] pair_bf16_reg;
+    wire [1:0] format_split;
+    wire [1:0] format_joined;
+
+    assign format_split[0]  = pair_bf16_reg[0] == tile_bf16[0];
+    assign format_split[1]  = pair_bf16_reg[1] == tile_bf16[1];
+    assign format_joined[0] = format_split[0] && (pair_bf16_reg[1] == tile_bf16[0]);
+    assign format_joined[1] = format_split[1] && (pair_bf16_reg[0] == tile_bf16[1]);
+
+    assign grant_split[0]  = split_reg && split_fit && tile_want[0] && room_split[0] && format_split[0];
+    assign grant_split[1]  = split_reg && split_fit && tile_want[1] && room_split[1] && format_split[1];
     assign grant_joined[0] = !split_reg && !split_fit && (owner_reg == 1'b0) && ready_joined[0] &&
-                             !(ready_joined[1] && pick_joined);
+                             !(ready_joined[1] && pick_joined) && format_joined[0];
     assign grant_joined[1] = !split_reg && !split_fit && (owner_reg == 1'b1) && ready_joined[1] &&
-                             !(ready_joined[0] && !pick_joined);
+                             !(ready_joined[0] && !pick_joined) && format_joined[1];
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -453,8 +451,8 @@ module bw_comb (
     always @(posedge clk) begin
         if (!rst_n) begin
             quiet_reg         <= QUIET[7:0];
-            since_last_reg[0] <= LAST_GAP_BF16[6:0];
-            since_last_reg[1] <= LAST_GAP_BF16[6:0];
+            since_last_reg[0] <= LAST_GAP[6:0];
+            since_last_reg[1] <= LAST_GAP[6:0];
         end else begin
             if (|side_issue) begin
                 quiet_reg <= 8'd0;
@@ -464,7 +462,7 @@ module bw_comb (
             for (index = 0; index < 2; index = index + 1) begin
                 if (pair_end[index]) begin
                     since_last_reg[index] <= 7'd1;
-                end else if (since_last_reg[index] < LAST_GAP_BF16) begin
+                end else if (since_last_reg[index] < LAST_GAP) begin
                     since_last_reg[index] <= since_last_reg[index] + 1'b1;
                 end
             end
@@ -473,42 +471,72 @@ module bw_comb (
 
     generate
         for (side = 0; side < 2; side = side + 1) begin : g_gap
-            wire [6:0] gap = tile_bf16[side] ? LAST_GAP_BF16[6:0] : LAST_GAP[6:0];
-
-            assign gap_ok[side] = cur_split[side] ? (since_last_reg[side] >= gap) :
-                                  ((since_last_reg[0] >= gap) && (since_last_reg[1] >= gap));
+            assign gap_ok[side] = cur_split[side] ? (since_last_reg[side] >= LAST_GAP) :
+                                  ((since_last_reg[0] >= LAST_GAP) && (since_last_reg[1] >= LAST_GAP));
         end
     endgenerate
 
-    // Feed the arrays: the top input from side 0 or the joined owner, the bottom pair from side 1 when split
-    wire       main_from_1 = feed_valid[1] && !feed_split[1];
-    wire       ffeed_from_1 = ffeed_valid[1];
-    wire       int_row_valid;
-    wire [TILE_BITS-1:0] int_row_data;
+    // Set each pair to the format of the side that will use it, once the pair has been quiet
+    reg  [7:0] pair_quiet_reg [0:1];
+    wire [1:0] pair_issue;
+    wire [1:0] pair_busy;
+    wire [1:0] pair_want;
+    wire [1:0] pair_asked;
+
+    assign pair_issue[0] = side_issue[0] || (side_issue[1] && !split_reg);
+    assign pair_issue[1] = side_issue[1] || (side_issue[0] && !split_reg);
+    assign pair_busy[0]  = in_tile[0] || (in_tile[1] && !cur_split[1]);
+    assign pair_busy[1]  = in_tile[1] || (in_tile[0] && !cur_split[0]);
+    assign pair_asked[0] = split_reg ? engaged[0] : (|ready_joined);
+    assign pair_asked[1] = split_reg ? engaged[1] : (|ready_joined);
+    assign pair_want[0]  = split_reg ? tile_bf16[0] : tile_bf16[pick_joined];
+    assign pair_want[1]  = split_reg ? tile_bf16[1] : tile_bf16[pick_joined];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            pair_bf16_reg     <= 2'b00;
+            pair_quiet_reg[0] <= QUIET[7:0];
+            pair_quiet_reg[1] <= QUIET[7:0];
+        end else begin
+            for (index = 0; index < 2; index = index + 1) begin
+                if (pair_issue[index]) begin
+                    pair_quiet_reg[index] <= 8'd0;
+                end else if (pair_quiet_reg[index] < QUIET) begin
+                    pair_quiet_reg[index] <= pair_quiet_reg[index] + 1'b1;
+                end
+                if ((pair_quiet_reg[index] >= QUIET) && !pair_busy[index] && !pair_issue[index] &&
+                    pair_asked[index]) begin
+                    pair_bf16_reg[index] <= pair_want[index];
+                end
+            end
+        end
+    end
+
+    // Feed the array: the top input from side 0 or the joined owner, the bottom pair from side 1 when split
+    wire       main_from_1 = feed_active[1] && !feed_split[1];
+    wire       top_row_valid;
+    wire [TILE_BITS-1:0] top_row_data;
     wire       bottom_row_valid;
     wire [TILE_BITS-1:0] bottom_row_data;
-    wire       float_row_valid;
-    wire [TILE_BITS-1:0] float_row_data;
 
-    // Route each readout to the top port, the bottom port or the BF16 array
+    // Route each readout to the top port or, for side 1 in split mode, the bottom port
     wire [1:0] drain_top;
-    wire [1:0] drain_float;
 
-    assign drain_top[0]   = drain_valid[0] && !drain_bf16[0];
-    assign drain_top[1]   = drain_valid[1] && !drain_bf16[1] && !drain_split[1];
-    assign drain_float[0] = drain_valid[0] && drain_bf16[0];
-    assign drain_float[1] = drain_valid[1] && drain_bf16[1];
+    assign drain_top[0] = drain_valid[0];
+    assign drain_top[1] = drain_valid[1] && !drain_split[1];
 
-    wire drain_bottom = drain_valid[1] && !drain_bf16[1] && drain_split[1];
+    wire drain_bottom = drain_valid[1] && drain_split[1];
 
     bw_comb_array u_array (
         .clk           (clk),
         .rst_n         (rst_n),
         .act           (main_from_1 ? feed_act[1] : feed_act[0]),
-        .act_valid     (feed_valid[0] || main_from_1),
+        .act_valid     (feed_valid[0] || (feed_valid[1] && !feed_split[1])),
         .act_first     (main_from_1 ? feed_first[1] : feed_first[0]),
         .act_last      (main_from_1 ? feed_last[1] : feed_last[0]),
         .weight        (main_from_1 ? feed_weight[1] : feed_weight[0]),
+        .float_top     (pair_bf16_reg[0]),
+        .float_bottom  (pair_bf16_reg[1]),
         .split         (split_reg),
         .act_b         (feed_act[1][`BW_COMB_ROWS*4-1:0]),
         .act_b_valid   (feed_valid[1] && feed_split[1]),
@@ -517,64 +545,25 @@ module bw_comb (
         .weight_b      (feed_weight[1]),
         .drain_valid   (|drain_top),
         .drain_row     (drain_top[1] ? drain_row[1] : drain_row[0]),
-        .row_valid     (int_row_valid),
-        .row_data      (int_row_data),
+        .row_valid     (top_row_valid),
+        .row_data      (top_row_data),
         .drain_b_valid (drain_bottom),
         .drain_b_row   (drain_row[1][`BW_COMB_ROW_W-2:0]),
         .row_b_valid   (bottom_row_valid),
         .row_b_data    (bottom_row_data)
     );
 
-    // Stop the BF16 array's clock while no BF16 tile is in it or in its readout
-    reg  [6:0] float_busy_reg;
-    wire       float_clk;
-    wire       float_any = |float_use;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            float_busy_reg <= 7'd0;
-        end else if (float_any) begin
-            float_busy_reg <= 7'd127;
-        end else if (float_busy_reg != 7'd0) begin
-            float_busy_reg <= float_busy_reg - 1'b1;
-        end
-    end
-
-    bw_clock_gate u_float_gate (
-        .clk     (clk),
-        .en      (!rst_n || float_any || (float_busy_reg != 7'd0)),
-        .test_en (1'b0),
-        .gclk    (float_clk)
-    );
-
-    bw_comb_farray u_farray (
-        .clk         (float_clk),
-        .rst_n       (rst_n),
-        .act         (ffeed_from_1 ? ffeed_act[1] : ffeed_act[0]),
-        .act_valid   (|ffeed_valid),
-        .act_first   (ffeed_from_1 ? ffeed_first[1] : ffeed_first[0]),
-        .act_last    (ffeed_from_1 ? ffeed_last[1] : ffeed_last[0]),
-        .weight      (ffeed_from_1 ? ffeed_weight[1] : ffeed_weight[0]),
-        .drain_valid (|drain_float),
-        .drain_row   (drain_float[1] ? drain_row[1] : drain_row[0]),
-        .row_valid   (float_row_valid),
-        .row_data    (float_row_data)
-    );
-
     // Return each row to the side that read it, two cycles after the read
     reg [1:0] top_side_reg;
-    reg [1:0] float_side_reg;
 
     always @(posedge clk) begin
-        top_side_reg   <= {top_side_reg[0], drain_top[1]};
-        float_side_reg <= {float_side_reg[0], drain_float[1]};
+        top_side_reg <= {top_side_reg[0], drain_top[1]};
     end
 
-    assign side_row_valid[0] = (int_row_valid && !top_side_reg[1]) || (float_row_valid && !float_side_reg[1]);
-    assign side_row_valid[1] = (int_row_valid && top_side_reg[1]) || (float_row_valid && float_side_reg[1]) ||
-                               bottom_row_valid;
-    assign side_row_data[0]  = float_row_valid ? float_row_data : int_row_data;
-    assign side_row_data[1]  = bottom_row_valid ? bottom_row_data : float_row_valid ? float_row_data : int_row_data;
+    assign side_row_valid[0] = top_row_valid && !top_side_reg[1];
+    assign side_row_valid[1] = (top_row_valid && top_side_reg[1]) || bottom_row_valid;
+    assign side_row_data[0]  = top_row_data;
+    assign side_row_data[1]  = bottom_row_valid ? bottom_row_data : top_row_data;
 
     // Report idle contexts
     reg [`BW_NCTX-1:0] idle_reg;

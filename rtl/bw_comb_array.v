@@ -6,12 +6,16 @@ module bw_comb_array (
     input  wire                                 clk,
     input  wire                                 rst_n,
 
-    // Unskewed operands of one k
+    // Unskewed operands of one INT8 k, or one byte of each operand of a BF16 k
     input  wire [`BW_COMB_ROWS*8-1:0]           act,
     input  wire                                 act_valid,
     input  wire                                 act_first,
     input  wire                                 act_last,
     input  wire [`BW_TILE_OUT*8-1:0]            weight,
+
+    // Format of each pair, BF16 when set
+    input  wire                                 float_top,
+    input  wire                                 float_bottom,
 
     // Bottom pair runs on its own operands in split mode
     input  wire                                 split,
@@ -174,7 +178,8 @@ module bw_comb_array (
         .first_out (top_first_link),
         .last_out  (top_last_link),
         .w_out     (left_w_link),
-        .result    (result_top_left)
+        .result    (result_top_left),
+        .float_mode (float_top)
     );
 
     bw_comb_module #(
@@ -193,7 +198,8 @@ module bw_comb_array (
         .first_out (),
         .last_out  (),
         .w_out     (right_w_link),
-        .result    (result_top_right)
+        .result    (result_top_right),
+        .float_mode (float_top)
     );
 
     bw_comb_module #(
@@ -212,7 +218,8 @@ module bw_comb_array (
         .first_out (bottom_first_link),
         .last_out  (bottom_last_link),
         .w_out     (),
-        .result    (result_bottom_left)
+        .result    (result_bottom_left),
+        .float_mode (float_bottom)
     );
 
     bw_comb_module #(
@@ -231,7 +238,8 @@ module bw_comb_array (
         .first_out (),
         .last_out  (),
         .w_out     (),
-        .result    (result_bottom_right)
+        .result    (result_bottom_right),
+        .float_mode (float_bottom)
     );
     /* verilator lint_on PINCONNECTEMPTY */
 

@@ -1,126 +1,138 @@
-// BF16 cluster of two by two accumulators
+// BF16 cluster of two by two processing elements
 `include "bw_defs.vh"
 
 module bw_comb_cluster (
-    input  wire         clk,
-    input  wire         rst_n,
+    input  wire                    clk,
+    input  wire                    rst_n,
 
-    input  wire [31:0]  a_in,
-    input  wire         valid_in,
-    input  wire         first_in,
-    input  wire         last_in,
-    input  wire [31:0]  w_in,
+    // Flags of element (0, 0) in the cycle it holds the low byte of a k
+    input  wire                    float_mode,
+    input  wire                    valid_in,
+    input  wire                    first_in,
+    input  wire                    last_in,
 
-    output wire [31:0]  a_out,
-    output wire         valid_out,
-    output wire         first_out,
-    output wire         last_out,
-    output wire [31:0]  w_out,
+    // Held operands: activations of rows 0 and 1, weights of columns 0 and 1
+    input  wire [15:0]             act_top,
+    input  wire [15:0]             act_bottom,
+    input  wire [15:0]             weight_left,
+    input  wire [15:0]             weight_right,
 
-    // Results of (row 0, col 0), (row 0, col 1), (row 1, col 0), (row 1, col 1)
-    output wire [127:0] result
+    // Accumulators of (0, 0), (0, 1), (1, 0), (1, 1)
+    input  wire [4*`BW_ACC_W-1:0]  acc,
+
+    output wire [`BW_ACC_W-1:0]    sum,
+    output wire [3:0]              write,
+    output wire                    write_last
 );
 
-    localparam [1:0] OP_ADD = 2'd0;
+    localparam [1:0]  OP_ADD    = 2'd0;
+    localparam [31:0] NEG_ZERO  = 32'h8000_0000;
 
     integer index;
 
-    // Hold the operands of one k for the four phases
-    reg [31:0] a_reg;
-    reg [31:0] w_reg;
-    reg        valid_reg;
+    // Count the cycles after the low byte reaches element (0, 0)
+    wire       start = float_mode && valid_in;
+    reg  [3:0] phase_reg;
     reg        first_reg;
     reg        last_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            valid_reg <= 1'b0;
+            phase_reg <= 4'd0;
         end else begin
-            valid_reg <= valid_in;
+            phase_reg <= {phase_reg[2:0], start};
         end
-        if (valid_in) begin
-            a_reg     <= a_in;
-            w_reg     <= w_in;
+        if (start) begin
             first_reg <= first_in;
             last_reg  <= last_in;
         end
     end
 
-    assign a_out     = a_reg;
-    assign valid_out = valid_reg;
-    assign first_out = first_reg;
-    assign last_out  = last_reg;
-    assign w_out     = w_reg;
-
-    // Step through the four accumulators, one product per cycle
-    reg [2:0] phase_reg;
+    // Select the operands of the four terms a cycle ahead, in the order (0, 0), (0, 1), (1, 0), (1, 1)
+    reg       top_reg;
+    reg       bottom_reg;
+    reg       left_reg;
+    reg       right_reg;
+    reg [3:0] term_reg;
+    reg       term_first_reg;
+    reg       term_last_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            phase_reg <= 3'd0;
+            top_reg    <= 1'b0;
+            bottom_reg <= 1'b0;
+            left_reg   <= 1'b0;
+            right_reg  <= 1'b0;
+            term_reg   <= 4'd0;
         end else begin
-            phase_reg <= {phase_reg[1:0], valid_reg};
+            top_reg    <= phase_reg[0] || phase_reg[1];
+            bottom_reg <= phase_reg[2] || phase_reg[3];
+            left_reg   <= phase_reg[0] || phase_reg[2];
+            right_reg  <= phase_reg[1] || phase_reg[3];
+            term_reg   <= phase_reg;
         end
+        term_first_reg <= first_reg;
+        term_last_reg  <= last_reg;
     end
 
-    wire       issue  = |phase_reg | valid_reg;
-    wire [1:0] select = valid_reg    ? 2'd0 :
-                        phase_reg[0] ? 2'd1 :
-                        phase_reg[1] ? 2'd2 : 2'd3;
+    wire [15:0] feature    = (act_top & {16{top_reg}}) | (act_bottom & {16{bottom_reg}});
+    wire [15:0] multiplier = (weight_left & {16{left_reg}}) | (weight_right & {16{right_reg}});
 
-    wire [15:0] feature    = select[1] ? a_reg[31:16] : a_reg[15:0];
-    wire [15:0] multiplier = select[0] ? w_reg[31:16] : w_reg[15:0];
-
-    // Follow each product through the shared adder
-    reg [1:0] add_select_reg;
-    reg       add_first_reg;
-    reg [3:0] done_valid_reg;
-    reg [1:0] done_select_reg [0:3];
+    // Follow each term through the adder to its write, four cycles after it enters
+    reg [3:0] done_term_reg [0:3];
     reg [3:0] done_last_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            done_valid_reg <= 4'd0;
+            for (index = 0; index < 4; index = index + 1) begin
+                done_term_reg[index] <= 4'd0;
+            end
         end else begin
-            done_valid_reg <= {done_valid_reg[2:0], issue};
+            done_term_reg[0] <= term_reg;
+            for (index = 1; index < 4; index = index + 1) begin
+                done_term_reg[index] <= done_term_reg[index-1];
+            end
         end
-        add_select_reg     <= select;
-        add_first_reg      <= first_reg;
-        done_select_reg[0] <= select;
-        done_last_reg[0]   <= last_reg;
-        for (index = 1; index < 4; index = index + 1) begin
-            done_select_reg[index] <= done_select_reg[index-1];
-            done_last_reg[index]   <= done_last_reg[index-1];
+        done_last_reg <= {done_last_reg[2:0], term_last_reg};
+    end
+
+    // Register the accumulator of the entering term, taking the sum written in this cycle when it is the same one.
+    // The first term adds to -0, which returns the product unchanged, including a product of -0.
+    reg  [`BW_ACC_W-1:0] acc_in_reg;
+    wire [`BW_ACC_W-1:0] sum_out;
+    wire                 bypass = |(done_term_reg[3] & term_reg);
+    reg  [`BW_ACC_W-1:0] acc_pick;
+
+    always @* begin
+        acc_pick = {`BW_ACC_W{1'b0}};
+        for (index = 0; index < 4; index = index + 1) begin
+            acc_pick = acc_pick | (acc[`BW_ACC_W*index +: `BW_ACC_W] & {`BW_ACC_W{term_reg[index]}});
         end
     end
 
-    // A sum is written at the start of the cycle in which the next term of the same accumulator
-    // reads it, so the four phases need no bypass
-    reg  [31:0] acc_reg    [0:3];
-    reg  [31:0] result_reg [0:3];
-    wire [31:0] sum;
+    always @(posedge clk) begin
+        if (term_first_reg) begin
+            acc_in_reg <= NEG_ZERO;
+        end else if (bypass) begin
+            acc_in_reg <= sum_out;
+        end else begin
+            acc_in_reg <= acc_pick;
+        end
+    end
 
     bw_agg_float u_adder (
         .clk        (clk),
         .advance    (1'b1),
         .feature    (feature),
         .multiplier (multiplier),
-        .acc_in     (acc_reg[add_select_reg]),
-        .start      (add_first_reg),
+        .acc_in     (acc_in_reg),
+        .start      (1'b0),
         .op         (OP_ADD),
-        .sum        (sum)
+        .sum        (sum_out)
     );
 
-    // Store the sum, and the result on the last term
-    always @(posedge clk) begin
-        if (done_valid_reg[3]) begin
-            acc_reg[done_select_reg[3]] <= sum;
-            if (done_last_reg[3]) begin
-                result_reg[done_select_reg[3]] <= sum;
-            end
-        end
-    end
-
-    assign result = {result_reg[3], result_reg[2], result_reg[1], result_reg[0]};
+    assign sum   = sum_out;
+    assign write = done_term_reg[3];
+    assign write_last = done_last_reg[3];
 
 endmodule

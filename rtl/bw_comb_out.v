@@ -27,7 +27,6 @@ module bw_comb_out (
     // Row readout of the array
     output wire                                   drain_valid,
     output wire [`BW_COMB_ROW_W-1:0]              drain_row,
-    output wire                                   drain_bf16,
     output wire                                   drain_split,
     input  wire                                   row_valid,
     input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      row_data,
@@ -58,13 +57,15 @@ module bw_comb_out (
     // Cycles from the issue of a tile's last k to the readout of its row 0. A smaller array finishes
     // earlier and holds its results until the next tile ends, so the readout keeps the full-size time.
     localparam DRAIN_LAT   = 69;
+    localparam DRAIN_BF16  = 76;
+    localparam DRAIN_DEEP  = DRAIN_BF16 - 1;
+    localparam INT8_ENTRY  = DRAIN_BF16 - DRAIN_LAT;
 
     integer index;
     genvar  lane;
 
     reg                  drain_active_reg;
     reg  [ROW_W-1:0]     drain_row_reg;
-    reg                  drain_bf16_reg;
     reg                  drain_split_reg;
     reg  [ROW_W:0]       drain_rows_reg;
     reg  [CREDIT_W-1:0]  drain_credit_reg;
@@ -73,7 +74,6 @@ module bw_comb_out (
 
     assign drain_valid = drain_active_reg;
     assign drain_row   = drain_row_reg;
-    assign drain_bf16  = drain_bf16_reg;
     assign drain_split = drain_split_reg;
     assign tile_room   = (drain_credit_reg >= {1'b0, tile_rows}) && (meta_level < META_DEPTH - 1) && !meta_push_reg;
 
@@ -84,35 +84,44 @@ module bw_comb_out (
     assign start_room_split = (drain_credit_reg >= ROWS) && (meta_taken < META_DEPTH - 2);
 
 
-    // Time the readout of each finished tile
-    reg [DRAIN_LAT-2:0] drain_delay_valid_reg;
-    reg [ROW_W:0]       drain_delay_rows_reg [0:DRAIN_LAT-2];
-    reg [DRAIN_LAT-2:0] drain_delay_bf16_reg;
-    reg [DRAIN_LAT-2:0] drain_delay_split_reg;
+    // Time the readout of each finished tile, a BF16 tile entering the delay line earlier than an INT8 one.
+    // A pair changes format only after 128 quiet cycles, so the two entries never meet.
+    reg [DRAIN_DEEP-1:0] drain_delay_valid_reg;
+    reg [ROW_W:0]        drain_delay_rows_reg [0:DRAIN_DEEP-1];
+    reg [DRAIN_DEEP-1:0] drain_delay_split_reg;
+    wire                 int_end   = tile_end && !tile_bf16;
+    wire                 float_end = tile_end && tile_bf16;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            drain_delay_valid_reg <= {(DRAIN_LAT-1){1'b0}};
+            drain_delay_valid_reg <= {DRAIN_DEEP{1'b0}};
             drain_active_reg      <= 1'b0;
         end else begin
-            drain_delay_valid_reg <= {drain_delay_valid_reg[DRAIN_LAT-3:0], tile_end};
-            if (drain_delay_valid_reg[DRAIN_LAT-2]) begin
+            for (index = 1; index < DRAIN_DEEP; index = index + 1) begin
+                drain_delay_valid_reg[index] <= drain_delay_valid_reg[index-1] || ((index == INT8_ENTRY) && int_end);
+            end
+            drain_delay_valid_reg[0] <= float_end;
+            if (drain_delay_valid_reg[DRAIN_DEEP-1]) begin
                 drain_active_reg <= 1'b1;
             end else if (drain_active_reg && ({1'b0, drain_row_reg} == drain_rows_reg - 1'b1)) begin
                 drain_active_reg <= 1'b0;
             end
         end
-        drain_delay_rows_reg[0] <= tile_rows;
-        drain_delay_bf16_reg    <= {drain_delay_bf16_reg[DRAIN_LAT-3:0], tile_bf16};
-        drain_delay_split_reg   <= {drain_delay_split_reg[DRAIN_LAT-3:0], tile_split};
-        for (index = 1; index < DRAIN_LAT - 1; index = index + 1) begin
-            drain_delay_rows_reg[index] <= drain_delay_rows_reg[index-1];
+        drain_delay_rows_reg[0]  <= tile_rows;
+        drain_delay_split_reg[0] <= tile_split;
+        for (index = 1; index < DRAIN_DEEP; index = index + 1) begin
+            if ((index == INT8_ENTRY) && int_end) begin
+                drain_delay_rows_reg[index]  <= tile_rows;
+                drain_delay_split_reg[index] <= tile_split;
+            end else begin
+                drain_delay_rows_reg[index]  <= drain_delay_rows_reg[index-1];
+                drain_delay_split_reg[index] <= drain_delay_split_reg[index-1];
+            end
         end
-        if (drain_delay_valid_reg[DRAIN_LAT-2]) begin
-            drain_row_reg  <= {ROW_W{1'b0}};
-            drain_rows_reg <= drain_delay_rows_reg[DRAIN_LAT-2];
-            drain_bf16_reg <= drain_delay_bf16_reg[DRAIN_LAT-2];
-            drain_split_reg <= drain_delay_split_reg[DRAIN_LAT-2];
+        if (drain_delay_valid_reg[DRAIN_DEEP-1]) begin
+            drain_row_reg   <= {ROW_W{1'b0}};
+            drain_rows_reg  <= drain_delay_rows_reg[DRAIN_DEEP-1];
+            drain_split_reg <= drain_delay_split_reg[DRAIN_DEEP-1];
         end else if (drain_active_reg) begin
             drain_row_reg <= drain_row_reg + 1'b1;
         end

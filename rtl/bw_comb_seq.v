@@ -60,24 +60,18 @@ module bw_comb_seq (
     output wire                                   issue,
     output wire                                   tile_end,
 
-    // Operands lined up for the arrays
+    // Operands lined up for the array, a BF16 k as its low bytes with valid and its high bytes in the next cycle
     output wire                                   feed_valid,
+    output wire                                   feed_active,
     output wire                                   feed_split,
     output wire [`BW_COMB_ROWS*8-1:0]             feed_act,
     output wire                                   feed_first,
     output wire                                   feed_last,
     output wire [`BW_TILE_OUT*8-1:0]              feed_weight,
-    output wire                                   ffeed_valid,
-    output wire                                   ffeed_first,
-    output wire                                   ffeed_last,
-    output wire [`BW_COMB_ROWS*16-1:0]            ffeed_act,
-    output wire [`BW_TILE_OUT*16-1:0]             ffeed_weight,
-    output wire                                   float_use,
 
     // Row readout
     output wire                                   drain_valid,
     output wire [`BW_COMB_ROW_W-1:0]              drain_row,
-    output wire                                   drain_bf16,
     output wire                                   drain_split,
     input  wire                                   row_valid,
     input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      row_data,
@@ -350,17 +344,19 @@ module bw_comb_seq (
         feed_weight_reg   <= wbuf_rdata[`BW_DATA_W*feed_half_reg +: `BW_DATA_W];
     end
 
-    // Pick the INT8 activations from the low byte of each lane, the lower rows first in the second half of a split tile
-    wire [ROWS*8-1:0] act_int;
+    // Take the upper rows into the lower lanes in the second half of a split tile, and INT8 from the low byte
+    wire [ROWS*16-1:0] act_float;
+    wire [ROWS*8-1:0]  act_int;
 
     generate
         for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_act_int
             if (lane < HALF_ROWS) begin : g_low
-                assign act_int[8*lane +: 8] = feed_sub_reg[1] ? act_data[16*(lane+HALF_ROWS) +: 8] :
-                                                                act_data[16*lane +: 8];
+                assign act_float[16*lane +: 16] = feed_sub_reg[1] ? act_data[16*(lane+HALF_ROWS) +: 16] :
+                                                                    act_data[16*lane +: 16];
             end else begin : g_high
-                assign act_int[8*lane +: 8] = act_data[16*lane +: 8];
+                assign act_float[16*lane +: 16] = act_data[16*lane +: 16];
             end
+            assign act_int[8*lane +: 8] = act_float[16*lane +: 8];
         end
     endgenerate
 
@@ -381,47 +377,69 @@ module bw_comb_seq (
         end
     endgenerate
 
-    assign feed_valid  = feed_valid_reg[1] && !feed_bf16_reg[1];
-    assign feed_split  = feed_split_reg[1];
-    assign feed_act    = act_int;
-    assign feed_first  = feed_first_reg[1];
-    assign feed_last   = feed_last_reg[1];
-    assign feed_weight = weight_int;
-
-    // Hold the first weight word and the activations one more cycle for the BF16 array
-    reg                   ffeed_valid_reg;
-    reg                   ffeed_first_reg;
-    reg                   ffeed_last_reg;
-    reg  [ROWS*16-1:0]    ffeed_act_reg;
-    reg  [`BW_DATA_W-1:0] ffeed_low_reg;
+    // Hold a BF16 k for its two link cycles: the activations, flags and first weight word from the cycle the
+    // first word is read, and the second word from the cycle after
+    reg                   float_low_reg;
+    reg                   float_high_reg;
+    reg                   float_first_reg;
+    reg                   float_last_reg;
+    reg                   float_split_reg;
+    reg  [ROWS*16-1:0]    float_act_reg;
+    reg  [`BW_DATA_W-1:0] float_word_reg;
+    reg  [`BW_DATA_W-1:0] float_word_high_reg;
+    wire                  float_take = feed_valid_reg[1] && feed_bf16_reg[1];
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            ffeed_valid_reg <= 1'b0;
+            float_low_reg  <= 1'b0;
+            float_high_reg <= 1'b0;
         end else begin
-            ffeed_valid_reg <= feed_valid_reg[1] && feed_bf16_reg[1];
+            float_low_reg  <= float_take;
+            float_high_reg <= float_low_reg;
         end
-        ffeed_first_reg <= feed_first_reg[1];
-        ffeed_last_reg  <= feed_last_reg[1];
-        ffeed_act_reg   <= act_data;
-        ffeed_low_reg   <= feed_weight_reg;
+        if (float_take) begin
+            float_first_reg <= feed_first_reg[1];
+            float_last_reg  <= feed_last_reg[1];
+            float_split_reg <= feed_split_reg[1];
+            float_act_reg   <= act_float;
+            float_word_reg  <= feed_weight_reg;
+        end
+        if (float_low_reg) begin
+            float_word_high_reg <= feed_weight_reg;
+        end
     end
 
-    assign ffeed_valid = ffeed_valid_reg;
-    assign ffeed_first = ffeed_first_reg;
-    assign ffeed_last  = ffeed_last_reg;
-    assign ffeed_act   = ffeed_act_reg;
+    // Pick the low or high byte of every BF16 operand
+    wire [ROWS*8-1:0]    act_byte;
+    wire [TILE_BITS-1:0] weight_byte;
+    wire [`BW_TILE_OUT*16-1:0] float_weight;
 
-    // Join the two words of a BF16 tile at 64 columns
     generate
         if (WIDE) begin : g_fweight_two
-            assign ffeed_weight = {feed_weight_reg, ffeed_low_reg};
+            assign float_weight = {float_low_reg ? feed_weight_reg : float_word_high_reg, float_word_reg};
         end else begin : g_fweight_one
-            assign ffeed_weight = ffeed_low_reg;
+            assign float_weight = float_word_reg;
+        end
+
+        for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_act_byte
+            assign act_byte[8*lane +: 8] = float_high_reg ? float_act_reg[16*lane+8 +: 8] : float_act_reg[16*lane +: 8];
+        end
+
+        for (lane = 0; lane < `BW_TILE_OUT; lane = lane + 1) begin : g_weight_byte
+            assign weight_byte[8*lane +: 8] = float_high_reg ? float_weight[16*lane+8 +: 8] : float_weight[16*lane +: 8];
         end
     endgenerate
 
-    assign float_use   = feed_valid_reg[0] || ffeed_valid_reg || (drain_valid && drain_bf16);
+    wire float_on = float_low_reg || float_high_reg;
+
+    assign feed_valid  = (feed_valid_reg[1] && !feed_bf16_reg[1]) || float_low_reg;
+    assign feed_active = (feed_valid_reg[1] && !feed_bf16_reg[1]) || float_on;
+    // Keep the mode of the k, because the next tile start shows its own mode from the cycle after the last k
+    assign feed_split  = float_on ? float_split_reg : feed_split_reg[1];
+    assign feed_act    = float_on ? act_byte : act_int;
+    assign feed_first  = float_low_reg ? float_first_reg : feed_first_reg[1];
+    assign feed_last   = float_low_reg ? float_last_reg : feed_last_reg[1];
+    assign feed_weight = float_on ? weight_byte : weight_int;
 
     // Tile output
     wire                 retire_valid;
@@ -449,7 +467,6 @@ module bw_comb_seq (
         .start_room_split (out_start_room_split),
         .drain_valid      (drain_valid),
         .drain_row        (drain_row),
-        .drain_bf16       (drain_bf16),
         .drain_split      (drain_split),
         .row_valid        (row_valid),
         .row_data         (row_data),

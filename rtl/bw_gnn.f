@@ -67,7 +67,6 @@ rtl/bw_comb_frecip.v
 rtl/bw_comb_fmul.v
 rtl/bw_comb_flane.v
 rtl/bw_comb_cluster.v
-rtl/bw_comb_farray.v
 rtl/bw_comb_input.v
 rtl/bw_comb_fetch.v
 rtl/bw_comb_out.v

@@ -59,7 +59,10 @@ module bw_comb_checker (
   input logic                      quiet,
   input logic [1:0]                issue,
   input logic [1:0]                issue_bf16,
-  input logic [1:0]                issue_split
+  input logic [1:0]                issue_split,
+  input logic [1:0]                pair_bf16,
+  input logic [1:0]                pair_quiet,
+  input logic [1:0]                pair_busy
 );
 
   int failures = 0;
@@ -170,7 +173,7 @@ module bw_comb_checker (
     $error("bw_comb: array mode changed while a tile was in the array");
   end
 
-  // Split tiles are INT8 and issued only in split mode, joined tiles only in joined mode
+  // Split tiles are issued only in split mode, joined tiles only in joined mode
   split_issue_mode: assert property (@(posedge clk) disable iff (!rst_n)
     (issue[0] && issue_split[0]) || (issue[1] && issue_split[1]) |-> split)
   else begin
@@ -185,12 +188,26 @@ module bw_comb_checker (
     $error("bw_comb: joined tile issued beside another issue or in split mode");
   end
 
-  no_split_bf16: assert property (@(posedge clk) disable iff (!rst_n)
-    (issue[0] && issue_bf16[0]) || (issue[1] && issue_bf16[1]) |-> !split)
-  else begin
-    failures++;
-    $error("bw_comb: BF16 issue in split mode");
-  end
+  // An issue reaches only pairs set to its format
+  generate
+    for (genvar side = 0; side < 2; side++) begin : g_format
+      issue_format: assert property (@(posedge clk) disable iff (!rst_n)
+        issue[side] |-> pair_bf16[side] == issue_bf16[side] && (split || pair_bf16[1-side] == issue_bf16[side]))
+      else begin
+        failures++;
+        $error("bw_comb: side %0d issued on a pair of the other format", side);
+      end
+
+      // A pair changes format only after it has been quiet with no tile in it
+      format_change_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && $past(rst_n) && pair_bf16[side] != $past(pair_bf16[side]) |->
+          $past(pair_quiet[side] && !pair_busy[side]))
+      else begin
+        failures++;
+        $error("bw_comb: pair %0d changed format while in use", side);
+      end
+    end
+  endgenerate
 
   // A context never has beats offered on both streams at once
   logic [1:0][2:0] tile_ctx;
@@ -371,5 +388,8 @@ bind bw_comb bw_comb_checker u_comb_checker (
   .quiet           (quiet),
   .issue           (side_issue),
   .issue_bf16      (tile_bf16),
-  .issue_split     (cur_split)
+  .issue_split     (cur_split),
+  .pair_bf16       (pair_bf16_reg),
+  .pair_quiet      ({pair_quiet_reg[1] >= 8'd128, pair_quiet_reg[0] >= 8'd128}),
+  .pair_busy       (pair_busy)
 );

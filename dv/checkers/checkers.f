@@ -1,6 +1,7 @@
 dv/checkers/bw_agg_checker.sv
 dv/checkers/bw_cmd_checker.sv
 dv/checkers/bw_comb_checker.sv
+dv/checkers/bw_comb_cluster_checker.sv
 dv/checkers/bw_edge_checker.sv
 dv/checkers/bw_gather_checker.sv
 dv/checkers/bw_host_checker.sv

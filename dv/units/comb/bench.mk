@@ -1,9 +1,9 @@
 # Combination engine against NumPy matrix products
 COMB_FILES := rtl/bw_fifo.v rtl/bw_clock_gate.v rtl/bw_ram_sp.v rtl/bw_ram_1r1w.v rtl/bw_comb_pe.v rtl/bw_comb_module.v rtl/bw_comb_skew.v \
   rtl/bw_comb_array.v rtl/bw_comb_recip.v rtl/bw_comb_lane.v rtl/bw_comb_input.v rtl/bw_comb_fetch.v \
-  rtl/bw_agg_float.v rtl/bw_comb_cluster.v rtl/bw_comb_farray.v rtl/bw_comb_frecip.v rtl/bw_comb_fmul.v rtl/bw_comb_flane.v \
+  rtl/bw_agg_float.v rtl/bw_comb_cluster.v rtl/bw_comb_frecip.v rtl/bw_comb_fmul.v rtl/bw_comb_flane.v \
   rtl/bw_comb_out.v rtl/bw_comb_seq.v rtl/bw_comb_plan.v rtl/bw_comb_side.v rtl/bw_comb_wbuf.v rtl/bw_comb.v \
-  dv/checkers/bw_comb_checker.sv
+  dv/checkers/bw_comb_checker.sv dv/checkers/bw_comb_cluster_checker.sv
 
 BENCHES += comb_unit
 comb_unit_TOP     := bw_comb
@@ -30,6 +30,8 @@ comb_split_DIR     := dv/units/comb
 comb_split_FILES   := $(COMB_FILES)
 comb_split_RANDOM  := 33
 comb_split_TIMEOUT := 1200
+$(eval $(call bench_part,comb_split_b,comb_split,test_split_bf16_beside_int8 test_split_two_bf16 \
+  test_split_join_switch_bf16 test_split_kill_bf16 test_split_reset_mixed test_split_rate_bf16))
 
 # Binary32 reciprocal and BF16 reduction lane of the input stage
 BENCHES += comb_frecip
@@ -44,15 +46,15 @@ comb_flane_MODULE := test_flane
 comb_flane_DIR    := dv/units/comb
 comb_flane_FILES  := rtl/bw_comb_fmul.v rtl/bw_comb_flane.v
 
-# BF16 array of clusters
-BENCHES += comb_farray
-comb_farray_TOP     := bw_comb_farray
-comb_farray_MODULE  := test_farray
-comb_farray_DIR     := dv/units/comb
-comb_farray_FILES   := rtl/bw_agg_float.v rtl/bw_comb_cluster.v rtl/bw_comb_skew.v rtl/bw_comb_farray.v \
-  dv/checkers/bw_comb_farray_checker.sv
-comb_farray_RANDOM  := 33
-comb_farray_TIMEOUT := 900
+# BF16 clusters on the array, split pairs of both formats and format changes
+BENCHES += comb_cluster
+comb_cluster_TOP     := bw_comb_array
+comb_cluster_MODULE  := test_cluster
+comb_cluster_DIR     := dv/units/comb
+comb_cluster_FILES   := rtl/bw_agg_float.v rtl/bw_comb_cluster.v rtl/bw_comb_pe.v rtl/bw_comb_module.v \
+  rtl/bw_comb_skew.v rtl/bw_comb_array.v dv/checkers/bw_comb_cluster_checker.sv
+comb_cluster_RANDOM  := 33
+comb_cluster_TIMEOUT := 900
 
 # Binary32 multiplier of the MEAN scaling
 BENCHES += comb_fmul
@@ -66,7 +68,7 @@ BENCHES += comb_bf16
 comb_bf16_TOP     := bw_comb
 comb_bf16_MODULE  := test_comb_bf16
 comb_bf16_DIR     := dv/units/comb
-comb_bf16_FILES   := $(COMB_FILES) dv/checkers/bw_comb_farray_checker.sv
+comb_bf16_FILES   := $(COMB_FILES)
 comb_bf16_RANDOM  := 35
 comb_bf16_TIMEOUT := 1800
 
@@ -103,11 +105,11 @@ comb_reduced_TESTS   := test_smoke test_sizes test_hub_intervals test_kill test_
 comb_bf16_reduced_TOP        := bw_comb
 comb_bf16_reduced_MODULE     := test_comb_bf16
 comb_bf16_reduced_DIR        := dv/units/comb
-comb_bf16_reduced_FILES      := +incdir+syn $(COMB_FILES) dv/checkers/bw_comb_farray_checker.sv
+comb_bf16_reduced_FILES      := +incdir+syn $(COMB_FILES)
 comb_bf16_reduced_DEFINES    := BW_SIZE_REDUCED
 comb_bf16_reduced_RANDOM     := 35
 comb_bf16_reduced_TIMEOUT    := 1800
-comb_bf16_reduced_SKIP_TESTS := test_rate_int8 test_rate_int8_short test_rate_bf16
+comb_bf16_reduced_SKIP_TESTS := test_rate_int8 test_rate_int8_short test_rate_bf16 test_rate_bf16_17 test_rate_bf16_24
 
 BENCHES += comb_chain_reduced
 comb_chain_reduced_TOP     := bw_comb

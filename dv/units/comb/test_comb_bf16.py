@@ -39,7 +39,7 @@ async def test_bf16_smoke(dut):
 @cocotb.test()
 async def test_bf16_sizes(dut):
     """BF16 input lengths 1 to 500 and output lengths that end inside a word, a tile and a pass"""
-    shapes = [(1, 1, 3), (19, 32, 33), (20, 33, 33), (33, 65, 40), (128, 128, 33), (500, 100, 9), (64, 250, 12)]
+    shapes = [(1, 1, 3), (16, 130, 33), (17, 130, 33), (20, 33, 33), (33, 65, 40), (128, 128, 33), (500, 100, 9), (64, 250, 12)]
     await run_float(dut, 12, shapes)
 
 
@@ -185,3 +185,23 @@ async def test_rate_bf16(dut):
     """BF16 at a quarter of the INT8 rate: 128 x 128 takes 32 cycles per vertex"""
     per_vertex, _ = await measure_rate(dut, 19, FloatInterval, 128, 128, 128)
     assert per_vertex <= 32 + 4 / 32 + 0.1, f"BF16 128 x 128 took {per_vertex:.2f} cycles per vertex"
+
+
+
+async def check_short_rate(dut, seed, flen_in):
+    """BF16 at 512 MACs per cycle on short tiles: 4 * flen_in cycles per 64-wide tile, two tiles per group."""
+    per_vertex, _ = await measure_rate(dut, seed, FloatInterval, flen_in, 128, 128)
+    limit = (2 * 4 * flen_in + 4) / 32 + 0.1
+    assert per_vertex <= limit, f"BF16 {flen_in} x 128 took {per_vertex:.2f} cycles per vertex, limit {limit:.2f}"
+
+
+@cocotb.test()
+async def test_rate_bf16_17(dut):
+    """BF16 17 x 128, the shortest tile above the 66-cycle rule"""
+    await check_short_rate(dut, 20, 17)
+
+
+@cocotb.test()
+async def test_rate_bf16_24(dut):
+    """BF16 24 x 128"""
+    await check_short_rate(dut, 21, 24)

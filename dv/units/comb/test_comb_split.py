@@ -2,7 +2,7 @@
 
 import cocotb
 
-from comb_env import CombBench, Interval
+from comb_env import CombBench, FloatInterval, Interval
 
 
 class ModeTrace:
@@ -228,3 +228,182 @@ async def test_limited_load_beside_open(dut):
     await bench.drain(200000)
     assert any(half == 0 for _, half in bench.releases), "half 0 was never released"
     bench.check_clean()
+
+
+class FormatTrace(ModeTrace):
+    """The mode trace with the format of each pair in every split cycle."""
+
+    def __init__(self, dut, bench):
+        super().__init__(dut, bench)
+        self.formats = set()
+
+    def sample(self):
+        super().sample()
+        if self.last:
+            self.formats.add(int(self.dut.pair_bf16_reg.value))
+
+
+async def format_bench(dut, seed, **ready):
+    bench = SplitBench(dut, seed, **ready)
+    bench.trace = FormatTrace(dut, bench)
+    await bench.start()
+    return bench
+
+
+def overlap(bench, first, second):
+    first_span, second_span = bench.span_of(first), bench.span_of(second)
+    bench.dut._log.info("ctx %d beats %s, ctx %d beats %s", first, first_span, second, second_span)
+    return first_span[0] < second_span[1] and second_span[0] < first_span[1]
+
+
+@cocotb.test()
+async def test_split_bf16_beside_int8(dut):
+    """A BF16 interval and an INT8 interval of another context combine at once, one pair each, both exact"""
+    bench = await format_bench(dut, 41)
+    rng = bench.rng
+    float_iv = FloatInterval(rng, ctx=1, seq=4, flen_in=200, flen_out=100, vertices=70, w=0x4000, bias=0x100,
+                             specials=0.01)
+    int_iv = Interval(rng, ctx=2, seq=9, flen_in=500, flen_out=128, vertices=90, w=0x80000, bias=0x200,
+                      iv_base=5000)
+    bench.offer(float_iv, half=0)
+    bench.offer(int_iv, half=1)
+    await bench.drain(400000)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert overlap(bench, 1, 2), "the two contexts did not overlap"
+    dut._log.info("pair formats while split: %s", sorted(bench.trace.formats))
+    assert 0b01 in bench.trace.formats, "the array never split with BF16 on the top pair and INT8 below"
+    bench.check_clean()
+
+
+@cocotb.test()
+async def test_split_two_bf16(dut):
+    """Two BF16 intervals of two contexts combine at once, one pair each, both exact"""
+    bench = await format_bench(dut, 42)
+    rng = bench.rng
+    first = FloatInterval(rng, ctx=3, seq=1, flen_in=128, flen_out=130, vertices=64, w=0x4000, bias=0x100,
+                          specials=0.01)
+    second = FloatInterval(rng, ctx=6, seq=2, flen_in=300, flen_out=64, vertices=50, w=0x80000, bias=0x200,
+                           iv_base=900)
+    bench.offer(first, half=1)
+    bench.offer(second, half=0)
+    await bench.drain(400000)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert overlap(bench, 3, 6), "the two contexts did not overlap"
+    assert 0b11 in bench.trace.formats, "the array never split with BF16 on both pairs"
+    bench.check_clean()
+
+
+@cocotb.test()
+async def test_split_join_switch_bf16(dut):
+    """A lone BF16 context runs joined, an INT8 context splits the array, and the first joins again"""
+    bench = await format_bench(dut, 43)
+    rng = bench.rng
+    long = FloatInterval(rng, ctx=2, seq=1, flen_in=128, flen_out=256, vertices=96, w=0x4000, bias=0x100)
+    short = Interval(rng, ctx=5, seq=2, flen_in=128, flen_out=64, vertices=200, w=0x90000, bias=0x300,
+                     iv_base=9000)
+    bench.offer(long, half=0)
+    await bench.run_while(lambda: not any(ctx == 2 for _, ctx, *_ in bench.received), 80000,
+                          "ctx 2 never reached the array")
+    await bench.run_for(1500)
+    dut._log.info("offering ctx 5 at cycle %d", bench.cycle)
+    bench.offer(short, half=1)
+    await bench.drain(400000)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    short_span = bench.span_of(5)
+    long_cycles = [cycle for cycle, ctx, *_ in bench.received if ctx == 2]
+    before = [cycle for cycle in long_cycles if cycle < short_span[0]]
+    after = [cycle for cycle in long_cycles if cycle > short_span[1]]
+    during = [cycle for cycle in long_cycles if short_span[0] <= cycle <= short_span[1]]
+    dut._log.info("ctx 2 beats before ctx 5: %d, during: %d, after: %d", len(before), len(during), len(after))
+    assert before and during and after, "ctx 2 did not run alone, beside ctx 5 and alone again"
+    assert [value for _, value in bench.trace.changes] == [1, 0], f"mode changes {bench.trace.changes}"
+    bench.check_clean()
+
+
+@cocotb.test()
+async def test_split_kill_bf16(dut):
+    """Kill of a BF16 context in split mode: no beat after the kill, idle within 1,500 cycles, the INT8 side exact"""
+    bench = await format_bench(dut, 44)
+    rng = bench.rng
+    victim = FloatInterval(rng, ctx=3, seq=1, flen_in=128, flen_out=128, vertices=96, w=0x4000, bias=0x100)
+    other = Interval(rng, ctx=5, seq=2, flen_in=300, flen_out=128, vertices=120, w=0x9000, bias=0x300,
+                     iv_base=2000)
+    bench.offer(victim, half=0)
+    bench.offer(other, half=1)
+    await bench.run_while(lambda: not (any(ctx == 3 for _, ctx, *_ in bench.received) and bench.trace.last),
+                          80000, "ctx 3 never ran split")
+    await bench.run_for(300)
+    kill_cycle = bench.cycle
+    dut._log.info("killing ctx 3 at cycle %d", kill_cycle)
+    bench.kill = 1 << 3
+    idle_cycle = None
+    while bench.outstanding() or idle_cycle is None:
+        await bench.cycle_traced()
+        if idle_cycle is None and bench.cycle > kill_cycle + 2 and (int(dut.idle.value) >> 3) & 1:
+            idle_cycle = bench.cycle
+        assert bench.cycle - kill_cycle < 200000, "watchdog: ctx 5 did not finish after the kill"
+    late = [cycle for cycle, ctx, *_ in bench.received if ctx == 3 and cycle > kill_cycle + 1]
+    assert not late, f"ctx 3 beats offered after the kill at cycles {late[:4]}"
+    dut._log.info("ctx 3 idle %d cycles after the kill", idle_cycle - kill_cycle)
+    assert idle_cycle - kill_cycle <= 1500, "killed context not idle within 1,500 cycles"
+    bench.check_clean()
+
+
+@cocotb.test()
+async def test_split_reset_mixed(dut):
+    """Reset while BF16 and INT8 run split, then a BF16 interval taken in the first cycle after reset"""
+    bench = await format_bench(dut, 45)
+    rng = bench.rng
+    bench.offer(FloatInterval(rng, ctx=1, seq=1, flen_in=128, flen_out=128, vertices=64, w=0x4000, bias=0x100),
+                half=0)
+    bench.offer(Interval(rng, ctx=2, seq=2, flen_in=300, flen_out=128, vertices=90, w=0x80000, bias=0x200,
+                         iv_base=500), half=1)
+    await bench.run_while(lambda: not bench.trace.last, 80000, "the array never split")
+    await bench.run_for(500)
+    dut._log.info("reset at cycle %d while split", bench.cycle)
+    bench.reset(3)
+    for _ in range(3):
+        await bench.cycle_traced()
+    release_cycle = bench.cycle
+    bench.first_offer_cycle = None
+    bench.offer(FloatInterval(rng, ctx=6, seq=3, flen_in=60, flen_out=70, vertices=40, w=0x8000, bias=0x300,
+                              specials=0.01), half=1)
+    await bench.drain(200000)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert bench.first_offer_cycle == release_cycle + 1, \
+        f"interval taken at cycle {bench.first_offer_cycle}, reset ended at {release_cycle}"
+    assert int(dut.pair_bf16_reg.value) in (0b00, 0b11), "pairs of different formats after a joined interval"
+    bench.check_clean()
+
+
+@cocotb.test()
+async def test_split_rate_bf16(dut):
+    """Two pairs at 256 BF16 MACs per cycle each: 128 x 128 takes 64 cycles per vertex on each side"""
+    bench = await format_bench(dut, 46, cr_ready=1.0, rd_ready=1.0, tile_ready=1.0)
+    rng = bench.rng
+    vertices = 128
+    shapes = {}
+    bases = {1: 0x4000, 2: 0x100000}
+    for ctx, w in bases.items():
+        shapes[ctx] = FloatInterval(rng, ctx=ctx, seq=ctx, flen_in=128, flen_out=128, vertices=vertices, w=w,
+                                    bias=0x100 * ctx, iv_base=10000 * ctx)
+    bench.offer(shapes[1], half=0)
+    bench.offer(shapes[2], half=1)
+    for ctx in (1, 2):
+        again = FloatInterval(rng, ctx=ctx, seq=ctx, flen_in=128, flen_out=128, vertices=vertices, w=bases[ctx],
+                              bias=0x100 * ctx, iv_base=10000 * ctx + vertices, weights=shapes[ctx].weights,
+                              bias_values=shapes[ctx].bias_values)
+        bench.offer(again, half=ctx - 1)
+    await bench.drain(800000)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    rates = []
+    for ctx in (1, 2):
+        ends = [cycle for cycle, beat_ctx, _, _, last, _ in bench.received if last and beat_ctx == ctx]
+        assert len(ends) == 2, f"ctx {ctx}: expected two interval ends, saw {len(ends)}"
+        per_vertex = (ends[1] - ends[0]) / vertices
+        rates.append(per_vertex)
+        dut._log.info("ctx %d: %.2f cycles per vertex, %.0f MACs per cycle on its pair", ctx, per_vertex,
+                      128 * 128 / per_vertex)
+    bench.check_clean()
+    for ctx, per_vertex in zip((1, 2), rates):
+        assert per_vertex <= 64 + 4 / 32 + 0.2, f"ctx {ctx} took {per_vertex:.2f} cycles per vertex split"
