@@ -249,6 +249,18 @@ def write_table(rows):
 
 
 def main():
+    # With --files F... --rows N, the draw takes N lines of the named files alone, past the
+    # class and unit limits, for a unit whose logic was rebuilt after its share was drawn.
+    only = None
+    extra = 0
+    if "--files" in sys.argv:
+        at = sys.argv.index("--files")
+        only = []
+        for argument in sys.argv[at + 1:]:
+            if argument.startswith("--"):
+                break
+            only.append(argument)
+        extra = int(sys.argv[sys.argv.index("--rows") + 1])
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
     per_class = {"control": 0, "data": 0}
@@ -259,7 +271,7 @@ def main():
     print(f"draw: {len(rows)} rows in the table")
 
     # List the candidates and shuffle them once
-    pool = list(candidates())
+    pool = [c for c in candidates() if only is None or c[0] in only]
     print(f"draw: {len(pool)} eligible lines, "
           f"{sum(c[4] == 'control' for c in pool)} of them control")
     listing = "".join(f"{index}\n" for index in range(len(pool)))
@@ -270,7 +282,11 @@ def main():
     next_id = max([int(row["id"][1:]) for row in rows] + [int(i[1:]) for i in RETIRED]) + 1
     for index in order:
         path, number, code, unit, kind, operator, new = pool[int(index)]
-        if (path, code) in taken or per_class[kind] >= PER_CLASS or per_unit[unit] >= PER_UNIT:
+        if only is not None:
+            if (path, code) in taken or extra == 0:
+                continue
+            extra -= 1
+        elif (path, code) in taken or per_class[kind] >= PER_CLASS or per_unit[unit] >= PER_UNIT:
             continue
         row = {"id": f"m{next_id:02d}", "file": path, "line": number, "old": code, "new": new,
                "unit": unit, "class": kind, "test": BENCH[unit], "result": "not run"}
@@ -280,7 +296,10 @@ def main():
         per_unit[unit] += 1
         next_id += 1
         print(f"draw: {row['id']} {path}:{number} {kind}, {operator}")
-    if min(per_class.values()) < PER_CLASS:
+    if only is not None and extra:
+        print("draw: not enough eligible lines in the named files")
+        return 1
+    if only is None and min(per_class.values()) < PER_CLASS:
         print("draw: not enough eligible lines to fill both classes")
         return 1
     write_table(rows)
