@@ -22,6 +22,8 @@ Failing tests and missed targets
      - On sparse work units bw_edge must send rows at least as fast as the ports take them, 2/S rows per cycle for rows of S beats per slot. At a window height of 128 it sends 0.312 rows per cycle against 0.0625. At a height of 2,048 it sends 0.656 against 1.0 (0.612 before the cheaper window openings), because the windowed scan costs one cycle per column run, three cycles per window and a column pass of about 1,027 cycles per work unit. By the bw_edge page, hiding the column pass and opening each window in one cycle would still give only 0.90, so the rate needs the sort by source row.
    * - ``unit_cmd.test_read_reservation``
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,066. Each unit of the unlimited context is charged about 4,090 cycles against a credit of 1,024, so every turn of it ends after one unit, each unit is an interval of its own and needs a free aggregation-buffer half. With two halves and the bench's engine running each unit for its whole estimate in dispatch order, the gap is one to two units of engine time. The 2,000-cycle limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
+   * - ``comb_bf16.test_rate_bf16_17``, ``test_rate_bf16_24``
+     - BF16 combination must reach 512 MACs per cycle, ``4 * flen_in`` cycles per 64-wide tile. BF16 17 x 128 takes 5.50 cycles per vertex against a limit of 4.47 (396 MACs per cycle), and 24 x 128 takes 6.38 against 6.22 (482 MACs per cycle). A tile starts only with room for 32 rows in the 64-row sum FIFO of its side, and the rows of the tile before last leave one beat per cycle from 76 cycles after its last ``k``, so short tiles wait (design review, case C4). A deeper sum FIFO would remove the wait and was not built. ``test_rate_bf16`` at 128 x 128 reaches 512.
    * - Clock of 425 MHz at the slow corner (``make synth``)
      - Missed after three attempts. The first gave -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints) on the design before the faster aggregation path, the best figure so far, and the second -815.2 ps (92,482 failing). For the third, the paths of the second run in bw_host, bw_agg, bw_pipe and bw_post were fixed in the RTL, and every consumer of the kill and of the window bases got its own register. Two full runs of that design, whose bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb RTL was the design before the latest redesign of the aggregation path, gave -364.2 ps (52,766 failing, stopped for memory while it wrote the per-unit reports) and -477.5 ps (about 353 MHz, 66,703 failing, complete). Units whose RTL did not change between the two runs moved by up to 163 ps, so one run is a coarse measure. A complete run of the merged design as it stands gave -606.1 ps (about 338 MHz, 73,151 failing endpoints), worst in bw_edge from the rowidx RAM's read register to ``u_scan.window_end_reg``, with bw_comb at -467.8 ps, bw_post at -459.8 ps and bw_rob at -406.2 ps. The README gives its figures per unit. The table below gives the worst path of each unit in the earlier complete run (-477.5 ps) and was not redone for the new run.
    * - ``top_isolation_c.test_victim_single_term_runs``
@@ -98,8 +100,6 @@ Features not built
 
    * - Feature
      - State
-   * - Split mode of the BF16 array
-     - Not built. BF16 intervals run joined on the BF16 array under one side of ``bw_comb``, and never beside another interval. INT8 intervals of two contexts split the INT8 array.
    * - Sort by source row in bw_edge
      - Not built, so a sparse work unit costs four to five cycles per window (see ``unit_edge.test_sparse_rate``).
    * - Overlap of a work unit's column pass with the previous work unit in bw_edge
@@ -123,7 +123,7 @@ Weaknesses
 * The last complete ``make synth`` counts 1,283,177 registers in the block, 305,249 of them in bw_agg and 718,917 in bw_comb. In bw_agg the cores hold 198,592 (``u_acc`` and ``u_partial`` 73,728 each, BF16 lanes 29,568, INT8 lanes 8,192, written flags 8,192, select copies 2,304), the fold 83,632 and the queue 20,895. ``u_acc`` and ``u_partial`` stay in flip-flops because each copy is under the 4,096-bit threshold of the RAM wrapper.
 * The INT8 fold of bw_agg, the four-lane pick of bw_edge, the gather edge stage, the BF16 path of bw_comb and the regions of bw_post have not been synthesized, so their timing at 425 MHz is unmeasured.
 * A synthesis of bw_agg alone at the slow corner with the top's port budgets, run by hand outside the make targets on the final RTL of the changes to the failing paths above, misses the clock on three groups: the running-value select (``s2_select_reg``) into the compare, exponent difference and alignment of the first BF16 adder stage at -209 ps on 286 endpoints, which met before the lanes got their own selects, fold 1 to fold 2 of the INT8 fold (``u_fold.term_reg`` to ``pair_reg``) at -83 ps on 284 endpoints, which was -96 ps before the changes, and the two BF16 adder stages given in the table above. The worst slack of these runs moved by up to 40 ps between runs of similar RTL, and synthesis's own estimate of the miss (152 ps before the changes, 22 ps after) does not agree with its path report. A synthesis of bw_gather alone showed several thousand failing endpoints that the full-size run did not report, at slacks that changed from run to run, so unit runs of bw_gather are not a guide for that unit.
-* bw_comb keeps the BF16 cluster array, 32 BF16 input lanes and 16-bit activation banks beside the INT8 path instead of sharing it.
+* bw_comb keeps 32 BF16 input lanes and 16-bit activation banks beside the INT8 path in each of its two input stages.
 * A chained interval waits for the hidden-row report without a time limit, and only a kill of its owner ends the wait. While it waits with the other half also held, no new interval can be aggregated.
 * bw_pipe relies on bw_post to write every granule of ``pad16(hidden)`` of each hidden row. A granule that is never written shows the half's earlier contents.
 * The aggregation estimate is one cycle per term and 256 bytes of row, which is four times the rate of resident 128-byte INT8 rows. After its row pass a work unit of a layer whose rows bw_gather can pair is counted at half in the owed time, and other units keep the whole estimate while their rows hit.
@@ -158,7 +158,7 @@ Weaknesses
 * The timing of ``make synth`` is taken before layout. Hold is not timed there, so the minimum input and output delays of ``syn/bw_gnn.sdc`` are not yet checked, and the reset is untimed until a buffer tree is built.
 * The protocol models of bw_rob leave out writes, addresses, data, reset and R backpressure, and the pipeline model uses two tags. With two tags no read ever waits in the input register, so ``make model`` does not reach the rules the input register adds. With three tags the model ran past 456 s and was stopped, and only copies with those rules broken on purpose were run, each failing within five cycles.
 * The overlap checks of ``top_split`` read the tile handshake of bw_comb, an internal interface. The stimuli post the second context once the first has tile beats. In ``test_split_abort_waiting_interval`` the aborted context had no tile beat at the abort, but the test does not check where its interval was, so whether it waited in bw_comb behind the other context was not observed at the top level. ``comb_unit.test_kill_behind`` covers that case in the unit.
-* ``top_split.test_split_int8_bf16`` and ``test_split_gin_beside_gcn_bf16`` report the overlap of their intervals without requiring it, because the interface specification does not say whether BF16 splits.
+* ``top_split.test_split_int8_bf16`` and ``test_split_gin_beside_gcn_bf16`` report the overlap of their intervals without requiring it.
 * The fault tests of ``top_split`` fault a context in the layer after the one that was combined beside the other context. A fault inside the same layer would need a third aggregation-buffer half while both halves are in combination.
 * The tile trace of the top-level benches keeps an interval of a killed context open, so the beats of the same context and half after a reopen join that interval. The split checks count only intervals that started before the kill.
 * The half count after a row pass is not a worst case. Rows that share input-buffer banks, a run of one term before a long run, and runs of one parity can take up to twice the counted time (interface specification, Work units and scheduling). No test covers them.

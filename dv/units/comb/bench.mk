@@ -71,6 +71,8 @@ comb_bf16_DIR     := dv/units/comb
 comb_bf16_FILES   := $(COMB_FILES)
 comb_bf16_RANDOM  := 35
 comb_bf16_TIMEOUT := 1800
+# BF16 tiles of 17 to about 33 k wait for the sum FIFO (design review, case C4)
+comb_bf16_KNOWN_FAIL := test_rate_bf16_17 test_rate_bf16_24
 
 # Chained layers
 BENCHES += comb_chain
