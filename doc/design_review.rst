@@ -331,6 +331,51 @@ The half count of a work unit whose row pass has ended and the retire correction
      - A tie counts as aggregation-bound on both.
      - No directed test.
 
+Review of BF16 on the INT8 array
+--------------------------------
+
+The move of BF16 onto the INT8 processing elements (2 x 2 clusters with a shared binary32 adder, two link cycles per ``k``, a format register per pair and BF16 in split mode) was reviewed on the interface specification, the microarchitecture document and the unit pages before its RTL was written, by a reviewer who had no part in it and read no RTL. The reviewer worked the schedule of one cluster through its hold windows, accumulator reads and the readout, and recomputed the rates. The schedule and the rates showed no fault. Timing and area were not checked in the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 6 30 28
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The bound checker still required that BF16 never issues in split mode, so a BF16 interval beside an INT8 one of another context would fire it, and no test named BF16 in split mode, a split with one pair of each format, a format change of one pair while the other runs, or a kill or reset in a mixed split.
+     - medium
+     - The checker now requires that an issue reaches only pairs set to its format and that a pair changes format only after 128 quiet cycles with no tile in it. Unit tests were added for each case.
+     - ``comb_split.test_split_bf16_beside_int8``, ``test_split_two_bf16``, ``test_split_join_switch_bf16``, ``test_split_kill_bf16``, ``test_split_reset_mixed``, ``test_split_rate_bf16``, ``comb_cluster.test_split_formats``, ``test_format_change``.
+   * - C2
+     - The unit page kept the rates, flip-flop counts, benches and the 80-cycle rule of the separate BF16 array as if they were results of the new design.
+     - medium
+     - Every figure on the page is from a run of this design or is marked as not measured, the benches and the checker are named after the new files, and the BF16 boundary test runs tiles of ``flen_in`` 16 and 17.
+     - ``comb_cluster.test_tiles``, ``comb_bf16.test_bf16_sizes``.
+   * - C3
+     - The page gave the last write of a row as ``10 + v + j`` cycles after the last ``k`` reaches the array, which would put row 0 after its own readout. The count is from the issue of the last ``k``.
+     - low
+     - Text corrected.
+     - ``comb_cluster.test_tiles`` (readout at ``76 + v``).
+   * - C4
+     - BF16 tiles of ``flen_in`` 17 to about 33 do not reach ``4 * flen_in`` cycles per tile, because a tile starts only with room for 32 rows in the 64-row sum FIFO and the rows of the tile before last leave one beat per cycle (BF16 17 x 128 about 86 to 102 cycles per tile against 68).
+     - low
+     - No change to the sum FIFO. The rate is measured and listed as a weakness of the unit.
+     - ``comb_bf16.test_rate_bf16_17``, ``test_rate_bf16_24``.
+   * - C5
+     - The page claimed that the input stage keeps up with the array at every row length. INT8 80 x 64 needs 96 input cycles per group against 84 array cycles, so it runs at 1,707 MACs per cycle, and so does any ``flen_in`` that is not a multiple of 32 with one output tile.
+     - low
+     - The claim is narrowed to the rate-test shapes and the one-tile case is listed as a weakness.
+     - None (a weakness on the unit page).
+   * - C6
+     - The combination latency in the interface specification was given for INT8 only.
+     - low
+     - The table gives both formats.
+     - None (documentation).
+
 Cases found by the edge, engine and layout work
 -----------------------------------------------
 

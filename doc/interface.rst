@@ -826,7 +826,7 @@ Throughput and latency
      - tens of cycles from feature beat to lane
    * - Combination
      - 2,048 INT8 or 512 BF16 MACs per cycle
-     - ``flen_in`` cycles per output tile plus the array depth
+     - INT8: ``max(flen_in, 66)`` cycles per 64-wide output tile, read out from 69 cycles after its last ``k``. BF16: ``max(4 * flen_in, 66)`` cycles per tile, read out from 76 cycles after its last ``k``
    * - Abort or fault to quiesced
      - at most 1,500 cycles
      -

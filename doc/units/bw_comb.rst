@@ -174,8 +174,14 @@ A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile over
    * - BF16 128 x 128, 128 vertices (``test_rate_bf16``)
      - 32 cycles per vertex (512 MACs per cycle)
      - 32.01 cycles per vertex (512 MACs per cycle)
+   * - BF16 17 x 128, 128 vertices (``test_rate_bf16_17``)
+     - 4.25 cycles per vertex (512 MACs per cycle)
+     - 5.50 cycles per vertex (396 MACs per cycle), not met
+   * - BF16 24 x 128, 128 vertices (``test_rate_bf16_24``)
+     - 6 cycles per vertex (512 MACs per cycle)
+     - 6.38 cycles per vertex (482 MACs per cycle), not met
 
-Each figure is the time between the last beats of two intervals of one layer, the second with its weights already loaded, without backpressure. The difference to the peak is the sequencer's four state cycles per group of 32 vertices. The tests fail above the peak plus those cycles and a margin of 0.1 cycles per vertex. The input stage reads one block of 32 elements per cycle, so a 128-element row takes four cycles against eight array cycles per vertex, and a 500-element row takes 16 against 31.25. The input stage therefore keeps up with the array, which bounds the rate at every row length.
+Each figure is the time between the last beats of two intervals of one layer, the second with its weights already loaded, without backpressure. The difference to the peak is the sequencer's four state cycles per group of 32 vertices. The tests fail above the peak plus those cycles and a margin of 0.1 cycles per vertex. The input stage reads one block of 32 elements per cycle, so a 128-element row takes four cycles against eight array cycles per vertex, and a 500-element row takes 16 against 31.25. The input stage therefore keeps up with the array at these shapes.
 
 BF16 clusters
 -------------
@@ -209,7 +215,7 @@ An element in BF16 mode multiplies nothing. In the cycle in which its operand re
 
 Every cluster completes one term per cycle, so the 512 clusters of the full array give 512 BF16 MACs per cycle, a quarter of INT8. The links are busy in two of the four cycles of a ``k``. In INT8 mode an element works as before. BF16 adds a select in front of its product register and one in front of its accumulator and result registers, and no stage, so INT8 keeps its timing and its 2,048 MACs per cycle.
 
-The last sum of row ``v`` and column ``j`` is written ``10 + v + j`` cycles after the last ``k`` reaches the array, one cycle later for an odd ``v``, so row ``v`` is complete ``74 + v`` cycles after the issue of the last ``k`` (75 for an odd row) and is read ``76 + v`` cycles after it, through the INT8 readout. The first result of row ``v`` that the next tile writes is written ``10 + v`` cycles after that tile's last ``k`` is issued, so the last ``k`` of two BF16 tiles must be issued at least 66 cycles apart, the INT8 rule.
+The last sum of row ``v`` and column ``j`` is written in cycle ``10 + v + j`` after the issue of the last ``k``, one cycle later for an odd ``v``, so row ``v`` is complete ``74 + v`` cycles after the issue of the last ``k`` (75 for an odd row) and is read ``76 + v`` cycles after it, through the INT8 readout. The first result of row ``v`` that the next tile writes is written ``10 + v`` cycles after that tile's last ``k`` is issued, so the last ``k`` of two BF16 tiles must be issued at least 66 cycles apart, the INT8 rule.
 
 Each pair of modules has a format register that sets its elements and clusters to INT8 or BF16. A tile is started only on pairs whose format is the tile's format, and a pair changes format only while no tile is in it and no operand has been issued to it for 128 cycles, which covers the adder's last writes and the readout of the last tile. A change of format therefore costs what a change of mode costs.
 
@@ -250,9 +256,9 @@ While both pairs run, both weight halves are held by queued jobs, so no weights 
    * - the same on side 1, which runs joined for its last tiles once side 0 is done
      - 62.5 cycles per vertex or less
      - 61.24 cycles per vertex (1,045 MACs per cycle)
-   * - BF16 128 x 128, 128 vertices on each side, weights loaded (``test_split_rate_bf16``)
+   * - BF16 128 x 128, 128 vertices on each side, weights loaded (bench ``comb_split_b``, ``test_split_rate_bf16``)
      - 64 cycles per vertex (256 MACs per cycle on its pair)
-     - not yet measured
+     - 64.01 cycles per vertex on each side (256 MACs per cycle)
 
 Each figure is the time between the last beats of a side's two intervals, without backpressure. The test fails above the peak plus four cycles per group of 32 vertices and a margin of 0.2 cycles per vertex.
 
@@ -311,7 +317,7 @@ The description above is the full size. The array has ``BW_PIPE_ELEMS`` rows and
 
 The weight buffer, the loaders and the planner do not change with the sizes. They work in 64-byte words, one word per input row and 64 bytes of a weight row, so a job still names a first word and a word count. The sequencer cuts the words into tiles by column: a word holds 64 INT8 or 32 BF16 columns. At 64 columns an INT8 tile is one word and a BF16 tile two (the second read in the cycle after the issue, as above). At 32 columns an INT8 tile is one half of a word, the low half for an even tile and the high half for an odd one, and a BF16 tile is one word, so the second read is left out. Word ``t * flen_in + k`` of a half holds the same bytes at every size, and every sum is formed from the same products in the same order, so the beats differ only in their width and in the group of 16 or 32 vertices they belong to.
 
-The time constants of the array stay at their full-size values: the readout 69 cycles after a tile's last ``k`` and the 66 and 80 cycle gaps between tile ends. A smaller array completes a row earlier and holds it in its result registers until the next tile's last ``k`` reaches them. The first column is overwritten at the same time at every size, so that happens after the readout, as at full size. The tile output reserves room for ``BW_PIPE_ELEMS`` rows in a sum FIFO of twice that depth.
+The time constants of the array stay at their full-size values: the readout 69 cycles after a tile's last ``k`` in INT8 and 76 in BF16, and the 66-cycle gap between tile ends. A smaller array completes a row earlier and holds it in its result registers until the next tile's last ``k`` reaches them. The first column is overwritten at the same time at every size, so that happens after the readout, as at full size. The tile output reserves room for ``BW_PIPE_ELEMS`` rows in a sum FIFO of twice that depth.
 
 .. list-table::
    :header-rows: 1
@@ -337,7 +343,7 @@ At the reduced sizes ``make pnr UNIT=bw_comb PNR_LAYOUT=0`` synthesizes the unit
 Verification
 ------------
 
-Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, free read beats on ``rd_avail`` that are unlimited unless a test withholds them from a context, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that BF16 never issues in split mode, and that no context has beats offered on both streams at once.
+Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, free read beats on ``rd_avail`` that are unlimited unless a test withholds them from a context, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that an issue reaches only pairs set to its format, that a pair changes format only after 128 quiet cycles with no tile in it, and that no context has beats offered on both streams at once.
 
 .. list-table::
    :header-rows: 1
@@ -376,10 +382,22 @@ Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chai
      - a third context's weights load only after both pairs hold a weight half, and all three are exact
    * - ``test_split_rate``
      - two contexts of 500 x 128 with 256 vertices, two intervals each, without backpressure: the rate of each pair in split mode
+   * - ``test_split_bf16_beside_int8``
+     - a BF16 interval (with NaN, infinities and subnormals) and an INT8 interval of another context: their beats overlap in time, the pairs run BF16 above and INT8 below, both exact
+   * - ``test_split_two_bf16``
+     - two BF16 contexts split, both exact
+   * - ``test_split_join_switch_bf16``
+     - a lone BF16 interval runs joined, an INT8 context arrives and the array splits, then the BF16 interval runs joined again (mode changes exactly joined, split, joined)
+   * - ``test_split_kill_bf16``
+     - kill of a BF16 context in split mode: no beat after the kill, idle within 1,500 cycles, the INT8 context on the other pair exact
+   * - ``test_split_reset_mixed``
+     - reset while BF16 and INT8 run split, then a BF16 interval taken in the first cycle after reset
+   * - ``test_split_rate_bf16``
+     - two BF16 contexts of 128 x 128 with 128 vertices, two intervals each, without backpressure: the rate of each pair
    * - ``test_limited_load_beside_open``
      - a context with no free read beats offers no weight read and keeps its half, while a 500 x 128 interval of another context loads and completes on the other side; the first then completes once its beats are free
    * - ``comb_bf16`` ``test_bf16_smoke``, ``test_bf16_sizes``
-     - BF16 ``flen_in`` 1 to 500 and ``flen_out`` 1 to 250, including back-to-back tiles of ``flen_in`` 19 under the 80-cycle rule
+     - BF16 ``flen_in`` 1 to 500 and ``flen_out`` 1 to 250, including back-to-back tiles of ``flen_in`` 16 (held to the 66-cycle rule) and 17
    * - ``comb_bf16`` ``test_bf16_streamed``
      - BF16 300 x 600, 700 x 130 and 200 x 1,024, streamed in passes of 8, 4 and 16 words per ``k``
    * - ``comb_bf16`` ``test_bf16_mean_specials``
@@ -392,6 +410,8 @@ Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chai
      - kill of a BF16 context in mid-interval while an INT8 context completes
    * - ``comb_bf16`` ``test_rate_int8``, ``test_rate_int8_short``, ``test_rate_bf16``
      - the steady-state rates in the table under `Array`_, without backpressure
+   * - ``comb_bf16`` ``test_rate_bf16_17``, ``test_rate_bf16_24``
+     - BF16 17 x 128 and 24 x 128 without backpressure, against ``4 * flen_in`` cycles per tile
    * - ``comb_chain`` ``test_chain_int8``
      - two chained INT8 intervals of one layer around a plain interval of another context, every hidden row read once
    * - ``comb_chain`` ``test_chain_reuse``
@@ -405,9 +425,9 @@ Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chai
    * - ``comb_chain`` ``test_chain_kill_waiting``, ``test_chain_kill_at_hdone``, ``test_chain_kill_second``
      - kill while the half waits for the hidden rows, in the cycle after the report, and during the second pass: the half is released once, the context is idle within 1,500 cycles, the other context's results are exact
 
-The benches ``comb_unit_reduced``, ``comb_bf16_reduced`` and ``comb_chain_reduced`` run the same tests on the reduced sizes (``BW_SIZE_REDUCED``), all but the three rate tests. The bench takes the array shape from the port widths. ``make test`` runs ``comb_chain_reduced`` and ``comb_reduced``, which holds five tests of ``comb_unit_reduced`` (``test_smoke``, ``test_sizes``, ``test_hub_intervals``, ``test_kill`` and ``test_reset``). The other two take about nine minutes each and run outside CI with ``make bench-comb_unit_reduced`` and ``make bench-comb_bf16_reduced``.
+The benches ``comb_unit_reduced``, ``comb_bf16_reduced`` and ``comb_chain_reduced`` run the same tests on the reduced sizes (``BW_SIZE_REDUCED``), all but the five rate tests of ``comb_bf16``. The bench takes the array shape from the port widths. ``make test`` runs ``comb_chain_reduced`` and ``comb_reduced``, which holds five tests of ``comb_unit_reduced`` (``test_smoke``, ``test_sizes``, ``test_hub_intervals``, ``test_kill`` and ``test_reset``). The other two take about nine minutes each and run outside CI with ``make bench-comb_unit_reduced`` and ``make bench-comb_bf16_reduced``.
 
-The INT8 lane and the BF16 modules have benches of their own, each run by ``make test`` on the simulator. Expected values come from the integer, binary32 and BF16 functions of the reference model (``dv/model``). The bound checker ``dv/checkers/bw_comb_farray_checker.sv`` checks that operands enter the array and every cluster at most once every four cycles (a faster feed would mix the phases of two ``k``), that every row read returns a row two cycles later, and that no row is valid in reset.
+The INT8 lane, the BF16 modules of the input stage and the array have benches of their own, each run by ``make test`` on the simulator. Expected values come from the integer, binary32 and BF16 functions of the reference model (``dv/model``). Bench ``comb_cluster`` drives ``bw_comb_array`` directly, with the byte schedule of `BF16 clusters`_ and the readout times of the sequencer. The bound checker ``dv/checkers/bw_comb_cluster_checker.sv`` checks that a cluster starts a ``k`` at most once every four cycles (a faster feed would overwrite a held operand before its second term), that its adder never takes two terms in one cycle, that every row read returns a row two cycles later and that no row is valid in reset.
 
 .. list-table::
    :header-rows: 1
@@ -422,17 +442,21 @@ The INT8 lane and the BF16 modules have benches of their own, each run by ``make
      - 6,000 INT8 elements at one per cycle with and without MEAN, counts of 0, sums at the INT32 limits, random and edge ``agg_mult`` and ``agg_shift`` (two thirds of the shifts chosen to leave the result inside the INT8 range)
    * - ``comb_flane`` ``test_lane``
      - 6,000 elements with and without MEAN, counts of 0, NaN, infinities, subnormals and BF16 ties
-   * - ``comb_farray`` ``test_tiles``
-     - back-to-back tiles of ``flen_in`` 20, 33, 128 and 20, read at the INT8 readout times
-   * - ``comb_farray`` ``test_gaps_specials``
+   * - ``comb_cluster`` ``test_tiles``
+     - BF16 tiles of ``flen_in`` 17, 33, 128, 17, 1 and 2 back to back at the 66-cycle rule, joined, read at the BF16 readout times
+   * - ``comb_cluster`` ``test_gaps_specials``
      - gaps between ``k``, NaN, infinities, signed zeros and subnormal operands
-   * - ``comb_farray`` ``test_reset``
-     - reset in the middle of a tile and a new tile in the first cycle after reset, from a random initial state
+   * - ``comb_cluster`` ``test_split_formats``
+     - split pairs: BF16 on the top pair beside INT8 on the bottom pair, then BF16 on both after a quiet change of the bottom pair's format
+   * - ``comb_cluster`` ``test_format_change``
+     - INT8, BF16 and INT8 tiles on the joined array with a quiet change of format between them
+   * - ``comb_cluster`` ``test_reset``
+     - reset in the middle of a BF16 tile and a new tile in the first cycle after reset
 
-Flip-flops
-----------
+Synthesis
+---------
 
-``make synth`` counts 714,148 flip-flops in bw_comb, 208,270 um2 of its 1,017,712 um2 (the macros take 537,718 um2). The accumulators of the INT8 processing elements (2,048 x 32 bits), the binary32 accumulators of the BF16 clusters (2,048 x 32 bits) and the activation and weight registers passed between processing elements (2,048 x 16 bits) account for about 164,000 of them. They stay in flip-flops because every one is read or written in every cycle of a tile. The rest, among them the skew registers, the row selectors of the readout and the duplicated input stages of the two sides, has not been broken down from the report, so it is not known how much of it a RAM behind the wrappers could hold.
+``make synth UNIT=bw_comb`` has not been run on this design yet. The elements keep 2,048 x 102 bits (operands, flags, product or held BF16 operand, accumulator and result), because every one is read or written in every cycle of a tile, and each of the 512 clusters adds its adder's pipeline and its term schedule.
 
 Known weaknesses
 ----------------
@@ -440,7 +464,8 @@ Known weaknesses
 
 * Each side has its own input stage, so the 32 INT8 and 32 BF16 lanes, the two dividers, the delay RAM and the activation banks (2 x 32 x 2,048 x 16 bits) are there twice. The sum FIFO of the tile output (64 rows of 2,048 bits) is also there twice. The area has not been measured.
 * A change of mode costs at least 128 cycles without issue. A side that waits long for its input slot, or whose stream stalls, can make the array change mode often, each time at that cost.
-* A tile starts only with room for 32 rows in its tile output. Back-to-back joined tiles shorter than about 100 cycles (``flen_in`` from 66 to about 100) therefore wait for the previous tile's rows to leave, which the older rule did not. No rate test covers these lengths.
+* A tile starts only with room for 32 rows in its tile output. Back-to-back joined tiles shorter than about 100 cycles (``flen_in`` from 66 to about 100 in INT8, 17 to about 33 in BF16) therefore wait for the previous tile's rows to leave. No INT8 rate test covers these lengths, and the BF16 tests at 17 and 24 fail (see the rate table).
+* With one output tile (``flen_out`` of 64 or less) the input stage, at one block of 32 elements per cycle, can be slower than the array. INT8 80 x 64 needs 96 input cycles per group against 84 array cycles, about 1,707 MACs per cycle by count (not measured), and the same holds for any ``flen_in`` that is not a multiple of 32 at that width.
 * A side waiting in split mode for its input slot still holds its pair, so the other side runs at half rate until the mode changes.
 * An interval's array time has a floor of 66 cycles per tile (17 ``k`` in BF16), so layers with ``flen_in`` below 66 (17 in BF16) run below peak.
 * While a chained layer keeps one half between its passes and the other half holds a second interval, ``bw_pipe`` cannot offer a third, so aggregation of the next interval waits for the hidden-row report. A layer whose two matrices each fill a weight half leaves no half for another context's preload until the layer ends.

@@ -29,9 +29,9 @@ Butwal-GNN is a multi-tenant graph neural network inference engine. One instance
 | 384 feature beats in flight, and up to four INT8 terms of one destination run per cycle on rows of up to 128 elements (two up to 256), from beats of up to four rows of a 16-bank input buffer taken across the transfers of one window, and beats that carry the short runs of two destinations, the second of which may go on into the next beat | built; beats of four destinations and an own running destination per half of the lanes not built |
 | INT8 combination in the joined 32x64 array, bias, requantization, ReLU, readout | built |
 | Sampled layers (GraphSage) | built |
-| BF16 combination at a quarter of the INT8 rate, BF16 post processing and readout | built |
+| BF16 combination on the INT8 array at a quarter of the INT8 rate (2 x 2 clusters of processing elements sharing one binary32 adder), BF16 post processing and readout | built |
 | Chained layers (GIN MLP): second combination pass over hidden rows kept in the aggregation buffer | built |
-| Split array mode: two INT8 intervals of two contexts combined at once on two pairs of modules, each pair with its own weight half and tile stream; an interval keeps its half until its weights are resident | built; BF16 intervals run joined only |
+| Split array mode: two intervals of two contexts, INT8 or BF16 in any pairing, combined at once on two pairs of modules, each pair with its own weight half, format and tile stream; an interval keeps its half until its weights are resident | built |
 | Completion queue that stalls its own context when full, windows past the top of the address space refused at open | built |
 
 The known issues are listed in `doc/known_issues.rst`.
@@ -75,8 +75,8 @@ make -j$(nproc) lint test elab
 | Aggregation on resident 128-byte INT8 rows in runs of about nine terms, with backpressure | at least 3.0 terms per cycle | 3.59 in the engine, 3.12 in the gather beats (2.41 on sparse units) | `make test`: `agg.test_gcn_rate`, `unit_gather.test_read_rate` |
 | BF16 aggregation, degree-8 rows of 128 and 256 elements | at least 0.9 chunks per cycle, bit-exact | 0.989 and 0.996 | `make test`: `agg.test_bf16_rate` |
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test; 60 to 176 cycles with rows running ahead | `make test`: `top.test_abort`, `top_rowahead`, `top_stress.test_quiesce_then_reset`, `top_isolation.test_abort_waiting_on_bucket` |
-| Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,044 and 2,031 (31.32 and 8.07 cycles per vertex) joined; 1,022 and 1,045 on each pair in split mode (62.64 and 61.24 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split` |
-| Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex) | 512 (32.01 cycles per vertex) | `make test`: `comb_bf16` |
+| Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,044 and 2,031 (31.32 and 8.07 cycles per vertex) joined; 1,022 and 1,045 on each pair in split mode (62.64 and 61.24 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split.test_split_rate` |
+| Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex), each split pair at half | 512 (32.01 cycles per vertex) joined; 256 on each pair in split mode (64.01 cycles per vertex); 396 and 482 at 17 to 128 and 24 to 128 (not met, listed) | `make test`: `comb_bf16.test_rate_bf16`, `test_rate_bf16_17`, `test_rate_bf16_24`, `comb_split_b.test_split_rate_bf16` |
 | Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host, bw_marb and bw_pipe (reduced) pass; bw_cmd (whole), bw_edge, bw_gather and bw_agg (reduced) route and meet timing with no proof verdict; bw_post does not route and bw_comb is not laid out (missed after two attempts, see `doc/layout.rst`) | `make pnr UNIT=name` |
 | Line and branch coverage of each unit | 90% | 95.7% or more (bw_cmd branches) over the unit benches and `top_random` together, as CI runs it | `make coverage-report COVERAGE_DIR=build` after `make test` |
 | Mutants caught | all but two waived | 27 killed, 2 waived (m12, m29), m21 proved equivalent, over 30 rows | `make mutants` |
