@@ -386,7 +386,6 @@ module bw_comb_seq (
     reg                   float_split_reg;
     reg  [ROWS*16-1:0]    float_act_reg;
     reg  [`BW_DATA_W-1:0] float_word_reg;
-    reg  [`BW_DATA_W-1:0] float_word_high_reg;
     wire                  float_take = feed_valid_reg[1] && feed_bf16_reg[1];
 
     always @(posedge clk) begin
@@ -404,9 +403,6 @@ module bw_comb_seq (
             float_act_reg   <= act_float;
             float_word_reg  <= feed_weight_reg;
         end
-        if (float_low_reg) begin
-            float_word_high_reg <= feed_weight_reg;
-        end
     end
 
     // Pick the low or high byte of every BF16 operand
@@ -416,6 +412,14 @@ module bw_comb_seq (
 
     generate
         if (WIDE) begin : g_fweight_two
+            reg [`BW_DATA_W-1:0] float_word_high_reg;
+
+            always @(posedge clk) begin
+                if (float_low_reg) begin
+                    float_word_high_reg <= feed_weight_reg;
+                end
+            end
+
             assign float_weight = {float_low_reg ? feed_weight_reg : float_word_high_reg, float_word_reg};
         end else begin : g_fweight_one
             assign float_weight = float_word_reg;
