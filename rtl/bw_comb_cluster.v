@@ -75,8 +75,24 @@ module bw_comb_cluster (
         term_last_reg  <= last_reg;
     end
 
-    wire [15:0] feature    = (act_top & {16{top_reg}}) | (act_bottom & {16{bottom_reg}});
-    wire [15:0] multiplier = (weight_left & {16{left_reg}}) | (weight_right & {16{right_reg}});
+    // Register the selected operands, so the adder's product stage starts from registers
+    reg [15:0] feature_reg;
+    reg [15:0] multiplier_reg;
+    reg [3:0]  enter_term_reg;
+    reg        enter_first_reg;
+    reg        enter_last_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            enter_term_reg <= 4'd0;
+        end else begin
+            enter_term_reg <= term_reg;
+        end
+        feature_reg     <= (act_top & {16{top_reg}}) | (act_bottom & {16{bottom_reg}});
+        multiplier_reg  <= (weight_left & {16{left_reg}}) | (weight_right & {16{right_reg}});
+        enter_first_reg <= term_first_reg;
+        enter_last_reg  <= term_last_reg;
+    end
 
     // Follow each term through the adder to its write, four cycles after it enters
     reg [3:0] done_term_reg [0:3];
@@ -88,30 +104,30 @@ module bw_comb_cluster (
                 done_term_reg[index] <= 4'd0;
             end
         end else begin
-            done_term_reg[0] <= term_reg;
+            done_term_reg[0] <= enter_term_reg;
             for (index = 1; index < 4; index = index + 1) begin
                 done_term_reg[index] <= done_term_reg[index-1];
             end
         end
-        done_last_reg <= {done_last_reg[2:0], term_last_reg};
+        done_last_reg <= {done_last_reg[2:0], enter_last_reg};
     end
 
     // Register the accumulator of the entering term, taking the sum written in this cycle when it is the same one.
     // The first term adds to -0, which returns the product unchanged, including a product of -0.
     reg  [`BW_ACC_W-1:0] acc_in_reg;
     wire [`BW_ACC_W-1:0] sum_out;
-    wire                 bypass = |(done_term_reg[3] & term_reg);
+    wire                 bypass = |(done_term_reg[3] & enter_term_reg);
     reg  [`BW_ACC_W-1:0] acc_pick;
 
     always @* begin
         acc_pick = {`BW_ACC_W{1'b0}};
         for (index = 0; index < 4; index = index + 1) begin
-            acc_pick = acc_pick | (acc[`BW_ACC_W*index +: `BW_ACC_W] & {`BW_ACC_W{term_reg[index]}});
+            acc_pick = acc_pick | (acc[`BW_ACC_W*index +: `BW_ACC_W] & {`BW_ACC_W{enter_term_reg[index]}});
         end
     end
 
     always @(posedge clk) begin
-        if (term_first_reg) begin
+        if (enter_first_reg) begin
             acc_in_reg <= NEG_ZERO;
         end else if (bypass) begin
             acc_in_reg <= sum_out;
@@ -123,8 +139,8 @@ module bw_comb_cluster (
     bw_agg_float u_adder (
         .clk        (clk),
         .advance    (1'b1),
-        .feature    (feature),
-        .multiplier (multiplier),
+        .feature    (feature_reg),
+        .multiplier (multiplier_reg),
         .acc_in     (acc_in_reg),
         .start      (1'b0),
         .op         (OP_ADD),

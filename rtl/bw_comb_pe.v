@@ -37,13 +37,25 @@ module bw_comb_pe #(
     reg                  last_reg;
     reg  [15:0]          product_reg;
     reg                  product_valid_reg;
-    reg                  product_first_reg;
     reg                  product_last_reg;
     reg  [`BW_ACC_W-1:0] acc_reg;
     reg  [`BW_ACC_W-1:0] result_reg;
 
+    // Keep one copy of the first flag per byte and select after the add, so the flag neither gates the adder
+    // inputs nor drives all 32 bits from one register
+    (* keep *) reg [3:0] product_first_reg;
+
     wire [`BW_ACC_W-1:0] product_wide = {{(`BW_ACC_W - 16){product_reg[15]}}, product_reg};
-    wire [`BW_ACC_W-1:0] sum = product_first_reg ? product_wide : acc_reg + product_wide;
+    wire [`BW_ACC_W-1:0] total        = acc_reg + product_wide;
+    wire [`BW_ACC_W-1:0] sum;
+
+    genvar part;
+
+    generate
+        for (part = 0; part < 4; part = part + 1) begin : g_first
+            assign sum[8*part +: 8] = product_first_reg[part] ? product_wide[8*part +: 8] : total[8*part +: 8];
+        end
+    endgenerate
 
     // A BF16 operand arrives low byte first, so the high byte is on the input link when the low one is held
     wire [15:0] operand = (HOLD_WEIGHT != 0) ? {w_in, w_reg} : {a_in, a_reg};
@@ -82,7 +94,7 @@ module bw_comb_pe #(
         end else if (valid_reg) begin
             product_reg <= operand;
         end
-        product_first_reg <= first_reg;
+        product_first_reg <= {4{first_reg}};
         product_last_reg  <= last_reg;
     end
 
