@@ -24,6 +24,8 @@ Failing tests and missed targets
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,066. Each unit of the unlimited context is charged about 4,090 cycles against a credit of 1,024, so every turn of it ends after one unit, each unit is an interval of its own and needs a free aggregation-buffer half. With two halves and the bench's engine running each unit for its whole estimate in dispatch order, the gap is one to two units of engine time. The 2,000-cycle limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
    * - ``comb_bf16.test_rate_bf16_17``, ``test_rate_bf16_24``
      - BF16 combination must reach 512 MACs per cycle, ``4 * flen_in`` cycles per 64-wide tile. BF16 17 x 128 takes 5.50 cycles per vertex against a limit of 4.47 (396 MACs per cycle), and 24 x 128 takes 6.38 against 6.22 (482 MACs per cycle). A tile starts only with room for 32 rows in the 64-row sum FIFO of its side, and the rows of the tile before last leave one beat per cycle from 76 cycles after its last ``k``, so short tiles wait (design review, case C4). A deeper sum FIFO would remove the wait and was not built. ``test_rate_bf16`` at 128 x 128 reaches 512.
+   * - bw_comb flip-flop budget and clock (``make synth UNIT=bw_comb``)
+     - The budget is 400,000 flip-flops. With BF16 on the INT8 array the unit counts 510,225 and, after two timing fixes, 536,413 (719,054 before). The processing elements hold 210,926, the cluster adders and their operand registers 117,248, the two input stages 94,958, the skews and readout 58,950 and the sequencers 29,771 (the unit page gives the table). Moving the input-stage staging and the interval tables behind the RAM wrappers was not done. The unit misses 425 MHz by 275.8 ps, in the product stage and the last stage of the ``bw_agg_float`` adder of the clusters, after two attempts (-277.2 ps on the first run).
    * - Clock of 425 MHz at the slow corner (``make synth``)
      - Missed after three attempts. The first gave -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints) on the design before the faster aggregation path, the best figure so far, and the second -815.2 ps (92,482 failing). For the third, the paths of the second run in bw_host, bw_agg, bw_pipe and bw_post were fixed in the RTL, and every consumer of the kill and of the window bases got its own register. Two full runs of that design, whose bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb RTL was the design before the latest redesign of the aggregation path, gave -364.2 ps (52,766 failing, stopped for memory while it wrote the per-unit reports) and -477.5 ps (about 353 MHz, 66,703 failing, complete). Units whose RTL did not change between the two runs moved by up to 163 ps, so one run is a coarse measure. A complete run of the merged design as it stands gave -606.1 ps (about 338 MHz, 73,151 failing endpoints), worst in bw_edge from the rowidx RAM's read register to ``u_scan.window_end_reg``, with bw_comb at -467.8 ps, bw_post at -459.8 ps and bw_rob at -406.2 ps. The README gives its figures per unit. The table below gives the worst path of each unit in the earlier complete run (-477.5 ps) and was not redone for the new run.
    * - ``top_isolation_c.test_victim_single_term_runs``
@@ -53,7 +55,7 @@ The last complete ``make synth`` (slow corner, 2,353 ps, RAMs on macros, before 
    * - bw_comb
      - -464.4
      - 20,953
-     - ``u_farray`` cluster ``done_select_reg`` to ``u_adder.stage_a_lesser_reg``: the operand select of a BF16 cluster into the first stage of its shared binary32 adder.
+     - ``u_farray`` cluster ``done_select_reg`` to ``u_adder.stage_a_lesser_reg``: the operand select of a BF16 cluster into the first stage of its shared binary32 adder. The separate BF16 array is gone, and ``make synth UNIT=bw_comb`` of the shared array gives -275.8 ps in the adder's product stage (see above).
    * - bw_post
      - -356.8
      - 1,342

@@ -211,11 +211,11 @@ An element in BF16 mode multiplies nothing. In the cycle in which its operand re
      - activation ``a1`` of row ``2r + 1``
      - ``B + 3`` to ``B + 6``
 
-``B`` is the cycle in which element ``(2r, 2c)`` holds the low byte, ``4 + 2r + 2c`` cycles after the issue. The cluster takes its flags from that element and sends one term per cycle into its adder: ``a0 * w0`` in cycle ``B + 2``, ``a0 * w1`` in ``B + 3``, ``a1 * w0`` in ``B + 4`` and ``a1 * w1`` in ``B + 5``. Each operand is used inside the cycles in which it is held. The adder reads the accumulator of the term's element in the cycle after the term enters and returns the sum three cycles later, in cycle ``B + 6`` to ``B + 9``, when it is written into that accumulator (and into the result register on the last ``k``). The next term of the same accumulator enters four cycles after this one and reads the accumulator one cycle after the write, so every accumulator adds one term every four cycles, in ascending ``k``, with no bypass. On the first ``k`` the adder passes the product, so a sum starts from its first product. The operand selects are registered one-hot signals, all low outside BF16 terms, so the select in front of the adder's product stage is one AND-OR level and the adder's inputs do not toggle while INT8 runs.
+``B`` is the cycle in which element ``(2r, 2c)`` holds the low byte, ``4 + 2r + 2c`` cycles after the issue. The cluster takes its flags from that element and selects one term per cycle: ``a0 * w0`` in cycle ``B + 2``, ``a0 * w1`` in ``B + 3``, ``a1 * w0`` in ``B + 4`` and ``a1 * w1`` in ``B + 5``. Each operand is selected inside the cycles in which it is held. The selected pair is registered and enters the adder's product stage in the next cycle. The adder takes the accumulator of the term's element from a register loaded in the cycle the term enters, and returns the sum four cycles after the term entered, in cycle ``B + 7`` to ``B + 10``, when it is written into that accumulator (and into the result register on the last ``k``). When the next term of the same accumulator enters in the cycle of that write, the accumulator register takes the sum from the adder's output, so every accumulator adds one term every four cycles, in ascending ``k``. On the first ``k`` the accumulator register is loaded with -0, and the adder returns the product unchanged, so a sum starts from its first product. The operand selects are registered one-hot signals, all low outside BF16 terms, so the adder's inputs do not toggle while INT8 runs.
 
 Every cluster completes one term per cycle, so the 512 clusters of the full array give 512 BF16 MACs per cycle, a quarter of INT8. The links are busy in two of the four cycles of a ``k``. In INT8 mode an element works as before. BF16 adds a select in front of its product register and one in front of its accumulator and result registers, and no stage, so INT8 keeps its timing and its 2,048 MACs per cycle.
 
-The last sum of row ``v`` and column ``j`` is written in cycle ``10 + v + j`` after the issue of the last ``k``, one cycle later for an odd ``v``, so row ``v`` is complete ``74 + v`` cycles after the issue of the last ``k`` (75 for an odd row) and is read ``76 + v`` cycles after it, through the INT8 readout. The first result of row ``v`` that the next tile writes is written ``10 + v`` cycles after that tile's last ``k`` is issued, so the last ``k`` of two BF16 tiles must be issued at least 66 cycles apart, the INT8 rule.
+The last sum of row ``v`` and column ``j`` is written at the end of cycle ``11 + v + j`` after the issue of the last ``k``, one cycle later for an odd ``v``, so row ``v`` is complete ``75 + v`` cycles after the issue of the last ``k`` (``76 + v`` for an odd row) and is read ``76 + v`` cycles after it, through the INT8 readout. The first result of row ``v`` that the next tile writes is written at the end of cycle ``11 + v`` after that tile's last ``k`` is issued, so the last ``k`` of two BF16 tiles must be issued at least 66 cycles apart, the INT8 rule.
 
 Each pair of modules has a format register that sets its elements and clusters to INT8 or BF16. A tile is started only on pairs whose format is the tile's format, and a pair changes format only while no tile is in it and no operand has been issued to it for 128 cycles, which covers the adder's last writes and the readout of the last tile. A change of format therefore costs what a change of mode costs.
 
@@ -456,7 +456,35 @@ The INT8 lane, the BF16 modules of the input stage and the array have benches of
 Synthesis
 ---------
 
-``make synth UNIT=bw_comb`` has not been run on this design yet. The elements keep 2,048 x 102 bits (operands, flags, product or held BF16 operand, accumulator and result), because every one is read or written in every cycle of a tile, and each of the 512 clusters adds its adder's pipeline and its term schedule.
+``make synth UNIT=bw_comb`` synthesizes the unit alone at full size with the port budgets. It was run twice on this design. The first run counted 510,225 flip-flops (719,054 for the design with a separate BF16 array) and a worst setup slack of -277.2 ps at 425 MHz on 16,493 endpoints, worst on the INT8 accumulate of an element, where one first flag gated the adder inputs of all 32 bits, then on the cluster adder's last stage (-265 ps) and on the operand select into its product stage (-195 ps). The element now keeps a copy of the first flag per byte and selects after the add, and the cluster registers its selected operands. The second run, on the design as it stands, counts 536,413 flip-flops, against a budget of 400,000, and a worst slack of -275.8 ps on 10,383 endpoints. The breakdown below is read from the instance names of that netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Flip-flops
+   * - processing elements: accumulators, results, products or held BF16 operands, operands and flags
+     - 210,926
+   * - cluster adders (512 x 165)
+     - 84,480
+   * - cluster operand and accumulator operand registers (512 x 64)
+     - 32,768
+   * - cluster term schedule
+     - 9,580
+   * - skew registers of both pairs
+     - 38,460
+   * - row readout of both ports
+     - 20,490
+   * - two input stages
+     - 94,958
+   * - two sequencers with their tile outputs
+     - 29,771
+   * - interval tables and the rest of the two sides
+     - 7,758
+   * - weight buffer tags and loaders
+     - 7,165
+
+Every element register is read or written in every cycle of a tile and stays in flip-flops. The input stages are the largest part that is not, and moving their staging behind the RAM wrappers, as well as cutting the interval tables to the fields they use, has not been done. In the second run the element accumulate fails by up to 53 ps in a few elements (synthesis builds the 32-bit add as a ripple carry chain of about 2.0 ns), and the cluster fails in the product stage of ``bw_agg_float`` itself (from the registered operands to ``term_reg``, -275.8 ps on 7,010 endpoints) and in its last stage (``stage_b_magnitude_reg`` to ``sum_reg``). The operand select is no longer on a failing path. The stages of ``bw_agg_float`` are shared with ``bw_agg`` and were not changed.
 
 Known weaknesses
 ----------------
