@@ -1,11 +1,11 @@
 bw_comb
 =======
 
-The combination engine multiplies the aggregated rows of an interval by the layer's weight matrix. It takes a ready interval from ``bw_pipe``, loads the weights and bias into one half of its weight buffer, reduces each aggregated row to INT8 or BF16 activations in the input stage, runs the activations through an output-stationary systolic array and sends one accumulator beat per vertex and 64-wide output tile to ``bw_post``. INT8 layers run on the 32 x 64 array of processing elements at 2,048 MACs per cycle. BF16 layers run on a separate array of 16 x 32 clusters at 512 MACs per cycle, with binary32 products and sums, and their tile beats carry binary32. A chained layer is combined twice per interval, the second time over the hidden rows that ``bw_post`` writes back into the half.
+The combination engine multiplies the aggregated rows of an interval by the layer's weight matrix. It takes a ready interval from ``bw_pipe``, loads the weights and bias into one half of its weight buffer, reduces each aggregated row to INT8 or BF16 activations in the input stage, runs the activations through an output-stationary systolic array and sends one accumulator beat per vertex and 64-wide output tile to ``bw_post``. Both formats run on one array of 32 x 64 INT8 processing elements: INT8 at 2,048 MACs per cycle, and BF16 at 512 MACs per cycle, where each 2 x 2 cluster of elements shares one binary32 adder and keeps its four binary32 sums in the elements' own registers. BF16 tile beats carry binary32. A chained layer is combined twice per interval, the second time over the hidden rows that ``bw_post`` writes back into the half.
 
 The unit elaborates only where ``BW_NCTX`` is two to the power ``BW_CTX_W``, ``BW_PIPE_ELEMS`` (the array rows) is a power of two of at least 16, ``BW_TILE_OUT`` (the array columns) is twice ``BW_PIPE_ELEMS``, and ``BW_PIPE_ELEMS`` times two to the power ``BW_PIPE_GROUP_W`` is two to the power ``BW_VOFF_W`` (1,024). Other sizes stop elaboration at a missing module named for the rule (``bw_size_rule_*``).
 
-The engine has two sides, one per ``bw_pipe`` half. Each side has its own interval table, job planner, input stage with its own row-read lane, array sequencer and tile stream. Each side also has its own weight loader. The weight buffer and the arrays are shared. The INT8 array runs joined, as one 32 x 64 array under one side, or split into two pairs of 16 x 64, one per side, so that two contexts combine in the same cycles (see `Split mode`_).
+The engine has two sides, one per ``bw_pipe`` half. Each side has its own interval table, job planner, input stage with its own row-read lane, array sequencer and tile stream. Each side also has its own weight loader. The weight buffer and the arrays are shared. The array runs joined, as one 32 x 64 array under one side, or split into two pairs of 16 x 64, one per side, so that two contexts combine in the same cycles (see `Split mode`_). Each pair runs INT8 or BF16 on its own.
 
 .. list-table::
    :header-rows: 1
@@ -35,21 +35,19 @@ The engine has two sides, one per ``bw_pipe`` half. Each side has its own interv
    * - ``bw_comb_lane.v``
      - reduction of one element (MEAN scaling and aggregation requantization)
    * - ``bw_comb_array.v``
-     - skew registers, four modules joined or split in pairs, row readout of both pairs
+     - skew registers, four modules joined or split in pairs, format of each pair, row readout of both pairs
    * - ``bw_comb_module.v``
-     - one 16 x 32 module of processing elements
+     - one 16 x 32 module of processing elements and its 8 x 16 BF16 clusters
    * - ``bw_comb_pe.v``
-     - one processing element
+     - one processing element, INT8 multiply-accumulate or BF16 operand hold and binary32 sum registers
+   * - ``bw_comb_cluster.v``
+     - term schedule of one 2 x 2 cluster and its shared binary32 adder
    * - ``bw_comb_frecip.v``
      - pipelined binary32 reciprocal ``fp32(1/n)`` for BF16 MEAN
    * - ``bw_comb_fmul.v``
      - binary32 multiplier with round to nearest even
    * - ``bw_comb_flane.v``
      - BF16 reduction of one element (MEAN scaling, rounding to BF16)
-   * - ``bw_comb_farray.v``
-     - BF16 array of 16 x 32 clusters, skew registers, row readout
-   * - ``bw_comb_cluster.v``
-     - one cluster of 2 x 2 BF16 accumulators sharing one binary32 adder
 
 Intervals and jobs
 ------------------
@@ -161,7 +159,7 @@ For each group, the sequencer streams ``k = 0 .. flen_in - 1`` for each tile of 
    * - the last ``k`` of a tile waits for room in the four-entry tile FIFO
      - each tile's info and bias must be queued when its rows arrive
 
-A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile overlaps the next tile. ``ceil(vertices / 32) * ceil(flen_out / 64) * max(flen_in, 66)`` cycles, plus four cycles of the sequencer per job and group, is the array time of an INT8 interval. In BF16 a ``k`` is issued every four cycles and the second weight word is read in the cycle after the issue, so a tile takes ``max(4 * flen_in, 80)`` cycles.
+A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile overlaps the next tile. ``ceil(vertices / 32) * ceil(flen_out / 64) * max(flen_in, 66)`` cycles, plus four cycles of the sequencer per job and group, is the array time of an INT8 interval. In BF16 a ``k`` is issued every four cycles (see `BF16 clusters`_), so a tile takes ``max(4 * flen_in, 66)`` cycles.
 
 .. list-table::
    :header-rows: 1
@@ -178,13 +176,55 @@ A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile over
    * - BF16 128 x 128, 128 vertices (``test_rate_bf16``)
      - 32 cycles per vertex (512 MACs per cycle)
      - 32.01 cycles per vertex (512 MACs per cycle)
+   * - BF16 17 x 128, 128 vertices (``test_rate_bf16_17``)
+     - 4.25 cycles per vertex (512 MACs per cycle)
+     - 5.50 cycles per vertex (396 MACs per cycle), not met
+   * - BF16 24 x 128, 128 vertices (``test_rate_bf16_24``)
+     - 6 cycles per vertex (512 MACs per cycle)
+     - 6.38 cycles per vertex (482 MACs per cycle), not met
 
-Each figure is the time between the last beats of two intervals of one layer, the second with its weights already loaded, without backpressure. The difference to the peak is the sequencer's four state cycles per group of 32 vertices. The tests fail above the peak plus those cycles and a margin of 0.1 cycles per vertex. The input stage reads one block of 32 elements per cycle, so a 128-element row takes four cycles against eight array cycles per vertex, and a 500-element row takes 16 against 31.25. The input stage therefore keeps up with the array, which bounds the rate at every row length.
+Each figure is the time between the last beats of two intervals of one layer, the second with its weights already loaded, without backpressure. The difference to the peak is the sequencer's four state cycles per group of 32 vertices. The tests fail above the peak plus those cycles and a margin of 0.1 cycles per vertex. The input stage reads one block of 32 elements per cycle, so a 128-element row takes four cycles against eight array cycles per vertex, and a 500-element row takes 16 against 31.25. The input stage therefore keeps up with the array at these shapes.
+
+BF16 clusters
+-------------
+
+A BF16 layer runs on the same processing elements as an INT8 layer. Cluster ``(r, c)`` is the 2 x 2 block of elements in rows ``2r`` and ``2r + 1`` and columns ``2c`` and ``2c + 1``, and always lies inside one module. It computes the four sums of those rows and columns with one shared ``bw_agg_float`` adder, the three-stage binary32 adder of ``bw_agg`` behind its exact BF16 product stage. Element ``(v, j)`` keeps the binary32 sum of row ``v`` and column ``j`` in its own 32-bit accumulator register and the finished sum in its own result register, exactly where the INT8 sum of the same row and column is kept.
+
+Operands use the elements' 8-bit links. The sequencer issues one ``k`` every four cycles. Three cycles after the issue, the link of row ``v`` carries the low byte of activation ``h[v][k]`` and, in the next cycle, its high byte. The link of column ``j`` carries ``W[k][j]`` in the same two cycles. The valid, first and last flags travel with the low byte only, and the links are idle in the other two cycles of the ``k``. The skew is that of INT8, so a byte reaches element ``(v, j)`` ``v + j`` cycles after it enters the array. The sequencer holds the activation column and the second weight word for the high-byte cycle, so the array takes only 8-bit lanes.
+
+An element in BF16 mode multiplies nothing. In the cycle in which its operand registers hold a low byte (valid high), it copies the byte arriving on its input link and the low byte into its 16-bit product register, which then holds one whole BF16 operand until the next ``k`` arrives four cycles later. The four elements of a cluster hold different operands:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Element
+     - Holds
+     - Held in cycles
+   * - ``(2r, 2c)``
+     - activation ``a0`` of row ``2r``
+     - ``B + 1`` to ``B + 4``
+   * - ``(2r, 2c + 1)``
+     - weight ``w1`` of column ``2c + 1``
+     - ``B + 2`` to ``B + 5``
+   * - ``(2r + 1, 2c)``
+     - weight ``w0`` of column ``2c``
+     - ``B + 2`` to ``B + 5``
+   * - ``(2r + 1, 2c + 1)``
+     - activation ``a1`` of row ``2r + 1``
+     - ``B + 3`` to ``B + 6``
+
+``B`` is the cycle in which element ``(2r, 2c)`` holds the low byte, ``4 + 2r + 2c`` cycles after the issue. The cluster takes its flags from that element and selects one term per cycle: ``a0 * w0`` in cycle ``B + 2``, ``a0 * w1`` in ``B + 3``, ``a1 * w0`` in ``B + 4`` and ``a1 * w1`` in ``B + 5``. Each operand is selected inside the cycles in which it is held. The selected pair is registered and enters the adder's product stage in the next cycle. The adder takes the accumulator of the term's element from a register loaded in the cycle the term enters, and returns the sum four cycles after the term entered, in cycle ``B + 7`` to ``B + 10``, when it is written into that accumulator (and into the result register on the last ``k``). When the next term of the same accumulator enters in the cycle of that write, the accumulator register takes the sum from the adder's output, so every accumulator adds one term every four cycles, in ascending ``k``. On the first ``k`` the accumulator register is loaded with -0, and the adder returns the product unchanged, so a sum starts from its first product. The operand selects are registered one-hot signals, all low outside BF16 terms, so the adder's inputs do not toggle while INT8 runs.
+
+Every cluster completes one term per cycle, so the 512 clusters of the full array give 512 BF16 MACs per cycle, a quarter of INT8. The links are busy in two of the four cycles of a ``k``. In INT8 mode an element works as before. BF16 adds a select in front of its product register and one in front of its accumulator and result registers, and no stage, so INT8 keeps its timing and its 2,048 MACs per cycle.
+
+The last sum of row ``v`` and column ``j`` is written at the end of cycle ``11 + v + j`` after the issue of the last ``k``, one cycle later for an odd ``v``, so row ``v`` is complete ``75 + v`` cycles after the issue of the last ``k`` (``76 + v`` for an odd row) and is read ``76 + v`` cycles after it, through the INT8 readout. The first result of row ``v`` that the next tile writes is written at the end of cycle ``11 + v`` after that tile's last ``k`` is issued, so the last ``k`` of two BF16 tiles must be issued at least 66 cycles apart, the INT8 rule.
+
+Each pair of modules has a format register that sets its elements and clusters to INT8 or BF16. A tile is started only on pairs whose format is the tile's format, and a pair changes format only while no tile is in it and no operand has been issued to it for 128 cycles, which covers the adder's last writes and the readout of the last tile. A change of format therefore costs what a change of mode costs.
 
 Split mode
 ----------
 
-In split mode the top pair (rows 0 to 15, modules top left and top right) belongs to side 0 and the bottom pair (rows 16 to 31) to side 1. The bottom pair then takes its activations and weights from side 1 through skew registers of its own, delayed by row and column as the top pair's, instead of from the top pair. Each pair is 16 vertices by 64 outputs at 1,024 MACs per cycle, and its results are read through a readout port of its own (rows 0 to 15 through the joined port, rows 16 to 31 through the bottom port). A side in split mode runs each 64-wide tile of a group of 32 vertices twice: rows 0 to 15, then rows 16 to 31, each over all of ``k`` and each with the timing of rows 0 to 15 of a joined tile. The beats of a group therefore leave in the same order as in joined mode, and every sum is the same sum in the same ``k`` order, so the results are bit-identical.
+In split mode the top pair (rows 0 to 15, modules top left and top right) belongs to side 0 and the bottom pair (rows 16 to 31) to side 1. The bottom pair then takes its activations and weights from side 1 through skew registers of its own, delayed by row and column as the top pair's, instead of from the top pair. Each pair is 16 vertices by 64 outputs at 1,024 INT8 or 256 BF16 MACs per cycle, in the format of its own side, and its results are read through a readout port of its own (rows 0 to 15 through the joined port, rows 16 to 31 through the bottom port). A side in split mode runs each 64-wide tile of a group of 32 vertices twice: rows 0 to 15, then rows 16 to 31, each over all of ``k`` and each with the timing of rows 0 to 15 of a joined tile. The beats of a group therefore leave in the same order as in joined mode, and every sum is the same sum in the same ``k`` order, so the results are bit-identical. In BF16 this holds because a cluster never spans the two pairs, and the bottom pair's clusters in split mode see their operands at the times of the top pair's clusters.
 
 Each pair reads only its own side's weight half, and the two halves are single-port RAMs, so both pairs read in the same cycle. Two sides never run the same context at once (see below), and a half holds the weights of one context, so the two pairs always read different halves.
 
@@ -194,11 +234,11 @@ Each pair reads only its own side's weight half, and the two halves are single-p
    * - Mode
      - When
    * - split
-     - both sides have a group in the array (state run), neither waits for an older interval of its context on the other side, and both are INT8
+     - both sides have a group in the array (state run), and neither waits for an older interval of its context on the other side, in either format
    * - joined under side ``s``
      - otherwise, when side ``s`` is ready to start a tile, and the side whose interval arrived first when both are ready
 
-The mode is chosen per tile. A side asks at the start of each tile (before ``k = 0``, and before both halves of a split tile). A tile in the array is never cut: the mode changes only when no side is between the first and last ``k`` of a tile and no operand has been issued for 128 cycles, which covers the skew, the products and the readout of the last tile. A joined array passes from one side to the other without that wait, because both use the same skew registers, and the 66-cycle rule between tile ends is then kept over both pairs. BF16 intervals always run joined, on the BF16 array under one side, and an INT8 interval of the other side waits for them.
+The mode is chosen per tile. A side asks at the start of each tile (before ``k = 0``, and before both halves of a split tile). A tile in the array is never cut: the mode changes only when no side is between the first and last ``k`` of a tile and no operand has been issued for 128 cycles, which covers the skew, the products and the readout of the last tile. A joined array passes from one side to the other without that wait when both sides run the same format, because both use the same skew registers, and the 66-cycle rule between tile ends is then kept over both pairs. A pass to a side of the other format waits for the format change of both pairs (see `BF16 clusters`_).
 
 A side starts a tile only when its tile output has room for 32 rows (two tile entries for a split tile), so a side whose tile stream is stalled by ``bw_post`` stops at a tile boundary and does not hold the array. The other side then takes the array joined, or stays split and runs on its own pair.
 
@@ -218,6 +258,9 @@ While both pairs run, both weight halves are held by queued jobs, so no weights 
    * - the same on side 1, which runs joined for its last tiles once side 0 is done
      - 62.5 cycles per vertex or less
      - 61.24 cycles per vertex (1,045 MACs per cycle)
+   * - BF16 128 x 128, 128 vertices on each side, weights loaded (bench ``comb_split_b``, ``test_split_rate_bf16``)
+     - 64 cycles per vertex (256 MACs per cycle on its pair)
+     - 64.01 cycles per vertex on each side (256 MACs per cycle)
 
 Each figure is the time between the last beats of a side's two intervals, without backpressure. The test fails above the peak plus four cycles per group of 32 vertices and a margin of 0.2 cycles per vertex.
 
@@ -248,11 +291,7 @@ The reduction lane ``bw_comb_flane`` has the same nine-cycle latency as the INT8
    * - 7 to 9
      - delay to the INT8 latency
 
-The BF16 array contains 16 x 32 clusters. A cluster holds the four accumulators of rows ``2r`` and ``2r + 1`` and columns ``2c`` and ``2c + 1``, and receives the two activations and two weights of one ``k`` as 32-bit pairs. In the four cycles after the operands arrive it sends one product per cycle into its ``bw_agg_float`` instance, in the order (row 0, col 0), (row 0, col 1), (row 1, col 0), (row 1, col 1). Each product is exact in binary32, and the add uses the accumulator written four cycles earlier, so every accumulator takes one term every four cycles in ascending ``k``. The first flag makes the adder pass the product, so the accumulation starts from the first product and not from +0. The product and the add are in separate stages.
-
-Operands of a new ``k`` can enter at most once every four cycles. They reach the array edge three cycles after the issue, one cycle later than INT8 operands, because the two weight words are read in consecutive cycles from the single-port weight half. The readout uses the INT8 times, so row ``v`` is read ``66 + v`` cycles after the last ``k`` reaches the edge. Cluster ``(r, c)`` takes the operands ``r + c + 1`` cycles after they reach the edge, and its last result is written eight cycles later. Row ``v`` of a tile is therefore complete ``40 + v / 2`` cycles after the tile's last ``k`` reaches the edge (rounded down), well before the readout reads it. The next tile overwrites the first result of cluster row ``r`` ``r + 6`` cycles after its own last ``k`` reaches the edge, while row ``2r + 1`` of the current tile is read ``67 + 2r`` cycles after the current last ``k`` did. The last ``k`` of two BF16 tiles must therefore be issued at least 77 cycles apart, and the sequencer keeps 80 (66 for INT8). The rule limits only tiles with ``flen_in`` below 20. The unit test ``test_tiles`` of bench ``comb_farray`` runs back-to-back tiles of 20 and fails when tiles of 19 follow each other, and ``test_bf16_sizes`` of bench ``comb_bf16`` runs groups of ``flen_in`` 19 back to back through the whole unit.
-
-The BF16 array runs on a clock from ``bw_clock_gate``, which is enabled in reset and from the cycle after a BF16 issue until 127 cycles after the last BF16 operand or row read, so the array stops while INT8 layers run. The readout is shared. The format of each tile travels with its drain timing and selects which array is read. Sum lanes at or past ``flen_out`` are cleared before a beat leaves, because a BF16 product of a zero weight and an infinite or NaN activation is NaN.
+The clusters of the array (see `BF16 clusters`_) form each product exactly in binary32 and add it with one rounding to nearest even. Sum lanes at or past ``flen_out`` are cleared before a beat leaves, because a BF16 product of a zero weight and an infinite or NaN activation is NaN.
 
 Tile output
 -----------
@@ -280,7 +319,7 @@ The description above is the full size. The array has ``BW_PIPE_ELEMS`` rows and
 
 The weight buffer, the loaders and the planner do not change with the sizes. They work in 64-byte words, one word per input row and 64 bytes of a weight row, so a job still names a first word and a word count. The sequencer cuts the words into tiles by column: a word holds 64 INT8 or 32 BF16 columns. At 64 columns an INT8 tile is one word and a BF16 tile two (the second read in the cycle after the issue, as above). At 32 columns an INT8 tile is one half of a word, the low half for an even tile and the high half for an odd one, and a BF16 tile is one word, so the second read is left out. Word ``t * flen_in + k`` of a half holds the same bytes at every size, and every sum is formed from the same products in the same order, so the beats differ only in their width and in the group of 16 or 32 vertices they belong to.
 
-The time constants of the array stay at their full-size values: the readout 69 cycles after a tile's last ``k`` and the 66 and 80 cycle gaps between tile ends. A smaller array completes a row earlier and holds it in its result registers until the next tile's last ``k`` reaches them. The first column is overwritten at the same time at every size, so that happens after the readout, as at full size. The tile output reserves room for ``BW_PIPE_ELEMS`` rows in a sum FIFO of twice that depth.
+The time constants of the array stay at their full-size values: the readout 69 cycles after a tile's last ``k`` in INT8 and 76 in BF16, and the 66-cycle gap between tile ends. A smaller array completes a row earlier and holds it in its result registers until the next tile's last ``k`` reaches them. The first column is overwritten at the same time at every size, so that happens after the readout, as at full size. The tile output reserves room for ``BW_PIPE_ELEMS`` rows in a sum FIFO of twice that depth.
 
 .. list-table::
    :header-rows: 1
@@ -306,7 +345,7 @@ At the reduced sizes ``make pnr UNIT=bw_comb PNR_LAYOUT=0`` synthesizes the unit
 Verification
 ------------
 
-Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, free read beats on ``rd_avail`` that are unlimited unless a test withholds them from a context, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that BF16 never issues in split mode, and that no context has beats offered on both streams at once.
+Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, free read beats on ``rd_avail`` that are unlimited unless a test withholds them from a context, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that an issue reaches only pairs set to its format, that a pair changes format only after 128 quiet cycles with no tile in it, and that no context has beats offered on both streams at once.
 
 .. list-table::
    :header-rows: 1
@@ -345,10 +384,22 @@ Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chai
      - a third context's weights load only after both pairs hold a weight half, and all three are exact
    * - ``test_split_rate``
      - two contexts of 500 x 128 with 256 vertices, two intervals each, without backpressure: the rate of each pair in split mode
+   * - ``test_split_bf16_beside_int8``
+     - a BF16 interval (with NaN, infinities and subnormals) and an INT8 interval of another context: their beats overlap in time, the pairs run BF16 above and INT8 below, both exact
+   * - ``test_split_two_bf16``
+     - two BF16 contexts split, both exact
+   * - ``test_split_join_switch_bf16``
+     - a lone BF16 interval runs joined, an INT8 context arrives and the array splits, then the BF16 interval runs joined again (mode changes exactly joined, split, joined)
+   * - ``test_split_kill_bf16``
+     - kill of a BF16 context in split mode: no beat after the kill, idle within 1,500 cycles, the INT8 context on the other pair exact
+   * - ``test_split_reset_mixed``
+     - reset while BF16 and INT8 run split, then a BF16 interval taken in the first cycle after reset
+   * - ``test_split_rate_bf16``
+     - two BF16 contexts of 128 x 128 with 128 vertices, two intervals each, without backpressure: the rate of each pair
    * - ``test_limited_load_beside_open``
      - a context with no free read beats offers no weight read and keeps its half, while a 500 x 128 interval of another context loads and completes on the other side; the first then completes once its beats are free
    * - ``comb_bf16`` ``test_bf16_smoke``, ``test_bf16_sizes``
-     - BF16 ``flen_in`` 1 to 500 and ``flen_out`` 1 to 250, including back-to-back tiles of ``flen_in`` 19 under the 80-cycle rule
+     - BF16 ``flen_in`` 1 to 500 and ``flen_out`` 1 to 250, including back-to-back tiles of ``flen_in`` 16 (held to the 66-cycle rule) and 17
    * - ``comb_bf16`` ``test_bf16_streamed``
      - BF16 300 x 600, 700 x 130 and 200 x 1,024, streamed in passes of 8, 4 and 16 words per ``k``
    * - ``comb_bf16`` ``test_bf16_mean_specials``
@@ -361,6 +412,8 @@ Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chai
      - kill of a BF16 context in mid-interval while an INT8 context completes
    * - ``comb_bf16`` ``test_rate_int8``, ``test_rate_int8_short``, ``test_rate_bf16``
      - the steady-state rates in the table under `Array`_, without backpressure
+   * - ``comb_bf16`` ``test_rate_bf16_17``, ``test_rate_bf16_24``
+     - BF16 17 x 128 and 24 x 128 without backpressure, against ``4 * flen_in`` cycles per tile
    * - ``comb_chain`` ``test_chain_int8``
      - two chained INT8 intervals of one layer around a plain interval of another context, every hidden row read once
    * - ``comb_chain`` ``test_chain_reuse``
@@ -374,9 +427,9 @@ Three benches in ``dv/units/comb`` (``comb_unit``, ``comb_bf16`` and ``comb_chai
    * - ``comb_chain`` ``test_chain_kill_waiting``, ``test_chain_kill_at_hdone``, ``test_chain_kill_second``
      - kill while the half waits for the hidden rows, in the cycle after the report, and during the second pass: the half is released once, the context is idle within 1,500 cycles, the other context's results are exact
 
-The benches ``comb_unit_reduced``, ``comb_bf16_reduced`` and ``comb_chain_reduced`` run the same tests on the reduced sizes (``BW_SIZE_REDUCED``), all but the three rate tests. The bench takes the array shape from the port widths. ``make test`` runs ``comb_chain_reduced`` and ``comb_reduced``, which holds five tests of ``comb_unit_reduced`` (``test_smoke``, ``test_sizes``, ``test_hub_intervals``, ``test_kill`` and ``test_reset``). The other two take about nine minutes each and run outside CI with ``make bench-comb_unit_reduced`` and ``make bench-comb_bf16_reduced``.
+The benches ``comb_unit_reduced``, ``comb_bf16_reduced`` and ``comb_chain_reduced`` run the same tests on the reduced sizes (``BW_SIZE_REDUCED``), all but the five rate tests of ``comb_bf16``. The bench takes the array shape from the port widths. ``make test`` runs ``comb_chain_reduced`` and ``comb_reduced``, which holds five tests of ``comb_unit_reduced`` (``test_smoke``, ``test_sizes``, ``test_hub_intervals``, ``test_kill`` and ``test_reset``). The other two take about nine minutes each and run outside CI with ``make bench-comb_unit_reduced`` and ``make bench-comb_bf16_reduced``.
 
-The INT8 lane and the BF16 modules have benches of their own, each run by ``make test`` on the simulator. Expected values come from the integer, binary32 and BF16 functions of the reference model (``dv/model``). The bound checker ``dv/checkers/bw_comb_farray_checker.sv`` checks that operands enter the array and every cluster at most once every four cycles (a faster feed would mix the phases of two ``k``), that every row read returns a row two cycles later, and that no row is valid in reset.
+The INT8 lane, the BF16 modules of the input stage and the array have benches of their own, each run by ``make test`` on the simulator. Expected values come from the integer, binary32 and BF16 functions of the reference model (``dv/model``). Bench ``comb_cluster`` drives ``bw_comb_array`` directly, with the byte schedule of `BF16 clusters`_ and the readout times of the sequencer. The bound checker ``dv/checkers/bw_comb_cluster_checker.sv`` checks that a cluster starts a ``k`` at most once every four cycles (a faster feed would overwrite a held operand before its second term), that its adder never takes two terms in one cycle, that every row read returns a row two cycles later and that no row is valid in reset.
 
 .. list-table::
    :header-rows: 1
@@ -391,38 +444,68 @@ The INT8 lane and the BF16 modules have benches of their own, each run by ``make
      - 6,000 INT8 elements at one per cycle with and without MEAN, counts of 0, sums at the INT32 limits, random and edge ``agg_mult`` and ``agg_shift`` (two thirds of the shifts chosen to leave the result inside the INT8 range)
    * - ``comb_flane`` ``test_lane``
      - 6,000 elements with and without MEAN, counts of 0, NaN, infinities, subnormals and BF16 ties
-   * - ``comb_farray`` ``test_tiles``
-     - back-to-back tiles of ``flen_in`` 20, 33, 128 and 20, read at the INT8 readout times
-   * - ``comb_farray`` ``test_gaps_specials``
+   * - ``comb_cluster`` ``test_tiles``
+     - BF16 tiles of ``flen_in`` 17, 33, 128, 17, 1 and 2 back to back at the 66-cycle rule, joined, read at the BF16 readout times
+   * - ``comb_cluster`` ``test_gaps_specials``
      - gaps between ``k``, NaN, infinities, signed zeros and subnormal operands
-   * - ``comb_farray`` ``test_reset``
-     - reset in the middle of a tile and a new tile in the first cycle after reset, from a random initial state
+   * - ``comb_cluster`` ``test_split_formats``
+     - split pairs: BF16 on the top pair beside INT8 on the bottom pair, then BF16 on both after a quiet change of the bottom pair's format
+   * - ``comb_cluster`` ``test_format_change``
+     - INT8, BF16 and INT8 tiles on the joined array with a quiet change of format between them
+   * - ``comb_cluster`` ``test_reset``
+     - reset in the middle of a BF16 tile and a new tile in the first cycle after reset
 
-Flip-flops
-----------
-
-``make synth`` counts 714,148 flip-flops in bw_comb, 208,270 um2 of its 1,017,712 um2 (the macros take 537,718 um2). The accumulators of the INT8 processing elements (2,048 x 32 bits), the binary32 accumulators of the BF16 clusters (2,048 x 32 bits) and the activation and weight registers passed between processing elements (2,048 x 16 bits) account for about 164,000 of them. They stay in flip-flops because every one is read or written in every cycle of a tile. The rest, among them the skew registers, the row selectors of the readout and the duplicated input stages of the two sides, has not been broken down from the report, so it is not known how much of it a RAM behind the wrappers could hold.
-
-Not built
+Synthesis
 ---------
 
-The following part of the architecture is not built in this version:
+``make synth UNIT=bw_comb`` synthesizes the unit alone at full size with the port budgets. It was run twice on this design. The first run counted 510,225 flip-flops (719,054 for the design with a separate BF16 array) and a worst setup slack of -277.2 ps at 425 MHz on 16,493 endpoints, worst on the INT8 accumulate of an element, where one first flag gated the adder inputs of all 32 bits, then on the cluster adder's last stage (-265 ps) and on the operand select into its product stage (-195 ps). The element now keeps a copy of the first flag per byte and selects after the add, and the cluster registers its selected operands. The second run, on the design as it stands, counts 536,413 flip-flops, against a budget of 400,000, and a worst slack of -275.8 ps on 10,383 endpoints. The breakdown below is read from the instance names of that netlist.
 
-* Split mode of the BF16 array. BF16 intervals always run joined, and an INT8 interval of another context waits while a BF16 interval holds the arrays.
+.. list-table::
+   :header-rows: 1
 
-Known weaknesses:
+   * - Part
+     - Flip-flops
+   * - processing elements: accumulators, results, products or held BF16 operands, operands and flags
+     - 210,926
+   * - cluster adders (512 x 165)
+     - 84,480
+   * - cluster operand and accumulator operand registers (512 x 64)
+     - 32,768
+   * - cluster term schedule
+     - 9,580
+   * - skew registers of both pairs
+     - 38,460
+   * - row readout of both ports
+     - 20,490
+   * - two input stages
+     - 94,958
+   * - two sequencers with their tile outputs
+     - 29,771
+   * - interval tables and the rest of the two sides
+     - 7,758
+   * - weight buffer tags and loaders
+     - 7,165
+
+Every element register is read or written in every cycle of a tile and stays in flip-flops. The input stages are the largest part that is not, and moving their staging behind the RAM wrappers, as well as cutting the interval tables to the fields they use, has not been done. In the second run the element accumulate fails by up to 53 ps in a few elements (synthesis builds the 32-bit add as a ripple carry chain of about 2.0 ns), and the cluster fails in the product stage of ``bw_agg_float`` itself (from the registered operands to ``term_reg``, -275.8 ps on 7,010 endpoints) and in its last stage (``stage_b_magnitude_reg`` to ``sum_reg``). The operand select is no longer on a failing path. The stages of ``bw_agg_float`` are shared with ``bw_agg`` and were not changed.
+
+Known weaknesses
+----------------
+
 
 * Each side has its own input stage, so the 32 INT8 and 32 BF16 lanes, the two dividers, the delay RAM and the activation banks (2 x 32 x 2,048 x 16 bits) are there twice. The sum FIFO of the tile output (64 rows of 2,048 bits) is also there twice. The area has not been measured.
 * A change of mode costs at least 128 cycles without issue. A side that waits long for its input slot, or whose stream stalls, can make the array change mode often, each time at that cost.
-* A tile starts only with room for 32 rows in its tile output. Back-to-back joined tiles shorter than about 100 cycles (``flen_in`` from 66 to about 100) therefore wait for the previous tile's rows to leave, which the older rule did not. No rate test covers these lengths.
+* A tile starts only with room for 32 rows in its tile output. Back-to-back joined tiles shorter than about 100 cycles (``flen_in`` from 66 to about 100 in INT8, 17 to about 33 in BF16) therefore wait for the previous tile's rows to leave. No INT8 rate test covers these lengths, and the BF16 tests at 17 and 24 fail (see the rate table).
+* With one output tile (``flen_out`` of 64 or less) the input stage, at one block of 32 elements per cycle, can be slower than the array. INT8 80 x 64 needs 96 input cycles per group against 84 array cycles, about 1,707 MACs per cycle by count (not measured), and the same holds for any ``flen_in`` that is not a multiple of 32 at that width.
 * A side waiting in split mode for its input slot still holds its pair, so the other side runs at half rate until the mode changes.
-* An interval's array time has a floor of 66 cycles per tile (80 in BF16), so layers with ``flen_in`` below 66 (20 in BF16) run below peak.
+* An interval's array time has a floor of 66 cycles per tile (17 ``k`` in BF16), so layers with ``flen_in`` below 66 (17 in BF16) run below peak.
 * While a chained layer keeps one half between its passes and the other half holds a second interval, ``bw_pipe`` cannot offer a third, so aggregation of the next interval waits for the hidden-row report. A layer whose two matrices each fill a weight half leaves no half for another context's preload until the layer ends.
 * A chained interval waits for ``s_hdone_valid`` without a time limit. Only a kill of its owner ends the wait, so a missing report from ``bw_post`` holds a half until software aborts the context.
 * A matrix of three or more passes is reloaded for every group of 32 vertices, which costs ``flen_in * flen_out`` bytes of reads per group.
 * Each loader keeps at most 64 beats in flight. A load of 500 x 128 is 1,008 beats, so at a 170-cycle round trip it needs about 2,700 cycles by count (not measured). It is hidden only when the previous interval computes at least that long.
 * The tile output sends one beat per cycle at most and keeps the 66-cycle rule per tile, so ``flen_in`` between 32 and 66 is limited by the array, not by ``bw_post``.
-* The BF16 clusters are a second array beside the INT8 processing elements, with their own 16-bit operand links and multipliers, instead of a mode of the INT8 elements. The input stage also keeps 32 BF16 lanes beside the 32 INT8 lanes, and the activation banks are 16 bits wide for both formats. This costs area that has not been measured.
-* The cluster schedule relies on the four-cycle latency of ``bw_agg_float``, the BF16 lane of ``bw_agg``. If that latency changes, the accumulator write no longer meets the next term of the same accumulator, and bench ``comb_farray`` fails.
+* The input stage keeps 32 BF16 lanes beside the 32 INT8 lanes, and the activation banks are 16 bits wide for both formats.
+* A change of format on a pair costs at least 128 cycles without an issue to that pair, as a change of mode does. Intervals of two formats that alternate on one side of a joined array pay it at every interval.
+* The adders of the clusters are clocked while INT8 runs. Their operand selects are low then, so their inputs hold still, but their registers are not gated.
+* The cluster schedule relies on the four-cycle latency of ``bw_agg_float``, the BF16 lane of ``bw_agg``. If that latency changes, the accumulator write no longer meets the next term of the same accumulator, and bench ``comb_cluster`` fails.
 * The binary32 multiplier decides the flush after rounding with an unbounded exponent. The reference model rounds on the subnormal grid first, so the two can differ for an exact product within half a subnormal step below ``2^-126``. No test reaches that case.
 * Timing at 425 MHz has not been checked by synthesis. The widest single-stage operations are the 65-bit adds of the input stage and the 1,024-bit byte shifter of the row slicer.
