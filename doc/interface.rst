@@ -559,18 +559,20 @@ When a work unit retires, the reserved beats are cut to the sum of ``B`` over th
 
 Waiting reads do not keep a read of another context out of the entries of their requester. When all 4 entries of a requester at a port hold reads that wait for their buckets and the requester offers a read of a context that does not wait, one of the waiting reads at that port is issued anyway, so that the offered read can be taken. Such a read is charged like any other and leaves its context in debt. With the port taking a request every cycle and ``AGING`` of at least 100, the offered read issues within 100 cycles. A read of another context that the requester queues behind a waiting read still waits for it.
 
-In every span of ``T`` cycles, a read-limited context's read beats at the ports never exceed ``depth + rate * T / 16`` (``T`` a multiple of 16, within one open period of the context), with ``depth`` replaced by the largest ``B`` when a work unit exceeds the depth, and plus the beats of waiting reads issued for another context as above (at most one read per port for each read of another context that found every entry of its requester at that port waiting). A context that is closed and opened again starts with full buckets, so a span that holds the close may carry up to one more ``depth``. A work unit of a read-limited context ends its turn and closes its interval when the beats left after it, free and held together, are fewer than ``K = min(depth, floor((388 + (64 * S + 6) * cap) / 64) + 16)``, the need of the largest work unit its layer can have. Otherwise its interval stays open and ``K`` beats are held for the next work unit: a dispatch that leaves the interval open reserves ``B + K`` when no beats are held yet and ``B`` when they are. The next work unit of an open interval is dispatched from the held beats without the free-beat test, because ``K`` covers its bound, and descriptor, colptr, weight and bias reads cannot take held beats. When the interval closes, the reserved beats are cut to the sum of ``B`` over the context's work units in flight, the unit that closed it included, and the held beats return to the free beats. A read-limited turn therefore never waits for its bucket with an interval open. A turn whose next work unit cannot be reserved has no interval open, and it ends without a dispatch, so the other contexts are served while its bucket refills. The free beats of a context whose read rate is 0 are unlimited, and its work units reserve nothing.
+In every span of ``T`` cycles, a read-limited context's read beats at the ports never exceed ``depth + rate * T / 16`` (``T`` a multiple of 16, within one open period of the context), with ``depth`` replaced by the largest ``B`` when a work unit exceeds the depth, and plus the beats of waiting reads issued for another context as above (at most one read per port for each read of another context that found every entry of its requester at that port waiting). A context that is closed and opened again starts with full buckets, so a span that holds the close may carry up to one more ``depth``. A work unit of a read-limited context ends its turn and closes its interval when the beats left after it, free and held together, are fewer than ``K = min(depth, floor((388 + (64 * S + 6) * cap) / 64) + 16)``, the need of the largest work unit its layer can have. Otherwise its interval stays open and ``K`` beats are held for the next work unit: a dispatch that leaves the interval open reserves ``B + K`` when no beats are held yet and ``B`` when they are. The next work unit of an open interval is dispatched from the held beats without the free-beat test, because ``K`` covers its bound, and descriptor, colptr, weight and bias reads cannot take held beats. When the interval closes, the reserved beats are cut to the sum of ``B`` over the context's work units in flight, the unit that closed it included, and the held beats return to the free beats. A turn whose next work unit cannot be reserved and that has no interval open ends without a dispatch, so the other contexts are served while its bucket refills.
+
+There is one exception, for an interval that has no rows yet because it holds only hub pieces before the hub's last piece. While no other context is eligible, a work unit that leaves fewer than ``K`` beats in such an interval does not close it. Its held beats are released as on a close, nothing more is held, and the turn waits for its bucket with the interval open, each later work unit being dispatched by the free-beat test. Closing would give every piece an interval and a half of its own, so a context alone would have no more than two pieces in flight. Once another context is eligible, or the interval gains rows, the next work unit of the turn follows the rule above and closes the interval when it leaves fewer than ``K`` beats. A read-limited turn therefore waits for its bucket with an interval open only in this case, and after another context becomes eligible for at most the refill of one work unit's need, ``min(B + 8, depth) * 16 / rate`` cycles. The free beats of a context whose read rate is 0 are unlimited, and its work units reserve nothing.
 
 A context whose write bucket level is below zero is skipped. Its bursts are never held, so the write rate is kept between work units.
 
-A context with a write rate (``WR_TB`` bits 5..0 not zero) opens an interval only while neither aggregation-buffer half holds an earlier interval of its own, so it never holds both halves. Its output writes are paced by its write bucket and can keep its interval in a half for a long time, and the other half then stays open to the other contexts. A context without a write rate may hold both halves.
+A context with a write rate (``WR_TB`` bits 5..0 not zero) or a read rate opens an interval only while neither aggregation-buffer half holds an earlier interval of its own that has rows. Its output writes, or its weight reads, are paced by its buckets and can keep its interval in a half for a long time, and the other half then stays open to the other contexts. An interval that holds only hub pieces before the hub's last piece has no rows (its last work unit's ``END_VERTEX`` equals the interval base). It is released without combination once its work units retire, so it does not count, and a rate-limited context can hold both halves only while one of them holds such an interval. A context without either rate may hold both halves.
 
 While a context is closed, its read and write bucket levels are held at their depths and it has no reserved beats. A context is therefore opened, and reopened after an abort or a fault, with both buckets full, whatever debt it had when it was killed.
 
 Share error and wait bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Let ``C`` be the largest charge of one work unit (the aggregation estimate of ``cap`` terms, or the combination estimate of one group of 32 vertices if that is larger), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). A retire correction lowers a context's deficit after the dispatch, so ``k`` grows by the corrections of context ``c`` that are collected and not yet applied when it dispatches, or that arrive before it dispatches again, divided by ``w_c * Q``. A correction is applied at the context's next turn start. A correction is the measured cycles beyond twice the estimate, so a unit of measured time ``m`` adds at most ``(m - 2 * e) / (w_c * Q)`` rounds, ``e / (w_c * Q)`` fewer than a charge of its whole measured time beyond the estimate, and none while ``m`` is at most ``2 * e``. The formulas for the share error and the wait bound in charge are unchanged. The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight, with every unit taking the engine cycles of its charge. A unit that takes longer, because its rows miss on a slow or shared memory, lengthens the wait by the difference, and only the part beyond twice its estimate is charged to its context afterwards. A context held by its in-flight limit, waiting for its read bucket, or waiting for a half that holds its own interval, is not backlogged for this bound. The engine time owed ahead of a newly backlogged context is at most the sum over the other contexts of the most they may owe (their limit plus two charges, or three charges, see `Work units and scheduling`_), or ``D * C``, whichever is smaller. Owed time counts a unit after its row pass at half where the conditions above hold, so in engine cycles this holds at the resident rate, and with rows in one bank pair the owed part of those units takes up to twice as long. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64, and each context's share must lie within 5% of its weight share (relative, so a weight-1 context of eight weighted 1,1,1,1,2,2,4,4 must get 5.94% to 6.56% of the edges).
+Let ``C`` be the largest charge of one work unit (the aggregation estimate of ``cap`` terms, or the combination estimate of one group of 32 vertices if that is larger), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). A retire correction lowers a context's deficit after the dispatch, so ``k`` grows by the corrections of context ``c`` that are collected and not yet applied when it dispatches, or that arrive before it dispatches again, divided by ``w_c * Q``. A correction is applied at the context's next turn start. A correction is the measured cycles beyond twice the estimate, so a unit of measured time ``m`` adds at most ``(m - 2 * e) / (w_c * Q)`` rounds, ``e / (w_c * Q)`` fewer than a charge of its whole measured time beyond the estimate, and none while ``m`` is at most ``2 * e``. The formulas for the share error and the wait bound in charge are unchanged. The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight, with every unit taking the engine cycles of its charge. A unit that takes longer, because its rows miss on a slow or shared memory, lengthens the wait by the difference, and only the part beyond twice its estimate is charged to its context afterwards. The wait in cycles also grows by the refill that a read-limited turn, alone until then on an interval of hub pieces, may need before it can close that interval (see `Read reservation`_). A context held by its in-flight limit, waiting for its read bucket, or waiting for a half that holds its own interval, is not backlogged for this bound. The engine time owed ahead of a newly backlogged context is at most the sum over the other contexts of the most they may owe (their limit plus two charges, or three charges, see `Work units and scheduling`_), or ``D * C``, whichever is smaller. Owed time counts a unit after its row pass at half where the conditions above hold, so in engine cycles this holds at the resident rate, and with rows in one bank pair the owed part of those units takes up to twice as long. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64, and each context's share must lie within 5% of its weight share (relative, so a weight-1 context of eight weighted 1,1,1,1,2,2,4,4 must get 5.94% to 6.56% of the edges).
 
 Layers of one context run in order. The first work unit of a layer is dispatched only after the previous layer of that context has completed (every output write acknowledged), so a layer may read the previous layer's output. Layers of different contexts overlap freely.
 

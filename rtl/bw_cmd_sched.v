@@ -140,6 +140,7 @@ module bw_cmd_sched #(
   reg        [`BW_VTX_W-1:0] iv_base_reg;
   reg        [          1:0] hold_reg         [     0:1];
   reg        [    CTX_W-1:0] half_owner_reg   [     0:1];
+  reg        [          1:0] half_rows_reg;
 
   reg                        out_valid_reg;
   reg        [    CTX_W-1:0] out_ctx_reg;
@@ -214,10 +215,12 @@ module bw_cmd_sched #(
       assign avail_of[g] = pend_here ? avail_less : avail_raw;
       assign resv_ok[g] = !rd_limited[g] || (pend_here ? fits_less : fits_raw);
 
-      // A write-limited context holding a half waits for it before it opens another interval
-      wire owns_half = ((half_owner_reg[0] == g) && !half_ok[0]) ||
-                       ((half_owner_reg[1] == g) && !half_ok[1]);
-      assign half_wait[g] = wr_limited[g] && owns_half;
+      // A rate-limited context holding a half with rows waits for it before it opens another
+      // interval. An interval of hub pieces before the last has no rows and is released
+      // without combination, so it does not count.
+      wire owns_half = ((half_owner_reg[0] == g) && !half_ok[0] && half_rows_reg[0]) ||
+                       ((half_owner_reg[1] == g) && !half_ok[1] && half_rows_reg[1]);
+      assign half_wait[g] = (wr_limited[g] || rd_limited[g]) && owns_half;
       assign eligible[g] = q_valid[g] && !ctx_clear[g] && resv_ok[g] && !wr_debt[g] &&
                                  !held[g] && !half_wait[g] &&
                                  !(head_of[g][`BW_CMDQ_LAYER_FIRST] && layer_wait[g]);
@@ -275,7 +278,13 @@ module bw_cmd_sched #(
   wire [BEATS_W-1:0] keep = head[`BW_CMDQ_RD_KEEP];
   wire signed [AVAIL_W:0] avail_turn = avail_of[turn_reg];
   wire signed [AVAIL_W+1:0] avail_after = {avail_turn[AVAIL_W], avail_turn} - $signed({2'b0, beats});
-  wire resv_short = rd_limited[turn_reg] && (avail_after < $signed({2'b0, turn_short_reg}));
+
+  // Rows of the interval in a half, from the end vertex of its latest work unit
+  wire load_half = iv_open_reg ? iv_half_reg : half_pick;
+  wire [`BW_VTX_W-1:0] load_base = iv_open_reg ? iv_base_reg : head[`BW_CMDQ_FIRST_VERTEX];
+  wire load_rows = (head[`BW_CMDQ_END_VERTEX] != load_base);
+
+  wire resv_low = rd_limited[turn_reg] && (avail_after < $signed({2'b0, turn_short_reg}));
   wire resv_turn = resv_ok[turn_reg] || hold_valid_reg;
   wire barrier = head[`BW_CMDQ_LAYER_FIRST] && layer_wait[turn_reg];
 
@@ -296,6 +305,15 @@ module bw_cmd_sched #(
   // A held turn with an open interval can end only with a load that closes the interval, so
   // it takes one more work unit once another context waits
   wire held_stop = held_now && !(iv_open_reg && others_waiting);
+
+  // A read-limited context alone keeps an interval without rows (hub pieces before the last)
+  // open past its keep threshold and waits for its bucket in the turn, because closing it
+  // would make every piece wait for a half of its own. The next work unit after another
+  // context turns eligible closes the interval, and so does a load that cannot hold beats
+  // while a cut is pending.
+  wire keep_alone = !others_waiting && !load_rows;
+  wire resv_short = (resv_low && !keep_alone) ||
+                    (rd_limited[turn_reg] && !hold_valid_reg && cut_pend_reg && others_waiting);
   wire can_go   = in_turn && q_valid[turn_reg] && turn_fresh_reg && positive && !barrier &&
                     !held_stop &&
                     resv_turn && (!out_valid_reg || out_ready) &&
@@ -332,11 +350,13 @@ module bw_cmd_sched #(
 
   wire opened = out_valid_reg && out_ready && out_iv_first_reg;
 
+
   // Beats held for the next work unit of a read-limited open interval
   wire stays_open = !(end_turn || head[`BW_CMDQ_GRID_END]);
-  wire hold_take = can_go && rd_limited[turn_reg] && stays_open && !hold_valid_reg;
+  wire hold_take = can_go && rd_limited[turn_reg] && stays_open && !resv_low && !hold_valid_reg &&
+                   !cut_pend_reg;
   wire idle_taken = !can_go && !refill_wait && idle_end;
-  wire hold_drop = hold_valid_reg && ((can_go && !stays_open) || idle_taken);
+  wire hold_drop = hold_valid_reg && ((can_go && (!stays_open || resv_low)) || idle_taken);
   wire [BEATS_W-1:0] beats_held = beats + keep;
 
   // Turn start sum. A turn that ended with credit left (debt or the in-flight limit) gets no
@@ -464,6 +484,7 @@ module bw_cmd_sched #(
       hold_reg[1]   <= 2'd0;
       half_owner_reg[0] <= {CTX_W{1'b0}};
       half_owner_reg[1] <= {CTX_W{1'b0}};
+      half_rows_reg <= 2'b00;
       for (c = 0; c < NCTX; c = c + 1) begin
         deficit_reg[c] <= {DEF_W{1'b0}};
         pend_reg[c]    <= {CORR_W{1'b0}};
@@ -605,7 +626,8 @@ module bw_cmd_sched #(
             out_entry_reg    <= head;
             out_iv_first_reg <= !iv_open_reg;
             out_iv_close_reg <= end_turn || head[`BW_CMDQ_GRID_END];
-            out_half_reg     <= iv_open_reg ? iv_half_reg : half_pick;
+            out_half_reg     <= load_half;
+            half_rows_reg[load_half] <= load_rows;
             out_iv_base_reg  <= iv_open_reg ? iv_base_reg : head[`BW_CMDQ_FIRST_VERTEX];
             if (!iv_open_reg) begin
               iv_half_reg <= half_pick;

@@ -296,14 +296,42 @@ The scheduler also keeps, per context, the sum of ``RD_BEATS`` over the work uni
 
 A load of a read-limited context that leaves fewer beats than the layer's keep threshold ``K`` (``RD_KEEP``, the need of the largest work unit the layer can have), free and held together, carries ``IV_CLOSE`` and ends the turn. A load that leaves the interval open holds ``K`` beats for the next work unit. The first such load of an interval reports ``RD_BEATS + K`` on ``m_resv_*``, and the scheduler keeps the held beats in ``hold_beats_reg`` and in the context's sum of reserved beats, so a retire report's refund leaves them reserved. The next work unit of the interval is loaded from the held beats without the test of ``rd_avail``. It stays open only when ``rd_avail`` still covers its own bound, so the held beats carry over unchanged, and otherwise it closes the interval. The load that closes the interval marks a cut. In the first cycle after it without a retire to refund, the scheduler sends the context's sum of reserved beats less the held beats on ``m_refund_*``, and ``bw_marb`` cuts the reserved beats to it. The held beats then return to the free beats, and the context's own descriptor, colptr and weight reads, which cannot take held beats, go on.
 
-Held beats belong to the context in its turn and are dropped with its open interval (also when the turn ends without a load) and with a kill. A read-limited turn therefore never waits for its refill with an interval open. A turn whose head cannot be reserved has no interval open and ends without a dispatch.
+Held beats belong to the context in its turn and are dropped with its open interval (also when the turn ends without a load) and with a kill. A turn whose head cannot be reserved and that has no interval open ends without a dispatch.
+
+A load that would close an interval for want of beats leaves it open instead when no other context is eligible and the interval still has no rows (``END_VERTEX`` of the load equals the interval base, so the interval holds only hub pieces before the last). Such a load drops the held beats, which are cut as after a close, and holds none, so the next load of the interval waits in the turn for ``rd_avail`` to cover its need. A hold is not taken while a cut is pending, and a load that finds a cut pending while another context is eligible closes the interval, so a cut is never overwritten and the turn never waits with an interval open for that reason. Once another context is eligible, the next load closes the interval by the keep rule.
+
+Without this, a context alone on a hub at ``WU_CAP`` 16 closed an interval after every one or two pieces, because ``B + K`` of a piece of 15 BF16 rows of ``flen_in`` 100 is 181 of a depth of 256. With a write or read rate it then waited for its own half (see `Intervals and halves`_), so each interval went through the whole pipeline before the next one opened. Release probe seed 127 showed this in its last 31,000 cycles, with the context alone and pieces dispatched two at a time about every 700 cycles on ports of up to 381 cycles of latency. Before that, with six contexts running, the same context was eligible but waited for its turn most of the time, because every turn of a read-limited context of this shape ends after one or two pieces (the keep rule) while the other contexts' turns run their whole credit. A trace of the seed counted about 51,800 of the first 100,000 cycles eligible without a turn and about 36,600 waiting for its own half, most of the latter after cycle 60,000.
+
+Completion bound of a read-limited layer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level tests bound the time of a read-limited layer that runs alone by its rates. A work unit is dispatched once the free beats reach its need ``n = min(B + 8, depth)``, and the free beats rise by ``rate`` every 16 cycles while they are below the level. Descriptor, weight and bias reads are not reserved and take their beats from the level as they issue: one descriptor beat, ``ceil(flen_in * flen_out * esize / 64)`` weight beats and ``ceil(4 * flen_out / 64)`` bias beats. If every beat a layer may reserve or read had to come from the refill, the bucket would admit the whole layer after
+
+.. code-block:: text
+
+   R = max(0, sum(n) + other reads - depth) * 16 / rate
+
+cycles, the first ``depth`` beats being in the full bucket at the doorbell. The layer itself cannot finish faster than on an unlimited context, so the bound is its solo time there plus ``R``. A unit whose rows hit returns its unused beats at its retire, so a layer is within the bound unless dispatch waits on something other than its bucket, such as a half of its own or turns of other contexts. The tests cut the layer into work units as the interface specification does (cap, 64 vertices, combination groups, ``V_MAX`` cells and hub pieces) to form ``sum(n)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``make test``, ``top_release``)
+     - Shape
+     - Bound
+   * - ``test_reopened_limited_hub_pieces``
+     - rate 8, depth 256, write rate 8, ``WU_CAP`` 16, aborted and reopened beside two running contexts, then a BF16 MAX layer of 46 vertices with two hubs of 1,100 in-edges, ``flen_in`` 100, on the port timing of release probe seed 127
+     - solo time plus ``R``
+   * - ``test_example_context_rows_miss``
+     - the requirements' context (rate 8, depth 512), an INT8 ``SUM_COEF`` layer of ``flen_in`` 500 with self loops whose rows are each read once, on a fixed 170-cycle memory
+     - solo time plus ``R``
 
 Intervals and halves
 ~~~~~~~~~~~~~~~~~~~~
 
 At most one interval is open, and it belongs to the context in its turn. The first load after a close is ``IV_FIRST`` and needs a free half. Half 0 is taken when it is free, otherwise half 1. ``IV_BASE`` is the first vertex of that work unit. A load carries ``IV_CLOSE`` when it ends the turn or ends a ``V_MAX`` cell, and therefore always when it carries ``LAYER_LAST``. An interval's rows lie in one cell and start at or after ``IV_BASE``, so every row offset is below ``V_MAX``.
 
-The scheduler records the context that opened each half. A context with a write rate (``cfg_wr_rate`` not zero) waits for a half of its own while a half it opened is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves while its output writes drain at its write rate. It is not backlogged while it waits, as for the read bucket. A context without a write rate may hold both halves, so a tenant alone still overlaps the aggregation of one interval with the combination of the previous one. A read-limited context can therefore open a second interval while its first waits in ``bw_comb`` for weights read at its rate, because its bucket can refill to a unit's need before those reads are done (see `Not done`_).
+The scheduler records the context that opened each half and whether that half's interval has rows, from the ``END_VERTEX`` of its latest load. A context with a write rate or a read rate (``cfg_wr_rate`` or ``cfg_rd_rate`` not zero) waits for a half of its own while a half it opened has rows and is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves with rows while its output writes drain at its write rate or its weights arrive at its read rate. It is not backlogged while it waits, as for the read bucket. An interval of hub pieces before the last has no rows and is released without combination, so it does not hold the context back. A context without either rate may hold both halves, so a tenant alone still overlaps the aggregation of one interval with the combination of the previous one.
 
 ``m_ivopen_*`` is driven in the cycle the ``IV_FIRST`` work unit is taken. The half is then not used for three cycles, so ``half_free`` may take up to three cycles to fall, and a half held by the dispatch register is never given to a second interval.
 
@@ -454,7 +482,8 @@ Not done
 * The reservation can be starved by the same context's own weight and colptr reads, which take every beat as it refills while the work unit waits for its whole need. Only that context is slowed. While beats are held for an open interval, the same reads wait instead, for at most the rest of that interval.
 * Because the keep threshold is the need of the layer's largest work unit, a read-limited context whose units are cut by the bucket closes its interval with nearly every work unit, so its intervals hold one work unit each.
 * The in-flight floor of 4,096 cycles is a constant of the RTL, not a register.
-* A read-limited context may hold both halves, one of them with an interval that waits in ``bw_comb`` for its weights. Keeping it to one half, as a write-limited context is kept, passed the unit bench but was not run on the top-level benches with read-limited contexts, so it is not in this design.
+* A read-limited context that shares the block gets a turn once per round, and each turn of a layer whose work units are near the depth ends after one or two units by the keep rule, while the other contexts' turns run their whole credit. Such a context can fall far below its weight share of charge, and its layer time then follows the other contexts' turns, not its rates. The wait bound, which counts such a context as waiting for its bucket, does not cover it. A turn that resumes ahead of the rotation once the bucket refills was considered and not built, because it changes the wait bound of the other contexts.
+* A read-limited context is kept to one half with rows, so its intervals are no longer overlapped with each other's combination. Its layers take longer where combination or weights, rather than its bucket, set the pace.
 * Counting a unit at half after its row pass moves the loads of the next interval by a few hundred cycles on the target layer, and the port-utilization target stays out of reach, because ``bw_edge`` makes one row pass after another and the passes of units whose rows hit leave the ports idle (see `Target layer`_). A row pass of units not yet dispatched, or ahead of the scan, is not built.
 * The half rests on the resident rate of gather beats, which is not a worst case. Rows that share one bank pair of the input buffer, and a run of one term ahead of a longer run, give one term per beat, so such a unit takes up to twice what it counts. Layers whose sources span several windows or whose rows cannot pair (for example ``flen_in`` 100, where every run can be one term) do not count half.
 * ``test_retire_correction`` of the unit bench still expects the rule before this design (units of twice their estimate charged their whole measured time), which now charges them their estimate, so it fails until its expectations follow the revised rule and is listed as a known failure of ``unit_cmd``.

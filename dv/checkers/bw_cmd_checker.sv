@@ -56,7 +56,8 @@ module bw_cmd_checker (
     input logic [          `BW_CTX_W-1:0] rows_ctx,
     input logic [       `BW_CHARGE_W-1:0] rows_half,
     input logic                           done_valid,
-    input logic [          `BW_CTX_W-1:0] done_ctx
+    input logic [          `BW_CTX_W-1:0] done_ctx,
+    input logic [           `BW_NCTX-1:0] sched_eligible
 );
 
   localparam int NCTX = `BW_NCTX;
@@ -171,14 +172,30 @@ module bw_cmd_checker (
     end
   end
 
-  ivopen_write_limited_one_half :
+  // Note whether each half's interval has rows, from the end vertex of its latest work unit
+  logic [1:0] half_rows;
+  logic       wu_half;
+  logic       wu_rows;
+  assign wu_half = m_wu_info[`BW_WUI_HALF];
+  assign wu_rows = (wu_end_vertex != wu_iv_base);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_rows <= 2'b00;
+    end else if (m_wu_valid && m_wu_ready) begin
+      half_rows[wu_half] <= wu_rows;
+    end
+  end
+
+  ivopen_limited_one_half :
   assert property (@(posedge clk) disable iff (!rst_n)
-        m_ivopen_valid && (cfg_wr_rate[wu_ctx*6+:6] != 6'd0) |->
-        !(half_held[!m_ivopen_half] && (half_ctx[!m_ivopen_half] == wu_ctx)))
+        m_ivopen_valid &&
+        ((cfg_wr_rate[wu_ctx*6+:6] != 6'd0) || (cfg_rd_rate[wu_ctx*6+:6] != 6'd0)) |->
+        !(half_held[!m_ivopen_half] && (half_ctx[!m_ivopen_half] == wu_ctx) &&
+          half_rows[!m_ivopen_half]))
   else begin
     failures++;
-    $error("bw_cmd: write-limited context %0d opened half %0d while it holds the other", wu_ctx,
-           m_ivopen_half);
+    $error("bw_cmd: rate-limited context %0d opened half %0d while it holds the other with rows",
+           wu_ctx, m_ivopen_half);
   end
 
   ivopen_all_firsts :
@@ -528,6 +545,8 @@ module bw_cmd_checker (
 
   // Beats held for the next work unit, from a read-limited load that leaves its interval open
   // (seen on the dispatch register in the next cycle) to the load that closes it
+  logic signed [31:0] avail_seen;
+  logic signed [31:0] avail_last;
   logic               hold_model;
   logic [`BW_CTX_W-1:0] hold_ctx;
   logic [       31:0] hold_beats;
@@ -537,10 +556,18 @@ module bw_cmd_checker (
   logic [       31:0] load_beats_seen;
   logic               load_limited_seen;
   logic               load_held_seen;
+  logic               load_others_seen;
   logic               load_opens_hold;
+  logic               load_short_seen;
+  logic signed [31:0] load_left_seen;
 
+  // Beats left free and held after the load. A load that leaves fewer than its keep threshold
+  // keeps the interval open only while no other context is eligible, and then holds nothing.
+  assign load_left_seen  = avail_last + (load_held_seen ? signed'(hold_beats) : 0) -
+                           signed'(load_beats_seen);
+  assign load_short_seen = load_left_seen < signed'(load_keep_seen);
   assign load_opens_hold = load_seen && load_limited_seen && !load_held_seen &&
-                           !m_wu_info[`BW_WUI_IV_CLOSE];
+                           !m_wu_info[`BW_WUI_IV_CLOSE] && (m_resv_beats != load_beats_seen);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -548,12 +575,14 @@ module bw_cmd_checker (
       load_seen  <= 1'b0;
     end else begin
       load_seen <= out_load;
+      avail_last <= avail_seen;
       if (out_load) begin
         load_ctx_seen     <= turn_ctx;
         load_keep_seen    <= 32'(head[turn_ctx][`BW_CMDQ_RD_KEEP]);
         load_beats_seen   <= 32'(head[turn_ctx][`BW_CMDQ_RD_BEATS]);
         load_limited_seen <= limited[turn_ctx];
         load_held_seen    <= hold_model && (hold_ctx == turn_ctx);
+        load_others_seen  <= |(sched_eligible & ~(NCTX'(1) << turn_ctx));
       end
       if (hold_model && clear[hold_ctx]) begin
         hold_model <= 1'b0;
@@ -562,13 +591,12 @@ module bw_cmd_checker (
         hold_model <= 1'b1;
         hold_ctx   <= load_ctx_seen;
         hold_beats <= load_keep_seen;
-      end else if (load_seen && m_wu_info[`BW_WUI_IV_CLOSE]) begin
+      end else if (load_seen && (m_wu_info[`BW_WUI_IV_CLOSE] || (load_held_seen && load_short_seen))) begin
         hold_model <= 1'b0;
       end
     end
   end
 
-  logic signed [31:0] avail_seen;
   logic        [31:0] need_expected;
   logic               held_load;
   always_comb begin
@@ -598,14 +626,21 @@ module bw_cmd_checker (
   end
 
   // A load that leaves a read-limited interval open keeps the need of the largest unit free and
-  // held together
+  // held together, unless no other context is eligible and the interval has no rows yet
   stay_open_rule: assert property (@(posedge clk) disable iff (!rst_n)
-      load_seen && load_limited_seen && !m_wu_info[`BW_WUI_IV_CLOSE] |->
-      $past(avail_seen) + (load_held_seen ? signed'(hold_beats) : 0) - signed'(load_beats_seen) >=
-      signed'(load_keep_seen))
+      load_seen && load_limited_seen && !m_wu_info[`BW_WUI_IV_CLOSE] &&
+      (load_others_seen || wu_rows) |-> !load_short_seen)
   else begin
     failures++;
     $error("bw_cmd: context %0d left its interval open with too few beats", load_ctx_seen);
+  end
+
+  // A hold opens only with the keep threshold free after the load
+  hold_open_rule: assert property (@(posedge clk) disable iff (!rst_n)
+      load_opens_hold |-> !load_short_seen)
+  else begin
+    failures++;
+    $error("bw_cmd: context %0d held beats it did not have free", load_ctx_seen);
   end
 
   need_rule: assert property (@(posedge clk) disable iff (!rst_n)
@@ -619,7 +654,9 @@ module bw_cmd_checker (
   // Every load reports its bound, and the held beats with it when it opens a hold
   reserve_report: assert property (@(posedge clk) disable iff (!rst_n)
       load_seen |-> m_resv_valid &&
-      (32'(m_resv_beats) == load_beats_seen + (load_opens_hold ? load_keep_seen : 0)))
+      ((32'(m_resv_beats) == load_beats_seen) ||
+       (load_limited_seen && !load_held_seen && !m_wu_info[`BW_WUI_IV_CLOSE] &&
+        (32'(m_resv_beats) == load_beats_seen + load_keep_seen))))
   else begin
     failures++;
     $error("bw_cmd: reservation of a load not reported");
@@ -694,5 +731,6 @@ bind bw_cmd bw_cmd_checker u_cmd_checker (
     .rows_ctx        (rows_ctx_reg),
     .rows_half       (rows_half_reg),
     .done_valid      (done_valid),
-    .done_ctx        (done_ctx)
+    .done_ctx        (done_ctx),
+    .sched_eligible  (u_sched.eligible)
 );
