@@ -4,6 +4,7 @@
 set logic_inputs_bw_agg {
   s_feat_dst_last
   s_feat_pair_dst_last
+  s_feat_pair_run_last
   s_feat_run_last
   s_pr_valid
 }
@@ -27,10 +28,13 @@ set logic_inputs_bw_cmd {
   s_ring_rsp0_valid
   s_ring_rsp1_tag
   s_ring_rsp1_valid
+  s_rows_info
+  s_rows_valid
 }
 set logic_inputs_bw_comb {
   m_rd_ready
   m_tile_ready
+  rd_avail
   s_cr_count
   s_cr_data
   s_cr_valid
@@ -55,6 +59,7 @@ set logic_inputs_bw_edge {
 set logic_inputs_bw_gather {
   m_feat_ready
   m_rd_ready
+  s_edge_info
   s_rsp0_tag
   s_rsp0_valid
   s_rsp1_tag
@@ -148,6 +153,11 @@ set logic_inputs_bw_post {
   s_wb0_valid
   s_wb1_valid
 }
+# s_ar_* comes from bw_marb's choice among its queued reads (m_ar0_* and m_ar1_*), a
+# priority, aging and bank pick over registered entries. A register at the port would
+# add a cycle to the two from request to AR that the interface specification states
+# (Throughput and latency) and would move the places behind AR that it names (Order of
+# requests at a port), so the choice keeps half of the period and bw_rob the other half.
 set logic_inputs_bw_rob {
   s_ar_addr
   s_ar_ctx
