@@ -58,7 +58,6 @@ module bw_cmd_plan (
   localparam [1:0] E_RUN = 2'd3;
 
   integer c;
-  integer lane;
   integer k;
   genvar g;
 
@@ -93,13 +92,9 @@ module bw_cmd_plan (
   reg [XW-1:0] extra_reg[0:NCTX-1];
 
   // Colptr block slots, 128 bytes each
-  reg [SLOTS-1:0] slot_busy_reg[0:NCTX-1];
-  reg [SLOTS-1:0] slot_two_reg[0:NCTX-1];
-  reg [SLOTS-1:0] slot_port_reg[0:NCTX-1];
-  reg [2*SLOTS-1:0] slot_arrived_reg[0:NCTX-1];
-  reg [1:0] tail_slot_reg[0:NCTX-1];
-  reg [BYTE_W-1:0] fetch_byte_reg[0:NCTX-1];
-  reg [BYTE_W-1:0] fetch_end_reg[0:NCTX-1];
+  wire [NCTX*SLOTS-1:0] slot_busy;
+  wire [NCTX*SLOTS-1:0] slot_ready_flat;
+  wire [NCTX*SLOTS-1:0] slot_port;
 
   reg [1:0] engine_reg;
   reg [CW-1:0] act_reg;
@@ -194,9 +189,7 @@ module bw_cmd_plan (
       wire [SW-1:0] st = saved_reg[g];
       wire [1:0] head = st[P_HEAD+:2];
       wire sampled = const_reg[g][K_SAMPLED];
-      wire          head_ready = slot_busy_reg[g][head] &&
-                                       (slot_arrived_reg[g][2*head +: 2] ==
-                                        (slot_two_reg[g][head] ? 2'd2 : 2'd1));
+      wire head_ready = slot_ready_flat[g*SLOTS+head];
       wire entries = (st[P_ENT+:25] != 25'd0) || !st[P_HAVE0];
       assign has_work[g] = st[P_XVALID] || st[P_END] || st[P_HUB] ||
                                  (entries && (sampled || head_ready));
@@ -231,15 +224,6 @@ module bw_cmd_plan (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [           5:0] d_rate = cfg_rd_rate[act_reg*6+:6];
   wire [    BYTE_W-1:0] d_start = {1'b0, act_desc[`BW_D_COLPTR]};
-
-  // The end of the colptr array is summed one cycle after the descriptor is selected, so the
-  // descriptor multiplexer and the adder sit in different cycles. The layer is not in LS_PLAN
-  // before the set-up ends, so no fetch reads the end in between.
-  reg                   end_pending_reg;
-  reg  [        CW-1:0] end_ctx_reg;
-  reg  [          31:0] end_start_reg;
-  reg  [          23:0] end_nv_reg;
-  wire [    BYTE_W-1:0] end_sum = {1'b0, end_start_reg} + {7'd0, end_nv_reg, 2'b00} + 33'd4;
 
   // Layer constants, dividers and limits
   wire [           3:0] d_agg_k;
@@ -282,38 +266,21 @@ module bw_cmd_plan (
   );
   wire [3:0] set_agg_k = const_reg[act_reg][51+:4];
 
-  // Colptr buffer, one RAM per response port
+  // Colptr buffer and block fetch
   wire [           5:0] ram_raddr = {act_reg, w_head_slot, w_cons[6]};
   wire                  ram_re;
-  wire [`BW_DATA_W-1:0] ram_rdata                                     [0:1];
-  reg  [           1:0] ram_we;
-  reg  [           5:0] ram_waddr                                     [0:1];
-
+  wire [2*`BW_DATA_W-1:0] ram_rdata;
+  wire [      NCTX-1:0] plan_on;
+  wire [      NCTX-1:0] fetch_on;
   generate
-    for (g = 0; g < 2; g = g + 1) begin : g_ram
-      wire [   2:0] tag = s_rsp_tag[g*3+:3];
-      wire [CW-1:0] ctx = s_rsp_ctx[g*CW+:CW];
-      always @* begin
-        ram_we[g]    = s_rsp_valid[g] && !s_rsp_err[g] && !ctx_clear[ctx] &&
-                               (lstate_reg[ctx] == LS_PLAN);
-        ram_waddr[g] = {ctx, tag[1:0], tag[2] | s_rsp_beat[g]};
-      end
-      bw_ram_1r1w #(
-          .WIDTH(`BW_DATA_W),
-          .DEPTH(64)
-      ) u_ram (
-          .clk  (clk),
-          .re   (ram_re),
-          .raddr(ram_raddr),
-          .rdata(ram_rdata[g]),
-          .we   (ram_we[g]),
-          .waddr(ram_waddr[g]),
-          .wdata(s_rsp_data[g*`BW_DATA_W+:`BW_DATA_W])
-      );
+    for (g = 0; g < NCTX; g = g + 1) begin : g_fetch_on
+      assign plan_on[g]  = (lstate_reg[g] == LS_PLAN);
+      assign fetch_on[g] = plan_on[g] && !const_reg[g][K_SAMPLED];
     end
   endgenerate
 
-  wire [`BW_DATA_W-1:0] beat = beat_port_reg ? ram_rdata[1] : ram_rdata[0];
+  wire [`BW_DATA_W-1:0] beat = beat_port_reg ? ram_rdata[`BW_DATA_W+:`BW_DATA_W] :
+                                                ram_rdata[0+:`BW_DATA_W];
   wire [31:0] entry = beat[w_cons[5:2]*32+:32];
 
   // Stage 2: cut the vertex stream
@@ -385,9 +352,7 @@ module bw_cmd_plan (
   );
 
   // Stage 1: take the next colptr entry or sample count
-  wire slot_ready = slot_busy_reg[act_reg][w_head_slot] &&
-                      (slot_arrived_reg[act_reg][2*w_head_slot +: 2] ==
-                       (slot_two_reg[act_reg][w_head_slot] ? 2'd2 : 2'd1));
+  wire slot_ready = slot_ready_flat[act_reg*SLOTS+w_head_slot];
   wire need_entry = (w_ent_left != 25'd0) || !w_have0;
   wire x_free = !w_x_valid || take_x;
   wire emit_block = emit_want && !emit_room;
@@ -404,6 +369,52 @@ module bw_cmd_plan (
   wire data_coming = beat_valid_reg || beat_pending_reg || slot_ready || k_sampled;
   wire leave = running && ((emit_want && !emit_room) ||
                              (!emit_want && !take_x && !(need_entry && data_coming)));
+
+  // Slots are started in the first set-up cycle, freed as their last entry is taken and
+  // dropped with the layer's last work unit
+  wire run_step = (engine_reg == E_RUN) && running && !leave;
+  wire fetch_start = (engine_reg == E_DIV) && div_first_reg;
+  wire fetch_drop = run_step && emit && emit_entry[`BW_CMDQ_LAYER_LAST];
+  wire fetch_free = run_step && s1_take && !k_sampled && s1_slot_end;
+
+  bw_cmd_plan_fetch #(
+      .SLOTS (SLOTS),
+      .BYTE_W(BYTE_W)
+  ) u_fetch (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctx_clear   (ctx_clear),
+      .ctx_stop    (ctx_stop),
+      .plan_on     (plan_on),
+      .fetch_on    (fetch_on),
+      .start_valid (fetch_start),
+      .start_ctx   (act_reg),
+      .start_byte  ({d_start[BYTE_W-1:6], 6'd0}),
+      .start_colptr(act_desc[`BW_D_COLPTR]),
+      .start_nv    (act_desc[`BW_D_NV]),
+      .drop_valid  (fetch_drop),
+      .free_valid  (fetch_free),
+      .free_ctx    (act_reg),
+      .free_slot   (w_head_slot),
+      .slot_busy   (slot_busy),
+      .slot_ready  (slot_ready_flat),
+      .slot_port   (slot_port),
+      .m_rd_valid  (m_rd_valid),
+      .m_rd_ready  (m_rd_ready),
+      .m_rd_ctx    (m_rd_ctx),
+      .m_rd_offset (m_rd_offset),
+      .m_rd_two    (m_rd_two),
+      .m_rd_tag    (m_rd_tag),
+      .s_rsp_valid (s_rsp_valid),
+      .s_rsp_ctx   (s_rsp_ctx),
+      .s_rsp_tag   (s_rsp_tag),
+      .s_rsp_beat  (s_rsp_beat),
+      .s_rsp_err   (s_rsp_err),
+      .s_rsp_data  (s_rsp_data),
+      .ram_re      (ram_re),
+      .ram_raddr   (ram_raddr),
+      .ram_rdata   (ram_rdata)
+  );
 
   // Fault on a decreasing entry
   reg fault_valid_reg;
@@ -449,109 +460,30 @@ module bw_cmd_plan (
 
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_busy
-      assign plan_busy[g] = (lstate_reg[g] != LS_NONE) || (slot_busy_reg[g] != {SLOTS{1'b0}}) ||
-                            q_valid[g] || stage_busy[g];
+      assign plan_busy[g] = (lstate_reg[g] != LS_NONE) ||
+                            (slot_busy[g*SLOTS+:SLOTS] != {SLOTS{1'b0}}) || q_valid[g] ||
+                            stage_busy[g];
     end
   endgenerate
-
-  // Pick a context with a colptr block to fetch, rotating
-  reg [  NCTX-1:0] fetch_want;
-  reg [  NCTX-1:0] fetch_two;
-  reg [2*NCTX-1:0] fetch_twice;
-  reg              fetch_any;
-  reg [    CW-1:0] fetch_ctx;
-  reg [    CW-1:0] fetch_pointer_reg;
-  reg [BYTE_W-1:0] fetch_after;
-  always @* begin
-    for (c = 0; c < NCTX; c = c + 1) begin
-      fetch_want[c] = !ctx_clear[c] && !ctx_stop[c] && (lstate_reg[c] == LS_PLAN) &&
-                            !const_reg[c][K_SAMPLED] &&
-                            (fetch_byte_reg[c] < fetch_end_reg[c]) &&
-                            !slot_busy_reg[c][tail_slot_reg[c]];
-      fetch_after = fetch_byte_reg[c] + 33'd64;
-      fetch_two[c] = !fetch_byte_reg[c][6] && (fetch_after < fetch_end_reg[c]);
-    end
-    fetch_twice = {fetch_want, fetch_want};
-    fetch_any   = |fetch_want;
-    fetch_ctx   = fetch_pointer_reg;
-    for (k = NCTX - 1; k >= 0; k = k - 1) begin
-      if (fetch_twice[{1'b0, fetch_pointer_reg}+k[CW:0]]) begin
-        fetch_ctx = fetch_pointer_reg + k[CW-1:0];
-      end
-    end
-  end
-
-  reg           rd_valid_reg;
-  reg  [CW-1:0] rd_ctx_reg;
-  reg  [  31:0] rd_off_reg;
-  reg           rd_two_reg;
-  reg  [   2:0] rd_tag_reg;
-  wire          rd_load = fetch_any && (!rd_valid_reg || m_rd_ready);
-
-  assign m_rd_valid  = rd_valid_reg;
-  assign m_rd_ctx    = rd_ctx_reg;
-  assign m_rd_offset = rd_off_reg;
-  assign m_rd_two    = rd_two_reg;
-  assign m_rd_tag    = {{(`BW_TAG_W-3){1'b0}}, rd_tag_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       engine_reg        <= E_IDLE;
       act_reg           <= {CW{1'b0}};
       pointer_reg       <= {CW{1'b0}};
-      fetch_pointer_reg <= {CW{1'b0}};
-      rd_valid_reg      <= 1'b0;
       beat_valid_reg    <= 1'b0;
       beat_pending_reg  <= 1'b0;
       fault_valid_reg   <= 1'b0;
       div_first_reg     <= 1'b0;
-      end_pending_reg   <= 1'b0;
       setup_reg         <= SET_DIV;
       vmax_seen_reg     <= 1'b0;
       rdiv_seen_reg     <= 1'b0;
       for (c = 0; c < NCTX; c = c + 1) begin
-        lstate_reg[c]       <= LS_NONE;
-        slot_busy_reg[c]    <= {SLOTS{1'b0}};
-        slot_arrived_reg[c] <= {2 * SLOTS{1'b0}};
-        tail_slot_reg[c]    <= 2'd0;
+        lstate_reg[c] <= LS_NONE;
       end
     end else begin
       fault_valid_reg <= 1'b0;
       div_first_reg   <= 1'b0;
-      end_pending_reg <= 1'b0;
-
-      // Set the colptr end of a layer just started
-      if (end_pending_reg) begin
-        fetch_end_reg[end_ctx_reg] <= end_sum;
-      end
-
-      // Issue colptr reads
-      if (rd_valid_reg && m_rd_ready) begin
-        rd_valid_reg <= 1'b0;
-      end
-      if (rd_load) begin
-        rd_valid_reg <= 1'b1;
-        rd_ctx_reg <= fetch_ctx;
-        rd_off_reg <= fetch_byte_reg[fetch_ctx][31:0];
-        rd_two_reg <= fetch_two[fetch_ctx];
-        rd_tag_reg <= {fetch_byte_reg[fetch_ctx][6], tail_slot_reg[fetch_ctx]};
-        fetch_pointer_reg <= fetch_ctx + 1'b1;
-        slot_busy_reg[fetch_ctx][tail_slot_reg[fetch_ctx]] <= 1'b1;
-        slot_two_reg[fetch_ctx][tail_slot_reg[fetch_ctx]] <= fetch_two[fetch_ctx];
-        slot_arrived_reg[fetch_ctx][2*tail_slot_reg[fetch_ctx]+:2] <= 2'd0;
-        tail_slot_reg[fetch_ctx] <= tail_slot_reg[fetch_ctx] + 2'd1;
-        fetch_byte_reg[fetch_ctx] <= fetch_byte_reg[fetch_ctx] +
-                                             (fetch_two[fetch_ctx] ? 33'd128 : 33'd64);
-      end
-
-      // Count arriving beats
-      for (lane = 0; lane < 2; lane = lane + 1) begin
-        if (ram_we[lane]) begin
-          slot_arrived_reg[ram_waddr[lane][5:3]][2*ram_waddr[lane][2:1] +: 2] <=
-                        slot_arrived_reg[ram_waddr[lane][5:3]][2*ram_waddr[lane][2:1] +: 2] + 2'd1;
-          slot_port_reg[ram_waddr[lane][5:3]][ram_waddr[lane][2:1]] <= lane[0];
-        end
-      end
 
       // Step the engine
       case (engine_reg)
@@ -609,14 +541,6 @@ module bw_cmd_plan (
               32'd0,
               1'b0
             };
-            fetch_byte_reg[act_reg] <= {d_start[BYTE_W-1:6], 6'd0};
-            end_pending_reg <= 1'b1;
-            end_ctx_reg <= act_reg;
-            end_start_reg <= act_desc[`BW_D_COLPTR];
-            end_nv_reg <= act_desc[`BW_D_NV];
-            slot_busy_reg[act_reg] <= {SLOTS{1'b0}};
-            slot_arrived_reg[act_reg] <= {2 * SLOTS{1'b0}};
-            tail_slot_reg[act_reg] <= 2'd0;
           end
           if (div_done && !div_first_reg) begin
             const_reg[act_reg][K_VMAX+:11] <= div_vmax;
@@ -700,9 +624,8 @@ module bw_cmd_plan (
                 w_wu_nv <= 11'd0;
               end
               if (emit_entry[`BW_CMDQ_LAYER_LAST]) begin
-                lstate_reg[act_reg]    <= LS_DONE;
-                slot_busy_reg[act_reg] <= {SLOTS{1'b0}};
-                engine_reg             <= E_IDLE;
+                lstate_reg[act_reg] <= LS_DONE;
+                engine_reg          <= E_IDLE;
               end
             end
 
@@ -742,7 +665,7 @@ module bw_cmd_plan (
             // Read the next colptr beat
             beat_pending_reg <= ram_re;
             if (ram_re) begin
-              beat_port_reg <= slot_port_reg[act_reg][w_head_slot];
+              beat_port_reg <= slot_port[act_reg*SLOTS+w_head_slot];
             end
             if (beat_pending_reg) begin
               beat_valid_reg <= 1'b1;
@@ -756,7 +679,6 @@ module bw_cmd_plan (
                   beat_valid_reg <= 1'b0;
                 end
                 if (s1_slot_end) begin
-                  slot_busy_reg[act_reg][w_head_slot] <= 1'b0;
                   w_head_slot <= w_head_slot + 2'd1;
                 end
               end
@@ -784,10 +706,7 @@ module bw_cmd_plan (
       // Clear contexts and finished layers
       for (c = 0; c < NCTX; c = c + 1) begin
         if (ctx_clear[c] || ctx_stop[c]) begin
-          lstate_reg[c]       <= LS_NONE;
-          slot_busy_reg[c]    <= {SLOTS{1'b0}};
-          slot_arrived_reg[c] <= {2 * SLOTS{1'b0}};
-          tail_slot_reg[c]    <= 2'd0;
+          lstate_reg[c] <= LS_NONE;
         end else if ((lstate_reg[c] == LS_DONE) && !desc_valid[c]) begin
           lstate_reg[c] <= LS_NONE;
         end

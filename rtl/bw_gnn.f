@@ -19,6 +19,7 @@ rtl/bw_cmd_ring.v
 rtl/bw_cmd_plan_layer.v
 rtl/bw_cmd_plan_cut.v
 rtl/bw_cmd_plan_est.v
+rtl/bw_cmd_plan_fetch.v
 rtl/bw_cmd_plan.v
 rtl/bw_cmd_sched.v
 rtl/bw_cmd.v

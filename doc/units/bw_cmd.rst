@@ -15,7 +15,9 @@ The command unit turns each open context's ring of descriptors into work units a
    * - ``bw_cmd_check.v``
      - the validation table as combinational checks
    * - ``bw_cmd_plan.v``
-     - planner context pick and saved state, layer set-up steps, colptr prefetch and buffer, vertex stream
+     - planner context pick and saved state, layer set-up steps, vertex stream
+   * - ``bw_cmd_plan_fetch.v``
+     - colptr block slots, their read pick and read register, the colptr buffer RAMs
    * - ``bw_cmd_plan_layer.v``
      - layer factors, the two dividers, the layer's cap, keep threshold and combination limit
    * - ``bw_cmd_plan_cut.v``

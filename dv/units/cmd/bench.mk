@@ -1,6 +1,6 @@
 # Command unit: rings, validation, planner and scheduler
 CMD_FILES := rtl/bw_fifo.v rtl/bw_ram_1r1w.v rtl/bw_cmd_check.v rtl/bw_cmd_vmax.v rtl/bw_cmd_div.v \
-  rtl/bw_cmd_ring.v rtl/bw_cmd_plan_layer.v rtl/bw_cmd_plan_cut.v rtl/bw_cmd_plan_est.v rtl/bw_cmd_plan.v \
+  rtl/bw_cmd_ring.v rtl/bw_cmd_plan_layer.v rtl/bw_cmd_plan_cut.v rtl/bw_cmd_plan_est.v rtl/bw_cmd_plan_fetch.v rtl/bw_cmd_plan.v \
   rtl/bw_cmd_sched.v rtl/bw_cmd.v \
   dv/checkers/bw_leaf_checker.sv dv/checkers/bw_cmd_checker.sv
 
