@@ -209,8 +209,16 @@ module bw_pipe_checker (
     $error("bw_pipe: half %0d offered out of open order or not ready", m_iv_half);
   end
 
+  // Owner of the half offered in the previous cycle. A withdrawn offer of a killed owner can
+  // be followed at once by the offer of the other half, which is then the oldest.
+  logic [`BW_CTX_W-1:0] offer_owner_past;
+  always_ff @(posedge clk) begin
+    offer_owner_past <= owner_ctx[m_iv_half];
+  end
+
   handover_held :
-  assert property (@(posedge clk) disable iff (!rst_n || ctx_kill[owner_ctx[m_iv_half]])
+  assert property (@(posedge clk) disable iff (!rst_n || ctx_kill[owner_ctx[m_iv_half]] ||
+                                               kill_past[offer_owner_past])
     m_iv_valid && !m_iv_ready |=> m_iv_valid && $stable(
       m_iv_half
   ))
