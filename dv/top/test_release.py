@@ -11,7 +11,8 @@ from model import regs
 
 from axi_port import Timing
 from env import FEAT_OUT_FILL, Env, cycles_ns
-from graphs import power_law
+from port_trace import RequestTrace
+from graphs import power_law, to_csc, uniform_degree
 from layers import bf16_layer, gcn_int8, gin_chain, readout_bf16, readout_int8, sampled_layer
 
 PROBE_CYCLES = 120_000
@@ -750,3 +751,295 @@ async def test_release_probe(dut, seed):
     """Random tenants with every layer kind, random port timing, and kills, faults and
     reopens injected into some contexts while the others run."""
     await release_probe(dut, seed)
+
+
+# A read-limited context reopened among running contexts, on hub pieces
+
+HUB_CAP = 16
+HUB_RATE = 8
+HUB_DEPTH = 256
+
+
+def _span(start, count):
+    return 0 if count == 0 else (start + count - 1) // 64 - start // 64 + 1
+
+
+def _pad16(value):
+    return (value + 15) // 16 * 16
+
+
+def layer_need(desc, colptr, wu_cap, depth):
+    """Work units of a read-limited layer that is not sampled, and the sum of their needs
+    min(B + 8, depth), cut as the interface specification gives (Work units and scheduling,
+    Read reservation, Intervals)."""
+    row = desc.flen_in * desc.esize
+    slot = -(-row // 64) + (0 if row % 64 == 0 else 1)
+    fits = max(0, 64 * depth - 1349) // (64 * slot + 6)
+    cap = max(2, min(wu_cap, fits))
+    agg_factor = -(-row // 256)
+    group_cost = -(-desc.flen_out // 64) * desc.flen_in * (4 if desc.fmt else 1)
+    limit = cap * agg_factor
+    vmax = min(1024, 131072 // _pad16(desc.flen_in))
+    coef_on = desc.agg == regs.AGG_SUM_COEF
+    units = []
+
+    def add(first, vertices, first_edge, edges, terms):
+        bound = (_span(desc.colptr + 4 * first, 4 * vertices + 4)
+                 + _span(desc.rowidx + 4 * first_edge, 4 * edges) + terms * slot)
+        if coef_on:
+            bound += _span(desc.coef + 2 * first_edge, 2 * edges)
+        if coef_on and desc.self_loop:
+            bound += _span(desc.selfcoef + 2 * first, 2 * vertices)
+        units.append(min(bound + 8, depth))
+
+    first = None
+    terms = 0
+    for vertex in range(desc.nv):
+        count = int(colptr[vertex + 1] - colptr[vertex]) + desc.self_loop
+        held = 0 if first is None else vertex - first
+        over_comb = held % 32 == 0 and (held // 32 + 1) * group_cost > limit
+        if first is not None and (count > cap or terms + count > cap or vertex % vmax == 0
+                                  or over_comb or held == 64):
+            add(first, held, int(colptr[first]), int(colptr[vertex] - colptr[first]), terms)
+            first, terms = None, 0
+        if count > cap:
+            edge = int(colptr[vertex])
+            left = count - desc.self_loop
+            while left > cap - 1:
+                add(vertex, 1, edge, cap - 1, cap - 1 + desc.self_loop)
+                edge += cap - 1
+                left -= cap - 1
+            add(vertex, 1, edge, left, left + desc.self_loop)
+            continue
+        if first is None:
+            first = vertex
+        terms += count
+    if first is not None:
+        add(first, desc.nv - first, int(colptr[first]), int(colptr[desc.nv] - colptr[first]),
+            terms)
+    return len(units), sum(units)
+
+
+def other_read_beats(desc):
+    """Descriptor, weight and bias beats of a layer, which take their beats from the bucket."""
+    weights = desc.flen_in * desc.flen_out * desc.esize
+    return 1 + -(-weights // 64) + -(-4 * desc.flen_out // 64)
+
+
+def rate_bound(solo_cycles, descs_and_graphs, wu_cap, rate, depth):
+    """The solo time on an unlimited context plus the refill, at the rate, of every work
+    unit's need and of the reads that are not reserved, less one full bucket."""
+    beats = 0
+    for desc, colptr in descs_and_graphs:
+        beats += layer_need(desc, colptr, wu_cap, depth)[1] + other_read_beats(desc)
+    return solo_cycles + max(0, beats - depth) * 16 // rate, beats
+
+
+@cocotb.test(timeout_time=cycles_ns(200_000), timeout_unit="ns")
+async def test_reopened_limited_hub_pieces(dut):
+    """A context limited to 8 read and 8 write beats per 16 cycles, aborted and reopened while
+    two unlimited contexts run, then takes a BF16 MAX layer of two hubs at WU_CAP 16 alone
+    within its solo time on an unlimited context plus the refill, at its rate, of every work
+    unit's need and of its unreserved reads (bw_cmd page, Completion bound of a read-limited
+    layer). Port timing is that of release probe seed 127, where the same shape took twenty
+    times its solo time.
+    """
+    env = Env(dut, seed=1270)
+    await env.start()
+    for port, latency in zip(env.ports, ((21, 337), (23, 381))):
+        port.set_timing(Timing(read_latency=latency, write_latency=(11, 225), w_stall=0.1,
+                               aw_stall=0.1, r_gap=0.3, b_gap=0.4))
+    await env.write_ok(regs.WU_CAP, HUB_CAP)
+    await env.write_ok(regs.QUANTUM, 4096)
+    limited = env.context(0, stream=0x3E40, qos=2, weight=1, sizes=WINDOW_SIZES)
+    limited.rd_tb = HUB_RATE | HUB_DEPTH << 16
+    limited.wr_tb = HUB_RATE | 1024 << 16
+    solo = env.context(1, stream=0x3E41, qos=2, weight=1, sizes=WINDOW_SIZES)
+    others = [env.context(ctx, stream=0x3E40 + ctx, qos=0, weight=weight, sizes=WINDOW_SIZES)
+              for ctx, weight in ((2, 4), (7, 8))]
+    graph = power_law(46, 4.0, hubs=2, hub_degree=1100, seed=127)[:2]
+    for context in [limited, solo] + others:
+        await env.open(context)
+
+    # Time the hub layer alone on an unlimited context
+    layer = bf16_layer(env, solo, 46, 100, 16, 1271, graph=graph, agg=regs.AGG_MAX, self_loop=0)
+    start = env.cycle
+    await env.post(solo, [layer])
+    await env.wait_done(solo, 100_000)
+    solo_cycles = env.cycle - start
+    env.log.info("hub layer on an unlimited context alone: %d cycles", solo_cycles)
+    await env.check_context(solo)
+
+    # Abort a layer of the limited context while the other two run
+    for index, context in enumerate(others):
+        await env.post(context, [gcn_int8(env, context, 600, 64, 64, 1280 + index)])
+    cut = gcn_int8(env, limited, 400, 100, 16, 1272)
+    await env.post(limited, [cut])
+    await ClockCycles(dut.clk, 1_500)
+    await env.write_ok(regs.ctx_reg(limited.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
+    taken, status = await env.wait_quiesced(limited, regs.QUIESCE_CYCLES + 200)
+    assert taken is not None and taken <= regs.QUIESCE_CYCLES, (
+        f"limited context not quiesced within {regs.QUIESCE_CYCLES} cycles (STATUS {status:#x})")
+    limited.expect_kill(regs.FAULT_ABORT, (0, 1), [(cut.x_out, cut.nv * cut.flen_out)])
+    await env.check_context(limited)
+    env.log.info("limited context aborted and quiesced in %d cycles", taken)
+
+    # Reopen it while the others run, then time the hub layer once they are done, which
+    # must finish within the bound
+    await env.write_ok(regs.ctx_reg(limited.ctx, regs.CTRL), 0)
+    await env.open(limited)
+    await env.write_ok(regs.ctx_reg(limited.ctx, regs.IRQ), 1)
+    for context in others:
+        await env.wait_done(context, 100_000)
+        await env.check_context(context)
+    layer = bf16_layer(env, limited, 46, 100, 16, 1273, graph=graph, agg=regs.AGG_MAX,
+                       self_loop=0)
+    units = layer_need(layer, graph[0], HUB_CAP, HUB_DEPTH)[0]
+    bound, beats = rate_bound(solo_cycles, [(layer, graph[0])], HUB_CAP, HUB_RATE, HUB_DEPTH)
+    env.log.info("limited hub layer: %d work units, %d beats of need and other reads, bound %d "
+                 "cycles", units, beats, bound)
+    start = env.cycle
+    await env.post(limited, [layer])
+    done, fault = await env.wait_done(limited, 3 * bound)
+    taken = env.cycle - start
+    env.log.info("limited hub layer done in %d cycles, %.2f of the bound, %.2f times solo",
+                 taken, taken / bound, taken / solo_cycles)
+    await env.check_context(limited)
+    env.finish()
+    assert fault == 0 and done >= 1, f"limited context ended with FAULT {fault:#x}"
+    assert taken <= bound, f"limited hub layer took {taken} cycles, bound {bound}"
+
+
+# The requirements' context settings on rows that all miss
+
+EXAMPLE_RATE = 8
+EXAMPLE_DEPTH = 512
+MISS_DESTINATIONS = 32
+MISS_DEGREE = 10
+
+
+def missing_rows_graph(destinations, degree):
+    """Each of the first vertices takes degree in-edges from its own rows, used once in the
+    layer, so no row is read twice by edges or self loops."""
+    nv = destinations * (degree + 1)
+    sources = np.arange(destinations, nv)
+    targets = np.repeat(np.arange(destinations), degree)
+    return nv, to_csc(sources, targets, nv)
+
+
+def example_context(env, ctx):
+    """ctx_open of the requirements: weight 4, qos 2, StreamID 0x103, 8 read beats per 16
+    cycles with depth 512."""
+    context = env.context(ctx, stream=0x103, qos=2, weight=4, sizes=WINDOW_SIZES)
+    context.rd_tb = EXAMPLE_RATE | EXAMPLE_DEPTH << 16
+    return context
+
+
+@cocotb.test(timeout_time=cycles_ns(150_000), timeout_unit="ns")
+async def test_example_context_rows_miss(dut):
+    """The requirements' context settings take an INT8 SUM_COEF layer of flen_in 500 with
+    self loops, whose rows all miss, within its solo time on an unlimited context plus the
+    refill of every read it may reserve or issue at its rate (design review R3P-3)."""
+    env = Env(dut, seed=1300)
+    await env.start()
+    for port in env.ports:
+        port.set_timing(Timing(read_latency=(170, 170), write_latency=(40, 40)))
+    await env.write_ok(regs.WU_CAP, 4096)
+    limited = example_context(env, 3)
+    solo = env.context(1, stream=0x101, qos=2, weight=4, sizes=WINDOW_SIZES)
+    nv, graph = missing_rows_graph(MISS_DESTINATIONS, MISS_DEGREE)
+    await env.open(limited)
+    await env.open(solo)
+
+    # Time the layer on an unlimited context alone
+    desc = gcn_int8(env, solo, nv, 500, 128, 1301, graph=graph)
+    start = env.cycle
+    await env.post(solo, [desc])
+    await env.wait_done(solo, 100_000)
+    solo_cycles = env.cycle - start
+    await env.check_context(solo)
+    env.log.info("layer of %d vertices with every row read once, unlimited context: %d cycles",
+                 nv, solo_cycles)
+
+    # Time it on the limited context against the bound its rates give
+    desc = gcn_int8(env, limited, nv, 500, 128, 1302, graph=graph)
+    units = layer_need(desc, graph[0], 4096, EXAMPLE_DEPTH)[0]
+    bound, beats = rate_bound(solo_cycles, [(desc, graph[0])], 4096, EXAMPLE_RATE, EXAMPLE_DEPTH)
+    env.log.info("limited layer: %d work units, %d beats to refill, bound %d cycles", units,
+                 beats, bound)
+    start = env.cycle
+    await env.post(limited, [desc])
+    done, fault = await env.wait_done(limited, 3 * bound)
+    taken = env.cycle - start
+    env.log.info("limited layer done in %d cycles, %.2f of the bound, %.2f times solo", taken,
+                 taken / bound, taken / solo_cycles)
+    await env.check_context(limited)
+    env.finish()
+    assert fault == 0 and done >= 1, f"limited context ended with FAULT {fault:#x}"
+    assert taken <= bound, f"limited layer took {taken} cycles, bound {bound}"
+
+
+# A read-limited context waiting for its weights beside an unlimited one
+
+VICTIM_SLOWDOWN = 2.2
+
+
+@cocotb.test(timeout_time=cycles_ns(200_000), timeout_unit="ns")
+async def test_limited_weights_wait_beside_unlimited(dut):
+    """While an interval of a read-limited context waits for its 500 by 128 weights, the
+    context opens no second interval with rows, so an unlimited context's layer posted then
+    finishes within 2.2 times its solo time (design review P4). The bound checker of bw_cmd
+    flags a rate-limited context that opens a half while it holds the other with rows."""
+    env = Env(dut, seed=1310)
+    await env.start()
+    trace = RequestTrace(env)
+    await env.write_ok(regs.WU_CAP, 4096)
+    limited = example_context(env, 3)
+    victim = env.context(5, stream=0x105, qos=2, weight=4, sizes=WINDOW_SIZES)
+    await env.open(limited)
+    await env.open(victim)
+    graph = uniform_degree(256, 8, 1311)
+    solo = gcn_int8(env, victim, 256, 128, 128, 1312, graph=graph)
+    start = env.cycle
+    await env.post(victim, [solo])
+    await env.wait_done(victim, 60_000)
+    solo_cycles = env.cycle - start
+    await env.check_context(victim)
+    env.log.info("unlimited context alone: %d cycles", solo_cycles)
+
+    # Start the limited layer and wait until it reads its weights
+    large = gcn_int8(env, limited, 1200, 500, 128, 1313, graph=uniform_degree(1200, 8, 1313))
+    weights = limited.windows[regs.WIN_WEIGHTS]
+    first = env.cycle
+    await env.post(limited, [large])
+    seen = None
+    while env.cycle - first < 30_000 and seen is None:
+        await ClockCycles(dut.clk, 64)
+        seen = next((request.cycle for request in trace.requests
+                     if request.user == limited.stream and request.cycle >= first
+                     and weights.base <= request.address < weights.end()), None)
+    assert seen is not None, "the limited context read no weights within 30,000 cycles"
+    env.log.info("limited context reads its weights from cycle %d after its doorbell",
+                 seen - first)
+
+    # Time the unlimited context beside it
+    again = gcn_int8(env, victim, 256, 128, 128, 1314, graph=graph)
+    start = env.cycle
+    await env.post(victim, [again])
+    done, fault = await env.wait_done(victim, int(3 * solo_cycles))
+    shared = env.cycle - start
+    env.log.info("unlimited context beside the limited one: %d cycles, %.2f times solo",
+                 shared, shared / solo_cycles)
+    await env.check_context(victim)
+
+    # Abort the limited layer, which would take far longer at its rate
+    await env.write_ok(regs.ctx_reg(limited.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
+    taken, status = await env.wait_quiesced(limited, regs.QUIESCE_CYCLES + 200)
+    assert taken is not None and taken <= regs.QUIESCE_CYCLES, (
+        f"limited context not quiesced within {regs.QUIESCE_CYCLES} cycles (STATUS {status:#x})")
+    limited.expect_kill(regs.FAULT_ABORT, (0, 1), [(large.x_out, large.nv * large.flen_out)])
+    await env.check_context(limited)
+    env.finish()
+    assert fault == 0 and done >= 1, f"unlimited context ended with FAULT {fault:#x}"
+    ratio = shared / solo_cycles
+    assert ratio <= VICTIM_SLOWDOWN, f"unlimited context slowed {ratio:.2f} times"
