@@ -567,7 +567,7 @@ module bw_cmd_checker (
                            signed'(load_beats_seen);
   assign load_short_seen = load_left_seen < signed'(load_keep_seen);
   assign load_opens_hold = load_seen && load_limited_seen && !load_held_seen &&
-                           !m_wu_info[`BW_WUI_IV_CLOSE] && (m_resv_beats != load_beats_seen);
+                           !m_wu_info[`BW_WUI_IV_CLOSE] && (32'(m_resv_beats) != load_beats_seen);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
