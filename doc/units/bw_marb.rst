@@ -71,6 +71,8 @@ A request is eligible when it is queued, its context is not killed (reads), and 
 
 Each entry has three registered flags, eligible, batch member (eligible with its batch bit set) and aged (eligible with its age at ``AGING`` or more), and each port has a registered batch flag (any batch member or a write at the head of the queue with its batch bit). All four are computed from the next state of what they stand for (the entry's valid and batch bits, the kill and hold of its context, its age against the next ``AGING`` and the lane release), so the choice starts from flip-flops without a context lookup, an age compare or the batch test. The logic moved in front of the flags has the whole period there, where it had only the part that the port budget leaves before ``m_ar*``.
 
+The choice itself reaches ``m_ar0_*``, ``m_ar1_*``, ``m_aw0_*`` and ``m_aw1_*`` without a register: the class, bank and aging pick over the registered flags selects one entry, whose fields drive the port. A register there would add a cycle to the two from a request to AR or AW that the interface specification states, and would move the places behind AR that "Order of requests at a port" names. The unit constraints therefore give the choice half of the period and ``bw_rob`` the other half, as ``syn/unit_inputs.sdc`` lists with its reason. The last layout of the unit alone met setup with that budget (below).
+
 Held reads and other contexts
 -----------------------------
 
