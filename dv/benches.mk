@@ -133,5 +133,5 @@ VERILATOR_BENCHES += unit_cmd unit_edge unit_gather pipe
 # Benches that make test starts first, slowest first, from their wall times in make test
 SLOW_BENCHES := top_random top_features top_features_b top_isolation top_isolation_b top_isolation_c top_split \
                 top_split_b top_aggpath top_aggpath_b top_ports top_ports_b top_rowahead top_rowahead_b \
-                top_targets top_release top_release_b top_reduced comb_bf16 \
+                top_targets top_release top_release_b top_release_c top_reduced comb_bf16 \
                 top_corners top comb_unit agg unit_edge

@@ -1043,3 +1043,10 @@ async def test_limited_weights_wait_beside_unlimited(dut):
     assert fault == 0 and done >= 1, f"unlimited context ended with FAULT {fault:#x}"
     ratio = shared / solo_cycles
     assert ratio <= VICTIM_SLOWDOWN, f"unlimited context slowed {ratio:.2f} times"
+
+
+@cocotb.test(timeout_time=cycles_ns(PROBE_CYCLES + 30_000), timeout_unit="ns")
+async def test_release_probe_seed_127(dut):
+    """Release probe seed 127, whose context limited to 8 read and 8 write beats per 16 cycles
+    is reopened among running contexts on hub pieces at WU_CAP 16."""
+    await release_probe(dut, 127)
