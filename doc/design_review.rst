@@ -415,6 +415,16 @@ These cases came from top-level tests written from the specification and were tr
      - high
      - A side keeps its half until the weights of the interval's first job are resident, so bw_pipe places the next interval in the other half, and a loader offers a read only while its context has free read beats in bw_marb.
      - ``top_ports.test_throttled_reads_beside_unlimited`` (1.02 times solo), ``comb_split.test_limited_load_beside_open``.
+   * - P4 (second case)
+     - A read-limited context could still hold both halves: a new interval of it was dispatched while its previous one waited in bw_comb for weights read at its rate, because its bucket refilled to a work unit's need before those reads were done.
+     - medium
+     - A context with a read rate is kept to one half with rows, as one with a write rate is. An interval of hub pieces before the last has no rows and does not count (see case L12).
+     - ``top_release_b.test_limited_weights_wait_beside_unlimited`` (the requirements' context settings, 500 by 128 weights, 1.48 times solo beside it), the ``ivopen_limited_one_half`` assertion of ``bw_cmd_checker``.
+   * - R3P-3
+     - A work unit's worst-case beats exceed the requirements' ``rd_burst`` of 512 at ``flen_in`` 500. This is no fault of the design, because a read-limited unit is dispatched at ``min(B + 8, depth)`` and the planner lowers its cap to the bucket.
+     - low
+     - None needed. The completion of such a layer is bounded by its solo time plus the refill of every reservation and unreserved read at its rate (bw_cmd page, "Completion bound of a read-limited layer").
+     - ``top_release_b.test_example_context_rows_miss`` (0.73 of the bound, 1.28 times solo); the requirements' full example is ``top_long.test_requirements_example`` outside ``make test``.
    * - P5
      - A read-limited turn that cannot reserve its next work unit held the other contexts while it waited for its refill.
      - medium
@@ -500,3 +510,8 @@ These cases were found while the units were given their reduced sizes, by the re
      - medium
      - ``pnr/macro_snap.tcl`` also blocks M5 over the two tracks inside each pin column.
      - ``make pnr UNIT=bw_cmd``, ``UNIT=bw_gather`` and ``UNIT=bw_pipe`` (0 router violations each).
+   * - L12
+     - Release probe seed 127: a context limited to 8 read and 8 write beats per 16 cycles (depth 256), aborted and reopened among six running contexts at ``WU_CAP`` 16, took 138,434 cycles for two layers that a fresh context finishes in about 6,500. A trace of its dispatches found two causes. While the others ran it was eligible but without a turn most of the time, because each of its turns ended after one or two hub pieces by the keep rule. Alone, each interval closed after two pieces (``B + K`` of a piece is 181 of 256), and its write rate made the next interval wait for the previous one's half, so every pair of pieces went through the whole pipeline in turn. No state left by the abort and reopen was involved.
+     - high
+     - An interval of hub pieces before the last has no rows and no longer keeps a rate-limited context from its other half, and a read-limited context with no other context eligible keeps such an interval open past its keep threshold. The first cause is not fixed (see the known issues).
+     - ``top_release_b.test_reopened_limited_hub_pieces`` (the seed's shape on its port timing, 0.96 of its bound of solo time plus the refill of its needs; 55,791 cycles, 1.44 of the bound, when only the half rule was changed), ``top_release_c.test_release_probe_seed_127`` (done at cycle 118,338 of its 120,000-cycle watchdog, 138,434 before).

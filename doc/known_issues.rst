@@ -21,13 +21,11 @@ Failing tests and missed targets
    * - ``unit_edge.test_sparse_port_rate``
      - On sparse work units bw_edge must send rows at least as fast as the ports take them, 2/S rows per cycle for rows of S beats per slot. At a window height of 128 it sends 0.312 rows per cycle against 0.0625. At a height of 2,048 it sends 0.656 against 1.0 (0.612 before the cheaper window openings), because the windowed scan costs one cycle per column run, three cycles per window and a column pass of about 1,027 cycles per work unit. By the bw_edge page, hiding the column pass and opening each window in one cycle would still give only 0.90, so the rate needs the sort by source row.
    * - ``unit_cmd.test_read_reservation``
-     - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 8,066. Each unit of the unlimited context is charged about 4,090 cycles against a credit of 1,024, so every turn of it ends after one unit, each unit is an interval of its own and needs a free aggregation-buffer half. With two halves and the bench's engine running each unit for its whole estimate in dispatch order, the gap is one to two units of engine time. The 2,000-cycle limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
+     - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 7,842 (8,066 before read-limited contexts were kept to one half with rows). Each unit of the unlimited context is charged about 4,090 cycles against a credit of 1,024, so every turn of it ends after one unit, each unit is an interval of its own and needs a free aggregation-buffer half. With two halves and the bench's engine running each unit for its whole estimate in dispatch order, the gap is one to two units of engine time. The 2,000-cycle limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
    * - Clock of 425 MHz at the slow corner (``make synth``)
      - Missed after three attempts. The first gave -351 ps at 2,353 ps (about 370 MHz, 13,939 failing endpoints) on the design before the faster aggregation path, the best figure so far, and the second -815.2 ps (92,482 failing). For the third, the paths of the second run in bw_host, bw_agg, bw_pipe and bw_post were fixed in the RTL, and every consumer of the kill and of the window bases got its own register. Two full runs of that design, whose bw_edge, bw_gather, bw_cmd, bw_comb and bw_marb RTL was the design before the latest redesign of the aggregation path, gave -364.2 ps (52,766 failing, stopped for memory while it wrote the per-unit reports) and -477.5 ps (about 353 MHz, 66,703 failing, complete). Units whose RTL did not change between the two runs moved by up to 163 ps, so one run is a coarse measure. A complete run of the merged design as it stands gave -606.1 ps (about 338 MHz, 73,151 failing endpoints), worst in bw_edge from the rowidx RAM's read register to ``u_scan.window_end_reg``, with bw_comb at -467.8 ps, bw_post at -459.8 ps and bw_rob at -406.2 ps. The README gives its figures per unit. The table below gives the worst path of each unit in the earlier complete run (-477.5 ps) and was not redone for the new run.
    * - ``top_isolation_c.test_victim_single_term_runs``
      - A victim of half the weight is not done within 3.0 times its solo time of 5,299 cycles on the merged design (``make bench-top_isolation_c``) beside an INT8 aggressor of ``flen_in`` 100 whose runs are all one term long. On the scheduler change alone it took 2.77 times (6,160 cycles alone, 17,068 shared), the same to the cycle as the scheduler before the half count, which does not apply to this layer. Those units run at their estimate, so the aggressor may owe its limit plus two charges, about 12,280 cycles, ahead of the victim, and the limit of 2.2 is missed by the owed-time limit as specified.
-   * - ``top_release_long.test_release_probe_seeds/seed=127`` (``make bench-top_release_long``, outside ``make test``)
-     - A context limited to 8 read and 8 write beats per 16 cycles is aborted, reopened among six running contexts at ``WU_CAP`` 16 and given two layers, the first a BF16 MAX layer whose colptr holds two hubs of about 2,200 edges in all. It makes no completion within the probe's 120,000-cycle watchdog. It is not a hang: with ``top_release_long_PLUSARGS=+release_cycles=300000`` both layers complete at cycle 138,434 with exact outputs. A trace of dispatches shows the hub pieces of 15 edges dispatched two at a time about every 700 cycles, also during the last 31,000 cycles, when the context runs alone, where the same layers on a fresh context with port latencies of 20 to 100 cycles complete in about 6,500 cycles. The cause of the 700-cycle period was not traced.
    * - Full-size synthesis memory
      - ``make synth`` now needs 20 to 23.0 GB (the last run peaked at 23.0 GB, with nothing else running). Four runs were stopped by the kernel on the shared 23 GB host while other jobs ran, so the full-size run must have the machine to itself, and a little more growth will not fit.
 
@@ -130,6 +128,12 @@ Weaknesses
 * The in-flight limit counts charge, which is an estimate, so an engine slower than its estimate puts more real engine time ahead of a newcomer than the limit.
 * When the entries of a ring, plan or weight lane of bw_marb at a port all hold held reads, a read of another context that reaches the lane releases one of them, so it is taken and issues within 100 cycles. A held read at the head of the lane's requester is not released, so reads of other contexts queued behind it in the same requester wait until its bucket refills. Each release also puts the held context further into debt than the read bound of the specification allows without it.
 * Weight reads of a read-limited context wait for its bucket. A loader of bw_comb offers a read only while its context has free read beats in bw_marb (from 14 free beats, while bw_marb holds reads below 12), so a load can wait until a work unit retires while the free beats sit at 12 or 13, and a read offered just before a reservation can still wait briefly in bw_marb (by reasoning). The later passes of a streamed matrix of a read-limited context wait for the bucket while its interval holds its side of bw_comb (by reasoning, not tested), and a small first interval keeps its half until its weights are loaded, about 1,000 to 2,700 cycles for 500 by 128.
+* A read-limited context that shares the block gets one turn per round, and a turn of a layer whose work units are near its depth ends after one or two units by the keep rule, while the other contexts' turns run their whole credit. Such a context falls below its weight share of charge, and its layer time follows the other contexts' turns rather than its rates. The wait bound of the specification does not cover it, because a context waiting for its read bucket is not backlogged. In release probe seed 127 the reopened context spent about 51,800 of its first 100,000 cycles eligible without a turn.
+* A read-limited context is kept to one half with rows, so its intervals no longer overlap each other's combination, and its layers are slower where combination or weights, rather than its bucket, set its pace. No test measures that cost.
+* Release probe seed 127 (``top_release_c``) passes, but its reopened context, limited to 8 read and 8 write beats per 16 cycles, completes its two layers at cycle 118,338 of the probe's 120,000-cycle watchdog (138,434 before the half rule and the open hub interval). Most of its time goes to the cause that is not fixed: while six contexts run, each of its turns ends after one or two hub pieces by the keep rule, and it waits a whole round of the other contexts' turns for the next (see the weakness above). A small change in the other contexts' timing can take it past the watchdog.
+* ``top_release_b.test_reopened_limited_hub_pieces`` passes at 0.96 of its bound (37,214 cycles), so its margin is small. Within a turn that keeps a hub interval open the context still has at most about three pieces in flight, because each piece reserves its whole bound of 78 beats of a depth of 256 until it retires, although its rows are mostly resident and it reads far fewer.
+* While no other context is eligible, a read-limited context keeps an interval of hub pieces open and waits in its turn for its bucket. A context that becomes eligible then waits up to the refill of one work unit's need before that interval closes, about ``depth * 16 / rate`` cycles at most.
+* The requirements' own example (``top_long.test_requirements_example``, 19,717 vertices at 8 read beats per 16 cycles) was not run, so the README gives no cycle count for it. Its 1,999 work units and unreserved reads come to about 919,000 beats, about 1.84 million cycles at its read rate by the bound of the bw_cmd page (computed for its graph outside the simulator), on top of about 617 groups of 1,000 cycles of combination.
 * The write rate is kept only between work units. Writes are never held, so a work unit's writes may take the write level far below zero.
 * The binary32 multiplier ``bw_comb_fmul`` failed in a synthesis of 32 BF16 lanes alone, its 24 x 12 products by -125 ps and its rounding stage by -49 ps. It now forms eight 12 x 6 products, and the exponent range checks for the three normalization steps are made in the sum stage, with the latency unchanged at three cycles. A synthesis of one ``bw_comb_flane`` alone at the slow corner, run by hand with the top's port budgets, went from -66.5 ps (the products) to +71.8 ps (the sum stage now the worst), and the lane area grew from 305 to 349 square microns. The 32-lane run was not repeated, and the full-size figure is not re-measured yet.
 * Synthesis of one unit alone gives slacks that move by 100 ps or more between runs of nearly the same design, because the synthesis spreads its effort over the whole unit. The figures in the table above are from single runs.
