@@ -198,6 +198,7 @@ Weaknesses
 * bw_edge keeps its queued edges in one region per slot, 224 KB against 28 KB before. A shared pool of blocks of about 84 KB is the alternative and is not built. ``bw_edge_queue`` and ``bw_edge_run`` are not synthesized, and the first step of the head minimum misses the clock by 242.7 ps in a unit synthesis by hand (``window_end`` fans out to 1,024 compares).
 * A killed context's row or edge transfer that bw_edge already shows to bw_gather keeps the context busy until it is taken, and nothing bounds that wait.
 * The 12 slot lookups of the new gather read path feed the beat pick and the bank read addresses in the same cycle, and its 12,288 bits of staging words and its 512-entry fill table are in flip-flops. None of it has been synthesized at full size.
+* After the half of a rate-limited context began to count only intervals with rows, the unbounded task of the scheduler proof (``make proof-bw_cmd_sched.prove``) gave no verdict within its 30-minute limit on a machine loaded with other simulations, where it had passed in 13 minutes before. Its bounded task (depth 10) passed on the changed design. The unbounded proof is therefore undecided for this design, and it was not run again on an idle machine.
 * The proof of the scheduler's wait bound leaves the engine's progress input free only in its bounded task (depth 10). The unbounded task ties it off, because with it free the task did not finish in 30 minutes.
 * The retire refund of the scheduler now comes from a register of its context, one cycle later, for timing. The path has not been synthesized again.
 * A read-limited context can still hold both aggregation-buffer halves when a new interval of it is dispatched while its previous one waits for its weights (by reasoning, design review case P4).
