@@ -256,12 +256,12 @@ Formal proofs
    * - ``bw_cmd_sched`` ``bmc``
      - smtbmc yices
      - bounded, 10 steps
-     - pass (3 min of solver time, 5 min on a loaded machine)
+     - pass (3 min of solver time, 5 min on a loaded machine; again on the design as it stands)
      - the scheduler's wait bound in charge, four contexts at small sizes, with kills, layer ends and barriers, read-limited and write-limited contexts, free read reservation inputs and retire corrections
    * - ``bw_cmd_sched`` ``prove``
      - abc pdr
      - unbounded
-     - pass (13 min on a loaded machine, run as ``make proof-bw_cmd_sched.prove``)
+     - pass on the design before rate-limited halves counted only intervals with rows (13 min on a loaded machine, run as ``make proof-bw_cmd_sched.prove``); no verdict within the 30-minute limit on the design as it stands (see the known issues)
      - the same properties for every trace, without kills, layer ends, reservation and retire corrections
    * - ``bw_mpu`` ``lane``
      - smtbmc bitwuzla
