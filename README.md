@@ -58,7 +58,7 @@ make -j$(nproc) lint test elab
 
 `make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`), on the same design with its RAMs on the platform macros (`syn/bw_gnn_macros.f`) and on the reduced sizes of the layout (`syn/bw_gnn_reduced.f`). `make test` runs every unit and top-level cocotb bench on the simulator, and the benches in `VERILATOR_BENCHES` (every unit bench that coverage counts, and `top_random`) under Verilator with assertions on, random initial values and line coverage. It starts the slowest benches first, runs the longest tests of the slowest top-level benches as benches of their own beside the rest (`top_features_b`, `top_ports_b` and the like, from `bench_part` in `dv/benches.mk`), and fails on any failed test, on a listed test that did not run, or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). `make bench-top_long` runs the long top-level benches outside CI: a 2,708-vertex citation-like layer, more random mixes of every layer kind and the utilization measure at flen_in 500. No requirement target is measured only there. The tools behind each target are listed in `tools/README.rst`.
 
-`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and six top-level benches together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it, then the coverage report of the test command's Verilator runs, which fails below 90% for any unit, and prints the time of each step. On a clean clone with an empty HOME on this 8-core machine, `.ci/run` took about 23 minutes (1,209 s for lint, test and elab, 578 tests passed with the listed known failures, about 140 minutes of simulation in the test results, and the mutants beside them ended a few minutes later), so a 2-core machine should need about 100 minutes, an estimate that was not run. That run stopped on one mutant whose line had left the RTL, which was then replaced (m36); the mutants were run again on their own with `make mutants`. Of `make bench-top_long`, only `test_port_utilization_flen_500` was run on the design as it stands (75.6%, 465 s); its other tests were last run before the third design of the aggregation path. `top_smoke` runs one INT8 layer, and `top_reduced` twelve tests of every layer kind, kills and faults, on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`. `top_release` runs a seeded multi-tenant probe with aborts, kills, faults and reopens among running contexts (three seeds) in `make test`, and `top_release_b` runs three directed tests of read-limited contexts beside it: a context reopened among running ones on hub pieces, the requirements' context settings on rows that all miss, and a read-limited context waiting for its weights beside an unlimited one. `top_release_c` runs the probe on seed 127, the shape of the first of those tests among six contexts, which now completes at cycle 118,338 of its 120,000-cycle watchdog (listed in the known issues for its margin). `make bench-top_release_long` runs the probe over seeds 100 to 139 outside CI. On the design as it stands only seeds 100 to 102 were run, and passed, because the machine was too loaded for the forty seeds; on the design before the merge of the reduced sizes all forty took 67 minutes on the loaded 8-core host. `make bench-top_long` also holds the requirements' own example (`test_requirements_example`, 19,717 vertices at 8 read beats per 16 cycles), which was not run because it needs several million cycles, so no cycle count is given for it. `make bench-comb_unit_reduced` and `make bench-comb_bf16_reduced` run the combination benches on the reduced array outside CI (about nine minutes each; both passed, 11 and 7 tests, the latter without its three rate tests, when the combination unit got its reduced sizes, and were not run again after the other units were merged); `comb_reduced` takes five of their tests into `make test`.
+`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and six top-level benches together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it, then the coverage report of the test command's Verilator runs, which fails below 90% for any unit, and prints the time of each step. On a clean clone with an empty HOME on this 8-core machine, `.ci/run` took about 23 minutes (1,209 s for lint, test and elab, 578 tests passed with the listed known failures, about 140 minutes of simulation in the test results, and the mutants beside them ended a few minutes later), so a 2-core machine should need about 100 minutes, an estimate that was not run. That run stopped on one mutant whose line had left the RTL, which was then replaced (m36); the mutants were run again on their own with `make mutants`. Of `make bench-top_long`, only `test_port_utilization_flen_500` was run on the design as it stands (75.6%, 465 s); its other tests were last run before the third design of the aggregation path. `top_smoke` runs one INT8 layer, and `top_reduced` twelve tests of every layer kind, kills and faults, on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`. `top_release` runs a seeded multi-tenant probe with aborts, kills, faults and reopens among running contexts (three seeds) in `make test`, and `top_release_b` runs three directed tests of read-limited contexts beside it: a context reopened among running ones on hub pieces, the requirements' context settings on rows that all miss, and a read-limited context waiting for its weights beside an unlimited one. `top_release_c` runs the probe on seed 127, the shape of the first of those tests among six contexts, which now completes at cycle 118,338 of its 120,000-cycle watchdog (listed in the known issues for its margin). `make bench-top_release_long` runs the probe over seeds 100 to 139 outside CI. On the design as it stands seeds 100 to 125 and 130 to 139 passed there and seed 127 passed in `top_release_c`; seeds 126, 128 and 129 were not finished when the run was stopped. On the design before the merge of the reduced sizes all forty took 67 minutes on the loaded 8-core host. `make bench-top_long` also holds the requirements' own example (`test_requirements_example`, 19,717 vertices at 8 read beats per 16 cycles), which was not run because it needs several million cycles, so no cycle count is given for it. `make bench-comb_unit_reduced` and `make bench-comb_bf16_reduced` run the combination benches on the reduced array outside CI (about nine minutes each; both passed, 11 and 7 tests, the latter without its three rate tests, when the combination unit got its reduced sizes, and were not run again after the other units were merged); `comb_reduced` takes five of their tests into `make test`.
 
 `make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) and times it at the slow corner against `syn/bw_gnn.sdc`. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and the twenty worst paths, and fails on negative setup slack. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. It took 22 minutes and 23.0 GB on the 8-core host, which must run nothing else beside it. `make synth UNIT=name` synthesizes one unit alone with the port budgets of `syn/unit.sdc` (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob, bw_marb and bw_cmd are laid out whole, and bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post at the reduced sizes. bw_mpu, bw_host, bw_rob, bw_marb and bw_pipe pass. bw_cmd, bw_edge, bw_gather and bw_agg route with no violation and meet setup and hold at both corners, but the proof of their routed netlists gave no verdict. bw_post does not route and bw_comb (1.1 million cells at its reduced size) is not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` one unit at a time and runs one INT8 layer on its netlist. Its synthesis runs in 3.8 GB, and its simulation was stopped for memory at 13.6 GB, so no top-level test has passed on a synthesized netlist. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not at release 1.0, because the read-port target and victim tests are missed, features are listed as not built, six units do not pass `make pnr` and no top-level test has passed on a synthesized netlist. The full-size block misses the clock in `make synth` (-606.1 ps).
 
