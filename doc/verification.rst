@@ -263,7 +263,7 @@ Formal proofs
    * - ``bw_cmd_sched`` ``bmc``
      - smtbmc yices
      - bounded, 10 steps
-     - pass (3 min of solver time, 5 min on a loaded machine)
+     - pass (3 min of solver time, 5 min on a loaded machine; again on the design as it stands)
      - the scheduler's wait bound in charge, four contexts at small sizes, with kills, layer ends and barriers, read-limited and write-limited contexts, free read reservation inputs and retire corrections
    * - ``bw_cmd_sched`` ``prove``
      - smtbmc yices
