@@ -208,6 +208,10 @@ module bw_host #(
   wire [        NCTX-1:0] cq_free;
   wire [        NCTX-1:0] record_stop;
   wire [        NCTX-1:0] fault_held;
+  // Hold registers themselves, read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        NCTX-1:0] fault_held_state;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Accept one write and one read at a time
   wire                    write_go = aw_full_reg && w_full_reg && !b_valid_reg;
@@ -511,6 +515,7 @@ module bw_host #(
           .m_code    (fault_code_pick),
           .m_addr    (fault_addr_pick),
           .held      (held_now),
+          .held_state(fault_held_state[c]),
           .held_due  (record_stop[c])
       );
 

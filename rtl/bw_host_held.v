@@ -21,6 +21,7 @@ module bw_host_held (
     output wire [ `BW_ADDR_W-1:0] m_addr,
 
     output wire held,
+    output wire held_state,
     output wire held_due
 );
 
@@ -105,6 +106,7 @@ module bw_host_held (
     end
   end
 
-  assign held = held_live;
+  assign held       = held_live;
+  assign held_state = held_valid_reg;
 
 endmodule
