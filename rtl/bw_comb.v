@@ -83,6 +83,9 @@ module bw_comb (
         if ((`BW_PIPE_ELEMS << `BW_PIPE_GROUP_W) != (1 << `BW_VOFF_W)) begin : g_rule_group_width_spans_longest_row
             bw_size_rule_group_width_spans_longest_row u_rule ();
         end
+        if (`BW_TILE_OUT * 8 != `BW_DATA_W && `BW_TILE_OUT * 16 != `BW_DATA_W) begin : g_rule_tile_row_fills_data_word
+            bw_size_rule_tile_row_fills_data_word u_rule ();
+        end
     endgenerate
 
     localparam TILE_BITS = `BW_TILE_OUT * `BW_ACC_W;

@@ -104,6 +104,9 @@ module bw_gather (
     if ((`BW_BEAT_BYTES % 4) != 0) begin : g_rule_beat_bytes_multiple_of_four
       bw_size_rule_beat_bytes_multiple_of_four u_rule ();
     end
+    if (`BW_EDGE_LANES != 4 || `BW_BEAT_TERMS != 4) begin : g_rule_four_edge_lanes
+      bw_size_rule_four_edge_lanes u_rule ();
+    end
   endgenerate
 
   localparam NSLOT       = `BW_GATHER_SLOTS;

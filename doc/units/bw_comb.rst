@@ -3,7 +3,7 @@ bw_comb
 
 The combination engine multiplies the aggregated rows of an interval by the layer's weight matrix. It takes a ready interval from ``bw_pipe``, loads the weights and bias into one half of its weight buffer, reduces each aggregated row to INT8 or BF16 activations in the input stage, runs the activations through an output-stationary systolic array and sends one accumulator beat per vertex and 64-wide output tile to ``bw_post``. Both formats run on one array of 32 x 64 INT8 processing elements: INT8 at 2,048 MACs per cycle, and BF16 at 512 MACs per cycle, where each 2 x 2 cluster of elements shares one binary32 adder and keeps its four binary32 sums in the elements' own registers. BF16 tile beats carry binary32. A chained layer is combined twice per interval, the second time over the hidden rows that ``bw_post`` writes back into the half.
 
-The unit elaborates only where ``BW_NCTX`` is two to the power ``BW_CTX_W``, ``BW_PIPE_ELEMS`` (the array rows) is a power of two of at least 16, ``BW_TILE_OUT`` (the array columns) is twice ``BW_PIPE_ELEMS``, and ``BW_PIPE_ELEMS`` times two to the power ``BW_PIPE_GROUP_W`` is two to the power ``BW_VOFF_W`` (1,024). Other sizes stop elaboration at a missing module named for the rule (``bw_size_rule_*``).
+The unit elaborates only where ``BW_NCTX`` is two to the power ``BW_CTX_W``, ``BW_PIPE_ELEMS`` (the array rows) is a power of two of at least 16, ``BW_TILE_OUT`` (the array columns) is twice ``BW_PIPE_ELEMS``, and ``BW_PIPE_ELEMS`` times two to the power ``BW_PIPE_GROUP_W`` is two to the power ``BW_VOFF_W`` (1,024), and a weight word of ``BW_DATA_W`` bits holds one INT8 or BF16 row of a tile (``BW_TILE_OUT`` 64 or 32 at 512 bits). Other sizes stop elaboration at a missing module named for the rule (``bw_size_rule_*``).
 
 The engine has two sides, one per ``bw_pipe`` half. Each side has its own interval table, job planner, input stage with its own row-read lane, array sequencer and tile stream. Each side also has its own weight loader. The weight buffer and the arrays are shared. The array runs joined, as one 32 x 64 array under one side, or split into two pairs of 16 x 64, one per side, so that two contexts combine in the same cycles (see `Split mode`_). Each pair runs INT8 or BF16 on its own.
 
