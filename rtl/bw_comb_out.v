@@ -84,7 +84,8 @@ module bw_comb_out (
     assign start_room_split = (drain_credit_reg >= ROWS) && (meta_taken < META_DEPTH - 2);
 
 
-    // Time the readout of each finished tile, a BF16 tile entering the delay line earlier than an INT8 one.
+    // Time the readout of each finished tile. Both formats enter the delay line at the end of the tile, a
+    // BF16 tile at stage 0 and an INT8 one at stage INT8_ENTRY.
     // A pair changes format only after 128 quiet cycles, so the two entries never meet.
     reg [DRAIN_DEEP-1:0] drain_delay_valid_reg;
     reg [ROW_W:0]        drain_delay_rows_reg [0:DRAIN_DEEP-1];

@@ -378,7 +378,7 @@ module bw_comb_seq (
     endgenerate
 
     // Hold a BF16 k for its two link cycles: the activations, flags and first weight word from the cycle the
-    // first word is read, and the second word from the cycle after
+    // k is taken, two cycles after its first word is read, and the second word from the cycle after
     reg                   float_low_reg;
     reg                   float_high_reg;
     reg                   float_first_reg;

@@ -215,7 +215,7 @@ An element in BF16 mode multiplies nothing. In the cycle in which its operand re
 
 ``B`` is the cycle in which element ``(2r, 2c)`` holds the low byte, ``4 + 2r + 2c`` cycles after the issue. The cluster takes its flags from that element and selects one term per cycle: ``a0 * w0`` in cycle ``B + 2``, ``a0 * w1`` in ``B + 3``, ``a1 * w0`` in ``B + 4`` and ``a1 * w1`` in ``B + 5``. Each operand is selected inside the cycles in which it is held. The selected pair is registered and enters the adder's product stage in the next cycle. The adder takes the accumulator of the term's element from a register loaded in the cycle the term enters, and returns the sum four cycles after the term entered, in cycle ``B + 7`` to ``B + 10``, when it is written into that accumulator (and into the result register on the last ``k``). When the next term of the same accumulator enters in the cycle of that write, the accumulator register takes the sum from the adder's output, so every accumulator adds one term every four cycles, in ascending ``k``. On the first ``k`` the accumulator register is loaded with -0, and the adder returns the product unchanged, so a sum starts from its first product. The operand selects are registered one-hot signals, all low outside BF16 terms, so the adder's inputs do not toggle while INT8 runs.
 
-Every cluster completes one term per cycle, so the 512 clusters of the full array give 512 BF16 MACs per cycle, a quarter of INT8. The links are busy in two of the four cycles of a ``k``. In INT8 mode an element works as before. BF16 adds a select in front of its product register and one in front of its accumulator and result registers, and no stage, so INT8 keeps its timing and its 2,048 MACs per cycle.
+Every cluster completes one term per cycle, so the 512 clusters of the full array give 512 BF16 MACs per cycle, a quarter of INT8. The links are busy in two of the four cycles of a ``k``. In INT8 mode an element works as before. BF16 adds a select in front of its product register and one in front of its accumulator and result registers, and no stage, so INT8 keeps its 2,048 MACs per cycle.
 
 The last sum of row ``v`` and column ``j`` is written at the end of cycle ``11 + v + j`` after the issue of the last ``k``, one cycle later for an odd ``v``, so row ``v`` is complete ``75 + v`` cycles after the issue of the last ``k`` (``76 + v`` for an odd row) and is read ``76 + v`` cycles after it, through the INT8 readout. The first result of row ``v`` that the next tile writes is written at the end of cycle ``11 + v`` after that tile's last ``k`` is issued, so the last ``k`` of two BF16 tiles must be issued at least 66 cycles apart, the INT8 rule.
 
@@ -508,4 +508,4 @@ Known weaknesses
 * The adders of the clusters are clocked while INT8 runs. Their operand selects are low then, so their inputs hold still, but their registers are not gated.
 * The cluster schedule relies on the four-cycle latency of ``bw_agg_float``, the BF16 lane of ``bw_agg``. If that latency changes, the accumulator write no longer meets the next term of the same accumulator, and bench ``comb_cluster`` fails.
 * The binary32 multiplier decides the flush after rounding with an unbounded exponent. The reference model rounds on the subnormal grid first, so the two can differ for an exact product within half a subnormal step below ``2^-126``. No test reaches that case.
-* Timing at 425 MHz has not been checked by synthesis. The widest single-stage operations are the 65-bit adds of the input stage and the 1,024-bit byte shifter of the row slicer.
+* The unit misses 425 MHz in ``make synth UNIT=bw_comb`` (see Synthesis above), also in the INT8 element accumulate by up to 53 ps. The widest single-stage operations are the 65-bit adds of the input stage and the 1,024-bit byte shifter of the row slicer.
