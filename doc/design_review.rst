@@ -484,12 +484,12 @@ These cases came from top-level tests written from the specification and were tr
      - A read-limited context could still hold both halves: a new interval of it was dispatched while its previous one waited in bw_comb for weights read at its rate, because its bucket refilled to a work unit's need before those reads were done.
      - medium
      - A context with a read rate is kept to one half with rows, as one with a write rate is. An interval of hub pieces before the last has no rows and does not count (see case L12).
-     - ``top_release_d.test_limited_weights_wait_beside_unlimited`` (the requirements' context settings, 500 by 128 weights, 1.48 times solo beside it), the ``ivopen_limited_one_half`` assertion of ``bw_cmd_checker``.
+     - ``top_release_f.test_limited_weights_wait_beside_unlimited`` (the requirements' context settings, 500 by 128 weights, 1.48 times solo beside it), the ``ivopen_limited_one_half`` assertion of ``bw_cmd_checker``.
    * - R3P-3
      - A work unit's worst-case beats exceed the requirements' ``rd_burst`` of 512 at ``flen_in`` 500. This is no fault of the design, because a read-limited unit is dispatched at ``min(B + 8, depth)`` and the planner lowers its cap to the bucket.
      - low
      - None needed. The completion of such a layer is bounded by its solo time plus the refill of every reservation and unreserved read at its rate (bw_cmd page, "Completion bound of a read-limited layer").
-     - ``top_release_d.test_example_context_rows_miss`` (0.73 of the bound, 1.28 times solo); the requirements' full example is ``top_long.test_requirements_example`` outside ``make test``.
+     - ``top_release_f.test_example_context_rows_miss`` (0.73 of the bound, 1.28 times solo); the requirements' full example is ``top_long.test_requirements_example`` outside ``make test``.
    * - P5
      - A read-limited turn that cannot reserve its next work unit held the other contexts while it waited for its refill.
      - medium

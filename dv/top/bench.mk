@@ -181,7 +181,8 @@ top_release_TIMEOUT    := 900
 $(eval $(call bench_part,top_release_b,top_release,test_release_probe/seed=2))
 $(eval $(call bench_part,top_release_c,top_release,test_release_probe/seed=3))
 # The directed read-limited tests run beside the probe seeds
-$(eval $(call bench_part,top_release_d,top_release,test_reopened_limited_hub_pieces test_example_context_rows_miss test_limited_weights_wait_beside_unlimited))
+$(eval $(call bench_part,top_release_d,top_release,test_reopened_limited_hub_pieces))
+$(eval $(call bench_part,top_release_f,top_release,test_example_context_rows_miss test_limited_weights_wait_beside_unlimited))
 $(eval $(call bench_part,top_release_e,top_release,test_release_probe_seed_127))
 
 # The release probe over many more seeds, run with make bench-top_release_long
