@@ -635,6 +635,11 @@ The row pass of bw_edge and the keep rule of bw_gather were reviewed on the bw_e
      - low
      - The bw_edge page was corrected and lists the cost. The bw_cmd page is left to its owner and the stale sentence is listed in the known issues.
      - None (documents).
+   * - E7
+     - A row-pass unit of ctx 1 (flen_in 500, ``H`` = 256, 3,840 terms) is followed by a row-pass unit of ctx 2 (flen_in 16, ``H`` = 2,048) whose edges cover all 2,048 rows. The row pass fills the row queue with the second unit's rows, which bw_gather holds at the geometry change until the first window retires. The scan's edge pushes for the first unit still waited for row queue space, so the first window never retired and the unit hung with 2,416 of 3,841 edge items out.
+     - high
+     - The scan no longer waits for row queue space, the release queue or the dedup stage while the row pass owns its unit, because it writes nothing to those queues for that unit. The bw_edge checker now accepts a row sent earlier in the interval only for windows of row-pass units.
+     - ``unit_edge.test_row_pass_geometry_change`` (hangs on the design before the fix, both markers in 2,908 cycles after it).
    * - L12
      - Release probe seed 127: a context limited to 8 read and 8 write beats per 16 cycles (depth 256), aborted and reopened among six running contexts at ``WU_CAP`` 16, took 138,434 cycles for two layers that a fresh context finishes in about 6,500. A trace of its dispatches found two causes. While the others ran it was eligible but without a turn most of the time, because each of its turns ended after one or two hub pieces by the keep rule. Alone, each interval closed after two pieces (``B + K`` of a piece is 181 of 256), and its write rate made the next interval wait for the previous one's half, so every pair of pieces went through the whole pipeline in turn. No state left by the abort and reopen was involved.
      - high

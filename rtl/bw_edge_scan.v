@@ -176,8 +176,12 @@ module bw_edge_scan (
   wire              close_ready;
   reg  [3:0]        entry_reg;
 
-  wire out_ready   = release_ready && row_space && close_ready;
-  wire group_ready = out_ready;
+  // Let a unit of the row pass emit its edges and marker without row-queue space, because the scan
+  // writes no row for it. The row pass can fill the queue with a younger unit's rows, which
+  // bw_gather holds at a geometry change until this unit's window has retired.
+  wire row_out_ready = release_ready && row_space && close_ready;
+  wire out_ready     = rows_own_reg || row_out_ready;
+  wire group_ready   = out_ready;
 
   // The minimum above a window is ready three cycles after its mask
   wire wend_ready   = group_ready && !mask_pipe_reg[1];
@@ -227,7 +231,7 @@ module bw_edge_scan (
 
   wire killed = kill_reg[ctx];
 
-  wire can_emit = row_space && close_ready;
+  wire can_emit = rows_own_reg || (row_space && close_ready);
   wire [15:0] fixed_self_coef = (agg == `BW_AGG_SUM) ? info_reg[`BW_D_SELF_WEIGHT] : 16'd0;
 
   // Passes that start a work unit: column pass, sort of sampled columns and single-window pass

@@ -261,7 +261,7 @@ The row pass pushes the release entry of its unit's single window in the cycle i
 
 A row index at or above ``nv`` stops the row pass before that row is queued. The scan reports the fault when it reaches the same index, and the kill that follows drops the unit. A kill of the unit's context makes the row pass leave the unit in the next cycle, push its end item and go on with the next unit. Rows already queued are dropped at the queue head as before, and ``m_edge_windows`` of the dropped marker counts the window only if its ``win_last`` row transfer was shown. A unit of a killed context that the row pass has not reached is skipped, as the scan skips dropped entries.
 
-The row pass waits while a row queue lane has fewer than eight free entries, the release queue is full or the row info queue is full. None of these waits for edges or for ``bw_gather``'s slots, so a full queue delays the rows but cannot close a loop.
+The row pass waits while a row queue lane has fewer than eight free entries, the release queue is full or the row info queue is full. None of these waits for edges or for ``bw_gather``'s slots. The scan writes no row, release entry or end item for a unit that the row pass owns, so the edges and the marker of such a unit never wait for row queue space, the release queue or the dedup stage. This matters because the row pass runs ahead of the scan and can fill the row queue with a younger unit's rows, and at a geometry change ``bw_gather`` holds those rows until every older window has retired. If the older unit's last edges waited for row queue space, that window could never retire and the three would wait on each other (design review, E7, ``test_row_pass_geometry_change``).
 
 Target case
 ~~~~~~~~~~~
@@ -627,6 +627,8 @@ Tests
      - one interval of four units at ``H`` = 2,048 whose first unit sends every row, so that the row passes of the next units find every row claimed: one rowidx beat per cycle
    * - ``test_claims_clear_hub_first``
      - an interval of another context on the same half that opens with two hub pieces, taken by the scan, and goes on with row-pass units whose rows the first context sent: the claims are cleared at the first hub piece
+   * - ``test_row_pass_geometry_change``
+     - a row-pass unit at flen_in 500 (``H`` = 256, 3,840 terms) followed by one of another context at flen_in 16 (``H`` = 2,048) with sources over all 2,048 rows, and a sink that holds the second context's rows until the first marker is taken, as ``bw_gather`` does at a geometry change: both markers within 8,000 cycles
 
 The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row sent neither in its window nor in an earlier window of its interval, a run that is out of row order or ends inside a window, a marker inside a run (except a dropped marker of the context whose transfer the kill cut, which also closes the run), a self edge away from its own row, a transfer of no edge or of more than four, a marker that carries edges, a row transfer of no row or of more than four, rows of a transfer that do not ascend, a transfer that changes while it waits, a marker without a work unit, a dropped marker whose window count differs from the windows taken on rows and not sent on edges, a write past the end of an edge queue region, a read across 128 bytes, a response queue overflow, a row pushed into a full row queue lane, a marker that is not dropped and has no ``m_rows_valid`` report of its work unit before it, and a colptr or selfcoef beat window of the single-window pass that moves before it holds two beats. It walks the lanes of a transfer in order.
 

@@ -346,11 +346,11 @@ class Bench:
                                  f" pushed {[int(dut.slot_pushed_reg[i].value) for i in range(2)]}"
                                  f" all {[int(dut.slot_issued_all_reg[i].value) for i in range(2)]}"
                                  f" fetchq {int(dut.queue_fetch_reg.value)} wr {int(dut.queue_wr_reg.value)}"
-                                 f" released {int(dut.u_scan.u_out.released_reg.value)}"
-                                 f" win count {int(dut.u_scan.win_count_reg.value)}"
-                                 f" rows done {int(dut.u_scan.u_out.rows_done_reg.value)}"
-                                 f" cur {int(dut.u_scan.cursor_reg.value)} end {int(dut.u_scan.cursor_end_reg.value)}"
-                                 f" col {int(dut.u_scan.col_reg.value)}")
+                                 f" row space {int(dut.row_space.value)}"
+                                 f" row pass state {int(dut.u_rows.state_reg.value)}"
+                                 f" cur {int(dut.u_scan.u_run.cursor_reg.value)}"
+                                 f" end {int(dut.u_scan.u_run.cursor_end_reg.value)}"
+                                 f" col {int(dut.u_scan.u_run.col_reg.value)}")
             assert self.cycle - start < limit, "markers did not arrive"
 
 
@@ -1466,5 +1466,47 @@ async def test_claims_clear_hub_first(dut):
     for info, _, _ in expected:
         await bench.send(info)
     await bench.wait_markers(len(expected))
+    check_units(bench, expected)
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def test_row_pass_geometry_change(dut):
+    """Row-pass units of two contexts with different window heights: the second unit's rows fill the
+    row queue while the scan still owes the first unit's edges, and the sink holds rows of the new
+    height until the first unit's marker has been taken, as bw_gather does at a geometry change"""
+    bench = await fresh(dut, 7)
+    bench.ready_rate = 1.0
+    bench.rd_ready_rate = 1.0
+    rng = random.Random(7)
+    wide = window_height(500, 0)
+    narrow = window_height(16, 0)
+    assert narrow > 2016 and wide < narrow, (wide, narrow)
+    first = Graph(wide, [sorted(rng.sample(range(wide), 14)) for _ in range(wide)])
+    second = Graph(narrow, [sorted({(v * 20 + k) % narrow for k in range(20)}) if v < 190 else []
+                            for v in range(narrow)])
+    bench.graphs[1] = first
+    bench.graphs[2] = second
+    expected = unit_infos(first, 1, plan(first, 4096, 1)[:1], 500)
+    expected += unit_infos(second, 2, plan(second, 4096, 1)[:1], 16)
+    state = {"seen": 0, "marker": False}
+
+    # Hold rows of the second context until the first marker is out
+    def gate(b):
+        while state["seen"] < len(b.edges):
+            if b.edges[state["seen"]]["marker"]:
+                state["marker"] = True
+            state["seen"] += 1
+        if state["marker"] or not int(b.dut.m_row_valid.value):
+            return True
+        return field(int(b.dut.m_row_info.value), "WUI_CTX") != 2
+
+    bench.row_gate = gate
+    for info, _, _ in expected:
+        await bench.send(info)
+    cocotb.log.info(f"sent 2 units of {sum(len(i) for _, i, _ in expected)} terms, heights {wide} and {narrow}")
+    start = bench.cycle
+    await bench.wait_markers(len(expected), limit=8_000)
+    cocotb.log.info(f"both markers after {bench.cycle - start} cycles")
     check_units(bench, expected)
     checker_clean(dut)
