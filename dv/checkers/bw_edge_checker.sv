@@ -241,6 +241,28 @@ module bw_edge_checker (
   int unsigned half_interval [2];
   int unsigned window_interval [int unsigned];
   int unsigned interval_rows [int unsigned][int unsigned];
+  bit          window_pass [int unsigned];
+
+  // Window height of the input buffer for a row length
+  function automatic int unsigned buffer_height(bit bf16, int unsigned flen_in);
+    int unsigned row_bytes;
+    int unsigned slot_beats;
+    int unsigned height;
+    row_bytes  = bf16 ? 2 * flen_in : flen_in;
+    slot_beats = row_bytes / 64 + ((row_bytes % 64 != 0) ? 2 : 0);
+    height     = `BW_GATHER_SLOTS / 2;
+    while (slot_beats > 2 && height > (`BW_GATHER_SLOTS / 64)) begin
+      slot_beats = (slot_beats + 1) / 2;
+      height     = height / 2;
+    end
+    return height;
+  endfunction
+
+  // Only a unit of the row pass leaves out rows that an earlier unit of its interval sent
+  function automatic bit row_pass_unit(logic [`BW_WUI_W-1:0] info);
+    return !info[`BW_D_SAMPLED] && !info[`BW_WUI_HUB] &&
+           (int'(info[`BW_D_NV]) <= buffer_height(info[`BW_D_FMT], int'(info[`BW_D_FLEN_IN])));
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -256,6 +278,7 @@ module bw_edge_checker (
       half_interval[1] = 0;
       window_interval.delete();
       interval_rows.delete();
+      window_pass.delete();
     end else begin
       if (s_wu_valid && s_wu_ready) begin
         units_in <= units_in + 1;
@@ -272,6 +295,7 @@ module bw_edge_checker (
           half_interval[m_row_info[`BW_WUI_HALF]] = interval_count;
         end
         window_interval[row_windows] = half_interval[m_row_info[`BW_WUI_HALF]];
+        window_pass[row_windows]     = row_pass_unit(m_row_info);
         row_info_last <= m_row_info;
         row_open      <= !m_row_win_last;
         if (m_row_count == 3'd0 || m_row_count > 3'(`BW_ROW_LANES)) begin
@@ -338,7 +362,8 @@ module bw_edge_checker (
               failures++;
               $error("bw_edge: edge of window %0d before its rows", edge_windows);
             end else if (!window_rows[edge_windows].exists(lane_src) &&
-                         !(window_interval.exists(edge_windows) &&
+                         !(window_pass.exists(edge_windows) && window_pass[edge_windows] &&
+                           window_interval.exists(edge_windows) &&
                            interval_rows.exists(window_interval[edge_windows]) &&
                            interval_rows[window_interval[edge_windows]].exists(lane_src) &&
                            interval_rows[window_interval[edge_windows]][lane_src] < edge_windows)) begin
