@@ -3,7 +3,7 @@ bw_gather
 
 The gather unit keeps source feature rows in the 512 KB input buffer and sends every edge from ``bw_edge`` on to ``bw_agg`` together with its row, up to four rows in one beat of ``BW_BEAT_BYTES`` (512 bytes). Rows that the current interval already fetched are reused. Other rows are read from the feat_in window through lane ``BW_RD_GATHER``. The unit is built from ``bw_gather`` (geometry, slot state, transfer registers, fills, reads and response path), one ``bw_gather_bank`` per tag bank (the row lookup of one slot bank: its tag RAM, decision, fill entries and fetch jobs), ``bw_gather_read`` (edge entries, row places and the choice of each beat), ``bw_gather_stage`` (the read stage, buffer banks, rows read ahead and their staging words), ``bw_gather_pick`` (the choice of the edges of a beat and of the rows read ahead) and ``bw_gather_beat`` (byte rotators and the output stages).
 
-The unit elaborates only where ``BW_NCTX`` is two to the power ``BW_CTX_W``, ``BW_GATHER_SLOTS``, ``BW_GATHER_FILLS`` and ``BW_GATHER_BANKS`` are powers of two, ``BW_GATHER_TAG_BANKS`` is a power of two no larger than ``BW_GATHER_FILLS``, ``BW_FEAT_BYTES`` is a power of two of at least 64 ``BW_BEAT_BYTES`` is a multiple of 4, and ``BW_EDGE_LANES`` and ``BW_BEAT_TERMS`` are both 4. Other sizes stop elaboration at a missing module named for the rule (``bw_size_rule_*``).
+The unit elaborates only where ``BW_NCTX`` is two to the power ``BW_CTX_W``, ``BW_GATHER_SLOTS``, ``BW_GATHER_FILLS`` and ``BW_GATHER_BANKS`` are powers of two, ``BW_GATHER_TAG_BANKS`` is a power of two no larger than ``BW_GATHER_FILLS``, ``BW_FEAT_BYTES`` is a power of two of at least 64, ``BW_BEAT_BYTES`` is a multiple of 4, and ``BW_EDGE_LANES`` and ``BW_BEAT_TERMS`` are both 4. Other sizes stop elaboration at a missing module named for the rule (``bw_size_rule_*``).
 
 Buffer geometry
 ---------------
