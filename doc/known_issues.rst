@@ -26,6 +26,10 @@ Failing tests and missed targets
      - The budget is 400,000 flip-flops. With BF16 on the INT8 array the unit counts 510,225 and, after two timing fixes, 536,413 (719,054 before). The processing elements hold 210,926, the cluster adders and their operand registers 117,248, the two input stages 94,958, the skews and readout 58,950 and the sequencers 29,771 (the unit page gives the table). Moving the input-stage staging and the interval tables behind the RAM wrappers was not done. The unit misses 425 MHz by 275.8 ps, in the product stage and the last stage of the ``bw_agg_float`` adder of the clusters, after two attempts (-277.2 ps on the first run).
    * - Clock of 425 MHz at the slow corner (``make synth``)
      - Missed. The single synthesis of the whole block gave -351 ps at best (about 370 MHz) on the design before the faster aggregation path, -477.5 ps after the third attempt and -606.1 ps (about 338 MHz, 73,151 failing endpoints) on the merged design before the fixes below. ``make synth`` now synthesizes the block unit by unit and times the joined netlist. Two runs of it were made on the design as it stands: the first gave -503.9 ps (59,232 failing endpoints), and the second, after the read stage of bw_gather took its load enable off the pick, gave -503.9 ps (about 350 MHz, 54,768 failing endpoints), worst in bw_edge from the rowidx RAM's read register to ``u_scan.window_end_reg``. The table below gives the worst path of each unit in the second run. The slack of one path moves with the area of the netlist it is timed in (see below), so the figures of the unit steps and of the two pieces of the join are not those of the whole block.
+   * - ``top_isolation_c.test_victim_dense_hit_aggressor``
+     - A victim of half the weight beside a dense aggressor whose rows hit must finish within 2.2 times its solo time. It took 1.61 times before the row pass of bw_edge and takes 2.43 times on the merged design (2.39 on the row-pass design alone, while the scheduler's read-limited changes alone give a pass), so the row pass or the keep rule of bw_gather slows it. The cause has not been traced. The requirement's own victim test (``top_targets.test_victim_slowdown``, power-law aggressor) passes at 1.84 times.
+   * - ``top_isolation_d.test_reopen_full_read_bucket``
+     - A reopened read-limited context with a full bucket of 512 beats must read at least three quarters of it in its first 2,000 cycles. It reads 331 beats on the merged design and on the design with the scheduler's read-limited changes alone (a read-limited context kept to one half with rows, hub intervals before the last not counted, the hold of an open hub interval), while the row-pass design alone passes. The cause has not been traced.
    * - ``top_isolation_c.test_victim_single_term_runs``
      - A victim of half the weight is not done within 3.0 times its solo time of 5,299 cycles on the merged design (``make bench-top_isolation_c``) beside an INT8 aggressor of ``flen_in`` 100 whose runs are all one term long. On the scheduler change alone it took 2.77 times (6,160 cycles alone, 17,068 shared), the same to the cycle as the scheduler before the half count, which does not apply to this layer. Those units run at their estimate, so the aggressor may owe its limit plus two charges, about 12,280 cycles, ahead of the victim, and the limit of 2.2 is missed by the owed-time limit as specified.
 

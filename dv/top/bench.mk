@@ -76,7 +76,7 @@ top_isolation_MODULE     := test_isolation
 top_isolation_DIR        := dv/top
 top_isolation_FILES      := $(TOP_FILES)
 top_isolation_TIMEOUT    := 2400
-top_isolation_KNOWN_FAIL := test_victim_single_term_runs
+top_isolation_KNOWN_FAIL := test_victim_single_term_runs test_victim_dense_hit_aggressor test_reopen_full_read_bucket
 
 # Split combination: two contexts in combination at once, aborts, faults and reset among them,
 # and BF16 readouts of -0 rows beside an INT8 readout

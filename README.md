@@ -77,7 +77,7 @@ On the design before the benches were split, `.ci/run` on a clean clone ran for 
 | Other unit benches under Verilator, two at a time | 81 s (`unit_rob`) to 317 s (`unit_cmd`) each, model included | `make verilator-NAME` |
 | Coverage of the unit benches alone | every unit at 95.7% or more of its lines and branches | `make coverage-report COVERAGE_DIR=build COVERAGE_STRICT=1 COVERAGE_TOP_BENCHES=` |
 
-A clean-clone `.ci/run` of this layout was started on the same machine while other work kept its load average near 30, and it had not finished 40 minutes later, when this was written. By then the model tests had passed, all 30 mutants had run, 27 killed and the three survivors listed in `dv/mutants/waivers.tsv`, 9 benches had finished, and `make formal` had failed: `bw_cmd_sched` `bmc` ran into the 30-minute limit, though it passed in 319 s at a load average of 20, while every other task passed, the unbounded scheduler proof in seconds. Under that load `top_release` took 1,549 s and `top_isolation_b` 1,916 s, and the `agg` model took 2,062 s to build. The time of `.ci/run` on a machine that runs nothing else, and so the 2-core time (processor time over 2 plus the longest serial chain, which is the `comb_unit` model build and its longest part), have not been measured. The landing limit is 2 hours on 2 cores.
+A clean-clone `.ci/run` of the merged design, with an empty HOME, took 57 minutes 24 seconds of wall time and 334 minutes of processor time on the 8-core machine, which other work loaded (load average about 20 at its start and 9 at its end). Its proofs passed (the unbounded scheduler proof in seconds), its 41 mutants gave 38 killed and the three listed survivors, and `make test` gave 452 passed with the listed known failures and two new failures, which are now listed (see the known issues). The longest serial chains were the `comb_unit` model build (1,302 s under that load) with its tests, the reopened hub test of `top_release_d` and seed 127 of `top_release_e` (1,141 s and 1,333 s). So `.ci/run` misses the aim of 30 minutes on an 8-core machine: its processor time alone needs about 42 minutes on eight cores. On two cores it would need about 167 minutes by the same count, above the 2-hour landing limit. That estimate was not run.
 
 `make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) one unit at a time, each alone with the port budgets of `syn/unit.sdc`, then joins the unit netlists under `bw_gnn` in two pieces and times the paths between units at the slow corner against `syn/bw_gnn.sdc`. The units run side by side as memory allows and the run prints the peak memory of every step. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and failing endpoints and the twenty worst paths, and fails on negative setup slack or a missing report. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. A run that synthesized every unit took 27 minutes on the shared 8-core host at three steps of two threads, and the largest step peaked at 10.5 GB (the joined piece of bw_edge, bw_gather, bw_agg and bw_pipe; bw_comb alone 9.2 GB). `make synth UNIT=name` synthesizes and times one unit alone (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob, bw_marb and bw_cmd are laid out whole, and bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post at the reduced sizes. bw_mpu, bw_host, bw_rob, bw_marb and bw_pipe pass. bw_cmd, bw_edge, bw_gather and bw_agg route with no violation and meet setup and hold at both corners, but the proof of their routed netlists gave no verdict. bw_post does not route and bw_comb (1.1 million cells at its reduced size) is not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` one unit at a time and runs one INT8 layer on its netlist. Its synthesis runs in 3.8 GB, and its simulation was stopped for memory at 13.6 GB, so no top-level test has passed on a synthesized netlist. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not at release 1.0, because victim tests are missed, features are listed as not built, six units do not pass `make pnr` and no top-level test has passed on a synthesized netlist. The full-size block misses the clock in `make synth` (-503.9 ps).
 
