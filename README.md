@@ -85,9 +85,9 @@ A clean-clone `.ci/run` of the merged design, with an empty HOME, took 57 minute
 
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 2.3% worst on dispatched edges (7.5% before the retire correction lost its step), every wait within the specification's bound | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
-| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 88.4% with the row pass of bw_edge (83.0% with its first build, 69.7% before it, 21.0% in the first build); 57.2% at flen_in 16; 75.5% at flen_in 500 (75.6% before the row pass) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16`; `make bench-top_long`: `test_port_utilization_flen_500` |
-| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.84 times (1.64 before the row pass, 1.80 with its first build); 1.41 when posted after the hub pieces' row passes, 1.61 beside a dense aggressor whose units hit, above 3.0 beside an aggressor of one-term runs at flen_in 100 (not met, listed) | `make test`: `top_targets.test_victim_slowdown`, `top_isolation_c` |
+| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles | within 5% of each weight share | 0.5% worst on dispatched edges on the merged design (2.3% on the row-pass design alone, 7.5% before the retire correction lost its step), every wait within the specification's bound | `make test`: `top_targets.test_fairness_share`, `unit_cmd.test_fairness` |
+| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory | at least 85% | 88.6% on the merged design, 88.4% with the row pass of bw_edge alone (83.0% with its first build, 69.7% before it, 21.0% in the first build); 57.2% at flen_in 16; 75.5% at flen_in 500 (75.6% before the row pass) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16`; `make bench-top_long`: `test_port_utilization_flen_500` |
+| Victim with half the weight against a power-law aggressor with hubs | within 2.2 times solo | 1.84 times (1.64 before the row pass, 1.80 with its first build); 1.41 when posted after the hub pieces' row passes, 2.43 beside a dense aggressor whose units hit (1.61 before the row pass, not met, listed), above 3.0 beside an aggressor of one-term runs at flen_in 100 (not met, listed) | `make test`: `top_targets.test_victim_slowdown`, `top_isolation_c` |
 | Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512), or beside a context limited to 1 or 2 beats per 16 cycles | within 2.2 times solo, read beats within depth plus rate | 1.57 times, read beats within the bound on the port trace; beside the limited contexts within the limit (1.02 and 1.02 times on an earlier design, not read again) | `make test`: `top_isolation.test_victim_read_throttled`, `top_ports.test_throttled_reads_beside_unlimited`, `test_read_limited_turn_beside_unlimited` |
 | Victim against a wide-layer (INT8 1,024 to 1,024) or a write-throttled aggressor (1 beat per 16 cycles) | within 2.2 times solo | 1.14 and 1.06 times; 1.88 times against a write-throttled aggressor whose intervals exceed its bucket; not done within 3.0 times next to both aggressors at once (not met) | `make test`: `top_isolation.test_victim_wide_aggressor`, `test_victim_write_throttled`, `top_aggpath.test_write_throttled_interval`, `top_split.test_victim_two_aggressors` |
 | Edge stream of bw_edge, dense and sparse work units | four terms per cycle | 3.97 terms per cycle from the first edge to the marker of the dense case (3,537 cycles against 3,555); a sparse work unit of 4,096 terms over 2^20 rows takes 12,366 cycles against 1,126, and rows leave at 0.656 per cycle against the ports' 1.0 at a window height of 2,048 (not met) | `make test`: `unit_edge.test_window_rate`, `test_dense_rate`, `test_sparse_rate`, `test_sparse_port_rate` |
@@ -98,8 +98,8 @@ A clean-clone `.ci/run` of the merged design, with an empty HOME, took 57 minute
 | Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,044 and 2,031 (31.32 and 8.07 cycles per vertex) joined; 1,022 and 1,045 on each pair in split mode (62.64 and 61.24 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split.test_split_rate` |
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex), each split pair at half | 512 (32.01 cycles per vertex) joined; 256 on each pair in split mode (64.01 cycles per vertex); 396 and 482 at 17 to 128 and 24 to 128 (not met, listed) | `make test`: `comb_bf16.test_rate_bf16`, `test_rate_bf16_17`, `test_rate_bf16_24`, `comb_split_b.test_split_rate_bf16` |
 | Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host, bw_marb and bw_pipe (reduced) pass; bw_cmd (whole), bw_edge, bw_gather and bw_agg (reduced) route and meet timing with no proof verdict; bw_post does not route and bw_comb is not laid out (missed after two attempts, see `doc/layout.rst`) | `make pnr UNIT=name` |
-| Line and branch coverage of each unit | 90% | 95.7% or more (bw_cmd branches) over the unit benches alone, as CI runs it | `make coverage-report COVERAGE_DIR=build` after `make test` |
-| Mutants caught | all but two waived | 27 killed, 2 waived (m12, m29), m21 proved equivalent, over 30 rows | `make mutants` |
+| Line and branch coverage of each unit | 90% | 94.0% or more (bw_host branches) over the unit benches alone, as CI runs it, on the merged design | `make coverage-report COVERAGE_DIR=build` after `make test` |
+| Mutants caught | all but two waived | 38 killed, 2 waived (m12, m29), m21 proved equivalent, over 41 rows | `make mutants` (in `.ci/run` on a clean clone of the merged design) |
 | Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | not met after two runs of the unit-by-unit synthesis: -503.9 ps (about 350 MHz, 54,768 failing endpoints), worst in bw_edge; the single-run synthesis of the whole block gave -606.1 ps on the merged design before the latest fixes and -351 ps at best on an earlier design | `make synth` |
 
 The tools behind each target are listed in `tools/README.rst`.
