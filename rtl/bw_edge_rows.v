@@ -66,37 +66,10 @@ module bw_edge_rows #(
   integer i;
   integer j;
 
-  // Window height of the input-buffer geometry
-  localparam [31:0] HEIGHT_WORD = `BW_GATHER_SLOTS / 2;
-  localparam [11:0] HEIGHT_MAX  = HEIGHT_WORD[11:0];
-
-  function [11:0] window_height;
-    input        bf16;
-    input [10:0] flen_in;
-    reg   [11:0] row_bytes;
-    reg   [6:0]  slot_beats;
-    begin
-      row_bytes  = bf16 ? {flen_in, 1'b0} : {1'b0, flen_in};
-      slot_beats = {1'b0, row_bytes[11:6]} + ((row_bytes[5:0] != 6'd0) ? 7'd2 : 7'd0);
-      if (slot_beats <= 7'd2) begin
-        window_height = HEIGHT_MAX;
-      end else if (slot_beats <= 7'd4) begin
-        window_height = HEIGHT_MAX >> 1;
-      end else if (slot_beats <= 7'd8) begin
-        window_height = HEIGHT_MAX >> 2;
-      end else if (slot_beats <= 7'd16) begin
-        window_height = HEIGHT_MAX >> 3;
-      end else if (slot_beats <= 7'd32) begin
-        window_height = HEIGHT_MAX >> 4;
-      end else begin
-        window_height = HEIGHT_MAX >> 5;
-      end
-    end
-  endfunction
+  `include "bw_edge_height.vh"
 
   // Take the rows of a single-window unit, as the scan's single-window pass takes its edges
-  assign s_own = !s_info[`BW_D_SAMPLED] && !s_info[`BW_WUI_HUB] &&
-                 (s_info[`BW_D_NV] <= {12'd0, window_height(s_info[`BW_D_FMT], s_info[`BW_D_FLEN_IN])});
+  assign s_own = single_window(s_info);
 
   reg [2:0]            state_reg;
   reg [SLOT_W-1:0]     slot_reg;

@@ -114,40 +114,13 @@ module bw_edge_scan (
   wire [`BW_GRAN_W-1:0] graph_base = cfg_win_base[(ctx * `BW_NWIN + 0) * `BW_GRAN_W +: `BW_GRAN_W];
   wire [`BW_ADDR_W-1:0] graph_bus  = {graph_base, 6'd0};
 
-  // Window height from the input-buffer geometry, half the slots that hold rows of its stride
-  localparam [31:0] HEIGHT_WORD = `BW_GATHER_SLOTS / 2;
-  localparam [11:0] HEIGHT_MAX  = HEIGHT_WORD[11:0];
-
-  function [11:0] window_height;
-    input        bf16;
-    input [10:0] flen_in;
-    reg   [11:0] row_bytes;
-    reg   [6:0]  slot_beats;
-    begin
-      row_bytes  = bf16 ? {flen_in, 1'b0} : {1'b0, flen_in};
-      slot_beats = {1'b0, row_bytes[11:6]} + ((row_bytes[5:0] != 6'd0) ? 7'd2 : 7'd0);
-      if (slot_beats <= 7'd2) begin
-        window_height = HEIGHT_MAX;
-      end else if (slot_beats <= 7'd4) begin
-        window_height = HEIGHT_MAX >> 1;
-      end else if (slot_beats <= 7'd8) begin
-        window_height = HEIGHT_MAX >> 2;
-      end else if (slot_beats <= 7'd16) begin
-        window_height = HEIGHT_MAX >> 3;
-      end else if (slot_beats <= 7'd32) begin
-        window_height = HEIGHT_MAX >> 4;
-      end else begin
-        window_height = HEIGHT_MAX >> 5;
-      end
-    end
-  endfunction
+  `include "bw_edge_height.vh"
 
   wire [11:0] height = window_height(info_reg[`BW_D_FMT], info_reg[`BW_D_FLEN_IN]);
 
   // Every row of a work unit lies in one window when nv is at most the height, so whole columns
   // stream in storage order
-  wire start_flat = !s_start_info[`BW_D_SAMPLED] && !s_start_info[`BW_WUI_HUB] &&
-                    (s_start_info[`BW_D_NV] <= {12'd0, window_height(s_start_info[`BW_D_FMT], s_start_info[`BW_D_FLEN_IN])});
+  wire start_flat = single_window(s_start_info);
 
   // Scan registers
   reg        hub_self_reg;
