@@ -76,6 +76,62 @@ async def split_bench(dut, seed, **ready):
     return bench
 
 
+async def join_split_join(bench, long, short, reach_limit, drain_limit):
+    """Run long alone, offer short on the other half after 1,500 cycles, and check that long ran
+    alone, split beside short and joined again"""
+    dut = bench.dut
+    bench.offer(long, half=0)
+    await bench.run_while(lambda: not any(ctx == long.ctx for _, ctx, *_ in bench.received), reach_limit,
+                          f"ctx {long.ctx} never reached the array")
+    await bench.run_for(1500)
+    dut._log.info("offering ctx %d at cycle %d", short.ctx, bench.cycle)
+    bench.offer(short, half=1)
+    await bench.drain(drain_limit)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    short_span = bench.span_of(short.ctx)
+    long_cycles = [cycle for cycle, ctx, *_ in bench.received if ctx == long.ctx]
+    before = [cycle for cycle in long_cycles if cycle < short_span[0]]
+    after = [cycle for cycle in long_cycles if cycle > short_span[1]]
+    during = [cycle for cycle in long_cycles if short_span[0] <= cycle <= short_span[1]]
+    dut._log.info("ctx %d beats before ctx %d: %d, during: %d, after: %d", long.ctx, short.ctx, len(before),
+                  len(during), len(after))
+    assert before and during and after, \
+        f"ctx {long.ctx} did not run alone, beside ctx {short.ctx} and alone again"
+    assert [value for _, value in bench.trace.changes] == [1, 0], f"mode changes {bench.trace.changes}"
+    bench.check_clean()
+
+
+async def pair_rates(bench, make, flen_in, flen_out, vertices):
+    """Two contexts, each with two intervals of one shape on its own half, and the cycles per vertex
+    of each context's second interval"""
+    dut = bench.dut
+    rng = bench.rng
+    shapes = {}
+    bases = {1: 0x4000, 2: 0x100000}
+    for ctx, w in bases.items():
+        shapes[ctx] = make(rng, ctx=ctx, seq=ctx, flen_in=flen_in, flen_out=flen_out, vertices=vertices, w=w,
+                           bias=0x100 * ctx, iv_base=10000 * ctx)
+    bench.offer(shapes[1], half=0)
+    bench.offer(shapes[2], half=1)
+    for ctx in (1, 2):
+        again = make(rng, ctx=ctx, seq=ctx, flen_in=flen_in, flen_out=flen_out, vertices=vertices, w=bases[ctx],
+                     bias=0x100 * ctx, iv_base=10000 * ctx + vertices, weights=shapes[ctx].weights,
+                     bias_values=shapes[ctx].bias_values)
+        bench.offer(again, half=ctx - 1)
+    await bench.drain(800000)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    rates = []
+    for ctx in (1, 2):
+        ends = [cycle for cycle, beat_ctx, _, _, last, _ in bench.received if last and beat_ctx == ctx]
+        assert len(ends) == 2, f"ctx {ctx}: expected two interval ends, saw {len(ends)}"
+        per_vertex = (ends[1] - ends[0]) / vertices
+        rates.append(per_vertex)
+        dut._log.info("ctx %d: %.2f cycles per vertex, %.0f MACs per cycle on its pair", ctx, per_vertex,
+                      flen_in * flen_out / per_vertex)
+    bench.check_clean()
+    return rates
+
+
 @cocotb.test()
 async def test_split_two_contexts(dut):
     """Two contexts ready together combine at once on the two pairs, each exact"""
@@ -106,23 +162,7 @@ async def test_split_join_switch(dut):
     # The second context runs longer than two split tiles of the first, so their beats interleave
     short = Interval(rng, ctx=6, seq=2, flen_in=128, flen_out=64, vertices=200, w=0x90000, bias=0x300,
                      iv_base=9000)
-    bench.offer(long, half=0)
-    await bench.run_while(lambda: not any(ctx == 3 for _, ctx, *_ in bench.received), 50000,
-                          "ctx 3 never reached the array")
-    await bench.run_for(1500)
-    dut._log.info("offering ctx 6 at cycle %d", bench.cycle)
-    bench.offer(short, half=1)
-    await bench.drain(200000)
-    assert not bench.errors, "\n".join(bench.errors[:10])
-    short_span = bench.span_of(6)
-    long_cycles = [cycle for cycle, ctx, *_ in bench.received if ctx == 3]
-    before = [cycle for cycle in long_cycles if cycle < short_span[0]]
-    after = [cycle for cycle in long_cycles if cycle > short_span[1]]
-    during = [cycle for cycle in long_cycles if short_span[0] <= cycle <= short_span[1]]
-    dut._log.info("ctx 3 beats before ctx 6: %d, during: %d, after: %d", len(before), len(during), len(after))
-    assert before and during and after, "ctx 3 did not run alone, beside ctx 6 and alone again"
-    assert [value for _, value in bench.trace.changes] == [1, 0], f"mode changes {bench.trace.changes}"
-    bench.check_clean()
+    await join_split_join(bench, long, short, 50000, 200000)
 
 
 @cocotb.test()
@@ -168,32 +208,7 @@ async def test_split_preload(dut):
 async def test_split_rate(dut):
     """Two pairs at 1,024 MACs per cycle each: 500 x 128 takes 62.5 cycles per vertex on each side"""
     bench = await split_bench(dut, 25, cr_ready=1.0, rd_ready=1.0, tile_ready=1.0)
-    rng = bench.rng
-    vertices = 256
-    shapes = {}
-    bases = {1: 0x4000, 2: 0x100000}
-    for ctx, w in bases.items():
-        first = Interval(rng, ctx=ctx, seq=ctx, flen_in=500, flen_out=128, vertices=vertices, w=w,
-                         bias=0x100 * ctx, iv_base=10000 * ctx)
-        shapes[ctx] = first
-    bench.offer(shapes[1], half=0)
-    bench.offer(shapes[2], half=1)
-    for ctx in (1, 2):
-        again = Interval(rng, ctx=ctx, seq=ctx, flen_in=500, flen_out=128, vertices=vertices, w=bases[ctx],
-                         bias=0x100 * ctx, iv_base=10000 * ctx + vertices, weights=shapes[ctx].weights,
-                         bias_values=shapes[ctx].bias_values)
-        bench.offer(again, half=ctx - 1)
-    await bench.drain(800000)
-    assert not bench.errors, "\n".join(bench.errors[:10])
-    rates = []
-    for ctx in (1, 2):
-        ends = [cycle for cycle, beat_ctx, _, _, last, _ in bench.received if last and beat_ctx == ctx]
-        assert len(ends) == 2, f"ctx {ctx}: expected two interval ends, saw {len(ends)}"
-        per_vertex = (ends[1] - ends[0]) / vertices
-        rates.append(per_vertex)
-        dut._log.info("ctx %d: %.2f cycles per vertex, %.0f MACs per cycle on its pair", ctx, per_vertex,
-                      500 * 128 / per_vertex)
-    bench.check_clean()
+    rates = await pair_rates(bench, Interval, 500, 128, 256)
     # Each group adds the sequencer's four state cycles
     for ctx, per_vertex in zip((1, 2), rates):
         assert per_vertex <= 62.5 + 4 / 32 + 0.2, f"ctx {ctx} took {per_vertex:.2f} cycles per vertex split"
@@ -301,23 +316,7 @@ async def test_split_join_switch_bf16(dut):
     long = FloatInterval(rng, ctx=2, seq=1, flen_in=128, flen_out=256, vertices=96, w=0x4000, bias=0x100)
     short = Interval(rng, ctx=5, seq=2, flen_in=128, flen_out=64, vertices=200, w=0x90000, bias=0x300,
                      iv_base=9000)
-    bench.offer(long, half=0)
-    await bench.run_while(lambda: not any(ctx == 2 for _, ctx, *_ in bench.received), 80000,
-                          "ctx 2 never reached the array")
-    await bench.run_for(1500)
-    dut._log.info("offering ctx 5 at cycle %d", bench.cycle)
-    bench.offer(short, half=1)
-    await bench.drain(400000)
-    assert not bench.errors, "\n".join(bench.errors[:10])
-    short_span = bench.span_of(5)
-    long_cycles = [cycle for cycle, ctx, *_ in bench.received if ctx == 2]
-    before = [cycle for cycle in long_cycles if cycle < short_span[0]]
-    after = [cycle for cycle in long_cycles if cycle > short_span[1]]
-    during = [cycle for cycle in long_cycles if short_span[0] <= cycle <= short_span[1]]
-    dut._log.info("ctx 2 beats before ctx 5: %d, during: %d, after: %d", len(before), len(during), len(after))
-    assert before and during and after, "ctx 2 did not run alone, beside ctx 5 and alone again"
-    assert [value for _, value in bench.trace.changes] == [1, 0], f"mode changes {bench.trace.changes}"
-    bench.check_clean()
+    await join_split_join(bench, long, short, 80000, 400000)
 
 
 @cocotb.test()
@@ -380,30 +379,6 @@ async def test_split_reset_mixed(dut):
 async def test_split_rate_bf16(dut):
     """Two pairs at 256 BF16 MACs per cycle each: 128 x 128 takes 64 cycles per vertex on each side"""
     bench = await format_bench(dut, 46, cr_ready=1.0, rd_ready=1.0, tile_ready=1.0)
-    rng = bench.rng
-    vertices = 128
-    shapes = {}
-    bases = {1: 0x4000, 2: 0x100000}
-    for ctx, w in bases.items():
-        shapes[ctx] = FloatInterval(rng, ctx=ctx, seq=ctx, flen_in=128, flen_out=128, vertices=vertices, w=w,
-                                    bias=0x100 * ctx, iv_base=10000 * ctx)
-    bench.offer(shapes[1], half=0)
-    bench.offer(shapes[2], half=1)
-    for ctx in (1, 2):
-        again = FloatInterval(rng, ctx=ctx, seq=ctx, flen_in=128, flen_out=128, vertices=vertices, w=bases[ctx],
-                              bias=0x100 * ctx, iv_base=10000 * ctx + vertices, weights=shapes[ctx].weights,
-                              bias_values=shapes[ctx].bias_values)
-        bench.offer(again, half=ctx - 1)
-    await bench.drain(800000)
-    assert not bench.errors, "\n".join(bench.errors[:10])
-    rates = []
-    for ctx in (1, 2):
-        ends = [cycle for cycle, beat_ctx, _, _, last, _ in bench.received if last and beat_ctx == ctx]
-        assert len(ends) == 2, f"ctx {ctx}: expected two interval ends, saw {len(ends)}"
-        per_vertex = (ends[1] - ends[0]) / vertices
-        rates.append(per_vertex)
-        dut._log.info("ctx %d: %.2f cycles per vertex, %.0f MACs per cycle on its pair", ctx, per_vertex,
-                      128 * 128 / per_vertex)
-    bench.check_clean()
+    rates = await pair_rates(bench, FloatInterval, 128, 128, 128)
     for ctx, per_vertex in zip((1, 2), rates):
         assert per_vertex <= 64 + 4 / 32 + 0.2, f"ctx {ctx} took {per_vertex:.2f} cycles per vertex split"
