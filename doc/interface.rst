@@ -49,7 +49,7 @@ Each memory port carries ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst`
 Memory transactions
 ~~~~~~~~~~~~~~~~~~~
 
-A read is one or two beats (``arlen`` 0 or 1). A two-beat read starts on a 128-byte boundary, so no read crosses a 128-byte boundary. A write burst is 1 to 16 beats, starts on a 64-byte boundary and never crosses a 1 KB boundary. Partial beats carry byte strobes. ``rready`` and ``bready`` are held high outside reset, because every requester accepts its beats at port rate.
+A read is one or two beats (``arlen`` 0 or 1). Every read starts on a 64-byte boundary and a two-beat read on a 128-byte boundary, so no read crosses a 128-byte boundary. A write burst is 1 to 16 beats, starts on a 64-byte boundary and never crosses a 1 KB boundary. Partial beats carry byte strobes. ``rready`` and ``bready`` are held high outside reset, because every requester accepts its beats at port rate.
 
 Each port has at most 128 reads outstanding, over 32 read IDs. Beats of different IDs may be interleaved. Read data of one ID must return in the order of its requests, as AXI requires. An ``rresp`` or ``bresp`` of SLVERR or DECERR faults the context that issued the transaction.
 
@@ -92,16 +92,16 @@ The first cycle after ``rst_n`` rises accepts a register access: a request prese
 Contexts
 --------
 
-A context is closed after reset. Software writes its configuration registers and then sets ``CTRL.ENABLE``. Configuration registers (scheduling, StreamID, windows, token buckets, ring and completion queue) can be written only while the context is closed. A write to them while the context is open has no effect and returns SLVERR.
+A context is open while ``CTRL.ENABLE`` is set (``STATUS`` bit 0) and closed while it is clear, as it is after reset. Software writes its configuration registers and then sets ``CTRL.ENABLE``. Configuration registers (scheduling, StreamID, windows, token buckets, ring and completion queue) can be written while the context is closed. A write to them while the context is open has no effect and returns SLVERR.
 
 An open context fetches descriptors from its ring between its head and tail, runs each layer in ring order, and for each completed layer writes a completion record, increments ``DONE_COUNT`` and sets ``IRQ.PENDING``.
 
-A context is killed by an abort (a write of 1 to ``CTRL.ABORT`` while it is open), by a fault when it is raised (see `Faults`_), by ``QUIESCE``, or by clearing ``CTRL.ENABLE`` while it is open (no fault code is recorded then). A killed context fetches nothing, dispatches nothing, and every unit drops its work and frees its buffers. ``STATUS.QUIESCED`` is set when no unit holds work of the context and neither memory port has a transaction of it outstanding. This happens within 1,500 cycles of the kill, while other contexts keep running. A quiesced context is reopened by clearing ``CTRL.ENABLE`` and setting it again, which also clears its fault, ``DONE_COUNT``, its ring head and tail. A 0-to-1 write of ``CTRL.ENABLE`` takes effect only when the context was never opened since reset or is quiesced, and never while ``QUIESCE.REQ`` is set; otherwise it has no effect and returns OKAY. ``STATUS`` bit 2 is set for a context that was never opened and for a killed context whose units have all been idle for two consecutive cycles. Nothing a killed context left behind is readable by the context that is reopened in its place.
+A context is killed by an abort (a write of 1 to ``CTRL.ABORT`` while it is open), by a fault when it is raised (see `Faults`_), by ``QUIESCE``, or by clearing ``CTRL.ENABLE`` while it is open (no fault code is recorded then). A killed context fetches nothing, dispatches nothing, and every unit drops its work and frees its buffers. ``STATUS.QUIESCED`` is set when no unit holds work of the context and neither memory port has a transaction of it outstanding. This happens within 1,500 cycles of the kill, plus any time the memory holds a request or response of the context, while other contexts keep running. A quiesced context is reopened by clearing ``CTRL.ENABLE`` and setting it again, which also clears its fault, ``DONE_COUNT``, its ring head and tail. A 0-to-1 write of ``CTRL.ENABLE`` takes effect only when the context was never opened since reset or is quiesced, and never while ``QUIESCE.REQ`` is set; otherwise it has no effect and returns OKAY. ``STATUS`` bit 2 is set for a context that was never opened and for a killed context whose units have all been idle for two consecutive cycles. Nothing a killed context left behind is readable by the context that is reopened in its place.
 
 Register map
 ------------
 
-All registers are 32 bits wide at 4-byte aligned addresses, and address bits 1 and 0 are ignored. A read of an address that is not listed returns zero with OKAY. A write to a read-only register or to an unlisted address has no effect and returns OKAY. Byte strobes are ignored: every write writes the whole register.
+All registers are 32 bits wide at 4-byte aligned addresses, and address bits 1 and 0 are ignored. A read of an address that is not listed returns zero with OKAY. Bits outside the listed fields read as zero and are ignored on write, unless a field says that the whole written value is used. A write to a read-only register or to an unlisted address has no effect and returns OKAY. Byte strobes are ignored: every write writes the whole register.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -184,7 +184,7 @@ Context ``c`` has its block at 0x1000 + 0x100 * c. Offsets below are within the 
      - ``CTRL``
      - RW
      - 0
-     - [0] ``ENABLE`` (a 0 to 1 write opens the context), [1] ``ABORT`` (write 1 to kill; reads 0)
+     - [0] ``ENABLE`` (a 0 to 1 write opens the context), [1] ``ABORT`` (write 1 to kill, reads 0). A write with ``ABORT`` set aborts an open context (fault code ``ABORT``), and ``ENABLE`` takes the written value.
    * - 0x04
      - ``STATUS``
      - RO
@@ -296,7 +296,7 @@ A write of ``RING_TAIL`` while the context is open posts the descriptors from th
 Windows
 ~~~~~~~
 
-Every memory access is checked against one window of its context before it reaches a port. Descriptor pointers and ring and completion-queue bases are byte offsets into their window, and the bus address is the window base plus the offset. An access passes when every 64-byte beat it touches lies inside the window, that is when ``floor(offset / 64) + beats <= WIN_LEN``. A row that ends in the middle of the window's last beat therefore passes, and bytes of that beat past the row are read but unused. A failing access is not issued. It faults the context with ``WINDOW`` and the bus address of its first byte. A row or array is read as several requests of one or two beats, and the address is that of the first request that failed. No read of the feat_out window is ever issued.
+Every memory access is checked against one window of its context before it reaches a port. Descriptor pointers and ring and completion-queue bases are byte offsets into their window, and the bus address is the window base plus the offset. An access passes when every 64-byte beat it touches lies inside the window, that is when ``floor(offset / 64) + beats <= WIN_LEN``. A row that ends in the middle of the window's last beat therefore passes, and bytes of that beat past the row are read but unused. A failing access is not issued and faults the context with ``WINDOW``. A row or array is read as several requests of one or two beats, and ``WINDOW`` reports the bus address of the first failing request, which is 64-byte aligned. No read of the feat_out window is ever issued.
 
 .. list-table::
    :header-rows: 1
@@ -512,7 +512,7 @@ When a descriptor is fetched, its static fields are checked in the order of this
 
 The chained descriptor gets the same checks for reserved bits, codes, alignment and ranges, and a fault there reports its own bus address. The chained descriptor's ``w``, ``bias``, ``flen_out``, ``out_mult``, ``out_shift``, ``act`` and ``x_out`` apply to the second layer. The first descriptor's ``flen_out`` must equal its ``hidden``; its ``x_out`` is unused. A chain completes as one layer with one completion record.
 
-Colptr and rowidx are checked as they stream. A colptr entry below its predecessor faults with ``COLPTR`` and the address of that entry. A row index at or above ``nv`` faults with ``ROW_RANGE``, and a row index below its predecessor in the same column faults with ``ROW_ORDER``, each with the address of that index. Under ``sampled``, only ``ROW_RANGE`` applies and empty slots are skipped. Data read before a fault may already have been used by work that completes, but no layer that saw a fault completes.
+Colptr and rowidx are checked as they stream. A colptr entry below its predecessor faults with ``COLPTR`` and the address of that entry. A row index at or above ``nv`` faults with ``ROW_RANGE``, and a row index below its predecessor in the same column faults with ``ROW_ORDER``, each with the address of that index. Under ``sampled``, only ``ROW_RANGE`` applies and empty slots are skipped. Data read before a fault may already have been used by work that completes, but no layer that saw a fault completes. A layer's arrays must not change while it runs.
 
 Work units and scheduling
 -------------------------
@@ -574,6 +574,8 @@ Share error and wait bound
 
 Let ``C`` be the largest charge of one work unit (the aggregation estimate of ``cap`` terms, or the combination estimate of one group of 32 vertices if that is larger), ``W`` the sum of weights of the backlogged contexts and ``D`` = 8, the edge-buffer slots. Over any span in which context ``c`` is backlogged, the charge it dispatches differs from ``w_c / W`` of the total by at most ``w_c * Q + C`` per round, so the share error over ``T`` cycles is at most ``(W * Q + 8 * C) / T`` of the total. Between two dispatches of a backlogged context, the other contexts dispatch at most ``k * sum over j != c of (w_j * Q + C)`` charge, where ``k = ceil(C / (w_c * Q))`` is the number of rounds context ``c`` may need to bring its deficit back above zero (``k`` = 1 when ``w_c * Q >= C``). A retire correction lowers a context's deficit after the dispatch, so ``k`` grows by the corrections of context ``c`` that are collected and not yet applied when it dispatches, or that arrive before it dispatches again, divided by ``w_c * Q``. A correction is applied at the context's next turn start. A correction is the measured cycles beyond twice the estimate, so a unit of measured time ``m`` adds at most ``(m - 2 * e) / (w_c * Q)`` rounds, ``e / (w_c * Q)`` fewer than a charge of its whole measured time beyond the estimate, and none while ``m`` is at most ``2 * e``. The formulas for the share error and the wait bound in charge are unchanged. The wait bound in cycles is that charge plus ``D * C`` for the work units already in flight, with every unit taking the engine cycles of its charge. A unit that takes longer, because its rows miss on a slow or shared memory, lengthens the wait by the difference, and only the part beyond twice its estimate is charged to its context afterwards. The wait in cycles also grows by the refill that a read-limited turn, alone until then on an interval of hub pieces, may need before it can close that interval (see `Read reservation`_). A context held by its in-flight limit, waiting for its read bucket, or waiting for a half that holds its own interval, is not backlogged for this bound. The engine time owed ahead of a newly backlogged context is at most the sum over the other contexts of the most they may owe (their limit plus two charges, or three charges, see `Work units and scheduling`_), or ``D * C``, whichever is smaller. Owed time counts a unit after its row pass at half where the conditions above hold, so in engine cycles this holds at the resident rate, and with rows in one bank pair the owed part of those units takes up to twice as long. The fairness target is measured with ``QUANTUM`` small against ``T``: the test uses 40,000 cycles, ``QUANTUM`` = 64 and ``WU_CAP`` = 64, and each context's share must lie within 5% of its weight share (relative, so a weight-1 context of eight weighted 1,1,1,1,2,2,4,4 must get 5.94% to 6.56% of the edges).
 
+For the share target a context is backlogged while it has posted work. Dispatch is not visible at the ports, where a work unit's edges first appear as the reads of its rowidx beats (sidx beats under ``sampled``).
+
 Layers of one context run in order. The first work unit of a layer is dispatched only after the previous layer of that context has completed (every output write acknowledged), so a layer may read the previous layer's output. Layers of different contexts overlap freely.
 
 Intervals
@@ -630,7 +632,7 @@ The aggregated value ``a`` (Q16.15) is then reduced to the INT8 activation ``h``
 BF16 aggregation
 ~~~~~~~~~~~~~~~~
 
-Products of two BF16 values are computed exactly in binary32. Sums are binary32 additions with round to nearest even. Subnormal inputs of every operation in the block are treated as zero of the same sign, and a result that is subnormal after rounding is flushed to zero of the same sign. A NaN result is the canonical quiet NaN 0x7FC00000.
+Products of two BF16 values are computed exactly in binary32. Sums are binary32 additions with round to nearest even. Subnormal inputs of every operation in the block are treated as zero of the same sign, and a tiny result is flushed to zero of the same sign. Tininess is detected after rounding with unbounded exponent (IEEE 754, clause 7.5). A NaN result is the canonical quiet NaN 0x7FC00000.
 
 .. list-table::
    :header-rows: 1
@@ -866,7 +868,7 @@ Throughput and latency
      - 512 INT8 or 128 BF16 elements per cycle; a row of 128 INT8 elements or fewer retires four terms per cycle, of 256 two
      - tens of cycles from feature beat to lane
    * - Combination
-     - 2,048 INT8 or 512 BF16 MACs per cycle
+     - 2,048 INT8 or 512 BF16 MACs per cycle. At the ports the rate shows as the spacing of a layer's output rows while combination is its slowest stage.
      - INT8: ``max(flen_in, 66)`` cycles per 64-wide output tile, read out from 69 cycles after its last ``k``. BF16: ``max(4 * flen_in, 66)`` cycles per tile, read out from 76 cycles after its last ``k``
    * - Abort or fault to quiesced
      - at most 1,500 cycles
