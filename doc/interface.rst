@@ -563,7 +563,7 @@ In every span of ``T`` cycles, a read-limited context's read beats at the ports 
 
 There is one exception, for an interval that has no rows yet because it holds only hub pieces before the hub's last piece. While no other context is eligible, a work unit that leaves fewer than ``K`` beats in such an interval does not close it. Its held beats are released as on a close, nothing more is held, and the turn waits for its bucket with the interval open, each later work unit being dispatched by the free-beat test. Closing would give every piece an interval and a half of its own, so a context alone would have no more than two pieces in flight. Once another context is eligible, or the interval gains rows, the next work unit of the turn follows the rule above and closes the interval when it leaves fewer than ``K`` beats. A read-limited turn therefore waits for its bucket with an interval open only in this case, and after another context becomes eligible for at most the refill of one work unit's need, ``min(B + 8, depth) * 16 / rate`` cycles. The free beats of a context whose read rate is 0 are unlimited, and its work units reserve nothing.
 
-A context whose write bucket level is below zero is skipped. Its bursts are never held, so the write rate is kept between work units.
+A context whose write bucket level is below zero is skipped.
 
 A context with a write rate (``WR_TB`` bits 5..0 not zero) or a read rate opens an interval only while neither aggregation-buffer half holds an earlier interval of its own that has rows. Its output writes, or its weight reads, are paced by its buckets and can keep its interval in a half for a long time, and the other half then stays open to the other contexts. An interval that holds only hub pieces before the hub's last piece has no rows (its last work unit's ``END_VERTEX`` equals the interval base). It is released without combination once its work units retire, so it does not count, and a rate-limited context can hold both halves only while one of them holds such an interval. A context without either rate may hold both halves.
 

@@ -137,7 +137,6 @@ Weaknesses
 * ``top_release_d.test_reopened_limited_hub_pieces`` passes at 0.96 of its bound (37,214 cycles), so its margin is small. Within a turn that keeps a hub interval open the context still has at most about three pieces in flight, because each piece reserves its whole bound of 78 beats of a depth of 256 until it retires, although its rows are mostly resident and it reads far fewer.
 * While no other context is eligible, a read-limited context keeps an interval of hub pieces open and waits in its turn for its bucket. A context that becomes eligible then waits up to the refill of one work unit's need before that interval closes, about ``depth * 16 / rate`` cycles at most.
 * The requirements' own example (``top_long.test_requirements_example``, 19,717 vertices at 8 read beats per 16 cycles) was not run, so the README gives no cycle count for it. Its 1,999 work units and unreserved reads come to about 919,000 beats, about 1.84 million cycles at its read rate by the bound of the bw_cmd page (computed for its graph outside the simulator), on top of about 617 groups of 1,000 cycles of combination.
-* The write rate is kept only between work units. Writes are never held, so a work unit's writes may take the write level far below zero.
 * The binary32 multiplier ``bw_comb_fmul`` failed in a synthesis of 32 BF16 lanes alone, its 24 x 12 products by -125 ps and its rounding stage by -49 ps. It now forms eight 12 x 6 products, and the exponent range checks for the three normalization steps are made in the sum stage, with the latency unchanged at three cycles. A synthesis of one ``bw_comb_flane`` alone at the slow corner, run by hand with the top's port budgets, went from -66.5 ps (the products) to +71.8 ps (the sum stage now the worst), and the lane area grew from 305 to 349 square microns. The 32-lane run was not repeated, and the full-size figure is not re-measured yet.
 * Synthesis of one unit alone gives slacks that move by 100 ps or more between runs of nearly the same design, because the synthesis spreads its effort over the whole unit. The figures in the table above are from single runs.
 * The pipeline model of bw_rob in ``model/`` has the input register and the ID picked a cycle ahead, but ``make model`` runs it with OKAY responses only, because with error responses it took 586 s. That run, made once by hand, found no error, so error beats in the pipeline are checked by a run outside the make target.
