@@ -195,3 +195,8 @@ bw_rob
 ~~~~~~
 
 One per port. Allocates a slot and an AXI ID per read, issues AR, and routes every returning beat to ``m_rsp_*`` with the lane, context, tag and beat index (0 or 1) of its read, with no backpressure. An error response is delivered with ``m_rsp_err`` and faults the slot's context with ``RD_ERR`` and the read's address. Beats of a killed context are discarded and their slots freed as they return. Writes: issues AW and W, routes each B response to ``m_wb_*`` with the lane, context and tag of the burst, faults ``WR_ERR`` on an error, and finishes a killed context's burst already issued with zero strobes. Read beats on ``m_rsp_*`` keep the port's arrival order.
+
+Clock gate
+~~~~~~~~~~
+
+``bw_clock_gate`` is the clock-gate wrapper. Its latch is open while ``clk`` is low and holds ``en | test_en``, and ``gclk`` is ``clk & latch``. ``bw_gnn`` does not instantiate it.
