@@ -101,7 +101,7 @@ A context is killed by an abort (a write of 1 to ``CTRL.ABORT`` while it is open
 Register map
 ------------
 
-All registers are 32 bits wide at 4-byte aligned addresses, and address bits 1 and 0 are ignored. A read of an address that is not listed returns zero with OKAY. Bits outside the listed fields read as zero and are ignored on write, unless a field says that the whole written value is used. A write to a read-only register or to an unlisted address has no effect and returns OKAY. Byte strobes are ignored: every write writes the whole register.
+All registers are 32 bits wide at 4-byte aligned addresses, and address bits 1 and 0 are ignored. A read of an address that is not listed returns zero with OKAY. Bits outside the listed fields read as zero and are ignored on write, unless this document says that a register uses the whole written value. A write to a read-only register or to an unlisted address has no effect and returns OKAY. Byte strobes are ignored: every write writes the whole register.
 
 Global registers
 ~~~~~~~~~~~~~~~~
