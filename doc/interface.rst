@@ -871,7 +871,7 @@ Throughput and latency
      - 2,048 INT8 or 512 BF16 MACs per cycle. At the ports the rate shows as the spacing of a layer's output rows while combination is its slowest stage.
      - INT8: ``max(flen_in, 66)`` cycles per 64-wide output tile, read out from 69 cycles after its last ``k``. BF16: ``max(4 * flen_in, 66)`` cycles per tile, read out from 76 cycles after its last ``k``
    * - Abort or fault to quiesced
-     - at most 1,500 cycles
+     - at most 1,500 cycles, plus any time the memory holds a request or response of the context (see `Contexts`_)
      -
 
 Read-port utilization is measured at the two memory ports over a layer's aggregation cycles, which run from the first to the last read beat of its input features. It is the number of read beats of any kind in that span divided by twice the span's length in cycles.

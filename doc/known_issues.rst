@@ -120,6 +120,7 @@ Features not built
 Weaknesses
 ----------
 
+* bw_edge groups a work unit's columns by its own second read of colptr and clamps each column from the raw previous pointer, so a colptr entry that is lower in that read than in the planner's read is not faulted. A graph whose colptr changes while its layer runs can then give overlapping columns, and the queued edges of that slot may pass the end of its region of the edge buffer. This was found by reading ``bw_edge_init``, and no test changes a colptr during a layer. The specification forbids such a change (Validation) but does not bound its effect.
 * A dropped item of a killed context in the gather edge stage (a marker or an edge transfer at the head of the entry ring) waits for the read stage to move, and the read stage can hold a live context's choice while ``bw_agg`` stalls that context's beats. A killed context whose entries sit behind such a choice is then not idle until the live context's beats move, which counts against the 1,500-cycle quiesce. This was found by reading ``bw_gather_read``, and no test puts a killed context there. ``top_kill_stall`` and ``unit_gather.test_kill_shown_behind_pinned`` cover a killed context behind another context's pinned slots, not behind its stalled beats.
 * The last complete ``make synth`` counts 1,283,177 registers in the block, 305,249 of them in bw_agg and 718,917 in bw_comb. In bw_agg the cores hold 198,592 (``u_acc`` and ``u_partial`` 73,728 each, BF16 lanes 29,568, INT8 lanes 8,192, written flags 8,192, select copies 2,304), the fold 83,632 and the queue 20,895. ``u_acc`` and ``u_partial`` stay in flip-flops because each copy is under the 4,096-bit threshold of the RAM wrapper.
 * The INT8 fold of bw_agg, the four-lane pick of bw_edge, the gather edge stage, the BF16 path of bw_comb and the regions of bw_post have not been synthesized, so their timing at 425 MHz is unmeasured.
@@ -191,7 +192,7 @@ Weaknesses
 * ``top_ports.test_aging_reads_before_writes`` takes reads at the pulse before a write and at the two after it as proof that aged reads were pending. A read that arrives less than ``AGING`` cycles before a pulse is not aged, and a write may then go first. With the default port mask, where row reads wait for edges read through the stalled port, the check flagged two writes taken with reads around them, which this can explain. The test therefore keeps edges on the other port.
 * The interface specification does not say where a descriptor, colptr or weight read of a read-limited context waits while fewer than eight beats are free, nor whether such a read may delay the reads of other contexts from the same requester (design review, case S3). The specification bounds no context's layer time beside another, so ``top_ports.test_throttled_reads_beside_unlimited`` uses the 2.2 times solo of the requirements. With one layer of 96 vertices it fails at 2.79 times (listed above). Earlier versions of the test with two layers measured 2.07 times for 96 vertices and 1.83 times for 160 vertices, because the weight loads are then a smaller part of the time. Nothing at the ports shows whether the limited context's held reads filled the weight lane, so the cause is taken from the design review and was not traced.
 * The specification gives no figure for how close a backlogged context must come to its read or write rate, so ``top_ports`` reports the achieved rates without a limit.
-* Writes of a write-limited context are never held, and the specification gives no bound on write beats in a span of ``T`` cycles. ``top_ports.test_write_bucket`` checks a bound derived from the dispatch rule (depth plus rate times ``T`` / 16 plus the rows of the in-flight limit, of both aggregation-buffer halves and of one output-buffer region), which an unthrottled context would exceed only over long spans.
+* The specification gives no bound on the write beats of a write-limited context in a span of ``T`` cycles. ``top_ports.test_write_bucket`` checks a bound derived from the dispatch rule (depth plus rate times ``T`` / 16 plus the rows of the in-flight limit, of both aggregation-buffer halves and of one output-buffer region), which an unthrottled context would exceed only over long spans.
 * A request keeps the port of the ``PORT_MASK`` in force when the arbiter accepted it, and the interface specification bounds those that may leave on the old port after a write by the arbiter's entries (21 reads and 5 bursts per port), with no bound in cycles. ``top_ports.test_port_and_bank_remap`` accepts either port for two cycles after the write's response and, after that, only old-mask requests on port 1 within that count. On the merged design two reads left on port 1 three cycles after the response, which the earlier two-cycle allowance of the test had refused.
 * A synthesis of bw_edge alone at 425 MHz with the port delays of the top level, which is not a make target, still fails on the rank write address of the sampled sort (``u_scan.u_sort.index_reg`` to the sorted RAM) and on paths from ``ctx_kill`` and ``cfg_win_base``. Those two ports carry the top level's input delay there, while in the block they come straight from registers of bw_host, so only the full-size run can tell whether these paths fail.
 * A write-limited context no longer takes the second aggregation-buffer half (design review, case S2), but it keeps its one half until combination has taken every row, which waits for its writes. An interval of 1,024 rows of 512 bytes at 1 beat per 16 cycles holds that half for about 112,000 cycles (by reasoning), and during that time every other context shares the remaining half.

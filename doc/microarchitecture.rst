@@ -82,7 +82,7 @@ Takes a work unit into one of eight slots, fetches its colptr slice, rowidx, coe
    * - ``win_last``
      - last edge of the window; the window's input-buffer slots are released after it
 
-The edge stream moves up to four edges per transfer (``BW_EDGE_LANES``). ``m_edge_count`` gives the number of edges in the transfer (1 to 4, or 0 for a marker), lane ``i`` of every per-edge field is the slice ``i * W +: W``, and lanes 0 .. ``count - 1`` are consecutive edges of the order above. A transfer never holds edges of two windows or two work units, so ``m_edge_win_last`` and ``m_edge_info`` are one per transfer, and ``win_last`` refers to the transfer's last edge. A transfer may hold edges of several destinations. ``bw_edge`` must sustain four edges per cycle on dense and on sparse work units. It reaches about 2.6 on the dense case and far less on sparse work units, where a transfer that never holds two windows sets the bound, and the column pass of a work unit does not overlap the windows of the previous one (see the known issues).
+The edge stream moves up to four edges per transfer (``BW_EDGE_LANES``). ``m_edge_count`` gives the number of edges in the transfer (1 to 4, or 0 for a marker), lane ``i`` of every per-edge field is the slice ``i * W +: W``, and lanes 0 .. ``count - 1`` are consecutive edges of the order above. A transfer never holds edges of two windows or two work units, so ``m_edge_win_last`` and ``m_edge_info`` are one per transfer, and ``win_last`` refers to the transfer's last edge. A transfer may hold edges of several destinations. ``bw_edge`` must sustain four edges per cycle on dense and on sparse work units. It nearly reaches that on the dense case and far less on sparse work units, where a transfer that never holds two windows sets the bound, and the column pass of a work unit does not overlap the windows of the previous one (see the known issues).
 
 The row stream moves up to four rows per transfer (``BW_ROW_LANES``). ``m_row_count`` gives the number of rows (1 to 4), row ``i`` of ``m_row_index`` is the slice ``i * BW_VTX_W +: BW_VTX_W``, and rows 0 .. ``count - 1`` are distinct rows of one window in ascending order. A transfer never holds rows of two windows or two work units, so ``m_row_win_last`` (the window's last row is the transfer's last row) and ``m_row_info`` are one per transfer. ``bw_gather`` takes a transfer whole, and how many rows it looks up per cycle is its own choice.
 

@@ -110,7 +110,7 @@ The read bucket also counts the beats reserved by the context's work units in fl
    * - ``wr_debt[c]``
      - the write bucket's level is below zero, registered from the level of the previous cycle
 
-A held context's ring, plan and weight reads wait. Its edge and gather reads go, and a context's writes are never held, so no request of a throttled context stops a queue that other contexts share. ``bw_cmd`` stops dispatching a context in write debt, so the write rate is kept between work units.
+A held context's ring, plan and weight reads wait. Its edge and gather reads go, and bw_marb never holds a write, so no request of a throttled context stops a queue that other contexts share. The write rate is kept upstream: ``bw_cmd`` stops dispatching a context in write debt, and ``bw_post`` issues no new output burst of it until the debt clears.
 
 The hold threshold of 12 beats covers the reads chosen before the hold shows them: a read issued in a cycle reaches the level in the next cycle and the hold in the cycle after that, so three cycles of two-beat reads on both ports are not yet counted. ``rd_avail`` lags the reads by one more cycle, and the hold does not see a reservation in the cycle it arrives, so four cycles of such reads (16 beats) can go against a new reservation. ``bw_cmd`` asks for eight beats above each work unit's bound, and the eight beats taken off ``rd_avail`` cover the rest. The level therefore never falls below the reserved beats, and a context's read beats at the ports never exceed ``depth + rate * T / 16`` in ``T`` cycles, except after a work unit whose bound is more than ``depth - 16`` and after held reads released for another context (see above). Such a work unit is dispatched only on a full bucket, where ``rd_avail`` is not lowered.
 
@@ -165,8 +165,7 @@ Not done
 
 * A held read at the head of a lane's requester is still accepted only into a free entry. When the lane's entries on a port are all held and the next request is again a held read, that request waits at the head, and any read of another context queued behind it in the same requester waits with it until its context is released. Only a read of another context that reaches the lane can release a held one.
 * Released held reads put their context into debt beyond the stated read bound, by at most one read per port for each read of another context that found the lane stuck.
-* The write rate is kept only between work units, so a work unit's writes may run the write level far below zero.
-* No test holds a write burst for more than 65,535 cycles now that bursts are never held, so the saturation of the write age (mutant m17) is no longer reached by a test.
+* No test holds a write burst for more than 65,535 cycles because bw_marb never holds a burst, so the saturation of the write age (mutant m17) is no longer reached by a test.
 * Aged requests are taken lowest entry first, not oldest first, and no bound on the wait of an aged request under continuous backpressure is checked.
 * The bucket counts beats when a request leaves for ``bw_rob``, not when it reaches the port.
 * The layout of the unit alone (``make pnr UNIT=bw_marb``) meets setup at WC by 73.1 ps, on the path from the reservation inputs through the read hold into the batch flag of port 1. Before the registered flags it met by 41.3 ps, on the same kind of path into the hold flag of an entry. The outputs ``m_ar*`` have 112.2 ps at WC, against 53.4 ps before, by a report of the routed design made by hand outside the make targets. The choice drives ``m_ar*`` and ``m_aw*`` without a register, so in the block the path runs on into the input register of ``bw_rob`` and is timed only by ``make synth``, which was not run again.
