@@ -120,7 +120,7 @@ Features not built
 Weaknesses
 ----------
 
-* bw_edge groups a work unit's columns by its own second read of colptr and clamps each column from the raw previous pointer, so a colptr entry that is lower in that read than in the planner's read is not faulted. A graph whose colptr changes while its layer runs can then give overlapping columns, and the queued edges of that slot may pass the end of its region of the edge buffer. This was found by reading ``bw_edge_init``, and no test changes a colptr during a layer. The specification forbids such a change (Validation) but does not bound its effect.
+* bw_edge groups a work unit's columns by its own second read of colptr and clamps each column from the raw previous pointer, so a colptr entry that is lower in that read than in the planner's read is not faulted. Every column stays inside the work unit's edge range, but a graph whose colptr changes while its layer runs can give overlapping columns whose lengths add up to more than the work unit's edges. Whether the queued edges of that slot then stay inside its region of the edge buffer was not checked. This was found by reading ``bw_edge_init``, and no test changes a colptr during a layer. The specification forbids such a change (Validation) but does not bound its effect.
 * A dropped item of a killed context in the gather edge stage (a marker or an edge transfer at the head of the entry ring) waits for the read stage to move, and the read stage can hold a live context's choice while ``bw_agg`` stalls that context's beats. A killed context whose entries sit behind such a choice is then not idle until the live context's beats move, which counts against the 1,500-cycle quiesce. This was found by reading ``bw_gather_read``, and no test puts a killed context there. ``top_kill_stall`` and ``unit_gather.test_kill_shown_behind_pinned`` cover a killed context behind another context's pinned slots, not behind its stalled beats.
 * The last complete ``make synth`` counts 1,283,177 registers in the block, 305,249 of them in bw_agg and 718,917 in bw_comb. In bw_agg the cores hold 198,592 (``u_acc`` and ``u_partial`` 73,728 each, BF16 lanes 29,568, INT8 lanes 8,192, written flags 8,192, select copies 2,304), the fold 83,632 and the queue 20,895. ``u_acc`` and ``u_partial`` stay in flip-flops because each copy is under the 4,096-bit threshold of the RAM wrapper.
 * The INT8 fold of bw_agg, the four-lane pick of bw_edge, the gather edge stage, the BF16 path of bw_comb and the regions of bw_post have not been synthesized, so their timing at 425 MHz is unmeasured.
