@@ -30,7 +30,7 @@ module bw_mpu_lane_formal (
   localparam PAYLOAD_W = 8;
   localparam COUNT_W   = 6;
 
-  // Proof sizes: window bases, lengths and offsets are kept small
+  // Proof sizes: window bases, lengths and the low offset bits are kept small
   localparam BASE_BITS   = 8;
   localparam LEN_BITS    = 8;
   localparam OFFSET_BITS = 16;
@@ -105,7 +105,8 @@ module bw_mpu_lane_formal (
       assume (config_now == config_past);
     end
     assume (s_beats >= 5'd1 && s_beats <= 5'd16);
-    assume (s_offset[`BW_OFF_W-1:OFFSET_BITS] == '0);
+    // Bits from 32 up are free, so an offset past 4 GB must fault in a small window
+    assume (s_offset[31:OFFSET_BITS] == '0);
   end
 
   genvar index;

@@ -27,7 +27,12 @@
 `define BW_WIN_FEAT_OUT    2'd3
 `define BW_GRAN_W          42
 `define BW_WLEN_W          32
-`define BW_OFF_W           32
+
+// Byte offsets into a window
+// Pointers, RING_BASE and CQ_BASE are 32 bits. An element offset formed from one, at most
+// x_in + 2 * (1,024 * v + k) with v below 2^24, stays below 2^36.
+`define BW_PTR_W           32
+`define BW_OFF_W           36
 
 // Memory classes, highest priority first
 `define BW_CLASS_EDGE      2'd0

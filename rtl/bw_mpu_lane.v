@@ -134,7 +134,7 @@ module bw_mpu_lane #(
       sel_stream_reg  <= stream;
       sel_ctx_reg     <= in_ctx;
       sel_offset_reg  <= in_offset;
-      sel_need_reg    <= {7'd0, in_offset[OFF_W-1:6]} + {{(WLEN_W - 4) {1'b0}}, in_beats};
+      sel_need_reg    <= {{(WLEN_W + 7 - OFF_W) {1'b0}}, in_offset[OFF_W-1:6]} + {{(WLEN_W - 4) {1'b0}}, in_beats};
       sel_payload_reg <= in_payload;
     end
   end

@@ -13,6 +13,8 @@ Each lane first holds an accepted request for one cycle in an input register, so
 * the bus address, ``base * 64 + offset``, truncated to 48 bits;
 * the pass bit, extent ``<= len``.
 
+Offsets are ``BW_OFF_W`` (36) bits wide, which holds every element offset of the memory layouts in the interface specification, and the extent is kept at 33 bits. An access at or past the end of a window of up to 2^32 - 1 granules therefore faults and never wraps. Pointers, ``RING_BASE`` and ``CQ_BASE`` stay 32 bits (``BW_PTR_W``) up to the requesters, which form the offsets.
+
 The window select and the address add did not fit one cycle together (-189 ps in the last full-size synthesis), so the select register adds one cycle to every request between a requester and ``bw_marb``.
 
 These are stored with the request. The entry at the head of the stage then leaves in exactly one of three ways.
@@ -113,10 +115,12 @@ The unit bench is ``dv/units/mpu`` (``make bench-unit_mpu`` with ``dv/units/mpu/
      - no handshake in reset, acceptance in the first cycle after, clean traffic after a reset in mid-traffic
    * - ``test_input_stage_stall``
      - back-to-back reads held downstream for 12 cycles fill the input register and both entries behind it, ``s_rd_ready`` falls, the held requests keep their contexts busy, and one request per cycle per read lane follows the release
+   * - ``test_offsets_past_4g``
+     - windows of 2^26 - 2 to 2^32 - 1 granules and offsets around 4 GB, around each window's end and up to 2^36 - 1: the pass bit and bus address follow the whole offset
 
 The bound checker ``dv/checkers/bw_mpu_checker.sv`` holds the properties as concurrent SVA: no address outside a window of its context reaches ``m_*``, QoS and StreamID belong to the context, no new request of a killed context is shown, requests are held until taken, data never precedes its burst, faults carry ``WINDOW`` and belong to live contexts, and nothing is shown or accepted in reset.
 
-The same properties are written for SymbiYosys in ``formal/bw_mpu_lane_formal.sv`` (one lane: window, kill, hold, nothing created, at most four held, QoS and StreamID) and ``formal/bw_mpu_formal.sv`` (whole unit: fault code, live-context faults, kill, hold, data after burst, reset), run by ``formal/bw_mpu.sby`` with the tasks ``lane`` and ``unit``. Both are bounded proofs. The lane task runs to a depth of 8 cycles in ``make formal`` and the unit task to 8, with window bases and lengths below 256 granules and offsets below 64 KB, and configuration fixed over the trace. Both tasks pass. The lane task passed to a depth of 10 in about 21 minutes, which is too long for CI, so ``make formal`` runs it to 8 (about 7 minutes, and 23 minutes in the run after the input register fields were made to load without the valid, on a host shared with other jobs). The unit task takes about one minute with one solver thread. As a check of the harnesses, a deliberate fault applied to a copy of the RTL (one granule too many allowed) fails the lane task at step 3, and another (data beats not held back by their decision) fails the unit task at step 2.
+The same properties are written for SymbiYosys in ``formal/bw_mpu_lane_formal.sv`` (one lane: window, kill, hold, nothing created, at most four held, QoS and StreamID) and ``formal/bw_mpu_formal.sv`` (whole unit: fault code, live-context faults, kill, hold, data after burst, reset), run by ``formal/bw_mpu.sby`` with the tasks ``lane`` and ``unit``. Both are bounded proofs. The lane task runs to a depth of 8 cycles in ``make formal`` and the unit task to 8, with window bases and lengths below 256 granules and offsets below 64 KB, and configuration fixed over the trace. The lane task also leaves the offset bits from 32 up free, so that every offset past 4 GB must fault in these windows. Both tasks pass. The lane task passed to a depth of 10 in about 21 minutes, which is too long for CI, so ``make formal`` runs it to 8 (about 7 minutes, and 23 minutes in the run after the input register fields were made to load without the valid, on a host shared with other jobs). The unit task takes about one minute with one solver thread. As a check of the harnesses, a deliberate fault applied to a copy of the RTL (one granule too many allowed) fails the lane task at step 3, and another (data beats not held back by their decision) fails the unit task at step 2.
 
 Known limits
 ------------

@@ -18,6 +18,9 @@ TAG_W = 16
 DATA_W = 512
 STRB_W = 64
 WINDOW = 0x0B
+OFF_W = 36
+FOUR_GB_GRANULE = 1 << 26
+WIDE_LENGTHS = (FOUR_GB_GRANULE - 2, FOUR_GB_GRANULE, FOUR_GB_GRANULE + 5, (1 << 30) + 3, (1 << 32) - 1)
 FEAT_OUT = 3
 ADDR_MASK = (1 << ADDR_W) - 1
 
@@ -36,10 +39,9 @@ def unpack(signal, index, width):
 class Config:
     """Windows, QoS and StreamID of every context."""
 
-    def __init__(self, rng):
+    def __init__(self, rng, lengths=(0, 1, 2, 3, 17, 64, 200)):
         self.base = [[rng.getrandbits(30) << 6 for _ in range(NWIN)] for _ in range(NCTX)]
-        self.length = [[rng.choice((0, 1, 2, 3, 17, 64, 200)) for _ in range(NWIN)]
-                       for _ in range(NCTX)]
+        self.length = [[rng.choice(lengths) for _ in range(NWIN)] for _ in range(NCTX)]
         self.qos = [rng.getrandbits(4) for _ in range(NCTX)]
         self.stream = [rng.getrandbits(16) for _ in range(NCTX)]
 
@@ -70,11 +72,14 @@ class Request:
 
 
 class MpuBench:
-    def __init__(self, dut, seed):
+    def __init__(self, dut, seed, wide=False):
         self.dut = dut
         self.rng = random.Random(seed)
         self.log = dut._log
-        self.config = Config(self.rng)
+        self.wide = wide
+        self.config = Config(self.rng, WIDE_LENGTHS) if wide else Config(self.rng)
+        # Requests are driven at the width of the ports, and checked at their own value
+        self.offset_w = len(dut.s_rd_offset) // NRD
         self.kill = 0
         self.kill_cycles = [0] * NCTX
         self.pending = [deque() for _ in range(NRD + NWR)]
@@ -89,7 +94,7 @@ class MpuBench:
         self.write_beats_max = 16
         self.data_rate = 0.8
         self.drive_requests = True
-        self.counts = dict(accepted=0, passed=0, faults=0, dropped=0)
+        self.counts = dict(accepted=0, passed=0, faults=0, dropped=0, passed_past_4g=0)
         self.errors = []
         self.react_to_faults = True
         self.kill_at = {}
@@ -130,16 +135,19 @@ class MpuBench:
             length = self.config.length[ctx][win]
             if fail or length >= beats:
                 break
-        if fail:
+        if self.wide:
+            anchor = rng.choice((FOUR_GB_GRANULE, length - beats, (1 << (OFF_W - 6)) - 1))
+            granule = min(max(anchor + rng.randint(-4, 4), 0), (1 << (OFF_W - 6)) - 1)
+        elif fail:
             granule = rng.randint(max(0, length - beats + 1), length + 4)
         else:
             granule = rng.randint(0, length - beats)
         offset = (granule << 6) | rng.getrandbits(6)
         if lane < NRD and beats == 2:
             offset &= ~0x7F
-            if not fail and (offset >> 6) + beats > length:
+            if not fail and not self.wide and (offset >> 6) + beats > length:
                 beats = 1
-        offset &= 0xFFFFFFFF
+        offset &= (1 << OFF_W) - 1
         self.tag = (self.tag + 1) & 0xFFFF
         return ctx, win, offset, beats, self.tag
 
@@ -173,12 +181,12 @@ class MpuBench:
             dut.s_rd_valid.value = rd_valid
             dut.s_rd_ctx.value = pack(rd_fields["ctx"], 3)
             dut.s_rd_win.value = pack(rd_fields["win"], 2)
-            dut.s_rd_offset.value = pack(rd_fields["offset"], 32)
+            dut.s_rd_offset.value = pack(rd_fields["offset"], self.offset_w)
             dut.s_rd_two.value = pack(rd_fields["two"], 1)
             dut.s_rd_tag.value = pack(rd_fields["tag"], TAG_W)
             dut.s_wr_valid.value = wr_valid
             dut.s_wr_ctx.value = pack(wr_fields["ctx"], 3)
-            dut.s_wr_offset.value = pack(wr_fields["offset"], 32)
+            dut.s_wr_offset.value = pack(wr_fields["offset"], self.offset_w)
             dut.s_wr_len.value = pack(wr_fields["len"], 4)
             dut.s_wr_tag.value = pack(wr_fields["tag"], TAG_W)
 
@@ -313,6 +321,7 @@ class MpuBench:
                 self.retire_before(lane, match)
                 self.pending[lane].popleft()
                 self.counts["passed"] += 1
+                self.counts["passed_past_4g"] += int(match.offset >= 1 << 32)
                 self.check_request(prefix, index, match)
                 if lane >= NRD:
                     self.passed_bursts[lane - NRD].append(match)
@@ -600,3 +609,19 @@ async def test_input_stage_stall(dut):
     assert moved >= NRD * (cycles - 4), f"only {moved} requests in {cycles} cycles after the stall"
     await bench.drain()
     assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+@cocotb.test()
+async def test_offsets_past_4g(dut):
+    """Offsets past 4 GB pass or fault by the whole offset against windows of up to 2^32 - 1 granules."""
+    bench = MpuBench(dut, 12, wide=True)
+    bench.react_to_faults = False
+    await bench.start()
+    for _ in range(3000):
+        await RisingEdge(dut.clk)
+    await bench.drain()
+    dut._log.info("%d passed, %d past 4 GB, %d faults", bench.counts["passed"],
+                  bench.counts["passed_past_4g"], bench.counts["faults"])
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+    assert bench.counts["passed_past_4g"] > 100, "too few requests past 4 GB went on"
+    assert bench.counts["faults"] > 100, "too few requests faulted"
