@@ -42,7 +42,7 @@ module bw_host #(
     output wire [                 `BW_NCTX*16-1:0] cfg_rd_depth,
     output wire [                  `BW_NCTX*6-1:0] cfg_wr_rate,
     output wire [                 `BW_NCTX*16-1:0] cfg_wr_depth,
-    output wire [          `BW_NCTX*`BW_OFF_W-1:0] cfg_ring_base,
+    output wire [          `BW_NCTX*`BW_PTR_W-1:0] cfg_ring_base,
     output wire [         `BW_NCTX*`BW_RING_W-1:0] cfg_ring_size,
     output wire [                            15:0] cfg_quantum,
     output wire [                `BW_WU_CAP_W-1:0] cfg_wu_cap,
@@ -148,7 +148,7 @@ module bw_host #(
   localparam ADDR_W = `BW_ADDR_W;
   localparam GRAN_W = `BW_GRAN_W;
   localparam WLEN_W = `BW_WLEN_W;
-  localparam OFF_W = `BW_OFF_W;
+  localparam PTR_W = `BW_PTR_W;
   localparam RING_W = `BW_RING_W;
   localparam QOS_W = `BW_QOS_W;
   localparam USER_W = `BW_USER_W;
@@ -197,7 +197,7 @@ module bw_host #(
   wire [        NCTX-1:0] open_refused;
   wire [        NCTX-1:0] tail_ok;
   wire [     NCTX*32-1:0] ctx_rdata;
-  wire [  NCTX*OFF_W-1:0] cq_base;
+  wire [  NCTX*PTR_W-1:0] cq_base;
   wire [ NCTX*RING_W-1:0] cq_size;
   wire [ NCTX*GRAN_W-1:0] out_base;
   wire [     NCTX*32-1:0] done_count;
@@ -365,9 +365,9 @@ module bw_host #(
       wire [15:0] config_rd_depth;
       wire [5:0] config_wr_rate;
       wire [15:0] config_wr_depth;
-      wire [OFF_W-1:6] config_ring_base;
+      wire [PTR_W-1:6] config_ring_base;
       wire [RING_W-1:0] config_ring_size;
-      wire [OFF_W-1:6] config_cq_base;
+      wire [PTR_W-1:6] config_cq_base;
       wire [RING_W-1:0] config_cq_size;
       wire config_win_wrap;
       wire [31:0] config_rdata;
@@ -632,9 +632,9 @@ module bw_host #(
       assign cfg_rd_depth[c*16+:16]                   = config_rd_depth;
       assign cfg_wr_rate[c*6+:6]                      = config_wr_rate;
       assign cfg_wr_depth[c*16+:16]                   = config_wr_depth;
-      assign cfg_ring_base[c*OFF_W+:OFF_W]            = {config_ring_base, 6'b000000};
+      assign cfg_ring_base[c*PTR_W+:PTR_W]            = {config_ring_base, 6'b000000};
       assign cfg_ring_size[c*RING_W+:RING_W]          = ring_size_eff;
-      assign cq_base[c*OFF_W+:OFF_W]                  = {config_cq_base, 6'b000000};
+      assign cq_base[c*PTR_W+:PTR_W]                  = {config_cq_base, 6'b000000};
       assign cq_size[c*RING_W+:RING_W]                = cq_size_eff;
       assign out_base[c*GRAN_W+:GRAN_W]               = config_out_base;
     end

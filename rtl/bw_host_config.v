@@ -22,9 +22,9 @@ module bw_host_config #(
     output reg  [                    15:0] rd_depth,
     output reg  [                     5:0] wr_rate,
     output reg  [                    15:0] wr_depth,
-    output reg  [           `BW_OFF_W-1:6] ring_base,
+    output reg  [           `BW_PTR_W-1:6] ring_base,
     output reg  [          `BW_RING_W-1:0] ring_size,
-    output reg  [           `BW_OFF_W-1:6] cq_base,
+    output reg  [           `BW_PTR_W-1:6] cq_base,
     output reg  [          `BW_RING_W-1:0] cq_size,
     output reg                             win_wrap,
 
@@ -35,7 +35,7 @@ module bw_host_config #(
 
   localparam GRAN_W = `BW_GRAN_W;
   localparam WLEN_W = `BW_WLEN_W;
-  localparam OFF_W = `BW_OFF_W;
+  localparam PTR_W = `BW_PTR_W;
   localparam RING_W = `BW_RING_W;
   localparam QOS_W = `BW_QOS_W;
   localparam USER_W = `BW_USER_W;
@@ -53,9 +53,9 @@ module bw_host_config #(
       rd_depth  <= 16'h0200;
       wr_rate   <= 6'd16;
       wr_depth  <= 16'h0200;
-      ring_base <= {(OFF_W - 6) {1'b0}};
+      ring_base <= {(PTR_W - 6) {1'b0}};
       ring_size <= 16'd1;
-      cq_base   <= {(OFF_W - 6) {1'b0}};
+      cq_base   <= {(PTR_W - 6) {1'b0}};
       cq_size   <= 16'd1;
     end else if (write) begin
       case (offset)
@@ -72,9 +72,9 @@ module bw_host_config #(
           wr_rate  <= data[5:0];
           wr_depth <= data[31:16];
         end
-        `BW_CREG_RING_BASE: ring_base <= data[OFF_W-1:6];
+        `BW_CREG_RING_BASE: ring_base <= data[PTR_W-1:6];
         `BW_CREG_RING_SIZE: ring_size <= data[RING_W-1:0];
-        `BW_CREG_CQ_BASE:   cq_base <= data[OFF_W-1:6];
+        `BW_CREG_CQ_BASE:   cq_base <= data[PTR_W-1:6];
         `BW_CREG_CQ_SIZE:   cq_size <= data[RING_W-1:0];
         default: begin
         end

@@ -7,7 +7,7 @@ module bw_host_cq (
 
     input wire [           `BW_NCTX-1:0] ctx_live,
     input wire [           `BW_NCTX-1:0] ctx_open,
-    input wire [ `BW_NCTX*`BW_OFF_W-1:0] cfg_cq_base,
+    input wire [ `BW_NCTX*`BW_PTR_W-1:0] cfg_cq_base,
     input wire [`BW_NCTX*`BW_RING_W-1:0] cfg_cq_size,
     input wire [`BW_NCTX*`BW_GRAN_W-1:0] cfg_out_base,
 
@@ -45,6 +45,7 @@ module bw_host_cq (
   localparam NCTX = `BW_NCTX;
   localparam CTX_W = `BW_CTX_W;
   localparam OFF_W = `BW_OFF_W;
+  localparam PTR_W = `BW_PTR_W;
   localparam RING_W = `BW_RING_W;
   localparam GRAN_W = `BW_GRAN_W;
   localparam ADDR_W = `BW_ADDR_W;
@@ -169,7 +170,7 @@ module bw_host_cq (
       assign ack_hit[c] = hit0 || hit1;
       assign ack_err[c] = (hit0 && s_wb0_err) || (hit1 && s_wb1_err);
 
-      assign record_offset[c*OFF_W +: OFF_W] = cfg_cq_base[c*OFF_W +: OFF_W] +
+      assign record_offset[c*OFF_W +: OFF_W] = {{(OFF_W-PTR_W){1'b0}}, cfg_cq_base[c*PTR_W +: PTR_W]} +
                                                {{(OFF_W-RING_W-6){1'b0}}, index_reg, 6'b000000};
       assign count_after[c*32+:32] = count_reg + 32'd1;
 
@@ -186,7 +187,7 @@ module bw_host_cq (
 
       always @(posedge clk) begin
         err_base_reg <= {cfg_out_base[c*GRAN_W +: GRAN_W], 6'b000000} +
-                        {{(ADDR_W-OFF_W){1'b0}}, cfg_cq_base[c*OFF_W +: OFF_W]};
+                        {{(ADDR_W-PTR_W){1'b0}}, cfg_cq_base[c*PTR_W +: PTR_W]};
         err_addr_reg <= err_base_reg + {{(ADDR_W-RING_W-6){1'b0}}, index_reg, 6'b000000};
       end
 

@@ -111,6 +111,8 @@ The unit bench is ``dv/units/host`` (``make bench-unit_host`` with ``dv/units/ho
      - ``CQ_ERR`` with the record's bus address, dropped records of killed contexts, ``DONE_COUNT`` cleared by a reopen
    * - ``test_completion_error_after_advance``
      - an error acknowledgement of the second record, sent as soon as the first is acknowledged, reports the address of the second slot
+   * - ``test_records_past_4g``
+     - records of a queue at ``CQ_BASE`` 0xFFFFFFC0 at 4 GB and past it, and the ``CQ_ERR`` address of the last one
    * - ``test_zero_sizes``
      - ``RING_SIZE`` and ``CQ_SIZE`` of 0 read back 0 and act as 1
    * - ``test_zz_checkers_quiet``

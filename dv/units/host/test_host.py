@@ -727,6 +727,35 @@ async def test_completion_error_after_advance(dut):
     await bench.expect(creg(3, DONE_COUNT), 1)
 
 
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_records_past_4g(dut):
+    """Records of a queue at 0xFFFFFFC0 go past 4 GB, and an error there reports its whole address."""
+    bench = await fresh(dut, seed=12)
+    base = 0x40000
+    windows = [(base, 0x100)] * 3 + [(base, 0xFFFFFFFF)]
+    await bench.open_context(4, windows=windows, cq_base=0xFFFFFFC0, cq_size=3)
+    bench.manual_ack = True
+
+    dut._log.info("three records, the last answered with an error")
+    for number in range(3):
+        await bench.pulse_done(4, number)
+        while len(bench.records) < number + 1:
+            await bench.cycles(1)
+        if number == 2:
+            bench.ack_error.add(4)
+        await bench.ack(number % 2, bench.records[number])
+    await bench.cycles(10)
+
+    offsets = [record["offset"] for record in bench.records]
+    dut._log.info("record offsets %s", [f"{offset:#x}" for offset in offsets])
+    assert offsets == [0xFFFFFFC0, 0x1_0000_0000, 0x1_0000_0040], "records wrapped at 4 GB"
+    address = (base << 6) + 0x1_0000_0040
+    await bench.expect(creg(4, FAULT), CQ_ERR)
+    await bench.expect(creg(4, FAULT_ADDR_LO), address & 0xFFFFFFFF)
+    await bench.expect(creg(4, FAULT_ADDR_HI), address >> 32)
+    await bench.expect(creg(4, DONE_COUNT), 2)
+
+
 DESC_RANGE = 0x04
 COLPTR = 0x07
 ROW_RANGE = 0x08
