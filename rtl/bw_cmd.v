@@ -9,7 +9,7 @@ module bw_cmd (
     input wire [                    `BW_NCTX-1:0] cfg_open,
     input wire [                    `BW_NCTX-1:0] ctx_kill,
     input wire [                  `BW_NCTX*8-1:0] cfg_weight,
-    input wire [          `BW_NCTX*`BW_OFF_W-1:0] cfg_ring_base,
+    input wire [          `BW_NCTX*`BW_PTR_W-1:0] cfg_ring_base,
     input wire [         `BW_NCTX*`BW_RING_W-1:0] cfg_ring_size,
     input wire [`BW_NCTX*`BW_NWIN*`BW_GRAN_W-1:0] cfg_win_base,
     input wire [                            15:0] cfg_quantum,

@@ -419,7 +419,7 @@ module bw_cmd_plan (
   // Fault on a decreasing entry
   reg fault_valid_reg;
   reg [CW-1:0] fault_ctx_reg;
-  reg [31:0] fault_off_reg;
+  reg [`BW_OFF_W-1:0] fault_off_reg;
   assign fault_valid  = fault_valid_reg;
   assign fault_ctx    = fault_ctx_reg;
   assign fault_offset = fault_off_reg;
@@ -689,7 +689,7 @@ module bw_cmd_plan (
               end else if (s1_bad) begin
                 fault_valid_reg     <= 1'b1;
                 fault_ctx_reg       <= act_reg;
-                fault_off_reg       <= w_cons[31:0];
+                fault_off_reg       <= {{(`BW_OFF_W - BYTE_W) {1'b0}}, w_cons};
                 lstate_reg[act_reg] <= LS_DONE;
                 engine_reg          <= E_IDLE;
               end else begin

@@ -142,7 +142,7 @@ module bw_cmd_plan_fetch #(
 
   reg           rd_valid_reg;
   reg  [CW-1:0] rd_ctx_reg;
-  reg  [  31:0] rd_off_reg;
+  reg  [`BW_OFF_W-1:0] rd_off_reg;
   reg           rd_two_reg;
   reg  [   2:0] rd_tag_reg;
   wire          rd_load = fetch_any && (!rd_valid_reg || m_rd_ready);
@@ -180,7 +180,7 @@ module bw_cmd_plan_fetch #(
       if (rd_load) begin
         rd_valid_reg <= 1'b1;
         rd_ctx_reg <= fetch_ctx;
-        rd_off_reg <= fetch_byte_reg[fetch_ctx][31:0];
+        rd_off_reg <= {{(`BW_OFF_W - BYTE_W) {1'b0}}, fetch_byte_reg[fetch_ctx]};
         rd_two_reg <= fetch_two[fetch_ctx];
         rd_tag_reg <= {fetch_byte_reg[fetch_ctx][6], tail_slot_reg[fetch_ctx]};
         fetch_pointer_reg <= fetch_ctx + 1'b1;

@@ -7,7 +7,7 @@ module bw_cmd_ring (
 
     input wire [           `BW_NCTX-1:0] ctx_clear,
     input wire [           `BW_NCTX-1:0] ctx_stop,
-    input wire [ `BW_NCTX*`BW_OFF_W-1:0] cfg_ring_base,
+    input wire [ `BW_NCTX*`BW_PTR_W-1:0] cfg_ring_base,
     input wire [`BW_NCTX*`BW_RING_W-1:0] cfg_ring_size,
 
     input  wire                           db_valid,
@@ -45,6 +45,8 @@ module bw_cmd_ring (
 
   localparam NCTX = `BW_NCTX;
   localparam RW = `BW_RING_W;
+  localparam PTR_W = `BW_PTR_W;
+  localparam OFF_W = `BW_OFF_W;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_REQ1 = 3'd1;
@@ -111,7 +113,7 @@ module bw_cmd_ring (
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_cfg
       assign size_of[g] = cfg_ring_size[g*RW+:RW];
-      assign base_of[g] = cfg_ring_base[g*`BW_OFF_W+:`BW_OFF_W];
+      assign base_of[g] = {{(OFF_W - PTR_W) {1'b0}}, cfg_ring_base[g*PTR_W+:PTR_W]};
       assign ring_head[g*RW+:RW] = head_reg[g];
       assign desc_valid[g] = (state_reg[g] == ST_HELD);
       assign desc_flat[g*`BW_DESC_W+:`BW_DESC_W] = desc_reg[g];
@@ -269,8 +271,8 @@ module bw_cmd_ring (
               if (head_reg[c] != tail_reg[c]) begin
                 state_reg[c]     <= ST_REQ1;
                 req_idx_reg[c]   <= head_reg[c];
-                req_off_reg[c]   <= base_of[c] + {10'd0, head_reg[c], 6'd0};
-                first_off_reg[c] <= base_of[c] + {10'd0, head_reg[c], 6'd0};
+                req_off_reg[c]   <= base_of[c] + {{(OFF_W - RW - 6) {1'b0}}, head_reg[c], 6'd0};
+                first_off_reg[c] <= base_of[c] + {{(OFF_W - RW - 6) {1'b0}}, head_reg[c], 6'd0};
               end
             end
             ST_REQ1: begin
@@ -300,7 +302,7 @@ module bw_cmd_ring (
               end else if (!chk_second_reg[lane] && chk_mlp_reg[lane]) begin
                 state_reg[c] <= ST_REQ2;
                 req_idx_reg[c] <= ring_next(req_idx_reg[c], size_of[c]);
-                req_off_reg[c] <= base_of[c] + {10'd0, ring_next(req_idx_reg[c], size_of[c]), 6'd0};
+                req_off_reg[c] <= base_of[c] + {{(OFF_W - RW - 6) {1'b0}}, ring_next(req_idx_reg[c], size_of[c]), 6'd0};
               end else begin
                 state_reg[c]    <= ST_HELD;
                 head_reg[c]     <= ring_next(req_idx_reg[c], size_of[c]);

@@ -141,7 +141,7 @@ module bw_gnn (
     wire [`BW_NCTX*16-1:0]                 cfg_rd_depth;
     wire [`BW_NCTX*6-1:0]                  cfg_wr_rate;
     wire [`BW_NCTX*16-1:0]                 cfg_wr_depth;
-    wire [`BW_NCTX*`BW_OFF_W-1:0]          cfg_ring_base;
+    wire [`BW_NCTX*`BW_PTR_W-1:0]          cfg_ring_base;
     wire [`BW_NCTX*`BW_RING_W-1:0]         cfg_ring_size;
     wire [15:0]                            cfg_quantum;
     wire [`BW_WU_CAP_W-1:0]                cfg_wu_cap;

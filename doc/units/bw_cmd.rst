@@ -439,6 +439,8 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
      - twelve random layers on three contexts (hubs, empty vertices, sampled, BF16, ``SUM_COEF``, unaligned graph arrays, ``flen_in`` 16 to 1,024) against the model, including charge and read bound, intervals, barrier
    * - ``test_colptr_fault``
      - ``COLPTR`` code and entry address, nothing dispatched past the entry
+   * - ``test_offsets_past_4g``, ``test_colptr_fault_past_4g``
+     - a ring at ``RING_BASE`` 0xFFFFFFC0 whose second entry lies at 4 GB, colptr arrays from 0xFFFFFF80 and 0xFFFFFFC0 across 4 GB against the model, and a ``COLPTR`` fault of an entry past 4 GB with its bus address
    * - ``test_fault_layer``
      - a ``COLPTR`` fault of a context's second layer carries layer 1, and ``plan_layer`` shows layer 1 for its colptr reads
    * - ``test_kill``

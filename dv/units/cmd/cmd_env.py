@@ -42,7 +42,40 @@ WUI = {
 }
 
 GRAPH_BASE = 0x1000
-GRAPH_SIZE = 1 << 22
+
+
+class SparseMemory:
+    """Graph window bytes in pages of 4 KB, read as zero where never written."""
+
+    PAGE = 1 << 12
+
+    def __init__(self):
+        self.pages = {}
+
+    def _span(self, key):
+        assert isinstance(key, slice) and key.step is None, "memory is read and written by slices"
+        return key.start, key.stop
+
+    def __getitem__(self, key):
+        start, stop = self._span(key)
+        data = bytearray()
+        while start < stop:
+            page, at = divmod(start, self.PAGE)
+            size = min(stop - start, self.PAGE - at)
+            data += self.pages.get(page, bytes(self.PAGE))[at:at + size]
+            start += size
+        return bytes(data)
+
+    def __setitem__(self, key, value):
+        start, stop = self._span(key)
+        assert len(value) == stop - start, "a write must fill its slice"
+        done = 0
+        while start < stop:
+            page, at = divmod(start, self.PAGE)
+            size = min(stop - start, self.PAGE - at)
+            self.pages.setdefault(page, bytearray(self.PAGE))[at:at + size] = value[done:done + size]
+            start += size
+            done += size
 
 
 def decode_info(value):
@@ -58,7 +91,7 @@ class Env:
         self.latency = latency
         self.ready_rate = ready_rate
         self.cycle = 0
-        self.memory = bytearray(GRAPH_SIZE)
+        self.memory = SparseMemory()
         self.ring_base = [0x100000 + 0x10000 * c for c in range(NCTX)]
         self.ring_size = [16] * NCTX
         self.tail = [0] * NCTX

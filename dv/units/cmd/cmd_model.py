@@ -164,8 +164,7 @@ def span(start, count):
     """64-byte beats touched by count bytes from start."""
     if count == 0:
         return 0
-    start &= 0xFFFFFFFF
-    last = (start + count - 1) & 0xFFFFFFFF
+    last = start + count - 1
     return (last >> 6) - (start >> 6) + 1
 
 

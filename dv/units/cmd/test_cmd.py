@@ -721,6 +721,65 @@ async def test_ring_wrap(dut):
 
 
 @cocotb.test()
+async def test_offsets_past_4g(dut):
+    """A ring at 0xFFFFFFC0 and colptr arrays that cross 4 GB are read past it, not at offset 0."""
+    env, rng = await start_env(dut, 41, wu_cap=64)
+    env.ring_base[2] = 0xFFFFFFC0
+    env.ring_size[2] = 4
+    env.drive_config()
+
+    # Ring entries on both sides of 4 GB
+    ring_layers = []
+    for layer in range(2):
+        colptr = random_colptr(rng, 40, 4)
+        ring_layers.append((model.make_desc(nv=40, colptr=colptr_offset(2, layer)), colptr))
+    dut._log.info("post two layers at ring offsets 0xFFFFFFC0 and 0x100000000")
+    await open_and_post(env, 2, 1, ring_layers)
+    await env.wait_for(lambda: len(env.dones) == 2 or env.faults, 20000, "the ring layers")
+    assert not env.faults, f"unexpected faults {env.faults}"
+
+    # Colptr arrays across 4 GB, on a ring below it
+    colptr_layers = []
+    for colptr_at, nv in ((0xFFFFFF80, 60), (0xFFFFFFC0, 100)):
+        colptr = random_colptr(rng, nv, 4)
+        colptr_layers.append((model.make_desc(nv=nv, colptr=colptr_at), colptr))
+    dut._log.info("post two layers whose colptr arrays cross 4 GB")
+    for layer, (desc, colptr) in enumerate(colptr_layers):
+        await open_and_post(env, 3, 1, [(desc, colptr)]) if layer == 0 else \
+            await post_layers(env, 3, [(desc, colptr)], start=1)
+        await env.wait_for(lambda: len(env.dones) == 3 + layer or env.faults, 20000, f"colptr layer {layer}")
+        assert not env.faults, f"unexpected faults {env.faults}"
+
+    for ctx, layers in ((2, ring_layers), (3, colptr_layers)):
+        for seq, (desc, colptr) in enumerate(layers):
+            got = [u for u in units_of(env, ctx) if u["layer_seq"] == seq]
+            check_layer(env, got, desc, colptr, f"context {ctx} layer {seq}")
+            assert {u["ring_idx"] for u in got} == {seq}
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_colptr_fault_past_4g(dut):
+    """A decreasing colptr entry past 4 GB faults COLPTR with its bus address above 4 GB."""
+    env, rng = await start_env(dut, 42)
+    colptr = random_colptr(rng, 300, 4)
+    bad = 217
+    colptr[bad] = colptr[bad - 1] - 1
+    offset = 0xFFFFFF00
+    desc = model.make_desc(nv=300, colptr=offset)
+    await open_and_post(env, 5, 1, [(desc, colptr)])
+    await env.wait_for(lambda: env.faults, 5000, "the colptr fault")
+    fault = env.faults[0]
+    want = env.bus_address(offset + 4 * bad)
+    dut._log.info("fault %#x at %#x, expected COLPTR at %#x", fault["code"], fault["addr"], want)
+    assert fault["code"] == model.COLPTR and fault["addr"] == want, \
+        f"fault {fault['code']:#x} at {fault['addr']:#x}, expected COLPTR at {want:#x}"
+    units = units_of(env, 5)
+    assert all(u["first_vertex"] + u["num_vertex"] <= bad for u in units), "a unit past the bad entry was dispatched"
+    check_checker(dut)
+
+
+@cocotb.test()
 async def test_kill_random(dut):
     """Kills at random points of fetch, planning and dispatch: idle within 50 cycles every time."""
     env, rng = await start_env(dut, 23, latency=(2, 30), wu_cap=48)
