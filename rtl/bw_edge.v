@@ -102,6 +102,9 @@ module bw_edge (
   localparam CREDITS = 128;
   localparam CREDIT_W  = 7;
   localparam BEAT_W  = 9;
+  localparam OFF_W   = `BW_OFF_W;
+  localparam PTR_W   = `BW_PTR_W;
+  localparam WINDOW_BEAT_W = `BW_OFF_W - 6;
   localparam CNT_W   = 10;
   localparam ORDER   = 16;
   localparam ORDER_W = 4;
@@ -193,13 +196,13 @@ module bw_edge (
                                  (slot_state_reg[fetch_slot] == ST_FETCH) && !ctx_kill[slot_ctx[fetch_slot]];
 
   reg [1:0]        fetch_kind_reg;
-  reg [25:0]       fetch_beat_reg;
+  reg [WINDOW_BEAT_W-1:0] fetch_beat_reg;
 
   // Beat range of the current kind, registered in the first cycle of the kind, so that the read
   // request leaves from flops and not from the info multiplexer and the range adders
   reg              range_ready_reg;
-  reg [25:0]       range_first_reg;
-  reg [25:0]       range_last_reg;
+  reg [WINDOW_BEAT_W-1:0] range_first_reg;
+  reg [WINDOW_BEAT_W-1:0] range_last_reg;
   reg              range_empty_reg;
   reg [CREDIT_W:0]   credit_reg;
 
@@ -213,41 +216,50 @@ module bw_edge (
   wire              fetch_coef_on = (fetch_agg == `BW_AGG_SUM_COEF);
   wire              fetch_sampled = fetch_info[`BW_D_SAMPLED];
 
-  // Byte range of the current kind
-  reg [31:0] range_start;
-  reg [31:0] range_bytes;
+  // Byte range of the current kind, at the width of a window offset
+  wire [OFF_W-1:0] fetch_colptr  = {{(OFF_W - PTR_W) {1'b0}}, fetch_info[`BW_D_COLPTR]};
+  wire [OFF_W-1:0] fetch_rowidx  = {{(OFF_W - PTR_W) {1'b0}}, fetch_info[`BW_D_ROWIDX]};
+  wire [OFF_W-1:0] fetch_coef    = {{(OFF_W - PTR_W) {1'b0}}, fetch_info[`BW_D_COEF]};
+  wire [OFF_W-1:0] fetch_self    = {{(OFF_W - PTR_W) {1'b0}}, fetch_info[`BW_D_SELFCOEF]};
+  wire [OFF_W-1:0] fetch_v_words = {{(OFF_W - 34) {1'b0}}, fetch_first_v, 2'b00};
+  wire [OFF_W-1:0] fetch_v_pairs = {{(OFF_W - 33) {1'b0}}, fetch_first_v, 1'b0};
+  wire [OFF_W-1:0] fetch_e_words = {{(OFF_W - 34) {1'b0}}, fetch_first_e, 2'b00};
+  wire [OFF_W-1:0] fetch_e_pairs = {{(OFF_W - 33) {1'b0}}, fetch_first_e, 1'b0};
+
+  reg [OFF_W-1:0] range_start;
+  reg [OFF_W-1:0] range_bytes;
   always @* begin
     case (fetch_kind_reg)
       KIND_COLPTR: begin
-        range_start = fetch_info[`BW_D_COLPTR] + {fetch_first_v[29:0], 2'b00};
-        range_bytes = {19'd0, fetch_num, 2'b00} + 32'd4;
+        range_start = fetch_colptr + fetch_v_words;
+        range_bytes = {{(OFF_W - 13) {1'b0}}, fetch_num, 2'b00} + {{(OFF_W - 3) {1'b0}}, 3'd4};
       end
       KIND_ROWIDX: begin
-        range_start = (fetch_sampled ? fetch_info[`BW_D_COEF] : fetch_info[`BW_D_ROWIDX]) +
-                      {fetch_first_e[29:0], 2'b00};
-        range_bytes = {fetch_num_e[29:0], 2'b00};
+        range_start = (fetch_sampled ? fetch_coef : fetch_rowidx) + fetch_e_words;
+        range_bytes = {{(OFF_W - 34) {1'b0}}, fetch_num_e, 2'b00};
       end
       KIND_COEF: begin
-        range_start = fetch_info[`BW_D_COEF] + {fetch_first_e[30:0], 1'b0};
-        range_bytes = fetch_coef_on ? {fetch_num_e[30:0], 1'b0} : 32'd0;
+        range_start = fetch_coef + fetch_e_pairs;
+        range_bytes = fetch_coef_on ? {{(OFF_W - 33) {1'b0}}, fetch_num_e, 1'b0} : {OFF_W{1'b0}};
       end
       default: begin
-        range_start = fetch_info[`BW_D_SELFCOEF] + {fetch_first_v[30:0], 1'b0};
-        range_bytes = (fetch_coef_on && fetch_selfl) ? {20'd0, fetch_num, 1'b0} : 32'd0;
+        range_start = fetch_self + fetch_v_pairs;
+        range_bytes = (fetch_coef_on && fetch_selfl) ? {{(OFF_W - 12) {1'b0}}, fetch_num, 1'b0} :
+                                                       {OFF_W{1'b0}};
       end
     endcase
   end
 
-  wire [25:0] range_first_beat = range_start[31:6];
-  wire [31:0] range_end_byte   = range_start + range_bytes - 32'd1;
-  wire [25:0] range_last_beat  = range_end_byte[31:6];
-  wire        range_empty      = (range_bytes == 32'd0) ||
-                                 (fetch_sampled && (fetch_kind_reg != KIND_ROWIDX));
-  wire [25:0] cur_beat         = fetch_beat_reg;
-  wire        cur_two          = !cur_beat[0] && (cur_beat != range_last_reg);
-  wire [25:0] cur_rel          = cur_beat - range_first_reg;
-  wire        cur_last         = cur_two ? (cur_beat + 26'd1 == range_last_reg) :
-                                           (cur_beat == range_last_reg);
+  wire [WINDOW_BEAT_W-1:0] range_first_beat = range_start[OFF_W-1:6];
+  wire [ OFF_W-1:0] range_end_byte   = range_start + range_bytes - 1'b1;
+  wire [WINDOW_BEAT_W-1:0] range_last_beat  = range_end_byte[OFF_W-1:6];
+  wire              range_empty      = (range_bytes == {OFF_W{1'b0}}) ||
+                                       (fetch_sampled && (fetch_kind_reg != KIND_ROWIDX));
+  wire [WINDOW_BEAT_W-1:0] cur_beat         = fetch_beat_reg;
+  wire              cur_two          = !cur_beat[0] && (cur_beat != range_last_reg);
+  wire [WINDOW_BEAT_W-1:0] cur_rel          = cur_beat - range_first_reg;
+  wire              cur_last         = cur_two ? (cur_beat + 1'b1 == range_last_reg) :
+                                                 (cur_beat == range_last_reg);
   wire [CREDIT_W:0] cur_need     = cur_two ? 2 : 1;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -838,7 +850,7 @@ module bw_edge (
       scan_owner_valid_reg <= 1'b0;
       fetch_kind_reg    <= KIND_ROWIDX;
       range_ready_reg   <= 1'b0;
-      fetch_beat_reg    <= 26'd0;
+      fetch_beat_reg    <= {WINDOW_BEAT_W{1'b0}};
       credit_reg        <= CREDITS[CREDIT_W:0];
       drain_turn_reg    <= 1'b0;
       for (i = 0; i < NSLOT; i = i + 1) begin
@@ -873,7 +885,7 @@ module bw_edge (
         range_empty_reg <= range_empty;
         fetch_beat_reg  <= range_first_beat;
       end else if (rd_take) begin
-        fetch_beat_reg <= cur_beat + (cur_two ? 26'd2 : 26'd1);
+        fetch_beat_reg <= cur_beat + {{(WINDOW_BEAT_W - 2) {1'b0}}, (cur_two ? 2'd2 : 2'd1)};
       end
 
       if (wu_take) begin

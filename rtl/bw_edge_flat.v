@@ -15,8 +15,8 @@ module bw_edge_flat (
 
     // Work unit
     input  wire [`BW_EDGE_SLOT_W-1:0]    slot,
-    input  wire [31:0]                   colptr_off,
-    input  wire [31:0]                   rowidx_off,
+    input  wire [`BW_OFF_W-1:0]          colptr_off,
+    input  wire [`BW_OFF_W-1:0]          rowidx_off,
     input  wire [5:0]                    coef_low,
     input  wire [4:0]                    self_first_lane,
     input  wire [31:0]                   first_e,
@@ -58,7 +58,7 @@ module bw_edge_flat (
 
     output reg                           fault,
     output reg  [`BW_FAULT_W-1:0]        fault_code,
-    output reg  [31:0]                   fault_offset,
+    output reg  [`BW_OFF_W-1:0]          fault_offset,
     output wire                          done
 );
 
@@ -473,13 +473,13 @@ module bw_edge_flat (
         fault = 1'b1;
       end else if (last_bad_reg) begin
         fault        = 1'b1;
-        fault_offset = colptr_off + {19'd0, num_v, 2'b00};
+        fault_offset = colptr_off + {{(`BW_OFF_W - 13) {1'b0}}, num_v, 2'b00};
       end
     end
     if (running && step_bad) begin
       fault        = 1'b1;
       fault_code   = step_range_bad ? `BW_FAULT_ROW_RANGE : `BW_FAULT_ROW_ORDER;
-      fault_offset = rowidx_off + {17'd0, cursor_reg, 2'b00};
+      fault_offset = rowidx_off + {{(`BW_OFF_W - 15) {1'b0}}, cursor_reg, 2'b00};
     end
   end
 

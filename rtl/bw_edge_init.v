@@ -10,8 +10,8 @@ module bw_edge_init (
     input  wire                  enable,
     input  wire [`BW_EDGE_SLOT_W-1:0] slot,
     input  wire                  hub,
-    input  wire [31:0]           colptr_off,
-    input  wire [31:0]           rowidx_off,
+    input  wire [`BW_OFF_W-1:0]  colptr_off,
+    input  wire [`BW_OFF_W-1:0]  rowidx_off,
     input  wire [5:0]            self_low,
     input  wire [5:0]            coef_low,
     input  wire [31:0]           first_e,
@@ -45,7 +45,7 @@ module bw_edge_init (
 
     output reg                   fault,
     output reg  [`BW_FAULT_W-1:0] fault_code,
-    output reg  [31:0]           fault_offset,
+    output reg  [`BW_OFF_W-1:0]  fault_offset,
     output wire                  done
 );
 
@@ -145,7 +145,7 @@ module bw_edge_init (
         if (((stage1_entry_reg == 11'd0) && slice_first) || ((stage1_entry_reg == num_v) && slice_last)) begin
           fault        <= 1'b1;
           fault_code   <= `BW_FAULT_SLICE;
-          fault_offset <= colptr_off + {19'd0, stage1_entry_reg, 2'b00};
+          fault_offset <= colptr_off + {{(`BW_OFF_W - 13) {1'b0}}, stage1_entry_reg, 2'b00};
         end
       end
 
@@ -153,7 +153,7 @@ module bw_edge_init (
       if (stage2_valid_reg && head_bad) begin
         fault        <= 1'b1;
         fault_code   <= `BW_FAULT_ROW_RANGE;
-        fault_offset <= rowidx_off + {17'd0, stage2_start_reg, 2'b00};
+        fault_offset <= rowidx_off + {{(`BW_OFF_W - 15) {1'b0}}, stage2_start_reg, 2'b00};
       end
     end
   end

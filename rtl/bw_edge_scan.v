@@ -101,11 +101,13 @@ module bw_edge_scan (
   wire [12:0]          num_e      = info_reg[`BW_WUI_NUM_EDGE];
   wire [31:0]          end_e      = first_e + {19'd0, num_e};
   wire [23:0]          iv_base    = info_reg[`BW_WUI_IV_BASE];
-  wire [31:0]          colptr_off = info_reg[`BW_D_COLPTR] + {6'd0, first_v, 2'b00};
+  wire [`BW_OFF_W-1:0] colptr_off = {{(`BW_OFF_W - `BW_PTR_W) {1'b0}}, info_reg[`BW_D_COLPTR]} +
+                                    {{(`BW_OFF_W - 26) {1'b0}}, first_v, 2'b00};
   wire                 sampled    = info_reg[`BW_D_SAMPLED];
   wire [7:0]           samples    = info_reg[`BW_D_SAMPLES];
-  wire [31:0]          rowidx_off = (sampled ? info_reg[`BW_D_COEF] : info_reg[`BW_D_ROWIDX]) +
-                                    {first_e[29:0], 2'b00};
+  wire [`BW_OFF_W-1:0] rowidx_off = {{(`BW_OFF_W - `BW_PTR_W) {1'b0}},
+                                     (sampled ? info_reg[`BW_D_COEF] : info_reg[`BW_D_ROWIDX])} +
+                                    {{(`BW_OFF_W - 34) {1'b0}}, first_e, 2'b00};
   wire [31:0]          coef_off   = info_reg[`BW_D_COEF] + {first_e[30:0], 1'b0};
   wire [31:0]          self_off   = info_reg[`BW_D_SELFCOEF] + {7'd0, first_v, 1'b0};
   wire                 coef_on    = (agg == `BW_AGG_SUM_COEF);
@@ -237,7 +239,7 @@ module bw_edge_scan (
   wire                   flat_held_valid;
   wire                   pass_fault;
   wire [`BW_FAULT_W-1:0] pass_fault_code;
-  wire [31:0]            pass_fault_offset;
+  wire [`BW_OFF_W-1:0]   pass_fault_offset;
   wire                   pass_done;
 
   bw_edge_start u_start (
@@ -540,7 +542,7 @@ module bw_edge_scan (
           if (pass_fault) begin
             fault_valid_reg <= 1'b1;
             fault_code_reg  <= pass_fault_code;
-            fault_addr_reg  <= graph_bus + {16'd0, pass_fault_offset};
+            fault_addr_reg  <= graph_bus + {{(`BW_ADDR_W - `BW_OFF_W) {1'b0}}, pass_fault_offset};
             state_reg       <= S_FAULT;
           end else if (pass_done) begin
             state_reg <= (state_reg == S_FLAT) ? S_MARK : S_MIN1;
@@ -589,12 +591,14 @@ module bw_edge_scan (
           if (range_fault) begin
             fault_valid_reg <= 1'b1;
             fault_code_reg  <= `BW_FAULT_ROW_RANGE;
-            fault_addr_reg  <= graph_bus + {16'd0, rowidx_off + {17'd0, cursor, 2'b00}};
+            fault_addr_reg  <= graph_bus + {{(`BW_ADDR_W - `BW_OFF_W) {1'b0}},
+                                            rowidx_off + {{(`BW_OFF_W - 15) {1'b0}}, cursor, 2'b00}};
             state_reg       <= S_FAULT;
           end else if (order_fault) begin
             fault_valid_reg <= 1'b1;
             fault_code_reg  <= `BW_FAULT_ROW_ORDER;
-            fault_addr_reg  <= graph_bus + {16'd0, rowidx_off + {17'd0, cursor, 2'b00}};
+            fault_addr_reg  <= graph_bus + {{(`BW_ADDR_W - `BW_OFF_W) {1'b0}},
+                                            rowidx_off + {{(`BW_OFF_W - 15) {1'b0}}, cursor, 2'b00}};
             state_reg       <= S_FAULT;
           end else if (fast_close || end_close) begin
             // Close the window in the cycle of its last run and open the next

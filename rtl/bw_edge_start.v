@@ -21,8 +21,8 @@ module bw_edge_start (
     input  wire                          hub,
     input  wire                          self_loop,
     input  wire                          column_self,
-    input  wire [31:0]                   colptr_off,
-    input  wire [31:0]                   rowidx_off,
+    input  wire [`BW_OFF_W-1:0]          colptr_off,
+    input  wire [`BW_OFF_W-1:0]          rowidx_off,
     input  wire [5:0]                    coef_low,
     input  wire [5:0]                    self_low,
     input  wire [31:0]                   first_e,
@@ -80,7 +80,7 @@ module bw_edge_start (
     // Outcome of the pass in progress
     output wire                          fault,
     output wire [`BW_FAULT_W-1:0]        fault_code,
-    output wire [31:0]                   fault_offset,
+    output wire [`BW_OFF_W-1:0]          fault_offset,
     output wire                          done
 );
 
@@ -143,7 +143,7 @@ module bw_edge_start (
   wire [24:0]            init_head_wdata;
   wire                   init_fault;
   wire [`BW_FAULT_W-1:0] init_fault_code;
-  wire [31:0]            init_fault_offset;
+  wire [`BW_OFF_W-1:0]   init_fault_offset;
   wire                   init_done;
 
   bw_edge_init u_init (
@@ -198,7 +198,7 @@ module bw_edge_start (
   wire [11:0]            flat_coef_raddr;
   wire                   flat_fault;
   wire [`BW_FAULT_W-1:0] flat_fault_code;
-  wire [31:0]            flat_fault_offset;
+  wire [`BW_OFF_W-1:0]   flat_fault_offset;
   wire                   flat_done;
 
   bw_edge_flat u_flat (
@@ -265,7 +265,7 @@ module bw_edge_start (
   assign fault        = (in_init && init_fault) || (in_sort && sort_fault) || (in_flat && flat_fault);
   assign fault_code   = in_init ? init_fault_code : in_flat ? flat_fault_code : `BW_FAULT_ROW_RANGE;
   assign fault_offset = in_init ? init_fault_offset : in_flat ? flat_fault_offset :
-                        (rowidx_off + {17'd0, sort_fault_index, 2'b00});
+                        (rowidx_off + {{(`BW_OFF_W - 15) {1'b0}}, sort_fault_index, 2'b00});
   assign done         = (in_init && init_done) || (in_sort && sort_done) || (in_flat && flat_done);
 
   // Reads of the pass in progress

@@ -593,6 +593,8 @@ Tests
      - three hubs cut into pieces, one with five edges from its own row
    * - ``test_faults``
      - ``ROW_RANGE``, ``ROW_ORDER`` and both ``SLICE`` ends with their addresses, the kill that follows, then another context
+   * - ``test_offsets_past_4g``
+     - colptr from 0xFFFFFFC0 and colptr values from 2^30, so that colptr, rowidx, coef and the ``ROW_RANGE`` fault address lie past 4 GB
    * - ``test_window_rate``
      - four terms per cycle inside windows and the dense rate, with and without backpressure on both output streams
    * - ``test_throughput``, ``test_sparse_wide``

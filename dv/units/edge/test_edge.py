@@ -72,6 +72,56 @@ class Graph:
         return int.from_bytes(data, "little")
 
 
+FAR_FIRST_EDGE = 1 << 30
+PAGE = 1 << 12
+
+
+class Shifted:
+    """Values of a list read at indices from a base"""
+
+    def __init__(self, values, base):
+        self.values = values
+        self.base = base
+
+    def __getitem__(self, index):
+        assert index >= self.base, f"index {index} below the base {self.base}"
+        return self.values[index - self.base]
+
+    def __len__(self):
+        return len(self.values)
+
+
+class FarGraph(Graph):
+    """CSC arrays past 4 GB: colptr from 0xFFFFFFC0 and edge numbers from 2^30"""
+
+    def __init__(self, nv, columns):
+        super().__init__(nv, columns)
+        self.colptr = [FAR_FIRST_EDGE + p for p in self.colptr]
+        self.rowidx = Shifted(self.rowidx, FAR_FIRST_EDGE)
+        self.coef = Shifted(self.coef, FAR_FIRST_EDGE)
+        self.pages = {}
+        self.colptr_off = 0xFFFFFFC0
+        self.rowidx_off = 0x1000
+        self.coef_off = 0x8001_0000
+        self.selfcoef_off = 0xFFFF_0002
+        self.store(self.colptr_off, [(p, 4) for p in self.colptr])
+        self.store(self.rowidx_off + 4 * FAR_FIRST_EDGE, [(r, 4) for r in self.rowidx.values])
+        self.store(self.coef_off + 2 * FAR_FIRST_EDGE, [(c, 2) for c in self.coef.values])
+        self.store(self.selfcoef_off, [(c, 2) for c in self.selfcoef])
+
+    def store(self, offset, elements):
+        for value, size in elements:
+            for byte in value.to_bytes(size, "little"):
+                page, at = divmod(offset, PAGE)
+                self.pages.setdefault(page, bytearray(PAGE))[at] = byte
+                offset += 1
+
+    def beat(self, offset):
+        page, at = divmod(offset, PAGE)
+        data = self.pages.get(page, bytes(PAGE))[at:at + 64]
+        return int.from_bytes(data, "little")
+
+
 def make_info(graph, ctx, agg, self_loop, flen_in, first_v, num_v, first_e, num_e,
               iv_base, hub=0, hub_first=0, hub_last=0, self_weight=0x4000, bf16=0, samples=0,
               iv_first=1):
@@ -660,6 +710,27 @@ async def test_faults(dut):
     await check_all(bench, graph, [(units, 64)], 1, AGG_SUM, 1)
     checker_clean(dut)
 
+
+
+@cocotb.test()
+async def test_offsets_past_4g(dut):
+    """Colptr from 0xFFFFFFC0 and edges numbered from 2^30 are read past 4 GB, and faults report it"""
+    bench = await fresh(dut, 31)
+    rng = random.Random(31)
+    columns = random_graph(rng, 300, 4, 300).columns
+    graph = FarGraph(300, columns)
+    cocotb.log.info(f"colptr at {graph.colptr_off:#x}, rowidx of edge 2^30 at "
+                    f"{graph.rowidx_off + 4 * FAR_FIRST_EDGE:#x}, coef at {graph.coef_off + 2 * FAR_FIRST_EDGE:#x}")
+    units = plan(graph, 512, 1)
+    await run_layer(bench, graph, 3, AGG_SUM_COEF, 1, 128, 512, units)
+    await check_all(bench, graph, [(units, 128)], 3, AGG_SUM_COEF, 1)
+
+    columns = [list(column) for column in columns]
+    columns[20] = [3, 400, 7]
+    graph = FarGraph(300, columns)
+    info = make_info(graph, 2, AGG_SUM, 0, 64, 10, 20, graph.colptr[10], graph.colptr[30] - graph.colptr[10], 0)
+    await expect_fault(bench, graph, 2, info, FAULT_ROW_RANGE, graph.rowidx_off + 4 * (graph.colptr[20] + 1))
+    checker_clean(dut)
 
 
 def window_spans(transfers):
