@@ -130,7 +130,7 @@ module bw_gather (
   localparam POSITIONS   = 12;
   localparam LOOKUPS     = POSITIONS + `BW_EDGE_LANES;
   localparam RSP_W       = `BW_DATA_W + `BW_TAG_W + 1 + `BW_CTX_W;
-  localparam JOB_W       = FILL_W + 26 + 6 + `BW_CTX_W;
+  localparam JOB_W       = FILL_W + `BW_OFF_W - 6 + 6 + `BW_CTX_W;
 
   genvar g;
   integer i;
@@ -430,7 +430,7 @@ module bw_gather (
   reg                  job_valid_reg;
   reg [`BW_CTX_W-1:0]  job_ctx_reg;
   reg [5:0]            job_beats_reg;
-  reg [25:0]           job_first_reg;
+  reg [`BW_OFF_W-7:0]  job_first_reg;
   reg [FILL_W-1:0]     job_fill_reg;
   reg [BANK_W-1:0]     job_turn_reg;
 
@@ -452,7 +452,7 @@ module bw_gather (
 
   reg  [5:0]        job_done_reg;
   reg  [CREDIT_W:0] credit_reg;
-  wire [25:0]       request_beat = job_first_reg + {20'd0, job_done_reg};
+  wire [`BW_OFF_W-7:0] request_beat = job_first_reg + {{(`BW_OFF_W - 12) {1'b0}}, job_done_reg};
   wire [5:0]        request_left = job_beats_reg - job_done_reg;
   wire              request_two  = !request_beat[0] && (request_left != 6'd1);
   wire [CREDIT_W:0] request_need = request_two ? 2 : 1;
@@ -745,8 +745,8 @@ module bw_gather (
       if (job_load) begin
         job_valid_reg <= job_pick_any && queue_live[job_pick];
         job_ctx_reg   <= queue_head[job_pick][JOB_W-1 -: `BW_CTX_W];
-        job_beats_reg <= queue_head[job_pick][FILL_W + 26 +: 6];
-        job_first_reg <= queue_head[job_pick][FILL_W +: 26];
+        job_beats_reg <= queue_head[job_pick][FILL_W + `BW_OFF_W - 6 +: 6];
+        job_first_reg <= queue_head[job_pick][FILL_W +: `BW_OFF_W - 6];
         job_fill_reg  <= queue_head[job_pick][FILL_W-1:0];
         job_done_reg  <= 6'd0;
         if (job_pick_any) begin

@@ -12,7 +12,7 @@ module bw_gather_bank #(
     parameter JOB_PTR_W   = 2,
     parameter WINDOW_W    = 16,
     parameter LANES       = 8,
-    parameter JOB_W       = FILL_W + 26 + 6 + `BW_CTX_W
+    parameter JOB_W       = FILL_W + `BW_OFF_W - 6 + 6 + `BW_CTX_W
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
@@ -115,14 +115,15 @@ module bw_gather_bank #(
   wire [5:0]  head_beats   = select_beats_reg[select_read];
 
   // Form the row times the row length as four partial products of 12 x 6 bits, which the
-  // decision register adds to the base, because a whole product misses the clock
+  // decision register adds to the base, because a whole product misses the clock. A row is at
+  // most 2,048 bytes, so the high product fits 17 bits.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [17:0] high_high = head_row[23:12] * select_bytes[11:6];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [17:0] high_low  = head_row[23:12] * select_bytes[5:0];
   wire [17:0] low_high  = head_row[11:0] * select_bytes[11:6];
   wire [17:0] low_low   = head_row[11:0] * select_bytes[5:0];
-  wire [67:0] head_product = {high_high[13:0], high_low, low_high, low_low};
+  wire [70:0] head_product = {high_high[16:0], high_low, low_high, low_low};
 
   wire [BANK_SLOT_W-1:0] index = head_slot[SLOT_W-1:BANK_W];
 
@@ -134,7 +135,7 @@ module bw_gather_bank #(
   reg                 r2_valid_reg;
   reg [23:0]          r2_row_reg;
   reg [SLOT_W-1:0]    r2_slot_reg;
-  reg [67:0]          r2_product_reg;
+  reg [70:0]          r2_product_reg;
   reg [5:0]           r2_beats_reg;
   reg                 r2_on_reg;
   reg                 r2_slot_half_reg;
@@ -214,8 +215,11 @@ module bw_gather_bank #(
 
   // Fetch job: first beat in memory and place in the buffer
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] start     = r2_base + {r2_product_reg[67:54], 18'd0} + {2'd0, r2_product_reg[53:36], 12'd0} +
-                          {8'd0, r2_product_reg[35:18], 6'd0} + {14'd0, r2_product_reg[17:0]};
+  wire [`BW_OFF_W-1:0] start = {{(`BW_OFF_W - `BW_PTR_W) {1'b0}}, r2_base} +
+                               {{(`BW_OFF_W - 35) {1'b0}}, r2_product_reg[70:54], 18'd0} +
+                               {{(`BW_OFF_W - 30) {1'b0}}, r2_product_reg[53:36], 12'd0} +
+                               {{(`BW_OFF_W - 24) {1'b0}}, r2_product_reg[35:18], 6'd0} +
+                               {{(`BW_OFF_W - 18) {1'b0}}, r2_product_reg[17:0]};
   wire [SLOT_W+5:0] base_full = r2_slot_reg * geometry_stride;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -296,7 +300,7 @@ module bw_gather_bank #(
         queue_read_reg <= queue_read_reg + 1'b1;
       end
       if (r2_alloc) begin
-        queue_data_reg[queue_write_reg] <= {r2_ctx, r2_beats_reg, start[31:6], BANK_BITS, fill_pick_reg};
+        queue_data_reg[queue_write_reg] <= {r2_ctx, r2_beats_reg, start[`BW_OFF_W-1:6], BANK_BITS, fill_pick_reg};
         queue_live_reg[queue_write_reg] <= 1'b1;
         queue_write_reg <= queue_write_reg + 1'b1;
       end

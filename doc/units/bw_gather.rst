@@ -310,6 +310,8 @@ Tests
      - What it covers
    * - ``test_hits_within_interval``
      - three work units of one interval on the same rows: every row fetched once
+   * - ``test_rows_past_4g``
+     - INT8 rows of 500 bytes from ``x_in`` 0xFFFFFC00 across 4 GB, and BF16 rows of 2,048 bytes of a layer of 16,777,215 vertices, read up to 36 GB
    * - ``test_pins_and_lengths``
      - flen_in 500, 602, 1,000, 64, 1 and 1,024, output ready 30%, rows that share slots across windows
    * - ``test_geometry_and_isolation``

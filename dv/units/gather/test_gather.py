@@ -47,6 +47,30 @@ class Layer:
         return self.data[start:start + self.row_bytes]
 
 
+class PatternBytes:
+    """Bytes of a whole feat_in window, each a function of its offset and its bits above 4 GB"""
+
+    @staticmethod
+    def byte(offset):
+        return ((offset * 0x9E3779B1) >> 24 ^ offset >> 32 ^ offset >> 8) & 0xFF
+
+    def __getitem__(self, key):
+        return bytes(self.byte(offset) for offset in range(key.start, key.stop))
+
+
+class FarLayer(Layer):
+    """Input rows from an x_in of our choosing, past 4 GB for high rows"""
+
+    def __init__(self, ctx, nv, flen_in, x_in, bf16=0):
+        self.ctx = ctx
+        self.nv = nv
+        self.flen_in = flen_in
+        self.bf16 = bf16
+        self.row_bytes = flen_in * (2 if bf16 else 1)
+        self.x_in = x_in
+        self.data = PatternBytes()
+
+
 def make_info(layer, half, iv_close, serial):
     info = 0
     info = put(info, "D_FMT", layer.bf16)
@@ -526,6 +550,24 @@ async def test_hits_within_interval(dut):
     cocotb.log.info(f"{bench.fetches} row fetches, {model.fetches} by the hit rules, {rows} distinct rows")
     assert bench.fetches == model.fetches, "row fetches differ from the hit rules"
     assert bench.fetches == rows, "a repeated row was fetched again within the interval"
+    checker_clean(dut)
+
+@cocotb.test()
+async def test_rows_past_4g(dut):
+    """Rows from x_in 0xFFFFFC00 cross 4 GB, and BF16 rows of 2,048 bytes reach past 32 GB"""
+    bench = await fresh(dut, 19)
+    rng = random.Random(19)
+    model = Slots()
+    near = FarLayer(3, 400, 500, 0xFFFFFC00)
+    far = FarLayer(3, (1 << 24) - 1, 1024, 0xFFFFFF80, bf16=1)
+    near_columns = random_columns(rng, 20, 4, 400)
+    near_columns[0] = column_terms([(0, 0), (1, 1), (2, 2), (3, 3)], 0, False)
+    far_columns = random_columns(rng, 20, 4, far.nv)
+    highest = max(row for column in far_columns for row, _, _ in column)
+    cocotb.log.info(f"x_in {near.x_in:#x} rows 0 to 3 cross 4 GB, BF16 row {highest} at "
+                    f"{far.x_in + highest * far.row_bytes:#x}")
+    await run_intervals(bench, [(near, [near_columns]), (far, [far_columns])], model)
+    assert bench.fetches == model.fetches, f"{bench.fetches} row fetches, {model.fetches} by the hit rules"
     checker_clean(dut)
 
 @cocotb.test()
