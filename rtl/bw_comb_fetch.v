@@ -77,7 +77,7 @@ module bw_comb_fetch #(
     wire [11:0]          pass_left    = job_row_bytes - {1'b0, job_tile_first, 6'd0};
     wire                 job_contig   = (job_tile_first == 5'd0) && (pass_span >= job_row_bytes);
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [`BW_OFF_W-1:0] bias_end     = job_bias + {19'd0, job_flen_out, 2'b00} - 1'b1;
+    wire [`BW_OFF_W-1:0] bias_end     = job_bias + {{(`BW_OFF_W - 13) {1'b0}}, job_flen_out, 2'b00} - 1'b1;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Read generator
@@ -101,7 +101,7 @@ module bw_comb_fetch #(
     wire            issue_room  = (slots_used + issue_need) <= SLOTS;
     wire            issue_valid = active_reg && (issue_state_reg != ISSUE_DONE) && issue_room;
     wire            issue_fire  = issue_valid && m_rd_ready;
-    wire            span_end    = issue_fire && (issue_beat_reg + (issue_two ? 26'd2 : 26'd1) > issue_last_reg);
+    wire            span_end    = issue_fire && (issue_beat_reg + {{(BEAT_W - 2) {1'b0}}, (issue_two ? 2'd2 : 2'd1)} > issue_last_reg);
 
     assign m_rd_valid  = issue_valid;
     assign m_rd_ctx    = ctx_reg;
@@ -111,12 +111,12 @@ module bw_comb_fetch #(
     assign m_rd_tag    = {LOADER_TAG, gen_reg, alloc_ptr_reg[SLOT_W-1:0]};
 
     // Start of the next weight span
-    wire [`BW_OFF_W-1:0] next_row_start = issue_row_start_reg + {20'd0, row_bytes_reg};
+    wire [`BW_OFF_W-1:0] next_row_start = issue_row_start_reg + {{(`BW_OFF_W - 12) {1'b0}}, row_bytes_reg};
     // Byte offsets within a beat are dropped from the span ends
     /* verilator lint_off UNUSEDSIGNAL */
     wire [`BW_OFF_W-1:0] first_span_end = contig_reg ? w_reg + matrix_bytes_reg - 1'b1
-                                                     : issue_row_start_reg + {20'd0, slice_bytes_reg} - 1'b1;
-    wire [`BW_OFF_W-1:0] next_span_end  = next_row_start + {20'd0, slice_bytes_reg} - 1'b1;
+                                                     : issue_row_start_reg + {{(`BW_OFF_W - 12) {1'b0}}, slice_bytes_reg} - 1'b1;
+    wire [`BW_OFF_W-1:0] next_span_end  = next_row_start + {{(`BW_OFF_W - 12) {1'b0}}, slice_bytes_reg} - 1'b1;
     /* verilator lint_on UNUSEDSIGNAL */
 
     always @(posedge clk) begin
@@ -147,7 +147,7 @@ module bw_comb_fetch #(
         if (start) begin
             issue_beat_reg      <= job_bias[`BW_OFF_W-1:6];
             issue_last_reg      <= bias_end[`BW_OFF_W-1:6];
-            issue_row_start_reg <= job_w + {21'd0, job_tile_first, 6'd0};
+            issue_row_start_reg <= job_w + {{(`BW_OFF_W - 11) {1'b0}}, job_tile_first, 6'd0};
             issue_rows_left_reg <= job_flen_in;
         end else if (span_end) begin
             if (issue_state_reg == ISSUE_BIAS) begin
@@ -160,7 +160,7 @@ module bw_comb_fetch #(
                 issue_rows_left_reg <= issue_rows_left_reg - 1'b1;
             end
         end else if (issue_fire) begin
-            issue_beat_reg <= issue_beat_reg + (issue_two ? 26'd2 : 26'd1);
+            issue_beat_reg <= issue_beat_reg + {{(BEAT_W - 2) {1'b0}}, (issue_two ? 2'd2 : 2'd1)};
         end
     end
 
@@ -287,7 +287,7 @@ module bw_comb_fetch #(
             drain_pending_reg <= drain_fire;
         end
         drain_port_reg <= port_reg[drain_slot];
-        drain_bias_reg <= (drain_count_reg < {19'd0, bias_beats_reg});
+        drain_bias_reg <= (drain_count_reg < {{(BEAT_W - 7) {1'b0}}, bias_beats_reg});
         bias_beat_reg  <= drain_count_reg[5:0];
     end
 

@@ -68,8 +68,8 @@ module bw_comb_plan (
     assign plan_pass2    = entry_pass2;
     assign plan_flen_in  = plan_desc[`BW_D_FLEN_IN];
     assign plan_flen_out = plan_desc[`BW_D_FLEN_OUT];
-    assign plan_w        = plan_desc[`BW_D_W];
-    assign plan_bias     = plan_desc[`BW_D_BIAS];
+    assign plan_w        = {{(`BW_OFF_W - `BW_PTR_W) {1'b0}}, plan_desc[`BW_D_W]};
+    assign plan_bias     = {{(`BW_OFF_W - `BW_PTR_W) {1'b0}}, plan_desc[`BW_D_BIAS]};
 
     // Plan in words of 64 bytes, so a BF16 tile of 64 columns is two words per k
     assign plan_row_bytes = plan_bf16 ? {plan_flen_out, 1'b0} : {1'b0, plan_flen_out};

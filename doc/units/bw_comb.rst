@@ -354,6 +354,8 @@ Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` 
      - What it covers
    * - ``test_smoke``
      - one small interval
+   * - ``test_weights_past_4g``
+     - a 128 x 128 weight matrix and a bias row of 100 entries, each from 0xFFFFFF80 across 4 GB
    * - ``test_sizes``
      - ``flen_in`` 1, 17, 500, 602 and 1,024 with ``flen_out`` 1, 63, 65 and 128, 33 vertices each
    * - ``test_gcn_layer``

@@ -26,7 +26,7 @@ module bw_comb_checker (
   input logic                      m_rd_ready,
   input logic [2:0]                m_rd_ctx,
   input logic [1:0]                m_rd_win,
-  input logic [31:0]               m_rd_offset,
+  input logic [`BW_OFF_W-1:0]       m_rd_offset,
   input logic                      m_rd_two,
   input logic [15:0]               m_rd_tag,
 

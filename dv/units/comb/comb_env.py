@@ -178,18 +178,16 @@ class Memory:
         self.beats_read = 0
 
     def write(self, ctx, offset, payload):
-        space = self.data.setdefault(ctx, bytearray())
-        end = offset + len(payload)
-        if len(space) < end + 256:
-            space.extend(bytes(end + 256 - len(space)))
-        space[offset:end] = payload
+        beats = self.data.setdefault(ctx, {})
+        done = 0
+        while done < len(payload):
+            beat, at = divmod(offset + done, 64)
+            size = min(64 - at, len(payload) - done)
+            beats.setdefault(beat, bytearray(64))[at:at + size] = payload[done:done + size]
+            done += size
 
     def beat(self, ctx, beat):
-        space = self.data.get(ctx, bytearray())
-        start = beat * 64
-        chunk = bytes(space[start:start + 64])
-        chunk = chunk + bytes(64 - len(chunk))
-        return int.from_bytes(chunk, "little")
+        return int.from_bytes(self.data.get(ctx, {}).get(beat, bytes(64)), "little")
 
     def request(self, cycle, ctx, offset, two, tag):
         assert offset % 64 == 0, "read offset not beat aligned"

@@ -40,6 +40,23 @@ async def test_sizes(dut):
 
 
 @cocotb.test()
+async def test_weights_past_4g(dut):
+    """A weight matrix from 0xFFFFFF80 and a bias row from 0xFFFFFF80 are read past 4 GB"""
+    bench = CombBench(dut, 21)
+    await bench.start()
+    for index, (flen_in, flen_out, w, bias) in enumerate(((128, 128, 0xFFFFFF80, 0x1000),
+                                                          (33, 100, 0x2000, 0xFFFFFF80))):
+        interval = Interval(bench.rng, ctx=index, seq=index, flen_in=flen_in, flen_out=flen_out,
+                            vertices=40, iv_base=0, w=w, bias=bias)
+        bench.offer(interval, half=index)
+        dut._log.info("interval %d: w %#x, bias %#x", index, w, bias)
+    cycles = await bench.run_until_done(200000, dut._log)
+    dut._log.info("all beats matched after %d cycles, %d weight reads", cycles, bench.memory.reads)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert checker_failures(dut) == 0, "checker assertions failed"
+
+
+@cocotb.test()
 async def test_gcn_layer(dut):
     """INT8 GCN shapes at full interval size"""
     await run_intervals(dut, 3, [(128, 128, 1024), (500, 128, 250)], limit=400000)
