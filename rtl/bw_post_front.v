@@ -120,7 +120,7 @@ module bw_post_front (
     localparam PART_W    = HALF_W + `BW_FLEN_W + 1;
     localparam AT_W      = `BW_VTX_W + `BW_FLEN_W + 1;
     localparam PRODUCT_W = AT_W + 17 + 6;
-    localparam F_W       = `BW_CTX_W + 1 + 5 * `BW_VTX_W + 3 * `BW_FLEN_W + 1 + 2 * `BW_OFF_W + 2 + 1 + 16 + 5 +
+    localparam F_W       = `BW_CTX_W + 1 + 5 * `BW_VTX_W + 3 * `BW_FLEN_W + 1 + 2 * `BW_PTR_W + 2 + 1 + 16 + 5 +
                            `BW_RING_W + 4;
     localparam C_W       = F_W + PRODUCT_W;
 
@@ -202,9 +202,9 @@ module bw_post_front (
     wire [`BW_VTX_W-1:0]  h_ro_last;
     wire [`BW_FLEN_W-1:0] h_elements;
     wire [`BW_FLEN_W:0]   h_flen;
-    wire [`BW_OFF_W-1:0]  h_x_out;
+    wire [`BW_PTR_W-1:0]  h_x_out;
     wire [1:0]            h_ro_mode;
-    wire [`BW_OFF_W-1:0]  h_ro_ptr;
+    wire [`BW_PTR_W-1:0]  h_ro_ptr;
     wire                  h_act;
     wire [15:0]           h_mult;
     wire [4:0]            h_shift;
@@ -327,10 +327,10 @@ module bw_post_front (
             p1_init_reg      <= (h_vertex == h_ro_first);
             p1_tile_reg      <= h_column[9:COL_W];
             p1_ro_mode_reg   <= h_ro_mode;
-            p1_ro_ptr_reg    <= h_ro_ptr;
+            p1_ro_ptr_reg    <= {{(`BW_OFF_W - `BW_PTR_W) {1'b0}}, h_ro_ptr};
             p1_ro_count_reg  <= h_ro_last - h_ro_first + 1'b1;
             p1_flen_reg      <= h_elements;
-            p1_x_out_reg     <= h_x_out;
+            p1_x_out_reg     <= {{(`BW_OFF_W - `BW_PTR_W) {1'b0}}, h_x_out};
             p1_product_reg   <= h_bytes_at[`BW_OFF_W-1:0];
             p1_ring_reg      <= h_ring;
             p1_mult_reg      <= h_mult;

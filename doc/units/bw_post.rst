@@ -199,6 +199,8 @@ The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator)
      - reset in mid-traffic and a beat taken in the first cycle after reset
    * - ``test_readout``
      - INT8 SUM, MEAN and MAX rows with ``ro_ptr`` not aligned to a beat, ranges over one, 31 and 62 vertices, ``flen_out`` 63 to 1,024
+   * - ``test_rows_past_4g``
+     - output rows from ``x_out`` 0xFFFFFF80 and a readout row from ``ro_ptr`` 0xFFFFFFF0, both across 4 GB
    * - ``test_kill_timing``
      - kills on 40 consecutive cycles, some on the cycle a request of the killed context is taken (4 of 40 in the last run)
    * - ``test_random``

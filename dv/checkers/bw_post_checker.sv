@@ -18,7 +18,7 @@ module bw_post_checker (
   input logic        m_wr_valid,
   input logic        m_wr_ready,
   input logic [2:0]  m_wr_ctx,
-  input logic [31:0] m_wr_offset,
+  input logic [`BW_OFF_W-1:0] m_wr_offset,
   input logic [3:0]  m_wr_len,
   input logic        m_wd_valid,
   input logic        m_wd_ready,

@@ -631,6 +631,16 @@ async def test_readout(dut):
 
 
 @cocotb.test()
+async def test_rows_past_4g(dut):
+    """Output rows from x_out 0xFFFFFF80 and a readout row from 0xFFFFFFF0 are written past 4 GB"""
+    await run_layers(dut, 12, [
+        dict(ctx=1, flen_out=100, vertices=70, iv_size=40, x_out=0xFFFFFF80, ring_idx=3),
+        dict(ctx=2, flen_out=129, vertices=33, iv_size=33, x_out=0x50000, ring_idx=6,
+             readout=regs.RO_SUM, ro_first=2, ro_last=32, ro_ptr=0xFFFFFFF0, act=regs.ACT_NONE),
+    ])
+
+
+@cocotb.test()
 async def test_kill_timing(dut):
     """Kills on 40 cycles, some on the cycle a burst request is taken, keep data beats matched to their requests"""
     bench = PostBench(dut, 6, wr_ready=0.5, wd_ready=0.9)
