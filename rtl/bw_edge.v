@@ -251,15 +251,15 @@ module bw_edge (
   end
 
   wire [WINDOW_BEAT_W-1:0] range_first_beat = range_start[OFF_W-1:6];
-  wire [ OFF_W-1:0] range_end_byte   = range_start + range_bytes - 1'b1;
+  wire [        OFF_W-1:0] range_end_byte   = range_start + range_bytes - 1'b1;
   wire [WINDOW_BEAT_W-1:0] range_last_beat  = range_end_byte[OFF_W-1:6];
-  wire              range_empty      = (range_bytes == {OFF_W{1'b0}}) ||
-                                       (fetch_sampled && (fetch_kind_reg != KIND_ROWIDX));
+  wire                     range_empty      = (range_bytes == {OFF_W{1'b0}}) ||
+                                              (fetch_sampled && (fetch_kind_reg != KIND_ROWIDX));
   wire [WINDOW_BEAT_W-1:0] cur_beat         = fetch_beat_reg;
-  wire              cur_two          = !cur_beat[0] && (cur_beat != range_last_reg);
+  wire                     cur_two          = !cur_beat[0] && (cur_beat != range_last_reg);
   wire [WINDOW_BEAT_W-1:0] cur_rel          = cur_beat - range_first_reg;
-  wire              cur_last         = cur_two ? (cur_beat + 1'b1 == range_last_reg) :
-                                                 (cur_beat == range_last_reg);
+  wire                     cur_last         = cur_two ? (cur_beat + 1'b1 == range_last_reg) :
+                                                        (cur_beat == range_last_reg);
   wire [CREDIT_W:0] cur_need     = cur_two ? 2 : 1;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -130,7 +130,7 @@ module bw_gather (
   localparam POSITIONS   = 12;
   localparam LOOKUPS     = POSITIONS + `BW_EDGE_LANES;
   localparam RSP_W       = `BW_DATA_W + `BW_TAG_W + 1 + `BW_CTX_W;
-  localparam JOB_W       = FILL_W + `BW_OFF_W - 6 + 6 + `BW_CTX_W;
+  localparam JOB_W       = FILL_W + (`BW_OFF_W - 6) + 6 + `BW_CTX_W;
 
   genvar g;
   integer i;

@@ -12,7 +12,7 @@ module bw_gather_bank #(
     parameter JOB_PTR_W   = 2,
     parameter WINDOW_W    = 16,
     parameter LANES       = 8,
-    parameter JOB_W       = FILL_W + `BW_OFF_W - 6 + 6 + `BW_CTX_W
+    parameter JOB_W       = FILL_W + (`BW_OFF_W - 6) + 6 + `BW_CTX_W
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
