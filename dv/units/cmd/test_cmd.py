@@ -345,28 +345,32 @@ async def test_work_units(dut):
     check_checker(dut)
 
 
-@cocotb.test()
-async def test_colptr_fault(dut):
+async def check_colptr_fault(dut, seed, ctx, offset):
     """A decreasing colptr entry faults COLPTR with its bus address and the context goes idle after the kill."""
-    env, rng = await start_env(dut, 15)
+    env, rng = await start_env(dut, seed)
     colptr = random_colptr(rng, 300, 4)
     bad = 217
     colptr[bad] = colptr[bad - 1] - 1
-    offset = colptr_offset(3, 0) + 8
     desc = model.make_desc(nv=300, colptr=offset)
-    await open_and_post(env, 3, 1, [(desc, colptr)])
+    await open_and_post(env, ctx, 1, [(desc, colptr)])
     await env.wait_for(lambda: env.faults, 5000, "the colptr fault")
     fault = env.faults[0]
     want = env.bus_address(offset + 4 * bad)
     assert fault["code"] == model.COLPTR and fault["addr"] == want, \
         f"fault {fault['code']:#x} at {fault['addr']:#x}, expected COLPTR at {want:#x}"
     dut._log.info("COLPTR fault at %#x", want)
-    await env.kill_ctx(3)
-    await env.wait_for(lambda: env.idle(3), 100, "idle after the kill")
-    units = units_of(env, 3)
+    await env.kill_ctx(ctx)
+    await env.wait_for(lambda: env.idle(ctx), 100, "idle after the kill")
+    units = units_of(env, ctx)
     assert all(u["first_vertex"] + u["num_vertex"] <= bad for u in units), "a unit past the bad entry was dispatched"
     assert not any(u["layer_last"] for u in units)
     check_checker(dut)
+
+
+@cocotb.test()
+async def test_colptr_fault(dut):
+    """A decreasing colptr entry faults COLPTR with its bus address and the context goes idle after the kill."""
+    await check_colptr_fault(dut, 15, 3, colptr_offset(3, 0) + 8)
 
 
 @cocotb.test()
@@ -761,22 +765,7 @@ async def test_offsets_past_4g(dut):
 @cocotb.test()
 async def test_colptr_fault_past_4g(dut):
     """A decreasing colptr entry past 4 GB faults COLPTR with its bus address above 4 GB."""
-    env, rng = await start_env(dut, 42)
-    colptr = random_colptr(rng, 300, 4)
-    bad = 217
-    colptr[bad] = colptr[bad - 1] - 1
-    offset = 0xFFFFFF00
-    desc = model.make_desc(nv=300, colptr=offset)
-    await open_and_post(env, 5, 1, [(desc, colptr)])
-    await env.wait_for(lambda: env.faults, 5000, "the colptr fault")
-    fault = env.faults[0]
-    want = env.bus_address(offset + 4 * bad)
-    dut._log.info("fault %#x at %#x, expected COLPTR at %#x", fault["code"], fault["addr"], want)
-    assert fault["code"] == model.COLPTR and fault["addr"] == want, \
-        f"fault {fault['code']:#x} at {fault['addr']:#x}, expected COLPTR at {want:#x}"
-    units = units_of(env, 5)
-    assert all(u["first_vertex"] + u["num_vertex"] <= bad for u in units), "a unit past the bad entry was dispatched"
-    check_checker(dut)
+    await check_colptr_fault(dut, 42, 5, 0xFFFFFF00)
 
 
 @cocotb.test()

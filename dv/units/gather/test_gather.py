@@ -29,24 +29,6 @@ def read_sizes(dut):
     SIZES["chunk"] = 2048 >> len(dut.m_feat_chunk)
 
 
-class Layer:
-    """Input rows of one layer in a context's feat_in window"""
-
-    def __init__(self, rng, ctx, nv, flen_in, bf16=0):
-        self.ctx = ctx
-        self.nv = nv
-        self.flen_in = flen_in
-        self.bf16 = bf16
-        self.row_bytes = flen_in * (2 if bf16 else 1)
-        self.x_in = 128 * rng.randrange(0, 64)
-        self.data = bytes(rng.getrandbits(8) for _ in range(self.x_in + nv * self.row_bytes + 256))
-
-    def row(self, v):
-        assert v < self.nv, "test row outside the layer"
-        start = self.x_in + v * self.row_bytes
-        return self.data[start:start + self.row_bytes]
-
-
 class PatternBytes:
     """Bytes of a whole feat_in window, each a function of its offset and its bits above 4 GB"""
 
@@ -58,17 +40,26 @@ class PatternBytes:
         return bytes(self.byte(offset) for offset in range(key.start, key.stop))
 
 
-class FarLayer(Layer):
-    """Input rows from an x_in of our choosing, past 4 GB for high rows"""
+class Layer:
+    """Input rows of one layer in a context's feat_in window"""
 
-    def __init__(self, ctx, nv, flen_in, x_in, bf16=0):
+    def __init__(self, rng, ctx, nv, flen_in, bf16=0, x_in=None):
         self.ctx = ctx
         self.nv = nv
         self.flen_in = flen_in
         self.bf16 = bf16
         self.row_bytes = flen_in * (2 if bf16 else 1)
-        self.x_in = x_in
-        self.data = PatternBytes()
+        if x_in is None:
+            self.x_in = 128 * rng.randrange(0, 64)
+            self.data = bytes(rng.getrandbits(8) for _ in range(self.x_in + nv * self.row_bytes + 256))
+        else:
+            self.x_in = x_in
+            self.data = PatternBytes()
+
+    def row(self, v):
+        assert v < self.nv, "test row outside the layer"
+        start = self.x_in + v * self.row_bytes
+        return self.data[start:start + self.row_bytes]
 
 
 def make_info(layer, half, iv_close, serial):
@@ -558,8 +549,8 @@ async def test_rows_past_4g(dut):
     bench = await fresh(dut, 19)
     rng = random.Random(19)
     model = Slots()
-    near = FarLayer(3, 400, 500, 0xFFFFFC00)
-    far = FarLayer(3, (1 << 24) - 1, 1024, 0xFFFFFF80, bf16=1)
+    near = Layer(rng, 3, 400, 500, x_in=0xFFFFFC00)
+    far = Layer(rng, 3, (1 << 24) - 1, 1024, bf16=1, x_in=0xFFFFFF80)
     near_columns = random_columns(rng, 20, 4, 400)
     near_columns[0] = column_terms([(0, 0), (1, 1), (2, 2), (3, 3)], 0, False)
     far_columns = random_columns(rng, 20, 4, far.nv)
