@@ -120,7 +120,7 @@ The unit bench is ``dv/units/mpu`` (``make bench-unit_mpu`` with ``dv/units/mpu/
 
 The bound checker ``dv/checkers/bw_mpu_checker.sv`` holds the properties as concurrent SVA: no address outside a window of its context reaches ``m_*``, QoS and StreamID belong to the context, no new request of a killed context is shown, requests are held until taken, data never precedes its burst, faults carry ``WINDOW`` and belong to live contexts, and nothing is shown or accepted in reset.
 
-The same properties are written for SymbiYosys in ``formal/bw_mpu_lane_formal.sv`` (one lane: window, kill, hold, nothing created, at most four held, QoS and StreamID) and ``formal/bw_mpu_formal.sv`` (whole unit: fault code, live-context faults, kill, hold, data after burst, reset), run by ``formal/bw_mpu.sby`` with the tasks ``lane`` and ``unit``. Both are bounded proofs. The lane task runs to a depth of 8 cycles in ``make formal`` and the unit task to 8, with window bases and lengths below 256 granules and offsets below 64 KB, and configuration fixed over the trace. The lane task also leaves the offset bits from 32 up free, so that every offset past 4 GB must fault in these windows. Both tasks pass. The lane task passed to a depth of 10 in about 21 minutes, which is too long for CI, so ``make formal`` runs it to 8 (about 7 minutes, and 23 minutes in the run after the input register fields were made to load without the valid, on a host shared with other jobs). The unit task takes about one minute with one solver thread. As a check of the harnesses, a deliberate fault applied to a copy of the RTL (one granule too many allowed) fails the lane task at step 3, and another (data beats not held back by their decision) fails the unit task at step 2.
+The same properties are written for SymbiYosys in ``formal/bw_mpu_lane_formal.sv`` (one lane: window, kill, hold, nothing created, at most four held, QoS and StreamID) and ``formal/bw_mpu_formal.sv`` (whole unit: fault code, live-context faults, kill, hold, data after burst, reset), run by ``formal/bw_mpu.sby`` with the tasks ``lane`` and ``unit``. Both are bounded proofs. The lane task runs to a depth of 8 cycles in ``make formal`` and the unit task to 8, with window bases and lengths below 256 granules and offsets below 64 KB, and configuration fixed over the trace. The lane task also leaves the offset bits from 32 up free, so that every offset past 4 GB must fault in these windows. Both tasks pass. The lane task passed to a depth of 10 in about 21 minutes, which is too long for CI, so ``make formal`` runs it to 8 (about 7 minutes, and 23 minutes in the run after the input register fields were made to load without the valid, on a host shared with other jobs). The unit task takes about one minute with one solver thread. As a check of the harnesses, a deliberate fault applied to a copy of the RTL (one granule too many allowed) fails the lane task at step 3, and another (data beats not held back by their decision) fails the unit task at step 2. A third, the extent formed from offset bits 31 to 6 alone, fails the lane task at step 5.
 
 Known limits
 ------------
