@@ -635,7 +635,11 @@ module bw_cmd_sched #(
               half_owner_reg[half_pick] <= turn_reg;
             end
             iv_open_reg <= !(end_turn || head[`BW_CMDQ_GRID_END]);
-            if (head[`BW_CMDQ_LAYER_LAST] && after_positive) begin
+            // A turn cut short for want of read beats drops the credit it has left, as at the
+            // layer end, so the next turn starts with a whole credit. Carried over, the rest
+            // would stand in for that credit and lose the context a turn's worth every other
+            // round.
+            if ((head[`BW_CMDQ_LAYER_LAST] || resv_short) && after_positive) begin
               work_reg <= {WORK_W{1'b0}};
             end else if (refill_now) begin
               work_reg <= def_after + credit_signed;

@@ -93,7 +93,7 @@ The scheduler gives one context at a time a turn. A turn starts in three pipelin
 
 During the turn the deficit lives in the working register, which is one bit wider than a saved deficit, and it is written back, saturated at the 28-bit limits, in the cycle after the turn ends. The charge of the turn's queue head is also registered. A load therefore uses the charge of the head seen in the previous cycle, and the same context cannot load again in the cycle after a load, so a context dispatches at most one work unit every two cycles. The head seen in the previous cycle is always the head that is loaded, because a load needs the queue to have shown a head and not popped it in the previous cycle, and a queue changes its head only when it is popped or cleared. Both registers keep the queue and context multiplexers out of the deficit arithmetic at 425 MHz.
 
-During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive, the context is not held by its in-flight limit, its read bucket holds the head's need or beats are held for its open interval (see `Read reservation`_), and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, reaches the in-flight limit while another context is eligible, finds the context in write debt, leaves a read-limited context short of its keep threshold, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero, whose head cannot be reserved while no interval is open, or whose context waits for a half of its own, ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier.
+During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive, the context is not held by its in-flight limit, its read bucket holds the head's need or beats are held for its open interval (see `Read reservation`_), and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, reaches the in-flight limit while another context is eligible, finds the context in write debt, leaves a read-limited context short of its keep threshold, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero, whose head cannot be reserved while no interval is open, or whose context waits for a half of its own, ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier. A positive deficit is also cleared when a read-limited turn ends short of its keep threshold, because the context then waits for its bucket and is not backlogged either (see `Shares of read-limited contexts`_).
 
 When the deficit drops to zero or below and no other context is eligible, the next round would give the turn straight back to the same context. The scheduler then adds the context's credit at once, once per cycle until the deficit is positive, and the turn and its interval go on. A single tenant therefore fills whole ``V_MAX`` cells. Pending corrections still wait for the context's next regular turn start.
 
@@ -408,6 +408,58 @@ At the top level, ``make bench-top_targets`` (test ``test_fairness_share``, same
 
 The first three rows were measured before the gather path of the merged design, and no unit of the third took twice its estimate. On the merged design some units of contexts 4 and 5 took just over twice their estimate while ``bw_gather`` had no row ready, which the old rule charged in full (fourth row, from the known issues). The last row is the merged design with this rule. Its longest waits were 1,507 to 1,605 cycles against bounds of 4,608 to 13,056 with ``C`` at ``WU_CAP`` times four cycles.
 
+Shares of read-limited contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Take eight contexts of weights 1,1,1,1,2,2,4,4 with the requirements' read bucket (rate 8, depth 512), ``QUANTUM`` 64 and ``WU_CAP`` 64, each on an INT8 ``SUM_COEF`` layer of 16 to 16 with eight in-edges and a self loop per vertex. The slot stride ``S`` is 2 beats and ``F = floor((64 * 512 - 1,349) / 134)`` is 234 terms, so the cap stays at 64 terms. The figures of one work unit and one turn are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - work unit
+     - 7 vertices, 56 edges, 63 terms, charge 63 (combination estimate 16)
+   * - bound ``B``
+     - 126 beats of rows and 8 to 11 of colptr, rowidx, coef and selfcoef, 134 to 137 in all
+   * - need ``min(B + 8, depth)``
+     - 142 to 145
+   * - keep threshold ``K``
+     - ``floor((388 + 134 * 64) / 64) + 16`` = 156
+   * - first load from a full bucket
+     - reserves ``B + K``, about 291, and leaves about 221 free
+   * - second load, from the held beats
+     - leaves about 86 free, at least its own bound, so the interval stays open
+   * - third load
+     - leaves less than its bound, closes the interval, and the cut returns ``K - B``, about 107 free
+   * - fourth work unit
+     - needs 142 while about 405 beats stay reserved, and the level never rises above the depth, so it waits for a retire
+
+A read-limited turn therefore takes at most three work units, 189 cycles of charge, and a weight-4 turn has 256. Until this design the 67 cycles left stood in for the next turn's credit, which then took one unit, so a weight-4 context alternated three units and one. A weight-2 turn (128) takes two units and a weight-1 turn (64) one, so a round held about 4 + 4 + 4 = 12 units, which gives 16.7% of the edges to each weight-4 context and 8.3% to each weight-1 context. The top level saw 16.2% to 17.1% and 8.1% to 8.8%. The unit bench gives the same pattern (``make bench-unit_cmd``, ``test_read_limited_shares``, rows from the bench's own engine and bucket models):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scheduler
+     - Units per weight-4 turn
+     - Weight-4 share (target 25%)
+     - Weight-1 share (target 6.25%)
+   * - credit left after the keep rule carried over
+     - 2.00
+     - 17.0%
+     - 8.2% to 8.5%
+   * - credit left after the keep rule cleared (this design)
+     - 3.00
+     - 21.8%
+     - 6.9% to 7.3%
+
+Every turn now starts with its whole credit, as the wait bound allows. Three units against four by weight is still 13% to 15% off, because a weight-4 context must dispatch 4.06 units per round, about 544 beats of bound against a depth of 512, and only a retire within its turn could free them. Waiting in the turn for that retire would stop every other context for as long as the engine work ahead of the retire, which no rate bounds. A second turn in the same round would let the context dispatch the rest of its credit after a waiting context's dispatch and its whole next credit before that context's next one, so the others could dispatch up to ``w_j * Q`` more between two dispatches of a waiting context than the wait bound allows. Neither is built, so this case misses the share target (see the known issues).
+
+Shares over a short window
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The share error bound above counts ``T`` in cycles of charge. At the top level each turn of the fairness shape opens an interval of its own, which needs a free aggregation-buffer half, so the block dispatches much less charge than it runs cycles. A round gives 1,024 cycles of credit, about 16.25 work units of 63 or 910 edges of the layer above. Without read rates and on a fixed 170-cycle memory, ``make bench-top_shares_b`` (``test_shares_unlimited``, two layers of 1,500 vertices per context) fetched 11,984 edges in 40,000 cycles, about 13 rounds (measured before the cleared credit and the half rule for long combination, neither of which acts on this shape), while ``test_fairness_share`` of ``make bench-top_targets`` runs about 27 rounds on the bench's default 20-cycle memory. A weight-1 context takes one unit per turn (two in every 63rd turn), so the edges it dispatches in a window are 56 times the number of its turns that fall in it. With 13 or 14 rounds one unit is about 7% of its share, and where the window's ends fall decides whether it is in or out. Within 5% every weight-1 context needs at least 20 turns in the window, which is a round of at most 2,000 cycles. A round opens eight intervals on two halves, so each half would have to pass on within about 500 cycles, where an interval on a 170-cycle memory holds its half for about 750 (edge, row and weight reads one after the other, then combination). The scheduler cannot shorten that hold, because an interval closes with its turn and at most one interval is open, so this case meets the target only where the window falls well (4.7% in that test, see the known issues).
+
 Faults, kill and idle
 ---------------------
 
@@ -475,6 +527,8 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
      - with halves held 600 cycles past their last retire, an unlimited context alone opens intervals while it holds the other half, and a write-limited one never does
    * - ``test_read_limited_turn_yields``
      - a read-limited context with a deep bucket (rate 1, depth 4,096, ``WU_CAP`` 256) whose descriptor and colptr reads are charged to its bucket, beside an unlimited one: units against the model, intervals that hold beats and their cuts, refunds, the read-rate bound, and no gap of the other context as long as a refill
+   * - ``test_read_limited_shares``
+     - eight read-limited contexts (rate 8, depth 512) weighted 1,1,1,1,2,2,4,4 on INT8 16 to 16: a weight-4 context gets at least 2.6 times the edges of a weight-1 context (three work units per turn against one, see `Shares of read-limited contexts`_)
    * - ``test_charge_new_head``
      - a context alone with fast retires and 37 different charges: after every load the deficit equals the one before less the model's charge of that unit (with the refill and layer-end rules), including loads two cycles after a pop and in the first cycle after an empty queue
 
@@ -490,7 +544,7 @@ Not done
 * The reservation can be starved by the same context's own weight and colptr reads, which take every beat as it refills while the work unit waits for its whole need. Only that context is slowed. While beats are held for an open interval, the same reads wait instead, for at most the rest of that interval.
 * Because the keep threshold is the need of the layer's largest work unit, a read-limited context whose units are cut by the bucket closes its interval with nearly every work unit, so its intervals hold one work unit each.
 * The in-flight floor of 4,096 cycles is a constant of the RTL, not a register.
-* A read-limited context that shares the block gets a turn once per round, and each turn of a layer whose work units are near the depth ends after one or two units by the keep rule, while the other contexts' turns run their whole credit. Such a context can fall far below its weight share of charge, and its layer time then follows the other contexts' turns, not its rates. The wait bound, which counts such a context as waiting for its bucket, does not cover it. A turn that resumes ahead of the rotation once the bucket refills was considered and not built, because it changes the wait bound of the other contexts.
+* A read-limited context that shares the block gets a turn once per round, and a turn ends by the keep rule once the bucket holds no further work unit, while the other contexts' turns run their whole credit. Each turn now starts with a whole credit, but where the credit needs more beats of bound than the depth, as for a weight-4 context of the fairness shape, the context still falls below its weight share (see `Shares of read-limited contexts`_). The wait bound, which counts such a context as waiting for its bucket, does not cover it. A turn that resumes ahead of the rotation once the bucket refills was considered and not built, because it changes the wait bound of the other contexts.
 * A read-limited context is kept to one half with rows, so its intervals are no longer overlapped with each other's combination. Its layers take longer where combination or weights, rather than its bucket, set the pace.
 * Counting a unit at half after its row pass moves the loads of the next interval by a few hundred cycles on the target layer, and the port-utilization target stays out of reach, because ``bw_edge`` makes one row pass after another and the passes of units whose rows hit leave the ports idle (see `Target layer`_). A row pass of units not yet dispatched, or ahead of the scan, is not built.
 * The half rests on the resident rate of gather beats, which is not a worst case. Rows that share one bank pair of the input buffer, and a run of one term ahead of a longer run, give one term per beat, so such a unit takes up to twice what it counts. Layers whose sources span several windows or whose rows cannot pair (for example ``flen_in`` 100, where every run can be one term) do not count half.
