@@ -90,6 +90,7 @@ module bw_cmd_sched #(
   localparam BEATS_W = `BW_CMDQ_BEATS_W;
   localparam RESV_W = 28;
   localparam WORK_W = DEF_W + 1;
+  localparam [FLIGHT_W-1:0] COMB_LONG = LOOKAHEAD;
 
   integer c;
   integer k;
@@ -141,6 +142,9 @@ module bw_cmd_sched #(
   reg        [          1:0] hold_reg         [     0:1];
   reg        [    CTX_W-1:0] half_owner_reg   [     0:1];
   reg        [          1:0] half_rows_reg;
+  reg        [ FLIGHT_W-1:0] half_comb_reg    [     0:1];
+  reg        [          1:0] half_long_reg;
+  reg        [ FLIGHT_W-1:0] turn_comb_reg;
 
   reg                        out_valid_reg;
   reg        [    CTX_W-1:0] out_ctx_reg;
@@ -218,9 +222,15 @@ module bw_cmd_sched #(
       // A rate-limited context holding a half with rows waits for it before it opens another
       // interval. An interval of hub pieces before the last has no rows and is released
       // without combination, so it does not count.
-      wire owns_half = ((half_owner_reg[0] == g) && !half_ok[0] && half_rows_reg[0]) ||
-                       ((half_owner_reg[1] == g) && !half_ok[1] && half_rows_reg[1]);
-      assign half_wait[g] = (wr_limited[g] || rd_limited[g]) && owns_half;
+      wire [1:0] own_rows;
+      assign own_rows[0] = (half_owner_reg[0] == g) && !half_ok[0] && half_rows_reg[0];
+      assign own_rows[1] = (half_owner_reg[1] == g) && !half_ok[1] && half_rows_reg[1];
+
+      // Any context waits likewise while another context is open and a half of its own holds
+      // an interval of long combination, so that a newcomer finds the other half free
+      wire others_open = |(~ctx_clear & ~({{(NCTX - 1) {1'b0}}, 1'b1} << g));
+      assign half_wait[g] = ((wr_limited[g] || rd_limited[g]) && (own_rows != 2'b00)) ||
+                            (others_open && ((own_rows & half_long_reg) != 2'b00));
       assign eligible[g] = q_valid[g] && !ctx_clear[g] && resv_ok[g] && !wr_debt[g] &&
                                  !held[g] && !half_wait[g] &&
                                  !(head_of[g][`BW_CMDQ_LAYER_FIRST] && layer_wait[g]);
@@ -349,6 +359,11 @@ module bw_cmd_sched #(
   end
 
   wire opened = out_valid_reg && out_ready && out_iv_first_reg;
+
+  // Combination estimate of the interval after this load, kept just above the floor so that it
+  // cannot wrap however many small units the interval takes
+  wire [FLIGHT_W-1:0] comb_sum = (iv_open_reg ? half_comb_reg[load_half] : {FLIGHT_W{1'b0}}) +
+                                 turn_comb_reg;
 
 
   // Beats held for the next work unit of a read-limited open interval
@@ -485,6 +500,9 @@ module bw_cmd_sched #(
       half_owner_reg[0] <= {CTX_W{1'b0}};
       half_owner_reg[1] <= {CTX_W{1'b0}};
       half_rows_reg <= 2'b00;
+      half_comb_reg[0] <= {FLIGHT_W{1'b0}};
+      half_comb_reg[1] <= {FLIGHT_W{1'b0}};
+      half_long_reg <= 2'b00;
       for (c = 0; c < NCTX; c = c + 1) begin
         deficit_reg[c] <= {DEF_W{1'b0}};
         pend_reg[c]    <= {CORR_W{1'b0}};
@@ -534,6 +552,8 @@ module bw_cmd_sched #(
       // next load of the turn waits one cycle for its charge, which keeps the queue's read
       // multiplexer out of the deficit arithmetic.
       turn_charge_reg <= head[`BW_CMDQ_CHARGE];
+      turn_comb_reg   <= head[`BW_CMDQ_AGG_BOUND] ? {FLIGHT_W{1'b0}} :
+                                                    {4'd0, head[`BW_CMDQ_CHARGE]};
       turn_fresh_reg  <= q_valid[turn_reg] && !can_go;
       turn_short_reg  <= !hold_valid_reg ? keep :
                          (keep > hold_beats_reg) ? keep - hold_beats_reg : {BEATS_W{1'b0}};
@@ -564,6 +584,11 @@ module bw_cmd_sched #(
         cut_beats_reg <= hold_beats_reg;
       end else if (cut_now) begin
         cut_pend_reg <= 1'b0;
+      end
+
+      // Mark halves whose interval has a combination estimate above the in-flight floor
+      for (k = 0; k < 2; k = k + 1) begin
+        half_long_reg[k] <= (half_comb_reg[k] > COMB_LONG);
       end
 
       // Hold a half just opened until the pipe shows it taken
@@ -628,6 +653,7 @@ module bw_cmd_sched #(
             out_iv_close_reg <= end_turn || head[`BW_CMDQ_GRID_END];
             out_half_reg     <= load_half;
             half_rows_reg[load_half] <= load_rows;
+            half_comb_reg[load_half] <= (comb_sum > COMB_LONG) ? COMB_LONG + 1'b1 : comb_sum;
             out_iv_base_reg  <= iv_open_reg ? iv_base_reg : head[`BW_CMDQ_FIRST_VERTEX];
             if (!iv_open_reg) begin
               iv_half_reg <= half_pick;

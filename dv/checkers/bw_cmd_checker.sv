@@ -354,8 +354,46 @@ module bw_cmd_checker (
     assign limited[c] = (cfg_rd_rate[c*6+:6] != 6'd0);
   end
 
-  // Charge in flight per context, from load to retire
   localparam int LOOKAHEAD = 4096;
+
+  // Combination estimate of each half's interval, from the charges of its units that the
+  // combination estimate set
+  logic [31:0] half_comb[2];
+  logic [31:0] wu_comb;
+  assign wu_comb = m_wu_info[`BW_WUI_AGG_BOUND] ? 32'd0 : 32'(m_wu_info[`BW_WUI_CHARGE]);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_comb[0] <= '0;
+      half_comb[1] <= '0;
+    end else if (m_wu_valid && m_wu_ready) begin
+      half_comb[wu_half] <= (m_wu_info[`BW_WUI_IV_FIRST] ? 32'd0 : half_comb[wu_half]) + wu_comb;
+    end
+  end
+
+  // A context holding an interval of long combination opens no second half while another
+  // context is open. Openness is taken at the load, where the scheduler decides, because the
+  // handshake can come many cycles later.
+  logic load_others_open;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_others_open <= 1'b0;
+    end else if (out_load) begin
+      load_others_open <= |(~clear & ~(NCTX'(1) << turn_ctx));
+    end
+  end
+
+  ivopen_long_one_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_ivopen_valid && load_others_open |->
+        !(half_held[!m_ivopen_half] && (half_ctx[!m_ivopen_half] == wu_ctx) &&
+          half_rows[!m_ivopen_half] && (half_comb[!m_ivopen_half] > LOOKAHEAD)))
+  else begin
+    failures++;
+    $error("bw_cmd: context %0d opened half %0d while the other holds its interval of %0d cycles of combination",
+           wu_ctx, m_ivopen_half, half_comb[!m_ivopen_half]);
+  end
+
+  // Charge in flight per context, from load to retire
   logic [    31:0] flight      [NCTX];
   logic [    31:0] flight_units[NCTX];
   logic [    31:0] owed        [NCTX];

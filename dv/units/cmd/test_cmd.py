@@ -1127,6 +1127,49 @@ async def test_write_limited_one_half(dut):
     check_checker(dut)
 
 
+LONG_LEAD = 3000
+LONG_HOLD = 30000
+LONG_FIRST_UNIT = 3000
+
+
+@cocotb.test()
+async def test_long_combination_one_half(dut):
+    """A context whose intervals take long to combine keeps one half free for a newcomer.
+
+    The aggressor runs INT8 1,024 to 1,024 with two in-edges per vertex, so every work unit is
+    one group of 32 vertices charged 16,384 cycles of combination, and each half stays busy
+    for a long time after its interval retires, as that combination would keep it. A victim
+    posted later must get a half at once, not after the aggressor's first interval.
+    """
+    env, _ = await start_env(dut, 43)
+    env.half_hold[2] = LONG_HOLD
+    await env.open_ctx(1, 4)
+    aggressor = [2 * v for v in range(257)]
+    wide = model.make_desc(nv=256, self_loop=1, flen_in=1024, flen_out=1024, colptr=colptr_offset(2, 0))
+    await open_and_post(env, 2, 4, [(wide, aggressor)])
+    await env.cycles(LONG_LEAD)
+
+    # Post the victim and time its first work unit
+    victim = [8 * v for v in range(513)]
+    small = model.make_desc(nv=512, self_loop=1, flen_in=64, flen_out=64, colptr=colptr_offset(1, 0))
+    posted = env.cycle
+    await post_layers(env, 1, [(small, victim)])
+    dut._log.info("victim posted at cycle %d, %d aggressor units dispatched", posted, len(units_of(env, 2)))
+    try:
+        await env.wait_for(lambda: units_of(env, 1), LONG_HOLD, "the victim's first work unit")
+    except AssertionError:
+        pass
+    first = units_of(env, 1)[0]["cycle"] - posted if units_of(env, 1) else None
+    both = [item["cycle"] for item in env.opens if item["ctx"] == 2 and item["other_own"]]
+    dut._log.info("victim's first work unit %s cycles after its post (limit %d), aggressor opened "
+                  "%d intervals, %d while it held the other half", first, LONG_FIRST_UNIT,
+                  sum(1 for item in env.opens if item["ctx"] == 2), len(both))
+    check_checker(dut)
+    assert not both, f"the aggressor took the second half at cycles {both}"
+    assert first is not None and first <= LONG_FIRST_UNIT, \
+        f"the victim's first work unit came {first} cycles after its post"
+
+
 @cocotb.test()
 async def test_charge_new_head(dut):
     """Every load subtracts the charge of the unit it loads, also in the first cycle it can."""
