@@ -14,6 +14,8 @@ Failing tests and missed targets
      - Reason
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. A trace of the dispatches and half states shows why. Before the victim's first work unit is planned, the wide aggressor opens half 0 with three work units of 32 vertices, each charged 16,384 cycles of combination, and the throttled aggressor opens half 1 with three work units of 64 vertices and 1,024-byte output rows. In each case two units were loaded while no other context was eligible, and the third closed the held interval. Neither half was free again within the 19,869 cycles the test waits, because one interval needs about 49,000 cycles of combination and the other about 49,000 cycles of writes at its rate. Each aggressor holds one half only, so the rule that keeps a write-limited context to one half (design review, case S2) does not change this run, and the test fails the same way with it. By reasoning, one work unit of either aggressor holds a half for longer than the 7,900 cycles the victim can wait, so no dispatch rule that keeps work units whole meets the limit in this test.
+   * - ``top_shares.test_shares_read_limited``
+     - With eight contexts weighted 1,1,1,1,2,2,4,4 and read-limited as the driver opens them (rate 8, depth 512), INT8 layers of 16 to 16 with eight in-edges on a fixed 170-cycle memory, each share of the edges fetched over 40,000 cycles must lie within 5% of its weight share. The weight-4 contexts get 21.5% (target 25%, -13.9%) and the weight-1 contexts 6.7% to 7.2% (+7.8% to +14.8%), against -32% and up to +42% before every read-limited turn started with a whole credit (``make bench-top_shares``). A work unit of this layer has a bound of about 136 beats, so a turn takes at most three units from a full bucket while a weight-4 credit covers 4.06, and only a retire within the turn could free the beats of a fourth (bw_cmd page, Shares of read-limited contexts). Waiting for that retire in the turn, or a second turn in the round, would break the wait bound of the specification, so neither is built.
    * - ``unit_edge.test_sparse_rate``
      - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 12,366 cycles (13,438 before the cheaper window openings) from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built. No design can meet this limit under the interface specification: at ``H`` = 128 the work unit has 2,758 windows, and a transfer on either stream never holds two windows, so the stream needs at least 2,758 cycles. The row stream now carries up to four rows per transfer and is no longer a bound.
    * - ``unit_edge.test_sparse_port_rate``
@@ -131,7 +133,9 @@ Weaknesses
 * The in-flight limit counts charge, which is an estimate, so an engine slower than its estimate puts more real engine time ahead of a newcomer than the limit.
 * When the entries of a ring, plan or weight lane of bw_marb at a port all hold held reads, a read of another context that reaches the lane releases one of them, so it is taken and issues within 100 cycles. A held read at the head of the lane's requester is not released, so reads of other contexts queued behind it in the same requester wait until its bucket refills. Each release also puts the held context further into debt than the read bound of the specification allows without it.
 * Weight reads of a read-limited context wait for its bucket. A loader of bw_comb offers a read only while its context has free read beats in bw_marb (from 14 free beats, while bw_marb holds reads below 12), so a load can wait until a work unit retires while the free beats sit at 12 or 13, and a read offered just before a reservation can still wait briefly in bw_marb (by reasoning). The later passes of a streamed matrix of a read-limited context wait for the bucket while its interval holds its side of bw_comb (by reasoning, not tested), and a small first interval keeps its half until its weights are loaded, about 1,000 to 2,700 cycles for 500 by 128.
-* A read-limited context that shares the block gets one turn per round, and a turn of a layer whose work units are near its depth ends after one or two units by the keep rule, while the other contexts' turns run their whole credit. Such a context falls below its weight share of charge, and its layer time follows the other contexts' turns rather than its rates. The wait bound of the specification does not cover it, because a context waiting for its read bucket is not backlogged. In release probe seed 127 the reopened context spent about 51,800 of its first 100,000 cycles eligible without a turn.
+* A read-limited context that shares the block gets one turn per round, and its turn ends by the keep rule once its bucket holds no further work unit, while the other contexts' turns run their whole credit. Each turn starts with a whole credit, but a context whose credit needs more beats of bound than its depth still falls below its weight share (see ``top_shares.test_shares_read_limited`` above), and its layer time follows the other contexts' turns rather than its rates. The wait bound of the specification does not cover it, because a context waiting for its read bucket is not backlogged. In release probe seed 127 the reopened context spent about 51,800 of its first 100,000 cycles eligible without a turn (measured before turns started with a whole credit).
+* With eight unlimited contexts on INT8 layers of 16 to 16 and a fixed 170-cycle memory, the block runs about 13 rounds of the scheduler in 40,000 cycles (11,984 edges fetched in ``top_shares_b``), because every turn opens an interval that waits for an aggregation-buffer half. One work unit is then about 7% of a weight-1 context's share, and whether the ends of the counted window fall on a turn of it decides its error. ``top_shares_b.test_shares_unlimited`` passes at 4.7%, and counts at the dispatch handshake over windows from 4,000 cycles after the doorbells, made outside the project's tests, gave 5.5% and 5.9%. A margin that does not depend on the window needs at least 20 turns of each weight-1 context in the window (bw_cmd page, Shares over a short window), which the scheduler cannot give.
+* While another context is open, a context with more than 4,096 cycles of combination estimate in one half no longer opens the other half, so its next interval's aggregation and reads no longer overlap that combination. No test measures the cost to such a layer. The estimate sums a whole group of 32 vertices for every work unit the combination estimate set, so an interval of small units of a wide layer can count as long when it is not.
 * A read-limited context is kept to one half with rows, so its intervals no longer overlap each other's combination, and its layers are slower where combination or weights, rather than its bucket, set its pace. No test measures that cost.
 * Release probe seed 127 (``top_release_e``) passes, but its reopened context, limited to 8 read and 8 write beats per 16 cycles, completes its two layers at cycle 118,338 of the probe's 120,000-cycle watchdog (138,434 before the half rule and the open hub interval). Most of its time goes to the cause that is not fixed: while six contexts run, each of its turns ends after one or two hub pieces by the keep rule, and it waits a whole round of the other contexts' turns for the next (see the weakness above). A small change in the other contexts' timing can take it past the watchdog.
 * ``top_release_d.test_reopened_limited_hub_pieces`` passes at 0.96 of its bound (37,214 cycles), so its margin is small. Within a turn that keeps a hub interval open the context still has at most about three pieces in flight, because each piece reserves its whole bound of 78 beats of a depth of 256 until it retires, although its rows are mostly resident and it reads far fewer.

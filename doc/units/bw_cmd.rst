@@ -337,7 +337,7 @@ At most one interval is open, and it belongs to the context in its turn. The fir
 
 The scheduler records the context that opened each half and whether that half's interval has rows, from the ``END_VERTEX`` of its latest load. A context with a write rate or a read rate (``cfg_wr_rate`` or ``cfg_rd_rate`` not zero) waits for a half of its own while a half it opened has rows and is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves with rows while its output writes drain at its write rate or its weights arrive at its read rate. It is not backlogged while it waits, as for the read bucket. An interval of hub pieces before the last has no rows and is released without combination, so it does not hold the context back. The scheduler also sums, per half, the charges of the interval's work units whose combination estimate set their charge (``AGG_BOUND`` clear). While another context is open, any context waits in the same way for a half of its own with rows whose sum is above 4,096 cycles (``LOOKAHEAD``), so a layer of long combination keeps the other half free for a context that is posted later. The sum counts a whole group of 32 vertices for every such unit, so it can overstate an interval of small units, which only costs that context some overlap. A context alone, or one whose intervals stay within 4,096 cycles of combination, may hold both halves, so a tenant alone still overlaps the aggregation of one interval with the combination of the previous one.
 
-Without this, a wide layer took both halves for a long time. On INT8 1,024 to 1,024 with two in-edges per vertex, each work unit is one group of 32 vertices, 16 tiles of 1,024 cycles (16,384 cycles of combination, also its charge, because the combination limit is the aggregation estimate of 4,096 terms of four cycles). ``V_MAX`` is 128, so an interval holds four units, 65,536 cycles of combination. Posted alone, such a context filled half 0 and then half 1 within about 3,000 cycles, and a victim posted then waited for the first interval's combination. A victim of 512 vertices that takes 5,503 cycles alone may take 12,107 cycles beside it (2.2 times), so it cannot wait for even one unit of it. Charging the combination time does not help, because the charge already is the combination estimate and only orders dispatches, and shorter work units do not either, because a tile takes ``flen_in`` cycles whatever its number of rows.
+Without this, a wide layer took both halves for a long time. On INT8 1,024 to 1,024 with two in-edges per vertex, each work unit is one group of 32 vertices, 16 tiles of 1,024 cycles (16,384 cycles of combination, also its charge, because the combination limit is the aggregation estimate of 4,096 terms of four cycles). ``V_MAX`` is 128, so an interval holds four units, 65,536 cycles of combination. Posted alone, such a context filled half 0 and then half 1 within about 3,000 cycles, and a victim posted then waited for the first interval's combination. A victim of 512 vertices that takes 5,503 cycles alone may take 12,107 cycles beside it (2.2 times), so it cannot wait for even one unit of it. Charging the combination time does not help, because the charge already is the combination estimate and only orders dispatches, and shorter work units do not either, because a tile takes ``flen_in`` cycles whatever its number of rows. With the rule, ``make bench-top_shares`` (``test_victim_beside_wide_layers``, a victim of 512 vertices of 8 in-edges, INT8 64 to 64, beside two such layers of 256 vertices posted 3,000 cycles before it, fixed 170-cycle memory) measures 1.00 times the solo time of 5,836 cycles, where the victim was not done within 3.0 times before. In a run of the same shape with another seed, outside the project's tests, the aggressor dispatched the four units of its first interval and no more while the victim ran, and the victim's first work unit went into the other half 1,156 cycles after its post.
 
 ``m_ivopen_*`` is driven in the cycle the ``IV_FIRST`` work unit is taken. The half is then not used for three cycles, so ``half_free`` may take up to three cycles to fall, and a half held by the dispatch register is never given to a second interval.
 
@@ -437,7 +437,7 @@ Take eight contexts of weights 1,1,1,1,2,2,4,4 with the requirements' read bucke
    * - fourth work unit
      - needs 142 while about 405 beats stay reserved, and the level never rises above the depth, so it waits for a retire
 
-A read-limited turn therefore takes at most three work units, 189 cycles of charge, and a weight-4 turn has 256. Until this design the 67 cycles left stood in for the next turn's credit, which then took one unit, so a weight-4 context alternated three units and one. A weight-2 turn (128) takes two units and a weight-1 turn (64) one, so a round held about 4 + 4 + 4 = 12 units, which gives 16.7% of the edges to each weight-4 context and 8.3% to each weight-1 context. The top level saw 16.2% to 17.1% and 8.1% to 8.8%. The unit bench gives the same pattern (``make bench-unit_cmd``, ``test_read_limited_shares``, rows from the bench's own engine and bucket models):
+A read-limited turn therefore takes at most three work units, 189 cycles of charge, and a weight-4 turn has 256. Until this design the 67 cycles left stood in for the next turn's credit, which then took one unit, so a weight-4 context alternated three units and one. A weight-2 turn (128) takes two units and a weight-1 turn (64) one, so a round held about 4 + 4 + 4 = 12 units, which gives 16.7% of the edges to each weight-4 context and 8.3% to each weight-1 context. The unit bench gives the same pattern (``make bench-unit_cmd``, ``test_read_limited_shares``, rows from the bench's own engine and bucket models):
 
 .. list-table::
    :header-rows: 1
@@ -455,7 +455,7 @@ A read-limited turn therefore takes at most three work units, 189 cycles of char
      - 21.8%
      - 6.9% to 7.3%
 
-Every turn now starts with its whole credit, as the wait bound allows. Three units against four by weight is still 13% to 15% off, because a weight-4 context must dispatch 4.06 units per round, about 544 beats of bound against a depth of 512, and only a retire within its turn could free them. Waiting in the turn for that retire would stop every other context for as long as the engine work ahead of the retire, which no rate bounds. A second turn in the same round would let the context dispatch the rest of its credit after a waiting context's dispatch and its whole next credit before that context's next one, so the others could dispatch up to ``w_j * Q`` more between two dispatches of a waiting context than the wait bound allows. Neither is built, so this case misses the share target (see the known issues).
+At the top level ``make bench-top_shares`` (``test_shares_read_limited``, edges fetched over 40,000 cycles) measured 16.8% and 16.9% for the weight-4 contexts and 8.2% to 8.9% for the weight-1 contexts before, and 21.5% and 6.7% to 7.2% with this design. Every turn now starts with its whole credit, as the wait bound allows. Three units against four by weight is still 13% to 15% off, because a weight-4 context must dispatch 4.06 units per round, about 544 beats of bound against a depth of 512, and only a retire within its turn could free them. Waiting in the turn for that retire would stop every other context for as long as the engine work ahead of the retire, which no rate bounds. A second turn in the same round would let the context dispatch the rest of its credit after a waiting context's dispatch and its whole next credit before that context's next one, so the others could dispatch up to ``w_j * Q`` more between two dispatches of a waiting context than the wait bound allows. Neither is built, so this case misses the share target (see the known issues).
 
 Shares over a short window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -538,7 +538,7 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
 
 The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, that a write-limited context never opens a half while an interval of its own holds the other, that no context opens a half while another context is open and an interval of its own with more than 4,096 cycles of combination holds the other, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight and of the halves of the row-pass reports per context, flags a retire report for a context with nothing in flight and progress beyond what a context has in flight, and asserts that no context owes more than its limit plus two of the largest charges, or three if that is more. For reservation it keeps its own model of the held beats and asserts that every load of a read-limited context without held beats sees ``rd_avail``, less the previous load's reservation, at or above the need, that a load from held beats has a bound within them, that a load leaving the interval open leaves the keep threshold free and held, that the need is ``min(RD_BEATS + 8, depth)``, and that every load is reported on ``m_resv_*`` with its bound, plus the keep threshold when it starts to hold beats.
 
-``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited and write-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus three, so some reports are charged as corrections of up to three cycles. Row-pass reports are free as well: each adds a half of 0 or 1 to a context with work in flight, while the halves stay within half its charge in flight. The engine's progress is free within what a real engine can report: at most the charge of the context's oldest work unit in flight, never falling while its unit runs, back to zero in the cycle of that unit's retire report or a kill, and moving to another context only from zero. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context owes more than its limit plus two work units, that the owed time never exceeds the charge in flight of the cycle before, that the two in-flight counts agree, that beats are held only for the open interval of the context in its turn, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends, reservation inputs, the engine's progress and the row-pass reports tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes, and with only the progress free it had not finished in the 30 minutes of ``make formal``. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
+``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited and write-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Every queue head of the harness has ``AGG_BOUND`` clear, so a half whose interval sums more than ``LOOKAHEAD`` of charge holds its context back while another context is open, as in the design. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus three, so some reports are charged as corrections of up to three cycles. Row-pass reports are free as well: each adds a half of 0 or 1 to a context with work in flight, while the halves stay within half its charge in flight. The engine's progress is free within what a real engine can report: at most the charge of the context's oldest work unit in flight, never falling while its unit runs, back to zero in the cycle of that unit's retire report or a kill, and moving to another context only from zero. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context owes more than its limit plus two work units, that the owed time never exceeds the charge in flight of the cycle before, that the two in-flight counts agree, that beats are held only for the open interval of the context in its turn, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends, reservation inputs, the engine's progress and the row-pass reports tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes, and with only the progress free it had not finished in the 30 minutes of ``make formal``. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
 
 Not done
 --------
