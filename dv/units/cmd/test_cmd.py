@@ -429,6 +429,17 @@ FAIR_WARMUP = 2000
 FAIR_TARGET = 0.05
 
 
+def turns_of(window):
+    """Work units per turn of each context, taken as runs of consecutive dispatches."""
+    runs = []
+    for unit in window:
+        if runs and runs[-1][0] == unit["ctx"]:
+            runs[-1][1] += 1
+        else:
+            runs.append([unit["ctx"], 1])
+    return {ctx: [n for c, n in runs if c == ctx] for ctx in range(8)}
+
+
 @cocotb.test()
 async def test_fairness(dut):
     """Eight backlogged contexts weighted 1,1,1,1,2,2,4,4: edge shares over 40,000 cycles and the wait bound."""
@@ -468,14 +479,9 @@ async def test_fairness(dut):
         bound = rounds * sum(w * FAIR_QUANTUM + charge for j, w in enumerate(WEIGHTS) if j != ctx) + slots * charge
         dut._log.info("context %d: longest wait %d cycles, bound %d", ctx, worst_wait[ctx], bound)
         assert worst_wait[ctx] <= bound, f"context {ctx} waited {worst_wait[ctx]} cycles, bound {bound}"
-    runs = []
-    for unit in window:
-        if runs and runs[-1][0] == unit["ctx"]:
-            runs[-1][1] += 1
-        else:
-            runs.append([unit["ctx"], 1])
+    turns = turns_of(window)
     for ctx in range(8):
-        lengths = [n for c, n in runs if c == ctx]
+        lengths = turns[ctx]
         dut._log.info("context %d: %d turns, %.1f work units per turn", ctx, len(lengths),
                       sum(lengths) / max(1, len(lengths)))
     dut._log.info("%d edges dispatched in %d cycles, worst share error %.2f%% (target %.0f%%)",
@@ -516,14 +522,9 @@ async def test_read_limited_shares(dut):
     # Report shares and turns, then compare the heavy contexts with the light ones
     edges = [sum(u["num_edge"] for u in window if u["ctx"] == c) for c in range(8)]
     total = sum(edges)
-    runs = []
-    for unit in window:
-        if runs and runs[-1][0] == unit["ctx"]:
-            runs[-1][1] += 1
-        else:
-            runs.append([unit["ctx"], 1])
+    turns = turns_of(window)
     for ctx, weight in enumerate(WEIGHTS):
-        lengths = [n for c, n in runs if c == ctx]
+        lengths = turns[ctx]
         target = weight / sum(WEIGHTS)
         dut._log.info("context %d weight %d: %d edges, share %.4f, target %.4f (%+.1f%%), "
                       "%d turns of %.2f units", ctx, weight, edges[ctx], edges[ctx] / total, target,
