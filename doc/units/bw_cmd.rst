@@ -93,7 +93,7 @@ The scheduler gives one context at a time a turn. A turn starts in three pipelin
 
 During the turn the deficit lives in the working register, which is one bit wider than a saved deficit, and it is written back, saturated at the 28-bit limits, in the cycle after the turn ends. The charge of the turn's queue head is also registered. A load therefore uses the charge of the head seen in the previous cycle, and the same context cannot load again in the cycle after a load, so a context dispatches at most one work unit every two cycles. The head seen in the previous cycle is always the head that is loaded, because a load needs the queue to have shown a head and not popped it in the previous cycle, and a queue changes its head only when it is popped or cleared. Both registers keep the queue and context multiplexers out of the deficit arithmetic at 425 MHz.
 
-During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive, the context is not held by its in-flight limit, its read bucket holds the head's need or beats are held for its open interval (see `Read reservation`_), and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, reaches the in-flight limit while another context is eligible, finds the context in write debt, leaves a read-limited context short of its keep threshold, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero, whose head cannot be reserved while no interval is open, or whose context waits for a half of its own, ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier.
+During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive, the context is not held by its in-flight limit, its read bucket holds the head's need or beats are held for its open interval (see `Read reservation`_), and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, reaches the in-flight limit while another context is eligible, finds the context in write debt, leaves a read-limited context short of its keep threshold, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero, whose head cannot be reserved while no interval is open, or whose context waits for a half of its own, ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier. A positive deficit is also cleared when a read-limited turn ends short of its keep threshold, because the context then waits for its bucket and is not backlogged either (see `Shares of read-limited contexts`_).
 
 When the deficit drops to zero or below and no other context is eligible, the next round would give the turn straight back to the same context. The scheduler then adds the context's credit at once, once per cycle until the deficit is positive, and the turn and its interval go on. A single tenant therefore fills whole ``V_MAX`` cells. Pending corrections still wait for the context's next regular turn start.
 
@@ -335,7 +335,9 @@ Intervals and halves
 
 At most one interval is open, and it belongs to the context in its turn. The first load after a close is ``IV_FIRST`` and needs a free half. Half 0 is taken when it is free, otherwise half 1. ``IV_BASE`` is the first vertex of that work unit. A load carries ``IV_CLOSE`` when it ends the turn or ends a ``V_MAX`` cell, and therefore always when it carries ``LAYER_LAST``. An interval's rows lie in one cell and start at or after ``IV_BASE``, so every row offset is below ``V_MAX``.
 
-The scheduler records the context that opened each half and whether that half's interval has rows, from the ``END_VERTEX`` of its latest load. A context with a write rate or a read rate (``cfg_wr_rate`` or ``cfg_rd_rate`` not zero) waits for a half of its own while a half it opened has rows and is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves with rows while its output writes drain at its write rate or its weights arrive at its read rate. It is not backlogged while it waits, as for the read bucket. An interval of hub pieces before the last has no rows and is released without combination, so it does not hold the context back. A context without either rate may hold both halves, so a tenant alone still overlaps the aggregation of one interval with the combination of the previous one.
+The scheduler records the context that opened each half and whether that half's interval has rows, from the ``END_VERTEX`` of its latest load. A context with a write rate or a read rate (``cfg_wr_rate`` or ``cfg_rd_rate`` not zero) waits for a half of its own while a half it opened has rows and is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves with rows while its output writes drain at its write rate or its weights arrive at its read rate. It is not backlogged while it waits, as for the read bucket. An interval of hub pieces before the last has no rows and is released without combination, so it does not hold the context back. The scheduler also sums, per half, the charges of the interval's work units whose combination estimate set their charge (``AGG_BOUND`` clear). While another context is open, any context waits in the same way for a half of its own with rows whose sum is above 4,096 cycles (``LOOKAHEAD``), so a layer of long combination keeps the other half free for a context that is posted later. The sum counts a whole group of 32 vertices for every such unit, so it can overstate an interval of small units, which only costs that context some overlap. A context alone, or one whose intervals stay within 4,096 cycles of combination, may hold both halves, so a tenant alone still overlaps the aggregation of one interval with the combination of the previous one.
+
+Without this, a wide layer took both halves for a long time. On INT8 1,024 to 1,024 with two in-edges per vertex, each work unit is one group of 32 vertices, 16 tiles of 1,024 cycles (16,384 cycles of combination, also its charge, because the combination limit is the aggregation estimate of 4,096 terms of four cycles). ``V_MAX`` is 128, so an interval holds four units, 65,536 cycles of combination. Posted alone, such a context filled half 0 and then half 1 within about 3,000 cycles, and a victim posted then waited for the first interval's combination. A victim of 512 vertices that takes 5,503 cycles alone may take 12,107 cycles beside it (2.2 times), so it cannot wait for even one unit of it. Charging the combination time does not help, because the charge already is the combination estimate and only orders dispatches, and shorter work units do not either, because a tile takes ``flen_in`` cycles whatever its number of rows. With the rule, ``make bench-top_shares`` (``test_victim_beside_wide_layers``, a victim of 512 vertices of 8 in-edges, INT8 64 to 64, beside two such layers of 256 vertices posted 3,000 cycles before it, fixed 170-cycle memory) measures 1.00 times the solo time of 5,836 cycles, where the victim was not done within 3.0 times before. In a run of the same shape with another seed, outside the project's tests, the aggressor dispatched the four units of its first interval and no more while the victim ran, and the victim's first work unit went into the other half 1,156 cycles after its post.
 
 ``m_ivopen_*`` is driven in the cycle the ``IV_FIRST`` work unit is taken. The half is then not used for three cycles, so ``half_free`` may take up to three cycles to fall, and a half held by the dispatch register is never given to a second interval.
 
@@ -408,6 +410,58 @@ At the top level, ``make bench-top_targets`` (test ``test_fairness_share``, same
 
 The first three rows were measured before the gather path of the merged design, and no unit of the third took twice its estimate. On the merged design some units of contexts 4 and 5 took just over twice their estimate while ``bw_gather`` had no row ready, which the old rule charged in full (fourth row, from the known issues). The last row is the merged design with this rule. Its longest waits were 1,507 to 1,605 cycles against bounds of 4,608 to 13,056 with ``C`` at ``WU_CAP`` times four cycles.
 
+Shares of read-limited contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Take eight contexts of weights 1,1,1,1,2,2,4,4 with the requirements' read bucket (rate 8, depth 512), ``QUANTUM`` 64 and ``WU_CAP`` 64, each on an INT8 ``SUM_COEF`` layer of 16 to 16 with eight in-edges and a self loop per vertex. The slot stride ``S`` is 2 beats and ``F = floor((64 * 512 - 1,349) / 134)`` is 234 terms, so the cap stays at 64 terms. The figures of one work unit and one turn are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - work unit
+     - 7 vertices, 56 edges, 63 terms, charge 63 (combination estimate 16)
+   * - bound ``B``
+     - 126 beats of rows and 8 to 11 of colptr, rowidx, coef and selfcoef, 134 to 137 in all
+   * - need ``min(B + 8, depth)``
+     - 142 to 145
+   * - keep threshold ``K``
+     - ``floor((388 + 134 * 64) / 64) + 16`` = 156
+   * - first load from a full bucket
+     - reserves ``B + K``, about 291, and leaves about 221 free
+   * - second load, from the held beats
+     - leaves about 86 free, at least its own bound, so the interval stays open
+   * - third load
+     - leaves less than its bound, closes the interval, and the cut returns ``K - B``, about 107 free
+   * - fourth work unit
+     - needs 142 while about 405 beats stay reserved, and the level never rises above the depth, so it waits for a retire
+
+A read-limited turn therefore takes at most three work units, 189 cycles of charge, and a weight-4 turn has 256. Until this design the 67 cycles left stood in for the next turn's credit, which then took one unit, so a weight-4 context alternated three units and one. A weight-2 turn (128) takes two units and a weight-1 turn (64) one, so a round held about 4 + 4 + 4 = 12 units, which gives 16.7% of the edges to each weight-4 context and 8.3% to each weight-1 context. The unit bench gives the same pattern (``make bench-unit_cmd``, ``test_read_limited_shares``, rows from the bench's own engine and bucket models):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scheduler
+     - Units per weight-4 turn
+     - Weight-4 share (target 25%)
+     - Weight-1 share (target 6.25%)
+   * - credit left after the keep rule carried over
+     - 2.00
+     - 17.0%
+     - 8.2% to 8.5%
+   * - credit left after the keep rule cleared (this design)
+     - 3.00
+     - 21.8%
+     - 6.9% to 7.3%
+
+At the top level ``make bench-top_shares`` (``test_shares_read_limited``, edges fetched over 40,000 cycles) measured 16.8% and 16.9% for the weight-4 contexts and 8.2% to 8.9% for the weight-1 contexts before, and 21.5% and 6.7% to 7.2% with this design. Every turn now starts with its whole credit, as the wait bound allows. Three units against four by weight is still 13% to 15% off, because a weight-4 context must dispatch 4.06 units per round, about 544 beats of bound against a depth of 512, and only a retire within its turn could free them. Waiting in the turn for that retire would stop every other context for as long as the engine work ahead of the retire, which no rate bounds. A second turn in the same round would let the context dispatch the rest of its credit after a waiting context's dispatch and its whole next credit before that context's next one, so the others could dispatch up to ``w_j * Q`` more between two dispatches of a waiting context than the wait bound allows. Neither is built, so this case misses the share target (see the known issues).
+
+Shares over a short window
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The share error bound above counts ``T`` in cycles of charge. At the top level each turn of the fairness shape opens an interval of its own, which needs a free aggregation-buffer half, so the block dispatches much less charge than it runs cycles. A round gives 1,024 cycles of credit, about 16.25 work units of 63 or 910 edges of the layer above. Without read rates and on a fixed 170-cycle memory, ``make bench-top_shares_b`` (``test_shares_unlimited``, two layers of 1,500 vertices per context) fetched 11,984 edges in 40,000 cycles, about 13 rounds (the same edges before and after the cleared credit and the half rule for long combination, neither of which acts on this shape), while ``test_fairness_share`` of ``make bench-top_targets`` runs about 27 rounds on the bench's default 20-cycle memory. A weight-1 context takes one unit per turn (two in every 63rd turn), so the edges it dispatches in a window are 56 times the number of its turns that fall in it. With 13 or 14 rounds one unit is about 7% of its share, and where the window's ends fall decides whether it is in or out. Within 5% every weight-1 context needs at least 20 turns in the window, which is a round of at most 2,000 cycles. A round opens eight intervals on two halves, so each half would have to pass on within about 500 cycles, where an interval on a 170-cycle memory holds its half for about 750 (edge, row and weight reads one after the other, then combination). The scheduler cannot shorten that hold, because an interval closes with its turn and at most one interval is open, so this case meets the target only where the window falls well (4.7% in that test, see the known issues).
+
 Faults, kill and idle
 ---------------------
 
@@ -477,12 +531,16 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
      - with halves held 600 cycles past their last retire, an unlimited context alone opens intervals while it holds the other half, and a write-limited one never does
    * - ``test_read_limited_turn_yields``
      - a read-limited context with a deep bucket (rate 1, depth 4,096, ``WU_CAP`` 256) whose descriptor and colptr reads are charged to its bucket, beside an unlimited one: units against the model, intervals that hold beats and their cuts, refunds, the read-rate bound, and no gap of the other context as long as a refill
+   * - ``test_read_limited_shares``
+     - eight read-limited contexts (rate 8, depth 512) weighted 1,1,1,1,2,2,4,4 on INT8 16 to 16: a weight-4 context gets at least 2.6 times the edges of a weight-1 context (three work units per turn against one, see `Shares of read-limited contexts`_)
+   * - ``test_long_combination_one_half``
+     - an INT8 1,024 to 1,024 layer whose halves stay busy 30,000 cycles after their intervals retire never takes the second half, and a victim posted 3,000 cycles later gets its first work unit within 3,000 cycles
    * - ``test_charge_new_head``
      - a context alone with fast retires and 37 different charges: after every load the deficit equals the one before less the model's charge of that unit (with the refill and layer-end rules), including loads two cycles after a pop and in the first cycle after an empty queue
 
-The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, that a write-limited context never opens a half while an interval of its own holds the other, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight and of the halves of the row-pass reports per context, flags a retire report for a context with nothing in flight and progress beyond what a context has in flight, and asserts that no context owes more than its limit plus two of the largest charges, or three if that is more. For reservation it keeps its own model of the held beats and asserts that every load of a read-limited context without held beats sees ``rd_avail``, less the previous load's reservation, at or above the need, that a load from held beats has a bound within them, that a load leaving the interval open leaves the keep threshold free and held, that the need is ``min(RD_BEATS + 8, depth)``, and that every load is reported on ``m_resv_*`` with its bound, plus the keep threshold when it starts to hold beats.
+The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, that a write-limited context never opens a half while an interval of its own holds the other, that no context opens a half while another context is open and an interval of its own with more than 4,096 cycles of combination holds the other, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight and of the halves of the row-pass reports per context, flags a retire report for a context with nothing in flight and progress beyond what a context has in flight, and asserts that no context owes more than its limit plus two of the largest charges, or three if that is more. For reservation it keeps its own model of the held beats and asserts that every load of a read-limited context without held beats sees ``rd_avail``, less the previous load's reservation, at or above the need, that a load from held beats has a bound within them, that a load leaving the interval open leaves the keep threshold free and held, that the need is ``min(RD_BEATS + 8, depth)``, and that every load is reported on ``m_resv_*`` with its bound, plus the keep threshold when it starts to hold beats.
 
-``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited and write-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus three, so some reports are charged as corrections of up to three cycles. Row-pass reports are free as well: each adds a half of 0 or 1 to a context with work in flight, while the halves stay within half its charge in flight. The engine's progress is free within what a real engine can report: at most the charge of the context's oldest work unit in flight, never falling while its unit runs, back to zero in the cycle of that unit's retire report or a kill, and moving to another context only from zero. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context owes more than its limit plus two work units, that the owed time never exceeds the charge in flight of the cycle before, that the two in-flight counts agree, that beats are held only for the open interval of the context in its turn, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends, reservation inputs, the engine's progress and the row-pass reports tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes, and with only the progress free it had not finished in the 30 minutes of ``make formal``. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
+``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited and write-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Every queue head of the harness has ``AGG_BOUND`` clear, so a half whose interval sums more than ``LOOKAHEAD`` of charge holds its context back while another context is open, as in the design. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus three, so some reports are charged as corrections of up to three cycles. Row-pass reports are free as well: each adds a half of 0 or 1 to a context with work in flight, while the halves stay within half its charge in flight. The engine's progress is free within what a real engine can report: at most the charge of the context's oldest work unit in flight, never falling while its unit runs, back to zero in the cycle of that unit's retire report or a kill, and moving to another context only from zero. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context owes more than its limit plus two work units, that the owed time never exceeds the charge in flight of the cycle before, that the two in-flight counts agree, that beats are held only for the open interval of the context in its turn, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends, reservation inputs, the engine's progress and the row-pass reports tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes, and with only the progress free it had not finished in the 30 minutes of ``make formal``. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
 
 Not done
 --------
@@ -492,7 +550,7 @@ Not done
 * The reservation can be starved by the same context's own weight and colptr reads, which take every beat as it refills while the work unit waits for its whole need. Only that context is slowed. While beats are held for an open interval, the same reads wait instead, for at most the rest of that interval.
 * Because the keep threshold is the need of the layer's largest work unit, a read-limited context whose units are cut by the bucket closes its interval with nearly every work unit, so its intervals hold one work unit each.
 * The in-flight floor of 4,096 cycles is a constant of the RTL, not a register.
-* A read-limited context that shares the block gets a turn once per round, and each turn of a layer whose work units are near the depth ends after one or two units by the keep rule, while the other contexts' turns run their whole credit. Such a context can fall far below its weight share of charge, and its layer time then follows the other contexts' turns, not its rates. The wait bound, which counts such a context as waiting for its bucket, does not cover it. A turn that resumes ahead of the rotation once the bucket refills was considered and not built, because it changes the wait bound of the other contexts.
+* A read-limited context that shares the block gets a turn once per round, and a turn ends by the keep rule once the bucket holds no further work unit, while the other contexts' turns run their whole credit. Each turn now starts with a whole credit, but where the credit needs more beats of bound than the depth, as for a weight-4 context of the fairness shape, the context still falls below its weight share (see `Shares of read-limited contexts`_). The wait bound, which counts such a context as waiting for its bucket, does not cover it. A turn that resumes ahead of the rotation once the bucket refills was considered and not built, because it changes the wait bound of the other contexts.
 * A read-limited context is kept to one half with rows, so its intervals are no longer overlapped with each other's combination. Its layers take longer where combination or weights, rather than its bucket, set the pace.
 * Counting a unit at half after its row pass moves the loads of the next interval by a few hundred cycles on the target layer, and the port-utilization target stays out of reach, because ``bw_edge`` makes one row pass after another and the passes of units whose rows hit leave the ports idle (see `Target layer`_). A row pass of units not yet dispatched, or ahead of the scan, is not built.
 * The half rests on the resident rate of gather beats, which is not a worst case. Rows that share one bank pair of the input buffer, and a run of one term ahead of a longer run, give one term per beat, so such a unit takes up to twice what it counts. Layers whose sources span several windows or whose rows cannot pair (for example ``flen_in`` 100, where every run can be one term) do not count half.

@@ -433,6 +433,17 @@ FAIR_WARMUP = 2000
 FAIR_TARGET = 0.05
 
 
+def turns_of(window):
+    """Work units per turn of each context, taken as runs of consecutive dispatches."""
+    runs = []
+    for unit in window:
+        if runs and runs[-1][0] == unit["ctx"]:
+            runs[-1][1] += 1
+        else:
+            runs.append([unit["ctx"], 1])
+    return {ctx: [n for c, n in runs if c == ctx] for ctx in range(8)}
+
+
 @cocotb.test()
 async def test_fairness(dut):
     """Eight backlogged contexts weighted 1,1,1,1,2,2,4,4: edge shares over 40,000 cycles and the wait bound."""
@@ -472,20 +483,64 @@ async def test_fairness(dut):
         bound = rounds * sum(w * FAIR_QUANTUM + charge for j, w in enumerate(WEIGHTS) if j != ctx) + slots * charge
         dut._log.info("context %d: longest wait %d cycles, bound %d", ctx, worst_wait[ctx], bound)
         assert worst_wait[ctx] <= bound, f"context {ctx} waited {worst_wait[ctx]} cycles, bound {bound}"
-    runs = []
-    for unit in window:
-        if runs and runs[-1][0] == unit["ctx"]:
-            runs[-1][1] += 1
-        else:
-            runs.append([unit["ctx"], 1])
+    turns = turns_of(window)
     for ctx in range(8):
-        lengths = [n for c, n in runs if c == ctx]
+        lengths = turns[ctx]
         dut._log.info("context %d: %d turns, %.1f work units per turn", ctx, len(lengths),
                       sum(lengths) / max(1, len(lengths)))
     dut._log.info("%d edges dispatched in %d cycles, worst share error %.2f%% (target %.0f%%)",
                   total, FAIR_CYCLES, 100 * worst, 100 * FAIR_TARGET)
     check_checker(dut)
     assert worst <= FAIR_TARGET, f"share error {100 * worst:.2f}% above {100 * FAIR_TARGET:.0f}%"
+
+
+LIMITED_CYCLES = 20000
+LIMITED_RATIO = 2.6
+
+
+@cocotb.test()
+async def test_read_limited_shares(dut):
+    """Eight read-limited contexts weighted 1,1,1,1,2,2,4,4: a turn cut by the bucket keeps no credit.
+
+    Rate 8, depth 512 and INT8 16 to 16 with eight in-edges and a self loop give work units of
+    63 terms and about 136 beats, so a turn takes at most three of them from a full bucket.
+    A weight-4 context must then get about three units per round, not the two and a quarter
+    it gets when the rest of its credit stands in for the next turn's.
+    """
+    env, rng = await start_env(dut, 41, latency=(20, 60), quantum=FAIR_QUANTUM, wu_cap=64,
+                               read_fraction=0.5)
+    nv = 1500
+    colptr = [8 * v for v in range(nv + 1)]
+    for ctx, weight in enumerate(WEIGHTS):
+        env.set_read_bucket(ctx, 8, 512)
+        desc = model.make_desc(nv=nv, self_loop=1, agg=model.AGG_SUM_COEF, flen_in=16, flen_out=16,
+                               colptr=colptr_offset(ctx, 0))
+        await open_and_post(env, ctx, weight, [(desc, colptr)])
+    await env.cycles(FAIR_WARMUP)
+    start = env.cycle
+    dut._log.info("measuring dispatched edges from cycle %d for %d cycles", start, LIMITED_CYCLES)
+    await env.cycles(LIMITED_CYCLES)
+    window = [u for u in env.units if start <= u["cycle"] < env.cycle]
+    assert not any(u["layer_last"] for u in env.units), "a layer ended, so a context was not backlogged"
+
+    # Report shares and turns, then compare the heavy contexts with the light ones
+    edges = [sum(u["num_edge"] for u in window if u["ctx"] == c) for c in range(8)]
+    total = sum(edges)
+    turns = turns_of(window)
+    for ctx, weight in enumerate(WEIGHTS):
+        lengths = turns[ctx]
+        target = weight / sum(WEIGHTS)
+        dut._log.info("context %d weight %d: %d edges, share %.4f, target %.4f (%+.1f%%), "
+                      "%d turns of %.2f units", ctx, weight, edges[ctx], edges[ctx] / total, target,
+                      100 * (edges[ctx] / total / target - 1), len(lengths),
+                      sum(lengths) / max(1, len(lengths)))
+    heavy = min(edges[6], edges[7])
+    light = max(edges[:4])
+    dut._log.info("weight-4 against weight-1 edges: %.2f (4.00 by weight, 3 units against 1 "
+                  "by the bucket, limit %.1f)", heavy / light, LIMITED_RATIO)
+    check_checker(dut)
+    assert heavy >= LIMITED_RATIO * light, \
+        f"weight-4 contexts got {heavy / light:.2f} times the edges of a weight-1 context"
 
 
 async def slow_context_ratio(dut, seed, cost):
@@ -1119,6 +1174,49 @@ async def test_write_limited_one_half(dut):
     unlimited_both = [item for item in env.opens if item["ctx"] == 2 and item["other_own"]]
     assert unlimited_both, "the unlimited context never held both halves, so the case was not exercised"
     check_checker(dut)
+
+
+LONG_LEAD = 3000
+LONG_HOLD = 30000
+LONG_FIRST_UNIT = 3000
+
+
+@cocotb.test()
+async def test_long_combination_one_half(dut):
+    """A context whose intervals take long to combine keeps one half free for a newcomer.
+
+    The aggressor runs INT8 1,024 to 1,024 with two in-edges per vertex, so every work unit is
+    one group of 32 vertices charged 16,384 cycles of combination, and each half stays busy
+    for a long time after its interval retires, as that combination would keep it. A victim
+    posted later must get a half at once, not after the aggressor's first interval.
+    """
+    env, _ = await start_env(dut, 43)
+    env.half_hold[2] = LONG_HOLD
+    await env.open_ctx(1, 4)
+    aggressor = [2 * v for v in range(257)]
+    wide = model.make_desc(nv=256, self_loop=1, flen_in=1024, flen_out=1024, colptr=colptr_offset(2, 0))
+    await open_and_post(env, 2, 4, [(wide, aggressor)])
+    await env.cycles(LONG_LEAD)
+
+    # Post the victim and time its first work unit
+    victim = [8 * v for v in range(513)]
+    small = model.make_desc(nv=512, self_loop=1, flen_in=64, flen_out=64, colptr=colptr_offset(1, 0))
+    posted = env.cycle
+    await post_layers(env, 1, [(small, victim)])
+    dut._log.info("victim posted at cycle %d, %d aggressor units dispatched", posted, len(units_of(env, 2)))
+    try:
+        await env.wait_for(lambda: units_of(env, 1), LONG_HOLD, "the victim's first work unit")
+    except AssertionError:
+        pass
+    first = units_of(env, 1)[0]["cycle"] - posted if units_of(env, 1) else None
+    both = [item["cycle"] for item in env.opens if item["ctx"] == 2 and item["other_own"]]
+    dut._log.info("victim's first work unit %s cycles after its post (limit %d), aggressor opened "
+                  "%d intervals, %d while it held the other half", first, LONG_FIRST_UNIT,
+                  sum(1 for item in env.opens if item["ctx"] == 2), len(both))
+    check_checker(dut)
+    assert not both, f"the aggressor took the second half at cycles {both}"
+    assert first is not None and first <= LONG_FIRST_UNIT, \
+        f"the victim's first work unit came {first} cycles after its post"
 
 
 @cocotb.test()
