@@ -68,6 +68,7 @@ module bw_cmd_ring (
   reg     [         RW-1:0] index_reg      [0:NCTX-1];
   reg     [            7:0] seq_reg        [0:NCTX-1];
   reg     [            7:0] next_seq_reg   [0:NCTX-1];
+  reg     [         NCTX-1:0] cleared_reg;
 
   reg                       rd_valid_reg;
   reg     [  `BW_CTX_W-1:0] rd_ctx_reg;
@@ -183,6 +184,7 @@ module bw_cmd_ring (
       cap_valid_reg  <= 2'b00;
       chk_valid_reg  <= 2'b00;
       flt_valid_reg  <= 2'b00;
+      cleared_reg    <= {NCTX{1'b1}};
       for (c = 0; c < NCTX; c = c + 1) begin
         state_reg[c]    <= ST_IDLE;
         head_reg[c]     <= {RW{1'b0}};
@@ -248,6 +250,9 @@ module bw_cmd_ring (
       end
 
       // Advance each context
+      // The head stays readable while the context is killed or closed. The first cycle after
+      // the clear ends is the reopen, which zeroes the head and starts no fetch.
+      cleared_reg <= ctx_clear;
       for (c = 0; c < NCTX; c = c + 1) begin
         if (db_valid && (db_ctx == c[`BW_CTX_W-1:0])) begin
           tail_reg[c] <= db_tail;
@@ -255,12 +260,13 @@ module bw_cmd_ring (
 
         if (ctx_clear[c]) begin
           state_reg[c]    <= ST_IDLE;
-          head_reg[c]     <= {RW{1'b0}};
           seq_reg[c]      <= 8'd0;
           next_seq_reg[c] <= 8'd0;
           if (!(db_valid && (db_ctx == c[`BW_CTX_W-1:0]))) begin
             tail_reg[c] <= {RW{1'b0}};
           end
+        end else if (cleared_reg[c]) begin
+          head_reg[c] <= {RW{1'b0}};
         end else if (ctx_stop[c]) begin
           state_reg[c] <= ST_STOP;
         end else begin

@@ -720,6 +720,50 @@ async def test_ring_wrap(dut):
     check_checker(dut)
 
 
+def ring_head(dut, ctx):
+    return (int(dut.ring_head.value) >> (16 * ctx)) & 0xFFFF
+
+
+async def expect_head(env, ctx, want, cycles, what):
+    for _ in range(cycles):
+        await RisingEdge(env.dut.clk)
+        got = ring_head(env.dut, ctx)
+        assert got == want, f"ring head {got} {what}, expected {want}"
+
+
+@cocotb.test()
+async def test_ring_head_after_kill(dut):
+    """The ring head keeps its value through a kill and a close, and only the reopen clears it."""
+    env, rng = await start_env(dut, 41)
+    ctx = 4
+    layers = []
+    for layer in range(2):
+        colptr = random_colptr(rng, 40, 3)
+        layers.append((model.make_desc(nv=40, colptr=colptr_offset(ctx, layer)), colptr))
+    await open_and_post(env, ctx, 1, layers)
+    await env.wait_for(lambda: ring_head(dut, ctx) == 2, 20000, "both descriptors fetched")
+    dut._log.info("ring head 2 after both descriptors, killing context %d", ctx)
+
+    # Kill, then close
+    await env.kill_ctx(ctx)
+    await expect_head(env, ctx, 2, 40, "after the kill")
+    await env.close_ctx(ctx)
+    await expect_head(env, ctx, 2, 40, "after the close")
+
+    # Reopen and run a layer from entry 0
+    env.units.clear()
+    await env.open_ctx(ctx, 1)
+    await env.cycles(2)
+    assert ring_head(dut, ctx) == 0, f"ring head {ring_head(dut, ctx)} after the reopen"
+    colptr = random_colptr(rng, 40, 3)
+    desc = model.make_desc(nv=40, colptr=colptr_offset(ctx, 2))
+    await post_layers(env, ctx, [(desc, colptr)])
+    await expect_layer(env, lambda: units_of(env, ctx), desc, colptr, 20000, "layer after the reopen")
+    assert ring_head(dut, ctx) == 1, f"ring head {ring_head(dut, ctx)} after one layer"
+    dut._log.info("reopen cleared the ring head and the next layer ran from entry 0")
+    check_checker(dut)
+
+
 @cocotb.test()
 async def test_kill_random(dut):
     """Kills at random points of fetch, planning and dispatch: idle within 50 cycles every time."""
