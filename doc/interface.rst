@@ -133,7 +133,7 @@ Global registers
      - ``QUANTUM``
      - RW
      - 1024
-     - [15:0] DRR quantum ``Q`` in engine cycles per unit of weight
+     - [15:0] DRR quantum ``Q`` in engine cycles per unit of weight, 1..65535 (a written 0 is stored as 1)
    * - 0x0010
      - ``WU_CAP``
      - RW
@@ -239,7 +239,7 @@ Context ``c`` has its block at 0x1000 + 0x100 * c. Offsets below are within the 
      - ``RD_TB``
      - config
      - 0x02000010
-     - [5:0] read rate in beats per 16 cycles (0 means unlimited), [31:16] depth in beats
+     - [5:0] read rate in beats per 16 cycles (0 means unlimited), [31:16] depth in beats, 12..65535 (a written depth below 12 is stored as 12)
    * - 0x64
      - ``WR_TB``
      - config

@@ -255,6 +255,9 @@ module bw_host #(
       (w_data_reg > WU_CAP_MAX) ? WU_CAP_MAX[`BW_WU_CAP_W-1:0] :
                                   w_data_reg[`BW_WU_CAP_W-1:0];
 
+  // Store a quantum of 0 as 1, because no context would ever gain credit
+  wire [15:0] quantum_clamped = (w_data_reg[15:0] == 16'd0) ? 16'd1 : w_data_reg[15:0];
+
   // Register port handshakes
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -323,7 +326,7 @@ module bw_host #(
     end else if (wr_gwrite) begin
       case (wr_word)
         `BW_REG_QUIESCE:    quiesce_reg <= w_data_reg[0];
-        `BW_REG_QUANTUM:    quantum_reg <= w_data_reg[15:0];
+        `BW_REG_QUANTUM:    quantum_reg <= quantum_clamped;
         `BW_REG_WU_CAP:     wu_cap_reg <= wu_cap_clamped;
         `BW_REG_PORT_MASK:  port_mask_reg <= w_data_reg;
         `BW_REG_BANK_MASK0: bank_mask0_reg <= w_data_reg;

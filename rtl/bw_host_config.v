@@ -41,6 +41,9 @@ module bw_host_config #(
   localparam USER_W = `BW_USER_W;
   localparam NWIN = `BW_NWIN;
 
+  // Ring, plan and weight reads wait for 12 free read beats, so a smaller depth would stop them
+  localparam [15:0] RD_DEPTH_MIN = 16'd12;
+
   reg [NWIN*GRAN_W-1:0] win_base;
 
   // Scheduling, StreamID, token buckets, ring and completion queue
@@ -66,7 +69,7 @@ module bw_host_config #(
         `BW_CREG_STREAM: stream <= data[USER_W-1:0];
         `BW_CREG_RD_TB: begin
           rd_rate  <= data[5:0];
-          rd_depth <= data[31:16];
+          rd_depth <= (data[31:16] < RD_DEPTH_MIN) ? RD_DEPTH_MIN : data[31:16];
         end
         `BW_CREG_WR_TB: begin
           wr_rate  <= data[5:0];

@@ -25,6 +25,7 @@
 #define BW_QSTATUS_ALL_IDLE     (1u << 8)
 #define BW_QSTATUS_RESET        0x000001FFu
 #define BW_QUANTUM_MASK         0x0000FFFFu
+#define BW_QUANTUM_MIN          1u
 #define BW_WU_CAP_MASK          0x00001FFFu
 #define BW_WU_CAP_MIN           16u
 #define BW_WU_CAP_MAX           4096u
@@ -108,6 +109,7 @@
 #define BW_TB_RATE_MASK         0x0000003Fu
 #define BW_TB_DEPTH_SHIFT       16u
 #define BW_TB_DEPTH_MASK        0xFFFF0000u
+#define BW_RD_TB_DEPTH_MIN      12u
 #define BW_TB_RESET             0x02000010u
 
 /* Ring and completion queue */

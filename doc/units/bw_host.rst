@@ -10,6 +10,8 @@ Register port
 
 The AXI4-Lite port takes one write and one read at a time. AW and W are captured in either order. The write takes effect in the cycle after both are held, and B is raised in the next cycle. A read address is captured, the read data is registered one cycle later, and R is raised with it. Every ready and valid output is held low while ``rst_n`` is low, and the port accepts AW, W and AR in the first cycle after reset. Address bits [1:0] and the byte strobes are ignored.
 
+Two written values are stored changed, because they would stop work without a fault. A ``QUANTUM`` of 0 is stored as 1, since no context would ever gain credit. A read depth below 12 in ``RD_TB`` is stored as 12, the free beats that ring, plan and weight reads wait for in ``bw_marb``. Both registers read back the stored value. ``WU_CAP`` is clamped to 16..4096 as before.
+
 A write to a configuration register of an open context returns SLVERR and changes nothing. Every other write, including writes to read-only or unlisted addresses, returns OKAY. Reads always return OKAY, and unlisted addresses read zero.
 
 Context state
@@ -93,6 +95,8 @@ The unit bench is ``dv/units/host`` (``make bench-unit_host`` with ``dv/units/ho
      - no handshake in reset, a write and a read in the first cycle after power-on reset, after a reset with a killed context, and after a reset while a completion record waits for the lane
    * - ``test_global_registers``
      - global writes, the ``WU_CAP`` clamp, writes to read-only registers
+   * - ``test_values_that_stall_clamped``
+     - a ``QUANTUM`` of 0 read back and driven as 1, and ``RD_TB`` depths of 0 to 11 read back and driven as 12 with the rate unchanged
    * - ``test_config_random``
      - 400 random configuration writes and reads against the model, SLVERR while open, configuration buses
    * - ``test_doorbell``

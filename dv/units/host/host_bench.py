@@ -89,6 +89,9 @@ for _w in range(NWIN):
     CONFIG_MASKS[win_base_hi(_w)] = 0x000003FF
     CONFIG_MASKS[win_len(_w)] = 0xFFFFFFFF
 
+# A smaller read depth is stored as this, the hold threshold of the read bucket
+RD_DEPTH_MIN = 12
+
 CONFIG_RESET = {offset: 0 for offset in CONFIG_MASKS}
 CONFIG_RESET.update({SCHED: 0x1, RD_TB: 0x02000010, WR_TB: 0x02000010, RING_SIZE: 1,
                      CQ_SIZE: 1})
@@ -132,6 +135,8 @@ class HostModel:
         if ctx.open:
             return AxiResp.SLVERR
         ctx.config[offset] = value & CONFIG_MASKS[offset]
+        if offset == RD_TB and (value >> 16) < RD_DEPTH_MIN:
+            ctx.config[offset] = RD_DEPTH_MIN << 16 | (value & 0x3F)
         return AxiResp.OKAY
 
 

@@ -7,7 +7,7 @@ from cocotbext.axi import AxiResp
 from host_bench import (ABORT, AGING, BANK_MASK0, BANK_MASK1, CONFIG_MASKS, CONFIG_RESET,
                         CQ_ERR, CQ_SIZE, CTRL, DONE_COUNT, FAULT, FAULT_ADDR_HI,
                         FAULT_ADDR_LO, GLOBAL_RESET, ID, IDLE_PORTS, IRQ, IRQ_EN, IRQ_STATUS,
-                        NCTX, NWIN, PORT_MASK, QSTATUS, QUANTUM, QUIESCE, RD_ERR, RING_HEAD,
+                        NCTX, NWIN, PORT_MASK, QSTATUS, QUANTUM, QUIESCE, RD_ERR, RD_TB, RING_HEAD,
                         RING_SIZE, RING_TAIL, RING_TAIL_FAULT, SCHED, STATUS, WINDOW, WR_ERR,
                         WU_CAP, OLD_DEBT_FLOOR, HostBench, creg, win_base_hi, win_base_lo,
                         win_len)
@@ -190,7 +190,7 @@ async def test_global_registers(dut):
                        (BANK_MASK1, 0xFFFFFFFF), (AGING, 0xFFFF)):
         for value in (0xA5A5A5A5, 0x5A5A5A5A, 0):
             assert await bench.write(addr, value) == AxiResp.OKAY
-            await bench.expect(addr, value & mask)
+            await bench.expect(addr, max(value & mask, 1) if addr == QUANTUM else value & mask)
     dut._log.info("checking that the removed debt-floor offset is unlisted")
     assert await bench.write(OLD_DEBT_FLOOR, 0xFFFF) == AxiResp.OKAY
     await bench.expect(OLD_DEBT_FLOOR, 0)
@@ -206,6 +206,28 @@ async def test_global_registers(dut):
     await bench.expect(ID, 0x42570100)
     await bench.expect(QSTATUS, 0x1FF)
     await bench.expect(IRQ_STATUS, 0)
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_values_that_stall_clamped(dut):
+    """A QUANTUM of 0 is stored as 1 and a read depth below 12 as 12, the least that lets work go."""
+    bench = await fresh(dut, seed=13)
+    for value, expected in ((0, 1), (0x10000, 1), (1, 1), (2, 2), (0xFFFF, 0xFFFF)):
+        await bench.write(QUANTUM, value)
+        await bench.expect(QUANTUM, expected, f"QUANTUM after {value:#x}")
+        assert int(dut.cfg_quantum.value) == expected, f"cfg_quantum after {value:#x}"
+    dut._log.info("QUANTUM of 0 stored as 1")
+    ctx = 5
+    for depth, expected in ((0, 12), (1, 12), (4, 12), (8, 12), (11, 12), (12, 12), (13, 13),
+                            (0xFFFF, 0xFFFF)):
+        value = depth << 16 | 63
+        bench.model.write_config(ctx, RD_TB, value)
+        await bench.write(creg(ctx, RD_TB), value)
+        await bench.expect(creg(ctx, RD_TB), expected << 16 | 63, f"RD_TB after {value:#x}")
+        assert field(dut.cfg_rd_depth, ctx, 16) == expected, f"cfg_rd_depth after {value:#x}"
+        assert field(dut.cfg_rd_rate, ctx, 6) == 63, f"cfg_rd_rate after {value:#x}"
+    dut._log.info("read depths 0 to 11 stored as 12")
+    no_checker_failures(bench)
 
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
