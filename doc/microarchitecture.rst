@@ -194,4 +194,4 @@ Chooses each request's port by ``^(addr[38:7] & PORT_MASK)``, forms batches per 
 bw_rob
 ~~~~~~
 
-One per port. Allocates a slot and an AXI ID per read, issues AR, and routes every returning beat to ``m_rsp_*`` with the lane, context, tag and beat index (0 or 1) of its read, with no backpressure. An error response is delivered with ``m_rsp_err`` and faults the slot's context with ``RD_ERR`` and the read's address. Beats of a killed context are discarded and their slots freed as they return. Writes: issues AW and W, routes each B response to ``m_wb_*`` with the lane, context and tag of the burst, faults ``WR_ERR`` on an error, and finishes a killed context's burst already issued with zero strobes. Read beats on ``m_rsp_*`` keep the port's arrival order.
+One per port. Allocates a slot and an AXI ID per read, issues AR, and routes every returning beat to ``m_rsp_*`` with the lane, context, tag and beat index (0 or 1) of its read, with no backpressure. An error response is delivered with ``m_rsp_err`` and faults the slot's context with ``RD_ERR`` and the read's address. Beats of a killed context are discarded and their slots freed as they return. Writes: issues AW and W, routes each B response to ``m_wb_*`` with the lane, context and tag of the burst, faults ``WR_ERR`` on an error, finishes a killed context's output burst with zero strobes, and drops a completion record that it takes after the record's context is killed, so the record is neither written nor counted. Read beats on ``m_rsp_*`` keep the port's arrival order.

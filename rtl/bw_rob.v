@@ -120,13 +120,12 @@ module bw_rob #(
     localparam PTR_W      = $clog2(SLOTS_PER_ID);
     localparam CNT_W      = $clog2(SLOTS_PER_ID + 1);
     localparam RDCNT_W    = $clog2(SLOTS + 1);
-    localparam WRCNT_W    = $clog2(WR_DEPTH + 1);
+    localparam WRCNT_W    = $clog2(WR_DEPTH + BURST_DEPTH + 1);
     localparam ENTRY_W    = `BW_REQ_W + `BW_TAG_W + `BW_ADDR_W;
     localparam AR_W       = IDX_W + `BW_ADDR_W + 1 + `BW_QOS_W + `BW_USER_W;
     localparam [31:0]      ID_DEPTH = SLOTS_PER_ID;
     localparam [CNT_W-1:0] ID_FULL  = ID_DEPTH[CNT_W-1:0];
     localparam [RDCNT_W-1:0] ONE_READ  = {{(RDCNT_W - 1){1'b0}}, 1'b1};
-    localparam [WRCNT_W-1:0] ONE_WRITE = {{(WRCNT_W - 1){1'b0}}, 1'b1};
 
     // Take every beat and response outside reset, from the first cycle after it
     assign m_axi_rready = rst_n;
@@ -437,6 +436,8 @@ module bw_rob #(
 
     // Write bursts, their data and their responses
     wire                  aw_take;
+    wire                  drop_done;
+    wire [`BW_CTX_W-1:0]  drop_ctx;
     wire                  b_ok;
     wire [`BW_REQ_W-1:0]  track_req;
     wire [`BW_CTX_W-1:0]  track_ctx;
@@ -487,17 +488,21 @@ module bw_rob #(
         .m_wb_tag      (m_wb_tag),
         .m_wb_err      (m_wb_err),
         .aw_take       (aw_take),
+        .drop_done     (drop_done),
+        .drop_ctx      (drop_ctx),
         .b_ok          (b_ok),
         .track_req     (track_req),
         .track_ctx     (track_ctx),
         .track_addr    (track_addr)
     );
 
-    // Count outstanding reads and writes per context
+    // Count outstanding reads and writes per context. A dropped record counts as a write until
+    // its beat is taken.
     wire [`BW_NCTX-1:0] rd_inc_hot = slot_alloc ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << in_ctx_reg) : {`BW_NCTX{1'b0}};
     wire [`BW_NCTX-1:0] rd_dec_hot = r0_free ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << r0_ctx) : {`BW_NCTX{1'b0}};
     wire [`BW_NCTX-1:0] wr_inc_hot = aw_take ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << s_aw_ctx) : {`BW_NCTX{1'b0}};
     wire [`BW_NCTX-1:0] wr_dec_hot = b_ok ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << track_ctx) : {`BW_NCTX{1'b0}};
+    wire [`BW_NCTX-1:0] wr_drop_hot = drop_done ? ({{(`BW_NCTX - 1){1'b0}}, 1'b1} << drop_ctx) : {`BW_NCTX{1'b0}};
 
     always @(posedge clk) begin : count_outstanding
         integer i;
@@ -514,11 +519,9 @@ module bw_rob #(
                 end else if (!rd_inc_hot[i] && rd_dec_hot[i]) begin
                     rd_out_reg[i] <= rd_out_reg[i] - 1'b1;
                 end
-                if (wr_inc_hot[i] && !wr_dec_hot[i]) begin
-                    wr_out_reg[i] <= wr_out_reg[i] + 1'b1;
-                end else if (!wr_inc_hot[i] && wr_dec_hot[i]) begin
-                    wr_out_reg[i] <= wr_out_reg[i] - 1'b1;
-                end
+                wr_out_reg[i] <= wr_out_reg[i] + {{(WRCNT_W - 1){1'b0}}, wr_inc_hot[i]} -
+                                 {{(WRCNT_W - 1){1'b0}}, wr_dec_hot[i]} -
+                                 {{(WRCNT_W - 1){1'b0}}, wr_drop_hot[i]};
             end
         end
     end
@@ -641,8 +644,8 @@ module bw_rob #(
                 idle_reg[i] <= !rd_inc_hot[i] && !beat_hot[i] && !wait_hot[i] &&
                                (rd_out_reg[i] == {RDCNT_W{1'b0}} ||
                                 (rd_out_reg[i] == ONE_READ && rd_dec_hot[i])) &&
-                               (wr_out_reg[i] == {WRCNT_W{1'b0}} ||
-                                (wr_out_reg[i] == ONE_WRITE && wr_dec_hot[i])) &&
+                               (wr_out_reg[i] == {{(WRCNT_W - 1){1'b0}}, wr_dec_hot[i]} +
+                                                 {{(WRCNT_W - 1){1'b0}}, wr_drop_hot[i]}) &&
                                !fault_pend_reg[i] && !rd_fault_hot[i] && !wr_fault_hot[i];
             end
         end

@@ -53,8 +53,11 @@ module bw_rob_write #(
     output wire [  `BW_TAG_W-1:0] m_wb_tag,
     output wire                   m_wb_err,
 
-    // Burst taken, and the burst whose response arrives, for counts and faults
+    // Burst taken, a dropped burst's last beat taken, and the burst whose response arrives,
+    // for counts and faults
     output wire                   aw_take,
+    output wire                   drop_done,
+    output wire [  `BW_CTX_W-1:0] drop_ctx,
     output wire                   b_ok,
     output wire [  `BW_REQ_W-1:0] track_req,
     output wire [  `BW_CTX_W-1:0] track_ctx,
@@ -65,6 +68,8 @@ module bw_rob_write #(
     localparam W_W     = `BW_DATA_W + `BW_STRB_W + 1;
     localparam TRACK_W = `BW_REQ_W + `BW_CTX_W + `BW_TAG_W + `BW_ADDR_W;
 
+    localparam [`BW_REQ_W-1:0] REQ_RECORD = {{(`BW_REQ_W - 1){1'b0}}, `BW_WR_HOST};
+
     // Accept write bursts
     wire aw_skid_ready;
     wire track_ready;
@@ -72,6 +77,13 @@ module bw_rob_write #(
     assign aw_take = s_aw_valid && s_aw_ready;
 
     assign s_aw_ready = rst_n && aw_skid_ready && track_ready && burst_ready;
+
+    // Drop a completion record whose context is killed when it is taken. It never reaches the
+    // port and gets no response, so bw_host does not count it. A record taken before the kill
+    // keeps its strobes and is counted when its response arrives.
+    wire aw_record = (s_aw_req == REQ_RECORD);
+    wire aw_drop   = aw_record && ctx_kill[s_aw_ctx];
+    wire aw_issue  = aw_take && !aw_drop;
 
     wire [AW_W-1:0] aw_out;
     wire            aw_out_valid;
@@ -81,7 +93,7 @@ module bw_rob_write #(
     ) u_aw_skid (
         .clk     (clk),
         .rst_n   (rst_n),
-        .s_valid (aw_take),
+        .s_valid (aw_issue),
         .s_ready (aw_skid_ready),
         .s_data  ({s_aw_addr, s_aw_len, s_aw_qos, s_aw_stream}),
         .m_valid (aw_out_valid),
@@ -103,6 +115,8 @@ module bw_rob_write #(
     // Queue the context of each burst for its data beats
     wire                 burst_valid;
     wire [`BW_CTX_W-1:0] burst_ctx;
+    wire                 burst_record;
+    wire                 burst_drop;
     wire                 w_skid_ready;
     wire                 w_take = s_w_valid && s_w_ready;
 
@@ -110,32 +124,36 @@ module bw_rob_write #(
     wire [$clog2(WR_DEPTH+1)-1:0]    track_level;
 
     bw_fifo #(
-        .WIDTH (`BW_CTX_W),
+        .WIDTH (`BW_CTX_W + 2),
         .DEPTH (BURST_DEPTH)
     ) u_burst_fifo (
         .clk     (clk),
         .rst_n   (rst_n),
         .s_valid (aw_take),
         .s_ready (burst_ready),
-        .s_data  (s_aw_ctx),
+        .s_data  ({aw_drop, aw_record, s_aw_ctx}),
         .m_valid (burst_valid),
         .m_ready (w_take && s_w_last),
-        .m_data  (burst_ctx),
+        .m_data  ({burst_drop, burst_record, burst_ctx}),
         .level   (burst_level)
     );
 
-    assign s_w_ready = rst_n && w_skid_ready && burst_valid;
+    assign s_w_ready = rst_n && (w_skid_ready || burst_drop) && burst_valid;
 
-    // Send data beats, with no strobes once the burst's context is killed
+    assign drop_done = w_take && s_w_last && burst_drop;
+    assign drop_ctx  = burst_ctx;
+
+    // Send data beats, with no strobes once an output burst's context is killed
     wire                  w_out_valid;
-    wire [`BW_STRB_W-1:0] w_strb = ctx_kill[burst_ctx] ? {`BW_STRB_W{1'b0}} : s_w_strb;
+    wire                  w_blank = ctx_kill[burst_ctx] && !burst_record;
+    wire [`BW_STRB_W-1:0] w_strb  = w_blank ? {`BW_STRB_W{1'b0}} : s_w_strb;
 
     bw_skid #(
         .WIDTH (W_W)
     ) u_w_skid (
         .clk     (clk),
         .rst_n   (rst_n),
-        .s_valid (w_take),
+        .s_valid (w_take && !burst_drop),
         .s_ready (w_skid_ready),
         .s_data  ({s_w_data, w_strb, s_w_last}),
         .m_valid (w_out_valid),
@@ -157,7 +175,7 @@ module bw_rob_write #(
     ) u_track_fifo (
         .clk     (clk),
         .rst_n   (rst_n),
-        .s_valid (aw_take),
+        .s_valid (aw_issue),
         .s_ready (track_ready),
         .s_data  ({s_aw_req, s_aw_ctx, s_aw_tag, s_aw_addr}),
         .m_valid (track_valid),

@@ -77,7 +77,7 @@ Completion records
 
 A ``done_valid`` pulse of an open, live context puts its ring index into a four-entry queue of that context. A queued completion of a killed context is dropped. The writer serves contexts round-robin and keeps at most one record per context in flight. The round-robin start is held as a mask of the contexts after the last one served, so the choice is a one-hot priority select and the record fields of the chosen context leave through an AND-OR mux without an index decode. It sends the request (one beat, ``m_wr_len`` = 0, tag = context) and the data beat (all strobes, ``m_wd_last`` high) as two independent handshakes. The record goes to offset ``CQ_BASE + 64 * (DONE_COUNT mod CQ_SIZE)`` of the feat_out window, and word 2 holds ``DONE_COUNT + 1``.
 
-An OKAY acknowledgement on ``s_wb0`` or ``s_wb1`` whose tag names a context with a record in flight increments ``DONE_COUNT``, advances the queue slot and sets ``IRQ.PENDING``. An error acknowledgement records ``CQ_ERR`` with the bus address of the record. That address is kept in a register per context, two cycles behind the queue slot: the sum of the feat_out base and ``CQ_BASE`` is registered first, because both change only while the context is closed, and the slot offset is added in the next cycle. This keeps the slot count off the path to the fault register. The address is always settled when an error can arrive, because a context has one record in flight and its slot moves only on that record's acknowledgement. A record that was already handed to ``bw_mpu`` when its context was killed is counted if its acknowledgement arrives. A reopen clears the in-flight mark, because a record dropped by ``bw_mpu`` is never acknowledged.
+An OKAY acknowledgement on ``s_wb0`` or ``s_wb1`` whose tag names a context with a record in flight increments ``DONE_COUNT``, advances the queue slot and sets ``IRQ.PENDING``. An error acknowledgement records ``CQ_ERR`` with the bus address of the record. That address is kept in a register per context, two cycles behind the queue slot: the sum of the feat_out base and ``CQ_BASE`` is registered first, because both change only while the context is closed, and the slot offset is added in the next cycle. This keeps the slot count off the path to the fault register. The address is always settled when an error can arrive, because a context has one record in flight and its slot moves only on that record's acknowledgement. A record that a port tracker took before its context was killed is written whole and counted when its acknowledgement arrives. A record of a killed context is dropped by ``bw_mpu`` before the arbiter, or by ``bw_rob`` when it takes the burst, and is then never written or acknowledged. A reopen clears the in-flight mark of such a record.
 
 Testbench
 ---------

@@ -89,7 +89,7 @@ Write data
 
 Bursts issue on each port in the order they were accepted, and each write lane sends its data in the order of its own bursts. The data order queues record, for each write lane, the port of each burst, and for each port, the lane of each burst. A beat passes from a lane to a port when the lane is at the head of the port's queue and the port is at the head of the lane's queue. Both orders are taken from one acceptance order, so the oldest burst that still has data to send is always at both heads and data can never deadlock. A burst's beats never interleave with another burst's on one port. ``bw_rob`` accepts a beat only after it has taken the burst.
 
-Writes of a killed context are not dropped. Their requester may already have sent part of the data, so the bursts are issued and their data passes through. ``bw_rob`` sends those beats with zero strobes.
+Writes of a killed context are not dropped. Their requester may already have sent part of the data, so the bursts are issued and their data passes through. ``bw_rob`` sends the beats of output bursts with zero strobes and drops a completion record whose context is killed when it takes the record.
 
 Token buckets
 -------------

@@ -90,7 +90,7 @@ Writes
 
 A burst is accepted when the AW register, the write tracker (32 entries) and the data queue (4 entries) all have room. Every burst uses AXI ID 0, so responses return in issue order and the write tracker is a FIFO of requester, context, tag and address. ``awlen`` is ``s_aw_len``. The data queue holds the context of each accepted burst, and a data beat is accepted only while its burst is at the head of that queue, so ``s_w_*`` must carry the bursts' beats in the order the bursts were accepted.
 
-A beat whose burst belongs to a context with ``ctx_kill`` high leaves with ``wstrb`` zero, so a killed context's bursts still complete on the port but write nothing. ``bready`` is high in every cycle outside reset. A response leaves on ``m_wb_*`` one cycle after the B handshake with the lane, context and tag of the burst and ``m_wb_err`` set for SLVERR and DECERR.
+A beat of an output burst whose context has ``ctx_kill`` high leaves with ``wstrb`` zero, so a killed context's output bursts still complete on the port but write nothing from then on. Completion records (requester ``BW_WR_HOST``) are written whole or not at all. A record whose context has ``ctx_kill`` high when the tracker takes it is dropped: it issues no AW, its beat is taken and discarded, and no response reaches ``bw_host``, which therefore does not count it. A record taken before the kill keeps its strobes and is counted when its response arrives. A record taken in cycle t is on AW from cycle t + 1, so a record that was on AW before the kill reached the tracker is written and counted, and one taken later is neither. ``bready`` is high in every cycle outside reset. A response leaves on ``m_wb_*`` one cycle after the B handshake with the lane, context and tag of the burst and ``m_wb_err`` set for SLVERR and DECERR.
 
 Faults
 ------
@@ -127,7 +127,7 @@ Kills and idle
 
 While ``ctx_kill[c]`` is high, every valid slot of ``c`` is marked drop. The mark is set in the cycle after the kill is seen and stays until the slot frees, even if the kill falls again. A beat of a dropped slot, or of a slot whose context is killed in the lookup cycle, is discarded, and the slot frees on its last beat as usual. A kill therefore retires a context's reads as fast as the memory returns them.
 
-``idle[c]`` is high when ``c`` has no slot in use, no read in the input register, no burst between acceptance and response and no held fault, and no read of ``c`` is allocated a slot, no beat of ``c`` is in its lookup cycle and no error of ``c`` is on its way to the fault register in the current cycle. Most of it is registered from the state after the current cycle. The read in the input register and a burst accepted in the cycle before clear the flag after their own registers instead, so the request valids of ``bw_marb`` do not reach the idle flops (that path missed the clock by 406.2 ps in the last full-size synthesis, from the arbiter's entry flags). The flag shows a read or burst from the cycle after its acceptance, as before, so the timing of ``STATUS.QUIESCED`` does not change. A read accepted in the cycle before a kill therefore keeps ``idle[c]`` low from the first cycle of the kill.
+``idle[c]`` is high when ``c`` has no slot in use, no read in the input register, no burst between acceptance and response (a dropped record until its beat is taken) and no held fault, and no read of ``c`` is allocated a slot, no beat of ``c`` is in its lookup cycle and no error of ``c`` is on its way to the fault register in the current cycle. Most of it is registered from the state after the current cycle. The read in the input register and a burst accepted in the cycle before clear the flag after their own registers instead, so the request valids of ``bw_marb`` do not reach the idle flops (that path missed the clock by 406.2 ps in the last full-size synthesis, from the arbiter's entry flags). The flag shows a read or burst from the cycle after its acceptance, as before, so the timing of ``STATUS.QUIESCED`` does not change. A read accepted in the cycle before a kill therefore keeps ``idle[c]`` low from the first cycle of the kill.
 
 Reset
 -----
@@ -151,7 +151,9 @@ The unit testbench in ``dv/units/rob`` drives ``bw_rob`` directly. Its memory mo
    * - ``test_fault_storm``
      - errors on half the beats: one fault held per context, none lost, each within the stated bound
    * - ``test_kills``
-     - reads of a killed context dropped at the door and in flight, bursts finished with zero strobes
+     - reads of a killed context dropped at the door and in flight, output bursts finished with zero strobes, records taken while killed dropped with their beats
+   * - ``test_record_after_kill``
+     - a record taken under a stalled AW before its context's kill, with its beat after it, leaves with its own strobes and is acknowledged, and a record offered after the kill issues no AW or response and keeps ``idle`` low until its beat is taken
    * - ``test_idle_before_kill``
      - a read accepted in the cycle before its context is killed keeps ``idle`` low until its beats return, from the protocol model's counterexample
    * - ``test_full_table``
@@ -203,7 +205,7 @@ The properties of the bound checker are also written as immediate assertions for
      - slot valid bits match the ID rings, write pointer equals read pointer plus count, per-context counts match the slots, for any memory behavior
      - proved by k-induction of depth 8
    * - ``route``
-     - every beat routed once to the requester, context, tag and beat index of its read unless killed, no beat invented, AR matches the oldest accepted read, AR, AW and W held until taken, reset quiet, zero strobes after a kill, write responses routed, every fault explained by an error; the memory follows the AXI ordering rules as assumptions
+     - every beat routed once to the requester, context, tag and beat index of its read unless killed, no beat invented, AR matches the oldest accepted read, AR, AW and W held until taken, reset quiet, each W beat with its own strobes or, for an output burst after a kill, none, no AW for a dropped record, write responses routed, every fault explained by an error; the memory follows the AXI ordering rules as assumptions
      - bounded model check of 15 steps from reset
    * - ``reach``
      - within 12 steps, a slot used a second time routes the second beat of its read (step 8), a killed beat is dropped (step 6) and a read error leaves on the fault port (step 8)

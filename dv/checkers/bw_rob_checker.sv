@@ -30,6 +30,7 @@ module bw_rob_checker #(
   input logic [`BW_TAG_W-1:0]   s_aw_tag,
   input logic                   s_w_valid,
   input logic                   s_w_ready,
+  input logic [`BW_STRB_W-1:0]  s_w_strb,
   input logic                   s_w_last,
 
   input logic [`BW_ID_W-1:0]    m_axi_arid,
@@ -91,7 +92,8 @@ module bw_rob_checker #(
   localparam ACC_W     = $clog2(ACC_DEPTH);
   localparam WQ_DEPTH  = 4;
   localparam WQ_W      = $clog2(WQ_DEPTH);
-  localparam WRCNT_W   = $clog2(WR_DEPTH + 2);
+  localparam WRCNT_W   = $clog2(WR_DEPTH + WQ_DEPTH + 2);
+  localparam logic [`BW_REQ_W-1:0] REQ_RECORD = `BW_REQ_W'(`BW_WR_HOST);
   localparam B_DEPTH   = 1 << $clog2(WR_DEPTH + 1);
   localparam B_W       = $clog2(B_DEPTH);
 
@@ -106,6 +108,10 @@ module bw_rob_checker #(
   logic aw_take;
   logic w_take;
   logic aw_issue;
+  logic aw_drop;
+  logic aw_keep;
+  logic w_pass;
+  logic w_drop_last;
   logic w_issue;
   logic b_take;
 
@@ -116,6 +122,9 @@ module bw_rob_checker #(
   assign aw_take  = s_aw_valid && s_aw_ready;
   assign w_take   = s_w_valid && s_w_ready;
   assign aw_issue = m_axi_awvalid && m_axi_awready;
+  // A completion record of a killed context is dropped when taken, with its beats
+  assign aw_drop  = aw_take && s_aw_req == REQ_RECORD && ctx_kill[s_aw_ctx];
+  assign aw_keep  = aw_take && !aw_drop;
   assign w_issue  = m_axi_wvalid && m_axi_wready;
   assign b_take   = m_axi_bvalid && m_axi_bready;
 
@@ -156,10 +165,13 @@ module bw_rob_checker #(
 
   // Bursts waiting for their data, and beats between input and port
   logic [`BW_CTX_W-1:0]  wq_ctx [0:WQ_DEPTH-1];
+  logic [WQ_DEPTH-1:0]   wq_drop;
+  logic [WQ_DEPTH-1:0]   wq_record;
   logic [WQ_W-1:0]       wq_wp;
   logic [WQ_W-1:0]       wq_rp;
   logic [WQ_W:0]         wq_count;
   logic [3:0]            wz_flags;
+  logic [WRCNT_W-1:0]    aw_open;
   logic [1:0]            wz_wp;
   logic [1:0]            wz_rp;
   logic [2:0]            wz_count;
@@ -171,6 +183,9 @@ module bw_rob_checker #(
   logic [B_W-1:0]        b_wp;
   logic [B_W-1:0]        b_rp;
   logic [`BW_CTX_W-1:0]  wb_ctx_due;
+
+  assign w_pass      = w_take && !wq_drop[wq_rp];
+  assign w_drop_last = w_take && s_w_last && wq_drop[wq_rp];
 
   logic [IDX_W-1:0]      r_id;
   logic [IDX_W-1:0]      a_id;
@@ -203,6 +218,7 @@ module bw_rob_checker #(
       wq_rp       <= '0;
       wq_count    <= '0;
       wz_count    <= '0;
+      aw_open     <= '0;
       bursts_open <= '0;
       wb_due      <= 1'b0;
       err_seen    <= '0;
@@ -277,25 +293,29 @@ module bw_rob_checker #(
       d2_err   <= d1_err;
 
       if (aw_take) begin
-        wq_ctx[wq_wp] <= s_aw_ctx;
-        wq_wp         <= wq_wp + 1'b1;
+        wq_ctx[wq_wp]    <= s_aw_ctx;
+        wq_drop[wq_wp]   <= aw_drop;
+        wq_record[wq_wp] <= s_aw_req == REQ_RECORD;
+        wq_wp            <= wq_wp + 1'b1;
       end
+      aw_open <= aw_open + aw_keep - aw_issue;
       if (w_take && s_w_last) wq_rp <= wq_rp + 1'b1;
       wq_count <= wq_count + aw_take - (w_take && s_w_last);
 
-      if (w_take) begin
-        wz_flags[wz_wp] <= ctx_kill[wq_ctx[wq_rp]];
+      // Beats of output bursts lose their strobes once their context is killed
+      if (w_pass) begin
+        wz_flags[wz_wp] <= ctx_kill[wq_ctx[wq_rp]] && !wq_record[wq_rp];
         wz_wp           <= wz_wp + 1'b1;
       end
       if (w_issue) wz_rp <= wz_rp + 1'b1;
-      wz_count <= wz_count + w_take - w_issue;
+      wz_count <= wz_count + w_pass - w_issue;
 
-      if (aw_take) begin
+      if (aw_keep) begin
         b_ctx_q[b_wp] <= s_aw_ctx;
         b_wp          <= b_wp + 1'b1;
       end
       if (b_take) b_rp <= b_rp + 1'b1;
-      bursts_open <= bursts_open + aw_take - b_take;
+      bursts_open <= bursts_open + aw_keep - b_take;
       wb_due      <= b_take;
       wb_err_due  <= m_axi_bresp[1];
       wb_ctx_due  <= b_ctx_q[b_rp];
@@ -307,7 +327,8 @@ module bw_rob_checker #(
       if (d2_valid && !d2_kill && d2_err) err_seen[d2_ctx] <= 1'b1;
       if (b_take && m_axi_bresp[1]) err_seen[b_ctx_q[b_rp]] <= 1'b1;
       for (int c = 0; c < `BW_NCTX; c++) begin
-        ctx_writes[c] <= ctx_writes[c] + (aw_take && s_aw_ctx == c) - (b_take && b_ctx_q[b_rp] == c);
+        ctx_writes[c] <= ctx_writes[c] + (aw_take && s_aw_ctx == c) - (b_take && b_ctx_q[b_rp] == c) -
+                         (w_drop_last && wq_ctx[wq_rp] == c);
       end
     end
   end
@@ -413,7 +434,8 @@ module bw_rob_checker #(
                                                m_rsp_tag == d2_tag && m_rsp_beat == d2_beat && m_rsp_err == d2_err));
         assert (d2_valid || !m_rsp_valid);
         assert (!w_take || wq_count != 0);
-        assert (!(w_issue && wz_flags[wz_rp]) || m_axi_wstrb == '0);
+        assert (!w_issue || (wz_count != 0 && (!wz_flags[wz_rp] || m_axi_wstrb == '0)));
+        assert (!aw_issue || aw_open != 0);
         assert (m_wb_valid == wb_due && (!m_wb_valid || (m_wb_err == wb_err_due && m_wb_ctx == wb_ctx_due)));
         assert (!fault_valid || (err_seen[fault_ctx] &&
                                  (fault_code == `BW_FAULT_RD_ERR || fault_code == `BW_FAULT_WR_ERR)));
@@ -545,11 +567,26 @@ module bw_rob_checker #(
     $error("bw_rob: data beat accepted ahead of its burst");
   end
 
-  killed_strobes: assert property (@(posedge clk) disable iff (!rst_n)
-    w_issue && wz_flags[wz_rp] |-> m_axi_wstrb == '0)
+  // Strobes of every beat as they should leave, kept in simulation only because the proof
+  // slowed past its time limit with them. The proof checks the zero flags above.
+  logic [`BW_STRB_W-1:0] wz_strb [0:3];
+
+  always_ff @(posedge clk) begin
+    if (w_pass) wz_strb[wz_wp] <= (ctx_kill[wq_ctx[wq_rp]] && !wq_record[wq_rp]) ? '0 : s_w_strb;
+  end
+
+  beat_strobes: assert property (@(posedge clk) disable iff (!rst_n)
+    w_issue |-> wz_count != 0 && (!wz_flags[wz_rp] || m_axi_wstrb == '0) && m_axi_wstrb == wz_strb[wz_rp])
   else begin
     failures++;
-    $error("bw_rob: strobes of a killed burst");
+    $error("bw_rob: W beat with no beat taken, or strobes other than a record's own or zero after a kill");
+  end
+
+  aw_kept: assert property (@(posedge clk) disable iff (!rst_n)
+    aw_issue |-> aw_open != 0)
+  else begin
+    failures++;
+    $error("bw_rob: AW with no burst kept, such as a record dropped by a kill");
   end
 
   b_has_burst: assert property (@(posedge clk) disable iff (!rst_n)
@@ -607,6 +644,7 @@ bind bw_rob bw_rob_checker #(
   .s_aw_tag      (s_aw_tag),
   .s_w_valid     (s_w_valid),
   .s_w_ready     (s_w_ready),
+  .s_w_strb      (s_w_strb),
   .s_w_last      (s_w_last),
   .m_axi_arid    (m_axi_arid),
   .m_axi_araddr  (m_axi_araddr),

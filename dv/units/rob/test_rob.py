@@ -13,6 +13,7 @@ NWREQ = 2
 IDS = 32
 SLOTS = 128
 OKAY, SLVERR, DECERR = 0, 2, 3
+WR_HOST = 1
 FAULT_RD_ERR = 0x0C
 FAULT_WR_ERR = 0x0D
 ADDR_MASK = (1 << 48) - 1
@@ -56,6 +57,7 @@ class Write:
         self.beats = [(rng.getrandbits(512), rng.getrandbits(64)) for _ in range(self.len + 1)]
         self.accept = None
         self.done = None
+        self.dropped = False
 
 
 class Memory:
@@ -178,7 +180,8 @@ class Bench:
         self.pending = {}
         self.faults = {c: [] for c in range(NCTX)}
         self.stats = {"reads": 0, "dropped_reads": 0, "beats": 0, "routed": 0, "writes": 0,
-                      "b": 0, "ar": 0, "faults": 0, "killed_beats": 0}
+                      "b": 0, "ar": 0, "faults": 0, "killed_beats": 0, "dropped_records": 0,
+                      "kept_records": 0}
         self.traffic = True
 
     # Stimulus
@@ -335,13 +338,18 @@ class Bench:
                 if resp >= SLVERR:
                     self.add_error(read.ctx, (n, 0, FAULT_RD_ERR, read.addr))
 
-        # Burst request
+        # Burst request. A completion record of a killed context is dropped whole, and one taken
+        # before the kill keeps its strobes.
         if self.aw is not None and int(dut.s_aw_ready.value):
             write = self.aw
             write.accept = n
             self.aw = None
-            self.aw_expect.append(write)
-            self.b_expect.append(write)
+            write.dropped = write.req == WR_HOST and bool((kill >> write.ctx) & 1)
+            if write.dropped:
+                self.stats["dropped_records"] += 1
+            else:
+                self.aw_expect.append(write)
+                self.b_expect.append(write)
             self.burst_ctx.append(write)
             self.live_writes.append(write)
             self.stats["writes"] += 1
@@ -350,9 +358,14 @@ class Bench:
         if self.w_beat is not None and int(dut.s_w_ready.value):
             write, data, strb, last = self.w_beat
             assert self.burst_ctx and self.burst_ctx[0] is write, "beat accepted ahead of its burst"
-            if (kill >> write.ctx) & 1:
+            if (kill >> write.ctx) & 1 and write.req == WR_HOST and not write.dropped and last:
+                self.stats["kept_records"] += 1
+            if (kill >> write.ctx) & 1 and write.req != WR_HOST:
                 strb = 0
-            self.w_expect.append((write, data, strb, last))
+            if not write.dropped:
+                self.w_expect.append((write, data, strb, last))
+            elif last:
+                self.live_writes.remove(write)
             if last:
                 self.burst_ctx.popleft()
             self.w_beat = None
@@ -566,7 +579,7 @@ async def test_fault_storm(dut):
 
 @cocotb.test()
 async def test_kills(dut):
-    """Kills drop reads at the door and beats in flight, and zero the strobes of bursts."""
+    """Kills drop reads at the door and beats in flight, zero the strobes of output bursts and drop late records."""
     rng = await start(dut, 37)
     mem = Memory(rng, latency=(10, 120), ready_rate=0.8, gap_rate=0.1, err_rate=0.02)
     bench = Bench(dut, rng, mem, read_rate=0.7, write_rate=0.08, kill_rate=0.02)
@@ -574,6 +587,66 @@ async def test_kills(dut):
     bench.kill = 0
     await finish(bench)
     assert bench.stats["killed_beats"] > 0 and bench.stats["dropped_reads"] > 0
+    assert bench.stats["dropped_records"] > 0 and bench.stats["kept_records"] > 0
+
+
+async def offer_write(bench, write, limit=64):
+    bench.aw = write
+    for _ in range(limit):
+        if bench.aw is None:
+            return
+        await run(bench, 1)
+    assert bench.aw is None, f"burst {write.serial} not accepted within {limit} cycles"
+
+
+def new_record(bench):
+    """A one-beat completion record whose beat the test hands over itself."""
+    write = bench.new_write()
+    write.req = WR_HOST
+    for _ in write.beats:
+        bench.w_queue.pop()
+    write.len = 0
+    write.beats = write.beats[:1]
+    data, strb = write.beats[0]
+    return write, [(write, data, strb, True)]
+
+
+@cocotb.test()
+async def test_record_after_kill(dut):
+    """A record taken before its context's kill is written whole, and one offered after it is dropped."""
+    rng = await start(dut, 47)
+    mem = Memory(rng, latency=(10, 10), ready_rate=0.0)
+    bench = Bench(dut, rng, mem, read_rate=0.0, write_rate=0.0, ctx_mask=1 << 2)
+
+    dut._log.info("record taken with AW stalled, then the kill, then its beat")
+    record, beats = new_record(bench)
+    await offer_write(bench, record)
+    bench.kill = 1 << 2
+    await run(bench, 4)
+    bench.w_queue.extend(beats)
+    await run(bench, 8)
+    mem.ready_rate = 1.0
+    for _ in range(100):
+        if record.done is not None:
+            break
+        await run(bench, 1)
+    assert record.done is not None, "the record taken before the kill got no response"
+    assert bench.stats["kept_records"] == 1, "the record's beat did not keep its strobes"
+
+    dut._log.info("record offered while killed, its beat late")
+    dropped, beats = new_record(bench)
+    await offer_write(bench, dropped)
+    for _ in range(10):
+        await run(bench, 1)
+        assert not (int(dut.idle.value) >> 2) & 1, "idle[2] high while the dropped record owes its beat"
+    bench.w_queue.extend(beats)
+    await run(bench, 40)
+    assert dropped.dropped and dropped not in bench.live_writes, "the dropped record's beat was not taken"
+    assert (int(dut.idle.value) >> 2) & 1, "idle[2] low after the dropped record's beat"
+    assert bench.stats["dropped_records"] == 1 and bench.stats["b"] == 1
+    dut._log.info("stats %s", bench.stats)
+    bench.kill = 0
+    await finish(bench)
 
 
 @cocotb.test()
