@@ -840,7 +840,7 @@ Ordering
    * - Doorbell and abort in the same context
      - A doorbell write after an abort is ignored. A doorbell accepted before the abort is dropped with the rest of the context's work.
    * - Abort and completion of the same layer
-     - If the completion record was issued before the kill, ``DONE_COUNT`` counts it when its response arrives; otherwise it is not written.
+     - A record is issued when the port tracker takes it, one cycle before its ``AWVALID`` rises. A record issued before the kill is written whole, and ``DONE_COUNT`` counts it when its response arrives. A later one is not written and not counted.
    * - Two faults of one context in the same cycle
      - The fault of the earlier layer wins (see `Faults of a later layer`_). Among faults of one layer, the lowest code is recorded.
    * - A held fault of layer ``n`` and the completion of layer ``n - 1``

@@ -189,7 +189,7 @@ Each requester lane is checked against the window it names: the bus address is `
 bw_marb
 ~~~~~~~
 
-Chooses each request's port by ``^(addr[38:7] & PORT_MASK)``, forms batches per port and issues at most one read or write request per port per cycle to the trackers, in class order within a batch, rotating banks within a class, with aging. The requester lane index is passed on as ``req``. Write data follows its burst to the same port, in the order the bursts were issued on that port. Token buckets count beats of both ports per context. The read bucket also counts the beats reserved through ``s_resv_*`` and cut back through ``s_refund_*``, reports the free beats on ``rd_avail`` and holds ring, plan and weight reads while fewer than eight are free. Edge and gather reads and all writes are never held. The write bucket drives ``wr_debt``. While ``cfg_open`` of a context is low, both its buckets are held at their depths.
+Chooses each request's port by ``^(addr[38:7] & PORT_MASK)``, forms batches per port and issues at most one read or write request per port per cycle to the trackers, in class order within a batch, rotating banks within a class, with aging. The requester lane index is passed on as ``req``. Write data follows its burst to the same port, in the order the bursts were issued on that port. Token buckets count beats of both ports per context. The read bucket also counts the beats reserved through ``s_resv_*`` and cut back through ``s_refund_*``, reports the free beats on ``rd_avail`` and holds ring, plan and weight reads while fewer than 12 are free. Edge and gather reads and all writes are never held. The write bucket drives ``wr_debt``. While ``cfg_open`` of a context is low, both its buckets are held at their depths.
 
 bw_rob
 ~~~~~~
