@@ -264,7 +264,7 @@ Context ``c`` has its block at 0x1000 + 0x100 * c. Offsets below are within the 
      - ``RING_HEAD``
      - RO
      - 0
-     - [15:0] index of the next descriptor to fetch. It keeps its value after a kill or a close until the reopen clears it.
+     - [15:0] index of the next descriptor to fetch. A descriptor whose check or read response faults the context counts as fetched. The index keeps its value after a kill or a close until the reopen clears it.
    * - 0x78
      - ``CQ_BASE``
      - config

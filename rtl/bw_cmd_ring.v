@@ -301,8 +301,10 @@ module bw_cmd_ring (
           // Apply check results
           for (lane = 0; lane < 2; lane = lane + 1) begin
             if (chk_valid_reg[lane] && (chk_ctx_reg[lane] == c[`BW_CTX_W-1:0])) begin
+              // A descriptor that faults counts as fetched, so the head moves past it
               if (chk_err_reg[lane] || (chk_code_reg[lane] != `BW_FAULT_NONE)) begin
                 state_reg[c] <= ST_STOP;
+                head_reg[c]  <= ring_next(req_idx_reg[c], size_of[c]);
               end else if (!chk_second_reg[lane] && chk_mlp_reg[lane]) begin
                 state_reg[c] <= ST_REQ2;
                 req_idx_reg[c] <= ring_next(req_idx_reg[c], size_of[c]);

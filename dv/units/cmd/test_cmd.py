@@ -765,6 +765,40 @@ async def test_ring_head_after_kill(dut):
 
 
 @cocotb.test()
+async def test_ring_head_after_descriptor_fault(dut):
+    """A descriptor that faults its check counts as fetched, and the head then holds until the reopen."""
+    env, _ = await start_env(dut, 43)
+    colptr = list(range(21))
+    good = model.make_desc(nv=8, colptr=colptr_offset(1, 0))
+    bad = model.make_desc(rsv=[(0, 3, 1)])
+    await open_and_post(env, 1, 1, [(good, list(range(9))), (bad, None)])
+    first = model.make_desc(nv=20, mlp_next=1, hidden=32, flen_out=32, colptr=colptr_offset(2, 0))
+    second = model.make_desc(nv=21, chained=1, flen_in=32)
+    await open_and_post(env, 2, 1, [(first, colptr), (second, None)])
+    lone = model.make_desc(nv=20, mlp_next=1, hidden=32, flen_out=32, colptr=colptr_offset(3, 0))
+    await open_and_post(env, 3, 1, [(lone, colptr)])
+    await env.wait_for(lambda: len(env.faults) == 3, 3000, "three descriptor faults")
+    expected = {1: 2, 2: 2, 3: 1}
+    for ctx, want in expected.items():
+        assert ring_head(dut, ctx) == want, f"context {ctx}: ring head {ring_head(dut, ctx)}, expected {want}"
+    dut._log.info("ring heads after a bad single, a bad chain and a lone first: %s", expected)
+
+    # Kill and close, then reopen one of them
+    for ctx in expected:
+        await env.kill_ctx(ctx)
+    await env.cycles(20)
+    for ctx in expected:
+        await env.close_ctx(ctx)
+    await env.cycles(20)
+    for ctx, want in expected.items():
+        assert ring_head(dut, ctx) == want, f"context {ctx}: ring head {ring_head(dut, ctx)} after the close"
+    await env.open_ctx(1, 1)
+    await env.cycles(2)
+    assert ring_head(dut, 1) == 0, f"ring head {ring_head(dut, 1)} after the reopen"
+    check_checker(dut)
+
+
+@cocotb.test()
 async def test_kill_random(dut):
     """Kills at random points of fetch, planning and dispatch: idle within 50 cycles every time."""
     env, rng = await start_env(dut, 23, latency=(2, 30), wu_cap=48)
