@@ -239,7 +239,7 @@ Context ``c`` has its block at 0x1000 + 0x100 * c. Offsets below are within the 
      - ``RD_TB``
      - config
      - 0x02000010
-     - [5:0] read rate in beats per 16 cycles (0 means unlimited), [31:16] depth in beats, 12..65535 (a written depth below 12 is stored as 12)
+     - [5:0] read rate in beats per 16 cycles (0 means unlimited), [31:16] depth in beats, 32..65535 (a written depth below 32 is stored as 32)
    * - 0x64
      - ``WR_TB``
      - config

@@ -49,7 +49,7 @@ Unit benches
      - What it checks
    * - ``unit_host``
      - ``bw_host``
-     - Reset values, the first cycle after reset, global registers and the work-unit cap clamp, random configuration traffic against a register model, doorbells and the ring-tail fault, fault priority and random fault storms, abort, quiesce and reopen, W1C interrupts, completion records, a completion error and a killed context's completion, zero ring and queue sizes, and a final test that no bound assertion fired
+     - Reset values, the first cycle after reset, global registers and the work-unit cap clamp, the stored minimum ``QUANTUM`` and read depth, random configuration traffic against a register model, doorbells and the ring-tail fault, fault priority and random fault storms, abort, quiesce and reopen, W1C interrupts, completion records, a completion error and a killed context's completion, zero ring and queue sizes, and a final test that no bound assertion fired
    * - ``unit_mpu``
      - ``bw_mpu``
      - Requests inside their windows pass with address, QoS and StreamID, failing requests are consumed and reported, requests of killed contexts are dropped, full rate of reads and of writes on every lane, and reset in traffic

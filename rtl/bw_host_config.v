@@ -41,8 +41,10 @@ module bw_host_config #(
   localparam USER_W = `BW_USER_W;
   localparam NWIN = `BW_NWIN;
 
-  // Ring, plan and weight reads wait for 12 free read beats, so a smaller depth would stop them
-  localparam [15:0] RD_DEPTH_MIN = 16'd12;
+  // Ring, plan and weight reads wait for 12 free read beats, and below about 22 beats the
+  // planner can only cut work units of two terms that run one at a time, so a shallower
+  // bucket is stored as 32
+  localparam [15:0] RD_DEPTH_MIN = 16'd32;
 
   reg [NWIN*GRAN_W-1:0] win_base;
 

@@ -109,7 +109,7 @@
 #define BW_TB_RATE_MASK         0x0000003Fu
 #define BW_TB_DEPTH_SHIFT       16u
 #define BW_TB_DEPTH_MASK        0xFFFF0000u
-#define BW_RD_TB_DEPTH_MIN      12u
+#define BW_RD_TB_DEPTH_MIN      32u
 #define BW_TB_RESET             0x02000010u
 
 /* Ring and completion queue */

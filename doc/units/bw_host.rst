@@ -10,7 +10,7 @@ Register port
 
 The AXI4-Lite port takes one write and one read at a time. AW and W are captured in either order. The write takes effect in the cycle after both are held, and B is raised in the next cycle. A read address is captured, the read data is registered one cycle later, and R is raised with it. Every ready and valid output is held low while ``rst_n`` is low, and the port accepts AW, W and AR in the first cycle after reset. Address bits [1:0] and the byte strobes are ignored.
 
-Two written values are stored changed, because they would stop work without a fault. A ``QUANTUM`` of 0 is stored as 1, since no context would ever gain credit. A read depth below 12 in ``RD_TB`` is stored as 12, the free beats that ring, plan and weight reads wait for in ``bw_marb``. Both registers read back the stored value. ``WU_CAP`` is clamped to 16..4096 as before.
+Three written values are stored changed. A ``QUANTUM`` of 0 is stored as 1, since no context would ever gain credit. A read depth below 32 in ``RD_TB`` is stored as 32. Ring, plan and weight reads wait in ``bw_marb`` until 12 beats are free, which a bucket below 12 never holds, and below about 22 beats the planner can cut only work units of two terms, which then run one at a time. ``WU_CAP`` is clamped to 16..4096. Each register reads back the stored value.
 
 A write to a configuration register of an open context returns SLVERR and changes nothing. Every other write, including writes to read-only or unlisted addresses, returns OKAY. Reads always return OKAY, and unlisted addresses read zero.
 
@@ -96,7 +96,7 @@ The unit bench is ``dv/units/host`` (``make bench-unit_host`` with ``dv/units/ho
    * - ``test_global_registers``
      - global writes, the ``WU_CAP`` clamp, writes to read-only registers
    * - ``test_values_that_stall_clamped``
-     - a ``QUANTUM`` of 0 read back and driven as 1, and ``RD_TB`` depths of 0 to 11 read back and driven as 12 with the rate unchanged
+     - a ``QUANTUM`` of 0 read back and driven as 1, and ``RD_TB`` depths of 0 to 31 read back and driven as 32 with the rate unchanged
    * - ``test_config_random``
      - 400 random configuration writes and reads against the model, SLVERR while open, configuration buses
    * - ``test_doorbell``

@@ -89,8 +89,8 @@ for _w in range(NWIN):
     CONFIG_MASKS[win_base_hi(_w)] = 0x000003FF
     CONFIG_MASKS[win_len(_w)] = 0xFFFFFFFF
 
-# A smaller read depth is stored as this, the hold threshold of the read bucket
-RD_DEPTH_MIN = 12
+# A smaller read depth is stored as this
+RD_DEPTH_MIN = 32
 
 CONFIG_RESET = {offset: 0 for offset in CONFIG_MASKS}
 CONFIG_RESET.update({SCHED: 0x1, RD_TB: 0x02000010, WR_TB: 0x02000010, RING_SIZE: 1,

@@ -210,7 +210,7 @@ async def test_global_registers(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_values_that_stall_clamped(dut):
-    """A QUANTUM of 0 is stored as 1 and a read depth below 12 as 12, the least that lets work go."""
+    """A QUANTUM of 0 is stored as 1 and a read depth below 32 as 32, so neither stops work."""
     bench = await fresh(dut, seed=13)
     for value, expected in ((0, 1), (0x10000, 1), (1, 1), (2, 2), (0xFFFF, 0xFFFF)):
         await bench.write(QUANTUM, value)
@@ -218,15 +218,15 @@ async def test_values_that_stall_clamped(dut):
         assert int(dut.cfg_quantum.value) == expected, f"cfg_quantum after {value:#x}"
     dut._log.info("QUANTUM of 0 stored as 1")
     ctx = 5
-    for depth, expected in ((0, 12), (1, 12), (4, 12), (8, 12), (11, 12), (12, 12), (13, 13),
-                            (0xFFFF, 0xFFFF)):
+    for depth, expected in ((0, 32), (1, 32), (4, 32), (8, 32), (11, 32), (12, 32), (31, 32),
+                            (32, 32), (33, 33), (0xFFFF, 0xFFFF)):
         value = depth << 16 | 63
         bench.model.write_config(ctx, RD_TB, value)
         await bench.write(creg(ctx, RD_TB), value)
         await bench.expect(creg(ctx, RD_TB), expected << 16 | 63, f"RD_TB after {value:#x}")
         assert field(dut.cfg_rd_depth, ctx, 16) == expected, f"cfg_rd_depth after {value:#x}"
         assert field(dut.cfg_rd_rate, ctx, 6) == 63, f"cfg_rd_rate after {value:#x}"
-    dut._log.info("read depths 0 to 11 stored as 12")
+    dut._log.info("read depths 0 to 31 stored as 32")
     no_checker_failures(bench)
 
 
