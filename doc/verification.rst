@@ -58,10 +58,10 @@ Unit benches
      - Random reads on five lanes and bursts on two, port masks, the aging bound under a saturated port, read reservations with refunds and the read-rate bound at the ports, held unreserved reads, write debt without held bursts, the write age past 65,535 cycles, kills, and reset in traffic
    * - ``unit_rob``
      - ``bw_rob``
-     - Random ID interleaving with latency and backpressure, SLVERR and DECERR faults, fault storms, kills of reads and bursts, idle across a kill, a full slot table, full R-channel rate with a fixed 170-cycle memory, one-beat read rate, and reset in traffic
+     - Random ID interleaving with latency and backpressure, SLVERR and DECERR faults, fault storms, kills of reads, output bursts and completion records, idle across a kill, a full slot table, full R-channel rate with a fixed 170-cycle memory, one-beat read rate, and reset in traffic
    * - ``unit_cmd``
      - ``bw_cmd``
-     - Reset state, descriptor validation with the first failing code and its address, reserved word 2 bits, chained pairs, work units and intervals of random layers against the model, the colptr fault, kills, the weighted share and wait bound of eight backlogged contexts, charge correction at retire, write debt, the combination limit, the sampled cap, the chained descriptor, read reservation with refunds and the read-rate bound on the bench's bucket model, and kills with reservations in flight
+     - Reset state, descriptor validation with the first failing code and its address, reserved word 2 bits, chained pairs, the ring head through kills, closes and descriptor faults until the reopen, work units and intervals of random layers against the model, the colptr fault, kills, the weighted share and wait bound of eight backlogged contexts, charge correction at retire, write debt, the combination limit, the sampled cap, the chained descriptor, read reservation with refunds and the read-rate bound on the bench's bucket model, and kills with reservations in flight
    * - ``unit_edge``
      - ``bw_edge``
      - Window sliding and shrinking, a whole INT8 layer at flen 128 and 500, vertices and shards without edges, deduplication, hub pieces, the ROW_RANGE, ROW_ORDER and SLICE faults, kills in flight, a wide sparse graph, reset in traffic, sampled layers, the row pass on resident rows and the clear of its claims, and cycles per term (reported)
