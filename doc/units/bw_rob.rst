@@ -216,7 +216,7 @@ The ``idle`` check and the bound on outstanding reads were too costly for the so
 Not done
 --------
 
-* The drop of a killed record puts the requester compare and the kill of the burst's context on the path from the arbiter's choice into the AW register and the write tracker. That path is given half of the period, and the change has not been synthesized.
+* The drop of a killed record has not been synthesized. Its decision comes from the burst's requester and context, which leave the head of the arbiter's write queue from registers, and from the kill register, so it adds one gate to the late valid of the arbiter's choice into the AW register and the write tracker.
 * Writes use a single AXI ID, so the memory cannot reorder write responses. With 16-beat bursts the 32-entry write tracker covers a 500-cycle round trip, but single-beat bursts are limited to 32 in flight.
 * A read of a context that is killed after acceptance still issues its AR. Only its beats are dropped.
 * The slot table is wider than 4,096 bits and goes to a register-file macro through ``bw_ram_1r1w``. Only the behavioral model of the wrapper has been simulated with this unit.
