@@ -133,7 +133,7 @@ Global registers
      - ``QUANTUM``
      - RW
      - 1024
-     - [15:0] DRR quantum ``Q`` in engine cycles per unit of weight
+     - [15:0] DRR quantum ``Q`` in engine cycles per unit of weight, 1..65535 (a written 0 is stored as 1)
    * - 0x0010
      - ``WU_CAP``
      - RW
@@ -239,7 +239,7 @@ Context ``c`` has its block at 0x1000 + 0x100 * c. Offsets below are within the 
      - ``RD_TB``
      - config
      - 0x02000010
-     - [5:0] read rate in beats per 16 cycles (0 means unlimited), [31:16] depth in beats
+     - [5:0] read rate in beats per 16 cycles (0 means unlimited), [31:16] depth in beats, 32..65535 (a written depth below 32 is stored as 32)
    * - 0x64
      - ``WR_TB``
      - config
@@ -264,7 +264,7 @@ Context ``c`` has its block at 0x1000 + 0x100 * c. Offsets below are within the 
      - ``RING_HEAD``
      - RO
      - 0
-     - [15:0] index of the next descriptor to fetch
+     - [15:0] index of the next descriptor to fetch. A descriptor whose check or read response faults the context counts as fetched. The index keeps its value after a kill or a close until the reopen clears it.
    * - 0x78
      - ``CQ_BASE``
      - config
@@ -842,7 +842,7 @@ Ordering
    * - Doorbell and abort in the same context
      - A doorbell write after an abort is ignored. A doorbell accepted before the abort is dropped with the rest of the context's work.
    * - Abort and completion of the same layer
-     - If the completion record was issued before the kill, ``DONE_COUNT`` counts it when its response arrives; otherwise it is not written.
+     - A record is issued when the port tracker takes it, one cycle before its ``AWVALID`` rises. A record issued before the kill is written whole, and ``DONE_COUNT`` counts it when its response arrives. A later one is not written and not counted.
    * - Two faults of one context in the same cycle
      - The fault of the earlier layer wins (see `Faults of a later layer`_). Among faults of one layer, the lowest code is recorded.
    * - A held fault of layer ``n`` and the completion of layer ``n - 1``

@@ -189,12 +189,12 @@ Each requester lane is checked against the window it names: the bus address is `
 bw_marb
 ~~~~~~~
 
-Chooses each request's port by ``^(addr[38:7] & PORT_MASK)``, forms batches per port and issues at most one read or write request per port per cycle to the trackers, in class order within a batch, rotating banks within a class, with aging. The requester lane index is passed on as ``req``. Write data follows its burst to the same port, in the order the bursts were issued on that port. Token buckets count beats of both ports per context. The read bucket also counts the beats reserved through ``s_resv_*`` and cut back through ``s_refund_*``, reports the free beats on ``rd_avail`` and holds ring, plan and weight reads while fewer than eight are free. Edge and gather reads and all writes are never held. The write bucket drives ``wr_debt``. While ``cfg_open`` of a context is low, both its buckets are held at their depths.
+Chooses each request's port by ``^(addr[38:7] & PORT_MASK)``, forms batches per port and issues at most one read or write request per port per cycle to the trackers, in class order within a batch, rotating banks within a class, with aging. The requester lane index is passed on as ``req``. Write data follows its burst to the same port, in the order the bursts were issued on that port. Token buckets count beats of both ports per context. The read bucket also counts the beats reserved through ``s_resv_*`` and cut back through ``s_refund_*``, reports the free beats on ``rd_avail`` and holds ring, plan and weight reads while fewer than 12 are free. Edge and gather reads and all writes are never held. The write bucket drives ``wr_debt``. While ``cfg_open`` of a context is low, both its buckets are held at their depths.
 
 bw_rob
 ~~~~~~
 
-One per port. Allocates a slot and an AXI ID per read, issues AR, and routes every returning beat to ``m_rsp_*`` with the lane, context, tag and beat index (0 or 1) of its read, with no backpressure. An error response is delivered with ``m_rsp_err`` and faults the slot's context with ``RD_ERR`` and the read's address. Beats of a killed context are discarded and their slots freed as they return. Writes: issues AW and W, routes each B response to ``m_wb_*`` with the lane, context and tag of the burst, faults ``WR_ERR`` on an error, and finishes a killed context's burst already issued with zero strobes. Read beats on ``m_rsp_*`` keep the port's arrival order.
+One per port. Allocates a slot and an AXI ID per read, issues AR, and routes every returning beat to ``m_rsp_*`` with the lane, context, tag and beat index (0 or 1) of its read, with no backpressure. An error response is delivered with ``m_rsp_err`` and faults the slot's context with ``RD_ERR`` and the read's address. Beats of a killed context are discarded and their slots freed as they return. Writes: issues AW and W, routes each B response to ``m_wb_*`` with the lane, context and tag of the burst, faults ``WR_ERR`` on an error, finishes a killed context's output burst with zero strobes, and drops a completion record that it takes after the record's context is killed, so the record is neither written nor counted. Read beats on ``m_rsp_*`` keep the port's arrival order.
 
 Clock gate
 ~~~~~~~~~~

@@ -41,6 +41,11 @@ module bw_host_config #(
   localparam USER_W = `BW_USER_W;
   localparam NWIN = `BW_NWIN;
 
+  // Ring, plan and weight reads wait for 12 free read beats, and below about 22 beats the
+  // planner can only cut work units of two terms that run one at a time, so a shallower
+  // bucket is stored as 32
+  localparam [15:0] RD_DEPTH_MIN = 16'd32;
+
   reg [NWIN*GRAN_W-1:0] win_base;
 
   // Scheduling, StreamID, token buckets, ring and completion queue
@@ -66,7 +71,7 @@ module bw_host_config #(
         `BW_CREG_STREAM: stream <= data[USER_W-1:0];
         `BW_CREG_RD_TB: begin
           rd_rate  <= data[5:0];
-          rd_depth <= data[31:16];
+          rd_depth <= (data[31:16] < RD_DEPTH_MIN) ? RD_DEPTH_MIN : data[31:16];
         end
         `BW_CREG_WR_TB: begin
           wr_rate  <= data[5:0];

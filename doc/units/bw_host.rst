@@ -10,6 +10,8 @@ Register port
 
 The AXI4-Lite port takes one write and one read at a time. AW and W are captured in either order. The write takes effect in the cycle after both are held, and B is raised in the next cycle. A read address is captured, the read data is registered one cycle later, and R is raised with it. Every ready and valid output is held low while ``rst_n`` is low, and the port accepts AW, W and AR in the first cycle after reset. Address bits [1:0] and the byte strobes are ignored.
 
+Three written values are stored changed. A ``QUANTUM`` of 0 is stored as 1, since no context would ever gain credit. A read depth below 32 in ``RD_TB`` is stored as 32. Ring, plan and weight reads wait in ``bw_marb`` until 12 beats are free, which a bucket below 12 never holds, and below about 22 beats the planner can cut only work units of two terms, which then run one at a time. ``WU_CAP`` is clamped to 16..4096. Each register reads back the stored value.
+
 A write to a configuration register of an open context returns SLVERR and changes nothing. Every other write, including writes to read-only or unlisted addresses, returns OKAY. Reads always return OKAY, and unlisted addresses read zero.
 
 Context state
@@ -75,7 +77,7 @@ Completion records
 
 A ``done_valid`` pulse of an open, live context puts its ring index into a four-entry queue of that context. A queued completion of a killed context is dropped. The writer serves contexts round-robin and keeps at most one record per context in flight. The round-robin start is held as a mask of the contexts after the last one served, so the choice is a one-hot priority select and the record fields of the chosen context leave through an AND-OR mux without an index decode. It sends the request (one beat, ``m_wr_len`` = 0, tag = context) and the data beat (all strobes, ``m_wd_last`` high) as two independent handshakes. The record goes to offset ``CQ_BASE + 64 * (DONE_COUNT mod CQ_SIZE)`` of the feat_out window, and word 2 holds ``DONE_COUNT + 1``.
 
-An OKAY acknowledgement on ``s_wb0`` or ``s_wb1`` whose tag names a context with a record in flight increments ``DONE_COUNT``, advances the queue slot and sets ``IRQ.PENDING``. An error acknowledgement records ``CQ_ERR`` with the bus address of the record. That address is kept in a register per context, two cycles behind the queue slot: the sum of the feat_out base and ``CQ_BASE`` is registered first, because both change only while the context is closed, and the slot offset is added in the next cycle. This keeps the slot count off the path to the fault register. The address is always settled when an error can arrive, because a context has one record in flight and its slot moves only on that record's acknowledgement. A record that was already handed to ``bw_mpu`` when its context was killed is counted if its acknowledgement arrives. A reopen clears the in-flight mark, because a record dropped by ``bw_mpu`` is never acknowledged.
+An OKAY acknowledgement on ``s_wb0`` or ``s_wb1`` whose tag names a context with a record in flight increments ``DONE_COUNT``, advances the queue slot and sets ``IRQ.PENDING``. An error acknowledgement records ``CQ_ERR`` with the bus address of the record. That address is kept in a register per context, two cycles behind the queue slot: the sum of the feat_out base and ``CQ_BASE`` is registered first, because both change only while the context is closed, and the slot offset is added in the next cycle. This keeps the slot count off the path to the fault register. The address is always settled when an error can arrive, because a context has one record in flight and its slot moves only on that record's acknowledgement. A record that a port tracker took before its context was killed is written whole and counted when its acknowledgement arrives. A record of a killed context is dropped by ``bw_mpu`` before the arbiter, or by ``bw_rob`` when it takes the burst, and is then never written or acknowledged. A reopen clears the in-flight mark of such a record.
 
 Testbench
 ---------
@@ -93,6 +95,8 @@ The unit bench is ``dv/units/host`` (``make bench-unit_host`` with ``dv/units/ho
      - no handshake in reset, a write and a read in the first cycle after power-on reset, after a reset with a killed context, and after a reset while a completion record waits for the lane
    * - ``test_global_registers``
      - global writes, the ``WU_CAP`` clamp, writes to read-only registers
+   * - ``test_values_that_stall_clamped``
+     - a ``QUANTUM`` of 0 read back and driven as 1, and ``RD_TB`` depths of 0 to 31 read back and driven as 32 with the rate unchanged
    * - ``test_config_random``
      - 400 random configuration writes and reads against the model, SLVERR while open, configuration buses
    * - ``test_doorbell``

@@ -779,6 +779,84 @@ async def test_ring_wrap(dut):
     check_checker(dut)
 
 
+def ring_head(dut, ctx):
+    return (int(dut.ring_head.value) >> (16 * ctx)) & 0xFFFF
+
+
+async def expect_head(env, ctx, want, cycles, what):
+    for _ in range(cycles):
+        await RisingEdge(env.dut.clk)
+        got = ring_head(env.dut, ctx)
+        assert got == want, f"ring head {got} {what}, expected {want}"
+
+
+@cocotb.test()
+async def test_ring_head_after_kill(dut):
+    """The ring head keeps its value through a kill and a close, and only the reopen clears it."""
+    env, rng = await start_env(dut, 41)
+    ctx = 4
+    layers = []
+    for layer in range(2):
+        colptr = random_colptr(rng, 40, 3)
+        layers.append((model.make_desc(nv=40, colptr=colptr_offset(ctx, layer)), colptr))
+    await open_and_post(env, ctx, 1, layers)
+    await env.wait_for(lambda: ring_head(dut, ctx) == 2, 20000, "both descriptors fetched")
+    dut._log.info("ring head 2 after both descriptors, killing context %d", ctx)
+
+    # Kill, then close
+    await env.kill_ctx(ctx)
+    await expect_head(env, ctx, 2, 40, "after the kill")
+    await env.close_ctx(ctx)
+    await expect_head(env, ctx, 2, 40, "after the close")
+
+    # Reopen and run a layer from entry 0
+    env.units.clear()
+    await env.open_ctx(ctx, 1)
+    await env.cycles(2)
+    assert ring_head(dut, ctx) == 0, f"ring head {ring_head(dut, ctx)} after the reopen"
+    colptr = random_colptr(rng, 40, 3)
+    desc = model.make_desc(nv=40, colptr=colptr_offset(ctx, 2))
+    await post_layers(env, ctx, [(desc, colptr)])
+    await expect_layer(env, lambda: units_of(env, ctx), desc, colptr, 20000, "layer after the reopen")
+    assert ring_head(dut, ctx) == 1, f"ring head {ring_head(dut, ctx)} after one layer"
+    dut._log.info("reopen cleared the ring head and the next layer ran from entry 0")
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_ring_head_after_descriptor_fault(dut):
+    """A descriptor that faults its check counts as fetched, and the head then holds until the reopen."""
+    env, _ = await start_env(dut, 43)
+    colptr = list(range(21))
+    good = model.make_desc(nv=8, colptr=colptr_offset(1, 0))
+    bad = model.make_desc(rsv=[(0, 3, 1)])
+    await open_and_post(env, 1, 1, [(good, list(range(9))), (bad, None)])
+    first = model.make_desc(nv=20, mlp_next=1, hidden=32, flen_out=32, colptr=colptr_offset(2, 0))
+    second = model.make_desc(nv=21, chained=1, flen_in=32)
+    await open_and_post(env, 2, 1, [(first, colptr), (second, None)])
+    lone = model.make_desc(nv=20, mlp_next=1, hidden=32, flen_out=32, colptr=colptr_offset(3, 0))
+    await open_and_post(env, 3, 1, [(lone, colptr)])
+    await env.wait_for(lambda: len(env.faults) == 3, 3000, "three descriptor faults")
+    expected = {1: 2, 2: 2, 3: 1}
+    for ctx, want in expected.items():
+        assert ring_head(dut, ctx) == want, f"context {ctx}: ring head {ring_head(dut, ctx)}, expected {want}"
+    dut._log.info("ring heads after a bad single, a bad chain and a lone first: %s", expected)
+
+    # Kill and close, then reopen one of them
+    for ctx in expected:
+        await env.kill_ctx(ctx)
+    await env.cycles(20)
+    for ctx in expected:
+        await env.close_ctx(ctx)
+    await env.cycles(20)
+    for ctx, want in expected.items():
+        assert ring_head(dut, ctx) == want, f"context {ctx}: ring head {ring_head(dut, ctx)} after the close"
+    await env.open_ctx(1, 1)
+    await env.cycles(2)
+    assert ring_head(dut, 1) == 0, f"ring head {ring_head(dut, 1)} after the reopen"
+    check_checker(dut)
+
+
 @cocotb.test()
 async def test_offsets_past_4g(dut):
     """A ring at 0xFFFFFFC0 and colptr arrays that cross 4 GB are read past it, not at offset 0."""
