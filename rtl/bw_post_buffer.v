@@ -176,6 +176,7 @@ module bw_post_buffer (
     wire                  alloc_any    = beat_alloc || em_alloc;
     wire                  alloc_region = em_alloc ? em_region : (!beat_big && beat_region);
     wire [RING_W:0]       alloc_span   = em_alloc ? em_span : beat_span;
+    wire [`BW_CTX_W-1:0]  alloc_ctx    = em_alloc ? em_ctx : beat_ctx;
 
     assign alloc_big   = !em_alloc && beat_big;
     assign alloc_slot  = {alloc_region, tail_reg[alloc_region][RECORD_W-1:0]};
@@ -208,7 +209,8 @@ module bw_post_buffer (
         end
     endgenerate
 
-    // Group records, written in the cycle after allocation once the base address is known
+    // Group records. The owner is written together with the live bit, because held[] reads the owner
+    // of every live slot. The other fields follow a cycle later, once the base address is known.
     reg  [`BW_CTX_W-1:0]  group_ctx_reg   [0:GROUPS-1];
     reg  [`BW_OFF_W-7:0]  group_beat_reg  [0:GROUPS-1];
     reg  [RING_W:0]       group_span_reg  [0:GROUPS-1];
@@ -223,7 +225,6 @@ module bw_post_buffer (
 
     reg                   rec_valid_reg;
     reg  [GROUP_W-1:0]    rec_slot_reg;
-    reg  [`BW_CTX_W-1:0]  rec_ctx_reg;
     reg  [`BW_OFF_W-1:0]  rec_product_reg;
     reg  [`BW_OFF_W-1:0]  rec_x_out_reg;
     reg  [RING_W:0]       rec_span_reg;
@@ -249,14 +250,12 @@ module bw_post_buffer (
         rec_big_reg   <= alloc_big;
         rec_span_reg  <= alloc_span;
         if (em_alloc) begin
-            rec_ctx_reg     <= em_ctx;
             rec_product_reg <= {`BW_OFF_W{1'b0}};
             rec_x_out_reg   <= em_ptr;
             rec_off_reg     <= em_ptr[5:0];
             rec_end_reg     <= em_end;
             rec_ring_reg    <= em_ring;
         end else begin
-            rec_ctx_reg     <= beat_ctx;
             rec_product_reg <= beat_product;
             rec_x_out_reg   <= beat_x_out;
             rec_off_reg     <= beat_off;
@@ -266,8 +265,10 @@ module bw_post_buffer (
     end
 
     always @(posedge clk) begin
+        if (alloc_any) begin
+            group_ctx_reg[alloc_slot] <= alloc_ctx;
+        end
         if (rec_valid_reg) begin
-            group_ctx_reg[rec_slot_reg]   <= rec_ctx_reg;
             group_beat_reg[rec_slot_reg]  <= rec_base[`BW_OFF_W-1:6];
             group_span_reg[rec_slot_reg]  <= rec_span_reg;
             group_start_reg[rec_slot_reg] <= rec_start_reg;
@@ -487,7 +488,7 @@ module bw_post_buffer (
             end
         end
         if (alloc_any) begin
-            owner_reg[alloc_region] <= em_alloc ? em_ctx : beat_ctx;
+            owner_reg[alloc_region] <= alloc_ctx;
         end
         if (beat_alloc) begin
             open_region_reg[beat_half] <= alloc_region;
@@ -580,16 +581,13 @@ module bw_post_buffer (
         .quiet           (quiet)
     );
 
-    // Hold a context while a record, a pending record or a burst of it is held
+    // Hold a context while a record or a burst of it is held
     always @* begin
         held = {`BW_NCTX{1'b0}};
         for (index = 0; index < GROUPS; index = index + 1) begin
             if (group_live_reg[index]) begin
                 held[group_ctx_reg[index]] = 1'b1;
             end
-        end
-        if (rec_valid_reg) begin
-            held[rec_ctx_reg] = 1'b1;
         end
         if (flush_state_reg != FLUSH_IDLE) begin
             held[sel_ctx] = 1'b1;

@@ -215,6 +215,8 @@ The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator)
      - one context in write debt with responses 200 to 400 cycles late: the other context completes while no burst of the held context is issued, in sequence and interleaved, then the held context completes
    * - ``test_kill_features``
      - kills during hidden writes with ``m_hw_ready`` mostly low, during interleaved intervals, of a context held in debt, and during a BF16 readout layer: the other context exact, no write of the killed context after the kill, idle within 1,500 cycles
+   * - ``test_idle_slot_reuse``
+     - a group slot reused by another context: every context without work stays idle in every cycle
 
 The bench ``post_unit_reduced`` runs the same tests on the reduced sizes (``BW_SIZE_REDUCED``, groups of 16 vertices given by ``+rows=16``).
 

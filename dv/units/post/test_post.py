@@ -870,3 +870,41 @@ async def test_kill_features(dut):
                               dict(ctx=0, flen_out=90, vertices=50, iv_size=50, x_out=0x80000, ring_idx=2,
                                    fmt=regs.FMT_BF16, readout=regs.RO_MEAN, ro_first=1, ro_last=48, ro_ptr=0x8F000)],
                     victim=7, after=400)
+
+
+@cocotb.test()
+async def test_idle_slot_reuse(dut):
+    """A group slot taken by one context never shows its previous owner or a stale owner busy"""
+    bench = PostBench(dut, 22)
+    await bench.start()
+    # Eight groups fill the record queue of region 0 once, so the next group there reuses slot 0
+    first = Layer(bench.rng, ctx=1, flen_out=16, vertices=8 * ROWS, iv_size=8 * ROWS, x_out=0x10000, ring_idx=1)
+    bench.layers.append(first)
+    busy = []
+    while not bench.dones:
+        await bench.step()
+        idle = int(dut.idle.value)
+        if (idle | 0x02) != 0xFF:
+            busy.append((bench.cycle, idle))
+        assert bench.cycle < 20000, "watchdog: first layer did not complete"
+    dut._log.info("ctx 1 completed at cycle %d", bench.cycle)
+    for _ in range(20):
+        await bench.step()
+    second = Layer(bench.rng, ctx=2, flen_out=16, vertices=3 * ROWS, iv_size=3 * ROWS, x_out=0x20000, ring_idx=2)
+    bench.layers.append(second)
+    while len(bench.dones) < 2:
+        await bench.step()
+        idle = int(dut.idle.value)
+        if (idle | 0x04) != 0xFF:
+            busy.append((bench.cycle, idle))
+        assert bench.cycle < 40000, "watchdog: second layer did not complete"
+    for _ in range(20):
+        await bench.step()
+    bench.check_memory(first)
+    bench.check_memory(second)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    dut._log.info("%d cycles with a context busy that had no work", len(busy))
+    assert not busy, "contexts without work shown busy at (cycle, idle) " + \
+        ", ".join(f"({cycle}, {idle:#04x})" for cycle, idle in busy[:6])
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
+
