@@ -316,13 +316,7 @@ module bw_post_buffer (
         end
     endgenerate
 
-    // Drop a killed head first, then take turns between ready regions
     wire                  idle_state  = flush_state_reg == FLUSH_IDLE;
-    wire                  drop_any    = idle_state && (head_drop != 2'b00);
-    wire                  drop_region = !head_drop[0];
-    wire                  start_any   = idle_state && !drop_any && (head_ready != 2'b00);
-    wire                  start_region = head_ready[!flush_turn_reg] ? !flush_turn_reg : flush_turn_reg;
-
     wire                  sel         = flush_region_reg;
     wire [GROUP_W-1:0]    sel_slot    = head_slot[sel];
     wire [`BW_CTX_W-1:0]  sel_ctx     = head_ctx[sel];
@@ -335,6 +329,15 @@ module bw_post_buffer (
     wire                  wd_space;
     wire                  data_read   = (flush_state_reg == FLUSH_DATA) && wd_space;
     wire                  group_end   = data_read && (sel_left == 11'd1);
+
+    // Drop a killed head first, then take turns between ready regions.
+    // While a burst is held, the other region's killed head is dropped in any cycle without a group
+    // end, so a kill never waits for another context's writes to leave.
+    wire                  drop_other  = !idle_state && head_drop[!sel] && !group_end;
+    wire                  drop_any    = (idle_state && (head_drop != 2'b00)) || drop_other;
+    wire                  drop_region = idle_state ? !head_drop[0] : !sel;
+    wire                  start_any   = idle_state && !drop_any && (head_ready != 2'b00);
+    wire                  start_region = head_ready[!flush_turn_reg] ? !flush_turn_reg : flush_turn_reg;
 
     assign m_wr_valid  = rst_n && (flush_state_reg == FLUSH_ADDR);
     assign m_wr_ctx    = sel_ctx;

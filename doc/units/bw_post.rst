@@ -152,7 +152,7 @@ A hidden beat takes no buffer space. After the lanes it enters an eight-entry qu
 Kill
 ----
 
-When ``ctx_kill[c]`` is high, beats of context ``c`` are accepted and dropped on ``s_tile_*``, and beats already in the lanes are not stored or queued. A group record of ``c`` at the head of a region is dropped, complete or not, and its space is freed. A burst whose request has been taken on ``m_wr_*``, also in the cycle of the kill, is finished with all its data beats. A pending readout row of ``c`` is abandoned. A hidden row of ``c`` is withdrawn from ``m_hw_*`` one cycle after the kill and dropped, and no ``m_hdone_valid`` follows for it. The write count of ``c`` is held at zero and its pending completion is cleared. ``idle[c]`` is high when no beat of ``c`` is in the lanes, no group record or hidden row of ``c`` is held, no burst of ``c`` is being sent, its count is zero and no completion is pending.
+When ``ctx_kill[c]`` is high, beats of context ``c`` are accepted and dropped on ``s_tile_*``, and beats already in the lanes are not stored or queued. A group record of ``c`` at the head of a region is dropped, complete or not, and its space is freed. This happens also while the writer waits to send a burst of the other region, in every cycle in which that burst does not end a group. A burst whose request has been taken on ``m_wr_*``, also in the cycle of the kill, is finished with all its data beats. A pending readout row of ``c`` is abandoned. A hidden row of ``c`` is withdrawn from ``m_hw_*`` one cycle after the kill and dropped, and no ``m_hdone_valid`` follows for it. The write count of ``c`` is held at zero and its pending completion is cleared. ``idle[c]`` is high when no beat of ``c`` is in the lanes, no group record or hidden row of ``c`` is held, no burst of ``c`` is being sent, its count is zero and no completion is pending.
 
 Sizes
 -----
@@ -217,6 +217,8 @@ The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator)
      - kills during hidden writes with ``m_hw_ready`` mostly low, during interleaved intervals, of a context held in debt, and during a BF16 readout layer: the other context exact, no write of the killed context after the kill, idle within 1,500 cycles
    * - ``test_idle_slot_reuse``
      - a group slot reused by another context: every context without work stays idle in every cycle
+   * - ``test_kill_behind_held_burst``
+     - a context killed with a finished group while the writer waits on another context's request (``m_wr_ready`` low) or data (``m_wd_ready`` low): idle within 1,500 cycles during the hold, no burst or completion of it
 
 The bench ``post_unit_reduced`` runs the same tests on the reduced sizes (``BW_SIZE_REDUCED``, groups of 16 vertices given by ``+rows=16``).
 

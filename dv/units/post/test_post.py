@@ -908,3 +908,59 @@ async def test_idle_slot_reuse(dut):
         ", ".join(f"({cycle}, {idle:#04x})" for cycle, idle in busy[:6])
     assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
 
+
+async def kill_while_held(dut, bench, hold_data):
+    """Kill a context whose finished group waits while the writer is held on another context's burst"""
+    await fresh(bench, interleave=True)
+    if hold_data:
+        bench.wd_ready = 0.0
+    else:
+        bench.wr_ready = 0.0
+    held = Layer(bench.rng, ctx=1, flen_out=64, vertices=2 * ROWS, iv_size=2 * ROWS, x_out=0x10000, ring_idx=1,
+                 half=0)
+    victim = Layer(bench.rng, ctx=2, flen_out=64, vertices=ROWS, iv_size=ROWS, x_out=0x20000, ring_idx=2, half=1)
+    bench.layers.append(held)
+    buffer = dut.u_buffer
+    while held.beats or int(buffer.flush_state_reg.value) == 0:
+        await bench.step()
+        assert bench.cycle < 20000, "watchdog: first group of ctx 1 not started"
+    bench.layers.append(victim)
+    while victim.beats or int(buffer.head_ready.value) & 0x2 == 0:
+        await bench.step()
+        assert bench.cycle < 20000, "watchdog: group of ctx 2 not finished"
+    region = int(buffer.flush_region_reg.value)
+    assert region == 0 and int(buffer.m_wr_ctx.value) == 1, "writer not held on ctx 1's group in region 0"
+    kill_cycle = bench.cycle
+    dut._log.info("killing ctx 2 at cycle %d with the writer held in state %s", kill_cycle,
+                  buffer.flush_state_reg.value)
+    bench.kill = 1 << 2
+    idle_cycle = None
+    while bench.cycle < kill_cycle + 2000:
+        await bench.step()
+        if idle_cycle is None and (int(dut.idle.value) >> 2) & 1 and bench.cycle > kill_cycle + 2:
+            idle_cycle = bench.cycle
+    assert idle_cycle is not None, "ctx 2 not idle 2,000 cycles after its kill while the writer was held"
+    dut._log.info("ctx 2 idle %d cycles after the kill, writer still held", idle_cycle - kill_cycle)
+    bench.wr_ready = 0.7
+    bench.wd_ready = 0.7
+    while not bench.dones:
+        await bench.step()
+        assert bench.cycle - kill_cycle < 10000, "watchdog: ctx 1 did not complete after the hold"
+    for _ in range(50):
+        await bench.step()
+    bench.check_memory(held)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert not [cycle for cycle, ctx in bench.requests if ctx == 2], "bursts of ctx 2 requested"
+    assert [ctx for _, ctx, _ in bench.dones] == [1], f"completions {bench.dones}"
+    assert idle_cycle - kill_cycle <= 1500, f"ctx 2 idle only {idle_cycle - kill_cycle} cycles after its kill"
+
+
+@cocotb.test()
+async def test_kill_behind_held_burst(dut):
+    """A killed context's group is dropped while the writer waits on another context's request or data"""
+    bench = PostBench(dut, 23)
+    await bench.start()
+    await kill_while_held(dut, bench, hold_data=False)
+    await kill_while_held(dut, bench, hold_data=True)
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
+
