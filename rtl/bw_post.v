@@ -132,6 +132,7 @@ module bw_post (
     wire [`BW_VOFF_W-1:0] beat_col;
     wire [MASK_W-1:0]     beat_mask;
     wire                  beat_iv_last;
+    wire [`BW_NCTX-1:0]   intake_held;
 
     // Tile intake from both halves
     bw_post_intake u_intake (
@@ -182,7 +183,8 @@ module bw_post (
         .beat_voff      (beat_voff),
         .beat_col       (beat_col),
         .beat_mask      (beat_mask),
-        .beat_iv_last   (beat_iv_last)
+        .beat_iv_last   (beat_iv_last),
+        .held           (intake_held)
     );
 
     // Readout job of the layer that has just ended
@@ -207,14 +209,17 @@ module bw_post (
     assign em_span  = {3'd0, ro_reach[13:6]};
     assign ro_armed = ro_armed_reg;
 
-    // Hidden rows wait for room in their queue, and BF16 readout folds run one at a time
+    // Hidden rows wait for room in their queue, and BF16 readout folds run one at a time.
+    // A beat of a killed context is dropped even while a readout row waits for space, because that
+    // row may wait for another context's writes.
     wire       hw_room;
     wire       fold_stall;
     wire       beat_fits;
     wire       em_fits;
     wire       alloc_block = beat_first && !beat_hidden && !beat_killed && !beat_fits;
+    wire       ro_block    = ro_armed && !beat_killed;
 
-    assign beat_take = beat_valid && !alloc_block && !ro_armed && !(beat_hidden && !hw_room) && !fold_stall;
+    assign beat_take = beat_valid && !alloc_block && !ro_block && !(beat_hidden && !hw_room) && !fold_stall;
 
     wire                  in_keep      = beat_take && !beat_killed;
     wire                  alloc        = in_keep && beat_first && !beat_hidden;
@@ -702,7 +707,7 @@ module bw_post (
                 held[pipe_ctx_reg[index]] = 1'b1;
             end
         end
-        held = held | hidden_held | buffer_held;
+        held = held | intake_held | hidden_held | buffer_held;
         if (ro_armed) begin
             held[ro_ctx_reg] = 1'b1;
         end

@@ -55,7 +55,10 @@ module bw_post_intake (
     output wire [`BW_VOFF_W-1:0]                  beat_voff,
     output wire [`BW_VOFF_W-1:0]                  beat_col,
     output wire [`BW_POST_MASK_W-1:0]             beat_mask,
-    output wire                                   beat_iv_last
+    output wire                                   beat_iv_last,
+
+    // Contexts with a beat in either front
+    output reg  [`BW_NCTX-1:0]                    held
 );
 
     localparam LANES  = `BW_TILE_OUT;
@@ -208,6 +211,13 @@ module bw_post_intake (
                     lead_reg[ctx_index] <= 1'b0;
                 end
             end
+        end
+    end
+
+    // Flag contexts with a beat in either front
+    always @* begin
+        for (ctx_index = 0; ctx_index < `BW_NCTX; ctx_index = ctx_index + 1) begin
+            held[ctx_index] = (front_count_reg[0][ctx_index] != 5'd0) || (front_count_reg[1][ctx_index] != 5'd0);
         end
     end
 

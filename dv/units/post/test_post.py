@@ -964,3 +964,56 @@ async def test_kill_behind_held_burst(dut):
     await kill_while_held(dut, bench, hold_data=True)
     assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
 
+
+@cocotb.test()
+async def test_kill_behind_readout(dut):
+    """Beats of a killed context leave the fronts while a readout row waits for space, and a reopen sees none"""
+    bench = PostBench(dut, 24)
+    await bench.start()
+    await fresh(bench, interleave=True, wr_ready=0.0)
+    # 32 rows of 1,024 bytes fill region 0, and the layer of ctx 3 holds region 1
+    reader = Layer(bench.rng, ctx=1, flen_out=1024, vertices=32, iv_size=32, x_out=0x100000, ring_idx=1, half=0,
+                   readout=regs.RO_SUM, ro_first=0, ro_last=31, ro_ptr=0x180000, act=regs.ACT_NONE)
+    holder = Layer(bench.rng, ctx=3, flen_out=64, vertices=ROWS, iv_size=ROWS, x_out=0x200000, ring_idx=3, half=1)
+    victim = Layer(bench.rng, ctx=2, flen_out=64, vertices=2 * ROWS, iv_size=2 * ROWS, x_out=0x300000, ring_idx=2,
+                   half=1)
+    bench.layers.extend([reader, holder, victim])
+    total = len(victim.beats)
+    while int(dut.em_state_reg.value) != 2 or len(victim.beats) == total:
+        await bench.step()
+        assert bench.cycle < 20000, "watchdog: readout row of ctx 1 not waiting for space"
+    kill_cycle = bench.cycle
+    dut._log.info("killing ctx 2 at cycle %d, %d of its %d beats sent, readout row of ctx 1 waiting", kill_cycle,
+                  total - len(victim.beats), total)
+    bench.kill = 1 << 2
+    # Once idle is shown, no beat of the context may still be taken from the fronts
+    idle_cycle = None
+    late = []
+    while victim.beats or bench.offered[1] is victim or idle_cycle is None or bench.cycle < idle_cycle + 50:
+        await bench.step()
+        if idle_cycle is None and (int(dut.idle.value) >> 2) & 1 and bench.cycle > kill_cycle + 2:
+            idle_cycle = bench.cycle
+        if idle_cycle is not None and int(dut.beat_take.value) and int(dut.beat_ctx.value) == 2:
+            late.append(bench.cycle)
+        assert bench.cycle - kill_cycle <= 1500, \
+            f"ctx 2 not drained 1,500 cycles after its kill, {len(victim.beats)} beats not taken"
+    dut._log.info("ctx 2 drained, idle %d cycles after the kill", idle_cycle - kill_cycle)
+    assert not late, f"ctx 2 shown idle at cycle {idle_cycle} but its beats taken at cycles {late[:4]}"
+    # Reopen the context, then let the writes go
+    bench.layers.remove(victim)
+    bench.kill = 0
+    for _ in range(50):
+        await bench.step()
+    bench.wr_ready = 0.7
+    while len(bench.dones) < 2:
+        await bench.step()
+        assert bench.cycle - kill_cycle < 20000, "watchdog: ctx 1 and 3 did not complete"
+    for _ in range(100):
+        await bench.step()
+    bench.check_memory(reader)
+    bench.check_memory(holder)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert not [cycle for cycle, ctx in bench.requests if ctx == 2], "bursts of ctx 2 after its reopen"
+    assert sorted(ctx for _, ctx, _ in bench.dones) == [1, 3], f"completions {bench.dones}"
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
+
