@@ -221,6 +221,8 @@ The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator)
      - a context killed with a finished group while the writer waits on another context's request (``m_wr_ready`` low) or data (``m_wd_ready`` low): idle within 1,500 cycles during the hold, no burst or completion of it
    * - ``test_kill_behind_readout``
      - a context killed with beats in a front while a readout row of another context waits for space: its beats leave within 1,500 cycles, it is not idle while any of them is left, and after it reopens none of them is written
+   * - ``test_kill_on_done``
+     - a kill in the cycle a completion of the context leaves, whose pick saw no kill
 
 The bench ``post_unit_reduced`` runs the same tests on the reduced sizes (``BW_SIZE_REDUCED``, groups of 16 vertices given by ``+rows=16``).
 

@@ -135,12 +135,20 @@ module bw_post_checker (
     $error("bw_post: write beat without strobes");
   end
 
-  // Completion only once the layer's writes are acknowledged
+  // Completion only once the layer's writes are acknowledged. The completion is registered from a
+  // pick of the cycle before, so the kill of that cycle is judged. bw_host drops a completion that
+  // meets a newer kill.
+  logic [7:0] kill_at_pick;
+
+  always_ff @(posedge clk) begin
+    kill_at_pick <= ctx_kill;
+  end
+
   done_after_writes: assert property (@(posedge clk) disable iff (!rst_n)
-    m_done_valid |-> $past(writes_of_done) == 6'd0 && !ctx_kill[m_done_ctx])
+    m_done_valid |-> $past(writes_of_done) == 6'd0 && !kill_at_pick[m_done_ctx])
   else begin
     failures++;
-    $error("bw_post: completion of context %0d with writes outstanding", m_done_ctx);
+    $error("bw_post: completion of context %0d with writes outstanding or after its kill", $sampled(m_done_ctx));
   end
 
   // The buffer never holds more than its size, and a group leaves only when whole

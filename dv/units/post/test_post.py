@@ -1017,3 +1017,33 @@ async def test_kill_behind_readout(dut):
     assert sorted(ctx for _, ctx, _ in bench.dones) == [1, 3], f"completions {bench.dones}"
     assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
 
+
+@cocotb.test()
+async def test_kill_on_done(dut):
+    """A kill in the cycle a completion leaves: the completion was picked before the kill"""
+    bench = PostBench(dut, 25)
+    await bench.start()
+    hits = 0
+    for trial in range(3):
+        await fresh(bench)
+        layer = Layer(bench.rng, ctx=4, flen_out=48, vertices=ROWS + 3, iv_size=ROWS + 3, x_out=0x10000 * (trial + 1),
+                      ring_idx=trial)
+        bench.layers.append(layer)
+        picked = False
+        while not bench.dones:
+            await bench.step()
+            assert bench.cycle < 20000 * (trial + 1), "watchdog: layer did not complete"
+            if picked:
+                continue
+            picked = bool(int(dut.u_buffer.u_done.done_any.value))
+            if picked:
+                # Applied in the next cycle, together with the completion of this pick
+                bench.kill = 1 << 4
+        cycle, ctx, _ = bench.dones[0]
+        assert ctx == 4 and cycle == bench.cycle and bench.kill, "completion did not meet the kill"
+        hits += 1
+        for _ in range(10):
+            await bench.step()
+        assert int(dut.idle.value) == 0xFF, "post not idle after the killed completion"
+    dut._log.info("%d completions left in the cycle of their context's kill", hits)
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
