@@ -56,7 +56,10 @@ module bw_post_front (
     output wire [`BW_VOFF_W-1:0]                  beat_voff,
     output wire [`BW_VOFF_W-1:0]                  beat_col,
     output wire [`BW_POST_MASK_W-1:0]             beat_mask,
-    output wire                                   beat_iv_last
+    output wire                                   beat_iv_last,
+
+    // Beat taken into the queues
+    output wire                                   beat_enter
 );
 
     localparam TILE_BITS = `BW_TILE_OUT * `BW_ACC_W;
@@ -72,12 +75,29 @@ module bw_post_front (
     genvar group;
 
     // Hold the wide data until its beat is taken
-    wire in_take = s_tile_valid && s_tile_ready;
     wire data_ready;
     wire data_valid;
     wire data_pop;
 
-    assign s_tile_ready = rst_n && data_ready;
+    // Accept a beat of a killed context without queueing it, also while the queues are full, so a
+    // kill never waits for the beats ahead of it in this front. The ready that a kill gives is
+    // registered to keep the kill lookup off the port's ready.
+    wire in_killed = ctx_kill[s_tile_info[`BW_WUI_CTX]];
+    reg  killed_offer_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            killed_offer_reg <= 1'b0;
+        end else begin
+            killed_offer_reg <= s_tile_valid && !s_tile_ready && in_killed;
+        end
+    end
+
+    assign s_tile_ready = rst_n && (data_ready || killed_offer_reg);
+
+    wire in_take = s_tile_valid && s_tile_ready && !killed_offer_reg && !in_killed;
+
+    assign beat_enter = in_take;
 
     /* verilator lint_off PINCONNECTEMPTY */
     bw_fifo #(

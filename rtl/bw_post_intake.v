@@ -102,6 +102,7 @@ module bw_post_intake (
     wire front_iv_last [0:1];
     wire [1:0]            front_take;
     wire [1:0]            front_sub_done;
+    wire [1:0]            front_in;
 
     genvar stream;
 
@@ -156,20 +157,18 @@ module bw_post_intake (
                 .beat_voff      (front_voff[stream]),
                 .beat_col       (front_col[stream]),
                 .beat_mask      (front_mask[stream]),
-                .beat_iv_last   (front_iv_last[stream])
+                .beat_iv_last   (front_iv_last[stream]),
+                .beat_enter     (front_in[stream])
             );
         end
     endgenerate
 
     // Count the beats of each context held in each front
     reg  [4:0]            front_count_reg [0:1][0:`BW_NCTX-1];
-    wire [1:0]            front_in;
     wire [1:0]            front_out;
     wire [`BW_CTX_W-1:0]  front_in_ctx [0:1];
     integer               ctx_index;
 
-    assign front_in[0]     = s_tile_valid[0] && s_tile_ready[0];
-    assign front_in[1]     = s_tile_valid[1] && s_tile_ready[1];
     // Only the context field of the info is read here
     /* verilator lint_off UNUSEDSIGNAL */
     wire [`BW_WUI_W-1:0]  front_in_info0 = s_tile_info[`BW_WUI_W-1:0];
@@ -181,51 +180,81 @@ module bw_post_intake (
     assign front_out[0]    = front_take[0] && front_sub_done[0];
     assign front_out[1]    = front_take[1] && front_sub_done[1];
 
-    // Keep, per context, the front that received its beats first while both hold some
+    // Count the dead beats of each context in each front, those queued before its kill. They are
+    // its oldest beats there, and they are dropped when they leave, even after a reopen, so a killed
+    // context need not wait for beats stuck behind a beat of another context.
+    reg  [4:0]            dead_count_reg [0:1][0:`BW_NCTX-1];
     reg  [4:0]            front_count_next [0:1][0:`BW_NCTX-1];
+    reg  [4:0]            dead_count_next [0:1][0:`BW_NCTX-1];
+    reg  [4:0]            live_count [0:1][0:`BW_NCTX-1];
+    reg  [4:0]            live_count_next [0:1][0:`BW_NCTX-1];
     reg  [`BW_NCTX-1:0]   lead_reg;
+    integer               stream_index;
 
     always @* begin
-        for (ctx_index = 0; ctx_index < `BW_NCTX; ctx_index = ctx_index + 1) begin
-            front_count_next[0][ctx_index] = front_count_reg[0][ctx_index] +
-                                           {4'd0, front_in[0] && (front_in_ctx[0] == ctx_index[2:0])} -
-                                           {4'd0, front_out[0] && (front_ctx[0] == ctx_index[2:0])};
-            front_count_next[1][ctx_index] = front_count_reg[1][ctx_index] +
-                                           {4'd0, front_in[1] && (front_in_ctx[1] == ctx_index[2:0])} -
-                                           {4'd0, front_out[1] && (front_ctx[1] == ctx_index[2:0])};
+        for (stream_index = 0; stream_index < 2; stream_index = stream_index + 1) begin
+            for (ctx_index = 0; ctx_index < `BW_NCTX; ctx_index = ctx_index + 1) begin
+                front_count_next[stream_index][ctx_index] =
+                    front_count_reg[stream_index][ctx_index] +
+                    {4'd0, front_in[stream_index] && (front_in_ctx[stream_index] == ctx_index[2:0])} -
+                    {4'd0, front_out[stream_index] && (front_ctx[stream_index] == ctx_index[2:0])};
+                if (ctx_kill[ctx_index]) begin
+                    dead_count_next[stream_index][ctx_index] = front_count_next[stream_index][ctx_index];
+                end else begin
+                    dead_count_next[stream_index][ctx_index] =
+                        dead_count_reg[stream_index][ctx_index] -
+                        {4'd0, front_out[stream_index] && (front_ctx[stream_index] == ctx_index[2:0]) &&
+                               (dead_count_reg[stream_index][ctx_index] != 5'd0)};
+                end
+                live_count[stream_index][ctx_index] =
+                    front_count_reg[stream_index][ctx_index] - dead_count_reg[stream_index][ctx_index];
+                live_count_next[stream_index][ctx_index] =
+                    front_count_next[stream_index][ctx_index] - dead_count_next[stream_index][ctx_index];
+            end
         end
     end
 
+    // Keep, per context, the front that received its live beats first while both hold some
     always @(posedge clk) begin
         for (ctx_index = 0; ctx_index < `BW_NCTX; ctx_index = ctx_index + 1) begin
             if (!rst_n) begin
                 front_count_reg[0][ctx_index] <= 5'd0;
                 front_count_reg[1][ctx_index] <= 5'd0;
+                dead_count_reg[0][ctx_index]  <= 5'd0;
+                dead_count_reg[1][ctx_index]  <= 5'd0;
                 lead_reg[ctx_index]           <= 1'b0;
             end else begin
                 front_count_reg[0][ctx_index] <= front_count_next[0][ctx_index];
                 front_count_reg[1][ctx_index] <= front_count_next[1][ctx_index];
-                if (front_count_next[0][ctx_index] == 5'd0) begin
+                dead_count_reg[0][ctx_index]  <= dead_count_next[0][ctx_index];
+                dead_count_reg[1][ctx_index]  <= dead_count_next[1][ctx_index];
+                if (live_count_next[0][ctx_index] == 5'd0) begin
                     lead_reg[ctx_index] <= 1'b1;
-                end else if (front_count_next[1][ctx_index] == 5'd0) begin
+                end else if (live_count_next[1][ctx_index] == 5'd0) begin
                     lead_reg[ctx_index] <= 1'b0;
                 end
             end
         end
     end
 
-    // Flag contexts with a beat in either front
+    // Flag contexts with a live beat in either front
     always @* begin
         for (ctx_index = 0; ctx_index < `BW_NCTX; ctx_index = ctx_index + 1) begin
-            held[ctx_index] = (front_count_reg[0][ctx_index] != 5'd0) || (front_count_reg[1][ctx_index] != 5'd0);
+            held[ctx_index] = (live_count[0][ctx_index] != 5'd0) || (live_count[1][ctx_index] != 5'd0);
         end
     end
 
-    // A beat goes on only when the other front holds no older beat of its context
+    // Drop a dead beat without regard to order. A live beat goes on only when the other front holds
+    // no older live beat of its context.
+    wire [1:0] front_dead;
     wire [1:0] front_ok;
 
-    assign front_ok[0] = front_valid[0] && ((front_count_reg[1][front_ctx[0]] == 5'd0) || !lead_reg[front_ctx[0]]);
-    assign front_ok[1] = front_valid[1] && ((front_count_reg[0][front_ctx[1]] == 5'd0) || lead_reg[front_ctx[1]]);
+    assign front_dead[0] = front_killed[0] || (dead_count_reg[0][front_ctx[0]] != 5'd0);
+    assign front_dead[1] = front_killed[1] || (dead_count_reg[1][front_ctx[1]] != 5'd0);
+    assign front_ok[0]   = front_valid[0] && (front_dead[0] || (live_count[1][front_ctx[0]] == 5'd0) ||
+                                              !lead_reg[front_ctx[0]]);
+    assign front_ok[1]   = front_valid[1] && (front_dead[1] || (live_count[0][front_ctx[1]] == 5'd0) ||
+                                              lead_reg[front_ctx[1]]);
 
     // Serve one front at a time, and turn to the other after a whole beat or while this one waits
     reg  pick_reg;
@@ -242,7 +271,7 @@ module bw_post_intake (
     assign front_take[0] = beat_take && !pick_reg;
     assign front_take[1] = beat_take && pick_reg;
     assign beat_valid    = front_ok[pick_reg];
-    assign beat_killed    = front_killed[pick_reg];
+    assign beat_killed    = front_dead[pick_reg];
     assign beat_ctx       = front_ctx[pick_reg];
     assign beat_first     = front_first[pick_reg];
     assign beat_last      = front_last[pick_reg];

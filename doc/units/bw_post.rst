@@ -152,7 +152,7 @@ A hidden beat takes no buffer space. After the lanes it enters an eight-entry qu
 Kill
 ----
 
-When ``ctx_kill[c]`` is high, beats of context ``c`` are accepted on ``s_tile_*`` and dropped when they reach the lanes, also while a readout row of another context waits for space, and beats already in the lanes are not stored or queued. A group record of ``c`` at the head of a region is dropped, complete or not, and its space is freed. This happens also while the writer waits to send a burst of the other region, in every cycle in which that burst does not end a group. A burst whose request has been taken on ``m_wr_*``, also in the cycle of the kill, is finished with all its data beats. A pending readout row of ``c`` is abandoned. A hidden row of ``c`` is withdrawn from ``m_hw_*`` one cycle after the kill and dropped, and no ``m_hdone_valid`` follows for it. The write count of ``c`` is held at zero and its pending completion is cleared. ``idle[c]`` is high when no beat of ``c`` is in the fronts or the lanes, no group record or hidden row of ``c`` is held, no burst of ``c`` is being sent, its count is zero and no completion is pending.
+When ``ctx_kill[c]`` is high, a beat of context ``c`` offered on ``s_tile_*`` is accepted and dropped without entering the queues of its front. While the queues are full it is accepted in the cycle after it is first offered. Beats of ``c`` queued before the kill are dead. Each front counts them per context, and because they are the oldest beats of ``c`` in their front, they are recognized and dropped when they reach the lanes, also after ``c`` is reopened. They are not ordered with the other front, and they pass a readout row of another context that waits for space. Beats already in the lanes are not stored or queued. A group record of ``c`` at the head of a region is dropped, complete or not, and its space is freed. This happens also while the writer waits to send a burst of the other region, in every cycle in which that burst does not end a group. A burst whose request has been taken on ``m_wr_*``, also in the cycle of the kill, is finished with all its data beats. A pending readout row of ``c`` is abandoned. A hidden row of ``c`` is withdrawn from ``m_hw_*`` one cycle after the kill and dropped, and no ``m_hdone_valid`` follows for it. The write count of ``c`` is held at zero and its pending completion is cleared. ``idle[c]`` is high when no live beat of ``c`` is in the fronts or the lanes, no group record or hidden row of ``c`` is held, no burst of ``c`` is being sent, its count is zero and no completion is pending.
 
 Sizes
 -----
@@ -182,7 +182,7 @@ At the reduced sizes ``make pnr UNIT=bw_post PNR_LAYOUT=0`` synthesizes the unit
 Verification
 ------------
 
-The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator) drives ``bw_post`` with beats in the order ``bw_comb`` sends them, random valid gaps, random backpressure on both write channels and on ``m_hw_*``, and write responses with random latency on both ports. Expected values come from the rounding and binary32 functions of the reference model (``dv/model/arith.py``) and its readout functions, never from the design. The bench keeps a byte map of memory and fails on a byte written twice, a byte outside the layer's rows, a missing or wrong byte, a strobed byte with unknown data, a burst crossing 1 KB and a completion before the layer's writes are acknowledged. Hidden rows are compared element by element with the expected interval when its ``m_hdone_valid`` arrives. The bound checker ``dv/checkers/bw_post_checker.sv`` checks the handshakes (including ``m_hw_*``), that the beats of each context leave the two fronts in their order of arrival, outputs in reset, burst shape and ``m_wd_last``, completion only after acknowledgement, the region bounds and that a group leaves the buffer only when whole.
+The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator) drives ``bw_post`` with beats in the order ``bw_comb`` sends them, random valid gaps, random backpressure on both write channels and on ``m_hw_*``, and write responses with random latency on both ports. Expected values come from the rounding and binary32 functions of the reference model (``dv/model/arith.py``) and its readout functions, never from the design. The bench keeps a byte map of memory and fails on a byte written twice, a byte outside the layer's rows, a missing or wrong byte, a strobed byte with unknown data, a burst crossing 1 KB and a completion before the layer's writes are acknowledged. Hidden rows are compared element by element with the expected interval when its ``m_hdone_valid`` arrives. The bound checker ``dv/checkers/bw_post_checker.sv`` checks the handshakes (including ``m_hw_*``), that the live beats of each context leave the two fronts in the order they were queued and no beat of a killed context is queued, outputs in reset, burst shape and ``m_wd_last``, completion only after acknowledgement, the region bounds and that a group leaves the buffer only when whole.
 
 .. list-table::
    :header-rows: 1
@@ -220,7 +220,9 @@ The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator)
    * - ``test_kill_behind_held_burst``
      - a context killed with a finished group while the writer waits on another context's request (``m_wr_ready`` low) or data (``m_wd_ready`` low): idle within 1,500 cycles during the hold, no burst or completion of it
    * - ``test_kill_behind_readout``
-     - a context killed with beats in a front while a readout row of another context waits for space: its beats leave within 1,500 cycles, it is not idle while any of them is left, and after it reopens none of them is written
+     - a context killed with beats in a front while a readout row of another context waits for space: its beats are dropped and it is idle within 1,500 cycles, and after it reopens none of them is placed
+   * - ``test_kill_behind_stalled_group``
+     - a context killed with beats queued in a front behind a group of another context that waits for space while its writes are held: idle within 1,500 cycles, its later beats accepted from a full front, and after a reopen a new layer of it on the other stream completes and none of the old beats is written
    * - ``test_kill_on_done``
      - a kill in the cycle a completion of the context leaves, whose pick saw no kill
 
@@ -233,7 +235,7 @@ Limits and weaknesses
 
 * Each tile stream is shared by the intervals of its half. When a held context's own region is full, its next group waits in the third input stage of its front and the later beats of that stream wait too, but the other stream goes on.
 * While one front's beat waits, the turn passes to the other front every cycle, so the lanes take at most one beat every two cycles from a front that shares them with a waiting one.
-* A beat of a killed context that entered a front behind a live beat that waits for ring space leaves only after that beat is placed, and the killed context is not idle until then. This happens only while the writes of the live context are held, for example by ``wr_debt`` or a slave that holds AW low.
+* Dead beats stay in their front until the beats ahead of them leave, and they take queue space from the beats behind them until then.
 * A group over 512 beats waits until both regions are empty. The other stream goes on meanwhile, so a group of it that waits for its later beats completes and drains, but the other context can take a region again with its next group, and the large group may wait until the other context's interval ends. No test covers this case.
 * A burst is offered only while its context is out of debt, but ``bw_marb`` may still hold an offered burst when a completion record of the same context pushes the bucket below its floor. The writer then waits for the bucket to refill.
 * The readout rows keep the fold order only when the beats of one context arrive in ascending vertex order. The order rule between the fronts keeps it, as long as ``bw_comb`` never offers two intervals of one context at once.

@@ -11,6 +11,7 @@ module bw_post_checker (
   input logic [1:0]  s_tile_ready,
   input logic [2:0]  s_tile_ctx0,
   input logic [2:0]  s_tile_ctx1,
+  input logic [1:0]  front_in,
   input logic [1:0]  front_out,
   input logic [2:0]  front_ctx0,
   input logic [2:0]  front_ctx1,
@@ -167,7 +168,9 @@ module bw_post_checker (
     $error("bw_post: group flushed before its last beat was stored");
   end
 
-  // Beats of one context leave the two fronts in the order they arrived on the two streams
+  // Live beats of one context leave the two fronts in the order they were queued from the two
+  // streams. A beat queued before a kill of its context is dead and may leave in any order. Each
+  // entry is its stream, plus 2 once dead.
   int unsigned arrivals [8][$];
   logic [2:0] in_ctx [2];
   logic [2:0] out_ctx [2];
@@ -183,19 +186,44 @@ module bw_post_checker (
         arrivals[ctx_index].delete();
       end
     end else begin
-      for (int stream = 0; stream < 2; stream++) begin
-        if (front_out[stream]) begin
-          if (arrivals[out_ctx[stream]].size() == 0 || arrivals[out_ctx[stream]][0] != stream) begin
-            failures++;
-            $error("bw_post: beat of context %0d left front %0d ahead of an older beat", out_ctx[stream], stream);
-          end
-          if (arrivals[out_ctx[stream]].size() != 0) begin
-            void'(arrivals[out_ctx[stream]].pop_front());
+      for (int ctx_index = 0; ctx_index < 8; ctx_index++) begin
+        if (ctx_kill[ctx_index]) begin
+          foreach (arrivals[ctx_index][entry]) begin
+            arrivals[ctx_index][entry] = arrivals[ctx_index][entry] | 2;
           end
         end
       end
       for (int stream = 0; stream < 2; stream++) begin
-        if (s_tile_valid[stream] && s_tile_ready[stream]) begin
+        if (front_out[stream]) begin
+          automatic int found = -1;
+          automatic bit older_live = 0;
+          foreach (arrivals[out_ctx[stream]][entry]) begin
+            if (found < 0) begin
+              if (arrivals[out_ctx[stream]][entry] % 2 == stream) begin
+                found = entry;
+              end else if (arrivals[out_ctx[stream]][entry] < 2) begin
+                older_live = 1;
+              end
+            end
+          end
+          if (found < 0) begin
+            failures++;
+            $error("bw_post: beat of context %0d left front %0d without arriving", out_ctx[stream], stream);
+          end else begin
+            if (arrivals[out_ctx[stream]][found] < 2 && older_live) begin
+              failures++;
+              $error("bw_post: beat of context %0d left front %0d ahead of an older beat", out_ctx[stream], stream);
+            end
+            arrivals[out_ctx[stream]].delete(found);
+          end
+        end
+      end
+      for (int stream = 0; stream < 2; stream++) begin
+        if (front_in[stream]) begin
+          if (ctx_kill[in_ctx[stream]]) begin
+            failures++;
+            $error("bw_post: beat of killed context %0d queued in front %0d", in_ctx[stream], stream);
+          end
           arrivals[in_ctx[stream]].push_back(stream);
         end
       end
@@ -212,6 +240,7 @@ bind bw_post bw_post_checker u_post_checker (
   .s_tile_ready   (s_tile_ready),
   .s_tile_ctx0    (s_tile_info[514:512]),
   .s_tile_ctx1    (s_tile_info[`BW_WUI_W + 514:`BW_WUI_W + 512]),
+  .front_in       (u_intake.front_in),
   .front_out      (u_intake.front_out),
   .front_ctx0     (u_intake.front_ctx[0]),
   .front_ctx1     (u_intake.front_ctx[1]),

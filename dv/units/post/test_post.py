@@ -965,6 +965,34 @@ async def test_kill_behind_held_burst(dut):
     assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
 
 
+async def kill_queued(dut, bench, victim, stream):
+    """Kill the victim's context, wait until its beats are taken and it is idle, and reopen it"""
+    kill_cycle = bench.cycle
+    bench.kill = 1 << victim.ctx
+    while victim.beats or bench.offered[stream] is victim or not (int(dut.idle.value) >> victim.ctx) & 1:
+        await bench.step()
+        assert bench.cycle - kill_cycle <= 1500, \
+            f"ctx {victim.ctx} not idle 1,500 cycles after its kill, {len(victim.beats)} beats not taken"
+    dut._log.info("ctx %d drained and idle %d cycles after the kill", victim.ctx, bench.cycle - kill_cycle)
+    bench.layers.remove(victim)
+    bench.kill = 0
+
+
+async def release_writes(dut, bench, count, ctx):
+    """Let the held writes go until count layers are done; return the cycles a live beat of ctx was placed"""
+    bench.wr_ready = 0.7
+    start = bench.cycle
+    kept = []
+    while len(bench.dones) < count:
+        await bench.step()
+        if int(dut.beat_take.value) and not int(dut.beat_killed.value) and int(dut.beat_ctx.value) == ctx:
+            kept.append(bench.cycle)
+        assert bench.cycle - start < 20000, f"watchdog: {len(bench.dones)} of {count} layers done after the hold"
+    for _ in range(100):
+        await bench.step()
+    return kept
+
+
 @cocotb.test()
 async def test_kill_behind_readout(dut):
     """Beats of a killed context leave the fronts while a readout row waits for space, and a reopen sees none"""
@@ -982,34 +1010,12 @@ async def test_kill_behind_readout(dut):
     while int(dut.em_state_reg.value) != 2 or len(victim.beats) == total:
         await bench.step()
         assert bench.cycle < 20000, "watchdog: readout row of ctx 1 not waiting for space"
-    kill_cycle = bench.cycle
-    dut._log.info("killing ctx 2 at cycle %d, %d of its %d beats sent, readout row of ctx 1 waiting", kill_cycle,
+    dut._log.info("killing ctx 2 at cycle %d, %d of its %d beats sent, readout row of ctx 1 waiting", bench.cycle,
                   total - len(victim.beats), total)
-    bench.kill = 1 << 2
-    # Once idle is shown, no beat of the context may still be taken from the fronts
-    idle_cycle = None
-    late = []
-    while victim.beats or bench.offered[1] is victim or idle_cycle is None or bench.cycle < idle_cycle + 50:
-        await bench.step()
-        if idle_cycle is None and (int(dut.idle.value) >> 2) & 1 and bench.cycle > kill_cycle + 2:
-            idle_cycle = bench.cycle
-        if idle_cycle is not None and int(dut.beat_take.value) and int(dut.beat_ctx.value) == 2:
-            late.append(bench.cycle)
-        assert bench.cycle - kill_cycle <= 1500, \
-            f"ctx 2 not drained 1,500 cycles after its kill, {len(victim.beats)} beats not taken"
-    dut._log.info("ctx 2 drained, idle %d cycles after the kill", idle_cycle - kill_cycle)
-    assert not late, f"ctx 2 shown idle at cycle {idle_cycle} but its beats taken at cycles {late[:4]}"
-    # Reopen the context, then let the writes go
-    bench.layers.remove(victim)
-    bench.kill = 0
-    for _ in range(50):
-        await bench.step()
-    bench.wr_ready = 0.7
-    while len(bench.dones) < 2:
-        await bench.step()
-        assert bench.cycle - kill_cycle < 20000, "watchdog: ctx 1 and 3 did not complete"
-    for _ in range(100):
-        await bench.step()
+    await kill_queued(dut, bench, victim, 1)
+    # No beat of the reopened context may be placed once the writes go
+    kept = await release_writes(dut, bench, 2, 2)
+    assert not kept, f"beats of ctx 2 from before its kill placed after the reopen at cycles {kept[:4]}"
     bench.check_memory(reader)
     bench.check_memory(holder)
     assert not bench.errors, "\n".join(bench.errors[:10])
@@ -1046,4 +1052,42 @@ async def test_kill_on_done(dut):
             await bench.step()
         assert int(dut.idle.value) == 0xFF, "post not idle after the killed completion"
     dut._log.info("%d completions left in the cycle of their context's kill", hits)
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_kill_behind_stalled_group(dut):
+    """A killed context's beats queued behind another context's group that waits for space do not hold it busy"""
+    bench = PostBench(dut, 26)
+    await bench.start()
+    await fresh(bench, interleave=True, wr_ready=0.0)
+    # Eight groups fill the record queue of region 0, so the ninth waits in the front with no write leaving
+    stalled = Layer(bench.rng, ctx=1, flen_out=64, vertices=8 * ROWS + 2, iv_size=8 * ROWS + 2, x_out=0x100000,
+                    ring_idx=1, half=0)
+    victim = Layer(bench.rng, ctx=2, flen_out=64, vertices=ROWS, iv_size=ROWS, x_out=0x200000, ring_idx=2, half=0)
+    bench.layers.extend([stalled, victim])
+    total = len(victim.beats)
+    while stalled.beats or len(victim.beats) > total - 2:
+        await bench.step()
+        assert bench.cycle < 20000, "watchdog: beats of ctx 2 not queued behind ctx 1"
+    for _ in range(20):
+        await bench.step()
+    assert int(dut.alloc_block.value) or int(dut.beat_ctx.value) != 1, "group of ctx 1 not waiting for space"
+    dut._log.info("killing ctx 2 at cycle %d, %d of its %d beats sent", bench.cycle, total - len(victim.beats), total)
+    await kill_queued(dut, bench, victim, 0)
+    # Give the reopened context a layer on the other stream while the writes are still held
+    for _ in range(10):
+        await bench.step()
+    reopened = Layer(bench.rng, ctx=2, flen_out=64, vertices=ROWS, iv_size=ROWS, x_out=0x300000, ring_idx=3, half=1)
+    bench.layers.append(reopened)
+    start = bench.cycle
+    while reopened.beats:
+        await bench.step()
+        assert bench.cycle - start < 2000, "reopened ctx 2 waits for its dead beats"
+    await release_writes(dut, bench, 2, 2)
+    bench.check_memory(stalled)
+    bench.check_memory(reopened)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert sorted((ctx, ring) for _, ctx, ring in bench.dones) == [(1, 1), (2, 3)], f"completions {bench.dones}"
+    assert int(dut.idle.value) == 0xFF, "post not idle after the layers"
     assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
