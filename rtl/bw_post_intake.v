@@ -187,8 +187,6 @@ module bw_post_intake (
     reg  [4:0]            front_count_next [0:1][0:`BW_NCTX-1];
     reg  [4:0]            dead_count_next [0:1][0:`BW_NCTX-1];
     reg  [4:0]            live_count [0:1][0:`BW_NCTX-1];
-    reg  [4:0]            live_count_next [0:1][0:`BW_NCTX-1];
-    reg  [`BW_NCTX-1:0]   lead_reg;
     integer               stream_index;
 
     always @* begin
@@ -208,13 +206,10 @@ module bw_post_intake (
                 end
                 live_count[stream_index][ctx_index] =
                     front_count_reg[stream_index][ctx_index] - dead_count_reg[stream_index][ctx_index];
-                live_count_next[stream_index][ctx_index] =
-                    front_count_next[stream_index][ctx_index] - dead_count_next[stream_index][ctx_index];
             end
         end
     end
 
-    // Keep, per context, the front that received its live beats first while both hold some
     always @(posedge clk) begin
         for (ctx_index = 0; ctx_index < `BW_NCTX; ctx_index = ctx_index + 1) begin
             if (!rst_n) begin
@@ -222,17 +217,11 @@ module bw_post_intake (
                 front_count_reg[1][ctx_index] <= 5'd0;
                 dead_count_reg[0][ctx_index]  <= 5'd0;
                 dead_count_reg[1][ctx_index]  <= 5'd0;
-                lead_reg[ctx_index]           <= 1'b0;
             end else begin
                 front_count_reg[0][ctx_index] <= front_count_next[0][ctx_index];
                 front_count_reg[1][ctx_index] <= front_count_next[1][ctx_index];
                 dead_count_reg[0][ctx_index]  <= dead_count_next[0][ctx_index];
                 dead_count_reg[1][ctx_index]  <= dead_count_next[1][ctx_index];
-                if (live_count_next[0][ctx_index] == 5'd0) begin
-                    lead_reg[ctx_index] <= 1'b1;
-                end else if (live_count_next[1][ctx_index] == 5'd0) begin
-                    lead_reg[ctx_index] <= 1'b0;
-                end
             end
         end
     end
@@ -244,17 +233,69 @@ module bw_post_intake (
         end
     end
 
-    // Drop a dead beat without regard to order. A live beat goes on only when the other front holds
-    // no older live beat of its context.
-    wire [1:0] front_dead;
+    // Number the live beats of each context as they are queued, and let them leave in that order.
+    // At most 16 beats are queued in the two fronts, so a number of five bits is never shared by two
+    // of them. A kill restarts both counts, because every beat then queued is dead.
+    localparam SEQ_W = 5;
+
+    reg  [SEQ_W-1:0]      enter_seq_reg [0:`BW_NCTX-1];
+    reg  [SEQ_W-1:0]      leave_seq_reg [0:`BW_NCTX-1];
+    wire [SEQ_W-1:0]      front_in_seq  [0:1];
+    wire [SEQ_W-1:0]      front_seq     [0:1];
+    wire [1:0]            front_dead;
+    wire [1:0]            front_live_out;
+
+    assign front_in_seq[0] = enter_seq_reg[front_in_ctx[0]];
+    assign front_in_seq[1] = enter_seq_reg[front_in_ctx[1]] +
+                             {{(SEQ_W-1){1'b0}}, front_in[0] && (front_in_ctx[0] == front_in_ctx[1])};
+
+    generate
+        for (stream = 0; stream < 2; stream = stream + 1) begin : g_seq
+            // The head of each front is its oldest beat, so its number is the head of this queue
+            /* verilator lint_off PINCONNECTEMPTY */
+            bw_fifo #(
+                .WIDTH (SEQ_W),
+                .DEPTH (8)
+            ) u_seq (
+                .clk     (clk),
+                .rst_n   (rst_n),
+                .s_valid (front_in[stream]),
+                .s_ready (),
+                .s_data  (front_in_seq[stream]),
+                .m_valid (),
+                .m_ready (front_out[stream]),
+                .m_data  (front_seq[stream]),
+                .level   ()
+            );
+            /* verilator lint_on PINCONNECTEMPTY */
+
+            assign front_dead[stream]     = front_killed[stream] ||
+                                            (dead_count_reg[stream][front_ctx[stream]] != 5'd0);
+            assign front_live_out[stream] = front_out[stream] && !front_dead[stream];
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        for (ctx_index = 0; ctx_index < `BW_NCTX; ctx_index = ctx_index + 1) begin
+            if (!rst_n || ctx_kill[ctx_index]) begin
+                enter_seq_reg[ctx_index] <= {SEQ_W{1'b0}};
+                leave_seq_reg[ctx_index] <= {SEQ_W{1'b0}};
+            end else begin
+                enter_seq_reg[ctx_index] <= enter_seq_reg[ctx_index] +
+                    {{(SEQ_W-1){1'b0}}, front_in[0] && (front_in_ctx[0] == ctx_index[2:0])} +
+                    {{(SEQ_W-1){1'b0}}, front_in[1] && (front_in_ctx[1] == ctx_index[2:0])};
+                leave_seq_reg[ctx_index] <= leave_seq_reg[ctx_index] +
+                    {{(SEQ_W-1){1'b0}}, front_live_out[0] && (front_ctx[0] == ctx_index[2:0])} +
+                    {{(SEQ_W-1){1'b0}}, front_live_out[1] && (front_ctx[1] == ctx_index[2:0])};
+            end
+        end
+    end
+
+    // Drop a dead beat without regard to order
     wire [1:0] front_ok;
 
-    assign front_dead[0] = front_killed[0] || (dead_count_reg[0][front_ctx[0]] != 5'd0);
-    assign front_dead[1] = front_killed[1] || (dead_count_reg[1][front_ctx[1]] != 5'd0);
-    assign front_ok[0]   = front_valid[0] && (front_dead[0] || (live_count[1][front_ctx[0]] == 5'd0) ||
-                                              !lead_reg[front_ctx[0]]);
-    assign front_ok[1]   = front_valid[1] && (front_dead[1] || (live_count[0][front_ctx[1]] == 5'd0) ||
-                                              lead_reg[front_ctx[1]]);
+    assign front_ok[0] = front_valid[0] && (front_dead[0] || (front_seq[0] == leave_seq_reg[front_ctx[0]]));
+    assign front_ok[1] = front_valid[1] && (front_dead[1] || (front_seq[1] == leave_seq_reg[front_ctx[1]]));
 
     // Serve one front at a time, and turn to the other after a whole beat or while this one waits
     reg  pick_reg;

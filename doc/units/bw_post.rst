@@ -64,7 +64,7 @@ The placement works in bytes. A row is ``flen_out * esize`` bytes, and the contr
 
 The lanes take one beat per cycle from one of the two fronts. The front in turn keeps it while its beat is taken, and the turn passes to the other front after a whole beat (both 64-byte halves of a BF16 beat) or in any cycle in which the beat in turn is not taken, for example because its region is full. A front whose context cannot go on therefore stalls only its own stream, and with it only the side of ``bw_comb`` that feeds it.
 
-Beats of one context leave the fronts in the order they arrived. Each front counts its beats per context, and a beat waits while the other front holds beats of its context that arrived first. ``bw_comb`` never offers two intervals of one context at once, so the older beats of a context are all in one front when the younger ones start to arrive in the other. The byte offset of a group in memory and its first product are kept per half (``HALF`` of the beat's info), so beats of two intervals can arrive interleaved.
+Beats of one context leave the fronts in the order they arrived. Each beat is numbered per context as it is queued, and the beat at the head of a front is taken only when its number is the next one of its context. A front can therefore hold two intervals of a context with one of the other front between them. The two fronts hold at most 16 beats, so five bits number them without two queued beats sharing a number. The byte offset of a group in memory and its first product are kept per half (``HALF`` of the beat's info), so beats of two intervals can arrive interleaved.
 
 Lanes
 -----
@@ -223,6 +223,8 @@ The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator)
      - a context killed with beats in a front while a readout row of another context waits for space: its beats are dropped and it is idle within 1,500 cycles, and after it reopens none of them is placed
    * - ``test_kill_behind_stalled_group``
      - a context killed with beats queued in a front behind a group of another context that waits for space while its writes are held: idle within 1,500 cycles, its later beats accepted from a full front, and after a reopen a new layer of it on the other stream completes and none of the old beats is written
+   * - ``test_order_across_fronts``
+     - intervals of two vertices of one context in turn on both halves, queued with the writes held so that a front holds two of them: order between the fronts, and every row and the readout row written when the completion leaves
    * - ``test_kill_on_done``
      - a kill in the cycle a completion of the context leaves, whose pick saw no kill
 

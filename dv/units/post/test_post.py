@@ -8,7 +8,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from units.comb.comb_env import INFO_W, make_info, pack, put
+from units.comb.comb_env import FIELDS, INFO_W, make_info, pack, put
 from model import Descriptor, arith, regs
 from model.layer import readout_bf16, readout_int8
 
@@ -92,7 +92,7 @@ class Layer:
 
     def __init__(self, rng, ctx, flen_out, vertices, iv_size, x_out, ring_idx, act=regs.ACT_RELU,
                  readout=regs.RO_NONE, ro_first=0, ro_last=0, ro_ptr=0, fmt=regs.FMT_INT8, half=0,
-                 hidden=0, hidden_act=regs.ACT_RELU):
+                 hidden=0, hidden_act=regs.ACT_RELU, halves=None):
         self.ctx = ctx
         self.flen_out = flen_out
         self.vertices = vertices
@@ -121,9 +121,12 @@ class Layer:
                 self.readout_row = readout_int8(self.out, readout, ro_first, ro_last)
         self.hidden_intervals = deque()
         self.beats = deque()
+        # Intervals go to half, or in turn to the halves listed
         bases = list(range(0, vertices, iv_size))
         for number, base in enumerate(bases):
             end = min(base + iv_size, vertices)
+            if halves:
+                half = halves[number % len(halves)]
             if hidden:
                 info = make_info(self.first, ctx, 0, base, end, ring_idx=ring_idx,
                                  layer_last=int(number == len(bases) - 1), half=half)
@@ -252,6 +255,12 @@ class PostBench:
                 ready.append(layer)
         return ready
 
+    @staticmethod
+    def half_of(layer):
+        """Half of the layer's next beat, from its info"""
+        head = layer.beats[0]
+        return head[1] if head[0] == "hdone" else (head[0] >> FIELDS["BW_WUI_HALF"][1]) & 1
+
     def queue(self, stream):
         """Layer whose next beat goes on the stream of its half."""
         if self.offered[stream] is not None:
@@ -259,9 +268,9 @@ class PostBench:
         ready = self.ready_layers()
         # Run the first layer of each half on its own stream, as the two sides of a split array do
         if self.interleave:
-            ready = [layer for layer in ready if layer.half == stream][:1]
+            ready = [layer for layer in ready if self.half_of(layer) == stream][:1]
         else:
-            ready = [layer for layer in ready[:1] if layer.half == stream]
+            ready = [layer for layer in ready[:1] if self.half_of(layer) == stream]
         ready = [layer for layer in ready if layer.beats[0][0] != "hdone"]
         return self.rng.choice(ready) if ready else None
 
@@ -1090,4 +1099,36 @@ async def test_kill_behind_stalled_group(dut):
     assert not bench.errors, "\n".join(bench.errors[:10])
     assert sorted((ctx, ring) for _, ctx, ring in bench.dones) == [(1, 1), (2, 3)], f"completions {bench.dones}"
     assert int(dut.idle.value) == 0xFF, "post not idle after the layers"
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_order_across_fronts(dut):
+    """Beats of one context whose intervals alternate halves leave in order when a front holds two of its intervals"""
+    bench = PostBench(dut, 27)
+    await bench.start()
+    await fresh(bench, wr_ready=0.0)
+    # Eight intervals fill the record queue of region 0, so the ninth waits in front 0 and the
+    # intervals after it queue in both fronts
+    layer = Layer(bench.rng, ctx=1, flen_out=64, vertices=28, iv_size=2, x_out=0x100000, ring_idx=1, halves=[0, 1],
+                  readout=regs.RO_SUM, ro_first=0, ro_last=27, ro_ptr=0x180000, act=regs.ACT_NONE)
+    bench.layers.append(layer)
+    total = len(layer.beats)
+    idle = 0
+    while idle < 50:
+        left = len(layer.beats)
+        await bench.step()
+        idle = idle + 1 if len(layer.beats) == left else 0
+        assert bench.cycle < 20000, "watchdog: beats not queued"
+    dut._log.info("%d of %d beats queued with the writes held at cycle %d", total - len(layer.beats), total,
+                  bench.cycle)
+    bench.wr_ready = 0.7
+    while not bench.dones:
+        await bench.step()
+        assert bench.cycle < 40000, "watchdog: layer did not complete"
+    # Every row and the readout row are written when the completion leaves
+    bench.check_memory(layer)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    for _ in range(50):
+        await bench.step()
     assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
