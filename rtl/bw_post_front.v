@@ -79,23 +79,23 @@ module bw_post_front (
     wire data_valid;
     wire data_pop;
 
-    // Accept a beat of a killed context without queueing it, also while the queues are full, so a
-    // kill never waits for the beats ahead of it in this front. The ready that a kill gives is
-    // registered to keep the kill lookup off the port's ready.
-    wire in_killed = ctx_kill[s_tile_info[`BW_WUI_CTX]];
+    // Accept a beat of a killed context also while the queues are full, and drop it then, so a kill
+    // never waits for the beats ahead of it in this front. The ready that a kill gives comes a cycle
+    // after the offer, from a register, to keep the kill lookup off the port's ready and the queue
+    // write. A killed beat taken into the queues is dead there.
     reg  killed_offer_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             killed_offer_reg <= 1'b0;
         end else begin
-            killed_offer_reg <= s_tile_valid && !s_tile_ready && in_killed;
+            killed_offer_reg <= s_tile_valid && !s_tile_ready && ctx_kill[s_tile_info[`BW_WUI_CTX]];
         end
     end
 
     assign s_tile_ready = rst_n && (data_ready || killed_offer_reg);
 
-    wire in_take = s_tile_valid && s_tile_ready && !killed_offer_reg && !in_killed;
+    wire in_take = s_tile_valid && s_tile_ready && !killed_offer_reg;
 
     assign beat_enter = in_take;
 

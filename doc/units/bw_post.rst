@@ -152,7 +152,7 @@ A hidden beat takes no buffer space. After the lanes it enters an eight-entry qu
 Kill
 ----
 
-When ``ctx_kill[c]`` is high, a beat of context ``c`` offered on ``s_tile_*`` is accepted and dropped without entering the queues of its front. While the queues are full it is accepted in the cycle after it is first offered. Beats of ``c`` queued before the kill are dead. Each front counts them per context, and because they are the oldest beats of ``c`` in their front, they are recognized and dropped when they reach the lanes, also after ``c`` is reopened. They are not ordered with the other front, and they pass a readout row of another context that waits for space. Beats already in the lanes are not stored or queued. A group record of ``c`` at the head of a region is dropped, complete or not, and its space is freed. This happens also while the writer waits to send a burst of the other region, in every cycle in which that burst does not end a group. A burst whose request has been taken on ``m_wr_*``, also in the cycle of the kill, is finished with all its data beats. A pending readout row of ``c`` is abandoned. A hidden row of ``c`` is withdrawn from ``m_hw_*`` one cycle after the kill and dropped, and no ``m_hdone_valid`` follows for it. The write count of ``c`` is held at zero and its pending completion is cleared. ``idle[c]`` is high when no live beat of ``c`` is in the fronts or the lanes, no group record or hidden row of ``c`` is held, no burst of ``c`` is being sent, its count is zero and no completion is pending.
+When ``ctx_kill[c]`` is high, a beat of context ``c`` offered on ``s_tile_*`` is accepted also while the queues of its front are full, in the cycle after it is first offered, and it is then dropped without entering them. Beats of ``c`` queued before or during the kill are dead. Each front counts them per context, and because they are the oldest beats of ``c`` in their front, they are recognized and dropped when they reach the lanes, also after ``c`` is reopened. They are not ordered with the other front, and they pass a readout row of another context that waits for space. Beats already in the lanes are not stored or queued. A group record of ``c`` at the head of a region is dropped, complete or not, and its space is freed. This happens also while the writer waits to send a burst of the other region, in every cycle in which that burst does not end a group. A burst whose request has been taken on ``m_wr_*``, also in the cycle of the kill, is finished with all its data beats. A pending readout row of ``c`` is abandoned. A hidden row of ``c`` is withdrawn from ``m_hw_*`` one cycle after the kill and dropped, and no ``m_hdone_valid`` follows for it. The write count of ``c`` is held at zero and its pending completion is cleared. ``idle[c]`` is high when no live beat of ``c`` is in the fronts or the lanes, no group record or hidden row of ``c`` is held, no burst of ``c`` is being sent, its count is zero and no completion is pending.
 
 Sizes
 -----
@@ -182,7 +182,7 @@ At the reduced sizes ``make pnr UNIT=bw_post PNR_LAYOUT=0`` synthesizes the unit
 Verification
 ------------
 
-The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator) drives ``bw_post`` with beats in the order ``bw_comb`` sends them, random valid gaps, random backpressure on both write channels and on ``m_hw_*``, and write responses with random latency on both ports. Expected values come from the rounding and binary32 functions of the reference model (``dv/model/arith.py``) and its readout functions, never from the design. The bench keeps a byte map of memory and fails on a byte written twice, a byte outside the layer's rows, a missing or wrong byte, a strobed byte with unknown data, a burst crossing 1 KB and a completion before the layer's writes are acknowledged. Hidden rows are compared element by element with the expected interval when its ``m_hdone_valid`` arrives. The bound checker ``dv/checkers/bw_post_checker.sv`` checks the handshakes (including ``m_hw_*``), that the live beats of each context leave the two fronts in the order they were queued and no beat of a killed context is queued, outputs in reset, burst shape and ``m_wd_last``, completion only after acknowledgement, the region bounds and that a group leaves the buffer only when whole.
+The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator) drives ``bw_post`` with beats in the order ``bw_comb`` sends them, random valid gaps, random backpressure on both write channels and on ``m_hw_*``, and write responses with random latency on both ports. Expected values come from the rounding and binary32 functions of the reference model (``dv/model/arith.py``) and its readout functions, never from the design. The bench keeps a byte map of memory and fails on a byte written twice, a byte outside the layer's rows, a missing or wrong byte, a strobed byte with unknown data, a burst crossing 1 KB and a completion before the layer's writes are acknowledged. Hidden rows are compared element by element with the expected interval when its ``m_hdone_valid`` arrives. The bound checker ``dv/checkers/bw_post_checker.sv`` checks the handshakes (including ``m_hw_*``), that the live beats of each context leave the two fronts in the order they were queued, outputs in reset, burst shape and ``m_wd_last``, completion only after acknowledgement, the region bounds and that a group leaves the buffer only when whole.
 
 .. list-table::
    :header-rows: 1

@@ -169,8 +169,8 @@ module bw_post_checker (
   end
 
   // Live beats of one context leave the two fronts in the order they were queued from the two
-  // streams. A beat queued before a kill of its context is dead and may leave in any order. Each
-  // entry is its stream, plus 2 once dead.
+  // streams. A beat queued before or during a kill of its context is dead and may leave in any
+  // order. Each entry is its stream, plus 2 once dead.
   int unsigned arrivals [8][$];
   logic [2:0] in_ctx [2];
   logic [2:0] out_ctx [2];
@@ -220,11 +220,7 @@ module bw_post_checker (
       end
       for (int stream = 0; stream < 2; stream++) begin
         if (front_in[stream]) begin
-          if (ctx_kill[in_ctx[stream]]) begin
-            failures++;
-            $error("bw_post: beat of killed context %0d queued in front %0d", in_ctx[stream], stream);
-          end
-          arrivals[in_ctx[stream]].push_back(stream);
+          arrivals[in_ctx[stream]].push_back(stream + (ctx_kill[in_ctx[stream]] ? 2 : 0));
         end
       end
     end
