@@ -64,7 +64,7 @@ The placement works in bytes. A row is ``flen_out * esize`` bytes, and the contr
 
 The lanes take one beat per cycle from one of the two fronts. The front in turn keeps it while its beat is taken, and the turn passes to the other front after a whole beat (both 64-byte halves of a BF16 beat) or in any cycle in which the beat in turn is not taken, for example because its region is full. A front whose context cannot go on therefore stalls only its own stream, and with it only the side of ``bw_comb`` that feeds it.
 
-Beats of one context leave the fronts in the order they arrived. Each front counts its beats per context, and a beat waits while the other front holds beats of its context that arrived first. ``bw_comb`` never offers two intervals of one context at once, so the older beats of a context are all in one front when the younger ones start to arrive in the other. The byte offset of a group in memory and its first product are kept per half (``HALF`` of the beat's info), so beats of two intervals can arrive interleaved.
+Beats of one context leave the fronts in the order they arrived. Each beat is numbered per context as it is queued, and the beat at the head of a front is taken only when its number is the next one of its context. A front can therefore hold two intervals of a context with one of the other front between them. The two fronts hold at most 16 beats, so five bits number them without two queued beats sharing a number. The byte offset of a group in memory and its first product are kept per half (``HALF`` of the beat's info), so beats of two intervals can arrive interleaved.
 
 Lanes
 -----
@@ -152,7 +152,7 @@ A hidden beat takes no buffer space. After the lanes it enters an eight-entry qu
 Kill
 ----
 
-When ``ctx_kill[c]`` is high, beats of context ``c`` are accepted and dropped on ``s_tile_*``, and beats already in the lanes are not stored or queued. A group record of ``c`` at the head of a region is dropped, complete or not, and its space is freed. A burst whose request has been taken on ``m_wr_*``, also in the cycle of the kill, is finished with all its data beats. A pending readout row of ``c`` is abandoned. A hidden row of ``c`` is withdrawn from ``m_hw_*`` one cycle after the kill and dropped, and no ``m_hdone_valid`` follows for it. The write count of ``c`` is held at zero and its pending completion is cleared. ``idle[c]`` is high when no beat of ``c`` is in the lanes, no group record or hidden row of ``c`` is held, no burst of ``c`` is being sent, its count is zero and no completion is pending.
+When ``ctx_kill[c]`` is high, a beat of context ``c`` offered on ``s_tile_*`` is accepted also while the queues of its front are full, in the cycle after it is first offered, and it is then dropped without entering them. Beats of ``c`` queued before or during the kill are dead. Each front counts them per context, and because they are the oldest beats of ``c`` in their front, they are recognized and dropped when they reach the lanes, also after ``c`` is reopened. They are not ordered with the other front, and they pass a readout row of another context that waits for space. Beats already in the lanes are not stored or queued. A group record of ``c`` at the head of a region is dropped, complete or not, and its space is freed. This happens also while the writer waits to send a burst of the other region, in every cycle in which that burst does not end a group. A burst whose request has been taken on ``m_wr_*``, also in the cycle of the kill, is finished with all its data beats. A pending readout row of ``c`` is abandoned. A hidden row of ``c`` is withdrawn from ``m_hw_*`` one cycle after the kill and dropped, and no ``m_hdone_valid`` follows for it. The write count of ``c`` is held at zero and its pending completion is cleared. ``idle[c]`` is high when no live beat of ``c`` is in the fronts or the lanes, no group record or hidden row of ``c`` is held, no burst of ``c`` is being sent, its count is zero and no completion is pending.
 
 Sizes
 -----
@@ -182,7 +182,7 @@ At the reduced sizes ``make pnr UNIT=bw_post PNR_LAYOUT=0`` synthesizes the unit
 Verification
 ------------
 
-The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator) drives ``bw_post`` with beats in the order ``bw_comb`` sends them, random valid gaps, random backpressure on both write channels and on ``m_hw_*``, and write responses with random latency on both ports. Expected values come from the rounding and binary32 functions of the reference model (``dv/model/arith.py``) and its readout functions, never from the design. The bench keeps a byte map of memory and fails on a byte written twice, a byte outside the layer's rows, a missing or wrong byte, a strobed byte with unknown data, a burst crossing 1 KB and a completion before the layer's writes are acknowledged. Hidden rows are compared element by element with the expected interval when its ``m_hdone_valid`` arrives. The bound checker ``dv/checkers/bw_post_checker.sv`` checks the handshakes (including ``m_hw_*``), that the beats of each context leave the two fronts in their order of arrival, outputs in reset, burst shape and ``m_wd_last``, completion only after acknowledgement, the region bounds and that a group leaves the buffer only when whole.
+The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator) drives ``bw_post`` with beats in the order ``bw_comb`` sends them, random valid gaps, random backpressure on both write channels and on ``m_hw_*``, and write responses with random latency on both ports. Expected values come from the rounding and binary32 functions of the reference model (``dv/model/arith.py``) and its readout functions, never from the design. The bench keeps a byte map of memory and fails on a byte written twice, a byte outside the layer's rows, a missing or wrong byte, a strobed byte with unknown data, a burst crossing 1 KB and a completion before the layer's writes are acknowledged. Hidden rows are compared element by element with the expected interval when its ``m_hdone_valid`` arrives. The bound checker ``dv/checkers/bw_post_checker.sv`` checks the handshakes (including ``m_hw_*``), that the live beats of each context leave the two fronts in the order they were queued, outputs in reset, burst shape and ``m_wd_last``, completion only after acknowledgement, the region bounds and that a group leaves the buffer only when whole.
 
 .. list-table::
    :header-rows: 1
@@ -217,6 +217,18 @@ The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator)
      - one context in write debt with responses 200 to 400 cycles late: the other context completes while no burst of the held context is issued, in sequence and interleaved, then the held context completes
    * - ``test_kill_features``
      - kills during hidden writes with ``m_hw_ready`` mostly low, during interleaved intervals, of a context held in debt, and during a BF16 readout layer: the other context exact, no write of the killed context after the kill, idle within 1,500 cycles
+   * - ``test_idle_slot_reuse``
+     - a group slot reused by another context: every context without work stays idle in every cycle
+   * - ``test_kill_behind_held_burst``
+     - a context killed with a finished group while the writer waits on another context's request (``m_wr_ready`` low) or data (``m_wd_ready`` low): idle within 1,500 cycles during the hold, no burst or completion of it
+   * - ``test_kill_behind_readout``
+     - a context killed with beats in a front while a readout row of another context waits for space: its beats are dropped and it is idle within 1,500 cycles, and after it reopens none of them is placed
+   * - ``test_kill_behind_stalled_group``
+     - a context killed with beats queued in a front behind a group of another context that waits for space while its writes are held: idle within 1,500 cycles, its later beats accepted from a full front, and after a reopen a new layer of it on the other stream completes and none of the old beats is written
+   * - ``test_order_across_fronts``
+     - intervals of two vertices of one context in turn on both halves, queued with the writes held so that a front holds two of them: order between the fronts, and every row and the readout row written when the completion leaves
+   * - ``test_kill_on_done``
+     - a kill in the cycle a completion of the context leaves, whose pick saw no kill
 
 The bench ``post_unit_reduced`` runs the same tests on the reduced sizes (``BW_SIZE_REDUCED``, groups of 16 vertices given by ``+rows=16``).
 
@@ -227,6 +239,7 @@ Limits and weaknesses
 
 * Each tile stream is shared by the intervals of its half. When a held context's own region is full, its next group waits in the third input stage of its front and the later beats of that stream wait too, but the other stream goes on.
 * While one front's beat waits, the turn passes to the other front every cycle, so the lanes take at most one beat every two cycles from a front that shares them with a waiting one.
+* Dead beats stay in their front until the beats ahead of them leave, and they take queue space from the beats behind them until then.
 * A group over 512 beats waits until both regions are empty. The other stream goes on meanwhile, so a group of it that waits for its later beats completes and drains, but the other context can take a region again with its next group, and the large group may wait until the other context's interval ends. No test covers this case.
 * A burst is offered only while its context is out of debt, but ``bw_marb`` may still hold an offered burst when a completion record of the same context pushes the bucket below its floor. The writer then waits for the bucket to refill.
 * The readout rows keep the fold order only when the beats of one context arrive in ascending vertex order. The order rule between the fronts keeps it, as long as ``bw_comb`` never offers two intervals of one context at once.

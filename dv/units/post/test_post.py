@@ -8,7 +8,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from units.comb.comb_env import INFO_W, make_info, pack, put
+from units.comb.comb_env import FIELDS, INFO_W, make_info, pack, put
 from model import Descriptor, arith, regs
 from model.layer import readout_bf16, readout_int8
 
@@ -92,7 +92,7 @@ class Layer:
 
     def __init__(self, rng, ctx, flen_out, vertices, iv_size, x_out, ring_idx, act=regs.ACT_RELU,
                  readout=regs.RO_NONE, ro_first=0, ro_last=0, ro_ptr=0, fmt=regs.FMT_INT8, half=0,
-                 hidden=0, hidden_act=regs.ACT_RELU):
+                 hidden=0, hidden_act=regs.ACT_RELU, halves=None):
         self.ctx = ctx
         self.flen_out = flen_out
         self.vertices = vertices
@@ -121,9 +121,12 @@ class Layer:
                 self.readout_row = readout_int8(self.out, readout, ro_first, ro_last)
         self.hidden_intervals = deque()
         self.beats = deque()
+        # Intervals go to half, or in turn to the halves listed
         bases = list(range(0, vertices, iv_size))
         for number, base in enumerate(bases):
             end = min(base + iv_size, vertices)
+            if halves:
+                half = halves[number % len(halves)]
             if hidden:
                 info = make_info(self.first, ctx, 0, base, end, ring_idx=ring_idx,
                                  layer_last=int(number == len(bases) - 1), half=half)
@@ -252,6 +255,12 @@ class PostBench:
                 ready.append(layer)
         return ready
 
+    @staticmethod
+    def half_of(layer):
+        """Half of the layer's next beat, from its info"""
+        head = layer.beats[0]
+        return head[1] if head[0] == "hdone" else (head[0] >> FIELDS["BW_WUI_HALF"][1]) & 1
+
     def queue(self, stream):
         """Layer whose next beat goes on the stream of its half."""
         if self.offered[stream] is not None:
@@ -259,9 +268,9 @@ class PostBench:
         ready = self.ready_layers()
         # Run the first layer of each half on its own stream, as the two sides of a split array do
         if self.interleave:
-            ready = [layer for layer in ready if layer.half == stream][:1]
+            ready = [layer for layer in ready if self.half_of(layer) == stream][:1]
         else:
-            ready = [layer for layer in ready[:1] if layer.half == stream]
+            ready = [layer for layer in ready[:1] if self.half_of(layer) == stream]
         ready = [layer for layer in ready if layer.beats[0][0] != "hdone"]
         return self.rng.choice(ready) if ready else None
 
@@ -880,3 +889,256 @@ async def test_kill_features(dut):
                               dict(ctx=0, flen_out=90, vertices=50, iv_size=50, x_out=0x80000, ring_idx=2,
                                    fmt=regs.FMT_BF16, readout=regs.RO_MEAN, ro_first=1, ro_last=48, ro_ptr=0x8F000)],
                     victim=7, after=400)
+
+
+@cocotb.test()
+async def test_idle_slot_reuse(dut):
+    """A group slot taken by one context never shows its previous owner or a stale owner busy"""
+    bench = PostBench(dut, 22)
+    await bench.start()
+    # Eight groups fill the record queue of region 0 once, so the next group there reuses slot 0
+    first = Layer(bench.rng, ctx=1, flen_out=16, vertices=8 * ROWS, iv_size=8 * ROWS, x_out=0x10000, ring_idx=1)
+    bench.layers.append(first)
+    busy = []
+    while not bench.dones:
+        await bench.step()
+        idle = int(dut.idle.value)
+        if (idle | 0x02) != 0xFF:
+            busy.append((bench.cycle, idle))
+        assert bench.cycle < 20000, "watchdog: first layer did not complete"
+    dut._log.info("ctx 1 completed at cycle %d", bench.cycle)
+    for _ in range(20):
+        await bench.step()
+    second = Layer(bench.rng, ctx=2, flen_out=16, vertices=3 * ROWS, iv_size=3 * ROWS, x_out=0x20000, ring_idx=2)
+    bench.layers.append(second)
+    while len(bench.dones) < 2:
+        await bench.step()
+        idle = int(dut.idle.value)
+        if (idle | 0x04) != 0xFF:
+            busy.append((bench.cycle, idle))
+        assert bench.cycle < 40000, "watchdog: second layer did not complete"
+    for _ in range(20):
+        await bench.step()
+    bench.check_memory(first)
+    bench.check_memory(second)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    dut._log.info("%d cycles with a context busy that had no work", len(busy))
+    assert not busy, "contexts without work shown busy at (cycle, idle) " + \
+        ", ".join(f"({cycle}, {idle:#04x})" for cycle, idle in busy[:6])
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
+
+
+async def kill_while_held(dut, bench, hold_data):
+    """Kill a context whose finished group waits while the writer is held on another context's burst"""
+    await fresh(bench, interleave=True)
+    if hold_data:
+        bench.wd_ready = 0.0
+    else:
+        bench.wr_ready = 0.0
+    held = Layer(bench.rng, ctx=1, flen_out=64, vertices=2 * ROWS, iv_size=2 * ROWS, x_out=0x10000, ring_idx=1,
+                 half=0)
+    victim = Layer(bench.rng, ctx=2, flen_out=64, vertices=ROWS, iv_size=ROWS, x_out=0x20000, ring_idx=2, half=1)
+    bench.layers.append(held)
+    buffer = dut.u_buffer
+    while held.beats or int(buffer.flush_state_reg.value) == 0:
+        await bench.step()
+        assert bench.cycle < 20000, "watchdog: first group of ctx 1 not started"
+    bench.layers.append(victim)
+    while victim.beats or int(buffer.head_ready.value) & 0x2 == 0:
+        await bench.step()
+        assert bench.cycle < 20000, "watchdog: group of ctx 2 not finished"
+    region = int(buffer.flush_region_reg.value)
+    assert region == 0 and int(buffer.m_wr_ctx.value) == 1, "writer not held on ctx 1's group in region 0"
+    kill_cycle = bench.cycle
+    dut._log.info("killing ctx 2 at cycle %d with the writer held in state %s", kill_cycle,
+                  buffer.flush_state_reg.value)
+    bench.kill = 1 << 2
+    idle_cycle = None
+    while bench.cycle < kill_cycle + 2000:
+        await bench.step()
+        if idle_cycle is None and (int(dut.idle.value) >> 2) & 1 and bench.cycle > kill_cycle + 2:
+            idle_cycle = bench.cycle
+    assert idle_cycle is not None, "ctx 2 not idle 2,000 cycles after its kill while the writer was held"
+    dut._log.info("ctx 2 idle %d cycles after the kill, writer still held", idle_cycle - kill_cycle)
+    bench.wr_ready = 0.7
+    bench.wd_ready = 0.7
+    while not bench.dones:
+        await bench.step()
+        assert bench.cycle - kill_cycle < 10000, "watchdog: ctx 1 did not complete after the hold"
+    for _ in range(50):
+        await bench.step()
+    bench.check_memory(held)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert not [cycle for cycle, ctx in bench.requests if ctx == 2], "bursts of ctx 2 requested"
+    assert [ctx for _, ctx, _ in bench.dones] == [1], f"completions {bench.dones}"
+    assert idle_cycle - kill_cycle <= 1500, f"ctx 2 idle only {idle_cycle - kill_cycle} cycles after its kill"
+
+
+@cocotb.test()
+async def test_kill_behind_held_burst(dut):
+    """A killed context's group is dropped while the writer waits on another context's request or data"""
+    bench = PostBench(dut, 23)
+    await bench.start()
+    await kill_while_held(dut, bench, hold_data=False)
+    await kill_while_held(dut, bench, hold_data=True)
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
+
+
+async def kill_queued(dut, bench, victim, stream):
+    """Kill the victim's context, wait until its beats are taken and it is idle, and reopen it"""
+    kill_cycle = bench.cycle
+    bench.kill = 1 << victim.ctx
+    while victim.beats or bench.offered[stream] is victim or not (int(dut.idle.value) >> victim.ctx) & 1:
+        await bench.step()
+        assert bench.cycle - kill_cycle <= 1500, \
+            f"ctx {victim.ctx} not idle 1,500 cycles after its kill, {len(victim.beats)} beats not taken"
+    dut._log.info("ctx %d drained and idle %d cycles after the kill", victim.ctx, bench.cycle - kill_cycle)
+    bench.layers.remove(victim)
+    bench.kill = 0
+
+
+async def release_writes(dut, bench, count, ctx):
+    """Let the held writes go until count layers are done; return the cycles a live beat of ctx was placed"""
+    bench.wr_ready = 0.7
+    start = bench.cycle
+    kept = []
+    while len(bench.dones) < count:
+        await bench.step()
+        if int(dut.beat_take.value) and not int(dut.beat_killed.value) and int(dut.beat_ctx.value) == ctx:
+            kept.append(bench.cycle)
+        assert bench.cycle - start < 20000, f"watchdog: {len(bench.dones)} of {count} layers done after the hold"
+    for _ in range(100):
+        await bench.step()
+    return kept
+
+
+@cocotb.test()
+async def test_kill_behind_readout(dut):
+    """Beats of a killed context leave the fronts while a readout row waits for space, and a reopen sees none"""
+    bench = PostBench(dut, 24)
+    await bench.start()
+    await fresh(bench, interleave=True, wr_ready=0.0)
+    # 32 rows of 1,024 bytes fill region 0, and the layer of ctx 3 holds region 1
+    reader = Layer(bench.rng, ctx=1, flen_out=1024, vertices=32, iv_size=32, x_out=0x100000, ring_idx=1, half=0,
+                   readout=regs.RO_SUM, ro_first=0, ro_last=31, ro_ptr=0x180000, act=regs.ACT_NONE)
+    holder = Layer(bench.rng, ctx=3, flen_out=64, vertices=ROWS, iv_size=ROWS, x_out=0x200000, ring_idx=3, half=1)
+    victim = Layer(bench.rng, ctx=2, flen_out=64, vertices=2 * ROWS, iv_size=2 * ROWS, x_out=0x300000, ring_idx=2,
+                   half=1)
+    bench.layers.extend([reader, holder, victim])
+    total = len(victim.beats)
+    while int(dut.em_state_reg.value) != 2 or len(victim.beats) == total:
+        await bench.step()
+        assert bench.cycle < 20000, "watchdog: readout row of ctx 1 not waiting for space"
+    dut._log.info("killing ctx 2 at cycle %d, %d of its %d beats sent, readout row of ctx 1 waiting", bench.cycle,
+                  total - len(victim.beats), total)
+    await kill_queued(dut, bench, victim, 1)
+    # No beat of the reopened context may be placed once the writes go
+    kept = await release_writes(dut, bench, 2, 2)
+    assert not kept, f"beats of ctx 2 from before its kill placed after the reopen at cycles {kept[:4]}"
+    bench.check_memory(reader)
+    bench.check_memory(holder)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert not [cycle for cycle, ctx in bench.requests if ctx == 2], "bursts of ctx 2 after its reopen"
+    assert sorted(ctx for _, ctx, _ in bench.dones) == [1, 3], f"completions {bench.dones}"
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_kill_on_done(dut):
+    """A kill in the cycle a completion leaves: the completion was picked before the kill"""
+    bench = PostBench(dut, 25)
+    await bench.start()
+    hits = 0
+    for trial in range(3):
+        await fresh(bench)
+        layer = Layer(bench.rng, ctx=4, flen_out=48, vertices=ROWS + 3, iv_size=ROWS + 3, x_out=0x10000 * (trial + 1),
+                      ring_idx=trial)
+        bench.layers.append(layer)
+        picked = False
+        while not bench.dones:
+            await bench.step()
+            assert bench.cycle < 20000 * (trial + 1), "watchdog: layer did not complete"
+            if picked:
+                continue
+            picked = bool(int(dut.u_buffer.u_done.done_any.value))
+            if picked:
+                # Applied in the next cycle, together with the completion of this pick
+                bench.kill = 1 << 4
+        cycle, ctx, _ = bench.dones[0]
+        assert ctx == 4 and cycle == bench.cycle and bench.kill, "completion did not meet the kill"
+        hits += 1
+        for _ in range(10):
+            await bench.step()
+        assert int(dut.idle.value) == 0xFF, "post not idle after the killed completion"
+    dut._log.info("%d completions left in the cycle of their context's kill", hits)
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_kill_behind_stalled_group(dut):
+    """A killed context's beats queued behind another context's group that waits for space do not hold it busy"""
+    bench = PostBench(dut, 26)
+    await bench.start()
+    await fresh(bench, interleave=True, wr_ready=0.0)
+    # Eight groups fill the record queue of region 0, so the ninth waits in the front with no write leaving
+    stalled = Layer(bench.rng, ctx=1, flen_out=64, vertices=8 * ROWS + 2, iv_size=8 * ROWS + 2, x_out=0x100000,
+                    ring_idx=1, half=0)
+    victim = Layer(bench.rng, ctx=2, flen_out=64, vertices=ROWS, iv_size=ROWS, x_out=0x200000, ring_idx=2, half=0)
+    bench.layers.extend([stalled, victim])
+    total = len(victim.beats)
+    while stalled.beats or len(victim.beats) > total - 2:
+        await bench.step()
+        assert bench.cycle < 20000, "watchdog: beats of ctx 2 not queued behind ctx 1"
+    for _ in range(20):
+        await bench.step()
+    assert int(dut.alloc_block.value) or int(dut.beat_ctx.value) != 1, "group of ctx 1 not waiting for space"
+    dut._log.info("killing ctx 2 at cycle %d, %d of its %d beats sent", bench.cycle, total - len(victim.beats), total)
+    await kill_queued(dut, bench, victim, 0)
+    # Give the reopened context a layer on the other stream while the writes are still held
+    for _ in range(10):
+        await bench.step()
+    reopened = Layer(bench.rng, ctx=2, flen_out=64, vertices=ROWS, iv_size=ROWS, x_out=0x300000, ring_idx=3, half=1)
+    bench.layers.append(reopened)
+    start = bench.cycle
+    while reopened.beats:
+        await bench.step()
+        assert bench.cycle - start < 2000, "reopened ctx 2 waits for its dead beats"
+    await release_writes(dut, bench, 2, 2)
+    bench.check_memory(stalled)
+    bench.check_memory(reopened)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert sorted((ctx, ring) for _, ctx, ring in bench.dones) == [(1, 1), (2, 3)], f"completions {bench.dones}"
+    assert int(dut.idle.value) == 0xFF, "post not idle after the layers"
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_order_across_fronts(dut):
+    """Beats of one context whose intervals alternate halves leave in order when a front holds two of its intervals"""
+    bench = PostBench(dut, 27)
+    await bench.start()
+    await fresh(bench, wr_ready=0.0)
+    # Eight intervals fill the record queue of region 0, so the ninth waits in front 0 and the
+    # intervals after it queue in both fronts
+    layer = Layer(bench.rng, ctx=1, flen_out=64, vertices=28, iv_size=2, x_out=0x100000, ring_idx=1, halves=[0, 1],
+                  readout=regs.RO_SUM, ro_first=0, ro_last=27, ro_ptr=0x180000, act=regs.ACT_NONE)
+    bench.layers.append(layer)
+    total = len(layer.beats)
+    idle = 0
+    while idle < 50:
+        left = len(layer.beats)
+        await bench.step()
+        idle = idle + 1 if len(layer.beats) == left else 0
+        assert bench.cycle < 20000, "watchdog: beats not queued"
+    dut._log.info("%d of %d beats queued with the writes held at cycle %d", total - len(layer.beats), total,
+                  bench.cycle)
+    bench.wr_ready = 0.7
+    while not bench.dones:
+        await bench.step()
+        assert bench.cycle < 40000, "watchdog: layer did not complete"
+    # Every row and the readout row are written when the completion leaves
+    bench.check_memory(layer)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    for _ in range(50):
+        await bench.step()
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
