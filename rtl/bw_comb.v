@@ -97,6 +97,7 @@ module bw_comb (
 
     integer index;
     genvar  side;
+    genvar  entry;
 
     // Error responses fault the context in bw_rob, and the kill that follows cancels the load
     /* verilator lint_off UNUSEDSIGNAL */
@@ -144,10 +145,10 @@ module bw_comb (
     wire [1:0]                  engaged;
     wire [1:0]                  cur_split;
     wire [`BW_CTX_W-1:0]        cur_ctx [0:1];
-    wire [2:0]                  cur_seq [0:1];
+    wire [1:0]                  cur_entry;
+    wire [1:0]                  fill_entry;
     wire [1:0]                  ent_open [0:1];
     wire [2*`BW_CTX_W-1:0]      ent_ctx [0:1];
-    wire [5:0]                  ent_seq [0:1];
     wire [1:0]                  grant_joined;
     wire [1:0]                  grant_split;
     wire [1:0]                  gap_ok;
@@ -177,17 +178,6 @@ module bw_comb (
     // Route each interval to the side of its half
     assign s_iv_ready = rst_n && side_iv_ready[s_iv_half];
 
-    // Number intervals in arrival order across both sides
-    reg  [2:0] fill_seq_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            fill_seq_reg <= 3'd0;
-        end else begin
-            fill_seq_reg <= fill_seq_reg + {2'd0, side_fill[0]} + {2'd0, side_fill[1]};
-        end
-    end
-
     // Weight buffer outputs and the bias and weight reads of each side
     wire [1:0]              tag_valid;
     wire [2*`BW_CTX_W-1:0]  tag_ctx;
@@ -209,7 +199,7 @@ module bw_comb (
                 .s_iv_half        (s_iv_half),
                 .s_iv_info        (s_iv_info),
                 .iv_fill          (side_fill[side]),
-                .iv_fill_seq      (fill_seq_reg + ((side == 1) ? {2'd0, side_fill[0]} : 3'd0)),
+                .fill_entry       (fill_entry[side]),
                 .m_cr_valid       (m_cr_valid[side]),
                 .m_cr_ready       (m_cr_ready[side]),
                 .m_cr_half        (m_cr_half[side]),
@@ -266,10 +256,9 @@ module bw_comb (
                 .engaged          (engaged[side]),
                 .cur_split        (cur_split[side]),
                 .cur_ctx          (cur_ctx[side]),
-                .cur_seq          (cur_seq[side]),
+                .cur_entry        (cur_entry[side]),
                 .ent_open         (ent_open[side]),
                 .ent_ctx          (ent_ctx[side]),
-                .ent_seq          (ent_seq[side]),
                 .grant_joined     (grant_joined[side]),
                 .grant_split      (grant_split[side]),
                 .gap_ok           (gap_ok[side]),
@@ -393,25 +382,42 @@ module bw_comb (
     wire       quiet = (quiet_reg >= QUIET);
     wire [1:0] blocked;
 
-    // An interval waits while the other side has an older unfinished interval of its context
-    function older;
-        input [2:0] first;
-        input [2:0] second;
-        reg   [2:0] distance;
-        begin
-            distance = second - first;
-            older    = (distance != 3'd0) && !distance[2];
-        end
-    endfunction
+    // Keep the arrival order of the four table entries as one bit per entry of the other side, set when an
+    // entry arrives while that one is unfinished and cleared when it finishes. A count of arrivals would
+    // wrap while an interval waits on one side and others pass on the other.
+    wire [1:0] earlier [0:1][0:1];
 
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_arrival
+            for (entry = 0; entry < 2; entry = entry + 1) begin : g_entry
+                reg  [1:0] earlier_reg;
+                wire [1:0] same_fill = (side == 1 && side_fill[0]) ? (2'b01 << fill_entry[0]) : 2'b00;
+
+                // Take the other side's unfinished entries on arrival, the one filled in the same cycle on
+                // side 0 included
+                always @(posedge clk) begin
+                    if (!rst_n) begin
+                        earlier_reg <= 2'b00;
+                    end else if (side_fill[side] && (fill_entry[side] == entry)) begin
+                        earlier_reg <= ent_open[1-side] | same_fill;
+                    end else begin
+                        earlier_reg <= earlier_reg & ent_open[1-side];
+                    end
+                end
+
+                assign earlier[side][entry] = earlier_reg & ent_open[1-side];
+            end
+        end
+    endgenerate
+
+    // An interval waits while the other side holds an earlier unfinished interval of its context
     generate
         for (side = 0; side < 2; side = side + 1) begin : g_order
             wire [1:0] same;
+            wire [1:0] first = earlier[side][cur_entry[side]];
 
-            assign same[0] = ent_open[1-side][0] && (ent_ctx[1-side][`BW_CTX_W-1:0] == cur_ctx[side]) &&
-                             older(ent_seq[1-side][2:0], cur_seq[side]);
-            assign same[1] = ent_open[1-side][1] && (ent_ctx[1-side][2*`BW_CTX_W-1:`BW_CTX_W] == cur_ctx[side]) &&
-                             older(ent_seq[1-side][5:3], cur_seq[side]);
+            assign same[0] = first[0] && (ent_ctx[1-side][`BW_CTX_W-1:0] == cur_ctx[side]);
+            assign same[1] = first[1] && (ent_ctx[1-side][2*`BW_CTX_W-1:`BW_CTX_W] == cur_ctx[side]);
             assign blocked[side] = |same;
 
             // Beats of an older interval of the context leave the other stream first
@@ -419,11 +425,13 @@ module bw_comb (
         end
     endgenerate
 
-    // Split while both sides run work of different contexts, else join under the older ready side
+    // Split while both sides run work of different contexts, else join under the ready side whose interval
+    // arrived first
     wire [1:0] runnable  = engaged & ~blocked;
     wire       split_fit = &runnable;
     wire [1:0] ready_joined = tile_want & ~blocked & room_joined;
-    wire       pick_joined  = (ready_joined == 2'b11) ? older(cur_seq[1], cur_seq[0]) : ready_joined[1];
+    wire       side_1_first = earlier[0][cur_entry[0]][cur_entry[1]];
+    wire       pick_joined  = (ready_joined == 2'b11) ? side_1_first : ready_joined[1];
     wire       no_tile      = !(|in_tile);
 
     // A tile starts only on pairs set to its format

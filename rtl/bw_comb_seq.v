@@ -22,7 +22,6 @@ module bw_comb_seq (
     input  wire [`BW_FLEN_W-1:0]                  entry_flen_in,
     input  wire [`BW_FLEN_W-1:0]                  entry_vertices,
     input  wire                                   entry_killed,
-    input  wire [2:0]                             entry_seq,
 
     // Activation slots of the input stage
     input  wire [1:0]                             slot_ready,
@@ -52,7 +51,6 @@ module bw_comb_seq (
     output wire                                   engaged,
     output wire                                   cur_split,
     output wire [`BW_CTX_W-1:0]                   cur_ctx,
-    output wire [2:0]                             cur_seq,
     input  wire                                   grant_joined,
     input  wire                                   grant_split,
     input  wire                                   gap_ok,
@@ -181,7 +179,6 @@ module bw_comb_seq (
     assign engaged     = (comp_state_reg == COMP_RUN) && !comp_killed;
     assign cur_split   = comp_split;
     assign cur_ctx     = comp_info[`BW_WUI_CTX];
-    assign cur_seq     = entry_seq;
 
     // BF16 operands enter every fourth cycle, and the second weight word is read in the cycle after the issue
     wire comp_room  = gap_ok && out_tile_room && !behind;

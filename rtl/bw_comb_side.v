@@ -14,7 +14,7 @@ module bw_comb_side (
     input  wire                                   s_iv_half,
     input  wire [`BW_WUI_W-1:0]                   s_iv_info,
     output wire                                   iv_fill,
-    input  wire [2:0]                             iv_fill_seq,
+    output wire                                   fill_entry,
 
     // Row reads from bw_pipe
     output wire                                   m_cr_valid,
@@ -83,10 +83,9 @@ module bw_comb_side (
     output wire                                   engaged,
     output wire                                   cur_split,
     output wire [`BW_CTX_W-1:0]                   cur_ctx,
-    output wire [2:0]                             cur_seq,
+    output wire                                   cur_entry,
     output wire [1:0]                             ent_open,
     output wire [2*`BW_CTX_W-1:0]                 ent_ctx,
-    output wire [2*3-1:0]                         ent_seq,
     input  wire                                   grant_joined,
     input  wire                                   grant_split,
     input  wire                                   gap_ok,
@@ -134,7 +133,6 @@ module bw_comb_side (
     reg  [1:0]           iv_drop_reg;
     reg  [1:0]           iv_empty_reg;
     reg  [1:0]           iv_pass_reg;
-    reg  [2:0]           iv_seq_reg [0:1];
     reg  [1:0]           in_ptr_reg;
     wire [1:0]           comp_ptr;
     wire [1:0]           iv_released;
@@ -206,7 +204,6 @@ module bw_comb_side (
             end
         end
         if (iv_fill) begin
-            iv_seq_reg[in_ptr_reg[0]]       <= iv_fill_seq;
             iv_info_reg[in_ptr_reg[0]]      <= fill_info;
             iv_pipe_half_reg[in_ptr_reg[0]] <= chain_enter ? chain_half : s_iv_half;
             iv_pass_reg[in_ptr_reg[0]]      <= chain_enter;
@@ -413,7 +410,6 @@ module bw_comb_side (
         .entry_flen_in  (iv_flen_in[comp_entry]),
         .entry_vertices (iv_vertices[comp_entry]),
         .entry_killed   (iv_drop_reg[comp_entry]),
-        .entry_seq      (iv_seq_reg[comp_entry]),
         .slot_ready     (slot_ready),
         .slot_use_ptr   (slot_use_ptr),
         .act_re         (act_re),
@@ -437,7 +433,6 @@ module bw_comb_side (
         .engaged        (engaged),
         .cur_split      (cur_split),
         .cur_ctx        (cur_ctx),
-        .cur_seq        (cur_seq),
         .grant_joined   (grant_joined),
         .grant_split    (grant_split),
         .gap_ok         (gap_ok),
@@ -492,6 +487,7 @@ module bw_comb_side (
     assign ent_open[0] = (((iv_held != 2'd0) && (comp_ptr[0] == 1'b0)) || (iv_held == 2'd2)) && !iv_gone[0];
     assign ent_open[1] = (((iv_held != 2'd0) && (comp_ptr[0] == 1'b1)) || (iv_held == 2'd2)) && !iv_gone[1];
     assign ent_ctx     = {iv_ctx[1], iv_ctx[0]};
-    assign ent_seq     = {iv_seq_reg[1], iv_seq_reg[0]};
+    assign fill_entry  = in_ptr_reg[0];
+    assign cur_entry   = comp_entry;
 
 endmodule

@@ -242,7 +242,7 @@ The mode is chosen per tile. A side asks at the start of each tile (before ``k =
 
 A side starts a tile only when its tile output has room for 32 rows (two tile entries for a split tile), so a side whose tile stream is stalled by ``bw_post`` stops at a tile boundary and does not hold the array. The other side then takes the array joined, or stays split and runs on its own pair.
 
-Two intervals of one context never overlap. Every interval gets a sequence number on arrival, and a side does not start a tile while the other side holds an older unfinished interval of the same context. The first tile end of the younger interval also waits until every beat of the older one has left on the other stream, so the beats of one context reach ``bw_post`` in interval order on the two streams.
+Two intervals of one context never overlap, and they run in arrival order. When an interval enters a side's table, ``bw_comb`` notes which entries of the other side are still unfinished (one bit per entry, four entries in all), and it clears a bit when that entry finishes. A side does not start a tile while a noted entry of the same context is unfinished, and when both sides are ready to run joined, the side whose interval arrived first goes first. The order is therefore kept however many intervals pass through one side while an interval waits on the other, which a count of arrivals of any fixed width would not do. The first tile end of the younger interval also waits until every beat of the older one has left on the other stream, so the beats of one context reach ``bw_post`` in interval order on the two streams.
 
 While both pairs run, both weight halves are held by queued jobs, so no weights are preloaded. The next context's weights load as soon as one side's last job that uses a half has ended. In joined mode the preload works as before: the next interval's weights load into the half that the current job does not use.
 
@@ -345,7 +345,7 @@ At the reduced sizes ``make pnr UNIT=bw_comb PNR_LAYOUT=0`` synthesizes the unit
 Verification
 ------------
 
-Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, free read beats on ``rd_avail`` that are unlimited unless a test withholds them from a context, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that an issue reaches only pairs set to its format, that a pair changes format only after 128 quiet cycles with no tile in it, and that no context has beats offered on both streams at once.
+Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, free read beats on ``rd_avail`` that are unlimited unless a test withholds them from a context, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that an issue reaches only pairs set to its format, that a pair changes format only after 128 quiet cycles with no tile in it, and that no context has beats offered on both streams at once. It numbers the intervals on arrival without wrap and checks that a side never issues for an interval while an earlier interval of the same context is unfinished on the other side, and that the two sides are never in a tile of one context at once.
 
 .. list-table::
    :header-rows: 1
@@ -368,6 +368,8 @@ Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` 
      - two intervals of 0 vertices (``END_VERTEX`` equal to ``IV_BASE``) between two intervals of one layer, then another context: no beat and no row read for the empty ones, all five halves released, every other beat exact
    * - ``test_kill``
      - kill in mid-interval: no new beat of the context, its half is released, it is idle within 1,500 cycles, and the other context's results are exact
+   * - ``test_order_after_many``
+     - an interval waits on side 1 for its read beats while four intervals of other contexts pass on side 0, and the next interval of its context arrives on side 0: the two run in arrival order
    * - ``test_kill_behind``
      - kill of an interval that waits on the same side behind a long interval of another context: it is idle within 1,500 cycles, and the other context's results are exact
    * - ``test_reset``

@@ -62,7 +62,16 @@ module bw_comb_checker (
   input logic [1:0]                issue_split,
   input logic [1:0]                pair_bf16,
   input logic [1:0]                pair_quiet,
-  input logic [1:0]                pair_busy
+  input logic [1:0]                pair_busy,
+
+  // Interval table entries of both sides
+  input logic [1:0]                iv_fill,
+  input logic [1:0]                fill_entry,
+  input logic [1:0]                cur_entry,
+  input logic [1:0]                ent_open0,
+  input logic [1:0]                ent_open1,
+  input logic [5:0]                ent_ctx0,
+  input logic [5:0]                ent_ctx1
 );
 
   int failures = 0;
@@ -331,6 +340,60 @@ module bw_comb_checker (
     end
   endgenerate
 
+  // Intervals of one context run one at a time and in arrival order. Entries are numbered here
+  // without wrap, side 0 first when both sides take one in the same cycle.
+  logic [31:0] arrivals;
+  logic [31:0] arrival [0:1][0:1];
+  logic [1:0]  ent_open [0:1];
+  logic [2:0]  ent_ctx [0:1][0:1];
+
+  assign ent_open[0]   = ent_open0;
+  assign ent_open[1]   = ent_open1;
+  assign ent_ctx[0][0] = ent_ctx0[2:0];
+  assign ent_ctx[0][1] = ent_ctx0[5:3];
+  assign ent_ctx[1][0] = ent_ctx1[2:0];
+  assign ent_ctx[1][1] = ent_ctx1[5:3];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrivals <= 0;
+    end else begin
+      if (iv_fill[0]) begin
+        arrival[0][fill_entry[0]] <= arrivals;
+      end
+      if (iv_fill[1]) begin
+        arrival[1][fill_entry[1]] <= arrivals + iv_fill[0];
+      end
+      arrivals <= arrivals + iv_fill[0] + iv_fill[1];
+    end
+  end
+
+  generate
+    for (genvar side = 0; side < 2; side++) begin : g_order
+      logic [1:0] earlier_open;
+
+      for (genvar entry = 0; entry < 2; entry++) begin : g_entry
+        assign earlier_open[entry] = ent_open[1-side][entry] && ent_ctx[1-side][entry] == wread_ctx[side] &&
+                                     arrival[1-side][entry] < arrival[side][cur_entry[side]];
+      end
+
+      context_in_order: assert property (@(posedge clk) disable iff (!rst_n)
+        issue[side] |-> earlier_open == 2'b00)
+      else begin
+        failures++;
+        $error("bw_comb: side %0d issued for context %0d before an earlier interval of it on side %0d",
+               side, wread_ctx[side], 1 - side);
+      end
+    end
+  endgenerate
+
+  context_alone: assert property (@(posedge clk) disable iff (!rst_n)
+    in_tile == 2'b11 |-> wread_ctx[0] != wread_ctx[1])
+  else begin
+    failures++;
+    $error("bw_comb: both sides in a tile of context %0d", wread_ctx[0]);
+  end
+
   no_killed_read: assert property (@(posedge clk) disable iff (!rst_n)
     m_rd_valid && m_rd_ready |-> !(ctx_kill[m_rd_ctx] && kill_seen[m_rd_ctx]))
   else begin
@@ -391,5 +454,12 @@ bind bw_comb bw_comb_checker u_comb_checker (
   .issue_split     (cur_split),
   .pair_bf16       (pair_bf16_reg),
   .pair_quiet      ({pair_quiet_reg[1] >= 8'd128, pair_quiet_reg[0] >= 8'd128}),
-  .pair_busy       (pair_busy)
+  .pair_busy       (pair_busy),
+  .iv_fill         (side_fill),
+  .fill_entry      (fill_entry),
+  .cur_entry       (cur_entry),
+  .ent_open0       (ent_open[0]),
+  .ent_open1       (ent_open[1]),
+  .ent_ctx0        (ent_ctx[0]),
+  .ent_ctx1        (ent_ctx[1])
 );

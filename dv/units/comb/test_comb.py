@@ -253,3 +253,34 @@ async def test_random(dut):
     assert not bench.errors, "\n".join(bench.errors[:10])
     assert checker_failures(dut) == 0, "checker assertions failed"
 
+
+
+@cocotb.test()
+async def test_order_after_many(dut):
+    """An interval that waits on side 1 while four intervals of other contexts pass on side 0 still
+    runs before the next interval of its context, which arrives on side 0"""
+    bench = CombBench(dut, 43)
+    await bench.start()
+    rng = bench.rng
+    bench.open_reads(limited=(0,))
+    first = Interval(rng, ctx=0, seq=1, flen_in=64, flen_out=64, vertices=12, iv_base=100, w=0x4000, bias=0x100)
+    others = [Interval(rng, ctx=ctx, seq=ctx, flen_in=32, flen_out=64, vertices=6, iv_base=200 * ctx,
+                       w=0x8000, bias=0x200) for ctx in (1, 2, 3, 4)]
+    second = Interval(rng, ctx=0, seq=2, flen_in=64, flen_out=64, vertices=12, iv_base=300, w=0xC000, bias=0x300)
+    bench.offer(first, half=1)
+    for interval in others:
+        bench.offer(interval, half=0)
+    bench.offer(second, half=0)
+
+    # Give ctx 0 its read beats once both of its intervals are in the unit
+    while bench.offers:
+        await bench.step()
+        assert bench.cycle < 30000, "watchdog: the intervals of the other contexts did not pass"
+        assert not bench.errors, "\n".join(bench.errors[:10])
+    dut._log.info("both ctx 0 intervals taken by cycle %d, reads opened", bench.cycle)
+    bench.open_reads()
+    cycles = await bench.run_until_done(30000, dut._log)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    order = [vertex for _, ctx, vertex, *_ in bench.received if ctx == 0]
+    dut._log.info("ctx 0 beats in the order of vertices %s, done after %d cycles", order[:4] + order[-4:], cycles)
+    assert checker_failures(dut) == 0, "checker assertions failed"
