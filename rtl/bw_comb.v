@@ -155,6 +155,7 @@ module bw_comb (
     wire [1:0]                  behind;
     wire [1:0]                  side_issue;
     wire [1:0]                  side_tile_end;
+    wire [1:0]                  group_open;
     wire [1:0]                  feed_valid;
     // Side 0 always feeds the top input, and its readout always uses the top port
     /* verilator lint_off UNUSEDSIGNAL */
@@ -265,6 +266,7 @@ module bw_comb (
                 .behind           (behind[side]),
                 .issue            (side_issue[side]),
                 .tile_end         (side_tile_end[side]),
+                .group_open       (group_open[side]),
                 .feed_valid       (feed_valid[side]),
                 .feed_active      (feed_active[side]),
                 .feed_split       (feed_split[side]),
@@ -342,6 +344,7 @@ module bw_comb (
         .claim_half           (claim_half),
         .free_valid           (free_valid),
         .free_half            (free_half),
+        .group_open           (group_open),
         .wread                (wread),
         .wread_half           (wread_half),
         .wread_addr_pair      ({wread_addr[1], wread_addr[0]}),

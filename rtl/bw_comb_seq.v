@@ -57,6 +57,7 @@ module bw_comb_seq (
     input  wire                                   behind,
     output wire                                   issue,
     output wire                                   tile_end,
+    output wire                                   group_open,
 
     // Operands lined up for the array, a BF16 k as its low bytes with valid and its high bytes in the next cycle
     output wire                                   feed_valid,
@@ -276,6 +277,21 @@ module bw_comb_seq (
             comp_phase_reg <= comp_phase_reg + 1'b1;
         end
     end
+
+    // Flag a streamed group from its first issue to the end of its last pass
+    reg comp_open_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            comp_open_reg <= 1'b0;
+        end else if (comp_issue && !comp_last_pass) begin
+            comp_open_reg <= 1'b1;
+        end else if ((comp_state_reg == COMP_END) && comp_last_pass) begin
+            comp_open_reg <= 1'b0;
+        end
+    end
+
+    assign group_open = comp_open_reg;
 
     // Report the weight half this job held once the job is done
     assign free_valid = (comp_state_reg == COMP_END) && comp_holds;

@@ -92,6 +92,7 @@ module bw_comb_side (
     input  wire                                   behind,
     output wire                                   issue,
     output wire                                   tile_end,
+    output wire                                   group_open,
 
     // Operands lined up for the array
     output wire                                   feed_valid,
@@ -439,6 +440,7 @@ module bw_comb_side (
         .behind         (behind),
         .issue          (issue),
         .tile_end       (tile_end),
+        .group_open     (group_open),
         .feed_valid     (feed_valid),
         .feed_active    (feed_active),
         .feed_split     (feed_split),

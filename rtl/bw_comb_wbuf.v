@@ -36,6 +36,7 @@ module bw_comb_wbuf (
     input  wire [1:0]                             claim_half,
     input  wire [1:0]                             free_valid,
     input  wire [1:0]                             free_half,
+    input  wire [1:0]                             group_open,
 
     // Weight and bias reads of the sequencers
     input  wire [1:0]                             wread,
@@ -159,11 +160,48 @@ module bw_comb_wbuf (
         end
     endgenerate
 
+    // Count the jobs of each side that use each half
+    reg  [2:0] side_users_reg [0:3];
+    wire [1:0] side_uses [0:1];
+
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_side_users
+            for (half = 0; half < 2; half = half + 1) begin : g_half
+                always @(posedge clk) begin
+                    if (!rst_n) begin
+                        side_users_reg[2*side+half] <= 3'd0;
+                    end else begin
+                        side_users_reg[2*side+half] <= side_users_reg[2*side+half] +
+                                                       {2'd0, claim_valid[side] && (claim_half[side] == half)} -
+                                                       {2'd0, free_valid[side] && (free_half[side] == half)};
+                    end
+                end
+
+                assign side_uses[side][half] = (side_users_reg[2*side+half] != 3'd0);
+            end
+        end
+    endgenerate
+
+    // Hold back a planner that would take a second half while the other side has a streamed group under
+    // way. That group's beats may hold the whole output buffer of bw_post, and its next pass needs a half,
+    // so a preload beside a stalled job would keep it from both.
+    wire [1:0] hold_job;
+    wire [1:0] hold_wait;
+
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_hold
+            assign hold_job[side]  = group_open[1-side] &&
+                                     ((|tag_hit[side]) ? side_uses[side][!tag_hit[side][1]] : (|side_uses[side]));
+            assign hold_wait[side] = group_open[1-side] && side_uses[side][!plan_half[side]];
+        end
+    endgenerate
+
     // Wait for the other side's load of the same matrix instead of loading a second copy
     generate
         for (side = 0; side < 2; side = side + 1) begin : g_follow
             assign tag_follow[side] = plan_holds[1-side] && !plan_killed[1-side] &&
-                                      ((plan_state[1-side] == `BW_CPLAN_WAIT) || (plan_state[1-side] == `BW_CPLAN_LOAD)) &&
+                                      (((plan_state[1-side] == `BW_CPLAN_WAIT) && !hold_wait[1-side]) ||
+                                       (plan_state[1-side] == `BW_CPLAN_LOAD)) &&
                                       (plan_ctx[1-side] == plan_ctx[side]) && (plan_seq[1-side] == plan_seq[side]) &&
                                       (plan_pass[1-side] == plan_pass[side]) && (plan_pass2[1-side] == plan_pass2[side]);
         end
@@ -177,7 +215,8 @@ module bw_comb_wbuf (
         for (side = 0; side < 2; side = side + 1) begin : g_reserve
             for (half = 0; half < 2; half = half + 1) begin : g_half
                 assign side_holds_half[side][half] = plan_holds[side] && (plan_half[side] == half) &&
-                                                     ((plan_state[side] == `BW_CPLAN_WAIT) || (plan_state[side] == `BW_CPLAN_LOAD) ||
+                                                     (((plan_state[side] == `BW_CPLAN_WAIT) && !hold_wait[side]) ||
+                                                      (plan_state[side] == `BW_CPLAN_LOAD) ||
                                                       (plan_state[side] == `BW_CPLAN_PUSH));
             end
         end
@@ -187,8 +226,12 @@ module bw_comb_wbuf (
     endgenerate
 
     // Decide one planner at a time, side 0 first, and load into a half no one else holds
-    assign plan_go[0] = 1'b1;
-    assign plan_go[1] = (plan_state[0] != `BW_CPLAN_JOB) || tag_follow[0];
+    wire [1:0] deciding;
+
+    assign deciding[0] = (plan_state[0] == `BW_CPLAN_JOB) && !tag_follow[0] && !hold_job[0];
+    assign deciding[1] = (plan_state[1] == `BW_CPLAN_JOB) && !tag_follow[1] && !hold_job[1];
+    assign plan_go[0]  = !hold_job[0];
+    assign plan_go[1]  = !hold_job[1] && !deciding[0];
 
     wire [1:0] fetch_cancel;
     wire [1:0] turn_want;
@@ -201,7 +244,8 @@ module bw_comb_wbuf (
             wire other_holds = side_holds_half[1-side][plan_half[side]] || (half_users_reg[plan_half[side]] != 4'd0);
             wire other_free  = !reserved[!plan_half[side]];
 
-            assign turn_want[side] = (plan_state[side] == `BW_CPLAN_WAIT) && other_holds && other_free && !plan_killed[side];
+            assign turn_want[side] = (plan_state[side] == `BW_CPLAN_WAIT) && other_holds && other_free && !plan_killed[side] &&
+                                     !hold_wait[side];
         end
     endgenerate
 
@@ -215,9 +259,9 @@ module bw_comb_wbuf (
 
             // Each side loads through its own loader into a half that no job uses and the other side does not hold
             assign side_fetch_start[side] = (plan_state[side] == `BW_CPLAN_WAIT) && !plan_killed[side] && !rechoose[side] &&
-                                            (half_users_reg[plan_half[side]] == 4'd0) &&
+                                            !hold_wait[side] && (half_users_reg[plan_half[side]] == 4'd0) &&
                                             !side_holds_half[1-side][plan_half[side]] &&
-                                            ((plan_state[1-side] != `BW_CPLAN_JOB) || tag_follow[1-side]) && !fetch_busy[side];
+                                            !deciding[1-side] && !fetch_busy[side];
             assign side_fetch_done[side]   = fetch_done[side];
             assign fetch_cancel[side]      = fetch_busy[side] && ctx_kill[tag_ctx_reg[fetch_half_reg[side]]];
             assign side_fetch_cancel[side] = fetch_cancel[side];
@@ -234,9 +278,9 @@ module bw_comb_wbuf (
                     fetch_half_reg[index] <= plan_half[index];
                 end
             end
-            if ((plan_state[0] == `BW_CPLAN_JOB) && !plan_killed[0] && !tag_follow[0]) begin
+            if (deciding[0] && !plan_killed[0]) begin
                 last_half_reg <= (|tag_hit[0]) ? tag_hit[0][1] : miss_half[0];
-            end else if ((plan_state[1] == `BW_CPLAN_JOB) && plan_go[1] && !plan_killed[1] && !tag_follow[1]) begin
+            end else if (deciding[1] && plan_go[1] && !plan_killed[1]) begin
                 last_half_reg <= (|tag_hit[1]) ? tag_hit[1][1] : miss_half[1];
             end
         end

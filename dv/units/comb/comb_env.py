@@ -246,6 +246,8 @@ class CombBench:
         self.hdone_sent = []
         self.held = set()
         self.avail_word = 0
+        # Optional model of the output buffer: a function giving the tile streams it takes this cycle
+        self.tile_gate = None
 
     async def start(self):
         dut = self.dut
@@ -355,7 +357,10 @@ class CombBench:
         dut.m_cr_ready.value = sum(int(rng.random() < self.cr_ready) << lane for lane in (0, 1))
         dut.m_rd_ready.value = int(rng.random() < self.rd_ready)
         dut.rd_avail.value = self.avail_word
-        dut.m_tile_ready.value = sum(int(rng.random() < self.tile_ready) << lane for lane in (0, 1))
+        tile_ready = sum(int(rng.random() < self.tile_ready) << lane for lane in (0, 1))
+        if self.tile_gate:
+            tile_ready &= self.tile_gate()
+        dut.m_tile_ready.value = tile_ready
         dut.ctx_kill.value = self.kill
         if self.reset_cycles:
             self.reset_cycles -= 1

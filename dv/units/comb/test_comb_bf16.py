@@ -2,6 +2,7 @@
 
 import cocotb
 
+import comb_env
 from comb_env import CombBench, FloatInterval, Interval
 from model import regs
 
@@ -187,7 +188,6 @@ async def test_rate_bf16(dut):
     assert per_vertex <= 32 + 4 / 32 + 0.1, f"BF16 128 x 128 took {per_vertex:.2f} cycles per vertex"
 
 
-
 async def check_short_rate(dut, seed, flen_in):
     """BF16 at 512 MACs per cycle on short tiles: 4 * flen_in cycles per 64-wide tile, two tiles per group."""
     per_vertex, _ = await measure_rate(dut, seed, FloatInterval, flen_in, 128, 128)
@@ -205,3 +205,63 @@ async def test_rate_bf16_17(dut):
 async def test_rate_bf16_24(dut):
     """BF16 24 x 128"""
     await check_short_rate(dut, 21, 24)
+
+
+class WideGroupGate:
+    """Output buffer of bw_post for groups wider than one of its halves: such a group takes the whole
+    buffer with its first beat and holds it until its last beat, and the other stream waits meanwhile"""
+
+    def __init__(self, bench, wide):
+        self.bench = bench
+        self.wide = wide
+        self.owner = None
+        self.seen = 0
+
+    def __call__(self):
+        for _, ctx, vertex, col, _, lane in self.bench.received[self.seen:]:
+            if ctx in self.wide:
+                flen_out, vertices, base = self.wide[ctx]
+                row = vertex - base
+                group_end = min(comb_env.ROWS * (row // comb_env.ROWS + 1), vertices) - 1
+                last_col = comb_env.TILE * ((flen_out - 1) // comb_env.TILE)
+                self.owner = None if (row == group_end and col == last_col) else lane
+        self.seen = len(self.bench.received)
+        return 0b11 if self.owner is None else 1 << self.owner
+
+
+@cocotb.test()
+async def test_wide_groups_beside(dut):
+    """Two contexts whose BF16 groups are wider than an output-buffer half, streamed in two passes on
+    both sides, while each group holds the whole output buffer: every layer completes"""
+    bench = CombBench(dut, 47, tile_ready=0.9)
+    await bench.start()
+    rng = bench.rng
+    shapes = [(2, 4, 992, 96, 0, 0x10000), (1, 2, 591, 64, 1, 0x200000)]
+    for layer in range(2):
+        for ctx, flen_in, flen_out, vertices, half, w in shapes:
+            interval = FloatInterval(rng, ctx=ctx, seq=layer, flen_in=flen_in, flen_out=flen_out,
+                                     vertices=vertices, iv_base=1000 * ctx + 200 * layer,
+                                     w=w + 0x40000 * layer, bias=0x100000 + 0x10000 * layer)
+            bench.offer(interval, half=half)
+            dut._log.info("ctx %d layer %d: BF16 %d x %d, %d vertices on half %d", ctx, layer, flen_in,
+                          flen_out, vertices, half)
+    gate = WideGroupGate(bench, {})
+    bench.tile_gate = gate
+
+    # Follow each context to the interval its beats come from
+    def current_wide():
+        for ctx, _, flen_out, vertices, _, _ in shapes:
+            last = next((vertex for _, beat_ctx, vertex, *_ in reversed(bench.received) if beat_ctx == ctx), 0)
+            base = 1000 * ctx + (200 if last >= 1000 * ctx + 200 else 0)
+            gate.wide[ctx] = (flen_out, vertices, base)
+
+    current_wide()
+    start = bench.cycle
+    while bench.offers or bench.outstanding():
+        await bench.step()
+        current_wide()
+        assert not bench.errors, "\n".join(bench.errors[:10])
+        assert bench.cycle - start < 40000, \
+            f"watchdog: {bench.outstanding()} beats still expected after 40,000 cycles, owner {gate.owner}"
+    dut._log.info("all four layers completed after %d cycles", bench.cycle - start)
+    finish(dut, bench)
