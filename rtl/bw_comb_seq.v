@@ -461,11 +461,12 @@ module bw_comb_seq (
     // Tile output
     wire                 retire_valid;
     wire [`BW_CTX_W-1:0] retire_ctx;
+    reg  [`BW_NCTX-1:0]  doomed_now;
 
     bw_comb_out u_out (
         .clk              (clk),
         .rst_n            (rst_n),
-        .ctx_kill         (ctx_kill),
+        .ctx_kill         (ctx_kill | doomed_now),
         .tile_end         (comp_end_tile),
         .tile_bf16        (comp_bf16),
         .tile_split       (comp_split),
@@ -502,28 +503,52 @@ module bw_comb_seq (
 
     // Count tiles in flight per context
     reg [2:0]            tiles_reg [0:`BW_NCTX-1];
+    reg [2:0]            tiles_next [0:`BW_NCTX-1];
     reg [`BW_NCTX-1:0]   held_now;
     wire [`BW_CTX_W-1:0] comp_ctx = comp_info[`BW_WUI_CTX];
+
+    always @* begin
+        for (index = 0; index < `BW_NCTX; index = index + 1) begin
+            tiles_next[index] = tiles_reg[index];
+            if ((comp_end_tile && (comp_ctx == index[2:0])) && !(retire_valid && (retire_ctx == index[2:0]))) begin
+                tiles_next[index] = tiles_reg[index] + 1'b1;
+            end else if (!(comp_end_tile && (comp_ctx == index[2:0])) && (retire_valid && (retire_ctx == index[2:0]))) begin
+                tiles_next[index] = tiles_reg[index] - 1'b1;
+            end
+        end
+    end
+
+    // Count the tiles a kill left queued. They may wait behind another context's tiles that bw_post does
+    // not take, so they stop counting as held at once and leave without a beat when they reach the head,
+    // also after a reopen, because they are older than any tile of the new work.
+    reg [2:0] doomed_reg [0:`BW_NCTX-1];
 
     always @(posedge clk) begin
         if (!rst_n) begin
             for (index = 0; index < `BW_NCTX; index = index + 1) begin
-                tiles_reg[index] <= 3'd0;
+                tiles_reg[index]  <= 3'd0;
+                doomed_reg[index] <= 3'd0;
             end
         end else begin
             for (index = 0; index < `BW_NCTX; index = index + 1) begin
-                if ((comp_end_tile && (comp_ctx == index[2:0])) && !(retire_valid && (retire_ctx == index[2:0]))) begin
-                    tiles_reg[index] <= tiles_reg[index] + 1'b1;
-                end else if (!(comp_end_tile && (comp_ctx == index[2:0])) && (retire_valid && (retire_ctx == index[2:0]))) begin
-                    tiles_reg[index] <= tiles_reg[index] - 1'b1;
+                tiles_reg[index] <= tiles_next[index];
+                if (ctx_kill[index]) begin
+                    doomed_reg[index] <= tiles_next[index];
+                end else if (retire_valid && (retire_ctx == index[2:0]) && (doomed_reg[index] != 3'd0)) begin
+                    doomed_reg[index] <= doomed_reg[index] - 1'b1;
                 end
             end
         end
     end
 
+    // Report a context while it has tiles of live work, or a beat on offer
+    wire [`BW_CTX_W-1:0] offer_ctx = m_tile_info[`BW_WUI_CTX];
+
     always @* begin
         for (index = 0; index < `BW_NCTX; index = index + 1) begin
-            held_now[index] = (tiles_reg[index] != 3'd0);
+            doomed_now[index] = (doomed_reg[index] != 3'd0);
+            held_now[index]   = (tiles_reg[index] != doomed_reg[index]) ||
+                                (m_tile_valid && (offer_ctx == index[2:0]));
         end
     end
 

@@ -312,7 +312,7 @@ If the owner of a kept half is killed before the second pass has entered the tab
 Kill
 ----
 
-When ``ctx_kill`` of an interval's context is high, the entry is marked killed. The input stage stops issuing reads for it, waits for the answers already requested and then releases the half, because ``bw_pipe`` frees a combining half only on release. A loader cancels a load of that context and drops its beats by generation. The sequencer skips the jobs of the interval without issuing, one group per cycle. Tags of the context are invalidated, so that a reopened context never hits on weights of the old tenant. Beats of the context that were not yet offered on ``m_tile_*`` are dropped. A beat already offered is kept until taken. ``idle[c]`` is high when no interval entry, kept half, load, tag or tile in flight belongs to context ``c``. A killed entry that waits behind another interval on its side stops counting once its half is released, so the kill does not wait for the array to finish the interval ahead of it. The entry itself stays in the table until the sequencer skips it, and a new interval of the reopened context on the other side is not held back by it.
+When ``ctx_kill`` of an interval's context is high, the entry is marked killed. The input stage stops issuing reads for it, waits for the answers already requested and then releases the half, because ``bw_pipe`` frees a combining half only on release. A loader cancels a load of that context and drops its beats by generation. The sequencer skips the jobs of the interval without issuing, one group per cycle. Tags of the context are invalidated, so that a reopened context never hits on weights of the old tenant. Beats of the context that were not yet offered on ``m_tile_*`` are dropped. A beat already offered is kept until taken. Tiles of the context queued in a tile output behind another context's tiles are counted at the kill, stop counting for ``idle`` at once and are dropped when they reach the head, also if the context has been reopened by then, because they are older than any tile of its new work. ``idle[c]`` is high when no interval entry, kept half, load, tag or tile in flight belongs to context ``c``. A killed entry that waits behind another interval on its side stops counting once its half is released, so the kill does not wait for the array to finish the interval ahead of it. The entry itself stays in the table until the sequencer skips it, and a new interval of the reopened context on the other side is not held back by it.
 
 Sizes
 -----
@@ -372,6 +372,8 @@ Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` 
      - kill in mid-interval: no new beat of the context, its half is released, it is idle within 1,500 cycles, and the other context's results are exact
    * - ``test_order_after_many``
      - an interval waits on side 1 for its read beats while four intervals of other contexts pass on side 0, and the next interval of its context arrives on side 0: the two run in arrival order
+   * - ``test_kill_behind_stalled_tiles``
+     - kill of a context whose tile waits in a side's tile output behind another context's tile that ``bw_post`` does not take: idle within 1,500 cycles, its rows never leave, and after a reopen only the new work's beats do
    * - ``test_kill_behind``
      - kill of an interval that waits on the same side behind a long interval of another context: it is idle within 1,500 cycles, and the other context's results are exact
    * - ``test_reset``

@@ -284,3 +284,50 @@ async def test_order_after_many(dut):
     order = [vertex for _, ctx, vertex, *_ in bench.received if ctx == 0]
     dut._log.info("ctx 0 beats in the order of vertices %s, done after %d cycles", order[:4] + order[-4:], cycles)
     assert checker_failures(dut) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_kill_behind_stalled_tiles(dut):
+    """Tiles of a killed context queued behind another context's tiles that bw_post does not take: the
+    killed context is idle at once, its tiles never leave, and after a reopen only its new work does"""
+    bench = CombBench(dut, 45)
+    await bench.start()
+    rng = bench.rng
+    stalled = Interval(rng, ctx=2, seq=1, flen_in=16, flen_out=64, vertices=20, iv_base=100, w=0x4000, bias=0x100)
+    killed = Interval(rng, ctx=6, seq=1, flen_in=16, flen_out=64, vertices=20, iv_base=200, w=0x8000, bias=0x200)
+    bench.tile_gate = lambda: 0b10
+    bench.offer(stalled, half=0)
+    bench.offer(killed, half=0)
+
+    # Kill ctx 6 once both tiles wait in stream 0, well after its half was released
+    while len(bench.releases) < 2:
+        await bench.step()
+        assert bench.cycle < 20000, f"watchdog: releases {bench.releases}"
+    for _ in range(600):
+        await bench.step()
+    assert not bench.received, "a beat left the stalled stream"
+    kill_cycle = bench.cycle
+    bench.kill = 1 << 6
+    idle_cycle = None
+    while bench.cycle - kill_cycle < 2000:
+        await bench.step()
+        if idle_cycle is None and bench.cycle > kill_cycle + 2 and (int(dut.idle.value) >> 6) & 1:
+            idle_cycle = bench.cycle
+    dut._log.info("ctx 6 killed at cycle %d behind a stalled stream, idle %s cycles later", kill_cycle,
+                  None if idle_cycle is None else idle_cycle - kill_cycle)
+    assert idle_cycle is not None and idle_cycle - kill_cycle <= 1500, "killed context not idle within 1,500 cycles"
+
+    # Reopen ctx 6 with new work on the same side, then let the stream go
+    bench.kill = 0
+    bench.expected.pop((6, 0), None)
+    again = Interval(rng, ctx=6, seq=2, flen_in=16, flen_out=64, vertices=20, iv_base=300, w=0xC000, bias=0x300)
+    bench.offer(again, half=0)
+    for _ in range(300):
+        await bench.step()
+    bench.tile_gate = None
+    cycles = await bench.run_until_done(20000, dut._log)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    old = [vertex for _, ctx, vertex, *_ in bench.received if ctx == 6 and vertex < 300]
+    assert not old, f"beats of the killed work of ctx 6 left after the reopen: {old[:4]}"
+    dut._log.info("ctx 2 and the reopened ctx 6 matched after %d more cycles", cycles)
+    assert checker_failures(dut) == 0, "checker assertions failed"
