@@ -52,7 +52,10 @@ module bw_comb_out (
     localparam TILE_BITS   = `BW_TILE_OUT * `BW_ACC_W;
     localparam META_W      = `BW_WUI_W + 1 + `BW_FLEN_W + `BW_VTX_W + ROW_W + 1 + `BW_FLEN_W + 1 + TILE_BITS;
     localparam META_DEPTH  = 4;
-    localparam DRAIN_DEPTH = 2 * ROWS;
+    // Hold three tiles of rows: a tile starts only with room for its rows, and when it starts, the rows of
+    // the last two tiles can still be in the FIFO, because a row is read out 69 (BF16 76) cycles after its
+    // tile's last k, later than the next tile of 66 or more cycles starts
+    localparam DRAIN_DEPTH = 3 * ROWS;
     localparam CREDIT_W    = ROW_W + 2;
     // Cycles from the issue of a tile's last k to the readout of its row 0. A smaller array finishes
     // earlier and holds its results until the next tile ends, so the readout keeps the full-size time.

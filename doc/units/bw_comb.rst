@@ -145,7 +145,7 @@ Array
 
 The array is four ``bw_comb_module`` instances of 16 rows by 32 columns, joined as 32 x 64. Activations of row ``v`` enter at the left edge delayed by ``v`` cycles and pass right, and weights of column ``j`` enter at the top delayed by ``j`` cycles and pass down. Each processing element registers its operands, then the 8 x 8 product, then adds the product to its 32-bit accumulator, so the multiply and the add are in separate stages. A first flag restarts the accumulator and a last flag copies the finished sum into a result register, both travelling with the activation, so the next tile can start in the following cycle. Products are added in ascending ``k``.
 
-For each group, the sequencer streams ``k = 0 .. flen_in - 1`` for each tile of the job and reads the activation column and the weight word in the same cycle. The activation and the weight reach the array edge two cycles after the issue. The result of row ``v`` is complete 68 cycles after the issue of its tile's last ``k`` plus ``v`` cycles, and is read 69 + ``v`` cycles after that issue through a two-step 32 to 1 row selector into a 64-row sum FIFO.
+For each group, the sequencer streams ``k = 0 .. flen_in - 1`` for each tile of the job and reads the activation column and the weight word in the same cycle. The activation and the weight reach the array edge two cycles after the issue. The result of row ``v`` is complete 68 cycles after the issue of its tile's last ``k`` plus ``v`` cycles, and is read 69 + ``v`` cycles after that issue through a two-step 32 to 1 row selector into a 96-row sum FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -159,7 +159,7 @@ For each group, the sequencer streams ``k = 0 .. flen_in - 1`` for each tile of 
    * - the last ``k`` of a tile waits for room in the four-entry tile FIFO
      - each tile's info and bias must be queued when its rows arrive
 
-A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile overlaps the next tile. ``ceil(vertices / 32) * ceil(flen_out / 64) * max(flen_in, 66)`` cycles, plus four cycles of the sequencer per job and group, is the array time of an INT8 interval. In BF16 a ``k`` is issued every four cycles (see `BF16 clusters`_), so a tile takes ``max(4 * flen_in, 66)`` cycles.
+A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile overlaps the next tile. A tile also starts only when the sum FIFO has room for its 32 rows (see `Split mode`_), and that sets the depth of the FIFO. Take INT8 66 x 128, where a tile's last ``k`` is issued every 66 cycles at the required rate. When tile ``n + 1`` starts, one cycle after the last ``k`` of tile ``n``, the rows of tile ``n`` are not yet read out, and those of tile ``n - 1``, whose last ``k`` was 66 cycles earlier, are read out only from 3 to 34 cycles later (69 + ``v`` cycles after that ``k``). Both tiles therefore hold 64 rows of room at that start. With 64 rows the start had to wait for tile ``n - 1`` to leave, so a tile took about 100 cycles and a group of two tiles about 169 (measured at the top level) against 132. The FIFO holds 96 rows, three tiles, which leaves room for 32 at every start while ``bw_post`` takes one beat per cycle. BF16 tiles of 68 cycles (``flen_in`` 17) are read out 76 cycles after their last ``k`` and need the same depth. ``ceil(vertices / 32) * ceil(flen_out / 64) * max(flen_in, 66)`` cycles, plus four cycles of the sequencer per job and group, is the array time of an INT8 interval. In BF16 a ``k`` is issued every four cycles (see `BF16 clusters`_), so a tile takes ``max(4 * flen_in, 66)`` cycles.
 
 .. list-table::
    :header-rows: 1
@@ -176,14 +176,25 @@ A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile over
    * - BF16 128 x 128, 128 vertices (``test_rate_bf16``)
      - 32 cycles per vertex (512 MACs per cycle)
      - 32.01 cycles per vertex (512 MACs per cycle)
+   * - INT8 66 x 128, 128 vertices (``test_rate_int8_66``)
+     - 4.125 cycles per vertex (2,048 MACs per cycle)
+     - 4.55 cycles per vertex (1,858 MACs per cycle), not met
+   * - INT8 80 x 128, 128 vertices (``test_rate_int8_80``)
+     - 5 cycles per vertex (2,048 MACs per cycle)
+     - 5.23 cycles per vertex (1,956 MACs per cycle), not met
+   * - INT8 256 x 64, 128 vertices (``test_rate_int8_256_64``)
+     - 8 cycles per vertex (2,048 MACs per cycle)
+     - 8.43 cycles per vertex (1,944 MACs per cycle), not met
    * - BF16 17 x 128, 128 vertices (``test_rate_bf16_17``)
      - 4.25 cycles per vertex (512 MACs per cycle)
-     - 5.50 cycles per vertex (396 MACs per cycle), not met
+     - 4.59 cycles per vertex (474 MACs per cycle), not met
    * - BF16 24 x 128, 128 vertices (``test_rate_bf16_24``)
      - 6 cycles per vertex (512 MACs per cycle)
-     - 6.38 cycles per vertex (482 MACs per cycle), not met
+     - 6.12 cycles per vertex (502 MACs per cycle)
 
 Each figure is the time between the last beats of two intervals of one layer, the second with its weights already loaded, without backpressure. The difference to the peak is the sequencer's four state cycles per group of 32 vertices. The tests fail above the peak plus those cycles and a margin of 0.1 cycles per vertex. The input stage reads one block of 32 elements per cycle, so a 128-element row takes four cycles against eight array cycles per vertex, and a 500-element row takes 16 against 31.25. The input stage therefore keeps up with the array at these shapes.
+
+The input stage does not keep up where its reads of a group come close to the group's array time. It fills a slot only after the sequencer has freed it at the end of the group before, so the next group's slot must be filled while the current group runs. A slot is ready when its last answer has passed the 3 cycles of ``bw_pipe``, the 34 cycles of the reciprocal delay and the 9 lane stages, about 47 cycles after its last request. INT8 66 x 128 needs 3 blocks per vertex, 96 request cycles and about 143 cycles in all per group, against 2 x 66 + 4 = 136 cycles of array time, and measures 145.5 cycles per group. INT8 256 x 64 needs 8 blocks per vertex, 256 request cycles and about 303 cycles per group against 260, so its steady state is about 9.5 cycles per vertex (the test's two intervals of four groups measure 8.43, because the first group of the second interval is read during the first interval). Meeting these rates needs the reads of a group to start about 47 cycles before its slot is freed, with the writes landing after the last read of the old group, or a third slot. Neither was built. INT8 80 x 128 (about 143 against 164 cycles) and BF16 17 x 128 (about 79 against 140) are not bound by the input stage, and the few cycles per group that they lose were not traced.
 
 BF16 clusters
 -------------
@@ -321,7 +332,7 @@ The description above is the full size. The array has ``BW_PIPE_ELEMS`` rows and
 
 The weight buffer, the loaders and the planner do not change with the sizes. They work in 64-byte words, one word per input row and 64 bytes of a weight row, so a job still names a first word and a word count. The sequencer cuts the words into tiles by column: a word holds 64 INT8 or 32 BF16 columns. At 64 columns an INT8 tile is one word and a BF16 tile two (the second read in the cycle after the issue, as above). At 32 columns an INT8 tile is one half of a word, the low half for an even tile and the high half for an odd one, and a BF16 tile is one word, so the second read is left out. Word ``t * flen_in + k`` of a half holds the same bytes at every size, and every sum is formed from the same products in the same order, so the beats differ only in their width and in the group of 16 or 32 vertices they belong to.
 
-The time constants of the array stay at their full-size values: the readout 69 cycles after a tile's last ``k`` in INT8 and 76 in BF16, and the 66-cycle gap between tile ends. A smaller array completes a row earlier and holds it in its result registers until the next tile's last ``k`` reaches them. The first column is overwritten at the same time at every size, so that happens after the readout, as at full size. The tile output reserves room for ``BW_PIPE_ELEMS`` rows in a sum FIFO of twice that depth.
+The time constants of the array stay at their full-size values: the readout 69 cycles after a tile's last ``k`` in INT8 and 76 in BF16, and the 66-cycle gap between tile ends. A smaller array completes a row earlier and holds it in its result registers until the next tile's last ``k`` reaches them. The first column is overwritten at the same time at every size, so that happens after the readout, as at full size. The tile output reserves room for ``BW_PIPE_ELEMS`` rows in a sum FIFO of three times that depth.
 
 .. list-table::
    :header-rows: 1
@@ -420,6 +431,8 @@ Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` 
      - two contexts with BF16 groups wider than an output-buffer half (4 x 992 and 2 x 591, two layers each, one per side), each streamed in two passes, with a model of ``bw_post`` in which such a group holds the whole output buffer from its first beat to its last: every layer completes
    * - ``comb_bf16`` ``test_rate_int8``, ``test_rate_int8_short``, ``test_rate_bf16``
      - the steady-state rates in the table under `Array`_, without backpressure
+   * - ``comb_bf16`` ``test_rate_int8_66``, ``test_rate_int8_80``, ``test_rate_int8_256_64``
+     - INT8 66 x 128, 80 x 128 and 256 x 64 without backpressure, against ``max(flen_in, 66)`` cycles per tile
    * - ``comb_bf16`` ``test_rate_bf16_17``, ``test_rate_bf16_24``
      - BF16 17 x 128 and 24 x 128 without backpressure, against ``4 * flen_in`` cycles per tile
    * - ``comb_chain`` ``test_chain_int8``
@@ -435,7 +448,7 @@ Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` 
    * - ``comb_chain`` ``test_chain_kill_waiting``, ``test_chain_kill_at_hdone``, ``test_chain_kill_second``
      - kill while the half waits for the hidden rows, in the cycle after the report, and during the second pass: the half is released once, the context is idle within 1,500 cycles, the other context's results are exact
 
-The benches ``comb_unit_reduced``, ``comb_bf16_reduced`` and ``comb_chain_reduced`` run the same tests on the reduced sizes (``BW_SIZE_REDUCED``), all but the five rate tests of ``comb_bf16``. The bench takes the array shape from the port widths. ``make test`` runs ``comb_chain_reduced`` and ``comb_reduced``, which holds five tests of ``comb_unit_reduced`` (``test_smoke``, ``test_sizes``, ``test_hub_intervals``, ``test_kill`` and ``test_reset``). The other two take about nine minutes each and run outside CI with ``make bench-comb_unit_reduced`` and ``make bench-comb_bf16_reduced``.
+The benches ``comb_unit_reduced``, ``comb_bf16_reduced`` and ``comb_chain_reduced`` run the same tests on the reduced sizes (``BW_SIZE_REDUCED``), all but the eight rate tests of ``comb_bf16``. The bench takes the array shape from the port widths. ``make test`` runs ``comb_chain_reduced`` and ``comb_reduced``, which holds five tests of ``comb_unit_reduced`` (``test_smoke``, ``test_sizes``, ``test_hub_intervals``, ``test_kill`` and ``test_reset``). The other two take about nine minutes each and run outside CI with ``make bench-comb_unit_reduced`` and ``make bench-comb_bf16_reduced``.
 
 The INT8 lane, the BF16 modules of the input stage and the array have benches of their own, each run by ``make test`` on the simulator. Expected values come from the integer, binary32 and BF16 functions of the reference model (``dv/model``). Bench ``comb_cluster`` drives ``bw_comb_array`` directly, with the byte schedule of `BF16 clusters`_ and the readout times of the sequencer. The bound checker ``dv/checkers/bw_comb_cluster_checker.sv`` checks that a cluster starts a ``k`` at most once every four cycles (a faster feed would overwrite a held operand before its second term), that its adder never takes two terms in one cycle, that every row read returns a row two cycles later and that no row is valid in reset.
 
@@ -500,9 +513,9 @@ Known weaknesses
 ----------------
 
 
-* Each side has its own input stage, so the 32 INT8 and 32 BF16 lanes, the two dividers, the delay RAM and the activation banks (2 x 32 x 2,048 x 16 bits) are there twice. The sum FIFO of the tile output (64 rows of 2,048 bits) is also there twice. The area has not been measured.
+* Each side has its own input stage, so the 32 INT8 and 32 BF16 lanes, the two dividers, the delay RAM and the activation banks (2 x 32 x 2,048 x 16 bits) are there twice. The sum FIFO of the tile output (96 rows of 2,048 bits, in RAM) is also there twice. The area has not been measured.
 * A change of mode costs at least 128 cycles without issue. A side that waits long for its input slot, or whose stream stalls, can make the array change mode often, each time at that cost.
-* A tile starts only with room for 32 rows in its tile output. Back-to-back joined tiles shorter than about 100 cycles (``flen_in`` from 66 to about 100 in INT8, 17 to about 33 in BF16) therefore wait for the previous tile's rows to leave. No INT8 rate test covers these lengths, and the BF16 tests at 17 and 24 fail (see the rate table).
+* Short tiles miss the rate (see the rate table under `Array`_). INT8 66 x 128 and 256 x 64 wait for the input stage, and INT8 80 x 128 and BF16 17 x 128 lose a few cycles per group for a reason not traced.
 * With one output tile (``flen_out`` of 64 or less) the input stage, at one block of 32 elements per cycle, can be slower than the array. INT8 80 x 64 needs 96 input cycles per group against 84 array cycles, about 1,707 MACs per cycle by count (not measured), and the same holds for any ``flen_in`` that is not a multiple of 32 at that width.
 * A side waiting in split mode for its input slot still holds its pair, so the other side runs at half rate until the mode changes.
 * An interval's array time has a floor of 66 cycles per tile (17 ``k`` in BF16), so layers with ``flen_in`` below 66 (17 in BF16) run below peak.

@@ -188,6 +188,32 @@ async def test_rate_bf16(dut):
     assert per_vertex <= 32 + 4 / 32 + 0.1, f"BF16 128 x 128 took {per_vertex:.2f} cycles per vertex"
 
 
+async def check_int8_rate(dut, seed, flen_in, flen_out):
+    """INT8 at 2,048 MACs per cycle: max(flen_in, 66) cycles per 64-wide tile, and four state cycles per group"""
+    per_vertex, _ = await measure_rate(dut, seed, Interval, flen_in, flen_out, 128)
+    tiles = (flen_out + 63) // 64
+    limit = (tiles * max(flen_in, 66) + 4) / 32 + 0.1
+    assert per_vertex <= limit, f"INT8 {flen_in} x {flen_out} took {per_vertex:.2f} cycles per vertex, limit {limit:.2f}"
+
+
+@cocotb.test()
+async def test_rate_int8_66(dut):
+    """INT8 66 x 128, the shortest tile of the 66-cycle rule, back to back"""
+    await check_int8_rate(dut, 22, 66, 128)
+
+
+@cocotb.test()
+async def test_rate_int8_80(dut):
+    """INT8 80 x 128"""
+    await check_int8_rate(dut, 23, 80, 128)
+
+
+@cocotb.test()
+async def test_rate_int8_256_64(dut):
+    """INT8 256 x 64, one tile per group, where the input stage reads as many cycles as the array runs"""
+    await check_int8_rate(dut, 24, 256, 64)
+
+
 async def check_short_rate(dut, seed, flen_in):
     """BF16 at 512 MACs per cycle on short tiles: 4 * flen_in cycles per 64-wide tile, two tiles per group."""
     per_vertex, _ = await measure_rate(dut, seed, FloatInterval, flen_in, 128, 128)
