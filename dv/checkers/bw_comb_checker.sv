@@ -18,6 +18,7 @@ module bw_comb_checker (
   input logic [19:0]               m_cr_vertex,
   input logic [2*`BW_COMB_GROUP_W-1:0] m_cr_group,
   input logic [1:0]                s_cr_valid,
+  input logic [5:0]                cr_ctx,
 
   input logic                      m_release_valid,
   input logic                      m_release_half,
@@ -234,8 +235,9 @@ module bw_comb_checker (
   generate
     for (genvar side = 0; side < 2; side++) begin : g_side
       // Handshakes hold until taken
+      // A read of a killed context may be withdrawn in the cycle after its kill rises
       cr_held: assert property (@(posedge clk) disable iff (!rst_n)
-        rst_n && m_cr_valid[side] && !m_cr_ready[side] |=>
+        rst_n && m_cr_valid[side] && !m_cr_ready[side] && !ctx_kill[cr_ctx[3*side +: 3]] |=>
           m_cr_valid[side] && $stable({m_cr_half[side], m_cr_vertex[10*side +: 10], m_cr_group[`BW_COMB_GROUP_W*side +: `BW_COMB_GROUP_W]}))
       else begin
         failures++;
@@ -417,6 +419,8 @@ bind bw_comb bw_comb_checker u_comb_checker (
   .m_cr_vertex     (m_cr_vertex),
   .m_cr_group      (m_cr_group),
   .s_cr_valid      (s_cr_valid),
+  .cr_ctx          ({g_side[1].u_side.iv_ctx[g_side[1].u_side.u_input.read_entry],
+                     g_side[0].u_side.iv_ctx[g_side[0].u_side.u_input.read_entry]}),
   .m_release_valid (m_release_valid),
   .m_release_half  (m_release_half),
   .m_rd_valid      (m_rd_valid),
