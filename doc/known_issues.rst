@@ -21,7 +21,7 @@ Failing tests and missed targets
    * - ``unit_cmd.test_read_reservation``
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 7,842 (8,066 before read-limited contexts were kept to one half with rows). Each unit of the unlimited context is charged about 4,090 cycles against a credit of 1,024, so every turn of it ends after one unit, each unit is an interval of its own and needs a free aggregation-buffer half. With two halves and the bench's engine running each unit for its whole estimate in dispatch order, the gap is one to two units of engine time. The 2,000-cycle limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
    * - ``comb_bf16.test_rate_int8_66``, ``test_rate_int8_80``, ``test_rate_int8_256_64``, ``test_rate_bf16_17`` (``make bench-comb_bf16``)
-     - Combination must reach 2,048 INT8 or 512 BF16 MACs per cycle, ``max(flen_in, 66)`` or ``max(4 * flen_in, 66)`` cycles per 64-wide tile. Over two intervals of 128 vertices, INT8 66 x 128 takes 4.55 cycles per vertex against a limit of 4.35 (1,858 MACs per cycle), 80 x 128 5.23 against 5.22, 256 x 64 8.43 against 8.22, and BF16 17 x 128 4.59 against 4.47 (474 MACs per cycle). BF16 24 x 128 now passes at 6.12. The sum FIFO of each side holds three tiles, so a short tile no longer waits for the rows of the tile before last. INT8 66 x 128 and 256 x 64 then wait for the input stage, which fills the next group's slot only after the group before has freed it, about 47 cycles of latency past its reads (the unit page gives the arithmetic). The other two lose a few cycles per group for a reason not traced.
+     - Combination must reach 2,048 INT8 or 512 BF16 MACs per cycle, ``max(flen_in, 66)`` or ``max(4 * flen_in, 66)`` cycles per 64-wide tile. Over two intervals of 128 vertices, INT8 66 x 128 takes 4.55 cycles per vertex against a limit of 4.35 (1,858 MACs per cycle), 80 x 128 5.23 against 5.22, 256 x 64 8.43 against 8.22, and BF16 17 x 128 4.59 against 4.47 (474 MACs per cycle). BF16 24 x 128 now passes at 6.12. The sum FIFO of each side holds three tiles, so a short tile no longer waits for the rows of the tile before last. INT8 66 x 128 and 256 x 64 then wait for the input stage, which fills the next group's slot only after the group before has freed it, about 47 cycles of latency past its reads (the unit page gives the arithmetic). The other two lose a few cycles per group for a reason not traced. At the block, one context of 384 vertices with self loops on a fixed 40-cycle memory, timed over output rows 96 to 287 (``make bench-top_comb_rate``), gives 4.36 cycles per vertex for INT8 66 to 128 against 4.12, 5.06 for 80 to 128 against 5.00, 8.80 for 256 to 64 against 8.00 and 4.56 for BF16 17 to 128 against 4.25. BF16 24 to 128 reaches 6.00.
    * - bw_comb flip-flop budget and clock (``make synth UNIT=bw_comb``)
      - The budget is 400,000 flip-flops. With BF16 on the INT8 array the unit counts 510,225 and, after two timing fixes, 536,413 (719,054 before). The processing elements hold 210,926, the cluster adders and their operand registers 117,248, the two input stages 94,958, the skews and readout 58,950 and the sequencers 29,771 (the unit page gives the table). Moving the input-stage staging and the interval tables behind the RAM wrappers was not done. The unit misses 425 MHz by 275.8 ps, in the product stage and the last stage of the ``bw_agg_float`` adder of the clusters, after two attempts (-277.2 ps on the first run).
    * - Clock of 425 MHz at the slow corner (``make synth``)
