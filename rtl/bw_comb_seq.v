@@ -22,7 +22,6 @@ module bw_comb_seq (
     input  wire [`BW_FLEN_W-1:0]                  entry_flen_in,
     input  wire [`BW_FLEN_W-1:0]                  entry_vertices,
     input  wire                                   entry_killed,
-    input  wire [2:0]                             entry_seq,
 
     // Activation slots of the input stage
     input  wire [1:0]                             slot_ready,
@@ -52,13 +51,13 @@ module bw_comb_seq (
     output wire                                   engaged,
     output wire                                   cur_split,
     output wire [`BW_CTX_W-1:0]                   cur_ctx,
-    output wire [2:0]                             cur_seq,
     input  wire                                   grant_joined,
     input  wire                                   grant_split,
     input  wire                                   gap_ok,
     input  wire                                   behind,
     output wire                                   issue,
     output wire                                   tile_end,
+    output wire                                   group_open,
 
     // Operands lined up for the array, a BF16 k as its low bytes with valid and its high bytes in the next cycle
     output wire                                   feed_valid,
@@ -181,7 +180,6 @@ module bw_comb_seq (
     assign engaged     = (comp_state_reg == COMP_RUN) && !comp_killed;
     assign cur_split   = comp_split;
     assign cur_ctx     = comp_info[`BW_WUI_CTX];
-    assign cur_seq     = entry_seq;
 
     // BF16 operands enter every fourth cycle, and the second weight word is read in the cycle after the issue
     wire comp_room  = gap_ok && out_tile_room && !behind;
@@ -279,6 +277,21 @@ module bw_comb_seq (
             comp_phase_reg <= comp_phase_reg + 1'b1;
         end
     end
+
+    // Flag a streamed group from its first issue to the end of its last pass
+    reg comp_open_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            comp_open_reg <= 1'b0;
+        end else if (comp_issue && !comp_last_pass) begin
+            comp_open_reg <= 1'b1;
+        end else if ((comp_state_reg == COMP_END) && comp_last_pass) begin
+            comp_open_reg <= 1'b0;
+        end
+    end
+
+    assign group_open = comp_open_reg;
 
     // Report the weight half this job held once the job is done
     assign free_valid = (comp_state_reg == COMP_END) && comp_holds;
@@ -448,11 +461,12 @@ module bw_comb_seq (
     // Tile output
     wire                 retire_valid;
     wire [`BW_CTX_W-1:0] retire_ctx;
+    reg  [`BW_NCTX-1:0]  doomed_now;
 
     bw_comb_out u_out (
         .clk              (clk),
         .rst_n            (rst_n),
-        .ctx_kill         (ctx_kill),
+        .ctx_kill         (ctx_kill | doomed_now),
         .tile_end         (comp_end_tile),
         .tile_bf16        (comp_bf16),
         .tile_split       (comp_split),
@@ -489,28 +503,52 @@ module bw_comb_seq (
 
     // Count tiles in flight per context
     reg [2:0]            tiles_reg [0:`BW_NCTX-1];
+    reg [2:0]            tiles_next [0:`BW_NCTX-1];
     reg [`BW_NCTX-1:0]   held_now;
     wire [`BW_CTX_W-1:0] comp_ctx = comp_info[`BW_WUI_CTX];
+
+    always @* begin
+        for (index = 0; index < `BW_NCTX; index = index + 1) begin
+            tiles_next[index] = tiles_reg[index];
+            if ((comp_end_tile && (comp_ctx == index[2:0])) && !(retire_valid && (retire_ctx == index[2:0]))) begin
+                tiles_next[index] = tiles_reg[index] + 1'b1;
+            end else if (!(comp_end_tile && (comp_ctx == index[2:0])) && (retire_valid && (retire_ctx == index[2:0]))) begin
+                tiles_next[index] = tiles_reg[index] - 1'b1;
+            end
+        end
+    end
+
+    // Count the tiles a kill left queued. They may wait behind another context's tiles that bw_post does
+    // not take, so they stop counting as held at once and leave without a beat when they reach the head,
+    // also after a reopen, because they are older than any tile of the new work.
+    reg [2:0] doomed_reg [0:`BW_NCTX-1];
 
     always @(posedge clk) begin
         if (!rst_n) begin
             for (index = 0; index < `BW_NCTX; index = index + 1) begin
-                tiles_reg[index] <= 3'd0;
+                tiles_reg[index]  <= 3'd0;
+                doomed_reg[index] <= 3'd0;
             end
         end else begin
             for (index = 0; index < `BW_NCTX; index = index + 1) begin
-                if ((comp_end_tile && (comp_ctx == index[2:0])) && !(retire_valid && (retire_ctx == index[2:0]))) begin
-                    tiles_reg[index] <= tiles_reg[index] + 1'b1;
-                end else if (!(comp_end_tile && (comp_ctx == index[2:0])) && (retire_valid && (retire_ctx == index[2:0]))) begin
-                    tiles_reg[index] <= tiles_reg[index] - 1'b1;
+                tiles_reg[index] <= tiles_next[index];
+                if (ctx_kill[index]) begin
+                    doomed_reg[index] <= tiles_next[index];
+                end else if (retire_valid && (retire_ctx == index[2:0]) && (doomed_reg[index] != 3'd0)) begin
+                    doomed_reg[index] <= doomed_reg[index] - 1'b1;
                 end
             end
         end
     end
 
+    // Report a context while it has tiles of live work, or a beat on offer
+    wire [`BW_CTX_W-1:0] offer_ctx = m_tile_info[`BW_WUI_CTX];
+
     always @* begin
         for (index = 0; index < `BW_NCTX; index = index + 1) begin
-            held_now[index] = (tiles_reg[index] != 3'd0);
+            doomed_now[index] = (doomed_reg[index] != 3'd0);
+            held_now[index]   = (tiles_reg[index] != doomed_reg[index]) ||
+                                (m_tile_valid && (offer_ctx == index[2:0]));
         end
     end
 
