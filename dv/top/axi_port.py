@@ -105,6 +105,7 @@ class MemoryPort:
         self.write_count = 0
         self.read_beats = 0
         self.timing = Timing()
+        self.aw_holds = []
         self.tasks = []
         self.read_waiting = Event()
         self.write_waiting = Event()
@@ -114,10 +115,31 @@ class MemoryPort:
         if timing.ar_stall or timing.aw_stall or timing.w_stall:
             self.env.watch_stalls()
         self.ar.set_pause_generator(_pauses(self.rng, timing.ar_stall) if timing.ar_stall else None)
-        self.aw.set_pause_generator(_pauses(self.rng, timing.aw_stall) if timing.aw_stall else None)
+        self._set_aw_pauses()
         self.w.set_pause_generator(_pauses(self.rng, timing.w_stall) if timing.w_stall else None)
         self.r.set_pause_generator(_pauses(self.rng, timing.r_gap) if timing.r_gap else None)
         self.b.set_pause_generator(_pauses(self.rng, timing.b_gap) if timing.b_gap else None)
+
+    def hold_aw(self, start, cycles):
+        """Hold awready low for cycles cycles from cycle start, on top of the random AW stalls."""
+        self.aw_holds.append((start, start + cycles))
+        self.env.watch_stalls()
+        self._set_aw_pauses()
+
+    def _set_aw_pauses(self):
+        if self.aw_holds:
+            self.aw.set_pause_generator(self._aw_pauses())
+        else:
+            self.aw.set_pause_generator(
+                _pauses(self.rng, self.timing.aw_stall) if self.timing.aw_stall else None)
+
+    def _aw_pauses(self):
+        stalls = _pauses(self.rng, self.timing.aw_stall) if self.timing.aw_stall else None
+        while True:
+            now = self.env.cycle
+            held = any(start <= now < end for start, end in self.aw_holds)
+            stalled = next(stalls) if stalls else False
+            yield held or stalled
 
     def start(self, start_soon):
         self.tasks = [start_soon(self._accept_reads()), start_soon(self._return_reads()),

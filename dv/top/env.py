@@ -302,6 +302,19 @@ class Env:
                 if valid and not int(ready_signal.value):
                     held[name] = [str(signal.value) for signal in payload_signals]
 
+    def hold_aw(self, cycles, start=None, ports=(0, 1)):
+        """Hold awready low on the given ports for cycles cycles, from start or the next cycle.
+
+        An AXI slave may hold awready low as long as it likes, so every burst offered in the
+        span waits on AW. Returns the cycle the hold ends.
+        """
+        start = self.cycle + 1 if start is None else start
+        for index in ports:
+            self.ports[index].hold_aw(start, cycles)
+        self.log.info("AW held low on ports %s from cycle %d to %d", list(ports), start,
+                      start + cycles)
+        return start + cycles
+
     async def reset_all(self, cycles=8, memory_too=True):
         """Reset the block, and the memory behind it unless told otherwise.
 
