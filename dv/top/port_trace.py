@@ -126,6 +126,110 @@ class WriteTrace:
         return problems
 
 
+@dataclass
+class Burst:
+    port: int
+    awid: int
+    user: int
+    address: int
+    beats: int
+    offered: int
+    accepted: int
+    answered: int = None
+    resp: int = None
+
+
+class ResponseTrace:
+    """Every write burst at both memory ports with the cycles of its AW offer, AW handshake and B."""
+
+    def __init__(self, env):
+        self.env = env
+        self.bursts = []
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.env.dut
+        ports = []
+        for index in (0, 1):
+            prefix = f"m_axi{index}_"
+            ports.append([getattr(dut, prefix + name) for name in (
+                "awvalid", "awready", "awid", "awaddr", "awlen", "awuser",
+                "bvalid", "bready", "bid", "bresp")])
+        offered = [None, None]
+        waiting = [{}, {}]
+        while True:
+            await RisingEdge(dut.clk)
+            if not _bit(dut.rst_n):
+                offered = [None, None]
+                waiting = [{}, {}]
+                continue
+            cycle = self.env.cycle
+            for index, (awvalid, awready, awid, awaddr, awlen, awuser,
+                        bvalid, bready, bid, bresp) in enumerate(ports):
+                if _bit(bvalid) and _bit(bready):
+                    queue = waiting[index].get(int(bid.value))
+                    if not queue:
+                        self.env.error(f"port {index}: B of ID {int(bid.value)} with no burst")
+                    else:
+                        burst = queue.pop(0)
+                        burst.answered = cycle
+                        burst.resp = int(bresp.value)
+                if not _bit(awvalid):
+                    continue
+                if offered[index] is None:
+                    offered[index] = cycle
+                if _bit(awready):
+                    burst = Burst(index, int(awid.value), int(awuser.value), int(awaddr.value),
+                                  int(awlen.value) + 1, offered[index], cycle)
+                    self.bursts.append(burst)
+                    waiting[index].setdefault(burst.awid, []).append(burst)
+                    offered[index] = None
+
+    def of(self, context, start, length):
+        """Bursts of a context that touch feat_out offsets start .. start + length - 1."""
+        base = context.windows[regs.WIN_FEAT_OUT].base
+        return [burst for burst in self.bursts if burst.user == context.stream
+                and burst.address < base + start + length
+                and base + start < burst.address + BEAT * burst.beats]
+
+    def check_records(self, context, descs):
+        """Each completion record is offered on AW only after the OKAY of every write of its layer.
+
+        The records of a context are written one at a time in completion order, so the n-th
+        burst to the completion queue is the record of the n-th completed layer of descs.
+        """
+        queue = context.cq_base, 64 * context.cq_size
+        records = sorted(self.of(context, *queue), key=lambda burst: burst.offered)
+        problems = []
+        layers = [desc for desc in descs if not desc.chained]
+        finals = []
+        for index, desc in enumerate(descs):
+            if desc.chained:
+                continue
+            finals.append((desc, descs[index + 1] if desc.mlp_next else desc))
+        for record, (desc, final) in zip(records, finals):
+            spans = [(final.x_out, final.nv * final.flen_out * final.esize)]
+            if desc.readout:
+                spans.append((desc.ro_ptr, 4 * final.flen_out))
+            rows = [burst for span in spans for burst in self.of(context, *span)]
+            late = [burst for burst in rows
+                    if burst.answered is None or burst.answered >= record.offered]
+            if late:
+                first = min(late, key=lambda burst: burst.answered or 1 << 62)
+                problems.append(
+                    f"context {context.ctx}: record offered at cycle {record.offered} before the "
+                    f"OKAY of {len(late)} of the layer's {len(rows)} bursts, first at "
+                    f"{first.address:#x} answered at cycle {first.answered}")
+            errors = [burst for burst in rows if burst.resp]
+            if errors:
+                problems.append(f"context {context.ctx}: {len(errors)} row bursts answered "
+                                f"with an error")
+        if len(records) > len(layers):
+            problems.append(f"context {context.ctx}: {len(records)} records for "
+                            f"{len(layers)} layers")
+        return problems
+
+
 class TileTrace:
     """Tile beats of bw_comb on both streams with their context, grouped into intervals."""
 
@@ -151,7 +255,8 @@ class TileTrace:
                 continue
             cycle = self.env.cycle
             if _bit(iv_valid) and _bit(iv_ready):
-                self.intervals_taken.append((cycle, int(iv_info.value) >> INFO_CTX_LSB & 7))
+                key = int(iv_info.value) >> INFO_CTX_LSB
+                self.intervals_taken.append((cycle, key & 7, key >> 3 & 1))
             if not (tile_valid.value.is_resolvable and tile_ready.value.is_resolvable):
                 continue
             fired = int(tile_valid.value) & int(tile_ready.value)
