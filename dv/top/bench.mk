@@ -213,6 +213,37 @@ top_split_bf16_FILES   := $(TOP_FILES)
 top_split_bf16_TIMEOUT := 1500
 $(eval $(call bench_part,top_split_bf16_b,top_split_bf16,test_join_split_switch test_abort_bf16_side test_bf16_max_specials_split))
 
+# Interval order in combination: four contexts of BF16 layers on random port timing, an abort
+# while AW is held low, and BF16 groups wider than an output-buffer half beside a write-limited
+# context
+BENCHES += top_combine_order
+top_combine_order_TOP        := bw_gnn
+top_combine_order_MODULE     := test_combine_order
+top_combine_order_DIR        := dv/top
+top_combine_order_FILES      := $(TOP_FILES)
+top_combine_order_TIMEOUT    := 900
+top_combine_order_SKIP_TESTS := test_record_after_rows_mean_readout
+
+# The record of a BF16 MEAN layer with a readout beside three contexts, on the reduced sizes
+BENCHES += top_combine_order_reduced
+top_combine_order_reduced_TOP      := bw_gnn
+top_combine_order_reduced_MODULE   := test_combine_order
+top_combine_order_reduced_DIR      := dv/top
+top_combine_order_reduced_FILES    := +incdir+syn rtl/bw_gnn.f dv/checkers/checkers.f
+top_combine_order_reduced_DEFINES  := BW_SIZE_REDUCED
+top_combine_order_reduced_PLUSARGS := +wu_cap_max=512
+top_combine_order_reduced_TIMEOUT  := 600
+top_combine_order_reduced_TESTS    := test_record_after_rows_mean_readout
+
+# Reopens right after STATUS shows a context quiesced beside other contexts' output groups, and
+# an abort while AW is held low on both ports
+BENCHES += top_quiesce_races
+top_quiesce_races_TOP     := bw_gnn
+top_quiesce_races_MODULE  := test_quiesce_races
+top_quiesce_races_DIR     := dv/top
+top_quiesce_races_FILES   := $(TOP_FILES)
+top_quiesce_races_TIMEOUT := 900
+
 # Top-level benches under Verilator share one model, and the build is counted in the time-out
 TOP_VERILATOR_BENCHES := $(foreach b,top top_random top_stress top_features top_targets,$(b) $($(b)_PARTS))
 $(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_BUILD := top))

@@ -4,7 +4,7 @@ from dataclasses import dataclass
 
 import numpy as np
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import Event, RisingEdge
 
 from model import regs
 
@@ -241,6 +241,7 @@ class TileTrace:
         self.signals = (comb.m_tile_valid, comb.m_tile_ready, comb.m_tile_info,
                         comb.m_tile_iv_last, comb.s_iv_valid, comb.s_iv_ready, comb.s_iv_info)
         self.info_width = len(comb.m_tile_info) // 2
+        self.started = Event()
         self.task = cocotb.start_soon(self._watch())
 
     async def _watch(self):
@@ -274,10 +275,19 @@ class TileTrace:
                     span = Span(key & 7, cycle)
                     open_spans[key] = span
                     self.spans.append(span)
+                    self.started.set()
                 span.beats += 1
                 span.last = cycle
                 if last:
                     del open_spans[key]
+
+    async def next_start(self, contexts):
+        """Wait for the first tile beat of the next interval of one of contexts."""
+        while True:
+            self.started.clear()
+            await self.started.wait()
+            if self.spans[-1].ctx in contexts:
+                return self.spans[-1]
 
     def overlaps(self):
         """Pairs of intervals of different contexts whose tile beats interleave."""
