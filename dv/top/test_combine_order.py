@@ -249,24 +249,25 @@ async def test_abort_under_aw_hold(dut):
     # Cut every layer into many short intervals, which pile up on both sides in the hold
     env, tiles, writes, responses = await _start(dut, seed, quantum=QUANTUM, wu_cap=WU_CAP)
     contexts = [env.context(ctx) for ctx in range(3)]
+
+    # Give contexts 0 and 1 alike BF16 layers, so that their intervals take turns on the two
+    # sides, and context 2 a short INT8 layer
     rings = [
-        (contexts[0], [gcn_int8(env, contexts[0], 300, 64, 64, seed),
-                       bf16_layer(env, contexts[0], 150, 32, 64, seed + 1, agg=regs.AGG_MEAN)]),
-        (contexts[1], [gcn_int8(env, contexts[1], 250, 48, 96, seed + 2)]),
-        (contexts[2], [bf16_layer(env, contexts[2], 200, 64, 32, seed + 3, agg=regs.AGG_MAX),
-                       gcn_int8(env, contexts[2], 180, 32, 128, seed + 4, agg=regs.AGG_SUM)]),
+        (contexts[0], [bf16_layer(env, contexts[0], 300, 64, 64, seed, agg=regs.AGG_SUM_COEF)]),
+        (contexts[1], [bf16_layer(env, contexts[1], 250, 64, 64, seed + 1, agg=regs.AGG_MEAN)]),
+        (contexts[2], [gcn_int8(env, contexts[2], 150, 16, 16, seed + 2)]),
     ]
     for context in contexts:
         await env.open(context)
     await _post_all(env, rings)
 
-    # Hold AW once each context has written rows, so intervals pile up in front of the output
+    # Hold AW once contexts 0 and 1 have written rows, so their intervals pile up on both sides
     deadline = env.cycle + LAYER_CYCLES
     while env.cycle < deadline and not all(
             any(burst.user == context.stream for burst in responses.bursts)
-            for context in contexts):
+            for context in contexts[:2]):
         await ClockCycles(dut.clk, 16)
-    assert env.cycle < deadline, "watchdog: not every context wrote rows"
+    assert env.cycle < deadline, "watchdog: contexts 0 and 1 wrote no rows"
     release = env.hold_aw(3000)
     await ClockCycles(dut.clk, 1200)
     victim, layer = contexts[1], rings[1][1][0]
@@ -280,7 +281,8 @@ async def test_abort_under_aw_hold(dut):
         problems.append(f"context 1 not quiesced (STATUS {status:#x})")
     done = await env.read_ok(regs.ctx_reg(victim.ctx, regs.DONE_COUNT))
     assert done == 0, "context 1 completed before the abort; make its layer larger"
-    victim.expect_kill(regs.FAULT_ABORT, (0, 1), [(layer.x_out, layer.nv * layer.flen_out)])
+    victim.expect_kill(regs.FAULT_ABORT, (0, 1),
+                       [(layer.x_out, layer.nv * layer.flen_out * layer.esize)])
 
     # Release and let the others finish, failing once no write moves for 6,000 cycles
     await ClockCycles(dut.clk, max(release - env.cycle, 0))
@@ -290,7 +292,8 @@ async def test_abort_under_aw_hold(dut):
         problems.append(str(failure).splitlines()[0])
         env.log.error("%s", failure)
     if problems:
-        env.log.info("tile spans: %s", tiles.summary())
+        env.log.info("intervals taken by bw_comb (context/half@cycle): %s", " ".join(
+            f"{ctx}/{half}@{cycle}" for cycle, ctx, half in tiles.intervals_taken))
         assert not problems, "; ".join(problems)
     problems = await _check_all(env, tiles, writes, responses, [rings[0], rings[2]])
     await env.check_context(victim)

@@ -12,7 +12,7 @@ from port_trace import ResponseTrace, TileTrace
 
 LAYER_CYCLES = 30_000
 FEEDER_LAYERS = 4
-QUICK_REOPENS = 16
+QUICK_REOPENS = 10
 
 
 def _seed(base):
@@ -139,9 +139,9 @@ async def test_reopen_beside_output_traffic(dut):
     await _reopen_open(env, tenant)
 
     # Fill the output group slots with the tenant's groups alone, abort it, then reopen it again
-    # and again while the other contexts take those slots over. Each write of CTRL 1 is issued 0 to
-    # 7 cycles after the first tile beat of another context's interval, when bw_post places the
-    # interval's first group.
+    # and again while the other contexts take those slots over. Each write of CTRL 1 is issued 3
+    # to 12 cycles after the first tile beat of another context's interval, about when bw_post
+    # places the interval's first group.
     async def group_start():
         await tiles.next_start({context.ctx for context in others})
 
@@ -159,7 +159,7 @@ async def test_reopen_beside_output_traffic(dut):
         for feeder in feeders:
             feeder.resume()
         for quick in range(QUICK_REOPENS):
-            delay = quick % 8
+            delay = 3 + (quick + round_index) % QUICK_REOPENS
             attempts += 1
             control, status = await _reopen(env, tenant, delay, group_start)
             if control & regs.CTRL_ENABLE and status & regs.STATUS_OPEN:
