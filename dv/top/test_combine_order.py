@@ -9,10 +9,9 @@ from axi_port import Timing
 from env import Env, cycles_ns
 from layers import bf16_layer, gcn_int8
 from port_trace import ResponseTrace, TileTrace, WriteTrace, expected_spans
+from test_reduced import AGGREGATIONS, _seed, _shape
 
 LAYER_CYCLES = 40_000
-AGGREGATIONS = (regs.AGG_SUM, regs.AGG_SUM_COEF, regs.AGG_MEAN, regs.AGG_MAX, regs.AGG_MIN)
-AGG_NAMES = ("SUM", "SUM_COEF", "MEAN", "MAX", "MIN")
 
 # One work unit per turn, so that the intervals of the contexts take turns in combination
 QUANTUM = 64
@@ -34,17 +33,6 @@ RECORD_WU_CAP = 64
 
 RANDOM_PORTS = Timing(read_latency=(20, 170), write_latency=(10, 120), ar_stall=0.2,
                       aw_stall=0.2, w_stall=0.2, r_gap=0.2, b_gap=0.2)
-
-
-def _seed(base):
-    """Seed of a test, moved by the plusarg +seed_offset to run the same tests on other data."""
-    return base + int(cocotb.plusargs.get("seed_offset", 0))
-
-
-def _shape(desc):
-    fmt = "BF16" if desc.fmt == regs.FMT_BF16 else "INT8"
-    return (f"{fmt} {AGG_NAMES[desc.agg]} nv {desc.nv} flen {desc.flen_in} to {desc.flen_out}"
-            f"{' self' if desc.self_loop else ''}{' readout' if desc.readout else ''}")
 
 
 async def _start(dut, seed, timing=None, quantum=QUANTUM, wu_cap=WU_CAP):

@@ -9,15 +9,11 @@ from env import Env, cycles_ns
 from graphs import citation_like
 from layers import bf16_layer, gcn_int8
 from port_trace import ResponseTrace, TileTrace
+from test_reduced import _seed
 
 LAYER_CYCLES = 30_000
 FEEDER_LAYERS = 4
 QUICK_REOPENS = 10
-
-
-def _seed(base):
-    """Seed of a test, moved by the plusarg +seed_offset to run the same tests on other data."""
-    return base + int(cocotb.plusargs.get("seed_offset", 0))
 
 
 class Feeder:
