@@ -145,6 +145,7 @@ class ResponseTrace:
     def __init__(self, env):
         self.env = env
         self.bursts = []
+        self.waiting = [None, None]
         self.task = cocotb.start_soon(self._watch())
 
     async def _watch(self):
@@ -155,6 +156,7 @@ class ResponseTrace:
             ports.append([getattr(dut, prefix + name) for name in (
                 "awvalid", "awready", "awid", "awaddr", "awlen", "awuser",
                 "bvalid", "bready", "bid", "bresp")])
+        self.waiting = [None, None]
         offered = [None, None]
         waiting = [{}, {}]
         while True:
@@ -175,9 +177,11 @@ class ResponseTrace:
                         burst.answered = cycle
                         burst.resp = int(bresp.value)
                 if not _bit(awvalid):
+                    self.waiting[index] = None
                     continue
                 if offered[index] is None:
                     offered[index] = cycle
+                self.waiting[index] = int(awuser.value)
                 if _bit(awready):
                     burst = Burst(index, int(awid.value), int(awuser.value), int(awaddr.value),
                                   int(awlen.value) + 1, offered[index], cycle)

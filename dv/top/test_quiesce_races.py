@@ -217,7 +217,13 @@ async def test_kill_beside_held_burst(dut):
     release = env.hold_aw(4500)
     await ClockCycles(dut.clk, 600)
 
+    # Abort context 2 while no burst of it waits on AW, because such a burst cannot be
+    # withdrawn and would hold its quiesce to the end of the hold
     victim = contexts[2]
+    while victim.stream in responses.waiting and env.cycle < release - 2000:
+        await ClockCycles(dut.clk, 1)
+    assert victim.stream not in responses.waiting, \
+        "a burst of context 2 waited on AW for the whole hold; move the abort"
     kill = env.cycle
     await env.write_ok(regs.ctx_reg(victim.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
     env.log.info("aborted context 2 at cycle %d, AW released at cycle %d", kill, release)
