@@ -100,6 +100,12 @@ async def _wait_all(env, contexts, cycles, responses=None, idle=None):
             env.log.info("every context done at cycle %d", env.cycle)
             return
         if env.cycle - start > cycles:
+            if responses is not None:
+                for context in contexts:
+                    mine = [burst.accepted for burst in responses.bursts
+                            if burst.user == context.stream]
+                    env.log.info("context %d: %d write bursts, last taken at cycle %s",
+                                 context.ctx, len(mine), max(mine, default=None))
             raise AssertionError(f"watchdog: {', '.join(left)} after {cycles} cycles")
         if responses is not None and idle is not None:
             moves = [burst.accepted for burst in responses.bursts]

@@ -207,13 +207,18 @@ async def test_kill_beside_held_burst(dut):
     for context, descs in rings:
         await env.post(context, descs)
 
-    # Hold AW once contexts 1 and 2 have both written rows
+    # Hold AW once contexts 1 and 2 have both written rows, right after a burst of context 1 is
+    # taken while none of context 2 waits, so that the writer stops on context 1's next burst
     deadline = env.cycle + LAYER_CYCLES
     while env.cycle < deadline and not all(
             any(burst.user == context.stream for burst in responses.bursts)
             for context in contexts[1:]):
         await ClockCycles(dut.clk, 8)
     assert env.cycle < deadline, "watchdog: contexts 1 and 2 wrote no rows"
+    while env.cycle < deadline and not (responses.bursts[-1].user == contexts[1].stream
+                                        and contexts[2].stream not in responses.waiting):
+        await ClockCycles(dut.clk, 1)
+    assert env.cycle < deadline, "watchdog: no burst of context 1 taken alone"
     release = env.hold_aw(4500)
     await ClockCycles(dut.clk, 600)
 
