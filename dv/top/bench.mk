@@ -138,6 +138,33 @@ $(eval $(call bench_part,top_b,top,test_gcn_int8 test_two_contexts test_random_l
 $(eval $(call bench_part,top_stress_b,top_stress,test_random_mix test_max_all_negative))
 $(eval $(call bench_part,top_targets_b,top_targets,test_port_utilization test_port_utilization_flen_16))
 
+# Edge shares of eight weighted contexts over 40,000 cycles, read-limited and unlimited, and a
+# victim beside two wide layers, all on a fixed 170-cycle memory
+BENCHES += top_shares
+top_shares_TOP     := bw_gnn
+top_shares_MODULE  := test_shares
+top_shares_DIR     := dv/top
+top_shares_FILES   := $(TOP_FILES)
+top_shares_TIMEOUT := 1500
+$(eval $(call bench_part,top_shares_b,top_shares,test_shares_unlimited))
+
+# Combination rate at the output rows of single layers of self loops, INT8 and BF16
+BENCHES += top_comb_rate
+top_comb_rate_TOP     := bw_gnn
+top_comb_rate_MODULE  := test_comb_rate
+top_comb_rate_DIR     := dv/top
+top_comb_rate_FILES   := $(TOP_FILES)
+top_comb_rate_TIMEOUT := 900
+
+# Offsets past 4 GB of a window, an abort swept across a completion record, small read buckets
+# and QUANTUM 0, and the ring head after a kill until the reopen
+BENCHES += top_offsets_regs
+top_offsets_regs_TOP     := bw_gnn
+top_offsets_regs_MODULE  := test_offsets_regs
+top_offsets_regs_DIR     := dv/top
+top_offsets_regs_FILES   := $(TOP_FILES)
+top_offsets_regs_TIMEOUT := 900
+
 # One INT8 layer on the reduced sizes of the layout, so that the reduced build stays whole
 BENCHES += top_smoke
 NETLIST_TOP_PLUSARGS := +nv=160 +flen_in=32 +flen_out=16
