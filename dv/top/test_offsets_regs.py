@@ -102,9 +102,13 @@ async def run_offsets(env, context, descs, spans, cycles=12_000):
     trace = RequestTrace(env)
     await env.open(context)
     await env.post(context, descs)
-    done, fault = await env.wait_done(context, cycles)
     problems = []
-    if fault or done != context.expected_done:
+    try:
+        done, fault = await env.wait_done(context, cycles)
+    except AssertionError as error:
+        problems.append(str(error))
+        done, fault = None, 0
+    if done is not None and (fault or done != context.expected_done):
         address = (await env.read_ok(regs.ctx_reg(context.ctx, regs.FAULT_ADDR_LO))
                    | await env.read_ok(regs.ctx_reg(context.ctx, regs.FAULT_ADDR_HI)) << 32)
         problems.append(f"DONE_COUNT {done} of {context.expected_done}, FAULT {fault:#x} at "
