@@ -164,6 +164,7 @@ top_offsets_regs_MODULE  := test_offsets_regs
 top_offsets_regs_DIR     := dv/top
 top_offsets_regs_FILES   := $(TOP_FILES)
 top_offsets_regs_TIMEOUT := 900
+$(eval $(call bench_part,top_offsets_regs_b,top_offsets_regs,test_abort_beside_record))
 
 # One INT8 layer on the reduced sizes of the layout, so that the reduced build stays whole
 BENCHES += top_smoke

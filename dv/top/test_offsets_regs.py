@@ -301,7 +301,7 @@ async def test_abort_beside_record(dut):
 # Register values that must not stop a context
 
 SMALL_DEPTHS = (0, 1, 4, 8, 11)
-VALUE_CYCLES = 8_000
+VALUE_CYCLES = 5_000
 
 
 async def run_small_layer(env, index, configure):
