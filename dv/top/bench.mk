@@ -147,6 +147,7 @@ top_shares_DIR     := dv/top
 top_shares_FILES   := $(TOP_FILES)
 top_shares_TIMEOUT := 1500
 $(eval $(call bench_part,top_shares_b,top_shares,test_shares_unlimited))
+$(eval $(call bench_part,top_shares_c,top_shares,test_victim_beside_wide_layers))
 
 # Combination rate at the output rows of single layers of self loops, INT8 and BF16
 BENCHES += top_comb_rate
