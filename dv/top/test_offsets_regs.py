@@ -288,6 +288,9 @@ async def test_abort_beside_record(dut):
         if written != (done == 1) or done > 1:
             problems.append(f"abort at +{issued - doorbell}: record "
                             f"{'written' if written else 'not written'}, DONE_COUNT {done}")
+        if aw and aw[0] < issued and not (written and done == 1):
+            problems.append(f"abort at +{issued - doorbell}: record taken on AW before the abort "
+                            f"was issued, yet not written whole and counted")
         if done == 1 and rows != expected_rows:
             problems.append(f"abort at +{issued - doorbell}: counted with output rows not all "
                             f"written")
