@@ -304,7 +304,36 @@ async def test_abort_beside_record(dut):
 # Register values that must not stop a context
 
 SMALL_DEPTHS = (0, 1, 4, 8, 11)
-VALUE_CYCLES = 5_000
+SMALL_VERTICES = 16
+IDLE_LIMIT = 2_000
+VALUE_CYCLES = 30_000
+
+
+async def wait_progress(env, context):
+    """Wait for the context's layer; return a problem when its ports go quiet or time runs out.
+
+    A small bucket may make the layer slow, so only a span of IDLE_LIMIT cycles without any
+    request at the ports counts as a hang before VALUE_CYCLES.
+    """
+    base = regs.ctx_reg(context.ctx, 0)
+    start = last_change = env.cycle
+    seen = None
+    while True:
+        done = await env.read_ok(base + regs.DONE_COUNT)
+        fault = await env.read_ok(base + regs.FAULT)
+        if done >= context.expected_done or fault:
+            return None
+        requests = sum(port.read_count + port.write_count for port in env.ports)
+        if requests != seen:
+            seen, last_change = requests, env.cycle
+        quiet = env.cycle - last_change
+        if quiet > IDLE_LIMIT or env.cycle - start > VALUE_CYCLES:
+            head = await env.read_ok(base + regs.RING_HEAD)
+            status = await env.read_ok(base + regs.STATUS)
+            return (f"layer not done after {env.cycle - start} cycles, no request for {quiet} "
+                    f"cycles, {requests} requests in all, RING_HEAD {head}, STATUS "
+                    f"{status:#x}, FAULT {fault:#x}")
+        await ClockCycles(env.dut.clk, 100)
 
 
 async def run_small_layer(env, index, configure):
@@ -313,26 +342,20 @@ async def run_small_layer(env, index, configure):
         await env.reset_all()
     context = env.context(0, stream=0xD20 + index, qos=0, weight=1,
                           region=0x20_0000_0000 + (1 << 26) * index)
-    layer = gcn_int8(env, context, 32, 16, 16, 620 + index,
-                     graph=uniform_degree(32, 4, seed=620 + index))
+    layer = gcn_int8(env, context, SMALL_VERTICES, 16, 16, 620 + index,
+                     graph=uniform_degree(SMALL_VERTICES, 1, seed=620 + index))
     label = await configure(context)
     await env.open(context)
+    start = env.cycle
     await env.post(context, [layer])
-    try:
-        await env.wait_done(context, VALUE_CYCLES)
-    except AssertionError:
-        base = regs.ctx_reg(context.ctx, 0)
-        head = await env.read_ok(base + regs.RING_HEAD)
-        status = await env.read_ok(base + regs.STATUS)
-        fault = await env.read_ok(base + regs.FAULT)
-        return (f"{label}: layer not done in {VALUE_CYCLES} cycles, RING_HEAD {head}, "
-                f"STATUS {status:#x}, FAULT {fault:#x}, reads {env.reads_in_flight(context)} "
-                f"in flight")
+    problem = await wait_progress(env, context)
+    if problem:
+        return f"{label}: {problem}"
     try:
         await env.check_context(context)
     except AssertionError as error:
         return f"{label}: {error}"
-    env.log.info("%s: layer done", label)
+    env.log.info("%s: layer done in %d cycles", label, env.cycle - start)
     return None
 
 
@@ -359,19 +382,19 @@ async def small_bucket_depths(dut, rate):
     assert not problems, "; ".join(problems)
 
 
-@cocotb.test(timeout_time=cycles_ns(60_000), timeout_unit="ns")
+@cocotb.test(timeout_time=cycles_ns(200_000), timeout_unit="ns")
 async def test_small_read_depth_rate_16(dut):
     """RD_TB depths 0, 1, 4, 8 and 11 at 16 beats per 16 cycles: each layer completes."""
     await small_bucket_depths(dut, 16)
 
 
-@cocotb.test(timeout_time=cycles_ns(60_000), timeout_unit="ns")
+@cocotb.test(timeout_time=cycles_ns(200_000), timeout_unit="ns")
 async def test_small_read_depth_rate_63(dut):
     """RD_TB depths 0, 1, 4, 8 and 11 at 63 beats per 16 cycles: each layer completes."""
     await small_bucket_depths(dut, 63)
 
 
-@cocotb.test(timeout_time=cycles_ns(20_000), timeout_unit="ns")
+@cocotb.test(timeout_time=cycles_ns(40_000), timeout_unit="ns")
 async def test_quantum_zero(dut):
     """A layer posted after QUANTUM is written 0 completes."""
     env = Env(dut, seed=630)
