@@ -198,3 +198,16 @@ CQ_MAGIC = 0x4357
 QUIESCE_CYCLES = 1500
 WU_CAP_MIN = 16
 WU_CAP_MAX = 4096
+QUANTUM_MIN = 1
+RD_TB_DEPTH_MIN = 12
+
+
+def stored_quantum(value):
+    """QUANTUM as it reads back after a write: a quantum of 0 is stored as 1."""
+    return max(value & 0xFFFF, QUANTUM_MIN)
+
+
+def stored_rd_tb(value):
+    """RD_TB as it reads back after a write: a depth below 12 is stored as 12."""
+    depth = max(value >> 16 & 0xFFFF, RD_TB_DEPTH_MIN)
+    return value & CONFIG_MASKS[RD_TB] & 0xFFFF | depth << 16

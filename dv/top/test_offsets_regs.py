@@ -366,13 +366,15 @@ async def small_bucket_depths(dut, rate):
     for index, depth in enumerate(SMALL_DEPTHS):
         async def configure(context, depth=depth):
             value = rate | depth << 16
-            resp = await env.write(regs.ctx_reg(context.ctx, regs.RD_TB), value)
+            await env.write_ok(regs.ctx_reg(context.ctx, regs.RD_TB), value)
             readback = await env.read_ok(regs.ctx_reg(context.ctx, regs.RD_TB))
-            env.log.info("RD_TB written %#010x, answered %d, reads back %#010x", value, resp,
-                         readback)
-            if resp != 0 and readback != 0x02000010:
-                problems.append(f"refused RD_TB {value:#x} changed the register to {readback:#x}")
-            context.rd_tb = value if resp == 0 else readback
+            expected = regs.stored_rd_tb(value)
+            env.log.info("RD_TB written %#010x, reads back %#010x, expected %#010x", value,
+                         readback, expected)
+            if readback != expected:
+                problems.append(f"RD_TB written {value:#x} reads back {readback:#x}, expected "
+                                f"{expected:#x}")
+            context.rd_tb = value
             return f"RD_TB rate {rate} depth {depth}"
         problem = await run_small_layer(env, index, configure)
         if problem:
@@ -384,30 +386,36 @@ async def small_bucket_depths(dut, rate):
 
 @cocotb.test(timeout_time=cycles_ns(200_000), timeout_unit="ns")
 async def test_small_read_depth_rate_16(dut):
-    """RD_TB depths 0, 1, 4, 8 and 11 at 16 beats per 16 cycles: each layer completes."""
+    """RD_TB depths 0, 1, 4, 8 and 11 at 16 beats per 16 cycles read back as 12, and each layer completes."""
     await small_bucket_depths(dut, 16)
 
 
 @cocotb.test(timeout_time=cycles_ns(200_000), timeout_unit="ns")
 async def test_small_read_depth_rate_63(dut):
-    """RD_TB depths 0, 1, 4, 8 and 11 at 63 beats per 16 cycles: each layer completes."""
+    """RD_TB depths 0, 1, 4, 8 and 11 at 63 beats per 16 cycles read back as 12, and each layer completes."""
     await small_bucket_depths(dut, 63)
 
 
 @cocotb.test(timeout_time=cycles_ns(40_000), timeout_unit="ns")
 async def test_quantum_zero(dut):
-    """A layer posted after QUANTUM is written 0 completes."""
+    """QUANTUM written 0 reads back as 1, and a layer posted after it completes."""
     env = Env(dut, seed=630)
     await env.start()
+    problems = []
 
     async def configure(context):
-        resp = await env.write(regs.QUANTUM, 0)
+        await env.write_ok(regs.QUANTUM, 0)
         readback = await env.read_ok(regs.QUANTUM)
-        env.log.info("QUANTUM written 0, answered %d, reads back %d", resp, readback)
+        env.log.info("QUANTUM written 0, reads back %d", readback)
+        if readback != regs.stored_quantum(0):
+            problems.append(f"QUANTUM written 0 reads back {readback}, expected "
+                            f"{regs.stored_quantum(0)}")
         return "QUANTUM 0"
     problem = await run_small_layer(env, 0, configure)
+    if problem:
+        problems.append(problem)
     env.finish()
-    assert problem is None, problem
+    assert not problems, "; ".join(problems)
 
 
 # Ring head after a kill
