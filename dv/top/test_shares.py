@@ -143,6 +143,7 @@ async def test_victim_beside_wide_layers(dut):
     env.log.info("victim alone took %d cycles", solo_cycles)
 
     # Time it again with the aggressor posted first
+    env.recording = True
     await env.post(aggressor, wide)
     await ClockCycles(dut.clk, AGGRESSOR_LEAD)
     start = env.cycle
@@ -154,8 +155,15 @@ async def test_victim_beside_wide_layers(dut):
         shared_cycles = env.cycle - start
     except AssertionError as error:
         env.log.info("victim not done within %d cycles: %s", limit, error)
+    env.recording = False
     aggressor_done = await env.read_ok(regs.ctx_reg(aggressor.ctx, regs.DONE_COUNT))
-    env.log.info("aggressor DONE_COUNT %d when the victim was measured", aggressor_done)
+    aggressor_beats = sum(beats for cycle, _, user, _, beats in env.requests
+                          if user == aggressor.stream and cycle >= start)
+    env.log.info("aggressor DONE_COUNT %d and %d read beats while the victim ran",
+                 aggressor_done, aggressor_beats)
+
+    # The measure needs the aggressor busy, because its matrix streams all through its layers
+    assert aggressor_beats and aggressor_done < 2, "the aggressor was not running beside the victim"
     assert shared_cycles is not None, (
         f"victim not done within {SHARED_WAIT} times its solo time of {solo_cycles} cycles")
     ratio = shared_cycles / solo_cycles
