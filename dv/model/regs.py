@@ -199,7 +199,7 @@ QUIESCE_CYCLES = 1500
 WU_CAP_MIN = 16
 WU_CAP_MAX = 4096
 QUANTUM_MIN = 1
-RD_TB_DEPTH_MIN = 12
+RD_TB_DEPTH_MIN = 32
 
 
 def stored_quantum(value):
@@ -208,6 +208,6 @@ def stored_quantum(value):
 
 
 def stored_rd_tb(value):
-    """RD_TB as it reads back after a write: a depth below 12 is stored as 12."""
+    """RD_TB as it reads back after a write: a depth below 32 is stored as 32."""
     depth = max(value >> 16 & 0xFFFF, RD_TB_DEPTH_MIN)
     return value & CONFIG_MASKS[RD_TB] & 0xFFFF | depth << 16

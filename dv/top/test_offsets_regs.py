@@ -374,7 +374,7 @@ async def small_bucket_depths(dut, rate):
             if readback != expected:
                 problems.append(f"RD_TB written {value:#x} reads back {readback:#x}, expected "
                                 f"{expected:#x}")
-            context.rd_tb = value
+            context.rd_tb = expected
             return f"RD_TB rate {rate} depth {depth}"
         problem = await run_small_layer(env, index, configure)
         if problem:
@@ -386,13 +386,13 @@ async def small_bucket_depths(dut, rate):
 
 @cocotb.test(timeout_time=cycles_ns(200_000), timeout_unit="ns")
 async def test_small_read_depth_rate_16(dut):
-    """RD_TB depths 0, 1, 4, 8 and 11 at 16 beats per 16 cycles read back as 12, and each layer completes."""
+    """RD_TB depths 0, 1, 4, 8 and 11 at 16 beats per 16 cycles read back as 32, and each layer completes."""
     await small_bucket_depths(dut, 16)
 
 
 @cocotb.test(timeout_time=cycles_ns(200_000), timeout_unit="ns")
 async def test_small_read_depth_rate_63(dut):
-    """RD_TB depths 0, 1, 4, 8 and 11 at 63 beats per 16 cycles read back as 12, and each layer completes."""
+    """RD_TB depths 0, 1, 4, 8 and 11 at 63 beats per 16 cycles read back as 32, and each layer completes."""
     await small_bucket_depths(dut, 63)
 
 
