@@ -220,7 +220,7 @@ async def test_offset_weights_and_outputs_cross_4gb(dut):
 
 # Abort against the completion record
 
-ABORT_BEFORE = 30
+ABORT_BEFORE = 20
 ABORT_AFTER = 10
 
 
