@@ -24,6 +24,8 @@ Failing tests and missed targets
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 7,842 (8,066 before read-limited contexts were kept to one half with rows). Each unit of the unlimited context is charged about 4,090 cycles against a credit of 1,024, so every turn of it ends after one unit, each unit is an interval of its own and needs a free aggregation-buffer half. With two halves and the bench's engine running each unit for its whole estimate in dispatch order, the gap is one to two units of engine time. The 2,000-cycle limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
    * - ``comb_bf16.test_rate_int8_66``, ``test_rate_int8_80``, ``test_rate_int8_256_64``, ``test_rate_bf16_17`` (``make bench-comb_bf16``)
      - Combination must reach 2,048 INT8 or 512 BF16 MACs per cycle, ``max(flen_in, 66)`` or ``max(4 * flen_in, 66)`` cycles per 64-wide tile. Over two intervals of 128 vertices, INT8 66 x 128 takes 4.55 cycles per vertex against a limit of 4.35 (1,858 MACs per cycle), 80 x 128 5.23 against 5.22, 256 x 64 8.43 against 8.22, and BF16 17 x 128 4.59 against 4.47 (474 MACs per cycle). BF16 24 x 128 now passes at 6.12. The sum FIFO of each side holds three tiles, so a short tile no longer waits for the rows of the tile before last. INT8 66 x 128 and 256 x 64 then wait for the input stage, which fills the next group's slot only after the group before has freed it, about 47 cycles of latency past its reads (the unit page gives the arithmetic). The other two lose a few cycles per group for a reason not traced. At the block, one context of 384 vertices with self loops on a fixed 40-cycle memory, timed over output rows 96 to 287 (``make bench-top_comb_rate``), gives 4.36 cycles per vertex for INT8 66 to 128 against 4.12, 5.06 for 80 to 128 against 5.00, 8.80 for 256 to 64 against 8.00 and 4.56 for BF16 17 to 128 against 4.25. BF16 24 to 128 reaches 6.00.
+   * - ``top_comb_rate.test_rate_int8_66_to_128``, ``test_rate_int8_80_to_128``, ``test_rate_int8_256_to_64``, ``test_rate_bf16_17_to_128``
+     - The spacing of a layer's output rows must follow the combination rate of the interface specification (Throughput and latency) within 1%, for one context of 384 vertices with self loops only on a fixed 40-cycle memory. The block gives 4.36 cycles per vertex against 4.12 (INT8 66 to 128), 5.06 against 5.00 (80 to 128), 8.80 against 8.00 (256 to 64) and 4.56 against 4.25 (BF16 17 to 128), with the three-tile sum FIFO of bw_comb. In INT8 66 to 128 and 256 to 64 the input stage refills the next group's activation slot only after the sequencer frees it, about 47 cycles after its last read, and an earlier refill or a third slot is not built. The cycles lost in 80 to 128 and BF16 17 to 128 were not traced. BF16 24 to 128 passes at 6.00.
    * - bw_comb flip-flop budget and clock (``make synth UNIT=bw_comb``)
      - The budget is 400,000 flip-flops. With BF16 on the INT8 array the unit counts 510,225 and, after two timing fixes, 536,413 (719,054 before). The processing elements hold 210,926, the cluster adders and their operand registers 117,248, the two input stages 94,958, the skews and readout 58,950 and the sequencers 29,771 (the unit page gives the table). Moving the input-stage staging and the interval tables behind the RAM wrappers was not done. The unit misses 425 MHz by 275.8 ps, in the product stage and the last stage of the ``bw_agg_float`` adder of the clusters, after two attempts (-277.2 ps on the first run).
    * - Clock of 425 MHz at the slow corner (``make synth``)
@@ -122,6 +124,9 @@ Features not built
 Weaknesses
 ----------
 
+* ``top_shares_b.test_shares_unlimited`` passes at a worst error of 4.7%, but only by the phase of its window. The block dispatches about 0.30 edges per cycle on its layers, in about 13 rounds of 40,000 cycles, because each turn opens an interval that waits for an aggregation-buffer half, so one work unit of 56 edges is about 7% of a weight-1 share. A window placed elsewhere, or a count at the dispatch handshake instead of at the ports, gave 5.5% and 5.9%.
+* ``top_combine_order.test_abort_under_aw_hold`` (an abort while AW is held low on both ports beside two other contexts) passes on the design before the arrival-order mend of bw_comb as well, so it does not reproduce the hang of two sides that each wait for an interval of the other. That hang and the wrong order are caught by ``comb_unit.test_order_after_many``, ``top_combine_order.test_order_four_contexts_bf16`` and ``top_combine_order_reduced.test_record_after_rows_mean_readout``.
+* The 36-bit row offset add of bw_gather missed the clock by 0.35 ps on five endpoints in a synthesis of the unit alone (``make synth UNIT=bw_gather``), and the ring offset path of bw_cmd went from -225.7 to -243.4 ps. bw_edge, bw_comb and bw_post were not synthesized again after their offsets were widened, and no unit was synthesized after the other mends of this design.
 * bw_edge groups a work unit's columns by its own second read of colptr and clamps each column from the raw previous pointer, so a colptr entry that is lower in that read than in the planner's read is not faulted. Every column stays inside the work unit's edge range, but a graph whose colptr changes while its layer runs can give overlapping columns whose lengths add up to more than the work unit's edges. Whether the queued edges of that slot then stay inside its region of the edge buffer was not checked. This was found by reading ``bw_edge_init``, and no test changes a colptr during a layer. The specification forbids such a change (Validation) but does not bound its effect.
 * A dropped item of a killed context in the gather edge stage (a marker or an edge transfer at the head of the entry ring) waits for the read stage to move, and the read stage can hold a live context's choice while ``bw_agg`` stalls that context's beats. A killed context whose entries sit behind such a choice is then not idle until the live context's beats move, which counts against the 1,500-cycle quiesce. This was found by reading ``bw_gather_read``, and no test puts a killed context there. ``top_kill_stall`` and ``unit_gather.test_kill_shown_behind_pinned`` cover a killed context behind another context's pinned slots, not behind its stalled beats.
 * The last complete ``make synth`` counts 1,283,177 registers in the block, 305,249 of them in bw_agg and 718,917 in bw_comb. In bw_agg the cores hold 198,592 (``u_acc`` and ``u_partial`` 73,728 each, BF16 lanes 29,568, INT8 lanes 8,192, written flags 8,192, select copies 2,304), the fold 83,632 and the queue 20,895. ``u_acc`` and ``u_partial`` stay in flip-flops because each copy is under the 4,096-bit threshold of the RAM wrapper.

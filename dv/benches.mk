@@ -143,7 +143,8 @@ VERILATOR_BENCHES += unit_cmd unit_edge unit_gather pipe
 # Benches that make test starts first, roughly slowest first. The
 # parts that share a Verilator model come after the first few, so that they seldom wait for the
 # model's build.
-SLOW_BENCHES := top_release_e comb_unit agg top_release_d top_release_f top_isolation_b top_release top_release_b top_release_c unit_edge top_features_c \
+SLOW_BENCHES := top_release_e comb_unit agg top_release_d top_release_f top_shares_b top_shares top_combine_order_b \
+                top_combine_order top_quiesce_races top_comb_rate top_offsets_regs_b top_isolation_b top_release top_release_b top_release_c unit_edge top_features_c \
                 top_features_d top_isolation_c top_split \
                 agg_b comb_unit_b unit_edge_b top_features top_features_b top_isolation \
                 top_isolation_d top_split_b top_split_c top_split_d top_aggpath top_aggpath_b top_ports top_ports_b top_ports_c \

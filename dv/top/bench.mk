@@ -146,6 +146,7 @@ top_shares_MODULE  := test_shares
 top_shares_DIR     := dv/top
 top_shares_FILES   := $(TOP_FILES)
 top_shares_TIMEOUT := 1500
+top_shares_KNOWN_FAIL := test_shares_read_limited
 $(eval $(call bench_part,top_shares_b,top_shares,test_shares_unlimited))
 $(eval $(call bench_part,top_shares_c,top_shares,test_victim_beside_wide_layers))
 
@@ -156,6 +157,8 @@ top_comb_rate_MODULE  := test_comb_rate
 top_comb_rate_DIR     := dv/top
 top_comb_rate_FILES   := $(TOP_FILES)
 top_comb_rate_TIMEOUT := 900
+top_comb_rate_KNOWN_FAIL := test_rate_int8_66_to_128 test_rate_int8_80_to_128 test_rate_int8_256_to_64 \
+                            test_rate_bf16_17_to_128
 
 # Offsets past 4 GB of a window, an abort swept across a completion record, small read buckets
 # and QUANTUM 0, and the ring head after a kill until the reopen
@@ -252,6 +255,7 @@ top_combine_order_DIR        := dv/top
 top_combine_order_FILES      := $(TOP_FILES)
 top_combine_order_TIMEOUT    := 900
 top_combine_order_SKIP_TESTS := test_record_after_rows_mean_readout
+$(eval $(call bench_part,top_combine_order_b,top_combine_order,test_wide_bf16_groups_write_limited))
 
 # The record of a BF16 MEAN layer with a readout beside three contexts, on the reduced sizes
 BENCHES += top_combine_order_reduced

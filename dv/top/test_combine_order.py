@@ -294,7 +294,7 @@ async def test_abort_under_aw_hold(dut):
     assert not problems, "; ".join(problems[:6])
 
 
-@cocotb.test(timeout_time=cycles_ns(3 * LAYER_CYCLES), timeout_unit="ns")
+@cocotb.test(timeout_time=cycles_ns(4 * LAYER_CYCLES), timeout_unit="ns")
 async def test_wide_bf16_groups_write_limited(dut):
     """BF16 layers whose groups of 32 rows exceed an output-buffer half on three contexts, one of
     them write-limited, each followed by a second layer of the same kind: every layer completes."""
@@ -323,7 +323,9 @@ async def test_wide_bf16_groups_write_limited(dut):
         await env.open(context)
     start = env.cycle
     await _post_all(env, rings)
-    await _wait_all(env, contexts, 30_000, responses, idle=6000)
+    # Context 1 writes about 2,930 beats at 4 per 16 cycles, about 11,700 cycles of its bucket
+    # alone, while it shares the engines, so the watchdog allows five times that
+    await _wait_all(env, contexts, 60_000, responses, idle=6000)
     env.log.info("all layers done in %d cycles", env.cycle - start)
     problems = await _check_all(env, tiles, writes, responses, rings)
     assert not problems, "; ".join(problems[:6])
