@@ -23,6 +23,12 @@ export GDS_ALLOW_EMPTY  = fake.*
 
 # Size the core from the cell area, low enough that every port finds a pin track
 export CORE_UTILIZATION  = 35
+# bw_mpu passes the 1,024-bit write data of both ports through, with the offsets of every lane,
+# so its pins fill the perimeter of a core at 35%. Stacked vias at neighbouring pins then break
+# the cut spacing rule, so its core is made larger.
+ifeq ($(UNIT),bw_mpu)
+export CORE_UTILIZATION  = 25
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
