@@ -327,25 +327,25 @@ worst endpoint of each check in picoseconds.
      - passed
    * - bw_rob
      - full
-     - 22,606
-     - 27,213
-     - 3,790
-     - 240.5
-     - 45.6
-     - 330.7
-     - 9.9
+     - 23,269
+     - 27,830
+     - 3,832
+     - 294.7
+     - 55.9
+     - 358.5
+     - 12.4
      - passed
      - passed
      - passed
    * - bw_host
      - full
-     - 33,305
-     - 39,274
-     - 5,189
-     - 277.6
-     - 57.2
-     - 348.3
-     - 15.5
+     - 39,426
+     - 45,672
+     - 5,934
+     - 253.1
+     - 54.4
+     - 341.4
+     - 14.7
      - passed
      - passed
      - passed
@@ -447,12 +447,9 @@ worst endpoint of each check in picoseconds.
      - failed
 
 Every unit laid out to the end has every net routed, and bw_mpu, bw_rob,
-bw_host, bw_marb and bw_pipe pass every rule. The rows of the four small
-whole units were measured with ``make pnr UNIT="bw_mpu bw_host bw_marb"`` and ``make pnr UNIT=bw_rob`` with the
-constraints above, at three cores, where each unit took under three minutes
+bw_host, bw_marb and bw_pipe pass every rule. The rows of bw_rob, bw_host and bw_marb were measured with ``make pnr UNIT="bw_mpu bw_rob bw_host bw_marb"`` on the RTL of commit 4256c41, which is the delivered RTL of these units, with the constraints above, at two cores, where each unit took a few minutes
 from synthesis to the proof. The cell count grows in layout by the buffers of
-the clock tree, the timing repair and the 879 hold buffers of bw_rob and 423 of
-bw_marb (see Constraints and settings). bw_mpu, bw_host and bw_marb hold no
+the clock tree, the timing repair and the hold buffers (see Constraints and settings). bw_mpu, bw_host and bw_marb hold no
 macro, so the macro halo and ``pnr/macro_snap.tcl`` do not change their
 layouts. With the 8 um halo alone, bw_rob failed with 713 router violations,
 all at the pin columns of its two register files.
@@ -504,6 +501,13 @@ reset check.
   has no routed netlist and no proof.
 * bw_comb was not laid out. At 1,124,286 cells with 764 macros it is nearly
   ten times the 120,000 cells aimed at for a reduced unit.
+
+The rows of bw_cmd and of the reduced engine units were not measured again on
+the delivered RTL. bw_cmd was laid out on the RTL of commit daab034, and bw_edge,
+bw_gather, bw_agg, bw_pipe, bw_comb and bw_post on the RTL of commit aeb20b9 or of
+their branches just before they were merged into it. The RTL of every one of them
+has changed since (bw_pipe by 22 added lines, the others by hundreds), so these
+rows describe that older RTL only.
 
 The engine units' clock trees are two to four times deeper than the 155 ps of
 the virtual clock, so their inputs take tens of thousands of hold buffers, as

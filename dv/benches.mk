@@ -146,7 +146,7 @@ VERILATOR_BENCHES += unit_cmd unit_edge unit_gather pipe
 SLOW_BENCHES := top_release_e comb_unit agg top_release_d top_release_f top_shares_b top_shares top_combine_order_b \
                 top_combine_order top_quiesce_races top_comb_rate top_offsets_regs_b top_isolation_b top_release top_release_b top_release_c unit_edge top_features_c \
                 top_features_d top_isolation_c top_split \
-                agg_b comb_unit_b unit_edge_b top_features top_features_b top_isolation \
+                agg_b comb_unit_b comb_unit_c unit_edge_b top_features top_features_b top_isolation \
                 top_isolation_d top_split_b top_split_c top_split_d top_aggpath top_aggpath_b top_ports top_ports_b top_ports_c \
                 top_rowahead top_rowahead_b top_targets top_targets_b top_reduced comb_bf16 \
                 top_corners top top_b top_stress top_stress_b unit_cmd unit_gather top_random

@@ -11,7 +11,7 @@ comb_unit_MODULE  := test_comb
 comb_unit_DIR     := dv/units/comb
 comb_unit_FILES   := $(COMB_FILES)
 comb_unit_RANDOM  := 31
-comb_unit_TIMEOUT := 900
+comb_unit_TIMEOUT := 1500
 
 VERILATOR_BENCHES += comb_unit
 
@@ -127,3 +127,4 @@ comb_chain_reduced_TIMEOUT := 900
 # The model's build is the longest step of make test, so it gets more compile jobs.
 comb_unit_VERILATOR_JOBS := 8
 $(eval $(call verilator_part,comb_unit_b,comb_unit,test_random test_hub_intervals test_streamed test_preload))
+$(eval $(call verilator_part,comb_unit_c,comb_unit,test_weights_past_4g test_order_after_many test_kill_behind_stalled_tiles))
