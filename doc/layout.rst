@@ -220,8 +220,8 @@ differ from the flow's defaults.
      - Value
      - Reason
    * - ``CORE_UTILIZATION``
-     - 35
-     - The units have up to 6,000 port bits, and the pins need the perimeter.
+     - 35 (bw_mpu 25)
+     - The units have up to 6,000 port bits, and the pins need the perimeter. bw_mpu takes 25%, see Results.
    * - ``PLACE_PINS_ARGS``
      - ``-min_distance 1 -min_distance_in_tracks``
      - At the default of every second track, bw_mpu's 5,952 pins did not fit.
@@ -315,13 +315,13 @@ worst endpoint of each check in picoseconds.
      - Result
    * - bw_mpu
      - full
-     - 16,486
-     - 20,372
-     - 2,536
-     - 128.0
-     - 51.2
-     - 278.0
-     - 11.5
+     - 18,799
+     - 22,752
+     - 3,053
+     - 82.5
+     - 52.8
+     - 258.2
+     - 12.7
      - passed
      - passed
      - passed
@@ -447,8 +447,8 @@ worst endpoint of each check in picoseconds.
      - failed
 
 Every unit laid out to the end has every net routed, and bw_mpu, bw_rob,
-bw_host, bw_marb and bw_pipe pass every rule. The rows of bw_rob, bw_host and bw_marb were measured with ``make pnr UNIT="bw_mpu bw_rob bw_host bw_marb"`` on the RTL of commit 4256c41, which is the delivered RTL of these units, with the constraints above, at two cores, where each unit took a few minutes
-from synthesis to the proof. The cell count grows in layout by the buffers of
+bw_host, bw_marb and bw_pipe pass every rule. The rows of bw_mpu, bw_rob, bw_host and bw_marb were measured with ``make pnr UNIT="bw_mpu bw_rob bw_host bw_marb"`` on the RTL of commit 4256c41, which is the delivered RTL of these units, with the constraints above, at two cores, where each unit took a few minutes
+from synthesis to the proof. bw_mpu is laid out on a core of 25% utilization (``pnr/config.mk``). At 35% its layout of this RTL, whose window offsets are four bits wider, left 88 cut spacing violations between the vias of neighbouring pins on one edge. The cell count grows in layout by the buffers of
 the clock tree, the timing repair and the hold buffers (see Constraints and settings). bw_mpu, bw_host and bw_marb hold no
 macro, so the macro halo and ``pnr/macro_snap.tcl`` do not change their
 layouts. With the 8 um halo alone, bw_rob failed with 713 router violations,
