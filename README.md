@@ -79,7 +79,7 @@ On the design before the benches were split, `.ci/run` on a clean clone ran for 
 
 A clean-clone `.ci/run` of the merged design, with an empty HOME, took 57 minutes 24 seconds of wall time and 334 minutes of processor time on the 8-core machine, which other work loaded (load average about 20 at its start and 9 at its end). Its proofs passed (the unbounded scheduler proof in seconds), its 41 mutants gave 38 killed and the three listed survivors, and `make test` gave 452 passed with the listed known failures and two new failures, which are now listed (see the known issues). The longest serial chains were the `comb_unit` model build (1,302 s under that load) with its tests, the reopened hub test of `top_release_d` and seed 127 of `top_release_e` (1,141 s and 1,333 s). So `.ci/run` misses the aim of 30 minutes on an 8-core machine: its processor time alone needs about 42 minutes on eight cores. On two cores it would need about 167 minutes by the same count, above the 2-hour landing limit. That estimate was not run.
 
-`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) one unit at a time, each alone with the port budgets of `syn/unit.sdc`, then joins the unit netlists under `bw_gnn` in two pieces and times the paths between units at the slow corner against `syn/bw_gnn.sdc`. The units run side by side as memory allows and the run prints the peak memory of every step. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and failing endpoints and the twenty worst paths, and fails on negative setup slack or a missing report. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. A run that synthesized every unit took 27 minutes on the shared 8-core host at three steps of two threads, and the largest step peaked at 10.5 GB (the joined piece of bw_edge, bw_gather, bw_agg and bw_pipe; bw_comb alone 9.2 GB). `make synth UNIT=name` synthesizes and times one unit alone (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob, bw_marb and bw_cmd are laid out whole, and bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post at the reduced sizes. bw_mpu, bw_host, bw_rob, bw_marb and bw_pipe pass. bw_cmd, bw_edge, bw_gather and bw_agg route with no violation and meet setup and hold at both corners, but the proof of their routed netlists gave no verdict. bw_post does not route and bw_comb (1.1 million cells at its reduced size) is not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` one unit at a time and runs one INT8 layer on its netlist. Its synthesis runs in 3.8 GB, and its simulation was stopped for memory at 13.6 GB, so no top-level test has passed on a synthesized netlist. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not at release 1.0, because victim tests are missed, features are listed as not built, six units do not pass `make pnr` and no top-level test has passed on a synthesized netlist. The full-size block misses the clock in `make synth` (-503.9 ps).
+`make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) one unit at a time, each alone with the port budgets of `syn/unit.sdc`, then joins the unit netlists under `bw_gnn` in two pieces and times the paths between units at the slow corner against `syn/bw_gnn.sdc`. The units run side by side as memory allows and the run prints the peak memory of every step. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and failing endpoints and the twenty worst paths, and fails on negative setup slack or a missing report. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. A run that synthesized every unit took 27 minutes on the shared 8-core host at three steps of two threads, and the largest step peaked at 10.5 GB (the joined piece of bw_edge, bw_gather, bw_agg and bw_pipe; bw_comb alone 9.2 GB). `make synth UNIT=name` synthesizes and times one unit alone (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob, bw_marb and bw_cmd are laid out whole, and bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post at the reduced sizes. bw_mpu, bw_host, bw_rob and bw_marb pass on the delivered RTL, and bw_pipe passed on an earlier RTL of its own (the layout guide names the commit of every result). bw_cmd, bw_edge, bw_gather and bw_agg route with no violation and meet setup and hold at both corners, but the proof of their routed netlists gave no verdict. bw_post does not route and bw_comb (1.1 million cells at its reduced size) is not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` one unit at a time and runs one INT8 layer on its netlist. Its synthesis runs in 3.8 GB, and its simulation was stopped for memory at 13.6 GB, so no top-level test has passed on a synthesized netlist. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not at release 1.0, because victim tests are missed, features are listed as not built, six units do not pass `make pnr` and no top-level test has passed on a synthesized netlist. The full-size block misses the clock in `make synth` (-503.9 ps).
 
 ## Measured results
 
@@ -100,7 +100,7 @@ Targets are measured with `RD_TB` and `WR_TB` rate 0 (unlimited) unless a row sa
 | Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,044 and 2,031 (31.32 and 8.07 cycles per vertex) joined; 1,022 and 1,045 on each pair in split mode (62.64 and 61.24 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split.test_split_rate` |
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex), each split pair at half | 512 (32.01 cycles per vertex) joined; 256 on each pair in split mode (64.01 cycles per vertex); 4.59 and 6.12 cycles per vertex at 17 to 128 and 24 to 128 in the unit, against 4.47 and 6.12 allowed (17 not met, listed) | `make test`: `comb_bf16.test_rate_bf16`, `test_rate_bf16_17`, `test_rate_bf16_24`, `comb_split_b.test_split_rate_bf16` |
 | Combination rate at the output rows, one context of 384 vertices with self loops only, fixed 40-cycle memory | `max(flen_in, 66)` INT8 or `max(4 * flen_in, 66)` BF16 cycles per 64-wide tile | 4.36, 5.06 and 8.80 cycles per vertex at INT8 66 to 128, 80 to 128 and 256 to 64 against 4.12, 5.00 and 8.00; 4.56 and 6.00 at BF16 17 to 128 and 24 to 128 against 4.25 and 6.00 (four not met, listed) | `make test`: `top_comb_rate` |
-| Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host, bw_marb and bw_pipe (reduced) pass; bw_cmd (whole), bw_edge, bw_gather and bw_agg (reduced) route and meet timing with no proof verdict; bw_post does not route and bw_comb is not laid out (missed after two attempts, see `doc/layout.rst`) | `make pnr UNIT=name` |
+| Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host and bw_marb pass on the delivered RTL (commit 4256c41; bw_mpu on a core of 25% after 88 cut spacing violations at 35%); bw_pipe (reduced) passed on the RTL of commit aeb20b9, bw_cmd (whole) routed and met timing with no proof verdict on that of daab034, and bw_edge, bw_gather and bw_agg (reduced) on that of aeb20b9, all changed since and not laid out again; bw_post did not route and bw_comb is not laid out (missed after two attempts, see `doc/layout.rst`) | `make pnr UNIT=name` |
 | Line and branch coverage of each unit | 90% | 94.0% or more (bw_host branches) over the unit benches alone, as CI runs it, on the merged design | `make coverage-report COVERAGE_DIR=build` after `make test` |
 | Mutants caught | all but two waived | 38 killed, 2 waived (m12, m29), m21 proved equivalent, over 41 rows | `make mutants` (in `.ci/run` on a clean clone of the merged design) |
 | Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | not met after two runs of the unit-by-unit synthesis: -503.9 ps (about 350 MHz, 54,768 failing endpoints), worst in bw_edge; the single-run synthesis of the whole block gave -606.1 ps on the merged design before the latest fixes and -351 ps at best on an earlier design | `make synth` |
