@@ -190,7 +190,8 @@ async def test_reopen_beside_output_traffic(dut):
 @cocotb.test(timeout_time=cycles_ns(4 * LAYER_CYCLES), timeout_unit="ns")
 async def test_kill_beside_held_burst(dut):
     """Three contexts write rows while AW is held low on both ports for 4,500 cycles. Context 2,
-    aborted during the hold, quiesces within 1,500 cycles, and the others complete after it."""
+    aborted during the hold, quiesces within 1,500 cycles, plus the rest of the hold if a burst of
+    its own waits on AW, and the others complete after it."""
     seed = _seed(3811)
     env = Env(dut, seed=seed)
     await env.start()
@@ -227,17 +228,21 @@ async def test_kill_beside_held_burst(dut):
     victim = contexts[2]
     while victim.stream in responses.waiting and env.cycle < release - 2000:
         await ClockCycles(dut.clk, 1)
-    assert victim.stream not in responses.waiting, \
-        "a burst of context 2 waited on AW for the whole hold; move the abort"
+    # A burst of context 2 still on AW is held by the memory until the release, and the
+    # interface specification adds that time to the bound
+    own_held = victim.stream in responses.waiting
     kill = env.cycle
+    limit = regs.QUIESCE_CYCLES + (release - kill if own_held else 0)
+    env.log.info("context 2 %s a burst waiting on AW at the abort, limit %d cycles",
+                 "has" if own_held else "has no", limit)
     await env.write_ok(regs.ctx_reg(victim.ctx, regs.CTRL), regs.CTRL_ENABLE | regs.CTRL_ABORT)
     env.log.info("aborted context 2 at cycle %d, AW released at cycle %d", kill, release)
     taken, status = await env.wait_quiesced(victim, 6000)
     taken = None if taken is None else env.cycle - kill
     env.log.info("context 2 quiesced %s cycles after the abort, STATUS %#x", taken, status)
     problems = []
-    if taken is None or taken > regs.QUIESCE_CYCLES:
-        problems.append(f"context 2 quiesced after {taken} cycles, limit {regs.QUIESCE_CYCLES} "
+    if taken is None or taken > limit:
+        problems.append(f"context 2 quiesced after {taken} cycles, limit {limit} "
                         f"(STATUS {status:#x})")
     done = await env.read_ok(regs.ctx_reg(victim.ctx, regs.DONE_COUNT))
     assert done == 0, "context 2 completed a layer before the abort; make its layers larger"
