@@ -148,5 +148,5 @@ SLOW_BENCHES := top_release_e comb_unit agg top_release_d top_release_f top_shar
                 top_features_d top_isolation_c top_split \
                 agg_b comb_unit_b comb_unit_c unit_edge_b top_features top_features_b top_isolation \
                 top_isolation_d top_split_b top_split_c top_split_d top_aggpath top_aggpath_b top_ports top_ports_b top_ports_c \
-                top_rowahead top_rowahead_b top_targets top_targets_b top_reduced comb_bf16 \
+                top_rowahead top_rowahead_b top_rowahead_c top_targets top_targets_b top_reduced comb_bf16 \
                 top_corners top top_b top_stress top_stress_b unit_cmd unit_gather top_random

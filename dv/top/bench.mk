@@ -124,6 +124,7 @@ $(eval $(call bench_part,top_split_b,top_split,test_split_int8_bf16 test_split_g
 $(eval $(call bench_part,top_split_d,top_split,test_victim_two_aggressors test_split_random_mix))
 $(eval $(call bench_part,top_aggpath_b,top_aggpath,test_sparse_hub_two_contexts test_split_two_pass_matrix test_write_throttled_interval))
 $(eval $(call bench_part,top_rowahead_b,top_rowahead,test_kill_half_reuse_500 test_fault_rows_ahead test_abort_rows_ahead test_reset_rows_in_flight))
+$(eval $(call bench_part,top_rowahead_c,top_rowahead,test_two_unit_500_wrap test_eight_contexts_one_shape test_rows_of_other_context_ahead test_keep_other_half))
 
 # Third parts of the longest benches, and halves of the others with many long tests
 $(eval $(call bench_part,top_features_c,top_features,test_sampled_mean test_sampled_bf16))
