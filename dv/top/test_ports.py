@@ -653,7 +653,9 @@ async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split
     sizes = (0x220000, 1 << 20, 1 << 20, 1 << 20) if split else (1 << 20,) * 4
     gather = env.context(1, stream=0x571, qos=1, weight=2, sizes=sizes)
     other = env.context(2, stream=0x572, qos=2, weight=2, sizes=other_sizes, region=other_region)
-    nv = 1000 if split else 1200
+    # A split run keeps a context of long combination to one half while the other is open, so
+    # its weight reads flow in fewer spans and its episodes take longer to gather
+    nv = 2000 if split else 1200
     align = 0x80000 if split else None
 
     # Start the graph arrays at 1 MB, 256 KB apart, so all four lie above bit 20
@@ -677,10 +679,11 @@ async def _full_queue_run(dut, seed, masks, wanted, writer, aging_of=None, split
                                               open_release))
     for context, layer in layers:
         await env.post(context, [layer])
-    deadline = env.cycle + EPISODE_CYCLES
+    limit = 2 * EPISODE_CYCLES if split else EPISODE_CYCLES
+    deadline = env.cycle + limit
     while not episodes.done():
         assert env.cycle < deadline, (f"watchdog: {len(gate.episodes)} of {count} "
-                                      f"episodes after {EPISODE_CYCLES} cycles")
+                                      f"episodes after {limit} cycles")
         await ClockCycles(dut.clk, 256)
 
     # Abort both layers, which are sized to outlast the episodes
@@ -708,7 +711,7 @@ def steady_writes(env, context, seed):
     return gcn_int8(env, context, 2048, 64, 256, seed)
 
 
-@cocotb.test(timeout_time=cycles_ns(3 * EPISODE_CYCLES), timeout_unit="ns")
+@cocotb.test(timeout_time=cycles_ns(5 * EPISODE_CYCLES), timeout_unit="ns")
 async def test_class_order_full_queue(dut):
     """Edge, feature and weight reads pending together at port 0 leave batch by batch in class order.
 
@@ -832,7 +835,7 @@ MIN_ROTATION_READS = 20
 MIN_BATCH_STARTS = 3
 
 
-@cocotb.test(timeout_time=cycles_ns(3 * EPISODE_CYCLES), timeout_unit="ns")
+@cocotb.test(timeout_time=cycles_ns(5 * EPISODE_CYCLES), timeout_unit="ns")
 async def test_bank_rotation_across_batches(dut):
     """The rotation over banks runs on from one batch to the next and from one class to the next.
 

@@ -79,6 +79,8 @@ On the design before the benches were split, `.ci/run` on a clean clone ran for 
 
 A clean-clone `.ci/run` of the merged design, with an empty HOME, took 57 minutes 24 seconds of wall time and 334 minutes of processor time on the 8-core machine, which other work loaded (load average about 20 at its start and 9 at its end). Its proofs passed (the unbounded scheduler proof in seconds), its 41 mutants gave 38 killed and the three listed survivors, and `make test` gave 452 passed with the listed known failures and two new failures, which are now listed (see the known issues). The longest serial chains were the `comb_unit` model build (1,302 s under that load) with its tests, the reopened hub test of `top_release_d` and seed 127 of `top_release_e` (1,141 s and 1,333 s). So `.ci/run` misses the aim of 30 minutes on an 8-core machine: its processor time alone needs about 42 minutes on eight cores. On two cores it would need about 167 minutes by the same count, above the 2-hour landing limit. That estimate was not run.
 
+A clean-clone `.ci/run` of the design with the interval-order, offset, output-path, record, register and scheduler mends, with an empty HOME, ran `make test` for about 2 hours 10 minutes on the 8-core machine while unit layouts ran beside it, and failed on four benches: `comb_unit` under Verilator and `top_rowahead` passed their wall-clock limits (the model build alone took 1,871 s), `top_quiesce_races.test_kill_beside_held_burst` found its own precondition unmet, and two split-port tests of `top_ports_b` ran out of episodes. The first two are now split into more parts, the third takes the specification's bound for that case, and the last two run longer layers (see the known issues). It gave 479 passed besides those and the listed known failures. `.ci/run` was not run again after those changes, so its time on the final design is not measured.
+
 `make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) one unit at a time, each alone with the port budgets of `syn/unit.sdc`, then joins the unit netlists under `bw_gnn` in two pieces and times the paths between units at the slow corner against `syn/bw_gnn.sdc`. The units run side by side as memory allows and the run prints the peak memory of every step. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and failing endpoints and the twenty worst paths, and fails on negative setup slack or a missing report. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. A run that synthesized every unit took 27 minutes on the shared 8-core host at three steps of two threads, and the largest step peaked at 10.5 GB (the joined piece of bw_edge, bw_gather, bw_agg and bw_pipe; bw_comb alone 9.2 GB). `make synth UNIT=name` synthesizes and times one unit alone (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob, bw_marb and bw_cmd are laid out whole, and bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post at the reduced sizes. bw_mpu, bw_host, bw_rob and bw_marb pass on the delivered RTL, and bw_pipe passed on an earlier RTL of its own (the layout guide names the commit of every result). bw_cmd, bw_edge, bw_gather and bw_agg route with no violation and meet setup and hold at both corners, but the proof of their routed netlists gave no verdict. bw_post does not route and bw_comb (1.1 million cells at its reduced size) is not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` one unit at a time and runs one INT8 layer on its netlist. Its synthesis runs in 3.8 GB, and its simulation was stopped for memory at 13.6 GB, so no top-level test has passed on a synthesized netlist. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not at release 1.0, because victim tests are missed, features are listed as not built, six units do not pass `make pnr` and no top-level test has passed on a synthesized netlist. The full-size block misses the clock in `make synth` (-503.9 ps).
 
 ## Measured results
