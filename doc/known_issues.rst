@@ -124,6 +124,7 @@ Features not built
 Weaknesses
 ----------
 
+* Keeping a context whose half holds more than 4,096 cycles of combination to one half while another context is open spreads its weight reads over fewer spans. ``top_ports_b.test_class_order_full_queue`` and ``test_bank_rotation_across_batches``, which stall a port whenever feature and weight reads flow beside such a context, reached 7 of their 10 episodes in 40,000 cycles and saw the feature layer end first, so their split runs now use a feature layer of 2,000 vertices and 80,000 cycles (both pass at about 43,000 cycles). The cost of the rule to such a context's own layer time is not measured.
 * ``top_quiesce_races.test_kill_beside_held_burst`` aborts a context during a 4,500-cycle hold of AW. Whether a burst of the aborted context itself waits on AW at the abort depends on the design's timing. On the design as merged one does, so the test checks the bound of the specification that adds the rest of the hold, and the case of a killed group waiting only behind another context's burst is then checked by ``post_unit.test_kill_behind_held_burst`` alone.
 * The rules added to mend defects seen at the top level were not reviewed from the documents alone, as the design review asks of a change to the architecture: the arrival-order bits and the weight-half rule of bw_comb, the one-half rule for long combination and the credit drop of a read-limited turn in the scheduler, the drop of a completion record killed before its burst is taken in bw_rob, the stored minimums of ``QUANTUM`` and ``RD_TB`` depth, and the dead beats and order numbers of the bw_post fronts. Each has the tests named on its unit page.
 * ``top_shares_b.test_shares_unlimited`` passes at a worst error of 4.7%, but only by the phase of its window. The block dispatches about 0.30 edges per cycle on its layers, in about 13 rounds of 40,000 cycles, because each turn opens an interval that waits for an aggregation-buffer half, so one work unit of 56 edges is about 7% of a weight-1 share. A window placed elsewhere, or a count at the dispatch handshake instead of at the ports, gave 5.5% and 5.9%.
