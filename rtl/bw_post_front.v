@@ -2,7 +2,9 @@
 `include "bw_defs.vh"
 `include "bw_post_tile.vh"
 
-module bw_post_front (
+module bw_post_front #(
+    parameter DEPTH = 8
+) (
     input  wire                                   clk,
     input  wire                                   rst_n,
 
@@ -63,7 +65,6 @@ module bw_post_front (
 );
 
     localparam TILE_BITS = `BW_TILE_OUT * `BW_ACC_W;
-    localparam DEPTH     = 8;
     localparam ROWS      = `BW_PIPE_ELEMS;
     localparam ROW_W     = $clog2(ROWS);
     localparam COL_W     = $clog2(`BW_TILE_OUT);

@@ -62,6 +62,7 @@ module bw_post_intake (
 );
 
     localparam LANES  = `BW_TILE_OUT;
+    localparam FRONT_DEPTH = 8;
     localparam RING_W = 10;
 
     // Front of each tile stream, one per half
@@ -108,7 +109,9 @@ module bw_post_intake (
 
     generate
         for (stream = 0; stream < 2; stream = stream + 1) begin : g_front
-            bw_post_front u_front (
+            bw_post_front #(
+                .DEPTH (FRONT_DEPTH)
+            ) u_front (
                 .clk            (clk),
                 .rst_n          (rst_n),
                 .ctx_kill       (ctx_kill),
@@ -234,9 +237,10 @@ module bw_post_intake (
     end
 
     // Number the live beats of each context as they are queued, and let them leave in that order.
-    // At most 16 beats are queued in the two fronts, so a number of five bits is never shared by two
-    // of them. A kill restarts both counts, because every beat then queued is dead.
-    localparam SEQ_W = 5;
+    // At most 2 * FRONT_DEPTH beats are queued in the two fronts, so a number one bit wider than
+    // their count is never shared by two of them. A kill restarts both counts, because every beat
+    // then queued is dead.
+    localparam SEQ_W = $clog2(2 * FRONT_DEPTH) + 1;
 
     reg  [SEQ_W-1:0]      enter_seq_reg [0:`BW_NCTX-1];
     reg  [SEQ_W-1:0]      leave_seq_reg [0:`BW_NCTX-1];
@@ -255,7 +259,7 @@ module bw_post_intake (
             /* verilator lint_off PINCONNECTEMPTY */
             bw_fifo #(
                 .WIDTH (SEQ_W),
-                .DEPTH (8)
+                .DEPTH (FRONT_DEPTH)
             ) u_seq (
                 .clk     (clk),
                 .rst_n   (rst_n),
