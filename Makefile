@@ -40,7 +40,7 @@ test_filter    = $(if $(COCOTB_TEST_FILTER),,$(call bench_filter,$(1)))
 bench_filter   = $(if $($(1)_TESTS),COCOTB_TEST_FILTER='\.($(call test_alternation,$($(1)_TESTS)))$$',$(if \
                  $($(1)_SKIP_TESTS),COCOTB_TEST_FILTER='^(?!.*\.($(call test_alternation,$($(1)_SKIP_TESTS)))$$)'))
 
-.PHONY: all lint test test-simulator elab model coverage coverage-report formal mutants synth pnr clean FORCE
+.PHONY: all lint test test-long test-simulator elab model coverage coverage-report formal mutants synth pnr clean FORCE
 
 all: lint test elab
 
@@ -75,6 +75,11 @@ test: $(TEST_ORDER)
 	  $(call known_failures,$(VERILATOR_BENCHES),-verilator) \
 	  $(call expected_tests,$(SIM_BENCHES),) \
 	  $(call expected_tests,$(VERILATOR_BENCHES),-verilator)
+
+# Tests taken out of make test for time (long_part in dv/benches.mk), outside CI
+test-long: $(addprefix bench-,$(LONG_BENCHES))
+	@$(PYTHON) dv/results.py $(foreach b,$(LONG_BENCHES),$(b)=$(BUILD)/$(b)) \
+	  $(call known_failures,$(LONG_BENCHES),) $(call expected_tests,$(LONG_BENCHES),)
 
 # The benches that make test runs under Verilator, on the simulator instead, outside CI
 test-simulator: $(addprefix bench-,$(VERILATOR_BENCHES))
@@ -116,14 +121,14 @@ verilator_model = $(if $($(1)_VERILATOR_BUILD),$(BUILD)/model-$($(1)_VERILATOR_B
 verilator_make = env COMPILE_ARGS="+incdir+rtl $(CURDIR)/lint/verilator.vlt --assert -Wno-fatal --x-assign unique --x-initial unique \
 	  $(VERILATOR_COVERAGE) \
 	  $(addprefix -G,$($(1)_PARAMS)) $(addprefix +define+,$($(1)_DEFINES)) \
-	  $(foreach f,$(filter %.f,$($(1)_FILES)),-f $(f))" \
+	  $(filter +incdir+%,$($(1)_FILES)) $(foreach f,$(filter %.f,$($(1)_FILES)),-f $(f))" \
 	$(subst COCOTB_TEST_FILTER=,BENCH_TEST_FILTER=,$(call bench_env,$(1),$(BUILD)/$(1)-verilator)) \
 	$(MAKE) --no-print-directory -f $(COCOTB_MAKEFILES)/Makefile.sim SIM=verilator TOPLEVEL_LANG=verilog \
 	  $(if $(call test_filter,$(1)),SIM_CMD_PREFIX='env COCOTB_TEST_FILTER="$$$$BENCH_TEST_FILTER"') \
 	  check_results='@test -f $$(COCOTB_RESULTS_FILE)' \
 	  SIM_BUILD=$(CURDIR)/$(call verilator_model,$(1)) BUILD_ARGS="-j$(or $($(1)_VERILATOR_JOBS),$(VERILATOR_JOBS)) $($(1)_VERILATOR_MAKE_ARGS)" \
 	  CUSTOM_COMPILE_DEPS="$(VERILATOR_DEPS)" \
-	  VERILOG_SOURCES="$(filter-out %.f,$($(1)_FILES))" \
+	  VERILOG_SOURCES="$(filter-out %.f +incdir+%,$($(1)_FILES))" \
 	  PLUSARGS="$($(1)_PLUSARGS) +verilator+rand+reset+2 +verilator+seed+$(or $($(1)_RANDOM),1) \
 	    $(if $(VERILATOR_COVERAGE),+verilator+coverage+file+$(CURDIR)/$(BUILD)/$(1)-verilator/coverage.dat)"
 

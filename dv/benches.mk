@@ -1,9 +1,10 @@
 # Testbench registry
 
-# Run some tests of a long bench as a bench of their own, beside the rest
-# $(1) new bench, $(2) bench the tests are taken from, $(3) tests
-define bench_part
-BENCHES += $(1)
+# Take some tests out of a bench into a bench of their own, listed in $(4): BENCHES for make
+# test, LONG_BENCHES for make test-long
+# $(1) new bench, $(2) bench the tests are taken from, $(3) tests, $(4) list
+define take_tests
+$(4) += $(1)
 $(1)_TOP        := $$($(2)_TOP)
 $(1)_MODULE     := $$($(2)_MODULE)
 $(1)_DIR        := $$($(2)_DIR)
@@ -17,7 +18,17 @@ $(1)_TESTS      := $(3)
 $(1)_KNOWN_FAIL := $$(filter $(3),$$($(2)_KNOWN_FAIL))
 $(2)_SKIP_TESTS += $(3)
 $(2)_KNOWN_FAIL := $$(filter-out $(3),$$($(2)_KNOWN_FAIL))
+endef
+
+# Run some tests of a long bench as a bench of their own, beside the rest
+define bench_part
+$(call take_tests,$(1),$(2),$(3),BENCHES)
 $(2)_PARTS      += $(1)
+endef
+
+# Run some tests of a bench in make test-long instead of make test
+define long_part
+$(call take_tests,$(1),$(2),$(3),LONG_BENCHES)
 endef
 
 # The same under Verilator: the part shares the model of the bench it is taken from, and the
@@ -140,13 +151,11 @@ include $(sort $(wildcard dv/units/*/bench.mk)) dv/top/bench.mk
 # reads its coverage data, and make test-simulator runs the same benches on the simulator.
 VERILATOR_BENCHES += unit_cmd unit_edge unit_gather pipe
 
-# Benches that make test starts first, roughly slowest first. The
-# parts that share a Verilator model come after the first few, so that they seldom wait for the
-# model's build.
-SLOW_BENCHES := top_release_e comb_unit agg top_release_d top_release_f top_shares_b top_shares top_combine_order_b \
-                top_combine_order top_quiesce_races top_comb_rate top_offsets_regs_b top_isolation_b top_release top_release_b top_release_c unit_edge top_features_c \
-                top_features_d top_isolation_c top_split \
-                agg_b comb_unit_b comb_unit_c unit_edge_b top_features top_features_b top_isolation \
-                top_isolation_d top_split_b top_split_c top_split_d top_aggpath top_aggpath_b top_ports top_ports_b top_ports_c \
-                top_rowahead top_rowahead_b top_rowahead_c top_targets top_targets_b top_reduced comb_bf16 \
-                top_corners top top_b top_stress top_stress_b unit_cmd unit_gather top_random
+# Benches that make test starts first, roughly slowest first. The parts that share a Verilator
+# model come after the first few, so that they seldom wait for the model's build.
+SLOW_BENCHES := agg top_shares_b top_shares comb_unit top_corners comb_bf16 top_targets comb_split top_aggpath \
+                top_targets_b top_rowahead top_ports top_b top_features top_split_bf16 top_split_c top_comb_rate \
+                unit_edge top_isolation top_isolation_d top_held_faults_c top_release comb_split_b top top_split_d \
+                top_held_faults top_offsets_regs_b comb_chain unit_gather top_split top_stress_b top_offsets_regs \
+                agg_b comb_unit_b comb_unit_c unit_edge_b top_features_c unit_cmd top_combine_order \
+                top_quiesce_races top_combine_order_reduced top_reduced top_ports_c top_shares_c top_stress top_random
