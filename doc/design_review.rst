@@ -529,7 +529,7 @@ These cases were found while the units were given their reduced sizes, by the re
      - Two weight planners of bw_comb that wait on the same weight half both turned to the other half when it became free, in the same cycle, and back in the next, so neither ever loaded (streamed matrices on both sides of the reduced array).
      - high
      - Side 0 turns first. The case can also arise at full size, where no test met it.
-     - ``comb_unit_reduced.test_streamed`` (``make bench-comb_unit_reduced``, outside ``make test``).
+     - ``comb_unit_b.test_streamed``, on the reduced array in ``make test``.
    * - L3
      - A layer whose last write burst is answered SLVERR was reported complete by bw_post, because the response reaches its write count before the fault's kill reaches it. bw_host dropped the completion in the runs that showed it, so only the bound checker of bw_post saw it.
      - high

@@ -450,7 +450,7 @@ Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` 
    * - ``comb_chain`` ``test_chain_kill_waiting``, ``test_chain_kill_at_hdone``, ``test_chain_kill_second``
      - kill while the half waits for the hidden rows, in the cycle after the report, and during the second pass: the half is released once, the context is idle within 1,500 cycles, the other context's results are exact
 
-The benches ``comb_unit_reduced``, ``comb_bf16_reduced`` and ``comb_chain_reduced`` run the same tests on the reduced sizes (``BW_SIZE_REDUCED``), all but the eight rate tests of ``comb_bf16``. The bench takes the array shape from the port widths. ``make test`` runs ``comb_chain_reduced`` and ``comb_reduced``, which holds five tests of ``comb_unit_reduced`` (``test_smoke``, ``test_sizes``, ``test_hub_intervals``, ``test_kill`` and ``test_reset``). The other two take about nine minutes each and run outside CI with ``make bench-comb_unit_reduced`` and ``make bench-comb_bf16_reduced``.
+The unit bench ``comb_unit`` runs on the reduced sizes (``BW_SIZE_REDUCED``) in ``make test``, under Verilator, and on the full array as ``comb_unit_full`` in ``make test-long``. ``comb_bf16_reduced`` and ``comb_chain_reduced`` run the BF16 and chain benches on the reduced sizes, all but the eight rate tests of ``comb_bf16``, outside CI (``make bench-comb_bf16_reduced`` and ``make test-long``). The benches take the array shape from the port widths.
 
 The INT8 lane, the BF16 modules of the input stage and the array have benches of their own, each run by ``make test`` on the simulator. Expected values come from the integer, binary32 and BF16 functions of the reference model (``dv/model``). Bench ``comb_cluster`` drives ``bw_comb_array`` directly, with the byte schedule of `BF16 clusters`_ and the readout times of the sequencer. The bound checker ``dv/checkers/bw_comb_cluster_checker.sv`` checks that a cluster starts a ``k`` at most once every four cycles (a faster feed would overwrite a held operand before its second term), that its adder never takes two terms in one cycle, that every row read returns a row two cycles later and that no row is valid in reset.
 

@@ -5,13 +5,24 @@ COMB_FILES := rtl/bw_fifo.v rtl/bw_clock_gate.v rtl/bw_ram_sp.v rtl/bw_ram_1r1w.
   rtl/bw_comb_out.v rtl/bw_comb_seq.v rtl/bw_comb_plan.v rtl/bw_comb_side.v rtl/bw_comb_wbuf.v rtl/bw_comb.v \
   dv/checkers/bw_comb_checker.sv dv/checkers/bw_comb_cluster_checker.sv
 
+# The unit bench runs on the reduced array of the layout (16 rows, 32 tile columns), whose model
+# builds in a tenth of the time of the joined array's; comb_unit_full runs it at full size
 BENCHES += comb_unit
 comb_unit_TOP     := bw_comb
 comb_unit_MODULE  := test_comb
 comb_unit_DIR     := dv/units/comb
-comb_unit_FILES   := $(COMB_FILES)
+comb_unit_FILES   := +incdir+syn $(COMB_FILES)
+comb_unit_DEFINES := BW_SIZE_REDUCED
 comb_unit_RANDOM  := 31
-comb_unit_TIMEOUT := 1500
+comb_unit_TIMEOUT := 900
+
+LONG_BENCHES += comb_unit_full
+comb_unit_full_TOP     := bw_comb
+comb_unit_full_MODULE  := test_comb
+comb_unit_full_DIR     := dv/units/comb
+comb_unit_full_FILES   := $(COMB_FILES)
+comb_unit_full_RANDOM  := 31
+comb_unit_full_TIMEOUT := 1800
 
 VERILATOR_BENCHES += comb_unit
 
@@ -30,8 +41,9 @@ comb_split_DIR     := dv/units/comb
 comb_split_FILES   := $(COMB_FILES)
 comb_split_RANDOM  := 33
 comb_split_TIMEOUT := 1200
-$(eval $(call bench_part,comb_split_b,comb_split,test_split_bf16_beside_int8 test_split_two_bf16 \
-  test_split_join_switch_bf16 test_split_kill_bf16 test_split_reset_mixed test_split_rate_bf16))
+$(eval $(call bench_part,comb_split_b,comb_split,test_split_rate_bf16))
+$(eval $(call long_part,comb_split_c,comb_split,test_split_bf16_beside_int8 test_split_two_bf16 \
+  test_split_join_switch_bf16 test_split_kill_bf16 test_split_reset_mixed))
 
 # Binary32 reciprocal and BF16 reduction lane of the input stage
 BENCHES += comb_frecip
@@ -73,6 +85,7 @@ comb_bf16_RANDOM  := 35
 comb_bf16_TIMEOUT := 1800
 # Short tiles miss the rate: INT8 66 x 128 and 256 x 64 wait for the input stage to fill the next slot
 comb_bf16_KNOWN_FAIL := test_rate_int8_66 test_rate_int8_80 test_rate_int8_256_64 test_rate_bf16_17
+$(eval $(call long_part,comb_bf16_b,comb_bf16,test_bf16_streamed test_bf16_preload))
 
 # Chained layers
 BENCHES += comb_chain
@@ -83,27 +96,7 @@ comb_chain_FILES   := $(COMB_FILES)
 comb_chain_RANDOM  := 37
 comb_chain_TIMEOUT := 900
 
-# The same benches on the reduced array of the layout (16 rows, 32 tile columns), without the rate tests.
-# The chain bench runs in make test; the two long ones run outside CI with make bench-NAME, and
-# comb_reduced takes a few of their tests into make test.
-comb_unit_reduced_TOP     := bw_comb
-comb_unit_reduced_MODULE  := test_comb
-comb_unit_reduced_DIR     := dv/units/comb
-comb_unit_reduced_FILES   := +incdir+syn $(COMB_FILES)
-comb_unit_reduced_DEFINES := BW_SIZE_REDUCED
-comb_unit_reduced_RANDOM  := 31
-comb_unit_reduced_TIMEOUT := 1800
-
-BENCHES += comb_reduced
-comb_reduced_TOP     := bw_comb
-comb_reduced_MODULE  := test_comb
-comb_reduced_DIR     := dv/units/comb
-comb_reduced_FILES   := +incdir+syn $(COMB_FILES)
-comb_reduced_DEFINES := BW_SIZE_REDUCED
-comb_reduced_RANDOM  := 31
-comb_reduced_TIMEOUT := 900
-comb_reduced_TESTS   := test_smoke test_sizes test_hub_intervals test_kill test_reset
-
+# The BF16 bench on the reduced array, without the rate tests, outside CI with make bench-NAME
 comb_bf16_reduced_TOP        := bw_comb
 comb_bf16_reduced_MODULE     := test_comb_bf16
 comb_bf16_reduced_DIR        := dv/units/comb
@@ -114,7 +107,8 @@ comb_bf16_reduced_TIMEOUT    := 1800
 comb_bf16_reduced_SKIP_TESTS := test_rate_int8 test_rate_int8_short test_rate_bf16 test_rate_bf16_17 test_rate_bf16_24 \
   test_rate_int8_66 test_rate_int8_80 test_rate_int8_256_64
 
-BENCHES += comb_chain_reduced
+# Chained layers on the reduced array, in make test-long
+LONG_BENCHES += comb_chain_reduced
 comb_chain_reduced_TOP     := bw_comb
 comb_chain_reduced_MODULE  := test_comb_chain
 comb_chain_reduced_DIR     := dv/units/comb
@@ -123,8 +117,7 @@ comb_chain_reduced_DEFINES := BW_SIZE_REDUCED
 comb_chain_reduced_RANDOM  := 37
 comb_chain_reduced_TIMEOUT := 900
 
-# The longest tests of the joined array run as a part of their own on the same Verilator model.
-# The model's build is the longest step of make test, so it gets more compile jobs.
-comb_unit_VERILATOR_JOBS := 8
+# The longest tests run as parts of their own on the same Verilator model
+comb_unit_VERILATOR_JOBS := 4
 $(eval $(call verilator_part,comb_unit_b,comb_unit,test_random test_hub_intervals test_streamed test_preload))
 $(eval $(call verilator_part,comb_unit_c,comb_unit,test_weights_past_4g test_order_after_many test_kill_behind_stalled_tiles))

@@ -2,6 +2,7 @@
 
 import cocotb
 
+import comb_env
 from comb_env import CombBench, Interval
 from model import regs
 
@@ -310,8 +311,11 @@ async def test_kill_behind_stalled_tiles(dut):
     bench = CombBench(dut, 45)
     await bench.start()
     rng = bench.rng
-    stalled = Interval(rng, ctx=2, seq=1, flen_in=16, flen_out=64, vertices=20, iv_base=100, w=0x4000, bias=0x100)
-    killed = Interval(rng, ctx=6, seq=1, flen_in=16, flen_out=64, vertices=20, iv_base=200, w=0x8000, bias=0x200)
+
+    # One tile each, so that both fit the sum FIFO of three tiles at either array size
+    vertices = min(20, comb_env.ROWS)
+    stalled = Interval(rng, ctx=2, seq=1, flen_in=16, flen_out=64, vertices=vertices, iv_base=100, w=0x4000, bias=0x100)
+    killed = Interval(rng, ctx=6, seq=1, flen_in=16, flen_out=64, vertices=vertices, iv_base=200, w=0x8000, bias=0x200)
     bench.tile_gate = lambda: 0b10
     bench.offer(stalled, half=0)
     bench.offer(killed, half=0)
@@ -337,7 +341,7 @@ async def test_kill_behind_stalled_tiles(dut):
     # Reopen ctx 6 with new work on the same side, then let the stream go
     bench.kill = 0
     bench.expected.pop((6, 0), None)
-    again = Interval(rng, ctx=6, seq=2, flen_in=16, flen_out=64, vertices=20, iv_base=300, w=0xC000, bias=0x300)
+    again = Interval(rng, ctx=6, seq=2, flen_in=16, flen_out=64, vertices=vertices, iv_base=300, w=0xC000, bias=0x300)
     bench.offer(again, half=0)
     for _ in range(300):
         await bench.step()
