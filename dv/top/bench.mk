@@ -42,6 +42,7 @@ top_corners_MODULE     := test_corners
 top_corners_DIR        := dv/top
 top_corners_FILES      := $(TOP_FILES)
 top_corners_TIMEOUT    := 900
+$(eval $(call long_part,top_corners_b,top_corners,test_flen_500_602_bf16))
 
 # Fairness, port utilization and victim slowdown targets
 BENCHES += top_targets
@@ -52,7 +53,7 @@ top_targets_FILES      := $(TOP_FILES)
 top_targets_TIMEOUT    := 1500
 
 # A kill while the gather row stage waits behind another context's full slots
-BENCHES += top_kill_stall
+LONG_BENCHES += top_kill_stall
 top_kill_stall_TOP     := bw_gnn
 top_kill_stall_MODULE  := test_kill_stall
 top_kill_stall_DIR     := dv/top
@@ -106,9 +107,9 @@ top_long_FILES   := $(TOP_FILES)
 top_long_TIMEOUT := 3600
 
 # The longest tests of the slowest benches run as benches of their own, beside the rest
-$(eval $(call bench_part,top_features_b,top_features,test_random_feature_mix test_split_join_switch))
-$(eval $(call bench_part,top_isolation_b,top_isolation,test_back_to_back_slow_records))
-$(eval $(call bench_part,top_isolation_c,top_isolation,test_victim_dense_hit_aggressor test_victim_single_term_runs test_victim_after_hub_row_passes))
+$(eval $(call long_part,top_features_b,top_features,test_random_feature_mix test_split_join_switch))
+$(eval $(call long_part,top_isolation_b,top_isolation,test_back_to_back_slow_records))
+$(eval $(call long_part,top_isolation_c,top_isolation,test_victim_dense_hit_aggressor test_victim_single_term_runs test_victim_after_hub_row_passes))
 
 # Aggregation path: short runs, sparse work units, a write-throttled interval and mode changes
 BENCHES += top_aggpath
@@ -119,21 +120,27 @@ top_aggpath_FILES      := $(TOP_FILES)
 top_aggpath_TIMEOUT    := 1200
 
 # More long benches, each run as two halves beside each other
-$(eval $(call bench_part,top_ports_b,top_ports,test_bank_rotation_across_batches test_class_order_after_stall test_class_order_full_queue test_aging_reads_before_writes))
-$(eval $(call bench_part,top_split_b,top_split,test_split_int8_bf16 test_split_gin_beside_gcn_bf16 test_split_fault_slverr))
-$(eval $(call bench_part,top_split_d,top_split,test_victim_two_aggressors test_split_random_mix))
-$(eval $(call bench_part,top_aggpath_b,top_aggpath,test_sparse_hub_two_contexts test_split_two_pass_matrix test_write_throttled_interval))
-$(eval $(call bench_part,top_rowahead_b,top_rowahead,test_kill_half_reuse_500 test_fault_rows_ahead test_abort_rows_ahead test_reset_rows_in_flight))
-$(eval $(call bench_part,top_rowahead_c,top_rowahead,test_two_unit_500_wrap test_eight_contexts_one_shape test_rows_of_other_context_ahead test_keep_other_half))
+$(eval $(call long_part,top_ports_b,top_ports,test_bank_rotation_across_batches test_class_order_after_stall test_class_order_full_queue test_aging_reads_before_writes))
+$(eval $(call long_part,top_split_b,top_split,test_split_int8_bf16 test_split_gin_beside_gcn_bf16 test_split_fault_slverr))
+$(eval $(call bench_part,top_split_d,top_split,test_victim_two_aggressors))
+$(eval $(call long_part,top_split_e,top_split,test_split_random_mix))
+$(eval $(call long_part,top_aggpath_b,top_aggpath,test_sparse_hub_two_contexts test_split_two_pass_matrix test_short_runs_windows \
+  test_mode_change_cost))
+$(eval $(call long_part,top_rowahead_b,top_rowahead,test_kill_half_reuse_500 test_fault_rows_ahead test_abort_rows_ahead test_reset_rows_in_flight))
+$(eval $(call long_part,top_rowahead_c,top_rowahead,test_two_unit_500_wrap test_eight_contexts_one_shape test_rows_of_other_context_ahead test_keep_other_half))
+$(eval $(call long_part,top_rowahead_d,top_rowahead,test_geometry_change_next_interval test_abort_behind_rows_500 test_flen_500_wrap \
+  test_kill_beside_other_pass test_abort_behind_queued_rows))
 
 # Third parts of the longest benches, and halves of the others with many long tests
 $(eval $(call bench_part,top_features_c,top_features,test_sampled_mean test_sampled_bf16))
-$(eval $(call bench_part,top_features_d,top_features,test_sampled_over_cap test_split_two_contexts))
+$(eval $(call long_part,top_features_d,top_features,test_split_two_contexts test_readout_bf16))
 $(eval $(call bench_part,top_isolation_d,top_isolation,test_abort_waiting_on_bucket test_abort_holding_output_buffer test_window_wraps_top \
   test_window_ends_at_top test_reopen_full_read_bucket))
 $(eval $(call bench_part,top_split_c,top_split,test_split_reset test_split_gin_beside_gcn test_readout_negative_zero \
   test_split_fault_row_range))
-$(eval $(call bench_part,top_ports_c,top_ports,test_flen_out_1000 test_flen_500_then_128 test_throttled_reads_beside_unlimited test_read_limited_turn_beside_unlimited))
+$(eval $(call bench_part,top_ports_c,top_ports,test_throttled_reads_beside_unlimited test_read_limited_turn_beside_unlimited))
+$(eval $(call long_part,top_ports_d,top_ports,test_flen_out_1000 test_flen_500_then_128 test_read_held_beside_write \
+  test_port_and_bank_remap))
 $(eval $(call bench_part,top_b,top,test_gcn_int8 test_two_contexts test_random_latency test_dependent_layers test_mean_empty_vertex \
   test_hub_small_wu_cap test_flen_1_and_1024 test_reset_mid_traffic))
 $(eval $(call bench_part,top_stress_b,top_stress,test_random_mix test_max_all_negative))
@@ -192,6 +199,9 @@ top_reduced_FILES    := +incdir+syn rtl/bw_gnn.f dv/checkers/checkers.f
 top_reduced_DEFINES  := BW_SIZE_REDUCED
 top_reduced_PLUSARGS := +wu_cap_max=512
 top_reduced_TIMEOUT  := 900
+$(eval $(call long_part,top_reduced_b,top_reduced,test_abort_and_kill_beside_running test_eight_contexts_weighted \
+  test_int8_odd_lengths test_readout_and_gin test_bf16_odd_lengths test_sources_over_many_windows test_lane_and_tile_edges \
+  test_spread_mean_self_loops))
 
 # The same tests at full size, outside make test, run with make bench-top_reduced_full
 top_reduced_full_TOP      := bw_gnn
@@ -211,12 +221,12 @@ top_release_FILES      := $(TOP_FILES)
 top_release_TIMEOUT    := 900
 
 # One seed of the release probe per bench, so that the three run beside each other
-$(eval $(call bench_part,top_release_b,top_release,test_release_probe/seed=2))
-$(eval $(call bench_part,top_release_c,top_release,test_release_probe/seed=3))
+$(eval $(call long_part,top_release_b,top_release,test_release_probe/seed=2))
+$(eval $(call long_part,top_release_c,top_release,test_release_probe/seed=3))
 # The directed read-limited tests run beside the probe seeds
-$(eval $(call bench_part,top_release_d,top_release,test_reopened_limited_hub_pieces))
-$(eval $(call bench_part,top_release_f,top_release,test_example_context_rows_miss test_limited_weights_wait_beside_unlimited))
-$(eval $(call bench_part,top_release_e,top_release,test_release_probe_seed_127))
+$(eval $(call long_part,top_release_d,top_release,test_reopened_limited_hub_pieces))
+$(eval $(call long_part,top_release_f,top_release,test_example_context_rows_miss test_limited_weights_wait_beside_unlimited))
+$(eval $(call long_part,top_release_e,top_release,test_release_probe_seed_127))
 
 # The release probe over many more seeds, run with make bench-top_release_long
 top_release_long_TOP     := bw_gnn
@@ -233,7 +243,8 @@ top_held_faults_MODULE  := test_held_faults
 top_held_faults_DIR     := dv/top
 top_held_faults_FILES   := $(TOP_FILES)
 top_held_faults_TIMEOUT := 1500
-$(eval $(call bench_part,top_held_faults_b,top_held_faults,test_held_slverr_weights test_held_window_weights test_held_earlier_layer_wins test_held_first_fault_kept))
+$(eval $(call long_part,top_held_faults_b,top_held_faults,test_held_slverr_weights test_held_window_weights test_held_earlier_layer_wins \
+  test_held_first_fault_kept test_held_colptr test_held_slverr_descriptor))
 $(eval $(call bench_part,top_held_faults_c,top_held_faults,test_abort_while_held test_quiesce_while_held test_disable_while_held test_reset_while_held test_reopen_after_held))
 
 # BF16 intervals in split combination beside INT8 and BF16 intervals, joined and split in turn,
@@ -244,7 +255,7 @@ top_split_bf16_MODULE  := test_split_bf16
 top_split_bf16_DIR     := dv/top
 top_split_bf16_FILES   := $(TOP_FILES)
 top_split_bf16_TIMEOUT := 1500
-$(eval $(call bench_part,top_split_bf16_b,top_split_bf16,test_join_split_switch test_abort_bf16_side test_bf16_max_specials_split))
+$(eval $(call long_part,top_split_bf16_b,top_split_bf16,test_join_split_switch test_abort_bf16_side test_bf16_max_specials_split))
 
 # Interval order in combination: four contexts of BF16 layers on random port timing, an abort
 # while AW is held low, and BF16 groups wider than an output-buffer half beside a write-limited
@@ -256,7 +267,7 @@ top_combine_order_DIR        := dv/top
 top_combine_order_FILES      := $(TOP_FILES)
 top_combine_order_TIMEOUT    := 900
 top_combine_order_SKIP_TESTS := test_record_after_rows_mean_readout
-$(eval $(call bench_part,top_combine_order_b,top_combine_order,test_wide_bf16_groups_write_limited))
+$(eval $(call long_part,top_combine_order_b,top_combine_order,test_wide_bf16_groups_write_limited test_order_four_contexts_bf16))
 
 # The record of a BF16 MEAN layer with a readout beside three contexts, on the reduced sizes
 BENCHES += top_combine_order_reduced
@@ -277,6 +288,7 @@ top_quiesce_races_MODULE  := test_quiesce_races
 top_quiesce_races_DIR     := dv/top
 top_quiesce_races_FILES   := $(TOP_FILES)
 top_quiesce_races_TIMEOUT := 900
+$(eval $(call long_part,top_quiesce_races_b,top_quiesce_races,test_reopen_beside_output_traffic))
 
 # Top-level benches under Verilator share one model, and the build is counted in the time-out
 TOP_VERILATOR_BENCHES := $(foreach b,top top_random top_stress top_features top_targets,$(b) $($(b)_PARTS))
