@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Every failing test, missed target, missing feature and known weakness of the design as it stands is listed here with its reason. A failing test stays in its bench and is named in that bench's ``_KNOWN_FAIL`` list, so ``make test`` reports it without failing. A listed test that starts to pass fails ``make test`` until it is taken off the list.
+Every failing test, missed target, missing feature and known weakness of the design as it stands is listed here with its reason. A failing test stays in its bench and is named in that bench's ``_KNOWN_FAIL`` list, so ``make test``, or ``make test-long`` for the tests it runs, reports it without failing. A listed test that starts to pass fails the target until it is taken off the list.
 
 Failing tests and missed targets
 --------------------------------
@@ -30,11 +30,11 @@ Failing tests and missed targets
      - The budget is 400,000 flip-flops. With BF16 on the INT8 array the unit counts 510,225 and, after two timing fixes, 536,413 (719,054 before). The processing elements hold 210,926, the cluster adders and their operand registers 117,248, the two input stages 94,958, the skews and readout 58,950 and the sequencers 29,771 (the unit page gives the table). Moving the input-stage staging and the interval tables behind the RAM wrappers was not done. The unit misses 425 MHz by 275.8 ps, in the product stage and the last stage of the ``bw_agg_float`` adder of the clusters, after two attempts (-277.2 ps on the first run).
    * - Clock of 425 MHz at the slow corner (``make synth``)
      - Missed. The single synthesis of the whole block gave -351 ps at best (about 370 MHz) on the design before the faster aggregation path, -477.5 ps after the third attempt and -606.1 ps (about 338 MHz, 73,151 failing endpoints) on the merged design before the fixes below. ``make synth`` now synthesizes the block unit by unit and times the joined netlist. Two runs of it were made on the design as it stands: the first gave -503.9 ps (59,232 failing endpoints), and the second, after the read stage of bw_gather took its load enable off the pick, gave -503.9 ps (about 350 MHz, 54,768 failing endpoints), worst in bw_edge from the rowidx RAM's read register to ``u_scan.window_end_reg``. The table below gives the worst path of each unit in the second run. The slack of one path moves with the area of the netlist it is timed in (see below), so the figures of the unit steps and of the two pieces of the join are not those of the whole block.
-   * - ``top_isolation_c.test_victim_dense_hit_aggressor``
+   * - ``top_isolation_c.test_victim_dense_hit_aggressor`` (``make test-long``)
      - A victim of half the weight beside a dense aggressor whose rows hit must finish within 2.2 times its solo time. It took 1.61 times before the row pass of bw_edge and takes 2.43 times on the merged design (2.39 on the row-pass design alone, while the scheduler's read-limited changes alone give a pass), so the row pass or the keep rule of bw_gather slows it. The cause has not been traced. The requirement's own victim test (``top_targets.test_victim_slowdown``, power-law aggressor) passes at 1.84 times.
    * - ``top_isolation_d.test_reopen_full_read_bucket``
      - A reopened read-limited context with a full bucket of 512 beats must read at least three quarters of it in its first 2,000 cycles. It reads 331 beats on the merged design and on the design with the scheduler's read-limited changes alone (a read-limited context kept to one half with rows, hub intervals before the last not counted, the hold of an open hub interval), while the row-pass design alone passes. The cause has not been traced.
-   * - ``top_isolation_c.test_victim_single_term_runs``
+   * - ``top_isolation_c.test_victim_single_term_runs`` (``make test-long``)
      - A victim of half the weight is not done within 3.0 times its solo time of 5,299 cycles on the merged design (``make bench-top_isolation_c``) beside an INT8 aggressor of ``flen_in`` 100 whose runs are all one term long. On the scheduler change alone it took 2.77 times (6,160 cycles alone, 17,068 shared), the same to the cycle as the scheduler before the half count, which does not apply to this layer. Those units run at their estimate, so the aggressor may owe its limit plus two charges, about 12,280 cycles, ahead of the victim, and the limit of 2.2 is missed by the owed-time limit as specified.
 
 Failing paths at 425 MHz
@@ -146,7 +146,7 @@ Weaknesses
 * With eight unlimited contexts on INT8 layers of 16 to 16 and a fixed 170-cycle memory, the block runs about 13 rounds of the scheduler in 40,000 cycles (11,984 edges fetched in ``top_shares_b``), because every turn opens an interval that waits for an aggregation-buffer half. One work unit is then about 7% of a weight-1 context's share, and whether the ends of the counted window fall on a turn of it decides its error. ``top_shares_b.test_shares_unlimited`` passes at 4.7%, and counts at the dispatch handshake over windows from 4,000 cycles after the doorbells, made outside the project's tests, gave 5.5% and 5.9%. A margin that does not depend on the window needs at least 20 turns of each weight-1 context in the window (bw_cmd page, Shares over a short window), which the scheduler cannot give.
 * While another context is open, a context with more than 4,096 cycles of combination estimate in one half no longer opens the other half, so its next interval's aggregation and reads no longer overlap that combination. No test measures the cost to such a layer. The estimate sums a whole group of 32 vertices for every work unit the combination estimate set, so an interval of small units of a wide layer can count as long when it is not.
 * A read-limited context is kept to one half with rows, so its intervals no longer overlap each other's combination, and its layers are slower where combination or weights, rather than its bucket, set its pace. No test measures that cost.
-* Release probe seed 127 (``top_release_e``) passes, but its reopened context, limited to 8 read and 8 write beats per 16 cycles, completes its two layers at cycle 118,338 of the probe's 120,000-cycle watchdog (138,434 before the half rule and the open hub interval). Most of its time goes to the cause that is not fixed: while six contexts run, each of its turns ends after one or two hub pieces by the keep rule, and it waits a whole round of the other contexts' turns for the next (see the weakness above). A small change in the other contexts' timing can take it past the watchdog.
+* Release probe seed 127 (``top_release_e``, in ``make test-long``) passes, but its reopened context, limited to 8 read and 8 write beats per 16 cycles, completes its two layers at cycle 118,338 of the probe's 120,000-cycle watchdog (138,434 before the half rule and the open hub interval). Most of its time goes to the cause that is not fixed: while six contexts run, each of its turns ends after one or two hub pieces by the keep rule, and it waits a whole round of the other contexts' turns for the next (see the weakness above). A small change in the other contexts' timing can take it past the watchdog.
 * A read-limited layer alone can take longer than the completion bound of the bw_cmd page (Completion bound of a read-limited layer), which holds only where dispatch waits on the bucket alone. At depths of 64 and 128 beats and rates of 2 to 16 beats per 16 cycles, each work unit closes its interval and waits for a half of its own context, and a layer of 40 to 80 vertices alone takes up to 2.3 times the bound. In a top-level run at rate 8 and depth 64, a layer of 66 vertices, INT8 100 to 21, took 10,769 cycles against a bound of 5,403. No test of the testbench measures this case.
 * ``top_release_d.test_reopened_limited_hub_pieces`` passes at 0.96 of its bound (37,214 cycles), so its margin is small. Within a turn that keeps a hub interval open the context still has at most about three pieces in flight, because each piece reserves its whole bound of 78 beats of a depth of 256 until it retires, although its rows are mostly resident and it reads far fewer.
 * While no other context is eligible, a read-limited context keeps an interval of hub pieces open and waits in its turn for its bucket. A context that becomes eligible then waits up to the refill of one work unit's need before that interval closes, about ``depth * 16 / rate`` cycles at most.
