@@ -538,7 +538,7 @@ The aggregation estimate is one cycle per term and 256 bytes of row in both form
 
 Every piece of a hub with ``self_loop`` counts one more term than its real edges, because the planner cannot tell which piece holds the self edge. The planner also limits the combination estimate. Before a vertex that starts a new group of 32 vertices, the open work unit is closed if its combination estimate would then exceed the aggregation estimate of ``cap`` terms. A work unit always takes its first group, so a layer whose single group costs more than that limit is cut into work units of 32 vertices. A read-limited context's work units also hold at most 64 vertices. The unit is closed before the vertex in each case, and a vertex is never split by these rules.
 
-Contexts are served by weighted deficit round-robin. Each context has a signed deficit. Each round gives every backlogged context ``WEIGHT * QUANTUM`` cycles of credit. A context may dispatch a work unit while its deficit is positive, and the work unit's charge, the larger of its two estimates, is subtracted at dispatch. When a unit whose aggregation estimate was at least its combination estimate retires after more than twice its aggregation estimate, the measured aggregation cycles beyond twice the estimate are subtracted from the deficit as well. A unit with estimate ``e`` and ``m`` measured cycles is therefore charged ``e + max(0, m - 2 * e)`` in all, which grows with ``m`` without a step, and a unit that retires within twice its estimate keeps its estimate as its charge. Memory latency and the reads of other contexts routinely stretch a unit by part of its estimate, and they stretch the units of short turns more than those of long turns, whose reads overlap the aggregation of the turn's earlier units. Charging that stretch would move share from light contexts to heavy ones, so the charge follows the terms dispatched unless a unit is much slower than its estimate. Once a unit has retired, its measured cycles are therefore at most twice its charge. The measured cycles run from the engine's first term of the unit to its end. A dispatch that waits for a free aggregation-buffer half waits before the charge is taken, and the engine never waits for a half inside a unit, so time spent waiting for a half is never charged. A turn that starts while the context still has credit left adds no new credit, so a turn never starts with more than ``WEIGHT * QUANTUM`` of credit. A turn of a read-limited context that ends because its next work unit would leave fewer than ``K`` beats (see `Read reservation`_) drops the credit it has left, as a turn does at the end of its layer, so the context's next turn starts with ``WEIGHT * QUANTUM``.
+Contexts are served by weighted deficit round-robin. Each context has a signed deficit. Each round gives every backlogged context ``WEIGHT * QUANTUM`` cycles of credit. A context may dispatch a work unit while its deficit is positive, and the work unit's charge, the larger of its two estimates, is subtracted at dispatch. When a unit whose aggregation estimate was at least its combination estimate retires after more than twice its aggregation estimate, the measured aggregation cycles beyond twice the estimate are subtracted from the deficit as well. A unit with estimate ``e`` and ``m`` measured cycles is therefore charged ``e + max(0, m - 2 * e)`` in all, which grows with ``m`` without a step, and a unit that retires within twice its estimate keeps its estimate as its charge. Memory latency and the reads of other contexts routinely stretch a unit by part of its estimate, and they stretch the units of short turns more than those of long turns, whose reads overlap the aggregation of the turn's earlier units. Charging that stretch would move share from light contexts to heavy ones, so the charge follows the terms dispatched unless a unit is much slower than its estimate. Once a unit has retired, its measured cycles are therefore at most twice its charge. The measured cycles run from the engine's first term of the unit to its end. A dispatch that waits for a free aggregation-buffer half waits before the charge is taken, and the engine never waits for a half inside a unit, so time spent waiting for a half is never charged. A turn that starts while the context still has credit left adds no new credit, so a turn never starts with more than ``WEIGHT * QUANTUM`` of credit. A turn of a read-limited context that ends because its next work unit would leave fewer than ``K`` beats (see `Read reservation`_) drops the credit it has left, as a turn does at the end of its layer, so the context's next turn starts with ``WEIGHT * QUANTUM``. So does a turn of a read-limited context that closes its interval because a cut of its reserved beats is still pending while another context is eligible.
 
 A work unit is in flight from its dispatch until its retire report. While it is in flight it owes engine time: its charge less the aggregation the engine has already done of it, counted as the aggregation estimate counts it, one cycle for every 256 bytes of row of every term applied (``ceil(L / 256)`` cycles for a whole term). A work unit whose terms have all been applied owes nothing while its retire report is on its way, unless its combination estimate set its charge, in which case it owes the difference between its two estimates until it retires.
 
@@ -565,7 +565,7 @@ There is one exception, for an interval that has no rows yet because it holds on
 
 A context whose write bucket level is below zero is skipped.
 
-A context with a write rate (``WR_TB`` bits 5..0 not zero) or a read rate opens an interval only while neither aggregation-buffer half holds an earlier interval of its own that has rows. Its output writes, or its weight reads, are paced by its buckets and can keep its interval in a half for a long time, and the other half then stays open to the other contexts. An interval that holds only hub pieces before the hub's last piece has no rows (its last work unit's ``END_VERTEX`` equals the interval base). It is released without combination once its work units retire, so it does not count, and a rate-limited context can hold both halves only while one of them holds such an interval. While another context is open, every context also waits in the same way while a half of its own holds an interval with rows whose combination estimate is above 4,096 cycles, counted as the sum of the charges of its work units whose combination estimate was larger than their aggregation estimate. Such an interval would otherwise keep the second half from a newcomer for its whole combination. Otherwise a context without either rate may hold both halves.
+A context with a write rate (``WR_TB`` bits 5..0 not zero) or a read rate opens an interval only while neither aggregation-buffer half holds an earlier interval of its own that has rows. Its output writes, or its weight reads, are paced by its buckets and can keep its interval in a half for a long time, and the other half then stays open to the other contexts. An interval that holds only hub pieces before the hub's last piece has no rows (its last work unit's ``END_VERTEX`` equals the interval base). It is released without combination once its work units retire, so it does not count, and a rate-limited context can hold both halves only while one of them holds such an interval. While another context is open and not killed, every context also waits in the same way while a half of its own holds an interval with rows whose combination estimate is above 4,096 cycles, counted as the sum of the charges of its work units whose combination estimate was larger than their aggregation estimate. Such an interval would otherwise keep the second half from a newcomer for its whole combination. Otherwise a context without either rate may hold both halves.
 
 While a context is closed, its read and write bucket levels are held at their depths and it has no reserved beats. A context is therefore opened, and reopened after an abort or a fault, with both buckets full, whatever debt it had when it was killed.
 

@@ -144,6 +144,9 @@ Weaknesses
 * Weight reads of a read-limited context wait for its bucket. A loader of bw_comb offers a read only while its context has free read beats in bw_marb (from 14 free beats, while bw_marb holds reads below 12), so a load can wait until a work unit retires while the free beats sit at 12 or 13, and a read offered just before a reservation can still wait briefly in bw_marb (by reasoning). The later passes of a streamed matrix of a read-limited context wait for the bucket while its interval holds its side of bw_comb (by reasoning, not tested), and a small first interval keeps its half until its weights are loaded, about 1,000 to 2,700 cycles for 500 by 128.
 * A read-limited context that shares the block gets one turn per round, and its turn ends by the keep rule once its bucket holds no further work unit, while the other contexts' turns run their whole credit. Each turn starts with a whole credit, but a context whose credit needs more beats of bound than its depth still falls below its weight share (see ``top_shares.test_shares_read_limited`` above), and its layer time follows the other contexts' turns rather than its rates. The wait bound of the specification does not cover it, because a context waiting for its read bucket is not backlogged. In release probe seed 127 the reopened context spent about 51,800 of its first 100,000 cycles eligible without a turn (measured before turns started with a whole credit).
 * With eight unlimited contexts on INT8 layers of 16 to 16 and a fixed 170-cycle memory, the block runs about 13 rounds of the scheduler in 40,000 cycles (11,984 edges fetched in ``top_shares_b``), because every turn opens an interval that waits for an aggregation-buffer half. One work unit is then about 7% of a weight-1 context's share, and whether the ends of the counted window fall on a turn of it decides its error. ``top_shares_b.test_shares_unlimited`` passes at 4.7%, and counts at the dispatch handshake over windows from 4,000 cycles after the doorbells, made outside the project's tests, gave 5.5% and 5.9%. A margin that does not depend on the window needs at least 20 turns of each weight-1 context in the window (bw_cmd page, Shares over a short window), which the scheduler cannot give.
+* Between the two passes of a chained (GIN MLP) interval no combination table entry is open, so the first pass of the context's next interval can run before the second pass of the previous one, which then waits for it. The output writes stay in order and no deadlock was found, but the Intervals rule of the interface specification ("combined ... one after the other") does not hold pass by pass for chained layers. It was found by reading, and no test looks for it.
+* The ``context_in_order`` assertion of the bw_comb checker takes "unfinished" from the RTL's own entry-open flag, so an entry that the RTL counts as finished too early would pass it.
+* The one-half rule for long combination protects only a context that is open before the halves fill. A context alone on a layer of long combination (the bw_cmd page's example, INT8 1,024 to 1,024, about 65,536 cycles of combination per interval) holds both halves within a few thousand cycles, and a context opened or reopened after that waits for the first half's combination to end, about 62,000 cycles by reasoning. That is within the wait bound's ``D * C`` term but far above 2.2 times a small victim's solo time. It was found by reading, and no test covers it.
 * While another context is open, a context with more than 4,096 cycles of combination estimate in one half no longer opens the other half, so its next interval's aggregation and reads no longer overlap that combination. No test measures the cost to such a layer. The estimate sums a whole group of 32 vertices for every work unit the combination estimate set, so an interval of small units of a wide layer can count as long when it is not.
 * A read-limited context is kept to one half with rows, so its intervals no longer overlap each other's combination, and its layers are slower where combination or weights, rather than its bucket, set its pace. No test measures that cost.
 * Release probe seed 127 (``top_release_e``, in ``make test-long``) passes, but its reopened context, limited to 8 read and 8 write beats per 16 cycles, completes its two layers at cycle 118,338 of the probe's 120,000-cycle watchdog (138,434 before the half rule and the open hub interval). Most of its time goes to the cause that is not fixed: while six contexts run, each of its turns ends after one or two hub pieces by the keep rule, and it waits a whole round of the other contexts' turns for the next (see the weakness above). A small change in the other contexts' timing can take it past the watchdog.

@@ -93,7 +93,7 @@ The scheduler gives one context at a time a turn. A turn starts in three pipelin
 
 During the turn the deficit lives in the working register, which is one bit wider than a saved deficit, and it is written back, saturated at the 28-bit limits, in the cycle after the turn ends. The charge of the turn's queue head is also registered. A load therefore uses the charge of the head seen in the previous cycle, and the same context cannot load again in the cycle after a load, so a context dispatches at most one work unit every two cycles. The head seen in the previous cycle is always the head that is loaded, because a load needs the queue to have shown a head and not popped it in the previous cycle, and a queue changes its head only when it is popped or cleared. Both registers keep the queue and context multiplexers out of the deficit arithmetic at 425 MHz.
 
-During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive, the context is not held by its in-flight limit, its read bucket holds the head's need or beats are held for its open interval (see `Read reservation`_), and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, reaches the in-flight limit while another context is eligible, finds the context in write debt, leaves a read-limited context short of its keep threshold, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero, whose head cannot be reserved while no interval is open, or whose context waits for a half of its own, ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier. A positive deficit is also cleared when a read-limited turn ends short of its keep threshold, because the context then waits for its bucket and is not backlogged either (see `Shares of read-limited contexts`_).
+During the turn the head of the context's queue is loaded into the dispatch register whenever the deficit is positive, the context is not held by its in-flight limit, its read bucket holds the head's need or beats are held for its open interval (see `Read reservation`_), and the register is empty or being taken. The charge is subtracted at that load. The turn ends after a load that leaves the deficit at or below zero while another context is eligible, reaches the in-flight limit while another context is eligible, finds the context in write debt, leaves a read-limited context short of its keep threshold, or carries ``LAYER_LAST``. A turn that starts with a deficit at or below zero, whose head cannot be reserved while no interval is open, or whose context waits for a half of its own, ends without a dispatch. If the layer ends with a positive deficit, the deficit is cleared, because the context is no longer backlogged at the barrier. A positive deficit is also cleared when a read-limited turn ends short of its keep threshold, or closes its interval because a cut is pending while another context is eligible, because the context then waits for its bucket and is not backlogged either (see `Shares of read-limited contexts`_).
 
 When the deficit drops to zero or below and no other context is eligible, the next round would give the turn straight back to the same context. The scheduler then adds the context's credit at once, once per cycle until the deficit is positive, and the turn and its interval go on. A single tenant therefore fills whole ``V_MAX`` cells. Pending corrections still wait for the context's next regular turn start.
 
