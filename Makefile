@@ -112,9 +112,10 @@ verilator_model = $(if $($(1)_VERILATOR_BUILD),$(BUILD)/model-$($(1)_VERILATOR_B
 
 # cocotb's make call for bench $(1), then the target. cocotb's makefile puts a test filter
 # into a command line unquoted, so the filter of a bench reaches the model through its own
-# variable instead.
+# variable instead. A bench's _VERILATOR_ARGS go to Verilator and its _VERILATOR_MAKE_ARGS
+# to the model's makefile.
 verilator_make = env COMPILE_ARGS="+incdir+rtl $(CURDIR)/lint/verilator.vlt --assert -Wno-fatal --x-assign unique --x-initial unique \
-	  $(VERILATOR_COVERAGE) \
+	  $(VERILATOR_COVERAGE) $($(1)_VERILATOR_ARGS) \
 	  $(addprefix -G,$($(1)_PARAMS)) $(addprefix +define+,$($(1)_DEFINES)) \
 	  $(foreach f,$(filter %.f,$($(1)_FILES)),-f $(f))" \
 	$(subst COCOTB_TEST_FILTER=,BENCH_TEST_FILTER=,$(call bench_env,$(1),$(BUILD)/$(1)-verilator)) \

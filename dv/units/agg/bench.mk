@@ -38,5 +38,14 @@ agg_reduced_TESTS    := test_sum_coef_128 test_mean_counts test_max_negative tes
 # The rate and random tests run as a part of their own on the same Verilator model. The model's
 # build takes most of the bench's time, so it gets more compile jobs.
 agg_VERILATOR_JOBS := 6
+
+# Build the model at -Og with its functions split at 2,000 statements. The lanes flatten into
+# functions of over 30,000 lines, which take the compiler far longer at -Os, and the tests run
+# about as fast either way.
+agg_VERILATOR_ARGS      := --output-split-cfuncs 2000
+agg_VERILATOR_MAKE_ARGS := OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og
 $(eval $(call verilator_part,agg_b,agg,test_random_layers test_gcn_rate test_short_runs_rate test_bf16_rate \
   test_bf16_interleave))
+
+# Either part can take the model's lock first, so both carry the same options
+agg_b_VERILATOR_ARGS := $(agg_VERILATOR_ARGS)
