@@ -41,6 +41,7 @@ $(1)_VERILATOR_BUILD := $$($(2)_VERILATOR_BUILD)
 $(1)_VERILATOR_TIMEOUT := $$($(2)_VERILATOR_TIMEOUT)
 $(1)_VERILATOR_JOBS := $$($(2)_VERILATOR_JOBS)
 $(1)_VERILATOR_MAKE_ARGS := $$($(2)_VERILATOR_MAKE_ARGS)
+$(1)_VERILATOR_ARGS := $$($(2)_VERILATOR_ARGS)
 endef
 
 LEAF_FILES := rtl/bw_fifo.v rtl/bw_skid.v rtl/bw_ram_1r1w.v dv/checkers/bw_leaf_checker.sv

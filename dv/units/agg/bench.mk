@@ -46,6 +46,3 @@ agg_VERILATOR_ARGS      := --output-split-cfuncs 2000
 agg_VERILATOR_MAKE_ARGS := OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og
 $(eval $(call verilator_part,agg_b,agg,test_random_layers test_gcn_rate test_short_runs_rate test_bf16_rate \
   test_bf16_interleave))
-
-# Either part can take the model's lock first, so both carry the same options
-agg_b_VERILATOR_ARGS := $(agg_VERILATOR_ARGS)

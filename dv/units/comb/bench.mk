@@ -117,7 +117,10 @@ comb_chain_reduced_DEFINES := BW_SIZE_REDUCED
 comb_chain_reduced_RANDOM  := 37
 comb_chain_reduced_TIMEOUT := 900
 
-# The longest tests run as parts of their own on the same Verilator model
-comb_unit_VERILATOR_JOBS := 4
+# The longest tests run as parts of their own on the same Verilator model, built at -Og with its
+# functions split as for the aggregation engine's model
+comb_unit_VERILATOR_JOBS      := 4
+comb_unit_VERILATOR_ARGS      := --output-split-cfuncs 2000
+comb_unit_VERILATOR_MAKE_ARGS := OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og
 $(eval $(call verilator_part,comb_unit_b,comb_unit,test_random test_hub_intervals test_streamed test_preload))
 $(eval $(call verilator_part,comb_unit_c,comb_unit,test_weights_past_4g test_order_after_many test_kill_behind_stalled_tiles))
