@@ -131,7 +131,8 @@ class Env:
     # Clock and reset
 
     async def start(self, first_access=False, reset_cycles=8):
-        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
+        # Toggle the clock in the simulator interface, which wakes no Python task per edge
+        Clock(self.dut.clk, CLOCK_PS, unit="ps", impl="gpi").start(start_high=False)
         self._idle_inputs()
         self.dut.rst_n.value = 0
         await self.hold_reset(reset_cycles)
