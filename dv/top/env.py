@@ -16,6 +16,7 @@ from model import regs
 from model.desc import validate_pair
 from model.layer import completion_record, run_layer
 
+import pins
 from axi_port import BEAT, MemoryPort
 
 CLOCK_PS = 2352
@@ -285,23 +286,22 @@ class Env:
         reset = dut.rst_n
         while True:
             await clock
-            if not int(reset.value):
+            if not pins.unsigned(reset):
                 held.clear()
                 continue
             for name, valid_signal, ready_signal, payload_signals in channels:
-                if name not in held and int(ready_signal.value):
+                if name not in held and pins.unsigned(ready_signal):
                     continue
-                valid = valid_signal.value
-                valid = int(valid) if valid.is_resolvable else 0
+                valid = pins.bit(valid_signal)
                 if name in held:
-                    payload = [str(signal.value) for signal in payload_signals]
+                    payload = [pins.text(signal) for signal in payload_signals]
                     if not valid:
                         self.error(f"{name}valid dropped while stalled")
                     elif payload != held[name]:
                         self.error(f"{name} payload changed while stalled")
                     del held[name]
-                if valid and not int(ready_signal.value):
-                    held[name] = [str(signal.value) for signal in payload_signals]
+                if valid and not pins.unsigned(ready_signal):
+                    held[name] = [pins.text(signal) for signal in payload_signals]
 
     def hold_aw(self, cycles, start=None, ports=(0, 1)):
         """Hold awready low on the given ports for cycles cycles, from start or the next cycle.
@@ -741,8 +741,9 @@ class Env:
         while True:
             await RisingEdge(dut.clk)
             for index, valid, ready, resp in ports:
-                if not (valid.value.is_resolvable and ready.value.is_resolvable):
+                valid_bit = pins.known(valid)
+                ready_bit = pins.known(ready)
+                if valid_bit is None or ready_bit is None:
                     continue
-                if int(valid.value) and int(ready.value) and resp.value.is_resolvable \
-                        and int(resp.value):
+                if valid_bit and ready_bit and pins.known(resp):
                     self.error_beats.append((self.cycle, index))

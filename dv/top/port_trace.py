@@ -6,16 +6,15 @@ import numpy as np
 import cocotb
 from cocotb.triggers import Event, RisingEdge
 
+import pins
 from model import regs
 
 # Context in bits 514:512 and half in bit 515 of the work-unit info
 INFO_CTX_LSB = 512
 BEAT = 64
 
-
-def _bit(signal):
-    value = signal.value
-    return int(value) if value.is_resolvable else 0
+# Keep the old name for the watchers that test modules build on it
+_bit = pins.bit
 
 
 def _field(value, lsb, width):
@@ -69,16 +68,16 @@ class WriteTrace:
                 "wvalid", "wready", "wstrb", "wlast")])
         while True:
             await RisingEdge(dut.clk)
-            if not _bit(dut.rst_n):
+            if not pins.bit(dut.rst_n):
                 continue
             for index, (awvalid, awready, awaddr, awlen, awuser,
                         wvalid, wready, wstrb, wlast) in enumerate(ports):
-                if _bit(awvalid) and _bit(awready):
-                    self.bursts[index].append((int(awuser.value), int(awaddr.value),
-                                               int(awlen.value) + 1))
-                if _bit(wvalid) and _bit(wready):
-                    strobe = wstrb.value
-                    self.words[index].append(int(strobe) if strobe.is_resolvable else 0)
+                if pins.bit(awvalid) and pins.bit(awready):
+                    self.bursts[index].append((pins.unsigned(awuser), pins.unsigned(awaddr),
+                                               pins.unsigned(awlen) + 1))
+                if pins.bit(wvalid) and pins.bit(wready):
+                    strobe = pins.known(wstrb)
+                    self.words[index].append(0 if strobe is None else strobe)
 
     def written(self, context):
         """Return (beats, per-byte write counts over the feat_out window) of one context."""
@@ -161,30 +160,32 @@ class ResponseTrace:
         waiting = [{}, {}]
         while True:
             await RisingEdge(dut.clk)
-            if not _bit(dut.rst_n):
+            if not pins.bit(dut.rst_n):
                 offered = [None, None]
                 waiting = [{}, {}]
                 continue
             cycle = self.env.cycle
             for index, (awvalid, awready, awid, awaddr, awlen, awuser,
                         bvalid, bready, bid, bresp) in enumerate(ports):
-                if _bit(bvalid) and _bit(bready):
-                    queue = waiting[index].get(int(bid.value))
+                if pins.bit(bvalid) and pins.bit(bready):
+                    queue = waiting[index].get(pins.unsigned(bid))
                     if not queue:
-                        self.env.error(f"port {index}: B of ID {int(bid.value)} with no burst")
+                        self.env.error(f"port {index}: B of ID {pins.unsigned(bid)} "
+                                       f"with no burst")
                     else:
                         burst = queue.pop(0)
                         burst.answered = cycle
-                        burst.resp = int(bresp.value)
-                if not _bit(awvalid):
+                        burst.resp = pins.unsigned(bresp)
+                if not pins.bit(awvalid):
                     self.waiting[index] = None
                     continue
                 if offered[index] is None:
                     offered[index] = cycle
-                self.waiting[index] = int(awuser.value)
-                if _bit(awready):
-                    burst = Burst(index, int(awid.value), int(awuser.value), int(awaddr.value),
-                                  int(awlen.value) + 1, offered[index], cycle)
+                self.waiting[index] = pins.unsigned(awuser)
+                if pins.bit(awready):
+                    burst = Burst(index, pins.unsigned(awid), pins.unsigned(awuser),
+                                  pins.unsigned(awaddr), pins.unsigned(awlen) + 1, offered[index],
+                                  cycle)
                     self.bursts.append(burst)
                     waiting[index].setdefault(burst.awid, []).append(burst)
                     offered[index] = None
@@ -255,24 +256,26 @@ class TileTrace:
         open_spans = {}
         while True:
             await RisingEdge(dut.clk)
-            if not _bit(dut.rst_n):
+            if not pins.bit(dut.rst_n):
                 open_spans.clear()
                 continue
             cycle = self.env.cycle
-            if _bit(iv_valid) and _bit(iv_ready):
-                key = int(iv_info.value) >> INFO_CTX_LSB
+            if pins.bit(iv_valid) and pins.bit(iv_ready):
+                key = pins.unsigned(iv_info) >> INFO_CTX_LSB
                 self.intervals_taken.append((cycle, key & 7, key >> 3 & 1))
-            if not (tile_valid.value.is_resolvable and tile_ready.value.is_resolvable):
+            valid = pins.known(tile_valid)
+            ready = pins.known(tile_ready)
+            if valid is None or ready is None:
                 continue
-            fired = int(tile_valid.value) & int(tile_ready.value)
+            fired = valid & ready
             if not fired:
                 continue
             for stream in (0, 1):
                 if not (fired >> stream) & 1:
                     continue
                 # Key intervals by context and half, since two halves of one context may interleave
-                key = _field(tile_info.value, width * stream + INFO_CTX_LSB, 4)
-                last = _field(iv_last.value, stream, 1)
+                key = _field(pins.text(tile_info), width * stream + INFO_CTX_LSB, 4)
+                last = _field(pins.text(iv_last), stream, 1)
                 assert key is not None and last is not None, f"unknown info on tile stream {stream}"
                 span = open_spans.get(key)
                 if span is None:
@@ -344,15 +347,15 @@ class RequestTrace:
                                                              "len")))
         while True:
             await RisingEdge(dut.clk)
-            if not _bit(dut.rst_n):
+            if not pins.bit(dut.rst_n):
                 continue
             cycle = self.env.cycle
             for index, write, valid, ready, user, address, length in channels:
-                if not _bit(valid):
+                if not pins.bit(valid):
                     continue
-                request = Request(cycle, index, write, int(user.value), int(address.value),
-                                  int(length.value) + 1)
-                if _bit(ready):
+                request = Request(cycle, index, write, pins.unsigned(user),
+                                  pins.unsigned(address), pins.unsigned(length) + 1)
+                if pins.bit(ready):
                     self.requests.append(request)
                 else:
                     self.presented.append(request)
