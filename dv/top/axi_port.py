@@ -7,6 +7,8 @@ from cocotb.triggers import ClockCycles, Event, RisingEdge
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_channels import AxiARSink, AxiAWSink, AxiBSource, AxiRSource, AxiWSink
 
+import pins
+
 BEAT = 64
 OKAY = 0
 SLVERR = 2
@@ -252,10 +254,10 @@ class MemoryPort:
                 if last != (beat == beats - 1):
                     env.error(f"port {self.index}: wlast {last} on beat {beat} of {beats} "
                               f"at {address:#x}")
-                if not word.wstrb.is_resolvable:
+                strobe = pins.resolved(word.wstrb)
+                if strobe is None:
                     env.error(f"port {self.index}: wstrb {word.wstrb} on beat {beat} at {address:#x}")
                     continue
-                strobe = int(word.wstrb)
                 if not strobe:
                     continue
                 data = self._strobed_bytes(word.wdata, strobe, address, beat)
@@ -272,8 +274,9 @@ class MemoryPort:
 
     def _strobed_bytes(self, wdata, strobe, address, beat):
         """Bytes of a W beat; an unknown bit is an error only in a strobed lane."""
-        if wdata.is_resolvable:
-            return int(wdata).to_bytes(BEAT, "little")
+        value = pins.resolved(wdata)
+        if value is not None:
+            return value.to_bytes(BEAT, "little")
         bits = str(wdata)
         value = int(bits.translate(_KNOWN_BITS), 2)
         unknown = int(bits.translate(_UNKNOWN_BITS), 2)
