@@ -291,3 +291,95 @@ async def test_wide_groups_beside(dut):
             f"watchdog: {bench.outstanding()} beats still expected after 40,000 cycles, owner {gate.owner}"
     dut._log.info("all four layers completed after %d cycles", bench.cycle - start)
     finish(dut, bench)
+
+
+def stall_state(dut):
+    """Weight-half users and planner states, for the watchdog message."""
+    try:
+        wbuf = dut.u_wbuf
+        users = [int(wbuf.half_users_reg[half].value) for half in (0, 1)]
+        sides = [int(wbuf.side_users_reg[index].value) for index in range(4)]
+        plans = [int(dut.g_side[side].u_side.u_plan.plan_state_reg.value) for side in (0, 1)]
+        opens = int(wbuf.group_open.value)
+    except (AttributeError, IndexError, ValueError) as error:
+        return f"internal state not readable ({error})"
+    return (f"half users {users}, side users (side 0 half 0, 0/1, 1/0, 1/1) {sides}, "
+            f"planner states {plans}, group_open {opens:02b}")
+
+
+async def run_follow_case(dut, seed, groups, offer_late):
+    """Context 3 (INT8, fits one weight half) on side 0 with its tiles not taken, then a BF16 128 x 600
+    interval of context 1 on side 1, streamed in two passes, and the next interval of context 1 on
+    side 0, whose planner follows side 1's load of pass 0. Side 0's stream takes no beat until the
+    first interval of context 1 has left, as when bw_post holds the buffer for the wide groups."""
+    bench = CombBench(dut, seed)
+    await bench.start()
+    rng = bench.rng
+    rows = comb_env.ROWS
+    stalled = Interval(rng, ctx=3, seq=2, flen_in=64, flen_out=320, vertices=2 * rows, w=0x4000, bias=0x100)
+    first = FloatInterval(rng, ctx=1, seq=5, flen_in=128, flen_out=600, vertices=groups * rows,
+                          w=0x100000, bias=0x80000)
+    second = FloatInterval(rng, ctx=1, seq=5, flen_in=128, flen_out=600, vertices=rows, iv_base=groups * rows,
+                           w=0x100000, bias=0x80000, weights=first.weights, bias_values=first.bias_values)
+    first_beats = len(first.expected_beats())
+    last_col = comb_env.TILE * ((first.flen_out - 1) // comb_env.TILE)
+    bench.offer(stalled, half=0)
+    bench.offer(first, half=1)
+    if not offer_late:
+        bench.offer(second, half=0)
+    dut._log.info("ctx 3 INT8 64 x 320 on side 0, ctx 1 BF16 128 x 600 of %d groups on side 1, the next "
+                  "interval of ctx 1 on side 0 %s", groups, "after the first group" if offer_late else "at once")
+
+    def first_taken():
+        return sum(1 for _, ctx, vertex, *_ in bench.received if ctx == 1 and vertex < groups * rows)
+
+    bench.tile_gate = lambda: 0b11 if first_taken() == first_beats else 0b10
+
+    limit = 20000 + 20000 * groups
+    start = bench.cycle
+    second_entered = None
+    group_end_seen = None
+    while bench.offers or bench.outstanding() or second_entered is None:
+        await bench.step()
+        if offer_late and group_end_seen is None and any(
+                ctx == 1 and vertex == rows - 1 and col == last_col for _, ctx, vertex, col, *_ in bench.received):
+            group_end_seen = bench.cycle
+            dut._log.info("cycle %d: first group of ctx 1 has left, offering the next interval", bench.cycle)
+            bench.offer(second, half=0)
+        if second_entered is None and hasattr(second, "half"):
+            second_entered = bench.cycle
+            dut._log.info("cycle %d: next interval of ctx 1 entered side 0", bench.cycle)
+        assert not bench.errors, "\n".join(bench.errors[:10])
+        if (bench.cycle - start) % 5000 == 0:
+            dut._log.info("cycle %d, %d beats outstanding", bench.cycle, bench.outstanding())
+        if bench.cycle - start > limit:
+            left = {ctx: len(queue) for (ctx, _), queue in bench.expected.items() if queue}
+            raise AssertionError(
+                f"watchdog: beats still expected after {limit} cycles by context {left}, ctx 1 first interval "
+                f"{first_taken()} of {first_beats} beats taken, last beat at cycle "
+                f"{bench.received[-1][0] if bench.received else None}; {stall_state(dut)}")
+    for _ in range(30):
+        await bench.step()
+    dut._log.info("all three intervals completed after %d cycles", bench.cycle - start)
+    finish(dut, bench)
+
+    # The case needs the next interval to arrive before the group whose load it follows has issued
+    beat_cycles = [cycle for cycle, ctx, vertex, *_ in bench.received if ctx == 1 and vertex < groups * rows]
+    group_first = [cycle for cycle, ctx, vertex, *_ in bench.received
+                   if ctx == 1 and (groups - 1) * rows <= vertex < groups * rows]
+    assert second_entered < min(group_first), "the next interval arrived only after its group had started"
+    stalled_last = max(cycle for cycle, ctx, *_ in bench.received if ctx == 3)
+    assert stalled_last > max(beat_cycles), "ctx 3 finished before ctx 1, so its job did not hold a half"
+
+
+@cocotb.test()
+async def test_follow_beside_stalled_job(dut):
+    """A planner that follows the other side's load of a streamed pass, while its own stalled job holds
+    the other weight half, must not take the loaded half before the group starts"""
+    await run_follow_case(dut, 48, groups=1, offer_late=False)
+
+
+@cocotb.test()
+async def test_follow_between_groups(dut):
+    """The same between two groups of a streamed interval, where the next group's pass 0 is reloaded"""
+    await run_follow_case(dut, 49, groups=2, offer_late=True)
