@@ -156,6 +156,7 @@ module bw_comb (
     wire [1:0]                  side_issue;
     wire [1:0]                  side_tile_end;
     wire [1:0]                  group_open;
+    wire [1:0]                  plan_first;
     wire [1:0]                  feed_valid;
     // Side 0 always feeds the top input, and its readout always uses the top port
     /* verilator lint_off UNUSEDSIGNAL */
@@ -241,6 +242,7 @@ module bw_comb (
                 .claim_half       (claim_half[side]),
                 .free_valid       (free_valid[side]),
                 .free_half        (free_half[side]),
+                .plan_first       (plan_first[side]),
                 .bias_re          (bias_re[side]),
                 .bias_half        (bias_half[side]),
                 .bias_tile        (bias_tile[side]),
@@ -345,6 +347,7 @@ module bw_comb (
         .free_valid           (free_valid),
         .free_half            (free_half),
         .group_open           (group_open),
+        .plan_first_pass      (plan_first),
         .wread                (wread),
         .wread_half           (wread_half),
         .wread_addr_pair      ({wread_addr[1], wread_addr[0]}),

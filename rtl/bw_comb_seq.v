@@ -11,6 +11,8 @@ module bw_comb_seq (
     // Jobs from the planner
     input  wire                                   job_valid,
     output wire                                   job_pop,
+    input  wire                                   job_push,
+    input  wire                                   job_first,
     input  wire [`BW_CJOB_W-1:0]                  job_head,
 
     // Interval table entry of the current job
@@ -278,20 +280,23 @@ module bw_comb_seq (
         end
     end
 
-    // Flag a streamed group from its first issue to the end of its last pass
-    reg comp_open_reg;
+    // Count the streamed groups from the queuing of their pass-0 job to the end of their last pass, killed
+    // ones included, so that every group the planner queues is closed by its own last pass
+    localparam OPEN_W = 3;
+
+    reg  [OPEN_W-1:0] open_groups_reg;
+    wire              group_begin = job_push && job_first;
+    wire              group_close = (comp_state_reg == COMP_END) && comp_last_pass && (comp_word_first != 5'd0);
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            comp_open_reg <= 1'b0;
-        end else if (comp_issue && !comp_last_pass) begin
-            comp_open_reg <= 1'b1;
-        end else if ((comp_state_reg == COMP_END) && comp_last_pass) begin
-            comp_open_reg <= 1'b0;
+            open_groups_reg <= {OPEN_W{1'b0}};
+        end else begin
+            open_groups_reg <= open_groups_reg + {{(OPEN_W-1){1'b0}}, group_begin} - {{(OPEN_W-1){1'b0}}, group_close};
         end
     end
 
-    assign group_open = comp_open_reg;
+    assign group_open = (open_groups_reg != {OPEN_W{1'b0}});
 
     // Report the weight half this job held once the job is done
     assign free_valid = (comp_state_reg == COMP_END) && comp_holds;

@@ -61,6 +61,7 @@ module bw_comb_side (
     output wire                                   claim_half,
     output wire                                   free_valid,
     output wire                                   free_half,
+    input  wire                                   plan_first,
 
     // Bias reads at each tile end
     output wire                                   bias_re,
@@ -402,6 +403,8 @@ module bw_comb_side (
         .ctx_kill       (ctx_kill),
         .job_valid      (job_valid),
         .job_pop        (job_pop),
+        .job_push       (job_push),
+        .job_first      (plan_first),
         .job_head       (job_head),
         .comp_entry_out (comp_entry),
         .comp_ptr       (comp_ptr),

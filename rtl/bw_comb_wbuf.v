@@ -37,6 +37,7 @@ module bw_comb_wbuf (
     input  wire [1:0]                             free_valid,
     input  wire [1:0]                             free_half,
     input  wire [1:0]                             group_open,
+    output wire [1:0]                             plan_first_pass,
 
     // Weight and bias reads of the sequencers
     input  wire [1:0]                             wread,
@@ -182,17 +183,36 @@ module bw_comb_wbuf (
         end
     endgenerate
 
-    // Hold back a planner that would take a second half while the other side has a streamed group under
-    // way. That group's beats may hold the whole output buffer of bw_post, and its next pass needs a half,
-    // so a preload beside a stalled job would keep it from both.
+    // Flag the pass-0 job of a streamed group, whose tiles do not all fit one pass
+    wire [1:0] plan_first;
+
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_first
+            assign plan_first[side] = (plan_tile_first[side] == 5'd0) &&
+                                      ({1'b0, plan_tiles[side], 6'd0} < plan_row_bytes[side]);
+        end
+    endgenerate
+
+    assign plan_first_pass = plan_first;
+
+    // Hold back a planner that would take a second half while the other side has a streamed group under way
+    // or about to start. That group's beats may hold the whole output buffer of bw_post, and its next pass
+    // needs a half, so a preload beside a stalled job would keep it from both. The group counts from the
+    // cycle its planner takes up pass 0, because a follower that hits on the loaded half would otherwise
+    // claim it before the group's first issue.
+    wire [1:0] group_near;
     wire [1:0] hold_job;
     wire [1:0] hold_wait;
 
     generate
         for (side = 0; side < 2; side = side + 1) begin : g_hold
-            assign hold_job[side]  = group_open[1-side] &&
-                                     ((|tag_hit[side]) ? side_uses[side][!tag_hit[side][1]] : (|side_uses[side]));
-            assign hold_wait[side] = group_open[1-side] && side_uses[side][!plan_half[side]];
+            assign group_near[side] = group_open[side] ||
+                                      (plan_first[side] && !plan_killed[side] &&
+                                       ((plan_state[side] == `BW_CPLAN_JOB) || (plan_state[side] == `BW_CPLAN_WAIT) ||
+                                        (plan_state[side] == `BW_CPLAN_LOAD) || (plan_state[side] == `BW_CPLAN_PUSH)));
+            assign hold_job[side]   = group_near[1-side] &&
+                                      ((|tag_hit[side]) ? side_uses[side][!tag_hit[side][1]] : (|side_uses[side]));
+            assign hold_wait[side]  = group_near[1-side] && side_uses[side][!plan_half[side]];
         end
     endgenerate
 

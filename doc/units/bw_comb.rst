@@ -255,7 +255,7 @@ A side starts a tile only when its tile output has room for 32 rows (two tile en
 
 Two intervals of one context never overlap, and they run in arrival order. When an interval enters a side's table, ``bw_comb`` notes which entries of the other side are still unfinished (one bit per entry, four entries in all), and it clears a bit when that entry finishes. A side does not start a tile while a noted entry of the same context is unfinished, and when both sides are ready to run joined, the side whose interval arrived first goes first. The order is therefore kept however many intervals pass through one side while an interval waits on the other, which a count of arrivals of any fixed width would not do. The first tile end of the younger interval also waits until every beat of the older one has left on the other stream, so the beats of one context reach ``bw_post`` in interval order on the two streams.
 
-A planner does not take a second weight half for its side while the other side has a streamed group under way, that is, from the first issue of the group's first pass to the end of its last pass. Such a group can be wider than a half of the output buffer of ``bw_post`` (a BF16 ``flen_out`` above 512), and then it holds the whole buffer until its last beat, so the tiles of the other side wait and their job keeps its half. If that side also held the other half for a preloaded pass, the group's next pass would find no half and no layer would complete. The planner instead waits, without reserving a half, until its side's own jobs have ended, and the side with the open group loads its next pass into the free half. A planner held in this way is not followed by the other side for the same matrix.
+A planner does not take a second weight half for its side while the other side has a streamed group under way or about to start. A group counts from the cycle in which its side's planner takes up the job of its first pass until its last pass ends, and every group queued on that side counts as well. Counting from the first issue instead would leave a gap of a few cycles after the load of a first pass, in which a planner of the other side that follows that load hits on the half and claims it beside its own stalled job. Such a group can be wider than a half of the output buffer of ``bw_post`` (a BF16 ``flen_out`` above 512), and then it holds the whole buffer until its last beat, so the tiles of the other side wait and their job keeps its half. If that side also held the other half for a preloaded pass, the group's next pass would find no half and no layer would complete. The planner instead waits, without reserving a half, until its side's own jobs have ended, and the side with the open group loads its next pass into the free half. A planner held in this way is not followed by the other side for the same matrix.
 
 While both pairs run, both weight halves are held by queued jobs, so no weights are preloaded. The next context's weights load as soon as one side's last job that uses a half has ended. In joined mode the preload works as before: the next interval's weights load into the half that the current job does not use.
 
@@ -431,6 +431,8 @@ Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` 
      - kill of a BF16 context in mid-interval while an INT8 context completes
    * - ``comb_bf16`` ``test_wide_groups_beside``
      - two contexts with BF16 groups wider than an output-buffer half (4 x 992 and 2 x 591, two layers each, one per side), each streamed in two passes, with a model of ``bw_post`` in which such a group holds the whole output buffer from its first beat to its last: every layer completes
+   * - ``comb_bf16`` ``test_follow_beside_stalled_job``, ``test_follow_between_groups``
+     - an INT8 interval whose tiles are not taken holds one weight half on side 0, while side 1 loads the first pass of a BF16 128 x 600 interval and the next interval of that context on side 0 follows the load, once for the interval's only group and once for the reload of the first pass between two groups: every interval completes
    * - ``comb_bf16`` ``test_rate_int8``, ``test_rate_int8_short``, ``test_rate_bf16``
      - the steady-state rates in the table under `Array`_, without backpressure
    * - ``comb_bf16`` ``test_rate_int8_66``, ``test_rate_int8_80``, ``test_rate_int8_256_64``
