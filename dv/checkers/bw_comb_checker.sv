@@ -53,6 +53,9 @@ module bw_comb_checker (
   input logic [2:0]                wread_ctx1,
   input logic [1:0]                fetch_busy,
   input logic [1:0]                fetch_half,
+  input logic [1:0]                group_open,
+  input logic [1:0]                side_uses0,
+  input logic [1:0]                side_uses1,
 
   // Array mode
   input logic                      split,
@@ -389,6 +392,21 @@ module bw_comb_checker (
     end
   endgenerate
 
+  // A side never uses both weight halves while the other side has a streamed group queued or under way
+  one_half_beside_group0: assert property (@(posedge clk) disable iff (!rst_n)
+    group_open[1] |-> !(side_uses0 == 2'b11))
+  else begin
+    failures++;
+    $error("bw_comb: side 0 uses both weight halves while side 1 has a streamed group open");
+  end
+
+  one_half_beside_group1: assert property (@(posedge clk) disable iff (!rst_n)
+    group_open[0] |-> !(side_uses1 == 2'b11))
+  else begin
+    failures++;
+    $error("bw_comb: side 1 uses both weight halves while side 0 has a streamed group open");
+  end
+
   context_alone: assert property (@(posedge clk) disable iff (!rst_n)
     in_tile == 2'b11 |-> wread_ctx[0] != wread_ctx[1])
   else begin
@@ -450,6 +468,9 @@ bind bw_comb bw_comb_checker u_comb_checker (
   .wread_ctx1      (cur_ctx[1]),
   .fetch_busy      (fetch_busy),
   .fetch_half      (u_wbuf.fetch_half_reg),
+  .group_open      (group_open),
+  .side_uses0      (u_wbuf.side_uses[0]),
+  .side_uses1      (u_wbuf.side_uses[1]),
   .split           (split_reg),
   .in_tile         (in_tile),
   .quiet           (quiet),
