@@ -255,7 +255,7 @@ A side starts a tile only when its tile output has room for 32 rows (two tile en
 
 Two intervals of one context never overlap, and they run in arrival order. When an interval enters a side's table, ``bw_comb`` notes which entries of the other side are still unfinished (one bit per entry, four entries in all), and it clears a bit when that entry finishes. A side does not start a tile while a noted entry of the same context is unfinished, and when both sides are ready to run joined, the side whose interval arrived first goes first. The order is therefore kept however many intervals pass through one side while an interval waits on the other, which a count of arrivals of any fixed width would not do. The first tile end of the younger interval also waits until every beat of the older one has left on the other stream, so the beats of one context reach ``bw_post`` in interval order on the two streams.
 
-A planner does not take a second weight half for its side while the other side has a streamed group under way, that is, from the first issue of the group's first pass to the end of its last pass. Such a group can be wider than a half of the output buffer of ``bw_post`` (a BF16 ``flen_out`` above 512), and then it holds the whole buffer until its last beat, so the tiles of the other side wait and their job keeps its half. If that side also held the other half for a preloaded pass, the group's next pass would find no half and no layer would complete. The planner instead waits, without reserving a half, until its side's own jobs have ended, and the side with the open group loads its next pass into the free half. A planner held in this way is not followed by the other side for the same matrix.
+A planner does not take a second weight half for its side while the other side has a streamed group under way or about to start. A group counts from the cycle in which its side's planner takes up the job of its first pass until its last pass ends, and every group queued on that side counts as well. Counting from the first issue instead would leave a gap of a few cycles after the load of a first pass, in which a planner of the other side that follows that load hits on the half and claims it beside its own stalled job. Such a group can be wider than a half of the output buffer of ``bw_post`` (a BF16 ``flen_out`` above 512), and then it holds the whole buffer until its last beat, so the tiles of the other side wait and their job keeps its half. If that side also held the other half for a preloaded pass, the group's next pass would find no half and no layer would complete. The planner instead waits, without reserving a half, until its side's own jobs have ended, and the side with the open group loads its next pass into the free half. A planner held in this way is not followed by the other side for the same matrix.
 
 While both pairs run, both weight halves are held by queued jobs, so no weights are preloaded. The next context's weights load as soon as one side's last job that uses a half has ended. In joined mode the preload works as before: the next interval's weights load into the half that the current job does not use.
 
@@ -358,7 +358,7 @@ At the reduced sizes ``make pnr UNIT=bw_comb PNR_LAYOUT=0`` synthesizes the unit
 Verification
 ------------
 
-Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, free read beats on ``rd_avail`` that are unlimited unless a test withholds them from a context, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that an issue reaches only pairs set to its format, that a pair changes format only after 128 quiet cycles with no tile in it, and that no context has beats offered on both streams at once. It numbers the intervals on arrival without wrap and checks that a side never issues for an interval while an earlier interval of the same context is unfinished on the other side, and that the two sides are never in a tile of one context at once.
+Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, free read beats on ``rd_avail`` that are unlimited unless a test withholds them from a context, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that an issue reaches only pairs set to its format, that a pair changes format only after 128 quiet cycles with no tile in it, and that no context has beats offered on both streams at once. It numbers the intervals on arrival without wrap and checks that a side never issues for an interval while an earlier interval of the same context is unfinished on the other side, and that the two sides are never in a tile of one context at once. It also checks that a side never uses both weight halves while the other side has a streamed group queued or under way.
 
 .. list-table::
    :header-rows: 1
@@ -431,6 +431,8 @@ Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` 
      - kill of a BF16 context in mid-interval while an INT8 context completes
    * - ``comb_bf16`` ``test_wide_groups_beside``
      - two contexts with BF16 groups wider than an output-buffer half (4 x 992 and 2 x 591, two layers each, one per side), each streamed in two passes, with a model of ``bw_post`` in which such a group holds the whole output buffer from its first beat to its last: every layer completes
+   * - ``comb_bf16`` ``test_follow_beside_stalled_job``, ``test_follow_between_groups``
+     - an INT8 interval whose tiles are not taken holds one weight half on side 0, while side 1 loads the first pass of a BF16 128 x 600 interval and the next interval of that context on side 0 follows the load, once for the interval's only group and once for the reload of the first pass between two groups: every interval completes
    * - ``comb_bf16`` ``test_rate_int8``, ``test_rate_int8_short``, ``test_rate_bf16``
      - the steady-state rates in the table under `Array`_, without backpressure
    * - ``comb_bf16`` ``test_rate_int8_66``, ``test_rate_int8_80``, ``test_rate_int8_256_64``
