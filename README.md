@@ -58,7 +58,7 @@ make -j$(nproc) lint test elab
 
 `make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`), on the same design with its RAMs on the platform macros (`syn/bw_gnn_macros.f`) and on the reduced sizes of the layout (`syn/bw_gnn_reduced.f`). `make test` runs the unit and top-level cocotb benches of CI, each once. The unit benches that coverage counts (`VERILATOR_BENCHES` in `dv/benches.mk`) run under Verilator with assertions on, random initial values and line coverage, and the other benches run on the simulator. `comb_unit` runs under Verilator on the reduced array of the layout, whose model builds in about a minute where that of the joined array took over 1,000 s, and `comb_bf16`, `comb_split` and `comb_chain` run the combination engine at full size. The longest benches are split into parts that run beside each other (`bench_part` and `verilator_part` in `dv/benches.mk`, such as `top_features_c` and `agg_b`), and the Verilator parts of a bench share one model. The slowest benches start first (`SLOW_BENCHES`). The target fails on any failed test, on a listed test that did not run, or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). `make bench-top_long` runs the long top-level benches outside CI: a 2,708-vertex citation-like layer, more random mixes of every layer kind and the utilization measure at flen_in 500. No requirement target is measured only there. The tools behind each target are listed in `tools/README.rst`.
 
-`make test-long` runs, outside CI, the tests that were taken out of `make test` so that CI stays near half an hour on eight cores (`long_part` in `dv/benches.mk`, named in the bench table of `dv/README.rst`). They are the release probe on seeds 2, 3 and 127, the completion bound of a read-limited layer (`top_release_d`, `top_release_f`), the victims beside dense-hit, one-term-run and hub-row-pass aggressors (`top_isolation_c`), the kill behind pinned slots (`top_kill_stall`), the longer row-ahead, port-order, split, BF16 split, held-fault, feature, aggregation-path, interval-order, reopen-race and reduced-size tests, the BF16 streamed and preload tests of `comb_bf16`, the BF16 split tests of `comb_split` other than its rate, `comb_chain_reduced`, and `comb_unit` at full size (`comb_unit_full`). The four targets of the requirements and the rate of every unit keep their measurements in `make test`, and the completion bound of a read-limited layer (bw_cmd page) is measured only in `make test-long`. LONG_RUN_NOTE
+`make test-long` runs, outside CI, the tests that were taken out of `make test` so that CI stays near half an hour on eight cores (`long_part` in `dv/benches.mk`, named in the bench table of `dv/README.rst`). They are the release probe on seeds 2, 3 and 127, the completion bound of a read-limited layer (`top_release_d`, `top_release_f`), the victims beside dense-hit, one-term-run and hub-row-pass aggressors (`top_isolation_c`), the kill behind pinned slots (`top_kill_stall`), the longer row-ahead, port-order, split, BF16 split, held-fault, feature, aggregation-path, interval-order, reopen-race and reduced-size tests, the BF16 streamed and preload tests of `comb_bf16`, the BF16 split tests of `comb_split` other than its rate, `comb_chain_reduced`, and `comb_unit` at full size (`comb_unit_full`). The four targets of the requirements and the rate of every unit keep their measurements in `make test`, and the completion bound of a read-limited layer (bw_cmd page) is measured only in `make test-long`. `make -j6 test-long` last ran on 2026-12-23, on the design before the last mend of the weight-half rule of bw_comb (bw_comb page), and passed: 92 tests with the two listed known failures of `top_isolation_c`, in 39 minutes 28 seconds and 171 processor-minutes while a CI run shared the 8-core machine. It was not run again after that mend.
 
 `make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and five top-level benches with their parts together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it (two of each at a time), then the coverage report of the unit benches' Verilator runs, which fails below 90% for any unit, and prints the time of each step. Of `make bench-top_long`, only `test_port_utilization_flen_500` was run on the design as it stands (75.5%, 580 s); its other tests were last run before the third design of the aggregation path. `top_smoke` runs one INT8 layer, and `top_reduced` four tests of weighted contexts, hub pieces past the cap and faults, on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`, and `top_reduced_b` its eight tests of every layer kind and of kills in `make test-long`. At those sizes `WU_CAP` resets to 512 and is clamped to 16..512, and no rate is specified. `top_release` runs a seeded multi-tenant probe with aborts, kills, faults and reopens among running contexts (seed 1 in `make test`, seeds 2, 3 and 127 in `make test-long`), and `make bench-top_release_long` runs it over seeds 100 to 139 outside CI (67 minutes on the loaded 8-core host, last run on the design before the merge of the reduced sizes; seed 127 is listed in the known issues). `make bench-comb_bf16_reduced` runs the BF16 combination bench on the reduced array outside CI (about nine minutes; it passed 7 tests, without its rate tests, when the combination unit got its reduced sizes, and was not run again after the other units were merged).
 
@@ -66,22 +66,9 @@ Three runs stay outside CI, so that CI runs each test once. `make test-simulator
 
 ### Time in CI
 
-On the design before the benches were split, `.ci/run` on a clean clone ran for over an hour on the 8-core machine and failed, because the PDR proof of the scheduler reached the 30-minute limit of `make formal`. The figures below were then measured one step at a time on the 8-core machine, while other work kept its load average above 20, so CI alone will be faster.
+`.ci/run` runs `make test` with the proofs and the mutants beside it, two of each at a time, and prints the time of every step. On a clean clone with an empty HOME, on the design as it lands, it took 29 minutes 26 seconds and 185 processor-minutes on the 8-core machine, while `make -j6 test-long` ran beside it for its first 20 minutes (load average 9 to 17). It passed: `make test` gave 425 tests with the listed known failures in 1,759 s, the proofs and the mutants (38 killed, the three listed survivors) ended inside that time, and every unit met 90% of its lines and branches. Its longest benches were `comb_bf16` (989 s), `comb_bf16_c` (846 s), `top_corners` (826 s), `comb_unit` under Verilator (765 s, 168 s for its model) and `top_targets` (694 s). The figure on an idle machine was not measured.
 
-| Step | Wall time | Make target |
-| --- | --- | --- |
-| Scheduler proof, unbounded | 7 s | `make proof-bw_cmd_sched.prove` |
-| Scheduler proof, bounded at 10 steps | 319 s | `make proof-bw_cmd_sched.bmc` |
-| Scheduler cover, 12 steps | 68 s | `make proof-bw_cmd_sched.reach` |
-| `comb_unit` and `comb_unit_b` beside each other | 852 s, of which 628 s for their shared model on 8 compile jobs | `make -j2 verilator-comb_unit verilator-comb_unit_b` |
-| `agg` model on 2 compile jobs | 531 s, then under 60 s for each part | `make -j2 verilator-agg verilator-agg_b` |
-| `unit_edge` and `unit_edge_b` on a built model | 140 s and 114 s | `make -j2 verilator-unit_edge verilator-unit_edge_b` |
-| Other unit benches under Verilator, two at a time | 81 s (`unit_rob`) to 317 s (`unit_cmd`) each, model included | `make verilator-NAME` |
-| Coverage of the unit benches alone | every unit at 95.7% or more of its lines and branches | `make coverage-report COVERAGE_DIR=build COVERAGE_STRICT=1 COVERAGE_TOP_BENCHES=` |
-
-A clean-clone `.ci/run` of the merged design, with an empty HOME, took 57 minutes 24 seconds of wall time and 334 minutes of processor time on the 8-core machine, which other work loaded (load average about 20 at its start and 9 at its end). Its proofs passed (the unbounded scheduler proof in seconds), its 41 mutants gave 38 killed and the three listed survivors, and `make test` gave 452 passed with the listed known failures and two new failures, which are now listed (see the known issues). The longest serial chains were the `comb_unit` model build (1,302 s under that load) with its tests, the reopened hub test of `top_release_d` and seed 127 of `top_release_e` (1,141 s and 1,333 s). So `.ci/run` misses the aim of 30 minutes on an 8-core machine: its processor time alone needs about 42 minutes on eight cores. On two cores it would need about 167 minutes by the same count, above the 2-hour landing limit. That estimate was not run.
-
-A clean-clone `.ci/run` of the design with the interval-order, offset, output-path, record, register and scheduler mends, with an empty HOME, ran `make test` for about 2 hours 10 minutes on the 8-core machine while unit layouts ran beside it, and failed on four benches: `comb_unit` under Verilator and `top_rowahead` passed their wall-clock limits (the model build alone took 1,871 s), `top_quiesce_races.test_kill_beside_held_burst` found its own precondition unmet, and two split-port tests of `top_ports_b` ran out of episodes. The first two are now split into more parts, the third takes the specification's bound for that case, and the last two run longer layers (see the known issues). It gave 479 passed besides those and the listed known failures. `.ci/run` was not run again after those changes, so its time on the final design is not measured.
+Before the longest tests moved to `make test-long` and the unit models were built at `-Og`, the same clean-clone run on the idle 8-core machine took 61 minutes 37 seconds and 460 minutes of processor time (`make test` 3,678 s, proofs and mutants done after 15 and 17 minutes), and CI of that design on its own host ran 7,359 s and failed, because seed 127 of the release probe passed its wall-clock limit of 1,800 s. With the tests of `make test-long` taken out, but before the model flags and the cheaper pin reads of the top-level environment, a clean-clone run took 31 minutes 44 seconds and 203 processor-minutes while other simulations loaded the machine (load average about 10), and passed with 423 tests and the listed known failures. Its longest benches were `comb_bf16` (987 s), `top_corners` (779 s), `top_targets` (751 s), `comb_unit` under Verilator (723 s, of which 496 s for the model at `-Os`) and `agg` (662 s, 626 s for the model). The aggregation model at `-Og` with its functions split at 2,000 statements needs about 240 s of processor time for its build and both parts, against about 780 s at `-Os`, with the same coverage points and rate figures. A run on two cores was not made.
 
 `make synth` synthesizes the full-size block with its RAMs on the ASAP7 macros (`syn/bw_gnn_macros.f`) one unit at a time, each alone with the port budgets of `syn/unit.sdc`, then joins the unit netlists under `bw_gnn` in two pieces and times the paths between units at the slow corner against `syn/bw_gnn.sdc`. The units run side by side as memory allows and the run prints the peak memory of every step. It prints cells, flip-flops, macros and area per unit, each unit's worst slack and failing endpoints and the twenty worst paths, and fails on negative setup slack or a missing report. It needs `FLOW_HOME` to point at the OpenROAD flow scripts, and it runs outside CI. A run that synthesized every unit took 27 minutes on the shared 8-core host at three steps of two threads, and the largest step peaked at 10.5 GB (the joined piece of bw_edge, bw_gather, bw_agg and bw_pipe; bw_comb alone 9.2 GB). `make synth UNIT=name` synthesizes and times one unit alone (see `doc/layout.rst`). `make pnr` takes all eleven units one at a time, whole or at the reduced sizes of `syn/bw_size_reduced.vh` (`PNR_REDUCED`), through synthesis, layout at both corners, the proof that each routed netlist equals its RTL and the check that each synthesized netlist leaves reset with its control outputs known (`make pnr UNIT=name` for one unit, `PNR_LAYOUT=0` to stop after synthesis and the reset check). bw_mpu, bw_host, bw_rob, bw_marb and bw_cmd are laid out whole, and bw_edge, bw_gather, bw_agg, bw_pipe, bw_comb and bw_post at the reduced sizes. bw_mpu, bw_host, bw_rob and bw_marb pass on the delivered RTL, and bw_pipe passed on an earlier RTL of its own (the layout guide names the commit of every result). bw_cmd, bw_edge, bw_gather and bw_agg route with no violation and meet setup and hold at both corners, but the proof of their routed netlists gave no verdict. bw_post does not route and bw_comb (1.1 million cells at its reduced size) is not laid out. `make netlist-top` synthesizes the reduced `bw_gnn` one unit at a time and runs one INT8 layer on its netlist. Its synthesis runs in 3.8 GB, and its simulation was stopped for memory at 13.6 GB, so no top-level test has passed on a synthesized netlist. The layout guide, `doc/layout.rst`, gives the figures, and these targets run outside CI. The block is not at release 1.0, because victim tests are missed, features are listed as not built, six units do not pass `make pnr` and no top-level test has passed on a synthesized netlist. The full-size block misses the clock in `make synth` (-503.9 ps).
 
@@ -105,7 +92,7 @@ Targets are measured with `RD_TB` and `WR_TB` rate 0 (unlimited) unless a row sa
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex), each split pair at half | 512 (32.01 cycles per vertex) joined; 256 on each pair in split mode (64.01 cycles per vertex); 4.59 and 6.12 cycles per vertex at 17 to 128 and 24 to 128 in the unit, against 4.47 and 6.12 allowed (17 not met, listed) | `make test`: `comb_bf16.test_rate_bf16`, `test_rate_bf16_17`, `test_rate_bf16_24`, `comb_split_b.test_split_rate_bf16` |
 | Combination rate at the output rows, one context of 384 vertices with self loops only, fixed 40-cycle memory | `max(flen_in, 66)` INT8 or `max(4 * flen_in, 66)` BF16 cycles per 64-wide tile | 4.36, 5.06 and 8.80 cycles per vertex at INT8 66 to 128, 80 to 128 and 256 to 64 against 4.12, 5.00 and 8.00; 4.56 and 6.00 at BF16 17 to 128 and 24 to 128 against 4.25 and 6.00 (four not met, listed) | `make test`: `top_comb_rate` |
 | Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host and bw_marb pass on the delivered RTL (commit 4256c41; bw_mpu on a core of 25% after 88 cut spacing violations at 35%); bw_pipe (reduced) passed on the RTL of commit aeb20b9, bw_cmd (whole) routed and met timing with no proof verdict on that of daab034, and bw_edge, bw_gather and bw_agg (reduced) on that of aeb20b9, all changed since and not laid out again; bw_post did not route and bw_comb is not laid out (missed after two attempts, see `doc/layout.rst`) | `make pnr UNIT=name` |
-| Line and branch coverage of each unit | 90% | 94.0% or more (bw_host branches) over the unit benches alone, as CI runs it, on the merged design | `make coverage-report COVERAGE_DIR=build` after `make test` |
+| Line and branch coverage of each unit | 90% | 94.2% or more (bw_host branches) over the unit benches alone, as CI runs it, with bw_comb measured on the reduced array (96.3% of lines, 97.5% of branches) | `make coverage-report COVERAGE_DIR=build` after `make test` |
 | Mutants caught | all but two waived | 38 killed, 2 waived (m12, m29), m21 proved equivalent, over 41 rows | `make mutants` (in `.ci/run` on a clean clone of the merged design) |
 | Clock on ASAP7, slow corner, before layout | 425 MHz (2,353 ps) | not met after two runs of the unit-by-unit synthesis: -503.9 ps (about 350 MHz, 54,768 failing endpoints), worst in bw_edge; the single-run synthesis of the whole block gave -606.1 ps on the merged design before the latest fixes and -351 ps at best on an earlier design | `make synth` |
 
