@@ -146,6 +146,7 @@ Weaknesses
 * With eight unlimited contexts on INT8 layers of 16 to 16 and a fixed 170-cycle memory, the block runs about 13 rounds of the scheduler in 40,000 cycles (11,984 edges fetched in ``top_shares_b``), because every turn opens an interval that waits for an aggregation-buffer half. One work unit is then about 7% of a weight-1 context's share, and whether the ends of the counted window fall on a turn of it decides its error. ``top_shares_b.test_shares_unlimited`` passes at 4.7%, and counts at the dispatch handshake over windows from 4,000 cycles after the doorbells, made outside the project's tests, gave 5.5% and 5.9%. A margin that does not depend on the window needs at least 20 turns of each weight-1 context in the window (bw_cmd page, Shares over a short window), which the scheduler cannot give.
 * The weight-half rule of bw_comb holds a planner back only from the cycle the other side's planner takes up a streamed first pass. A side that already holds both halves by then (its own job and a preload) is not made to give one up, so if its jobs wait behind that group's beats in ``bw_post`` a hang of the same kind as the one mended could still arise, and the ``one_half_beside_group`` assertions would fire. It was found by reasoning, and no bench reached it. Counting a group from its first pass also stops a preload beside it earlier than before, which can cost consecutive streamed intervals of one context on alternate sides some overlap. No test measures that.
 * Between the two passes of a chained (GIN MLP) interval no combination table entry is open, so the first pass of the context's next interval can run before the second pass of the previous one, which then waits for it. The output writes stay in order and no deadlock was found, but the Intervals rule of the interface specification ("combined ... one after the other") does not hold pass by pass for chained layers. It was found by reading, and no test looks for it.
+* The ``cr_held`` assertion of the bw_comb checker skips every cycle in which the context's kill is asserted, although a killed read may only be withdrawn in the cycle after the kill rises, so a killed read held for several cycles and then changed would pass it. The RTL withdraws in that cycle.
 * The ``context_in_order`` assertion of the bw_comb checker takes "unfinished" from the RTL's own entry-open flag, so an entry that the RTL counts as finished too early would pass it.
 * The one-half rule for long combination protects only a context that is open before the halves fill. A context alone on a layer of long combination (the bw_cmd page's example, INT8 1,024 to 1,024, about 65,536 cycles of combination per interval) holds both halves within a few thousand cycles, and a context opened or reopened after that waits for the first half's combination to end, about 62,000 cycles by reasoning. That is within the wait bound's ``D * C`` term but far above 2.2 times a small victim's solo time. It was found by reading, and no test covers it.
 * While another context is open, a context with more than 4,096 cycles of combination estimate in one half no longer opens the other half, so its next interval's aggregation and reads no longer overlap that combination. No test measures the cost to such a layer. The estimate sums a whole group of 32 vertices for every work unit the combination estimate set, so an interval of small units of a wide layer can count as long when it is not.
