@@ -31,6 +31,7 @@ module bw_comb_plan (
     output wire [11:0]                  plan_row_bytes,
     output wire [4:0]                   plan_tile_first,
     output wire [4:0]                   plan_tiles,
+    output wire                         plan_first,
     input  wire                         plan_go,
     input  wire [1:0]                   tag_hit,
     input  wire                         miss_half,
@@ -94,6 +95,7 @@ module bw_comb_plan (
                                           (plan_tiles_left < plan_per_pass) ? plan_tiles_left[4:0] : plan_per_pass[4:0];
     assign                plan_pass     = plan_fits ? 4'd0 : plan_pass_reg;
     assign                plan_killed   = entry_killed;
+    assign                plan_first    = !plan_fits && (plan_pass_reg == 4'd0);
     wire                  plan_last_job = plan_fits || ((plan_group_reg == plan_last_group) && (plan_pass_reg == plan_last_pass));
     wire                  plan_last_pass_now = plan_fits || (plan_pass_reg == plan_last_pass);
 

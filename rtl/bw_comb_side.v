@@ -49,6 +49,7 @@ module bw_comb_side (
     output wire [11:0]                            plan_row_bytes,
     output wire [4:0]                             plan_tile_first,
     output wire [4:0]                             plan_tiles,
+    output wire                                   plan_first,
     input  wire                                   plan_go,
     input  wire [1:0]                             tag_hit,
     input  wire                                   miss_half,
@@ -61,7 +62,6 @@ module bw_comb_side (
     output wire                                   claim_half,
     output wire                                   free_valid,
     output wire                                   free_half,
-    input  wire                                   plan_first,
 
     // Bias reads at each tile end
     output wire                                   bias_re,
@@ -363,6 +363,7 @@ module bw_comb_side (
         .plan_row_bytes  (plan_row_bytes),
         .plan_tile_first (plan_tile_first),
         .plan_tiles      (plan_tiles),
+        .plan_first      (plan_first),
         .plan_go         (plan_go),
         .tag_hit         (tag_hit),
         .miss_half       (miss_half),

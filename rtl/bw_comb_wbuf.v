@@ -24,6 +24,7 @@ module bw_comb_wbuf (
     input  wire [2*12-1:0]                        plan_row_bytes_pair,
     input  wire [2*5-1:0]                         plan_tile_first_pair,
     input  wire [2*5-1:0]                         plan_tiles_pair,
+    input  wire [1:0]                             plan_first,
     output wire [1:0]                             plan_go,
     output wire [2*2-1:0]                         tag_hit_pair,
     output wire [1:0]                             miss_half,
@@ -37,7 +38,6 @@ module bw_comb_wbuf (
     input  wire [1:0]                             free_valid,
     input  wire [1:0]                             free_half,
     input  wire [1:0]                             group_open,
-    output wire [1:0]                             plan_first_pass,
 
     // Weight and bias reads of the sequencers
     input  wire [1:0]                             wread,
@@ -183,18 +183,6 @@ module bw_comb_wbuf (
         end
     endgenerate
 
-    // Flag the pass-0 job of a streamed group, whose tiles do not all fit one pass
-    wire [1:0] plan_first;
-
-    generate
-        for (side = 0; side < 2; side = side + 1) begin : g_first
-            assign plan_first[side] = (plan_tile_first[side] == 5'd0) &&
-                                      ({1'b0, plan_tiles[side], 6'd0} < plan_row_bytes[side]);
-        end
-    endgenerate
-
-    assign plan_first_pass = plan_first;
-
     // Hold back a planner that would take a second half while the other side has a streamed group under way
     // or about to start. That group's beats may hold the whole output buffer of bw_post, and its next pass
     // needs a half, so a preload beside a stalled job would keep it from both. The group counts from the
@@ -207,9 +195,7 @@ module bw_comb_wbuf (
     generate
         for (side = 0; side < 2; side = side + 1) begin : g_hold
             assign group_near[side] = group_open[side] ||
-                                      (plan_first[side] && !plan_killed[side] &&
-                                       ((plan_state[side] == `BW_CPLAN_JOB) || (plan_state[side] == `BW_CPLAN_WAIT) ||
-                                        (plan_state[side] == `BW_CPLAN_LOAD) || (plan_state[side] == `BW_CPLAN_PUSH)));
+                                      (plan_first[side] && !plan_killed[side] && (plan_state[side] != `BW_CPLAN_IDLE));
             assign hold_job[side]   = group_near[1-side] &&
                                       ((|tag_hit[side]) ? side_uses[side][!tag_hit[side][1]] : (|side_uses[side]));
             assign hold_wait[side]  = group_near[1-side] && side_uses[side][!plan_half[side]];

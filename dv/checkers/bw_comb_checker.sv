@@ -393,19 +393,22 @@ module bw_comb_checker (
   endgenerate
 
   // A side never uses both weight halves while the other side has a streamed group queued or under way
-  one_half_beside_group0: assert property (@(posedge clk) disable iff (!rst_n)
-    group_open[1] |-> !(side_uses0 == 2'b11))
-  else begin
-    failures++;
-    $error("bw_comb: side 0 uses both weight halves while side 1 has a streamed group open");
-  end
+  logic [1:0] side_uses [0:1];
 
-  one_half_beside_group1: assert property (@(posedge clk) disable iff (!rst_n)
-    group_open[0] |-> !(side_uses1 == 2'b11))
-  else begin
-    failures++;
-    $error("bw_comb: side 1 uses both weight halves while side 0 has a streamed group open");
-  end
+  assign side_uses[0] = side_uses0;
+  assign side_uses[1] = side_uses1;
+
+  generate
+    for (genvar side = 0; side < 2; side++) begin : g_half_rule
+      one_half_beside_group: assert property (@(posedge clk) disable iff (!rst_n)
+        group_open[1-side] |-> side_uses[side] != 2'b11)
+      else begin
+        failures++;
+        $error("bw_comb: side %0d uses both weight halves while side %0d has a streamed group open",
+               side, 1 - side);
+      end
+    end
+  endgenerate
 
   context_alone: assert property (@(posedge clk) disable iff (!rst_n)
     in_tile == 2'b11 |-> wread_ctx[0] != wread_ctx[1])
