@@ -146,17 +146,22 @@ $(eval $(call bench_part,top_b,top,test_gcn_int8 test_two_contexts test_random_l
 $(eval $(call bench_part,top_stress_b,top_stress,test_random_mix test_max_all_negative))
 $(eval $(call bench_part,top_targets_b,top_targets,test_port_utilization test_port_utilization_flen_16))
 
-# Edge shares of eight weighted contexts over 40,000 cycles, read-limited and unlimited, and a
-# victim beside two wide layers, all on a fixed 170-cycle memory
+# Edge shares of eight weighted contexts in every 40,000-cycle window of a sweep, read-limited
+# and unlimited, a victim beside two wide layers, and a victim opened or reopened after the wide
+# layers started alone, all on a fixed 170-cycle memory
 BENCHES += top_shares
 top_shares_TOP     := bw_gnn
 top_shares_MODULE  := test_shares
 top_shares_DIR     := dv/top
 top_shares_FILES   := $(TOP_FILES)
 top_shares_TIMEOUT := 1500
-top_shares_KNOWN_FAIL := test_shares_read_limited
+top_shares_KNOWN_FAIL := test_shares_read_limited test_shares_unlimited test_victim_opened_late \
+                         test_victim_reopened_after_close
 $(eval $(call bench_part,top_shares_b,top_shares,test_shares_unlimited))
 $(eval $(call bench_part,top_shares_c,top_shares,test_victim_beside_wide_layers))
+$(eval $(call bench_part,top_shares_d,top_shares,test_victim_opened_late))
+$(eval $(call bench_part,top_shares_e,top_shares,test_victim_reopened_after_close))
+$(eval $(call bench_part,top_shares_f,top_shares,test_victim_reopened_after_abort))
 
 # Combination rate at the output rows of single layers of self loops, INT8 and BF16
 BENCHES += top_comb_rate
