@@ -159,4 +159,5 @@ SLOW_BENCHES := agg top_shares_b top_shares comb_unit top_corners comb_bf16 comb
                 unit_edge top_isolation top_isolation_d top_held_faults_c top_release comb_split_b top top_split_d \
                 top_held_faults top_offsets_regs_b comb_chain unit_gather top_split top_stress_b top_offsets_regs \
                 agg_b comb_unit_b comb_unit_c unit_edge_b top_features_c unit_cmd top_combine_order \
-                top_quiesce_races top_combine_order_reduced top_reduced top_ports_c top_shares_c top_stress top_random
+                top_quiesce_races top_combine_order_reduced top_reduced top_ports_c top_shares_c top_shares_d top_shares_e \
+                top_shares_f top_stress top_random

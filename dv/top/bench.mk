@@ -156,12 +156,12 @@ top_shares_DIR     := dv/top
 top_shares_FILES   := $(TOP_FILES)
 top_shares_TIMEOUT := 1500
 top_shares_KNOWN_FAIL := test_shares_read_limited test_shares_unlimited test_victim_opened_late \
-                         test_victim_reopened_after_close
+                         test_victim_reopened_late test_victim_aborted_reopened_late
 $(eval $(call bench_part,top_shares_b,top_shares,test_shares_unlimited))
 $(eval $(call bench_part,top_shares_c,top_shares,test_victim_beside_wide_layers))
 $(eval $(call bench_part,top_shares_d,top_shares,test_victim_opened_late))
-$(eval $(call bench_part,top_shares_e,top_shares,test_victim_reopened_after_close))
-$(eval $(call bench_part,top_shares_f,top_shares,test_victim_reopened_after_abort))
+$(eval $(call bench_part,top_shares_e,top_shares,test_victim_reopened_late))
+$(eval $(call bench_part,top_shares_f,top_shares,test_victim_aborted_reopened_late test_victim_reopened_beside_wide_layers))
 
 # Combination rate at the output rows of single layers of self loops, INT8 and BF16
 BENCHES += top_comb_rate

@@ -341,14 +341,73 @@ async def test_victim_opened_late(dut):
     await time_beside(env, victim, aggressor, victim_layers[1], solo_cycles)
 
 
-async def reopen_late(dut, seed, close):
-    """Start a victim layer beside the wide layers, kill the victim after LATE_ABORT cycles, reopen it
-    AGGRESSOR_LEAD cycles after the doorbells and time a fresh layer.
+async def kill_victim(env, victim, close, stale=None):
+    """Close or abort the victim, check that it quiesces and expect its stale rows to be partial."""
+    base = regs.ctx_reg(victim.ctx, 0)
+    await env.write_ok(base + regs.CTRL, 0 if close else regs.CTRL_ENABLE | regs.CTRL_ABORT)
+    await _quiesce_within(env, victim)
+    if stale is not None:
+        done = await env.read_ok(base + regs.DONE_COUNT)
+        assert done == 1, "the killed layer completed before the kill"
+        victim.expect_kill(regs.FAULT_NONE if close else regs.FAULT_ABORT, (0, 1),
+                           [(stale.x_out, stale.nv * stale.flen_out)])
 
-    The kill is an abort that leaves the victim enabled until the reopen, or with close set, a
-    write that clears CTRL.ENABLE, so that the victim stays closed until the reopen.
+
+async def reopen(env, victim, close):
+    if not close:
+        await env.write_ok(regs.ctx_reg(victim.ctx, regs.CTRL), 0)
+    await enable(env, victim)
+
+
+async def reopen_after_alone(dut, seed, close):
+    """Kill the victim after its solo layer, start the wide layers alone and reopen the victim
+    AGGRESSOR_LEAD cycles later.
+
+    With close set the victim is closed while idle. Otherwise a layer of it is aborted, and the
+    victim stays enabled and killed until the reopen.
     """
     env = Env(dut, seed=seed)
+    await env.start()
+    fixed_memory(env, MEMORY_LATENCY)
+    victim, aggressor, victim_layers, wide = late_victim_layers(env)
+
+    # Time the victim alone, then kill it
+    await env.open(victim)
+    solo_cycles = await time_solo(env, victim, victim_layers[0])
+    stale = None
+    if not close:
+        stale = victim_layers[1]
+        await env.post(victim, [stale])
+        await ClockCycles(dut.clk, 300)
+    await kill_victim(env, victim, close, stale)
+
+    # Start the aggressor alone
+    await env.open(aggressor)
+    env.recording = True
+    await env.post(aggressor, wide)
+    await ClockCycles(dut.clk, AGGRESSOR_LEAD)
+
+    # Reopen the victim and time a fresh layer
+    await reopen(env, victim, close)
+    await time_beside(env, victim, aggressor, victim_layers[2], solo_cycles)
+
+
+@cocotb.test(timeout_time=cycles_ns(40_000), timeout_unit="ns")
+async def test_victim_reopened_late(dut):
+    """A victim closed before a wide-layer aggressor started alone and opened again 3,000 cycles later: within 2.2 times solo."""
+    await reopen_after_alone(dut, 471, close=True)
+
+
+@cocotb.test(timeout_time=cycles_ns(40_000), timeout_unit="ns")
+async def test_victim_aborted_reopened_late(dut):
+    """A victim aborted before a wide-layer aggressor started and reopened 3,000 cycles later: within 2.2 times solo."""
+    await reopen_after_alone(dut, 481, close=False)
+
+
+@cocotb.test(timeout_time=cycles_ns(40_000), timeout_unit="ns")
+async def test_victim_reopened_beside_wide_layers(dut):
+    """A victim aborted LATE_ABORT cycles after the wide layers started beside it and reopened 3,000 cycles after them: within 2.2 times solo."""
+    env = Env(dut, seed=491)
     await env.start()
     fixed_memory(env, MEMORY_LATENCY)
     victim, aggressor, victim_layers, wide = late_victim_layers(env)
@@ -357,39 +416,16 @@ async def reopen_late(dut, seed, close):
     await env.open(victim)
     solo_cycles = await time_solo(env, victim, victim_layers[0])
 
-    # Start both, then kill the victim so that the aggressor runs alone
+    # Start both, then abort the victim
     await env.open(aggressor)
     env.recording = True
     started = env.cycle
     await env.post(victim, [victim_layers[1]])
     await env.post(aggressor, wide)
     await ClockCycles(dut.clk, LATE_ABORT)
-    base = regs.ctx_reg(victim.ctx, 0)
-    await env.write_ok(base + regs.CTRL, 0 if close else regs.CTRL_ENABLE | regs.CTRL_ABORT)
-    env.log.info("victim %s at cycle %d", "closed" if close else "aborted", env.cycle - started)
-    await _quiesce_within(env, victim)
-    done = await env.read_ok(base + regs.DONE_COUNT)
-    assert done == 1, "the killed layer completed before the kill"
-    stale = victim_layers[1]
-    victim.expect_kill(regs.FAULT_NONE if close else regs.FAULT_ABORT, (0, 1),
-                       [(stale.x_out, stale.nv * stale.flen_out)])
+    await kill_victim(env, victim, False, victim_layers[1])
 
     # Reopen the victim and time a fresh layer
     await ClockCycles(dut.clk, max(0, started + AGGRESSOR_LEAD - env.cycle))
-    if not close:
-        await env.write_ok(base + regs.CTRL, 0)
-    await enable(env, victim)
-    env.log.info("victim reopened at cycle %d", env.cycle - started)
+    await reopen(env, victim, False)
     await time_beside(env, victim, aggressor, victim_layers[2], solo_cycles)
-
-
-@cocotb.test(timeout_time=cycles_ns(40_000), timeout_unit="ns")
-async def test_victim_reopened_after_close(dut):
-    """A victim closed beside a wide-layer aggressor and opened again 3,000 cycles after it started: within 2.2 times solo."""
-    await reopen_late(dut, 471, close=True)
-
-
-@cocotb.test(timeout_time=cycles_ns(40_000), timeout_unit="ns")
-async def test_victim_reopened_after_abort(dut):
-    """A victim aborted beside a wide-layer aggressor and reopened 3,000 cycles after it started: within 2.2 times solo."""
-    await reopen_late(dut, 481, close=False)
