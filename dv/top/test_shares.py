@@ -51,8 +51,9 @@ def first_beat_reads(env, context, desc, edges):
                 first[beat_address] = cycle
     reads = sorted((cycle, (min(end, beat_address + 64) - max(start, beat_address)) // 4)
                    for beat_address, cycle in first.items())
-    return np.array([cycle for cycle, _ in reads], dtype=np.int64), \
-        np.array([count for _, count in reads], dtype=np.int64)
+    cycles = np.array([cycle for cycle, _ in reads], dtype=np.int64)
+    counts = np.array([count for _, count in reads], dtype=np.int64)
+    return cycles, counts
 
 
 def window_edges(reads, start, end):
@@ -67,7 +68,8 @@ async def measure_shares(dut, seed, read_tb):
 
     An edge counts at the first read of its rowidx beat. Every window of FAIRNESS_SPAN cycles
     that starts SHARE_LEAD to SHARE_LEAD + SHARE_SWEEP cycles after the doorbells, in steps of
-    SHARE_STEP, is evaluated from the one recording. Returns a list of (start, edges) per window.
+    SHARE_STEP, is evaluated from the one recording. Returns, for each window, its start in cycles
+    after the doorbells and the edges of each context.
     """
     env = Env(dut, seed=seed)
     await env.start()
@@ -282,9 +284,9 @@ async def time_solo(env, victim, layer):
 
 
 async def time_beside(env, victim, aggressor, layer, solo_cycles):
-    """Post the victim's layer and wait for it up to SLOWDOWN_LIMIT times its solo time.
+    """Post the victim's layer, wait for it up to SLOWDOWN_LIMIT times its solo time and check it.
 
-    The aggressor must stay busy all the while. Returns the victim's cycles, or None.
+    The aggressor must stay busy all the while.
     """
     start = env.cycle
     await env.post(victim, [layer])
@@ -406,7 +408,7 @@ async def test_victim_aborted_reopened_late(dut):
 
 @cocotb.test(timeout_time=cycles_ns(40_000), timeout_unit="ns")
 async def test_victim_reopened_beside_wide_layers(dut):
-    """A victim aborted LATE_ABORT cycles after the wide layers started beside it and reopened 3,000 cycles after them: within 2.2 times solo."""
+    """A victim aborted 1,000 cycles after the wide layers started beside it and reopened 3,000 cycles after them: within 2.2 times solo."""
     env = Env(dut, seed=491)
     await env.start()
     fixed_memory(env, MEMORY_LATENCY)
