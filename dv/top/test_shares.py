@@ -64,7 +64,7 @@ def window_edges(reads, start, end):
 
 
 async def measure_shares(dut, seed, read_tb):
-    """Post two layers on each of eight weighted contexts and record their rowidx reads at the ports.
+    """Post two layers on each of eight weighted contexts and record their reads at the ports.
 
     An edge counts at the first read of its rowidx beat. Every window of FAIRNESS_SPAN cycles
     that starts SHARE_LEAD to SHARE_LEAD + SHARE_SWEEP cycles after the doorbells, in steps of
@@ -116,7 +116,8 @@ async def measure_shares(dut, seed, read_tb):
     # Merge the first beat reads of both layers of each context
     reads = []
     for context, pair in zip(contexts, layers):
-        parts = [first_beat_reads(env, context, desc, SHARE_VERTICES * SHARE_DEGREE) for desc in pair]
+        parts = [first_beat_reads(env, context, desc, SHARE_VERTICES * SHARE_DEGREE)
+                 for desc in pair]
         cycles = np.concatenate([part[0] for part in parts])
         counts = np.concatenate([part[1] for part in parts])
         order = np.argsort(cycles, kind="stable")
@@ -183,14 +184,14 @@ WINDOWS_TIMEOUT = cycles_ns(SHARE_LEAD + SHARE_SWEEP + FAIRNESS_SPAN + 20_000)
 
 @cocotb.test(timeout_time=WINDOWS_TIMEOUT, timeout_unit="ns")
 async def test_shares_read_limited(dut):
-    """Eight contexts read-limited as the driver opens them: edge shares within 5% of the weights in every window."""
+    """Eight contexts read-limited as the driver opens them: shares within 5% in every window."""
     windows = await measure_shares(dut, 401, DRIVER_READ_RATE | DRIVER_READ_DEPTH << 16)
     check_windows(dut._log, windows)
 
 
 @cocotb.test(timeout_time=WINDOWS_TIMEOUT, timeout_unit="ns")
 async def test_shares_unlimited(dut):
-    """Eight contexts with unlimited read buckets: edge shares within 5% of the weights in every window."""
+    """Eight contexts with unlimited read buckets: shares within 5% in every window."""
     windows = await measure_shares(dut, 421, 0x02000000)
     check_windows(dut._log, windows)
 
@@ -260,7 +261,7 @@ async def enable(env, context):
 
 
 def late_victim_layers(env):
-    """The victim of weight 4 on context 2, the wide aggressor of weight 4 on context 0, and their layers."""
+    """Victim on context 2 and wide aggressor on context 0, both of weight 4, and their layers."""
     victim = env.context(2, stream=0xC02, qos=0, weight=4)
     aggressor = env.context(0, stream=0xC00, qos=0, weight=4,
                             sizes=(1 << 16, 1 << 19, 3 << 20, 3 << 19))
@@ -320,7 +321,7 @@ async def time_beside(env, victim, aggressor, layer, solo_cycles):
 
 @cocotb.test(timeout_time=cycles_ns(40_000), timeout_unit="ns")
 async def test_victim_opened_late(dut):
-    """A victim opened 3,000 cycles after a wide-layer aggressor started alone: within 2.2 times solo."""
+    """A victim opened 3,000 cycles after wide layers started alone: within 2.2 times solo."""
     env = Env(dut, seed=461)
     await env.start()
     fixed_memory(env, MEMORY_LATENCY)
@@ -396,19 +397,19 @@ async def reopen_after_alone(dut, seed, close):
 
 @cocotb.test(timeout_time=cycles_ns(40_000), timeout_unit="ns")
 async def test_victim_reopened_late(dut):
-    """A victim closed before a wide-layer aggressor started alone and opened again 3,000 cycles later: within 2.2 times solo."""
+    """A victim closed, then opened 3,000 cycles after wide layers started alone: 2.2 times solo."""
     await reopen_after_alone(dut, 471, close=True)
 
 
 @cocotb.test(timeout_time=cycles_ns(40_000), timeout_unit="ns")
 async def test_victim_aborted_reopened_late(dut):
-    """A victim aborted before a wide-layer aggressor started and reopened 3,000 cycles later: within 2.2 times solo."""
+    """A victim aborted, then reopened 3,000 cycles after wide layers started: 2.2 times solo."""
     await reopen_after_alone(dut, 481, close=False)
 
 
 @cocotb.test(timeout_time=cycles_ns(40_000), timeout_unit="ns")
 async def test_victim_reopened_beside_wide_layers(dut):
-    """A victim aborted 1,000 cycles after the wide layers started beside it and reopened 3,000 cycles after them: within 2.2 times solo."""
+    """A victim aborted beside wide layers and reopened 3,000 cycles after them: 2.2 times solo."""
     env = Env(dut, seed=491)
     await env.start()
     fixed_memory(env, MEMORY_LATENCY)
