@@ -551,15 +551,15 @@ Read reservation
 
 A context with a read rate (``RD_TB`` bits 5..0 not zero) reserves read beats for each work unit at dispatch. Its read bucket has a level that rises by the rate every 16 cycles up to the depth, and falls by every read beat issued for the context on either port. The beats reserved for work units in flight, and the beats held for the next work unit of an open interval (below), are counted apart as reserved beats, and the free beats are the level less the reserved beats. The reserved beats fall with every edge or gather beat of the context that is issued.
 
-A work unit's bound ``B`` is the number of 64-byte beats that each of its graph ranges touches (colptr entries ``first_vertex`` to ``first_vertex + vertices``, then rowidx and coef under SUM_COEF, or sidx under ``sampled``, for its edges, and selfcoef under SUM_COEF with ``self_loop`` for its vertices), plus ``S`` beats for every term, counted as for the aggregation estimate. ``S`` is the slot stride of the input buffer: ``S = R`` when ``L`` is a multiple of 64 and ``R + 1`` otherwise, with ``R = ceil(L / 64)``. A range of zero bytes counts no beats. The work unit is dispatched only when the free beats are at least ``min(B + 8, depth)``, and ``B`` beats are then reserved. The eight beats cover descriptor, colptr and weight reads that were chosen before the level showed the ones ahead of them, and they match the cap below, which keeps ``B + 8`` within the depth.
+A work unit's bound ``B`` is the number of 64-byte beats that each of its graph ranges touches (colptr entries ``first_vertex`` to ``first_vertex + vertices``, then rowidx and coef under SUM_COEF, or sidx under ``sampled``, for its edges, and selfcoef under SUM_COEF with ``self_loop`` for its vertices), plus ``P`` beats for every term, counted as for the aggregation estimate. An input row that misses is read as exactly the 64-byte beats it touches, and ``P`` is the most beats that one row can touch. Because ``x_in`` is a multiple of 128, a row of ``L`` bytes starts within its beat at a multiple of ``g``, the largest power of two that divides ``L``, up to 64, so it touches at most ``ceil((L + 64 - g) / 64)`` beats. This gives ``P = R`` when ``L`` modulo 64 is zero or a power of two and ``P = R + 1`` otherwise, with ``R = ceil(L / 64)``. For example, rows of 16 INT8 elements have ``P`` = 1, rows of 100 BF16 elements ``P`` = 4 and rows of 500 INT8 elements ``P`` = 9. A range of zero bytes counts no beats. The work unit is dispatched only when the free beats are at least ``min(B + 8, depth)``, and ``B`` beats are then reserved. The eight beats cover descriptor, colptr and weight reads that were chosen before the level showed the ones ahead of them, and they match the cap below, which keeps ``B + 8`` within the depth.
 
-The planner cuts a read-limited layer so that every work unit fits the bucket. Its cap is ``max(2, min(WU_CAP, F))`` terms with ``F = floor((64 * depth - 1349) / (64 * S + 6))``, taken as 0 when the dividend is negative, and ``max(samples + 1, max(2, min(WU_CAP, F)))`` for a sampled layer. A work unit of a read-limited context also holds at most 64 vertices, so ``B`` stays at or below ``depth - 8`` unless the cap was raised above ``F``. A sampled vertex, or a hub piece of two terms, can still need more than the depth. Such a work unit is dispatched when the free beats equal the depth, and its reads take the level below zero.
+The planner cuts a read-limited layer so that every work unit fits the bucket. Its cap is ``max(2, min(WU_CAP, F))`` terms with ``F = floor((64 * depth - 1349) / (64 * P + 6))``, taken as 0 when the dividend is negative, and ``max(samples + 1, max(2, min(WU_CAP, F)))`` for a sampled layer. A work unit of a read-limited context also holds at most 64 vertices, so ``B`` stays at or below ``depth - 8`` unless the cap was raised above ``F``. A sampled vertex, or a hub piece of two terms, can still need more than the depth. Such a work unit is dispatched when the free beats equal the depth, and its reads take the level below zero.
 
 When a work unit retires, the reserved beats are cut to the sum of ``B`` over the context's work units still in flight plus the held beats, so the beats it did not use return to the free beats. Descriptor, colptr, weight and bias reads are not reserved. They take their beats from the level when they issue, and wait while fewer than 12 beats are free. The wait sees a read three cycles after it issues. Edge and gather reads never wait for the bucket. A kill clears the context's reserved beats.
 
 Waiting reads do not keep a read of another context out of the entries of their requester. When all 4 entries of a requester at a port hold reads that wait for their buckets and the requester offers a read of a context that does not wait, one of the waiting reads at that port is issued anyway, so that the offered read can be taken. Such a read is charged like any other and leaves its context in debt. With the port taking a request every cycle and ``AGING`` of at least 100, the offered read issues within 100 cycles. A read of another context that the requester queues behind a waiting read still waits for it.
 
-In every span of ``T`` cycles, a read-limited context's read beats at the ports never exceed ``depth + rate * T / 16`` (``T`` a multiple of 16, within one open period of the context), with ``depth`` replaced by the largest ``B`` when a work unit exceeds the depth, and plus the beats of waiting reads issued for another context as above (at most one read per port for each read of another context that found every entry of its requester at that port waiting). A context that is closed and opened again starts with full buckets, so a span that holds the close may carry up to one more ``depth``. A work unit of a read-limited context ends its turn and closes its interval when the beats left after it, free and held together, are fewer than ``K = min(depth, floor((388 + (64 * S + 6) * cap) / 64) + 16)``, the need of the largest work unit its layer can have. Otherwise its interval stays open and ``K`` beats are held for the next work unit: a dispatch that leaves the interval open reserves ``B + K`` when no beats are held yet and ``B`` when they are. The next work unit of an open interval is dispatched from the held beats without the free-beat test, because ``K`` covers its bound, and descriptor, colptr, weight and bias reads cannot take held beats. When the interval closes, the reserved beats are cut to the sum of ``B`` over the context's work units in flight, the unit that closed it included, and the held beats return to the free beats. A turn whose next work unit cannot be reserved and that has no interval open ends without a dispatch, so the other contexts are served while its bucket refills.
+In every span of ``T`` cycles, a read-limited context's read beats at the ports never exceed ``depth + rate * T / 16`` (``T`` a multiple of 16, within one open period of the context), with ``depth`` replaced by the largest ``B`` when a work unit exceeds the depth, and plus the beats of waiting reads issued for another context as above (at most one read per port for each read of another context that found every entry of its requester at that port waiting). A context that is closed and opened again starts with full buckets, so a span that holds the close may carry up to one more ``depth``. A work unit of a read-limited context ends its turn and closes its interval when the beats left after it, free and held together, are fewer than ``K = min(depth, floor((388 + (64 * P + 6) * cap) / 64) + 16)``, the need of the largest work unit its layer can have. Otherwise its interval stays open and ``K`` beats are held for the next work unit: a dispatch that leaves the interval open reserves ``B + K`` when no beats are held yet and ``B`` when they are. The next work unit of an open interval is dispatched from the held beats without the free-beat test, because ``K`` covers its bound, and descriptor, colptr, weight and bias reads cannot take held beats. When the interval closes, the reserved beats are cut to the sum of ``B`` over the context's work units in flight, the unit that closed it included, and the held beats return to the free beats. A turn whose next work unit cannot be reserved and that has no interval open ends without a dispatch, so the other contexts are served while its bucket refills.
 
 There is one exception, for an interval that has no rows yet because it holds only hub pieces before the hub's last piece. While no other context is eligible, a work unit that leaves fewer than ``K`` beats in such an interval does not close it. Its held beats are released as on a close, nothing more is held, and the turn waits for its bucket with the interval open, each later work unit being dispatched by the free-beat test. Closing would give every piece an interval and a half of its own, so a context alone would have no more than two pieces in flight. Once another context is eligible, or the interval gains rows, the next work unit of the turn follows the rule above and closes the interval when it leaves fewer than ``K`` beats. A read-limited turn therefore waits for its bucket with an interval open only in this case, and after another context becomes eligible for at most the refill of one work unit's need, ``min(B + 8, depth) * 16 / rate`` cycles. The free beats of a context whose read rate is 0 are unlimited, and its work units reserve nothing.
 

@@ -78,7 +78,7 @@ module bw_cmd_plan (
   localparam K_SAMPLED = 32;
   localparam K_VMAX = 55;
   localparam K_CAP = 66;
-  // Read and combination constants: slot beats, limited, comb limit, keep
+  // Read and combination constants: row beats, limited, comb limit, keep
   localparam XW = 6 + 1 + 18 + BW;
 
   localparam [2:0] SET_DIV = 3'd0;
@@ -133,7 +133,7 @@ module bw_cmd_plan (
   reg k_sampled;
   reg [7:0] k_samples;
   reg [23:0] k_nv;
-  reg [5:0] k_slot;
+  reg [5:0] k_row_beats;
   reg k_limited;
   reg [17:0] k_comb_limit;
   reg [BW-1:0] k_keep;
@@ -229,7 +229,7 @@ module bw_cmd_plan (
   wire [           3:0] d_agg_k;
   wire [          16:0] d_comb_k;
   wire [      CAPW-1:0] d_cap;
-  wire [           5:0] d_slot;
+  wire [           5:0] d_row_beats;
   wire                  div_done;
   wire [          10:0] div_vmax;
   wire                  rdiv_done;
@@ -249,13 +249,13 @@ module bw_cmd_plan (
       .set_limited   (extra_reg[act_reg][BW+18]),
       .set_sampled   (const_reg[act_reg][K_SAMPLED]),
       .set_samples   (const_reg[act_reg][24+:8]),
-      .set_slot      (extra_reg[act_reg][BW+19+:6]),
+      .set_row_beats (extra_reg[act_reg][BW+19+:6]),
       .need_product  (need_product_reg),
       .agg_product   (agg_product_reg),
       .d_agg_k       (d_agg_k),
       .d_comb_k      (d_comb_k),
       .d_cap         (d_cap),
-      .d_slot        (d_slot),
+      .d_row_beats   (d_row_beats),
       .div_done      (div_done),
       .div_vmax      (div_vmax),
       .rdiv_done     (rdiv_done),
@@ -442,7 +442,7 @@ module bw_cmd_plan (
       .emit_ecount (emit_ecount),
       .k_agg       (k_agg),
       .k_comb      (k_comb),
-      .k_slot      (k_slot),
+      .k_row_beats (k_row_beats),
       .k_keep      (k_keep),
       .k_self      (k_self),
       .k_sampled   (k_sampled),
@@ -512,7 +512,7 @@ module bw_cmd_plan (
               act_desc[`BW_D_SAMPLES],
               act_desc[`BW_D_NV]
             };
-            extra_reg[act_reg] <= {d_slot, d_rate != 6'd0, 18'd0, {BW{1'b0}}};
+            extra_reg[act_reg] <= {d_row_beats, d_rate != 6'd0, 18'd0, {BW{1'b0}}};
             setup_reg <= SET_DIV;
             vmax_seen_reg <= 1'b0;
             rdiv_seen_reg <= 1'b0;
@@ -589,7 +589,7 @@ module bw_cmd_plan (
                      w_wu_terms, w_wu_fv, w_wu_fe, w_cell_left, w_layer_first,
                      w_end_pending, w_hub, w_hub_left, w_hub_e, w_hub_first} <= saved_reg[act_reg];
           {k_cap, k_vmax, k_agg, k_comb, k_self, k_sampled, k_samples, k_nv} <= const_reg[act_reg];
-          {k_slot, k_limited, k_comb_limit, k_keep} <= extra_reg[act_reg];
+          {k_row_beats, k_limited, k_comb_limit, k_keep} <= extra_reg[act_reg];
           beat_valid_reg <= 1'b0;
           beat_pending_reg <= 1'b0;
           engine_reg <= E_RUN;

@@ -24,7 +24,7 @@ module bw_cmd_plan_est (
     // Layer constants and graph arrays of the active context
     input wire [                 3:0] k_agg,
     input wire [                16:0] k_comb,
-    input wire [                 5:0] k_slot,
+    input wire [                 5:0] k_row_beats,
     input wire [`BW_CMDQ_BEATS_W-1:0] k_keep,
     input wire                        k_self,
     input wire                        k_sampled,
@@ -83,7 +83,7 @@ module bw_cmd_plan_est (
   reg [12:0] est_terms_reg;
   reg [3:0] est_k_reg;
   reg [16:0] est_comb_k_reg;
-  reg [5:0] est_slot_reg;
+  reg [5:0] est_row_beats_reg;
   reg [BW-1:0] est_keep_reg;
   reg [23:0] est_vfirst_reg;
   reg [23:0] est_vlast_reg;
@@ -124,7 +124,7 @@ module bw_cmd_plan_est (
       est_terms_reg <= emit_terms;
       est_k_reg <= k_agg;
       est_comb_k_reg <= k_comb;
-      est_slot_reg <= k_slot;
+      est_row_beats_reg <= k_row_beats;
       est_keep_reg <= k_keep;
       est_vfirst_reg <= emit_vfirst;
       est_vlast_reg <= emit_vlast;
@@ -159,7 +159,7 @@ module bw_cmd_plan_est (
     span_ctx_reg   <= est_ctx_reg;
     span_entry_reg <= est_entry_reg;
     span_on_reg    <= est_on_reg;
-    span_feat_reg  <= est_terms_reg * est_slot_reg;
+    span_feat_reg  <= est_terms_reg * est_row_beats_reg;
     span_agg_reg   <= est_agg_full;
     span_comb_reg  <= est_comb_full;
     span_keep_reg  <= est_keep_reg;

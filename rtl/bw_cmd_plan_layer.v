@@ -20,14 +20,14 @@ module bw_cmd_plan_layer (
     input wire                    set_limited,
     input wire                    set_sampled,
     input wire [             7:0] set_samples,
-    input wire [             5:0] set_slot,
+    input wire [             5:0] set_row_beats,
     input wire [            24:0] need_product,
     input wire [            16:0] agg_product,
 
     output wire [                 3:0] d_agg_k,
     output wire [                16:0] d_comb_k,
     output wire [    `BW_WU_CAP_W-1:0] d_cap,
-    output wire [                 5:0] d_slot,
+    output wire [                 5:0] d_row_beats,
     output wire                        div_done,
     output wire [                10:0] div_vmax,
     output wire                        rdiv_done,
@@ -55,10 +55,14 @@ module bw_cmd_plan_layer (
   assign d_comb_k = d_fmt ? {d_tile_k[14:0], 2'b00} : {1'b0, d_tile_k};
   assign d_cap = (cfg_wu_cap < 13'd2) ? 13'd2 : cfg_wu_cap;
 
-  // Input-buffer slot stride in beats, and the bound's bytes per term
-  wire [5:0] d_row_beats = d_bytes[11:6] + {5'd0, |d_bytes[5:0]};
-  assign d_slot = d_row_beats + {5'd0, |d_bytes[5:0]};
-  wire [11:0] d_unit = {d_slot, 6'd0} + 12'd6;
+  // Beats a row can touch, and the bound's bytes per term. A row starts at a multiple of the
+  // lowest set bit of its length within a beat, because x_in is 128-byte aligned, so it
+  // crosses one more beat only when its length modulo 64 is not a power of two
+  wire [5:0] d_rest = d_bytes[5:0];
+  wire [5:0] d_whole_beats = d_bytes[11:6] + {5'd0, |d_rest};
+  wire d_crossing = |(d_rest & (d_rest - 6'd1));
+  assign d_row_beats = d_whole_beats + {5'd0, d_crossing};
+  wire [11:0] d_unit = {d_row_beats, 6'd0} + 12'd6;
 
   // Terms that fit the read bucket, from 64 * depth - 1349 bytes of bound; a negative
   // dividend leaves no terms, so the cap falls back to two below
@@ -102,7 +106,7 @@ module bw_cmd_plan_layer (
 
   // Bound of the largest work unit, and the combination limit as the aggregation estimate
   // of a full work unit
-  assign set_unit  = {set_slot, 6'd0} + 12'd6;
+  assign set_unit  = {set_row_beats, 6'd0} + 12'd6;
   // Only whole beats of the bound count
   /* verilator lint_off UNUSEDSIGNAL */
   wire [25:0] bound_bytes = {1'b0, need_product} + 26'd388;

@@ -54,7 +54,7 @@ The planner serves one context at a time. It picks a context round-robin among t
 Layer start
 ~~~~~~~~~~~
 
-At layer start the planner latches ``WU_CAP`` (values below 2 act as 2), the aggregation factor ``ceil(L / 256)`` with ``L = flen_in * esize``, the combination factor ``ceil(flen_out / 64) * flen_in`` (four times that for BF16), the slot stride ``S`` and ``V_MAX``. Two dividers run at once and are shared by all contexts. The first computes ``V_MAX = min(1024, floor(8192 / g))`` with ``g = ceil(flen_in / 16) + ceil(hidden / 16)`` in 14 cycles, which equals the specification's formula because both row lengths are padded to 16 elements. The second computes the terms that fit the read bucket, ``floor((64 * depth - 1349) / (64 * S + 6))``, in 22 cycles. The end of the colptr array is summed in the cycle after the descriptor is selected. Three more steps then set the layer's cap (the read-bucket limit for a read-limited context, never below 2, and never below ``samples + 1`` for a sampled layer), multiply out the combination limit (the aggregation estimate of ``cap`` terms) and the keep threshold of the scheduler (see `Read reservation`_) from operands registered in the step before, one multiply per step, so a layer starts about 26 cycles after its descriptor.
+At layer start the planner latches ``WU_CAP`` (values below 2 act as 2), the aggregation factor ``ceil(L / 256)`` with ``L = flen_in * esize``, the combination factor ``ceil(flen_out / 64) * flen_in`` (four times that for BF16), the beats ``P`` that one input row can touch and ``V_MAX``. ``P`` is ``ceil(L / 64)``, plus one when ``L`` modulo 64 is neither zero nor a power of two, which the planner finds by ANDing the low six bits of ``L`` with themselves less one. Two dividers run at once and are shared by all contexts. The first computes ``V_MAX = min(1024, floor(8192 / g))`` with ``g = ceil(flen_in / 16) + ceil(hidden / 16)`` in 14 cycles, which equals the specification's formula because both row lengths are padded to 16 elements. The second computes the terms that fit the read bucket, ``floor((64 * depth - 1349) / (64 * P + 6))``, in 22 cycles. The end of the colptr array is summed in the cycle after the descriptor is selected. Three more steps then set the layer's cap (the read-bucket limit for a read-limited context, never below 2, and never below ``samples + 1`` for a sampled layer), multiply out the combination limit (the aggregation estimate of ``cap`` terms) and the keep threshold of the scheduler (see `Read reservation`_) from operands registered in the step before, one multiply per step, so a layer starts about 26 cycles after its descriptor.
 
 Colptr stream
 ~~~~~~~~~~~~~
@@ -80,7 +80,7 @@ Cells are counted from vertex 0, so no work unit crosses a multiple of ``V_MAX``
 
 A hub is emitted alone, as pieces of ``cap - 1`` real edges (the last piece takes the rest). Every piece has one vertex, ``HUB`` set, ``HUB_FIRST`` on the first and ``HUB_LAST`` on the last. ``END_VERTEX`` is the hub vertex on every piece but the last and the vertex plus one on the last, so the hub's row belongs to the interval of its last piece. An interval that opens and closes on pieces before the last therefore has ``END_VERTEX`` equal to ``IV_BASE`` and no rows, and ``bw_comb`` releases its half without combining it.
 
-Three pipeline stages after the cut compute the estimates and the read bound. The aggregation estimate is ``terms`` times the layer's factor ``ceil(L / 256)`` in both formats, as in the interface specification. The planner cannot tell which hub piece holds the self edge, so every piece of a hub with ``self_loop`` is estimated with one extra term. The combination estimate is ``ceil(vertices / 32)`` times the layer's combination factor. The charge is the larger of the two, and ``AGG_BOUND`` is set when the aggregation estimate is at least the combination estimate. The first stage also forms the first and last byte of the colptr, rowidx (sidx), coef and selfcoef ranges that ``bw_edge`` will fetch, the second turns them into beat counts and multiplies ``terms * S``, and the third adds them into the bound ``RD_BEATS`` and its need ``min(RD_BEATS + 8, depth)``. The entry then enters the context's queue of four entries.
+Three pipeline stages after the cut compute the estimates and the read bound. The aggregation estimate is ``terms`` times the layer's factor ``ceil(L / 256)`` in both formats, as in the interface specification. The planner cannot tell which hub piece holds the self edge, so every piece of a hub with ``self_loop`` is estimated with one extra term. The combination estimate is ``ceil(vertices / 32)`` times the layer's combination factor. The charge is the larger of the two, and ``AGG_BOUND`` is set when the aggregation estimate is at least the combination estimate. The first stage also forms the first and last byte of the colptr, rowidx (sidx), coef and selfcoef ranges that ``bw_edge`` will fetch, the second turns them into beat counts and multiplies ``terms * P``, and the third adds them into the bound ``RD_BEATS`` and its need ``min(RD_BEATS + 8, depth)``. The entry then enters the context's queue of four entries.
 
 Scheduler
 ---------
@@ -139,7 +139,7 @@ A held context is not eligible. A held context in its turn keeps the turn and it
 Target layer
 ~~~~~~~~~~~~
 
-The port-utilization target runs one context of weight 1 with ``QUANTUM`` 1,024 and ``WU_CAP`` 4,096 on 2,048 vertices of in-degree 8, with self loops under ``SUM_COEF`` and 128 INT8 features in and out. Every vertex has 9 terms, the aggregation factor is ``ceil(128 / 256)`` = 1, ``S`` is 2 beats, ``V_MAX`` is 1,024 and the in-flight limit is ``max(1,024, 4,096)`` = 4,096 cycles. The planner cuts each cell of 1,024 vertices into three work units. The feature beats below are the rows that each unit is the first of its interval to read, counted on the graph of ``test_port_utilization``.
+The port-utilization target runs one context of weight 1 with ``QUANTUM`` 1,024 and ``WU_CAP`` 4,096 on 2,048 vertices of in-degree 8, with self loops under ``SUM_COEF`` and 128 INT8 features in and out. Every vertex has 9 terms, the aggregation factor is ``ceil(128 / 256)`` = 1, ``P`` is 2 beats, ``V_MAX`` is 1,024 and the in-flight limit is ``max(1,024, 4,096)`` = 4,096 cycles. The planner cuts each cell of 1,024 vertices into three work units. The feature beats below are the rows that each unit is the first of its interval to read, counted on the graph of ``test_port_utilization``.
 
 .. list-table::
    :header-rows: 1
@@ -304,7 +304,7 @@ Held beats belong to the context in its turn and are dropped with its open inter
 
 A load that would close an interval for want of beats leaves it open instead when no other context is eligible and the interval still has no rows (``END_VERTEX`` of the load equals the interval base, so the interval holds only hub pieces before the last). Such a load drops the held beats, which are cut as after a close, and holds none, so the next load of the interval waits in the turn for ``rd_avail`` to cover its need. A hold is not taken while a cut is pending, and a load that finds a cut pending while another context is eligible closes the interval, so a cut is never overwritten and the turn never waits with an interval open for that reason. Once another context is eligible, the next load closes the interval by the keep rule.
 
-Without this, a context alone on a hub at ``WU_CAP`` 16 closed an interval after every one or two pieces, because ``B + K`` of a piece of 15 BF16 rows of ``flen_in`` 100 is 181 of a depth of 256. With a write or read rate it then waited for its own half (see `Intervals and halves`_), so each interval went through the whole pipeline before the next one opened. Release probe seed 127 showed this in its last 31,000 cycles, with the context alone and pieces dispatched two at a time about every 700 cycles on ports of up to 381 cycles of latency. Before that, with six contexts running, the same context was eligible but waited for its turn most of the time, because every turn of a read-limited context of this shape ends after one or two pieces (the keep rule) while the other contexts' turns run their whole credit. A trace of the seed counted about 51,800 of the first 100,000 cycles eligible without a turn and about 36,600 waiting for its own half, most of the latter after cycle 60,000.
+Without this, a context alone on a hub at ``WU_CAP`` 16 would close an interval after every three pieces, because a piece of 15 BF16 rows of ``flen_in`` 100 has a bound of 61 or 62 beats and ``K`` is 87 of a depth of 256. With a write or read rate it then waits for its own half (see `Intervals and halves`_), so each interval goes through the whole pipeline before the next one opens. Release probe seed 127 showed this in its last 31,000 cycles, when the bound counted five beats per row of this layer and an interval closed after every one or two pieces, with the context alone and pieces dispatched two at a time about every 700 cycles on ports of up to 381 cycles of latency. Before that, with six contexts running, the same context was eligible but waited for its turn most of the time, because every turn of a read-limited context of this shape ends after one or two pieces (the keep rule) while the other contexts' turns run their whole credit. A trace of the seed counted about 51,800 of the first 100,000 cycles eligible without a turn and about 36,600 waiting for its own half, most of the latter after cycle 60,000.
 
 Completion bound of a read-limited layer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -413,7 +413,7 @@ The first three rows were measured before the gather path of the merged design, 
 Shares of read-limited contexts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Take eight contexts of weights 1,1,1,1,2,2,4,4 with the requirements' read bucket (rate 8, depth 512), ``QUANTUM`` 64 and ``WU_CAP`` 64, each on an INT8 ``SUM_COEF`` layer of 16 to 16 with eight in-edges and a self loop per vertex. The slot stride ``S`` is 2 beats and ``F = floor((64 * 512 - 1,349) / 134)`` is 234 terms, so the cap stays at 64 terms. The figures of one work unit and one turn are:
+Take eight contexts of weights 1,1,1,1,2,2,4,4 with the requirements' read bucket (rate 8, depth 512), ``QUANTUM`` 64 and ``WU_CAP`` 64, each on an INT8 ``SUM_COEF`` layer of 16 to 16 with eight in-edges and a self loop per vertex. A row is 16 bytes and starts at a multiple of 16 within its beat, so it touches one beat and ``P`` is 1, although its slot in the input buffer is two beats. ``F = floor((64 * 512 - 1,349) / 70)`` is 448 terms, so the cap stays at 64 terms. The figures of one work unit and one turn are:
 
 .. list-table::
    :header-rows: 1
@@ -423,39 +423,63 @@ Take eight contexts of weights 1,1,1,1,2,2,4,4 with the requirements' read bucke
    * - work unit
      - 7 vertices, 56 edges, 63 terms, charge 63 (combination estimate 16)
    * - bound ``B``
-     - 126 beats of rows and 8 to 11 of colptr, rowidx, coef and selfcoef, 134 to 137 in all
+     - 63 beats of rows and 8 to 11 of colptr, rowidx, coef and selfcoef, 71 to 74 in all
    * - need ``min(B + 8, depth)``
-     - 142 to 145
+     - 79 to 82
    * - keep threshold ``K``
-     - ``floor((388 + 134 * 64) / 64) + 16`` = 156
+     - ``floor((388 + 70 * 64) / 64) + 16`` = 92
    * - first load from a full bucket
-     - reserves ``B + K``, about 291, and leaves about 221 free
-   * - second load, from the held beats
-     - leaves about 86 free, at least its own bound, so the interval stays open
-   * - third load
-     - leaves less than its bound, closes the interval, and the cut returns ``K - B``, about 107 free
-   * - fourth work unit
-     - needs 142 while about 405 beats stay reserved, and the level never rises above the depth, so it waits for a retire
+     - reserves ``B + K``, about 164, and leaves about 440 beats free and held
+   * - second to fifth load, from the held beats
+     - leave about 368, 296, 224 and 152, at least ``K``, so the interval stays open
+   * - sixth load
+     - leaves about 80, fewer than ``K``, and closes the interval
+   * - weight-4 credit
+     - 256 cycles, 4.06 units, taken as turns of four or five units
+   * - refill at rate 8
+     - 0.5 beats per cycle, about 1,500 beats in a top-level round of about 3,000 cycles and about 500 in a unit-bench round of about 1,000
+   * - beats read by a weight-4 turn
+     - at most 5 x 74 = 370
 
-A read-limited turn therefore takes at most three work units, 189 cycles of charge, and a weight-4 turn has 256. Until this design the 67 cycles left stood in for the next turn's credit, which then took one unit, so a weight-4 context alternated three units and one. A weight-2 turn (128) takes two units and a weight-1 turn (64) one, so a round held about 4 + 4 + 4 = 12 units, which gives 16.7% of the edges to each weight-4 context and 8.3% to each weight-1 context. The unit bench gives the same pattern (``make bench-unit_cmd``, ``test_read_limited_shares``, rows from the bench's own engine and bucket models):
+A turn can therefore take six work units from a full bucket, and the longest turn of this shape needs five. The refill of one round covers what a turn reads, and a turn's units retire long before the context's next turn, so every turn starts with the level at the depth and nothing of its own reserved. The read-limited contexts then follow their weights as unlimited ones do. Counted at the slot stride of two beats per row, ``B`` would be 134 to 137 and ``K`` 156, and a turn could take only three units against the 4.06 of a weight-4 credit.
 
 .. list-table::
    :header-rows: 1
 
-   * - Scheduler
+   * - Beats per row in ``B``
+     - Measured by
      - Units per weight-4 turn
      - Weight-4 share (target 25%)
      - Weight-1 share (target 6.25%)
-   * - credit left after the keep rule carried over
-     - 2.00
-     - 17.0%
-     - 8.2% to 8.5%
-   * - credit left after the keep rule cleared (this design)
+     - Worst share error (target 5%)
+   * - slot stride, 2
+     - ``make bench-unit_cmd`` (``test_read_limited_shares``)
      - 3.00
-     - 21.8%
-     - 6.9% to 7.3%
+     - 21.6%
+     - 7.05%
+     - 14.1%
+   * - ``P``, 1 (this design)
+     - ``make bench-unit_cmd`` (``test_read_limited_shares``)
+     - 4.08
+     - 25.1%
+     - 6.18% to 6.33%
+     - 1.3%
+   * - slot stride, 2
+     - ``make bench-top_shares`` (``test_shares_read_limited``)
+     - not counted
+     - 21.5%
+     - 6.7% to 7.2%
+     - 14.8%
+   * - ``P``, 1 (this design)
+     - ``make bench-top_shares`` (``test_shares_read_limited``)
+     - not counted
+     - 24.0% and 24.3%
+     - 6.00% to 6.53%
+     - 4.5%
 
-At the top level ``make bench-top_shares`` (``test_shares_read_limited``, edges fetched over 40,000 cycles) measured 16.8% and 16.9% for the weight-4 contexts and 8.2% to 8.9% for the weight-1 contexts before, and 21.5% and 6.7% to 7.2% with this design. Every turn now starts with its whole credit, as the wait bound allows. Three units against four by weight is still 13% to 15% off, because a weight-4 context must dispatch 4.06 units per round, about 544 beats of bound against a depth of 512, and only a retire within its turn could free them. Waiting in the turn for that retire would stop every other context for as long as the engine work ahead of the retire, which no rate bounds. A second turn in the same round would let the context dispatch the rest of its credit after a waiting context's dispatch and its whole next credit before that context's next one, so the others could dispatch up to ``w_j * Q`` more between two dispatches of a waiting context than the wait bound allows. Neither is built, so this case misses the share target (see the known issues).
+The unit bench counts dispatched edges over 40,000 cycles with its own engine and bucket models, and its rounds take about 1,000 cycles. The top-level test counts edges at the ports, as rowidx entries first read from 4,000 to 44,000 cycles after the doorbells, and its rounds take about 3,000 cycles, so one work unit is about 7% of a weight-1 share there and the figure depends on where the window falls, as for unlimited contexts (see `Shares over a short window`_). Nine windows 2,500 cycles apart in runs of seeds 401 and 402, counted the same way by a probe outside the project's tests, gave worst errors of 4.0% to 7.2%, so the target is met only where the window falls well (see the known issues).
+
+A context whose credit needs more than six units of this shape (weight 6 or more at ``QUANTUM`` 64) still falls short of its share, because its turn ends by the keep rule. Waiting in the turn for a retire would stop every other context for as long as the engine work ahead of that retire, which no rate bounds. A second turn in the same round would let the others dispatch up to ``w_j * Q`` more between two dispatches of a waiting context than the wait bound allows. Neither is built.
 
 Shares over a short window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -532,7 +556,7 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
    * - ``test_read_limited_turn_yields``
      - a read-limited context with a deep bucket (rate 1, depth 4,096, ``WU_CAP`` 256) whose descriptor and colptr reads are charged to its bucket, beside an unlimited one: units against the model, intervals that hold beats and their cuts, refunds, the read-rate bound, and no gap of the other context as long as a refill
    * - ``test_read_limited_shares``
-     - eight read-limited contexts (rate 8, depth 512) weighted 1,1,1,1,2,2,4,4 on INT8 16 to 16: a weight-4 context gets at least 2.6 times the edges of a weight-1 context (three work units per turn against one, see `Shares of read-limited contexts`_)
+     - eight read-limited contexts (rate 8, depth 512) weighted 1,1,1,1,2,2,4,4 on INT8 16 to 16: every share of the edges dispatched over 40,000 cycles within 5% of its weight share, and the read rate of a weight-1 and a weight-4 context within the bucket (see `Shares of read-limited contexts`_)
    * - ``test_long_combination_one_half``
      - an INT8 1,024 to 1,024 layer whose halves stay busy 30,000 cycles after their intervals retire never takes the second half, and a victim posted 3,000 cycles later gets its first work unit within 3,000 cycles
    * - ``test_charge_new_head``
@@ -550,7 +574,7 @@ Not done
 * The reservation can be starved by the same context's own weight and colptr reads, which take every beat as it refills while the work unit waits for its whole need. Only that context is slowed. While beats are held for an open interval, the same reads wait instead, for at most the rest of that interval.
 * Because the keep threshold is the need of the layer's largest work unit, a read-limited context whose units are cut by the bucket closes its interval with nearly every work unit, so its intervals hold one work unit each.
 * The in-flight floor of 4,096 cycles is a constant of the RTL, not a register.
-* A read-limited context that shares the block gets a turn once per round, and a turn ends by the keep rule once the bucket holds no further work unit, while the other contexts' turns run their whole credit. Each turn now starts with a whole credit, but where the credit needs more beats of bound than the depth, as for a weight-4 context of the fairness shape, the context still falls below its weight share (see `Shares of read-limited contexts`_). The wait bound, which counts such a context as waiting for its bucket, does not cover it. A turn that resumes ahead of the rotation once the bucket refills was considered and not built, because it changes the wait bound of the other contexts.
+* A read-limited context that shares the block gets a turn once per round, and a turn ends by the keep rule once the bucket holds no further work unit, while the other contexts' turns run their whole credit. Each turn starts with a whole credit, but where the credit needs more beats of bound than the depth holds, as for a context of weight 6 or more on the fairness shape, the context still falls below its weight share (see `Shares of read-limited contexts`_). The wait bound, which counts such a context as waiting for its bucket, does not cover it. A turn that resumes ahead of the rotation once the bucket refills was considered and not built, because it changes the wait bound of the other contexts.
 * A read-limited context is kept to one half with rows, so its intervals are no longer overlapped with each other's combination. Its layers take longer where combination or weights, rather than its bucket, set the pace.
 * Counting a unit at half after its row pass moves the loads of the next interval by a few hundred cycles on the target layer, and the port-utilization target stays out of reach, because ``bw_edge`` makes one row pass after another and the passes of units whose rows hit leave the ports idle (see `Target layer`_). A row pass of units not yet dispatched, or ahead of the scan, is not built.
 * The half rests on the resident rate of gather beats, which is not a worst case. Rows that share one bank pair of the input buffer, and a run of one term ahead of a longer run, give one term per beat, so such a unit takes up to twice what it counts. Layers whose sources span several windows or whose rows cannot pair (for example ``flen_in`` 100, where every run can be one term) do not count half.

@@ -773,7 +773,8 @@ def layer_need(desc, colptr, wu_cap, depth):
     min(B + 8, depth), cut as the interface specification gives (Work units and scheduling,
     Read reservation, Intervals)."""
     row = desc.flen_in * desc.esize
-    slot = -(-row // 64) + (0 if row % 64 == 0 else 1)
+    rest = row % 64
+    slot = -(-row // 64) + (0 if rest & (rest - 1) == 0 else 1)
     fits = max(0, 64 * depth - 1349) // (64 * slot + 6)
     cap = max(2, min(wu_cap, fits))
     agg_factor = -(-row // 256)

@@ -126,11 +126,12 @@ def row_bytes(desc):
     return field(desc, "flen_in") * (2 if field(desc, "fmt") else 1)
 
 
-def slot_beats(desc):
-    """Input-buffer slot stride S in beats: R, or R + 1 when rows are not whole beats."""
+def row_beats(desc):
+    """Beats P that one input row can touch: R, or R + 1 when L mod 64 is not a power of two."""
     length = row_bytes(desc)
     beats = -(-length // 64)
-    return beats if length % 64 == 0 else beats + 1
+    rest = length % 64
+    return beats if rest & (rest - 1) == 0 else beats + 1
 
 
 def estimates(desc, terms, vertices):
@@ -147,7 +148,7 @@ def layer_cap(desc, wu_cap, rate=0, depth=0x200):
     """Terms per work unit: WU_CAP, cut to the read bucket, never below a sampled vertex."""
     cap = max(2, wu_cap)
     if rate:
-        unit = 64 * slot_beats(desc) + 6
+        unit = 64 * row_beats(desc) + 6
         fits = max(0, 64 * depth - 1349) // unit
         cap = max(2, min(cap, fits))
     if field(desc, "sampled"):
@@ -169,10 +170,10 @@ def span(start, count):
 
 
 def read_bound(desc, first_vertex, num_vertex, first_edge, num_edge, terms):
-    """Worst-case read beats of a work unit: its graph ranges and a slot per term."""
+    """Worst-case read beats of a work unit: its graph ranges and a row per term."""
     sampled = field(desc, "sampled")
     coef_on = field(desc, "agg") == AGG_SUM_COEF and not sampled
-    beats = terms * slot_beats(desc)
+    beats = terms * row_beats(desc)
     if not sampled:
         beats += span(field(desc, "colptr") + 4 * first_vertex, 4 * num_vertex + 4)
     rows = field(desc, "coef") if sampled else field(desc, "rowidx")
@@ -186,7 +187,7 @@ def read_bound(desc, first_vertex, num_vertex, first_edge, num_edge, terms):
 
 def keep_of(desc, cap, depth):
     """Free beats a read-limited load must leave for its interval to stay open."""
-    unit = 64 * slot_beats(desc) + 6
+    unit = 64 * row_beats(desc) + 6
     return min(depth, (388 + unit * cap) // 64 + 16)
 
 

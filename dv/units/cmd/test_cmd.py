@@ -494,53 +494,51 @@ async def test_fairness(dut):
     assert worst <= FAIR_TARGET, f"share error {100 * worst:.2f}% above {100 * FAIR_TARGET:.0f}%"
 
 
-LIMITED_CYCLES = 20000
-LIMITED_RATIO = 2.6
-
-
 @cocotb.test()
 async def test_read_limited_shares(dut):
-    """Eight read-limited contexts weighted 1,1,1,1,2,2,4,4: a turn cut by the bucket keeps no credit.
+    """Eight read-limited contexts weighted 1,1,1,1,2,2,4,4: edge shares within 5% of the weights.
 
     Rate 8, depth 512 and INT8 16 to 16 with eight in-edges and a self loop give work units of
-    63 terms and about 136 beats, so a turn takes at most three of them from a full bucket.
-    A weight-4 context must then get about three units per round, not the two and a quarter
-    it gets when the rest of its credit stands in for the next turn's.
+    63 terms and 71 to 74 beats of bound, so a weight-4 turn of four or five units fits a full
+    bucket.
     """
     env, rng = await start_env(dut, 41, latency=(20, 60), quantum=FAIR_QUANTUM, wu_cap=64,
                                read_fraction=0.5)
-    nv = 1500
-    colptr = [8 * v for v in range(nv + 1)]
     for ctx, weight in enumerate(WEIGHTS):
+        # Size each layer to outlast the window at its weight's share of the engine
+        nv = 2000 + 2500 * weight
+        colptr = [8 * v for v in range(nv + 1)]
         env.set_read_bucket(ctx, 8, 512)
         desc = model.make_desc(nv=nv, self_loop=1, agg=model.AGG_SUM_COEF, flen_in=16, flen_out=16,
                                colptr=colptr_offset(ctx, 0))
         await open_and_post(env, ctx, weight, [(desc, colptr)])
     await env.cycles(FAIR_WARMUP)
     start = env.cycle
-    dut._log.info("measuring dispatched edges from cycle %d for %d cycles", start, LIMITED_CYCLES)
-    await env.cycles(LIMITED_CYCLES)
+    dut._log.info("measuring dispatched edges from cycle %d for %d cycles", start, FAIR_CYCLES)
+    await env.cycles(FAIR_CYCLES)
     window = [u for u in env.units if start <= u["cycle"] < env.cycle]
     assert not any(u["layer_last"] for u in env.units), "a layer ended, so a context was not backlogged"
 
-    # Report shares and turns, then compare the heavy contexts with the light ones
+    # Report shares and turns against the weights
     edges = [sum(u["num_edge"] for u in window if u["ctx"] == c) for c in range(8)]
     total = sum(edges)
     turns = turns_of(window)
+    worst = 0.0
     for ctx, weight in enumerate(WEIGHTS):
         lengths = turns[ctx]
         target = weight / sum(WEIGHTS)
+        error = edges[ctx] / total / target - 1
+        worst = max(worst, abs(error))
         dut._log.info("context %d weight %d: %d edges, share %.4f, target %.4f (%+.1f%%), "
                       "%d turns of %.2f units", ctx, weight, edges[ctx], edges[ctx] / total, target,
-                      100 * (edges[ctx] / total / target - 1), len(lengths),
-                      sum(lengths) / max(1, len(lengths)))
-    heavy = min(edges[6], edges[7])
-    light = max(edges[:4])
-    dut._log.info("weight-4 against weight-1 edges: %.2f (4.00 by weight, 3 units against 1 "
-                  "by the bucket, limit %.1f)", heavy / light, LIMITED_RATIO)
+                      100 * error, len(lengths), sum(lengths) / max(1, len(lengths)))
+    largest = max(u["rd_beats"] for u in env.units)
+    dut._log.info("%d edges dispatched in %d cycles, largest bound %d beats, worst share error "
+                  "%.2f%% (target %.0f%%)", total, FAIR_CYCLES, largest, 100 * worst, 100 * FAIR_TARGET)
+    for ctx in (0, 6):
+        check_read_rate(env, ctx)
     check_checker(dut)
-    assert heavy >= LIMITED_RATIO * light, \
-        f"weight-4 contexts got {heavy / light:.2f} times the edges of a weight-1 context"
+    assert worst <= FAIR_TARGET, f"share error {100 * worst:.2f}% above {100 * FAIR_TARGET:.0f}%"
 
 
 async def slow_context_ratio(dut, seed, cost):
