@@ -14,8 +14,10 @@ Failing tests and missed targets
      - Reason
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. A trace of the dispatches and half states shows why. Before the victim's first work unit is planned, the wide aggressor opens half 0 with three work units of 32 vertices, each charged 16,384 cycles of combination, and the throttled aggressor opens half 1 with three work units of 64 vertices and 1,024-byte output rows. In each case two units were loaded while no other context was eligible, and the third closed the held interval. Neither half was free again within the 19,869 cycles the test waits, because one interval needs about 49,000 cycles of combination and the other about 49,000 cycles of writes at its rate. Each aggressor holds one half only, so the rule that keeps a write-limited context to one half (design review, case S2) does not change this run, and the test fails the same way with it. By reasoning, one work unit of either aggressor holds a half for longer than the 7,900 cycles the victim can wait, so no dispatch rule that keeps work units whole meets the limit in this test.
-   * - ``top_shares.test_shares_read_limited``
-     - With eight contexts weighted 1,1,1,1,2,2,4,4 and read-limited as the driver opens them (rate 8, depth 512), INT8 layers of 16 to 16 with eight in-edges on a fixed 170-cycle memory, each share of the edges fetched over 40,000 cycles must lie within 5% of its weight share. The weight-4 contexts get 21.5% (target 25%, -13.9%) and the weight-1 contexts 6.7% to 7.2% (+7.8% to +14.8%), against -32% and up to +42% before every read-limited turn started with a whole credit (``make bench-top_shares``). A work unit of this layer has a bound of about 136 beats, so a turn takes at most three units from a full bucket while a weight-4 credit covers 4.06, and only a retire within the turn could free the beats of a fourth (bw_cmd page, Shares of read-limited contexts). Waiting for that retire in the turn, or a second turn in the round, would break the wait bound of the specification, so neither is built.
+   * - ``top_shares.test_shares_read_limited``, any 40,000-cycle window
+     - With eight contexts weighted 1,1,1,1,2,2,4,4 and read-limited as the driver opens them (rate 8, depth 512), INT8 layers of 16 to 16 with eight in-edges on a fixed 170-cycle memory, each share of the edges fetched over 40,000 cycles must lie within 5% of its weight share. The test's own window, 4,000 to 44,000 cycles after the doorbells, gives 4.5% and passes (``make bench-top_shares``). Nine windows 2,500 cycles apart in runs of seeds 401 and 402, counted the same way by a probe outside the project's tests, gave 4.0% to 7.2%, with a weight-1 context at 720 to 784 edges. The read bucket no longer limits these contexts (bw_cmd page, Shares of read-limited contexts). The block runs about 13 rounds in 40,000 cycles here, as it does for unlimited contexts, so one work unit of a weight-1 context is about 7% of its share and the error follows where the window falls.
+   * - ``top_release_d.test_reopened_limited_hub_pieces``
+     - The hub layer of a reopened read-limited context (rate 8, depth 256, BF16 MAX, 100 to 16, ``WU_CAP`` 16) must finish within its solo time plus the refill of every work unit's need and of its unreserved reads (bw_cmd page, Completion bound of a read-limited layer). It takes 36,937 cycles against a bound of 34,258, 1.08 of the bound and 3.05 times solo (``make bench-top_release_d``). It took 37,214 cycles, 0.96 of the bound, while the read bound counted five beats per row of this layer. It now counts four (``P``), which lowered the needs and with them the bound, and the layer's time stayed the same. A probe of the same run counted 1,379 read beats of the context at the ports during the layer (472 of the graph window, 856 of rows, 51 of weights), against a refill of about 18,000 beats at its rate, so its bucket does not set its pace. What does has not been traced.
    * - ``unit_edge.test_sparse_rate``
      - bw_edge should stream the 4,096 terms of a sparse work unit (1,024 columns of degree 4 over 2^20 rows) at four per cycle after a fixed start. It takes 12,366 cycles (13,438 before the cheaper window openings) from the first edge to the marker against a limit of 1,126, because windows are still formed one at a time at four to five cycles each. The sort by source row that would make the cost follow the edge count is not built. No design can meet this limit under the interface specification: at ``H`` = 128 the work unit has 2,758 windows, and a transfer on either stream never holds two windows, so the stream needs at least 2,758 cycles. The row stream now carries up to four rows per transfer and is no longer a bound.
    * - ``unit_edge.test_sparse_port_rate``
@@ -126,7 +128,7 @@ Weaknesses
 
 * Keeping a context whose half holds more than 4,096 cycles of combination to one half while another context is open spreads its weight reads over fewer spans. ``top_ports_b.test_class_order_full_queue`` and ``test_bank_rotation_across_batches``, which stall a port whenever feature and weight reads flow beside such a context, reached 7 of their 10 episodes in 40,000 cycles and saw the feature layer end first, so their split runs now use a feature layer of 2,000 vertices and 80,000 cycles (both pass at about 43,000 cycles). The cost of the rule to such a context's own layer time is not measured.
 * ``top_quiesce_races.test_kill_beside_held_burst`` aborts a context during a 4,500-cycle hold of AW. Whether a burst of the aborted context itself waits on AW at the abort depends on the design's timing. On the design as merged one does, so the test checks the bound of the specification that adds the rest of the hold, and the case of a killed group waiting only behind another context's burst is then checked by ``post_unit.test_kill_behind_held_burst`` alone.
-* The rules added to mend defects seen at the top level were not reviewed from the documents alone, as the design review asks of a change to the architecture: the arrival-order bits and the weight-half rule of bw_comb, the one-half rule for long combination and the credit drop of a read-limited turn in the scheduler, the drop of a completion record killed before its burst is taken in bw_rob, the stored minimums of ``QUANTUM`` and ``RD_TB`` depth, and the dead beats and order numbers of the bw_post fronts. Each has the tests named on its unit page.
+* The rules added to mend defects seen at the top level were not reviewed from the documents alone, as the design review asks of a change to the architecture: the arrival-order bits and the weight-half rule of bw_comb, the one-half rule for long combination and the credit drop of a read-limited turn in the scheduler, the read bound's beats per row ``P`` in place of the slot stride, the drop of a completion record killed before its burst is taken in bw_rob, the stored minimums of ``QUANTUM`` and ``RD_TB`` depth, and the dead beats and order numbers of the bw_post fronts. Each has the tests named on its unit page.
 * ``top_shares_b.test_shares_unlimited`` passes at a worst error of 4.7%, but only by the phase of its window. The block dispatches about 0.30 edges per cycle on its layers, in about 13 rounds of 40,000 cycles, because each turn opens an interval that waits for an aggregation-buffer half, so one work unit of 56 edges is about 7% of a weight-1 share. A window placed elsewhere, or a count at the dispatch handshake instead of at the ports, gave 5.5% and 5.9%.
 * ``top_combine_order.test_abort_under_aw_hold`` (an abort while AW is held low on both ports beside two other contexts) passes on the design before the arrival-order mend of bw_comb as well, so it does not reproduce the hang of two sides that each wait for an interval of the other. That hang and the wrong order are caught by ``comb_unit.test_order_after_many``, ``top_combine_order.test_order_four_contexts_bf16`` and ``top_combine_order_reduced.test_record_after_rows_mean_readout``.
 * The 36-bit row offset add of bw_gather missed the clock by 0.35 ps on five endpoints in a synthesis of the unit alone (``make synth UNIT=bw_gather``), and the ring offset path of bw_cmd went from -225.7 to -243.4 ps. bw_edge, bw_comb and bw_post were not synthesized again after their offsets were widened, and no unit was synthesized after the other mends of this design.
@@ -142,7 +144,7 @@ Weaknesses
 * The in-flight limit counts charge, which is an estimate, so an engine slower than its estimate puts more real engine time ahead of a newcomer than the limit.
 * When the entries of a ring, plan or weight lane of bw_marb at a port all hold held reads, a read of another context that reaches the lane releases one of them, so it is taken and issues within 100 cycles. A held read at the head of the lane's requester is not released, so reads of other contexts queued behind it in the same requester wait until its bucket refills. Each release also puts the held context further into debt than the read bound of the specification allows without it.
 * Weight reads of a read-limited context wait for its bucket. A loader of bw_comb offers a read only while its context has free read beats in bw_marb (from 14 free beats, while bw_marb holds reads below 12), so a load can wait until a work unit retires while the free beats sit at 12 or 13, and a read offered just before a reservation can still wait briefly in bw_marb (by reasoning). The later passes of a streamed matrix of a read-limited context wait for the bucket while its interval holds its side of bw_comb (by reasoning, not tested), and a small first interval keeps its half until its weights are loaded, about 1,000 to 2,700 cycles for 500 by 128.
-* A read-limited context that shares the block gets one turn per round, and its turn ends by the keep rule once its bucket holds no further work unit, while the other contexts' turns run their whole credit. Each turn starts with a whole credit, but a context whose credit needs more beats of bound than its depth still falls below its weight share (see ``top_shares.test_shares_read_limited`` above), and its layer time follows the other contexts' turns rather than its rates. The wait bound of the specification does not cover it, because a context waiting for its read bucket is not backlogged. In release probe seed 127 the reopened context spent about 51,800 of its first 100,000 cycles eligible without a turn (measured before turns started with a whole credit).
+* A read-limited context that shares the block gets one turn per round, and its turn ends by the keep rule once its bucket holds no further work unit, while the other contexts' turns run their whole credit. Each turn starts with a whole credit, but a context whose credit needs more beats of bound than its depth holds still falls below its weight share, and its layer time follows the other contexts' turns rather than its rates. The wait bound of the specification does not cover it, because a context waiting for its read bucket is not backlogged. In release probe seed 127 the reopened context spent about 51,800 of its first 100,000 cycles eligible without a turn (measured before turns started with a whole credit). On the layers of ``top_shares.test_shares_read_limited`` a turn can take six work units from a full bucket, so by the arithmetic of the bw_cmd page (Shares of read-limited contexts) a context of weight 6 or more at ``QUANTUM`` 64 falls short. No test runs that case.
 * With eight unlimited contexts on INT8 layers of 16 to 16 and a fixed 170-cycle memory, the block runs about 13 rounds of the scheduler in 40,000 cycles (11,984 edges fetched in ``top_shares_b``), because every turn opens an interval that waits for an aggregation-buffer half. One work unit is then about 7% of a weight-1 context's share, and whether the ends of the counted window fall on a turn of it decides its error. ``top_shares_b.test_shares_unlimited`` passes at 4.7%, and counts at the dispatch handshake over windows from 4,000 cycles after the doorbells, made outside the project's tests, gave 5.5% and 5.9%. A margin that does not depend on the window needs at least 20 turns of each weight-1 context in the window (bw_cmd page, Shares over a short window), which the scheduler cannot give.
 * ``.ci/run`` on a clean clone took 30 minutes 6 seconds on the idle 8-core machine, 6 seconds over the aim of half an hour (README, Time in CI). The longest benches are the full-size combination benches (``comb_bf16``, ``comb_bf16_c``, ``comb_split``), which hold rate tests and stay in CI.
 * The weight-half rule of bw_comb holds a planner back only from the cycle the other side's planner takes up a streamed first pass. A side that already holds both halves by then (its own job and a preload) is not made to give one up, so if its jobs wait behind that group's beats in ``bw_post`` a hang of the same kind as the one mended could still arise, and the ``one_half_beside_group`` assertions would fire. It was found by reasoning, and no bench reached it. Counting a group from its first pass also stops a preload beside it earlier than before, which can cost consecutive streamed intervals of one context on alternate sides some overlap. No test measures that.

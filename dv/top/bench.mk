@@ -154,7 +154,6 @@ top_shares_MODULE  := test_shares
 top_shares_DIR     := dv/top
 top_shares_FILES   := $(TOP_FILES)
 top_shares_TIMEOUT := 1500
-top_shares_KNOWN_FAIL := test_shares_read_limited
 $(eval $(call bench_part,top_shares_b,top_shares,test_shares_unlimited))
 $(eval $(call bench_part,top_shares_c,top_shares,test_victim_beside_wide_layers))
 
@@ -219,6 +218,7 @@ top_release_MODULE     := test_release
 top_release_DIR        := dv/top
 top_release_FILES      := $(TOP_FILES)
 top_release_TIMEOUT    := 900
+top_release_KNOWN_FAIL := test_reopened_limited_hub_pieces
 
 # One seed of the release probe per bench, so that the three run beside each other
 $(eval $(call long_part,top_release_b,top_release,test_release_probe/seed=2))

@@ -78,7 +78,7 @@ Targets are measured with `RD_TB` and `WR_TB` rate 0 (unlimited) unless a row sa
 
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles, each with 8,192 vertices of 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 16 to 16, `QUANTUM` and `WU_CAP` 64 | within 5% of each weight share | 0.5% worst on dispatched edges (`top_targets.test_fairness_share`); with INT8 layers of 1,500 vertices of 8 in-edges, 16 to 16, on a fixed 170-cycle memory, counted as rowidx entries first read at the ports from 4,000 cycles after the doorbells: 4.7% worst with unlimited buckets (passes only by the phase of its window, see the known issues), and 14.8% worst with every context read-limited as the driver opens it (8 beats per 16 cycles, depth 512), the weight-4 contexts at 21.5% of the edges against 25% (not met, listed); every wait within the specification's bound | `make test`: `top_targets.test_fairness_share`, `top_shares_b.test_shares_unlimited`, `top_shares.test_shares_read_limited`, `unit_cmd.test_fairness`, `unit_cmd.test_read_limited_shares` |
+| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles, each with 8,192 vertices of 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 16 to 16, `QUANTUM` and `WU_CAP` 64 | within 5% of each weight share | 0.5% worst on dispatched edges (`top_targets.test_fairness_share`); with INT8 layers of 1,500 vertices of 8 in-edges, 16 to 16, on a fixed 170-cycle memory, counted as rowidx entries first read at the ports from 4,000 cycles after the doorbells: 4.7% worst with unlimited buckets (passes only by the phase of its window, see the known issues), and 4.5% worst with every context read-limited as the driver opens it (8 beats per 16 cycles, depth 512), the weight-4 contexts at 24.0% and 24.3% of the edges against 25%, but up to 7.2% over other windows of the same runs (not met for every window, listed); every wait within the specification's bound | `make test`: `top_targets.test_fairness_share`, `top_shares_b.test_shares_unlimited`, `top_shares.test_shares_read_limited`, `unit_cmd.test_fairness`, `unit_cmd.test_read_limited_shares` |
 | Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory (every vertex 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 128 to 128) | at least 85% | 88.6% on the merged design, 88.4% with the row pass of bw_edge alone (83.0% with its first build, 69.7% before it, 21.0% in the first build); 57.2% at flen_in 16; 75.5% at flen_in 500 (75.6% before the row pass) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16`; `make bench-top_long`: `test_port_utilization_flen_500` |
 | Victim with half the weight against a power-law aggressor with hubs (victim 400 vertices of a citation-like graph of average degree 4, INT8 SUM_COEF with self loops, 128 to 64; aggressor 2,000 vertices with Zipf in-degrees of average 6 and four hubs of 6,000 in-edges, INT8 128 to 64, posted 500 cycles before; equal weights) | within 2.2 times solo | 1.84 times (1.64 before the row pass, 1.80 with its first build); in `top_isolation_c`, with a victim of 400 vertices of 8 in-edges from distinct uniform sources, 1.41 when the same aggressor is posted 3,000 cycles before, after the hub pieces' row passes, 2.43 beside a dense aggressor whose units hit (2,048 vertices of 32 in-edges from rows 0 to 127, INT8 128 to 64, posted 8,000 cycles before; 1.61 before the row pass, not met, listed), above 3.0 beside an aggressor of one-term runs (6,144 vertices, each with one in-edge from the first 32 rows of each of six bands of 1,024 rows, INT8 100 to 64 without self loops, posted 5,000 cycles before; not met, listed) | `make test`: `top_targets.test_victim_slowdown`; `make test-long`: `top_isolation_c` |
 | Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512), or beside a context limited to 1 or 2 beats per 16 cycles (victim 400 vertices of 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 128 to 64; aggressor 2,000 vertices of the same degree, INT8 500 to 64, posted 500 cycles before; equal weights) | within 2.2 times solo, read beats within depth plus rate | 1.57 times, read beats within the bound on the port trace; beside the limited contexts within the limit (1.02 and 1.02 times on an earlier design, not read again), for an unlimited layer of 96 vertices at 500 to 128 beside 2,000 vertices at 500 to 128 limited to 1 beat per 16 cycles with depth 128, and one of 384 vertices at 128 to 64 beside 2,000 at 128 to 64 limited to 2 beats per 16 cycles with depth 256, all of degree 8 at equal weights | `make test`: `top_isolation.test_victim_read_throttled`, `top_ports.test_throttled_reads_beside_unlimited`, `test_read_limited_turn_beside_unlimited` |
@@ -86,7 +86,7 @@ Targets are measured with `RD_TB` and `WR_TB` rate 0 (unlimited) unless a row sa
 | Edge stream of bw_edge, dense and sparse work units | four terms per cycle | 3.97 terms per cycle from the first edge to the marker of the dense case (3,537 cycles against 3,555); a sparse work unit of 4,096 terms over 2^20 rows takes 12,366 cycles against 1,126, and rows leave at 0.656 per cycle against the ports' 1.0 at a window height of 2,048 (not met) | `make test`: `unit_edge.test_window_rate`, `test_dense_rate`, `test_sparse_rate`, `test_sparse_port_rate` |
 | Aggregation on resident 128-byte INT8 rows in runs of about nine terms, with backpressure | at least 3.0 terms per cycle | 3.59 in the engine, 3.12 in the gather beats (2.41 on sparse units) | `make test`: `agg.test_gcn_rate`, `unit_gather.test_read_rate` |
 | BF16 aggregation, degree-8 rows of 128 and 256 elements | at least 0.9 chunks per cycle, bit-exact | 0.989 and 0.996 | `make test`: `agg.test_bf16_rate` |
-| Read-limited layer alone, 8 read beats per 16 cycles, against the bound of the bw_cmd page (Completion bound of a read-limited layer), solo time plus the refill of every need and unreserved read at the rate, which holds where dispatch waits only on the bucket | within the bound | 0.96 of the bound (37,214 cycles, 3.17 times solo) on a context reopened on hub pieces at depth 256 (BF16 MAX without self loops, 46 vertices with two hubs of 1,100 in-edges, 100 to 16, `WU_CAP` 16); 0.73 of the bound (1.28 times solo) at depth 512 on rows that all miss (352 vertices, of which 32 take 10 in-edges each, INT8 SUM_COEF with self loops, 500 to 128, every row read once); missed at depths of 64 and 128 beats, where each work unit waits for a half of its own (listed) | `make test-long`: `top_release_d.test_reopened_limited_hub_pieces`, `top_release_f.test_example_context_rows_miss` |
+| Read-limited layer alone, 8 read beats per 16 cycles, against the bound of the bw_cmd page (Completion bound of a read-limited layer), solo time plus the refill of every need and unreserved read at the rate, which holds where dispatch waits only on the bucket | within the bound | 1.08 of the bound (36,937 cycles, 3.05 times solo, not met, listed) on a context reopened on hub pieces at depth 256 (BF16 MAX without self loops, 46 vertices with two hubs of 1,100 in-edges, 100 to 16, `WU_CAP` 16); 0.73 of the bound (1.28 times solo) at depth 512 on rows that all miss (352 vertices, of which 32 take 10 in-edges each, INT8 SUM_COEF with self loops, 500 to 128, every row read once); missed at depths of 64 and 128 beats, where each work unit waits for a half of its own (listed) | `make test-long`: `top_release_d.test_reopened_limited_hub_pieces`, `top_release_f.test_example_context_rows_miss` |
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test; 60 to 176 cycles with rows running ahead; 8 cycles for a context whose rows waited for slots that another context pins | `make test`: `top.test_abort`, `top_rowahead`, `top_stress.test_quiesce_then_reset`, `top_isolation.test_abort_waiting_on_bucket`; `make test-long`: `top_rowahead_b`, `top_rowahead_c`, `top_rowahead_d`, `top_kill_stall.test_kill_behind_full_slots` |
 | Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,044 and 2,031 (31.32 and 8.07 cycles per vertex) joined; 1,022 and 1,045 on each pair in split mode (62.64 and 61.24 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split.test_split_rate` |
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex), each split pair at half | 512 (32.01 cycles per vertex) joined; 256 on each pair in split mode (64.01 cycles per vertex); 4.59 and 6.12 cycles per vertex at 17 to 128 and 24 to 128 in the unit, against 4.47 and 6.12 allowed (17 not met, listed) | `make test`: `comb_bf16.test_rate_bf16`, `test_rate_bf16_17`, `test_rate_bf16_24`, `comb_split_b.test_split_rate_bf16` |
