@@ -15,7 +15,7 @@ Failing tests and missed targets
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. A trace of the dispatches and half states shows why. Before the victim's first work unit is planned, the wide aggressor opens half 0 with three work units of 32 vertices, each charged 16,384 cycles of combination, and the throttled aggressor opens half 1 with three work units of 64 vertices and 1,024-byte output rows. In each case two units were loaded while no other context was eligible, and the third closed the held interval. Neither half was free again within the 19,869 cycles the test waits, because one interval needs about 49,000 cycles of combination and the other about 49,000 cycles of writes at its rate. Each aggressor holds one half only, so the rule that keeps a write-limited context to one half (design review, case S2) does not change this run, and the test fails the same way with it. By reasoning, one work unit of either aggressor holds a half for longer than the 7,900 cycles the victim can wait, so no dispatch rule that keeps work units whole meets the limit in this test.
    * - ``top_shares.test_shares_read_limited``, any 40,000-cycle window
-     - With eight contexts weighted 1,1,1,1,2,2,4,4 and read-limited as the driver opens them (rate 8, depth 512), INT8 layers of 16 to 16 with eight in-edges on a fixed 170-cycle memory, each share of the edges fetched over 40,000 cycles must lie within 5% of its weight share. The test's own window, 4,000 to 44,000 cycles after the doorbells, gives 4.5% and passes (``make bench-top_shares``). Nine windows 2,500 cycles apart in runs of seeds 401 and 402, counted the same way by a probe outside the project's tests, gave 4.0% to 7.2%, with a weight-1 context at 720 to 784 edges. The read bucket no longer limits these contexts (bw_cmd page, Shares of read-limited contexts). The block runs about 13 rounds in 40,000 cycles here, as it does for unlimited contexts, so one work unit of a weight-1 context is about 7% of its share and the error follows where the window falls.
+     - With eight contexts weighted 1,1,1,1,2,2,4,4 and read-limited as the driver opens them (rate 8, depth 512), INT8 layers of 16 to 16 with eight in-edges on a fixed 170-cycle memory, each share of the edges fetched over 40,000 cycles must lie within 5% of its weight share. The test's own window, 4,000 to 44,000 cycles after the doorbells, gives 4.5% and passes (``make bench-top_shares``). Nine windows 2,500 cycles apart in runs of seeds 401 and 402, counted the same way by a probe outside the project's tests, gave 4.0% to 7.2%, with a weight-1 context at 720 to 784 edges, against 3.3% to 6.6% for the same windows of unlimited contexts (seeds 401 and 421). The read bucket no longer limits these contexts (bw_cmd page, Shares of read-limited contexts). The block runs about 13 rounds in 40,000 cycles here, as it does for unlimited contexts, so one work unit of a weight-1 context is about 7% of its share and the error follows where the window falls.
    * - ``top_release_d.test_reopened_limited_hub_pieces``
      - The hub layer of a reopened read-limited context (rate 8, depth 256, BF16 MAX, 100 to 16, ``WU_CAP`` 16) must finish within its solo time plus the refill of every work unit's need and of its unreserved reads (bw_cmd page, Completion bound of a read-limited layer). It takes 36,937 cycles against a bound of 34,258, 1.08 of the bound and 3.05 times solo (``make bench-top_release_d``). It took 37,214 cycles, 0.96 of the bound, while the read bound counted five beats per row of this layer. It now counts four (``P``), which lowered the needs and with them the bound, and the layer's time stayed the same. A probe of the same run counted 1,379 read beats of the context at the ports during the layer (472 of the graph window, 856 of rows, 51 of weights), against a refill of about 18,000 beats at its rate, so its bucket does not set its pace. What does has not been traced.
    * - ``unit_edge.test_sparse_rate``

@@ -477,7 +477,7 @@ A turn can therefore take six work units from a full bucket, and the longest tur
      - 6.00% to 6.53%
      - 4.5%
 
-The unit bench counts dispatched edges over 40,000 cycles with its own engine and bucket models, and its rounds take about 1,000 cycles. The top-level test counts edges at the ports, as rowidx entries first read from 4,000 to 44,000 cycles after the doorbells, and its rounds take about 3,000 cycles, so one work unit is about 7% of a weight-1 share there and the figure depends on where the window falls, as for unlimited contexts (see `Shares over a short window`_). Nine windows 2,500 cycles apart in runs of seeds 401 and 402, counted the same way by a probe outside the project's tests, gave worst errors of 4.0% to 7.2%, so the target is met only where the window falls well (see the known issues).
+The unit bench counts dispatched edges over 40,000 cycles with its own engine and bucket models, and its rounds take about 1,000 cycles. The top-level test counts edges at the ports, as rowidx entries first read from 4,000 to 44,000 cycles after the doorbells, and its rounds take about 3,000 cycles, so one work unit is about 7% of a weight-1 share there and the figure depends on where the window falls, as for unlimited contexts (see `Shares over a short window`_). Nine windows 2,500 cycles apart in runs of seeds 401 and 402, counted the same way by a probe outside the project's tests, gave worst errors of 4.0% to 7.2%, and the same windows of unlimited contexts (seeds 401 and 421) gave 3.3% to 6.6%, so the target is met only where the window falls well (see the known issues).
 
 A context whose credit needs more than six units of this shape (weight 6 or more at ``QUANTUM`` 64) still falls short of its share, because its turn ends by the keep rule. Waiting in the turn for a retire would stop every other context for as long as the engine work ahead of that retire, which no rate bounds. A second turn in the same round would let the others dispatch up to ``w_j * Q`` more between two dispatches of a waiting context than the wait bound allows. Neither is built.
 
