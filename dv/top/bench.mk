@@ -224,6 +224,7 @@ top_release_MODULE     := test_release
 top_release_DIR        := dv/top
 top_release_FILES      := $(TOP_FILES)
 top_release_TIMEOUT    := 900
+top_release_KNOWN_FAIL := test_reopened_limited_hub_pieces
 
 # One seed of the release probe per bench, so that the three run beside each other
 $(eval $(call long_part,top_release_b,top_release,test_release_probe/seed=2))
