@@ -152,7 +152,9 @@ module bw_comb (
     wire [1:0]                  grant_joined;
     wire [1:0]                  grant_split;
     wire [1:0]                  gap_ok;
-    wire [1:0]                  behind;
+    wire [`BW_COMB_ORDER_W-1:0] order_target [0:1];
+    wire [`BW_NCTX*`BW_COMB_ORDER_W-1:0] order_mark [0:1];
+    wire [`BW_NCTX*`BW_COMB_ORDER_W-1:0] retired [0:1];
     wire [1:0]                  side_issue;
     wire [1:0]                  side_tile_end;
     wire [1:0]                  group_open;
@@ -172,7 +174,6 @@ module bw_comb (
     wire [`BW_COMB_ROW_W-1:0]   drain_row [0:1];
     wire [1:0]                  side_row_valid;
     wire [TILE_BITS-1:0]        side_row_data [0:1];
-    wire [`BW_NCTX-1:0]         tiles_held [0:1];
     wire [`BW_NCTX-1:0]         side_busy [0:1];
     wire [1:0]                  side_release_valid;
     wire [1:0]                  side_release_half;
@@ -265,7 +266,8 @@ module bw_comb (
                 .grant_joined     (grant_joined[side]),
                 .grant_split      (grant_split[side]),
                 .gap_ok           (gap_ok[side]),
-                .behind           (behind[side]),
+                .order_target     (order_target[side]),
+                .other_retired    (retired[1-side]),
                 .issue            (side_issue[side]),
                 .tile_end         (side_tile_end[side]),
                 .group_open       (group_open[side]),
@@ -290,7 +292,8 @@ module bw_comb (
                 .m_tile_bias      (m_tile_bias[TILE_BITS*side +: TILE_BITS]),
                 .m_tile_iv_last   (m_tile_iv_last[side]),
                 .m_tile_pass      (m_tile_pass[side]),
-                .tiles_held       (tiles_held[side]),
+                .order_mark       (order_mark[side]),
+                .retired          (retired[side]),
                 .busy             (side_busy[side])
             );
         end
@@ -427,7 +430,7 @@ module bw_comb (
             assign blocked[side] = |same;
 
             // Beats of an older interval of the context leave the other stream first
-            assign behind[side] = tiles_held[1-side][cur_ctx[side]];
+            assign order_target[side] = order_mark[1-side][`BW_COMB_ORDER_W*cur_ctx[side] +: `BW_COMB_ORDER_W];
         end
     endgenerate
 

@@ -43,6 +43,7 @@ module bw_comb_input (
     // Activation slots, one group of vertices each
     output wire [1:0]                        slot_ready,
     input  wire [1:0]                        slot_use_ptr,
+    input  wire [10:0]                       slot_drained,
     input  wire                              act_re,
     input  wire                              act_slot,
     input  wire [9:0]                        act_k,
@@ -91,11 +92,19 @@ module bw_comb_input (
     wire [1:0]            slots_held   = fill_ptr_reg - slot_use_ptr;
     wire                  fill_slot    = fill_ptr_reg[0];
 
+    // Refill the slot in use one block at a time as the sequencer's last sweep passes the block. A row
+    // written there lands at least a bw_pipe answer and the lane latency after its read, so it never
+    // meets a column that is still to be read.
+    wire                  slot_free    = (slots_held != 2'd2);
+    wire                  slot_opening = (slot_drained != 11'd0);
+    wire                  block_free   = slot_free || ({1'b0, block_reg, {ROW_W{1'b1}}} < slot_drained);
+
     wire                  meta_ready;
-    wire                  request      = (read_state_reg == READ_ISSUE) && !read_killed && meta_ready;
+    wire                  request      = (read_state_reg == READ_ISSUE) && !read_killed && meta_ready && block_free;
     wire                  request_fire = request && m_cr_ready;
     wire                  group_done   = (read_state_reg == READ_ISSUE) &&
-                                         (read_killed || (request_fire && (row_reg == last_row) && (block_reg == last_block)));
+                                         ((read_killed && slot_free) ||
+                                          (request_fire && (row_reg == last_row) && (block_reg == last_block)));
 
     assign m_cr_valid  = request;
     assign m_cr_half   = iv_pipe_half[read_entry];
@@ -116,7 +125,7 @@ module bw_comb_input (
                     end
                 end
                 READ_SLOT: begin
-                    if (slots_held != 2'd2) begin
+                    if (slot_free || slot_opening) begin
                         read_state_reg <= READ_ISSUE;
                     end
                 end

@@ -8,6 +8,8 @@
 // Groups of vertices per interval and blocks of elements per row read, as bw_pipe counts them
 `define BW_COMB_GROUP_W      `BW_PIPE_GROUP_W
 `define BW_COMB_TILE_W       $clog2((1 << (`BW_FLEN_W - 1)) / `BW_TILE_OUT)
+// Retired-tile counts that order one context's tiles across the two streams
+`define BW_COMB_ORDER_W      4
 
 `define BW_CJOB_LAST_JOB     0
 `define BW_CJOB_LAST_PASS    1

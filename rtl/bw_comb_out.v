@@ -20,6 +20,8 @@ module bw_comb_out (
     input  wire [`BW_FLEN_W-1:0]                  tile_col,
     input  wire                                   tile_iv_last,
     input  wire [`BW_TILE_OUT*`BW_ACC_W-1:0]      tile_bias,
+    input  wire [`BW_COMB_ORDER_W-1:0]            tile_order,
+    input  wire [`BW_NCTX*`BW_COMB_ORDER_W-1:0]   other_retired,
     output wire                                   tile_room,
     output wire                                   start_room,
     output wire                                   start_room_split,
@@ -50,7 +52,8 @@ module bw_comb_out (
     localparam ROWS        = `BW_COMB_ROWS;
     localparam ROW_W       = `BW_COMB_ROW_W;
     localparam TILE_BITS   = `BW_TILE_OUT * `BW_ACC_W;
-    localparam META_W      = `BW_WUI_W + 1 + `BW_FLEN_W + `BW_VTX_W + ROW_W + 1 + `BW_FLEN_W + 1 + TILE_BITS;
+    localparam ORDER_W     = `BW_COMB_ORDER_W;
+    localparam META_W      = ORDER_W + `BW_WUI_W + 1 + `BW_FLEN_W + `BW_VTX_W + ROW_W + 1 + `BW_FLEN_W + 1 + TILE_BITS;
     localparam META_DEPTH  = 4;
     // Hold three tiles of rows: a tile starts only with room for its rows, and when it starts, the rows of
     // the last two tiles can still be in the FIFO, because a row is read out 69 (BF16 76) cycles after its
@@ -172,6 +175,7 @@ module bw_comb_out (
     reg [ROW_W:0]        meta_rows_reg;
     reg [`BW_FLEN_W-1:0] meta_col_reg;
     reg                  meta_iv_last_reg;
+    reg [ORDER_W-1:0]    meta_order_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -186,6 +190,7 @@ module bw_comb_out (
         meta_rows_reg    <= tile_rows;
         meta_col_reg     <= tile_col;
         meta_iv_last_reg <= tile_iv_last;
+        meta_order_reg   <= tile_order;
     end
 
     // Clear bias lanes past flen_out, which the loader never wrote
@@ -212,7 +217,7 @@ module bw_comb_out (
         .rst_n   (rst_n),
         .s_valid (meta_push_reg),
         .s_ready (),
-        .s_data  ({meta_info_reg, meta_second_reg, meta_flen_out_reg, meta_vertex_reg, meta_rows_reg, meta_col_reg,
+        .s_data  ({meta_order_reg, meta_info_reg, meta_second_reg, meta_flen_out_reg, meta_vertex_reg, meta_rows_reg, meta_col_reg,
                    meta_iv_last_reg, bias_masked}),
         .m_valid (meta_valid),
         .m_ready (meta_pop),
@@ -222,7 +227,8 @@ module bw_comb_out (
     /* verilator lint_on PINCONNECTEMPTY */
 
     // Send one beat per row, dropping rows of a killed context that are not yet offered
-    wire [`BW_WUI_W-1:0]  out_info    = meta_head[META_W-1 -: `BW_WUI_W];
+    wire [ORDER_W-1:0]    out_order   = meta_head[META_W-1 -: ORDER_W];
+    wire [`BW_WUI_W-1:0]  out_info    = meta_head[META_W-ORDER_W-1 -: `BW_WUI_W];
     wire                  out_second  = meta_head[TILE_BITS+1+`BW_FLEN_W+ROW_W+1+`BW_VTX_W+`BW_FLEN_W];
     wire [`BW_FLEN_W-1:0] out_flen_out = meta_head[TILE_BITS+1+`BW_FLEN_W+ROW_W+1+`BW_VTX_W +: `BW_FLEN_W];
     wire [`BW_VTX_W-1:0]  out_base    = meta_head[TILE_BITS+1+`BW_FLEN_W+ROW_W+1 +: `BW_VTX_W];
@@ -249,11 +255,16 @@ module bw_comb_out (
     wire out_ready_row = sums_valid && meta_valid;
     wire out_row_last  = ({1'b0, out_row_reg} == out_rows - 1'b1);
 
+    // Hold a tile until the other stream has retired every tile of its context that had ended before it.
+    // Those are older, and the other stream's younger tiles wait for this one, so the count never passes the mark.
+    wire [ORDER_W-1:0] order_seen = other_retired[ORDER_W*out_ctx +: ORDER_W] - out_order;
+    wire               out_wait   = order_seen[ORDER_W-1];
+
     assign out_drop = out_ready_row && ctx_kill[out_ctx] && !out_offered_reg;
     assign out_fire = m_tile_valid && m_tile_ready;
     assign meta_pop = (out_fire || out_drop) && out_row_last;
 
-    assign m_tile_valid   = rst_n && out_ready_row && !out_drop;
+    assign m_tile_valid   = rst_n && out_ready_row && !out_drop && !out_wait;
     assign m_tile_info    = out_info;
     assign m_tile_vertex  = out_base + {{(`BW_VTX_W-ROW_W){1'b0}}, out_row_reg};
     assign m_tile_col     = out_col;

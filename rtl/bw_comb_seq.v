@@ -28,6 +28,7 @@ module bw_comb_seq (
     // Activation slots of the input stage
     input  wire [1:0]                             slot_ready,
     output wire [1:0]                             slot_use_ptr,
+    output wire [10:0]                            slot_drained,
     output wire                                   act_re,
     output wire [9:0]                             act_k,
     input  wire [`BW_COMB_ROWS*16-1:0]            act_data,
@@ -56,7 +57,8 @@ module bw_comb_seq (
     input  wire                                   grant_joined,
     input  wire                                   grant_split,
     input  wire                                   gap_ok,
-    input  wire                                   behind,
+    input  wire [`BW_COMB_ORDER_W-1:0]            order_target,
+    input  wire [`BW_NCTX*`BW_COMB_ORDER_W-1:0]   other_retired,
     output wire                                   issue,
     output wire                                   tile_end,
     output wire                                   group_open,
@@ -88,7 +90,9 @@ module bw_comb_seq (
     output wire                                   m_tile_iv_last,
     output wire                                   m_tile_pass,
 
-    output wire [`BW_NCTX-1:0]                    tiles_held
+    output wire [`BW_NCTX-1:0]                    tiles_held,
+    output wire [`BW_NCTX*`BW_COMB_ORDER_W-1:0]   order_mark,
+    output wire [`BW_NCTX*`BW_COMB_ORDER_W-1:0]   retired
 );
 
     localparam ROWS      = `BW_COMB_ROWS;
@@ -100,6 +104,7 @@ module bw_comb_seq (
     localparam TILE_BITS = `BW_TILE_OUT * 8;
     // At 64 columns a weight word is one INT8 tile row and half a BF16 one, at 32 two INT8 tile rows or one BF16
     localparam WIDE      = (`BW_TILE_OUT == 64);
+    localparam ORDER_W   = `BW_COMB_ORDER_W;
 
     integer index;
     genvar  lane;
@@ -144,6 +149,7 @@ module bw_comb_seq (
     wire                  comp_bf16       = comp_desc[`BW_D_FMT];
     wire [`BW_FLEN_W-1:0] comp_flen_in    = entry_flen_in;
     wire [`BW_FLEN_W-1:0] comp_rows_left  = entry_vertices - {1'b0, comp_group_reg, {ROW_W{1'b0}}};
+    wire [`BW_FLEN_W-1:0] comp_rows_next  = comp_rows_left - ROWS[`BW_FLEN_W-1:0];
     reg  [ROW_W:0]        comp_rows_reg;
     wire                  comp_killed     = entry_killed;
 
@@ -184,13 +190,20 @@ module bw_comb_seq (
     assign cur_ctx     = comp_info[`BW_WUI_CTX];
 
     // BF16 operands enter every fourth cycle, and the second weight word is read in the cycle after the issue
-    wire comp_room  = gap_ok && out_tile_room && !behind;
+    wire comp_room  = gap_ok && out_tile_room;
     wire comp_go    = !comp_at_start || grant_joined || grant_split;
     wire comp_issue = (comp_state_reg == COMP_RUN) && !comp_killed && (comp_phase_reg == 2'd0) && comp_go &&
                       (!comp_k_last || comp_room);
     wire comp_end_tile  = comp_issue && comp_k_last;
     wire comp_end_whole = comp_end_tile && comp_sub_last;
     wire comp_high_read = (comp_phase_reg == 2'd1);
+
+    // Go on to the next group of the job in the cycle after the last k when its slot is ready
+    wire comp_group_end   = comp_end_whole && comp_tile_last;
+    wire comp_group_final = (comp_group_reg == comp_group_last);
+    wire comp_next_ready  = slot_ready[slot_use_ptr_reg[0] ^ comp_last_pass];
+    wire comp_go_on       = comp_group_end && !comp_group_final && comp_next_ready;
+    wire comp_slot_step   = comp_last_pass && (comp_group_end || (comp_state_reg == COMP_NEXT));
 
     assign issue    = comp_issue;
     assign tile_end = comp_end_tile;
@@ -214,15 +227,14 @@ module bw_comb_seq (
                     end
                 end
                 COMP_RUN: begin
-                    if (comp_killed || (comp_end_whole && comp_tile_last)) begin
+                    if (comp_killed) begin
                         comp_state_reg <= COMP_NEXT;
+                    end else if (comp_group_end) begin
+                        comp_state_reg <= comp_group_final ? COMP_END : (comp_next_ready ? COMP_RUN : COMP_GROUP);
                     end
                 end
                 COMP_NEXT: begin
-                    if (comp_last_pass) begin
-                        slot_use_ptr_reg <= slot_use_ptr_reg + 1'b1;
-                    end
-                    comp_state_reg <= (comp_group_reg == comp_group_last) ? COMP_END : COMP_GROUP;
+                    comp_state_reg <= comp_group_final ? COMP_END : COMP_GROUP;
                 end
                 COMP_END: begin
                     if (comp_last_job) begin
@@ -234,6 +246,23 @@ module bw_comb_seq (
                     comp_state_reg <= COMP_IDLE;
                 end
             endcase
+            if (comp_slot_step) begin
+                slot_use_ptr_reg <= slot_use_ptr_reg + 1'b1;
+            end
+        end
+    end
+
+    // Count the columns of the slot in use that its last sweep has read, so the input stage can refill them
+    reg [10:0] drained_reg;
+    wire       comp_last_sweep = comp_last_pass && comp_tile_last && comp_sub_last;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            drained_reg <= 11'd0;
+        end else if (comp_slot_step) begin
+            drained_reg <= 11'd0;
+        end else if (comp_issue && comp_last_sweep) begin
+            drained_reg <= {1'b0, comp_k_reg} + 1'b1;
         end
     end
 
@@ -241,7 +270,7 @@ module bw_comb_seq (
         if (job_pop) begin
             comp_job_reg   <= job_head;
             comp_group_reg <= job_head[`BW_CJOB_GROUP_FIRST];
-        end else if ((comp_state_reg == COMP_NEXT) && (comp_group_reg != comp_group_last)) begin
+        end else if (((comp_state_reg == COMP_NEXT) || comp_group_end) && !comp_group_final) begin
             comp_group_reg <= comp_group_reg + 1'b1;
         end
         if (comp_state_reg == COMP_GROUP) begin
@@ -251,6 +280,12 @@ module bw_comb_seq (
             comp_k_reg          <= 10'd0;
             comp_sub_reg        <= 1'b0;
             comp_rows_reg       <= (comp_rows_left > ROWS) ? ROWS[ROW_W:0] : comp_rows_left[ROW_W:0];
+        end else if (comp_go_on) begin
+            // The job's tile count and first tile stay, only the rows follow the group
+            comp_tile_reg <= {(TILE_W+1){1'b0}};
+            comp_k_reg    <= 10'd0;
+            comp_sub_reg  <= 1'b0;
+            comp_rows_reg <= (comp_rows_next > ROWS) ? ROWS[ROW_W:0] : comp_rows_next[ROW_W:0];
         end else if (comp_issue) begin
             if (comp_at_start) begin
                 comp_split_reg <= grant_split;
@@ -310,7 +345,7 @@ module bw_comb_seq (
     wire [11:0]           comp_word_step = (comp_bf16 && WIDE) ? {comp_flen_in, 1'b0} : {1'b0, comp_flen_in};
 
     always @(posedge clk) begin
-        if (comp_state_reg == COMP_GROUP) begin
+        if ((comp_state_reg == COMP_GROUP) || comp_group_end) begin
             comp_word_base_reg <= 12'd0;
         end else if (comp_end_whole && comp_word_end) begin
             comp_word_base_reg <= comp_word_base_reg + comp_word_step;
@@ -485,6 +520,8 @@ module bw_comb_seq (
         .tile_iv_last     (comp_last_job && (comp_group_reg == comp_group_last) && comp_last_pass && comp_tile_last &&
                            comp_sub_last),
         .tile_bias        (bias_rdata),
+        .tile_order       (order_target),
+        .other_retired    (other_retired),
         .tile_room        (out_tile_room),
         .start_room       (out_start_room),
         .start_room_split (out_start_room_split),
@@ -558,8 +595,34 @@ module bw_comb_seq (
     end
 
     assign tiles_held = held_now;
+
+    // Count retired tiles per context; a count plus the tiles held is the mark the other side's
+    // younger tiles of that context wait for
+    reg [ORDER_W-1:0] retired_reg [0:`BW_NCTX-1];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            for (index = 0; index < `BW_NCTX; index = index + 1) begin
+                retired_reg[index] <= {ORDER_W{1'b0}};
+            end
+        end else begin
+            for (index = 0; index < `BW_NCTX; index = index + 1) begin
+                if (retire_valid && (retire_ctx == index[2:0])) begin
+                    retired_reg[index] <= retired_reg[index] + 1'b1;
+                end
+            end
+        end
+    end
+
+    generate
+        for (lane = 0; lane < `BW_NCTX; lane = lane + 1) begin : g_order
+            assign retired[ORDER_W*lane +: ORDER_W]    = retired_reg[lane];
+            assign order_mark[ORDER_W*lane +: ORDER_W] = retired_reg[lane] + {{(ORDER_W-3){1'b0}}, tiles_reg[lane]};
+        end
+    endgenerate
     assign comp_entry_out = comp_entry;
     assign comp_ptr       = comp_ptr_reg;
     assign slot_use_ptr   = slot_use_ptr_reg;
+    assign slot_drained   = drained_reg;
 
 endmodule

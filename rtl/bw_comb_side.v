@@ -90,7 +90,8 @@ module bw_comb_side (
     input  wire                                   grant_joined,
     input  wire                                   grant_split,
     input  wire                                   gap_ok,
-    input  wire                                   behind,
+    input  wire [`BW_COMB_ORDER_W-1:0]            order_target,
+    input  wire [`BW_NCTX*`BW_COMB_ORDER_W-1:0]   other_retired,
     output wire                                   issue,
     output wire                                   tile_end,
     output wire                                   group_open,
@@ -122,7 +123,8 @@ module bw_comb_side (
     output wire                                   m_tile_iv_last,
     output wire                                   m_tile_pass,
 
-    output wire [`BW_NCTX-1:0]                    tiles_held,
+    output wire [`BW_NCTX*`BW_COMB_ORDER_W-1:0]   order_mark,
+    output wire [`BW_NCTX*`BW_COMB_ORDER_W-1:0]   retired,
     output wire [`BW_NCTX-1:0]                    busy
 );
 
@@ -289,6 +291,7 @@ module bw_comb_side (
     // Input stage
     wire [1:0]      slot_use_ptr;
     wire [1:0]      slot_ready;
+    wire [10:0]     slot_drained;
     wire            act_re;
     wire [9:0]      act_k;
     wire [`BW_COMB_ROWS*16-1:0] act_data;
@@ -325,6 +328,7 @@ module bw_comb_side (
         .keep_half       (keep_half),
         .slot_ready      (slot_ready),
         .slot_use_ptr    (slot_use_ptr),
+        .slot_drained    (slot_drained),
         .act_re          (act_re),
         .act_slot        (slot_use_ptr[0]),
         .act_k           (act_k),
@@ -396,7 +400,8 @@ module bw_comb_side (
     end
 
     // Array sequencer and tile output
-    wire comp_entry;
+    wire                comp_entry;
+    wire [`BW_NCTX-1:0] tiles_held;
 
     bw_comb_seq u_seq (
         .clk            (clk),
@@ -417,6 +422,7 @@ module bw_comb_side (
         .entry_killed   (iv_drop_reg[comp_entry]),
         .slot_ready     (slot_ready),
         .slot_use_ptr   (slot_use_ptr),
+        .slot_drained   (slot_drained),
         .act_re         (act_re),
         .act_k          (act_k),
         .act_data       (act_data),
@@ -441,7 +447,8 @@ module bw_comb_side (
         .grant_joined   (grant_joined),
         .grant_split    (grant_split),
         .gap_ok         (gap_ok),
-        .behind         (behind),
+        .order_target   (order_target),
+        .other_retired  (other_retired),
         .issue          (issue),
         .tile_end       (tile_end),
         .group_open     (group_open),
@@ -466,7 +473,9 @@ module bw_comb_side (
         .m_tile_bias    (m_tile_bias),
         .m_tile_iv_last (m_tile_iv_last),
         .m_tile_pass    (m_tile_pass),
-        .tiles_held     (tiles_held)
+        .tiles_held     (tiles_held),
+        .order_mark     (order_mark),
+        .retired        (retired)
     );
 
     // Drop a killed entry from the busy report once its half is released, so a kill does not wait for the interval ahead of it

@@ -75,7 +75,15 @@ module bw_comb_checker (
   input logic [1:0]                ent_open0,
   input logic [1:0]                ent_open1,
   input logic [5:0]                ent_ctx0,
-  input logic [5:0]                ent_ctx1
+  input logic [5:0]                ent_ctx1,
+
+  // Activation slot reads of the sequencer and row writes of the input stage
+  input logic [1:0]                act_re,
+  input logic [1:0]                act_slot,
+  input logic [19:0]               act_k,
+  input logic [1:0]                act_we,
+  input logic [1:0]                act_we_slot,
+  input logic [2*`BW_COMB_GROUP_W-1:0] act_we_block
 );
 
   int failures = 0;
@@ -335,6 +343,46 @@ module bw_comb_checker (
         $error("bw_comb: tile beat of vertex %0d, column %0d outside its interval", vertex, column);
       end
 
+      // A row written into the slot that the sequencer reads for its current group never lands on a block
+      // that the group still reads, so an early refill overwrites only columns already taken
+      localparam BLOCKS = 1 << `BW_COMB_GROUP_W;
+
+      logic              slot_seen;
+      logic              slot_read;
+      logic [BLOCKS-1:0] overwritten;
+      logic [`BW_COMB_GROUP_W-1:0] read_block;
+      logic [`BW_COMB_GROUP_W-1:0] write_block;
+      logic              write_here;
+
+      assign read_block  = act_k[10*side + `BW_COMB_ROW_W +: `BW_COMB_GROUP_W];
+      assign write_block = act_we_block[`BW_COMB_GROUP_W*side +: `BW_COMB_GROUP_W];
+      assign write_here  = act_we[side] && act_we_slot[side] == act_slot[side] && slot_seen == act_slot[side] &&
+                           slot_read;
+
+      always_ff @(posedge clk) begin
+        slot_seen <= act_slot[side];
+        if (!rst_n || slot_seen != act_slot[side]) begin
+          slot_read   <= 1'b0;
+          overwritten <= '0;
+        end else begin
+          if (act_re[side]) begin
+            slot_read <= 1'b1;
+          end
+          if (write_here) begin
+            overwritten[write_block] <= 1'b1;
+          end
+        end
+      end
+
+      slot_read_before_refill: assert property (@(posedge clk) disable iff (!rst_n)
+        act_re[side] && slot_seen == act_slot[side] |->
+          !overwritten[read_block] && !(write_here && write_block == read_block))
+      else begin
+        failures++;
+        $error("bw_comb: side %0d read block %0d of slot %0d after a refill wrote it", side, read_block,
+               act_slot[side]);
+      end
+
       // Nothing leaves for a killed context once the kill is seen
       no_killed_tile: assert property (@(posedge clk) disable iff (!rst_n)
         m_tile_valid[side] && ctx_kill[tile_ctx[side]] |-> $past(m_tile_valid[side] && !m_tile_ready[side]))
@@ -489,5 +537,12 @@ bind bw_comb bw_comb_checker u_comb_checker (
   .ent_open0       (ent_open[0]),
   .ent_open1       (ent_open[1]),
   .ent_ctx0        (ent_ctx[0]),
-  .ent_ctx1        (ent_ctx[1])
+  .ent_ctx1        (ent_ctx[1]),
+  .act_re          ({g_side[1].u_side.act_re, g_side[0].u_side.act_re}),
+  .act_slot        ({g_side[1].u_side.slot_use_ptr[0], g_side[0].u_side.slot_use_ptr[0]}),
+  .act_k           ({g_side[1].u_side.act_k, g_side[0].u_side.act_k}),
+  .act_we          ({g_side[1].u_side.u_input.bank_we_reg, g_side[0].u_side.u_input.bank_we_reg}),
+  .act_we_slot     ({g_side[1].u_side.u_input.write_slot_reg, g_side[0].u_side.u_input.write_slot_reg}),
+  .act_we_block    ({g_side[1].u_side.u_input.bank_waddr_reg[0][9:`BW_COMB_ROW_W],
+                     g_side[0].u_side.u_input.bank_waddr_reg[0][9:`BW_COMB_ROW_W]})
 );

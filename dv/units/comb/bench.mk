@@ -83,8 +83,6 @@ comb_bf16_DIR     := dv/units/comb
 comb_bf16_FILES   := $(COMB_FILES)
 comb_bf16_RANDOM  := 35
 comb_bf16_TIMEOUT := 1800
-# Short tiles miss the rate: INT8 66 x 128 and 256 x 64 wait for the input stage to fill the next slot
-comb_bf16_KNOWN_FAIL := test_rate_int8_66 test_rate_int8_80 test_rate_int8_256_64 test_rate_bf16_17
 $(eval $(call long_part,comb_bf16_b,comb_bf16,test_bf16_streamed test_bf16_preload))
 $(eval $(call bench_part,comb_bf16_c,comb_bf16,test_follow_beside_stalled_job test_follow_between_groups))
 
