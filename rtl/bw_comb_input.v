@@ -94,10 +94,12 @@ module bw_comb_input (
 
     // Refill the slot in use one block at a time as the sequencer's last sweep passes the block. A row
     // written there lands at least a bw_pipe answer and the lane latency after its read, so it never
-    // meets a column that is still to be read.
+    // meets a column that is still to be read. The last block waits for the slot to be left, so a group
+    // is never complete in a slot that still holds the group before.
     wire                  slot_free    = (slots_held != 2'd2);
     wire                  slot_opening = (slot_drained != 11'd0);
-    wire                  block_free   = slot_free || ({1'b0, block_reg, {ROW_W{1'b1}}} < slot_drained);
+    wire                  block_free   = slot_free ||
+                                         ((block_reg != last_block) && ({1'b0, block_reg, {ROW_W{1'b1}}} < slot_drained));
 
     wire                  meta_ready;
     wire                  request      = (read_state_reg == READ_ISSUE) && !read_killed && meta_ready && block_free;

@@ -83,7 +83,8 @@ module bw_comb_checker (
   input logic [19:0]               act_k,
   input logic [1:0]                act_we,
   input logic [1:0]                act_we_slot,
-  input logic [2*`BW_COMB_GROUP_W-1:0] act_we_block
+  input logic [2*`BW_COMB_GROUP_W-1:0] act_we_block,
+  input logic [3:0]                slots_held
 );
 
   int failures = 0;
@@ -374,6 +375,14 @@ module bw_comb_checker (
         end
       end
 
+      // The input stage completes a group only in a slot that the sequencer has left
+      two_slots: assert property (@(posedge clk) disable iff (!rst_n)
+        slots_held[2*side +: 2] != 2'd3)
+      else begin
+        failures++;
+        $error("bw_comb: side %0d holds more than two activation slots", side);
+      end
+
       slot_read_before_refill: assert property (@(posedge clk) disable iff (!rst_n)
         act_re[side] && slot_seen == act_slot[side] |->
           !overwritten[read_block] && !(write_here && write_block == read_block))
@@ -544,5 +553,6 @@ bind bw_comb bw_comb_checker u_comb_checker (
   .act_we          ({g_side[1].u_side.u_input.bank_we_reg, g_side[0].u_side.u_input.bank_we_reg}),
   .act_we_slot     ({g_side[1].u_side.u_input.write_slot_reg, g_side[0].u_side.u_input.write_slot_reg}),
   .act_we_block    ({g_side[1].u_side.u_input.bank_waddr_reg[0][9:`BW_COMB_ROW_W],
-                     g_side[0].u_side.u_input.bank_waddr_reg[0][9:`BW_COMB_ROW_W]})
+                     g_side[0].u_side.u_input.bank_waddr_reg[0][9:`BW_COMB_ROW_W]}),
+  .slots_held      ({g_side[1].u_side.u_input.slots_held, g_side[0].u_side.u_input.slots_held})
 );
