@@ -22,10 +22,8 @@ Failing tests and missed targets
      - On sparse work units bw_edge must send rows at least as fast as the ports take them, 2/S rows per cycle for rows of S beats per slot. At a window height of 128 it sends 0.312 rows per cycle against 0.0625. At a height of 2,048 it sends 0.656 against 1.0 (0.612 before the cheaper window openings), because the windowed scan costs one cycle per column run, three cycles per window and a column pass of about 1,027 cycles per work unit. By the bw_edge page, hiding the column pass and opening each window in one cycle would still give only 0.90, so the rate needs the sort by source row.
    * - ``unit_cmd.test_read_reservation``
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 7,842 (8,066 before read-limited contexts were kept to one half with rows). Each unit of the unlimited context is charged about 4,090 cycles against a credit of 1,024, so every turn of it ends after one unit, each unit is an interval of its own and needs a free aggregation-buffer half. With two halves and the bench's engine running each unit for its whole estimate in dispatch order, the gap is one to two units of engine time. The 2,000-cycle limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
-   * - ``comb_bf16.test_rate_int8_66``, ``test_rate_int8_80``, ``test_rate_int8_256_64``, ``test_rate_bf16_17`` (``make bench-comb_bf16``)
-     - Combination must reach 2,048 INT8 or 512 BF16 MACs per cycle, ``max(flen_in, 66)`` or ``max(4 * flen_in, 66)`` cycles per 64-wide tile. Over two intervals of 128 vertices, INT8 66 x 128 takes 4.55 cycles per vertex against a limit of 4.35 (1,858 MACs per cycle), 80 x 128 5.23 against 5.22, 256 x 64 8.43 against 8.22, and BF16 17 x 128 4.59 against 4.47 (474 MACs per cycle). BF16 24 x 128 now passes at 6.12. The sum FIFO of each side holds three tiles, so a short tile no longer waits for the rows of the tile before last. INT8 66 x 128 and 256 x 64 then wait for the input stage, which fills the next group's slot only after the group before has freed it, about 47 cycles of latency past its reads (the unit page gives the arithmetic). The other two lose a few cycles per group for a reason not traced. At the block, one context of 384 vertices with self loops on a fixed 40-cycle memory, timed over output rows 96 to 287 (``make bench-top_comb_rate``), gives 4.36 cycles per vertex for INT8 66 to 128 against 4.12, 5.06 for 80 to 128 against 5.00, 8.80 for 256 to 64 against 8.00 and 4.56 for BF16 17 to 128 against 4.25. BF16 24 to 128 reaches 6.00.
-   * - ``top_comb_rate.test_rate_int8_66_to_128``, ``test_rate_int8_80_to_128``, ``test_rate_int8_256_to_64``, ``test_rate_bf16_17_to_128``
-     - The spacing of a layer's output rows must follow the combination rate of the interface specification (Throughput and latency) within 1%, for one context of 384 vertices with self loops only on a fixed 40-cycle memory. The block gives 4.36 cycles per vertex against 4.12 (INT8 66 to 128), 5.06 against 5.00 (80 to 128), 8.80 against 8.00 (256 to 64) and 4.56 against 4.25 (BF16 17 to 128), with the three-tile sum FIFO of bw_comb. In INT8 66 to 128 and 256 to 64 the input stage refills the next group's activation slot only after the sequencer frees it, about 47 cycles after its last read, and an earlier refill or a third slot is not built. The cycles lost in 80 to 128 and BF16 17 to 128 were not traced. BF16 24 to 128 passes at 6.00.
+   * - ``top_comb_rate.test_rate_bf16_17_to_128`` (``make bench-top_comb_rate``)
+     - The spacing of a layer's output rows must follow the combination rate of the interface specification (Throughput and latency) within 1%, for one context of 384 vertices with self loops only on a fixed 40-cycle memory. BF16 17 to 128 gives 4.56 cycles per vertex against 4.25, 146 cycles between the last rows of two groups against 136. Combination is not the slowest stage of this layer. bw_comb meets the rate in ``comb_bf16.test_rate_bf16_17`` (4.26 cycles per vertex), and the output writes hold the block: a row is 256 bytes, four write beats per vertex or 0.94 beats per cycle at the rate, and every beat leaves on port 0. A probe run by hand on this test (not a make target) saw bw_comb issue a tile every 68 cycles through the middle of the layer, and bw_post offer write data in every cycle while its ``m_wd_ready`` was low for two cycles per burst, 62 of every 500 cycles over 31 bursts of 14.1 beats on average, so the port carried 0.876 beats per cycle (4.57 cycles per vertex). Where behind bw_post the two cycles are lost was not traced. INT8 66 to 128, 80 to 128 and 256 to 64 and BF16 24 to 128 meet the rate.
    * - bw_comb flip-flop budget and clock (``make synth UNIT=bw_comb``)
      - The budget is 400,000 flip-flops. With BF16 on the INT8 array the unit counts 510,225 and, after two timing fixes, 536,413 (719,054 before). The processing elements hold 210,926, the cluster adders and their operand registers 117,248, the two input stages 94,958, the skews and readout 58,950 and the sequencers 29,771 (the unit page gives the table). Moving the input-stage staging and the interval tables behind the RAM wrappers was not done. The unit misses 425 MHz by 275.8 ps, in the product stage and the last stage of the ``bw_agg_float`` adder of the clusters, after two attempts (-277.2 ps on the first run).
    * - Clock of 425 MHz at the slow corner (``make synth``)
@@ -164,7 +162,8 @@ Weaknesses
 * bw_comb keeps an input stage and a tile output per side, so their lanes, dividers, activation banks and sum FIFOs are there twice. Their area has not been measured.
 * A change between joined and split mode waits for 128 cycles without an issue. The mode follows which side has a tile ready, so a side that often waits for its input slot or its stream can make the array change mode often. ``top_aggpath.test_mode_change_cost`` measured 43.7 cycles per vertex for INT8 500 to 128 beside seven short intervals of another context, one per 800 cycles, against 31.25 at the specification's rate, about 340 cycles per short interval (design review, case S5). The interface specification gives no limit, so the figure is only reported.
 * The array mode of bw_comb is decided in the cycle of a tile's first issue: the grant depends on both sides' states, the room of both tile outputs and the order of their intervals, and it enables the activation and weight reads in the same cycle. This path has not been synthesized, and it may need the grant registered one cycle ahead (found by reasoning).
-* A tile starts only with room for 32 rows in its side's tile output. Back-to-back INT8 tiles of ``flen_in`` from 66 to about 100 therefore wait for the previous tile's rows to leave, which costs rate that no test measures.
+* A tile starts only with room for 32 rows in its side's tile output, and a tile of a younger interval keeps its rows there until the other stream has sent every older beat of its context. Short tiles meet the rate only while ``bw_post`` takes about one beat per cycle. The rate tests of ``comb_bf16`` and ``top_comb_rate`` run without backpressure on the tile streams, so no test measures short tiles under backpressure.
+* The refill of an activation slot behind the sequencer's last sweep and the order wait at the tile output have not had an independent design review, and the changed sequencer, input stage and tile output have not been synthesized. The order wait adds an 8-to-1 select of four bits and a 4-bit subtract in front of ``m_tile_valid``, and the refill a compare of the block with ``slot_drained`` in front of ``m_cr_valid``.
 * bw_agg runs sparse work units at 2.41 terms per cycle in ``agg.test_gcn_rate`` and runs of one term at two terms per cycle in ``agg.test_short_runs_rate``, because a beat holds at most two destination runs and bw_pipe takes one partial read and one row write, each of at most two rows, per cycle. Pair beats leave the port-utilization figure at 35.7% (``make bench-top_targets``, the same 9,517 read beats over 13,315 aggregation cycles as before), because the 2,048 sources of the target graph fit one window, so its runs are whole columns of about nine terms.
 * Pair beats have not been synthesized in bw_agg and bw_gather, and two of their paths may not meet 425 MHz (found by reasoning). ``s_feat_ready`` of bw_agg now depends on the partial-row request, which compares both destinations with the writes of every stage and queue slot, and it reaches the output stage of bw_gather in the same cycle. The edge stage of bw_gather picks the second run after the first run's lanes are known. The eight partial rows per core also add 32,768 flip-flops to bw_agg, counted from the declarations.
 * In the hand synthesis of bw_pipe alone (unit port budgets, outside the make targets), the pair steering of the bank write ports grew the unit from 283,710 to 423,632 cells and from 323,197 to 339,361 um2. Thirteen endpoints still fail there, all granule products of accesses accepted from a port (partial read at -265 ps, row write at -161 ps, hidden write). The same products met in the full-size run, whose ports arrive earlier than the unit budget, so they were left as they are. Before the change the ``ctx_kill`` input also reached the bank write data at -215 ps on 4,632 endpoints, which the state-based steering removed.

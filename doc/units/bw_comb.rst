@@ -138,7 +138,11 @@ No add in the lane is wider than 34 bits and no product wider than 16 x 9 bits, 
 
 In a second pass the lanes get ``agg_mult`` 1, ``agg_shift`` 0 and no MEAN, so a hidden INT8 value or a hidden BF16 value (binary32 with the low 16 bits zero) passes unchanged.
 
-The activation buffer holds two groups (slots) of 32 vertices by 1,024 elements in 32 banks of 16 bits (INT8 activations use the low byte). Element ``(v, k)`` of a slot is placed in bank ``(v + k) mod 32`` at address ``k``, so that the write of one row block and the read of one column ``k`` both touch every bank once. The write rotates the row by ``v`` and the read rotates the column back by ``k``. A slot becomes ready when every request of its group has been issued and written. The half is released on ``m_release_*`` once the answer to the interval's last read has arrived and the weights of the interval's first job are resident, except after the first pass of a chained layer.
+The activation buffer holds two groups (slots) of 32 vertices by 1,024 elements in 32 banks of 16 bits (INT8 activations use the low byte). Element ``(v, k)`` of a slot is placed in bank ``(v + k) mod 32`` at address ``k``, so that the write of one row block and the read of one column ``k`` both touch every bank once. The write rotates the row by ``v`` and the read rotates the column back by ``k``. A slot becomes ready when every request of its group has been issued and written.
+
+The two slots are filled in turn, and the slot of group ``g + 2`` is that of group ``g``. The input stage refills it while group ``g`` is still in the array, block by block behind the group's last sweep, which is the last tile of its last pass (the lower half of that tile in split mode). The sequencer reports on ``slot_drained`` how many columns of the slot the last sweep has issued, and block ``b`` of the next group is requested once that count passes ``32b + 31``. A row lands in its banks at least 47 cycles after its request (see `Short tiles`_) and the sweep never returns to a column it has passed, so a write never meets a column that is still to be read. The last block of a group waits until the sequencer has left the slot, so that a group is complete only in a slot that no longer holds the group before, which can be longer than the new one. A slot is refilled only in the last sweep, so the sequencer never waits on a slot it is already reading, and a streamed group keeps its slot through every pass.
+
+The half is released on ``m_release_*`` once the answer to the interval's last read has arrived and the weights of the interval's first job are resident, except after the first pass of a chained layer.
 
 Array
 -----
@@ -159,7 +163,7 @@ For each group, the sequencer streams ``k = 0 .. flen_in - 1`` for each tile of 
    * - the last ``k`` of a tile waits for room in the four-entry tile FIFO
      - each tile's info and bias must be queued when its rows arrive
 
-A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile overlaps the next tile. A tile also starts only when the sum FIFO has room for its 32 rows (see `Split mode`_), and that sets the depth of the FIFO. Take INT8 66 x 128, where a tile's last ``k`` is issued every 66 cycles at the required rate. When tile ``n + 1`` starts, one cycle after the last ``k`` of tile ``n``, the rows of tile ``n`` are not yet read out, and those of tile ``n - 1``, whose last ``k`` was 66 cycles earlier, are read out only from 3 to 34 cycles later (69 + ``v`` cycles after that ``k``). Both tiles therefore hold 64 rows of room at that start. With 64 rows the start had to wait for tile ``n - 1`` to leave, so a tile took about 100 cycles and a group of two tiles about 169 (measured at the top level) against 132. The FIFO holds 96 rows, three tiles, which leaves room for 32 at every start while ``bw_post`` takes one beat per cycle. BF16 tiles of 68 cycles (``flen_in`` 17) are read out 76 cycles after their last ``k`` and need the same depth. ``ceil(vertices / 32) * ceil(flen_out / 64) * max(flen_in, 66)`` cycles, plus four cycles of the sequencer per job and group, is the array time of an INT8 interval. In BF16 a ``k`` is issued every four cycles (see `BF16 clusters`_), so a tile takes ``max(4 * flen_in, 66)`` cycles.
+A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile overlaps the next tile. A tile also starts only when the sum FIFO has room for its 32 rows (see `Split mode`_), and that sets the depth of the FIFO. Take INT8 66 x 128, where a tile's last ``k`` is issued every 66 cycles at the required rate. When tile ``n + 1`` starts, one cycle after the last ``k`` of tile ``n``, the rows of tile ``n`` are not yet read out, and those of tile ``n - 1``, whose last ``k`` was 66 cycles earlier, are read out only from 3 to 34 cycles later (69 + ``v`` cycles after that ``k``). Both tiles therefore hold 64 rows of room at that start. With 64 rows the start had to wait for tile ``n - 1`` to leave, so a tile took about 100 cycles and a group of two tiles about 169 (measured at the top level) against 132. The FIFO holds 96 rows, three tiles, which leaves room for 32 at every start while ``bw_post`` takes one beat per cycle. BF16 tiles of 68 cycles (``flen_in`` 17) are read out 76 cycles after their last ``k`` and need the same depth. ``ceil(vertices / 32) * ceil(flen_out / 64) * max(flen_in, 66)`` cycles, plus three state cycles of the sequencer per job, is the array time of an INT8 interval. In BF16 a ``k`` is issued every four cycles (see `BF16 clusters`_), so a tile takes ``max(4 * flen_in, 66)`` cycles.
 
 .. list-table::
    :header-rows: 1
@@ -169,32 +173,81 @@ A tile therefore takes ``max(flen_in, 66)`` cycles. The readout of one tile over
      - Measured
    * - INT8 500 x 128, 256 vertices, weights loaded (``test_rate_int8``)
      - 31.25 cycles per vertex (2,048 MACs per cycle)
-     - 31.32 cycles per vertex (2,044 MACs per cycle)
+     - 31.26 cycles per vertex (2,047 MACs per cycle)
    * - INT8 128 x 128, 256 vertices (``test_rate_int8_short``)
      - 8 cycles per vertex (2,048 MACs per cycle)
-     - 8.07 cycles per vertex (2,031 MACs per cycle)
+     - 8.01 cycles per vertex (2,046 MACs per cycle)
    * - BF16 128 x 128, 128 vertices (``test_rate_bf16``)
      - 32 cycles per vertex (512 MACs per cycle)
      - 32.01 cycles per vertex (512 MACs per cycle)
    * - INT8 66 x 128, 128 vertices (``test_rate_int8_66``)
      - 4.125 cycles per vertex (2,048 MACs per cycle)
-     - 4.55 cycles per vertex (1,858 MACs per cycle), not met
+     - 4.14 cycles per vertex (2,040 MACs per cycle)
    * - INT8 80 x 128, 128 vertices (``test_rate_int8_80``)
      - 5 cycles per vertex (2,048 MACs per cycle)
-     - 5.23 cycles per vertex (1,956 MACs per cycle), not met
+     - 5.02 cycles per vertex (2,042 MACs per cycle)
    * - INT8 256 x 64, 128 vertices (``test_rate_int8_256_64``)
      - 8 cycles per vertex (2,048 MACs per cycle)
-     - 8.43 cycles per vertex (1,944 MACs per cycle), not met
+     - 8.02 cycles per vertex (2,044 MACs per cycle)
    * - BF16 17 x 128, 128 vertices (``test_rate_bf16_17``)
      - 4.25 cycles per vertex (512 MACs per cycle)
-     - 4.59 cycles per vertex (474 MACs per cycle), not met
+     - 4.26 cycles per vertex (511 MACs per cycle)
    * - BF16 24 x 128, 128 vertices (``test_rate_bf16_24``)
      - 6 cycles per vertex (512 MACs per cycle)
-     - 6.12 cycles per vertex (502 MACs per cycle)
+     - 6.01 cycles per vertex (511 MACs per cycle)
 
-Each figure is the time between the last beats of two intervals of one layer, the second with its weights already loaded, without backpressure. The difference to the peak is the sequencer's four state cycles per group of 32 vertices. The tests fail above the peak plus those cycles and a margin of 0.1 cycles per vertex. The input stage reads one block of 32 elements per cycle, so a 128-element row takes four cycles against eight array cycles per vertex, and a 500-element row takes 16 against 31.25. The input stage therefore keeps up with the array at these shapes.
+Each figure is the time between the last beats of two intervals of one layer, the second with its weights already loaded, without backpressure. The two intervals are placed in different halves, so they run on different sides. When the slot of the next group of a job is ready, the sequencer issues its first ``k`` in the cycle after the last ``k`` of the group before, and a new job costs three state cycles (end, idle and group). The tests fail above the peak plus four cycles per group of 32 vertices and a margin of 0.1 cycles per vertex.
 
-The input stage does not keep up where its reads of a group come close to the group's array time. It fills a slot only after the sequencer has freed it at the end of the group before, so the next group's slot must be filled while the current group runs. A slot is ready when its last answer has passed the 3 cycles of ``bw_pipe``, the 34 cycles of the reciprocal delay and the 9 lane stages, about 47 cycles after its last request. INT8 66 x 128 needs 3 blocks per vertex, 96 request cycles and about 143 cycles in all per group, against 2 x 66 + 4 = 136 cycles of array time, and measures 145.5 cycles per group. INT8 256 x 64 needs 8 blocks per vertex, 256 request cycles and about 303 cycles per group against 260, so its steady state is about 9.5 cycles per vertex (the test's two intervals of four groups measure 8.43, because the first group of the second interval is read during the first interval). Meeting these rates needs the reads of a group to start about 47 cycles before its slot is freed, with the writes landing after the last read of the old group, or a third slot. Neither was built. INT8 80 x 128 (about 143 against 164 cycles) and BF16 17 x 128 (about 79 against 140) are not bound by the input stage, and the few cycles per group that they lose were not traced.
+Short tiles
+~~~~~~~~~~~
+
+The input stage reads one block of 32 elements per cycle, ``ceil(flen_in / 32)`` blocks per vertex and 32 read cycles per block of a group. A row reaches its slot 47 cycles after its read: 3 cycles of ``bw_pipe``, the 34 cycles of the reciprocal delay, the 9 lane stages and the bank write register. Two slots are in flight, one read by the array and one being filled. A row of 128 elements takes 4 read cycles against 8 array cycles per vertex and a row of 500 elements 16 against 31.25, so only short tiles bring the reads of a group close to its array time. The table works the four shortest cases of the bench through, for one group of 32 vertices. The last two columns give when the slot of group ``g + 2`` is ready, counted from the last ``k`` of group ``g``, which must come within the array time of group ``g + 1``. A refill that started only once the slot was freed would need the read cycles and 47 more (143 cycles at 66 x 128, 303 at 256 x 64).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shape
+     - Cycles per tile
+     - Tiles per group
+     - Array cycles per group
+     - Blocks per vertex
+     - Read cycles per group
+     - Read cycles after the last ``k`` of group ``g``
+     - Slot ready after the last ``k`` of group ``g`` (about)
+   * - INT8 66 x 128
+     - 66
+     - 2
+     - 132
+     - 3
+     - 96
+     - 62
+     - 110
+   * - INT8 80 x 128
+     - 80
+     - 2
+     - 160
+     - 3
+     - 96
+     - 48
+     - 95
+   * - INT8 256 x 64
+     - 256
+     - 1
+     - 256
+     - 8
+     - 256
+     - 32
+     - 79
+   * - BF16 17 x 128
+     - 68
+     - 2
+     - 136
+     - 1
+     - 32
+     - 32
+     - 79
+
+In INT8 the last sweep reads one column per cycle, as fast as the input stage requests a block, so blocks 0 to 6 of 256 x 64 are read behind the sweep and only the last block is left when it ends. At 66 x 128 block 1 is free two cycles before the sweep ends and block 2 waits behind it. In BF16 the sweep takes four cycles per column, and a block of 32 columns is free only after 128 cycles.
 
 BF16 clusters
 -------------
@@ -253,7 +306,7 @@ The mode is chosen per tile. A side asks at the start of each tile (before ``k =
 
 A side starts a tile only when its tile output has room for 32 rows (two tile entries for a split tile), so a side whose tile stream is stalled by ``bw_post`` stops at a tile boundary and does not hold the array. The other side then takes the array joined, or stays split and runs on its own pair.
 
-Two intervals of one context never overlap, and they run in arrival order. When an interval enters a side's table, ``bw_comb`` notes which entries of the other side are still unfinished (one bit per entry, four entries in all), and it clears a bit when that entry finishes. A side does not start a tile while a noted entry of the same context is unfinished, and when both sides are ready to run joined, the side whose interval arrived first goes first. The order is therefore kept however many intervals pass through one side while an interval waits on the other, which a count of arrivals of any fixed width would not do. The first tile end of the younger interval also waits until every beat of the older one has left on the other stream, so the beats of one context reach ``bw_post`` in interval order on the two streams.
+Two intervals of one context never overlap, and they run in arrival order. When an interval enters a side's table, ``bw_comb`` notes which entries of the other side are still unfinished (one bit per entry, four entries in all), and it clears a bit when that entry finishes. A side does not start a tile while a noted entry of the same context is unfinished, and when both sides are ready to run joined, the side whose interval arrived first goes first. The order is therefore kept however many intervals pass through one side while an interval waits on the other, which a count of arrivals of any fixed width would not do. The beats of the younger interval also wait in their tile output until every beat of the older one has left on the other stream, so the beats of one context reach ``bw_post`` in interval order on the two streams. The array does not wait for them. Each side counts the tiles of every context that leave its stream, sent or dropped (``retired``, four bits per context). When a tile ends, it keeps the count at which every tile of its context then held by the other side will have left, and its beats are offered only once the other side's count has reached that mark. The tiles held on the other side at that moment are all older, because the younger interval issues nothing while an older interval of its context is unfinished, and the other side's younger tiles wait for this one in the same way, so the count never passes the mark while a tile waits. A tile of a killed context is dropped without waiting, and a tile of the reopened context also waits until the other side has dropped the killed work's tiles, because they count toward its mark.
 
 A planner does not take a second weight half for its side while the other side has a streamed group under way or about to start. A group counts from the cycle in which its side's planner takes up the job of its first pass until its last pass ends, and every group queued on that side counts as well. Counting from the first issue instead would leave a gap of a few cycles after the load of a first pass, in which a planner of the other side that follows that load hits on the half and claims it beside its own stalled job. Such a group can be wider than a half of the output buffer of ``bw_post`` (a BF16 ``flen_out`` above 512), and then it holds the whole buffer until its last beat, so the tiles of the other side wait and their job keeps its half. If that side also held the other half for a preloaded pass, the group's next pass would find no half and no layer would complete. The planner instead waits, without reserving a half, until its side's own jobs have ended, and the side with the open group loads its next pass into the free half. A planner held in this way is not followed by the other side for the same matrix.
 
@@ -267,13 +320,13 @@ While both pairs run, both weight halves are held by queued jobs, so no weights 
      - Measured
    * - INT8 500 x 128, 256 vertices on each side, weights loaded, side 0 split throughout
      - 62.5 cycles per vertex (1,024 MACs per cycle on its pair)
-     - 62.64 cycles per vertex (1,022 MACs per cycle)
+     - 62.52 cycles per vertex (1,024 MACs per cycle)
    * - the same on side 1, which runs joined for its last tiles once side 0 is done
      - 62.5 cycles per vertex or less
-     - 61.24 cycles per vertex (1,045 MACs per cycle)
+     - 61.12 cycles per vertex (1,047 MACs per cycle)
    * - BF16 128 x 128, 128 vertices on each side, weights loaded (bench ``comb_split_b``, ``test_split_rate_bf16``)
      - 64 cycles per vertex (256 MACs per cycle on its pair)
-     - 64.01 cycles per vertex on each side (256 MACs per cycle)
+     - 64.00 cycles per vertex on each side (256 MACs per cycle)
 
 Each figure is the time between the last beats of a side's two intervals, without backpressure. The test fails above the peak plus four cycles per group of 32 vertices and a margin of 0.2 cycles per vertex.
 
@@ -358,7 +411,7 @@ At the reduced sizes ``make pnr UNIT=bw_comb PNR_LAYOUT=0`` synthesizes the unit
 Verification
 ------------
 
-Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, free read beats on ``rd_avail`` that are unlimited unless a test withholds them from a context, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that an issue reaches only pairs set to its format, that a pair changes format only after 128 quiet cycles with no tile in it, and that no context has beats offered on both streams at once. It numbers the intervals on arrival without wrap and checks that a side never issues for an interval while an earlier interval of the same context is unfinished on the other side, and that the two sides are never in a tile of one context at once. It also checks that a side never uses both weight halves while the other side has a streamed group queued or under way.
+Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, free read beats on ``rd_avail`` that are unlimited unless a test withholds them from a context, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that an issue reaches only pairs set to its format, that a pair changes format only after 128 quiet cycles with no tile in it, and that no context has beats offered on both streams at once. It numbers the intervals on arrival without wrap and checks that a side never issues for an interval while an earlier interval of the same context is unfinished on the other side, and that the two sides are never in a tile of one context at once. It also checks that a side never uses both weight halves while the other side has a streamed group queued or under way, that the input stage holds at most two slots, and that the sequencer never reads a block of the activation slot of its current group after the input stage has written a row of a later group into it.
 
 .. list-table::
    :header-rows: 1
