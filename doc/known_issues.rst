@@ -15,7 +15,7 @@ Failing tests and missed targets
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. A trace of the dispatches and half states shows why. Before the victim's first work unit is planned, the wide aggressor opens half 0 with three work units of 32 vertices, each charged 16,384 cycles of combination, and the throttled aggressor opens half 1 with three work units of 64 vertices and 1,024-byte output rows. In each case two units were loaded while no other context was eligible, and the third closed the held interval. Neither half was free again within the 19,869 cycles the test waits, because one interval needs about 49,000 cycles of combination and the other about 49,000 cycles of writes at its rate. Each aggressor holds one half only, so the rule that keeps a write-limited context to one half (design review, case S2) does not change this run, and the test fails the same way with it. By reasoning, one work unit of either aggressor holds a half for longer than the 7,900 cycles the victim can wait, so no dispatch rule that keeps work units whole meets the limit in this test.
    * - ``top_shares.test_shares_read_limited``
-     - With eight contexts weighted 1,1,1,1,2,2,4,4 and read-limited as the driver opens them (rate 8, depth 512), INT8 layers of 16 to 16 with eight in-edges on a fixed 170-cycle memory, each share of the edges fetched must lie within 5% of its weight share in every 40,000-cycle window that starts 4,000 to 12,000 cycles after the doorbells, in steps of 250 cycles. Every one of the 33 windows misses. The worst starts at 9,000 cycles, where a weight-4 context gets 20.1% (target 25%, -19.4%) and the weight-1 contexts 7.3% (+16.1%). In the window from 4,000 cycles the weight-4 contexts get 21.5% (-13.9%) and the weight-1 contexts 6.7% to 7.2% (+7.8% to +14.8%), against -32% and up to +42% before every read-limited turn started with a whole credit (``make bench-top_shares``). A work unit of this layer has a bound of about 136 beats, so a turn takes at most three units from a full bucket while a weight-4 credit covers 4.06, and only a retire within the turn could free the beats of a fourth (bw_cmd page, Shares of read-limited contexts). Waiting for that retire in the turn, or a second turn in the round, would break the wait bound of the specification, so neither is built.
+     - With eight contexts weighted 1,1,1,1,2,2,4,4 and read-limited as the driver opens them (rate 8, depth 512), INT8 layers of 16 to 16 with eight in-edges on a fixed 170-cycle memory, each share of the edges fetched must lie within 5% of its weight share in every 40,000-cycle window that starts 4,000 to 12,000 cycles after the doorbells, in steps of 250 cycles. 19 of the 33 windows miss (``make bench-top_shares``). The worst starts at 10,750 cycles, where the weight-1 contexts get 720 of 12,384 edges each (5.81% against 6.25%, -7.0%). The read bound counts the beats an input row touches, so a turn of a weight-4 context now fits its credit in the bucket, and the shares follow the same short rounds as those of unlimited contexts below.
    * - ``top_shares_b.test_shares_unlimited``
      - The same case with unlimited read buckets. 23 of the 33 windows miss. The worst starts at 10,750 cycles after the doorbells, where three weight-1 contexts get 720 of 12,400 edges each (5.81% against 6.25%, -7.1%). The window from 4,000 cycles reads 4.7%. The block runs about 13 rounds of the scheduler in 40,000 cycles on these layers, because every turn opens an interval that waits for an aggregation-buffer half, so one work unit of 56 edges is about 7% of a weight-1 share, and whether the ends of a window fall on a turn of a weight-1 context decides its error. A margin that does not depend on the window needs at least 20 turns of each weight-1 context in the window (bw_cmd page, Shares over a short window).
    * - ``top_shares_d.test_victim_opened_late``, ``top_shares_e.test_victim_reopened_late``, ``top_shares_f.test_victim_aborted_reopened_late``
