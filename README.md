@@ -86,7 +86,7 @@ Targets are measured with `RD_TB` and `WR_TB` rate 0 (unlimited) unless a row sa
 | Edge stream of bw_edge, dense and sparse work units | four terms per cycle | 3.97 terms per cycle from the first edge to the marker of the dense case (3,537 cycles against 3,555); a sparse work unit of 4,096 terms over 2^20 rows takes 12,366 cycles against 1,126, and rows leave at 0.656 per cycle against the ports' 1.0 at a window height of 2,048 (not met) | `make test`: `unit_edge.test_window_rate`, `test_dense_rate`, `test_sparse_rate`, `test_sparse_port_rate` |
 | Aggregation on resident 128-byte INT8 rows in runs of about nine terms, with backpressure | at least 3.0 terms per cycle | 3.59 in the engine, 3.12 in the gather beats (2.41 on sparse units) | `make test`: `agg.test_gcn_rate`, `unit_gather.test_read_rate` |
 | BF16 aggregation, degree-8 rows of 128 and 256 elements | at least 0.9 chunks per cycle, bit-exact | 0.989 and 0.996 | `make test`: `agg.test_bf16_rate` |
-| Read-limited layer alone, 8 read beats per 16 cycles, against the bound of the bw_cmd page (Completion bound of a read-limited layer), solo time plus the refill of every need and unreserved read at the rate, which holds where dispatch waits only on the bucket | within the bound | 1.08 of the bound (36,937 cycles, 3.05 times solo, not met, listed) on a context reopened on hub pieces at depth 256 (BF16 MAX without self loops, 46 vertices with two hubs of 1,100 in-edges, 100 to 16, `WU_CAP` 16); 0.73 of the bound (1.28 times solo) at depth 512 on rows that all miss (352 vertices, of which 32 take 10 in-edges each, INT8 SUM_COEF with self loops, 500 to 128, every row read once); missed at depths of 64 and 128 beats, where each work unit waits for a half of its own (listed) | `make test-long`: `top_release_d.test_reopened_limited_hub_pieces`, `top_release_f.test_example_context_rows_miss` |
+| Read-limited layer alone, 8 read beats per 16 cycles, against the bound of the bw_cmd page (Completion bound of a read-limited layer), solo time plus the refill of every need and unreserved read at the rate, which holds where dispatch waits only on the bucket | within the bound | 1.08 of the bound (36,937 cycles, 3.05 times solo, not met, listed) on a context reopened on hub pieces at depth 256 (BF16 MAX without self loops, 46 vertices with two hubs of 1,100 in-edges, 100 to 16, `WU_CAP` 16); 0.73 of the bound (22,928 cycles, 1.29 times solo) at depth 512 on rows that all miss (352 vertices, of which 32 take 10 in-edges each, INT8 SUM_COEF with self loops, 500 to 128, every row read once); missed at depths of 64 and 128 beats, where each work unit waits for a half of its own (listed) | `make test-long`: `top_release_d.test_reopened_limited_hub_pieces`, `top_release_f.test_example_context_rows_miss` |
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test; 60 to 176 cycles with rows running ahead; 8 cycles for a context whose rows waited for slots that another context pins | `make test`: `top.test_abort`, `top_rowahead`, `top_stress.test_quiesce_then_reset`, `top_isolation.test_abort_waiting_on_bucket`; `make test-long`: `top_rowahead_b`, `top_rowahead_c`, `top_rowahead_d`, `top_kill_stall.test_kill_behind_full_slots` |
 | Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,047 and 2,046 (31.26 and 8.01 cycles per vertex) joined; 1,024 and 1,047 on each pair in split mode (62.52 and 61.12 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split.test_split_rate` |
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex), each split pair at half | 512 (32.01 cycles per vertex) joined; 256 on each pair in split mode (64.00 cycles per vertex); 4.26 and 6.01 cycles per vertex at 17 to 128 and 24 to 128 in the unit, against 4.47 and 6.22 allowed | `make test`: `comb_bf16.test_rate_bf16`, `test_rate_bf16_17`, `test_rate_bf16_24`, `comb_split_b.test_split_rate_bf16` |
