@@ -283,139 +283,203 @@ module bw_post_buffer (
         end
     end
 
-    // Flush complete groups in bursts, each region from its own cursor
-    localparam FLUSH_IDLE  = 2'd0;
-    localparam FLUSH_ADDR  = 2'd1;
-    localparam FLUSH_DATA  = 2'd2;
+    // Request bursts ahead of their data
+    // The port tracker passes no data beat until its request has arrived, five cycles after the
+    // request leaves bw_post, so requests run up to BURST_AHEAD bursts ahead of the ring reads.
+    // Only bursts of one context are queued at a time, so that a killed context never has a burst
+    // waiting behind the data of another context that the port holds.
+    localparam ISSUE_IDLE  = 1'b0;
+    localparam ISSUE_OFFER = 1'b1;
+    localparam BURST_AHEAD = 3;
+    localparam AHEAD_W     = $clog2(BURST_AHEAD + 1);
+    localparam BURST_W     = GROUP_W + RING_W + 7;
 
-    reg  [1:0]            flush_state_reg;
-    reg                   flush_region_reg;
-    reg                   flush_turn_reg;
-    reg  [1:0]            cursor_live_reg;
-    reg  [`BW_OFF_W-7:0]  cursor_beat_reg  [0:1];
-    reg  [RING_W:0]       cursor_left_reg  [0:1];
-    reg  [RING_W-1:0]     cursor_pos_reg   [0:1];
-    reg  [1:0]            cursor_first_reg;
-    reg  [4:0]            burst_left_reg;
+    reg                   issue_state_reg;
+    reg                   issue_region_reg;
+    reg                   issue_turn_reg;
+    reg  [RECORD_W:0]     issue_ptr_reg   [0:1];
+    reg  [1:0]            issue_live_reg;
+    reg  [`BW_OFF_W-7:0]  issue_beat_reg  [0:1];
+    reg  [RING_W:0]       issue_left_reg  [0:1];
+    reg  [RING_W-1:0]     issue_pos_reg   [0:1];
+    reg  [1:0]            issue_first_reg;
+    reg  [AHEAD_W-1:0]    queued_reg      [0:1];
+    reg  [`BW_CTX_W-1:0]  queue_ctx_reg;
 
     wire [GROUP_W-1:0]    head_slot   [0:1];
     wire [`BW_CTX_W-1:0]  head_ctx    [0:1];
+    wire [GROUP_W-1:0]    issue_slot  [0:1];
     wire [1:0]            head_drop;
-    wire [1:0]            head_ready;
+    wire [1:0]            issue_ready;
+    wire [1:0]            issue_go;
+    wire                  queue_valid;
 
     generate
         for (region = 0; region < 2; region = region + 1) begin : g_region_head
-            wire rec_pending = rec_valid_reg && (rec_slot_reg == head_slot[region]);
-            wire valid       = (head_reg[region] != tail_reg[region]) && !rec_pending;
+            wire head_pending  = rec_valid_reg && (rec_slot_reg == head_slot[region]);
+            wire head_valid    = (head_reg[region] != tail_reg[region]) && !head_pending;
+            wire issue_pending = rec_valid_reg && (rec_slot_reg == issue_slot[region]);
+            wire issue_valid   = (issue_ptr_reg[region] != tail_reg[region]) && !issue_pending;
+            wire offering      = (issue_state_reg == ISSUE_OFFER) && (issue_region_reg == region[0]);
 
-            assign head_slot[region]  = {region[0], head_reg[region][RECORD_W-1:0]};
-            assign head_ctx[region]   = group_ctx_reg[head_slot[region]];
-            assign head_drop[region]  = valid && ctx_kill[head_ctx[region]];
-            assign head_ready[region] = valid && !ctx_kill[head_ctx[region]] &&
-                                        group_complete_reg[head_slot[region]] && !wr_debt[head_ctx[region]];
+            wire [`BW_CTX_W-1:0] issue_ctx = group_ctx_reg[issue_slot[region]];
+
+            assign head_slot[region]   = {region[0], head_reg[region][RECORD_W-1:0]};
+            assign head_ctx[region]    = group_ctx_reg[head_slot[region]];
+            assign issue_slot[region]  = {region[0], issue_ptr_reg[region][RECORD_W-1:0]};
+            // Drop a killed head only once no burst of it is queued or offered
+            assign head_drop[region]   = head_valid && ctx_kill[head_ctx[region]] &&
+                                         (queued_reg[region] == {AHEAD_W{1'b0}}) && !offering;
+            assign issue_ready[region] = issue_valid && !ctx_kill[issue_ctx] &&
+                                         group_complete_reg[issue_slot[region]] && !wr_debt[issue_ctx];
+            assign issue_go[region]    = issue_ready[region] && (!queue_valid || (issue_ctx == queue_ctx_reg));
         end
     endgenerate
 
-    wire                  idle_state  = flush_state_reg == FLUSH_IDLE;
-    wire                  sel         = flush_region_reg;
-    wire [GROUP_W-1:0]    sel_slot    = head_slot[sel];
-    wire [`BW_CTX_W-1:0]  sel_ctx     = head_ctx[sel];
-    wire                  sel_killed  = ctx_kill[sel_ctx];
-    wire [`BW_OFF_W-7:0]  sel_beat    = cursor_beat_reg[sel];
-    wire [RING_W:0]       sel_left    = cursor_left_reg[sel];
-    wire [4:0]            to_boundary = 5'd16 - {1'b0, sel_beat[3:0]};
-    wire [4:0]            burst_beats = (sel_left < {6'd0, to_boundary}) ? sel_left[4:0] : to_boundary;
+    wire                  queue_room;
+    wire                  issue_idle   = issue_state_reg == ISSUE_IDLE;
+    wire                  sel          = issue_region_reg;
+    wire [GROUP_W-1:0]    sel_slot     = issue_slot[sel];
+    wire [`BW_CTX_W-1:0]  sel_ctx      = group_ctx_reg[sel_slot];
+    wire                  sel_killed   = ctx_kill[sel_ctx];
+    wire [`BW_OFF_W-7:0]  sel_beat     = issue_beat_reg[sel];
+    wire [RING_W:0]       sel_left     = issue_left_reg[sel];
+    wire [4:0]            to_boundary  = 5'd16 - {1'b0, sel_beat[3:0]};
+    wire [4:0]            burst_beats  = (sel_left < {6'd0, to_boundary}) ? sel_left[4:0] : to_boundary;
+    wire                  burst_ends   = sel_left == {6'd0, burst_beats};
+    wire                  issue_take   = (issue_state_reg == ISSUE_OFFER) && m_wr_ready;
+    wire                  start_any    = issue_idle && queue_room && (issue_go != 2'b00);
+    wire                  start_region = issue_go[!issue_turn_reg] ? !issue_turn_reg : issue_turn_reg;
+    wire [RING_W-1:0]     sel_pos_next = group_big_reg[sel_slot] ? issue_pos_reg[sel] + {5'd0, burst_beats} :
+                                         {issue_pos_reg[sel][RING_W-1],
+                                          issue_pos_reg[sel][REGION_W-1:0] + {4'd0, burst_beats}};
 
-    wire                  wd_space;
-    wire                  data_read   = (flush_state_reg == FLUSH_DATA) && wd_space;
-    wire                  group_end   = data_read && (sel_left == 11'd1);
-
-    // Drop a killed head first, then take turns between ready regions.
-    // While a burst is held, the other region's killed head is dropped in any cycle without a group
-    // end, so a kill never waits for another context's writes to leave.
-    wire                  drop_other  = !idle_state && head_drop[!sel] && !group_end;
-    wire                  drop_any    = (idle_state && (head_drop != 2'b00)) || drop_other;
-    wire                  drop_region = idle_state ? !head_drop[0] : !sel;
-    wire                  start_any   = idle_state && !drop_any && (head_ready != 2'b00);
-    wire                  start_region = head_ready[!flush_turn_reg] ? !flush_turn_reg : flush_turn_reg;
-
-    assign m_wr_valid  = rst_n && (flush_state_reg == FLUSH_ADDR);
+    assign m_wr_valid  = rst_n && (issue_state_reg == ISSUE_OFFER);
     assign m_wr_ctx    = sel_ctx;
     assign m_wr_offset = {sel_beat, 6'd0};
     assign m_wr_len    = burst_beats[3:0] - 4'd1;
     assign m_wr_tag    = {{(`BW_TAG_W - `BW_CTX_W){1'b0}}, sel_ctx};
 
+    // Take turns between ready regions, one request per turn
+    // A request taken in the cycle of a kill still owes its data beats.
     always @(posedge clk) begin
         if (!rst_n) begin
-            flush_state_reg  <= FLUSH_IDLE;
-            flush_region_reg <= 1'b0;
-            flush_turn_reg   <= 1'b0;
-        end else begin
-            case (flush_state_reg)
-                FLUSH_IDLE: begin
-                    if (start_any) begin
-                        flush_state_reg  <= FLUSH_ADDR;
-                        flush_region_reg <= start_region;
-                        flush_turn_reg   <= start_region;
-                    end
-                end
-                // A request taken in the cycle of a kill still owes its data beats
-                FLUSH_ADDR: begin
-                    if (m_wr_ready) begin
-                        flush_state_reg <= FLUSH_DATA;
-                    end else if (sel_killed) begin
-                        flush_state_reg <= FLUSH_IDLE;
-                    end
-                end
-                // Go on with the same group unless the other region waits for its turn
-                FLUSH_DATA: begin
-                    if (data_read && (burst_left_reg == 5'd1)) begin
-                        if (!group_end && head_ready[sel] && !head_ready[!sel]) begin
-                            flush_state_reg <= FLUSH_ADDR;
-                        end else begin
-                            flush_state_reg <= FLUSH_IDLE;
-                        end
-                    end
-                end
-                default: begin
-                    flush_state_reg <= FLUSH_IDLE;
-                end
-            endcase
+            issue_state_reg  <= ISSUE_IDLE;
+            issue_region_reg <= 1'b0;
+            issue_turn_reg   <= 1'b0;
+        end else if (issue_idle) begin
+            if (start_any) begin
+                issue_state_reg  <= ISSUE_OFFER;
+                issue_region_reg <= start_region;
+                issue_turn_reg   <= start_region;
+            end
+        end else if (m_wr_ready || sel_killed) begin
+            issue_state_reg <= ISSUE_IDLE;
+        end
+        if (issue_take) begin
+            queue_ctx_reg <= sel_ctx;
         end
     end
 
-    // Release ring space and group records
-    wire               retire        = group_end || drop_any;
-    wire               retire_region = group_end ? sel : drop_region;
-    wire [GROUP_W-1:0] retire_slot   = head_slot[retire_region];
+    // Queue taken bursts for the data side
+    wire [GROUP_W-1:0]    queue_slot;
+    wire [RING_W-1:0]     queue_pos;
+    wire [4:0]            queue_beats;
+    wire                  queue_first;
+    wire                  queue_ends;
+    wire                  burst_done;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [AHEAD_W-1:0]    queue_level;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    bw_fifo #(
+        .WIDTH (BURST_W),
+        .DEPTH (BURST_AHEAD)
+    ) u_bursts (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_valid (issue_take),
+        .s_ready (queue_room),
+        .s_data  ({sel_slot, issue_pos_reg[sel], burst_beats, issue_first_reg[sel], burst_ends}),
+        .m_valid (queue_valid),
+        .m_ready (burst_done),
+        .m_data  ({queue_slot, queue_pos, queue_beats, queue_first, queue_ends}),
+        .level   (queue_level)
+    );
+
+    // Read the beats of the oldest queued burst
+    reg  [4:0]            read_count_reg;
+    reg  [RING_W-1:0]     read_pos_reg;
+
+    wire                  wd_space;
+    wire                  read_region = queue_slot[GROUP_W-1];
+    wire                  read_start  = read_count_reg == 5'd0;
+    wire [RING_W-1:0]     read_pos    = read_start ? queue_pos : read_pos_reg;
+    wire                  read_final  = (read_count_reg + 5'd1) == queue_beats;
+    wire                  data_read   = queue_valid && wd_space;
+    wire                  group_end   = data_read && read_final && queue_ends;
+
+    assign burst_done = data_read && read_final;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            cursor_live_reg <= 2'b00;
+            read_count_reg <= 5'd0;
+        end else if (data_read) begin
+            read_count_reg <= read_final ? 5'd0 : read_count_reg + 5'd1;
+        end
+        if (data_read) begin
+            read_pos_reg <= group_big_reg[queue_slot] ? read_pos + 1'b1 :
+                            {read_pos[RING_W-1], read_pos[REGION_W-1:0] + 1'b1};
+        end
+    end
+
+    // Retire a group on its last beat read, or drop a killed head in a cycle without one
+    wire               drop_any      = !group_end && (head_drop != 2'b00);
+    wire               drop_region   = !head_drop[0];
+    wire               retire        = group_end || drop_any;
+    wire               retire_region = group_end ? read_region : drop_region;
+    wire [GROUP_W-1:0] retire_slot   = head_slot[retire_region];
+
+    // Advance the issue cursors
+    // A dropped head is always the group under its region's issue cursor, so both move on together.
+    integer side;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            issue_live_reg <= 2'b00;
+            for (side = 0; side < 2; side = side + 1) begin
+                issue_ptr_reg[side] <= {(RECORD_W+1){1'b0}};
+                queued_reg[side]    <= {AHEAD_W{1'b0}};
+            end
         end else begin
-            if (start_any && !cursor_live_reg[start_region]) begin
-                cursor_live_reg[start_region] <= 1'b1;
+            if (start_any && !issue_live_reg[start_region]) begin
+                issue_live_reg[start_region] <= 1'b1;
             end
-            if (retire) begin
-                cursor_live_reg[retire_region] <= 1'b0;
+            if (issue_take && burst_ends) begin
+                issue_live_reg[sel] <= 1'b0;
+                issue_ptr_reg[sel]  <= issue_ptr_reg[sel] + 1'b1;
+            end
+            if (drop_any) begin
+                issue_live_reg[drop_region] <= 1'b0;
+                issue_ptr_reg[drop_region]  <= issue_ptr_reg[drop_region] + 1'b1;
+            end
+            for (side = 0; side < 2; side = side + 1) begin
+                queued_reg[side] <= queued_reg[side] +
+                                    {{(AHEAD_W-1){1'b0}}, issue_take && (sel == side[0])} -
+                                    {{(AHEAD_W-1){1'b0}}, burst_done && (read_region == side[0])};
             end
         end
-        if (start_any && !cursor_live_reg[start_region]) begin
-            cursor_beat_reg[start_region]  <= group_beat_reg[head_slot[start_region]];
-            cursor_left_reg[start_region]  <= group_span_reg[head_slot[start_region]];
-            cursor_pos_reg[start_region]   <= group_start_reg[head_slot[start_region]];
-            cursor_first_reg[start_region] <= 1'b1;
-        end else if (data_read) begin
-            cursor_beat_reg[sel]  <= sel_beat + 1'b1;
-            cursor_left_reg[sel]  <= sel_left - 1'b1;
-            cursor_pos_reg[sel]   <= group_big_reg[sel_slot] ? cursor_pos_reg[sel] + 1'b1 :
-                                     {cursor_pos_reg[sel][RING_W-1], cursor_pos_reg[sel][REGION_W-1:0] + 1'b1};
-            cursor_first_reg[sel] <= 1'b0;
-        end
-        if ((flush_state_reg == FLUSH_ADDR) && m_wr_ready) begin
-            burst_left_reg <= burst_beats;
-        end else if (data_read) begin
-            burst_left_reg <= burst_left_reg - 1'b1;
+        if (start_any && !issue_live_reg[start_region]) begin
+            issue_beat_reg[start_region]  <= group_beat_reg[issue_slot[start_region]];
+            issue_left_reg[start_region]  <= group_span_reg[issue_slot[start_region]];
+            issue_pos_reg[start_region]   <= group_start_reg[issue_slot[start_region]];
+            issue_first_reg[start_region] <= 1'b1;
+        end else if (issue_take) begin
+            issue_beat_reg[sel]  <= sel_beat + {{(`BW_OFF_W-11){1'b0}}, burst_beats};
+            issue_left_reg[sel]  <= sel_left - {6'd0, burst_beats};
+            issue_pos_reg[sel]   <= sel_pos_next;
+            issue_first_reg[sel] <= 1'b0;
         end
     end
 
@@ -510,7 +574,7 @@ module bw_post_buffer (
             ) u_bank (
                 .clk   (clk),
                 .re    (data_read),
-                .raddr (cursor_pos_reg[sel]),
+                .raddr (read_pos),
                 .rdata (ring_data[8*lane +: 8]),
                 .we    (bank_we_reg[lane]),
                 .waddr (bank_addr_reg[lane]),
@@ -519,10 +583,10 @@ module bw_post_buffer (
         end
     endgenerate
 
-    wire [`BW_STRB_W-1:0] strobe_from = {`BW_STRB_W{1'b1}} << group_off_reg[sel_slot];
-    wire [`BW_STRB_W-1:0] strobe_upto = {`BW_STRB_W{1'b1}} >> (6'd63 - group_end_reg[sel_slot]);
-    wire [`BW_STRB_W-1:0] strobe      = (cursor_first_reg[sel] ? strobe_from : {`BW_STRB_W{1'b1}}) &
-                                        ((sel_left == 11'd1) ? strobe_upto : {`BW_STRB_W{1'b1}});
+    wire [`BW_STRB_W-1:0] strobe_from = {`BW_STRB_W{1'b1}} << group_off_reg[queue_slot];
+    wire [`BW_STRB_W-1:0] strobe_upto = {`BW_STRB_W{1'b1}} >> (6'd63 - group_end_reg[queue_slot]);
+    wire [`BW_STRB_W-1:0] strobe      = ((queue_first && read_start) ? strobe_from : {`BW_STRB_W{1'b1}}) &
+                                        ((queue_ends && read_final) ? strobe_upto : {`BW_STRB_W{1'b1}});
 
     reg                   read_valid_reg;
     reg [`BW_STRB_W-1:0]  read_strobe_reg;
@@ -535,7 +599,7 @@ module bw_post_buffer (
             read_valid_reg <= data_read;
         end
         read_strobe_reg <= strobe;
-        read_last_reg   <= (burst_left_reg == 5'd1);
+        read_last_reg   <= read_final;
     end
 
     wire [$clog2(5)-1:0] wd_level;
@@ -575,25 +639,22 @@ module bw_post_buffer (
         .s_wb1_valid     (s_wb1_valid),
         .s_wb1_ctx       (s_wb1_ctx),
         .s_wb1_err       (s_wb1_err),
-        .layer_flushed   (group_end && group_done_reg[sel_slot]),
-        .layer_ctx       (sel_ctx),
-        .layer_ring      (group_ring_reg[sel_slot]),
+        .layer_flushed   (group_end && group_done_reg[queue_slot]),
+        .layer_ctx       (group_ctx_reg[queue_slot]),
+        .layer_ring      (group_ring_reg[queue_slot]),
         .m_done_valid    (m_done_valid),
         .m_done_ctx      (m_done_ctx),
         .m_done_ring_idx (m_done_ring_idx),
         .quiet           (quiet)
     );
 
-    // Hold a context while a record or a burst of it is held
+    // Hold a context while a record of it is live
     always @* begin
         held = {`BW_NCTX{1'b0}};
         for (index = 0; index < GROUPS; index = index + 1) begin
             if (group_live_reg[index]) begin
                 held[group_ctx_reg[index]] = 1'b1;
             end
-        end
-        if (flush_state_reg != FLUSH_IDLE) begin
-            held[sel_ctx] = 1'b1;
         end
     end
 
