@@ -383,7 +383,7 @@ The move of BF16 onto the INT8 processing elements (2 x 2 clusters with a shared
    * - C4
      - BF16 tiles of ``flen_in`` 17 to about 33 do not reach ``4 * flen_in`` cycles per tile, because a tile starts only with room for 32 rows in the 64-row sum FIFO and the rows of the tile before last leave one beat per cycle (BF16 17 x 128 about 86 to 102 cycles per tile against 68).
      - low
-     - The sum FIFO holds three tiles of rows (96). BF16 17 x 128 and 24 x 128 meet the rate in the unit. At the block 17 to 128 is held by the output writes (see the known issues).
+     - The sum FIFO holds three tiles of rows (96). BF16 17 x 128 and 24 x 128 meet the rate in the unit, and at the block since bw_post requests its write bursts ahead of their data.
      - ``comb_bf16.test_rate_bf16_17``, ``test_rate_bf16_24``, ``top_comb_rate``.
    * - C5
      - The page claimed that the input stage keeps up with the array at every row length. INT8 80 x 64 needs 96 input cycles per group against 84 array cycles, so it runs at 1,707 MACs per cycle, and so does any ``flen_in`` that is not a multiple of 32 with one output tile.

@@ -94,7 +94,7 @@ Unit benches
      - Chained layers in INT8 and BF16: the second pass over the hidden rows with the chained descriptor, weight reuse for both descriptors, a late hidden-row report, and kills while waiting and during the second pass
    * - ``post_unit``
      - ``bw_post``
-     - Packed INT8 and BF16 rows of odd lengths, rows of 1,023 and 1,024 bytes, BF16 specials, kills at every cycle of a burst and during hidden writes, interleaving and debt, reset in traffic, SUM, MEAN and MAX readout in both formats, hidden rows of chained layers, interleaved intervals, a context in write debt, and random layers
+     - Packed INT8 and BF16 rows of odd lengths, rows of 1,023 and 1,024 bytes, BF16 specials, kills at every cycle of a burst and during hidden writes, interleaving and debt, reset in traffic, SUM, MEAN and MAX readout in both formats, hidden rows of chained layers, interleaved intervals, a context in write debt, random layers, and the drain rate of complete groups whose data may follow its request only five cycles later
    * - ``leaf_*``
      - wrappers
      - FIFOs in flops and in RAM, the skid buffer, the single-port and 1R1W RAMs on behavioral arrays and on the macro models, and the clock gate

@@ -115,7 +115,45 @@ The space of a group returns to its region one cycle after the group retires (it
 Writes
 ------
 
-The writer takes one burst at a time from the head group of either region. A head group may start a burst when it is complete, its context is not killed and ``wr_debt`` of its context is low. When both regions have such a head, they take turns burst by burst. Otherwise the next burst of the same group follows at once. Each region keeps its own cursor, so a group is finished in several turns and never waits for the other region. Bursts are at most 16 beats and never cross a 1 KB offset boundary. The first beat of a group has strobes from byte ``off`` on and the last beat up to the group's last byte, so no byte is written twice or outside the rows. A burst request, once offered, is held until it is taken.
+The writer requests bursts ahead of their data. Each region has an issue cursor on its oldest group that is not yet fully requested, and such a group may be requested when it is complete, its context is not killed and ``wr_debt`` of its context is low. When both regions have such a group, they take turns burst by burst. Each region keeps its own cursor, so a group is finished in several turns and never waits for the other region. A request is offered at most every second cycle and, once offered, is held until it is taken. Bursts are at most 16 beats and never cross a 1 KB offset boundary.
+
+A taken request enters a queue of three bursts, which holds bursts of one context at a time. A group of another context is requested only once the queue is empty, so a killed context never has a burst queued behind the data of another context, which the port may hold. The data side reads the beats of the oldest queued burst from the ring, one per cycle while the four-entry queue in front of ``m_wd_*`` has room. The first beat of a group has strobes from byte ``off`` on and the last beat up to the group's last byte, so no byte is written twice or outside the rows. A group retires when its last beat is read. Its issue cursor has passed to the next group when the last burst was requested, so the requests of the next group overlap the reads of the last one.
+
+Requests run ahead because ``bw_rob`` passes no data beat of a burst until the burst's request has reached it, five cycles after the request is taken on ``m_wr_*`` (``bw_mpu`` takes three, ``bw_marb`` and the port tracker one each). A writer that requested each burst only after reading the previous one would leave the port idle for two cycles per burst, and the nine bursts of a group of the first layer in the table below would take 146 cycles (0.88 beats per cycle). BF16 layers with a short ``flen_in`` need the most write bandwidth, because every 64-wide tile adds 64 beats to its group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layer
+     - Combination per group of 32 vertices
+     - Beats per group
+     - Beats per cycle needed
+   * - BF16 17 to 128
+     - 2 tiles of 68 cycles, 136 cycles
+     - 128 in nine bursts when ``x_out`` is off the 1 KB grid
+     - 0.94
+   * - BF16, ``flen_in`` 16 or less
+     - 66 cycles per tile
+     - 64 per tile
+     - 0.97
+
+With requests ahead, the writer loses no cycle between bursts or groups once the groups are complete.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Make target
+     - Result
+   * - Three complete BF16 groups, rows of 256 bytes from an ``x_out`` off the 1 KB grid, each data beat held until five cycles after its request (``test_write_rate``)
+     - ``make bench-post_unit``
+     - 384 beats in 384 cycles, 1.00 beats per cycle
+   * - The same at the reduced sizes, groups of 16 vertices
+     - ``make bench-post_unit_reduced``
+     - 192 beats in 192 cycles
+   * - Output rows of BF16 17 to 128 in the block on a fixed 40-cycle memory (``test_rate_bf16_17_to_128``)
+     - ``make bench-top_comb_rate``
+     - 4.25 cycles per vertex against 4.25, 136 cycles between the last rows of two groups
 
 Each context has a count of bursts without a write response. When the writer has sent the last group of a layer (the last beat of an interval whose info has ``LAYER_LAST``, or the readout row), the context waits for its count to reach zero, and ``m_done_*`` is then pulsed for one cycle with the context and ``RING_IDX``. When several contexts are ready in the same cycle, the lowest is reported first.
 
@@ -152,7 +190,7 @@ A hidden beat takes no buffer space. After the lanes it enters an eight-entry qu
 Kill
 ----
 
-When ``ctx_kill[c]`` is high, a beat of context ``c`` offered on ``s_tile_*`` is accepted also while the queues of its front are full, in the cycle after it is first offered, and it is then dropped without entering them. Beats of ``c`` queued before or during the kill are dead. Each front counts them per context, and because they are the oldest beats of ``c`` in their front, they are recognized and dropped when they reach the lanes, also after ``c`` is reopened. They are not ordered with the other front, and they pass a readout row of another context that waits for space. Beats already in the lanes are not stored or queued. A group record of ``c`` at the head of a region is dropped, complete or not, and its space is freed. This happens also while the writer waits to send a burst of the other region, in every cycle in which that burst does not end a group. A burst whose request has been taken on ``m_wr_*``, also in the cycle of the kill, is finished with all its data beats. A pending readout row of ``c`` is abandoned. A hidden row of ``c`` is withdrawn from ``m_hw_*`` one cycle after the kill and dropped, and no ``m_hdone_valid`` follows for it. The write count of ``c`` is held at zero and its pending completion is cleared. ``idle[c]`` is high when no live beat of ``c`` is in the fronts or the lanes, no group record or hidden row of ``c`` is held, no burst of ``c`` is being sent, its count is zero and no completion is pending.
+When ``ctx_kill[c]`` is high, a beat of context ``c`` offered on ``s_tile_*`` is accepted also while the queues of its front are full, in the cycle after it is first offered, and it is then dropped without entering them. Beats of ``c`` queued before or during the kill are dead. Each front counts them per context, and because they are the oldest beats of ``c`` in their front, they are recognized and dropped when they reach the lanes, also after ``c`` is reopened. They are not ordered with the other front, and they pass a readout row of another context that waits for space. Beats already in the lanes are not stored or queued. A group record of ``c`` at the head of a region is dropped, complete or not, and its space is freed, in any cycle in which no group ends, once no burst of the group is queued or offered. A burst whose request has been taken on ``m_wr_*``, also in the cycle of the kill, is finished with all its data beats, and its group waits for them. A pending readout row of ``c`` is abandoned. A hidden row of ``c`` is withdrawn from ``m_hw_*`` one cycle after the kill and dropped, and no ``m_hdone_valid`` follows for it. The write count of ``c`` is held at zero and its pending completion is cleared. ``idle[c]`` is high when no live beat of ``c`` is in the fronts or the lanes, no group record or hidden row of ``c`` is held, no burst of ``c`` is being sent, its count is zero and no completion is pending.
 
 Sizes
 -----
@@ -182,7 +220,7 @@ At the reduced sizes ``make pnr UNIT=bw_post PNR_LAYOUT=0`` synthesizes the unit
 Verification
 ------------
 
-The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator) drives ``bw_post`` with beats in the order ``bw_comb`` sends them, random valid gaps, random backpressure on both write channels and on ``m_hw_*``, and write responses with random latency on both ports. Expected values come from the rounding and binary32 functions of the reference model (``dv/model/arith.py``) and its readout functions, never from the design. The bench keeps a byte map of memory and fails on a byte written twice, a byte outside the layer's rows, a missing or wrong byte, a strobed byte with unknown data, a burst crossing 1 KB and a completion before the layer's writes are acknowledged. Hidden rows are compared element by element with the expected interval when its ``m_hdone_valid`` arrives. The bound checker ``dv/checkers/bw_post_checker.sv`` checks the handshakes (including ``m_hw_*``), that the live beats of each context leave the two fronts in the order they were queued, outputs in reset, burst shape and ``m_wd_last``, completion only after acknowledgement, the region bounds and that a group leaves the buffer only when whole.
+The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator) drives ``bw_post`` with beats in the order ``bw_comb`` sends them, random valid gaps, random backpressure on both write channels and on ``m_hw_*``, and write responses with random latency on both ports. Expected values come from the rounding and binary32 functions of the reference model (``dv/model/arith.py``) and its readout functions, never from the design. The bench keeps a byte map of memory and fails on a byte written twice, a byte outside the layer's rows, a missing or wrong byte, a strobed byte with unknown data, a burst crossing 1 KB and a completion before the layer's writes are acknowledged. Hidden rows are compared element by element with the expected interval when its ``m_hdone_valid`` arrives. The bound checker ``dv/checkers/bw_post_checker.sv`` checks the handshakes (including ``m_hw_*``), that the live beats of each context leave the two fronts in the order they were queued, outputs in reset, burst shape and ``m_wd_last``, completion only after acknowledgement, the region bounds, that a group leaves the buffer only when whole, that a group ends at the head of its region and that a dropped head has no burst requested.
 
 .. list-table::
    :header-rows: 1
@@ -202,7 +240,7 @@ The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator)
    * - ``test_rows_past_4g``
      - output rows from ``x_out`` 0xFFFFFF80 and a readout row from ``ro_ptr`` 0xFFFFFFF0, both across 4 GB
    * - ``test_kill_timing``
-     - kills on 40 consecutive cycles, some on the cycle a request of the killed context is taken (4 of 40 in the last run)
+     - kills on 40 consecutive cycles (3 of them on the cycle a request of the killed context is taken in the last run, none at the reduced sizes), then four kills on a request of the killed context that is held until the kill
    * - ``test_random``
      - ten INT8 layers of random ``flen_out``, interval size, output offset, activation and readout
    * - ``test_bf16_rows``
@@ -220,7 +258,7 @@ The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator)
    * - ``test_idle_slot_reuse``
      - a group slot reused by another context: every context without work stays idle in every cycle
    * - ``test_kill_behind_held_burst``
-     - a context killed with a finished group while the writer waits on another context's request (``m_wr_ready`` low) or data (``m_wd_ready`` low): idle within 1,500 cycles during the hold, no burst or completion of it
+     - a context killed with a finished group while the writer waits on another context's request (``m_wr_ready`` low) or data (``m_wd_ready`` low): idle within 1,500 cycles during the hold, no burst or completion of it, which at the reduced sizes needs the rule that the burst queue holds one context
    * - ``test_kill_behind_readout``
      - a context killed with beats in a front while a readout row of another context waits for space: its beats are dropped and it is idle within 1,500 cycles, and after it reopens none of them is placed
    * - ``test_kill_behind_stalled_group``
@@ -229,6 +267,10 @@ The unit bench ``dv/units/post`` (bench ``post_unit``, also run under Verilator)
      - intervals of two vertices of one context in turn on both halves, queued with the writes held so that a front holds two of them: order between the fronts, and every row and the readout row written when the completion leaves
    * - ``test_kill_on_done``
      - a kill in the cycle a completion of the context leaves, whose pick saw no kill
+   * - ``test_kill_with_queued_bursts``
+     - a context killed while three of its requests wait for data held by ``m_wd_ready``: their beats are sent, no request follows the kill, the context is idle within 1,500 cycles, and both regions then serve two new layers exactly
+   * - ``test_write_rate``
+     - three complete BF16 groups drained with every data beat held until five cycles after its request, at no less than 64 / 66 beats per cycle
 
 The bench ``post_unit_reduced`` runs the same tests on the reduced sizes (``BW_SIZE_REDUCED``, groups of 16 vertices given by ``+rows=16``).
 
@@ -244,5 +286,6 @@ Limits and weaknesses
 * A burst is offered only while its context is out of debt, but ``bw_marb`` may still hold an offered burst when a completion record of the same context pushes the bucket below its floor. The writer then waits for the bucket to refill.
 * The readout rows keep the fold order only when the beats of one context arrive in ascending vertex order. The order rule between the fronts keeps it, as long as ``bw_comb`` never offers two intervals of one context at once.
 * A readout row costs about ``60 + flen_out / 16`` cycles at the end of its layer, during which no beat of any context is taken. Each BF16 readout beat takes about 11 cycles per 32 elements.
-* The write lane loses one cycle per burst, and two when the writer turns to the other region.
+* A request is offered at most every second cycle, so bursts of one beat (groups of 64 bytes or less) drain at half a beat per cycle. Bursts shorter than five beats were not measured against the five-cycle request latency of the block.
+* Requests run ahead within one context only. When the regions of two contexts take turns, every burst waits for the queue to empty, and the port loses about two cycles per burst as it would without requests ahead. This case was not measured.
 * In ``make synth`` the unit misses 425 MHz by 170.0 ps on 344 endpoints. The MEAN readout scaling (the ``g_mean`` products and their 65-bit sum) misses by up to 170.0 ps, the BF16 bias adder of the lanes behind the front pick by 85.1 ps, the INT8 lanes' sum of partial products by 54.8 ps and the intake's vertex partial products by 50.9 ps. The intake path into ``p1_bytes_reg`` and the ring space count pass.

@@ -44,7 +44,15 @@ module bw_post_checker (
   input logic        big,
   input logic        start_head,
   input logic        head_complete,
-  input logic        head_live
+  input logic        head_live,
+
+  // Burst queue against the region heads
+  input logic        group_end,
+  input logic [3:0]  end_slot,
+  input logic [3:0]  end_head,
+  input logic        drop,
+  input logic [3:0]  drop_issue,
+  input logic [3:0]  drop_head
 );
 
   int failures = 0;
@@ -168,6 +176,22 @@ module bw_post_checker (
     $error("bw_post: group flushed before its last beat was stored");
   end
 
+  // The last beat of a group is read from the head of its region, and a dropped head is the group
+  // under its region's issue cursor, so no burst of it was requested
+  end_at_head: assert property (@(posedge clk) disable iff (!rst_n)
+    group_end |-> end_slot == end_head)
+  else begin
+    failures++;
+    $error("bw_post: group in slot %0d ended while slot %0d heads its region", end_slot, end_head);
+  end
+
+  drop_at_issue: assert property (@(posedge clk) disable iff (!rst_n)
+    drop |-> drop_issue == drop_head)
+  else begin
+    failures++;
+    $error("bw_post: head %0d dropped with the issue cursor at %0d", drop_head, drop_issue);
+  end
+
   // Live beats of one context leave the two fronts in the order they were queued from the two
   // streams. A beat queued before or during a kill of its context is dead and may leave in any
   // order. Each entry is its stream, plus 2 once dead.
@@ -263,6 +287,12 @@ bind bw_post bw_post_checker u_post_checker (
   .region1_used   (u_buffer.used_reg[1]),
   .big            (u_buffer.big_reg),
   .start_head     (u_buffer.start_any),
-  .head_complete  (u_buffer.group_complete_reg[u_buffer.head_slot[u_buffer.start_region]]),
-  .head_live      (u_buffer.group_live_reg[u_buffer.head_slot[u_buffer.start_region]])
+  .head_complete  (u_buffer.group_complete_reg[u_buffer.issue_slot[u_buffer.start_region]]),
+  .head_live      (u_buffer.group_live_reg[u_buffer.issue_slot[u_buffer.start_region]]),
+  .group_end      (u_buffer.group_end),
+  .end_slot       (u_buffer.queue_slot),
+  .end_head       (u_buffer.head_slot[u_buffer.read_region]),
+  .drop           (u_buffer.drop_any),
+  .drop_issue     (u_buffer.issue_ptr_reg[u_buffer.drop_region]),
+  .drop_head      (u_buffer.head_reg[u_buffer.drop_region])
 );

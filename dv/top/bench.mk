@@ -170,8 +170,6 @@ top_comb_rate_MODULE  := test_comb_rate
 top_comb_rate_DIR     := dv/top
 top_comb_rate_FILES   := $(TOP_FILES)
 top_comb_rate_TIMEOUT := 900
-# BF16 17 to 128 is held by the output writes, not by combination
-top_comb_rate_KNOWN_FAIL := test_rate_bf16_17_to_128
 
 # Offsets past 4 GB of a window, an abort swept across a completion record, small read buckets
 # and QUANTUM 0, and the ring head after a kill until the reopen

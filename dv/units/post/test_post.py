@@ -180,7 +180,8 @@ class Layer:
 
 
 class PostBench:
-    def __init__(self, dut, seed, tile_valid=0.8, wr_ready=0.7, wd_ready=0.7, hw_ready=0.7, interleave=False):
+    def __init__(self, dut, seed, tile_valid=0.8, wr_ready=0.7, wd_ready=0.7, hw_ready=0.7, interleave=False,
+                 data_after=None):
         self.dut = dut
         use_sizes(dut)
         self.rng = random.Random(seed)
@@ -189,6 +190,9 @@ class PostBench:
         self.wd_ready = wd_ready
         self.hw_ready = hw_ready
         self.interleave = interleave
+        # Cycles after its request that a burst's data may be taken, or None for random ready
+        self.data_after = data_after
+        self.beat_cycles = []
         self.layers = deque()
         self.cycle = 0
         self.memory = {}
@@ -297,7 +301,10 @@ class PostBench:
         for name, value in words.items():
             getattr(dut, f"s_tile_{name}").value = value
         dut.m_wr_ready.value = int(rng.random() < self.wr_ready)
-        dut.m_wd_ready.value = int(rng.random() < self.wd_ready)
+        if self.data_after is None:
+            dut.m_wd_ready.value = int(rng.random() < self.wd_ready)
+        else:
+            dut.m_wd_ready.value = int(bool(self.bursts) and self.bursts[0][4] + self.data_after <= self.cycle)
         dut.m_hw_ready.value = int(rng.random() < self.hw_ready)
         dut.wr_debt.value = self.debt
         due = [ack for ack in self.acks if ack[0] <= self.cycle][:2]
@@ -356,7 +363,7 @@ class PostBench:
                 self.errors.append(f"burst at {offset:#x} not beat aligned")
             if offset // 1024 != (offset + 64 * beats - 1) // 1024:
                 self.errors.append(f"burst at {offset:#x} of {beats} beats crosses 1 KB")
-            self.bursts.append([ctx, offset, beats, 0])
+            self.bursts.append([ctx, offset, beats, 0, self.cycle])
             self.requests.append((self.cycle, ctx))
             self.bursts_seen += 1
         if int(dut.m_wd_valid.value) and int(dut.m_wd_ready.value):
@@ -364,7 +371,8 @@ class PostBench:
                 self.errors.append("write data without a burst")
                 return
             burst = self.bursts[0]
-            ctx, offset, beats, sent = burst
+            ctx, offset, beats, sent = burst[:4]
+            self.beat_cycles.append(self.cycle)
             # Bytes outside the strobes may be unknown, so decode the strobed ones only
             bits = str(dut.m_wd_data.value)
             strobe = int(dut.m_wd_strb.value)
@@ -454,8 +462,8 @@ class PostBench:
         for name in ("beat_valid", "alloc_block", "ro_armed_reg", "hw_room", "fold_stall", "beat_half", "beat_ctx",
                      "beat_span", "em_state_reg"):
             self.dut._log.info("%s = %s", name, getattr(dut, name).value)
-        for name in ("big_reg", "open_reg", "region_empty", "beat_region", "beat_has_region", "flush_state_reg",
-                     "head_ready", "head_drop"):
+        for name in ("big_reg", "open_reg", "region_empty", "beat_region", "beat_has_region", "issue_state_reg",
+                     "issue_ready", "head_drop", "queue_level"):
             self.dut._log.info("%s = %s", name, getattr(buffer, name).value)
         for region in (0, 1):
             self.dut._log.info("region %d: head %s tail %s used %s owner %s", region, buffer.head_reg[region].value,
@@ -649,41 +657,63 @@ async def test_rows_past_4g(dut):
     ])
 
 
+async def kill_trial(dut, bench, trial, wait, directed):
+    """Kill ctx 1 beside ctx 2 after wait cycles, or at the first held request of ctx 1 when directed.
+
+    Returns how many requests of ctx 1 were taken in the cycle the kill reached the design.
+    """
+    bench.reset(3)
+    for _ in range(3):
+        await bench.step()
+    bench.kill = 0
+    victim = Layer(bench.rng, ctx=1, flen_out=128, vertices=64, iv_size=64, x_out=0x10000, ring_idx=1)
+    other = Layer(bench.rng, ctx=2, flen_out=200, vertices=40, iv_size=40, x_out=0x20000, ring_idx=2)
+    bench.layers.extend([victim, other])
+    for _ in range(wait):
+        await bench.step()
+    # A request left untaken in this cycle is held into the next, where the kill meets it
+    start = bench.cycle
+    while directed and not (int(dut.m_wr_valid.value) and int(dut.m_wr_ctx.value) == 1 and
+                            not int(dut.m_wr_ready.value)):
+        await bench.step()
+        assert bench.cycle - start < 20000, f"trial {trial}: no request of ctx 1 held"
+    if directed:
+        bench.wr_ready = 1.0
+    kill_cycle = bench.cycle
+    bench.kill = 1 << 1
+    await bench.step()
+    bench.wr_ready = 0.5
+    start = bench.cycle
+    while not bench.dones:
+        await bench.step()
+        assert bench.cycle - start < 20000, f"trial {trial}: ctx 2 did not complete after the kill"
+        assert not bench.errors, f"trial {trial}: " + "\n".join(bench.errors[:10])
+    taken = [cycle for cycle, ctx in bench.requests if ctx == 1 and cycle == kill_cycle + 1]
+    for _ in range(40):
+        await bench.step()
+    bench.check_memory(other)
+    assert not bench.errors, f"trial {trial}: " + "\n".join(bench.errors[:10])
+    assert [ctx for _, ctx, _ in bench.dones] == [2], f"trial {trial}: completions {bench.dones}"
+    return len(taken)
+
+
 @cocotb.test()
 async def test_kill_timing(dut):
-    """Kills on 40 cycles, some on the cycle a burst request is taken, keep data beats matched to their requests"""
+    """Kills on 40 cycles, and four on a taken request, keep data beats matched to their requests"""
     bench = PostBench(dut, 6, wr_ready=0.5, wd_ready=0.9)
     await bench.start()
-    hits = 0
     # Groups of 16 vertices make half as many bursts per group, so the reduced sizes spread the kills
-    # over every second cycle to meet as many requests
+    # over every second cycle
     spacing = 64 // TILE
+    swept = 0
     for trial in range(40):
-        bench.reset(3)
-        for _ in range(3):
-            await bench.step()
-        bench.kill = 0
-        victim = Layer(bench.rng, ctx=1, flen_out=128, vertices=64, iv_size=64, x_out=0x10000, ring_idx=1)
-        other = Layer(bench.rng, ctx=2, flen_out=200, vertices=40, iv_size=40, x_out=0x20000, ring_idx=2)
-        bench.layers.extend([victim, other])
-        for _ in range(70 + spacing * trial):
-            await bench.step()
-        kill_cycle = bench.cycle
-        bench.kill = 1 << 1
-        start = bench.cycle
-        while not bench.dones:
-            await bench.step()
-            assert bench.cycle - start < 20000, f"trial {trial}: ctx 2 did not complete after the kill"
-            assert not bench.errors, f"trial {trial}: " + "\n".join(bench.errors[:10])
-        taken = [cycle for cycle, ctx in bench.requests if ctx == 1 and cycle == kill_cycle + 1]
-        hits += len(taken)
-        for _ in range(40):
-            await bench.step()
-        bench.check_memory(other)
-        assert not bench.errors, f"trial {trial}: " + "\n".join(bench.errors[:10])
-        assert [ctx for _, ctx, _ in bench.dones] == [2], f"trial {trial}: completions {bench.dones}"
-    dut._log.info("%d of 40 kills landed on a taken request of the killed context", hits)
-    assert hits > 0, "no kill landed on a request handshake; the case was not exercised"
+        swept += await kill_trial(dut, bench, trial, 70 + spacing * trial, directed=False)
+    dut._log.info("%d of 40 swept kills landed on a taken request of the killed context", swept)
+    directed = 0
+    for trial in range(40, 44):
+        directed += await kill_trial(dut, bench, trial, 70, directed=True)
+    dut._log.info("%d of 4 directed kills landed on a taken request of the killed context", directed)
+    assert directed == 4, "a directed kill missed the request handshake; the case was not exercised"
     assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
 
 
@@ -766,6 +796,50 @@ async def test_interleaved(dut):
         dict(ctx=4, flen_out=65, vertices=50, iv_size=25, x_out=0x40000, ring_idx=6, half=1, fmt=regs.FMT_BF16,
              hidden=100, readout=regs.RO_MEAN, ro_first=0, ro_last=49, ro_ptr=0x4F000),
     ], limit=200000, interleave=True)
+
+
+# Cycles from a burst's request to its first data beat at the port tracker in the block (bw_mpu, bw_marb
+# and bw_rob pass data only behind a request that has reached the tracker), as seen at the top level
+DATA_AFTER_REQUEST = 5
+
+# Write beats per cycle of BF16 output at the combination floor: a 64-wide tile of 32 rows, 64 beats,
+# every 66 cycles
+WRITE_RATE = 64 / 66
+
+
+@cocotb.test()
+async def test_write_rate(dut):
+    """Complete groups drain at the BF16 output rate when data may follow its request only 5 cycles later"""
+    bench = PostBench(dut, 28, tile_valid=1.0, wr_ready=0.0, data_after=DATA_AFTER_REQUEST)
+    await bench.start()
+    # Rows of 256 bytes from an offset off the 1 KB grid, so every group of 32 rows takes nine bursts
+    layer = Layer(bench.rng, ctx=1, flen_out=128, vertices=3 * ROWS, iv_size=3 * ROWS, x_out=0x10080, ring_idx=1,
+                  fmt=regs.FMT_BF16)
+    bench.layers.append(layer)
+    dut._log.info("storing %d BF16 rows of 128 values with the requests held", layer.vertices)
+    while layer.beats:
+        await bench.step()
+        assert bench.cycle < 20000, "watchdog: tile beats not taken"
+    for _ in range(20):
+        await bench.step()
+
+    # Release the requests and time the data beats
+    bench.wr_ready = 1.0
+    release = bench.cycle
+    while not bench.dones:
+        await bench.step()
+        assert bench.cycle - release < 20000, "watchdog: layer did not complete"
+    for _ in range(20):
+        await bench.step()
+    bench.check_memory(layer)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
+    beats = bench.beat_cycles
+    span = beats[-1] - beats[0] + 1
+    rate = len(beats) / span
+    dut._log.info("%d bursts, %d beats over %d cycles from the first beat: %.3f beats per cycle, need %.3f",
+                  bench.bursts_seen, len(beats), span, rate, WRITE_RATE)
+    assert rate >= WRITE_RATE, f"{rate:.3f} write beats per cycle, BF16 output needs {WRITE_RATE:.3f}"
 
 
 async def fresh(bench, **options):
@@ -940,18 +1014,20 @@ async def kill_while_held(dut, bench, hold_data):
     victim = Layer(bench.rng, ctx=2, flen_out=64, vertices=ROWS, iv_size=ROWS, x_out=0x20000, ring_idx=2, half=1)
     bench.layers.append(held)
     buffer = dut.u_buffer
-    while held.beats or int(buffer.flush_state_reg.value) == 0:
+    while held.beats or (int(buffer.issue_state_reg.value) == 0 and int(buffer.queue_level.value) == 0):
         await bench.step()
         assert bench.cycle < 20000, "watchdog: first group of ctx 1 not started"
     bench.layers.append(victim)
-    while victim.beats or int(buffer.head_ready.value) & 0x2 == 0:
+    while victim.beats or int(buffer.issue_ready.value) & 0x2 == 0:
         await bench.step()
         assert bench.cycle < 20000, "watchdog: group of ctx 2 not finished"
-    region = int(buffer.flush_region_reg.value)
-    assert region == 0 and int(buffer.m_wr_ctx.value) == 1, "writer not held on ctx 1's group in region 0"
+    # The writer holds ctx 1 either as an offered request or as bursts queued for their data
+    region = int(buffer.issue_region_reg.value)
+    writer_ctx = int(buffer.m_wr_ctx.value) if int(buffer.issue_state_reg.value) else int(buffer.queue_ctx_reg.value)
+    assert region == 0 and writer_ctx == 1, "writer not held on ctx 1's group in region 0"
     kill_cycle = bench.cycle
-    dut._log.info("killing ctx 2 at cycle %d with the writer held in state %s", kill_cycle,
-                  buffer.flush_state_reg.value)
+    dut._log.info("killing ctx 2 at cycle %d with the writer held in state %s and %s bursts queued", kill_cycle,
+                  buffer.issue_state_reg.value, buffer.queue_level.value)
     bench.kill = 1 << 2
     idle_cycle = None
     while bench.cycle < kill_cycle + 2000:
@@ -981,6 +1057,58 @@ async def test_kill_behind_held_burst(dut):
     await bench.start()
     await kill_while_held(dut, bench, hold_data=False)
     await kill_while_held(dut, bench, hold_data=True)
+    assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_kill_with_queued_bursts(dut):
+    """A context killed with requests taken ahead of their data sends those beats, and the region stays sound"""
+    bench = PostBench(dut, 29, wr_ready=1.0, wd_ready=0.0)
+    await bench.start()
+    buffer = dut.u_buffer
+    victim = Layer(bench.rng, ctx=1, flen_out=64, vertices=4 * ROWS, iv_size=4 * ROWS, x_out=0x10000, ring_idx=1,
+                   half=0)
+    bench.layers.append(victim)
+    while int(buffer.queue_level.value) < 3:
+        await bench.step()
+        assert bench.cycle < 20000, "watchdog: requests not queued ahead of the held data"
+    queued = len(bench.bursts)
+    kill_cycle = bench.cycle
+    dut._log.info("killing ctx 1 at cycle %d with %d requests taken and no data sent", kill_cycle, queued)
+    bench.kill = 1 << 1
+    for _ in range(10):
+        await bench.step()
+    bench.wd_ready = 0.7
+    while victim.beats or bench.bursts or not (int(dut.idle.value) >> 1) & 1:
+        await bench.step()
+        assert bench.cycle - kill_cycle <= 1500, \
+            f"ctx 1 not idle or {len(bench.bursts)} bursts owing data 1,500 cycles after its kill"
+    dut._log.info("ctx 1 idle and its %d requests sent %d cycles after the kill", queued, bench.cycle - kill_cycle)
+    late = [cycle for cycle, ctx in bench.requests if ctx == 1 and cycle > kill_cycle]
+    assert not late, f"requests of ctx 1 taken after its kill at cycles {late[:4]}"
+    # The kill ends only once the port trackers have the responses of the context's writes
+    while any(ack[1] == 1 for ack in bench.acks):
+        await bench.step()
+    bench.layers.remove(victim)
+    bench.kill = 0
+
+    # Reuse both regions after the kill
+    after = [Layer(bench.rng, ctx=3, flen_out=100, vertices=3 * ROWS, iv_size=3 * ROWS, x_out=0x30000, ring_idx=3,
+                   half=0),
+             Layer(bench.rng, ctx=2, flen_out=130, vertices=2 * ROWS, iv_size=2 * ROWS, x_out=0x20040, ring_idx=2,
+                   half=1, fmt=regs.FMT_BF16)]
+    bench.layers.extend(after)
+    bench.interleave = True
+    while len(bench.dones) < 2:
+        await bench.step()
+        assert bench.cycle - kill_cycle < 40000, f"watchdog: {len(bench.dones)} of 2 layers done after the kill"
+    for _ in range(50):
+        await bench.step()
+    for layer in after:
+        bench.check_memory(layer)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert sorted(ctx for _, ctx, _ in bench.dones) == [2, 3], f"completions {bench.dones}"
+    assert int(dut.idle.value) == 0xFF, "post not idle after the layers"
     assert int(dut.u_post_checker.failures.value) == 0, "checker assertions failed"
 
 
