@@ -1,6 +1,7 @@
 # Combination rate seen at the output rows
 
 import cocotb
+from cocotb.triggers import RisingEdge
 import numpy as np
 
 from model import regs
@@ -48,6 +49,16 @@ def row_times(env, trace, context, desc):
     return times
 
 
+async def tile_beats(env, times):
+    """Note the cycle of every beat that the combination engine hands to bw_post."""
+    comb = env.dut.u_comb
+    while True:
+        await RisingEdge(env.dut.clk)
+        taken = comb.m_tile_valid.value & comb.m_tile_ready.value
+        if taken.is_resolvable:
+            times.extend([env.cycle] * bin(int(taken)).count("1"))
+
+
 async def measure_rate(dut, seed, make_layer):
     """Run one layer of self loops alone and check its output spacing over the middle half."""
     env = Env(dut, seed=seed)
@@ -59,12 +70,15 @@ async def measure_rate(dut, seed, make_layer):
     desc = make_layer(env, context, (colptr, rowidx))
     await env.open(context)
     trace = RequestTrace(env)
+    beats = []
+    watcher = cocotb.start_soon(tile_beats(env, beats))
     env.log.info("posting %s %d to %d over %d vertices with self loops only",
                  "BF16" if desc.fmt == regs.FMT_BF16 else "INT8", desc.flen_in, desc.flen_out,
                  desc.nv)
     await env.post(context, [desc])
     await env.wait_done(context, 40_000)
     await env.check_context(context)
+    watcher.cancel()
     env.finish()
 
     # Time the rows of the middle half
@@ -77,6 +91,14 @@ async def measure_rate(dut, seed, make_layer):
     env.log.info("cycles between the last rows of 32-row groups: %s", np.diff(group_ends).tolist())
     env.log.info("output rows %d..%d: %.2f cycles per vertex, bound %.2f", low, high - 1, rate,
                  bound)
+
+    # Time the same groups at the tile stream, to tell the engine from the output writes
+    group_beats = 32 * -(-desc.flen_out // TILE_WIDTH)
+    beat_ends = beats[group_beats - 1::group_beats]
+    assert len(beat_ends) == RATE_VERTICES // 32, f"{len(beats)} tile beats seen"
+    engine = (beat_ends[high // 32 - 1] - beat_ends[low // 32 - 1]) / (high - low)
+    env.log.info("tile beats of the same rows: %.2f cycles per vertex, groups %s", engine,
+                 np.diff(beat_ends).tolist())
     assert rate <= bound * (1 + RATE_SLACK), (
         f"{rate:.2f} cycles per vertex, the specified rate gives {bound:.2f}")
 
@@ -114,3 +136,59 @@ async def test_rate_bf16_24_to_128(dut):
     """BF16 24 to 128 at the specified rate."""
     await measure_rate(dut, 505, lambda env, context, graph: bf16_layer(
         env, context, RATE_VERTICES, 24, 128, 505, graph=graph))
+
+
+@cocotb.test(timeout_time=cycles_ns(60_000), timeout_unit="ns")
+async def test_rate_int8_64_to_64(dut):
+    """INT8 64 to 64, one 66-cycle tile per group of two-block rows."""
+    await measure_rate(dut, 513, lambda env, context, graph: gcn_int8(
+        env, context, RATE_VERTICES, 64, 64, 513, graph=graph))
+
+
+@cocotb.test(timeout_time=cycles_ns(60_000), timeout_unit="ns")
+async def test_rate_int8_66_to_64(dut):
+    """INT8 66 to 64, one tile per group at the 66-cycle floor."""
+    await measure_rate(dut, 506, lambda env, context, graph: gcn_int8(
+        env, context, RATE_VERTICES, 66, 64, 506, graph=graph))
+
+
+@cocotb.test(timeout_time=cycles_ns(60_000), timeout_unit="ns")
+async def test_rate_int8_130_to_64(dut):
+    """INT8 130 to 64, one tile per group of rows with a partial fifth block."""
+    await measure_rate(dut, 507, lambda env, context, graph: gcn_int8(
+        env, context, RATE_VERTICES, 130, 64, 507, graph=graph))
+
+
+@cocotb.test(timeout_time=cycles_ns(60_000), timeout_unit="ns")
+async def test_rate_int8_200_to_64(dut):
+    """INT8 200 to 64 at the specified rate."""
+    await measure_rate(dut, 508, lambda env, context, graph: gcn_int8(
+        env, context, RATE_VERTICES, 200, 64, 508, graph=graph))
+
+
+@cocotb.test(timeout_time=cycles_ns(60_000), timeout_unit="ns")
+async def test_rate_int8_300_to_64(dut):
+    """INT8 300 to 64, ten blocks per row against 300 array cycles per group."""
+    await measure_rate(dut, 509, lambda env, context, graph: gcn_int8(
+        env, context, RATE_VERTICES, 300, 64, 509, graph=graph))
+
+
+@cocotb.test(timeout_time=cycles_ns(60_000), timeout_unit="ns")
+async def test_rate_int8_67_to_128(dut):
+    """INT8 67 to 128, one element past the floor and a third block per row."""
+    await measure_rate(dut, 510, lambda env, context, graph: gcn_int8(
+        env, context, RATE_VERTICES, 67, 128, 510, graph=graph))
+
+
+@cocotb.test(timeout_time=cycles_ns(60_000), timeout_unit="ns")
+async def test_rate_int8_96_to_128(dut):
+    """INT8 96 to 128 at the specified rate."""
+    await measure_rate(dut, 511, lambda env, context, graph: gcn_int8(
+        env, context, RATE_VERTICES, 96, 128, 511, graph=graph))
+
+
+@cocotb.test(timeout_time=cycles_ns(60_000), timeout_unit="ns")
+async def test_rate_bf16_17_to_64(dut):
+    """BF16 17 to 64, one 68-cycle tile per group."""
+    await measure_rate(dut, 512, lambda env, context, graph: bf16_layer(
+        env, context, RATE_VERTICES, 17, 64, 512, graph=graph))
