@@ -389,7 +389,7 @@ The move of BF16 onto the INT8 processing elements (2 x 2 clusters with a shared
      - The page claimed that the input stage keeps up with the array at every row length. INT8 80 x 64 needs 96 input cycles per group against 84 array cycles, so it runs at 1,707 MACs per cycle, and so does any ``flen_in`` that is not a multiple of 32 with one output tile.
      - low
      - The claim is narrowed to the rate-test shapes and the one-tile case is listed as a weakness.
-     - None (a weakness on the unit page).
+     - ``top_comb_rate.test_rate_int8_66_to_64`` and ``test_rate_int8_130_to_64`` (known failures, held by the row reads).
    * - C6
      - The combination latency in the interface specification was given for INT8 only.
      - low

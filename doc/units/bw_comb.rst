@@ -138,9 +138,11 @@ No add in the lane is wider than 34 bits and no product wider than 16 x 9 bits, 
 
 In a second pass the lanes get ``agg_mult`` 1, ``agg_shift`` 0 and no MEAN, so a hidden INT8 value or a hidden BF16 value (binary32 with the low 16 bits zero) passes unchanged.
 
-The activation buffer holds two groups (slots) of 32 vertices by 1,024 elements in 32 banks of 16 bits (INT8 activations use the low byte). Element ``(v, k)`` of a slot is placed in bank ``(v + k) mod 32`` at address ``k``, so that the write of one row block and the read of one column ``k`` both touch every bank once. The write rotates the row by ``v`` and the read rotates the column back by ``k``. A slot becomes ready when every request of its group has been issued and written.
+The activation buffer has 32 banks of 2,048 words of 16 bits (INT8 activations use the low byte). It holds two groups (slots) of 32 vertices by 1,024 elements, or four slots of 32 vertices by 512 elements when the interval's ``flen_in`` is 512 or less. Element ``(v, k)`` of slot ``s`` is placed in bank ``(v + k) mod 32`` at address ``1024s + k`` (``512s + k`` with four slots), so that the write of one row block and the read of one column ``k`` both touch every bank once. The write rotates the row by ``v`` and the read rotates the column back by ``k``. A slot becomes ready when every request of its group has been issued and written.
 
-The two slots are filled in turn, and the slot of group ``g + 2`` is that of group ``g``. The input stage refills it while group ``g`` is still in the array, block by block behind the group's last sweep, which is the last tile of its last pass (the lower half of that tile in split mode). The sequencer reports on ``slot_drained`` how many columns of the slot the last sweep has issued, and block ``b`` of the next group is requested once that count passes ``32b + 31``. A row lands in its banks at least 47 cycles after its request (see `Short tiles`_) and the sweep never returns to a column it has passed, so a write never meets a column that is still to be read. The last block of a group waits until the sequencer has left the slot, so that a group is complete only in a slot that no longer holds the group before, which can be longer than the new one. A slot is refilled only in the last sweep, so the sequencer never waits on a slot it is already reading, and a streamed group keeps its slot through every pass.
+The input stage and the sequencer count groups with three-bit pointers and derive the slot from the pointer and the group's own ``flen_in``, so both number the slots alike. The input stage changes between two and four slots only when the sequencer has left every slot it filled, which costs a drain of the side when consecutive intervals fall on different sides of 512 elements.
+
+The slots are filled in turn, and with ``n`` slots the slot of group ``g + n`` is that of group ``g``. The input stage starts the next group in the cycle after the last request of a group. When every slot is held, it refills the slot of group ``g`` while that group is still in the array, block by block behind the group's last sweep, which is the last tile of its last pass (the lower half of that tile in split mode). The sequencer reports on ``slot_drained`` how many columns of the slot the last sweep has issued, and block ``b`` of the next group is requested once that count passes ``32b + 31``. A row lands in its banks at least 47 cycles after its request (see `Short tiles`_) and the sweep never returns to a column it has passed, so a write never meets a column that is still to be read. The last block of a group waits until the sequencer has left the slot, so that a group is complete only in a slot that no longer holds the group before, which can be longer than the new one. A slot is refilled only in the last sweep, so the sequencer never waits on a slot it is already reading, and a streamed group keeps its slot through every pass.
 
 The half is released on ``m_release_*`` once the answer to the interval's last read has arrived and the weights of the interval's first job are resident, except after the first pass of a chained layer.
 
@@ -201,7 +203,14 @@ Each figure is the time between the last beats of two intervals of one layer, th
 Short tiles
 ~~~~~~~~~~~
 
-The input stage reads one block of 32 elements per cycle, ``ceil(flen_in / 32)`` blocks per vertex and 32 read cycles per block of a group. A row reaches its slot 47 cycles after its read: 3 cycles of ``bw_pipe``, the 34 cycles of the reciprocal delay, the 9 lane stages and the bank write register. Two slots are in flight, one read by the array and one being filled. A row of 128 elements takes 4 read cycles against 8 array cycles per vertex and a row of 500 elements 16 against 31.25, so only short tiles bring the reads of a group close to its array time. The table works the four shortest cases of the bench through, for one group of 32 vertices. The last two columns give when the slot of group ``g + 2`` is ready, counted from the last ``k`` of group ``g``, which must come within the array time of group ``g + 1``. A refill that started only once the slot was freed would need the read cycles and 47 more (143 cycles at 66 x 128, 303 at 256 x 64).
+The input stage reads one block of 32 elements per cycle through its lane of ``bw_pipe``, ``ceil(flen_in / 32)`` blocks per vertex, so a group of 32 vertices takes ``32 * ceil(flen_in / 32)`` read cycles. A row reaches its slot 47 cycles after its read: 3 cycles of ``bw_pipe``, the 34 cycles of the reciprocal delay, the 9 lane stages and the bank write register. A side keeps the rate when two conditions hold:
+
+* The read cycles of a group are no more than its array cycles, ``ceil(flen_out / 64) * max(flen_in, 66)`` in INT8 and ``ceil(flen_out / 64) * max(4 * flen_in, 66)`` in BF16.
+* Every slot is ready before the sequencer reaches it.
+
+The second condition always holds at these latencies. With four slots (``flen_in`` of 512 or less) the input stage works up to three groups ahead. The last block of group ``g + 4`` is read once group ``g`` has left its slot, and it is ready 32 + 47 = 79 cycles later, against at least 3 x 66 = 198 array cycles of groups ``g + 1`` to ``g + 3``. With two slots every tile takes at least 513 cycles, and the last block of group ``g + 2`` is ready 79 cycles after group ``g`` ends, within the array time of group ``g + 1``. Two slots would not be enough for one short tile per group. At INT8 64 x 64 the last block of group ``g + 2`` is ready 79 cycles after group ``g`` ends, and group ``g + 1`` takes 66, so every other group waited about 13 cycles (72.5 cycles per group against 66).
+
+The first condition is a limit of the row-read lane. In INT8 with one output tile per group (``flen_out`` of 64 or less) the array time of a group is ``max(flen_in, 66)``, and the reads exceed it whenever ``flen_in`` is above 64 and not a multiple of 32, because a partial last block costs a whole read cycle per vertex. Two or more tiles per group, and every BF16 layer, leave room for the reads at every ``flen_in``. The lane is given by ``bw_pipe`` and the 32 lanes of the input stage, so these shapes run at the read rate, which is not the rate that the interface specification states.
 
 .. list-table::
    :header-rows: 1
@@ -212,42 +221,157 @@ The input stage reads one block of 32 elements per cycle, ``ceil(flen_in / 32)``
      - Array cycles per group
      - Blocks per vertex
      - Read cycles per group
-     - Read cycles after the last ``k`` of group ``g``
-     - Slot ready after the last ``k`` of group ``g`` (about)
+     - Limit, cycles per vertex
    * - INT8 66 x 128
      - 66
      - 2
      - 132
      - 3
      - 96
-     - 62
-     - 110
+     - 4.125 (array)
+   * - INT8 67 x 128
+     - 67
+     - 2
+     - 134
+     - 3
+     - 96
+     - 4.19 (array)
    * - INT8 80 x 128
      - 80
      - 2
      - 160
      - 3
      - 96
-     - 48
-     - 95
+     - 5 (array)
+   * - INT8 96 x 128
+     - 96
+     - 2
+     - 192
+     - 3
+     - 96
+     - 6 (array)
+   * - INT8 64 x 64
+     - 66
+     - 1
+     - 66
+     - 2
+     - 64
+     - 2.06 (array)
+   * - INT8 66 x 64
+     - 66
+     - 1
+     - 66
+     - 3
+     - 96
+     - 3 (reads, 2.06 required)
+   * - INT8 130 x 64
+     - 130
+     - 1
+     - 130
+     - 5
+     - 160
+     - 5 (reads, 4.06 required)
+   * - INT8 200 x 64
+     - 200
+     - 1
+     - 200
+     - 7
+     - 224
+     - 7 (reads, 6.25 required)
    * - INT8 256 x 64
      - 256
      - 1
      - 256
      - 8
      - 256
+     - 8 (array)
+   * - INT8 300 x 64
+     - 300
+     - 1
+     - 300
+     - 10
+     - 320
+     - 10 (reads, 9.375 required)
+   * - BF16 17 x 64
+     - 68
+     - 1
+     - 68
+     - 1
      - 32
-     - 79
+     - 2.125 (array)
    * - BF16 17 x 128
      - 68
      - 2
      - 136
      - 1
      - 32
-     - 32
-     - 79
+     - 4.25 (array)
 
-In INT8 the last sweep reads one column per cycle, as fast as the input stage requests a block, so blocks 0 to 6 of 256 x 64 are read behind the sweep and only the last block is left when it ends. At 66 x 128 block 1 is free two cycles before the sweep ends and block 2 waits behind it. In BF16 the sweep takes four cycles per column, and a block of 32 columns is free only after 128 cycles.
+Bench ``top_comb_rate`` (``make bench-top_comb_rate``) runs one layer of 384 vertices with self loops only on a fixed 40-cycle memory and times the output rows 96 to 287 at the write address channel. A test fails when they are spaced more than 1% above the required rate. The bench also logs the spacing of the same rows on ``m_tile_*``, where ``bw_comb`` hands them to ``bw_post``, which tells the engine from the output writes. Figures are cycles per vertex.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Required
+     - Output rows
+     - Tile stream
+   * - ``test_rate_int8_66_to_128``
+     - 4.125
+     - 4.12
+     - 4.12
+   * - ``test_rate_int8_67_to_128``
+     - 4.19
+     - 4.19
+     - 4.19
+   * - ``test_rate_int8_80_to_128``
+     - 5
+     - 5.00
+     - 5.00
+   * - ``test_rate_int8_96_to_128``
+     - 6
+     - 6.00
+     - 6.00
+   * - ``test_rate_int8_64_to_64``
+     - 2.06
+     - 2.06
+     - 2.06
+   * - ``test_rate_int8_66_to_64``
+     - 2.06
+     - 3.00 (fails)
+     - 3.00
+   * - ``test_rate_int8_130_to_64``
+     - 4.06
+     - 4.71 (fails)
+     - 4.71
+   * - ``test_rate_int8_200_to_64``
+     - 6.25
+     - 6.26
+     - 6.26
+   * - ``test_rate_int8_256_to_64``
+     - 8
+     - 8.00
+     - 8.00
+   * - ``test_rate_int8_300_to_64``
+     - 9.375
+     - 9.38
+     - 9.38
+   * - ``test_rate_bf16_17_to_64``
+     - 2.125
+     - 2.31 (fails)
+     - 2.12
+   * - ``test_rate_bf16_17_to_128``
+     - 4.25
+     - 4.56 (fails)
+     - 4.25
+   * - ``test_rate_bf16_24_to_128``
+     - 6
+     - 6.00
+     - 6.00
+
+The BF16 layers of 17 elements hand their beats to ``bw_post`` at the required rate and are held by the output writes, two write beats per row at 64 outputs and four at 128.
+
+The input stage starts reading an interval's rows as soon as the interval enters the side, while its weights are still loading, so it begins a layer several groups ahead. Over the 12 groups of bench ``top_comb_rate`` that lead hides part of the read limit. A layer of many more groups runs at the read limit.
 
 BF16 clusters
 -------------
@@ -411,7 +535,7 @@ At the reduced sizes ``make pnr UNIT=bw_comb PNR_LAYOUT=0`` synthesizes the unit
 Verification
 ------------
 
-Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, free read beats on ``rd_avail`` that are unlimited unless a test withholds them from a context, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that an issue reaches only pairs set to its format, that a pair changes format only after 128 quiet cycles with no tile in it, and that no context has beats offered on both streams at once. It numbers the intervals on arrival without wrap and checks that a side never issues for an interval while an earlier interval of the same context is unfinished on the other side, and that the two sides are never in a tile of one context at once. It also checks that a side never uses both weight halves while the other side has a streamed group queued or under way, that the input stage holds at most two slots, and that the sequencer never reads a block of the activation slot of its current group after the input stage has written a row of a later group into it.
+Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, free read beats on ``rd_avail`` that are unlimited unless a test withholds them from a context, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that an issue reaches only pairs set to its format, that a pair changes format only after 128 quiet cycles with no tile in it, and that no context has beats offered on both streams at once. It numbers the intervals on arrival without wrap and checks that a side never issues for an interval while an earlier interval of the same context is unfinished on the other side, and that the two sides are never in a tile of one context at once. It also checks that a side never uses both weight halves while the other side has a streamed group queued or under way, that the input stage holds at most two slots (four for rows of up to 512 elements), and that the sequencer never reads a block of the activation slot of its current group after the input stage has written a row of a later group into it.
 
 .. list-table::
    :header-rows: 1
@@ -572,8 +696,8 @@ Known weaknesses
 
 * Each side has its own input stage, so the 32 INT8 and 32 BF16 lanes, the two dividers, the delay RAM and the activation banks (2 x 32 x 2,048 x 16 bits) are there twice. The sum FIFO of the tile output (96 rows of 2,048 bits, in RAM) is also there twice. The area has not been measured.
 * A change of mode costs at least 128 cycles without issue. A side that waits long for its input slot, or whose stream stalls, can make the array change mode often, each time at that cost.
-* Short tiles miss the rate (see the rate table under `Array`_). INT8 66 x 128 and 256 x 64 wait for the input stage, and INT8 80 x 128 and BF16 17 x 128 lose a few cycles per group for a reason not traced.
-* With one output tile (``flen_out`` of 64 or less) the input stage, at one block of 32 elements per cycle, can be slower than the array. INT8 80 x 64 needs 96 input cycles per group against 84 array cycles, about 1,707 MACs per cycle by count (not measured), and the same holds for any ``flen_in`` that is not a multiple of 32 at that width.
+* With one output tile (``flen_out`` of 64 or less) the input stage, at one block of 32 elements per cycle, is slower than the array for every ``flen_in`` above 64 that is not a multiple of 32 (see `Short tiles`_). INT8 66 x 64 runs at 3.00 cycles per vertex against the required 2.06, and 130 x 64 at 4.71 against 4.06. INT8 200 x 64 and 300 x 64 meet the rate in bench ``top_comb_rate`` only because the reads start several groups ahead while the weights load, and a longer layer falls to 7 and 10 cycles per vertex. Meeting the rate at these shapes needs a wider row-read lane from ``bw_pipe`` and more reduction lanes in the input stage.
+* Changing between two and four activation slots drains the side's slots first, which costs up to one group's reads and latency when consecutive intervals on one side lie on different sides of 512 elements.
 * A side waiting in split mode for its input slot still holds its pair, so the other side runs at half rate until the mode changes.
 * An interval's array time has a floor of 66 cycles per tile (17 ``k`` in BF16), so layers with ``flen_in`` below 66 (17 in BF16) run below peak.
 * While a chained layer keeps one half between its passes and the other half holds a second interval, ``bw_pipe`` cannot offer a third, so aggregation of the next interval waits for the hidden-row report. A layer whose two matrices each fill a weight half leaves no half for another context's preload until the layer ends.
