@@ -117,6 +117,25 @@ async def test_streamed(dut):
 
 
 @cocotb.test()
+async def test_slot_count_change(dut):
+    """Rows above and below 512 elements follow each other on one side, so its slot count changes"""
+    bench = CombBench(dut, 41)
+    await bench.start()
+    shapes = [(600, 64, 70), (64, 64, 70), (40, 130, 50), (520, 64, 40), (512, 64, 40), (513, 33, 20)]
+    for index, (flen_in, flen_out, vertices) in enumerate(shapes):
+        interval = Interval(bench.rng, ctx=index % 8, seq=index, flen_in=flen_in, flen_out=flen_out,
+                            vertices=vertices, iv_base=100 * index, w=0x1000 + 0x100000 * index,
+                            bias=0x80 * index)
+        bench.offer(interval, half=0)
+        dut._log.info("interval %d on half 0: flen_in %d, flen_out %d, %d vertices", index, flen_in,
+                      flen_out, vertices)
+    cycles = await bench.run_until_done(300000, dut._log)
+    dut._log.info("all beats matched after %d cycles", cycles)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert checker_failures(dut) == 0, "checker assertions failed"
+
+
+@cocotb.test()
 async def test_hub_intervals(dut):
     """Intervals of a hub's earlier pieces hold no rows and are released without a beat"""
     bench = CombBench(dut, 41)
