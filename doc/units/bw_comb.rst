@@ -556,6 +556,8 @@ Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` 
      - two contexts: the second context's weights load while the first computes, and a third interval of the first layer loads nothing
    * - ``test_streamed``
      - 300 x 600 (two passes), 700 x 300 (two passes), 600 x 520 (three passes)
+   * - ``test_slot_count_change``
+     - intervals with ``flen_in`` above and below 512 in turn on one side, so that the input stage changes between two and four slots while slots of the interval before are held
    * - ``test_hub_intervals``
      - two intervals of 0 vertices (``END_VERTEX`` equal to ``IV_BASE``) between two intervals of one layer, then another context: no beat and no row read for the empty ones, all five halves released, every other beat exact
    * - ``test_kill``
