@@ -358,18 +358,18 @@ Bench ``top_comb_rate`` (``make bench-top_comb_rate``) runs one layer of 384 ver
      - 9.38
    * - ``test_rate_bf16_17_to_64``
      - 2.125
-     - 2.31 (fails)
+     - 2.12
      - 2.12
    * - ``test_rate_bf16_17_to_128``
      - 4.25
-     - 4.56 (fails)
+     - 4.25
      - 4.25
    * - ``test_rate_bf16_24_to_128``
      - 6
      - 6.00
      - 6.00
 
-The BF16 layers of 17 elements hand their beats to ``bw_post`` at the required rate and are held by the output writes, two write beats per row at 64 outputs and four at 128.
+The BF16 layers of 17 elements need two write beats per row at 64 outputs and four at 128, close to one beat per cycle, so they meet the rate at the output rows only because ``bw_post`` requests its write bursts ahead of their data (bw_post page).
 
 The input stage starts reading an interval's rows as soon as the interval enters the side, while its weights are still loading, so it begins a layer several groups ahead. Over the 12 groups of bench ``top_comb_rate`` that lead hides part of the read limit. A layer of many more groups runs at the read limit.
 
