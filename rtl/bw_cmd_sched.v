@@ -226,11 +226,11 @@ module bw_cmd_sched #(
       assign own_rows[0] = (half_owner_reg[0] == g) && !half_ok[0] && half_rows_reg[0];
       assign own_rows[1] = (half_owner_reg[1] == g) && !half_ok[1] && half_rows_reg[1];
 
-      // Any context waits likewise while another context is open and a half of its own holds
-      // an interval of long combination, so that a newcomer finds the other half free
-      wire others_open = |(~ctx_clear & ~({{(NCTX - 1) {1'b0}}, 1'b1} << g));
+      // Any context waits likewise while a half of its own holds an interval of long
+      // combination, even when it is alone, because a context opened later would otherwise find
+      // both halves taken for a whole half's combination
       assign half_wait[g] = ((wr_limited[g] || rd_limited[g]) && (own_rows != 2'b00)) ||
-                            (others_open && ((own_rows & half_long_reg) != 2'b00));
+                            ((own_rows & half_long_reg) != 2'b00);
       assign eligible[g] = q_valid[g] && !ctx_clear[g] && resv_ok[g] && !wr_debt[g] &&
                                  !held[g] && !half_wait[g] &&
                                  !(head_of[g][`BW_CMDQ_LAYER_FIRST] && layer_wait[g]);

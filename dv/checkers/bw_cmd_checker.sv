@@ -370,21 +370,10 @@ module bw_cmd_checker (
     end
   end
 
-  // A context holding an interval of long combination opens no second half while another
-  // context is open. Openness is taken at the load, where the scheduler decides, because the
-  // handshake can come many cycles later.
-  logic load_others_open;
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      load_others_open <= 1'b0;
-    end else if (out_load) begin
-      load_others_open <= |(~clear & ~(NCTX'(1) << turn_ctx));
-    end
-  end
-
+  // A context holding an interval of long combination opens no second half, alone or not
   ivopen_long_one_half :
   assert property (@(posedge clk) disable iff (!rst_n)
-        m_ivopen_valid && load_others_open |->
+        m_ivopen_valid |->
         !(half_held[!m_ivopen_half] && (half_ctx[!m_ivopen_half] == wu_ctx) &&
           half_rows[!m_ivopen_half] && (half_comb[!m_ivopen_half] > LOOKAHEAD)))
   else begin
