@@ -60,6 +60,14 @@ top_kill_stall_DIR     := dv/top
 top_kill_stall_FILES   := $(TOP_FILES)
 top_kill_stall_TIMEOUT := 900
 
+# Two wide layers of one context alone, timed and checked against the model
+LONG_BENCHES += top_wide_alone
+top_wide_alone_TOP     := bw_gnn
+top_wide_alone_MODULE  := test_wide_alone
+top_wide_alone_DIR     := dv/top
+top_wide_alone_FILES   := $(TOP_FILES)
+top_wide_alone_TIMEOUT := 2400
+
 # Rows ahead of edges: kills with the next interval's rows in flight or behind another context's
 # rows, kills that free a half to another context, windows that wrap the slots at flen_in 500,
 # geometry changes between intervals, and reset with rows in flight
@@ -155,8 +163,7 @@ top_shares_MODULE  := test_shares
 top_shares_DIR     := dv/top
 top_shares_FILES   := $(TOP_FILES)
 top_shares_TIMEOUT := 1500
-top_shares_KNOWN_FAIL := test_shares_read_limited test_shares_unlimited test_victim_opened_late \
-                         test_victim_reopened_late test_victim_aborted_reopened_late
+top_shares_KNOWN_FAIL := test_shares_read_limited test_shares_unlimited
 $(eval $(call bench_part,top_shares_b,top_shares,test_shares_unlimited))
 $(eval $(call bench_part,top_shares_c,top_shares,test_victim_beside_wide_layers))
 $(eval $(call bench_part,top_shares_d,top_shares,test_victim_opened_late))

@@ -1223,7 +1223,7 @@ async def test_kill_in_reservation(dut):
 @cocotb.test()
 async def test_write_limited_one_half(dut):
     """A write-limited context never holds both halves, while an unlimited one does."""
-    env, rng = await start_env(dut, 41, wu_cap=64)
+    env, rng = await start_env(dut, 41)
 
     # Keep every half busy long after its interval retires, as slow output writes would
     for ctx in (1, 2):
@@ -1231,9 +1231,11 @@ async def test_write_limited_one_half(dut):
     env.wr_rate[1] = 1
     env.drive_config()
 
-    # Run each context alone on a layer of three V_MAX cells of 128 rows
+    # Run each context alone on a layer of three V_MAX cells of 128 rows. Each cell is one work
+    # unit whose aggregation outlasts its combination, so the rule for long combination leaves
+    # the unlimited context both halves.
     for ctx in (2, 1):
-        colptr = random_colptr(rng, 300, 6, empty_rate=0.0)
+        colptr = random_colptr(rng, 300, 8, empty_rate=0.0)
         desc = model.make_desc(nv=300, self_loop=1, flen_in=1024, flen_out=16, colptr=colptr_offset(ctx, 0))
         await open_and_post(env, ctx, 1, [(desc, colptr)])
         await env.wait_for(lambda: len(env.dones) == (1 if ctx == 2 else 2), 200000, f"context {ctx}")
@@ -1255,31 +1257,50 @@ async def test_write_limited_one_half(dut):
 LONG_LEAD = 3000
 LONG_HOLD = 30000
 LONG_FIRST_UNIT = 3000
+LONG_ABORT = 1500
 
 
-@cocotb.test()
-async def test_long_combination_one_half(dut):
-    """A context whose intervals take long to combine keeps one half free for a newcomer.
+async def long_combination_victim(dut, seed, arrival):
+    """Post a wide aggressor, then a victim opened as arrival says, and time the victim's first unit.
 
     The aggressor runs INT8 1,024 to 1,024 with two in-edges per vertex, so every work unit is
     one group of 32 vertices charged 16,384 cycles of combination, and each half stays busy
-    for a long time after its interval retires, as that combination would keep it. A victim
-    posted later must get a half at once, not after the aggressor's first interval.
+    for a long time after its interval retires, as that combination would keep it. The victim
+    is open from the start ("open"), opened only when it is posted ("late"), or posted, aborted
+    and closed while the aggressor runs and opened again when it is posted ("reopened").
     """
-    env, _ = await start_env(dut, 43)
+    env, _ = await start_env(dut, seed)
     env.half_hold[2] = LONG_HOLD
-    await env.open_ctx(1, 4)
+    victim = [8 * v for v in range(513)]
+    small = model.make_desc(nv=512, self_loop=1, flen_in=64, flen_out=64, colptr=colptr_offset(1, 0))
+    if arrival in ("open", "reopened"):
+        await env.open_ctx(1, 4)
     aggressor = [2 * v for v in range(257)]
     wide = model.make_desc(nv=256, self_loop=1, flen_in=1024, flen_out=1024, colptr=colptr_offset(2, 0))
     await open_and_post(env, 2, 4, [(wide, aggressor)])
-    await env.cycles(LONG_LEAD)
+    lead_start = env.cycle
+
+    # Abort a first victim layer and close the context
+    if arrival == "reopened":
+        await env.cycles(LONG_ABORT // 3)
+        await post_layers(env, 1, [(small, victim)])
+        await env.cycles(LONG_ABORT - LONG_ABORT // 3)
+        dut._log.info("aborting the victim after %d of its work units", len(units_of(env, 1)))
+        await env.kill_ctx(1)
+        await env.wait_for(lambda: env.idle(1), 50, "idle after the abort")
+        await env.wait_for(lambda: all(unit["ctx"] != 1 for unit in env.inflight), LONG_LEAD,
+                           "the aborted units to leave the engine")
+        await env.close_ctx(1)
+        env.units = [unit for unit in env.units if unit["ctx"] != 1]
+    await env.cycles(max(1, LONG_LEAD - (env.cycle - lead_start)))
+    if arrival in ("late", "reopened"):
+        await env.open_ctx(1, 4)
 
     # Post the victim and time its first work unit
-    victim = [8 * v for v in range(513)]
-    small = model.make_desc(nv=512, self_loop=1, flen_in=64, flen_out=64, colptr=colptr_offset(1, 0))
     posted = env.cycle
     await post_layers(env, 1, [(small, victim)])
-    dut._log.info("victim posted at cycle %d, %d aggressor units dispatched", posted, len(units_of(env, 2)))
+    dut._log.info("victim (%s) posted at cycle %d, %d aggressor units dispatched", arrival, posted,
+                  len(units_of(env, 2)))
     try:
         await env.wait_for(lambda: units_of(env, 1), LONG_HOLD, "the victim's first work unit")
     except AssertionError:
@@ -1293,6 +1314,24 @@ async def test_long_combination_one_half(dut):
     assert not both, f"the aggressor took the second half at cycles {both}"
     assert first is not None and first <= LONG_FIRST_UNIT, \
         f"the victim's first work unit came {first} cycles after its post"
+
+
+@cocotb.test()
+async def test_long_combination_one_half(dut):
+    """A context whose intervals take long to combine keeps one half free for an open victim."""
+    await long_combination_victim(dut, 43, "open")
+
+
+@cocotb.test()
+async def test_long_combination_late_victim(dut):
+    """The same with the victim opened only when it is posted, the aggressor alone until then."""
+    await long_combination_victim(dut, 44, "late")
+
+
+@cocotb.test()
+async def test_long_combination_reopened_victim(dut):
+    """The same with the victim aborted and closed while the aggressor runs, then reopened."""
+    await long_combination_victim(dut, 45, "reopened")
 
 
 @cocotb.test()
