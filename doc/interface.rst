@@ -565,7 +565,7 @@ There is one exception, for an interval that has no rows yet because it holds on
 
 A context whose write bucket level is below zero is skipped.
 
-A context with a write rate (``WR_TB`` bits 5..0 not zero) or a read rate opens an interval only while neither aggregation-buffer half holds an earlier interval of its own that has rows. Its output writes, or its weight reads, are paced by its buckets and can keep its interval in a half for a long time, and the other half then stays open to the other contexts. An interval that holds only hub pieces before the hub's last piece has no rows (its last work unit's ``END_VERTEX`` equals the interval base). It is released without combination once its work units retire, so it does not count, and a rate-limited context can hold both halves only while one of them holds such an interval. While another context is open and not killed, every context also waits in the same way while a half of its own holds an interval with rows whose combination estimate is above 4,096 cycles, counted as the sum of the charges of its work units whose combination estimate was larger than their aggregation estimate. Such an interval would otherwise keep the second half from a newcomer for its whole combination. Otherwise a context without either rate may hold both halves.
+A context with a write rate (``WR_TB`` bits 5..0 not zero) or a read rate opens an interval only while neither aggregation-buffer half holds an earlier interval of its own that has rows. Its output writes, or its weight reads, are paced by its buckets and can keep its interval in a half for a long time, and the other half then stays open to the other contexts. An interval that holds only hub pieces before the hub's last piece has no rows (its last work unit's ``END_VERTEX`` equals the interval base). It is released without combination once its work units retire, so it does not count, and a rate-limited context can hold both halves only while one of them holds such an interval. Every context also waits in the same way while a half of its own holds an interval with rows whose combination estimate is above 4,096 cycles, counted as the sum of the charges of its work units whose combination estimate was larger than their aggregation estimate. This holds whether or not another context is open, because a context that is opened or reopened while such an interval runs must find the other half free. Otherwise a context without either rate may hold both halves.
 
 While a context is closed, its read and write bucket levels are held at their depths and it has no reserved beats. A context is therefore opened, and reopened after an abort or a fault, with both buckets full, whatever debt it had when it was killed.
 

@@ -335,9 +335,48 @@ Intervals and halves
 
 At most one interval is open, and it belongs to the context in its turn. The first load after a close is ``IV_FIRST`` and needs a free half. Half 0 is taken when it is free, otherwise half 1. ``IV_BASE`` is the first vertex of that work unit. A load carries ``IV_CLOSE`` when it ends the turn or ends a ``V_MAX`` cell, and therefore always when it carries ``LAYER_LAST``. An interval's rows lie in one cell and start at or after ``IV_BASE``, so every row offset is below ``V_MAX``.
 
-The scheduler records the context that opened each half and whether that half's interval has rows, from the ``END_VERTEX`` of its latest load. A context with a write rate or a read rate (``cfg_wr_rate`` or ``cfg_rd_rate`` not zero) waits for a half of its own while a half it opened has rows and is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves with rows while its output writes drain at its write rate or its weights arrive at its read rate. It is not backlogged while it waits, as for the read bucket. An interval of hub pieces before the last has no rows and is released without combination, so it does not hold the context back. The scheduler also sums, per half, the charges of the interval's work units whose combination estimate set their charge (``AGG_BOUND`` clear). While another context is open, any context waits in the same way for a half of its own with rows whose sum is above 4,096 cycles (``LOOKAHEAD``), so a layer of long combination keeps the other half free for a context that is posted later. The sum counts a whole group of 32 vertices for every such unit, so it can overstate an interval of small units, which only costs that context some overlap. A context alone, or one whose intervals stay within 4,096 cycles of combination, may hold both halves, so a tenant alone still overlaps the aggregation of one interval with the combination of the previous one.
+The scheduler records the context that opened each half and whether that half's interval has rows, from the ``END_VERTEX`` of its latest load. A context with a write rate or a read rate (``cfg_wr_rate`` or ``cfg_rd_rate`` not zero) waits for a half of its own while a half it opened has rows and is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves with rows while its output writes drain at its write rate or its weights arrive at its read rate. It is not backlogged while it waits, as for the read bucket. An interval of hub pieces before the last has no rows and is released without combination, so it does not hold the context back. The scheduler also sums, per half, the charges of the interval's work units whose combination estimate set their charge (``AGG_BOUND`` clear). Any context waits in the same way for a half of its own with rows whose sum is above 4,096 cycles (``LOOKAHEAD``), whether or not another context is open. The other half then stays free for a context that is posted, opened or reopened later, however long the combination runs. The sum counts a whole group of 32 vertices for every such unit, so it can overstate an interval of small units, which costs that context some overlap. A context whose intervals stay within 4,096 cycles of combination may hold both halves, so it overlaps the aggregation of one interval with the combination of the previous one.
 
-Without this, a wide layer took both halves for a long time. On INT8 1,024 to 1,024 with two in-edges per vertex, each work unit is one group of 32 vertices, 16 tiles of 1,024 cycles (16,384 cycles of combination, also its charge, because the combination limit is the aggregation estimate of 4,096 terms of four cycles). ``V_MAX`` is 128, so an interval holds four units, 65,536 cycles of combination. Posted alone, such a context filled half 0 and then half 1 within about 3,000 cycles, and a victim posted then waited for the first interval's combination. A victim of 512 vertices that takes 5,503 cycles alone may take 12,107 cycles beside it (2.2 times), so it cannot wait for even one unit of it. Charging the combination time does not help, because the charge already is the combination estimate and only orders dispatches, and shorter work units do not either, because a tile takes ``flen_in`` cycles whatever its number of rows. With the rule, ``make bench-top_shares`` (``test_victim_beside_wide_layers``, a victim of 512 vertices of 8 in-edges, INT8 64 to 64, beside two such layers of 256 vertices posted 3,000 cycles before it, fixed 170-cycle memory) measures 1.00 times the solo time of 5,836 cycles, where the victim was not done within 3.0 times before. In a run of the same shape with another seed, outside the project's tests, the aggressor dispatched the four units of its first interval and no more while the victim ran, and the victim's first work unit went into the other half 1,156 cycles after its post.
+The sizes involved are those of a wide layer. On INT8 1,024 to 1,024 with two in-edges per vertex, each work unit is one group of 32 vertices, 16 tiles of 1,024 cycles (16,384 cycles of combination, also its charge, because the combination limit is the aggregation estimate of 4,096 terms of four cycles). ``V_MAX`` is 128, so an interval holds four units and a layer of 256 vertices two intervals. The victim below is a layer of 512 vertices of 8 in-edges, INT8 ``SUM_COEF`` with self loops, 64 to 64, on a fixed 170-cycle memory, and must finish within 2.2 times its solo time. The measured figures are from ``make bench-top_shares_c`` to ``make bench-top_shares_f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Cycles
+   * - combination estimate of one interval of the wide layer
+     - 65,536
+   * - rows of one interval read at both ports (128 vertices of three 16-beat rows, one round trip)
+     - 3,242
+   * - victim alone (measured)
+     - 5,371 to 5,396
+   * - victim's limit (2.2 times alone)
+     - 11,816 to 11,871
+   * - victim beside the wide layers with a half free at its doorbell (measured)
+     - 5,413 to 5,628
+   * - longest wait for a half that the victim can afford
+     - about 6,200
+   * - wait if the wide context holds both halves when the victim arrives 3,000 cycles after the wide layers' doorbell
+     - about 62,000 by the estimate
+
+The victim can therefore wait for less than half of one work unit's combination. Charging the combination time does not help, because the charge already is the combination estimate and only orders dispatches, and shorter work units do not either, because a tile takes ``flen_in`` cycles whatever its number of rows. A context of long combination must never hold both halves, alone or not, because a context can be opened at any time and cannot take a half back. Letting a context alone open its second half once the first half's remaining combination is below a bound would need that remainder counted from the combination engine's own progress, which the scheduler does not see. A count from the estimate would be optimistic, because a layer of INT8 1,024 to 256 alone takes 1.48 to 1.50 times its combination estimate (table below), and the victim's margin of about 6,200 cycles is under 10% of an interval of the wide layer.
+
+The rule costs a context alone the reads and aggregation of its next interval that would have run beside the combination of the current one, because that interval opens only when the half is freed. The first interval of a layer waits at the barrier under any rule, and aggregation and combination of one interval already overlap group by group through ``bw_pipe``, so the loss is bounded by one interval's reads and aggregation per interval after the first of a layer (3,242 cycles of reads on the wide layer above). On two layers of INT8 1,024 to 256 alone no loss was measured. With both halves allowed, the context opened its second interval 229 cycles after the first, and the second interval's half was still freed only 16,386 cycles after the first one's, its combination estimate, because the combination engine takes the intervals one after the other. With the rule, the second interval opened 12 cycles after the first half was freed and its half was freed 16,375 cycles later. These opens and frees come from a trace of ``m_ivopen_*`` and ``half_free`` in a run of the same test outside the project's benches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Context held to one half alone (this design)
+     - Context alone may hold both halves
+   * - victim opened 3,000 cycles after the doorbell of two wide layers, against its solo time (``make bench-top_shares_d``)
+     - 1.01 times (5,413 of 5,375 cycles)
+     - not done within 2.2 times (11,826 cycles), 34 read beats issued
+   * - two INT8 1,024 to 256 layers of 256 vertices of 2 in-edges alone, from the doorbell to the second completion (``make bench-top_wide_alone``)
+     - 97,778 cycles (49,306 and 48,472 per layer)
+     - 98,101 cycles (49,421 and 48,680 per layer)
+
+The right-hand column was measured on a copy of the RTL whose scheduler applies the rule for long combination only while another context is open and not killed.
 
 ``m_ivopen_*`` is driven in the cycle the ``IV_FIRST`` work unit is taken. The half is then not used for three cycles, so ``half_free`` may take up to three cycles to fall, and a half held by the dispatch register is never given to a second interval.
 
@@ -552,19 +591,23 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
    * - ``test_kill_in_reservation``
      - a read-limited context killed with reservations in flight sends nothing more, and after reopening its refunds count only the new units
    * - ``test_write_limited_one_half``
-     - with halves held 600 cycles past their last retire, an unlimited context alone opens intervals while it holds the other half, and a write-limited one never does
+     - with halves held 600 cycles past their last retire, an unlimited context alone opens intervals while it holds the other half, and a write-limited one never does. Each interval is one work unit of 128 rows whose aggregation estimate sets its charge, so the rule for long combination does not apply
    * - ``test_read_limited_turn_yields``
      - a read-limited context with a deep bucket (rate 1, depth 4,096, ``WU_CAP`` 256) whose descriptor and colptr reads are charged to its bucket, beside an unlimited one: units against the model, intervals that hold beats and their cuts, refunds, the read-rate bound, and no gap of the other context as long as a refill
    * - ``test_read_limited_shares``
      - eight read-limited contexts (rate 8, depth 512) weighted 1,1,1,1,2,2,4,4 on INT8 16 to 16: every share of the edges dispatched over 40,000 cycles within 5% of its weight share, and the read rate of a weight-1 and a weight-4 context within the bucket (see `Shares of read-limited contexts`_)
    * - ``test_long_combination_one_half``
-     - an INT8 1,024 to 1,024 layer whose halves stay busy 30,000 cycles after their intervals retire never takes the second half, and a victim posted 3,000 cycles later gets its first work unit within 3,000 cycles
+     - an INT8 1,024 to 1,024 layer whose halves stay busy 30,000 cycles after their intervals retire never takes the second half, and a victim that is open from the start and posted 3,000 cycles later gets its first work unit within 3,000 cycles
+   * - ``test_long_combination_late_victim``
+     - the same with the victim opened only at its doorbell, so the wide context is alone until then
+   * - ``test_long_combination_reopened_victim``
+     - the same with a first layer of the victim posted 500 cycles and aborted 1,500 cycles after the wide layer's doorbell, and the victim closed, then opened again at its second doorbell
    * - ``test_charge_new_head``
      - a context alone with fast retires and 37 different charges: after every load the deficit equals the one before less the model's charge of that unit (with the refill and layer-end rules), including loads two cycles after a pop and in the first cycle after an empty queue
 
-The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, that a write-limited context never opens a half while an interval of its own holds the other, that no context opens a half while another context is open and an interval of its own with more than 4,096 cycles of combination holds the other, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight and of the halves of the row-pass reports per context, flags a retire report for a context with nothing in flight and progress beyond what a context has in flight, and asserts that no context owes more than its limit plus two of the largest charges, or three if that is more. For reservation it keeps its own model of the held beats and asserts that every load of a read-limited context without held beats sees ``rd_avail``, less the previous load's reservation, at or above the need, that a load from held beats has a bound within them, that a load leaving the interval open leaves the keep threshold free and held, that the need is ``min(RD_BEATS + 8, depth)``, and that every load is reported on ``m_resv_*`` with its bound, plus the keep threshold when it starts to hold beats.
+The checker asserts handshake stability, read alignment, interval opening with the first work unit on a free half, that a write-limited context never opens a half while an interval of its own holds the other, that no context opens a half while an interval of its own with more than 4,096 cycles of combination holds the other, work-unit shape, that intervals of two contexts never interleave, the layer barrier, that a hub's pieces follow each other, and the wait bound in charge (checked while every ``w_c * Q`` is at least the largest charge, no correction has occurred and no context is read-limited or in write debt). It also keeps its own count of the charge in flight and of the halves of the row-pass reports per context, flags a retire report for a context with nothing in flight and progress beyond what a context has in flight, and asserts that no context owes more than its limit plus two of the largest charges, or three if that is more. For reservation it keeps its own model of the held beats and asserts that every load of a read-limited context without held beats sees ``rd_avail``, less the previous load's reservation, at or above the need, that a load from held beats has a bound within them, that a load leaving the interval open leaves the keep threshold free and held, that the need is ``min(RD_BEATS + 8, depth)``, and that every load is reported on ``m_resv_*`` with its bound, plus the keep threshold when it starts to hold beats.
 
-``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited and write-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Every queue head of the harness has ``AGG_BOUND`` clear, so a half whose interval sums more than ``LOOKAHEAD`` of charge holds its context back while another context is open, as in the design. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus three, so some reports are charged as corrections of up to three cycles. Row-pass reports are free as well: each adds a half of 0 or 1 to a context with work in flight, while the halves stay within half its charge in flight. The engine's progress is free within what a real engine can report: at most the charge of the context's oldest work unit in flight, never falling while its unit runs, back to zero in the cycle of that unit's retire report or a kill, and moving to another context only from zero. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket, or cleared) is not counted as waiting. The harness also asserts that no context owes more than its limit plus two work units, that the owed time never exceeds the charge in flight of the cycle before, that the two in-flight counts agree, that beats are held only for the open interval of the context in its turn, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends, reservation inputs, the engine's progress and the row-pass reports tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes, and with only the progress free it had not finished in the 30 minutes of ``make formal``. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
+``formal/bw_cmd_sched.sby`` checks the wait bound in charge on ``bw_cmd_sched`` with four contexts, weights 1, 2, 1, 1, ``Q`` = 2, charges of 1 or 2 and an in-flight floor (``LOOKAHEAD``) of 3, so the in-flight limit binds. Queue heads are free inputs that hold until popped, with free ``LAYER_FIRST``, ``LAYER_LAST`` and ``GRID_END`` bits and free read bound, need and keep values of 0 to 3. ``half_free``, the dispatch ready, the layer completions, the kills (``ctx_clear``), the read-limited and write-limited flags (held while a context is open) and the free beats of every context (-4 to 3) are free as well. Every queue head of the harness has ``AGG_BOUND`` clear, so a half whose interval sums more than ``LOOKAHEAD`` of charge holds its context back, whether or not another context is open, as in the design. Retire reports are free: each one takes 1 or 2 cycles of charge from a context with work in flight and leaves 1 or 2 for every work unit still in flight, and has a free ``AGG_BOUND`` bit and free measured cycles from 0 to twice its estimate plus three, so some reports are charged as corrections of up to three cycles. Row-pass reports are free as well: each adds a half of 0 or 1 to a context with work in flight, while the halves stay within half its charge in flight. The engine's progress is free within what a real engine can report: at most the charge of the context's oldest work unit in flight, never falling while its unit runs, back to zero in the cycle of that unit's retire report or a kill, and moving to another context only from zero. A context that is not eligible (held by its in-flight limit, at its barrier, waiting for its read bucket or for a half of its own, or cleared) is not counted as waiting. The harness also asserts that no context owes more than its limit plus two work units, that the owed time never exceeds the charge in flight of the cycle before, that the two in-flight counts agree, that beats are held only for the open interval of the context in its turn, that no deficit exceeds one turn's credit, that a collected correction is never positive, and that a deficit stays above ``-CMAX`` while no correction of its context is pending. With corrections the wait bound is asserted per round: while a context waits, the others dispatch at most one round's charge for each of its turn starts that ended without a dispatch, plus one round, and at most one round while none of its corrections is pending. The ``bmc`` task checks all of this to depth 10 (``make proof-bw_cmd_sched.bmc``). The ``prove`` task (PDR, ``make proof-bw_cmd_sched.prove``) proves the same properties unbounded with the kills, layer ends, reservation inputs, the engine's progress and the row-pass reports tied off (``BW_FORMAL_EXTRAS`` undefined), because with them free it had not finished after 27 minutes, and with only the progress free it had not finished in the 30 minutes of ``make formal``. The run times are given in the verification document. Retire corrections are free only in the ``bmc`` task (``BW_FORMAL_CORRECTIONS``). With them free, the ``prove`` task had not finished after 30 minutes, so it ties them off as well. How many rounds a context needs after a correction follows from its deficit, as given in `Wait bound and share error`_, and the harness does not assert that number.
 
 Not done
 --------
