@@ -361,7 +361,10 @@ The sizes involved are those of a wide layer. On INT8 1,024 to 1,024 with two in
 
 The victim can therefore wait for less than half of one work unit's combination. Charging the combination time does not help, because the charge already is the combination estimate and only orders dispatches, and shorter work units do not either, because a tile takes ``flen_in`` cycles whatever its number of rows. A context of long combination must never hold both halves, alone or not, because a context can be opened at any time and cannot take a half back. Letting a context alone open its second half once the first half's remaining combination is below a bound would need that remainder counted from the combination engine's own progress, which the scheduler does not see. A count from the estimate would be optimistic, because a layer of INT8 1,024 to 256 alone takes 1.48 to 1.50 times its combination estimate (table below), and the victim's margin of about 6,200 cycles is under 10% of an interval of the wide layer.
 
-The rule costs a context alone the reads and aggregation of its next interval that would have run beside the combination of the current one, because that interval opens only when the half is freed. The first interval of a layer waits at the barrier under any rule, and aggregation and combination of one interval already overlap group by group through ``bw_pipe``, so the loss is bounded by one interval's reads and aggregation per interval after the first of a layer (3,242 cycles of reads on the wide layer above). On two layers of INT8 1,024 to 256 alone no loss was measured. With both halves allowed, the context opened its second interval 229 cycles after the first, and the second interval's half was still freed only 16,386 cycles after the first one's, its combination estimate, because the combination engine takes the intervals one after the other. With the rule, the second interval opened 12 cycles after the first half was freed and its half was freed 16,375 cycles later. These opens and frees come from a trace of ``m_ivopen_*`` and ``half_free`` in a run of the same test outside the project's benches.
+The rule costs a context alone the overlap of its next interval's reads and aggregation with the combination of the current one, because that interval opens only when the half is freed. The first interval of a layer waits at the barrier under any rule. How much is lost depends on the layer:
+
+* Where combination dominates, nothing was lost on two layers of INT8 1,024 to 256. The combination engine takes the intervals of one context one after the other, so an interval aggregated early waits for its turn anyway. With both halves allowed, the second interval opened 229 cycles after the first, and its half was freed 16,386 cycles after the first one's. With the rule, it opened 12 cycles after the first half was freed, and its half was freed 16,375 cycles later. These opens and frees come from a trace of ``m_ivopen_*`` and ``half_free`` in a run of the same test outside the project's benches.
+* Where an interval's reads take about as long as its combination, both above 4,096 cycles, the two now take turns. On 2,048 vertices of 8 in-edges, INT8 500 to 128, ``V_MAX`` is 256, so an interval of eight groups has 8,000 cycles of combination estimate and about 6,100 cycles of feature reads at both ports. The feature reads of the layer then took 1.73 times as long, and the read ports carried data on 44.2% of those cycles instead of 76.5%.
 
 .. list-table::
    :header-rows: 1
@@ -375,6 +378,9 @@ The rule costs a context alone the reads and aggregation of its next interval th
    * - two INT8 1,024 to 256 layers of 256 vertices of 2 in-edges alone, from the doorbell to the second completion (``make bench-top_wide_alone``)
      - 97,778 cycles (49,306 and 48,472 per layer)
      - 98,101 cycles (49,421 and 48,680 per layer)
+   * - 2,048 vertices of 8 in-edges, INT8 500 to 128, alone: cycles from the first to the last feature read, and read-port use over them (``make bench-top_long``, ``test_port_utilization_flen_500``)
+     - 113,519 cycles, 44.2%
+     - 65,457 cycles, 76.5%
 
 The right-hand column was measured on a copy of the RTL whose scheduler applies the rule for long combination only while another context is open and not killed.
 
