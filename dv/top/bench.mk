@@ -316,3 +316,15 @@ $(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_JOBS := 4))
 # Compile the whole-block model without optimization: one of its generated functions takes
 # gcc over twenty minutes at -Os, and the benches that share the model run one layer each
 $(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0))
+
+# Victims opened late on a fixed 170-cycle memory beside BF16 layers of two intervals after a
+# descriptor fault, beside a GIN chain, and beside work units of 512-byte rows
+BENCHES += top_late_victims
+top_late_victims_TOP        := bw_gnn
+top_late_victims_MODULE     := test_late_victims
+top_late_victims_DIR        := dv/top
+top_late_victims_FILES      := $(TOP_FILES)
+top_late_victims_TIMEOUT    := 1200
+top_late_victims_KNOWN_FAIL := test_victim_beside_wide_row_units
+$(eval $(call bench_part,top_late_victims_b,top_late_victims,test_victim_beside_wide_row_units))
+$(eval $(call bench_part,top_late_victims_c,top_late_victims,test_victim_beside_gin_chain))

@@ -1,0 +1,138 @@
+# Late victims beside more aggressor shapes
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from graphs import uniform_degree
+from model import regs
+
+from env import Env, cycles_ns
+from layers import bf16_layer, gcn_int8, gin_chain
+from test_shares import (AGGRESSOR_LEAD, MEMORY_LATENCY, VICTIM_VERTICES, enable, fixed_memory,
+                         time_solo)
+from test_targets import SLOWDOWN_LIMIT
+from test_top import _quiesce_within
+
+AGGRESSOR_SIZES = (1 << 20, 1 << 21, 3 << 20, 1 << 21)
+
+
+def victim_layers(env, victim, seed):
+    graph = uniform_degree(VICTIM_VERTICES, 8, seed=seed)
+    return [gcn_int8(env, victim, VICTIM_VERTICES, 64, 64, seed + layer, graph=graph)
+            for layer in range(3)]
+
+
+def bf16_two_intervals(env, aggressor):
+    return [bf16_layer(env, aggressor, 512, 512, 512, 553 + layer,
+                       graph=uniform_degree(512, 2, seed=553 + layer))
+            for layer in range(2)]
+
+
+def gin_512(env, aggressor):
+    return gin_chain(env, aggressor, 256, 512, 512, 512, 563)
+
+
+def wide_rows(env, aggressor):
+    return [gcn_int8(env, aggressor, 128, 512, 512, 573 + layer,
+                     graph=uniform_degree(128, 64, seed=573 + layer))
+            for layer in range(2)]
+
+
+async def spoil_victim(env, victim, layer):
+    """Post a layer with a reserved bit set, wait for its DESC_RSV fault and close the victim."""
+    base = regs.ctx_reg(victim.ctx, 0)
+    await env.post(victim, [layer.copy(extra_bits={3: 1 << 12})])
+    await env.wait_done(victim, 5_000, count=victim.expected_done + 1)
+    await _quiesce_within(env, victim)
+    await env.check_context(victim)
+    await env.write_ok(base + regs.CTRL, 0)
+
+
+async def time_late_victim(dut, seed, make_wide, fault=False, lead=AGGRESSOR_LEAD):
+    """Time the victim alone, then open it lead cycles after the wide layers started alone.
+
+    Without fault the block is reset after the solo run, so the victim is opened for the first
+    time. With fault the victim faults a descriptor, is closed and is then reopened.
+    """
+    env = Env(dut, seed=seed)
+    await env.start()
+    fixed_memory(env, MEMORY_LATENCY)
+    victim = env.context(2, stream=0xE02, qos=0, weight=4)
+    aggressor = env.context(0, stream=0xE00, qos=0, weight=4, sizes=AGGRESSOR_SIZES)
+    layers = victim_layers(env, victim, seed)
+    wide = make_wide(env, aggressor)
+    completions = sum(1 for desc in wide if not desc.chained)
+
+    # Time the victim alone
+    await env.open(victim)
+    solo_cycles = await time_solo(env, victim, layers[0])
+
+    # Fault and close the victim, or reset and configure it closed
+    if fault:
+        await spoil_victim(env, victim, layers[1])
+        env.log.info("victim faulted DESC_RSV and closed at cycle %d", env.cycle)
+    else:
+        await env.reset_all()
+        await env.open(victim, enable=False)
+        env.log.info("block reset, victim configured closed")
+
+    # Start the aggressor alone
+    await env.open(aggressor)
+    env.recording = True
+    await env.post(aggressor, wide)
+    await ClockCycles(dut.clk, lead)
+
+    # Open the victim and time a fresh layer
+    await enable(env, victim)
+    start = env.cycle
+    await env.post(victim, [layers[2]])
+    limit = int(SLOWDOWN_LIMIT * solo_cycles) + 1
+    shared_cycles = None
+    try:
+        await env.wait_done(victim, limit)
+        shared_cycles = env.cycle - start
+    except AssertionError as error:
+        env.log.info("victim not done within %d cycles: %s", limit, error)
+    env.recording = False
+
+    # Show how far each context got while the victim waited
+    victim_beats = sum(beats for cycle, _, user, _, beats in env.requests
+                       if user == victim.stream and cycle >= start)
+    aggressor_beats = sum(beats for cycle, _, user, _, beats in env.requests
+                          if user == aggressor.stream and cycle >= start)
+    aggressor_done = await env.read_ok(regs.ctx_reg(aggressor.ctx, regs.DONE_COUNT))
+    env.log.info("from the victim's doorbell: victim %d read beats, aggressor %d read beats and "
+                 "DONE_COUNT %d of %d", victim_beats, aggressor_beats, aggressor_done, completions)
+
+    # Check that the aggressor stayed busy, then the victim's time and outputs
+    assert aggressor_beats and aggressor_done < completions, \
+        "the aggressor was not running beside the victim"
+    assert shared_cycles is not None, (
+        f"victim not done within {SLOWDOWN_LIMIT} times its solo time of {solo_cycles} cycles")
+    ratio = shared_cycles / solo_cycles
+    env.log.info("victim beside the aggressor %d cycles, %.2f times solo (limit %.1f)",
+                 shared_cycles, ratio, SLOWDOWN_LIMIT)
+    await env.check_context(victim)
+    env.finish()
+    assert ratio <= SLOWDOWN_LIMIT, f"victim slowed {ratio:.2f} times, limit {SLOWDOWN_LIMIT}"
+
+
+LATE_TIMEOUT = cycles_ns(60_000)
+
+
+@cocotb.test(timeout_time=LATE_TIMEOUT, timeout_unit="ns")
+async def test_victim_after_fault_beside_bf16(dut):
+    """A victim reopened after a descriptor fault beside two BF16 layers of two intervals."""
+    await time_late_victim(dut, 511, bf16_two_intervals, fault=True)
+
+
+@cocotb.test(timeout_time=LATE_TIMEOUT, timeout_unit="ns")
+async def test_victim_beside_gin_chain(dut):
+    """A victim opened late beside a GIN chain of 512, 512 and 512."""
+    await time_late_victim(dut, 521, gin_512)
+
+
+@cocotb.test(timeout_time=LATE_TIMEOUT, timeout_unit="ns")
+async def test_victim_beside_wide_row_units(dut):
+    """A victim opened late beside work units of 4,095 terms on 512-byte rows."""
+    await time_late_victim(dut, 531, wide_rows)
