@@ -317,8 +317,9 @@ $(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_JOBS := 4))
 # gcc over twenty minutes at -Os, and the benches that share the model run one layer each
 $(foreach b,$(TOP_VERILATOR_BENCHES),$(eval $(b)_VERILATOR_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0))
 
-# Victims opened late on a fixed 170-cycle memory beside BF16 layers of two intervals after a
-# descriptor fault, beside a GIN chain, and beside work units of 512-byte rows
+# Victims opened late on a fixed 170-cycle memory: reopened after a descriptor fault beside BF16
+# layers of two intervals and beside INT8 1,024 to 256 layers, and opened after a reset beside
+# a GIN chain and beside work units of 512-byte rows
 BENCHES += top_late_victims
 top_late_victims_TOP        := bw_gnn
 top_late_victims_MODULE     := test_late_victims
@@ -328,3 +329,4 @@ top_late_victims_TIMEOUT    := 1200
 top_late_victims_KNOWN_FAIL := test_victim_beside_wide_row_units
 $(eval $(call bench_part,top_late_victims_b,top_late_victims,test_victim_beside_wide_row_units))
 $(eval $(call bench_part,top_late_victims_c,top_late_victims,test_victim_beside_gin_chain))
+$(eval $(call bench_part,top_late_victims_d,top_late_victims,test_victim_after_fault_beside_int8))

@@ -22,6 +22,12 @@ def victim_layers(env, victim, seed):
             for layer in range(3)]
 
 
+def int8_1024_to_256(env, aggressor):
+    return [gcn_int8(env, aggressor, 256, 1024, 256, 543 + layer,
+                     graph=uniform_degree(256, 2, seed=543 + layer))
+            for layer in range(2)]
+
+
 def bf16_two_intervals(env, aggressor):
     return [bf16_layer(env, aggressor, 512, 512, 512, 553 + layer,
                        graph=uniform_degree(512, 2, seed=553 + layer))
@@ -124,6 +130,12 @@ LATE_TIMEOUT = cycles_ns(60_000)
 async def test_victim_after_fault_beside_bf16(dut):
     """A victim reopened after a descriptor fault beside two BF16 layers of two intervals."""
     await time_late_victim(dut, 511, bf16_two_intervals, fault=True)
+
+
+@cocotb.test(timeout_time=LATE_TIMEOUT, timeout_unit="ns")
+async def test_victim_after_fault_beside_int8(dut):
+    """A victim reopened after a descriptor fault beside two INT8 layers of 1,024 to 256."""
+    await time_late_victim(dut, 541, int8_1024_to_256, fault=True)
 
 
 @cocotb.test(timeout_time=LATE_TIMEOUT, timeout_unit="ns")
