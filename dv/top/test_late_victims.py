@@ -54,8 +54,9 @@ async def spoil_victim(env, victim, layer):
     await env.write_ok(base + regs.CTRL, 0)
 
 
-async def time_late_victim(dut, seed, make_wide, fault=False, lead=AGGRESSOR_LEAD):
-    """Time the victim alone, then open it lead cycles after the wide layers started alone.
+async def time_late_victim(dut, seed, make_wide, fault=False):
+    """Time the victim alone, then open it AGGRESSOR_LEAD cycles after the wide layers started
+    alone.
 
     Without fault the block is reset after the solo run, so the victim is opened for the first
     time. With fault the victim faults a descriptor, is closed and is then reopened.
@@ -86,7 +87,7 @@ async def time_late_victim(dut, seed, make_wide, fault=False, lead=AGGRESSOR_LEA
     await env.open(aggressor)
     env.recording = True
     await env.post(aggressor, wide)
-    await ClockCycles(dut.clk, lead)
+    await ClockCycles(dut.clk, AGGRESSOR_LEAD)
 
     # Open the victim and time a fresh layer
     await enable(env, victim)
