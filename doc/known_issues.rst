@@ -18,8 +18,8 @@ Failing tests and missed targets
      - With eight contexts weighted 1,1,1,1,2,2,4,4 and read-limited as the driver opens them (rate 8, depth 512), INT8 layers of 16 to 16 with eight in-edges on a fixed 170-cycle memory, each share of the edges fetched must lie within 5% of its weight share in every 40,000-cycle window that starts 4,000 to 12,000 cycles after the doorbells, in steps of 250 cycles. 19 of the 33 windows miss (``make bench-top_shares``). The worst starts at 10,750 cycles, where the weight-1 contexts get 720 of 12,384 edges each (5.81% against 6.25%, -7.0%). The read bound counts the beats an input row touches, so a turn of a weight-4 context now fits its credit in the bucket, and the shares follow the same short rounds as those of unlimited contexts below.
    * - ``top_shares_b.test_shares_unlimited``
      - The same case with unlimited read buckets. 23 of the 33 windows miss. The worst starts at 10,750 cycles after the doorbells, where three weight-1 contexts get 720 of 12,400 edges each (5.81% against 6.25%, -7.1%). The window from 4,000 cycles reads 4.7%. The block runs about 13 rounds of the scheduler in 40,000 cycles on these layers, because every turn opens an interval that waits for an aggregation-buffer half, so one work unit of 56 edges is about 7% of a weight-1 share, and whether the ends of a window fall on a turn of a weight-1 context decides its error. A margin that does not depend on the window needs at least 20 turns of each weight-1 context in the window (bw_cmd page, Shares over a short window).
-   * - ``top_shares_d.test_victim_opened_late``, ``top_shares_e.test_victim_reopened_late``, ``top_shares_f.test_victim_aborted_reopened_late``
-     - A victim of weight 4 (512 vertices of 8 in-edges, INT8 SUM_COEF with self loops, 64 to 64) must finish within 2.2 times its solo time beside an aggressor of weight 4 with two layers of 256 vertices of 2 in-edges, INT8 1,024 to 1,024, on a fixed 170-cycle memory. The aggressor starts alone, and the victim is opened 3,000 cycles later: for the first time since reset, after a close, or after an abort that left it killed. In each case the victim has not finished 12,343 to 12,349 cycles after its doorbell (2.2 times its solo time of 5,610 to 5,613 cycles) and has issued only 34 read beats. The one-half rule for long combination applies only while another context is open and not killed, so a context alone on such a layer takes both aggregation-buffer halves within a few thousand cycles, and a context opened after that waits for the combination of a whole half, about 62,000 cycles by reasoning. That is within the wait bound's ``D * C`` term. A victim reopened 3,000 cycles after an aggressor that started beside it and was kept to one half finishes at 1.04 times (``top_shares_f.test_victim_reopened_beside_wide_layers``, passing).
+   * - ``top_late_victims_b.test_victim_beside_wide_row_units``
+     - A victim of weight 4 (512 vertices of 8 in-edges, INT8 SUM_COEF with self loops, 64 to 64, 5,381 cycles alone) must finish within 2.2 times its solo time when it is opened 3,000 cycles after an aggressor of weight 4 started alone on two INT8 SUM_COEF layers of 128 vertices of 64 in-edges, 512 to 512, on a fixed 170-cycle memory (``make bench-top_late_victims_b``). It is not done within 2.2 times and has read only 474 beats, all of its graph window. A probe outside the project's tests saw it finish at 3.54 times, the same cycle count on the design before a context of long combination was kept to one half when alone, and its first feature read about 18,100 cycles after the aggressor's doorbell whether it was opened at 3,000, 6,000 or 12,000 cycles (2.98 and 1.87 times at the later two). It therefore does not wait for an aggregation-buffer half. Each aggressor unit of 512-byte rows runs at about two cycles per term, and by the owed-time limit of the interface specification (Share error and wait bound) two of its units of about 8,190 cycles each may be committed ahead of the victim. This is the mechanism of ``top_isolation_c.test_victim_single_term_runs`` on another shape. It was not traced in the design.
    * - ``top_release_d.test_reopened_limited_hub_pieces``
      - The hub layer of a reopened read-limited context (rate 8, depth 256, BF16 MAX, 100 to 16, ``WU_CAP`` 16) must finish within its solo time plus the refill of every work unit's need and of its unreserved reads (bw_cmd page, Completion bound of a read-limited layer). It takes 36,937 cycles against a bound of 34,258, 1.08 of the bound and 3.05 times solo (``make bench-top_release_d``). It took 37,214 cycles, 0.96 of the bound, while the read bound counted five beats per row of this layer. It now counts four (``P``), which lowered the needs and with them the bound, and the layer's time stayed the same. A probe of the same run counted 1,379 read beats of the context at the ports during the layer (472 of the graph window, 856 of rows, 51 of weights), against a refill of about 18,000 beats at its rate, so its bucket does not set its pace. What does has not been traced.
    * - ``unit_edge.test_sparse_rate``
@@ -283,7 +283,8 @@ Layout
    * - Layout sign-off beyond the router
      - No DRC or LVS deck is run on the GDS. The asap7 platform has no sign-off deck beyond the flow's own checks.
 * The read-port target is met on the target layer (88.4%, ``top_targets.test_port_utilization``) with no margin to spare in the dispatch of ``bw_cmd``: the second interval's second work unit is dispatched only when the first interval has retired, and the tail after it is the fetch and row pass of two units. The bw_cmd page still describes the row pass as not built and works with 9,509 beats, an earlier build's count (design review, case E6). That page belongs to the scheduler and was left as it is.
-* A miss of a layer with ``nv`` above the window height waits until a kept interval of the other half retires, instead of for the pin of one window, and every row behind it waits too (design review, case E4). No test measures that case. ``top_targets.test_victim_slowdown`` reads 1.84 times solo with the row pass (1.80 with its first build), against 1.64 before, and ``test_fairness_share`` 2.3%.
+* A miss of a layer with ``nv`` above the window height waits until a kept interval of the other half retires, instead of for the pin of one window, and every row behind it waits too (design review, case E4). No test measures that case. ``top_targets.test_victim_slowdown`` reads 1.97 times solo on the design as it stands (1.84 on an earlier design with the row pass), against 1.64 before the row pass, and ``test_fairness_share`` 2.3%.
 * The row pass of bw_edge (``bw_edge_rows``, a second copy of the rowidx slot RAM of 1,081,344 bits, 2,112 written bits and two claims bitmaps of 2,048 bits with 16 lookups per cycle) has not been synthesized. Its stage load goes from the RAM's read register through the bitmap lookups and 120 lane compares in one cycle, and the written bit of its next beat is a 2,112-to-1 select ahead of the read enable.
-* The utilization measure at flen_in 500 (``make bench-top_long``, ``test_port_utilization_flen_500``) reads 75.5% with the row pass against 75.6% before. That layer (``nv`` above the window height) keeps the rows of the scan, which now takes a windowed unit only in its turn in the row queue, a few cycles after the previous unit's end item, and this is the likely cause. It was not traced.
+* A context whose interval holds more than 4,096 cycles of combination estimate waits for that half even when it is alone, so that a context opened later finds the other half free (bw_cmd page, Intervals and halves). A layer alone whose intervals are both long and read-heavy then no longer overlaps the next interval's reads and aggregation with the current combination. The utilization measure at flen_in 500 (``make bench-top_long``, ``test_port_utilization_flen_500``, about 8,000 cycles of combination per interval) reads 44.2% over a feature-read span of 113,519 cycles, against 76.5% over 65,457 cycles before the rule applied to a context alone, and an INT8 GIN chain of 256 vertices (512, 512 and 512) alone took 93,695 cycles against 81,106 (+15.5%, a probe outside the project's tests). By reasoning, an INT8 256 to 256 layer of about 20 in-edges alone takes up to 1.65 times as long. The two wide INT8 1,024 to 256 layers of ``make bench-top_wide_alone`` lose nothing (97,778 cycles against 98,101). No requirement target is set for these shapes. Keeping the overlap and the victim figure together would need intervals whose combination estimate is capped, which was not designed or reviewed.
+* INT8 layers whose weight matrix needs more than one weight-buffer half run far below the combination rate alone, because the matrix is streamed again for every group of 32 vertices: 1,024 to 1,024 with 256 vertices took 394,193 cycles against 131,072 of combination at the specified rate, and 512 to 1,024 with 64 vertices 38,787 against 16,384 (a probe outside the project's tests, which checked the outputs against the model). The interface specification gives the combination rate only while combination is the slowest stage, so this is not a missed target, and no product test measures it.
 * ``top_rowahead.test_eight_contexts_one_shape`` saw row passes of at most two contexts open at once, because the scheduler dispatches few units ahead per context. It checks exact completion of all eight and requires only two.

@@ -79,10 +79,10 @@ Targets are measured with `RD_TB` and `WR_TB` rate 0 (unlimited) unless a row sa
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
 | DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles, each with 8,192 vertices of 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 16 to 16, `QUANTUM` and `WU_CAP` 64 | within 5% of each weight share | 0.5% worst on dispatched edges (`top_targets.test_fairness_share`); with INT8 layers of 1,500 vertices of 8 in-edges, 16 to 16, on a fixed 170-cycle memory, counted as rowidx entries first read at the ports in every window that starts 4,000 to 12,000 cycles after the doorbells, in steps of 250: 7.1% worst with unlimited buckets (23 of 33 windows miss, 4.7% in the window from 4,000 cycles; not met, listed), and 7.0% worst with every context read-limited as the driver opens it (8 beats per 16 cycles, depth 512), the weight-1 contexts at 5.81% of the edges against 6.25% (19 of 33 windows miss; not met, listed); every wait within the specification's bound | `make test`: `top_targets.test_fairness_share`, `top_shares_b.test_shares_unlimited`, `top_shares.test_shares_read_limited`, `unit_cmd.test_fairness`, `unit_cmd.test_read_limited_shares` |
-| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory (every vertex 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 128 to 128) | at least 85% | 88.6% on the merged design, 88.4% with the row pass of bw_edge alone (83.0% with its first build, 69.7% before it, 21.0% in the first build); 57.2% at flen_in 16; 75.5% at flen_in 500 (75.6% before the row pass) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16`; `make bench-top_long`: `test_port_utilization_flen_500` |
-| Victim with half the weight against a power-law aggressor with hubs (victim 400 vertices of a citation-like graph of average degree 4, INT8 SUM_COEF with self loops, 128 to 64; aggressor 2,000 vertices with Zipf in-degrees of average 6 and four hubs of 6,000 in-edges, INT8 128 to 64, posted 500 cycles before; equal weights) | within 2.2 times solo | 1.84 times (1.64 before the row pass, 1.80 with its first build); in `top_isolation_c`, with a victim of 400 vertices of 8 in-edges from distinct uniform sources, 1.41 when the same aggressor is posted 3,000 cycles before, after the hub pieces' row passes, 2.43 beside a dense aggressor whose units hit (2,048 vertices of 32 in-edges from rows 0 to 127, INT8 128 to 64, posted 8,000 cycles before; 1.61 before the row pass, not met, listed), above 3.0 beside an aggressor of one-term runs (6,144 vertices, each with one in-edge from the first 32 rows of each of six bands of 1,024 rows, INT8 100 to 64 without self loops, posted 5,000 cycles before; not met, listed) | `make test`: `top_targets.test_victim_slowdown`; `make test-long`: `top_isolation_c` |
+| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory (every vertex 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 128 to 128) | at least 85% | 88.6% on the merged design, 88.4% with the row pass of bw_edge alone (83.0% with its first build, 69.7% before it, 21.0% in the first build); 57.2% at flen_in 16; 44.2% at flen_in 500 over a feature-read span of 113,519 cycles, 76.5% over 65,457 cycles before a context of long combination was kept to one half when alone (listed) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16`; `make bench-top_long`: `test_port_utilization_flen_500` |
+| Victim with half the weight against a power-law aggressor with hubs (victim 400 vertices of a citation-like graph of average degree 4, INT8 SUM_COEF with self loops, 128 to 64; aggressor 2,000 vertices with Zipf in-degrees of average 6 and four hubs of 6,000 in-edges, INT8 128 to 64, posted 500 cycles before; equal weights) | within 2.2 times solo | 1.97 times (1.84 on an earlier design, 1.64 before the row pass); in `top_isolation_c`, with a victim of 400 vertices of 8 in-edges from distinct uniform sources, 1.41 when the same aggressor is posted 3,000 cycles before, after the hub pieces' row passes, 2.43 beside a dense aggressor whose units hit (2,048 vertices of 32 in-edges from rows 0 to 127, INT8 128 to 64, posted 8,000 cycles before; 1.61 before the row pass, not met, listed), above 3.0 beside an aggressor of one-term runs (6,144 vertices, each with one in-edge from the first 32 rows of each of six bands of 1,024 rows, INT8 100 to 64 without self loops, posted 5,000 cycles before; not met, listed) | `make test`: `top_targets.test_victim_slowdown`; `make test-long`: `top_isolation_c` |
 | Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512), or beside a context limited to 1 or 2 beats per 16 cycles (victim 400 vertices of 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 128 to 64; aggressor 2,000 vertices of the same degree, INT8 500 to 64, posted 500 cycles before; equal weights) | within 2.2 times solo, read beats within depth plus rate | 1.57 times, read beats within the bound on the port trace; beside the limited contexts within the limit (1.02 and 1.02 times on an earlier design, not read again), for an unlimited layer of 96 vertices at 500 to 128 beside 2,000 vertices at 500 to 128 limited to 1 beat per 16 cycles with depth 128, and one of 384 vertices at 128 to 64 beside 2,000 at 128 to 64 limited to 2 beats per 16 cycles with depth 256, all of degree 8 at equal weights | `make test`: `top_isolation.test_victim_read_throttled`, `top_ports.test_throttled_reads_beside_unlimited`, `test_read_limited_turn_beside_unlimited` |
-| Victim against a wide-layer or a write-throttled aggressor (victim as in the row above; wide aggressor 512 vertices of one in-edge, INT8 1,024 to 1,024; write-throttled aggressor at 1 beat per 16 cycles with depth 64, 1,024 vertices of 4 in-edges, INT8 128 to 1,024; both SUM_COEF with self loops, posted 500 cycles before; equal weights) | within 2.2 times solo | 1.31 and 1.04 times; 1.00 times for a victim of weight 4 (512 vertices of 8 in-edges, INT8 64 to 64) beside an aggressor of weight 4 with two layers of 256 vertices of 2 in-edges, INT8 1,024 to 1,024, posted 3,000 cycles before, on a fixed 170-cycle memory (more than 2.48 times before a context with a long combination was kept to one half while another context is open); not done within 2.2 times when the victim is opened, reopened after a close or reopened after an abort 3,000 cycles after that aggressor started alone (not met, listed), and 1.04 times when it is aborted beside the aggressor and reopened; 1.88 times against a write-throttled aggressor whose intervals exceed its bucket (2 beats per 16 cycles, depth 64, 2,048 vertices of one in-edge, INT8 16 to 64 without self loops, weight 2 beside a victim of 200 vertices at weight 4); not done within 3.0 times next to both aggressors at once, each at weight 2 beside a victim at weight 4 (not met) | `make test`: `top_isolation.test_victim_wide_aggressor`, `top_shares_c.test_victim_beside_wide_layers`, `top_shares_d.test_victim_opened_late`, `top_shares_e.test_victim_reopened_late`, `top_shares_f.test_victim_aborted_reopened_late`, `test_victim_reopened_beside_wide_layers`, `test_victim_write_throttled`, `top_aggpath.test_write_throttled_interval`, `top_split.test_victim_two_aggressors` |
+| Victim against a wide-layer or a write-throttled aggressor (victim as in the row above; wide aggressor 512 vertices of one in-edge, INT8 1,024 to 1,024; write-throttled aggressor at 1 beat per 16 cycles with depth 64, 1,024 vertices of 4 in-edges, INT8 128 to 1,024; both SUM_COEF with self loops, posted 500 cycles before; equal weights) | within 2.2 times solo | 1.31 and 1.04 times; 1.04 times for a victim of weight 4 (512 vertices of 8 in-edges, INT8 64 to 64) beside an aggressor of weight 4 with two layers of 256 vertices of 2 in-edges, INT8 1,024 to 1,024, posted 3,000 cycles before, on a fixed 170-cycle memory, and 1.01 times when the victim is opened, reopened after a close or after an abort 3,000 cycles after that aggressor started alone; beside aggressors that started alone 3,000 cycles before, 1.20 times after a descriptor fault beside two BF16 512 to 512 layers of 512 vertices, 1.01 times beside an INT8 GIN chain of 256 vertices (512, 512, 512) and 1.05 times after a descriptor fault beside two INT8 1,024 to 256 layers; not done within 2.2 times beside two INT8 512 to 512 layers of 128 vertices of 64 in-edges (not met, listed); 1.88 times against a write-throttled aggressor whose intervals exceed its bucket (2 beats per 16 cycles, depth 64, 2,048 vertices of one in-edge, INT8 16 to 64 without self loops, weight 2 beside a victim of 200 vertices at weight 4); not done within 3.0 times next to both aggressors at once, each at weight 2 beside a victim at weight 4 (not met) | `make test`: `top_isolation.test_victim_wide_aggressor`, `top_shares_c.test_victim_beside_wide_layers`, `top_shares_d.test_victim_opened_late`, `top_shares_e.test_victim_reopened_late`, `top_shares_f.test_victim_aborted_reopened_late`, `test_victim_reopened_beside_wide_layers`, `top_late_victims`, `top_late_victims_c`, `top_late_victims_d`, `top_late_victims_b.test_victim_beside_wide_row_units`, `test_victim_write_throttled`, `top_aggpath.test_write_throttled_interval`, `top_split.test_victim_two_aggressors` |
 | Edge stream of bw_edge, dense and sparse work units | four terms per cycle | 3.97 terms per cycle from the first edge to the marker of the dense case (3,537 cycles against 3,555); a sparse work unit of 4,096 terms over 2^20 rows takes 12,366 cycles against 1,126, and rows leave at 0.656 per cycle against the ports' 1.0 at a window height of 2,048 (not met) | `make test`: `unit_edge.test_window_rate`, `test_dense_rate`, `test_sparse_rate`, `test_sparse_port_rate` |
 | Aggregation on resident 128-byte INT8 rows in runs of about nine terms, with backpressure | at least 3.0 terms per cycle | 3.59 in the engine, 3.12 in the gather beats (2.41 on sparse units) | `make test`: `agg.test_gcn_rate`, `unit_gather.test_read_rate` |
 | BF16 aggregation, degree-8 rows of 128 and 256 elements | at least 0.9 chunks per cycle, bit-exact | 0.989 and 0.996 | `make test`: `agg.test_bf16_rate` |
