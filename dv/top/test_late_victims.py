@@ -9,8 +9,7 @@ from model import regs
 from env import Env, cycles_ns
 from layers import bf16_layer, gcn_int8, gin_chain
 from test_shares import (AGGRESSOR_LEAD, MEMORY_LATENCY, VICTIM_VERTICES, enable, fixed_memory,
-                         time_solo)
-from test_targets import SLOWDOWN_LIMIT
+                         time_beside, time_solo)
 from test_top import _quiesce_within
 
 AGGRESSOR_SIZES = (1 << 20, 1 << 21, 3 << 20, 1 << 21)
@@ -91,37 +90,7 @@ async def time_late_victim(dut, seed, make_wide, fault=False):
 
     # Open the victim and time a fresh layer
     await enable(env, victim)
-    start = env.cycle
-    await env.post(victim, [layers[2]])
-    limit = int(SLOWDOWN_LIMIT * solo_cycles) + 1
-    shared_cycles = None
-    try:
-        await env.wait_done(victim, limit)
-        shared_cycles = env.cycle - start
-    except AssertionError as error:
-        env.log.info("victim not done within %d cycles: %s", limit, error)
-    env.recording = False
-
-    # Show how far each context got while the victim waited
-    victim_beats = sum(beats for cycle, _, user, _, beats in env.requests
-                       if user == victim.stream and cycle >= start)
-    aggressor_beats = sum(beats for cycle, _, user, _, beats in env.requests
-                          if user == aggressor.stream and cycle >= start)
-    aggressor_done = await env.read_ok(regs.ctx_reg(aggressor.ctx, regs.DONE_COUNT))
-    env.log.info("from the victim's doorbell: victim %d read beats, aggressor %d read beats and "
-                 "DONE_COUNT %d of %d", victim_beats, aggressor_beats, aggressor_done, completions)
-
-    # Check that the aggressor stayed busy, then the victim's time and outputs
-    assert aggressor_beats and aggressor_done < completions, \
-        "the aggressor was not running beside the victim"
-    assert shared_cycles is not None, (
-        f"victim not done within {SLOWDOWN_LIMIT} times its solo time of {solo_cycles} cycles")
-    ratio = shared_cycles / solo_cycles
-    env.log.info("victim beside the aggressor %d cycles, %.2f times solo (limit %.1f)",
-                 shared_cycles, ratio, SLOWDOWN_LIMIT)
-    await env.check_context(victim)
-    env.finish()
-    assert ratio <= SLOWDOWN_LIMIT, f"victim slowed {ratio:.2f} times, limit {SLOWDOWN_LIMIT}"
+    await time_beside(env, victim, aggressor, layers[2], solo_cycles, completions)
 
 
 LATE_TIMEOUT = cycles_ns(60_000)

@@ -284,7 +284,7 @@ async def time_solo(env, victim, layer):
     return solo_cycles
 
 
-async def time_beside(env, victim, aggressor, layer, solo_cycles):
+async def time_beside(env, victim, aggressor, layer, solo_cycles, completions=2):
     """Post the victim's layer, wait for it up to SLOWDOWN_LIMIT times its solo time and check it.
 
     The aggressor must stay busy all the while.
@@ -307,8 +307,9 @@ async def time_beside(env, victim, aggressor, layer, solo_cycles):
                           if user == aggressor.stream and cycle >= start)
     aggressor_done = await env.read_ok(regs.ctx_reg(aggressor.ctx, regs.DONE_COUNT))
     env.log.info("from the victim's doorbell: victim %d read beats, aggressor %d read beats and "
-                 "DONE_COUNT %d", victim_beats, aggressor_beats, aggressor_done)
-    assert aggressor_beats and aggressor_done < 2, "the aggressor was not running beside the victim"
+                 "DONE_COUNT %d of %d", victim_beats, aggressor_beats, aggressor_done, completions)
+    assert aggressor_beats and aggressor_done < completions, \
+        "the aggressor was not running beside the victim"
     assert shared_cycles is not None, (
         f"victim not done within {SLOWDOWN_LIMIT} times its solo time of {solo_cycles} cycles")
     ratio = shared_cycles / solo_cycles
