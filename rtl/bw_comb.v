@@ -190,6 +190,7 @@ module bw_comb (
     wire [1:0]              tag_valid;
     wire [2*`BW_CTX_W-1:0]  tag_ctx;
     wire [1:0]              fetch_busy;
+    wire [2*`BW_CTX_W-1:0]  fetch_ctx;
     wire [2*`BW_DATA_W-1:0] wbuf_rdata;
     wire [1:0]              bias_re;
     wire [1:0]              bias_half;
@@ -400,7 +401,8 @@ module bw_comb (
         .s_rsp1_data          (s_rsp1_data),
         .tag_valid            (tag_valid),
         .tag_ctx_pair         (tag_ctx),
-        .fetch_busy           (fetch_busy)
+        .fetch_busy           (fetch_busy),
+        .fetch_ctx_pair       (fetch_ctx)
     );
 
     // Array mode: joined under one side, or split with one pair per side
@@ -633,8 +635,8 @@ module bw_comb (
                 idle_reg[index] <= !side_busy[0][index] && !side_busy[1][index] &&
                                    !(tag_valid[0] && (tag_ctx[`BW_CTX_W-1:0] == index[2:0])) &&
                                    !(tag_valid[1] && (tag_ctx[2*`BW_CTX_W-1:`BW_CTX_W] == index[2:0])) &&
-                                   !(fetch_busy[0] && (plan_ctx[0] == index[2:0])) &&
-                                   !(fetch_busy[1] && (plan_ctx[1] == index[2:0]));
+                                   !(fetch_busy[0] && (fetch_ctx[`BW_CTX_W-1:0] == index[2:0])) &&
+                                   !(fetch_busy[1] && (fetch_ctx[2*`BW_CTX_W-1:`BW_CTX_W] == index[2:0]));
             end
         end
     end

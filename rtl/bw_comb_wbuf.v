@@ -83,7 +83,8 @@ module bw_comb_wbuf (
     // Owners of the halves and the loads, for the idle report
     output wire [1:0]                             tag_valid,
     output wire [2*`BW_CTX_W-1:0]                 tag_ctx_pair,
-    output wire [1:0]                             fetch_busy
+    output wire [1:0]                             fetch_busy,
+    output wire [2*`BW_CTX_W-1:0]                 fetch_ctx_pair
 );
 
     localparam TILE_BITS  = `BW_TILE_OUT * `BW_ACC_W;
@@ -683,5 +684,8 @@ module bw_comb_wbuf (
     // Report the owners of both halves
     assign tag_valid    = tag_valid_reg;
     assign tag_ctx_pair = {tag_ctx_reg[1], tag_ctx_reg[0]};
+
+    // Report each loader's context from the tag of the half it fills, which an early load sets too
+    assign fetch_ctx_pair = {tag_ctx_reg[fetch_half_reg[1]], tag_ctx_reg[fetch_half_reg[0]]};
 
 endmodule
