@@ -257,8 +257,10 @@ module bw_comb_out (
 
     // Hold a tile until the other stream has retired every tile of its context that had ended before it.
     // Those are older, and the other stream's younger tiles wait for this one, so the count never passes the mark.
+    // A kill moves the other count ahead by the tiles it retires at once. A beat of a killed tile
+    // kept on offer therefore no longer waits, to keep it valid until taken.
     wire [ORDER_W-1:0] order_seen = other_retired[ORDER_W*out_ctx +: ORDER_W] - out_order;
-    wire               out_wait   = order_seen[ORDER_W-1];
+    wire               out_wait   = order_seen[ORDER_W-1] && !ctx_kill[out_ctx];
 
     assign out_drop = out_ready_row && ctx_kill[out_ctx] && !out_offered_reg;
     assign out_fire = m_tile_valid && m_tile_ready;

@@ -28,7 +28,7 @@ module bw_comb_seq (
     // Activation slots of the input stage
     input  wire [3:0]                             slot_ready,
     output wire [2:0]                             slot_use_ptr,
-    output wire [10:0]                            slot_drained,
+    output wire [`BW_FLEN_W-1:0]                  slot_drained,
     output wire                                   act_re,
     output wire                                   act_short,
     output wire [1:0]                             act_slot,
@@ -107,6 +107,8 @@ module bw_comb_seq (
     // At 64 columns a weight word is one INT8 tile row and half a BF16 one, at 32 two INT8 tile rows or one BF16
     localparam WIDE      = (`BW_TILE_OUT == 64);
     localparam ORDER_W   = `BW_COMB_ORDER_W;
+    // Tiles of one context queued on this side
+    localparam QUEUED_W  = 3;
 
     integer index;
     genvar  lane;
@@ -261,14 +263,14 @@ module bw_comb_seq (
     end
 
     // Count the columns of the slot in use that its last sweep has read, so the input stage can refill them
-    reg [10:0] drained_reg;
+    reg [`BW_FLEN_W-1:0] drained_reg;
     wire       comp_last_sweep = comp_last_pass && comp_tile_last && comp_sub_last;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            drained_reg <= 11'd0;
+            drained_reg <= {`BW_FLEN_W{1'b0}};
         end else if (comp_slot_step) begin
-            drained_reg <= 11'd0;
+            drained_reg <= {`BW_FLEN_W{1'b0}};
         end else if (comp_issue && comp_last_sweep) begin
             drained_reg <= {1'b0, comp_k_reg} + 1'b1;
         end
@@ -554,17 +556,21 @@ module bw_comb_seq (
     );
 
     // Count tiles in flight per context
-    reg [2:0]            tiles_reg [0:`BW_NCTX-1];
-    reg [2:0]            tiles_next [0:`BW_NCTX-1];
+    reg [QUEUED_W-1:0]   tiles_reg [0:`BW_NCTX-1];
+    reg [QUEUED_W-1:0]   tiles_next [0:`BW_NCTX-1];
+    reg [`BW_NCTX-1:0]   ends_now;
+    reg [`BW_NCTX-1:0]   leaves_now;
     reg [`BW_NCTX-1:0]   held_now;
     wire [`BW_CTX_W-1:0] comp_ctx = comp_info[`BW_WUI_CTX];
 
     always @* begin
         for (index = 0; index < `BW_NCTX; index = index + 1) begin
+            ends_now[index]   = comp_end_tile && (comp_ctx == index[`BW_CTX_W-1:0]);
+            leaves_now[index] = retire_valid && (retire_ctx == index[`BW_CTX_W-1:0]);
             tiles_next[index] = tiles_reg[index];
-            if ((comp_end_tile && (comp_ctx == index[2:0])) && !(retire_valid && (retire_ctx == index[2:0]))) begin
+            if (ends_now[index] && !leaves_now[index]) begin
                 tiles_next[index] = tiles_reg[index] + 1'b1;
-            end else if (!(comp_end_tile && (comp_ctx == index[2:0])) && (retire_valid && (retire_ctx == index[2:0]))) begin
+            end else if (!ends_now[index] && leaves_now[index]) begin
                 tiles_next[index] = tiles_reg[index] - 1'b1;
             end
         end
@@ -573,63 +579,89 @@ module bw_comb_seq (
     // Count the tiles a kill left queued. They may wait behind another context's tiles that bw_post does
     // not take, so they stop counting as held at once and leave without a beat when they reach the head,
     // also after a reopen, because they are older than any tile of the new work.
-    reg [2:0] doomed_reg [0:`BW_NCTX-1];
+    // Those that can no longer offer a beat are also counted as retired at the kill and not again
+    // when they leave, so the younger tiles of a reopened context on the other side do not wait for
+    // them. A tile whose beat stays offered over the kill keeps counting until it leaves, because
+    // the other stream must not offer the context beside it.
+    reg  [QUEUED_W-1:0] doomed_reg [0:`BW_NCTX-1];
+    reg  [QUEUED_W-1:0] doomed_next [0:`BW_NCTX-1];
+    reg  [QUEUED_W-1:0] silent_reg [0:`BW_NCTX-1];
+    reg  [QUEUED_W-1:0] silent_kept [0:`BW_NCTX-1];
+    reg  [QUEUED_W-1:0] silent_next [0:`BW_NCTX-1];
+    reg  [ORDER_W-1:0]  retired_reg [0:`BW_NCTX-1];
+    reg  [ORDER_W-1:0]  retired_next [0:`BW_NCTX-1];
+    reg  [QUEUED_W-1:0] silent_added;
+    reg                 silent_leaves;
+    reg                 offer_stays;
+    wire [`BW_CTX_W-1:0] offer_ctx = m_tile_info[`BW_WUI_CTX];
+
+    always @* begin
+        for (index = 0; index < `BW_NCTX; index = index + 1) begin
+            // Doomed tiles are the oldest of the context, and a counted one among them the first
+            silent_leaves = leaves_now[index] && (silent_reg[index] != {QUEUED_W{1'b0}}) &&
+                            (silent_reg[index] == doomed_reg[index]);
+            offer_stays   = m_tile_valid && !m_tile_ready && (offer_ctx == index[`BW_CTX_W-1:0]);
+
+            doomed_next[index] = doomed_reg[index];
+            silent_kept[index] = silent_reg[index] - {{(QUEUED_W-1){1'b0}}, silent_leaves};
+            silent_next[index] = silent_kept[index];
+            if (leaves_now[index] && (doomed_reg[index] != {QUEUED_W{1'b0}})) begin
+                doomed_next[index] = doomed_reg[index] - 1'b1;
+            end
+
+            // Doom every queued tile at the kill, and silence those that will offer no beat again
+            if (ctx_kill[index]) begin
+                doomed_next[index] = tiles_next[index];
+                silent_next[index] = tiles_next[index] - {{(QUEUED_W-1){1'b0}}, offer_stays};
+            end
+
+            // Retire the tiles silenced now, and a counted tile that leaves
+            silent_added        = silent_next[index] - silent_kept[index];
+            retired_next[index] = retired_reg[index] + {{(ORDER_W-QUEUED_W){1'b0}}, silent_added} +
+                                  {{(ORDER_W-1){1'b0}}, leaves_now[index] && !silent_leaves};
+        end
+    end
 
     always @(posedge clk) begin
         if (!rst_n) begin
             for (index = 0; index < `BW_NCTX; index = index + 1) begin
-                tiles_reg[index]  <= 3'd0;
-                doomed_reg[index] <= 3'd0;
+                tiles_reg[index]   <= {QUEUED_W{1'b0}};
+                doomed_reg[index]  <= {QUEUED_W{1'b0}};
+                silent_reg[index]  <= {QUEUED_W{1'b0}};
+                retired_reg[index] <= {ORDER_W{1'b0}};
             end
         end else begin
             for (index = 0; index < `BW_NCTX; index = index + 1) begin
-                tiles_reg[index] <= tiles_next[index];
-                if (ctx_kill[index]) begin
-                    doomed_reg[index] <= tiles_next[index];
-                end else if (retire_valid && (retire_ctx == index[2:0]) && (doomed_reg[index] != 3'd0)) begin
-                    doomed_reg[index] <= doomed_reg[index] - 1'b1;
-                end
+                tiles_reg[index]   <= tiles_next[index];
+                doomed_reg[index]  <= doomed_next[index];
+                silent_reg[index]  <= silent_next[index];
+                retired_reg[index] <= retired_next[index];
             end
         end
     end
 
     // Report a context while it has tiles of live work, or a beat on offer
-    wire [`BW_CTX_W-1:0] offer_ctx = m_tile_info[`BW_WUI_CTX];
-
     always @* begin
         for (index = 0; index < `BW_NCTX; index = index + 1) begin
-            doomed_now[index] = (doomed_reg[index] != 3'd0);
+            doomed_now[index] = (doomed_reg[index] != {QUEUED_W{1'b0}});
             held_now[index]   = (tiles_reg[index] != doomed_reg[index]) ||
-                                (m_tile_valid && (offer_ctx == index[2:0]));
+                                (m_tile_valid && (offer_ctx == index[`BW_CTX_W-1:0]));
         end
     end
 
     assign tiles_held = held_now;
 
-    // Count retired tiles per context; a count plus the tiles held is the mark the other side's
-    // younger tiles of that context wait for
-    reg [ORDER_W-1:0] retired_reg [0:`BW_NCTX-1];
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            for (index = 0; index < `BW_NCTX; index = index + 1) begin
-                retired_reg[index] <= {ORDER_W{1'b0}};
-            end
-        end else begin
-            for (index = 0; index < `BW_NCTX; index = index + 1) begin
-                if (retire_valid && (retire_ctx == index[2:0])) begin
-                    retired_reg[index] <= retired_reg[index] + 1'b1;
-                end
-            end
-        end
-    end
-
+    // Give the other side the retired count and the mark its younger tiles of a context wait for
     generate
         for (lane = 0; lane < `BW_NCTX; lane = lane + 1) begin : g_order
+            wire [QUEUED_W-1:0] counted = tiles_reg[lane] - silent_reg[lane];
+
             assign retired[ORDER_W*lane +: ORDER_W]    = retired_reg[lane];
-            assign order_mark[ORDER_W*lane +: ORDER_W] = retired_reg[lane] + {{(ORDER_W-3){1'b0}}, tiles_reg[lane]};
+            assign order_mark[ORDER_W*lane +: ORDER_W] = retired_reg[lane] +
+                                                         {{(ORDER_W-QUEUED_W){1'b0}}, counted};
         end
     endgenerate
+
     assign comp_entry_out = comp_entry;
     assign comp_ptr       = comp_ptr_reg;
     assign slot_use_ptr   = slot_use_ptr_reg;
