@@ -430,7 +430,7 @@ The mode is chosen per tile. A side asks at the start of each tile (before ``k =
 
 A side starts a tile only when its tile output has room for 32 rows (two tile entries for a split tile), so a side whose tile stream is stalled by ``bw_post`` stops at a tile boundary and does not hold the array. The other side then takes the array joined, or stays split and runs on its own pair.
 
-Two intervals of one context never overlap, and they run in arrival order. When an interval enters a side's table, ``bw_comb`` notes which entries of the other side are still unfinished (one bit per entry, four entries in all), and it clears a bit when that entry finishes. A side does not start a tile while a noted entry of the same context is unfinished, and when both sides are ready to run joined, the side whose interval arrived first goes first. The order is therefore kept however many intervals pass through one side while an interval waits on the other, which a count of arrivals of any fixed width would not do. The beats of the younger interval also wait in their tile output until every beat of the older one has left on the other stream, so the beats of one context reach ``bw_post`` in interval order on the two streams. The array does not wait for them. Each side counts the tiles of every context that leave its stream, sent or dropped (``retired``, four bits per context). When a tile ends, it keeps the count at which every tile of its context then held by the other side will have left, and its beats are offered only once the other side's count has reached that mark. The tiles held on the other side at that moment are all older, because the younger interval issues nothing while an older interval of its context is unfinished, and the other side's younger tiles wait for this one in the same way, so the count never passes the mark while a tile waits. A tile of a killed context is dropped without waiting, and a tile of the reopened context also waits until the other side has dropped the killed work's tiles, because they count toward its mark.
+Two intervals of one context never overlap, and they run in arrival order. When an interval enters a side's table, ``bw_comb`` notes which entries of the other side are still unfinished (one bit per entry, four entries in all), and it clears a bit when that entry finishes. A side does not start a tile while a noted entry of the same context is unfinished, and when both sides are ready to run joined, the side whose interval arrived first goes first. The order is therefore kept however many intervals pass through one side while an interval waits on the other, which a count of arrivals of any fixed width would not do. The beats of the younger interval also wait in their tile output until every beat of the older one has left on the other stream, so the beats of one context reach ``bw_post`` in interval order on the two streams. The array does not wait for them. Each side counts the tiles of every context that leave its stream, sent or dropped (``retired``, four bits per context). When a tile ends, it keeps the count at which every tile of its context then held by the other side will have left, and its beats are offered only once the other side's count has reached that mark. The tiles held on the other side at that moment are all older, because the younger interval issues nothing while an older interval of its context is unfinished, and the other side's younger tiles wait for this one in the same way, so the count never passes the mark while a tile waits. A tile of a killed context is dropped without waiting. The queued tiles of the killed work are added to ``retired`` at the kill and not again when they are dropped, so a tile of the reopened context on the other side does not wait for them, even while they wait behind another context's tile that ``bw_post`` does not take. The exception is a tile with a beat on offer at the kill. That beat is kept until taken, so the tile counts toward the mark until it leaves, and the other stream never offers the context beside it.
 
 A planner does not take a second weight half for its side while the other side has a streamed group under way or about to start. A group counts from the cycle in which its side's planner takes up the job of its first pass until its last pass ends, and every group queued on that side counts as well. Counting from the first issue instead would leave a gap of a few cycles after the load of a first pass, in which a planner of the other side that follows that load hits on the half and claims it beside its own stalled job. Such a group can be wider than a half of the output buffer of ``bw_post`` (a BF16 ``flen_out`` above 512), and then it holds the whole buffer until its last beat, so the tiles of the other side wait and their job keeps its half. If that side also held the other half for a preloaded pass, the group's next pass would find no half and no layer would complete. The planner instead waits, without reserving a half, until its side's own jobs have ended, and the side with the open group loads its next pass into the free half. A planner held in this way is not followed by the other side for the same matrix.
 
@@ -566,6 +566,10 @@ Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` 
      - an interval waits on side 1 for its read beats while four intervals of other contexts pass on side 0, and the next interval of its context arrives on side 0: the two run in arrival order
    * - ``test_kill_behind_stalled_tiles``
      - kill of a context whose tile waits in a side's tile output behind another context's tile that ``bw_post`` does not take: idle within 1,500 cycles, its rows never leave, and after a reopen only the new work's beats do
+   * - ``test_reopen_beside_stalled_tiles``
+     - kill of a context with two tiles queued on stream 0 behind another context's tile that ``bw_post`` does not take, then a reopen on side 1 with a third context behind it: both are offered on stream 1 and exact within 1,000 cycles while stream 0 stays stalled
+   * - ``test_reopen_beside_offered_beat``
+     - kill of a context while its beat is offered on stream 0 and not taken, then a reopen on side 1: the beat stays offered, the new beats wait until it is taken, so the context is never offered on both streams, and then match exactly
    * - ``test_kill_behind``
      - kill of an interval that waits on the same side behind a long interval of another context: it is idle within 1,500 cycles, and the other context's results are exact
    * - ``test_reset``

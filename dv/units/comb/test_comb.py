@@ -1,10 +1,17 @@
 """bw_comb unit tests against NumPy matrix products"""
 
+from collections import deque
+
 import cocotb
 
 import comb_env
 from comb_env import CombBench, Interval
 from model import regs
+
+FIELD_CTX = comb_env.FIELDS["BW_WUI_CTX"]
+
+# Cycles for two one-tile intervals on an open stream, reads and drain included, with room to spare
+REOPEN_BOUND = 1000
 
 
 def checker_failures(dut):
@@ -370,4 +377,131 @@ async def test_kill_behind_stalled_tiles(dut):
     old = [vertex for _, ctx, vertex, *_ in bench.received if ctx == 6 and vertex < 300]
     assert not old, f"beats of the killed work of ctx 6 left after the reopen: {old[:4]}"
     dut._log.info("ctx 2 and the reopened ctx 6 matched after %d more cycles", cycles)
+    assert checker_failures(dut) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_reopen_beside_stalled_tiles(dut):
+    """A context killed with tiles queued on stream 0 behind another context's tile that bw_post does
+    not take is reopened on side 1: its new tiles and those of a context behind it leave stream 1 within
+    a bound while stream 0 stays stalled"""
+    bench = CombBench(dut, 47)
+    await bench.start()
+    rng = bench.rng
+
+    # Fill the sum FIFO of stream 0 with one tile of ctx 2 and two of ctx 6
+    rows = comb_env.ROWS
+    stalled = Interval(rng, ctx=2, seq=1, flen_in=16, flen_out=comb_env.TILE, vertices=rows, iv_base=100,
+                       w=0x4000, bias=0x100)
+    killed = Interval(rng, ctx=6, seq=1, flen_in=16, flen_out=2 * comb_env.TILE, vertices=rows, iv_base=200,
+                      w=0x8000, bias=0x200)
+    bench.tile_gate = lambda: 0b10
+    bench.offer(stalled, half=0)
+    bench.offer(killed, half=0)
+    while len(bench.releases) < 2:
+        await bench.step()
+        assert bench.cycle < 20000, f"watchdog: releases {bench.releases}"
+    for _ in range(600):
+        await bench.step()
+    assert not bench.received, "a beat left the stalled stream"
+    head = (int(dut.m_tile_info.value) >> FIELD_CTX[1]) & ((1 << (FIELD_CTX[0] - FIELD_CTX[1] + 1)) - 1)
+    assert int(dut.m_tile_valid.value) & 1 and head == 2, "stream 0 does not offer the tile of ctx 2"
+
+    # Kill ctx 6 and hold the kill until it is idle
+    kill_cycle = bench.cycle
+    bench.kill = 1 << 6
+    while not (bench.cycle > kill_cycle + 2 and (int(dut.idle.value) >> 6) & 1):
+        await bench.step()
+        assert bench.cycle - kill_cycle <= 1500, "killed context not idle within 1,500 cycles"
+    dut._log.info("ctx 6 killed at cycle %d, idle after %d cycles", kill_cycle, bench.cycle - kill_cycle)
+    for _ in range(10):
+        await bench.step()
+    bench.kill = 0
+    bench.expected.pop((6, 0), None)
+
+    # Reopen ctx 6 on side 1, with an interval of ctx 4 queued behind it
+    again = Interval(rng, ctx=6, seq=2, flen_in=16, flen_out=comb_env.TILE, vertices=rows, iv_base=300,
+                     w=0xC000, bias=0x300)
+    behind = Interval(rng, ctx=4, seq=1, flen_in=16, flen_out=comb_env.TILE, vertices=rows, iv_base=400,
+                      w=0x10000, bias=0x400)
+    bench.offer(again, half=1)
+    bench.offer(behind, half=1)
+    reopen_cycle = bench.cycle
+    first = {}
+    while bench.offers or any(bench.expected.get((ctx, 0)) for ctx in (4, 6)):
+        await bench.step()
+        for cycle, ctx, _, _, _, lane in bench.received:
+            if lane == 1:
+                first.setdefault(ctx, cycle)
+        assert not bench.errors, "\n".join(bench.errors[:10])
+        assert bench.cycle - reopen_cycle <= REOPEN_BOUND, \
+            (f"watchdog: {len(bench.expected.get((6, 0)) or ())} beats of the reopened ctx 6 and "
+             f"{len(bench.expected.get((4, 0)) or ())} of ctx 4 not offered on stream 1 within "
+             f"{REOPEN_BOUND} cycles, first beats {first}")
+    dut._log.info("reopened ctx 6 first offered %d cycles after its offer, ctx 4 done after %d",
+                  first[6] - reopen_cycle, bench.cycle - reopen_cycle)
+    assert all(ctx != 2 for _, ctx, *_ in bench.received), "a beat of ctx 2 left the stalled stream"
+    assert int(dut.m_tile_valid.value) & 1, "stream 0 no longer offers the tile of ctx 2"
+
+    # Let stream 0 go: ctx 2 completes and no beat of the killed work of ctx 6 leaves
+    bench.tile_gate = None
+    cycles = await bench.run_until_done(20000, dut._log)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    old = [vertex for _, ctx, vertex, *_ in bench.received if ctx == 6 and vertex < 300]
+    assert not old, f"beats of the killed work of ctx 6 left after the reopen: {old[:4]}"
+    dut._log.info("ctx 2 matched %d cycles after stream 0 was opened", cycles)
+    assert checker_failures(dut) == 0, "checker assertions failed"
+
+
+@cocotb.test()
+async def test_reopen_beside_offered_beat(dut):
+    """A context killed while its beat is offered on stream 0 and not taken is reopened on side 1: its
+    new beats wait until the offered beat is taken, so it is never offered on both streams at once"""
+    bench = CombBench(dut, 49)
+    await bench.start()
+    rng = bench.rng
+    rows = comb_env.ROWS
+    killed = Interval(rng, ctx=6, seq=1, flen_in=16, flen_out=comb_env.TILE, vertices=rows, iv_base=200,
+                      w=0x8000, bias=0x200)
+    bench.tile_gate = lambda: 0b10
+    bench.offer(killed, half=0)
+
+    # Wait for the first beat of ctx 6 on the stalled stream
+    while not (int(dut.m_tile_valid.value) & 1):
+        await bench.step()
+        assert bench.cycle < 20000, "watchdog: no beat offered on stream 0"
+    head = (int(dut.m_tile_info.value) >> FIELD_CTX[1]) & ((1 << (FIELD_CTX[0] - FIELD_CTX[1] + 1)) - 1)
+    assert head == 6, f"stream 0 offers ctx {head}"
+
+    # Kill for a few cycles; only the offered beat of the old work may still leave
+    kill_cycle = bench.cycle
+    bench.kill = 1 << 6
+    for _ in range(8):
+        await bench.step()
+    bench.kill = 0
+    bench.expected[(6, 0)] = deque(list(bench.expected[(6, 0)])[:1])
+    dut._log.info("ctx 6 killed at cycle %d with a beat offered on stream 0", kill_cycle)
+
+    # Reopen on side 1 and hold stream 0 while the new tile ends
+    again = Interval(rng, ctx=6, seq=2, flen_in=16, flen_out=comb_env.TILE, vertices=rows, iv_base=300,
+                     w=0xC000, bias=0x300)
+    bench.offer(again, half=1)
+    both = 0
+    for _ in range(REOPEN_BOUND):
+        await bench.step()
+        valid = int(dut.m_tile_valid.value)
+        both += valid == 0b11
+        assert valid & 1, "the offered beat of the killed work was withdrawn"
+    assert not bench.offers, "the reopened interval was not taken"
+    assert not [ctx for _, ctx, *_ in bench.received if ctx == 6], "a beat of ctx 6 left beside the offered one"
+    dut._log.info("%d cycles with both streams offering while the old beat was held", both)
+    assert both == 0, "ctx 6 offered on both tile streams"
+
+    # Let stream 0 go: the old beat leaves first, then the new work exactly
+    bench.tile_gate = None
+    cycles = await bench.run_until_done(20000, dut._log)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    old = [vertex for _, ctx, vertex, *_ in bench.received if ctx == 6 and vertex < 300]
+    assert len(old) == 1, f"beats of the killed work of ctx 6: {old[:4]}"
+    dut._log.info("the old beat and the reopened ctx 6 matched after %d more cycles", cycles)
     assert checker_failures(dut) == 0, "checker assertions failed"
