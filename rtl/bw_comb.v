@@ -14,11 +14,6 @@ module bw_comb (
     input  wire                                   s_iv_half,
     input  wire [`BW_WUI_W-1:0]                   s_iv_info,
 
-    // Intervals opened in a bw_pipe half, for an early weight load
-    input  wire                                   s_ivopen_valid,
-    input  wire                                   s_ivopen_half,
-    input  wire [`BW_WUI_W-1:0]                   s_ivopen_info,
-
     // Row reads from bw_pipe, one lane per half
     output wire [1:0]                             m_cr_valid,
     input  wire [1:0]                             m_cr_ready,
@@ -190,7 +185,6 @@ module bw_comb (
     wire [1:0]              tag_valid;
     wire [2*`BW_CTX_W-1:0]  tag_ctx;
     wire [1:0]              fetch_busy;
-    wire [2*`BW_CTX_W-1:0]  fetch_ctx;
     wire [2*`BW_DATA_W-1:0] wbuf_rdata;
     wire [1:0]              bias_re;
     wire [1:0]              bias_half;
@@ -324,13 +318,6 @@ module bw_comb (
                              side_release_valid[1] ? side_release_half[1] : release_wait_half_reg;
 
     // Weight buffer, tags and loaders
-    // Only the layer fields of an opened interval are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [`BW_WUI_W-1:0] open_info = s_ivopen_info;
-    /* verilator lint_on UNUSEDSIGNAL */
-    wire [`BW_OFF_W-1:0] open_w    = {{(`BW_OFF_W - `BW_PTR_W) {1'b0}}, open_info[`BW_D_W]};
-    wire [`BW_OFF_W-1:0] open_bias = {{(`BW_OFF_W - `BW_PTR_W) {1'b0}}, open_info[`BW_D_BIAS]};
-
     bw_comb_wbuf u_wbuf (
         .clk                  (clk),
         .rst_n                (rst_n),
@@ -364,15 +351,6 @@ module bw_comb (
         .free_valid           (free_valid),
         .free_half            (free_half),
         .group_open           (group_open),
-        .open_valid           (s_ivopen_valid),
-        .open_side            (s_ivopen_half),
-        .open_ctx             (open_info[`BW_WUI_CTX]),
-        .open_seq             (open_info[`BW_WUI_LAYER_SEQ]),
-        .open_w               (open_w),
-        .open_bias            (open_bias),
-        .open_flen_in         (open_info[`BW_D_FLEN_IN]),
-        .open_flen_out        (open_info[`BW_D_FLEN_OUT]),
-        .open_bf16            (open_info[`BW_D_FMT]),
         .wread                (wread),
         .wread_half           (wread_half),
         .wread_addr_pair      ({wread_addr[1], wread_addr[0]}),
@@ -401,8 +379,7 @@ module bw_comb (
         .s_rsp1_data          (s_rsp1_data),
         .tag_valid            (tag_valid),
         .tag_ctx_pair         (tag_ctx),
-        .fetch_busy           (fetch_busy),
-        .fetch_ctx_pair       (fetch_ctx)
+        .fetch_busy           (fetch_busy)
     );
 
     // Array mode: joined under one side, or split with one pair per side
@@ -635,8 +612,8 @@ module bw_comb (
                 idle_reg[index] <= !side_busy[0][index] && !side_busy[1][index] &&
                                    !(tag_valid[0] && (tag_ctx[`BW_CTX_W-1:0] == index[2:0])) &&
                                    !(tag_valid[1] && (tag_ctx[2*`BW_CTX_W-1:`BW_CTX_W] == index[2:0])) &&
-                                   !(fetch_busy[0] && (fetch_ctx[`BW_CTX_W-1:0] == index[2:0])) &&
-                                   !(fetch_busy[1] && (fetch_ctx[2*`BW_CTX_W-1:`BW_CTX_W] == index[2:0]));
+                                   !(fetch_busy[0] && (plan_ctx[0] == index[2:0])) &&
+                                   !(fetch_busy[1] && (plan_ctx[1] == index[2:0]));
             end
         end
     end
