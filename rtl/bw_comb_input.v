@@ -41,12 +41,11 @@ module bw_comb_input (
     output wire                              keep_half,
 
     // Activation slots, one group of vertices each
-    output wire [3:0]                        slot_ready,
-    input  wire [2:0]                        slot_use_ptr,
+    output wire [1:0]                        slot_ready,
+    input  wire [1:0]                        slot_use_ptr,
     input  wire [10:0]                       slot_drained,
     input  wire                              act_re,
-    input  wire                              act_short,
-    input  wire [1:0]                        act_slot,
+    input  wire                              act_slot,
     input  wire [9:0]                        act_k,
     output wire [`BW_COMB_ROWS*16-1:0]       act_data
 );
@@ -59,7 +58,7 @@ module bw_comb_input (
     localparam DIV_LAT     = 34;
     localparam GROUPS      = 4;
     localparam LANE_LAT    = 9;
-    localparam META_W      = 14;
+    localparam META_W      = 12;
 
     genvar lane;
     integer entry;
@@ -71,9 +70,7 @@ module bw_comb_input (
 
     reg [1:0]             read_state_reg;
     reg [1:0]             read_ptr_reg;
-    reg [2:0]             fill_ptr_reg;
-    reg                   fill_short_reg;
-    reg [2:0]             use_ptr_seen_reg;
+    reg [1:0]             fill_ptr_reg;
     reg [GROUP_W-1:0]     group_reg;
     reg [GROUP_W-1:0]     block_reg;
     reg [ROW_W-1:0]       row_reg;
@@ -92,31 +89,23 @@ module bw_comb_input (
     wire [GROUP_W-1:0]    last_block   = flen_in_less[9:ROW_W];
     wire                  last_group   = (group_reg == vertices_less[9:ROW_W]);
     wire                  read_killed  = iv_killed[read_entry];
-    wire [2:0]            slots_held   = fill_ptr_reg - slot_use_ptr;
-
-    // Rows of up to 512 elements take four slots of half the depth, so that a group of one short tile
-    // is read three groups ahead instead of behind the sweep of the group before. The slot count
-    // changes only once every slot is left and its ready flag cleared.
-    wire                  read_short   = (flen_in <= 11'd512);
-    wire                  mode_ok      = (read_short == fill_short_reg) ||
-                                         ((slots_held == 3'd0) && (use_ptr_seen_reg == slot_use_ptr));
-    wire [1:0]            fill_slot    = read_short ? fill_ptr_reg[1:0] : {1'b0, fill_ptr_reg[0]};
+    wire [1:0]            slots_held   = fill_ptr_reg - slot_use_ptr;
+    wire                  fill_slot    = fill_ptr_reg[0];
 
     // Refill the slot in use one block at a time as the sequencer's last sweep passes the block. A row
     // written there lands at least a bw_pipe answer and the lane latency after its read, so it never
     // meets a column that is still to be read. The last block waits for the slot to be left, so a group
     // is never complete in a slot that still holds the group before.
-    wire                  slot_free    = (slots_held != (read_short ? 3'd4 : 3'd2));
+    wire                  slot_free    = (slots_held != 2'd2);
     wire                  slot_opening = (slot_drained != 11'd0);
     wire                  block_free   = slot_free ||
                                          ((block_reg != last_block) && ({1'b0, block_reg, {ROW_W{1'b1}}} < slot_drained));
 
     wire                  meta_ready;
-    wire                  request      = (read_state_reg == READ_ISSUE) && !read_killed && meta_ready && block_free &&
-                                         mode_ok;
+    wire                  request      = (read_state_reg == READ_ISSUE) && !read_killed && meta_ready && block_free;
     wire                  request_fire = request && m_cr_ready;
     wire                  group_done   = (read_state_reg == READ_ISSUE) &&
-                                         ((read_killed && slot_free && mode_ok) ||
+                                         ((read_killed && slot_free) ||
                                           (request_fire && (row_reg == last_row) && (block_reg == last_block)));
 
     assign m_cr_valid  = request;
@@ -129,8 +118,7 @@ module bw_comb_input (
         if (!rst_n) begin
             read_state_reg <= READ_IDLE;
             read_ptr_reg   <= 2'd0;
-            fill_ptr_reg   <= 3'd0;
-            fill_short_reg <= 1'b0;
+            fill_ptr_reg   <= 2'd0;
         end else begin
             case (read_state_reg)
                 READ_IDLE: begin
@@ -144,13 +132,13 @@ module bw_comb_input (
                     end
                 end
                 READ_ISSUE: begin
-                    // Requests wait on block_free, so the next group of the interval starts at once
                     if (group_done) begin
-                        fill_ptr_reg   <= fill_ptr_reg + 1'b1;
-                        fill_short_reg <= read_short;
+                        fill_ptr_reg <= fill_ptr_reg + 1'b1;
                         if (last_group) begin
                             read_ptr_reg   <= read_ptr_reg + 1'b1;
                             read_state_reg <= READ_IDLE;
+                        end else begin
+                            read_state_reg <= READ_SLOT;
                         end
                     end
                 end
@@ -184,7 +172,7 @@ module bw_comb_input (
     // Requests waiting for their rows
     wire              meta_valid;
     wire [META_W-1:0] meta_head;
-    wire [META_W-1:0] meta_push = {read_entry, read_short, fill_slot, block_reg, row_reg};
+    wire [META_W-1:0] meta_push = {read_entry, fill_slot, block_reg, row_reg};
 
     /* verilator lint_off PINCONNECTEMPTY */
     bw_fifo #(
@@ -204,7 +192,8 @@ module bw_comb_input (
     /* verilator lint_on PINCONNECTEMPTY */
 
     wire       answer       = s_cr_valid && meta_valid;
-    wire       answer_entry = meta_head[13];
+    wire       answer_entry = meta_head[11];
+    wire       answer_slot  = meta_head[10];
 
     // Track reads per interval and release a half once its last row has returned
     reg [5:0]  iv_pending_reg [0:1];
@@ -288,7 +277,7 @@ module bw_comb_input (
         .recip (recip_f32)
     );
 
-    localparam DELAY_W = `BW_PIPE_ELEMS*`BW_ACC_W + 1 + 1 + 1 + 16 + 6 + 13;
+    localparam DELAY_W = `BW_PIPE_ELEMS*`BW_ACC_W + 1 + 1 + 1 + 16 + 6 + 1 + 5 + 5;
 
     reg  [5:0]         delay_ptr_reg;
     reg  [DIV_LAT-1:0] delay_valid_reg;
@@ -296,7 +285,7 @@ module bw_comb_input (
     wire [15:0]        answer_mult  = iv_mult[16*answer_entry +: 16];
     wire [5:0]         answer_shift = iv_shift[6*answer_entry +: 6];
     wire [DELAY_W-1:0] delay_in     = {s_cr_data, iv_bf16[answer_entry], iv_mean[answer_entry], (s_cr_count == 24'd0),
-                                       answer_mult, answer_shift, meta_head[12:0]};
+                                       answer_mult, answer_shift, answer_slot, meta_head[9:0]};
 
     bw_ram_1r1w #(
         .WIDTH (DELAY_W),
@@ -321,12 +310,12 @@ module bw_comb_input (
         end
     end
 
-    wire        lane_bf16  = delay_out[37];
-    wire        lane_mean  = delay_out[36];
-    wire        lane_empty = delay_out[35];
-    wire [15:0] lane_mult  = delay_out[34:19];
-    wire [5:0]  lane_shift = delay_out[18:13];
-    wire [12:0] lane_meta  = delay_out[12:0];
+    wire        lane_bf16  = delay_out[35];
+    wire        lane_mean  = delay_out[34];
+    wire        lane_empty = delay_out[33];
+    wire [15:0] lane_mult  = delay_out[32:17];
+    wire [5:0]  lane_shift = delay_out[16:11];
+    wire [10:0] lane_meta  = delay_out[10:0];
     wire [`BW_PIPE_ELEMS*8-1:0]  h_int;
     wire [`BW_PIPE_ELEMS*16-1:0] h_float;
     wire [`BW_PIPE_ELEMS*16-1:0] h;
@@ -373,7 +362,7 @@ module bw_comb_input (
 
     // Carry slot, block and vertex alongside the lanes
     reg [LANE_LAT-1:0] lane_valid_reg;
-    reg [12:0]         lane_meta_reg [0:LANE_LAT-1];
+    reg [10:0]         lane_meta_reg [0:LANE_LAT-1];
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -389,26 +378,24 @@ module bw_comb_input (
     end
 
     wire       row_valid = lane_valid_reg[LANE_LAT-1];
-    wire [12:0] row_meta = lane_meta_reg[LANE_LAT-1];
+    wire [10:0] row_meta = lane_meta_reg[LANE_LAT-1];
 
     // Store rows diagonally so that a row and a column each touch every bank once
-    wire               row_short  = row_meta[12];
-    wire [1:0]         row_slot   = row_meta[11:10];
+    wire               row_slot   = row_meta[10];
     wire [GROUP_W-1:0] row_block  = row_meta[9:ROW_W];
     wire [ROW_W-1:0]   row_vertex = row_meta[ROW_W-1:0];
-    wire [1:0]         row_upper  = row_short ? row_slot : {row_slot[0], row_block[GROUP_W-1]};
 
     reg        bank_we_reg;
     reg [10:0] bank_waddr_reg [0:ROWS-1];
     reg [15:0] bank_wdata_reg [0:ROWS-1];
-    reg [1:0]  write_slot_reg;
+    reg        write_slot_reg;
 
     generate
         for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_bank_in
             wire [ROW_W-1:0] element = lane[ROW_W-1:0] - row_vertex;
 
             always @(posedge clk) begin
-                bank_waddr_reg[lane] <= {row_upper, row_block[GROUP_W-2:0], element};
+                bank_waddr_reg[lane] <= {row_slot, row_block, element};
                 bank_wdata_reg[lane] <= h[16*element +: 16];
             end
         end
@@ -424,7 +411,6 @@ module bw_comb_input (
     end
 
     // Read one column of a block for the array
-    wire [10:0]        act_addr = act_short ? {act_slot, act_k[8:0]} : {act_slot[0], act_k};
     reg  [ROW_W-1:0]   act_rot_reg;
     wire [ROWS*16-1:0] bank_rdata;
     reg  [ROWS*16-1:0] act_data_reg;
@@ -437,7 +423,7 @@ module bw_comb_input (
             ) u_bank (
                 .clk   (clk),
                 .re    (act_re),
-                .raddr (act_addr),
+                .raddr ({act_slot, act_k}),
                 .rdata (bank_rdata[16*lane +: 16]),
                 .we    (bank_we_reg),
                 .waddr (bank_waddr_reg[lane]),
@@ -459,41 +445,36 @@ module bw_comb_input (
     assign act_data = act_data_reg;
 
     // Count rows still to be written per slot; a slot is ready once its reads are issued and written
-    reg [10:0] slot_pending_reg [0:3];
-    reg [3:0]  slot_issued_reg;
-    wire [1:0] left_slot = fill_short_reg ? use_ptr_seen_reg[1:0] : {1'b0, use_ptr_seen_reg[0]};
+    reg [10:0] slot_pending_reg [0:1];
+    reg [1:0]  slot_issued_reg;
+    reg [1:0]  use_ptr_seen_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            for (entry = 0; entry < 4; entry = entry + 1) begin
-                slot_pending_reg[entry] <= 11'd0;
-            end
-            slot_issued_reg  <= 4'b0000;
-            use_ptr_seen_reg <= 3'd0;
+            slot_pending_reg[0] <= 11'd0;
+            slot_pending_reg[1] <= 11'd0;
+            slot_issued_reg     <= 2'b00;
+            use_ptr_seen_reg    <= 2'd0;
         end else begin
-            // Clear the flag of a slot the sequencer has left, counted in the slots of the groups it held
             use_ptr_seen_reg <= slot_use_ptr;
             if (use_ptr_seen_reg != slot_use_ptr) begin
-                slot_issued_reg[left_slot] <= 1'b0;
+                slot_issued_reg[use_ptr_seen_reg[0]] <= 1'b0;
             end
             if (group_done) begin
                 slot_issued_reg[fill_slot] <= 1'b1;
             end
-            for (entry = 0; entry < 4; entry = entry + 1) begin
-                if ((request_fire && (fill_slot == entry[1:0])) && !(bank_we_reg && (write_slot_reg == entry[1:0]))) begin
+            for (entry = 0; entry < 2; entry = entry + 1) begin
+                if ((request_fire && (fill_slot == entry[0])) && !(bank_we_reg && (write_slot_reg == entry[0]))) begin
                     slot_pending_reg[entry] <= slot_pending_reg[entry] + 1'b1;
-                end else if (!(request_fire && (fill_slot == entry[1:0])) && (bank_we_reg && (write_slot_reg == entry[1:0]))) begin
+                end else if (!(request_fire && (fill_slot == entry[0])) && (bank_we_reg && (write_slot_reg == entry[0]))) begin
                     slot_pending_reg[entry] <= slot_pending_reg[entry] - 1'b1;
                 end
             end
         end
     end
 
-    generate
-        for (lane = 0; lane < 4; lane = lane + 1) begin : g_slot_ready
-            assign slot_ready[lane] = slot_issued_reg[lane] && (slot_pending_reg[lane] == 11'd0);
-        end
-    endgenerate
+    assign slot_ready[0] = slot_issued_reg[0] && (slot_pending_reg[0] == 11'd0);
+    assign slot_ready[1] = slot_issued_reg[1] && (slot_pending_reg[1] == 11'd0);
 
 
 endmodule

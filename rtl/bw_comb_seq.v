@@ -26,12 +26,10 @@ module bw_comb_seq (
     input  wire                                   entry_killed,
 
     // Activation slots of the input stage
-    input  wire [3:0]                             slot_ready,
-    output wire [2:0]                             slot_use_ptr,
+    input  wire [1:0]                             slot_ready,
+    output wire [1:0]                             slot_use_ptr,
     output wire [`BW_FLEN_W-1:0]                  slot_drained,
     output wire                                   act_re,
-    output wire                                   act_short,
-    output wire [1:0]                             act_slot,
     output wire [9:0]                             act_k,
     input  wire [`BW_COMB_ROWS*16-1:0]            act_data,
 
@@ -122,7 +120,7 @@ module bw_comb_seq (
 
     reg  [2:0]            comp_state_reg;
     reg  [1:0]            comp_ptr_reg;
-    reg  [2:0]            slot_use_ptr_reg;
+    reg  [1:0]            slot_use_ptr_reg;
     // The first group of a job is taken from the queue head when the job starts
     /* verilator lint_off UNUSEDSIGNAL */
     reg  [`BW_CJOB_W-1:0]      comp_job_reg;
@@ -202,16 +200,10 @@ module bw_comb_seq (
     wire comp_end_whole = comp_end_tile && comp_sub_last;
     wire comp_high_read = (comp_phase_reg == 2'd1);
 
-    // Number the slots as the input stage does: four for rows of up to 512 elements, two otherwise
-    wire       comp_short     = (comp_flen_in <= 11'd512);
-    wire [1:0] comp_next_ptr  = slot_use_ptr_reg[1:0] + {1'b0, comp_last_pass};
-    wire [1:0] comp_slot      = comp_short ? slot_use_ptr_reg[1:0] : {1'b0, slot_use_ptr_reg[0]};
-    wire [1:0] comp_next_slot = comp_short ? comp_next_ptr : {1'b0, comp_next_ptr[0]};
-
     // Go on to the next group of the job in the cycle after the last k when its slot is ready
     wire comp_group_end   = comp_end_whole && comp_tile_last;
     wire comp_group_final = (comp_group_reg == comp_group_last);
-    wire comp_next_ready  = slot_ready[comp_next_slot];
+    wire comp_next_ready  = slot_ready[slot_use_ptr_reg[0] ^ comp_last_pass];
     wire comp_go_on       = comp_group_end && !comp_group_final && comp_next_ready;
     wire comp_slot_step   = comp_last_pass && (comp_group_end || (comp_state_reg == COMP_NEXT));
 
@@ -223,7 +215,7 @@ module bw_comb_seq (
         if (!rst_n) begin
             comp_state_reg   <= COMP_IDLE;
             comp_ptr_reg     <= 2'd0;
-            slot_use_ptr_reg <= 3'd0;
+            slot_use_ptr_reg <= 2'd0;
         end else begin
             case (comp_state_reg)
                 COMP_IDLE: begin
@@ -232,7 +224,7 @@ module bw_comb_seq (
                     end
                 end
                 COMP_GROUP: begin
-                    if (slot_ready[comp_slot]) begin
+                    if (slot_ready[slot_use_ptr_reg[0]]) begin
                         comp_state_reg <= comp_killed ? COMP_NEXT : COMP_RUN;
                     end
                 end
@@ -372,10 +364,8 @@ module bw_comb_seq (
     assign bias_half = comp_half;
     assign bias_tile = comp_tile_abs;
 
-    assign act_re    = comp_issue;
-    assign act_short = comp_short;
-    assign act_slot  = comp_slot;
-    assign act_k     = comp_k_reg;
+    assign act_re = comp_issue;
+    assign act_k  = comp_k_reg;
 
     // Line up operands for the arrays
     reg                   feed_valid_reg [0:1];

@@ -289,10 +289,8 @@ module bw_comb_side (
 
 
     // Input stage
-    wire [2:0]      slot_use_ptr;
-    wire [3:0]      slot_ready;
-    wire            act_short;
-    wire [1:0]      act_slot;
+    wire [1:0]      slot_use_ptr;
+    wire [1:0]      slot_ready;
     wire [10:0]     slot_drained;
     wire            act_re;
     wire [9:0]      act_k;
@@ -332,8 +330,7 @@ module bw_comb_side (
         .slot_use_ptr    (slot_use_ptr),
         .slot_drained    (slot_drained),
         .act_re          (act_re),
-        .act_short       (act_short),
-        .act_slot        (act_slot),
+        .act_slot        (slot_use_ptr[0]),
         .act_k           (act_k),
         .act_data        (act_data)
     );
@@ -427,8 +424,6 @@ module bw_comb_side (
         .slot_use_ptr   (slot_use_ptr),
         .slot_drained   (slot_drained),
         .act_re         (act_re),
-        .act_short      (act_short),
-        .act_slot       (act_slot),
         .act_k          (act_k),
         .act_data       (act_data),
         .free_valid     (free_valid),

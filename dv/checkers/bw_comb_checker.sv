@@ -79,13 +79,12 @@ module bw_comb_checker (
 
   // Activation slot reads of the sequencer and row writes of the input stage
   input logic [1:0]                act_re,
-  input logic [3:0]                act_slot,
-  input logic [21:0]               act_addr,
+  input logic [1:0]                act_slot,
+  input logic [19:0]               act_k,
   input logic [1:0]                act_we,
-  input logic [3:0]                act_we_slot,
-  input logic [21:0]               act_we_addr,
-  input logic [5:0]                slots_held,
-  input logic [1:0]                slots_short
+  input logic [1:0]                act_we_slot,
+  input logic [2*`BW_COMB_GROUP_W-1:0] act_we_block,
+  input logic [3:0]                slots_held
 );
 
   int failures = 0;
@@ -346,29 +345,24 @@ module bw_comb_checker (
       end
 
       // A row written into the slot that the sequencer reads for its current group never lands on a block
-      // that the group still reads, so an early refill overwrites only columns already taken. Blocks are
-      // told apart by the bank address above the element, which also holds the slot.
-      localparam KEY_W  = 11 - `BW_COMB_ROW_W;
-      localparam BLOCKS = 1 << KEY_W;
+      // that the group still reads, so an early refill overwrites only columns already taken
+      localparam BLOCKS = 1 << `BW_COMB_GROUP_W;
 
-      logic [1:0]        slot_seen;
-      logic [1:0]        read_slot;
-      logic [1:0]        write_slot;
+      logic              slot_seen;
       logic              slot_read;
       logic [BLOCKS-1:0] overwritten;
-      logic [KEY_W-1:0]  read_block;
-      logic [KEY_W-1:0]  write_block;
+      logic [`BW_COMB_GROUP_W-1:0] read_block;
+      logic [`BW_COMB_GROUP_W-1:0] write_block;
       logic              write_here;
 
-      assign read_slot   = act_slot[2*side +: 2];
-      assign write_slot  = act_we_slot[2*side +: 2];
-      assign read_block  = act_addr[11*side + `BW_COMB_ROW_W +: KEY_W];
-      assign write_block = act_we_addr[11*side + `BW_COMB_ROW_W +: KEY_W];
-      assign write_here  = act_we[side] && write_slot == read_slot && slot_seen == read_slot && slot_read;
+      assign read_block  = act_k[10*side + `BW_COMB_ROW_W +: `BW_COMB_GROUP_W];
+      assign write_block = act_we_block[`BW_COMB_GROUP_W*side +: `BW_COMB_GROUP_W];
+      assign write_here  = act_we[side] && act_we_slot[side] == act_slot[side] && slot_seen == act_slot[side] &&
+                           slot_read;
 
       always_ff @(posedge clk) begin
-        slot_seen <= read_slot;
-        if (!rst_n || slot_seen != read_slot) begin
+        slot_seen <= act_slot[side];
+        if (!rst_n || slot_seen != act_slot[side]) begin
           slot_read   <= 1'b0;
           overwritten <= '0;
         end else begin
@@ -382,20 +376,20 @@ module bw_comb_checker (
       end
 
       // The input stage completes a group only in a slot that the sequencer has left
-      slot_count: assert property (@(posedge clk) disable iff (!rst_n)
-        slots_held[3*side +: 3] <= (slots_short[side] ? 3'd4 : 3'd2))
+      two_slots: assert property (@(posedge clk) disable iff (!rst_n)
+        slots_held[2*side +: 2] != 2'd3)
       else begin
         failures++;
-        $error("bw_comb: side %0d holds %0d activation slots", side, slots_held[3*side +: 3]);
+        $error("bw_comb: side %0d holds more than two activation slots", side);
       end
 
       slot_read_before_refill: assert property (@(posedge clk) disable iff (!rst_n)
-        act_re[side] && slot_seen == read_slot |->
+        act_re[side] && slot_seen == act_slot[side] |->
           !overwritten[read_block] && !(write_here && write_block == read_block))
       else begin
         failures++;
         $error("bw_comb: side %0d read block %0d of slot %0d after a refill wrote it", side, read_block,
-               read_slot);
+               act_slot[side]);
       end
 
       // Nothing leaves for a killed context once the kill is seen
@@ -554,11 +548,11 @@ bind bw_comb bw_comb_checker u_comb_checker (
   .ent_ctx0        (ent_ctx[0]),
   .ent_ctx1        (ent_ctx[1]),
   .act_re          ({g_side[1].u_side.act_re, g_side[0].u_side.act_re}),
-  .act_slot        ({g_side[1].u_side.act_slot, g_side[0].u_side.act_slot}),
-  .act_addr        ({g_side[1].u_side.u_input.act_addr, g_side[0].u_side.u_input.act_addr}),
+  .act_slot        ({g_side[1].u_side.slot_use_ptr[0], g_side[0].u_side.slot_use_ptr[0]}),
+  .act_k           ({g_side[1].u_side.act_k, g_side[0].u_side.act_k}),
   .act_we          ({g_side[1].u_side.u_input.bank_we_reg, g_side[0].u_side.u_input.bank_we_reg}),
   .act_we_slot     ({g_side[1].u_side.u_input.write_slot_reg, g_side[0].u_side.u_input.write_slot_reg}),
-  .act_we_addr     ({g_side[1].u_side.u_input.bank_waddr_reg[0], g_side[0].u_side.u_input.bank_waddr_reg[0]}),
-  .slots_held      ({g_side[1].u_side.u_input.slots_held, g_side[0].u_side.u_input.slots_held}),
-  .slots_short     ({g_side[1].u_side.u_input.fill_short_reg, g_side[0].u_side.u_input.fill_short_reg})
+  .act_we_block    ({g_side[1].u_side.u_input.bank_waddr_reg[0][9:`BW_COMB_ROW_W],
+                     g_side[0].u_side.u_input.bank_waddr_reg[0][9:`BW_COMB_ROW_W]}),
+  .slots_held      ({g_side[1].u_side.u_input.slots_held, g_side[0].u_side.u_input.slots_held})
 );
