@@ -522,16 +522,14 @@ A turn can therefore take six work units from a full bucket, and the longest tur
      - 6.00% to 6.53%
      - 4.5%
 
-The unit bench counts dispatched edges over 40,000 cycles with its own engine and bucket models, and its rounds take about 1,000 cycles. The top-level test counts edges at the ports, as rowidx entries first read in every 40,000-cycle window that starts 4,000 to 12,000 cycles after the doorbells, in steps of 250, and its rounds take about 2,200 cycles (see `Shares over a short window`_). ``make bench-top_shares`` (``test_shares_read_limited``) gives a worst error of 4.5% over the 33 windows.
+The unit bench counts dispatched edges over 40,000 cycles with its own engine and bucket models, and its rounds take about 1,000 cycles. The top-level test counts edges at the ports, as rowidx entries first read from 4,000 to 44,000 cycles after the doorbells, and its rounds take about 3,000 cycles, so one work unit is about 7% of a weight-1 share there and the figure depends on where the window falls, as for unlimited contexts (see `Shares over a short window`_). Nine windows 2,500 cycles apart in runs of seeds 401 and 402, counted the same way by a probe outside the project's tests, gave worst errors of 4.0% to 7.2%, and the same windows of unlimited contexts (seeds 401 and 421) gave 3.3% to 6.6%, so the target is met only where the window falls well (see the known issues).
 
 A context whose credit needs more than six units of this shape (weight 6 or more at ``QUANTUM`` 64) still falls short of its share, because its turn ends by the keep rule. Waiting in the turn for a retire would stop every other context for as long as the engine work ahead of that retire, which no rate bounds. A second turn in the same round would let the others dispatch up to ``w_j * Q`` more between two dispatches of a waiting context than the wait bound allows. Neither is built.
 
 Shares over a short window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The share error bound above counts ``T`` in cycles of charge. At the top level each turn of the fairness shape opens an interval of its own, which needs a free aggregation-buffer half, so the block dispatches much less charge than it runs cycles. A round gives 1,024 cycles of credit, about 16.25 work units of 63 or 910 edges of the layer above. A weight-1 context takes one unit per turn (two in every 63rd turn), so the edges it dispatches in a window are 56 times the number of its turns that fall in it, and one turn more or less moves its share by one part in the number of rounds in the window. Within 5% in any window every weight-1 context needs about 20 turns in it, which is a round of at most 2,000 cycles. A round opens eight intervals on two halves, so each half must pass on within about 500 cycles.
-
-On a fixed 170-cycle memory an interval of one work unit of this shape held its half for about 670 cycles when ``bw_comb`` loaded the weights and bias (about 205 cycles) only after the interval's hand-off, and a round took about 2,930 cycles (11,984 to 12,400 edges per window). ``bw_comb`` now loads a matrix that fits one pass as soon as the interval opens (bw_comb page, Weight loading), so the load overlaps the interval's graph and row reads, and the round takes about 2,200 cycles. ``make bench-top_shares_b`` (``test_shares_unlimited``) then fetches 16,352 to 16,672 edges per window and meets 5% in all 33 windows, worst 4.9% (a weight-1 context at 1,072 edges against 1,022), and ``make bench-top_shares`` (read-limited) worst 4.5%. The margin is thin because the round is still above 2,000 cycles. The rest of the hold is the graph read of the interval's first unit, about 190 cycles, which could be issued before its half is free. That was tried: a first unit sent on the older interval's half and opened when that half frees gave 3.9% on both tests, but every other interval then waits behind the older half, so a half held long by one context (a write-limited one) would stop all others even when the other half frees. It was not kept.
+The share error bound above counts ``T`` in cycles of charge. At the top level each turn of the fairness shape opens an interval of its own, which needs a free aggregation-buffer half, so the block dispatches much less charge than it runs cycles. A round gives 1,024 cycles of credit, about 16.25 work units of 63 or 910 edges of the layer above. Without read rates and on a fixed 170-cycle memory, ``make bench-top_shares_b`` (``test_shares_unlimited``, two layers of 1,500 vertices per context) fetched 11,984 edges in 40,000 cycles, about 13 rounds (the same edges before and after the cleared credit and the half rule for long combination, neither of which acts on this shape), while ``test_fairness_share`` of ``make bench-top_targets`` runs about 27 rounds on the bench's default 20-cycle memory. A weight-1 context takes one unit per turn (two in every 63rd turn), so the edges it dispatches in a window are 56 times the number of its turns that fall in it. With 13 or 14 rounds one unit is about 7% of its share, and where the window's ends fall decides whether it is in or out. Within 5% every weight-1 context needs at least 20 turns in the window, which is a round of at most 2,000 cycles. A round opens eight intervals on two halves, so each half would have to pass on within about 500 cycles, where an interval on a 170-cycle memory holds its half for about 750 (edge, row and weight reads one after the other, then combination). The scheduler cannot shorten that hold, because an interval closes with its turn and at most one interval is open, so this case meets the target only where the window falls well (4.7% in that test, see the known issues).
 
 Faults, kill and idle
 ---------------------
