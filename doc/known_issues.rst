@@ -17,7 +17,7 @@ Failing tests and missed targets
    * - ``top_shares.test_shares_read_limited``
      - With eight contexts weighted 1,1,1,1,2,2,4,4 and read-limited as the driver opens them (rate 8, depth 512), INT8 layers of 16 to 16 with eight in-edges on a fixed 170-cycle memory, each share of the edges fetched must lie within 5% of its weight share in every 40,000-cycle window that starts 4,000 to 12,000 cycles after the doorbells, in steps of 250 cycles. 19 of the 33 windows miss (``make bench-top_shares``). The worst starts at 10,750 cycles, where the weight-1 contexts get 720 of 12,384 edges each (5.81% against 6.25%, -7.0%). The read bound counts the beats an input row touches, so a turn of a weight-4 context now fits its credit in the bucket, and the shares follow the same short rounds as those of unlimited contexts below.
    * - ``top_shares_b.test_shares_unlimited``
-     - The same case with unlimited read buckets. 23 of the 33 windows miss. The worst starts at 10,750 cycles after the doorbells, where three weight-1 contexts get 720 of 12,400 edges each (5.81% against 6.25%, -7.1%). The window from 4,000 cycles reads 4.7%. The block runs about 13 rounds of the scheduler in 40,000 cycles on these layers, because every turn opens an interval that waits for an aggregation-buffer half, so one work unit of 56 edges is about 7% of a weight-1 share, and whether the ends of a window fall on a turn of a weight-1 context decides its error. A margin that does not depend on the window needs at least 20 turns of each weight-1 context in the window (bw_cmd page, Shares over a short window).
+     - The same case with unlimited read buckets. 23 of the 33 windows miss. The worst starts at 10,750 cycles after the doorbells, where three weight-1 contexts get 720 of 12,400 edges each (5.81% against 6.25%, -7.1%). The window from 4,000 cycles reads 4.7%. The block runs about 13 rounds of the scheduler in 40,000 cycles on these layers, because every turn opens an interval that waits for an aggregation-buffer half, so one work unit of 56 edges is about 7% of a weight-1 share, and whether the ends of a window fall on a turn of a weight-1 context decides its error. A margin that does not depend on the window needs at least 20 turns of each weight-1 context in the window (bw_cmd page, Shares over a short window). Loading an interval's weights when it opens in its half, instead of after its hand-off, shortened the round to about 2,200 cycles and met 5% in all 33 windows of both tests (4.9% worst), but it slowed the victim of ``top_aggpath.test_write_throttled_interval`` from 2.06 to 2.20 times its solo time, past that test's limit, so it is not built. Issuing an interval's first work unit before its half is free shortened the round further, but as tried it let one context's slow half stop every other context and hung ``top_reduced.test_two_contexts_weighted``, so it is not built either.
    * - ``top_late_victims_b.test_victim_beside_wide_row_units``
      - A victim of weight 4 (512 vertices of 8 in-edges, INT8 SUM_COEF with self loops, 64 to 64, 5,381 cycles alone) must finish within 2.2 times its solo time when it is opened 3,000 cycles after an aggressor of weight 4 started alone on two INT8 SUM_COEF layers of 128 vertices of 64 in-edges, 512 to 512, on a fixed 170-cycle memory (``make bench-top_late_victims_b``). It is not done within 2.2 times and has read only 474 beats, all of its graph window. A probe outside the project's tests saw it finish at 3.54 times, the same cycle count on the design before a context of long combination was kept to one half when alone, and its first feature read about 18,100 cycles after the aggressor's doorbell whether it was opened at 3,000, 6,000 or 12,000 cycles (2.98 and 1.87 times at the later two). It therefore does not wait for an aggregation-buffer half. Each aggressor unit of 512-byte rows runs at about two cycles per term, and by the owed-time limit of the interface specification (Share error and wait bound) two of its units of about 8,190 cycles each may be committed ahead of the victim. This is the mechanism of ``top_isolation_c.test_victim_single_term_runs`` on another shape. It was not traced in the design.
    * - ``top_release_d.test_reopened_limited_hub_pieces``

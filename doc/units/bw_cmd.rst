@@ -529,7 +529,7 @@ A context whose credit needs more than six units of this shape (weight 6 or more
 Shares over a short window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The share error bound above counts ``T`` in cycles of charge. At the top level each turn of the fairness shape opens an interval of its own, which needs a free aggregation-buffer half, so the block dispatches much less charge than it runs cycles. A round gives 1,024 cycles of credit, about 16.25 work units of 63 or 910 edges of the layer above. Without read rates and on a fixed 170-cycle memory, ``make bench-top_shares_b`` (``test_shares_unlimited``, two layers of 1,500 vertices per context) fetched 11,984 edges in 40,000 cycles, about 13 rounds (the same edges before and after the cleared credit and the half rule for long combination, neither of which acts on this shape), while ``test_fairness_share`` of ``make bench-top_targets`` runs about 27 rounds on the bench's default 20-cycle memory. A weight-1 context takes one unit per turn (two in every 63rd turn), so the edges it dispatches in a window are 56 times the number of its turns that fall in it. With 13 or 14 rounds one unit is about 7% of its share, and where the window's ends fall decides whether it is in or out. Within 5% every weight-1 context needs at least 20 turns in the window, which is a round of at most 2,000 cycles. A round opens eight intervals on two halves, so each half would have to pass on within about 500 cycles, where an interval on a 170-cycle memory holds its half for about 750 (edge, row and weight reads one after the other, then combination). The scheduler cannot shorten that hold, because an interval closes with its turn and at most one interval is open, so this case meets the target only where the window falls well (4.7% in that test, see the known issues).
+The share error bound above counts ``T`` in cycles of charge. At the top level each turn of the fairness shape opens an interval of its own, which needs a free aggregation-buffer half, so the block dispatches much less charge than it runs cycles. A round gives 1,024 cycles of credit, about 16.25 work units of 63 or 910 edges of the layer above. Without read rates and on a fixed 170-cycle memory, ``make bench-top_shares_b`` (``test_shares_unlimited``, two layers of 1,500 vertices per context) fetched 11,984 edges in 40,000 cycles, about 13 rounds (the same edges before and after the cleared credit and the half rule for long combination, neither of which acts on this shape), while ``test_fairness_share`` of ``make bench-top_targets`` runs about 27 rounds on the bench's default 20-cycle memory. A weight-1 context takes one unit per turn (two in every 63rd turn), so the edges it dispatches in a window are 56 times the number of its turns that fall in it. With 13 or 14 rounds one unit is about 7% of its share, and where the window's ends fall decides whether it is in or out. Within 5% every weight-1 context needs at least 20 turns in the window, which is a round of at most 2,000 cycles. A round opens eight intervals on two halves, so each half would have to pass on within about 500 cycles, where an interval on a 170-cycle memory holds its half for about 750 (edge, row and weight reads one after the other, then combination). The scheduler cannot shorten that hold, because an interval closes with its turn and at most one interval is open, so this case misses the target in most windows (see the known issues).
 
 Faults, kill and idle
 ---------------------
