@@ -28,8 +28,8 @@ Failing tests and missed targets
      - On sparse work units bw_edge must send rows at least as fast as the ports take them, 2/S rows per cycle for rows of S beats per slot. At a window height of 128 it sends 0.312 rows per cycle against 0.0625. At a height of 2,048 it sends 0.656 against 1.0 (0.612 before the cheaper window openings), because the windowed scan costs one cycle per column run, three cycles per window and a column pass of about 1,027 cycles per work unit. By the bw_edge page, hiding the column pass and opening each window in one cycle would still give only 0.90, so the rate needs the sort by source row.
    * - ``unit_cmd.test_read_reservation``
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 7,842 (8,066 before read-limited contexts were kept to one half with rows). Each unit of the unlimited context is charged about 4,090 cycles against a credit of 1,024, so every turn of it ends after one unit, each unit is an interval of its own and needs a free aggregation-buffer half. With two halves and the bench's engine running each unit for its whole estimate in dispatch order, the gap is one to two units of engine time. The 2,000-cycle limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
-   * - ``top_comb_rate_b.test_rate_int8_66_to_64``, ``test_rate_int8_130_to_64``
-     - The spacing of a layer's output rows must follow the combination rate of the interface specification (Throughput and latency) within 1%, for one context of 384 vertices with self loops only on a fixed 40-cycle memory (``make bench-top_comb_rate_b``). INT8 66 to 64 gives 3.00 cycles per vertex against 2.06 and 130 to 64 gives 4.71 against 4.06, the same at the tile stream of bw_comb. With one output tile per group the input stage reads one block of 32 elements per cycle from bw_pipe, so a group of 32 rows needs 96 read cycles at 66 elements against 66 array cycles, and 160 at 130 against 130 (bw_comb page, Short tiles). Every INT8 ``flen_in`` above 64 that is not a multiple of 32 misses the rate this way at ``flen_out`` of 64 or less. INT8 200 to 64 and 300 to 64 pass the test at 6.26 and 9.38 cycles per vertex only because the reads start several groups ahead while the weights load: the last groups of the layer already take 224 cycles against 200 at 200 to 64, so a longer layer runs at about 7 and 10 cycles per vertex against 6.25 and 9.38, and no test measures that. Meeting the rate at these shapes needs a wider row-read lane from bw_pipe and more reduction lanes in the input stage, which is not built.
+   * - ``top_comb_rate_b.test_rate_int8_64_to_64``, ``test_rate_int8_66_to_64``, ``test_rate_int8_130_to_64``, ``test_rate_int8_200_to_64``, ``top_comb_rate_c.test_rate_bf16_17_to_64``
+     - The spacing of a layer's output rows must follow the combination rate of the interface specification (Throughput and latency) within 1%, for one context of 384 vertices with self loops only on a fixed 40-cycle memory (``make bench-top_comb_rate_b``, ``make bench-top_comb_rate_c``). With one output tile per group the input stage reads one block of 32 elements per cycle from bw_pipe, so a group of 32 rows needs 96 read cycles at 66 elements against 66 array cycles, 160 at 130 and 224 at 200 (bw_comb page, Short tiles): INT8 66 to 64 gives 3.03 cycles per vertex against 2.06, 130 to 64 4.93 against 4.06 and 200 to 64 6.54 against 6.25, the same at the tile stream of bw_comb. Every INT8 ``flen_in`` above 64 that is not a multiple of 32 misses the rate this way at ``flen_out`` of 64 or less. INT8 300 to 64 passes the test at 9.38 only because the reads start a few groups ahead while the weights load, and a longer layer runs at about 10. Meeting the rate at these shapes needs a wider row-read lane from bw_pipe and more reduction lanes in the input stage, which is not built. INT8 64 to 64 gives 2.27 against 2.06 and BF16 17 to 64 2.28 against 2.12, because with two activation slots every other group waits for the refill of its slot (groups of 66 and 79 cycles). Four slots for rows of up to 512 elements met both, but then the side of a long layer always had a tile ready and kept the array joined, so another context's interval waited for that whole layer (``top_split_c.test_split_gin_beside_gcn`` failed), and they are not built.
    * - bw_comb flip-flop budget and clock (``make synth UNIT=bw_comb``)
      - The budget is 400,000 flip-flops. With BF16 on the INT8 array the unit counts 510,225 and, after two timing fixes, 536,413 (719,054 before). The processing elements hold 210,926, the cluster adders and their operand registers 117,248, the two input stages 94,958, the skews and readout 58,950 and the sequencers 29,771 (the unit page gives the table). Moving the input-stage staging and the interval tables behind the RAM wrappers was not done. The unit misses 425 MHz by 275.8 ps, in the product stage and the last stage of the ``bw_agg_float`` adder of the clusters, after two attempts (-277.2 ps on the first run).
    * - Clock of 425 MHz at the slow corner (``make synth``)
@@ -166,8 +166,8 @@ Weaknesses
 * A change between joined and split mode waits for 128 cycles without an issue. The mode follows which side has a tile ready, so a side that often waits for its input slot or its stream can make the array change mode often. ``top_aggpath.test_mode_change_cost`` measured 43.7 cycles per vertex for INT8 500 to 128 beside seven short intervals of another context, one per 800 cycles, against 31.25 at the specification's rate, about 340 cycles per short interval (design review, case S5). The interface specification gives no limit, so the figure is only reported.
 * The array mode of bw_comb is decided in the cycle of a tile's first issue: the grant depends on both sides' states, the room of both tile outputs and the order of their intervals, and it enables the activation and weight reads in the same cycle. This path has not been synthesized, and it may need the grant registered one cycle ahead (found by reasoning).
 * A tile starts only with room for 32 rows in its side's tile output, and a tile of a younger interval keeps its rows there until the other stream has sent every older beat of its context. Short tiles meet the rate only while ``bw_post`` takes about one beat per cycle. The rate tests of ``comb_bf16`` and ``top_comb_rate`` run without backpressure on the tile streams, so no test measures short tiles under backpressure.
-* The refill of an activation slot behind the sequencer's last sweep, the four activation slots of short rows and the order wait at the tile output have not had an independent design review, and the changed sequencer, input stage and tile output have not been synthesized. bw_post's writer, which now requests bursts ahead of their data, has not been synthesized either. The order wait adds an 8-to-1 select of four bits and a 4-bit subtract in front of ``m_tile_valid``, and the refill a compare of the block with ``slot_drained`` in front of ``m_cr_valid``.
-* A reading of the short-tile changes of bw_comb found that the input stage clears the ready flag of a slot the sequencer has just left one cycle late, so the sequencer's step from one group to the next could read the stale flag. Only the floor of 66 cycles per tile keeps that from happening. It also found paths that may not meet 425 MHz, none of them synthesized: ``act_addr`` of the activation banks now depends on the compare of ``flen_in`` with 512 that chooses two or four slots and fans out to 32 bank addresses, and the read position of bw_post's writer now sits in front of its bank read addresses.
+* The refill of an activation slot behind the sequencer's last sweep, the order wait at the tile output have not had an independent design review, and the changed sequencer, input stage and tile output have not been synthesized. bw_post's writer, which now requests bursts ahead of their data, has not been synthesized either. The order wait adds an 8-to-1 select of four bits and a 4-bit subtract in front of ``m_tile_valid``, and the refill a compare of the block with ``slot_drained`` in front of ``m_cr_valid``.
+* A reading of the short-tile changes of bw_comb found that the input stage clears the ready flag of a slot the sequencer has just left one cycle late, so the sequencer's step from one group to the next could read the stale flag. Only the floor of 66 cycles per tile keeps that from happening. It also found a path that may not meet 425 MHz and was not synthesized: the read position of bw_post's writer now sits in front of its bank read addresses.
 * bw_agg runs sparse work units at 2.41 terms per cycle in ``agg.test_gcn_rate`` and runs of one term at two terms per cycle in ``agg.test_short_runs_rate``, because a beat holds at most two destination runs and bw_pipe takes one partial read and one row write, each of at most two rows, per cycle. Pair beats leave the port-utilization figure at 35.7% (``make bench-top_targets``, the same 9,517 read beats over 13,315 aggregation cycles as before), because the 2,048 sources of the target graph fit one window, so its runs are whole columns of about nine terms.
 * Pair beats have not been synthesized in bw_agg and bw_gather, and two of their paths may not meet 425 MHz (found by reasoning). ``s_feat_ready`` of bw_agg now depends on the partial-row request, which compares both destinations with the writes of every stage and queue slot, and it reaches the output stage of bw_gather in the same cycle. The edge stage of bw_gather picks the second run after the first run's lanes are known. The eight partial rows per core also add 32,768 flip-flops to bw_agg, counted from the declarations.
 * In the hand synthesis of bw_pipe alone (unit port budgets, outside the make targets), the pair steering of the bank write ports grew the unit from 283,710 to 423,632 cells and from 323,197 to 339,361 um2. Thirteen endpoints still fail there, all granule products of accesses accepted from a port (partial read at -265 ps, row write at -161 ps, hidden write). The same products met in the full-size run, whose ports arrive earlier than the unit budget, so they were left as they are. Before the change the ``ctx_kill`` input also reached the bank write data at -215 ps on 4,632 endpoints, which the state-based steering removed.

@@ -138,11 +138,9 @@ No add in the lane is wider than 34 bits and no product wider than 16 x 9 bits, 
 
 In a second pass the lanes get ``agg_mult`` 1, ``agg_shift`` 0 and no MEAN, so a hidden INT8 value or a hidden BF16 value (binary32 with the low 16 bits zero) passes unchanged.
 
-The activation buffer has 32 banks of 2,048 words of 16 bits (INT8 activations use the low byte). It holds two groups (slots) of 32 vertices by 1,024 elements, or four slots of 32 vertices by 512 elements when the interval's ``flen_in`` is 512 or less. Element ``(v, k)`` of slot ``s`` is placed in bank ``(v + k) mod 32`` at address ``1024s + k`` (``512s + k`` with four slots), so that the write of one row block and the read of one column ``k`` both touch every bank once. The write rotates the row by ``v`` and the read rotates the column back by ``k``. A slot becomes ready when every request of its group has been issued and written.
+The activation buffer has 32 banks of 2,048 words of 16 bits (INT8 activations use the low byte). It holds two groups (slots) of 32 vertices by 1,024 elements. Element ``(v, k)`` of slot ``s`` is placed in bank ``(v + k) mod 32`` at address ``1024s + k``, so that the write of one row block and the read of one column ``k`` both touch every bank once. The write rotates the row by ``v`` and the read rotates the column back by ``k``. A slot becomes ready when every request of its group has been issued and written.
 
-The input stage and the sequencer count groups with three-bit pointers and derive the slot from the pointer and the group's own ``flen_in``, so both number the slots alike. The input stage changes between two and four slots only when the sequencer has left every slot it filled, which costs a drain of the side when consecutive intervals fall on different sides of 512 elements.
-
-The slots are filled in turn, and with ``n`` slots the slot of group ``g + n`` is that of group ``g``. The input stage starts the next group in the cycle after the last request of a group. When every slot is held, it refills the slot of group ``g`` while that group is still in the array, block by block behind the group's last sweep, which is the last tile of its last pass (the lower half of that tile in split mode). The sequencer reports on ``slot_drained`` how many columns of the slot the last sweep has issued, and block ``b`` of the next group is requested once that count passes ``32b + 31``. A row lands in its banks at least 47 cycles after its request (see `Short tiles`_) and the sweep never returns to a column it has passed, so a write never meets a column that is still to be read. The last block of a group waits until the sequencer has left the slot, so that a group is complete only in a slot that no longer holds the group before, which can be longer than the new one. A slot is refilled only in the last sweep, so the sequencer never waits on a slot it is already reading, and a streamed group keeps its slot through every pass.
+The two slots are filled in turn, and the slot of group ``g + 2`` is that of group ``g``. The input stage refills it while that group is still in the array, block by block behind the group's last sweep, which is the last tile of its last pass (the lower half of that tile in split mode). The sequencer reports on ``slot_drained`` how many columns of the slot the last sweep has issued, and block ``b`` of the next group is requested once that count passes ``32b + 31``. A row lands in its banks at least 47 cycles after its request (see `Short tiles`_) and the sweep never returns to a column it has passed, so a write never meets a column that is still to be read. The last block of a group waits until the sequencer has left the slot, so that a group is complete only in a slot that no longer holds the group before, which can be longer than the new one. A slot is refilled only in the last sweep, so the sequencer never waits on a slot it is already reading, and a streamed group keeps its slot through every pass.
 
 The half is released on ``m_release_*`` once the answer to the interval's last read has arrived and the weights of the interval's first job are resident, except after the first pass of a chained layer.
 
@@ -203,12 +201,12 @@ Each figure is the time between the last beats of two intervals of one layer, th
 Short tiles
 ~~~~~~~~~~~
 
-The input stage reads one block of 32 elements per cycle through its lane of ``bw_pipe``, ``ceil(flen_in / 32)`` blocks per vertex, so a group of 32 vertices takes ``32 * ceil(flen_in / 32)`` read cycles. A row reaches its slot 47 cycles after its read: 3 cycles of ``bw_pipe``, the 34 cycles of the reciprocal delay, the 9 lane stages and the bank write register. A side keeps the rate when two conditions hold:
+The input stage reads one block of 32 elements per cycle through its lane of ``bw_pipe``, ``ceil(flen_in / 32)`` blocks per vertex, so a group of 32 vertices takes ``32 * ceil(flen_in / 32)`` read cycles, and the input stage spends one more state cycle between two groups. A row reaches its slot 47 cycles after its read: 3 cycles of ``bw_pipe``, the 34 cycles of the reciprocal delay, the 9 lane stages and the bank write register. A side keeps the rate when two conditions hold:
 
 * The read cycles of a group are no more than its array cycles, ``ceil(flen_out / 64) * max(flen_in, 66)`` in INT8 and ``ceil(flen_out / 64) * max(4 * flen_in, 66)`` in BF16.
 * Every slot is ready before the sequencer reaches it.
 
-The second condition always holds at these latencies. With four slots (``flen_in`` of 512 or less) the input stage works up to three groups ahead. The last block of group ``g + 4`` is read once group ``g`` has left its slot, and it is ready 32 + 47 = 79 cycles later, against at least 3 x 66 = 198 array cycles of groups ``g + 1`` to ``g + 3``. With two slots every tile takes at least 513 cycles, and the last block of group ``g + 2`` is ready 79 cycles after group ``g`` ends, within the array time of group ``g + 1``. Two slots would not be enough for one short tile per group. At INT8 64 x 64 the last block of group ``g + 2`` is ready 79 cycles after group ``g`` ends, and group ``g + 1`` takes 66, so every other group waited about 13 cycles (72.5 cycles per group against 66).
+The second condition does not hold for one short tile per group. The last block of group ``g + 2`` is read only once group ``g`` has left its slot, and it is ready 32 + 47 = 79 cycles later, within the array time of group ``g + 1`` only when that group takes at least 79 cycles. At INT8 64 x 64 it takes 66, so every other group waits about 13 cycles (about 72.5 cycles per group against 66), and BF16 17 x 64 takes about 73 against 68. Two or more tiles per group, or a tile of at least 79 cycles, meet it. A third and fourth slot for rows of up to 512 elements met these shapes, but a side with its next tile always ready then kept the array joined under a long layer, so the other side's interval waited for that whole layer instead of splitting the array, and they are not built.
 
 The first condition is a limit of the row-read lane. In INT8 with one output tile per group (``flen_out`` of 64 or less) the array time of a group is ``max(flen_in, 66)``, and the reads exceed it whenever ``flen_in`` is above 64 and not a multiple of 32, because a partial last block costs a whole read cycle per vertex. Two or more tiles per group, and every BF16 layer, leave room for the reads at every ``flen_in``. The lane is given by ``bw_pipe`` and the 32 lanes of the input stage, so these shapes run at the read rate, which is not the rate that the interface specification states.
 
@@ -334,20 +332,20 @@ Bench ``top_comb_rate`` (``make bench-top_comb_rate``) runs one layer of 384 ver
      - 6.00
    * - ``test_rate_int8_64_to_64``
      - 2.06
-     - 2.06
-     - 2.06
+     - 2.27 (fails)
+     - 2.27
    * - ``test_rate_int8_66_to_64``
      - 2.06
-     - 3.00 (fails)
-     - 3.00
+     - 3.03 (fails)
+     - 3.03
    * - ``test_rate_int8_130_to_64``
      - 4.06
-     - 4.71 (fails)
-     - 4.71
+     - 4.93 (fails)
+     - 4.93
    * - ``test_rate_int8_200_to_64``
      - 6.25
-     - 6.26
-     - 6.26
+     - 6.54 (fails)
+     - 6.54
    * - ``test_rate_int8_256_to_64``
      - 8
      - 8.00
@@ -358,8 +356,8 @@ Bench ``top_comb_rate`` (``make bench-top_comb_rate``) runs one layer of 384 ver
      - 9.38
    * - ``test_rate_bf16_17_to_64``
      - 2.125
-     - 2.12
-     - 2.12
+     - 2.28 (fails)
+     - 2.28
    * - ``test_rate_bf16_17_to_128``
      - 4.25
      - 4.25
@@ -369,9 +367,9 @@ Bench ``top_comb_rate`` (``make bench-top_comb_rate``) runs one layer of 384 ver
      - 6.00
      - 6.00
 
-The BF16 layers of 17 elements need two write beats per row at 64 outputs and four at 128, close to one beat per cycle, so they meet the rate at the output rows only because ``bw_post`` requests its write bursts ahead of their data (bw_post page).
+The BF16 layers of 17 elements need two write beats per row at 64 outputs and four at 128, close to one beat per cycle, so BF16 17 to 128 meets the rate at the output rows only because ``bw_post`` requests its write bursts ahead of their data (bw_post page). BF16 17 to 64 and INT8 64 to 64 miss it at the tile stream, where every other group waits for the refill of its slot (groups of 66 and 79 cycles at INT8 64 to 64), and INT8 66, 130 and 200 to 64 at the row reads.
 
-The input stage starts reading an interval's rows as soon as the interval enters the side, while its weights are still loading, so it begins a layer several groups ahead. Over the 12 groups of bench ``top_comb_rate`` that lead hides part of the read limit. A layer of many more groups runs at the read limit.
+The input stage starts reading an interval's rows as soon as the interval enters the side, while its weights are still loading, so it begins a layer a few groups ahead. Over the 12 groups of bench ``top_comb_rate`` that lead hides part of the read limit: INT8 300 to 64 passes at 9.38 cycles per vertex, but a layer of many more groups runs at the read limit of 10.
 
 BF16 clusters
 -------------
@@ -557,7 +555,7 @@ Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` 
    * - ``test_streamed``
      - 300 x 600 (two passes), 700 x 300 (two passes), 600 x 520 (three passes)
    * - ``test_slot_count_change``
-     - intervals with ``flen_in`` above and below 512 in turn on one side, so that the input stage changes between two and four slots while slots of the interval before are held
+     - intervals with ``flen_in`` above and below 512 in turn on one side, so that a slot is refilled with rows of another length while the group of the interval before still holds it
    * - ``test_hub_intervals``
      - two intervals of 0 vertices (``END_VERTEX`` equal to ``IV_BASE``) between two intervals of one layer, then another context: no beat and no row read for the empty ones, all five halves released, every other beat exact
    * - ``test_kill``
@@ -702,8 +700,8 @@ Known weaknesses
 
 * Each side has its own input stage, so the 32 INT8 and 32 BF16 lanes, the two dividers, the delay RAM and the activation banks (2 x 32 x 2,048 x 16 bits) are there twice. The sum FIFO of the tile output (96 rows of 2,048 bits, in RAM) is also there twice. The area has not been measured.
 * A change of mode costs at least 128 cycles without issue. A side that waits long for its input slot, or whose stream stalls, can make the array change mode often, each time at that cost.
-* With one output tile (``flen_out`` of 64 or less) the input stage, at one block of 32 elements per cycle, is slower than the array for every ``flen_in`` above 64 that is not a multiple of 32 (see `Short tiles`_). INT8 66 x 64 runs at 3.00 cycles per vertex against the required 2.06, and 130 x 64 at 4.71 against 4.06. INT8 200 x 64 and 300 x 64 meet the rate in bench ``top_comb_rate`` only because the reads start several groups ahead while the weights load, and a longer layer falls to 7 and 10 cycles per vertex. Meeting the rate at these shapes needs a wider row-read lane from ``bw_pipe`` and more reduction lanes in the input stage.
-* Changing between two and four activation slots drains the side's slots first, which costs up to one group's reads and latency when consecutive intervals on one side lie on different sides of 512 elements.
+* With one output tile (``flen_out`` of 64 or less) the input stage, at one block of 32 elements per cycle, is slower than the array for every ``flen_in`` above 64 that is not a multiple of 32 (see `Short tiles`_). INT8 66 x 64 runs at 3.03 cycles per vertex against the required 2.06, 130 x 64 at 4.93 against 4.06 and 200 x 64 at 6.54 against 6.25. INT8 300 x 64 meets the rate in bench ``top_comb_rate`` only because the reads start a few groups ahead while the weights load, and a longer layer falls to 10 cycles per vertex.
+* With two activation slots a group of one short tile waits for the refill of its slot, which is ready 79 cycles after the group two before has left it (see `Short tiles`_). INT8 64 x 64 runs at 2.27 cycles per vertex against 2.06 and BF16 17 x 64 at 2.28 against 2.12. Meeting the rate at these shapes needs a wider row-read lane from ``bw_pipe`` and more reduction lanes in the input stage.
 * A side waiting in split mode for its input slot still holds its pair, so the other side runs at half rate until the mode changes.
 * An interval's array time has a floor of 66 cycles per tile (17 ``k`` in BF16), so layers with ``flen_in`` below 66 (17 in BF16) run below peak.
 * While a chained layer keeps one half between its passes and the other half holds a second interval, ``bw_pipe`` cannot offer a third, so aggregation of the next interval waits for the hidden-row report. A layer whose two matrices each fill a weight half leaves no half for another context's preload until the layer ends.

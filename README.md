@@ -90,7 +90,7 @@ Targets are measured with `RD_TB` and `WR_TB` rate 0 (unlimited) unless a row sa
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test; 60 to 176 cycles with rows running ahead; 8 cycles for a context whose rows waited for slots that another context pins | `make test`: `top.test_abort`, `top_rowahead`, `top_stress.test_quiesce_then_reset`, `top_isolation.test_abort_waiting_on_bucket`; `make test-long`: `top_rowahead_b`, `top_rowahead_c`, `top_rowahead_d`, `top_kill_stall.test_kill_behind_full_slots` |
 | Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,047 and 2,046 (31.26 and 8.01 cycles per vertex) joined; 1,024 and 1,047 on each pair in split mode (62.52 and 61.12 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split.test_split_rate` |
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex), each split pair at half | 512 (32.01 cycles per vertex) joined; 256 on each pair in split mode (64.00 cycles per vertex); 4.26 and 6.01 cycles per vertex at 17 to 128 and 24 to 128 in the unit, against 4.47 and 6.22 allowed | `make test`: `comb_bf16.test_rate_bf16`, `test_rate_bf16_17`, `test_rate_bf16_24`, `comb_split_b.test_split_rate_bf16` |
-| Combination rate at the output rows, one context of 384 vertices with self loops only, fixed 40-cycle memory | `max(flen_in, 66)` INT8 or `max(4 * flen_in, 66)` BF16 cycles per 64-wide tile | met within 1% at INT8 66, 67, 80 and 96 to 128, 64, 200, 256 and 300 to 64, and BF16 17 and 24 to 128 and 17 to 64 (4.12, 4.19, 5.00, 6.00, 2.06, 6.26, 8.00, 9.38, 4.25, 6.00 and 2.12 cycles per vertex, each at its rate); INT8 66 to 64 at 3.00 against 2.06 and 130 to 64 at 4.71 against 4.06 (not met, held by the row reads of the input stage, listed), and 200 and 300 to 64 meet it only over the first groups of a layer (listed) | `make test`: `top_comb_rate`, `top_comb_rate_b`, `top_comb_rate_c` |
+| Combination rate at the output rows, one context of 384 vertices with self loops only, fixed 40-cycle memory | `max(flen_in, 66)` INT8 or `max(4 * flen_in, 66)` BF16 cycles per 64-wide tile | met within 1% at INT8 66, 67, 80 and 96 to 128, INT8 256 and 300 to 64, and BF16 17 and 24 to 128 (4.12, 4.19, 5.00, 6.00, 8.00, 9.38, 4.25 and 6.00 cycles per vertex, each at its rate; 300 to 64 only over the first groups of a layer, listed); not met at INT8 64, 66, 130 and 200 to 64 (2.27, 3.03, 4.93 and 6.54 against 2.06, 2.06, 4.06 and 6.25) and BF16 17 to 64 (2.28 against 2.12), held by the row reads or the refill of two activation slots (listed) | `make test`: `top_comb_rate`, `top_comb_rate_b`, `top_comb_rate_c` |
 | Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host and bw_marb pass on the delivered RTL (commit 4256c41; bw_mpu on a core of 25% after 88 cut spacing violations at 35%); bw_pipe (reduced) passed on the RTL of commit aeb20b9, bw_cmd (whole) routed and met timing with no proof verdict on that of daab034, and bw_edge, bw_gather and bw_agg (reduced) on that of aeb20b9, all changed since and not laid out again; bw_post did not route and bw_comb is not laid out (missed after two attempts, see `doc/layout.rst`) | `make pnr UNIT=name` |
 | Line and branch coverage of each unit | 90% | 94.2% or more (bw_host branches) over the unit benches alone, as CI runs it, with bw_comb measured on the reduced array (96.3% of lines, 97.5% of branches) | `make coverage-report COVERAGE_DIR=build` after `make test` |
 | Mutants caught | all but two waived | 38 killed, 2 waived (m12, m29), m21 proved equivalent, over 41 rows | `make mutants` (in `.ci/run` on a clean clone of the merged design) |
