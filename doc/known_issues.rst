@@ -167,6 +167,7 @@ Weaknesses
 * The array mode of bw_comb is decided in the cycle of a tile's first issue: the grant depends on both sides' states, the room of both tile outputs and the order of their intervals, and it enables the activation and weight reads in the same cycle. This path has not been synthesized, and it may need the grant registered one cycle ahead (found by reasoning).
 * A tile starts only with room for 32 rows in its side's tile output, and a tile of a younger interval keeps its rows there until the other stream has sent every older beat of its context. Short tiles meet the rate only while ``bw_post`` takes about one beat per cycle. The rate tests of ``comb_bf16`` and ``top_comb_rate`` run without backpressure on the tile streams, so no test measures short tiles under backpressure.
 * The refill of an activation slot behind the sequencer's last sweep, the order wait at the tile output have not had an independent design review, and the changed sequencer, input stage and tile output have not been synthesized. bw_post's writer, which now requests bursts ahead of their data, has not been synthesized either. The order wait adds an 8-to-1 select of four bits and a 4-bit subtract in front of ``m_tile_valid``, and the refill a compare of the block with ``slot_drained`` in front of ``m_cr_valid``.
+* The edge count of ``top_targets.test_fairness_share`` (``_edges_fetched``) keeps a watermark of the rowidx entries read and counts only reads above it, because it takes a context's rowidx reads to be in ascending order. A beat read after a later beat of the same array, as two work units of one context in flight could do, would not be counted. The ``top_shares`` tests count every first read of a beat instead, and in their first window the two counts agreed. Whether such a read order occurs in ``test_fairness_share`` was not checked.
 * A side of bw_comb whose next tile is always ready can keep the array joined under its layer, so another context's interval waits for that whole layer instead of splitting the array. It was seen with four activation slots for short rows, which are not built for that reason: in ``top_split_c.test_split_gin_beside_gcn`` the GIN chain's first tile came only after the plain layer's last. With two slots, a side of one short tile per group waits for its slot between groups, and the test passes. Whether a layer of longer tiles, whose slots are always refilled in time, holds the array joined in the same way was not checked, and no test looks for it.
 * A reading of the short-tile changes of bw_comb found that the input stage clears the ready flag of a slot the sequencer has just left one cycle late, so the sequencer's step from one group to the next could read the stale flag. Only the floor of 66 cycles per tile keeps that from happening. It also found a path that may not meet 425 MHz and was not synthesized: the read position of bw_post's writer now sits in front of its bank read addresses.
 * bw_agg runs sparse work units at 2.41 terms per cycle in ``agg.test_gcn_rate`` and runs of one term at two terms per cycle in ``agg.test_short_runs_rate``, because a beat holds at most two destination runs and bw_pipe takes one partial read and one row write, each of at most two rows, per cycle. Pair beats leave the port-utilization figure at 35.7% (``make bench-top_targets``, the same 9,517 read beats over 13,315 aggregation cycles as before), because the 2,048 sources of the target graph fit one window, so its runs are whole columns of about nine terms.
