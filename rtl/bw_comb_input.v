@@ -43,7 +43,7 @@ module bw_comb_input (
     // Activation slots, one group of vertices each
     output wire [1:0]                        slot_ready,
     input  wire [1:0]                        slot_use_ptr,
-    input  wire [10:0]                       slot_drained,
+    input  wire [`BW_FLEN_W-1:0]             slot_drained,
     input  wire                              act_re,
     input  wire                              act_slot,
     input  wire [9:0]                        act_k,
@@ -97,7 +97,7 @@ module bw_comb_input (
     // meets a column that is still to be read. The last block waits for the slot to be left, so a group
     // is never complete in a slot that still holds the group before.
     wire                  slot_free    = (slots_held != 2'd2);
-    wire                  slot_opening = (slot_drained != 11'd0);
+    wire                  slot_opening = (slot_drained != {`BW_FLEN_W{1'b0}});
     wire                  block_free   = slot_free ||
                                          ((block_reg != last_block) && ({1'b0, block_reg, {ROW_W{1'b1}}} < slot_drained));
 

@@ -291,7 +291,7 @@ module bw_comb_side (
     // Input stage
     wire [1:0]      slot_use_ptr;
     wire [1:0]      slot_ready;
-    wire [10:0]     slot_drained;
+    wire [`BW_FLEN_W-1:0] slot_drained;
     wire            act_re;
     wire [9:0]      act_k;
     wire [`BW_COMB_ROWS*16-1:0] act_data;
