@@ -154,7 +154,7 @@ Weaknesses
 * A read-limited context is kept to one half with rows, so its intervals no longer overlap each other's combination, and its layers are slower where combination or weights, rather than its bucket, set its pace. No test measures that cost.
 * Release probe seed 127 (``top_release_e``, in ``make test-long``) passes, but its reopened context, limited to 8 read and 8 write beats per 16 cycles, completes its two layers at cycle 118,338 of the probe's 120,000-cycle watchdog (138,434 before the half rule and the open hub interval). Most of its time goes to the cause that is not fixed: while six contexts run, each of its turns ends after one or two hub pieces by the keep rule, and it waits a whole round of the other contexts' turns for the next (see the weakness above). A small change in the other contexts' timing can take it past the watchdog.
 * A read-limited layer alone can take longer than the completion bound of the bw_cmd page (Completion bound of a read-limited layer), which holds only where dispatch waits on the bucket alone. At depths of 64 and 128 beats and rates of 2 to 16 beats per 16 cycles, each work unit closes its interval and waits for a half of its own context, and a layer of 40 to 80 vertices alone can take well over twice the bound, which no figure limits there. At rate 8 and depth 64, 79 vertices of a few in-edges each (BF16 SUM with self loops, 37 to 14) took 18,850 cycles, more than 2.6 times a bound of at most 7,046, and 77 vertices (INT8 SUM_COEF with self loops, 100 to 25) took 17,870, more than 2.4 times a bound of at most 7,318. In a top-level run at rate 8 and depth 64, a layer of 66 vertices, INT8 100 to 21, took 10,769 cycles against a bound of 5,403. No test of the testbench measures this case.
-* ``top_release_d.test_reopened_limited_hub_pieces`` passes at 0.96 of its bound (37,214 cycles), so its margin is small. Within a turn that keeps a hub interval open the context still has at most about three pieces in flight, because each piece reserves its whole bound of 78 beats of a depth of 256 until it retires, although its rows are mostly resident and it reads far fewer.
+* Within a turn that keeps a hub interval open, the read-limited context of ``top_release_d.test_reopened_limited_hub_pieces`` (depth 256) has only a few pieces in flight, because each piece reserves its whole read bound until it retires, although its rows are mostly resident and it reads far fewer.
 * While no other context is eligible, a read-limited context keeps an interval of hub pieces open and waits in its turn for its bucket. A context that becomes eligible then waits up to the refill of one work unit's need before that interval closes, about ``depth * 16 / rate`` cycles at most.
 * The requirements' own example (``top_long.test_requirements_example``, 19,717 vertices at 8 read beats per 16 cycles) was not run, so the README gives no cycle count for it. Its 1,999 work units and unreserved reads come to about 919,000 beats, about 1.84 million cycles at its read rate by the bound of the bw_cmd page (computed for its graph outside the simulator), on top of about 617 groups of 1,000 cycles of combination.
 * The binary32 multiplier ``bw_comb_fmul`` failed in a synthesis of 32 BF16 lanes alone, its 24 x 12 products by -125 ps and its rounding stage by -49 ps. It now forms eight 12 x 6 products, and the exponent range checks for the three normalization steps are made in the sum stage, with the latency unchanged at three cycles. A synthesis of one ``bw_comb_flane`` alone at the slow corner, run by hand with the top's port budgets, went from -66.5 ps (the products) to +71.8 ps (the sum stage now the worst), and the lane area grew from 305 to 349 square microns. The 32-lane run was not repeated, and the full-size figure is not re-measured yet.
