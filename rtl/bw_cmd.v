@@ -144,6 +144,7 @@ module bw_cmd (
   localparam NCTX = `BW_NCTX;
   localparam CW = `BW_CTX_W;
   localparam QW = `BW_CMDQ_W;
+  localparam LOOKAHEAD = 4096;
 
   integer                       c;
 
@@ -213,7 +214,9 @@ module bw_cmd (
   wire [       CW-1:0] plan_fault_ctx;
   wire [`BW_OFF_W-1:0] plan_fault_offset;
 
-  bw_cmd_plan u_plan (
+  bw_cmd_plan #(
+      .LOOKAHEAD(LOOKAHEAD)
+  ) u_plan (
       .clk         (clk),
       .rst_n       (rst_n),
       .ctx_clear   (ctx_clear),
@@ -301,7 +304,9 @@ module bw_cmd (
     rows_half_reg <= {1'b0, rows_est[`BW_CHARGE_W-1:1]};
   end
 
-  bw_cmd_sched u_sched (
+  bw_cmd_sched #(
+      .LOOKAHEAD(LOOKAHEAD)
+  ) u_sched (
       .clk            (clk),
       .rst_n          (rst_n),
       .ctx_clear      (ctx_clear),

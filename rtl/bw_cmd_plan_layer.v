@@ -2,7 +2,9 @@
 `include "bw_defs.vh"
 `include "bw_cmd_wu.vh"
 
-module bw_cmd_plan_layer (
+module bw_cmd_plan_layer #(
+    parameter LOOKAHEAD = 4096
+) (
     input wire clk,
     input wire rst_n,
 
@@ -30,6 +32,7 @@ module bw_cmd_plan_layer (
     output wire [                 5:0] d_row_beats,
     output wire                        div_done,
     output wire [                10:0] div_vmax,
+    output reg  [                10:0] cell_max,
     output wire                        rdiv_done,
     output wire [    `BW_WU_CAP_W-1:0] final_cap,
     output wire [                11:0] set_unit,
@@ -53,7 +56,38 @@ module bw_cmd_plan_layer (
   wire [ 4:0] d_tiles = d_flen_out[10:6] + {4'd0, |d_flen_out[5:0]};
   wire [15:0] d_tile_k = d_tiles * d_flen_in;
   assign d_comb_k = d_fmt ? {d_tile_k[14:0], 2'b00} : {1'b0, d_tile_k};
-  assign d_cap = (cfg_wu_cap < 13'd2) ? 13'd2 : cfg_wu_cap;
+
+  // Cap the terms so that a work unit's aggregation estimate stays within LOOKAHEAD, and within
+  // half of it for rows over 256 bytes. A held turn adds a third unit to close its interval, so
+  // three units of wide rows stay within a newcomer's margin. Rows of up to 256 bytes keep
+  // whole units for the rate of the read ports.
+  wire [CAPW-1:0] agg_cap = agg_cap_of(d_agg_k);
+  wire [CAPW-1:0] cfg_cap = (cfg_wu_cap < 13'd2) ? 13'd2 : cfg_wu_cap;
+  assign d_cap = (cfg_cap > agg_cap) ? agg_cap : cfg_cap;
+
+  // Size cells in whole groups of 32 vertices whose combination estimate fits LOOKAHEAD, and
+  // one group when a single group exceeds it
+  reg [31:0] group_fits_reg;
+  reg [5:0] group_count;
+  integer n;
+  always @* begin
+    group_count = 6'd0;
+    for (n = 0; n < 32; n = n + 1) begin
+      group_count = group_count + {5'd0, group_fits_reg[n]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      group_fits_reg <= 32'd0;
+      cell_max       <= 11'd32;
+    end else begin
+      for (n = 0; n < 32; n = n + 1) begin
+        group_fits_reg[n] <= ({15'd0, d_comb_k} <= LOOKAHEAD / (n + 1));
+      end
+      cell_max <= (group_count == 6'd0) ? 11'd32 : {group_count, 5'd0};
+    end
+  end
 
   // Beats a row can touch, and the bound's bytes per term. A row starts at a multiple of the
   // lowest set bit of its length within a beat, because x_in is 128-byte aligned, so it
@@ -114,5 +148,21 @@ module bw_cmd_plan_layer (
   wire [20:0] bound_max = {1'b0, bound_bytes[25:6]} + 21'd16;
   assign keep_max   = (bound_max > {5'd0, depth}) ? {4'd0, depth} : bound_max[BW-1:0];
   assign comb_limit = {1'b0, agg_product};
+
+  function [CAPW-1:0] agg_cap_of;
+    input [3:0] factor;
+    begin
+      case (factor)
+        4'd0, 4'd1: agg_cap_of = LOOKAHEAD;
+        4'd2: agg_cap_of = LOOKAHEAD / 4;
+        4'd3: agg_cap_of = LOOKAHEAD / 6;
+        4'd4: agg_cap_of = LOOKAHEAD / 8;
+        4'd5: agg_cap_of = LOOKAHEAD / 10;
+        4'd6: agg_cap_of = LOOKAHEAD / 12;
+        4'd7: agg_cap_of = LOOKAHEAD / 14;
+        default: agg_cap_of = LOOKAHEAD / 16;
+      endcase
+    end
+  endfunction
 
 endmodule

@@ -360,8 +360,8 @@ module bw_cmd_sched #(
 
   wire opened = out_valid_reg && out_ready && out_iv_first_reg;
 
-  // Combination estimate of the interval after this load, kept just above the floor so that it
-  // cannot wrap however many small units the interval takes
+  // Long charges of the interval after this load, kept just above the floor so that the sum
+  // cannot wrap
   wire [FLIGHT_W-1:0] comb_sum = (iv_open_reg ? half_comb_reg[load_half] : {FLIGHT_W{1'b0}}) +
                                  turn_comb_reg;
 
@@ -550,10 +550,12 @@ module bw_cmd_sched #(
 
       // Register the charge of the turn's queue head. The head after a load is new, so the
       // next load of the turn waits one cycle for its charge, which keeps the queue's read
-      // multiplexer out of the deficit arithmetic.
+      // multiplexer out of the deficit arithmetic. The planner keeps every unit's aggregation
+      // estimate and every cell's combination estimate within LOOKAHEAD, so a charge above it
+      // marks a layer whose single group of 32 vertices combines for longer.
       turn_charge_reg <= head[`BW_CMDQ_CHARGE];
-      turn_comb_reg   <= head[`BW_CMDQ_AGG_BOUND] ? {FLIGHT_W{1'b0}} :
-                                                    {4'd0, head[`BW_CMDQ_CHARGE]};
+      turn_comb_reg   <= (head[`BW_CMDQ_CHARGE] > COMB_LONG[CHW-1:0]) ?
+                         {4'd0, head[`BW_CMDQ_CHARGE]} : {FLIGHT_W{1'b0}};
       turn_fresh_reg  <= q_valid[turn_reg] && !can_go;
       turn_short_reg  <= !hold_valid_reg ? keep :
                          (keep > hold_beats_reg) ? keep - hold_beats_reg : {BEATS_W{1'b0}};
@@ -586,7 +588,7 @@ module bw_cmd_sched #(
         cut_pend_reg <= 1'b0;
       end
 
-      // Mark halves whose interval has a combination estimate above the in-flight floor
+      // Mark halves whose interval holds a work unit charged above the floor
       for (k = 0; k < 2; k = k + 1) begin
         half_long_reg[k] <= (half_comb_reg[k] > COMB_LONG);
       end

@@ -356,18 +356,50 @@ module bw_cmd_checker (
 
   localparam int LOOKAHEAD = 4096;
 
-  // Combination estimate of each half's interval, from the charges of its units that the
-  // combination estimate set
-  logic [31:0] half_comb[2];
-  logic [31:0] wu_comb;
-  assign wu_comb = m_wu_info[`BW_WUI_AGG_BOUND] ? 32'd0 : 32'(m_wu_info[`BW_WUI_CHARGE]);
+  // Estimates of a work unit and its interval, from the unit's own descriptor
+  logic [10:0] wu_flen_in;
+  logic [10:0] wu_flen_out;
+  logic [31:0] wu_group;
+  logic [31:0] wu_iv_groups;
+  logic [31:0] wu_iv_comb;
+  logic [31:0] wu_agg_est;
+  assign wu_flen_in   = m_wu_info[`BW_D_FLEN_IN];
+  assign wu_flen_out  = m_wu_info[`BW_D_FLEN_OUT];
+  assign wu_group     = ((32'(wu_flen_out) + 32'd63) / 32'd64) * 32'(wu_flen_in) *
+                        (m_wu_info[`BW_D_FMT] ? 32'd4 : 32'd1);
+  assign wu_iv_groups = (32'(wu_end_vertex - wu_iv_base) + 32'd31) / 32'd32;
+  assign wu_iv_comb   = wu_iv_groups * wu_group;
+  assign wu_agg_est   = 32'(m_wu_info[`BW_WUI_AGG_EST]);
+
+  // Mark each half that holds an interval of a layer whose single group combines for longer
+  // than LOOKAHEAD
+  logic [1:0] half_long;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      half_comb[0] <= '0;
-      half_comb[1] <= '0;
+      half_long <= 2'b00;
     end else if (m_wu_valid && m_wu_ready) begin
-      half_comb[wu_half] <= (m_wu_info[`BW_WUI_IV_FIRST] ? 32'd0 : half_comb[wu_half]) + wu_comb;
+      half_long[wu_half] <= (wu_group > LOOKAHEAD);
     end
+  end
+
+  // A work unit's aggregation estimate stays within LOOKAHEAD
+  wu_agg_within_lookahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_wu_valid |-> (wu_agg_est <= LOOKAHEAD))
+  else begin
+    failures++;
+    $error("bw_cmd: context %0d work unit with %0d cycles of aggregation estimate", wu_ctx,
+           wu_agg_est);
+  end
+
+  // An interval's combination estimate stays within LOOKAHEAD unless one group exceeds it
+  interval_comb_capped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_wu_valid |-> (wu_group > LOOKAHEAD) || (wu_iv_comb <= LOOKAHEAD))
+  else begin
+    failures++;
+    $error("bw_cmd: context %0d interval from vertex %0d to %0d holds %0d cycles of combination",
+           wu_ctx, wu_iv_base, wu_end_vertex, wu_iv_comb);
   end
 
   // A context holding an interval of long combination opens no second half, alone or not
@@ -375,11 +407,11 @@ module bw_cmd_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
         m_ivopen_valid |->
         !(half_held[!m_ivopen_half] && (half_ctx[!m_ivopen_half] == wu_ctx) &&
-          half_rows[!m_ivopen_half] && (half_comb[!m_ivopen_half] > LOOKAHEAD)))
+          half_rows[!m_ivopen_half] && half_long[!m_ivopen_half]))
   else begin
     failures++;
-    $error("bw_cmd: context %0d opened half %0d while the other holds its interval of %0d cycles of combination",
-           wu_ctx, m_ivopen_half, half_comb[!m_ivopen_half]);
+    $error("bw_cmd: context %0d opened half %0d while the other holds its interval of long combination",
+           wu_ctx, m_ivopen_half);
   end
 
   // Charge in flight per context, from load to retire

@@ -328,7 +328,6 @@ top_late_victims_MODULE     := test_late_victims
 top_late_victims_DIR        := dv/top
 top_late_victims_FILES      := $(TOP_FILES)
 top_late_victims_TIMEOUT    := 1200
-top_late_victims_KNOWN_FAIL := test_victim_beside_wide_row_units
 $(eval $(call bench_part,top_late_victims_b,top_late_victims,test_victim_beside_wide_row_units))
 $(eval $(call bench_part,top_late_victims_c,top_late_victims,test_victim_beside_gin_chain))
 $(eval $(call bench_part,top_late_victims_d,top_late_victims,test_victim_after_fault_beside_int8))

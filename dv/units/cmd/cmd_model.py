@@ -144,9 +144,14 @@ def estimates(desc, terms, vertices):
     return agg, comb
 
 
+LOOKAHEAD = 4096
+
+
 def layer_cap(desc, wu_cap, rate=0, depth=0x200):
-    """Terms per work unit: WU_CAP, cut to the read bucket, never below a sampled vertex."""
-    cap = max(2, wu_cap)
+    """Terms per work unit: WU_CAP within LOOKAHEAD cycles of aggregation (half of it for rows
+    over 256 bytes), cut to the read bucket, never below a sampled vertex."""
+    factor = -(-row_bytes(desc) // 256)
+    cap = min(max(2, wu_cap), LOOKAHEAD if factor == 1 else LOOKAHEAD // (2 * factor))
     if rate:
         unit = 64 * row_beats(desc) + 6
         fits = max(0, 64 * depth - 1349) // unit
@@ -154,6 +159,12 @@ def layer_cap(desc, wu_cap, rate=0, depth=0x200):
     if field(desc, "sampled"):
         cap = max(cap, field(desc, "samples") + 1)
     return cap
+
+
+def cell_of(desc, hidden):
+    """Vertices of a cell: V_MAX, cut to the whole groups of 32 that combine within LOOKAHEAD."""
+    groups = max(1, min(32, LOOKAHEAD // estimates(desc, 0, 1)[1]))
+    return min(vmax_of(field(desc, "flen_in"), hidden), 32 * groups)
 
 
 def comb_limit(desc, cap):
@@ -194,8 +205,7 @@ def keep_of(desc, cap, depth):
 def plan_layer(desc, colptr, wu_cap, rate=0, depth=0x200):
     """Cut a layer into work units.
 
-    Work units hold whole consecutive vertices, at most cap terms, never cross a multiple of
-    V_MAX and keep their combination estimate to the limit, down to one group of 32 vertices.
+    Work units hold whole consecutive vertices, at most cap terms, never cross a cell and keep their combination estimate to the limit, down to one group of 32 vertices.
     A read-limited context's units hold at most 64 vertices. A vertex over the cap is a hub,
     cut into pieces of cap - 1 real edges.
     """
@@ -205,7 +215,7 @@ def plan_layer(desc, colptr, wu_cap, rate=0, depth=0x200):
     sampled = field(desc, "sampled")
     samples = field(desc, "samples")
     hidden = field(desc, "hidden") if field(desc, "mlp_next") else 0
-    vmax = vmax_of(field(desc, "flen_in"), hidden)
+    vmax = cell_of(desc, hidden)
     group_cost = estimates(desc, 0, 1)[1]
     limit = comb_limit(desc, cap)
     units = []

@@ -1335,6 +1335,90 @@ async def test_long_combination_reopened_victim(dut):
 
 
 @cocotb.test()
+async def test_capped_cells_both_halves(dut):
+    """A context alone on INT8 500 to 128 closes intervals at 128 vertices and holds both halves."""
+    env, rng = await start_env(dut, 46)
+    group = model.estimates(model.make_desc(flen_in=500, flen_out=128), 0, 1)[1]
+    env.half_hold[0] = 4 * group
+    colptr = random_colptr(rng, 512, 8, empty_rate=0.0)
+    desc = model.make_desc(nv=512, self_loop=1, flen_in=500, flen_out=128, colptr=colptr_offset(0, 0))
+    await open_and_post(env, 0, 1, [(desc, colptr)])
+    expected = await expect_layer(env, lambda: env.units, desc, colptr, 100000, "INT8 500 to 128")
+    await env.wait_for(lambda: env.dones, 60000, "the layer's completion")
+
+    # Work out the combination estimate of every interval
+    closes = [n for n, u in enumerate(env.units) if u["iv_close"]]
+    cells = [n for n, want in enumerate(expected) if want["grid_end"] or want["layer_last"]]
+    intervals = [-(-(u["end_vertex"] - u["iv_base"]) // 32) * group for u in env.units if u["iv_close"]]
+    both = [item["cycle"] for item in env.opens if item["other_own"]]
+    dut._log.info("%d work units, intervals close after units %s, combination estimates %s, "
+                  "%d of %d intervals opened beside the other half", len(env.units), closes, intervals,
+                  len(both), len(env.opens))
+    assert closes == cells, "an interval closed before its cell although no other context was waiting"
+    assert max(intervals) <= model.LOOKAHEAD, f"interval of {max(intervals)} cycles of combination"
+    assert len(both) >= len(env.opens) - 1, \
+        f"only {len(both)} of {len(env.opens)} intervals opened while the other half was held"
+    check_checker(dut)
+
+
+async def wide_row_victim(dut, seed, flen, degree, self_loop):
+    """Post two wide-row layers, then a victim 3,000 cycles later, and time the victim's first unit.
+
+    Returns the engine cycles between the victim's first dispatch and the engine's start of it.
+    """
+    env, rng = await start_env(dut, seed)
+    aggressor = []
+    for layer in range(2):
+        if degree is None:
+            colptr = random_colptr(rng, 128, 64, empty_rate=0.0)
+            nv = 128
+        else:
+            colptr = [degree * v for v in range(129)]
+            nv = 128
+        base = colptr_offset(0, layer)
+        aggressor.append((model.make_desc(nv=nv, self_loop=self_loop, flen_in=flen, flen_out=flen,
+                                          colptr=base), colptr))
+    await open_and_post(env, 0, 4, aggressor)
+    await env.open_ctx(2, 4)
+    await env.cycles(3000)
+
+    # Post the victim and time its first work unit in the engine
+    victim = [8 * v for v in range(513)]
+    small = model.make_desc(nv=512, self_loop=1, flen_in=64, flen_out=64, colptr=colptr_offset(2, 0))
+    posted = env.cycle
+    await post_layers(env, 2, [(small, victim)])
+    await env.wait_for(lambda: any(u.get("retired") for u in units_of(env, 2)), 60000,
+                       "the victim's first work unit to retire")
+    first = units_of(env, 2)[0]
+    wait = first["retired"] - first["measured"] - first["cycle"]
+    agg = max(u["agg_est"] for u in units_of(env, 0))
+    dut._log.info("victim posted at %d, first unit dispatched %d cycles later and started in the "
+                  "engine %d cycles after its dispatch, aggressor units of at most %d cycles of "
+                  "aggregation estimate", posted, first["cycle"] - posted, wait, agg)
+    expected = plan_of(env, *aggressor[0])
+    await env.wait_for(lambda: len([u for u in units_of(env, 0) if u["layer_seq"] == 0]) == len(expected),
+                       150000, "the aggressor's first layer")
+    got = [u for u in units_of(env, 0) if u["layer_seq"] == 0]
+    check_layer(env, got, *aggressor[0], "aggressor layer 0")
+    agg = max(u["agg_est"] for u in units_of(env, 0))
+    assert agg <= model.LOOKAHEAD, f"aggressor unit of {agg} cycles of aggregation estimate"
+    assert wait <= 3 * model.LOOKAHEAD, f"victim's first unit waited {wait} engine cycles"
+    check_checker(dut)
+
+
+@cocotb.test()
+async def test_wide_row_units_victim(dut):
+    """Units of INT8 512-byte rows of 64 in-edges keep their aggregation estimate within 4,096 cycles."""
+    await wide_row_victim(dut, 47, 512, None, 1)
+
+
+@cocotb.test()
+async def test_wide_row_units_exact_degree(dut):
+    """The same on INT8 1,024 to 1,024 layers of exactly 128 in-edges without self loops."""
+    await wide_row_victim(dut, 48, 1024, 128, 0)
+
+
+@cocotb.test()
 async def test_charge_new_head(dut):
     """Every load subtracts the charge of the unit it loads, also in the first cycle it can."""
     env, rng = await start_env(dut, 42, quantum=64, wu_cap=64)
