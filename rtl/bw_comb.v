@@ -23,6 +23,7 @@ module bw_comb (
     output wire [2*`BW_PIPE_GROUP_W-1:0]          m_cr_group,
     input  wire [1:0]                             s_cr_valid,
     input  wire [2*`BW_PIPE_ELEMS*`BW_ACC_W-1:0]  s_cr_data,
+    input  wire [2*`BW_PIPE_ELEMS*`BW_ACC_W-1:0]  s_cr_data_upper,
     input  wire [2*`BW_VTX_W-1:0]                 s_cr_count,
 
     // Half release to bw_pipe
@@ -211,6 +212,7 @@ module bw_comb (
                 .m_cr_group       (m_cr_group[`BW_COMB_GROUP_W*side +: `BW_COMB_GROUP_W]),
                 .s_cr_valid       (s_cr_valid[side]),
                 .s_cr_data        (s_cr_data[`BW_PIPE_ELEMS*`BW_ACC_W*side +: `BW_PIPE_ELEMS*`BW_ACC_W]),
+                .s_cr_data_upper  (s_cr_data_upper[`BW_PIPE_ELEMS*`BW_ACC_W*side +: `BW_PIPE_ELEMS*`BW_ACC_W]),
                 .s_cr_count       (s_cr_count[`BW_VTX_W*side +: `BW_VTX_W]),
                 .m_release_valid  (side_release_valid[side]),
                 .m_release_half   (side_release_half[side]),

@@ -31,6 +31,7 @@ module bw_comb_input (
     output wire [`BW_COMB_GROUP_W-1:0]       m_cr_group,
     input  wire                              s_cr_valid,
     input  wire [`BW_PIPE_ELEMS*`BW_ACC_W-1:0] s_cr_data,
+    input  wire [`BW_PIPE_ELEMS*`BW_ACC_W-1:0] s_cr_data_upper,
     input  wire [`BW_VTX_W-1:0]              s_cr_count,
 
     output wire                              m_release_valid,
@@ -58,7 +59,10 @@ module bw_comb_input (
     localparam DIV_LAT     = 34;
     localparam GROUPS      = 4;
     localparam LANE_LAT    = 9;
-    localparam META_W      = 12;
+    localparam META_W      = 14;
+    localparam ROW_META_W  = 13;
+    // Rows requested and not yet written, which bounds the rows that wait for the sweep
+    localparam PARK_DEPTH  = 64;
 
     genvar lane;
     integer entry;
@@ -92,21 +96,29 @@ module bw_comb_input (
     wire [1:0]            slots_held   = fill_ptr_reg - slot_use_ptr;
     wire                  fill_slot    = fill_ptr_reg[0];
 
-    // Refill the slot in use one block at a time as the sequencer's last sweep passes the block. A row
-    // written there lands at least a bw_pipe answer and the lane latency after its read, so it never
-    // meets a column that is still to be read. The last block waits for the slot to be left, so a group
-    // is never complete in a slot that still holds the group before.
+    // Read INT8 rows two blocks at a time, BF16 rows one
+    wire                  read_pair    = !iv_bf16[read_entry];
+    wire                  last_step    = read_pair ? (block_reg[GROUP_W-1:1] == last_block[GROUP_W-1:1]) :
+                                                     (block_reg == last_block);
+    wire                  read_upper   = read_pair && (block_reg != last_block);
+    wire                  final_read   = (row_reg == last_row) && last_step;
+
+    // Refill the slot in use as soon as the sequencer's last sweep of it has begun. Rows that arrive
+    // before the sweep has passed their blocks wait in the park queue. The final read of a group waits
+    // for the slot to be left, so a group is never complete in a slot that still holds the group before.
     wire                  slot_free    = (slots_held != 2'd2);
     wire                  slot_opening = (slot_drained != {`BW_FLEN_W{1'b0}});
-    wire                  block_free   = slot_free ||
-                                         ((block_reg != last_block) && ({1'b0, block_reg, {ROW_W{1'b1}}} < slot_drained));
+    wire                  block_free   = slot_free || (slot_opening && !final_read);
+
+    reg  [6:0]            unwritten_reg;
+    wire                  park_room    = (unwritten_reg < PARK_DEPTH[6:0]);
 
     wire                  meta_ready;
-    wire                  request      = (read_state_reg == READ_ISSUE) && !read_killed && meta_ready && block_free;
+    wire                  request      = (read_state_reg == READ_ISSUE) && !read_killed && meta_ready && block_free &&
+                                         park_room;
     wire                  request_fire = request && m_cr_ready;
     wire                  group_done   = (read_state_reg == READ_ISSUE) &&
-                                         ((read_killed && slot_free) ||
-                                          (request_fire && (row_reg == last_row) && (block_reg == last_block)));
+                                         ((read_killed && slot_free) || (request_fire && final_read));
 
     assign m_cr_valid  = request;
     assign m_cr_half   = iv_pipe_half[read_entry];
@@ -162,7 +174,7 @@ module bw_comb_input (
         end else if (request_fire) begin
             if (row_reg == last_row) begin
                 row_reg   <= {ROW_W{1'b0}};
-                block_reg <= block_reg + 1'b1;
+                block_reg <= block_reg + {{(GROUP_W-2){1'b0}}, read_pair, !read_pair};
             end else begin
                 row_reg <= row_reg + 1'b1;
             end
@@ -172,7 +184,7 @@ module bw_comb_input (
     // Requests waiting for their rows
     wire              meta_valid;
     wire [META_W-1:0] meta_head;
-    wire [META_W-1:0] meta_push = {read_entry, fill_slot, block_reg, row_reg};
+    wire [META_W-1:0] meta_push = {read_entry, !slot_free, read_upper, fill_slot, block_reg, row_reg};
 
     /* verilator lint_off PINCONNECTEMPTY */
     bw_fifo #(
@@ -192,8 +204,7 @@ module bw_comb_input (
     /* verilator lint_on PINCONNECTEMPTY */
 
     wire       answer       = s_cr_valid && meta_valid;
-    wire       answer_entry = meta_head[11];
-    wire       answer_slot  = meta_head[10];
+    wire       answer_entry = meta_head[13];
 
     // Track reads per interval and release a half once its last row has returned
     reg [5:0]  iv_pending_reg [0:1];
@@ -277,15 +288,17 @@ module bw_comb_input (
         .recip (recip_f32)
     );
 
-    localparam DELAY_W = `BW_PIPE_ELEMS*`BW_ACC_W + 1 + 1 + 1 + 16 + 6 + 1 + 5 + 5;
+    localparam FIELD_W = 1 + 1 + 1 + 16 + 6 + ROW_META_W;
+    localparam DATA_W  = `BW_PIPE_ELEMS*`BW_ACC_W;
+    localparam DELAY_W = 2*DATA_W + FIELD_W;
 
     reg  [5:0]         delay_ptr_reg;
     reg  [DIV_LAT-1:0] delay_valid_reg;
     wire [DELAY_W-1:0] delay_out;
     wire [15:0]        answer_mult  = iv_mult[16*answer_entry +: 16];
     wire [5:0]         answer_shift = iv_shift[6*answer_entry +: 6];
-    wire [DELAY_W-1:0] delay_in     = {s_cr_data, iv_bf16[answer_entry], iv_mean[answer_entry], (s_cr_count == 24'd0),
-                                       answer_mult, answer_shift, answer_slot, meta_head[9:0]};
+    wire [DELAY_W-1:0] delay_in     = {s_cr_data_upper, s_cr_data, iv_bf16[answer_entry], iv_mean[answer_entry],
+                                       (s_cr_count == 24'd0), answer_mult, answer_shift, meta_head[ROW_META_W-1:0]};
 
     bw_ram_1r1w #(
         .WIDTH (DELAY_W),
@@ -310,13 +323,14 @@ module bw_comb_input (
         end
     end
 
-    wire        lane_bf16  = delay_out[35];
-    wire        lane_mean  = delay_out[34];
-    wire        lane_empty = delay_out[33];
-    wire [15:0] lane_mult  = delay_out[32:17];
-    wire [5:0]  lane_shift = delay_out[16:11];
-    wire [10:0] lane_meta  = delay_out[10:0];
+    wire                  lane_bf16  = delay_out[FIELD_W-1];
+    wire                  lane_mean  = delay_out[FIELD_W-2];
+    wire                  lane_empty = delay_out[FIELD_W-3];
+    wire [15:0]           lane_mult  = delay_out[ROW_META_W+6 +: 16];
+    wire [5:0]            lane_shift = delay_out[ROW_META_W +: 6];
+    wire [ROW_META_W-1:0] lane_meta  = delay_out[ROW_META_W-1:0];
     wire [`BW_PIPE_ELEMS*8-1:0]  h_int;
+    wire [`BW_PIPE_ELEMS*8-1:0]  h_upper;
     wire [`BW_PIPE_ELEMS*16-1:0] h_float;
     wire [`BW_PIPE_ELEMS*16-1:0] h;
     reg  [LANE_LAT-1:0]          lane_bf16_reg;
@@ -336,7 +350,7 @@ module bw_comb_input (
         for (lane = 0; lane < `BW_PIPE_ELEMS; lane = lane + 1) begin : g_lane
             bw_comb_lane u_lane (
                 .clk   (clk),
-                .acc   (delay_out[DELAY_W-`BW_PIPE_ELEMS*`BW_ACC_W+`BW_ACC_W*lane +: `BW_ACC_W]),
+                .acc   (delay_out[FIELD_W+`BW_ACC_W*lane +: `BW_ACC_W]),
                 .recip (recip_reg[lane/(`BW_PIPE_ELEMS/GROUPS)]),
                 .mean  (lane_mean),
                 .empty (lane_empty),
@@ -345,9 +359,20 @@ module bw_comb_input (
                 .h     (h_int[8*lane +: 8])
             );
 
+            bw_comb_lane u_lane_upper (
+                .clk   (clk),
+                .acc   (delay_out[FIELD_W+DATA_W+`BW_ACC_W*lane +: `BW_ACC_W]),
+                .recip (recip_reg[lane/(`BW_PIPE_ELEMS/GROUPS)]),
+                .mean  (lane_mean),
+                .empty (lane_empty),
+                .mult  (lane_mult),
+                .shift (lane_shift),
+                .h     (h_upper[8*lane +: 8])
+            );
+
             bw_comb_flane u_flane (
                 .clk   (clk),
-                .acc   (delay_out[DELAY_W-`BW_PIPE_ELEMS*`BW_ACC_W+`BW_ACC_W*lane +: `BW_ACC_W]),
+                .acc   (delay_out[FIELD_W+`BW_ACC_W*lane +: `BW_ACC_W]),
                 .recip (recip_f32_reg[lane/(`BW_PIPE_ELEMS/GROUPS)]),
                 .mean  (lane_mean),
                 .empty (lane_empty),
@@ -360,9 +385,9 @@ module bw_comb_input (
         end
     endgenerate
 
-    // Carry slot, block and vertex alongside the lanes
-    reg [LANE_LAT-1:0] lane_valid_reg;
-    reg [10:0]         lane_meta_reg [0:LANE_LAT-1];
+    // Carry the row's place alongside the lanes
+    reg [LANE_LAT-1:0]   lane_valid_reg;
+    reg [ROW_META_W-1:0] lane_meta_reg [0:LANE_LAT-1];
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -377,69 +402,150 @@ module bw_comb_input (
         end
     end
 
-    wire       row_valid = lane_valid_reg[LANE_LAT-1];
-    wire [10:0] row_meta = lane_meta_reg[LANE_LAT-1];
+    // Hold a row of an early refill until the sweep has passed every block it writes. Only a row read
+    // while the slot still held the group before can wait, and it never waits once the slot is left.
+    localparam PARK_W = ROWS*16 + ROWS*8 + ROW_META_W;
 
-    // Store rows diagonally so that a row and a column each touch every bank once
-    wire               row_slot   = row_meta[10];
-    wire [GROUP_W-1:0] row_block  = row_meta[9:ROW_W];
-    wire [ROW_W-1:0]   row_vertex = row_meta[ROW_W-1:0];
+    wire                  row_valid = lane_valid_reg[LANE_LAT-1];
+    wire [PARK_W-1:0]     row_park  = {h, h_upper, lane_meta_reg[LANE_LAT-1]};
+    wire                  park_valid;
+    wire [PARK_W-1:0]     park_head;
+    wire [$clog2(PARK_DEPTH+1)-1:0] park_level;
+
+    // A row may be written once it was read into a free slot, the sequencer has left the slot, or the last
+    // sweep has read every column of the highest block it writes
+    wire [ROW_META_W-1:0] row_meta      = row_park[ROW_META_W-1:0];
+    wire [ROW_META_W-1:0] head_meta     = park_head[ROW_META_W-1:0];
+    wire [GROUP_W-1:0]    row_top       = row_meta[ROW_W +: GROUP_W] + {{(GROUP_W-1){1'b0}}, row_meta[ROW_W+GROUP_W+1]};
+    wire [GROUP_W-1:0]    head_top      = head_meta[ROW_W +: GROUP_W] + {{(GROUP_W-1){1'b0}}, head_meta[ROW_W+GROUP_W+1]};
+    wire                  row_passed    = !row_meta[ROW_W+GROUP_W+2] || (row_meta[ROW_W+GROUP_W] != slot_use_ptr[0]) ||
+                                          ({1'b0, row_top, {ROW_W{1'b1}}} < slot_drained);
+    wire                  head_passed   = !head_meta[ROW_W+GROUP_W+2] || (head_meta[ROW_W+GROUP_W] != slot_use_ptr[0]) ||
+                                          ({1'b0, head_top, {ROW_W{1'b1}}} < slot_drained);
+
+    wire row_direct = row_valid && (park_level == {$clog2(PARK_DEPTH+1){1'b0}}) && row_passed;
+    wire park_push  = row_valid && !row_direct;
+    wire park_pop   = park_valid && head_passed;
+    wire row_write  = row_direct || park_pop;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    bw_fifo #(
+        .WIDTH (PARK_W),
+        .DEPTH (PARK_DEPTH)
+    ) u_park (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_valid (park_push),
+        .s_ready (),
+        .s_data  (row_park),
+        .m_valid (park_valid),
+        .m_ready (park_pop),
+        .m_data  (park_head),
+        .level   (park_level)
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            unwritten_reg <= 7'd0;
+        end else begin
+            unwritten_reg <= unwritten_reg + {6'd0, request_fire} - {6'd0, row_write};
+        end
+    end
+
+    // Store rows diagonally so that a row block and a column each touch every bank of a set once. Even
+    // blocks go to set 0 and odd blocks to set 1, so both blocks of an INT8 read are written together.
+    wire [PARK_W-1:0]     write_row    = park_pop ? park_head : row_park;
+    wire [ROW_META_W-1:0] write_meta   = write_row[ROW_META_W-1:0];
+    wire [ROWS*8-1:0]     write_upper  = write_row[ROW_META_W +: ROWS*8];
+    wire [ROWS*16-1:0]    write_lower  = write_row[ROW_META_W+ROWS*8 +: ROWS*16];
+    wire                  write_slot   = write_meta[ROW_W+GROUP_W];
+    wire                  write_two    = write_meta[ROW_W+GROUP_W+1];
+    wire [GROUP_W-1:0]    write_block  = write_meta[ROW_W +: GROUP_W];
+    wire [ROW_W-1:0]      write_vertex = write_meta[ROW_W-1:0];
 
     reg        bank_we_reg;
+    reg [1:0]  bank_set_we_reg;
     reg [10:0] bank_waddr_reg [0:ROWS-1];
-    reg [15:0] bank_wdata_reg [0:ROWS-1];
+    reg [15:0] bank_wdata_reg [0:1][0:ROWS-1];
     reg        write_slot_reg;
 
     generate
         for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_bank_in
-            wire [ROW_W-1:0] element = lane[ROW_W-1:0] - row_vertex;
+            wire [ROW_W-1:0] element = lane[ROW_W-1:0] - write_vertex;
 
             always @(posedge clk) begin
-                bank_waddr_reg[lane] <= {row_slot, row_block, element};
-                bank_wdata_reg[lane] <= h[16*element +: 16];
+                bank_waddr_reg[lane]    <= {write_slot, write_block, element};
+                bank_wdata_reg[0][lane] <= write_lower[16*element +: 16];
+                bank_wdata_reg[1][lane] <= write_two ? {{8{write_upper[8*element+7]}}, write_upper[8*element +: 8]} :
+                                                       write_lower[16*element +: 16];
             end
         end
     endgenerate
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            bank_we_reg <= 1'b0;
+            bank_we_reg     <= 1'b0;
+            bank_set_we_reg <= 2'b00;
         end else begin
-            bank_we_reg <= row_valid;
+            bank_we_reg     <= row_write;
+            bank_set_we_reg <= {row_write && (write_block[0] || write_two), row_write && !write_block[0]};
         end
-        write_slot_reg <= row_slot;
+        write_slot_reg <= write_slot;
     end
 
     // Read one column of a block for the array
     reg  [ROW_W-1:0]   act_rot_reg;
-    wire [ROWS*16-1:0] bank_rdata;
+    reg                act_set_reg;
+    wire [ROWS*16-1:0] bank_rdata [0:1];
     reg  [ROWS*16-1:0] act_data_reg;
 
-    generate
-        for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_bank
-            bw_ram_1r1w #(
-                .WIDTH (16),
-                .DEPTH (2048)
-            ) u_bank (
-                .clk   (clk),
-                .re    (act_re),
-                .raddr ({act_slot, act_k}),
-                .rdata (bank_rdata[16*lane +: 16]),
-                .we    (bank_we_reg),
-                .waddr (bank_waddr_reg[lane]),
-                .wdata (bank_wdata_reg[lane])
-            );
+    // Drop the set bit, the block's lowest, from the bank address
+    wire [9:0] bank_addr [0:ROWS-1];
 
+    generate
+        for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_bank_addr
+            /* verilator lint_off UNUSEDSIGNAL */
+            wire [10:0] logical = bank_waddr_reg[lane];
+            /* verilator lint_on UNUSEDSIGNAL */
+
+            assign bank_addr[lane] = {logical[10], logical[9:ROW_W+1], logical[ROW_W-1:0]};
+        end
+    endgenerate
+
+    genvar set;
+    generate
+        for (set = 0; set < 2; set = set + 1) begin : g_set
+            for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_bank
+                bw_ram_1r1w #(
+                    .WIDTH (16),
+                    .DEPTH (1024)
+                ) u_bank (
+                    .clk   (clk),
+                    .re    (act_re && (act_k[ROW_W] == set)),
+                    .raddr ({act_slot, act_k[9:ROW_W+1], act_k[ROW_W-1:0]}),
+                    .rdata (bank_rdata[set][16*lane +: 16]),
+                    .we    (bank_set_we_reg[set]),
+                    .waddr (bank_addr[lane]),
+                    .wdata (bank_wdata_reg[set][lane])
+                );
+            end
+        end
+    endgenerate
+
+    generate
+        for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_bank_out
             wire [ROW_W-1:0] bank = lane[ROW_W-1:0] + act_rot_reg;
 
             always @(posedge clk) begin
-                act_data_reg[16*lane +: 16] <= bank_rdata[16*bank +: 16];
+                act_data_reg[16*lane +: 16] <= bank_rdata[act_set_reg][16*bank +: 16];
             end
         end
     endgenerate
 
     always @(posedge clk) begin
         act_rot_reg <= act_k[ROW_W-1:0];
+        act_set_reg <= act_k[ROW_W];
     end
 
     assign act_data = act_data_reg;

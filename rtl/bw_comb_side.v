@@ -25,6 +25,7 @@ module bw_comb_side (
     output wire [`BW_COMB_GROUP_W-1:0]            m_cr_group,
     input  wire                                   s_cr_valid,
     input  wire [`BW_PIPE_ELEMS*`BW_ACC_W-1:0]    s_cr_data,
+    input  wire [`BW_PIPE_ELEMS*`BW_ACC_W-1:0]    s_cr_data_upper,
     input  wire [`BW_VTX_W-1:0]                   s_cr_count,
 
     output wire                                   m_release_valid,
@@ -321,6 +322,7 @@ module bw_comb_side (
         .m_cr_group      (m_cr_group),
         .s_cr_valid      (s_cr_valid),
         .s_cr_data       (s_cr_data),
+        .s_cr_data_upper (s_cr_data_upper),
         .s_cr_count      (s_cr_count),
         .m_release_valid (input_release_valid),
         .m_release_half  (input_release_half),

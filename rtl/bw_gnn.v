@@ -441,6 +441,7 @@ module bw_gnn (
     wire [2*`BW_PIPE_GROUP_W-1:0]          cr_group;
     wire [1:0]                             cr_rvalid;
     wire [2*`BW_PIPE_ELEMS*`BW_ACC_W-1:0]  cr_rdata;
+    wire [2*`BW_PIPE_ELEMS*`BW_ACC_W-1:0]  cr_rdata_upper;
     wire [2*`BW_VTX_W-1:0]                 cr_count;
     wire                                   release_valid;
     wire                                   release_half;
@@ -928,6 +929,7 @@ module bw_gnn (
         .s_cr_hidden     (cr_hidden),
         .m_cr_valid      (cr_rvalid),
         .m_cr_data       (cr_rdata),
+        .m_cr_data_upper (cr_rdata_upper),
         .m_cr_count      (cr_count),
         .s_release_valid (release_valid),
         .s_release_half  (release_half),
@@ -958,6 +960,7 @@ module bw_gnn (
         .m_cr_hidden     (cr_hidden),
         .s_cr_valid      (cr_rvalid),
         .s_cr_data       (cr_rdata),
+        .s_cr_data_upper (cr_rdata_upper),
         .s_cr_count      (cr_count),
         .m_release_valid (release_valid),
         .m_release_half  (release_half),

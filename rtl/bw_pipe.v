@@ -69,6 +69,7 @@ module bw_pipe (
     input  wire [                           1:0] s_cr_hidden,
     output wire [                           1:0] m_cr_valid,
     output wire [2*`BW_PIPE_ELEMS*`BW_ACC_W-1:0] m_cr_data,
+    output wire [2*`BW_PIPE_ELEMS*`BW_ACC_W-1:0] m_cr_data_upper,
     output wire [             2*`BW_VTX_W-1:0] m_cr_count,
 
     // Half release from bw_comb
@@ -102,6 +103,9 @@ module bw_pipe (
     if ((`BW_PIPE_ELEMS % 16) != 0) begin : g_rule_pipe_elems_multiple_of_granule
       bw_size_rule_pipe_elems_multiple_of_granule u_rule ();
     end
+    if ((2 * `BW_PIPE_ELEMS) > `BW_LANES) begin : g_rule_two_blocks_fit_banks
+      bw_size_rule_two_blocks_fit_banks u_rule ();
+    end
     if ((`BW_TILE_OUT & (`BW_TILE_OUT - 1)) != 0 || `BW_TILE_OUT < 16) begin : g_rule_tile_out_power_of_two
       bw_size_rule_tile_out_power_of_two u_rule ();
     end
@@ -119,6 +123,8 @@ module bw_pipe (
   localparam BANKS = `BW_LANES / 16;
   localparam GROUP_W = `BW_PIPE_GROUP_W;
   localparam READ_GRANULES = `BW_PIPE_ELEMS / 16;
+  // A combination read returns the named block and the one after it
+  localparam PAIR_GRANULES = 2 * READ_GRANULES;
   localparam TILE_GRANULES = `BW_TILE_OUT / 16;
   localparam TILE_W = $clog2(`BW_TILE_OUT);
   localparam integer PAIR_OFFSET = BANKS / 2;
@@ -206,18 +212,18 @@ module bw_pipe (
   reg [1:0] cr2_valid_reg;
   reg [1:0] cr2_half_reg;
   reg [1:0] cr2_ok_reg;
-  reg [READ_GRANULES-1:0] cr2_keep_reg[0:1];
+  reg [PAIR_GRANULES-1:0] cr2_keep_reg[0:1];
   reg [1:0] cr3_valid_reg;
-  reg [READ_GRANULES*GRANULE_BITS-1:0] cr3_data_reg[0:1];
+  reg [PAIR_GRANULES*GRANULE_BITS-1:0] cr3_data_reg[0:1];
   reg [`BW_VTX_W-1:0] cr3_count_reg[0:1];
 
   reg [`BW_NCTX-1:0] idle_reg;
   reg [`BW_NCTX-1:0] held;
 
   reg [BANKS-1:0] pr_keep;
-  reg [READ_GRANULES-1:0] cr_keep[0:1];
+  reg [PAIR_GRANULES-1:0] cr_keep[0:1];
   reg [ROW_BITS-1:0] pr_kept;
-  reg [READ_GRANULES*GRANULE_BITS-1:0] cr_kept[0:1];
+  reg [PAIR_GRANULES*GRANULE_BITS-1:0] cr_kept[0:1];
 
   wire [ROW_BITS-1:0] half_rdata[0:1];
   wire [`BW_VTX_W-1:0] half_rcount[0:1];
@@ -316,7 +322,7 @@ module bw_pipe (
                             {GRANULE_BITS{1'b0}};
     end
     for (l = 0; l < 2; l = l + 1) begin
-      for (g = 0; g < READ_GRANULES; g = g + 1) begin
+      for (g = 0; g < PAIR_GRANULES; g = g + 1) begin
         cr_keep[l][g] = ({1'b0, cr1_offset_reg[l]} + g[6:0]) <
                         (cr1_hidden_reg[l] ? hidden_granules_reg[cr1_half_reg[l]] :
                                              row_granules_reg[cr1_half_reg[l]]);
@@ -499,7 +505,7 @@ module bw_pipe (
     pr3_ctx_reg <= pr2_ctx_reg;
     pr3_data_reg <= pr2_ok_reg ? pr_kept : {ROW_BITS{1'b0}};
     for (l = 0; l < 2; l = l + 1) begin
-      cr3_data_reg[l]  <= cr2_ok_reg[l] ? cr_kept[l] : {READ_GRANULES * GRANULE_BITS{1'b0}};
+      cr3_data_reg[l]  <= cr2_ok_reg[l] ? cr_kept[l] : {PAIR_GRANULES * GRANULE_BITS{1'b0}};
       cr3_count_reg[l] <= cr2_ok_reg[l] ? half_rcount[cr2_half_reg[l]] : {`BW_VTX_W{1'b0}};
     end
   end
@@ -572,7 +578,10 @@ module bw_pipe (
   assign m_iv_info = close_info_reg[head];
 
   assign m_cr_valid = {2{rst_n}} & cr3_valid_reg;
-  assign m_cr_data = {cr3_data_reg[1], cr3_data_reg[0]};
+  assign m_cr_data = {cr3_data_reg[1][0+:READ_GRANULES*GRANULE_BITS],
+                      cr3_data_reg[0][0+:READ_GRANULES*GRANULE_BITS]};
+  assign m_cr_data_upper = {cr3_data_reg[1][READ_GRANULES*GRANULE_BITS+:READ_GRANULES*GRANULE_BITS],
+                            cr3_data_reg[0][READ_GRANULES*GRANULE_BITS+:READ_GRANULES*GRANULE_BITS]};
   assign m_cr_count = {cr3_count_reg[1], cr3_count_reg[0]};
 
   assign idle = idle_reg;

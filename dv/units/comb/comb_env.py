@@ -259,6 +259,7 @@ class CombBench:
         dut.m_cr_ready.value = 0
         dut.s_cr_valid.value = 0
         dut.s_cr_data.value = 0
+        dut.s_cr_data_upper.value = 0
         dut.s_cr_count.value = 0
         dut.m_rd_ready.value = 0
         self.open_reads()
@@ -319,15 +320,17 @@ class CombBench:
             dut.s_iv_valid.value = 0
 
         # Row answers from the pipe model, one lane per side
-        valid, data_word, count_word = 0, 0, 0
+        valid, data_word, upper_word, count_word = 0, 0, 0, 0
         for lane, answers in enumerate(self.pipe_answers):
             if answers and answers[0][0] <= self.cycle:
-                _, data, count = answers.popleft()
+                _, data, upper, count = answers.popleft()
                 valid |= 1 << lane
                 data_word |= data << (32 * ROWS * lane)
+                upper_word |= upper << (32 * ROWS * lane)
                 count_word |= count << (24 * lane)
         dut.s_cr_valid.value = valid
         dut.s_cr_data.value = data_word
+        dut.s_cr_data_upper.value = upper_word
         dut.s_cr_count.value = count_word
 
         # Weight beats
@@ -420,15 +423,20 @@ class CombBench:
             if interval is None or vertex >= interval.vertices or ROWS * group >= width:
                 self.errors.append(f"cycle {self.cycle}: row read half {half} vertex {vertex} group {group} "
                                    f"hidden {hidden} out of range")
-                data, count = 0, 0
+                data, upper, count = 0, 0, 0
             elif hidden:
                 self.hidden_reads += 1
-                data = pack(interval.hidden_words[vertex][ROWS * group:ROWS * group + ROWS], 32)
+                row = interval.hidden_words[vertex]
+                data = pack(row[ROWS * group:ROWS * group + ROWS], 32)
+                upper = pack(row[ROWS * group + ROWS:ROWS * group + 2 * ROWS], 32)
                 count = 0
             else:
-                data = pack(interval.acc[vertex][ROWS * group:ROWS * group + ROWS], 32)
+                row = interval.acc[vertex]
+                data = pack(row[ROWS * group:ROWS * group + ROWS], 32)
+                upper = pack(row[ROWS * group + ROWS:ROWS * group + 2 * ROWS], 32)
                 count = int(interval.counts[vertex])
-            self.pipe_answers[lane].append((self.cycle + 3, data, count))
+            # Like bw_pipe, answer with the named block and the one after it, zero past the row
+            self.pipe_answers[lane].append((self.cycle + 3, data, upper, count))
 
     def check_beat(self, lane):
         dut = self.dut
