@@ -583,7 +583,7 @@ Intervals
 
 An interval is a run of consecutive work units of one context and layer whose aggregated rows fit one aggregation-buffer half, at most ``V_MAX = min(1024, floor(131072 / (pad16(flen_in) + pad16(hidden))))`` vertices. An interval closes when it is full, when the layer ends, or when its context's turn ends. Interval boundaries are invisible at the ports except through timing.
 
-The block holds at most two intervals between aggregation and output, one per aggregation-buffer half. When both belong to different contexts, they are combined and written in overlapping cycles, so the output writes of two contexts may interleave. The intervals of one context are always combined and written in order, one after the other. This holds for both formats and for an INT8 interval beside a BF16 one, and the results of an interval do not depend on whether another interval was combined beside it.
+The block holds at most two intervals between aggregation and output, one per aggregation-buffer half. When both belong to different contexts, they are combined and written in overlapping cycles, so the output writes of two contexts may interleave. The intervals of one context are always combined and written in order. Every output row of an interval is written before any output row of the context's next interval, also when both halves hold intervals of the same context. This holds for both formats and for an INT8 interval beside a BF16 one, and the results of an interval do not depend on whether another interval, of its own context or of another, was combined beside it.
 
 Arithmetic
 ----------

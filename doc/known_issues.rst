@@ -147,7 +147,7 @@ Weaknesses
 * Weight reads of a read-limited context wait for its bucket. A loader of bw_comb offers a read only while its context has free read beats in bw_marb (from 14 free beats, while bw_marb holds reads below 12), so a load can wait until a work unit retires while the free beats sit at 12 or 13, and a read offered just before a reservation can still wait briefly in bw_marb (by reasoning). The later passes of a streamed matrix of a read-limited context wait for the bucket while its interval holds its side of bw_comb (by reasoning, not tested), and a small first interval keeps its half until its weights are loaded, about 1,000 to 2,700 cycles for 500 by 128.
 * A read-limited context that shares the block gets one turn per round, and its turn ends by the keep rule once its bucket holds no further work unit, while the other contexts' turns run their whole credit. Each turn starts with a whole credit, but a context whose credit needs more beats of bound than its depth still falls below its weight share (see ``top_shares.test_shares_read_limited`` above), and its layer time follows the other contexts' turns rather than its rates. The wait bound of the specification does not cover it, because a context waiting for its read bucket is not backlogged. In release probe seed 127 the reopened context spent about 51,800 of its first 100,000 cycles eligible without a turn (measured before turns started with a whole credit). On the layers of ``top_shares.test_shares_read_limited`` a turn can take six work units from a full bucket, so by the arithmetic of the bw_cmd page (Shares of read-limited contexts) a context of weight 6 or more at ``QUANTUM`` 64 falls short. No test runs that case.
 * The weight-half rule of bw_comb holds a planner back only from the cycle the other side's planner takes up a streamed first pass. A side that already holds both halves by then (its own job and a preload) is not made to give one up, so if its jobs wait behind that group's beats in ``bw_post`` a hang of the same kind as the one mended could still arise, and the ``one_half_beside_group`` assertions would fire. It was found by reasoning, and no bench reached it. Counting a group from its first pass also stops a preload beside it earlier than before, which can cost consecutive streamed intervals of one context on alternate sides some overlap. No test measures that.
-* Between the two passes of a chained (GIN MLP) interval no combination table entry is open, so the first pass of the context's next interval can run before the second pass of the previous one, which then waits for it. The output writes stay in order and no deadlock was found, but the Intervals rule of the interface specification ("combined ... one after the other") does not hold pass by pass for chained layers. It was found by reading, and no test looks for it.
+* Between the two passes of a chained (GIN MLP) interval no combination table entry is open, so the first pass of the context's next interval can run before the second pass of the previous one, which then waits for it. The output writes stay in order, and the bw_comb checker checks the order of the beats of each pass, but the ordering rule of the bw_comb page (the intervals of one context run in arrival order) does not hold pass by pass for chained layers. No deadlock was found. It was found by reading, and no test looks for it.
 * The ``cr_held`` assertion of the bw_comb checker skips every cycle in which the context's kill is asserted, although a killed read may only be withdrawn in the cycle after the kill rises, so a killed read held for several cycles and then changed would pass it. The RTL withdraws in that cycle.
 * The ``context_in_order`` assertion of the bw_comb checker takes "unfinished" from the RTL's own entry-open flag, so an entry that the RTL counts as finished too early would pass it.
 * While another context is open, a context with more than 4,096 cycles of combination estimate in one half no longer opens the other half, so its next interval's aggregation and reads no longer overlap that combination. No test measures the cost to such a layer. The estimate sums a whole group of 32 vertices for every work unit the combination estimate set, so an interval of small units of a wide layer can count as long when it is not.

@@ -6,7 +6,7 @@ This document describes the units of ``bw_gnn`` and the interfaces between them.
 Conventions
 -----------
 
-Every stream is a valid/ready handshake: a transfer happens in a cycle where both are high, ``valid`` never waits for ``ready``, and the payload is stable while ``valid`` is high and ``ready`` is low. The one exception is an offer of a killed context, which may be withdrawn in the cycle after its ``ctx_kill`` rises. Streams named "no backpressure" have no ready: the receiver must accept a beat in every cycle. Every unit resets its control state synchronously with ``rst_n`` low and drives every ``valid`` and ``ready`` output low in reset. Context ids are 3 bits.
+Every stream is a valid/ready handshake: a transfer happens in a cycle where both are high, ``valid`` never waits for ``ready``, and the payload is stable while ``valid`` is high and ``ready`` is low. The exception is an offer of a killed context. It may be withdrawn in the cycle after its ``ctx_kill`` rises, and a memory request on a requester lane of ``bw_mpu`` already in the cycle in which it rises (see `bw_mpu`_). Streams named "no backpressure" have no ready: the receiver must accept a beat in every cycle. Every unit resets its control state synchronously with ``rst_n`` low and drives every ``valid`` and ``ready`` output low in reset. Context ids are 3 bits.
 
 Kill and idle
 ~~~~~~~~~~~~~
@@ -156,7 +156,7 @@ A layer whose ``DESC`` has ``mlp_next`` is combined twice per interval. In the f
 bw_mpu
 ~~~~~~
 
-Each requester lane is checked against the window it names: the bus address is ``base * 64 + offset``, and the access passes when ``offset / 64 + beats <= len``. A passing request goes on with its bus address, the context's QoS and StreamID. A failing one is consumed and dropped (for a write, its data beats too) and reported on the fault port with ``WINDOW``. Write lanes always use the feat_out window. Requests of a killed context are consumed and dropped without a fault.
+Each requester lane is checked against the window it names: the bus address is ``base * 64 + offset``, and the access passes when ``offset / 64 + beats <= len``. A passing request goes on with its bus address, the context's QoS and StreamID. A failing one is consumed and dropped (for a write, its data beats too) and reported on the fault port with ``WINDOW``. Write lanes always use the feat_out window. Requests of a killed context are consumed and dropped without a fault. A lane stores nothing of a request in a cycle in which its ready is low, so a request withdrawn before it is taken leaves nothing behind, and a requester may withdraw a killed context's request as soon as the kill is high. ``bw_edge`` withdraws its graph read in that cycle, ``bw_comb`` and ``bw_post`` hold their requests for one cycle more, and the descriptor, colptr and feature reads and the completion record are held until taken. Write data beats are never withdrawn, because a burst that has been taken owes all of its beats.
 
 .. list-table::
    :header-rows: 1

@@ -428,7 +428,7 @@ The mode is chosen per tile. A side asks at the start of each tile (before ``k =
 
 A side starts a tile only when its tile output has room for 32 rows (two tile entries for a split tile), so a side whose tile stream is stalled by ``bw_post`` stops at a tile boundary and does not hold the array. The other side then takes the array joined, or stays split and runs on its own pair.
 
-Two intervals of one context never overlap, and they run in arrival order. When an interval enters a side's table, ``bw_comb`` notes which entries of the other side are still unfinished (one bit per entry, four entries in all), and it clears a bit when that entry finishes. A side does not start a tile while a noted entry of the same context is unfinished, and when both sides are ready to run joined, the side whose interval arrived first goes first. The order is therefore kept however many intervals pass through one side while an interval waits on the other, which a count of arrivals of any fixed width would not do. The beats of the younger interval also wait in their tile output until every beat of the older one has left on the other stream, so the beats of one context reach ``bw_post`` in interval order on the two streams. The array does not wait for them. Each side counts the tiles of every context that leave its stream, sent or dropped (``retired``, four bits per context). When a tile ends, it keeps the count at which every tile of its context then held by the other side will have left, and its beats are offered only once the other side's count has reached that mark. The tiles held on the other side at that moment are all older, because the younger interval issues nothing while an older interval of its context is unfinished, and the other side's younger tiles wait for this one in the same way, so the count never passes the mark while a tile waits. A tile of a killed context is dropped without waiting. The queued tiles of the killed work are added to ``retired`` at the kill and not again when they are dropped, so a tile of the reopened context on the other side does not wait for them, even while they wait behind another context's tile that ``bw_post`` does not take. The exception is a tile with a beat on offer at the kill. That beat is kept until taken, so the tile counts toward the mark until it leaves, and the other stream never offers the context beside it.
+Two intervals of one context are never in tiles at once, and they run in arrival order. The younger one can be in the other side's table while the older one runs, and it starts its first tile once the older one has issued its last ``k``, while the older one's last tiles are still in the array and its tile output. When an interval enters a side's table, ``bw_comb`` notes which entries of the other side are still unfinished (one bit per entry, four entries in all), and it clears a bit when that entry finishes. A side does not start a tile while a noted entry of the same context is unfinished, and when both sides are ready to run joined, the side whose interval arrived first goes first. The order is therefore kept however many intervals pass through one side while an interval waits on the other, which a count of arrivals of any fixed width would not do. The beats of the younger interval also wait in their tile output until every beat of the older one has left on the other stream, so the beats of one context reach ``bw_post`` in interval order on the two streams. The array does not wait for them. Each side counts the tiles of every context that leave its stream, sent or dropped (``retired``, four bits per context). When a tile ends, it keeps the count at which every tile of its context then held by the other side will have left, and its beats are offered only once the other side's count has reached that mark. The tiles held on the other side at that moment are all older, because the younger interval issues nothing while an older interval of its context is unfinished, and the other side's younger tiles wait for this one in the same way, so the count never passes the mark while a tile waits. A tile of a killed context is dropped without waiting. The queued tiles of the killed work are added to ``retired`` at the kill and not again when they are dropped, so a tile of the reopened context on the other side does not wait for them, even while they wait behind another context's tile that ``bw_post`` does not take. The exception is a tile with a beat on offer at the kill. That beat is kept until taken, so the tile counts toward the mark until it leaves, and the other stream never offers the context beside it.
 
 A planner does not take a second weight half for its side while the other side has a streamed group under way or about to start. A group counts from the cycle in which its side's planner takes up the job of its first pass until its last pass ends, and every group queued on that side counts as well. Counting from the first issue instead would leave a gap of a few cycles after the load of a first pass, in which a planner of the other side that follows that load hits on the half and claims it beside its own stalled job. Such a group can be wider than a half of the output buffer of ``bw_post`` (a BF16 ``flen_out`` above 512), and then it holds the whole buffer until its last beat, so the tiles of the other side wait and their job keeps its half. If that side also held the other half for a preloaded pass, the group's next pass would find no half and no layer would complete. The planner instead waits, without reserving a half, until its side's own jobs have ended, and the side with the open group loads its next pass into the free half. A planner held in this way is not followed by the other side for the same matrix.
 
@@ -533,7 +533,7 @@ At the reduced sizes ``make pnr UNIT=bw_comb PNR_LAYOUT=0`` synthesizes the unit
 Verification
 ------------
 
-Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, free read beats on ``rd_avail`` that are unlimited unless a test withholds them from a context, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that an issue reaches only pairs set to its format, that a pair changes format only after 128 quiet cycles with no tile in it, and that no context has beats offered on both streams at once. It numbers the intervals on arrival without wrap and checks that a side never issues for an interval while an earlier interval of the same context is unfinished on the other side, and that the two sides are never in a tile of one context at once. It also checks that a side never uses both weight halves while the other side has a streamed group queued or under way, that the input stage holds at most two slots (four for rows of up to 512 elements), and that the sequencer never reads a block of the activation slot of its current group after the input stage has written a row of a later group into it.
+Four benches in ``dv/units/comb`` (``comb_unit``, ``comb_split``, ``comb_bf16`` and ``comb_chain``, each run by ``make test``) drive ``bw_comb`` with a model of ``bw_pipe`` (answers three cycles after a request on the lane that asked, a half offered only while ``bw_comb`` does not hold it), a model of the hidden-row report of ``bw_post`` (``s_hdone_valid`` a set delay after the last beat of a first pass), a weights window that answers reads out of order on both ports with random latency, free read beats on ``rd_avail`` that are unlimited unless a test withholds them from a context, and random backpressure on every ready, each tile stream on its own. Expected beats come from the reference model's rounding functions and a NumPy matrix product in INT8, and in BF16 from the model's binary32 functions (``fp32(1/n)``, one rounding per product and per sum in ascending ``k``, BF16 rounding with flush and canonical NaN), never from the design. Hidden rows are random INT8 or BF16 values, as the unit does not depend on how ``bw_post`` made them. The bound checker ``dv/checkers/bw_comb_checker.sv`` checks the handshakes of both lanes and both streams, the read rules, half ownership (taken free, read and released only while held, and each side reads only its own half) and weight-buffer ownership (a side reads only a half tagged for its own context, the two sides never read one half in the same cycle, a load never meets a read of its half and never targets a half in use). For split mode it checks that the mode changes only while no tile is in the array and the array has been quiet, that split tiles issue only in split mode and joined tiles only in joined mode and one side at a time, that an issue reaches only pairs set to its format, that a pair changes format only after 128 quiet cycles with no tile in it, and that no context has beats offered on both streams at once. It numbers the intervals on arrival without wrap and checks that a side never issues for an interval while an earlier interval of the same context is unfinished on the other side, and that the two sides are never in a tile of one context at once. A tile's context is taken from its last issue, because a BF16 tile stays in the array for three cycles after its last ``k`` while the side may already show the context of its next job. It also checks that the beats of a context leave in interval order over both streams, with no beat of one interval between those of another, pass by pass. It queues each interval per context and pass when it is taken, names it by ``LAYER_SEQ`` and ``IV_BASE``, clears the queues of a killed context, and leaves out a beat that stays offered over a kill. It also checks that a side never uses both weight halves while the other side has a streamed group queued or under way, that the input stage holds at most two slots (four for rows of up to 512 elements), and that the sequencer never reads a block of the activation slot of its current group after the input stage has written a row of a later group into it.
 
 .. list-table::
    :header-rows: 1

@@ -8,7 +8,7 @@ The unit elaborates only where ``BW_NCTX`` is two to the power ``BW_CTX_W`` and 
 Check stage
 -----------
 
-Each lane first holds an accepted request for one cycle in an input register, so the window check starts from a register and not from the requester's logic. Behind it are a select register and one registered check stage with a skid entry. The input register and the select register advance whenever the skid entry is free or they are empty, so a lane takes one request per cycle, and its ``s_*_ready`` is formed from registers only. The fields of the input register load in every cycle in which it can take a request, so a requester's ``s_*_valid`` reaches only the valid bit of the input register. A lane holds at most four requests. In the cycle a request leaves the input register, the lane selects the window by context and window number (write lanes always use feat_out), the context's QoS and StreamID, and the request's extent ``offset / 64 + beats``, where ``beats`` is 1 or 2 for a read and ``len + 1`` for a write burst, and registers them. In the cycle it leaves the select register, the lane computes
+Each lane first holds an accepted request for one cycle in an input register, so the window check starts from a register and not from the requester's logic. Behind it are a select register and one registered check stage with a skid entry. The input register and the select register advance whenever the skid entry is free or they are empty, so a lane takes one request per cycle, and its ``s_*_ready`` is formed from registers only. The fields of the input register load in every cycle in which it can take a request, so a requester's ``s_*_valid`` reaches only the valid bit of the input register. In a cycle with ``s_*_ready`` low nothing loads, so a request that a requester withdraws before it is taken leaves no trace in the lane. A lane holds at most four requests. In the cycle a request leaves the input register, the lane selects the window by context and window number (write lanes always use feat_out), the context's QoS and StreamID, and the request's extent ``offset / 64 + beats``, where ``beats`` is 1 or 2 for a read and ``len + 1`` for a write burst, and registers them. In the cycle it leaves the select register, the lane computes
 
 * the bus address, ``base * 64 + offset``, truncated to 48 bits;
 * the pass bit, extent ``<= len``.

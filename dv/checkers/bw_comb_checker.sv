@@ -11,6 +11,7 @@ module bw_comb_checker (
   input logic                      s_iv_ready,
   input logic                      s_iv_half,
   input logic [2:0]                s_iv_ctx,
+  input logic [`BW_WUI_W-1:0]      s_iv_info,
 
   input logic [1:0]                m_cr_valid,
   input logic [1:0]                m_cr_ready,
@@ -467,11 +468,77 @@ module bw_comb_checker (
     end
   endgenerate
 
+  // The context of a tile in the array is that of its last issue. A BF16 tile stays in the array for
+  // three cycles after its last k, while the side may already show the context of its next job.
+  logic [2:0] issued_ctx [0:1];
+
+  always_ff @(posedge clk) begin
+    for (int side = 0; side < 2; side++) begin
+      if (issue[side]) begin
+        issued_ctx[side] <= wread_ctx[side];
+      end
+    end
+  end
+
   context_alone: assert property (@(posedge clk) disable iff (!rst_n)
-    in_tile == 2'b11 |-> wread_ctx[0] != wread_ctx[1])
+    in_tile == 2'b11 |-> issued_ctx[0] != issued_ctx[1])
   else begin
     failures++;
-    $error("bw_comb: both sides in a tile of context %0d", wread_ctx[0]);
+    $error("bw_comb: both sides in a tile of context %0d", issued_ctx[0]);
+  end
+
+  // Beats of a context leave in interval order over both streams, and the beats of one interval are never
+  // mixed with those of another. Intervals are queued per context and pass when they are taken and named by
+  // layer and base vertex. A killed context's queues are cleared, and a beat that stays offered over a kill
+  // is not checked, because its interval is gone.
+  logic [31:0] iv_order [0:15][$];
+  logic [1:0]  kept;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kept <= 2'b00;
+      for (int index = 0; index < 16; index++) begin
+        iv_order[index].delete();
+      end
+    end else begin
+      for (int side = 0; side < 2; side++) begin
+        logic [`BW_WUI_W-1:0] beat_info;
+        logic [31:0] beat_id;
+        int          index;
+
+        beat_info = m_tile_info[`BW_WUI_W*side +: `BW_WUI_W];
+        beat_id   = {beat_info[`BW_WUI_LAYER_SEQ], beat_info[`BW_WUI_IV_BASE]};
+        index     = 2 * tile_ctx[side] + m_tile_pass[side];
+        if (m_tile_valid[side] && m_tile_ready[side] && !kept[side] && !ctx_kill[tile_ctx[side]]) begin
+          if (iv_order[index].size() == 0 || iv_order[index][0] != beat_id) begin
+            failures++;
+            $error("bw_comb: beat of context %0d, pass %0d, base vertex %0d left out of interval order",
+                   tile_ctx[side], m_tile_pass[side], beat_info[`BW_WUI_IV_BASE]);
+          end else if (m_tile_iv_last[side]) begin
+            void'(iv_order[index].pop_front());
+          end
+        end
+        if (m_tile_valid[side] && m_tile_ready[side]) begin
+          kept[side] <= 1'b0;
+        end else if (m_tile_valid[side] && ctx_kill[tile_ctx[side]]) begin
+          kept[side] <= 1'b1;
+        end
+      end
+
+      if (s_iv_valid && s_iv_ready && !ctx_kill[s_iv_ctx]) begin
+        iv_order[2 * s_iv_ctx].push_back({s_iv_info[`BW_WUI_LAYER_SEQ], s_iv_info[`BW_WUI_IV_BASE]});
+        if (s_iv_info[`BW_D_MLP_NEXT]) begin
+          iv_order[2 * s_iv_ctx + 1].push_back({s_iv_info[`BW_WUI_LAYER_SEQ], s_iv_info[`BW_WUI_IV_BASE]});
+        end
+      end
+
+      for (int context_index = 0; context_index < 8; context_index++) begin
+        if (ctx_kill[context_index]) begin
+          iv_order[2 * context_index].delete();
+          iv_order[2 * context_index + 1].delete();
+        end
+      end
+    end
   end
 
   no_killed_read: assert property (@(posedge clk) disable iff (!rst_n)
@@ -491,6 +558,7 @@ bind bw_comb bw_comb_checker u_comb_checker (
   .s_iv_ready      (s_iv_ready),
   .s_iv_half       (s_iv_half),
   .s_iv_ctx        (s_iv_info[514:512]),
+  .s_iv_info       (s_iv_info),
   .m_cr_valid      (m_cr_valid),
   .m_cr_ready      (m_cr_ready),
   .m_cr_half       (m_cr_half),

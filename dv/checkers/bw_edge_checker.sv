@@ -4,11 +4,13 @@
 module bw_edge_checker (
   input logic                       clk,
   input logic                       rst_n,
+  input logic [`BW_NCTX-1:0]        ctx_kill,
   input logic                       s_wu_valid,
   input logic                       s_wu_ready,
   input logic [`BW_WUI_W-1:0]       s_wu_info,
   input logic                       m_rd_valid,
   input logic                       m_rd_ready,
+  input logic [`BW_CTX_W-1:0]       m_rd_ctx,
   input logic [1:0]                 m_rd_win,
   input logic [`BW_OFF_W-1:0]       m_rd_offset,
   input logic                       m_rd_two,
@@ -99,8 +101,16 @@ module bw_edge_checker (
     $error("bw_edge: edge changed before it was taken");
   end
 
+  // A read of a killed context may be withdrawn from the first cycle of the kill
+  logic [`BW_CTX_W-1:0] rd_ctx_seen;
+
+  always_ff @(posedge clk) begin
+    rd_ctx_seen <= m_rd_ctx;
+  end
+
   read_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable({m_rd_offset, m_rd_two, m_rd_tag}))
+    rst_n && m_rd_valid && !m_rd_ready |=> ctx_kill[rd_ctx_seen] ||
+      (m_rd_valid && $stable({m_rd_ctx, m_rd_offset, m_rd_two, m_rd_tag})))
   else begin
     failures++;
     $error("bw_edge: read request changed before it was taken");
@@ -436,11 +446,13 @@ endmodule
 bind bw_edge bw_edge_checker u_edge_checker (
   .clk              (clk),
   .rst_n            (rst_n),
+  .ctx_kill         (ctx_kill),
   .s_wu_valid       (s_wu_valid),
   .s_wu_ready       (s_wu_ready),
   .s_wu_info        (s_wu_info),
   .m_rd_valid       (m_rd_valid),
   .m_rd_ready       (m_rd_ready),
+  .m_rd_ctx         (m_rd_ctx),
   .m_rd_win         (m_rd_win),
   .m_rd_offset      (m_rd_offset),
   .m_rd_two         (m_rd_two),

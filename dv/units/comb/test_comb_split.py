@@ -382,3 +382,62 @@ async def test_split_rate_bf16(dut):
     rates = await pair_rates(bench, FloatInterval, 128, 128, 128)
     for ctx, per_vertex in zip((1, 2), rates):
         assert per_vertex <= 64 + 4 / 32 + 0.2, f"ctx {ctx} took {per_vertex:.2f} cycles per vertex split"
+
+
+class SharedTrace(FormatTrace):
+    """The format trace with the cycles in which both sides hold an open interval of one context."""
+
+    def __init__(self, dut, bench, ctx):
+        super().__init__(dut, bench)
+        self.ctx = ctx
+        self.shared_cycles = 0
+        checker = dut.u_comb_checker
+        self.opens = (checker.ent_open0, checker.ent_open1)
+        self.ctxs = (checker.ent_ctx0, checker.ent_ctx1)
+
+    def sample(self):
+        super().sample()
+        held = []
+        for side in (0, 1):
+            opened = int(self.opens[side].value)
+            ctxs = int(self.ctxs[side].value)
+            held.append(any((opened >> entry) & 1 and (ctxs >> (3 * entry)) & 7 == self.ctx for entry in (0, 1)))
+        self.shared_cycles += int(all(held))
+
+
+@cocotb.test()
+async def test_split_context_both_sides(dut):
+    """Two BF16 intervals of one context on both sides, beside an interval of another context in split
+    mode: all exact, and the context's beats leave in interval order"""
+    bench = SplitBench(dut, 47)
+    bench.trace = SharedTrace(dut, bench, 2)
+    await bench.start()
+    rng = bench.rng
+    first = FloatInterval(rng, ctx=2, seq=1, flen_in=128, flen_out=128, vertices=160, w=0x80000, bias=0x200,
+                          iv_base=100, specials=0.01)
+    other = FloatInterval(rng, ctx=1, seq=2, flen_in=64, flen_out=64, vertices=64, w=0x4000, bias=0x100,
+                          iv_base=3000)
+    second = FloatInterval(rng, ctx=2, seq=1, flen_in=128, flen_out=128, vertices=96, w=0x80000, bias=0x200,
+                           iv_base=260, weights=first.weights, bias_values=first.bias_values, specials=0.01)
+
+    # Start ctx 2 alone, then let ctx 1 split the array and queue the next ctx 2 interval behind it
+    bench.offer(first, half=1)
+    await bench.run_while(lambda: not any(ctx == 2 for _, ctx, *_ in bench.received), 80000,
+                          "ctx 2 never reached the array")
+    dut._log.info("offering ctx 1 and the second ctx 2 interval on half 0 at cycle %d", bench.cycle)
+    bench.offer(other, half=0)
+    bench.offer(second, half=0)
+    await bench.drain(400000)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert overlap(bench, 1, 2), "the two contexts did not overlap"
+    dut._log.info("both sides held an interval of ctx 2 for %d cycles", bench.trace.shared_cycles)
+    assert bench.trace.shared_cycles > 0, "the two intervals of ctx 2 were never on both sides at once"
+
+    # Check the interval order of ctx 2 over the two streams
+    vertices = [vertex for _, ctx, vertex, *_ in bench.received if ctx == 2]
+    boundary = next(index for index, vertex in enumerate(vertices) if vertex >= second.iv_base)
+    assert all(vertex < second.iv_base for vertex in vertices[:boundary]), "ctx 2 beats of the intervals interleave"
+    assert all(vertex >= second.iv_base for vertex in vertices[boundary:]), "ctx 2 beats of the intervals interleave"
+    lanes = {lane for _, ctx, vertex, _, _, lane in bench.received if ctx == 2}
+    dut._log.info("ctx 2 beats on streams %s, the first interval before the second", sorted(lanes))
+    bench.check_clean()

@@ -232,6 +232,7 @@ class Bench:
         # Optional sinks that decide ready from the streams seen so far
         self.row_gate = None
         self.edge_gate = None
+        self.rd_gate = None
 
     async def start(self):
         dut = self.dut
@@ -292,7 +293,10 @@ class Bench:
                 getattr(dut, prefix + "beat").value = beat
                 getattr(dut, prefix + "err").value = int(ctx == self.error_ctx)
                 getattr(dut, prefix + "data").value = self.graphs[ctx].beat(offset)
-            dut.m_rd_ready.value = int(self.rng.random() < self.rd_ready_rate)
+            rd_ready = self.rng.random() < self.rd_ready_rate
+            if self.rd_gate is not None:
+                rd_ready = rd_ready and self.rd_gate(self)
+            dut.m_rd_ready.value = int(rd_ready)
             row_ready = self.rng.random() < self.ready_rate
             edge_ready = self.rng.random() < self.ready_rate
             if self.row_gate is not None:
@@ -1122,6 +1126,84 @@ async def test_kill_in_flight(dut):
     items, rows = expected_unit(graphs[1], unit, AGG_SUM_COEF, 1, window_height(128, 0), iv_base, 0x4000,
                                 {"done": False})
     check_units(bench, [(info, items, rows)])
+    checker_clean(dut)
+
+
+@cocotb.test()
+async def test_kill_read_waiting(dut):
+    """A kill while a graph read waits for ready: the read stays until the kill, may go with it, and the
+    other context runs on"""
+    bench = await fresh(dut, 15)
+    rng = random.Random(15)
+    graphs = {ctx: random_graph(rng, 600, 4, 600) for ctx in (2, 5)}
+    bench.graphs.update(graphs)
+    plans = {ctx: plan(graphs[ctx], 512, 1) for ctx in (2, 5)}
+    stalled = {"on": True}
+    bench.rd_gate = lambda b: not stalled["on"]
+
+    # Offer a read of context 5 and hold it without ready
+    info = make_info(graphs[5], 5, AGG_SUM_COEF, 1, 128, plans[5][0]["first_v"], plans[5][0]["num_v"],
+                     plans[5][0]["first_e"], plans[5][0]["num_e"], 0)
+    await bench.send(info)
+    offered = None
+    for _ in range(200):
+        await ReadOnly()
+        if dut.m_rd_valid.value:
+            offered = (int(dut.m_rd_ctx.value), int(dut.m_rd_offset.value), int(dut.m_rd_two.value),
+                       int(dut.m_rd_tag.value))
+            break
+        await RisingEdge(dut.clk)
+    assert offered is not None and offered[0] == 5, f"no read of context 5 offered: {offered}"
+    cocotb.log.info(f"read of context 5 at offset {offered[1]:#x} waits for ready")
+
+    # Check the read stays while it waits
+    for _ in range(6):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        now = (int(dut.m_rd_ctx.value), int(dut.m_rd_offset.value), int(dut.m_rd_two.value),
+               int(dut.m_rd_tag.value))
+        assert dut.m_rd_valid.value and now == offered, f"waiting read changed to {now}"
+
+    # Raise the kill while the read waits, and see it withdrawn
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ps")
+    bench.kill = 1 << 5
+    dut.ctx_kill.value = bench.kill
+    withdrawn = None
+    for cycle in range(4):
+        await ReadOnly()
+        if not dut.m_rd_valid.value or int(dut.m_rd_ctx.value) != 5:
+            withdrawn = cycle
+            break
+        await RisingEdge(dut.clk)
+    assert withdrawn is not None, "read of the killed context still offered four cycles after the kill"
+    cocotb.log.info(f"read of context 5 withdrawn {withdrawn} cycles after its kill rose")
+    requests = bench.requests
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    stalled["on"] = False
+    for _ in range(100):
+        await RisingEdge(dut.clk)
+    assert bench.requests == requests, "a read was issued for the killed context"
+
+    # Run a work unit of context 2 beside the killed one
+    expected = unit_infos(graphs[2], 2, plans[2][:1], 128)
+    await bench.send(expected[0][0])
+    start = bench.cycle
+    while not any(e["marker"] and info_ctx(e["info"]) == 2 for e in bench.edges):
+        await RisingEdge(dut.clk)
+        assert bench.cycle - start < 20_000, "context 2 stopped"
+    bench.edges = [e for e in bench.edges if info_ctx(e["info"]) == 2]
+    bench.rows = [r for r in bench.rows if info_ctx(r[2]) == 2]
+    for item in bench.edges:
+        item["rows_seen"] = len(bench.rows)
+    check_units(bench, expected)
+    cocotb.log.info("context 2 ran its work unit after the kill")
+    for _ in range(300):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.idle.value) == 0xFF, f"idle {int(dut.idle.value):02x} after the kill"
+    assert int(dut.credit_reg.value) == CREDITS, f"{int(dut.credit_reg.value)} of {CREDITS} read credits back"
     checker_clean(dut)
 
 
