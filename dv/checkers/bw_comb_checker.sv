@@ -85,6 +85,7 @@ module bw_comb_checker (
   input logic [1:0]                act_we,
   input logic [1:0]                act_we_slot,
   input logic [2*`BW_COMB_GROUP_W-1:0] act_we_block,
+  input logic [1:0]                act_we_pair,
   input logic [3:0]                slots_held
 );
 
@@ -355,9 +356,11 @@ module bw_comb_checker (
       logic [`BW_COMB_GROUP_W-1:0] read_block;
       logic [`BW_COMB_GROUP_W-1:0] write_block;
       logic              write_here;
+      logic [`BW_COMB_GROUP_W-1:0] write_next;
 
       assign read_block  = act_k[10*side + `BW_COMB_ROW_W +: `BW_COMB_GROUP_W];
       assign write_block = act_we_block[`BW_COMB_GROUP_W*side +: `BW_COMB_GROUP_W];
+      assign write_next  = write_block + 1'b1;
       assign write_here  = act_we[side] && act_we_slot[side] == act_slot[side] && slot_seen == act_slot[side] &&
                            slot_read;
 
@@ -373,6 +376,9 @@ module bw_comb_checker (
           if (write_here) begin
             overwritten[write_block] <= 1'b1;
           end
+          if (write_here && act_we_pair[side]) begin
+            overwritten[write_next] <= 1'b1;
+          end
         end
       end
 
@@ -386,7 +392,8 @@ module bw_comb_checker (
 
       slot_read_before_refill: assert property (@(posedge clk) disable iff (!rst_n)
         act_re[side] && slot_seen == act_slot[side] |->
-          !overwritten[read_block] && !(write_here && write_block == read_block))
+          !overwritten[read_block] && !(write_here && write_block == read_block) &&
+          !(write_here && act_we_pair[side] && write_next == read_block))
       else begin
         failures++;
         $error("bw_comb: side %0d read block %0d of slot %0d after a refill wrote it", side, read_block,
@@ -622,5 +629,6 @@ bind bw_comb bw_comb_checker u_comb_checker (
   .act_we_slot     ({g_side[1].u_side.u_input.write_slot_reg, g_side[0].u_side.u_input.write_slot_reg}),
   .act_we_block    ({g_side[1].u_side.u_input.bank_waddr_reg[0][9:`BW_COMB_ROW_W],
                      g_side[0].u_side.u_input.bank_waddr_reg[0][9:`BW_COMB_ROW_W]}),
+  .act_we_pair     ({&g_side[1].u_side.u_input.bank_set_we_reg, &g_side[0].u_side.u_input.bank_set_we_reg}),
   .slots_held      ({g_side[1].u_side.u_input.slots_held, g_side[0].u_side.u_input.slots_held})
 );
