@@ -108,6 +108,7 @@ class MemoryPort:
         self.read_beats = 0
         self.timing = Timing()
         self.aw_holds = []
+        self.ar_holds = []
         self.tasks = []
         self.read_waiting = Event()
         self.write_waiting = Event()
@@ -116,7 +117,7 @@ class MemoryPort:
         self.timing = timing
         if timing.ar_stall or timing.aw_stall or timing.w_stall:
             self.env.watch_stalls()
-        self.ar.set_pause_generator(_pauses(self.rng, timing.ar_stall) if timing.ar_stall else None)
+        self._set_ar_pauses()
         self._set_aw_pauses()
         self.w.set_pause_generator(_pauses(self.rng, timing.w_stall) if timing.w_stall else None)
         self.r.set_pause_generator(_pauses(self.rng, timing.r_gap) if timing.r_gap else None)
@@ -127,6 +128,27 @@ class MemoryPort:
         self.aw_holds.append((start, start + cycles))
         self.env.watch_stalls()
         self._set_aw_pauses()
+
+    def hold_ar(self, start, cycles):
+        """Hold arready low for cycles cycles from cycle start, on top of the random AR stalls."""
+        self.ar_holds.append((start, start + cycles))
+        self.env.watch_stalls()
+        self._set_ar_pauses()
+
+    def _set_ar_pauses(self):
+        if self.ar_holds:
+            self.ar.set_pause_generator(self._held_pauses(self.ar_holds, self.timing.ar_stall))
+        else:
+            self.ar.set_pause_generator(
+                _pauses(self.rng, self.timing.ar_stall) if self.timing.ar_stall else None)
+
+    def _held_pauses(self, holds, stall):
+        stalls = _pauses(self.rng, stall) if stall else None
+        while True:
+            now = self.env.cycle
+            held = any(start <= now < end for start, end in holds)
+            stalled = next(stalls) if stalls else False
+            yield held or stalled
 
     def _set_aw_pauses(self):
         if self.aw_holds:

@@ -316,6 +316,15 @@ class Env:
                       start + cycles)
         return start + cycles
 
+    def hold_ar(self, cycles, start=None, ports=(0, 1)):
+        """Hold arready low on the given ports for cycles cycles, as hold_aw does for awready."""
+        start = self.cycle + 1 if start is None else start
+        for index in ports:
+            self.ports[index].hold_ar(start, cycles)
+        self.log.info("AR held low on ports %s from cycle %d to %d", list(ports), start,
+                      start + cycles)
+        return start + cycles
+
     async def reset_all(self, cycles=8, memory_too=True):
         """Reset the block, and the memory behind it unless told otherwise.
 
