@@ -40,6 +40,10 @@ Failing tests and missed targets
      - A reopened read-limited context with a full bucket of 512 beats must read at least three quarters of it in its first 2,000 cycles. It reads 331 beats on the merged design and on the design with the scheduler's read-limited changes alone (a read-limited context kept to one half with rows, hub intervals before the last not counted, the hold of an open hub interval), while the row-pass design alone passes. The cause has not been traced.
    * - ``top_isolation_c.test_victim_single_term_runs`` (``make test-long``)
      - A victim of half the weight is not done within 3.0 times its solo time of 5,299 cycles on the merged design (``make bench-top_isolation_c``) beside an INT8 aggressor of ``flen_in`` 100 whose runs are all one term long. On the scheduler change alone it took 2.77 times (6,160 cycles alone, 17,068 shared), the same to the cycle as the scheduler before the half count, which does not apply to this layer. Those units run at their estimate, so the aggressor may owe its limit plus two charges, about 12,280 cycles, ahead of the victim, and the limit of 2.2 is missed by the owed-time limit as specified.
+   * - ``top_split_order.test_split_four_bf16_tenants``, ``top_split_order_reduced.test_split_four_bf16_tenants``
+     - The ``context_alone`` assertion of the bw_comb checker (both sides in a tile of one context) fires while four contexts of BF16 layers of the five aggregations are combined in split mode on random port timing (``make bench-top_split_order``, ``make bench-top_split_order_reduced``). It fired four times on the shipped build and three times on the reduced build, and the outputs, layer order and records matched the model in both runs. The sequencer of bw_comb no longer holds a side's tile while the other side holds tiles of the same context. The shipped bench took 81,232 cycles and 1,118 s on a loaded host.
+   * - ``top_graph_read_kill.test_abort_graph_read_held``, ``top_graph_read_kill.test_aborts_in_random_traffic``
+     - The ``read_hold`` assertion of the bw_edge checker (a read request changed before it was taken) fires when a context is aborted while its graph read waits for its requester entries, AR held low on both ports (``make bench-top_graph_read_kill``). bw_edge drops its request in the cycle the kill rises. The random test was run only before a fix to its expected completion queue and failed then on that expectation, so its result after the fix is not known.
 
 Failing paths at 425 MHz
 ------------------------

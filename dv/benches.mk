@@ -154,10 +154,10 @@ VERILATOR_BENCHES += unit_cmd unit_edge unit_gather pipe
 
 # Benches that make test starts first, roughly slowest first. The parts that share a Verilator
 # model come after the first few, so that they seldom wait for the model's build.
-SLOW_BENCHES := agg top_shares_b top_shares comb_unit top_corners comb_bf16 comb_bf16_c top_targets comb_split top_aggpath \
+SLOW_BENCHES := top_split_order agg top_shares_b top_shares comb_unit top_corners comb_bf16 comb_bf16_c top_targets comb_split top_aggpath \
                 top_targets_b top_rowahead top_ports top_b top_features top_split_bf16 top_split_c top_comb_rate \
                 unit_edge top_isolation top_isolation_d top_held_faults_c top_release comb_split_b top top_split_d \
                 top_held_faults top_offsets_regs_b comb_chain unit_gather top_split top_stress_b top_offsets_regs \
                 agg_b comb_unit_b comb_unit_c unit_edge_b top_features_c unit_cmd top_combine_order \
                 top_quiesce_races top_combine_order_reduced top_reduced top_ports_c top_shares_c top_shares_d top_shares_e \
-                top_shares_f top_stress top_random
+                top_shares_f top_split_order_reduced top_graph_read_kill top_stress top_random

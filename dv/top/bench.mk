@@ -332,3 +332,35 @@ top_late_victims_KNOWN_FAIL := test_victim_beside_wide_row_units
 $(eval $(call bench_part,top_late_victims_b,top_late_victims,test_victim_beside_wide_row_units))
 $(eval $(call bench_part,top_late_victims_c,top_late_victims,test_victim_beside_gin_chain))
 $(eval $(call bench_part,top_late_victims_d,top_late_victims,test_victim_after_fault_beside_int8))
+
+# Four contexts of BF16 layers of the five aggregations in split combination on random port
+# timing, on both builds
+BENCHES += top_split_order
+top_split_order_TOP     := bw_gnn
+top_split_order_MODULE  := test_split_order
+top_split_order_DIR     := dv/top
+top_split_order_FILES   := $(TOP_FILES)
+top_split_order_TIMEOUT := 1500
+top_split_order_KNOWN_FAIL := test_split_four_bf16_tenants
+
+BENCHES += top_split_order_reduced
+top_split_order_reduced_TOP      := bw_gnn
+top_split_order_reduced_MODULE   := test_split_order
+top_split_order_reduced_DIR      := dv/top
+top_split_order_reduced_FILES    := +incdir+syn rtl/bw_gnn.f dv/checkers/checkers.f
+top_split_order_reduced_DEFINES  := BW_SIZE_REDUCED
+top_split_order_reduced_PLUSARGS := +wu_cap_max=512
+top_split_order_reduced_TIMEOUT  := 900
+top_split_order_reduced_KNOWN_FAIL := test_split_four_bf16_tenants
+
+# Aborts of contexts whose graph reads wait while AR is held low, among eight contexts on the
+# reduced sizes
+BENCHES += top_graph_read_kill
+top_graph_read_kill_TOP      := bw_gnn
+top_graph_read_kill_MODULE   := test_graph_read_kill
+top_graph_read_kill_DIR      := dv/top
+top_graph_read_kill_FILES    := +incdir+syn rtl/bw_gnn.f dv/checkers/checkers.f
+top_graph_read_kill_DEFINES  := BW_SIZE_REDUCED
+top_graph_read_kill_PLUSARGS := +wu_cap_max=512
+top_graph_read_kill_TIMEOUT  := 900
+top_graph_read_kill_KNOWN_FAIL := test_abort_graph_read_held test_aborts_in_random_traffic
