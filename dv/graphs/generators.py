@@ -72,6 +72,15 @@ def uniform_degree(nv, degree=8, seed=3):
     return to_csc(sources, destinations, nv)
 
 
+def varied_degree(nv, most=16, seed=7):
+    """Every vertex has 0 to most in-edges, drawn uniformly, from distinct uniform sources."""
+    rng = np.random.default_rng(seed)
+    degrees = rng.integers(0, most + 1, size=nv)
+    sources = [rng.choice(nv, size=int(degree), replace=False) for degree in degrees]
+    destinations = np.repeat(np.arange(nv), degrees)
+    return to_csc(np.concatenate(sources), destinations, nv)
+
+
 def batch_of_small(num_graphs=16, min_size=4, max_size=24, edge_probability=0.3, seed=4):
     """Block-diagonal batch of small undirected graphs, with each graph's vertex range."""
     rng = np.random.default_rng(seed)

@@ -177,10 +177,6 @@ top_comb_rate_MODULE  := test_comb_rate
 top_comb_rate_DIR     := dv/top
 top_comb_rate_FILES   := $(TOP_FILES)
 top_comb_rate_TIMEOUT := 900
-# INT8 66, 130 and 200 to 64 are held by the row-read lane of the input stage, and INT8 64 to 64
-# and BF16 17 to 64 by the refill of the slot of the group after next
-top_comb_rate_KNOWN_FAIL := test_rate_int8_64_to_64 test_rate_int8_66_to_64 test_rate_int8_130_to_64 \
-                            test_rate_int8_200_to_64 test_rate_bf16_17_to_64
 $(eval $(call bench_part,top_comb_rate_b,top_comb_rate,test_rate_int8_64_to_64 test_rate_int8_66_to_64 \
                                                      test_rate_int8_130_to_64 test_rate_int8_200_to_64))
 $(eval $(call bench_part,top_comb_rate_c,top_comb_rate,test_rate_int8_300_to_64 test_rate_int8_67_to_128 \
@@ -331,6 +327,19 @@ top_late_victims_TIMEOUT    := 1200
 $(eval $(call bench_part,top_late_victims_b,top_late_victims,test_victim_beside_wide_row_units))
 $(eval $(call bench_part,top_late_victims_c,top_late_victims,test_victim_beside_gin_chain))
 $(eval $(call bench_part,top_late_victims_d,top_late_victims,test_victim_after_fault_beside_int8))
+$(eval $(call bench_part,top_late_victims_e,top_late_victims,test_victim_open_beside_wide_row_units))
+$(eval $(call bench_part,top_late_victims_f,top_late_victims,test_victim_beside_wide_sum_units))
+$(eval $(call bench_part,top_late_victims_g,top_late_victims,test_victim_open_beside_wide_sum_units))
+
+# A context alone on a fixed 170-cycle memory, with intervals of more combination than reads:
+# read-port utilization at flen_in 500 and the time of an INT8 256 to 256 layer
+BENCHES += top_overlap
+top_overlap_TOP     := bw_gnn
+top_overlap_MODULE  := test_overlap
+top_overlap_DIR     := dv/top
+top_overlap_FILES   := $(TOP_FILES)
+top_overlap_TIMEOUT := 1500
+$(eval $(call bench_part,top_overlap_b,top_overlap,test_utilization_flen_500_alone))
 
 # Four contexts of BF16 layers of the five aggregations in split combination on random port
 # timing, on both builds
@@ -340,7 +349,6 @@ top_split_order_MODULE  := test_split_order
 top_split_order_DIR     := dv/top
 top_split_order_FILES   := $(TOP_FILES)
 top_split_order_TIMEOUT := 1500
-top_split_order_KNOWN_FAIL := test_split_four_bf16_tenants
 
 BENCHES += top_split_order_reduced
 top_split_order_reduced_TOP      := bw_gnn
@@ -350,7 +358,6 @@ top_split_order_reduced_FILES    := +incdir+syn rtl/bw_gnn.f dv/checkers/checker
 top_split_order_reduced_DEFINES  := BW_SIZE_REDUCED
 top_split_order_reduced_PLUSARGS := +wu_cap_max=512
 top_split_order_reduced_TIMEOUT  := 900
-top_split_order_reduced_KNOWN_FAIL := test_split_four_bf16_tenants
 
 # Aborts of contexts whose graph reads wait while AR is held low, among eight contexts on the
 # reduced sizes
@@ -362,4 +369,3 @@ top_graph_read_kill_FILES    := +incdir+syn rtl/bw_gnn.f dv/checkers/checkers.f
 top_graph_read_kill_DEFINES  := BW_SIZE_REDUCED
 top_graph_read_kill_PLUSARGS := +wu_cap_max=512
 top_graph_read_kill_TIMEOUT  := 900
-top_graph_read_kill_KNOWN_FAIL := test_abort_graph_read_held test_aborts_in_random_traffic

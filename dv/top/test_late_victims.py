@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from graphs import uniform_degree
+from graphs import uniform_degree, varied_degree
 from model import regs
 
 from env import Env, cycles_ns
@@ -15,8 +15,11 @@ from test_top import _quiesce_within
 AGGRESSOR_SIZES = (1 << 20, 1 << 21, 3 << 20, 1 << 21)
 
 
-def victim_layers(env, victim, seed):
-    graph = uniform_degree(VICTIM_VERTICES, 8, seed=seed)
+def victim_layers(env, victim, seed, varied=False):
+    if varied:
+        graph = varied_degree(VICTIM_VERTICES, 16, seed=seed)
+    else:
+        graph = uniform_degree(VICTIM_VERTICES, 8, seed=seed)
     return [gcn_int8(env, victim, VICTIM_VERTICES, 64, 64, seed + layer, graph=graph)
             for layer in range(3)]
 
@@ -43,6 +46,13 @@ def wide_rows(env, aggressor):
             for layer in range(2)]
 
 
+def wide_sum_units(env, aggressor):
+    return [gcn_int8(env, aggressor, 256, 1024, 1024, 583 + layer,
+                     graph=uniform_degree(256, 128, seed=583 + layer), agg=regs.AGG_SUM,
+                     self_loop=0)
+            for layer in range(2)]
+
+
 async def spoil_victim(env, victim, layer):
     """Post a layer with a reserved bit set, wait for its DESC_RSV fault and close the victim."""
     base = regs.ctx_reg(victim.ctx, 0)
@@ -53,19 +63,22 @@ async def spoil_victim(env, victim, layer):
     await env.write_ok(base + regs.CTRL, 0)
 
 
-async def time_late_victim(dut, seed, make_wide, fault=False):
+async def time_late_victim(dut, seed, make_wide, fault=False, open_early=False, varied=False):
     """Time the victim alone, then open it AGGRESSOR_LEAD cycles after the wide layers started
     alone.
 
     Without fault the block is reset after the solo run, so the victim is opened for the first
-    time. With fault the victim faults a descriptor, is closed and is then reopened.
+    time. With fault the victim faults a descriptor, is closed and is then reopened. With
+    open_early the victim is opened after the reset, before the aggressor's doorbell, and only
+    its layer is posted AGGRESSOR_LEAD cycles later. With varied the victim's vertices have 0 to
+    16 in-edges instead of 8.
     """
     env = Env(dut, seed=seed)
     await env.start()
     fixed_memory(env, MEMORY_LATENCY)
     victim = env.context(2, stream=0xE02, qos=0, weight=4)
     aggressor = env.context(0, stream=0xE00, qos=0, weight=4, sizes=AGGRESSOR_SIZES)
-    layers = victim_layers(env, victim, seed)
+    layers = victim_layers(env, victim, seed, varied)
     wide = make_wide(env, aggressor)
     completions = sum(1 for desc in wide if not desc.chained)
 
@@ -79,8 +92,8 @@ async def time_late_victim(dut, seed, make_wide, fault=False):
         env.log.info("victim faulted DESC_RSV and closed at cycle %d", env.cycle)
     else:
         await env.reset_all()
-        await env.open(victim, enable=False)
-        env.log.info("block reset, victim configured closed")
+        await env.open(victim, enable=open_early)
+        env.log.info("block reset, victim configured %s", "open" if open_early else "closed")
 
     # Start the aggressor alone
     await env.open(aggressor)
@@ -88,8 +101,9 @@ async def time_late_victim(dut, seed, make_wide, fault=False):
     await env.post(aggressor, wide)
     await ClockCycles(dut.clk, AGGRESSOR_LEAD)
 
-    # Open the victim and time a fresh layer
-    await enable(env, victim)
+    # Open the victim unless it is open already, and time a fresh layer
+    if not open_early:
+        await enable(env, victim)
     await time_beside(env, victim, aggressor, layers[2], solo_cycles, completions)
 
 
@@ -118,3 +132,24 @@ async def test_victim_beside_gin_chain(dut):
 async def test_victim_beside_wide_row_units(dut):
     """A victim opened late beside work units of 4,095 terms on 512-byte rows."""
     await time_late_victim(dut, 531, wide_rows)
+
+
+@cocotb.test(timeout_time=LATE_TIMEOUT, timeout_unit="ns")
+async def test_victim_open_beside_wide_row_units(dut):
+    """A victim open from the start, its layer posted 3,000 cycles after work units of 4,095
+    terms on 512-byte rows."""
+    await time_late_victim(dut, 591, wide_rows, open_early=True, varied=True)
+
+
+@cocotb.test(timeout_time=LATE_TIMEOUT, timeout_unit="ns")
+async def test_victim_beside_wide_sum_units(dut):
+    """A victim opened late beside work units of 4,096 terms on 1,024-byte rows, whose
+    aggregation and combination estimates are equal."""
+    await time_late_victim(dut, 601, wide_sum_units, varied=True)
+
+
+@cocotb.test(timeout_time=LATE_TIMEOUT, timeout_unit="ns")
+async def test_victim_open_beside_wide_sum_units(dut):
+    """A victim open from the start, its layer posted 3,000 cycles after work units of 4,096
+    terms on 1,024-byte rows."""
+    await time_late_victim(dut, 611, wide_sum_units, open_early=True, varied=True)
