@@ -132,7 +132,7 @@ Features not built
 Weaknesses
 ----------
 
-* Keeping a context whose half holds more than 4,096 cycles of combination to one half while another context is open spreads its weight reads over fewer spans. ``top_ports_b.test_class_order_full_queue`` and ``test_bank_rotation_across_batches``, which stall a port whenever feature and weight reads flow beside such a context, reached 7 of their 10 episodes in 40,000 cycles and saw the feature layer end first, so their split runs now use a feature layer of 2,000 vertices and 80,000 cycles (both pass at about 43,000 cycles). The cost of the rule to such a context's own layer time is not measured.
+* Keeping a context whose half holds a work unit of more than 4,096 cycles of combination to one half spreads its weight reads over fewer spans. ``top_ports_b.test_class_order_full_queue`` and ``test_bank_rotation_across_batches``, which stall a port whenever feature and weight reads flow beside such a context, reached 7 of their 10 episodes in 40,000 cycles and saw the feature layer end first, so their split runs now use a feature layer of 2,000 vertices and 80,000 cycles (both pass at about 43,000 cycles).
 * ``top_quiesce_races.test_kill_beside_held_burst`` aborts a context during a 4,500-cycle hold of AW. Whether a burst of the aborted context itself waits on AW at the abort depends on the design's timing. On the design as merged one does, so the test checks the bound of the specification that adds the rest of the hold, and the case of a killed group waiting only behind another context's burst is then checked by ``post_unit.test_kill_behind_held_burst`` alone.
 * The rules added to mend defects seen at the top level were not reviewed from the documents alone, as the design review asks of a change to the architecture: the arrival-order bits and the weight-half rule of bw_comb, the one-half rule for long combination and the credit drop of a read-limited turn in the scheduler, the read bound's beats per row ``P`` in place of the slot stride, the drop of a completion record killed before its burst is taken in bw_rob, the stored minimums of ``QUANTUM`` and ``RD_TB`` depth, and the dead beats and order numbers of the bw_post fronts. Each has the tests named on its unit page.
 * ``top_combine_order.test_abort_under_aw_hold`` (an abort while AW is held low on both ports beside two other contexts) passes on the design before the arrival-order mend of bw_comb as well, so it does not reproduce the hang of two sides that each wait for an interval of the other. That hang and the wrong order are caught by ``comb_unit.test_order_after_many``, ``top_combine_order.test_order_four_contexts_bf16`` and ``top_combine_order_reduced.test_record_after_rows_mean_readout``.
@@ -154,7 +154,6 @@ Weaknesses
 * Between the two passes of a chained (GIN MLP) interval no combination table entry is open, so the first pass of the context's next interval can run before the second pass of the previous one, which then waits for it. The output writes stay in order, and the bw_comb checker checks the order of the beats of each pass, but the ordering rule of the bw_comb page (the intervals of one context run in arrival order) does not hold pass by pass for chained layers. No deadlock was found. It was found by reading, and no test looks for it.
 * The ``cr_held`` assertion of the bw_comb checker skips every cycle in which the context's kill is asserted, although a killed read may only be withdrawn in the cycle after the kill rises, so a killed read held for several cycles and then changed would pass it. The RTL withdraws in that cycle.
 * The ``context_in_order`` assertion of the bw_comb checker takes "unfinished" from the RTL's own entry-open flag, so an entry that the RTL counts as finished too early would pass it.
-* While another context is open, a context with more than 4,096 cycles of combination estimate in one half no longer opens the other half, so its next interval's aggregation and reads no longer overlap that combination. No test measures the cost to such a layer. The estimate sums a whole group of 32 vertices for every work unit the combination estimate set, so an interval of small units of a wide layer can count as long when it is not.
 * A read-limited context is kept to one half with rows, so its intervals no longer overlap each other's combination, and its layers are slower where combination or weights, rather than its bucket, set its pace. No test measures that cost.
 * Release probe seed 127 (``top_release_e``, in ``make test-long``) passes, but its reopened context, limited to 8 read and 8 write beats per 16 cycles, completes its two layers at cycle 118,338 of the probe's 120,000-cycle watchdog (138,434 before the half rule and the open hub interval). Most of its time goes to the cause that is not fixed: while six contexts run, each of its turns ends after one or two hub pieces by the keep rule, and it waits a whole round of the other contexts' turns for the next (see the weakness above). A small change in the other contexts' timing can take it past the watchdog.
 * A read-limited layer alone can take longer than the completion bound of the bw_cmd page (Completion bound of a read-limited layer), which holds only where dispatch waits on the bucket alone. At depths of 64 and 128 beats and rates of 2 to 16 beats per 16 cycles, each work unit closes its interval and waits for a half of its own context, and a layer of 40 to 80 vertices alone can take well over twice the bound, which no figure limits there. At rate 8 and depth 64, 79 vertices of a few in-edges each (BF16 SUM with self loops, 37 to 14) took 18,850 cycles, more than 2.6 times a bound of at most 7,046, and 77 vertices (INT8 SUM_COEF with self loops, 100 to 25) took 17,870, more than 2.4 times a bound of at most 7,318. In a top-level run at rate 8 and depth 64, a layer of 66 vertices, INT8 100 to 21, took 10,769 cycles against a bound of 5,403. No test of the testbench measures this case.
@@ -169,7 +168,7 @@ Weaknesses
 * A change between joined and split mode waits for 128 cycles without an issue. The mode follows which side has a tile ready, so a side that often waits for its input slot or its stream can make the array change mode often. ``top_aggpath.test_mode_change_cost`` measured 43.7 cycles per vertex for INT8 500 to 128 beside seven short intervals of another context, one per 800 cycles, against 31.25 at the specification's rate, about 340 cycles per short interval (design review, case S5). The interface specification gives no limit, so the figure is only reported.
 * The array mode of bw_comb is decided in the cycle of a tile's first issue: the grant depends on both sides' states, the room of both tile outputs and the order of their intervals, and it enables the activation and weight reads in the same cycle. This path has not been synthesized, and it may need the grant registered one cycle ahead (found by reasoning).
 * A tile starts only with room for 32 rows in its side's tile output, and a tile of a younger interval keeps its rows there until the other stream has sent every older beat of its context. Short tiles meet the rate only while ``bw_post`` takes about one beat per cycle. The rate tests of ``comb_bf16`` and ``top_comb_rate`` run without backpressure on the tile streams, so no test measures short tiles under backpressure.
-* The refill of an activation slot behind the sequencer's last sweep, the order wait at the tile output have not had an independent design review, and the changed sequencer, input stage and tile output have not been synthesized. bw_post's writer, which now requests bursts ahead of their data, has not been synthesized either. The order wait adds an 8-to-1 select of four bits and a 4-bit subtract in front of ``m_tile_valid``, and the refill a compare of the block with ``slot_drained`` in front of ``m_cr_valid``.
+* The refill of an activation slot from the start of the sequencer's last sweep with its park queue, the reads of two blocks per request and the order wait at the tile output have not had an independent design review, and the changed sequencer, input stage, ``bw_pipe`` and tile output have not been synthesized. bw_post's writer, which requests bursts ahead of their data, has not been synthesized either. The order wait adds an 8-to-1 select of four bits and a 4-bit subtract in front of ``m_tile_valid``. A reading of the input stage estimates the path from the park queue's head through the 5-bit block add, the 11-bit compare with ``slot_drained``, the 781-bit row select and the diagonal rotate into the bank write registers at about 1.9 to 2.1 ns of the 2.353 ns period. Registering the selected row before the rotate would cut it, because ``slot_drained`` only grows within a slot, but it was not done. The planner's cell size adds 32 constant comparators and a 32-input count at layer start, also not synthesized.
 * The edge count of ``top_targets.test_fairness_share`` (``_edges_fetched``) keeps a watermark of the rowidx entries read and counts only reads above it, because it takes a context's rowidx reads to be in ascending order. A beat read after a later beat of the same array, as two work units of one context in flight could do, would not be counted. The ``top_shares`` tests count every first read of a beat instead, and in their first window the two counts agreed. Whether such a read order occurs in ``test_fairness_share`` was not checked.
 * A side of bw_comb whose next tile is always ready can keep the array joined under its layer, so another context's interval waits for that whole layer instead of splitting the array. It was seen with four activation slots for short rows, which are not built for that reason: in ``top_split_c.test_split_gin_beside_gcn`` the GIN chain's first tile came only after the plain layer's last. With two slots, a side of one short tile per group waits for its slot between groups, and the test passes. Whether a layer of longer tiles, whose slots are always refilled in time, holds the array joined in the same way was not checked, and no test looks for it.
 * A reading of the short-tile changes of bw_comb found that the input stage clears the ready flag of a slot the sequencer has just left one cycle late, so the sequencer's step from one group to the next could read the stale flag. Only the floor of 66 cycles per tile keeps that from happening. It also found a path that may not meet 425 MHz and was not synthesized: the read position of bw_post's writer now sits in front of its bank read addresses.

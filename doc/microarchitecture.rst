@@ -132,7 +132,7 @@ Applies each beat's terms to the accumulators of their destination with the arit
 bw_pipe
 ~~~~~~~
 
-Owns the two halves. ``s_ivopen`` marks a free half aggregating for the interval's owner (context and layer sequence) and clears its touched mask. Rows are stored padded to 16 elements, 32 bits each. A row not written since the interval opened reads as zero with a count of zero. On ``s_wudone`` with ``IV_CLOSE``, the half becomes ready, and ready halves go to ``bw_comb`` on ``m_iv_*`` in the order their intervals opened, with the info of the closing work unit (so ``END_VERTEX`` ends the interval). ``bw_comb`` reads 32 elements of one row per request (``s_cr_group`` selects elements ``32g`` .. ``32g + 31``, ``s_cr_hidden`` selects the hidden row of a chained layer) and gets the row's term count with it (0 for a hidden row), in request order with no backpressure. Every ``s_cr_*`` and ``m_cr_*`` port has two lanes, one per side of ``bw_comb``, and lane ``h`` reads only half ``h``, so both halves can be read in the same cycle. Each lane answers its own requests in order. ``bw_post`` writes hidden rows on ``s_hw_*`` into a combining half owned by the writer's context, apart from the aggregated rows. ``s_release`` returns a half to free. A half being combined is freed only by ``s_release``, also when its owner is killed, and ``bw_comb`` releases every half it took once its reads are answered. Aggregating and ready halves of a killed owner are freed by ``bw_pipe`` at once, except a ready half that ``bw_comb`` takes on ``m_iv`` in the cycle the kill rises, which becomes combining and waits for its release. A partial-row read sees every row write accepted in an earlier cycle. A row write or partial read with ``s_pw_pair`` or ``s_pr_pair`` carries a second row in lanes 128 to 255, for rows of at most 128 elements and two vertices that differ in the lowest bit. Every access is checked against the half's owner and state. ``half_free[h]`` is high while half ``h`` is free.
+Owns the two halves. ``s_ivopen`` marks a free half aggregating for the interval's owner (context and layer sequence) and clears its touched mask. Rows are stored padded to 16 elements, 32 bits each. A row not written since the interval opened reads as zero with a count of zero. On ``s_wudone`` with ``IV_CLOSE``, the half becomes ready, and ready halves go to ``bw_comb`` on ``m_iv_*`` in the order their intervals opened, with the info of the closing work unit (so ``END_VERTEX`` ends the interval). ``bw_comb`` reads 64 elements of one row per request (``s_cr_group`` selects elements ``32g`` .. ``32g + 31`` on ``m_cr_data`` and ``32g + 32`` .. ``32g + 63`` on ``m_cr_data_upper``, each granule past the row zero, and ``s_cr_hidden`` selects the hidden row of a chained layer) and gets the row's term count with it (0 for a hidden row), in request order with no backpressure. Every ``s_cr_*`` and ``m_cr_*`` port has two lanes, one per side of ``bw_comb``, and lane ``h`` reads only half ``h``, so both halves can be read in the same cycle. Each lane answers its own requests in order. ``bw_post`` writes hidden rows on ``s_hw_*`` into a combining half owned by the writer's context, apart from the aggregated rows. ``s_release`` returns a half to free. A half being combined is freed only by ``s_release``, also when its owner is killed, and ``bw_comb`` releases every half it took once its reads are answered. Aggregating and ready halves of a killed owner are freed by ``bw_pipe`` at once, except a ready half that ``bw_comb`` takes on ``m_iv`` in the cycle the kill rises, which becomes combining and waits for its release. A partial-row read sees every row write accepted in an earlier cycle. A row write or partial read with ``s_pw_pair`` or ``s_pr_pair`` carries a second row in lanes 128 to 255, for rows of at most 128 elements and two vertices that differ in the lowest bit. Every access is checked against the half's owner and state. ``half_free[h]`` is high while half ``h`` is free.
 
 bw_comb
 ~~~~~~~

@@ -234,7 +234,6 @@ module bw_cmd_plan #(
   wire [           5:0] d_row_beats;
   wire                  div_done;
   wire [          10:0] div_vmax;
-  wire [          10:0] cell_max;
   wire                  rdiv_done;
   wire [      CAPW-1:0] final_cap;
   wire [          11:0] set_unit;
@@ -263,7 +262,6 @@ module bw_cmd_plan #(
       .d_row_beats   (d_row_beats),
       .div_done      (div_done),
       .div_vmax      (div_vmax),
-      .cell_max      (cell_max),
       .rdiv_done     (rdiv_done),
       .final_cap     (final_cap),
       .set_unit      (set_unit),
@@ -549,7 +547,7 @@ module bw_cmd_plan #(
             };
           end
           if (div_done && !div_first_reg) begin
-            const_reg[act_reg][K_VMAX+:11] <= (cell_max < div_vmax) ? cell_max : div_vmax;
+            const_reg[act_reg][K_VMAX+:11] <= div_vmax;
             vmax_seen_reg <= 1'b1;
           end
           if (rdiv_done && !div_first_reg) begin

@@ -32,7 +32,6 @@ module bw_cmd_plan_layer #(
     output wire [                 5:0] d_row_beats,
     output wire                        div_done,
     output wire [                10:0] div_vmax,
-    output reg  [                10:0] cell_max,
     output wire                        rdiv_done,
     output wire [    `BW_WU_CAP_W-1:0] final_cap,
     output wire [                11:0] set_unit,
@@ -64,30 +63,6 @@ module bw_cmd_plan_layer #(
   wire [CAPW-1:0] agg_cap = agg_cap_of(d_agg_k);
   wire [CAPW-1:0] cfg_cap = (cfg_wu_cap < 13'd2) ? 13'd2 : cfg_wu_cap;
   assign d_cap = (cfg_cap > agg_cap) ? agg_cap : cfg_cap;
-
-  // Size cells in whole groups of 32 vertices whose combination estimate fits LOOKAHEAD, and
-  // one group when a single group exceeds it
-  reg [31:0] group_fits_reg;
-  reg [5:0] group_count;
-  integer n;
-  always @* begin
-    group_count = 6'd0;
-    for (n = 0; n < 32; n = n + 1) begin
-      group_count = group_count + {5'd0, group_fits_reg[n]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      group_fits_reg <= 32'd0;
-      cell_max       <= 11'd32;
-    end else begin
-      for (n = 0; n < 32; n = n + 1) begin
-        group_fits_reg[n] <= ({15'd0, d_comb_k} <= LOOKAHEAD / (n + 1));
-      end
-      cell_max <= (group_count == 6'd0) ? 11'd32 : {group_count, 5'd0};
-    end
-  end
 
   // Beats a row can touch, and the bound's bytes per term. A row starts at a multiple of the
   // lowest set bit of its length within a beat, because x_in is 128-byte aligned, so it

@@ -145,6 +145,7 @@ module bw_cmd_sched #(
   reg        [ FLIGHT_W-1:0] half_comb_reg    [     0:1];
   reg        [          1:0] half_long_reg;
   reg        [ FLIGHT_W-1:0] turn_comb_reg;
+  reg                        turn_long_reg;
 
   reg                        out_valid_reg;
   reg        [    CTX_W-1:0] out_ctx_reg;
@@ -360,14 +361,20 @@ module bw_cmd_sched #(
 
   wire opened = out_valid_reg && out_ready && out_iv_first_reg;
 
-  // Long charges of the interval after this load, kept just above the floor so that the sum
-  // cannot wrap
+  // Combination estimate of the interval after this load, from its units whose combination
+  // estimate set their charge, kept just above the floor so that it cannot wrap
   wire [FLIGHT_W-1:0] comb_sum = (iv_open_reg ? half_comb_reg[load_half] : {FLIGHT_W{1'b0}}) +
                                  turn_comb_reg;
 
+  // Close the interval before another unit of the same size would take its combination past
+  // the floor, so a context opened later never waits for more than that in a half
+  wire [FLIGHT_W:0] comb_next = {1'b0, comb_sum} + {1'b0, turn_comb_reg};
+  wire comb_full = (comb_next > {1'b0, COMB_LONG});
+  wire iv_ends = end_turn || head[`BW_CMDQ_GRID_END] || comb_full;
+
 
   // Beats held for the next work unit of a read-limited open interval
-  wire stays_open = !(end_turn || head[`BW_CMDQ_GRID_END]);
+  wire stays_open = !iv_ends;
   wire hold_take = can_go && rd_limited[turn_reg] && stays_open && !resv_low && !hold_valid_reg &&
                    !cut_pend_reg;
   wire idle_taken = !can_go && !refill_wait && idle_end;
@@ -503,6 +510,7 @@ module bw_cmd_sched #(
       half_comb_reg[0] <= {FLIGHT_W{1'b0}};
       half_comb_reg[1] <= {FLIGHT_W{1'b0}};
       half_long_reg <= 2'b00;
+      turn_long_reg <= 1'b0;
       for (c = 0; c < NCTX; c = c + 1) begin
         deficit_reg[c] <= {DEF_W{1'b0}};
         pend_reg[c]    <= {CORR_W{1'b0}};
@@ -551,11 +559,12 @@ module bw_cmd_sched #(
       // Register the charge of the turn's queue head. The head after a load is new, so the
       // next load of the turn waits one cycle for its charge, which keeps the queue's read
       // multiplexer out of the deficit arithmetic. The planner keeps every unit's aggregation
-      // estimate and every cell's combination estimate within LOOKAHEAD, so a charge above it
-      // marks a layer whose single group of 32 vertices combines for longer.
+      // estimate within LOOKAHEAD, so a charge above it marks a layer whose single group of 32
+      // vertices combines for longer.
       turn_charge_reg <= head[`BW_CMDQ_CHARGE];
-      turn_comb_reg   <= (head[`BW_CMDQ_CHARGE] > COMB_LONG[CHW-1:0]) ?
-                         {4'd0, head[`BW_CMDQ_CHARGE]} : {FLIGHT_W{1'b0}};
+      turn_comb_reg   <= head[`BW_CMDQ_AGG_BOUND] ? {FLIGHT_W{1'b0}} :
+                                                    {4'd0, head[`BW_CMDQ_CHARGE]};
+      turn_long_reg   <= (head[`BW_CMDQ_CHARGE] > COMB_LONG[CHW-1:0]);
       turn_fresh_reg  <= q_valid[turn_reg] && !can_go;
       turn_short_reg  <= !hold_valid_reg ? keep :
                          (keep > hold_beats_reg) ? keep - hold_beats_reg : {BEATS_W{1'b0}};
@@ -586,11 +595,6 @@ module bw_cmd_sched #(
         cut_beats_reg <= hold_beats_reg;
       end else if (cut_now) begin
         cut_pend_reg <= 1'b0;
-      end
-
-      // Mark halves whose interval holds a work unit charged above the floor
-      for (k = 0; k < 2; k = k + 1) begin
-        half_long_reg[k] <= (half_comb_reg[k] > COMB_LONG);
       end
 
       // Hold a half just opened until the pipe shows it taken
@@ -652,17 +656,18 @@ module bw_cmd_sched #(
             out_ctx_reg      <= turn_reg;
             out_entry_reg    <= head;
             out_iv_first_reg <= !iv_open_reg;
-            out_iv_close_reg <= end_turn || head[`BW_CMDQ_GRID_END];
+            out_iv_close_reg <= iv_ends;
             out_half_reg     <= load_half;
             half_rows_reg[load_half] <= load_rows;
             half_comb_reg[load_half] <= (comb_sum > COMB_LONG) ? COMB_LONG + 1'b1 : comb_sum;
+            half_long_reg[load_half] <= (iv_open_reg && half_long_reg[load_half]) || turn_long_reg;
             out_iv_base_reg  <= iv_open_reg ? iv_base_reg : head[`BW_CMDQ_FIRST_VERTEX];
             if (!iv_open_reg) begin
               iv_half_reg <= half_pick;
               iv_base_reg <= head[`BW_CMDQ_FIRST_VERTEX];
               half_owner_reg[half_pick] <= turn_reg;
             end
-            iv_open_reg <= !(end_turn || head[`BW_CMDQ_GRID_END]);
+            iv_open_reg <= !iv_ends;
             // A turn cut short for want of read beats drops the credit it has left, as at the
             // layer end, so the next turn starts with a whole credit. Carried over, the rest
             // would stand in for that credit and lose the context a turn's worth every other

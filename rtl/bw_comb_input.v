@@ -110,8 +110,10 @@ module bw_comb_input (
     wire                  slot_opening = (slot_drained != {`BW_FLEN_W{1'b0}});
     wire                  block_free   = slot_free || (slot_opening && !final_read);
 
-    reg  [6:0]            unwritten_reg;
-    wire                  park_room    = (unwritten_reg < PARK_DEPTH[6:0]);
+    localparam UNWRITTEN_W = $clog2(PARK_DEPTH + 1);
+
+    reg  [UNWRITTEN_W-1:0] unwritten_reg;
+    wire                   park_room    = (unwritten_reg < PARK_DEPTH[UNWRITTEN_W-1:0]);
 
     wire                  meta_ready;
     wire                  request      = (read_state_reg == READ_ISSUE) && !read_killed && meta_ready && block_free &&
@@ -447,9 +449,10 @@ module bw_comb_input (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            unwritten_reg <= 7'd0;
+            unwritten_reg <= {UNWRITTEN_W{1'b0}};
         end else begin
-            unwritten_reg <= unwritten_reg + {6'd0, request_fire} - {6'd0, row_write};
+            unwritten_reg <= unwritten_reg + {{(UNWRITTEN_W-1){1'b0}}, request_fire} -
+                             {{(UNWRITTEN_W-1){1'b0}}, row_write};
         end
     end
 

@@ -54,7 +54,7 @@ The planner serves one context at a time. It picks a context round-robin among t
 Layer start
 ~~~~~~~~~~~
 
-At layer start the planner latches ``WU_CAP`` (values below 2 act as 2), the aggregation factor ``ceil(L / 256)`` with ``L = flen_in * esize``, the combination factor ``ceil(flen_out / 64) * flen_in`` (four times that for BF16), the beats ``P`` that one input row can touch and ``V_MAX``. ``P`` is ``ceil(L / 64)``, plus one when ``L`` modulo 64 is neither zero nor a power of two, which the planner finds by ANDing the low six bits of ``L`` with themselves less one. Two dividers run at once and are shared by all contexts. The first computes ``V_MAX = min(1024, floor(8192 / g))`` with ``g = ceil(flen_in / 16) + ceil(hidden / 16)`` in 14 cycles, which equals the specification's formula because both row lengths are padded to 16 elements. The second computes the terms that fit the read bucket, ``floor((64 * depth - 1349) / (64 * P + 6))``, in 22 cycles. The end of the colptr array is summed in the cycle after the descriptor is selected. Three more steps then set the layer's cap (the read-bucket limit for a read-limited context, never below 2, and never below ``samples + 1`` for a sampled layer), multiply out the combination limit (the aggregation estimate of ``cap`` terms) and the keep threshold of the scheduler (see `Read reservation`_) from operands registered in the step before, one multiply per step, so a layer starts about 26 cycles after its descriptor.
+At layer start the planner latches ``WU_CAP`` (values below 2 act as 2, and values above ``floor(2048 / ceil(L / 256))`` act as that where ``L`` is over 256), the aggregation factor ``ceil(L / 256)`` with ``L = flen_in * esize``, the combination factor ``ceil(flen_out / 64) * flen_in`` (four times that for BF16), the beats ``P`` that one input row can touch and ``V_MAX``. ``P`` is ``ceil(L / 64)``, plus one when ``L`` modulo 64 is neither zero nor a power of two, which the planner finds by ANDing the low six bits of ``L`` with themselves less one. Two dividers run at once and are shared by all contexts. The first computes ``V_MAX = min(1024, floor(8192 / g))`` with ``g = ceil(flen_in / 16) + ceil(hidden / 16)`` in 14 cycles, which equals the first terms of the specification's formula because both row lengths are padded to 16 elements. The planner then lowers ``V_MAX`` to 32 times the number of whole groups of 32 vertices whose combination estimate fits 4,096 cycles (``LOOKAHEAD``), and to 32 when one group exceeds it. Thirty-two comparators of the combination factor against ``floor(4096 / n)``, ``n`` = 1 to 32, and a count of the ones that pass form that size in two registered steps, well before the divider is done. The second computes the terms that fit the read bucket, ``floor((64 * depth - 1349) / (64 * P + 6))``, in 22 cycles. The end of the colptr array is summed in the cycle after the descriptor is selected. Three more steps then set the layer's cap (the read-bucket limit for a read-limited context, never below 2, and never below ``samples + 1`` for a sampled layer), multiply out the combination limit (the aggregation estimate of ``cap`` terms) and the keep threshold of the scheduler (see `Read reservation`_) from operands registered in the step before, one multiply per step, so a layer starts about 26 cycles after its descriptor.
 
 Colptr stream
 ~~~~~~~~~~~~~
@@ -335,54 +335,33 @@ Intervals and halves
 
 At most one interval is open, and it belongs to the context in its turn. The first load after a close is ``IV_FIRST`` and needs a free half. Half 0 is taken when it is free, otherwise half 1. ``IV_BASE`` is the first vertex of that work unit. A load carries ``IV_CLOSE`` when it ends the turn or ends a ``V_MAX`` cell, and therefore always when it carries ``LAYER_LAST``. An interval's rows lie in one cell and start at or after ``IV_BASE``, so every row offset is below ``V_MAX``.
 
-The scheduler records the context that opened each half and whether that half's interval has rows, from the ``END_VERTEX`` of its latest load. A context with a write rate or a read rate (``cfg_wr_rate`` or ``cfg_rd_rate`` not zero) waits for a half of its own while a half it opened has rows and is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves with rows while its output writes drain at its write rate or its weights arrive at its read rate. It is not backlogged while it waits, as for the read bucket. An interval of hub pieces before the last has no rows and is released without combination, so it does not hold the context back. The scheduler also sums, per half, the charges of the interval's work units whose combination estimate set their charge (``AGG_BOUND`` clear). Any context waits in the same way for a half of its own with rows whose sum is above 4,096 cycles (``LOOKAHEAD``), whether or not another context is open. The other half then stays free for a context that is posted, opened or reopened later, however long the combination runs. The sum counts a whole group of 32 vertices for every such unit, so it can overstate an interval of small units, which costs that context some overlap. A context whose intervals stay within 4,096 cycles of combination may hold both halves, so it overlaps the aggregation of one interval with the combination of the previous one.
+The scheduler records the context that opened each half and whether that half's interval has rows, from the ``END_VERTEX`` of its latest load. A context with a write rate or a read rate (``cfg_wr_rate`` or ``cfg_rd_rate`` not zero) waits for a half of its own while a half it opened has rows and is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves with rows while its output writes drain at its write rate or its weights arrive at its read rate. It is not backlogged while it waits, as for the read bucket. An interval of hub pieces before the last has no rows and is released without combination, so it does not hold the context back.
 
-The sizes involved are those of a wide layer. On INT8 1,024 to 1,024 with two in-edges per vertex, each work unit is one group of 32 vertices, 16 tiles of 1,024 cycles (16,384 cycles of combination, also its charge, because the combination limit is the aggregation estimate of 4,096 terms of four cycles). ``V_MAX`` is 128, so an interval holds four units and a layer of 256 vertices two intervals. The victim below is a layer of 512 vertices of 8 in-edges, INT8 ``SUM_COEF`` with self loops, 64 to 64, on a fixed 170-cycle memory, and must finish within 2.2 times its solo time. The measured figures are from ``make bench-top_shares_c`` to ``make bench-top_shares_f``.
+The planner keeps the combination estimate of an interval within 4,096 cycles (``LOOKAHEAD``) by the size of its cells, unless one group of 32 vertices exceeds it, and the aggregation estimate of a work unit within 4,096 cycles, or 2,048 for rows over 256 bytes, by its cap (see `Layer start`_). The scheduler marks a half long while its interval holds a work unit charged above 4,096 cycles, which only a layer whose single group combines for longer has. Any context waits for a half of its own with rows that is marked long, whether or not another context is open, so the other half stays free for a context that is posted, opened or reopened later, however long that combination runs. Every other context may hold both halves, so it overlaps the reads and aggregation of one interval with the combination of the previous one.
+
+The sizes involved are those of a wide layer. On INT8 1,024 to 1,024 with two in-edges per vertex, each work unit is one group of 32 vertices, 16 tiles of 1,024 cycles (16,384 cycles of combination, also its charge). An interval holds one such unit, and a layer of 256 vertices eight intervals, each of which marks its half long. The victim below is a layer of 512 vertices of 8 in-edges, INT8 ``SUM_COEF`` with self loops, 64 to 64, on a fixed 170-cycle memory, and must finish within 2.2 times its solo time (``make bench-top_shares_c`` to ``make bench-top_shares_f``).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Cycles
-   * - combination estimate of one interval of the wide layer
-     - 65,536
-   * - rows of one interval read at both ports (128 vertices of three 16-beat rows, one round trip)
-     - 3,242
    * - victim alone (measured)
      - 5,371 to 5,396
    * - victim's limit (2.2 times alone)
      - 11,816 to 11,871
-   * - victim beside the wide layers with a half free at its doorbell (measured)
-     - 5,413 to 5,628
    * - longest wait for a half that the victim can afford
      - about 6,200
-   * - wait if the wide context holds both halves when the victim arrives 3,000 cycles after the wide layers' doorbell
-     - about 62,000 by the estimate
+   * - combination estimate of one interval of the wide layer
+     - 16,384
+   * - combination estimate of an interval of any layer whose groups fit 4,096 cycles
+     - at most 4,096
 
-The victim can therefore wait for less than half of one work unit's combination. Charging the combination time does not help, because the charge already is the combination estimate and only orders dispatches, and shorter work units do not either, because a tile takes ``flen_in`` cycles whatever its number of rows. A context of long combination must never hold both halves, alone or not, because a context can be opened at any time and cannot take a half back. Letting a context alone open its second half once the first half's remaining combination is below a bound would need that remainder counted from the combination engine's own progress, which the scheduler does not see. A count from the estimate would be optimistic, because a layer of INT8 1,024 to 256 alone takes 1.48 to 1.50 times its combination estimate (table below), and the victim's margin of about 6,200 cycles is under 10% of an interval of the wide layer.
+The victim can therefore wait for one interval of 4,096 cycles of combination, but not for one group of the wide layer, so a context of such groups must never hold both halves, alone or not, because a context can be opened at any time and cannot take a half back. Charging the combination time does not help, because the charge already is the combination estimate and only orders dispatches.
 
-The rule costs a context alone the overlap of its next interval's reads and aggregation with the combination of the current one, because that interval opens only when the half is freed. The first interval of a layer waits at the barrier under any rule. How much is lost depends on the layer:
+A context alone on a layer of smaller groups keeps both halves. On 2,048 vertices of 8 in-edges, INT8 500 to 128, the combination factor is 1,000 cycles a group, so a cell holds four groups (128 vertices, 4,000 cycles of combination) instead of the 256 vertices of ``floor(131072 / 512)``. Its feature reads take about half the 6,100 cycles that an interval of 256 vertices needs at both ports, so they hide behind the combination of the previous interval. The rule costs only layers of groups above 4,096 cycles, where combination dominates. On two INT8 1,024 to 256 layers (4,096 cycles a group, so intervals of one group that are not marked long) and on INT8 1,024 to 1,024 the combination engine takes the intervals of one context one after the other, so an interval aggregated early waits for its turn anyway.
 
-* Where combination dominates, nothing was lost on two layers of INT8 1,024 to 256. The combination engine takes the intervals of one context one after the other, so an interval aggregated early waits for its turn anyway. With both halves allowed, the second interval opened 229 cycles after the first, and its half was freed 16,386 cycles after the first one's. With the rule, it opened 12 cycles after the first half was freed, and its half was freed 16,375 cycles later. These opens and frees come from a trace of ``m_ivopen_*`` and ``half_free`` in a run of the same test outside the project's benches.
-* Where an interval's reads take about as long as its combination, both above 4,096 cycles, the two now take turns. On 2,048 vertices of 8 in-edges, INT8 500 to 128, ``V_MAX`` is 256, so an interval of eight groups has 8,000 cycles of combination estimate and about 6,100 cycles of feature reads at both ports. The feature reads of the layer then took 1.73 times as long, and the read ports carried data on 44.2% of those cycles instead of 76.5%.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Measure
-     - Context held to one half alone (this design)
-     - Context alone may hold both halves
-   * - victim opened 3,000 cycles after the doorbell of two wide layers, against its solo time (``make bench-top_shares_d``)
-     - 1.01 times (5,413 of 5,375 cycles)
-     - not done within 2.2 times (11,826 cycles), 34 read beats issued
-   * - two INT8 1,024 to 256 layers of 256 vertices of 2 in-edges alone, from the doorbell to the second completion (``make bench-top_wide_alone``)
-     - 97,778 cycles (49,306 and 48,472 per layer)
-     - 98,101 cycles (49,421 and 48,680 per layer)
-   * - 2,048 vertices of 8 in-edges, INT8 500 to 128, alone: cycles from the first to the last feature read, and read-port use over them (``make bench-top_long``, ``test_port_utilization_flen_500``)
-     - 113,519 cycles, 44.2%
-     - 65,457 cycles, 76.5%
-
-The right-hand column was measured on a copy of the RTL whose scheduler applies the rule for long combination only while another context is open and not killed.
+A work unit of rows over 256 bytes holds at most ``floor(2048 / ceil(L / 256))`` terms, 2,048 cycles of aggregation estimate. A context is held once it owes its limit of 4,096 cycles with two units in flight, and a held turn loads one more unit to close its interval once another context waits, so a context that arrives later finds at most three such units, 6,144 cycles, committed ahead of it, within the victim's margin above. Units of 4,095 terms of 512-byte rows, 8,190 cycles each, let two of them stand ahead of the victim before, about 16,000 cycles. Rows of up to 256 bytes keep the cap of ``WU_CAP``, because their units run at up to four terms per cycle on resident rows and the edge and row fetch of a shorter unit would cost the read ports.
 
 ``m_ivopen_*`` is driven in the cycle the ``IV_FIRST`` work unit is taken. The half is then not used for three cycles, so ``half_free`` may take up to three cycles to fall, and a half held by the dispatch register is never given to a second interval.
 

@@ -108,7 +108,7 @@ A read tag holds a 6-bit staging slot and a 4-bit generation. Beats land out of 
 Input stage
 -----------
 
-For each group of up to 32 vertices the input stage reads 32 elements of one row per request (``m_cr_group`` is the block of 32 elements, ``m_cr_hidden`` selects the hidden rows in a second pass), block by block and vertex by vertex within a block, with at most 32 requests outstanding. An answer enters the 33-stage integer and binary32 reciprocal dividers with its count, while its data waits in a 64-entry delay RAM for the reciprocals. The reciprocals are registered once more, in four copies that each feed eight lanes, to cut their fan-out to the lane products, so the data waits 34 cycles. The 32 INT8 lanes and the 32 BF16 lanes then apply the interface specification exactly, and the interval's format selects the result. The INT8 lane works as follows (the BF16 lane is described under `BF16 arithmetic`_).
+For each group of up to 32 vertices the input stage reads two blocks of 32 elements of one row per request in INT8 and one in BF16 (``m_cr_group`` is the block of 32 elements, and ``bw_pipe`` answers with it on ``m_cr_data`` and with the next block on ``m_cr_data_upper``, zero past the row; ``m_cr_hidden`` selects the hidden rows in a second pass), one request per block pair or block and vertex by vertex within it, the last odd block of an INT8 row alone, with at most 32 requests outstanding. An answer enters the 33-stage integer and binary32 reciprocal dividers with its count, while its data waits in a 64-entry delay RAM for the reciprocals. The reciprocals are registered once more, in four copies that each feed eight lanes, to cut their fan-out to the lane products, so the data waits 34 cycles. The 64 INT8 lanes (32 for each block of a pair) and the 32 BF16 lanes then apply the interface specification exactly, and the interval's format selects the result. The INT8 lane works as follows (the BF16 lane is described under `BF16 arithmetic`_).
 
 .. list-table::
    :header-rows: 1
@@ -138,9 +138,9 @@ No add in the lane is wider than 34 bits and no product wider than 16 x 9 bits, 
 
 In a second pass the lanes get ``agg_mult`` 1, ``agg_shift`` 0 and no MEAN, so a hidden INT8 value or a hidden BF16 value (binary32 with the low 16 bits zero) passes unchanged.
 
-The activation buffer has 32 banks of 2,048 words of 16 bits (INT8 activations use the low byte). It holds two groups (slots) of 32 vertices by 1,024 elements. Element ``(v, k)`` of slot ``s`` is placed in bank ``(v + k) mod 32`` at address ``1024s + k``, so that the write of one row block and the read of one column ``k`` both touch every bank once. The write rotates the row by ``v`` and the read rotates the column back by ``k``. A slot becomes ready when every request of its group has been issued and written.
+The activation buffer has two sets of 32 banks of 1,024 words of 16 bits (INT8 activations use the low byte). It holds two groups (slots) of 32 vertices by 1,024 elements. Even blocks of 32 elements are placed in set 0 and odd blocks in set 1, so both blocks of an INT8 read are written in one cycle. Element ``(v, k)`` of slot ``s`` is placed in bank ``(v + k) mod 32`` of set ``floor(k / 32) mod 2`` at address ``512s + 32 * floor(k / 64) + (k mod 32)``, so that the write of one row block and the read of one column ``k`` both touch every bank of a set once. The write rotates the row by ``v`` and the read rotates the column back by ``k``. A slot becomes ready when every request of its group has been issued and written.
 
-The two slots are filled in turn, and the slot of group ``g + 2`` is that of group ``g``. The input stage refills it while that group is still in the array, block by block behind the group's last sweep, which is the last tile of its last pass (the lower half of that tile in split mode). The sequencer reports on ``slot_drained`` how many columns of the slot the last sweep has issued, and block ``b`` of the next group is requested once that count passes ``32b + 31``. A row lands in its banks at least 47 cycles after its request (see `Short tiles`_) and the sweep never returns to a column it has passed, so a write never meets a column that is still to be read. The last block of a group waits until the sequencer has left the slot, so that a group is complete only in a slot that no longer holds the group before, which can be longer than the new one. A slot is refilled only in the last sweep, so the sequencer never waits on a slot it is already reading, and a streamed group keeps its slot through every pass.
+The two slots are filled in turn, and the slot of group ``g + 2`` is that of group ``g``. The input stage refills it while that group is still in the array, from the start of the group's last sweep, which is the last tile of its last pass (the lower half of that tile in split mode). The sequencer reports on ``slot_drained`` how many columns of the slot the last sweep has issued. A row read while the slot still holds the group before waits in a park queue of 64 rows until that count passes ``32b + 31`` for the highest block ``b`` it writes, and rows leave the queue in order. Requests are held so that at most 64 rows are requested and not yet written, so the queue never overflows. The sweep never returns to a column it has passed, so a write never meets a column that is still to be read. The final read of a group waits until the sequencer has left the slot, so that a group is complete only in a slot that no longer holds the group before, which can be longer than the new one. A slot is refilled only in the last sweep, so the sequencer never waits on a slot it is already reading, and a streamed group keeps its slot through every pass.
 
 The half is released on ``m_release_*`` once the answer to the interval's last read has arrived and the weights of the interval's first job are resident, except after the first pass of a chained layer.
 
@@ -201,14 +201,12 @@ Each figure is the time between the last beats of two intervals of one layer, th
 Short tiles
 ~~~~~~~~~~~
 
-The input stage reads one block of 32 elements per cycle through its lane of ``bw_pipe``, ``ceil(flen_in / 32)`` blocks per vertex, so a group of 32 vertices takes ``32 * ceil(flen_in / 32)`` read cycles, and the input stage spends one more state cycle between two groups. A row reaches its slot 47 cycles after its read: 3 cycles of ``bw_pipe``, the 34 cycles of the reciprocal delay, the 9 lane stages and the bank write register. A side keeps the rate when two conditions hold:
+The input stage reads two blocks of 32 elements per cycle in INT8 and one in BF16 through its lane of ``bw_pipe``, so a group of 32 vertices takes ``32 * ceil(flen_in / 64)`` read cycles in INT8 and ``32 * ceil(flen_in / 32)`` in BF16, and the input stage spends one more state cycle between two groups. A row reaches its slot 47 cycles after its read: 3 cycles of ``bw_pipe``, the 34 cycles of the reciprocal delay, the 9 lane stages and the bank write register. A side keeps the rate when two conditions hold:
 
 * The read cycles of a group are no more than its array cycles, ``ceil(flen_out / 64) * max(flen_in, 66)`` in INT8 and ``ceil(flen_out / 64) * max(4 * flen_in, 66)`` in BF16.
 * Every slot is ready before the sequencer reaches it.
 
-The second condition does not hold for one short tile per group. The last block of group ``g + 2`` is read only once group ``g`` has left its slot, and it is ready 32 + 47 = 79 cycles later, within the array time of group ``g + 1`` only when that group takes at least 79 cycles. At INT8 64 x 64 it takes 66, so every other group waits about 13 cycles (about 72.5 cycles per group against 66), and BF16 17 x 64 takes about 73 against 68. Two or more tiles per group, or a tile of at least 79 cycles, meet it. A third and fourth slot for rows of up to 512 elements met these shapes, but a side with its next tile always ready then kept the array joined under a long layer, so the other side's interval waited for that whole layer instead of splitting the array, and they are not built.
-
-The first condition is a limit of the row-read lane. In INT8 with one output tile per group (``flen_out`` of 64 or less) the array time of a group is ``max(flen_in, 66)``, and the reads exceed it whenever ``flen_in`` is above 64 and not a multiple of 32, because a partial last block costs a whole read cycle per vertex. Two or more tiles per group, and every BF16 layer, leave room for the reads at every ``flen_in``. The lane is given by ``bw_pipe`` and the 32 lanes of the input stage, so these shapes run at the read rate, which is not the rate that the interface specification states.
+Both conditions hold at every row length. In INT8 with one output tile per group the array time is ``max(flen_in, 66)`` and the reads take ``32 * ceil(flen_in / 64)`` cycles: 32 at 64 elements, 64 at 66, 96 at 130 and 128 at 200. A BF16 group has at least ``4 * flen_in`` array cycles for ``32 * ceil(flen_in / 32)`` read cycles. The refill of group ``g + 2`` starts with the last sweep of group ``g``, so its reads and the 47-cycle path overlap that sweep, and only its final row waits until the sweep has left the slot. The group is then ready about 48 cycles later, within the array time of group ``g + 1``, which is at least 66 cycles.
 
 .. list-table::
    :header-rows: 1

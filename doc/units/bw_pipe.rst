@@ -105,7 +105,7 @@ Access pipelines
      - 3, 4
      - answer on ``m_pr_*`` or on the ``m_cr_*`` lane of the request
 
-A row read with ``s_cr_hidden`` high reads a hidden row instead, with the hidden row length for the zeroing below and count 0. Granules past the padded row are zeroed because they belong to the next row, which may be untouched and still hold an earlier tenant's data. Within a touched row, ``bw_agg`` writes every granule of the padded row with the row's first write, so no element of an earlier tenant can be read. The term count of a touched row is defined once its final write has arrived.
+A row read answers with the block it names on ``m_cr_data`` and the next block of the same row on ``m_cr_data_upper``, from the same bank read, so that ``bw_comb`` can take two blocks of an INT8 row per cycle. Twice ``BW_PIPE_ELEMS`` must not exceed ``BW_LANES``, or elaboration stops at ``bw_size_rule_two_blocks_fit_banks``. A row read with ``s_cr_hidden`` high reads a hidden row instead, with the hidden row length for the zeroing below and count 0. Granules past the padded row are zeroed because they belong to the next row, which may be untouched and still hold an earlier tenant's data. Within a touched row, ``bw_agg`` writes every granule of the padded row with the row's first write, so no element of an earlier tenant can be read. The term count of a touched row is defined once its final write has arrived.
 
 Pair accesses
 -------------
@@ -145,7 +145,7 @@ The banks, the granules of an access and the half follow the size section of ``r
      - granules per half / banks
      - 512
      - 128
-   * - elements of a row read (``m_cr_data`` per lane)
+   * - elements of a row read (``m_cr_data`` and ``m_cr_data_upper`` each, per lane)
      - ``BW_PIPE_ELEMS``
      - 32
      - 16

@@ -86,6 +86,7 @@ module bw_comb_checker (
   input logic [1:0]                act_we_slot,
   input logic [2*`BW_COMB_GROUP_W-1:0] act_we_block,
   input logic [1:0]                act_we_pair,
+  input logic [1:0]                park_overflow,
   input logic [3:0]                slots_held
 );
 
@@ -400,6 +401,14 @@ module bw_comb_checker (
                act_slot[side]);
       end
 
+      // A row of an early refill always finds room in the park queue
+      park_room: assert property (@(posedge clk) disable iff (!rst_n)
+        !park_overflow[side])
+      else begin
+        failures++;
+        $error("bw_comb: side %0d pushed a row into a full park queue", side);
+      end
+
       // Nothing leaves for a killed context once the kill is seen
       no_killed_tile: assert property (@(posedge clk) disable iff (!rst_n)
         m_tile_valid[side] && ctx_kill[tile_ctx[side]] |-> $past(m_tile_valid[side] && !m_tile_ready[side]))
@@ -629,6 +638,8 @@ bind bw_comb bw_comb_checker u_comb_checker (
   .act_we_slot     ({g_side[1].u_side.u_input.write_slot_reg, g_side[0].u_side.u_input.write_slot_reg}),
   .act_we_block    ({g_side[1].u_side.u_input.bank_waddr_reg[0][9:`BW_COMB_ROW_W],
                      g_side[0].u_side.u_input.bank_waddr_reg[0][9:`BW_COMB_ROW_W]}),
+  .park_overflow   ({g_side[1].u_side.u_input.park_push && !g_side[1].u_side.u_input.u_park.s_ready,
+                     g_side[0].u_side.u_input.park_push && !g_side[0].u_side.u_input.u_park.s_ready}),
   .act_we_pair     ({&g_side[1].u_side.u_input.bank_set_we_reg, &g_side[0].u_side.u_input.bank_set_we_reg}),
   .slots_held      ({g_side[1].u_side.u_input.slots_held, g_side[0].u_side.u_input.slots_held})
 );

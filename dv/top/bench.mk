@@ -343,7 +343,7 @@ $(eval $(call bench_part,top_overlap_b,top_overlap,test_utilization_flen_500_alo
 
 # Four contexts of BF16 layers of the five aggregations in split combination on random port
 # timing, on both builds
-BENCHES += top_split_order
+LONG_BENCHES += top_split_order
 top_split_order_TOP     := bw_gnn
 top_split_order_MODULE  := test_split_order
 top_split_order_DIR     := dv/top

@@ -776,11 +776,13 @@ def layer_need(desc, colptr, wu_cap, depth):
     rest = row % 64
     slot = -(-row // 64) + (0 if rest & (rest - 1) == 0 else 1)
     fits = max(0, 64 * depth - 1349) // (64 * slot + 6)
-    cap = max(2, min(wu_cap, fits))
     agg_factor = -(-row // 256)
+    if row > 256:
+        wu_cap = min(wu_cap, 2048 // agg_factor)
+    cap = max(2, min(wu_cap, fits))
     group_cost = -(-desc.flen_out // 64) * desc.flen_in * (4 if desc.fmt else 1)
     limit = cap * agg_factor
-    vmax = min(1024, 131072 // _pad16(desc.flen_in))
+    vmax = min(1024, 131072 // _pad16(desc.flen_in), 32 * max(1, 4096 // group_cost))
     coef_on = desc.agg == regs.AGG_SUM_COEF
     units = []
 

@@ -161,12 +161,6 @@ def layer_cap(desc, wu_cap, rate=0, depth=0x200):
     return cap
 
 
-def cell_of(desc, hidden):
-    """Vertices of a cell: V_MAX, cut to the whole groups of 32 that combine within LOOKAHEAD."""
-    groups = max(1, min(32, LOOKAHEAD // estimates(desc, 0, 1)[1]))
-    return min(vmax_of(field(desc, "flen_in"), hidden), 32 * groups)
-
-
 def comb_limit(desc, cap):
     """The combination limit is the aggregation estimate of a full work unit."""
     return estimates(desc, cap, 1)[0]
@@ -205,7 +199,8 @@ def keep_of(desc, cap, depth):
 def plan_layer(desc, colptr, wu_cap, rate=0, depth=0x200):
     """Cut a layer into work units.
 
-    Work units hold whole consecutive vertices, at most cap terms, never cross a cell and keep their combination estimate to the limit, down to one group of 32 vertices.
+    Work units hold whole consecutive vertices, at most cap terms, never cross a multiple of
+    V_MAX and keep their combination estimate to the limit, down to one group of 32 vertices.
     A read-limited context's units hold at most 64 vertices. A vertex over the cap is a hub,
     cut into pieces of cap - 1 real edges.
     """
@@ -215,7 +210,7 @@ def plan_layer(desc, colptr, wu_cap, rate=0, depth=0x200):
     sampled = field(desc, "sampled")
     samples = field(desc, "samples")
     hidden = field(desc, "hidden") if field(desc, "mlp_next") else 0
-    vmax = cell_of(desc, hidden)
+    vmax = vmax_of(field(desc, "flen_in"), hidden)
     group_cost = estimates(desc, 0, 1)[1]
     limit = comb_limit(desc, cap)
     units = []

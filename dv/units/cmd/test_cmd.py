@@ -1335,7 +1335,7 @@ async def test_long_combination_reopened_victim(dut):
 
 
 @cocotb.test()
-async def test_capped_cells_both_halves(dut):
+async def test_capped_intervals_both_halves(dut):
     """A context alone on INT8 500 to 128 closes intervals at 128 vertices and holds both halves."""
     env, rng = await start_env(dut, 46)
     group = model.estimates(model.make_desc(flen_in=500, flen_out=128), 0, 1)[1]
@@ -1354,8 +1354,9 @@ async def test_capped_cells_both_halves(dut):
     dut._log.info("%d work units, intervals close after units %s, combination estimates %s, "
                   "%d of %d intervals opened beside the other half", len(env.units), closes, intervals,
                   len(both), len(env.opens))
-    assert closes == cells, "an interval closed before its cell although no other context was waiting"
+    assert set(cells) <= set(closes), "an interval went past the end of its cell"
     assert max(intervals) <= model.LOOKAHEAD, f"interval of {max(intervals)} cycles of combination"
+    assert min(intervals[:-1]) > model.LOOKAHEAD // 2, f"an interval closed early: {intervals}"
     assert len(both) >= len(env.opens) - 1, \
         f"only {len(both)} of {len(env.opens)} intervals opened while the other half was held"
     check_checker(dut)
