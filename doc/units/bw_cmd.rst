@@ -54,7 +54,7 @@ The planner serves one context at a time. It picks a context round-robin among t
 Layer start
 ~~~~~~~~~~~
 
-At layer start the planner latches ``WU_CAP`` (values below 2 act as 2, and values above ``floor(2048 / ceil(L / 256))`` act as that where ``L`` is over 256), the aggregation factor ``ceil(L / 256)`` with ``L = flen_in * esize``, the combination factor ``ceil(flen_out / 64) * flen_in`` (four times that for BF16), the beats ``P`` that one input row can touch and ``V_MAX``. ``P`` is ``ceil(L / 64)``, plus one when ``L`` modulo 64 is neither zero nor a power of two, which the planner finds by ANDing the low six bits of ``L`` with themselves less one. Two dividers run at once and are shared by all contexts. The first computes ``V_MAX = min(1024, floor(8192 / g))`` with ``g = ceil(flen_in / 16) + ceil(hidden / 16)`` in 14 cycles, which equals the first terms of the specification's formula because both row lengths are padded to 16 elements. The planner then lowers ``V_MAX`` to 32 times the number of whole groups of 32 vertices whose combination estimate fits 4,096 cycles (``LOOKAHEAD``), and to 32 when one group exceeds it. Thirty-two comparators of the combination factor against ``floor(4096 / n)``, ``n`` = 1 to 32, and a count of the ones that pass form that size in two registered steps, well before the divider is done. The second computes the terms that fit the read bucket, ``floor((64 * depth - 1349) / (64 * P + 6))``, in 22 cycles. The end of the colptr array is summed in the cycle after the descriptor is selected. Three more steps then set the layer's cap (the read-bucket limit for a read-limited context, never below 2, and never below ``samples + 1`` for a sampled layer), multiply out the combination limit (the aggregation estimate of ``cap`` terms) and the keep threshold of the scheduler (see `Read reservation`_) from operands registered in the step before, one multiply per step, so a layer starts about 26 cycles after its descriptor.
+At layer start the planner latches ``WU_CAP`` (values below 2 act as 2, and values above ``floor(2048 / ceil(L / 256))`` act as that where ``L`` is over 256), the aggregation factor ``ceil(L / 256)`` with ``L = flen_in * esize``, the combination factor ``ceil(flen_out / 64) * flen_in`` (four times that for BF16), the beats ``P`` that one input row can touch and ``V_MAX``. ``P`` is ``ceil(L / 64)``, plus one when ``L`` modulo 64 is neither zero nor a power of two, which the planner finds by ANDing the low six bits of ``L`` with themselves less one. Two dividers run at once and are shared by all contexts. The first computes ``V_MAX = min(1024, floor(8192 / g))`` with ``g = ceil(flen_in / 16) + ceil(hidden / 16)`` in 14 cycles, which equals the specification's formula because both row lengths are padded to 16 elements. The second computes the terms that fit the read bucket, ``floor((64 * depth - 1349) / (64 * P + 6))``, in 22 cycles. The end of the colptr array is summed in the cycle after the descriptor is selected. Three more steps then set the layer's cap (the read-bucket limit for a read-limited context, never below 2, and never below ``samples + 1`` for a sampled layer), multiply out the combination limit (the aggregation estimate of ``cap`` terms) and the keep threshold of the scheduler (see `Read reservation`_) from operands registered in the step before, one multiply per step, so a layer starts about 26 cycles after its descriptor.
 
 Colptr stream
 ~~~~~~~~~~~~~
@@ -333,11 +333,11 @@ cycles, the first ``depth`` beats being in the full bucket at the doorbell. The 
 Intervals and halves
 ~~~~~~~~~~~~~~~~~~~~
 
-At most one interval is open, and it belongs to the context in its turn. The first load after a close is ``IV_FIRST`` and needs a free half. Half 0 is taken when it is free, otherwise half 1. ``IV_BASE`` is the first vertex of that work unit. A load carries ``IV_CLOSE`` when it ends the turn or ends a ``V_MAX`` cell, and therefore always when it carries ``LAYER_LAST``. An interval's rows lie in one cell and start at or after ``IV_BASE``, so every row offset is below ``V_MAX``.
+At most one interval is open, and it belongs to the context in its turn. The first load after a close is ``IV_FIRST`` and needs a free half. Half 0 is taken when it is free, otherwise half 1. ``IV_BASE`` is the first vertex of that work unit. A load carries ``IV_CLOSE`` when it ends the turn, ends a ``V_MAX`` cell or fills the interval's combination (see below), and therefore always when it carries ``LAYER_LAST``. An interval's rows lie in one cell and start at or after ``IV_BASE``, so every row offset is below ``V_MAX``.
 
 The scheduler records the context that opened each half and whether that half's interval has rows, from the ``END_VERTEX`` of its latest load. A context with a write rate or a read rate (``cfg_wr_rate`` or ``cfg_rd_rate`` not zero) waits for a half of its own while a half it opened has rows and is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves with rows while its output writes drain at its write rate or its weights arrive at its read rate. It is not backlogged while it waits, as for the read bucket. An interval of hub pieces before the last has no rows and is released without combination, so it does not hold the context back.
 
-The planner keeps the combination estimate of an interval within 4,096 cycles (``LOOKAHEAD``) by the size of its cells, unless one group of 32 vertices exceeds it, and the aggregation estimate of a work unit within 4,096 cycles, or 2,048 for rows over 256 bytes, by its cap (see `Layer start`_). The scheduler marks a half long while its interval holds a work unit charged above 4,096 cycles, which only a layer whose single group combines for longer has. Any context waits for a half of its own with rows that is marked long, whether or not another context is open, so the other half stays free for a context that is posted, opened or reopened later, however long that combination runs. Every other context may hold both halves, so it overlaps the reads and aggregation of one interval with the combination of the previous one.
+The scheduler sums, per half, the charges of the interval's work units whose combination estimate set their charge (``AGG_BOUND`` clear), and a load closes the interval when that sum with the load's charge counted once more is above 4,096 cycles (``LOOKAHEAD``). An interval of alike units of combination therefore holds at most 4,096 cycles of it, and the sum and compare take registered operands only. The planner keeps the aggregation estimate of a work unit within 4,096 cycles, or 2,048 for rows over 256 bytes, by its cap (see `Layer start`_), so a unit is charged above 4,096 cycles only where one group of 32 vertices combines for longer. The scheduler marks a half long while its interval holds such a unit, which only a layer whose single group combines for longer has. Any context waits for a half of its own with rows that is marked long, whether or not another context is open, so the other half stays free for a context that is posted, opened or reopened later, however long that combination runs. Every other context may hold both halves, so it overlaps the reads and aggregation of one interval with the combination of the previous one.
 
 The sizes involved are those of a wide layer. On INT8 1,024 to 1,024 with two in-edges per vertex, each work unit is one group of 32 vertices, 16 tiles of 1,024 cycles (16,384 cycles of combination, also its charge). An interval holds one such unit, and a layer of 256 vertices eight intervals, each of which marks its half long. The victim below is a layer of 512 vertices of 8 in-edges, INT8 ``SUM_COEF`` with self loops, 64 to 64, on a fixed 170-cycle memory, and must finish within 2.2 times its solo time (``make bench-top_shares_c`` to ``make bench-top_shares_f``).
 
@@ -359,7 +359,7 @@ The sizes involved are those of a wide layer. On INT8 1,024 to 1,024 with two in
 
 The victim can therefore wait for one interval of 4,096 cycles of combination, but not for one group of the wide layer, so a context of such groups must never hold both halves, alone or not, because a context can be opened at any time and cannot take a half back. Charging the combination time does not help, because the charge already is the combination estimate and only orders dispatches.
 
-A context alone on a layer of smaller groups keeps both halves. On 2,048 vertices of 8 in-edges, INT8 500 to 128, the combination factor is 1,000 cycles a group, so a cell holds four groups (128 vertices, 4,000 cycles of combination) instead of the 256 vertices of ``floor(131072 / 512)``. Its feature reads take about half the 6,100 cycles that an interval of 256 vertices needs at both ports, so they hide behind the combination of the previous interval. The rule costs only layers of groups above 4,096 cycles, where combination dominates. On two INT8 1,024 to 256 layers (4,096 cycles a group, so intervals of one group that are not marked long) and on INT8 1,024 to 1,024 the combination engine takes the intervals of one context one after the other, so an interval aggregated early waits for its turn anyway.
+A context alone on a layer of smaller groups keeps both halves. On 2,048 vertices of 8 in-edges, INT8 500 to 128, the combination factor is 1,000 cycles a group and the cap 1,024 terms of two cycles, so every work unit holds two groups (2,000 cycles of combination against about 1,150 of aggregation), and an interval closes after two units, at 128 vertices and 4,000 cycles, instead of the 256 vertices of a ``V_MAX`` cell. Its feature reads take about half the 6,100 cycles that an interval of 256 vertices needs at both ports, so they hide behind the combination of the previous interval. A layer whose work units the aggregation estimate sets, such as INT8 128 to 128 with 8 in-edges, keeps intervals of whole cells (1,024 vertices, 8,192 cycles of combination), because its reads are the longer part and it would otherwise wait for its own combination. A context opened beside such a layer alone can wait that long for a half. The one-half rule costs only layers of groups above 4,096 cycles, where combination dominates. On two INT8 1,024 to 256 layers (4,096 cycles a group, so intervals of one group that are not marked long) and on INT8 1,024 to 1,024 the combination engine takes the intervals of one context one after the other, so an interval aggregated early waits for its turn anyway.
 
 A work unit of rows over 256 bytes holds at most ``floor(2048 / ceil(L / 256))`` terms, 2,048 cycles of aggregation estimate. A context is held once it owes its limit of 4,096 cycles with two units in flight, and a held turn loads one more unit to close its interval once another context waits, so a context that arrives later finds at most three such units, 6,144 cycles, committed ahead of it, within the victim's margin above. Units of 4,095 terms of 512-byte rows, 8,190 cycles each, let two of them stand ahead of the victim before, about 16,000 cycles. Rows of up to 256 bytes keep the cap of ``WU_CAP``, because their units run at up to four terms per cycle on resident rows and the edge and row fetch of a shorter unit would cost the read ports.
 
@@ -587,6 +587,12 @@ The unit bench is ``dv/units/cmd`` (bench ``unit_cmd``). It drives descriptors a
      - the same with the victim opened only at its doorbell, so the wide context is alone until then
    * - ``test_long_combination_reopened_victim``
      - the same with a first layer of the victim posted 500 cycles and aborted 1,500 cycles after the wide layer's doorbell, and the victim closed, then opened again at its second doorbell
+   * - ``test_capped_intervals_both_halves``
+     - a context alone on INT8 500 to 128 (512 vertices of 8 in-edges): every interval closes within 4,096 cycles of combination and above half of it, every cell end closes one, and every interval but the first opens while the other half is held
+   * - ``test_wide_row_units_victim``
+     - two layers of INT8 512 to 512 (128 vertices of 64 in-edges) and a victim posted 3,000 cycles later: every aggressor unit's aggregation estimate is within 4,096 cycles, the first layer's units match the model, and the victim's first unit starts in the engine within three times 4,096 cycles of its dispatch
+   * - ``test_wide_row_units_exact_degree``
+     - the same with INT8 1,024 to 1,024 layers of exactly 128 in-edges without self loops
    * - ``test_charge_new_head``
      - a context alone with fast retires and 37 different charges: after every load the deficit equals the one before less the model's charge of that unit (with the refill and layer-end rules), including loads two cycles after a pop and in the first cycle after an empty queue
 

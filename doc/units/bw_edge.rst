@@ -621,6 +621,8 @@ Tests
      - reset with reads and windows in flight, the memory reset with it, a work unit taken in the first cycle after reset
    * - ``test_kill_in_flight``
      - two contexts killed with reads outstanding, one of them after error responses, while a third runs on, then every context idle with all 128 read credits back and the killed context reopened
+   * - ``test_kill_read_waiting``
+     - a graph read held without ready for six cycles and then killed: the read is unchanged while it waits, withdrawn in the first cycle of the kill and never issued, another context's work unit matches the model, and every context is idle with all 128 read credits back
    * - ``test_sparse_windows``
      - 600 columns over 2^20 rows at flen_in 1,024 BF16 (``H`` = 128) with self loops, then at flen_in 500 without, two hubs cut into 10 pieces in all, one with two edges from its own row, and a work unit of 60 columns with no edges: 2,922 terms in 2,274 windows
    * - ``test_sampled``
@@ -632,7 +634,7 @@ Tests
    * - ``test_row_pass_geometry_change``
      - a row-pass unit at flen_in 500 (``H`` = 256, 3,840 terms) followed by one of another context at flen_in 16 (``H`` = 2,048) with sources over all 2,048 rows, and a sink that holds the second context's rows until the first marker is taken, as ``bw_gather`` does at a geometry change: both markers within 8,000 cycles
 
-The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row sent neither in its window nor, for a row-pass unit, in an earlier window of its interval, a run that is out of row order or ends inside a window, a marker inside a run (except a dropped marker of the context whose transfer the kill cut, which also closes the run), a self edge away from its own row, a transfer of no edge or of more than four, a marker that carries edges, a row transfer of no row or of more than four, rows of a transfer that do not ascend, a transfer that changes while it waits, a marker without a work unit, a dropped marker whose window count differs from the windows taken on rows and not sent on edges, a write past the end of an edge queue region, a read across 128 bytes, a response queue overflow, a row pushed into a full row queue lane, a marker that is not dropped and has no ``m_rows_valid`` report of its work unit before it, and a colptr or selfcoef beat window of the single-window pass that moves before it holds two beats. It walks the lanes of a transfer in order.
+The checker fails a row sent twice in a window, an edge ahead of its window's rows or from a row sent neither in its window nor, for a row-pass unit, in an earlier window of its interval, a run that is out of row order or ends inside a window, a marker inside a run (except a dropped marker of the context whose transfer the kill cut, which also closes the run), a self edge away from its own row, a transfer of no edge or of more than four, a marker that carries edges, a row transfer of no row or of more than four, rows of a transfer that do not ascend, a transfer that changes while it waits, a graph read that changes or is withdrawn while it waits, unless its context's kill is high in that cycle, a marker without a work unit, a dropped marker whose window count differs from the windows taken on rows and not sent on edges, a write past the end of an edge queue region, a read across 128 bytes, a response queue overflow, a row pushed into a full row queue lane, a marker that is not dropped and has no ``m_rows_valid`` report of its work unit before it, and a colptr or selfcoef beat window of the single-window pass that moves before it holds two beats. It walks the lanes of a transfer in order.
 
 Not done
 --------

@@ -541,7 +541,9 @@ module bw_comb_checker (
         end
       end
 
-      if (s_iv_valid && s_iv_ready && !ctx_kill[s_iv_ctx]) begin
+      // An interval of hub pieces before the last has no rows and leaves no beats
+      if (s_iv_valid && s_iv_ready && !ctx_kill[s_iv_ctx] &&
+          s_iv_info[`BW_WUI_END_VERTEX] != s_iv_info[`BW_WUI_IV_BASE]) begin
         iv_order[2 * s_iv_ctx].push_back({s_iv_info[`BW_WUI_LAYER_SEQ], s_iv_info[`BW_WUI_IV_BASE]});
         if (s_iv_info[`BW_D_MLP_NEXT]) begin
           iv_order[2 * s_iv_ctx + 1].push_back({s_iv_info[`BW_WUI_LAYER_SEQ], s_iv_info[`BW_WUI_IV_BASE]});
