@@ -144,6 +144,7 @@ module bw_cmd_sched #(
   reg        [          1:0] half_rows_reg;
   reg        [ FLIGHT_W-1:0] half_comb_reg    [     0:1];
   reg        [          1:0] half_long_reg;
+  reg        [          1:0] half_full_reg;
   reg        [ FLIGHT_W-1:0] turn_comb_reg;
   reg                        turn_long_reg;
 
@@ -227,11 +228,14 @@ module bw_cmd_sched #(
       assign own_rows[0] = (half_owner_reg[0] == g) && !half_ok[0] && half_rows_reg[0];
       assign own_rows[1] = (half_owner_reg[1] == g) && !half_ok[1] && half_rows_reg[1];
 
-      // Any context waits likewise while a half of its own holds an interval of long
-      // combination, even when it is alone, because a context opened later would otherwise find
-      // both halves taken for a whole half's combination
+      // Any context waits likewise while a half of its own holds a unit of long combination,
+      // even when it is alone, because a context opened later would otherwise find both halves
+      // taken for a whole half's combination. While another context is open it also waits
+      // while its half holds an interval of more combination than the floor.
+      wire others_open = |(~ctx_clear & ~({{(NCTX - 1) {1'b0}}, 1'b1} << g));
       assign half_wait[g] = ((wr_limited[g] || rd_limited[g]) && (own_rows != 2'b00)) ||
-                            ((own_rows & half_long_reg) != 2'b00);
+                            ((own_rows & half_long_reg) != 2'b00) ||
+                            (others_open && ((own_rows & half_full_reg) != 2'b00));
       assign eligible[g] = q_valid[g] && !ctx_clear[g] && resv_ok[g] && !wr_debt[g] &&
                                  !held[g] && !half_wait[g] &&
                                  !(head_of[g][`BW_CMDQ_LAYER_FIRST] && layer_wait[g]);
@@ -366,10 +370,12 @@ module bw_cmd_sched #(
   wire [FLIGHT_W-1:0] comb_sum = (iv_open_reg ? half_comb_reg[load_half] : {FLIGHT_W{1'b0}}) +
                                  turn_comb_reg;
 
-  // Close the interval before another unit of the same size would take its combination past
-  // the floor, so a context opened later never waits for more than that in a half
+  // A context alone closes its interval before another unit of the same size would take its
+  // combination past the floor, so it keeps both halves busy and a context opened later never
+  // waits for more than that in a half
   wire [FLIGHT_W:0] comb_next = {1'b0, comb_sum} + {1'b0, turn_comb_reg};
-  wire comb_full = (comb_next > {1'b0, COMB_LONG});
+  wire turn_alone = !(|(~ctx_clear & ~turn_onehot));
+  wire comb_full = turn_alone && (comb_next > {1'b0, COMB_LONG});
   wire iv_ends = end_turn || head[`BW_CMDQ_GRID_END] || comb_full;
 
 
@@ -510,6 +516,7 @@ module bw_cmd_sched #(
       half_comb_reg[0] <= {FLIGHT_W{1'b0}};
       half_comb_reg[1] <= {FLIGHT_W{1'b0}};
       half_long_reg <= 2'b00;
+      half_full_reg <= 2'b00;
       turn_long_reg <= 1'b0;
       for (c = 0; c < NCTX; c = c + 1) begin
         deficit_reg[c] <= {DEF_W{1'b0}};
@@ -595,6 +602,11 @@ module bw_cmd_sched #(
         cut_beats_reg <= hold_beats_reg;
       end else if (cut_now) begin
         cut_pend_reg <= 1'b0;
+      end
+
+      // Mark halves whose interval holds more combination than the floor
+      for (k = 0; k < 2; k = k + 1) begin
+        half_full_reg[k] <= (half_comb_reg[k] > COMB_LONG);
       end
 
       // Hold a half just opened until the pipe shows it taken

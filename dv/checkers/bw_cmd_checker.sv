@@ -361,25 +361,11 @@ module bw_cmd_checker (
   logic [10:0] wu_flen_out;
   logic [31:0] wu_group;
   logic [31:0] wu_agg_est;
-  logic [31:0] wu_comb;
   assign wu_flen_in   = m_wu_info[`BW_D_FLEN_IN];
   assign wu_flen_out  = m_wu_info[`BW_D_FLEN_OUT];
   assign wu_group     = ((32'(wu_flen_out) + 32'd63) / 32'd64) * 32'(wu_flen_in) *
                         (m_wu_info[`BW_D_FMT] ? 32'd4 : 32'd1);
   assign wu_agg_est   = 32'(m_wu_info[`BW_WUI_AGG_EST]);
-  assign wu_comb      = m_wu_info[`BW_WUI_AGG_BOUND] ? 32'd0 : 32'(m_wu_info[`BW_WUI_CHARGE]);
-
-  // Combination estimate of each half's interval, from the charges of its units that the
-  // combination estimate set
-  logic [31:0] half_comb[2];
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      half_comb[0] <= '0;
-      half_comb[1] <= '0;
-    end else if (m_wu_valid && m_wu_ready) begin
-      half_comb[wu_half] <= (m_wu_info[`BW_WUI_IV_FIRST] ? 32'd0 : half_comb[wu_half]) + wu_comb;
-    end
-  end
 
   // Mark each half that holds an interval of a layer whose single group combines for longer
   // than LOOKAHEAD
@@ -400,16 +386,6 @@ module bw_cmd_checker (
     failures++;
     $error("bw_cmd: context %0d work unit with %0d cycles of aggregation estimate", wu_ctx,
            wu_agg_est);
-  end
-
-  // An interval takes another unit only while its combination estimate is within LOOKAHEAD
-  interval_comb_capped :
-  assert property (@(posedge clk) disable iff (!rst_n)
-        m_wu_valid && !m_wu_info[`BW_WUI_IV_FIRST] |-> (half_comb[wu_half] <= LOOKAHEAD))
-  else begin
-    failures++;
-    $error("bw_cmd: context %0d interval from vertex %0d grew past %0d cycles of combination",
-           wu_ctx, wu_iv_base, half_comb[wu_half]);
   end
 
   // A context holding an interval of long combination opens no second half, alone or not
