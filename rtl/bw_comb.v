@@ -14,6 +14,11 @@ module bw_comb (
     input  wire                                   s_iv_half,
     input  wire [`BW_WUI_W-1:0]                   s_iv_info,
 
+    // Intervals opened in a bw_pipe half, for an early weight load
+    input  wire                                   s_ivopen_valid,
+    input  wire                                   s_ivopen_half,
+    input  wire [`BW_WUI_W-1:0]                   s_ivopen_info,
+
     // Row reads from bw_pipe, one lane per half
     output wire [1:0]                             m_cr_valid,
     input  wire [1:0]                             m_cr_ready,
@@ -185,6 +190,7 @@ module bw_comb (
     wire [1:0]              tag_valid;
     wire [2*`BW_CTX_W-1:0]  tag_ctx;
     wire [1:0]              fetch_busy;
+    wire [2*`BW_CTX_W-1:0]  fetch_ctx;
     wire [2*`BW_DATA_W-1:0] wbuf_rdata;
     wire [1:0]              bias_re;
     wire [1:0]              bias_half;
@@ -318,6 +324,40 @@ module bw_comb (
                              side_release_valid[1] ? side_release_half[1] : release_wait_half_reg;
 
     // Weight buffer, tags and loaders
+    // Only the layer fields of an opened interval are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [`BW_WUI_W-1:0] open_info = s_ivopen_info;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [`BW_OFF_W-1:0] open_w    = {{(`BW_OFF_W - `BW_PTR_W) {1'b0}}, open_info[`BW_D_W]};
+    wire [`BW_OFF_W-1:0] open_bias = {{(`BW_OFF_W - `BW_PTR_W) {1'b0}}, open_info[`BW_D_BIAS]};
+
+    // Note the context in each bw_pipe half from its open to its release. Load weights at the open
+    // only beside another context's interval, whose half changes hands at every interval. A context
+    // alone loads at hand-off, so its input stage fills both activation slots during the load.
+    reg  [1:0]           pipe_held_reg;
+    reg  [`BW_CTX_W-1:0] pipe_ctx_reg [0:1];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            pipe_held_reg <= 2'b00;
+        end else begin
+            for (index = 0; index < 2; index = index + 1) begin
+                if (s_ivopen_valid && (s_ivopen_half == index[0])) begin
+                    pipe_held_reg[index] <= 1'b1;
+                end else if (m_release_valid && (m_release_half == index[0])) begin
+                    pipe_held_reg[index] <= 1'b0;
+                end
+            end
+        end
+        if (s_ivopen_valid) begin
+            pipe_ctx_reg[s_ivopen_half] <= open_info[`BW_WUI_CTX];
+        end
+    end
+
+    wire open_beside = pipe_held_reg[!s_ivopen_half] &&
+                       (pipe_ctx_reg[!s_ivopen_half] != open_info[`BW_WUI_CTX]) &&
+                       !ctx_kill[pipe_ctx_reg[!s_ivopen_half]];
+
     bw_comb_wbuf u_wbuf (
         .clk                  (clk),
         .rst_n                (rst_n),
@@ -351,6 +391,16 @@ module bw_comb (
         .free_valid           (free_valid),
         .free_half            (free_half),
         .group_open           (group_open),
+        .open_valid           (s_ivopen_valid),
+        .open_side            (s_ivopen_half),
+        .open_ctx             (open_info[`BW_WUI_CTX]),
+        .open_seq             (open_info[`BW_WUI_LAYER_SEQ]),
+        .open_w               (open_w),
+        .open_bias            (open_bias),
+        .open_flen_in         (open_info[`BW_D_FLEN_IN]),
+        .open_flen_out        (open_info[`BW_D_FLEN_OUT]),
+        .open_bf16            (open_info[`BW_D_FMT]),
+        .open_beside          (open_beside),
         .wread                (wread),
         .wread_half           (wread_half),
         .wread_addr_pair      ({wread_addr[1], wread_addr[0]}),
@@ -379,7 +429,8 @@ module bw_comb (
         .s_rsp1_data          (s_rsp1_data),
         .tag_valid            (tag_valid),
         .tag_ctx_pair         (tag_ctx),
-        .fetch_busy           (fetch_busy)
+        .fetch_busy           (fetch_busy),
+        .fetch_ctx_pair       (fetch_ctx)
     );
 
     // Array mode: joined under one side, or split with one pair per side
@@ -612,8 +663,8 @@ module bw_comb (
                 idle_reg[index] <= !side_busy[0][index] && !side_busy[1][index] &&
                                    !(tag_valid[0] && (tag_ctx[`BW_CTX_W-1:0] == index[2:0])) &&
                                    !(tag_valid[1] && (tag_ctx[2*`BW_CTX_W-1:`BW_CTX_W] == index[2:0])) &&
-                                   !(fetch_busy[0] && (plan_ctx[0] == index[2:0])) &&
-                                   !(fetch_busy[1] && (plan_ctx[1] == index[2:0]));
+                                   !(fetch_busy[0] && (fetch_ctx[`BW_CTX_W-1:0] == index[2:0])) &&
+                                   !(fetch_busy[1] && (fetch_ctx[2*`BW_CTX_W-1:`BW_CTX_W] == index[2:0]));
             end
         end
     end

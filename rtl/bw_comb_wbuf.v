@@ -39,6 +39,18 @@ module bw_comb_wbuf (
     input  wire [1:0]                             free_half,
     input  wire [1:0]                             group_open,
 
+    // Intervals opened in a bw_pipe half, whose weights may load before they arrive
+    input  wire                                   open_valid,
+    input  wire                                   open_side,
+    input  wire [`BW_CTX_W-1:0]                   open_ctx,
+    input  wire [7:0]                             open_seq,
+    input  wire [`BW_OFF_W-1:0]                   open_w,
+    input  wire [`BW_OFF_W-1:0]                   open_bias,
+    input  wire [`BW_FLEN_W-1:0]                  open_flen_in,
+    input  wire [`BW_FLEN_W-1:0]                  open_flen_out,
+    input  wire                                   open_bf16,
+    input  wire                                   open_beside,
+
     // Weight and bias reads of the sequencers
     input  wire [1:0]                             wread,
     input  wire [1:0]                             wread_half,
@@ -72,7 +84,8 @@ module bw_comb_wbuf (
     // Owners of the halves and the loads, for the idle report
     output wire [1:0]                             tag_valid,
     output wire [2*`BW_CTX_W-1:0]                 tag_ctx_pair,
-    output wire [1:0]                             fetch_busy
+    output wire [1:0]                             fetch_busy,
+    output wire [2*`BW_CTX_W-1:0]                 fetch_ctx_pair
 );
 
     localparam TILE_BITS  = `BW_TILE_OUT * `BW_ACC_W;
@@ -89,6 +102,16 @@ module bw_comb_wbuf (
 
     integer index;
     genvar  side;
+
+    // Size an opened matrix as the planner does, in 64-byte words per k
+    wire [11:0] open_row_bytes  = open_bf16 ? {open_flen_out, 1'b0} : {1'b0, open_flen_out};
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [11:0] open_bytes_less = open_row_bytes - 1'b1;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [5:0]  open_tiles_all  = open_bytes_less[11:6] + 6'd1;
+    wire [5:0]  open_per_pass   = (open_flen_in <= 11'd256) ? 6'd16 :
+                                  (open_flen_in <= 11'd512) ? 6'd8 : 6'd4;
+    wire        open_fits       = (open_tiles_all <= open_per_pass);
 
     // Unpack the fields of both sides
     wire [2:0]           plan_state [0:1];
@@ -136,6 +159,25 @@ module bw_comb_wbuf (
             assign bias_rdata_pair[TILE_BITS*side +: TILE_BITS] = bias_rdata[side];
         end
     endgenerate
+
+    // Early loads: one pending open per side, the loader running one, and the half it filled
+    reg  [1:0]            early_pend_reg;
+    reg  [`BW_CTX_W-1:0]  early_ctx_reg [0:1];
+    reg  [7:0]            early_seq_reg [0:1];
+    reg  [`BW_OFF_W-1:0]  early_w_reg [0:1];
+    reg  [`BW_OFF_W-1:0]  early_bias_reg [0:1];
+    reg  [`BW_FLEN_W-1:0] early_flen_in_reg [0:1];
+    reg  [`BW_FLEN_W-1:0] early_flen_out_reg [0:1];
+    reg  [11:0]           early_row_bytes_reg [0:1];
+    reg  [4:0]            early_tiles_reg [0:1];
+    reg  [1:0]            early_load_reg;
+    reg  [1:0]            pinned_reg;
+    reg  [`BW_CTX_W-1:0]  pinned_ctx_reg [0:1];
+    reg  [1:0]            pinned_side_reg;
+    wire [1:0]            early_busy;
+    wire [1:0]            early_go;
+    wire [1:0]            early_half;
+    wire [1:0]            early_cancel;
 
     // Weight halves with owner tags
     reg  [1:0]           tag_valid_reg;
@@ -202,6 +244,25 @@ module bw_comb_wbuf (
         end
     endgenerate
 
+    // Wait also for an early load of the same matrix by either loader
+    wire [1:0] early_follow;
+
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_early_follow
+            wire [1:0] match;
+
+            for (half = 0; half < 2; half = half + 1) begin : g_loader
+                assign match[half] = early_load_reg[half] && fetch_busy[half] &&
+                                     (tag_ctx_reg[fetch_half_reg[half]] == plan_ctx[side]) &&
+                                     (tag_seq_reg[fetch_half_reg[half]] == plan_seq[side]) &&
+                                     (tag_pass_reg[fetch_half_reg[half]] == plan_pass[side]) &&
+                                     (tag_second_reg[fetch_half_reg[half]] == plan_pass2[side]);
+            end
+
+            assign early_follow[side] = |match;
+        end
+    endgenerate
+
     // Wait for the other side's load of the same matrix instead of loading a second copy
     generate
         for (side = 0; side < 2; side = side + 1) begin : g_follow
@@ -209,7 +270,8 @@ module bw_comb_wbuf (
                                       (((plan_state[1-side] == `BW_CPLAN_WAIT) && !hold_wait[1-side]) ||
                                        (plan_state[1-side] == `BW_CPLAN_LOAD)) &&
                                       (plan_ctx[1-side] == plan_ctx[side]) && (plan_seq[1-side] == plan_seq[side]) &&
-                                      (plan_pass[1-side] == plan_pass[side]) && (plan_pass2[1-side] == plan_pass2[side]);
+                                      (plan_pass[1-side] == plan_pass[side]) && (plan_pass2[1-side] == plan_pass2[side]) ||
+                                      early_follow[side];
         end
     endgenerate
 
@@ -227,7 +289,8 @@ module bw_comb_wbuf (
             end
         end
         for (half = 0; half < 2; half = half + 1) begin : g_reserved
-            assign reserved[half] = (half_users_reg[half] != 4'd0) || side_holds_half[0][half] || side_holds_half[1][half];
+            assign reserved[half] = (half_users_reg[half] != 4'd0) || side_holds_half[0][half] || side_holds_half[1][half] ||
+                                    early_busy[half];
         end
     endgenerate
 
@@ -241,10 +304,14 @@ module bw_comb_wbuf (
 
     wire [1:0] fetch_cancel;
     wire [1:0] turn_want;
+    wire [1:0] avoid = reserved | pinned_reg;
 
     generate
         for (side = 0; side < 2; side = side + 1) begin : g_miss
-            assign miss_half[side] = (!reserved[0] && reserved[1]) ? 1'b0 :
+            // Prefer a half that holds no early load still waiting for its interval
+            assign miss_half[side] = (!avoid[0] && avoid[1]) ? 1'b0 :
+                                     (!avoid[1] && avoid[0]) ? 1'b1 :
+                                     (!reserved[0] && reserved[1]) ? 1'b0 :
                                      (!reserved[1] && reserved[0]) ? 1'b1 : !last_half_reg;
 
             wire other_holds = side_holds_half[1-side][plan_half[side]] || (half_users_reg[plan_half[side]] != 4'd0);
@@ -266,11 +333,11 @@ module bw_comb_wbuf (
             // Each side loads through its own loader into a half that no job uses and the other side does not hold
             assign side_fetch_start[side] = (plan_state[side] == `BW_CPLAN_WAIT) && !plan_killed[side] && !rechoose[side] &&
                                             !hold_wait[side] && (half_users_reg[plan_half[side]] == 4'd0) &&
-                                            !side_holds_half[1-side][plan_half[side]] &&
+                                            !side_holds_half[1-side][plan_half[side]] && !early_busy[plan_half[side]] &&
                                             !deciding[1-side] && !fetch_busy[side];
-            assign side_fetch_done[side]   = fetch_done[side];
-            assign fetch_cancel[side]      = fetch_busy[side] && ctx_kill[tag_ctx_reg[fetch_half_reg[side]]];
-            assign side_fetch_cancel[side] = fetch_cancel[side];
+            assign side_fetch_done[side]   = fetch_done[side] && !early_load_reg[side];
+            assign fetch_cancel[side]      = fetch_busy[side] && (ctx_kill[tag_ctx_reg[fetch_half_reg[side]]] || early_cancel[side]);
+            assign side_fetch_cancel[side] = fetch_cancel[side] && !early_load_reg[side];
         end
     endgenerate
 
@@ -282,6 +349,8 @@ module bw_comb_wbuf (
             for (index = 0; index < 2; index = index + 1) begin
                 if (side_fetch_start[index]) begin
                     fetch_half_reg[index] <= plan_half[index];
+                end else if (early_go[index]) begin
+                    fetch_half_reg[index] <= early_half[index];
                 end
             end
             if (deciding[0] && !plan_killed[0]) begin
@@ -300,7 +369,11 @@ module bw_comb_wbuf (
     generate
         for (half = 0; half < 2; half = half + 1) begin : g_load_half
             assign start_half[half] = (side_fetch_start[0] && (plan_half[0] == half)) ||
-                                      (side_fetch_start[1] && (plan_half[1] == half));
+                                      (side_fetch_start[1] && (plan_half[1] == half)) ||
+                                      (early_go[0] && (early_half[0] == half)) ||
+                                      (early_go[1] && (early_half[1] == half));
+            assign early_busy[half] = (fetch_busy[0] && early_load_reg[0] && (fetch_half_reg[0] == half)) ||
+                                      (fetch_busy[1] && early_load_reg[1] && (fetch_half_reg[1] == half));
             assign done_half[half]  = (fetch_done[0] && (fetch_half_reg[0] == half)) ||
                                       (fetch_done[1] && (fetch_half_reg[1] == half));
             assign busy_half[half]  = (fetch_busy[0] && (fetch_half_reg[0] == half)) ||
@@ -335,6 +408,100 @@ module bw_comb_wbuf (
                 tag_seq_reg[plan_half[index]]    <= plan_seq[index];
                 tag_pass_reg[plan_half[index]]   <= plan_pass[index];
                 tag_second_reg[plan_half[index]] <= plan_pass2[index];
+            end else if (early_go[index]) begin
+                tag_ctx_reg[early_half[index]]    <= early_ctx_reg[index];
+                tag_seq_reg[early_half[index]]    <= early_seq_reg[index];
+                tag_pass_reg[early_half[index]]   <= 4'd0;
+                tag_second_reg[early_half[index]] <= 1'b0;
+            end
+        end
+    end
+
+    // Load the weights of an opened interval into a free half before the interval arrives. The side of the
+    // pipe half runs the load on its own loader, and only for a matrix that fits one pass. Its planner takes
+    // the loader back by cancelling the load, so that a read-limited context never holds up an older job.
+    wire [1:0] early_known;
+    wire [1:0] early_open;
+    wire [1:0] early_room = ~avoid & ~early_busy;
+
+    generate
+        for (side = 0; side < 2; side = side + 1) begin : g_early
+            wire [1:0] tag_same;
+            wire [1:0] plan_same;
+
+            for (half = 0; half < 2; half = half + 1) begin : g_half
+                assign tag_same[half]  = (tag_valid_reg[half] || busy_half[half]) &&
+                                         (tag_ctx_reg[half] == early_ctx_reg[side]) &&
+                                         (tag_seq_reg[half] == early_seq_reg[side]) &&
+                                         (tag_pass_reg[half] == 4'd0) && !tag_second_reg[half];
+                assign plan_same[half] = plan_holds[half] && !plan_killed[half] &&
+                                         ((plan_state[half] == `BW_CPLAN_WAIT) || (plan_state[half] == `BW_CPLAN_LOAD)) &&
+                                         (plan_ctx[half] == early_ctx_reg[side]) && (plan_seq[half] == early_seq_reg[side]) &&
+                                         (plan_pass[half] == 4'd0) && !plan_pass2[half];
+            end
+
+            assign early_known[side] = (|tag_same) || (|plan_same);
+            assign early_open[side]  = early_pend_reg[side] && !early_known[side] && !fetch_busy[side] &&
+                                       (plan_state[side] != `BW_CPLAN_WAIT) && !deciding[0] && !deciding[1] &&
+                                       !group_near[0] && !group_near[1] && (early_room != 2'b00);
+            assign early_half[side]  = (early_room == 2'b11) ? !last_half_reg : early_room[1];
+            assign early_cancel[side] = early_load_reg[side] &&
+                                        ((plan_state[side] == `BW_CPLAN_WAIT) ||
+                                         ((plan_state[1-side] == `BW_CPLAN_WAIT) && (plan_half[1-side] == fetch_half_reg[side])));
+        end
+    endgenerate
+
+    // Side 0 starts first when both could take the same half
+    assign early_go[0] = early_open[0];
+    assign early_go[1] = early_open[1] && !early_go[0];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            early_pend_reg  <= 2'b00;
+            early_load_reg  <= 2'b00;
+            pinned_reg      <= 2'b00;
+        end else begin
+            for (index = 0; index < 2; index = index + 1) begin
+                if (open_valid && (open_side == index[0]) && !ctx_kill[open_ctx]) begin
+                    early_pend_reg[index] <= open_fits && open_beside;
+                end else if (early_go[index] || early_known[index] || ctx_kill[early_ctx_reg[index]]) begin
+                    early_pend_reg[index] <= 1'b0;
+                end
+
+                if (early_go[index]) begin
+                    early_load_reg[index] <= 1'b1;
+                end else if (fetch_done[index] || fetch_cancel[index]) begin
+                    early_load_reg[index] <= 1'b0;
+                end
+
+                // Keep the half for its interval until a planner of that side decides on that context
+                if (early_go[0] && (early_half[0] == index[0])) begin
+                    pinned_reg[index] <= 1'b1;
+                end else if (early_go[1] && (early_half[1] == index[0])) begin
+                    pinned_reg[index] <= 1'b1;
+                end else if (start_half[index] || ctx_kill[pinned_ctx_reg[index]] ||
+                             (early_busy[index] && fetch_cancel[pinned_side_reg[index]]) ||
+                             ((plan_state[pinned_side_reg[index]] == `BW_CPLAN_JOB) &&
+                              (plan_ctx[pinned_side_reg[index]] == pinned_ctx_reg[index]) &&
+                              (plan_killed[pinned_side_reg[index]] || deciding[pinned_side_reg[index]]))) begin
+                    pinned_reg[index] <= 1'b0;
+                end
+            end
+        end
+        for (index = 0; index < 2; index = index + 1) begin
+            if (open_valid && (open_side == index[0])) begin
+                early_ctx_reg[index]       <= open_ctx;
+                early_seq_reg[index]       <= open_seq;
+                early_w_reg[index]         <= open_w;
+                early_bias_reg[index]      <= open_bias;
+                early_flen_in_reg[index]   <= open_flen_in;
+                early_flen_out_reg[index]  <= open_flen_out;
+                early_row_bytes_reg[index] <= open_row_bytes;
+                early_tiles_reg[index]     <= open_tiles_all[4:0];
+            end
+            if (early_go[index]) begin
+                pinned_ctx_reg[early_half[index]]  <= early_ctx_reg[index];
+                pinned_side_reg[early_half[index]] <= index[0];
             end
         end
     end
@@ -411,17 +578,17 @@ module bw_comb_wbuf (
             ) u_fetch (
                 .clk            (clk),
                 .rst_n          (rst_n),
-                .start          (side_fetch_start[side]),
+                .start          (side_fetch_start[side] || early_go[side]),
                 .cancel         (fetch_cancel[side]),
-                .job_ctx        (plan_ctx[side]),
-                .job_half       (plan_half[side]),
-                .job_w          (plan_w[side]),
-                .job_bias       (plan_bias[side]),
-                .job_flen_in    (plan_flen_in[side]),
-                .job_flen_out   (plan_flen_out[side]),
-                .job_row_bytes  (plan_row_bytes[side]),
-                .job_tile_first (plan_tile_first[side]),
-                .job_tiles      (plan_tiles[side]),
+                .job_ctx        (early_go[side] ? early_ctx_reg[side] : plan_ctx[side]),
+                .job_half       (early_go[side] ? early_half[side] : plan_half[side]),
+                .job_w          (early_go[side] ? early_w_reg[side] : plan_w[side]),
+                .job_bias       (early_go[side] ? early_bias_reg[side] : plan_bias[side]),
+                .job_flen_in    (early_go[side] ? early_flen_in_reg[side] : plan_flen_in[side]),
+                .job_flen_out   (early_go[side] ? early_flen_out_reg[side] : plan_flen_out[side]),
+                .job_row_bytes  (early_go[side] ? early_row_bytes_reg[side] : plan_row_bytes[side]),
+                .job_tile_first (early_go[side] ? 5'd0 : plan_tile_first[side]),
+                .job_tiles      (early_go[side] ? early_tiles_reg[side] : plan_tiles[side]),
                 .busy           (fetch_busy[side]),
                 .done           (fetch_done[side]),
                 .wbuf_we        (wbuf_we[side]),
@@ -518,5 +685,8 @@ module bw_comb_wbuf (
     // Report the owners of both halves
     assign tag_valid    = tag_valid_reg;
     assign tag_ctx_pair = {tag_ctx_reg[1], tag_ctx_reg[0]};
+
+    // Report each loader's context from the tag of the half it fills, which an early load sets too
+    assign fetch_ctx_pair = {tag_ctx_reg[fetch_half_reg[1]], tag_ctx_reg[fetch_half_reg[0]]};
 
 endmodule

@@ -226,6 +226,9 @@ class CombBench:
         use_sizes(dut)
         self.cycle = 0
         self.offers = deque()
+        # Intervals opened in a pipe half ahead of their offer, as bw_pipe shows them on s_ivopen
+        self.early_open = True
+        self.open_halves = {}
         self.halves = {}
         self.pipe_answers = [deque(), deque()]
         self.expected = {}
@@ -256,6 +259,9 @@ class CombBench:
         dut.s_iv_valid.value = 0
         dut.s_iv_half.value = 0
         dut.s_iv_info.value = 0
+        dut.s_ivopen_valid.value = 0
+        dut.s_ivopen_half.value = 0
+        dut.s_ivopen_info.value = 0
         dut.m_cr_ready.value = 0
         dut.s_cr_valid.value = 0
         dut.s_cr_data.value = 0
@@ -290,6 +296,7 @@ class CombBench:
         """Reset the design and the bench models together, as the memory ports require."""
         self.reset_cycles = cycles
         self.offers.clear()
+        self.open_halves.clear()
         self.halves.clear()
         for answers in self.pipe_answers:
             answers.clear()
@@ -309,8 +316,24 @@ class CombBench:
         self.cycle += 1
         rng = self.rng
 
+        # Open the next interval in its half once bw_comb has released the half, in offer order. An offer
+        # may follow its open in the same cycle.
+        dut.s_ivopen_valid.value = 0
+        if self.early_open:
+            opened = set(id(interval) for interval in self.open_halves.values())
+            for interval, half in self.offers:
+                if id(interval) in opened:
+                    continue
+                if half not in self.held and half not in self.open_halves:
+                    dut.s_ivopen_valid.value = 1
+                    dut.s_ivopen_half.value = half
+                    dut.s_ivopen_info.value = interval.info(half)
+                    self.open_halves[half] = interval
+                break
+
         # Interval offer, as bw_pipe makes it: only for a half that bw_comb does not hold
-        if self.offers and self.offers[0][1] not in self.held:
+        if self.offers and self.offers[0][1] not in self.held and \
+                (not self.early_open or self.open_halves.get(self.offers[0][1]) is self.offers[0][0]):
             interval, half = self.offers[0]
             dut.s_iv_valid.value = 1
             dut.s_iv_half.value = half
@@ -375,6 +398,7 @@ class CombBench:
         if int(dut.s_iv_valid.value) and int(dut.s_iv_ready.value):
             self.first_offer_cycle = self.first_offer_cycle or self.cycle
             interval, half = self.offers.popleft()
+            self.open_halves.pop(half, None)
             self.halves[half] = interval
             self.held.add(half)
             interval.half = half
