@@ -668,7 +668,7 @@ Combination
 * INT8: signed 8-bit by signed 8-bit products into a 32-bit accumulator, which cannot overflow at ``flen_in`` <= 1,024.
 * BF16: exact binary32 products, binary32 accumulation starting from the first product.
 
-An interval is combined only once its weights and bias (their first pass, for a matrix larger than one weight-buffer half) are loaded into a weight-buffer half, and it keeps its aggregation-buffer half until then, even when all its rows have been read. The weight and bias reads of a context are started only while its read bucket has free beats (see Read reservation), so they do not queue for the bucket in front of the weight reads of other contexts. A context whose bucket runs dry during its weight load therefore delays only its own intervals, and the interval of another context in the other half is combined meanwhile. Note that a matrix too large for one weight-buffer half is loaded pass by pass while its interval is combined, and the later passes of an interval of a read-limited context wait for the bucket while the interval holds its half.
+An interval is combined only once its weights and bias (their first pass, for a matrix larger than one weight-buffer half) are loaded into a weight-buffer half, and it keeps its aggregation-buffer half until then, even when all its rows have been read. The weight and bias reads of a matrix that fits one weight-buffer half can start as soon as the interval's first work unit is dispatched, while the other aggregation-buffer half holds an interval of another context, so they may be seen at the ports before the interval's feature reads. The weight and bias reads of a context are started only while its read bucket has free beats (see Read reservation), so they do not queue for the bucket in front of the weight reads of other contexts. A context whose bucket runs dry during its weight load therefore delays only its own intervals, and the interval of another context in the other half is combined meanwhile. Note that a matrix too large for one weight-buffer half is loaded pass by pass while its interval is combined, and the later passes of an interval of a read-limited context wait for the bucket while the interval holds its half.
 
 Post processing
 ~~~~~~~~~~~~~~~

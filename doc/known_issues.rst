@@ -14,10 +14,6 @@ Failing tests and missed targets
      - Reason
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. A trace of the dispatches and half states shows why. Before the victim's first work unit is planned, the wide aggressor opens half 0 with three work units of 32 vertices, each charged 16,384 cycles of combination, and the throttled aggressor opens half 1 with three work units of 64 vertices and 1,024-byte output rows. In each case two units were loaded while no other context was eligible, and the third closed the held interval. Neither half was free again within the 19,869 cycles the test waits, because one interval needs about 49,000 cycles of combination and the other about 49,000 cycles of writes at its rate. Each aggressor holds one half only, so the rule that keeps a write-limited context to one half (design review, case S2) does not change this run, and the test fails the same way with it. By reasoning, one work unit of either aggressor holds a half for longer than the 7,900 cycles the victim can wait, so no dispatch rule that keeps work units whole meets the limit in this test.
-   * - ``top_shares.test_shares_read_limited``
-     - With eight contexts weighted 1,1,1,1,2,2,4,4 and read-limited as the driver opens them (rate 8, depth 512), INT8 layers of 16 to 16 with eight in-edges on a fixed 170-cycle memory, each share of the edges fetched must lie within 5% of its weight share in every 40,000-cycle window that starts 4,000 to 12,000 cycles after the doorbells, in steps of 250 cycles. 19 of the 33 windows miss (``make bench-top_shares``). The worst starts at 10,750 cycles, where the weight-1 contexts get 720 of 12,384 edges each (5.81% against 6.25%, -7.0%). The read bound counts the beats an input row touches, so a turn of a weight-4 context now fits its credit in the bucket, and the shares follow the same short rounds as those of unlimited contexts below.
-   * - ``top_shares_b.test_shares_unlimited``
-     - The same case with unlimited read buckets. 23 of the 33 windows miss. The worst starts at 10,750 cycles after the doorbells, where three weight-1 contexts get 720 of 12,400 edges each (5.81% against 6.25%, -7.1%). The window from 4,000 cycles reads 4.7%. The block runs about 13 rounds of the scheduler in 40,000 cycles on these layers, because every turn opens an interval that waits for an aggregation-buffer half, so one work unit of 56 edges is about 7% of a weight-1 share, and whether the ends of a window fall on a turn of a weight-1 context decides its error. A margin that does not depend on the window needs at least 20 turns of each weight-1 context in the window (bw_cmd page, Shares over a short window). Loading an interval's weights when it opens in its half, instead of after its hand-off, shortened the round to about 2,200 cycles and met 5% in all 33 windows of both tests (4.9% worst), but it slowed the victim of ``top_aggpath.test_write_throttled_interval`` from 2.06 to 2.20 times its solo time, past that test's limit, so it is not built. Issuing an interval's first work unit before its half is free shortened the round further, but as tried it let one context's slow half stop every other context and hung ``top_reduced.test_two_contexts_weighted``, so it is not built either.
    * - ``top_late_victims_b.test_victim_beside_wide_row_units``
      - A victim of weight 4 (512 vertices of 8 in-edges, INT8 SUM_COEF with self loops, 64 to 64, 5,381 cycles alone) must finish within 2.2 times its solo time when it is opened 3,000 cycles after an aggressor of weight 4 started alone on two INT8 SUM_COEF layers of 128 vertices of 64 in-edges, 512 to 512, on a fixed 170-cycle memory (``make bench-top_late_victims_b``). It is not done within 2.2 times and has read only 474 beats, all of its graph window. A probe outside the project's tests saw it finish at 3.54 times, the same cycle count on the design before a context of long combination was kept to one half when alone, and its first feature read about 18,100 cycles after the aggressor's doorbell whether it was opened at 3,000, 6,000 or 12,000 cycles (2.98 and 1.87 times at the later two). It therefore does not wait for an aggregation-buffer half. Each aggressor unit of 512-byte rows runs at about two cycles per term, and by the owed-time limit of the interface specification (Share error and wait bound) two of its units of about 8,190 cycles each may be committed ahead of the victim. This is the mechanism of ``top_isolation_c.test_victim_single_term_runs`` on another shape. It was not traced in the design.
    * - ``top_release_d.test_reopened_limited_hub_pieces``
@@ -145,6 +141,7 @@ Weaknesses
 * The in-flight limit counts charge, which is an estimate, so an engine slower than its estimate puts more real engine time ahead of a newcomer than the limit.
 * When the entries of a ring, plan or weight lane of bw_marb at a port all hold held reads, a read of another context that reaches the lane releases one of them, so it is taken and issues within 100 cycles. A held read at the head of the lane's requester is not released, so reads of other contexts queued behind it in the same requester wait until its bucket refills. Each release also puts the held context further into debt than the read bound of the specification allows without it.
 * Weight reads of a read-limited context wait for its bucket. A loader of bw_comb offers a read only while its context has free read beats in bw_marb (from 14 free beats, while bw_marb holds reads below 12), so a load can wait until a work unit retires while the free beats sit at 12 or 13, and a read offered just before a reservation can still wait briefly in bw_marb (by reasoning). The later passes of a streamed matrix of a read-limited context wait for the bucket while its interval holds its side of bw_comb (by reasoning, not tested), and a small first interval keeps its half until its weights are loaded, about 1,000 to 2,700 cycles for 500 by 128.
+* ``top_shares.test_shares_read_limited`` and ``top_shares_b.test_shares_unlimited`` meet 5% in all 33 windows, both at 4.9% worst. The margin is thin, because a round of the scheduler on these layers still takes about 2,200 cycles and one turn of a weight-1 context is about 5% of its share in a window (bw_cmd page, Shares over a short window). Other seeds, memories and window placements were not run, and a round longer by a tenth would miss. Issuing an interval's first work unit before its half is free would shorten the round further, but as tried it let one context's slow half stop every other context, and it is not built.
 * A read-limited context that shares the block gets one turn per round, and its turn ends by the keep rule once its bucket holds no further work unit, while the other contexts' turns run their whole credit. Each turn starts with a whole credit, but a context whose credit needs more beats of bound than its depth still falls below its weight share (see ``top_shares.test_shares_read_limited`` above), and its layer time follows the other contexts' turns rather than its rates. The wait bound of the specification does not cover it, because a context waiting for its read bucket is not backlogged. In release probe seed 127 the reopened context spent about 51,800 of its first 100,000 cycles eligible without a turn (measured before turns started with a whole credit). On the layers of ``top_shares.test_shares_read_limited`` a turn can take six work units from a full bucket, so by the arithmetic of the bw_cmd page (Shares of read-limited contexts) a context of weight 6 or more at ``QUANTUM`` 64 falls short. No test runs that case.
 * The weight-half rule of bw_comb holds a planner back only from the cycle the other side's planner takes up a streamed first pass. A side that already holds both halves by then (its own job and a preload) is not made to give one up, so if its jobs wait behind that group's beats in ``bw_post`` a hang of the same kind as the one mended could still arise, and the ``one_half_beside_group`` assertions would fire. It was found by reasoning, and no bench reached it. Counting a group from its first pass also stops a preload beside it earlier than before, which can cost consecutive streamed intervals of one context on alternate sides some overlap. No test measures that.
 * Between the two passes of a chained (GIN MLP) interval no combination table entry is open, so the first pass of the context's next interval can run before the second pass of the previous one, which then waits for it. The output writes stay in order and no deadlock was found, but the Intervals rule of the interface specification ("combined ... one after the other") does not hold pass by pass for chained layers. It was found by reading, and no test looks for it.

@@ -59,7 +59,7 @@ Holds the register file of the interface specification and drives the configurat
 bw_cmd
 ~~~~~~
 
-Fetches descriptors of each open context from its ring (reads of the graph window through requester lane ``BW_RD_RING``), validates them and keeps one current layer per context. The planner streams colptr through lane ``BW_RD_PLAN`` and fills a small work-unit queue per context. The scheduler dispatches work units on ``m_wu_*`` by weighted deficit round-robin, skipping contexts with ``wr_debt`` set and read-limited contexts whose free beats (``rd_avail`` from ``bw_marb``) do not cover the head's need, and only when ``bw_edge`` is ready (a free edge slot). Each load of a work unit sends its read bound on ``m_resv_*`` one cycle later, and each retire report is followed one cycle later by ``m_refund_*``, the bound still reserved by the context's work units in flight. The first work unit of an interval also needs a free half (``half_free``), of a context with a write rate (``cfg_wr_rate``) also that no half holds an interval of its own, and is accompanied in the same cycle by ``m_ivopen_valid`` with the half and info, which ``bw_pipe`` takes without backpressure. A layer's first work unit waits until ``done_valid`` for the previous layer of that context, and while ``cq_room`` of the context is low. ``s_retire_*`` from ``bw_agg`` reports each finished work unit's aggregation estimate and measured cycles, in dispatch order, and is taken without backpressure. The charge and read bound of the retired unit are taken from ``BW_WUI_CHARGE`` and ``BW_WUI_RD_BEATS`` of the ``m_wudone_info`` that ``bw_agg`` drives in the same cycle. ``BW_WUI_DESC2`` carries the chained descriptor of a layer with ``mlp_next``, and zero otherwise. Work of a killed context never retires. ``s_progress_ctx`` and ``s_progress_done`` from ``bw_agg`` count the engine cycles done on the work unit at the head of the engine, so the in-flight limit counts what each unit in flight still owes.
+Fetches descriptors of each open context from its ring (reads of the graph window through requester lane ``BW_RD_RING``), validates them and keeps one current layer per context. The planner streams colptr through lane ``BW_RD_PLAN`` and fills a small work-unit queue per context. The scheduler dispatches work units on ``m_wu_*`` by weighted deficit round-robin, skipping contexts with ``wr_debt`` set and read-limited contexts whose free beats (``rd_avail`` from ``bw_marb``) do not cover the head's need, and only when ``bw_edge`` is ready (a free edge slot). Each load of a work unit sends its read bound on ``m_resv_*`` one cycle later, and each retire report is followed one cycle later by ``m_refund_*``, the bound still reserved by the context's work units in flight. The first work unit of an interval also needs a free half (``half_free``), of a context with a write rate (``cfg_wr_rate``) also that no half holds an interval of its own, and is accompanied in the same cycle by ``m_ivopen_valid`` with the half and info, which ``bw_pipe`` and ``bw_comb`` take without backpressure. A layer's first work unit waits until ``done_valid`` for the previous layer of that context, and while ``cq_room`` of the context is low. ``s_retire_*`` from ``bw_agg`` reports each finished work unit's aggregation estimate and measured cycles, in dispatch order, and is taken without backpressure. The charge and read bound of the retired unit are taken from ``BW_WUI_CHARGE`` and ``BW_WUI_RD_BEATS`` of the ``m_wudone_info`` that ``bw_agg`` drives in the same cycle. ``BW_WUI_DESC2`` carries the chained descriptor of a layer with ``mlp_next``, and zero otherwise. Work of a killed context never retires. ``s_progress_ctx`` and ``s_progress_done`` from ``bw_agg`` count the engine cycles done on the work unit at the head of the engine, so the in-flight limit counts what each unit in flight still owes.
 
 bw_edge
 ~~~~~~~
@@ -137,7 +137,7 @@ Owns the two halves. ``s_ivopen`` marks a free half aggregating for the interval
 bw_comb
 ~~~~~~~
 
-Takes a ready interval, fetches the layer's weights and bias through lane ``BW_RD_COMB`` (weights window) unless its weight-buffer half already holds them for that owner, reads rows through the input stage (MEAN scaling, aggregation requantization or BF16 rounding), multiplies them in the systolic array and sends one beat per vertex and 64-wide output tile on ``m_tile_*``: ``m_tile_col`` is the first output column, lane ``j`` of ``m_tile_data`` is column ``col + j`` (INT32 or binary32), ``m_tile_bias`` the bias of the same columns, and lanes at or past ``flen_out`` are zero. ``m_tile_iv_last`` marks the last beat of the interval (of each pass of a chained layer), and ``m_tile_pass`` is high in the second pass. Vertices of an interval go out in ascending order within a pass. It releases the half when it has read every row of it, except between the passes of a chained layer.
+Takes a ready interval, fetches the layer's weights and bias through lane ``BW_RD_COMB`` (weights window) unless its weight-buffer half already holds them for that owner (a matrix that fits one pass may load as soon as ``s_ivopen`` names its interval, while the other half holds another context's interval), reads rows through the input stage (MEAN scaling, aggregation requantization or BF16 rounding), multiplies them in the systolic array and sends one beat per vertex and 64-wide output tile on ``m_tile_*``: ``m_tile_col`` is the first output column, lane ``j`` of ``m_tile_data`` is column ``col + j`` (INT32 or binary32), ``m_tile_bias`` the bias of the same columns, and lanes at or past ``flen_out`` are zero. ``m_tile_iv_last`` marks the last beat of the interval (of each pass of a chained layer), and ``m_tile_pass`` is high in the second pass. Vertices of an interval go out in ascending order within a pass. It releases the half when it has read every row of it, except between the passes of a chained layer.
 
 Every ``m_tile_*`` port has two lanes, one per ``bw_pipe`` half, each a stream with its own valid and ready, and the beats of an interval leave on the lane of its half. The systolic array runs joined under one side or split into one pair per side, in INT8 or BF16 on each pair, so the two streams carry beats of two contexts at once, in either format. Two intervals of one context never overlap: the younger one's first beat is offered only after the older one's last beat has been taken, on whichever lane it was. ``m_release_*`` stays one port, and a release of each side in the same cycle is sent one cycle apart.
 

@@ -515,21 +515,49 @@ A turn can therefore take six work units from a full bucket, and the longest tur
      - 21.5%
      - 6.7% to 7.2%
      - 14.8%
-   * - ``P``, 1 (this design)
-     - ``make bench-top_shares`` (``test_shares_read_limited``)
+   * - ``P``, 1, weights loaded after hand-off
+     - ``make bench-top_shares`` (``test_shares_read_limited``), worst of 33 windows
      - not counted
-     - 24.0% and 24.3%
-     - 6.00% to 6.53%
-     - 4.5%
+     - 25.71%
+     - 5.81%
+     - 7.0%
+   * - ``P``, 1, weights loaded at the interval open (this design)
+     - ``make bench-top_shares`` (``test_shares_read_limited``), worst of 33 windows
+     - not counted
+     - 24.95%
+     - 6.16% to 6.56%
+     - 4.9%
 
-The unit bench counts dispatched edges over 40,000 cycles with its own engine and bucket models, and its rounds take about 1,000 cycles. The top-level test counts edges at the ports, as rowidx entries first read from 4,000 to 44,000 cycles after the doorbells, and its rounds take about 3,000 cycles, so one work unit is about 7% of a weight-1 share there and the figure depends on where the window falls, as for unlimited contexts (see `Shares over a short window`_). Nine windows 2,500 cycles apart in runs of seeds 401 and 402, counted the same way by a probe outside the project's tests, gave worst errors of 4.0% to 7.2%, and the same windows of unlimited contexts (seeds 401 and 421) gave 3.3% to 6.6%, so the target is met only where the window falls well (see the known issues).
+The unit bench counts dispatched edges over 40,000 cycles with its own engine and bucket models, and its rounds take about 1,000 cycles. The top-level test counts edges at the ports, as rowidx entries first read in every 40,000-cycle window that starts 4,000 to 12,000 cycles after the doorbells, in steps of 250, and its rounds take about 2,200 cycles, as for unlimited contexts (see `Shares over a short window`_).
 
 A context whose credit needs more than six units of this shape (weight 6 or more at ``QUANTUM`` 64) still falls short of its share, because its turn ends by the keep rule. Waiting in the turn for a retire would stop every other context for as long as the engine work ahead of that retire, which no rate bounds. A second turn in the same round would let the others dispatch up to ``w_j * Q`` more between two dispatches of a waiting context than the wait bound allows. Neither is built.
 
 Shares over a short window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The share error bound above counts ``T`` in cycles of charge. At the top level each turn of the fairness shape opens an interval of its own, which needs a free aggregation-buffer half, so the block dispatches much less charge than it runs cycles. A round gives 1,024 cycles of credit, about 16.25 work units of 63 or 910 edges of the layer above. Without read rates and on a fixed 170-cycle memory, ``make bench-top_shares_b`` (``test_shares_unlimited``, two layers of 1,500 vertices per context) fetched 11,984 edges in 40,000 cycles, about 13 rounds (the same edges before and after the cleared credit and the half rule for long combination, neither of which acts on this shape), while ``test_fairness_share`` of ``make bench-top_targets`` runs about 27 rounds on the bench's default 20-cycle memory. A weight-1 context takes one unit per turn (two in every 63rd turn), so the edges it dispatches in a window are 56 times the number of its turns that fall in it. With 13 or 14 rounds one unit is about 7% of its share, and where the window's ends fall decides whether it is in or out. Within 5% every weight-1 context needs at least 20 turns in the window, which is a round of at most 2,000 cycles. A round opens eight intervals on two halves, so each half would have to pass on within about 500 cycles, where an interval on a 170-cycle memory holds its half for about 750 (edge, row and weight reads one after the other, then combination). The scheduler cannot shorten that hold, because an interval closes with its turn and at most one interval is open, so this case misses the target in most windows (see the known issues).
+The share error bound above counts ``T`` in cycles of charge. At the top level each turn of the fairness shape opens an interval of its own, which needs a free aggregation-buffer half, so the block dispatches much less charge than it runs cycles. The arithmetic of ``make bench-top_shares_b`` (``test_shares_unlimited``, two layers of 1,500 vertices per context on a fixed 170-cycle memory) is as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - credit of one round
+     - ``W * Q`` = 16 x 64 = 1,024 cycles, about 16.25 work units of 63 or 910 edges
+   * - work units of a weight-1 turn
+     - one (two in every 63rd turn), 56 edges
+   * - intervals opened per round
+     - eight, on two halves
+   * - shortest round
+     - four times the hold ``H`` of a half
+   * - rounds needed in 40,000 cycles for 5%
+     - about 20, so a round of at most 2,000 cycles and ``H`` of at most about 500
+   * - ``H`` with the weights loaded after hand-off
+     - about 745 cycles: about 535 from the open to the hand-off (graph read, row reads, aggregation) and about 205 of weight and bias load
+   * - ``H`` with the weights loaded at the open
+     - about 475 cycles
+
+A weight-1 context dispatches 56 edges for each of its turns that falls in the window, so one turn more or less moves its share by one part in the number of rounds in the window. With the load after hand-off a round took about 3,000 cycles, about 13 rounds or 12,000 to 12,400 edges per window, and one turn was about 7% of a weight-1 share. ``bw_comb`` now loads the matrix of an interval when the interval opens, while the other half holds an interval of another context (bw_comb page, Weight loading), so the load overlaps the interval's graph and row reads. A round then takes about 2,200 cycles, with 16,320 to 16,784 edges per window. ``make bench-top_shares_b`` meets 5% in all 33 windows (worst 4.9%, a weight-1 context at 1,072 edges against 1,022), and so does ``make bench-top_shares`` (``test_shares_read_limited``, worst 4.9%). The margin is thin because the round is still above 2,000 cycles. Most of the rest of the hold is the graph read and the row reads of the interval's first unit, one memory round trip each, which the scheduler cannot start before the half is free without making every later interval wait behind that half. ``test_fairness_share`` of ``make bench-top_targets`` runs about 27 rounds on the bench's default 20-cycle memory.
 
 Faults, kill and idle
 ---------------------

@@ -87,6 +87,8 @@ Weight loading
 
 Each side has a loader (``u_wbuf.g_fetch[s].u_fetch``) that fills only the half its planner holds, so the two loaders never fill the same half. They share the read port of the unit, take turns when both have a request, and hold a request that is not yet taken. A loader offers a read only while ``rd_avail`` of its context, the free read beats that ``bw_marb`` reports, is at least 6, and while it is below 64 the loader waits 7 cycles after each read it issues. ``bw_marb`` holds a weight read while the context has fewer than 12 free beats, which it reports as 4, and the wait covers the cycles before an issued read shows in ``rd_avail``. A read-limited load therefore never waits in ``bw_mpu`` or ``bw_marb``, where it would stop the other loader's reads behind it in the shared lane. A loader tells its own beats apart by the loader number in the upper bits of the read tag. The loader first reads the bias (``4 * flen_out`` bytes at ``bias``, INT32 or binary32), then the weights. It works in bytes of a weight row, ``flen_out`` in INT8 and ``2 * flen_out`` in BF16. A whole matrix is one contiguous span of ``flen_in`` rows at ``w``. A pass of a larger matrix is one span per input row ``k``, from ``w + row_bytes * k + 64 * first_word``. Every span is read in beats of 64 bytes, with two-beat reads on 128-byte boundaries and one-beat reads elsewhere, through lane ``BW_RD_COMB`` in the weights window.
 
+The weights of an interval can also load before the interval arrives. ``bw_cmd`` sends every interval open to ``bw_comb`` as well as to ``bw_pipe`` (``s_ivopen_*``). ``bw_comb`` notes the context in each ``bw_pipe`` half from its open to its release, and an open loads early only while the other half holds an interval of another context, where halves change hands at every interval and the half waits on the load. A context alone keeps the load at hand-off, so its input stage fills both activation slots while the weights arrive. The side of the opened half keeps the context, ``LAYER_SEQ`` and the layer fields of the newest such open. When the matrix fits one pass and is neither resident nor being loaded, the side's loader is idle, its planner is not waiting for a load and neither planner is deciding, the side loads it into a half that no job uses, no planner holds and no other early load keeps. The tag is set as for a planner's load (pass 0, first descriptor), so the interval's planner later finds its matrix resident and the interval releases its ``bw_pipe`` half as soon as its rows are read. The half stays kept for that side until its planner decides on a job of that context, the context is killed or the load is cancelled. A planner prefers a half that is not kept and takes a kept half when no other is free. A planner whose matrix is under an early load waits for that load instead of loading a second copy. A side's planner that needs its loader cancels the side's early load, and so does a planner of either side that waits for the half being loaded, so that an early load of a read-limited context never holds up an older job. No early load starts while either side has a streamed group under way or about to start. The idle report names a busy loader's context from the tag of the half it fills.
+
 A read tag holds a 6-bit staging slot and a 4-bit generation. Beats land out of order in 64 slots, one slot RAM per port, and are drained in order. The generation changes when a load ends or is cancelled, so that a late beat of an older load is ignored. The bias beats are written straight into the bias RAMs. The weight beats pass a four-beat queue into the row slicer, which cuts 64-byte words of one input row out of a two-beat window with a byte shifter (bytes past the row zero). Word ``t * flen_in + k`` of the half receives bytes ``64t .. 64t + 63`` of row ``k`` of the pass. A BF16 tile ``t`` therefore lies in words ``2t * flen_in + k`` (columns ``64t .. 64t + 31``) and ``(2t + 1) * flen_in + k``.
 
 .. list-table::
@@ -142,7 +144,7 @@ The activation buffer has 32 banks of 2,048 words of 16 bits (INT8 activations u
 
 The two slots are filled in turn, and the slot of group ``g + 2`` is that of group ``g``. The input stage refills it while that group is still in the array, block by block behind the group's last sweep, which is the last tile of its last pass (the lower half of that tile in split mode). The sequencer reports on ``slot_drained`` how many columns of the slot the last sweep has issued, and block ``b`` of the next group is requested once that count passes ``32b + 31``. A row lands in its banks at least 47 cycles after its request (see `Short tiles`_) and the sweep never returns to a column it has passed, so a write never meets a column that is still to be read. The last block of a group waits until the sequencer has left the slot, so that a group is complete only in a slot that no longer holds the group before, which can be longer than the new one. A slot is refilled only in the last sweep, so the sequencer never waits on a slot it is already reading, and a streamed group keeps its slot through every pass.
 
-The half is released on ``m_release_*`` once the answer to the interval's last read has arrived and the weights of the interval's first job are resident, except after the first pass of a chained layer.
+The half is released on ``m_release_*`` once the answer to the interval's last read has arrived and the weights of the interval's first job are resident, except after the first pass of a chained layer. After an early load (see `Weight loading`_) the weights are usually resident when the interval arrives.
 
 Array
 -----

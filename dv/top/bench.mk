@@ -163,7 +163,6 @@ top_shares_MODULE  := test_shares
 top_shares_DIR     := dv/top
 top_shares_FILES   := $(TOP_FILES)
 top_shares_TIMEOUT := 1500
-top_shares_KNOWN_FAIL := test_shares_read_limited test_shares_unlimited
 $(eval $(call bench_part,top_shares_b,top_shares,test_shares_unlimited))
 $(eval $(call bench_part,top_shares_c,top_shares,test_victim_beside_wide_layers))
 $(eval $(call bench_part,top_shares_d,top_shares,test_victim_opened_late))
