@@ -59,8 +59,8 @@ module bw_comb_input (
     localparam DIV_LAT     = 34;
     localparam GROUPS      = 4;
     localparam LANE_LAT    = 9;
-    localparam META_W      = 14;
-    localparam ROW_META_W  = 13;
+    localparam META_W      = 15;
+    localparam ROW_META_W  = 14;
     // Rows requested and not yet written, which bounds the rows that wait for the sweep
     localparam PARK_DEPTH  = 64;
 
@@ -186,7 +186,9 @@ module bw_comb_input (
     // Requests waiting for their rows
     wire              meta_valid;
     wire [META_W-1:0] meta_head;
-    wire [META_W-1:0] meta_push = {read_entry, !slot_free, read_upper, fill_slot, block_reg, row_reg};
+    // An early row notes the sequencer's slot pointer, whose slot bit is the fill slot, so that it waits
+    // only for the sweep of the group it replaces and never for a later group in the same slot
+    wire [META_W-1:0] meta_push = {read_entry, slot_use_ptr[1], !slot_free, read_upper, fill_slot, block_reg, row_reg};
 
     /* verilator lint_off PINCONNECTEMPTY */
     bw_fifo #(
@@ -206,7 +208,7 @@ module bw_comb_input (
     /* verilator lint_on PINCONNECTEMPTY */
 
     wire       answer       = s_cr_valid && meta_valid;
-    wire       answer_entry = meta_head[13];
+    wire       answer_entry = meta_head[META_W-1];
 
     // Track reads per interval and release a half once its last row has returned
     reg [5:0]  iv_pending_reg [0:1];
@@ -420,9 +422,11 @@ module bw_comb_input (
     wire [ROW_META_W-1:0] head_meta     = park_head[ROW_META_W-1:0];
     wire [GROUP_W-1:0]    row_top       = row_meta[ROW_W +: GROUP_W] + {{(GROUP_W-1){1'b0}}, row_meta[ROW_W+GROUP_W+1]};
     wire [GROUP_W-1:0]    head_top      = head_meta[ROW_W +: GROUP_W] + {{(GROUP_W-1){1'b0}}, head_meta[ROW_W+GROUP_W+1]};
-    wire                  row_passed    = !row_meta[ROW_W+GROUP_W+2] || (row_meta[ROW_W+GROUP_W] != slot_use_ptr[0]) ||
+    wire                  row_passed    = !row_meta[ROW_W+GROUP_W+2] ||
+                                          ({row_meta[ROW_W+GROUP_W+3], row_meta[ROW_W+GROUP_W]} != slot_use_ptr) ||
                                           ({1'b0, row_top, {ROW_W{1'b1}}} < slot_drained);
-    wire                  head_passed   = !head_meta[ROW_W+GROUP_W+2] || (head_meta[ROW_W+GROUP_W] != slot_use_ptr[0]) ||
+    wire                  head_passed   = !head_meta[ROW_W+GROUP_W+2] ||
+                                          ({head_meta[ROW_W+GROUP_W+3], head_meta[ROW_W+GROUP_W]} != slot_use_ptr) ||
                                           ({1'b0, head_top, {ROW_W{1'b1}}} < slot_drained);
 
     wire row_direct = row_valid && (park_level == {$clog2(PARK_DEPTH+1){1'b0}}) && row_passed;

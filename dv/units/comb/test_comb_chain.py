@@ -43,8 +43,9 @@ async def test_chain_int8(dut):
     dut._log.info("chained INT8 intervals matched after %d cycles, %d hidden reads, hdone %s",
                   cycles, bench.hidden_reads, bench.hdone_sent)
     finish(dut, bench)
-    blocks = -(-128 // comb_env.ROWS)
-    assert bench.hidden_reads == (70 + 50) * blocks, f"{bench.hidden_reads} hidden row reads"
+    # An INT8 row read takes two blocks
+    reads = -(-128 // (2 * comb_env.ROWS))
+    assert bench.hidden_reads == (70 + 50) * reads, f"{bench.hidden_reads} hidden row reads"
     assert len(bench.hdone_sent) == 2
 
 

@@ -78,7 +78,7 @@ Targets are measured with `RD_TB` and `WR_TB` rate 0 (unlimited) unless a row sa
 
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
-| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles, each with 8,192 vertices of 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 16 to 16, `QUANTUM` and `WU_CAP` 64 | within 5% of each weight share | 0.5% worst on dispatched edges (`top_targets.test_fairness_share`); with INT8 layers of 1,500 vertices of 8 in-edges, 16 to 16, on a fixed 170-cycle memory, counted as rowidx entries first read at the ports in every window that starts 4,000 to 12,000 cycles after the doorbells, in steps of 250: 7.1% worst with unlimited buckets (23 of 33 windows miss, 4.7% in the window from 4,000 cycles; not met, listed), and 7.0% worst with every context read-limited as the driver opens it (8 beats per 16 cycles, depth 512), the weight-1 contexts at 5.81% of the edges against 6.25% (19 of 33 windows miss; not met, listed); every wait within the specification's bound | `make test`: `top_targets.test_fairness_share`, `top_shares_b.test_shares_unlimited`, `top_shares.test_shares_read_limited`, `unit_cmd.test_fairness`, `unit_cmd.test_read_limited_shares` |
+| DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles, each with 8,192 vertices of 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 16 to 16, `QUANTUM` and `WU_CAP` 64 | within 5% of each weight share | 0.5% worst on dispatched edges (`top_targets.test_fairness_share`); with INT8 layers of 1,500 vertices of 8 in-edges, 16 to 16, on a fixed 170-cycle memory, counted as rowidx entries first read at the ports in every window that starts 4,000 to 12,000 cycles after the doorbells, in steps of 250: 4.9% worst with unlimited buckets and 4.9% worst with every context read-limited as the driver opens it (8 beats per 16 cycles, depth 512), all 33 windows within 5% in both (a thin margin, listed); every wait within the specification's bound | `make test`: `top_targets.test_fairness_share`, `top_shares_b.test_shares_unlimited`, `top_shares.test_shares_read_limited`, `unit_cmd.test_fairness`, `unit_cmd.test_read_limited_shares` |
 | Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory (every vertex 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 128 to 128) | at least 85% | 88.6% on the merged design, 88.4% with the row pass of bw_edge alone (83.0% with its first build, 69.7% before it, 21.0% in the first build); 57.2% at flen_in 16; 44.2% at flen_in 500 over a feature-read span of 113,519 cycles, 76.5% over 65,457 cycles before a context of long combination was kept to one half when alone (listed) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16`; `make bench-top_long`: `test_port_utilization_flen_500` |
 | Victim with half the weight against a power-law aggressor with hubs (victim 400 vertices of a citation-like graph of average degree 4, INT8 SUM_COEF with self loops, 128 to 64; aggressor 2,000 vertices with Zipf in-degrees of average 6 and four hubs of 6,000 in-edges, INT8 128 to 64, posted 500 cycles before; equal weights) | within 2.2 times solo | 1.97 times (1.84 on an earlier design, 1.64 before the row pass); in `top_isolation_c`, with a victim of 400 vertices of 8 in-edges from distinct uniform sources, 1.41 when the same aggressor is posted 3,000 cycles before, after the hub pieces' row passes, 2.43 beside a dense aggressor whose units hit (2,048 vertices of 32 in-edges from rows 0 to 127, INT8 128 to 64, posted 8,000 cycles before; 1.61 before the row pass, not met, listed), above 3.0 beside an aggressor of one-term runs (6,144 vertices, each with one in-edge from the first 32 rows of each of six bands of 1,024 rows, INT8 100 to 64 without self loops, posted 5,000 cycles before; not met, listed) | `make test`: `top_targets.test_victim_slowdown`; `make test-long`: `top_isolation_c` |
 | Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512), or beside a context limited to 1 or 2 beats per 16 cycles (victim 400 vertices of 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 128 to 64; aggressor 2,000 vertices of the same degree, INT8 500 to 64, posted 500 cycles before; equal weights) | within 2.2 times solo, read beats within depth plus rate | 1.57 times, read beats within the bound on the port trace; beside the limited contexts within the limit (1.02 and 1.02 times on an earlier design, not read again), for an unlimited layer of 96 vertices at 500 to 128 beside 2,000 vertices at 500 to 128 limited to 1 beat per 16 cycles with depth 128, and one of 384 vertices at 128 to 64 beside 2,000 at 128 to 64 limited to 2 beats per 16 cycles with depth 256, all of degree 8 at equal weights | `make test`: `top_isolation.test_victim_read_throttled`, `top_ports.test_throttled_reads_beside_unlimited`, `test_read_limited_turn_beside_unlimited` |
