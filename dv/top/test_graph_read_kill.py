@@ -213,6 +213,7 @@ async def test_abort_graph_read_held(dut):
         env.log.info("round %d: context %d posts %s at cycle %d", round_index, victim.ctx,
                      _shape(layer), env.cycle)
         records = _records(victim)
+        done_before = await env.read_ok(regs.ctx_reg(victim.ctx, regs.DONE_COUNT))
         await env.post(victim, [layer])
         started = env.cycle
         while True:
@@ -233,7 +234,7 @@ async def test_abort_graph_read_held(dut):
                      round_index, victim.ctx, offered)
         assert offered, (f"no graph read of context {victim.ctx} waits on AR at the abort; "
                          f"the stimulus missed the case")
-        await _assert_running(env, victim)
+        await _assert_running(env, victim, done_before)
         await _abort_and_quiesce(env, victim, f"round {round_index}")
         _expect_abort(victim, layer, records)
         await env.check_context(victim)
@@ -245,9 +246,9 @@ async def test_abort_graph_read_held(dut):
     env.finish()
 
 
-async def _assert_running(env, context):
+async def _assert_running(env, context, done_before):
     done = await env.read_ok(regs.ctx_reg(context.ctx, regs.DONE_COUNT))
-    assert done == 0, f"context {context.ctx} completed its layer before the abort"
+    assert done == done_before, f"context {context.ctx} completed its layer before the abort"
 
 
 @cocotb.test(timeout_time=cycles_ns(8 * LAYER_CYCLES), timeout_unit="ns")
@@ -294,7 +295,7 @@ async def test_aborts_in_random_traffic(dut):
         await ClockCycles(dut.clk, rng.randint(1, hold))
         env.log.info("graph reads of context %d offered on AR of ports %s at the abort",
                      victim.ctx, _offered_graph_reads(env, victim))
-        await _assert_running(env, victim)
+        await _assert_running(env, victim, 0)
         await _abort_and_quiesce(env, victim, f"victim {victim.ctx}")
         _expect_abort(victim, layers[victim.ctx][0], records[victim.ctx])
         await ClockCycles(dut.clk, max(release - env.cycle, 0))
