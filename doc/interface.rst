@@ -565,7 +565,7 @@ There is one exception, for an interval that has no rows yet because it holds on
 
 A context whose write bucket level is below zero is skipped.
 
-A context with a write rate (``WR_TB`` bits 5..0 not zero) or a read rate opens an interval only while neither aggregation-buffer half holds an earlier interval of its own that has rows. Its output writes, or its weight reads, are paced by its buckets and can keep its interval in a half for a long time, and the other half then stays open to the other contexts. An interval that holds only hub pieces before the hub's last piece has no rows (its last work unit's ``END_VERTEX`` equals the interval base). It is released without combination once its work units retire, so it does not count, and a rate-limited context can hold both halves only while one of them holds such an interval. Every context also waits in the same way while a half of its own holds an interval with rows that contains a work unit charged more than 4,096 cycles. Because of the caps on work units, only a layer whose single group of 32 vertices has a combination estimate above 4,096 cycles has such units. This holds whether or not another context is open, because a context that is opened or reopened while such an interval runs must find the other half free. Otherwise a context without either rate may hold both halves.
+A context with a write rate (``WR_TB`` bits 5..0 not zero) or a read rate opens an interval only while neither aggregation-buffer half holds an earlier interval of its own that has rows. Its output writes, or its weight reads, are paced by its buckets and can keep its interval in a half for a long time, and the other half then stays open to the other contexts. An interval that holds only hub pieces before the hub's last piece has no rows (its last work unit's ``END_VERTEX`` equals the interval base). It is released without combination once its work units retire, so it does not count, and a rate-limited context can hold both halves only while one of them holds such an interval. Every context also waits in the same way while a half of its own holds an interval with rows that contains a work unit whose combination estimate, 4,096 cycles or more, set its charge. Because of the caps on work units, only a layer whose single group of 32 vertices has a combination estimate of 4,096 cycles or more has such units. This holds whether or not another context is open, because a context that is opened or reopened while such an interval runs must find the other half free. While another context is open, a context also waits while a half of its own holds an interval with rows whose combination estimate is above 4,096 cycles, counted as the sum over its work units whose combination estimate set their charge. Otherwise a context without either rate may hold both halves.
 
 While a context is closed, its read and write bucket levels are held at their depths and it has no reserved beats. A context is therefore opened, and reopened after an abort or a fault, with both buckets full, whatever debt it had when it was killed.
 
@@ -581,7 +581,7 @@ Layers of one context run in order. The first work unit of a layer is dispatched
 Intervals
 ~~~~~~~~~
 
-An interval is a run of consecutive work units of one context and layer whose aggregated rows fit one aggregation-buffer half, at most ``V_MAX = min(1024, floor(131072 / (pad16(flen_in) + pad16(hidden))))`` vertices. An interval closes when it is full, when the layer ends, when its context's turn ends, or with a work unit after which one more unit of the same combination estimate would take the interval past 4,096 cycles of combination. That sum counts the combination estimates of the interval's work units whose combination estimate is larger than their aggregation estimate, so an interval of such units holds at most 4,096 cycles of combination when its units are alike, and an interval of other units is not cut by it. Interval boundaries are invisible at the ports except through timing.
+An interval is a run of consecutive work units of one context and layer whose aggregated rows fit one aggregation-buffer half, at most ``V_MAX = min(1024, floor(131072 / (pad16(flen_in) + pad16(hidden))))`` vertices. An interval closes when it is full, when the layer ends, when its context's turn ends, or, while no other context is open, with a work unit after which one more unit of the same combination estimate would take the interval past 4,096 cycles of combination. That sum counts the combination estimates of the interval's work units whose combination estimate is larger than their aggregation estimate, so an interval of such units of a context alone holds at most 4,096 cycles of combination when its units are alike, and an interval of other units is not cut by it. Interval boundaries are invisible at the ports except through timing.
 
 The block holds at most two intervals between aggregation and output, one per aggregation-buffer half. When both belong to different contexts, they are combined and written in overlapping cycles, so the output writes of two contexts may interleave. The intervals of one context are always combined and written in order. Every output row of an interval is written before any output row of the context's next interval, also when both halves hold intervals of the same context. This holds for both formats and for an INT8 interval beside a BF16 one, and the results of an interval do not depend on whether another interval, of its own context or of another, was combined beside it.
 

@@ -24,8 +24,6 @@ Failing tests and missed targets
      - On sparse work units bw_edge must send rows at least as fast as the ports take them, 2/S rows per cycle for rows of S beats per slot. At a window height of 128 it sends 0.312 rows per cycle against 0.0625. At a height of 2,048 it sends 0.656 against 1.0 (0.612 before the cheaper window openings), because the windowed scan costs one cycle per column run, three cycles per window and a column pass of about 1,027 cycles per work unit. By the bw_edge page, hiding the column pass and opening each window in one cycle would still give only 0.90, so the rate needs the sort by source row.
    * - ``unit_cmd.test_read_reservation``
      - The bench requires that an unlimited context never waits more than 2,000 cycles between work units beside a read-limited one, and it waits 7,842 (8,066 before read-limited contexts were kept to one half with rows). Each unit of the unlimited context is charged about 4,090 cycles against a credit of 1,024, so every turn of it ends after one unit, each unit is an interval of its own and needs a free aggregation-buffer half. With two halves and the bench's engine running each unit for its whole estimate in dispatch order, the gap is one to two units of engine time. The 2,000-cycle limit dates from the estimate of four terms per cycle and cannot be met at these settings by the scheduling the specification sets. The test was left as it is.
-   * - ``top_comb_rate_b.test_rate_int8_64_to_64``, ``test_rate_int8_66_to_64``, ``test_rate_int8_130_to_64``, ``test_rate_int8_200_to_64``, ``top_comb_rate_c.test_rate_bf16_17_to_64``
-     - The spacing of a layer's output rows must follow the combination rate of the interface specification (Throughput and latency) within 1%, for one context of 384 vertices with self loops only on a fixed 40-cycle memory (``make bench-top_comb_rate_b``, ``make bench-top_comb_rate_c``). With one output tile per group the input stage reads one block of 32 elements per cycle from bw_pipe, so a group of 32 rows needs 96 read cycles at 66 elements against 66 array cycles, 160 at 130 and 224 at 200 (bw_comb page, Short tiles): INT8 66 to 64 gives 3.03 cycles per vertex against 2.06, 130 to 64 4.93 against 4.06 and 200 to 64 6.54 against 6.25, the same at the tile stream of bw_comb. Every INT8 ``flen_in`` above 64 that is not a multiple of 32 misses the rate this way at ``flen_out`` of 64 or less. INT8 300 to 64 passes the test at 9.38 only because the reads start a few groups ahead while the weights load, and a longer layer runs at about 10. Meeting the rate at these shapes needs a wider row-read lane from bw_pipe and more reduction lanes in the input stage, which is not built. INT8 64 to 64 gives 2.27 against 2.06 and BF16 17 to 64 2.28 against 2.12, because with two activation slots every other group waits for the refill of its slot (groups of 66 and 79 cycles). Four slots for rows of up to 512 elements met both, but then the side of a long layer always had a tile ready and kept the array joined, so another context's interval waited for that whole layer (``top_split_c.test_split_gin_beside_gcn`` failed), and they are not built.
    * - bw_comb flip-flop budget and clock (``make synth UNIT=bw_comb``)
      - The budget is 400,000 flip-flops. With BF16 on the INT8 array the unit counts 510,225 and, after two timing fixes, 536,413 (719,054 before). The processing elements hold 210,926, the cluster adders and their operand registers 117,248, the two input stages 94,958, the skews and readout 58,950 and the sequencers 29,771 (the unit page gives the table). Moving the input-stage staging and the interval tables behind the RAM wrappers was not done. The unit misses 425 MHz by 275.8 ps, in the product stage and the last stage of the ``bw_agg_float`` adder of the clusters, after two attempts (-277.2 ps on the first run).
    * - Clock of 425 MHz at the slow corner (``make synth``)
@@ -36,10 +34,6 @@ Failing tests and missed targets
      - A reopened read-limited context with a full bucket of 512 beats must read at least three quarters of it in its first 2,000 cycles. It reads 331 beats on the merged design and on the design with the scheduler's read-limited changes alone (a read-limited context kept to one half with rows, hub intervals before the last not counted, the hold of an open hub interval), while the row-pass design alone passes. The cause has not been traced.
    * - ``top_isolation_c.test_victim_single_term_runs`` (``make test-long``)
      - A victim of half the weight is not done within 3.0 times its solo time of 5,299 cycles on the merged design (``make bench-top_isolation_c``) beside an INT8 aggressor of ``flen_in`` 100 whose runs are all one term long. On the scheduler change alone it took 2.77 times (6,160 cycles alone, 17,068 shared), the same to the cycle as the scheduler before the half count, which does not apply to this layer. Those units run at their estimate, so the aggressor may owe its limit plus two charges, about 12,280 cycles, ahead of the victim, and the limit of 2.2 is missed by the owed-time limit as specified.
-   * - ``top_split_order.test_split_four_bf16_tenants``, ``top_split_order_reduced.test_split_four_bf16_tenants``
-     - The ``context_alone`` assertion of the bw_comb checker (both sides in a tile of one context) fires while four contexts of BF16 layers of the five aggregations are combined in split mode on random port timing (``make bench-top_split_order``, ``make bench-top_split_order_reduced``). It fired four times on the shipped build and three times on the reduced build, and the outputs, layer order and records matched the model in both runs. The sequencer of bw_comb no longer holds a side's tile while the other side holds tiles of the same context. The shipped bench took 81,232 cycles and 1,118 s on a loaded host.
-   * - ``top_graph_read_kill.test_abort_graph_read_held``, ``top_graph_read_kill.test_aborts_in_random_traffic``
-     - The ``read_hold`` assertion of the bw_edge checker (a read request changed before it was taken) fires when a context is aborted while its graph read waits for its requester entries, AR held low on both ports (``make bench-top_graph_read_kill``). bw_edge drops its request in the cycle the kill rises. The random test was run only before a fix to its expected completion queue and failed then on that expectation, so its result after the fix is not known.
 
 Failing paths at 425 MHz
 ------------------------
@@ -167,7 +161,7 @@ Weaknesses
 * A tile starts only with room for 32 rows in its side's tile output, and a tile of a younger interval keeps its rows there until the other stream has sent every older beat of its context. Short tiles meet the rate only while ``bw_post`` takes about one beat per cycle. The rate tests of ``comb_bf16`` and ``top_comb_rate`` run without backpressure on the tile streams, so no test measures short tiles under backpressure.
 * The refill of an activation slot from the start of the sequencer's last sweep with its park queue, the reads of two blocks per request and the order wait at the tile output have not had an independent design review, and the changed sequencer, input stage, ``bw_pipe`` and tile output have not been synthesized. bw_post's writer, which requests bursts ahead of their data, has not been synthesized either. The order wait adds an 8-to-1 select of four bits and a 4-bit subtract in front of ``m_tile_valid``. A reading of the input stage estimates the path from the park queue's head through the 5-bit block add, the 11-bit compare with ``slot_drained``, the 781-bit row select and the diagonal rotate into the bank write registers at about 1.9 to 2.1 ns of the 2.353 ns period. Registering the selected row before the rotate would cut it, because ``slot_drained`` only grows within a slot, but it was not done. The planner's cell size adds 32 constant comparators and a 32-input count at layer start, also not synthesized.
 * The edge count of ``top_targets.test_fairness_share`` (``_edges_fetched``) keeps a watermark of the rowidx entries read and counts only reads above it, because it takes a context's rowidx reads to be in ascending order. A beat read after a later beat of the same array, as two work units of one context in flight could do, would not be counted. The ``top_shares`` tests count every first read of a beat instead, and in their first window the two counts agreed. Whether such a read order occurs in ``test_fairness_share`` was not checked.
-* A side of bw_comb whose next tile is always ready can keep the array joined under its layer, so another context's interval waits for that whole layer instead of splitting the array. It was seen with four activation slots for short rows, which are not built for that reason: in ``top_split_c.test_split_gin_beside_gcn`` the GIN chain's first tile came only after the plain layer's last. With two slots, a side of one short tile per group waits for its slot between groups, and the test passes. Whether a layer of longer tiles, whose slots are always refilled in time, holds the array joined in the same way was not checked, and no test looks for it.
+* A side of bw_comb whose next tile is always ready can keep the array joined under its layer, so another context's interval waits for that whole layer instead of splitting the array. It was seen with four activation slots for short rows, which are not built for that reason: in ``top_split_c.test_split_gin_beside_gcn`` the GIN chain's first tile came only after the plain layer's last. With two slots refilled from the start of each last sweep, a side of one short tile per group is also ready between groups, and that test passes (``make bench-top_split_c``). Whether other layers whose slots are always ready hold the array joined in the same way was not checked, and no test looks for it.
 * A reading of the short-tile changes of bw_comb found that the input stage clears the ready flag of a slot the sequencer has just left one cycle late, so the sequencer's step from one group to the next could read the stale flag. Only the floor of 66 cycles per tile keeps that from happening. It also found a path that may not meet 425 MHz and was not synthesized: the read position of bw_post's writer now sits in front of its bank read addresses.
 * bw_agg runs sparse work units at 2.41 terms per cycle in ``agg.test_gcn_rate`` and runs of one term at two terms per cycle in ``agg.test_short_runs_rate``, because a beat holds at most two destination runs and bw_pipe takes one partial read and one row write, each of at most two rows, per cycle. Pair beats leave the port-utilization figure at 35.7% (``make bench-top_targets``, the same 9,517 read beats over 13,315 aggregation cycles as before), because the 2,048 sources of the target graph fit one window, so its runs are whole columns of about nine terms.
 * Pair beats have not been synthesized in bw_agg and bw_gather, and two of their paths may not meet 425 MHz (found by reasoning). ``s_feat_ready`` of bw_agg now depends on the partial-row request, which compares both destinations with the writes of every stage and queue slot, and it reaches the output stage of bw_gather in the same cycle. The edge stage of bw_gather picks the second run after the first run's lanes are known. The eight partial rows per core also add 32,768 flip-flops to bw_agg, counted from the declarations.
@@ -287,6 +281,6 @@ Layout
 * The read-port target is met on the target layer (88.4%, ``top_targets.test_port_utilization``) with no margin to spare in the dispatch of ``bw_cmd``: the second interval's second work unit is dispatched only when the first interval has retired, and the tail after it is the fetch and row pass of two units. The bw_cmd page still describes the row pass as not built and works with 9,509 beats, an earlier build's count (design review, case E6). That page belongs to the scheduler and was left as it is.
 * A miss of a layer with ``nv`` above the window height waits until a kept interval of the other half retires, instead of for the pin of one window, and every row behind it waits too (design review, case E4). No test measures that case. ``top_targets.test_victim_slowdown`` reads 1.97 times solo on the design as it stands (1.84 on an earlier design with the row pass), against 1.64 before the row pass, and ``test_fairness_share`` 2.3%.
 * The row pass of bw_edge (``bw_edge_rows``, a second copy of the rowidx slot RAM of 1,081,344 bits, 2,112 written bits and two claims bitmaps of 2,048 bits with 16 lookups per cycle) has not been synthesized. Its stage load goes from the RAM's read register through the bitmap lookups and 120 lane compares in one cycle, and the written bit of its next beat is a 2,112-to-1 select ahead of the read enable.
-* A context whose interval holds more than 4,096 cycles of combination estimate waits for that half even when it is alone, so that a context opened later finds the other half free (bw_cmd page, Intervals and halves). A layer alone whose intervals are both long and read-heavy then no longer overlaps the next interval's reads and aggregation with the current combination. The utilization measure at flen_in 500 (``make bench-top_long``, ``test_port_utilization_flen_500``, about 8,000 cycles of combination per interval) reads 44.2% over a feature-read span of 113,519 cycles, against 76.5% over 65,457 cycles before the rule applied to a context alone, and an INT8 GIN chain of 256 vertices (512, 512 and 512) alone took 93,695 cycles against 81,106 (+15.5%, a probe outside the project's tests). By reasoning, an INT8 256 to 256 layer of about 20 in-edges alone takes up to 1.65 times as long. The two wide INT8 1,024 to 256 layers of ``make bench-top_wide_alone`` lose nothing (97,778 cycles against 98,101). No requirement target is set for these shapes. Keeping the overlap and the victim figure together would need intervals whose combination estimate is capped, which was not designed or reviewed.
+* A context whose half holds a work unit whose combination estimate set a charge of 4,096 cycles or more, which only a layer whose single group of 32 vertices combines for that long has, waits for that half even when it is alone (bw_cmd page, Intervals and halves), so its next interval's reads and aggregation do not overlap that combination. Two INT8 1,024 to 256 layers alone (``make bench-top_wide_alone``) lost nothing to that rule on an earlier design of it (97,778 cycles against 98,101), and they were not run again. A context alone closes intervals of units that the combination estimate sets at 4,096 cycles of combination, so rows shared by neighbouring intervals are read again: INT8 500 to 128 alone (2,048 vertices, ``make bench-top_overlap_b``) keeps the read ports busy on 75.5% of its feature-read span, the figure stated before, but takes 97,691 cycles from doorbell to record, against 77,065 when such a context held both halves with intervals of 256 vertices. An INT8 GIN chain alone (512, 512 and 512) was not measured again. While another context is open, a context whose half holds more than 4,096 cycles of such combination waits for that half, so it loses the overlap then. A context opened beside a layer whose units the aggregation estimate sets, alone until then, can find both halves held for one interval of a whole cell (8,192 cycles of combination estimate at INT8 128 to 128), and no test measures that case. Work units of rows up to 256 bytes keep ``WU_CAP`` terms, so up to three units of 4,096 cycles of aggregation estimate can stand ahead of a newcomer (by reasoning, not tested).
 * INT8 layers whose weight matrix needs more than one weight-buffer half run far below the combination rate alone, because the matrix is streamed again for every group of 32 vertices: 1,024 to 1,024 with 256 vertices took 394,193 cycles against 131,072 of combination at the specified rate, and 512 to 1,024 with 64 vertices 38,787 against 16,384 (a probe outside the project's tests, which checked the outputs against the model). The interface specification gives the combination rate only while combination is the slowest stage, so this is not a missed target, and no product test measures it.
 * ``top_rowahead.test_eight_contexts_one_shape`` saw row passes of at most two contexts open at once, because the scheduler dispatches few units ahead per context. It checks exact completion of all eight and requires only two.

@@ -154,7 +154,7 @@ VERILATOR_BENCHES += unit_cmd unit_edge unit_gather pipe
 
 # Benches that make test starts first, roughly slowest first. The parts that share a Verilator
 # model come after the first few, so that they seldom wait for the model's build.
-SLOW_BENCHES := top_overlap_b top_overlap agg top_shares_b top_shares comb_unit top_corners comb_bf16 comb_bf16_c top_targets comb_split top_aggpath \
+SLOW_BENCHES := top_overlap_b agg top_shares_b top_shares comb_unit top_corners comb_bf16 comb_bf16_c top_targets comb_split top_aggpath \
                 top_targets_b top_rowahead top_ports top_b top_features top_split_bf16 top_split_c top_comb_rate \
                 unit_edge top_isolation top_isolation_d top_held_faults_c top_release comb_split_b top top_split_d \
                 top_held_faults top_offsets_regs_b comb_chain unit_gather top_split top_stress_b top_offsets_regs \

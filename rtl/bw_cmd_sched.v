@@ -566,12 +566,12 @@ module bw_cmd_sched #(
       // Register the charge of the turn's queue head. The head after a load is new, so the
       // next load of the turn waits one cycle for its charge, which keeps the queue's read
       // multiplexer out of the deficit arithmetic. The planner keeps every unit's aggregation
-      // estimate within LOOKAHEAD, so a charge above it marks a layer whose single group of 32
-      // vertices combines for longer.
+      // estimate within LOOKAHEAD, so a charge of LOOKAHEAD or more that the combination estimate
+      // set marks a layer whose single group of 32 vertices combines for that long at least.
       turn_charge_reg <= head[`BW_CMDQ_CHARGE];
       turn_comb_reg   <= head[`BW_CMDQ_AGG_BOUND] ? {FLIGHT_W{1'b0}} :
                                                     {4'd0, head[`BW_CMDQ_CHARGE]};
-      turn_long_reg   <= (head[`BW_CMDQ_CHARGE] > COMB_LONG[CHW-1:0]);
+      turn_long_reg   <= !head[`BW_CMDQ_AGG_BOUND] && (head[`BW_CMDQ_CHARGE] >= COMB_LONG[CHW-1:0]);
       turn_fresh_reg  <= q_valid[turn_reg] && !can_go;
       turn_short_reg  <= !hold_valid_reg ? keep :
                          (keep > hold_beats_reg) ? keep - hold_beats_reg : {BEATS_W{1'b0}};

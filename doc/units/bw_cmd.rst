@@ -337,7 +337,7 @@ At most one interval is open, and it belongs to the context in its turn. The fir
 
 The scheduler records the context that opened each half and whether that half's interval has rows, from the ``END_VERTEX`` of its latest load. A context with a write rate or a read rate (``cfg_wr_rate`` or ``cfg_rd_rate`` not zero) waits for a half of its own while a half it opened has rows and is not free, is claimed by the dispatch register or is in the three-cycle hold below. Such a context is not eligible and cannot open an interval, so it never holds both halves with rows while its output writes drain at its write rate or its weights arrive at its read rate. It is not backlogged while it waits, as for the read bucket. An interval of hub pieces before the last has no rows and is released without combination, so it does not hold the context back.
 
-The scheduler sums, per half, the charges of the interval's work units whose combination estimate set their charge (``AGG_BOUND`` clear), and a load closes the interval when that sum with the load's charge counted once more is above 4,096 cycles (``LOOKAHEAD``). An interval of alike units of combination therefore holds at most 4,096 cycles of it, and the sum and compare take registered operands only. The planner keeps the aggregation estimate of a work unit within 4,096 cycles, or 2,048 for rows over 256 bytes, by its cap (see `Layer start`_), so a unit is charged above 4,096 cycles only where one group of 32 vertices combines for longer. The scheduler marks a half long while its interval holds such a unit, which only a layer whose single group combines for longer has. Any context waits for a half of its own with rows that is marked long, whether or not another context is open, so the other half stays free for a context that is posted, opened or reopened later, however long that combination runs. Every other context may hold both halves, so it overlaps the reads and aggregation of one interval with the combination of the previous one.
+The scheduler sums, per half, the charges of the interval's work units whose combination estimate set their charge (``AGG_BOUND`` clear), and while no other context is open a load closes the interval when that sum with the load's charge counted once more is above 4,096 cycles (``LOOKAHEAD``). An interval of alike units of combination of a context alone therefore holds at most 4,096 cycles of it, and the sum and compare take registered operands only. The planner keeps the aggregation estimate of a work unit within 4,096 cycles, or 2,048 for rows over 256 bytes, by its cap (see `Layer start`_), so a unit whose combination estimate set a charge of 4,096 cycles or more belongs to a layer whose single group of 32 vertices combines for that long. The scheduler marks a half long while its interval holds such a unit, which only a layer whose single group combines for longer has. Any context waits for a half of its own with rows that is marked long, whether or not another context is open, so the other half stays free for a context that is posted, opened or reopened later, however long that combination runs. While another context is open, a context also waits for a half of its own whose sum is above 4,096 cycles, so a context posted into its layer finds the other half free. A context alone on any other layer may hold both halves, so it overlaps the reads and aggregation of one interval with the combination of the previous one. A turn that continues after its interval closed opens the next one in the other half.
 
 The sizes involved are those of a wide layer. On INT8 1,024 to 1,024 with two in-edges per vertex, each work unit is one group of 32 vertices, 16 tiles of 1,024 cycles (16,384 cycles of combination, also its charge). An interval holds one such unit, and a layer of 256 vertices eight intervals, each of which marks its half long. The victim below is a layer of 512 vertices of 8 in-edges, INT8 ``SUM_COEF`` with self loops, 64 to 64, on a fixed 170-cycle memory, and must finish within 2.2 times its solo time (``make bench-top_shares_c`` to ``make bench-top_shares_f``).
 
@@ -359,7 +359,7 @@ The sizes involved are those of a wide layer. On INT8 1,024 to 1,024 with two in
 
 The victim can therefore wait for one interval of 4,096 cycles of combination, but not for one group of the wide layer, so a context of such groups must never hold both halves, alone or not, because a context can be opened at any time and cannot take a half back. Charging the combination time does not help, because the charge already is the combination estimate and only orders dispatches.
 
-A context alone on a layer of smaller groups keeps both halves. On 2,048 vertices of 8 in-edges, INT8 500 to 128, the combination factor is 1,000 cycles a group and the cap 1,024 terms of two cycles, so every work unit holds two groups (2,000 cycles of combination against about 1,150 of aggregation), and an interval closes after two units, at 128 vertices and 4,000 cycles, instead of the 256 vertices of a ``V_MAX`` cell. Its feature reads take about half the 6,100 cycles that an interval of 256 vertices needs at both ports, so they hide behind the combination of the previous interval. A layer whose work units the aggregation estimate sets, such as INT8 128 to 128 with 8 in-edges, keeps intervals of whole cells (1,024 vertices, 8,192 cycles of combination), because its reads are the longer part and it would otherwise wait for its own combination. A context opened beside such a layer alone can wait that long for a half. The one-half rule costs only layers of groups above 4,096 cycles, where combination dominates. On two INT8 1,024 to 256 layers (4,096 cycles a group, so intervals of one group that are not marked long) and on INT8 1,024 to 1,024 the combination engine takes the intervals of one context one after the other, so an interval aggregated early waits for its turn anyway.
+A context alone on a layer of smaller groups keeps both halves. On 2,048 vertices of 8 in-edges, INT8 500 to 128, the combination factor is 1,000 cycles a group and the cap 1,024 terms of two cycles, so every work unit holds two groups (2,000 cycles of combination against about 1,150 of aggregation), and an interval closes after two units, at 128 vertices and 4,000 cycles, instead of the 256 vertices of a ``V_MAX`` cell. Its feature reads take about half the 6,100 cycles that an interval of 256 vertices needs at both ports, so they hide behind the combination of the previous interval. A layer whose work units the aggregation estimate sets, such as INT8 128 to 128 with 8 in-edges, keeps intervals of whole cells (1,024 vertices, 8,192 cycles of combination), because its reads are the longer part and it would otherwise wait for its own combination. A context opened beside such a layer alone can wait that long for a half. The one-half rule costs a context alone only on layers of groups of 4,096 cycles or more, where combination dominates. On two INT8 1,024 to 256 layers (4,096 cycles a group) and on INT8 1,024 to 1,024 the combination engine takes the intervals of one context one after the other, so an interval aggregated early waits for its turn anyway.
 
 A work unit of rows over 256 bytes holds at most ``floor(2048 / ceil(L / 256))`` terms, 2,048 cycles of aggregation estimate. A context is held once it owes its limit of 4,096 cycles with two units in flight, and a held turn loads one more unit to close its interval once another context waits, so a context that arrives later finds at most three such units, 6,144 cycles, committed ahead of it, within the victim's margin above. Units of 4,095 terms of 512-byte rows, 8,190 cycles each, let two of them stand ahead of the victim before, about 16,000 cycles. Rows of up to 256 bytes keep the cap of ``WU_CAP``, because their units run at up to four terms per cycle on resident rows and the edge and row fetch of a shorter unit would cost the read ports.
 

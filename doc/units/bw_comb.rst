@@ -367,7 +367,7 @@ Bench ``top_comb_rate`` (``make bench-top_comb_rate``) runs one layer of 384 ver
      - 6.00
      - 6.00
 
-The BF16 layers of 17 elements need two write beats per row at 64 outputs and four at 128, close to one beat per cycle, so BF16 17 to 128 meets the rate at the output rows only because ``bw_post`` requests its write bursts ahead of their data (bw_post page). BF16 17 to 64 and INT8 64 to 64 miss it at the tile stream, where every other group waits for the refill of its slot (groups of 66 and 79 cycles at INT8 64 to 64), and INT8 66, 130 and 200 to 64 at the row reads.
+The BF16 layers of 17 elements need two write beats per row at 64 outputs and four at 128, close to one beat per cycle, so BF16 17 to 128 meets the rate at the output rows only because ``bw_post`` requests its write bursts ahead of their data (bw_post page). BF16 17 to 64 and INT8 64, 66, 130 and 200 to 64 meet it with every group at its array time (``make bench-top_comb_rate_b`` and ``make bench-top_comb_rate_c``).
 
 The input stage starts reading an interval's rows as soon as the interval enters the side, while its weights are still loading, so it begins a layer a few groups ahead. Over the 12 groups of bench ``top_comb_rate`` that lead hides part of the read limit: INT8 300 to 64 passes at 9.38 cycles per vertex, but a layer of many more groups runs at the read limit of 10.
 
@@ -698,10 +698,8 @@ Known weaknesses
 ----------------
 
 
-* Each side has its own input stage, so the 32 INT8 and 32 BF16 lanes, the two dividers, the delay RAM and the activation banks (2 x 32 x 2,048 x 16 bits) are there twice. The sum FIFO of the tile output (96 rows of 2,048 bits, in RAM) is also there twice. The area has not been measured.
+* Each side has its own input stage, so the 64 INT8 and 32 BF16 lanes, the two dividers, the delay RAM, the park queue of 64 rows and the activation banks (2 x 32 x 1,024 x 16 bits in each of two sets) are there twice. The sum FIFO of the tile output (96 rows of 2,048 bits, in RAM) is also there twice. The area has not been measured.
 * A change of mode costs at least 128 cycles without issue. A side that waits long for its input slot, or whose stream stalls, can make the array change mode often, each time at that cost.
-* With one output tile (``flen_out`` of 64 or less) the input stage, at one block of 32 elements per cycle, is slower than the array for every ``flen_in`` above 64 that is not a multiple of 32 (see `Short tiles`_). INT8 66 x 64 runs at 3.03 cycles per vertex against the required 2.06, 130 x 64 at 4.93 against 4.06 and 200 x 64 at 6.54 against 6.25. INT8 300 x 64 meets the rate in bench ``top_comb_rate`` only because the reads start a few groups ahead while the weights load, and a longer layer falls to 10 cycles per vertex.
-* With two activation slots a group of one short tile waits for the refill of its slot, which is ready 79 cycles after the group two before has left it (see `Short tiles`_). INT8 64 x 64 runs at 2.27 cycles per vertex against 2.06 and BF16 17 x 64 at 2.28 against 2.12. Meeting the rate at these shapes needs a wider row-read lane from ``bw_pipe`` and more reduction lanes in the input stage.
 * A side waiting in split mode for its input slot still holds its pair, so the other side runs at half rate until the mode changes.
 * An interval's array time has a floor of 66 cycles per tile (17 ``k`` in BF16), so layers with ``flen_in`` below 66 (17 in BF16) run below peak.
 * While a chained layer keeps one half between its passes and the other half holds a second interval, ``bw_pipe`` cannot offer a third, so aggregation of the next interval waits for the hidden-row report. A layer whose two matrices each fill a weight half leaves no half for another context's preload until the layer ends.

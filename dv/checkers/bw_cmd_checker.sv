@@ -356,25 +356,17 @@ module bw_cmd_checker (
 
   localparam int LOOKAHEAD = 4096;
 
-  // Estimates of a work unit and its interval, from the unit's own descriptor
-  logic [10:0] wu_flen_in;
-  logic [10:0] wu_flen_out;
-  logic [31:0] wu_group;
+  // Aggregation estimate of a work unit
   logic [31:0] wu_agg_est;
-  assign wu_flen_in   = m_wu_info[`BW_D_FLEN_IN];
-  assign wu_flen_out  = m_wu_info[`BW_D_FLEN_OUT];
-  assign wu_group     = ((32'(wu_flen_out) + 32'd63) / 32'd64) * 32'(wu_flen_in) *
-                        (m_wu_info[`BW_D_FMT] ? 32'd4 : 32'd1);
   assign wu_agg_est   = 32'(m_wu_info[`BW_WUI_AGG_EST]);
 
-  // Mark each half that holds an interval of a layer whose single group combines for longer
-  // than LOOKAHEAD
+  // Mark each half whose latest unit's combination estimate set a charge of LOOKAHEAD or more
   logic [1:0] half_long;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       half_long <= 2'b00;
     end else if (m_wu_valid && m_wu_ready) begin
-      half_long[wu_half] <= (wu_group > LOOKAHEAD);
+      half_long[wu_half] <= !m_wu_info[`BW_WUI_AGG_BOUND] && (32'(m_wu_info[`BW_WUI_CHARGE]) >= LOOKAHEAD);
     end
   end
 

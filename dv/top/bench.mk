@@ -332,7 +332,7 @@ $(eval $(call bench_part,top_late_victims_g,top_late_victims,test_victim_open_be
 
 # A context alone on a fixed 170-cycle memory, with intervals of more combination than reads:
 # read-port utilization at flen_in 500 and the time of an INT8 256 to 256 layer
-BENCHES += top_overlap
+LONG_BENCHES += top_overlap
 top_overlap_TOP     := bw_gnn
 top_overlap_MODULE  := test_overlap
 top_overlap_DIR     := dv/top

@@ -58,7 +58,7 @@ make -j$(nproc) lint test elab
 
 `make lint` runs Verilator and slang on the shipped build (`rtl/bw_gnn.f`), on the same design with its RAMs on the platform macros (`syn/bw_gnn_macros.f`) and on the reduced sizes of the layout (`syn/bw_gnn_reduced.f`). `make test` runs the unit and top-level cocotb benches of CI, each once. The unit benches that coverage counts (`VERILATOR_BENCHES` in `dv/benches.mk`) run under Verilator with assertions on, random initial values and line coverage, and the other benches run on the simulator. `comb_unit` runs under Verilator on the reduced array of the layout, whose model builds in about a minute where that of the joined array took over 1,000 s, and `comb_bf16`, `comb_split` and `comb_chain` run the combination engine at full size. The longest benches are split into parts that run beside each other (`bench_part` and `verilator_part` in `dv/benches.mk`, such as `top_features_c` and `agg_b`), and the Verilator parts of a bench share one model. The slowest benches start first (`SLOW_BENCHES`). The target fails on any failed test, on a listed test that did not run, or on a bench that ran no test. `make elab` reads the whole design into synthesis and fails on any latch, combinational loop, undriven or multiply driven net. `make model` runs the protocol models (outside CI). `make bench-top_long` runs the long top-level benches outside CI: a 2,708-vertex citation-like layer, more random mixes of every layer kind and the utilization measure at flen_in 500. No requirement target is measured only there. The tools behind each target are listed in `tools/README.rst`.
 
-`make test-long` runs, outside CI, the tests that were taken out of `make test` so that CI stays near half an hour on eight cores (`long_part` in `dv/benches.mk`, named in the bench table of `dv/README.rst`). They are the release probe on seeds 2, 3 and 127, the completion bound of a read-limited layer (`top_release_d`, `top_release_f`), the victims beside dense-hit, one-term-run and hub-row-pass aggressors (`top_isolation_c`), the kill behind pinned slots (`top_kill_stall`), two wide layers of a context alone (`top_wide_alone`), the longer row-ahead, port-order, split, BF16 split, held-fault, feature, aggregation-path, interval-order, reopen-race and reduced-size tests, the BF16 streamed and preload tests of `comb_bf16`, the BF16 split tests of `comb_split` other than its rate, `comb_chain_reduced`, and `comb_unit` at full size (`comb_unit_full`). The four targets of the requirements and the rate of every unit keep their measurements in `make test`, and the completion bound of a read-limited layer (bw_cmd page) is measured only in `make test-long`. `make -j6 test-long` last ran on 2026-12-23, on the design before the last mend of the weight-half rule of bw_comb (bw_comb page), and passed: 92 tests with the two listed known failures of `top_isolation_c`, in 39 minutes 28 seconds and 171 processor-minutes while a CI run shared the 8-core machine. It was not run again after that mend.
+`make test-long` runs, outside CI, the tests that were taken out of `make test` so that CI stays near half an hour on eight cores (`long_part` in `dv/benches.mk`, named in the bench table of `dv/README.rst`). They are the release probe on seeds 2, 3 and 127, the completion bound of a read-limited layer (`top_release_d`, `top_release_f`), the victims beside dense-hit, one-term-run and hub-row-pass aggressors (`top_isolation_c`), the kill behind pinned slots (`top_kill_stall`), two wide layers of a context alone (`top_wide_alone`), an INT8 256 to 256 layer of a context alone against a bound from the specified rates (`top_overlap`), the split-mode order test of four BF16 tenants on the shipped build (`top_split_order`, about 19 minutes), the longer row-ahead, port-order, split, BF16 split, held-fault, feature, aggregation-path, interval-order, reopen-race and reduced-size tests, the BF16 streamed and preload tests of `comb_bf16`, the BF16 split tests of `comb_split` other than its rate, `comb_chain_reduced`, and `comb_unit` at full size (`comb_unit_full`). The four targets of the requirements and the rate of every unit keep their measurements in `make test`, and the completion bound of a read-limited layer (bw_cmd page) is measured only in `make test-long`. `make -j6 test-long` last ran on 2026-12-23, on the design before the last mend of the weight-half rule of bw_comb (bw_comb page), and passed: 92 tests with the two listed known failures of `top_isolation_c`, in 39 minutes 28 seconds and 171 processor-minutes while a CI run shared the 8-core machine. It was not run again after that mend.
 
 `make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and five top-level benches with their parts together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it (two of each at a time), then the coverage report of the unit benches' Verilator runs, which fails below 90% for any unit, and prints the time of each step. Of `make bench-top_long`, only `test_port_utilization_flen_500` was run on the design as it stands (44.2%, see the known issues); its other tests were last run before the third design of the aggregation path. `top_smoke` runs one INT8 layer, and `top_reduced` four tests of weighted contexts, hub pieces past the cap and faults, on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`, and `top_reduced_b` its eight tests of every layer kind and of kills in `make test-long`. At those sizes `WU_CAP` resets to 512 and is clamped to 16..512, and no rate is specified. `top_release` runs a seeded multi-tenant probe with aborts, kills, faults and reopens among running contexts (seed 1 in `make test`, seeds 2, 3 and 127 in `make test-long`), and `make bench-top_release_long` runs it over seeds 100 to 139 outside CI (67 minutes on the loaded 8-core host, last run on the design before the merge of the reduced sizes; seed 127 is listed in the known issues). `make bench-comb_bf16_reduced` runs the BF16 combination bench on the reduced array outside CI (about nine minutes; it passed 7 tests, without its rate tests, when the combination unit got its reduced sizes, and was not run again after the other units were merged).
 
@@ -79,7 +79,7 @@ Targets are measured with `RD_TB` and `WR_TB` rate 0 (unlimited) unless a row sa
 | Target | Required | Measured | Make target and test |
 | --- | --- | --- | --- |
 | DRR shares, eight contexts weighted 1,1,1,1,2,2,4,4 over 40,000 cycles, each with 8,192 vertices of 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 16 to 16, `QUANTUM` and `WU_CAP` 64 | within 5% of each weight share | 0.5% worst on dispatched edges (`top_targets.test_fairness_share`); with INT8 layers of 1,500 vertices of 8 in-edges, 16 to 16, on a fixed 170-cycle memory, counted as rowidx entries first read at the ports in every window that starts 4,000 to 12,000 cycles after the doorbells, in steps of 250: 4.9% worst with unlimited buckets and 4.9% worst with every context read-limited as the driver opens it (8 beats per 16 cycles, depth 512), all 33 windows within 5% in both (a thin margin, listed); every wait within the specification's bound | `make test`: `top_targets.test_fairness_share`, `top_shares_b.test_shares_unlimited`, `top_shares.test_shares_read_limited`, `unit_cmd.test_fairness`, `unit_cmd.test_read_limited_shares` |
-| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory (every vertex 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 128 to 128) | at least 85% | 88.6% on the merged design, 88.4% with the row pass of bw_edge alone (83.0% with its first build, 69.7% before it, 21.0% in the first build); 57.2% at flen_in 16; 44.2% at flen_in 500 over a feature-read span of 113,519 cycles, 76.5% over 65,457 cycles before a context of long combination was kept to one half when alone (listed) | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16`; `make bench-top_long`: `test_port_utilization_flen_500` |
+| Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory (every vertex 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 128 to 128) | at least 85% | 88.6% on the merged design, 88.4% with the row pass of bw_edge alone (83.0% with its first build, 69.7% before it, 21.0% in the first build); 57.3% at flen_in 16; 75.5% at flen_in 500 for a context alone (2,048 vertices of 0 to 16 in-edges, INT8 SUM_COEF with self loops, 500 to 128, at the figure stated before, the layer done after 97,691 cycles, listed); `test_port_utilization_flen_500` of `make bench-top_long` was not run on this design | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16`, `top_overlap_b.test_utilization_flen_500_alone` |
 | Victim with half the weight against a power-law aggressor with hubs (victim 400 vertices of a citation-like graph of average degree 4, INT8 SUM_COEF with self loops, 128 to 64; aggressor 2,000 vertices with Zipf in-degrees of average 6 and four hubs of 6,000 in-edges, INT8 128 to 64, posted 500 cycles before; equal weights) | within 2.2 times solo | 1.97 times (1.84 on an earlier design, 1.64 before the row pass); in `top_isolation_c`, with a victim of 400 vertices of 8 in-edges from distinct uniform sources, 1.41 when the same aggressor is posted 3,000 cycles before, after the hub pieces' row passes, 2.43 beside a dense aggressor whose units hit (2,048 vertices of 32 in-edges from rows 0 to 127, INT8 128 to 64, posted 8,000 cycles before; 1.61 before the row pass, not met, listed), above 3.0 beside an aggressor of one-term runs (6,144 vertices, each with one in-edge from the first 32 rows of each of six bands of 1,024 rows, INT8 100 to 64 without self loops, posted 5,000 cycles before; not met, listed) | `make test`: `top_targets.test_victim_slowdown`; `make test-long`: `top_isolation_c` |
 | Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512), or beside a context limited to 1 or 2 beats per 16 cycles (victim 400 vertices of 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 128 to 64; aggressor 2,000 vertices of the same degree, INT8 500 to 64, posted 500 cycles before; equal weights) | within 2.2 times solo, read beats within depth plus rate | 1.57 times, read beats within the bound on the port trace; beside the limited contexts within the limit (1.02 and 1.02 times on an earlier design, not read again), for an unlimited layer of 96 vertices at 500 to 128 beside 2,000 vertices at 500 to 128 limited to 1 beat per 16 cycles with depth 128, and one of 384 vertices at 128 to 64 beside 2,000 at 128 to 64 limited to 2 beats per 16 cycles with depth 256, all of degree 8 at equal weights | `make test`: `top_isolation.test_victim_read_throttled`, `top_ports.test_throttled_reads_beside_unlimited`, `test_read_limited_turn_beside_unlimited` |
 | Victim against a wide-layer or a write-throttled aggressor (victim as in the row above; wide aggressor 512 vertices of one in-edge, INT8 1,024 to 1,024; write-throttled aggressor at 1 beat per 16 cycles with depth 64, 1,024 vertices of 4 in-edges, INT8 128 to 1,024; both SUM_COEF with self loops, posted 500 cycles before; equal weights) | within 2.2 times solo | 1.31 and 1.04 times; 1.04 times for a victim of weight 4 (512 vertices of 8 in-edges, INT8 64 to 64) beside an aggressor of weight 4 with two layers of 256 vertices of 2 in-edges, INT8 1,024 to 1,024, posted 3,000 cycles before, on a fixed 170-cycle memory, and 1.01 times when the victim is opened, reopened after a close or after an abort 3,000 cycles after that aggressor started alone; beside aggressors that started alone 3,000 cycles before, 1.20 times after a descriptor fault beside two BF16 512 to 512 layers of 512 vertices, 1.01 times beside an INT8 GIN chain of 256 vertices (512, 512, 512) and 1.05 times after a descriptor fault beside two INT8 1,024 to 256 layers; not done within 2.2 times beside two INT8 512 to 512 layers of 128 vertices of 64 in-edges (not met, listed); 1.88 times against a write-throttled aggressor whose intervals exceed its bucket (2 beats per 16 cycles, depth 64, 2,048 vertices of one in-edge, INT8 16 to 64 without self loops, weight 2 beside a victim of 200 vertices at weight 4); not done within 3.0 times next to both aggressors at once, each at weight 2 beside a victim at weight 4 (not met) | `make test`: `top_isolation.test_victim_wide_aggressor`, `top_shares_c.test_victim_beside_wide_layers`, `top_shares_d.test_victim_opened_late`, `top_shares_e.test_victim_reopened_late`, `top_shares_f.test_victim_aborted_reopened_late`, `test_victim_reopened_beside_wide_layers`, `top_late_victims`, `top_late_victims_c`, `top_late_victims_d`, `top_late_victims_b.test_victim_beside_wide_row_units`, `test_victim_write_throttled`, `top_aggpath.test_write_throttled_interval`, `top_split.test_victim_two_aggressors` |
@@ -90,7 +90,7 @@ Targets are measured with `RD_TB` and `WR_TB` rate 0 (unlimited) unless a row sa
 | Abort or fault to quiesced, others running | within 1,500 cycles | met in every abort, fault and quiesce test; 60 to 176 cycles with rows running ahead; 8 cycles for a context whose rows waited for slots that another context pins | `make test`: `top.test_abort`, `top_rowahead`, `top_stress.test_quiesce_then_reset`, `top_isolation.test_abort_waiting_on_bucket`; `make test-long`: `top_rowahead_b`, `top_rowahead_c`, `top_rowahead_d`, `top_kill_stall.test_kill_behind_full_slots` |
 | Combination rate, INT8 500 to 128 and 128 to 128 | 2,048 MACs per cycle (31.25 and 8 cycles per vertex) | 2,047 and 2,046 (31.26 and 8.01 cycles per vertex) joined; 1,024 and 1,047 on each pair in split mode (62.52 and 61.12 cycles per vertex at 500 to 128) | `make test`: `comb_bf16.test_rate_int8`, `test_rate_int8_short`, `comb_split.test_split_rate` |
 | Combination rate, BF16 128 to 128 | 512 MACs per cycle (32 cycles per vertex), each split pair at half | 512 (32.01 cycles per vertex) joined; 256 on each pair in split mode (64.00 cycles per vertex); 4.26 and 6.01 cycles per vertex at 17 to 128 and 24 to 128 in the unit, against 4.47 and 6.22 allowed | `make test`: `comb_bf16.test_rate_bf16`, `test_rate_bf16_17`, `test_rate_bf16_24`, `comb_split_b.test_split_rate_bf16` |
-| Combination rate at the output rows, one context of 384 vertices with self loops only, fixed 40-cycle memory | `max(flen_in, 66)` INT8 or `max(4 * flen_in, 66)` BF16 cycles per 64-wide tile | met within 1% at INT8 66, 67, 80 and 96 to 128, INT8 256 and 300 to 64, and BF16 17 and 24 to 128 (4.12, 4.19, 5.00, 6.00, 8.00, 9.38, 4.25 and 6.00 cycles per vertex, each at its rate; 300 to 64 only over the first groups of a layer, listed); not met at INT8 64, 66, 130 and 200 to 64 (2.27, 3.03, 4.93 and 6.54 against 2.06, 2.06, 4.06 and 6.25) and BF16 17 to 64 (2.28 against 2.12), held by the row reads or the refill of two activation slots (listed) | `make test`: `top_comb_rate`, `top_comb_rate_b`, `top_comb_rate_c` |
+| Combination rate at the output rows, one context of 384 vertices with self loops only, fixed 40-cycle memory | `max(flen_in, 66)` INT8 or `max(4 * flen_in, 66)` BF16 cycles per 64-wide tile | met within 1% at INT8 66, 67, 80 and 96 to 128, INT8 256 and 300 to 64, and BF16 17 and 24 to 128 (4.12, 4.19, 5.00, 6.00, 8.00, 9.38, 4.25 and 6.00 cycles per vertex, each at its rate), and at INT8 64, 66, 130 and 200 to 64 and BF16 17 to 64 (2.06, 2.06, 4.06, 6.25 and 2.12) | `make test`: `top_comb_rate`, `top_comb_rate_b`, `top_comb_rate_c` |
 | Unit layout at 425 MHz, both corners | every net routed, no router DRC, no negative setup or hold slack, routed netlist equal to its RTL | bw_mpu, bw_rob, bw_host and bw_marb pass on the delivered RTL (commit 4256c41; bw_mpu on a core of 25% after 88 cut spacing violations at 35%); bw_pipe (reduced) passed on the RTL of commit aeb20b9, bw_cmd (whole) routed and met timing with no proof verdict on that of daab034, and bw_edge, bw_gather and bw_agg (reduced) on that of aeb20b9, all changed since and not laid out again; bw_post did not route and bw_comb is not laid out (missed after two attempts, see `doc/layout.rst`) | `make pnr UNIT=name` |
 | Line and branch coverage of each unit | 90% | 94.2% or more (bw_host branches) over the unit benches alone, as CI runs it, with bw_comb measured on the reduced array (96.3% of lines, 97.5% of branches) | `make coverage-report COVERAGE_DIR=build` after `make test` |
 | Mutants caught | all but two waived | 38 killed, 2 waived (m12, m29), m21 proved equivalent, over 41 rows | `make mutants` (in `.ci/run` on a clean clone of the merged design) |
