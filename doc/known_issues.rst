@@ -14,8 +14,6 @@ Failing tests and missed targets
      - Reason
    * - ``top_split.test_victim_two_aggressors``
      - The victim (6,623 cycles alone, weight 4) is not done after 3.0 times its solo time next to a 1,024 to 1,024 aggressor and an aggressor write-throttled to 1 beat per 16 cycles, each of weight 2. A trace of the dispatches and half states shows why. Before the victim's first work unit is planned, the wide aggressor opens half 0 with three work units of 32 vertices, each charged 16,384 cycles of combination, and the throttled aggressor opens half 1 with three work units of 64 vertices and 1,024-byte output rows. In each case two units were loaded while no other context was eligible, and the third closed the held interval. Neither half was free again within the 19,869 cycles the test waits, because one interval needs about 49,000 cycles of combination and the other about 49,000 cycles of writes at its rate. Each aggressor holds one half only, so the rule that keeps a write-limited context to one half (design review, case S2) does not change this run, and the test fails the same way with it. By reasoning, one work unit of either aggressor holds a half for longer than the 7,900 cycles the victim can wait, so no dispatch rule that keeps work units whole meets the limit in this test.
-   * - ``top_late_victims_b.test_victim_beside_wide_row_units``
-     - A victim of weight 4 (512 vertices of 8 in-edges, INT8 SUM_COEF with self loops, 64 to 64, 5,381 cycles alone) must finish within 2.2 times its solo time when it is opened 3,000 cycles after an aggressor of weight 4 started alone on two INT8 SUM_COEF layers of 128 vertices of 64 in-edges, 512 to 512, on a fixed 170-cycle memory (``make bench-top_late_victims_b``). It is not done within 2.2 times and has read only 474 beats, all of its graph window. A probe outside the project's tests saw it finish at 3.54 times, the same cycle count on the design before a context of long combination was kept to one half when alone, and its first feature read about 18,100 cycles after the aggressor's doorbell whether it was opened at 3,000, 6,000 or 12,000 cycles (2.98 and 1.87 times at the later two). It therefore does not wait for an aggregation-buffer half. Each aggressor unit of 512-byte rows runs at about two cycles per term, and by the owed-time limit of the interface specification (Share error and wait bound) two of its units of about 8,190 cycles each may be committed ahead of the victim. This is the mechanism of ``top_isolation_c.test_victim_single_term_runs`` on another shape. It was not traced in the design.
    * - ``top_release_d.test_reopened_limited_hub_pieces``
      - The hub layer of a reopened read-limited context (rate 8, depth 256, BF16 MAX, 100 to 16, ``WU_CAP`` 16) must finish within its solo time plus the refill of every work unit's need and of its unreserved reads (bw_cmd page, Completion bound of a read-limited layer). It takes 36,937 cycles against a bound of 34,258, 1.08 of the bound and 3.05 times solo (``make bench-top_release_d``). It took 37,214 cycles, 0.96 of the bound, while the read bound counted five beats per row of this layer. It now counts four (``P``), which lowered the needs and with them the bound, and the layer's time stayed the same. A probe of the same run counted 1,379 read beats of the context at the ports during the layer (472 of the graph window, 856 of rows, 51 of weights), against a refill of about 18,000 beats at its rate, so its bucket does not set its pace. What does has not been traced.
    * - ``unit_edge.test_sparse_rate``
@@ -124,7 +122,7 @@ Weaknesses
 
 * Keeping a context whose half holds a work unit of more than 4,096 cycles of combination to one half spreads its weight reads over fewer spans. ``top_ports_b.test_class_order_full_queue`` and ``test_bank_rotation_across_batches``, which stall a port whenever feature and weight reads flow beside such a context, reached 7 of their 10 episodes in 40,000 cycles and saw the feature layer end first, so their split runs now use a feature layer of 2,000 vertices and 80,000 cycles (both pass at about 43,000 cycles).
 * ``top_quiesce_races.test_kill_beside_held_burst`` aborts a context during a 4,500-cycle hold of AW. Whether a burst of the aborted context itself waits on AW at the abort depends on the design's timing. On the design as merged one does, so the test checks the bound of the specification that adds the rest of the hold, and the case of a killed group waiting only behind another context's burst is then checked by ``post_unit.test_kill_behind_held_burst`` alone.
-* The rules added to mend defects seen at the top level were not reviewed from the documents alone, as the design review asks of a change to the architecture: the arrival-order bits and the weight-half rule of bw_comb, the one-half rule for long combination and the credit drop of a read-limited turn in the scheduler, the read bound's beats per row ``P`` in place of the slot stride, the drop of a completion record killed before its burst is taken in bw_rob, the stored minimums of ``QUANTUM`` and ``RD_TB`` depth, and the dead beats and order numbers of the bw_post fronts. Each has the tests named on its unit page.
+* The rules added to mend defects seen at the top level were not reviewed from the documents alone, as the design review asks of a change to the architecture: the arrival-order bits and the weight-half rule of bw_comb, the one-half rule for long combination, the interval close by combination of a context alone, the work-unit cap of rows over 256 bytes and the credit drop of a read-limited turn in the scheduler, the weight load at an interval's open beside another context in bw_comb, the read bound's beats per row ``P`` in place of the slot stride, the drop of a completion record killed before its burst is taken in bw_rob, the stored minimums of ``QUANTUM`` and ``RD_TB`` depth, and the dead beats and order numbers of the bw_post fronts. Each has the tests named on its unit page.
 * ``top_combine_order.test_abort_under_aw_hold`` (an abort while AW is held low on both ports beside two other contexts) passes on the design before the arrival-order mend of bw_comb as well, so it does not reproduce the hang of two sides that each wait for an interval of the other. That hang and the wrong order are caught by ``comb_unit.test_order_after_many``, ``top_combine_order.test_order_four_contexts_bf16`` and ``top_combine_order_reduced.test_record_after_rows_mean_readout``.
 * The 36-bit row offset add of bw_gather missed the clock by 0.35 ps on five endpoints in a synthesis of the unit alone (``make synth UNIT=bw_gather``), and the ring offset path of bw_cmd went from -225.7 to -243.4 ps. bw_edge, bw_comb and bw_post were not synthesized again after their offsets were widened, and no unit was synthesized after the other mends of this design.
 * bw_edge groups a work unit's columns by its own second read of colptr and clamps each column from the raw previous pointer, so a colptr entry that is lower in that read than in the planner's read is not faulted. Every column stays inside the work unit's edge range, but a graph whose colptr changes while its layer runs can give overlapping columns whose lengths add up to more than the work unit's edges. Whether the queued edges of that slot then stay inside its region of the edge buffer was not checked. This was found by reading ``bw_edge_init``, and no test changes a colptr during a layer. The specification forbids such a change (Validation) but does not bound its effect.

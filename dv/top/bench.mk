@@ -355,7 +355,7 @@ top_split_order_reduced_MODULE   := test_split_order
 top_split_order_reduced_DIR      := dv/top
 top_split_order_reduced_FILES    := +incdir+syn rtl/bw_gnn.f dv/checkers/checkers.f
 top_split_order_reduced_DEFINES  := BW_SIZE_REDUCED
-top_split_order_reduced_PLUSARGS := +wu_cap_max=512
+top_split_order_reduced_PLUSARGS := +wu_cap_max=512 +split_nv=16,32
 top_split_order_reduced_TIMEOUT  := 900
 
 # Aborts of contexts whose graph reads wait while AR is held low, among eight contexts on the

@@ -118,7 +118,9 @@ async def test_split_four_bf16_tenants(dut):
     # Place five layers per context, with room for every record in the queue
     weights = [int(w) for w in cocotb.plusargs.get("split_weights", "1,2,1,2").split(",")]
     contexts = [env.context(ctx, weight=weights[ctx], cq_size=8) for ctx in range(CONTEXTS)]
-    rings = [(context, _ring(env, context, seed + 100 * context.ctx, (48, 96)))
+    # The reduced build combines at a fraction of the rate, so its bench passes smaller layers
+    nv_range = tuple(int(n) for n in cocotb.plusargs.get("split_nv", "48,96").split(","))
+    rings = [(context, _ring(env, context, seed + 100 * context.ctx, nv_range))
              for context in contexts]
     for context in contexts:
         await env.open(context)

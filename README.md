@@ -82,7 +82,7 @@ Targets are measured with `RD_TB` and `WR_TB` rate 0 (unlimited) unless a row sa
 | Read-port utilization, 2,048 vertices, degree 8, 128 INT8 features, 170-cycle memory (every vertex 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 128 to 128) | at least 85% | 88.6% on the merged design, 88.4% with the row pass of bw_edge alone (83.0% with its first build, 69.7% before it, 21.0% in the first build); 57.3% at flen_in 16; 75.5% at flen_in 500 for a context alone (2,048 vertices of 0 to 16 in-edges, INT8 SUM_COEF with self loops, 500 to 128, at the figure stated before, the layer done after 97,691 cycles, listed); `test_port_utilization_flen_500` of `make bench-top_long` was not run on this design | `make test`: `top_targets.test_port_utilization`, `test_port_utilization_flen_16`, `top_overlap_b.test_utilization_flen_500_alone` |
 | Victim with half the weight against a power-law aggressor with hubs (victim 400 vertices of a citation-like graph of average degree 4, INT8 SUM_COEF with self loops, 128 to 64; aggressor 2,000 vertices with Zipf in-degrees of average 6 and four hubs of 6,000 in-edges, INT8 128 to 64, posted 500 cycles before; equal weights) | within 2.2 times solo | 1.97 times (1.84 on an earlier design, 1.64 before the row pass); in `top_isolation_c`, with a victim of 400 vertices of 8 in-edges from distinct uniform sources, 1.41 when the same aggressor is posted 3,000 cycles before, after the hub pieces' row passes, 2.43 beside a dense aggressor whose units hit (2,048 vertices of 32 in-edges from rows 0 to 127, INT8 128 to 64, posted 8,000 cycles before; 1.61 before the row pass, not met, listed), above 3.0 beside an aggressor of one-term runs (6,144 vertices, each with one in-edge from the first 32 rows of each of six bands of 1,024 rows, INT8 100 to 64 without self loops, posted 5,000 cycles before; not met, listed) | `make test`: `top_targets.test_victim_slowdown`; `make test-long`: `top_isolation_c` |
 | Victim against a read-throttled aggressor (8 beats per 16 cycles, depth 512), or beside a context limited to 1 or 2 beats per 16 cycles (victim 400 vertices of 8 in-edges from distinct uniform sources, INT8 SUM_COEF with self loops, 128 to 64; aggressor 2,000 vertices of the same degree, INT8 500 to 64, posted 500 cycles before; equal weights) | within 2.2 times solo, read beats within depth plus rate | 1.57 times, read beats within the bound on the port trace; beside the limited contexts within the limit (1.02 and 1.02 times on an earlier design, not read again), for an unlimited layer of 96 vertices at 500 to 128 beside 2,000 vertices at 500 to 128 limited to 1 beat per 16 cycles with depth 128, and one of 384 vertices at 128 to 64 beside 2,000 at 128 to 64 limited to 2 beats per 16 cycles with depth 256, all of degree 8 at equal weights | `make test`: `top_isolation.test_victim_read_throttled`, `top_ports.test_throttled_reads_beside_unlimited`, `test_read_limited_turn_beside_unlimited` |
-| Victim against a wide-layer or a write-throttled aggressor (victim as in the row above; wide aggressor 512 vertices of one in-edge, INT8 1,024 to 1,024; write-throttled aggressor at 1 beat per 16 cycles with depth 64, 1,024 vertices of 4 in-edges, INT8 128 to 1,024; both SUM_COEF with self loops, posted 500 cycles before; equal weights) | within 2.2 times solo | 1.31 and 1.04 times; 1.04 times for a victim of weight 4 (512 vertices of 8 in-edges, INT8 64 to 64) beside an aggressor of weight 4 with two layers of 256 vertices of 2 in-edges, INT8 1,024 to 1,024, posted 3,000 cycles before, on a fixed 170-cycle memory, and 1.01 times when the victim is opened, reopened after a close or after an abort 3,000 cycles after that aggressor started alone; beside aggressors that started alone 3,000 cycles before, 1.20 times after a descriptor fault beside two BF16 512 to 512 layers of 512 vertices, 1.01 times beside an INT8 GIN chain of 256 vertices (512, 512, 512) and 1.05 times after a descriptor fault beside two INT8 1,024 to 256 layers; not done within 2.2 times beside two INT8 512 to 512 layers of 128 vertices of 64 in-edges (not met, listed); 1.88 times against a write-throttled aggressor whose intervals exceed its bucket (2 beats per 16 cycles, depth 64, 2,048 vertices of one in-edge, INT8 16 to 64 without self loops, weight 2 beside a victim of 200 vertices at weight 4); not done within 3.0 times next to both aggressors at once, each at weight 2 beside a victim at weight 4 (not met) | `make test`: `top_isolation.test_victim_wide_aggressor`, `top_shares_c.test_victim_beside_wide_layers`, `top_shares_d.test_victim_opened_late`, `top_shares_e.test_victim_reopened_late`, `top_shares_f.test_victim_aborted_reopened_late`, `test_victim_reopened_beside_wide_layers`, `top_late_victims`, `top_late_victims_c`, `top_late_victims_d`, `top_late_victims_b.test_victim_beside_wide_row_units`, `test_victim_write_throttled`, `top_aggpath.test_write_throttled_interval`, `top_split.test_victim_two_aggressors` |
+| Victim against a wide-layer or a write-throttled aggressor (victim as in the row above; wide aggressor 512 vertices of one in-edge, INT8 1,024 to 1,024; write-throttled aggressor at 1 beat per 16 cycles with depth 64, 1,024 vertices of 4 in-edges, INT8 128 to 1,024; both SUM_COEF with self loops, posted 500 cycles before; equal weights) | within 2.2 times solo | 1.31 and 1.04 times; 1.04 times for a victim of weight 4 (512 vertices of 8 in-edges, INT8 64 to 64) beside an aggressor of weight 4 with two layers of 256 vertices of 2 in-edges, INT8 1,024 to 1,024, posted 3,000 cycles before, on a fixed 170-cycle memory, and 1.01 times when the victim is opened, reopened after a close or after an abort 3,000 cycles after that aggressor started alone; beside aggressors that started alone 3,000 cycles before, 1.02 times after a descriptor fault beside two BF16 512 to 512 layers of 512 vertices, 0.95 times beside an INT8 GIN chain of 256 vertices (512, 512, 512) and 0.99 times after a descriptor fault beside two INT8 1,024 to 256 layers; beside two INT8 512 to 512 layers of 128 vertices of 0 to 128 in-edges (64 on average), 0.95 times when the victim is opened after a reset 3,000 cycles after the aggressor's doorbell and 1.83 times when it is open from the start and posted then; beside two INT8 SUM 1,024 to 1,024 layers of 256 vertices of exactly 128 in-edges without self loops, 0.95 and 1.70 times in the same two ways; 1.88 times against a write-throttled aggressor whose intervals exceed its bucket (2 beats per 16 cycles, depth 64, 2,048 vertices of one in-edge, INT8 16 to 64 without self loops, weight 2 beside a victim of 200 vertices at weight 4); not done within 3.0 times next to both aggressors at once, each at weight 2 beside a victim at weight 4 (not met) | `make test`: `top_isolation.test_victim_wide_aggressor`, `top_shares_c.test_victim_beside_wide_layers`, `top_shares_d.test_victim_opened_late`, `top_shares_e.test_victim_reopened_late`, `top_shares_f.test_victim_aborted_reopened_late`, `test_victim_reopened_beside_wide_layers`, `top_late_victims`, `top_late_victims_c`, `top_late_victims_d`, `top_late_victims_b` to `top_late_victims_g`, `test_victim_write_throttled`, `top_aggpath.test_write_throttled_interval`, `top_split.test_victim_two_aggressors` |
 | Edge stream of bw_edge, dense and sparse work units | four terms per cycle | 3.97 terms per cycle from the first edge to the marker of the dense case (3,537 cycles against 3,555); a sparse work unit of 4,096 terms over 2^20 rows takes 12,366 cycles against 1,126, and rows leave at 0.656 per cycle against the ports' 1.0 at a window height of 2,048 (not met) | `make test`: `unit_edge.test_window_rate`, `test_dense_rate`, `test_sparse_rate`, `test_sparse_port_rate` |
 | Aggregation on resident 128-byte INT8 rows in runs of about nine terms, with backpressure | at least 3.0 terms per cycle | 3.59 in the engine, 3.12 in the gather beats (2.41 on sparse units) | `make test`: `agg.test_gcn_rate`, `unit_gather.test_read_rate` |
 | BF16 aggregation, degree-8 rows of 128 and 256 elements | at least 0.9 chunks per cycle, bit-exact | 0.989 and 0.996 | `make test`: `agg.test_bf16_rate` |
