@@ -10,8 +10,9 @@ from model import regs
 from axi_port import Timing
 from env import Env, cycles_ns
 from layers import bf16_layer, gcn_int8
-from port_trace import ResponseTrace, WriteTrace, expected_spans
+from port_trace import ResponseTrace, WriteTrace
 from test_reduced import _seed, _shape
+from test_split_order import check_rings
 
 LAYER_CYCLES = 40_000
 CONTEXTS = 8
@@ -159,21 +160,9 @@ async def _reopen_and_run(env, context, seed):
 
 async def _finish_bystanders(env, rings, traces):
     writes, responses = traces
-    problems = []
     for context, descs in rings:
         await env.wait_done(context, 2 * LAYER_CYCLES)
-    await ClockCycles(env.dut.clk, 8)
-    for context, descs in rings:
-        problems += responses.check_records(context, descs)
-        problems += [f"context {context.ctx} write trace: {problem}"
-                     for problem in writes.check_bytes(context, expected_spans(context, descs))]
-        try:
-            await env.check_context(context)
-        except AssertionError as failure:
-            problems.append(str(failure).splitlines()[0])
-    for problem in problems:
-        env.log.error("%s", problem)
-    assert not problems, "; ".join(problems[:6])
+    await check_rings(env, writes, responses, rings)
 
 
 @cocotb.test(timeout_time=cycles_ns(8 * LAYER_CYCLES), timeout_unit="ns")

@@ -134,11 +134,19 @@ async def test_split_four_bf16_tenants(dut):
     env.log.info("all %d layers done in %d cycles", sum(len(descs) for _, descs in rings), cycles)
 
     # Check bytes, order and records of every context
-    await ClockCycles(dut.clk, 8)
+    await check_rings(env, writes, responses, rings, lambda context, descs: (
+        _layer_order(responses, context, descs) + _record_order(responses, context, len(descs))))
+    env.finish()
+
+
+async def check_rings(env, writes, responses, rings, extra=None):
+    """Check the records, written bytes and registers of every context of rings, with the
+    problems that extra(context, descs) finds, and fail on any."""
+    await ClockCycles(env.dut.clk, 8)
     problems = []
     for context, descs in rings:
-        problems += _layer_order(responses, context, descs)
-        problems += _record_order(responses, context, len(descs))
+        if extra is not None:
+            problems += extra(context, descs)
         problems += responses.check_records(context, descs)
         problems += [f"context {context.ctx} write trace: {problem}"
                      for problem in writes.check_bytes(context, expected_spans(context, descs))]
@@ -149,4 +157,3 @@ async def test_split_four_bf16_tenants(dut):
     for problem in problems:
         env.log.error("%s", problem)
     assert not problems, "; ".join(problems[:6])
-    env.finish()
