@@ -135,10 +135,12 @@ def _records(context):
     return bytes(context.mirror[regs.WIN_FEAT_OUT][_queue(context)])
 
 
-def _expect_abort(context, layer, records):
-    """Expect ABORT with the layer's rows left partial and the records of earlier runs kept."""
+def _expect_abort(context, layer, records, done_before=0):
+    """Expect ABORT with the layer's rows left partial and the records and count of earlier
+    runs kept."""
     context.expect_kill(regs.FAULT_ABORT, (0, 1),
                         [(layer.x_out, layer.nv * layer.flen_out * layer.esize)])
+    context.expected_done = done_before
     context.mirror[regs.WIN_FEAT_OUT][_queue(context)] = records
 
 
@@ -225,7 +227,7 @@ async def test_abort_graph_read_held(dut):
                          f"the stimulus missed the case")
         await _assert_running(env, victim, done_before)
         await _abort_and_quiesce(env, victim, f"round {round_index}")
-        _expect_abort(victim, layer, records)
+        _expect_abort(victim, layer, records, done_before)
         await env.check_context(victim)
         await ClockCycles(dut.clk, max(release - env.cycle, 0))
 
