@@ -30,6 +30,8 @@ Failing tests and missed targets
      - A victim of half the weight beside a dense aggressor whose rows hit must finish within 2.2 times its solo time. It took 1.61 times before the row pass of bw_edge and takes 2.43 times on the merged design (2.39 on the row-pass design alone, while the scheduler's read-limited changes alone give a pass), so the row pass or the keep rule of bw_gather slows it. The cause has not been traced. The requirement's own victim test (``top_targets.test_victim_slowdown``, power-law aggressor) passes at 1.84 times.
    * - ``top_isolation_d.test_reopen_full_read_bucket``
      - A reopened read-limited context with a full bucket of 512 beats must read at least three quarters of it in its first 2,000 cycles. It reads 331 beats on the merged design and on the design with the scheduler's read-limited changes alone (a read-limited context kept to one half with rows, hub intervals before the last not counted, the hold of an open hub interval), while the row-pass design alone passes. The cause has not been traced.
+   * - ``top_graph_read_kill.test_abort_graph_read_held``
+     - A defect of the test, not of the design. Its first round reaches the case it is written for: AR is held on both ports with graph reads of context 5 offered, context 5 is aborted, quiesces within its limit (548 cycles against 2,039), and the bystanders' bytes and records match. In the second round the victim is context 2, which was a bystander in the first, and the test's expected write spans still place the bystanders' completion records in queue slot 0, so the byte check reports 64 bytes at slot 1 and 64 missing at slot 0 for contexts 0 and 1 (``make bench-top_graph_read_kill``). ``test_aborts_in_random_traffic`` of the same bench passes.
    * - ``top_isolation_c.test_victim_single_term_runs`` (``make test-long``)
      - A victim of half the weight is not done within 3.0 times its solo time of 5,299 cycles on the merged design (``make bench-top_isolation_c``) beside an INT8 aggressor of ``flen_in`` 100 whose runs are all one term long. On the scheduler change alone it took 2.77 times (6,160 cycles alone, 17,068 shared), the same to the cycle as the scheduler before the half count, which does not apply to this layer. Those units run at their estimate, so the aggressor may owe its limit plus two charges, about 12,280 cycles, ahead of the victim, and the limit of 2.2 is missed by the owed-time limit as specified.
 

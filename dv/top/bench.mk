@@ -368,3 +368,4 @@ top_graph_read_kill_FILES    := +incdir+syn rtl/bw_gnn.f dv/checkers/checkers.f
 top_graph_read_kill_DEFINES  := BW_SIZE_REDUCED
 top_graph_read_kill_PLUSARGS := +wu_cap_max=512
 top_graph_read_kill_TIMEOUT  := 900
+top_graph_read_kill_KNOWN_FAIL := test_abort_graph_read_held
