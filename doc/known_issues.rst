@@ -124,6 +124,7 @@ Weaknesses
 
 * Keeping a context whose half holds a work unit of more than 4,096 cycles of combination to one half spreads its weight reads over fewer spans. ``top_ports_b.test_class_order_full_queue`` and ``test_bank_rotation_across_batches``, which stall a port whenever feature and weight reads flow beside such a context, reached 7 of their 10 episodes in 40,000 cycles and saw the feature layer end first, so their split runs now use a feature layer of 2,000 vertices and 80,000 cycles (both pass at about 43,000 cycles).
 * ``top_quiesce_races.test_kill_beside_held_burst`` aborts a context during a 4,500-cycle hold of AW. Whether a burst of the aborted context itself waits on AW at the abort depends on the design's timing. On the design as merged one does, so the test checks the bound of the specification that adds the rest of the hold, and the case of a killed group waiting only behind another context's burst is then checked by ``post_unit.test_kill_behind_held_burst`` alone.
+* The clean-clone ``.ci/run`` of the design as it lands took 35 minutes 56 seconds on the idle 8-core machine, over the half hour that CI may take there. ``top_overlap_b`` alone runs 1,172 s, and the slower input stage of bw_comb lengthens the comb benches. Moving more of the long tests to ``make test-long`` was not done.
 * The rules added to mend defects seen at the top level were not reviewed from the documents alone, as the design review asks of a change to the architecture: the arrival-order bits and the weight-half rule of bw_comb, the one-half rule for long combination, the interval close by combination of a context alone, the work-unit cap of rows over 256 bytes and the credit drop of a read-limited turn in the scheduler, the weight load at an interval's open beside another context in bw_comb, the read bound's beats per row ``P`` in place of the slot stride, the drop of a completion record killed before its burst is taken in bw_rob, the stored minimums of ``QUANTUM`` and ``RD_TB`` depth, and the dead beats and order numbers of the bw_post fronts. Each has the tests named on its unit page.
 * ``top_combine_order.test_abort_under_aw_hold`` (an abort while AW is held low on both ports beside two other contexts) passes on the design before the arrival-order mend of bw_comb as well, so it does not reproduce the hang of two sides that each wait for an interval of the other. That hang and the wrong order are caught by ``comb_unit.test_order_after_many``, ``top_combine_order.test_order_four_contexts_bf16`` and ``top_combine_order_reduced.test_record_after_rows_mean_readout``.
 * The 36-bit row offset add of bw_gather missed the clock by 0.35 ps on five endpoints in a synthesis of the unit alone (``make synth UNIT=bw_gather``), and the ring offset path of bw_cmd went from -225.7 to -243.4 ps. bw_edge, bw_comb and bw_post were not synthesized again after their offsets were widened, and no unit was synthesized after the other mends of this design.

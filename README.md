@@ -66,7 +66,7 @@ Three runs stay outside CI, so that CI runs each test once. `make test-simulator
 
 ### Time in CI
 
-`.ci/run` runs `make test` with the proofs and the mutants beside it, two of each at a time, and prints the time of every step. On a clean clone with an empty HOME, on the design as it lands, it took 26 minutes 20 seconds and 202 processor-minutes on the otherwise idle 8-core machine. It passed: `make test` gave 451 tests with the 13 listed known failures in 1,575 s, the proofs and the mutants (38 killed, the three listed survivors) ended inside that time, and every unit met 90% of its lines and branches. Its longest benches were `comb_bf16` (743 s), `comb_bf16_c` (591 s), `comb_split` (575 s), `top_corners` (549 s) and `comb_unit` under Verilator (503 s).
+`.ci/run` runs `make test` with the proofs and the mutants beside it, two of each at a time, and prints the time of every step. On a clean clone with an empty HOME, on the design as it lands, it took 35 minutes 56 seconds and 276 processor-minutes on the otherwise idle 8-core machine, which is over the half hour that CI is meant to take on eight cores (listed). It passed: `make test` gave 470 tests with the 6 listed known failures in 2,151 s, the proofs and the mutants (38 killed, the three listed survivors) ended inside that time, and every unit met 90% of its lines and branches. Its longest benches were `top_overlap_b` (1,172 s), `comb_bf16` (858 s), `comb_split` (680 s), `top_corners` (677 s), `comb_bf16_c` (637 s) and `comb_unit` under Verilator (601 s). A run on two cores was not made.
 
 Before the longest tests moved to `make test-long` and the unit models were built at `-Og`, the same clean-clone run on the idle 8-core machine took 61 minutes 37 seconds and 460 minutes of processor time (`make test` 3,678 s, proofs and mutants done after 15 and 17 minutes), and CI of that design on its own host ran 7,359 s and failed, because seed 127 of the release probe passed its wall-clock limit of 1,800 s. With the tests of `make test-long` taken out, but before the model flags and the cheaper pin reads of the top-level environment, a clean-clone run took 31 minutes 44 seconds and 203 processor-minutes while other simulations loaded the machine (load average about 10), and passed with 423 tests and the listed known failures. Its longest benches were `comb_bf16` (987 s), `top_corners` (779 s), `top_targets` (751 s), `comb_unit` under Verilator (723 s, of which 496 s for the model at `-Os`) and `agg` (662 s, 626 s for the model). The aggregation model at `-Og` with its functions split at 2,000 statements needs about 240 s of processor time for its build and both parts, against about 780 s at `-Os`, with the same coverage points and rate figures. A run on two cores was not made.
 
