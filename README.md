@@ -60,7 +60,7 @@ make -j$(nproc) lint test elab
 
 `make test-long` runs, outside CI, the tests that were taken out of `make test` so that CI stays near half an hour on eight cores (`long_part` in `dv/benches.mk`, named in the bench table of `dv/README.rst`). They are the release probe on seeds 2, 3 and 127, the completion bound of a read-limited layer (`top_release_d`, `top_release_f`), the victims beside dense-hit, one-term-run and hub-row-pass aggressors (`top_isolation_c`), the kill behind pinned slots (`top_kill_stall`), two wide layers of a context alone (`top_wide_alone`), an INT8 256 to 256 layer of a context alone against a bound from the specified rates (`top_overlap`), the split-mode order test of four BF16 tenants on the shipped build (`top_split_order`, about 19 minutes), the longer row-ahead, port-order, split, BF16 split, held-fault, feature, aggregation-path, interval-order, reopen-race and reduced-size tests, the BF16 streamed and preload tests of `comb_bf16`, the BF16 split tests of `comb_split` other than its rate, `comb_chain_reduced`, and `comb_unit` at full size (`comb_unit_full`). The four targets of the requirements and the rate of every unit keep their measurements in `make test`, and the completion bound of a read-limited layer (bw_cmd page) is measured only in `make test-long`. `make -j6 test-long` last ran on 2026-12-23, on the design before the last mend of the weight-half rule of bw_comb (bw_comb page), and passed: 92 tests with the two listed known failures of `top_isolation_c`, in 39 minutes 28 seconds and 171 processor-minutes while a CI run shared the 8-core machine. It was not run again after that mend.
 
-`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and five top-level benches with their parts together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it (two of each at a time), then the coverage report of the unit benches' Verilator runs, which fails below 90% for any unit, and prints the time of each step. Of `make bench-top_long`, only `test_port_utilization_flen_500` was run on the design as it stands (44.2%, see the known issues); its other tests were last run before the third design of the aggregation path. `top_smoke` runs one INT8 layer, and `top_reduced` four tests of weighted contexts, hub pieces past the cap and faults, on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`, and `top_reduced_b` its eight tests of every layer kind and of kills in `make test-long`. At those sizes `WU_CAP` resets to 512 and is clamped to 16..512, and no rate is specified. `top_release` runs a seeded multi-tenant probe with aborts, kills, faults and reopens among running contexts (seed 1 in `make test`, seeds 2, 3 and 127 in `make test-long`), and `make bench-top_release_long` runs it over seeds 100 to 139 outside CI (67 minutes on the loaded 8-core host, last run on the design before the merge of the reduced sizes; seed 127 is listed in the known issues). `make bench-comb_bf16_reduced` runs the BF16 combination bench on the reduced array outside CI (about nine minutes; it passed 7 tests, without its rate tests, when the combination unit got its reduced sizes, and was not run again after the other units were merged).
+`make formal` runs the SymbiYosys proofs in `formal/`, `make coverage` measures line and branch coverage under Verilator over the unit benches and five top-level benches with their parts together, `make coverage-report COVERAGE_DIR=build` sums the coverage that the Verilator runs of `make test` wrote, and `make mutants UNITS="..."` plants the one-line faults of `dv/mutants/mutants.tsv` in copies of the RTL and runs each against the test its row names. `.ci/run` installs the Python packages, runs the test command with the proofs and the mutants of every unit beside it (two of each at a time), then the coverage report of the unit benches' Verilator runs, which fails below 90% for any unit, and prints the time of each step. `make bench-top_long` was not run on the design as it stands; its `test_port_utilization_flen_500` was last run on the design before the interval close of a context alone, and its other tests before the third design of the aggregation path. The same layer is measured in `make test` by `top_overlap_b`. `top_smoke` runs one INT8 layer, and `top_reduced` four tests of weighted contexts, hub pieces past the cap and faults, on the reduced sizes of the layout (`syn/bw_size_reduced.vh`) in `make test`, and `top_reduced_b` its eight tests of every layer kind and of kills in `make test-long`. At those sizes `WU_CAP` resets to 512 and is clamped to 16..512, and no rate is specified. `top_release` runs a seeded multi-tenant probe with aborts, kills, faults and reopens among running contexts (seed 1 in `make test`, seeds 2, 3 and 127 in `make test-long`), and `make bench-top_release_long` runs it over seeds 100 to 139 outside CI (67 minutes on the loaded 8-core host, last run on the design before the merge of the reduced sizes; seed 127 is listed in the known issues). `make bench-comb_bf16_reduced` runs the BF16 combination bench on the reduced array outside CI (about nine minutes; it passed 7 tests, without its rate tests, when the combination unit got its reduced sizes, and was not run again after the other units were merged).
 
 Three runs stay outside CI, so that CI runs each test once. `make test-simulator` runs the Verilator benches of `make test` on the simulator, `make coverage` runs `top_random` under Verilator with the other top-level benches it counts, and `make verilator-leaf_fifo_ram` runs the RAM-backed FIFO bench under Verilator. All three last ran, and passed, in `.ci/run` on a clean clone of the design as merged before this split (578 tests passed in that run, with the listed known failures).
 
