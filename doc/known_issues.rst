@@ -160,7 +160,7 @@ Weaknesses
 * A change between joined and split mode waits for 128 cycles without an issue. The mode follows which side has a tile ready, so a side that often waits for its input slot or its stream can make the array change mode often. ``top_aggpath.test_mode_change_cost`` measured 43.7 cycles per vertex for INT8 500 to 128 beside seven short intervals of another context, one per 800 cycles, against 31.25 at the specification's rate, about 340 cycles per short interval (design review, case S5). The interface specification gives no limit, so the figure is only reported.
 * The array mode of bw_comb is decided in the cycle of a tile's first issue: the grant depends on both sides' states, the room of both tile outputs and the order of their intervals, and it enables the activation and weight reads in the same cycle. This path has not been synthesized, and it may need the grant registered one cycle ahead (found by reasoning).
 * A tile starts only with room for 32 rows in its side's tile output, and a tile of a younger interval keeps its rows there until the other stream has sent every older beat of its context. Short tiles meet the rate only while ``bw_post`` takes about one beat per cycle. The rate tests of ``comb_bf16`` and ``top_comb_rate`` run without backpressure on the tile streams, so no test measures short tiles under backpressure.
-* The refill of an activation slot from the start of the sequencer's last sweep with its park queue, the reads of two blocks per request and the order wait at the tile output have not had an independent design review, and the changed sequencer, input stage, ``bw_pipe`` and tile output have not been synthesized. bw_post's writer, which requests bursts ahead of their data, has not been synthesized either. The order wait adds an 8-to-1 select of four bits and a 4-bit subtract in front of ``m_tile_valid``. A reading of the input stage estimates the path from the park queue's head through the 5-bit block add, the 11-bit compare with ``slot_drained``, the 781-bit row select and the diagonal rotate into the bank write registers at about 1.9 to 2.1 ns of the 2.353 ns period. Registering the selected row before the rotate would cut it, because ``slot_drained`` only grows within a slot, but it was not done. The planner's cell size adds 32 constant comparators and a 32-input count at layer start, also not synthesized.
+* The refill of an activation slot from the start of the sequencer's last sweep with its park queue, the reads of two blocks per request and the order wait at the tile output have not had an independent design review, and the changed sequencer, input stage, ``bw_pipe`` and tile output have not been synthesized. bw_post's writer, which requests bursts ahead of their data, has not been synthesized either. The order wait adds an 8-to-1 select of four bits and a 4-bit subtract in front of ``m_tile_valid``. A reading of the input stage estimates the path from the park queue's head through the 5-bit block add, the 11-bit compare with ``slot_drained``, the 781-bit row select and the diagonal rotate into the bank write registers at about 1.9 to 2.1 ns of the 2.353 ns period. Registering the selected row before the rotate would cut it, because ``slot_drained`` only grows within a slot, but it was not done. The bank address register and bank address wire of the input stage keep literal widths (11 and 10 bits) where named widths are the house style. The planner's cell size adds 32 constant comparators and a 32-input count at layer start, also not synthesized.
 * The edge count of ``top_targets.test_fairness_share`` (``_edges_fetched``) keeps a watermark of the rowidx entries read and counts only reads above it, because it takes a context's rowidx reads to be in ascending order. A beat read after a later beat of the same array, as two work units of one context in flight could do, would not be counted. The ``top_shares`` tests count every first read of a beat instead, and in their first window the two counts agreed. Whether such a read order occurs in ``test_fairness_share`` was not checked.
 * A side of bw_comb whose next tile is always ready can keep the array joined under its layer, so another context's interval waits for that whole layer instead of splitting the array. It was seen with four activation slots for short rows, which are not built for that reason: in ``top_split_c.test_split_gin_beside_gcn`` the GIN chain's first tile came only after the plain layer's last. With two slots refilled from the start of each last sweep, a side of one short tile per group is also ready between groups, and that test passes (``make bench-top_split_c``). Whether other layers whose slots are always ready hold the array joined in the same way was not checked, and no test looks for it.
 * A reading of the short-tile changes of bw_comb found that the input stage clears the ready flag of a slot the sequencer has just left one cycle late, so the sequencer's step from one group to the next could read the stale flag. Only the floor of 66 cycles per tile keeps that from happening. It also found a path that may not meet 425 MHz and was not synthesized: the read position of bw_post's writer now sits in front of its bank read addresses.
