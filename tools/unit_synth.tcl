@@ -8,6 +8,11 @@ source [file join [file dirname [info script]] synth_setup.tcl]
 # Read the unit alone and keep every register in its own polarity for the equivalence check
 read_design $top
 set_design_rules -same_polarity
+
+# Keep the registers of the source under their own names, constant and equal ones too
+# The proof pairs them one to one, and both settings have to come before read_sdc links the design.
+set_register_policy keep
+set_keep_registers
 read_sdc $sdc_file
 
 # Write the reference for the equivalence check
