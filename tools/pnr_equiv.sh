@@ -8,6 +8,7 @@ netlist=$3
 work=$4
 wall=${5:-1800}
 rss=${6:-12}
+threads=${7:-2}
 
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 
@@ -45,6 +46,7 @@ clock: ['clk']
 hints: ['in/stages']
 budget_wall_s: $wall
 budget_rss_gb: $rss
+threads: $threads
 report_json: report.json
 log_file: eqcheck.log
 JOB

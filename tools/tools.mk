@@ -74,10 +74,11 @@ pnr_make    = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG
   OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES)
 pnr_flow    = $(call pnr_make,$(1),$(2)) finish
 pnr_signoff = $(call pnr_make,$(1),$(2)) run RUN_SCRIPT=$(CURDIR)/pnr/signoff.tcl RUN_LOG_NAME_STEM=signoff
-# PNR_EQUIV_WALL and PNR_EQUIV_RSS are the proof budgets in seconds and GB
+# PNR_EQUIV_WALL and PNR_EQUIV_RSS are the proof budgets in seconds and GB, and the proof
+# runs on PNR_CORES threads
 PNR_EQUIV_WALL ?= 1800
 PNR_EQUIV_RSS  ?= 12
-pnr_equiv   = tools/pnr_equiv.sh $(1) $(2) $(3) $(4) $(PNR_EQUIV_WALL) $(PNR_EQUIV_RSS)
+pnr_equiv   = tools/pnr_equiv.sh $(1) $(2) $(3) $(4) $(PNR_EQUIV_WALL) $(PNR_EQUIV_RSS) $(PNR_CORES)
 
 # Block synthesis for the top-level netlist test
 # $(1) top, $(2) file list, $(3) SDC, $(4) output folder, $(5) modules left as black boxes
