@@ -123,6 +123,8 @@ def check_unit(build, unit):
         equiv = "equivalence not run"
     else:
         rc = rc_file.read_text().strip()
+        if not re.fullmatch(r"\d+", rc):
+            raise Fault(f"unparsed proof status {rc!r} in {rc_file.name}")
         equiv = "equivalent" if rc == "0" else f"equivalence status {rc}"
         if rc != "0":
             problems.append(equiv)
